@@ -1,0 +1,1 @@
+rtl/anc/mw_anc.v

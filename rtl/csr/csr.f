@@ -1,0 +1,1 @@
+rtl/csr/mw_csr.v

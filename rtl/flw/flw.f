@@ -1,0 +1,1 @@
+rtl/flw/mw_flw.v

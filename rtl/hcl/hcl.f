@@ -1,0 +1,1 @@
+rtl/hcl/mw_hcl.v

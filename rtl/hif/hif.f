@@ -1,0 +1,1 @@
+rtl/hif/mw_hif.v

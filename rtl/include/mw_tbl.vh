@@ -1,0 +1,125 @@
+// Table write bus from mw_csr and table entry formats
+
+localparam integer TBL_ID_W = 6;
+localparam integer TBL_ADDR_W = 24;
+localparam integer TBL_DATA_W = 512;
+
+// Table identifiers
+localparam [TBL_ID_W-1:0] TBL_HCL_BOUND = 6'h01;
+localparam [TBL_ID_W-1:0] TBL_HCL_VECTOR = 6'h02;
+localparam [TBL_ID_W-1:0] TBL_HCL_STRIDE = 6'h03;
+localparam [TBL_ID_W-1:0] TBL_HCL_ACTION = 6'h04;
+localparam [TBL_ID_W-1:0] TBL_HCL_GROUP = 6'h05;
+localparam [TBL_ID_W-1:0] TBL_ANC_BLOOM = 6'h10;
+localparam [TBL_ID_W-1:0] TBL_VER_INDEX = 6'h18;
+localparam [TBL_ID_W-1:0] TBL_VER_NODE = 6'h19;
+localparam [TBL_ID_W-1:0] TBL_VER_QUAL = 6'h1A;
+localparam [TBL_ID_W-1:0] TBL_RUL_CONTENT = 6'h20;
+localparam [TBL_ID_W-1:0] TBL_RUL_LIST = 6'h21;
+localparam [TBL_ID_W-1:0] TBL_RUL_RULE = 6'h22;
+localparam [TBL_ID_W-1:0] TBL_RUL_MOD = 6'h23;
+localparam [TBL_ID_W-1:0] TBL_RUL_SHARED = 6'h24;
+
+// Header classifier fields
+localparam integer HCL_FIELD_SRC_IP = 0;
+localparam integer HCL_FIELD_DST_IP = 1;
+localparam integer HCL_FIELD_SRC_PORT = 2;
+localparam integer HCL_FIELD_DST_PORT = 3;
+localparam integer HCL_GROUPS = 16;
+localparam integer HCL_GROUP_RULES = 256;
+localparam integer HCL_BOUNDS = 512;
+localparam integer HCL_INTERVALS = 513;
+
+// HCL_BOUND: addr {group[3:0], field[1:0], index[8:0]}, data[127:0] boundary
+// HCL_VECTOR: addr {group[3:0], field[1:0], interval[9:0]}, data[255:0]
+// HCL_STRIDE: addr {group[3:0], stride[1:0], nibble[3:0]}, data[255:0]
+localparam integer HCL_STRIDE_PROTO_LO = 0;
+localparam integer HCL_STRIDE_PROTO_HI = 1;
+localparam integer HCL_STRIDE_FLAGS_LO = 2;
+localparam integer HCL_STRIDE_FLAGS_HI = 3;
+// HCL_ACTION: addr {action[1:0], word[2:0]}, data[511:0] mask of header rules
+localparam integer HCL_ACTION_DROP = 0;
+localparam integer HCL_ACTION_BLOCK = 1;
+localparam integer HCL_ACTION_ALERT = 2;
+localparam integer HCL_ACTION_MIRROR = 3;
+// HCL_GROUP: addr header ID, data[3:0] rule group
+
+// ANC_BLOOM: addr {class[1:0], hash[1:0], word[6:0]}, data[511:0]
+localparam integer ANC_CLASSES = 3;
+localparam integer ANC_HASHES = 3;
+localparam integer ANC_PART_BITS = 65536;
+
+// VER_INDEX: addr {class[1:0], index[14:0]}, banked
+localparam integer VX_VALID_LSB = 0;
+localparam integer VX_CHECK_LSB = 1;
+localparam integer VX_CHECK_W = 16;
+localparam integer VX_ROOT_LSB = 17;
+localparam integer VX_ROOT_W = 15;
+localparam integer VX_W = 32;
+
+// VER_NODE: addr node[14:0], shared pool
+localparam integer VN_BYTES_LSB = 0;
+localparam integer VN_LEN_LSB = 256;
+localparam integer VN_LEN_W = 6;
+localparam integer VN_KIND_LSB = 262;
+localparam integer VN_PRED_LSB = 264;
+localparam integer VN_PRED_W = 8;
+localparam integer VN_CASE_LSB = 272;
+localparam integer VN_END_LSB = 273;
+localparam integer VN_CONTENT_LSB = 274;
+localparam integer VN_CHILD_CNT_LSB = 288;
+localparam integer VN_CHILD_CNT_W = 4;
+localparam integer VN_CHILD_LSB = 292;
+localparam integer VN_CHILD_W = 23;
+localparam integer VN_CHILD_N = 8;
+localparam integer VN_QUAL_VALID_LSB = 476;
+localparam integer VN_QUAL_LSB = 477;
+localparam integer VN_QUAL_W = 14;
+localparam integer VN_W = 491;
+localparam [1:0] KIND_WHOLE = 2'd0;
+localparam [1:0] KIND_FIRST = 2'd1;
+localparam [1:0] KIND_MIDDLE = 2'd2;
+localparam [1:0] KIND_LAST = 2'd3;
+
+// VER_QUAL: addr qualifier[13:0]
+localparam integer VQ_BYTES_LSB = 0;
+localparam integer VQ_LEN_LSB = 24;
+localparam integer VQ_CASE_LSB = 26;
+localparam integer VQ_DIST_LSB = 27;
+localparam integer VQ_DIST_W = 11;
+localparam integer VQ_WINDOW_LSB = 38;
+localparam integer VQ_WINDOW_W = 6;
+localparam integer VQ_W = 44;
+
+// RUL_CONTENT: addr content ID, banked
+localparam integer RC_LIST_LSB = 0;
+localparam integer RC_LIST_W = 16;
+localparam integer RC_LEN_LSB = 16;
+localparam integer RC_LEN_W = 5;
+localparam integer RC_SHARED_LSB = 21;
+localparam integer RC_POSITIONAL_LSB = 22;
+localparam integer RC_W = 23;
+
+// RUL_LIST: addr list[15:0], shared pool, 16 rule IDs
+localparam integer RL_RULES_N = 16;
+localparam integer RL_W = 240;
+
+// RUL_RULE: addr rule ID, banked
+localparam integer RR_ACT_LSB = 0;
+localparam integer RR_HDR_LSB = 4;
+localparam integer RR_CNT_LSB = 16;
+localparam integer RR_CNT_W = 4;
+localparam integer RR_CONTENTS_LSB = 20;
+localparam integer RR_CONTENTS_N = 8;
+localparam integer RR_MOD_VALID_LSB = 132;
+localparam integer RR_MOD_LSB = 133;
+localparam integer RR_MOD_W = 16;
+localparam integer RR_W = 149;
+
+// RUL_MOD: addr {mod[15:0]} one entry per rule content slot
+localparam integer RM_OFFSET_LSB = 0;
+localparam integer RM_DEPTH_LSB = 16;
+localparam integer RM_DISTANCE_LSB = 32;
+localparam integer RM_WITHIN_LSB = 48;
+localparam integer RM_FLAGS_LSB = 64;
+localparam integer RM_W = 68;

@@ -1,0 +1,1 @@
+rtl/mem/mw_mem.v

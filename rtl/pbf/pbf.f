@@ -1,0 +1,1 @@
+rtl/pbf/mw_pbf.v

@@ -1,0 +1,1 @@
+rtl/prs/mw_prs.v

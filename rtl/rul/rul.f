@@ -1,0 +1,1 @@
+rtl/rul/mw_rul.v

@@ -1,0 +1,1 @@
+rtl/tro/mw_tro.v

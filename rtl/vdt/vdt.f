@@ -1,0 +1,1 @@
+rtl/vdt/mw_vdt.v

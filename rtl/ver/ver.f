@@ -1,0 +1,1 @@
+rtl/ver/mw_ver.v
