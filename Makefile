@@ -1,0 +1,56 @@
+# Milkweed-DPI build, lint and test targets
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+VERIBLE_FORMAT ?= verible-verilog-format
+TEST_JOBS ?= 2
+
+TOP := mw_top
+TOP_FILELIST := rtl/mw_top.f
+INCLUDE_DIR := rtl/include
+INFRA_BUILD := build/infra
+
+export TMPDIR := /tmp
+
+UNIT_TESTS :=
+TOP_TESTS :=
+
+-include dv/unit/*/unit.mk
+-include dv/top/top.mk
+
+.PHONY: all lint lint-verilator lint-slang test elab model format clean
+
+all: lint test elab
+
+# Lint of the shipped build, both tools in Verilog-2005 mode
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall +1364-2005ext+v -I$(INCLUDE_DIR) \
+	  --top-module $(TOP) -f $(TOP_FILELIST)
+
+lint-slang:
+	$(SLANG) -q --std 1364-2005 -Werror -I $(INCLUDE_DIR) \
+	  --top $(TOP) -f $(TOP_FILELIST)
+
+# Every unit and top-level test, then a summary
+test:
+	@TEST_MAKE="$(MAKE) -f $(firstword $(MAKEFILE_LIST))" TEST_JOBS=$(TEST_JOBS) scripts/run_tests.sh $(UNIT_TESTS) $(TOP_TESTS)
+
+elab:
+	@mkdir -p $(INFRA_BUILD)
+	@$(YOSYS) -q -l $(INFRA_BUILD)/elab.log \
+	  -p "read_slang -I $(INCLUDE_DIR) -f $(TOP_FILELIST) --top $(TOP); script scripts/elab.ys" \
+	  > /dev/null 2>&1 || { grep -E "^(ERROR|Warning)" -A3 $(INFRA_BUILD)/elab.log | head -n 60; \
+	  echo "FAIL elab: see $(INFRA_BUILD)/elab.log"; exit 1; }
+	@echo "PASS elab"
+
+model:
+	$(MAKE) -C formal/murphi
+
+format:
+	$(VERIBLE_FORMAT) --inplace $(shell find rtl dv/sva -name '*.v' -o -name '*.vh' -o -name '*.sv')
+
+clean:
+	rm -rf build
