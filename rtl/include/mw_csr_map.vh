@@ -1,5 +1,7 @@
 // AXI4-Lite register offsets and event counter indices
 
+// Each includer uses only some of these constants
+/* verilator lint_off UNUSEDPARAM */
 localparam integer CSR_ADDR_W = 16;
 
 // Identification and control
@@ -123,3 +125,4 @@ localparam integer EVT_MEM_WRITE = 51;
 localparam integer EVT_MEM_READ_ERR = 52;
 localparam integer EVT_MEM_WRITE_ERR = 53;
 localparam integer EVT_VDT_DROP_TCP = 54;
+/* verilator lint_on UNUSEDPARAM */

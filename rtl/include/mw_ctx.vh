@@ -1,5 +1,7 @@
 // Flow context, 128 bytes: static beat [511:0], volatile beat [1023:512]
 
+// Each includer uses only some of these constants
+/* verilator lint_off UNUSEDPARAM */
 localparam integer CTX_W = 1024;
 localparam integer CTX_BEAT_W = 512;
 
@@ -65,3 +67,4 @@ localparam [CX_TCP_STATE_W-1:0] TCP_SYN = 3'd1;
 localparam [CX_TCP_STATE_W-1:0] TCP_OPEN = 3'd2;
 localparam [CX_TCP_STATE_W-1:0] TCP_FIN = 3'd3;
 localparam [CX_TCP_STATE_W-1:0] TCP_RST = 3'd4;
+/* verilator lint_on UNUSEDPARAM */

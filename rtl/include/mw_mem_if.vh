@@ -1,5 +1,7 @@
 // DRAM port, packet buffer and host port widths
 
+// Each includer uses only some of these constants
+/* verilator lint_off UNUSEDPARAM */
 // DRAM AXI4 master
 localparam integer DRAM_ADDR_W = 40;
 localparam integer DRAM_DATA_W = 512;
@@ -62,3 +64,4 @@ localparam integer AR_TIMESTAMP_LSB = 448;
 localparam integer AR_FLAG_IPV6 = 0;
 localparam integer AR_FLAG_HEADER_ONLY = 1;
 localparam integer AR_FLAG_PARSE = 2;
+/* verilator lint_on UNUSEDPARAM */

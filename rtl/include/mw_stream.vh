@@ -1,5 +1,7 @@
 // Record stream between units: control lane, START and END fields, side lanes
 
+// Each includer uses only some of these constants
+/* verilator lint_off UNUSEDPARAM */
 // Control lane
 localparam integer REC_TYPE_W = 3;
 localparam integer REC_SLOT_W = 13;
@@ -166,3 +168,4 @@ localparam integer PL_W = 392;
 localparam integer MT_CONTENT_LSB = 0;
 localparam integer MT_END_OFF_LSB = 14;
 localparam integer MT_W = 46;
+/* verilator lint_on UNUSEDPARAM */

@@ -1,5 +1,7 @@
 // Table write bus from mw_csr and table entry formats
 
+// Each includer uses only some of these constants
+/* verilator lint_off UNUSEDPARAM */
 localparam integer TBL_ID_W = 6;
 localparam integer TBL_ADDR_W = 24;
 localparam integer TBL_DATA_W = 512;
@@ -123,3 +125,4 @@ localparam integer RM_DISTANCE_LSB = 32;
 localparam integer RM_WITHIN_LSB = 48;
 localparam integer RM_FLAGS_LSB = 64;
 localparam integer RM_W = 68;
+/* verilator lint_on UNUSEDPARAM */
