@@ -1,0 +1,158 @@
+Design review
+=============
+
+The architecture plan was reviewed before design work by reviewers who had no part in it and
+were given only the requirements and the plan. They worked concrete cases through it, recomputed
+its budgets and reported the faults they could show, each with a failing case. A second review
+of the plan later added the cases DR-14 to DR-19. The plan was fixed as the table says, and
+the fixes are part of ``spec.rst``.
+
+The last column names the test or run that covers each finding. "Not yet run" means the test
+is named but has not passed on the design as it stands. ``known_issues.rst`` lists each one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 7 28 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Parked jumbo frames hold 4,068 cells behind slow DRAM. A frame that hits enters the
+       stream ahead of them but cannot get its remaining 35 cells, and nothing behind it
+       reaches a verdict. The block hangs.
+     - high
+     - mw_prs reserves cells for the whole frame before its first beat, and the unused ones
+       return at END. The last 36 cells are kept for re-injected frames.
+     - ``test-pbf`` (reservations never exceeded, reserve kept), bound checker
+       ``mw_pbf_chk``. Top-level test with DRAM stalled: not yet run.
+   * - DR-2
+     - New MAC frames overtake re-injected held frames. One swap in a line-rate flow of
+       1,518-byte frames: P4 to P8 arrive during the 250-cycle re-injection round trip, are
+       held, and the fifth hold fires the fail mode.
+     - high
+     - Draining flows. MAC packets of a draining flow park while re-injected frames pass, and
+       packets already past mw_flw wait in mw_tro's deferred queue.
+     - Murphi message model (``make model``). Top-level reorder test: not yet run (held
+       segments not built).
+   * - DR-3
+     - Four-way buckets at load one half turn away 3.8% of flows, about 157,600 at 4M.
+     - high
+     - Two candidate buckets per flow, insert into the emptier, a 256-flow stash, volatile
+       beat written back alone.
+     - C++ table run at 4M flows and RTL fill test: not yet run.
+   * - DR-4
+     - Aging rewrites a directory line outside the bucket lock and loses a flow inserted in
+       between. It also reads a stale tick for a flow whose EVICT is in flight.
+     - high
+     - Aging owns the bucket through its miss handler for the whole visit. A flow with an
+       EVICT in flight counts as cached.
+     - Murphi message model. Top-level aging test: not yet run (aging not built).
+   * - DR-5
+     - A shared pool of 1,024 sets is far smaller than the 8,192-slot cache, and nearly every
+       packet's first check waits for DRAM.
+     - high
+     - One set per cache slot on chip, filled from a staging buffer at FILL and written back
+       at EVICT.
+     - Top-level test with 8,192 cached flows, one matched content each: not yet run.
+   * - DR-6
+     - The candidate queue and the payload ring deadlock: string 'A' x 100 and a segment of
+       1,000 'A' bytes fill the queue, and its head waits for bytes only new beats deliver.
+     - high
+     - mw_ver accepts beats into the ring and hit-vector FIFO while the queue is full and
+       stops only when a beat would overwrite bytes the oldest candidate needs.
+     - ``test-ver`` self-anchoring case. Top-level case: not yet run.
+   * - DR-7
+     - Strings that share an anchor open one pending chain each, so five "/cgi-bin/..."
+       strings and a request split after "/cgi-bin/" overflow the chains.
+     - high
+     - The strings of one index entry form a prefix tree whose children differ in their first
+       folded byte, so a candidate keeps one chain.
+     - ``test-ver`` prefix-tree case within a segment. Split request: not yet run (pending
+       chains not built).
+   * - DR-8
+     - A handler that finishes with another flow's packets parked on it either hangs them or
+       lets a new frame of that flow overtake them.
+     - high
+     - The handler is handed in place to the oldest parked flow, with its park list and order.
+     - Murphi message model, ``test-flw`` collision case.
+   * - DR-9
+     - A content shared by 135 rules with one header ID costs 135 checks.
+     - high
+     - Each (content, header ID) entry is a group with a companion dictionary and per-rule
+       masks, checked as one group.
+     - Not built yet. Test of 135 rules sharing a content: not yet run.
+   * - DR-10
+     - 64-byte packets that each complete a content of 16 rules need 5.95 checks a cycle
+       against one.
+     - medium
+     - None. The line-rate target is for benign traffic. The specification states the check
+       rate and its limit.
+     - Worst-case throughput measurement: not yet run.
+   * - DR-11
+     - 1 MiB cannot be built from 1R1W register files, and one single-port RAM needs 1.12
+       accesses a cycle at 64 bytes.
+     - high
+     - Four single-port banks interleaved by cell, written as whole cells. The pattern memory
+       has two copies for its two read ports.
+     - ``test-pbf`` line-rate write with all read clients busy. Top-level line-rate test at
+       64 to 73 bytes: not yet run.
+   * - DR-12
+     - 511 intervals per field cannot hold 4,096 header rules: 4,096 distinct /32 addresses
+       give 8,193 intervals.
+     - high
+     - 16 groups of 256 rules, each with its own boundary tables of 513 intervals.
+     - ``test-hcl`` with 4,096 rules of distinct prefixes and ranges: not yet run.
+   * - DR-13
+     - The Bloom target depends on class balance. With more than about 56% of the strings 4 to
+       7 bytes long, class 4 overloads.
+     - medium
+     - None. The rule compiler balances classes, and the specification states the limit.
+     - False-candidate run with 16,384 strings of a stated length mix: not yet run.
+   * - DR-14
+     - A rule drops segment 1000-1999 for its content. The sender retransmits it, mw_tro
+       trims it as old data, nothing is scanned, and the copy passes with the content.
+     - high
+     - mw_vdt saves the dropped segment's first new sequence number and drops every later
+       segment that covers it.
+     - Top-level retransmission-after-drop test: not yet run.
+   * - DR-15
+     - A full park buffer blocks the re-injected frames that would empty it. Four flows
+       drain jumbo frames while about 1,200 small frames of those flows must park, and the
+       next MAC frame waits at mw_flw's input in front of the re-injected ones.
+     - high
+     - mw_prs admits a MAC frame only with a park credit, and part of the park buffer is kept
+       for re-injected frames, so MAC frames wait before the mux where re-injected frames
+       pass them.
+     - Murphi message model. Top-level test: not yet run (held segments not built).
+   * - DR-16
+     - The segment that closes a gap ends with a MAC error. The drain started at its START,
+       nothing is committed, no re-injection follows, and the flow drains forever.
+     - high
+     - Re-injection starts only after a good END. A bad END cancels the drain, releases the
+       deferred and parked packets in order, and keeps the held segments.
+     - Murphi message model. Top-level test: not yet run (held segments not built).
+   * - DR-17
+     - One offset per matched content misses positional rules. A at 0 and 500, B at 506:
+       keeping the first A misses "B within 10 after A", keeping the last misses "A in the
+       first 20 bytes".
+     - medium
+     - Contents used with positional modifiers keep every occurrence. Other contents keep one
+       entry.
+     - Rule model and ``test-rul`` occurrence case: not yet run (modifiers not built).
+   * - DR-18
+     - After a reset in mid-traffic the 128 MiB directory at 4M flows is not cleared, so an
+       evicted flow is found again with a held-flow entry now given to another flow.
+     - high
+     - mw_flw writes zero to the whole configured directory after ``FLOW_START`` and keeps
+       ingress closed until the last write response.
+     - ``test-flw`` sweep case, top-level reset test: not yet run.
+   * - DR-19
+     - A slot is chosen as victim while a packet of its flow is between mw_flw and mw_tro's
+       drain decision. The deferred packet is later scanned with the new flow's context.
+     - high
+     - A slot is not a victim candidate while any of its packets is between mw_flw and the
+       drain decision.
+     - Murphi stream model. ``test-flw`` victim case: not yet run.

@@ -1,0 +1,637 @@
+Milkweed-DPI interface
+======================
+
+This document is what the block shows at its ports: signals, registers, table formats, the
+layout of its DRAM regions and host rings, and the outcome wherever two requests can meet on
+one address or resource. The reference model and the tests are written from it. The
+behaviour behind it is described in ``spec.rst``.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk``, at 400 MHz (2.5 ns), and one active-low reset, ``rst_n``.
+``rst_n`` is asserted asynchronously and must be released synchronously to ``clk`` by the
+integrator's reset synchronizer. There is no other clock domain, so a reset always resets the
+whole block.
+
+While ``rst_n`` is low every ready and valid output is low. After ``rst_n`` rises, the units
+clear the state they rely on (free lists, valid bits, slot RAM valid flags). This takes at most
+8,192 cycles. ``s_axis_tready`` then stays low until software has set the DRAM regions and
+written ``FLOW_START``, and the flow table's bucket directory has been written to zero in DRAM
+(the last B response seen). ``STATUS.INIT_DONE`` reads 1 from that point. The AXI4-Lite port
+accepts accesses from the first cycle after ``rst_n`` rises.
+
+A reset in mid-traffic loses every frame inside the block and every on-chip flow context.
+Frames that were partly received are not completed on ``m_axis``, and an egress frame cut by
+the reset ends without ``tlast``. The DRAM contents stay, but the directory sweep after the
+next ``FLOW_START`` invalidates every flow, so no flow from before the reset is found again.
+Host ring producer indices restart at zero, so software must reset its consumer index too.
+
+Ports
+-----
+
+.. list-table:: Top-level ports of ``mw_top``
+   :header-rows: 1
+   :widths: 24 8 8 60
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 400 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Reset, active low, asynchronous assertion, synchronous release
+   * - ``s_axis_tdata``
+     - in
+     - 512
+     - Frame bytes from the MAC. Byte 0 (bits 7:0) is the first byte on the wire
+   * - ``s_axis_tkeep``
+     - in
+     - 64
+     - Valid bytes. All ones except on the last beat, where bytes are contiguous from byte 0
+   * - ``s_axis_tlast``
+     - in
+     - 1
+     - Last beat of a frame
+   * - ``s_axis_tuser``
+     - in
+     - 1
+     - MAC error, sampled on the last beat only
+   * - ``s_axis_tvalid``, ``s_axis_tready``
+     - in, out
+     - 1
+     - AXI4-Stream handshake
+   * - ``m_axis_t*``
+     - out
+     - as above
+     - Frames to the switch, unchanged, ``tuser`` always 0, ``tready`` from the switch
+   * - ``m_axi_dram_*``
+     - master
+     - 512 data, 40 address, 8 ID
+     - AXI4 to the DRAM controller. INCR bursts of 64-byte beats, ``AxSIZE`` = 6, all strobes set
+   * - ``m_axi_host_*``
+     - master
+     - 256 data, 64 address, 4 ID
+     - AXI4 to host memory. Writes only, INCR bursts of 32-byte beats, ``AxSIZE`` = 5
+   * - ``s_axil_*``
+     - slave
+     - 32 data, 16 address
+     - AXI4-Lite control. ``AxPROT`` is not used
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, level, high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero
+
+Frames on ``s_axis`` carry no FCS. A frame may be 60 to 9,216 bytes long. Each frame is
+forwarded on ``m_axis`` exactly once or dropped, and dropped frames are counted by reason.
+``m_axis`` keeps the order of the frames of each flow. Frames of different flows may leave in
+a different order than they arrived (a frame that waits for its flow context is passed by
+frames of flows that hit).
+
+The DRAM master drives ``AxBURST`` = INCR, ``AxCACHE`` and ``AxPROT`` as zero (not on the
+ports), and never issues a burst that crosses a 4 KiB boundary. It accepts responses in any
+order across IDs and in order within an ID. ``RRESP`` or ``BRESP`` of SLVERR or DECERR is
+counted and passed to the unit that made the request.
+
+Registers
+---------
+
+All registers are 32 bits wide at 32-bit aligned offsets. Writes with partial strobes update
+only the strobed bytes. An access to an offset not listed reads 0 and is ignored on write, with
+an OKAY response. Reset values are 0 unless stated.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 10 22 8 60
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x4D570001
+   * - 0x0004
+     - ``STATUS``
+     - RO
+     - bit 0 ``INIT_DONE``, bit 1 ``SWAP_PENDING``, bit 2 ``ACTIVE_BANK``
+   * - 0x0008
+     - ``CONTROL``
+     - WO
+     - bit 0 ``SWAP`` requests an epoch swap, bit 1 ``COUNTER_CLEAR`` zeroes every counter.
+       Both are pulses and read as 0
+   * - 0x000C
+     - ``EPOCH``
+     - RO
+     - bits 7:0 epoch stamped on new frames
+   * - 0x0010
+     - ``PARSE_ACTION``
+     - RW
+     - bit 0: 1 drops frames with a parse error or headers beyond 256 bytes after header-only
+       rules, 0 forwards them by the header-only verdict
+   * - 0x0014
+     - ``FAIL_MODE``
+     - RW
+     - bit g: 1 is fail closed for rule group g, 0 is fail open
+   * - 0x0018
+     - ``HOLD_TIMEOUT``
+     - RW
+     - bits 15:0, ticks a held segment may wait
+   * - 0x001C
+     - ``IDLE_TIMEOUT``
+     - RW
+     - bits 15:0, ticks without a packet before aging removes a flow
+   * - 0x0020
+     - ``CLOSE_TIMEOUT``
+     - RW
+     - bits 15:0, the same after FIN or RST
+   * - 0x0024
+     - ``AGING_RATE``
+     - RW
+     - bits 15:0, buckets the aging engine visits each tick, 0 stops it
+   * - 0x0028
+     - ``TICK_DIV``
+     - RW
+     - bits 15:0, clock cycles per tick, 0 stops the tick. Reset value 40,000 (100 us)
+   * - 0x0040 to 0x0064
+     - ``*_BASE_LO``, ``*_BASE_HI``
+     - RW
+     - 40-bit DRAM base of the directory (``DIR``), contexts (``CTX``), matched sets (``SET``),
+       held frames (``HELD``) and the stash (``STASH``). ``LO`` holds bits 31:0, ``HI`` bits 39:32
+   * - 0x0068
+     - ``BUCKETS_LOG2``
+     - RW
+     - bits 4:0, the directory has 2^n buckets of four ways, n from 9 to 21
+   * - 0x006C
+     - ``FLOW_START``
+     - WO
+     - writing 1 starts the directory sweep. ``STATUS.INIT_DONE`` rises when it ends
+   * - 0x0080, 0x0084
+     - ``ALERT_BASE_LO``, ``ALERT_BASE_HI``
+     - RW
+     - 64-bit host address of the alert ring, 64-byte aligned
+   * - 0x0088
+     - ``ALERT_SIZE_LOG2``
+     - RW
+     - bits 4:0, the ring has 2^n records, n from 4 to 15
+   * - 0x008C
+     - ``ALERT_PROD``
+     - RO
+     - bits 15:0, count of records written, modulo 2^16
+   * - 0x0090
+     - ``ALERT_CONS``
+     - RW
+     - bits 15:0, count of records software has consumed, modulo 2^16
+   * - 0x0094
+     - ``IRQ_COUNT``
+     - RW
+     - bits 15:0, records that raise the interrupt at once
+   * - 0x0098
+     - ``IRQ_TIMER``
+     - RW
+     - bits 15:0, units of 256 cycles after the first unsignalled record before the interrupt
+       is raised anyway, 0 disables the timer
+   * - 0x009C
+     - ``IRQ_STATUS``
+     - RW1C
+     - bit 0 alert ring, bit 1 mirror ring
+   * - 0x00A0
+     - ``IRQ_ENABLE``
+     - RW
+     - bit 0 alert ring, bit 1 mirror ring
+   * - 0x00C0 to 0x00D0
+     - ``MIRROR_*``
+     - as alert
+     - the mirror ring, fields as for the alert ring
+   * - 0x0100
+     - ``TBL_SELECT``
+     - RW
+     - bits 5:0 table identifier, bit 8 bank to write
+   * - 0x0104
+     - ``TBL_ADDR``
+     - RW
+     - bits 23:0 entry address
+   * - 0x0108
+     - ``TBL_COMMAND``
+     - WO
+     - writing 1 writes ``TBL_DATA`` to the selected entry
+   * - 0x0140 to 0x017C
+     - ``TBL_DATA0`` to ``TBL_DATA15``
+     - RW
+     - entry data, ``TBL_DATAi`` holds bits 32i+31 to 32i
+   * - 0x1000 to 0x11FC
+     - ``COUNTERn``
+     - RO
+     - 64 event counters of 64 bits at 0x1000 + 8n. A read of the low word latches the high
+       word, which the next read of offset +4 returns, so a 64-bit value reads atomically
+
+Tables have no read-back. ``TBL_COMMAND`` completes in one cycle, before the write response.
+
+Counters wrap at 2^64. Every counter counts one per event.
+
+.. list-table:: Event counters
+   :header-rows: 1
+   :widths: 6 26 68
+
+   * - n
+     - Name
+     - Counts
+   * - 0
+     - ``PRS_FRAME``
+     - frames accepted on ``s_axis``
+   * - 1
+     - ``PRS_MAC_ERR``
+     - frames with ``tuser`` set on the last beat
+   * - 2
+     - ``PRS_TRUNC``
+     - frames shorter than their IP length says
+   * - 3
+     - ``PRS_OVERSIZE``
+     - frames over 9,216 bytes
+   * - 4
+     - ``PRS_RUNT``
+     - frames under 60 bytes
+   * - 5
+     - ``PRS_PARSE_ERR``
+     - frames with a malformed header
+   * - 6
+     - ``PRS_HDR_LONG``
+     - frames whose headers end beyond byte 256
+   * - 7
+     - ``PRS_NONFLOW``
+     - frames that are not TCP or UDP flows (other protocols, IP fragments, non-IP)
+   * - 8
+     - ``HCL_HDR_OVF``
+     - packets matching more than 16 header rules
+   * - 9
+     - ``HCL_HO_MATCH``
+     - packets with a header-only action
+   * - 10 to 17
+     - ``FLW_*``
+     - hits, misses, new flows, table-full events, evictions, parked packets, DRAM errors,
+       stash inserts
+   * - 18 to 25
+     - ``TRO_*``
+     - in-order segments, retransmissions trimmed whole, partial overlaps (anomaly),
+       out-of-order segments, fail-open events, fail-closed events, RST segments, segments
+       dropped by a saved drop sequence
+   * - 26, 27
+     - ``PBF_*``
+     - cycles a reservation waited for cells, re-injected frames written
+   * - 28, 29
+     - ``ANC_*``
+     - beats with an anchor hit, stall cycles
+   * - 30 to 33
+     - ``VER_*``
+     - match events, false candidates, chain overflows, candidates cut by a segment end
+   * - 34 to 37
+     - ``RUL_*``
+     - content events, rule checks, rule matches, set overflows
+   * - 38 to 45
+     - ``VDT_*``
+     - passed frames, drops by rule, drops of blocked flows, drops of bad frames, drops for
+       parse errors, drops by a fail mode, alert records made, mirror requests made
+   * - 46 to 49
+     - ``HIF_*``
+     - alert records written, alert records dropped (ring full), mirrored frames written,
+       mirrored frames dropped
+   * - 50 to 53
+     - ``MEM_*``
+     - DRAM reads, DRAM writes, read error responses, write error responses
+   * - 54
+     - ``VDT_DROP_TCP``
+     - TCP segments dropped because they cover a saved drop sequence
+   * - 55 to 63
+     -
+     - reserved, read 0
+
+Every frame is counted by exactly one of ``VDT_PASS`` and the six ``VDT_DROP_*`` counters, so
+their sum equals ``PRS_FRAME`` once the block is idle.
+
+Tables
+------
+
+Tables are written through ``TBL_SELECT``, ``TBL_ADDR``, ``TBL_DATA`` and ``TBL_COMMAND``.
+Banked tables have two banks, and a packet reads the bank given by bit 0 of its epoch stamp.
+Pools are shared by both epochs. Software writes new rules into the bank that is not active,
+then swaps (see Rule versions in ``spec.rst``).
+
+.. list-table:: Tables
+   :header-rows: 1
+   :widths: 8 18 10 26 38
+
+   * - ID
+     - Name
+     - Kind
+     - Address
+     - Entry
+   * - 0x01
+     - ``HCL_BOUND``
+     - banked
+     - group[3:0], field[1:0], index[8:0]
+     - bits 127:0 boundary value
+   * - 0x02
+     - ``HCL_VECTOR``
+     - banked
+     - group[3:0], field[1:0], interval[9:0]
+     - bits 255:0 rules of the group that accept the interval
+   * - 0x03
+     - ``HCL_STRIDE``
+     - banked
+     - group[3:0], stride[1:0], nibble[3:0]
+     - bits 255:0 rules of the group that accept the nibble
+   * - 0x04
+     - ``HCL_ACTION``
+     - banked
+     - action[1:0], word[2:0]
+     - bits 511:0 header rules 512w to 512w+511 that carry the action
+   * - 0x05
+     - ``HCL_GROUP``
+     - banked
+     - header ID[11:0]
+     - bits 3:0 rule group
+   * - 0x10
+     - ``ANC_BLOOM``
+     - unbanked
+     - class[1:0], hash[1:0], word[6:0]
+     - bits 511:0, partition bits 512w to 512w+511
+   * - 0x18
+     - ``VER_INDEX``
+     - banked
+     - class[1:0], index[14:0]
+     - valid (0), check (16:1), root node (31:17)
+   * - 0x19
+     - ``VER_NODE``
+     - pool
+     - node[14:0]
+     - see below
+   * - 0x1A
+     - ``VER_QUAL``
+     - pool
+     - qualifier[13:0]
+     - see below
+   * - 0x20
+     - ``RUL_CONTENT``
+     - banked
+     - content ID[13:0]
+     - list (15:0), list length (20:16), shared (21), positional (22)
+   * - 0x21
+     - ``RUL_LIST``
+     - pool
+     - list[15:0]
+     - up to 16 rule IDs of 15 bits, rule i at bits 15i+14 to 15i
+   * - 0x22
+     - ``RUL_RULE``
+     - banked
+     - rule ID[14:0]
+     - action (3:0), header ID (15:4), content count (19:16), contents 14 bits each from bit
+       20, modifier valid (132), modifier index (148:133)
+   * - 0x23
+     - ``RUL_MOD``
+     - pool
+     - modifier[15:0]
+     - offset (15:0), depth (31:16), distance (47:32), within (63:48), flags (67:64)
+   * - 0x24
+     - ``RUL_SHARED``
+     - banked
+     - reserved
+     - shared-content groups, not built
+
+Header classifier tables
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Header rules 0 to 4,095 are split into 16 groups of 256, and rule r is bit r mod 256 of its
+group's vectors. For each group and each wide field (0 source address, 1 destination address,
+2 source port, 3 destination port) the field's value space is cut into at most 513 elementary
+intervals by 512 boundaries. Boundary i is the first value of interval i + 1, and boundaries
+must be written in increasing order. Unused boundaries at the end are written with the
+largest value (all ones). Addresses are compared as 128-bit numbers in IPv4-mapped form, and
+ports as 16-bit numbers in the low bits. The vector of an interval has bit j set when rule j
+of the group accepts every value of that interval.
+
+Protocol and TCP flags use 4-bit strides: stride 0 is the protocol's low nibble, stride 1 its
+high nibble, stride 2 the flags' low nibble and stride 3 the flags' high nibble. The flag
+strides only take part in the vector with flags. A packet matches rule r when every one of the
+six (or, with flags, eight) vectors has bit r set. Packets that are not TCP use flags 0.
+
+Action masks are 4,096-bit vectors per action: 0 drop, 1 block flow, 2 alert, 3 mirror.
+Header-only rules are the header rules whose bits are set in any action mask.
+
+Verifier tables
+~~~~~~~~~~~~~~~
+
+A string's anchor is its first 4, 8 or 16 bytes after folding A to Z to lower case. The
+index of an anchor in its class is CRC-32C (polynomial 0x1EDC6F41, initial value all ones,
+most significant bit first, no reflection, no final XOR) over the folded anchor bytes, first
+byte most significant. Bits 14:0 of the CRC select the ``VER_INDEX`` entry and bits 30:15
+must equal its check field.
+
+A ``VER_NODE`` entry is one node of the prefix tree of the strings behind one index entry.
+
+.. list-table:: ``VER_NODE`` entry
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Field
+     - Bits
+     - Meaning
+   * - bytes
+     - 255:0
+     - fragment, byte k at bits 8k+7 to 8k, stored folded unless case-sensitive
+   * - length
+     - 261:256
+     - fragment length, 1 to 32
+   * - kind
+     - 263:262
+     - 0 whole, 1 first, 2 middle, 3 last
+   * - predecessor
+     - 271:264
+     - bits 7:0 of the parent node's address, 0 for a root
+   * - case
+     - 272
+     - 1 compares raw bytes, 0 compares folded bytes
+   * - end
+     - 273
+     - a string ends with this node's last byte
+   * - content
+     - 287:274
+     - content ID of that string
+   * - children
+     - 291:288
+     - number of children, 0 to 8
+   * - child i
+     - 292 + 23i
+     - first folded byte (7:0) and node address (22:8) of child i
+   * - qualifier valid
+     - 476
+     - the string that ends here needs a qualifier
+   * - qualifier
+     - 490:477
+     - ``VER_QUAL`` entry
+
+Children of one node differ in their first folded byte, so a candidate follows one path.
+A node has at most 8 children. This is a limit of the specification that the rule compiler
+must respect.
+
+A ``VER_QUAL`` entry holds 1 to 3 bytes (23:0), their count (25:24), a case flag (26), the
+distance from the anchored string's last byte to the first allowed start (37:27) and the
+number of allowed start positions, 1 to 32 (43:38).
+
+Rule tables
+~~~~~~~~~~~
+
+A rule's action has the verdict in bits 1:0 (0 pass, 1 drop, 2 block flow), alert in bit 2
+and mirror in bit 3. The content table points at a list of at most 16 rules that name the
+content. A content marked positional keeps every occurrence in the flow's matched set. The
+shared flag and the modifier table belong to shared-content filtering and positional
+modifiers, which are not built yet.
+
+DRAM regions
+------------
+
+All regions are set by their base registers and must not overlap. B is 2^``BUCKETS_LOG2``.
+
+.. list-table:: DRAM regions
+   :header-rows: 1
+   :widths: 16 20 64
+
+   * - Region
+     - Size
+     - Entry
+   * - Directory
+     - B x 64 bytes
+     - bucket b at base + 64b
+   * - Contexts
+     - 4B x 128 bytes
+     - flow index f = 4b + way at base + 128f
+   * - Matched sets
+     - 4B x 256 bytes
+     - flow f at base + 256f, four lines of eight entries
+   * - Held frames
+     - 65,536 x 9,216 bytes
+     - held slot h at base + 9,216h
+   * - Stash
+     - 256 x 128 bytes
+     - stash entry s at base + 128s
+
+A directory line holds four ways of 44 bits (way w at bits 44w+43 to 44w): valid (0),
+fingerprint (32:1) and cache set (43:33), and an overflow mark at bit 176, set when a flow of
+this bucket went to the stash. The rest of the line is zero.
+
+A context is 128 bytes, the static beat at the lower address and the volatile beat after it,
+laid out as ``mw_ctx.vh`` gives. A matched-set line holds eight entries of 46 bits (content ID
+in bits 13:0 and end offset in bits 45:14), entry e at bits 46e+45 to 46e.
+
+The flow hashes are CRC-32C (hash1) and CRC-32 with polynomial 0x04C11DB7 (hash2), both with
+initial value all ones, most significant bit first, over the 304-bit value made of seven zero
+bits and the key. The key, from its most significant bit, is the IPv6 flag, protocol (8),
+destination port (16), source port (16), destination address (128) and source address (128).
+IPv4 addresses are written as ::ffff:a.b.c.d. A flow's candidate buckets are hash1 mod B and
+hash2 mod B, its fingerprint is hash1 XOR hash2 rotated by 16 bits, and its cache set is the
+top 11 bits of hash1.
+
+Host rings
+----------
+
+The alert ring holds 2^``ALERT_SIZE_LOG2`` records of 64 bytes. Record k (counting from 0
+since reset) is written at base + 64 (k mod size), and ``ALERT_PROD`` is then advanced past it
+after the write response. Software reads records up to ``ALERT_PROD`` and writes
+``ALERT_CONS``. When ``ALERT_PROD - ALERT_CONS`` (modulo 2^16) equals the size, the ring is
+full and a new record is dropped and counted, so the block never waits for the host.
+
+.. list-table:: Alert record (little-endian)
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 0 to 15
+     - source address
+     - IPv4-mapped for IPv4
+   * - 16 to 31
+     - destination address
+     -
+   * - 32, 33
+     - source port
+     -
+   * - 34, 35
+     - destination port
+     -
+   * - 36
+     - protocol
+     -
+   * - 37
+     - flags
+     - bit 0 IPv6, bit 1 header-only rule, bit 2 parse error
+   * - 38, 39
+     - packet length
+     - frame length in bytes
+   * - 40 to 43
+     - rule
+     - rule ID, or header rule ID when the header-only flag is set
+   * - 44
+     - action
+     - the packet's action bits (verdict, alert, mirror)
+   * - 48 to 51
+     - stream offset
+     - stream offset of the packet's first scanned byte
+   * - 56 to 63
+     - timestamp
+     - clock cycles since reset when the verdict was made
+
+The interrupt for a ring is raised (``IRQ_STATUS`` bit set) when the records written since
+the bit was last cleared reach ``IRQ_COUNT``, or when ``IRQ_TIMER`` has run out since the first
+of them. Clearing the bit restarts both.
+
+The mirror ring has the same index and interrupt rules. Mirroring is not built yet.
+
+Where requests meet
+-------------------
+
+.. list-table:: Outcome of requests that meet on one resource
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Resource
+     - Outcome
+   * - Same cache slot
+     - FILL, packets and EVICT of a slot pass every unit in stream order. A packet never
+       sees another flow's slice, because the FILL of a new flow reaches every unit after the
+       EVICT of the old one and before the new flow's first packet.
+   * - Same flow, two packets
+     - Packets of one flow leave in arrival order. The second packet's START sees the first
+       packet's committed state (each unit forwards its own last write).
+   * - Same bucket
+     - One miss handler owns a bucket at a time, and a miss owns both candidate buckets.
+       A second lookup of the bucket parks until the first ends. The outcome order is arrival
+       order.
+   * - Same DRAM line
+     - A read of a 64-byte line that a write in flight covers waits for that write's B
+       response, so a read always returns the newest write. Two writes to one line complete
+       in issue order only if they carry one ID. The block never issues them with different
+       IDs.
+   * - Same packet buffer cell
+     - A cell is on the free list or in exactly one frame. A freed frame's cells are reused
+       only after the free completes.
+   * - Same ring entry
+     - The block writes an entry only while the ring is not full, so it never overwrites an
+       entry software has not consumed.
+   * - Table write during traffic
+     - A write to the bank not in use takes effect at the swap. A write to a bank in use or to
+       a pool is seen by lookups after the write's cycle, and a packet may see a mix of old
+       and new entries. Bloom bits may be set at any time (a superset is safe) and must be
+       cleared only after the swap drains.
+   * - Register write during traffic
+     - Timeouts, fail modes and the parse action take effect for packets whose START passes
+       the unit after the write. Base registers and ``BUCKETS_LOG2`` must not change after
+       ``FLOW_START``.
+   * - Counter read and event
+     - An event in the cycle of the low-word read is in the returned value or in the next one,
+       never lost.

@@ -1,0 +1,430 @@
+Milkweed-DPI specification
+==========================
+
+Milkweed-DPI inspects every frame between a 100GbE MAC and the switch side of a SoC. Each
+frame is written once into a 1 MiB on-chip packet buffer and waits there for its verdict.
+A small descriptor of the frame travels through one in-order chain of units, and each unit
+keeps its own slice of the flow's state. Flow state for up to 4M flows lives in DRAM and is
+cached on chip for 8,192 flows. The block runs on one 400 MHz clock with one reset.
+
+This document describes the design as built and supersedes the architecture plan where they
+differ. ``interface.rst`` gives everything seen at the ports and registers, and the unit
+pages below give each unit's own detail.
+
+.. code-block:: text
+
+                 +-------------------------- re-injected held frames (DRAM) <---------+
+                 v                                                                     |
+   s_axis -> mw_prs -> mw_hcl -> mw_flw -> mw_tro -> mw_anc -> mw_ver -> mw_rul -> mw_vdt -> m_axis
+                 |                  | ^        |        |                  |        |  |
+                 | frame beats      | | ctx    | hold   | scan             | sets   |  | egress
+                 v                  | | back   v        v                  |        |  v
+               mw_pbf (4,096 cells of 256 B) <-------------------------------------+  mw_hif -> m_axi_host
+                                    v                                      v
+                               mw_mem (m_axi_dram) <------------------------+
+   s_axil -> mw_csr -> table writes, epoch, configuration, 64-bit event counters
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 60 30
+
+   * - Unit
+     - Job
+     - Main state
+   * - mw_prs
+     - Ingress FIFO, mux of MAC and re-injected frames, header parse, flow key and hashes,
+       cell reservation, frame write to mw_pbf, START and END records
+     - none per flow
+   * - mw_hcl
+     - 4,096 header rules in 16 groups, interval search per field, header list of a packet,
+       header-only actions
+     - boundary and vector tables, two banks
+   * - mw_flw
+     - Context cache of 8,192 slots, 64 miss handlers, park buffer, DRAM flow table with two
+       candidate buckets and a stash, eviction and write-back
+     - tags and keys, LRU, park buffer, handlers
+   * - mw_mem
+     - DRAM AXI4 master shared by mw_flw, mw_tro and mw_rul
+     - outstanding-write table, read credits
+   * - mw_tro
+     - TCP sequence tracking, trimming, ordering decision, fail modes
+     - TCP slice
+   * - mw_pbf
+     - Cell RAM in four single-port banks, free list, reservations, four read clients
+     - cell RAM, link RAM, free list
+   * - mw_anc
+     - 32 payload bytes a cycle, folding, Bloom filters for 4-, 8- and 16-byte anchors
+     - tail slice, Bloom replicas
+   * - mw_ver
+     - Candidate queue, payload ring, index and pattern memories, exact compare
+     - chain slice, tables
+   * - mw_rul
+     - Content-to-rule lists, rule checks, matched-content sets
+     - header list, one set per slot, rule tables
+   * - mw_vdt
+     - Verdict per packet, egress in stream order, drops, alerts, evicted contexts
+     - blocked bit and drop sequence per slot
+   * - mw_hif
+     - Alert and mirror rings in host memory, interrupt moderation
+     - ring indices
+   * - mw_csr
+     - AXI4-Lite registers, table writes, epoch, event counters
+     - registers, counters
+
+Every RAM sits behind ``mw_ram_1rw`` or ``mw_ram_1r1w`` so that a flow can map it to macros.
+Shared blocks (FIFOs, skid buffers, the CRC, arbiters, a priority encoder) are in
+``rtl/common``.
+
+The record stream
+-----------------
+
+From mw_prs to mw_vdt the units pass records over one valid/ready link each. A record has a
+type, a cache slot, a flow index, a tag and 1,024 bits of data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Record
+     - Made by
+     - Meaning
+   * - START
+     - mw_prs
+     - The frame's descriptor: handle, key, hashes, parsed fields, epoch stamp. Later units
+       add their results (header list, lookup status, ordering decision, scan range).
+   * - END
+     - mw_prs
+     - The frame has fully arrived: length and status. mw_ver and mw_rul add their results.
+   * - FILL
+     - mw_flw
+     - A context for slot S. Each unit writes its slice into its slot RAM.
+   * - EVICT
+     - mw_flw
+     - Slot S leaves the cache. Each unit adds its slice to the record. mw_vdt returns the
+       whole context to mw_flw, which writes it to DRAM.
+   * - FLUSH
+     - mw_flw
+     - A hold timeout or aging action for slot S (not built yet).
+
+The stream is packet-serial. After a START comes nothing but that packet's side-lane beats
+until its END, and tokens travel only between packets. Because FILL and EVICT travel in the
+stream, an EVICT reaches every unit after the last packet of the old flow and a FILL before
+the first packet of the new one. A slot can therefore be reused as soon as its EVICT has
+been sent, with no reference counts.
+
+Each unit reads its slice at START or at a token and writes it back at END or at the token.
+It forwards its own newest write to a following record of the same slot, so back-to-back
+packets of one flow see each other's updates with no bubble. A unit commits a packet's
+changes only at an END with good status, so a bad frame leaves no trace in flow state.
+
+The links from mw_anc to mw_ver and from mw_ver to mw_rul carry a side lane next to the
+record: payload beats on the first and content events on the second. One transfer can hold a
+record and a lane beat. With a START the lane beat follows it, and with an END the lane beat
+comes first. This lets a 64-byte frame cross each link in two cycles, which the line-rate
+budget needs (a frame arrives every 2.69 cycles), where separate START, data and END
+transfers would take three.
+
+A frame is scanned cut-through, while it is still arriving, because the latency target
+leaves no time to scan a jumbo frame after its last byte. mw_pbf publishes how many bytes of
+the frame being written are already in the cell RAM, and mw_anc reads no further.
+
+Packets that are not TCP or UDP flows (other protocols, IP fragments, non-IP frames, parse
+errors) carry no slot. They take the same stream, see header-only rules only, and are not
+scanned.
+
+Flow context
+------------
+
+A flow is one direction of a TCP or UDP 5-tuple, with IPv4 addresses in IPv4-mapped IPv6
+form. Its context is 128 bytes in two 64-byte beats. The static beat holds the key, valid
+bit, epoch, rule group and header list. The volatile beat holds what changes with every
+packet: tick, TCP state and sequence numbers, anomaly, blocked bit and drop sequence, held
+entries, the tail, pending chains and the matched-set count. A write-back moves the volatile
+beat alone unless the static beat changed. ``rtl/include/mw_ctx.vh`` gives every field.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 66 20
+
+   * - Owner
+     - Fields
+     - Bits
+   * - mw_flw
+     - key, valid, epoch, tick
+     - 322
+   * - mw_rul
+     - rule group, header list (16 IDs of 12 bits), list flags, set count
+     - 209
+   * - mw_tro
+     - TCP state, next and base sequence, anomaly, held-flow index, hold tick, 4 held entries
+     - 223
+   * - mw_vdt
+     - blocked, drop sequence
+     - 34
+   * - mw_anc
+     - tail count and 15 tail bytes
+     - 124
+   * - mw_ver
+     - chain count and 4 chains of node and bytes compared
+     - 91
+
+Flow table in DRAM
+------------------
+
+The flow table has B buckets of four ways, B = 2^n with n from 9 to 21, so 2K to 8M ways hold
+1K to 4M flows at a load of at most one half. The flow index is bucket times four plus way.
+Each flow has two candidate buckets from two independent hashes, and a new flow is inserted
+into the emptier one. With two choices, a load of one half leaves only a few flows at 4M
+without a way, and those go to an on-chip stash of 256 flows with contexts in a DRAM stash
+region. A flow that finds no way and no stash entry is a table-full event, and its packet
+takes the rule group's fail mode.
+
+A miss reads both directory lines in parallel, then the context of each way whose
+fingerprint matches until the full key matches. The cache set is stored in the directory so a
+cached flow can also be found from its flow index. The message protocol of misses, parking,
+hand-over, eviction and write-back is in ``flow_protocol.rst``, which also reports the Murphi
+runs that checked it.
+
+After ``FLOW_START`` mw_flw writes zero to the whole configured directory and only then opens
+ingress. Without this, flows from before a reset would be found again in DRAM with stale
+held-segment indices, and random power-up contents would make buckets look full.
+
+TCP ordering
+------------
+
+mw_tro compares each segment with the flow's next sequence number. An in-order segment is
+scanned and advances it. Bytes before it are trimmed (first copy wins), a segment that lies
+wholly before it is forwarded unscanned, and a partial overlap sets the flow's anomaly flag.
+The first segment of a flow sets the next sequence (after a SYN, its sequence plus one).
+UDP datagrams are scanned one at a time, with no tail, chain or set carried between them.
+
+Held segments, re-injection and draining flows are not built yet. Until they are, a segment
+beyond the next sequence number takes its rule group's fail mode at once. Fail open skips
+the gap and scans the segment as a discontinuity, so mw_anc, mw_ver and mw_rul drop their
+carried stream state. Fail closed drops the segment with a counted reason, and the sender's
+retransmission later arrives in order.
+
+When a rule drops or blocks a TCP segment that carried new bytes, mw_vdt saves the segment's
+first new sequence number in the flow context (unless one is saved) and drops every later
+segment of the flow that covers that byte. Without this, the sender's retransmission would be
+trimmed as old data, scanned for nothing and passed with the dropped content in it.
+
+Content matching
+----------------
+
+mw_anc takes the payload from mw_pbf at 32 bytes a cycle, starting at the scan offset that
+mw_tro gives, and puts the flow's last 15 stream bytes (the tail) in front of it. Bytes are
+folded to lower case. At each of the 32 byte positions it forms the 4-, 8- and 16-byte
+windows ending there and looks each up in its class's Bloom filter: k = 3 partitions of
+64 Kbit with one H3 hash each, replicated so that all 96 lookups finish in one cycle. The
+beat, its stream offset and its 96-bit hit vector go to mw_ver.
+
+The anchor of a string is its first 4, 8 or 16 bytes. The rule compiler may anchor a string
+of 16 bytes or more in any class and must balance the classes. At about 5,500 anchors per
+class a lookup has a false-positive rate of about 5 x 10^-4, about 0.05 false candidates a
+cycle against the target of 0.08. A rule set in which more than about 56% of the strings are
+4 to 7 bytes long cannot be balanced and exceeds the target. That is a limit of this
+specification.
+
+mw_ver keeps the segment and its tail in a 4 KiB payload ring and turns hits into candidates
+in a 64-entry queue. It keeps accepting beats while the queue is full and stops only when a
+new beat would overwrite bytes that its oldest candidate still needs. A string of 'A' x 100
+against a run of 'A' bytes shows why: a queue full of candidates waits for bytes 96 to 99,
+which only new beats deliver.
+
+For a candidate mw_ver computes the CRC of the folded anchor, reads the class's index memory
+and follows the entry into the pattern memory. The strings behind one index entry form a
+prefix tree of fragments of up to 32 bytes. A node lists up to 8 children by their first
+folded byte, so after any number of compared bytes a candidate has one live path. Strings
+that share a prefix ("/cgi-bin/phf" and "/cgi-bin/wrap") share the nodes of that prefix.
+The glue logic checks each node's kind and predecessor tag before it extends a chain, as the
+hash-memory thesis does. Two fragment compares run each cycle, from two copies of the
+pattern memory. Candidates retire in queue order, so content events leave in start-offset
+order. Each event carries the content ID and the stream offset of the string's last byte.
+
+Pending chains across segments are not built yet. A candidate whose string runs past the end
+of the segment is dropped and counted, so a string that starts more than 15 bytes before a
+segment boundary and crosses it is not found. Qualifier strings of 1 to 3 bytes, bound to an
+anchored string and searched in the same segment, are described in the mw_ver page.
+
+Rules
+-----
+
+A rule is an action, one header rule and zero to eight contents, all required. mw_hcl gives
+each packet its header list, the first 16 matching header rules (lowest ID first) of the
+vector without TCP flags, and its header-only result, from the vector with flags ANDed with
+one mask per action. A flow takes its header list and rule group from its first packet and
+again after an epoch change.
+
+mw_rul takes one content event a cycle. The event reads the content's rule list, and every
+rule in it costs one check a cycle. A check confirms the rule's header ID against the flow's
+header list and looks up the rule's other contents in the flow's matched-content set. The
+set holds up to 32 entries of content ID and end offset per cache slot on chip, so a check
+never waits for DRAM. A content already in the set keeps its first entry, except a content
+marked positional, which takes an entry for every occurrence so that offset, depth, distance
+and within can be checked against each of them. A 33rd entry is a set overflow. The
+packet's inserts are committed at a good END. At EVICT mw_rul writes the set's changed lines
+to DRAM, and after a miss the set's occupied lines arrive with the context in mw_rul's
+staging buffer.
+
+Shared-content groups and positional modifiers are not built yet. The check pipeline leaves
+a stage for them.
+
+Verdicts
+--------
+
+mw_vdt decides each packet when its END arrives and sends packets out in stream order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Condition, first that applies
+     - Verdict
+     - Counter
+   * - END status not good (MAC error, truncated, oversize, runt)
+     - drop
+     - ``VDT_DROP_FRAME``
+   * - Flow blocked
+     - drop
+     - ``VDT_DROP_BLOCKED``
+   * - mw_tro drop (fail closed)
+     - drop
+     - ``VDT_DROP_FAIL``
+   * - Segment covers the flow's saved drop sequence
+     - drop
+     - ``VDT_DROP_TCP``
+   * - Rule or header-only verdict block flow or drop
+     - drop, and block sets the blocked bit
+     - ``VDT_DROP_RULE``
+   * - Parse error or long header with ``PARSE_ACTION`` = 1
+     - drop
+     - ``VDT_DROP_PARSE``
+   * - Otherwise
+     - pass
+     - ``VDT_PASS``
+
+Alert and mirror are added to either verdict. A packet makes one alert record when any matched
+rule or header-only rule carries the alert flag. The record names the lowest such rule ID.
+mw_hif drops and counts records when its ring is full, so the host never stalls the data path.
+
+Rule versions
+-------------
+
+Software writes new rules into the banks not in use and then requests an epoch swap. mw_prs
+stamps each frame with the epoch current at its first beat, and every unit selects its bank
+from bit 0 of that stamp. ``STATUS.SWAP_PENDING`` stays set until the last frame of the old
+epoch has left. Pools (pattern nodes, rule lists, modifiers) are shared by both epochs, and
+software writes new entries into free space and frees old ones after the swap drains. Bloom
+filters have no bank. Software first sets the bits of new anchors, swaps, and clears stale
+bits after the drain. A flow whose stored epoch differs from its packet's drops its chains
+and set and takes a new header list. The swap itself is not built yet.
+
+Budgets
+-------
+
+At 400 MHz, 100 Gb/s is 31.25 bytes a cycle. A wire frame of F bytes arrives every
+(F + 20) / 31.25 cycles, and the AXI4-Stream frame has F - 4 bytes.
+
+.. list-table:: Line rate with cache hits
+   :header-rows: 1
+
+   * - Wire frame
+     - Interval (cycles)
+     - TCP/IPv4 payload
+     - mw_anc cycles
+   * - 64 B
+     - 2.69
+     - 6 B
+     - 1
+   * - 256 B
+     - 8.83
+     - 198 B
+     - 7
+   * - 1,518 B
+     - 49.2
+     - 1,460 B
+     - 46
+   * - 9,000 B
+     - 288.6
+     - 8,942 B
+     - 280
+
+mw_prs, mw_hcl, mw_flw, mw_tro, mw_rul and mw_vdt take a new packet every 2 cycles, and mw_anc
+scans 32 bytes a cycle with no bubble between packets. At 64 bytes the cell RAM sees 0.4
+writes and 0.75 reads a cycle against four single-port banks. mw_rul does one rule check a
+cycle, so line rate at 64 bytes holds while packets need fewer than 2.69 checks each on
+average. A stream in which every small packet completes a content listed by 16 rules runs at
+about a sixth of line rate. That is a limit of this specification.
+
+A miss at 256-byte frames moves two directory lines, a 128-byte context and a 64-byte
+write-back, 320 bytes in all. At 45.3 Mpps all missing that is 14.5 GB/s of the 17.9 GB/s
+that the DRAM model gives.
+
+Verdict latency, from the last ingress beat to the first egress beat or the drop, is budgeted
+at about 130 cycles for an in-order packet whose context hits, against the target of 256.
+
+Errors and limits
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Event
+     - Action
+   * - MAC error, truncated frame, oversize (over 9,216 bytes), runt (under 60 bytes)
+     - dropped, counted, no flow state change
+   * - Parse error or headers beyond 256 bytes
+     - header-only rules only, then pass or drop by ``PARSE_ACTION``
+   * - Table full, out-of-order segment, set overflow
+     - the rule group's fail mode, counted
+   * - Retransmission
+     - trimmed, counted, partial overlap sets the anomaly flag
+   * - Alert ring full
+     - record dropped, counted
+   * - DRAM error response
+     - counted, the context is treated as lost and the packet takes its group's fail mode
+   * - More than 8 children of a prefix-tree node
+     - refused by the rule compiler (limit of this specification)
+
+Departures from the plan
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Change
+     - Reason
+   * - Side lanes on the mw_anc to mw_ver and mw_ver to mw_rul links
+     - START, a data beat and END as separate transfers take 3 cycles, more than the 2.69
+       cycles between 64-byte frames.
+   * - Prefix-tree children listed in the node instead of a sibling chain
+     - Following sibling links is a loop that searches a RAM. One read of the node now selects
+       the child.
+   * - Drop sequence in mw_vdt's slice
+     - A dropped segment's retransmission must be dropped too.
+   * - Every occurrence kept for positional contents
+     - One offset per content misses rules whose positions need another occurrence.
+   * - Directory sweep after ``FLOW_START``
+     - DRAM keeps stale flows across a reset.
+   * - Out-of-order segments take the fail mode until held segments are built
+     - The held-segment path is not built yet.
+
+Unit pages
+----------
+
+.. toctree::
+   :maxdepth: 1
+   :glob:
+
+   units/*
+   flow_protocol
+   interface
+   design_review
+   test_plan
+   known_issues
