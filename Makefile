@@ -18,6 +18,8 @@ TOP_TESTS :=
 
 -include dv/unit/*/unit.mk
 -include dv/top/top.mk
+-include dv/model/ref/ref.mk
+-include dv/model/model.mk
 
 .PHONY: all lint lint-verilator lint-slang test elab model format clean
 

@@ -27,6 +27,7 @@ localparam integer ST_EPOCH_W = 8;
 localparam integer ST_PSTAT_LSB = 27;
 localparam integer ST_PSTAT_W = 3;
 localparam integer ST_FLOWPKT_LSB = 30;
+localparam integer ST_IPVALID_LSB = 31;
 localparam integer ST_KEY_LSB = 32;
 localparam integer ST_KEY_W = 297;
 localparam integer ST_SRC_IP_LSB = 32;

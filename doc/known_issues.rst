@@ -1,0 +1,32 @@
+Known issues
+============
+
+Each line is a feature not yet built, a test that fails, a target that is missed, or a weakness
+found by a test, a probe or by reasoning. Test targets listed in ``dv/known_failures.txt`` run
+in ``make test`` and are reported as known failures without failing it.
+
+Features not built
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Reason and current behaviour
+   * - Held segments, re-injection, draining flows, hold timeout
+     - Not built. An out-of-order TCP segment takes its rule group's fail mode at once
+       (open: scanned as a discontinuity, closed: dropped and counted as ``VDT_DROP_FAIL``).
+   * - Pending chains across segments
+     - Not built. A string that starts more than 15 bytes before a segment boundary and
+       crosses it is not found. The candidate is counted as ``VER_CUT``.
+   * - Shared-content groups (DR-9) and positional modifiers
+     - Not built. Every listed rule costs one check, so a content listed by 135 rules is
+       refused by the content table (lists hold 16 rules).
+   * - Epoch swap
+     - Not built. ``CONTROL.SWAP`` is ignored and the epoch stays 0, so table writes during
+       traffic go to bank 1 while packets read bank 0 (see Rule versions).
+   * - Aging and FLUSH records
+     - Not built. Flows stay in the table until software rewrites the directory.
+   * - Mirroring
+     - Not built. The mirror action bit is carried but no copy is made.

@@ -1,0 +1,147 @@
+Test plan
+=========
+
+The block is checked at two levels. Each unit has a self-checking Verilator testbench in
+``dv/unit/<unit>`` that drives its ports from C++, and the whole block runs in the top-level
+harness in ``dv/top`` against the transaction-level reference model in ``dv/model``. Expected
+values come from the reference model or from independent reference functions in
+``dv/model/ref``, never from the design. Bound SystemVerilog checkers in ``dv/sva`` run in
+every simulation with assertions on.
+
+Every test runs on fixed seeds, starts from random register contents (``--x-initial
+unique``), has a cycle watchdog, and fails on any assertion. ``make test`` runs them all.
+
+Unit tests
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Target
+     - What it checks
+   * - ``test-common``
+     - FIFOs, skid buffer, arbiter, CRC, priority encoder and RAM wrappers against C++
+       models, with random backpressure and resets in mid-traffic
+   * - ``test-ref``
+     - the reference functions against known values
+   * - ``test-model``
+     - the reference model's reassembly against tshark's stream following
+   * - ``test-pbf``
+     - random frames with backpressure on every read client, cut-through progress, cell
+       conservation, the re-injection reserve, reset in mid-traffic
+   * - ``test-mem``
+     - three clients against a reordering AXI slave with errors, read-after-write on one line,
+       read credits
+   * - ``test-prs``
+     - parse results against the reference parser, errors, line-rate ingress, park credits
+   * - ``test-hcl``
+     - 4,096 random header rules against the reference classifier (DR-12)
+   * - ``test-flw``
+     - hits, misses, collisions in few buckets, parking order, eviction, table full,
+       directory sweep
+   * - ``test-tro``
+     - in-order, retransmitted, overlapping and out-of-order segments, SYN, FIN, RST, UDP,
+       bad frames leaving no trace
+   * - ``test-anc``
+     - hit vectors against an independent H3 and Bloom implementation, tail, cut-through,
+       no bubble between packets
+   * - ``test-ver``
+     - match events against a brute-force search, DR-6 and DR-7 cases, case folding
+   * - ``test-rul``
+     - rule matches against the reference rule evaluation, set commit at END, staging and
+       write-back
+   * - ``test-vdt``
+     - verdict table, drop reasons, egress bytes and order, drop sequence
+   * - ``test-hif``
+     - ring writes, full ring, interrupt by count and by timer
+   * - ``test-csr``
+     - every register, table-write pulses, atomic counter reads
+
+Top-level tests
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Target
+     - What it checks
+   * - ``test-top-smoke``
+     - TCP and UDP flows end to end, alerts on the ring, counters
+   * - ``test-top-linerate``
+     - no ingress backpressure at line rate for 64- to 73-byte and 1,518-byte frames whose
+       contexts hit, reports Mpps
+   * - ``test-top-latency``
+     - verdict latency of in-order packets whose contexts hit, reports the maximum
+   * - ``test-top-reset``
+     - reset in mid-traffic, then an access on every port in the first cycle after reset
+   * - ``test-top-false``
+     - false candidates a cycle on random payload with 16,384 strings loaded
+
+Invariants
+----------
+
+Every top-level test checks three invariants. Every frame leaves once or is dropped with a
+counted reason, so the drop counters and the frames seen on ``m_axis`` add up to the frames
+sent. Every flow is scanned in sequence order, which the model's stream offsets of the match
+events show. Every reported match has its exact bytes at its stream offset in the model's
+reassembled stream.
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 25 30
+
+   * - Case
+     - Test
+     - Status
+   * - A pattern spread over three segments
+     - top-level
+     - needs pending chains, not built
+   * - An overlapping retransmission with different bytes (first copy wins)
+     - ``test-tro``, top-level
+     - unit test
+   * - An anchor in the last byte followed by a 1-byte segment
+     - top-level
+     - needs pending chains for strings over 16 bytes
+   * - Eviction while a packet of that flow is parked
+     - ``test-flw``
+     - unit test
+   * - A rule swap mid-flow
+     - top-level
+     - needs the epoch swap, not built
+   * - A dropped segment retransmitted (DR-14)
+     - ``test-vdt``, top-level
+     - unit test
+   * - Segment closing a gap ends with a MAC error (DR-16)
+     - top-level
+     - needs held segments, not built
+   * - Positional content repeated (DR-17)
+     - ``test-rul``
+     - needs modifiers, not built
+   * - Reset with flows in DRAM (DR-18)
+     - ``test-flw``, ``test-top-reset``
+     - unit test
+   * - Victim slot with a packet in flight (DR-19)
+     - ``test-flw``
+     - unit test
+
+Cover points
+------------
+
+The tests report these counts, and each must be non-zero in at least one test:
+
+* parse: VLAN tags 0, 1 and 2, IPv4 with and without options, IPv6 with 0 to 3 extension
+  headers, TCP, UDP, each parse status, each frame error;
+* flow: hit, miss of a known flow, new flow, table full, eviction with and without a static
+  write-back, a parked packet, a hand-over;
+* ordering: in order, trimmed whole, partial overlap, gap with fail open and with fail closed,
+  SYN, FIN, RST;
+* scan: each anchor class, a candidate from the tail, a full candidate queue, a stall;
+* match: case-sensitive and case-insensitive strings, a string of 1,024 bytes, shared prefixes;
+* rules: 0 and 8 contents, a header-only rule, a set overflow, each verdict, alert;
+* egress: each drop reason, backpressure on ``m_axis``;
+* host: a full alert ring, an interrupt by count and one by timer.
