@@ -279,8 +279,8 @@ Counters wrap at 2^64. Every counter counts one per event.
    * - 18 to 25
      - ``TRO_*``
      - in-order segments, retransmissions trimmed whole, partial overlaps (anomaly),
-       out-of-order segments, fail-open events, fail-closed events, RST segments, segments
-       dropped by a saved drop sequence
+       out-of-order segments, fail-open events, fail-closed events, RST segments, and
+       counter 25 is reserved (drops for the drop sequence are counted as ``VDT_DROP_TCP``)
    * - 26, 27
      - ``PBF_*``
      - cycles a reservation waited for cells, re-injected frames written
@@ -486,8 +486,8 @@ number of allowed start positions, 1 to 32 (43:38).
 Rule tables
 ~~~~~~~~~~~
 
-A rule's action has the verdict in bits 1:0 (0 pass, 1 drop, 2 block flow), alert in bit 2
-and mirror in bit 3. The content table points at a list of at most 16 rules that name the
+A rule's action has the verdict in bits 1:0 (0 pass, 1 drop, 2 block flow, 3 reserved and
+treated as pass), alert in bit 2 and mirror in bit 3. The content table points at a list of at most 16 rules that name the
 content. A content marked positional keeps every occurrence in the flow's matched set. The
 shared flag and the modifier table belong to shared-content filtering and positional
 modifiers, which are not built yet.
@@ -554,7 +554,7 @@ full and a new record is dropped and counted, so the block never waits for the h
      - Meaning
    * - 0 to 15
      - source address
-     - IPv4-mapped for IPv4
+     - IPv4-mapped for IPv4, byte 0 is the first address byte on the wire
    * - 16 to 31
      - destination address
      -
@@ -581,7 +581,7 @@ full and a new record is dropped and counted, so the block never waits for the h
      - the packet's action bits (verdict, alert, mirror)
    * - 48 to 51
      - stream offset
-     - stream offset of the packet's first scanned byte
+     - stream offset of the packet's first scanned byte, 0 when nothing was scanned
    * - 56 to 63
      - timestamp
      - clock cycles since reset when the verdict was made

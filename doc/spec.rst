@@ -198,7 +198,8 @@ TCP ordering
 mw_tro compares each segment with the flow's next sequence number. An in-order segment is
 scanned and advances it. Bytes before it are trimmed (first copy wins), a segment that lies
 wholly before it is forwarded unscanned, and a partial overlap sets the flow's anomaly flag.
-The first segment of a flow sets the next sequence (after a SYN, its sequence plus one).
+The first segment of a flow sets the next sequence (after a SYN, its sequence plus one). A
+zero-length segment is never out of order.
 UDP datagrams are scanned one at a time, with no tail, chain or set carried between them.
 
 Held segments, re-injection and draining flows are not built yet. Until they are, a segment
@@ -227,7 +228,8 @@ of 16 bytes or more in any class and must balance the classes. At about 5,500 an
 class a lookup has a false-positive rate of about 5 x 10^-4, about 0.05 false candidates a
 cycle against the target of 0.08. A rule set in which more than about 56% of the strings are
 4 to 7 bytes long cannot be balanced and exceeds the target. That is a limit of this
-specification.
+specification. The H3 constants are the table in ``rtl/anc/mw_anc_h3.vh``, which a generator
+makes from a fixed seed. Software uses the same table to set Bloom bits.
 
 mw_ver keeps the segment and its tail in a 4 KiB payload ring and turns hits into candidates
 in a 64-entry queue. It keeps accepting beats while the queue is full and stops only when a
@@ -245,9 +247,11 @@ hash-memory thesis does. Two fragment compares run each cycle, from two copies o
 pattern memory. Candidates retire in queue order, so content events leave in start-offset
 order. Each event carries the content ID and the stream offset of the string's last byte.
 
-Pending chains across segments are not built yet. A candidate whose string runs past the end
-of the segment is dropped and counted, so a string that starts more than 15 bytes before a
-segment boundary and crosses it is not found. Qualifier strings of 1 to 3 bytes, bound to an
+A candidate exists only where an anchor window ends in the segment's new bytes, and windows
+may reach back into the tail. Pending chains across segments are not built yet. A candidate
+whose string runs past the end of the segment is dropped and counted, so a string that crosses
+a segment boundary is found only when its anchor ends after the boundary (and so starts at
+most 15 bytes before it). A string that lies wholly in the tail is not reported again. Qualifier strings of 1 to 3 bytes, bound to an
 anchored string and searched in the same segment, are described in the mw_ver page.
 
 Rules
@@ -269,6 +273,10 @@ and within can be checked against each of them. A 33rd entry is a set overflow. 
 packet's inserts are committed at a good END. At EVICT mw_rul writes the set's changed lines
 to DRAM, and after a miss the set's occupied lines arrive with the context in mw_rul's
 staging buffer.
+
+A discontinuity (fail open, or every UDP datagram) starts the packet with an empty set, and a
+set overflow takes the group's fail mode: fail closed drops the packet (``VDT_DROP_FAIL``),
+fail open keeps the first 32 entries.
 
 Shared-content groups and positional modifiers are not built yet. The check pipeline leaves
 a stage for them.
@@ -307,9 +315,20 @@ mw_vdt decides each packet when its END arrives and sends packets out in stream 
      - pass
      - ``VDT_PASS``
 
-Alert and mirror are added to either verdict. A packet makes one alert record when any matched
-rule or header-only rule carries the alert flag. The record names the lowest such rule ID.
-mw_hif drops and counts records when its ring is full, so the host never stalls the data path.
+Alert and mirror are added to the verdicts of the last three rows only. A frame dropped as a
+bad frame, for a blocked flow, by a fail mode or for the drop sequence makes no alert, although
+its payload may have been scanned. A packet makes one alert record when any matched rule or
+header-only rule carries the alert flag. The record names the lowest matched content rule with
+the alert flag, and a header-only rule (with the record's header-only flag set) only when no
+content rule alerts. mw_hif drops and counts records when its ring is full, so the host never
+stalls the data path.
+
+A segment that covers the saved drop sequence is processed by mw_tro, mw_anc, mw_ver and
+mw_rul like any other segment, and mw_vdt drops it. A sender retransmits from its first
+unacknowledged byte, which is at or before the saved sequence number, so every retransmission
+of the dropped data covers it. Every content event runs the checks of its rule list, even
+when its content is already in the set, so a drop rule drops every packet in which one of its
+contents occurs once the others are present.
 
 Rule versions
 -------------
