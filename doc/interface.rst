@@ -476,8 +476,9 @@ A ``VER_NODE`` entry is one node of the prefix tree of the strings behind one in
      - ``VER_QUAL`` entry
 
 Children of one node differ in their first folded byte, so a candidate follows one path.
-A node has at most 8 children. This is a limit of the specification that the rule compiler
-must respect.
+A node has at most 8 children, and strings that share a node share its case flag. These are
+limits of the specification. The rule compiler moves a string of 16 bytes or more to another
+anchor class to meet them, and refuses a rule set that it cannot fit.
 
 A ``VER_QUAL`` entry holds 1 to 3 bytes (23:0), their count (25:24), a case flag (26), the
 distance from the anchored string's last byte to the first allowed start (37:27) and the

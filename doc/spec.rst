@@ -407,7 +407,8 @@ Errors and limits
      - record dropped, counted
    * - DRAM error response
      - counted, the context is treated as lost and the packet takes its group's fail mode
-   * - More than 8 children of a prefix-tree node
+   * - More than 8 children of a prefix-tree node, or strings with different case flags
+       sharing a node
      - refused by the rule compiler (limit of this specification)
 
 Departures from the plan
