@@ -1,1 +1,2 @@
+rtl/vdt/mw_vdt_egress.v
 rtl/vdt/mw_vdt.v

@@ -1,0 +1,241 @@
+mw_tro, TCP ordering
+====================
+
+mw_tro sits between mw_flw and mw_anc and decides, for every packet, which payload bytes are
+scanned. It keeps a TCP slice per cache slot with the flow's next and base sequence numbers.
+At START it compares the segment with the next sequence number and writes its decision and
+scan range into the START record. The slice that results is held in a register until the
+packet's END and written back only when the END status is good, so a bad frame leaves no
+trace. Every other record passes unchanged, apart from EVICT, which takes the slice.
+
+Held segments are not built yet. A segment beyond the next sequence number takes its rule
+group's fail mode at once, and the DRAM, packet buffer, re-injection, drain and flush ports
+stay idle.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 10 54
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``up_*``
+     - in
+     - record
+     - Records from mw_flw
+   * - ``dn_*``
+     - out
+     - record
+     - Records to mw_anc, START with the fields below filled in
+   * - ``fail_mode``
+     - in
+     - 16
+     - Bit g is 1 when rule group g fails closed
+   * - ``init_done``
+     - out
+     - 1
+     - High from the second cycle after reset. There is no sweep, because every slot is
+       written by a FILL before a packet uses it
+   * - ``evt``
+     - out
+     - 8
+     - Event pulses, see below
+   * - ``mem_*``, ``pbf_*``, ``free_*``, ``rij_*``
+     - out
+     - 
+     - Held-segment path, held at 0
+   * - ``drain_*``, ``flush_*``
+     - out
+     - 
+     - Held-segment path, held at 0. When it is built, a drain may start only after the good
+       END of the segment that closes the gap (DR-16)
+
+``SLOTS`` (default 8,192) sets the number of cache slots.
+
+TCP slice
+---------
+
+The slot RAM (``mw_ram_1r1w``, ``SLOTS`` x 223 bits) holds the TCP fields of the context in
+their ``mw_ctx.vh`` order, followed by the held-segment fields (``CX_HELD_VALID`` to
+``CX_HELD_CNT``), which are kept only so that FILL and EVICT carry them through.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``CX_TCP_STATE``
+     - 3
+     - NONE, SYN, OPEN, FIN or RST
+   * - ``CX_SEQ_VALID``
+     - 1
+     - The sequence numbers are set
+   * - ``CX_NEXT_SEQ``
+     - 32
+     - Sequence number of the next byte expected
+   * - ``CX_BASE_SEQ``
+     - 32
+     - Sequence number of stream offset 0
+   * - ``CX_ANOM``
+     - 1
+     - A partial overlap was seen in this flow
+
+FILL writes the slice from the record. EVICT reads it into the record and then clears the
+slot. A START reads the slice of its slot, and the packet's good END writes the new one.
+
+Decision
+--------
+
+The first payload byte of a segment has sequence number ``first = TCP_SEQ + SYN`` (a SYN takes
+one sequence number, so a SYN with payload starts at ISN + 1). The first segment of a flow
+(``CX_SEQ_VALID`` = 0, or ``ST_NEWFLOW``) sets base and next to ``first``. A byte's stream
+offset is its sequence number minus base, modulo 2^32. Each later segment is placed against
+next with modular 32-bit differences, so a flow may cross 2^32.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 34 14 14
+
+   * - Segment (length L > 0)
+     - Action
+     - Scan range
+     - New next
+     - Events
+   * - ``first`` = next
+     - SCAN
+     - offset 0, L bytes, stream offset ``first - base``
+     - ``first + L``
+     - in-order
+   * - starts before next, ends after it
+     - SCAN
+     - offset ``next - first``, the rest, stream offset ``next - base``, ``ST_TRO_ANOM`` set
+     - ``first + L``
+     - anomaly
+   * - ends at or before next
+     - NOSCAN
+     - none
+     - unchanged
+     - retransmission
+   * - beyond next, group open
+     - SCAN
+     - offset 0, L bytes, stream offset ``first - base``, ``ST_TRO_DISC`` set
+     - ``first + L``
+     - out-of-order, fail open
+   * - beyond next, group closed
+     - DROP, reason ``TRO_RSN_OOO``
+     - none
+     - unchanged, no write-back
+     - out-of-order, fail closed
+
+A FIN takes one more sequence number when its segment sets a new next (in order, overlap or
+fail open) and when it is a zero-length segment at next. A zero-length segment is NOSCAN and
+counts no ordering event. RST is counted on every RST segment of a flow, and its payload is
+scanned like any other.
+
+The state becomes RST on a RST and stays there, otherwise FIN on a FIN and stays there,
+otherwise SYN while only SYN segments have been seen, otherwise OPEN. ``CX_ANOM`` is sticky,
+and ``ST_TRO_ANOM`` marks the one segment that overlapped.
+
+Packets without TCP flow state are decided as follows. The group is ``ST_HDR_GROUP``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Packet
+     - Decision
+   * - UDP with a slot
+     - SCAN of the whole payload with ``ST_TRO_DISC`` = 1 and stream offset 0, no state
+   * - ``FLW_FULL`` or ``FLW_DRAM_ERR``, group open
+     - SCAN of the whole payload with ``ST_TRO_DISC`` = 1 and stream offset 0, counted fail open
+   * - ``FLW_FULL`` or ``FLW_DRAM_ERR``, group closed
+     - DROP with ``TRO_RSN_TABLE_FULL`` or ``TRO_RSN_DRAM_ERR``, counted fail closed
+   * - ``FLW_NONE`` and unused codes
+     - NOSCAN, no slot access
+
+An empty payload is always NOSCAN. ``ST_PAY_LEN`` is read as mw_prs writes it (17 bits). A
+length of 16,384 bytes or more can only come from a truncated frame, whose END is bad, and is
+NOSCAN with no state change. ``ST_SCAN_OFF``, ``ST_SCAN_LEN`` and ``ST_STREAM_OFF`` are
+zero unless the action is SCAN, and ``ST_TRO_REASON`` is zero unless it is DROP.
+
+Example: a SYN with sequence number 1000 sets base and next to 1001. A segment at 1001 with
+100 bytes is scanned from stream offset 0. A retransmission at 1051 with 100 bytes then
+overlaps by 50, so its last 50 bytes are scanned (``ST_SCAN_OFF`` = 50) from stream offset
+100, the anomaly flag is set, and next becomes 1151.
+
+Pipeline
+--------
+
+Four stages move together whenever the output skid buffer has room, so a record enters every
+cycle. Stage 0 reads the slot RAM, stage 1 takes the read data, stage 2 does the sequence
+arithmetic, and stage 3 decides, writes back and hands the record to the skid buffer. Writes
+happen only in stage 3. A record reading the RAM takes a newer write of its slot from stage 3
+(in stages 1 and 2) or from a register holding the last write (for a write in the cycle of
+its read), so two packets of one flow can follow each other with no bubble. The pending slice
+of a START waits in a register for its END, which the packet-serial stream puts in the next
+record.
+
+Events
+------
+
+Events of a packet are counted at its good END, so a bad frame counts nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 26 64
+
+   * - Bit
+     - Counter
+     - Counts
+   * - 0
+     - ``TRO_INORDER``
+     - segments with new bytes at next
+   * - 1
+     - ``TRO_RETRANS``
+     - segments wholly before next
+   * - 2
+     - ``TRO_ANOMALY``
+     - partial overlaps
+   * - 3
+     - ``TRO_OOO``
+     - segments beyond next
+   * - 4
+     - ``TRO_FAIL_OPEN``
+     - fail-open outcomes (gap, table full, DRAM error)
+   * - 5
+     - ``TRO_FAIL_CLOSED``
+     - fail-closed outcomes (gap, table full, DRAM error)
+   * - 6
+     - ``TRO_RST``
+     - RST segments of flows with a slot
+   * - 7
+     - ``TRO_DROP_SEQ``
+     - always 0. Segments covering a saved drop sequence are dropped and counted by mw_vdt
+
+Not built
+---------
+
+Held segments, re-injection, draining flows, hold timeouts and FLUSH handling are not built.
+FLUSH records pass unchanged. mw_tro does not see the drop sequence that mw_vdt keeps, so a
+segment that covers it is decided as usual (its new bytes are scanned and next advances) and
+is then dropped by mw_vdt.
+
+Test
+----
+
+``make test-tro`` drives records from C++ against a TCP model kept in the testbench, written
+from the rules above, and compares every output record bit for bit and the event counts.
+Directed sequences on three flows (SYN, in order, a bad END, a retransmission, an overlap, a
+gap, FIN, a zero-length segment, RST, a flow across 2^32, UDP) are checked against
+hand-worked scan ranges and then repeated with every group closed. Random phases add up to
+9,000-byte segments around next, FILL and EVICT at 16 slots, table-full and DRAM-error
+packets, output backpressure, idle gaps, a reset with records in flight and a FILL offered in
+the first cycle after reset. A second build at 8,192 slots runs the directed phase and one
+random phase. The checker ``mw_tro_chk`` holds the output handshake, the START-END order, the
+scan range within the payload and the commit at END.

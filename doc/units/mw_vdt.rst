@@ -1,0 +1,232 @@
+mw_vdt, verdict and egress
+==========================
+
+mw_vdt is the last unit of the stream. It decides every packet when its END arrives, sends
+passed frames out on ``m_axis`` in stream order and returns the cells of every frame to
+mw_pbf. At START it reads the flow's blocked bit and drop sequence from its slot RAM, and at
+END it combines the frame status, mw_tro's decision, the rule result from mw_rul, the
+header-only result from mw_hcl and the parse status into one verdict with one counted
+reason (see Verdicts in the specification). An alerting packet makes one 64-byte record for
+mw_hif. EVICT records end here: mw_vdt adds its slice and returns the whole context to
+mw_flw.
+
+The unit has two blocks: the decision pipeline with the slot RAM, the alert queue and the
+context port (``mw_vdt``), and egress with the free port (``mw_vdt_egress``).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 10 54
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``up_*``
+     - in
+     - record
+     - Records from mw_rul
+   * - ``pbf_req_*``, ``pbf_rsp_*``
+     - out, in
+     - 12, 2048 + 12
+     - Egress reads of mw_pbf, a whole cell and the next cell's index per request
+   * - ``free_*``
+     - out
+     - 12, 6
+     - Release of a frame: handle and cell count from its END
+   * - ``m_axis_t*``
+     - out
+     - 512
+     - Passed frames, ``tkeep`` all ones except on the last beat, ``tuser`` 0
+   * - ``ev_*``
+     - out
+     - 1024
+     - Evicted context with slot, flow index and ``ev_static_dirty``
+   * - ``al_*``
+     - out
+     - 512
+     - Alert records
+   * - ``mir_*``
+     - out
+     - 
+     - Mirror requests, held at 0
+   * - ``parse_action``
+     - in
+     - 1
+     - 1 drops packets with a parse error or a long header
+   * - ``time_now``
+     - in
+     - 64
+     - Timestamp of alert records
+   * - ``done_valid``, ``done_epoch``
+     - out
+     - 1, 8
+     - One pulse per released frame, with its ``ST_EPOCH``
+   * - ``init_done``
+     - out
+     - 1
+     - High from the second cycle after reset (no sweep, as in mw_tro)
+   * - ``evt``
+     - out
+     - 9
+     - Event pulses, see below
+
+``SLOTS`` (default 8,192) sets the number of cache slots.
+
+Slice
+-----
+
+The slot RAM (``SLOTS`` x 35 bits) holds ``CX_BLOCKED``, ``CX_DROP_SEQ_VALID``,
+``CX_DROP_SEQ`` (32 bits) and a dirty bit that is not part of the context. FILL loads the
+first three from the record and clears the dirty bit. EVICT reads them into the record at
+their context positions, sends the context on ``ev_*`` with ``ev_static_dirty`` = dirty, and
+clears the slot. Only packets with ``FLW_HIT``, ``FLW_FILLED`` or ``FLW_NEW`` use a slot.
+
+The dirty bit is set at the END of any packet that carried ``ST_NEWFLOW`` or
+``ST_EPOCH_CHG``, whatever its status, because mw_flw has already changed the key or epoch of
+the static beat by then. It is a safe approximation: the static beat is written back after
+every such flow even where mw_rul left its header list unchanged.
+
+Verdict
+-------
+
+The rule verdict is ``EN_RUL_ACT`` when ``EN_RUL_VALID`` is set, and the header-only verdict
+is ``ST_HO_ACT`` when ``ST_HO_VALID`` is set. Verdict code 3 counts as pass, and the combined
+verdict is the higher of the two (block over drop over pass). The combined action is that
+verdict with the alert and mirror bits of both ORed in.
+
+At a good END the slice changes as follows:
+
+* a combined verdict of block sets the blocked bit, whatever the drop reason;
+* a TCP packet dropped by rule (``VDT_DROP_RULE``) that was scanned (``TRO_SCAN`` with
+  ``ST_SCAN_LEN`` > 0) saves its first new sequence number, ``TCP_SEQ + SYN + ST_SCAN_OFF``,
+  unless a drop sequence is already saved. The SYN term makes the number right for a SYN that
+  carries data.
+
+A packet covers the saved drop sequence D when it is TCP, has L > 0 payload bytes, and
+``(D - TCP_SEQ - SYN) mod 2^32 < L``. The drop sequence is never cleared while the flow is
+cached, so the flow's later retransmissions of that byte are all dropped.
+
+The alert record is made at a good END when ``EN_RUL_ALERT_VALID`` is set or the header-only
+action has the alert bit, whatever the verdict. A content rule is named first
+(``EN_RUL_ALERT_RULE``), otherwise the header rule (``ST_HO_RULE``) with the header-only flag.
+Addresses are in wire byte order (the first address byte on the wire at record byte 0), the
+packet length is ``EN_FRAME_LEN``, the action byte is the combined action, the stream offset
+is ``ST_STREAM_OFF`` and the timestamp is ``time_now`` in the cycle of the decision.
+
+Pipeline and queues
+-------------------
+
+Three stages move together: stage 0 reads the slot RAM, stage 1 forwards a newer write of the
+slot (from stage 2 in the same cycle, or from the last write), and stage 2 keeps the START's
+fields in registers and decides at END. The decision pushes the frame into one of two queues
+and the alert record into a third:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Queue
+     - Entries
+     - Content
+   * - pass
+     - 8
+     - handle, cells, frame length, epoch of frames to send
+   * - drop
+     - 4
+     - handle, cells, epoch of frames to release at once
+   * - alert
+     - 4
+     - alert records waiting for ``al_ready``
+
+The stream stops (``up_ready`` low) while stage 2 holds an END and any of the three queues is
+full, or holds an EVICT while the previous context has not left on ``ev_*``. mw_hif is
+expected to take alert records at once, so the alert queue fills only in a burst.
+
+Egress
+------
+
+Egress takes frames from the pass queue in order. It requests the first cell (the handle) at
+once, and each later cell as soon as the response to the previous one gives its index. The
+first cell of the next frame is requested in the cycle after the last cell of the current
+frame. A request is made only when the three-cell buffer has room for its response, because
+mw_pbf cannot hold a response back. Beats leave the buffer at one per cycle while ``tready``
+is high. A cell of a frame that is not the last holds 256 bytes (four beats). The last beat of
+a frame keeps ``EN_FRAME_LEN mod 64`` bytes (64 when that is 0) from byte 0.
+
+When the last beat of a frame has been loaded into the output register, the frame's cells
+have all been read, and its release goes to a two-entry queue. The free port takes that queue
+first and the drop queue otherwise, and a choice offered and not taken is held until taken.
+``done_valid`` pulses in the cycle after each release.
+
+From an END taken by stage 0 to the first beat on ``m_axis`` takes 8 cycles when egress is
+idle and the first cell is granted at once. With a cell granted every time, egress sends one
+beat every cycle (measured 1.000 beats a cycle over 1,518-byte frames in ``test-vdt``).
+
+Events
+------
+
+Every decided packet counts exactly one of bits 0 to 5 and 8, in the cycle after its END
+leaves stage 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 26 64
+
+   * - Bit
+     - Counter
+     - Counts
+   * - 0
+     - ``VDT_PASS``
+     - frames passed
+   * - 1
+     - ``VDT_DROP_RULE``
+     - drops by rule or header-only verdict
+   * - 2
+     - ``VDT_DROP_BLOCKED``
+     - drops of blocked flows
+   * - 3
+     - ``VDT_DROP_FRAME``
+     - drops for END status
+   * - 4
+     - ``VDT_DROP_PARSE``
+     - drops for a parse error or long header with ``parse_action``
+   * - 5
+     - ``VDT_DROP_FAIL``
+     - drops for mw_tro's fail-closed decision
+   * - 6
+     - ``VDT_ALERT``
+     - alert records made
+   * - 7
+     - ``VDT_MIRROR``
+     - good packets whose combined action has the mirror bit
+   * - 8
+     - ``VDT_DROP_TCP``
+     - drops of segments covering the saved drop sequence
+
+Not built
+---------
+
+Mirroring is not built: ``mir_valid`` stays 0 and no copy is made, although ``VDT_MIRROR``
+counts the packets that ask for one. The set overflow (``EN_RUL_SET_OVF``) and chain
+overflow (``EN_VER_CHAIN_OVF``) flags do not yet take the group's fail mode, because the unit
+has no ``fail_mode`` input, so such packets are decided as if the group were open.
+
+Test
+----
+
+``make test-vdt`` builds real frames (Ethernet, IPv4 or IPv6, TCP or UDP, and frames that
+are not flows), fills the START fields from the reference parser in ``dv/model/ref``, and
+checks each packet against the verdict table implemented in the testbench with the reference
+``verdict_max``. A C++ model of mw_pbf holds the frames in linked cells, grants requests at
+random and answers two cycles later. The testbench checks that every frame is sent once with
+its bytes intact or released once with one counted reason, that cells are requested in order
+and only for passed frames, the alert records byte for byte, the evicted contexts and the
+done pulses. Phases add backpressure on ``m_axis``, the free port, the alert port and the
+context port, lost grants, frames up to 9,216 bytes, a reset with frames in flight and a
+record offered in the first cycle after reset, and a phase of 1,518-byte frames that measures
+the egress rate. A second build at 8,192 slots runs one random phase. The checker
+``mw_vdt_chk`` holds the handshakes, the ``tkeep`` rules, one reason per decision, the cell
+credit and the done pulses.

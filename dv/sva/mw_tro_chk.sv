@@ -1,0 +1,176 @@
+// Checker of TCP ordering: handshakes, packet order and the scan range
+
+module mw_tro_chk #(
+    parameter int SLOT_W = 13
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic          up_valid,
+    input logic          up_ready,
+    input logic [   2:0] up_type,
+    input logic          dn_valid,
+    input logic          dn_ready,
+    input logic [   2:0] dn_type,
+    input logic [  12:0] dn_slot,
+    input logic [  21:0] dn_flow,
+    input logic [   7:0] dn_tag,
+    input logic [1023:0] dn_data,
+    input logic          mem_rd_valid,
+    input logic          mem_wr_valid,
+    input logic          mem_wdat_valid,
+    input logic          pbf_req_valid,
+    input logic          free_valid,
+    input logic          rij_valid,
+    input logic          drain_valid,
+    input logic          flush_valid,
+    input logic          init_done,
+    input logic [   7:0] evt,
+
+    // Internal: write-back and the pending change
+    input logic              tro_wr_en,
+    input logic [SLOT_W-1:0] tro_wr_slot,
+    input logic              tro_fire_s3,
+    input logic              tro_end_s3,
+    input logic              tro_pend_valid,
+    input logic [SLOT_W-1:0] tro_pend_slot
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  localparam logic [2:0] RecStart = 3'd0;
+  localparam logic [2:0] RecEnd = 3'd1;
+  localparam int ActLsb = 716;
+  localparam int DiscLsb = 719;
+  localparam int ReasonLsb = 721;
+  localparam int ScanOffLsb = 725;
+  localparam int ScanLenLsb = 739;
+  localparam int PayLenLsb = 361;
+  localparam logic [2:0] TroScan = 3'd0;
+  localparam logic [2:0] TroNoscan = 3'd1;
+  localparam logic [2:0] TroDrop = 3'd2;
+
+  logic up_fire;
+  logic dn_fire;
+  logic [2:0] act;
+  logic [13:0] scan_off;
+  logic [13:0] scan_len;
+  logic [13:0] pay_len;
+
+  assign up_fire = up_valid && up_ready;
+  assign dn_fire = dn_valid && dn_ready;
+  assign act = dn_data[ActLsb+:3];
+  assign scan_off = dn_data[ScanOffLsb+:14];
+  assign scan_len = dn_data[ScanLenLsb+:14];
+  assign pay_len = dn_data[PayLenLsb+:14];
+
+  // Closed until ready to run
+  a_closed_in_init :
+  assert property (!init_done |-> !up_ready);
+
+  // Output handshake
+  a_dn_hold :
+  assert property (dn_valid && !dn_ready |=> dn_valid && $stable(
+      dn_type
+  ) && $stable(
+      dn_slot
+  ) && $stable(
+      dn_flow
+  ) && $stable(
+      dn_tag
+  ) && $stable(
+      dn_data
+  ));
+
+  // Records leave packet-serial: after a START comes its END
+  logic in_packet;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_packet <= 1'b0;
+    end else if (dn_fire) begin
+      in_packet <= (dn_type == RecStart);
+    end
+  end
+
+  a_end_after_start :
+  assert property (dn_valid && in_packet |-> dn_type == RecEnd);
+  a_no_stray_end :
+  assert property (dn_valid && !in_packet |-> dn_type != RecEnd);
+
+  // Decision fields
+  a_act_known :
+  assert property (dn_valid && dn_type == RecStart |-> act inside {TroScan, TroNoscan, TroDrop});
+  a_scan_in_payload :
+  assert property (dn_valid && dn_type == RecStart && act == TroScan |->
+      scan_len != 0 && {1'b0, scan_off} + {1'b0, scan_len} <= {1'b0, pay_len});
+  a_noscan_empty :
+  assert property (dn_valid && dn_type == RecStart && act != TroScan |->
+      scan_len == 0 && scan_off == 0 && !dn_data[DiscLsb]);
+  a_drop_reason :
+  assert property (dn_valid && dn_type == RecStart |->
+      (act == TroDrop) == (dn_data[ReasonLsb+:4] != 4'd0));
+
+  // A packet's change is written only at its END, to its own slot
+  a_commit_at_end :
+  assert property (tro_wr_en && tro_end_s3 |-> tro_fire_s3 && tro_pend_valid &&
+      tro_wr_slot == tro_pend_slot);
+
+  // Held segments are not built: those ports stay idle
+  a_held_idle :
+  assert property (!mem_rd_valid && !mem_wr_valid && !mem_wdat_valid && !pbf_req_valid &&
+      !free_valid && !rij_valid && !drain_valid && !flush_valid);
+  a_no_drop_seq_event :
+  assert property (!evt[7]);
+
+  // One ordering class per segment, and a gap is also counted by its fail mode
+  a_one_class :
+  assert property ($onehot0(evt[3:0]));
+  a_gap_fail_mode :
+  assert property (evt[3] |-> evt[4] || evt[5]);
+  // RST is counted only on flows with state, where a fail mode means a gap
+  a_rst_on_flow :
+  assert property (evt[6] && (evt[4] || evt[5]) |-> evt[3]);
+
+  // Upstream handshake is the driver's, but a record must not vanish
+  a_up_hold :
+  assert property (up_valid && !up_ready |=> up_valid);
+
+  c_back_to_back :
+  cover property (up_fire && up_type == RecEnd ##1 up_fire && up_type == RecStart);
+
+endmodule
+
+bind mw_tro mw_tro_chk #(
+    .SLOT_W(SLOT_W)
+) u_mw_tro_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .up_valid      (up_valid),
+    .up_ready      (up_ready),
+    .up_type       (up_type),
+    .dn_valid      (dn_valid),
+    .dn_ready      (dn_ready),
+    .dn_type       (dn_type),
+    .dn_slot       (dn_slot),
+    .dn_flow       (dn_flow),
+    .dn_tag        (dn_tag),
+    .dn_data       (dn_data),
+    .mem_rd_valid  (mem_rd_valid),
+    .mem_wr_valid  (mem_wr_valid),
+    .mem_wdat_valid(mem_wdat_valid),
+    .pbf_req_valid (pbf_req_valid),
+    .free_valid    (free_valid),
+    .rij_valid     (rij_valid),
+    .drain_valid   (drain_valid),
+    .flush_valid   (flush_valid),
+    .init_done     (init_done),
+    .evt           (evt),
+    .tro_wr_en     (tro_wr_en),
+    .tro_wr_slot   (tro_wr_slot),
+    .tro_fire_s3   (tro_fire_s3),
+    .tro_end_s3    (tro_end_s3),
+    .tro_pend_valid(tro_pend_valid),
+    .tro_pend_slot (tro_pend_slot)
+);

@@ -1,0 +1,905 @@
+// mw_vdt unit test: verdicts, drop reasons, egress bytes and order, alerts, evictions
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "../../model/ref/mw_ref_parse.h"
+#include "../../model/ref/mw_ref_rule.h"
+#include "Vmw_vdt.h"
+#include "verilated.h"
+
+#ifndef SLOTS
+#define SLOTS 16
+#endif
+
+namespace {
+
+// Record and field positions, as in the include files
+constexpr int kStart = 0, kEnd = 1, kFill = 2, kEvict = 3, kFlush = 4;
+constexpr int kStHandle = 0, kStCells = 12, kStEpoch = 19, kStPstat = 27, kStFlowpkt = 30, kStIpvalid = 31;
+constexpr int kStKey = 32, kStFrameLen = 336, kStPayOff = 352, kStPayLen = 361, kStHash1 = 384;
+constexpr int kStHash2 = 416, kStSeq = 448, kStFlags = 480;
+constexpr int kStHoAct = 494, kStHoRule = 498, kStHoValid = 510;
+constexpr int kStFlwStat = 712, kStAct = 716, kStScanOff = 725, kStScanLen = 739, kStStreamOff = 753;
+constexpr int kStNewflow = 785, kStEpochChg = 786;
+constexpr int kEnHandle = 0, kEnCells = 12, kEnStatus = 18, kEnFrameLen = 21, kEnRulAct = 40;
+constexpr int kEnRulRule = 44, kEnRulValid = 59, kEnAlertValid = 61, kEnAlertRule = 64;
+constexpr int kEnChainOvf = 35, kEnSetOvf = 60, kStHdrGroup = 512;
+constexpr int kCxBlocked = 597, kCxDropValid = 598, kCxDropSeq = 599;
+constexpr int kFlwHit = 0, kFlwFilled = 1, kFlwNew = 2, kFlwFull = 3, kFlwDramErr = 4, kFlwNone = 5;
+constexpr int kScan = 0, kNoscan = 1, kDrop = 2;
+constexpr int kCells = 4096;
+
+// Event bits and reasons
+enum { kPass, kDropRule, kDropBlocked, kDropFrame, kDropParse, kDropFail, kAlert, kMirror, kDropTcp };
+const char *kEventName[9] = {"pass", "rule", "blocked", "frame", "parse", "fail", "alert", "mirror", "tcp"};
+
+using Bits = std::array<uint32_t, 32>;
+
+uint64_t get(const Bits &b, int lsb, int width) {
+  uint64_t v = 0;
+  for (int i = 0; i < width; i++) v |= uint64_t((b[(lsb + i) / 32] >> ((lsb + i) % 32)) & 1) << i;
+  return v;
+}
+
+void put(Bits &b, int lsb, int width, uint64_t v) {
+  for (int i = 0; i < width; i++) {
+    uint32_t &w = b[(lsb + i) / 32];
+    uint32_t m = 1u << ((lsb + i) % 32);
+    w = ((v >> i) & 1) ? (w | m) : (w & ~m);
+  }
+}
+
+std::mt19937 rng;
+uint64_t cycle = 0;
+int errors = 0;
+
+void fail(const std::string &what) {
+  if (errors < 25) std::printf("ERROR cycle %llu: %s\n", (unsigned long long)cycle, what.c_str());
+  errors++;
+}
+
+uint32_t pick(uint32_t n) { return n ? rng() % n : 0; }
+bool chance(int percent) { return int(rng() % 100) < percent; }
+
+Bits random_bits() {
+  Bits b;
+  for (auto &w : b) w = rng();
+  return b;
+}
+
+struct Rec {
+  int type = 0;
+  uint32_t slot = 0, flow = 0, tag = 0;
+  Bits data{};
+  int packet = -1;
+};
+
+// Our slice: blocked, drop sequence, static beat changed since FILL
+struct Slice {
+  bool blocked = false, drop_valid = false, dirty = false;
+  uint32_t drop_seq = 0;
+};
+
+struct FlowState {
+  mw_ref::FlowKey key;
+  bool tcp = true;
+  bool ipv6 = false;
+  int slot = -1;
+  Slice dram;
+  uint32_t next_seq = 0;
+  bool fresh = true;
+};
+
+struct Packet {
+  int id = 0;
+  std::vector<uint8_t> frame;
+  std::vector<int> cells;
+  int epoch = 0;
+  int reason = kPass;
+  bool has_alert = false;
+  std::array<uint8_t, 64> alert{};
+  bool mirror = false;
+  bool good = true;
+  int flow = -1;
+  bool commit = false;
+  Slice next_slice;
+  uint64_t end_taken = 0;
+  bool end_in = false;
+  bool freed = false;
+  int responses = 0;
+};
+
+// Frame of a flow: Ethernet, IPv4 or IPv6, TCP or UDP, then the payload
+std::vector<uint8_t> build_frame(const FlowState &f, uint32_t seq, uint8_t flags, int payload) {
+  std::vector<uint8_t> b;
+  for (int i = 0; i < 12; i++) b.push_back(uint8_t(rng()));
+  int l4 = f.tcp ? 20 : 8;
+  if (f.ipv6) {
+    b.push_back(0x86);
+    b.push_back(0xDD);
+    b.push_back(0x60);
+    b.push_back(0);
+    b.push_back(0);
+    b.push_back(0);
+    b.push_back(uint8_t((l4 + payload) >> 8));
+    b.push_back(uint8_t(l4 + payload));
+    b.push_back(f.key.proto);
+    b.push_back(64);
+    for (int i = 0; i < 16; i++) b.push_back(f.key.src[i]);
+    for (int i = 0; i < 16; i++) b.push_back(f.key.dst[i]);
+  } else {
+    int total = 20 + l4 + payload;
+    b.push_back(0x08);
+    b.push_back(0x00);
+    b.push_back(0x45);
+    b.push_back(0);
+    b.push_back(uint8_t(total >> 8));
+    b.push_back(uint8_t(total));
+    for (int i = 0; i < 4; i++) b.push_back(0);
+    b.push_back(64);
+    b.push_back(f.key.proto);
+    b.push_back(0);
+    b.push_back(0);
+    for (int i = 12; i < 16; i++) b.push_back(f.key.src[i]);
+    for (int i = 12; i < 16; i++) b.push_back(f.key.dst[i]);
+  }
+  b.push_back(uint8_t(f.key.sport >> 8));
+  b.push_back(uint8_t(f.key.sport));
+  b.push_back(uint8_t(f.key.dport >> 8));
+  b.push_back(uint8_t(f.key.dport));
+  if (f.tcp) {
+    for (int i = 3; i >= 0; i--) b.push_back(uint8_t(seq >> (8 * i)));
+    for (int i = 0; i < 4; i++) b.push_back(0);
+    b.push_back(0x50);
+    b.push_back(flags);
+    for (int i = 0; i < 6; i++) b.push_back(0);
+  } else {
+    b.push_back(uint8_t((8 + payload) >> 8));
+    b.push_back(uint8_t(8 + payload));
+    b.push_back(0);
+    b.push_back(0);
+  }
+  for (int i = 0; i < payload; i++) b.push_back(uint8_t(rng()));
+  while (b.size() < 60) b.push_back(0);
+  return b;
+}
+
+// A frame that is not a flow: another ethertype, another protocol or a bad header
+std::vector<uint8_t> build_other(int len) {
+  std::vector<uint8_t> b(len);
+  for (auto &x : b) x = uint8_t(rng());
+  int kind = int(pick(3));
+  if (kind == 0) {
+    b[12] = 0x88;
+    b[13] = 0xB5;
+  } else {
+    b[12] = 0x08;
+    b[13] = 0x00;
+    b[14] = kind == 1 ? 0x45 : 0x43;  // IHL 3 is a parse error
+    b[16] = uint8_t((len - 14) >> 8);
+    b[17] = uint8_t(len - 14);
+    b[20] = 0;
+    b[21] = 0;
+    b[23] = 47;  // GRE
+  }
+  return b;
+}
+
+struct Phase {
+  std::string name;
+  uint32_t seed;
+  int packets;
+  int axis_stall;     // percent of cycles tready is low
+  int grant_loss;     // percent of cycles a cell request is not granted
+  int side_stall;     // percent of cycles free, alert and evict ports are not ready
+  int idle;           // percent of cycles with no record offered
+  int reset_after;    // packets before a reset in mid-traffic, 0 none
+  bool parse_action;
+  uint32_t fail_mode;  // per group, 1 = fail closed
+  int big;            // percent of frames over 1,518 bytes
+  bool clean;         // passing 1,518-byte TCP frames only; measures the egress rate
+};
+
+class Bench {
+ public:
+  Bench() {
+    ctx = std::make_unique<VerilatedContext>();
+    ctx->randReset(2);
+    top = std::make_unique<Vmw_vdt>(ctx.get());
+    reset_pbf();
+  }
+
+  int run_phase(const Phase &p);
+  void reset(int cycles);
+
+  std::unique_ptr<VerilatedContext> ctx;
+  std::unique_ptr<Vmw_vdt> top;
+
+ private:
+  void tick();
+  void drive();
+  void sample();
+  bool make_packet();
+  void cache_flow(int f);
+  void reset_pbf();
+  void lose_all();
+  void decide(Packet &pk, const Bits &st, const Bits &en, const Slice &cur, bool has_slot, bool tcp);
+
+  Phase ph{};
+  std::vector<FlowState> flows;
+  std::vector<int> slot_flow = std::vector<int>(SLOTS, -1);
+  std::map<int, Slice> slot_slice;
+  std::vector<Packet> packets;
+  std::deque<Rec> in;
+  std::deque<int> pass_order;     // packets to leave on m_axis, in order
+  std::deque<int> req_expect;     // cells to be requested, in order
+  std::deque<std::array<uint8_t, 64>> alert_expect;
+  std::deque<int> alert_packet;
+  std::deque<Rec> ev_expect;
+  std::deque<bool> ev_dirty_expect;
+  std::array<uint64_t, 9> dut_evt{}, exp_min{}, exp_max{};
+  std::deque<int> free_cells_list;
+  std::vector<std::array<uint8_t, 256>> cell_data = std::vector<std::array<uint8_t, 256>>(kCells);
+  std::vector<int> cell_next = std::vector<int>(kCells, 0);
+  std::vector<int> cell_owner = std::vector<int>(kCells, -1);
+  struct Response {
+    uint64_t due;
+    int cell;
+  };
+  std::deque<Response> responses;
+  int egress_packet = -1;
+  size_t egress_bytes = 0;
+  int done_pending = -1;
+  int generated = 0;
+  int live = 0;  // packets not yet released
+  bool offer = false;
+  uint64_t last_progress = 0;
+  int sent_frames = 0, dropped_frames = 0, alerts_seen = 0, evicts_seen = 0;
+  uint64_t beats = 0, first_beat = 0, last_beat = 0;
+  uint64_t latency_min = ~0ull;  // cycles from taking an END to its first beat
+};
+
+void Bench::reset_pbf() {
+  std::vector<int> cells(kCells);
+  for (int i = 0; i < kCells; i++) cells[i] = i;
+  std::shuffle(cells.begin(), cells.end(), rng);
+  free_cells_list.assign(cells.begin(), cells.end());
+  cell_owner.assign(kCells, -1);
+  responses.clear();
+}
+
+// A reset loses every frame and every cached slice; "DRAM" keeps its contexts
+void Bench::lose_all() {
+  for (auto &f : flows) f.slot = -1;
+  slot_flow.assign(SLOTS, -1);
+  slot_slice.clear();
+  in.clear();
+  pass_order.clear();
+  req_expect.clear();
+  alert_expect.clear();
+  alert_packet.clear();
+  ev_expect.clear();
+  ev_dirty_expect.clear();
+  for (auto &p : packets) p.freed = true;
+  live = 0;
+  reset_pbf();
+  egress_packet = -1;
+  egress_bytes = 0;
+  done_pending = -1;
+  offer = false;
+}
+
+void Bench::tick() {
+  top->clk = 0;
+  top->eval();
+  drive();
+  top->eval();
+  sample();
+  top->clk = 1;
+  top->eval();
+  cycle++;
+}
+
+void Bench::reset(int cycles) {
+  top->rst_n = 0;
+  top->up_valid = 0;
+  top->pbf_rsp_valid = 0;
+  for (int i = 0; i < cycles; i++) {
+    top->clk = 0;
+    top->eval();
+    // The first edge applies reset to registers that start from random values
+    if (i > 0 && (top->up_ready || top->m_axis_tvalid || top->pbf_req_valid || top->free_valid ||
+                  top->ev_valid || top->al_valid || top->done_valid))
+      fail("ready or valid high in reset");
+    top->clk = 1;
+    top->eval();
+    cycle++;
+  }
+  top->rst_n = 1;
+}
+
+void Bench::cache_flow(int f) {
+  FlowState &flow = flows[f];
+  if (flow.slot >= 0) return;
+  int slot = int(pick(SLOTS));
+  if (slot_flow[slot] >= 0) {
+    int victim = slot_flow[slot];
+    Rec ev;
+    ev.type = kEvict;
+    ev.slot = slot;
+    ev.flow = victim;
+    ev.data = random_bits();
+    in.push_back(ev);
+    Slice s = slot_slice[slot];
+    Rec out = ev;
+    put(out.data, kCxBlocked, 1, s.blocked);
+    put(out.data, kCxDropValid, 1, s.drop_valid);
+    put(out.data, kCxDropSeq, 32, s.drop_seq);
+    ev_expect.push_back(out);
+    ev_dirty_expect.push_back(s.dirty);
+    s.dirty = false;
+    flows[victim].dram = s;
+    flows[victim].slot = -1;
+  }
+  Rec fill;
+  fill.type = kFill;
+  fill.slot = slot;
+  fill.flow = f;
+  fill.tag = pick(64);
+  fill.data = random_bits();
+  put(fill.data, kCxBlocked, 1, flow.dram.blocked);
+  put(fill.data, kCxDropValid, 1, flow.dram.drop_valid);
+  put(fill.data, kCxDropSeq, 32, flow.dram.drop_seq);
+  in.push_back(fill);
+  slot_flow[slot] = f;
+  slot_slice[slot] = flow.dram;
+  slot_slice[slot].dirty = false;
+  flow.slot = slot;
+  if (chance(5)) {
+    Rec flush;
+    flush.type = kFlush;
+    flush.slot = pick(SLOTS);
+    flush.data = random_bits();
+    in.push_back(flush);
+  }
+}
+
+// The verdict table: the first condition that applies
+void Bench::decide(Packet &pk, const Bits &st, const Bits &en, const Slice &cur, bool has_slot, bool tcp) {
+  bool good = get(en, kEnStatus, 3) == mw_ref::kFstatGood;
+  int pstat = int(get(st, kStPstat, 3));
+  int ho_act = get(st, kStHoValid, 1) ? int(get(st, kStHoAct, 4)) : 0;
+  int rule_act = get(en, kEnRulValid, 1) ? int(get(en, kEnRulAct, 4)) : 0;
+  int verdict = mw_ref::verdict_max(rule_act & 3, ho_act & 3);
+  int rank = mw_ref::verdict_rank(verdict);
+  uint32_t first = uint32_t(get(st, kStSeq, 32)) + ((get(st, kStFlags, 8) & 2) ? 1 : 0);
+  uint32_t len = uint32_t(get(st, kStPayLen, 17));
+  bool covers = tcp && has_slot && cur.drop_valid && len > 0 && uint32_t(cur.drop_seq - first) < len;
+  bool scanned = get(st, kStAct, 3) == kScan && get(st, kStScanLen, 14) != 0;
+
+  pk.good = good;
+  if (!good)
+    pk.reason = kDropFrame;
+  else if (has_slot && cur.blocked)
+    pk.reason = kDropBlocked;
+  else if (get(st, kStAct, 3) == kDrop ||
+           ((get(en, kEnSetOvf, 1) || get(en, kEnChainOvf, 1)) && ((ph.fail_mode >> get(st, kStHdrGroup, 4)) & 1)))
+    pk.reason = kDropFail;
+  else if (covers)
+    pk.reason = kDropTcp;
+  else if (rank != 0)
+    pk.reason = kDropRule;
+  else if ((pstat == mw_ref::kPstatParseErr || pstat == mw_ref::kPstatHdrLong) && ph.parse_action)
+    pk.reason = kDropParse;
+  else
+    pk.reason = kPass;
+
+  Slice s = cur;
+  if (get(st, kStNewflow, 1) || get(st, kStEpochChg, 1)) s.dirty = true;
+  if (good && rank == 2) s.blocked = true;
+  if (good && pk.reason == kDropRule && tcp && scanned && !cur.drop_valid) {
+    s.drop_valid = true;
+    s.drop_seq = first + uint32_t(get(st, kStScanOff, 14));
+  }
+  pk.commit = has_slot;
+  pk.next_slice = s;
+
+  // Alert record, a content rule before a header-only rule
+  bool rule_alert = get(en, kEnAlertValid, 1);
+  bool ho_alert = (ho_act & 4) != 0;
+  // Only frames that reach the rule verdict make an alert or a mirror request
+  bool verdict_row = pk.reason == kDropRule || pk.reason == kDropParse || pk.reason == kPass;
+  pk.mirror = verdict_row && ((rule_act | ho_act) & 8);
+  pk.has_alert = verdict_row && (rule_alert || ho_alert);
+  if (pk.has_alert) {
+    mw_ref::ParseResult pr = mw_ref::parse_frame(pk.frame, false);
+    auto &a = pk.alert;
+    a.fill(0);
+    for (int i = 0; i < 16; i++) {
+      a[i] = pr.key.src[i];
+      a[16 + i] = pr.key.dst[i];
+    }
+    a[32] = uint8_t(pr.key.sport);
+    a[33] = uint8_t(pr.key.sport >> 8);
+    a[34] = uint8_t(pr.key.dport);
+    a[35] = uint8_t(pr.key.dport >> 8);
+    a[36] = pr.key.proto;
+    bool parse_bad = pstat == mw_ref::kPstatParseErr || pstat == mw_ref::kPstatHdrLong;
+    a[37] = uint8_t((pr.key.ipv6 ? 1 : 0) | (rule_alert ? 0 : 2) | (parse_bad ? 4 : 0));
+    uint32_t frame_len = uint32_t(get(en, kEnFrameLen, 14));
+    a[38] = uint8_t(frame_len);
+    a[39] = uint8_t(frame_len >> 8);
+    uint32_t rule = rule_alert ? uint32_t(get(en, kEnAlertRule, 15)) : uint32_t(get(st, kStHoRule, 12));
+    for (int i = 0; i < 4; i++) a[40 + i] = uint8_t(rule >> (8 * i));
+    int action = (rank == 2 ? 2 : rank == 1 ? 1 : 0) | ((rule_act | ho_act) & 0xC);
+    a[44] = uint8_t(action);
+    uint32_t stream = uint32_t(get(st, kStStreamOff, 32));
+    for (int i = 0; i < 4; i++) a[48 + i] = uint8_t(stream >> (8 * i));
+  }
+}
+
+// One packet, with tokens ahead of it when its flow is not cached
+bool Bench::make_packet() {
+  int kind = ph.clean ? 99 : int(pick(100));
+  int payload = chance(ph.big) ? int(pick(8900)) : int(pick(1400));
+  if (chance(10)) payload = int(pick(8));
+  if (ph.clean) payload = 1460;
+  Packet pk;
+  pk.id = int(packets.size());
+  FlowState *flow = nullptr;
+  int f = -1;
+  int flw_stat = kFlwNone;
+  bool newflow = false;
+  if (kind < 8) {
+    pk.frame = build_other(60 + int(pick(ph.big ? 3000 : 600)));
+  } else {
+    if (flows.empty() || chance(5)) {
+      FlowState nf;
+      nf.tcp = ph.clean || chance(80);
+      nf.ipv6 = !ph.clean && chance(30);
+      nf.key.ipv6 = nf.ipv6;
+      nf.key.proto = nf.tcp ? 6 : 17;
+      nf.key.sport = uint16_t(rng());
+      nf.key.dport = uint16_t(rng());
+      for (int i = 0; i < 16; i++) {
+        nf.key.src[i] = uint8_t(rng());
+        nf.key.dst[i] = uint8_t(rng());
+      }
+      if (!nf.ipv6) {
+        nf.key.src = mw_ref::ipv4_mapped(uint8_t(rng()), uint8_t(rng()), uint8_t(rng()), uint8_t(rng()));
+        nf.key.dst = mw_ref::ipv4_mapped(uint8_t(rng()), uint8_t(rng()), uint8_t(rng()), uint8_t(rng()));
+      }
+      nf.next_seq = rng();
+      flows.push_back(nf);
+      f = int(flows.size()) - 1;
+    } else {
+      f = int(pick(uint32_t(flows.size())));
+    }
+    flow = &flows[f];
+    if (kind < 11) {
+      flw_stat = chance(50) ? kFlwFull : kFlwDramErr;
+      f = -1;
+    } else {
+      newflow = flow->fresh;
+      flow->fresh = false;
+      if (newflow) flow->dram = Slice();
+      flw_stat = newflow ? kFlwNew : (chance(20) ? kFlwFilled : kFlwHit);
+    }
+    uint32_t seq = flow->next_seq;
+    // Some segments go back over a saved drop sequence
+    if (f >= 0 && flow->tcp && flow->slot >= 0 && slot_slice[flow->slot].drop_valid && chance(50) &&
+        payload > 0) {
+      // Often exactly at the edges: first byte, last byte, one past it
+      static const int kEdge[4] = {0, -1, 0, 1};
+      int edge = int(pick(6));
+      uint32_t back = edge < 4 ? uint32_t(payload + kEdge[edge]) : pick(uint32_t(payload) + 2);
+      if (edge == 0) back = 0;
+      seq = slot_slice[flow->slot].drop_seq - back;
+    } else if (f >= 0 && !flow->tcp && chance(5)) {
+      payload = 0;
+    }
+    uint8_t flags = ph.clean ? 0x10 : uint8_t(pick(256) & (chance(70) ? 0x1D : 0x1F));
+    pk.frame = build_frame(*flow, seq, flags, payload);
+    flow->next_seq = seq + uint32_t(payload);
+  }
+  if (pk.frame.size() > 9216) pk.frame.resize(9216);
+  int ncells = int((pk.frame.size() + 255) / 256);
+  if (int(free_cells_list.size()) < ncells) return false;
+  if (f >= 0) cache_flow(f);
+
+  // Cells of the frame, linked, with random bytes past its end
+  for (int i = 0; i < ncells; i++) {
+    int c = free_cells_list.front();
+    free_cells_list.pop_front();
+    pk.cells.push_back(c);
+    cell_owner[c] = pk.id;
+    for (int j = 0; j < 256; j++) {
+      size_t at = size_t(i) * 256 + size_t(j);
+      cell_data[c][j] = at < pk.frame.size() ? pk.frame[at] : uint8_t(rng());
+    }
+  }
+  for (int i = 0; i < ncells; i++) cell_next[pk.cells[i]] = i + 1 < ncells ? pk.cells[i + 1] : int(pick(kCells));
+
+  mw_ref::ParseResult pr = mw_ref::parse_frame(pk.frame, false);
+  Bits st = random_bits();
+  put(st, kStHandle, 12, pk.cells[0]);
+  put(st, kStCells, 6, ncells);
+  pk.epoch = int(pick(256));
+  put(st, kStEpoch, 8, pk.epoch);
+  int pstat = pr.pstat;
+  if (f < 0 && flw_stat == kFlwNone && chance(10)) pstat = mw_ref::kPstatHdrLong;
+  put(st, kStPstat, 3, pstat);
+  put(st, kStFlowpkt, 1, pr.flowpkt);
+  put(st, kStIpvalid, 1, pr.ip_version != 0);
+  std::vector<uint32_t> key = mw_ref::key_words(pr.key);
+  for (int i = 0; i < mw_ref::kKeyBits; i++) put(st, kStKey + i, 1, (key[i / 32] >> (i % 32)) & 1);
+  put(st, kStFrameLen, 14, pk.frame.size());
+  put(st, kStPayOff, 9, pr.payload_offset);
+  put(st, kStPayLen, 17, pr.payload_length);
+  put(st, kStHash1, 32, pr.hash1);
+  put(st, kStHash2, 32, pr.hash2);
+  put(st, kStSeq, 32, pr.tcp_seq);
+  put(st, kStFlags, 8, pr.tcp_flags);
+  bool ho = chance(25);
+  put(st, kStHoValid, 1, ho);
+  // Verdicts other than pass are kept rare, or every flow ends up blocked
+  put(st, kStHoAct, 4, (pick(4) << 2) | (chance(15) ? (chance(70) ? 1 : pick(4)) : 0));
+  put(st, kStHoRule, 12, pick(4096));
+  put(st, kStFlwStat, 3, flw_stat);
+  int act = kNoscan;
+  uint32_t off = 0, scan = 0;
+  if (ph.clean) {
+    put(st, kStHoValid, 1, 0);
+  } else if (flw_stat <= kFlwNew || flw_stat == kFlwFull || flw_stat == kFlwDramErr) {
+    int r = int(pick(100));
+    if (r < 8) {
+      act = kDrop;
+    } else if (r < 20 || pr.payload_length == 0) {
+      act = kNoscan;
+    } else {
+      act = kScan;
+      off = chance(30) ? pick(uint32_t(pr.payload_length)) : 0;
+      scan = uint32_t(pr.payload_length) - off;
+    }
+  }
+  put(st, kStAct, 3, act);
+  put(st, kStScanOff, 14, off);
+  put(st, kStScanLen, 14, scan);
+  put(st, kStStreamOff, 32, rng());
+  put(st, kStNewflow, 1, newflow);
+  put(st, kStEpochChg, 1, chance(5));
+
+  Bits en = random_bits();
+  put(en, kEnHandle, 12, pk.cells[0]);
+  put(en, kEnCells, 6, ncells);
+  put(en, kEnStatus, 3, (ph.clean || chance(90)) ? 0 : 1 + pick(4));
+  put(en, kEnFrameLen, 14, pk.frame.size());
+  bool rule_valid = !ph.clean && chance(30);
+  put(en, kEnRulValid, 1, rule_valid);
+  int rule_act = int((pick(4) << 2) | (chance(25) ? (chance(70) ? 1 : pick(4)) : 0));
+  put(en, kEnRulAct, 4, rule_act);
+  put(en, kEnRulRule, 15, pick(32768));
+  put(en, kEnAlertValid, 1, rule_valid && (rule_act & 4));
+  put(en, kEnAlertRule, 15, pick(32768));
+
+  bool has_slot = f >= 0;
+  Slice cur = has_slot ? slot_slice[flows[f].slot] : Slice();
+  decide(pk, st, en, cur, has_slot, flow && flow->tcp);
+  pk.flow = f;
+
+  Rec rs;
+  rs.type = kStart;
+  rs.slot = has_slot ? uint32_t(flows[f].slot) : pick(1u << 13);
+  rs.flow = has_slot ? uint32_t(f) : 0;
+  rs.data = st;
+  rs.packet = pk.id;
+  Rec re = rs;
+  re.type = kEnd;
+  re.data = en;
+  in.push_back(rs);
+  in.push_back(re);
+  if (pk.has_alert) {
+    alert_expect.push_back(pk.alert);
+    alert_packet.push_back(pk.id);
+  }
+  packets.push_back(pk);
+  generated++;
+  live++;
+  return true;
+}
+
+void Bench::drive() {
+  top->time_now = cycle;
+  top->parse_action = ph.parse_action;
+  top->fail_mode = ph.fail_mode;
+  top->m_axis_tready = !chance(ph.axis_stall);
+  top->pbf_req_ready = !chance(ph.grant_loss);
+  top->free_ready = !chance(ph.side_stall);
+  top->al_ready = !chance(ph.side_stall);
+  top->ev_ready = !chance(ph.side_stall);
+  top->mir_ready = 1;
+  top->mir_done = 0;
+
+  // Cell responses two cycles after the grant
+  top->pbf_rsp_valid = 0;
+  if (!responses.empty() && responses.front().due == cycle) {
+    int c = responses.front().cell;
+    responses.pop_front();
+    top->pbf_rsp_valid = 1;
+    for (int w = 0; w < 64; w++) {
+      uint32_t v = 0;
+      for (int k = 0; k < 4; k++) v |= uint32_t(cell_data[c][w * 4 + k]) << (8 * k);
+      top->pbf_rsp_data[w] = v;
+    }
+    top->pbf_rsp_next = cell_next[c];
+    if (cell_owner[c] >= 0) packets[cell_owner[c]].responses++;
+  }
+
+  if (!offer) {
+    if (in.empty() && generated < ph.packets) make_packet();
+    offer = !in.empty() && !chance(ph.idle);
+  }
+  top->up_valid = offer;
+  if (offer) {
+    const Rec &r = in.front();
+    top->up_type = r.type;
+    top->up_slot = r.slot;
+    top->up_flow = r.flow;
+    top->up_tag = r.tag;
+    for (int i = 0; i < 32; i++) top->up_data[i] = r.data[i];
+  }
+}
+
+void Bench::sample() {
+  for (int i = 0; i < 9; i++) dut_evt[i] += (top->evt >> i) & 1;
+
+  // done pulse a cycle after each release, with the frame's epoch
+  if (done_pending >= 0) {
+    if (!top->done_valid) fail("no done pulse after a free");
+    else if (top->done_epoch != packets[done_pending].epoch) fail("done epoch");
+    done_pending = -1;
+  } else if (top->done_valid) {
+    fail("done pulse without a free");
+  }
+
+  // Records in
+  if (top->up_valid && top->up_ready) {
+    Rec r = in.front();
+    in.pop_front();
+    offer = false;
+    if (r.type == kEnd) {
+      Packet &pk = packets[r.packet];
+      pk.end_in = true;
+      pk.end_taken = cycle;
+      if (pk.commit) slot_slice[flows[pk.flow].slot] = pk.next_slice;
+      exp_max[pk.reason]++;
+      if (pk.has_alert) exp_max[kAlert]++;
+      if (pk.mirror) exp_max[kMirror]++;
+      if (pk.reason == kPass) {
+        pass_order.push_back(pk.id);
+        for (int c : pk.cells) req_expect.push_back(c);
+      }
+    }
+  }
+
+  // Cell requests: the cells of passed frames, in order
+  if (top->pbf_req_valid && top->pbf_req_ready) {
+    int c = top->pbf_req_cell;
+    if (req_expect.empty() || req_expect.front() != c) {
+      fail("cell request " + std::to_string(c) + " expected " +
+           (req_expect.empty() ? std::string("none") : std::to_string(req_expect.front())));
+    } else {
+      req_expect.pop_front();
+    }
+    responses.push_back({cycle + 2, c});
+  }
+
+  // Egress beats
+  if (top->m_axis_tvalid && top->m_axis_tready) {
+    last_progress = cycle;
+    if (beats == 0) first_beat = cycle;
+    beats++;
+    last_beat = cycle;
+    if (egress_packet < 0) {
+      if (pass_order.empty()) {
+        fail("frame out that should not pass");
+        return;
+      }
+      egress_packet = pass_order.front();
+      pass_order.pop_front();
+      egress_bytes = 0;
+      uint64_t wait = cycle - packets[egress_packet].end_taken;
+      latency_min = std::min(latency_min, wait);
+    }
+    Packet &pk = packets[egress_packet];
+    bool last = top->m_axis_tlast;
+    size_t left = pk.frame.size() - egress_bytes;
+    uint64_t keep = top->m_axis_tkeep;
+    uint64_t want_keep = left >= 64 ? ~0ull : ((1ull << left) - 1);
+    if (keep != want_keep || last != (left <= 64)) {
+      fail("packet " + std::to_string(pk.id) + " beat at byte " + std::to_string(egress_bytes) + " keep or last");
+    }
+    for (int k = 0; k < 64 && size_t(k) < left; k++) {
+      uint8_t seen = uint8_t(top->m_axis_tdata[k / 4] >> (8 * (k % 4)));
+      if (seen != pk.frame[egress_bytes + size_t(k)]) {
+        fail("packet " + std::to_string(pk.id) + " byte " + std::to_string(egress_bytes + size_t(k)));
+        break;
+      }
+    }
+    egress_bytes += 64;
+    if (last || egress_bytes >= pk.frame.size()) {
+      egress_packet = -1;
+      sent_frames++;
+    }
+  }
+
+  // Releases: once per frame, all its cells, a passed frame only after it was read
+  if (top->free_valid && top->free_ready) {
+    last_progress = cycle;
+    int c = top->free_head;
+    int id = cell_owner[c];
+    if (id < 0 || packets[id].cells[0] != c || packets[id].freed || !packets[id].end_in) {
+      fail("free of cell " + std::to_string(c) + " that heads no decided frame");
+    } else {
+      Packet &pk = packets[id];
+      if (top->free_cells != pk.cells.size()) fail("free cell count of packet " + std::to_string(id));
+      if (pk.reason == kPass && pk.responses != int(pk.cells.size()))
+        fail("packet " + std::to_string(id) + " freed before all its cells were read");
+      if (pk.reason != kPass && pk.responses != 0) fail("dropped packet " + std::to_string(id) + " was read");
+      pk.freed = true;
+      live--;
+      if (pk.reason != kPass) dropped_frames++;
+      for (int x : pk.cells) {
+        cell_owner[x] = -1;
+        free_cells_list.push_back(x);
+      }
+      exp_min[pk.reason]++;
+      if (pk.has_alert) exp_min[kAlert]++;
+      if (pk.mirror) exp_min[kMirror]++;
+      done_pending = id;
+    }
+  }
+
+  // Alert records, in order, timestamp between the END and now
+  if (top->al_valid && top->al_ready) {
+    if (alert_expect.empty()) {
+      fail("alert record with none expected");
+    } else {
+      std::array<uint8_t, 64> seen{};
+      for (int k = 0; k < 64; k++) seen[k] = uint8_t(top->al_data[k / 4] >> (8 * (k % 4)));
+      const Packet &pk = packets[alert_packet.front()];
+      uint64_t ts = 0;
+      for (int k = 0; k < 8; k++) ts |= uint64_t(seen[56 + k]) << (8 * k);
+      for (int k = 56; k < 64; k++) seen[k] = 0;
+      if (seen != alert_expect.front()) {
+        for (int k = 0; k < 64; k++)
+          if (seen[k] != alert_expect.front()[k]) {
+            fail("alert record of packet " + std::to_string(pk.id) + " byte " + std::to_string(k) + " expected " +
+                 std::to_string(alert_expect.front()[k]) + " seen " + std::to_string(seen[k]));
+            break;
+          }
+      }
+      if (ts < pk.end_taken || ts > cycle) fail("alert timestamp");
+      alert_expect.pop_front();
+      alert_packet.pop_front();
+      alerts_seen++;
+    }
+  }
+
+  // Evicted contexts, in order
+  if (top->ev_valid && top->ev_ready) {
+    if (ev_expect.empty()) {
+      fail("evicted context with none expected");
+    } else {
+      const Rec &e = ev_expect.front();
+      Bits seen;
+      for (int i = 0; i < 32; i++) seen[i] = top->ev_ctx[i];
+      if (seen != e.data || top->ev_slot != e.slot || top->ev_flow != e.flow ||
+          bool(top->ev_static_dirty) != ev_dirty_expect.front())
+        fail("evicted context of slot " + std::to_string(e.slot));
+      ev_expect.pop_front();
+      ev_dirty_expect.pop_front();
+      evicts_seen++;
+    }
+  }
+}
+
+int Bench::run_phase(const Phase &p) {
+  ph = p;
+  rng.seed(p.seed);
+  generated = 0;
+  int errors_before = errors;
+  bool reset_done = p.reset_after == 0;
+  last_progress = cycle;
+  uint64_t limit = cycle + 3000000;
+  sent_frames = dropped_frames = alerts_seen = evicts_seen = 0;
+  beats = 0;
+  latency_min = ~0ull;
+  while (cycle < limit) {
+    if (!reset_done && generated >= p.reset_after) {
+      reset_done = true;
+      std::printf("  [%s] reset at cycle %llu with %zu frames to send\n", p.name.c_str(), (unsigned long long)cycle,
+                  pass_order.size());
+      reset(3);
+      for (int i = 0; i < 9; i++) {
+        if (dut_evt[i] < exp_min[i] || dut_evt[i] > exp_max[i])
+          fail(std::string("event ") + kEventName[i] + " count at reset");
+        dut_evt[i] = exp_min[i] = exp_max[i] = 0;
+      }
+      lose_all();
+      last_progress = cycle;
+      // A record offered in the first cycle after reset
+      if (make_packet()) offer = true;
+    }
+    tick();
+    bool idle = in.empty() && pass_order.empty() && egress_packet < 0 && alert_expect.empty() && ev_expect.empty();
+    if (generated >= p.packets && idle && live == 0) break;
+    if (cycle - last_progress > 20000) {
+      fail("watchdog: no egress or release for 20000 cycles");
+      break;
+    }
+  }
+  for (int i = 0; i < 20; i++) tick();
+  for (int i = 0; i < 9; i++) {
+    if (dut_evt[i] != exp_min[i] || exp_min[i] != exp_max[i])
+      fail(std::string("event ") + kEventName[i] + " count " + std::to_string(dut_evt[i]) + " expected " +
+           std::to_string(exp_max[i]));
+  }
+  if (int(free_cells_list.size()) != kCells) fail("cells not returned: " + std::to_string(kCells - free_cells_list.size()));
+  std::printf("  [%s] %d packets, %d sent, %d dropped, %d alerts, %d evictions; pass %llu rule %llu blocked %llu "
+              "frame %llu parse %llu fail %llu tcp %llu mirror %llu, %s\n",
+              p.name.c_str(), generated, sent_frames, dropped_frames, alerts_seen, evicts_seen,
+              (unsigned long long)dut_evt[kPass], (unsigned long long)dut_evt[kDropRule],
+              (unsigned long long)dut_evt[kDropBlocked], (unsigned long long)dut_evt[kDropFrame],
+              (unsigned long long)dut_evt[kDropParse], (unsigned long long)dut_evt[kDropFail],
+              (unsigned long long)dut_evt[kDropTcp], (unsigned long long)dut_evt[kMirror],
+              errors == errors_before ? "ok" : "FAILED");
+  if (p.clean) {
+    double rate = beats ? double(beats) / double(last_beat - first_beat + 1) : 0.0;
+    std::printf("  [%s] egress %.3f beats a cycle over %llu beats, END to first beat at least %llu cycles\n",
+                p.name.c_str(), rate, (unsigned long long)beats, (unsigned long long)latency_min);
+    if (rate < 0.95) fail("egress rate under 0.95 beats a cycle");
+  }
+  dut_evt = {};
+  exp_min = {};
+  exp_max = {};
+  return errors - errors_before;
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Bench bench;
+  bench.ctx->commandArgs(argc, argv);
+  bench.reset(4);
+#if SLOTS > 64
+  // Full size: few evictions, the whole slot address in use
+  const Phase phases[] = {
+      {"random", 51, 2000, 20, 10, 10, 5, 1000, true, 0xA5A5, 10, false},
+  };
+#else
+  const Phase phases[] = {
+      {"smooth", 31, 3000, 0, 0, 0, 0, 0, false, 0, 5, false},
+      {"backpressure", 32, 3000, 40, 30, 20, 10, 0, true, 0x00FF, 10, false},
+      {"stalled-axis", 33, 1500, 85, 10, 50, 0, 0, false, 0xFFFF, 20, false},
+      {"reset", 34, 3000, 30, 20, 10, 5, 1500, true, 0x5555, 10, false},
+      {"after-reset", 35, 2000, 10, 10, 5, 0, 0, false, 0, 5, false},
+      {"egress-rate", 36, 400, 0, 0, 0, 0, 0, false, 0, 0, true},
+  };
+#endif
+  for (const Phase &p : phases) bench.run_phase(p);
+  if (errors) {
+    std::printf("FAIL test-vdt (%d slots): %d errors\n", SLOTS, errors);
+    return 1;
+  }
+  std::printf("PASS test-vdt (%d slots)\n", SLOTS);
+  return 0;
+}
