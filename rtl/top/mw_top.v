@@ -122,129 +122,129 @@ module mw_top #(
   `include "mw_mem_if.vh"
 
   // Record links between units
-  wire                  prs_dn_valid;
-  wire                  hcl_up_ready;
-  wire [REC_TYPE_W-1:0] prs_dn_type;
-  wire [REC_SLOT_W-1:0] prs_dn_slot;
-  wire [REC_FLOW_W-1:0] prs_dn_flow;
-  wire [ REC_TAG_W-1:0] prs_dn_tag;
-  wire [REC_DATA_W-1:0] prs_dn_data;
+  wire                   prs_dn_valid;
+  wire                   hcl_up_ready;
+  wire [ REC_TYPE_W-1:0] prs_dn_type;
+  wire [ REC_SLOT_W-1:0] prs_dn_slot;
+  wire [ REC_FLOW_W-1:0] prs_dn_flow;
+  wire [  REC_TAG_W-1:0] prs_dn_tag;
+  wire [ REC_DATA_W-1:0] prs_dn_data;
 
-  wire                  hcl_dn_valid;
-  wire                  flw_up_ready;
-  wire [REC_TYPE_W-1:0] hcl_dn_type;
-  wire [REC_SLOT_W-1:0] hcl_dn_slot;
-  wire [REC_FLOW_W-1:0] hcl_dn_flow;
-  wire [ REC_TAG_W-1:0] hcl_dn_tag;
-  wire [REC_DATA_W-1:0] hcl_dn_data;
+  wire                   hcl_dn_valid;
+  wire                   flw_up_ready;
+  wire [ REC_TYPE_W-1:0] hcl_dn_type;
+  wire [ REC_SLOT_W-1:0] hcl_dn_slot;
+  wire [ REC_FLOW_W-1:0] hcl_dn_flow;
+  wire [  REC_TAG_W-1:0] hcl_dn_tag;
+  wire [ REC_DATA_W-1:0] hcl_dn_data;
 
-  wire                  flw_dn_valid;
-  wire                  tro_up_ready;
-  wire [REC_TYPE_W-1:0] flw_dn_type;
-  wire [REC_SLOT_W-1:0] flw_dn_slot;
-  wire [REC_FLOW_W-1:0] flw_dn_flow;
-  wire [ REC_TAG_W-1:0] flw_dn_tag;
-  wire [REC_DATA_W-1:0] flw_dn_data;
+  wire                   flw_dn_valid;
+  wire                   tro_up_ready;
+  wire [ REC_TYPE_W-1:0] flw_dn_type;
+  wire [ REC_SLOT_W-1:0] flw_dn_slot;
+  wire [ REC_FLOW_W-1:0] flw_dn_flow;
+  wire [  REC_TAG_W-1:0] flw_dn_tag;
+  wire [ REC_DATA_W-1:0] flw_dn_data;
 
-  wire                  tro_dn_valid;
-  wire                  anc_up_ready;
-  wire [REC_TYPE_W-1:0] tro_dn_type;
-  wire [REC_SLOT_W-1:0] tro_dn_slot;
-  wire [REC_FLOW_W-1:0] tro_dn_flow;
-  wire [ REC_TAG_W-1:0] tro_dn_tag;
-  wire [REC_DATA_W-1:0] tro_dn_data;
+  wire                   tro_dn_valid;
+  wire                   anc_up_ready;
+  wire [ REC_TYPE_W-1:0] tro_dn_type;
+  wire [ REC_SLOT_W-1:0] tro_dn_slot;
+  wire [ REC_FLOW_W-1:0] tro_dn_flow;
+  wire [  REC_TAG_W-1:0] tro_dn_tag;
+  wire [ REC_DATA_W-1:0] tro_dn_data;
 
-  wire                  anc_dn_valid;
-  wire                  ver_up_ready;
-  wire                  anc_dn_ctl_valid;
-  wire [REC_TYPE_W-1:0] anc_dn_type;
-  wire [REC_SLOT_W-1:0] anc_dn_slot;
-  wire [REC_FLOW_W-1:0] anc_dn_flow;
-  wire [ REC_TAG_W-1:0] anc_dn_tag;
-  wire [REC_DATA_W-1:0] anc_dn_data;
-  wire                  anc_dn_lane_valid;
-  wire [      PL_W-1:0] anc_dn_lane;
+  wire                   anc_dn_valid;
+  wire                   ver_up_ready;
+  wire                   anc_dn_ctl_valid;
+  wire [ REC_TYPE_W-1:0] anc_dn_type;
+  wire [ REC_SLOT_W-1:0] anc_dn_slot;
+  wire [ REC_FLOW_W-1:0] anc_dn_flow;
+  wire [  REC_TAG_W-1:0] anc_dn_tag;
+  wire [ REC_DATA_W-1:0] anc_dn_data;
+  wire                   anc_dn_lane_valid;
+  wire [       PL_W-1:0] anc_dn_lane;
 
-  wire                  ver_dn_valid;
-  wire                  rul_up_ready;
-  wire                  ver_dn_ctl_valid;
-  wire [REC_TYPE_W-1:0] ver_dn_type;
-  wire [REC_SLOT_W-1:0] ver_dn_slot;
-  wire [REC_FLOW_W-1:0] ver_dn_flow;
-  wire [ REC_TAG_W-1:0] ver_dn_tag;
-  wire [REC_DATA_W-1:0] ver_dn_data;
-  wire                  ver_dn_lane_valid;
-  wire [      MT_W-1:0] ver_dn_lane;
+  wire                   ver_dn_valid;
+  wire                   rul_up_ready;
+  wire                   ver_dn_ctl_valid;
+  wire [ REC_TYPE_W-1:0] ver_dn_type;
+  wire [ REC_SLOT_W-1:0] ver_dn_slot;
+  wire [ REC_FLOW_W-1:0] ver_dn_flow;
+  wire [  REC_TAG_W-1:0] ver_dn_tag;
+  wire [ REC_DATA_W-1:0] ver_dn_data;
+  wire                   ver_dn_lane_valid;
+  wire [       MT_W-1:0] ver_dn_lane;
 
-  wire                  rul_dn_valid;
-  wire                  vdt_up_ready;
-  wire [REC_TYPE_W-1:0] rul_dn_type;
-  wire [REC_SLOT_W-1:0] rul_dn_slot;
-  wire [REC_FLOW_W-1:0] rul_dn_flow;
-  wire [ REC_TAG_W-1:0] rul_dn_tag;
-  wire [REC_DATA_W-1:0] rul_dn_data;
+  wire                   rul_dn_valid;
+  wire                   vdt_up_ready;
+  wire [ REC_TYPE_W-1:0] rul_dn_type;
+  wire [ REC_SLOT_W-1:0] rul_dn_slot;
+  wire [ REC_FLOW_W-1:0] rul_dn_flow;
+  wire [  REC_TAG_W-1:0] rul_dn_tag;
+  wire [ REC_DATA_W-1:0] rul_dn_data;
 
   // Re-injected frames, mw_tro to mw_prs
-  wire                  tro_rij_valid;
-  wire                  prs_rij_ready;
-  wire [         511:0] tro_rij_data;
-  wire [          63:0] tro_rij_keep;
-  wire                  tro_rij_last;
+  wire                   tro_rij_valid;
+  wire                   prs_rij_ready;
+  wire [          511:0] tro_rij_data;
+  wire [           63:0] tro_rij_keep;
+  wire                   tro_rij_last;
 
   // Packet buffer write side
-  wire                  prs_rsv_valid;
-  wire                  pbf_rsv_ready;
-  wire [   CELLS_W-1:0] prs_rsv_cells;
-  wire                  prs_rsv_reinj;
-  wire [  HANDLE_W-1:0] pbf_rsv_handle;
-  wire                  prs_wr_valid;
-  wire                  pbf_wr_ready;
-  wire [         511:0] prs_wr_data;
-  wire                  prs_wr_last;
-  wire [           6:0] prs_wr_bytes;
-  wire [  HANDLE_W-1:0] pbf_cur_handle;
-  wire [     LEN_W-1:0] pbf_cur_bytes;
-  wire                  pbf_cur_active;
-  wire [           8:0] flw_park_free;
+  wire                   prs_rsv_valid;
+  wire                   pbf_rsv_ready;
+  wire [    CELLS_W-1:0] prs_rsv_cells;
+  wire                   prs_rsv_reinj;
+  wire [   HANDLE_W-1:0] pbf_rsv_handle;
+  wire                   prs_wr_valid;
+  wire                   pbf_wr_ready;
+  wire [          511:0] prs_wr_data;
+  wire                   prs_wr_last;
+  wire [            6:0] prs_wr_bytes;
+  wire [   HANDLE_W-1:0] pbf_cur_handle;
+  wire [      LEN_W-1:0] pbf_cur_bytes;
+  wire                   pbf_cur_active;
+  wire [            8:0] flw_park_free;
 
   // Packet buffer read clients
-  wire                  anc_pbf_req_valid;
-  wire                  pbf_scan_req_ready;
-  wire [  HANDLE_W-1:0] anc_pbf_req_cell;
-  wire                  pbf_scan_rsp_valid;
-  wire [PBF_CELL_W-1:0] pbf_scan_rsp_data;
-  wire [  HANDLE_W-1:0] pbf_scan_rsp_next;
+  wire                   anc_pbf_req_valid;
+  wire                   pbf_scan_req_ready;
+  wire [   HANDLE_W-1:0] anc_pbf_req_cell;
+  wire                   pbf_scan_rsp_valid;
+  wire [ PBF_CELL_W-1:0] pbf_scan_rsp_data;
+  wire [   HANDLE_W-1:0] pbf_scan_rsp_next;
 
-  wire                  vdt_pbf_req_valid;
-  wire                  pbf_egr_req_ready;
-  wire [  HANDLE_W-1:0] vdt_pbf_req_cell;
-  wire                  pbf_egr_rsp_valid;
-  wire [PBF_CELL_W-1:0] pbf_egr_rsp_data;
-  wire [  HANDLE_W-1:0] pbf_egr_rsp_next;
+  wire                   vdt_pbf_req_valid;
+  wire                   pbf_egr_req_ready;
+  wire [   HANDLE_W-1:0] vdt_pbf_req_cell;
+  wire                   pbf_egr_rsp_valid;
+  wire [ PBF_CELL_W-1:0] pbf_egr_rsp_data;
+  wire [   HANDLE_W-1:0] pbf_egr_rsp_next;
 
-  wire                  tro_pbf_req_valid;
-  wire                  pbf_hold_req_ready;
-  wire [  HANDLE_W-1:0] tro_pbf_req_cell;
-  wire                  pbf_hold_rsp_valid;
-  wire [PBF_CELL_W-1:0] pbf_hold_rsp_data;
-  wire [  HANDLE_W-1:0] pbf_hold_rsp_next;
+  wire                   tro_pbf_req_valid;
+  wire                   pbf_hold_req_ready;
+  wire [   HANDLE_W-1:0] tro_pbf_req_cell;
+  wire                   pbf_hold_rsp_valid;
+  wire [ PBF_CELL_W-1:0] pbf_hold_rsp_data;
+  wire [   HANDLE_W-1:0] pbf_hold_rsp_next;
 
-  wire                  hif_pbf_req_valid;
-  wire                  pbf_mirr_req_ready;
-  wire [  HANDLE_W-1:0] hif_pbf_req_cell;
-  wire                  pbf_mirr_rsp_valid;
-  wire [PBF_CELL_W-1:0] pbf_mirr_rsp_data;
-  wire [  HANDLE_W-1:0] pbf_mirr_rsp_next;
+  wire                   hif_pbf_req_valid;
+  wire                   pbf_mirr_req_ready;
+  wire [   HANDLE_W-1:0] hif_pbf_req_cell;
+  wire                   pbf_mirr_rsp_valid;
+  wire [ PBF_CELL_W-1:0] pbf_mirr_rsp_data;
+  wire [   HANDLE_W-1:0] pbf_mirr_rsp_next;
 
   // Packet buffer frees
-  wire                  vdt_free_valid;
-  wire                  pbf_egr_free_ready;
-  wire [  HANDLE_W-1:0] vdt_free_head;
-  wire [   CELLS_W-1:0] vdt_free_cells;
-  wire                  tro_free_valid;
-  wire                  pbf_hold_free_ready;
-  wire [  HANDLE_W-1:0] tro_free_head;
-  wire [   CELLS_W-1:0] tro_free_cells;
+  wire                   vdt_free_valid;
+  wire                   pbf_egr_free_ready;
+  wire [   HANDLE_W-1:0] vdt_free_head;
+  wire [    CELLS_W-1:0] vdt_free_cells;
+  wire                   tro_free_valid;
+  wire                   pbf_hold_free_ready;
+  wire [   HANDLE_W-1:0] tro_free_head;
+  wire [    CELLS_W-1:0] tro_free_cells;
 
   // DRAM clients
   wire                   flw_mem_rd_valid;
@@ -342,7 +342,7 @@ module mw_top #(
 
   wire                   vdt_al_valid;
   wire                   hif_al_ready;
-  wire [            511:0] vdt_al_data;
+  wire [          511:0] vdt_al_data;
   wire                   vdt_mir_valid;
   wire                   hif_mir_ready;
   wire [   HANDLE_W-1:0] vdt_mir_handle;
@@ -433,41 +433,41 @@ module mw_top #(
 
   // Parser
   mw_prs u_prs (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_axis_tdata  (s_axis_tdata),
-      .s_axis_tkeep  (s_axis_tkeep),
-      .s_axis_tlast  (s_axis_tlast),
-      .s_axis_tuser  (s_axis_tuser),
-      .s_axis_tvalid (s_axis_tvalid),
-      .s_axis_tready (s_axis_tready),
-      .rij_valid     (tro_rij_valid),
-      .rij_ready     (prs_rij_ready),
-      .rij_data      (tro_rij_data),
-      .rij_keep      (tro_rij_keep),
-      .rij_last      (tro_rij_last),
-      .rsv_valid     (prs_rsv_valid),
-      .rsv_ready     (pbf_rsv_ready),
-      .rsv_cells     (prs_rsv_cells),
-      .rsv_reinj     (prs_rsv_reinj),
-      .rsv_handle    (pbf_rsv_handle),
-      .wr_valid      (prs_wr_valid),
-      .wr_ready      (pbf_wr_ready),
-      .wr_data       (prs_wr_data),
-      .wr_last       (prs_wr_last),
-      .wr_bytes      (prs_wr_bytes),
-      .park_free     (flw_park_free),
-      .dn_valid      (prs_dn_valid),
-      .dn_ready      (hcl_up_ready),
-      .dn_type       (prs_dn_type),
-      .dn_slot       (prs_dn_slot),
-      .dn_flow       (prs_dn_flow),
-      .dn_tag        (prs_dn_tag),
-      .dn_data       (prs_dn_data),
-      .init_done     (all_init_done),
-      .epoch         (csr_epoch),
-      .stamp         (prs_stamp),
-      .evt           (prs_evt)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tkeep (s_axis_tkeep),
+      .s_axis_tlast (s_axis_tlast),
+      .s_axis_tuser (s_axis_tuser),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .rij_valid    (tro_rij_valid),
+      .rij_ready    (prs_rij_ready),
+      .rij_data     (tro_rij_data),
+      .rij_keep     (tro_rij_keep),
+      .rij_last     (tro_rij_last),
+      .rsv_valid    (prs_rsv_valid),
+      .rsv_ready    (pbf_rsv_ready),
+      .rsv_cells    (prs_rsv_cells),
+      .rsv_reinj    (prs_rsv_reinj),
+      .rsv_handle   (pbf_rsv_handle),
+      .wr_valid     (prs_wr_valid),
+      .wr_ready     (pbf_wr_ready),
+      .wr_data      (prs_wr_data),
+      .wr_last      (prs_wr_last),
+      .wr_bytes     (prs_wr_bytes),
+      .park_free    (flw_park_free),
+      .dn_valid     (prs_dn_valid),
+      .dn_ready     (hcl_up_ready),
+      .dn_type      (prs_dn_type),
+      .dn_slot      (prs_dn_slot),
+      .dn_flow      (prs_dn_flow),
+      .dn_tag       (prs_dn_tag),
+      .dn_data      (prs_dn_data),
+      .init_done    (all_init_done),
+      .epoch        (csr_epoch),
+      .stamp        (prs_stamp),
+      .evt          (prs_evt)
   );
 
   // Header classifier
@@ -504,75 +504,75 @@ module mw_top #(
       .HANDLERS    (HANDLERS),
       .PARK_ENTRIES(PARK_ENTRIES)
   ) u_flw (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .up_valid      (hcl_dn_valid),
-      .up_ready      (flw_up_ready),
-      .up_type       (hcl_dn_type),
-      .up_slot       (hcl_dn_slot),
-      .up_flow       (hcl_dn_flow),
-      .up_tag        (hcl_dn_tag),
-      .up_data       (hcl_dn_data),
-      .dn_valid      (flw_dn_valid),
-      .dn_ready      (tro_up_ready),
-      .dn_type       (flw_dn_type),
-      .dn_slot       (flw_dn_slot),
-      .dn_flow       (flw_dn_flow),
-      .dn_tag        (flw_dn_tag),
-      .dn_data       (flw_dn_data),
-      .mem_rd_valid  (flw_mem_rd_valid),
-      .mem_rd_ready  (mem_flw_rd_ready),
-      .mem_rd_addr   (flw_mem_rd_addr),
-      .mem_rd_len    (flw_mem_rd_len),
-      .mem_rd_tag    (flw_mem_rd_tag),
-      .mem_rdat_valid(mem_flw_rdat_valid),
-      .mem_rdat_data (mem_flw_rdat_data),
-      .mem_rdat_tag  (mem_flw_rdat_tag),
-      .mem_rdat_last (mem_flw_rdat_last),
-      .mem_rdat_err  (mem_flw_rdat_err),
-      .mem_rdat_free (flw_mem_rdat_free),
-      .mem_wr_valid  (flw_mem_wr_valid),
-      .mem_wr_ready  (mem_flw_wr_ready),
-      .mem_wr_addr   (flw_mem_wr_addr),
-      .mem_wr_len    (flw_mem_wr_len),
-      .mem_wr_tag    (flw_mem_wr_tag),
-      .mem_wdat_valid(flw_mem_wdat_valid),
-      .mem_wdat_ready(mem_flw_wdat_ready),
-      .mem_wdat_data (flw_mem_wdat_data),
-      .mem_wdat_last (flw_mem_wdat_last),
-      .mem_b_valid   (mem_flw_b_valid),
-      .mem_b_tag     (mem_flw_b_tag),
-      .mem_b_err     (mem_flw_b_err),
-      .ev_valid      (vdt_ev_valid),
-      .ev_ready      (flw_ev_ready),
-      .ev_slot       (vdt_ev_slot),
-      .ev_flow       (vdt_ev_flow),
-      .ev_ctx        (vdt_ev_ctx),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .up_valid       (hcl_dn_valid),
+      .up_ready       (flw_up_ready),
+      .up_type        (hcl_dn_type),
+      .up_slot        (hcl_dn_slot),
+      .up_flow        (hcl_dn_flow),
+      .up_tag         (hcl_dn_tag),
+      .up_data        (hcl_dn_data),
+      .dn_valid       (flw_dn_valid),
+      .dn_ready       (tro_up_ready),
+      .dn_type        (flw_dn_type),
+      .dn_slot        (flw_dn_slot),
+      .dn_flow        (flw_dn_flow),
+      .dn_tag         (flw_dn_tag),
+      .dn_data        (flw_dn_data),
+      .mem_rd_valid   (flw_mem_rd_valid),
+      .mem_rd_ready   (mem_flw_rd_ready),
+      .mem_rd_addr    (flw_mem_rd_addr),
+      .mem_rd_len     (flw_mem_rd_len),
+      .mem_rd_tag     (flw_mem_rd_tag),
+      .mem_rdat_valid (mem_flw_rdat_valid),
+      .mem_rdat_data  (mem_flw_rdat_data),
+      .mem_rdat_tag   (mem_flw_rdat_tag),
+      .mem_rdat_last  (mem_flw_rdat_last),
+      .mem_rdat_err   (mem_flw_rdat_err),
+      .mem_rdat_free  (flw_mem_rdat_free),
+      .mem_wr_valid   (flw_mem_wr_valid),
+      .mem_wr_ready   (mem_flw_wr_ready),
+      .mem_wr_addr    (flw_mem_wr_addr),
+      .mem_wr_len     (flw_mem_wr_len),
+      .mem_wr_tag     (flw_mem_wr_tag),
+      .mem_wdat_valid (flw_mem_wdat_valid),
+      .mem_wdat_ready (mem_flw_wdat_ready),
+      .mem_wdat_data  (flw_mem_wdat_data),
+      .mem_wdat_last  (flw_mem_wdat_last),
+      .mem_b_valid    (mem_flw_b_valid),
+      .mem_b_tag      (mem_flw_b_tag),
+      .mem_b_err      (mem_flw_b_err),
+      .ev_valid       (vdt_ev_valid),
+      .ev_ready       (flw_ev_ready),
+      .ev_slot        (vdt_ev_slot),
+      .ev_flow        (vdt_ev_flow),
+      .ev_ctx         (vdt_ev_ctx),
       .ev_static_dirty(vdt_ev_static_dirty),
-      .stg_valid     (flw_stg_valid),
-      .stg_handler   (flw_stg_handler),
-      .stg_line      (flw_stg_line),
-      .stg_data      (flw_stg_data),
-      .drain_valid   (tro_drain_valid),
-      .drain_start   (tro_drain_start),
-      .drain_flow    (tro_drain_flow),
-      .flush_valid   (tro_flush_valid),
-      .flush_ready   (flw_flush_ready),
-      .flush_flow    (tro_flush_flow),
-      .flush_kind    (tro_flush_kind),
-      .park_free     (flw_park_free),
-      .dir_base      (csr_dir_base),
-      .ctx_base      (csr_ctx_base),
-      .set_base      (csr_set_base),
-      .stash_base    (csr_stash_base),
-      .buckets_log2  (csr_buckets_log2),
-      .flow_start    (csr_flow_start),
-      .tick          (csr_tick),
-      .idle_timeout  (csr_idle_timeout),
-      .close_timeout (csr_close_timeout),
-      .aging_rate    (csr_aging_rate),
-      .init_done     (flw_init_done),
-      .evt           (flw_evt)
+      .stg_valid      (flw_stg_valid),
+      .stg_handler    (flw_stg_handler),
+      .stg_line       (flw_stg_line),
+      .stg_data       (flw_stg_data),
+      .drain_valid    (tro_drain_valid),
+      .drain_start    (tro_drain_start),
+      .drain_flow     (tro_drain_flow),
+      .flush_valid    (tro_flush_valid),
+      .flush_ready    (flw_flush_ready),
+      .flush_flow     (tro_flush_flow),
+      .flush_kind     (tro_flush_kind),
+      .park_free      (flw_park_free),
+      .dir_base       (csr_dir_base),
+      .ctx_base       (csr_ctx_base),
+      .set_base       (csr_set_base),
+      .stash_base     (csr_stash_base),
+      .buckets_log2   (csr_buckets_log2),
+      .flow_start     (csr_flow_start),
+      .tick           (csr_tick),
+      .idle_timeout   (csr_idle_timeout),
+      .close_timeout  (csr_close_timeout),
+      .aging_rate     (csr_aging_rate),
+      .init_done      (flw_init_done),
+      .evt            (flw_evt)
   );
 
   // TCP ordering
@@ -885,6 +885,7 @@ module mw_top #(
       .mir_len        (vdt_mir_len),
       .mir_done       (hif_mir_done),
       .parse_action   (csr_parse_action),
+      .fail_mode      (csr_fail_mode),
       .time_now       (csr_time),
       .done_valid     (vdt_done_valid),
       .done_epoch     (vdt_done_epoch),
@@ -894,66 +895,66 @@ module mw_top #(
 
   // Host rings
   mw_hif u_hif (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .al_valid          (vdt_al_valid),
-      .al_ready          (hif_al_ready),
-      .al_data           (vdt_al_data),
-      .mir_valid         (vdt_mir_valid),
-      .mir_ready         (hif_mir_ready),
-      .mir_handle        (vdt_mir_handle),
-      .mir_len           (vdt_mir_len),
-      .mir_done          (hif_mir_done),
-      .pbf_req_valid     (hif_pbf_req_valid),
-      .pbf_req_ready     (pbf_mirr_req_ready),
-      .pbf_req_cell      (hif_pbf_req_cell),
-      .pbf_rsp_valid     (pbf_mirr_rsp_valid),
-      .pbf_rsp_data      (pbf_mirr_rsp_data),
-      .pbf_rsp_next      (pbf_mirr_rsp_next),
-      .m_axi_awid        (m_axi_host_awid),
-      .m_axi_awaddr      (m_axi_host_awaddr),
-      .m_axi_awlen       (m_axi_host_awlen),
-      .m_axi_awsize      (m_axi_host_awsize),
-      .m_axi_awburst     (m_axi_host_awburst),
-      .m_axi_awvalid     (m_axi_host_awvalid),
-      .m_axi_awready     (m_axi_host_awready),
-      .m_axi_wdata       (m_axi_host_wdata),
-      .m_axi_wstrb       (m_axi_host_wstrb),
-      .m_axi_wlast       (m_axi_host_wlast),
-      .m_axi_wvalid      (m_axi_host_wvalid),
-      .m_axi_wready      (m_axi_host_wready),
-      .m_axi_bid         (m_axi_host_bid),
-      .m_axi_bresp       (m_axi_host_bresp),
-      .m_axi_bvalid      (m_axi_host_bvalid),
-      .m_axi_bready      (m_axi_host_bready),
-      .m_axi_arid        (m_axi_host_arid),
-      .m_axi_araddr      (m_axi_host_araddr),
-      .m_axi_arlen       (m_axi_host_arlen),
-      .m_axi_arsize      (m_axi_host_arsize),
-      .m_axi_arburst     (m_axi_host_arburst),
-      .m_axi_arvalid     (m_axi_host_arvalid),
-      .m_axi_arready     (m_axi_host_arready),
-      .m_axi_rid         (m_axi_host_rid),
-      .m_axi_rdata       (m_axi_host_rdata),
-      .m_axi_rresp       (m_axi_host_rresp),
-      .m_axi_rlast       (m_axi_host_rlast),
-      .m_axi_rvalid      (m_axi_host_rvalid),
-      .m_axi_rready      (m_axi_host_rready),
-      .alert_base        (csr_alert_base),
-      .alert_size_log2   (csr_alert_size_log2),
-      .alert_cons        (csr_alert_cons),
-      .mirror_base       (csr_mirror_base),
-      .mirror_size_log2  (csr_mirror_size_log2),
-      .mirror_cons       (csr_mirror_cons),
-      .irq_count         (csr_irq_count),
-      .irq_timer         (csr_irq_timer),
-      .irq_enable        (csr_irq_enable),
-      .irq_ack           (csr_irq_ack),
-      .alert_prod        (hif_alert_prod),
-      .mirror_prod       (hif_mirror_prod),
-      .irq_status        (hif_irq_status),
-      .irq               (irq),
-      .evt               (hif_evt)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .al_valid        (vdt_al_valid),
+      .al_ready        (hif_al_ready),
+      .al_data         (vdt_al_data),
+      .mir_valid       (vdt_mir_valid),
+      .mir_ready       (hif_mir_ready),
+      .mir_handle      (vdt_mir_handle),
+      .mir_len         (vdt_mir_len),
+      .mir_done        (hif_mir_done),
+      .pbf_req_valid   (hif_pbf_req_valid),
+      .pbf_req_ready   (pbf_mirr_req_ready),
+      .pbf_req_cell    (hif_pbf_req_cell),
+      .pbf_rsp_valid   (pbf_mirr_rsp_valid),
+      .pbf_rsp_data    (pbf_mirr_rsp_data),
+      .pbf_rsp_next    (pbf_mirr_rsp_next),
+      .m_axi_awid      (m_axi_host_awid),
+      .m_axi_awaddr    (m_axi_host_awaddr),
+      .m_axi_awlen     (m_axi_host_awlen),
+      .m_axi_awsize    (m_axi_host_awsize),
+      .m_axi_awburst   (m_axi_host_awburst),
+      .m_axi_awvalid   (m_axi_host_awvalid),
+      .m_axi_awready   (m_axi_host_awready),
+      .m_axi_wdata     (m_axi_host_wdata),
+      .m_axi_wstrb     (m_axi_host_wstrb),
+      .m_axi_wlast     (m_axi_host_wlast),
+      .m_axi_wvalid    (m_axi_host_wvalid),
+      .m_axi_wready    (m_axi_host_wready),
+      .m_axi_bid       (m_axi_host_bid),
+      .m_axi_bresp     (m_axi_host_bresp),
+      .m_axi_bvalid    (m_axi_host_bvalid),
+      .m_axi_bready    (m_axi_host_bready),
+      .m_axi_arid      (m_axi_host_arid),
+      .m_axi_araddr    (m_axi_host_araddr),
+      .m_axi_arlen     (m_axi_host_arlen),
+      .m_axi_arsize    (m_axi_host_arsize),
+      .m_axi_arburst   (m_axi_host_arburst),
+      .m_axi_arvalid   (m_axi_host_arvalid),
+      .m_axi_arready   (m_axi_host_arready),
+      .m_axi_rid       (m_axi_host_rid),
+      .m_axi_rdata     (m_axi_host_rdata),
+      .m_axi_rresp     (m_axi_host_rresp),
+      .m_axi_rlast     (m_axi_host_rlast),
+      .m_axi_rvalid    (m_axi_host_rvalid),
+      .m_axi_rready    (m_axi_host_rready),
+      .alert_base      (csr_alert_base),
+      .alert_size_log2 (csr_alert_size_log2),
+      .alert_cons      (csr_alert_cons),
+      .mirror_base     (csr_mirror_base),
+      .mirror_size_log2(csr_mirror_size_log2),
+      .mirror_cons     (csr_mirror_cons),
+      .irq_count       (csr_irq_count),
+      .irq_timer       (csr_irq_timer),
+      .irq_enable      (csr_irq_enable),
+      .irq_ack         (csr_irq_ack),
+      .alert_prod      (hif_alert_prod),
+      .mirror_prod     (hif_mirror_prod),
+      .irq_status      (hif_irq_status),
+      .irq             (irq),
+      .evt             (hif_evt)
   );
 
   // Control registers
@@ -1020,107 +1021,107 @@ module mw_top #(
 
   // DRAM port
   mw_mem u_mem (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .flw_rd_valid      (flw_mem_rd_valid),
-      .flw_rd_ready      (mem_flw_rd_ready),
-      .flw_rd_addr       (flw_mem_rd_addr),
-      .flw_rd_len        (flw_mem_rd_len),
-      .flw_rd_tag        (flw_mem_rd_tag),
-      .flw_rdat_valid    (mem_flw_rdat_valid),
-      .flw_rdat_data     (mem_flw_rdat_data),
-      .flw_rdat_tag      (mem_flw_rdat_tag),
-      .flw_rdat_last     (mem_flw_rdat_last),
-      .flw_rdat_err      (mem_flw_rdat_err),
-      .flw_rdat_free     (flw_mem_rdat_free),
-      .flw_wr_valid      (flw_mem_wr_valid),
-      .flw_wr_ready      (mem_flw_wr_ready),
-      .flw_wr_addr       (flw_mem_wr_addr),
-      .flw_wr_len        (flw_mem_wr_len),
-      .flw_wr_tag        (flw_mem_wr_tag),
-      .flw_wdat_valid    (flw_mem_wdat_valid),
-      .flw_wdat_ready    (mem_flw_wdat_ready),
-      .flw_wdat_data     (flw_mem_wdat_data),
-      .flw_wdat_last     (flw_mem_wdat_last),
-      .flw_b_valid       (mem_flw_b_valid),
-      .flw_b_tag         (mem_flw_b_tag),
-      .flw_b_err         (mem_flw_b_err),
-      .tro_rd_valid      (tro_mem_rd_valid),
-      .tro_rd_ready      (mem_tro_rd_ready),
-      .tro_rd_addr       (tro_mem_rd_addr),
-      .tro_rd_len        (tro_mem_rd_len),
-      .tro_rd_tag        (tro_mem_rd_tag),
-      .tro_rdat_valid    (mem_tro_rdat_valid),
-      .tro_rdat_data     (mem_tro_rdat_data),
-      .tro_rdat_tag      (mem_tro_rdat_tag),
-      .tro_rdat_last     (mem_tro_rdat_last),
-      .tro_rdat_err      (mem_tro_rdat_err),
-      .tro_rdat_free     (tro_mem_rdat_free),
-      .tro_wr_valid      (tro_mem_wr_valid),
-      .tro_wr_ready      (mem_tro_wr_ready),
-      .tro_wr_addr       (tro_mem_wr_addr),
-      .tro_wr_len        (tro_mem_wr_len),
-      .tro_wr_tag        (tro_mem_wr_tag),
-      .tro_wdat_valid    (tro_mem_wdat_valid),
-      .tro_wdat_ready    (mem_tro_wdat_ready),
-      .tro_wdat_data     (tro_mem_wdat_data),
-      .tro_wdat_last     (tro_mem_wdat_last),
-      .tro_b_valid       (mem_tro_b_valid),
-      .tro_b_tag         (mem_tro_b_tag),
-      .tro_b_err         (mem_tro_b_err),
-      .rul_rd_valid      (rul_mem_rd_valid),
-      .rul_rd_ready      (mem_rul_rd_ready),
-      .rul_rd_addr       (rul_mem_rd_addr),
-      .rul_rd_len        (rul_mem_rd_len),
-      .rul_rd_tag        (rul_mem_rd_tag),
-      .rul_rdat_valid    (mem_rul_rdat_valid),
-      .rul_rdat_data     (mem_rul_rdat_data),
-      .rul_rdat_tag      (mem_rul_rdat_tag),
-      .rul_rdat_last     (mem_rul_rdat_last),
-      .rul_rdat_err      (mem_rul_rdat_err),
-      .rul_rdat_free     (rul_mem_rdat_free),
-      .rul_wr_valid      (rul_mem_wr_valid),
-      .rul_wr_ready      (mem_rul_wr_ready),
-      .rul_wr_addr       (rul_mem_wr_addr),
-      .rul_wr_len        (rul_mem_wr_len),
-      .rul_wr_tag        (rul_mem_wr_tag),
-      .rul_wdat_valid    (rul_mem_wdat_valid),
-      .rul_wdat_ready    (mem_rul_wdat_ready),
-      .rul_wdat_data     (rul_mem_wdat_data),
-      .rul_wdat_last     (rul_mem_wdat_last),
-      .rul_b_valid       (mem_rul_b_valid),
-      .rul_b_tag         (mem_rul_b_tag),
-      .rul_b_err         (mem_rul_b_err),
-      .m_axi_awid        (m_axi_dram_awid),
-      .m_axi_awaddr      (m_axi_dram_awaddr),
-      .m_axi_awlen       (m_axi_dram_awlen),
-      .m_axi_awsize      (m_axi_dram_awsize),
-      .m_axi_awburst     (m_axi_dram_awburst),
-      .m_axi_awvalid     (m_axi_dram_awvalid),
-      .m_axi_awready     (m_axi_dram_awready),
-      .m_axi_wdata       (m_axi_dram_wdata),
-      .m_axi_wstrb       (m_axi_dram_wstrb),
-      .m_axi_wlast       (m_axi_dram_wlast),
-      .m_axi_wvalid      (m_axi_dram_wvalid),
-      .m_axi_wready      (m_axi_dram_wready),
-      .m_axi_bid         (m_axi_dram_bid),
-      .m_axi_bresp       (m_axi_dram_bresp),
-      .m_axi_bvalid      (m_axi_dram_bvalid),
-      .m_axi_bready      (m_axi_dram_bready),
-      .m_axi_arid        (m_axi_dram_arid),
-      .m_axi_araddr      (m_axi_dram_araddr),
-      .m_axi_arlen       (m_axi_dram_arlen),
-      .m_axi_arsize      (m_axi_dram_arsize),
-      .m_axi_arburst     (m_axi_dram_arburst),
-      .m_axi_arvalid     (m_axi_dram_arvalid),
-      .m_axi_arready     (m_axi_dram_arready),
-      .m_axi_rid         (m_axi_dram_rid),
-      .m_axi_rdata       (m_axi_dram_rdata),
-      .m_axi_rresp       (m_axi_dram_rresp),
-      .m_axi_rlast       (m_axi_dram_rlast),
-      .m_axi_rvalid      (m_axi_dram_rvalid),
-      .m_axi_rready      (m_axi_dram_rready),
-      .evt               (mem_evt)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flw_rd_valid  (flw_mem_rd_valid),
+      .flw_rd_ready  (mem_flw_rd_ready),
+      .flw_rd_addr   (flw_mem_rd_addr),
+      .flw_rd_len    (flw_mem_rd_len),
+      .flw_rd_tag    (flw_mem_rd_tag),
+      .flw_rdat_valid(mem_flw_rdat_valid),
+      .flw_rdat_data (mem_flw_rdat_data),
+      .flw_rdat_tag  (mem_flw_rdat_tag),
+      .flw_rdat_last (mem_flw_rdat_last),
+      .flw_rdat_err  (mem_flw_rdat_err),
+      .flw_rdat_free (flw_mem_rdat_free),
+      .flw_wr_valid  (flw_mem_wr_valid),
+      .flw_wr_ready  (mem_flw_wr_ready),
+      .flw_wr_addr   (flw_mem_wr_addr),
+      .flw_wr_len    (flw_mem_wr_len),
+      .flw_wr_tag    (flw_mem_wr_tag),
+      .flw_wdat_valid(flw_mem_wdat_valid),
+      .flw_wdat_ready(mem_flw_wdat_ready),
+      .flw_wdat_data (flw_mem_wdat_data),
+      .flw_wdat_last (flw_mem_wdat_last),
+      .flw_b_valid   (mem_flw_b_valid),
+      .flw_b_tag     (mem_flw_b_tag),
+      .flw_b_err     (mem_flw_b_err),
+      .tro_rd_valid  (tro_mem_rd_valid),
+      .tro_rd_ready  (mem_tro_rd_ready),
+      .tro_rd_addr   (tro_mem_rd_addr),
+      .tro_rd_len    (tro_mem_rd_len),
+      .tro_rd_tag    (tro_mem_rd_tag),
+      .tro_rdat_valid(mem_tro_rdat_valid),
+      .tro_rdat_data (mem_tro_rdat_data),
+      .tro_rdat_tag  (mem_tro_rdat_tag),
+      .tro_rdat_last (mem_tro_rdat_last),
+      .tro_rdat_err  (mem_tro_rdat_err),
+      .tro_rdat_free (tro_mem_rdat_free),
+      .tro_wr_valid  (tro_mem_wr_valid),
+      .tro_wr_ready  (mem_tro_wr_ready),
+      .tro_wr_addr   (tro_mem_wr_addr),
+      .tro_wr_len    (tro_mem_wr_len),
+      .tro_wr_tag    (tro_mem_wr_tag),
+      .tro_wdat_valid(tro_mem_wdat_valid),
+      .tro_wdat_ready(mem_tro_wdat_ready),
+      .tro_wdat_data (tro_mem_wdat_data),
+      .tro_wdat_last (tro_mem_wdat_last),
+      .tro_b_valid   (mem_tro_b_valid),
+      .tro_b_tag     (mem_tro_b_tag),
+      .tro_b_err     (mem_tro_b_err),
+      .rul_rd_valid  (rul_mem_rd_valid),
+      .rul_rd_ready  (mem_rul_rd_ready),
+      .rul_rd_addr   (rul_mem_rd_addr),
+      .rul_rd_len    (rul_mem_rd_len),
+      .rul_rd_tag    (rul_mem_rd_tag),
+      .rul_rdat_valid(mem_rul_rdat_valid),
+      .rul_rdat_data (mem_rul_rdat_data),
+      .rul_rdat_tag  (mem_rul_rdat_tag),
+      .rul_rdat_last (mem_rul_rdat_last),
+      .rul_rdat_err  (mem_rul_rdat_err),
+      .rul_rdat_free (rul_mem_rdat_free),
+      .rul_wr_valid  (rul_mem_wr_valid),
+      .rul_wr_ready  (mem_rul_wr_ready),
+      .rul_wr_addr   (rul_mem_wr_addr),
+      .rul_wr_len    (rul_mem_wr_len),
+      .rul_wr_tag    (rul_mem_wr_tag),
+      .rul_wdat_valid(rul_mem_wdat_valid),
+      .rul_wdat_ready(mem_rul_wdat_ready),
+      .rul_wdat_data (rul_mem_wdat_data),
+      .rul_wdat_last (rul_mem_wdat_last),
+      .rul_b_valid   (mem_rul_b_valid),
+      .rul_b_tag     (mem_rul_b_tag),
+      .rul_b_err     (mem_rul_b_err),
+      .m_axi_awid    (m_axi_dram_awid),
+      .m_axi_awaddr  (m_axi_dram_awaddr),
+      .m_axi_awlen   (m_axi_dram_awlen),
+      .m_axi_awsize  (m_axi_dram_awsize),
+      .m_axi_awburst (m_axi_dram_awburst),
+      .m_axi_awvalid (m_axi_dram_awvalid),
+      .m_axi_awready (m_axi_dram_awready),
+      .m_axi_wdata   (m_axi_dram_wdata),
+      .m_axi_wstrb   (m_axi_dram_wstrb),
+      .m_axi_wlast   (m_axi_dram_wlast),
+      .m_axi_wvalid  (m_axi_dram_wvalid),
+      .m_axi_wready  (m_axi_dram_wready),
+      .m_axi_bid     (m_axi_dram_bid),
+      .m_axi_bresp   (m_axi_dram_bresp),
+      .m_axi_bvalid  (m_axi_dram_bvalid),
+      .m_axi_bready  (m_axi_dram_bready),
+      .m_axi_arid    (m_axi_dram_arid),
+      .m_axi_araddr  (m_axi_dram_araddr),
+      .m_axi_arlen   (m_axi_dram_arlen),
+      .m_axi_arsize  (m_axi_dram_arsize),
+      .m_axi_arburst (m_axi_dram_arburst),
+      .m_axi_arvalid (m_axi_dram_arvalid),
+      .m_axi_arready (m_axi_dram_arready),
+      .m_axi_rid     (m_axi_dram_rid),
+      .m_axi_rdata   (m_axi_dram_rdata),
+      .m_axi_rresp   (m_axi_dram_rresp),
+      .m_axi_rlast   (m_axi_dram_rlast),
+      .m_axi_rvalid  (m_axi_dram_rvalid),
+      .m_axi_rready  (m_axi_dram_rready),
+      .evt           (mem_evt)
   );
 
 endmodule
