@@ -90,6 +90,7 @@ localparam integer EN_RUL_RULE_W = 15;
 localparam integer EN_RUL_VALID_LSB = 59;
 localparam integer EN_RUL_SET_OVF_LSB = 60;
 localparam integer EN_RUL_ALERT_VALID_LSB = 61;
+localparam integer EN_RUL_STATIC_LSB = 62;
 localparam integer EN_RUL_ALERT_RULE_LSB = 64;
 localparam integer EN_STREAM_END_LSB = 80;
 

@@ -1,3 +1,10 @@
+// Rule processor
+//
+// Each content event reads its content's entry and rule list, then issues one rule check a
+// cycle against the flow's header list and matched set. The packet's list and set sit in a
+// working copy (mw_rul_work) that START, FILL and EVICT load from the slot RAMs and a good END
+// writes back. The END leaves with the packet's rule results, and an EVICT carries our slice
+// out and writes the set's changed lines to DRAM.
 module mw_rul (
     clk,
     rst_n,
@@ -56,11 +63,15 @@ module mw_rul (
 );
   parameter integer SLOTS = 8192;
   parameter integer HANDLERS = 64;
+  parameter integer CONTENTS = 16384;
+  parameter integer RULES = 32768;
+  parameter integer LISTS = 32768;
 
   `include "mw_stream.vh"
   `include "mw_ctx.vh"
   `include "mw_tbl.vh"
   `include "mw_mem_if.vh"
+  `include "mw_rul_defs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -88,22 +99,33 @@ module mw_rul (
 
   // Matched-set lines from mw_flw
   input wire stg_valid;
-  input wire [5:0] stg_handler;
   input wire [1:0] stg_line;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A line carries 8 entries of 46 bits, the upper 144 bits are zero. Fewer handlers than
+  // 64 leave the upper handler bits unused.
+  input wire [5:0] stg_handler;
   input wire [DRAM_DATA_W-1:0] stg_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // DRAM client
   output wire mem_rd_valid;
-  input wire mem_rd_ready;
   output wire [DRAM_ADDR_W-1:0] mem_rd_addr;
   output wire [MEM_LEN_W-1:0] mem_rd_len;
   output wire [MEM_TAG_W-1:0] mem_rd_tag;
+  output wire mem_rdat_free;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // We never read DRAM (mw_flw reads the set lines at a miss), and write errors are
+  // counted by mw_mem
+  input wire mem_rd_ready;
   input wire mem_rdat_valid;
   input wire [DRAM_DATA_W-1:0] mem_rdat_data;
   input wire [MEM_TAG_W-1:0] mem_rdat_tag;
   input wire mem_rdat_last;
   input wire mem_rdat_err;
-  output wire mem_rdat_free;
+  input wire mem_b_valid;
+  input wire [MEM_TAG_W-1:0] mem_b_tag;
+  input wire mem_b_err;
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire mem_wr_valid;
   input wire mem_wr_ready;
   output wire [DRAM_ADDR_W-1:0] mem_wr_addr;
@@ -113,9 +135,6 @@ module mw_rul (
   input wire mem_wdat_ready;
   output wire [DRAM_DATA_W-1:0] mem_wdat_data;
   output wire mem_wdat_last;
-  input wire mem_b_valid;
-  input wire [MEM_TAG_W-1:0] mem_b_tag;
-  input wire mem_b_err;
 
   input wire [DRAM_ADDR_W-1:0] set_base;
 
@@ -123,32 +142,618 @@ module mw_rul (
   input wire tbl_valid;
   input wire [TBL_ID_W-1:0] tbl_id;
   input wire tbl_bank;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Entries are narrower than the bus, addresses shorter than its field
   input wire [TBL_ADDR_W-1:0] tbl_addr;
   input wire [TBL_DATA_W-1:0] tbl_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   output wire init_done;
-  output wire [3:0] evt;
+  output reg [3:0] evt;
 
-  assign up_ready = dn_ready;
-  assign dn_valid = up_valid & up_ctl_valid;
-  assign dn_type = up_type;
-  assign dn_slot = up_slot;
-  assign dn_flow = up_flow;
-  assign dn_tag = up_tag;
-  assign dn_data = up_data;
+  localparam integer SLOT_AW = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+  localparam integer HND_AW = (HANDLERS > 1) ? $clog2(HANDLERS) : 1;
+  localparam integer CID_AW = $clog2(CONTENTS);
+  localparam integer RID_AW = $clog2(RULES);
+  localparam integer LIST_AW = $clog2(LISTS);
+  localparam integer SLOTS_LAST = SLOTS - 1;
+  localparam [SLOT_AW-1:0] SLOT_LAST = SLOTS_LAST[SLOT_AW-1:0];
+  localparam [7:0] PROTO_UDP = 8'd17;
+  localparam [RC_LEN_W-1:0] LIST_MAX = RL_RULES_N[RC_LEN_W-1:0];
+
+  genvar g;
+
+  // ---------------------------------------------------------------------------
+  // Slice sweep after reset
+  reg init_busy;
+  reg [SLOT_AW-1:0] init_slot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_busy <= 1'b1;
+      init_slot <= {SLOT_AW{1'b0}};
+    end else if (init_busy) begin
+      init_slot <= init_slot + {{(SLOT_AW - 1) {1'b0}}, 1'b1};
+      if (init_slot == SLOT_LAST) begin
+        init_busy <= 1'b0;
+      end
+    end
+  end
+
+  assign init_done = !init_busy;
+
+  // ---------------------------------------------------------------------------
+  // Stage registers
+  reg s1_valid;
+  reg s1_ctl;
+  reg [REC_TYPE_W-1:0] s1_type;
+  reg [REC_SLOT_W-1:0] s1_slot;
+  reg [REC_FLOW_W-1:0] s1_flow;
+  reg [REC_TAG_W-1:0] s1_tag;
+  reg [REC_DATA_W-1:0] s1_data;
+  reg s1_lane_valid;
+  reg [MT_W-1:0] s1_lane;
+  reg s1_bank;
+
+  reg s2_valid;
+  reg s2_ctl;
+  reg [REC_TYPE_W-1:0] s2_type;
+  reg [REC_SLOT_W-1:0] s2_slot;
+  reg [REC_FLOW_W-1:0] s2_flow;
+  reg [REC_TAG_W-1:0] s2_tag;
+  reg [REC_DATA_W-1:0] s2_data;
+  reg s2_lane_valid;
+  reg [MT_W-1:0] s2_lane;
+  reg s2_bank;
+  reg [RC_LEN_W-1:0] s2_len;
+  reg s2_positional;
+  reg [3:0] s2_index;
+  reg s2_ops_done;
+  reg s2_forward;
+
+  reg s3_rec;
+  reg [REC_TYPE_W-1:0] s3_type;
+  reg [REC_SLOT_W-1:0] s3_slot;
+  reg [REC_FLOW_W-1:0] s3_flow;
+  reg [REC_TAG_W-1:0] s3_tag;
+  reg [REC_DATA_W-1:0] s3_data;
+  reg s3_set_ovf;
+  reg s3_took_list;
+  reg s4_took_list;
+  reg rul_took_list;
+  reg s3_check;
+  reg [RULE_ID_W-1:0] s3_rule;
+  reg [CONTENT_ID_W-1:0] s3_content;
+
+  reg s4_rec;
+  reg [REC_TYPE_W-1:0] s4_type;
+  reg [REC_SLOT_W-1:0] s4_slot;
+  reg [REC_FLOW_W-1:0] s4_flow;
+  reg [REC_TAG_W-1:0] s4_tag;
+  reg [REC_DATA_W-1:0] s4_data;
+  reg s4_set_ovf;
+  reg s4_match;
+  reg [RULE_ID_W-1:0] s4_rule;
+  reg [ACT_W-1:0] s4_act;
+
+  // Stage moves. s3 and s4 move together whenever the output skid buffer has room, which is a
+  // register, so up_ready never waits on dn_ready in the same cycle.
+  wire out_move;
+  wire s2_ops;
+  wire s2_issue;
+  wire s2_leave;
+  wire s2_free = !s2_valid || s2_leave;
+  wire s1_move = s1_valid && s2_free;
+
+  assign up_ready = init_done && (!s1_valid || s2_free);
+  wire up_accept = up_valid && up_ready;
+
+  // ---------------------------------------------------------------------------
+  // s0: content entry read in the packet's bank
+  reg  pkt_bank;
+  wire up_start = up_ctl_valid && (up_type == REC_START);
+  wire up_bank = up_start ? up_data[ST_EPOCH_LSB] : pkt_bank;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pkt_bank <= 1'b0;
+    end else if (up_accept && up_start) begin
+      pkt_bank <= up_data[ST_EPOCH_LSB];
+    end
+  end
+
+  wire content_wr = tbl_valid && (tbl_id == TBL_RUL_CONTENT);
+  wire [RC_W-1:0] content_entry;
+
+  mw_ram_1r1w #(
+      .WIDTH (RC_W),
+      .DEPTH (2 * CONTENTS),
+      .ADDR_W(CID_AW + 1)
+  ) u_content_ram (
+      .clk    (clk),
+      .rd_en  (up_accept && up_lane_valid),
+      .rd_addr({up_bank, up_lane[MT_CONTENT_LSB+:CID_AW]}),
+      .rd_data(content_entry),
+      .wr_en  (content_wr),
+      .wr_addr({tbl_bank, tbl_addr[CID_AW-1:0]}),
+      .wr_data(tbl_data[RC_W-1:0])
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s1_ctl <= 1'b0;
+      s1_lane_valid <= 1'b0;
+    end else if (up_accept) begin
+      s1_valid <= 1'b1;
+      s1_ctl <= up_ctl_valid;
+      s1_lane_valid <= up_lane_valid;
+    end else if (s1_move) begin
+      s1_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (up_accept) begin
+      s1_type <= up_type;
+      s1_slot <= up_slot;
+      s1_flow <= up_flow;
+      s1_tag  <= up_tag;
+      s1_data <= up_data;
+      s1_lane <= up_lane;
+      s1_bank <= up_bank;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // s1: rule list read, slot and staging reads
+  wire s1_start = s1_ctl && (s1_type == REC_START);
+  wire s1_evict = s1_ctl && (s1_type == REC_EVICT);
+  wire s1_fill = s1_ctl && (s1_type == REC_FILL);
+
+  wire list_wr = tbl_valid && (tbl_id == TBL_RUL_LIST);
+  wire [RL_W-1:0] list_entry;
+
+  mw_ram_1r1w #(
+      .WIDTH (RL_W),
+      .DEPTH (LISTS),
+      .ADDR_W(LIST_AW)
+  ) u_list_ram (
+      .clk    (clk),
+      .rd_en  (s1_move && s1_lane_valid),
+      .rd_addr(content_entry[RC_LIST_LSB+:LIST_AW]),
+      .rd_data(list_entry),
+      .wr_en  (list_wr),
+      .wr_addr(tbl_addr[LIST_AW-1:0]),
+      .wr_data(tbl_data[RL_W-1:0])
+  );
+
+  // Slot RAMs: the slice and four set lines, all written together
+  wire slot_rd = s1_move && (s1_start || s1_evict);
+  wire [SLOT_AW-1:0] slot_rd_addr = s1_slot[SLOT_AW-1:0];
+  wire slot_wr;
+  wire [SLOT_AW-1:0] slot_wr_addr;
+  wire [RUL_SLICE_W-1:0] slot_wr_slice;
+  wire [RUL_SET_W-1:0] slot_wr_set;
+  wire [RUL_SLICE_W-1:0] ram_slice;
+  wire [RUL_SET_W-1:0] ram_set;
+
+  mw_ram_1r1w #(
+      .WIDTH (RUL_SLICE_W),
+      .DEPTH (SLOTS),
+      .ADDR_W(SLOT_AW)
+  ) u_slice_ram (
+      .clk    (clk),
+      .rd_en  (slot_rd),
+      .rd_addr(slot_rd_addr),
+      .rd_data(ram_slice),
+      .wr_en  (slot_wr),
+      .wr_addr(slot_wr_addr),
+      .wr_data(slot_wr_slice)
+  );
+
+  wire [RUL_SET_W-1:0] staged_set;
+
+  generate
+    for (g = 0; g < RUL_SET_LINES; g = g + 1) begin : g_line
+      localparam [1:0] LINE_ID = g;
+
+      mw_ram_1r1w #(
+          .WIDTH (RUL_LINE_W),
+          .DEPTH (SLOTS),
+          .ADDR_W(SLOT_AW)
+      ) u_set_ram (
+          .clk    (clk),
+          .rd_en  (slot_rd),
+          .rd_addr(slot_rd_addr),
+          .rd_data(ram_set[g*RUL_LINE_W+:RUL_LINE_W]),
+          .wr_en  (slot_wr && !init_busy),
+          .wr_addr(slot_wr_addr),
+          .wr_data(slot_wr_set[g*RUL_LINE_W+:RUL_LINE_W])
+      );
+
+      mw_ram_1r1w #(
+          .WIDTH (RUL_LINE_W),
+          .DEPTH (HANDLERS),
+          .ADDR_W(HND_AW)
+      ) u_stage_ram (
+          .clk    (clk),
+          .rd_en  (s1_move && s1_fill),
+          .rd_addr(s1_tag[HND_AW-1:0]),
+          .rd_data(staged_set[g*RUL_LINE_W+:RUL_LINE_W]),
+          .wr_en  (stg_valid && (stg_line == LINE_ID)),
+          .wr_addr(stg_handler[HND_AW-1:0]),
+          .wr_data(stg_data[RUL_LINE_W-1:0])
+      );
+    end
+  endgenerate
+
+  // A read in the cycle of a write to the same slot returns the old image, so we take the
+  // working copy instead, which holds exactly what was written.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+      s2_ctl <= 1'b0;
+      s2_lane_valid <= 1'b0;
+      s2_index <= 4'd0;
+      s2_ops_done <= 1'b0;
+      s2_forward <= 1'b0;
+    end else if (s1_move) begin
+      s2_valid <= 1'b1;
+      s2_ctl <= s1_ctl;
+      s2_lane_valid <= s1_lane_valid;
+      s2_index <= 4'd0;
+      s2_ops_done <= 1'b0;
+      s2_forward <= slot_rd && slot_wr && (slot_wr_addr == slot_rd_addr);
+    end else if (s2_leave) begin
+      s2_valid <= 1'b0;
+      s2_ctl <= 1'b0;
+      s2_lane_valid <= 1'b0;
+    end else if (s2_valid) begin
+      s2_index <= s2_issue ? s2_index + 4'd1 : s2_index;
+      s2_ops_done <= s2_ops_done || s2_ops;
+    end
+  end
+
+  wire [REC_DATA_W-1:0] s2_data_out;
+
+  always @(posedge clk) begin
+    if (s1_move) begin
+      s2_type <= s1_type;
+      s2_slot <= s1_slot;
+      s2_flow <= s1_flow;
+      s2_tag <= s1_tag;
+      s2_data <= s1_data;
+      s2_lane <= s1_lane;
+      s2_bank <= s1_bank;
+      s2_len <= (content_entry[RC_LEN_LSB+:RC_LEN_W] > LIST_MAX) ? LIST_MAX :
+          content_entry[RC_LEN_LSB+:RC_LEN_W];
+      s2_positional <= content_entry[RC_POSITIONAL_LSB];
+    end else if (s2_valid) begin
+      s2_data <= s2_data_out;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // s2: slot operation, set insert, one rule check a cycle
+  wire s2_start = s2_ctl && (s2_type == REC_START);
+  wire s2_end = s2_ctl && (s2_type == REC_END);
+  wire s2_fill = s2_ctl && (s2_type == REC_FILL);
+  wire s2_evict = s2_ctl && (s2_type == REC_EVICT);
+
+  wire wb_idle;
+  wire wb_req_busy;
+  wire wb_need;
+
+  wire s2_has_check = s2_lane_valid && (s2_len != {RC_LEN_W{1'b0}});
+  wire [RC_LEN_W-1:0] s2_last_index = s2_len - {{(RC_LEN_W - 1) {1'b0}}, 1'b1};
+  wire s2_last_check = !s2_has_check || ({1'b0, s2_index} == s2_last_index);
+  wire s2_evict_block = s2_evict && !s2_ops_done && !wb_idle;
+  wire s2_fire = s2_valid && out_move && !s2_evict_block;
+  assign s2_ops   = s2_fire && !s2_ops_done;
+  assign s2_issue = s2_fire && s2_has_check;
+
+  // An EVICT leaves once its write request is taken, so a later read of the flow's set
+  // lines finds the write in flight in mw_mem and waits for it.
+  wire s2_evict_wait = s2_evict && (s2_ops ? wb_need : wb_req_busy);
+  assign s2_leave = s2_fire && s2_last_check && !s2_evict_wait;
+
+  // START decisions
+  wire [ST_FLW_STAT_W-1:0] s2_flw_stat = s2_data[ST_FLW_STAT_LSB+:ST_FLW_STAT_W];
+  wire s2_slot_valid = (s2_flw_stat == FLW_HIT) || (s2_flw_stat == FLW_FILLED) ||
+      (s2_flw_stat == FLW_NEW);
+  wire s2_newflow = s2_data[ST_NEWFLOW_LSB];
+  wire s2_epoch_chg = s2_data[ST_EPOCH_CHG_LSB];
+  wire s2_udp = (s2_data[ST_PROTO_LSB+:8] == PROTO_UDP);
+  wire [RUL_SLICE_W-1:0] base_slice;
+  wire [RUL_SET_W-1:0] base_set;
+  wire take_list = !base_slice[SL_LISTED_LSB] || s2_newflow || s2_epoch_chg;
+  wire reset_set = s2_data[ST_TRO_DISC_LSB] || s2_udp || s2_newflow || s2_epoch_chg;
+
+  // Header list taken by this packet, reported at a good END so the static beat is written back
+  wire s2_end_good = (s2_data[EN_STATUS_LSB+:EN_STATUS_W] == FSTAT_GOOD);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rul_took_list <= 1'b0;
+    end else if (s2_ops && s2_start) begin
+      rul_took_list <= take_list && s2_slot_valid;
+    end
+  end
+
+  // FILL image
+  wire [CX_SET_CNT_W-1:0] fill_count = s2_data[CX_SET_CNT_LSB+:CX_SET_CNT_W];
+  reg  [ RUL_SLICE_W-1:0] fill_slice;
+  always @* begin
+    fill_slice = {RUL_SLICE_W{1'b0}};
+    fill_slice[SL_GROUP_LSB+:GROUP_W] = s2_data[CX_RGROUP_LSB+:GROUP_W];
+    fill_slice[SL_HDR_CNT_LSB+:ST_HDR_CNT_W] = s2_data[CX_HDR_CNT_LSB+:ST_HDR_CNT_W];
+    fill_slice[SL_HDR_OVF_LSB] = s2_data[CX_HDR_OVF_LSB];
+    fill_slice[SL_HDR_IDS_LSB+:ST_HDR_IDS_W] = s2_data[CX_HDR_IDS_LSB+:ST_HDR_IDS_W];
+    fill_slice[SL_LISTED_LSB] = s2_data[CX_LISTED_LSB];
+    fill_slice[SL_SET_CNT_LSB+:CX_SET_CNT_W] = (fill_count > SET_ENTRIES[CX_SET_CNT_W-1:0]) ?
+        SET_ENTRIES[CX_SET_CNT_W-1:0] : fill_count;
+  end
+
+  // Packet in flight
+  reg pkt_slot_valid;
+  reg [SLOT_AW-1:0] pkt_slot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pkt_slot_valid <= 1'b0;
+      pkt_slot <= {SLOT_AW{1'b0}};
+    end else if (s2_ops && s2_start) begin
+      pkt_slot_valid <= s2_slot_valid;
+      pkt_slot <= s2_slot[SLOT_AW-1:0];
+    end
+  end
+
+  wire [RUL_SLICE_W-1:0] next_slice;
+  wire [RUL_SET_W-1:0] next_set;
+  wire next_pkt_ovf;
+  wire insert_ovf;
+  wire chk_hdr_hit;
+  wire chk_present;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The modifier fields belong to the positional stage, which is not built yet
+  wire [RR_W-1:0] rule_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mw_rul_work u_work (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .op_en            (s2_ops),
+      .op_start         (s2_start),
+      .op_fill          (s2_fill),
+      .op_evict         (s2_evict),
+      .op_insert        (s2_lane_valid),
+      .use_regs         (s2_forward),
+      .ram_slice        (ram_slice),
+      .ram_set          (ram_set),
+      .start_slot_valid (s2_slot_valid),
+      .start_take_list  (take_list),
+      .start_reset_set  (reset_set),
+      .start_group      (s2_data[ST_HDR_GROUP_LSB+:GROUP_W]),
+      .start_hdr_cnt    (s2_data[ST_HDR_CNT_LSB+:ST_HDR_CNT_W]),
+      .start_hdr_ovf    (s2_data[ST_HDR_OVF_LSB]),
+      .start_hdr_ids    (s2_data[ST_HDR_IDS_LSB+:ST_HDR_IDS_W]),
+      .fill_slice       (fill_slice),
+      .fill_set         (staged_set),
+      .insert_entry     (s2_lane[SET_ENTRY_W-1:0]),
+      .insert_positional(s2_positional),
+      .base_slice       (base_slice),
+      .base_set         (base_set),
+      .next_slice       (next_slice),
+      .next_set         (next_set),
+      .next_pkt_ovf     (next_pkt_ovf),
+      .insert_ovf       (insert_ovf),
+      .chk_content      (s3_content),
+      .chk_hdr          (rule_entry[RR_HDR_LSB+:HDR_ID_W]),
+      .chk_cnt          (rule_entry[RR_CNT_LSB+:RR_CNT_W]),
+      .chk_contents     (rule_entry[RR_CONTENTS_LSB+:RR_CONTENTS_N*CONTENT_ID_W]),
+      .chk_hdr_hit      (chk_hdr_hit),
+      .chk_present      (chk_present)
+  );
+
+  // Slot writes: sweep, FILL, commit at a good END
+  wire s2_good = (s2_data[EN_STATUS_LSB+:EN_STATUS_W] == FSTAT_GOOD);
+  wire commit = s2_ops && s2_end && s2_good && pkt_slot_valid;
+  wire fill_write = s2_ops && s2_fill;
+
+  assign slot_wr = init_busy || commit || fill_write;
+  assign slot_wr_addr = init_busy ? init_slot : commit ? pkt_slot : s2_slot[SLOT_AW-1:0];
+  assign slot_wr_slice = init_busy ? {RUL_SLICE_W{1'b0}} : next_slice;
+  assign slot_wr_set = next_set;
+
+  // EVICT: our slice into the record, changed lines to DRAM
+  wire [CX_SET_CNT_W-1:0] evict_count = base_slice[SL_SET_CNT_LSB+:CX_SET_CNT_W];
+  wire [SL_DIRTY_W-1:0] evict_dirty = base_slice[SL_DIRTY_LSB+:SL_DIRTY_W];
+  wire [1:0] evict_last = evict_count[5] ? 2'd3 :
+      evict_count[4:3] - {1'b0, (evict_count[2:0] == 3'd0)};
+  wire [1:0] evict_first = evict_dirty[0] ? 2'd0 : evict_dirty[1] ? 2'd1 : evict_dirty[2] ? 2'd2 : 2'd3;
+  assign wb_need = (evict_count != {CX_SET_CNT_W{1'b0}}) && (evict_dirty != {SL_DIRTY_W{1'b0}}) &&
+      (evict_first <= evict_last);
+  wire [DRAM_ADDR_W-1:0] evict_addr = set_base +
+      {{(DRAM_ADDR_W - REC_FLOW_W - 8) {1'b0}}, s2_flow, evict_first, 6'd0};
+
+  reg [REC_DATA_W-1:0] evict_data;
+  always @* begin
+    evict_data = s2_data;
+    evict_data[CX_RGROUP_LSB+:GROUP_W] = base_slice[SL_GROUP_LSB+:GROUP_W];
+    evict_data[CX_HDR_CNT_LSB+:ST_HDR_CNT_W] = base_slice[SL_HDR_CNT_LSB+:ST_HDR_CNT_W];
+    evict_data[CX_HDR_OVF_LSB] = base_slice[SL_HDR_OVF_LSB];
+    evict_data[CX_HDR_IDS_LSB+:ST_HDR_IDS_W] = base_slice[SL_HDR_IDS_LSB+:ST_HDR_IDS_W];
+    evict_data[CX_LISTED_LSB] = base_slice[SL_LISTED_LSB];
+    evict_data[CX_SET_CNT_LSB+:CX_SET_CNT_W] = evict_count;
+  end
+
+  assign s2_data_out = (s2_ops && s2_evict) ? evict_data : s2_data;
+
+  mw_rul_wb u_wb (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .load          (s2_ops && s2_evict && wb_need),
+      .load_addr     (evict_addr),
+      .load_first    (evict_first),
+      .load_last     (evict_last),
+      .load_set      (base_set),
+      .idle          (wb_idle),
+      .req_busy      (wb_req_busy),
+      .mem_wr_valid  (mem_wr_valid),
+      .mem_wr_ready  (mem_wr_ready),
+      .mem_wr_addr   (mem_wr_addr),
+      .mem_wr_len    (mem_wr_len),
+      .mem_wr_tag    (mem_wr_tag),
+      .mem_wdat_valid(mem_wdat_valid),
+      .mem_wdat_ready(mem_wdat_ready),
+      .mem_wdat_data (mem_wdat_data),
+      .mem_wdat_last (mem_wdat_last)
+  );
+
+  // Rule read for the check issued this cycle
+  wire rule_wr = tbl_valid && (tbl_id == TBL_RUL_RULE);
+  wire [RULE_ID_W-1:0] issue_rule = list_entry[s2_index*RULE_ID_W+:RULE_ID_W];
+
+  mw_ram_1r1w #(
+      .WIDTH (RR_W),
+      .DEPTH (2 * RULES),
+      .ADDR_W(RID_AW + 1)
+  ) u_rule_ram (
+      .clk    (clk),
+      .rd_en  (s2_issue),
+      .rd_addr({s2_bank, issue_rule[RID_AW-1:0]}),
+      .rd_data(rule_entry),
+      .wr_en  (rule_wr),
+      .wr_addr({tbl_bank, tbl_addr[RID_AW-1:0]}),
+      .wr_data(tbl_data[RR_W-1:0])
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_rec   <= 1'b0;
+      s3_check <= 1'b0;
+    end else if (out_move) begin
+      s3_rec   <= s2_leave && s2_ctl;
+      s3_check <= s2_issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (out_move) begin
+      s3_type <= s2_type;
+      s3_slot <= s2_slot;
+      s3_flow <= s2_flow;
+      s3_tag <= s2_tag;
+      s3_data <= s2_data_out;
+      s3_set_ovf <= next_pkt_ovf;
+      s3_took_list <= s2_end && s2_end_good && rul_took_list;
+      s3_rule <= issue_rule;
+      s3_content <= s2_lane[MT_CONTENT_LSB+:CONTENT_ID_W];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // s3: check result. A listed rule without contents never matches.
+  wire s3_match = s3_check && chk_hdr_hit && chk_present &&
+      (rule_entry[RR_CNT_LSB+:RR_CNT_W] != {RR_CNT_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s4_rec   <= 1'b0;
+      s4_match <= 1'b0;
+    end else if (out_move) begin
+      s4_rec   <= s3_rec;
+      s4_match <= s3_match;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (out_move) begin
+      s4_type <= s3_type;
+      s4_slot <= s3_slot;
+      s4_flow <= s3_flow;
+      s4_tag <= s3_tag;
+      s4_data <= s3_data;
+      s4_set_ovf <= s3_set_ovf;
+      s4_took_list <= s3_took_list;
+      s4_rule <= s3_rule;
+      s4_act <= rule_entry[RR_ACT_LSB+:ACT_W];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // s4: packet results
+  wire s4_end = s4_rec && (s4_type == REC_END);
+  wire merge_valid;
+  wire [1:0] merge_verdict;
+  wire [RULE_ID_W-1:0] merge_rule;
+  wire merge_alert;
+  wire [RULE_ID_W-1:0] merge_alert_rule;
+  wire merge_mirror;
+
+  mw_rul_result u_result (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .move      (out_move),
+      .packet_end(s4_end),
+      .match     (s4_match),
+      .match_rule(s4_rule),
+      .match_act (s4_act),
+      .valid     (merge_valid),
+      .verdict   (merge_verdict),
+      .rule      (merge_rule),
+      .alert     (merge_alert),
+      .alert_rule(merge_alert_rule),
+      .mirror    (merge_mirror)
+  );
+
+  reg [REC_DATA_W-1:0] end_data;
+  always @* begin
+    end_data = s4_data;
+    end_data[EN_RUL_ACT_LSB+:ACT_W] = {merge_mirror, merge_alert, merge_verdict};
+    end_data[EN_RUL_RULE_LSB+:RULE_ID_W] = merge_rule;
+    end_data[EN_RUL_VALID_LSB] = merge_valid;
+    end_data[EN_RUL_SET_OVF_LSB] = s4_set_ovf;
+    end_data[EN_RUL_STATIC_LSB] = s4_took_list;
+    end_data[EN_RUL_ALERT_VALID_LSB] = merge_alert;
+    end_data[EN_RUL_ALERT_RULE_LSB+:RULE_ID_W] = merge_alert_rule;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output
+  localparam integer OUT_W = REC_TYPE_W + REC_SLOT_W + REC_FLOW_W + REC_TAG_W + REC_DATA_W;
+
+  mw_skid #(
+      .WIDTH(OUT_W)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (s4_rec),
+      .in_ready (out_move),
+      .in_data  ({s4_type, s4_slot, s4_flow, s4_tag, s4_end ? end_data : s4_data}),
+      .out_valid(dn_valid),
+      .out_ready(dn_ready),
+      .out_data ({dn_type, dn_slot, dn_flow, dn_tag, dn_data})
+  );
+
   assign mem_rd_valid = 1'b0;
   assign mem_rd_addr = {DRAM_ADDR_W{1'b0}};
   assign mem_rd_len = {MEM_LEN_W{1'b0}};
   assign mem_rd_tag = {MEM_TAG_W{1'b0}};
   assign mem_rdat_free = 1'b0;
-  assign mem_wr_valid = 1'b0;
-  assign mem_wr_addr = {DRAM_ADDR_W{1'b0}};
-  assign mem_wr_len = {MEM_LEN_W{1'b0}};
-  assign mem_wr_tag = {MEM_TAG_W{1'b0}};
-  assign mem_wdat_valid = 1'b0;
-  assign mem_wdat_data = {DRAM_DATA_W{1'b0}};
-  assign mem_wdat_last = 1'b0;
-  assign init_done = 1'b1;
-  assign evt = 4'd0;
+
+  // ---------------------------------------------------------------------------
+  // Events: content events, rule checks, rule matches, set overflows
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt <= 4'd0;
+    end else begin
+      evt[0] <= s2_ops && s2_lane_valid;
+      evt[1] <= out_move && s3_check;
+      evt[2] <= out_move && s3_match;
+      evt[3] <= s2_ops && insert_ovf;
+    end
+  end
 
 endmodule

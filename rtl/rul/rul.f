@@ -1,1 +1,5 @@
++incdir+rtl/rul
+rtl/rul/mw_rul_work.v
+rtl/rul/mw_rul_wb.v
+rtl/rul/mw_rul_result.v
 rtl/rul/mw_rul.v

@@ -429,7 +429,8 @@ module mw_vdt (
 
   always @* begin
     vdt_end_slice = vdt_pkt_slice;
-    vdt_end_slice[VS_DIRTY] = vdt_pkt_slice[VS_DIRTY] || vdt_pkt_dirty;
+    vdt_end_slice[VS_DIRTY] = vdt_pkt_slice[VS_DIRTY] || vdt_pkt_dirty ||
+        vdt_data_s2[EN_RUL_STATIC_LSB];
     if (vdt_good) begin
       if (vdt_verdict == VERDICT_BLOCK) begin
         vdt_end_slice[VS_BLOCKED] = 1'b1;

@@ -31,7 +31,7 @@ constexpr int kStFlwStat = 712, kStAct = 716, kStScanOff = 725, kStScanLen = 739
 constexpr int kStNewflow = 785, kStEpochChg = 786;
 constexpr int kEnHandle = 0, kEnCells = 12, kEnStatus = 18, kEnFrameLen = 21, kEnRulAct = 40;
 constexpr int kEnRulRule = 44, kEnRulValid = 59, kEnAlertValid = 61, kEnAlertRule = 64;
-constexpr int kEnChainOvf = 35, kEnSetOvf = 60, kStHdrGroup = 512;
+constexpr int kEnChainOvf = 35, kEnSetOvf = 60, kEnRulStatic = 62, kStHdrGroup = 512;
 constexpr int kCxBlocked = 597, kCxDropValid = 598, kCxDropSeq = 599;
 constexpr int kFlwHit = 0, kFlwFilled = 1, kFlwNew = 2, kFlwFull = 3, kFlwDramErr = 4, kFlwNone = 5;
 constexpr int kScan = 0, kNoscan = 1, kDrop = 2;
@@ -403,7 +403,7 @@ void Bench::decide(Packet &pk, const Bits &st, const Bits &en, const Slice &cur,
     pk.reason = kPass;
 
   Slice s = cur;
-  if (get(st, kStNewflow, 1) || get(st, kStEpochChg, 1)) s.dirty = true;
+  if (get(st, kStNewflow, 1) || get(st, kStEpochChg, 1) || get(en, kEnRulStatic, 1)) s.dirty = true;
   if (good && rank == 2) s.blocked = true;
   if (good && pk.reason == kDropRule && tcp && scanned && !cur.drop_valid) {
     s.drop_valid = true;

@@ -1,0 +1,989 @@
+// mw_rul unit test: content events against the reference rule evaluation
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <vector>
+
+#include "Vmw_rul.h"
+#include "mw_ref_rule.h"
+#include "verilated.h"
+
+namespace {
+
+// Sizes, as passed to Verilator with -G
+constexpr int kSlots = 16;
+constexpr int kHandlers = 8;
+constexpr int kContents = 256;
+constexpr int kRules = 1024;
+constexpr int kLists = 512;
+
+// Record types and field positions, as in the include files
+constexpr int kStart = 0, kEnd = 1, kFill = 2, kEvict = 3, kFlush = 4;
+constexpr int kStEpoch = 19, kStProto = 320, kStHdrCnt = 488, kStHdrOvf = 493;
+constexpr int kStHdrGroup = 512, kStHdrIds = 520, kStFlwStat = 712, kStTroAct = 716;
+constexpr int kStDisc = 719, kStNewflow = 785, kStEpochChg = 786;
+constexpr int kEnStatus = 18, kEnRulAct = 40, kEnRulRule = 44, kEnRulValid = 59;
+constexpr int kEnRulSetOvf = 60, kEnRulAlertValid = 61, kEnRulStatic = 62, kEnRulAlertRule = 64;
+constexpr int kCxRgroup = 306, kCxHdrCnt = 310, kCxHdrOvf = 315, kCxHdrIds = 316;
+constexpr int kCxListed = 508, kCxSetCnt = 1000;
+constexpr int kFlwHit = 0, kFlwFilled = 1, kFlwNew = 2, kFlwFull = 3, kFlwNone = 5;
+constexpr int kTroScan = 0, kTroNoscan = 1;
+constexpr int kTblContent = 0x20, kTblList = 0x21, kTblRule = 0x22;
+constexpr uint64_t kSetBase = 0x40000000ull;
+constexpr int kFlows = 40;
+constexpr uint64_t kCycleLimit = 2000000;
+
+using Bits = std::array<uint32_t, 32>;
+
+uint64_t get(const Bits &b, int lsb, int width) {
+  uint64_t v = 0;
+  for (int i = 0; i < width; i++) v |= uint64_t((b[(lsb + i) / 32] >> ((lsb + i) % 32)) & 1) << i;
+  return v;
+}
+
+void put(Bits &b, int lsb, int width, uint64_t v) {
+  for (int i = 0; i < width; i++) {
+    uint32_t &w = b[(lsb + i) / 32];
+    uint32_t m = 1u << ((lsb + i) % 32);
+    w = ((v >> i) & 1) ? (w | m) : (w & ~m);
+  }
+}
+
+template <typename W>
+void put_wide(W &w, int words, int lsb, int width, uint64_t v) {
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    if (bit / 32 >= words) break;
+    uint32_t m = 1u << (bit % 32);
+    w[bit / 32] = ((v >> i) & 1) ? (w[bit / 32] | m) : (w[bit / 32] & ~m);
+  }
+}
+
+template <typename W>
+uint64_t get_wide(const W &w, int lsb, int width) {
+  uint64_t v = 0;
+  for (int i = 0; i < width; i++) v |= uint64_t((w[(lsb + i) / 32] >> ((lsb + i) % 32)) & 1) << i;
+  return v;
+}
+
+std::mt19937_64 rng(20261220);
+int rnd(int n) { return int(rng() % uint64_t(n)); }
+bool chance(int percent) { return rnd(100) < percent; }
+
+// One step of stimulus: a beat on up_*, a staged line on stg_*, or a pause
+struct Step {
+  enum Kind { kBeat, kStage, kIdle } kind = kBeat;
+  bool ctl = false;
+  int type = 0;
+  uint32_t slot = 0, flow = 0, tag = 0;
+  Bits data{};
+  bool lane = false;
+  uint64_t lane_bits = 0;
+  int handler = 0, line = 0;
+  std::array<uint32_t, 16> line_data{};
+};
+
+struct Expect {
+  int type;
+  uint32_t slot, flow, tag;
+  Bits data;
+};
+
+// A flow's rule slice as the context carries it, plus its matched set
+struct Slice {
+  bool listed = false;
+  int group = 0;
+  int hdr_cnt = 0;
+  bool hdr_ovf = false;
+  std::array<uint16_t, 16> ids{};
+  std::vector<mw_ref::SetEntry> set;
+  unsigned written = 0;  // lines written by a commit since the FILL
+};
+
+struct Tables {
+  mw_ref::RuleSet rules;
+  std::vector<int> list_index;  // per content, list pool index
+};
+
+struct Totals {
+  uint64_t events = 0, checks = 0, matches = 0, overflows = 0;
+};
+
+class Bench {
+ public:
+  std::unique_ptr<VerilatedContext> ctx{new VerilatedContext};
+  std::unique_ptr<Vmw_rul> top{new Vmw_rul{ctx.get()}};
+  uint64_t cycle = 0;
+  int errors = 0;
+
+  Tables bank[2];
+  std::array<int, kSlots> slot_flow{};  // -1 when empty
+  std::array<Slice, kSlots> slot_state;
+  std::array<bool, kSlots> slot_new{};
+  std::array<Slice, kFlows> dram_ctx;  // the model's context store
+  std::map<uint64_t, std::array<uint32_t, 16>> dram;  // what the design wrote, by line address
+  int epoch = 0;
+  int next_handler = 0;
+
+  std::deque<Step> steps;
+  std::deque<Expect> expect;
+  Totals want, seen;
+  int dn_ready_pct = 100;
+  int up_gap_pct = 0;
+
+  // DRAM responder state
+  struct WriteReq {
+    uint64_t addr;
+    int beats;
+  };
+  std::deque<WriteReq> wr_reqs;
+  std::deque<WriteReq> wr_expect;  // write-back of each EVICT, in EVICT order
+  std::deque<std::pair<uint64_t, bool>> b_queue;  // due cycle, error
+  int wr_beat = 0;
+  uint64_t writes = 0, write_beats = 0;
+
+  void fail(const char *what) {
+    if (errors < 20) std::printf("ERROR cycle %llu: %s\n", (unsigned long long)cycle, what);
+    errors++;
+  }
+
+  void tick() {
+    top->clk = 0;
+    top->eval();
+    ctx->timeInc(1);
+    top->clk = 1;
+    top->eval();
+    ctx->timeInc(1);
+    cycle++;
+  }
+
+  void idle_inputs() {
+    top->up_valid = 0;
+    top->up_ctl_valid = 0;
+    top->up_lane_valid = 0;
+    top->stg_valid = 0;
+    top->tbl_valid = 0;
+    top->mem_rd_ready = 1;
+    top->mem_rdat_valid = 0;
+    top->mem_rdat_tag = 0;
+    top->mem_rdat_last = 0;
+    top->mem_rdat_err = 0;
+    top->mem_b_valid = 0;
+    top->mem_b_tag = 0;
+    top->mem_b_err = 0;
+    top->set_base = kSetBase;
+  }
+
+  void reset(int cycles) {
+    idle_inputs();
+    top->rst_n = 0;
+    for (int i = 0; i < cycles; i++) tick();
+    top->rst_n = 1;
+  }
+
+  // ---------------------------------------------------------------------------
+  // Tables
+  void write_table(int id, int bank_sel, uint32_t addr, const std::array<uint32_t, 16> &data) {
+    top->tbl_valid = 1;
+    top->tbl_id = id;
+    top->tbl_bank = bank_sel;
+    top->tbl_addr = addr;
+    for (int i = 0; i < 16; i++) top->tbl_data[i] = data[i];
+    clock_cycle();
+    top->tbl_valid = 0;
+  }
+
+  void make_tables(int b, uint64_t seed) {
+    std::mt19937_64 gen(seed);
+    auto r = [&](int n) { return int(gen() % uint64_t(n)); };
+    std::vector<mw_ref::Rule> rules;
+    std::map<uint16_t, int> uses;
+    // 16 rules on the hot content 200 and one rule on 201 for the check-rate runs
+    for (int i = 0; i < 16; i++) {
+      mw_ref::Rule rule;
+      rule.action = uint8_t(r(16));
+      rule.header_id = 40;
+      rule.contents = {200};
+      if (i & 1) rule.contents.push_back(uint16_t(202 + i));
+      rules.push_back(rule);
+    }
+    {
+      mw_ref::Rule rule;
+      rule.action = 5;
+      rule.header_id = 40;
+      rule.contents = {201};
+      rules.push_back(rule);
+    }
+    for (auto &rule : rules)
+      for (uint16_t c : std::set<uint16_t>(rule.contents.begin(), rule.contents.end())) uses[c]++;
+    int want_rules = 500 + r(300);
+    while (int(rules.size()) < want_rules) {
+      mw_ref::Rule rule;
+      rule.action = uint8_t(r(16));
+      rule.header_id = uint16_t(r(32));
+      int n = r(9);
+      for (int k = 0; k < n; k++) rule.contents.push_back(uint16_t(r(96)));
+      std::set<uint16_t> named(rule.contents.begin(), rule.contents.end());
+      bool room = true;
+      for (uint16_t c : named) room = room && uses[c] < 16;
+      if (!room) continue;
+      for (uint16_t c : named) uses[c]++;
+      rules.push_back(rule);
+    }
+    std::set<uint16_t> positional;
+    for (int c = 0; c < 96; c++)
+      if (r(100) < 15) positional.insert(uint16_t(c));
+    bank[b].rules = mw_ref::make_rule_set(rules, positional);
+    bank[b].list_index.assign(kContents, 0);
+
+    for (uint32_t id = 0; id < rules.size(); id++) {
+      std::array<uint32_t, 16> d{};
+      Bits tmp{};
+      const auto &rule = rules[id];
+      put(tmp, 0, 4, rule.action);
+      put(tmp, 4, 12, rule.header_id);
+      put(tmp, 16, 4, rule.contents.size());
+      for (size_t k = 0; k < rule.contents.size(); k++) put(tmp, 20 + 14 * int(k), 14, rule.contents[k]);
+      // Modifier fields are random: the design must ignore them
+      put(tmp, 132, 17, gen());
+      for (int i = 0; i < 16; i++) d[i] = tmp[i];
+      write_table(kTblRule, b, id, d);
+    }
+    for (int c = 0; c < kContents; c++) {
+      const auto &list = bank[b].rules.list_of(uint16_t(c));
+      int index = b * 256 + c;
+      bank[b].list_index[c] = index;
+      Bits tmp{};
+      for (size_t k = 0; k < list.size(); k++) put(tmp, 15 * int(k), 15, list[k]);
+      std::array<uint32_t, 16> d{};
+      for (int i = 0; i < 16; i++) d[i] = tmp[i];
+      write_table(kTblList, 0, index, d);
+      Bits entry{};
+      put(entry, 0, 16, index);
+      put(entry, 16, 5, list.size());
+      put(entry, 21, 1, r(2));  // shared flag, not built: ignored
+      put(entry, 22, 1, bank[b].rules.positional.count(uint16_t(c)));
+      std::array<uint32_t, 16> e{};
+      e[0] = entry[0];
+      write_table(kTblContent, b, c, e);
+    }
+  }
+
+  // ---------------------------------------------------------------------------
+  // One clock with the DRAM responder and the output checker
+  std::deque<Step> *drive = &steps;
+  bool stepping = false;
+
+  void clock_cycle() {
+    // Inputs for this cycle
+    top->dn_ready = rnd(100) < dn_ready_pct;
+    top->mem_wr_ready = chance(70);
+    top->mem_wdat_ready = chance(70);
+    top->mem_b_valid = 0;
+    if (!b_queue.empty() && b_queue.front().first <= cycle) {
+      top->mem_b_valid = 1;
+      top->mem_b_err = b_queue.front().second;
+      top->mem_b_tag = 0;
+    }
+    top->clk = 0;
+    top->eval();
+
+    // Sample handshakes before the edge
+    bool up_fire = top->up_valid && top->up_ready;
+    if (top->up_valid && !top->init_done && top->up_ready) fail("up_ready before init_done");
+    if (top->mem_rd_valid) fail("read request from mw_rul");
+    if (top->mem_b_valid) b_queue.pop_front();
+    if (top->mem_wr_valid && top->mem_wr_ready) {
+      uint64_t addr = top->mem_wr_addr;
+      int beats = int(top->mem_wr_len) + 1;
+      if (addr % 64 || beats > 4 || addr < kSetBase || (addr - kSetBase) / 256 >= kFlows ||
+          ((addr - kSetBase) % 256) / 64 + beats > 4 || top->mem_wr_tag != 0)
+        fail("bad write request");
+      wr_reqs.push_back({addr, beats});
+      writes++;
+      if (wr_expect.empty()) {
+        fail("write request with no write-back expected");
+      } else {
+        if (wr_expect.front().addr != addr || wr_expect.front().beats != beats) {
+          char msg[160];
+          std::snprintf(msg, sizeof msg, "write-back at %llx of %d lines, expected %llx of %d lines",
+                        (unsigned long long)addr, beats, (unsigned long long)wr_expect.front().addr,
+                        wr_expect.front().beats);
+          fail(msg);
+        }
+        wr_expect.pop_front();
+      }
+    }
+    if (top->mem_wdat_valid && top->mem_wdat_ready) {
+      if (wr_reqs.empty()) {
+        fail("write data before its request");
+      } else {
+        auto &req = wr_reqs.front();
+        std::array<uint32_t, 16> line{};
+        for (int i = 0; i < 16; i++) line[i] = top->mem_wdat_data[i];
+        dram[req.addr + 64 * uint64_t(wr_beat)] = line;
+        write_beats++;
+        wr_beat++;
+        bool last = wr_beat == req.beats;
+        if (bool(top->mem_wdat_last) != last) fail("wdat_last misplaced");
+        if (last) {
+          wr_beat = 0;
+          wr_reqs.pop_front();
+          b_queue.push_back({cycle + 1 + uint64_t(rnd(20)), chance(5)});
+        }
+      }
+    }
+    if (top->dn_valid && top->dn_ready) check_output();
+    uint8_t evt = top->evt;
+
+    top->clk = 1;
+    top->eval();
+    ctx->timeInc(2);
+    cycle++;
+
+    seen.events += evt & 1;
+    seen.checks += (evt >> 1) & 1;
+    seen.matches += (evt >> 2) & 1;
+    seen.overflows += (evt >> 3) & 1;
+    if (up_fire) {
+      accepted++;
+      drive->pop_front();
+      stepping = false;
+    }
+  }
+  uint64_t accepted = 0;
+
+  void check_output() {
+    if (expect.empty()) {
+      fail("output record with none expected");
+      return;
+    }
+    Expect e = expect.front();
+    expect.pop_front();
+    Bits got{};
+    for (int i = 0; i < 32; i++) got[i] = top->dn_data[i];
+    bool same = int(top->dn_type) == e.type && top->dn_slot == e.slot && top->dn_flow == e.flow &&
+                top->dn_tag == e.tag && got == e.data;
+    if (!same) {
+      char msg[256];
+      std::snprintf(msg, sizeof msg,
+                    "output type %d slot %u (expected type %d slot %u); END rule fields got %llx "
+                    "expected %llx, slice fields got %llx expected %llx",
+                    int(top->dn_type), unsigned(top->dn_slot), e.type, e.slot,
+                    (unsigned long long)get(got, 40, 40), (unsigned long long)get(e.data, 40, 40),
+                    (unsigned long long)get(got, 306, 64), (unsigned long long)get(e.data, 306, 64));
+      fail(msg);
+      for (int i = 0; i < 32; i++)
+        if (got[i] != e.data[i] && errors < 20)
+          std::printf("  word %d got %08x expected %08x\n", i, got[i], e.data[i]);
+    }
+  }
+
+  // Present the next step; a beat waits for up_ready, a staged line takes one cycle
+  void run_cycle() {
+    if (cycle > kCycleLimit) {
+      std::printf("ERROR watchdog: %llu cycles, %zu steps pending\nFAIL test-rul\n",
+                  (unsigned long long)cycle, steps.size());
+      std::exit(1);
+    }
+    top->up_valid = 0;
+    top->stg_valid = 0;
+    if (!steps.empty()) {
+      Step &s = steps.front();
+      if (s.kind == Step::kStage) {
+        top->stg_valid = 1;
+        top->stg_handler = s.handler;
+        top->stg_line = s.line;
+        for (int i = 0; i < 16; i++) top->stg_data[i] = s.line_data[i];
+        steps.pop_front();
+      } else if (s.kind == Step::kIdle) {
+        steps.pop_front();
+      } else if (stepping || !chance(up_gap_pct)) {
+        stepping = true;  // valid stays up until the beat is taken
+        top->up_valid = 1;
+        top->up_ctl_valid = s.ctl;
+        top->up_type = s.type;
+        top->up_slot = s.slot;
+        top->up_flow = s.flow;
+        top->up_tag = s.tag;
+        for (int i = 0; i < 32; i++) top->up_data[i] = s.data[i];
+        top->up_lane_valid = s.lane;
+        top->up_lane = s.lane_bits;
+      }
+    }
+    clock_cycle();
+  }
+
+  // ---------------------------------------------------------------------------
+  // Stimulus with its expected outputs
+  Bits random_bits() {
+    Bits b{};
+    for (auto &w : b) w = uint32_t(rng());
+    return b;
+  }
+
+  void push_beat(bool ctl, int type, uint32_t slot, uint32_t flow, uint32_t tag, const Bits &data,
+                 bool lane, uint64_t lane_bits) {
+    Step s;
+    s.ctl = ctl;
+    s.type = type;
+    s.slot = slot;
+    s.flow = flow;
+    s.tag = tag;
+    s.data = data;
+    s.lane = lane;
+    s.lane_bits = lane_bits;
+    steps.push_back(s);
+  }
+
+  void expect_record(int type, uint32_t slot, uint32_t flow, uint32_t tag, const Bits &data) {
+    expect.push_back({type, slot, flow, tag, data});
+  }
+
+  void put_slice(Bits &d, const Slice &s) {
+    put(d, kCxRgroup, 4, s.group);
+    put(d, kCxHdrCnt, 5, s.hdr_cnt);
+    put(d, kCxHdrOvf, 1, s.hdr_ovf);
+    for (int i = 0; i < 16; i++) put(d, kCxHdrIds + 12 * i, 12, s.ids[i]);
+    put(d, kCxListed, 1, s.listed);
+    put(d, kCxSetCnt, 6, s.set.size());
+  }
+
+  void fill(int slot, int flow, bool fresh) {
+    if (fresh) dram_ctx[flow] = Slice{};
+    const Slice &c = dram_ctx[flow];
+    int handler = next_handler;
+    next_handler = (next_handler + 1) % kHandlers;
+    // Staged lines: what the model keeps, garbage past the count
+    int lines = int((c.set.size() + 7) / 8);
+    for (int l = 0; l < lines; l++) {
+      Step s;
+      s.kind = Step::kStage;
+      s.handler = handler;
+      s.line = l;
+      Bits tmp = random_bits();
+      for (int e = 0; e < 8; e++) {
+        size_t i = size_t(l * 8 + e);
+        if (i < c.set.size()) {
+          put(tmp, 46 * e, 14, c.set[i].content);
+          put(tmp, 46 * e + 14, 32, c.set[i].end_offset);
+        }
+      }
+      put(tmp, 368, 144, 0);
+      for (int i = 0; i < 16; i++) s.line_data[i] = tmp[i];
+      steps.push_back(s);
+    }
+    Bits d = random_bits();
+    put_slice(d, c);
+    push_beat(true, kFill, slot, flow, handler, d, false, 0);
+    expect_record(kFill, slot, flow, handler, d);
+    slot_flow[slot] = flow;
+    slot_state[slot] = c;
+    slot_state[slot].written = 0;
+    slot_new[slot] = fresh;
+  }
+
+  void evict(int slot) {
+    int flow = slot_flow[slot];
+    Bits d = random_bits();
+    push_beat(true, kEvict, slot, flow, 0, d, false, 0);
+    Bits e = d;
+    put_slice(e, slot_state[slot]);
+    expect_record(kEvict, slot, flow, 0, e);
+    // Lines from the first one written since the FILL to the last occupied one
+    const Slice &st = slot_state[slot];
+    if (!st.set.empty() && st.written) {
+      unsigned first = 0;
+      while (!((st.written >> first) & 1)) first++;
+      unsigned last = unsigned(st.set.size() - 1) / 8;
+      if (first <= last)
+        wr_expect.push_back({kSetBase + 256 * uint64_t(flow) + 64 * first, int(last - first + 1)});
+    }
+    dram_ctx[flow] = slot_state[slot];
+    dram_ctx[flow].written = 0;
+    slot_flow[slot] = -1;
+  }
+
+  struct PacketSpec {
+    int slot = -1;  // -1: no slot
+    int flw_stat = kFlwHit;
+    bool scan = true, disc = false, udp = false, newflow = false, epoch_chg = false, good = true;
+    int hdr_cnt = 0, group = 0;
+    bool hdr_ovf = false;
+    std::array<uint16_t, 16> ids{};
+    std::vector<mw_ref::ContentEvent> events;
+    bool lane_with_start = false, lane_with_end = false;
+  };
+
+  // Every passing check and every insert that finds the set full, counted by a plain loop
+  void count_events(const mw_ref::RuleSet &rs, const mw_ref::FlowRuleState &flow,
+                    const std::vector<mw_ref::ContentEvent> &events) {
+    std::vector<mw_ref::SetEntry> set = flow.set;
+    for (const auto &ev : events) {
+      want.events++;
+      bool have = false;
+      for (const auto &s : set) have = have || s.content == ev.content;
+      if (rs.positional.count(ev.content) || !have) {
+        if (set.size() < 32)
+          set.push_back({ev.content, ev.end_offset});
+        else
+          want.overflows++;
+      }
+      for (uint32_t id : rs.list_of(ev.content)) {
+        want.checks++;
+        const auto &rule = rs.rules[id];
+        bool hdr = false;
+        for (int i = 0; i < flow.header_count; i++) hdr = hdr || flow.header_ids[i] == rule.header_id;
+        bool all = !rule.contents.empty();
+        for (uint16_t c : rule.contents) {
+          bool found = c == ev.content;
+          for (const auto &s : set) found = found || s.content == c;
+          all = all && found;
+        }
+        if (hdr && all) want.matches++;
+      }
+    }
+  }
+
+  void packet(PacketSpec p) {
+    int b = epoch & 1;
+    bool has_slot = p.slot >= 0 && (p.flw_stat == kFlwHit || p.flw_stat == kFlwFilled ||
+                                     p.flw_stat == kFlwNew);
+    Bits sd = random_bits();
+    put(sd, kStEpoch, 8, epoch);
+    put(sd, kStProto, 8, p.udp ? 17 : 6);
+    put(sd, kStHdrCnt, 5, p.hdr_cnt);
+    put(sd, kStHdrOvf, 1, p.hdr_ovf);
+    put(sd, kStHdrGroup, 4, p.group);
+    for (int i = 0; i < 16; i++) put(sd, kStHdrIds + 12 * i, 12, p.ids[i]);
+    put(sd, kStFlwStat, 3, p.flw_stat);
+    put(sd, kStTroAct, 3, p.scan ? kTroScan : kTroNoscan);
+    put(sd, kStDisc, 1, p.disc);
+    put(sd, kStNewflow, 1, p.newflow);
+    put(sd, kStEpochChg, 1, p.epoch_chg);
+    uint32_t slot = p.slot >= 0 ? uint32_t(p.slot) : 0;
+    uint32_t flow = p.slot >= 0 ? uint32_t(slot_flow[p.slot]) : 0;
+
+    // Expected state and results
+    mw_ref::FlowRuleState fr;
+    Slice next;
+    bool take = true, empty = true;
+    if (has_slot) {
+      next = slot_state[p.slot];
+      take = !next.listed || p.newflow || p.epoch_chg;
+      empty = p.disc || p.udp || p.newflow || p.epoch_chg;
+    }
+    if (take) {
+      next.group = p.group;
+      next.hdr_cnt = p.hdr_cnt;
+      next.hdr_ovf = p.hdr_ovf;
+      next.ids = p.ids;
+    }
+    if (empty) next.set.clear();
+    next.listed = true;
+    fr.header_count = next.hdr_cnt;
+    fr.header_ids = next.ids;
+    fr.set = next.set;
+    mw_ref::PacketRuleResult res = mw_ref::evaluate_packet(bank[b].rules, fr, p.events);
+    count_events(bank[b].rules, fr, p.events);
+    if (has_slot && p.good) {
+      for (size_t i = next.set.size(); i < res.set.size(); i++) next.written |= 1u << (i / 8);
+      next.set = res.set;
+      slot_state[p.slot] = next;
+    }
+
+    Bits ed = random_bits();
+    put(ed, kEnStatus, 3, p.good ? 0 : 1 + rnd(4));
+    Bits ee = ed;
+    put(ee, kEnRulAct, 4, res.action);
+    put(ee, kEnRulRule, 15, res.valid ? res.matched.front() : 0);
+    put(ee, kEnRulValid, 1, res.valid);
+    put(ee, kEnRulSetOvf, 1, res.set_overflow);
+    put(ee, kEnRulAlertValid, 1, res.alert_valid);
+    put(ee, kEnRulAlertRule, 15, res.alert_valid ? res.alert_rule : 0);
+    put(ee, kEnRulStatic, 1, has_slot && p.good && take);
+
+    // Beats: events may share the START and the END beat
+    auto lane_of = [](const mw_ref::ContentEvent &ev) {
+      return uint64_t(ev.content) | (uint64_t(ev.end_offset) << 14);
+    };
+    size_t n = p.events.size();
+    size_t first = 0, last = n;
+    bool with_start = p.lane_with_start && n > 0;
+    push_beat(true, kStart, slot, flow, 0, sd, with_start, with_start ? lane_of(p.events[0]) : 0);
+    if (with_start) first = 1;
+    bool with_end = p.lane_with_end && n > first;
+    if (with_end) last = n - 1;
+    for (size_t i = first; i < last; i++) push_beat(false, 0, slot, flow, 0, random_bits(), true, lane_of(p.events[i]));
+    push_beat(true, kEnd, slot, flow, 0, ed, with_end, with_end ? lane_of(p.events[n - 1]) : 0);
+    expect_record(kStart, slot, flow, 0, sd);
+    expect_record(kEnd, slot, flow, 0, ee);
+    if (has_slot) slot_new[p.slot] = false;
+    ends++;
+    valid_ends += res.valid;
+    alert_ends += res.alert_valid;
+    overflow_ends += res.set_overflow;
+  }
+
+  // Events that complete some rule now and then, with noise and repeats
+  std::vector<mw_ref::ContentEvent> random_events(int b, int max_events, uint32_t &offset) {
+    std::vector<mw_ref::ContentEvent> ev;
+    int n = rnd(max_events + 1);
+    const auto &rules = bank[b].rules.rules;
+    while (int(ev.size()) < n) {
+      if (chance(30)) {
+        const auto &rule = rules[size_t(rnd(int(rules.size())))];
+        for (uint16_t c : rule.contents) {
+          offset += uint32_t(1 + rnd(40));
+          ev.push_back({c, offset});
+        }
+      } else {
+        offset += uint32_t(1 + rnd(40));
+        ev.push_back({uint16_t(chance(5) ? 96 + rnd(kContents - 96) : rnd(96)), offset});
+      }
+    }
+    return ev;
+  }
+
+  PacketSpec random_packet(int slot, uint32_t &offset) {
+    PacketSpec p;
+    p.slot = slot;
+    int b = epoch & 1;
+    if (slot >= 0) {
+      p.flw_stat = slot_new[slot] ? kFlwNew : chance(20) ? kFlwFilled : kFlwHit;
+      p.newflow = slot_new[slot];
+      p.epoch_chg = chance(4);
+    } else {
+      p.flw_stat = chance(50) ? kFlwNone : kFlwFull;
+    }
+    p.scan = p.flw_stat != kFlwNone && chance(90);
+    p.disc = p.flw_stat == kFlwFull || chance(8);
+    p.udp = chance(15);
+    p.good = chance(85);
+    p.hdr_cnt = chance(10) ? 0 : 1 + rnd(16);
+    p.hdr_ovf = p.hdr_cnt == 16 && chance(50);
+    p.group = rnd(16);
+    for (auto &id : p.ids) id = uint16_t(chance(70) ? rnd(32) : rnd(4096));
+    if (p.scan) p.events = random_events(b, chance(10) ? 40 : 8, offset);
+    p.lane_with_start = chance(40);
+    p.lane_with_end = chance(30);
+    return p;
+  }
+
+  void random_token() {
+    int slot = rnd(kSlots);
+    if (slot_flow[slot] >= 0) {
+      evict(slot);
+    } else {
+      std::set<int> used(slot_flow.begin(), slot_flow.end());
+      int flow;
+      do flow = rnd(kFlows);
+      while (used.count(flow));
+      fill(slot, flow, chance(30));
+    }
+  }
+
+  void random_traffic(int packets) {
+    static uint32_t offset = 0;
+    for (int i = 0; i < packets; i++) {
+      if (chance(15)) random_token();
+      if (chance(2)) epoch = (epoch + 1) & 0xFF;
+      std::vector<int> live;
+      for (int s = 0; s < kSlots; s++)
+        if (slot_flow[s] >= 0) live.push_back(s);
+      int slot = (!live.empty() && chance(85)) ? live[size_t(rnd(int(live.size())))] : -1;
+      packet(random_packet(slot, offset));
+      if (chance(3)) {
+        Step s;
+        s.kind = Step::kIdle;
+        steps.push_back(s);
+      }
+    }
+  }
+
+  bool drain(uint64_t limit) {
+    uint64_t start = cycle;
+    while (!steps.empty() || !expect.empty() || !wr_reqs.empty() || !b_queue.empty() ||
+           !wr_expect.empty()) {
+      run_cycle();
+      if (cycle - start > limit) {
+        std::printf("ERROR watchdog: %zu steps and %zu records still pending after %llu cycles\n",
+                    steps.size(), expect.size(), (unsigned long long)limit);
+        errors++;
+        return false;
+      }
+    }
+    for (int i = 0; i < 8; i++) run_cycle();
+    return true;
+  }
+
+  uint64_t valid_ends = 0, alert_ends = 0, overflow_ends = 0, ends = 0;
+
+  void check_totals(const char *phase) {
+    std::printf("%s: %llu content events, %llu checks, %llu matches, %llu overflows\n", phase,
+                (unsigned long long)want.events, (unsigned long long)want.checks,
+                (unsigned long long)want.matches, (unsigned long long)want.overflows);
+    char msg[200];
+    if (seen.events != want.events || seen.checks != want.checks || seen.matches != want.matches ||
+        seen.overflows != want.overflows) {
+      std::snprintf(msg, sizeof msg,
+                    "%s: events %llu/%llu checks %llu/%llu matches %llu/%llu overflows %llu/%llu "
+                    "(seen/expected)",
+                    phase, (unsigned long long)seen.events, (unsigned long long)want.events,
+                    (unsigned long long)seen.checks, (unsigned long long)want.checks,
+                    (unsigned long long)seen.matches, (unsigned long long)want.matches,
+                    (unsigned long long)seen.overflows, (unsigned long long)want.overflows);
+      fail(msg);
+    }
+  }
+
+  // Written set lines against the model's store, entries below each flow's count
+  void check_dram(const char *phase) {
+    int bad = 0;
+    for (int f = 0; f < kFlows; f++) {
+      const auto &set = dram_ctx[f].set;
+      for (size_t i = 0; i < set.size(); i++) {
+        uint64_t addr = kSetBase + 256 * uint64_t(f) + 64 * (i / 8);
+        auto it = dram.find(addr);
+        if (it == dram.end()) {
+          bad++;
+          continue;
+        }
+        int e = int(i % 8);
+        uint16_t c = uint16_t(get_wide(it->second, 46 * e, 14));
+        uint32_t o = uint32_t(get_wide(it->second, 46 * e + 14, 32));
+        if (c != set[i].content || o != set[i].end_offset) bad++;
+      }
+    }
+    if (bad) {
+      char msg[120];
+      std::snprintf(msg, sizeof msg, "%s: %d set entries in DRAM differ from the model", phase, bad);
+      fail(msg);
+    }
+  }
+
+  // The model's store becomes the DRAM contents, as a testbench DRAM would hold after a reset
+  void load_dram_from_model() {
+    dram.clear();
+    for (int f = 0; f < kFlows; f++) {
+      const auto &set = dram_ctx[f].set;
+      for (size_t i = 0; i < set.size(); i++) {
+        uint64_t addr = kSetBase + 256 * uint64_t(f) + 64 * (i / 8);
+        auto &line = dram[addr];
+        put_wide(line, 16, 46 * int(i % 8), 14, set[i].content);
+        put_wide(line, 16, 46 * int(i % 8) + 14, 32, set[i].end_offset);
+      }
+    }
+  }
+};
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  Bench tb;
+  tb.slot_flow.fill(-1);
+  const uint64_t kWatchdog = 400000;
+
+  // Reset, then table writes from the first cycle after it
+  tb.reset(5);
+  tb.make_tables(0, 11);
+  tb.make_tables(1, 12);
+  if (!tb.top->init_done) {
+    std::printf("ERROR init sweep not done after table load\n");
+    tb.errors++;
+  }
+  // Random starting sets for the model store
+  for (int f = 0; f < kFlows; f++) {
+    Slice &s = tb.dram_ctx[f];
+    s.listed = chance(50);
+    s.group = rnd(16);
+    s.hdr_cnt = rnd(17);
+    for (auto &id : s.ids) id = uint16_t(rnd(32));
+    int n = rnd(33);
+    std::set<uint16_t> named;
+    uint32_t off = 0;
+    while (int(s.set.size()) < n) {
+      uint16_t c = uint16_t(rnd(96));
+      off += 3;
+      if (named.insert(c).second || tb.bank[0].rules.positional.count(c)) s.set.push_back({c, off});
+    }
+  }
+  tb.load_dram_from_model();
+
+  // Directed: two contents in two packets, a bad END between, overflow, positional repeats
+  {
+    int b = 0;
+    tb.epoch = 0;
+    tb.fill(0, 0, true);
+    // a two-content rule from bank 0 with header in the list
+    const auto &rules = tb.bank[b].rules.rules;
+    size_t pick = 0;
+    for (size_t i = 0; i < rules.size(); i++)
+      if (rules[i].contents.size() == 2 && rules[i].contents[0] != rules[i].contents[1] &&
+          rules[i].header_id < 32) {
+        pick = i;
+        break;
+      }
+    Bench::PacketSpec p;
+    p.slot = 0;
+    p.flw_stat = kFlwNew;
+    p.newflow = true;
+    p.hdr_cnt = 1;
+    p.ids[0] = rules[pick].header_id;
+    p.events = {{rules[pick].contents[0], 10}};
+    tb.packet(p);
+    p.flw_stat = kFlwHit;
+    p.newflow = false;
+    p.good = false;
+    p.events = {{uint16_t(rules[pick].contents[1] ^ 1), 20}};
+    tb.packet(p);
+    p.good = true;
+    p.events = {{rules[pick].contents[1], 30}};
+    tb.packet(p);
+    // 40 distinct contents: overflow on the 33rd
+    p.events.clear();
+    for (int i = 0; i < 40; i++) p.events.push_back({uint16_t(100 + i), uint32_t(40 + i)});
+    p.disc = true;
+    tb.packet(p);
+    // a positional content repeated
+    uint16_t pos = *tb.bank[0].rules.positional.begin();
+    p.events = {{pos, 1}, {pos, 2}, {pos, 3}};
+    tb.packet(p);
+    tb.evict(0);
+    if (!tb.drain(kWatchdog)) return 1;
+    tb.check_totals("directed");
+  }
+
+  // Check rate: 16-rule and 1-rule events back to back
+  {
+    tb.dn_ready_pct = 100;
+    tb.up_gap_pct = 0;
+    tb.epoch = 0;
+    tb.fill(1, 1, true);
+    Bench::PacketSpec p;
+    p.slot = 1;
+    p.flw_stat = kFlwNew;
+    p.newflow = true;
+    p.hdr_cnt = 1;
+    p.ids[0] = 40;
+    tb.packet(p);
+    if (!tb.drain(kWatchdog)) return 1;
+    p.flw_stat = kFlwHit;
+    p.newflow = false;
+    for (int k = 0; k < 2; k++) {
+      uint16_t content = k == 0 ? 200 : 201;
+      p.events.clear();
+      for (int i = 0; i < 200; i++) p.events.push_back({content, uint32_t(i)});
+      uint64_t checks0 = tb.seen.checks;
+      tb.packet(p);
+      uint64_t c0 = tb.cycle;
+      if (!tb.drain(kWatchdog)) return 1;
+      uint64_t cycles = tb.cycle - c0 - 8;  // drain adds 8 idle cycles
+      uint64_t checks = tb.seen.checks - checks0;
+      double rate = double(checks) / double(cycles);
+      std::printf("check rate: %d-rule events, %llu checks in %llu cycles, %.3f checks a cycle\n",
+                  k == 0 ? 16 : 1, (unsigned long long)checks, (unsigned long long)cycles, rate);
+      if (rate < 0.9) {
+        std::printf("ERROR check rate below 0.9 a cycle\n");
+        tb.errors++;
+      }
+    }
+    // Packet rate: START with one 1-rule event, then END, back to back
+    {
+      uint64_t ends0 = tb.ends;
+      for (int i = 0; i < 300; i++) {
+        p.events = {{201, uint32_t(i)}};
+        p.lane_with_start = true;
+        tb.packet(p);
+      }
+      uint64_t c0 = tb.cycle;
+      if (!tb.drain(kWatchdog)) return 1;
+      double per_packet = double(tb.cycle - c0 - 8) / double(tb.ends - ends0);
+      std::printf("packet rate: %.3f cycles a packet with one event each\n", per_packet);
+      if (per_packet > 2.05) {
+        std::printf("ERROR packet rate above 2 cycles a packet\n");
+        tb.errors++;
+      }
+    }
+    tb.evict(1);
+    if (!tb.drain(kWatchdog)) return 1;
+    tb.check_totals("check rate");
+  }
+
+  // Random traffic, full speed, then with backpressure and gaps
+  for (int phase = 0; phase < 3; phase++) {
+    tb.dn_ready_pct = phase == 0 ? 100 : phase == 1 ? 60 : 30;
+    tb.up_gap_pct = phase == 0 ? 0 : 25;
+    for (int chunk = 0; chunk < 20; chunk++) {
+      tb.random_traffic(60);
+      while (tb.steps.size() > 200) tb.run_cycle();
+    }
+    if (!tb.drain(kWatchdog)) return 1;
+  }
+  tb.check_totals("random");
+  for (int s = 0; s < kSlots; s++)
+    if (tb.slot_flow[s] >= 0) tb.evict(s);
+  if (!tb.drain(kWatchdog)) return 1;
+  tb.check_dram("random");
+
+  // Reset in mid-traffic, then traffic from the first cycle after it
+  {
+    tb.dn_ready_pct = 70;
+    tb.up_gap_pct = 10;
+    for (int s = 0; s < 8; s++) tb.fill(s, s + 2, false);
+    tb.random_traffic(100);
+    for (int i = 0; i < 150; i++) tb.run_cycle();
+    tb.reset(3);
+    tb.steps.clear();
+    tb.expect.clear();
+    tb.wr_reqs.clear();
+    tb.wr_expect.clear();
+    tb.b_queue.clear();
+    tb.wr_beat = 0;
+    tb.stepping = false;
+    tb.slot_flow.fill(-1);
+    tb.load_dram_from_model();
+    tb.want = Totals{};
+    tb.seen = Totals{};
+    // The first FILL is presented in the first cycle after reset
+    tb.fill(0, 5, false);
+    bool early = tb.top->init_done;
+    tb.run_cycle();
+    if (early) {
+      std::printf("ERROR init_done high in the first cycle after reset\n");
+      tb.errors++;
+    }
+    for (int chunk = 0; chunk < 10; chunk++) {
+      tb.random_traffic(60);
+      while (tb.steps.size() > 200) tb.run_cycle();
+    }
+    if (!tb.drain(kWatchdog)) return 1;
+    for (int s = 0; s < kSlots; s++)
+      if (tb.slot_flow[s] >= 0) tb.evict(s);
+    if (!tb.drain(kWatchdog)) return 1;
+    tb.check_totals("after reset");
+    tb.check_dram("after reset");
+  }
+
+  std::printf("%llu packets: %llu with a rule match, %llu with an alert, %llu with a set overflow\n",
+              (unsigned long long)tb.ends, (unsigned long long)tb.valid_ends,
+              (unsigned long long)tb.alert_ends, (unsigned long long)tb.overflow_ends);
+  std::printf("%llu cycles, %llu beats in, %llu set writes (%llu beats), %llu content events\n",
+              (unsigned long long)tb.cycle, (unsigned long long)tb.accepted,
+              (unsigned long long)tb.writes, (unsigned long long)tb.write_beats,
+              (unsigned long long)tb.seen.events);
+  if (tb.errors) {
+    std::printf("FAIL test-rul: %d errors\n", tb.errors);
+    return 1;
+  }
+  std::printf("PASS test-rul\n");
+  return 0;
+}

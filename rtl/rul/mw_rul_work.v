@@ -1,0 +1,263 @@
+// Working copy of one slot's rule state: header list, matched set, rule checks
+//
+// The packet in flight keeps its flow's header list and matched set in flops, so a rule
+// check compares every set entry in parallel. START, FILL and EVICT load the copy, content
+// events append to it, and the caller writes the image back to the slot RAMs.
+module mw_rul_work (
+    clk,
+    rst_n,
+    op_en,
+    op_start,
+    op_fill,
+    op_evict,
+    op_insert,
+    use_regs,
+    ram_slice,
+    ram_set,
+    start_slot_valid,
+    start_take_list,
+    start_reset_set,
+    start_group,
+    start_hdr_cnt,
+    start_hdr_ovf,
+    start_hdr_ids,
+    fill_slice,
+    fill_set,
+    insert_entry,
+    insert_positional,
+    base_slice,
+    base_set,
+    next_slice,
+    next_set,
+    next_pkt_ovf,
+    insert_ovf,
+    chk_content,
+    chk_hdr,
+    chk_cnt,
+    chk_contents,
+    chk_hdr_hit,
+    chk_present
+);
+  `include "mw_stream.vh"
+  `include "mw_ctx.vh"
+  `include "mw_tbl.vh"
+  `include "mw_mem_if.vh"
+  `include "mw_rul_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // One operation per beat: a control record, then its lane event
+  input wire op_en;
+  input wire op_start;
+  input wire op_fill;
+  input wire op_evict;
+  input wire op_insert;
+  input wire use_regs;
+  input wire [RUL_SLICE_W-1:0] ram_slice;
+  input wire [RUL_SET_W-1:0] ram_set;
+
+  // START fields
+  input wire start_slot_valid;
+  input wire start_take_list;
+  input wire start_reset_set;
+  input wire [GROUP_W-1:0] start_group;
+  input wire [ST_HDR_CNT_W-1:0] start_hdr_cnt;
+  input wire start_hdr_ovf;
+  input wire [ST_HDR_IDS_W-1:0] start_hdr_ids;
+
+  // FILL image
+  input wire [RUL_SLICE_W-1:0] fill_slice;
+  input wire [RUL_SET_W-1:0] fill_set;
+
+  // Content event
+  input wire [SET_ENTRY_W-1:0] insert_entry;
+  input wire insert_positional;
+
+  // Images for EVICT and write-back
+  output wire [RUL_SLICE_W-1:0] base_slice;
+  output wire [RUL_SET_W-1:0] base_set;
+  output wire [RUL_SLICE_W-1:0] next_slice;
+  output wire [RUL_SET_W-1:0] next_set;
+  output wire next_pkt_ovf;
+  output wire insert_ovf;
+
+  // Rule check
+  input wire [CONTENT_ID_W-1:0] chk_content;
+  input wire [HDR_ID_W-1:0] chk_hdr;
+  input wire [RR_CNT_W-1:0] chk_cnt;
+  input wire [RR_CONTENTS_N*CONTENT_ID_W-1:0] chk_contents;
+  output wire chk_hdr_hit;
+  output wire chk_present;
+
+  integer i;
+  integer j;
+  integer k;
+  integer m;
+  integer n;
+
+  // Working copy
+  reg [RUL_SLICE_W-1:0] work_slice;
+  reg [RUL_SET_W-1:0] work_set;
+  reg [SET_ENTRIES-1:0] work_valid;
+  reg [HDR_LIST_N-1:0] work_hdr_valid;
+  reg work_pkt_ovf;
+
+  // Entry and list masks from counts
+  function [SET_ENTRIES-1:0] set_mask;
+    input [CX_SET_CNT_W-1:0] count;
+    integer bit_index;
+    begin
+      for (bit_index = 0; bit_index < SET_ENTRIES; bit_index = bit_index + 1) begin
+        set_mask[bit_index] = (bit_index < count);
+      end
+    end
+  endfunction
+
+  function [HDR_LIST_N-1:0] hdr_mask;
+    input [ST_HDR_CNT_W-1:0] count;
+    integer bit_index;
+    begin
+      for (bit_index = 0; bit_index < HDR_LIST_N; bit_index = bit_index + 1) begin
+        hdr_mask[bit_index] = (bit_index < count);
+      end
+    end
+  endfunction
+
+  // Image before this beat: our own copy when the slot was just written, else the RAM
+  assign base_slice = use_regs ? work_slice : ram_slice;
+  assign base_set   = use_regs ? work_set : ram_set;
+
+  // Counts above the limits are taken as the limits
+  wire [ST_HDR_CNT_W-1:0] start_hdr_limited = (start_hdr_cnt > HDR_LIST_N[ST_HDR_CNT_W-1:0]) ?
+      HDR_LIST_N[ST_HDR_CNT_W-1:0] : start_hdr_cnt;
+  wire [CX_SET_CNT_W-1:0] base_count = base_slice[SL_SET_CNT_LSB+:CX_SET_CNT_W];
+  wire [CX_SET_CNT_W-1:0] base_count_limited = (base_count > SET_ENTRIES[CX_SET_CNT_W-1:0]) ?
+      SET_ENTRIES[CX_SET_CNT_W-1:0] : base_count;
+
+  // START image
+  reg [RUL_SLICE_W-1:0] start_slice;
+  always @* begin
+    start_slice = base_slice;
+    if (start_take_list || !start_slot_valid) begin
+      start_slice[SL_GROUP_LSB+:GROUP_W] = start_group;
+      start_slice[SL_HDR_CNT_LSB+:ST_HDR_CNT_W] = start_hdr_limited;
+      start_slice[SL_HDR_OVF_LSB] = start_hdr_ovf;
+      start_slice[SL_HDR_IDS_LSB+:ST_HDR_IDS_W] = start_hdr_ids;
+    end
+    start_slice[SL_LISTED_LSB] = 1'b1;
+    if (start_reset_set || !start_slot_valid) begin
+      start_slice[SL_SET_CNT_LSB+:CX_SET_CNT_W] = {CX_SET_CNT_W{1'b0}};
+    end else begin
+      start_slice[SL_SET_CNT_LSB+:CX_SET_CNT_W] = base_count_limited;
+    end
+  end
+
+  // Masks hold every entry when a count exceeds the limit
+  wire [SET_ENTRIES-1:0] start_valid = set_mask(start_slice[SL_SET_CNT_LSB+:CX_SET_CNT_W]);
+  wire [HDR_LIST_N-1:0] start_hdr_valid = hdr_mask(start_slice[SL_HDR_CNT_LSB+:ST_HDR_CNT_W]);
+  wire [SET_ENTRIES-1:0] load_valid = set_mask(next_slice[SL_SET_CNT_LSB+:CX_SET_CNT_W]);
+  wire [HDR_LIST_N-1:0] load_hdr_valid = hdr_mask(next_slice[SL_HDR_CNT_LSB+:ST_HDR_CNT_W]);
+
+  // Image the lane event is inserted into
+  wire [RUL_SLICE_W-1:0] pre_slice = op_start ? start_slice : work_slice;
+  wire [RUL_SET_W-1:0] pre_set = op_start ? base_set : work_set;
+  wire [SET_ENTRIES-1:0] pre_valid = op_start ? start_valid : work_valid;
+  wire pre_pkt_ovf = op_start ? 1'b0 : work_pkt_ovf;
+
+  // Insert: a content already present keeps its first entry unless positional
+  reg [SET_ENTRIES-1:0] insert_same;
+  always @* begin
+    for (i = 0; i < SET_ENTRIES; i = i + 1) begin
+      insert_same[i] = pre_valid[i] &&
+          (pre_set[i*SET_ENTRY_W+:CONTENT_ID_W] == insert_entry[CONTENT_ID_W-1:0]);
+    end
+  end
+
+  wire insert_wanted = op_insert && (insert_positional || (insert_same == {SET_ENTRIES{1'b0}}));
+  wire set_full = pre_valid[SET_ENTRIES-1];
+  wire [SET_ENTRIES-1:0] insert_at = {pre_valid[SET_ENTRIES-2:0], 1'b1} & ~pre_valid &
+      {SET_ENTRIES{insert_wanted}};
+  assign insert_ovf = insert_wanted && set_full;
+
+  reg [RUL_SLICE_W-1:0] post_slice;
+  reg [  RUL_SET_W-1:0] post_set;
+  always @* begin
+    post_slice = pre_slice;
+    post_set   = pre_set;
+    for (k = 0; k < SET_ENTRIES; k = k + 1) begin
+      if (insert_at[k]) begin
+        post_set[k*SET_ENTRY_W+:SET_ENTRY_W] = insert_entry;
+        post_slice[SL_DIRTY_LSB+k/SET_LINE_ENTRIES] = 1'b1;
+      end
+    end
+    if (insert_wanted && !set_full) begin
+      post_slice[SL_SET_CNT_LSB+:CX_SET_CNT_W] = pre_slice[SL_SET_CNT_LSB+:CX_SET_CNT_W] +
+          {{(CX_SET_CNT_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  wire [SET_ENTRIES-1:0] post_valid = pre_valid | insert_at;
+  wire post_pkt_ovf = pre_pkt_ovf || insert_ovf;
+
+  // Next image
+  assign next_slice = op_fill ? fill_slice : op_evict ? base_slice : post_slice;
+  assign next_set = op_fill ? fill_set : op_evict ? base_set : post_set;
+  assign next_pkt_ovf = op_en ? post_pkt_ovf : work_pkt_ovf;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      work_valid <= {SET_ENTRIES{1'b0}};
+      work_hdr_valid <= {HDR_LIST_N{1'b0}};
+      work_pkt_ovf <= 1'b0;
+    end else if (op_en) begin
+      if (op_fill || op_evict) begin
+        work_valid <= load_valid;
+        work_hdr_valid <= load_hdr_valid;
+        work_pkt_ovf <= 1'b0;
+      end else begin
+        work_valid <= post_valid;
+        if (op_start) begin
+          work_hdr_valid <= start_hdr_valid;
+        end
+        work_pkt_ovf <= post_pkt_ovf;
+      end
+    end
+  end
+
+  // Wide state qualified by the valid masks
+  always @(posedge clk) begin
+    if (op_en) begin
+      work_slice <= next_slice;
+      work_set   <= next_set;
+    end
+  end
+
+  // Rule check: header ID in the list, every content in the set or the event's own
+  reg [HDR_LIST_N-1:0] hdr_same;
+  always @* begin
+    for (j = 0; j < HDR_LIST_N; j = j + 1) begin
+      hdr_same[j] = work_hdr_valid[j] &&
+          (work_slice[SL_HDR_IDS_LSB+j*HDR_ID_W+:HDR_ID_W] == chk_hdr);
+    end
+  end
+
+  assign chk_hdr_hit = (hdr_same != {HDR_LIST_N{1'b0}});
+
+  reg [RR_CONTENTS_N-1:0] content_found;
+  reg [ CONTENT_ID_W-1:0] wanted;
+  always @* begin
+    for (m = 0; m < RR_CONTENTS_N; m = m + 1) begin
+      wanted = chk_contents[m*CONTENT_ID_W+:CONTENT_ID_W];
+      content_found[m] = (m >= chk_cnt) || (wanted == chk_content);
+      for (n = 0; n < SET_ENTRIES; n = n + 1) begin
+        if (work_valid[n] && (work_set[n*SET_ENTRY_W+:CONTENT_ID_W] == wanted)) begin
+          content_found[m] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign chk_present = (content_found == {RR_CONTENTS_N{1'b1}});
+
+endmodule
