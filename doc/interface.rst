@@ -18,8 +18,9 @@ While ``rst_n`` is low every ready and valid output is low. After ``rst_n`` rise
 clear the state they rely on (free lists, valid bits, slot RAM valid flags). This takes at most
 8,192 cycles. ``s_axis_tready`` then stays low until software has set the DRAM regions and
 written ``FLOW_START``, and the flow table's bucket directory has been written to zero in DRAM
-(the last B response seen). ``STATUS.INIT_DONE`` reads 1 from that point. The AXI4-Lite port
-accepts accesses from the first cycle after ``rst_n`` rises.
+(the last B response seen). ``STATUS.INIT_DONE`` reads 1 from that point. An access may be offered
+on the AXI4-Lite port from the first cycle after ``rst_n`` rises. Its ready signals rise one
+cycle later, so that access is taken in the second cycle.
 
 A reset in mid-traffic loses every frame inside the block and every on-chip flow context.
 Frames that were partly received are not completed on ``m_axis``, and an egress frame cut by
@@ -229,7 +230,8 @@ an OKAY response. Reset values are 0 unless stated.
      - ``COUNTERn``
      - RO
      - 64 event counters of 64 bits at 0x1000 + 8n. A read of the low word latches the high
-       word, which the next read of offset +4 returns, so a 64-bit value reads atomically
+       word, which the next read of the same counter's offset +4 returns, so a 64-bit value
+       reads atomically. Other registers may be read in between
 
 Tables have no read-back. ``TBL_COMMAND`` completes in one cycle, before the write response.
 
@@ -542,9 +544,12 @@ Host rings
 
 The alert ring holds 2^``ALERT_SIZE_LOG2`` records of 64 bytes. Record k (counting from 0
 since reset) is written at base + 64 (k mod size), and ``ALERT_PROD`` is then advanced past it
-after the write response. Software reads records up to ``ALERT_PROD`` and writes
-``ALERT_CONS``. When ``ALERT_PROD - ALERT_CONS`` (modulo 2^16) equals the size, the ring is
-full and a new record is dropped and counted, so the block never waits for the host.
+after the write response, whether the response is OKAY or an error. Software reads records up
+to ``ALERT_PROD`` and writes ``ALERT_CONS``. The ring is full when the records given a slot,
+including those whose write is still in flight, minus ``ALERT_CONS`` (modulo 2^16) reach the
+size. A new record is then dropped and counted, so the block never waits for the host. Software
+sets the ring's base and size before ``FLOW_START``. Bits 5:0 of the base are ignored, and a
+size above 2^15 is taken as 2^15.
 
 .. list-table:: Alert record (little-endian)
    :header-rows: 1
@@ -587,9 +592,11 @@ full and a new record is dropped and counted, so the block never waits for the h
      - timestamp
      - clock cycles since reset when the verdict was made
 
-The interrupt for a ring is raised (``IRQ_STATUS`` bit set) when the records written since
-the bit was last cleared reach ``IRQ_COUNT``, or when ``IRQ_TIMER`` has run out since the first
-of them. Clearing the bit restarts both.
+The interrupt for a ring is raised (``IRQ_STATUS`` bit set) two cycles after the write
+response that brings the records written since the bit was last cleared to ``IRQ_COUNT`` (0 is
+taken as 1), or 256 x ``IRQ_TIMER`` + 2 cycles after the response of the first of them.
+Clearing the bit restarts both, and a response in the cycle of the clear counts toward the
+next interrupt. Software therefore reads ``ALERT_PROD`` after it clears the bit.
 
 The mirror ring has the same index and interrupt rules. Mirroring is not built yet.
 

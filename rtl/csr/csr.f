@@ -1,1 +1,2 @@
+rtl/csr/mw_csr_count.v
 rtl/csr/mw_csr.v

@@ -1,3 +1,8 @@
+// Control registers: AXI4-Lite slave, configuration, table writes and event counters
+//
+// Writes take their address and data in either order and complete the cycle
+// after both are held. Reads take two cycles, and a read of a counter's low
+// word keeps the high word of the same sample for the following high read.
 module mw_csr (
     clk,
     rst_n,
@@ -133,44 +138,468 @@ module mw_csr (
   input wire init_done;
   input wire [EVT_W-1:0] evt;
 
-  assign s_axil_awready = 1'b0;
-  assign s_axil_wready = 1'b0;
-  assign s_axil_bresp = 2'd0;
-  assign s_axil_bvalid = 1'b0;
-  assign s_axil_arready = 1'b0;
-  assign s_axil_rdata = 32'd0;
-  assign s_axil_rresp = 2'd0;
-  assign s_axil_rvalid = 1'b0;
-  assign tbl_valid = 1'b0;
-  assign tbl_id = {TBL_ID_W{1'b0}};
-  assign tbl_bank = 1'b0;
-  assign tbl_addr = {TBL_ADDR_W{1'b0}};
-  assign tbl_data = {TBL_DATA_W{1'b0}};
-  assign epoch = {EPOCH_W{1'b0}};
-  assign parse_action = 1'b0;
-  assign fail_mode = 16'd0;
-  assign hold_timeout = 16'd0;
-  assign idle_timeout = 16'd0;
-  assign close_timeout = 16'd0;
-  assign aging_rate = 16'd0;
-  assign tick = 16'd0;
-  assign time_now = 64'd0;
-  assign dir_base = {DRAM_ADDR_W{1'b0}};
-  assign ctx_base = {DRAM_ADDR_W{1'b0}};
-  assign set_base = {DRAM_ADDR_W{1'b0}};
-  assign held_base = {DRAM_ADDR_W{1'b0}};
-  assign stash_base = {DRAM_ADDR_W{1'b0}};
-  assign buckets_log2 = 5'd0;
-  assign flow_start = 1'b0;
-  assign alert_base = 64'd0;
-  assign alert_size_log2 = 5'd0;
-  assign alert_cons = 16'd0;
-  assign mirror_base = 64'd0;
-  assign mirror_size_log2 = 5'd0;
-  assign mirror_cons = 16'd0;
-  assign irq_count = 16'd0;
-  assign irq_timer = 16'd0;
-  assign irq_enable = 2'd0;
-  assign irq_ack = 2'd0;
+  parameter integer COUNTERS = 55;
+
+  localparam [31:0] ID_VALUE = 32'h4D57_0001;
+  localparam [15:0] TICK_DIV_RESET = 16'd40000;
+  localparam [1:0] RESP_OKAY = 2'b00;
+
+  // Register words below the counters, 0x000 to 0x1FC
+  localparam integer MAP_WORDS = 128;
+  localparam integer WORD_W = 7;
+  localparam [CSR_ADDR_W-1:9] MAP_PAGE = 7'd0;
+  localparam [CSR_ADDR_W-1:9] COUNTER_PAGE = REG_COUNTER_BASE[CSR_ADDR_W-1:9];
+  localparam [WORD_W-1:0] W_ID = REG_ID[8:2];
+  localparam [WORD_W-1:0] W_STATUS = REG_STATUS[8:2];
+  localparam [WORD_W-1:0] W_CONTROL = REG_CONTROL[8:2];
+  localparam [WORD_W-1:0] W_EPOCH = REG_EPOCH[8:2];
+  localparam [WORD_W-1:0] W_PARSE_ACTION = REG_PARSE_ACTION[8:2];
+  localparam [WORD_W-1:0] W_FAIL_MODE = REG_FAIL_MODE[8:2];
+  localparam [WORD_W-1:0] W_HOLD_TIMEOUT = REG_HOLD_TIMEOUT[8:2];
+  localparam [WORD_W-1:0] W_IDLE_TIMEOUT = REG_IDLE_TIMEOUT[8:2];
+  localparam [WORD_W-1:0] W_CLOSE_TIMEOUT = REG_CLOSE_TIMEOUT[8:2];
+  localparam [WORD_W-1:0] W_AGING_RATE = REG_AGING_RATE[8:2];
+  localparam [WORD_W-1:0] W_TICK_DIV = REG_TICK_DIV[8:2];
+  localparam [WORD_W-1:0] W_DIR_BASE_LO = REG_DIR_BASE_LO[8:2];
+  localparam [WORD_W-1:0] W_DIR_BASE_HI = REG_DIR_BASE_HI[8:2];
+  localparam [WORD_W-1:0] W_CTX_BASE_LO = REG_CTX_BASE_LO[8:2];
+  localparam [WORD_W-1:0] W_CTX_BASE_HI = REG_CTX_BASE_HI[8:2];
+  localparam [WORD_W-1:0] W_SET_BASE_LO = REG_SET_BASE_LO[8:2];
+  localparam [WORD_W-1:0] W_SET_BASE_HI = REG_SET_BASE_HI[8:2];
+  localparam [WORD_W-1:0] W_HELD_BASE_LO = REG_HELD_BASE_LO[8:2];
+  localparam [WORD_W-1:0] W_HELD_BASE_HI = REG_HELD_BASE_HI[8:2];
+  localparam [WORD_W-1:0] W_STASH_BASE_LO = REG_STASH_BASE_LO[8:2];
+  localparam [WORD_W-1:0] W_STASH_BASE_HI = REG_STASH_BASE_HI[8:2];
+  localparam [WORD_W-1:0] W_BUCKETS_LOG2 = REG_BUCKETS_LOG2[8:2];
+  localparam [WORD_W-1:0] W_FLOW_START = REG_FLOW_START[8:2];
+  localparam [WORD_W-1:0] W_ALERT_BASE_LO = REG_ALERT_BASE_LO[8:2];
+  localparam [WORD_W-1:0] W_ALERT_BASE_HI = REG_ALERT_BASE_HI[8:2];
+  localparam [WORD_W-1:0] W_ALERT_SIZE_LOG2 = REG_ALERT_SIZE_LOG2[8:2];
+  localparam [WORD_W-1:0] W_ALERT_PROD = REG_ALERT_PROD[8:2];
+  localparam [WORD_W-1:0] W_ALERT_CONS = REG_ALERT_CONS[8:2];
+  localparam [WORD_W-1:0] W_IRQ_COUNT = REG_IRQ_COUNT[8:2];
+  localparam [WORD_W-1:0] W_IRQ_TIMER = REG_IRQ_TIMER[8:2];
+  localparam [WORD_W-1:0] W_IRQ_STATUS = REG_IRQ_STATUS[8:2];
+  localparam [WORD_W-1:0] W_IRQ_ENABLE = REG_IRQ_ENABLE[8:2];
+  localparam [WORD_W-1:0] W_MIRROR_BASE_LO = REG_MIRROR_BASE_LO[8:2];
+  localparam [WORD_W-1:0] W_MIRROR_BASE_HI = REG_MIRROR_BASE_HI[8:2];
+  localparam [WORD_W-1:0] W_MIRROR_SIZE_LOG2 = REG_MIRROR_SIZE_LOG2[8:2];
+  localparam [WORD_W-1:0] W_MIRROR_PROD = REG_MIRROR_PROD[8:2];
+  localparam [WORD_W-1:0] W_MIRROR_CONS = REG_MIRROR_CONS[8:2];
+  localparam [WORD_W-1:0] W_TBL_SELECT = REG_TBL_SELECT[8:2];
+  localparam [WORD_W-1:0] W_TBL_ADDR = REG_TBL_ADDR[8:2];
+  localparam [WORD_W-1:0] W_TBL_COMMAND = REG_TBL_COMMAND[8:2];
+  localparam [WORD_W-1:0] W_TBL_DATA0 = REG_TBL_DATA0[8:2];
+
+  localparam integer TBL_BANK_BIT = 8;
+  localparam integer BASE_HI_W = DRAM_ADDR_W - 32;
+
+  // Swap is not built, so every packet reads bank 0
+  localparam [EPOCH_W-1:0] EPOCH_FIXED = {EPOCH_W{1'b0}};
+
+  integer i;
+
+  function [31:0] merge_bytes;
+    input [31:0] old_value;
+    input [31:0] new_value;
+    input [3:0] strobe;
+    integer b;
+    begin
+      for (b = 0; b < 4; b = b + 1) begin
+        merge_bytes[8*b+:8] = strobe[b] ? new_value[8*b+:8] : old_value[8*b+:8];
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // AXI4-Lite handshakes
+
+  reg csr_running;
+  reg csr_aw_full;
+  reg [CSR_ADDR_W-1:0] csr_aw_addr;
+  reg csr_w_full;
+  reg [31:0] csr_w_data;
+  reg [3:0] csr_w_strb;
+  reg csr_b_valid;
+  reg csr_rd_pend;
+  reg [CSR_ADDR_W-1:0] csr_rd_addr;
+  reg csr_r_valid;
+  reg [31:0] csr_r_data;
+
+  wire csr_aw_take = s_axil_awvalid && s_axil_awready;
+  wire csr_w_take = s_axil_wvalid && s_axil_wready;
+  wire csr_ar_take = s_axil_arvalid && s_axil_arready;
+  wire csr_wr_fire = csr_aw_full && csr_w_full;
+
+  assign s_axil_awready = csr_running && !csr_aw_full && !csr_b_valid;
+  assign s_axil_wready  = csr_running && !csr_w_full && !csr_b_valid;
+  assign s_axil_bvalid  = csr_b_valid;
+  assign s_axil_bresp   = RESP_OKAY;
+  assign s_axil_arready = csr_running && !csr_rd_pend && !csr_r_valid;
+  assign s_axil_rvalid  = csr_r_valid;
+  assign s_axil_rdata   = csr_r_data;
+  assign s_axil_rresp   = RESP_OKAY;
+
+  // Nothing is accepted while in reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_running <= 1'b0;
+    end else begin
+      csr_running <= 1'b1;
+    end
+  end
+
+  // Write address and data, in either order
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_aw_full <= 1'b0;
+      csr_aw_addr <= {CSR_ADDR_W{1'b0}};
+      csr_w_full  <= 1'b0;
+      csr_w_data  <= 32'd0;
+      csr_w_strb  <= 4'd0;
+      csr_b_valid <= 1'b0;
+    end else begin
+      if (csr_aw_take) begin
+        csr_aw_full <= 1'b1;
+        csr_aw_addr <= s_axil_awaddr;
+      end else if (csr_wr_fire) begin
+        csr_aw_full <= 1'b0;
+      end
+
+      if (csr_w_take) begin
+        csr_w_full <= 1'b1;
+        csr_w_data <= s_axil_wdata;
+        csr_w_strb <= s_axil_wstrb;
+      end else if (csr_wr_fire) begin
+        csr_w_full <= 1'b0;
+      end
+
+      if (csr_wr_fire) begin
+        csr_b_valid <= 1'b1;
+      end else if (s_axil_bready) begin
+        csr_b_valid <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register file
+
+  reg csr_parse_action_q;
+  reg [15:0] csr_fail_mode_q;
+  reg [15:0] csr_hold_timeout_q;
+  reg [15:0] csr_idle_timeout_q;
+  reg [15:0] csr_close_timeout_q;
+  reg [15:0] csr_aging_rate_q;
+  reg [15:0] csr_tick_div_q;
+  reg [DRAM_ADDR_W-1:0] csr_dir_base_q;
+  reg [DRAM_ADDR_W-1:0] csr_ctx_base_q;
+  reg [DRAM_ADDR_W-1:0] csr_set_base_q;
+  reg [DRAM_ADDR_W-1:0] csr_held_base_q;
+  reg [DRAM_ADDR_W-1:0] csr_stash_base_q;
+  reg [4:0] csr_buckets_log2_q;
+  reg [63:0] csr_alert_base_q;
+  reg [4:0] csr_alert_size_log2_q;
+  reg [15:0] csr_alert_cons_q;
+  reg [15:0] csr_irq_count_q;
+  reg [15:0] csr_irq_timer_q;
+  reg [1:0] csr_irq_enable_q;
+  reg [63:0] csr_mirror_base_q;
+  reg [4:0] csr_mirror_size_log2_q;
+  reg [15:0] csr_mirror_cons_q;
+  reg [TBL_ID_W-1:0] csr_tbl_id_q;
+  reg csr_tbl_bank_q;
+  reg [TBL_ADDR_W-1:0] csr_tbl_addr_q;
+  reg [TBL_DATA_W-1:0] csr_tbl_data_q;
+
+  reg csr_tbl_valid_q;
+  reg csr_flow_start_q;
+  reg csr_clear_q;
+  reg [1:0] csr_irq_ack_q;
+
+  // Read view of the register words, unlisted words read 0
+  reg [32*MAP_WORDS-1:0] csr_map;
+
+  always @(*) begin
+    csr_map = {32 * MAP_WORDS{1'b0}};
+    csr_map[32*W_ID+:32] = ID_VALUE;
+    csr_map[32*W_STATUS+STATUS_INIT_DONE] = init_done;
+    csr_map[32*W_STATUS+STATUS_ACTIVE_BANK] = EPOCH_FIXED[0];
+    csr_map[32*W_EPOCH+:EPOCH_W] = EPOCH_FIXED;
+    csr_map[32*W_PARSE_ACTION] = csr_parse_action_q;
+    csr_map[32*W_FAIL_MODE+:16] = csr_fail_mode_q;
+    csr_map[32*W_HOLD_TIMEOUT+:16] = csr_hold_timeout_q;
+    csr_map[32*W_IDLE_TIMEOUT+:16] = csr_idle_timeout_q;
+    csr_map[32*W_CLOSE_TIMEOUT+:16] = csr_close_timeout_q;
+    csr_map[32*W_AGING_RATE+:16] = csr_aging_rate_q;
+    csr_map[32*W_TICK_DIV+:16] = csr_tick_div_q;
+    csr_map[32*W_DIR_BASE_LO+:32] = csr_dir_base_q[31:0];
+    csr_map[32*W_DIR_BASE_HI+:BASE_HI_W] = csr_dir_base_q[DRAM_ADDR_W-1:32];
+    csr_map[32*W_CTX_BASE_LO+:32] = csr_ctx_base_q[31:0];
+    csr_map[32*W_CTX_BASE_HI+:BASE_HI_W] = csr_ctx_base_q[DRAM_ADDR_W-1:32];
+    csr_map[32*W_SET_BASE_LO+:32] = csr_set_base_q[31:0];
+    csr_map[32*W_SET_BASE_HI+:BASE_HI_W] = csr_set_base_q[DRAM_ADDR_W-1:32];
+    csr_map[32*W_HELD_BASE_LO+:32] = csr_held_base_q[31:0];
+    csr_map[32*W_HELD_BASE_HI+:BASE_HI_W] = csr_held_base_q[DRAM_ADDR_W-1:32];
+    csr_map[32*W_STASH_BASE_LO+:32] = csr_stash_base_q[31:0];
+    csr_map[32*W_STASH_BASE_HI+:BASE_HI_W] = csr_stash_base_q[DRAM_ADDR_W-1:32];
+    csr_map[32*W_BUCKETS_LOG2+:5] = csr_buckets_log2_q;
+    csr_map[32*W_ALERT_BASE_LO+:32] = csr_alert_base_q[31:0];
+    csr_map[32*W_ALERT_BASE_HI+:32] = csr_alert_base_q[63:32];
+    csr_map[32*W_ALERT_SIZE_LOG2+:5] = csr_alert_size_log2_q;
+    csr_map[32*W_ALERT_PROD+:16] = alert_prod;
+    csr_map[32*W_ALERT_CONS+:16] = csr_alert_cons_q;
+    csr_map[32*W_IRQ_COUNT+:16] = csr_irq_count_q;
+    csr_map[32*W_IRQ_TIMER+:16] = csr_irq_timer_q;
+    csr_map[32*W_IRQ_STATUS+:2] = irq_status;
+    csr_map[32*W_IRQ_ENABLE+:2] = csr_irq_enable_q;
+    csr_map[32*W_MIRROR_BASE_LO+:32] = csr_mirror_base_q[31:0];
+    csr_map[32*W_MIRROR_BASE_HI+:32] = csr_mirror_base_q[63:32];
+    csr_map[32*W_MIRROR_SIZE_LOG2+:5] = csr_mirror_size_log2_q;
+    csr_map[32*W_MIRROR_PROD+:16] = mirror_prod;
+    csr_map[32*W_MIRROR_CONS+:16] = csr_mirror_cons_q;
+    csr_map[32*W_TBL_SELECT+:TBL_ID_W] = csr_tbl_id_q;
+    csr_map[32*W_TBL_SELECT+TBL_BANK_BIT] = csr_tbl_bank_q;
+    csr_map[32*W_TBL_ADDR+:TBL_ADDR_W] = csr_tbl_addr_q;
+    csr_map[32*W_TBL_DATA0+:TBL_DATA_W] = csr_tbl_data_q;
+  end
+
+  // Write decode
+  wire csr_wr_in_map = (csr_aw_addr[CSR_ADDR_W-1:9] == MAP_PAGE);
+  wire [WORD_W-1:0] csr_wr_word = csr_aw_addr[8:2];
+  wire [31:0] csr_wr_old = csr_map[32*csr_wr_word+:32];
+  wire [31:0] csr_wr_value = merge_bytes(csr_wr_old, csr_w_data, csr_w_strb);
+  wire csr_wr_low_byte = csr_w_strb[0];
+
+  wire [MAP_WORDS-1:0] csr_wr_hit = (csr_wr_fire && csr_wr_in_map) ?
+      ({{(MAP_WORDS - 1) {1'b0}}, 1'b1} << csr_wr_word) : {MAP_WORDS{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_parse_action_q <= 1'b0;
+      csr_fail_mode_q <= 16'd0;
+      csr_hold_timeout_q <= 16'd0;
+      csr_idle_timeout_q <= 16'd0;
+      csr_close_timeout_q <= 16'd0;
+      csr_aging_rate_q <= 16'd0;
+      csr_tick_div_q <= TICK_DIV_RESET;
+      csr_dir_base_q <= {DRAM_ADDR_W{1'b0}};
+      csr_ctx_base_q <= {DRAM_ADDR_W{1'b0}};
+      csr_set_base_q <= {DRAM_ADDR_W{1'b0}};
+      csr_held_base_q <= {DRAM_ADDR_W{1'b0}};
+      csr_stash_base_q <= {DRAM_ADDR_W{1'b0}};
+      csr_buckets_log2_q <= 5'd0;
+      csr_alert_base_q <= 64'd0;
+      csr_alert_size_log2_q <= 5'd0;
+      csr_alert_cons_q <= 16'd0;
+      csr_irq_count_q <= 16'd0;
+      csr_irq_timer_q <= 16'd0;
+      csr_irq_enable_q <= 2'd0;
+      csr_mirror_base_q <= 64'd0;
+      csr_mirror_size_log2_q <= 5'd0;
+      csr_mirror_cons_q <= 16'd0;
+      csr_tbl_id_q <= {TBL_ID_W{1'b0}};
+      csr_tbl_bank_q <= 1'b0;
+      csr_tbl_addr_q <= {TBL_ADDR_W{1'b0}};
+      csr_tbl_data_q <= {TBL_DATA_W{1'b0}};
+    end else begin
+      if (csr_wr_hit[W_PARSE_ACTION]) csr_parse_action_q <= csr_wr_value[0];
+      if (csr_wr_hit[W_FAIL_MODE]) csr_fail_mode_q <= csr_wr_value[15:0];
+      if (csr_wr_hit[W_HOLD_TIMEOUT]) csr_hold_timeout_q <= csr_wr_value[15:0];
+      if (csr_wr_hit[W_IDLE_TIMEOUT]) csr_idle_timeout_q <= csr_wr_value[15:0];
+      if (csr_wr_hit[W_CLOSE_TIMEOUT]) csr_close_timeout_q <= csr_wr_value[15:0];
+      if (csr_wr_hit[W_AGING_RATE]) csr_aging_rate_q <= csr_wr_value[15:0];
+      if (csr_wr_hit[W_TICK_DIV]) csr_tick_div_q <= csr_wr_value[15:0];
+      if (csr_wr_hit[W_DIR_BASE_LO]) csr_dir_base_q[31:0] <= csr_wr_value;
+      if (csr_wr_hit[W_DIR_BASE_HI])
+        csr_dir_base_q[DRAM_ADDR_W-1:32] <= csr_wr_value[BASE_HI_W-1:0];
+      if (csr_wr_hit[W_CTX_BASE_LO]) csr_ctx_base_q[31:0] <= csr_wr_value;
+      if (csr_wr_hit[W_CTX_BASE_HI])
+        csr_ctx_base_q[DRAM_ADDR_W-1:32] <= csr_wr_value[BASE_HI_W-1:0];
+      if (csr_wr_hit[W_SET_BASE_LO]) csr_set_base_q[31:0] <= csr_wr_value;
+      if (csr_wr_hit[W_SET_BASE_HI])
+        csr_set_base_q[DRAM_ADDR_W-1:32] <= csr_wr_value[BASE_HI_W-1:0];
+      if (csr_wr_hit[W_HELD_BASE_LO]) csr_held_base_q[31:0] <= csr_wr_value;
+      if (csr_wr_hit[W_HELD_BASE_HI])
+        csr_held_base_q[DRAM_ADDR_W-1:32] <= csr_wr_value[BASE_HI_W-1:0];
+      if (csr_wr_hit[W_STASH_BASE_LO]) csr_stash_base_q[31:0] <= csr_wr_value;
+      if (csr_wr_hit[W_STASH_BASE_HI])
+        csr_stash_base_q[DRAM_ADDR_W-1:32] <= csr_wr_value[BASE_HI_W-1:0];
+      if (csr_wr_hit[W_BUCKETS_LOG2]) csr_buckets_log2_q <= csr_wr_value[4:0];
+      if (csr_wr_hit[W_ALERT_BASE_LO]) csr_alert_base_q[31:0] <= csr_wr_value;
+      if (csr_wr_hit[W_ALERT_BASE_HI]) csr_alert_base_q[63:32] <= csr_wr_value;
+      if (csr_wr_hit[W_ALERT_SIZE_LOG2]) csr_alert_size_log2_q <= csr_wr_value[4:0];
+      if (csr_wr_hit[W_ALERT_CONS]) csr_alert_cons_q <= csr_wr_value[15:0];
+      if (csr_wr_hit[W_IRQ_COUNT]) csr_irq_count_q <= csr_wr_value[15:0];
+      if (csr_wr_hit[W_IRQ_TIMER]) csr_irq_timer_q <= csr_wr_value[15:0];
+      if (csr_wr_hit[W_IRQ_ENABLE]) csr_irq_enable_q <= csr_wr_value[1:0];
+      if (csr_wr_hit[W_MIRROR_BASE_LO]) csr_mirror_base_q[31:0] <= csr_wr_value;
+      if (csr_wr_hit[W_MIRROR_BASE_HI]) csr_mirror_base_q[63:32] <= csr_wr_value;
+      if (csr_wr_hit[W_MIRROR_SIZE_LOG2]) csr_mirror_size_log2_q <= csr_wr_value[4:0];
+      if (csr_wr_hit[W_MIRROR_CONS]) csr_mirror_cons_q <= csr_wr_value[15:0];
+      if (csr_wr_hit[W_TBL_SELECT]) begin
+        csr_tbl_id_q   <= csr_wr_value[TBL_ID_W-1:0];
+        csr_tbl_bank_q <= csr_wr_value[TBL_BANK_BIT];
+      end
+      if (csr_wr_hit[W_TBL_ADDR]) csr_tbl_addr_q <= csr_wr_value[TBL_ADDR_W-1:0];
+      for (i = 0; i < TBL_DATA_WORDS; i = i + 1) begin
+        if (csr_wr_hit[W_TBL_DATA0+i[WORD_W-1:0]]) csr_tbl_data_q[32*i+:32] <= csr_wr_value;
+      end
+    end
+  end
+
+  // Command pulses, one cycle each, from bits written as 1
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_tbl_valid_q <= 1'b0;
+      csr_flow_start_q <= 1'b0;
+      csr_clear_q <= 1'b0;
+      csr_irq_ack_q <= 2'd0;
+    end else begin
+      csr_tbl_valid_q <= csr_wr_hit[W_TBL_COMMAND] && csr_wr_low_byte && csr_w_data[0];
+      csr_flow_start_q <= csr_wr_hit[W_FLOW_START] && csr_wr_low_byte && csr_w_data[0];
+      csr_clear_q <= csr_wr_hit[W_CONTROL] && csr_wr_low_byte && csr_w_data[CONTROL_COUNTER_CLEAR];
+      csr_irq_ack_q <= {2{csr_wr_hit[W_IRQ_STATUS] && csr_wr_low_byte}} & csr_w_data[1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tick and time
+
+  reg  [15:0] csr_tick_phase;
+  reg  [15:0] csr_tick_q;
+  reg  [63:0] csr_time_q;
+
+  wire [16:0] csr_tick_phase_next = {1'b0, csr_tick_phase} + 17'd1;
+
+  // A TICK_DIV written below the current phase ends the period at once
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_tick_phase <= 16'd0;
+      csr_tick_q <= 16'd0;
+      csr_time_q <= 64'd0;
+    end else begin
+      csr_time_q <= csr_time_q + 64'd1;
+      if (csr_tick_div_q == 16'd0) begin
+        csr_tick_phase <= 16'd0;
+      end else if (csr_tick_phase_next >= {1'b0, csr_tick_div_q}) begin
+        csr_tick_phase <= 16'd0;
+        csr_tick_q <= csr_tick_q + 16'd1;
+      end else begin
+        csr_tick_phase <= csr_tick_phase_next[15:0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Event counters and reads
+
+  reg [31:0] csr_high_latch;
+  reg [5:0] csr_high_index;
+  reg csr_high_valid;
+
+  wire [63:0] csr_count_value;
+  wire csr_rd_counter = (csr_rd_addr[CSR_ADDR_W-1:9] == COUNTER_PAGE);
+  wire csr_rd_in_map = (csr_rd_addr[CSR_ADDR_W-1:9] == MAP_PAGE);
+  wire [5:0] csr_rd_index = csr_rd_addr[8:3];
+  wire csr_rd_high = csr_rd_addr[2];
+  wire [31:0] csr_rd_reg = csr_map[32*csr_rd_addr[8:2]+:32];
+
+  mw_csr_count #(
+      .COUNTERS(COUNTERS)
+  ) u_count (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .evt      (evt),
+      .clear    (csr_clear_q),
+      .sel      (csr_rd_index),
+      .sel_value(csr_count_value)
+  );
+
+  // The low word read latches the high word of the same sample
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_rd_pend <= 1'b0;
+      csr_rd_addr <= {CSR_ADDR_W{1'b0}};
+      csr_r_valid <= 1'b0;
+      csr_r_data <= 32'd0;
+      csr_high_latch <= 32'd0;
+      csr_high_index <= 6'd0;
+      csr_high_valid <= 1'b0;
+    end else begin
+      if (csr_ar_take) begin
+        csr_rd_pend <= 1'b1;
+        csr_rd_addr <= s_axil_araddr;
+      end else if (csr_rd_pend) begin
+        csr_rd_pend <= 1'b0;
+      end
+
+      if (csr_rd_pend) begin
+        csr_r_valid <= 1'b1;
+        if (csr_rd_counter && !csr_rd_high) begin
+          csr_r_data <= csr_count_value[31:0];
+          csr_high_latch <= csr_count_value[63:32];
+          csr_high_index <= csr_rd_index;
+          csr_high_valid <= 1'b1;
+        end else if (csr_rd_counter) begin
+          csr_r_data <= (csr_high_valid && csr_high_index == csr_rd_index) ?
+              csr_high_latch : csr_count_value[63:32];
+        end else if (csr_rd_in_map) begin
+          csr_r_data <= csr_rd_reg;
+        end else begin
+          csr_r_data <= 32'd0;
+        end
+      end else if (s_axil_rready) begin
+        csr_r_valid <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+
+  assign tbl_valid = csr_tbl_valid_q;
+  assign tbl_id = csr_tbl_id_q;
+  assign tbl_bank = csr_tbl_bank_q;
+  assign tbl_addr = csr_tbl_addr_q;
+  assign tbl_data = csr_tbl_data_q;
+  assign epoch = EPOCH_FIXED;
+  assign parse_action = csr_parse_action_q;
+  assign fail_mode = csr_fail_mode_q;
+  assign hold_timeout = csr_hold_timeout_q;
+  assign idle_timeout = csr_idle_timeout_q;
+  assign close_timeout = csr_close_timeout_q;
+  assign aging_rate = csr_aging_rate_q;
+  assign tick = csr_tick_q;
+  assign time_now = csr_time_q;
+  assign dir_base = csr_dir_base_q;
+  assign ctx_base = csr_ctx_base_q;
+  assign set_base = csr_set_base_q;
+  assign held_base = csr_held_base_q;
+  assign stash_base = csr_stash_base_q;
+  assign buckets_log2 = csr_buckets_log2_q;
+  assign flow_start = csr_flow_start_q;
+  assign alert_base = csr_alert_base_q;
+  assign alert_size_log2 = csr_alert_size_log2_q;
+  assign alert_cons = csr_alert_cons_q;
+  assign mirror_base = csr_mirror_base_q;
+  assign mirror_size_log2 = csr_mirror_size_log2_q;
+  assign mirror_cons = csr_mirror_cons_q;
+  assign irq_count = csr_irq_count_q;
+  assign irq_timer = csr_irq_timer_q;
+  assign irq_enable = csr_irq_enable_q;
+  assign irq_ack = csr_irq_ack_q;
+
+  // The swap and its drain are not built, so the stamp and done reports are
+  // not used yet. The low address bits are ignored on aligned registers.
+  wire csr_unused = &{
+    1'b0,
+    stamp,
+    done_valid,
+    done_epoch,
+    csr_aw_addr[1:0],
+    csr_rd_addr[1:0],
+    csr_w_data[31:CONTROL_COUNTER_CLEAR+1]
+  };
 
 endmodule

@@ -1,0 +1,166 @@
+mw_hif, host rings
+==================
+
+mw_hif writes alert records from mw_vdt into the alert ring in host memory through the
+256-bit AXI4 master, advances ``ALERT_PROD`` as the writes complete and raises the ring's
+interrupt by count and by timer. A record that finds the ring full is dropped and counted, so
+the data path never waits for the host. The mirror ring is not built yet.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 10 54
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``al_valid``, ``al_ready``, ``al_data``
+     - in
+     - 512
+     - Alert records from mw_vdt, record byte 0 in bits 7:0
+   * - ``mir_*``, ``pbf_req_*``, ``pbf_rsp_*``
+     -
+     -
+     - Mirror requests and cell reads, not used (``mir_ready`` and ``pbf_req_valid`` are 0)
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``
+     - out, in
+     - 64, 256
+     - Host writes, ID 0, INCR bursts of two 32-byte beats, all strobes set
+   * - ``m_axi_ar*``, ``m_axi_r*``
+     -
+     -
+     - Not used: ``arvalid`` is 0 and ``rready`` is 1 out of reset
+   * - ``alert_base``, ``alert_size_log2``, ``alert_cons``
+     - in
+     - 64, 5, 16
+     - Ring registers from mw_csr
+   * - ``irq_count``, ``irq_timer``, ``irq_enable``, ``irq_ack``
+     - in
+     - 16, 16, 2, 2
+     - Moderation registers, ``irq_ack`` pulses with the bits software wrote as 1
+   * - ``alert_prod``, ``mirror_prod``, ``irq_status``
+     - out
+     - 16, 16, 2
+     - Ring status for mw_csr (``mirror_prod`` and ``irq_status[1]`` are 0)
+   * - ``irq``
+     - out
+     - 1
+     - ``|(irq_status & irq_enable)``
+   * - ``evt``
+     - out
+     - 4
+     - Event pulses, see below
+
+``WRITES_MAX`` (default 16) sets the number of writes that may wait for their B response.
+
+Operation
+---------
+
+A record enters a two-entry queue. At the head of the queue we compare the fill level of the
+ring with its size. The fill level is the count of records given a slot minus ``ALERT_CONS``,
+modulo 2^16, and it includes writes still waiting for their B response, because their slots
+are taken. When the fill level is at least 2^``ALERT_SIZE_LOG2`` the record is dropped.
+Otherwise record k (counting the records given a slot since reset) goes to address
+``ALERT_BASE + 64 * (k mod size)``, as one AW with ``awlen`` 1 and ``awsize`` 5 and two W
+beats, bytes 0 to 31 first. The record moves to a W buffer when its AW is issued, so the
+next record is decided while the beats go out, and the unit takes one record every two cycles
+when the host is ready.
+
+B responses come back in issue order because every write uses ID 0. Each one advances
+``ALERT_PROD`` by one in the next cycle, so software that sees ``ALERT_PROD`` pass record k
+finds record k in memory. With 16 writes outstanding the ring keeps one record every two
+cycles moving as long as the host answers within about 32 cycles.
+
+For example, with ``ALERT_SIZE_LOG2`` = 4, ``ALERT_CONS`` = 3 and 17 records written, records
+17 and 18 go to slots 1 and 2. A record that arrives while these two still wait for their B
+response finds a fill level of 16 and is dropped, although ``ALERT_PROD - ALERT_CONS`` is
+still 14.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Behaviour
+   * - ``ALERT_SIZE_LOG2`` above 15
+     - taken as 15, because a 16-bit index cannot tell a ring of 2^16 from an empty one
+   * - ``ALERT_BASE`` bits 5:0
+     - ignored, the ring starts at the 64-byte boundary below
+   * - ``BRESP`` of SLVERR or DECERR
+     - the slot is used and ``ALERT_PROD`` advances as for OKAY, and the record counts as
+       written. Later writes are already in flight to the following slots, so the index
+       cannot stop, and no counter exists for host write errors
+   * - B response with no write in flight
+     - ignored (a protocol error of the host, flagged by the checker)
+   * - Reset
+     - ``ALERT_PROD`` returns to 0 and the writes in flight are forgotten, so software
+       must reset ``ALERT_CONS`` too
+
+Interrupt moderation
+--------------------
+
+We count the records written (B responses) since ``IRQ_STATUS`` bit 0 was last cleared and
+time the wait from the first of them. The bit is set when the count reaches ``IRQ_COUNT``, or
+when ``256 * IRQ_TIMER`` cycles have passed since the first record's B response
+(``IRQ_TIMER`` = 0 turns the timer off). Both conditions are checked every cycle against the
+current register values, and the bit is set in the second cycle after the B response that
+meets them (``256 * IRQ_TIMER + 2`` cycles after the first B response for the timer).
+``IRQ_COUNT`` = 0 acts as 1: at least one record must have been written since the clear.
+
+Writing 1 to ``IRQ_STATUS`` bit 0 clears the bit in the next cycle, resets the count and
+stops the timer, whether or not the bit was set. A record whose B response comes in the cycle
+of the clear counts toward the next interrupt. Records written before a clear do not count
+again, so software should read ``ALERT_PROD`` after it clears the bit.
+
+Events
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 26 64
+
+   * - Bit
+     - Counter
+     - Counts
+   * - 0
+     - ``HIF_ALERT``
+     - B responses of record writes, OKAY or not, one cycle after the response
+   * - 1
+     - ``HIF_ALERT_DROP``
+     - records dropped because the ring was full, one cycle after the decision
+   * - 2
+     - ``HIF_MIRROR``
+     - 0, mirroring is not built
+   * - 3
+     - ``HIF_MIRROR_DROP``
+     - 0, mirroring is not built
+
+Once the unit is idle, ``VDT_ALERT`` equals ``HIF_ALERT + HIF_ALERT_DROP``.
+
+Not built
+---------
+
+The mirror ring is not built. ``mir_ready`` stays 0, so no mirror request is ever taken
+(mw_vdt makes none yet), ``pbf_req_valid`` stays 0, ``MIRROR_PROD`` reads 0 and
+``IRQ_STATUS`` bit 1 is never set. The AR and R channels are unused.
+
+Test
+----
+
+``make test-hif`` runs a C++ host memory model against the unit. The model takes AW and W
+with random backpressure, answers in order after a random latency, sometimes with SLVERR,
+and stores a record when it answers OKAY. A software model consumes records at random and
+checks that every slot below ``ALERT_PROD`` holds the expected record. The testbench checks
+that each record is either written to the next slot at the right address or dropped, and a
+drop only when the ring was full; that no write lands on an unconsumed slot; that
+``ALERT_PROD`` follows the B responses; the event counts; and ``IRQ_STATUS`` cycle by cycle
+against the moderation rule. Phases cover a record in the first cycle after reset, a ring at
+an address with unaligned low bits, filling until full, heavy backpressure with 200-cycle B
+latency, error responses, interrupts by count with random clears and by timer,
+``IRQ_COUNT`` = 0, a ring of 2^15 records filled to overflow with ``ALERT_SIZE_LOG2`` = 16, and
+random traffic with resets in mid-traffic. The test runs at ``WRITES_MAX`` 16 and 2. The
+checker ``mw_hif_chk`` holds the AXI master rules, the burst form, the link between in-flight
+writes and ``ALERT_PROD``, the drop and event rules and the ``irq`` line.

@@ -1,0 +1,117 @@
+// Checker of the control registers: AXI4-Lite slave rules, pulses, time base
+
+module mw_csr_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic        s_axil_awvalid,
+    input logic        s_axil_awready,
+    input logic        s_axil_wvalid,
+    input logic        s_axil_wready,
+    input logic        s_axil_bvalid,
+    input logic        s_axil_bready,
+    input logic [ 1:0] s_axil_bresp,
+    input logic        s_axil_arvalid,
+    input logic        s_axil_arready,
+    input logic        s_axil_rvalid,
+    input logic        s_axil_rready,
+    input logic [31:0] s_axil_rdata,
+    input logic [ 1:0] s_axil_rresp,
+    input logic        tbl_valid,
+    input logic        flow_start,
+    input logic [ 1:0] irq_ack,
+    input logic [15:0] tick,
+    input logic [63:0] time_now,
+    input logic [ 7:0] epoch,
+
+    // Internal: held address and data, read in flight
+    input logic csr_aw_full,
+    input logic csr_w_full,
+    input logic csr_rd_pend
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Nothing accepted or offered in reset
+  a_reset_quiet :
+  assert property (disable iff (1'b0) !rst_n |->
+      !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid &&
+      !tbl_valid && !flow_start && irq_ack == 2'd0);
+
+  // Responses held until taken
+  a_b_hold :
+  assert property (s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
+  a_r_hold :
+  assert property (s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      {s_axil_rdata, s_axil_rresp}
+  ));
+  a_resp_okay :
+  assert property ((s_axil_bvalid |-> s_axil_bresp == 2'b00) and
+                   (s_axil_rvalid |-> s_axil_rresp == 2'b00));
+
+  // One write and one read at a time
+  a_one_write :
+  assert property (s_axil_bvalid |-> !csr_aw_full && !csr_w_full && !s_axil_awready &&
+                   !s_axil_wready);
+  a_one_read :
+  assert property ((csr_rd_pend || s_axil_rvalid) |-> !s_axil_arready);
+  a_b_after_write :
+  assert property (s_axil_bvalid && !$past(s_axil_bvalid) |-> $past(csr_aw_full && csr_w_full));
+  a_r_after_read :
+  assert property (s_axil_rvalid && !$past(s_axil_rvalid) |-> $past(csr_rd_pend));
+
+  // Command pulses last one cycle and come with the write response
+  a_tbl_pulse :
+  assert property (tbl_valid |=> !tbl_valid);
+  a_tbl_with_b :
+  assert property (tbl_valid |-> s_axil_bvalid);
+  a_flow_start_pulse :
+  assert property (flow_start |=> !flow_start);
+  a_irq_ack_pulse :
+  assert property (irq_ack != 2'd0 |=> irq_ack == 2'd0);
+
+  // Time base
+  a_time_step :
+  assert property ($past(rst_n) |-> time_now == $past(time_now) + 64'd1);
+  a_tick_step :
+  assert property ($past(rst_n) |-> tick == $past(tick) || tick == $past(tick) + 16'd1);
+  a_epoch_fixed :
+  assert property (epoch == 8'd0);
+
+  c_write_read_together :
+  cover property (s_axil_bvalid && s_axil_rvalid);
+  c_aw_before_w :
+  cover property (csr_aw_full && !csr_w_full);
+  c_w_before_aw :
+  cover property (csr_w_full && !csr_aw_full);
+
+endmodule
+
+bind mw_csr mw_csr_chk u_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_wvalid (s_axil_wvalid),
+    .s_axil_wready (s_axil_wready),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
+    .s_axil_bresp  (s_axil_bresp),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_rvalid (s_axil_rvalid),
+    .s_axil_rready (s_axil_rready),
+    .s_axil_rdata  (s_axil_rdata),
+    .s_axil_rresp  (s_axil_rresp),
+    .tbl_valid     (tbl_valid),
+    .flow_start    (flow_start),
+    .irq_ack       (irq_ack),
+    .tick          (tick),
+    .time_now      (time_now),
+    .epoch         (epoch),
+    .csr_aw_full   (csr_aw_full),
+    .csr_w_full    (csr_w_full),
+    .csr_rd_pend   (csr_rd_pend)
+);

@@ -1,0 +1,170 @@
+// Checker of the alert ring: AXI4 master rules, ring indices, interrupt
+
+module mw_hif_chk #(
+    parameter int WRITES_MAX = 16,
+    parameter int WRITES_W   = 5
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic         al_valid,
+    input logic         al_ready,
+    input logic [ 63:0] m_axi_awaddr,
+    input logic [  7:0] m_axi_awlen,
+    input logic [  2:0] m_axi_awsize,
+    input logic [  1:0] m_axi_awburst,
+    input logic [  3:0] m_axi_awid,
+    input logic         m_axi_awvalid,
+    input logic         m_axi_awready,
+    input logic [255:0] m_axi_wdata,
+    input logic [ 31:0] m_axi_wstrb,
+    input logic         m_axi_wlast,
+    input logic         m_axi_wvalid,
+    input logic         m_axi_wready,
+    input logic         m_axi_bvalid,
+    input logic         m_axi_bready,
+    input logic         m_axi_arvalid,
+    input logic         m_axi_rready,
+    input logic         mir_ready,
+    input logic [ 15:0] alert_cons,
+    input logic [  1:0] irq_enable,
+    input logic [ 15:0] alert_prod,
+    input logic [  1:0] irq_status,
+    input logic         irq,
+    input logic [  3:0] evt,
+
+    // Internal: slot decision and moderation
+    input logic                hif_issue,
+    input logic                hif_drop,
+    input logic                hif_full,
+    input logic [        15:0] hif_issue_index,
+    input logic [WRITES_W-1:0] hif_writes_open,
+    input logic [        16:0] hif_size,
+    input logic [        15:0] hif_irq_pending
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic [WRITES_W:0] aw_open;
+  logic [WRITES_W:0] w_open;
+  logic              aw_take;
+  logic              w_last_take;
+  logic              b_take;
+
+  assign aw_take = m_axi_awvalid && m_axi_awready;
+  assign w_last_take = m_axi_wvalid && m_axi_wready && m_axi_wlast;
+  assign b_take = m_axi_bvalid && m_axi_bready;
+
+  // Bursts sent and not yet answered, per channel
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_open <= '0;
+      w_open  <= '0;
+    end else begin
+      aw_open <= aw_open + (WRITES_W + 1)'(aw_take) - (WRITES_W + 1)'(b_take);
+      w_open  <= w_open + (WRITES_W + 1)'(w_last_take) - (WRITES_W + 1)'(b_take);
+    end
+  end
+
+  // Nothing accepted or offered in reset
+  a_reset_quiet :
+  assert property (disable iff (1'b0) !rst_n |->
+      !al_ready && !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready && !m_axi_rready && !irq);
+
+  // AXI master rules
+  a_aw_hold :
+  assert property (m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(m_axi_awaddr));
+  a_w_hold :
+  assert property (m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      {m_axi_wdata, m_axi_wlast}
+  ));
+  a_aw_form :
+  assert property (m_axi_awvalid |-> m_axi_awlen == 8'd1 && m_axi_awsize == 3'd5 &&
+                   m_axi_awburst == 2'd1 && m_axi_awid == 4'd0 && m_axi_awaddr[5:0] == 6'd0);
+  a_w_strobes :
+  assert property (m_axi_wvalid |-> m_axi_wstrb == '1);
+  a_w_two_beats :
+  assert property (m_axi_wvalid && m_axi_wready && !m_axi_wlast |=> m_axi_wvalid && m_axi_wlast);
+  a_no_reads :
+  assert property (!m_axi_arvalid);
+
+  // The host answers only bursts it has been sent
+  a_b_expected :
+  assert property (m_axi_bvalid |-> aw_open != '0 && w_open != '0 && hif_writes_open != '0);
+
+  // Ring indices: in-flight writes are the gap between slots given and ALERT_PROD
+  a_open_bound :
+  assert property (hif_writes_open <= WRITES_W'(WRITES_MAX));
+  a_open_gap :
+  assert property (hif_issue_index - alert_prod == 16'(hif_writes_open));
+  a_issue_not_full :
+  assert property (hif_issue |-> !hif_full && 17'(16'(hif_issue_index - alert_cons)) < hif_size);
+  a_drop_only_full :
+  assert property (hif_drop |-> hif_full && !hif_issue);
+  a_prod_step :
+  assert property (alert_prod != $past(alert_prod) |-> alert_prod == $past(alert_prod) + 16'd1);
+  a_evt_written :
+  assert property (evt[0] == $past(b_take && hif_writes_open != '0));
+  a_evt_dropped :
+  assert property (evt[1] == $past(hif_drop));
+
+  // Interrupt
+  a_irq_line :
+  assert property (irq == |(irq_status & irq_enable));
+  a_irq_rise_pending :
+  assert property ($rose(irq_status[0]) |-> $past(hif_irq_pending != 16'd0));
+  a_mirror_idle :
+  assert property (!mir_ready && evt[3:2] == 2'd0 && irq_status[1] == 1'b0);
+
+  c_queue_full :
+  cover property (al_valid && !al_ready);
+  c_drop :
+  cover property (hif_drop);
+  c_many_open :
+  cover property (hif_writes_open >= WRITES_W'(3));
+  c_irq :
+  cover property ($rose(irq_status[0]));
+
+endmodule
+
+bind mw_hif mw_hif_chk #(
+    .WRITES_MAX(WRITES_MAX),
+    .WRITES_W  (WRITES_W)
+) u_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .al_valid       (al_valid),
+    .al_ready       (al_ready),
+    .m_axi_awaddr   (m_axi_awaddr),
+    .m_axi_awlen    (m_axi_awlen),
+    .m_axi_awsize   (m_axi_awsize),
+    .m_axi_awburst  (m_axi_awburst),
+    .m_axi_awid     (m_axi_awid),
+    .m_axi_awvalid  (m_axi_awvalid),
+    .m_axi_awready  (m_axi_awready),
+    .m_axi_wdata    (m_axi_wdata),
+    .m_axi_wstrb    (m_axi_wstrb),
+    .m_axi_wlast    (m_axi_wlast),
+    .m_axi_wvalid   (m_axi_wvalid),
+    .m_axi_wready   (m_axi_wready),
+    .m_axi_bvalid   (m_axi_bvalid),
+    .m_axi_bready   (m_axi_bready),
+    .m_axi_arvalid  (m_axi_arvalid),
+    .m_axi_rready   (m_axi_rready),
+    .mir_ready      (mir_ready),
+    .alert_cons     (alert_cons),
+    .irq_enable     (irq_enable),
+    .alert_prod     (alert_prod),
+    .irq_status     (irq_status),
+    .irq            (irq),
+    .evt            (evt),
+    .hif_issue      (hif_issue),
+    .hif_drop       (hif_drop),
+    .hif_full       (hif_full),
+    .hif_issue_index(hif_issue_index),
+    .hif_writes_open(hif_writes_open),
+    .hif_size       (hif_size),
+    .hif_irq_pending(hif_irq_pending)
+);

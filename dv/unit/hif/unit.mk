@@ -1,0 +1,25 @@
+# mw_hif unit test: alert ring against a host memory model, 16 and 2 writes in flight
+HIF_BUILD := build/hif
+HIF_SOURCES := -Irtl/include -f rtl/common/common.f -f rtl/hif/hif.f dv/sva/mw_common_chk.sv \
+  dv/sva/mw_hif_chk.sv
+# The checkers sample rst_n in disable iff, which Verilator reports as a
+# reset used both synchronously and asynchronously.
+HIF_WAIVE := -Wno-SYNCASYNCNET
+HIF_FLAGS := --cc --exe --build --assert -Wall $(HIF_WAIVE) -j 4 --x-assign unique --x-initial unique \
+  --top-module mw_hif
+
+UNIT_TESTS += test-hif
+
+.PHONY: test-hif
+test-hif:
+	@mkdir -p $(HIF_BUILD)
+	$(VERILATOR) $(HIF_FLAGS) -Mdir $(HIF_BUILD)/full -o test_hif \
+	  $(HIF_SOURCES) $(CURDIR)/dv/unit/hif/test_hif.cpp > $(HIF_BUILD)/full.log 2>&1 || \
+	  { cat $(HIF_BUILD)/full.log; echo "FAIL test-hif (build)"; exit 1; }
+	$(VERILATOR) $(HIF_FLAGS) -GWRITES_MAX=2 -CFLAGS -DWRITES_MAX=2 -Mdir $(HIF_BUILD)/small -o test_hif \
+	  $(HIF_SOURCES) $(CURDIR)/dv/unit/hif/test_hif.cpp > $(HIF_BUILD)/small.log 2>&1 || \
+	  { cat $(HIF_BUILD)/small.log; echo "FAIL test-hif (build)"; exit 1; }
+	timeout 100 $(HIF_BUILD)/full/test_hif +verilator+rand+reset+2 +verilator+seed+3 || \
+	  { echo "FAIL test-hif (16 writes in flight)"; exit 1; }
+	timeout 100 $(HIF_BUILD)/small/test_hif +verilator+rand+reset+2 +verilator+seed+4 || \
+	  { echo "FAIL test-hif (2 writes in flight)"; exit 1; }
