@@ -482,9 +482,10 @@ A node has at most 8 children, and strings that share a node share its case flag
 limits of the specification. The rule compiler moves a string of 16 bytes or more to another
 anchor class to meet them, and refuses a rule set that it cannot fit.
 
-A ``VER_QUAL`` entry holds 1 to 3 bytes (23:0), their count (25:24), a case flag (26), the
-distance from the anchored string's last byte to the first allowed start (37:27) and the
-number of allowed start positions, 1 to 32 (43:38).
+A ``VER_QUAL`` entry holds 1 to 3 bytes (23:0), their count (25:24), a case flag (26), a
+distance (37:27) and the number of allowed start positions, 1 to 32 (43:38). The first allowed
+start is the stream offset of the anchored string's last byte plus the distance, so distance 1
+is the byte right after the string.
 
 Rule tables
 ~~~~~~~~~~~

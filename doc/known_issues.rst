@@ -30,3 +30,19 @@ Features not built
      - Not built. Flows stay in the table until software rewrites the directory.
    * - Mirroring
      - Not built. The mirror action bit is carried but no copy is made.
+
+Weaknesses
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Reason and current behaviour
+   * - Runs of one repeated byte against a self-anchoring string
+     - Every byte of the run is a candidate ('A' x 100 against a run of 'A'), so mw_ver
+       verifies a few bytes a cycle and stalls mw_anc. Every match is reported.
+   * - Case twins shorter than 8 bytes
+     - Two strings with the same folded bytes and different case flags need two trees. A pair
+       of 8 bytes or more is anchored in two classes, and a shorter pair cannot be loaded.

@@ -245,7 +245,8 @@ that share a prefix ("/cgi-bin/phf" and "/cgi-bin/wrap") share the nodes of that
 The glue logic checks each node's kind and predecessor tag before it extends a chain, as the
 hash-memory thesis does. Two fragment compares run each cycle, from two copies of the
 pattern memory. Candidates retire in queue order, so content events leave in start-offset
-order. Each event carries the content ID and the stream offset of the string's last byte.
+order, and events with one start offset leave by anchor class (4, 8, 16) and then by end
+offset. Each event carries the content ID and the stream offset of the string's last byte.
 
 A candidate exists only where an anchor window ends in the segment's new bytes, and windows
 may reach back into the tail. Pending chains across segments are not built yet. A candidate

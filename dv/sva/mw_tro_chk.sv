@@ -13,7 +13,7 @@ module mw_tro_chk #(
     input logic          dn_ready,
     input logic [   2:0] dn_type,
     input logic [  12:0] dn_slot,
-    input logic [  21:0] dn_flow,
+    input logic [  23:0] dn_flow,
     input logic [   7:0] dn_tag,
     input logic [1023:0] dn_data,
     input logic          mem_rd_valid,

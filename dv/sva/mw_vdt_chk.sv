@@ -25,7 +25,7 @@ module mw_vdt_chk #(
     input logic          ev_valid,
     input logic          ev_ready,
     input logic [  12:0] ev_slot,
-    input logic [  21:0] ev_flow,
+    input logic [  23:0] ev_flow,
     input logic [1023:0] ev_ctx,
     input logic          ev_static_dirty,
     input logic          al_valid,

@@ -5,7 +5,7 @@
 // Control lane
 localparam integer REC_TYPE_W = 3;
 localparam integer REC_SLOT_W = 13;
-localparam integer REC_FLOW_W = 22;
+localparam integer REC_FLOW_W = 24;
 localparam integer REC_TAG_W = 8;
 localparam integer REC_DATA_W = 1024;
 

@@ -340,7 +340,7 @@ void Bench::cache_flow(int f) {
     Rec flush;
     flush.type = kFlush;
     flush.slot = pick(SLOTS);
-    flush.flow = pick(1u << 22);
+    flush.flow = pick(1u << 24);
     flush.data = random_bits();
     in.push_back(flush);
     expect.push_back(flush);
@@ -367,7 +367,7 @@ void Bench::emit_packet(int f, int flw_stat, bool tcp, uint32_t seq, uint8_t fla
     cur = flows[f].dram;
   } else {
     st.slot = pick(1u << 13);
-    st.flow = pick(1u << 22);
+    st.flow = pick(1u << 24);
   }
   Decision d = decide(flw_stat, tcp, seq, flags, len, group, newflow, cur, ph.fail_mode);
   Rec out = st;
