@@ -413,7 +413,8 @@ group's vectors. For each group and each wide field (0 source address, 1 destina
 2 source port, 3 destination port) the field's value space is cut into at most 513 elementary
 intervals by 512 boundaries. Boundary i is the first value of interval i + 1, and boundaries
 must be written in increasing order. Unused boundaries at the end are written with the
-largest value (all ones). Addresses are compared as 128-bit numbers in IPv4-mapped form, and
+largest value (all ones). The interval of a value is the number of boundaries at or below it,
+so an all-ones address lands in interval 512. Addresses are compared as 128-bit numbers in IPv4-mapped form, and
 ports as 16-bit numbers in the low bits. The vector of an interval has bit j set when rule j
 of the group accepts every value of that interval.
 
