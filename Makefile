@@ -20,6 +20,8 @@ TOP_TESTS :=
 -include dv/top/top.mk
 -include dv/model/ref/ref.mk
 -include dv/model/model.mk
+-include dv/model/table/table.mk
+-include dv/model/bloom/bloom.mk
 
 .PHONY: all lint lint-verilator lint-slang test elab model format clean
 

@@ -42,7 +42,10 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - high
      - Two candidate buckets per flow, insert into the emptier, a 256-flow stash, volatile
        beat written back alone.
-     - C++ table run at 4M flows and RTL fill test: not yet run.
+     - C++ table run (``test-dr3``): 4M flows at 2^21 buckets fill with no table-full event
+       and 56 stash entries (one choice: 3.75% of flows without a way). With flows replaced
+       oldest first, the stash fills and 0.21% of new flows are table full (listed in
+       ``known_issues.rst``). RTL fill test: not yet run.
    * - DR-4
      - Aging rewrites a directory line outside the bucket lock and loses a flow inserted in
        between. It also reads a stale tick for a flow whose EVICT is in flight.
@@ -110,7 +113,9 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
        7 bytes long, class 4 overloads.
      - medium
      - None. The rule compiler balances classes, and the specification states the limit.
-     - False-candidate run with 16,384 strings of a stated length mix: not yet run.
+     - Model run (``test-dr13-model``): 16,384 strings of the generator's mix (33% of 4 to 7
+       bytes) give 0.048 false candidates a cycle on 1 MiB of random payload. Top-level run:
+       not yet run.
    * - DR-14
      - A rule drops segment 1000-1999 for its content. The sender retransmits it, mw_tro
        trims it as old data, nothing is scanned, and the copy passes with the content.

@@ -46,3 +46,8 @@ Weaknesses
    * - Case twins shorter than 8 bytes
      - Two strings with the same folded bytes and different case flags need two trees. A pair
        of 8 bytes or more is anchored in two classes, and a shorter pair cannot be loaded.
+   * - Stash under flow replacement
+     - At 4M flows and load one half, filling an empty table needs about 60 of the 256 stash
+       entries, but when flows are replaced oldest first the stash fills and about 0.2% of new
+       flows take the table-full fail mode (``build/table/table_run --churn``). Stash flows are
+       not moved back into ways when a way frees.

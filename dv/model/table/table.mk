@@ -1,0 +1,15 @@
+# Flow table fill runs for two candidate buckets and the stash, against one choice
+
+TABLE_BUILD := build/table
+TABLE_CXX ?= g++
+TABLE_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -Werror
+
+UNIT_TESTS += test-dr3
+
+$(TABLE_BUILD)/table_run: dv/model/table/table_run.cc dv/model/ref/mw_ref_crc.h
+	@mkdir -p $(TABLE_BUILD)
+	$(TABLE_CXX) $(TABLE_CXXFLAGS) -o $@.$$$$ $< && mv -f $@.$$$$ $@
+
+.PHONY: test-dr3
+test-dr3: $(TABLE_BUILD)/table_run
+	@timeout 60 $(TABLE_BUILD)/table_run || { echo "FAIL test-dr3"; exit 1; }
