@@ -1,0 +1,544 @@
+// Flow table, TCP ordering, brute-force content search, rule evaluation and verdicts
+#include <algorithm>
+#include <stdexcept>
+
+#include "mw_model.h"
+
+namespace mw {
+
+namespace {
+
+uint8_t fold(uint8_t byte) { return (byte >= 'A' && byte <= 'Z') ? byte + 32 : byte; }
+
+bool prefix_match(const Address& value, const Address& prefix, int length) {
+  int byte = 0;
+  for (; length >= 8; byte++, length -= 8)
+    if (value[byte] != prefix[byte]) return false;
+  if (length == 0) return true;
+  uint8_t mask = uint8_t(0xFF00 >> length);
+  return (value[byte] & mask) == (prefix[byte] & mask);
+}
+
+// lookup structures of one rule version
+struct Tables {
+  RuleSet rules;
+  std::vector<std::vector<uint32_t>> buckets;  // contents by their folded last two bytes
+  std::map<uint32_t, std::vector<uint32_t>> content_rules;
+  std::vector<bool> positional;
+  std::map<uint32_t, uint8_t> header_actions;  // header-only actions per header rule
+
+  explicit Tables(const RuleSet& source) : rules(source), buckets(65536) {
+    uint32_t top = rules.contents.empty() ? 0 : rules.contents.rbegin()->first;
+    positional.assign(top + 1, false);
+    for (const auto& [id, content] : rules.contents) {
+      const auto& b = content.bytes;
+      if (b.size() < 4) throw std::runtime_error("content " + std::to_string(id) + " is shorter than 4 bytes");
+      if (content.anchor_class != 4 && content.anchor_class != 8 && content.anchor_class != 16)
+        throw std::runtime_error("content " + std::to_string(id) + " has no anchor class");
+      if (size_t(content.anchor_class) > b.size())
+        throw std::runtime_error("content " + std::to_string(id) + " is shorter than its anchor");
+      buckets[fold(b[b.size() - 2]) << 8 | fold(b.back())].push_back(id);
+    }
+    for (const auto& [id, rule] : rules.rules) {
+      if (rule.contents.empty()) header_actions[rule.header] = combine_actions(header_actions[rule.header], rule.action);
+      for (const auto& ref : rule.contents) {
+        content_rules[ref.content].push_back(id);
+        if (ref.positional()) positional[ref.content] = true;
+      }
+    }
+  }
+};
+
+}  // namespace
+
+// block outranks drop outranks pass, and the reserved code 3 counts as pass
+uint8_t combine_actions(uint8_t a, uint8_t b) {
+  auto rank = [](uint8_t action) { return (action & kVerdictMask) == 3 ? 0 : action & kVerdictMask; };
+  uint8_t verdict = uint8_t(std::max(rank(a), rank(b)));
+  return uint8_t(((a | b) & ~kVerdictMask) | verdict);
+}
+
+const char* reason_name(Reason reason) {
+  switch (reason) {
+    case Reason::kNone: return "none";
+    case Reason::kFrame: return "frame";
+    case Reason::kBlocked: return "blocked";
+    case Reason::kFail: return "fail";
+    case Reason::kTcp: return "tcp";
+    case Reason::kRule: return "rule";
+    case Reason::kParse: return "parse";
+  }
+  return "?";
+}
+
+const char* counter_name(int index) {
+  switch (index) {
+    case evt::kPrsFrame: return "PRS_FRAME";
+    case evt::kPrsMacErr: return "PRS_MAC_ERR";
+    case evt::kPrsTrunc: return "PRS_TRUNC";
+    case evt::kPrsOversize: return "PRS_OVERSIZE";
+    case evt::kPrsRunt: return "PRS_RUNT";
+    case evt::kPrsParseErr: return "PRS_PARSE_ERR";
+    case evt::kPrsHdrLong: return "PRS_HDR_LONG";
+    case evt::kPrsNonFlow: return "PRS_NONFLOW";
+    case evt::kHclHdrOvf: return "HCL_HDR_OVF";
+    case evt::kHclHoMatch: return "HCL_HO_MATCH";
+    case evt::kFlwNew: return "FLW_NEW";
+    case evt::kTroInOrder: return "TRO_INORDER";
+    case evt::kTroRetrans: return "TRO_RETRANS";
+    case evt::kTroAnomaly: return "TRO_ANOMALY";
+    case evt::kTroOoo: return "TRO_OOO";
+    case evt::kTroFailOpen: return "TRO_FAIL_OPEN";
+    case evt::kTroFailClosed: return "TRO_FAIL_CLOSED";
+    case evt::kTroRst: return "TRO_RST";
+    case evt::kTroDropSeq: return "TRO_DROP_SEQ";
+    case evt::kVerMatch: return "VER_MATCH";
+    case evt::kRulEvent: return "RUL_EVENT";
+    case evt::kRulCheck: return "RUL_CHECK";
+    case evt::kRulMatch: return "RUL_MATCH";
+    case evt::kRulSetOvf: return "RUL_SET_OVF";
+    case evt::kVdtPass: return "VDT_PASS";
+    case evt::kVdtDropRule: return "VDT_DROP_RULE";
+    case evt::kVdtDropBlocked: return "VDT_DROP_BLOCKED";
+    case evt::kVdtDropFrame: return "VDT_DROP_FRAME";
+    case evt::kVdtDropParse: return "VDT_DROP_PARSE";
+    case evt::kVdtDropFail: return "VDT_DROP_FAIL";
+    case evt::kVdtAlert: return "VDT_ALERT";
+    case evt::kVdtMirror: return "VDT_MIRROR";
+    case evt::kVdtDropTcp: return "VDT_DROP_TCP";
+  }
+  return nullptr;
+}
+
+bool counter_modelled(int index) { return counter_name(index) != nullptr; }
+
+std::array<uint8_t, 64> AlertRecord::encode(bool address_wire_order) const {
+  std::array<uint8_t, 64> bytes{};
+  for (int i = 0; i < 16; i++) {
+    int from = address_wire_order ? i : 15 - i;
+    bytes[i] = key.src[from];
+    bytes[16 + i] = key.dst[from];
+  }
+  auto put = [&](int at, uint64_t value, int count) {
+    for (int i = 0; i < count; i++) bytes[at + i] = uint8_t(value >> (8 * i));
+  };
+  put(32, key.sport, 2);
+  put(34, key.dport, 2);
+  bytes[36] = key.proto;
+  bytes[37] = uint8_t((ipv6 ? 1 : 0) | (header_only ? 2 : 0) | (parse_error ? 4 : 0));
+  put(38, packet_length, 2);
+  put(40, rule, 4);
+  bytes[44] = action;
+  put(48, stream_offset, 4);
+  return bytes;
+}
+
+struct Model::State {
+  Config config;
+  uint32_t epoch = 0;
+  std::shared_ptr<Tables> tables = std::make_shared<Tables>(RuleSet());
+  std::map<FlowKey, Flow> flows;
+  std::array<uint64_t, evt::kCount> counters{};
+  uint64_t next_packet = 0;
+
+  bool fails_closed(const Flow& flow) const { return (config.fail_closed_groups >> flow.group) & 1; }
+
+  void assign_headers(Flow& flow, std::vector<uint32_t> ids) {
+    flow.header_overflow = ids.size() > config.header_list_size;
+    if (flow.header_overflow) ids.resize(config.header_list_size);
+    flow.header_list = ids;
+    flow.group = ids.empty() ? config.empty_list_group : tables->rules.headers.at(ids[0]).group;
+  }
+
+  Flow& lookup(const Parsed& parsed, const std::vector<uint32_t>& headers) {
+    auto it = flows.find(parsed.key);
+    if (it == flows.end()) {
+      Flow flow;
+      flow.key = parsed.key;
+      flow.tcp = parsed.key.proto == 6;
+      flow.epoch = epoch;
+      assign_headers(flow, headers);
+      counters[evt::kFlwNew]++;
+      it = flows.emplace(parsed.key, std::move(flow)).first;
+    } else if (it->second.epoch != epoch) {
+      // a new rule version drops the set and takes a new header list
+      it->second.epoch = epoch;
+      it->second.set.clear();
+      assign_headers(it->second, headers);
+    }
+    return it->second;
+  }
+
+  // positional checks over the matched-content set, the event's own occurrence forced
+  bool assign(const Rule& rule, size_t index, uint64_t previous_end, const std::vector<SetEntry>& set,
+              const Match& event, bool event_positional) const {
+    if (index == rule.contents.size()) return true;
+    const ContentRef& ref = rule.contents[index];
+    bool check = config.apply_modifiers;
+    auto fits = [&](uint64_t start, uint64_t end) {
+      if (!check) return true;
+      int64_t s = int64_t(start), e = int64_t(end), p = int64_t(previous_end);
+      int64_t distance = ref.distance == kUnset ? 0 : ref.distance;
+      if (ref.offset != kUnset && s < ref.offset) return false;
+      if (ref.depth != kUnset && e > (ref.offset == kUnset ? 0 : ref.offset) + ref.depth) return false;
+      if (ref.distance != kUnset && s < p + distance) return false;
+      if (ref.within != kUnset && e > p + (config.within_from_distance ? distance : 0) + ref.within) return false;
+      return true;
+    };
+    if (event_positional && ref.content == event.content) {
+      return fits(event.start, event.last() + 1) &&
+             assign(rule, index + 1, event.last() + 1, set, event, event_positional);
+    }
+    for (const SetEntry& entry : set) {
+      if (entry.content != ref.content || !fits(entry.start, entry.last + 1)) continue;
+      if (assign(rule, index + 1, entry.last + 1, set, event, event_positional)) return true;
+    }
+    return false;
+  }
+
+  void content_event(Flow& flow, const Match& match, Outcome& out) {
+    counters[evt::kRulEvent]++;
+    bool positional = match.content < tables->positional.size() && tables->positional[match.content];
+    bool present = std::any_of(flow.set.begin(), flow.set.end(),
+                               [&](const SetEntry& e) { return e.content == match.content; });
+    SetEntry entry{match.content, match.start, match.last()};
+    bool overflow = false;
+    if (positional || !present) {
+      if (flow.set.size() >= config.set_entries) {
+        overflow = true;
+        counters[evt::kRulSetOvf]++;
+        if (fails_closed(flow) && out.reason == Reason::kNone) out.reason = Reason::kFail;
+      } else {
+        flow.set.push_back(entry);
+      }
+    }
+
+    // the event's own content counts as present even when the set had no room for it
+    auto it = tables->content_rules.find(match.content);
+    if (it == tables->content_rules.end()) return;
+    std::vector<SetEntry> with_event;
+    if (overflow) {
+      with_event = flow.set;
+      with_event.push_back(entry);
+    }
+    const std::vector<SetEntry>& view = overflow ? with_event : flow.set;
+    for (uint32_t id : it->second) {
+      counters[evt::kRulCheck]++;
+      const Rule& rule = tables->rules.rules.at(id);
+      if (std::find(flow.header_list.begin(), flow.header_list.end(), rule.header) == flow.header_list.end()) continue;
+      if (!assign(rule, 0, 0, view, match, positional && config.apply_modifiers)) continue;
+      counters[evt::kRulMatch]++;
+      out.rules.push_back(id);
+      out.actions = combine_actions(out.actions, rule.action);
+    }
+  }
+
+  // Appends scanned bytes to the flow's stream and reports every content whose last byte is
+  // among them. Without pending chains a string must start no earlier than the carried tail,
+  // and with tail_anchors off its anchor must also end in the new bytes.
+  void scan(Flow& flow, uint64_t start, const uint8_t* bytes, size_t length, Outcome& out, bool fresh_run) {
+    if (fresh_run || flow.runs.empty() || flow.runs.back().end() != start) flow.runs.push_back(Run{start, {}});
+    Run& run = flow.runs.back();
+    size_t base = run.bytes.size();
+    run.bytes.insert(run.bytes.end(), bytes, bytes + length);
+    out.scanned = true;
+    out.stream_start = start;
+    out.new_bytes = uint32_t(length);
+
+    size_t earliest = config.pending_chains ? 0 : base - std::min(base, config.tail_bytes);
+    std::vector<Match> found;
+    const auto& contents = tables->rules.contents;
+    for (size_t i = std::max<size_t>(base, 1); i < run.bytes.size(); i++) {
+      for (uint32_t id : tables->buckets[fold(run.bytes[i - 1]) << 8 | fold(run.bytes[i])]) {
+        const Content& c = contents.at(id);
+        size_t n = c.bytes.size();
+        if (n > i + 1) continue;
+        size_t first = i + 1 - n;
+        if (first < earliest) continue;
+        if (!config.pending_chains && !config.tail_anchors && first + size_t(c.anchor_class) - 1 < base) continue;
+        if (!content_equal(c, run.bytes.data() + first, n)) continue;
+        found.push_back(Match{id, run.start + first, uint32_t(n)});
+      }
+    }
+
+    // events leave mw_ver in start-offset order
+    std::sort(found.begin(), found.end(), [](const Match& a, const Match& b) {
+      if (a.start != b.start) return a.start < b.start;
+      if (a.length != b.length) return a.length < b.length;
+      return a.content < b.content;
+    });
+    counters[evt::kVerMatch] += found.size();
+    for (const Match& match : found) {
+      flow.matches.push_back(match);
+      out.matches.push_back(match);
+      content_event(flow, match, out);
+    }
+  }
+
+  // mw_tro: trim, scan, or take the fail mode
+  void tcp(Flow& flow, const Parsed& parsed, const uint8_t* frame, Outcome& out) {
+    bool syn = parsed.tcp_flags & kSyn;
+    uint32_t first = parsed.seq + (syn ? 1 : 0);
+    if (!flow.synced) {
+      flow.base_seq = first;
+      flow.next = 0;
+      flow.synced = true;
+    }
+    if (parsed.tcp_flags & kRst) {
+      flow.rst = true;
+      counters[evt::kTroRst]++;
+    }
+    if (parsed.tcp_flags & kFin) flow.fin = true;
+
+    size_t length = parsed.payload_length;
+    const uint8_t* payload = frame + parsed.payload_offset;
+    int32_t difference = int32_t(first - (flow.base_seq + uint32_t(flow.next)));
+    int64_t offset = int64_t(flow.next) + difference;
+    int64_t end = offset + int64_t(length);
+    int64_t next = int64_t(flow.next);
+    bool fin = parsed.tcp_flags & kFin;
+    if (length == 0) {
+      if (fin && offset == next) flow.next++;
+      return;
+    }
+
+    bool covers = flow.drop_valid && offset <= int64_t(flow.drop_offset) && int64_t(flow.drop_offset) < end;
+    if (covers && !config.drop_sequence_scans) {
+      counters[evt::kTroDropSeq]++;
+      out.reason = Reason::kTcp;
+      return;
+    }
+    if (covers) out.reason = Reason::kTcp;
+
+    if (end <= next) {
+      counters[evt::kTroRetrans]++;
+      return;
+    }
+    if (offset > next) {
+      counters[evt::kTroOoo]++;
+      if (fails_closed(flow)) {
+        counters[evt::kTroFailClosed]++;
+        out.reason = Reason::kFail;
+        return;
+      }
+      counters[evt::kTroFailOpen]++;
+      if (config.discontinuity_clears_set) flow.set.clear();
+      out.discontinuity = true;
+      scan(flow, uint64_t(offset), payload, length, out, true);
+      flow.next = uint64_t(end) + (fin ? 1 : 0);
+      return;
+    }
+    size_t skip = size_t(next - offset);
+    if (skip) {
+      counters[evt::kTroAnomaly]++;
+      flow.anomaly = true;
+    } else {
+      counters[evt::kTroInOrder]++;
+    }
+    scan(flow, uint64_t(next), payload + skip, length - skip, out, false);
+    flow.next = uint64_t(end) + (fin ? 1 : 0);
+  }
+
+  // mw_vdt: first condition that applies, then the alert record
+  void verdict(Outcome& out, Flow* flow, bool was_blocked, const Parsed& parsed) {
+    Reason reason = Reason::kNone;
+    uint8_t verdict_bits = out.actions & kVerdictMask;
+    if (was_blocked) {
+      reason = Reason::kBlocked;
+    } else if (out.reason == Reason::kFail || out.reason == Reason::kTcp) {
+      reason = out.reason;
+    } else if (verdict_bits != kVerdictPass) {
+      reason = Reason::kRule;
+    } else if (parsed.status != ParseStatus::kOk && parsed.status != ParseStatus::kNonFlow && config.parse_error_drop) {
+      reason = Reason::kParse;
+    }
+    out.reason = reason;
+    out.dropped = reason != Reason::kNone;
+
+    if (flow && verdict_bits == kVerdictBlock && !was_blocked) flow->blocked = true;
+    if (flow && flow->tcp && reason == Reason::kRule && out.new_bytes && !flow->drop_valid) {
+      flow->drop_valid = true;
+      flow->drop_offset = out.stream_start;
+    }
+
+    static const int drop_counter[] = {evt::kVdtPass,       evt::kVdtDropFrame, evt::kVdtDropBlocked, evt::kVdtDropFail,
+                                       evt::kVdtDropTcp,    evt::kVdtDropRule,  evt::kVdtDropParse};
+    counters[drop_counter[int(reason)]]++;
+
+    // alert and mirror only for a pass, a rule drop or a parse drop
+    if (reason != Reason::kNone && reason != Reason::kRule && reason != Reason::kParse) return;
+    if (out.actions & kActionMirror) counters[evt::kVdtMirror]++;
+
+    // one alert record, naming the lowest rule that alerts
+    uint32_t content_rule = UINT32_MAX, header_rule = UINT32_MAX;
+    for (uint32_t id : out.rules)
+      if (tables->rules.rules.at(id).action & kActionAlert) content_rule = std::min(content_rule, id);
+    for (uint32_t id : out.header_only)
+      if (tables->header_actions.at(id) & kActionAlert) header_rule = std::min(header_rule, id);
+    if (content_rule == UINT32_MAX && header_rule == UINT32_MAX) return;
+    bool header_only = content_rule == UINT32_MAX ||
+                       (!config.alert_prefers_content && header_rule != UINT32_MAX && header_rule < content_rule);
+    AlertRecord& alert = out.alert;
+    out.has_alert = true;
+    alert.key = parsed.key;
+    alert.ipv6 = parsed.ip_version == 6;
+    alert.header_only = header_only;
+    alert.parse_error = parsed.status == ParseStatus::kError || parsed.status == ParseStatus::kHeaderTooLong;
+    alert.packet_length = uint16_t(out.frame_length);
+    alert.rule = header_only ? header_rule : content_rule;
+    alert.action = out.actions;
+    alert.stream_offset = uint32_t(out.stream_start);
+    counters[evt::kVdtAlert]++;
+  }
+};
+
+Model::Model(const Config& config) : state_(std::make_unique<State>()) {
+  state_->config = config;
+}
+
+Model::~Model() = default;
+
+void Model::load_rules(const RuleSet& rules) {
+  state_->tables = std::make_shared<Tables>(rules);
+  state_->epoch++;
+}
+
+const RuleSet& Model::rules() const { return state_->tables->rules; }
+
+std::vector<uint32_t> Model::header_matches(const Parsed& parsed, bool with_flags) const {
+  std::vector<uint32_t> ids;
+  if (parsed.ip_version == 0) return ids;
+  for (const auto& [id, h] : state_->tables->rules.headers) {
+    if (!prefix_match(parsed.key.src, h.src, h.src_len) || !prefix_match(parsed.key.dst, h.dst, h.dst_len)) continue;
+    if (h.proto >= 0 && h.proto != parsed.key.proto) continue;
+    if (parsed.key.sport < h.sport_low || parsed.key.sport > h.sport_high) continue;
+    if (parsed.key.dport < h.dport_low || parsed.key.dport > h.dport_high) continue;
+    if (with_flags && (parsed.tcp_flags & h.flags_mask) != h.flags) continue;
+    ids.push_back(id);
+  }
+  return ids;
+}
+
+Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
+  State& s = *state_;
+  auto& counters = s.counters;
+  Outcome out;
+  out.packet = s.next_packet++;
+  out.frame_length = uint32_t(length);
+  counters[evt::kPrsFrame]++;
+
+  Parsed parsed = parse_frame(frame, length, s.config);
+  switch (parsed.status) {
+    case ParseStatus::kError: counters[evt::kPrsParseErr]++; break;
+    case ParseStatus::kHeaderTooLong: counters[evt::kPrsHdrLong]++; break;
+    case ParseStatus::kNonFlow: counters[evt::kPrsNonFlow]++; break;
+    case ParseStatus::kOk: break;
+  }
+
+  // header classifier, on every frame that has an IP header
+  std::vector<uint32_t> headers = header_matches(parsed, false);
+  if (headers.size() > s.config.header_list_size) counters[evt::kHclHdrOvf]++;
+  for (uint32_t id : headers) {
+    auto it = s.tables->header_actions.find(id);
+    if (it == s.tables->header_actions.end() || it->second == 0) continue;
+    const HeaderRule& h = s.tables->rules.headers.at(id);
+    if ((parsed.tcp_flags & h.flags_mask) != h.flags) continue;
+    out.header_only.push_back(id);
+    out.header_only_actions = combine_actions(out.header_only_actions, it->second);
+  }
+  if (!out.header_only.empty()) counters[evt::kHclHoMatch]++;
+
+  // a bad frame changes no state
+  bool bad = true;
+  if (mac_error) {
+    counters[evt::kPrsMacErr]++;
+  } else if (length < s.config.min_frame_bytes) {
+    counters[evt::kPrsRunt]++;
+  } else if (length > s.config.max_frame_bytes) {
+    counters[evt::kPrsOversize]++;
+  } else if (parsed.truncated) {
+    counters[evt::kPrsTrunc]++;
+  } else {
+    bad = false;
+  }
+  if (bad) {
+    out.dropped = true;
+    out.reason = Reason::kFrame;
+    counters[evt::kVdtDropFrame]++;
+    return out;
+  }
+
+  out.actions = out.header_only_actions;
+  if (parsed.status != ParseStatus::kOk) {
+    s.verdict(out, nullptr, false, parsed);
+    return out;
+  }
+
+  Flow& flow = s.lookup(parsed, headers);
+  out.has_flow = true;
+  bool was_blocked = flow.blocked;
+  if (!was_blocked || s.config.blocked_scans) {
+    if (flow.tcp) {
+      s.tcp(flow, parsed, frame, out);
+    } else if (parsed.payload_length) {
+      // each datagram alone, from offset 0, with nothing carried
+      flow.set.clear();
+      s.scan(flow, 0, frame + parsed.payload_offset, parsed.payload_length, out, true);
+      flow.set.clear();
+    }
+  }
+  s.verdict(out, &flow, was_blocked, parsed);
+  return out;
+}
+
+bool stream_bytes(const Flow& flow, uint64_t start, size_t length, std::vector<uint8_t>& bytes) {
+  for (auto run = flow.runs.rbegin(); run != flow.runs.rend(); ++run) {
+    if (start >= run->start && start + length <= run->end()) {
+      auto from = run->bytes.begin() + long(start - run->start);
+      bytes.assign(from, from + long(length));
+      return true;
+    }
+  }
+  return false;
+}
+
+bool content_equal(const Content& content, const uint8_t* bytes, size_t length) {
+  if (length != content.bytes.size()) return false;
+  for (size_t i = 0; i < length; i++)
+    if (content.nocase ? fold(bytes[i]) != fold(content.bytes[i]) : bytes[i] != content.bytes[i]) return false;
+  return true;
+}
+
+bool Model::match_holds(const FlowKey& key, uint32_t content, uint64_t last) const {
+  const Flow* flow = this->flow(key);
+  auto it = state_->tables->rules.contents.find(content);
+  if (!flow || it == state_->tables->rules.contents.end() || flow->runs.empty()) return false;
+  size_t length = it->second.bytes.size();
+  if (last + 1 < length) return false;
+  std::vector<uint8_t> bytes;
+  if (!flow->tcp) {
+    const Run& datagram = flow->runs.back();
+    if (last >= datagram.bytes.size()) return false;
+    bytes.assign(datagram.bytes.begin() + long(last + 1 - length), datagram.bytes.begin() + long(last + 1));
+  } else if (!stream_bytes(*flow, last + 1 - length, length, bytes)) {
+    return false;
+  }
+  return content_equal(it->second, bytes.data(), bytes.size());
+}
+
+const Flow* Model::flow(const FlowKey& key) const {
+  auto it = state_->flows.find(key);
+  return it == state_->flows.end() ? nullptr : &it->second;
+}
+
+std::vector<const Flow*> Model::flows() const {
+  std::vector<const Flow*> list;
+  for (const auto& [key, flow] : state_->flows) list.push_back(&flow);
+  return list;
+}
+
+const std::array<uint64_t, evt::kCount>& Model::counters() const { return state_->counters; }
+
+Config& Model::config() { return state_->config; }
+
+}  // namespace mw

@@ -1,0 +1,579 @@
+// Directed tests of the reference model, each expectation worked out by hand from the specification
+#include <cstdio>
+#include <cstring>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "mw_model.h"
+
+using namespace mw;
+
+namespace {
+
+int failures = 0;
+int checks = 0;
+
+#define EXPECT(condition)                                                             \
+  do {                                                                                \
+    checks++;                                                                         \
+    if (!(condition)) {                                                               \
+      failures++;                                                                     \
+      std::printf("FAIL %s:%d: %s (in %s)\n", __FILE__, __LINE__, #condition, test_name); \
+    }                                                                                 \
+  } while (0)
+
+const char* test_name = "";
+
+std::vector<uint8_t> text(const std::string& s) { return std::vector<uint8_t>(s.begin(), s.end()); }
+
+void put16(std::vector<uint8_t>& f, size_t at, uint32_t v) {
+  f[at] = uint8_t(v >> 8);
+  f[at + 1] = uint8_t(v);
+}
+
+void put32(std::vector<uint8_t>& f, size_t at, uint32_t v) {
+  put16(f, at, v >> 16);
+  put16(f, at + 2, v & 0xFFFF);
+}
+
+// one direction of an IPv4 TCP or UDP flow
+struct Sender {
+  uint32_t src = 0xC0A80001;
+  uint32_t dst = 0x0A000001;
+  uint16_t sport = 40000;
+  uint16_t dport = 80;
+  uint8_t proto = 6;
+  int vlans = 0;
+  uint8_t ihl = 5;
+
+  std::vector<uint8_t> frame(const std::vector<uint8_t>& payload, uint32_t seq = 0, uint8_t flags = kAck) const {
+    std::vector<uint8_t> f(14 + 4 * vlans, 0);
+    f[0] = 2;
+    f[6] = 2;
+    size_t type_at = 12;
+    for (int i = 0; i < vlans; i++) {
+      put16(f, type_at, 0x8100);
+      put16(f, type_at + 2, 100 + i);
+      type_at += 4;
+    }
+    put16(f, type_at, 0x0800);
+    size_t ip = f.size();
+    size_t l4 = proto == 6 ? 20 : 8;
+    size_t ip_header = size_t(ihl < 5 ? 5 : ihl) * 4;
+    f.resize(ip + ip_header + l4, 0);
+    f[ip] = uint8_t(0x40 | ihl);
+    put16(f, ip + 2, uint32_t(ip_header + l4 + payload.size()));
+    f[ip + 8] = 64;
+    f[ip + 9] = proto;
+    put32(f, ip + 12, src);
+    put32(f, ip + 16, dst);
+    size_t t = ip + ip_header;
+    put16(f, t, sport);
+    put16(f, t + 2, dport);
+    if (proto == 6) {
+      put32(f, t + 4, seq);
+      f[t + 12] = 0x50;
+      f[t + 13] = flags;
+    } else {
+      put16(f, t + 4, uint32_t(8 + payload.size()));
+    }
+    f.insert(f.end(), payload.begin(), payload.end());
+    if (f.size() < 60) f.resize(60, 0);
+    return f;
+  }
+
+  FlowKey key() const {
+    FlowKey k;
+    k.src[10] = k.src[11] = k.dst[10] = k.dst[11] = 0xFF;
+    for (int i = 0; i < 4; i++) {
+      k.src[12 + i] = uint8_t(src >> (24 - 8 * i));
+      k.dst[12 + i] = uint8_t(dst >> (24 - 8 * i));
+    }
+    k.sport = sport;
+    k.dport = dport;
+    k.proto = proto;
+    return k;
+  }
+};
+
+struct Rules {
+  RuleSet set;
+
+  Rules() { header(0, 0); }
+
+  // header rule accepting everything
+  HeaderRule& header(uint32_t id, int group) {
+    HeaderRule h;
+    h.id = id;
+    h.group = group;
+    set.headers[id] = h;
+    return set.headers[id];
+  }
+
+  void content(uint32_t id, const std::string& bytes, int anchor_class = 4, bool nocase = false) {
+    Content c;
+    c.id = id;
+    c.bytes = text(bytes);
+    c.anchor_class = anchor_class;
+    c.nocase = nocase;
+    set.contents[id] = c;
+  }
+
+  Rule& rule(uint32_t id, uint8_t action, std::vector<uint32_t> contents, uint32_t header = 0) {
+    Rule r;
+    r.id = id;
+    r.action = action;
+    r.header = header;
+    for (uint32_t c : contents) {
+      ContentRef ref;
+      ref.content = c;
+      r.contents.push_back(ref);
+    }
+    set.rules[id] = r;
+    return set.rules[id];
+  }
+};
+
+Outcome send(Model& model, const std::vector<uint8_t>& frame) { return model.packet(frame.data(), frame.size()); }
+
+bool has_match(const Outcome& out, uint32_t content, uint64_t start) {
+  for (const auto& m : out.matches)
+    if (m.content == content && m.start == start) return true;
+  return false;
+}
+
+bool has_rule(const Outcome& out, uint32_t rule) {
+  for (uint32_t r : out.rules)
+    if (r == rule) return true;
+  return false;
+}
+
+std::string filler(size_t n, char c = '.') { return std::string(n, c); }
+
+void test_trim() {
+  test_name = "first copy wins";
+  Model model;
+  model.load_rules(Rules().set);
+  Sender s;
+  send(model, s.frame({}, 999, kSyn));
+  Outcome a = send(model, s.frame(text("0123456789"), 1000));
+  EXPECT(a.scanned && a.stream_start == 0 && a.new_bytes == 10);
+  Outcome b = send(model, s.frame(text("XXXXXabcde"), 1005));
+  EXPECT(b.scanned && b.stream_start == 10 && b.new_bytes == 5);
+  Outcome c = send(model, s.frame(text("ZZZZ"), 1002));
+  EXPECT(!c.scanned && !c.dropped);
+  const Flow* flow = model.flow(s.key());
+  std::vector<uint8_t> bytes;
+  EXPECT(flow && stream_bytes(*flow, 0, 15, bytes) && bytes == text("0123456789abcde"));
+  EXPECT(flow && flow->anomaly);
+  EXPECT(model.counters()[evt::kTroAnomaly] == 1 && model.counters()[evt::kTroRetrans] == 1);
+  EXPECT(model.counters()[evt::kTroInOrder] == 1);
+}
+
+void test_first_segment_base() {
+  test_name = "first segment sets the base";
+  Model model;
+  model.load_rules(Rules().set);
+  Sender s;
+  Outcome a = send(model, s.frame(text("hello"), 0xFFFFFFFE));
+  EXPECT(a.stream_start == 0 && a.new_bytes == 5);
+  Outcome b = send(model, s.frame(text("world"), 3));  // across the sequence wrap
+  EXPECT(b.scanned && b.stream_start == 5 && !b.discontinuity);
+}
+
+void test_drop_sequence() {
+  test_name = "retransmission of a dropped segment";
+  Rules rules;
+  rules.content(1, "EVIL");
+  rules.rule(5, kVerdictDrop, {1});
+  rules.content(2, "GOOD");
+  rules.rule(6, kVerdictDrop, {2});
+  Model model;
+  model.load_rules(rules.set);
+  Sender s;
+  send(model, s.frame({}, 99, kSyn));
+  EXPECT(!send(model, s.frame(text(filler(1000)), 100)).dropped);
+  Outcome a = send(model, s.frame(text(filler(500) + "EVIL" + filler(496)), 1100));
+  EXPECT(a.dropped && a.reason == Reason::kRule && has_rule(a, 5));
+  Outcome b = send(model, s.frame(text(filler(1000)), 1100));
+  EXPECT(b.dropped && b.reason == Reason::kTcp && !b.has_alert);
+  Outcome c = send(model, s.frame(text(filler(600)), 600));  // covers offset 1000 from below
+  EXPECT(c.dropped && c.reason == Reason::kTcp);
+  Outcome d = send(model, s.frame(text(filler(999)), 1101));  // old bytes after the saved one
+  EXPECT(!d.dropped && !d.scanned);
+  Outcome e = send(model, s.frame(text("GOOD" + filler(96)), 2100));
+  EXPECT(e.dropped && e.reason == Reason::kRule);
+  Outcome f = send(model, s.frame(text("GOOD" + filler(96)), 2100));  // only the first drop is saved
+  EXPECT(!f.dropped && !f.scanned);
+  Outcome g = send(model, s.frame(text(filler(10)), 1100));
+  EXPECT(g.dropped && g.reason == Reason::kTcp);
+  EXPECT(model.counters()[evt::kTroDropSeq] == 0 && model.counters()[evt::kVdtDropTcp] == 3);
+}
+
+void test_block() {
+  test_name = "block flow";
+  Rules rules;
+  rules.content(1, "KILL");
+  rules.rule(3, kVerdictBlock, {1});
+  rules.content(2, "NOTE");
+  rules.rule(4, kVerdictPass | kActionAlert, {2});
+  Model model;
+  model.load_rules(rules.set);
+  Sender s, other;
+  other.sport = 40001;
+  Outcome a = send(model, s.frame(text("xxKILLxx"), 10));
+  EXPECT(a.dropped && a.reason == Reason::kRule && (a.actions & kVerdictMask) == kVerdictBlock);
+  Outcome b = send(model, s.frame(text("clean"), 18));
+  EXPECT(b.dropped && b.reason == Reason::kBlocked);
+  Outcome c = send(model, s.frame(text("a NOTE"), 23));
+  EXPECT(c.dropped && c.reason == Reason::kBlocked && !c.has_alert && has_rule(c, 4));
+  EXPECT(!send(model, other.frame(text("clean"), 1)).dropped);
+  EXPECT(model.counters()[evt::kVdtDropBlocked] == 2 && model.counters()[evt::kVdtDropRule] == 1);
+}
+
+// the three search rules: tail reading (default), anchor in the segment, pending chains
+enum Mode { kTail, kAnchorInSegment, kChains };
+
+Config mode_config(Mode mode) {
+  Config config;
+  config.tail_anchors = mode != kAnchorInSegment;
+  config.pending_chains = mode == kChains;
+  return config;
+}
+
+void test_tail() {
+  test_name = "strings across a boundary";
+  Rules rules;
+  rules.content(1, "0123456789abcdefWXYZ", 16);
+  rules.content(2, "ghijklmnopqrstuvw", 16);
+  rules.content(3, "QRSTuvwx", 4);
+  rules.content(4, "KLMNOPQRSTUVWXYZabcd", 4);
+  for (Mode mode : {kTail, kAnchorInSegment, kChains}) {
+    Model model(mode_config(mode));
+    model.load_rules(rules.set);
+    Sender s;
+    send(model, s.frame(text(filler(50) + "0123456789abcde"), 0));  // starts 15 before, anchor ends after
+    Outcome b = send(model, s.frame(text("fWXYZ" + filler(20)), 65));
+    EXPECT(has_match(b, 1, 50));
+    send(model, s.frame(text(filler(33) + "ghijklmnopqrstuv"), 90));  // starts 16 before
+    Outcome d = send(model, s.frame(text("w" + filler(30)), 139));
+    EXPECT(has_match(d, 2, 123) == (mode == kChains));
+    send(model, s.frame(text(filler(10) + "QRSTuv"), 170));  // anchor ends 2 before
+    Outcome f = send(model, s.frame(text("wx" + filler(10)), 186));
+    EXPECT(has_match(f, 3, 180) == (mode != kAnchorInSegment));
+    send(model, s.frame(text(filler(10) + "KLMNOPQRSTUVWX"), 198));  // starts 14 before
+    Outcome h = send(model, s.frame(text("YZabcd" + filler(10)), 222));
+    EXPECT(has_match(h, 4, 208) == (mode != kAnchorInSegment));
+    EXPECT(d.matches.size() + f.matches.size() + h.matches.size() <= 3);
+  }
+}
+
+void test_anchor_last_byte() {
+  test_name = "anchor in the last byte, then a 1-byte segment";
+  Rules rules;
+  rules.content(1, "abcdefgh", 4);
+  rules.content(2, "0123456789ABCDEFghijklmn", 16);
+  rules.content(3, "pqrstuvwxyz0123456789PQRSTUVWX", 4);
+  for (Mode mode : {kTail, kAnchorInSegment, kChains}) {
+    Model model(mode_config(mode));
+    model.load_rules(rules.set);
+    Sender s;
+    Outcome a = send(model, s.frame(text("xyzabcd"), 0));
+    Outcome b = send(model, s.frame(text("e"), 7));
+    Outcome c = send(model, s.frame(text("fgh"), 8));
+    EXPECT(a.matches.empty() && b.matches.empty());
+    EXPECT(has_match(c, 1, 3) == (mode != kAnchorInSegment));
+    send(model, s.frame(text("...." "0123456789ABCDEF"), 11));  // a 16-byte anchor, 17 back at the end
+    send(model, s.frame(text("g"), 31));
+    Outcome d = send(model, s.frame(text("hijklmn.."), 32));
+    EXPECT(has_match(d, 2, 15) == (mode == kChains));
+  }
+
+  test_name = "pattern over three segments";
+  for (Mode mode : {kTail, kAnchorInSegment, kChains}) {
+    Model model(mode_config(mode));
+    model.load_rules(rules.set);
+    Sender s;
+    send(model, s.frame(text("..ab"), 0));
+    send(model, s.frame(text("cdef"), 4));
+    Outcome c = send(model, s.frame(text("gh.."), 8));
+    EXPECT(has_match(c, 1, 2) == (mode != kAnchorInSegment));
+    EXPECT(c.matches.size() == (mode != kAnchorInSegment ? 1u : 0u));
+    send(model, s.frame(text("....pqrst"), 12));  // 30 bytes over three segments, 25 back at the end
+    send(model, s.frame(text("uvwxyz0123456789PQRS"), 21));
+    Outcome f = send(model, s.frame(text("TUVWX."), 41));
+    EXPECT(has_match(f, 3, 16) == (mode == kChains));
+  }
+}
+
+void test_case() {
+  test_name = "case folding";
+  Rules rules;
+  rules.content(1, "Select", 4, true);
+  rules.content(2, "Union", 4, false);
+  Model model;
+  model.load_rules(rules.set);
+  Sender s;
+  Outcome a = send(model, s.frame(text("SELECT x UNION y Union select"), 0));
+  EXPECT(has_match(a, 1, 0) && has_match(a, 1, 23) && has_match(a, 2, 17) && a.matches.size() == 3);
+  EXPECT(model.match_holds(s.key(), 1, 5) && model.match_holds(s.key(), 2, 21));
+  EXPECT(!model.match_holds(s.key(), 2, 12) && !model.match_holds(s.key(), 1, 4) && !model.match_holds(s.key(), 1, 99));
+}
+
+void test_set() {
+  test_name = "matched set";
+  Rules rules;
+  rules.content(1, "pos!");
+  rules.content(2, "one!");
+  rules.content(3, "tail");
+  Rule& r = rules.rule(7, kVerdictPass | kActionAlert, {1, 3});
+  r.contents[0].offset = 0;
+  r.contents[0].depth = 100;
+  rules.rule(8, kVerdictPass, {2, 3});
+  Model model;
+  model.load_rules(rules.set);
+  Sender s;
+  send(model, s.frame(text("pos!one!pos!one!"), 0));
+  send(model, s.frame(text("pos!one!"), 16));
+  const Flow* flow = model.flow(s.key());
+  int positional = 0, plain = 0;
+  for (const auto& e : flow->set) {
+    positional += e.content == 1;
+    plain += e.content == 2;
+  }
+  EXPECT(positional == 3 && plain == 1);
+  EXPECT(flow->set.size() == 4 && flow->set[1].content == 2 && flow->set[1].last == 7);
+  Outcome c = send(model, s.frame(text("tail"), 24));
+  EXPECT(has_rule(c, 7) && has_rule(c, 8) && c.has_alert && c.alert.rule == 7);
+
+  test_name = "set overflow";
+  Rules many;
+  std::string payload;
+  for (int i = 0; i < 33; i++) {
+    char name[8];
+    std::snprintf(name, sizeof name, "c%03d", i);
+    many.content(uint32_t(i), name);
+    payload += name;
+  }
+  many.rule(1, kVerdictPass | kActionAlert, {32});
+  for (uint16_t mask : {uint16_t(0), uint16_t(1)}) {
+    Config config;
+    config.fail_closed_groups = mask;
+    Model overflow(config);
+    overflow.load_rules(many.set);
+    Outcome o = send(overflow, s.frame(text(payload), 0));
+    EXPECT(overflow.flow(s.key())->set.size() == 32 && overflow.counters()[evt::kRulSetOvf] == 1);
+    EXPECT(o.dropped == (mask == 1) && has_rule(o, 1));
+  }
+}
+
+void test_fail_modes() {
+  test_name = "out-of-order segment, fail open";
+  Rules rules;
+  rules.header(0, 3);
+  rules.content(1, "abcd");
+  rules.content(2, "wxyz");
+  rules.rule(1, kVerdictPass | kActionAlert, {1, 2});
+  Model open;
+  open.load_rules(rules.set);
+  Sender s;
+  send(open, s.frame(text("..abcd"), 0));
+  Outcome a = send(open, s.frame(text("wxyz"), 100));
+  EXPECT(!a.dropped && a.discontinuity && a.stream_start == 100 && has_match(a, 2, 100));
+  EXPECT(!has_rule(a, 1));  // the set went with the discontinuity
+  EXPECT(open.counters()[evt::kTroOoo] == 1 && open.counters()[evt::kTroFailOpen] == 1);
+  Outcome b = send(open, s.frame(text("more"), 104));
+  EXPECT(b.scanned && b.stream_start == 104 && !b.discontinuity);
+
+  test_name = "out-of-order segment, fail closed";
+  Config config;
+  config.fail_closed_groups = 1 << 3;
+  Model closed(config);
+  closed.load_rules(rules.set);
+  send(closed, s.frame(text("..abcd"), 0));
+  Outcome c = send(closed, s.frame(text("wxyz"), 100));
+  EXPECT(c.dropped && c.reason == Reason::kFail && !c.scanned);
+  Outcome d = send(closed, s.frame(text(filler(94) + "wxyz"), 6));
+  EXPECT(!d.dropped && has_rule(d, 1));
+  EXPECT(closed.counters()[evt::kVdtDropFail] == 1 && closed.counters()[evt::kTroFailClosed] == 1);
+}
+
+void test_frames() {
+  test_name = "bad frames";
+  Model model;
+  model.load_rules(Rules().set);
+  Sender s;
+  auto good = s.frame(text("x"), 0);
+  Outcome runt = model.packet(good.data(), 59);
+  EXPECT(runt.dropped && runt.reason == Reason::kFrame);
+  Outcome mac = model.packet(good.data(), good.size(), true);
+  EXPECT(mac.dropped && mac.reason == Reason::kFrame);
+  auto big = s.frame(text(std::string(9216 - 54 + 1, 'b')), 0);
+  EXPECT(big.size() == 9217);
+  Outcome oversize = send(model, big);
+  EXPECT(oversize.dropped && oversize.reason == Reason::kFrame);
+  auto truncated = s.frame(text(filler(100)), 0);
+  truncated.resize(120);
+  Outcome cut = send(model, truncated);
+  EXPECT(cut.dropped && cut.reason == Reason::kFrame);
+  EXPECT(model.flow(s.key()) == nullptr);
+  const auto& c = model.counters();
+  EXPECT(c[evt::kPrsRunt] == 1 && c[evt::kPrsMacErr] == 1 && c[evt::kPrsOversize] == 1 && c[evt::kPrsTrunc] == 1);
+  EXPECT(c[evt::kVdtDropFrame] == 4);
+  auto largest = s.frame(text(std::string(9216 - 54, 'b')), 0);
+  EXPECT(!send(model, largest).dropped);
+
+  test_name = "parse errors";
+  for (bool drop : {false, true}) {
+    Config config;
+    config.parse_error_drop = drop;
+    Model parse(config);
+    parse.load_rules(Rules().set);
+    Sender bad;
+    bad.ihl = 4;
+    Outcome p = send(parse, bad.frame(text("abc"), 0));
+    EXPECT(p.dropped == drop && !p.has_flow);
+    EXPECT(parse.counters()[evt::kPrsParseErr] == 1);
+    Sender tagged;
+    tagged.vlans = 2;
+    EXPECT(send(parse, tagged.frame(text("abc"), 0)).has_flow);
+    tagged.vlans = 3;
+    Outcome three = send(parse, tagged.frame(text("abc"), 0));
+    EXPECT(!three.has_flow && three.dropped == drop);
+  }
+
+  test_name = "headers past byte 256";
+  Sender options;
+  options.ihl = 15;
+  options.vlans = 2;
+  auto frame = options.frame(text("abc"), 7);
+  EXPECT(frame.size() == 22 + 60 + 20 + 3);
+  Parsed fits = parse_frame(frame.data(), frame.size(), Config());
+  EXPECT(fits.status == ParseStatus::kOk && fits.payload_offset == 102);
+  Config narrow;
+  narrow.max_header_bytes = 101;
+  Parsed longer = parse_frame(frame.data(), frame.size(), narrow);
+  EXPECT(longer.status == ParseStatus::kHeaderTooLong && longer.key.sport == 0 && longer.tcp_flags == 0);
+  EXPECT(longer.ip_version == 4 && longer.key.proto == 6);
+  narrow.max_header_bytes = 102;
+  EXPECT(parse_frame(frame.data(), frame.size(), narrow).status == ParseStatus::kOk);
+}
+
+void test_headers() {
+  test_name = "header list of 16";
+  Rules rules;
+  for (uint32_t id = 1; id <= 17; id++) rules.header(id, int(id % 16)).dst_len = 0;
+  rules.set.headers.erase(0);
+  rules.content(1, "data");
+  rules.rule(100, kVerdictPass | kActionAlert, {1}, 16);
+  rules.rule(101, kVerdictPass | kActionAlert, {1}, 17);
+  Model model;
+  model.load_rules(rules.set);
+  Sender s;
+  Outcome a = send(model, s.frame(text("data"), 0));
+  const Flow* flow = model.flow(s.key());
+  EXPECT(flow->header_list.size() == 16 && flow->header_list.front() == 1 && flow->header_list.back() == 16);
+  EXPECT(flow->group == 1);
+  EXPECT(has_rule(a, 100) && !has_rule(a, 101));
+  EXPECT(model.counters()[evt::kHclHdrOvf] == 1);
+
+  test_name = "header-only rules";
+  Rules only;
+  HeaderRule& syn = only.header(7, 0);
+  syn.flags = kSyn;
+  syn.flags_mask = kSyn | kAck;
+  only.rule(50, kVerdictPass | kActionAlert, {}, 7);
+  HeaderRule& udp = only.header(9, 0);
+  udp.proto = 17;
+  only.rule(51, kVerdictDrop, {}, 9);
+  Model ho;
+  ho.load_rules(only.set);
+  Outcome b = send(ho, s.frame({}, 5, kSyn));
+  EXPECT(b.has_alert && b.alert.header_only && b.alert.rule == 7 && !b.dropped);
+  Outcome c = send(ho, s.frame({}, 5, kSyn | kAck));
+  EXPECT(!c.has_alert);
+  Sender datagram;
+  datagram.proto = 17;
+  EXPECT(send(ho, datagram.frame(text("x"))).reason == Reason::kRule);
+  EXPECT(ho.counters()[evt::kHclHoMatch] == 2);
+}
+
+void test_alert_record() {
+  test_name = "alert record";
+  Rules rules;
+  rules.content(1, "wxyz");
+  rules.rule(9, kVerdictPass | kActionAlert | kActionMirror, {1});
+  rules.rule(4, kVerdictDrop | kActionAlert, {1});
+  rules.rule(2, kVerdictPass, {1});
+  Model model;
+  model.load_rules(rules.set);
+  Sender s;
+  send(model, s.frame(text("0123456789"), 0));
+  auto frame = s.frame(text("..wxyz"), 10);
+  Outcome a = send(model, frame);
+  EXPECT(a.has_alert && a.alert.rule == 4 && a.dropped && a.mirror());
+  auto bytes = a.alert.encode();
+  const uint8_t expected_head[16] = {0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0xFF, 0xFF, 0xC0, 0xA8, 0, 1};
+  EXPECT(std::memcmp(bytes.data(), expected_head, 16) == 0);
+  EXPECT(bytes[28] == 0x0A && bytes[31] == 1);
+  EXPECT(bytes[32] == 0x40 && bytes[33] == 0x9C && bytes[34] == 80 && bytes[35] == 0);
+  EXPECT(bytes[36] == 6 && bytes[37] == 0);
+  EXPECT(bytes[38] == 60 && bytes[39] == 0);
+  EXPECT(bytes[40] == 4 && bytes[41] == 0 && bytes[44] == (kVerdictDrop | kActionAlert | kActionMirror));
+  EXPECT(bytes[48] == 10 && bytes[49] == 0);
+  EXPECT(model.counters()[evt::kVdtAlert] == 1 && model.counters()[evt::kVdtMirror] == 1);
+}
+
+void test_udp() {
+  test_name = "UDP datagrams alone";
+  Rules rules;
+  rules.content(1, "left");
+  rules.content(2, "right");
+  rules.content(3, "splitword");
+  rules.rule(1, kVerdictPass | kActionAlert, {1, 2});
+  Model model;
+  model.load_rules(rules.set);
+  Sender s;
+  s.proto = 17;
+  Outcome a = send(model, s.frame(text("left ... split")));
+  Outcome b = send(model, s.frame(text("word right")));
+  EXPECT(has_match(a, 1, 0) && has_match(b, 2, 5) && b.stream_start == 0);
+  EXPECT(!has_rule(b, 1) && a.matches.size() == 1 && b.matches.size() == 1);
+  Outcome c = send(model, s.frame(text("right left")));
+  EXPECT(has_rule(c, 1) && c.has_alert);
+}
+
+void test_modifiers() {
+  test_name = "every occurrence of a positional content";
+  Rules rules;
+  rules.content(1, "aXbY");
+  rules.content(2, "cZdW");
+  Rule& early = rules.rule(1, kVerdictPass | kActionAlert, {1});
+  early.contents[0].offset = 0;
+  early.contents[0].depth = 20;
+  Rule& near = rules.rule(2, kVerdictPass | kActionAlert, {1, 2});
+  near.contents[1].distance = 0;
+  near.contents[1].within = 10;
+  Config config;
+  config.apply_modifiers = true;
+  Model model(config);
+  model.load_rules(rules.set);
+  Sender s;
+  Outcome a = send(model, s.frame(text("aXbY" + filler(496) + "aXbY.." + "cZdW"), 0));
+  EXPECT(has_rule(a, 1) && has_rule(a, 2));
+  Outcome b = send(model, s.frame(text(filler(30) + "cZdW"), 510));
+  EXPECT(!has_rule(b, 2));
+}
+
+}  // namespace
+
+int main() {
+  std::vector<std::function<void()>> tests = {test_trim,  test_first_segment_base, test_drop_sequence, test_block,
+                                              test_tail,  test_anchor_last_byte,  test_case,          test_set,
+                                              test_fail_modes, test_frames,        test_headers,       test_alert_record,
+                                              test_udp,   test_modifiers};
+  for (auto& test : tests) test();
+  std::printf("model_test: %d checks, %d failed\n", checks, failures);
+  return failures ? 1 : 0;
+}

@@ -1,0 +1,280 @@
+// Transaction-level reference model of Milkweed-DPI
+#pragma once
+
+#include <array>
+#include <cstddef>
+#include <cstdint>
+#include <map>
+#include <memory>
+#include <string>
+#include <vector>
+
+namespace mw {
+
+// IPv4 addresses are held IPv4-mapped (::ffff:a.b.c.d), byte 0 first on the wire
+using Address = std::array<uint8_t, 16>;
+
+struct FlowKey {
+  Address src{};
+  Address dst{};
+  uint16_t sport = 0;
+  uint16_t dport = 0;
+  uint8_t proto = 0;
+
+  bool operator<(const FlowKey& other) const;
+  bool operator==(const FlowKey& other) const;
+  std::string text() const;
+};
+
+// parse status, as the PSTAT codes
+enum class ParseStatus { kOk, kNonFlow, kError, kHeaderTooLong };
+
+// frame status at END, as the FSTAT codes
+enum class FrameStatus { kGood, kMacError, kTruncated, kOversize, kRunt };
+
+struct Parsed {
+  ParseStatus status = ParseStatus::kError;
+  bool truncated = false;  // IP length beyond the frame
+  int ip_version = 0;      // 0 when no IP header was read
+  int vlan_count = 0;
+  bool fragment = false;
+  FlowKey key;
+  uint32_t seq = 0;
+  uint32_t ack = 0;
+  uint8_t tcp_flags = 0;
+  size_t payload_offset = 0;
+  size_t payload_length = 0;
+};
+
+// TCP flag bits
+constexpr uint8_t kFin = 0x01;
+constexpr uint8_t kSyn = 0x02;
+constexpr uint8_t kRst = 0x04;
+constexpr uint8_t kPsh = 0x08;
+constexpr uint8_t kAck = 0x10;
+
+struct Config;
+Parsed parse_frame(const uint8_t* frame, size_t length, const Config& config);
+
+// rule set
+
+struct Content {
+  uint32_t id = 0;
+  std::vector<uint8_t> bytes;
+  bool nocase = false;
+  int anchor_class = 4;  // 4, 8 or 16
+};
+
+struct HeaderRule {
+  uint32_t id = 0;
+  int group = 0;  // rule group, selects the fail mode
+  Address src{};
+  int src_len = 0;
+  Address dst{};
+  int dst_len = 0;
+  uint16_t sport_low = 0;
+  uint16_t sport_high = 65535;
+  uint16_t dport_low = 0;
+  uint16_t dport_high = 65535;
+  int proto = -1;  // any
+  uint8_t flags = 0;
+  uint8_t flags_mask = 0;
+};
+
+constexpr int64_t kUnset = -1;
+
+struct ContentRef {
+  uint32_t content = 0;
+  int64_t offset = kUnset;
+  int64_t depth = kUnset;
+  int64_t distance = kUnset;
+  int64_t within = kUnset;
+  bool positional() const;
+};
+
+// action bits as in RUL_RULE: verdict in 1:0, alert, mirror
+constexpr uint8_t kVerdictMask = 0x3;
+constexpr uint8_t kVerdictPass = 0x0;
+constexpr uint8_t kVerdictDrop = 0x1;
+constexpr uint8_t kVerdictBlock = 0x2;
+constexpr uint8_t kActionAlert = 0x4;
+constexpr uint8_t kActionMirror = 0x8;
+uint8_t combine_actions(uint8_t a, uint8_t b);
+
+// A rule without contents is a header-only action on its header rule
+struct Rule {
+  uint32_t id = 0;
+  uint8_t action = 0;
+  uint32_t header = 0;
+  std::vector<ContentRef> contents;
+};
+
+struct RuleSet {
+  std::map<uint32_t, Content> contents;
+  std::map<uint32_t, HeaderRule> headers;
+  std::map<uint32_t, Rule> rules;
+};
+
+// reads the text format written by dv/gen/mwrules.py, throws std::runtime_error
+RuleSet read_rules(const std::string& path);
+uint8_t parse_action(const std::string& text);
+
+// registers and the choices the specification leaves open
+struct Config {
+  size_t min_frame_bytes = 60;
+  size_t max_frame_bytes = 9216;
+  size_t max_header_bytes = 256;
+  bool parse_error_drop = false;    // PARSE_ACTION
+  uint16_t fail_closed_groups = 0;  // FAIL_MODE
+  size_t header_list_size = 16;
+  size_t set_entries = 32;
+  size_t tail_bytes = 15;
+  int empty_list_group = 0;             // rule group of a flow with no header rule
+  bool pending_chains = false;          // strings found across any segment boundary
+  bool tail_anchors = false;            // anchors inside the carried tail are looked up again
+  bool apply_modifiers = false;         // offset, depth, distance and within checked
+  bool within_from_distance = true;     // within counts from previous end plus distance
+  bool drop_sequence_scans = true;      // a segment covering the drop sequence is still scanned
+  bool blocked_scans = true;            // packets of a blocked flow are scanned and may alert
+  bool discontinuity_clears_set = true; // fail open drops the matched set with the tail
+  bool alert_prefers_content = true;    // a content rule is named before a header-only rule
+  bool address_wire_order = true;       // alert record addresses in wire byte order
+};
+
+// drop reasons, one per VDT_DROP counter
+enum class Reason { kNone, kFrame, kBlocked, kFail, kTcp, kRule, kParse };
+const char* reason_name(Reason reason);
+
+// event counter indices, as EVT_* in the register map
+namespace evt {
+enum : int {
+  kPrsFrame = 0, kPrsMacErr = 1, kPrsTrunc = 2, kPrsOversize = 3, kPrsRunt = 4, kPrsParseErr = 5,
+  kPrsHdrLong = 6, kPrsNonFlow = 7, kHclHdrOvf = 8, kHclHoMatch = 9, kFlwNew = 12,
+  kTroInOrder = 18, kTroRetrans = 19, kTroAnomaly = 20, kTroOoo = 21, kTroFailOpen = 22,
+  kTroFailClosed = 23, kTroRst = 24, kTroDropSeq = 25, kVerMatch = 30, kRulEvent = 34,
+  kRulCheck = 35, kRulMatch = 36, kRulSetOvf = 37, kVdtPass = 38, kVdtDropRule = 39,
+  kVdtDropBlocked = 40, kVdtDropFrame = 41, kVdtDropParse = 42, kVdtDropFail = 43,
+  kVdtAlert = 44, kVdtMirror = 45, kVdtDropTcp = 54, kCount = 64
+};
+}
+// counters the model predicts exactly from the frames alone
+bool counter_modelled(int index);
+const char* counter_name(int index);
+
+struct Match {
+  uint32_t content = 0;
+  uint64_t start = 0;  // stream offset of the first byte
+  uint32_t length = 0;
+  uint64_t last() const { return start + length - 1; }  // the event's end offset
+};
+
+struct AlertRecord {
+  FlowKey key;
+  bool ipv6 = false;
+  bool header_only = false;
+  bool parse_error = false;
+  uint16_t packet_length = 0;
+  uint32_t rule = 0;  // header rule ID when header_only
+  uint8_t action = 0;
+  uint32_t stream_offset = 0;
+  // 64 bytes as written to the ring, timestamp bytes zero
+  std::array<uint8_t, 64> encode(bool address_wire_order = true) const;
+};
+
+// what happens to one frame
+struct Outcome {
+  uint64_t packet = 0;  // input index, from 0
+  uint32_t frame_length = 0;
+  bool dropped = false;
+  Reason reason = Reason::kNone;
+  uint8_t actions = 0;              // rule and header-only actions combined
+  uint8_t header_only_actions = 0;
+  bool has_flow = false;
+  bool scanned = false;
+  bool discontinuity = false;
+  uint64_t stream_start = 0;  // stream offset of the first scanned byte
+  uint32_t new_bytes = 0;     // bytes scanned
+  std::vector<Match> matches; // content events, in the order mw_rul takes them
+  std::vector<uint32_t> rules;        // content rules matched, in check order
+  std::vector<uint32_t> header_only;  // header rules whose actions applied
+  bool has_alert = false;
+  AlertRecord alert;
+  bool mirror() const { return actions & kActionMirror; }
+};
+
+struct SetEntry {
+  uint32_t content = 0;
+  uint64_t start = 0;
+  uint64_t last = 0;
+};
+
+// one contiguous piece of a flow's scanned stream
+struct Run {
+  uint64_t start = 0;
+  std::vector<uint8_t> bytes;
+  uint64_t end() const { return start + bytes.size(); }
+};
+
+struct Flow {
+  FlowKey key;
+  bool tcp = false;
+  bool synced = false;
+  uint32_t base_seq = 0;  // sequence number of stream offset 0
+  uint64_t next = 0;      // next expected stream offset
+  bool anomaly = false;
+  bool fin = false;
+  bool rst = false;
+  bool blocked = false;
+  bool drop_valid = false;
+  uint64_t drop_offset = 0;
+  uint32_t epoch = 0;
+  bool header_overflow = false;
+  std::vector<uint32_t> header_list;
+  int group = 0;
+  std::vector<SetEntry> set;
+  std::vector<Run> runs;       // TCP stream, or every datagram of a UDP flow from offset 0
+  std::vector<Match> matches;  // every content event, in order
+};
+
+class Model {
+ public:
+  explicit Model(const Config& config = Config());
+  ~Model();
+
+  // a new rule version, taken by frames given after this call
+  void load_rules(const RuleSet& rules);
+  const RuleSet& rules() const;
+
+  // one ingress frame, without FCS
+  Outcome packet(const uint8_t* frame, size_t length, bool mac_error = false);
+
+  const Flow* flow(const FlowKey& key) const;
+  std::vector<const Flow*> flows() const;
+  const std::array<uint64_t, evt::kCount>& counters() const;
+  Config& config();
+
+  // a match event as mw_ver reports it (content and the offset of its last byte) holds in the
+  // flow's scanned stream, or in its latest datagram for UDP
+  bool match_holds(const FlowKey& key, uint32_t content, uint64_t last) const;
+
+  // header rules matching a parsed frame, ascending (with or without TCP flags)
+  std::vector<uint32_t> header_matches(const Parsed& parsed, bool with_flags) const;
+
+ private:
+  struct State;
+  std::unique_ptr<State> state_;
+};
+
+// invariant helpers: bytes of a flow's stream (false where not scanned), and a
+// content compared with bytes under its case rule
+bool stream_bytes(const Flow& flow, uint64_t start, size_t length, std::vector<uint8_t>& bytes);
+bool content_equal(const Content& content, const uint8_t* bytes, size_t length);
+
+// classic pcap, either byte order, micro- or nanosecond
+struct PcapRecord {
+  uint64_t time_ns = 0;
+  std::vector<uint8_t> frame;
+};
+std::vector<PcapRecord> read_pcap(const std::string& path);
+
+}  // namespace mw
