@@ -22,6 +22,7 @@ TOP_TESTS :=
 -include dv/model/model.mk
 -include dv/model/table/table.mk
 -include dv/model/bloom/bloom.mk
+-include dv/mutants/mutants.mk
 
 .PHONY: all lint lint-verilator lint-slang test elab model format clean
 

@@ -10,8 +10,9 @@ UNIT_TESTS += test-rul
 test-rul:
 	@mkdir -p $(RUL_BUILD)
 	$(VERILATOR) --cc --exe --build --assert -Wall -Wno-SYNCASYNCNET -j 4 \
+	  --x-assign unique --x-initial unique \
 	  --top-module mw_rul $(RUL_PARAMS) -Mdir $(RUL_BUILD)/obj -o test_rul \
 	  -Irtl/include -f rtl/common/common.f -f rtl/rul/rul.f dv/sva/mw_rul_chk.sv \
 	  -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model/ref" \
 	  $(CURDIR)/dv/unit/rul/test_rul.cpp
-	timeout 120 $(RUL_BUILD)/obj/test_rul || { echo "FAIL test-rul"; exit 1; }
+	timeout 120 $(RUL_BUILD)/obj/test_rul +verilator+rand+reset+2 +verilator+seed+13 || { echo "FAIL test-rul"; exit 1; }

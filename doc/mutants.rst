@@ -1,0 +1,153 @@
+Mutant testing
+==============
+
+We measure how well the unit tests catch real faults by planting one-line faults in the RTL
+and running the test that should catch each one. The faults are listed in
+``dv/mutants/table.tsv``. Every row is a deliberate test bug: ``scripts/mutants/run.sh``
+plants it alone in a copy of the tree under ``build/mutants/``, and the product never carries
+it, not even behind a switch. A design is never weakened so that a fault gets caught.
+
+The table holds 30 rows, half of them in control logic. Each row gives the id, the unit, the
+file and line, the old text (the exact line), the new text, the class (control or data), the
+test target that should catch it (``test-<unit>``) and the operator that made the fault.
+
+Drawing the rows
+----------------
+
+``scripts/mutants/draw.sh`` draws the lines and writes the table. The candidate lines are the
+lines of ``rtl/<unit>/*.v`` that carry logic, for the twelve units (prs, hcl, flw, mem, tro,
+pbf, anc, ver, rul, vdt, hif, csr), taken only from files that the unit's own file list
+compiles. A line carries logic when it holds part of a continuous or procedural assignment
+(``wire x = ...`` included), an ``if`` or ``case`` condition, or a case label. Declarations,
+port lists, instance connections and loop headers are left out. So are lines that mention
+``rst_n`` and conditions on parameters alone, because every test kills a broken reset at once
+and a parameter condition is settled at elaboration.
+
+A candidate is a control line when it is an ``if`` or ``case`` condition or a case label, or
+when the signal it assigns has a control word in its name (for example ``valid``, ``ready``,
+``state``, ``count``, ``ptr``, ``full``, ``empty``, ``busy``, ``done``, ``grant``, ``fire``,
+``stall``, ``credit``, ``req``, ``ack``, ``head``, ``tail``, ``prod``, ``phase``). Every other candidate
+is a data line.
+
+Every unit gets at least two rows and the rest are shared in proportion to the units'
+candidate counts. Within a unit the rows are split between control and data so that the table
+holds 15 of each. For each unit and class, ``shuf -n`` picks the lines with
+``--random-source`` set to a byte stream made from the seed (SHA-256 of the seed, the first new
+id, the unit, the class and a counter), so a draw on the same tree gives the same table.
+
+The fault of a row comes from a fixed, ordered operator list. The search starts at position
+``(id - 1) mod 11`` and takes the first operator that applies to the line. A plain copy
+(``a <= b;``) has none of them, so the inverted value is the fallback.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Operator
+     - Fault
+   * - ``eq_ne``
+     - ``==`` and ``!=`` swapped
+   * - ``and_or``
+     - ``&&`` and ``||`` swapped
+   * - ``lt_le``
+     - ``<`` and ``<=`` swapped (comparison only, never the assignment)
+   * - ``gt_ge``
+     - ``>`` and ``>=`` swapped
+   * - ``add_sub``
+     - binary ``+`` and ``-`` swapped, outside bit selects and replication counts
+   * - ``not_cond``
+     - an ``if`` condition, or a boolean right-hand side, inverted as ``!(...)``
+   * - ``const_bit``
+     - ``1'b0`` and ``1'b1`` swapped
+   * - ``drop_term``
+     - the right operand of the first ``&&`` or ``||`` removed
+   * - ``const_inc``
+     - a constant one higher (one lower when it would overflow its width)
+   * - ``bit_index``
+     - a constant bit select ``[k]`` changed to ``[k ^ 1]``
+   * - ``bitwise``
+     - ``&`` and ``|`` swapped, ``^`` made ``|``
+   * - ``invert_data``
+     - fallback: the right-hand side inverted as ``~(...)``
+
+The table is committed before any run. The draw is made once every unit has landed, from the
+repository root::
+
+   scripts/mutants/draw.sh
+
+Its defaults are the table ``dv/mutants/table.tsv``, the seed ``milkweed-mutants``, 30 rows
+and all twelve units. On an existing table the script only appends rows with new ids, from
+lines not yet drawn (for example ``scripts/mutants/draw.sh --count 2 --min 0 hif``). A row
+leaves the table only if it does not build or its line is gone.
+
+Running the rows
+----------------
+
+``make mutants`` runs every row and ``make mutants-ci`` runs the rows of the units listed in
+``dv/mutants/ci_units.txt``. A unit is added to that list in the landing where its own tests
+first pass. Both targets call ``scripts/mutants/run.sh``, which runs four rows at a time
+(``MUTANT_JOBS``). In a trial on a busy eight-core machine, a row took one to four minutes,
+compile included, with four rows running at a time.
+
+For each selected unit the script first runs the test in an unmodified copy. If that baseline
+fails, the unit's rows are reported as not run, because a kill would mean nothing. For each
+row it then copies the tree (without ``build/`` and ``.git``) to
+``build/mutants/<id>/tree``, checks that the old text is still on its line, writes the new
+text and runs the row's test target there with a wall-clock limit of 600 s
+(``--timeout``). When the line has moved but its text is unique in the file, the fault is
+planted where the text now is and the result says so.
+
+Wrappers in front of ``verilator`` and ``timeout`` record every compile and every test run.
+The wrapper adds ``-Wno-fatal``, so a lint warning caused by the fault (an operand left unused,
+say) does not stop the build. ``MUTANT_LINT_FATAL=1`` turns this off. The fault is still
+judged by its test only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Outcome
+     - Counts as a kill
+     - Meaning
+   * - killed
+     - yes
+     - the test failed by a check, an assertion (``Assertion failed`` in the log) or its
+       cycle watchdog
+   * - survived
+     - no
+     - the test passed
+   * - no-build
+     - no
+     - Verilator or the C++ compile failed
+   * - line-gone
+     - no
+     - the old text is no longer in the file
+   * - timeout
+     - no
+     - a wall-clock limit ended the run, ours or the one in the unit's make fragment
+   * - crash
+     - no
+     - the test binary died by a signal with no check or assertion failing
+   * - error
+     - no
+     - make failed outside a compile or test run
+   * - not-run
+     - no
+     - the unit's test fails without a fault
+
+The results go to ``build/mutants/results.tsv`` with the time of each row, and the logs stay in
+``build/mutants/<id>/`` (``--keep`` also keeps the copied tree). The run fails unless every
+selected row is killed or waived.
+
+Survivors and waivers
+---------------------
+
+A survivor gets a new test that kills it, or is proved equivalent to the original design with
+eqy or mcy. At most two rows may be waived, each listed in ``dv/mutants/waived.tsv`` with its
+id and a reason. None is waived.
+
+Results
+-------
+
+The committed table has not been drawn or run yet. The results of its first run will be
+entered here.
