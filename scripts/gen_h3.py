@@ -5,7 +5,9 @@ Entry (class c, hash k, window byte j, bit b) is a 16-bit constant at index
 ((c * 3 + k) * 16 + j) * 8 + b of ANC_H3_Q, j counted from the first byte of
 the window. Classes 0, 1 and 2 have windows of 4, 8 and 16 bytes, and entries
 past a class's window length are zero. The seed is fixed, so a rerun gives the
-same file.
+same file. The same constants are also written as ANC_H3_COL, 16 columns of
+128 bits per class and hash: bit 8 * j + b of column o is bit o of entry
+(c, k, j, b), so index bit o is the parity of the window AND column o.
 """
 
 import argparse
@@ -17,7 +19,6 @@ HASHES = 3
 WINDOW_BYTES = (4, 8, 16)
 MAX_WINDOW = 16
 ENTRY_BITS = 16
-PER_LINE = 8
 
 
 def table(seed):
@@ -49,12 +50,25 @@ def main():
         "localparam integer ANC_H3_ENTRIES = %d;" % count,
         "localparam [ANC_H3_ENTRIES*ANC_H3_ENTRY_W-1:0] ANC_H3_Q = {",
     ]
+    # One value a line, as the formatter writes it
     values = ["16'h%04x" % v for v in reversed(entries)]
-    for start in range(0, count, PER_LINE):
-        chunk = values[start:start + PER_LINE]
-        tail = "," if start + PER_LINE < count else ""
-        lines.append("    " + ", ".join(chunk) + tail)
-    lines.append("};")
+    lines += ["  %s," % v for v in values[:-1]] + ["  %s" % values[-1], "};"]
+
+    columns = []
+    for c in range(CLASSES):
+        for k in range(HASHES):
+            for o in range(ENTRY_BITS):
+                col = 0
+                for j in range(MAX_WINDOW):
+                    for b in range(8):
+                        entry = entries[((c * HASHES + k) * MAX_WINDOW + j) * 8 + b]
+                        col |= ((entry >> o) & 1) << (8 * j + b)
+                columns.append(col)
+    lines.append("// Column o of class c, hash k at index (c * 3 + k) * 16 + o, highest first")
+    lines.append("localparam integer ANC_H3_COLUMNS = %d;" % len(columns))
+    lines.append("localparam [ANC_H3_COLUMNS*128-1:0] ANC_H3_COL = {")
+    values = ["128'h%032x" % v for v in reversed(columns)]
+    lines += ["  %s," % v for v in values[:-1]] + ["  %s" % values[-1], "};"]
     with open(args.out, "w") as handle:
         handle.write("\n".join(lines) + "\n")
 
