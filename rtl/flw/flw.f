@@ -1,1 +1,5 @@
+rtl/flw/mw_flw_ways.v
+rtl/flw/mw_flw_write.v
+rtl/flw/mw_flw_miss.v
+rtl/flw/mw_flw_park.v
 rtl/flw/mw_flw.v

@@ -1,3 +1,10 @@
+// Flow table: context cache, miss handlers and park buffer
+//
+// A START looks up its flow in the 4-way cache set taken from the first hash, with a full-key
+// compare. A hit leaves at once with its slot. A miss takes a victim way and a miss handler,
+// and the packet parks until the handler's FILL has left; later packets of that flow park
+// behind it. Parked packets re-enter the pipeline as START and END pairs, so the stream stays
+// packet-serial, and tokens are sent only between packets.
 module mw_flw (
     clk,
     rst_n,
@@ -72,6 +79,8 @@ module mw_flw (
   parameter integer SLOTS = 8192;
   parameter integer HANDLERS = 64;
   parameter integer PARK_ENTRIES = 256;
+  parameter integer PENDING_EVICTS = 64;
+  parameter integer STASH_ENTRIES = 256;
 
   `include "mw_stream.vh"
   `include "mw_ctx.vh"
@@ -163,33 +172,978 @@ module mw_flw (
   output wire init_done;
   output wire [7:0] evt;
 
-  assign up_ready = dn_ready;
-  assign dn_valid = up_valid;
-  assign dn_type = up_type;
-  assign dn_slot = up_slot;
-  assign dn_flow = up_flow;
-  assign dn_tag = up_tag;
-  assign dn_data = up_data;
-  assign mem_rd_valid = 1'b0;
-  assign mem_rd_addr = {DRAM_ADDR_W{1'b0}};
-  assign mem_rd_len = {MEM_LEN_W{1'b0}};
-  assign mem_rd_tag = {MEM_TAG_W{1'b0}};
-  assign mem_rdat_free = 1'b0;
-  assign mem_wr_valid = 1'b0;
-  assign mem_wr_addr = {DRAM_ADDR_W{1'b0}};
-  assign mem_wr_len = {MEM_LEN_W{1'b0}};
-  assign mem_wr_tag = {MEM_TAG_W{1'b0}};
-  assign mem_wdat_valid = 1'b0;
-  assign mem_wdat_data = {DRAM_DATA_W{1'b0}};
-  assign mem_wdat_last = 1'b0;
-  assign ev_ready = 1'b1;
-  assign stg_valid = 1'b0;
-  assign stg_handler = 6'd0;
-  assign stg_line = 2'd0;
-  assign stg_data = {DRAM_DATA_W{1'b0}};
-  assign flush_ready = 1'b1;
-  assign park_free = 9'd256;
-  assign init_done = 1'b1;
-  assign evt = 8'd0;
+  localparam integer H = HANDLERS;
+  localparam integer H_W = (HANDLERS > 1) ? $clog2(HANDLERS) : 1;
+  localparam integer P_W = (PARK_ENTRIES > 1) ? $clog2(PARK_ENTRIES) : 1;
+  localparam integer SETS = SLOTS / 4;
+  localparam integer SET_W = $clog2(SETS);
+  localparam integer GEN_W = 4;
+  localparam integer IX_W = REC_FLOW_W;
+  localparam integer BKT_W = IX_W - 2;
+  localparam integer BKT_LIMIT = IX_W - 3;
+  localparam [4:0] BKT_MAX = BKT_LIMIT[4:0];
+  localparam integer HID_W = 6;
+  localparam integer SLOT_BITS = $clog2(SLOTS);
+
+  // Set row width, laid out by mw_flw_ways
+  localparam integer ROW_W = 4 * (1 + KEY_W + HID_W + GEN_W) + 6;
+
+  // Slot information: flow index, epoch, tick, static beat differs from DRAM
+  localparam integer SI_FLOW = 0;
+  localparam integer SI_EPOCH = SI_FLOW + IX_W;
+  localparam integer SI_TICK = SI_EPOCH + EPOCH_W;
+  localparam integer SI_DIRTY = SI_TICK + CX_TICK_W;
+  localparam integer SI_W = SI_DIRTY + 1;
+
+  // Pipeline operations
+  localparam [2:0] OP_START = 3'd0;
+  localparam [2:0] OP_END = 3'd1;
+  localparam [2:0] OP_REPLAY_START = 3'd2;
+  localparam [2:0] OP_REPLAY_END = 3'd3;
+  localparam [2:0] OP_INVALIDATE = 3'd4;
+  localparam [2:0] OP_RETRY_START = 3'd5;
+  localparam [2:0] OP_RETRY_END = 3'd6;
+  localparam [7:0] RETRY_BACKOFF = 8'd15;
+
+  localparam integer OUT_W = REC_TYPE_W + REC_SLOT_W + IX_W + REC_DATA_W + 1 + H_W;
+  localparam [SET_W:0] SETS_COUNT = SETS[SET_W:0];
+
+
+  // ---------------------------------------------------------------------------
+  // Miss handlers, park buffer, init
+  wire [H-1:0] handler_active;
+  wire [H*GEN_W-1:0] handler_gen;
+  wire [H*REC_SLOT_W-1:0] handler_slot;
+  wire [H-1:0] handler_new;
+  wire [H-1:0] handler_fail;
+  wire [H-1:0] handler_dram_err;
+  wire [H-1:0] handler_replay;
+  wire [H-1:0] handler_done;
+  wire [H-1:0] handler_inv_req;
+  wire handler_free_any;
+  wire [H_W-1:0] handler_free_index;
+  wire [H_W:0] handler_free_count;
+  wire fill_valid;
+  wire fill_ready;
+  wire [REC_SLOT_W-1:0] fill_slot;
+  wire [IX_W-1:0] fill_flow;
+  wire [H_W-1:0] fill_handler;
+  wire [CTX_W-1:0] fill_data;
+  wire [EPOCH_W-1:0] fill_epoch;
+  wire [CX_TICK_W-1:0] fill_tick;
+  wire fill_new;
+  wire pev_room;
+  wire sweep_done;
+  wire event_new;
+  wire event_full;
+  wire event_dram_err;
+  wire event_stash;
+
+  wire park_init_done;
+  wire park_free_valid;
+  wire [P_W-1:0] park_free_entry;
+  wire [P_W:0] park_free_count;
+  wire [H-1:0] list_empty;
+  wire replay_valid;
+  wire replay_end;
+  wire [H_W-1:0] replay_handler;
+  wire [REC_SLOT_W-1:0] replay_slot;
+  wire [REC_DATA_W-1:0] replay_data;
+
+  reg clear_done;
+  reg [SET_W:0] clear_index;
+  wire running = clear_done && park_init_done && sweep_done;
+  assign init_done = running;
+
+  // ---------------------------------------------------------------------------
+  // Pipeline entry: upstream records, replayed records and invalidations. Switching only
+  // happens between packets, so the pipeline stays packet-serial.
+  reg up_open;
+  reg replay_open;
+  wire inv_any;
+  wire [H_W-1:0] inv_handler;
+
+  mw_ffs #(
+      .N    (H),
+      .IDX_W(H_W)
+  ) u_inv_ffs (
+      .vec  (handler_inv_req),
+      .found(inv_any),
+      .index(inv_handler)
+  );
+
+  // A START that finds no handler, park entry or victim is set aside in the bounce queue,
+  // with every later upstream packet, and retried after a pause. The pipeline never waits
+  // for a miss resource, because only replays and FILLs free those resources.
+  reg [1:0] bounce_count;
+  reg [REC_DATA_W-1:0] bounce_start[0:1];
+  reg [63:0] bounce_end[0:1];
+  reg [1:0] bounce_end_here;
+  reg retry_open;
+  reg retry_end_next;
+  reg [7:0] retry_wait;
+  wire bounce_any = (bounce_count != 2'd0);
+  wire retry_valid = retry_end_next ||
+      (bounce_any && bounce_end_here[0] && !retry_open && (retry_wait == 8'd0));
+
+  wire s1_room;
+  wire boundary = !up_open && !replay_open && !retry_open;
+  wire take_inv = running && boundary && inv_any;
+  wire take_replay = running && (replay_open || (boundary && !inv_any)) && replay_valid;
+  wire take_retry = running && ((retry_open && retry_end_next) ||
+                                (boundary && !inv_any && !replay_valid)) && retry_valid;
+  wire take_up = running && (up_open || (boundary && !inv_any && !replay_valid && !retry_valid &&
+                                         !bounce_any));
+  wire in_valid = take_inv || take_replay || take_retry || (take_up && up_valid);
+  wire accept = in_valid && s1_room;
+  assign up_ready = take_up && s1_room;
+  wire replay_ready = take_replay && s1_room;
+
+  // Replayed packet outcome
+  reg [H-1:0] handler_first;
+  wire [REC_SLOT_W-1:0] replay_handler_slot = handler_slot[replay_handler*REC_SLOT_W+:REC_SLOT_W];
+  wire replay_own = (replay_slot == replay_handler_slot);
+  wire replay_fail = replay_own && handler_fail[replay_handler];
+  wire replay_first = replay_own && handler_first[replay_handler];
+  reg [ST_FLW_STAT_W-1:0] replay_status;
+
+  always @* begin
+    if (replay_fail) begin
+      replay_status = handler_dram_err[replay_handler] ? FLW_DRAM_ERR : FLW_FULL;
+    end else if (replay_first) begin
+      replay_status = handler_new[replay_handler] ? FLW_NEW : FLW_FILLED;
+    end else begin
+      replay_status = FLW_HIT;
+    end
+  end
+
+  reg [2:0] in_op;
+  reg [REC_DATA_W-1:0] in_data;
+  reg [REC_SLOT_W-1:0] in_slot;
+  reg [H_W-1:0] in_handler;
+  reg [ST_FLW_STAT_W-1:0] in_status;
+  reg in_has_slot;
+  reg in_new;
+
+  always @* begin
+    in_op = OP_START;
+    in_data = up_data;
+    in_slot = replay_slot;
+    in_handler = replay_handler;
+    in_status = replay_status;
+    in_has_slot = !replay_fail;
+    in_new = replay_first && handler_new[replay_handler] && !replay_fail;
+    if (take_inv) begin
+      in_op = OP_INVALIDATE;
+      in_slot = handler_slot[inv_handler*REC_SLOT_W+:REC_SLOT_W];
+      in_handler = inv_handler;
+    end else if (take_replay) begin
+      in_op   = replay_end ? OP_REPLAY_END : OP_REPLAY_START;
+      in_data = replay_data;
+    end else if (take_retry) begin
+      in_op   = retry_end_next ? OP_RETRY_END : OP_RETRY_START;
+      in_data = retry_end_next ? {{(REC_DATA_W - 64) {1'b0}}, bounce_end[0]} : bounce_start[0];
+    end else begin
+      in_op = (up_type == REC_END) ? OP_END : OP_START;
+    end
+  end
+
+  wire in_flow_packet = (in_data[ST_PSTAT_LSB+:ST_PSTAT_W] == PSTAT_OK) && in_data[ST_FLOWPKT_LSB];
+  wire in_set_read = (((in_op == OP_START) || (in_op == OP_RETRY_START)) && in_flow_packet) ||
+      (in_op == OP_INVALIDATE);
+  wire [SET_W-1:0] in_set = (in_op == OP_INVALIDATE) ? in_slot[2+:SET_W] :
+      in_data[ST_HASH1_LSB+HASH_W-SET_W+:SET_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      up_open <= 1'b0;
+      replay_open <= 1'b0;
+    end else if (accept) begin
+      if (take_up) begin
+        up_open <= (in_op == OP_START);
+      end
+      if (take_replay) begin
+        replay_open <= (in_op == OP_REPLAY_START);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: set row read, key compare
+  reg s1_valid;
+  reg [2:0] s1_op;
+  reg [REC_DATA_W-1:0] s1_data;
+  reg [REC_SLOT_W-1:0] s1_slot;
+  reg [H_W-1:0] s1_handler;
+  reg [ST_FLW_STAT_W-1:0] s1_status;
+  reg s1_has_slot;
+  reg s1_new;
+  reg s1_flow_packet;
+  reg s1_set_read;
+  reg [SET_W-1:0] s1_set;
+  reg s1_forward;
+  reg [ROW_W-1:0] s1_forward_row;
+
+  wire set_wr_en;
+  wire [SET_W-1:0] set_wr_addr;
+  wire [ROW_W-1:0] set_wr_data;
+  wire [ROW_W-1:0] set_rd_data;
+  wire s1_advance;
+
+  mw_ram_1r1w #(
+      .WIDTH (ROW_W),
+      .DEPTH (SETS),
+      .ADDR_W(SET_W)
+  ) u_set_ram (
+      .clk    (clk),
+      .rd_en  (accept && in_set_read),
+      .rd_addr(in_set),
+      .rd_data(set_rd_data),
+      .wr_en  (set_wr_en),
+      .wr_addr(set_wr_addr),
+      .wr_data(set_wr_data)
+  );
+
+  assign s1_room = !s1_valid || s1_advance;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s1_op <= OP_START;
+      s1_slot <= {REC_SLOT_W{1'b0}};
+      s1_handler <= {H_W{1'b0}};
+      s1_status <= FLW_HIT;
+      s1_has_slot <= 1'b0;
+      s1_new <= 1'b0;
+      s1_flow_packet <= 1'b0;
+      s1_set_read <= 1'b0;
+      s1_set <= {SET_W{1'b0}};
+      s1_forward <= 1'b0;
+    end else begin
+      if (accept) begin
+        s1_valid <= 1'b1;
+        s1_op <= in_op;
+        s1_slot <= in_slot;
+        s1_handler <= in_handler;
+        s1_status <= in_status;
+        s1_has_slot <= in_has_slot;
+        s1_new <= in_new;
+        s1_flow_packet <= in_flow_packet;
+        s1_set_read <= in_set_read;
+        s1_set <= in_set;
+        s1_forward <= set_wr_en && (set_wr_addr == in_set);
+      end else begin
+        if (s1_advance) begin
+          s1_valid <= 1'b0;
+        end
+        if (set_wr_en && (set_wr_addr == s1_set)) begin
+          s1_forward <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Data registers qualified by the valid bits
+  always @(posedge clk) begin
+    if (accept) begin
+      s1_data <= in_data;
+    end
+    if (accept ? (set_wr_en && (set_wr_addr == in_set)) : (set_wr_en && (set_wr_addr == s1_set))) begin
+      s1_forward_row <= set_wr_data;
+    end
+  end
+
+  wire [ROW_W-1:0] s1_row = s1_forward ? s1_forward_row : set_rd_data;
+  wire [KEY_W-1:0] s1_key = s1_data[ST_KEY_LSB+:KEY_W];
+  wire [3:0] s1_hit;
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: decision, set row write, slot information read
+  reg s2_valid;
+  reg [2:0] s2_op;
+  reg [REC_DATA_W-1:0] s2_data;
+  reg [REC_SLOT_W-1:0] s2_slot;
+  reg [H_W-1:0] s2_handler;
+  reg [ST_FLW_STAT_W-1:0] s2_status;
+  reg s2_has_slot;
+  reg s2_new;
+  reg s2_flow_packet;
+  reg s2_set_read;
+  reg [SET_W-1:0] s2_set;
+  reg [ROW_W-1:0] s2_row;
+  reg [3:0] s2_hit;
+  wire s2_advance;
+  wire s3_room;
+
+  // A row read must not pass a write of the same row issued in the same cycle
+  assign s1_advance = s1_valid && (!s2_valid || s2_advance) && !(s1_set_read && s2_advance &&
+                                                               s2_set_read);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+      s2_op <= OP_START;
+      s2_slot <= {REC_SLOT_W{1'b0}};
+      s2_handler <= {H_W{1'b0}};
+      s2_status <= FLW_HIT;
+      s2_has_slot <= 1'b0;
+      s2_new <= 1'b0;
+      s2_flow_packet <= 1'b0;
+      s2_set_read <= 1'b0;
+      s2_set <= {SET_W{1'b0}};
+      s2_hit <= 4'd0;
+    end else begin
+      if (s1_advance) begin
+        s2_valid <= 1'b1;
+        s2_op <= s1_op;
+        s2_slot <= s1_slot;
+        s2_handler <= s1_handler;
+        s2_status <= s1_status;
+        s2_has_slot <= s1_has_slot;
+        s2_new <= s1_new;
+        s2_flow_packet <= s1_flow_packet;
+        s2_set_read <= s1_set_read;
+        s2_set <= s1_set;
+        s2_hit <= s1_hit;
+      end else if (s2_advance) begin
+        s2_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_advance) begin
+      s2_data <= s1_data;
+      s2_row  <= s1_row;
+    end
+  end
+
+  // Way state of the set: hits, handlers on ways, victim and the updated row
+  wire [3:0] way_pending;
+  wire [4*H_W-1:0] way_handlers;
+  wire s2_is_hit;
+  wire [1:0] s2_hit_way;
+  wire victim_found;
+  wire [1:0] victim_way;
+  wire victim_evict;
+  wire [KEY_W-1:0] victim_key;
+  wire [ROW_W-1:0] s2_new_row;
+  wire s2_miss;
+
+  mw_flw_ways #(
+      .HANDLERS(HANDLERS),
+      .HID_W   (HID_W),
+      .GEN_W   (GEN_W)
+  ) u_ways (
+      .compare_row   (s1_row),
+      .compare_key   (s1_key),
+      .compare_hit   (s1_hit),
+      .row           (s2_row),
+      .hit           (s2_hit),
+      .handler_active(handler_active),
+      .handler_gen   (handler_gen),
+      .alloc_handler (handler_free_index),
+      .key           (s2_data[ST_KEY_LSB+:KEY_W]),
+      .insert        (s2_miss),
+      .invalidate    (s2_op == OP_INVALIDATE),
+      .invalid_way   (s2_slot[1:0]),
+      .way_pending   (way_pending),
+      .way_handlers  (way_handlers),
+      .is_hit        (s2_is_hit),
+      .hit_way       (s2_hit_way),
+      .victim_found  (victim_found),
+      .victim_way    (victim_way),
+      .victim_evict  (victim_evict),
+      .victim_key    (victim_key),
+      .new_row       (s2_new_row)
+  );
+
+  wire [H_W-1:0] hit_handler = way_handlers[s2_hit_way*H_W+:H_W];
+
+  // Decision
+  wire s2_start = (s2_op == OP_START) || (s2_op == OP_RETRY_START);
+  wire s2_lookup = s2_start && s2_flow_packet;
+  wire s2_park_hit = s2_lookup && s2_is_hit && way_pending[s2_hit_way];
+  wire s2_dispatch_hit = s2_lookup && s2_is_hit && !way_pending[s2_hit_way];
+  assign s2_miss = s2_lookup && !s2_is_hit;
+  wire s2_park = s2_park_hit || s2_miss;
+  wire miss_ready = handler_free_any && victim_found && (!victim_evict || pev_room);
+  wire s2_end_write_wait;
+  wire s2_short = (s2_park && !park_free_valid) || (s2_miss && !miss_ready);
+  wire s2_bounce = s2_start && (s2_short || ((s2_op == OP_START) && bounce_any));
+  wire s2_stall = s2_end_write_wait;
+  assign s2_advance = s2_valid && !s2_stall && s3_room;
+
+  wire [1:0] s2_way = s2_is_hit ? s2_hit_way : victim_way;
+  // Zero extension of the set and way to a slot number, upper bits unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [REC_SLOT_W+SET_W+1:0] s2_slot_wide = {{REC_SLOT_W{1'b0}}, s2_set, s2_way};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [REC_SLOT_W-1:0] s2_lookup_slot = s2_slot_wide[REC_SLOT_W-1:0];
+  wire [H_W-1:0] s2_park_handler = s2_miss ? handler_free_index : hit_handler;
+
+  // Packet being handled: the END follows its START through the pipeline
+  reg cur_parked;
+  reg [P_W-1:0] cur_entry;
+  reg [REC_SLOT_W-1:0] cur_slot;
+  reg cur_has_slot;
+  reg [EPOCH_W-1:0] cur_epoch;
+  reg [IX_W-1:0] cur_flow;
+
+  wire s2_end = (s2_op == OP_END) || (s2_op == OP_REPLAY_END) || (s2_op == OP_RETRY_END);
+  wire s2_end_good = (s2_data[EN_STATUS_LSB+:EN_STATUS_W] == FSTAT_GOOD);
+  reg cur_bounced;
+  wire s2_end_commit = s2_valid && s2_end && !cur_parked && !cur_bounced && cur_has_slot &&
+      s2_end_good;
+  wire fill_pick;
+  assign s2_end_write_wait = s2_end_commit && fill_pick;
+
+  assign set_wr_en = clear_done ? (s2_advance && s2_set_read && !s2_bounce) : !clear_index[SET_W];
+  assign set_wr_addr = clear_done ? s2_set : clear_index[SET_W-1:0];
+  assign set_wr_data = clear_done ? s2_new_row : {ROW_W{1'b0}};
+
+  // Clear every row after reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_done  <= 1'b0;
+      clear_index <= {(SET_W + 1) {1'b0}};
+    end else if (!clear_done) begin
+      clear_index <= clear_index + {{SET_W{1'b0}}, 1'b1};
+      if (clear_index == SETS_COUNT - {{SET_W{1'b0}}, 1'b1}) begin
+        clear_done <= 1'b1;
+      end
+    end
+  end
+
+  // Slot information RAM: written by committed ENDs and by FILLs, read for packets and victims
+  wire si_rd_en = s2_advance && ((s2_lookup && !s2_bounce) || (s2_op == OP_REPLAY_START));
+  // Slot numbers are wider than the RAM address when the cache is built smaller
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [REC_SLOT_W-1:0] si_rd_addr = (s2_op == OP_REPLAY_START) ? s2_slot : s2_lookup_slot;
+  reg [REC_SLOT_W-1:0] si_wr_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SI_W-1:0] si_rd_data;
+  wire fill_take;
+  reg si_wr_en;
+  reg [SI_W-1:0] si_wr_data;
+
+  always @* begin
+    si_wr_en   = 1'b0;
+    si_wr_addr = cur_slot;
+    si_wr_data = si_rd_data;
+    if (s2_advance && s2_end_commit) begin
+      si_wr_en = 1'b1;
+      si_wr_data[SI_EPOCH+:EPOCH_W] = cur_epoch;
+      si_wr_data[SI_TICK+:CX_TICK_W] = tick;
+      if (si_rd_data[SI_EPOCH+:EPOCH_W] != cur_epoch) begin
+        si_wr_data[SI_DIRTY] = 1'b1;
+      end
+    end else if (fill_take) begin
+      si_wr_en   = 1'b1;
+      si_wr_addr = fill_slot;
+      si_wr_data = {fill_new, fill_tick, fill_epoch, fill_flow};
+    end
+  end
+
+  mw_ram_1r1w #(
+      .WIDTH (SI_W),
+      .DEPTH (SLOTS),
+      .ADDR_W(SLOT_BITS)
+  ) u_slot_ram (
+      .clk    (clk),
+      .rd_en  (si_rd_en),
+      .rd_addr(si_rd_addr[SLOT_BITS-1:0]),
+      .rd_data(si_rd_data),
+      .wr_en  (si_wr_en),
+      .wr_addr(si_wr_addr[SLOT_BITS-1:0]),
+      .wr_data(si_wr_data)
+  );
+
+  // Handler allocation
+  wire [4:0] bucket_bits = (buckets_log2 > BKT_MAX) ? BKT_MAX : buckets_log2;
+  wire [BKT_W-1:0] bucket_mask = ~({BKT_W{1'b1}} << bucket_bits);
+  wire [31:0] s2_hash1 = s2_data[ST_HASH1_LSB+:HASH_W];
+  wire [31:0] s2_hash2 = s2_data[ST_HASH2_LSB+:HASH_W];
+  wire alloc_valid = s2_advance && s2_miss && !s2_bounce;
+
+  // Park entry taken at the decision, written one stage later
+  wire free_pop = s2_advance && s2_park && !s2_bounce;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_parked <= 1'b0;
+      cur_bounced <= 1'b0;
+      cur_entry <= {P_W{1'b0}};
+      cur_slot <= {REC_SLOT_W{1'b0}};
+      cur_has_slot <= 1'b0;
+      cur_epoch <= {EPOCH_W{1'b0}};
+      handler_first <= {H{1'b0}};
+    end else begin
+      if (s2_advance && s2_start) begin
+        cur_parked <= s2_park && !s2_bounce;
+        cur_bounced <= s2_bounce;
+        cur_entry <= park_free_entry;
+        cur_slot <= s2_lookup_slot;
+        cur_has_slot <= s2_lookup;
+        cur_epoch <= s2_data[ST_EPOCH_LSB+:EPOCH_W];
+      end
+      if (s2_advance && (s2_op == OP_REPLAY_START)) begin
+        cur_parked <= 1'b0;
+        cur_bounced <= 1'b0;
+        cur_slot <= s2_slot;
+        cur_has_slot <= s2_has_slot;
+        cur_epoch <= s2_data[ST_EPOCH_LSB+:EPOCH_W];
+      end
+      if (accept && take_replay && (in_op == OP_REPLAY_START) && replay_own) begin
+        handler_first[replay_handler] <= 1'b0;
+      end
+      if (alloc_valid) begin
+        handler_first[handler_free_index] <= 1'b1;
+      end
+    end
+  end
+
+  // Bounce queue: upstream packets set aside in order, retried one at a time from the head
+  wire bounce_push = s2_advance && s2_bounce && (s2_op == OP_START);
+  wire bounce_end_write = s2_advance && s2_end && cur_bounced && (s2_op == OP_END);
+  wire retry_decided = s2_advance && (s2_op == OP_RETRY_START);
+  wire retry_pop = accept && take_retry && retry_end_next;
+  wire bounce_tail = bounce_count[0] ^ retry_pop;
+  wire bounce_last = !bounce_tail;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bounce_count <= 2'd0;
+      bounce_end_here <= 2'd0;
+      retry_open <= 1'b0;
+      retry_end_next <= 1'b0;
+      retry_wait <= 8'd0;
+    end else begin
+      if (retry_wait != 8'd0) begin
+        retry_wait <= retry_wait - 8'd1;
+      end
+      if (accept && take_retry && !retry_end_next) begin
+        retry_open <= 1'b1;
+      end
+      if (retry_decided) begin
+        if (s2_bounce) begin
+          retry_open <= 1'b0;
+          retry_wait <= RETRY_BACKOFF;
+        end else begin
+          retry_end_next <= 1'b1;
+        end
+      end
+      if (retry_pop) begin
+        retry_open <= 1'b0;
+        retry_end_next <= 1'b0;
+        bounce_end_here <= {1'b0, bounce_end_here[1]};
+      end
+      if (bounce_end_write) begin
+        bounce_end_here[bounce_last] <= 1'b1;
+      end
+      if (bounce_push) begin
+        bounce_end_here[bounce_tail] <= 1'b0;
+      end
+      bounce_count <= bounce_count + {1'b0, bounce_push} - {1'b0, retry_pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (retry_pop) begin
+      bounce_start[0] <= bounce_start[1];
+      bounce_end[0]   <= bounce_end[1];
+    end
+    if (bounce_push) begin
+      bounce_start[bounce_tail] <= s2_data;
+    end
+    if (bounce_end_write) begin
+      bounce_end[bounce_last] <= s2_data[63:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: record out, park write, EVICT of the victim
+  reg s3_valid;
+  reg [2:0] s3_op;
+  reg [REC_DATA_W-1:0] s3_data;
+  reg [REC_SLOT_W-1:0] s3_slot;
+  reg [H_W-1:0] s3_handler;
+  reg [ST_FLW_STAT_W-1:0] s3_status;
+  reg s3_has_slot;
+  reg s3_new;
+  reg s3_park;
+  reg [P_W-1:0] s3_entry;
+  reg s3_evict;
+  reg [KEY_W-1:0] s3_victim_key;
+  wire out_room;
+
+  wire s3_end = (s3_op == OP_END) || (s3_op == OP_REPLAY_END) || (s3_op == OP_RETRY_END);
+  wire s3_start = (s3_op == OP_START) || (s3_op == OP_REPLAY_START) || (s3_op == OP_RETRY_START);
+  wire s3_end_parked = s3_end && cur_parked;
+  wire s3_out = s3_valid && ((s3_start && (!s3_park || s3_evict)) || (s3_end && !cur_parked));
+  wire s3_advance = s3_valid && (!s3_out || out_room);
+  assign s3_room = !s3_valid || s3_advance;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid <= 1'b0;
+      s3_op <= OP_START;
+      s3_slot <= {REC_SLOT_W{1'b0}};
+      s3_handler <= {H_W{1'b0}};
+      s3_status <= FLW_HIT;
+      s3_has_slot <= 1'b0;
+      s3_new <= 1'b0;
+      s3_park <= 1'b0;
+      s3_entry <= {P_W{1'b0}};
+      s3_evict <= 1'b0;
+    end else begin
+      if (s2_advance) begin
+        s3_valid <= (s2_op != OP_INVALIDATE) && !s2_bounce && !(s2_end && cur_bounced);
+        s3_op <= s2_op;
+        s3_park <= s2_park;
+        s3_entry <= park_free_entry;
+        s3_handler <= s2_park ? s2_park_handler : s2_handler;
+        s3_evict <= s2_miss && victim_evict;
+        if (s2_op == OP_REPLAY_START) begin
+          s3_slot <= s2_slot;
+          s3_status <= s2_status;
+          s3_has_slot <= s2_has_slot;
+          s3_new <= s2_new;
+        end else begin
+          s3_slot <= s2_lookup_slot;
+          s3_status <= s2_lookup ? FLW_HIT : FLW_NONE;
+          s3_has_slot <= s2_lookup;
+          s3_new <= 1'b0;
+        end
+      end else if (s3_advance) begin
+        s3_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s2_advance) begin
+      s3_data <= s2_data;
+      s3_victim_key <= victim_key;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_flow <= {IX_W{1'b0}};
+    end else if (s3_advance && s3_start && !s3_park) begin
+      cur_flow <= s3_has_slot ? si_rd_data[SI_FLOW+:IX_W] : {IX_W{1'b0}};
+    end
+  end
+
+  // Output record
+  wire [EPOCH_W-1:0] s3_packet_epoch = s3_data[ST_EPOCH_LSB+:EPOCH_W];
+  wire s3_epoch_change = s3_has_slot && (si_rd_data[SI_EPOCH+:EPOCH_W] != s3_packet_epoch);
+  reg [REC_DATA_W-1:0] s3_start_data;
+  reg [REC_DATA_W-1:0] s3_evict_data;
+
+  always @* begin
+    s3_start_data = s3_data;
+    s3_start_data[ST_FLW_STAT_LSB+:ST_FLW_STAT_W] = s3_status;
+    s3_start_data[ST_NEWFLOW_LSB] = s3_new;
+    s3_start_data[ST_EPOCH_CHG_LSB] = s3_epoch_change;
+    s3_evict_data = {REC_DATA_W{1'b0}};
+    s3_evict_data[CX_KEY_LSB+:KEY_W] = s3_victim_key;
+    s3_evict_data[CX_VALID_LSB] = 1'b1;
+    s3_evict_data[CX_EPOCH_LSB+:EPOCH_W] = si_rd_data[SI_EPOCH+:EPOCH_W];
+    s3_evict_data[CX_TICK_LSB+:CX_TICK_W] = si_rd_data[SI_TICK+:CX_TICK_W];
+  end
+
+  reg [REC_TYPE_W-1:0] out_type;
+  reg [REC_SLOT_W-1:0] out_slot;
+  reg [IX_W-1:0] out_flow;
+  reg [REC_DATA_W-1:0] out_data;
+  wire s3_slot_flow = s3_has_slot && (s3_status != FLW_NONE);
+
+  always @* begin
+    if (s3_end) begin
+      out_type = REC_END;
+      out_slot = cur_has_slot ? cur_slot : {REC_SLOT_W{1'b0}};
+      out_flow = cur_flow;
+      out_data = s3_data;
+    end else if (s3_park) begin
+      out_type = REC_EVICT;
+      out_slot = s3_slot;
+      out_flow = si_rd_data[SI_FLOW+:IX_W];
+      out_data = s3_evict_data;
+    end else begin
+      out_type = REC_START;
+      out_slot = s3_slot_flow ? s3_slot : {REC_SLOT_W{1'b0}};
+      out_flow = s3_slot_flow ? si_rd_data[SI_FLOW+:IX_W] : {IX_W{1'b0}};
+      out_data = s3_start_data;
+    end
+  end
+
+  wire out_push = s3_advance && s3_out;
+  wire out_valid;
+  wire [OUT_W-1:0] out_head;
+  wire out_pop;
+  // Occupancy is not needed, the FIFO's ready says enough
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] out_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire out_is_evict = s3_start && s3_park;
+
+  mw_fifo #(
+      .WIDTH(OUT_W),
+      .DEPTH(2),
+      .CNT_W(2)
+  ) u_out (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(out_push),
+      .wr_ready(out_room),
+      .wr_data ({out_is_evict, s3_handler, out_type, out_slot, out_flow, out_data}),
+      .rd_valid(out_valid),
+      .rd_ready(out_pop),
+      .rd_data (out_head),
+      .count   (out_count)
+  );
+
+  wire head_evict = out_head[OUT_W-1];
+  wire [H_W-1:0] head_handler = out_head[OUT_W-2-:H_W];
+  wire [REC_TYPE_W-1:0] head_type = out_head[REC_SLOT_W+IX_W+REC_DATA_W+:REC_TYPE_W];
+  wire [REC_SLOT_W-1:0] head_slot = out_head[IX_W+REC_DATA_W+:REC_SLOT_W];
+  wire [IX_W-1:0] head_flow = out_head[REC_DATA_W+:IX_W];
+  wire [REC_DATA_W-1:0] head_data = out_head[REC_DATA_W-1:0];
+
+  // Park writes and the victim's pending eviction
+  wire append_valid = s3_advance && s3_start && s3_park;
+  wire end_valid = s3_advance && s3_end_parked;
+  wire pev_alloc_valid = s3_advance && s3_start && s3_park && s3_evict;
+
+  // ---------------------------------------------------------------------------
+  // Output: FILL tokens go only between packets
+  // A record offered and not taken is offered again, so the choice is held
+  reg dn_open;
+  reg dn_hold_out;
+  assign fill_pick = !dn_open && !dn_hold_out && fill_valid;
+  assign fill_take = fill_pick && dn_ready;
+  assign fill_ready = fill_take;
+  assign out_pop = !fill_pick && dn_ready;
+
+  assign dn_valid = fill_pick || out_valid;
+  assign dn_type = fill_pick ? REC_FILL : head_type;
+  assign dn_slot = fill_pick ? fill_slot : head_slot;
+  assign dn_flow = fill_pick ? fill_flow : head_flow;
+  // Zero extension of the handler number, upper bits unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [REC_TAG_W+H_W-1:0] fill_tag_wide = {{REC_TAG_W{1'b0}}, fill_handler};
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign dn_tag  = fill_pick ? fill_tag_wide[REC_TAG_W-1:0] : {REC_TAG_W{1'b0}};
+  assign dn_data = fill_pick ? fill_data : head_data;
+
+  wire dn_fire = dn_valid && dn_ready;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dn_hold_out <= 1'b0;
+    end else begin
+      dn_hold_out <= out_valid && !fill_pick && !dn_ready;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dn_open <= 1'b0;
+    end else if (dn_fire && !fill_pick) begin
+      if (head_type == REC_START) begin
+        dn_open <= 1'b1;
+      end else if (head_type == REC_END) begin
+        dn_open <= 1'b0;
+      end
+    end
+  end
+
+  wire slot_ready_valid = dn_fire && !fill_pick && head_evict;
+
+  // ---------------------------------------------------------------------------
+  // Handler free: done, list empty and no park of it in flight
+  reg [H-1:0] park_busy;
+  always @* begin
+    park_busy = {H{1'b0}};
+    if (s2_valid && s2_park_hit) begin
+      park_busy[hit_handler] = 1'b1;
+    end
+    if (s3_valid && s3_start && s3_park) begin
+      park_busy[s3_handler] = 1'b1;
+    end
+  end
+
+  wire release_valid;
+  wire [H_W-1:0] release_handler;
+
+  mw_ffs #(
+      .N    (H),
+      .IDX_W(H_W)
+  ) u_release_ffs (
+      .vec  (handler_done & list_empty & ~park_busy),
+      .found(release_valid),
+      .index(release_handler)
+  );
+
+  wire inv_done_valid = s2_advance && (s2_op == OP_INVALIDATE);
+
+  mw_flw_miss #(
+      .SLOTS         (SLOTS),
+      .HANDLERS      (HANDLERS),
+      .PENDING_EVICTS(PENDING_EVICTS),
+      .STASH_ENTRIES (STASH_ENTRIES)
+  ) u_miss (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .alloc_valid       (alloc_valid),
+      .alloc_handler     (handler_free_index),
+      .alloc_bucket_a    (s2_hash1[BKT_W-1:0] & bucket_mask),
+      .alloc_bucket_b    (s2_hash2[BKT_W-1:0] & bucket_mask),
+      .alloc_fingerprint (s2_hash1 ^ {s2_hash2[15:0], s2_hash2[31:16]}),
+      .alloc_slot        (s2_lookup_slot),
+      .alloc_epoch       (s2_data[ST_EPOCH_LSB+:EPOCH_W]),
+      .alloc_key         (s2_data[ST_KEY_LSB+:KEY_W]),
+      .alloc_slot_ready  (!victim_evict),
+      .handler_active    (handler_active),
+      .handler_gen       (handler_gen),
+      .handler_slot      (handler_slot),
+      .handler_new       (handler_new),
+      .handler_fail      (handler_fail),
+      .handler_dram_err  (handler_dram_err),
+      .handler_replay    (handler_replay),
+      .handler_done      (handler_done),
+      .handler_inv_req   (handler_inv_req),
+      .free_any          (handler_free_any),
+      .free_index        (handler_free_index),
+      .free_count        (handler_free_count),
+      .slot_ready_valid  (slot_ready_valid),
+      .slot_ready_handler(head_handler),
+      .fill_valid        (fill_valid),
+      .fill_ready        (fill_ready),
+      .fill_slot         (fill_slot),
+      .fill_flow         (fill_flow),
+      .fill_handler      (fill_handler),
+      .fill_data         (fill_data),
+      .fill_epoch        (fill_epoch),
+      .fill_tick         (fill_tick),
+      .fill_new          (fill_new),
+      .inv_done_valid    (inv_done_valid),
+      .inv_done_handler  (s2_handler),
+      .release_valid     (release_valid),
+      .release_handler   (release_handler),
+      .pev_alloc_valid   (pev_alloc_valid),
+      .pev_alloc_flow    (si_rd_data[SI_FLOW+:IX_W]),
+      .pev_alloc_static  (si_rd_data[SI_DIRTY]),
+      .pev_room          (pev_room),
+      .mem_rd_valid      (mem_rd_valid),
+      .mem_rd_ready      (mem_rd_ready),
+      .mem_rd_addr       (mem_rd_addr),
+      .mem_rd_len        (mem_rd_len),
+      .mem_rd_tag        (mem_rd_tag),
+      .mem_rdat_valid    (mem_rdat_valid),
+      .mem_rdat_data     (mem_rdat_data),
+      .mem_rdat_tag      (mem_rdat_tag),
+      .mem_rdat_last     (mem_rdat_last),
+      .mem_rdat_err      (mem_rdat_err),
+      .mem_rdat_free     (mem_rdat_free),
+      .mem_wr_valid      (mem_wr_valid),
+      .mem_wr_ready      (mem_wr_ready),
+      .mem_wr_addr       (mem_wr_addr),
+      .mem_wr_len        (mem_wr_len),
+      .mem_wr_tag        (mem_wr_tag),
+      .mem_wdat_valid    (mem_wdat_valid),
+      .mem_wdat_ready    (mem_wdat_ready),
+      .mem_wdat_data     (mem_wdat_data),
+      .mem_wdat_last     (mem_wdat_last),
+      .mem_b_valid       (mem_b_valid),
+      .mem_b_tag         (mem_b_tag),
+      .mem_b_err         (mem_b_err),
+      .ev_valid          (ev_valid),
+      .ev_ready          (ev_ready),
+      .ev_flow           (ev_flow),
+      .ev_ctx            (ev_ctx),
+      .ev_static_dirty   (ev_static_dirty),
+      .stg_valid         (stg_valid),
+      .stg_handler       (stg_handler),
+      .stg_line          (stg_line),
+      .stg_data          (stg_data),
+      .dir_base          (dir_base),
+      .ctx_base          (ctx_base),
+      .set_base          (set_base),
+      .stash_base        (stash_base),
+      .buckets_log2      (buckets_log2),
+      .flow_start        (flow_start),
+      .tick              (tick),
+      .sweep_done        (sweep_done),
+      .event_new         (event_new),
+      .event_full        (event_full),
+      .event_dram_err    (event_dram_err),
+      .event_stash       (event_stash)
+  );
+
+  mw_flw_park #(
+      .HANDLERS    (HANDLERS),
+      .PARK_ENTRIES(PARK_ENTRIES)
+  ) u_park (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .init_done     (park_init_done),
+      .free_valid    (park_free_valid),
+      .free_entry    (park_free_entry),
+      .free_pop      (free_pop),
+      .free_count    (park_free_count),
+      .append_valid  (append_valid),
+      .append_handler(s3_handler),
+      .append_entry  (s3_entry),
+      .append_slot   (s3_slot),
+      .append_data   (s3_data),
+      .end_valid     (end_valid),
+      .end_entry     (cur_entry),
+      .end_data      (s3_data[63:0]),
+      .handler_replay(handler_replay),
+      .list_empty    (list_empty),
+      .replay_valid  (replay_valid),
+      .replay_ready  (replay_ready),
+      .replay_end    (replay_end),
+      .replay_handler(replay_handler),
+      .replay_slot   (replay_slot),
+      .replay_data   (replay_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Park credit for mw_prs: a parked MAC frame needs a park entry and may need a handler.
+  // mw_prs keeps its own reserve for re-injected frames on top of this.
+  wire [9:0] park_room = {{(9 - P_W) {1'b0}}, park_free_count};
+  wire [9:0] handler_room = {{(9 - H_W) {1'b0}}, handler_free_count};
+  wire [9:0] credit = (park_room < handler_room) ? park_room : handler_room;
+  assign park_free = running ? ((credit > 10'd511) ? 9'd511 : credit[8:0]) : 9'd0;
+
+  // Events, in counter order from EVT_FLW_HIT
+  reg [7:0] event_reg;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_reg <= 8'd0;
+    end else begin
+      event_reg[0] <= s2_advance && s2_dispatch_hit;
+      event_reg[1] <= alloc_valid;
+      event_reg[2] <= event_new;
+      event_reg[3] <= event_full;
+      event_reg[4] <= pev_alloc_valid;
+      event_reg[5] <= free_pop;
+      event_reg[6] <= event_dram_err;
+      event_reg[7] <= event_stash;
+    end
+  end
+  assign evt = event_reg;
+
+  // Aging, draining flows and flushes are not built yet, and mw_hcl sends slot,
+  // flow and tag as zero, so these inputs have no reader
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_inputs = &{1'b0, up_slot, up_flow, up_tag, ev_slot, drain_valid, drain_start,
+                         drain_flow, flush_valid, flush_flow, flush_kind,
+                         idle_timeout, close_timeout, aging_rate};
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign flush_ready = 1'b0;
 
 endmodule

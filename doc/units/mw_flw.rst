@@ -1,0 +1,305 @@
+mw_flw, flow table
+==================
+
+mw_flw finds the cache slot of every TCP or UDP packet. It keeps the key of each of the 8,192
+cached flows in a 4-way set chosen by the top 11 bits of the first hash, and compares the full
+297-bit key of all four ways in one access. A hit leaves at once with its slot. A miss takes a
+victim way and a miss handler, and the packet parks until the handler has sent the flow's FILL.
+Later packets of that flow park behind it in arrival order. The flow table itself lives in DRAM
+(bucket directory, contexts, matched-content sets and the overflow stash), and the handlers
+read and write it through mw_mem.
+
+The unit has five modules: ``mw_flw`` (lookup pipeline, bounce queue, output),
+``mw_flw_ways`` (key compare, victim choice and row update of one set), ``mw_flw_miss``
+(handlers, DRAM reads, stash), ``mw_flw_write`` (directory sweep, directory writes,
+write-backs and pending evictions) and ``mw_flw_park`` (park buffer).
+
+Lookup pipeline
+---------------
+
+Records from mw_hcl, replayed parked packets and slot invalidations enter one pipeline of three
+stages. The entry switches between these sources only between packets, so the pipeline and
+the output stay packet-serial.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - 1
+     - Set row read (issued when the record is taken), key compare of the four ways.
+   * - 2
+     - Decision, set row write (LRU order, new tag), slot information read, handler
+       allocation, park entry taken. A row written here and read by the next lookup in the
+       same cycle is forwarded.
+   * - 3
+     - START or END out with slot and flow index, or the START written to the park buffer,
+       or the victim's EVICT out.
+
+A START and its END pass the pipeline on consecutive cycles, so one packet is looked up
+every 2 cycles. The unit test measures exactly 2.000 cycles per packet for back-to-back
+hits. The END of a packet follows the decision of its START: it is sent, parked with it or
+set aside with it.
+
+The decision for a flow packet (parse status OK and FLOWPKT set) is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Tag compare
+     - Outcome
+   * - Hit, no handler on the way
+     - Dispatch with ``FLW_HIT``. The way becomes most recently used.
+   * - Hit, handler on the way
+     - Park on that handler.
+   * - Miss
+     - Take a free handler, a park entry and a victim way. The way gets the key and the
+       handler, and the packet parks. A valid victim leaves by an EVICT right away.
+
+A way has a handler on it while that handler is allocated and its generation equals the one
+stored in the way. Freeing a handler increments its generation, which releases every way it
+held without touching the set RAM. The 4-bit generation can wrap while an old way still
+names the handler. Such a way then only makes its packets park on that handler for a while,
+and they are replayed with their own slot and ``FLW_HIT``. Packets that are not flow packets
+leave with ``FLW_NONE`` and slot 0.
+
+The victim is the first free way, otherwise the least recently used way without a handler
+on it. A START that finds no free handler, no free park entry, no victim, or no free
+pending-eviction entry is set aside in a two-packet bounce queue. Upstream records are not
+taken while the queue holds a packet, and a START already taken behind it joins the queue, so
+nothing overtakes it. The head is retried 15 cycles after each bounce.
+We set such packets aside instead of stalling because only replays, which enter the same
+pipeline, free handlers and park entries. mw_prs normally avoids the case by its park credit
+(``park_free``).
+
+Miss handlers
+-------------
+
+There are 64 handlers, one per missing flow. A new handler records every older allocated
+handler that still holds one of its two candidate buckets and waits until each of them has
+released its buckets. It then proceeds as follows:
+
+#. Read directory lines A and B (one read if A equals B).
+#. Collect the ways whose fingerprint matches, read their contexts one by one, and compare
+   the full key and the valid bit. A context read waits while a write-back of that flow index
+   has no B response.
+#. If a directory line carries the overflow mark, search the stash fingerprints the same way.
+#. If nothing matched, insert the flow into the bucket with fewer valid ways (A on a tie),
+   in its first free way, and write that directory line. With both buckets full, the flow
+   takes a stash entry and the overflow mark is set in line A. With the stash full too, the
+   outcome is table full.
+#. For a found flow whose context shows a non-empty matched-content set, read its
+   ``ceil(count / 8)`` set lines and pass them to mw_rul's staging buffer (``stg_*``, tagged
+   with the handler number).
+#. Once the victim's EVICT has left, send the FILL (tag = handler number). It carries the
+   DRAM context, or for a new flow the key, valid bit, the first packet's epoch and the tick.
+#. Replay the parked packets in order, then free the handler.
+
+A handler keeps its buckets until its FILL has left and its directory write has its B
+response. A table-full or DRAM-error outcome first invalidates the handler's way through the
+pipeline and then replays the parked packets with ``FLW_FULL`` or ``FLW_DRAM_ERR`` and no
+slot. The buckets are kept until the handler is freed, so a retry of the flow by a new handler
+comes after these packets.
+
+Replayed packets go through the pipeline again. The first packet of the handler's own flow
+gets ``FLW_NEW`` (with ``ST_NEWFLOW``) or ``FLW_FILLED``, later ones ``FLW_HIT``.
+``ST_EPOCH_CHG`` is set when the slot's stored epoch differs from the packet's epoch stamp.
+The stored epoch and tick are written by every END with good status.
+
+Park buffer
+-----------
+
+The park buffer has 256 entries, linked in one list per handler in arrival order. A parked
+START takes a free entry at the decision and is linked at the tail of its handler's list, and
+its END is written into the same entry when it arrives. Once the handler has sent its FILL
+(or has failed and invalidated its way), the replay engine sends the list head back into the
+pipeline as a START and END pair. A head is taken only after its END has arrived, because a
+replayed START holds the pipeline entry until its END follows. While the next entry of the
+same list is complete, the engine reads it behind the current one and replays one packet
+every 2 cycles. Replays take the pipeline entry ahead of upstream records, so a flow with a
+fresh FILL empties its list even while its packets keep arriving.
+
+Relation to the flow-cache protocol
+-----------------------------------
+
+The handlers, waits, bucket release, write-back wait, credits, sweep and stream rules follow
+``flow_protocol.rst`` (decisions 1 to 4, 10, 12 to 14). Two points differ in form:
+
+* The victim is chosen at the lookup that allocates the handler, before WAIT rather than in
+  DIR to RDY, because the tag written then (key and handler) is how later frames of the flow
+  find their handler. The EVICT of the old flow does not depend on the new flow's buckets. When no slot is eligible, the protocol keeps the handler waiting
+  and lets the lookup go on. Here the frame waits in the bounce queue, and upstream records
+  wait behind it. The order of every flow is the same either way.
+* Table full, the stash, DRAM read errors and matched-set lines are outside the models. They
+  follow the specification: a failed handler invalidates its way, sends its parked frames with
+  ``FLW_FULL`` or ``FLW_DRAM_ERR`` and keeps its buckets until it is freed.
+
+Eviction and write-back
+-----------------------
+
+An EVICT carries the slot, the flow index in the flow field, and mw_flw's slice (key, valid,
+epoch, tick). It takes one of 64 pending-eviction entries, which holds the flow index until
+the write-back's B response. When mw_vdt returns the whole context on ``ev_*``, mw_flw writes
+the volatile beat alone, or both beats when ``ev_static_dirty`` is set, the flow was new
+(its static beat was never written) or its epoch changed while cached.
+
+DRAM formats
+------------
+
+The formats are those of ``mw_mem_if.vh`` and ``mw_ctx.vh``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 36 40
+
+   * - Region
+     - Address
+     - Content
+   * - Bucket directory
+     - ``dir_base`` + bucket * 64
+     - four ways of valid (bit 0), fingerprint (bits 32:1), cache set (bits 43:33), at
+       44 bits each, and the overflow mark in bit 176
+   * - Contexts
+     - ``ctx_base`` + flow * 128
+     - static beat first, volatile beat second
+   * - Stash contexts
+     - ``stash_base`` + entry * 128
+     - as contexts
+   * - Matched-content sets
+     - ``set_base`` + flow * 256
+     - four lines of 8 entries
+
+Bucket A is hash1 mod B and bucket B is hash2 mod B, with B = 2^``buckets_log2``. The
+fingerprint is hash1 XOR hash2 with its halves swapped. The flow index of a table flow is
+bucket * 4 + way, and a stash flow takes 4B + entry. Read tags are handler numbers. Write tags
+are the handler number for a directory write and the entry number for a write-back, and the
+B responses of one tag come back in issue order.
+
+On-chip tables
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Table
+     - Size
+     - Entry
+   * - Set RAM
+     - 2,048 x 1,238
+     - four ways of valid, key (297), handler (6), handler generation (4), then the LRU
+       order (6 bits, one per pair of ways)
+   * - Slot information
+     - 8,192 x 49
+     - flow index, epoch, tick, static beat changed
+   * - Park buffer
+     - 256 x 1,037, 256 x 64, 256 x 8
+     - START record and slot, END fields of mw_prs (bits 63:0), next entry
+   * - Handler RAMs
+     - 64 x 297, 2 x 64 x 512, 128 x 177
+     - key, context beats, directory lines
+   * - Stash
+     - 256 x 33 flops
+     - valid and fingerprint
+
+Initialization
+--------------
+
+After reset the set RAM is cleared (2,048 cycles) and the park free list is filled. When
+``flow_start`` is pulsed, with the regions and ``buckets_log2`` set, the whole directory is
+written with zero lines. ``init_done`` rises, and ``up_ready`` and ``park_free`` open, after
+the last B response of that sweep. A later ``flow_start`` pulse is ignored until the next
+reset.
+
+Park credit
+-----------
+
+``park_free`` is the smaller of the free park entries and the free handlers, and 0 before
+``init_done``. mw_prs keeps its own reserve for re-injected frames and its own slack for
+frames in flight on top of this count.
+
+Events
+------
+
+``evt`` bit i pulses for counter ``EVT_FLW_HIT`` + i.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Bit
+     - Counter
+     - Event
+   * - 0
+     - ``FLW_HIT``
+     - a START dispatched on a hit
+   * - 1
+     - ``FLW_MISS``
+     - a handler allocated
+   * - 2
+     - ``FLW_NEW``
+     - a flow inserted into the directory or the stash
+   * - 3
+     - ``FLW_TABLE_FULL``
+     - a flow found no way and no stash entry
+   * - 4
+     - ``FLW_EVICT``
+     - an EVICT of a valid victim
+   * - 5
+     - ``FLW_PARK``
+     - a START parked
+   * - 6
+     - ``FLW_DRAM_ERR``
+     - a read beat or B response with an error
+   * - 7
+     - ``FLW_STASH``
+     - a flow placed in the stash
+
+Limits and parameters
+---------------------
+
+``SLOTS``, ``HANDLERS``, ``PARK_ENTRIES``, ``PENDING_EVICTS`` and ``STASH_ENTRIES`` have the
+sizes above as defaults. ``HANDLERS`` and ``PENDING_EVICTS`` must be at most 64 (6-bit tags).
+A value of ``buckets_log2`` above 21 is taken as 21, so that table flows (below 2^23) and
+stash flows (from 4B) fit in the 24-bit flow index. The park buffer keeps END bits 63:0 of a parked packet, which is every END field written
+before mw_flw.
+
+Not built yet
+-------------
+
+* Draining flows (``drain_*``), aging and FLUSH lookup by flow index. ``flush_ready`` is held
+  low. The handler, bucket ownership and park-list structure they will use is in place.
+* The in-flight count of DR-19 (protocol decisions 5 and 6), which needs the PASS messages
+  of mw_tro on the drain channel. It matters once mw_tro defers packets of draining flows.
+* With draining flows, a draining way is not a victim candidate, and drains end only through
+  re-injected frames. Re-injected frames must then pass the bounce queue (they belong to
+  cached flows and never need a handler), or a set whose ways all drain would close ingress
+  against the frames that end the drains.
+
+Verification
+------------
+
+``make test-flw`` runs the unit with 32 slots, 8 handlers, 16 park entries, 8 pending
+evictions and 4 stash entries against a C++ DRAM model (random latency, reordering across
+tags, read-after-write order, read errors, read credits) and a downstream model that checks
+slot ownership and returns evicted contexts. Keys, hashes, fingerprints, cache sets and
+candidate buckets come from the reference functions in ``dv/model/ref/mw_ref_crc.h``. Flow
+placement is predicted by a small bucket-table model in the testbench, which is the
+designer's own scoreboard and is kept apart from the RTL structure (the top-level reference
+model is the verification team's). At the end of each run the directory in DRAM is compared
+with that model way by way.
+
+Eleven runs on fixed seeds cover one flow, back-to-back hits at line rate, random traffic
+with backpressure, a table that fills, read errors, a reset in mid-traffic, a reset during the
+directory sweep, errors with a reset, a congested read-request channel, and B responses
+delayed by 2,000 cycles against 400 ns reads (the re-fetch and bucket-release cases of the
+protocol document). A START is offered from the first cycle after each reset.
+The downstream model changes a static field of other units only when it sets
+``ev_static_dirty``, so a lost static beat shows at the next FILL. The bound checkers in
+``dv/sva/mw_flw_chk.sv`` check handshakes, packet-serial output, one context fetch per flow,
+no fetch while a write-back is pending, read beats only for waiting handlers, B responses
+and returned contexts only when expected, and park lists replayed in append order. ``make test-flw-full`` runs smoke cases at the default sizes,
+including 9,000 flows that overflow the cache. Its build takes about two minutes, so it is
+not part of ``UNIT_TESTS``.

@@ -1,0 +1,423 @@
+// Bound checkers of mw_flw: stream rules, DRAM client handshakes, fetch and park ordering
+
+// One file holds the checkers of the unit and its sub-modules.
+/* verilator lint_off DECLFILENAME */
+// The checkers' disable iff samples rst_n on the clock, while the design resets asynchronously.
+/* verilator lint_off SYNCASYNCNET */
+
+module mw_flw_chk #(
+    parameter int HANDLERS = 64
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        init_done,
+    input logic        up_valid,
+    input logic        up_ready,
+    input logic [ 2:0] up_type,
+    input logic        dn_valid,
+    input logic        dn_ready,
+    input logic [ 2:0] dn_type,
+    input logic [12:0] dn_slot,
+    input logic [23:0] dn_flow,
+    input logic [ 7:0] dn_tag,
+    input logic [ 2:0] dn_flw_stat,
+    input logic        mem_rd_valid,
+    input logic        mem_rd_ready,
+    input logic [39:0] mem_rd_addr,
+    input logic [ 7:0] mem_rd_len,
+    input logic [ 5:0] mem_rd_tag,
+    input logic        mem_rdat_valid,
+    input logic        mem_rdat_free,
+    input logic        mem_wr_valid,
+    input logic        mem_wr_ready,
+    input logic [39:0] mem_wr_addr,
+    input logic [ 7:0] mem_wr_len,
+    input logic [ 5:0] mem_wr_tag,
+    input logic        mem_wdat_valid,
+    input logic        mem_wdat_ready,
+    input logic        mem_wdat_last,
+    input logic        ev_valid,
+    input logic        ev_ready,
+    input logic        flush_ready,
+    input logic [ 8:0] park_free,
+    input logic [ 1:0] bounce_count,
+    input logic        bounce_push
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  localparam logic [2:0] RecStart = 3'd0;
+  localparam logic [2:0] RecEnd = 3'd1;
+  localparam logic [2:0] RecFill = 3'd2;
+  localparam logic [2:0] RecEvict = 3'd3;
+  localparam logic [2:0] FlwNone = 3'd5;
+
+  // Nothing is taken before the init sweep is done
+  a_up_closed :
+  assert property (!init_done |-> !up_ready);
+  a_park_closed :
+  assert property (!init_done |-> park_free == 9'd0);
+
+  // Offered beats are held until taken
+  a_dn_hold :
+  assert property (dn_valid && !dn_ready |=> dn_valid && $stable(
+      dn_type
+  ) && $stable(
+      dn_slot
+  ) && $stable(
+      dn_flow
+  ) && $stable(
+      dn_tag
+  ));
+  a_rd_hold :
+  assert property (mem_rd_valid && !mem_rd_ready |=> mem_rd_valid && $stable(
+      mem_rd_addr
+  ) && $stable(
+      mem_rd_len
+  ) && $stable(
+      mem_rd_tag
+  ));
+  a_wr_hold :
+  assert property (mem_wr_valid && !mem_wr_ready |=> mem_wr_valid && $stable(
+      mem_wr_addr
+  ) && $stable(
+      mem_wr_len
+  ) && $stable(
+      mem_wr_tag
+  ));
+  a_wdat_hold :
+  assert property (mem_wdat_valid && !mem_wdat_ready |=> mem_wdat_valid && $stable(mem_wdat_last));
+
+  // One credit back per read beat taken
+  a_rdat_free :
+  assert property (mem_rdat_free == $past(mem_rdat_valid));
+
+  // Reads never cross into another line group than asked for
+  a_rd_len :
+  assert property (mem_rd_valid |-> mem_rd_len <= 8'd3);
+  a_wr_len :
+  assert property (mem_wr_valid |-> mem_wr_len <= 8'd1);
+
+  // Packet-serial output: tokens only between packets, FILL tags name a handler
+  logic dn_open;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dn_open <= 1'b0;
+    end else if (dn_valid && dn_ready) begin
+      if (dn_type == RecStart) dn_open <= 1'b1;
+      else if (dn_type == RecEnd) dn_open <= 1'b0;
+    end
+  end
+
+  a_dn_serial_start :
+  assert property (dn_valid && dn_open |-> dn_type == RecEnd);
+  a_dn_serial_end :
+  assert property (dn_valid && !dn_open |-> dn_type != RecEnd);
+  a_dn_type :
+  assert property (dn_valid |-> dn_type <= RecEvict);
+  a_fill_tag :
+  assert property (dn_valid && dn_type == RecFill |-> dn_tag < 8'(HANDLERS));
+  a_none_no_slot :
+  assert property (dn_valid && dn_type == RecStart && dn_flw_stat == FlwNone |-> dn_slot == 13'd0);
+
+  logic up_open;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      up_open <= 1'b0;
+    end else if (up_valid && up_ready) begin
+      up_open <= (up_type == RecStart);
+    end
+  end
+
+  // The bounce queue holds the packet that bounced and at most one taken behind it
+  a_bounce_room :
+  assert property (bounce_count <= 2'd2 && !(bounce_count == 2'd2 && bounce_push));
+  c_bounce :
+  cover property (bounce_push);
+
+  // Counts reported at the end of a run, since cover counts need a coverage build
+  int unsigned bounces;
+  int unsigned evictions;
+  always_ff @(posedge clk) begin
+    if (rst_n && bounce_push) bounces <= bounces + 1;
+    if (rst_n && dn_valid && dn_ready && dn_type == RecEvict) evictions <= evictions + 1;
+  end
+  final $display("  mw_flw_chk: %0d bounced STARTs, %0d EVICTs", bounces, evictions);
+
+  // Upstream is packet-serial too
+  a_up_serial :
+  assert property (up_valid && up_open |-> up_type == RecEnd);
+
+  // Flushes are not taken until aging and draining flows are built
+  a_flush_closed :
+  assert property (!flush_ready);
+
+  c_evict :
+  cover property (dn_valid && dn_ready && dn_type == RecEvict);
+  c_fill :
+  cover property (dn_valid && dn_ready && dn_type == RecFill);
+  c_ev :
+  cover property (ev_valid && ev_ready);
+
+endmodule
+
+// Miss handlers: one context fetch per flow, and none while its write-back is pending
+module mw_flw_miss_chk #(
+    parameter int H = 8,
+    parameter int E = 8,
+    parameter int IX_W = 24
+) (
+    input logic            clk,
+    input logic            rst_n,
+    input logic [   H-1:0] active,
+    input logic [     4:0] phase        [H],
+    input logic [IX_W-1:0] flow_index   [H],
+    input logic [   E-1:0] pev_valid,
+    input logic [IX_W-1:0] pev_flow     [E],
+    input logic            fill_valid,
+    input logic            fill_ready,
+    input logic [   H-1:0] wait_for     [H],
+    input logic [   H-1:0] slot_ready,
+    input logic [   H-1:0] dir_write_out,
+    input logic            rdat_valid,
+    input logic [     5:0] rdat_tag
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  localparam logic [4:0] PhCtxWait = 5'd7;
+  localparam logic [4:0] PhFill = 5'd13;
+
+  logic [H-1:0] fetching;
+  logic [H-1:0] filling;
+  logic [H-1:0] filling_before;
+  always_comb begin
+    for (int i = 0; i < H; i++) begin
+      fetching[i] = active[i] && (phase[i] == PhCtxWait);
+      filling[i]  = active[i] && (phase[i] == PhFill);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) filling_before <= '0;
+    else filling_before <= filling;
+  end
+
+  for (genvar i = 0; i < H; i++) begin : g_i
+    for (genvar k = 0; k < H; k++) begin : g_k
+      if (i < k) begin : g_pair
+        a_one_fetch :
+        assert property (!(fetching[i] && fetching[k] && flow_index[i] == flow_index[k]));
+      end
+    end
+    for (genvar e = 0; e < E; e++) begin : g_e
+      a_fetch_after_b :
+      assert property (!(fetching[i] && pev_valid[e] && pev_flow[e] == flow_index[i]));
+    end
+    a_fill_phase :
+    assert property (filling[i] && filling_before[i] |-> fill_valid);
+  end
+
+  a_fill_hold :
+  assert property (fill_valid && !fill_ready |=> fill_valid);
+
+  // Every read beat finds its handler waiting for it
+  localparam logic [4:0] PhDirB = 5'd3;
+  localparam logic [4:0] PhDirWait = 5'd4;
+  localparam logic [4:0] PhSetWait = 5'd10;
+  logic [4:0] rdat_phase;
+  assign rdat_phase = phase[rdat_tag[$clog2(H)-1:0]];
+  a_rdat_expected :
+  assert property (rdat_valid |-> {1'b0, rdat_tag} < 7'(H) && active[rdat_tag[$clog2(
+      H
+  )-1:0]] && (rdat_phase == PhDirB || rdat_phase == PhDirWait || rdat_phase == PhCtxWait ||
+              rdat_phase == PhSetWait));
+
+  // A run that ends quietly leaves no handler allocated; report any that is
+  final begin
+    for (int i = 0; i < H; i++) begin
+      if (active[i]) begin
+        $display(
+            "  mw_flw_miss_chk: handler %0d active, phase %0d, waits for %h, slot %0d, dir %0d", i,
+            phase[i], wait_for[i], slot_ready[i], dir_write_out[i]);
+      end
+    end
+  end
+
+endmodule
+
+// Park lists: every handler replays its entries in the order they were appended
+module mw_flw_park_chk #(
+    parameter int H   = 8,
+    parameter int P   = 16,
+    parameter int H_W = 3,
+    parameter int P_W = 4
+) (
+    input logic           clk,
+    input logic           rst_n,
+    input logic           append_valid,
+    input logic [H_W-1:0] append_handler,
+    input logic [P_W-1:0] append_entry,
+    input logic           replay_pop,
+    input logic [H_W-1:0] replay_handler,
+    input logic [P_W-1:0] replay_entry,
+    input logic [  P_W:0] free_count
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  int unsigned appended[H];
+  int unsigned popped[H];
+  int unsigned order[P];
+  logic [P-1:0] in_use;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < H; i++) begin
+        appended[i] <= 0;
+        popped[i]   <= 0;
+      end
+      in_use <= '0;
+    end else begin
+      if (append_valid) begin
+        appended[append_handler] <= appended[append_handler] + 1;
+        in_use[append_entry] <= 1'b1;
+      end
+      if (replay_pop) begin
+        popped[replay_handler] <= popped[replay_handler] + 1;
+        in_use[replay_entry]   <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (append_valid) order[append_entry] <= appended[append_handler];
+  end
+
+  a_pop_in_order :
+  assert property (replay_pop |-> in_use[replay_entry] && order[replay_entry] == popped[replay_handler]);
+  a_append_free :
+  assert property (append_valid |-> !in_use[append_entry]);
+  a_free_count :
+  assert property (free_count <= (P_W + 1)'(P));
+
+endmodule
+
+// Write side: every B response and every returned context is expected
+module mw_flw_write_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        sweep_done,
+    input logic        b_valid,
+    input logic [ 5:0] b_tag,
+    input logic [63:0] out_dir,
+    input logic [63:0] out_wb,
+    input logic        ev_valid,
+    input logic        ev_ready,
+    input logic        ev_known
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); a_b_expected :
+  assert property (b_valid && sweep_done |-> out_dir[b_tag] || out_wb[b_tag]);
+  a_ev_expected :
+  assert property (ev_valid && ev_ready |-> ev_known);
+
+endmodule
+
+bind mw_flw mw_flw_chk #(
+    .HANDLERS(HANDLERS)
+) u_mw_flw_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .init_done     (init_done),
+    .up_valid      (up_valid),
+    .up_ready      (up_ready),
+    .up_type       (up_type),
+    .dn_valid      (dn_valid),
+    .dn_ready      (dn_ready),
+    .dn_type       (dn_type),
+    .dn_slot       (dn_slot),
+    .dn_flow       (dn_flow),
+    .dn_tag        (dn_tag),
+    .dn_flw_stat   (dn_data[714:712]),
+    .mem_rd_valid  (mem_rd_valid),
+    .mem_rd_ready  (mem_rd_ready),
+    .mem_rd_addr   (mem_rd_addr),
+    .mem_rd_len    (mem_rd_len),
+    .mem_rd_tag    (mem_rd_tag),
+    .mem_rdat_valid(mem_rdat_valid),
+    .mem_rdat_free (mem_rdat_free),
+    .mem_wr_valid  (mem_wr_valid),
+    .mem_wr_ready  (mem_wr_ready),
+    .mem_wr_addr   (mem_wr_addr),
+    .mem_wr_len    (mem_wr_len),
+    .mem_wr_tag    (mem_wr_tag),
+    .mem_wdat_valid(mem_wdat_valid),
+    .mem_wdat_ready(mem_wdat_ready),
+    .mem_wdat_last (mem_wdat_last),
+    .ev_valid      (ev_valid),
+    .ev_ready      (ev_ready),
+    .flush_ready   (flush_ready),
+    .park_free     (park_free),
+    .bounce_count  (bounce_count),
+    .bounce_push   (bounce_push)
+);
+
+bind mw_flw_miss mw_flw_miss_chk #(
+    .H   (HANDLERS),
+    .E   (PENDING_EVICTS),
+    .IX_W(REC_FLOW_W)
+) u_mw_flw_miss_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .active       (active),
+    .phase        (phase),
+    .flow_index   (flow_index),
+    .pev_valid    (u_write.pev_valid),
+    .pev_flow     (u_write.pev_flow),
+    .fill_valid   (fill_valid),
+    .fill_ready   (fill_ready),
+    .wait_for     (wait_for),
+    .slot_ready   (slot_ready),
+    .dir_write_out(dir_write_out),
+    .rdat_valid   (mem_rdat_valid),
+    .rdat_tag     (mem_rdat_tag)
+);
+
+bind mw_flw_park mw_flw_park_chk #(
+    .H  (HANDLERS),
+    .P  (PARK_ENTRIES),
+    .H_W(H_W),
+    .P_W(P_W)
+) u_mw_flw_park_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .append_valid  (append_valid),
+    .append_handler(append_handler),
+    .append_entry  (append_entry),
+    .replay_pop    (replay_pop),
+    .replay_handler(replay_handler),
+    .replay_entry  (replay_entry),
+    .free_count    (free_count)
+);
+
+bind mw_flw_write mw_flw_write_chk u_mw_flw_write_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .sweep_done(sweep_done),
+    .b_valid   (mem_b_valid),
+    .b_tag     (mem_b_tag),
+    .out_dir   (out_dir),
+    .out_wb    (out_wb),
+    .ev_valid  (ev_valid),
+    .ev_ready  (ev_ready),
+    .ev_known  (ev_known)
+);

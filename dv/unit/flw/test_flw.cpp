@@ -1,0 +1,1003 @@
+// mw_flw unit testbench: DRAM model, downstream model with an EVICT responder, scoreboards
+//
+// The bucket table reference (RefTable) is the designer's own scoreboard of flow placement,
+// written apart from the RTL structure; the top-level reference model is the verifiers'.
+
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "../../model/ref/mw_ref_crc.h"
+#include "Vmw_flw.h"
+#include "verilated.h"
+
+namespace {
+
+// Sizes the test is built with (see unit.mk)
+#ifndef FLW_SLOTS
+#define FLW_SLOTS 32
+#endif
+#ifndef FLW_STASH
+#define FLW_STASH 4
+#endif
+constexpr int kSlots = FLW_SLOTS;
+constexpr int kStash = FLW_STASH;
+constexpr int kRbufBeats = 64;
+
+// Record types and START/END fields
+constexpr int kStart = 0, kEnd = 1, kFill = 2, kEvict = 3;
+constexpr int kHandleLsb = 0, kEpochLsb = 19, kPstatLsb = 27, kFlowPktLsb = 30, kKeyLsb = 32;
+constexpr int kKeyW = 297, kHash1Lsb = 384, kHash2Lsb = 416, kFlwStatLsb = 712;
+constexpr int kNewFlowLsb = 785, kEpochChgLsb = 786, kEnStatusLsb = 18;
+constexpr int kFlwHit = 0, kFlwFilled = 1, kFlwNew = 2, kFlwFull = 3, kFlwDramErr = 4,
+              kFlwNone = 5;
+
+// Context fields
+constexpr int kCxValid = 297, kCxEpoch = 298, kCxRgroup = 306, kCxCount = 532, kCxSetCnt = 1000;
+
+constexpr uint64_t kDirBase = 0x100000, kCtxBase = 0x200000, kSetBase = 0x400000;
+constexpr uint64_t kStashBase = 0x800000;
+
+using Words = std::vector<uint32_t>;
+
+uint64_t getb(const uint32_t* w, int lsb, int width) {
+  uint64_t v = 0;
+  for (int i = 0; i < width; i++) {
+    int b = lsb + i;
+    if ((w[b >> 5] >> (b & 31)) & 1u) v |= (uint64_t)1 << i;
+  }
+  return v;
+}
+
+void setb(uint32_t* w, int lsb, int width, uint64_t v) {
+  for (int i = 0; i < width; i++) {
+    int b = lsb + i;
+    uint32_t m = 1u << (b & 31);
+    if ((v >> i) & 1u) w[b >> 5] |= m;
+    else w[b >> 5] &= ~m;
+  }
+}
+
+void copy_bits(uint32_t* dst, int dlsb, const uint32_t* src, int slsb, int width) {
+  for (int i = 0; i < width; i++) setb(dst, dlsb + i, 1, getb(src, slsb + i, 1));
+}
+
+bool same_bits(const uint32_t* a, int alsb, const uint32_t* b, int blsb, int width) {
+  for (int i = 0; i < width; i++)
+    if (getb(a, alsb + i, 1) != getb(b, blsb + i, 1)) return false;
+  return true;
+}
+
+uint64_t mix(uint64_t x) {
+  x ^= x >> 33;
+  x *= 0xff51afd7ed558ccdULL;
+  x ^= x >> 33;
+  x *= 0xc4ceb9fe1a85ec53ULL;
+  x ^= x >> 33;
+  return x;
+}
+
+struct Flow {
+  Words key = Words(10, 0);
+  uint32_t hash1 = 0, hash2 = 0, fingerprint = 0, set = 0;
+  int bucket_a = 0, bucket_b = 0;
+  // reference state
+  bool in_table = false;
+  int index = -1;
+  uint32_t count = 0;
+  int epoch = 0;
+  int set_count = 0;
+  int rgroup = 0;  // a static field of another unit, changed only with ev_static_dirty
+  uint32_t next_in = 0, next_out = 0;
+};
+
+// Independent bucket table: two candidate buckets, insert into the emptier, first free way,
+// then the stash, whose entries take the flow indices just above the table
+struct RefTable {
+  int buckets = 0;
+  std::vector<std::array<int, 4>> way;
+  std::vector<int> stash;
+  std::vector<int> stash_entry;
+  void clear(int b) {
+    buckets = b;
+    way.assign(b, {-1, -1, -1, -1});
+    stash.clear();
+    stash_entry.clear();
+  }
+  int used(int b) const {
+    int n = 0;
+    for (int w = 0; w < 4; w++) n += (way[b][w] >= 0);
+    return n;
+  }
+  bool full(const Flow& f) const {
+    return used(f.bucket_a) == 4 && used(f.bucket_b) == 4 && (int)stash.size() == kStash;
+  }
+  // Stash entries are taken in the order handlers reach their insert, which FILLs need not
+  // follow, so any free entry is accepted for a flow whose two buckets are full
+  int insert(int id, const Flow& f, int seen) {
+    if (used(f.bucket_a) == 4 && used(f.bucket_b) == 4) {
+      if ((int)stash.size() == kStash) return -1;
+      int entry = seen - buckets * 4;
+      if (entry < 0 || entry >= kStash) return -1;
+      for (int other : stash_entry)
+        if (other == entry) return -1;
+      stash.push_back(id);
+      stash_entry.push_back(entry);
+      return seen;
+    }
+    int b = (used(f.bucket_b) < used(f.bucket_a)) ? f.bucket_b : f.bucket_a;
+    for (int w = 0; w < 4; w++) {
+      if (way[b][w] < 0) {
+        way[b][w] = id;
+        return b * 4 + w;
+      }
+    }
+    return -1;
+  }
+};
+
+struct Packet {
+  int flow = -1;  // -1: not a flow packet
+  uint32_t seq = 0;
+  int epoch = 0;
+  bool good = true;
+  Words start = Words(32, 0);
+  Words end = Words(32, 0);
+};
+
+struct ReadReq {
+  uint64_t addr;
+  int beats;
+  int tag;
+  uint64_t ready_at;
+  uint64_t write_seq;  // writes issued before this read
+  bool err;
+  int sent = 0;
+  std::vector<std::array<uint32_t, 16>> data;
+};
+
+struct WriteReq {
+  uint64_t addr;
+  int beats;
+  int tag;
+  uint64_t seq;
+  int got = 0;
+  std::vector<std::array<uint32_t, 16>> data;
+  uint64_t done_at = 0;
+  bool performed = false;
+};
+
+struct EvEntry {
+  uint64_t ready_at;
+  int flow_index;
+  int slot;
+  Words ctx;
+  bool static_dirty;
+};
+
+struct Slot {
+  bool valid = false;
+  int flow = -1;
+  int index = -1;
+  bool first = false;
+  bool first_new = false;
+  Words ctx = Words(32, 0);
+};
+
+struct Config {
+  std::string name;
+  uint32_t seed;
+  int buckets_log2;
+  int flows;
+  int packets;
+  int backpressure;    // percent of cycles dn_ready is low
+  int read_errors;     // per mille of reads with an error response
+  bool obey_credit;
+  uint64_t reset_at;   // 0: none
+  bool single_flow;
+  bool line_rate;      // back-to-back hits, no gaps, no backpressure; measures the rate
+  int mem_stall = 15;  // percent of cycles a DRAM request channel is not ready
+  int latency = 60;    // read latency spread above 1 cycle
+  int b_delay = 0;     // fixed extra delay of every B response
+};
+
+class Bench {
+ public:
+  explicit Bench(const Config& c) : cfg(c), rng(c.seed) {
+    ctx = std::make_unique<VerilatedContext>();
+    ctx->randReset(2);
+    ctx->randSeed((int)c.seed);
+    top = std::make_unique<Vmw_flw>(ctx.get());
+  }
+
+  int run();
+
+ private:
+  Config cfg;
+  std::mt19937 rng;
+  std::unique_ptr<VerilatedContext> ctx;
+  std::unique_ptr<Vmw_flw> top;
+  uint64_t now = 0;
+  int errors = 0;
+
+  std::vector<Flow> flows;
+  RefTable ref;
+  std::map<int, Packet> inflight;  // by handle
+  int next_handle = 0;
+  int injected = 0, delivered = 0, fills = 0, evicts = 0, fulls = 0, dram_errs = 0;
+  int news = 0, hits = 0, filled = 0, stg_checked = 0;
+  std::map<std::string, int> flow_by_key;
+
+  // driver
+  int drv_state = 0;  // 0 idle, 1 START offered, 2 gap, 3 END offered
+  int drv_gap = 0;
+  int drv_handle = -1;
+  int epoch_now = 0;
+
+  // downstream
+  std::vector<Slot> slots = std::vector<Slot>(kSlots);
+  bool dn_open = false;
+  int cur_handle = -1, cur_status = 0, cur_slot = 0;
+  std::deque<EvEntry> evq;
+  std::map<int, std::vector<std::pair<int, std::array<uint32_t, 16>>>> stg;
+
+  // DRAM
+  std::map<uint64_t, std::array<uint32_t, 16>> mem;
+  std::deque<ReadReq> reads;  // accepted, not finished
+  std::deque<WriteReq> writes;
+  std::deque<std::pair<std::array<uint32_t, 16>, bool>> wbeats;
+  uint64_t write_seq = 0;
+  int credit = kRbufBeats;
+  std::map<int, int> ctx_fetch;  // flow index -> reads in flight
+
+  uint64_t last_progress = 0;
+  int stash_found = 0;
+  int wb_both = 0, wb_volatile = 0;
+  std::array<int, 8> evt_count{};
+
+  int fetch_index(uint64_t addr) {
+    if (addr >= kCtxBase && addr < kSetBase) return (int)((addr - kCtxBase) >> 7);
+    if (addr >= kStashBase) return (4 << cfg.buckets_log2) + (int)((addr - kStashBase) >> 7);
+    return -1;
+  }
+  uint64_t rate_from = 0, rate_to = 0;
+  uint64_t reset_release = 0;
+  bool was_init = false;
+
+  bool rnd(int percent) { return (int)(rng() % 100) < percent; }
+
+  void fail(const char* what, long a = 0, long b = 0) {
+    if (errors < 20) std::printf("  [%s] cycle %lu: %s (%ld, %ld)\n", cfg.name.c_str(),
+                                 (unsigned long)now, what, a, b);
+    errors++;
+  }
+
+  std::string key_str(const uint32_t* w, int lsb) {
+    std::string s;
+    for (int i = 0; i < kKeyW; i += 32) {
+      char buf[12];
+      std::snprintf(buf, sizeof buf, "%08x", (unsigned)getb(w, lsb + i, std::min(32, kKeyW - i)));
+      s += buf;
+    }
+    return s;
+  }
+
+  std::array<uint32_t, 16> line_init(uint64_t addr) {
+    std::array<uint32_t, 16> l{};
+    for (int i = 0; i < 16; i++) l[i] = (uint32_t)mix(addr * 16 + i + 0x5bd1e995);
+    return l;
+  }
+  std::array<uint32_t, 16>& line(uint64_t addr) {
+    auto it = mem.find(addr);
+    if (it == mem.end()) it = mem.emplace(addr, line_init(addr)).first;
+    return it->second;
+  }
+
+  void make_flows();
+  void check_directory();
+  void reset_models();
+  void tick();
+  void drive_inputs();
+  void sample_outputs();
+  void on_record();
+  void dram_step();
+  void new_packet(Packet& p);
+};
+
+void Bench::make_flows() {
+  flows.clear();
+  flow_by_key.clear();
+  for (int i = 0; i < cfg.flows; i++) {
+    Flow f;
+    mw_ref::FlowKey k;
+    k.ipv6 = rnd(30);
+    if (k.ipv6) {
+      for (auto& b : k.src) b = (uint8_t)rng();
+      for (auto& b : k.dst) b = (uint8_t)rng();
+    } else {
+      k.src = mw_ref::ipv4_mapped((uint8_t)rng(), (uint8_t)rng(), (uint8_t)rng(), (uint8_t)rng());
+      k.dst = mw_ref::ipv4_mapped((uint8_t)rng(), (uint8_t)rng(), (uint8_t)rng(), (uint8_t)rng());
+    }
+    k.sport = (uint16_t)rng();
+    k.dport = (uint16_t)rng();
+    k.proto = rnd(70) ? 6 : 17;
+    std::vector<uint32_t> words = mw_ref::key_words(k);
+    for (size_t w = 0; w < words.size(); w++) f.key[w] = words[w];
+    mw_ref::FlowHashes h = mw_ref::flow_hashes(k, cfg.buckets_log2, kSlots);
+    f.hash1 = h.hash1;
+    f.hash2 = h.hash2;
+    f.fingerprint = h.fingerprint;
+    f.set = h.set;
+    f.bucket_a = (int)h.bucket_a;
+    f.bucket_b = (int)h.bucket_b;
+    f.set_count = (int)(mix(i + 77) % 33);
+    flow_by_key[key_str(f.key.data(), 0)] = i;
+    flows.push_back(f);
+  }
+  ref.clear(1 << cfg.buckets_log2);
+}
+
+// The directory in DRAM against the bucket table: way valid, fingerprint and cache set of
+// every flow in the table, and the overflow mark of every stashed flow's first bucket
+void Bench::check_directory() {
+  for (int b = 0; b < ref.buckets; b++) {
+    auto& l = line(kDirBase + 64 * (uint64_t)b);
+    for (int w = 0; w < 4; w++) {
+      int id = ref.way[b][w];
+      bool valid = getb(l.data(), w * 44, 1);
+      if (id < 0) {
+        if (valid) fail("directory way valid without a flow", b * 4 + w);
+        continue;
+      }
+      if (!valid || getb(l.data(), w * 44 + 1, 32) != flows[id].fingerprint ||
+          getb(l.data(), w * 44 + 33, 11) != flows[id].set)
+        fail("directory way content", b * 4 + w, id);
+    }
+  }
+  for (int id : ref.stash)
+    if (!getb(line(kDirBase + 64 * (uint64_t)flows[id].bucket_a).data(), 176, 1))
+      fail("stashed flow without an overflow mark", id);
+}
+
+// Everything inside the block is lost at a reset; DRAM keeps its contents
+void Bench::reset_models() {
+  inflight.clear();
+  for (auto& f : flows) {
+    f.in_table = false;
+    f.index = -1;
+    f.count = 0;
+    f.epoch = 0;
+    f.rgroup = 0;
+    f.next_out = f.next_in;
+  }
+  ref.clear(1 << cfg.buckets_log2);
+  drv_state = 0;
+  slots.assign(kSlots, Slot());
+  dn_open = false;
+  cur_handle = -1;
+  evq.clear();
+  stg.clear();
+  reads.clear();
+  writes.clear();
+  wbeats.clear();
+  credit = kRbufBeats;
+  ctx_fetch.clear();
+}
+
+void Bench::new_packet(Packet& p) {
+  bool nonflow = !cfg.single_flow && !cfg.line_rate && rnd(5);
+  if (rnd(1)) epoch_now ^= 1;
+  p.epoch = epoch_now;
+  p.good = cfg.single_flow || !rnd(6);
+  int h = next_handle++ & 0xfff;
+  setb(p.start.data(), kHandleLsb, 12, h);
+  setb(p.start.data(), kEpochLsb, 8, p.epoch);
+  setb(p.end.data(), kHandleLsb, 12, h);
+  setb(p.end.data(), kEnStatusLsb, 3, p.good ? 0 : 1);
+  if (nonflow) {
+    p.flow = -1;
+    setb(p.start.data(), kPstatLsb, 3, 1);
+    setb(p.start.data(), kFlowPktLsb, 1, 0);
+    setb(p.start.data(), kKeyLsb, 32, rng());
+  } else {
+    int id;
+    if (cfg.single_flow) id = 0;
+    else if (rnd(40)) id = (int)(rng() % std::min(4, cfg.flows));
+    else id = (int)(rng() % cfg.flows);
+    Flow& f = flows[id];
+    p.flow = id;
+    p.seq = f.next_in++;
+    setb(p.start.data(), kPstatLsb, 3, 0);
+    setb(p.start.data(), kFlowPktLsb, 1, 1);
+    copy_bits(p.start.data(), kKeyLsb, f.key.data(), 0, kKeyW);
+    setb(p.start.data(), kHash1Lsb, 32, f.hash1);
+    setb(p.start.data(), kHash2Lsb, 32, f.hash2);
+  }
+  drv_handle = h;
+  inflight[h] = p;
+  injected++;
+}
+
+void Bench::drive_inputs() {
+  // upstream records
+  top->up_valid = 0;
+  if (!top->rst_n) {
+    top->ev_valid = 0;
+    top->mem_rd_ready = 0;
+    top->mem_wr_ready = 0;
+    top->mem_wdat_ready = 0;
+    top->dn_ready = 0;
+    return;
+  }
+  bool stop = injected >= cfg.packets;
+  if (drv_state == 0 && !stop) {
+    bool credit_ok = !cfg.obey_credit || top->park_free > 0;
+    // a START is offered in the first cycle after every reset
+    if (credit_ok && (cfg.line_rate || now == reset_release || !rnd(20))) {
+      Packet p;
+      new_packet(p);
+      drv_state = 1;
+    }
+  }
+  if (drv_state == 2) {
+    if (drv_gap > 0) drv_gap--;
+    else drv_state = 3;
+  }
+  if (drv_state == 1 || drv_state == 3) {
+    const Packet& p = inflight[drv_handle];
+    const Words& w = (drv_state == 1) ? p.start : p.end;
+    top->up_valid = 1;
+    top->up_type = (drv_state == 1) ? kStart : kEnd;
+    for (int i = 0; i < 32; i++) top->up_data[i] = w[i];
+  }
+  top->up_slot = 0;
+  top->up_flow = 0;
+  top->up_tag = 0;
+
+  // downstream backpressure
+  top->dn_ready = cfg.line_rate || !rnd(cfg.backpressure);
+
+  // evicted contexts
+  top->ev_valid = 0;
+  if (!evq.empty() && evq.front().ready_at <= now) {
+    const EvEntry& e = evq.front();
+    top->ev_valid = 1;
+    top->ev_slot = e.slot;
+    top->ev_flow = e.flow_index;
+    top->ev_static_dirty = e.static_dirty;
+    for (int i = 0; i < 32; i++) top->ev_ctx[i] = e.ctx[i];
+  }
+
+  // DRAM request readiness (credit covers the whole read)
+  top->mem_rd_ready = !rnd(cfg.mem_stall) && credit >= 4;
+  top->mem_wr_ready = !rnd(cfg.mem_stall);
+  top->mem_wdat_ready = !rnd(cfg.mem_stall);
+}
+
+void Bench::dram_step() {
+  top->mem_rdat_valid = 0;
+  top->mem_b_valid = 0;
+  if (!top->rst_n) return;
+  // Read data: one beat per cycle from any tag whose head read is due and not behind a write
+  top->mem_rdat_valid = 0;
+  top->mem_rdat_last = 0;
+  top->mem_rdat_err = 0;
+  std::vector<size_t> candidates;
+  std::map<int, bool> tag_seen;
+  for (size_t i = 0; i < reads.size(); i++) {
+    ReadReq& r = reads[i];
+    if (tag_seen[r.tag]) continue;
+    tag_seen[r.tag] = true;
+    if (r.ready_at > now) continue;
+    bool blocked = false;
+    for (auto& w : writes) {
+      if (w.seq < r.write_seq && w.addr < r.addr + 64 * r.beats && r.addr < w.addr + 64 * w.beats)
+        blocked = true;
+    }
+    if (!blocked) candidates.push_back(i);
+  }
+  if (!candidates.empty() && !rnd(10)) {
+    size_t i = candidates[rng() % candidates.size()];
+    ReadReq& r = reads[i];
+    if (r.sent == 0) {
+      for (int b = 0; b < r.beats; b++) r.data.push_back(line(r.addr + 64 * b));
+    }
+    top->mem_rdat_valid = 1;
+    top->mem_rdat_tag = r.tag;
+    top->mem_rdat_err = r.err;
+    for (int k = 0; k < 16; k++) top->mem_rdat_data[k] = r.data[r.sent][k];
+    r.sent++;
+    top->mem_rdat_last = (r.sent == r.beats);
+    if (r.sent == r.beats) {
+      if (fetch_index(r.addr) >= 0) ctx_fetch[fetch_index(r.addr)]--;
+      reads.erase(reads.begin() + i);
+    }
+  }
+
+  // Writes: performed after their data, then B per tag in issue order
+  for (auto& w : writes) {
+    if (w.got == w.beats && !w.performed && w.done_at <= now) {
+      for (int b = 0; b < w.beats; b++) line(w.addr + 64 * b) = w.data[b];
+      w.performed = true;
+      w.done_at = now + 1 + rng() % 30 + cfg.b_delay;
+    }
+  }
+  top->mem_b_valid = 0;
+  top->mem_b_err = 0;
+  std::map<int, bool> btag;
+  for (size_t i = 0; i < writes.size(); i++) {
+    WriteReq& w = writes[i];
+    if (btag[w.tag]) continue;
+    btag[w.tag] = true;
+    if (w.performed && w.done_at <= now && !rnd(30)) {
+      top->mem_b_valid = 1;
+      top->mem_b_tag = w.tag;
+      writes.erase(writes.begin() + i);
+      break;
+    }
+  }
+}
+
+void Bench::sample_outputs() {
+  // Outputs mean nothing while the block is in reset
+  if (!top->rst_n) return;
+
+  // Upstream handshake
+  if (top->up_valid && top->up_ready) {
+    last_progress = now;
+    if (drv_state == 1) {
+      drv_state = 2;
+      drv_gap = (cfg.line_rate || rnd(70)) ? 0 : (int)(rng() % 12);
+      if (cfg.line_rate) drv_state = 3;
+      if (injected == 200) rate_from = now;
+      if (injected == cfg.packets) rate_to = now;
+    } else {
+      drv_state = 0;
+    }
+  }
+
+  // DRAM read request
+  if (top->mem_rd_valid && top->mem_rd_ready) {
+    ReadReq r;
+    r.addr = top->mem_rd_addr;
+    r.beats = top->mem_rd_len + 1;
+    r.tag = top->mem_rd_tag;
+    r.ready_at = now + 1 + rng() % cfg.latency;
+    r.write_seq = write_seq;
+    r.err = (int)(rng() % 1000) < cfg.read_errors;
+    credit -= r.beats;
+    int fi = fetch_index(r.addr);
+    if (fi >= 0 && ++ctx_fetch[fi] > 1) fail("two context fetches of one flow in flight", fi);
+    if (r.addr % 64 != 0) fail("unaligned read", (long)r.addr);
+    reads.push_back(r);
+  }
+  if (top->mem_rdat_free) credit++;
+  if (credit > kRbufBeats) fail("read credit returned twice");
+
+  // DRAM write request and data
+  for (int b = 0; b < 8; b++) evt_count[b] += (top->evt >> b) & 1;
+  if (top->mem_wr_valid && top->mem_wr_ready) {
+    WriteReq w;
+    w.addr = top->mem_wr_addr;
+    w.beats = top->mem_wr_len + 1;
+    if (w.addr >= kCtxBase && w.addr < kSetBase && w.beats == 2) wb_both++;
+    if (w.addr >= kCtxBase && w.addr < kSetBase && w.beats == 1) wb_volatile++;
+    w.tag = top->mem_wr_tag;
+    w.seq = write_seq++;
+    writes.push_back(w);
+  }
+  if (top->mem_wdat_valid && top->mem_wdat_ready) {
+    std::array<uint32_t, 16> d;
+    for (int k = 0; k < 16; k++) d[k] = top->mem_wdat_data[k];
+    wbeats.push_back({d, (bool)top->mem_wdat_last});
+  }
+  while (!wbeats.empty()) {
+    WriteReq* target = nullptr;
+    for (auto& w : writes)
+      if (w.got < w.beats) {
+        target = &w;
+        break;
+      }
+    if (!target) break;
+    target->data.push_back(wbeats.front().first);
+    target->got++;
+    if ((target->got == target->beats) != wbeats.front().second) fail("wdat_last misplaced");
+    if (target->got == target->beats) target->done_at = now + rng() % 20;
+    wbeats.pop_front();
+  }
+  if (wbeats.size() > 2) fail("write data far ahead of its request");
+
+  // Evicted context taken
+  if (top->ev_valid && top->ev_ready) evq.pop_front();
+
+  // Set lines for the staging buffer
+  if (top->stg_valid) {
+    std::array<uint32_t, 16> d;
+    for (int k = 0; k < 16; k++) d[k] = top->stg_data[k];
+    stg[top->stg_handler].push_back({top->stg_line, d});
+  }
+
+  // Records out
+  if (top->dn_valid && top->dn_ready) {
+    last_progress = now;
+    on_record();
+  }
+}
+
+void Bench::on_record() {
+  int type = top->dn_type;
+  int slot = top->dn_slot;
+  int findex = top->dn_flow;
+  Words d(32);
+  for (int i = 0; i < 32; i++) d[i] = top->dn_data[i];
+  if (std::getenv("FLW_DEBUG"))
+    std::printf("    %lu rec %d slot %d flow %d tag %d handle %d stat %d\n", (unsigned long)now,
+                type, slot, findex, (int)top->dn_tag, (int)getb(d.data(), 0, 12),
+                (int)getb(d.data(), kFlwStatLsb, 3));
+
+  if (type == kFill || type == kEvict) {
+    if (dn_open) fail("token inside a packet", type);
+    if (slot >= kSlots) {
+      fail("token slot out of range", slot);
+      return;
+    }
+  }
+
+  if (type == kFill) {
+    fills++;
+    Slot& s = slots[slot];
+    if (s.valid) fail("FILL to an occupied slot", slot);
+    auto it = flow_by_key.find(key_str(d.data(), 0));
+    if (it == flow_by_key.end()) {
+      fail("FILL of an unknown key", slot);
+      return;
+    }
+    int id = it->second;
+    Flow& f = flows[id];
+    for (auto& o : slots)
+      if (o.valid && o.flow == id) fail("flow cached twice", id);
+    if (!getb(d.data(), kCxValid, 1)) fail("FILL context not valid", id);
+    if (f.in_table) {
+      filled++;
+      if (f.index >= (4 << cfg.buckets_log2)) stash_found++;
+      if (findex != f.index) fail("FILL of a known flow at another index", findex, f.index);
+      if (getb(d.data(), kCxCount, 32) != f.count)
+        fail("FILL carries a stale context", (long)getb(d.data(), kCxCount, 32), f.count);
+      if ((int)getb(d.data(), kCxEpoch, 8) != f.epoch) fail("FILL epoch", id);
+      if ((int)getb(d.data(), kCxRgroup, 4) != f.rgroup)
+        fail("FILL static field lost", (long)getb(d.data(), kCxRgroup, 4), f.rgroup);
+      int set_count = (int)getb(d.data(), kCxSetCnt, 6);
+      int lines = set_count >= 32 ? 4 : (set_count + 7) / 8;
+      int tag = top->dn_tag;
+      auto& got = stg[tag];
+      if (lines > 0) {
+        if ((int)got.size() < lines) {
+          fail("set lines missing before FILL", lines, (long)got.size());
+        } else {
+          for (int l = 0; l < lines; l++) {
+            auto& e = got[got.size() - lines + l];
+            auto want = line(kSetBase + (uint64_t)f.index * 256 + 64 * l);
+            if (e.first != l || e.second != want) fail("set line content", l, f.index);
+          }
+          stg_checked++;
+        }
+      }
+      got.clear();
+      s.first_new = false;
+    } else {
+      news++;
+      if (ref.full(f)) fail("FILL of a new flow with both buckets full", id);
+      int ix = ref.insert(id, f, findex);
+      if (findex != ix) fail("new flow placed at another index", findex, ix);
+      f.in_table = true;
+      f.index = ix;
+      f.count = 0;
+      f.rgroup = 0;
+      // the allocating packet is the oldest one of the flow still inside
+      int ep = -1;
+      for (auto& kv : inflight)
+        if (kv.second.flow == id && kv.second.seq == f.next_out) ep = kv.second.epoch;
+      if (ep < 0) fail("new flow without a waiting packet", id);
+      f.epoch = ep;
+      if ((int)getb(d.data(), kCxEpoch, 8) != ep) fail("new flow epoch", id);
+      if (getb(d.data(), kCxCount, 32) != 0) fail("new flow context not clear", id);
+      s.first_new = true;
+      stg[top->dn_tag].clear();
+    }
+    if ((uint32_t)slot >> 2 != f.set) fail("FILL slot outside the flow's cache set", slot, id);
+    s.valid = true;
+    s.flow = id;
+    s.index = f.index;
+    s.first = true;
+    s.ctx = d;
+    return;
+  }
+
+  if (type == kEvict) {
+    evicts++;
+    Slot& s = slots[slot];
+    if (!s.valid) {
+      fail("EVICT of an empty slot", slot);
+      return;
+    }
+    Flow& f = flows[s.flow];
+    if (findex != s.index) fail("EVICT flow index", findex, s.index);
+    if (!same_bits(d.data(), 0, f.key.data(), 0, kKeyW)) fail("EVICT key", slot);
+    if ((int)getb(d.data(), kCxEpoch, 8) != f.epoch) fail("EVICT epoch", s.flow);
+    EvEntry e;
+    e.ready_at = now + 8 + rng() % 40;
+    e.flow_index = findex;
+    e.slot = slot;
+    e.ctx = s.ctx;
+    copy_bits(e.ctx.data(), 0, d.data(), 0, 298 + 8);
+    copy_bits(e.ctx.data(), 512, d.data(), 512, 16);
+    setb(e.ctx.data(), kCxSetCnt, 6, f.set_count);
+    e.static_dirty = rnd(30);
+    if (e.static_dirty) {
+      f.rgroup = (int)(rng() & 15);
+      setb(e.ctx.data(), kCxRgroup, 4, f.rgroup);
+    }
+    evq.push_back(e);
+    s.valid = false;
+    return;
+  }
+
+  if (type == kStart) {
+    if (dn_open) fail("START inside a packet");
+    dn_open = true;
+    int h = (int)getb(d.data(), kHandleLsb, 12);
+    auto it = inflight.find(h);
+    if (it == inflight.end()) {
+      fail("START of an unknown or repeated packet", h);
+      cur_handle = -1;
+      return;
+    }
+    Packet& p = it->second;
+    for (int i = 0; i < 32; i++) {
+      uint32_t m = 0xffffffffu;
+      if (i == kFlwStatLsb / 32) m &= ~(7u << (kFlwStatLsb % 32));
+      if (i == kNewFlowLsb / 32) m &= ~(3u << (kNewFlowLsb % 32));
+      if ((d[i] & m) != (p.start[i] & m)) {
+        fail("START fields changed", i);
+        break;
+      }
+    }
+    int st = (int)getb(d.data(), kFlwStatLsb, 3);
+    bool nf = getb(d.data(), kNewFlowLsb, 1);
+    bool chg = getb(d.data(), kEpochChgLsb, 1);
+    cur_handle = h;
+    cur_status = st;
+    cur_slot = slot;
+    if (p.flow < 0) {
+      if (st != kFlwNone) fail("non-flow packet with a flow status", st);
+      return;
+    }
+    Flow& f = flows[p.flow];
+    if (p.seq != f.next_out) fail("flow order", (long)p.seq, (long)f.next_out);
+    f.next_out = p.seq + 1;
+    if (st == kFlwHit || st == kFlwNew || st == kFlwFilled) {
+      Slot& s = slots[slot];
+      if (!s.valid || s.flow != p.flow) {
+        fail("packet sent with another flow's slot", slot, p.flow);
+        return;
+      }
+      if (findex != f.index) fail("START flow index", findex, f.index);
+      int want = s.first ? (s.first_new ? kFlwNew : kFlwFilled) : kFlwHit;
+      if (st != want) fail("lookup status", st, want);
+      if (nf != (st == kFlwNew)) fail("NEWFLOW flag", st);
+      if (chg != (f.epoch != p.epoch)) fail("EPOCH_CHG flag", p.epoch, f.epoch);
+      s.first = false;
+      hits += (st == kFlwHit);
+    } else if (st == kFlwFull) {
+      fulls++;
+      if (f.in_table) fail("table-full outcome for a flow in the table", p.flow);
+      if (!ref.full(f)) fail("table-full outcome with a free way", p.flow);
+    } else if (st == kFlwDramErr) {
+      dram_errs++;
+      if (cfg.read_errors == 0) fail("DRAM error outcome without an error", p.flow);
+    } else {
+      fail("flow packet with status NONE", p.flow);
+    }
+    return;
+  }
+
+  if (type == kEnd) {
+    if (!dn_open) fail("END outside a packet");
+    dn_open = false;
+    int h = (int)getb(d.data(), kHandleLsb, 12);
+    if (h != cur_handle) {
+      fail("END of another packet", h, cur_handle);
+      return;
+    }
+    Packet& p = inflight[h];
+    for (int i = 0; i < 2; i++)
+      if (d[i] != p.end[i]) fail("END fields changed", i);
+    bool has_slot = (cur_status == kFlwHit || cur_status == kFlwNew || cur_status == kFlwFilled);
+    if (has_slot && slot != cur_slot) fail("END slot differs from START", slot, cur_slot);
+    if (has_slot && p.good) {
+      Flow& f = flows[p.flow];
+      Slot& s = slots[slot];
+      setb(s.ctx.data(), kCxCount, 32, getb(s.ctx.data(), kCxCount, 32) + 1);
+      f.count++;
+      f.epoch = p.epoch;
+    }
+    inflight.erase(h);
+    delivered++;
+    return;
+  }
+  fail("unexpected record type", type);
+}
+
+void Bench::tick() {
+  top->clk = 0;
+  top->eval();
+  drive_inputs();
+  dram_step();
+  top->eval();
+  sample_outputs();
+  top->clk = 1;
+  top->eval();
+  now++;
+}
+
+int Bench::run() {
+  make_flows();
+  top->dir_base = kDirBase;
+  top->ctx_base = kCtxBase;
+  top->set_base = kSetBase;
+  top->stash_base = kStashBase;
+  top->buckets_log2 = cfg.buckets_log2;
+  top->tick = 0;
+  top->idle_timeout = 1000;
+  top->close_timeout = 100;
+  top->aging_rate = 0;
+  top->drain_valid = 0;
+  top->drain_start = 0;
+  top->drain_flow = 0;
+  top->flush_valid = 0;
+  top->flush_flow = 0;
+  top->flush_kind = 0;
+  top->flow_start = 0;
+
+  // Reset, with a START offered from the first cycle after it
+  top->rst_n = 0;
+  for (int i = 0; i < 4; i++) tick();
+  top->rst_n = 1;
+  reset_release = now;
+  uint64_t start_at = now + 30;
+  bool reset_done = (cfg.reset_at == 0);
+  uint64_t limit = 1000000;
+  bool started = false;
+  int watchdog = 20000;
+
+  while (now < limit) {
+    top->tick = (uint16_t)(now >> 6);
+    top->flow_start = (now == start_at);
+    if (!top->init_done) {
+      if (top->up_ready) fail("record taken before init done");
+      last_progress = now;
+    } else {
+      started = true;
+      // the directory sweep is complete: every line written to zero and acknowledged
+      if (!was_init) {
+        was_init = true;
+        if (!writes.empty()) fail("init done before the last sweep B", (long)writes.size());
+        for (int b = 0; b < (1 << cfg.buckets_log2); b++) {
+          auto& l = line(kDirBase + 64 * (uint64_t)b);
+          for (int k = 0; k < 16; k++)
+            if (l[k] != 0) {
+              fail("directory line not cleared", b);
+              break;
+            }
+        }
+      }
+    }
+    if (!reset_done && now >= cfg.reset_at) {
+      reset_done = true;
+      top->rst_n = 0;
+      for (int i = 0; i < 3; i++) tick();
+      reset_models();
+      top->rst_n = 1;
+      reset_release = now;
+      was_init = false;
+      start_at = now + 20;
+      std::printf("  [%s] reset at cycle %lu\n", cfg.name.c_str(), (unsigned long)now);
+      continue;
+    }
+    tick();
+    if (started && injected >= cfg.packets && inflight.empty() && evq.empty() && reads.empty() &&
+        writes.empty())
+      break;
+    if (now - last_progress > (uint64_t)watchdog) {
+      fail("watchdog: no progress", (long)inflight.size(), (long)reads.size());
+      if (std::getenv("FLW_DEBUG")) {
+        for (auto& kv : inflight)
+          std::printf("    stuck handle %d flow %d seq %u in_table %d\n", kv.first, kv.second.flow,
+                      kv.second.seq, kv.second.flow >= 0 ? (int)flows[kv.second.flow].in_table : -1);
+        std::printf("    ev %zu writes %zu up_valid %d up_ready %d init %d\n", evq.size(),
+                    writes.size(), (int)top->up_valid, (int)top->up_ready, (int)top->init_done);
+      }
+      break;
+    }
+  }
+  if (now >= limit) fail("cycle limit reached", (long)inflight.size());
+  if (inflight.empty() && writes.empty()) check_directory();
+  if (!inflight.empty()) fail("packets never left", (long)inflight.size());
+
+  std::printf(
+      "  [%s] cycles %lu packets %d delivered %d fills %d (new %d, found %d) evicts %d "
+      "hits %d full %d dram_err %d set-line checks %d stash %d (found %d) errors %d\n",
+      cfg.name.c_str(), (unsigned long)now, injected, delivered, fills, news, filled, evicts,
+      hits, fulls, dram_errs, stg_checked, (int)ref.stash.size(), stash_found, errors);
+  std::printf("  [%s] write-backs both beats %d volatile only %d; events hit %d miss %d new %d "
+              "full %d evict %d park %d dram_err %d stash %d\n",
+              cfg.name.c_str(), wb_both, wb_volatile, evt_count[0], evt_count[1], evt_count[2],
+              evt_count[3], evt_count[4], evt_count[5], evt_count[6], evt_count[7]);
+  if (cfg.reset_at == 0 && evt_count[4] != evicts) fail("EVICT events", evt_count[4], evicts);
+  if (cfg.reset_at == 0 && evt_count[2] != news) fail("new-flow events", evt_count[2], news);
+  if (cfg.single_flow && (news != 1 || hits + 1 != delivered)) fail("single flow outcome");
+  if (cfg.flows > kSlots && evicts == 0) fail("no eviction exercised");
+  if (cfg.line_rate) {
+    double rate = (double)(rate_to - rate_from) / (cfg.packets - 200);
+    std::printf("  [%s] %.3f cycles per packet after warm-up\n", cfg.name.c_str(), rate);
+    if (rate > 2.01) fail("lookup slower than one packet every 2 cycles");
+  }
+  top->final();
+  return errors;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+#ifdef FLW_FULL_SIZE
+  // Smoke runs of the default sizes
+  std::vector<Config> runs = {
+      {"full-one-flow", 3, 10, 1, 40, 0, 0, false, 0, true, false},
+      {"full-random", 21, 6, 300, 3000, 20, 10, true, 5000, false, false},
+      {"full-plain", 22, 6, 300, 3000, 20, 0, true, 0, false, false},
+      {"full-errors", 23, 6, 300, 3000, 20, 10, true, 0, false, false},
+      {"full-reset", 24, 6, 300, 3000, 20, 0, true, 5000, false, false},
+      {"full-evict", 25, 12, 9000, 40000, 10, 0, true, 0, false, false},
+  };
+#else
+  std::vector<Config> runs = {
+      {"one-flow", 1, 3, 1, 40, 0, 0, false, 0, true, false},
+      {"line-rate", 2, 3, 4, 3000, 0, 0, false, 0, false, true},
+      {"random-a", 11, 3, 40, 3000, 20, 0, false, 0, false, false},
+      {"random-b", 12, 3, 24, 3000, 40, 0, true, 0, false, false},
+      {"table-full", 13, 1, 20, 2000, 20, 0, false, 0, false, false},
+      {"read-errors", 14, 3, 30, 2000, 20, 15, false, 0, false, false},
+      {"reset", 15, 3, 30, 3000, 20, 0, false, 9000, false, false},
+      {"reset-in-sweep", 16, 8, 40, 1500, 20, 0, false, 200, false, false},
+      {"errors-reset", 17, 6, 30, 3000, 20, 10, true, 5000, false, false},
+      {"slow-requests", 18, 3, 40, 2000, 20, 0, false, 0, false, false, 70, 6},
+      // B responses 2,000 cycles late and reads of about 160 cycles (400 ns): re-fetches
+      // wait for write-backs and misses wait for directory writes
+      {"slow-b", 19, 3, 24, 1200, 10, 0, true, 0, false, false, 15, 160, 2000},
+  };
+#endif
+  int failed = 0;
+  const char* only = std::getenv("FLW_RUN");
+  const char* offset = std::getenv("FLW_SEED_OFFSET");
+  for (auto& c : runs) {
+    if (offset) c.seed += (uint32_t)std::atoi(offset);
+    if (only && c.name != only) continue;
+    Bench b(c);
+    int e = b.run();
+    if (e) failed++;
+  }
+  if (failed) {
+    std::printf("FAIL test-flw (%d of %zu runs)\n", failed, runs.size());
+    return 1;
+  }
+  std::printf("PASS test-flw (%zu runs)\n", runs.size());
+  return 0;
+}

@@ -1,0 +1,28 @@
+# mw_flw unit test: reduced cache, handlers and park buffer
+FLW_BUILD := build/flw
+FLW_PARAMS := -GSLOTS=32 -GHANDLERS=8 -GPARK_ENTRIES=16 -GPENDING_EVICTS=8 -GSTASH_ENTRIES=4
+
+UNIT_TESTS += test-flw
+
+.PHONY: test-flw
+test-flw:
+	@mkdir -p $(FLW_BUILD)
+	$(VERILATOR) --cc --exe --build --assert -Wall -j 4 \
+	  --x-assign unique --x-initial unique \
+	  --top-module mw_flw $(FLW_PARAMS) -Mdir $(FLW_BUILD)/obj -o test_flw \
+	  -Irtl/include -f rtl/common/common.f -f rtl/flw/flw.f dv/sva/mw_flw_chk.sv \
+	  $(CURDIR)/dv/unit/flw/test_flw.cpp
+	timeout 120 $(FLW_BUILD)/obj/test_flw +verilator+rand+reset+2 +verilator+seed+7 || { echo "FAIL test-flw"; exit 1; }
+
+# Smoke runs at the default sizes; the build takes about two minutes, so this target is
+# kept out of UNIT_TESTS and run by hand
+.PHONY: test-flw-full
+test-flw-full:
+	@mkdir -p $(FLW_BUILD)
+	$(VERILATOR) --cc --exe --build --assert -Wall -j 4 \
+	  --x-assign unique --x-initial unique \
+	  --top-module mw_flw -Mdir $(FLW_BUILD)/obj_full -o test_flw_full \
+	  -CFLAGS "-DFLW_FULL_SIZE -DFLW_SLOTS=8192 -DFLW_STASH=256" \
+	  -Irtl/include -f rtl/common/common.f -f rtl/flw/flw.f dv/sva/mw_flw_chk.sv \
+	  $(CURDIR)/dv/unit/flw/test_flw.cpp
+	timeout 300 $(FLW_BUILD)/obj_full/test_flw_full +verilator+rand+reset+2 +verilator+seed+7 || { echo "FAIL test-flw-full"; exit 1; }

@@ -1,0 +1,1174 @@
+// Miss handlers, DRAM traffic and pending evictions of the flow table
+//
+// Every missing flow owns one handler. The handler waits for each older handler that still
+// holds one of its two candidate buckets, reads both directory lines, then reads the contexts
+// whose fingerprint matches until the full key matches, or inserts the flow into the emptier
+// bucket. One handler acts per cycle (round-robin) and DRAM responses are taken as they
+// arrive. Evicted contexts come back from mw_vdt and are written here, and a context read
+// waits while a write-back of the same flow has no B response.
+module mw_flw_miss (
+    clk,
+    rst_n,
+    alloc_valid,
+    alloc_handler,
+    alloc_bucket_a,
+    alloc_bucket_b,
+    alloc_fingerprint,
+    alloc_slot,
+    alloc_epoch,
+    alloc_key,
+    alloc_slot_ready,
+    handler_active,
+    handler_gen,
+    handler_slot,
+    handler_new,
+    handler_fail,
+    handler_dram_err,
+    handler_replay,
+    handler_done,
+    handler_inv_req,
+    free_any,
+    free_index,
+    free_count,
+    slot_ready_valid,
+    slot_ready_handler,
+    fill_valid,
+    fill_ready,
+    fill_slot,
+    fill_flow,
+    fill_handler,
+    fill_data,
+    fill_epoch,
+    fill_tick,
+    fill_new,
+    inv_done_valid,
+    inv_done_handler,
+    release_valid,
+    release_handler,
+    pev_alloc_valid,
+    pev_alloc_flow,
+    pev_alloc_static,
+    pev_room,
+    mem_rd_valid,
+    mem_rd_ready,
+    mem_rd_addr,
+    mem_rd_len,
+    mem_rd_tag,
+    mem_rdat_valid,
+    mem_rdat_data,
+    mem_rdat_tag,
+    mem_rdat_last,
+    mem_rdat_err,
+    mem_rdat_free,
+    mem_wr_valid,
+    mem_wr_ready,
+    mem_wr_addr,
+    mem_wr_len,
+    mem_wr_tag,
+    mem_wdat_valid,
+    mem_wdat_ready,
+    mem_wdat_data,
+    mem_wdat_last,
+    mem_b_valid,
+    mem_b_tag,
+    mem_b_err,
+    ev_valid,
+    ev_ready,
+    ev_flow,
+    ev_ctx,
+    ev_static_dirty,
+    stg_valid,
+    stg_handler,
+    stg_line,
+    stg_data,
+    dir_base,
+    ctx_base,
+    set_base,
+    stash_base,
+    buckets_log2,
+    flow_start,
+    tick,
+    sweep_done,
+    event_new,
+    event_full,
+    event_dram_err,
+    event_stash
+);
+  parameter integer SLOTS = 8192;
+  parameter integer HANDLERS = 64;
+  parameter integer PENDING_EVICTS = 64;
+  parameter integer STASH_ENTRIES = 256;
+
+  `include "mw_stream.vh"
+  `include "mw_ctx.vh"
+  `include "mw_mem_if.vh"
+
+  localparam integer H = HANDLERS;
+  localparam integer H_W = (HANDLERS > 1) ? $clog2(HANDLERS) : 1;
+  localparam integer SET_W = $clog2(SLOTS / 4);
+  localparam integer GEN_W = 4;
+  localparam integer IX_W = REC_FLOW_W;
+  localparam integer BKT_W = IX_W - 2;
+  localparam integer BKT_LIMIT = IX_W - 3;
+  localparam [4:0] BKT_MAX = BKT_LIMIT[4:0];
+  localparam integer LINE_W = DIR_OVERFLOW_LSB + 1;
+  localparam integer FP_W = 32;
+  localparam integer RDQ_W = DRAM_ADDR_W + MEM_LEN_W + MEM_TAG_W;
+  localparam integer S = STASH_ENTRIES;
+  localparam integer S_W = (STASH_ENTRIES > 1) ? $clog2(STASH_ENTRIES) : 1;
+
+  // Handler phases
+  localparam [4:0] PH_IDLE = 5'd0;
+  localparam [4:0] PH_WAIT = 5'd1;
+  localparam [4:0] PH_DIR_A = 5'd2;
+  localparam [4:0] PH_DIR_B = 5'd3;
+  localparam [4:0] PH_DIR_WAIT = 5'd4;
+  localparam [4:0] PH_EVAL = 5'd5;
+  localparam [4:0] PH_CTX_REQ = 5'd6;
+  localparam [4:0] PH_CTX_WAIT = 5'd7;
+  localparam [4:0] PH_CTX_DONE = 5'd8;
+  localparam [4:0] PH_SET_REQ = 5'd9;
+  localparam [4:0] PH_SET_WAIT = 5'd10;
+  localparam [4:0] PH_INSERT = 5'd11;
+  localparam [4:0] PH_READY = 5'd12;
+  localparam [4:0] PH_FILL = 5'd13;
+  localparam [4:0] PH_DISPATCH = 5'd14;
+  localparam [4:0] PH_FAIL = 5'd15;
+  localparam [4:0] PH_FAIL_DISPATCH = 5'd16;
+  localparam [4:0] PH_STASH = 5'd17;
+
+  // Directory sweep states
+
+  localparam [2:0] WAYS_FULL = 3'd4;
+  localparam [MEM_LEN_W-1:0] LEN_ONE_BEAT = 8'd0;
+  localparam [MEM_LEN_W-1:0] LEN_TWO_BEATS = 8'd1;
+  localparam [H_W:0] H_COUNT = H[H_W:0];
+
+  input wire clk;
+  input wire rst_n;
+
+  // Allocation from the lookup pipeline
+  input wire alloc_valid;
+  input wire [H_W-1:0] alloc_handler;
+  input wire [BKT_W-1:0] alloc_bucket_a;
+  input wire [BKT_W-1:0] alloc_bucket_b;
+  input wire [FP_W-1:0] alloc_fingerprint;
+  input wire [REC_SLOT_W-1:0] alloc_slot;
+  input wire [EPOCH_W-1:0] alloc_epoch;
+  input wire [KEY_W-1:0] alloc_key;
+  input wire alloc_slot_ready;
+
+  // Handler status
+  output wire [H-1:0] handler_active;
+  output wire [H*GEN_W-1:0] handler_gen;
+  output wire [H*REC_SLOT_W-1:0] handler_slot;
+  output wire [H-1:0] handler_new;
+  output wire [H-1:0] handler_fail;
+  output wire [H-1:0] handler_dram_err;
+  output wire [H-1:0] handler_replay;
+  output wire [H-1:0] handler_done;
+  output wire [H-1:0] handler_inv_req;
+  output wire free_any;
+  output wire [H_W-1:0] free_index;
+  output reg [H_W:0] free_count;
+
+  // Victim slot handed to the handler (its EVICT has left, or none was needed)
+  input wire slot_ready_valid;
+  input wire [H_W-1:0] slot_ready_handler;
+
+  // FILL token
+  output reg fill_valid;
+  input wire fill_ready;
+  output reg [REC_SLOT_W-1:0] fill_slot;
+  output reg [IX_W-1:0] fill_flow;
+  output reg [H_W-1:0] fill_handler;
+  output reg [CTX_W-1:0] fill_data;
+  output reg [EPOCH_W-1:0] fill_epoch;
+  output reg [CX_TICK_W-1:0] fill_tick;
+  output reg fill_new;
+
+  input wire inv_done_valid;
+  input wire [H_W-1:0] inv_done_handler;
+  input wire release_valid;
+  input wire [H_W-1:0] release_handler;
+
+  // Pending evictions
+  input wire pev_alloc_valid;
+  input wire [IX_W-1:0] pev_alloc_flow;
+  input wire pev_alloc_static;
+  output wire pev_room;
+
+  // DRAM client
+  output wire mem_rd_valid;
+  input wire mem_rd_ready;
+  output wire [DRAM_ADDR_W-1:0] mem_rd_addr;
+  output wire [MEM_LEN_W-1:0] mem_rd_len;
+  output wire [MEM_TAG_W-1:0] mem_rd_tag;
+  input wire mem_rdat_valid;
+  input wire [DRAM_DATA_W-1:0] mem_rdat_data;
+  input wire [MEM_TAG_W-1:0] mem_rdat_tag;
+  input wire mem_rdat_last;
+  input wire mem_rdat_err;
+  output reg mem_rdat_free;
+  output wire mem_wr_valid;
+  input wire mem_wr_ready;
+  output wire [DRAM_ADDR_W-1:0] mem_wr_addr;
+  output wire [MEM_LEN_W-1:0] mem_wr_len;
+  output wire [MEM_TAG_W-1:0] mem_wr_tag;
+  output wire mem_wdat_valid;
+  input wire mem_wdat_ready;
+  output wire [DRAM_DATA_W-1:0] mem_wdat_data;
+  output wire mem_wdat_last;
+  input wire mem_b_valid;
+  input wire [MEM_TAG_W-1:0] mem_b_tag;
+  input wire mem_b_err;
+
+  // Evicted contexts
+  input wire ev_valid;
+  output wire ev_ready;
+  input wire [IX_W-1:0] ev_flow;
+  input wire [CTX_W-1:0] ev_ctx;
+  input wire ev_static_dirty;
+
+  // Matched-set lines
+  output reg stg_valid;
+  output reg [5:0] stg_handler;
+  output reg [1:0] stg_line;
+  output reg [DRAM_DATA_W-1:0] stg_data;
+
+  // Configuration
+  input wire [DRAM_ADDR_W-1:0] dir_base;
+  input wire [DRAM_ADDR_W-1:0] ctx_base;
+  input wire [DRAM_ADDR_W-1:0] set_base;
+  input wire [DRAM_ADDR_W-1:0] stash_base;
+  input wire [4:0] buckets_log2;
+  input wire flow_start;
+  input wire [15:0] tick;
+
+  output wire sweep_done;
+  output reg event_new;
+  output reg event_full;
+  output reg event_dram_err;
+  output reg event_stash;
+
+
+  // ---------------------------------------------------------------------------
+  // Handler table
+  reg [H-1:0] active;
+  reg [GEN_W-1:0] gen[0:H-1];
+  reg [4:0] phase[0:H-1];
+  reg [BKT_W-1:0] bucket_a[0:H-1];
+  reg [BKT_W-1:0] bucket_b[0:H-1];
+  reg [FP_W-1:0] fingerprint[0:H-1];
+  reg [REC_SLOT_W-1:0] slot[0:H-1];
+  reg [EPOCH_W-1:0] epoch[0:H-1];
+  reg [H-1:0] wait_for[0:H-1];
+  reg [H-1:0] released;
+  reg [H-1:0] one_line;
+  reg [H-1:0] line_b;
+  reg [2:0] count_a[0:H-1];
+  reg [2:0] count_b[0:H-1];
+  reg [1:0] free_way_a[0:H-1];
+  reg [1:0] free_way_b[0:H-1];
+  reg [7:0] candidates[0:H-1];
+  reg [IX_W-1:0] flow_index[0:H-1];
+  reg [H-1:0] beat_one;
+  reg [H-1:0] key_ok;
+  reg [H-1:0] error_seen;
+  reg [H-1:0] found;
+  reg [H-1:0] slot_ready;
+  reg [H-1:0] dir_write_out;
+  reg [H-1:0] fail_full;
+  reg [H-1:0] inv_done;
+  reg [H-1:0] overflow_seen;
+  reg [H-1:0] stash_done;
+  reg [H-1:0] stash_insert;
+  reg [S_W:0] stash_next[0:H-1];
+  reg [2:0] set_lines[0:H-1];
+  reg [1:0] set_line[0:H-1];
+
+  genvar g;
+  generate
+    for (g = 0; g < H; g = g + 1) begin : g_status
+      assign handler_gen[g*GEN_W+:GEN_W] = gen[g];
+      assign handler_slot[g*REC_SLOT_W+:REC_SLOT_W] = slot[g];
+      assign handler_new[g] = !found[g];
+      assign handler_fail[g] = (phase[g] == PH_FAIL) || (phase[g] == PH_FAIL_DISPATCH);
+      assign handler_dram_err[g] = !fail_full[g];
+      assign handler_replay[g] = (phase[g] == PH_DISPATCH) || (phase[g] == PH_FAIL_DISPATCH);
+      assign handler_done[g] = handler_replay[g] && !dir_write_out[g];
+      assign handler_inv_req[g] = (phase[g] == PH_FAIL) && slot_ready[g] && !inv_done[g];
+    end
+  endgenerate
+
+  assign handler_active = active;
+
+  mw_ffs #(
+      .N    (H),
+      .IDX_W(H_W)
+  ) u_free_ffs (
+      .vec  (~active),
+      .found(free_any),
+      .index(free_index)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Read requests
+  wire rdq_push;
+  wire rdq_room;
+  reg [RDQ_W-1:0] rdq_data;
+  wire [RDQ_W-1:0] rdq_head;
+  // The ready is not needed: a handler is picked only while two entries are free, which
+  // covers the push of the handler picked the cycle before
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire rdq_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [2:0] rdq_count;
+  assign rdq_room = (rdq_count <= 3'd2);
+
+  mw_fifo #(
+      .WIDTH(RDQ_W),
+      .DEPTH(4),
+      .CNT_W(3)
+  ) u_rdq (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(rdq_push),
+      .wr_ready(rdq_ready),
+      .wr_data (rdq_data),
+      .rd_valid(mem_rd_valid),
+      .rd_ready(mem_rd_ready),
+      .rd_data (rdq_head),
+      .count   (rdq_count)
+  );
+
+  assign mem_rd_addr = rdq_head[RDQ_W-1-:DRAM_ADDR_W];
+  assign mem_rd_len  = rdq_head[MEM_TAG_W+:MEM_LEN_W];
+  assign mem_rd_tag  = rdq_head[MEM_TAG_W-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Scheduler: a handler is picked in one cycle and acts in the next, one per cycle. The
+  // handler that acts is not picked again until its phase has moved on.
+  reg fill_loading;
+  reg insert_loading;
+  reg dir_write_valid;
+  wire fill_read;
+  wire insert_read;
+  wire fill_next;
+  wire insert_next;
+  reg act_valid;
+  reg [H_W-1:0] act;
+  wire stash_lost;
+  reg [H-1:0] request;
+  wire act_pev_hit;
+  wire dir_write_take;
+  wire write_error;
+
+  integer i1;
+  always @* begin
+    for (i1 = 0; i1 < H; i1 = i1 + 1) begin
+      request[i1] = 1'b0;
+      if (active[i1]) begin
+        case (phase[i1])
+          PH_WAIT: request[i1] = (wait_for[i1] == {H{1'b0}});
+          PH_DIR_A, PH_DIR_B, PH_CTX_REQ, PH_SET_REQ: request[i1] = rdq_room;
+          PH_EVAL, PH_CTX_DONE, PH_STASH: request[i1] = 1'b1;
+          PH_INSERT: request[i1] = !dir_write_valid && !insert_loading && !insert_next;
+          PH_READY: request[i1] = slot_ready[i1] && !fill_valid && !fill_loading && !fill_next;
+          default: request[i1] = 1'b0;
+        endcase
+      end
+    end
+    if (act_valid) begin
+      request[act] = 1'b0;
+    end
+  end
+
+  wire [H-1:0] grant;
+  wire pick_valid;
+  wire [H_W-1:0] pick;
+
+  mw_arb_rr #(
+      .N(H)
+  ) u_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (request),
+      .advance(1'b1),
+      .grant  (grant)
+  );
+
+  mw_ffs #(
+      .N    (H),
+      .IDX_W(H_W)
+  ) u_grant_ffs (
+      .vec  (grant),
+      .found(pick_valid),
+      .index(pick)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_valid <= 1'b0;
+      act <= {H_W{1'b0}};
+    end else begin
+      act_valid <= pick_valid;
+      act <= pick;
+    end
+  end
+
+  wire [4:0] act_phase = phase[act];
+  assign fill_next   = act_valid && (act_phase == PH_READY);
+  assign insert_next = act_valid && (act_phase == PH_INSERT);
+  wire [BKT_W-1:0] act_bucket_a = bucket_a[act];
+  wire [BKT_W-1:0] act_bucket_b = bucket_b[act];
+  wire [7:0] act_candidates = candidates[act];
+  wire [IX_W-1:0] act_flow = flow_index[act];
+  // Zero extension of handler numbers to a tag, upper bits unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MEM_TAG_W+H_W-1:0] act_tag_wide = {{MEM_TAG_W{1'b0}}, act};
+  wire [MEM_TAG_W+H_W-1:0] insert_tag_wide;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [MEM_TAG_W-1:0] act_tag = act_tag_wide[MEM_TAG_W-1:0];
+
+  // Lowest candidate way of the two lines
+  wire act_has_candidate;
+  wire [2:0] act_candidate;
+
+  mw_ffs #(
+      .N    (8),
+      .IDX_W(3)
+  ) u_candidate_ffs (
+      .vec  (act_candidates),
+      .found(act_has_candidate),
+      .index(act_candidate)
+  );
+
+  wire [BKT_W-1:0] act_candidate_bucket = act_candidate[2] ? act_bucket_b : act_bucket_a;
+  wire [IX_W-1:0] act_candidate_flow = {act_candidate_bucket, act_candidate[1:0]};
+  wire act_insert_b = (count_b[act] < count_a[act]);
+  wire [IX_W-1:0] act_insert_flow = act_insert_b ? {act_bucket_b, free_way_b[act]} :
+      {act_bucket_a, free_way_a[act]};
+  wire act_table_full = (count_a[act] == WAYS_FULL) && (count_b[act] == WAYS_FULL);
+
+  // Overflow stash: fingerprints on chip, contexts in the stash region. Stash flows take the
+  // flow indices just above the table; buckets_log2 is limited so that these fit.
+  reg [S-1:0] stash_valid;
+  reg [FP_W-1:0] stash_fp[0:S-1];
+  wire [4:0] bucket_bits = (buckets_log2 > BKT_MAX) ? BKT_MAX : buckets_log2;
+  wire [IX_W:0] table_size = {{IX_W{1'b0}}, 1'b1} << (bucket_bits + 5'd2);
+  reg [S-1:0] stash_match;
+
+  always @* begin : stash_search
+    integer e;
+    for (e = 0; e < S; e = e + 1) begin
+      stash_match[e] = stash_valid[e] && (stash_fp[e] == fingerprint[act]) &&
+          (e >= stash_next[act]);
+    end
+  end
+
+  wire stash_hit;
+  wire [S_W-1:0] stash_hit_entry;
+  wire stash_free_any;
+  wire [S_W-1:0] stash_free_entry;
+
+  mw_ffs #(
+      .N    (S),
+      .IDX_W(S_W)
+  ) u_stash_hit_ffs (
+      .vec  (stash_match),
+      .found(stash_hit),
+      .index(stash_hit_entry)
+  );
+
+  mw_ffs #(
+      .N    (S),
+      .IDX_W(S_W)
+  ) u_stash_free_ffs (
+      .vec  (~stash_valid),
+      .found(stash_free_any),
+      .index(stash_free_entry)
+  );
+
+  // Stash indices fit in a flow index, so the top bits of these sums are zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [IX_W:0] stash_hit_flow = table_size + {{(IX_W + 1 - S_W) {1'b0}}, stash_hit_entry};
+  wire [IX_W:0] stash_free_flow = table_size + {{(IX_W + 1 - S_W) {1'b0}}, stash_free_entry};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ S_W:0] stash_hit_after = {1'b0, stash_hit_entry} + {{S_W{1'b0}}, 1'b1};
+
+  // Context address of a table flow or of a stash flow; an offset into the stash is below S
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [DRAM_ADDR_W-1:0] context_address;
+    input [IX_W-1:0] flow;
+    input [IX_W:0] size;
+    input [DRAM_ADDR_W-1:0] table_base;
+    input [DRAM_ADDR_W-1:0] stash_region;
+    reg [IX_W:0] offset;
+    begin
+      offset = {1'b0, flow} - size;
+      if ({1'b0, flow} >= size) begin
+        context_address = stash_region + {{(DRAM_ADDR_W - S_W - 7) {1'b0}}, offset[S_W-1:0], 7'd0};
+      end else begin
+        context_address = table_base + {{(DRAM_ADDR_W - IX_W - 7) {1'b0}}, flow, 7'd0};
+      end
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Read request of the acting handler
+  wire [DRAM_ADDR_W-1:0] dir_addr_a = dir_base + {{(DRAM_ADDR_W - BKT_W - 6) {1'b0}}, act_bucket_a, 6'd0};
+  wire [DRAM_ADDR_W-1:0] dir_addr_b = dir_base + {{(DRAM_ADDR_W - BKT_W - 6) {1'b0}}, act_bucket_b, 6'd0};
+  wire [DRAM_ADDR_W-1:0] ctx_addr = context_address(act_flow, table_size, ctx_base, stash_base);
+  wire [DRAM_ADDR_W-1:0] set_addr = set_base + {{(DRAM_ADDR_W - IX_W - 8) {1'b0}}, act_flow, 8'd0};
+  wire [MEM_LEN_W-1:0] set_len = {{(MEM_LEN_W - 3) {1'b0}}, set_lines[act] - 3'd1};
+
+  reg act_push;
+  always @* begin
+    act_push = 1'b0;
+    rdq_data = {dir_addr_a, LEN_ONE_BEAT, act_tag};
+    if (act_valid) begin
+      case (act_phase)
+        PH_DIR_A: begin
+          act_push = 1'b1;
+          rdq_data = {dir_addr_a, LEN_ONE_BEAT, act_tag};
+        end
+        PH_DIR_B: begin
+          act_push = 1'b1;
+          rdq_data = {dir_addr_b, LEN_ONE_BEAT, act_tag};
+        end
+        PH_CTX_REQ: begin
+          act_push = !act_pev_hit;
+          rdq_data = {ctx_addr, LEN_TWO_BEATS, act_tag};
+        end
+        PH_SET_REQ: begin
+          act_push = 1'b1;
+          rdq_data = {set_addr, set_len, act_tag};
+        end
+        default: act_push = 1'b0;
+      endcase
+    end
+  end
+
+  assign rdq_push = act_push;
+
+  // ---------------------------------------------------------------------------
+  // Read responses
+  wire [H_W-1:0] rsp = mem_rdat_tag[H_W-1:0];
+  wire rsp_valid = mem_rdat_valid && active[rsp];
+  wire [4:0] rsp_phase = phase[rsp];
+  // Line A may come back before line B has been asked for
+  wire rsp_dir = rsp_valid && ((rsp_phase == PH_DIR_WAIT) || (rsp_phase == PH_DIR_B));
+  wire rsp_ctx = rsp_valid && (rsp_phase == PH_CTX_WAIT);
+  wire rsp_set = rsp_valid && (rsp_phase == PH_SET_WAIT);
+  wire rsp_beat_one = beat_one[rsp];
+
+  // Directory line: matching fingerprints, occupancy and the first free way
+  reg [3:0] line_match;
+  reg [2:0] line_count;
+  reg [1:0] line_free;
+
+  integer i3;
+  always @* begin
+    line_match = 4'd0;
+    line_count = 3'd0;
+    line_free  = 2'd0;
+    for (i3 = 3; i3 >= 0; i3 = i3 - 1) begin
+      if (mem_rdat_data[i3*DIR_WAY_W+DIR_WAY_VALID_LSB]) begin
+        line_count = line_count + 3'd1;
+        if (mem_rdat_data[i3*DIR_WAY_W+DIR_WAY_FP_LSB+:FP_W] == fingerprint[rsp]) begin
+          line_match[i3] = 1'b1;
+        end
+      end else begin
+        line_free = i3[1:0];
+      end
+    end
+  end
+
+  // Set lines to read: one per 8 entries
+  wire [CX_SET_CNT_W-1:0] rsp_set_count = mem_rdat_data[CX_SET_CNT_LSB-CTX_BEAT_W+:CX_SET_CNT_W];
+  wire [2:0] rsp_set_lines = (rsp_set_count >= 6'd32) ? 3'd4 :
+      rsp_set_count[5:3] + {2'd0, (rsp_set_count[2:0] != 3'd0)};
+
+  // Key compare, one cycle after the static beat
+  reg key_check;
+  reg [H_W-1:0] key_check_handler;
+  reg [KEY_W-1:0] key_check_key;
+  reg key_check_valid_bit;
+  wire [KEY_W-1:0] key_ram_data;
+  wire key_ram_rd = rsp_ctx && !rsp_beat_one;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_check <= 1'b0;
+      key_check_handler <= {H_W{1'b0}};
+    end else begin
+      key_check <= key_ram_rd;
+      key_check_handler <= rsp;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (key_ram_rd) begin
+      key_check_key <= mem_rdat_data[CX_KEY_LSB+:KEY_W];
+      key_check_valid_bit <= mem_rdat_data[CX_VALID_LSB];
+    end
+  end
+
+  wire key_match = key_check_valid_bit && (key_check_key == key_ram_data);
+
+  // ---------------------------------------------------------------------------
+  // Handler state updates
+  wire [H-1:0] free_vec = release_valid ? ({{(H - 1) {1'b0}}, 1'b1} << release_handler) : {H{1'b0}};
+  wire fill_sent = fill_valid && fill_ready;
+  wire [H_W-1:0] fill_sent_handler = fill_handler;
+  wire b_dir_valid;
+  wire [H_W-1:0] b_dir_handler;
+
+  // Buckets are released at the FILL once the directory write is acknowledged, and at free
+  reg [H-1:0] release_now;
+  integer i4;
+  always @* begin
+    for (i4 = 0; i4 < H; i4 = i4 + 1) begin
+      release_now[i4] = 1'b0;
+      if (active[i4] && !released[i4]) begin
+        if (free_vec[i4]) begin
+          release_now[i4] = 1'b1;
+        end
+        if (fill_sent && fill_sent_handler == i4[H_W-1:0] && !dir_write_out[i4]) begin
+          release_now[i4] = 1'b1;
+        end
+        if (b_dir_valid && b_dir_handler == i4[H_W-1:0] && phase[i4] == PH_DISPATCH) begin
+          release_now[i4] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Older handlers holding one of the new flow's buckets
+  reg [H-1:0] alloc_wait;
+  integer i5;
+  always @* begin
+    for (i5 = 0; i5 < H; i5 = i5 + 1) begin
+      alloc_wait[i5] = active[i5] && !released[i5] && !release_now[i5] &&
+          ((bucket_a[i5] == alloc_bucket_a) || (bucket_b[i5] == alloc_bucket_a) ||
+           (bucket_a[i5] == alloc_bucket_b) || (bucket_b[i5] == alloc_bucket_b));
+    end
+  end
+
+  integer i6;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active <= {H{1'b0}};
+      released <= {H{1'b0}};
+      one_line <= {H{1'b0}};
+      line_b <= {H{1'b0}};
+      beat_one <= {H{1'b0}};
+      key_ok <= {H{1'b0}};
+      error_seen <= {H{1'b0}};
+      found <= {H{1'b0}};
+      slot_ready <= {H{1'b0}};
+      dir_write_out <= {H{1'b0}};
+      fail_full <= {H{1'b0}};
+      inv_done <= {H{1'b0}};
+      overflow_seen <= {H{1'b0}};
+      stash_done <= {H{1'b0}};
+      stash_insert <= {H{1'b0}};
+      for (i6 = 0; i6 < H; i6 = i6 + 1) begin
+        gen[i6] <= {GEN_W{1'b0}};
+        phase[i6] <= PH_IDLE;
+        wait_for[i6] <= {H{1'b0}};
+        bucket_a[i6] <= {BKT_W{1'b0}};
+        bucket_b[i6] <= {BKT_W{1'b0}};
+        fingerprint[i6] <= {FP_W{1'b0}};
+        slot[i6] <= {REC_SLOT_W{1'b0}};
+        epoch[i6] <= {EPOCH_W{1'b0}};
+        count_a[i6] <= 3'd0;
+        count_b[i6] <= 3'd0;
+        free_way_a[i6] <= 2'd0;
+        free_way_b[i6] <= 2'd0;
+        candidates[i6] <= 8'd0;
+        flow_index[i6] <= {IX_W{1'b0}};
+        set_lines[i6] <= 3'd0;
+        stash_next[i6] <= {(S_W + 1) {1'b0}};
+        set_line[i6] <= 2'd0;
+      end
+    end else begin
+      // Waiters stop waiting for released handlers
+      for (i6 = 0; i6 < H; i6 = i6 + 1) begin
+        wait_for[i6] <= wait_for[i6] & ~release_now;
+      end
+      released <= released | release_now;
+
+      // Allocation
+      if (alloc_valid) begin
+        active[alloc_handler] <= 1'b1;
+        released[alloc_handler] <= 1'b0;
+        phase[alloc_handler] <= PH_WAIT;
+        wait_for[alloc_handler] <= alloc_wait;
+        bucket_a[alloc_handler] <= alloc_bucket_a;
+        bucket_b[alloc_handler] <= alloc_bucket_b;
+        fingerprint[alloc_handler] <= alloc_fingerprint;
+        slot[alloc_handler] <= alloc_slot;
+        epoch[alloc_handler] <= alloc_epoch;
+        one_line[alloc_handler] <= (alloc_bucket_a == alloc_bucket_b);
+        error_seen[alloc_handler] <= 1'b0;
+        found[alloc_handler] <= 1'b0;
+        slot_ready[alloc_handler] <= alloc_slot_ready;
+        dir_write_out[alloc_handler] <= 1'b0;
+        fail_full[alloc_handler] <= 1'b0;
+        inv_done[alloc_handler] <= 1'b0;
+        overflow_seen[alloc_handler] <= 1'b0;
+        stash_done[alloc_handler] <= 1'b0;
+        stash_insert[alloc_handler] <= 1'b0;
+        stash_next[alloc_handler] <= {(S_W + 1) {1'b0}};
+      end
+
+      // Scheduled action
+      if (act_valid) begin
+        case (act_phase)
+          PH_WAIT: phase[act] <= PH_DIR_A;
+          PH_DIR_A: begin
+            line_b[act] <= 1'b0;
+            phase[act]  <= one_line[act] ? PH_DIR_WAIT : PH_DIR_B;
+          end
+          PH_DIR_B: phase[act] <= PH_DIR_WAIT;
+          PH_EVAL: begin
+            if (error_seen[act]) begin
+              phase[act] <= PH_FAIL;
+            end else if (act_has_candidate) begin
+              flow_index[act] <= act_candidate_flow;
+              candidates[act][act_candidate] <= 1'b0;
+              phase[act] <= PH_CTX_REQ;
+            end else if (overflow_seen[act] && !stash_done[act]) begin
+              phase[act] <= PH_STASH;
+            end else if (!act_table_full) begin
+              flow_index[act] <= act_insert_flow;
+              stash_insert[act] <= 1'b0;
+              phase[act] <= PH_INSERT;
+            end else if (stash_free_any) begin
+              stash_insert[act] <= 1'b1;
+              phase[act] <= PH_INSERT;
+            end else begin
+              fail_full[act] <= 1'b1;
+              phase[act] <= PH_FAIL;
+            end
+          end
+          PH_STASH: begin
+            if (stash_hit) begin
+              flow_index[act] <= stash_hit_flow[IX_W-1:0];
+              stash_next[act] <= stash_hit_after;
+              phase[act] <= PH_CTX_REQ;
+            end else begin
+              stash_done[act] <= 1'b1;
+              phase[act] <= PH_EVAL;
+            end
+          end
+          PH_CTX_REQ: begin
+            if (!act_pev_hit) begin
+              beat_one[act] <= 1'b0;
+              phase[act] <= PH_CTX_WAIT;
+            end
+          end
+          PH_CTX_DONE: begin
+            if (error_seen[act]) begin
+              phase[act] <= PH_FAIL;
+            end else if (key_ok[act]) begin
+              found[act] <= 1'b1;
+              set_line[act] <= 2'd0;
+              phase[act] <= (set_lines[act] != 3'd0) ? PH_SET_REQ : PH_READY;
+            end else begin
+              phase[act] <= PH_EVAL;
+            end
+          end
+          PH_SET_REQ: phase[act] <= PH_SET_WAIT;
+          PH_INSERT: begin
+            if (stash_lost) begin
+              fail_full[act] <= 1'b1;
+              phase[act] <= PH_FAIL;
+            end else begin
+              dir_write_out[act] <= 1'b1;
+              if (stash_insert[act]) begin
+                flow_index[act] <= stash_free_flow[IX_W-1:0];
+              end
+              phase[act] <= PH_READY;
+            end
+          end
+          PH_READY: begin
+            if (!key_ram_rd) begin
+              phase[act] <= PH_FILL;
+            end
+          end
+          default: phase[act] <= act_phase;
+        endcase
+      end
+
+      // Read responses
+      if (rsp_dir) begin
+        if (mem_rdat_err) begin
+          error_seen[rsp] <= 1'b1;
+        end
+        if (mem_rdat_data[DIR_OVERFLOW_LSB]) begin
+          overflow_seen[rsp] <= 1'b1;
+        end
+        if (!line_b[rsp]) begin
+          candidates[rsp][3:0] <= line_match;
+          count_a[rsp] <= line_count;
+          free_way_a[rsp] <= line_free;
+          if (one_line[rsp]) begin
+            candidates[rsp][7:4] <= 4'd0;
+            count_b[rsp] <= line_count;
+            free_way_b[rsp] <= line_free;
+            phase[rsp] <= PH_EVAL;
+          end
+          line_b[rsp] <= 1'b1;
+        end else begin
+          candidates[rsp][7:4] <= line_match;
+          count_b[rsp] <= line_count;
+          free_way_b[rsp] <= line_free;
+          phase[rsp] <= PH_EVAL;
+        end
+      end
+      if (rsp_ctx) begin
+        if (mem_rdat_err) begin
+          error_seen[rsp] <= 1'b1;
+        end
+        if (!rsp_beat_one) begin
+          beat_one[rsp] <= 1'b1;
+        end else begin
+          set_lines[rsp] <= rsp_set_lines;
+          phase[rsp] <= PH_CTX_DONE;
+        end
+      end
+      if (rsp_set) begin
+        if (mem_rdat_err) begin
+          error_seen[rsp] <= 1'b1;
+        end
+        set_line[rsp] <= set_line[rsp] + 2'd1;
+        if (mem_rdat_last) begin
+          phase[rsp] <= error_seen[rsp] || mem_rdat_err ? PH_FAIL : PH_READY;
+        end
+      end
+      if (key_check) begin
+        key_ok[key_check_handler] <= key_match;
+      end
+
+      // FILL, victim, invalidation, directory B and free
+      if (fill_sent) begin
+        phase[fill_sent_handler] <= PH_DISPATCH;
+      end
+      if (slot_ready_valid) begin
+        slot_ready[slot_ready_handler] <= 1'b1;
+      end
+      if (inv_done_valid) begin
+        inv_done[inv_done_handler] <= 1'b1;
+        phase[inv_done_handler] <= PH_FAIL_DISPATCH;
+      end
+      if (b_dir_valid) begin
+        dir_write_out[b_dir_handler] <= 1'b0;
+      end
+      if (release_valid) begin
+        active[release_handler] <= 1'b0;
+        gen[release_handler] <= gen[release_handler] + {{(GEN_W - 1) {1'b0}}, 1'b1};
+        phase[release_handler] <= PH_IDLE;
+      end
+    end
+  end
+
+  // Free handler count for the park credit
+  wire [H_W:0] alloc_one = {{H_W{1'b0}}, alloc_valid};
+  wire [H_W:0] free_one = {{H_W{1'b0}}, release_valid};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_count <= H_COUNT;
+    end else begin
+      free_count <= free_count - alloc_one + free_one;
+    end
+  end
+
+  // Handler RAMs: key, context beats and directory lines
+  mw_ram_1r1w #(
+      .WIDTH (KEY_W),
+      .DEPTH (H),
+      .ADDR_W(H_W)
+  ) u_key_ram (
+      .clk    (clk),
+      .rd_en  (key_ram_rd || fill_read),
+      .rd_addr(key_ram_rd ? rsp : act),
+      .rd_data(key_ram_data),
+      .wr_en  (alloc_valid),
+      .wr_addr(alloc_handler),
+      .wr_data(alloc_key)
+  );
+
+  // A static beat arriving in the same cycle has the key RAM, and the FILL tries again
+  assign fill_read = act_valid && (act_phase == PH_READY) && !key_ram_rd;
+  wire [CTX_BEAT_W-1:0] ctx_static_data;
+  wire [CTX_BEAT_W-1:0] ctx_volatile_data;
+
+  mw_ram_1r1w #(
+      .WIDTH (CTX_BEAT_W),
+      .DEPTH (H),
+      .ADDR_W(H_W)
+  ) u_ctx_static_ram (
+      .clk    (clk),
+      .rd_en  (fill_read),
+      .rd_addr(act),
+      .rd_data(ctx_static_data),
+      .wr_en  (rsp_ctx && !rsp_beat_one),
+      .wr_addr(rsp),
+      .wr_data(mem_rdat_data)
+  );
+
+  mw_ram_1r1w #(
+      .WIDTH (CTX_BEAT_W),
+      .DEPTH (H),
+      .ADDR_W(H_W)
+  ) u_ctx_volatile_ram (
+      .clk    (clk),
+      .rd_en  (fill_read),
+      .rd_addr(act),
+      .rd_data(ctx_volatile_data),
+      .wr_en  (rsp_ctx && rsp_beat_one),
+      .wr_addr(rsp),
+      .wr_data(mem_rdat_data)
+  );
+
+  // Another handler may have taken the last stash entry since this one decided on the stash
+  assign stash_lost  = stash_insert[act] && !stash_free_any;
+  assign insert_read = act_valid && (act_phase == PH_INSERT) && !stash_lost;
+  wire [LINE_W-1:0] dir_line_data;
+
+  mw_ram_1r1w #(
+      .WIDTH (LINE_W),
+      .DEPTH (2 * H),
+      .ADDR_W(H_W + 1)
+  ) u_dir_line_ram (
+      .clk    (clk),
+      .rd_en  (insert_read),
+      .rd_addr({act, act_insert_b && !stash_insert[act]}),
+      .rd_data(dir_line_data),
+      .wr_en  (rsp_dir),
+      .wr_addr({rsp, line_b[rsp]}),
+      .wr_data(mem_rdat_data[LINE_W-1:0])
+  );
+
+  // ---------------------------------------------------------------------------
+  // FILL register, loaded one cycle after the handler's turn
+  reg [H_W-1:0] fill_load_handler;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_loading <= 1'b0;
+      fill_load_handler <= {H_W{1'b0}};
+    end else begin
+      fill_loading <= fill_read;
+      fill_load_handler <= act;
+    end
+  end
+
+  reg [CTX_W-1:0] new_context;
+  always @* begin
+    new_context = {CTX_W{1'b0}};
+    new_context[CX_KEY_LSB+:KEY_W] = key_ram_data;
+    new_context[CX_VALID_LSB] = 1'b1;
+    new_context[CX_EPOCH_LSB+:EPOCH_W] = epoch[fill_load_handler];
+    new_context[CX_TICK_LSB+:CX_TICK_W] = tick;
+  end
+
+  wire [CTX_W-1:0] found_context = {ctx_volatile_data, ctx_static_data};
+  wire fill_found = found[fill_load_handler];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_valid <= 1'b0;
+      fill_slot <= {REC_SLOT_W{1'b0}};
+      fill_flow <= {IX_W{1'b0}};
+      fill_handler <= {H_W{1'b0}};
+      fill_epoch <= {EPOCH_W{1'b0}};
+      fill_tick <= {CX_TICK_W{1'b0}};
+      fill_new <= 1'b0;
+    end else begin
+      if (fill_sent) begin
+        fill_valid <= 1'b0;
+      end
+      if (fill_loading) begin
+        fill_valid <= 1'b1;
+        fill_slot <= slot[fill_load_handler];
+        fill_flow <= flow_index[fill_load_handler];
+        fill_handler <= fill_load_handler;
+        fill_new <= !fill_found;
+        fill_epoch <= fill_found ? ctx_static_data[CX_EPOCH_LSB+:EPOCH_W] :
+            epoch[fill_load_handler];
+        fill_tick <= fill_found ? ctx_volatile_data[CX_TICK_LSB-CTX_BEAT_W+:CX_TICK_W] : tick;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fill_loading) begin
+      fill_data <= fill_found ? found_context : new_context;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Directory write of an inserted flow
+  reg [H_W-1:0] insert_handler;
+  reg [DRAM_ADDR_W-1:0] dir_write_addr;
+  reg [MEM_TAG_W-1:0] dir_write_tag;
+  reg [LINE_W-1:0] dir_write_line;
+  reg [BKT_W-1:0] insert_bucket;
+  reg insert_stash;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      insert_loading <= 1'b0;
+      insert_handler <= {H_W{1'b0}};
+      insert_bucket  <= {BKT_W{1'b0}};
+      insert_stash   <= 1'b0;
+    end else begin
+      insert_loading <= insert_read;
+      insert_handler <= act;
+      insert_bucket  <= stash_insert[act] ? act_bucket_a : act_insert_flow[IX_W-1:2];
+      insert_stash   <= stash_insert[act];
+    end
+  end
+
+  // Stash entries are taken by the handler's insert turn
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stash_valid <= {S{1'b0}};
+    end else if (insert_read && stash_insert[act]) begin
+      stash_valid[stash_free_entry] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (insert_read && stash_insert[act]) begin
+      stash_fp[stash_free_entry] <= fingerprint[act];
+    end
+  end
+
+  assign insert_tag_wide = {{MEM_TAG_W{1'b0}}, insert_handler};
+  reg [LINE_W-1:0] insert_line;
+  reg [DIR_WAY_W-1:0] insert_way;
+  wire [1:0] insert_way_index = flow_index[insert_handler][1:0];
+  wire [SET_W-1:0] insert_set = slot[insert_handler][2+:SET_W];
+
+  always @* begin
+    insert_way = {DIR_WAY_W{1'b0}};
+    insert_way[DIR_WAY_VALID_LSB] = 1'b1;
+    insert_way[DIR_WAY_FP_LSB+:FP_W] = fingerprint[insert_handler];
+    insert_way[DIR_WAY_SET_LSB+:SET_W] = insert_set;
+    insert_line = dir_line_data;
+    if (insert_stash) begin
+      insert_line[DIR_OVERFLOW_LSB] = 1'b1;
+    end else begin
+      insert_line[insert_way_index*DIR_WAY_W+:DIR_WAY_W] = insert_way;
+    end
+  end
+
+  // Directory write request
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dir_write_valid <= 1'b0;
+      dir_write_addr  <= {DRAM_ADDR_W{1'b0}};
+      dir_write_tag   <= {MEM_TAG_W{1'b0}};
+    end else begin
+      if (dir_write_take) begin
+        dir_write_valid <= 1'b0;
+      end
+      if (insert_loading) begin
+        dir_write_valid <= 1'b1;
+        dir_write_addr  <= dir_base + {{(DRAM_ADDR_W - BKT_W - 6) {1'b0}}, insert_bucket, 6'd0};
+        dir_write_tag   <= insert_tag_wide[MEM_TAG_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (insert_loading) begin
+      dir_write_line <= insert_line;
+    end
+  end
+
+  mw_flw_write #(
+      .HANDLERS      (HANDLERS),
+      .PENDING_EVICTS(PENDING_EVICTS),
+      .STASH_ENTRIES (STASH_ENTRIES)
+  ) u_write (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .dir_write_valid (dir_write_valid),
+      .dir_write_addr  (dir_write_addr),
+      .dir_write_tag   (dir_write_tag),
+      .dir_write_line  (dir_write_line),
+      .dir_write_take  (dir_write_take),
+      .dir_done_valid  (b_dir_valid),
+      .dir_done_handler(b_dir_handler),
+      .lookup_flow     (act_flow),
+      .lookup_hit      (act_pev_hit),
+      .pev_alloc_valid (pev_alloc_valid),
+      .pev_alloc_flow  (pev_alloc_flow),
+      .pev_alloc_static(pev_alloc_static),
+      .pev_room        (pev_room),
+      .ev_valid        (ev_valid),
+      .ev_ready        (ev_ready),
+      .ev_flow         (ev_flow),
+      .ev_ctx          (ev_ctx),
+      .ev_static_dirty (ev_static_dirty),
+      .mem_wr_valid    (mem_wr_valid),
+      .mem_wr_ready    (mem_wr_ready),
+      .mem_wr_addr     (mem_wr_addr),
+      .mem_wr_len      (mem_wr_len),
+      .mem_wr_tag      (mem_wr_tag),
+      .mem_wdat_valid  (mem_wdat_valid),
+      .mem_wdat_ready  (mem_wdat_ready),
+      .mem_wdat_data   (mem_wdat_data),
+      .mem_wdat_last   (mem_wdat_last),
+      .mem_b_valid     (mem_b_valid),
+      .mem_b_tag       (mem_b_tag),
+      .mem_b_err       (mem_b_err),
+      .dir_base        (dir_base),
+      .ctx_base        (ctx_base),
+      .stash_base      (stash_base),
+      .buckets_log2    (buckets_log2),
+      .flow_start      (flow_start),
+      .sweep_done      (sweep_done),
+      .write_error     (write_error)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Set lines to the mw_rul staging buffer, credit return and events
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stg_valid <= 1'b0;
+      stg_handler <= 6'd0;
+      stg_line <= 2'd0;
+      mem_rdat_free <= 1'b0;
+      event_new <= 1'b0;
+      event_full <= 1'b0;
+      event_dram_err <= 1'b0;
+      event_stash <= 1'b0;
+    end else begin
+      stg_valid <= rsp_set;
+      stg_handler <= mem_rdat_tag;
+      stg_line <= set_line[rsp];
+      mem_rdat_free <= mem_rdat_valid;
+      event_new <= insert_read;
+      event_full <= (act_valid && (act_phase == PH_EVAL) && !error_seen[act] &&
+                     !act_has_candidate && act_table_full &&
+                     !(overflow_seen[act] && !stash_done[act]) &&
+                     !stash_free_any) ||
+          (act_valid && (act_phase == PH_INSERT) && stash_lost);
+      event_stash <= insert_read && stash_insert[act];
+      event_dram_err <= (mem_rdat_valid && mem_rdat_err) || write_error;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rsp_set) begin
+      stg_data <= mem_rdat_data;
+    end
+  end
+
+endmodule

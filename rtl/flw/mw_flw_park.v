@@ -1,0 +1,319 @@
+// Park buffer: parked packets in one linked list per miss handler, replayed in order
+//
+// A parked START is written into a free entry and linked at the tail of its handler's list;
+// its END is written into the same entry when it arrives. Once the handler allows it, the
+// replay engine reads the list head and hands the START and then the END back to the lookup
+// pipeline, and a head is taken only after its END has arrived.
+module mw_flw_park (
+    clk,
+    rst_n,
+    init_done,
+    free_valid,
+    free_entry,
+    free_pop,
+    free_count,
+    append_valid,
+    append_handler,
+    append_entry,
+    append_slot,
+    append_data,
+    end_valid,
+    end_entry,
+    end_data,
+    handler_replay,
+    list_empty,
+    replay_valid,
+    replay_ready,
+    replay_end,
+    replay_handler,
+    replay_slot,
+    replay_data
+);
+  parameter integer HANDLERS = 64;
+  parameter integer PARK_ENTRIES = 256;
+
+  `include "mw_stream.vh"
+
+  localparam integer H = HANDLERS;
+  localparam integer H_W = (HANDLERS > 1) ? $clog2(HANDLERS) : 1;
+  localparam integer P = PARK_ENTRIES;
+  localparam integer P_W = (PARK_ENTRIES > 1) ? $clog2(PARK_ENTRIES) : 1;
+  localparam integer END_W = 64;
+  localparam integer START_W = REC_DATA_W + REC_SLOT_W;
+  localparam [P_W:0] P_COUNT = P[P_W:0];
+  localparam [P_W:0] COUNT_ONE = 1;
+
+  localparam [1:0] RP_IDLE = 2'd0;
+  localparam [1:0] RP_READ = 2'd1;
+  localparam [1:0] RP_START = 2'd2;
+  localparam [1:0] RP_END = 2'd3;
+
+  input wire clk;
+  input wire rst_n;
+  output reg init_done;
+
+  // Free entries
+  output wire free_valid;
+  output wire [P_W-1:0] free_entry;
+  input wire free_pop;
+  output wire [P_W:0] free_count;
+
+  // Parked START and END
+  input wire append_valid;
+  input wire [H_W-1:0] append_handler;
+  input wire [P_W-1:0] append_entry;
+  input wire [REC_SLOT_W-1:0] append_slot;
+  input wire [REC_DATA_W-1:0] append_data;
+  input wire end_valid;
+  input wire [P_W-1:0] end_entry;
+  input wire [END_W-1:0] end_data;
+
+  // Lists
+  input wire [H-1:0] handler_replay;
+  output wire [H-1:0] list_empty;
+
+  // Replayed records
+  output wire replay_valid;
+  input wire replay_ready;
+  output wire replay_end;
+  output reg [H_W-1:0] replay_handler;
+  output wire [REC_SLOT_W-1:0] replay_slot;
+  output wire [REC_DATA_W-1:0] replay_data;
+
+
+  reg [P_W-1:0] head[0:H-1];
+  reg [P_W-1:0] tail[0:H-1];
+  reg [P_W:0] count[0:H-1];
+  reg [P-1:0] end_here;
+
+  genvar g;
+  generate
+    for (g = 0; g < H; g = g + 1) begin : g_empty
+      assign list_empty[g] = (count[g] == {(P_W + 1) {1'b0}});
+    end
+  endgenerate
+
+  // Free list, filled with every entry after reset
+  reg [P_W:0] init_index;
+  reg replay_pop;
+  reg [P_W-1:0] replay_entry;
+  wire free_push = !init_done || replay_pop;
+  wire [P_W-1:0] free_push_entry = init_done ? replay_entry : init_index[P_W-1:0];
+  wire free_room;
+
+  mw_fifo_ram #(
+      .WIDTH (P_W),
+      .DEPTH (P),
+      .ADDR_W(P_W),
+      .CNT_W (P_W + 1)
+  ) u_free (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(free_push),
+      .wr_ready(free_room),
+      .wr_data (free_push_entry),
+      .rd_valid(free_valid),
+      .rd_ready(free_pop),
+      .rd_data (free_entry),
+      .count   (free_count)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done  <= 1'b0;
+      init_index <= {(P_W + 1) {1'b0}};
+    end else if (!init_done && free_room) begin
+      init_index <= init_index + COUNT_ONE;
+      if (init_index == P_COUNT - COUNT_ONE) begin
+        init_done <= 1'b1;
+      end
+    end
+  end
+
+  // Entry RAMs
+  wire [START_W-1:0] start_word;
+  wire [END_W-1:0] end_word;
+  wire [P_W-1:0] next_word;
+  reg [1:0] replay_state;
+  wire [H-1:0] candidates = handler_replay & ~list_empty;
+  wire [H-1:0] grant;
+  wire pick_valid;
+  wire [H_W-1:0] pick;
+  wire pick_ready = end_here[head[pick]];
+  wire read_start = (replay_state == RP_IDLE) && pick_valid && pick_ready;
+
+  // While a list has another complete packet behind the one being sent, its START is read
+  // when our START is taken and its END and next pointer when our END is taken, so a list
+  // replays one packet every 2 cycles.
+  reg [P_W-1:0] replay_next;
+  reg replay_next_late;
+  reg replay_more;
+  wire [P_W-1:0] replay_next_entry = replay_next_late ? replay_next : next_word;
+  wire start_taken = (replay_state == RP_START) && replay_ready;
+  wire more_ready = (count[replay_handler] > COUNT_ONE) && end_here[replay_next_entry];
+  wire read_more_start = start_taken && more_ready;
+  wire read_more_end = (replay_state == RP_END) && replay_ready && replay_more;
+  wire [P_W-1:0] read_addr = read_start ? head[pick] : replay_next_entry;
+  wire append_linked = append_valid && (count[append_handler] != {(P_W + 1) {1'b0}}) &&
+      !(replay_pop && (append_handler == replay_handler) &&
+        (count[append_handler] == COUNT_ONE));
+
+  mw_ram_1r1w #(
+      .WIDTH (START_W),
+      .DEPTH (P),
+      .ADDR_W(P_W)
+  ) u_start_ram (
+      .clk    (clk),
+      .rd_en  (read_start || read_more_start),
+      .rd_addr(read_addr),
+      .rd_data(start_word),
+      .wr_en  (append_valid),
+      .wr_addr(append_entry),
+      .wr_data({append_slot, append_data})
+  );
+
+  mw_ram_1r1w #(
+      .WIDTH (END_W),
+      .DEPTH (P),
+      .ADDR_W(P_W)
+  ) u_end_ram (
+      .clk    (clk),
+      .rd_en  (read_start || read_more_end),
+      .rd_addr(read_addr),
+      .rd_data(end_word),
+      .wr_en  (end_valid),
+      .wr_addr(end_entry),
+      .wr_data(end_data)
+  );
+
+  mw_ram_1r1w #(
+      .WIDTH (P_W),
+      .DEPTH (P),
+      .ADDR_W(P_W)
+  ) u_next_ram (
+      .clk    (clk),
+      .rd_en  (read_start || read_more_end),
+      .rd_addr(read_addr),
+      .rd_data(next_word),
+      .wr_en  (append_linked),
+      .wr_addr(tail[append_handler]),
+      .wr_data(append_entry)
+  );
+
+  // Replay engine
+  mw_arb_rr #(
+      .N(H)
+  ) u_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (candidates),
+      .advance(read_start),
+      .grant  (grant)
+  );
+
+  mw_ffs #(
+      .N    (H),
+      .IDX_W(H_W)
+  ) u_pick (
+      .vec  (grant),
+      .found(pick_valid),
+      .index(pick)
+  );
+
+  // An append behind the entry being replayed writes its next pointer after our read
+  wire watch = (replay_state != RP_IDLE) || read_start;
+  wire [P_W-1:0] watch_entry = (read_start || read_more_end) ? read_addr : replay_entry;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_state <= RP_IDLE;
+      replay_handler <= {H_W{1'b0}};
+      replay_entry <= {P_W{1'b0}};
+      replay_next <= {P_W{1'b0}};
+      replay_next_late <= 1'b0;
+      replay_more <= 1'b0;
+    end else begin
+      case (replay_state)
+        RP_IDLE: begin
+          if (read_start) begin
+            replay_state <= RP_READ;
+            replay_handler <= pick;
+            replay_entry <= head[pick];
+            replay_next_late <= 1'b0;
+          end
+        end
+        RP_READ: replay_state <= RP_START;
+        RP_START: begin
+          if (replay_ready) begin
+            replay_state <= RP_END;
+            replay_more  <= more_ready;
+          end
+        end
+        default: begin
+          if (replay_ready) begin
+            if (replay_more) begin
+              replay_state <= RP_START;
+              replay_entry <= replay_next_entry;
+              replay_next_late <= 1'b0;
+            end else begin
+              replay_state <= RP_IDLE;
+            end
+          end
+        end
+      endcase
+      if (append_linked && (tail[append_handler] == watch_entry) && watch) begin
+        replay_next <= append_entry;
+        replay_next_late <= 1'b1;
+      end
+    end
+  end
+
+  always @* begin
+    replay_pop = (replay_state == RP_END) && replay_ready;
+  end
+
+  assign replay_valid = (replay_state == RP_START) || (replay_state == RP_END);
+  assign replay_end = (replay_state == RP_END);
+  assign replay_slot = start_word[START_W-1-:REC_SLOT_W];
+  assign replay_data = (replay_state == RP_END) ? {{(REC_DATA_W - END_W) {1'b0}}, end_word} :
+      start_word[REC_DATA_W-1:0];
+
+  // List heads, tails and counts
+  integer i1;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_here <= {P{1'b0}};
+      for (i1 = 0; i1 < H; i1 = i1 + 1) begin
+        head[i1]  <= {P_W{1'b0}};
+        tail[i1]  <= {P_W{1'b0}};
+        count[i1] <= {(P_W + 1) {1'b0}};
+      end
+    end else begin
+      if (end_valid) begin
+        end_here[end_entry] <= 1'b1;
+      end
+      if (append_valid) begin
+        end_here[append_entry] <= 1'b0;
+      end
+      for (i1 = 0; i1 < H; i1 = i1 + 1) begin
+        if (replay_pop && (replay_handler == i1[H_W-1:0])) begin
+          head[i1] <= replay_next_entry;
+        end
+        if (append_valid && (append_handler == i1[H_W-1:0])) begin
+          if (!append_linked) begin
+            head[i1] <= append_entry;
+          end
+          tail[i1] <= append_entry;
+        end
+        if (append_valid && (append_handler == i1[H_W-1:0]) &&
+            !(replay_pop && (replay_handler == i1[H_W-1:0]))) begin
+          count[i1] <= count[i1] + COUNT_ONE;
+        end else if (!(append_valid && (append_handler == i1[H_W-1:0])) &&
+                     replay_pop && (replay_handler == i1[H_W-1:0])) begin
+          count[i1] <= count[i1] - COUNT_ONE;
+        end
+      end
+    end
+  end
+
+endmodule
