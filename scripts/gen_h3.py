@@ -48,11 +48,14 @@ def main():
         "// H3 constants, entry ((class * 3 + hash) * 16 + byte) * 8 + bit, highest entry first",
         "localparam integer ANC_H3_ENTRY_W = %d;" % ENTRY_BITS,
         "localparam integer ANC_H3_ENTRIES = %d;" % count,
+        "// The RTL reads the columns below; this form is for software and the reference model",
+        "/* verilator lint_off UNUSEDPARAM */",
         "localparam [ANC_H3_ENTRIES*ANC_H3_ENTRY_W-1:0] ANC_H3_Q = {",
     ]
     # One value a line, as the formatter writes it
     values = ["16'h%04x" % v for v in reversed(entries)]
     lines += ["  %s," % v for v in values[:-1]] + ["  %s" % values[-1], "};"]
+    lines.append("/* verilator lint_on UNUSEDPARAM */")
 
     columns = []
     for c in range(CLASSES):

@@ -1,5 +1,7 @@
 // Anchor scanner internal entry formats, included after mw_stream.vh
 
+// Each includer uses only some of these constants
+/* verilator lint_off UNUSEDPARAM */
 localparam integer ANC_POS_W = 16;
 localparam integer ANC_CELLNUM_W = 6;
 localparam integer ANC_TAIL_BYTES = 15;
@@ -43,3 +45,4 @@ localparam integer ANC_ITEM_HIST_LSB = ANC_ITEM_LANE_LSB + PL_W;
 localparam integer ANC_ITEM_HIST_CNT_LSB = ANC_ITEM_HIST_LSB + 8 * ANC_TAIL_BYTES;
 localparam integer ANC_OUT_W = ANC_ITEM_HIST_LSB;
 localparam integer ANC_ITEM_W = ANC_ITEM_HIST_CNT_LSB + 4;
+/* verilator lint_on UNUSEDPARAM */

@@ -2,6 +2,8 @@
 // H3 constants, entry ((class * 3 + hash) * 16 + byte) * 8 + bit, highest entry first
 localparam integer ANC_H3_ENTRY_W = 16;
 localparam integer ANC_H3_ENTRIES = 1152;
+// The RTL reads the columns below; this form is for software and the reference model
+/* verilator lint_off UNUSEDPARAM */
 localparam [ANC_H3_ENTRIES*ANC_H3_ENTRY_W-1:0] ANC_H3_Q = {
   16'h8a79,
   16'h18ac,
@@ -1156,6 +1158,7 @@ localparam [ANC_H3_ENTRIES*ANC_H3_ENTRY_W-1:0] ANC_H3_Q = {
   16'h335f,
   16'h8238
 };
+/* verilator lint_on UNUSEDPARAM */
 // Column o of class c, hash k at index (c * 3 + k) * 16 + o, highest first
 localparam integer ANC_H3_COLUMNS = 144;
 localparam [ANC_H3_COLUMNS*128-1:0] ANC_H3_COL = {

@@ -55,6 +55,8 @@ module mw_flw (
     stg_handler,
     stg_line,
     stg_data,
+    stage_done_valid,
+    stage_done_handler,
     drain_valid,
     drain_start,
     drain_flow,
@@ -147,6 +149,8 @@ module mw_flw (
   output wire [DRAM_DATA_W-1:0] stg_data;
 
   // Draining flows and flushes from mw_tro
+  input wire stage_done_valid;
+  input wire [5:0] stage_done_handler;
   input wire drain_valid;
   input wire drain_start;
   input wire [REC_FLOW_W-1:0] drain_flow;
@@ -1068,6 +1072,8 @@ module mw_flw (
       .stg_handler       (stg_handler),
       .stg_line          (stg_line),
       .stg_data          (stg_data),
+      .stage_done_valid  (stage_done_valid),
+      .stage_done_handler(stage_done_handler),
       .dir_base          (dir_base),
       .ctx_base          (ctx_base),
       .set_base          (set_base),

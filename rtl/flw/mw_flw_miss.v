@@ -81,6 +81,8 @@ module mw_flw_miss (
     stg_handler,
     stg_line,
     stg_data,
+    stage_done_valid,
+    stage_done_handler,
     dir_base,
     ctx_base,
     set_base,
@@ -235,6 +237,8 @@ module mw_flw_miss (
   output reg [5:0] stg_handler;
   output reg [1:0] stg_line;
   output reg [DRAM_DATA_W-1:0] stg_data;
+  input wire stage_done_valid;
+  input wire [5:0] stage_done_handler;
 
   // Configuration
   input wire [DRAM_ADDR_W-1:0] dir_base;
@@ -360,6 +364,8 @@ module mw_flw_miss (
   reg [H_W-1:0] act;
   wire stash_lost;
   reg [H-1:0] request;
+  reg [H-1:0] stage_busy;
+  reg fill_has_set;
   wire act_pev_hit;
   wire dir_write_take;
   wire write_error;
@@ -371,7 +377,8 @@ module mw_flw_miss (
       if (active[i1]) begin
         case (phase[i1])
           PH_WAIT: request[i1] = (wait_for[i1] == {H{1'b0}});
-          PH_DIR_A, PH_DIR_B, PH_CTX_REQ, PH_SET_REQ: request[i1] = rdq_room;
+          PH_DIR_A, PH_DIR_B, PH_CTX_REQ: request[i1] = rdq_room;
+          PH_SET_REQ: request[i1] = rdq_room && !stage_busy[i1];
           PH_EVAL, PH_CTX_DONE, PH_STASH: request[i1] = 1'b1;
           PH_INSERT: request[i1] = !dir_write_valid && !insert_loading && !insert_next;
           PH_READY: request[i1] = slot_ready[i1] && !fill_valid && !fill_loading && !fill_next;
@@ -622,6 +629,24 @@ module mw_flw_miss (
   wire [H-1:0] free_vec = release_valid ? ({{(H - 1) {1'b0}}, 1'b1} << release_handler) : {H{1'b0}};
   wire fill_sent = fill_valid && fill_ready;
   wire [H_W-1:0] fill_sent_handler = fill_handler;
+
+  // A handler's staging entry is busy from a FILL with set lines until mw_rul has taken
+  // them. Without this a reused handler could overwrite lines that a FILL still in the
+  // stream has not read yet.
+  integer i9;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_busy <= {H{1'b0}};
+    end else begin
+      for (i9 = 0; i9 < H; i9 = i9 + 1) begin
+        if (fill_sent && fill_sent_handler == i9[H_W-1:0] && fill_has_set) begin
+          stage_busy[i9] <= 1'b1;
+        end else if (stage_done_valid && stage_done_handler == i9[5:0]) begin
+          stage_busy[i9] <= 1'b0;
+        end
+      end
+    end
+  end
   wire b_dir_valid;
   wire [H_W-1:0] b_dir_handler;
 
@@ -987,6 +1012,7 @@ module mw_flw_miss (
       fill_epoch <= {EPOCH_W{1'b0}};
       fill_tick <= {CX_TICK_W{1'b0}};
       fill_new <= 1'b0;
+      fill_has_set <= 1'b0;
     end else begin
       if (fill_sent) begin
         fill_valid <= 1'b0;
@@ -997,6 +1023,8 @@ module mw_flw_miss (
         fill_flow <= flow_index[fill_load_handler];
         fill_handler <= fill_load_handler;
         fill_new <= !fill_found;
+        fill_has_set <= fill_found &&
+            (ctx_volatile_data[CX_SET_CNT_LSB-CTX_BEAT_W+:CX_SET_CNT_W] != {CX_SET_CNT_W{1'b0}});
         fill_epoch <= fill_found ? ctx_static_data[CX_EPOCH_LSB+:EPOCH_W] :
             epoch[fill_load_handler];
         fill_tick <= fill_found ? ctx_volatile_data[CX_TICK_LSB-CTX_BEAT_W+:CX_TICK_W] : tick;

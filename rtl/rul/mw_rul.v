@@ -29,6 +29,8 @@ module mw_rul (
     stg_handler,
     stg_line,
     stg_data,
+    stage_done_valid,
+    stage_done_handler,
     mem_rd_valid,
     mem_rd_ready,
     mem_rd_addr,
@@ -105,6 +107,8 @@ module mw_rul (
   // 64 leave the upper handler bits unused.
   input wire [5:0] stg_handler;
   input wire [DRAM_DATA_W-1:0] stg_data;
+  output reg stage_done_valid;
+  output reg [5:0] stage_done_handler;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // DRAM client
@@ -560,6 +564,17 @@ module mw_rul (
   wire s2_good = (s2_data[EN_STATUS_LSB+:EN_STATUS_W] == FSTAT_GOOD);
   wire commit = s2_ops && s2_end && s2_good && pkt_slot_valid;
   wire fill_write = s2_ops && s2_fill;
+
+  // Staged lines taken, so mw_flw may stage for this handler again
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_done_valid   <= 1'b0;
+      stage_done_handler <= 6'd0;
+    end else begin
+      stage_done_valid   <= fill_write && (fill_count != {CX_SET_CNT_W{1'b0}});
+      stage_done_handler <= s2_tag[5:0];
+    end
+  end
 
   assign slot_wr = init_busy || commit || fill_write;
   assign slot_wr_addr = init_busy ? init_slot : commit ? pkt_slot : s2_slot[SLOT_AW-1:0];

@@ -246,6 +246,8 @@ class Bench {
   bool dn_open = false;
   int cur_handle = -1, cur_status = 0, cur_slot = 0;
   std::deque<EvEntry> evq;
+  // Staged lines taken downstream: (cycle due, handler), as mw_rul reports them
+  std::deque<std::pair<uint64_t, int>> stage_done;
   std::map<int, std::vector<std::pair<int, std::array<uint32_t, 16>>>> stg;
 
   // DRAM
@@ -383,6 +385,7 @@ void Bench::reset_models() {
   dn_open = false;
   cur_handle = -1;
   evq.clear();
+  stage_done.clear();
   stg.clear();
   reads.clear();
   writes.clear();
@@ -463,6 +466,14 @@ void Bench::drive_inputs() {
 
   // downstream backpressure
   top->dn_ready = cfg.line_rate || !rnd(cfg.backpressure);
+
+  // staged lines taken by the FILL downstream, in FILL order
+  top->stage_done_valid = 0;
+  if (!stage_done.empty() && stage_done.front().first <= now) {
+    top->stage_done_valid = 1;
+    top->stage_done_handler = stage_done.front().second;
+    stage_done.pop_front();
+  }
 
   // evicted contexts
   top->ev_valid = 0;
@@ -688,6 +699,7 @@ void Bench::on_record() {
           }
           stg_checked++;
         }
+        stage_done.push_back({now + 5 + rng() % 200, tag});
       }
       got.clear();
       s.first_new = false;
