@@ -63,19 +63,25 @@ Ingress and the frame mux
 64 bytes, each with its byte count, ``tlast`` and ``tuser``. It is not ready in the first
 cycle after reset, and neither is ``rij_ready``.
 
+Re-injected beats enter through a two-entry register slice, and ``park_free`` is registered
+too, so the mux select, which fans out to every data bit, starts at flops only.
+
 The mux holds one source for a whole frame. Between frames, re-injected frames go first,
 except while the FIFO holds 128 beats or more, when the MAC side goes first. A 9,216-byte
 re-injected frame holds the mux for 144 cycles, in which line-rate MAC traffic adds at most
 about 101 beats (65-byte frames take two beats each), so the FIFO never fills at line rate.
 
-A MAC frame enters the mux only with a park credit. With ``I`` MAC frames between the mux
-and the output of mw_prs, a frame is admitted while
+A MAC frame enters the mux only with a park credit and a handler credit, as the Credits
+section of the flow-cache protocol requires. ``park_free`` is the smaller of mw_flw's free
+park entries and free handlers. With ``I`` MAC frames between the mux and the output of
+mw_prs, a frame is admitted while
 
    ``park_free > I + PARK_RESERVE + PARK_SLACK``
 
-``PARK_RESERVE`` (16) keeps entries for re-injected frames, and ``PARK_SLACK`` (8) covers MAC
-frames that have left mw_prs but not yet reached mw_flw. A MAC frame without a credit waits
-in the FIFO, and re-injected frames pass it. For example, with ``park_free`` at 27 and the
+``PARK_SLACK`` (8) covers MAC frames that have left mw_prs but not yet reached the mw_flw
+lookup, and must be at least the number of packets mw_hcl can hold. ``PARK_RESERVE`` is 0,
+because re-injected frames need no credit and never park. A MAC frame without a credit waits
+in the FIFO, and re-injected frames pass it. For example, with ``park_free`` at 11 and the
 output stalled, three MAC frames are admitted and the fourth waits.
 
 Cell reservation and frame write
@@ -133,7 +139,8 @@ the later stages unchanged.
    * - 6
      - TCP or UDP header, ports, sequence, flags, payload offset and length
    * - 7
-     - Flow key and both CRC hashes
+     - Flow key and both CRC hashes, each output bit one XOR tree over the key bits it
+       depends on
 
 Every header end is checked in this order: beyond byte 256 gives ``PSTAT_HDR_LONG``, beyond
 the frame or beyond the IP end gives ``PSTAT_PARSE_ERR``. An extension header is checked
@@ -190,7 +197,7 @@ Records
    * - ``ST_PSTAT``, ``ST_FLOWPKT``
      - 29:27, 30
      - Parse status and flow flag
-   * - IP valid
+   * - ``ST_IP_VALID``
      - 31
      - 1 when the fixed IP header was read with the version of its ethertype
    * - ``ST_KEY``
@@ -281,7 +288,16 @@ frames of 60 bytes offered at one beat a cycle saw ``s_axis_tready`` high throug
 as one START every 2.000 cycles. MAC frames of 60 and of 1,514 bytes at line rate, with
 9,216-byte re-injected frames offered continuously, saw no ``s_axis_tready`` low either. With
 no backpressure, a one-beat frame's START leaves 12 cycles after its beat is taken on
-``s_axis``, and a frame of over 256 bytes 14 cycles after its first beat.
+``s_axis``, and a frame of over 256 bytes 15 cycles after its first beat.
+
+A trial synthesis of mw_prs alone (Yosys and ABC on the ASAP7 RVT slow-corner libraries,
+ingress FIFO cut to 1 KiB so it maps to flops, OpenROAD global placement and buffering, ideal
+clock, 500 ps on every input and output) met 2.5 ns with 131 ps of slack. It maps to about
+122,000 cells before buffering, with about 30,000 flops, of which 10,240 hold the five copies
+of the 256-byte header in the parse pipeline. This is not a sign-off run. Two changes
+came from it. The hashes use one XOR tree per output bit, because the bit-serial CRC loop
+synthesized as a chain of about 180 gates (12.7 ns). An extension header's length is compared
+with the room left before each limit, which is worked out while the header word is selected.
 
 Reset
 -----
@@ -299,4 +315,5 @@ frames of draining flows hold the cells, the drain cannot finish. Admitting a MA
 when mw_pbf can grant it 36 cells needs a new mw_pbf output and is not built.
 
 The park credit counts MAC frames only up to the output of mw_prs. Frames inside mw_hcl are
-covered by ``PARK_SLACK``, which must be at least the number of packets mw_hcl can hold.
+covered by ``PARK_SLACK``, so 8 handlers are held back from misses even when no frame is in
+mw_hcl.

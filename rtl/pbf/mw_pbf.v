@@ -50,6 +50,7 @@ module mw_pbf (
     hold_free_ready,
     hold_free_head,
     hold_free_cells,
+    mac_room,
     init_done,
     evt
 );
@@ -122,6 +123,7 @@ module mw_pbf (
   input wire [HANDLE_W-1:0] hold_free_head;
   input wire [CELLS_W-1:0] hold_free_cells;
 
+  output reg mac_room;
   output wire init_done;
   output wire [1:0] evt;
 
@@ -151,6 +153,20 @@ module mw_pbf (
   wire [2*CELL_W-1:0] pbf_pend_cell;
   wire [COUNT_W-1:0] pbf_avail;
   wire pbf_rsv_wait;
+
+  // Room for a whole MAC frame above the re-injection reserve. mw_prs admits a MAC frame
+  // into its mux only while this is set, so a MAC frame never waits for cells in front of
+  // the re-injected frames that would free them.
+  localparam integer MAC_ROOM = PBF_REINJ_CELLS + PBF_FRAME_CELLS_MAX;
+  localparam [COUNT_W-1:0] MAC_ROOM_CELLS = MAC_ROOM[COUNT_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mac_room <= 1'b0;
+    end else begin
+      mac_room <= (pbf_avail >= MAC_ROOM_CELLS);
+    end
+  end
 
   // Free list and release walk
   mw_pbf_free #(

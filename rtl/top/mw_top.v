@@ -206,6 +206,7 @@ module mw_top #(
   wire [      LEN_W-1:0] pbf_cur_bytes;
   wire                   pbf_cur_active;
   wire [            8:0] flw_park_free;
+  wire                   pbf_mac_room;
 
   // Packet buffer read clients
   wire                   anc_pbf_req_valid;
@@ -434,7 +435,9 @@ module mw_top #(
   };
 
   // Parser
-  mw_prs u_prs (
+  mw_prs #(
+      .PARK_SLACK(40)
+  ) u_prs (
       .clk          (clk),
       .rst_n        (rst_n),
       .s_axis_tdata (s_axis_tdata),
@@ -459,6 +462,7 @@ module mw_top #(
       .wr_last      (prs_wr_last),
       .wr_bytes     (prs_wr_bytes),
       .park_free    (flw_park_free),
+      .pbf_mac_room (pbf_mac_room),
       .dn_valid     (prs_dn_valid),
       .dn_ready     (hcl_up_ready),
       .dn_type      (prs_dn_type),
@@ -703,6 +707,7 @@ module mw_top #(
       .hold_free_ready(pbf_hold_free_ready),
       .hold_free_head (tro_free_head),
       .hold_free_cells(tro_free_cells),
+      .mac_room       (pbf_mac_room),
       .init_done      (pbf_init_done),
       .evt            (pbf_evt)
   );
