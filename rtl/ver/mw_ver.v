@@ -1,3 +1,9 @@
+// Exact verifier. Payload beats from mw_anc go into a 4 KiB ring and their
+// hit vectors, turned into candidate start vectors, into a FIFO. Candidates
+// enter a 64-entry queue in start-offset order, take a CRC-indexed anchor
+// lookup and then walk the pattern tree one fragment at a time in two
+// compare lanes. They retire in queue order, so events leave sorted by start,
+// and a packet's END leaves after the last of its candidates.
 module mw_ver (
     clk,
     rst_n,
@@ -30,6 +36,8 @@ module mw_ver (
     evt
 );
   parameter integer SLOTS = 8192;
+  parameter integer NODES = 32768;
+  parameter integer QUALS = 16384;
 
   `include "mw_stream.vh"
   `include "mw_ctx.vh"
@@ -72,17 +80,635 @@ module mw_ver (
   output wire init_done;
   output wire [3:0] evt;
 
-  assign up_ready = dn_ready;
-  assign dn_valid = up_valid & up_ctl_valid;
-  assign dn_ctl_valid = up_ctl_valid;
-  assign dn_type = up_type;
-  assign dn_slot = up_slot;
-  assign dn_flow = up_flow;
-  assign dn_tag = up_tag;
-  assign dn_data = up_data;
-  assign dn_lane_valid = 1'b0;
-  assign dn_lane = {MT_W{1'b0}};
-  assign init_done = 1'b1;
-  assign evt = 4'd0;
+
+  localparam integer POS_W = 13;
+  localparam integer PKT_SEQ_W = 4;
+  localparam integer SEQS = 16;
+  localparam integer NODE_W = 15;
+  localparam integer CHAIN_SLICE_W = CX_CHAINS_LSB + CX_CHAIN_N * CX_CHAIN_W - CX_CHAIN_CNT_LSB;
+  localparam integer REC_W = REC_TYPE_W + REC_SLOT_W + REC_FLOW_W + REC_TAG_W + REC_DATA_W;
+  localparam integer OUT_W = 1 + REC_W + 1 + MT_W;
+  localparam integer REC_DEPTH = 32;
+  localparam [5:0] REC_ROOM = 6'd29;
+  localparam [4:0] PKT_LIMIT = 5'd14;
+  localparam [POS_W-1:0] RING_SPAN = 13'd4032;
+  localparam [31:0] LEAD_MAX = 32'd15;
+
+  // Start of operation
+  reg running;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+    end else begin
+      running <= 1'b1;
+    end
+  end
+  assign init_done = running;
+
+  // Input beat
+  wire up_fire = up_valid && up_ready;
+  wire ctl_fire = up_fire && up_ctl_valid;
+  wire lane_fire = up_fire && up_lane_valid;
+  wire is_start = ctl_fire && (up_type == REC_START);
+  wire is_end = ctl_fire && (up_type == REC_END);
+  wire is_fill = ctl_fire && (up_type == REC_FILL);
+  wire is_evict = ctl_fire && (up_type == REC_EVICT);
+
+  wire [255:0] lane_bytes = up_lane[PL_BYTES_LSB+:PL_BYTES_W];
+  wire [5:0] lane_count = up_lane[PL_COUNT_LSB+:PL_COUNT_W];
+  wire [31:0] lane_off = up_lane[PL_OFF_LSB+:32];
+  wire [PL_HITS_W-1:0] lane_hits = up_lane[PL_HITS_LSB+:PL_HITS_W];
+  wire lane_last = up_lane[PL_LAST_LSB];
+
+  // Input packet state
+  reg [PKT_SEQ_W-1:0] in_seq;
+  reg in_open;
+  reg in_sealed;
+  reg in_first;
+  reg [31:0] in_first_off;
+  reg [31:0] in_end_off;
+  wire [PKT_SEQ_W-1:0] beat_seq = is_start ? (in_seq + 1'b1) : in_seq;
+  wire beat_first = is_start || in_first;
+  wire sealed_now = !is_start && in_sealed;
+
+  wire [POS_W-1:0] wr_pos;
+  wire [5:0] ring_count = lane_fire ? lane_count : 6'd0;
+  wire lane_seal = lane_fire && lane_last;
+  wire end_seal = is_end && !sealed_now && !lane_seal;
+  wire ring_seal = lane_seal || end_seal;
+  wire [POS_W-1:0] beat_end_ring = wr_pos + {{(POS_W - 6) {1'b0}}, ring_count};
+  wire [31:0] beat_end_off = lane_fire ? (lane_off + {26'd0, lane_count}) : in_end_off;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_seq    <= {PKT_SEQ_W{1'b1}};
+      in_open   <= 1'b0;
+      in_sealed <= 1'b0;
+      in_first  <= 1'b0;
+    end else begin
+      if (is_start) begin
+        in_seq <= beat_seq;
+      end
+      if (is_end) begin
+        in_open <= 1'b0;
+      end else if (is_start) begin
+        in_open <= 1'b1;
+      end
+      if (ring_seal) begin
+        in_sealed <= 1'b1;
+      end else if (is_start) begin
+        in_sealed <= 1'b0;
+      end
+      if (lane_fire) begin
+        in_first <= 1'b0;
+      end else if (is_start) begin
+        in_first <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lane_fire && beat_first) begin
+      in_first_off <= lane_off;
+    end
+    if (lane_fire) begin
+      in_end_off <= beat_end_off;
+    end
+  end
+
+  // Candidate starts of the beat, bit i for the start at offset - 15 + i
+  wire [31:0] lead_full = lane_off - in_first_off;
+  wire [3:0] lead = beat_first ? 4'd0 : ((lead_full >= LEAD_MAX) ? 4'd15 : lead_full[3:0]);
+  reg [143:0] starts;
+  integer lead_floor;
+  integer c;
+  integer i;
+  integer p;
+  always @* begin
+    starts = 144'd0;
+    lead_floor = 15 - {28'd0, lead};
+    for (c = 0; c < 3; c = c + 1) begin
+      for (i = 0; i < 48; i = i + 1) begin
+        p = i - 16 + (4 << c);
+        if ((p >= 0) && (p < 32)) begin
+          starts[48*c+i] = lane_hits[32*c+p] && (p < lane_count) && (i >= lead_floor);
+        end
+      end
+    end
+  end
+
+  wire beat_has_starts = lane_fire && (starts != 144'd0);
+  wire hit_push = beat_has_starts || is_end;
+  wire [200:0] hit_entry = {
+    is_end,
+    beat_has_starts,
+    beat_seq,
+    beat_has_starts ? lane_off : beat_end_off,
+    beat_has_starts ? wr_pos : beat_end_ring,
+    beat_has_starts ? lane_count : 6'd0,
+    beat_has_starts ? starts : 144'd0
+  };
+
+  // Packets by sequence number
+  reg [SEQS-1:0] pkt_epoch;
+  reg [SEQS-1:0] pkt_ended;
+  reg [SEQS-1:0] pkt_cut;
+  reg [SEQS*POS_W-1:0] pkt_end_ring;
+
+  wire retire_valid;
+  wire retire_false;
+  wire retire_cut;
+  wire [PKT_SEQ_W-1:0] retire_seq;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pkt_ended <= {SEQS{1'b0}};
+      pkt_cut   <= {SEQS{1'b0}};
+    end else begin
+      if (is_start) begin
+        pkt_ended[beat_seq] <= 1'b0;
+        pkt_cut[beat_seq]   <= 1'b0;
+      end
+      if (ring_seal) begin
+        pkt_ended[beat_seq] <= 1'b1;
+      end
+      if (retire_valid && retire_cut) begin
+        pkt_cut[retire_seq] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (is_start) begin
+      pkt_epoch[beat_seq] <= up_data[ST_EPOCH_LSB];
+    end
+    if (ring_seal) begin
+      pkt_end_ring[POS_W*beat_seq+:POS_W] <= beat_end_ring;
+    end
+  end
+
+  // Payload ring
+  wire [2:0] ring_rd_en;
+  wire [3*POS_W-1:0] ring_rd_pos;
+  wire [3*264-1:0] ring_window;
+
+  mw_ver_ring #(
+      .POS_W(POS_W)
+  ) u_ring (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (lane_fire || end_seal),
+      .in_bytes (lane_bytes),
+      .in_count (ring_count),
+      .in_seal  (ring_seal),
+      .wr_pos   (wr_pos),
+      .rd_en    (ring_rd_en),
+      .rd_pos   (ring_rd_pos),
+      .rd_window(ring_window)
+  );
+
+  wire [POS_W-1:0] commit_pos = {wr_pos[POS_W-1:5], 5'd0};
+
+  // Extraction
+  wire hit_ready;
+  wire alloc_valid;
+  wire alloc_ready;
+  wire alloc_marker;
+  wire [PKT_SEQ_W-1:0] alloc_seq;
+  wire [1:0] alloc_class;
+  wire [31:0] alloc_off;
+  wire [POS_W-1:0] alloc_ring;
+  wire extract_busy;
+  wire [POS_W-1:0] extract_base;
+
+  mw_ver_extract #(
+      .POS_W(POS_W),
+      .SEQ_W(PKT_SEQ_W)
+  ) u_extract (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid  (hit_push),
+      .push_ready  (hit_ready),
+      .push_data   (hit_entry),
+      .in_end_off  (in_end_off),
+      .in_seq      (in_seq),
+      .in_open     (in_open),
+      .alloc_valid (alloc_valid),
+      .alloc_ready (alloc_ready),
+      .alloc_marker(alloc_marker),
+      .alloc_seq   (alloc_seq),
+      .alloc_class (alloc_class),
+      .alloc_off   (alloc_off),
+      .alloc_ring  (alloc_ring),
+      .busy        (extract_busy),
+      .base_ring   (extract_base)
+  );
+
+  // Candidate queue
+  wire root_valid;
+  wire [5:0] root_idx;
+  wire [POS_W-1:0] root_ring;
+  wire [1:0] root_class;
+  wire [PKT_SEQ_W-1:0] root_seq;
+  wire rres_valid;
+  wire [5:0] rres_idx;
+  wire rres_hit;
+  wire [NODE_W-1:0] rres_node;
+  wire [1:0] lane_valid;
+  wire [11:0] lane_idx;
+  wire [2*NODE_W-1:0] lane_node;
+  wire [21:0] lane_pos;
+  wire [2*POS_W-1:0] lane_ring;
+  wire [2*PKT_SEQ_W-1:0] lane_seq;
+  wire [15:0] lane_pred;
+  wire [1:0] lane_root;
+  wire [1:0] lane_raw;
+  wire [1:0] lane_hold;
+  wire [1:0] lres_event_busy;
+  wire [1:0] lres_valid;
+  wire [11:0] lres_idx;
+  wire [1:0] lres_end;
+  wire [27:0] lres_content;
+  wire [21:0] lres_depth;
+  wire [1:0] lres_stay;
+  wire [1:0] lres_park;
+  wire [1:0] lres_cont;
+  wire [2*NODE_W-1:0] lres_next;
+  wire [1:0] lres_raw;
+  wire [1:0] lres_cut;
+  wire [2*NODE_W-1:0] lres_self_node;
+  wire [21:0] lres_self_pos;
+  wire [15:0] lres_self_pred;
+  wire [1:0] lres_self_root;
+  wire [1:0] lres_self_raw;
+  wire [1:0] lane_qmode;
+  wire [27:0] lane_qual;
+  wire [21:0] lane_qdepth;
+  wire [11:0] lane_qchecked;
+  wire [1:0] lane_qdone;
+  wire [1:0] lane_qpass;
+  wire [1:0] lres_qualify;
+  wire [27:0] lres_qual;
+  wire [1:0] lres_qstep;
+  wire [1:0] lres_qfound;
+  wire [1:0] lres_qmore;
+  wire [1:0] lres_qretry;
+  wire [11:0] lres_qchecked;
+  wire [2*POS_W-1:0] lres_qneed;
+  wire head_event;
+  wire [13:0] head_content;
+  wire [31:0] head_end_off;
+  wire [PKT_SEQ_W-1:0] head_seq;
+  wire event_take;
+  wire marker_done;
+  wire queue_occupied;
+  wire [POS_W-1:0] queue_head_ring;
+  wire [5:0] queue_head_index;
+
+  mw_ver_queue #(
+      .POS_W (POS_W),
+      .SEQ_W (PKT_SEQ_W),
+      .NODE_W(NODE_W)
+  ) u_queue (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .alloc_valid    (alloc_valid),
+      .alloc_ready    (alloc_ready),
+      .alloc_marker   (alloc_marker),
+      .alloc_seq      (alloc_seq),
+      .alloc_class    (alloc_class),
+      .alloc_off      (alloc_off),
+      .alloc_ring     (alloc_ring),
+      .commit_pos     (commit_pos),
+      .pkt_ended      (pkt_ended),
+      .root_valid     (root_valid),
+      .root_idx       (root_idx),
+      .root_ring      (root_ring),
+      .root_class     (root_class),
+      .root_seq       (root_seq),
+      .rres_valid     (rres_valid),
+      .rres_idx       (rres_idx),
+      .rres_hit       (rres_hit),
+      .rres_node      (rres_node),
+      .lane_valid     (lane_valid),
+      .lane_idx       (lane_idx),
+      .lane_node      (lane_node),
+      .lane_pos       (lane_pos),
+      .lane_ring      (lane_ring),
+      .lane_seq       (lane_seq),
+      .lane_pred      (lane_pred),
+      .lane_root      (lane_root),
+      .lane_raw       (lane_raw),
+      .lane_hold      (lane_hold),
+      .lres_event_busy(lres_event_busy),
+      .lres_valid     (lres_valid),
+      .lres_idx       (lres_idx),
+      .lres_end       (lres_end),
+      .lres_content   (lres_content),
+      .lres_depth     (lres_depth),
+      .lres_stay      (lres_stay),
+      .lres_park      (lres_park),
+      .lres_cont      (lres_cont),
+      .lres_next      (lres_next),
+      .lres_raw       (lres_raw),
+      .lres_cut       (lres_cut),
+      .lres_self_node (lres_self_node),
+      .lres_self_pos  (lres_self_pos),
+      .lres_self_pred (lres_self_pred),
+      .lres_self_root (lres_self_root),
+      .lres_self_raw  (lres_self_raw),
+      .lane_qmode     (lane_qmode),
+      .lane_qual      (lane_qual),
+      .lane_qdepth    (lane_qdepth),
+      .lane_qchecked  (lane_qchecked),
+      .lane_qdone     (lane_qdone),
+      .lane_qpass     (lane_qpass),
+      .lres_qualify   (lres_qualify),
+      .lres_qual      (lres_qual),
+      .lres_qstep     (lres_qstep),
+      .lres_qfound    (lres_qfound),
+      .lres_qmore     (lres_qmore),
+      .lres_qretry    (lres_qretry),
+      .lres_qchecked  (lres_qchecked),
+      .lres_qneed     (lres_qneed),
+      .head_event     (head_event),
+      .head_content   (head_content),
+      .head_end_off   (head_end_off),
+      .head_seq       (head_seq),
+      .event_take     (event_take),
+      .marker_done    (marker_done),
+      .retire_valid   (retire_valid),
+      .retire_false   (retire_false),
+      .retire_cut     (retire_cut),
+      .retire_seq     (retire_seq),
+      .occupied       (queue_occupied),
+      .head_ring      (queue_head_ring),
+      .head_index     (queue_head_index)
+  );
+
+  // Table writes
+  wire unused_table_bits = ^{tbl_addr[TBL_ADDR_W-1:17], tbl_data[TBL_DATA_W-1:VN_W]};
+  wire index_write = tbl_valid && (tbl_id == TBL_VER_INDEX);
+  wire node_write = tbl_valid && (tbl_id == TBL_VER_NODE);
+  wire qual_write = tbl_valid && (tbl_id == TBL_VER_QUAL);
+
+  // Anchor lookup
+  mw_ver_root #(
+      .POS_W (POS_W),
+      .SEQ_W (PKT_SEQ_W),
+      .NODE_W(NODE_W)
+  ) u_root (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .issue_valid   (root_valid),
+      .issue_idx     (root_idx),
+      .issue_ring    (root_ring),
+      .issue_class   (root_class),
+      .issue_seq     (root_seq),
+      .pkt_epoch     (pkt_epoch),
+      .ring_rd_en    (ring_rd_en[2]),
+      .ring_rd_pos   (ring_rd_pos[2*POS_W+:POS_W]),
+      .ring_window   (ring_window[2*264+:264]),
+      .index_wr_en   (index_write),
+      .index_wr_class(tbl_addr[16:15]),
+      .index_wr_bank (tbl_bank),
+      .index_wr_addr (tbl_addr[14:0]),
+      .index_wr_data (tbl_data[VX_W-1:0]),
+      .res_valid     (rres_valid),
+      .res_idx       (rres_idx),
+      .res_hit       (rres_hit),
+      .res_node      (rres_node)
+  );
+
+  // Compare lanes
+  genvar g;
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_lane
+      mw_ver_lane #(
+          .POS_W (POS_W),
+          .SEQ_W (PKT_SEQ_W),
+          .NODE_W(NODE_W),
+          .NODES (NODES),
+          .QUALS (QUALS)
+      ) u_lane (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .issue_valid   (lane_valid[g]),
+          .issue_idx     (lane_idx[6*g+:6]),
+          .issue_node    (lane_node[NODE_W*g+:NODE_W]),
+          .issue_pos     (lane_pos[11*g+:11]),
+          .issue_ring    (lane_ring[POS_W*g+:POS_W]),
+          .issue_seq     (lane_seq[PKT_SEQ_W*g+:PKT_SEQ_W]),
+          .issue_pred    (lane_pred[8*g+:8]),
+          .issue_root    (lane_root[g]),
+          .issue_raw     (lane_raw[g]),
+          .issue_qmode   (lane_qmode[g]),
+          .issue_qual    (lane_qual[14*g+:14]),
+          .issue_qdepth  (lane_qdepth[11*g+:11]),
+          .issue_qchecked(lane_qchecked[6*g+:6]),
+          .issue_qdone   (lane_qdone[g]),
+          .issue_qpass   (lane_qpass[g]),
+          .pkt_ended     (pkt_ended),
+          .pkt_end_ring  (pkt_end_ring),
+          .commit_pos    (commit_pos),
+          .hold          (lane_hold[g]),
+          .head_idx      (queue_head_index),
+          .ring_rd_en    (ring_rd_en[g]),
+          .ring_rd_pos   (ring_rd_pos[POS_W*g+:POS_W]),
+          .ring_window   (ring_window[264*g+:264]),
+          .node_wr_en    (node_write),
+          .node_wr_addr  (tbl_addr[NODE_W-1:0]),
+          .node_wr_data  (tbl_data[VN_W-1:0]),
+          .qual_wr_en    (qual_write),
+          .qual_wr_addr  (tbl_addr[13:0]),
+          .qual_wr_data  (tbl_data[VQ_W-1:0]),
+          .event_busy    (lres_event_busy[g]),
+          .out_valid     (lres_valid[g]),
+          .out_idx       (lres_idx[6*g+:6]),
+          .out_end       (lres_end[g]),
+          .out_content   (lres_content[14*g+:14]),
+          .out_depth     (lres_depth[11*g+:11]),
+          .out_stay      (lres_stay[g]),
+          .out_park      (lres_park[g]),
+          .out_cont      (lres_cont[g]),
+          .out_next      (lres_next[NODE_W*g+:NODE_W]),
+          .out_raw       (lres_raw[g]),
+          .out_cut       (lres_cut[g]),
+          .out_self_node (lres_self_node[NODE_W*g+:NODE_W]),
+          .out_self_pos  (lres_self_pos[11*g+:11]),
+          .out_self_pred (lres_self_pred[8*g+:8]),
+          .out_self_root (lres_self_root[g]),
+          .out_self_raw  (lres_self_raw[g]),
+          .out_qualify   (lres_qualify[g]),
+          .out_qual      (lres_qual[14*g+:14]),
+          .out_qstep     (lres_qstep[g]),
+          .out_qfound    (lres_qfound[g]),
+          .out_qmore     (lres_qmore[g]),
+          .out_qretry    (lres_qretry[g]),
+          .out_qchecked  (lres_qchecked[6*g+:6]),
+          .out_qneed     (lres_qneed[POS_W*g+:POS_W])
+      );
+    end
+  endgenerate
+
+  // Chain slice per slot, carried from FILL to EVICT
+  wire [CHAIN_SLICE_W-1:0] chain_read;
+
+  mw_ram_1r1w #(
+      .WIDTH (CHAIN_SLICE_W),
+      .DEPTH (SLOTS),
+      .ADDR_W(REC_SLOT_W)
+  ) u_chains (
+      .clk    (clk),
+      .rd_en  (is_evict),
+      .rd_addr(up_slot),
+      .rd_data(chain_read),
+      .wr_en  (is_fill),
+      .wr_addr(up_slot),
+      .wr_data(up_data[CX_CHAIN_CNT_LSB+:CHAIN_SLICE_W])
+  );
+
+  // Record stage ahead of the record FIFO
+  reg rec_valid;
+  reg rec_evict;
+  reg [REC_W-1:0] rec_word;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_valid <= 1'b0;
+    end else begin
+      rec_valid <= ctl_fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ctl_fire) begin
+      rec_evict <= is_evict;
+      rec_word  <= {up_type, up_slot, up_flow, up_tag, up_data};
+    end
+  end
+
+  reg [REC_W-1:0] rec_push_word;
+  always @* begin
+    rec_push_word = rec_word;
+    if (rec_evict) begin
+      rec_push_word[CX_CHAIN_CNT_LSB+:CHAIN_SLICE_W] = chain_read;
+    end
+  end
+
+  wire unused_rec_ready;
+  wire rec_head_valid;
+  wire [REC_W-1:0] rec_head;
+  wire rec_pop;
+  wire [5:0] rec_fifo_count;
+
+  mw_fifo_ram #(
+      .WIDTH (REC_W),
+      .DEPTH (REC_DEPTH),
+      .ADDR_W(5),
+      .CNT_W (6)
+  ) u_records (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(rec_valid),
+      .wr_ready(unused_rec_ready),
+      .wr_data (rec_push_word),
+      .rd_valid(rec_head_valid),
+      .rd_ready(rec_pop),
+      .rd_data (rec_head),
+      .count   (rec_fifo_count)
+  );
+
+  // Output side packet state
+  reg [PKT_SEQ_W-1:0] out_seq;
+  reg out_open;
+  reg [4:0] done_count;
+  reg [4:0] pkt_count;
+
+  wire [REC_TYPE_W-1:0] head_type = rec_head[REC_W-1-:REC_TYPE_W];
+  wire head_is_start = (head_type == REC_START);
+  wire head_is_end = (head_type == REC_END);
+  wire rec_go = rec_head_valid && (!head_is_end || (done_count != 5'd0));
+  wire event_now = head_event && out_open && (head_seq == out_seq);
+  wire event_with_start = head_event && rec_go && head_is_start && !out_open && (head_seq == (out_seq + 1'b1));
+
+  reg [REC_W-1:0] out_record;
+  always @* begin
+    out_record = rec_head;
+    if (head_is_end) begin
+      out_record[EN_VER_CHAIN_OVF_LSB] = 1'b0;
+      out_record[EN_VER_CUT_LSB] = pkt_cut[out_seq];
+    end
+  end
+
+  wire out_ready;
+  wire out_valid = event_now || rec_go;
+  wire out_send = out_valid && out_ready;
+  wire out_ctl = !event_now;
+  wire out_lane = event_now || event_with_start;
+  wire [MT_W-1:0] out_event = {head_end_off, head_content};
+  assign event_take = out_send && out_lane;
+  assign rec_pop = out_send && out_ctl;
+  wire start_sent = rec_pop && head_is_start;
+  wire end_sent = rec_pop && head_is_end;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_seq    <= {PKT_SEQ_W{1'b1}};
+      out_open   <= 1'b0;
+      done_count <= 5'd0;
+      pkt_count  <= 5'd0;
+    end else begin
+      if (start_sent) begin
+        out_seq  <= out_seq + 1'b1;
+        out_open <= 1'b1;
+      end else if (end_sent) begin
+        out_open <= 1'b0;
+      end
+      done_count <= done_count + {4'd0, marker_done} - {4'd0, end_sent};
+      pkt_count  <= pkt_count + {4'd0, is_start} - {4'd0, end_sent};
+    end
+  end
+
+  wire out_skid_valid;
+  wire [OUT_W-1:0] out_skid_data;
+
+  mw_skid #(
+      .WIDTH(OUT_W)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (out_valid),
+      .in_ready (out_ready),
+      .in_data  ({out_ctl, out_record, out_lane, out_event}),
+      .out_valid(out_skid_valid),
+      .out_ready(dn_ready),
+      .out_data (out_skid_data)
+  );
+
+  assign dn_valid = out_skid_valid;
+  assign dn_ctl_valid = out_skid_data[OUT_W-1];
+  assign {dn_type, dn_slot, dn_flow, dn_tag, dn_data} = out_skid_data[OUT_W-2-:REC_W];
+  assign dn_lane_valid = out_skid_data[MT_W];
+  assign dn_lane = out_skid_data[MT_W-1:0];
+
+  // Input flow control: ring bytes still wanted, FIFOs and packets in flight
+  wire [POS_W-1:0] oldest = queue_occupied ? queue_head_ring : (extract_busy ? extract_base : wr_pos);
+  wire [POS_W-1:0] ring_used = wr_pos - oldest;
+  wire ring_room = (ring_used <= RING_SPAN);
+  wire rec_room = (rec_fifo_count < REC_ROOM);
+  wire pkt_room = (pkt_count < PKT_LIMIT);
+  assign up_ready = running && ring_room && rec_room && pkt_room && hit_ready;
+
+  // Events
+  reg [3:0] evt_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_q <= 4'd0;
+    end else begin
+      evt_q <= {retire_valid && retire_cut, 1'b0, retire_valid && retire_false, event_take};
+    end
+  end
+  assign evt = evt_q;
 
 endmodule

@@ -1,0 +1,243 @@
+mw_ver, exact verifier
+======================
+
+mw_ver checks every anchor hit of mw_anc against the exact strings and sends a content event
+to mw_rul for every string found. Payload beats go into a 4 KiB payload ring, and the hit
+vector of each beat becomes a set of candidate start offsets. Candidates enter a 64-entry
+queue in start-offset order. Each one takes an anchor lookup (CRC-32C of the folded anchor
+into the class's index memory) and then walks the prefix tree of its index entry in the
+pattern memory, one fragment of up to 32 bytes per step, in one of two compare lanes.
+Candidates retire from the head of the queue, so events leave in start-offset order, and a
+packet's END leaves after its last candidate. Records are passed on unchanged apart from the
+unit's two END flags and the chain slice of an EVICT.
+
+The unit is built from ``mw_ver_ring`` (payload ring), ``mw_ver_extract`` (hit-vector FIFO
+and candidate extraction), ``mw_ver_queue`` (candidate queue), ``mw_ver_root`` (anchor
+lookup and index memories) and two ``mw_ver_lane`` (fragment compares, pattern memory and
+qualifier table copies), with the record FIFO, the chain slice RAM and the output register
+in ``mw_ver``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 10 52
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``up_*``
+     - in
+     - record, 392
+     - Records and payload lane beats from mw_anc (``PL_*`` fields)
+   * - ``dn_*``
+     - out
+     - record, 46
+     - Records and match lane beats to mw_rul (``MT_CONTENT``, ``MT_END_OFF``)
+   * - ``tbl_*``
+     - in
+     - bus
+     - Table writes: ``TBL_VER_INDEX``, ``TBL_VER_NODE``, ``TBL_VER_QUAL``
+   * - ``init_done``
+     - out
+     - 1
+     - High from the first cycle after reset
+   * - ``evt[3:0]``
+     - out
+     - 4
+     - Event pulses, see Events
+
+Parameters are ``SLOTS`` (8,192, chain slice RAM), ``NODES`` (32,768, pattern memory) and
+``QUALS`` (16,384, qualifier table).
+
+Payload ring
+------------
+
+The ring keeps the bytes of every lane beat, tail beats included, in lines of 32 bytes at a
+running byte position. A packet starts on a line boundary. At the packet's end (the beat with
+``PL_LAST``, or the END if no beat had it) the last partial line is written and the packet is
+sealed: from then on its length is known and every byte is readable. Bytes of a packet that is
+not sealed are readable once their line is complete. The ring is stored three times, each copy
+as an even-line and an odd-line bank of 64 x 256 bits, so that each of the two lanes and the
+anchor lookup reads any 33 consecutive bytes in one cycle.
+
+``up_ready`` is low when accepting a beat could overwrite a byte still wanted, that is when the
+write position is more than 4,032 bytes ahead of the oldest candidate start, whether that
+candidate is in the queue or not yet extracted. A beat without hits wants no byte, so a long
+segment with no hit after its first beat runs at full rate. It is also low
+when the hit-vector FIFO (128 beats), the record FIFO (32 records, with room kept for 3) or the
+packet count (14 packets between input and output) is full. The queue being full never stops
+the input by itself. With the DR-6 case, 'A' x 100 loaded and a run of 1,000 'A' bytes, the
+queue fills within two beats while the ring and the FIFO take the rest of the run, so the head
+candidate's bytes always arrive. This relies on mw_anc sending 32 bytes in every data beat but
+the last of a packet.
+
+Candidate order
+---------------
+
+A hit at beat byte ``p`` in class ``c`` (window length L of 4, 8 or 16) is a candidate starting
+at ``PL_OFF + p - L + 1``. Starts before the packet's first lane byte are dropped. The
+extractor holds the starts of one beat as three 48-bit vectors and merges each following beat
+with hits into them. A start is released once no later beat can add an earlier one, which is
+known from the next beat's offset, or from the input position while the FIFO is empty. One
+candidate a cycle is released, lowest start first and, at one start, class 4 before 8 before
+16. After a packet's last candidate a marker entry takes a queue slot; its retirement lets the
+packet's END go.
+
+Anchor lookup
+-------------
+
+Candidates take the lookup in queue order once their first 16 bytes are in the ring (or the
+packet is sealed). The L anchor bytes are folded (A to Z to a to z) and run through CRC-32C
+(0x1EDC6F41, initial value all ones, most significant bit first, first byte most significant,
+no reflection, no final XOR). CRC bits 14:0 address the class's index memory in the bank
+given by ``ST_EPOCH[0]`` of the packet, and the entry counts when it is valid and its check
+field equals CRC bits 30:15. The entry's root node starts the walk, otherwise the candidate is
+done. The lookup is a five-stage pipeline taking one candidate a cycle.
+
+Fragment compares
+-----------------
+
+Entries with an even queue index use lane 0 and odd ones lane 1. A lane takes the oldest
+waiting entry whose next 33 bytes are in the ring (or whose packet is sealed), reads the node
+and the ring window, and compares in its third stage:
+
+* Glue: a root must be of kind whole or first with predecessor tag 0, any other node of kind
+  middle or last with the tag equal to bits 7:0 of its parent's address. A node that fails the
+  glue check ends the candidate like a mismatch.
+* Bytes: a case-sensitive node compares raw bytes and also needs every earlier byte of the
+  path to have matched raw; any other node compares folded bytes. Bytes past the end of a
+  sealed packet are not compared.
+* End: a node with the end flag gives an event (content ID, end offset = start + depth - 1)
+  when all its bytes matched, after its qualifier if it has one.
+* Next: the child whose first folded byte equals the byte after the fragment, if the node is
+  of kind first or middle.
+
+A node whose bytes run past the end of a sealed packet, or which has children while the packet
+ends right after it, makes the candidate a cut candidate. A step takes about six cycles from
+issue to the entry's update, and a lane issues one step a cycle, so several candidates are in
+flight in each lane. A full 32-byte node whose next node is its only child at the next address
+starts a stream: the lane issues the next steps one a cycle at node + 1 and 32 bytes further
+without waiting for results, and drops them once a result leaves the chain. A stream stops
+when the bytes of the step after next are not yet in the ring, except for the queue's head
+entry, which waits for them. A 1,024-byte string is therefore compared at about 32 bytes a
+cycle.
+
+An entry holds one event. A step that finds a second end while the entry's first event has
+not left repeats later, so the events of one candidate leave in end order.
+
+Qualifiers
+----------
+
+A node whose qualifier-valid bit is set emits its event only if the ``VER_QUAL`` entry's 1 to 3
+bytes occur, with the entry's case flag, at a start from ``end + distance`` to ``end + distance
++ window - 1``, where ``end`` is the stream offset of the string's last byte. Only bytes of the
+same packet (its tail included) count. The entry first runs a qualifier step, which reads the
+qualifier entry, then the 33 ring bytes at the first start, and checks up to 34 - length starts;
+a 3-byte qualifier over 32 starts takes a second step. The node step is then repeated and uses
+the result. A qualifier step leaves its lane's next issue cycle empty, because its ring read is
+one cycle late.
+
+Output
+------
+
+A START leaves as soon as it reaches the head of the record FIFO. Events of a packet leave
+after its START (in the same transfer as the START when possible), one per transfer, and the
+END leaves once the packet's marker has retired. The END carries ``EN_VER_CUT`` set when one
+of the packet's candidates was a cut candidate and ``EN_VER_CHAIN_OVF`` = 0. Because scanning is
+cut-through, a frame whose END turns out bad (a MAC error, for example) has already sent its
+events, and they are counted in ``EVT_VER_MATCH``; mw_rul does not commit them. Events are in
+order of start offset, then anchor class, then end offset. The model's order for one start
+(end, then content ID) can differ when strings of different classes start at one offset, so
+a comparison should sort events of equal start.
+
+FILL writes the chain slice (``CX_CHAIN_CNT`` and ``CX_CHAINS``, 91 bits) into the slot's entry
+of the chain slice RAM, and EVICT puts it back into the record, so the slice passes through
+intact while chains are not used. START, END and tokens are otherwise forwarded unchanged.
+
+Tables
+------
+
+Entry formats are given in the interface specification. The hardware also accepts a case-
+sensitive string that shares folded nodes with case-insensitive strings, as long as the
+shared case-insensitive nodes store the case-sensitive string's raw bytes: a case-sensitive
+node checks the raw match of the whole path. The testbench's table compiler uses this layout.
+Strings with equal folded bytes in one tree (for example "password" and case-sensitive
+"PASSWORD") need two nodes with one content each, so the compiler anchors one of them in
+another class, and a pair shorter than 8 bytes cannot be loaded. The pattern memory and the
+qualifier table are written into both lane copies at once, and the index memory of class c is
+one RAM of 2 x 32K entries with the bank in the top address bit.
+
+Events
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bit
+     - Pulse
+   * - ``evt[0]`` (``EVT_VER_MATCH``)
+     - One per content event sent
+   * - ``evt[1]`` (``EVT_VER_FALSE``)
+     - One per candidate retired without an event and without a cut
+   * - ``evt[2]`` (``EVT_VER_CHAIN_OVF``)
+     - Always 0 (chains not built)
+   * - ``evt[3]`` (``EVT_VER_CUT``)
+     - One per cut candidate
+
+Limits and items not built
+--------------------------
+
+* Pending chains across segments are not built. A cut candidate is dropped and counted, so a
+  string that crosses a segment boundary is found only when its anchor ends after the
+  boundary, which means it starts at most 15 bytes before it. A request split after
+  "/cgi-bin/" (the DR-7 case) therefore reports none of the five strings, and gives one cut
+  candidate.
+* ``ST_EPOCH_CHG`` and ``ST_TRO_DISC`` have no effect yet, because no chain is kept.
+* A run of one repeated byte against a self-anchoring string creates one candidate per byte
+  and is verified at a few bytes a cycle. The input then stalls, but no match is lost.
+* A table that gives a node more than 8 children, or a chain longer than 1,024 bytes, is
+  outside the specification. A walk deeper than 1,024 bytes ends the candidate.
+
+Measured results
+----------------
+
+Figures from the unit test (``make test-ver``, seed 1), with ``dn_ready`` always high and the
+input offering a beat every cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Case
+     - Result
+   * - 200 packets of 6 payload bytes, START and END each carrying a beat
+     - 2.1 cycles per packet
+   * - The same with hits
+     - 2.1 cycles per packet
+   * - 200 packets of 1,460 bytes, 1 false hit per 1,000 windows
+     - 9,400 beats in 9,415 cycles
+   * - The same with a string every 50 bytes and 3 false hits per 1,000 windows
+     - 9,400 beats in 10,647 cycles
+   * - 1,024-byte string ending in the last beat, last beat to END
+     - 18 cycles
+
+Testbench
+---------
+
+``dv/unit/ver`` has its own table compiler (class choice, CRC index, prefix tree of fragments,
+qualifiers) written from the table formats, and drives lane beats with a hit for every true
+anchor plus random false hits. Expected events come from the brute-force search in
+``dv/model/ref/mw_ref_search.h`` over the packet's tail and payload, keeping matches whose
+anchor ends in the new bytes, and from an independent qualifier check. Cases: DR-6 ('A' x 100
+against 1,000 'A' and 'a' bytes), DR-7 (five "/cgi-bin/" strings whole, split after the prefix
+and as 1-byte segments), case-sensitive and case-insensitive pairs, qualifiers at the edges of
+their windows, a cut at the packet end, start order across a beat boundary, corrupted
+predecessor tag and kind, both index banks, FILL and EVICT, random traffic with backpressure on
+both sides, two resets in mid-traffic (one with the queue full) and a beat offered in the first
+cycle after each reset. ``make test-ver`` runs seeds 1 to 3. The
+bound checker ``dv/sva/mw_ver_chk.sv`` checks the output handshake, event framing, queue and
+ring bounds, extraction order and the lanes' ring port.

@@ -1,0 +1,1028 @@
+// mw_ver unit test: own table compiler, lane-beat driver, brute-force expected matches
+#include <algorithm>
+#include <cctype>
+#include <cstdint>
+#include <cstdio>
+#include <cstring>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <tuple>
+#include <vector>
+
+#include "Vmw_ver.h"
+#include "mw_ref_bloom.h"
+#include "mw_ref_crc.h"
+#include "mw_ref_search.h"
+#include "verilated.h"
+
+namespace {
+
+// Field positions, read from the include files
+mw_ref::VhParams vh;
+int P(const char* name) {
+  auto it = vh.find(name);
+  if (it == vh.end()) {
+    std::printf("FAIL test-ver: localparam %s not found\n", name);
+    std::exit(1);
+  }
+  return int(it->second.to_u64());
+}
+
+std::mt19937_64 rng(0x5eed0001);
+unsigned errors = 0;
+uint64_t cycle = 0;
+
+uint64_t rnd(uint64_t n) { return n ? rng() % n : 0; }
+bool chance(unsigned percent) { return rnd(100) < percent; }
+
+void error(const std::string& what) {
+  if (errors < 30) std::printf("ERROR cycle %llu: %s\n", (unsigned long long)cycle, what.c_str());
+  errors++;
+}
+
+// Bit vector of 32-bit words
+struct Bits {
+  std::vector<uint32_t> w;
+  explicit Bits(int bits = 0) : w((bits + 31) / 32, 0) {}
+  void set(int lsb, int width, uint64_t value) {
+    for (int i = 0; i < width; ++i) {
+      int b = lsb + i;
+      uint32_t bit = (value >> i) & 1;
+      w[b / 32] = (w[b / 32] & ~(1u << (b % 32))) | (bit << (b % 32));
+    }
+  }
+  uint64_t get(int lsb, int width) const {
+    uint64_t v = 0;
+    for (int i = 0; i < width; ++i) {
+      int b = lsb + i;
+      v |= uint64_t((w[b / 32] >> (b % 32)) & 1) << i;
+    }
+    return v;
+  }
+  bool operator==(const Bits& o) const { return w == o.w; }
+};
+
+uint8_t fold(uint8_t b) { return mw_ref::fold_byte(b); }
+
+// ---------------------------------------------------------------------------
+// Table compiler: anchor class, CRC index, prefix tree of fragments
+
+struct String {
+  std::vector<uint8_t> bytes;
+  bool cs = false;
+  uint32_t id = 0;
+  int cls = -1;  // placed class, -1 if rejected
+  int force_cls = -1;
+  bool broken = false;  // table entry corrupted on purpose, never reported
+  // qualifier: 1 to 3 bytes starting dist to dist + window - 1 bytes after the last byte
+  std::vector<uint8_t> qual;
+  bool qual_cs = false;
+  uint32_t qual_dist = 0, qual_window = 0;
+};
+
+const int kLen[3] = {4, 8, 16};
+
+struct Trie {
+  struct Node {
+    std::map<uint8_t, int> next;  // folded byte -> node
+    int edge_ci = 0;              // strings of each mode through the edge into this node
+    int edge_cs = 0;
+    int raw = -1;                 // raw byte of the edge fixed by a case-sensitive string
+    uint8_t any_raw = 0;
+    int end_id = -1;
+    bool end_cs = false;
+    int end_qual = -1;
+  };
+  std::vector<Node> n{Node()};
+};
+
+struct Key {
+  int cls;
+  std::vector<uint8_t> anchor;
+  bool operator<(const Key& o) const { return std::tie(cls, anchor) < std::tie(o.cls, o.anchor); }
+};
+
+struct Tables {
+  std::map<Key, Trie> trees;
+  std::map<std::pair<int, uint32_t>, Key> slot_owner;  // (class, index) -> key
+  std::vector<Bits> nodes;                              // pattern memory image
+  std::vector<Bits> quals;                              // qualifier table image
+  std::vector<std::pair<uint32_t, uint32_t>> index[2];  // bank: (addr, data)
+};
+
+uint32_t anchor_crc(const std::vector<uint8_t>& folded) { return mw_ref::crc32c_bytes(folded); }
+
+std::vector<uint8_t> folded_prefix(const std::vector<uint8_t>& s, size_t n) {
+  std::vector<uint8_t> out;
+  for (size_t i = 0; i < n; ++i) out.push_back(fold(s[i]));
+  return out;
+}
+
+// Checks the compiler's case rules along the path; returns false on a conflict
+bool fits(const Trie& t, const String& s) {
+  int node = 0;
+  for (size_t d = 0; d < s.bytes.size(); ++d) {
+    auto it = t.n[node].next.find(fold(s.bytes[d]));
+    if (it == t.n[node].next.end()) {
+      if (t.n[node].next.size() >= 8) return false;
+      return true;  // new branch from here, nothing below to conflict with
+    }
+    node = it->second;
+    const auto& x = t.n[node];
+    if (s.cs && x.raw >= 0 && x.raw != s.bytes[d]) return false;
+    // a case-sensitive end must sit on an edge no case-insensitive string uses
+    if (!s.cs && x.end_id >= 0 && x.end_cs) return false;
+  }
+  const auto& last = t.n[node];
+  if (last.end_id >= 0) return false;
+  if (s.cs && last.edge_ci > 0) return false;
+  return true;
+}
+
+void insert(Trie& t, const String& s) {
+  int node = 0;
+  for (size_t d = 0; d < s.bytes.size(); ++d) {
+    uint8_t f = fold(s.bytes[d]);
+    auto it = t.n[node].next.find(f);
+    int child;
+    if (it == t.n[node].next.end()) {
+      child = int(t.n.size());
+      t.n.push_back(Trie::Node());
+      t.n[node].next[f] = child;
+    } else {
+      child = it->second;
+    }
+    auto& x = t.n[child];
+    if (s.cs) {
+      x.edge_cs++;
+      x.raw = s.bytes[d];
+    } else {
+      x.edge_ci++;
+    }
+    x.any_raw = s.bytes[d];
+    node = child;
+  }
+  t.n[node].end_id = int(s.id);
+  t.n[node].end_cs = s.cs;
+}
+
+int add_qualifier(Tables& tb, const String& s) {
+  Bits q(P("VQ_W"));
+  for (size_t i = 0; i < s.qual.size(); ++i) q.set(P("VQ_BYTES_LSB") + 8 * int(i), 8, s.qual[i]);
+  q.set(P("VQ_LEN_LSB"), 2, s.qual.size());
+  q.set(P("VQ_CASE_LSB"), 1, s.qual_cs);
+  q.set(P("VQ_DIST_LSB"), P("VQ_DIST_W"), s.qual_dist);
+  q.set(P("VQ_WINDOW_LSB"), P("VQ_WINDOW_W"), s.qual_window);
+  tb.quals.push_back(q);
+  return int(tb.quals.size()) - 1;
+}
+
+// Places each string in a class whose index slot is free or already holds its anchor
+void place(Tables& tb, std::vector<String>& strings) {
+  for (auto& s : strings) {
+    std::vector<int> classes;
+    for (int c = 0; c < 3; ++c)
+      if (int(s.bytes.size()) >= kLen[c] && (s.force_cls < 0 || s.force_cls == c)) classes.push_back(c);
+    std::shuffle(classes.begin(), classes.end(), rng);
+    // an anchor already in use comes first, so strings with a common start share a tree
+    std::stable_partition(classes.begin(), classes.end(), [&](int c) {
+      return tb.trees.count(Key{c, folded_prefix(s.bytes, kLen[c])}) > 0;
+    });
+    s.cls = -1;
+    for (int c : classes) {
+      Key key{c, folded_prefix(s.bytes, kLen[c])};
+      uint32_t crc = anchor_crc(key.anchor);
+      auto slot = std::make_pair(c, crc & 0x7FFF);
+      auto owner = tb.slot_owner.find(slot);
+      if (owner != tb.slot_owner.end() && !(owner->second.anchor == key.anchor)) continue;
+      Trie& t = tb.trees[key];
+      if (!fits(t, s)) continue;
+      insert(t, s);
+      if (!s.qual.empty()) {
+        int node = 0;
+        for (uint8_t byte : s.bytes) node = t.n[node].next[fold(byte)];
+        t.n[node].end_qual = add_qualifier(tb, s);
+      }
+      tb.slot_owner[slot] = key;
+      s.cls = c;
+      break;
+    }
+  }
+}
+
+struct Emit {
+  int vn_bytes, vn_len, vn_kind, vn_pred, vn_case, vn_end, vn_content, vn_cnt, vn_child, vn_child_w, vn_w, vn_qv, vn_q;
+};
+
+// Cuts a trie into fragments: breaks at ends, branches, case changes and 32 bytes
+int emit_node(const Trie& t, int start_edge, int parent_addr, bool root, Tables& tb, const Emit& e) {
+  std::vector<int> path{start_edge};
+  bool mode_cs = t.n[start_edge].edge_ci == 0;
+  for (;;) {
+    const auto& x = t.n[path.back()];
+    if (x.end_id >= 0 || x.next.size() != 1 || path.size() == 32) break;
+    int nxt = x.next.begin()->second;
+    if ((t.n[nxt].edge_ci == 0) != mode_cs) break;
+    path.push_back(nxt);
+  }
+  int addr = int(tb.nodes.size());
+  tb.nodes.push_back(Bits(e.vn_w));
+  const auto& last = t.n[path.back()];
+  std::vector<std::pair<uint8_t, int>> kids(last.next.begin(), last.next.end());
+  std::vector<uint32_t> child_addr;
+  for (auto& k : kids) child_addr.push_back(uint32_t(emit_node(t, k.second, addr, false, tb, e)));
+  Bits& b = tb.nodes[addr];
+  for (size_t i = 0; i < path.size(); ++i) {
+    const auto& x = t.n[path[i]];
+    uint8_t raw = x.raw >= 0 ? uint8_t(x.raw) : x.any_raw;
+    b.set(e.vn_bytes + 8 * int(i), 8, raw);
+  }
+  b.set(e.vn_len, 6, path.size());
+  bool inner = !kids.empty();
+  int kind = root ? (inner ? 1 : 0) : (inner ? 2 : 3);
+  b.set(e.vn_kind, 2, kind);
+  b.set(e.vn_pred, 8, root ? 0 : (parent_addr & 0xFF));
+  b.set(e.vn_case, 1, mode_cs);
+  if (last.end_id >= 0) {
+    b.set(e.vn_end, 1, 1);
+    b.set(e.vn_content, 14, uint32_t(last.end_id));
+    if (last.end_qual >= 0) {
+      b.set(e.vn_qv, 1, 1);
+      b.set(e.vn_q, 14, uint32_t(last.end_qual));
+    }
+  }
+  b.set(e.vn_cnt, 4, kids.size());
+  for (size_t i = 0; i < kids.size(); ++i)
+    b.set(e.vn_child + e.vn_child_w * int(i), e.vn_child_w, uint64_t(kids[i].first) | (uint64_t(child_addr[i]) << 8));
+  return addr;
+}
+
+void build(Tables& tb, std::vector<String>& strings, double bank1_share) {
+  place(tb, strings);
+  Emit e{P("VN_BYTES_LSB"), P("VN_LEN_LSB"), P("VN_KIND_LSB"),      P("VN_PRED_LSB"), P("VN_CASE_LSB"), P("VN_END_LSB"),
+         P("VN_CONTENT_LSB"), P("VN_CHILD_CNT_LSB"), P("VN_CHILD_LSB"), P("VN_CHILD_W"), P("VN_W"),
+         P("VN_QUAL_VALID_LSB"), P("VN_QUAL_LSB")};
+  for (auto& [key, trie] : tb.trees) {
+    const auto& top = trie.n[0];
+    if (top.next.size() != 1) {
+      error("compiler: a tree with more than one first byte");
+      continue;
+    }
+    int root = emit_node(trie, top.next.begin()->second, 0, true, tb, e);
+    uint32_t crc = anchor_crc(key.anchor);
+    uint32_t entry = 1u | (((crc >> 15) & 0xFFFF) << P("VX_CHECK_LSB")) | (uint32_t(root) << P("VX_ROOT_LSB"));
+    uint32_t addr = (uint32_t(key.cls) << 15) | (crc & 0x7FFF);
+    tb.index[0].push_back({addr, entry});
+    if ((crc >> 7) % 1000 < bank1_share * 1000) tb.index[1].push_back({addr, entry});
+  }
+}
+
+bool key_in_bank(const Tables& tb, int bank, const String& s) {
+  if (s.cls < 0) return false;
+  uint32_t crc = anchor_crc(folded_prefix(s.bytes, kLen[s.cls]));
+  uint32_t addr = (uint32_t(s.cls) << 15) | (crc & 0x7FFF);
+  for (auto& x : tb.index[bank])
+    if (x.first == addr) return true;
+  return false;
+}
+
+// ---------------------------------------------------------------------------
+// Stimulus
+
+struct Beat {
+  bool ctl = false;
+  int type = 0;
+  uint32_t slot = 0, flow = 0, tag = 0;
+  Bits data{1024};
+  bool lane = false;
+  Bits lane_bits{392};
+};
+
+struct Event {
+  uint32_t content;
+  uint32_t end;
+  bool operator<(const Event& o) const { return std::tie(end, content) < std::tie(o.end, o.content); }
+  bool operator==(const Event& o) const { return end == o.end && content == o.content; }
+};
+
+struct Expected {
+  bool ctl_check = true;
+  Beat rec;
+  std::vector<Event> events;  // for END: events of the packet
+  std::vector<uint32_t> starts_len;
+  int cut = -1;  // END cut flag, -1 when not checked
+  std::string name;
+};
+
+struct Flow {
+  uint32_t offset = 0;
+  std::vector<uint8_t> tail;
+};
+
+int REC_START, REC_END, REC_FILL, REC_EVICT, REC_FLUSH;
+int PL_COUNT, PL_OFF, PL_HITS, PL_TAIL, PL_LAST;
+int ST_EPOCH, EN_CUT, EN_OVF, CHAIN_LSB, CHAIN_W;
+
+std::vector<String> strings;
+std::map<uint32_t, const String*> by_id;
+Tables tables;
+std::deque<Beat> drive;
+std::deque<Expected> expect_queue;
+std::map<uint32_t, Bits> chain_shadow;  // slot -> chain slice
+std::vector<Flow> flows(16);
+bool combine_beats = false;
+uint64_t last_accept_cycle = 0, last_end_cycle = 0;
+uint64_t qualifier_passed = 0, qualifier_suppressed = 0;
+uint64_t packets_sent = 0, events_expected_total = 0;
+
+Bits random_bits(int n) {
+  Bits b(n);
+  for (auto& x : b.w) x = uint32_t(rng());
+  if (n % 32) b.w.back() &= (1u << (n % 32)) - 1;
+  return b;
+}
+
+// Qualifier occurrence in the segment, starts from last + dist on
+bool qualifier_found(const String& s, const std::vector<uint8_t>& bytes, size_t last) {
+  mw_ref::SearchString q{s.qual, s.qual_cs, 0};
+  for (uint32_t k = 0; k < s.qual_window; ++k)
+    if (mw_ref::match_at(q, bytes, last + s.qual_dist + k)) return true;
+  return false;
+}
+
+// One packet: tail + payload, true anchor hits plus random false hits
+void add_packet(int flow_index, const std::vector<uint8_t>& payload, int epoch_bit, const std::string& name,
+                unsigned false_hit_permille, int expect_cut = -1, bool reset_tail = false) {
+  Flow& f = flows[flow_index];
+  if (reset_tail) f.tail.clear();
+  std::vector<uint8_t> bytes = f.tail;
+  bytes.insert(bytes.end(), payload.begin(), payload.end());
+  uint32_t tail_off = f.offset - uint32_t(f.tail.size());
+  uint32_t scan_off = f.offset;
+
+  Beat start;
+  start.ctl = true;
+  start.type = REC_START;
+  start.slot = uint32_t(flow_index);
+  start.flow = uint32_t(rnd(1 << 22));
+  start.data = random_bits(1024);
+  start.data.set(ST_EPOCH, 8, epoch_bit | (rnd(128) << 1));
+
+  Expected xs;
+  xs.rec = start;
+  xs.name = name;
+  expect_queue.push_back(xs);
+
+  // lane beats
+  std::vector<Beat> lanes;
+  auto make_lane = [&](size_t from, size_t count, bool tail, bool last) {
+    Beat b;
+    b.lane = true;
+    for (size_t i = 0; i < count; ++i) b.lane_bits.set(8 * int(i), 8, bytes[from + i]);
+    b.lane_bits.set(PL_COUNT, 6, count);
+    b.lane_bits.set(PL_OFF, 32, tail_off + uint32_t(from));
+    b.lane_bits.set(PL_TAIL, 1, tail);
+    b.lane_bits.set(PL_LAST, 1, last);
+    if (!tail) {
+      for (size_t p = 0; p < count; ++p) {
+        size_t end = from + p;
+        for (int c = 0; c < 3; ++c) {
+          if (end + 1 < size_t(kLen[c])) continue;
+          size_t first = end + 1 - kLen[c];
+          bool hit = rnd(1000) < false_hit_permille;
+          if (!hit) {
+            std::vector<uint8_t> window = folded_prefix(std::vector<uint8_t>(bytes.begin() + first, bytes.begin() + end + 1), kLen[c]);
+            hit = tables.trees.count(Key{c, window}) > 0;
+          }
+          if (hit) b.lane_bits.set(PL_HITS + 32 * c + int(p), 1, 1);
+        }
+      }
+    }
+    lanes.push_back(b);
+  };
+  bool send_tail = !f.tail.empty() || combine_beats || chance(50);
+  if (send_tail) make_lane(0, f.tail.size(), true, payload.empty());
+  for (size_t at = 0; at < payload.size(); at += 32) {
+    size_t n = std::min<size_t>(32, payload.size() - at);
+    make_lane(f.tail.size() + at, n, false, at + n == payload.size());
+  }
+
+  // START may carry the first lane beat, END the last one
+  size_t li = 0;
+  if (!lanes.empty() && (combine_beats || chance(50))) {
+    start.lane = true;
+    start.lane_bits = lanes[0].lane_bits;
+    li = 1;
+  }
+  drive.push_back(start);
+  Beat end;
+  end.ctl = true;
+  end.type = REC_END;
+  end.slot = start.slot;
+  end.flow = start.flow;
+  end.data = random_bits(1024);
+  size_t stop = lanes.size();
+  bool end_with_lane = stop > li && (combine_beats || chance(50));
+  if (end_with_lane) stop--;
+  for (; li < stop; ++li) drive.push_back(lanes[li]);
+  if (end_with_lane) {
+    end.lane = true;
+    end.lane_bits = lanes.back().lane_bits;
+  }
+  drive.push_back(end);
+
+  // expected events: brute force over the loaded strings of the packet's epoch
+  std::vector<mw_ref::SearchString> search;
+  for (auto& s : strings)
+    if (s.cls >= 0 && !s.broken && key_in_bank(tables, epoch_bit, s)) search.push_back({s.bytes, s.cs, s.id});
+  Expected xe;
+  xe.rec = end;
+  xe.rec.lane = false;
+  xe.name = name;
+  xe.cut = expect_cut;
+  for (const auto& m : mw_ref::search_all(search, bytes, tail_off)) {
+    const String* s = by_id[m.content_id];
+    uint32_t anchor_end = uint32_t(m.start) + uint32_t(kLen[s->cls]) - 1;
+    if (int32_t(anchor_end - scan_off) < 0) continue;  // anchor scanned with an earlier segment
+    if (!s->qual.empty()) {
+      if (!qualifier_found(*s, bytes, size_t(m.end - tail_off))) {
+        qualifier_suppressed++;
+        continue;
+      }
+      qualifier_passed++;
+    }
+    xe.events.push_back({m.content_id, uint32_t(m.end)});
+  }
+  events_expected_total += xe.events.size();
+  expect_queue.push_back(xe);
+
+  f.offset += uint32_t(payload.size());
+  f.tail.assign(bytes.end() - std::min<size_t>(15, bytes.size()), bytes.end());
+  packets_sent++;
+}
+
+void add_token(int type) {
+  Beat b;
+  b.ctl = true;
+  b.type = type;
+  b.slot = uint32_t(rnd(16));
+  b.flow = uint32_t(rnd(1 << 22));
+  b.tag = uint32_t(rnd(256));
+  b.data = random_bits(1024);
+  Expected x;
+  x.rec = b;
+  x.name = "token";
+  if (type == REC_FILL) {
+    Bits slice(CHAIN_W);
+    for (int i = 0; i < CHAIN_W; ++i) slice.set(i, 1, b.data.get(CHAIN_LSB + i, 1));
+    chain_shadow[b.slot] = slice;
+  } else if (type == REC_EVICT && chain_shadow.count(b.slot)) {
+    const Bits& slice = chain_shadow[b.slot];
+    for (int i = 0; i < CHAIN_W; ++i) x.rec.data.set(CHAIN_LSB + i, 1, slice.get(i, 1));
+  } else if (type == REC_EVICT) {
+    x.ctl_check = false;  // slot never filled, slice undefined
+  }
+  drive.push_back(b);
+  expect_queue.push_back(x);
+}
+
+std::vector<uint8_t> random_payload(size_t n, const std::vector<String>& pool, unsigned insert_percent) {
+  static const char alphabet[] = "abcdeABCDE/-. 0123";
+  std::vector<uint8_t> out;
+  while (out.size() < n) {
+    if (!pool.empty() && chance(insert_percent)) {
+      const String& s = pool[rnd(pool.size())];
+      for (uint8_t b : s.bytes) {
+        uint8_t v = b;
+        if (std::isalpha(v) && chance(s.cs ? 3 : 30)) v ^= 0x20;
+        out.push_back(v);
+      }
+    } else {
+      out.push_back(uint8_t(alphabet[rnd(sizeof(alphabet) - 1)]));
+    }
+  }
+  out.resize(n);
+  return out;
+}
+
+// ---------------------------------------------------------------------------
+// Simulation
+
+std::unique_ptr<Vmw_ver> dut;
+
+void set_wide(uint32_t* dst, const Bits& b) {
+  for (size_t i = 0; i < b.w.size(); ++i) dst[i] = b.w[i];
+}
+
+Bits get_wide(const uint32_t* src, int bits) {
+  Bits b(bits);
+  for (size_t i = 0; i < b.w.size(); ++i) b.w[i] = src[i];
+  if (bits % 32) b.w.back() &= (1u << (bits % 32)) - 1;
+  return b;
+}
+
+void tick() {
+  dut->clk = 0;
+  dut->eval();
+  dut->clk = 1;
+  dut->eval();
+  cycle++;
+}
+
+void write_tables() {
+  auto write = [&](int id, int bank, uint32_t addr, const Bits& data) {
+    dut->tbl_valid = 1;
+    dut->tbl_id = uint8_t(id);
+    dut->tbl_bank = uint8_t(bank);
+    dut->tbl_addr = addr;
+    Bits d(512);
+    for (size_t i = 0; i < data.w.size() && i < d.w.size(); ++i) d.w[i] = data.w[i];
+    set_wide(dut->tbl_data.data(), d);
+    tick();
+  };
+  for (size_t a = 0; a < tables.nodes.size(); ++a) write(P("TBL_VER_NODE"), 0, uint32_t(a), tables.nodes[a]);
+  for (size_t a = 0; a < tables.quals.size(); ++a) write(P("TBL_VER_QUAL"), 0, uint32_t(a), tables.quals[a]);
+  for (int bank = 0; bank < 2; ++bank)
+    for (auto& x : tables.index[bank]) {
+      Bits d(32);
+      d.w[0] = x.second;
+      write(P("TBL_VER_INDEX"), bank, x.first, d);
+    }
+  dut->tbl_valid = 0;
+}
+
+// Output checking
+struct Monitor {
+  bool open = false;
+  std::vector<Event> seen;
+  std::vector<uint32_t> seen_start;
+  uint64_t events = 0, records = 0, last_progress = 0;
+  uint64_t evt_counts[4] = {0, 0, 0, 0};
+
+  void check_record(const Beat& out) {
+    if (expect_queue.empty()) {
+      error("record with nothing expected");
+      return;
+    }
+    Expected x = expect_queue.front();
+    expect_queue.pop_front();
+    if (out.type != x.rec.type || out.slot != x.rec.slot || out.flow != x.rec.flow || out.tag != x.rec.tag) {
+      error("record header mismatch in " + x.name + ": type " + std::to_string(out.type) + " expected " +
+            std::to_string(x.rec.type));
+      return;
+    }
+    Bits got = out.data, want = x.rec.data;
+    if (x.rec.type == REC_END) {
+      if (got.get(EN_OVF, 1) != 0) error("END chain overflow flag set");
+      if (x.cut >= 0 && int(got.get(EN_CUT, 1)) != x.cut)
+        error("END cut flag " + std::to_string(got.get(EN_CUT, 1)) + " in " + x.name);
+      got.set(EN_OVF, 1, 0);
+      got.set(EN_CUT, 1, 0);
+      want.set(EN_OVF, 1, 0);
+      want.set(EN_CUT, 1, 0);
+    }
+    if (x.ctl_check && !(got == want)) error("record data changed in " + x.name);
+    if (x.rec.type == REC_START) {
+      if (open) error("START inside a packet");
+      open = true;
+      seen.clear();
+      seen_start.clear();
+    }
+    if (x.rec.type == REC_END) {
+      last_end_cycle = cycle;
+      if (!open) error("END outside a packet");
+      open = false;
+      std::vector<Event> want_ev = x.events, got_ev = seen;
+      std::sort(want_ev.begin(), want_ev.end());
+      std::sort(got_ev.begin(), got_ev.end());
+      if (want_ev != got_ev) {
+        error("events of " + x.name + ": expected " + std::to_string(want_ev.size()) + " seen " +
+              std::to_string(got_ev.size()));
+        for (auto& g : got_ev)
+          if (!std::count(want_ev.begin(), want_ev.end(), g)) {
+            const String* z = by_id[g.content];
+            std::printf("   unexpected %u@%u: length %zu, qualifier length %zu case %d dist %u window %u\n", g.content, g.end,
+                        z->bytes.size(), z->qual.size(), z->qual_cs, z->qual_dist, z->qual_window);
+          }
+        for (size_t i = 0; i < std::max(want_ev.size(), got_ev.size()) && i < 12; ++i) {
+          std::printf("   expected %s   seen %s\n",
+                      i < want_ev.size() ? (std::to_string(want_ev[i].content) + "@" + std::to_string(want_ev[i].end)).c_str() : "-",
+                      i < got_ev.size() ? (std::to_string(got_ev[i].content) + "@" + std::to_string(got_ev[i].end)).c_str() : "-");
+        }
+      }
+      // order: start offset, then anchor class, then end offset
+      for (size_t i = 1; i < seen.size(); ++i) {
+        auto rank = [&](size_t k) {
+          return std::make_tuple(seen_start[k] - seen_start[0], by_id[seen[k].content]->cls, seen[k].end - seen_start[0]);
+        };
+        if (rank(i) < rank(i - 1)) {
+          error("events out of order in " + x.name);
+          break;
+        }
+      }
+    }
+  }
+
+  void sample() {
+    for (int i = 0; i < 4; ++i)
+      if ((dut->evt >> i) & 1) evt_counts[i]++;
+    if (!(dut->dn_valid && dut->dn_ready)) return;
+    last_progress = cycle;
+    Beat out;
+    out.ctl = dut->dn_ctl_valid;
+    out.lane = dut->dn_lane_valid;
+    if (out.lane) {
+      uint64_t lane = dut->dn_lane;
+      Event e{uint32_t(lane & 0x3FFF), uint32_t(lane >> 14)};
+      bool token = out.ctl && dut->dn_type != REC_START && dut->dn_type != REC_END;
+      if (token) error("lane beat with a token");
+      if (out.ctl && dut->dn_type == REC_START) {
+        // lane after the START in the same beat
+        out.type = dut->dn_type;
+        out.slot = dut->dn_slot;
+        out.flow = dut->dn_flow;
+        out.tag = dut->dn_tag;
+        out.data = get_wide(dut->dn_data.data(), 1024);
+        check_record(out);
+        out.ctl = false;
+      }
+      if (!open) error("event outside a packet");
+      auto it = by_id.find(e.content);
+      if (it == by_id.end()) {
+        error("event with unknown content " + std::to_string(e.content));
+      } else {
+        seen.push_back(e);
+        seen_start.push_back(e.end - uint32_t(it->second->bytes.size()) + 1);
+      }
+      events++;
+    }
+    if (out.ctl) {
+      out.type = dut->dn_type;
+      out.slot = dut->dn_slot;
+      out.flow = dut->dn_flow;
+      out.tag = dut->dn_tag;
+      out.data = get_wide(dut->dn_data.data(), 1024);
+      check_record(out);
+      records++;
+    }
+  }
+} mon;
+
+unsigned up_gap_percent = 10, dn_stall_percent = 20;
+
+// Runs until the driver and the expectations are drained
+bool run(uint64_t limit, uint64_t reset_at = 0) {
+  uint64_t start = cycle;
+  bool first = true;  // the first beat is offered at once, also right after a reset
+  mon.last_progress = cycle;
+  bool holding = false;
+  Beat cur;
+  while (!drive.empty() || holding || !expect_queue.empty()) {
+    if (cycle - mon.last_progress > 20000 || cycle - start > limit) {
+      error("watchdog: no output progress, " + std::to_string(expect_queue.size()) + " records outstanding, " +
+            std::to_string(drive.size()) + " beats not sent");
+      return false;
+    }
+    if (reset_at && cycle - start == reset_at) {
+      // reset in mid-traffic: drop what is in flight, restart on a packet boundary
+      dut->rst_n = 0;
+      dut->up_valid = 0;
+      for (int i = 0; i < 3; ++i) tick();
+      dut->rst_n = 1;
+      holding = false;
+      expect_queue.clear();
+      drive.clear();
+      mon.open = false;
+      for (auto& f : flows) f.tail.clear();
+      return true;
+    }
+    if (!holding && !drive.empty() && (first || !chance(up_gap_percent))) {
+      first = false;
+      cur = drive.front();
+      drive.pop_front();
+      holding = true;
+    }
+    dut->up_valid = holding;
+    dut->up_ctl_valid = holding && cur.ctl;
+    dut->up_type = uint8_t(cur.type);
+    dut->up_slot = uint16_t(cur.slot);
+    dut->up_flow = cur.flow;
+    dut->up_tag = uint8_t(cur.tag);
+    set_wide(dut->up_data.data(), cur.data);
+    dut->up_lane_valid = holding && cur.lane;
+    set_wide(dut->up_lane.data(), cur.lane_bits);
+    dut->dn_ready = !chance(dn_stall_percent);
+    dut->clk = 0;
+    dut->eval();
+    bool accepted = dut->up_valid && dut->up_ready;
+    mon.sample();
+    dut->clk = 1;
+    dut->eval();
+    cycle++;
+    if (accepted) {
+      holding = false;
+      last_accept_cycle = cycle;
+    }
+  }
+  dut->up_valid = 0;
+  return true;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint64_t seed = 1;
+  for (int i = 1; i < argc; ++i)
+    if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 0);
+  rng.seed(0x5eed0000 + seed);
+  std::printf("seed %llu\n", (unsigned long long)seed);
+  for (const char* f : {"rtl/include/mw_stream.vh", "rtl/include/mw_tbl.vh", "rtl/include/mw_ctx.vh"}) {
+    auto part = mw_ref::read_vh_localparams(f);
+    vh.insert(part.begin(), part.end());
+  }
+  REC_START = P("REC_START");
+  REC_END = P("REC_END");
+  REC_FILL = P("REC_FILL");
+  REC_EVICT = P("REC_EVICT");
+  REC_FLUSH = P("REC_FLUSH");
+  PL_COUNT = P("PL_COUNT_LSB");
+  PL_OFF = P("PL_OFF_LSB");
+  PL_HITS = P("PL_HITS_LSB");
+  PL_TAIL = P("PL_TAIL_LSB");
+  PL_LAST = P("PL_LAST_LSB");
+  ST_EPOCH = P("ST_EPOCH_LSB");
+  EN_CUT = P("EN_VER_CUT_LSB");
+  EN_OVF = P("EN_VER_CHAIN_OVF_LSB");
+  CHAIN_LSB = P("CX_CHAIN_CNT_LSB");
+  CHAIN_W = P("CX_CHAINS_LSB") + P("CX_CHAIN_N") * P("CX_CHAIN_W") - CHAIN_LSB;
+
+  // string set: directed strings first, then random ones
+  auto add = [&](const std::string& text, bool cs) {
+    String s;
+    s.bytes.assign(text.begin(), text.end());
+    s.cs = cs;
+    s.id = uint32_t(strings.size() + 1);
+    strings.push_back(s);
+  };
+  add(std::string(100, 'A'), false);             // DR-6
+  for (const char* t : {"/cgi-bin/phf", "/cgi-bin/wrap", "/cgi-bin/test-cgi", "/cgi-bin/php", "/cgi-bin/nph-test-cgi"})
+    add(t, false);                               // DR-7
+  add("user-agent", false);                      // case pairs
+  add("User-Agent: Mozilla", true);
+  add("password", false);
+  add("PASSWORD", true);
+  add("Host", true);
+  add("GET /index", true);
+  add("get /index.html", false);
+  add("attack!", false);  // with a qualifier, below
+  strings.back().qual = {'x', '='};
+  strings.back().qual_dist = 2;
+  strings.back().qual_window = 5;
+  add("qualme!!", false);  // 3-byte qualifier over 32 positions, two window reads
+  strings.back().qual = {'a', 'b', 'c'};
+  strings.back().qual_dist = 1;
+  strings.back().qual_window = 32;
+  add("xyabcdefghijklmnopq", true);  // start order across beats: class 16 before class 4
+  strings.back().force_cls = 2;
+  add("abcd", true);
+  strings.back().force_cls = 0;
+  add("glue: wrong predecessor tag in the second fragment", false);
+  strings.back().force_cls = 2;
+  add("glue: root of kind middle", false);
+  strings.back().force_cls = 1;
+  add("L1024", true);  // 1,024-byte string for the latency figure, bytes set below
+  for (int i = 0; i < 1019; ++i) strings.back().bytes.push_back(uint8_t("fghijkmnrstuvwyz"[i % 16]));
+  const int directed_count = int(strings.size());
+  static const char alphabet[] = "abcdeABCDE/-. 0123";
+  while (strings.size() < 400) {
+    size_t n = 4 + (chance(70) ? rnd(12) : (chance(80) ? rnd(60) : rnd(1021)));
+    std::string t;
+    for (size_t i = 0; i < n; ++i) t.push_back(alphabet[rnd(sizeof(alphabet) - 1)]);
+    add(t, chance(30));
+    if (chance(20)) {
+      String& x = strings.back();
+      size_t qn = chance(50) ? 1 : (chance(60) ? 2 : 3);
+      for (size_t i = 0; i < qn; ++i) x.qual.push_back(uint8_t(alphabet[rnd(sizeof(alphabet) - 1)]));
+      x.qual_cs = chance(50);
+      x.qual_dist = uint32_t(chance(70) ? rnd(40) : (chance(80) ? rnd(300) : rnd(2048)));
+      x.qual_window = uint32_t(1 + rnd(32));
+    }
+  }
+  build(tables, strings, 0.5);
+  // table errors: the glue logic must refuse these paths
+  for (auto& s : strings) {
+    if (s.cls < 0) continue;
+    std::string text(s.bytes.begin(), s.bytes.end());
+    bool bad_tag = text == "glue: wrong predecessor tag in the second fragment";
+    bool bad_kind = text == "glue: root of kind middle";
+    if (!bad_tag && !bad_kind) continue;
+    uint32_t crc = anchor_crc(folded_prefix(s.bytes, kLen[s.cls]));
+    uint32_t addr = (uint32_t(s.cls) << 15) | (crc & 0x7FFF);
+    for (auto& x : tables.index[0]) {
+      if (x.first != addr) continue;
+      int root = int(x.second >> P("VX_ROOT_LSB"));
+      Bits& r = tables.nodes[root];
+      if (bad_kind) {
+        r.set(P("VN_KIND_LSB"), 2, 2);
+      } else {
+        int child = int(r.get(P("VN_CHILD_LSB") + 8, 15));
+        Bits& c = tables.nodes[child];
+        c.set(P("VN_PRED_LSB"), 8, (c.get(P("VN_PRED_LSB"), 8) + 1) & 0xFF);
+      }
+      s.broken = true;
+    }
+    if (!s.broken) error("table error case not set up");
+  }
+  size_t rejected = 0;
+  for (auto& s : strings) {
+    if (s.cls < 0) rejected++;
+    by_id[s.id] = &s;
+  }
+  std::printf("strings %zu, placed %zu, rejected by the compiler limits %zu, nodes %zu\n", strings.size(),
+              strings.size() - rejected, rejected, tables.nodes.size());
+  for (int i = 0; i < directed_count; ++i)
+    if (strings[i].cls < 0) error("directed string " + std::to_string(i + 1) + " not placed");
+
+  dut = std::make_unique<Vmw_ver>();
+  dut->rst_n = 0;
+  dut->up_valid = 1;  // offered during reset, must not be taken
+  dut->dn_ready = 1;
+  for (int i = 0; i < 4; ++i) {
+    tick();
+    if (dut->up_ready) error("up_ready during reset");
+  }
+  dut->rst_n = 1;
+  dut->up_valid = 0;
+  write_tables();
+
+  std::vector<String> placed;
+  for (auto& s : strings)
+    if (s.cls >= 0) placed.push_back(s);
+  std::vector<String> directed(placed.begin(), placed.begin() + directed_count);
+
+  // directed: first access right after a reset
+  dut->rst_n = 0;
+  tick();
+  dut->rst_n = 1;
+  add_packet(0, random_payload(40, directed, 30), 0, "first after reset", 0);
+  run(100000);
+
+  // DR-6: 'A' x 100 against 1,000 'A' bytes, every match reported
+  add_packet(1, std::vector<uint8_t>(1000, 'A'), 0, "DR-6 run of A", 0, 1, true);
+  add_packet(1, std::vector<uint8_t>(1000, 'a'), 0, "DR-6 run of a", 0, 1);
+  run(200000);
+
+  // DR-7: five /cgi-bin/ strings, whole and split after the prefix
+  {
+    std::string req = "GET /cgi-bin/phf /cgi-bin/wrap /cgi-bin/test-cgi /cgi-bin/php /cgi-bin/nph-test-cgi x";
+    add_packet(2, std::vector<uint8_t>(req.begin(), req.end()), 0, "DR-7 whole", 0, 0, true);
+    std::string a = "GET /cgi-bin/", b = "phf HTTP/1.0";
+    add_packet(3, std::vector<uint8_t>(a.begin(), a.end()), 0, "DR-7 split first", 0, 1, true);
+    add_packet(3, std::vector<uint8_t>(b.begin(), b.end()), 0, "DR-7 split second", 0, 0);
+    run(100000);
+    // the request as 1-byte segments: every string crosses a boundary
+    for (size_t i = 0; i < req.size(); ++i)
+      add_packet(6, std::vector<uint8_t>(1, uint8_t(req[i])), 0, "DR-7 1-byte segments", 0, -1, i == 0);
+    run(100000);
+  }
+
+  // case-sensitive and case-insensitive pairs
+  {
+    std::string t = "USER-AGENT: mozilla User-Agent: Mozilla user-agent: MOZILLA password PASSWORD Password "
+                    "host HOST Host GET /index.html get /INDEX.HTML GET /INDEX";
+    add_packet(4, std::vector<uint8_t>(t.begin(), t.end()), 0, "case pairs", 0, -1, true);
+    run(100000);
+  }
+
+  // qualifier bound to "attack!": "x=" must start 2 to 6 bytes after its last byte
+  {
+    std::string t = "attack! x= attack!    x= attack!x= Attack!  X= attack!      x=";
+    add_packet(7, std::vector<uint8_t>(t.begin(), t.end()), 0, "qualifier", 0, -1, true);
+    std::string v = "qualme!!" + std::string(31, '.') + "abc qualme!!" + std::string(32, '.') + "abc";
+    add_packet(9, std::vector<uint8_t>(v.begin(), v.end()), 0, "qualifier at the window's last start", 0, -1, true);
+    std::string w = std::string(26, '.') + "xyabcdefghijklmnopq..";
+    add_packet(11, std::vector<uint8_t>(w.begin(), w.end()), 0, "start order across beats", 0, -1, true);
+    std::string g = "glue: wrong predecessor tag in the second fragment, glue: root of kind middle";
+    add_packet(12, std::vector<uint8_t>(g.begin(), g.end()), 0, "table errors", 0, -1, true);
+    std::string u = "attack!  x";
+    add_packet(8, std::vector<uint8_t>(u.begin(), u.end()), 0, "qualifier past the end", 0, -1, true);
+    run(100000);
+  }
+
+  // latency: a 1,024-byte string ending in the last beat, from that beat to the END
+  {
+    up_gap_percent = 0;
+    dn_stall_percent = 0;
+    const String& big = strings[directed_count - 1];
+    std::vector<uint8_t> payload(big.bytes);
+    add_packet(10, payload, 0, "1,024-byte string", 0, 0, true);
+    uint64_t last_beat = 0, end_out = 0;
+    size_t beats = drive.size();
+    uint64_t begin = cycle;
+    run(100000);
+    (void)beats;
+    last_beat = last_accept_cycle;
+    end_out = last_end_cycle;
+    std::printf("latency: 1,024-byte string, last input beat to END %llu cycles (%llu cycles in all)\n",
+                (unsigned long long)(end_out - last_beat), (unsigned long long)(cycle - begin));
+    if (end_out - last_beat > 64) error("1,024-byte string latency over 64 cycles");
+    up_gap_percent = 10;
+    dn_stall_percent = 20;
+  }
+
+  // a long segment whose only hits are in its first beat, then 6,000 bytes without one
+  {
+    std::string t = "attack! x= " + std::string(6000, 'z') + " attack! x=";
+    add_packet(13, std::vector<uint8_t>(t.begin(), t.end()), 0, "long segment, hits at both ends", 0, -1, true);
+    run(100000);
+  }
+
+  // a string cut by the segment end
+  {
+    std::string t = "xx /cgi-bin/nph-te";
+    add_packet(5, std::vector<uint8_t>(t.begin(), t.end()), 0, "cut at end", 0, 1, true);
+    run(100000);
+  }
+
+  // random traffic on fixed seeds, with backpressure, false hits, tokens and both epochs
+  for (int round = 0; round < 4; ++round) {
+    up_gap_percent = round == 0 ? 0 : 5 + 10 * round;
+    dn_stall_percent = round == 0 ? 0 : 10 + 15 * round;
+    for (int k = 0; k < 150; ++k) {
+      int r = int(rnd(100));
+      if (r < 8) {
+        add_token(chance(50) ? REC_FILL : (chance(70) ? REC_EVICT : REC_FLUSH));
+        continue;
+      }
+      size_t len = chance(20) ? rnd(4) : (chance(70) ? rnd(300) : rnd(3000));
+      int epoch = chance(20) ? 1 : 0;
+      add_packet(int(rnd(16)), random_payload(len, placed, 8), epoch, "random " + std::to_string(round), 20);
+    }
+    if (!run(2000000)) break;
+  }
+
+  if (mon.evt_counts[0] != mon.events) error("evt match count differs from events seen");
+
+  // throughput: small packets and full-size segments, no stalls on either side, strings
+  // without long runs of one byte
+  {
+    std::vector<String> plain(placed.begin() + directed_count, placed.end());
+    up_gap_percent = 0;
+    dn_stall_percent = 0;
+    combine_beats = true;
+    struct Case {
+      const char* name;
+      size_t bytes;
+      unsigned insert;
+      unsigned false_permille;
+    };
+    for (const Case& k : {Case{"6-byte packets", 6, 0, 0}, Case{"6-byte packets with hits", 6, 0, 30},
+                          Case{"1,460-byte packets, 1 false hit in 1,000 windows", 1460, 0, 1},
+                          Case{"1,460-byte packets, a string every 50 bytes", 1460, 2, 3}}) {
+      uint64_t begin = cycle;
+      size_t beats = drive.size();
+      for (int n = 0; n < 200; ++n)
+        add_packet(int(rnd(16)), random_payload(k.bytes, plain, k.insert), 0, k.name, k.false_permille);
+      beats = drive.size() - beats;
+      run(2000000);
+      std::printf("throughput %s: %.2f cycles per packet, %zu input beats in %llu cycles\n", k.name,
+                  double(cycle - begin) / 200, beats, (unsigned long long)(cycle - begin));
+    }
+    combine_beats = false;
+  }
+
+  // reset in mid-traffic, then traffic again
+  for (int k = 0; k < 40; ++k) add_packet(int(rnd(16)), random_payload(rnd(800), placed, 8), 0, "before reset", 20);
+  run(2000000, 300);
+  for (int k = 0; k < 40; ++k) add_packet(int(rnd(16)), random_payload(rnd(800), placed, 8), 0, "after reset", 20);
+  run(2000000);
+
+  // reset with the queue full (a run of 'A'), then a packet offered in the first cycle
+  add_packet(1, std::vector<uint8_t>(2000, 'A'), 0, "reset with a full queue", 0, -1, true);
+  run(2000000, 40 + rnd(40));
+  add_packet(2, random_payload(300, directed, 30), 0, "first after the second reset", 0, -1, true);
+  add_packet(1, std::vector<uint8_t>(1000, 'A'), 0, "DR-6 after the second reset", 0, 1, true);
+  run(2000000);
+
+  std::printf("cycles %llu, packets %llu, events seen %llu (expected %llu before the reset cut), records %llu\n",
+              (unsigned long long)cycle, (unsigned long long)packets_sent, (unsigned long long)mon.events,
+              (unsigned long long)events_expected_total, (unsigned long long)mon.records);
+  std::printf("strings with a qualifier: %llu matches reported, %llu without their qualifier\n",
+              (unsigned long long)qualifier_passed, (unsigned long long)qualifier_suppressed);
+  std::printf("evt counts: match %llu, false %llu, overflow %llu, cut %llu\n", (unsigned long long)mon.evt_counts[0],
+              (unsigned long long)mon.evt_counts[1], (unsigned long long)mon.evt_counts[2],
+              (unsigned long long)mon.evt_counts[3]);
+  dut->final();
+  dut.reset();
+  if (errors) {
+    std::printf("FAIL test-ver seed %llu (%u errors)\n", (unsigned long long)seed, errors);
+    return 1;
+  }
+  std::printf("PASS test-ver seed %llu\n", (unsigned long long)seed);
+  return 0;
+}
