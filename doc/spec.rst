@@ -131,6 +131,10 @@ A frame is scanned cut-through, while it is still arriving, because the latency 
 leaves no time to scan a jumbo frame after its last byte. mw_pbf publishes how many bytes of
 the frame being written are already in the cell RAM, and mw_anc reads no further.
 
+Because scanning is cut-through, a frame that ends with an error may already have sent its
+content events. They are counted (``VER_MATCH``, ``RUL_EVENT``, ``RUL_CHECK``), and mw_rul
+discards their inserts at the bad END.
+
 Packets that are not TCP or UDP flows (other protocols, IP fragments, non-IP frames, parse
 errors) carry no slot. They take the same stream, see header-only rules only, and are not
 scanned.
@@ -397,7 +401,10 @@ Errors and limits
    * - Event
      - Action
    * - MAC error, truncated frame, oversize (over 9,216 bytes), runt (under 60 bytes)
-     - dropped, counted, no flow state change
+     - dropped, counted, no change to the flow's TCP, tail, chain, set or verdict state. The
+       flow lookup happens at START, before the status is known, so a bad first frame of a new
+       flow still inserts the flow into the table and counts ``FLW_NEW``. The flow's next
+       frame then starts it as a first segment.
    * - Parse error or headers beyond 256 bytes
      - header-only rules only, then pass or drop by ``PARSE_ACTION``
    * - Table full, out-of-order segment, set overflow

@@ -1,0 +1,76 @@
+# Milkweed-DPI
+
+Milkweed-DPI is an inline deep packet inspection block for a 100 Gb/s Ethernet path, written in
+Verilog-2005. It sits between a 100GbE MAC and a switch, keeps up to 4M TCP and UDP flows with
+their context in DRAM, scans each flow's reassembled byte stream for up to 16,384 content strings,
+and applies up to 32,768 header-and-content rules before each packet leaves. It runs on one clock
+near 400 MHz with ASAP7 as the reference flow.
+
+```
+              +---------------------- re-injected frames (not built yet) <------------+
+              v                                                                        |
+ s_axis -> mw_prs -> mw_hcl -> mw_flw -> mw_tro -> mw_anc -> mw_ver -> mw_rul -> mw_vdt -> m_axis
+   512b       |        header    | ^     TCP       | Bloom     exact    rules     |  |   512b
+              v        rules     | |     order     | anchors   verify   sets      |  v
+            mw_pbf <-------------|-|---------------+------------------------------+  mw_hif -> m_axi_host
+         1 MiB cells             v |                                                 alert ring, irq
+                               mw_mem -> m_axi_dram (flow table, contexts, matched sets)
+ s_axil -> mw_csr: registers, table writes, 64-bit event counters
+```
+
+The design is described in `doc/spec.rst`, and everything seen at the ports and registers is in
+`doc/interface.rst`. `doc/design_review.rst` keeps the faults found in the plan and their fixes,
+`doc/flow_protocol.rst` the flow-cache protocol and its Murphi runs, `doc/test_plan.rst` the
+tests and `doc/known_issues.rst` what is missing or failing. `sw/include/mw_regs.h` is the
+register header for software.
+
+## Features that work in the unit tests
+
+- Parsing of Ethernet with up to two VLAN tags, IPv4 with options, IPv6 with up to three
+  extension headers, TCP and UDP, with flow key, both flow hashes and frame error checks (mw_prs).
+- 4,096 header rules in 16 groups with a pipelined interval search per field, the first 16
+  matching header IDs and header-only actions (mw_hcl).
+- A context cache of 8,192 slots with 64 miss handlers, a park buffer, a two-choice DRAM flow
+  table with a stash, eviction and write-back, and the directory sweep after start (mw_flw).
+- TCP sequence tracking with trimming of retransmissions and fail modes for gaps (mw_tro).
+- Scanning of 32 bytes a cycle through Bloom filters for 4-, 8- and 16-byte anchors (mw_anc),
+  exact verification against a prefix tree of fragments (mw_ver), and rule checks against the
+  flow's matched-content set at one check a cycle (mw_rul).
+- Verdicts, drops with one counted reason each, egress in stream order and alert records
+  (mw_vdt), the alert ring with interrupt moderation (mw_hif), registers, table writes and
+  event counters (mw_csr), the packet buffer (mw_pbf) and the DRAM port (mw_mem).
+
+Held segments and re-injection, pending chains across segments, shared-content groups,
+positional modifiers, the epoch swap, aging and mirroring are not built yet.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Flows at 4M filled with two choices and a 256-flow stash (C++ table run) | no table-full event | 0 table-full events, 56 stash entries | `make test-dr3` |
+| False candidates a cycle, 16,384 strings, random payload (model of the Bloom stage) | at most 0.08 | 0.048 | `make test-dr13-model` |
+| mw_flw back-to-back hits | one packet every 2 cycles | 2.000 cycles a packet | `make test-flw` |
+| mw_pbf writes of 64- to 73-byte frames | one frame every 2.69 cycles | 2.00 cycles a frame | `make test-pbf` |
+| mw_rul checks with 16-rule content events | one check a cycle | 0.998 checks a cycle | `make test-rul` |
+| mw_vdt egress of 1,518-byte frames | 64 bytes a cycle | 1.000 beats a cycle | `make test-vdt` |
+
+## Build and test
+
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, Verible, g++ and Python 3 with
+scapy, and tshark. `.ci/run` installs tshark and scapy and runs the test command:
+
+```
+make lint test elab
+```
+
+`make lint` runs Verilator `-Wall` and slang on the shipped build (`rtl/mw_top.f`), `make test`
+runs every unit and model test and prints a summary, and `make elab` reads the whole design in
+Yosys and fails on a latch, a logic loop, an undriven or multiply driven net or an initial value.
+Tests listed in `dv/known_failures.txt` run and are reported without failing `make test`.
+`make model` runs the Murphi models of the flow-cache protocol (needs the Debian package rumur,
+outside CI). `make mutants` runs the planted-fault table in `dv/mutants/table.tsv`.
+
+The layout is conventional: `rtl/` holds one folder per unit with its `.f` list and the shared
+include files in `rtl/include`, `dv/` the unit testbenches, bound checkers (`dv/sva`), the
+reference model (`dv/model`), generators (`dv/gen`) and test inputs (`dv/tests/cases`), and
+`formal/murphi` the protocol models.
