@@ -92,7 +92,8 @@ released its buckets. It then proceeds as follows:
    outcome is table full.
 #. For a found flow whose context shows a non-empty matched-content set, read its
    ``ceil(count / 8)`` set lines and pass them to mw_rul's staging buffer (``stg_*``, tagged
-   with the handler number).
+   with the handler number). The read waits while the handler's staging entry is still held
+   by an earlier FILL that mw_rul has not taken (``stage_done_*`` from mw_rul).
 #. Once the victim's EVICT has left, send the FILL (tag = handler number). It carries the
    DRAM context, or for a new flow the key, valid bit, the first packet's epoch and the tick.
 #. Replay the parked packets in order, then free the handler.

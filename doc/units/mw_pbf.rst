@@ -59,6 +59,11 @@ Ports
      - in, out
      - 1, 1, 12, 6
      - Release of a frame: valid, ready, handle, cells
+   * - ``mac_room``
+     - out
+     - 1
+     - Registered. At least 72 cells (a whole frame above the 36 kept for re-injected frames)
+       are available, so mw_prs may admit a MAC frame
    * - ``init_done``
      - out
      - 1

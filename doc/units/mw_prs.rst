@@ -39,6 +39,10 @@ Ports
      - in
      - 9
      - Park entries in mw_flw that MAC frames may use
+   * - ``pbf_mac_room``
+     - in
+     - 1
+     - mw_pbf has a whole frame's cells above its re-injection reserve
    * - ``dn_*``
      - out
      - record
@@ -72,14 +76,17 @@ re-injected frame holds the mux for 144 cycles, in which line-rate MAC traffic a
 about 101 beats (65-byte frames take two beats each), so the FIFO never fills at line rate.
 
 A MAC frame enters the mux only with a park credit and a handler credit, as the Credits
-section of the flow-cache protocol requires. ``park_free`` is the smaller of mw_flw's free
+section of the flow-cache protocol requires, and only while ``pbf_mac_room`` is set. The last
+rule keeps a MAC frame from holding the mux while it waits for cells that only the drain of
+re-injected frames behind it would free. ``park_free`` is the smaller of mw_flw's free
 park entries and free handlers. With ``I`` MAC frames between the mux and the output of
 mw_prs, a frame is admitted while
 
    ``park_free > I + PARK_RESERVE + PARK_SLACK``
 
-``PARK_SLACK`` (8) covers MAC frames that have left mw_prs but not yet reached the mw_flw
-lookup, and must be at least the number of packets mw_hcl can hold. ``PARK_RESERVE`` is 0,
+``PARK_SLACK`` covers MAC frames that have left mw_prs but not yet reached the mw_flw
+lookup, and must be at least the number of packets mw_hcl can hold. mw_hcl holds up to 64
+records (32 packets), so the top level sets it to 40 (the parameter's default is 8). ``PARK_RESERVE`` is 0,
 because re-injected frames need no credit and never park. A MAC frame without a credit waits
 in the FIFO, and re-injected frames pass it. For example, with ``park_free`` at 11 and the
 output stalled, three MAC frames are admitted and the fourth waits.

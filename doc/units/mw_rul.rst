@@ -32,6 +32,10 @@ Ports
      - in
      - 6, 2, 512
      - Matched-set lines of a fill, by miss handler and line, ahead of the FILL record
+   * - ``stage_done_valid``, ``stage_done_handler``
+     - out
+     - 1, 6
+     - A FILL with set lines has taken its handler's staged lines
    * - ``mem_wr_*``, ``mem_wdat_*``, ``mem_b_*``
      - out, in
      - 512
@@ -212,12 +216,11 @@ Events
 Limits and open items
 ---------------------
 
-The staging buffer holds the lines of a fill until the FILL record reaches mw_rul. mw_flw must
-not stage lines for a handler again before the previous FILL of that handler has passed
-mw_rul, and no signal tells it so today. The header list and listed flag are written to DRAM
-with the static beat only when mw_vdt marks the beat dirty (``ST_NEWFLOW`` or
-``ST_EPOCH_CHG``), so a list first taken by a later packet (because the first packet ended
-bad) is lost at eviction and taken again after the next fill.
+The staging buffer holds the lines of a fill until the FILL record reaches mw_rul. mw_rul
+pulses ``stage_done_valid`` when a FILL with set lines has taken them, and mw_flw does not
+read set lines for that handler again before the pulse. A packet that takes the header list
+at a good END sets ``EN_RUL_STATIC``, and mw_vdt then marks the static beat dirty, so the list
+is written back at eviction.
 
 Positional modifiers and shared-content groups are not built. The set keeps every occurrence
 of a positional content, so a modifier stage between s3 and s4 can read ``RUL_MOD`` for the
