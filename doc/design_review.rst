@@ -4,7 +4,8 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had no part in it and
 were given only the requirements and the plan. They worked concrete cases through it, recomputed
 its budgets and reported the faults they could show, each with a failing case. A second review
-of the plan later added the cases DR-14 to DR-19. The plan was fixed as the table says, and
+of the plan later added the cases DR-14 to DR-19, and the Murphi models of the flow-cache
+protocol added DR-20 to DR-23. The plan was fixed as the table says, and
 the fixes are part of ``spec.rst``.
 
 The last column names the test or run that covers each finding. "Not yet run" means the test
@@ -79,8 +80,11 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - A handler that finishes with another flow's packets parked on it either hangs them or
        lets a new frame of that flow overtake them.
      - high
-     - The handler is handed in place to the oldest parked flow, with its park list and order.
-     - Murphi message model, ``test-flw`` collision case.
+     - One miss handler per missing flow, with no hand-over. A frame whose bucket is held by
+       another flow's handler gets its own handler, which waits in allocation order. The plan's
+       hand-over gives back the buckets of flows still parked on it, and a later frame of such
+       a flow starts a second handler (Murphi run ``cex_handover``).
+     - Murphi message model (``msg_collide``, ``cex_handover``), ``test-flw`` collision runs.
    * - DR-9
      - A content shared by 135 rules with one header ID costs 135 checks.
      - high
@@ -128,17 +132,20 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
        drain jumbo frames while about 1,200 small frames of those flows must park, and the
        next MAC frame waits at mw_flw's input in front of the re-injected ones.
      - high
-     - mw_prs admits a MAC frame only with a park credit, and part of the park buffer is kept
-       for re-injected frames, so MAC frames wait before the mux where re-injected frames
-       pass them.
-     - Murphi message model. Top-level test: not yet run (held segments not built).
+     - mw_prs admits a MAC frame only with a park credit and a handler credit from mw_flw,
+       and only while mw_pbf has a whole frame's cells above the re-injection reserve.
+       Re-injected frames need neither: a draining flow keeps its slot, so they never park.
+     - Murphi message model (``msg_drain``, ``cex_credit`` finds the deadlock with a one-entry
+       park buffer), ``test-prs`` park phase. Top-level test: not yet run (held segments not
+       built).
    * - DR-16
      - The segment that closes a gap ends with a MAC error. The drain started at its START,
        nothing is committed, no re-injection follows, and the flow drains forever.
      - high
-     - Re-injection starts only after a good END. A bad END cancels the drain, releases the
-       deferred and parked packets in order, and keeps the held segments.
-     - Murphi message model. Top-level test: not yet run (held segments not built).
+     - A drain starts only at the good END of the segment that closes the gap. A bad END
+       starts nothing, so there is no drain to cancel.
+     - Murphi message model (``msg_bad``, ``cex_goodend`` finds the stuck drain). Top-level
+       test: not yet run (held segments not built).
    * - DR-17
      - One offset per matched content misses positional rules. A at 0 and 500, B at 506:
        keeping the first A misses "B within 10 after A", keeping the last misses "A in the
@@ -153,11 +160,41 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - high
      - mw_flw writes zero to the whole configured directory after ``FLOW_START`` and keeps
        ingress closed until the last write response.
-     - ``test-flw`` sweep case, top-level reset test: not yet run.
+     - Murphi message model (``msg_reset``, ``cex_sweep`` finds the stale entry), ``test-flw``
+       reset-during-sweep run. Top-level reset test: not yet run.
    * - DR-19
      - A slot is chosen as victim while a packet of its flow is between mw_flw and mw_tro's
        drain decision. The deferred packet is later scanned with the new flow's context.
      - high
-     - A slot is not a victim candidate while any of its packets is between mw_flw and the
-       drain decision.
-     - Murphi stream model. ``test-flw`` victim case: not yet run.
+     - A slot is not a victim while its in-flight count (lookup to mw_tro's decision) is not
+       zero or its flow is draining. mw_tro sends drain marks and in-flight decrements on one
+       ordered channel. Not built yet, because mw_tro defers no packet until drains exist.
+     - Murphi message model (``msg_drain``, ``cex_inflight`` finds it). RTL test: not yet run.
+   * - DR-20
+     - A miss handler gives its buckets back before the B response of its directory write. A
+       second flow reads the old line and takes the same way, so two flows share a flow index.
+     - high
+     - A handler keeps its buckets until its FILL is sent and its directory write has its B
+       response.
+     - Murphi message model (``cex_holdb``), ``test-flw``.
+   * - DR-21
+     - A FILL or EVICT enters the stream between a frame's START and END, and units that read
+       their slice at START and write it at END mix two flows.
+     - high
+     - Tokens and released parked frames enter the stream only between frames.
+     - Murphi stream model (``cex_boundary``), bound checker ``mw_flw_chk`` (packet-serial
+       output).
+   * - DR-22
+     - A lookup in the cycle after a victim choice on the same set reads the old tags and
+       chooses the same victim again.
+     - high
+     - Every tag access goes through the one lookup pipeline, with a bypass of the previous
+       operation's tag write.
+     - Murphi stream model (``cex_tagfwd``), ``test-flw`` line-rate run.
+   * - DR-23
+     - A unit that forwards only its last-stage slice write, or only the previous cycle's,
+       gives a back-to-back packet of the same flow a stale slice.
+     - high
+     - Each unit forwards both its last-stage write and the write of the cycle before.
+     - Murphi stream model (``cex_fwdnow``, ``cex_fwdlast``), unit tests with back-to-back
+       packets of one flow (``test-tro``, ``test-anc``, ``test-rul``).
