@@ -160,6 +160,11 @@ struct Model::State {
       assign_headers(flow, headers);
       counters[evt::kFlwNew]++;
       it = flows.emplace(parsed.key, std::move(flow)).first;
+    } else if (!it->second.listed) {
+      // the flow was inserted by a bad first frame, so this frame takes the list
+      it->second.listed = true;
+      it->second.epoch = epoch;
+      assign_headers(it->second, headers);
     } else if (it->second.epoch != epoch) {
       // a new rule version drops the set and takes a new header list
       it->second.epoch = epoch;
@@ -462,6 +467,17 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
     bad = false;
   }
   if (bad) {
+    // The lookup happens at START, so a bad first frame of a flow still inserts it, with no
+    // other state, and the flow's next frame takes its header list.
+    if (parsed.status == ParseStatus::kOk && s.flows.find(parsed.key) == s.flows.end()) {
+      Flow flow;
+      flow.key = parsed.key;
+      flow.tcp = parsed.key.proto == 6;
+      flow.epoch = s.epoch;
+      flow.listed = false;
+      counters[evt::kFlwNew]++;
+      s.flows.emplace(parsed.key, std::move(flow));
+    }
     out.dropped = true;
     out.reason = Reason::kFrame;
     counters[evt::kVdtDropFrame]++;

@@ -417,8 +417,11 @@ void test_frames() {
   truncated.resize(120);
   Outcome cut = send(model, truncated);
   EXPECT(cut.dropped && cut.reason == Reason::kFrame);
-  EXPECT(model.flow(s.key()) == nullptr);
+  // the first bad frame inserts the flow, with no other state
+  const Flow* inserted = model.flow(s.key());
+  EXPECT(inserted != nullptr && !inserted->listed && inserted->runs.empty() && inserted->set.empty());
   const auto& c = model.counters();
+  EXPECT(c[evt::kFlwNew] == 1);
   EXPECT(c[evt::kPrsRunt] == 1 && c[evt::kPrsMacErr] == 1 && c[evt::kPrsOversize] == 1 && c[evt::kPrsTrunc] == 1);
   EXPECT(c[evt::kVdtDropFrame] == 4);
   auto largest = s.frame(text(std::string(9216 - 54, 'b')), 0);

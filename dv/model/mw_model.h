@@ -229,6 +229,7 @@ struct Flow {
   uint64_t drop_offset = 0;
   uint32_t epoch = 0;
   bool header_overflow = false;
+  bool listed = true;  // false after a bad first frame inserted the flow
   std::vector<uint32_t> header_list;
   int group = 0;
   std::vector<SetEntry> set;

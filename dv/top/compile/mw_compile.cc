@@ -1,0 +1,488 @@
+// Rule-set compiler: header classifier, Bloom, verifier and rule tables
+
+#include "mw_compile.h"
+
+#include <algorithm>
+#include <map>
+#include <set>
+#include <sstream>
+
+#include "../../model/ref/mw_ref_crc.h"
+
+namespace mwc {
+
+namespace {
+
+using u128 = unsigned __int128;
+
+constexpr int kListRules = 16;
+constexpr int kRuleContents = 8;
+constexpr int kChildren = 8;
+constexpr int kFragment = 32;
+constexpr uint32_t kNodePool = 32768;
+constexpr uint32_t kListPool = 65536;
+constexpr int kBounds = 512;
+constexpr int kIntervals = 513;
+
+uint8_t fold(uint8_t byte) { return (byte >= 'A' && byte <= 'Z') ? uint8_t(byte + 32) : byte; }
+
+u128 address_value(const mw::Address& address) {
+  u128 value = 0;
+  for (uint8_t byte : address) value = (value << 8) | byte;
+  return value;
+}
+
+void put_wide(std::array<uint32_t, 16>& data, int lsb, u128 value, int width) {
+  for (int i = 0; i < width; i++)
+    if ((value >> i) & 1) data[(lsb + i) / 32] |= 1u << ((lsb + i) % 32);
+}
+
+struct Node {
+  uint32_t address = 0;
+  std::vector<uint8_t> bytes;
+  int kind = 0;
+  uint32_t parent = 0;
+  bool root = false;
+  bool end = false;
+  uint32_t content = 0;
+  std::vector<std::pair<uint8_t, uint32_t>> children;
+};
+
+struct Entry {
+  std::vector<uint8_t> anchor;  // folded
+  bool case_sensitive = false;
+  std::vector<uint32_t> contents;
+};
+
+// prefix tree of the strings behind one index entry, nodes in creation order
+class TreeBuilder {
+ public:
+  TreeBuilder(const mw::RuleSet& rules, bool case_sensitive) : rules_(rules), case_(case_sensitive) {}
+
+  bool build(const std::vector<uint32_t>& ids, uint32_t first_address, std::vector<Node>& nodes, std::string& why) {
+    next_ = first_address;
+    nodes_.clear();
+    bool ok = grow(ids, 0, 0, true, why);
+    nodes = nodes_;
+    return ok;
+  }
+
+ private:
+  uint8_t byte(uint32_t id, size_t at) const {
+    uint8_t raw = rules_.contents.at(id).bytes[at];
+    return case_ ? raw : fold(raw);
+  }
+  size_t length(uint32_t id) const { return rules_.contents.at(id).bytes.size(); }
+
+  bool grow(const std::vector<uint32_t>& ids, size_t depth, uint32_t parent, bool root, std::string& why) {
+    size_t end = depth + kFragment;
+    for (uint32_t id : ids) end = std::min(end, length(id));
+    for (size_t at = depth; at < end; at++) {
+      bool agree = true;
+      for (uint32_t id : ids) agree = agree && byte(id, at) == byte(ids[0], at);
+      if (!agree) {
+        end = at;
+        break;
+      }
+    }
+    if (end == depth) {
+      why = "strings differ only in case at one tree position";
+      return false;
+    }
+
+    Node node;
+    node.address = next_++;
+    if (node.address >= kNodePool) {
+      why = "pattern memory full";
+      return false;
+    }
+    node.root = root;
+    node.parent = parent;
+    for (size_t at = depth; at < end; at++) node.bytes.push_back(byte(ids[0], at));
+
+    std::map<uint8_t, std::vector<uint32_t>> groups;
+    for (uint32_t id : ids) {
+      if (length(id) == end) {
+        if (node.end) {
+          why = "contents " + std::to_string(node.content) + " and " + std::to_string(id) + " end at one node";
+          return false;
+        }
+        node.end = true;
+        node.content = id;
+      } else {
+        groups[fold(rules_.contents.at(id).bytes[end])].push_back(id);
+      }
+    }
+    if (groups.size() > size_t(kChildren)) {
+      why = "node with more than 8 children";
+      return false;
+    }
+    size_t slot = nodes_.size();
+    nodes_.push_back(node);
+    for (auto& [key, members] : groups) {
+      uint32_t child = next_;
+      if (!grow(members, end, node.address, false, why)) return false;
+      nodes_[slot].children.push_back({key, child});
+    }
+    Node& self = nodes_[slot];
+    bool leaf = self.children.empty();
+    self.kind = root ? (leaf ? 0 : 1) : (leaf ? 3 : 2);
+    return true;
+  }
+
+  const mw::RuleSet& rules_;
+  bool case_;
+  uint32_t next_ = 0;
+  std::vector<Node> nodes_;
+};
+
+TableWrite node_write(const Node& node, bool case_sensitive) {
+  TableWrite w;
+  w.table = kVerNode;
+  w.address = node.address;
+  for (size_t k = 0; k < node.bytes.size(); k++) w.data[k / 4] |= uint32_t(node.bytes[k]) << (8 * (k % 4));
+  set_bits(w.data, 256, 6, node.bytes.size());
+  set_bits(w.data, 262, 2, uint64_t(node.kind));
+  set_bits(w.data, 264, 8, node.root ? 0 : (node.parent & 0xFF));
+  set_bits(w.data, 272, 1, case_sensitive ? 1 : 0);
+  set_bits(w.data, 273, 1, node.end ? 1 : 0);
+  set_bits(w.data, 274, 14, node.end ? node.content : 0);
+  set_bits(w.data, 288, 4, node.children.size());
+  for (size_t i = 0; i < node.children.size(); i++)
+    set_bits(w.data, 292 + 23 * int(i), 23, uint64_t(node.children[i].first) | (uint64_t(node.children[i].second) << 8));
+  return w;
+}
+
+std::vector<uint8_t> folded_anchor(const mw::Content& content, int anchor_class) {
+  std::vector<uint8_t> anchor;
+  for (int i = 0; i < anchor_class; i++) anchor.push_back(fold(content.bytes[size_t(i)]));
+  return anchor;
+}
+
+// header classifier: elementary intervals per partition and field
+struct Range {
+  u128 low = 0;
+  u128 high = 0;
+};
+
+Range field_range(const mw::HeaderRule& h, int field) {
+  auto prefix = [](const mw::Address& address, int length) {
+    u128 value = address_value(address);
+    u128 mask = length == 0 ? u128(0) : (~u128(0)) << (128 - length);
+    if (length >= 128) mask = ~u128(0);
+    return Range{value & mask, (value & mask) | ~mask};
+  };
+  switch (field) {
+    case 0: return prefix(h.src, h.src_len);
+    case 1: return prefix(h.dst, h.dst_len);
+    case 2: return Range{h.sport_low, h.sport_high};
+    default: return Range{h.dport_low, h.dport_high};
+  }
+}
+
+bool stride_accepts(const mw::HeaderRule& h, int stride, int nibble) {
+  if (stride < 2) {
+    if (h.proto < 0) return true;
+    return ((h.proto >> (4 * stride)) & 0xF) == nibble;
+  }
+  int shift = 4 * (stride - 2);
+  int mask = (h.flags_mask >> shift) & 0xF;
+  int value = (h.flags >> shift) & 0xF;
+  return ((nibble ^ value) & mask) == 0;
+}
+
+}  // namespace
+
+void set_bits(std::array<uint32_t, 16>& data, int lsb, int width, uint64_t value) {
+  for (int i = 0; i < width; i++) {
+    uint32_t& word = data[(lsb + i) / 32];
+    uint32_t bit = 1u << ((lsb + i) % 32);
+    if ((value >> i) & 1)
+      word |= bit;
+    else
+      word &= ~bit;
+  }
+}
+
+int class_index(int anchor_class) { return anchor_class == 4 ? 0 : anchor_class == 8 ? 1 : 2; }
+
+Image compile(const mw::RuleSet& input, const mw_ref::H3Table& h3, const Options& options) {
+  Image image;
+  mw::RuleSet rules = input;
+
+  // limits of the table formats
+  for (auto it = rules.contents.begin(); it != rules.contents.end();) {
+    const mw::Content& c = it->second;
+    std::string why;
+    if (c.id >= 16384) why = "content ID beyond 16,383";
+    else if (c.bytes.size() < 4) why = "qualifier strings are not compiled";
+    else if (c.bytes.size() > 1024) why = "longer than 1,024 bytes";
+    else if (c.bytes.size() < size_t(c.anchor_class)) why = "shorter than its anchor";
+    if (!why.empty()) {
+      image.refused.push_back("content " + std::to_string(c.id) + ": " + why);
+      it = rules.contents.erase(it);
+    } else {
+      ++it;
+    }
+  }
+
+  // index entries: anchors keyed by class and CRC index, longer strings moved on a clash
+  std::map<std::pair<int, uint32_t>, Entry> entries;
+  std::map<std::pair<int, uint32_t>, uint32_t> checks;
+  auto try_place = [&](const mw::Content& c, int anchor_class) {
+    std::vector<uint8_t> anchor = folded_anchor(c, anchor_class);
+    uint32_t crc = mw_ref::crc32c_bytes(anchor);
+    auto key = std::make_pair(class_index(anchor_class), crc & 0x7FFF);
+    auto found = entries.find(key);
+    if (found == entries.end()) {
+      Entry entry;
+      entry.anchor = anchor;
+      entry.case_sensitive = !c.nocase;
+      entry.contents.push_back(c.id);
+      std::vector<Node> nodes;
+      std::string why;
+      TreeBuilder builder(rules, !c.nocase);
+      if (!builder.build(entry.contents, 1, nodes, why)) return false;
+      entries[key] = entry;
+      return true;
+    }
+    Entry& entry = found->second;
+    if (entry.anchor != anchor || entry.case_sensitive != !c.nocase) return false;
+    std::vector<uint32_t> trial = entry.contents;
+    trial.push_back(c.id);
+    std::vector<Node> nodes;
+    std::string why;
+    TreeBuilder builder(rules, !c.nocase);
+    if (!builder.build(trial, 1, nodes, why)) return false;
+    entry.contents = trial;
+    return true;
+  };
+  if (options.verifier) {
+    for (auto it = rules.contents.begin(); it != rules.contents.end();) {
+      mw::Content& c = it->second;
+      bool placed = try_place(c, c.anchor_class);
+      if (!placed && c.bytes.size() >= 16) {
+        for (int other : {16, 8, 4}) {
+          if (other == c.anchor_class) continue;
+          if (try_place(c, other)) {
+            c.anchor_class = other;
+            placed = true;
+            break;
+          }
+        }
+      }
+      if (!placed) {
+        image.refused.push_back("content " + std::to_string(c.id) + ": no index entry or tree position");
+        it = rules.contents.erase(it);
+      } else {
+        ++it;
+      }
+    }
+  }
+
+  // index and pattern memories
+  if (options.verifier) {
+    uint32_t next_node = 1;
+    for (const auto& [key, entry] : entries) {
+      std::vector<uint32_t> ids;
+      for (uint32_t id : entry.contents)
+        if (rules.contents.count(id)) ids.push_back(id);
+      if (ids.empty()) continue;
+      std::vector<Node> nodes;
+      std::string why;
+      TreeBuilder builder(rules, entry.case_sensitive);
+      if (!builder.build(ids, next_node, nodes, why)) {
+        for (uint32_t id : ids) {
+          image.refused.push_back("content " + std::to_string(id) + ": " + why);
+          rules.contents.erase(id);
+        }
+        continue;
+      }
+      uint32_t crc = mw_ref::crc32c_bytes(entry.anchor);
+      TableWrite index;
+      index.table = kVerIndex;
+      index.address = uint32_t(key.first) << 15 | (crc & 0x7FFF);
+      set_bits(index.data, 0, 1, 1);
+      set_bits(index.data, 1, 16, (crc >> 15) & 0xFFFF);
+      set_bits(index.data, 17, 15, nodes.front().address);
+      image.writes.push_back(index);
+      for (const Node& node : nodes) image.writes.push_back(node_write(node, entry.case_sensitive));
+      next_node += uint32_t(nodes.size());
+      image.nodes += nodes.size();
+    }
+  }
+
+  // rules: contents present, at most 8, content lists of at most 16
+  std::map<uint32_t, std::vector<uint32_t>> lists;
+  for (auto it = rules.rules.begin(); it != rules.rules.end();) {
+    const mw::Rule& r = it->second;
+    std::string why;
+    if (r.id >= 32768) why = "rule ID beyond 32,767";
+    else if (r.header >= 4096) why = "header ID beyond 4,095";
+    else if (r.contents.size() > size_t(kRuleContents)) why = "more than 8 contents";
+    for (const mw::ContentRef& ref : r.contents)
+      if (why.empty() && !rules.contents.count(ref.content)) why = "content " + std::to_string(ref.content) + " refused";
+    if (why.empty()) {
+      std::set<uint32_t> named;
+      for (const mw::ContentRef& ref : r.contents) named.insert(ref.content);
+      for (uint32_t cid : named)
+        if (why.empty() && lists[cid].size() >= size_t(kListRules)) why = "list of content " + std::to_string(cid) + " full";
+      if (why.empty())
+        for (uint32_t cid : named) lists[cid].push_back(r.id);
+    }
+    if (!why.empty()) {
+      image.refused.push_back("rule " + std::to_string(r.id) + ": " + why);
+      it = rules.rules.erase(it);
+    } else {
+      ++it;
+    }
+  }
+
+  // Bloom partitions, every word
+  if (options.bloom) {
+    mw_ref::BloomImage bloom;
+    for (const auto& [id, c] : rules.contents) mw_ref::add_anchor(bloom, h3, class_index(c.anchor_class), c.bytes);
+    for (int c = 0; c < 3; c++)
+      for (int k = 0; k < 3; k++)
+        for (int word = 0; word < 128; word++) {
+          TableWrite w;
+          w.table = kAncBloom;
+          w.address = uint32_t(c << 9 | k << 7 | word);
+          w.data = mw_ref::bloom_table_word(bloom, c, k, word);
+          image.writes.push_back(w);
+        }
+  }
+
+  // content lists and rules
+  if (options.rule_tables) {
+    std::vector<bool> positional(16384, false);
+    for (const auto& [id, r] : rules.rules)
+      for (const mw::ContentRef& ref : r.contents)
+        if (ref.positional()) positional[ref.content] = true;
+    uint32_t next_list = 0;
+    for (const auto& [cid, c] : rules.contents) {
+      const std::vector<uint32_t>& list = lists[cid];
+      TableWrite content;
+      content.table = kRulContent;
+      content.address = cid;
+      uint32_t list_address = 0;
+      if (!list.empty()) {
+        list_address = next_list++;
+        if (list_address >= kListPool) throw std::runtime_error("rule list pool full");
+        TableWrite entry;
+        entry.table = kRulList;
+        entry.address = list_address;
+        for (size_t i = 0; i < list.size(); i++) set_bits(entry.data, 15 * int(i), 15, list[i]);
+        image.writes.push_back(entry);
+      }
+      set_bits(content.data, 0, 16, list_address);
+      set_bits(content.data, 16, 5, list.size());
+      set_bits(content.data, 22, 1, positional[cid] ? 1 : 0);
+      image.writes.push_back(content);
+    }
+    image.lists = next_list;
+    for (const auto& [id, r] : rules.rules) {
+      if (r.contents.empty()) continue;
+      TableWrite rule;
+      rule.table = kRulRule;
+      rule.address = id;
+      set_bits(rule.data, 0, 4, r.action);
+      set_bits(rule.data, 4, 12, r.header);
+      set_bits(rule.data, 16, 4, r.contents.size());
+      for (size_t i = 0; i < r.contents.size(); i++) set_bits(rule.data, 20 + 14 * int(i), 14, r.contents[i].content);
+      image.writes.push_back(rule);
+    }
+  }
+
+  // header classifier
+  if (options.header_tables) {
+    std::map<uint32_t, uint8_t> header_actions;
+    for (const auto& [id, r] : rules.rules)
+      if (r.contents.empty()) header_actions[r.header] = mw::combine_actions(header_actions[r.header], r.action);
+    std::vector<std::vector<const mw::HeaderRule*>> partitions(16);
+    for (const auto& [id, h] : rules.headers) {
+      if (id >= 4096) {
+        image.refused.push_back("header " + std::to_string(id) + ": ID beyond 4,095");
+        continue;
+      }
+      partitions[id / 256].push_back(&h);
+    }
+    for (int p = 0; p < 16; p++) {
+      const auto& members = partitions[p];
+      // strides reject every packet in a partition without rules
+      for (int stride = 0; stride < 4; stride++)
+        for (int nibble = 0; nibble < 16; nibble++) {
+          TableWrite w;
+          w.table = kHclStride;
+          w.address = uint32_t(p << 6 | stride << 4 | nibble);
+          for (const mw::HeaderRule* h : members)
+            if (stride_accepts(*h, stride, nibble)) set_bits(w.data, int(h->id % 256), 1, 1);
+          image.writes.push_back(w);
+        }
+      if (members.empty()) continue;
+      for (int field = 0; field < 4; field++) {
+        u128 top = field < 2 ? ~u128(0) : u128(0xFFFF);
+        std::set<u128> cuts;
+        for (const mw::HeaderRule* h : members) {
+          Range r = field_range(*h, field);
+          if (r.low > 0) cuts.insert(r.low);
+          if (r.high < top) cuts.insert(r.high + 1);
+        }
+        if (cuts.size() > size_t(kBounds)) {
+          image.refused.push_back("header partition " + std::to_string(p) + ": more than 512 boundaries");
+          cuts.clear();
+        }
+        std::vector<u128> bounds(cuts.begin(), cuts.end());
+        size_t real = bounds.size();
+        for (int i = 0; i < kBounds; i++) {
+          TableWrite w;
+          w.table = kHclBound;
+          w.address = uint32_t(p << 11 | field << 9 | i);
+          put_wide(w.data, 0, size_t(i) < real ? bounds[size_t(i)] : ~u128(0), 128);
+          image.writes.push_back(w);
+        }
+        // intervals past the last boundary repeat the last vector, so the padding is harmless
+        for (int i = 0; i < kIntervals; i++) {
+          size_t at = std::min(size_t(i), real);
+          u128 start = at == 0 ? u128(0) : bounds[at - 1];
+          TableWrite w;
+          w.table = kHclVector;
+          w.address = uint32_t(p << 12 | field << 10 | i);
+          for (const mw::HeaderRule* h : members) {
+            Range r = field_range(*h, field);
+            if (r.low <= start && start <= r.high) set_bits(w.data, int(h->id % 256), 1, 1);
+          }
+          image.writes.push_back(w);
+        }
+      }
+    }
+    for (const auto& [id, h] : rules.headers) {
+      if (id >= 4096) continue;
+      TableWrite w;
+      w.table = kHclGroup;
+      w.address = id;
+      set_bits(w.data, 0, 4, uint64_t(h.group));
+      image.writes.push_back(w);
+    }
+    for (int action = 0; action < 4; action++)
+      for (int word = 0; word < 8; word++) {
+        TableWrite w;
+        w.table = kHclAction;
+        w.address = uint32_t(action << 3 | word);
+        for (const auto& [hid, bits] : header_actions) {
+          if (hid / 512 != uint32_t(word)) continue;
+          int verdict = bits & mw::kVerdictMask;
+          bool on = (action == 0 && verdict == mw::kVerdictDrop) || (action == 1 && verdict == mw::kVerdictBlock) ||
+                    (action == 2 && (bits & mw::kActionAlert)) || (action == 3 && (bits & mw::kActionMirror));
+          if (on) set_bits(w.data, int(hid % 512), 1, 1);
+        }
+        image.writes.push_back(w);
+      }
+  }
+  image.rules = rules;
+  for (size_t& count : image.anchors) count = 0;
+  for (const auto& [id, c] : rules.contents) image.anchors[class_index(c.anchor_class)]++;
+  return image;
+}
+
+}  // namespace mwc

@@ -1,0 +1,122 @@
+# Top-level tests: one Verilator build of mw_top, then one run per target
+
+TOP_BUILD := build/top
+TOP_OBJ := $(TOP_BUILD)/obj
+TOP_LIB := $(TOP_OBJ)/Vmw_top__ALL.a
+TOP_BIN := $(TOP_BUILD)/test_top
+TOP_PYTHON ?= python3
+TOP_CXX ?= g++
+TOP_CXX_SOURCES := dv/top/top_test.cc dv/top/bench.cc dv/top/compile/mw_compile.cc dv/model/model.cc \
+  dv/model/parse.cc dv/model/rules.cc dv/model/pcap.cc
+TOP_RTL := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.v rtl/*/*.vh rtl/include/*.vh dv/sva/*.sv)
+TOP_HEADERS := $(wildcard dv/top/*.h dv/top/compile/*.h dv/model/*.h dv/model/ref/*.h)
+# The checkers sample rst_n in disable iff, which Verilator reports as a reset used both
+# synchronously and asynchronously. Warnings of units still in progress must not stop the build.
+TOP_FLAGS := --cc --build --assert -Wall -Wno-fatal -Wno-SYNCASYNCNET -j 8 --x-assign unique \
+  --x-initial unique --top-module mw_top -Irtl/include -MAKEFLAGS OPT_SLOW=-O0
+TOP_VROOT = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
+TOP_RUN := timeout 110 $(TOP_BIN) +verilator+rand+reset+2
+TOP_SMOKE_RULES := $(TOP_BUILD)/smoke_rules.txt
+TOP_SMOKE_PCAP := $(TOP_BUILD)/smoke40.pcap
+TOP_FULL_RULES := $(TOP_BUILD)/full_rules.txt
+TOP_CORNER_RULES := $(TOP_BUILD)/corner_rules.txt
+TOP_CORNER_PCAP := $(TOP_BUILD)/corner.pcap
+TOP_MIX_PCAP := $(TOP_BUILD)/mix.pcap
+
+TOP_TESTS += test-top-smoke test-top-corner test-top-mix test-top-ring test-top-evict test-top-dramerr \
+  test-top-linerate test-top-latency test-top-reset test-top-false
+
+.PHONY: top-build top-compile test-top-smoke test-top-corner test-top-mix test-top-ring test-top-evict \
+  test-top-dramerr test-top-linerate test-top-latency test-top-reset test-top-false
+
+# parallel test targets share one build, so it is taken under a lock. The design is built
+# as a library, so a change of the testbench alone does not rebuild it.
+top-build:
+	@mkdir -p $(TOP_BUILD)
+	@flock $(TOP_BUILD)/.lock $(MAKE) --no-print-directory $(TOP_BIN)
+
+$(TOP_LIB): $(TOP_RTL)
+	@mkdir -p $(TOP_BUILD)
+	@$(VERILATOR) $(TOP_FLAGS) -Mdir $(TOP_OBJ) -f rtl/mw_top.f dv/sva/*.sv > $(TOP_BUILD)/build.log 2>&1 || \
+	  { grep -E "%Error" -A4 $(TOP_BUILD)/build.log | head -n 40; echo "FAIL top-build: see $(TOP_BUILD)/build.log"; exit 1; }
+
+$(TOP_BIN): $(TOP_LIB) $(TOP_CXX_SOURCES) $(TOP_HEADERS)
+	@$(TOP_CXX) -std=c++17 -O2 -Wall -I$(TOP_OBJ) -isystem $(TOP_VROOT)/include -isystem $(TOP_VROOT)/include/vltstd \
+	  -Idv/top -o $@.$$$$ $(TOP_CXX_SOURCES) $(TOP_LIB) $(TOP_OBJ)/libverilated.a -pthread -latomic \
+	  && mv -f $@.$$$$ $@ || { echo "FAIL top-build: testbench does not compile"; exit 1; }
+
+$(TOP_SMOKE_RULES): dv/gen/ruleset.py dv/gen/mwrules.py
+	@mkdir -p $(TOP_BUILD)
+	@$(TOP_PYTHON) dv/gen/ruleset.py --seed 3 --contents 40 --rules 60 --headers 12 --positional 0 \
+	  --out $@.$$$$ > /dev/null && mv -f $@.$$$$ $@
+
+$(TOP_SMOKE_PCAP): $(TOP_SMOKE_RULES) dv/gen/traffic.py
+	@$(TOP_PYTHON) dv/gen/traffic.py --seed 7 --flows 40 --rules $(TOP_SMOKE_RULES) --out $@.$$$$ > /dev/null \
+	  && mv -f $@.$$$$ $@
+
+$(TOP_MIX_PCAP): $(TOP_CORNER_RULES) dv/gen/traffic.py
+	@$(TOP_PYTHON) dv/gen/traffic.py --seed 12 --flows 40 --udp 0.4 --reorder --rules $(TOP_CORNER_RULES) \
+	  --out $@.$$$$ > /dev/null && mv -f $@.$$$$ $@
+
+$(TOP_CORNER_RULES): dv/gen/ruleset.py dv/gen/mwrules.py
+	@mkdir -p $(TOP_BUILD)
+	@$(TOP_PYTHON) dv/gen/ruleset.py --seed 3 --contents 60 --rules 150 --headers 16 --positional 0 \
+	  --out $@.$$$$ > /dev/null && mv -f $@.$$$$ $@
+
+$(TOP_CORNER_PCAP): $(TOP_CORNER_RULES) dv/gen/traffic.py
+	@$(TOP_PYTHON) dv/gen/traffic.py --profile corner --seed 1 --rules $(TOP_CORNER_RULES) --out $@.$$$$ \
+	  > /dev/null && mv -f $@.$$$$ $@
+
+$(TOP_FULL_RULES): dv/gen/ruleset.py dv/gen/mwrules.py
+	@mkdir -p $(TOP_BUILD)
+	@$(TOP_PYTHON) dv/gen/ruleset.py --seed 1 --positional 0 --out $@.$$$$ > /dev/null && mv -f $@.$$$$ $@
+
+test-top-smoke: top-build $(TOP_SMOKE_PCAP)
+	@$(TOP_RUN) --test smoke --seed 7 --rules $(TOP_SMOKE_RULES) --pcap $(TOP_SMOKE_PCAP) \
+	  --mac-errors 0.02 --ready 0.5 || { echo "FAIL test-top-smoke"; exit 1; }
+
+# reordered segments, more UDP, half the groups fail closed, parse errors dropped
+test-top-mix: top-build $(TOP_MIX_PCAP)
+	@$(TOP_RUN) --test mix --seed 12 --rules $(TOP_CORNER_RULES) --pcap $(TOP_MIX_PCAP) \
+	  --mac-errors 0.02 --ready 0.6 --fail-closed 0xf0f0 --parse-drop || { echo "FAIL test-top-mix"; exit 1; }
+
+# a ring of 16 records that software never consumes
+test-top-ring: top-build $(TOP_SMOKE_PCAP)
+	@$(TOP_RUN) --test ring --seed 8 --rules $(TOP_SMOKE_RULES) --pcap $(TOP_SMOKE_PCAP) --ring-full \
+	  || { echo "FAIL test-top-ring"; exit 1; }
+
+# half of the rule groups fail closed
+test-top-corner: top-build $(TOP_CORNER_PCAP)
+	@$(TOP_RUN) --test corner --seed 6 --rules $(TOP_CORNER_RULES) --pcap $(TOP_CORNER_PCAP) \
+	  --fail-closed 0x00ff --ready 0.8 || { echo "FAIL test-top-corner"; exit 1; }
+
+# seven flows in each of 16 four-way cache sets, so every packet misses and evicts
+test-top-evict: top-build
+	@$(TOP_RUN) --test evict --seed 9 || { echo "FAIL test-top-evict"; exit 1; }
+
+# error responses on 2% of DRAM bursts, the flows' group failing closed; only the invariants
+# are checked because the model cannot know which packets lose their context
+test-top-dramerr: top-build
+	@$(TOP_RUN) --test dramerr --seed 11 --dram-errors 0.02 --fail-closed 0x0001 \
+	  || { echo "FAIL test-top-dramerr"; exit 1; }
+
+test-top-linerate: top-build
+	@$(TOP_RUN) --test linerate --seed 2 || { echo "FAIL test-top-linerate"; exit 1; }
+
+test-top-latency: top-build
+	@$(TOP_RUN) --test latency --seed 3 || { echo "FAIL test-top-latency"; exit 1; }
+
+test-top-reset: top-build
+	@$(TOP_RUN) --test reset --seed 4 || { echo "FAIL test-top-reset"; exit 1; }
+
+test-top-false: top-build $(TOP_FULL_RULES)
+	@$(TOP_RUN) --test false --seed 5 --rules $(TOP_FULL_RULES) || { echo "FAIL test-top-false"; exit 1; }
+
+# the table compiler alone, for writing an image file from a rule set
+top-compile: $(TOP_BUILD)/mw_compile
+
+$(TOP_BUILD)/mw_compile: dv/top/compile/mw_compile_main.cc dv/top/compile/mw_compile.cc $(TOP_HEADERS) \
+  dv/model/model.cc dv/model/parse.cc dv/model/rules.cc dv/model/pcap.cc
+	@mkdir -p $(TOP_BUILD)
+	@$(TOP_CXX) -std=c++17 -O2 -Wall -o $@ dv/top/compile/mw_compile_main.cc dv/top/compile/mw_compile.cc \
+	  dv/model/model.cc dv/model/parse.cc dv/model/rules.cc dv/model/pcap.cc
