@@ -314,7 +314,9 @@ Counters wrap at 2^64. Every counter counts one per event.
      - reserved, read 0
 
 Every frame is counted by exactly one of ``VDT_PASS`` and the six ``VDT_DROP_*`` counters, so
-their sum equals ``PRS_FRAME`` once the block is idle.
+their sum equals ``PRS_FRAME`` once the block is idle. The scan and rule counters (28 to 37)
+also count events of frames that are later dropped as bad frames, because scanning runs
+while a frame arrives.
 
 Tables
 ------

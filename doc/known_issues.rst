@@ -51,3 +51,8 @@ Weaknesses
        entries, but when flows are replaced oldest first the stash fills and about 0.2% of new
        flows take the table-full fail mode (``build/table/table_run --churn``). Stash flows are
        not moved back into ways when a way frees.
+   * - Pattern memory size
+     - The pool of 32,768 nodes holds about 96% of a full 16,384-string set with the
+       generator's length mix (``dv/gen/ruleset.py --seed 1`` needs about 34,600 nodes, and the
+       table compiler refuses 661 strings). The node address is 15 bits in the index entry,
+       the child links and the chain slice, so a larger pool needs a format change.

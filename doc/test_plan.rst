@@ -69,6 +69,21 @@ Top-level tests
      - What it checks
    * - ``test-top-smoke``
      - TCP and UDP flows end to end, alerts on the ring, counters
+   * - ``test-top-corner``
+     - the generator's directed corner cases (DR-6, DR-7, DR-14, overlapping retransmission,
+       anchor in the last byte, bad frames, parse errors) against the model, half of the rule
+       groups failing closed
+   * - ``test-top-mix``
+     - 40 flows with reordered segments and UDP, MAC errors, backpressure, parse errors
+       dropped, mixed fail modes
+   * - ``test-top-ring``
+     - an alert ring of 16 records that software does not consume: records dropped and counted
+   * - ``test-top-evict``
+     - seven flows in each of 16 cache sets, so every packet misses and evicts, and the tail
+       and the matched set survive the trip through DRAM
+   * - ``test-top-dramerr``
+     - the same traffic with error responses on 2% of DRAM bursts and the group failing
+       closed: every frame leaves once or is dropped with a counted reason, flows keep order
    * - ``test-top-linerate``
      - no ingress backpressure at line rate for 64- to 73-byte and 1,518-byte frames whose
        contexts hit, reports Mpps
