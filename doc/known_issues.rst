@@ -1,9 +1,10 @@
 Known issues
 ============
 
-Each line is a feature not yet built, a test that fails, a target that is missed, or a weakness
-found by a test, a probe or by reasoning. Test targets listed in ``dv/known_failures.txt`` run
-in ``make test`` and are reported as known failures without failing it.
+Each line is a feature not yet built, a test that fails, a target that is missed or not yet
+measured, or a weakness found by a test, a probe or by reasoning. Test targets listed in
+``dv/known_failures.txt`` run in ``make test`` and are reported as known failures without
+failing it. The list is empty at present.
 
 Features not built
 ------------------
@@ -17,19 +18,46 @@ Features not built
    * - Held segments, re-injection, draining flows, hold timeout
      - Not built. An out-of-order TCP segment takes its rule group's fail mode at once
        (open: scanned as a discontinuity, closed: dropped and counted as ``VDT_DROP_FAIL``).
+       The ``rij_*``, ``drain_*``, hold-move and DRAM ports of mw_tro are tied off.
+   * - Victim guard for packets between mw_flw and mw_tro's drain decision (DR-19)
+     - Not built, because mw_tro defers no packet until drains exist. The rule is in
+       ``flow_protocol.rst`` (decisions 4 and 5).
    * - Pending chains across segments
-     - Not built. A string that starts more than 15 bytes before a segment boundary and
-       crosses it is not found. The candidate is counted as ``VER_CUT``.
+     - Not built. A string that crosses a segment boundary is found only when its anchor ends
+       after the boundary. Other candidates are dropped and counted as ``VER_CUT``.
    * - Shared-content groups (DR-9) and positional modifiers
-     - Not built. Every listed rule costs one check, so a content listed by 135 rules is
-       refused by the content table (lists hold 16 rules).
+     - Not built. Every listed rule costs one check, a content's list holds at most 16 rules,
+       and ``RUL_SHARED`` and ``RUL_MOD`` writes are ignored. Positional contents already keep
+       every occurrence in the set.
    * - Epoch swap
-     - Not built. ``CONTROL.SWAP`` is ignored and the epoch stays 0, so table writes during
-       traffic go to bank 1 while packets read bank 0 (see Rule versions).
+     - Not built. ``CONTROL.SWAP`` is ignored, the epoch stays 0 and packets read bank 0.
+       Software writes bank 0 directly, and a packet may see a mix of old and new entries.
    * - Aging and FLUSH records
-     - Not built. Flows stay in the table until software rewrites the directory.
+     - Not built. ``flush_ready`` is held at 0, and flows stay in the table until software
+       sweeps the directory again with ``FLOW_START``.
    * - Mirroring
-     - Not built. The mirror action bit is carried but no copy is made.
+     - Not built. The mirror action bit is carried and counted (``VDT_MIRROR``), but no copy
+       is made and ``mir_ready`` stays 0.
+   * - Formal proofs, coverage, synthesis and layout
+     - Not run. No SymbiYosys proof, no ``make coverage``, ``make synth`` or ``make pnr`` yet.
+       The invariants they would cover are bound SVA checkers in simulation. One trial
+       synthesis of mw_prs alone (outside the repository) met 2.5 ns; no other unit has timing
+       figures.
+
+Targets not yet measured
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Target
+     - Status
+   * - 256-byte frames over 1M flows, all missing, DRAM at 400 ns and 70% efficiency
+     - Not measured. ``test-top-evict`` makes every packet miss but at a low rate and with
+       few flows.
+   * - A content shared by 135 rules costs at most 16 rule checks
+     - Not measured, because shared-content groups are not built.
 
 Weaknesses
 ----------
@@ -46,13 +74,31 @@ Weaknesses
    * - Case twins shorter than 8 bytes
      - Two strings with the same folded bytes and different case flags need two trees. A pair
        of 8 bytes or more is anchored in two classes, and a shorter pair cannot be loaded.
+   * - Pattern memory size
+     - The pool of 32,768 nodes holds about 96% of a full 16,384-string set with the
+       generator's length mix (``dv/gen/ruleset.py --seed 1`` needs about 34,600 nodes, and
+       the table compiler refuses 661 strings). The node address is 15 bits in the index
+       entry, the child links and the chain slice, so a larger pool needs a format change.
    * - Stash under flow replacement
      - At 4M flows and load one half, filling an empty table needs about 60 of the 256 stash
        entries, but when flows are replaced oldest first the stash fills and about 0.2% of new
        flows take the table-full fail mode (``build/table/table_run --churn``). Stash flows are
        not moved back into ways when a way frees.
-   * - Pattern memory size
-     - The pool of 32,768 nodes holds about 96% of a full 16,384-string set with the
-       generator's length mix (``dv/gen/ruleset.py --seed 1`` needs about 34,600 nodes, and the
-       table compiler refuses 661 strings). The node address is 15 bits in the index entry,
-       the child links and the chain slice, so a larger pool needs a format change.
+   * - Miss parallelism under the MAC admission rule
+     - mw_flw reports ``park_free`` as the smaller of free park entries and free handlers, and
+       mw_prs keeps a slack of 40 (the packets mw_hcl can hold). A MAC frame is therefore
+       admitted only while more than 40 of the 64 handlers are free, which leaves about 24
+       handlers for misses, against about 41 misses in flight that the miss target needs.
+   * - Top-level match invariants
+     - The harness has no tap on individual content events. "Every flow is scanned in
+       sequence order" and "every match has its bytes at its offset" are checked through the
+       model's counters, verdicts and alert stream offsets, not event by event.
+   * - Full rule set at the top level
+     - Tables are written through AXI4-Lite only. The 16,384-string run (``test-top-false``)
+       loads only the Bloom filters, so no top-level test verifies matches against the full set.
+   * - ``test-flw-full``
+     - The full-size mw_flw run (9,000 flows overflowing the cache) builds in about two
+       minutes and is outside ``make test``. It passes when run alone.
+   * - Test time
+     - ``test-hcl`` takes about 100 s on a loaded machine, close to the two-minute budget of a
+       unit test.

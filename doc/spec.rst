@@ -455,4 +455,5 @@ Unit pages
    interface
    design_review
    test_plan
+   mutants
    known_issues

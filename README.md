@@ -68,7 +68,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, Verible, g++ and 
 scapy, and tshark. `.ci/run` installs tshark and scapy and runs the test command:
 
 ```
-make lint test elab
+make lint test elab mutants-ci
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the shipped build (`rtl/mw_top.f`), `make test`
@@ -76,7 +76,9 @@ runs every unit and model test and prints a summary, and `make elab` reads the w
 Yosys and fails on a latch, a logic loop, an undriven or multiply driven net or an initial value.
 Tests listed in `dv/known_failures.txt` run and are reported without failing `make test`.
 `make model` runs the Murphi models of the flow-cache protocol (needs the Debian package rumur,
-outside CI). `make mutants` runs the planted-fault table in `dv/mutants/table.tsv`.
+outside CI). `make mutants` runs every row of the planted-fault table in
+`dv/mutants/table.tsv` (deliberate test bugs, each applied to a copy of the tree), and
+`make mutants-ci` the rows of the units listed in `dv/mutants/ci_units.txt`.
 
 The layout is conventional: `rtl/` holds one folder per unit with its `.f` list and the shared
 include files in `rtl/include`, `dv/` the unit testbenches, bound checkers (`dv/sva`), the
