@@ -149,5 +149,34 @@ id and a reason. None is waived.
 Results
 -------
 
-The committed table has not been drawn or run yet. The results of its first run will be
-entered here.
+The table was drawn once, with every unit landed, and committed before its first run
+(``make mutants``). Of the 30 rows, 27 are killed: 11 by a scoreboard check, most others by a
+bound assertion and one by a testbench's cycle watchdog. Row 7 (mw_flw) survived the first
+run, and the ``insert-burst`` run of ``test-flw`` was added for it. It measures 12 new flows
+against a bound of 960 cycles that follows from misses having to overlap, and it now kills
+the row. Three rows survive and are not failures:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 12 80
+
+   * - Row
+     - Status
+     - Reason
+   * - 8
+     - equivalent
+     - ``dir_first`` in mw_flw_write is read only while the write-back flag of its tag is set.
+       The dropped term changes it only in a cycle whose B response clears that flag, and the
+       next write-back issue rewrites it. An unbounded SBY proof (abc pdr) of a miter of the
+       affected lines passes (``formal/mutants/row8``).
+   * - 15
+     - waived
+     - A reset value of ``b_phase`` in mw_anc_bloom. The shipped build has no reader of it, and
+       the phased build reloads it every cycle and reads it only with ``b_valid``.
+   * - 22
+     - waived
+     - A reset value of ``stage_done_handler`` in mw_rul. mw_flw reads it only with
+       ``stage_done_valid``, which resets to 0, and it is reloaded every cycle.
+
+``dv/mutants/equivalent.tsv`` and ``dv/mutants/waived.tsv`` list these rows, and
+``make mutants-ci`` fails on any other row that is not killed.

@@ -47,6 +47,18 @@ if [ -f "$waived" ]; then
     waiver[$id]=$reason
   done <"$waived"
 fi
+# Rows proved equivalent, each with its proof: they are neither kills nor waivers
+declare -A equivalent=()
+if [ -f dv/mutants/equivalent.tsv ]; then
+  while IFS=$'\t' read -r id proof; do
+    case "$id" in "" | "#"*) continue ;; esac
+    if [ -z "${proof// /}" ]; then
+      echo "FAIL mutants: equivalence of row $id names no proof"
+      exit 1
+    fi
+    equivalent[$id]=$proof
+  done <dv/mutants/equivalent.tsv
+fi
 if [ ${#waiver[@]} -gt 2 ]; then
   echo "FAIL mutants: ${#waiver[@]} waivers in $waived, at most two are allowed"
   exit 1
@@ -100,7 +112,9 @@ while IFS=$'\t' read -r id unit; do
     "$($tool field "$table" "$id" operator)" "$status" "$detail" "$seconds" >>"$results"
   count[$status]=$((${count[$status]:-0} + 1))
   if [ "$status" != killed ]; then
-    if [ -n "${waiver[$id]:-}" ]; then
+    if [ "$status" = survived ] && [ -n "${equivalent[$id]:-}" ]; then
+      echo "  row $id survived, proved equivalent: ${equivalent[$id]}"
+    elif [ -n "${waiver[$id]:-}" ]; then
       echo "  row $id $status, waived: ${waiver[$id]}"
     else
       echo "  row $id $status: $detail"

@@ -30,6 +30,7 @@ namespace {
 constexpr int kSlots = FLW_SLOTS;
 constexpr int kStash = FLW_STASH;
 constexpr int kRbufBeats = 64;
+constexpr int kBurst = 12;
 
 // Record types and START/END fields
 constexpr int kStart = 0, kEnd = 1, kFill = 2, kEvict = 3;
@@ -206,6 +207,9 @@ struct Config {
   int mem_stall = 15;  // percent of cycles a DRAM request channel is not ready
   int latency = 60;    // read latency spread above 1 cycle
   int b_delay = 0;     // fixed extra delay of every B response
+  int wb_b_delay = 0;  // further delay of write-back B responses only
+  bool fixed_latency = false;  // every read due exactly `latency` cycles after it is taken
+  bool insert_burst = false;   // scripted new-flow burst behind waiting re-fetches
 };
 
 class Bench {
@@ -310,7 +314,19 @@ class Bench {
   void sample_outputs();
   void on_record();
   void dram_step();
-  void new_packet(Packet& p);
+  void new_packet(Packet& p, int forced_flow = -1);
+
+  // New-flow burst: flows of two cache sets first, re-fetches of the two evicted ones, then
+  // a burst of unrelated new flows, timed from its first START in to its last START out
+  std::vector<int> warm_flows, burst_flows, evicted_flows;
+  size_t warm_sent = 0, refetch_sent = 0, burst_sent = 0;
+  uint64_t refetch_at = 0, burst_start = 0, burst_end = 0;
+  std::map<int, bool> burst_handles;
+  std::vector<int> refetch_handles;
+  int burst_out = 0;
+  bool refetch_waited = true;
+  void plan_burst();
+  int burst_next();
 };
 
 void Bench::make_flows() {
@@ -368,6 +384,70 @@ void Bench::check_directory() {
       fail("stashed flow without an overflow mark", id);
 }
 
+// Five flows in each of two cache sets, so each set evicts one, and burst flows spread over
+// the other sets (at most four each, so the burst evicts nothing). Every picked flow has
+// buckets of its own, so no miss of the burst waits for another handler's buckets.
+void Bench::plan_burst() {
+  std::map<int, bool> bucket_used;
+  std::array<int, 64> in_set{};
+  auto take = [&](int id) {
+    const Flow& f = flows[id];
+    if (bucket_used[f.bucket_a] || bucket_used[f.bucket_b]) return false;
+    bucket_used[f.bucket_a] = true;
+    bucket_used[f.bucket_b] = true;
+    return true;
+  };
+  std::array<int, 2> warm_set = {(int)flows[0].set, -1};
+  for (int id = 1; id < cfg.flows && warm_set[1] < 0; id++)
+    if ((int)flows[id].set != warm_set[0]) warm_set[1] = (int)flows[id].set;
+  std::array<std::vector<int>, 2> warm_of;
+  for (int id = 0; id < cfg.flows; id++)
+    for (int k = 0; k < 2; k++)
+      if ((int)flows[id].set == warm_set[k] && warm_of[k].size() < 5 && take(id))
+        warm_of[k].push_back(id);
+  for (int w = 0; w < 5; w++)
+    for (int k = 0; k < 2; k++)
+      if (w < (int)warm_of[k].size()) warm_flows.push_back(warm_of[k][w]);
+  for (int id = 0; id < cfg.flows && (int)burst_flows.size() < kBurst; id++) {
+    int set = (int)flows[id].set;
+    if (set == warm_set[0] || set == warm_set[1] || in_set[set] == 4) continue;
+    if (flows[id].bucket_a == flows[id].bucket_b) continue;
+    if (take(id)) {
+      burst_flows.push_back(id);
+      in_set[set]++;
+    }
+  }
+  if (warm_flows.size() < 10 || (int)burst_flows.size() < kBurst)
+    fail("burst flows not found", (long)warm_flows.size(), (long)burst_flows.size());
+}
+
+// Flow of the next START, -1 to hold. The fifth flow of each warm set goes in once the first
+// eight have left and their directory B responses are in. A directory write queued behind a
+// held write-back B of its tag would otherwise keep its handler, and the ways of its set,
+// busy. The re-fetches go out once both EVICTs are seen, so their write-backs are pending,
+// and the burst follows two read latencies later, when both re-fetch handlers are past their
+// directory reads and wait at the context read.
+int Bench::burst_next() {
+  if (warm_sent == 8 && !(inflight.empty() && writes.empty())) {
+    refetch_at = now;
+    return -1;
+  }
+  if (warm_sent == 8 && now < refetch_at + 100) return -1;
+  if (warm_sent < warm_flows.size()) return warm_flows[warm_sent++];
+  if (refetch_sent < 2) {
+    if (evicted_flows.size() < 2 || (refetch_sent == 0 && !inflight.empty())) return -1;
+    refetch_handles.push_back(next_handle & 0xfff);
+    refetch_at = now;
+    return evicted_flows[refetch_sent++];
+  }
+  if (burst_sent < burst_flows.size()) {
+    if (now < refetch_at + 2 * (uint64_t)cfg.latency + 100) return -1;
+    burst_handles[next_handle & 0xfff] = true;
+    return burst_flows[burst_sent++];
+  }
+  return -1;
+}
+
 // Everything inside the block is lost at a reset; DRAM keeps its contents
 void Bench::reset_models() {
   inflight.clear();
@@ -394,8 +474,8 @@ void Bench::reset_models() {
   ctx_fetch.clear();
 }
 
-void Bench::new_packet(Packet& p) {
-  bool nonflow = !cfg.single_flow && !cfg.line_rate && rnd(5);
+void Bench::new_packet(Packet& p, int forced_flow) {
+  bool nonflow = forced_flow < 0 && !cfg.single_flow && !cfg.line_rate && rnd(5);
   if (rnd(1)) epoch_now ^= 1;
   p.epoch = epoch_now;
   p.good = cfg.single_flow || !rnd(6);
@@ -411,7 +491,8 @@ void Bench::new_packet(Packet& p) {
     setb(p.start.data(), kKeyLsb, 32, rng());
   } else {
     int id;
-    if (cfg.single_flow) id = 0;
+    if (forced_flow >= 0) id = forced_flow;
+    else if (cfg.single_flow) id = 0;
     else if (rnd(40)) id = (int)(rng() % std::min(4, cfg.flows));
     else id = (int)(rng() % cfg.flows);
     Flow& f = flows[id];
@@ -440,7 +521,14 @@ void Bench::drive_inputs() {
     return;
   }
   bool stop = injected >= cfg.packets;
-  if (drv_state == 0 && !stop) {
+  if (drv_state == 0 && !stop && cfg.insert_burst) {
+    int id = burst_next();
+    if (id >= 0) {
+      Packet p;
+      new_packet(p, id);
+      drv_state = 1;
+    }
+  } else if (drv_state == 0 && !stop) {
     bool credit_ok = !cfg.obey_credit || top->park_free > 0;
     // a START is offered in the first cycle after every reset
     if (credit_ok && (cfg.line_rate || now == reset_release || !rnd(20))) {
@@ -538,6 +626,7 @@ void Bench::dram_step() {
       for (int b = 0; b < w.beats; b++) line(w.addr + 64 * b) = w.data[b];
       w.performed = true;
       w.done_at = now + 1 + rng() % 30 + cfg.b_delay;
+      if (fetch_index(w.addr) >= 0) w.done_at += cfg.wb_b_delay;
     }
   }
   top->mem_b_valid = 0;
@@ -569,6 +658,11 @@ void Bench::sample_outputs() {
       if (cfg.line_rate) drv_state = 3;
       if (injected == 200) rate_from = now;
       if (injected == cfg.packets) rate_to = now;
+      if (burst_handles.count(drv_handle) && burst_start == 0) {
+        burst_start = now;
+        for (int r : refetch_handles)
+          if (!inflight.count(r)) refetch_waited = false;
+      }
     } else {
       drv_state = 0;
     }
@@ -580,7 +674,7 @@ void Bench::sample_outputs() {
     r.addr = top->mem_rd_addr;
     r.beats = top->mem_rd_len + 1;
     r.tag = top->mem_rd_tag;
-    r.ready_at = now + 1 + rng() % cfg.latency;
+    r.ready_at = cfg.fixed_latency ? now + cfg.latency : now + 1 + rng() % cfg.latency;
     r.write_seq = write_seq;
     r.err = (int)(rng() % 1000) < cfg.read_errors;
     credit -= r.beats;
@@ -740,6 +834,7 @@ void Bench::on_record() {
       return;
     }
     Flow& f = flows[s.flow];
+    if (cfg.insert_burst) evicted_flows.push_back(s.flow);
     if (findex != s.index) fail("EVICT flow index", findex, s.index);
     if (!same_bits(d.data(), 0, f.key.data(), 0, kKeyW)) fail("EVICT key", slot);
     if ((int)getb(d.data(), kCxEpoch, 8) != f.epoch) fail("EVICT epoch", s.flow);
@@ -772,6 +867,7 @@ void Bench::on_record() {
       return;
     }
     Packet& p = it->second;
+    if (burst_handles.count(h) && ++burst_out == (int)burst_flows.size()) burst_end = now;
     for (int i = 0; i < 32; i++) {
       uint32_t m = 0xffffffffu;
       if (i == kFlwStatLsb / 32) m &= ~(7u << (kFlwStatLsb % 32));
@@ -861,6 +957,7 @@ void Bench::tick() {
 
 int Bench::run() {
   make_flows();
+  if (cfg.insert_burst) plan_burst();
   top->dir_base = kDirBase;
   top->ctx_base = kCtxBase;
   top->set_base = kSetBase;
@@ -956,6 +1053,19 @@ int Bench::run() {
   if (cfg.reset_at == 0 && evt_count[2] != news) fail("new-flow events", evt_count[2], news);
   if (cfg.single_flow && (news != 1 || hits + 1 != delivered)) fail("single flow outcome");
   if (cfg.flows > kSlots && evicts == 0) fail("no eviction exercised");
+  // Misses overlap: the miss target needs about 41 in flight, and no new flow waits for another
+  // flow's write-back. We ask for at least two misses in flight on average, so the burst must
+  // take at most half of kBurst read latencies (the time of the misses one after another).
+  if (cfg.insert_burst) {
+    uint64_t bound = (uint64_t)kBurst * cfg.latency / 2;
+    std::printf("  [%s] %d new flows in %lu cycles (bound %lu)\n", cfg.name.c_str(), kBurst,
+                (unsigned long)(burst_end - burst_start), (unsigned long)bound);
+    if (burst_start == 0 || burst_end == 0) fail("burst not completed");
+    else if (burst_end - burst_start > bound)
+      fail("new-flow burst too slow", (long)(burst_end - burst_start), (long)bound);
+    if (evicted_flows.size() < 2 || refetch_handles.size() < 2 || !refetch_waited)
+      fail("re-fetches not waiting for their write-backs when the burst began");
+  }
   if (cfg.line_rate) {
     double rate = (double)(rate_to - rate_from) / (cfg.packets - 200);
     std::printf("  [%s] %.3f cycles per packet after warm-up\n", cfg.name.c_str(), rate);
@@ -994,6 +1104,10 @@ int main(int argc, char** argv) {
       // B responses 2,000 cycles late and reads of about 160 cycles (400 ns): re-fetches
       // wait for write-backs and misses wait for directory writes
       {"slow-b", 19, 3, 24, 1200, 10, 0, true, 0, false, false, 15, 160, 2000},
+      // Reads of exactly 160 cycles (400 ns). Two re-fetches wait about 4,000 cycles for
+      // their write-backs' B while twelve new flows arrive back to back.
+      {"insert-burst", 20, 8, 300, 10 + 2 + kBurst, 0, 0, false, 0, false, false, 15, 160, 0,
+       4000, true, true},
   };
 #endif
   int failed = 0;
