@@ -60,22 +60,23 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - high
      - One set per cache slot on chip, filled from a staging buffer at FILL and written back
        at EVICT.
-     - Top-level test with 8,192 cached flows, one matched content each: not yet run.
+     - ``test-top-evict`` (the tail and a two-content set survive the trip through DRAM).
+       Top-level test with 8,192 cached flows, one matched content each: not yet run.
    * - DR-6
      - The candidate queue and the payload ring deadlock: string 'A' x 100 and a segment of
        1,000 'A' bytes fill the queue, and its head waits for bytes only new beats deliver.
      - high
      - mw_ver accepts beats into the ring and hit-vector FIFO while the queue is full and
        stops only when a beat would overwrite bytes the oldest candidate needs.
-     - ``test-ver`` self-anchoring case. Top-level case: not yet run.
+     - ``test-ver`` self-anchoring case, ``test-top-corner``.
    * - DR-7
      - Strings that share an anchor open one pending chain each, so five "/cgi-bin/..."
        strings and a request split after "/cgi-bin/" overflow the chains.
      - high
      - The strings of one index entry form a prefix tree whose children differ in their first
        folded byte, so a candidate keeps one chain.
-     - ``test-ver`` prefix-tree case within a segment. Split request: not yet run (pending
-       chains not built).
+     - ``test-ver`` prefix-tree case, ``test-top-corner`` within a segment. Split request: not
+       yet run (pending chains not built).
    * - DR-8
      - A handler that finishes with another flow's packets parked on it either hangs them or
        lets a new frame of that flow overtake them.
@@ -104,29 +105,30 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - high
      - Four single-port banks interleaved by cell, written as whole cells. The pattern memory
        has two copies for its two read ports.
-     - ``test-pbf`` line-rate write with all read clients busy. Top-level line-rate test at
-       64 to 73 bytes: not yet run.
+     - ``test-pbf`` line-rate write with all read clients busy, ``test-top-linerate`` at 64 to
+       73 bytes with no ingress backpressure. Mirroring on part of the traffic: not yet run
+       (mirroring not built).
    * - DR-12
      - 511 intervals per field cannot hold 4,096 header rules: 4,096 distinct /32 addresses
        give 8,193 intervals.
      - high
      - 16 groups of 256 rules, each with its own boundary tables of 513 intervals.
-     - ``test-hcl`` with 4,096 rules of distinct prefixes and ranges: not yet run.
+     - ``test-hcl`` with 4,096 rules of distinct prefixes and port ranges.
    * - DR-13
      - The Bloom target depends on class balance. With more than about 56% of the strings 4 to
        7 bytes long, class 4 overloads.
      - medium
      - None. The rule compiler balances classes, and the specification states the limit.
      - Model run (``test-dr13-model``): 16,384 strings of the generator's mix (33% of 4 to 7
-       bytes) give 0.048 false candidates a cycle on 1 MiB of random payload. Top-level run:
-       not yet run.
+       bytes) give 0.048 false candidates a cycle on 1 MiB of random payload.
+       ``test-top-false`` measures 0.046 a cycle on the design.
    * - DR-14
      - A rule drops segment 1000-1999 for its content. The sender retransmits it, mw_tro
        trims it as old data, nothing is scanned, and the copy passes with the content.
      - high
      - mw_vdt saves the dropped segment's first new sequence number and drops every later
        segment that covers it.
-     - Top-level retransmission-after-drop test: not yet run.
+     - ``test-vdt`` drop-sequence cases, ``test-top-corner`` drop-then-retransmission flow.
    * - DR-15
      - A full park buffer blocks the re-injected frames that would empty it. Four flows
        drain jumbo frames while about 1,200 small frames of those flows must park, and the
@@ -153,7 +155,8 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - medium
      - Contents used with positional modifiers keep every occurrence. Other contents keep one
        entry.
-     - Rule model and ``test-rul`` occurrence case: not yet run (modifiers not built).
+     - ``test-rul`` positional repeats (every occurrence kept). Rule checks with modifiers:
+       not yet run (modifiers not built).
    * - DR-18
      - After a reset in mid-traffic the 128 MiB directory at 4M flows is not cleared, so an
        evicted flow is found again with a held-flow entry now given to another flow.
