@@ -117,20 +117,20 @@ Corner cases
      - top-level
      - needs pending chains, not built
    * - An overlapping retransmission with different bytes (first copy wins)
-     - ``test-tro``, top-level
-     - unit test
+     - ``test-tro``, ``test-top-corner``, ``test-model-reasm``
+     - passes
    * - An anchor in the last byte followed by a 1-byte segment
-     - top-level
-     - needs pending chains for strings over 16 bytes
+     - ``test-top-corner``
+     - passes where the anchor ends after the boundary; other strings need pending chains
    * - Eviction while a packet of that flow is parked
-     - ``test-flw``
-     - unit test
+     - ``test-flw``, ``test-top-evict``
+     - passes
    * - A rule swap mid-flow
      - top-level
      - needs the epoch swap, not built
    * - A dropped segment retransmitted (DR-14)
-     - ``test-vdt``, top-level
-     - unit test
+     - ``test-vdt``, ``test-top-corner``
+     - passes
    * - Segment closing a gap ends with a MAC error (DR-16)
      - top-level
      - needs held segments, not built
@@ -139,10 +139,10 @@ Corner cases
      - needs modifiers, not built
    * - Reset with flows in DRAM (DR-18)
      - ``test-flw``, ``test-top-reset``
-     - unit test
+     - passes
    * - Victim slot with a packet in flight (DR-19)
-     - ``test-flw``
-     - unit test
+     - Murphi message model
+     - needs drains, not built
 
 Cover points
 ------------
