@@ -102,3 +102,6 @@ Weaknesses
    * - Test time
      - ``test-hcl`` takes about 100 s on a loaded machine, close to the two-minute budget of a
        unit test.
+   * - CI time
+     - ``.ci/run`` took 18 minutes on a clean clone, against an aim of ten. The top-level
+       Verilator build (about five minutes) and the 30 mutant rows take most of it.

@@ -71,6 +71,10 @@ scapy, and tshark. `.ci/run` installs tshark and scapy and runs the test command
 make lint test elab mutants-ci
 ```
 
+On a clean clone `.ci/run` took 18 minutes on the development machine (lint 56 s, test 555 s,
+elab 74 s, mutants 387 s). That is longer than the ten-minute aim, mostly because of the
+top-level Verilator build and the 30 mutant rows.
+
 `make lint` runs Verilator `-Wall` and slang on the shipped build (`rtl/mw_top.f`), `make test`
 runs every unit and model test and prints a summary, and `make elab` reads the whole design in
 Yosys and fails on a latch, a logic loop, an undriven or multiply driven net or an initial value.
