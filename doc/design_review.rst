@@ -1,12 +1,11 @@
 Design review
 =============
 
-The architecture plan was reviewed before design work by reviewers who had no part in it and
-were given only the requirements and the plan. They worked concrete cases through it, recomputed
-its budgets and reported the faults they could show, each with a failing case. A second review
-of the plan later added the cases DR-14 to DR-19, and the Murphi models of the flow-cache
-protocol added DR-20 to DR-23. The plan was fixed as the table says, and
-the fixes are part of ``spec.rst``.
+The architecture plan was reviewed before design work against the requirements alone.
+Concrete cases were worked through it, its budgets were recomputed, and only faults that could
+be shown with a failing case were kept. A second review of the plan added DR-14 to DR-19, and
+the Murphi models of the flow-cache protocol added DR-20 to DR-23. The plan was fixed as the
+table says, and the fixes are part of ``spec.rst``.
 
 The last column names the test or run that covers each finding. "Not yet run" means the test
 is named but has not passed on the design as it stands. ``known_issues.rst`` lists each one.

@@ -287,9 +287,9 @@ evictions and 4 stash entries against a C++ DRAM model (random latency, reorderi
 tags, read-after-write order, read errors, read credits) and a downstream model that checks
 slot ownership and returns evicted contexts. Keys, hashes, fingerprints, cache sets and
 candidate buckets come from the reference functions in ``dv/model/ref/mw_ref_crc.h``. Flow
-placement is predicted by a small bucket-table model in the testbench, which is the
-designer's own scoreboard and is kept apart from the RTL structure (the top-level reference
-model is the verification team's). At the end of each run the directory in DRAM is compared
+placement is predicted by a small bucket-table model in the testbench, a scoreboard kept
+apart from the RTL structure (the transaction-level reference model in ``dv/model`` checks
+the whole block). At the end of each run the directory in DRAM is compared
 with that model way by way.
 
 Eleven runs on fixed seeds cover one flow, back-to-back hits at line rate, random traffic

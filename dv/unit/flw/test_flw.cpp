@@ -1,7 +1,7 @@
 // mw_flw unit testbench: DRAM model, downstream model with an EVICT responder, scoreboards
 //
-// The bucket table reference (RefTable) is the designer's own scoreboard of flow placement,
-// written apart from the RTL structure; the top-level reference model is the verifiers'.
+// The bucket table reference (RefTable) is a scoreboard of flow placement, written apart
+// from the RTL structure; the block as a whole is checked against the model in dv/model.
 
 #include <array>
 #include <cstdint>
