@@ -150,16 +150,25 @@ struct Model::State {
     flow.group = ids.empty() ? config.empty_list_group : tables->rules.headers.at(ids[0]).group;
   }
 
+  // a new flow; without a header list it waits for its next frame to take one
+  Flow& insert(const Parsed& parsed, const std::vector<uint32_t>* headers) {
+    Flow flow;
+    flow.key = parsed.key;
+    flow.tcp = parsed.key.proto == 6;
+    flow.epoch = epoch;
+    if (headers) {
+      assign_headers(flow, *headers);
+    } else {
+      flow.listed = false;
+    }
+    counters[evt::kFlwNew]++;
+    return flows.emplace(parsed.key, std::move(flow)).first->second;
+  }
+
   Flow& lookup(const Parsed& parsed, const std::vector<uint32_t>& headers) {
     auto it = flows.find(parsed.key);
     if (it == flows.end()) {
-      Flow flow;
-      flow.key = parsed.key;
-      flow.tcp = parsed.key.proto == 6;
-      flow.epoch = epoch;
-      assign_headers(flow, headers);
-      counters[evt::kFlwNew]++;
-      it = flows.emplace(parsed.key, std::move(flow)).first;
+      return insert(parsed, &headers);
     } else if (!it->second.listed) {
       // the flow was inserted by a bad first frame, so this frame takes the list
       it->second.listed = true;
@@ -470,13 +479,7 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
     // The lookup happens at START, so a bad first frame of a flow still inserts it, with no
     // other state, and the flow's next frame takes its header list.
     if (parsed.status == ParseStatus::kOk && s.flows.find(parsed.key) == s.flows.end()) {
-      Flow flow;
-      flow.key = parsed.key;
-      flow.tcp = parsed.key.proto == 6;
-      flow.epoch = s.epoch;
-      flow.listed = false;
-      counters[evt::kFlwNew]++;
-      s.flows.emplace(parsed.key, std::move(flow));
+      s.insert(parsed, nullptr);
     }
     out.dropped = true;
     out.reason = Reason::kFrame;
