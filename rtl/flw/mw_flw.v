@@ -58,7 +58,8 @@ module mw_flw (
     stage_done_valid,
     stage_done_handler,
     drain_valid,
-    drain_start,
+    drain_kind,
+    drain_slot,
     drain_flow,
     flush_valid,
     flush_ready,
@@ -152,7 +153,8 @@ module mw_flw (
   input wire stage_done_valid;
   input wire [5:0] stage_done_handler;
   input wire drain_valid;
-  input wire drain_start;
+  input wire [DRAIN_KIND_W-1:0] drain_kind;
+  input wire [REC_SLOT_W-1:0] drain_slot;
   input wire [REC_FLOW_W-1:0] drain_flow;
   input wire flush_valid;
   output wire flush_ready;
@@ -1146,7 +1148,7 @@ module mw_flw (
   // Aging, draining flows and flushes are not built yet, and mw_hcl sends slot,
   // flow and tag as zero, so these inputs have no reader
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = &{1'b0, up_slot, up_flow, up_tag, ev_slot, drain_valid, drain_start,
+  wire unused_inputs = &{1'b0, up_slot, up_flow, up_tag, ev_slot, drain_valid, drain_kind, drain_slot,
                          drain_flow, flush_valid, flush_flow, flush_kind,
                          idle_timeout, close_timeout, aging_rate};
   /* verilator lint_on UNUSEDSIGNAL */

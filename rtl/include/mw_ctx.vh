@@ -50,15 +50,15 @@ localparam integer CX_TAIL_W = 120;
 localparam integer CX_CHAIN_CNT_LSB = 909;
 localparam integer CX_CHAIN_CNT_W = 3;
 localparam integer CX_CHAINS_LSB = 912;
-localparam integer CX_CHAIN_W = 22;
+localparam integer CX_CHAIN_W = 23;
 localparam integer CX_CHAIN_NODE_LSB = 0;
-localparam integer CX_CHAIN_NODE_W = 15;
-localparam integer CX_CHAIN_DONE_LSB = 15;
+localparam integer CX_CHAIN_NODE_W = 16;
+localparam integer CX_CHAIN_DONE_LSB = 16;
 localparam integer CX_CHAIN_DONE_W = 5;
 localparam integer CX_CHAIN_N = 4;
 
 // Volatile beat, rule slice (mw_rul)
-localparam integer CX_SET_CNT_LSB = 1000;
+localparam integer CX_SET_CNT_LSB = 1004;
 localparam integer CX_SET_CNT_W = 6;
 
 // TCP states

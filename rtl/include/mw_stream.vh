@@ -100,6 +100,12 @@ localparam integer FL_KIND_W = 2;
 localparam [FL_KIND_W-1:0] FLUSH_HOLD_TIMEOUT = 2'd0;
 localparam [FL_KIND_W-1:0] FLUSH_AGING = 2'd1;
 
+// mw_tro to mw_flw decision channel, one message a cycle and no backpressure
+localparam integer DRAIN_KIND_W = 2;
+localparam [DRAIN_KIND_W-1:0] DRAIN_PASS = 2'd0;
+localparam [DRAIN_KIND_W-1:0] DRAIN_MARK = 2'd1;
+localparam [DRAIN_KIND_W-1:0] DRAIN_END = 2'd2;
+
 // Common widths
 localparam integer HANDLE_W = 12;
 localparam integer CELLS_W = 6;

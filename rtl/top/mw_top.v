@@ -336,7 +336,8 @@ module mw_top #(
   wire [            5:0] rul_stage_done_handler;
 
   wire                   tro_drain_valid;
-  wire                   tro_drain_start;
+  wire [DRAIN_KIND_W-1:0] tro_drain_kind;
+  wire [ REC_SLOT_W-1:0] tro_drain_slot;
   wire [ REC_FLOW_W-1:0] tro_drain_flow;
   wire                   tro_flush_valid;
   wire                   flw_flush_ready;
@@ -562,7 +563,8 @@ module mw_top #(
       .stage_done_valid  (rul_stage_done_valid),
       .stage_done_handler(rul_stage_done_handler),
       .drain_valid       (tro_drain_valid),
-      .drain_start       (tro_drain_start),
+      .drain_kind        (tro_drain_kind),
+      .drain_slot        (tro_drain_slot),
       .drain_flow        (tro_drain_flow),
       .flush_valid       (tro_flush_valid),
       .flush_ready       (flw_flush_ready),
@@ -642,7 +644,8 @@ module mw_top #(
       .rij_keep      (tro_rij_keep),
       .rij_last      (tro_rij_last),
       .drain_valid   (tro_drain_valid),
-      .drain_start   (tro_drain_start),
+      .drain_kind    (tro_drain_kind),
+      .drain_slot    (tro_drain_slot),
       .drain_flow    (tro_drain_flow),
       .flush_valid   (tro_flush_valid),
       .flush_ready   (flw_flush_ready),

@@ -62,7 +62,8 @@ module mw_tro (
     rij_keep,
     rij_last,
     drain_valid,
-    drain_start,
+    drain_kind,
+    drain_slot,
     drain_flow,
     flush_valid,
     flush_ready,
@@ -183,7 +184,8 @@ module mw_tro (
 
   // Draining flows and flushes to mw_flw
   output wire drain_valid;
-  output wire drain_start;
+  output wire [DRAIN_KIND_W-1:0] drain_kind;
+  output wire [REC_SLOT_W-1:0] drain_slot;
   output wire [REC_FLOW_W-1:0] drain_flow;
   output wire flush_valid;
   input wire flush_ready;
@@ -224,7 +226,8 @@ module mw_tro (
   assign rij_keep = 64'd0;
   assign rij_last = 1'b0;
   assign drain_valid = 1'b0;
-  assign drain_start = 1'b0;
+  assign drain_kind = DRAIN_PASS;
+  assign drain_slot = {REC_SLOT_W{1'b0}};
   assign drain_flow = {REC_FLOW_W{1'b0}};
   assign flush_valid = 1'b0;
   assign flush_flow = {REC_FLOW_W{1'b0}};

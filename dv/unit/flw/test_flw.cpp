@@ -968,7 +968,8 @@ int Bench::run() {
   top->close_timeout = 100;
   top->aging_rate = 0;
   top->drain_valid = 0;
-  top->drain_start = 0;
+  top->drain_kind = 0;
+  top->drain_slot = 0;
   top->drain_flow = 0;
   top->flush_valid = 0;
   top->flush_flow = 0;
