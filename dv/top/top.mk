@@ -12,7 +12,8 @@ TOP_RTL := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.v rtl/*/*.vh rtl/include/*.vh dv
 TOP_HEADERS := $(wildcard dv/top/*.h dv/top/compile/*.h dv/model/*.h dv/model/ref/*.h)
 # The checkers sample rst_n in disable iff, which Verilator reports as a reset used both
 # synchronously and asynchronously. Warnings of units still in progress must not stop the build.
-TOP_FLAGS := --cc --build --assert -Wall -Wno-fatal -Wno-SYNCASYNCNET -j 8 --x-assign unique \
+TOP_JOBS ?= 8
+TOP_FLAGS := --cc --build --assert -Wall -Wno-fatal -Wno-SYNCASYNCNET -j $(TOP_JOBS) --x-assign unique \
   --x-initial unique --top-module mw_top -Irtl/include -MAKEFLAGS OPT_SLOW=-O0
 TOP_VROOT = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
 TOP_RUN := timeout 110 $(TOP_BIN) +verilator+rand+reset+2
