@@ -41,7 +41,7 @@ constexpr int kFlwHit = 0, kFlwFilled = 1, kFlwNew = 2, kFlwFull = 3, kFlwDramEr
               kFlwNone = 5;
 
 // Context fields
-constexpr int kCxValid = 297, kCxEpoch = 298, kCxRgroup = 306, kCxCount = 532, kCxSetCnt = 1000;
+constexpr int kCxValid = 297, kCxEpoch = 298, kCxRgroup = 306, kCxCount = 532, kCxSetCnt = 1004;
 
 constexpr uint64_t kDirBase = 0x100000, kCtxBase = 0x200000, kSetBase = 0x400000;
 constexpr uint64_t kStashBase = 0x800000;

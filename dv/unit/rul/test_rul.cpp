@@ -32,7 +32,7 @@ constexpr int kStDisc = 719, kStNewflow = 785, kStEpochChg = 786;
 constexpr int kEnStatus = 18, kEnRulAct = 40, kEnRulRule = 44, kEnRulValid = 59;
 constexpr int kEnRulSetOvf = 60, kEnRulAlertValid = 61, kEnRulStatic = 62, kEnRulAlertRule = 64;
 constexpr int kCxRgroup = 306, kCxHdrCnt = 310, kCxHdrOvf = 315, kCxHdrIds = 316;
-constexpr int kCxListed = 508, kCxSetCnt = 1000;
+constexpr int kCxListed = 508, kCxSetCnt = 1004;
 constexpr int kFlwHit = 0, kFlwFilled = 1, kFlwNew = 2, kFlwFull = 3, kFlwNone = 5;
 constexpr int kTroScan = 0, kTroNoscan = 1;
 constexpr int kTblContent = 0x20, kTblList = 0x21, kTblRule = 0x22;
