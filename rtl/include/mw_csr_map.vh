@@ -58,7 +58,7 @@ localparam integer TBL_DATA_WORDS = 16;
 
 // Event counters, 64 bits each at COUNTER_BASE + 8 * index
 localparam [CSR_ADDR_W-1:0] REG_COUNTER_BASE = 16'h1000;
-localparam integer EVT_W = 64;
+localparam integer EVT_W = 128;
 
 // Status bits
 localparam integer STATUS_INIT_DONE = 0;
@@ -125,4 +125,8 @@ localparam integer EVT_MEM_WRITE = 51;
 localparam integer EVT_MEM_READ_ERR = 52;
 localparam integer EVT_MEM_WRITE_ERR = 53;
 localparam integer EVT_VDT_DROP_TCP = 54;
+
+// Indices 55 to 63 are kept for mw_tro held segments, 64 to 71 for mw_flw
+// drains, flushes and aging, 72 to 79 for mw_ver chains, 80 to 87 for mw_rul
+// groups and modifiers, 88 to 103 for mw_csr, mw_vdt, mw_hif and mw_pbf.
 /* verilator lint_on UNUSEDPARAM */

@@ -419,21 +419,21 @@ module mw_top #(
   assign all_init_done = pbf_init_done & flw_init_done & tro_init_done & anc_init_done &
       ver_init_done & rul_init_done & vdt_init_done;
 
-  assign all_evt = {
-    9'd0,
-    vdt_evt[8],
-    mem_evt,
-    hif_evt,
-    vdt_evt[7:0],
-    rul_evt,
-    ver_evt,
-    anc_evt,
-    pbf_evt,
-    tro_evt,
-    flw_evt,
-    hcl_evt,
-    prs_evt
-  };
+  // Event bits by counter index. Each unit's block of events is placed at the
+  // index of its first event, and unused indices stay zero.
+  assign all_evt[EVT_PRS_FRAME+:8] = prs_evt;
+  assign all_evt[EVT_HCL_HDR_OVF+:2] = hcl_evt;
+  assign all_evt[EVT_FLW_HIT+:8] = flw_evt;
+  assign all_evt[EVT_TRO_INORDER+:8] = tro_evt;
+  assign all_evt[EVT_PBF_RSV_WAIT+:2] = pbf_evt;
+  assign all_evt[EVT_ANC_CANDIDATE+:2] = anc_evt;
+  assign all_evt[EVT_VER_MATCH+:4] = ver_evt;
+  assign all_evt[EVT_RUL_EVENT+:4] = rul_evt;
+  assign all_evt[EVT_VDT_PASS+:8] = vdt_evt[7:0];
+  assign all_evt[EVT_HIF_ALERT+:4] = hif_evt;
+  assign all_evt[EVT_MEM_READ+:4] = mem_evt;
+  assign all_evt[EVT_VDT_DROP_TCP] = vdt_evt[8];
+  assign all_evt[EVT_W-1:EVT_VDT_DROP_TCP+1] = {(EVT_W - EVT_VDT_DROP_TCP - 1) {1'b0}};
 
   // Parser
   mw_prs #(

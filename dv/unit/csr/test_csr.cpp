@@ -262,7 +262,7 @@ class Bench {
     top->s_axil_arvalid = 0;
     top->s_axil_bready = 0;
     top->s_axil_rready = 0;
-    top->evt = 0;
+    for (int w = 0; w < 4; w++) top->evt[w] = 0;
     for (int i = 0; i < cycles; i++) {
       top->clk = 0;
       top->eval();
@@ -400,7 +400,10 @@ class Bench {
         if (chance(evt_percent)) evt |= 1ull << i;
       }
     }
-    top->evt = evt;
+    top->evt[0] = (uint32_t)evt;
+    top->evt[1] = (uint32_t)(evt >> 32);
+    top->evt[2] = 0;
+    top->evt[3] = 0;
 
     // Write channel
     WriteOp *w = writes.empty() ? nullptr : &writes.front();
