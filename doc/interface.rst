@@ -226,16 +226,23 @@ an OKAY response. Reset values are 0 unless stated.
      - ``TBL_DATA0`` to ``TBL_DATA15``
      - RW
      - entry data, ``TBL_DATAi`` holds bits 32i+31 to 32i
-   * - 0x1000 to 0x11FC
+   * - 0x1000 to 0x13FC
      - ``COUNTERn``
      - RO
-     - 64 event counters of 64 bits at 0x1000 + 8n. A read of the low word latches the high
-       word, which the next read of the same counter's offset +4 returns, so a 64-bit value
-       reads atomically. Other registers may be read in between
+     - 128 event counter slots of 64 bits, the low word at 0x1000 + 8n and the high word at
+       0x1004 + 8n. Counters 0 to 103 are built and the rest read 0. See the counter pair
+       rule below
 
 Tables have no read-back. ``TBL_COMMAND`` completes in one cycle, before the write response.
 
 Counters wrap at 2^64. Every counter counts one per event.
+
+A 64-bit value reads atomically in either half order. A read of either word of counter n
+samples all 64 bits and keeps the other word. The next read of that other word of the same
+counter returns the kept word and ends the pair. Any other counter read, including the same
+word again, starts a new pair from a new sample. Reads of registers that are not counters may
+come between the two halves and do not end the pair. ``COUNTER_CLEAR`` does not touch a kept
+word, so a pair read across a clear returns one consistent value from before the clear.
 
 .. list-table:: Event counters
    :header-rows: 1

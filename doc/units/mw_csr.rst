@@ -62,11 +62,11 @@ Ports
      - ``STATUS.INIT_DONE``
    * - ``evt``
      - in
-     - 64
+     - 128
      - Event bits, counter n counts bit n
 
-``COUNTERS`` (default 55) sets the number of counters that are built. Counters from
-``COUNTERS`` to 63 are reserved and read 0.
+``COUNTERS`` (default 104) sets the number of counters that are built. Counter slots from
+``COUNTERS`` to 127 are reserved and read 0.
 
 Access timing
 -------------
@@ -75,7 +75,7 @@ The write address and the write data are taken independently, in either order or
 same cycle, and each is held in a register until both are present. The write is applied in
 the next cycle and the B response is offered in the cycle after that. A new address or data
 beat is taken only after the B response has been accepted, so one write is in flight at a
-time. A read takes two cycles from AR to R, and the next AR is taken after the R response.
+time. A read takes three cycles from AR to R, and the next AR is taken after the R response.
 ``awready``, ``wready`` and ``arready`` are low in reset and in the first cycle after it, so
 an access offered in the first cycle after reset is taken one cycle later.
 
@@ -103,17 +103,24 @@ B response.
 Event counters
 --------------
 
-Each counter is a 64-bit register that adds its event bit every cycle, so every unit may
-raise an event every cycle and none is lost. The event bits are registered once on entry,
-so a count appears two cycles after its event. A read of a counter's low word (offset
-``0x1000 + 8n``) returns bits 31:0 and keeps bits 63:32 of the same value, together with n.
-A later read of offset ``0x1004 + 8n`` returns the kept high word if n matches, and the live
-high word otherwise. The kept word is replaced only by the next low-word read, so other
-register reads may come between the two halves.
+Each counter adds its event bit every cycle, so every unit may raise an event every cycle
+and none is lost. The event bits are registered once on entry, so a count appears in the low
+word two cycles after its event. To keep the increment at 32 bits, a counter is split into a
+low word, a carry flop and a high word. The low word adds the event, the carry flop records
+that the low word wrapped, and the high word adds the carry one cycle later. The counter's
+value in every cycle is therefore {high + carry, low}.
+
+The read port selects the low word, the high word and the carry of counter n (address bits
+9:3) in the cycle after the AR is taken and registers them, and the next cycle adds the carry
+to the high word. This is why a read takes three cycles. The read returns the requested word
+and keeps the other word of the same sample, with n and which word it is. The next read of
+that other word of counter n returns the kept word and ends the pair, so software may read
+the two halves in either order. Any other counter read starts a new pair, and reads of other
+registers leave the pair open.
 
 ``CONTROL.COUNTER_CLEAR`` zeroes every counter two cycles after the write is applied. Events
 registered in the cycle of the clear are lost with the old values, and later events count
-from 0. The kept high word is not cleared, so a pair read across a clear stays consistent.
+from 0. The kept word is not cleared, so a pair read across a clear stays consistent.
 
 Time base
 ---------
@@ -141,10 +148,11 @@ in the first cycle), each register written and read back with full and partial s
 register outputs after every write, every table-write pulse field by field against the
 registers at the command, the ``FLOW_START`` and ``IRQ_STATUS`` pulses, that ``CONTROL.SWAP``
 changes nothing, the tick period at several ``TICK_DIV`` values and at the reset value, and
-``time_now``. Events are driven at random on all 64 bits, and counters are preloaded through
-the hierarchy close to the 2^32 carry, so a torn low and high pair would be off by 2^32. Each
-read must lie between the count of driven events two cycles before the AR and the count at
-the R response. Counter clears run with events on, and a final quiet read of every counter is
+``time_now``. Events are driven at random on all 128 bits, and counters are preloaded through
+the hierarchy close to the 2^32 carry, so a torn pair or a carry lost across the split would
+be off by 2^32. Pairs are read low word first or high word first at random, sometimes with
+another read between them. Each pair must lie between the count of driven events two cycles
+before the first AR and the count at its R response. Counter clears run with events on, and a final quiet read of every counter is
 exact. Resets come in mid-traffic, followed by accesses in the first cycle. The checker
 ``mw_csr_chk`` holds the AXI4-Lite response rules, one access in flight per direction, the
 pulse lengths and the time base steps.

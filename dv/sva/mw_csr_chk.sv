@@ -27,7 +27,8 @@ module mw_csr_chk (
     // Internal: held address and data, read in flight
     input logic csr_aw_full,
     input logic csr_w_full,
-    input logic csr_rd_pend
+    input logic csr_rd_pend,
+    input logic csr_rd_wait
 );
 
   default clocking @(posedge clk);
@@ -56,11 +57,13 @@ module mw_csr_chk (
   assert property (s_axil_bvalid |-> !csr_aw_full && !csr_w_full && !s_axil_awready &&
                    !s_axil_wready);
   a_one_read :
-  assert property ((csr_rd_pend || s_axil_rvalid) |-> !s_axil_arready);
+  assert property ((csr_rd_pend || csr_rd_wait || s_axil_rvalid) |-> !s_axil_arready);
   a_b_after_write :
   assert property (s_axil_bvalid && !$past(s_axil_bvalid) |-> $past(csr_aw_full && csr_w_full));
   a_r_after_read :
-  assert property (s_axil_rvalid && !$past(s_axil_rvalid) |-> $past(csr_rd_pend));
+  assert property (s_axil_rvalid && !$past(s_axil_rvalid) |-> $past(csr_rd_wait));
+  a_read_stages :
+  assert property (csr_rd_pend |=> csr_rd_wait);
 
   // Command pulses last one cycle and come with the write response
   a_tbl_pulse :
@@ -113,5 +116,6 @@ bind mw_csr mw_csr_chk u_chk (
     .epoch         (epoch),
     .csr_aw_full   (csr_aw_full),
     .csr_w_full    (csr_w_full),
-    .csr_rd_pend   (csr_rd_pend)
+    .csr_rd_pend   (csr_rd_pend),
+    .csr_rd_wait   (csr_rd_wait)
 );

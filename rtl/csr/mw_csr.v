@@ -1,8 +1,8 @@
 // Control registers: AXI4-Lite slave, configuration, table writes and event counters
 //
 // Writes take their address and data in either order and complete the cycle
-// after both are held. Reads take two cycles, and a read of a counter's low
-// word keeps the high word of the same sample for the following high read.
+// after both are held. Reads take three cycles. A read of either half of a
+// counter keeps the other half of the same sample for the next read of it.
 module mw_csr (
     clk,
     rst_n,
@@ -138,7 +138,7 @@ module mw_csr (
   input wire init_done;
   input wire [EVT_W-1:0] evt;
 
-  parameter integer COUNTERS = 55;
+  parameter integer COUNTERS = 104;
 
   localparam [31:0] ID_VALUE = 32'h4D57_0001;
   localparam [15:0] TICK_DIV_RESET = 16'd40000;
@@ -148,7 +148,8 @@ module mw_csr (
   localparam integer MAP_WORDS = 128;
   localparam integer WORD_W = 7;
   localparam [CSR_ADDR_W-1:9] MAP_PAGE = 7'd0;
-  localparam [CSR_ADDR_W-1:9] COUNTER_PAGE = REG_COUNTER_BASE[CSR_ADDR_W-1:9];
+  localparam [CSR_ADDR_W-1:10] COUNTER_PAGE = REG_COUNTER_BASE[CSR_ADDR_W-1:10];
+  localparam integer COUNTER_SEL_W = 7;
   localparam [WORD_W-1:0] W_ID = REG_ID[8:2];
   localparam [WORD_W-1:0] W_STATUS = REG_STATUS[8:2];
   localparam [WORD_W-1:0] W_CONTROL = REG_CONTROL[8:2];
@@ -222,6 +223,7 @@ module mw_csr (
   reg [3:0] csr_w_strb;
   reg csr_b_valid;
   reg csr_rd_pend;
+  reg csr_rd_wait;
   reg [CSR_ADDR_W-1:0] csr_rd_addr;
   reg csr_r_valid;
   reg [31:0] csr_r_data;
@@ -235,7 +237,7 @@ module mw_csr (
   assign s_axil_wready  = csr_running && !csr_w_full && !csr_b_valid;
   assign s_axil_bvalid  = csr_b_valid;
   assign s_axil_bresp   = RESP_OKAY;
-  assign s_axil_arready = csr_running && !csr_rd_pend && !csr_r_valid;
+  assign s_axil_arready = csr_running && !csr_rd_pend && !csr_rd_wait && !csr_r_valid;
   assign s_axil_rvalid  = csr_r_valid;
   assign s_axil_rdata   = csr_r_data;
   assign s_axil_rresp   = RESP_OKAY;
@@ -494,16 +496,20 @@ module mw_csr (
   // ---------------------------------------------------------------------------
   // Event counters and reads
 
-  reg [31:0] csr_high_latch;
-  reg [5:0] csr_high_index;
-  reg csr_high_valid;
+  reg [31:0] csr_rd_reg_s1;
+  reg csr_pair_valid;
+  reg [COUNTER_SEL_W-1:0] csr_pair_index;
+  reg csr_pair_high;
+  reg [31:0] csr_pair_word;
 
   wire [63:0] csr_count_value;
-  wire csr_rd_counter = (csr_rd_addr[CSR_ADDR_W-1:9] == COUNTER_PAGE);
+  wire csr_rd_counter = (csr_rd_addr[CSR_ADDR_W-1:10] == COUNTER_PAGE);
   wire csr_rd_in_map = (csr_rd_addr[CSR_ADDR_W-1:9] == MAP_PAGE);
-  wire [5:0] csr_rd_index = csr_rd_addr[8:3];
+  wire [COUNTER_SEL_W-1:0] csr_rd_index = csr_rd_addr[9:3];
   wire csr_rd_high = csr_rd_addr[2];
   wire [31:0] csr_rd_reg = csr_map[32*csr_rd_addr[8:2]+:32];
+  wire csr_pair_hit = csr_pair_valid && (csr_pair_index == csr_rd_index) &&
+      (csr_pair_high == csr_rd_high);
 
   mw_csr_count #(
       .COUNTERS(COUNTERS)
@@ -516,16 +522,20 @@ module mw_csr (
       .sel_value(csr_count_value)
   );
 
-  // The low word read latches the high word of the same sample
+  // A counter read of either half samples all 64 bits and keeps the other
+  // half for the next read of that half of the same counter
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_rd_pend <= 1'b0;
+      csr_rd_wait <= 1'b0;
       csr_rd_addr <= {CSR_ADDR_W{1'b0}};
+      csr_rd_reg_s1 <= 32'd0;
       csr_r_valid <= 1'b0;
       csr_r_data <= 32'd0;
-      csr_high_latch <= 32'd0;
-      csr_high_index <= 6'd0;
-      csr_high_valid <= 1'b0;
+      csr_pair_valid <= 1'b0;
+      csr_pair_index <= {COUNTER_SEL_W{1'b0}};
+      csr_pair_high <= 1'b0;
+      csr_pair_word <= 32'd0;
     end else begin
       if (csr_ar_take) begin
         csr_rd_pend <= 1'b1;
@@ -533,21 +543,25 @@ module mw_csr (
       end else if (csr_rd_pend) begin
         csr_rd_pend <= 1'b0;
       end
+      csr_rd_wait <= csr_rd_pend;
 
       if (csr_rd_pend) begin
+        csr_rd_reg_s1 <= csr_rd_in_map ? csr_rd_reg : 32'd0;
+      end
+
+      if (csr_rd_wait) begin
         csr_r_valid <= 1'b1;
-        if (csr_rd_counter && !csr_rd_high) begin
-          csr_r_data <= csr_count_value[31:0];
-          csr_high_latch <= csr_count_value[63:32];
-          csr_high_index <= csr_rd_index;
-          csr_high_valid <= 1'b1;
+        if (csr_rd_counter && csr_pair_hit) begin
+          csr_r_data <= csr_pair_word;
+          csr_pair_valid <= 1'b0;
         end else if (csr_rd_counter) begin
-          csr_r_data <= (csr_high_valid && csr_high_index == csr_rd_index) ?
-              csr_high_latch : csr_count_value[63:32];
-        end else if (csr_rd_in_map) begin
-          csr_r_data <= csr_rd_reg;
+          csr_r_data <= csr_rd_high ? csr_count_value[63:32] : csr_count_value[31:0];
+          csr_pair_valid <= 1'b1;
+          csr_pair_index <= csr_rd_index;
+          csr_pair_high <= !csr_rd_high;
+          csr_pair_word <= csr_rd_high ? csr_count_value[31:0] : csr_count_value[63:32];
         end else begin
-          csr_r_data <= 32'd0;
+          csr_r_data <= csr_rd_reg_s1;
         end
       end else if (s_axil_rready) begin
         csr_r_valid <= 1'b0;

@@ -123,7 +123,7 @@
 #define MW_EVT_MEM_READ_ERR 52u
 #define MW_EVT_MEM_WRITE_ERR 53u
 #define MW_EVT_VDT_DROP_TCP 54u
-#define MW_EVT_COUNT 64u
+#define MW_EVT_COUNT 128u
 #define MW_COUNTER(index) (MW_REG_COUNTER_BASE + 8u * (index))
 
 /* Table identifiers for MW_REG_TBL_SELECT */

@@ -19,8 +19,9 @@
 
 namespace {
 
-constexpr int kCounters = 64;
-constexpr int kBuilt = 55;
+constexpr int kCounters = 128;
+constexpr int kBuilt = 104;
+constexpr uint32_t kCounterEnd = 0x1000 + 8 * kCounters;
 constexpr uint64_t kOpTimeout = 400;
 constexpr int kHistory = 4;
 
@@ -155,10 +156,11 @@ class Bench {
   int b_ready_percent = 70;
   int r_ready_percent = 70;
 
-  // Latched high words, for checking a low and high pair
+  // The first half of a pair, for checking the 64-bit value at the second
   bool pair_open = false;
   int pair_index = 0;
-  uint32_t pair_low = 0;
+  bool pair_high = false;
+  uint32_t pair_word = 0;
   uint64_t pair_lower = 0, pair_upper = 0;
   unsigned pairs_checked = 0;
 
@@ -305,39 +307,44 @@ class Bench {
     if (op.counter) {
       int idx = op.index;
       uint64_t upper = count_hi[idx];
-      if (op.low) {
-        pair_open = true;
-        pair_index = idx;
-        pair_low = seen;
-        pair_lower = op.lower;
-        pair_upper = upper;
-        if (idx >= kBuilt) {
-          expect("reserved counter low", 0, seen);
-          return;
-        }
+      bool high = !op.low;
+      if (idx >= kBuilt) {
+        expect(high ? "reserved counter high" : "reserved counter low", 0, seen);
+        pair_open = false;
+        return;
+      }
+      if (pair_open && pair_index == idx && pair_high != high) {
+        // The other half of the same sample
+        uint64_t value = high ? ((uint64_t)seen << 32) | pair_word : ((uint64_t)pair_word << 32) | seen;
         checks++;
-        // Only the low word is known here: it must lie in the window modulo 2^32
+        pairs_checked++;
+        if (value < pair_lower || value > pair_upper) {
+          fail("64-bit counter pair outside window", pair_lower, value);
+          std::printf("  counter %d %s first, window 0x%llx..0x%llx\n", idx, pair_high ? "high" : "low",
+                      (unsigned long long)pair_lower, (unsigned long long)pair_upper);
+        }
+        pair_open = false;
+        return;
+      }
+      pair_open = true;
+      pair_index = idx;
+      pair_high = high;
+      pair_word = seen;
+      pair_lower = op.lower;
+      pair_upper = upper;
+      checks++;
+      if (high) {
+        // One half alone: its own range of the window
+        if (seen < (uint32_t)(op.lower >> 32) || seen > (uint32_t)(upper >> 32) || upper < op.lower) {
+          fail("counter high word outside window", op.lower >> 32, seen);
+        }
+      } else {
         uint64_t span = upper - op.lower;
         uint32_t offset = seen - (uint32_t)op.lower;
         if (upper < op.lower || offset > span) {
           fail("counter low word outside window", op.lower, seen);
           std::printf("  counter %d window 0x%llx..0x%llx\n", idx, (unsigned long long)op.lower,
                       (unsigned long long)upper);
-        }
-      } else {
-        if (idx >= kBuilt) {
-          expect("reserved counter high", 0, seen);
-          return;
-        }
-        if (pair_open && pair_index == idx) {
-          uint64_t value = ((uint64_t)seen << 32) | pair_low;
-          checks++;
-          pairs_checked++;
-          if (value < pair_lower || value > pair_upper) {
-            fail("64-bit counter pair outside window", pair_lower, value);
-            std::printf("  counter %d window 0x%llx..0x%llx\n", idx, (unsigned long long)pair_lower,
-                        (unsigned long long)pair_upper);
-          }
         }
       }
       return;
@@ -394,16 +401,13 @@ class Bench {
     top->irq_status = irq_status;
 
     // Events, the reserved bits too
-    uint64_t evt = 0;
+    uint32_t evt[kCounters / 32] = {0, 0, 0, 0};
     if (events_on) {
       for (int i = 0; i < kCounters; i++) {
-        if (chance(evt_percent)) evt |= 1ull << i;
+        if (chance(evt_percent)) evt[i / 32] |= 1u << (i % 32);
       }
     }
-    top->evt[0] = (uint32_t)evt;
-    top->evt[1] = (uint32_t)(evt >> 32);
-    top->evt[2] = 0;
-    top->evt[3] = 0;
+    for (int w = 0; w < kCounters / 32; w++) top->evt[w] = evt[w];
 
     // Write channel
     WriteOp *w = writes.empty() ? nullptr : &writes.front();
@@ -469,7 +473,7 @@ class Bench {
     // Read handshakes
     if (r && !r->ar_done && top->s_axil_arvalid && top->s_axil_arready) {
       r->ar_done = true;
-      r->counter = r->addr >= 0x1000 && r->addr < 0x1200;
+      r->counter = r->addr >= 0x1000 && r->addr < kCounterEnd;
       if (r->counter) {
         r->index = (r->addr - 0x1000) >> 3;
         r->low = !(r->addr & 4u);
@@ -543,7 +547,7 @@ class Bench {
       for (int i = 0; i < kCounters; i++) history_lo[h][i] = history_lo[h + 1][i];
     }
     for (int i = 0; i < kCounters; i++) {
-      if (evt & (1ull << i)) {
+      if (evt[i / 32] & (1u << (i % 32))) {
         count_lo[i]++;
         count_hi[i]++;
       }
@@ -572,7 +576,8 @@ class Bench {
   // Counters are preloaded through the hierarchy, since counting to 2^32 in
   // simulation is out of reach. The model starts from the same values.
   void preload(int index, uint64_t value) {
-    top->rootp->mw_csr__DOT__u_count__DOT__count_value[index] = value;
+    top->rootp->mw_csr__DOT__u_count__DOT__count_low[index] = (uint32_t)value;
+    top->rootp->mw_csr__DOT__u_count__DOT__count_high[index] = (uint32_t)(value >> 32);
     count_lo[index] = count_hi[index] = value;
     for (int h = 0; h < kHistory; h++) history_lo[h][index] = value;
   }
@@ -595,9 +600,9 @@ uint32_t random_any_addr() {
     std::advance(it, pick(kMap.size()));
     return it->first;
   }
-  if (kind < 8) return 0x1000 + 4 * pick(128);
+  if (kind < 8) return 0x1000 + 4 * pick(2 * kCounters);
   if (kind == 8) return 4 * pick(0x80);
-  return 0x1200 + 4 * pick((0x10000 - 0x1200) / 4);
+  return kCounterEnd + 4 * pick((0x10000 - kCounterEnd) / 4);
 }
 
 uint8_t random_strb() { return chance(60) ? 0xF : (uint8_t)pick(16); }
@@ -680,9 +685,10 @@ int main(int argc, char **argv) {
     b.evt_percent = 10 + 20 * (round % 4);
     for (int n = 0; n < 300; n++) {
       int idx = pick(kCounters);
-      b.queue_read(0x1000 + 8 * idx);
-      if (chance(85)) b.queue_read(0x1000 + 8 * idx + 4);
+      uint32_t first = chance(50) ? 4 : 0;
+      b.queue_read(0x1000 + 8 * idx + first);
       if (chance(10)) b.queue_read(random_any_addr());
+      if (chance(85)) b.queue_read(0x1000 + 8 * idx + (4 - first));
     }
     b.run_until_idle(60000);
   }
