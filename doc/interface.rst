@@ -125,8 +125,8 @@ an OKAY response. Reset values are 0 unless stated.
    * - 0x0008
      - ``CONTROL``
      - WO
-     - bit 0 ``SWAP`` requests an epoch swap, bit 1 ``COUNTER_CLEAR`` zeroes every counter.
-       Both are pulses and read as 0
+     - bit 0 ``SWAP`` requests an epoch swap (see Rule versions below), bit 1
+       ``COUNTER_CLEAR`` zeroes every counter. Both are pulses and read as 0
    * - 0x000C
      - ``EPOCH``
      - RO
@@ -201,11 +201,11 @@ an OKAY response. Reset values are 0 unless stated.
    * - 0x009C
      - ``IRQ_STATUS``
      - RW1C
-     - bit 0 alert ring, bit 1 mirror ring
+     - bit 0 alert ring, bit 1 mirror ring, bit 2 swap drained
    * - 0x00A0
      - ``IRQ_ENABLE``
      - RW
-     - bit 0 alert ring, bit 1 mirror ring
+     - bit 0 alert ring, bit 1 mirror ring, bit 2 swap drained
    * - 0x00C0 to 0x00D0
      - ``MIRROR_*``
      - as alert
@@ -316,7 +316,16 @@ word, so a pair read across a clear returns one consistent value from before the
    * - 54
      - ``VDT_DROP_TCP``
      - TCP segments dropped because they cover a saved drop sequence
-   * - 55 to 63
+   * - 55 to 87
+     -
+     - reserved, read 0
+   * - 88
+     - ``CSR_SWAP``
+     - swaps taken
+   * - 89
+     - ``CSR_SWAP_REFUSED``
+     - ``CONTROL.SWAP`` writes refused because a swap was still draining
+   * - 90 to 127
      -
      - reserved, read 0
 
@@ -325,13 +334,34 @@ their sum equals ``PRS_FRAME`` once the block is idle. The scan and rule counter
 also count events of frames that are later dropped as bad frames, because scanning runs
 while a frame arrives.
 
+Rule versions
+-------------
+
+``EPOCH`` is the epoch stamped on new frames, 0 after reset, and ``STATUS.ACTIVE_BANK`` is its
+bit 0. A frame is stamped when its first beat enters mw_prs, and every banked table lookup
+for it uses the bank given by bit 0 of its stamp. A frame held in DRAM is stamped again when
+it is re-injected, so its verdict comes from the epoch current at its re-injection.
+
+A write of 1 to ``CONTROL.SWAP`` is taken when ``STATUS.SWAP_PENDING`` is 0. ``EPOCH`` then
+increments (modulo 256) and ``SWAP_PENDING`` is set, both before the write response. Frames
+whose first beat arrives from the cycle after the write is applied take the new epoch.
+``SWAP_PENDING`` clears once every frame stamped with the old epoch has left the block
+(forwarded, dropped or moved to the held region), and ``IRQ_STATUS`` bit 2 is set in the same
+cycle. With no frame in flight, ``SWAP_PENDING`` reads 0 again from the third cycle after the
+write is applied.
+
+A swap requested while ``SWAP_PENDING`` is set is refused: the epoch does not change and
+``CSR_SWAP_REFUSED`` counts it. Software must therefore wait for ``SWAP_PENDING`` to clear (or
+for the interrupt) before it writes the bank that has just become inactive and swaps again.
+A reset ends a swap in progress, and ``EPOCH`` is 0 again.
+
 Tables
 ------
 
 Tables are written through ``TBL_SELECT``, ``TBL_ADDR``, ``TBL_DATA`` and ``TBL_COMMAND``.
 Banked tables have two banks, and a packet reads the bank given by bit 0 of its epoch stamp.
 Pools are shared by both epochs. Software writes new rules into the bank that is not active,
-then swaps (see Rule versions in ``spec.rst``).
+then swaps (see Rule versions above).
 
 .. list-table:: Tables
    :header-rows: 1
@@ -643,10 +673,15 @@ Where requests meet
      - The block writes an entry only while the ring is not full, so it never overwrites an
        entry software has not consumed.
    * - Table write during traffic
-     - A write to the bank not in use takes effect at the swap. A write to a bank in use or to
-       a pool is seen by lookups after the write's cycle, and a packet may see a mix of old
-       and new entries. Bloom bits may be set at any time (a superset is safe) and must be
-       cleared only after the swap drains.
+     - A write to the bank not in use takes effect at the swap. Writes to a bank in use are
+       allowed and are not refused. They are seen by lookups after the write's cycle, and a
+       packet may see old, new or a mix of old and new entries. The old bank stays in use
+       until ``SWAP_PENDING`` clears. Pool entries follow the same rule. Bloom bits may be set
+       at any time (a superset is safe) and must be cleared only after the swap drains.
+   * - Swap request and swap in progress
+     - A ``CONTROL.SWAP`` write while ``SWAP_PENDING`` is set is refused and counted. When
+       the write is applied in the cycle in which the previous swap drains, ``SWAP_PENDING`` is
+       still set in that cycle and the write is refused.
    * - Register write during traffic
      - Timeouts, fail modes and the parse action take effect for packets whose START passes
        the unit after the write. Base registers and ``BUCKETS_LOG2`` must not change after

@@ -345,7 +345,15 @@ epoch has left. Pools (pattern nodes, rule lists, modifiers) are shared by both 
 software writes new entries into free space and frees old ones after the swap drains. Bloom
 filters have no bank. Software first sets the bits of new anchors, swaps, and clears stale
 bits after the drain. A flow whose stored epoch differs from its packet's drops its chains
-and set and takes a new header list. The swap itself is not built yet.
+and set and takes a new header list.
+
+mw_csr keeps a count of frames in flight for each of the two epochs that can be live at once.
+mw_prs raises ``stamp`` for every first beat it takes, MAC or re-injected, and mw_vdt reports
+``done`` with the stamp when a frame's cells are freed and ``held_done`` when the END of a held
+frame passes it. A held frame is stamped again at re-injection, so the drain never waits for
+a hold timeout, and a re-injected segment sees the same epoch as the packets of its flow that
+arrive with it. A second swap is refused while one drains, so bit 0 of the stamp always tells
+the two live epochs apart. The register rules are in the interface document.
 
 Budgets
 -------

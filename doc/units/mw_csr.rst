@@ -31,11 +31,27 @@ Ports
    * - ``epoch``
      - out
      - 8
-     - Epoch stamped on new frames, 0 (the swap is not built)
-   * - ``stamp``, ``done_valid``, ``done_epoch``
+     - Epoch stamped on new frames
+   * - ``stamp``
      - in
-     - 1, 1, 8
-     - Epoch accounting for the swap, not used yet
+     - 1
+     - mw_prs took a first beat in the previous cycle, stamped with that cycle's ``epoch``
+   * - ``done_valid``, ``done_epoch``
+     - in
+     - 1, 8
+     - mw_vdt freed a frame with this stamp
+   * - ``held_done_valid``, ``held_done_epoch``
+     - in
+     - 1, 8
+     - The END of a held frame with this stamp passed mw_vdt
+   * - ``swap_irq``
+     - out
+     - 1
+     - ``IRQ_STATUS`` bit 2 and ``IRQ_ENABLE`` bit 2, joined with mw_hif's ``irq`` at the top
+   * - ``csr_evt``
+     - out
+     - 2
+     - Event pulses of swaps taken and refused (counters 88 and 89)
    * - ``parse_action`` to ``buckets_log2``
      - out
      - 
@@ -130,12 +146,26 @@ every ``TICK_DIV`` cycles (reset value 40,000, which is 100 us). A ``TICK_DIV`` 
 ``tick``. When ``TICK_DIV`` is written below the cycles already counted in the current
 period, the period ends in the next cycle.
 
-Not built
----------
+Epoch swap
+----------
 
-The epoch swap is not built. ``epoch`` is always 0, ``STATUS.SWAP_PENDING`` reads 0,
-``STATUS.ACTIVE_BANK`` reads 0 (bit 0 of the epoch), a write to ``CONTROL.SWAP`` has no
-effect, and the ``stamp`` and ``done_*`` inputs are not used.
+A ``CONTROL.SWAP`` write is decided in the cycle the write is applied, together with the other
+register writes. If no swap is pending, ``epoch`` increments at that edge and
+``SWAP_PENDING`` is set, so the B response already sees the new epoch. Otherwise the write
+is refused and pulses ``csr_evt[1]``.
+
+Two 16-bit counts hold the frames in flight of the two live epochs, indexed by bit 0 of the
+stamp. ``stamp`` adds one to the count of the epoch of the previous cycle, because mw_prs
+raises it one cycle after it sampled ``epoch``. ``done_valid`` and ``held_done_valid`` each
+subtract one from the count of their epoch, and all three may come in one cycle. The swap
+has drained when the old epoch's count is zero in a cycle in which the epoch of the previous
+cycle already equals the new one, so a stamp of the old epoch can no longer be on its way.
+``SWAP_PENDING`` then clears and ``IRQ_STATUS`` bit 2 is set in the same edge. With no frame
+in flight, that edge ends the second cycle after the one in which the write is applied. A write of 1 to bit 2 of
+``IRQ_STATUS`` clears it at the write, and a drain in the same cycle wins.
+
+16 bits are enough because every frame between its stamp and its done holds at least one of
+the 4,096 buffer cells, and held frames leave the count at their END.
 
 Test
 ----
@@ -148,11 +178,21 @@ in the first cycle), each register written and read back with full and partial s
 register outputs after every write, every table-write pulse field by field against the
 registers at the command, the ``FLOW_START`` and ``IRQ_STATUS`` pulses, that ``CONTROL.SWAP``
 changes nothing, the tick period at several ``TICK_DIV`` values and at the reset value, and
-``time_now``. Events are driven at random on all 128 bits, and counters are preloaded through
+``time_now``. The swap part acts as mw_prs and mw_vdt: it stamps frames at random rates with
+the epoch seen in the previous cycle and finishes them after random delays through both done
+ports. It checks that a swap taken changes ``EPOCH`` and ``ACTIVE_BANK`` by the write response,
+that ``STATUS.SWAP_PENDING`` reads set until the drain, that the drain interrupt never rises
+while a frame of the old epoch is in flight and rises within six cycles after the last one
+leaves, that one to three swaps written while a frame of the old epoch is held for 400 cycles
+are refused, that the swap and refusal events match the model's counts, and that a reset in
+mid-swap followed by a swap in the first cycle starts again from epoch 0. Events are driven at
+random on all 128 bits, and counters are preloaded through
 the hierarchy close to the 2^32 carry, so a torn pair or a carry lost across the split would
 be off by 2^32. Pairs are read low word first or high word first at random, sometimes with
 another read between them. Each pair must lie between the count of driven events two cycles
 before the first AR and the count at its R response. Counter clears run with events on, and a final quiet read of every counter is
 exact. Resets come in mid-traffic, followed by accesses in the first cycle. The checker
 ``mw_csr_chk`` holds the AXI4-Lite response rules, one access in flight per direction, the
-pulse lengths and the time base steps.
+pulse lengths, the time base steps, and for the swap that the epoch moves by one only when a
+swap is taken, that the pending bit falls only with the old count at zero, and that no
+in-flight count wraps.

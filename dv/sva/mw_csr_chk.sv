@@ -28,7 +28,14 @@ module mw_csr_chk (
     input logic csr_aw_full,
     input logic csr_w_full,
     input logic csr_rd_pend,
-    input logic csr_rd_wait
+    input logic csr_rd_wait,
+
+    // Internal: swap state
+    input logic        csr_swap_pending_q,
+    input logic [15:0] csr_flight_0,
+    input logic [15:0] csr_flight_1,
+    input logic [15:0] csr_flight_old,
+    input logic        swap_irq
 );
 
   default clocking @(posedge clk);
@@ -80,8 +87,28 @@ module mw_csr_chk (
   assert property ($past(rst_n) |-> time_now == $past(time_now) + 64'd1);
   a_tick_step :
   assert property ($past(rst_n) |-> tick == $past(tick) || tick == $past(tick) + 16'd1);
-  a_epoch_fixed :
-  assert property (epoch == 8'd0);
+  // Epoch flips only with a swap taken while none drains
+  a_epoch_step :
+  assert property ($past(rst_n) |-> epoch == $past(epoch) || epoch == $past(epoch) + 8'd1);
+  a_epoch_flip :
+  assert property ($past(
+      rst_n
+  ) && epoch != $past(
+      epoch
+  ) |-> csr_swap_pending_q && !$past(
+      csr_swap_pending_q
+  ));
+  a_drain_empty :
+  assert property ($past(rst_n) && $fell(csr_swap_pending_q) |-> $past(csr_flight_old == 16'd0));
+  a_flight_no_wrap :
+  assert property (csr_flight_0 != 16'hFFFF && csr_flight_1 != 16'hFFFF);
+  a_idle_no_old :
+  assert property (!csr_swap_pending_q && $past(!csr_swap_pending_q) |-> csr_flight_old == 16'd0);
+
+  c_swap_refused_window :
+  cover property (csr_swap_pending_q && csr_flight_old > 16'd4);
+  c_swap_irq :
+  cover property (swap_irq);
 
   c_write_read_together :
   cover property (s_axil_bvalid && s_axil_rvalid);
@@ -93,29 +120,34 @@ module mw_csr_chk (
 endmodule
 
 bind mw_csr mw_csr_chk u_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_axil_awvalid(s_axil_awvalid),
-    .s_axil_awready(s_axil_awready),
-    .s_axil_wvalid (s_axil_wvalid),
-    .s_axil_wready (s_axil_wready),
-    .s_axil_bvalid (s_axil_bvalid),
-    .s_axil_bready (s_axil_bready),
-    .s_axil_bresp  (s_axil_bresp),
-    .s_axil_arvalid(s_axil_arvalid),
-    .s_axil_arready(s_axil_arready),
-    .s_axil_rvalid (s_axil_rvalid),
-    .s_axil_rready (s_axil_rready),
-    .s_axil_rdata  (s_axil_rdata),
-    .s_axil_rresp  (s_axil_rresp),
-    .tbl_valid     (tbl_valid),
-    .flow_start    (flow_start),
-    .irq_ack       (irq_ack),
-    .tick          (tick),
-    .time_now      (time_now),
-    .epoch         (epoch),
-    .csr_aw_full   (csr_aw_full),
-    .csr_w_full    (csr_w_full),
-    .csr_rd_pend   (csr_rd_pend),
-    .csr_rd_wait   (csr_rd_wait)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .s_axil_awvalid    (s_axil_awvalid),
+    .s_axil_awready    (s_axil_awready),
+    .s_axil_wvalid     (s_axil_wvalid),
+    .s_axil_wready     (s_axil_wready),
+    .s_axil_bvalid     (s_axil_bvalid),
+    .s_axil_bready     (s_axil_bready),
+    .s_axil_bresp      (s_axil_bresp),
+    .s_axil_arvalid    (s_axil_arvalid),
+    .s_axil_arready    (s_axil_arready),
+    .s_axil_rvalid     (s_axil_rvalid),
+    .s_axil_rready     (s_axil_rready),
+    .s_axil_rdata      (s_axil_rdata),
+    .s_axil_rresp      (s_axil_rresp),
+    .tbl_valid         (tbl_valid),
+    .flow_start        (flow_start),
+    .irq_ack           (irq_ack),
+    .tick              (tick),
+    .time_now          (time_now),
+    .epoch             (epoch),
+    .csr_aw_full       (csr_aw_full),
+    .csr_w_full        (csr_w_full),
+    .csr_rd_pend       (csr_rd_pend),
+    .csr_rd_wait       (csr_rd_wait),
+    .csr_swap_pending_q(csr_swap_pending_q),
+    .csr_flight_0      (csr_flight_0),
+    .csr_flight_1      (csr_flight_1),
+    .csr_flight_old    (csr_flight_old),
+    .swap_irq          (swap_irq)
 );

@@ -32,6 +32,9 @@ module mw_csr (
     stamp,
     done_valid,
     done_epoch,
+    held_done_valid,
+    held_done_epoch,
+    swap_irq,
     parse_action,
     fail_mode,
     hold_timeout,
@@ -61,7 +64,8 @@ module mw_csr (
     mirror_prod,
     irq_status,
     init_done,
-    evt
+    evt,
+    csr_evt
 );
 
   `include "mw_stream.vh"
@@ -103,6 +107,9 @@ module mw_csr (
   input wire stamp;
   input wire done_valid;
   input wire [EPOCH_W-1:0] done_epoch;
+  input wire held_done_valid;
+  input wire [EPOCH_W-1:0] held_done_epoch;
+  output wire swap_irq;
 
   // Configuration
   output wire parse_action;
@@ -137,6 +144,7 @@ module mw_csr (
   input wire [1:0] irq_status;
   input wire init_done;
   input wire [EVT_W-1:0] evt;
+  output wire [1:0] csr_evt;
 
   parameter integer COUNTERS = 104;
 
@@ -194,9 +202,15 @@ module mw_csr (
 
   localparam integer TBL_BANK_BIT = 8;
   localparam integer BASE_HI_W = DRAM_ADDR_W - 32;
+  localparam integer IRQ_BITS = 3;
 
-  // Swap is not built, so every packet reads bank 0
-  localparam [EPOCH_W-1:0] EPOCH_FIXED = {EPOCH_W{1'b0}};
+  // Frames of one epoch in flight: at most one per buffer cell
+  localparam integer FLIGHT_W = 16;
+  localparam [FLIGHT_W-1:0] FLIGHT_ONE = 1;
+
+  // Own event bits
+  localparam integer EV_SWAP = 0;
+  localparam integer EV_SWAP_REFUSED = 1;
 
   integer i;
 
@@ -305,7 +319,7 @@ module mw_csr (
   reg [15:0] csr_alert_cons_q;
   reg [15:0] csr_irq_count_q;
   reg [15:0] csr_irq_timer_q;
-  reg [1:0] csr_irq_enable_q;
+  reg [IRQ_BITS-1:0] csr_irq_enable_q;
   reg [63:0] csr_mirror_base_q;
   reg [4:0] csr_mirror_size_log2_q;
   reg [15:0] csr_mirror_cons_q;
@@ -319,6 +333,11 @@ module mw_csr (
   reg csr_clear_q;
   reg [1:0] csr_irq_ack_q;
 
+  // Epoch state, written in the swap block below
+  reg [EPOCH_W-1:0] csr_epoch_q;
+  reg csr_swap_pending_q;
+  reg csr_swap_irq_q;
+
   // Read view of the register words, unlisted words read 0
   reg [32*MAP_WORDS-1:0] csr_map;
 
@@ -326,8 +345,9 @@ module mw_csr (
     csr_map = {32 * MAP_WORDS{1'b0}};
     csr_map[32*W_ID+:32] = ID_VALUE;
     csr_map[32*W_STATUS+STATUS_INIT_DONE] = init_done;
-    csr_map[32*W_STATUS+STATUS_ACTIVE_BANK] = EPOCH_FIXED[0];
-    csr_map[32*W_EPOCH+:EPOCH_W] = EPOCH_FIXED;
+    csr_map[32*W_STATUS+STATUS_SWAP_PENDING] = csr_swap_pending_q;
+    csr_map[32*W_STATUS+STATUS_ACTIVE_BANK] = csr_epoch_q[0];
+    csr_map[32*W_EPOCH+:EPOCH_W] = csr_epoch_q;
     csr_map[32*W_PARSE_ACTION] = csr_parse_action_q;
     csr_map[32*W_FAIL_MODE+:16] = csr_fail_mode_q;
     csr_map[32*W_HOLD_TIMEOUT+:16] = csr_hold_timeout_q;
@@ -354,7 +374,8 @@ module mw_csr (
     csr_map[32*W_IRQ_COUNT+:16] = csr_irq_count_q;
     csr_map[32*W_IRQ_TIMER+:16] = csr_irq_timer_q;
     csr_map[32*W_IRQ_STATUS+:2] = irq_status;
-    csr_map[32*W_IRQ_ENABLE+:2] = csr_irq_enable_q;
+    csr_map[32*W_IRQ_STATUS+IRQ_SWAP] = csr_swap_irq_q;
+    csr_map[32*W_IRQ_ENABLE+:IRQ_BITS] = csr_irq_enable_q;
     csr_map[32*W_MIRROR_BASE_LO+:32] = csr_mirror_base_q[31:0];
     csr_map[32*W_MIRROR_BASE_HI+:32] = csr_mirror_base_q[63:32];
     csr_map[32*W_MIRROR_SIZE_LOG2+:5] = csr_mirror_size_log2_q;
@@ -396,7 +417,7 @@ module mw_csr (
       csr_alert_cons_q <= 16'd0;
       csr_irq_count_q <= 16'd0;
       csr_irq_timer_q <= 16'd0;
-      csr_irq_enable_q <= 2'd0;
+      csr_irq_enable_q <= {IRQ_BITS{1'b0}};
       csr_mirror_base_q <= 64'd0;
       csr_mirror_size_log2_q <= 5'd0;
       csr_mirror_cons_q <= 16'd0;
@@ -434,7 +455,7 @@ module mw_csr (
       if (csr_wr_hit[W_ALERT_CONS]) csr_alert_cons_q <= csr_wr_value[15:0];
       if (csr_wr_hit[W_IRQ_COUNT]) csr_irq_count_q <= csr_wr_value[15:0];
       if (csr_wr_hit[W_IRQ_TIMER]) csr_irq_timer_q <= csr_wr_value[15:0];
-      if (csr_wr_hit[W_IRQ_ENABLE]) csr_irq_enable_q <= csr_wr_value[1:0];
+      if (csr_wr_hit[W_IRQ_ENABLE]) csr_irq_enable_q <= csr_wr_value[IRQ_BITS-1:0];
       if (csr_wr_hit[W_MIRROR_BASE_LO]) csr_mirror_base_q[31:0] <= csr_wr_value;
       if (csr_wr_hit[W_MIRROR_BASE_HI]) csr_mirror_base_q[63:32] <= csr_wr_value;
       if (csr_wr_hit[W_MIRROR_SIZE_LOG2]) csr_mirror_size_log2_q <= csr_wr_value[4:0];
@@ -464,6 +485,77 @@ module mw_csr (
       csr_irq_ack_q <= {2{csr_wr_hit[W_IRQ_STATUS] && csr_wr_low_byte}} & csr_w_data[1:0];
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Epoch swap
+
+  // mw_prs raises stamp the cycle after it sampled epoch, so a stamp counts
+  // against the epoch of the previous cycle. Only two epochs can be in flight,
+  // because a swap is refused while the previous one drains, so bit 0 tells
+  // them apart.
+  reg [EPOCH_W-1:0] csr_epoch_d1;
+  reg [FLIGHT_W-1:0] csr_flight_0;
+  reg [FLIGHT_W-1:0] csr_flight_1;
+  reg [1:0] csr_evt_q;
+
+  wire csr_stamp_0 = stamp && !csr_epoch_d1[0];
+  wire csr_stamp_1 = stamp && csr_epoch_d1[0];
+  wire csr_done_0 = done_valid && !done_epoch[0];
+  wire csr_done_1 = done_valid && done_epoch[0];
+  wire csr_held_0 = held_done_valid && !held_done_epoch[0];
+  wire csr_held_1 = held_done_valid && held_done_epoch[0];
+
+  wire [FLIGHT_W-1:0] csr_flight_0_next = csr_flight_0 + (csr_stamp_0 ? FLIGHT_ONE : {FLIGHT_W{1'b0}})
+      - (csr_done_0 ? FLIGHT_ONE : {FLIGHT_W{1'b0}}) - (csr_held_0 ? FLIGHT_ONE : {FLIGHT_W{1'b0}});
+  wire [FLIGHT_W-1:0] csr_flight_1_next = csr_flight_1 + (csr_stamp_1 ? FLIGHT_ONE : {FLIGHT_W{1'b0}})
+      - (csr_done_1 ? FLIGHT_ONE : {FLIGHT_W{1'b0}}) - (csr_held_1 ? FLIGHT_ONE : {FLIGHT_W{1'b0}});
+
+  // The old bank is the one not active. Its count is final once no stamp of
+  // the old epoch can still arrive, which is one cycle after the flip.
+  wire [FLIGHT_W-1:0] csr_flight_old = csr_epoch_q[0] ? csr_flight_0 : csr_flight_1;
+  wire csr_drained = csr_swap_pending_q && (csr_epoch_d1 == csr_epoch_q) &&
+      (csr_flight_old == {FLIGHT_W{1'b0}});
+  // The epoch flips with the write, so the B response sees the new one
+  wire csr_swap_req = csr_wr_hit[W_CONTROL] && csr_wr_low_byte && csr_w_data[CONTROL_SWAP];
+  wire csr_swap_ack = csr_wr_hit[W_IRQ_STATUS] && csr_wr_low_byte && csr_w_data[IRQ_SWAP];
+  wire csr_swap_take = csr_swap_req && !csr_swap_pending_q;
+  wire csr_swap_refuse = csr_swap_req && csr_swap_pending_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_epoch_q <= {EPOCH_W{1'b0}};
+      csr_epoch_d1 <= {EPOCH_W{1'b0}};
+      csr_swap_pending_q <= 1'b0;
+      csr_swap_irq_q <= 1'b0;
+      csr_flight_0 <= {FLIGHT_W{1'b0}};
+      csr_flight_1 <= {FLIGHT_W{1'b0}};
+      csr_evt_q <= 2'd0;
+    end else begin
+      csr_epoch_d1 <= csr_epoch_q;
+      csr_flight_0 <= csr_flight_0_next;
+      csr_flight_1 <= csr_flight_1_next;
+
+      if (csr_swap_take) begin
+        csr_epoch_q <= csr_epoch_q + 1'b1;
+        csr_swap_pending_q <= 1'b1;
+      end else if (csr_drained) begin
+        csr_swap_pending_q <= 1'b0;
+      end
+
+      // A drain in the cycle of the clear raises the bit again
+      if (csr_drained) begin
+        csr_swap_irq_q <= 1'b1;
+      end else if (csr_swap_ack) begin
+        csr_swap_irq_q <= 1'b0;
+      end
+
+      csr_evt_q[EV_SWAP] <= csr_swap_take;
+      csr_evt_q[EV_SWAP_REFUSED] <= csr_swap_refuse;
+    end
+  end
+
+  assign swap_irq = csr_swap_irq_q && csr_irq_enable_q[IRQ_SWAP];
+  assign csr_evt  = csr_evt_q;
 
   // ---------------------------------------------------------------------------
   // Tick and time
@@ -577,7 +669,7 @@ module mw_csr (
   assign tbl_bank = csr_tbl_bank_q;
   assign tbl_addr = csr_tbl_addr_q;
   assign tbl_data = csr_tbl_data_q;
-  assign epoch = EPOCH_FIXED;
+  assign epoch = csr_epoch_q;
   assign parse_action = csr_parse_action_q;
   assign fail_mode = csr_fail_mode_q;
   assign hold_timeout = csr_hold_timeout_q;
@@ -601,19 +693,18 @@ module mw_csr (
   assign mirror_cons = csr_mirror_cons_q;
   assign irq_count = csr_irq_count_q;
   assign irq_timer = csr_irq_timer_q;
-  assign irq_enable = csr_irq_enable_q;
+  assign irq_enable = csr_irq_enable_q[1:0];
   assign irq_ack = csr_irq_ack_q;
 
-  // The swap and its drain are not built, so the stamp and done reports are
-  // not used yet. The low address bits are ignored on aligned registers.
+  // Units select their bank by bit 0 of the epoch. The low address bits are
+  // ignored on aligned registers.
   wire csr_unused = &{
     1'b0,
-    stamp,
-    done_valid,
-    done_epoch,
+    done_epoch[EPOCH_W-1:1],
+    held_done_epoch[EPOCH_W-1:1],
     csr_aw_addr[1:0],
     csr_rd_addr[1:0],
-    csr_w_data[31:CONTROL_COUNTER_CLEAR+1]
+    csr_w_data[31:IRQ_SWAP+1]
   };
 
 endmodule

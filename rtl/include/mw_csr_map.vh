@@ -69,6 +69,11 @@ localparam integer STATUS_ACTIVE_BANK = 2;
 localparam integer CONTROL_SWAP = 0;
 localparam integer CONTROL_COUNTER_CLEAR = 1;
 
+// Interrupt bits
+localparam integer IRQ_ALERT = 0;
+localparam integer IRQ_MIRROR = 1;
+localparam integer IRQ_SWAP = 2;
+
 // Event counter indices
 localparam integer EVT_PRS_FRAME = 0;
 localparam integer EVT_PRS_MAC_ERR = 1;
@@ -129,4 +134,6 @@ localparam integer EVT_VDT_DROP_TCP = 54;
 // Indices 55 to 63 are kept for mw_tro held segments, 64 to 71 for mw_flw
 // drains, flushes and aging, 72 to 79 for mw_ver chains, 80 to 87 for mw_rul
 // groups and modifiers, 88 to 103 for mw_csr, mw_vdt, mw_hif and mw_pbf.
+localparam integer EVT_CSR_SWAP = 88;
+localparam integer EVT_CSR_SWAP_REFUSED = 89;
 /* verilator lint_on UNUSEDPARAM */

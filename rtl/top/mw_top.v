@@ -122,299 +122,304 @@ module mw_top #(
   `include "mw_mem_if.vh"
 
   // Record links between units
-  wire                   prs_dn_valid;
-  wire                   hcl_up_ready;
-  wire [ REC_TYPE_W-1:0] prs_dn_type;
-  wire [ REC_SLOT_W-1:0] prs_dn_slot;
-  wire [ REC_FLOW_W-1:0] prs_dn_flow;
-  wire [  REC_TAG_W-1:0] prs_dn_tag;
-  wire [ REC_DATA_W-1:0] prs_dn_data;
+  wire                    prs_dn_valid;
+  wire                    hcl_up_ready;
+  wire [  REC_TYPE_W-1:0] prs_dn_type;
+  wire [  REC_SLOT_W-1:0] prs_dn_slot;
+  wire [  REC_FLOW_W-1:0] prs_dn_flow;
+  wire [   REC_TAG_W-1:0] prs_dn_tag;
+  wire [  REC_DATA_W-1:0] prs_dn_data;
 
-  wire                   hcl_dn_valid;
-  wire                   flw_up_ready;
-  wire [ REC_TYPE_W-1:0] hcl_dn_type;
-  wire [ REC_SLOT_W-1:0] hcl_dn_slot;
-  wire [ REC_FLOW_W-1:0] hcl_dn_flow;
-  wire [  REC_TAG_W-1:0] hcl_dn_tag;
-  wire [ REC_DATA_W-1:0] hcl_dn_data;
+  wire                    hcl_dn_valid;
+  wire                    flw_up_ready;
+  wire [  REC_TYPE_W-1:0] hcl_dn_type;
+  wire [  REC_SLOT_W-1:0] hcl_dn_slot;
+  wire [  REC_FLOW_W-1:0] hcl_dn_flow;
+  wire [   REC_TAG_W-1:0] hcl_dn_tag;
+  wire [  REC_DATA_W-1:0] hcl_dn_data;
 
-  wire                   flw_dn_valid;
-  wire                   tro_up_ready;
-  wire [ REC_TYPE_W-1:0] flw_dn_type;
-  wire [ REC_SLOT_W-1:0] flw_dn_slot;
-  wire [ REC_FLOW_W-1:0] flw_dn_flow;
-  wire [  REC_TAG_W-1:0] flw_dn_tag;
-  wire [ REC_DATA_W-1:0] flw_dn_data;
+  wire                    flw_dn_valid;
+  wire                    tro_up_ready;
+  wire [  REC_TYPE_W-1:0] flw_dn_type;
+  wire [  REC_SLOT_W-1:0] flw_dn_slot;
+  wire [  REC_FLOW_W-1:0] flw_dn_flow;
+  wire [   REC_TAG_W-1:0] flw_dn_tag;
+  wire [  REC_DATA_W-1:0] flw_dn_data;
 
-  wire                   tro_dn_valid;
-  wire                   anc_up_ready;
-  wire [ REC_TYPE_W-1:0] tro_dn_type;
-  wire [ REC_SLOT_W-1:0] tro_dn_slot;
-  wire [ REC_FLOW_W-1:0] tro_dn_flow;
-  wire [  REC_TAG_W-1:0] tro_dn_tag;
-  wire [ REC_DATA_W-1:0] tro_dn_data;
+  wire                    tro_dn_valid;
+  wire                    anc_up_ready;
+  wire [  REC_TYPE_W-1:0] tro_dn_type;
+  wire [  REC_SLOT_W-1:0] tro_dn_slot;
+  wire [  REC_FLOW_W-1:0] tro_dn_flow;
+  wire [   REC_TAG_W-1:0] tro_dn_tag;
+  wire [  REC_DATA_W-1:0] tro_dn_data;
 
-  wire                   anc_dn_valid;
-  wire                   ver_up_ready;
-  wire                   anc_dn_ctl_valid;
-  wire [ REC_TYPE_W-1:0] anc_dn_type;
-  wire [ REC_SLOT_W-1:0] anc_dn_slot;
-  wire [ REC_FLOW_W-1:0] anc_dn_flow;
-  wire [  REC_TAG_W-1:0] anc_dn_tag;
-  wire [ REC_DATA_W-1:0] anc_dn_data;
-  wire                   anc_dn_lane_valid;
-  wire [       PL_W-1:0] anc_dn_lane;
+  wire                    anc_dn_valid;
+  wire                    ver_up_ready;
+  wire                    anc_dn_ctl_valid;
+  wire [  REC_TYPE_W-1:0] anc_dn_type;
+  wire [  REC_SLOT_W-1:0] anc_dn_slot;
+  wire [  REC_FLOW_W-1:0] anc_dn_flow;
+  wire [   REC_TAG_W-1:0] anc_dn_tag;
+  wire [  REC_DATA_W-1:0] anc_dn_data;
+  wire                    anc_dn_lane_valid;
+  wire [        PL_W-1:0] anc_dn_lane;
 
-  wire                   ver_dn_valid;
-  wire                   rul_up_ready;
-  wire                   ver_dn_ctl_valid;
-  wire [ REC_TYPE_W-1:0] ver_dn_type;
-  wire [ REC_SLOT_W-1:0] ver_dn_slot;
-  wire [ REC_FLOW_W-1:0] ver_dn_flow;
-  wire [  REC_TAG_W-1:0] ver_dn_tag;
-  wire [ REC_DATA_W-1:0] ver_dn_data;
-  wire                   ver_dn_lane_valid;
-  wire [       MT_W-1:0] ver_dn_lane;
+  wire                    ver_dn_valid;
+  wire                    rul_up_ready;
+  wire                    ver_dn_ctl_valid;
+  wire [  REC_TYPE_W-1:0] ver_dn_type;
+  wire [  REC_SLOT_W-1:0] ver_dn_slot;
+  wire [  REC_FLOW_W-1:0] ver_dn_flow;
+  wire [   REC_TAG_W-1:0] ver_dn_tag;
+  wire [  REC_DATA_W-1:0] ver_dn_data;
+  wire                    ver_dn_lane_valid;
+  wire [        MT_W-1:0] ver_dn_lane;
 
-  wire                   rul_dn_valid;
-  wire                   vdt_up_ready;
-  wire [ REC_TYPE_W-1:0] rul_dn_type;
-  wire [ REC_SLOT_W-1:0] rul_dn_slot;
-  wire [ REC_FLOW_W-1:0] rul_dn_flow;
-  wire [  REC_TAG_W-1:0] rul_dn_tag;
-  wire [ REC_DATA_W-1:0] rul_dn_data;
+  wire                    rul_dn_valid;
+  wire                    vdt_up_ready;
+  wire [  REC_TYPE_W-1:0] rul_dn_type;
+  wire [  REC_SLOT_W-1:0] rul_dn_slot;
+  wire [  REC_FLOW_W-1:0] rul_dn_flow;
+  wire [   REC_TAG_W-1:0] rul_dn_tag;
+  wire [  REC_DATA_W-1:0] rul_dn_data;
 
   // Re-injected frames, mw_tro to mw_prs
-  wire                   tro_rij_valid;
-  wire                   prs_rij_ready;
-  wire [          511:0] tro_rij_data;
-  wire [           63:0] tro_rij_keep;
-  wire                   tro_rij_last;
+  wire                    tro_rij_valid;
+  wire                    prs_rij_ready;
+  wire [           511:0] tro_rij_data;
+  wire [            63:0] tro_rij_keep;
+  wire                    tro_rij_last;
 
   // Packet buffer write side
-  wire                   prs_rsv_valid;
-  wire                   pbf_rsv_ready;
-  wire [    CELLS_W-1:0] prs_rsv_cells;
-  wire                   prs_rsv_reinj;
-  wire [   HANDLE_W-1:0] pbf_rsv_handle;
-  wire                   prs_wr_valid;
-  wire                   pbf_wr_ready;
-  wire [          511:0] prs_wr_data;
-  wire                   prs_wr_last;
-  wire [            6:0] prs_wr_bytes;
-  wire [   HANDLE_W-1:0] pbf_cur_handle;
-  wire [      LEN_W-1:0] pbf_cur_bytes;
-  wire                   pbf_cur_active;
-  wire [            8:0] flw_park_free;
-  wire                   pbf_mac_room;
+  wire                    prs_rsv_valid;
+  wire                    pbf_rsv_ready;
+  wire [     CELLS_W-1:0] prs_rsv_cells;
+  wire                    prs_rsv_reinj;
+  wire [    HANDLE_W-1:0] pbf_rsv_handle;
+  wire                    prs_wr_valid;
+  wire                    pbf_wr_ready;
+  wire [           511:0] prs_wr_data;
+  wire                    prs_wr_last;
+  wire [             6:0] prs_wr_bytes;
+  wire [    HANDLE_W-1:0] pbf_cur_handle;
+  wire [       LEN_W-1:0] pbf_cur_bytes;
+  wire                    pbf_cur_active;
+  wire [             8:0] flw_park_free;
+  wire                    pbf_mac_room;
 
   // Packet buffer read clients
-  wire                   anc_pbf_req_valid;
-  wire                   pbf_scan_req_ready;
-  wire [   HANDLE_W-1:0] anc_pbf_req_cell;
-  wire                   pbf_scan_rsp_valid;
-  wire [ PBF_CELL_W-1:0] pbf_scan_rsp_data;
-  wire [   HANDLE_W-1:0] pbf_scan_rsp_next;
+  wire                    anc_pbf_req_valid;
+  wire                    pbf_scan_req_ready;
+  wire [    HANDLE_W-1:0] anc_pbf_req_cell;
+  wire                    pbf_scan_rsp_valid;
+  wire [  PBF_CELL_W-1:0] pbf_scan_rsp_data;
+  wire [    HANDLE_W-1:0] pbf_scan_rsp_next;
 
-  wire                   vdt_pbf_req_valid;
-  wire                   pbf_egr_req_ready;
-  wire [   HANDLE_W-1:0] vdt_pbf_req_cell;
-  wire                   pbf_egr_rsp_valid;
-  wire [ PBF_CELL_W-1:0] pbf_egr_rsp_data;
-  wire [   HANDLE_W-1:0] pbf_egr_rsp_next;
+  wire                    vdt_pbf_req_valid;
+  wire                    pbf_egr_req_ready;
+  wire [    HANDLE_W-1:0] vdt_pbf_req_cell;
+  wire                    pbf_egr_rsp_valid;
+  wire [  PBF_CELL_W-1:0] pbf_egr_rsp_data;
+  wire [    HANDLE_W-1:0] pbf_egr_rsp_next;
 
-  wire                   tro_pbf_req_valid;
-  wire                   pbf_hold_req_ready;
-  wire [   HANDLE_W-1:0] tro_pbf_req_cell;
-  wire                   pbf_hold_rsp_valid;
-  wire [ PBF_CELL_W-1:0] pbf_hold_rsp_data;
-  wire [   HANDLE_W-1:0] pbf_hold_rsp_next;
+  wire                    tro_pbf_req_valid;
+  wire                    pbf_hold_req_ready;
+  wire [    HANDLE_W-1:0] tro_pbf_req_cell;
+  wire                    pbf_hold_rsp_valid;
+  wire [  PBF_CELL_W-1:0] pbf_hold_rsp_data;
+  wire [    HANDLE_W-1:0] pbf_hold_rsp_next;
 
-  wire                   hif_pbf_req_valid;
-  wire                   pbf_mirr_req_ready;
-  wire [   HANDLE_W-1:0] hif_pbf_req_cell;
-  wire                   pbf_mirr_rsp_valid;
-  wire [ PBF_CELL_W-1:0] pbf_mirr_rsp_data;
-  wire [   HANDLE_W-1:0] pbf_mirr_rsp_next;
+  wire                    hif_pbf_req_valid;
+  wire                    pbf_mirr_req_ready;
+  wire [    HANDLE_W-1:0] hif_pbf_req_cell;
+  wire                    pbf_mirr_rsp_valid;
+  wire [  PBF_CELL_W-1:0] pbf_mirr_rsp_data;
+  wire [    HANDLE_W-1:0] pbf_mirr_rsp_next;
 
   // Packet buffer frees
-  wire                   vdt_free_valid;
-  wire                   pbf_egr_free_ready;
-  wire [   HANDLE_W-1:0] vdt_free_head;
-  wire [    CELLS_W-1:0] vdt_free_cells;
-  wire                   tro_free_valid;
-  wire                   pbf_hold_free_ready;
-  wire [   HANDLE_W-1:0] tro_free_head;
-  wire [    CELLS_W-1:0] tro_free_cells;
+  wire                    vdt_free_valid;
+  wire                    pbf_egr_free_ready;
+  wire [    HANDLE_W-1:0] vdt_free_head;
+  wire [     CELLS_W-1:0] vdt_free_cells;
+  wire                    tro_free_valid;
+  wire                    pbf_hold_free_ready;
+  wire [    HANDLE_W-1:0] tro_free_head;
+  wire [     CELLS_W-1:0] tro_free_cells;
 
   // DRAM clients
-  wire                   flw_mem_rd_valid;
-  wire                   mem_flw_rd_ready;
-  wire [DRAM_ADDR_W-1:0] flw_mem_rd_addr;
-  wire [  MEM_LEN_W-1:0] flw_mem_rd_len;
-  wire [  MEM_TAG_W-1:0] flw_mem_rd_tag;
-  wire                   mem_flw_rdat_valid;
-  wire [DRAM_DATA_W-1:0] mem_flw_rdat_data;
-  wire [  MEM_TAG_W-1:0] mem_flw_rdat_tag;
-  wire                   mem_flw_rdat_last;
-  wire                   mem_flw_rdat_err;
-  wire                   flw_mem_rdat_free;
-  wire                   flw_mem_wr_valid;
-  wire                   mem_flw_wr_ready;
-  wire [DRAM_ADDR_W-1:0] flw_mem_wr_addr;
-  wire [  MEM_LEN_W-1:0] flw_mem_wr_len;
-  wire [  MEM_TAG_W-1:0] flw_mem_wr_tag;
-  wire                   flw_mem_wdat_valid;
-  wire                   mem_flw_wdat_ready;
-  wire [DRAM_DATA_W-1:0] flw_mem_wdat_data;
-  wire                   flw_mem_wdat_last;
-  wire                   mem_flw_b_valid;
-  wire [  MEM_TAG_W-1:0] mem_flw_b_tag;
-  wire                   mem_flw_b_err;
+  wire                    flw_mem_rd_valid;
+  wire                    mem_flw_rd_ready;
+  wire [ DRAM_ADDR_W-1:0] flw_mem_rd_addr;
+  wire [   MEM_LEN_W-1:0] flw_mem_rd_len;
+  wire [   MEM_TAG_W-1:0] flw_mem_rd_tag;
+  wire                    mem_flw_rdat_valid;
+  wire [ DRAM_DATA_W-1:0] mem_flw_rdat_data;
+  wire [   MEM_TAG_W-1:0] mem_flw_rdat_tag;
+  wire                    mem_flw_rdat_last;
+  wire                    mem_flw_rdat_err;
+  wire                    flw_mem_rdat_free;
+  wire                    flw_mem_wr_valid;
+  wire                    mem_flw_wr_ready;
+  wire [ DRAM_ADDR_W-1:0] flw_mem_wr_addr;
+  wire [   MEM_LEN_W-1:0] flw_mem_wr_len;
+  wire [   MEM_TAG_W-1:0] flw_mem_wr_tag;
+  wire                    flw_mem_wdat_valid;
+  wire                    mem_flw_wdat_ready;
+  wire [ DRAM_DATA_W-1:0] flw_mem_wdat_data;
+  wire                    flw_mem_wdat_last;
+  wire                    mem_flw_b_valid;
+  wire [   MEM_TAG_W-1:0] mem_flw_b_tag;
+  wire                    mem_flw_b_err;
 
-  wire                   tro_mem_rd_valid;
-  wire                   mem_tro_rd_ready;
-  wire [DRAM_ADDR_W-1:0] tro_mem_rd_addr;
-  wire [  MEM_LEN_W-1:0] tro_mem_rd_len;
-  wire [  MEM_TAG_W-1:0] tro_mem_rd_tag;
-  wire                   mem_tro_rdat_valid;
-  wire [DRAM_DATA_W-1:0] mem_tro_rdat_data;
-  wire [  MEM_TAG_W-1:0] mem_tro_rdat_tag;
-  wire                   mem_tro_rdat_last;
-  wire                   mem_tro_rdat_err;
-  wire                   tro_mem_rdat_free;
-  wire                   tro_mem_wr_valid;
-  wire                   mem_tro_wr_ready;
-  wire [DRAM_ADDR_W-1:0] tro_mem_wr_addr;
-  wire [  MEM_LEN_W-1:0] tro_mem_wr_len;
-  wire [  MEM_TAG_W-1:0] tro_mem_wr_tag;
-  wire                   tro_mem_wdat_valid;
-  wire                   mem_tro_wdat_ready;
-  wire [DRAM_DATA_W-1:0] tro_mem_wdat_data;
-  wire                   tro_mem_wdat_last;
-  wire                   mem_tro_b_valid;
-  wire [  MEM_TAG_W-1:0] mem_tro_b_tag;
-  wire                   mem_tro_b_err;
+  wire                    tro_mem_rd_valid;
+  wire                    mem_tro_rd_ready;
+  wire [ DRAM_ADDR_W-1:0] tro_mem_rd_addr;
+  wire [   MEM_LEN_W-1:0] tro_mem_rd_len;
+  wire [   MEM_TAG_W-1:0] tro_mem_rd_tag;
+  wire                    mem_tro_rdat_valid;
+  wire [ DRAM_DATA_W-1:0] mem_tro_rdat_data;
+  wire [   MEM_TAG_W-1:0] mem_tro_rdat_tag;
+  wire                    mem_tro_rdat_last;
+  wire                    mem_tro_rdat_err;
+  wire                    tro_mem_rdat_free;
+  wire                    tro_mem_wr_valid;
+  wire                    mem_tro_wr_ready;
+  wire [ DRAM_ADDR_W-1:0] tro_mem_wr_addr;
+  wire [   MEM_LEN_W-1:0] tro_mem_wr_len;
+  wire [   MEM_TAG_W-1:0] tro_mem_wr_tag;
+  wire                    tro_mem_wdat_valid;
+  wire                    mem_tro_wdat_ready;
+  wire [ DRAM_DATA_W-1:0] tro_mem_wdat_data;
+  wire                    tro_mem_wdat_last;
+  wire                    mem_tro_b_valid;
+  wire [   MEM_TAG_W-1:0] mem_tro_b_tag;
+  wire                    mem_tro_b_err;
 
-  wire                   rul_mem_rd_valid;
-  wire                   mem_rul_rd_ready;
-  wire [DRAM_ADDR_W-1:0] rul_mem_rd_addr;
-  wire [  MEM_LEN_W-1:0] rul_mem_rd_len;
-  wire [  MEM_TAG_W-1:0] rul_mem_rd_tag;
-  wire                   mem_rul_rdat_valid;
-  wire [DRAM_DATA_W-1:0] mem_rul_rdat_data;
-  wire [  MEM_TAG_W-1:0] mem_rul_rdat_tag;
-  wire                   mem_rul_rdat_last;
-  wire                   mem_rul_rdat_err;
-  wire                   rul_mem_rdat_free;
-  wire                   rul_mem_wr_valid;
-  wire                   mem_rul_wr_ready;
-  wire [DRAM_ADDR_W-1:0] rul_mem_wr_addr;
-  wire [  MEM_LEN_W-1:0] rul_mem_wr_len;
-  wire [  MEM_TAG_W-1:0] rul_mem_wr_tag;
-  wire                   rul_mem_wdat_valid;
-  wire                   mem_rul_wdat_ready;
-  wire [DRAM_DATA_W-1:0] rul_mem_wdat_data;
-  wire                   rul_mem_wdat_last;
-  wire                   mem_rul_b_valid;
-  wire [  MEM_TAG_W-1:0] mem_rul_b_tag;
-  wire                   mem_rul_b_err;
+  wire                    rul_mem_rd_valid;
+  wire                    mem_rul_rd_ready;
+  wire [ DRAM_ADDR_W-1:0] rul_mem_rd_addr;
+  wire [   MEM_LEN_W-1:0] rul_mem_rd_len;
+  wire [   MEM_TAG_W-1:0] rul_mem_rd_tag;
+  wire                    mem_rul_rdat_valid;
+  wire [ DRAM_DATA_W-1:0] mem_rul_rdat_data;
+  wire [   MEM_TAG_W-1:0] mem_rul_rdat_tag;
+  wire                    mem_rul_rdat_last;
+  wire                    mem_rul_rdat_err;
+  wire                    rul_mem_rdat_free;
+  wire                    rul_mem_wr_valid;
+  wire                    mem_rul_wr_ready;
+  wire [ DRAM_ADDR_W-1:0] rul_mem_wr_addr;
+  wire [   MEM_LEN_W-1:0] rul_mem_wr_len;
+  wire [   MEM_TAG_W-1:0] rul_mem_wr_tag;
+  wire                    rul_mem_wdat_valid;
+  wire                    mem_rul_wdat_ready;
+  wire [ DRAM_DATA_W-1:0] rul_mem_wdat_data;
+  wire                    rul_mem_wdat_last;
+  wire                    mem_rul_b_valid;
+  wire [   MEM_TAG_W-1:0] mem_rul_b_tag;
+  wire                    mem_rul_b_err;
 
   // Side paths between units
-  wire                   vdt_ev_valid;
-  wire                   flw_ev_ready;
-  wire [ REC_SLOT_W-1:0] vdt_ev_slot;
-  wire [ REC_FLOW_W-1:0] vdt_ev_flow;
-  wire [      CTX_W-1:0] vdt_ev_ctx;
-  wire                   vdt_ev_static_dirty;
+  wire                    vdt_ev_valid;
+  wire                    flw_ev_ready;
+  wire [  REC_SLOT_W-1:0] vdt_ev_slot;
+  wire [  REC_FLOW_W-1:0] vdt_ev_flow;
+  wire [       CTX_W-1:0] vdt_ev_ctx;
+  wire                    vdt_ev_static_dirty;
 
-  wire                   flw_stg_valid;
-  wire [            5:0] flw_stg_handler;
-  wire [            1:0] flw_stg_line;
-  wire [DRAM_DATA_W-1:0] flw_stg_data;
-  wire                   rul_stage_done_valid;
-  wire [            5:0] rul_stage_done_handler;
+  wire                    flw_stg_valid;
+  wire [             5:0] flw_stg_handler;
+  wire [             1:0] flw_stg_line;
+  wire [ DRAM_DATA_W-1:0] flw_stg_data;
+  wire                    rul_stage_done_valid;
+  wire [             5:0] rul_stage_done_handler;
 
-  wire                   tro_drain_valid;
+  wire                    tro_drain_valid;
   wire [DRAIN_KIND_W-1:0] tro_drain_kind;
-  wire [ REC_SLOT_W-1:0] tro_drain_slot;
-  wire [ REC_FLOW_W-1:0] tro_drain_flow;
-  wire                   tro_flush_valid;
-  wire                   flw_flush_ready;
-  wire [ REC_FLOW_W-1:0] tro_flush_flow;
-  wire [  FL_KIND_W-1:0] tro_flush_kind;
+  wire [  REC_SLOT_W-1:0] tro_drain_slot;
+  wire [  REC_FLOW_W-1:0] tro_drain_flow;
+  wire                    tro_flush_valid;
+  wire                    flw_flush_ready;
+  wire [  REC_FLOW_W-1:0] tro_flush_flow;
+  wire [   FL_KIND_W-1:0] tro_flush_kind;
 
-  wire                   vdt_al_valid;
-  wire                   hif_al_ready;
-  wire [          511:0] vdt_al_data;
-  wire                   vdt_mir_valid;
-  wire                   hif_mir_ready;
-  wire [   HANDLE_W-1:0] vdt_mir_handle;
-  wire [      LEN_W-1:0] vdt_mir_len;
-  wire                   hif_mir_done;
-  wire                   prs_stamp;
-  wire                   vdt_done_valid;
-  wire [    EPOCH_W-1:0] vdt_done_epoch;
+  wire                    vdt_al_valid;
+  wire                    hif_al_ready;
+  wire [           511:0] vdt_al_data;
+  wire                    vdt_mir_valid;
+  wire                    hif_mir_ready;
+  wire [    HANDLE_W-1:0] vdt_mir_handle;
+  wire [       LEN_W-1:0] vdt_mir_len;
+  wire                    hif_mir_done;
+  wire                    prs_stamp;
+  wire                    vdt_done_valid;
+  wire [     EPOCH_W-1:0] vdt_done_epoch;
+  wire                    vdt_held_done_valid;
+  wire [     EPOCH_W-1:0] vdt_held_done_epoch;
+  wire                    csr_swap_irq;
+  wire                    hif_irq;
+  wire [             1:0] csr_evt;
 
   // Control and status
-  wire                   csr_tbl_valid;
-  wire [   TBL_ID_W-1:0] csr_tbl_id;
-  wire                   csr_tbl_bank;
-  wire [ TBL_ADDR_W-1:0] csr_tbl_addr;
-  wire [ TBL_DATA_W-1:0] csr_tbl_data;
-  wire [    EPOCH_W-1:0] csr_epoch;
-  wire                   csr_parse_action;
-  wire [           15:0] csr_fail_mode;
-  wire [           15:0] csr_hold_timeout;
-  wire [           15:0] csr_idle_timeout;
-  wire [           15:0] csr_close_timeout;
-  wire [           15:0] csr_aging_rate;
-  wire [           15:0] csr_tick;
-  wire [           63:0] csr_time;
-  wire [DRAM_ADDR_W-1:0] csr_dir_base;
-  wire [DRAM_ADDR_W-1:0] csr_ctx_base;
-  wire [DRAM_ADDR_W-1:0] csr_set_base;
-  wire [DRAM_ADDR_W-1:0] csr_held_base;
-  wire [DRAM_ADDR_W-1:0] csr_stash_base;
-  wire [            4:0] csr_buckets_log2;
-  wire                   csr_flow_start;
-  wire [           63:0] csr_alert_base;
-  wire [            4:0] csr_alert_size_log2;
-  wire [           15:0] csr_alert_cons;
-  wire [           63:0] csr_mirror_base;
-  wire [            4:0] csr_mirror_size_log2;
-  wire [           15:0] csr_mirror_cons;
-  wire [           15:0] csr_irq_count;
-  wire [           15:0] csr_irq_timer;
-  wire [            1:0] csr_irq_enable;
-  wire [            1:0] csr_irq_ack;
-  wire [           15:0] hif_alert_prod;
-  wire [           15:0] hif_mirror_prod;
-  wire [            1:0] hif_irq_status;
+  wire                    csr_tbl_valid;
+  wire [    TBL_ID_W-1:0] csr_tbl_id;
+  wire                    csr_tbl_bank;
+  wire [  TBL_ADDR_W-1:0] csr_tbl_addr;
+  wire [  TBL_DATA_W-1:0] csr_tbl_data;
+  wire [     EPOCH_W-1:0] csr_epoch;
+  wire                    csr_parse_action;
+  wire [            15:0] csr_fail_mode;
+  wire [            15:0] csr_hold_timeout;
+  wire [            15:0] csr_idle_timeout;
+  wire [            15:0] csr_close_timeout;
+  wire [            15:0] csr_aging_rate;
+  wire [            15:0] csr_tick;
+  wire [            63:0] csr_time;
+  wire [ DRAM_ADDR_W-1:0] csr_dir_base;
+  wire [ DRAM_ADDR_W-1:0] csr_ctx_base;
+  wire [ DRAM_ADDR_W-1:0] csr_set_base;
+  wire [ DRAM_ADDR_W-1:0] csr_held_base;
+  wire [ DRAM_ADDR_W-1:0] csr_stash_base;
+  wire [             4:0] csr_buckets_log2;
+  wire                    csr_flow_start;
+  wire [            63:0] csr_alert_base;
+  wire [             4:0] csr_alert_size_log2;
+  wire [            15:0] csr_alert_cons;
+  wire [            63:0] csr_mirror_base;
+  wire [             4:0] csr_mirror_size_log2;
+  wire [            15:0] csr_mirror_cons;
+  wire [            15:0] csr_irq_count;
+  wire [            15:0] csr_irq_timer;
+  wire [             1:0] csr_irq_enable;
+  wire [             1:0] csr_irq_ack;
+  wire [            15:0] hif_alert_prod;
+  wire [            15:0] hif_mirror_prod;
+  wire [             1:0] hif_irq_status;
 
   // Init sweeps
-  wire                   pbf_init_done;
-  wire                   flw_init_done;
-  wire                   tro_init_done;
-  wire                   anc_init_done;
-  wire                   ver_init_done;
-  wire                   rul_init_done;
-  wire                   vdt_init_done;
-  wire                   all_init_done;
+  wire                    pbf_init_done;
+  wire                    flw_init_done;
+  wire                    tro_init_done;
+  wire                    anc_init_done;
+  wire                    ver_init_done;
+  wire                    rul_init_done;
+  wire                    vdt_init_done;
+  wire                    all_init_done;
 
   // Event pulses
-  wire [            7:0] prs_evt;
-  wire [            1:0] hcl_evt;
-  wire [            7:0] flw_evt;
-  wire [            7:0] tro_evt;
-  wire [            1:0] pbf_evt;
-  wire [            1:0] anc_evt;
-  wire [            3:0] ver_evt;
-  wire [            3:0] rul_evt;
-  wire [            8:0] vdt_evt;
-  wire [            3:0] hif_evt;
-  wire [            3:0] mem_evt;
-  wire [      EVT_W-1:0] all_evt;
+  wire [             7:0] prs_evt;
+  wire [             1:0] hcl_evt;
+  wire [             7:0] flw_evt;
+  wire [             7:0] tro_evt;
+  wire [             1:0] pbf_evt;
+  wire [             1:0] anc_evt;
+  wire [             3:0] ver_evt;
+  wire [             3:0] rul_evt;
+  wire [             8:0] vdt_evt;
+  wire [             3:0] hif_evt;
+  wire [             3:0] mem_evt;
+  wire [       EVT_W-1:0] all_evt;
 
   assign all_init_done = pbf_init_done & flw_init_done & tro_init_done & anc_init_done &
       ver_init_done & rul_init_done & vdt_init_done;
@@ -433,7 +438,9 @@ module mw_top #(
   assign all_evt[EVT_HIF_ALERT+:4] = hif_evt;
   assign all_evt[EVT_MEM_READ+:4] = mem_evt;
   assign all_evt[EVT_VDT_DROP_TCP] = vdt_evt[8];
-  assign all_evt[EVT_W-1:EVT_VDT_DROP_TCP+1] = {(EVT_W - EVT_VDT_DROP_TCP - 1) {1'b0}};
+  assign all_evt[EVT_CSR_SWAP-1:EVT_VDT_DROP_TCP+1] = {(EVT_CSR_SWAP - EVT_VDT_DROP_TCP - 1) {1'b0}};
+  assign all_evt[EVT_CSR_SWAP+:2] = csr_evt;
+  assign all_evt[EVT_W-1:EVT_CSR_SWAP_REFUSED+1] = {(EVT_W - EVT_CSR_SWAP_REFUSED - 1) {1'b0}};
 
   // Parser
   mw_prs #(
@@ -903,6 +910,8 @@ module mw_top #(
       .time_now       (csr_time),
       .done_valid     (vdt_done_valid),
       .done_epoch     (vdt_done_epoch),
+      .held_done_valid(vdt_held_done_valid),
+      .held_done_epoch(vdt_held_done_epoch),
       .init_done      (vdt_init_done),
       .evt            (vdt_evt)
   );
@@ -967,7 +976,7 @@ module mw_top #(
       .alert_prod      (hif_alert_prod),
       .mirror_prod     (hif_mirror_prod),
       .irq_status      (hif_irq_status),
-      .irq             (irq),
+      .irq             (hif_irq),
       .evt             (hif_evt)
   );
 
@@ -1001,6 +1010,9 @@ module mw_top #(
       .stamp           (prs_stamp),
       .done_valid      (vdt_done_valid),
       .done_epoch      (vdt_done_epoch),
+      .held_done_valid (vdt_held_done_valid),
+      .held_done_epoch (vdt_held_done_epoch),
+      .swap_irq        (csr_swap_irq),
       .parse_action    (csr_parse_action),
       .fail_mode       (csr_fail_mode),
       .hold_timeout    (csr_hold_timeout),
@@ -1030,8 +1042,12 @@ module mw_top #(
       .mirror_prod     (hif_mirror_prod),
       .irq_status      (hif_irq_status),
       .init_done       (all_init_done),
-      .evt             (all_evt)
+      .evt             (all_evt),
+      .csr_evt         (csr_evt)
   );
+
+  // The drain interrupt joins the ring interrupts of mw_hif
+  assign irq = hif_irq || csr_swap_irq;
 
   // DRAM port
   mw_mem u_mem (

@@ -50,6 +50,8 @@ module mw_vdt (
     time_now,
     done_valid,
     done_epoch,
+    held_done_valid,
+    held_done_epoch,
     init_done,
     evt
 );
@@ -114,6 +116,8 @@ module mw_vdt (
   input wire [63:0] time_now;
   output wire done_valid;
   output wire [EPOCH_W-1:0] done_epoch;
+  output wire held_done_valid;
+  output wire [EPOCH_W-1:0] held_done_epoch;
   output wire init_done;
   output wire [8:0] evt;
 
@@ -152,6 +156,14 @@ module mw_vdt (
   integer i;
 
   // ---------------------------------------------------------------------------
+  // Held END, driven by the held-packet hunk: a held packet has no verdict and
+  // no egress, so its stamp is finished here
+  wire vdt_held_done = 1'b0;
+  wire [EPOCH_W-1:0] vdt_held_epoch = {EPOCH_W{1'b0}};
+
+  assign held_done_valid = vdt_held_done;
+  assign held_done_epoch = vdt_held_epoch;
+
   // Mirror requests, not built
 
   assign mir_valid = 1'b0;

@@ -67,6 +67,11 @@
 #define MW_CONTROL_SWAP 0u
 #define MW_CONTROL_COUNTER_CLEAR 1u
 
+/* Interrupt bits of MW_REG_IRQ_STATUS and MW_REG_IRQ_ENABLE */
+#define MW_IRQ_ALERT 0u
+#define MW_IRQ_MIRROR 1u
+#define MW_IRQ_SWAP 2u
+
 /* Event counter indices */
 #define MW_EVT_PRS_FRAME 0u
 #define MW_EVT_PRS_MAC_ERR 1u
@@ -123,6 +128,8 @@
 #define MW_EVT_MEM_READ_ERR 52u
 #define MW_EVT_MEM_WRITE_ERR 53u
 #define MW_EVT_VDT_DROP_TCP 54u
+#define MW_EVT_CSR_SWAP 88u
+#define MW_EVT_CSR_SWAP_REFUSED 89u
 #define MW_EVT_COUNT 128u
 #define MW_COUNTER(index) (MW_REG_COUNTER_BASE + 8u * (index))
 

@@ -4,6 +4,7 @@
 // the interface document: implemented bits, reset values, access kinds and
 // pulses. Counters are compared with a count of the events we drive, kept as
 // an interval so a counter clear in flight is judged fairly.
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -60,7 +61,7 @@ std::map<uint32_t, Reg> make_map() {
   m[0x000] = {0xFFFFFFFFu, 0x4D570001u, kRoConst};
   m[0x004] = {0x7u, 0, kRoInput};
   m[0x008] = {0, 0, kWo};
-  m[0x00C] = {0xFFu, 0, kRoConst};
+  m[0x00C] = {0xFFu, 0, kRoInput};
   m[0x010] = {0x1u, 0, kRw};
   m[0x014] = {0xFFFFu, 0, kRw};
   m[0x018] = {0xFFFFu, 0, kRw};
@@ -81,8 +82,8 @@ std::map<uint32_t, Reg> make_map() {
   m[0x090] = {0xFFFFu, 0, kRw};
   m[0x094] = {0xFFFFu, 0, kRw};
   m[0x098] = {0xFFFFu, 0, kRw};
-  m[0x09C] = {0x3u, 0, kRw1c};
-  m[0x0A0] = {0x3u, 0, kRw};
+  m[0x09C] = {0x7u, 0, kRw1c};
+  m[0x0A0] = {0x7u, 0, kRw};
   m[0x0C0] = {0xFFFFFFFFu, 0, kRw};
   m[0x0C4] = {0xFFFFFFFFu, 0, kRw};
   m[0x0C8] = {0x1Fu, 0, kRw};
@@ -122,6 +123,13 @@ struct ReadOp {
   uint64_t lower = 0;
 };
 
+// A frame stamped by the bench acting as mw_prs, finished after a delay
+struct Frame {
+  unsigned epoch;
+  uint64_t done_at;
+  bool held;
+};
+
 struct Pulse {
   uint32_t id, bank, addr;
   uint32_t data[16];
@@ -140,6 +148,22 @@ class Bench {
   std::deque<Pulse> tbl_expected;
   unsigned flow_start_expected = 0;
   std::deque<uint32_t> ack_expected;
+
+  // Epoch model: swaps accepted and refused, frames in flight per epoch
+  unsigned epoch = 0;
+  bool swap_pending = false;
+  unsigned old_epoch = 0;
+  uint64_t old_last_done = 0;
+  bool swap_irq = false;
+  uint64_t drain_due = 0;
+  unsigned swaps_expected = 0, refusals_expected = 0;
+  unsigned swaps_seen = 0, refusals_seen = 0, drains_seen = 0;
+  bool stamping = false;
+  bool force_long = false;
+  int stamp_percent = 20;
+  int delay_max = 200;
+  unsigned epoch_last_cycle = 0;
+  std::vector<Frame> frames;
 
   // Inputs that software reads back
   bool init_done = false;
@@ -183,11 +207,12 @@ class Bench {
       case kRoConst:
         return it->second.reset;
       case kRoInput:
-        if (addr == 0x004) return init_done ? 1u : 0u;
+        if (addr == 0x004) return (init_done ? 1u : 0u) | (swap_pending ? 2u : 0u) | ((epoch & 1u) << 2);
+        if (addr == 0x00C) return epoch;
         if (addr == 0x08C) return alert_prod;
         return mirror_prod;
       case kRw1c:
-        return irq_status;
+        return irq_status | (swap_irq ? 4u : 0u);
       case kWo:
         return 0;
     }
@@ -219,6 +244,18 @@ class Bench {
     clear_in_flight = false;
     pair_open = false;
     tick_div_since = 40000;
+    epoch = 0;
+    swap_pending = false;
+    swap_irq = false;
+    drain_due = 0;
+    epoch_last_cycle = 0;
+    frames.clear();
+  }
+
+  unsigned in_flight(unsigned e) const {
+    unsigned n = 0;
+    for (auto &f : frames) n += (f.epoch == e);
+    return n;
   }
 
   void apply_write(const WriteOp &op) {
@@ -250,6 +287,19 @@ class Bench {
     }
     if (op.addr == 0x06C && (op.data & 1u)) flow_start_expected++;
     if (op.addr == 0x09C && (op.data & 3u)) ack_expected.push_back(op.data & 3u);
+    if (op.addr == 0x09C && (op.data & 4u)) swap_irq = false;
+    if (op.addr == 0x008 && (op.data & 1u)) {
+      // The bench only asks for a swap when the outcome is certain
+      if (swap_pending) {
+        refusals_expected++;
+      } else {
+        swaps_expected++;
+        old_epoch = epoch;
+        epoch = (epoch + 1) & 0xFFu;
+        swap_pending = true;
+        drain_due = 0;
+      }
+    }
     if (op.addr == 0x008 && (op.data & 2u)) {
       // Clear point lies between acceptance and the response
       for (int i = 0; i < kCounters; i++) count_hi[i] = 0;
@@ -265,11 +315,14 @@ class Bench {
     top->s_axil_bready = 0;
     top->s_axil_rready = 0;
     for (int w = 0; w < 4; w++) top->evt[w] = 0;
+    top->stamp = 0;
+    top->done_valid = 0;
+    top->held_done_valid = 0;
     for (int i = 0; i < cycles; i++) {
       top->clk = 0;
       top->eval();
       if (top->s_axil_awready || top->s_axil_wready || top->s_axil_arready || top->s_axil_bvalid ||
-          top->s_axil_rvalid || top->tbl_valid) {
+          top->s_axil_rvalid || top->tbl_valid || top->swap_irq || top->csr_evt) {
         fail("ready or valid in reset", 0, 1);
       }
       top->clk = 1;
@@ -284,8 +337,10 @@ class Bench {
     tick_div_changed = cycle;
   }
 
-  void queue_write(uint32_t addr, uint32_t data, uint8_t strb = 0xF, bool quick = false) {
+  void queue_write(uint32_t addr, uint32_t data, uint8_t strb = 0xF, bool quick = false, bool swap = false) {
     WriteOp op;
+    // Swaps only where the test means them
+    if (addr == 0x008 && !swap) data &= ~1u;
     op.addr = addr;
     op.data = data;
     op.strb = strb;
@@ -377,11 +432,13 @@ class Bench {
     expect("alert_cons", regs[0x090], top->alert_cons);
     expect("irq_count", regs[0x094], top->irq_count);
     expect("irq_timer", regs[0x098], top->irq_timer);
-    expect("irq_enable", regs[0x0A0], top->irq_enable);
+    expect("irq_enable", regs[0x0A0] & 3u, top->irq_enable);
     expect("mirror_base", base64(0x0C0), top->mirror_base);
     expect("mirror_size_log2", regs[0x0C8], top->mirror_size_log2);
     expect("mirror_cons", regs[0x0D0], top->mirror_cons);
-    expect("epoch", 0, top->epoch);
+    expect("epoch", epoch, top->epoch);
+    expect("irq_enable bit 2 kept", (regs[0x0A0] >> 2) & 1u,
+           top->rootp->mw_csr__DOT__csr_irq_enable_q >> 2);
   }
 
   // One clock cycle: drive, settle, observe handshakes, then the edge
@@ -408,6 +465,39 @@ class Bench {
       }
     }
     for (int w = 0; w < kCounters / 32; w++) top->evt[w] = evt[w];
+
+    // Frames: the bench stamps like mw_prs, with the epoch it saw last cycle,
+    // and finishes them through done and held_done after a random delay
+    top->stamp = 0;
+    if (force_long || (stamping && chance(stamp_percent))) {
+      top->stamp = 1;
+      uint64_t delay = force_long ? 400 : 1 + pick(delay_max);
+      frames.push_back({epoch_last_cycle, cycle + delay, chance(30)});
+      force_long = false;
+    }
+    top->done_valid = 0;
+    top->held_done_valid = 0;
+    for (size_t k = 0; k < frames.size(); k++) {
+      Frame &f = frames[k];
+      if (f.done_at > cycle) continue;
+      bool held = f.held;
+      if (held ? top->held_done_valid : top->done_valid) continue;
+      if (held) {
+        top->held_done_valid = 1;
+        top->held_done_epoch = f.epoch;
+      } else {
+        top->done_valid = 1;
+        top->done_epoch = f.epoch;
+      }
+      if (swap_pending && f.epoch == old_epoch) old_last_done = cycle;
+      frames.erase(frames.begin() + k);
+      k--;
+    }
+    if (swap_pending && drain_due == 0 && epoch_last_cycle == epoch && in_flight(old_epoch) == 0) {
+      // Drained once the last old frame is done, and no earlier than the
+      // cycle after the flip
+      drain_due = cycle;
+    }
 
     // Write channel
     WriteOp *w = writes.empty() ? nullptr : &writes.front();
@@ -443,6 +533,23 @@ class Bench {
 
     top->clk = 0;
     top->eval();
+
+    // Swap events and the drain interrupt
+    if (top->csr_evt & 1u) swaps_seen++;
+    if (top->csr_evt & 2u) refusals_seen++;
+    if (swap_pending && (regs[0x0A0] & 4u)) {
+      bool old_left = in_flight(old_epoch) == 0;
+      if (top->swap_irq && !old_left) fail("drain interrupt with old frames in flight", in_flight(old_epoch), 1);
+      if (top->swap_irq) {
+        swap_pending = false;
+        swap_irq = true;
+        drains_seen++;
+      } else if (drain_due && cycle > drain_due + 6) {
+        fail("drain interrupt late", drain_due, cycle);
+        swap_pending = false;
+        swap_irq = true;
+      }
+    }
 
     // Pulses seen this cycle
     if (top->tbl_valid) {
@@ -541,6 +648,8 @@ class Bench {
       last_tick = top->tick;
       last_tick_cycle = cycle;
     }
+
+    epoch_last_cycle = top->epoch;
 
     // Count the events we drove, after the checks of this cycle
     for (int h = 0; h + 1 < kHistory; h++) {
@@ -652,7 +761,7 @@ int main(int argc, char **argv) {
   for (int n = 0; n < 40; n++) {
     b.queue_write(0x06C, rng() & 3u, random_strb());
     b.queue_write(0x09C, rng(), random_strb());
-    b.queue_write(0x008, rng() & 1u, 0xF);
+    b.queue_write(0x008, rng() & 2u ? 0u : 4u, 0xF);
     b.queue_read(0x004);
     b.queue_read(0x00C);
     b.queue_read(0x008);
@@ -712,6 +821,65 @@ int main(int argc, char **argv) {
   b.run_until_idle(20000);
   b.events_on = true;
 
+  // Epoch swaps with frames in flight: the flip, the pending bit, the drain
+  // interrupt, second swaps refused while one drains, and resets mid-swap
+  b.run_until_idle(1000);
+  b.queue_write(0x0A0, 0x4u);
+  b.run_until_idle(200);
+  b.stamping = true;
+  unsigned swaps_done = 0, refusals_done = 0;
+  for (int round = 0; round < 60; round++) {
+    b.stamp_percent = round % 5 == 0 ? 0 : 5 + pick(60);
+    b.delay_max = round % 3 == 0 ? 500 : 30;
+    b.run(20 + pick(80));
+    uint64_t wait_end = cycle + 5000;
+    while (b.swap_pending && cycle < wait_end) b.step();
+    if (b.swap_pending) fail("swap never drained", 0, 1);
+    b.queue_write(0x09C, 0x4u);
+    b.queue_read(0x09C);
+    b.run_until_idle(200);
+    bool hold_old = chance(60);
+    if (hold_old) {
+      b.force_long = true;
+      b.step();
+    }
+    b.queue_write(0x008, 1u, 0xF, false, true);
+    b.queue_read(0x004);
+    b.queue_read(0x00C);
+    swaps_done++;
+    if (hold_old) {
+      for (int k = 1 + pick(3); k > 0; k--) {
+        b.queue_write(0x008, 1u, 0xF, false, true);
+        b.queue_read(0x004);
+        refusals_done++;
+      }
+    }
+    b.run_until_idle(300);
+    if (round % 10 == 9) {
+      // Reset with the swap still draining, then a swap in the first cycle
+      b.run(pick(30));
+      b.reset(1 + pick(3));
+      b.queue_write(0x008, 1u, 0xF, true, true);
+      b.queue_read(0x00C, true);
+      b.queue_write(0x0A0, 0x4u);
+      swaps_done++;
+      b.run_until_idle(300);
+    }
+  }
+  b.stamping = false;
+  b.run(800);
+  b.run_until_idle(200);
+  if (b.swap_pending) fail("last swap never drained", 0, 1);
+  expect("swaps accepted (events)", b.swaps_expected, b.swaps_seen);
+  expect("swaps refused (events)", b.refusals_expected, b.refusals_seen);
+  if (b.swaps_expected < swaps_done || b.refusals_expected < refusals_done / 2) {
+    fail("too few swaps or refusals exercised", swaps_done, b.swaps_expected);
+  }
+  if (b.drains_seen < 50) fail("too few drains seen", 50, b.drains_seen);
+  b.queue_write(0x09C, 0x4u);
+  b.queue_write(0x0A0, 0x0u);
+  b.run_until_idle(200);
+
   // Random traffic with resets in mid-traffic and accesses right after them
   for (int round = 0; round < 12; round++) {
     for (int n = 0; n < 150; n++) {
@@ -741,8 +909,10 @@ int main(int argc, char **argv) {
     b.check_outputs();
   }
 
-  std::printf("%s test-csr: %u checks, %u counter pairs, %u tick periods, %u errors, %llu cycles\n",
-              errors ? "FAIL" : "PASS", checks, b.pairs_checked, b.ticks_checked,
+  std::printf("%s test-csr: %u checks, %u counter pairs, %u tick periods, %u swaps, %u refused, %u drains, "
+              "%u errors, %llu cycles\n",
+              errors ? "FAIL" : "PASS", checks, b.pairs_checked, b.ticks_checked, b.swaps_seen, b.refusals_seen,
+              b.drains_seen,
               errors, (unsigned long long)cycle);
   b.top->final();
   return errors ? 1 : 0;
