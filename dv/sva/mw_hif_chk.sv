@@ -1,4 +1,4 @@
-// Checker of the alert ring: AXI4 master rules, ring indices, interrupt
+// Checker of the host rings: AXI4 master rules, ring indices, interrupts, mirror copies
 
 module mw_hif_chk #(
     parameter int WRITES_MAX = 16,
@@ -23,15 +23,25 @@ module mw_hif_chk #(
     input logic         m_axi_wready,
     input logic         m_axi_bvalid,
     input logic         m_axi_bready,
+    input logic [ 63:0] m_axi_araddr,
+    input logic [  7:0] m_axi_arlen,
+    input logic [  2:0] m_axi_arsize,
+    input logic [  1:0] m_axi_arburst,
     input logic         m_axi_arvalid,
+    input logic         m_axi_arready,
+    input logic         m_axi_rvalid,
     input logic         m_axi_rready,
+    input logic         mir_valid,
     input logic         mir_ready,
+    input logic         mir_done,
+    input logic         pbf_req_valid,
+    input logic [ 15:0] mirror_prod,
     input logic [ 15:0] alert_cons,
     input logic [  1:0] irq_enable,
     input logic [ 15:0] alert_prod,
     input logic [  1:0] irq_status,
     input logic         irq,
-    input logic [  3:0] evt,
+    input logic [  6:0] evt,
 
     // Internal: slot decision and moderation
     input logic                hif_issue,
@@ -40,7 +50,13 @@ module mw_hif_chk #(
     input logic [        15:0] hif_issue_index,
     input logic [WRITES_W-1:0] hif_writes_open,
     input logic [        16:0] hif_size,
-    input logic [        15:0] hif_irq_pending
+    input logic [        15:0] hif_irq_pending,
+    input logic                hif_b_done,
+    input logic                hif_mir_b_done,
+    input logic [WRITES_W-1:0] hif_kind_count,
+    input logic [         2:0] mir_state,
+    input logic [         1:0] mir_cells_inflight,
+    input logic [         1:0] mir_cells_held
 );
 
   default clocking @(posedge clk);
@@ -71,7 +87,8 @@ module mw_hif_chk #(
   // Nothing accepted or offered in reset
   a_reset_quiet :
   assert property (disable iff (1'b0) !rst_n |->
-      !al_ready && !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready && !m_axi_rready && !irq);
+      !al_ready && !mir_ready && !mir_done && !pbf_req_valid && !m_axi_awvalid && !m_axi_wvalid &&
+      !m_axi_arvalid && !m_axi_bready && !m_axi_rready && !irq);
 
   // AXI master rules
   a_aw_hold :
@@ -81,18 +98,23 @@ module mw_hif_chk #(
       {m_axi_wdata, m_axi_wlast}
   ));
   a_aw_form :
-  assert property (m_axi_awvalid |-> m_axi_awlen == 8'd1 && m_axi_awsize == 3'd5 &&
-                   m_axi_awburst == 2'd1 && m_axi_awid == 4'd0 && m_axi_awaddr[5:0] == 6'd0);
+  assert property (m_axi_awvalid |-> m_axi_awlen <= 8'd7 && m_axi_awsize == 3'd5 &&
+                   m_axi_awburst == 2'd1 && m_axi_awid == 4'd0 && m_axi_awaddr[4:0] == 5'd0 &&
+                   13'(m_axi_awaddr[11:0]) + {m_axi_awlen[7:0], 5'd0} + 13'd32 <= 13'h1000);
   a_w_strobes :
-  assert property (m_axi_wvalid |-> m_axi_wstrb == '1);
-  a_w_two_beats :
-  assert property (m_axi_wvalid && m_axi_wready && !m_axi_wlast |=> m_axi_wvalid && m_axi_wlast);
-  a_no_reads :
-  assert property (!m_axi_arvalid);
+  assert property (m_axi_wvalid |-> m_axi_wstrb != '0 &&
+                   (m_axi_wstrb & (m_axi_wstrb + 32'd1)) == '0 && (m_axi_wlast || m_axi_wstrb == '1));
+  a_ar_form :
+  assert property (m_axi_arvalid |-> m_axi_arlen == 8'd0 && m_axi_arsize == 3'd5 &&
+                   m_axi_arburst == 2'd1 && m_axi_araddr[4:0] == 5'd0);
+  a_ar_hold :
+  assert property (m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(m_axi_araddr));
+  a_r_expected :
+  assert property (m_axi_rvalid && m_axi_rready |-> mir_state == 3'd2);
 
   // The host answers only bursts it has been sent
   a_b_expected :
-  assert property (m_axi_bvalid |-> aw_open != '0 && w_open != '0 && hif_writes_open != '0);
+  assert property (m_axi_bvalid |-> aw_open != '0 && w_open != '0 && hif_kind_count != '0);
 
   // Ring indices: in-flight writes are the gap between slots given and ALERT_PROD
   a_open_bound :
@@ -106,7 +128,27 @@ module mw_hif_chk #(
   a_prod_step :
   assert property (alert_prod != $past(alert_prod) |-> alert_prod == $past(alert_prod) + 16'd1);
   a_evt_written :
-  assert property (evt[0] == $past(b_take && hif_writes_open != '0));
+  assert property (evt[0] == $past(hif_b_done));
+  a_evt_mirror :
+  assert property (evt[2] == $past(hif_mir_b_done));
+  a_mirror_prod_step :
+  assert property (mirror_prod != $past(mirror_prod) |-> mirror_prod == $past(mirror_prod) + 16'd1);
+
+  // Mirror copies: one request at a time, at most two cells ahead
+  a_mir_idle_take :
+  assert property (mir_ready |-> mir_state == 3'd0);
+  a_mir_cells :
+  assert property (3'(mir_cells_inflight) + 3'(mir_cells_held) <= 3'd2);
+  a_mir_reads_in_copy :
+  assert property (pbf_req_valid |-> mir_state == 3'd3);
+  a_mir_done_source :
+  assert property (mir_done |-> $past(
+      mir_valid && mir_ready
+  ) || $past(
+      mir_state == 3'd2
+  ) || $past(
+      mir_state == 3'd3
+  ));
   a_evt_dropped :
   assert property (evt[1] == $past(hif_drop));
 
@@ -115,8 +157,6 @@ module mw_hif_chk #(
   assert property (irq == |(irq_status & irq_enable));
   a_irq_rise_pending :
   assert property ($rose(irq_status[0]) |-> $past(hif_irq_pending != 16'd0));
-  a_mirror_idle :
-  assert property (!mir_ready && evt[3:2] == 2'd0 && irq_status[1] == 1'b0);
 
   c_queue_full :
   cover property (al_valid && !al_ready);
@@ -126,6 +166,18 @@ module mw_hif_chk #(
   cover property (hif_writes_open >= WRITES_W'(3));
   c_irq :
   cover property ($rose(irq_status[0]));
+  c_mirror_irq :
+  cover property ($rose(irq_status[1]));
+  a_evt_mirror_drop :
+  assert property (evt[3] |-> $past(mir_done));
+  c_descriptor_error :
+  cover property (evt[4]);
+  c_truncated :
+  cover property (evt[5]);
+  c_write_error :
+  cover property (evt[6]);
+  c_mirror_waits :
+  cover property (mir_valid && !mir_ready);
 
 endmodule
 
@@ -133,38 +185,54 @@ bind mw_hif mw_hif_chk #(
     .WRITES_MAX(WRITES_MAX),
     .WRITES_W  (WRITES_W)
 ) u_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .al_valid       (al_valid),
-    .al_ready       (al_ready),
-    .m_axi_awaddr   (m_axi_awaddr),
-    .m_axi_awlen    (m_axi_awlen),
-    .m_axi_awsize   (m_axi_awsize),
-    .m_axi_awburst  (m_axi_awburst),
-    .m_axi_awid     (m_axi_awid),
-    .m_axi_awvalid  (m_axi_awvalid),
-    .m_axi_awready  (m_axi_awready),
-    .m_axi_wdata    (m_axi_wdata),
-    .m_axi_wstrb    (m_axi_wstrb),
-    .m_axi_wlast    (m_axi_wlast),
-    .m_axi_wvalid   (m_axi_wvalid),
-    .m_axi_wready   (m_axi_wready),
-    .m_axi_bvalid   (m_axi_bvalid),
-    .m_axi_bready   (m_axi_bready),
-    .m_axi_arvalid  (m_axi_arvalid),
-    .m_axi_rready   (m_axi_rready),
-    .mir_ready      (mir_ready),
-    .alert_cons     (alert_cons),
-    .irq_enable     (irq_enable),
-    .alert_prod     (alert_prod),
-    .irq_status     (irq_status),
-    .irq            (irq),
-    .evt            (evt),
-    .hif_issue      (hif_issue),
-    .hif_drop       (hif_drop),
-    .hif_full       (hif_full),
-    .hif_issue_index(hif_issue_index),
-    .hif_writes_open(hif_writes_open),
-    .hif_size       (hif_size),
-    .hif_irq_pending(hif_irq_pending)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .al_valid          (al_valid),
+    .al_ready          (al_ready),
+    .m_axi_awaddr      (m_axi_awaddr),
+    .m_axi_awlen       (m_axi_awlen),
+    .m_axi_awsize      (m_axi_awsize),
+    .m_axi_awburst     (m_axi_awburst),
+    .m_axi_awid        (m_axi_awid),
+    .m_axi_awvalid     (m_axi_awvalid),
+    .m_axi_awready     (m_axi_awready),
+    .m_axi_wdata       (m_axi_wdata),
+    .m_axi_wstrb       (m_axi_wstrb),
+    .m_axi_wlast       (m_axi_wlast),
+    .m_axi_wvalid      (m_axi_wvalid),
+    .m_axi_wready      (m_axi_wready),
+    .m_axi_bvalid      (m_axi_bvalid),
+    .m_axi_bready      (m_axi_bready),
+    .m_axi_araddr      (m_axi_araddr),
+    .m_axi_arlen       (m_axi_arlen),
+    .m_axi_arsize      (m_axi_arsize),
+    .m_axi_arburst     (m_axi_arburst),
+    .m_axi_arvalid     (m_axi_arvalid),
+    .m_axi_arready     (m_axi_arready),
+    .m_axi_rvalid      (m_axi_rvalid),
+    .m_axi_rready      (m_axi_rready),
+    .mir_valid         (mir_valid),
+    .mir_ready         (mir_ready),
+    .mir_done          (mir_done),
+    .pbf_req_valid     (pbf_req_valid),
+    .mirror_prod       (mirror_prod),
+    .alert_cons        (alert_cons),
+    .irq_enable        (irq_enable),
+    .alert_prod        (alert_prod),
+    .irq_status        (irq_status),
+    .irq               (irq),
+    .evt               (evt),
+    .hif_issue         (hif_issue),
+    .hif_drop          (hif_drop),
+    .hif_full          (hif_full),
+    .hif_issue_index   (hif_issue_index),
+    .hif_writes_open   (hif_writes_open),
+    .hif_size          (hif_size),
+    .hif_irq_pending   (u_alert_irq.mod_pending),
+    .hif_b_done        (hif_b_done),
+    .hif_mir_b_done    (hif_mir_b_done),
+    .hif_kind_count    (hif_kind_count),
+    .mir_state         (u_mirror.mir_state),
+    .mir_cells_inflight(u_mirror.mir_cells_inflight),
+    .mir_cells_held    (u_mirror.mir_cells_held)
 );

@@ -32,6 +32,11 @@ module mw_vdt_chk #(
     input logic          al_ready,
     input logic [ 511:0] al_data,
     input logic          mir_valid,
+    input logic          mir_ready,
+    input logic [  11:0] mir_handle,
+    input logic [  13:0] mir_len,
+    input logic          mir_rel_fire,
+    input logic          mir_rel_finished,
     input logic          done_valid,
     input logic          init_done,
     input logic [   8:0] evt,
@@ -115,9 +120,13 @@ module mw_vdt_chk #(
   a_free_cells :
   assert property (free_valid |-> free_cells != '0);
 
-  // Mirroring is not built
-  a_no_mirror :
-  assert property (!mir_valid);
+  // Mirror requests held until taken
+  a_mir_hold :
+  assert property (mir_valid && !mir_ready |=> mir_valid && $stable({mir_handle, mir_len}));
+
+  // A mirrored frame is freed only after mw_hif has read it
+  a_mir_release :
+  assert property (mir_rel_fire |-> mir_rel_finished);
 
   // Upstream handshake is the driver's, but a record must not vanish
   a_up_hold :
@@ -129,39 +138,44 @@ module mw_vdt_chk #(
 endmodule
 
 bind mw_vdt mw_vdt_chk u_mw_vdt_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .up_valid       (up_valid),
-    .up_ready       (up_ready),
-    .pbf_req_valid  (pbf_req_valid),
-    .pbf_req_ready  (pbf_req_ready),
-    .pbf_req_cell   (pbf_req_cell),
-    .pbf_rsp_valid  (pbf_rsp_valid),
-    .free_valid     (free_valid),
-    .free_ready     (free_ready),
-    .free_head      (free_head),
-    .free_cells     (free_cells),
-    .m_axis_tdata   (m_axis_tdata),
-    .m_axis_tkeep   (m_axis_tkeep),
-    .m_axis_tlast   (m_axis_tlast),
-    .m_axis_tuser   (m_axis_tuser),
-    .m_axis_tvalid  (m_axis_tvalid),
-    .m_axis_tready  (m_axis_tready),
-    .ev_valid       (ev_valid),
-    .ev_ready       (ev_ready),
-    .ev_slot        (ev_slot),
-    .ev_flow        (ev_flow),
-    .ev_ctx         (ev_ctx),
-    .ev_static_dirty(ev_static_dirty),
-    .al_valid       (al_valid),
-    .al_ready       (al_ready),
-    .al_data        (al_data),
-    .mir_valid      (mir_valid),
-    .done_valid     (done_valid),
-    .init_done      (init_done),
-    .evt            (evt),
-    .vdt_decide     (vdt_decide),
-    .egr_inflight   ({1'b0, u_egress.egr_inflight}),
-    .egr_buffered   ({1'b0, u_egress.egr_buffered}),
-    .egr_meta_valid (u_egress.egr_meta_valid)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .up_valid        (up_valid),
+    .up_ready        (up_ready),
+    .pbf_req_valid   (pbf_req_valid),
+    .pbf_req_ready   (pbf_req_ready),
+    .pbf_req_cell    (pbf_req_cell),
+    .pbf_rsp_valid   (pbf_rsp_valid),
+    .free_valid      (free_valid),
+    .free_ready      (free_ready),
+    .free_head       (free_head),
+    .free_cells      (free_cells),
+    .m_axis_tdata    (m_axis_tdata),
+    .m_axis_tkeep    (m_axis_tkeep),
+    .m_axis_tlast    (m_axis_tlast),
+    .m_axis_tuser    (m_axis_tuser),
+    .m_axis_tvalid   (m_axis_tvalid),
+    .m_axis_tready   (m_axis_tready),
+    .ev_valid        (ev_valid),
+    .ev_ready        (ev_ready),
+    .ev_slot         (ev_slot),
+    .ev_flow         (ev_flow),
+    .ev_ctx          (ev_ctx),
+    .ev_static_dirty (ev_static_dirty),
+    .al_valid        (al_valid),
+    .al_ready        (al_ready),
+    .al_data         (al_data),
+    .mir_valid       (mir_valid),
+    .mir_ready       (mir_ready),
+    .mir_handle      (mir_handle),
+    .mir_len         (mir_len),
+    .mir_rel_fire    (u_mirror.mir_rel_fire),
+    .mir_rel_finished(u_mirror.mir_finished[u_mirror.mir_rel_ptr]),
+    .done_valid      (done_valid),
+    .init_done       (init_done),
+    .evt             (evt),
+    .vdt_decide      (vdt_decide),
+    .egr_inflight    ({1'b0, u_egress.egr_inflight}),
+    .egr_buffered    ({1'b0, u_egress.egr_buffered}),
+    .egr_meta_valid  (u_egress.egr_meta_valid)
 );

@@ -1,1 +1,3 @@
+rtl/hif/mw_hif_moderate.v
+rtl/hif/mw_hif_mirror.v
 rtl/hif/mw_hif.v

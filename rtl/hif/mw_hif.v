@@ -1,10 +1,11 @@
-// Alert ring: alert records from mw_vdt written into a ring in host memory
+// Host rings: alert records and mirrored frames written into host memory
 //
-// A record waits in a two-entry queue. At its head we drop it when the ring is
-// full, counting writes still in flight, or give it the next slot and send one
-// AW of two 32-byte beats. The record moves to the W buffer, so the next one
-// is decided while its beats go out. ALERT_PROD advances with each B response,
-// and these come back in order because every write uses one ID.
+// An alert record waits in a two-entry queue. At its head we drop it when the
+// ring is full, counting writes still in flight, or give it the next slot and
+// send one AW of two 32-byte beats. Mirror copies come from mw_hif_mirror as
+// bursts. The two sources take turns on the write channel a whole burst at a
+// time, and every write uses one ID, so B responses come back in issue order
+// and a small queue of burst kinds tells whose each one is.
 module mw_hif (
     clk,
     rst_n,
@@ -139,7 +140,7 @@ module mw_hif (
   output wire [1:0] irq_status;
   output wire irq;
 
-  output wire [3:0] evt;
+  output wire [6:0] evt;
 
   parameter integer WRITES_MAX = 16;
 
@@ -150,10 +151,15 @@ module mw_hif (
   localparam integer SLOT_W = 15;
   localparam integer RECORD_W = 8 * ALERT_RECORD_BYTES;
   localparam integer RECORD_LSB = 6;
-  localparam integer TIMER_W = 24;
-  localparam integer TIMER_UNIT_LOG2 = 8;
+
+  // Burst kinds
+  localparam integer KIND_W = 2;
+  localparam [KIND_W-1:0] KIND_ALERT = 2'd0;
+  localparam [KIND_W-1:0] KIND_MIRROR_DATA = 2'd1;
+  localparam [KIND_W-1:0] KIND_MIRROR_DONE = 2'd2;
 
   localparam [7:0] AW_LEN_TWO_BEATS = 8'd1;
+  localparam [7:0] AR_LEN_ONE_BEAT = 8'd0;
   localparam [2:0] AX_SIZE_32B = 3'd5;
   localparam [1:0] AX_BURST_INCR = 2'd1;
   localparam [HOST_ID_W-1:0] HOST_ID = {HOST_ID_W{1'b0}};
@@ -163,6 +169,9 @@ module mw_hif (
   localparam integer EV_ALERT_DROP = 1;
   localparam integer EV_MIRROR = 2;
   localparam integer EV_MIRROR_DROP = 3;
+  localparam integer EV_MIRROR_DESC_ERR = 4;
+  localparam integer EV_MIRROR_TRUNC = 5;
+  localparam integer EV_WRITE_ERR = 6;
 
   reg hif_running;
 
@@ -220,13 +229,68 @@ module mw_hif (
   wire [15:0] hif_used = hif_issue_index - alert_cons;
   wire hif_full = ({1'b0, hif_used} >= hif_size);
 
+  // Mirror bursts
+  wire mir_burst_valid;
+  wire mir_burst_ready;
+  wire [HOST_ADDR_W-1:0] mir_burst_addr;
+  wire [7:0] mir_burst_len;
+  wire mir_burst_completion;
+  wire mir_w_valid;
+  wire [HOST_DATA_W-1:0] mir_w_data;
+  wire [HOST_DATA_W/8-1:0] mir_w_strb;
+  wire mir_w_last;
+
+  // Kinds of the bursts waiting for their B response
+  wire hif_kind_room;
+  wire hif_kind_valid;
+  wire [KIND_W-1:0] hif_kind;
+  wire [WRITES_W-1:0] hif_kind_count;
+  reg hif_last_mirror;
+
   wire hif_aw_free = !hif_aw_valid || m_axi_awready;
   wire hif_w_free = !hif_w_valid || (m_axi_wready && hif_w_beat);
+  wire hif_channel_free = hif_aw_free && hif_w_free && !mir_w_valid && hif_kind_room;
   wire hif_slot_room = (hif_writes_open != WRITES_FULL);
   wire hif_drop = hif_head_valid && hif_full;
-  wire hif_issue = hif_head_valid && !hif_full && hif_aw_free && hif_w_free && hif_slot_room;
+  wire hif_alert_wants = hif_head_valid && !hif_full && hif_slot_room;
+
+  // Turns alternate when both sources wait
+  wire hif_alert_turn = hif_alert_wants && (!mir_burst_valid || hif_last_mirror);
+  wire hif_issue = hif_channel_free && hif_alert_turn;
+  assign mir_burst_ready = hif_channel_free && mir_burst_valid && !hif_alert_turn;
+  wire hif_mir_issue = mir_burst_valid && mir_burst_ready;
+
   wire hif_b_take = m_axi_bvalid && m_axi_bready;
-  wire hif_b_done = hif_b_take && (hif_writes_open != {WRITES_W{1'b0}});
+  wire hif_b_known = hif_b_take && hif_kind_valid;
+  wire hif_b_done = hif_b_known && (hif_kind == KIND_ALERT) &&
+      (hif_writes_open != {WRITES_W{1'b0}});
+  wire hif_mir_b_done = hif_b_known && (hif_kind == KIND_MIRROR_DONE);
+  wire hif_b_error = hif_b_known && (m_axi_bresp != 2'b00);
+
+  mw_fifo #(
+      .WIDTH(KIND_W),
+      .DEPTH(WRITES_MAX),
+      .CNT_W(WRITES_W)
+  ) u_kinds (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_valid(hif_issue || hif_mir_issue),
+      .wr_ready(hif_kind_room),
+      .wr_data (hif_mir_issue ? (mir_burst_completion ? KIND_MIRROR_DONE : KIND_MIRROR_DATA) :
+                KIND_ALERT),
+      .rd_valid(hif_kind_valid),
+      .rd_ready(hif_b_take),
+      .rd_data(hif_kind),
+      .count(hif_kind_count)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hif_last_mirror <= 1'b0;
+    end else if (hif_issue || hif_mir_issue) begin
+      hif_last_mirror <= hif_mir_issue;
+    end
+  end
 
   assign hif_head_pop = hif_drop || hif_issue;
 
@@ -257,14 +321,22 @@ module mw_hif (
   // ---------------------------------------------------------------------------
   // AW and W channels
 
+  reg [7:0] hif_aw_len;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hif_aw_valid <= 1'b0;
       hif_aw_addr  <= {HOST_ADDR_W{1'b0}};
+      hif_aw_len   <= 8'd0;
     end else begin
       if (hif_issue) begin
         hif_aw_valid <= 1'b1;
         hif_aw_addr  <= {hif_record_addr, {RECORD_LSB{1'b0}}};
+        hif_aw_len   <= AW_LEN_TWO_BEATS;
+      end else if (hif_mir_issue) begin
+        hif_aw_valid <= 1'b1;
+        hif_aw_addr  <= mir_burst_addr;
+        hif_aw_len   <= mir_burst_len;
       end else if (m_axi_awready) begin
         hif_aw_valid <= 1'b0;
       end
@@ -295,121 +367,149 @@ module mw_hif (
 
   assign m_axi_awid = HOST_ID;
   assign m_axi_awaddr = hif_aw_addr;
-  assign m_axi_awlen = AW_LEN_TWO_BEATS;
+  assign m_axi_awlen = hif_aw_len;
   assign m_axi_awsize = AX_SIZE_32B;
   assign m_axi_awburst = AX_BURST_INCR;
   assign m_axi_awvalid = hif_aw_valid;
-  assign m_axi_wdata = hif_w_beat ? hif_w_record[RECORD_W-1:HOST_DATA_W] :
+  // The two W sources never overlap, so the mirror's valid selects
+  wire [HOST_DATA_W-1:0] hif_alert_wdata = hif_w_beat ? hif_w_record[RECORD_W-1:HOST_DATA_W] :
       hif_w_record[HOST_DATA_W-1:0];
-  assign m_axi_wstrb = {HOST_DATA_W / 8{1'b1}};
-  assign m_axi_wlast = hif_w_beat;
-  assign m_axi_wvalid = hif_w_valid;
+
+  assign m_axi_wdata  = mir_w_valid ? mir_w_data : hif_alert_wdata;
+  assign m_axi_wstrb  = mir_w_valid ? mir_w_strb : {HOST_DATA_W / 8{1'b1}};
+  assign m_axi_wlast  = mir_w_valid ? mir_w_last : hif_w_beat;
+  assign m_axi_wvalid = hif_w_valid || mir_w_valid;
   assign m_axi_bready = hif_running;
 
-  // Reads are not used
+  // Descriptor reads, one beat, one at a time
+  wire mir_ar_valid;
+  wire [HOST_ADDR_W-1:0] mir_ar_addr;
+
   assign m_axi_arid = HOST_ID;
-  assign m_axi_araddr = {HOST_ADDR_W{1'b0}};
-  assign m_axi_arlen = 8'd0;
+  assign m_axi_araddr = mir_ar_addr;
+  assign m_axi_arlen = AR_LEN_ONE_BEAT;
   assign m_axi_arsize = AX_SIZE_32B;
   assign m_axi_arburst = AX_BURST_INCR;
-  assign m_axi_arvalid = 1'b0;
+  assign m_axi_arvalid = mir_ar_valid;
   assign m_axi_rready = hif_running;
 
   // ---------------------------------------------------------------------------
-  // Interrupt moderation
+  // Mirror copies
 
-  reg [15:0] hif_irq_pending;
-  reg [TIMER_W-1:0] hif_irq_elapsed;
-  reg hif_irq_alert;
+  wire mir_evt_drop;
+  wire mir_evt_desc_err;
+  wire mir_evt_trunc;
 
-  wire hif_irq_ack = irq_ack[0];
-  wire hif_irq_waiting = (hif_irq_pending != 16'd0);
-  wire hif_irq_count_hit = hif_irq_waiting && (hif_irq_pending >= irq_count);
-  wire hif_irq_timer_hit = hif_irq_waiting && (irq_timer != 16'd0) &&
-      (hif_irq_elapsed[TIMER_W-1:TIMER_UNIT_LOG2] >= irq_timer);
+  mw_hif_mirror u_mirror (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .mir_valid       (mir_valid),
+      .mir_ready       (mir_ready),
+      .mir_handle      (mir_handle),
+      .mir_len         (mir_len),
+      .mir_done        (mir_done),
+      .pbf_req_valid   (pbf_req_valid),
+      .pbf_req_ready   (pbf_req_ready),
+      .pbf_req_cell    (pbf_req_cell),
+      .pbf_rsp_valid   (pbf_rsp_valid),
+      .pbf_rsp_data    (pbf_rsp_data),
+      .pbf_rsp_next    (pbf_rsp_next),
+      .ar_valid        (mir_ar_valid),
+      .ar_ready        (m_axi_arready),
+      .ar_addr         (mir_ar_addr),
+      .r_valid         (m_axi_rvalid && hif_running),
+      .r_data          (m_axi_rdata),
+      .r_resp          (m_axi_rresp),
+      .burst_valid     (mir_burst_valid),
+      .burst_ready     (mir_burst_ready),
+      .burst_addr      (mir_burst_addr),
+      .burst_len       (mir_burst_len),
+      .burst_completion(mir_burst_completion),
+      .w_valid         (mir_w_valid),
+      .w_ready         (m_axi_wready),
+      .w_data          (mir_w_data),
+      .w_strb          (mir_w_strb),
+      .w_last          (mir_w_last),
+      .mirror_base     (mirror_base),
+      .mirror_size_log2(mirror_size_log2),
+      .mirror_post     (mirror_cons),
+      .evt_drop        (mir_evt_drop),
+      .evt_desc_err    (mir_evt_desc_err),
+      .evt_trunc       (mir_evt_trunc)
+  );
 
-  // A record written in the cycle of the clear counts toward the next interrupt
+  reg [15:0] hif_mir_prod;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hif_irq_pending <= 16'd0;
-      hif_irq_elapsed <= {TIMER_W{1'b0}};
-      hif_irq_alert   <= 1'b0;
-    end else begin
-      if (hif_irq_ack) begin
-        hif_irq_pending <= {15'd0, hif_b_done};
-      end else if (hif_b_done && hif_irq_pending != 16'hFFFF) begin
-        hif_irq_pending <= hif_irq_pending + 16'd1;
-      end
-
-      if (hif_irq_ack || !hif_irq_waiting) begin
-        hif_irq_elapsed <= {TIMER_W{1'b0}};
-      end else if (hif_irq_elapsed != {TIMER_W{1'b1}}) begin
-        hif_irq_elapsed <= hif_irq_elapsed + 1'b1;
-      end
-
-      if (hif_irq_ack) begin
-        hif_irq_alert <= 1'b0;
-      end else if (hif_irq_count_hit || hif_irq_timer_hit) begin
-        hif_irq_alert <= 1'b1;
-      end
+      hif_mir_prod <= 16'd0;
+    end else if (hif_mir_b_done) begin
+      hif_mir_prod <= hif_mir_prod + 16'd1;
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Interrupt moderation, one per ring
+
+  wire hif_irq_alert;
+  wire hif_irq_mirror;
+
+  mw_hif_moderate u_alert_irq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .written  (hif_b_done),
+      .irq_count(irq_count),
+      .irq_timer(irq_timer),
+      .ack      (irq_ack[0]),
+      .status   (hif_irq_alert)
+  );
+
+  mw_hif_moderate u_mirror_irq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .written  (hif_mir_b_done),
+      .irq_count(irq_count),
+      .irq_timer(irq_timer),
+      .ack      (irq_ack[1]),
+      .status   (hif_irq_mirror)
+  );
+
   assign alert_prod = hif_prod;
-  assign irq_status = {1'b0, hif_irq_alert};
+  assign irq_status = {hif_irq_mirror, hif_irq_alert};
   assign irq = |(irq_status & irq_enable);
 
-  // ---------------------------------------------------------------------------
-  // Mirror ring, not built: no request is taken and no cell is read
-
-  assign mir_ready = 1'b0;
-  assign mir_done = 1'b0;
-  assign pbf_req_valid = 1'b0;
-  assign pbf_req_cell = {HANDLE_W{1'b0}};
-  assign mirror_prod = 16'd0;
+  assign mirror_prod = hif_mir_prod;
 
   // ---------------------------------------------------------------------------
   // Events
 
-  reg [3:0] hif_evt;
+  reg [6:0] hif_evt;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hif_evt <= 4'd0;
+      hif_evt <= 7'd0;
     end else begin
       hif_evt[EV_ALERT] <= hif_b_done;
       hif_evt[EV_ALERT_DROP] <= hif_drop;
-      hif_evt[EV_MIRROR] <= 1'b0;
-      hif_evt[EV_MIRROR_DROP] <= 1'b0;
+      hif_evt[EV_MIRROR] <= hif_mir_b_done;
+      hif_evt[EV_MIRROR_DROP] <= mir_evt_drop;
+      hif_evt[EV_MIRROR_DESC_ERR] <= mir_evt_desc_err;
+      hif_evt[EV_MIRROR_TRUNC] <= mir_evt_trunc;
+      hif_evt[EV_WRITE_ERR] <= hif_b_error;
     end
   end
 
   assign evt = hif_evt;
 
-  // Mirroring and reads are not built, and every write response advances the
-  // ring whatever its BRESP, so these inputs are not used.
+  // Every write response advances its ring whatever its BRESP, and the one
+  // read in flight needs neither its ID nor RLAST.
   wire hif_unused = &{
     1'b0,
-    mir_valid,
-    mir_handle,
-    mir_len,
-    pbf_req_ready,
-    pbf_rsp_valid,
-    pbf_rsp_data,
-    pbf_rsp_next,
     m_axi_bid,
-    m_axi_bresp,
-    m_axi_arready,
     m_axi_rid,
-    m_axi_rdata,
-    m_axi_rresp,
     m_axi_rlast,
-    m_axi_rvalid,
-    mirror_base,
-    mirror_size_log2,
-    mirror_cons,
-    irq_ack[1],
     hif_queue_count,
+    hif_kind_count,
     hif_slot_mask[15:SLOT_W],
     alert_base[RECORD_LSB-1:0]
   };

@@ -136,4 +136,7 @@ localparam integer EVT_VDT_DROP_TCP = 54;
 // groups and modifiers, 88 to 103 for mw_csr, mw_vdt, mw_hif and mw_pbf.
 localparam integer EVT_CSR_SWAP = 88;
 localparam integer EVT_CSR_SWAP_REFUSED = 89;
+localparam integer EVT_HIF_MIRROR_DESC_ERR = 90;
+localparam integer EVT_HIF_MIRROR_TRUNC = 91;
+localparam integer EVT_HIF_WRITE_ERR = 92;
 /* verilator lint_on UNUSEDPARAM */

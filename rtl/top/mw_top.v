@@ -417,7 +417,7 @@ module mw_top #(
   wire [             3:0] ver_evt;
   wire [             3:0] rul_evt;
   wire [             8:0] vdt_evt;
-  wire [             3:0] hif_evt;
+  wire [             6:0] hif_evt;
   wire [             3:0] mem_evt;
   wire [       EVT_W-1:0] all_evt;
 
@@ -435,12 +435,13 @@ module mw_top #(
   assign all_evt[EVT_VER_MATCH+:4] = ver_evt;
   assign all_evt[EVT_RUL_EVENT+:4] = rul_evt;
   assign all_evt[EVT_VDT_PASS+:8] = vdt_evt[7:0];
-  assign all_evt[EVT_HIF_ALERT+:4] = hif_evt;
+  assign all_evt[EVT_HIF_ALERT+:4] = hif_evt[3:0];
   assign all_evt[EVT_MEM_READ+:4] = mem_evt;
   assign all_evt[EVT_VDT_DROP_TCP] = vdt_evt[8];
   assign all_evt[EVT_CSR_SWAP-1:EVT_VDT_DROP_TCP+1] = {(EVT_CSR_SWAP - EVT_VDT_DROP_TCP - 1) {1'b0}};
   assign all_evt[EVT_CSR_SWAP+:2] = csr_evt;
-  assign all_evt[EVT_W-1:EVT_CSR_SWAP_REFUSED+1] = {(EVT_W - EVT_CSR_SWAP_REFUSED - 1) {1'b0}};
+  assign all_evt[EVT_HIF_MIRROR_DESC_ERR+:3] = hif_evt[6:4];
+  assign all_evt[EVT_W-1:EVT_HIF_WRITE_ERR+1] = {(EVT_W - EVT_HIF_WRITE_ERR - 1) {1'b0}};
 
   // Parser
   mw_prs #(

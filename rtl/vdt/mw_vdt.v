@@ -147,8 +147,12 @@ module mw_vdt (
   localparam integer EV_MIRROR = 7;
   localparam integer EV_DROP_TCP = 8;
 
-  localparam integer PASS_W = HANDLE_W + CELLS_W + LEN_W + EPOCH_W;
-  localparam integer DROP_W = HANDLE_W + CELLS_W + EPOCH_W;
+  // Release tag: mirror bit, mirror tag and epoch
+  localparam integer MIR_DEPTH = 4;
+  localparam integer MTAG_W = $clog2(MIR_DEPTH);
+  localparam integer TAG_W = 1 + MTAG_W + EPOCH_W;
+  localparam integer PASS_W = HANDLE_W + CELLS_W + LEN_W + TAG_W;
+  localparam integer DROP_W = HANDLE_W + CELLS_W + TAG_W;
   localparam integer PASS_DEPTH = 8;
   localparam integer DROP_DEPTH = 4;
   localparam integer ALERT_DEPTH = 4;
@@ -163,12 +167,6 @@ module mw_vdt (
 
   assign held_done_valid = vdt_held_done;
   assign held_done_epoch = vdt_held_epoch;
-
-  // Mirror requests, not built
-
-  assign mir_valid = 1'b0;
-  assign mir_handle = {HANDLE_W{1'b0}};
-  assign mir_len = {LEN_W{1'b0}};
 
   // Frames leave as they came, with no error flag
   assign m_axis_tuser = 1'b0;
@@ -493,16 +491,19 @@ module mw_vdt (
   wire vdt_pass_room;
   wire vdt_drop_room;
   wire vdt_alert_room;
+  wire vdt_mirror_room;
+  wire [MTAG_W-1:0] vdt_mirror_tag;
   wire vdt_decide = vdt_fire_s2 && vdt_end_s2;
-  reg  vdt_ev_valid;
+  reg vdt_ev_valid;
 
   assign vdt_block_s2 = vdt_valid_s2 &&
-      ((vdt_end_s2 && !(vdt_pass_room && vdt_drop_room && vdt_alert_room)) ||
+      ((vdt_end_s2 && !(vdt_pass_room && vdt_drop_room && vdt_alert_room && vdt_mirror_room)) ||
        (vdt_evict_s2 && vdt_ev_valid));
 
   wire [HANDLE_W-1:0] vdt_handle = vdt_data_s2[EN_HANDLE_LSB+:HANDLE_W];
   wire [CELLS_W-1:0] vdt_cells = vdt_data_s2[EN_CELLS_LSB+:CELLS_W];
   wire [LEN_W-1:0] vdt_frame_len = vdt_data_s2[EN_FRAME_LEN_LSB+:LEN_W];
+  wire [TAG_W-1:0] vdt_tag = {vdt_mirror_req, vdt_mirror_tag, vdt_pkt_epoch};
 
   wire pass_valid;
   wire pass_ready;
@@ -523,7 +524,7 @@ module mw_vdt (
       .rst_n   (rst_n),
       .wr_valid(vdt_decide && vdt_pass),
       .wr_ready(vdt_pass_room),
-      .wr_data ({vdt_handle, vdt_cells, vdt_frame_len, vdt_pkt_epoch}),
+      .wr_data ({vdt_handle, vdt_cells, vdt_frame_len, vdt_tag}),
       .rd_valid(pass_valid),
       .rd_ready(pass_ready),
       .rd_data (pass_head),
@@ -539,7 +540,7 @@ module mw_vdt (
       .rst_n   (rst_n),
       .wr_valid(vdt_decide && !vdt_pass),
       .wr_ready(vdt_drop_room),
-      .wr_data ({vdt_handle, vdt_cells, vdt_pkt_epoch}),
+      .wr_data ({vdt_handle, vdt_cells, vdt_tag}),
       .rd_valid(drop_valid),
       .rd_ready(drop_ready),
       .rd_data (drop_head),
@@ -564,37 +565,73 @@ module mw_vdt (
       .count   (alert_count)
   );
 
-  mw_vdt_egress u_egress (
+  // Mirror requests and the release of mirrored frames
+  wire egr_free_valid;
+  wire egr_free_ready;
+  wire [HANDLE_W-1:0] egr_free_head;
+  wire [CELLS_W-1:0] egr_free_cells;
+  wire [TAG_W-1:0] egr_free_tag;
+
+  mw_vdt_mirror #(
+      .MIR_DEPTH(MIR_DEPTH)
+  ) u_mirror (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req_valid (vdt_decide && vdt_mirror_req),
+      .req_handle(vdt_handle),
+      .req_len   (vdt_frame_len),
+      .req_room  (vdt_mirror_room),
+      .req_tag   (vdt_mirror_tag),
+      .mir_valid (mir_valid),
+      .mir_ready (mir_ready),
+      .mir_handle(mir_handle),
+      .mir_len   (mir_len),
+      .mir_done  (mir_done),
+      .egr_valid (egr_free_valid),
+      .egr_ready (egr_free_ready),
+      .egr_head  (egr_free_head),
+      .egr_cells (egr_free_cells),
+      .egr_tag   (egr_free_tag),
+      .free_valid(free_valid),
+      .free_ready(free_ready),
+      .free_head (free_head),
+      .free_cells(free_cells),
+      .done_valid(done_valid),
+      .done_epoch(done_epoch)
+  );
+
+  mw_vdt_egress #(
+      .TAG_W(TAG_W)
+  ) u_egress (
       .clk          (clk),
       .rst_n        (rst_n),
       .pass_valid   (pass_valid),
       .pass_ready   (pass_ready),
       .pass_handle  (pass_head[PASS_W-1-:HANDLE_W]),
-      .pass_cells   (pass_head[LEN_W+EPOCH_W+:CELLS_W]),
-      .pass_len     (pass_head[EPOCH_W+:LEN_W]),
-      .pass_epoch   (pass_head[EPOCH_W-1:0]),
+      .pass_cells   (pass_head[LEN_W+TAG_W+:CELLS_W]),
+      .pass_len     (pass_head[TAG_W+:LEN_W]),
+      .pass_tag     (pass_head[TAG_W-1:0]),
       .drop_valid   (drop_valid),
       .drop_ready   (drop_ready),
       .drop_handle  (drop_head[DROP_W-1-:HANDLE_W]),
-      .drop_cells   (drop_head[EPOCH_W+:CELLS_W]),
-      .drop_epoch   (drop_head[EPOCH_W-1:0]),
+      .drop_cells   (drop_head[TAG_W+:CELLS_W]),
+      .drop_tag     (drop_head[TAG_W-1:0]),
       .pbf_req_valid(pbf_req_valid),
       .pbf_req_ready(pbf_req_ready),
       .pbf_req_cell (pbf_req_cell),
       .pbf_rsp_valid(pbf_rsp_valid),
       .pbf_rsp_data (pbf_rsp_data),
       .pbf_rsp_next (pbf_rsp_next),
-      .free_valid   (free_valid),
-      .free_ready   (free_ready),
-      .free_head    (free_head),
-      .free_cells   (free_cells),
+      .free_valid   (egr_free_valid),
+      .free_ready   (egr_free_ready),
+      .free_head    (egr_free_head),
+      .free_cells   (egr_free_cells),
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tkeep (m_axis_tkeep),
       .m_axis_tlast (m_axis_tlast),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
-      .done_valid   (done_valid),
-      .done_epoch   (done_epoch)
+      .free_tag     (egr_free_tag)
   );
 
   // ---------------------------------------------------------------------------
@@ -673,10 +710,9 @@ module mw_vdt (
 
   assign evt = vdt_evt;
 
-  // Unused inputs: mirroring is not built, the tag ends here, and
-  // occupancies are not needed
+  // Unused inputs: the tag ends here, and occupancies are not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  wire vdt_unused = &{1'b0, up_tag, mir_ready, mir_done, pass_count, drop_count, alert_count};
+  wire vdt_unused = &{1'b0, up_tag, pass_count, drop_count, alert_count};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -6,7 +6,8 @@
 // response arrives, and the first cell of the next frame as soon as the last
 // cell of the current one is requested. A request is made only when the cell
 // buffer has room for its response, because responses cannot be held off.
-// Sent frames and dropped frames share the free port.
+// Sent frames and dropped frames share the free port. Each frame carries a
+// tag (its epoch and mirror fields) that leaves with its free.
 module mw_vdt_egress (
     clk,
     rst_n,
@@ -15,12 +16,12 @@ module mw_vdt_egress (
     pass_handle,
     pass_cells,
     pass_len,
-    pass_epoch,
+    pass_tag,
     drop_valid,
     drop_ready,
     drop_handle,
     drop_cells,
-    drop_epoch,
+    drop_tag,
     pbf_req_valid,
     pbf_req_ready,
     pbf_req_cell,
@@ -36,10 +37,10 @@ module mw_vdt_egress (
     m_axis_tlast,
     m_axis_tvalid,
     m_axis_tready,
-    done_valid,
-    done_epoch
+    free_tag
 );
   parameter integer CELL_BUFFER = 3;
+  parameter integer TAG_W = 8;
 
   `include "mw_stream.vh"
   `include "mw_mem_if.vh"
@@ -57,8 +58,8 @@ module mw_vdt_egress (
   localparam [CELL_BYTES_W-1:0] BEAT_BYTES = 9'd64;
 
   // Cell entry: bytes in the cell, last cell of its frame, release fields
-  localparam integer META_W = CELL_BYTES_W + 1 + HANDLE_W + CELLS_W + EPOCH_W;
-  localparam integer REL_W = HANDLE_W + CELLS_W + EPOCH_W;
+  localparam integer META_W = CELL_BYTES_W + 1 + HANDLE_W + CELLS_W + TAG_W;
+  localparam integer REL_W = HANDLE_W + CELLS_W + TAG_W;
 
   input wire clk;
   input wire rst_n;
@@ -69,14 +70,14 @@ module mw_vdt_egress (
   input wire [HANDLE_W-1:0] pass_handle;
   input wire [CELLS_W-1:0] pass_cells;
   input wire [LEN_W-1:0] pass_len;
-  input wire [EPOCH_W-1:0] pass_epoch;
+  input wire [TAG_W-1:0] pass_tag;
 
   // Dropped frames
   input wire drop_valid;
   output wire drop_ready;
   input wire [HANDLE_W-1:0] drop_handle;
   input wire [CELLS_W-1:0] drop_cells;
-  input wire [EPOCH_W-1:0] drop_epoch;
+  input wire [TAG_W-1:0] drop_tag;
 
   // Packet buffer egress client
   output wire pbf_req_valid;
@@ -97,8 +98,7 @@ module mw_vdt_egress (
   output reg m_axis_tvalid;
   input wire m_axis_tready;
 
-  output reg done_valid;
-  output reg [EPOCH_W-1:0] done_epoch;
+  output wire [TAG_W-1:0] free_tag;
 
   integer i;
 
@@ -163,7 +163,7 @@ module mw_vdt_egress (
         egr_known <= 1'b1;
         egr_cell <= pass_handle;
         egr_remain <= pass_len;
-        egr_release <= {pass_handle, pass_cells, pass_epoch};
+        egr_release <= {pass_handle, pass_cells, pass_tag};
       end else if (egr_req_fire) begin
         egr_active <= !egr_last_cell;
         egr_known  <= 1'b0;
@@ -302,21 +302,19 @@ module mw_vdt_egress (
   assign drop_ready = egr_free_fire && egr_pick_drop;
   assign free_valid = egr_sent_valid || drop_valid;
   assign free_head = egr_pick_drop ? drop_handle : egr_sent[REL_W-1-:HANDLE_W];
-  assign free_cells = egr_pick_drop ? drop_cells : egr_sent[EPOCH_W+:CELLS_W];
+  assign free_cells = egr_pick_drop ? drop_cells : egr_sent[TAG_W+:CELLS_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       egr_hold <= 1'b0;
       egr_hold_drop <= 1'b0;
-      done_valid <= 1'b0;
-      done_epoch <= {EPOCH_W{1'b0}};
     end else begin
       egr_hold <= free_valid && !free_ready;
       egr_hold_drop <= egr_pick_drop;
-      done_valid <= egr_free_fire;
-      done_epoch <= egr_pick_drop ? drop_epoch : egr_sent[EPOCH_W-1:0];
     end
   end
+
+  assign free_tag = egr_pick_drop ? drop_tag : egr_sent[TAG_W-1:0];
 
   // Occupancies are not needed beyond the ready flags
   /* verilator lint_off UNUSEDSIGNAL */

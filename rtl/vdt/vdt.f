@@ -1,2 +1,3 @@
 rtl/vdt/mw_vdt_egress.v
+rtl/vdt/mw_vdt_mirror.v
 rtl/vdt/mw_vdt.v

@@ -130,6 +130,9 @@
 #define MW_EVT_VDT_DROP_TCP 54u
 #define MW_EVT_CSR_SWAP 88u
 #define MW_EVT_CSR_SWAP_REFUSED 89u
+#define MW_EVT_HIF_MIRROR_DESC_ERR 90u
+#define MW_EVT_HIF_MIRROR_TRUNC 91u
+#define MW_EVT_HIF_WRITE_ERR 92u
 #define MW_EVT_COUNT 128u
 #define MW_COUNTER(index) (MW_REG_COUNTER_BASE + 8u * (index))
 

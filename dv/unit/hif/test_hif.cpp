@@ -272,13 +272,14 @@ class Bench {
     expect("irq", status && (irq_enable & 1u), top->irq);
     if (status && !irq_status_prev) irq_rises++;
     irq_status_prev = status;
-    expect("mir_ready", 0, top->mir_ready);
     expect("mirror_prod", 0, top->mirror_prod);
+    expect("no cell read without a mirror request", 0, top->pbf_req_valid);
+    expect("no descriptor read without a mirror request", 0, top->m_axi_arvalid);
 
     // Events are one cycle pulses
     if (top->evt & 1u) evt_written++;
     if (top->evt & 2u) evt_dropped++;
-    expect("mirror events", 0, (top->evt >> 2) & 3u);
+    expect("mirror events", 0, (top->evt >> 2) & 15u);
 
     // Record accepted
     if (top->al_valid && top->al_ready) {

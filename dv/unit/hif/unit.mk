@@ -1,4 +1,4 @@
-# mw_hif unit test: alert ring against a host memory model, 16 and 2 writes in flight
+# mw_hif unit tests: alert ring against a host memory model, 16 and 2 writes in flight, and mirror copies
 HIF_BUILD := build/hif
 HIF_SOURCES := -Irtl/include -f rtl/common/common.f -f rtl/hif/hif.f dv/sva/mw_common_chk.sv \
   dv/sva/mw_hif_chk.sv
@@ -19,7 +19,12 @@ test-hif:
 	$(VERILATOR) $(HIF_FLAGS) -GWRITES_MAX=2 -CFLAGS -DWRITES_MAX=2 -Mdir $(HIF_BUILD)/small -o test_hif \
 	  $(HIF_SOURCES) $(CURDIR)/dv/unit/hif/test_hif.cpp > $(HIF_BUILD)/small.log 2>&1 || \
 	  { cat $(HIF_BUILD)/small.log; echo "FAIL test-hif (build)"; exit 1; }
+	$(VERILATOR) $(HIF_FLAGS) -Mdir $(HIF_BUILD)/mirror -o test_hif_mirror \
+	  $(HIF_SOURCES) $(CURDIR)/dv/unit/hif/test_hif_mirror.cpp > $(HIF_BUILD)/mirror.log 2>&1 || \
+	  { cat $(HIF_BUILD)/mirror.log; echo "FAIL test-hif (build)"; exit 1; }
 	timeout 100 $(HIF_BUILD)/full/test_hif +verilator+rand+reset+2 +verilator+seed+3 || \
 	  { echo "FAIL test-hif (16 writes in flight)"; exit 1; }
 	timeout 100 $(HIF_BUILD)/small/test_hif +verilator+rand+reset+2 +verilator+seed+4 || \
 	  { echo "FAIL test-hif (2 writes in flight)"; exit 1; }
+	timeout 200 $(HIF_BUILD)/mirror/test_hif_mirror +verilator+rand+reset+2 +verilator+seed+5 || \
+	  { echo "FAIL test-hif (mirror)"; exit 1; }

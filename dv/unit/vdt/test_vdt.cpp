@@ -115,6 +115,13 @@ struct Packet {
   bool end_in = false;
   bool freed = false;
   int responses = 0;
+  bool mirror_done = false;
+};
+
+// A mirror request taken by the bench acting as mw_hif, answered later
+struct MirrorTaken {
+  int packet;
+  uint64_t due;
 };
 
 // Frame of a flow: Ethernet, IPv4 or IPv6, TCP or UDP, then the payload
@@ -265,6 +272,11 @@ class Bench {
   int sent_frames = 0, dropped_frames = 0, alerts_seen = 0, evicts_seen = 0;
   uint64_t beats = 0, first_beat = 0, last_beat = 0;
   uint64_t latency_min = ~0ull;  // cycles from taking an END to its first beat
+
+  // Mirror requests expected in END order, and those taken and not yet done
+  std::deque<int> mirror_expect;
+  std::deque<MirrorTaken> mirror_taken;
+  unsigned mirrors_done = 0;
 };
 
 void Bench::reset_pbf() {
@@ -295,6 +307,8 @@ void Bench::lose_all() {
   egress_bytes = 0;
   done_pending = -1;
   offer = false;
+  mirror_expect.clear();
+  mirror_taken.clear();
 }
 
 void Bench::tick() {
@@ -625,8 +639,8 @@ void Bench::drive() {
   top->free_ready = !chance(ph.side_stall);
   top->al_ready = !chance(ph.side_stall);
   top->ev_ready = !chance(ph.side_stall);
-  top->mir_ready = 1;
-  top->mir_done = 0;
+  top->mir_ready = !chance(ph.side_stall);
+  top->mir_done = !mirror_taken.empty() && mirror_taken.front().due <= cycle && !chance(ph.side_stall);
 
   // Cell responses two cycles after the grant
   top->pbf_rsp_valid = 0;
@@ -682,11 +696,33 @@ void Bench::sample() {
       if (pk.commit) slot_slice[flows[pk.flow].slot] = pk.next_slice;
       exp_max[pk.reason]++;
       if (pk.has_alert) exp_max[kAlert]++;
-      if (pk.mirror) exp_max[kMirror]++;
+      if (pk.mirror) {
+        exp_max[kMirror]++;
+        mirror_expect.push_back(pk.id);
+      }
       if (pk.reason == kPass) {
         pass_order.push_back(pk.id);
         for (int c : pk.cells) req_expect.push_back(c);
       }
+    }
+  }
+
+  // Mirror requests in END order, done after a random copy time
+  if (top->mir_done) {
+    packets[mirror_taken.front().packet].mirror_done = true;
+    mirror_taken.pop_front();
+    mirrors_done++;
+  }
+  if (top->mir_valid && top->mir_ready) {
+    if (mirror_expect.empty()) {
+      fail("mirror request with none expected");
+    } else {
+      Packet &pk = packets[mirror_expect.front()];
+      mirror_expect.pop_front();
+      if (top->mir_handle != uint32_t(pk.cells[0])) fail("mirror handle of packet " + std::to_string(pk.id));
+      if (top->mir_len != pk.frame.size()) fail("mirror length of packet " + std::to_string(pk.id));
+      if (pk.freed) fail("mirror request after the free of packet " + std::to_string(pk.id));
+      mirror_taken.push_back({pk.id, cycle + 1 + pick(ph.side_stall > 20 ? 400 : 40)});
     }
   }
 
@@ -754,6 +790,7 @@ void Bench::sample() {
       if (pk.reason == kPass && pk.responses != int(pk.cells.size()))
         fail("packet " + std::to_string(id) + " freed before all its cells were read");
       if (pk.reason != kPass && pk.responses != 0) fail("dropped packet " + std::to_string(id) + " was read");
+      if (pk.mirror && !pk.mirror_done) fail("mirrored packet " + std::to_string(id) + " freed before its copy ended");
       pk.freed = true;
       live--;
       if (pk.reason != kPass) dropped_frames++;
