@@ -39,7 +39,7 @@ module mw_vdt_chk #(
     input logic          mir_rel_finished,
     input logic          done_valid,
     input logic          init_done,
-    input logic [   8:0] evt,
+    input logic [   9:0] evt,
 
     // Internal: decision and egress credits
     input logic       vdt_decide,
@@ -104,7 +104,9 @@ module mw_vdt_chk #(
   a_one_reason :
   assert property ($past(vdt_decide) |-> $onehot(reasons));
   a_reason_at_decision :
-  assert property (!$past(vdt_decide) |-> reasons == '0 && !evt[6] && !evt[7]);
+  assert property (!$past(vdt_decide) |-> reasons == '0 && !evt[6] && !evt[7] && !evt[9]);
+  a_mirror_busy :
+  assert property (evt[9] |-> evt[7]);
 
   // Cell reads never outrun the buffer, and a response has a request behind it
   a_credit :

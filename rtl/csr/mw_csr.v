@@ -55,7 +55,7 @@ module mw_csr (
     alert_cons,
     mirror_base,
     mirror_size_log2,
-    mirror_cons,
+    mirror_post,
     irq_count,
     irq_timer,
     irq_enable,
@@ -132,7 +132,7 @@ module mw_csr (
   output wire [15:0] alert_cons;
   output wire [63:0] mirror_base;
   output wire [4:0] mirror_size_log2;
-  output wire [15:0] mirror_cons;
+  output wire [15:0] mirror_post;
   output wire [15:0] irq_count;
   output wire [15:0] irq_timer;
   output wire [1:0] irq_enable;
@@ -194,7 +194,7 @@ module mw_csr (
   localparam [WORD_W-1:0] W_MIRROR_BASE_HI = REG_MIRROR_BASE_HI[8:2];
   localparam [WORD_W-1:0] W_MIRROR_SIZE_LOG2 = REG_MIRROR_SIZE_LOG2[8:2];
   localparam [WORD_W-1:0] W_MIRROR_PROD = REG_MIRROR_PROD[8:2];
-  localparam [WORD_W-1:0] W_MIRROR_CONS = REG_MIRROR_CONS[8:2];
+  localparam [WORD_W-1:0] W_MIRROR_POST = REG_MIRROR_POST[8:2];
   localparam [WORD_W-1:0] W_TBL_SELECT = REG_TBL_SELECT[8:2];
   localparam [WORD_W-1:0] W_TBL_ADDR = REG_TBL_ADDR[8:2];
   localparam [WORD_W-1:0] W_TBL_COMMAND = REG_TBL_COMMAND[8:2];
@@ -322,7 +322,7 @@ module mw_csr (
   reg [IRQ_BITS-1:0] csr_irq_enable_q;
   reg [63:0] csr_mirror_base_q;
   reg [4:0] csr_mirror_size_log2_q;
-  reg [15:0] csr_mirror_cons_q;
+  reg [15:0] csr_mirror_post_q;
   reg [TBL_ID_W-1:0] csr_tbl_id_q;
   reg csr_tbl_bank_q;
   reg [TBL_ADDR_W-1:0] csr_tbl_addr_q;
@@ -380,7 +380,7 @@ module mw_csr (
     csr_map[32*W_MIRROR_BASE_HI+:32] = csr_mirror_base_q[63:32];
     csr_map[32*W_MIRROR_SIZE_LOG2+:5] = csr_mirror_size_log2_q;
     csr_map[32*W_MIRROR_PROD+:16] = mirror_prod;
-    csr_map[32*W_MIRROR_CONS+:16] = csr_mirror_cons_q;
+    csr_map[32*W_MIRROR_POST+:16] = csr_mirror_post_q;
     csr_map[32*W_TBL_SELECT+:TBL_ID_W] = csr_tbl_id_q;
     csr_map[32*W_TBL_SELECT+TBL_BANK_BIT] = csr_tbl_bank_q;
     csr_map[32*W_TBL_ADDR+:TBL_ADDR_W] = csr_tbl_addr_q;
@@ -420,7 +420,7 @@ module mw_csr (
       csr_irq_enable_q <= {IRQ_BITS{1'b0}};
       csr_mirror_base_q <= 64'd0;
       csr_mirror_size_log2_q <= 5'd0;
-      csr_mirror_cons_q <= 16'd0;
+      csr_mirror_post_q <= 16'd0;
       csr_tbl_id_q <= {TBL_ID_W{1'b0}};
       csr_tbl_bank_q <= 1'b0;
       csr_tbl_addr_q <= {TBL_ADDR_W{1'b0}};
@@ -459,7 +459,7 @@ module mw_csr (
       if (csr_wr_hit[W_MIRROR_BASE_LO]) csr_mirror_base_q[31:0] <= csr_wr_value;
       if (csr_wr_hit[W_MIRROR_BASE_HI]) csr_mirror_base_q[63:32] <= csr_wr_value;
       if (csr_wr_hit[W_MIRROR_SIZE_LOG2]) csr_mirror_size_log2_q <= csr_wr_value[4:0];
-      if (csr_wr_hit[W_MIRROR_CONS]) csr_mirror_cons_q <= csr_wr_value[15:0];
+      if (csr_wr_hit[W_MIRROR_POST]) csr_mirror_post_q <= csr_wr_value[15:0];
       if (csr_wr_hit[W_TBL_SELECT]) begin
         csr_tbl_id_q   <= csr_wr_value[TBL_ID_W-1:0];
         csr_tbl_bank_q <= csr_wr_value[TBL_BANK_BIT];
@@ -690,7 +690,7 @@ module mw_csr (
   assign alert_cons = csr_alert_cons_q;
   assign mirror_base = csr_mirror_base_q;
   assign mirror_size_log2 = csr_mirror_size_log2_q;
-  assign mirror_cons = csr_mirror_cons_q;
+  assign mirror_post = csr_mirror_post_q;
   assign irq_count = csr_irq_count_q;
   assign irq_timer = csr_irq_timer_q;
   assign irq_enable = csr_irq_enable_q[1:0];

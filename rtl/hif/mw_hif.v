@@ -57,7 +57,7 @@ module mw_hif (
     alert_cons,
     mirror_base,
     mirror_size_log2,
-    mirror_cons,
+    mirror_post,
     irq_count,
     irq_timer,
     irq_enable,
@@ -130,7 +130,7 @@ module mw_hif (
   input wire [15:0] alert_cons;
   input wire [63:0] mirror_base;
   input wire [4:0] mirror_size_log2;
-  input wire [15:0] mirror_cons;
+  input wire [15:0] mirror_post;
   input wire [15:0] irq_count;
   input wire [15:0] irq_timer;
   input wire [1:0] irq_enable;
@@ -432,7 +432,7 @@ module mw_hif (
       .w_last          (mir_w_last),
       .mirror_base     (mirror_base),
       .mirror_size_log2(mirror_size_log2),
-      .mirror_post     (mirror_cons),
+      .mirror_post     (mirror_post),
       .evt_drop        (mir_evt_drop),
       .evt_desc_err    (mir_evt_desc_err),
       .evt_trunc       (mir_evt_trunc)

@@ -47,7 +47,7 @@ localparam [CSR_ADDR_W-1:0] REG_MIRROR_BASE_LO = 16'h00C0;
 localparam [CSR_ADDR_W-1:0] REG_MIRROR_BASE_HI = 16'h00C4;
 localparam [CSR_ADDR_W-1:0] REG_MIRROR_SIZE_LOG2 = 16'h00C8;
 localparam [CSR_ADDR_W-1:0] REG_MIRROR_PROD = 16'h00CC;
-localparam [CSR_ADDR_W-1:0] REG_MIRROR_CONS = 16'h00D0;
+localparam [CSR_ADDR_W-1:0] REG_MIRROR_POST = 16'h00D0;
 
 // Indirect table access
 localparam [CSR_ADDR_W-1:0] REG_TBL_SELECT = 16'h0100;
@@ -139,4 +139,5 @@ localparam integer EVT_CSR_SWAP_REFUSED = 89;
 localparam integer EVT_HIF_MIRROR_DESC_ERR = 90;
 localparam integer EVT_HIF_MIRROR_TRUNC = 91;
 localparam integer EVT_HIF_WRITE_ERR = 92;
+localparam integer EVT_VDT_MIRROR_BUSY = 93;
 /* verilator lint_on UNUSEDPARAM */

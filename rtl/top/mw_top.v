@@ -388,7 +388,7 @@ module mw_top #(
   wire [            15:0] csr_alert_cons;
   wire [            63:0] csr_mirror_base;
   wire [             4:0] csr_mirror_size_log2;
-  wire [            15:0] csr_mirror_cons;
+  wire [            15:0] csr_mirror_post;
   wire [            15:0] csr_irq_count;
   wire [            15:0] csr_irq_timer;
   wire [             1:0] csr_irq_enable;
@@ -416,7 +416,7 @@ module mw_top #(
   wire [             1:0] anc_evt;
   wire [             3:0] ver_evt;
   wire [             3:0] rul_evt;
-  wire [             8:0] vdt_evt;
+  wire [             9:0] vdt_evt;
   wire [             6:0] hif_evt;
   wire [             3:0] mem_evt;
   wire [       EVT_W-1:0] all_evt;
@@ -441,7 +441,8 @@ module mw_top #(
   assign all_evt[EVT_CSR_SWAP-1:EVT_VDT_DROP_TCP+1] = {(EVT_CSR_SWAP - EVT_VDT_DROP_TCP - 1) {1'b0}};
   assign all_evt[EVT_CSR_SWAP+:2] = csr_evt;
   assign all_evt[EVT_HIF_MIRROR_DESC_ERR+:3] = hif_evt[6:4];
-  assign all_evt[EVT_W-1:EVT_HIF_WRITE_ERR+1] = {(EVT_W - EVT_HIF_WRITE_ERR - 1) {1'b0}};
+  assign all_evt[EVT_VDT_MIRROR_BUSY] = vdt_evt[9];
+  assign all_evt[EVT_W-1:EVT_VDT_MIRROR_BUSY+1] = {(EVT_W - EVT_VDT_MIRROR_BUSY - 1) {1'b0}};
 
   // Parser
   mw_prs #(
@@ -969,7 +970,7 @@ module mw_top #(
       .alert_cons      (csr_alert_cons),
       .mirror_base     (csr_mirror_base),
       .mirror_size_log2(csr_mirror_size_log2),
-      .mirror_cons     (csr_mirror_cons),
+      .mirror_post     (csr_mirror_post),
       .irq_count       (csr_irq_count),
       .irq_timer       (csr_irq_timer),
       .irq_enable      (csr_irq_enable),
@@ -1034,7 +1035,7 @@ module mw_top #(
       .alert_cons      (csr_alert_cons),
       .mirror_base     (csr_mirror_base),
       .mirror_size_log2(csr_mirror_size_log2),
-      .mirror_cons     (csr_mirror_cons),
+      .mirror_post     (csr_mirror_post),
       .irq_count       (csr_irq_count),
       .irq_timer       (csr_irq_timer),
       .irq_enable      (csr_irq_enable),

@@ -119,7 +119,7 @@ module mw_vdt (
   output wire held_done_valid;
   output wire [EPOCH_W-1:0] held_done_epoch;
   output wire init_done;
-  output wire [8:0] evt;
+  output wire [9:0] evt;
 
   localparam integer SLOT_W = $clog2(SLOTS);
 
@@ -146,6 +146,7 @@ module mw_vdt (
   localparam integer EV_ALERT = 6;
   localparam integer EV_MIRROR = 7;
   localparam integer EV_DROP_TCP = 8;
+  localparam integer EV_MIRROR_BUSY = 9;
 
   // Release tag: mirror bit, mirror tag and epoch
   localparam integer MIR_DEPTH = 4;
@@ -497,13 +498,16 @@ module mw_vdt (
   reg vdt_ev_valid;
 
   assign vdt_block_s2 = vdt_valid_s2 &&
-      ((vdt_end_s2 && !(vdt_pass_room && vdt_drop_room && vdt_alert_room && vdt_mirror_room)) ||
+      ((vdt_end_s2 && !(vdt_pass_room && vdt_drop_room && vdt_alert_room)) ||
        (vdt_evict_s2 && vdt_ev_valid));
 
   wire [HANDLE_W-1:0] vdt_handle = vdt_data_s2[EN_HANDLE_LSB+:HANDLE_W];
   wire [CELLS_W-1:0] vdt_cells = vdt_data_s2[EN_CELLS_LSB+:CELLS_W];
   wire [LEN_W-1:0] vdt_frame_len = vdt_data_s2[EN_FRAME_LEN_LSB+:LEN_W];
-  wire [TAG_W-1:0] vdt_tag = {vdt_mirror_req, vdt_mirror_tag, vdt_pkt_epoch};
+  // With every mirror tag in use the copy is dropped and counted, so egress
+  // never waits for the host
+  wire vdt_mirror_take = vdt_mirror_req && vdt_mirror_room;
+  wire [TAG_W-1:0] vdt_tag = {vdt_mirror_take, vdt_mirror_tag, vdt_pkt_epoch};
 
   wire pass_valid;
   wire pass_ready;
@@ -577,7 +581,7 @@ module mw_vdt (
   ) u_mirror (
       .clk       (clk),
       .rst_n     (rst_n),
-      .req_valid (vdt_decide && vdt_mirror_req),
+      .req_valid (vdt_decide && vdt_mirror_take),
       .req_handle(vdt_handle),
       .req_len   (vdt_frame_len),
       .req_room  (vdt_mirror_room),
@@ -693,17 +697,18 @@ module mw_vdt (
   // ---------------------------------------------------------------------------
   // Events
 
-  reg [8:0] vdt_evt;
+  reg [9:0] vdt_evt;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vdt_evt <= 9'd0;
+      vdt_evt <= 10'd0;
     end else begin
-      vdt_evt <= 9'd0;
+      vdt_evt <= 10'd0;
       if (vdt_decide) begin
-        vdt_evt <= vdt_reason;
+        vdt_evt <= {1'b0, vdt_reason};
         vdt_evt[EV_ALERT] <= vdt_alert;
         vdt_evt[EV_MIRROR] <= vdt_mirror_req;
+        vdt_evt[EV_MIRROR_BUSY] <= vdt_mirror_req && !vdt_mirror_room;
       end
     end
   end

@@ -46,7 +46,7 @@
 #define MW_REG_MIRROR_BASE_HI 0x00C4u
 #define MW_REG_MIRROR_SIZE_LOG2 0x00C8u
 #define MW_REG_MIRROR_PROD 0x00CCu
-#define MW_REG_MIRROR_CONS 0x00D0u
+#define MW_REG_MIRROR_POST 0x00D0u
 
 /* Indirect table access */
 #define MW_REG_TBL_SELECT 0x0100u
@@ -133,6 +133,7 @@
 #define MW_EVT_HIF_MIRROR_DESC_ERR 90u
 #define MW_EVT_HIF_MIRROR_TRUNC 91u
 #define MW_EVT_HIF_WRITE_ERR 92u
+#define MW_EVT_VDT_MIRROR_BUSY 93u
 #define MW_EVT_COUNT 128u
 #define MW_COUNTER(index) (MW_REG_COUNTER_BASE + 8u * (index))
 

@@ -435,7 +435,7 @@ class Bench {
     expect("irq_enable", regs[0x0A0] & 3u, top->irq_enable);
     expect("mirror_base", base64(0x0C0), top->mirror_base);
     expect("mirror_size_log2", regs[0x0C8], top->mirror_size_log2);
-    expect("mirror_cons", regs[0x0D0], top->mirror_cons);
+    expect("mirror_post", regs[0x0D0], top->mirror_post);
     expect("epoch", epoch, top->epoch);
     expect("irq_enable bit 2 kept", (regs[0x0A0] >> 2) & 1u,
            top->rootp->mw_csr__DOT__csr_irq_enable_q >> 2);

@@ -259,7 +259,7 @@ class Bench {
     top->mir_valid = 0;
     top->mirror_base = 0;
     top->mirror_size_log2 = 4;
-    top->mirror_cons = 0;
+    top->mirror_post = 0;
 
     top->clk = 0;
     top->eval();

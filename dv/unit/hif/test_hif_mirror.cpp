@@ -278,7 +278,7 @@ class Bench {
   void step() {
     top->mirror_base = kMirrorBase;
     top->mirror_size_log2 = size_log2;
-    top->mirror_cons = posted;
+    top->mirror_post = posted;
     top->alert_base = kAlertBase;
     top->alert_size_log2 = 12;
     top->alert_cons = alert_slots;

@@ -116,6 +116,7 @@ struct Packet {
   bool freed = false;
   int responses = 0;
   bool mirror_done = false;
+  bool mirror_requested = false;
 };
 
 // A mirror request taken by the bench acting as mw_hif, answered later
@@ -277,6 +278,7 @@ class Bench {
   std::deque<int> mirror_expect;
   std::deque<MirrorTaken> mirror_taken;
   unsigned mirrors_done = 0;
+  uint64_t mirror_skipped = 0, dut_mirror_busy = 0;
 };
 
 void Bench::reset_pbf() {
@@ -674,6 +676,7 @@ void Bench::drive() {
 
 void Bench::sample() {
   for (int i = 0; i < 9; i++) dut_evt[i] += (top->evt >> i) & 1;
+  dut_mirror_busy += (top->evt >> 9) & 1;
 
   // done pulse a cycle after each release, with the frame's epoch
   if (done_pending >= 0) {
@@ -714,6 +717,11 @@ void Bench::sample() {
     mirrors_done++;
   }
   if (top->mir_valid && top->mir_ready) {
+    // Copies dropped with every tag in use make no request
+    while (!mirror_expect.empty() && uint32_t(packets[mirror_expect.front()].cells[0]) != top->mir_handle) {
+      mirror_expect.pop_front();
+      mirror_skipped++;
+    }
     if (mirror_expect.empty()) {
       fail("mirror request with none expected");
     } else {
@@ -722,6 +730,7 @@ void Bench::sample() {
       if (top->mir_handle != uint32_t(pk.cells[0])) fail("mirror handle of packet " + std::to_string(pk.id));
       if (top->mir_len != pk.frame.size()) fail("mirror length of packet " + std::to_string(pk.id));
       if (pk.freed) fail("mirror request after the free of packet " + std::to_string(pk.id));
+      pk.mirror_requested = true;
       mirror_taken.push_back({pk.id, cycle + 1 + pick(ph.side_stall > 20 ? 400 : 40)});
     }
   }
@@ -790,7 +799,7 @@ void Bench::sample() {
       if (pk.reason == kPass && pk.responses != int(pk.cells.size()))
         fail("packet " + std::to_string(id) + " freed before all its cells were read");
       if (pk.reason != kPass && pk.responses != 0) fail("dropped packet " + std::to_string(id) + " was read");
-      if (pk.mirror && !pk.mirror_done) fail("mirrored packet " + std::to_string(id) + " freed before its copy ended");
+      if (pk.mirror && !pk.mirror_done && pk.mirror_requested) fail("mirrored packet " + std::to_string(id) + " freed before its copy ended");
       pk.freed = true;
       live--;
       if (pk.reason != kPass) dropped_frames++;
@@ -871,6 +880,7 @@ int Bench::run_phase(const Phase &p) {
           fail(std::string("event ") + kEventName[i] + " count at reset");
         dut_evt[i] = exp_min[i] = exp_max[i] = 0;
       }
+      mirror_skipped = dut_mirror_busy = 0;
       lose_all();
       last_progress = cycle;
       // A record offered in the first cycle after reset
@@ -884,6 +894,15 @@ int Bench::run_phase(const Phase &p) {
       break;
     }
   }
+  // Mirror verdicts left without a request were dropped with every tag in use
+  mirror_skipped += mirror_expect.size();
+  mirror_expect.clear();
+  if (mirror_skipped != dut_mirror_busy)
+    fail("mirror copies dropped busy " + std::to_string(dut_mirror_busy) + " expected " +
+         std::to_string(mirror_skipped));
+  std::printf("  [%s] %llu mirror copies dropped with every tag in use\n", p.name.c_str(),
+              (unsigned long long)mirror_skipped);
+  mirror_skipped = dut_mirror_busy = 0;
   for (int i = 0; i < 20; i++) tick();
   for (int i = 0; i < 9; i++) {
     if (dut_evt[i] != exp_min[i] || exp_min[i] != exp_max[i])
