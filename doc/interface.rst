@@ -78,7 +78,8 @@ Ports
    * - ``m_axi_host_*``
      - master
      - 256 data, 64 address, 4 ID
-     - AXI4 to host memory. Writes only, INCR bursts of 32-byte beats, ``AxSIZE`` = 5
+     - AXI4 to host memory. INCR bursts of 32-byte beats, ``AxSIZE`` = 5. Writes of alert
+       records and mirror copies, and one-beat reads of mirror descriptors
    * - ``s_axil_*``
      - slave
      - 32 data, 16 address
@@ -206,10 +207,22 @@ an OKAY response. Reset values are 0 unless stated.
      - ``IRQ_ENABLE``
      - RW
      - bit 0 alert ring, bit 1 mirror ring, bit 2 swap drained
-   * - 0x00C0 to 0x00D0
-     - ``MIRROR_*``
-     - as alert
-     - the mirror ring, fields as for the alert ring
+   * - 0x00C0, 0x00C4
+     - ``MIRROR_BASE_LO``, ``MIRROR_BASE_HI``
+     - RW
+     - 64-bit host address of the mirror descriptor ring, 32-byte aligned
+   * - 0x00C8
+     - ``MIRROR_SIZE_LOG2``
+     - RW
+     - bits 4:0, the ring has 2^n descriptors, n from 4 to 15
+   * - 0x00CC
+     - ``MIRROR_PROD``
+     - RO
+     - bits 15:0, count of completions written, modulo 2^16
+   * - 0x00D0
+     - ``MIRROR_POST``
+     - RW
+     - bits 15:0, count of descriptors software has posted, modulo 2^16
    * - 0x0100
      - ``TBL_SELECT``
      - RW
@@ -325,7 +338,19 @@ word, so a pair read across a clear returns one consistent value from before the
    * - 89
      - ``CSR_SWAP_REFUSED``
      - ``CONTROL.SWAP`` writes refused because a swap was still draining
-   * - 90 to 127
+   * - 90
+     - ``HIF_MIRROR_DESC_ERR``
+     - mirror descriptors read with an error response
+   * - 91
+     - ``HIF_MIRROR_TRUNC``
+     - mirror copies cut to the size of their buffer
+   * - 92
+     - ``HIF_WRITE_ERR``
+     - host write responses with an error, both rings
+   * - 93
+     - ``VDT_MIRROR_BUSY``
+     - mirror verdicts whose copy was dropped because four copies were outstanding
+   * - 94 to 127
      -
      - reserved, read 0
 
@@ -639,7 +664,86 @@ taken as 1), or 256 x ``IRQ_TIMER`` + 2 cycles after the response of the first o
 Clearing the bit restarts both, and a response in the cycle of the clear counts toward the
 next interrupt. Software therefore reads ``ALERT_PROD`` after it clears the bit.
 
-The mirror ring has the same index and interrupt rules. Mirroring is not built yet.
+Mirror ring
+~~~~~~~~~~~
+
+A frame whose verdict carries the mirror flag (pass, rule drop or parse drop with a matched
+mirror action) is copied to the host. The copy is the AXI4-Stream frame exactly as received,
+``tkeep`` bytes only, and one frame goes into one buffer. Software owns the buffers. It writes
+descriptor k at ``MIRROR_BASE`` + 32 (k mod size) and then advances ``MIRROR_POST`` past it.
+Each copy takes the next posted descriptor, writes the frame into its buffer and then writes
+the completion over the same descriptor slot. ``MIRROR_PROD`` is advanced after the write
+response of the completion, whether it is OKAY or an error, so software may read a buffer and
+its completion once ``MIRROR_PROD`` has passed the slot. The descriptor may then be posted
+again. Software must keep ``MIRROR_POST`` - ``MIRROR_PROD`` (modulo 2^16) at most the ring
+size and must not change a slot that is posted and not yet completed. Bits 4:0 of the base are
+ignored, and a size above 2^15 is taken as 2^15.
+
+A copy is dropped, and counted, in two cases, so the block never waits for the host. When the
+verdict is made while four copies are outstanding in mw_vdt, ``VDT_MIRROR_BUSY`` counts it and
+no request reaches mw_hif. When mw_hif takes a request while ``MIRROR_POST`` equals the count of
+descriptors already taken, ``HIF_MIRROR_DROP`` counts it and no descriptor is used. The frame's
+own verdict and egress are the same in both cases. ``VDT_MIRROR`` counts every mirror verdict,
+and ``HIF_MIRROR`` counts completions written.
+
+.. list-table:: Mirror descriptor, written by software (little-endian)
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 0 to 7
+     - buffer address
+     - host address of the buffer, 256-byte aligned (bits 7:0 are ignored)
+   * - 8, 9
+     - buffer size
+     - bytes the buffer can take, 0 to 65,535. A frame longer than this is cut
+   * - 10 to 31
+     -
+     - ignored
+
+.. list-table:: Mirror completion, written by the block over the descriptor
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 0 to 7
+     - buffer address
+     - as read from the descriptor, with bits 7:0 zero
+   * - 8, 9
+     - buffer size
+     - as read from the descriptor
+   * - 10 to 15
+     -
+     - zero
+   * - 16, 17
+     - frame length
+     - bytes of the frame
+   * - 18, 19
+     - bytes copied
+     - the smaller of the frame length and the buffer size, 0 after a descriptor error
+   * - 20
+     - flags
+     - bit 0 complete (always 1), bit 1 truncated, bit 2 descriptor read error
+   * - 21 to 31
+     -
+     - zero
+
+The copy is written as one burst per 256 bytes of the frame, in frame order, at the buffer
+address plus 256 times the burst number. Every strobe is set except in the last beat of the
+copy, which sets only the bytes of the frame (from byte 0), so the buffer past the copy is not
+written. A descriptor read answered with an error still takes the descriptor: nothing is copied,
+the completion has flag bit 2 set, and its address and size fields are undefined. An error
+response to a write of the copy is counted in ``HIF_WRITE_ERR`` and does not change the
+completion. Copies complete in verdict order, and every host write uses one ID, so the data of
+a copy is in host memory when the completion's response is seen.
+
+The mirror interrupt (``IRQ_STATUS`` bit 1) follows the alert ring's rule above with
+completions in place of records. It has its own count and timer and shares ``IRQ_COUNT`` and
+``IRQ_TIMER`` with the alert ring.
 
 Where requests meet
 -------------------
@@ -670,8 +774,13 @@ Where requests meet
      - A cell is on the free list or in exactly one frame. A freed frame's cells are reused
        only after the free completes.
    * - Same ring entry
-     - The block writes an entry only while the ring is not full, so it never overwrites an
-       entry software has not consumed.
+     - The block writes an alert entry only while the ring is not full, so it never
+       overwrites an entry software has not consumed. It writes a mirror buffer and its slot
+       only after software has posted the descriptor.
+   * - Host write channel
+     - Alert records and mirror bursts take turns a whole burst at a time, alternating when
+       both wait. A mirror copy therefore never delays an alert record by more than one burst
+       of eight beats.
    * - Table write during traffic
      - A write to the bank not in use takes effect at the swap. Writes to a bank in use are
        allowed and are not refused. They are seen by lookups after the write's cycle, and a
