@@ -29,15 +29,23 @@ Features not built
      - Not built. Every listed rule costs one check, a content's list holds at most 16 rules,
        and ``RUL_SHARED`` and ``RUL_MOD`` writes are ignored. Positional contents already keep
        every occurrence in the set.
-   * - Epoch swap
-     - Not built. ``CONTROL.SWAP`` is ignored, the epoch stays 0 and packets read bank 0.
-       Software writes bank 0 directly, and a packet may see a mix of old and new entries.
+   * - Epoch swap at the top level
+     - mw_csr flips the epoch, holds ``SWAP_PENDING`` until the old epoch's frames are done and
+       raises the drain interrupt (``test-csr``). No top-level test runs a swap yet, and
+       mw_csr's unit test drives the stamp and done ports itself, so the count of frames in
+       flight has not been checked against mw_prs and mw_vdt together. A frame that leaves
+       mw_prs's stamp without reaching mw_vdt's free or held END would hold
+       ``SWAP_PENDING`` set until the next reset.
    * - Aging and FLUSH records
      - Not built. ``flush_ready`` is held at 0, and flows stay in the table until software
        sweeps the directory again with ``FLOW_START``.
-   * - Mirroring
-     - Not built. The mirror action bit is carried and counted (``VDT_MIRROR``), but no copy
-       is made and ``mir_ready`` stays 0.
+   * - Mirroring at the top level
+     - Built and tested in ``test-vdt`` and ``test-hif``. No top-level test posts mirror
+       descriptors yet, because the top-level host model does not answer reads, so at the top
+       every copy is dropped as ``HIF_MIRROR_DROP``. Copies are made one at a time, so the
+       mirror rate is about one frame per host read latency plus eight cycles per 256 bytes,
+       and faster mirror verdicts drop copies as ``VDT_MIRROR_BUSY``. The egress rate with
+       mirrored frames has not been measured.
    * - Formal proofs, coverage, synthesis and layout
      - Not run. No SymbiYosys proof, no ``make coverage``, ``make synth`` or ``make pnr`` yet.
        The invariants they would cover are bound SVA checkers in simulation. One trial

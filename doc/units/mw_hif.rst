@@ -4,7 +4,9 @@ mw_hif, host rings
 mw_hif writes alert records from mw_vdt into the alert ring in host memory through the
 256-bit AXI4 master, advances ``ALERT_PROD`` as the writes complete and raises the ring's
 interrupt by count and by timer. A record that finds the ring full is dropped and counted, so
-the data path never waits for the host. The mirror ring is not built yet.
+the data path never waits for the host. It also copies mirrored frames from the packet buffer
+into buffers that software posts on the mirror ring (``mw_hif_mirror``), with their own
+completion index and interrupt. The interrupt logic of each ring is one ``mw_hif_moderate``.
 
 Ports
 -----
@@ -21,22 +23,35 @@ Ports
      - in
      - 512
      - Alert records from mw_vdt, record byte 0 in bits 7:0
-   * - ``mir_*``, ``pbf_req_*``, ``pbf_rsp_*``
-     -
-     -
-     - Mirror requests and cell reads, not used (``mir_ready`` and ``pbf_req_valid`` are 0)
+   * - ``mir_valid``, ``mir_ready``, ``mir_handle``, ``mir_len``
+     - in, out, in, in
+     - 1, 1, 12, 14
+     - Mirror request from mw_vdt: the frame's first cell and its length
+   * - ``mir_done``
+     - out
+     - 1
+     - One pulse per request taken, in request order, once the frame's cells are no longer
+       needed
+   * - ``pbf_req_*``, ``pbf_rsp_*``
+     - out, in
+     - 12, 2048
+     - Mirror read client of mw_pbf
    * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``
      - out, in
      - 64, 256
-     - Host writes, ID 0, INCR bursts of two 32-byte beats, all strobes set
+     - Host writes, ID 0, INCR bursts of one to eight 32-byte beats
    * - ``m_axi_ar*``, ``m_axi_r*``
-     -
-     -
-     - Not used: ``arvalid`` is 0 and ``rready`` is 1 out of reset
+     - out, in
+     - 64, 256
+     - Descriptor reads, ID 0, one beat, one at a time. ``rready`` is 1 out of reset
    * - ``alert_base``, ``alert_size_log2``, ``alert_cons``
      - in
      - 64, 5, 16
-     - Ring registers from mw_csr
+     - Alert ring registers from mw_csr
+   * - ``mirror_base``, ``mirror_size_log2``, ``mirror_post``
+     - in
+     - 64, 5, 16
+     - Mirror ring registers from mw_csr
    * - ``irq_count``, ``irq_timer``, ``irq_enable``, ``irq_ack``
      - in
      - 16, 16, 2, 2
@@ -44,14 +59,14 @@ Ports
    * - ``alert_prod``, ``mirror_prod``, ``irq_status``
      - out
      - 16, 16, 2
-     - Ring status for mw_csr (``mirror_prod`` and ``irq_status[1]`` are 0)
+     - Ring status for mw_csr
    * - ``irq``
      - out
      - 1
      - ``|(irq_status & irq_enable)``
    * - ``evt``
      - out
-     - 4
+     - 7
      - Event pulses, see below
 
 ``WRITES_MAX`` (default 16) sets the number of writes that may wait for their B response.
@@ -99,6 +114,39 @@ still 14.
      - ``ALERT_PROD`` returns to 0 and the writes in flight are forgotten, so software
        must reset ``ALERT_CONS`` too
 
+Mirror copies
+-------------
+
+``mw_hif_mirror`` serves one request at a time. In its idle state it takes a request and
+compares ``MIRROR_POST`` with its count of descriptors taken. If they are equal, the copy is
+dropped: ``mir_done`` pulses in the next cycle and ``HIF_MIRROR_DROP`` counts it. Otherwise it
+reads the descriptor at ``MIRROR_BASE + 32 * (k mod size)`` with one AR of one beat, and the
+R beat gives the buffer address and size. The bytes to copy are the frame length cut to the
+buffer size, or none after an error response.
+
+The frame's cells are then read through the mirror client of mw_pbf, starting at the handle
+and following the next-cell field of each response. A cell is requested only while fewer than
+two cells are in flight or held in the two-entry cell buffer, because responses cannot wait.
+Each held cell becomes one write burst of up to eight beats at the buffer address plus 256
+times the cell number, and the last beat of the copy strobes only the frame's bytes.
+``mir_done`` pulses when the response of the last cell needed arrives, so mw_vdt may free the
+frame while the last bursts still go out. After the last data beat the completion is written
+as a one-beat burst over the descriptor slot, and its B response advances ``MIRROR_PROD``.
+
+A copy takes about the host's read latency plus eight cycles per 256 bytes when the host is
+ready, because the cell reads run two cells ahead of the writes. The unit takes the next
+request only after the completion has been sent.
+
+Write channel
+-------------
+
+Alert records and mirror bursts share the AW and W channels a whole burst at a time. A burst
+is granted when the AW register is free, the W beats of the previous burst have all been
+sent and the kind queue has room. When both sources wait, they alternate. The kind queue
+(``WRITES_MAX`` entries) records whether each burst was an alert record, mirror data or a
+completion, and each B response pops it. Only alert B responses advance ``ALERT_PROD`` and
+only completion B responses advance ``MIRROR_PROD``.
+
 Interrupt moderation
 --------------------
 
@@ -113,7 +161,8 @@ meets them (``256 * IRQ_TIMER + 2`` cycles after the first B response for the ti
 Writing 1 to ``IRQ_STATUS`` bit 0 clears the bit in the next cycle, resets the count and
 stops the timer, whether or not the bit was set. A record whose B response comes in the cycle
 of the clear counts toward the next interrupt. Records written before a clear do not count
-again, so software should read ``ALERT_PROD`` after it clears the bit.
+again, so software should read ``ALERT_PROD`` after it clears the bit. Bit 1 works the same
+way for the mirror ring, counting completion B responses.
 
 Events
 ------
@@ -133,19 +182,22 @@ Events
      - records dropped because the ring was full, one cycle after the decision
    * - 2
      - ``HIF_MIRROR``
-     - 0, mirroring is not built
+     - B responses of completions, OKAY or not
    * - 3
      - ``HIF_MIRROR_DROP``
-     - 0, mirroring is not built
+     - copies dropped because no descriptor was posted
+   * - 4
+     - ``HIF_MIRROR_DESC_ERR``
+     - descriptor reads answered with an error
+   * - 5
+     - ``HIF_MIRROR_TRUNC``
+     - copies cut to the buffer size
+   * - 6
+     - ``HIF_WRITE_ERR``
+     - B responses with SLVERR or DECERR, of any burst
 
-Once the unit is idle, ``VDT_ALERT`` equals ``HIF_ALERT + HIF_ALERT_DROP``.
-
-Not built
----------
-
-The mirror ring is not built. ``mir_ready`` stays 0, so no mirror request is ever taken
-(mw_vdt makes none yet), ``pbf_req_valid`` stays 0, ``MIRROR_PROD`` reads 0 and
-``IRQ_STATUS`` bit 1 is never set. The AR and R channels are unused.
+Once the unit is idle, ``VDT_ALERT`` equals ``HIF_ALERT + HIF_ALERT_DROP``, and the mirror
+requests mw_vdt made equal ``HIF_MIRROR + HIF_MIRROR_DROP``.
 
 Test
 ----
@@ -161,6 +213,22 @@ against the moderation rule. Phases cover a record in the first cycle after rese
 an address with unaligned low bits, filling until full, heavy backpressure with 200-cycle B
 latency, error responses, interrupts by count with random clears and by timer,
 ``IRQ_COUNT`` = 0, a ring of 2^15 records filled to overflow with ``ALERT_SIZE_LOG2`` = 16, and
-random traffic with resets in mid-traffic. The test runs at ``WRITES_MAX`` 16 and 2. The
-checker ``mw_hif_chk`` holds the AXI master rules, the burst form, the link between in-flight
-writes and ``ALERT_PROD``, the drop and event rules and the ``irq`` line.
+random traffic with resets in mid-traffic. The test runs at ``WRITES_MAX`` 16 and 2.
+
+The mirror test (``test_hif_mirror.cpp``, run by the same target) adds a packet buffer model
+that answers cell reads two cycles after the grant, frees a frame's cells at ``mir_done`` and
+writes new bytes into them, and fails any read of a cell outside an open copy. The host model
+also answers AR with the descriptor bytes in its memory, sometimes with an error, and applies
+each write with its strobes at the B response. Software posts descriptors with buffers filled
+with a marker byte. At each completion the test checks the completion fields and every byte
+of the buffer against the frame and the marker past the copy. Phases cover frames of 60 to
+9,216 bytes, lengths at the 32- and 256-byte edges, buffers smaller than the frame, copies
+with no descriptor posted, heavy host backpressure with 150-cycle latency and slow cell
+grants with alert records on the same channel, a fast host, descriptor read errors, and six
+resets in mid-copy with a request and an alert offered in the first cycle after each. The
+mirror interrupt is checked at count 1 and the event counts at the end.
+
+The checker ``mw_hif_chk`` holds the AXI master rules (burst form, no burst across 4 KiB,
+contiguous strobes only in a last beat, one-beat reads), the link between in-flight alert
+writes and ``ALERT_PROD``, the drop and event rules, the ``irq`` line, one mirror request at a
+time and at most two cells ahead.

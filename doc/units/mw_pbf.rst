@@ -153,6 +153,19 @@ next frame must be reserved after that. So a read waits at most three cycles for
 at most three other clients, and no client starves. The unit test reads one bank from all
 four clients every cycle for 3,000 cycles and sees a longest wait of 5 cycles.
 
+Mirror client
+-------------
+
+The mirror client is the fourth read client and serves ``mw_hif_mirror``. Its requests follow
+the same rules as the others: one cell per request, the response two cycles after acceptance,
+and no way to hold a response back, so mw_hif asks for a cell only while it has room for two.
+It reads a frame only between the frame's verdict and its release. mw_vdt parks the release of
+a mirrored frame until mw_hif has read the last cell it needs, so a cell is never reused under
+a copy. The client reads each mirrored frame a second time after egress or instead of it (for
+a dropped frame), which raises the reads at 64-byte frames from 0.75 to at most 1.5 a cycle,
+against the four banks' one access each a cycle. The client has no event of its own, and the
+cells a copy holds are counted in the buffer like any other frame's.
+
 Release and the free list
 -------------------------
 

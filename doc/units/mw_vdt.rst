@@ -10,8 +10,9 @@ reason (see Verdicts in the specification). An alerting packet makes one 64-byte
 mw_hif. EVICT records end here: mw_vdt adds its slice and returns the whole context to
 mw_flw.
 
-The unit has two blocks: the decision pipeline with the slot RAM, the alert queue and the
-context port (``mw_vdt``), and egress with the free port (``mw_vdt_egress``).
+The unit has three blocks: the decision pipeline with the slot RAM, the alert queue and the
+context port (``mw_vdt``), egress (``mw_vdt_egress``), and the mirror requests with the free
+port (``mw_vdt_mirror``).
 
 Ports
 -----
@@ -159,11 +160,38 @@ a frame keeps ``EN_FRAME_LEN mod 64`` bytes (64 when that is 0) from byte 0.
 When the last beat of a frame has been loaded into the output register, the frame's cells
 have all been read, and its release goes to a two-entry queue. The free port takes that queue
 first and the drop queue otherwise, and a choice offered and not taken is held until taken.
-``done_valid`` pulses in the cycle after each release.
+The release then passes ``mw_vdt_mirror`` on its way to the free port of mw_pbf.
 
 From an END taken by stage 0 to the first beat on ``m_axis`` takes 8 cycles when egress is
 idle and the first cell is granted at once. With a cell granted every time, egress sends one
 beat every cycle (measured 1.000 beats a cycle over 1,518-byte frames in ``test-vdt``).
+
+Mirror requests and the free port
+---------------------------------
+
+A packet whose verdict row allows it (pass, rule drop or parse drop) and whose combined action
+has the mirror bit asks for a copy. ``mw_vdt_mirror`` has four tags. If the tag at its tail is
+free, the packet takes it, its handle and length enter the four-entry request queue towards
+mw_hif, and its pass or drop queue entry carries the mirror bit and the tag. If all four tags
+are in use, the copy is dropped and ``VDT_MIRROR_BUSY`` counts it, so the verdict stream never
+waits for the host. The frame itself is decided and sent as usual.
+
+Every release from egress passes through ``mw_vdt_mirror``. A release without the mirror bit
+goes on to the free port of mw_pbf. A release with it is parked under its tag at once, so
+egress is not held. mw_hif pulses ``mir_done`` once per request, in request order, when it has
+read the frame's last cell, which marks the next tag finished. The parked frame of the oldest
+tag is freed once it is both parked and finished, and it takes the free port ahead of the
+frames that pass straight through. A choice offered and not taken is held until taken.
+``done_valid`` pulses in the cycle after each free with the frame's epoch, for mw_csr's swap
+drain. ``held_done_valid`` and ``held_done_epoch`` report a held packet's END, which frees no
+cells.
+
+Mirrored frames keep their cells longer, up to the host's descriptor read latency plus the
+copy, and at most four frames (144 cells) are held this way. The cell RAM budget of mw_pbf is
+four single-port banks against 0.4 writes and 0.75 reads a cycle at 64-byte frames, or 1.5
+reads with every frame mirrored. That leaves more than half the bank cycles free, so the mirror
+client slows egress only through the round-robin wait of at most three cycles per cell that
+any client may see, never through the host.
 
 Events
 ------
@@ -205,14 +233,9 @@ leaves stage 2.
    * - 8
      - ``VDT_DROP_TCP``
      - drops of segments covering the saved drop sequence
-
-Not built
----------
-
-Mirroring is not built: ``mir_valid`` stays 0 and no copy is made, although ``VDT_MIRROR``
-counts the packets that ask for one. The set overflow (``EN_RUL_SET_OVF``) and chain
-overflow (``EN_VER_CHAIN_OVF``) flags do not yet take the group's fail mode, because the unit
-has no ``fail_mode`` input, so such packets are decided as if the group were open.
+   * - 9
+     - ``VDT_MIRROR_BUSY``
+     - mirror verdicts whose copy was dropped with all four tags in use
 
 Test
 ----
@@ -227,6 +250,11 @@ and only for passed frames, the alert records byte for byte, the evicted context
 done pulses. Phases add backpressure on ``m_axis``, the free port, the alert port and the
 context port, lost grants, frames up to 9,216 bytes, a reset with frames in flight and a
 record offered in the first cycle after reset, and a phase of 1,518-byte frames that measures
-the egress rate. A second build at 8,192 slots runs one random phase. The checker
+the egress rate. The testbench also acts as mw_hif: it takes mirror requests with random
+backpressure and answers each with ``mir_done`` after a random copy time. It checks that the
+requests come in END order with the frame's handle and length, that no mirrored frame is
+freed before its ``mir_done``, and that the verdicts without a request equal the
+``VDT_MIRROR_BUSY`` count. The egress rate is not measured with mirrored frames. A second build at 8,192 slots runs one random phase. The checker
 ``mw_vdt_chk`` holds the handshakes, the ``tkeep`` rules, one reason per decision, the cell
-credit and the done pulses.
+credit, the done pulses, the mirror request hold and that a parked frame is freed only when
+its copy has finished.

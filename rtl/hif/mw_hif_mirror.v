@@ -188,16 +188,18 @@ module mw_hif_mirror (
   wire mir_last_read = pbf_rsp_valid &&
       (mir_cells_read + {{(CELL_INDEX_W - 1) {1'b0}}, 1'b1} == mir_cells_needed);
 
-  // Cell buffer, two entries
-  reg [PBF_CELL_W-1:0] mir_buf_data[0:1];
+  // Cell buffer, two entries in flops
+  reg [PBF_CELL_W-1:0] mir_buf_data_0;
+  reg [PBF_CELL_W-1:0] mir_buf_data_1;
   reg mir_buf_wr;
   reg mir_buf_rd;
 
   always @(posedge clk) begin
-    if (pbf_rsp_valid) begin
-      mir_buf_data[mir_buf_wr] <= pbf_rsp_data;
-    end
+    if (pbf_rsp_valid && !mir_buf_wr) mir_buf_data_0 <= pbf_rsp_data;
+    if (pbf_rsp_valid && mir_buf_wr) mir_buf_data_1 <= pbf_rsp_data;
   end
+
+  wire [PBF_CELL_W-1:0] mir_buf_head = mir_buf_rd ? mir_buf_data_1 : mir_buf_data_0;
 
   // ---------------------------------------------------------------------------
   // Data bursts, one per cell, then the completion
@@ -230,10 +232,10 @@ module mw_hif_mirror (
   integer i;
 
   always @* begin
-    mir_beat_data = mir_buf_data[mir_buf_rd][0+:HOST_DATA_W];
+    mir_beat_data = mir_buf_head[0+:HOST_DATA_W];
     for (i = 1; i < CELL_BEATS; i = i + 1) begin
       if (mir_beat == i[2:0]) begin
-        mir_beat_data = mir_buf_data[mir_buf_rd][i*HOST_DATA_W+:HOST_DATA_W];
+        mir_beat_data = mir_buf_head[i*HOST_DATA_W+:HOST_DATA_W];
       end
     end
   end

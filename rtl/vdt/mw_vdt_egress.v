@@ -178,14 +178,15 @@ module mw_vdt_egress (
   // ---------------------------------------------------------------------------
   // Cell buffer
 
-  reg [PBF_CELL_W-1:0] egr_buf_data[0:CELL_BUFFER-1];
-  reg [META_W-1:0] egr_buf_meta[0:CELL_BUFFER-1];
+  // Entries are flops, one register each, so synthesis infers no memory
+  reg [CELL_BUFFER*PBF_CELL_W-1:0] egr_buf_data;
+  reg [CELL_BUFFER*META_W-1:0] egr_buf_meta;
   reg [BUF_W-1:0] egr_wr_ptr;
   reg [BUF_W-1:0] egr_rd_ptr;
   reg [1:0] egr_beat;
 
-  wire [PBF_CELL_W-1:0] egr_head_data = egr_buf_data[egr_rd_ptr];
-  wire [META_W-1:0] egr_head_meta = egr_buf_meta[egr_rd_ptr];
+  wire [PBF_CELL_W-1:0] egr_head_data = egr_buf_data[egr_rd_ptr*PBF_CELL_W+:PBF_CELL_W];
+  wire [META_W-1:0] egr_head_meta = egr_buf_meta[egr_rd_ptr*META_W+:META_W];
   wire [CELL_BYTES_W-1:0] egr_head_bytes = egr_head_meta[META_W-1-:CELL_BYTES_W];
   wire egr_head_frame_last = egr_head_meta[REL_W];
   wire [REL_W-1:0] egr_head_release = egr_head_meta[REL_W-1:0];
@@ -231,12 +232,17 @@ module mw_vdt_egress (
     end
   end
 
-  always @(posedge clk) begin
-    if (pbf_rsp_valid) begin
-      egr_buf_data[egr_wr_ptr] <= pbf_rsp_data;
-      egr_buf_meta[egr_wr_ptr] <= egr_meta;
+  genvar n;
+  generate
+    for (n = 0; n < CELL_BUFFER; n = n + 1) begin : g_buf
+      always @(posedge clk) begin
+        if (pbf_rsp_valid && egr_wr_ptr == n[BUF_W-1:0]) begin
+          egr_buf_data[n*PBF_CELL_W+:PBF_CELL_W] <= pbf_rsp_data;
+          egr_buf_meta[n*META_W+:META_W] <= egr_meta;
+        end
+      end
     end
-  end
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // Output beats
