@@ -52,11 +52,15 @@ Unit tests
      - rule matches against the reference rule evaluation, set commit at END, staging and
        write-back
    * - ``test-vdt``
-     - verdict table, drop reasons, egress bytes and order, drop sequence
+     - verdict table, drop reasons, egress bytes and order, drop sequence, mirror requests
+       and the release of mirrored frames
    * - ``test-hif``
-     - ring writes, full ring, interrupt by count and by timer
+     - ring writes, full ring, interrupt by count and by timer, mirror copies byte for byte
+       with completions, no descriptor posted, host backpressure, descriptor errors, reset in
+       mid-copy
    * - ``test-csr``
-     - every register, table-write pulses, atomic counter reads
+     - every register, table-write pulses, counter reads in either half order across the
+       32-bit carry, epoch swap, pending bit, drain interrupt, refused second swap
 
 Top-level tests
 ---------------
@@ -127,7 +131,7 @@ Corner cases
      - passes
    * - A rule swap mid-flow
      - top-level
-     - needs the epoch swap, not built
+     - the swap is built and unit-tested in ``test-csr``, the top-level test is not written
    * - A dropped segment retransmitted (DR-14)
      - ``test-vdt``, ``test-top-corner``
      - passes

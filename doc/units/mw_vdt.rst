@@ -120,9 +120,10 @@ is ``ST_STREAM_OFF`` and the timestamp is ``time_now`` in the cycle of the decis
 Pipeline and queues
 -------------------
 
-Three stages move together: stage 0 reads the slot RAM, stage 1 forwards a newer write of the
-slot (from stage 2 in the same cycle, or from the last write), and stage 2 keeps the START's
-fields in registers and decides at END. The decision pushes the frame into one of two queues
+Three stages move together: stage 0 reads the slot RAM, stage 1 takes its data, and stage 2
+keeps the START's fields in registers and decides at END. The slot RAM is the common
+``mw_slot_ram``, which forwards every write to the slot read from the cycle of the read on, so
+a write by stage 2 in the cycle of the read or later reaches stage 1. The decision pushes the frame into one of two queues
 and the alert record into a third:
 
 .. list-table::

@@ -196,48 +196,30 @@ module mw_vdt (
 
   // Slot RAM
   wire vdt_up_reads = (up_type == REC_START) || (up_type == REC_EVICT);
-  wire [SLICE_W-1:0] vdt_ram_rd_data;
   wire vdt_wr_en;
   wire [SLOT_W-1:0] vdt_wr_slot;
   wire [SLICE_W-1:0] vdt_wr_data;
 
-  mw_ram_1r1w #(
+  // Read data follows every write to the slot from the cycle of the read on
+  wire [SLICE_W-1:0] vdt_slice_s1;
+
+  mw_slot_ram #(
       .WIDTH (SLICE_W),
       .DEPTH (SLOTS),
       .ADDR_W(SLOT_W)
   ) u_slice (
       .clk    (clk),
+      .rst_n  (rst_n),
       .rd_en  (vdt_up_fire && vdt_up_reads),
       .rd_addr(up_slot[SLOT_W-1:0]),
-      .rd_data(vdt_ram_rd_data),
+      .rd_data(vdt_slice_s1),
       .wr_en  (vdt_wr_en),
       .wr_addr(vdt_wr_slot),
       .wr_data(vdt_wr_data)
   );
 
-  // Newest write, kept for a read issued in the cycle of that write
-  reg vdt_last_wr_valid;
-  reg [SLOT_W-1:0] vdt_last_wr_slot;
-  reg [SLICE_W-1:0] vdt_last_wr_data;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      vdt_last_wr_valid <= 1'b0;
-      vdt_last_wr_slot  <= {SLOT_W{1'b0}};
-    end else if (vdt_wr_en) begin
-      vdt_last_wr_valid <= 1'b1;
-      vdt_last_wr_slot  <= vdt_wr_slot;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (vdt_wr_en) begin
-      vdt_last_wr_data <= vdt_wr_data;
-    end
-  end
-
   // ---------------------------------------------------------------------------
-  // Stage 1: RAM data with forwarding
+  // Stage 1: slot RAM data
 
   reg vdt_valid_s1;
   reg [REC_TYPE_W-1:0] vdt_type_s1;
@@ -259,19 +241,6 @@ module mw_vdt (
       vdt_slot_s1 <= up_slot;
       vdt_flow_s1 <= up_flow;
       vdt_data_s1 <= up_data;
-    end
-  end
-
-  wire [ SLOT_W-1:0] vdt_index_s1 = vdt_slot_s1[SLOT_W-1:0];
-  reg  [SLICE_W-1:0] vdt_slice_s1;
-
-  always @* begin
-    if (vdt_wr_en && (vdt_wr_slot == vdt_index_s1)) begin
-      vdt_slice_s1 = vdt_wr_data;
-    end else if (vdt_last_wr_valid && (vdt_last_wr_slot == vdt_index_s1)) begin
-      vdt_slice_s1 = vdt_last_wr_data;
-    end else begin
-      vdt_slice_s1 = vdt_ram_rd_data;
     end
   end
 

@@ -37,11 +37,12 @@ register header for software.
   exact verification against a prefix tree of fragments (mw_ver), and rule checks against the
   flow's matched-content set at one check a cycle (mw_rul).
 - Verdicts, drops with one counted reason each, egress in stream order and alert records
-  (mw_vdt), the alert ring with interrupt moderation (mw_hif), registers, table writes and
-  event counters (mw_csr), the packet buffer (mw_pbf) and the DRAM port (mw_mem).
+  (mw_vdt), the alert ring and the mirror ring with interrupt moderation (mw_hif),
+  registers, table writes, the epoch swap and 64-bit event counters (mw_csr), the packet
+  buffer (mw_pbf) and the DRAM port (mw_mem).
 
 Held segments and re-injection, pending chains across segments, shared-content groups,
-positional modifiers, the epoch swap, aging and mirroring are not built yet.
+positional modifiers and aging are not built yet.
 
 ## Measured results
 
