@@ -312,6 +312,10 @@ Counters wrap at 2^64. Every counter counts one per event.
    * - 55 to 63
      -
      - reserved, read 0
+   * - 80 to 83
+     - ``RUL_*``
+     - checks of rules with modifiers, list entries read after the first, shared index
+       reads, group lines checked
 
 Every frame is counted by exactly one of ``VDT_PASS`` and the six ``VDT_DROP_*`` counters, so
 their sum equals ``PRS_FRAME`` once the block is idle. The scan and rule counters (28 to 37)
@@ -384,28 +388,35 @@ then swaps (see Rule versions in ``spec.rst``).
      - ``RUL_CONTENT``
      - banked
      - content ID[13:0]
-     - list (15:0), list length (20:16), shared (21), positional (22)
+     - list (15:0), rules in the first list entry (20:16), shared (21), positional (22)
    * - 0x21
      - ``RUL_LIST``
      - pool
      - list[15:0]
-     - up to 16 rule IDs of 15 bits, rule i at bits 15i+14 to 15i
+     - 16 rule IDs of 15 bits, rule i at bits 15i+14 to 15i, next valid (240), next list
+       (256:241), rules in the next entry (261:257)
    * - 0x22
      - ``RUL_RULE``
      - banked
      - rule ID[14:0]
      - action (3:0), header ID (15:4), content count (19:16), contents 14 bits each from bit
-       20, modifier valid (132), modifier index (148:133)
+       20, modifier valid (132), modifier block (148:133)
    * - 0x23
      - ``RUL_MOD``
      - pool
-     - modifier[15:0]
-     - offset (15:0), depth (31:16), distance (47:32), within (63:48), flags (67:64)
+     - block[12:0], content[2:0]
+     - see below
    * - 0x24
      - ``RUL_SHARED``
      - banked
-     - reserved
-     - shared-content groups, not built
+     - bucket[12:0]
+     - four ways of 40 bits, way k at bit 40k: valid (0), content ID (14:1), header ID
+       (26:15), group line (39:27)
+   * - 0x25
+     - ``RUL_GROUP``
+     - pool
+     - group line[12:0]
+     - see below
 
 Header classifier tables
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -494,10 +505,78 @@ Rule tables
 ~~~~~~~~~~~
 
 A rule's action has the verdict in bits 1:0 (0 pass, 1 drop, 2 block flow, 3 reserved and
-treated as pass), alert in bit 2 and mirror in bit 3. The content table points at a list of at most 16 rules that name the
-content. A content marked positional keeps every occurrence in the flow's matched set. The
-shared flag and the modifier table belong to shared-content filtering and positional
-modifiers, which are not built yet.
+treated as pass), alert in bit 2 and mirror in bit 3. The content entry of an unshared content
+points at the first entry of its rule list and gives the number of rules in it (0 to 16, more
+taken as 16). Each list entry gives the address and rule count of the next one, so a list can
+be of any length. A content marked positional keeps every occurrence in the flow's matched
+set. The rules of a content must be listed once each.
+
+A rule with modifier valid set has eight ``RUL_MOD`` entries, one per content, at block x 8 +
+content index. The conditions are those of the Rules section of the specification.
+
+.. list-table:: ``RUL_MOD`` entry
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Field
+     - Bits
+     - Meaning
+   * - offset
+     - 15:0
+     - lowest start offset, unsigned
+   * - depth
+     - 31:16
+     - the content lies in the depth bytes from offset, unsigned
+   * - distance
+     - 47:32
+     - two's complement, start at least distance bytes after the previous content's end
+   * - within
+     - 63:48
+     - the content ends within this many bytes after the previous content's end, unsigned
+   * - flags
+     - 67:64
+     - depth given (64), distance given (65), within given (66), bit 67 is 0
+   * - length
+     - 78:68
+     - the content's length in bytes, 1 to 1,024
+
+Unused contents of the block and a rule's content 0 are written with flags 0 and offset 0.
+
+A shared content has no list. For every header ID h of a rule that names it, way k of bucket
+(content ID + 3 h) mod 8,192 of ``RUL_SHARED`` holds the content ID, h and the first group
+line of those rules. Software must place at most four pairs in a bucket and keep the other
+ways invalid.
+
+.. list-table:: ``RUL_GROUP`` entry
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Field
+     - Bits
+     - Meaning
+   * - list
+     - 15:0
+     - ``RUL_LIST`` entry with the line's rules, its next fields unused
+   * - rules
+     - 20:16
+     - rules in the line, 1 to 16
+   * - companions
+     - 24:21
+     - dictionary entries in use, 0 to 15
+   * - next valid
+     - 25
+     - another line follows
+   * - next
+     - 38:26
+     - next group line
+   * - dictionary
+     - 248:39
+     - companion j (content ID) at bits 39 + 14j
+   * - masks
+     - 488:249
+     - rule i needs companion j when bit 249 + 15i + j is set
+
+A rule's mask must name every content of the rule other than the shared one.
 
 DRAM regions
 ------------

@@ -283,8 +283,110 @@ A discontinuity (fail open, or every UDP datagram) starts the packet with an emp
 set overflow takes the group's fail mode: fail closed drops the packet (``VDT_DROP_FAIL``),
 fail open keeps the first 32 entries.
 
-Shared-content groups and positional modifiers are not built yet. The check pipeline leaves
-a stage for them.
+A content's rule list is a chain of list entries of up to 16 rules each, so a content named
+by any number of rules is checked against all of them at one check a cycle. A content named by
+many rules with different header rules is better marked shared, as described below.
+
+Positional modifiers
+~~~~~~~~~~~~~~~~~~~~
+
+Each content of a rule may carry modifiers. Content i (counted from 0 in the order of the rule
+entry) may have an offset o and a depth d, measured from the stream start, and a distance x
+and a within w, measured from the occurrence chosen for content i - 1 of the same rule. Stream
+offsets count from 0. For an occurrence of a content of L bytes that ends at stream offset E,
+the start offset is S = E - L + 1, and for the occurrence of content i - 1 we write E' for its
+end offset. Every bound is inclusive:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Modifier
+     - Condition
+     - Absent
+   * - offset o
+     - S >= o
+     - o = 0
+   * - depth d
+     - S + L <= o + d
+     - no upper bound
+   * - distance x (signed)
+     - S >= E' + 1 + x
+     - x = 0 when within is given, else no bound
+   * - within w
+     - S + L <= E' + 1 + w
+     - no upper bound
+
+So depth d keeps the content inside the d bytes that start at offset o, and within w keeps it
+inside the w bytes that follow the previous content. A content with a distance or a within is
+relative. Content 0 has no previous content, and its relative modifiers are ignored (the
+compiler writes them as offset and depth, which is what they mean there).
+
+A check of a rule with modifiers passes when the rule's header ID is in the flow's header list
+and one occurrence can be chosen for each content so that every condition holds. The
+occurrences are the set's entries of that content after the event's insert, and the event
+itself when it is that content. Every combination is tried. One occurrence may serve two
+contents of a rule that name the same string. A rule without modifiers needs only the presence
+of its contents, as before. The compiler marks as positional every content of a rule with
+modifiers, so the set keeps all their occurrences. A content that is not positional has only
+its first occurrence in the set, and the check uses just that one.
+
+Take "abcd" at start offsets 0 and 500 and "wxyz" at 506 (end offsets 3, 503 and 509), with
+the "wxyz" event checking these rules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 54
+
+   * - Rule
+     - Result
+   * - "abcd" offset 0 depth 20, then "wxyz"
+     - matches with "abcd" at 0 (0 >= 0 and 0 + 4 <= 20)
+   * - "abcd", then "wxyz" within 10
+     - matches with "abcd" at 500 (506 >= 504 and 510 <= 514), not with the one at 0
+   * - "abcd", then "wxyz" distance 2 within 6
+     - matches (506 >= 506 and 510 <= 510)
+   * - "abcd", then "wxyz" distance 3 within 10
+     - does not match (506 < 507 with "abcd" at 500, and 510 > 14 with "abcd" at 0)
+
+A check of a rule with modifiers holds the check pipeline for the rule's content count plus
+one extra cycles, so it costs that many checks of time. Rules with modifiers should be a small
+share of the rules checked per packet.
+
+Shared-content groups
+~~~~~~~~~~~~~~~~~~~~~
+
+A content named by many rules (a common string such as "GET ") would cost one check per rule
+at every event. The compiler marks such a content shared and splits its rules by header rule,
+as the rule-processing paper does. For a shared content the event reads, for each header ID h
+in the flow's header list (in list order, one a cycle), the shared index of the packet's bank
+at bucket (content ID + 3 h) mod 8,192. A bucket holds four ways of content ID, header ID and
+group line. A way that holds (content, h) names the first group line of the rules that carry
+the content and header rule h. At most one way matches, and no match means that no rule of
+that header rule names the content.
+
+A group line holds up to 16 rules (a rule list entry and a count), a dictionary of up to 15
+companion contents, and per rule a 15-bit mask of the companions it needs. A companion is a
+content of the rule other than the shared content. The group check looks up each dictionary
+content in the set after the event's insert and in the event itself, and selects the rules
+whose companions are all present. Only those take a full check, in list order, one a cycle. A
+group line may name a next line, so (content, h) with more than 16 rules uses a chain.
+
+The full check decides, so the matches are those of the plain list. The number of full checks
+of a shared event is exactly the number of rules that name the content, whose header ID is in
+the flow's header list and whose other contents are all in the set or are the event's own
+content. Index reads, group lines and full checks take one cycle each. A content shared by 135 rules on one header rule costs one
+index read, 9 group lines and the full checks of rules whose contents are all present. Spread
+over many header rules it costs at most 16 index reads, one group line per listed header rule
+with up to 16 rules, and the same full checks.
+
+Rule versions in mw_rul
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The content table, the shared index and the rule table have two banks, selected by bit 0 of
+the epoch stamp in the packet's START. Rule lists, group lines and modifier entries are pools
+that both epochs share. A START with ``ST_EPOCH_CHG`` takes the new header list and starts
+with an empty set.
 
 Verdicts
 --------

@@ -222,10 +222,16 @@ read set lines for that handler again before the pulse. A packet that takes the 
 at a good END sets ``EN_RUL_STATIC``, and mw_vdt then marks the static beat dirty, so the list
 is written back at eviction.
 
-Positional modifiers and shared-content groups are not built. The set keeps every occurrence
-of a positional content, so a modifier stage between s3 and s4 can read ``RUL_MOD`` for the
-rule and test each matching entry's end offset. The s3 compares already form the per-entry
-match vector it needs. Shared contents are checked through their plain list.
+Positional modifiers are checked in s4 from the per-content hit vectors that s3 registers.
+A rule with modifiers reads its eight ``RUL_MOD`` entries in s3. In s4 the unit works out each
+content's bounds and then takes one content a cycle, keeping the vector of occurrences of
+content i that some choice for contents 0 to i - 1 can reach. A relative content compares
+every reachable occurrence of the previous content with each of its own (33 by 33, the event
+counting as entry 32). The pipeline holds for the content count plus one cycles meanwhile.
+
+Shared contents follow the group format of the interface page. The event walks the flow's
+header list in s2, one shared index read a cycle, and each hit queues a group line whose
+dictionary is compared with the set and whose selected rules are issued as checks.
 
 Verification
 ------------
