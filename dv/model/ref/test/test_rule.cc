@@ -30,6 +30,50 @@ static std::vector<uint32_t> matched_by_prefix(const std::vector<Rule>& rules, c
   return matched;
 }
 
+// Brute force over every assignment of occurrences to the rule's contents, with the modifier
+// arithmetic written out on start offsets
+static bool positions_fit(const Rule& rule, const std::map<uint16_t, uint32_t>& lengths,
+                          const std::vector<std::vector<int64_t>>& ends, size_t index, int64_t previous_end) {
+  if (index == rule.contents.size()) return true;
+  for (int64_t end : ends[index]) {
+    int64_t length = lengths.count(rule.contents[index]) ? lengths.at(rule.contents[index]) : 1;
+    int64_t start = end - length + 1;
+    const Modifier& mod = rule.modifiers[index];
+    int64_t window_start = (mod.flags & kModOffset) ? mod.offset : 0;
+    bool fits = start >= window_start;
+    if (mod.flags & kModDepth) fits = fits && end < window_start + int64_t(mod.depth);
+    if (mod.flags & kModDistance) fits = fits && start - (previous_end + 1) >= int64_t(mod.distance);
+    if (mod.flags & kModWithin) fits = fits && end <= previous_end + int64_t(mod.within);
+    if (fits && positions_fit(rule, lengths, ends, index + 1, end)) return true;
+  }
+  return false;
+}
+
+static std::vector<uint32_t> matched_by_assignment(const RuleSet& rule_set, const FlowRuleState& flow,
+                                                   const std::vector<ContentEvent>& events) {
+  std::set<uint32_t> matched;
+  std::vector<SetEntry> set = flow.set;
+  for (const ContentEvent& event : events) {
+    bool keep = rule_set.positional.count(event.content) || !set_holds(set, event.content);
+    if (keep && set.size() < size_t(kSetEntries)) set.push_back({event.content, event.end_offset});
+    for (uint32_t id = 0; id < rule_set.rules.size(); ++id) {
+      const Rule& rule = rule_set.rules[id];
+      if (std::find(rule.contents.begin(), rule.contents.end(), event.content) == rule.contents.end()) continue;
+      if (!header_listed(flow, rule.header_id)) continue;
+      std::vector<std::vector<int64_t>> ends(rule.contents.size());
+      for (size_t i = 0; i < rule.contents.size(); ++i) {
+        for (const SetEntry& entry : set)
+          if (entry.content == rule.contents[i]) ends[i].push_back(entry.end_offset);
+        if (rule.contents[i] == event.content) ends[i].push_back(event.end_offset);
+      }
+      Rule plain = rule;
+      if (plain.modifiers.empty()) plain.modifiers.resize(plain.contents.size());
+      if (positions_fit(plain, rule_set.lengths, ends, 0, -1)) matched.insert(id);
+    }
+  }
+  return std::vector<uint32_t>(matched.begin(), matched.end());
+}
+
 int main() {
   const uint8_t alert = 1u << kActionAlertBit;
   const uint8_t mirror = 1u << kActionMirrorBit;
@@ -164,6 +208,125 @@ int main() {
   }
   REF_CHECK_EQ(mismatches, 0);
   std::printf("500 random packets: %ld rule checks\n", total_checks);
+
+  // positional: A at 0, A at 500 and B at 506 (both 4 bytes)
+  {
+    Modifier first_20;
+    first_20.flags = kModDepth;
+    first_20.depth = 20;
+    Modifier after_a;
+    after_a.flags = kModWithin;
+    after_a.within = 10;
+    Modifier none;
+    std::vector<Rule> positional_rules = {
+        {kRuleVerdictDrop, 5, {30, 31}, {first_20, none}},    // A in the first 20 bytes, B anywhere
+        {kRuleVerdictDrop, 5, {30, 31}, {none, after_a}},     // B within 10 bytes after A
+        {kRuleVerdictDrop, 5, {30, 31}, {none, first_20}},    // B in the first 20 bytes
+    };
+    RuleSet positional_set = make_rule_set(positional_rules, {30, 31}, {}, {{30, 4}, {31, 4}});
+    FlowRuleState state;
+    state.header_count = 1;
+    state.header_ids[0] = 5;
+    PacketRuleResult result = evaluate_packet(positional_set, state, {{30, 3}, {30, 503}, {31, 509}});
+    REF_CHECK((result.matched == std::vector<uint32_t>{0, 1}));
+    REF_CHECK_EQ(result.set.size(), 3u);
+
+    // offset, depth, distance and within at their edges
+    Modifier window;
+    window.flags = kModOffset | kModDepth;
+    window.offset = 10;
+    window.depth = 8;  // the string lies in bytes 10 to 17
+    Modifier gap;
+    gap.flags = kModDistance | kModWithin;
+    gap.distance = 2;
+    gap.within = 9;  // starts 2 or more bytes after A, ends at most 9 bytes after A's end
+    std::vector<Rule> edge_rules = {{kRuleVerdictDrop, 5, {40}, {window}}, {kRuleVerdictDrop, 5, {41, 42}, {none, gap}}};
+    RuleSet edge_set = make_rule_set(edge_rules, {40, 41, 42}, {}, {{40, 4}, {41, 4}, {42, 4}});
+    REF_CHECK(evaluate_packet(edge_set, state, {{40, 13}}).matched.size() == 1);   // 10 to 13
+    REF_CHECK(evaluate_packet(edge_set, state, {{40, 17}}).matched.size() == 1);   // 14 to 17
+    REF_CHECK(evaluate_packet(edge_set, state, {{40, 12}}).matched.empty());       // 9 to 12
+    REF_CHECK(evaluate_packet(edge_set, state, {{40, 18}}).matched.empty());       // 15 to 18
+    REF_CHECK(evaluate_packet(edge_set, state, {{41, 103}, {42, 109}}).matched.size() == 1);  // start 106
+    REF_CHECK(evaluate_packet(edge_set, state, {{41, 103}, {42, 112}}).matched.size() == 1);  // end 112
+    REF_CHECK(evaluate_packet(edge_set, state, {{41, 103}, {42, 108}}).matched.empty());      // start 105
+    REF_CHECK(evaluate_packet(edge_set, state, {{41, 103}, {42, 113}}).matched.empty());      // end 113
+    REF_CHECK(evaluate_packet(edge_set, state, {{42, 109}, {41, 103}}).matched.size() == 1);  // order of events is free
+  }
+
+  // shared content: 135 rules on one header cost group checks plus the rules about to match
+  {
+    std::vector<Rule> shared_rules;
+    for (uint16_t i = 0; i < 135; ++i) shared_rules.push_back({kRuleVerdictDrop, 9, {50, uint16_t(1000 + i)}});
+    for (uint16_t header = 10; header < 25; ++header) shared_rules.push_back({kRuleVerdictPass, header, {50}});
+    RuleSet shared_set = make_rule_set(shared_rules, {}, {50});
+    FlowRuleState state;
+    state.header_count = 1;
+    state.header_ids[0] = 9;
+    PacketRuleResult lone = evaluate_packet(shared_set, state, {{50, 10}});
+    REF_CHECK(lone.matched.empty());
+    REF_CHECK_EQ(lone.checks[0], 1);
+    REF_CHECK_EQ(lone.group_checks[0], 1);
+    PacketRuleResult pair = evaluate_packet(shared_set, state, {{1007, 10}, {50, 20}});
+    REF_CHECK((pair.matched == std::vector<uint32_t>{7}));
+    REF_CHECK_EQ(pair.checks[0], 1);
+    REF_CHECK_EQ(pair.checks[1], 2);
+    state.header_count = 16;
+    for (int i = 1; i < 16; ++i) state.header_ids[i] = uint16_t(9 + i);
+    PacketRuleResult wide = evaluate_packet(shared_set, state, {{50, 20}});
+    REF_CHECK_EQ(wide.matched.size(), 15u);
+    REF_CHECK_EQ(wide.group_checks[0], 16);
+    REF_CHECK_EQ(wide.checks[0], 31);
+  }
+
+  // random cross-check of modifiers and shared groups against brute force
+  int positional_mismatches = 0;
+  int positional_matches = 0;
+  for (int n = 0; n < 2000; ++n) {
+    std::vector<Rule> random_rules(24);
+    std::map<uint16_t, uint32_t> lengths;
+    for (uint16_t content = 0; content < 8; ++content) lengths[content] = uint32_t(4 + rng() % 6);
+    for (Rule& rule : random_rules) {
+      rule.action = uint8_t(rng() % 16);
+      rule.header_id = uint16_t(rng() % 3);
+      int count = int(1 + rng() % 3);
+      for (int i = 0; i < count; ++i) {
+        rule.contents.push_back(uint16_t(rng() % 8));
+        Modifier mod;
+        mod.flags = uint8_t(rng() % 16);
+        mod.offset = uint32_t(rng() % 40);
+        mod.depth = uint32_t(4 + rng() % 40);
+        mod.distance = uint32_t(rng() % 20);
+        mod.within = uint32_t(rng() % 40);
+        rule.modifiers.push_back(mod);
+      }
+      if (rng() % 4 == 0) rule.modifiers.clear();
+    }
+    std::set<uint16_t> positional, shared;
+    for (uint16_t content = 0; content < 8; ++content) {
+      if (rng() % 2) positional.insert(content);
+      if (rng() % 3 == 0) shared.insert(content);
+    }
+    RuleSet random_set = make_rule_set(random_rules, positional, shared, lengths);
+    RuleSet unshared_set = make_rule_set(random_rules, positional, {}, lengths);
+    FlowRuleState state;
+    state.header_count = 2;
+    state.header_ids[0] = 0;
+    state.header_ids[1] = uint16_t(1 + rng() % 2);
+    std::vector<ContentEvent> events;
+    uint32_t offset = 0;
+    for (int i = 0; i < 10; ++i) {
+      offset += uint32_t(rng() % 12);
+      events.push_back({uint16_t(rng() % 8), offset + 8});
+    }
+    PacketRuleResult result = evaluate_packet(random_set, state, events);
+    PacketRuleResult unshared = evaluate_packet(unshared_set, state, events);
+    if (result.matched != matched_by_assignment(random_set, state, events)) ++positional_mismatches;
+    if (result.matched != unshared.matched) ++positional_mismatches;
+    positional_matches += int(result.matched.size());
+  }
+  REF_CHECK_EQ(positional_mismatches, 0);
+  REF_CHECK(positional_matches > 1000);
+  std::printf("2000 random positional packets: %d rule matches\n", positional_matches);
 
   return ref_result("test-ref rule");
 }

@@ -57,14 +57,32 @@ leave a case open, we chose as listed below, so that the specification can state
 - Each content event first enters the matched set, then triggers the checks of its rule list.
   The event's own content counts as present in those checks even when the set was full.
 - A content rule list holds every rule that names the content, once, lowest rule ID first. An
-  event costs one check per rule in that list (shared-content groups are not modelled).
+  event of a content that is not shared costs one check per rule in that list.
+- A shared content has one group per (content, header ID) pair, holding the rules that name
+  both. Its event looks up the group of each distinct header ID of the flow's list (one group
+  check for each group that exists) and takes a full check of every rule in those groups whose
+  other contents are all in the set by ID. `checks` counts group and full checks together,
+  `group_checks` the first alone. Sharing changes the cost, never the matched rules.
 - A rule with no content is never matched by mw_rul. Header-only actions are given per header
   rule in mw_hcl's action masks.
 - The verdict ranks BLOCK above DROP above PASS. The unused code 3 ranks as PASS.
 - EN_RUL_RULE is the lowest matched rule ID with the winning verdict. EN_RUL_ACT is the
   winning verdict with the alert and mirror bits ORed over all matched rules.
 - The set after a packet is committed only at an END with good status.
-- Offset, depth, distance and within are not modelled.
+- A rule carries no modifiers or one per content, in the order of its contents. Flags are
+  offset (1), depth (2), distance (4) and within (8). With S the start and E the end offset of
+  an occurrence (E = S + length - 1) and P the end offset of the occurrence used for the rule's
+  previous content (-1 for its first content):
+  offset needs S >= offset, depth needs E + 1 <= depth + (offset when its flag is set, else 0),
+  distance needs S >= P + 1 + distance, and within needs E - P <= within. Within is counted
+  from the end of the previous occurrence, whether or not distance is set.
+- Every occurrence is tried. The occurrences are the set's entries of the content and the
+  event's own. A rule's contents are present when occurrences can be chosen for them in rule
+  order, each meeting its modifier against the one chosen before. A content that is not
+  positional keeps only its first entry, so its later occurrences count only in their own
+  event's checks.
+- Offset and distance need the content's length (`RuleSet::lengths`). Depth and within use
+  the end offset alone.
 
 ## Search and anchors (mw_ref_search.h, mw_ref_bloom.h)
 

@@ -16,7 +16,7 @@ self-tests in test/ (output in build/ref/).
 | mw_ref_hcl.h | `rule_matches`, `match_vector`, `header_list`, `header_only`, `classify`, `interval_count`, `generate_header_rules`, `packet_for_rule` |
 | mw_ref_search.h | `search_all`, `search_window`, `search_ending_in`, `fold_byte` |
 | mw_ref_bloom.h | `h3_index`, `add_anchor`, `build_bloom`, `bloom_lookup`, `hit_vector`, `bloom_table_word`, `read_vh_localparams`, `read_h3_table` |
-| mw_ref_rule.h | `make_rule_set`, `evaluate_packet`, `commit_packet`, `clear_set`, `verdict_max` |
+| mw_ref_rule.h | `make_rule_set`, `evaluate_packet`, `commit_packet`, `clear_set`, `verdict_max`, `modifier_holds`, `contents_present`, `select_shared` |
 
 ## H3 constants
 
