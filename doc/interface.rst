@@ -529,18 +529,18 @@ content index. The conditions are those of the Rules section of the specificatio
      - the content lies in the depth bytes from offset, unsigned
    * - distance
      - 47:32
-     - two's complement, start at least distance bytes after the previous content's end
+     - the start lies at least this many bytes after the previous content's end, unsigned
    * - within
      - 63:48
      - the content ends within this many bytes after the previous content's end, unsigned
    * - flags
      - 67:64
-     - depth given (64), distance given (65), within given (66), bit 67 is 0
+     - offset (64), depth (65), distance (66), within (67), each given when set
    * - length
      - 78:68
      - the content's length in bytes, 1 to 1,024
 
-Unused contents of the block and a rule's content 0 are written with flags 0 and offset 0.
+Entries of unused contents are written with flags 0.
 
 A shared content has no list. For every header ID h of a rule that names it, way k of bucket
 (content ID + 3 h) mod 8,192 of ``RUL_SHARED`` holds the content ID, h and the first group

@@ -294,33 +294,35 @@ Each content of a rule may carry modifiers. Content i (counted from 0 in the ord
 entry) may have an offset o and a depth d, measured from the stream start, and a distance x
 and a within w, measured from the occurrence chosen for content i - 1 of the same rule. Stream
 offsets count from 0. For an occurrence of a content of L bytes that ends at stream offset E,
-the start offset is S = E - L + 1, and for the occurrence of content i - 1 we write E' for its
-end offset. Every bound is inclusive:
+the start offset is S = E - L + 1. For content i - 1 we write P for the end offset of its
+chosen occurrence, and for content 0 we take P = -1, so its distance and within count from
+the stream start. Each modifier is present or absent on its own, and every bound is
+inclusive:
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 30 50
+   :widths: 24 40 36
 
    * - Modifier
      - Condition
      - Absent
    * - offset o
      - S >= o
-     - o = 0
+     - no bound, and depth counts from 0
    * - depth d
-     - S + L <= o + d
-     - no upper bound
-   * - distance x (signed)
-     - S >= E' + 1 + x
-     - x = 0 when within is given, else no bound
+     - E + 1 <= o + d (o = 0 without offset)
+     - no bound
+   * - distance x (unsigned)
+     - S >= P + 1 + x
+     - no bound
    * - within w
-     - S + L <= E' + 1 + w
-     - no upper bound
+     - E - P <= w
+     - no bound
 
 So depth d keeps the content inside the d bytes that start at offset o, and within w keeps it
-inside the w bytes that follow the previous content. A content with a distance or a within is
-relative. Content 0 has no previous content, and its relative modifiers are ignored (the
-compiler writes them as offset and depth, which is what they mean there).
+inside the w bytes that follow the previous content's occurrence. Within alone sets no lower
+bound, so the content may then also start before the previous one ends. A content with a
+distance or a within is relative.
 
 A check of a rule with modifiers passes when the rule's header ID is in the flow's header list
 and one occurrence can be chosen for each content so that every condition holds. The
@@ -329,7 +331,8 @@ itself when it is that content. Every combination is tried. One occurrence may s
 contents of a rule that name the same string. A rule without modifiers needs only the presence
 of its contents, as before. The compiler marks as positional every content of a rule with
 modifiers, so the set keeps all their occurrences. A content that is not positional has only
-its first occurrence in the set, and the check uses just that one.
+its first occurrence in the set, and its later occurrences count only in their own event's
+checks.
 
 Take "abcd" at start offsets 0 and 500 and "wxyz" at 506 (end offsets 3, 503 and 509), with
 the "wxyz" event checking these rules:
@@ -341,16 +344,16 @@ the "wxyz" event checking these rules:
    * - Rule
      - Result
    * - "abcd" offset 0 depth 20, then "wxyz"
-     - matches with "abcd" at 0 (0 >= 0 and 0 + 4 <= 20)
+     - matches with "abcd" at 0 (0 >= 0 and 3 + 1 <= 0 + 20)
    * - "abcd", then "wxyz" within 10
-     - matches with "abcd" at 500 (506 >= 504 and 510 <= 514), not with the one at 0
+     - matches with "abcd" at 500 (509 - 503 <= 10), not with the one at 0 (509 - 3 > 10)
    * - "abcd", then "wxyz" distance 2 within 6
-     - matches (506 >= 506 and 510 <= 510)
+     - matches (506 >= 503 + 1 + 2 and 509 - 503 <= 6)
    * - "abcd", then "wxyz" distance 3 within 10
-     - does not match (506 < 507 with "abcd" at 500, and 510 > 14 with "abcd" at 0)
+     - does not match (506 < 507 with "abcd" at 500, and 509 - 3 > 10 with "abcd" at 0)
 
 A check of a rule with modifiers holds the check pipeline for the rule's content count plus
-one extra cycles, so it costs that many checks of time. Rules with modifiers should be a small
+two extra cycles, so it costs that many checks of time. Rules with modifiers should be a small
 share of the rules checked per packet.
 
 Shared-content groups
