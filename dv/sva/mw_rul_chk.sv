@@ -25,7 +25,7 @@ module mw_rul_chk (
     input logic [ 511:0] mem_wdat_data,
     input logic          mem_b_valid,
     input logic          init_done,
-    input logic [   3:0] evt,
+    input logic [   7:0] evt,
     input logic          s2_valid,
     input logic          s2_has_check,
     input logic [   3:0] s2_index,
@@ -38,7 +38,10 @@ module mw_rul_chk (
     input logic          out_move,
     input logic          slot_write,
     input logic [   5:0] next_set_count,
-    input logic [   4:0] next_hdr_count
+    input logic [   4:0] next_hdr_count,
+    input logic          mod_hold,
+    input logic          s4_mod_check,
+    input logic          list_next_rd
 );
 
   default clocking @(posedge clk);
@@ -159,6 +162,29 @@ module mw_rul_chk (
   a_overflow_is_event :
   assert property (evt[3] |-> evt[0]);
 
+  // A modifier check holds s4 for at most eight contents plus two cycles
+  logic [3:0] hold_cycles;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_cycles <= 4'd0;
+    end else begin
+      hold_cycles <= mod_hold ? hold_cycles + 4'd1 : 4'd0;
+    end
+  end
+
+  a_mod_hold_bounded :
+  assert property (mod_hold |-> hold_cycles < 4'd10);
+  a_hold_only_for_modifiers :
+  assert property (mod_hold |-> s4_mod_check);
+  a_mod_check_is_check :
+  assert property (evt[4] |-> evt[1]);
+  a_list_read_one_later :
+  assert property (list_next_rd |=> evt[5]);
+  a_no_shared_pulses :
+  assert property (evt[7:6] == 2'b00);
+  a_next_list_mid_event :
+  assert property (list_next_rd |-> s2_valid && s2_has_check && !s2_leave);
+
   // Records move in order through the pipeline
   a_no_record_lost :
   assert property (s3_rec && out_move |=> s4_rec);
@@ -206,5 +232,8 @@ bind mw_rul mw_rul_chk u_mw_rul_chk (
     .out_move      (out_move),
     .slot_write    (slot_wr && init_done),
     .next_set_count(next_slice[208:203]),
-    .next_hdr_count(next_slice[8:4])
+    .next_hdr_count(next_slice[8:4]),
+    .mod_hold      (mod_hold),
+    .s4_mod_check  (s4_mod_check),
+    .list_next_rd  (list_next_rd)
 );

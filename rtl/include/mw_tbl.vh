@@ -21,6 +21,7 @@ localparam [TBL_ID_W-1:0] TBL_RUL_LIST = 6'h21;
 localparam [TBL_ID_W-1:0] TBL_RUL_RULE = 6'h22;
 localparam [TBL_ID_W-1:0] TBL_RUL_MOD = 6'h23;
 localparam [TBL_ID_W-1:0] TBL_RUL_SHARED = 6'h24;
+localparam [TBL_ID_W-1:0] TBL_RUL_GROUP = 6'h25;
 
 // Header classifier fields
 localparam integer HCL_FIELD_SRC_IP = 0;
@@ -102,9 +103,13 @@ localparam integer RC_SHARED_LSB = 21;
 localparam integer RC_POSITIONAL_LSB = 22;
 localparam integer RC_W = 23;
 
-// RUL_LIST: addr list[15:0], shared pool, 16 rule IDs
+// RUL_LIST: addr list[15:0], shared pool, 16 rule IDs and the next entry
 localparam integer RL_RULES_N = 16;
-localparam integer RL_W = 240;
+localparam integer RL_NEXT_VALID_LSB = 240;
+localparam integer RL_NEXT_LSB = 241;
+localparam integer RL_NEXT_W = 16;
+localparam integer RL_NEXT_CNT_LSB = 257;
+localparam integer RL_W = 262;
 
 // RUL_RULE: addr rule ID, banked
 localparam integer RR_ACT_LSB = 0;
@@ -118,11 +123,37 @@ localparam integer RR_MOD_LSB = 133;
 localparam integer RR_MOD_W = 16;
 localparam integer RR_W = 149;
 
-// RUL_MOD: addr {mod[15:0]} one entry per rule content slot
+// RUL_MOD: addr {block[12:0], content[2:0]}, shared pool
+localparam integer RM_FIELD_W = 16;
 localparam integer RM_OFFSET_LSB = 0;
 localparam integer RM_DEPTH_LSB = 16;
 localparam integer RM_DISTANCE_LSB = 32;
 localparam integer RM_WITHIN_LSB = 48;
-localparam integer RM_FLAGS_LSB = 64;
-localparam integer RM_W = 68;
+localparam integer RM_FLAG_OFFSET = 64;
+localparam integer RM_FLAG_DEPTH = 65;
+localparam integer RM_FLAG_DISTANCE = 66;
+localparam integer RM_FLAG_WITHIN = 67;
+localparam integer RM_LENGTH_LSB = 68;
+localparam integer RM_LENGTH_W = 11;
+localparam integer RM_W = 79;
+
+// RUL_SHARED: addr bucket[12:0], banked, four ways
+localparam integer RS_WAYS = 4;
+localparam integer RS_WAY_W = 40;
+localparam integer RS_CONTENT_LSB = 1;
+localparam integer RS_HDR_LSB = 15;
+localparam integer RS_GROUP_LSB = 27;
+localparam integer RS_GROUP_W = 13;
+localparam integer RS_W = 160;
+
+// RUL_GROUP: addr group line[12:0], shared pool
+localparam integer RG_LIST_LSB = 0;
+localparam integer RG_RULES_LSB = 16;
+localparam integer RG_DICT_CNT_LSB = 21;
+localparam integer RG_NEXT_VALID_LSB = 25;
+localparam integer RG_NEXT_LSB = 26;
+localparam integer RG_DICT_LSB = 39;
+localparam integer RG_DICT_N = 15;
+localparam integer RG_MASK_LSB = 249;
+localparam integer RG_W = 489;
 /* verilator lint_on UNUSEDPARAM */

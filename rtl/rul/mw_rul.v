@@ -68,6 +68,7 @@ module mw_rul (
   parameter integer CONTENTS = 16384;
   parameter integer RULES = 32768;
   parameter integer LISTS = 32768;
+  parameter integer MOD_BLOCKS = 4096;
 
   `include "mw_stream.vh"
   `include "mw_ctx.vh"
@@ -153,13 +154,16 @@ module mw_rul (
   /* verilator lint_on UNUSEDSIGNAL */
 
   output wire init_done;
-  output reg [3:0] evt;
+  output reg [7:0] evt;
 
   localparam integer SLOT_AW = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam integer HND_AW = (HANDLERS > 1) ? $clog2(HANDLERS) : 1;
   localparam integer CID_AW = $clog2(CONTENTS);
   localparam integer RID_AW = $clog2(RULES);
   localparam integer LIST_AW = $clog2(LISTS);
+  localparam integer MOD_AW = $clog2(MOD_BLOCKS);
+  localparam integer OCC = SET_ENTRIES + 1;
+  localparam integer END_W = MT_W - MT_END_OFF_LSB;
   localparam integer SLOTS_LAST = SLOTS - 1;
   localparam [SLOT_AW-1:0] SLOT_LAST = SLOTS_LAST[SLOT_AW-1:0];
   localparam [7:0] PROTO_UDP = 8'd17;
@@ -228,6 +232,7 @@ module mw_rul (
   reg s3_check;
   reg [RULE_ID_W-1:0] s3_rule;
   reg [CONTENT_ID_W-1:0] s3_content;
+  reg [END_W-1:0] s3_end;
 
   reg s4_rec;
   reg [REC_TYPE_W-1:0] s4_type;
@@ -236,13 +241,21 @@ module mw_rul (
   reg [REC_TAG_W-1:0] s4_tag;
   reg [REC_DATA_W-1:0] s4_data;
   reg s4_set_ovf;
-  reg s4_match;
+  reg s4_check;
+  reg s4_hdr_hit;
+  reg [RR_CONTENTS_N*OCC-1:0] s4_hits;
+  reg [OCC*END_W-1:0] s4_ends;
+  reg [3:0] s4_cnt;
+  reg s4_mod_valid;
   reg [RULE_ID_W-1:0] s4_rule;
   reg [ACT_W-1:0] s4_act;
 
-  // Stage moves. s3 and s4 move together whenever the output skid buffer has room, which is a
-  // register, so up_ready never waits on dn_ready in the same cycle.
-  wire out_move;
+  // Stage moves. s3 and s4 move together whenever the output skid buffer has room and no
+  // modifier check holds s4. Both are registers, so up_ready never waits on dn_ready in the
+  // same cycle.
+  wire out_ready;
+  wire mod_hold;
+  wire out_move = out_ready && !mod_hold;
   wire s2_ops;
   wire s2_issue;
   wire s2_leave;
@@ -317,17 +330,19 @@ module mw_rul (
 
   wire list_wr = tbl_valid && (tbl_id == TBL_RUL_LIST);
   wire [RL_W-1:0] list_entry;
+  wire list_next_rd;
 
   mw_ram_1r1w #(
       .WIDTH (RL_W),
       .DEPTH (LISTS),
       .ADDR_W(LIST_AW)
   ) u_list_ram (
-      .clk    (clk),
-      .rd_en  (s1_move && s1_lane_valid),
-      .rd_addr(content_entry[RC_LIST_LSB+:LIST_AW]),
+      .clk(clk),
+      .rd_en((s1_move && s1_lane_valid) || list_next_rd),
+      .rd_addr(list_next_rd ? list_entry[RL_NEXT_LSB+:LIST_AW] :
+          content_entry[RC_LIST_LSB+:LIST_AW]),
       .rd_data(list_entry),
-      .wr_en  (list_wr),
+      .wr_en(list_wr),
       .wr_addr(tbl_addr[LIST_AW-1:0]),
       .wr_data(tbl_data[RL_W-1:0])
   );
@@ -414,7 +429,11 @@ module mw_rul (
       s2_ctl <= 1'b0;
       s2_lane_valid <= 1'b0;
     end else if (s2_valid) begin
-      s2_index <= s2_issue ? s2_index + 4'd1 : s2_index;
+      if (list_next_rd) begin
+        s2_index <= 4'd0;
+      end else if (s2_issue) begin
+        s2_index <= s2_index + 4'd1;
+      end
       s2_ops_done <= s2_ops_done || s2_ops;
     end
   end
@@ -435,6 +454,10 @@ module mw_rul (
       s2_positional <= content_entry[RC_POSITIONAL_LSB];
     end else if (s2_valid) begin
       s2_data <= s2_data_out;
+      if (list_next_rd) begin
+        s2_len <= (list_entry[RL_NEXT_CNT_LSB+:RC_LEN_W] > LIST_MAX) ? LIST_MAX :
+            list_entry[RL_NEXT_CNT_LSB+:RC_LEN_W];
+      end
     end
   end
 
@@ -449,13 +472,18 @@ module mw_rul (
   wire wb_req_busy;
   wire wb_need;
 
+  // A list entry names the next one, read in the cycle of its own last check so the next
+  // check follows without a bubble
   wire s2_has_check = s2_lane_valid && (s2_len != {RC_LEN_W{1'b0}});
   wire [RC_LEN_W-1:0] s2_last_index = s2_len - {{(RC_LEN_W - 1) {1'b0}}, 1'b1};
-  wire s2_last_check = !s2_has_check || ({1'b0, s2_index} == s2_last_index);
+  wire s2_entry_last = ({1'b0, s2_index} == s2_last_index);
+  wire s2_next_valid = list_entry[RL_NEXT_VALID_LSB];
+  wire s2_last_check = !s2_has_check || (s2_entry_last && !s2_next_valid);
   wire s2_evict_block = s2_evict && !s2_ops_done && !wb_idle;
   wire s2_fire = s2_valid && out_move && !s2_evict_block;
-  assign s2_ops   = s2_fire && !s2_ops_done;
+  assign s2_ops = s2_fire && !s2_ops_done;
   assign s2_issue = s2_fire && s2_has_check;
+  assign list_next_rd = s2_issue && s2_entry_last && s2_next_valid;
 
   // An EVICT leaves once its write request is taken, so a later read of the flow's set
   // lines finds the write in flight in mw_mem and waits for it.
@@ -518,9 +546,10 @@ module mw_rul (
   wire next_pkt_ovf;
   wire insert_ovf;
   wire chk_hdr_hit;
-  wire chk_present;
+  wire [RR_CONTENTS_N*OCC-1:0] chk_hits;
+  wire [OCC*END_W-1:0] chk_ends;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The modifier fields belong to the positional stage, which is not built yet
+  // Modifier blocks above MOD_BLOCKS are not stored
   wire [RR_W-1:0] rule_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -553,11 +582,12 @@ module mw_rul (
       .next_pkt_ovf     (next_pkt_ovf),
       .insert_ovf       (insert_ovf),
       .chk_content      (s3_content),
+      .chk_end          (s3_end),
       .chk_hdr          (rule_entry[RR_HDR_LSB+:HDR_ID_W]),
-      .chk_cnt          (rule_entry[RR_CNT_LSB+:RR_CNT_W]),
       .chk_contents     (rule_entry[RR_CONTENTS_LSB+:RR_CONTENTS_N*CONTENT_ID_W]),
       .chk_hdr_hit      (chk_hdr_hit),
-      .chk_present      (chk_present)
+      .chk_hits         (chk_hits),
+      .chk_ends         (chk_ends)
   );
 
   // Slot writes: sweep, FILL, commit at a good END
@@ -665,21 +695,47 @@ module mw_rul (
       s3_took_list <= s2_end && s2_end_good && rul_took_list;
       s3_rule <= issue_rule;
       s3_content <= s2_lane[MT_CONTENT_LSB+:CONTENT_ID_W];
+      s3_end <= s2_lane[MT_END_OFF_LSB+:END_W];
     end
   end
 
   // ---------------------------------------------------------------------------
-  // s3: check result. A listed rule without contents never matches.
-  wire s3_match = s3_check && chk_hdr_hit && chk_present &&
-      (rule_entry[RR_CNT_LSB+:RR_CNT_W] != {RR_CNT_W{1'b0}});
+  // s3: header and content compares, registered for s4. A rule with modifiers reads its
+  // eight modifier entries here.
+  wire [RR_CNT_W-1:0] s3_cnt = (rule_entry[RR_CNT_LSB+:RR_CNT_W] > RR_CONTENTS_N[RR_CNT_W-1:0]) ?
+      RR_CONTENTS_N[RR_CNT_W-1:0] : rule_entry[RR_CNT_LSB+:RR_CNT_W];
+  wire s3_mod_valid = rule_entry[RR_MOD_VALID_LSB];
+  wire mod_rd = out_move && s3_check && s3_mod_valid;
+  wire mod_wr = tbl_valid && (tbl_id == TBL_RUL_MOD);
+  wire [RR_CONTENTS_N*RM_W-1:0] mod_data;
+
+  generate
+    for (g = 0; g < RR_CONTENTS_N; g = g + 1) begin : g_mod
+      localparam [2:0] MOD_SLOT = g;
+
+      mw_ram_1r1w #(
+          .WIDTH (RM_W),
+          .DEPTH (MOD_BLOCKS),
+          .ADDR_W(MOD_AW)
+      ) u_mod_ram (
+          .clk    (clk),
+          .rd_en  (mod_rd),
+          .rd_addr(rule_entry[RR_MOD_LSB+:MOD_AW]),
+          .rd_data(mod_data[g*RM_W+:RM_W]),
+          .wr_en  (mod_wr && (tbl_addr[2:0] == MOD_SLOT)),
+          .wr_addr(tbl_addr[3+:MOD_AW]),
+          .wr_data(tbl_data[RM_W-1:0])
+      );
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s4_rec   <= 1'b0;
-      s4_match <= 1'b0;
+      s4_check <= 1'b0;
     end else if (out_move) begin
       s4_rec   <= s3_rec;
-      s4_match <= s3_match;
+      s4_check <= s3_check;
     end
   end
 
@@ -694,8 +750,49 @@ module mw_rul (
       s4_took_list <= s3_took_list;
       s4_rule <= s3_rule;
       s4_act <= rule_entry[RR_ACT_LSB+:ACT_W];
+      s4_hdr_hit <= chk_hdr_hit;
+      s4_hits <= chk_hits;
+      s4_cnt <= s3_cnt;
+      s4_mod_valid <= s3_mod_valid;
+    end
+    if (mod_rd) begin
+      s4_ends <= chk_ends;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // s4: check result. A listed rule without contents never matches.
+  reg s4_present;
+  integer c;
+  always @* begin
+    s4_present = 1'b1;
+    for (c = 0; c < RR_CONTENTS_N; c = c + 1) begin
+      if ((c < s4_cnt) && (s4_hits[c*OCC+:OCC] == {OCC{1'b0}})) begin
+        s4_present = 1'b0;
+      end
+    end
+  end
+
+  wire s4_mod_check = s4_check && s4_mod_valid;
+  wire mod_done;
+  wire mod_pass;
+
+  mw_rul_mod u_mod (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .check_valid(s4_mod_check),
+      .move       (out_move),
+      .mod_data   (mod_data),
+      .hits       (s4_hits),
+      .ends       (s4_ends),
+      .count      (s4_cnt),
+      .done       (mod_done),
+      .pass       (mod_pass)
+  );
+
+  assign mod_hold = s4_mod_check && !mod_done;
+  wire s4_match = s4_check && s4_hdr_hit && (s4_cnt != {RR_CNT_W{1'b0}}) &&
+      (s4_mod_valid ? mod_pass : s4_present);
 
   // ---------------------------------------------------------------------------
   // s4: packet results
@@ -744,8 +841,8 @@ module mw_rul (
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (s4_rec),
-      .in_ready (out_move),
+      .in_valid (s4_rec && !mod_hold),
+      .in_ready (out_ready),
       .in_data  ({s4_type, s4_slot, s4_flow, s4_tag, s4_end ? end_data : s4_data}),
       .out_valid(dn_valid),
       .out_ready(dn_ready),
@@ -759,15 +856,20 @@ module mw_rul (
   assign mem_rdat_free = 1'b0;
 
   // ---------------------------------------------------------------------------
-  // Events: content events, rule checks, rule matches, set overflows
+  // Events: content events, rule checks, rule matches, set overflows, checks with modifiers,
+  // list entries read after the first, shared index reads, group lines checked
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      evt <= 4'd0;
+      evt <= 8'd0;
     end else begin
       evt[0] <= s2_ops && s2_lane_valid;
-      evt[1] <= out_move && s3_check;
-      evt[2] <= out_move && s3_match;
+      evt[1] <= out_move && s4_check;
+      evt[2] <= out_move && s4_match;
       evt[3] <= s2_ops && insert_ovf;
+      evt[4] <= out_move && s4_mod_check;
+      evt[5] <= list_next_rd;
+      evt[6] <= 1'b0;
+      evt[7] <= 1'b0;
     end
   end
 

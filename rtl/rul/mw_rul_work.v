@@ -32,11 +32,12 @@ module mw_rul_work (
     next_pkt_ovf,
     insert_ovf,
     chk_content,
+    chk_end,
     chk_hdr,
-    chk_cnt,
     chk_contents,
     chk_hdr_hit,
-    chk_present
+    chk_hits,
+    chk_ends
 );
   `include "mw_stream.vh"
   `include "mw_ctx.vh"
@@ -82,19 +83,21 @@ module mw_rul_work (
   output wire next_pkt_ovf;
   output wire insert_ovf;
 
-  // Rule check
+  // Rule check: per content of the rule, the occurrences that hold it (the event is the last)
   input wire [CONTENT_ID_W-1:0] chk_content;
+  input wire [MT_W-MT_END_OFF_LSB-1:0] chk_end;
   input wire [HDR_ID_W-1:0] chk_hdr;
-  input wire [RR_CNT_W-1:0] chk_cnt;
   input wire [RR_CONTENTS_N*CONTENT_ID_W-1:0] chk_contents;
   output wire chk_hdr_hit;
-  output wire chk_present;
+  output reg [RR_CONTENTS_N*(SET_ENTRIES+1)-1:0] chk_hits;
+  output reg [(SET_ENTRIES+1)*(MT_W-MT_END_OFF_LSB)-1:0] chk_ends;
 
   integer i;
   integer j;
   integer k;
   integer m;
   integer n;
+  integer e;
 
   // Working copy
   reg [RUL_SLICE_W-1:0] work_slice;
@@ -244,20 +247,25 @@ module mw_rul_work (
 
   assign chk_hdr_hit = (hdr_same != {HDR_LIST_N{1'b0}});
 
-  reg [RR_CONTENTS_N-1:0] content_found;
-  reg [ CONTENT_ID_W-1:0] wanted;
+  localparam integer OCC = SET_ENTRIES + 1;
+  localparam integer END_W = MT_W - MT_END_OFF_LSB;
+
+  reg [CONTENT_ID_W-1:0] wanted;
   always @* begin
     for (m = 0; m < RR_CONTENTS_N; m = m + 1) begin
       wanted = chk_contents[m*CONTENT_ID_W+:CONTENT_ID_W];
-      content_found[m] = (m >= chk_cnt) || (wanted == chk_content);
       for (n = 0; n < SET_ENTRIES; n = n + 1) begin
-        if (work_valid[n] && (work_set[n*SET_ENTRY_W+:CONTENT_ID_W] == wanted)) begin
-          content_found[m] = 1'b1;
-        end
+        chk_hits[m*OCC+n] = work_valid[n] && (work_set[n*SET_ENTRY_W+:CONTENT_ID_W] == wanted);
       end
+      chk_hits[m*OCC+SET_ENTRIES] = (wanted == chk_content);
     end
   end
 
-  assign chk_present = (content_found == {RR_CONTENTS_N{1'b1}});
+  always @* begin
+    for (e = 0; e < SET_ENTRIES; e = e + 1) begin
+      chk_ends[e*END_W+:END_W] = work_set[e*SET_ENTRY_W+CONTENT_ID_W+:END_W];
+    end
+    chk_ends[SET_ENTRIES*END_W+:END_W] = chk_end;
+  end
 
 endmodule

@@ -106,6 +106,10 @@
 #define MW_EVT_RUL_CHECK 35u
 #define MW_EVT_RUL_MATCH 36u
 #define MW_EVT_RUL_SET_OVF 37u
+#define MW_EVT_RUL_MOD_CHECK 80u
+#define MW_EVT_RUL_LIST_NEXT 81u
+#define MW_EVT_RUL_SHARED_READ 82u
+#define MW_EVT_RUL_GROUP_CHECK 83u
 #define MW_EVT_VDT_PASS 38u
 #define MW_EVT_VDT_DROP_RULE 39u
 #define MW_EVT_VDT_DROP_BLOCKED 40u
@@ -141,5 +145,6 @@
 #define MW_TBL_RUL_RULE 0x22u
 #define MW_TBL_RUL_MOD 0x23u
 #define MW_TBL_RUL_SHARED 0x24u
+#define MW_TBL_RUL_GROUP 0x25u
 
 #endif

@@ -20,7 +20,9 @@ constexpr int kRuleContents = 8;
 constexpr int kChildren = 8;
 constexpr int kFragment = 32;
 constexpr uint32_t kNodePool = 32768;
-constexpr uint32_t kListPool = 65536;
+constexpr uint32_t kListPool = 32768;
+constexpr uint32_t kModBlocks = 4096;
+constexpr int64_t kModFieldMax = 65535;
 constexpr int kBounds = 512;
 constexpr int kIntervals = 513;
 
@@ -312,7 +314,7 @@ Image compile(const mw::RuleSet& input, const mw_ref::H3Table& h3, const Options
     }
   }
 
-  // rules: contents present, at most 8, content lists of at most 16
+  // rules: contents present, at most 8, modifiers that fit their 16-bit fields
   std::map<uint32_t, std::vector<uint32_t>> lists;
   for (auto it = rules.rules.begin(); it != rules.rules.end();) {
     const mw::Rule& r = it->second;
@@ -320,15 +322,16 @@ Image compile(const mw::RuleSet& input, const mw_ref::H3Table& h3, const Options
     if (r.id >= 32768) why = "rule ID beyond 32,767";
     else if (r.header >= 4096) why = "header ID beyond 4,095";
     else if (r.contents.size() > size_t(kRuleContents)) why = "more than 8 contents";
-    for (const mw::ContentRef& ref : r.contents)
+    for (const mw::ContentRef& ref : r.contents) {
       if (why.empty() && !rules.contents.count(ref.content)) why = "content " + std::to_string(ref.content) + " refused";
+      for (int64_t value : {ref.offset, ref.depth, ref.distance, ref.within})
+        if (why.empty() && value != mw::kUnset && (value < 0 || value > kModFieldMax))
+          why = "modifier beyond 16 bits";
+    }
     if (why.empty()) {
       std::set<uint32_t> named;
       for (const mw::ContentRef& ref : r.contents) named.insert(ref.content);
-      for (uint32_t cid : named)
-        if (why.empty() && lists[cid].size() >= size_t(kListRules)) why = "list of content " + std::to_string(cid) + " full";
-      if (why.empty())
-        for (uint32_t cid : named) lists[cid].push_back(r.id);
+      for (uint32_t cid : named) lists[cid].push_back(r.id);
     }
     if (!why.empty()) {
       image.refused.push_back("rule " + std::to_string(r.id) + ": " + why);
@@ -355,32 +358,50 @@ Image compile(const mw::RuleSet& input, const mw_ref::H3Table& h3, const Options
 
   // content lists and rules
   if (options.rule_tables) {
+    // Every content of a rule with modifiers keeps all its occurrences, because a relative
+    // content is checked against each occurrence of the one before it
     std::vector<bool> positional(16384, false);
-    for (const auto& [id, r] : rules.rules)
-      for (const mw::ContentRef& ref : r.contents)
-        if (ref.positional()) positional[ref.content] = true;
+    for (const auto& [id, r] : rules.rules) {
+      bool modified = false;
+      for (const mw::ContentRef& ref : r.contents) modified = modified || ref.positional();
+      if (modified)
+        for (const mw::ContentRef& ref : r.contents) positional[ref.content] = true;
+    }
+
+    // Lists in chained entries of 16, each naming the address and length of the next
     uint32_t next_list = 0;
     for (const auto& [cid, c] : rules.contents) {
       const std::vector<uint32_t>& list = lists[cid];
       TableWrite content;
       content.table = kRulContent;
       content.address = cid;
-      uint32_t list_address = 0;
-      if (!list.empty()) {
-        list_address = next_list++;
-        if (list_address >= kListPool) throw std::runtime_error("rule list pool full");
+      uint32_t list_address = next_list;
+      size_t entries = (list.size() + kListRules - 1) / kListRules;
+      if (next_list + entries > kListPool) throw std::runtime_error("rule list pool full");
+      for (size_t e = 0; e < entries; e++) {
         TableWrite entry;
         entry.table = kRulList;
-        entry.address = list_address;
-        for (size_t i = 0; i < list.size(); i++) set_bits(entry.data, 15 * int(i), 15, list[i]);
+        entry.address = uint32_t(list_address + e);
+        size_t first = e * kListRules;
+        size_t count = std::min(list.size() - first, size_t(kListRules));
+        for (size_t i = 0; i < count; i++) set_bits(entry.data, 15 * int(i), 15, list[first + i]);
+        if (e + 1 < entries) {
+          set_bits(entry.data, 240, 1, 1);
+          set_bits(entry.data, 241, 16, list_address + e + 1);
+          set_bits(entry.data, 257, 5, std::min(list.size() - first - kListRules, size_t(kListRules)));
+        }
         image.writes.push_back(entry);
       }
-      set_bits(content.data, 0, 16, list_address);
-      set_bits(content.data, 16, 5, list.size());
+      next_list += uint32_t(entries);
+      set_bits(content.data, 0, 16, entries ? list_address : 0);
+      set_bits(content.data, 16, 5, std::min(list.size(), size_t(kListRules)));
       set_bits(content.data, 22, 1, positional[cid] ? 1 : 0);
       image.writes.push_back(content);
     }
     image.lists = next_list;
+
+    // Rules, and a block of eight modifier entries for a rule with modifiers
+    uint32_t next_block = 0;
     for (const auto& [id, r] : rules.rules) {
       if (r.contents.empty()) continue;
       TableWrite rule;
@@ -390,6 +411,30 @@ Image compile(const mw::RuleSet& input, const mw_ref::H3Table& h3, const Options
       set_bits(rule.data, 4, 12, r.header);
       set_bits(rule.data, 16, 4, r.contents.size());
       for (size_t i = 0; i < r.contents.size(); i++) set_bits(rule.data, 20 + 14 * int(i), 14, r.contents[i].content);
+      bool modified = false;
+      for (const mw::ContentRef& ref : r.contents) modified = modified || ref.positional();
+      if (modified) {
+        if (next_block >= kModBlocks) throw std::runtime_error("modifier pool full");
+        set_bits(rule.data, 132, 1, 1);
+        set_bits(rule.data, 133, 16, next_block);
+        for (size_t i = 0; i < 8; i++) {
+          TableWrite mod;
+          mod.table = kRulMod;
+          mod.address = uint32_t(next_block * 8 + i);
+          if (i < r.contents.size()) {
+            const mw::ContentRef& ref = r.contents[i];
+            const int64_t fields[4] = {ref.offset, ref.depth, ref.distance, ref.within};
+            for (int f = 0; f < 4; f++) {
+              if (fields[f] == mw::kUnset) continue;
+              set_bits(mod.data, 16 * f, 16, uint64_t(fields[f]));
+              set_bits(mod.data, 64 + f, 1, 1);
+            }
+            set_bits(mod.data, 68, 11, rules.contents.at(ref.content).bytes.size());
+          }
+          image.writes.push_back(mod);
+        }
+        next_block++;
+      }
       image.writes.push_back(rule);
     }
   }

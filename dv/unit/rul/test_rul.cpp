@@ -23,6 +23,7 @@ constexpr int kHandlers = 8;
 constexpr int kContents = 256;
 constexpr int kRules = 1024;
 constexpr int kLists = 512;
+constexpr int kModBlocks = 256;
 
 // Record types and field positions, as in the include files
 constexpr int kStart = 0, kEnd = 1, kFill = 2, kEvict = 3, kFlush = 4;
@@ -35,7 +36,7 @@ constexpr int kCxRgroup = 306, kCxHdrCnt = 310, kCxHdrOvf = 315, kCxHdrIds = 316
 constexpr int kCxListed = 508, kCxSetCnt = 1004;
 constexpr int kFlwHit = 0, kFlwFilled = 1, kFlwNew = 2, kFlwFull = 3, kFlwNone = 5;
 constexpr int kTroScan = 0, kTroNoscan = 1;
-constexpr int kTblContent = 0x20, kTblList = 0x21, kTblRule = 0x22;
+constexpr int kTblContent = 0x20, kTblList = 0x21, kTblRule = 0x22, kTblMod = 0x23;
 constexpr uint64_t kSetBase = 0x40000000ull;
 constexpr int kFlows = 40;
 constexpr uint64_t kCycleLimit = 2000000;
@@ -113,7 +114,7 @@ struct Tables {
 };
 
 struct Totals {
-  uint64_t events = 0, checks = 0, matches = 0, overflows = 0;
+  uint64_t events = 0, checks = 0, matches = 0, overflows = 0, mod_checks = 0, list_reads = 0;
 };
 
 class Bench {
@@ -200,6 +201,53 @@ class Bench {
     top->tbl_valid = 0;
   }
 
+  // Random modifiers for one content of a rule, offsets in the range the traffic uses
+  static mw_ref::Modifier random_modifier(std::mt19937_64 &gen) {
+    auto r = [&](int n) { return uint32_t(gen() % uint64_t(n)); };
+    mw_ref::Modifier m;
+    m.flags = uint8_t(r(16));
+    m.offset = r(300);
+    m.depth = 20 + r(600);
+    m.distance = r(60);
+    m.within = 10 + r(200);
+    return m;
+  }
+
+  void write_rule(int b, uint32_t id, const mw_ref::Rule &rule, int &mod_block) {
+    std::array<uint32_t, 16> d{};
+    Bits tmp{};
+    put(tmp, 0, 4, rule.action);
+    put(tmp, 4, 12, rule.header_id);
+    put(tmp, 16, 4, rule.contents.size());
+    for (size_t k = 0; k < rule.contents.size(); k++) put(tmp, 20 + 14 * int(k), 14, rule.contents[k]);
+    if (!rule.modifiers.empty()) {
+      int block = mod_block++;
+      if (block >= kModBlocks) fail("modifier pool too small for the test rules");
+      put(tmp, 132, 1, 1);
+      put(tmp, 133, 16, uint32_t(block));
+      for (int k = 0; k < 8; k++) {
+        Bits m{};
+        if (k < int(rule.modifiers.size())) {
+          const mw_ref::Modifier &mod = rule.modifiers[size_t(k)];
+          put(m, 0, 16, mod.offset);
+          put(m, 16, 16, mod.depth);
+          put(m, 32, 16, mod.distance);
+          put(m, 48, 16, mod.within);
+          put(m, 64, 4, mod.flags);
+          put(m, 68, 11, bank[b].rules.lengths.at(rule.contents[size_t(k)]));
+        }
+        std::array<uint32_t, 16> e{};
+        for (int i = 0; i < 16; i++) e[i] = m[i];
+        write_table(kTblMod, 0, uint32_t(block * 8 + k), e);
+      }
+    } else {
+      // The block field is random: the design must ignore it without the valid bit
+      put(tmp, 133, 16, rng());
+    }
+    for (int i = 0; i < 16; i++) d[i] = tmp[i];
+    write_table(kTblRule, b, id, d);
+  }
+
   void make_tables(int b, uint64_t seed) {
     std::mt19937_64 gen(seed);
     auto r = [&](int n) { return int(gen() % uint64_t(n)); };
@@ -221,6 +269,36 @@ class Bench {
       rule.contents = {201};
       rules.push_back(rule);
     }
+    // Long lists: 40 rules on content 220, 17 on content 221
+    for (int i = 0; i < 57; i++) {
+      mw_ref::Rule rule;
+      rule.action = uint8_t(r(16));
+      rule.header_id = uint16_t(i < 40 ? 41 : r(32));
+      rule.contents = {uint16_t(i < 40 ? 220 : 221)};
+      if (i % 3 == 1) rule.contents.push_back(uint16_t(r(96)));
+      rules.push_back(rule);
+    }
+    // The specification's example: "abcd" (230) and "wxyz" (231), one rule per header rule 42 to 45
+    std::set<uint16_t> positional = {230, 231};
+    {
+      mw_ref::Modifier none, first, second;
+      first.flags = mw_ref::kModOffset | mw_ref::kModDepth;
+      first.offset = 0;
+      first.depth = 20;
+      std::vector<std::vector<mw_ref::Modifier>> cases(4);
+      cases[0] = {first, none};
+      second.flags = mw_ref::kModWithin;
+      second.within = 10;
+      cases[1] = {none, second};
+      second.flags = mw_ref::kModDistance | mw_ref::kModWithin;
+      second.distance = 2;
+      second.within = 6;
+      cases[2] = {none, second};
+      second.distance = 3;
+      second.within = 10;
+      cases[3] = {none, second};
+      for (int i = 0; i < 4; i++) rules.push_back(mw_ref::Rule(uint8_t(4 + i), uint16_t(42 + i), {230, 231}, cases[size_t(i)]));
+    }
     for (auto &rule : rules)
       for (uint16_t c : std::set<uint16_t>(rule.contents.begin(), rule.contents.end())) uses[c]++;
     int want_rules = 500 + r(300);
@@ -235,40 +313,54 @@ class Bench {
       for (uint16_t c : named) room = room && uses[c] < 16;
       if (!room) continue;
       for (uint16_t c : named) uses[c]++;
+      if (n > 0 && r(100) < 12) {
+        for (int k = 0; k < n; k++) rule.modifiers.push_back(random_modifier(gen));
+        positional.insert(named.begin(), named.end());
+      }
       rules.push_back(rule);
     }
-    std::set<uint16_t> positional;
     for (int c = 0; c < 96; c++)
       if (r(100) < 15) positional.insert(uint16_t(c));
-    bank[b].rules = mw_ref::make_rule_set(rules, positional);
+    std::map<uint16_t, uint32_t> lengths;
+    for (int c = 0; c < kContents; c++) lengths[uint16_t(c)] = uint32_t(4 + c % 13);
+    lengths[230] = 4;
+    lengths[231] = 4;
+    bank[b].rules = mw_ref::make_rule_set(rules, positional, {}, lengths);
     bank[b].list_index.assign(kContents, 0);
 
-    for (uint32_t id = 0; id < rules.size(); id++) {
-      std::array<uint32_t, 16> d{};
-      Bits tmp{};
-      const auto &rule = rules[id];
-      put(tmp, 0, 4, rule.action);
-      put(tmp, 4, 12, rule.header_id);
-      put(tmp, 16, 4, rule.contents.size());
-      for (size_t k = 0; k < rule.contents.size(); k++) put(tmp, 20 + 14 * int(k), 14, rule.contents[k]);
-      // Modifier fields are random: the design must ignore them
-      put(tmp, 132, 17, gen());
-      for (int i = 0; i < 16; i++) d[i] = tmp[i];
-      write_table(kTblRule, b, id, d);
-    }
+    int mod_block = b * (kModBlocks / 2);
+    for (uint32_t id = 0; id < rules.size(); id++) write_rule(b, id, rules[id], mod_block);
+    if (mod_block > (b + 1) * (kModBlocks / 2)) fail("modifier blocks of the two banks overlap");
+
+    // Lists in chained entries of 16 from the bank's half of the pool
+    int next_list = b * (kLists / 2);
     for (int c = 0; c < kContents; c++) {
       const auto &list = bank[b].rules.list_of(uint16_t(c));
-      int index = b * 256 + c;
+      int entries = int((list.size() + 15) / 16);
+      int index = next_list;
+      next_list += entries;
+      if (next_list > (b + 1) * (kLists / 2)) fail("list pool too small for the test rules");
       bank[b].list_index[c] = index;
-      Bits tmp{};
-      for (size_t k = 0; k < list.size(); k++) put(tmp, 15 * int(k), 15, list[k]);
-      std::array<uint32_t, 16> d{};
-      for (int i = 0; i < 16; i++) d[i] = tmp[i];
-      write_table(kTblList, 0, index, d);
+      for (int e = 0; e < entries; e++) {
+        Bits tmp{};
+        size_t from = size_t(e) * 16;
+        size_t count = std::min<size_t>(16, list.size() - std::min(list.size(), from));
+        for (size_t k = 0; k < count; k++) put(tmp, 15 * int(k), 15, list[from + k]);
+        if (e + 1 < entries) {
+          put(tmp, 240, 1, 1);
+          put(tmp, 241, 16, uint32_t(index + e + 1));
+          put(tmp, 257, 5, std::min<size_t>(16, list.size() - from - 16));
+        } else {
+          // Next fields are random beyond the last entry but for the valid bit
+          put(tmp, 241, 21, rng());
+        }
+        std::array<uint32_t, 16> d{};
+        for (int i = 0; i < 16; i++) d[i] = tmp[i];
+        write_table(kTblList, 0, uint32_t(index + e), d);
+      }
       Bits entry{};
       put(entry, 0, 16, index);
-      put(entry, 16, 5, list.size());
-      put(entry, 21, 1, r(2));  // shared flag, not built: ignored
+      put(entry, 16, 5, std::min<size_t>(16, list.size()));
       put(entry, 22, 1, bank[b].rules.positional.count(uint16_t(c)));
       std::array<uint32_t, 16> e{};
       e[0] = entry[0];
@@ -352,6 +444,9 @@ class Bench {
     seen.checks += (evt >> 1) & 1;
     seen.matches += (evt >> 2) & 1;
     seen.overflows += (evt >> 3) & 1;
+    seen.mod_checks += (evt >> 4) & 1;
+    seen.list_reads += (evt >> 5) & 1;
+    if (evt >> 6) fail("shared-content event pulses without shared contents");
     if (up_fire) {
       accepted++;
       drive->pop_front();
@@ -536,18 +631,15 @@ class Bench {
         else
           want.overflows++;
       }
-      for (uint32_t id : rs.list_of(ev.content)) {
+      const auto &list = rs.list_of(ev.content);
+      if (list.size() > 16) want.list_reads += (list.size() - 1) / 16;
+      for (uint32_t id : list) {
         want.checks++;
         const auto &rule = rs.rules[id];
+        if (!rule.modifiers.empty()) want.mod_checks++;
         bool hdr = false;
         for (int i = 0; i < flow.header_count; i++) hdr = hdr || flow.header_ids[i] == rule.header_id;
-        bool all = !rule.contents.empty();
-        for (uint16_t c : rule.contents) {
-          bool found = c == ev.content;
-          for (const auto &s : set) found = found || s.content == c;
-          all = all && found;
-        }
-        if (hdr && all) want.matches++;
+        if (hdr && !rule.contents.empty() && mw_ref::contents_present(rs, rule, set, ev)) want.matches++;
       }
     }
   }
@@ -731,6 +823,14 @@ class Bench {
                 (unsigned long long)want.events, (unsigned long long)want.checks,
                 (unsigned long long)want.matches, (unsigned long long)want.overflows);
     char msg[200];
+    std::printf("%s: %llu checks with modifiers, %llu list entries read after the first\n", phase,
+                (unsigned long long)want.mod_checks, (unsigned long long)want.list_reads);
+    if (seen.mod_checks != want.mod_checks || seen.list_reads != want.list_reads) {
+      std::snprintf(msg, sizeof msg, "%s: modifier checks %llu/%llu list reads %llu/%llu (seen/expected)",
+                    phase, (unsigned long long)seen.mod_checks, (unsigned long long)want.mod_checks,
+                    (unsigned long long)seen.list_reads, (unsigned long long)want.list_reads);
+      fail(msg);
+    }
     if (seen.events != want.events || seen.checks != want.checks || seen.matches != want.matches ||
         seen.overflows != want.overflows) {
       std::snprintf(msg, sizeof msg,
@@ -862,6 +962,37 @@ int main(int argc, char **argv) {
     tb.check_totals("directed");
   }
 
+  // The specification's modifier example: "abcd" at 0 and 500, "wxyz" at 506, each rule alone
+  {
+    const bool expected[4] = {true, true, true, false};
+    tb.fill(2, 2, true);
+    for (int i = 0; i < 4; i++) {
+      Bench::PacketSpec p;
+      p.slot = 2;
+      p.flw_stat = i == 0 ? kFlwNew : kFlwHit;
+      p.newflow = i == 0;
+      p.epoch_chg = i > 0;  // each case starts from an empty set with its own header list
+      p.hdr_cnt = 1;
+      p.ids[0] = uint16_t(42 + i);
+      p.events = {{230, 3}, {230, 503}, {231, 509}};
+      mw_ref::FlowRuleState fr;
+      fr.header_count = 1;
+      fr.header_ids[0] = p.ids[0];
+      for (int b = 0; b < 2; b++) {
+        mw_ref::PacketRuleResult res = mw_ref::evaluate_packet(tb.bank[b].rules, fr, p.events);
+        if (res.valid != expected[i]) {
+          std::printf("ERROR modifier example rule %d: model gives %d, the specification %d\n", i,
+                      int(res.valid), int(expected[i]));
+          tb.errors++;
+        }
+      }
+      tb.packet(p);
+    }
+    tb.evict(2);
+    if (!tb.drain(kWatchdog)) return 1;
+    tb.check_totals("modifier example");
+  }
+
   // Check rate: 16-rule and 1-rule events back to back
   {
     tb.dn_ready_pct = 100;
@@ -878,8 +1009,10 @@ int main(int argc, char **argv) {
     if (!tb.drain(kWatchdog)) return 1;
     p.flw_stat = kFlwHit;
     p.newflow = false;
-    for (int k = 0; k < 2; k++) {
-      uint16_t content = k == 0 ? 200 : 201;
+    p.hdr_cnt = 2;
+    p.ids[1] = 41;
+    for (int k = 0; k < 3; k++) {
+      uint16_t content = k == 0 ? 200 : k == 1 ? 201 : 220;
       p.events.clear();
       for (int i = 0; i < 200; i++) p.events.push_back({content, uint32_t(i)});
       uint64_t checks0 = tb.seen.checks;
@@ -890,7 +1023,7 @@ int main(int argc, char **argv) {
       uint64_t checks = tb.seen.checks - checks0;
       double rate = double(checks) / double(cycles);
       std::printf("check rate: %d-rule events, %llu checks in %llu cycles, %.3f checks a cycle\n",
-                  k == 0 ? 16 : 1, (unsigned long long)checks, (unsigned long long)cycles, rate);
+                  k == 0 ? 16 : k == 1 ? 1 : 40, (unsigned long long)checks, (unsigned long long)cycles, rate);
       if (rate < 0.9) {
         std::printf("ERROR check rate below 0.9 a cycle\n");
         tb.errors++;

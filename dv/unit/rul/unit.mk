@@ -1,6 +1,6 @@
 # Rule processor: reference rule evaluation, DRAM responder for set write-back
 RUL_BUILD := build/rul
-RUL_PARAMS := -GSLOTS=16 -GHANDLERS=8 -GCONTENTS=256 -GRULES=1024 -GLISTS=512
+RUL_PARAMS := -GSLOTS=16 -GHANDLERS=8 -GCONTENTS=256 -GRULES=1024 -GLISTS=512 -GMOD_BLOCKS=256
 
 UNIT_TESTS += test-rul
 
