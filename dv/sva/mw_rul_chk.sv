@@ -180,8 +180,8 @@ module mw_rul_chk (
   assert property (evt[4] |-> evt[1]);
   a_list_read_one_later :
   assert property (list_next_rd |=> evt[5]);
-  a_no_shared_pulses :
-  assert property (evt[7:6] == 2'b00);
+  a_shared_reads_in_s2 :
+  assert property (evt[6] || evt[7] |-> $past(s2_valid && !s2_has_check));
   a_next_list_mid_event :
   assert property (list_next_rd |-> s2_valid && s2_has_check && !s2_leave);
 

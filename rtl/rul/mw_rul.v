@@ -69,6 +69,8 @@ module mw_rul (
   parameter integer RULES = 32768;
   parameter integer LISTS = 32768;
   parameter integer MOD_BLOCKS = 4096;
+  parameter integer BUCKETS = 8192;
+  parameter integer GROUPS = 8192;
 
   `include "mw_stream.vh"
   `include "mw_ctx.vh"
@@ -215,6 +217,7 @@ module mw_rul (
   reg s2_bank;
   reg [RC_LEN_W-1:0] s2_len;
   reg s2_positional;
+  reg s2_shared;
   reg [3:0] s2_index;
   reg s2_ops_done;
   reg s2_forward;
@@ -258,6 +261,7 @@ module mw_rul (
   wire out_move = out_ready && !mod_hold;
   wire s2_ops;
   wire s2_issue;
+  wire s2_list_issue;
   wire s2_leave;
   wire s2_free = !s2_valid || s2_leave;
   wire s1_move = s1_valid && s2_free;
@@ -331,6 +335,8 @@ module mw_rul (
   wire list_wr = tbl_valid && (tbl_id == TBL_RUL_LIST);
   wire [RL_W-1:0] list_entry;
   wire list_next_rd;
+  wire shared_list_rd;
+  wire [LIST_AW-1:0] shared_list_addr;
 
   mw_ram_1r1w #(
       .WIDTH (RL_W),
@@ -338,8 +344,8 @@ module mw_rul (
       .ADDR_W(LIST_AW)
   ) u_list_ram (
       .clk(clk),
-      .rd_en((s1_move && s1_lane_valid) || list_next_rd),
-      .rd_addr(list_next_rd ? list_entry[RL_NEXT_LSB+:LIST_AW] :
+      .rd_en((s1_move && s1_lane_valid) || list_next_rd || shared_list_rd),
+      .rd_addr(shared_list_rd ? shared_list_addr : list_next_rd ? list_entry[RL_NEXT_LSB+:LIST_AW] :
           content_entry[RC_LIST_LSB+:LIST_AW]),
       .rd_data(list_entry),
       .wr_en(list_wr),
@@ -431,7 +437,7 @@ module mw_rul (
     end else if (s2_valid) begin
       if (list_next_rd) begin
         s2_index <= 4'd0;
-      end else if (s2_issue) begin
+      end else if (s2_list_issue) begin
         s2_index <= s2_index + 4'd1;
       end
       s2_ops_done <= s2_ops_done || s2_ops;
@@ -452,6 +458,7 @@ module mw_rul (
       s2_len <= (content_entry[RC_LEN_LSB+:RC_LEN_W] > LIST_MAX) ? LIST_MAX :
           content_entry[RC_LEN_LSB+:RC_LEN_W];
       s2_positional <= content_entry[RC_POSITIONAL_LSB];
+      s2_shared <= content_entry[RC_SHARED_LSB];
     end else if (s2_valid) begin
       s2_data <= s2_data_out;
       if (list_next_rd) begin
@@ -473,17 +480,23 @@ module mw_rul (
   wire wb_need;
 
   // A list entry names the next one, read in the cycle of its own last check so the next
-  // check follows without a bubble
-  wire s2_has_check = s2_lane_valid && (s2_len != {RC_LEN_W{1'b0}});
+  // check follows without a bubble. A shared content has no list and takes its checks from
+  // its groups.
+  wire shared_issue;
+  wire shared_done;
+  wire s2_shared_event = s2_lane_valid && s2_shared;
+  wire s2_has_check = s2_lane_valid && !s2_shared && (s2_len != {RC_LEN_W{1'b0}});
   wire [RC_LEN_W-1:0] s2_last_index = s2_len - {{(RC_LEN_W - 1) {1'b0}}, 1'b1};
   wire s2_entry_last = ({1'b0, s2_index} == s2_last_index);
   wire s2_next_valid = list_entry[RL_NEXT_VALID_LSB];
-  wire s2_last_check = !s2_has_check || (s2_entry_last && !s2_next_valid);
+  wire s2_last_check = s2_shared_event ? shared_done :
+      (!s2_has_check || (s2_entry_last && !s2_next_valid));
   wire s2_evict_block = s2_evict && !s2_ops_done && !wb_idle;
   wire s2_fire = s2_valid && out_move && !s2_evict_block;
   assign s2_ops = s2_fire && !s2_ops_done;
-  assign s2_issue = s2_fire && s2_has_check;
-  assign list_next_rd = s2_issue && s2_entry_last && s2_next_valid;
+  assign s2_list_issue = s2_fire && s2_has_check;
+  assign s2_issue = s2_list_issue || shared_issue;
+  assign list_next_rd = s2_list_issue && s2_entry_last && s2_next_valid;
 
   // An EVICT leaves once its write request is taken, so a later read of the flow's set
   // lines finds the write in flight in mw_mem and waits for it.
@@ -546,6 +559,10 @@ module mw_rul (
   wire next_pkt_ovf;
   wire insert_ovf;
   wire chk_hdr_hit;
+  wire [ST_HDR_IDS_W-1:0] work_hdr_ids;
+  wire [HDR_LIST_N-1:0] work_hdr_first;
+  wire [RG_DICT_N*CONTENT_ID_W-1:0] shared_dict;
+  wire [RG_DICT_N-1:0] shared_dict_present;
   wire [RR_CONTENTS_N*OCC-1:0] chk_hits;
   wire [OCC*END_W-1:0] chk_ends;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -587,7 +604,47 @@ module mw_rul (
       .chk_contents     (rule_entry[RR_CONTENTS_LSB+:RR_CONTENTS_N*CONTENT_ID_W]),
       .chk_hdr_hit      (chk_hdr_hit),
       .chk_hits         (chk_hits),
-      .chk_ends         (chk_ends)
+      .chk_ends         (chk_ends),
+      .hdr_ids          (work_hdr_ids),
+      .hdr_first        (work_hdr_first),
+      .dict             (shared_dict),
+      .dict_present     (shared_dict_present)
+  );
+
+  // Shared-content groups
+  wire [RULE_ID_W-1:0] shared_rule;
+  wire shared_index_read;
+  wire shared_group_check;
+
+  mw_rul_shared #(
+      .BUCKETS(BUCKETS),
+      .GROUPS (GROUPS),
+      .LIST_AW(LIST_AW)
+  ) u_shared (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (s1_move),
+      .active      (s2_valid && s2_shared_event && s2_ops_done),
+      .fire        (s2_fire && s2_shared_event && s2_ops_done),
+      .bank        (s2_bank),
+      .content     (s2_lane[MT_CONTENT_LSB+:CONTENT_ID_W]),
+      .hdr_ids     (work_hdr_ids),
+      .hdr_first   (work_hdr_first),
+      .dict        (shared_dict),
+      .dict_present(shared_dict_present),
+      .list_rd     (shared_list_rd),
+      .list_addr   (shared_list_addr),
+      .list_entry  (list_entry[RL_RULES_N*RULE_ID_W-1:0]),
+      .issue       (shared_issue),
+      .issue_rule  (shared_rule),
+      .done        (shared_done),
+      .index_read  (shared_index_read),
+      .group_check (shared_group_check),
+      .tbl_valid   (tbl_valid),
+      .tbl_id      (tbl_id),
+      .tbl_bank    (tbl_bank),
+      .tbl_addr    (tbl_addr),
+      .tbl_data    (tbl_data)
   );
 
   // Slot writes: sweep, FILL, commit at a good END
@@ -658,7 +715,8 @@ module mw_rul (
 
   // Rule read for the check issued this cycle
   wire rule_wr = tbl_valid && (tbl_id == TBL_RUL_RULE);
-  wire [RULE_ID_W-1:0] issue_rule = list_entry[s2_index*RULE_ID_W+:RULE_ID_W];
+  wire [RULE_ID_W-1:0] issue_rule = s2_shared_event ? shared_rule :
+      list_entry[s2_index*RULE_ID_W+:RULE_ID_W];
 
   mw_ram_1r1w #(
       .WIDTH (RR_W),
@@ -868,8 +926,8 @@ module mw_rul (
       evt[3] <= s2_ops && insert_ovf;
       evt[4] <= out_move && s4_mod_check;
       evt[5] <= list_next_rd;
-      evt[6] <= 1'b0;
-      evt[7] <= 1'b0;
+      evt[6] <= shared_index_read;
+      evt[7] <= shared_group_check;
     end
   end
 

@@ -37,7 +37,11 @@ module mw_rul_work (
     chk_contents,
     chk_hdr_hit,
     chk_hits,
-    chk_ends
+    chk_ends,
+    hdr_ids,
+    hdr_first,
+    dict,
+    dict_present
 );
   `include "mw_stream.vh"
   `include "mw_ctx.vh"
@@ -92,12 +96,22 @@ module mw_rul_work (
   output reg [RR_CONTENTS_N*(SET_ENTRIES+1)-1:0] chk_hits;
   output reg [(SET_ENTRIES+1)*(MT_W-MT_END_OFF_LSB)-1:0] chk_ends;
 
+  // Header list for the shared walk, each ID once, and a group line's dictionary lookup
+  output wire [ST_HDR_IDS_W-1:0] hdr_ids;
+  output reg [HDR_LIST_N-1:0] hdr_first;
+  input wire [RG_DICT_N*CONTENT_ID_W-1:0] dict;
+  output reg [RG_DICT_N-1:0] dict_present;
+
   integer i;
   integer j;
   integer k;
   integer m;
   integer n;
   integer e;
+  integer h;
+  integer u;
+  integer d;
+  integer q;
 
   // Working copy
   reg [RUL_SLICE_W-1:0] work_slice;
@@ -258,6 +272,33 @@ module mw_rul_work (
         chk_hits[m*OCC+n] = work_valid[n] && (work_set[n*SET_ENTRY_W+:CONTENT_ID_W] == wanted);
       end
       chk_hits[m*OCC+SET_ENTRIES] = (wanted == chk_content);
+    end
+  end
+
+  assign hdr_ids = work_slice[SL_HDR_IDS_LSB+:ST_HDR_IDS_W];
+
+  always @* begin
+    for (h = 0; h < HDR_LIST_N; h = h + 1) begin
+      hdr_first[h] = work_hdr_valid[h];
+      for (u = 0; u < h; u = u + 1) begin
+        if (work_hdr_valid[u] && (work_slice[SL_HDR_IDS_LSB+u*HDR_ID_W+:HDR_ID_W] ==
+                                  work_slice[SL_HDR_IDS_LSB+h*HDR_ID_W+:HDR_ID_W])) begin
+          hdr_first[h] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Companions are the rule's other contents, so the set alone decides
+  always @* begin
+    for (d = 0; d < RG_DICT_N; d = d + 1) begin
+      dict_present[d] = 1'b0;
+      for (q = 0; q < SET_ENTRIES; q = q + 1) begin
+        if (work_valid[q] &&
+            (work_set[q*SET_ENTRY_W+:CONTENT_ID_W] == dict[d*CONTENT_ID_W+:CONTENT_ID_W])) begin
+          dict_present[d] = 1'b1;
+        end
+      end
     end
   end
 

@@ -22,6 +22,10 @@ constexpr int kFragment = 32;
 constexpr uint32_t kNodePool = 32768;
 constexpr uint32_t kListPool = 32768;
 constexpr uint32_t kModBlocks = 4096;
+constexpr uint32_t kBuckets = 8192;
+constexpr uint32_t kGroupLines = 8192;
+constexpr int kWays = 4;
+constexpr size_t kCompanions = 15;
 constexpr int64_t kModFieldMax = 65535;
 constexpr int kBounds = 512;
 constexpr int kIntervals = 513;
@@ -368,13 +372,111 @@ Image compile(const mw::RuleSet& input, const mw_ref::H3Table& h3, const Options
         for (const mw::ContentRef& ref : r.contents) positional[ref.content] = true;
     }
 
-    // Lists in chained entries of 16, each naming the address and length of the next
+    // Shared contents: group lines per (content, header ID) of up to 16 rules and 15
+    // companions, and the shared index. A content whose pairs do not fit the index buckets
+    // keeps its plain list.
     uint32_t next_list = 0;
+    uint32_t next_line = 0;
+    std::set<uint32_t> shared;
+    std::map<uint32_t, std::vector<std::pair<uint32_t, uint32_t>>> buckets;  // key, first line
+    if (options.shared_from > 0) {
+      for (const auto& [cid, list] : lists) {
+        if (list.size() < options.shared_from) continue;
+        std::map<uint32_t, std::vector<uint32_t>> by_header;
+        for (uint32_t id : list) by_header[rules.rules.at(id).header].push_back(id);
+        bool fits = true;
+        for (const auto& [header, members] : by_header) {
+          uint32_t bucket = (cid + 3 * header) % kBuckets;
+          fits = fits && buckets[bucket].size() + 1 <= size_t(kWays);
+        }
+        if (!fits) continue;
+
+        // Pack each header rule's members into lines, then keep the plain list if the pools
+        // cannot take them
+        std::vector<std::pair<uint32_t, std::vector<std::pair<std::vector<uint32_t>, std::set<uint32_t>>>>> packed;
+        size_t needed = 0;
+        for (const auto& [header, members] : by_header) {
+          std::vector<std::pair<std::vector<uint32_t>, std::set<uint32_t>>> lines(1);
+          for (uint32_t id : members) {
+            std::set<uint32_t> others;
+            for (const mw::ContentRef& ref : rules.rules.at(id).contents)
+              if (ref.content != cid) others.insert(ref.content);
+            std::set<uint32_t> merged = lines.back().second;
+            merged.insert(others.begin(), others.end());
+            if (lines.back().first.size() == size_t(kListRules) || merged.size() > kCompanions) {
+              lines.emplace_back();
+              merged = others;
+            }
+            lines.back().first.push_back(id);
+            lines.back().second = merged;
+          }
+          needed += lines.size();
+          packed.push_back({header, lines});
+        }
+        if (next_line + needed > kGroupLines || next_list + needed > kListPool) continue;
+        shared.insert(cid);
+        image.shared.push_back(cid);
+
+        for (const auto& [header, lines] : packed) {
+          uint32_t first = next_line;
+          buckets[(cid + 3 * header) % kBuckets].push_back({cid | header << 14, first});
+          for (size_t l = 0; l < lines.size(); l++) {
+            const std::vector<uint32_t>& members = lines[l].first;
+            std::vector<uint32_t> dict(lines[l].second.begin(), lines[l].second.end());
+            TableWrite entry;
+            entry.table = kRulList;
+            entry.address = next_list;
+            for (size_t i = 0; i < members.size(); i++) set_bits(entry.data, 15 * int(i), 15, members[i]);
+            image.writes.push_back(entry);
+            TableWrite line;
+            line.table = kRulGroup;
+            line.address = next_line;
+            set_bits(line.data, 0, 16, next_list);
+            set_bits(line.data, 16, 5, members.size());
+            set_bits(line.data, 21, 4, dict.size());
+            if (l + 1 < lines.size()) {
+              set_bits(line.data, 25, 1, 1);
+              set_bits(line.data, 26, 13, next_line + 1);
+            }
+            for (size_t j = 0; j < dict.size(); j++) set_bits(line.data, 39 + 14 * int(j), 14, dict[j]);
+            for (size_t i = 0; i < members.size(); i++)
+              for (const mw::ContentRef& ref : rules.rules.at(members[i]).contents)
+                for (size_t j = 0; j < dict.size(); j++)
+                  if (ref.content == dict[j]) set_bits(line.data, 249 + 15 * int(i) + int(j), 1, 1);
+            image.writes.push_back(line);
+            next_list++;
+            next_line++;
+          }
+        }
+      }
+      for (uint32_t bucket = 0; bucket < kBuckets; bucket++) {
+        TableWrite index;
+        index.table = kRulShared;
+        index.address = bucket;
+        const auto& ways = buckets[bucket];
+        for (size_t k = 0; k < ways.size(); k++) {
+          set_bits(index.data, 40 * int(k), 1, 1);
+          set_bits(index.data, 40 * int(k) + 1, 14, ways[k].first & 0x3FFF);
+          set_bits(index.data, 40 * int(k) + 15, 12, ways[k].first >> 14);
+          set_bits(index.data, 40 * int(k) + 27, 13, ways[k].second);
+        }
+        image.writes.push_back(index);
+      }
+    }
+    image.group_lines = next_line;
+
+    // Lists in chained entries of 16, each naming the address and length of the next
     for (const auto& [cid, c] : rules.contents) {
       const std::vector<uint32_t>& list = lists[cid];
       TableWrite content;
       content.table = kRulContent;
       content.address = cid;
+      if (shared.count(cid)) {
+        set_bits(content.data, 21, 1, 1);
+        set_bits(content.data, 22, 1, positional[cid] ? 1 : 0);
+        image.writes.push_back(content);
+        continue;
+      }
       uint32_t list_address = next_list;
       size_t entries = (list.size() + kListRules - 1) / kListRules;
       if (next_list + entries > kListPool) throw std::runtime_error("rule list pool full");

@@ -26,6 +26,8 @@ enum Table : uint8_t {
   kRulList = 0x21,
   kRulRule = 0x22,
   kRulMod = 0x23,
+  kRulShared = 0x24,
+  kRulGroup = 0x25,
 };
 
 // one entry write, data word i holding bits 32i+31 to 32i
@@ -40,6 +42,7 @@ struct Options {
   bool header_tables = true;  // HCL tables of every group
   bool verifier = true;
   bool rule_tables = true;
+  size_t shared_from = 0;  // a content named by at least this many rules is shared, 0 shares none
 };
 
 struct Image {
@@ -48,6 +51,8 @@ struct Image {
   std::vector<std::string> refused;  // one line per refused content or rule
   size_t nodes = 0;
   size_t lists = 0;
+  size_t group_lines = 0;
+  std::vector<uint32_t> shared;  // contents compiled as shared
   size_t anchors[3] = {0, 0, 0};
 };
 

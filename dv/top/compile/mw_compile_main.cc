@@ -9,25 +9,28 @@
 
 int main(int argc, char** argv) {
   std::string rules_path, h3_path = "rtl/anc/mw_anc_h3.vh", out_path;
+  mwc::Options options;
   for (int i = 1; i < argc; i++) {
     std::string a = argv[i];
     if (a == "--rules" && i + 1 < argc) rules_path = argv[++i];
     else if (a == "--h3" && i + 1 < argc) h3_path = argv[++i];
     else if (a == "--out" && i + 1 < argc) out_path = argv[++i];
+    else if (a == "--shared-from" && i + 1 < argc) options.shared_from = size_t(std::stoul(argv[++i]));
   }
   if (rules_path.empty()) {
-    fprintf(stderr, "usage: mw_compile --rules FILE [--h3 FILE] [--out IMAGE]\n");
+    fprintf(stderr, "usage: mw_compile --rules FILE [--h3 FILE] [--out IMAGE] [--shared-from RULES]\n");
     return 2;
   }
   try {
     mw::RuleSet rules = mw::read_rules(rules_path);
-    mwc::Image image = mwc::compile(rules, mw_ref::read_h3_table(h3_path));
+    mwc::Image image = mwc::compile(rules, mw_ref::read_h3_table(h3_path), options);
     for (const std::string& line : image.refused) printf("refused %s\n", line.c_str());
     std::map<int, size_t> per_table;
     for (const auto& w : image.writes) per_table[w.table]++;
     printf("%zu contents, %zu rules compiled; anchors %zu/%zu/%zu; %zu nodes, %zu lists\n",
            image.rules.contents.size(), image.rules.rules.size(), image.anchors[0], image.anchors[1],
            image.anchors[2], image.nodes, image.lists);
+    printf("%zu shared contents, %zu group lines\n", image.shared.size(), image.group_lines);
     for (const auto& [table, count] : per_table) printf("table 0x%02x: %zu entries\n", table, count);
 
     // one line per entry: table, address, 16 data words from word 15 down

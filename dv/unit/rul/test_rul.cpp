@@ -24,6 +24,8 @@ constexpr int kContents = 256;
 constexpr int kRules = 1024;
 constexpr int kLists = 512;
 constexpr int kModBlocks = 256;
+constexpr int kBuckets = 256;
+constexpr int kGroups = 256;
 
 // Record types and field positions, as in the include files
 constexpr int kStart = 0, kEnd = 1, kFill = 2, kEvict = 3, kFlush = 4;
@@ -36,7 +38,8 @@ constexpr int kCxRgroup = 306, kCxHdrCnt = 310, kCxHdrOvf = 315, kCxHdrIds = 316
 constexpr int kCxListed = 508, kCxSetCnt = 1004;
 constexpr int kFlwHit = 0, kFlwFilled = 1, kFlwNew = 2, kFlwFull = 3, kFlwNone = 5;
 constexpr int kTroScan = 0, kTroNoscan = 1;
-constexpr int kTblContent = 0x20, kTblList = 0x21, kTblRule = 0x22, kTblMod = 0x23;
+constexpr int kTblContent = 0x20, kTblList = 0x21, kTblRule = 0x22, kTblMod = 0x23,
+              kTblShared = 0x24, kTblGroup = 0x25;
 constexpr uint64_t kSetBase = 0x40000000ull;
 constexpr int kFlows = 40;
 constexpr uint64_t kCycleLimit = 2000000;
@@ -111,10 +114,12 @@ struct Slice {
 struct Tables {
   mw_ref::RuleSet rules;
   std::vector<int> list_index;  // per content, list pool index
+  std::map<std::pair<uint16_t, uint16_t>, int> group_lines;  // (content, header ID) to its lines
 };
 
 struct Totals {
   uint64_t events = 0, checks = 0, matches = 0, overflows = 0, mod_checks = 0, list_reads = 0;
+  uint64_t index_reads = 0, group_checks = 0;
 };
 
 class Bench {
@@ -248,6 +253,83 @@ class Bench {
     write_table(kTblRule, b, id, d);
   }
 
+  // Group lines of each (shared content, header ID): up to 16 rules and 15 companions a line,
+  // then the shared index buckets (content + 3 h) mod kBuckets
+  void write_groups(int b, int &next_list) {
+    const mw_ref::RuleSet &rs = bank[b].rules;
+    int next_line = b * (kGroups / 2);
+    std::map<int, std::vector<std::array<uint32_t, 2>>> buckets;  // ways: (content, header), line
+    for (const auto &[key, members] : rs.groups) {
+      std::vector<std::vector<uint32_t>> lines(1);
+      std::vector<std::vector<uint16_t>> dicts(1);
+      for (uint32_t id : members) {
+        std::set<uint16_t> others;
+        for (uint16_t c : rs.rules[id].contents)
+          if (c != key.first) others.insert(c);
+        std::set<uint16_t> merged(dicts.back().begin(), dicts.back().end());
+        merged.insert(others.begin(), others.end());
+        if (lines.back().size() == 16 || merged.size() > 15) {
+          lines.emplace_back();
+          dicts.emplace_back();
+          merged = others;
+        }
+        lines.back().push_back(id);
+        dicts.back().assign(merged.begin(), merged.end());
+      }
+      int first = next_line;
+      bank[b].group_lines[key] = int(lines.size());
+      for (size_t l = 0; l < lines.size(); l++) {
+        int list = next_list++;
+        if (next_list > (b + 1) * (kLists / 2)) fail("list pool too small for the test rules");
+        Bits le{};
+        for (size_t k = 0; k < lines[l].size(); k++) put(le, 15 * int(k), 15, lines[l][k]);
+        put(le, 240, 22, rng());  // next fields are unused in a group's list
+        std::array<uint32_t, 16> d{};
+        for (int i = 0; i < 16; i++) d[i] = le[i];
+        write_table(kTblList, 0, uint32_t(list), d);
+        Bits g{};
+        put(g, 0, 16, uint32_t(list));
+        put(g, 16, 5, lines[l].size());
+        put(g, 21, 4, dicts[l].size());
+        if (l + 1 < lines.size()) {
+          put(g, 25, 1, 1);
+          put(g, 26, 13, uint32_t(next_line + 1));
+        }
+        for (size_t j = 0; j < 15; j++)
+          put(g, 39 + 14 * int(j), 14, j < dicts[l].size() ? dicts[l][j] : uint32_t(rng()));
+        for (size_t k = 0; k < lines[l].size(); k++)
+          for (size_t j = 0; j < dicts[l].size(); j++)
+            for (uint16_t c : rs.rules[lines[l][k]].contents)
+              if (c == dicts[l][j]) put(g, 249 + 15 * int(k) + int(j), 1, 1);
+        std::array<uint32_t, 16> d2{};
+        for (int i = 0; i < 16; i++) d2[i] = g[i];
+        write_table(kTblGroup, 0, uint32_t(next_line), d2);
+        next_line++;
+        if (next_line > (b + 1) * (kGroups / 2)) fail("group pool too small for the test rules");
+      }
+      int bucket = (key.first + 3 * key.second) % kBuckets;
+      buckets[bucket].push_back({uint32_t(key.first) | uint32_t(key.second) << 14, uint32_t(first)});
+    }
+    for (int bucket = 0; bucket < kBuckets; bucket++) {
+      Bits w{};
+      const auto &ways = buckets[bucket];
+      if (ways.size() > 4) fail("shared index bucket over four ways");
+      for (size_t k = 0; k < 4; k++) {
+        if (k < ways.size()) {
+          put(w, 40 * int(k), 1, 1);
+          put(w, 40 * int(k) + 1, 14, ways[k][0] & 0x3FFF);
+          put(w, 40 * int(k) + 15, 12, ways[k][0] >> 14);
+          put(w, 40 * int(k) + 27, 13, ways[k][1]);
+        } else {
+          put(w, 40 * int(k) + 1, 39, rng());  // invalid ways hold noise
+        }
+      }
+      std::array<uint32_t, 16> d{};
+      for (int i = 0; i < 16; i++) d[i] = w[i];
+      write_table(kTblShared, b, uint32_t(bucket), d);
+    }
+  }
+
   void make_tables(int b, uint64_t seed) {
     std::mt19937_64 gen(seed);
     auto r = [&](int n) { return int(gen() % uint64_t(n)); };
@@ -299,6 +381,20 @@ class Bench {
       cases[3] = {none, second};
       for (int i = 0; i < 4; i++) rules.push_back(mw_ref::Rule(uint8_t(4 + i), uint16_t(42 + i), {230, 231}, cases[size_t(i)]));
     }
+    // Shared contents: 240 with 135 rules on header rule 50, 241 with 135 rules on header
+    // rules 0 to 31, companions from contents 150 to 189
+    std::set<uint16_t> shared = {240, 241};
+    for (int i = 0; i < 270; i++) {
+      mw_ref::Rule rule;
+      rule.action = uint8_t(r(16));
+      bool one_header = i < 135;
+      rule.header_id = uint16_t(one_header ? 50 : r(32));
+      rule.contents = {uint16_t(one_header ? 240 : 241)};
+      int companions = one_header ? 1 + (i % 3 == 0) : 1 + r(2);
+      for (int k = 0; k < companions; k++) rule.contents.push_back(uint16_t(150 + r(40)));
+      std::swap(rule.contents[0], rule.contents[size_t(r(int(rule.contents.size())))]);
+      rules.push_back(rule);
+    }
     for (auto &rule : rules)
       for (uint16_t c : std::set<uint16_t>(rule.contents.begin(), rule.contents.end())) uses[c]++;
     int want_rules = 500 + r(300);
@@ -325,7 +421,7 @@ class Bench {
     for (int c = 0; c < kContents; c++) lengths[uint16_t(c)] = uint32_t(4 + c % 13);
     lengths[230] = 4;
     lengths[231] = 4;
-    bank[b].rules = mw_ref::make_rule_set(rules, positional, {}, lengths);
+    bank[b].rules = mw_ref::make_rule_set(rules, positional, shared, lengths);
     bank[b].list_index.assign(kContents, 0);
 
     int mod_block = b * (kModBlocks / 2);
@@ -334,7 +430,17 @@ class Bench {
 
     // Lists in chained entries of 16 from the bank's half of the pool
     int next_list = b * (kLists / 2);
+    write_groups(b, next_list);
     for (int c = 0; c < kContents; c++) {
+      if (shared.count(uint16_t(c))) {
+        Bits entry{};
+        put(entry, 0, 21, rng());  // no list: the fields are random
+        put(entry, 21, 1, 1);
+        std::array<uint32_t, 16> e{};
+        e[0] = entry[0];
+        write_table(kTblContent, b, c, e);
+        continue;
+      }
       const auto &list = bank[b].rules.list_of(uint16_t(c));
       int entries = int((list.size() + 15) / 16);
       int index = next_list;
@@ -446,7 +552,8 @@ class Bench {
     seen.overflows += (evt >> 3) & 1;
     seen.mod_checks += (evt >> 4) & 1;
     seen.list_reads += (evt >> 5) & 1;
-    if (evt >> 6) fail("shared-content event pulses without shared contents");
+    seen.index_reads += (evt >> 6) & 1;
+    seen.group_checks += (evt >> 7) & 1;
     if (up_fire) {
       accepted++;
       drive->pop_front();
@@ -617,6 +724,8 @@ class Bench {
     bool lane_with_start = false, lane_with_end = false;
   };
 
+  const std::map<std::pair<uint16_t, uint16_t>, int> *bank_rules_lines = nullptr;
+
   // Every passing check and every insert that finds the set full, counted by a plain loop
   void count_events(const mw_ref::RuleSet &rs, const mw_ref::FlowRuleState &flow,
                     const std::vector<mw_ref::ContentEvent> &events) {
@@ -631,8 +740,19 @@ class Bench {
         else
           want.overflows++;
       }
-      const auto &list = rs.list_of(ev.content);
-      if (list.size() > 16) want.list_reads += (list.size() - 1) / 16;
+      std::vector<uint32_t> list = rs.list_of(ev.content);
+      if (rs.shared.count(ev.content)) {
+        std::set<uint16_t> listed;
+        for (int i = 0; i < flow.header_count && i < 16; i++) {
+          if (!listed.insert(flow.header_ids[size_t(i)]).second) continue;
+          want.index_reads++;
+          auto lines = bank_rules_lines->find({ev.content, flow.header_ids[size_t(i)]});
+          if (lines != bank_rules_lines->end()) want.group_checks += uint64_t(lines->second);
+        }
+        list = mw_ref::select_shared(rs, flow, set, ev.content).rules;
+      } else if (list.size() > 16) {
+        want.list_reads += (list.size() - 1) / 16;
+      }
       for (uint32_t id : list) {
         want.checks++;
         const auto &rule = rs.rules[id];
@@ -684,6 +804,7 @@ class Bench {
     fr.header_ids = next.ids;
     fr.set = next.set;
     mw_ref::PacketRuleResult res = mw_ref::evaluate_packet(bank[b].rules, fr, p.events);
+    bank_rules_lines = &bank[b].group_lines;
     count_events(bank[b].rules, fr, p.events);
     if (has_slot && p.good) {
       for (size_t i = next.set.size(); i < res.set.size(); i++) next.written |= 1u << (i / 8);
@@ -825,6 +946,14 @@ class Bench {
     char msg[200];
     std::printf("%s: %llu checks with modifiers, %llu list entries read after the first\n", phase,
                 (unsigned long long)want.mod_checks, (unsigned long long)want.list_reads);
+    std::printf("%s: %llu shared index reads, %llu group lines checked\n", phase,
+                (unsigned long long)want.index_reads, (unsigned long long)want.group_checks);
+    if (seen.index_reads != want.index_reads || seen.group_checks != want.group_checks) {
+      std::snprintf(msg, sizeof msg, "%s: index reads %llu/%llu group lines %llu/%llu (seen/expected)",
+                    phase, (unsigned long long)seen.index_reads, (unsigned long long)want.index_reads,
+                    (unsigned long long)seen.group_checks, (unsigned long long)want.group_checks);
+      fail(msg);
+    }
     if (seen.mod_checks != want.mod_checks || seen.list_reads != want.list_reads) {
       std::snprintf(msg, sizeof msg, "%s: modifier checks %llu/%llu list reads %llu/%llu (seen/expected)",
                     phase, (unsigned long long)seen.mod_checks, (unsigned long long)want.mod_checks,
@@ -991,6 +1120,43 @@ int main(int argc, char **argv) {
     tb.evict(2);
     if (!tb.drain(kWatchdog)) return 1;
     tb.check_totals("modifier example");
+  }
+
+  // Shared content 240 with 135 rules on header rule 50, then 241 with rules on header rules
+  // 0 to 31 and a list of 16 of them. Companions 150 to 152 are present first.
+  {
+    tb.fill(3, 3, true);
+    for (int k = 0; k < 2; k++) {
+      Bench::PacketSpec p;
+      p.slot = 3;
+      p.flw_stat = k == 0 ? kFlwNew : kFlwHit;
+      p.newflow = k == 0;
+      p.epoch_chg = k > 0;
+      p.hdr_cnt = k == 0 ? 1 : 16;
+      for (int i = 0; i < 16; i++) p.ids[size_t(i)] = uint16_t(k == 0 ? 50 : 2 * i);
+      p.events = {{150, 10}, {151, 20}, {152, 30}, {uint16_t(240 + k), 40}};
+      mw_ref::FlowRuleState fr;
+      fr.header_count = p.hdr_cnt;
+      fr.header_ids = p.ids;
+      mw_ref::PacketRuleResult res = mw_ref::evaluate_packet(tb.bank[0].rules, fr, p.events);
+      uint64_t checks0 = tb.seen.checks, lines0 = tb.seen.group_checks, reads0 = tb.seen.index_reads;
+      tb.packet(p);
+      if (!tb.drain(kWatchdog)) return 1;
+      uint64_t shared_checks = tb.seen.checks - checks0;
+      for (size_t i = 0; i + 1 < res.checks.size(); i++) shared_checks -= uint64_t(res.checks[i]);
+      std::printf("shared content of 135 rules on %s: %llu rule checks, %llu group lines, %llu index "
+                  "reads\n",
+                  k == 0 ? "one header rule" : "32 header rules", (unsigned long long)shared_checks,
+                  (unsigned long long)(tb.seen.group_checks - lines0),
+                  (unsigned long long)(tb.seen.index_reads - reads0));
+      if (shared_checks > 16) {
+        std::printf("ERROR shared content took more than 16 rule checks\n");
+        tb.errors++;
+      }
+    }
+    tb.evict(3);
+    if (!tb.drain(kWatchdog)) return 1;
+    tb.check_totals("shared contents");
   }
 
   // Check rate: 16-rule and 1-rule events back to back
