@@ -25,10 +25,11 @@ Features not built
    * - Pending chains across segments
      - Not built. A string that crosses a segment boundary is found only when its anchor ends
        after the boundary. Other candidates are dropped and counted as ``VER_CUT``.
-   * - Shared-content groups (DR-9) and positional modifiers
-     - Not built. Every listed rule costs one check, a content's list holds at most 16 rules,
-       and ``RUL_SHARED`` and ``RUL_MOD`` writes are ignored. Positional contents already keep
-       every occurrence in the set.
+   * - Shared contents at the top level
+     - mw_rul filters shared contents through group lines (``test-rul``), but the table
+       compiler shares a content only with ``--shared-from`` or ``Options::shared_from``,
+       which the top-level tests leave at 0. The top-level model counts ``RUL_CHECK`` for
+       plain lists, so the counter would differ once contents are shared there.
    * - Epoch swap
      - Not built. ``CONTROL.SWAP`` is ignored, the epoch stays 0 and packets read bank 0.
        Software writes bank 0 directly, and a packet may see a mix of old and new entries.
@@ -57,7 +58,10 @@ Targets not yet measured
      - Not measured. ``test-top-evict`` makes every packet miss but at a low rate and with
        few flows.
    * - A content shared by 135 rules costs at most 16 rule checks
-     - Not measured, because shared-content groups are not built.
+     - Measured in ``test-rul`` only: 135 rules on one header rule with three companions
+       present take 6 rule checks, 10 group lines and 1 index read, and 135 rules on 32 header
+       rules take 0 rule checks, 16 group lines and 16 index reads for a flow with 16 of them.
+       The top-level figure is not measured (see shared contents at the top level above).
 
 Weaknesses
 ----------
@@ -89,6 +93,23 @@ Weaknesses
        mw_prs keeps a slack of 40 (the packets mw_hcl can hold). A MAC frame is therefore
        admitted only while more than 40 of the 64 handlers are free, which leaves about 24
        handlers for misses, against about 41 misses in flight that the miss target needs.
+   * - Modifier checks hold the check pipeline
+     - A check of a rule with modifiers stays in s4 for its content count plus three cycles,
+       so a rule of 8 contents costs 11 cycles of check time. Traffic whose events list many
+       rules with modifiers runs below one check a cycle.
+   * - Modifier compare width
+     - The modifier stage compares every occurrence with every occurrence of the previous
+       content, 33 by 33, with two 34-bit compares each (2,178 comparators). It is not
+       synthesized yet, and its area and the 2.5 ns path through it are not known.
+   * - Group line cost
+     - A group line takes two cycles (read, dictionary compare) plus one per selected rule,
+       and lines of one header rule are read one after another. A line holds 16 rules and
+       15 companions, so rules with many distinct companions need more lines (135 rules with
+       40 companions take 10 lines in ``test-rul``, not 9).
+   * - Shared index buckets
+     - The index has four ways per bucket (content + 3 h) mod 8,192. The compiler keeps the
+       plain list for a content whose pairs do not fit, and for a content that would overflow
+       the 8,192 group lines (with ``--shared-from 4`` the full generated rule set fills them).
    * - Top-level match invariants
      - The harness has no tap on individual content events. "Every flow is scanned in
        sequence order" and "every match has its bytes at its offset" are checked through the

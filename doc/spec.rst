@@ -377,11 +377,13 @@ group line may name a next line, so (content, h) with more than 16 rules uses a 
 
 The full check decides, so the matches are those of the plain list. The number of full checks
 of a shared event is exactly the number of rules that name the content, whose header ID is in
-the flow's header list and whose other contents are all in the set or are the event's own
-content. Index reads, group lines and full checks take one cycle each. A content shared by 135 rules on one header rule costs one
-index read, 9 group lines and the full checks of rules whose contents are all present. Spread
-over many header rules it costs at most 16 index reads, one group line per listed header rule
-with up to 16 rules, and the same full checks.
+the flow's header list and whose other contents are all in the set. The event spends one cycle
+per distinct header ID of the flow's list on index reads, two cycles per group line and one
+per full check, plus a few cycles of latency between them. A content shared by 135 rules on one
+header rule costs one index read, at least 9 group lines and the full checks of the rules whose
+companions are present (``test-rul`` measures 6 checks and 10 lines with three companions
+present). Spread over many header rules it costs at most 16 index reads and the lines of the
+listed header rules.
 
 Rule versions in mw_rul
 ~~~~~~~~~~~~~~~~~~~~~~~

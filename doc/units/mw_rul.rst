@@ -4,10 +4,12 @@ mw_rul, rule processor
 mw_rul turns the content events of mw_ver into rule results. Each event reads its content's
 entry and rule list, then issues one rule check a cycle for the rules in the list. A check
 passes when the rule's header ID is in the flow's header list and each of its contents is in
-the flow's matched-content set or is the event's own content. The packet's header list and set
-are held in flops while the packet passes, so a check compares all 32 set entries at once, and
-they go back to per-slot RAMs at a good END. The END leaves with the packet's results. An
-EVICT carries the slice out in the context and writes the set's changed lines to DRAM.
+the flow's matched-content set or is the event's own content, at positions that meet the
+rule's modifiers. An event of a shared content takes its checks from group lines instead of a
+list. The packet's header list and set are held in flops while the packet passes, so a check
+compares all 32 set entries at once, and they go back to per-slot RAMs at a good END. The END
+leaves with the packet's results. An EVICT carries the slice out in the context and writes the
+set's changed lines to DRAM.
 
 Ports
 -----
@@ -51,24 +53,28 @@ Ports
    * - ``tbl_*``
      - in
      - 512
-     - Writes of ``RUL_CONTENT``, ``RUL_LIST`` and ``RUL_RULE``; others are ignored
+     - Writes of ``RUL_CONTENT``, ``RUL_LIST``, ``RUL_RULE``, ``RUL_MOD``, ``RUL_SHARED`` and
+       ``RUL_GROUP``; others are ignored
    * - ``init_done``
      - out
      - 1
      - Low during the slice sweep after reset (``SLOTS`` cycles); ``up_ready`` stays low
    * - ``evt``
      - out
-     - 4
-     - Pulses: content event, rule check, rule match, set overflow
+     - 8
+     - Pulses, see Events
 
 Parameters are ``SLOTS`` (8,192), ``HANDLERS`` (64), ``CONTENTS`` (16,384), ``RULES``
-(32,768) and ``LISTS`` (32,768, enough for two epochs of full lists).
+(32,768), ``LISTS`` (32,768, enough for two epochs of full lists), ``MOD_BLOCKS`` (4,096
+rules with modifiers), ``BUCKETS`` (8,192 shared index buckets) and ``GROUPS`` (8,192 group
+lines).
 
 Tables
 ------
 
-The content and rule tables have two banks, selected by bit 0 of the packet's epoch stamp.
-The list pool is shared by both epochs. Entry formats are those of the interface page.
+The content table, the shared index and the rule table have two banks, selected by bit 0 of
+the packet's epoch stamp. The list, modifier and group pools are shared by both epochs. Entry
+formats are those of the interface page.
 
 .. list-table::
    :header-rows: 1
@@ -81,15 +87,29 @@ The list pool is shared by both epochs. Entry formats are those of the interface
    * - ``RUL_CONTENT``
      - 2 x 16,384
      - 23
-     - list index, list length (above 16 taken as 16), positional flag
+     - list index, rules in the first entry (above 16 taken as 16), shared and positional
+       flags
    * - ``RUL_LIST``
      - 32,768
-     - 240
-     - 16 rule IDs, the first ``length`` of them are checked
+     - 262
+     - 16 rule IDs, the next entry's index, valid bit and rule count
    * - ``RUL_RULE``
      - 2 x 32,768
      - 149
-     - action, header ID, content count (above 8 taken as 8), 8 content IDs
+     - action, header ID, content count (above 8 taken as 8), 8 content IDs, modifier valid
+       and block
+   * - ``RUL_MOD``
+     - 8 x 4,096
+     - 79
+     - one RAM per content of the rule, all read at once
+   * - ``RUL_SHARED``
+     - 2 x 8,192
+     - 160
+     - four ways of content, header ID and first group line
+   * - ``RUL_GROUP``
+     - 8,192
+     - 489
+     - rule list index and count, 15 companions, 16 masks, next line
    * - slot slice
      - 8,192
      - 213
@@ -104,8 +124,7 @@ The list pool is shared by both epochs. Entry formats are those of the interface
      - 368
      - the same, per miss handler
 
-A rule whose count is 0 never matches. The modifier fields of ``RUL_RULE`` and the shared
-flag of ``RUL_CONTENT`` are stored but not used yet.
+A rule whose count is 0 never matches.
 
 Pipeline
 --------
@@ -113,11 +132,35 @@ Pipeline
 Beats pass five stages. The content entry is read when a beat is taken (s0), the rule list
 when it leaves s1, and s2 issues the checks. An event stays in s2 for one cycle per listed
 rule (at least one), and ``up_ready`` is low meanwhile, so an event with one rule costs one
-cycle and a 16-rule event costs 16. The rule entry arrives in s3, where the header and
-content compares are made, and s4 gathers the packet's results. A skid buffer follows s4.
-Stages s3 and s4 move whenever the skid buffer is empty, which is a register, so ``up_ready``
-never depends on ``dn_ready`` in the same cycle. When ``dn_ready`` falls, the buffer takes one
-more record and the pipeline stops a cycle later.
+cycle and a 40-rule event costs 40. A list entry gives the index and length of the next one,
+which s2 reads in the cycle of the entry's last check, so the checks run back to back. The
+rule entry arrives in s3, where the header ID is compared with the 16 listed IDs and each of
+the rule's 8 contents with the 32 set entries and the event. s3 registers these hit vectors,
+and s4 reduces them to the check result and gathers the packet's results. Splitting the
+compare from the reduction keeps each stage to one compare or one OR tree at 2.5 ns. A skid
+buffer follows s4. Stages s3 and s4 move whenever the skid buffer is empty and no modifier
+check holds s4, both registers, so ``up_ready`` never depends on ``dn_ready`` in the same
+cycle. When ``dn_ready`` falls, the buffer takes one more record and the pipeline stops a
+cycle later.
+
+A rule with modifiers reads its eight ``RUL_MOD`` entries in s3 (one RAM per content) and
+holds s4 for its content count plus two cycles in ``mw_rul_mod``. The first cycle turns the
+entries into bounds (offset plus length minus one, and so on). Then each content takes one
+cycle to form, per occurrence, the absolute tests and the window of previous end offsets it
+accepts, and one more to keep the occurrences that a reachable occurrence of the previous
+content lies in. The two steps overlap, so content i forms its bounds while content i - 1
+keeps its occurrences. The rule passes when every content keeps one. Because only
+neighbouring contents are related, this forward pass tries every combination. The hit vectors
+and end offsets are registered with the check, so the check sees the set as s3 saw it even
+though s2 moves on before the hold starts.
+
+An event of a shared content runs ``mw_rul_shared`` in s2 after its insert. It reads the
+shared index for each header ID of the flow that is not a repeat of an earlier one, one a
+cycle, and puts the first group line of each hit in a 16-entry queue. A group line is read,
+its 15 companions are compared with the set (the compare sits in the working copy), and the
+rules of the line whose masks are covered are issued from the line's rule list, one check a
+cycle. The next line of the chain, or of the queue, is read in the cycle of the last check.
+The event leaves s2 when the walk, the queue and the lines are done.
 
 The slot operation of a beat is done in its first cycle in s2, before its first check is
 issued:
@@ -212,6 +255,14 @@ Events
      - a check passes (a rule matched by two events counts twice)
    * - 3
      - an insert finds the set full
+   * - 4
+     - a check of a rule with modifiers (counter 80)
+   * - 5
+     - a list entry after the first is read (counter 81)
+   * - 6
+     - a shared index read (counter 82)
+   * - 7
+     - a group line is compared (counter 83)
 
 Limits and open items
 ---------------------
@@ -222,31 +273,43 @@ read set lines for that handler again before the pulse. A packet that takes the 
 at a good END sets ``EN_RUL_STATIC``, and mw_vdt then marks the static beat dirty, so the list
 is written back at eviction.
 
-Positional modifiers are checked in s4 from the per-content hit vectors that s3 registers.
-A rule with modifiers reads its eight ``RUL_MOD`` entries in s3. In s4 the unit works out each
-content's bounds and then takes one content a cycle, keeping the vector of occurrences of
-content i that some choice for contents 0 to i - 1 can reach. A relative content compares
-every reachable occurrence of the previous content with each of its own (33 by 33, the event
-counting as entry 32). The pipeline holds for the content count plus one cycles meanwhile.
-
-Shared contents follow the group format of the interface page. The event walks the flow's
-header list in s2, one shared index read a cycle, and each hit queues a group line whose
-dictionary is compared with the set and whose selected rules are issued as checks.
+The modifier stage compares 33 by 33 occurrences with two 34-bit compares each and is not
+synthesized yet. A group line costs two cycles before its first check, and lines are not
+overlapped with each other.
 
 Verification
 ------------
 
-``make test-rul`` builds the unit at 16 slots, 8 handlers, 256 contents, 1,024 rules and 512
-lists, with the bound checker ``dv/sva/mw_rul_chk.sv``. Expected END fields come from
-``evaluate_packet`` of the reference rule model (``dv/model/ref/mw_ref_rule.h``) on two random
-rule sets, one per bank. The testbench keeps each flow's context and set, replays FILL and
+``make test-rul`` builds the unit at 16 slots, 8 handlers, 256 contents, 1,024 rules, 512
+lists, 256 modifier blocks, 256 buckets and 256 group lines, with the bound checker
+``dv/sva/mw_rul_chk.sv``. Expected END fields come from ``evaluate_packet`` of the reference
+rule model (``dv/model/ref/mw_ref_rule.h``) on two random rule sets, one per bank, with
+modifier rules (about 12% of the random rules), contents with 40 and 17 rules, and two shared
+contents of 135 rules each. The testbench keeps each flow's context and set, replays FILL and
 EVICT with staged lines, and answers writes from a DRAM model with random ready, delay and
 error responses. It predicts each write-back (the lines from the first one written since the
 FILL to the last occupied one) and compares the written entries with its own sets. Event
-pulses are compared with counts from a plain loop over the same events.
+pulses are compared with counts from a plain loop over the same events that uses the model's
+``contents_present`` and ``select_shared``, and the group lines the testbench wrote.
 
 The run has directed cases (a rule completed across two packets with a bad END between, an
-overflow, positional repeats), random traffic at three levels of backpressure, and a reset in
-mid-traffic followed by traffic from the first cycle after it. It also measures the check rate
-(0.998 checks a cycle with 16-rule events) and the packet rate (2.02 cycles a packet with one
-event each).
+overflow, positional repeats, the four modifier rules of the specification's example, each
+checked against the table there, and the shared contents), random traffic at three levels of
+backpressure, and a reset in mid-traffic followed by traffic from the first cycle after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Measurement (``make test-rul``)
+     - Result
+   * - Checks a cycle, 16-rule events
+     - 0.998
+   * - Checks a cycle, 40-rule events (three chained list entries)
+     - 0.999
+   * - Cycles a packet, one event each
+     - 2.02
+   * - Shared content, 135 rules on one header rule, three companions present
+     - 6 rule checks, 10 group lines, 1 index read
+   * - Shared content, 135 rules on 32 header rules, flow listing 16 of them
+     - 0 rule checks, 16 group lines, 16 index reads
