@@ -533,6 +533,10 @@ Errors and limits
    * - More than 8 children of a prefix-tree node, or strings with different case flags
        sharing a node
      - refused by the rule compiler (limit of this specification)
+   * - A modifier value above 65,535, more than 4,096 rules with modifiers, more than four
+       (content, header rule) pairs in one shared index bucket, more than 8,192 group lines
+     - refused by the rule compiler for modifiers, a plain list for sharing (limits of this
+       specification)
 
 Departures from the plan
 ------------------------
@@ -555,6 +559,12 @@ Departures from the plan
      - One offset per content misses rules whose positions need another occurrence.
    * - Directory sweep after ``FLOW_START``
      - DRAM keeps stale flows across a reset.
+   * - Chained rule lists instead of a 16-rule limit per content
+     - A content named by many rules on one header rule gains nothing from sharing, and a
+       list of any length still runs at one check a cycle.
+   * - Group lines of 16 rules and 15 companions instead of one group per header rule
+     - A 512-bit table entry cannot hold the masks of 135 rules, so a group is a chain of
+       lines, each checked in one read.
    * - Out-of-order segments take the fail mode until held segments are built
      - The held-segment path is not built yet.
 
