@@ -101,6 +101,10 @@ Weaknesses
      - The modifier stage compares every occurrence with every occurrence of the previous
        content, 33 by 33, with two 34-bit compares each (2,178 comparators). It is not
        synthesized yet, and its area and the 2.5 ns path through it are not known.
+   * - Stream offsets past 4 GiB
+     - Modifier bounds compare 32-bit end offsets as plain numbers, so a flow whose stream
+       offset wraps sees distance and within fail across the wrap, and offset and depth hold
+       again after it. The reference model does the same.
    * - Group line cost
      - A group line takes two cycles (read, dictionary compare) plus one per selected rule,
        and lines of one header rule are read one after another. A line holds 16 rules and
