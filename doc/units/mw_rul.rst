@@ -296,6 +296,10 @@ The run has directed cases (a rule completed across two packets with a bad END b
 overflow, positional repeats, the four modifier rules of the specification's example, each
 checked against the table there, and the shared contents), random traffic at three levels of
 backpressure, and a reset in mid-traffic followed by traffic from the first cycle after it.
+A last phase rewrites bank 0 with the rule tables of the table compiler
+(``dv/top/compile``) for the same rules, sharing contents named by 17 or more rules, and runs
+random traffic again, so the compiler's list, modifier, index and group formats are checked
+against the model too.
 
 .. list-table::
    :header-rows: 1

@@ -22,7 +22,6 @@ constexpr int kFragment = 32;
 constexpr uint32_t kNodePool = 32768;
 constexpr uint32_t kListPool = 32768;
 constexpr uint32_t kModBlocks = 4096;
-constexpr uint32_t kBuckets = 8192;
 constexpr uint32_t kGroupLines = 8192;
 constexpr int kWays = 4;
 constexpr size_t kCompanions = 15;
@@ -386,7 +385,7 @@ Image compile(const mw::RuleSet& input, const mw_ref::H3Table& h3, const Options
         for (uint32_t id : list) by_header[rules.rules.at(id).header].push_back(id);
         bool fits = true;
         for (const auto& [header, members] : by_header) {
-          uint32_t bucket = (cid + 3 * header) % kBuckets;
+          uint32_t bucket = (cid + 3 * header) % options.shared_buckets;
           fits = fits && buckets[bucket].size() + 1 <= size_t(kWays);
         }
         if (!fits) continue;
@@ -419,7 +418,7 @@ Image compile(const mw::RuleSet& input, const mw_ref::H3Table& h3, const Options
 
         for (const auto& [header, lines] : packed) {
           uint32_t first = next_line;
-          buckets[(cid + 3 * header) % kBuckets].push_back({cid | header << 14, first});
+          buckets[(cid + 3 * header) % options.shared_buckets].push_back({cid | header << 14, first});
           for (size_t l = 0; l < lines.size(); l++) {
             const std::vector<uint32_t>& members = lines[l].first;
             std::vector<uint32_t> dict(lines[l].second.begin(), lines[l].second.end());
@@ -449,7 +448,7 @@ Image compile(const mw::RuleSet& input, const mw_ref::H3Table& h3, const Options
           }
         }
       }
-      for (uint32_t bucket = 0; bucket < kBuckets; bucket++) {
+      for (uint32_t bucket = 0; bucket < options.shared_buckets; bucket++) {
         TableWrite index;
         index.table = kRulShared;
         index.address = bucket;

@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "Vmw_rul.h"
+#include "mw_compile.h"
 #include "mw_ref_rule.h"
 #include "verilated.h"
 
@@ -328,6 +329,82 @@ class Bench {
       for (int i = 0; i < 16; i++) d[i] = w[i];
       write_table(kTblShared, b, uint32_t(bucket), d);
     }
+  }
+
+  // Bank 0 rewritten by the table compiler from the same rules, with contents named by 17 or
+  // more rules shared. Expectations still come from the reference model, with the positional
+  // and shared contents that the specification gives for these rules.
+  void load_compiled_bank0() {
+    const mw_ref::RuleSet &ref = bank[0].rules;
+    mw::RuleSet rs;
+    for (int c = 0; c < kContents; c++) {
+      mw::Content content;
+      content.id = uint32_t(c);
+      content.bytes.assign(ref.lengths.at(uint16_t(c)), uint8_t('a' + c % 26));
+      rs.contents[uint32_t(c)] = content;
+    }
+    std::set<uint16_t> positional;
+    for (uint32_t id = 0; id < ref.rules.size(); id++) {
+      const mw_ref::Rule &rule = ref.rules[id];
+      mw::Rule r;
+      r.id = id;
+      r.action = rule.action;
+      r.header = rule.header_id;
+      for (size_t k = 0; k < rule.contents.size(); k++) {
+        mw::ContentRef cr;
+        cr.content = rule.contents[k];
+        if (!rule.modifiers.empty()) {
+          const mw_ref::Modifier &m = rule.modifiers[k];
+          if (m.flags & mw_ref::kModOffset) cr.offset = m.offset;
+          if (m.flags & mw_ref::kModDepth) cr.depth = m.depth;
+          if (m.flags & mw_ref::kModDistance) cr.distance = m.distance;
+          if (m.flags & mw_ref::kModWithin) cr.within = m.within;
+          if (m.flags) positional.insert(rule.contents.begin(), rule.contents.end());
+        }
+        r.contents.push_back(cr);
+      }
+      rs.rules[id] = r;
+    }
+    mwc::Options options;
+    options.bloom = false;
+    options.header_tables = false;
+    options.verifier = false;
+    options.shared_from = 17;
+    options.shared_buckets = kBuckets;
+    mwc::Image image = mwc::compile(rs, mw_ref::H3Table(), options);
+    for (const std::string &line : image.refused) fail(("compiler refused " + line).c_str());
+
+    std::map<uint32_t, std::pair<bool, uint32_t>> next_line;
+    std::vector<std::array<uint32_t, 3>> firsts;  // content, header, first line
+    for (const mwc::TableWrite &w : image.writes) {
+      if (w.table < 0x20 || w.table > 0x25) continue;
+      bool pool = w.table == kTblList || w.table == kTblMod || w.table == kTblGroup;
+      uint32_t limit = w.table == kTblList ? kLists / 2 : w.table == kTblMod ? 8 * kModBlocks / 2 :
+                       w.table == kTblGroup ? kGroups / 2 : 0xFFFFFFFFu;
+      if (pool && w.address >= limit) fail("compiled pool entry beyond bank 0's half");
+      write_table(w.table, 0, w.address, w.data);
+      Bits d{};
+      for (int i = 0; i < 16; i++) d[size_t(i)] = w.data[size_t(i)];
+      if (w.table == kTblGroup) next_line[w.address] = {get(d, 25, 1) != 0, uint32_t(get(d, 26, 13))};
+      if (w.table == kTblShared)
+        for (int k = 0; k < 4; k++)
+          if (get(d, 40 * k, 1))
+            firsts.push_back({uint32_t(get(d, 40 * k + 1, 14)), uint32_t(get(d, 40 * k + 15, 12)),
+                              uint32_t(get(d, 40 * k + 27, 13))});
+    }
+    std::set<uint16_t> shared(image.shared.begin(), image.shared.end());
+    std::map<uint16_t, uint32_t> lengths = ref.lengths;
+    std::vector<mw_ref::Rule> rules = ref.rules;
+    bank[0].rules = mw_ref::make_rule_set(rules, positional, shared, lengths);
+    bank[0].group_lines.clear();
+    for (const auto &f : firsts) {
+      int lines = 1;
+      for (uint32_t line = f[2]; next_line[line].first; line = next_line[line].second) lines++;
+      bank[0].group_lines[{uint16_t(f[0]), uint16_t(f[1])}] = lines;
+    }
+    std::printf("compiled bank 0: %zu shared contents, %zu group lines, %zu lists\n", image.shared.size(),
+                image.group_lines, image.lists);
+    if (shared.size() < 3) fail("compiler shared fewer contents than the test expects");
   }
 
   void make_tables(int b, uint64_t seed) {
@@ -1270,6 +1347,25 @@ int main(int argc, char **argv) {
     if (!tb.drain(kWatchdog)) return 1;
     tb.check_totals("after reset");
     tb.check_dram("after reset");
+  }
+
+  // Bank 0 from the table compiler, then random traffic in both banks
+  {
+    tb.dn_ready_pct = 70;
+    tb.up_gap_pct = 10;
+    tb.want = Totals{};
+    tb.seen = Totals{};
+    tb.load_compiled_bank0();
+    for (int chunk = 0; chunk < 10; chunk++) {
+      tb.random_traffic(60);
+      while (tb.steps.size() > 200) tb.run_cycle();
+    }
+    if (!tb.drain(kWatchdog)) return 1;
+    for (int s = 0; s < kSlots; s++)
+      if (tb.slot_flow[s] >= 0) tb.evict(s);
+    if (!tb.drain(kWatchdog)) return 1;
+    tb.check_totals("compiled tables");
+    tb.check_dram("compiled tables");
   }
 
   std::printf("%llu packets: %llu with a rule match, %llu with an alert, %llu with a set overflow\n",
