@@ -97,10 +97,12 @@ Weaknesses
      - A check of a rule with modifiers stays in s4 for its content count plus three cycles,
        so a rule of 8 contents costs 11 cycles of check time. Traffic whose events list many
        rules with modifiers runs below one check a cycle.
-   * - Modifier compare width
-     - The modifier stage compares every occurrence with every occurrence of the previous
-       content, 33 by 33, with two 34-bit compares each (2,178 comparators). It is not
-       synthesized yet, and its area and the 2.5 ns path through it are not known.
+   * - mw_rul timing and area
+     - mw_rul has not been synthesized. The modifier stage compares every occurrence with
+       every occurrence of the previous content, 33 by 33, with two 34-bit compares each
+       (2,178 comparators), and the shared walk goes from the header repeat compares through
+       the pick and the bucket add into the index RAM address in one cycle. These are the
+       paths most likely to need another register.
    * - Stream offsets past 4 GiB
      - Modifier bounds compare 32-bit end offsets as plain numbers, so a flow whose stream
        offset wraps sees distance and within fail across the wrap, and offset and depth hold
