@@ -1,5 +1,6 @@
 // Flow table, TCP ordering, brute-force content search, rule evaluation and verdicts
 #include <algorithm>
+#include <set>
 #include <stdexcept>
 
 #include "mw_model.h"
@@ -26,6 +27,7 @@ struct Tables {
   std::map<uint32_t, std::vector<uint32_t>> content_rules;
   std::vector<bool> positional;
   std::map<uint32_t, uint8_t> header_actions;  // header-only actions per header rule
+  AnchorIndex anchors;
 
   explicit Tables(const RuleSet& source) : rules(source), buckets(65536) {
     uint32_t top = rules.contents.empty() ? 0 : rules.contents.rbegin()->first;
@@ -46,6 +48,7 @@ struct Tables {
         if (ref.positional()) positional[ref.content] = true;
       }
     }
+    anchors.build(rules);
   }
 };
 
@@ -93,6 +96,7 @@ const char* counter_name(int index) {
     case evt::kTroRst: return "TRO_RST";
     case evt::kTroDropSeq: return "TRO_DROP_SEQ";
     case evt::kVerMatch: return "VER_MATCH";
+    case evt::kVerChainOvf: return "VER_CHAIN_OVF";
     case evt::kRulEvent: return "RUL_EVENT";
     case evt::kRulCheck: return "RUL_CHECK";
     case evt::kRulMatch: return "RUL_MATCH";
@@ -178,13 +182,14 @@ struct Model::State {
       // a new rule version drops the set and takes a new header list
       it->second.epoch = epoch;
       it->second.set.clear();
+      it->second.chains.clear();
       assign_headers(it->second, headers);
     }
     return it->second;
   }
 
   // positional checks over the matched-content set, the event's own occurrence forced
-  bool assign(const Rule& rule, size_t index, uint64_t previous_end, const std::vector<SetEntry>& set,
+  bool assign(const Rule& rule, size_t index, int64_t previous_end, const std::vector<SetEntry>& set,
               const Match& event, bool event_positional) const {
     if (index == rule.contents.size()) return true;
     const ContentRef& ref = rule.contents[index];
@@ -199,15 +204,38 @@ struct Model::State {
       if (ref.within != kUnset && e > p + (config.within_from_distance ? distance : 0) + ref.within) return false;
       return true;
     };
-    if (event_positional && ref.content == event.content) {
-      return fits(event.start, event.last() + 1) &&
-             assign(rule, index + 1, event.last() + 1, set, event, event_positional);
-    }
+    (void)event_positional;
+    if (ref.content == event.content && fits(event.start, event.last() + 1) &&
+        assign(rule, index + 1, event.last() + 1, set, event, event_positional))
+      return true;
     for (const SetEntry& entry : set) {
       if (entry.content != ref.content || !fits(entry.start, entry.last + 1)) continue;
       if (assign(rule, index + 1, entry.last + 1, set, event, event_positional)) return true;
     }
     return false;
+  }
+
+  // a shared content costs one group check per listed header ID with rules of the content, and
+  // one check per rule in those groups whose other contents are all in the set
+  uint64_t shared_checks(const Flow& flow, const std::vector<SetEntry>& view, const Match& match,
+                         const std::vector<uint32_t>& list) const {
+    uint64_t checks = 0;
+    for (uint32_t header : std::set<uint32_t>(flow.header_list.begin(), flow.header_list.end())) {
+      bool group = false;
+      for (uint32_t id : list) {
+        const Rule& rule = tables->rules.rules.at(id);
+        if (rule.header != header) continue;
+        group = true;
+        bool companions = true;
+        for (const ContentRef& ref : rule.contents)
+          companions = companions && (ref.content == match.content ||
+                                      std::any_of(view.begin(), view.end(),
+                                                  [&](const SetEntry& e) { return e.content == ref.content; }));
+        checks += companions;
+      }
+      checks += group;
+    }
+    return checks;
   }
 
   void content_event(Flow& flow, const Match& match, Outcome& out) {
@@ -236,8 +264,10 @@ struct Model::State {
       with_event.push_back(entry);
     }
     const std::vector<SetEntry>& view = overflow ? with_event : flow.set;
+    bool shared = it->second.size() > config.shared_above;
+    if (shared) counters[evt::kRulCheck] += shared_checks(flow, view, match, it->second);
     for (uint32_t id : it->second) {
-      counters[evt::kRulCheck]++;
+      if (!shared) counters[evt::kRulCheck]++;
       const Rule& rule = tables->rules.rules.at(id);
       if (std::find(flow.header_list.begin(), flow.header_list.end(), rule.header) == flow.header_list.end()) continue;
       if (!assign(rule, 0, 0, view, match, positional && config.apply_modifiers)) continue;
@@ -281,6 +311,14 @@ struct Model::State {
       if (a.length != b.length) return a.length < b.length;
       return a.content < b.content;
     });
+    if (config.pending_chains && flow.tcp) {
+      if (run.bytes.size() == length) flow.chains.clear();
+      size_t open = pending_chains(tables->rules, tables->anchors, flow, run, base, found, config.chains_per_flow);
+      if (open > config.chains_per_flow) {
+        counters[evt::kVerChainOvf]++;
+        if (fails_closed(flow) && out.reason == Reason::kNone) out.reason = Reason::kFail;
+      }
+    }
     counters[evt::kVerMatch] += found.size();
     for (const Match& match : found) {
       flow.matches.push_back(match);

@@ -1,7 +1,7 @@
 # Reference model: directed tests, seeded traffic against planted contents, reassembly against tshark
 
 MODEL_BUILD := build/model
-MODEL_SOURCES := dv/model/model.cc dv/model/parse.cc dv/model/rules.cc dv/model/pcap.cc
+MODEL_SOURCES := dv/model/model.cc dv/model/parse.cc dv/model/rules.cc dv/model/pcap.cc dv/model/content.cc
 MODEL_HEADERS := dv/model/mw_model.h
 MODEL_CXX ?= g++
 MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -Werror
@@ -57,3 +57,13 @@ test-model-reasm: $(MODEL_BUILD)/mw_model
 	done; \
 	$(MODEL_PYTHON) dv/model/check_reasm.py --model $(MODEL_BUILD)/mw_model $$pcaps || { echo "FAIL test-model-reasm"; exit 1; }; \
 	echo "PASS test-model-reasm"
+
+UNIT_TESTS += test-model-content
+
+$(MODEL_BUILD)/content_test: $(MODEL_SOURCES) dv/model/content_test.cc $(MODEL_HEADERS)
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) -o $@.$$$$ $(MODEL_SOURCES) dv/model/content_test.cc && mv -f $@.$$$$ $@
+
+.PHONY: test-model-content
+test-model-content: $(MODEL_BUILD)/content_test
+	@$(MODEL_BUILD)/content_test

@@ -565,8 +565,9 @@ void test_modifiers() {
   Sender s;
   Outcome a = send(model, s.frame(text("aXbY" + filler(496) + "aXbY.." + "cZdW"), 0));
   EXPECT(has_rule(a, 1) && has_rule(a, 2));
+  // every occurrence in the set is tried, so the pair from the first segment still matches
   Outcome b = send(model, s.frame(text(filler(30) + "cZdW"), 510));
-  EXPECT(!has_rule(b, 2));
+  EXPECT(has_rule(b, 2) && !has_rule(b, 1));
 }
 
 }  // namespace

@@ -138,6 +138,8 @@ struct Config {
   bool blocked_scans = true;            // packets of a blocked flow are scanned and may alert
   bool discontinuity_clears_set = true; // fail open drops the matched set with the tail
   bool alert_prefers_content = true;    // a content rule is named before a header-only rule
+  size_t chains_per_flow = 4;           // pending chains kept at a segment end
+  size_t shared_above = SIZE_MAX;       // a content named by more rules is a shared content
   bool address_wire_order = true;       // alert record addresses in wire byte order
 };
 
@@ -151,7 +153,7 @@ enum : int {
   kPrsFrame = 0, kPrsMacErr = 1, kPrsTrunc = 2, kPrsOversize = 3, kPrsRunt = 4, kPrsParseErr = 5,
   kPrsHdrLong = 6, kPrsNonFlow = 7, kHclHdrOvf = 8, kHclHoMatch = 9, kFlwNew = 12,
   kTroInOrder = 18, kTroRetrans = 19, kTroAnomaly = 20, kTroOoo = 21, kTroFailOpen = 22,
-  kTroFailClosed = 23, kTroRst = 24, kTroDropSeq = 25, kVerMatch = 30, kRulEvent = 34,
+  kTroFailClosed = 23, kTroRst = 24, kTroDropSeq = 25, kVerMatch = 30, kVerChainOvf = 32, kRulEvent = 34,
   kRulCheck = 35, kRulMatch = 36, kRulSetOvf = 37, kVdtPass = 38, kVdtDropRule = 39,
   kVdtDropBlocked = 40, kVdtDropFrame = 41, kVdtDropParse = 42, kVdtDropFail = 43,
   kVdtAlert = 44, kVdtMirror = 45, kVdtDropTcp = 54, kCount = 64
@@ -215,6 +217,22 @@ struct Run {
   uint64_t end() const { return start + bytes.size(); }
 };
 
+// a string left open at a segment end, by its start, anchor class and case rule
+struct ChainKey {
+  uint64_t start = 0;
+  int anchor_class = 4;
+  bool nocase = false;
+  bool operator<(const ChainKey& other) const;
+  bool operator==(const ChainKey& other) const;
+};
+
+// contents by anchor class and folded anchor, for the pending-chain search
+struct AnchorIndex {
+  std::map<std::pair<int, std::string>, std::vector<uint32_t>> by_anchor;
+  size_t longest = 0;
+  void build(const RuleSet& rules);
+};
+
 struct Flow {
   FlowKey key;
   bool tcp = false;
@@ -235,7 +253,14 @@ struct Flow {
   std::vector<SetEntry> set;
   std::vector<Run> runs;       // TCP stream, or every datagram of a UDP flow from offset 0
   std::vector<Match> matches;  // every content event, in order
+  std::vector<ChainKey> chains;  // pending chains after the last scanned segment
 };
+
+// Pending chains of a scanned segment (bytes base to the run's end are new): drops the matches
+// that would need a chain the flow no longer has, then replaces the flow's chains with those open
+// at the new end, in start order. Returns the number of open chains found before the limit.
+size_t pending_chains(const RuleSet& rules, const AnchorIndex& index, Flow& flow, const Run& run, size_t base,
+                      std::vector<Match>& found, size_t limit);
 
 class Model {
  public:
