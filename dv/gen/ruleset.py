@@ -94,9 +94,10 @@ class AnchorTable:
 
     LIMIT = 8
 
-    def __init__(self):
+    def __init__(self, twins=False):
         self.index = {}
         self.groups = {}
+        self.twins = twins  # strings with different case rules may share an anchor
 
     def fits(self, data, nocase, anchor_class):
         anchor = data[:anchor_class].lower()
@@ -107,7 +108,7 @@ class AnchorTable:
         if owner != anchor:
             return False
         cases, count = self.groups[(anchor_class, anchor)]
-        return count < self.LIMIT and cases == nocase
+        return count < self.LIMIT and (self.twins or cases == nocase)
 
     def add(self, data, nocase, anchor_class):
         anchor = data[:anchor_class].lower()
@@ -120,7 +121,7 @@ def make_contents(rng, count, nocase_share, case_pair):
     specials = special_strings(case_pair)[:count]
     lengths = [len(data) for data, _ in specials] + [pick_length(rng) for _ in range(count - len(specials))]
     classes = balance_classes(lengths)
-    table = AnchorTable()
+    table = AnchorTable(twins=case_pair)
     seen = set()
     contents = {}
     for i, length in enumerate(lengths):

@@ -7,8 +7,9 @@ TOP_BIN := $(TOP_BUILD)/test_top
 TOP_PYTHON ?= python3
 TOP_CXX ?= g++
 TOP_CXX_SOURCES := dv/top/top_test.cc dv/top/bench.cc dv/top/compile/mw_compile.cc dv/model/model.cc \
-  dv/model/parse.cc dv/model/rules.cc dv/model/pcap.cc
-TOP_RTL := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.v rtl/*/*.vh rtl/include/*.vh dv/sva/*.sv)
+  dv/model/parse.cc dv/model/rules.cc dv/model/pcap.cc dv/model/content.cc dv/top/tap.cc dv/top/test_content.cc
+TOP_TAPS := dv/top/mw_content_tap.sv
+TOP_RTL := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.v rtl/*/*.vh rtl/include/*.vh dv/sva/*.sv dv/top/*.sv)
 TOP_HEADERS := $(wildcard dv/top/*.h dv/top/compile/*.h dv/model/*.h dv/model/ref/*.h)
 # The checkers sample rst_n in disable iff, which Verilator reports as a reset used both
 # synchronously and asynchronously. Warnings of units still in progress must not stop the build.
@@ -38,7 +39,7 @@ top-build:
 
 $(TOP_LIB): $(TOP_RTL)
 	@mkdir -p $(TOP_BUILD)
-	@$(VERILATOR) $(TOP_FLAGS) -Mdir $(TOP_OBJ) -f rtl/mw_top.f dv/sva/*.sv > $(TOP_BUILD)/build.log 2>&1 || \
+	@$(VERILATOR) $(TOP_FLAGS) -Mdir $(TOP_OBJ) -f rtl/mw_top.f dv/sva/*.sv $(TOP_TAPS) > $(TOP_BUILD)/build.log 2>&1 || \
 	  { grep -E "%Error" -A4 $(TOP_BUILD)/build.log | head -n 40; echo "FAIL top-build: see $(TOP_BUILD)/build.log"; exit 1; }
 
 $(TOP_BIN): $(TOP_LIB) $(TOP_CXX_SOURCES) $(TOP_HEADERS)
@@ -117,7 +118,47 @@ test-top-false: top-build $(TOP_FULL_RULES)
 top-compile: $(TOP_BUILD)/mw_compile
 
 $(TOP_BUILD)/mw_compile: dv/top/compile/mw_compile_main.cc dv/top/compile/mw_compile.cc $(TOP_HEADERS) \
-  dv/model/model.cc dv/model/parse.cc dv/model/rules.cc dv/model/pcap.cc
+  dv/model/model.cc dv/model/parse.cc dv/model/rules.cc dv/model/pcap.cc dv/model/content.cc
 	@mkdir -p $(TOP_BUILD)
 	@$(TOP_CXX) -std=c++17 -O2 -Wall -o $@ dv/top/compile/mw_compile_main.cc dv/top/compile/mw_compile.cc \
-	  dv/model/model.cc dv/model/parse.cc dv/model/rules.cc dv/model/pcap.cc
+	  dv/model/model.cc dv/model/parse.cc dv/model/rules.cc dv/model/pcap.cc dv/model/content.cc
+
+# Content tests with the mw_ver to mw_rul tap: pending chains, streams from the generator, the
+# full string and rule set, and the shared-content cost
+TOP_STREAM_RULES := $(TOP_BUILD)/stream_rules.txt
+TOP_STREAM_PCAP := $(TOP_BUILD)/stream.pcap
+TOP_FULLSET_RULES := $(TOP_BUILD)/fullset_rules.txt
+TOP_FULL_PCAP := $(TOP_BUILD)/full.pcap
+TOP_TESTS += test-top-chains test-top-stream test-top-fullset test-top-shared135
+.PHONY: test-top-chains test-top-stream test-top-fullset test-top-shared135
+
+$(TOP_STREAM_RULES): dv/gen/ruleset.py dv/gen/mwrules.py
+	@mkdir -p $(TOP_BUILD)
+	@$(TOP_PYTHON) dv/gen/ruleset.py --seed 21 --contents 400 --rules 800 --headers 16 --positional 0.3 \
+	  --shared 40 --case-pair --out $@.$$$$ > /dev/null && mv -f $@.$$$$ $@
+
+$(TOP_STREAM_PCAP): $(TOP_STREAM_RULES) dv/gen/traffic.py
+	@$(TOP_PYTHON) dv/gen/traffic.py --seed 22 --flows 48 --udp 0.2 --plants 12 --rules $(TOP_STREAM_RULES) \
+	  --out $@.$$$$ > /dev/null && mv -f $@.$$$$ $@
+
+$(TOP_FULLSET_RULES): dv/gen/ruleset.py dv/gen/mwrules.py
+	@mkdir -p $(TOP_BUILD)
+	@$(TOP_PYTHON) dv/gen/ruleset.py --seed 23 --shared 135 --case-pair --out $@.$$$$ > /dev/null && mv -f $@.$$$$ $@
+
+$(TOP_FULL_PCAP): $(TOP_FULLSET_RULES) dv/gen/traffic.py
+	@$(TOP_PYTHON) dv/gen/traffic.py --seed 23 --flows 40 --udp 0.2 --plants 12 --rules $(TOP_FULLSET_RULES) \
+	  --out $@.$$$$ > /dev/null && mv -f $@.$$$$ $@
+
+test-top-chains: top-build
+	@$(TOP_RUN) --test chains --seed 21 --ready 0.7 || { echo "FAIL test-top-chains"; exit 1; }
+
+test-top-stream: top-build $(TOP_STREAM_PCAP)
+	@$(TOP_RUN) --test stream --seed 22 --rules $(TOP_STREAM_RULES) --pcap $(TOP_STREAM_PCAP) --ready 0.8 \
+	  || { echo "FAIL test-top-stream"; exit 1; }
+
+test-top-fullset: top-build $(TOP_FULL_PCAP)
+	@$(TOP_RUN) --test fullset --seed 23 --rules $(TOP_FULLSET_RULES) --pcap $(TOP_FULL_PCAP) \
+	  || { echo "FAIL test-top-fullset"; exit 1; }
+
+test-top-shared135: top-build
+	@$(TOP_RUN) --test shared135 --seed 24 || { echo "FAIL test-top-shared135"; exit 1; }

@@ -935,6 +935,8 @@ int test_false(const Args& args) {
 
 }  // namespace
 
+int content_test(int argc, char** argv);  // test_content.cc
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   setvbuf(stdout, nullptr, _IOLBF, 0);
@@ -959,6 +961,7 @@ int main(int argc, char** argv) {
     else if (a == "--dram-errors") args.dram_errors = std::stod(value());
   }
   try {
+    if (int status = content_test(argc, argv); status >= 0) return status;
     if (args.test == "smoke" || args.test == "corner" || args.test == "mix" || args.test == "ring") return test_pcap(args);
     if (args.test == "linerate") return test_linerate(args);
     if (args.test == "latency") return test_latency(args);

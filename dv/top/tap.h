@@ -1,0 +1,31 @@
+// Transfers on the mw_ver to mw_rul link, as the bound tap reports them
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <functional>
+
+namespace tb {
+
+struct LinkTransfer {
+  bool record = false;
+  int type = 0;
+  uint32_t slot = 0;
+  uint32_t flow = 0;
+  uint32_t tag = 0;
+  std::array<uint32_t, 32> data{};
+  bool event = false;
+  uint32_t content = 0;
+  uint32_t end_offset = 0;
+
+  uint64_t field(int lsb, int width) const {
+    uint64_t value = 0;
+    for (int i = 0; i < width; i++) value |= uint64_t((data[size_t((lsb + i) / 32)] >> ((lsb + i) % 32)) & 1) << i;
+    return value;
+  }
+};
+
+// the tap calls this for every transfer; empty by default
+extern std::function<void(const LinkTransfer&)> link_listener;
+
+}  // namespace tb

@@ -1,0 +1,728 @@
+// Top-level content tests: pending chains, the content-event tap, shared contents
+#include <algorithm>
+#include <cstdio>
+#include <cstring>
+#include <deque>
+#include <map>
+#include <memory>
+#include <set>
+#include <string>
+
+#include "../model/mw_model.h"
+#include "../model/ref/mw_ref_crc.h"
+#include "bench.h"
+#include "compile/mw_compile.h"
+#include "tap.h"
+
+namespace {
+
+using tb::Bench;
+
+// record and lane fields, as mw_stream.vh
+constexpr int kRecStart = 0, kRecEnd = 1;
+constexpr int kStReinj = 18, kStEpoch = 19, kStPstat = 27, kStFlowPkt = 30, kStKey = 32, kStFrameLen = 336;
+constexpr int kStPayOff = 352, kStTcpSeq = 448, kStTroAct = 716, kStTroDisc = 719, kStScanOff = 725;
+constexpr int kStScanLen = 739, kStStreamOff = 753, kStNewFlow = 785, kStEpochChg = 786;
+constexpr int kEnStatus = 18;
+constexpr int kTroScan = 0;
+
+struct Options {
+  std::string test;
+  uint64_t seed = 1;
+  std::string rules;
+  std::string pcap;
+  std::string h3 = "rtl/anc/mw_anc_h3.vh";
+  uint64_t watchdog = 4000000;
+  double seconds = 100.0;
+  int frames = 0;
+  uint32_t fail_closed = 0;
+  double ready = 1.0;
+};
+
+bool built_only = false;
+
+// the model as the specification reads once chains, modifiers and shared groups are built
+mw::Config content_config() {
+  mw::Config config;
+  config.tail_anchors = false;
+  config.pending_chains = true;
+  config.apply_modifiers = true;
+  config.within_from_distance = true;
+  config.drop_sequence_scans = true;
+  config.blocked_scans = true;
+  config.shared_above = 16;
+  if (built_only) {
+    config.pending_chains = false;
+    config.apply_modifiers = false;
+    config.shared_above = SIZE_MAX;
+  }
+  return config;
+}
+
+mw::FlowKey key_of(const tb::LinkTransfer& start) {
+  mw::FlowKey key;
+  for (int i = 0; i < 16; i++) {
+    key.src[size_t(i)] = uint8_t(start.field(kStKey + 120 - 8 * i, 8));
+    key.dst[size_t(i)] = uint8_t(start.field(kStKey + 128 + 120 - 8 * i, 8));
+  }
+  key.sport = uint16_t(start.field(kStKey + 256, 16));
+  key.dport = uint16_t(start.field(kStKey + 272, 16));
+  key.proto = uint8_t(start.field(kStKey + 288, 8));
+  return key;
+}
+
+// one packet as it crossed the mw_ver to mw_rul link
+struct LinkPacket {
+  tb::LinkTransfer start;
+  int status = -1;
+  std::vector<std::pair<uint32_t, uint32_t>> events;  // content, end offset
+};
+
+// Frames sent, the model's outcomes, and the checks of the link, egress, alerts and counters
+class Checker {
+ public:
+  Checker(Bench& bench, const mw::Config& config) : bench_(bench), model_(config), config_(config) {
+    tb::link_listener = [this](const tb::LinkTransfer& transfer) { take(transfer); };
+  }
+  ~Checker() { tb::link_listener = nullptr; }
+
+  mw::Model& model() { return model_; }
+  uint64_t sent() const { return frames_.size(); }
+  uint64_t passes() const { return passes_; }
+  uint64_t events_checked() const { return events_checked_; }
+  uint64_t packets_checked() const { return packets_checked_; }
+  const mw::Outcome& outcome(uint64_t id) const { return outcomes_[id]; }
+
+  uint64_t send(const std::vector<uint8_t>& frame, bool mac_error = false) {
+    uint64_t id = frames_.size();
+    frames_.push_back(frame);
+    mw::Outcome out = model_.packet(frame.data(), frame.size(), mac_error);
+    mw::Parsed parsed = mw::parse_frame(frame.data(), frame.size(), config_);
+    parsed_.push_back(parsed);
+    if (parsed.status == mw::ParseStatus::kOk) per_flow_[parsed.key].push_back(id);
+    if (!out.dropped) {
+      expected_[frame].push_back(id);
+      passes_++;
+    }
+    if (out.has_alert) alerts_.push_back(out.alert.encode(true));
+    outcomes_.push_back(out);
+    bench_.mac.push(tb::IngressFrame{frame, mac_error, id});
+    return id;
+  }
+
+  // every egress frame was expected, once, and each flow left in order
+  void check_egress() {
+    std::map<std::vector<uint8_t>, std::deque<uint64_t>> expected = expected_;
+    std::map<std::string, uint64_t> last;
+    for (const tb::EgressFrame& f : bench_.egress.frames) {
+      auto it = expected.find(f.bytes);
+      if (it == expected.end() || it->second.empty()) {
+        fail("egress frame of " + std::to_string(f.bytes.size()) + " bytes not expected (dropped by the model, or twice)");
+        continue;
+      }
+      uint64_t id = it->second.front();
+      it->second.pop_front();
+      std::string flow = parsed_[id].status == mw::ParseStatus::kOk ? parsed_[id].key.text() : "";
+      if (!flow.empty() && last.count(flow) && last[flow] > id)
+        fail("frame " + std::to_string(id) + " left after a later frame of flow " + flow);
+      if (!flow.empty()) last[flow] = std::max(id, last.count(flow) ? last[flow] : id);
+    }
+    size_t missing = 0;
+    for (const auto& [bytes, ids] : expected)
+      for (uint64_t id : ids)
+        if (missing++ < 8) fail("frame " + std::to_string(id) + " expected on m_axis did not leave");
+  }
+
+  void check_alerts() {
+    std::multiset<std::vector<uint8_t>> expected, seen;
+    for (const auto& r : alerts_) expected.insert(std::vector<uint8_t>(r.begin(), r.begin() + 56));
+    for (const auto& r : bench_.ring.records) seen.insert(std::vector<uint8_t>(r.begin(), r.begin() + 56));
+    int shown = 0;
+    for (const auto& r : expected)
+      if (!seen.count(r) && shown++ < 6) fail("alert record expected, not on the ring: " + describe(r));
+    for (const auto& r : seen)
+      if (!expected.count(r) && shown++ < 12) fail("alert record on the ring, not expected: " + describe(r));
+    if (expected.size() != seen.size())
+      fail("alert records: expected " + std::to_string(expected.size()) + ", seen " + std::to_string(seen.size()));
+  }
+
+  // modelled counters, and the sum of the verdict counters against the frames seen
+  void check_counters() {
+    std::array<uint64_t, 64> values = bench_.counters();
+    const auto& expected = model_.counters();
+    for (int i = 0; i < 64; i++) {
+      if (!mw::counter_modelled(i)) continue;
+      if (values[size_t(i)] != expected[size_t(i)])
+        fail(std::string("counter ") + mw::counter_name(i) + ": expected " + std::to_string(expected[size_t(i)]) +
+             ", read " + std::to_string(values[size_t(i)]));
+    }
+    uint64_t verdicts = values[38] + values[39] + values[40] + values[41] + values[42] + values[43] + values[54];
+    if (verdicts != values[0] || values[0] != sent())
+      fail("verdict counters sum to " + std::to_string(verdicts) + ", PRS_FRAME " + std::to_string(values[0]) + ", " +
+           std::to_string(sent()) + " frames sent");
+  }
+
+  // every packet that crossed the link was checked, and every scanned frame crossed it
+  void check_link_complete() {
+    if (open_) fail("a packet was still open on the mw_ver to mw_rul link at the end");
+    for (const auto& [key, ids] : per_flow_) {
+      size_t taken = taken_[key];
+      if (taken != ids.size())
+        fail("flow " + key.text() + ": " + std::to_string(ids.size()) + " frames sent, " + std::to_string(taken) +
+             " STARTs on the mw_ver to mw_rul link");
+    }
+  }
+
+  void fail(const std::string& text) { bench_.failures.add(text); }
+
+ private:
+  void take(const tb::LinkTransfer& transfer) {
+    bool start = transfer.record && transfer.type == kRecStart;
+    bool end = transfer.record && transfer.type == kRecEnd;
+    if (start) {
+      if (open_) fail("START on the mw_ver to mw_rul link while a packet is open");
+      packet_ = LinkPacket();
+      packet_.start = transfer;
+      open_ = true;
+    }
+    if (transfer.event) {
+      if (!open_) fail("content event outside a packet on the mw_ver to mw_rul link");
+      else packet_.events.push_back({transfer.content, transfer.end_offset});
+    }
+    if (end) {
+      if (!open_) {
+        fail("END on the mw_ver to mw_rul link without a START");
+        return;
+      }
+      packet_.status = int(transfer.field(kEnStatus, 3));
+      open_ = false;
+      check_packet(packet_);
+    }
+  }
+
+  // the sent frame behind a START: the next of its flow, or for a re-injected frame the
+  // earlier one with the same sequence number
+  int64_t frame_of(const LinkPacket& packet, const mw::FlowKey& key) {
+    auto flow = per_flow_.find(key);
+    if (flow == per_flow_.end()) return -1;
+    uint32_t seq = uint32_t(packet.start.field(kStTcpSeq, 32));
+    size_t& taken = taken_[key];
+    if (packet.start.field(kStReinj, 1)) {
+      for (size_t i = taken; i-- > 0;)
+        if (parsed_[flow->second[i]].seq == seq) return int64_t(flow->second[i]);
+      return -1;
+    }
+    if (taken >= flow->second.size()) return -1;
+    return int64_t(flow->second[taken++]);
+  }
+
+  // bytes of the flow's stream as the packet saw them: its own scanned bytes, earlier ones from
+  // the model's reassembled stream
+  bool stream_at(const LinkPacket& packet, uint64_t id, const mw::FlowKey& key, uint64_t start, size_t length,
+                 std::vector<uint8_t>& bytes) {
+    const std::vector<uint8_t>& frame = frames_[id];
+    uint64_t first = packet.start.field(kStStreamOff, 32);
+    uint64_t count = packet.start.field(kStScanLen, 14);
+    size_t from = size_t(packet.start.field(kStPayOff, 9) + packet.start.field(kStScanOff, 14));
+    bytes.assign(length, 0);
+    const mw::Flow* flow = model_.flow(key);
+    for (size_t i = 0; i < length; i++) {
+      uint64_t at = start + i;
+      if (at >= first && at < first + count) {
+        if (from + (at - first) >= frame.size()) return false;
+        bytes[i] = frame[from + size_t(at - first)];
+      } else {
+        std::vector<uint8_t> one;
+        if (!flow || !flow->tcp || !mw::stream_bytes(*flow, at, 1, one)) return false;
+        bytes[i] = one[0];
+      }
+    }
+    return true;
+  }
+
+  void check_packet(const LinkPacket& packet) {
+    bool flowpkt = packet.start.field(kStFlowPkt, 1);
+    if (!flowpkt) {
+      if (!packet.events.empty()) fail("content events on a packet that is not a flow");
+      return;
+    }
+    mw::FlowKey key = key_of(packet.start);
+    int64_t found = frame_of(packet, key);
+    if (found < 0) {
+      fail("START of flow " + key.text() + " on the link matches no frame sent");
+      return;
+    }
+    uint64_t id = uint64_t(found);
+    packets_checked_++;
+    const mw::Parsed& parsed = parsed_[id];
+    const mw::Outcome& out = outcomes_[id];
+    std::string where = "frame " + std::to_string(id) + " of flow " + key.text();
+    if (packet.start.field(kStTcpSeq, 32) != (parsed.key.proto == 6 ? parsed.seq : 0) &&
+        !packet.start.field(kStReinj, 1))
+      fail(where + ": START carries another frame's sequence number");
+
+    bool scan = packet.start.field(kStTroAct, 3) == uint64_t(kTroScan);
+    uint64_t first = packet.start.field(kStStreamOff, 32);
+    uint64_t count = packet.start.field(kStScanLen, 14);
+    bool good = packet.status == 0;
+
+    // every flow is scanned in sequence order
+    if (scan && parsed.key.proto == 6 && count) {
+      bool restart = packet.start.field(kStTroDisc, 1) || packet.start.field(kStNewFlow, 1);
+      auto next = next_offset_.find(key);
+      if (!restart && next != next_offset_.end() && first != next->second)
+        fail(where + ": scanned from stream offset " + std::to_string(first) + ", the flow's next byte is " +
+             std::to_string(next->second));
+      if (good) next_offset_[key] = first + count;
+    }
+    if (good && out.scanned && scan && (first != out.stream_start || count != out.new_bytes))
+      fail(where + ": scanned " + std::to_string(count) + " bytes from " + std::to_string(first) + ", the model " +
+           std::to_string(out.new_bytes) + " from " + std::to_string(out.stream_start));
+
+    // every reported match has its exact bytes at its stream offset, ends in the new bytes, and
+    // events leave in start order
+    const auto& contents = model_.rules().contents;
+    int64_t previous_start = -1;
+    for (const auto& [content, end] : packet.events) {
+      events_checked_++;
+      auto c = contents.find(content);
+      std::string event = where + ": event of content " + std::to_string(content) + " ending at " + std::to_string(end);
+      if (c == contents.end()) {
+        fail(event + " names no loaded content");
+        continue;
+      }
+      size_t length = c->second.bytes.size();
+      if (!scan || end < first || end >= first + count) {
+        fail(event + " does not end in the scanned bytes " + std::to_string(first) + " to " +
+             std::to_string(first + count - 1));
+        continue;
+      }
+      if (uint64_t(end) + 1 < length) {
+        fail(event + " starts before the stream");
+        continue;
+      }
+      int64_t start = int64_t(end) + 1 - int64_t(length);
+      if (start < previous_start) fail(event + " leaves after an event that starts later");
+      previous_start = std::max(previous_start, start);
+      std::vector<uint8_t> bytes;
+      if (!stream_at(packet, id, key, uint64_t(start), length, bytes))
+        fail(event + ": the stream bytes are not known to the model");
+      else if (!mw::content_equal(c->second, bytes.data(), length))
+        fail(event + ": the stream holds other bytes there");
+    }
+
+    // the model's matches of a good frame, none missing and none extra
+    if (!good) return;
+    std::multiset<std::pair<uint32_t, uint64_t>> expected, seen;
+    for (const mw::Match& m : out.matches) expected.insert({m.content, m.last()});
+    for (const auto& [content, end] : packet.events) seen.insert({content, end});
+    int shown = 0;
+    for (const auto& m : expected)
+      if (!seen.count(m) && shown++ < 4)
+        fail(where + ": content " + std::to_string(m.first) + " ending at " + std::to_string(m.second) +
+             " is in the stream and was not reported");
+    for (const auto& m : seen)
+      if (!expected.count(m) && shown++ < 8)
+        fail(where + ": content " + std::to_string(m.first) + " ending at " + std::to_string(m.second) +
+             " was reported and the model does not find it there");
+    if (expected.size() != seen.size() && !shown)
+      fail(where + ": " + std::to_string(seen.size()) + " events, the model finds " + std::to_string(expected.size()));
+  }
+
+  static std::string describe(const std::vector<uint8_t>& r) {
+    char text[160];
+    uint32_t rule = uint32_t(r[40]) | uint32_t(r[41]) << 8 | uint32_t(r[42]) << 16 | uint32_t(r[43]) << 24;
+    uint32_t offset = uint32_t(r[48]) | uint32_t(r[49]) << 8 | uint32_t(r[50]) << 16 | uint32_t(r[51]) << 24;
+    snprintf(text, sizeof text, "ports %u>%u flags %u length %u rule %u action %u offset %u", r[32] | r[33] << 8,
+             r[34] | r[35] << 8, r[37], r[38] | r[39] << 8, rule, r[44], offset);
+    return text;
+  }
+
+  Bench& bench_;
+  mw::Model model_;
+  mw::Config config_;
+  std::vector<std::vector<uint8_t>> frames_;
+  std::vector<mw::Parsed> parsed_;
+  std::vector<mw::Outcome> outcomes_;
+  std::map<mw::FlowKey, std::vector<uint64_t>> per_flow_;
+  std::map<mw::FlowKey, size_t> taken_;
+  std::map<mw::FlowKey, uint64_t> next_offset_;
+  std::map<std::vector<uint8_t>, std::deque<uint64_t>> expected_;
+  std::vector<std::array<uint8_t, 64>> alerts_;
+  uint64_t passes_ = 0;
+  uint64_t events_checked_ = 0;
+  uint64_t packets_checked_ = 0;
+  bool open_ = false;
+  LinkPacket packet_;
+};
+
+// one direction of an IPv4 TCP flow with payload given by the test
+struct Sender {
+  uint32_t src = 0xC0A80001;
+  uint32_t dst = 0x0A000001;
+  uint16_t sport = 40000;
+  uint16_t dport = 80;
+  uint32_t seq = 1000;
+
+  std::vector<uint8_t> frame(const std::string& payload, uint8_t flags = 0x18) {
+    std::vector<uint8_t> f(54, 0);
+    f[0] = 0x02;
+    f[5] = 0x01;
+    f[6] = 0x02;
+    f[11] = 0x02;
+    f[12] = 0x08;
+    uint8_t* ip = &f[14];
+    ip[0] = 0x45;
+    size_t total = 40 + payload.size();
+    ip[2] = uint8_t(total >> 8);
+    ip[3] = uint8_t(total);
+    ip[8] = 64;
+    ip[9] = 6;
+    for (int i = 0; i < 4; i++) {
+      ip[12 + i] = uint8_t(src >> (24 - 8 * i));
+      ip[16 + i] = uint8_t(dst >> (24 - 8 * i));
+    }
+    uint32_t sum = 0;
+    for (int i = 0; i < 20; i += 2) sum += uint32_t(ip[i] << 8 | ip[i + 1]);
+    while (sum >> 16) sum = (sum & 0xFFFF) + (sum >> 16);
+    ip[10] = uint8_t(~sum >> 8);
+    ip[11] = uint8_t(~sum);
+    uint8_t* tcp = &f[34];
+    tcp[0] = uint8_t(sport >> 8);
+    tcp[1] = uint8_t(sport);
+    tcp[2] = uint8_t(dport >> 8);
+    tcp[3] = uint8_t(dport);
+    uint32_t first = (flags & 0x02) ? seq - 1 : seq;
+    for (int i = 0; i < 4; i++) tcp[4 + i] = uint8_t(first >> (24 - 8 * i));
+    tcp[12] = 0x50;
+    tcp[13] = flags;
+    tcp[14] = 0xFF;
+    tcp[15] = 0xFF;
+    f.insert(f.end(), payload.begin(), payload.end());
+    if (f.size() < 60) f.resize(60, 0);
+    seq += uint32_t(payload.size());
+    return f;
+  }
+
+  mw_ref::FlowKey ref_key() const {
+    mw_ref::FlowKey key;
+    key.proto = 6;
+    key.sport = sport;
+    key.dport = dport;
+    key.src = mw_ref::ipv4_mapped(uint8_t(src >> 24), uint8_t(src >> 16), uint8_t(src >> 8), uint8_t(src));
+    key.dst = mw_ref::ipv4_mapped(uint8_t(dst >> 24), uint8_t(dst >> 16), uint8_t(dst >> 8), uint8_t(dst));
+    return key;
+  }
+};
+
+// A rule set with one alerting rule per content, all on header rule 1, which takes every
+// packet. Header rule 0 puts the flows of source port 41004 in rule group 1.
+struct Strings {
+  mw::RuleSet rules;
+
+  Strings() {
+    mw::HeaderRule closed;
+    closed.id = 0;
+    closed.group = 1;
+    closed.sport_low = closed.sport_high = 41004;
+    rules.headers[0] = closed;
+    mw::HeaderRule any;
+    any.id = 1;
+    rules.headers[1] = any;
+  }
+
+  void add(uint32_t id, const std::string& text, int anchor_class, bool nocase = false) {
+    mw::Content c;
+    c.id = id;
+    c.bytes.assign(text.begin(), text.end());
+    c.anchor_class = anchor_class;
+    c.nocase = nocase;
+    rules.contents[id] = c;
+    mw::Rule rule;
+    rule.id = id;
+    rule.action = mw::kVerdictPass | mw::kActionAlert;
+    rule.header = 1;
+    rule.contents = {mw::ContentRef{id}};
+    rules.rules[id] = rule;
+  }
+};
+
+bool bring_up(Bench& bench, const mwc::Image& image, const tb::DramLayout& layout, uint32_t fail_closed) {
+  for (const std::string& line : image.refused) bench.failures.add("compiler refused " + line);
+  bench.reset(16);
+  bench.run(4);
+  if (!bench.bring_up(layout, 400000)) return false;
+  uint64_t before = bench.cycle();
+  bench.program(image.writes, (bench.read(tb::reg::kStatus) >> 2) & 1);
+  printf("programmed %zu table entries in %lu cycles\n", image.writes.size(), (unsigned long)(bench.cycle() - before));
+  bench.write(tb::reg::kFailMode, fail_closed);
+  return true;
+}
+
+void settle(Bench& bench, Checker& checker, uint64_t cycles) {
+  uint64_t start = bench.cycle();
+  while (bench.cycle() - start < cycles) {
+    bench.run(64);
+    if (bench.top()->irq) bench.service_alerts();
+    if (bench.mac.idle() && bench.egress.frames.size() >= checker.passes()) break;
+  }
+  bench.run(3000);
+  bench.service_alerts();
+}
+
+void finish_checks(Bench& bench, Checker& checker) {
+  checker.check_egress();
+  checker.check_alerts();
+  checker.check_counters();
+  checker.check_link_complete();
+  printf("link: %lu packets and %lu content events checked\n", (unsigned long)checker.packets_checked(),
+         (unsigned long)checker.events_checked());
+  if (checker.events_checked() == 0) checker.fail("no content event crossed the link, so nothing was checked");
+}
+
+int report(Bench& bench, const std::string& name) {
+  for (const std::string& line : bench.failures.lines) printf("  %s\n", line.c_str());
+  if (bench.failures.any()) {
+    printf("FAIL test-top-%s (%zu findings)\n", name.c_str(), bench.failures.lines.size());
+    return 1;
+  }
+  printf("PASS test-top-%s\n", name.c_str());
+  return 0;
+}
+
+std::string pattern(size_t length, uint64_t seed) {
+  std::mt19937_64 rng(seed);
+  std::string text;
+  for (size_t i = 0; i < length; i++) text += char('a' + rng() % 26);
+  return text;
+}
+
+// flows whose contexts share one cache set, so that a fifth one evicts the first
+std::vector<Sender> same_set(std::mt19937_64& rng, size_t count) {
+  std::map<uint32_t, std::vector<Sender>> by_set;
+  while (true) {
+    Sender s;
+    s.src = 0xC0A80000u | uint32_t(rng() & 0xFFFF);
+    s.dst = 0x0A000000u | uint32_t(rng() & 0xFFFFFF);
+    s.sport = uint16_t(1024 + rng() % 60000);
+    s.dport = 443;
+    s.seq = uint32_t(rng());
+    auto& group = by_set[mw_ref::cache_set(mw_ref::flow_hash1(s.ref_key()))];
+    group.push_back(s);
+    if (group.size() == count) return group;
+  }
+}
+
+// Directed corner cases of strings across segments, each flow with its own strings
+int test_chains(const Options& options) {
+  Bench bench(options.seed, options.watchdog, options.seconds);
+  Strings strings;
+  std::string three = "three-part-pattern-over-segments";
+  std::string last_byte = "abcdefgh";
+  std::string wide = "0123456789ABCDEFghijklmn";
+  std::string long_jumbo = pattern(1024, 11), long_small = pattern(1024, 12);
+  strings.add(1, three, 8);
+  strings.add(2, last_byte, 4);
+  strings.add(3, wide, 16);
+  strings.add(4, long_jumbo, 16);
+  strings.add(5, long_small, 8);
+  std::string evicted = "saved-by-eviction-resumed-after-the-fetch";
+  strings.add(6, evicted, 8);
+  const char* five[] = {"mnopqrstuv-one", "nopqrstuv-two", "opqrstuv-three", "pqrstuv-four", "qrstuv-five"};
+  for (uint32_t i = 0; i < 5; i++) strings.add(10 + i, five[i], 4);
+  std::string twin = "CaseTwin-ACROSS-the-boundary";
+  strings.add(20, twin, 4, false);
+  strings.add(21, twin, 4, true);
+
+  mw_ref::H3Table h3 = mw_ref::read_h3_table(options.h3);
+  mwc::Image image = mwc::compile(strings.rules, h3, mwc::Options());
+  mw::Config config = content_config();
+  config.fail_closed_groups = uint16_t(options.fail_closed | 0x2);
+  Checker checker(bench, config);
+  checker.model().load_rules(image.rules);
+  bench.egress.ready_probability = options.ready;
+  tb::DramLayout layout;
+  if (!bring_up(bench, image, layout, options.fail_closed | 0x2)) return report(bench, options.test);
+
+  try {
+    bench.mac.mode = tb::Mac::Mode::kRandomIdle;
+    bench.mac.idle_probability = 0.1;
+    std::vector<Sender> flows(10);
+    for (size_t i = 0; i < flows.size(); i++) {
+      flows[i].sport = uint16_t(41000 + i);
+      flows[i].seq = uint32_t(bench.rng());
+      checker.send(flows[i].frame("", 0x02));
+    }
+
+    // a pattern spread over three segments, the middle one a single byte
+    checker.send(flows[0].frame("......three-part-patt"));
+    checker.send(flows[0].frame("e"));
+    checker.send(flows[0].frame("rn-over-segments...."));
+
+    // an anchor in the last byte, then a 1-byte segment; a 16-byte anchor the same way
+    checker.send(flows[1].frame("xyzabcd"));
+    checker.send(flows[1].frame("e"));
+    checker.send(flows[1].frame("fgh...." "0123456789ABCDEF"));
+    checker.send(flows[1].frame("g"));
+    checker.send(flows[1].frame("hijklmn.."));
+
+    // 1,024 bytes across a jumbo boundary, and across many small segments
+    checker.send(flows[2].frame(std::string(8800, '-') + long_jumbo.substr(0, 140)));
+    checker.send(flows[2].frame(long_jumbo.substr(140) + std::string(7000, '-')));
+    std::string small = "...." + long_small + "....";
+    for (size_t at = 0; at < small.size(); at += 37) checker.send(flows[3].frame(small.substr(at, 37)));
+
+    // five chains open at a segment end (one too many) in both fail modes, and four
+    checker.send(flows[4].frame("......mnopqrstuv"));
+    checker.send(flows[4].frame("-five...-four..."));
+    checker.send(flows[8].frame("......mnopqrstuv"));
+    checker.send(flows[8].frame("-five...-one...."));
+    checker.send(flows[5].frame("......mnopqrstuv"));
+    checker.send(flows[5].frame("-one...."));
+    checker.send(flows[6].frame("......nopqrstuv"));
+    checker.send(flows[6].frame("-four..."));
+
+    // case twins, the folded one found twice
+    checker.send(flows[7].frame("..CaseTwin-ACR"));
+    checker.send(flows[7].frame("OSS-the-boundary..casetwin-acr"));
+    checker.send(flows[7].frame("oss-the-boundary.."));
+    settle(bench, checker, 600000);
+
+    // a chain saved by eviction: five flows of one cache set, the first evicted between its
+    // segments and fetched again for the second
+    std::vector<Sender> set = same_set(bench.rng, 6);
+    for (Sender& s : set) checker.send(s.frame("", 0x02));
+    checker.send(set[0].frame("....saved-by-evic"));
+    settle(bench, checker, 200000);
+    for (size_t i = 1; i < set.size(); i++) checker.send(set[i].frame("other-flow-of-the-set"));
+    settle(bench, checker, 200000);
+    uint64_t evictions = bench.counter(14);
+    checker.send(set[0].frame("tion-resumed-after-the-fetch...."));
+    settle(bench, checker, 400000);
+    if (evictions == 0) checker.fail("no eviction happened before the second segment, so the case was not tested");
+
+    finish_checks(bench, checker);
+    printf("RESULT chains_evictions %lu contexts\n", (unsigned long)evictions);
+    printf("RESULT chains_chain_overflows %lu events\n", (unsigned long)bench.counter(32));
+  } catch (const std::exception& e) {
+    checker.fail(std::string("stopped: ") + e.what());
+  }
+  return report(bench, options.test);
+}
+
+// Random traffic from a generator pcap with the tap's checks on every event
+int test_stream(const Options& options) {
+  Bench bench(options.seed, options.watchdog, options.seconds);
+  mw::RuleSet rules = mw::read_rules(options.rules);
+  mw_ref::H3Table h3 = mw_ref::read_h3_table(options.h3);
+  mwc::Image image = mwc::compile(rules, h3, mwc::Options());
+  printf("%zu strings, %zu rules, %zu pattern nodes\n", image.rules.contents.size(), image.rules.rules.size(),
+         image.nodes);
+  mw::Config config = content_config();
+  config.fail_closed_groups = uint16_t(options.fail_closed);
+  Checker checker(bench, config);
+  checker.model().load_rules(image.rules);
+  bench.egress.ready_probability = options.ready;
+  tb::DramLayout layout;
+  if (!bring_up(bench, image, layout, options.fail_closed)) return report(bench, options.test);
+  try {
+    bench.mac.mode = tb::Mac::Mode::kRandomIdle;
+    bench.mac.idle_probability = 0.05;
+    std::vector<mw::PcapRecord> records = mw::read_pcap(options.pcap);
+    size_t limit = options.frames ? std::min(records.size(), size_t(options.frames)) : records.size();
+    for (size_t i = 0; i < limit; i++) checker.send(records[i].frame);
+    settle(bench, checker, 2000000);
+    finish_checks(bench, checker);
+    printf("RESULT %s_frames %lu frames\n", options.test.c_str(), (unsigned long)checker.sent());
+    printf("RESULT %s_events %lu events\n", options.test.c_str(), (unsigned long)checker.events_checked());
+  } catch (const std::exception& e) {
+    checker.fail(std::string("stopped: ") + e.what());
+  }
+  return report(bench, options.test);
+}
+
+// A content shared by 135 rules on one header rule: rule checks taken by its event
+int test_shared135(const Options& options) {
+  Bench bench(options.seed, options.watchdog, options.seconds);
+  Strings strings;
+  strings.add(1, "shared-by-135-rules", 8);
+  strings.rules.rules.erase(1);
+  for (uint32_t i = 0; i < 135; i++) {
+    mw::Content c;
+    c.id = 100 + i;
+    std::string text = std::to_string(1000 + i) + "-companion";
+    c.bytes.assign(text.begin(), text.end());
+    c.anchor_class = 8;
+    strings.rules.contents[c.id] = c;
+    mw::Rule rule;
+    rule.id = 200 + i;
+    rule.header = 1;
+    rule.action = mw::kVerdictPass | mw::kActionAlert;
+    rule.contents = {mw::ContentRef{1}, mw::ContentRef{100 + i}};
+    strings.rules.rules[rule.id] = rule;
+  }
+  mw_ref::H3Table h3 = mw_ref::read_h3_table(options.h3);
+  uint64_t worst = 0;
+  try {
+    mwc::Image image = mwc::compile(strings.rules, h3, mwc::Options());
+    mw::Config config = content_config();
+    Checker checker(bench, config);
+    checker.model().load_rules(strings.rules);
+    tb::DramLayout layout;
+    if (!bring_up(bench, image, layout, 0)) return report(bench, options.test);
+    bench.mac.mode = tb::Mac::Mode::kBurst;
+
+    // the shared content alone, then after one companion, then after all 135
+    Sender flow;
+    checker.send(flow.frame("", 0x02));
+    settle(bench, checker, 100000);
+    auto measure = [&](const std::string& label) {
+      uint64_t before = bench.counter(35);
+      uint64_t expected_before = checker.model().counters()[mw::evt::kRulCheck];
+      checker.send(flow.frame("..shared-by-135-rules.."));
+      settle(bench, checker, 100000);
+      uint64_t checks = bench.counter(35) - before;
+      uint64_t expected = checker.model().counters()[mw::evt::kRulCheck] - expected_before;
+      printf("%s: %lu rule checks, the model %lu\n", label.c_str(), (unsigned long)checks, (unsigned long)expected);
+      return checks;
+    };
+    worst = std::max(worst, measure("shared content alone"));
+    checker.send(flow.frame("..1077-companion.."));
+    worst = std::max(worst, measure("after one companion"));
+    finish_checks(bench, checker);
+    // a figure measured with refused rules is not the figure of 135 rules
+    if (image.refused.empty()) printf("RESULT rul_checks_135 %lu checks\n", (unsigned long)worst);
+    else printf("RESULT rul_checks_135 none checks (the compiler refused %zu rules)\n", image.refused.size());
+    if (worst > 16) checker.fail("a content shared by 135 rules took " + std::to_string(worst) + " rule checks, over 16");
+  } catch (const std::exception& e) {
+    bench.failures.add(std::string("stopped: ") + e.what());
+    printf("RESULT rul_checks_135 none checks\n");
+  }
+  return report(bench, options.test);
+}
+
+}  // namespace
+
+// entry from top_test.cc for the tests of this file; -1 when the name is not one of them
+int content_test(int argc, char** argv) {
+  Options options;
+  for (int i = 1; i < argc; i++) {
+    std::string a = argv[i];
+    auto value = [&]() { return i + 1 < argc ? std::string(argv[++i]) : std::string(); };
+    if (a == "--test") options.test = value();
+    else if (a == "--seed") options.seed = std::stoull(value());
+    else if (a == "--rules") options.rules = value();
+    else if (a == "--pcap") options.pcap = value();
+    else if (a == "--h3") options.h3 = value();
+    else if (a == "--watchdog") options.watchdog = std::stoull(value());
+    else if (a == "--seconds") options.seconds = std::stod(value());
+    else if (a == "--frames") options.frames = std::stoi(value());
+    else if (a == "--fail-closed") options.fail_closed = uint32_t(std::stoul(value(), nullptr, 0));
+    else if (a == "--ready") options.ready = std::stod(value());
+    else if (a == "--built-only") built_only = true;
+  }
+  if (options.test == "chains") return test_chains(options);
+  if (options.test == "stream" || options.test == "fullset") return test_stream(options);
+  if (options.test == "shared135") return test_shared135(options);
+  return -1;
+}
