@@ -133,7 +133,7 @@ struct Config {
   bool pending_chains = false;          // strings found across any segment boundary
   bool tail_anchors = false;            // anchors inside the carried tail are looked up again
   bool apply_modifiers = false;         // offset, depth, distance and within checked
-  bool within_from_distance = true;     // within counts from previous end plus distance
+  bool within_from_distance = false;    // within counts from previous end plus distance
   bool drop_sequence_scans = true;      // a segment covering the drop sequence is still scanned
   bool blocked_scans = true;            // packets of a blocked flow are scanned and may alert
   bool discontinuity_clears_set = true; // fail open drops the matched set with the tail

@@ -47,7 +47,7 @@ mw::Config content_config() {
   config.tail_anchors = false;
   config.pending_chains = true;
   config.apply_modifiers = true;
-  config.within_from_distance = true;
+  config.within_from_distance = false;
   config.drop_sequence_scans = true;
   config.blocked_scans = true;
   config.shared_above = 16;

@@ -29,7 +29,7 @@ constexpr int kRuleVerdictBlock = 2;
 
 // Positional modifier of one content of a rule, flags as kMod*. Offset and depth bound the
 // content's start and end from the stream start. Distance and within bound them from the end of
-// the occurrence used for the rule's previous content, within counted after the distance.
+// the occurrence used for the rule's previous content.
 struct Modifier {
   uint8_t flags = 0;
   uint32_t offset = 0;
@@ -153,8 +153,7 @@ inline bool modifier_holds(const Modifier& modifier, uint32_t length, int64_t en
   if ((modifier.flags & kModOffset) && start < int64_t(modifier.offset)) return false;
   if ((modifier.flags & kModDepth) && end + 1 > base + int64_t(modifier.depth)) return false;
   if ((modifier.flags & kModDistance) && start < previous_end + 1 + int64_t(modifier.distance)) return false;
-  int64_t skip = (modifier.flags & kModDistance) ? int64_t(modifier.distance) : 0;
-  if ((modifier.flags & kModWithin) && end - previous_end > skip + int64_t(modifier.within)) return false;
+  if ((modifier.flags & kModWithin) && end - previous_end > int64_t(modifier.within)) return false;
   return true;
 }
 

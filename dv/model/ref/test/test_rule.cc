@@ -43,8 +43,7 @@ static bool positions_fit(const Rule& rule, const std::map<uint16_t, uint32_t>& 
     bool fits = start >= window_start;
     if (mod.flags & kModDepth) fits = fits && end < window_start + int64_t(mod.depth);
     if (mod.flags & kModDistance) fits = fits && start - (previous_end + 1) >= int64_t(mod.distance);
-    int64_t search_start = previous_end + 1 + ((mod.flags & kModDistance) ? int64_t(mod.distance) : 0);
-    if (mod.flags & kModWithin) fits = fits && end < search_start + int64_t(mod.within);
+    if (mod.flags & kModWithin) fits = fits && end - previous_end <= int64_t(mod.within);
     if (fits && positions_fit(rule, lengths, ends, index + 1, end)) return true;
   }
   return false;
@@ -240,7 +239,7 @@ int main() {
     Modifier gap;
     gap.flags = kModDistance | kModWithin;
     gap.distance = 2;
-    gap.within = 7;  // starts 2 or more bytes after A, ends at most 9 bytes after A's end
+    gap.within = 9;  // starts 2 or more bytes after A, ends at most 9 bytes after A's end
     std::vector<Rule> edge_rules = {{kRuleVerdictDrop, 5, {40}, {window}}, {kRuleVerdictDrop, 5, {41, 42}, {none, gap}}};
     RuleSet edge_set = make_rule_set(edge_rules, {40, 41, 42}, {}, {{40, 4}, {41, 4}, {42, 4}});
     REF_CHECK(evaluate_packet(edge_set, state, {{40, 13}}).matched.size() == 1);   // 10 to 13

@@ -74,10 +74,9 @@ leave a case open, we chose as listed below, so that the specification can state
   an occurrence (E = S + length - 1) and P the end offset of the occurrence used for the rule's
   previous content (-1 for its first content):
   offset needs S >= offset, depth needs E + 1 <= depth + (offset when its flag is set, else 0),
-  distance needs S >= P + 1 + distance, and within needs E - P <= within + (distance when
-  its flag is set, else 0). As in the usual IDS rule languages, depth counts from the offset
-  and within from the distance ("foo", then "bar" with distance 3 and within 3 looks at the
-  3 bytes that start 3 bytes after "foo").
+  distance needs S >= P + 1 + distance, and within needs E - P <= within. Depth counts from
+  the offset, and within from the previous occurrence's end whether or not distance is set,
+  as the specification's Positional modifiers section states.
 - Every occurrence is tried. The occurrences are the set's entries of the content and the
   event's own. A rule's contents are present when occurrences can be chosen for them in rule
   order, each meeting its modifier against the one chosen before. A content that is not
