@@ -43,7 +43,7 @@ static bool positions_fit(const Rule& rule, const std::map<uint16_t, uint32_t>& 
     bool fits = start >= window_start;
     if (mod.flags & kModDepth) fits = fits && end < window_start + int64_t(mod.depth);
     if (mod.flags & kModDistance) fits = fits && start - (previous_end + 1) >= int64_t(mod.distance);
-    if (mod.flags & kModWithin) fits = fits && end <= previous_end + int64_t(mod.within);
+    if (mod.flags & kModWithin) fits = fits && end - previous_end <= int64_t(mod.within);
     if (fits && positions_fit(rule, lengths, ends, index + 1, end)) return true;
   }
   return false;
