@@ -301,7 +301,8 @@ word, so a pair read across a clear returns one consistent value from before the
      - match events, false candidates, chain overflows, candidates cut by a segment end
    * - 34 to 37
      - ``RUL_*``
-     - content events, rule checks, rule matches, set overflows
+     - content events, rule checks (full checks only, group lines are counter 83), rule
+       matches, set overflows
    * - 38 to 45
      - ``VDT_*``
      - passed frames, drops by rule, drops of blocked flows, drops of bad frames, drops for

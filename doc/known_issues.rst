@@ -25,11 +25,6 @@ Features not built
    * - Pending chains across segments
      - Not built. A string that crosses a segment boundary is found only when its anchor ends
        after the boundary. Other candidates are dropped and counted as ``VER_CUT``.
-   * - Shared contents at the top level
-     - mw_rul filters shared contents through group lines (``test-rul``), but the table
-       compiler shares a content only with ``--shared-from`` or ``Options::shared_from``,
-       which the top-level tests leave at 0. The top-level model counts ``RUL_CHECK`` for
-       plain lists, so the counter would differ once contents are shared there.
    * - Epoch swap
      - Not built. ``CONTROL.SWAP`` is ignored, the epoch stays 0 and packets read bank 0.
        Software writes bank 0 directly, and a packet may see a mix of old and new entries.
@@ -61,7 +56,7 @@ Targets not yet measured
      - Measured in ``test-rul`` only: 135 rules on one header rule with three companions
        present take 6 rule checks, 10 group lines and 1 index read, and 135 rules on 32 header
        rules take 0 rule checks, 16 group lines and 16 index reads for a flow with 16 of them.
-       The top-level figure is not measured (see shared contents at the top level above).
+       The top-level figure is ``test-top-shared135``.
 
 Weaknesses
 ----------

@@ -360,8 +360,9 @@ Shared-content groups
 ~~~~~~~~~~~~~~~~~~~~~
 
 A content named by many rules (a common string such as "GET ") would cost one check per rule
-at every event. The compiler marks such a content shared and splits its rules by header rule,
-as the rule-processing paper does. For a shared content the event reads, for each header ID h
+at every event. The compiler marks shared every content named by more than 16 rules and splits
+its rules by header rule, as the rule-processing paper does. It keeps the plain list for a
+content whose pairs do not fit the shared index or the group pool. For a shared content the event reads, for each header ID h
 in the flow's header list (in list order, one a cycle), the shared index of the packet's bank
 at bucket (content ID + 3 h) mod 8,192. A bucket holds four ways of content ID, header ID and
 group line. A way that holds (content, h) names the first group line of the rules that carry

@@ -42,7 +42,7 @@ struct Options {
   bool header_tables = true;  // HCL tables of every group
   bool verifier = true;
   bool rule_tables = true;
-  size_t shared_from = 0;  // a content named by at least this many rules is shared, 0 shares none
+  size_t shared_from = 17;  // a content named by at least this many rules is shared, 0 shares none
   uint32_t shared_buckets = 8192;  // BUCKETS of mw_rul
 };
 
