@@ -137,7 +137,8 @@ which s2 reads in the cycle of the entry's last check, so the checks run back to
 rule entry arrives in s3, where the header ID is compared with the 16 listed IDs and each of
 the rule's 8 contents with the 32 set entries and the event. s3 registers these hit vectors,
 and s4 reduces them to the check result and gathers the packet's results. Splitting the
-compare from the reduction keeps each stage to one compare or one OR tree at 2.5 ns. A skid
+compare from the reduction puts one compare or one OR tree in each stage, aiming at 2.5 ns
+(the unit has not been synthesized yet). A skid
 buffer follows s4. Stages s3 and s4 move whenever the skid buffer is empty and no modifier
 check holds s4, both registers, so ``up_ready`` never depends on ``dn_ready`` in the same
 cycle. When ``dn_ready`` falls, the buffer takes one more record and the pipeline stops a
