@@ -4,7 +4,7 @@ Known issues
 Each line is a feature not yet built, a test that fails, a target that is missed or not yet
 measured, or a weakness found by a test, a probe or by reasoning. Test targets listed in
 ``dv/known_failures.txt`` run in ``make test`` and are reported as known failures without
-failing it. The list is empty at present.
+failing it.
 
 Features not built
 ------------------
@@ -39,6 +39,22 @@ Features not built
        The invariants they would cover are bound SVA checkers in simulation. One trial
        synthesis of mw_prs alone (outside the repository) met 2.5 ns; no other unit has timing
        figures.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Target
+     - Reason
+   * - ``test-top-shared135``
+     - The top-level model adds one group check per listed header rule to ``RUL_CHECK``,
+       while mw_rul counts full checks there and group lines at ``RUL_GROUP_CHECK`` (83), as
+       the counter table of the interface page states. The test measures 2 rule checks for
+       the shared content (``RESULT rul_checks_135 2 checks``) and fails on the counter
+       comparison only.
 
 Targets not yet measured
 ------------------------
