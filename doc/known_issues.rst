@@ -111,7 +111,7 @@ Weaknesses
    * - mw_rul timing and area
      - mw_rul has not been synthesized. The modifier stage compares every occurrence with
        every occurrence of the previous content, 33 by 33, with two 34-bit compares each
-       (2,178 comparators), and the shared walk goes from the header repeat compares through
+       (2,178 comparators), and the shared walk goes from the registered header list through
        the pick and the bucket add into the index RAM address in one cycle. These are the
        paths most likely to need another register.
    * - Stream offsets past 4 GiB

@@ -277,15 +277,28 @@ module mw_rul_work (
 
   assign hdr_ids = work_slice[SL_HDR_IDS_LSB+:ST_HDR_IDS_W];
 
+  // First appearance of each listed header ID, registered with the list so the shared walk
+  // starts from a flop rather than from 120 compares
+  wire [HDR_LIST_N-1:0] hdr_valid_next = (op_fill || op_evict) ? load_hdr_valid :
+      op_start ? start_hdr_valid : work_hdr_valid;
+  reg [HDR_LIST_N-1:0] first_next;
   always @* begin
     for (h = 0; h < HDR_LIST_N; h = h + 1) begin
-      hdr_first[h] = work_hdr_valid[h];
+      first_next[h] = hdr_valid_next[h];
       for (u = 0; u < h; u = u + 1) begin
-        if (work_hdr_valid[u] && (work_slice[SL_HDR_IDS_LSB+u*HDR_ID_W+:HDR_ID_W] ==
-                                  work_slice[SL_HDR_IDS_LSB+h*HDR_ID_W+:HDR_ID_W])) begin
-          hdr_first[h] = 1'b0;
+        if (hdr_valid_next[u] && (next_slice[SL_HDR_IDS_LSB+u*HDR_ID_W+:HDR_ID_W] ==
+                                  next_slice[SL_HDR_IDS_LSB+h*HDR_ID_W+:HDR_ID_W])) begin
+          first_next[h] = 1'b0;
         end
       end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_first <= {HDR_LIST_N{1'b0}};
+    end else if (op_en) begin
+      hdr_first <= first_next;
     end
   end
 
