@@ -4,7 +4,7 @@ Known issues
 Each line is a feature not yet built, a test that fails, a target that is missed or not yet
 measured, or a weakness found by a test, a probe or by reasoning. Test targets listed in
 ``dv/known_failures.txt`` run in ``make test`` and are reported as known failures without
-failing it. The list is empty at present.
+failing it.
 
 Features not built
 ------------------
@@ -25,10 +25,6 @@ Features not built
    * - Pending chains across segments
      - Not built. A string that crosses a segment boundary is found only when its anchor ends
        after the boundary. Other candidates are dropped and counted as ``VER_CUT``.
-   * - Shared-content groups (DR-9) and positional modifiers
-     - Not built. Every listed rule costs one check, a content's list holds at most 16 rules,
-       and ``RUL_SHARED`` and ``RUL_MOD`` writes are ignored. Positional contents already keep
-       every occurrence in the set.
    * - Epoch swap at the top level
      - mw_csr flips the epoch, holds ``SWAP_PENDING`` until the old epoch's frames are done and
        raises the drain interrupt (``test-csr``). No top-level test runs a swap yet, and
@@ -52,6 +48,22 @@ Features not built
        synthesis of mw_prs alone (outside the repository) met 2.5 ns; no other unit has timing
        figures.
 
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Target
+     - Reason
+   * - ``test-top-shared135``
+     - The top-level model adds one group check per listed header rule to ``RUL_CHECK``,
+       while mw_rul counts full checks there and group lines at ``RUL_GROUP_CHECK`` (83), as
+       the counter table of the interface page states. The test measures 2 rule checks for
+       the shared content (``RESULT rul_checks_135 2 checks``) and fails on the counter
+       comparison only.
+
 Targets not yet measured
 ------------------------
 
@@ -65,7 +77,10 @@ Targets not yet measured
      - Not measured. ``test-top-evict`` makes every packet miss but at a low rate and with
        few flows.
    * - A content shared by 135 rules costs at most 16 rule checks
-     - Not measured, because shared-content groups are not built.
+     - Measured in ``test-rul`` only: 135 rules on one header rule with three companions
+       present take 6 rule checks, 10 group lines and 1 index read, and 135 rules on 32 header
+       rules take 0 rule checks, 16 group lines and 16 index reads for a flow with 16 of them.
+       The top-level figure is ``test-top-shared135``.
 
 Weaknesses
 ----------
@@ -97,6 +112,29 @@ Weaknesses
        mw_prs keeps a slack of 40 (the packets mw_hcl can hold). A MAC frame is therefore
        admitted only while more than 40 of the 64 handlers are free, which leaves about 24
        handlers for misses, against about 41 misses in flight that the miss target needs.
+   * - Modifier checks hold the check pipeline
+     - A check of a rule with modifiers stays in s4 for its content count plus three cycles,
+       so a rule of 8 contents costs 11 cycles of check time. Traffic whose events list many
+       rules with modifiers runs below one check a cycle.
+   * - mw_rul timing and area
+     - mw_rul has not been synthesized. The modifier stage compares every occurrence with
+       every occurrence of the previous content, 33 by 33, with two 34-bit compares each
+       (2,178 comparators), and the shared walk goes from the registered header list through
+       the pick and the bucket add into the index RAM address in one cycle. These are the
+       paths most likely to need another register.
+   * - Stream offsets past 4 GiB
+     - Modifier bounds compare 32-bit end offsets as plain numbers, so a flow whose stream
+       offset wraps sees distance and within fail across the wrap, and offset and depth hold
+       again after it. The reference model does the same.
+   * - Group line cost
+     - A group line takes two cycles (read, dictionary compare) plus one per selected rule,
+       and lines of one header rule are read one after another. A line holds 16 rules and
+       15 companions, so rules with many distinct companions need more lines (135 rules with
+       40 companions take 10 lines in ``test-rul``, not 9).
+   * - Shared index buckets
+     - The index has four ways per bucket (content + 3 h) mod 8,192. The compiler keeps the
+       plain list for a content whose pairs do not fit, and for a content that would overflow
+       the 8,192 group lines (with ``--shared-from 4`` the full generated rule set fills them).
    * - Top-level match invariants
      - The harness has no tap on individual content events. "Every flow is scanned in
        sequence order" and "every match has its bytes at its offset" are checked through the

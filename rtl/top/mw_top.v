@@ -415,7 +415,7 @@ module mw_top #(
   wire [             1:0] pbf_evt;
   wire [             1:0] anc_evt;
   wire [             3:0] ver_evt;
-  wire [             3:0] rul_evt;
+  wire [             7:0] rul_evt;
   wire [             9:0] vdt_evt;
   wire [             6:0] hif_evt;
   wire [             3:0] mem_evt;
@@ -424,25 +424,25 @@ module mw_top #(
   assign all_init_done = pbf_init_done & flw_init_done & tro_init_done & anc_init_done &
       ver_init_done & rul_init_done & vdt_init_done;
 
-  // Event bits by counter index. Each unit's block of events is placed at the
+  // Event bits by counter index. Each unit's block of events is shifted to the
   // index of its first event, and unused indices stay zero.
-  assign all_evt[EVT_PRS_FRAME+:8] = prs_evt;
-  assign all_evt[EVT_HCL_HDR_OVF+:2] = hcl_evt;
-  assign all_evt[EVT_FLW_HIT+:8] = flw_evt;
-  assign all_evt[EVT_TRO_INORDER+:8] = tro_evt;
-  assign all_evt[EVT_PBF_RSV_WAIT+:2] = pbf_evt;
-  assign all_evt[EVT_ANC_CANDIDATE+:2] = anc_evt;
-  assign all_evt[EVT_VER_MATCH+:4] = ver_evt;
-  assign all_evt[EVT_RUL_EVENT+:4] = rul_evt;
-  assign all_evt[EVT_VDT_PASS+:8] = vdt_evt[7:0];
-  assign all_evt[EVT_HIF_ALERT+:4] = hif_evt[3:0];
-  assign all_evt[EVT_MEM_READ+:4] = mem_evt;
-  assign all_evt[EVT_VDT_DROP_TCP] = vdt_evt[8];
-  assign all_evt[EVT_CSR_SWAP-1:EVT_VDT_DROP_TCP+1] = {(EVT_CSR_SWAP - EVT_VDT_DROP_TCP - 1) {1'b0}};
-  assign all_evt[EVT_CSR_SWAP+:2] = csr_evt;
-  assign all_evt[EVT_HIF_MIRROR_DESC_ERR+:3] = hif_evt[6:4];
-  assign all_evt[EVT_VDT_MIRROR_BUSY] = vdt_evt[9];
-  assign all_evt[EVT_W-1:EVT_VDT_MIRROR_BUSY+1] = {(EVT_W - EVT_VDT_MIRROR_BUSY - 1) {1'b0}};
+  assign all_evt =
+      ({{(EVT_W - 8) {1'b0}}, prs_evt} << EVT_PRS_FRAME) |
+      ({{(EVT_W - 2) {1'b0}}, hcl_evt} << EVT_HCL_HDR_OVF) |
+      ({{(EVT_W - 8) {1'b0}}, flw_evt} << EVT_FLW_HIT) |
+      ({{(EVT_W - 8) {1'b0}}, tro_evt} << EVT_TRO_INORDER) |
+      ({{(EVT_W - 2) {1'b0}}, pbf_evt} << EVT_PBF_RSV_WAIT) |
+      ({{(EVT_W - 2) {1'b0}}, anc_evt} << EVT_ANC_CANDIDATE) |
+      ({{(EVT_W - 4) {1'b0}}, ver_evt} << EVT_VER_MATCH) |
+      ({{(EVT_W - 4) {1'b0}}, rul_evt[3:0]} << EVT_RUL_EVENT) |
+      ({{(EVT_W - 4) {1'b0}}, rul_evt[7:4]} << EVT_RUL_MOD_CHECK) |
+      ({{(EVT_W - 8) {1'b0}}, vdt_evt[7:0]} << EVT_VDT_PASS) |
+      ({{(EVT_W - 1) {1'b0}}, vdt_evt[8]} << EVT_VDT_DROP_TCP) |
+      ({{(EVT_W - 1) {1'b0}}, vdt_evt[9]} << EVT_VDT_MIRROR_BUSY) |
+      ({{(EVT_W - 4) {1'b0}}, hif_evt[3:0]} << EVT_HIF_ALERT) |
+      ({{(EVT_W - 3) {1'b0}}, hif_evt[6:4]} << EVT_HIF_MIRROR_DESC_ERR) |
+      ({{(EVT_W - 4) {1'b0}}, mem_evt} << EVT_MEM_READ) |
+      ({{(EVT_W - 2) {1'b0}}, csr_evt} << EVT_CSR_SWAP);
 
   // Parser
   mw_prs #(
