@@ -75,7 +75,8 @@ Units
      - registers, counters
 
 Every RAM sits behind ``mw_ram_1rw`` or ``mw_ram_1r1w`` so that a flow can map it to macros.
-Shared blocks (FIFOs, skid buffers, the CRC, arbiters, a priority encoder) are in
+Shared blocks (FIFOs, skid buffers, the CRC, arbiters, a priority encoder, the slot RAM
+with write forwarding ``mw_slot_ram``) are in
 ``rtl/common``.
 
 The record stream

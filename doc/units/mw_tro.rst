@@ -59,7 +59,7 @@ Ports
 TCP slice
 ---------
 
-The slot RAM (``mw_ram_1r1w``, ``SLOTS`` x 223 bits) holds the TCP fields of the context in
+The slot RAM (``mw_slot_ram``, ``SLOTS`` x 223 bits) holds the TCP fields of the context in
 their ``mw_ctx.vh`` order, followed by the held-segment fields (``CX_HELD_VALID`` to
 ``CX_HELD_CNT``), which are kept only so that FILL and EVICT carry them through.
 

@@ -1,5 +1,6 @@
 rtl/common/mw_ram_1rw.v
 rtl/common/mw_ram_1r1w.v
+rtl/common/mw_slot_ram.v
 rtl/common/mw_fifo.v
 rtl/common/mw_fifo_ram.v
 rtl/common/mw_skid.v

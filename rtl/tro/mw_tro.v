@@ -284,48 +284,28 @@ module mw_tro (
 
   // Slot RAM and its write port
   wire tro_up_reads = (up_type == REC_START) || (up_type == REC_EVICT);
-  wire [SLICE_W-1:0] tro_ram_rd_data;
+  wire [SLICE_W-1:0] tro_slice_s1;
   wire tro_wr_en;
   wire [SLOT_W-1:0] tro_wr_slot;
   wire [SLICE_W-1:0] tro_wr_data;
 
-  mw_ram_1r1w #(
+  mw_slot_ram #(
       .WIDTH (SLICE_W),
       .DEPTH (SLOTS),
       .ADDR_W(SLOT_W)
   ) u_slice (
       .clk    (clk),
+      .rst_n  (rst_n),
       .rd_en  (tro_up_fire && tro_up_reads),
       .rd_addr(up_slot[SLOT_W-1:0]),
-      .rd_data(tro_ram_rd_data),
+      .rd_data(tro_slice_s1),
       .wr_en  (tro_wr_en),
       .wr_addr(tro_wr_slot),
       .wr_data(tro_wr_data)
   );
 
-  // Newest write, kept for a read issued in the cycle of that write
-  reg tro_last_wr_valid;
-  reg [SLOT_W-1:0] tro_last_wr_slot;
-  reg [SLICE_W-1:0] tro_last_wr_data;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tro_last_wr_valid <= 1'b0;
-      tro_last_wr_slot  <= {SLOT_W{1'b0}};
-    end else if (tro_wr_en) begin
-      tro_last_wr_valid <= 1'b1;
-      tro_last_wr_slot  <= tro_wr_slot;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (tro_wr_en) begin
-      tro_last_wr_data <= tro_wr_data;
-    end
-  end
-
   // ---------------------------------------------------------------------------
-  // Stage 1: RAM data with forwarding
+  // Stage 1: slice with forwarding
 
   reg tro_valid_s1;
   reg [REC_TYPE_W-1:0] tro_type_s1;
@@ -349,19 +329,6 @@ module mw_tro (
       tro_flow_s1 <= up_flow;
       tro_tag_s1  <= up_tag;
       tro_data_s1 <= up_data;
-    end
-  end
-
-  wire [ SLOT_W-1:0] tro_index_s1 = tro_slot_s1[SLOT_W-1:0];
-  reg  [SLICE_W-1:0] tro_slice_s1;
-
-  always @* begin
-    if (tro_wr_en && (tro_wr_slot == tro_index_s1)) begin
-      tro_slice_s1 = tro_wr_data;
-    end else if (tro_last_wr_valid && (tro_last_wr_slot == tro_index_s1)) begin
-      tro_slice_s1 = tro_last_wr_data;
-    end else begin
-      tro_slice_s1 = tro_ram_rd_data;
     end
   end
 

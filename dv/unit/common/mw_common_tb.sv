@@ -69,7 +69,14 @@ module mw_common_tb (
     output logic [15:0] ram2_rd_data,
     input  logic        ram2_wr_en,
     input  logic [ 3:0] ram2_wr_addr,
-    input  logic [15:0] ram2_wr_data
+    input  logic [15:0] ram2_wr_data,
+
+    input  logic        slot_rd_en,
+    input  logic [ 3:0] slot_rd_addr,
+    output logic [15:0] slot_rd_data,
+    input  logic        slot_wr_en,
+    input  logic [ 3:0] slot_wr_addr,
+    input  logic [15:0] slot_wr_data
 );
 
   // Flop FIFOs, power-of-two and odd depth
@@ -211,6 +218,21 @@ module mw_common_tb (
       .wr_en  (ram2_wr_en),
       .wr_addr(ram2_wr_addr),
       .wr_data(ram2_wr_data)
+  );
+
+  mw_slot_ram #(
+      .WIDTH (16),
+      .DEPTH (16),
+      .ADDR_W(4)
+  ) u_slot (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (slot_rd_en),
+      .rd_addr(slot_rd_addr),
+      .rd_data(slot_rd_data),
+      .wr_en  (slot_wr_en),
+      .wr_addr(slot_wr_addr),
+      .wr_data(slot_wr_data)
   );
 
 endmodule

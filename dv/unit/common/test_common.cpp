@@ -211,6 +211,10 @@ int main(int argc, char **argv) {
   CrcModel crc;
   RamModel ram;
   RamModel ram2;
+  RamModel slot;
+  unsigned slot_addr = 0;
+  bool slot_view_known = false;
+  uint16_t slot_view = 0;
 
   // Fixed CRC-32/MPEG-2 check value
   const uint8_t check_string[] = {'1', '2', '3', '4', '5', '6', '7', '8', '9'};
@@ -276,6 +280,13 @@ int main(int argc, char **argv) {
     top->ram2_wr_addr = chance(30) ? top->ram2_rd_addr : rng() & 15;
     top->ram2_wr_data = (uint16_t)rng();
 
+    // Slot RAM: reads often held for several cycles, writes often to the held address
+    top->slot_rd_en = chance(35);
+    top->slot_rd_addr = rng() & 7;
+    top->slot_wr_en = chance(60);
+    top->slot_wr_addr = chance(40) ? (top->slot_rd_en ? top->slot_rd_addr : slot_addr) : rng() & 7;
+    top->slot_wr_data = (uint16_t)rng();
+
     if (in_reset) {
       top->rst_n = 0;
       top->eval();
@@ -308,6 +319,14 @@ int main(int argc, char **argv) {
     // RAM outputs from the previous edge
     if (ram.rdata_known) expect("ram_1rw", "rdata", ram.rdata, top->ram_rdata);
     if (ram2.rdata_known) expect("ram_1r1w", "rd_data", ram2.rdata, top->ram2_rd_data);
+
+    // Slot RAM: this cycle's write to the read address wins, else the newest since the read
+    if (!in_reset) {
+      if (top->slot_wr_en && top->slot_wr_addr == slot_addr)
+        expect("slot_ram", "rd_data same-cycle write", top->slot_wr_data, top->slot_rd_data);
+      else if (slot_view_known)
+        expect("slot_ram", "rd_data", slot_view, top->slot_rd_data);
+    }
 
     if (phase == 1 && !in_reset) {
       stream_cycles++;
@@ -342,6 +361,22 @@ int main(int argc, char **argv) {
     if (top->ram2_wr_en) {
       ram2.mem[top->ram2_wr_addr] = top->ram2_wr_data;
       ram2.written[top->ram2_wr_addr] = true;
+    }
+    if (top->slot_wr_en) {
+      slot.mem[top->slot_wr_addr] = top->slot_wr_data;
+      slot.written[top->slot_wr_addr] = true;
+    }
+    if (in_reset) {
+      // The read register and the forward flag are reset, the RAM is not
+      slot_addr = 0;
+      slot_view_known = false;
+    } else if (top->slot_rd_en) {
+      slot_addr = top->slot_rd_addr;
+      slot_view_known = slot.written[slot_addr];
+      slot_view = slot.mem[slot_addr];
+    } else if (top->slot_wr_en && top->slot_wr_addr == slot_addr) {
+      slot_view_known = true;
+      slot_view = top->slot_wr_data;
     }
   }
 
