@@ -150,7 +150,10 @@ index into the write-back table and sets the tag to PEND for the new flow.
 
 The in-flight count is kept per slot. The lookup increments it and a message
 from mw_tro decrements it when mw_tro has decided what to do with the START
-(pass, hold, trim or defer). mw_tro sends a DRAIN mark and the decrements on one
+(pass, hold, trim or defer). Every START that leaves mw_flw with a slot is
+counted, re-injected ones included, and mw_tro sends exactly one DRAIN_PASS for
+each, at its first decision. A deferred START that is decided again after the
+drain sends none. mw_tro sends a DRAIN mark and the decrements on one
 channel, in the order of its decisions, so that a deferred frame's slot is
 protected without a gap, first by the count and then by the drain.
 
@@ -170,8 +173,11 @@ Drains
 
 A drain starts when mw_tro commits a segment with a good END and the next held
 segment of the flow becomes contiguous. mw_tro then marks the flow DRAINING in
-mw_flw and queues the contiguous held frames for re-injection in sequence
-order. A segment with a bad END changes nothing: there is no mark, no
+mw_flw and queues every held frame of the flow for re-injection in sequence
+order. A re-injected frame that is still beyond next is held again while the
+drain runs, and a MAC frame of the flow that reaches mw_tro is deferred. A
+segment that closes a gap while the flow already drains (a deferred one, after
+the re-injected frames) extends the drain and sends no second mark. A segment with a bad END changes nothing: there is no mark, no
 re-injection, and the held segments stay held until the sender's retransmission
 closes the gap.
 

@@ -164,7 +164,9 @@ an OKAY response. Reset values are 0 unless stated.
      - ``*_BASE_LO``, ``*_BASE_HI``
      - RW
      - 40-bit DRAM base of the directory (``DIR``), contexts (``CTX``), matched sets (``SET``),
-       held frames (``HELD``) and the stash (``STASH``). ``LO`` holds bits 31:0, ``HI`` bits 39:32
+       held frames (``HELD``) and the stash (``STASH``). ``LO`` holds bits 31:0, ``HI`` bits 39:32.
+       ``HELD`` must be a multiple of 4 KiB, because mw_tro cuts its bursts at the 256-byte
+       cells of a held slot
    * - 0x0068
      - ``BUCKETS_LOG2``
      - RW
@@ -309,12 +311,20 @@ Counters wrap at 2^64. Every counter counts one per event.
    * - 54
      - ``VDT_DROP_TCP``
      - TCP segments dropped because they cover a saved drop sequence
-   * - 55 to 63
+   * - 55 to 60
+     - ``TRO_*``
+     - segments held (``TRO_HELD``), held-segment overflows that took the fail mode
+       (``TRO_HOLD_OVF``), frames re-injected (``TRO_REINJ``), packets deferred behind a
+       drain (``TRO_DEFER``), drains started (``TRO_DRAIN``), DRAM error responses on held
+       frames (``TRO_HELD_ERR``)
+   * - 61 to 63
      -
      - reserved, read 0
 
 Every frame is counted by exactly one of ``VDT_PASS`` and the six ``VDT_DROP_*`` counters, so
-their sum equals ``PRS_FRAME`` once the block is idle. The scan and rule counters (28 to 37)
+their sum equals ``PRS_FRAME`` once the block is idle. A held frame is the exception: mw_vdt
+does not count it when it is held (``TRO_HELD`` does), and counts its re-injected copy like
+any other frame. The scan and rule counters (28 to 37)
 also count events of frames that are later dropped as bad frames, because scanning runs
 while a frame arrives.
 

@@ -15,10 +15,23 @@ Features not built
 
    * - Item
      - Reason and current behaviour
-   * - Held segments, re-injection, draining flows, hold timeout
-     - Not built. An out-of-order TCP segment takes its rule group's fail mode at once
-       (open: scanned as a discontinuity, closed: dropped and counted as ``VDT_DROP_FAIL``).
-       The ``rij_*``, ``drain_*``, hold-move and DRAM ports of mw_tro are tied off.
+   * - Held segments off at the top level
+     - Holds, moves, drains, deferral and re-injection are built in mw_tro and pass
+       ``test-tro-hold``, but the top level sets ``HOLD`` to 0 until mw_flw parks the MAC
+       packets of draining flows. Until then an out-of-order TCP segment takes its rule
+       group's fail mode at once (open: scanned as a discontinuity, closed: dropped and
+       counted as ``VDT_DROP_FAIL``), and no top-level test runs held segments.
+   * - Hold timeout and FLUSH
+     - Not built. A flow whose gap never closes keeps its held frames and its held-flow index
+       until a later segment overflows or closes the gap, and ``flush_valid`` stays 0.
+   * - Deferred queue bound
+     - The deferred queue holds 16 packets. It is sized for the packets between the mw_flw
+       lookup and mw_tro's decision once mw_flw parks draining flows. When it is full mw_tro
+       stops taking records, and a drain whose re-injected frames are behind that stop would
+       never end, so the queue must not fill. No test has filled it.
+   * - mw_tro stage 3 not timed
+     - The held-entry comparisons, the deferral match and the drain-order ranking were added
+       to stage 3 and the END cycle without a synthesis run.
    * - Victim guard for packets between mw_flw and mw_tro's drain decision (DR-19)
      - Not built, because mw_tro defers no packet until drains exist. The rule is in
        ``flow_protocol.rst`` (decisions 4 and 5).

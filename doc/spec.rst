@@ -108,7 +108,8 @@ type, a cache slot, a flow index, a tag and 1,024 bits of data.
        whole context to mw_flw, which writes it to DRAM.
    * - FLUSH
      - mw_flw
-     - A hold timeout or aging action for slot S (not built yet).
+     - A hold timeout or aging action for slot S (not built yet, and passed unchanged by
+       mw_tro).
 
 The stream is packet-serial. After a START comes nothing but that packet's side-lane beats
 until its END, and tokens travel only between packets. Because FILL and EVICT travel in the
@@ -207,11 +208,38 @@ The first segment of a flow sets the next sequence (after a SYN, its sequence pl
 zero-length segment is never out of order.
 UDP datagrams are scanned one at a time, with no tail, chain or set carried between them.
 
-Held segments, re-injection and draining flows are not built yet. Until they are, a segment
-beyond the next sequence number takes its rule group's fail mode at once. Fail open skips
-the gap and scans the segment as a discontinuity, so mw_anc, mw_ver and mw_rul drop their
-carried stream state. Fail closed drops the segment with a counted reason, and the sender's
-retransmission later arrives in order.
+A segment beyond the next sequence number is held when it ends within 64 KiB of it. Its
+START is marked ``TRO_HOLD`` in ``ST_TRO_ACT``, so mw_anc does not scan it and mw_vdt neither
+gives it a verdict nor sends it out. At its good END, mw_tro copies the frame from mw_pbf to a
+DRAM held slot and frees its cells. A flow with held segments owns one of 16,384 held-flow
+indices, and its four held slots are that index times four plus 0 to 3, so the held region has
+65,536 slots of 9,216 bytes. The four held entries (low 16 bits of the stream offset and the
+payload length) are fields of the TCP slice and travel in the context when the flow is
+evicted. A segment that lies wholly inside held bytes is a retransmission and is not held again.
+
+When next reaches a held entry at the good END of a packet, a drain starts. mw_tro marks the
+flow as draining in mw_flw (``DRAIN_MARK``), clears the held entries and re-injects every held
+frame of the flow, in sequence order, through mw_prs. The re-injected frames are parsed and
+looked up again and are decided like any other segment, so a frame still beyond next is held
+again. MAC packets of the flow that reach mw_tro during the drain wait in mw_tro's deferred
+queue with their cells left in mw_pbf. After the last re-injected frame, the deferred packets
+are decided in order, and when none is left the drain ends (``DRAIN_END``). A bad END starts
+nothing, and the held segments stay held until the sender's retransmission closes the gap.
+
+First copy wins between held and new bytes. An in-order or overlapping segment is scanned up
+to the start of a held segment that it reaches into, and the held copy is scanned when it is
+re-injected. A held segment that lies wholly inside the new bytes is overtaken: the new copy is
+scanned and the held one is re-injected as a retransmission. Either case sets the anomaly
+flag. For example, with next at 1,100 and 1,200 to 1,299 held, a segment 1,100 to 1,249 is
+scanned for its first 100 bytes, next becomes 1,200, and the held segment is scanned whole.
+
+A fifth held segment of a flow, a hold that finds no free held-flow index, or a segment that
+ends 64 KiB or more beyond next takes the rule group's fail mode. Fail open skips the gap and
+scans the segment as a discontinuity, so mw_anc, mw_ver and mw_rul drop their carried stream
+state, and the flow's held frames are re-injected behind it as old data. Fail closed drops the
+segment with a counted reason, and the held segments stay until the gap closes. Because held
+slots are taken four per flow, the pool is full at 16,384 flows with held segments, which may
+be fewer than 65,536 held segments.
 
 When a rule drops or blocks a TCP segment that carried new bytes, mw_vdt saves the segment's
 first new sequence number in the flow context (unless one is saved) and drops every later
@@ -441,8 +469,16 @@ Departures from the plan
      - One offset per content misses rules whose positions need another occurrence.
    * - Directory sweep after ``FLOW_START``
      - DRAM keeps stale flows across a reset.
-   * - Out-of-order segments take the fail mode until held segments are built
-     - The held-segment path is not built yet.
+   * - Every held frame of a flow is re-injected when a drain starts, not only the contiguous
+       ones, and frames still beyond next are held again
+     - No sort of the held entries into a contiguous chain is needed at the drain start, and
+       a held-flow index is never shared between a drain and new holds.
+   * - A held segment wholly inside new bytes is overtaken by the new copy
+     - A one-pass scan cannot scan the new bytes on both sides of a held copy.
+   * - Held segments are built in mw_tro behind its ``HOLD`` parameter, which the top level
+       sets to 0
+     - Until mw_flw parks the MAC packets of draining flows, a fast flow would fill the
+       deferred queue.
 
 Unit pages
 ----------

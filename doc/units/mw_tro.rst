@@ -8,9 +8,11 @@ scan range into the START record. The slice that results is held in a register u
 packet's END and written back only when the END status is good, so a bad frame leaves no
 trace. Every other record passes unchanged, apart from EVICT, which takes the slice.
 
-Held segments are not built yet. A segment beyond the next sequence number takes its rule
-group's fail mode at once, and the DRAM, packet buffer, re-injection, drain and flush ports
-stay idle.
+With the ``HOLD`` parameter set, a segment beyond next is held. Its frame moves to a DRAM
+held slot, and when next reaches a held entry all held frames of the flow are re-injected
+through mw_prs while later packets of the flow wait in a deferred queue. Without ``HOLD`` a
+gap takes the fail mode at once and the held-segment ports stay idle. The top level sets
+``HOLD`` to 0 for now (see Not built).
 
 Ports
 -----
@@ -44,24 +46,70 @@ Ports
      - out
      - 8
      - Event pulses, see below
-   * - ``mem_*``, ``pbf_*``, ``free_*``, ``rij_*``
+   * - ``hold_evt``
+     - out
+     - 6
+     - Held-segment event pulses, counters 55 to 60
+   * - ``pbf_req_*``, ``pbf_rsp_*``, ``free_*``
+     - out, in
+     - 
+     - Hold-move reads of mw_pbf and the release of a moved frame's cells
+   * - ``mem_wr_*``, ``mem_wdat_*``, ``mem_b_*``
+     - out, in
+     - 
+     - Held frames written to DRAM, bursts of one cell (at most four beats)
+   * - ``mem_rd_*``, ``mem_rdat_*``
+     - out, in
+     - 
+     - Held frames read back, bursts cut at 4 KiB, one ``mem_rdat_free`` per beat sent on
+   * - ``rij_*``
+     - out, in
+     - 
+     - Re-injected frames to mw_prs
+   * - ``drain_*``
      - out
      - 
-     - Held-segment path, held at 0
-   * - ``drain_*``, ``flush_*``
+     - Decision channel to mw_flw: ``DRAIN_PASS``, ``DRAIN_MARK``, ``DRAIN_END``
+   * - ``flush_*``
      - out
      - 
-     - Held-segment path, held at 0. When it is built, a drain may start only after the good
-       END of the segment that closes the gap (DR-16)
+     - Held at 0 (hold timeout not built)
+   * - ``held_base``, ``tick``
+     - in
+     - 40, 16
+     - DRAM base of the held slots (4 KiB aligned), and the tick stored at the first hold
 
-``SLOTS`` (default 8,192) sets the number of cache slots.
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 62
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``SLOTS``
+     - 8,192
+     - Cache slots
+   * - ``HOLD``
+     - 1
+     - Held segments on
+   * - ``HELD_FLOWS``
+     - 16,384
+     - Held-flow indices (four held slots each)
+   * - ``DRAINS``
+     - 4
+     - Flows draining at once
+   * - ``DEFER_RECORDS``
+     - 32
+     - Records in the deferred queue (a START and an END per packet)
 
 TCP slice
 ---------
 
 The slot RAM (``mw_slot_ram``, ``SLOTS`` x 223 bits) holds the TCP fields of the context in
 their ``mw_ctx.vh`` order, followed by the held-segment fields (``CX_HELD_VALID`` to
-``CX_HELD_CNT``), which are kept only so that FILL and EVICT carry them through.
+``CX_HELD_CNT``). A held entry is 30 bits: the low 16 bits of the segment's stream offset and
+its 14-bit payload length, and it is empty when the length is 0. ``CX_HOLD_TICK`` keeps the
+tick of the first hold for the hold timeout, which is not built.
 
 .. list-table::
    :header-rows: 1
@@ -180,6 +228,58 @@ happen only in stage 3. A record reading the RAM takes a newer write of its slot
 its read), so two packets of one flow can follow each other with no bubble. The pending slice
 of a START waits in a register for its END, which the packet-serial stream puts in the next
 record.
+
+Held segments
+-------------
+
+A TCP segment whose first byte lies beyond next is compared with the four held entries. One
+that lies wholly inside an entry is a retransmission (NOSCAN). Otherwise it is held when it
+ends less than 64 KiB beyond next, an entry is empty, the move queue has room, and the flow has
+a held-flow index or the allocator offers one. The START leaves with ``TRO_HOLD`` and no scan
+range, and the change waits for the END. At the good END the entry is written, the allocator's
+offer is taken for a first hold, and a move job is queued. The move engine reads the frame a
+cell at a time through ``pbf_req_*`` and writes each cell to DRAM as one burst at
+``held_base + 9,216 x slot``, where the slot is the held-flow index times four plus the entry.
+It then frees the cells through ``free_*``. The frame length goes to a 65,536-entry length RAM.
+
+An in-order or overlapping segment is scanned up to the first held entry that starts inside
+its new bytes and ends beyond them. When next then reaches an entry (or, at a flags-only or old
+segment, an entry starts exactly at next), the packet's good END starts a drain. The held
+entries are cleared from the slice, the entries are ranked by distance from next, and a job
+for the re-injection engine names the held-flow index and the slots in that order. The engine
+waits until every move queued before the job has had its last write accepted by mw_mem, reads
+each frame's length and then its lines (bursts cut at 4 KiB), and sends the frames to mw_prs
+with ``rij_last`` and ``rij_keep`` from the length. After the last beat of the job the index
+goes back to the allocator, so a new hold of the flow during the drain takes a fresh index.
+
+The held-flow allocator gives out indices 0 to ``HELD_FLOWS`` - 1 in order after reset and then
+reuses returned ones from a FIFO, so it needs no sweep.
+
+Drains and the deferred queue
+-----------------------------
+
+A drain takes one of ``DRAINS`` entries, which keep the slot, the re-injected frames still to
+be decided and the packets waiting in the deferred queue. mw_tro sends ``DRAIN_MARK`` when it
+takes the entry. A START from mw_flw whose slot has an entry and which is not re-injected is
+deferred: the START and its END go into the deferred queue whole, nothing goes out, and the
+slice is not touched. An END of a re-injected frame counts the entry down. While an entry has
+no frame to come and packets in the queue, the queue is read at the next packet boundary, and
+its packets go through the pipeline again and are decided as usual. A packet taken from the
+queue whose slot has started another drain meanwhile goes back to the tail. ``DRAIN_END`` is
+sent at the END that leaves the entry with nothing to come and nothing queued, and the entry is
+freed. A drain that should start while all entries are taken does not start, and the held
+entries stay until a later good END of the flow finds a free entry.
+
+Every START from mw_flw with a slot sends one ``DRAIN_PASS`` at its decision, whether it is
+scanned, held, trimmed or deferred. The messages are registered and sent one a cycle in the
+order of the decisions. A START sends at most a PASS and an END at most a MARK or an END, so
+one message a cycle is enough.
+
+Example: next at 1,100 with 1,200 to 1,299 and 1,300 to 1,349 held. A segment 1,100 to 1,199
+is scanned, and its good END sends ``DRAIN_MARK`` and queues both held frames. A MAC segment
+at 1,350 that follows at once is deferred. The re-injected 1,200 and 1,300 come back through
+mw_prs and mw_flw and are scanned in order, then 1,350 is taken from the queue and scanned, and
+its END sends ``DRAIN_END``.
 
 Events
 ------

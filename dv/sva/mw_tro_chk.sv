@@ -1,7 +1,8 @@
 // Checker of TCP ordering: handshakes, packet order and the scan range
 
 module mw_tro_chk #(
-    parameter int SLOT_W = 13
+    parameter int SLOT_W = 13,
+    parameter int HOLD = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,6 +27,18 @@ module mw_tro_chk #(
     input logic          flush_valid,
     input logic          init_done,
     input logic [   7:0] evt,
+    input logic [   1:0] hold_evt,
+    input logic          mem_wr_ready,
+    input logic [  39:0] mem_wr_addr,
+    input logic          mem_rd_ready,
+    input logic [  39:0] mem_rd_addr,
+    input logic [   7:0] mem_rd_len,
+    input logic          pbf_req_ready,
+    input logic          free_ready,
+    input logic          rij_ready,
+    input logic [ 511:0] rij_data,
+    input logic          rij_last,
+    input logic [   1:0] drain_kind,
 
     // Internal: write-back and the pending change
     input logic              tro_wr_en,
@@ -33,7 +46,13 @@ module mw_tro_chk #(
     input logic              tro_fire_s3,
     input logic              tro_end_s3,
     input logic              tro_pend_valid,
-    input logic [SLOT_W-1:0] tro_pend_slot
+    input logic [SLOT_W-1:0] tro_pend_slot,
+
+    // Internal: held entries written back, drain starts
+    input logic [222:0] tro_wr_data,
+    input logic         tro_drain_new,
+    input logic         tro_drain_go,
+    input logic         tro_good_end
 );
 
   default clocking @(posedge clk);
@@ -51,6 +70,10 @@ module mw_tro_chk #(
   localparam logic [2:0] TroScan = 3'd0;
   localparam logic [2:0] TroNoscan = 3'd1;
   localparam logic [2:0] TroDrop = 3'd2;
+  localparam logic [2:0] TroHold = 3'd3;
+  localparam int HeldValid = 69;
+  localparam int HeldCnt = 69 + 151;
+  localparam int HeldE = 69 + 31;
 
   logic up_fire;
   logic dn_fire;
@@ -101,7 +124,8 @@ module mw_tro_chk #(
 
   // Decision fields
   a_act_known :
-  assert property (dn_valid && dn_type == RecStart |-> act inside {TroScan, TroNoscan, TroDrop});
+  assert property (dn_valid && dn_type == RecStart |->
+      act inside {TroScan, TroNoscan, TroDrop} || (HOLD != 0 && act == TroHold));
   a_scan_in_payload :
   assert property (dn_valid && dn_type == RecStart && act == TroScan |->
       scan_len != 0 && {1'b0, scan_off} + {1'b0, scan_len} <= {1'b0, pay_len});
@@ -117,10 +141,58 @@ module mw_tro_chk #(
   assert property (tro_wr_en && tro_end_s3 |-> tro_fire_s3 && tro_pend_valid &&
       tro_wr_slot == tro_pend_slot);
 
-  // Held segments are not built: those ports stay idle
+  // Without HOLD the held-segment ports stay idle
   a_held_idle :
-  assert property (!mem_rd_valid && !mem_wr_valid && !mem_wdat_valid && !pbf_req_valid &&
-      !free_valid && !rij_valid && !drain_valid && !flush_valid);
+  assert property (HOLD == 0 |-> !mem_rd_valid && !mem_wr_valid && !mem_wdat_valid &&
+      !pbf_req_valid && !free_valid && !rij_valid && !drain_valid && !flush_valid);
+  a_flush_idle :
+  assert property (!flush_valid);
+
+  // Held-segment handshakes
+  a_mem_wr_hold :
+  assert property (mem_wr_valid && !mem_wr_ready |=> mem_wr_valid && $stable(mem_wr_addr));
+  a_mem_rd_hold :
+  assert property (mem_rd_valid && !mem_rd_ready |=> mem_rd_valid && $stable(
+      mem_rd_addr
+  ) && $stable(
+      mem_rd_len
+  ));
+  a_mem_rd_4k :
+  assert property (mem_rd_valid |-> {1'b0, mem_rd_addr[11:6]} + {1'b0, mem_rd_len[5:0]} < 8'd64 &&
+      mem_rd_len < 8'd64);
+  a_pbf_req_hold :
+  assert property (pbf_req_valid && !pbf_req_ready |=> pbf_req_valid);
+  a_free_hold :
+  assert property (free_valid && !free_ready |=> free_valid);
+  a_rij_hold :
+  assert property (rij_valid && !rij_ready |=> rij_valid && $stable(
+      rij_data
+  ) && $stable(
+      rij_last
+  ));
+  // The held-segment events of mw_tro are one pulse each
+  a_hold_evt_one :
+  assert property (!(hold_evt[0] && hold_evt[1]));
+
+  a_drain_kind :
+  assert property (drain_valid |-> drain_kind != 2'd3);
+
+  // At most four held entries, the count matching the entries
+  logic [2:0] wr_held;
+  always_comb begin
+    wr_held = 3'd0;
+    for (int k = 0; k < 4; k++) begin
+      if (tro_wr_data[HeldValid] && tro_wr_data[HeldE+30*k+16+:14] != 14'd0) wr_held += 3'd1;
+    end
+  end
+  a_held_at_most_four :
+  assert property (HOLD != 0 && tro_wr_en && tro_wr_data[HeldValid] |->
+      tro_wr_data[HeldCnt+:3] <= 3'd4 &&
+      tro_wr_data[HeldCnt+:3] == wr_held);
+
+  // A drain starts only at a good END
+  a_drain_at_good_end :
+  assert property (tro_drain_go || tro_drain_new |-> tro_good_end);
   a_no_drop_seq_event :
   assert property (!evt[7]);
 
@@ -128,7 +200,7 @@ module mw_tro_chk #(
   a_one_class :
   assert property ($onehot0(evt[3:0]));
   a_gap_fail_mode :
-  assert property (evt[3] |-> evt[4] || evt[5]);
+  assert property (evt[3] |-> evt[4] || evt[5] || hold_evt[0]);
   // RST is counted only on flows with state, where a fail mode means a gap
   a_rst_on_flow :
   assert property (evt[6] && (evt[4] || evt[5]) |-> evt[3]);
@@ -143,7 +215,8 @@ module mw_tro_chk #(
 endmodule
 
 bind mw_tro mw_tro_chk #(
-    .SLOT_W(SLOT_W)
+    .SLOT_W(SLOT_W),
+    .HOLD  (HOLD)
 ) u_mw_tro_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -167,10 +240,26 @@ bind mw_tro mw_tro_chk #(
     .flush_valid   (flush_valid),
     .init_done     (init_done),
     .evt           (evt),
+    .hold_evt      (hold_evt[1:0]),
+    .mem_wr_ready  (mem_wr_ready),
+    .mem_wr_addr   (mem_wr_addr),
+    .mem_rd_ready  (mem_rd_ready),
+    .mem_rd_addr   (mem_rd_addr),
+    .mem_rd_len    (mem_rd_len),
+    .pbf_req_ready (pbf_req_ready),
+    .free_ready    (free_ready),
+    .rij_ready     (rij_ready),
+    .rij_data      (rij_data),
+    .rij_last      (rij_last),
+    .drain_kind    (drain_kind),
     .tro_wr_en     (tro_wr_en),
     .tro_wr_slot   (tro_wr_slot),
     .tro_fire_s3   (tro_fire_s3),
     .tro_end_s3    (tro_end_s3),
     .tro_pend_valid(tro_pend_valid),
-    .tro_pend_slot (tro_pend_slot)
+    .tro_pend_slot (tro_pend_slot),
+    .tro_wr_data   (tro_wr_data),
+    .tro_drain_new (tro_drain_new),
+    .tro_drain_go  (tro_drain_go),
+    .tro_good_end  (tro_good_end)
 );

@@ -125,8 +125,14 @@ localparam integer EVT_MEM_WRITE = 51;
 localparam integer EVT_MEM_READ_ERR = 52;
 localparam integer EVT_MEM_WRITE_ERR = 53;
 localparam integer EVT_VDT_DROP_TCP = 54;
+localparam integer EVT_TRO_HELD = 55;
+localparam integer EVT_TRO_HOLD_OVF = 56;
+localparam integer EVT_TRO_REINJ = 57;
+localparam integer EVT_TRO_DEFER = 58;
+localparam integer EVT_TRO_DRAIN = 59;
+localparam integer EVT_TRO_HELD_ERR = 60;
 
-// Indices 55 to 63 are kept for mw_tro held segments, 64 to 71 for mw_flw
+// Indices 61 to 63 are kept for mw_tro held segments, 64 to 71 for mw_flw
 // drains, flushes and aging, 72 to 79 for mw_ver chains, 80 to 87 for mw_rul
 // groups and modifiers, 88 to 103 for mw_csr, mw_vdt, mw_hif and mw_pbf.
 /* verilator lint_on UNUSEDPARAM */

@@ -407,6 +407,7 @@ module mw_top #(
   wire [            1:0] hcl_evt;
   wire [            7:0] flw_evt;
   wire [            7:0] tro_evt;
+  wire [            5:0] tro_hold_evt;
   wire [            1:0] pbf_evt;
   wire [            1:0] anc_evt;
   wire [            3:0] ver_evt;
@@ -425,6 +426,7 @@ module mw_top #(
   assign all_evt[EVT_HCL_HDR_OVF+:2] = hcl_evt;
   assign all_evt[EVT_FLW_HIT+:8] = flw_evt;
   assign all_evt[EVT_TRO_INORDER+:8] = tro_evt;
+  assign all_evt[EVT_TRO_HELD+:6] = tro_hold_evt;
   assign all_evt[EVT_PBF_RSV_WAIT+:2] = pbf_evt;
   assign all_evt[EVT_ANC_CANDIDATE+:2] = anc_evt;
   assign all_evt[EVT_VER_MATCH+:4] = ver_evt;
@@ -433,7 +435,7 @@ module mw_top #(
   assign all_evt[EVT_HIF_ALERT+:4] = hif_evt;
   assign all_evt[EVT_MEM_READ+:4] = mem_evt;
   assign all_evt[EVT_VDT_DROP_TCP] = vdt_evt[8];
-  assign all_evt[EVT_W-1:EVT_VDT_DROP_TCP+1] = {(EVT_W - EVT_VDT_DROP_TCP - 1) {1'b0}};
+  assign all_evt[EVT_W-1:EVT_TRO_HELD_ERR+1] = {(EVT_W - EVT_TRO_HELD_ERR - 1) {1'b0}};
 
   // Parser
   mw_prs #(
@@ -586,8 +588,10 @@ module mw_top #(
   );
 
   // TCP ordering
+  // Held segments stay off until mw_flw parks the packets of draining flows
   mw_tro #(
-      .SLOTS(SLOTS)
+      .SLOTS(SLOTS),
+      .HOLD (0)
   ) u_tro (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -656,7 +660,8 @@ module mw_top #(
       .hold_timeout  (csr_hold_timeout),
       .tick          (csr_tick),
       .init_done     (tro_init_done),
-      .evt           (tro_evt)
+      .evt           (tro_evt),
+      .hold_evt      (tro_hold_evt)
   );
 
   // Packet buffer

@@ -4,8 +4,11 @@
 // sequence number and write the decision and the scan range into the START
 // record. The new slice waits in a register for the packet's END and is
 // written back only when the frame is good, so a bad frame leaves no trace.
-// Held segments are not built, so a segment beyond the next sequence number
-// takes its rule group's fail mode at once.
+// With HOLD set, a segment beyond the next sequence number is held instead:
+// its frame moves to a DRAM held slot, and when the gap closes all held
+// frames of the flow are re-injected in sequence order while later packets
+// of the flow wait in a deferred queue. Without HOLD the gap takes the fail
+// mode at once.
 module mw_tro (
     clk,
     rst_n,
@@ -74,9 +77,14 @@ module mw_tro (
     hold_timeout,
     tick,
     init_done,
-    evt
+    evt,
+    hold_evt
 );
   parameter integer SLOTS = 8192;
+  parameter integer HOLD = 1;
+  parameter integer HELD_FLOWS = 16384;
+  parameter integer DRAINS = 4;
+  parameter integer DEFER_RECORDS = 32;
 
   `include "mw_stream.vh"
   `include "mw_ctx.vh"
@@ -95,6 +103,23 @@ module mw_tro (
   localparam integer SL_NEXT = CX_NEXT_SEQ_LSB - TCP_LSB;
   localparam integer SL_BASE = CX_BASE_SEQ_LSB - TCP_LSB;
   localparam integer SL_ANOM = CX_ANOM_LSB - TCP_LSB;
+  localparam integer SL_HELD_VALID = TCP_W + CX_HELD_VALID_LSB - HOLD_LSB;
+  localparam integer SL_HELD_IDX = TCP_W + CX_HELD_IDX_LSB - HOLD_LSB;
+  localparam integer SL_HOLD_TICK = TCP_W + CX_HOLD_TICK_LSB - HOLD_LSB;
+  localparam integer SL_HELD_E = TCP_W + CX_HELD_LSB - HOLD_LSB;
+  localparam integer SL_HELD_CNT = TCP_W + CX_HELD_CNT_LSB - HOLD_LSB;
+  localparam integer HELD_E_W = CX_HELD_ENTRY_W;
+  localparam integer HELD_IDX_W = CX_HELD_IDX_W;
+  localparam integer HELD_SLOT_W = HELD_IDX_W + 2;
+  localparam integer DR_W = (DRAINS > 1) ? $clog2(DRAINS) : 1;
+  localparam integer DEFER_ADDR_W = $clog2(DEFER_RECORDS);
+
+  // Hold event bits
+  localparam integer HEV_HELD = 0;
+  localparam integer HEV_OVERFLOW = 1;
+
+  integer i;
+  integer j;
 
   // Payload length as mw_prs writes it; a good frame never needs more than LEN_W bits
   localparam integer PAY_LEN_W = 17;
@@ -200,65 +225,15 @@ module mw_tro (
 
   output wire init_done;
   output wire [7:0] evt;
+  output wire [5:0] hold_evt;
 
-  // ---------------------------------------------------------------------------
-  // Held-segment ports, idle until held segments are built
-
-  assign mem_rd_valid = 1'b0;
-  assign mem_rd_addr = {DRAM_ADDR_W{1'b0}};
-  assign mem_rd_len = {MEM_LEN_W{1'b0}};
-  assign mem_rd_tag = {MEM_TAG_W{1'b0}};
-  assign mem_rdat_free = 1'b0;
-  assign mem_wr_valid = 1'b0;
-  assign mem_wr_addr = {DRAM_ADDR_W{1'b0}};
-  assign mem_wr_len = {MEM_LEN_W{1'b0}};
-  assign mem_wr_tag = {MEM_TAG_W{1'b0}};
-  assign mem_wdat_valid = 1'b0;
-  assign mem_wdat_data = {DRAM_DATA_W{1'b0}};
-  assign mem_wdat_last = 1'b0;
-  assign pbf_req_valid = 1'b0;
-  assign pbf_req_cell = {HANDLE_W{1'b0}};
-  assign free_valid = 1'b0;
-  assign free_head = {HANDLE_W{1'b0}};
-  assign free_cells = {CELLS_W{1'b0}};
-  assign rij_valid = 1'b0;
-  assign rij_data = 512'd0;
-  assign rij_keep = 64'd0;
-  assign rij_last = 1'b0;
-  assign drain_valid = 1'b0;
-  assign drain_kind = DRAIN_PASS;
-  assign drain_slot = {REC_SLOT_W{1'b0}};
-  assign drain_flow = {REC_FLOW_W{1'b0}};
+  // FLUSH handling is not built
   assign flush_valid = 1'b0;
-  assign flush_flow = {REC_FLOW_W{1'b0}};
-  assign flush_kind = {FL_KIND_W{1'b0}};
+  assign flush_flow  = {REC_FLOW_W{1'b0}};
+  assign flush_kind  = {FL_KIND_W{1'b0}};
 
-  // Inputs of the held-segment path, read once it is built
   /* verilator lint_off UNUSEDSIGNAL */
-  wire tro_unused = &{
-    1'b0,
-    mem_rd_ready,
-    mem_rdat_valid,
-    mem_rdat_data,
-    mem_rdat_tag,
-    mem_rdat_last,
-    mem_rdat_err,
-    mem_wr_ready,
-    mem_wdat_ready,
-    mem_b_valid,
-    mem_b_tag,
-    mem_b_err,
-    pbf_req_ready,
-    pbf_rsp_valid,
-    pbf_rsp_data,
-    pbf_rsp_next,
-    free_ready,
-    rij_ready,
-    flush_ready,
-    held_base,
-    hold_timeout,
-    tick
-  };
+  wire tro_unused = &{1'b0, flush_ready, hold_timeout, mem_rdat_tag, mem_b_tag};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
@@ -268,11 +243,46 @@ module mw_tro (
 
   reg tro_running;
   wire tro_out_ready;
-  wire tro_advance = tro_out_ready;
-  wire tro_up_fire = up_valid && tro_advance;
+  wire tro_defer_room;
+  wire tro_defer_s3;
+  wire tro_advance = tro_out_ready && (tro_defer_room || !tro_defer_s3);
 
-  assign up_ready  = tro_advance;
+  // Input: records from mw_flw, or deferred packets once their drain is done.
+  // The source changes only between packets.
+  wire tro_q_valid;
+  wire [REC_W-1:0] tro_q_record;
+  wire tro_release;
+  reg tro_up_open;
+  reg tro_q_open;
+  wire tro_sel_q = tro_q_open || (!tro_up_open && tro_release && tro_q_valid);
+  wire tro_in_valid = tro_sel_q ? tro_q_valid : up_valid;
+  wire [REC_TYPE_W-1:0] tro_in_type;
+  wire [REC_SLOT_W-1:0] tro_in_slot;
+  wire [REC_FLOW_W-1:0] tro_in_flow;
+  wire [REC_TAG_W-1:0] tro_in_tag;
+  wire [REC_DATA_W-1:0] tro_in_data;
+
+  assign {tro_in_type, tro_in_slot, tro_in_flow, tro_in_tag, tro_in_data} = tro_sel_q ?
+      tro_q_record : {up_type, up_slot, up_flow, up_tag, up_data};
+
+  wire tro_up_fire = tro_in_valid && tro_advance;
+  wire tro_q_pop = tro_up_fire && tro_sel_q;
+
+  assign up_ready  = tro_advance && !tro_sel_q;
   assign init_done = tro_running;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tro_up_open <= 1'b0;
+      tro_q_open  <= 1'b0;
+    end else if (tro_up_fire) begin
+      if (tro_sel_q) begin
+        tro_q_open <= (tro_in_type == REC_START);
+      end else begin
+        tro_up_open <= (tro_in_type == REC_START);
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -283,7 +293,7 @@ module mw_tro (
   end
 
   // Slot RAM and its write port
-  wire tro_up_reads = (up_type == REC_START) || (up_type == REC_EVICT);
+  wire tro_up_reads = (tro_in_type == REC_START) || (tro_in_type == REC_EVICT);
   wire [SLICE_W-1:0] tro_slice_s1;
   wire tro_wr_en;
   wire [SLOT_W-1:0] tro_wr_slot;
@@ -297,7 +307,7 @@ module mw_tro (
       .clk    (clk),
       .rst_n  (rst_n),
       .rd_en  (tro_up_fire && tro_up_reads),
-      .rd_addr(up_slot[SLOT_W-1:0]),
+      .rd_addr(tro_in_slot[SLOT_W-1:0]),
       .rd_data(tro_slice_s1),
       .wr_en  (tro_wr_en),
       .wr_addr(tro_wr_slot),
@@ -313,22 +323,24 @@ module mw_tro (
   reg [REC_FLOW_W-1:0] tro_flow_s1;
   reg [REC_TAG_W-1:0] tro_tag_s1;
   reg [REC_DATA_W-1:0] tro_data_s1;
+  reg tro_fromq_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tro_valid_s1 <= 1'b0;
     end else if (tro_advance) begin
-      tro_valid_s1 <= up_valid;
+      tro_valid_s1 <= tro_in_valid;
     end
   end
 
   always @(posedge clk) begin
     if (tro_up_fire) begin
-      tro_type_s1 <= up_type;
-      tro_slot_s1 <= up_slot;
-      tro_flow_s1 <= up_flow;
-      tro_tag_s1  <= up_tag;
-      tro_data_s1 <= up_data;
+      tro_type_s1  <= tro_in_type;
+      tro_slot_s1  <= tro_in_slot;
+      tro_flow_s1  <= tro_in_flow;
+      tro_tag_s1   <= tro_in_tag;
+      tro_data_s1  <= tro_in_data;
+      tro_fromq_s1 <= tro_sel_q;
     end
   end
 
@@ -342,6 +354,7 @@ module mw_tro (
   reg [REC_TAG_W-1:0] tro_tag_s2;
   reg [REC_DATA_W-1:0] tro_data_s2;
   reg [SLICE_W-1:0] tro_slice_reg_s2;
+  reg tro_fromq_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -359,6 +372,7 @@ module mw_tro (
       tro_tag_s2 <= tro_tag_s1;
       tro_data_s2 <= tro_data_s1;
       tro_slice_reg_s2 <= tro_slice_s1;
+      tro_fromq_s2 <= tro_fromq_s1;
     end
   end
 
@@ -399,6 +413,7 @@ module mw_tro (
   reg [SEQ_W-1:0] tro_first_off_s3;
   reg [SEQ_W-1:0] tro_next_off_s3;
   reg [SEQ_W-1:0] tro_new_next_s3;
+  reg tro_fromq_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -423,6 +438,7 @@ module mw_tro (
       tro_first_off_s3 <= tro_first_off_s2;
       tro_next_off_s3 <= tro_next_off_s2;
       tro_new_next_s3 <= tro_new_next_s2;
+      tro_fromq_s3 <= tro_fromq_s2;
     end
   end
 
@@ -431,6 +447,7 @@ module mw_tro (
   wire tro_end_s3 = (tro_type_s3 == REC_END);
   wire tro_fill_s3 = (tro_type_s3 == REC_FILL);
   wire tro_evict_s3 = (tro_type_s3 == REC_EVICT);
+  wire [SLOT_W-1:0] tro_index_s3 = tro_slot_s3[SLOT_W-1:0];
 
   // Packet fields
   wire [ST_FLW_STAT_W-1:0] tro_flw_stat = tro_data_s3[ST_FLW_STAT_LSB+:ST_FLW_STAT_W];
@@ -438,6 +455,7 @@ module mw_tro (
       (tro_flw_stat == FLW_NEW);
   wire tro_no_context = (tro_flw_stat == FLW_FULL) || (tro_flw_stat == FLW_DRAM_ERR);
   wire tro_tcp = (tro_data_s3[ST_PROTO_LSB+:8] == PROTO_TCP);
+  wire tro_reinj = tro_data_s3[ST_REINJ_LSB];
   wire [LEN_W-1:0] tro_len = tro_data_s3[ST_PAY_LEN_LSB+:LEN_W];
   wire tro_len_big = (tro_data_s3[ST_PAY_LEN_LSB+LEN_W+:PAY_LEN_W-LEN_W] != {(PAY_LEN_W - LEN_W) {1'b0}});
   wire tro_empty = (tro_len == {LEN_W{1'b0}});
@@ -461,6 +479,149 @@ module mw_tro (
   wire [SEQ_W-1:0] tro_next = tro_init_s3 ? tro_first_s3 : tro_slice_s3[SL_NEXT+:SEQ_W];
   wire [SEQ_W-1:0] tro_first_off = tro_init_s3 ? {SEQ_W{1'b0}} : tro_first_off_s3;
 
+  // ---------------------------------------------------------------------------
+  // Held entries of the flow. An entry keeps the low 16 bits of its stream
+  // offset and its length, and is empty when the length is zero. Its distance
+  // from next is taken modulo 2^16, which is exact because only segments that
+  // end within 64 KiB of next are held.
+
+  wire tro_hold_on = (HOLD != 0);
+  wire tro_held_valid = tro_hold_on && tro_slice_s3[SL_HELD_VALID];
+  wire [2:0] tro_held_cnt = tro_slice_s3[SL_HELD_CNT+:3];
+  wire [15:0] tro_next_rel = tro_next_off_s3[15:0];
+  reg [15:0] tro_e_off[0:3];
+  reg [LEN_W-1:0] tro_e_len[0:3];
+  reg [3:0] tro_e_valid;
+  reg [15:0] tro_e_dist[0:3];
+
+  always @* begin
+    for (i = 0; i < 4; i = i + 1) begin
+      tro_e_off[i]   = tro_slice_s3[SL_HELD_E+HELD_E_W*i+:16];
+      tro_e_len[i]   = tro_slice_s3[SL_HELD_E+HELD_E_W*i+16+:LEN_W];
+      tro_e_valid[i] = tro_held_valid && (tro_e_len[i] != {LEN_W{1'b0}});
+      tro_e_dist[i]  = tro_e_off[i] - tro_next_rel;
+    end
+  end
+
+  // New bytes of an in-order or overlapping segment, counted from next
+  wire [LEN_W-1:0] tro_new_bytes = tro_in_order ? tro_len : tro_end_diff_s3[LEN_W-1:0];
+
+  // A held entry that starts inside the new bytes and ends beyond them keeps
+  // its bytes, and the scan stops where it starts. An entry wholly inside
+  // is overtaken by the new copy and is re-injected later as old data.
+  reg [LEN_W-1:0] tro_cap;
+  reg tro_cut;
+
+  always @* begin
+    tro_cap = tro_new_bytes;
+    tro_cut = 1'b0;
+    for (i = 0; i < 4; i = i + 1) begin
+      if (tro_e_valid[i] && ({1'b0, tro_e_dist[i]} < {3'd0, tro_new_bytes}) &&
+          ({1'b0, tro_e_dist[i]} + {3'd0, tro_e_len[i]} > {3'd0, tro_new_bytes}) &&
+          (tro_e_dist[i][LEN_W-1:0] < tro_cap)) begin
+        tro_cap = tro_e_dist[i][LEN_W-1:0];
+        tro_cut = 1'b1;
+      end
+    end
+  end
+
+  // Held entries overlapped by the scanned bytes, or at or behind the new next
+  reg tro_held_overlap;
+  reg tro_reached;
+
+  always @* begin
+    tro_held_overlap = 1'b0;
+    tro_reached = 1'b0;
+    for (i = 0; i < 4; i = i + 1) begin
+      if (tro_e_valid[i] && ({1'b0, tro_e_dist[i]} < {3'd0, tro_cap})) begin
+        tro_held_overlap = 1'b1;
+      end
+      if (tro_e_valid[i] && ({1'b0, tro_e_dist[i]} <= {3'd0, tro_cap})) begin
+        tro_reached = 1'b1;
+      end
+    end
+  end
+
+  // A segment beyond next: a copy of held bytes, a hold, or an overflow
+  wire [15:0] tro_gap = tro_start_diff_s3[15:0];
+  wire tro_window = (tro_end_diff_s3[SEQ_W-1:16] == {(SEQ_W - 16) {1'b0}});
+  reg tro_dup;
+  reg tro_pos_found;
+  reg [1:0] tro_pos;
+
+  always @* begin
+    tro_dup = 1'b0;
+    tro_pos_found = 1'b0;
+    tro_pos = 2'd0;
+    for (i = 0; i < 4; i = i + 1) begin
+      if (tro_e_valid[i] && (tro_e_dist[i] <= tro_gap) &&
+          ({1'b0, tro_gap} + {3'd0, tro_len} <= {1'b0, tro_e_dist[i]} + {3'd0, tro_e_len[i]})) begin
+        tro_dup = 1'b1;
+      end
+    end
+    for (i = 3; i >= 0; i = i - 1) begin
+      if (!tro_e_valid[i]) begin
+        tro_pos_found = 1'b1;
+        tro_pos = i[1:0];
+      end
+    end
+  end
+
+  wire tro_alloc_valid;
+  wire [HELD_IDX_W-1:0] tro_alloc_index;
+  wire tro_alloc_fresh;
+  wire tro_move_room;
+  wire tro_can_hold = tro_hold_on && tro_window && tro_pos_found && tro_move_room &&
+      (tro_held_valid || tro_alloc_valid);
+
+  // ---------------------------------------------------------------------------
+  // Draining slots: the slot, its flow, re-injected frames still to come and
+  // packets waiting in the deferred queue
+
+  // An END is matched by its packet's slot
+  reg [SLOT_W-1:0] tro_pend_slot;
+  wire [SLOT_W-1:0] tro_dr_key = tro_end_s3 ? tro_pend_slot : tro_index_s3;
+  reg [DRAINS-1:0] dr_busy;
+  reg [SLOT_W-1:0] dr_slot[0:DRAINS-1];
+  reg [REC_FLOW_W-1:0] dr_flow[0:DRAINS-1];
+  reg [3:0] dr_left[0:DRAINS-1];
+  reg [5:0] dr_defer[0:DRAINS-1];
+  reg [DRAINS-1:0] tro_dr_hit;
+  reg [DRAINS-1:0] tro_dr_done;
+  reg tro_dr_free_found;
+  reg [DR_W-1:0] tro_dr_free;
+  reg [DR_W-1:0] tro_dr_at;
+
+  always @* begin
+    tro_dr_free_found = 1'b0;
+    tro_dr_free = {DR_W{1'b0}};
+    tro_dr_at = {DR_W{1'b0}};
+    for (i = 0; i < DRAINS; i = i + 1) begin
+      tro_dr_hit[i]  = dr_busy[i] && (dr_slot[i] == tro_dr_key);
+      tro_dr_done[i] = dr_busy[i] && (dr_left[i] == 4'd0) && (dr_defer[i] != 6'd0);
+      if (tro_dr_hit[i]) begin
+        tro_dr_at = i[DR_W-1:0];
+      end
+    end
+    for (i = DRAINS - 1; i >= 0; i = i - 1) begin
+      if (!dr_busy[i]) begin
+        tro_dr_free_found = 1'b1;
+        tro_dr_free = i[DR_W-1:0];
+      end
+    end
+  end
+
+  wire tro_draining = |tro_dr_hit;
+  assign tro_release = |tro_dr_done;
+
+  // A START of a draining slot waits in the deferred queue, and so does a
+  // released one whose slot has started another drain meanwhile
+  wire tro_defer_start = tro_hold_on && tro_start_s3 && tro_has_slot && tro_draining && !tro_reinj &&
+      (!tro_fromq_s3 || (dr_left[tro_dr_at] != 4'd0));
+
+  // ---------------------------------------------------------------------------
+  // Decision
+
   reg [ST_TRO_ACT_W-1:0] tro_act;
   reg [ST_TRO_REASON_W-1:0] tro_reason;
   reg tro_disc;
@@ -469,8 +630,12 @@ module mw_tro (
   reg [LEN_W-1:0] tro_scan_len;
   reg [SEQ_W-1:0] tro_stream_off;
   reg tro_advance_next;
+  reg [SEQ_W-1:0] tro_set_next;
   reg tro_commit;
+  reg tro_hold;
+  reg tro_drain_all;
   reg [6:0] tro_events;
+  reg [1:0] tro_hold_events;
 
   always @* begin
     tro_act = TRO_NOSCAN;
@@ -481,8 +646,12 @@ module mw_tro (
     tro_scan_len = {LEN_W{1'b0}};
     tro_stream_off = {SEQ_W{1'b0}};
     tro_advance_next = 1'b0;
+    tro_set_next = tro_new_next_s3;
     tro_commit = 1'b0;
+    tro_hold = 1'b0;
+    tro_drain_all = 1'b0;
     tro_events = 7'd0;
+    tro_hold_events = 2'd0;
 
     if (tro_len_big) begin
       // Only a truncated frame claims this much payload, and its END will be bad
@@ -510,22 +679,28 @@ module mw_tro (
       if (tro_empty) begin
         // Flags only, and a FIN in order takes its sequence number
         tro_advance_next = tro_in_order && tro_fin;
-      end else if (tro_in_order) begin
+      end else if (tro_in_order || tro_overlap) begin
+        // New bytes up to the first held entry they run into
         tro_act = TRO_SCAN;
-        tro_scan_len = tro_len;
-        tro_stream_off = tro_first_off;
+        tro_anom = tro_overlap || tro_cut || tro_held_overlap;
+        tro_scan_off = tro_in_order ? {LEN_W{1'b0}} : tro_trim;
+        tro_scan_len = tro_cap;
+        tro_stream_off = tro_in_order ? tro_first_off : tro_next_off_s3;
         tro_advance_next = 1'b1;
-        tro_events[EV_INORDER] = 1'b1;
-      end else if (tro_overlap) begin
-        tro_act = TRO_SCAN;
-        tro_anom = 1'b1;
-        tro_scan_off = tro_trim;
-        tro_scan_len = tro_end_diff_s3[LEN_W-1:0];
-        tro_stream_off = tro_next_off_s3;
-        tro_advance_next = 1'b1;
-        tro_events[EV_ANOMALY] = 1'b1;
+        tro_set_next = tro_next + {{(SEQ_W - LEN_W) {1'b0}}, tro_cap} +
+            {{(SEQ_W - 1) {1'b0}}, tro_fin && !tro_cut};
+        tro_events[EV_INORDER] = tro_in_order;
+        tro_events[EV_ANOMALY] = tro_overlap;
       end else if (tro_old) begin
         tro_events[EV_RETRANS] = 1'b1;
+      end else if (tro_dup) begin
+        // Bytes already held: the held copy wins
+        tro_events[EV_RETRANS] = 1'b1;
+      end else if (tro_can_hold) begin
+        tro_act = TRO_HOLD;
+        tro_hold = 1'b1;
+        tro_events[EV_OOO] = 1'b1;
+        tro_hold_events[HEV_HELD] = 1'b1;
       end else if (tro_closed) begin
         // Gap, fail closed: dropped and no state change
         tro_act = TRO_DROP;
@@ -533,18 +708,36 @@ module mw_tro (
         tro_commit = 1'b0;
         tro_events[EV_OOO] = 1'b1;
         tro_events[EV_FAIL_CLOSED] = 1'b1;
+        tro_hold_events[HEV_OVERFLOW] = tro_hold_on;
       end else begin
-        // Gap, fail open: skip to the segment
+        // Gap, fail open: skip to the segment and release what is held
         tro_act = TRO_SCAN;
         tro_disc = 1'b1;
         tro_scan_len = tro_len;
         tro_stream_off = tro_first_off;
         tro_advance_next = 1'b1;
+        tro_drain_all = tro_held_valid;
         tro_events[EV_OOO] = 1'b1;
         tro_events[EV_FAIL_OPEN] = 1'b1;
+        tro_hold_events[HEV_OVERFLOW] = tro_hold_on;
       end
     end
   end
+
+  // A drain is wanted when next reaches a held entry
+  reg tro_reached_zero;
+
+  always @* begin
+    tro_reached_zero = 1'b0;
+    for (i = 0; i < 4; i = i + 1) begin
+      if (tro_e_valid[i] && (tro_e_dist[i] == 16'd0)) begin
+        tro_reached_zero = 1'b1;
+      end
+    end
+  end
+
+  wire tro_want_drain = tro_held_valid && tro_commit &&
+      (tro_drain_all || ((tro_act == TRO_SCAN) ? tro_reached : tro_reached_zero));
 
   // New TCP state; RST and FIN stay once seen
   reg [CX_TCP_STATE_W-1:0] tro_new_state;
@@ -561,6 +754,8 @@ module mw_tro (
     end
   end
 
+  // New slice, held entries kept; a hold adds its entry
+  wire [15:0] tro_hold_off = tro_first_off_s3[15:0];
   reg [SLICE_W-1:0] tro_new_slice;
 
   always @* begin
@@ -568,60 +763,388 @@ module mw_tro (
     tro_new_slice[SL_STATE+:CX_TCP_STATE_W] = tro_new_state;
     tro_new_slice[SL_SEQ_VALID] = 1'b1;
     tro_new_slice[SL_BASE+:SEQ_W] = tro_base;
-    tro_new_slice[SL_NEXT+:SEQ_W] = tro_advance_next ? tro_new_next_s3 : tro_next;
+    tro_new_slice[SL_NEXT+:SEQ_W] = tro_advance_next ? tro_set_next : tro_next;
     tro_new_slice[SL_ANOM] = tro_slice_s3[SL_ANOM] || tro_anom;
+    if (tro_hold) begin
+      tro_new_slice[SL_HELD_VALID] = 1'b1;
+      tro_new_slice[SL_HELD_CNT+:3] = tro_held_cnt + 3'd1;
+      tro_new_slice[SL_HELD_E+HELD_E_W*tro_pos+:HELD_E_W] = {tro_len, tro_hold_off};
+      if (!tro_held_valid) begin
+        tro_new_slice[SL_HELD_IDX+:HELD_IDX_W] = tro_alloc_index;
+        tro_new_slice[SL_HOLD_TICK+:16] = tick;
+        tro_new_slice[SL_HELD_CNT+:3] = 3'd1;
+      end
+    end
   end
 
-  // Pending change of the packet in flight, applied at a good END
+  // Distance of every entry after this packet, for the drain order
+  reg [15:0] tro_new_dist[0:3];
+
+  always @* begin
+    for (i = 0; i < 4; i = i + 1) begin
+      tro_new_dist[i] = tro_e_dist[i];
+    end
+    if (tro_hold) begin
+      tro_new_dist[tro_pos] = tro_gap;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pending change of the packet in flight, applied at its END
+
   reg tro_pend_valid;
-  reg [SLOT_W-1:0] tro_pend_slot;
+  reg [REC_FLOW_W-1:0] tro_pend_flow;
   reg [SLICE_W-1:0] tro_pend_slice;
   reg [6:0] tro_pend_events;
+  reg [1:0] tro_pend_hold_events;
+  reg tro_pend_hold;
+  reg tro_pend_alloc;
+  reg tro_pend_fresh;
+  reg [1:0] tro_pend_pos;
+  reg tro_pend_drain;
+  reg tro_pend_reinj;
+  reg tro_pend_defer;
+  reg [15:0] tro_pend_dist[0:3];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tro_pend_valid  <= 1'b0;
-      tro_pend_slot   <= {SLOT_W{1'b0}};
+      tro_pend_valid <= 1'b0;
+      tro_pend_slot <= {SLOT_W{1'b0}};
       tro_pend_events <= 7'd0;
+      tro_pend_hold_events <= 2'd0;
+      tro_pend_hold <= 1'b0;
+      tro_pend_alloc <= 1'b0;
+      tro_pend_fresh <= 1'b0;
+      tro_pend_pos <= 2'd0;
+      tro_pend_drain <= 1'b0;
+      tro_pend_reinj <= 1'b0;
+      tro_pend_defer <= 1'b0;
     end else if (tro_fire_s3 && tro_start_s3) begin
-      tro_pend_valid  <= tro_commit;
-      tro_pend_slot   <= tro_slot_s3[SLOT_W-1:0];
-      tro_pend_events <= tro_events;
+      tro_pend_valid <= tro_commit && !tro_defer_start;
+      tro_pend_slot <= tro_index_s3;
+      tro_pend_events <= tro_defer_start ? 7'd0 : tro_events;
+      tro_pend_hold_events <= tro_defer_start ? 2'd0 : tro_hold_events;
+      tro_pend_hold <= tro_hold && !tro_defer_start;
+      tro_pend_alloc <= tro_hold && !tro_held_valid;
+      tro_pend_fresh <= tro_alloc_fresh;
+      tro_pend_pos <= tro_pos;
+      tro_pend_drain <= tro_want_drain && !tro_defer_start;
+      tro_pend_reinj <= tro_reinj && tro_has_slot && tro_hold_on;
+      tro_pend_defer <= tro_defer_start;
     end
   end
 
   always @(posedge clk) begin
     if (tro_fire_s3 && tro_start_s3) begin
       tro_pend_slice <= tro_new_slice;
+      tro_pend_flow  <= tro_flow_s3;
+      for (i = 0; i < 4; i = i + 1) begin
+        tro_pend_dist[i] <= tro_new_dist[i];
+      end
     end
   end
 
-  wire tro_good_end = tro_fire_s3 && tro_end_s3 &&
-      (tro_data_s3[EN_STATUS_LSB+:EN_STATUS_W] == FSTAT_GOOD);
+  wire tro_end_fire = tro_fire_s3 && tro_end_s3 && !tro_pend_defer;
+  wire tro_good_end = tro_end_fire && (tro_data_s3[EN_STATUS_LSB+:EN_STATUS_W] == FSTAT_GOOD);
 
-  // Writes: a good END commits, FILL loads, EVICT clears the slot
+  // Drain order: held entries of the pending slice ranked by distance
+  reg [3:0] tro_pend_e_valid;
+  reg [2:0] tro_rank[0:3];
+  reg [7:0] tro_order;
+  reg [2:0] tro_order_cnt;
+
+  always @* begin
+    tro_order = 8'd0;
+    tro_order_cnt = 3'd0;
+    for (i = 0; i < 4; i = i + 1) begin
+      tro_pend_e_valid[i] = tro_pend_slice[SL_HELD_VALID] &&
+          (tro_pend_slice[SL_HELD_E+HELD_E_W*i+16+:LEN_W] != {LEN_W{1'b0}});
+    end
+    for (i = 0; i < 4; i = i + 1) begin
+      tro_rank[i] = 3'd0;
+      for (j = 0; j < 4; j = j + 1) begin
+        if (tro_pend_e_valid[j] && ((tro_pend_dist[j] < tro_pend_dist[i]) ||
+                                    ((tro_pend_dist[j] == tro_pend_dist[i]) && (j < i)))) begin
+          tro_rank[i] = tro_rank[i] + 3'd1;
+        end
+      end
+      if (tro_pend_e_valid[i]) begin
+        tro_order[2*tro_rank[i][1:0]+:2] = i[1:0];
+        tro_order_cnt = tro_order_cnt + 3'd1;
+      end
+    end
+  end
+
+  // Drain start at the good END: the slot's own entry, else a free one
+  wire tro_end_dr_hit = tro_draining;
+  wire tro_rij_room;
+  wire tro_drain_go = tro_good_end && tro_pend_drain && tro_rij_room &&
+      (tro_end_dr_hit || tro_dr_free_found);
+  wire tro_drain_new = tro_drain_go && !tro_end_dr_hit;
+  wire [DR_W-1:0] tro_drain_at = tro_end_dr_hit ? tro_dr_at : tro_dr_free;
+  wire tro_reinj_end = tro_end_fire && tro_pend_reinj && tro_end_dr_hit;
+
+  // Slice written at a good END: with the held entries cleared if they drain
+  reg [SLICE_W-1:0] tro_commit_slice;
+
+  always @* begin
+    tro_commit_slice = tro_pend_slice;
+    if (tro_drain_go) begin
+      tro_commit_slice[TCP_W+:HOLD_W] = {HOLD_W{1'b0}};
+    end
+  end
+
+  // Moves, allocation and drain jobs at a good END
+  wire [HELD_IDX_W-1:0] tro_pend_idx = tro_pend_slice[SL_HELD_IDX+:HELD_IDX_W];
+  wire tro_move_push = tro_good_end && tro_pend_hold;
+  reg [15:0] tro_moves_pushed;
+  wire [15:0] tro_moved;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tro_moves_pushed <= 16'd0;
+    end else if (tro_move_push) begin
+      tro_moves_pushed <= tro_moves_pushed + 16'd1;
+    end
+  end
+
+  // The drain ends at an END that leaves nothing to re-inject or release
+  wire [3:0] tro_left_after = dr_left[tro_dr_at] - {3'd0, tro_reinj_end};
+  wire tro_drain_end = tro_end_fire && tro_end_dr_hit && !tro_drain_go &&
+      (tro_left_after == 4'd0) && (dr_defer[tro_dr_at] == 6'd0);
+
+  // Drain table updates
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dr_busy <= {DRAINS{1'b0}};
+      for (i = 0; i < DRAINS; i = i + 1) begin
+        dr_slot[i]  <= {SLOT_W{1'b0}};
+        dr_flow[i]  <= {REC_FLOW_W{1'b0}};
+        dr_left[i]  <= 4'd0;
+        dr_defer[i] <= 6'd0;
+      end
+    end else begin
+      if (tro_fire_s3 && tro_start_s3 && tro_has_slot && tro_draining && tro_hold_on && !tro_reinj) begin
+        // Deferred from mw_flw counts up, released and decided counts down
+        if (!tro_fromq_s3) begin
+          dr_defer[tro_dr_at] <= dr_defer[tro_dr_at] + 6'd1;
+        end else if (!tro_defer_start) begin
+          dr_defer[tro_dr_at] <= dr_defer[tro_dr_at] - 6'd1;
+        end
+      end
+      if (tro_drain_new) begin
+        dr_busy[tro_drain_at]  <= 1'b1;
+        dr_slot[tro_drain_at]  <= tro_pend_slot;
+        dr_flow[tro_drain_at]  <= tro_pend_flow;
+        dr_left[tro_drain_at]  <= {1'b0, tro_order_cnt};
+        dr_defer[tro_drain_at] <= 6'd0;
+      end else if (tro_end_fire && tro_end_dr_hit) begin
+        dr_left[tro_dr_at] <= dr_left[tro_dr_at] - {3'd0, tro_reinj_end} +
+            (tro_drain_go ? {1'b0, tro_order_cnt} : 4'd0);
+        if (tro_drain_end) begin
+          dr_busy[tro_dr_at] <= 1'b0;
+        end
+      end
+    end
+  end
+
+
+  // Decision channel to mw_flw: a decrement per START with a slot from mw_flw,
+  // a mark when a drain starts and an end when it finishes
+  reg tro_msg_valid;
+  reg [DRAIN_KIND_W-1:0] tro_msg_kind;
+  reg [REC_SLOT_W-1:0] tro_msg_slot;
+  reg [REC_FLOW_W-1:0] tro_msg_flow;
+  wire tro_msg_pass = tro_hold_on && tro_fire_s3 && tro_start_s3 && tro_has_slot && !tro_fromq_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tro_msg_valid <= 1'b0;
+      tro_msg_kind  <= DRAIN_PASS;
+      tro_msg_slot  <= {REC_SLOT_W{1'b0}};
+      tro_msg_flow  <= {REC_FLOW_W{1'b0}};
+    end else begin
+      tro_msg_valid <= tro_msg_pass || tro_drain_new || tro_drain_end;
+      tro_msg_kind  <= tro_drain_new ? DRAIN_MARK : (tro_drain_end ? DRAIN_END : DRAIN_PASS);
+      tro_msg_slot  <= tro_msg_pass ? tro_slot_s3 : {{(REC_SLOT_W - SLOT_W) {1'b0}}, tro_pend_slot};
+      tro_msg_flow  <= tro_msg_pass ? tro_flow_s3 : tro_pend_flow;
+    end
+  end
+
+  assign drain_valid = tro_msg_valid;
+  assign drain_kind  = tro_msg_kind;
+  assign drain_slot  = tro_msg_slot;
+  assign drain_flow  = tro_msg_flow;
+
+  // ---------------------------------------------------------------------------
+  // Slot writes: a good END commits, FILL loads, EVICT clears
+
   wire [SLICE_W-1:0] tro_fill_slice = {tro_data_s3[HOLD_LSB+:HOLD_W], tro_data_s3[TCP_LSB+:TCP_W]};
 
   assign tro_wr_en = (tro_good_end && tro_pend_valid) ||
       (tro_fire_s3 && (tro_fill_s3 || tro_evict_s3));
-  assign tro_wr_slot = tro_end_s3 ? tro_pend_slot : tro_slot_s3[SLOT_W-1:0];
-  assign tro_wr_data = tro_end_s3 ? tro_pend_slice :
+  assign tro_wr_slot = tro_end_s3 ? tro_pend_slot : tro_index_s3;
+  assign tro_wr_data = tro_end_s3 ? tro_commit_slice :
       (tro_fill_s3 ? tro_fill_slice : {SLICE_W{1'b0}});
 
-  // Events of a packet count at its good END
+  // ---------------------------------------------------------------------------
+  // Deferred queue: whole records, START and END together
+
+  reg tro_defer_end;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tro_defer_end <= 1'b0;
+    end else if (tro_fire_s3 && tro_start_s3) begin
+      tro_defer_end <= tro_defer_start;
+    end
+  end
+
+  assign tro_defer_s3 = tro_valid_s3 && ((tro_start_s3 && tro_defer_start) ||
+                                         (tro_end_s3 && tro_defer_end));
+  wire [DEFER_ADDR_W:0] tro_q_count;
+
+  mw_fifo_ram #(
+      .WIDTH (REC_W),
+      .DEPTH (DEFER_RECORDS),
+      .ADDR_W(DEFER_ADDR_W),
+      .CNT_W (DEFER_ADDR_W + 1)
+  ) u_defer (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(tro_fire_s3 && tro_defer_s3),
+      .wr_ready(tro_defer_room),
+      .wr_data ({tro_type_s3, tro_slot_s3, tro_flow_s3, tro_tag_s3, tro_data_s3}),
+      .rd_valid(tro_q_valid),
+      .rd_ready(tro_q_pop),
+      .rd_data (tro_q_record),
+      .count   (tro_q_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Held-flow indices, hold moves and re-injection
+
+  wire tro_give_valid;
+  wire [HELD_IDX_W-1:0] tro_give_index;
+
+  mw_tro_alloc #(
+      .FLOWS  (HELD_FLOWS),
+      .INDEX_W(HELD_IDX_W)
+  ) u_alloc (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .offer_valid(tro_alloc_valid),
+      .offer_index(tro_alloc_index),
+      .offer_fresh(tro_alloc_fresh),
+      .take       (tro_good_end && tro_pend_hold && tro_pend_alloc),
+      .take_fresh (tro_pend_fresh),
+      .give_valid (tro_give_valid),
+      .give_index (tro_give_index)
+  );
+
+  wire [HELD_SLOT_W-1:0] tro_move_slot = {tro_pend_idx, tro_pend_pos};
+  wire tro_move_b_err;
+
+  mw_tro_move u_move (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .job_valid     (tro_move_push),
+      .job_ready     (tro_move_room),
+      .job_slot      (tro_move_slot),
+      .job_handle    (tro_data_s3[EN_HANDLE_LSB+:HANDLE_W]),
+      .job_cells     (tro_data_s3[EN_CELLS_LSB+:CELLS_W]),
+      .job_len       (tro_data_s3[EN_FRAME_LEN_LSB+:LEN_W]),
+      .held_base     (held_base),
+      .pbf_req_valid (pbf_req_valid),
+      .pbf_req_ready (pbf_req_ready),
+      .pbf_req_cell  (pbf_req_cell),
+      .pbf_rsp_valid (pbf_rsp_valid),
+      .pbf_rsp_data  (pbf_rsp_data),
+      .pbf_rsp_next  (pbf_rsp_next),
+      .mem_wr_valid  (mem_wr_valid),
+      .mem_wr_ready  (mem_wr_ready),
+      .mem_wr_addr   (mem_wr_addr),
+      .mem_wr_len    (mem_wr_len),
+      .mem_wr_tag    (mem_wr_tag),
+      .mem_wdat_valid(mem_wdat_valid),
+      .mem_wdat_ready(mem_wdat_ready),
+      .mem_wdat_data (mem_wdat_data),
+      .mem_wdat_last (mem_wdat_last),
+      .mem_b_valid   (mem_b_valid),
+      .mem_b_err     (mem_b_err),
+      .free_valid    (free_valid),
+      .free_ready    (free_ready),
+      .free_head     (free_head),
+      .free_cells    (free_cells),
+      .moved         (tro_moved),
+      .b_err         (tro_move_b_err)
+  );
+
+  wire tro_frame_sent;
+  wire tro_rd_err;
+
+  mw_tro_rij u_rij (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .len_wr_en     (tro_move_push),
+      .len_wr_slot   (tro_move_slot),
+      .len_wr_len    (tro_data_s3[EN_FRAME_LEN_LSB+:LEN_W]),
+      .job_valid     (tro_drain_go),
+      .job_ready     (tro_rij_room),
+      .job_index     (tro_pend_idx),
+      .job_count     (tro_order_cnt),
+      .job_order     (tro_order),
+      .job_release   (1'b1),
+      .job_stamp     (tro_moves_pushed + {15'd0, tro_move_push}),
+      .moved         (tro_moved),
+      .held_base     (held_base),
+      .mem_rd_valid  (mem_rd_valid),
+      .mem_rd_ready  (mem_rd_ready),
+      .mem_rd_addr   (mem_rd_addr),
+      .mem_rd_len    (mem_rd_len),
+      .mem_rd_tag    (mem_rd_tag),
+      .mem_rdat_valid(mem_rdat_valid),
+      .mem_rdat_data (mem_rdat_data),
+      .mem_rdat_last (mem_rdat_last),
+      .mem_rdat_err  (mem_rdat_err),
+      .mem_rdat_free (mem_rdat_free),
+      .rij_valid     (rij_valid),
+      .rij_ready     (rij_ready),
+      .rij_data      (rij_data),
+      .rij_keep      (rij_keep),
+      .rij_last      (rij_last),
+      .release_valid (tro_give_valid),
+      .release_index (tro_give_index),
+      .frame_sent    (tro_frame_sent),
+      .rd_err        (tro_rd_err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Events: a packet's at its good END, the rest as they happen
+
   reg [7:0] tro_evt;
+  reg [5:0] tro_hold_evt;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tro_evt <= 8'd0;
+      tro_hold_evt <= 6'd0;
     end else begin
       tro_evt <= {1'b0, tro_good_end ? tro_pend_events : 7'd0};
+      tro_hold_evt <= {
+        tro_move_b_err || tro_rd_err,
+        tro_drain_new,
+        tro_fire_s3 && tro_start_s3 && tro_defer_start && !tro_fromq_s3,
+        tro_frame_sent,
+        tro_good_end ? tro_pend_hold_events : 2'd0
+      };
     end
   end
 
   assign evt = tro_evt;
+  assign hold_evt = tro_hold_evt;
 
-  // Output record
+  // Output record; a deferred record does not go out
   reg [REC_DATA_W-1:0] tro_out_data;
 
   always @* begin
@@ -647,7 +1170,7 @@ module mw_tro (
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (tro_valid_s3),
+      .in_valid (tro_valid_s3 && !tro_defer_s3),
       .in_ready (tro_out_ready),
       .in_data  ({tro_type_s3, tro_slot_s3, tro_flow_s3, tro_tag_s3, tro_out_data}),
       .out_valid(dn_valid),
@@ -656,5 +1179,9 @@ module mw_tro (
   );
 
   assign {dn_type, dn_slot, dn_flow, dn_tag, dn_data} = tro_out_record;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire tro_unused_q = &{1'b0, tro_q_count, tro_held_cnt, dr_flow[0]};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -1,1 +1,4 @@
+rtl/tro/mw_tro_alloc.v
+rtl/tro/mw_tro_move.v
+rtl/tro/mw_tro_rij.v
 rtl/tro/mw_tro.v

@@ -326,6 +326,7 @@ module mw_vdt (
   reg vdt_pkt_tcp;
   reg vdt_pkt_parse_bad;
   reg vdt_pkt_tro_drop;
+  reg vdt_pkt_held;
   reg vdt_pkt_fail_closed;
   reg vdt_pkt_scanned;
   reg vdt_pkt_covers;
@@ -345,6 +346,7 @@ module mw_vdt (
       vdt_pkt_tcp <= 1'b0;
       vdt_pkt_parse_bad <= 1'b0;
       vdt_pkt_tro_drop <= 1'b0;
+      vdt_pkt_held <= 1'b0;
       vdt_pkt_fail_closed <= 1'b0;
       vdt_pkt_scanned <= 1'b0;
       vdt_pkt_covers <= 1'b0;
@@ -358,6 +360,7 @@ module mw_vdt (
       vdt_pkt_tcp <= vdt_tcp;
       vdt_pkt_parse_bad <= (vdt_pstat == PSTAT_PARSE_ERR) || (vdt_pstat == PSTAT_HDR_LONG);
       vdt_pkt_tro_drop <= (vdt_data_s2[ST_TRO_ACT_LSB+:ST_TRO_ACT_W] == TRO_DROP);
+      vdt_pkt_held <= (vdt_data_s2[ST_TRO_ACT_LSB+:ST_TRO_ACT_W] == TRO_HOLD);
       vdt_pkt_fail_closed <= fail_mode[vdt_data_s2[ST_HDR_GROUP_LSB+:GROUP_W]];
       vdt_pkt_scanned <= vdt_scanned;
       vdt_pkt_covers <= vdt_covers;
@@ -403,6 +406,9 @@ module mw_vdt (
     vdt_reason = 9'd0;
     if (!vdt_good) begin
       vdt_reason[EV_DROP_FRAME] = 1'b1;
+    end else if (vdt_pkt_held) begin
+      // Held: mw_tro moves the frame, and its re-injected copy gets the verdict
+      vdt_reason = 9'd0;
     end else if (vdt_blocked) begin
       vdt_reason[EV_DROP_BLOCKED] = 1'b1;
     end else if (vdt_fail_drop) begin
@@ -431,7 +437,7 @@ module mw_vdt (
     vdt_end_slice = vdt_pkt_slice;
     vdt_end_slice[VS_DIRTY] = vdt_pkt_slice[VS_DIRTY] || vdt_pkt_dirty ||
         vdt_data_s2[EN_RUL_STATIC_LSB];
-    if (vdt_good) begin
+    if (vdt_good && !vdt_pkt_held) begin
       if (vdt_verdict == VERDICT_BLOCK) begin
         vdt_end_slice[VS_BLOCKED] = 1'b1;
       end
@@ -525,7 +531,7 @@ module mw_vdt (
   ) u_drop (
       .clk     (clk),
       .rst_n   (rst_n),
-      .wr_valid(vdt_decide && !vdt_pass),
+      .wr_valid(vdt_decide && !vdt_pass && !(vdt_pkt_held && vdt_good)),
       .wr_ready(vdt_drop_room),
       .wr_data ({vdt_handle, vdt_cells, vdt_pkt_epoch}),
       .rd_valid(drop_valid),

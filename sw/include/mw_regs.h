@@ -123,6 +123,12 @@
 #define MW_EVT_MEM_READ_ERR 52u
 #define MW_EVT_MEM_WRITE_ERR 53u
 #define MW_EVT_VDT_DROP_TCP 54u
+#define MW_EVT_TRO_HELD 55u
+#define MW_EVT_TRO_HOLD_OVF 56u
+#define MW_EVT_TRO_REINJ 57u
+#define MW_EVT_TRO_DEFER 58u
+#define MW_EVT_TRO_DRAIN 59u
+#define MW_EVT_TRO_HELD_ERR 60u
 #define MW_EVT_COUNT 64u
 #define MW_COUNTER(index) (MW_REG_COUNTER_BASE + 8u * (index))
 

@@ -6,7 +6,7 @@ TRO_SOURCES := -Irtl/include -f rtl/common/common.f -f rtl/tro/tro.f dv/sva/mw_c
 # reset used both synchronously and asynchronously.
 TRO_WAIVE := -Wno-SYNCASYNCNET
 TRO_FLAGS := --cc --exe --build --assert -Wall $(TRO_WAIVE) -j 4 --x-assign unique --x-initial unique \
-  --top-module mw_tro
+  --top-module mw_tro -GHOLD=0
 
 UNIT_TESTS += test-tro
 
@@ -23,3 +23,15 @@ test-tro:
 	  { echo "FAIL test-tro (16 slots)"; exit 1; }
 	timeout 100 $(TRO_BUILD)/full/test_tro +verilator+rand+reset+2 +verilator+seed+6 || \
 	  { echo "FAIL test-tro (full size)"; exit 1; }
+
+# Held segments, drains and re-injection against hand-worked cases
+UNIT_TESTS += test-tro-hold
+
+.PHONY: test-tro-hold
+test-tro-hold:
+	@mkdir -p $(TRO_BUILD)
+	$(VERILATOR) $(subst -GHOLD=0,,$(TRO_FLAGS)) -GHOLD=1 -GSLOTS=16 -GHELD_FLOWS=2 -Mdir $(TRO_BUILD)/hold \
+	  -o test_hold $(TRO_SOURCES) $(CURDIR)/dv/unit/tro/test_hold.cpp > $(TRO_BUILD)/hold.log 2>&1 || \
+	  { cat $(TRO_BUILD)/hold.log; echo "FAIL test-tro-hold (build)"; exit 1; }
+	timeout 100 $(TRO_BUILD)/hold/test_hold +verilator+rand+reset+2 +verilator+seed+8 || \
+	  { echo "FAIL test-tro-hold"; exit 1; }
