@@ -31,11 +31,27 @@ Ports
    * - ``epoch``
      - out
      - 8
-     - Epoch stamped on new frames, 0 (the swap is not built)
-   * - ``stamp``, ``done_valid``, ``done_epoch``
+     - Epoch stamped on new frames
+   * - ``stamp``
      - in
-     - 1, 1, 8
-     - Epoch accounting for the swap, not used yet
+     - 1
+     - mw_prs took a first beat in the previous cycle, stamped with that cycle's ``epoch``
+   * - ``done_valid``, ``done_epoch``
+     - in
+     - 1, 8
+     - mw_vdt freed a frame with this stamp
+   * - ``held_done_valid``, ``held_done_epoch``
+     - in
+     - 1, 8
+     - The END of a held frame with this stamp passed mw_vdt
+   * - ``swap_irq``
+     - out
+     - 1
+     - ``IRQ_STATUS`` bit 2 and ``IRQ_ENABLE`` bit 2, joined with mw_hif's ``irq`` at the top
+   * - ``csr_evt``
+     - out
+     - 2
+     - Event pulses of swaps taken and refused (counters 88 and 89)
    * - ``parse_action`` to ``buckets_log2``
      - out
      - 
@@ -62,11 +78,11 @@ Ports
      - ``STATUS.INIT_DONE``
    * - ``evt``
      - in
-     - 64
+     - 128
      - Event bits, counter n counts bit n
 
-``COUNTERS`` (default 55) sets the number of counters that are built. Counters from
-``COUNTERS`` to 63 are reserved and read 0.
+``COUNTERS`` (default 104) sets the number of counters that are built. Counter slots from
+``COUNTERS`` to 127 are reserved and read 0.
 
 Access timing
 -------------
@@ -75,7 +91,7 @@ The write address and the write data are taken independently, in either order or
 same cycle, and each is held in a register until both are present. The write is applied in
 the next cycle and the B response is offered in the cycle after that. A new address or data
 beat is taken only after the B response has been accepted, so one write is in flight at a
-time. A read takes two cycles from AR to R, and the next AR is taken after the R response.
+time. A read takes three cycles from AR to R, and the next AR is taken after the R response.
 ``awready``, ``wready`` and ``arready`` are low in reset and in the first cycle after it, so
 an access offered in the first cycle after reset is taken one cycle later.
 
@@ -103,17 +119,24 @@ B response.
 Event counters
 --------------
 
-Each counter is a 64-bit register that adds its event bit every cycle, so every unit may
-raise an event every cycle and none is lost. The event bits are registered once on entry,
-so a count appears two cycles after its event. A read of a counter's low word (offset
-``0x1000 + 8n``) returns bits 31:0 and keeps bits 63:32 of the same value, together with n.
-A later read of offset ``0x1004 + 8n`` returns the kept high word if n matches, and the live
-high word otherwise. The kept word is replaced only by the next low-word read, so other
-register reads may come between the two halves.
+Each counter adds its event bit every cycle, so every unit may raise an event every cycle
+and none is lost. The event bits are registered once on entry, so a count appears in the low
+word two cycles after its event. To keep the increment at 32 bits, a counter is split into a
+low word, a carry flop and a high word. The low word adds the event, the carry flop records
+that the low word wrapped, and the high word adds the carry one cycle later. The counter's
+value in every cycle is therefore {high + carry, low}.
+
+The read port selects the low word, the high word and the carry of counter n (address bits
+9:3) in the cycle after the AR is taken and registers them, and the next cycle adds the carry
+to the high word. This is why a read takes three cycles. The read returns the requested word
+and keeps the other word of the same sample, with n and which word it is. The next read of
+that other word of counter n returns the kept word and ends the pair, so software may read
+the two halves in either order. Any other counter read starts a new pair, and reads of other
+registers leave the pair open.
 
 ``CONTROL.COUNTER_CLEAR`` zeroes every counter two cycles after the write is applied. Events
 registered in the cycle of the clear are lost with the old values, and later events count
-from 0. The kept high word is not cleared, so a pair read across a clear stays consistent.
+from 0. The kept word is not cleared, so a pair read across a clear stays consistent.
 
 Time base
 ---------
@@ -123,12 +146,26 @@ every ``TICK_DIV`` cycles (reset value 40,000, which is 100 us). A ``TICK_DIV`` 
 ``tick``. When ``TICK_DIV`` is written below the cycles already counted in the current
 period, the period ends in the next cycle.
 
-Not built
----------
+Epoch swap
+----------
 
-The epoch swap is not built. ``epoch`` is always 0, ``STATUS.SWAP_PENDING`` reads 0,
-``STATUS.ACTIVE_BANK`` reads 0 (bit 0 of the epoch), a write to ``CONTROL.SWAP`` has no
-effect, and the ``stamp`` and ``done_*`` inputs are not used.
+A ``CONTROL.SWAP`` write is decided in the cycle the write is applied, together with the other
+register writes. If no swap is pending, ``epoch`` increments at that edge and
+``SWAP_PENDING`` is set, so the B response already sees the new epoch. Otherwise the write
+is refused and pulses ``csr_evt[1]``.
+
+Two 16-bit counts hold the frames in flight of the two live epochs, indexed by bit 0 of the
+stamp. ``stamp`` adds one to the count of the epoch of the previous cycle, because mw_prs
+raises it one cycle after it sampled ``epoch``. ``done_valid`` and ``held_done_valid`` each
+subtract one from the count of their epoch, and all three may come in one cycle. The swap
+has drained when the old epoch's count is zero in a cycle in which the epoch of the previous
+cycle already equals the new one, so a stamp of the old epoch can no longer be on its way.
+``SWAP_PENDING`` then clears and ``IRQ_STATUS`` bit 2 is set in the same edge. With no frame
+in flight, that edge ends the second cycle after the one in which the write is applied. A write of 1 to bit 2 of
+``IRQ_STATUS`` clears it at the write, and a drain in the same cycle wins.
+
+16 bits are enough because every frame between its stamp and its done holds at least one of
+the 4,096 buffer cells, and held frames leave the count at their END.
 
 Test
 ----
@@ -141,10 +178,21 @@ in the first cycle), each register written and read back with full and partial s
 register outputs after every write, every table-write pulse field by field against the
 registers at the command, the ``FLOW_START`` and ``IRQ_STATUS`` pulses, that ``CONTROL.SWAP``
 changes nothing, the tick period at several ``TICK_DIV`` values and at the reset value, and
-``time_now``. Events are driven at random on all 64 bits, and counters are preloaded through
-the hierarchy close to the 2^32 carry, so a torn low and high pair would be off by 2^32. Each
-read must lie between the count of driven events two cycles before the AR and the count at
-the R response. Counter clears run with events on, and a final quiet read of every counter is
+``time_now``. The swap part acts as mw_prs and mw_vdt: it stamps frames at random rates with
+the epoch seen in the previous cycle and finishes them after random delays through both done
+ports. It checks that a swap taken changes ``EPOCH`` and ``ACTIVE_BANK`` by the write response,
+that ``STATUS.SWAP_PENDING`` reads set until the drain, that the drain interrupt never rises
+while a frame of the old epoch is in flight and rises within six cycles after the last one
+leaves, that one to three swaps written while a frame of the old epoch is held for 400 cycles
+are refused, that the swap and refusal events match the model's counts, and that a reset in
+mid-swap followed by a swap in the first cycle starts again from epoch 0. Events are driven at
+random on all 128 bits, and counters are preloaded through
+the hierarchy close to the 2^32 carry, so a torn pair or a carry lost across the split would
+be off by 2^32. Pairs are read low word first or high word first at random, sometimes with
+another read between them. Each pair must lie between the count of driven events two cycles
+before the first AR and the count at its R response. Counter clears run with events on, and a final quiet read of every counter is
 exact. Resets come in mid-traffic, followed by accesses in the first cycle. The checker
 ``mw_csr_chk`` holds the AXI4-Lite response rules, one access in flight per direction, the
-pulse lengths and the time base steps.
+pulse lengths, the time base steps, and for the swap that the epoch moves by one only when a
+swap is taken, that the pending bit falls only with the old count at zero, and that no
+in-flight count wraps.

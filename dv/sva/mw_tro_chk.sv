@@ -52,7 +52,26 @@ module mw_tro_chk #(
     input logic [222:0] tro_wr_data,
     input logic         tro_drain_new,
     input logic         tro_drain_go,
-    input logic         tro_good_end
+    input logic         tro_good_end,
+
+    // Internal: drain order, deferred queue and the release of deferred packets
+    input logic        tro_pend_drain,
+    input logic [ 7:0] tro_order,
+    input logic [ 2:0] tro_order_cnt,
+    input logic [15:0] tro_pend_dist0,
+    input logic [15:0] tro_pend_dist1,
+    input logic [15:0] tro_pend_dist2,
+    input logic [15:0] tro_pend_dist3,
+    input logic        tro_rij_room,
+    input logic        tro_dr_free_found,
+    input logic        tro_end_dr_hit,
+    input logic        tro_defer_s3,
+    input logic        tro_defer_room,
+    input logic        tro_valid_s3,
+    input logic        tro_start_s3,
+    input logic        tro_fromq_s3,
+    input logic        tro_draining,
+    input logic [ 3:0] tro_left_at
 );
 
   default clocking @(posedge clk);
@@ -190,6 +209,40 @@ module mw_tro_chk #(
       tro_wr_data[HeldCnt+:3] <= 3'd4 &&
       tro_wr_data[HeldCnt+:3] == wr_held);
 
+  // Held frames leave for re-injection in sequence order
+  logic [15:0] pend_dist[4];
+  assign pend_dist[0] = tro_pend_dist0;
+  assign pend_dist[1] = tro_pend_dist1;
+  assign pend_dist[2] = tro_pend_dist2;
+  assign pend_dist[3] = tro_pend_dist3;
+  logic order_sorted;
+  always_comb begin
+    order_sorted = 1'b1;
+    for (int k = 0; k + 1 < 4; k++) begin
+      if (k + 1 < int'(tro_order_cnt) &&
+          pend_dist[tro_order[2*k+:2]] > pend_dist[tro_order[2*(k+1)+:2]]) begin
+        order_sorted = 1'b0;
+      end
+    end
+  end
+  a_drain_in_sequence :
+  assert property (tro_drain_go |-> order_sorted && tro_order_cnt != 3'd0 && tro_order_cnt <= 3'd4);
+
+  // A drain that has an entry never waits for room in the job queue
+  a_rij_room :
+  assert property (tro_good_end && tro_pend_drain && (tro_end_dr_hit || tro_dr_free_found) |->
+      tro_rij_room);
+
+  // The deferred queue is sized never to fill, because a full queue could hold up the
+  // re-injected frames that would empty it
+  a_defer_room :
+  assert property (tro_valid_s3 && tro_defer_s3 |-> tro_defer_room);
+
+  // A packet taken from the deferred queue finds its drain with nothing left to re-inject
+  a_release_done :
+  assert property (tro_valid_s3 && tro_start_s3 && tro_fromq_s3 |-> tro_draining &&
+      tro_left_at == 4'd0);
+
   // A drain starts only at a good END
   a_drain_at_good_end :
   assert property (tro_drain_go || tro_drain_new |-> tro_good_end);
@@ -261,5 +314,22 @@ bind mw_tro mw_tro_chk #(
     .tro_wr_data   (tro_wr_data),
     .tro_drain_new (tro_drain_new),
     .tro_drain_go  (tro_drain_go),
-    .tro_good_end  (tro_good_end)
+    .tro_good_end  (tro_good_end),
+    .tro_pend_drain(tro_pend_drain),
+    .tro_order     (tro_order),
+    .tro_order_cnt (tro_order_cnt),
+    .tro_pend_dist0(tro_pend_dist[0]),
+    .tro_pend_dist1(tro_pend_dist[1]),
+    .tro_pend_dist2(tro_pend_dist[2]),
+    .tro_pend_dist3(tro_pend_dist[3]),
+    .tro_rij_room  (tro_rij_room),
+    .tro_dr_free_found(tro_dr_free_found),
+    .tro_end_dr_hit(tro_end_dr_hit),
+    .tro_defer_s3  (tro_defer_s3),
+    .tro_defer_room(tro_defer_room),
+    .tro_valid_s3  (tro_valid_s3),
+    .tro_start_s3  (tro_start_s3),
+    .tro_fromq_s3  (tro_fromq_s3),
+    .tro_draining  (tro_draining),
+    .tro_left_at   (dr_left[tro_dr_at])
 );

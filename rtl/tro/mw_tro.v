@@ -245,7 +245,8 @@ module mw_tro (
   wire tro_out_ready;
   wire tro_defer_room;
   wire tro_defer_s3;
-  wire tro_advance = tro_out_ready && (tro_defer_room || !tro_defer_s3);
+  wire tro_hold_wait;
+  wire tro_advance = tro_out_ready && (tro_defer_room || !tro_defer_s3) && !tro_hold_wait;
 
   // Input: records from mw_flw, or deferred packets once their drain is done.
   // The source changes only between packets.
@@ -554,7 +555,7 @@ module mw_tro (
     tro_pos_found = 1'b0;
     tro_pos = 2'd0;
     for (i = 0; i < 4; i = i + 1) begin
-      if (tro_e_valid[i] && (tro_e_dist[i] <= tro_gap) &&
+      if (tro_window && tro_e_valid[i] && (tro_e_dist[i] <= tro_gap) &&
           ({1'b0, tro_gap} + {3'd0, tro_len} <= {1'b0, tro_e_dist[i]} + {3'd0, tro_e_len[i]})) begin
         tro_dup = 1'b1;
       end
@@ -571,7 +572,7 @@ module mw_tro (
   wire [HELD_IDX_W-1:0] tro_alloc_index;
   wire tro_alloc_fresh;
   wire tro_move_room;
-  wire tro_can_hold = tro_hold_on && tro_window && tro_pos_found && tro_move_room &&
+  wire tro_can_hold = tro_hold_on && tro_window && tro_pos_found &&
       (tro_held_valid || tro_alloc_valid);
 
   // ---------------------------------------------------------------------------
@@ -612,12 +613,30 @@ module mw_tro (
   end
 
   wire tro_draining = |tro_dr_hit;
-  assign tro_release = |tro_dr_done;
+  // The queue gives out one packet at a time, and only when the head's drain has
+  // nothing more to re-inject. Taking the next one before the last one's END has
+  // been decided could let that END start a new drain behind the packet's back.
+  wire [REC_SLOT_W-1:0] tro_q_rec_slot = tro_q_record[REC_W-REC_TYPE_W-1-:REC_SLOT_W];
+  wire [SLOT_W-1:0] tro_q_slot = tro_q_rec_slot[SLOT_W-1:0];
+  reg tro_q_head_done;
+
+  always @* begin
+    tro_q_head_done = 1'b0;
+    for (i = 0; i < DRAINS; i = i + 1) begin
+      if (tro_dr_done[i] && (dr_slot[i] == tro_q_slot)) begin
+        tro_q_head_done = 1'b1;
+      end
+    end
+  end
+
+  wire tro_q_in_flight = (tro_valid_s1 && tro_fromq_s1) || (tro_valid_s2 && tro_fromq_s2) ||
+      (tro_valid_s3 && tro_fromq_s3);
+  assign tro_release = tro_q_head_done && !tro_q_in_flight;
 
   // A START of a draining slot waits in the deferred queue, and so does a
   // released one whose slot has started another drain meanwhile
-  wire tro_defer_start = tro_hold_on && tro_start_s3 && tro_has_slot && tro_draining && !tro_reinj &&
-      (!tro_fromq_s3 || (dr_left[tro_dr_at] != 4'd0));
+  wire tro_defer_start = tro_hold_on && tro_start_s3 && tro_has_slot && tro_draining &&
+      !tro_reinj && !tro_fromq_s3;
 
   // ---------------------------------------------------------------------------
   // Decision
@@ -897,7 +916,11 @@ module mw_tro (
   // Moves, allocation and drain jobs at a good END
   wire [HELD_IDX_W-1:0] tro_pend_idx = tro_pend_slice[SL_HELD_IDX+:HELD_IDX_W];
   wire tro_move_push = tro_good_end && tro_pend_hold;
-  reg [15:0] tro_moves_pushed;
+
+  // A hold waits at its START while the move queue is full. Moves need only
+  // mw_pbf and mw_mem, so the wait always ends.
+  assign tro_hold_wait = tro_valid_s3 && tro_start_s3 && tro_hold && !tro_move_room;
+  reg  [15:0] tro_moves_pushed;
   wire [15:0] tro_moved;
 
   always @(posedge clk or negedge rst_n) begin
@@ -928,7 +951,7 @@ module mw_tro (
         // Deferred from mw_flw counts up, released and decided counts down
         if (!tro_fromq_s3) begin
           dr_defer[tro_dr_at] <= dr_defer[tro_dr_at] + 6'd1;
-        end else if (!tro_defer_start) begin
+        end else begin
           dr_defer[tro_dr_at] <= dr_defer[tro_dr_at] - 6'd1;
         end
       end
@@ -1170,7 +1193,7 @@ module mw_tro (
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (tro_valid_s3 && !tro_defer_s3),
+      .in_valid (tro_valid_s3 && !tro_defer_s3 && !tro_hold_wait),
       .in_ready (tro_out_ready),
       .in_data  ({tro_type_s3, tro_slot_s3, tro_flow_s3, tro_tag_s3, tro_out_data}),
       .out_valid(dn_valid),
@@ -1181,7 +1204,7 @@ module mw_tro (
   assign {dn_type, dn_slot, dn_flow, dn_tag, dn_data} = tro_out_record;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire tro_unused_q = &{1'b0, tro_q_count, tro_held_cnt, dr_flow[0]};
+  wire tro_unused_q = &{1'b0, tro_q_count, tro_held_cnt, dr_flow[0], tro_q_rec_slot};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -50,6 +50,8 @@ module mw_vdt (
     time_now,
     done_valid,
     done_epoch,
+    held_done_valid,
+    held_done_epoch,
     init_done,
     evt
 );
@@ -114,6 +116,8 @@ module mw_vdt (
   input wire [63:0] time_now;
   output wire done_valid;
   output wire [EPOCH_W-1:0] done_epoch;
+  output wire held_done_valid;
+  output wire [EPOCH_W-1:0] held_done_epoch;
   output wire init_done;
   output wire [8:0] evt;
 
@@ -152,6 +156,14 @@ module mw_vdt (
   integer i;
 
   // ---------------------------------------------------------------------------
+  // Held END, driven by the held-packet hunk: a held packet has no verdict and
+  // no egress, so its stamp is finished here
+  wire vdt_held_done;
+  wire [EPOCH_W-1:0] vdt_held_epoch;
+
+  assign held_done_valid = vdt_held_done;
+  assign held_done_epoch = vdt_held_epoch;
+
   // Mirror requests, not built
 
   assign mir_valid = 1'b0;
@@ -488,6 +500,10 @@ module mw_vdt (
   wire vdt_drop_room;
   wire vdt_alert_room;
   wire vdt_decide = vdt_fire_s2 && vdt_end_s2;
+
+  // A held packet's stamp is done at its good END; its re-injected copy is stamped again
+  assign vdt_held_done  = vdt_decide && vdt_pkt_held && vdt_good;
+  assign vdt_held_epoch = vdt_pkt_epoch;
   reg  vdt_ev_valid;
 
   assign vdt_block_s2 = vdt_valid_s2 &&

@@ -1,4 +1,6 @@
 // mw_tro held segments: hold, move to DRAM, drain, re-injection and deferral
+#include <algorithm>
+#include <array>
 #include <cstdint>
 #include <cstdio>
 #include <deque>
@@ -6,10 +8,15 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <tuple>
 #include <vector>
 
 #include "Vmw_tro.h"
 #include "verilated.h"
+
+#ifndef HELD_FLOWS
+#define HELD_FLOWS 2
+#endif
 
 namespace {
 
@@ -48,7 +55,12 @@ struct Rec {
 };
 
 // Bytes of a frame in the packet buffer: cells from the handle on, in order
-uint8_t cell_byte(unsigned cell, unsigned k) { return uint8_t(cell * 7 + k * 13 + 1); }
+// The first two bytes of a cell hold its index, so a re-injected frame names its handle.
+uint8_t cell_byte(unsigned cell, unsigned k) {
+  if (k == 0) return uint8_t(cell);
+  if (k == 1) return uint8_t(cell >> 8);
+  return uint8_t(cell * 7 + k * 13 + 1);
+}
 
 struct Seg {
   uint32_t seq, len;
@@ -215,6 +227,12 @@ struct Harness {
               uint32_t(get(d.dn_data, kStStreamOff, 32)), bool(get(d.dn_data, kStDisc, 1)),
               bool(get(d.dn_data, kStAnom, 1)), bool(get(d.dn_data, kStReinj, 1)),
               uint32_t(get(d.dn_data, kStSeq, 32))};
+        if (!out.empty() && out.back().type == kStart && o.type != kEnd) {
+          char buf[200];
+          std::snprintf(buf, sizeof buf, "START slot %u seq %u followed by type %d slot %u seq %u", out.back().slot,
+                        out.back().seq, o.type, o.slot, o.seq);
+          fail(buf);
+        }
         out.push_back(o);
       }
       if (d.drain_valid) msgs.push_back({int(d.drain_kind), unsigned(d.drain_slot)});
@@ -324,6 +342,415 @@ struct Harness {
   }
 };
 
+
+// ---------------------------------------------------------------------------
+// Random phase: a TCP model of holds, drains and deferral written from the
+// ordering rules, checked per flow against the unit's output, drain messages,
+// re-injected frames and freed cells.
+
+struct ExpStart {
+  uint32_t seq;
+  int act, scan_off, scan_len;
+  uint32_t stream_off;
+  bool disc, anom;
+};
+
+struct HeldSeg {
+  uint32_t seq, len;
+  unsigned handle, frame_len, pos;
+};
+
+struct Pkt {
+  Seg seg;
+  bool good;
+};
+
+struct FlowModel {
+  bool valid = false;
+  uint32_t next = 0, base = 0;
+  std::vector<HeldSeg> held;
+  bool draining = false;
+  int left = 0;
+  std::deque<Pkt> deferred;
+  std::deque<HeldSeg> expect_rij;
+  std::vector<ExpStart> starts;
+  unsigned marks = 0, ends = 0;
+};
+
+struct Model {
+  FlowModel flow[4];
+  uint16_t fail_mode = 0;
+  unsigned holds = 0, overflows = 0, defers = 0, drains = 0, passes = 0;
+  std::map<unsigned, std::pair<unsigned, HeldSeg>> by_handle;  // held frames by handle
+  std::vector<unsigned> held_handles;
+
+  static int64_t dist(uint32_t a, uint32_t b) { return int64_t(int32_t(a - b)); }
+
+  // One packet of slot s, START and END together
+  void packet(unsigned s, const Pkt &p, bool from_defer, int group) {
+    FlowModel &f = flow[s];
+    if (!from_defer) passes++;
+    if (!p.seg.reinj && f.draining && !from_defer) {
+      f.deferred.push_back(p);
+      defers++;
+      return;
+    }
+    bool closed = (fail_mode >> group) & 1;
+    uint32_t first = p.seg.seq, len = p.seg.len, end = first + len;
+    bool init = !f.valid;
+    uint32_t next = init ? first : f.next, base = init ? first : f.base;
+    ExpStart e{first, kNoscan, 0, 0, 0, false, false};
+    bool commit = true, hold = false, drain_all = false, want = false;
+    uint32_t new_next = next;
+    bool reached0 = false;
+    for (auto &h : f.held) reached0 |= h.seq == next;
+    int64_t start_d = dist(first, next), end_d = dist(end, next);
+    if (init || (start_d <= 0 && end_d > 0)) {
+      // New bytes, cut at a held segment that starts inside and ends beyond them
+      uint32_t cut = end;
+      bool cut_any = false;
+      for (auto &h : f.held) {
+        int64_t hs = dist(h.seq, next), he = hs + h.len;
+        if (hs < end_d && he > end_d && dist(h.seq, cut) < 0) {
+          cut = h.seq;
+          cut_any = true;
+        }
+      }
+      bool over = false, reached = false;
+      for (auto &h : f.held) {
+        over |= dist(h.seq, cut) < 0;
+        reached |= dist(h.seq, cut) <= 0;
+      }
+      e.act = kScan;
+      e.scan_off = int(next - first);
+      e.scan_len = int(cut - next);
+      e.stream_off = next - base;
+      e.anom = start_d < 0 || cut_any || over;
+      new_next = cut;
+      want = reached;
+    } else if (end_d <= 0) {
+      want = reached0;
+    } else {
+      bool dup = false;
+      for (auto &h : f.held) dup |= dist(first, h.seq) >= 0 && dist(h.seq + h.len, end) >= 0;
+      if (dup) {
+        want = reached0;
+      } else if (end_d < 65536 && f.held.size() < 4) {
+        e.act = kHold;
+        hold = true;
+        want = reached0;
+      } else if (closed) {
+        e.act = kDrop;
+        commit = false;
+      } else {
+        e.act = kScan;
+        e.disc = true;
+        e.scan_len = int(len);
+        e.stream_off = first - base;
+        new_next = end;
+        drain_all = true;
+      }
+    }
+    f.starts.push_back(e);
+    bool good = p.good;
+    bool drain = good && commit && !f.held.empty() && (drain_all || want);
+    if (good && commit) {
+      f.valid = true;
+      f.base = base;
+      f.next = new_next;
+    }
+    if (good && (e.act == kDrop || e.disc)) overflows++;
+    if (good && hold) {
+      unsigned pos = 0;
+      while (true) {
+        bool used = false;
+        for (auto &h : f.held) used |= h.pos == pos;
+        if (!used) break;
+        pos++;
+      }
+      HeldSeg h{first, len, p.seg.handle, p.seg.frame_len, pos};
+      f.held.push_back(h);
+      holds++;
+      by_handle[p.seg.handle] = {s, h};
+      held_handles.push_back(p.seg.handle);
+    }
+    int left_after = f.left - ((p.seg.reinj && f.draining) ? 1 : 0);
+    if (drain) {
+      // Every held frame, by distance from the next before this packet, then entry
+      std::vector<HeldSeg> order = f.held;
+      std::stable_sort(order.begin(), order.end(), [&](const HeldSeg &a, const HeldSeg &b) {
+        uint16_t da = uint16_t(a.seq - next), db = uint16_t(b.seq - next);
+        return da != db ? da < db : a.pos < b.pos;
+      });
+      for (auto &h : order) f.expect_rij.push_back(h);
+      if (!f.draining) {
+        f.marks++;
+        drains++;
+        f.draining = true;
+        f.left = int(order.size());
+      } else {
+        f.left = left_after + int(order.size());
+      }
+      f.held.clear();
+    } else if (f.draining) {
+      f.left = left_after;
+      if (left_after == 0 && f.deferred.empty()) {
+        f.draining = false;
+        f.ends++;
+      }
+    }
+    // Release deferred packets once nothing is left to re-inject
+    while (f.draining && f.left == 0 && !f.deferred.empty()) {
+      Pkt q = f.deferred.front();
+      f.deferred.pop_front();
+      packet(s, q, true, group);
+    }
+  }
+};
+
+
+#if HELD_FLOWS > 2
+// Sender of one flow: the highest byte sent and the ranges not yet delivered
+struct Sender {
+  uint32_t isn = 0, hi = 0;
+  std::vector<std::pair<uint32_t, uint32_t>> missing;
+  unsigned since_mark = 0;
+};
+
+void random_phase(Harness &h) {
+  Model m;
+  m.fail_mode = 2;
+  h.fail_mode = 2;
+  h.busy_percent = 30;
+  h.out.clear();
+  h.msgs.clear();
+  h.rij_frames.clear();
+  h.freed.clear();
+  for (auto &c : h.hold_count) c = 0;
+  const unsigned flows = 4;
+  Sender snd[flows];
+  bool rtl_busy[flows] = {};
+  unsigned handle = 1000;
+  size_t msgs_seen = 0, frames_seen = 0;
+  std::vector<ExpStart> got[flows];
+  std::map<unsigned, unsigned> flow_of_slot;
+  for (unsigned f = 0; f < flows; f++) {
+    h.fill(f, 0x200 + f);
+    snd[f].isn = 100000u * (f + 1) + (f == 3 ? 0xFFFF0000u : 0);
+    snd[f].hi = snd[f].isn;
+  }
+  h.out.clear();
+  h.msgs.clear();
+
+  auto push = [&](unsigned f, uint32_t seq, uint32_t len, bool good, bool reinj, unsigned hd) {
+    Seg sg{seq, len, hd, 54 + len};
+    sg.reinj = reinj;
+    int group = f >= 2 ? 1 : 0;
+    h.up.push_back(start_rec(f, 0x200 + f, sg, group));
+    h.up.push_back(end_rec(f, 0x200 + f, sg, good));
+    m.packet(f, Pkt{sg, good}, false, group);
+    if (!reinj) snd[f].since_mark++;
+  };
+
+  auto next_handle = [&](uint32_t len) {
+    unsigned hd = handle;
+    handle += (54 + len + 255) / 256;
+    if (handle > 4000) handle = 1000;
+    return hd;
+  };
+
+  // Take what the unit did since the last call
+  auto observe = [&]() {
+    for (; msgs_seen < h.msgs.size(); msgs_seen++) {
+      auto &msg = h.msgs[msgs_seen];
+      if (msg.slot >= flows) {
+        h.fail("drain message for an unused slot");
+        continue;
+      }
+      if (msg.kind == kMark) {
+        if (rtl_busy[msg.slot]) h.fail("second DRAIN_MARK without DRAIN_END");
+        rtl_busy[msg.slot] = true;
+        snd[msg.slot].since_mark = 0;
+      } else if (msg.kind == kDrainEnd) {
+        if (!rtl_busy[msg.slot]) h.fail("DRAIN_END without DRAIN_MARK");
+        rtl_busy[msg.slot] = false;
+      }
+    }
+    for (; frames_seen < h.rij_frames.size(); frames_seen++) {
+      auto &fr = h.rij_frames[frames_seen];
+      unsigned hd = fr.size() >= 2 ? fr[0] | (fr[1] << 8) : 0;
+      auto it = m.by_handle.find(hd);
+      if (it == m.by_handle.end()) {
+        h.fail("re-injected frame of no held packet");
+        continue;
+      }
+      unsigned f = it->second.first;
+      HeldSeg hs = it->second.second;
+      Seg ref{hs.seq, hs.len, hs.handle, hs.frame_len};
+      if (fr != Harness::frame_bytes(ref)) h.fail("re-injected frame bytes");
+      if (m.flow[f].expect_rij.empty() || m.flow[f].expect_rij.front().handle != hd) {
+        h.fail("re-injected frame out of sequence order");
+      } else {
+        m.flow[f].expect_rij.pop_front();
+      }
+      push(f, hs.seq, hs.len, true, true, next_handle(hs.len));
+    }
+  };
+
+  const unsigned packets = 1500;
+  for (unsigned n = 0; n < packets; n++) {
+    // Wait for room: a few records queued, and no flow with many packets behind a drain
+    for (int w = 0; w < 3000 && h.up.size() > 8; w++) {
+      h.tick();
+      observe();
+    }
+    unsigned f = h.rng() % flows;
+    Sender &sd = snd[f];
+    if ((rtl_busy[f] || m.flow[f].draining) && sd.since_mark >= 2) {
+      h.run(5);
+      observe();
+      continue;
+    }
+    uint32_t len = 1 + h.rng() % (h.chance(20) ? 1400 : 300);
+    int pick = int(h.rng() % 100);
+    bool good = !h.chance(5);
+    uint32_t seq;
+    // With a gap open, fill it half of the time (oldest first in most cases)
+    int action = 0;
+    if (sd.hi != sd.isn) {
+      if (!sd.missing.empty() && pick < 8) {
+        action = 4;
+      } else if (!sd.missing.empty() && pick < 50) {
+        action = 2;
+      } else {
+        int p2 = int(h.rng() % 100);
+        action = p2 < 75 ? 0 : (p2 < 87 ? 1 : 3);
+      }
+    }
+    if (action == 0) {
+      seq = sd.hi;
+      sd.hi += len;
+      if (!good) sd.missing.push_back({seq, len});
+    } else if (action == 1) {
+      uint32_t gap = 1 + h.rng() % 800;
+      sd.missing.push_back({sd.hi, gap});
+      seq = sd.hi + gap;
+      sd.hi = seq + len;
+      if (!good) sd.missing.push_back({seq, len});
+    } else if (action == 2) {
+      size_t k = h.chance(70) ? 0 : h.rng() % sd.missing.size();
+      auto mr = sd.missing[k];
+      uint32_t before = h.chance(30) ? h.rng() % 40 : 0;
+      uint32_t after = h.chance(30) ? h.rng() % 40 : 0;
+      if (int32_t(mr.first - before - sd.isn) < 0) before = 0;
+      if (int32_t(sd.hi - (mr.first + mr.second + after)) < 0) after = 0;
+      seq = mr.first - before;
+      len = mr.second + before + after;
+      if (len > 9000) len = 9000;
+      if (good) sd.missing.erase(sd.missing.begin() + long(k));
+    } else if (action == 4) {
+      // One retransmission from the oldest gap to the highest byte sent
+      seq = sd.missing[0].first;
+      len = sd.hi - seq;
+      if (len > 9000) len = 9000;
+      if (good) {
+        uint32_t end = seq + len;
+        std::vector<std::pair<uint32_t, uint32_t>> rest;
+        for (auto &mr : sd.missing)
+          if (int32_t(mr.first + mr.second - end) > 0) rest.push_back(mr);
+        sd.missing = rest;
+      }
+    } else {
+      uint32_t span = sd.hi - sd.isn;
+      uint32_t off = h.rng() % span;
+      seq = sd.isn + off;
+      if (len > span - off) len = span - off;
+    }
+    push(f, seq, len, good, false, next_handle(len));
+    h.run(int(h.rng() % 4));
+    observe();
+  }
+
+  // Close every gap from the model's next, then let everything finish
+  for (int round = 0; round < 200; round++) {
+    bool idle = true;
+    for (unsigned f = 0; f < flows; f++) {
+      FlowModel &fm = m.flow[f];
+      if (fm.draining || rtl_busy[f] || !fm.expect_rij.empty()) {
+        idle = false;
+        continue;
+      }
+      if (fm.valid && (int32_t(snd[f].hi - fm.next) > 0 || !fm.held.empty())) {
+        uint32_t len = std::min<uint32_t>(snd[f].hi - fm.next, 1000);
+        if (len == 0) len = 1;
+        push(f, fm.next, len, true, false, next_handle(len));
+        idle = false;
+      }
+    }
+    for (int w = 0; w < 400; w++) {
+      h.tick();
+      observe();
+    }
+    if (idle && h.up.empty()) break;
+  }
+  h.run(500);
+  observe();
+
+  // Per-flow output against the model
+  for (auto &o : h.out) {
+    if (o.type != kStart) continue;
+    if (o.slot >= flows) {
+      h.fail("output for an unused slot");
+      continue;
+    }
+    got[o.slot].push_back(ExpStart{o.seq, o.act, o.scan_off, o.scan_len, o.stream_off, o.disc, o.anom});
+  }
+  for (unsigned f = 0; f < flows; f++) {
+    auto &want = m.flow[f].starts;
+    if (got[f].size() != want.size()) {
+      h.fail("flow " + std::to_string(f) + ": " + std::to_string(got[f].size()) + " STARTs out, model " +
+             std::to_string(want.size()));
+    }
+    for (size_t k = 0; k < std::min(got[f].size(), want.size()); k++) {
+      auto &g = got[f][k];
+      auto &w = want[k];
+      if (g.seq != w.seq || g.act != w.act || g.scan_off != w.scan_off || g.scan_len != w.scan_len ||
+          (w.act == kScan && g.stream_off != w.stream_off) || g.disc != w.disc || g.anom != w.anom) {
+        char buf[300];
+        std::snprintf(buf, sizeof buf,
+                      "flow %u START %zu: seq %u act %d off %d len %d stream %u disc %d anom %d, model seq %u "
+                      "act %d off %d len %d stream %u disc %d anom %d",
+                      f, k, g.seq, g.act, g.scan_off, g.scan_len, g.stream_off, g.disc, g.anom, w.seq, w.act,
+                      w.scan_off, w.scan_len, w.stream_off, w.disc, w.anom);
+        h.fail(buf);
+        break;
+      }
+    }
+    if (rtl_busy[f]) h.fail("flow " + std::to_string(f) + " still draining at the end");
+    if (!m.flow[f].expect_rij.empty()) h.fail("held frames never re-injected");
+  }
+
+  // Counts: decrements, holds, overflows, moves, frames
+  unsigned passes = 0, marks = 0;
+  for (auto &msg : h.msgs) {
+    passes += msg.kind == kPass;
+    marks += msg.kind == kMark;
+  }
+  if (passes != m.passes) h.fail("DRAIN_PASS messages " + std::to_string(passes) + ", model " + std::to_string(m.passes));
+  if (h.hold_count[0] != m.holds) h.fail("holds counted " + std::to_string(h.hold_count[0]) + ", model " + std::to_string(m.holds));
+  if (h.hold_count[1] != m.overflows) h.fail("overflows counted " + std::to_string(h.hold_count[1]) + ", model " + std::to_string(m.overflows));
+  if (h.hold_count[2] != h.rij_frames.size()) h.fail("re-injected frames counted");
+  if (h.hold_count[3] < m.defers) h.fail("fewer packets deferred than the model");
+  if (h.hold_count[4] != marks) h.fail("drains counted against marks");
+  std::vector<unsigned> freed = h.freed, held = m.held_handles;
+  std::sort(freed.begin(), freed.end());
+  std::sort(held.begin(), held.end());
+  if (freed != held) h.fail("freed cells differ from the held frames");
+  std::printf("  [random] %u packets, holds %u overflows %u re-injected %zu deferred %u (model %u) drains %u\n",
+              packets, m.holds, m.overflows, h.rij_frames.size(), h.hold_count[3], m.defers, marks);
+}
+#endif
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -406,9 +833,33 @@ int main(int argc, char **argv) {
   h.run(50);
   h.expect_start(base_starts + 2, 2100, kScan, 0, 100, "held copy scanned whole");
 
-  // A bad END on the gap closer starts nothing
+  // A held segment wholly inside new bytes, ending with them, is overtaken
   base_starts = h.starts();
   size_t frames = h.rij_frames.size();
+  Seg c1{2300, 50, 140, 104}, c0{2200, 150, 150, 204};
+  h.packet(slot, flow, c1);
+  h.packet(slot, flow, c0);
+  h.run(300);
+  h.expect_start(base_starts, 2300, kHold, 0, 0, "hold 2300");
+  h.expect_start(base_starts + 1, 2200, kScan, 0, 150, "new copy over the held one");
+  if (h.rij_frames.size() != frames + 1) h.fail("overtaken held frame re-injected");
+  Seg rc1 = c1;
+  rc1.reinj = true;
+  rc1.handle = 160;
+  h.packet(slot, flow, rc1);
+  h.run(50);
+  h.expect_start(base_starts + 2, 2300, kNoscan, 0, 0, "overtaken copy passes unscanned");
+  {
+    bool anom = false;
+    size_t n = 0;
+    for (auto &o : h.out)
+      if (o.type == kStart && n++ == base_starts + 1) anom = o.anom;
+    if (!anom) h.fail("overtaken held bytes set the anomaly flag");
+  }
+
+  // A bad END on the gap closer starts nothing
+  base_starts = h.starts();
+  frames = h.rij_frames.size();
   Seg b2{2400, 100, 110, 154}, b1{2200, 200, 120, 254};
   h.packet(slot, flow, b2);
   h.packet(slot, flow, b1, false);
@@ -442,6 +893,19 @@ int main(int argc, char **argv) {
   h.run(800);
   h.expect_start(base_starts + 5, 3500, kScan, 0, 50, "fifth scanned, fail open");
   if (h.rij_frames.size() != frames + 4) h.fail("fail open re-injects the four held frames");
+  // They come back behind next and pass unscanned, which ends the drain
+  for (int k = 0; k < 4; k++) {
+    Seg r{uint32_t(3000 + 100 * k), 50, unsigned(300 + k), 104};
+    r.reinj = true;
+    h.packet(slot, flow, r);
+  }
+  h.run(100);
+  for (int k = 0; k < 4; k++) h.expect_start(base_starts + 6 + k, 3000 + 100 * k, kNoscan, 0, 0, "old held copies");
+  if (h.msgs.empty() || h.msgs.back().kind != kDrainEnd) h.fail("drain after fail open ends");
+
+#if HELD_FLOWS > 2
+  random_phase(h);
+#endif
 
   // Reset in mid-drain, and a FILL in the first cycle after it
   h.reset(5);

@@ -33,5 +33,11 @@ test-tro-hold:
 	$(VERILATOR) $(subst -GHOLD=0,,$(TRO_FLAGS)) -GHOLD=1 -GSLOTS=16 -GHELD_FLOWS=2 -Mdir $(TRO_BUILD)/hold \
 	  -o test_hold $(TRO_SOURCES) $(CURDIR)/dv/unit/tro/test_hold.cpp > $(TRO_BUILD)/hold.log 2>&1 || \
 	  { cat $(TRO_BUILD)/hold.log; echo "FAIL test-tro-hold (build)"; exit 1; }
+	$(VERILATOR) $(subst -GHOLD=0,,$(TRO_FLAGS)) -GHOLD=1 -GSLOTS=16 -GHELD_FLOWS=64 -CFLAGS -DHELD_FLOWS=64 \
+	  -Mdir $(TRO_BUILD)/hold_random -o test_hold $(TRO_SOURCES) $(CURDIR)/dv/unit/tro/test_hold.cpp \
+	  > $(TRO_BUILD)/hold_random.log 2>&1 || \
+	  { cat $(TRO_BUILD)/hold_random.log; echo "FAIL test-tro-hold (build)"; exit 1; }
 	timeout 100 $(TRO_BUILD)/hold/test_hold +verilator+rand+reset+2 +verilator+seed+8 || \
-	  { echo "FAIL test-tro-hold"; exit 1; }
+	  { echo "FAIL test-tro-hold (directed)"; exit 1; }
+	timeout 200 $(TRO_BUILD)/hold_random/test_hold +verilator+rand+reset+2 +verilator+seed+9 || \
+	  { echo "FAIL test-tro-hold (random)"; exit 1; }
