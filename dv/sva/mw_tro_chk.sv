@@ -331,5 +331,5 @@ bind mw_tro mw_tro_chk #(
     .tro_start_s3  (tro_start_s3),
     .tro_fromq_s3  (tro_fromq_s3),
     .tro_draining  (tro_draining),
-    .tro_left_at   (dr_left[tro_dr_at])
+    .tro_left_at   (tro_left_at)
 );

@@ -111,7 +111,6 @@ module mw_tro (
   localparam integer HELD_E_W = CX_HELD_ENTRY_W;
   localparam integer HELD_IDX_W = CX_HELD_IDX_W;
   localparam integer HELD_SLOT_W = HELD_IDX_W + 2;
-  localparam integer DR_W = (DRAINS > 1) ? $clog2(DRAINS) : 1;
   localparam integer DEFER_ADDR_W = $clog2(DEFER_RECORDS);
 
   // Hold event bits
@@ -481,92 +480,47 @@ module mw_tro (
   wire [SEQ_W-1:0] tro_first_off = tro_init_s3 ? {SEQ_W{1'b0}} : tro_first_off_s3;
 
   // ---------------------------------------------------------------------------
-  // Held entries of the flow. An entry keeps the low 16 bits of its stream
-  // offset and its length, and is empty when the length is zero. Its distance
-  // from next is taken modulo 2^16, which is exact because only segments that
-  // end within 64 KiB of next are held.
+  // Held entries against this segment
 
   wire tro_hold_on = (HOLD != 0);
   wire tro_held_valid = tro_hold_on && tro_slice_s3[SL_HELD_VALID];
   wire [2:0] tro_held_cnt = tro_slice_s3[SL_HELD_CNT+:3];
-  wire [15:0] tro_next_rel = tro_next_off_s3[15:0];
-  reg [15:0] tro_e_off[0:3];
-  reg [LEN_W-1:0] tro_e_len[0:3];
-  reg [3:0] tro_e_valid;
-  reg [15:0] tro_e_dist[0:3];
-
-  always @* begin
-    for (i = 0; i < 4; i = i + 1) begin
-      tro_e_off[i]   = tro_slice_s3[SL_HELD_E+HELD_E_W*i+:16];
-      tro_e_len[i]   = tro_slice_s3[SL_HELD_E+HELD_E_W*i+16+:LEN_W];
-      tro_e_valid[i] = tro_held_valid && (tro_e_len[i] != {LEN_W{1'b0}});
-      tro_e_dist[i]  = tro_e_off[i] - tro_next_rel;
-    end
-  end
 
   // New bytes of an in-order or overlapping segment, counted from next
   wire [LEN_W-1:0] tro_new_bytes = tro_in_order ? tro_len : tro_end_diff_s3[LEN_W-1:0];
-
-  // A held entry that starts inside the new bytes and ends beyond them keeps
-  // its bytes, and the scan stops where it starts. An entry wholly inside
-  // is overtaken by the new copy and is re-injected later as old data.
-  reg [LEN_W-1:0] tro_cap;
-  reg tro_cut;
-
-  always @* begin
-    tro_cap = tro_new_bytes;
-    tro_cut = 1'b0;
-    for (i = 0; i < 4; i = i + 1) begin
-      if (tro_e_valid[i] && ({1'b0, tro_e_dist[i]} < {3'd0, tro_new_bytes}) &&
-          ({1'b0, tro_e_dist[i]} + {3'd0, tro_e_len[i]} > {3'd0, tro_new_bytes}) &&
-          (tro_e_dist[i][LEN_W-1:0] < tro_cap)) begin
-        tro_cap = tro_e_dist[i][LEN_W-1:0];
-        tro_cut = 1'b1;
-      end
-    end
-  end
-
-  // Held entries overlapped by the scanned bytes, or at or behind the new next
-  reg tro_held_overlap;
-  reg tro_reached;
-
-  always @* begin
-    tro_held_overlap = 1'b0;
-    tro_reached = 1'b0;
-    for (i = 0; i < 4; i = i + 1) begin
-      if (tro_e_valid[i] && ({1'b0, tro_e_dist[i]} < {3'd0, tro_cap})) begin
-        tro_held_overlap = 1'b1;
-      end
-      if (tro_e_valid[i] && ({1'b0, tro_e_dist[i]} <= {3'd0, tro_cap})) begin
-        tro_reached = 1'b1;
-      end
-    end
-  end
-
-  // A segment beyond next: a copy of held bytes, a hold, or an overflow
   wire [15:0] tro_gap = tro_start_diff_s3[15:0];
   wire tro_window = (tro_end_diff_s3[SEQ_W-1:16] == {(SEQ_W - 16) {1'b0}});
-  reg tro_dup;
-  reg tro_pos_found;
-  reg [1:0] tro_pos;
+  wire [LEN_W-1:0] tro_cap;
+  wire tro_cut;
+  wire tro_held_overlap;
+  wire tro_reached;
+  wire tro_reached_zero;
+  wire tro_dup;
+  wire tro_pos_found;
+  wire [1:0] tro_pos;
+  wire [63:0] tro_e_dist;
 
-  always @* begin
-    tro_dup = 1'b0;
-    tro_pos_found = 1'b0;
-    tro_pos = 2'd0;
-    for (i = 0; i < 4; i = i + 1) begin
-      if (tro_window && tro_e_valid[i] && (tro_e_dist[i] <= tro_gap) &&
-          ({1'b0, tro_gap} + {3'd0, tro_len} <= {1'b0, tro_e_dist[i]} + {3'd0, tro_e_len[i]})) begin
-        tro_dup = 1'b1;
-      end
-    end
-    for (i = 3; i >= 0; i = i - 1) begin
-      if (!tro_e_valid[i]) begin
-        tro_pos_found = 1'b1;
-        tro_pos = i[1:0];
-      end
-    end
-  end
+  mw_tro_held #(
+      .ENTRY_W(HELD_E_W),
+      .LEN_W  (LEN_W)
+  ) u_held (
+      .held_valid  (tro_held_valid),
+      .entries     (tro_slice_s3[SL_HELD_E+:4*HELD_E_W]),
+      .next_rel    (tro_next_off_s3[15:0]),
+      .new_bytes   (tro_new_bytes),
+      .gap         (tro_gap),
+      .len         (tro_len),
+      .window      (tro_window),
+      .cap         (tro_cap),
+      .cut         (tro_cut),
+      .overlap     (tro_held_overlap),
+      .reached     (tro_reached),
+      .reached_zero(tro_reached_zero),
+      .dup         (tro_dup),
+      .pos_found   (tro_pos_found),
+      .pos         (tro_pos),
+      .distance    (tro_e_dist)
+  );
 
   wire tro_alloc_valid;
   wire [HELD_IDX_W-1:0] tro_alloc_index;
@@ -576,62 +530,19 @@ module mw_tro (
       (tro_held_valid || tro_alloc_valid);
 
   // ---------------------------------------------------------------------------
-  // Draining slots: the slot, its flow, re-injected frames still to come and
-  // packets waiting in the deferred queue
+  // Draining slots. An END is matched by its packet's slot.
 
-  // An END is matched by its packet's slot
   reg [SLOT_W-1:0] tro_pend_slot;
   wire [SLOT_W-1:0] tro_dr_key = tro_end_s3 ? tro_pend_slot : tro_index_s3;
-  reg [DRAINS-1:0] dr_busy;
-  reg [SLOT_W-1:0] dr_slot[0:DRAINS-1];
-  reg [REC_FLOW_W-1:0] dr_flow[0:DRAINS-1];
-  reg [3:0] dr_left[0:DRAINS-1];
-  reg [5:0] dr_defer[0:DRAINS-1];
-  reg [DRAINS-1:0] tro_dr_hit;
-  reg [DRAINS-1:0] tro_dr_done;
-  reg tro_dr_free_found;
-  reg [DR_W-1:0] tro_dr_free;
-  reg [DR_W-1:0] tro_dr_at;
-
-  always @* begin
-    tro_dr_free_found = 1'b0;
-    tro_dr_free = {DR_W{1'b0}};
-    tro_dr_at = {DR_W{1'b0}};
-    for (i = 0; i < DRAINS; i = i + 1) begin
-      tro_dr_hit[i]  = dr_busy[i] && (dr_slot[i] == tro_dr_key);
-      tro_dr_done[i] = dr_busy[i] && (dr_left[i] == 4'd0) && (dr_defer[i] != 6'd0);
-      if (tro_dr_hit[i]) begin
-        tro_dr_at = i[DR_W-1:0];
-      end
-    end
-    for (i = DRAINS - 1; i >= 0; i = i - 1) begin
-      if (!dr_busy[i]) begin
-        tro_dr_free_found = 1'b1;
-        tro_dr_free = i[DR_W-1:0];
-      end
-    end
-  end
-
-  wire tro_draining = |tro_dr_hit;
-  // The queue gives out one packet at a time, and only when the head's drain has
-  // nothing more to re-inject. Taking the next one before the last one's END has
-  // been decided could let that END start a new drain behind the packet's back.
   wire [REC_SLOT_W-1:0] tro_q_rec_slot = tro_q_record[REC_W-REC_TYPE_W-1-:REC_SLOT_W];
-  wire [SLOT_W-1:0] tro_q_slot = tro_q_rec_slot[SLOT_W-1:0];
-  reg tro_q_head_done;
-
-  always @* begin
-    tro_q_head_done = 1'b0;
-    for (i = 0; i < DRAINS; i = i + 1) begin
-      if (tro_dr_done[i] && (dr_slot[i] == tro_q_slot)) begin
-        tro_q_head_done = 1'b1;
-      end
-    end
-  end
-
   wire tro_q_in_flight = (tro_valid_s1 && tro_fromq_s1) || (tro_valid_s2 && tro_fromq_s2) ||
       (tro_valid_s3 && tro_fromq_s3);
-  assign tro_release = tro_q_head_done && !tro_q_in_flight;
+  wire tro_draining;
+  wire tro_dr_free_found;
+  wire [3:0] tro_left_at;
+  wire tro_drain_go;
+  wire tro_drain_new;
+  wire tro_drain_end;
 
   // A START of a draining slot waits in the deferred queue, and so does a
   // released one whose slot has started another drain meanwhile
@@ -744,17 +655,6 @@ module mw_tro (
   end
 
   // A drain is wanted when next reaches a held entry
-  reg tro_reached_zero;
-
-  always @* begin
-    tro_reached_zero = 1'b0;
-    for (i = 0; i < 4; i = i + 1) begin
-      if (tro_e_valid[i] && (tro_e_dist[i] == 16'd0)) begin
-        tro_reached_zero = 1'b1;
-      end
-    end
-  end
-
   wire tro_want_drain = tro_held_valid && tro_commit &&
       (tro_drain_all || ((tro_act == TRO_SCAN) ? tro_reached : tro_reached_zero));
 
@@ -801,7 +701,7 @@ module mw_tro (
 
   always @* begin
     for (i = 0; i < 4; i = i + 1) begin
-      tro_new_dist[i] = tro_e_dist[i];
+      tro_new_dist[i] = tro_e_dist[16*i+:16];
     end
     if (tro_hold) begin
       tro_new_dist[tro_pos] = tro_gap;
@@ -894,14 +794,8 @@ module mw_tro (
     end
   end
 
-  // Drain start at the good END: the slot's own entry, else a free one
-  wire tro_end_dr_hit = tro_draining;
   wire tro_rij_room;
-  wire tro_drain_go = tro_good_end && tro_pend_drain && tro_rij_room &&
-      (tro_end_dr_hit || tro_dr_free_found);
-  wire tro_drain_new = tro_drain_go && !tro_end_dr_hit;
-  wire [DR_W-1:0] tro_drain_at = tro_end_dr_hit ? tro_dr_at : tro_dr_free;
-  wire tro_reinj_end = tro_end_fire && tro_pend_reinj && tro_end_dr_hit;
+  wire tro_end_dr_hit = tro_draining;
 
   // Slice written at a good END: with the held entries cleared if they drain
   reg [SLICE_W-1:0] tro_commit_slice;
@@ -931,73 +825,44 @@ module mw_tro (
     end
   end
 
-  // The drain ends at an END that leaves nothing to re-inject or release
-  wire [3:0] tro_left_after = dr_left[tro_dr_at] - {3'd0, tro_reinj_end};
-  wire tro_drain_end = tro_end_fire && tro_end_dr_hit && !tro_drain_go &&
-      (tro_left_after == 4'd0) && (dr_defer[tro_dr_at] == 6'd0);
+  // Deferral counts, drain starts and ends, and the channel to mw_flw
+  wire tro_defer_count = tro_fire_s3 && tro_start_s3 && tro_has_slot && tro_draining &&
+      tro_hold_on && !tro_reinj;
 
-  // Drain table updates
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dr_busy <= {DRAINS{1'b0}};
-      for (i = 0; i < DRAINS; i = i + 1) begin
-        dr_slot[i]  <= {SLOT_W{1'b0}};
-        dr_flow[i]  <= {REC_FLOW_W{1'b0}};
-        dr_left[i]  <= 4'd0;
-        dr_defer[i] <= 6'd0;
-      end
-    end else begin
-      if (tro_fire_s3 && tro_start_s3 && tro_has_slot && tro_draining && tro_hold_on && !tro_reinj) begin
-        // Deferred from mw_flw counts up, released and decided counts down
-        if (!tro_fromq_s3) begin
-          dr_defer[tro_dr_at] <= dr_defer[tro_dr_at] + 6'd1;
-        end else begin
-          dr_defer[tro_dr_at] <= dr_defer[tro_dr_at] - 6'd1;
-        end
-      end
-      if (tro_drain_new) begin
-        dr_busy[tro_drain_at]  <= 1'b1;
-        dr_slot[tro_drain_at]  <= tro_pend_slot;
-        dr_flow[tro_drain_at]  <= tro_pend_flow;
-        dr_left[tro_drain_at]  <= {1'b0, tro_order_cnt};
-        dr_defer[tro_drain_at] <= 6'd0;
-      end else if (tro_end_fire && tro_end_dr_hit) begin
-        dr_left[tro_dr_at] <= dr_left[tro_dr_at] - {3'd0, tro_reinj_end} +
-            (tro_drain_go ? {1'b0, tro_order_cnt} : 4'd0);
-        if (tro_drain_end) begin
-          dr_busy[tro_dr_at] <= 1'b0;
-        end
-      end
-    end
-  end
-
-
-  // Decision channel to mw_flw: a decrement per START with a slot from mw_flw,
-  // a mark when a drain starts and an end when it finishes
-  reg tro_msg_valid;
-  reg [DRAIN_KIND_W-1:0] tro_msg_kind;
-  reg [REC_SLOT_W-1:0] tro_msg_slot;
-  reg [REC_FLOW_W-1:0] tro_msg_flow;
-  wire tro_msg_pass = tro_hold_on && tro_fire_s3 && tro_start_s3 && tro_has_slot && !tro_fromq_s3;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tro_msg_valid <= 1'b0;
-      tro_msg_kind  <= DRAIN_PASS;
-      tro_msg_slot  <= {REC_SLOT_W{1'b0}};
-      tro_msg_flow  <= {REC_FLOW_W{1'b0}};
-    end else begin
-      tro_msg_valid <= tro_msg_pass || tro_drain_new || tro_drain_end;
-      tro_msg_kind  <= tro_drain_new ? DRAIN_MARK : (tro_drain_end ? DRAIN_END : DRAIN_PASS);
-      tro_msg_slot  <= tro_msg_pass ? tro_slot_s3 : {{(REC_SLOT_W - SLOT_W) {1'b0}}, tro_pend_slot};
-      tro_msg_flow  <= tro_msg_pass ? tro_flow_s3 : tro_pend_flow;
-    end
-  end
-
-  assign drain_valid = tro_msg_valid;
-  assign drain_kind  = tro_msg_kind;
-  assign drain_slot  = tro_msg_slot;
-  assign drain_flow  = tro_msg_flow;
+  mw_tro_drain #(
+      .DRAINS(DRAINS),
+      .SLOT_W(SLOT_W)
+  ) u_drain (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .key_slot   (tro_dr_key),
+      .q_slot     (tro_q_rec_slot[SLOT_W-1:0]),
+      .q_in_flight(tro_q_in_flight),
+      .defer_up   (tro_defer_count && !tro_fromq_s3),
+      .defer_done (tro_defer_count && tro_fromq_s3),
+      .end_fire   (tro_end_fire),
+      .end_reinj  (tro_end_fire && tro_pend_reinj),
+      .good_end   (tro_good_end),
+      .pend_drain (tro_pend_drain),
+      .pend_slot  (tro_pend_slot),
+      .pend_flow  (tro_pend_flow),
+      .order_cnt  (tro_order_cnt),
+      .rij_room   (tro_rij_room),
+      .pass       (tro_hold_on && tro_fire_s3 && tro_start_s3 && tro_has_slot && !tro_fromq_s3),
+      .pass_slot  (tro_slot_s3),
+      .pass_flow  (tro_flow_s3),
+      .draining   (tro_draining),
+      .free_found (tro_dr_free_found),
+      .left_at    (tro_left_at),
+      .queue_go   (tro_release),
+      .drain_go   (tro_drain_go),
+      .drain_new  (tro_drain_new),
+      .drain_end  (tro_drain_end),
+      .drain_valid(drain_valid),
+      .drain_kind (drain_kind),
+      .drain_slot (drain_slot),
+      .drain_flow (drain_flow)
+  );
 
   // ---------------------------------------------------------------------------
   // Slot writes: a good END commits, FILL loads, EVICT clears
@@ -1204,7 +1069,17 @@ module mw_tro (
   assign {dn_type, dn_slot, dn_flow, dn_tag, dn_data} = tro_out_record;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire tro_unused_q = &{1'b0, tro_q_count, tro_held_cnt, dr_flow[0], tro_q_rec_slot};
+  // Read by the bound checker only
+  wire tro_unused_q = &{
+    1'b0,
+    tro_q_count,
+    tro_held_cnt,
+    tro_q_rec_slot,
+    tro_drain_end,
+    tro_dr_free_found,
+    tro_left_at,
+    tro_end_dr_hit
+  };
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -1,4 +1,6 @@
 rtl/tro/mw_tro_alloc.v
+rtl/tro/mw_tro_held.v
+rtl/tro/mw_tro_drain.v
 rtl/tro/mw_tro_move.v
 rtl/tro/mw_tro_rij.v
 rtl/tro/mw_tro.v

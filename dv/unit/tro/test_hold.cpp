@@ -875,6 +875,31 @@ int main(int argc, char **argv) {
   h.run(50);
   h.expect_start(base_starts + 3, 2400, kScan, 0, 100, "held segment after the resend");
 
+  // Two held segments from the same byte go back in the order they were held
+  base_starts = h.starts();
+  frames = h.rij_frames.size();
+  Seg t1{2600, 50, 170, 104}, t2{2600, 100, 175, 154}, t0{2500, 100, 180, 154};
+  h.packet(slot, flow, t1);
+  h.packet(slot, flow, t2);
+  h.packet(slot, flow, t0);
+  h.run(300);
+  h.expect_start(base_starts + 1, 2600, kHold, 0, 0, "longer copy from the same byte held");
+  if (h.rij_frames.size() != frames + 2) {
+    h.fail("two frames from the same byte re-injected");
+  } else {
+    if (h.rij_frames[frames] != Harness::frame_bytes(t1)) h.fail("first held of a tie goes first");
+    if (h.rij_frames[frames + 1] != Harness::frame_bytes(t2)) h.fail("second held of a tie goes second");
+  }
+  Seg rt1 = t1, rt2 = t2;
+  rt1.reinj = rt2.reinj = true;
+  rt1.handle = 190;
+  rt2.handle = 195;
+  h.packet(slot, flow, rt1);
+  h.packet(slot, flow, rt2);
+  h.run(50);
+  h.expect_start(base_starts + 3, 2600, kScan, 0, 50, "first copy of the tie");
+  h.expect_start(base_starts + 4, 2600, kScan, 50, 50, "second copy trimmed");
+
   // Five held segments: the fifth takes the fail mode, closed then open
   base_starts = h.starts();
   h.fail_mode = 1;

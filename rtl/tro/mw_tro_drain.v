@@ -1,0 +1,175 @@
+// Draining slots and the decision channel to mw_flw
+//
+// Each entry keeps a draining slot, the re-injected frames still to be decided
+// and the packets of the slot waiting in the deferred queue. A drain takes an
+// entry at the good END that starts it and gives it back at the END that
+// leaves nothing to re-inject or release. The channel sends one message a
+// cycle, registered, in the order of the decisions.
+module mw_tro_drain #(
+    parameter integer DRAINS = 4,
+    parameter integer SLOT_W = 13
+) (
+    clk,
+    rst_n,
+    key_slot,
+    q_slot,
+    q_in_flight,
+    defer_up,
+    defer_done,
+    end_fire,
+    end_reinj,
+    good_end,
+    pend_drain,
+    pend_slot,
+    pend_flow,
+    order_cnt,
+    rij_room,
+    pass,
+    pass_slot,
+    pass_flow,
+    draining,
+    free_found,
+    left_at,
+    queue_go,
+    drain_go,
+    drain_new,
+    drain_end,
+    drain_valid,
+    drain_kind,
+    drain_slot,
+    drain_flow
+);
+  `include "mw_stream.vh"
+
+  localparam integer DR_W = (DRAINS > 1) ? $clog2(DRAINS) : 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [SLOT_W-1:0] key_slot;
+  input wire [SLOT_W-1:0] q_slot;
+  input wire q_in_flight;
+  input wire defer_up;
+  input wire defer_done;
+  input wire end_fire;
+  input wire end_reinj;
+  input wire good_end;
+  input wire pend_drain;
+  input wire [SLOT_W-1:0] pend_slot;
+  input wire [REC_FLOW_W-1:0] pend_flow;
+  input wire [2:0] order_cnt;
+  input wire rij_room;
+  input wire pass;
+  input wire [REC_SLOT_W-1:0] pass_slot;
+  input wire [REC_FLOW_W-1:0] pass_flow;
+  output wire draining;
+  output reg free_found;
+  output wire [3:0] left_at;
+  output wire queue_go;
+  output wire drain_go;
+  output wire drain_new;
+  output wire drain_end;
+  output reg drain_valid;
+  output reg [DRAIN_KIND_W-1:0] drain_kind;
+  output reg [REC_SLOT_W-1:0] drain_slot;
+  output reg [REC_FLOW_W-1:0] drain_flow;
+
+  integer i;
+
+  reg [DRAINS-1:0] dr_busy;
+  reg [SLOT_W-1:0] dr_slot[0:DRAINS-1];
+  reg [3:0] dr_left[0:DRAINS-1];
+  reg [5:0] dr_defer[0:DRAINS-1];
+  reg [DRAINS-1:0] dr_hit;
+  reg [DRAINS-1:0] dr_done;
+  reg [DR_W-1:0] dr_free;
+  reg [DR_W-1:0] dr_at;
+  reg dr_head_done;
+
+  // Entry of the slot, a free entry, and whether the queue head may go
+  always @* begin
+    free_found = 1'b0;
+    dr_free = {DR_W{1'b0}};
+    dr_at = {DR_W{1'b0}};
+    dr_head_done = 1'b0;
+    for (i = 0; i < DRAINS; i = i + 1) begin
+      dr_hit[i]  = dr_busy[i] && (dr_slot[i] == key_slot);
+      dr_done[i] = dr_busy[i] && (dr_left[i] == 4'd0) && (dr_defer[i] != 6'd0);
+      if (dr_hit[i]) begin
+        dr_at = i[DR_W-1:0];
+      end
+      if (dr_done[i] && (dr_slot[i] == q_slot)) begin
+        dr_head_done = 1'b1;
+      end
+    end
+    for (i = DRAINS - 1; i >= 0; i = i - 1) begin
+      if (!dr_busy[i]) begin
+        free_found = 1'b1;
+        dr_free = i[DR_W-1:0];
+      end
+    end
+  end
+
+  assign draining  = |dr_hit;
+  assign left_at   = dr_left[dr_at];
+
+  // The queue gives out one packet at a time, and only when the head's drain
+  // has nothing more to re-inject. Taking the next one before the last one's
+  // END has been decided could let that END start a new drain behind it.
+  assign queue_go  = dr_head_done && !q_in_flight;
+
+  // Start at a good END: the slot's own entry, else a free one
+  assign drain_go  = good_end && pend_drain && rij_room && (draining || free_found);
+  assign drain_new = drain_go && !draining;
+  wire [DR_W-1:0] dr_new_at = draining ? dr_at : dr_free;
+  wire dr_reinj_end = end_reinj && draining;
+
+  // End at an END that leaves nothing to re-inject or release
+  wire [3:0] dr_left_after = dr_left[dr_at] - {3'd0, dr_reinj_end};
+  assign drain_end = end_fire && draining && !drain_go && (dr_left_after == 4'd0) &&
+      (dr_defer[dr_at] == 6'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dr_busy <= {DRAINS{1'b0}};
+      for (i = 0; i < DRAINS; i = i + 1) begin
+        dr_slot[i]  <= {SLOT_W{1'b0}};
+        dr_left[i]  <= 4'd0;
+        dr_defer[i] <= 6'd0;
+      end
+    end else begin
+      // Deferred from mw_flw counts up, released and decided counts down
+      if (defer_up) begin
+        dr_defer[dr_at] <= dr_defer[dr_at] + 6'd1;
+      end else if (defer_done) begin
+        dr_defer[dr_at] <= dr_defer[dr_at] - 6'd1;
+      end
+      if (drain_new) begin
+        dr_busy[dr_new_at]  <= 1'b1;
+        dr_slot[dr_new_at]  <= pend_slot;
+        dr_left[dr_new_at]  <= {1'b0, order_cnt};
+        dr_defer[dr_new_at] <= 6'd0;
+      end else if (end_fire && draining) begin
+        dr_left[dr_at] <= dr_left_after + (drain_go ? {1'b0, order_cnt} : 4'd0);
+        if (drain_end) begin
+          dr_busy[dr_at] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Channel: a START sends at most a PASS and an END at most a MARK or an END
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_valid <= 1'b0;
+      drain_kind  <= DRAIN_PASS;
+      drain_slot  <= {REC_SLOT_W{1'b0}};
+      drain_flow  <= {REC_FLOW_W{1'b0}};
+    end else begin
+      drain_valid <= pass || drain_new || drain_end;
+      drain_kind  <= drain_new ? DRAIN_MARK : (drain_end ? DRAIN_END : DRAIN_PASS);
+      drain_slot  <= pass ? pass_slot : {{(REC_SLOT_W - SLOT_W) {1'b0}}, pend_slot};
+      drain_flow  <= pass ? pass_flow : pend_flow;
+    end
+  end
+
+endmodule
