@@ -143,7 +143,8 @@ an OKAY response. Reset values are 0 unless stated.
    * - 0x0018
      - ``HOLD_TIMEOUT``
      - RW
-     - bits 15:0, ticks a held segment may wait
+     - bits 15:0, ticks a flow's first held segment may wait before its fail mode is taken,
+       0 for no timeout
    * - 0x001C
      - ``IDLE_TIMEOUT``
      - RW
@@ -318,13 +319,15 @@ word, so a pair read across a clear returns one consistent value from before the
    * - 54
      - ``VDT_DROP_TCP``
      - TCP segments dropped because they cover a saved drop sequence
-   * - 55 to 60
+   * - 55 to 62
      - ``TRO_*``
      - segments held (``TRO_HELD``), held-segment overflows that took the fail mode
        (``TRO_HOLD_OVF``), frames re-injected (``TRO_REINJ``), packets deferred behind a
        drain (``TRO_DEFER``), drains started (``TRO_DRAIN``), DRAM error responses on held
-       frames (``TRO_HELD_ERR``)
-   * - 61 to 87
+       frames (``TRO_HELD_ERR``), hold timeouts that took the fail mode
+       (``TRO_HOLD_TIMEOUT``), held frames dropped by a fail-closed timeout
+       (``TRO_HELD_DROP``)
+   * - 63 to 87
      -
      - reserved, read 0
    * - 88
@@ -340,7 +343,8 @@ word, so a pair read across a clear returns one consistent value from before the
 Every frame is counted by exactly one of ``VDT_PASS`` and the six ``VDT_DROP_*`` counters, so
 their sum equals ``PRS_FRAME`` once the block is idle. A held frame is the exception: mw_vdt
 does not count it when it is held (``TRO_HELD`` does), and counts its re-injected copy like
-any other frame. The scan and rule counters (28 to 37)
+any other frame. A held frame dropped by a fail-closed timeout is counted by
+``TRO_HELD_DROP`` alone. The scan and rule counters (28 to 37)
 also count events of frames that are later dropped as bad frames, because scanning runs
 while a frame arrives.
 

@@ -25,6 +25,7 @@ module mw_tro_chk #(
     input logic          rij_valid,
     input logic          drain_valid,
     input logic          flush_valid,
+    input logic          flush_ready,
     input logic          init_done,
     input logic [   7:0] evt,
     input logic [   1:0] hold_evt,
@@ -71,7 +72,8 @@ module mw_tro_chk #(
     input logic        tro_start_s3,
     input logic        tro_fromq_s3,
     input logic        tro_draining,
-    input logic [ 3:0] tro_left_at
+    input logic [ 3:0] tro_left_at,
+    input logic        tro_flush_fire
 );
 
   default clocking @(posedge clk);
@@ -164,8 +166,8 @@ module mw_tro_chk #(
   a_held_idle :
   assert property (HOLD == 0 |-> !mem_rd_valid && !mem_wr_valid && !mem_wdat_valid &&
       !pbf_req_valid && !free_valid && !rij_valid && !drain_valid && !flush_valid);
-  a_flush_idle :
-  assert property (!flush_valid);
+  a_flush_hold :
+  assert property (flush_valid && !flush_ready |=> flush_valid);
 
   // Held-segment handshakes
   a_mem_wr_hold :
@@ -245,7 +247,7 @@ module mw_tro_chk #(
 
   // A drain starts only at a good END
   a_drain_at_good_end :
-  assert property (tro_drain_go || tro_drain_new |-> tro_good_end);
+  assert property (tro_drain_go || tro_drain_new |-> tro_good_end || tro_flush_fire);
   a_no_drop_seq_event :
   assert property (!evt[7]);
 
@@ -291,6 +293,7 @@ bind mw_tro mw_tro_chk #(
     .rij_valid     (rij_valid),
     .drain_valid   (drain_valid),
     .flush_valid   (flush_valid),
+    .flush_ready   (flush_ready),
     .init_done     (init_done),
     .evt           (evt),
     .hold_evt      (hold_evt[1:0]),
@@ -318,10 +321,10 @@ bind mw_tro mw_tro_chk #(
     .tro_pend_drain(tro_pend_drain),
     .tro_order     (tro_order),
     .tro_order_cnt (tro_order_cnt),
-    .tro_pend_dist0(tro_pend_dist[0]),
-    .tro_pend_dist1(tro_pend_dist[1]),
-    .tro_pend_dist2(tro_pend_dist[2]),
-    .tro_pend_dist3(tro_pend_dist[3]),
+    .tro_pend_dist0(tro_rank_dist[0]),
+    .tro_pend_dist1(tro_rank_dist[1]),
+    .tro_pend_dist2(tro_rank_dist[2]),
+    .tro_pend_dist3(tro_rank_dist[3]),
     .tro_rij_room  (tro_rij_room),
     .tro_dr_free_found(tro_dr_free_found),
     .tro_end_dr_hit(tro_end_dr_hit),
@@ -331,5 +334,6 @@ bind mw_tro mw_tro_chk #(
     .tro_start_s3  (tro_start_s3),
     .tro_fromq_s3  (tro_fromq_s3),
     .tro_draining  (tro_draining),
-    .tro_left_at   (tro_left_at)
+    .tro_left_at   (tro_left_at),
+    .tro_flush_fire(tro_flush_fire)
 );

@@ -412,7 +412,7 @@ module mw_top #(
   wire [             1:0] hcl_evt;
   wire [             7:0] flw_evt;
   wire [             7:0] tro_evt;
-  wire [             5:0] tro_hold_evt;
+  wire [             7:0] tro_hold_evt;
   wire [             1:0] pbf_evt;
   wire [             1:0] anc_evt;
   wire [             3:0] ver_evt;
@@ -431,7 +431,7 @@ module mw_top #(
   assign all_evt[EVT_HCL_HDR_OVF+:2] = hcl_evt;
   assign all_evt[EVT_FLW_HIT+:8] = flw_evt;
   assign all_evt[EVT_TRO_INORDER+:8] = tro_evt;
-  assign all_evt[EVT_TRO_HELD+:6] = tro_hold_evt;
+  assign all_evt[EVT_TRO_HELD+:8] = tro_hold_evt;
   assign all_evt[EVT_PBF_RSV_WAIT+:2] = pbf_evt;
   assign all_evt[EVT_ANC_CANDIDATE+:2] = anc_evt;
   assign all_evt[EVT_VER_MATCH+:4] = ver_evt;
@@ -440,7 +440,7 @@ module mw_top #(
   assign all_evt[EVT_HIF_ALERT+:4] = hif_evt;
   assign all_evt[EVT_MEM_READ+:4] = mem_evt;
   assign all_evt[EVT_VDT_DROP_TCP] = vdt_evt[8];
-  assign all_evt[EVT_CSR_SWAP-1:EVT_TRO_HELD_ERR+1] = {(EVT_CSR_SWAP - EVT_TRO_HELD_ERR - 1) {1'b0}};
+  assign all_evt[EVT_CSR_SWAP-1:EVT_TRO_HELD_DROP+1] = {(EVT_CSR_SWAP - EVT_TRO_HELD_DROP - 1) {1'b0}};
   assign all_evt[EVT_CSR_SWAP+:2] = csr_evt;
   assign all_evt[EVT_W-1:EVT_CSR_SWAP_REFUSED+1] = {(EVT_W - EVT_CSR_SWAP_REFUSED - 1) {1'b0}};
 

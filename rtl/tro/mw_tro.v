@@ -224,15 +224,10 @@ module mw_tro (
 
   output wire init_done;
   output wire [7:0] evt;
-  output wire [5:0] hold_evt;
-
-  // FLUSH handling is not built
-  assign flush_valid = 1'b0;
-  assign flush_flow  = {REC_FLOW_W{1'b0}};
-  assign flush_kind  = {FL_KIND_W{1'b0}};
+  output wire [7:0] hold_evt;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire tro_unused = &{1'b0, flush_ready, hold_timeout, mem_rdat_tag, mem_b_tag};
+  wire tro_unused = &{1'b0, mem_rdat_tag, mem_b_tag};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
@@ -293,7 +288,8 @@ module mw_tro (
   end
 
   // Slot RAM and its write port
-  wire tro_up_reads = (tro_in_type == REC_START) || (tro_in_type == REC_EVICT);
+  wire tro_up_reads = (tro_in_type == REC_START) || (tro_in_type == REC_EVICT) ||
+      (tro_in_type == REC_FLUSH);
   wire [SLICE_W-1:0] tro_slice_s1;
   wire tro_wr_en;
   wire [SLOT_W-1:0] tro_wr_slot;
@@ -447,6 +443,7 @@ module mw_tro (
   wire tro_end_s3 = (tro_type_s3 == REC_END);
   wire tro_fill_s3 = (tro_type_s3 == REC_FILL);
   wire tro_evict_s3 = (tro_type_s3 == REC_EVICT);
+  wire tro_flush_s3 = (tro_type_s3 == REC_FLUSH);
   wire [SLOT_W-1:0] tro_index_s3 = tro_slot_s3[SLOT_W-1:0];
 
   // Packet fields
@@ -484,6 +481,7 @@ module mw_tro (
 
   wire tro_hold_on = (HOLD != 0);
   wire tro_held_valid = tro_hold_on && tro_slice_s3[SL_HELD_VALID];
+  wire [HELD_IDX_W-1:0] tro_held_idx = tro_slice_s3[SL_HELD_IDX+:HELD_IDX_W];
   wire [2:0] tro_held_cnt = tro_slice_s3[SL_HELD_CNT+:3];
 
   // New bytes of an in-order or overlapping segment, counted from next
@@ -499,6 +497,7 @@ module mw_tro (
   wire tro_pos_found;
   wire [1:0] tro_pos;
   wire [63:0] tro_e_dist;
+  wire [15:0] tro_nearest;
 
   mw_tro_held #(
       .ENTRY_W(HELD_E_W),
@@ -519,7 +518,8 @@ module mw_tro (
       .dup         (tro_dup),
       .pos_found   (tro_pos_found),
       .pos         (tro_pos),
-      .distance    (tro_e_dist)
+      .distance    (tro_e_dist),
+      .nearest     (tro_nearest)
   );
 
   wire tro_alloc_valid;
@@ -538,6 +538,7 @@ module mw_tro (
   wire tro_q_in_flight = (tro_valid_s1 && tro_fromq_s1) || (tro_valid_s2 && tro_fromq_s2) ||
       (tro_valid_s3 && tro_fromq_s3);
   wire tro_draining;
+  wire tro_dr_skip;
   wire tro_dr_free_found;
   wire [3:0] tro_left_at;
   wire tro_drain_go;
@@ -619,6 +620,7 @@ module mw_tro (
         tro_advance_next = 1'b1;
         tro_set_next = tro_next + {{(SEQ_W - LEN_W) {1'b0}}, tro_cap} +
             {{(SEQ_W - 1) {1'b0}}, tro_fin && !tro_cut};
+        tro_disc = tro_reinj && tro_dr_skip;
         tro_events[EV_INORDER] = tro_in_order;
         tro_events[EV_ANOMALY] = tro_overlap;
       end else if (tro_old) begin
@@ -713,6 +715,7 @@ module mw_tro (
 
   reg tro_pend_valid;
   reg [REC_FLOW_W-1:0] tro_pend_flow;
+  reg [GROUP_W-1:0] tro_pend_group;
   reg [SLICE_W-1:0] tro_pend_slice;
   reg [6:0] tro_pend_events;
   reg [1:0] tro_pend_hold_events;
@@ -757,6 +760,7 @@ module mw_tro (
     if (tro_fire_s3 && tro_start_s3) begin
       tro_pend_slice <= tro_new_slice;
       tro_pend_flow  <= tro_flow_s3;
+      tro_pend_group <= tro_group;
       for (i = 0; i < 4; i = i + 1) begin
         tro_pend_dist[i] <= tro_new_dist[i];
       end
@@ -766,8 +770,38 @@ module mw_tro (
   wire tro_end_fire = tro_fire_s3 && tro_end_s3 && !tro_pend_defer;
   wire tro_good_end = tro_end_fire && (tro_data_s3[EN_STATUS_LSB+:EN_STATUS_W] == FSTAT_GOOD);
 
-  // Drain order: held entries of the pending slice ranked by distance
-  reg [3:0] tro_pend_e_valid;
+  // ---------------------------------------------------------------------------
+  // Hold timeout: a FLUSH record answering the outstanding flush request. Fail
+  // open skips next to the nearest held entry and drains, fail closed drops
+  // the held frames. Both free the held-flow index.
+
+  wire tro_scan_pend_valid;
+  wire [REC_FLOW_W-1:0] tro_scan_pend_flow;
+  wire [GROUP_W-1:0] tro_scan_pend_group;
+  wire tro_flush_hit = tro_hold_on && tro_flush_s3 && tro_scan_pend_valid &&
+      (tro_data_s3[FL_KIND_LSB+:FL_KIND_W] == FLUSH_HOLD_TIMEOUT) &&
+      (tro_flow_s3 == tro_scan_pend_flow);
+  wire tro_flush_fire = tro_fire_s3 && tro_flush_hit;
+  wire tro_flush_held = tro_flush_fire && tro_held_valid;
+  wire tro_flush_closed = fail_mode[tro_scan_pend_group];
+  wire tro_flush_drain = tro_flush_held && !tro_flush_closed;
+  wire tro_flush_drop = tro_flush_held && tro_flush_closed;
+  reg [SLICE_W-1:0] tro_flush_slice;
+
+  always @* begin
+    tro_flush_slice = tro_slice_s3;
+    tro_flush_slice[TCP_W+:HOLD_W] = {HOLD_W{1'b0}};
+    if (!tro_flush_closed) begin
+      tro_flush_slice[SL_NEXT+:SEQ_W] = tro_slice_s3[SL_NEXT+:SEQ_W] +
+          {{(SEQ_W - 16) {1'b0}}, tro_nearest};
+    end
+  end
+
+  // Drain order: held entries ranked by distance from next, of the pending
+  // slice at an END or of the slot's own slice at a FLUSH
+  wire [SLICE_W-1:0] tro_rank_slice = tro_flush_s3 ? tro_slice_s3 : tro_pend_slice;
+  reg [3:0] tro_rank_valid;
+  reg [15:0] tro_rank_dist[0:3];
   reg [2:0] tro_rank[0:3];
   reg [7:0] tro_order;
   reg [2:0] tro_order_cnt;
@@ -776,18 +810,19 @@ module mw_tro (
     tro_order = 8'd0;
     tro_order_cnt = 3'd0;
     for (i = 0; i < 4; i = i + 1) begin
-      tro_pend_e_valid[i] = tro_pend_slice[SL_HELD_VALID] &&
-          (tro_pend_slice[SL_HELD_E+HELD_E_W*i+16+:LEN_W] != {LEN_W{1'b0}});
+      tro_rank_valid[i] = tro_rank_slice[SL_HELD_VALID] &&
+          (tro_rank_slice[SL_HELD_E+HELD_E_W*i+16+:LEN_W] != {LEN_W{1'b0}});
+      tro_rank_dist[i] = tro_flush_s3 ? tro_e_dist[16*i+:16] : tro_pend_dist[i];
     end
     for (i = 0; i < 4; i = i + 1) begin
       tro_rank[i] = 3'd0;
       for (j = 0; j < 4; j = j + 1) begin
-        if (tro_pend_e_valid[j] && ((tro_pend_dist[j] < tro_pend_dist[i]) ||
-                                    ((tro_pend_dist[j] == tro_pend_dist[i]) && (j < i)))) begin
+        if (tro_rank_valid[j] && ((tro_rank_dist[j] < tro_rank_dist[i]) ||
+                                  ((tro_rank_dist[j] == tro_rank_dist[i]) && (j < i)))) begin
           tro_rank[i] = tro_rank[i] + 3'd1;
         end
       end
-      if (tro_pend_e_valid[i]) begin
+      if (tro_rank_valid[i]) begin
         tro_order[2*tro_rank[i][1:0]+:2] = i[1:0];
         tro_order_cnt = tro_order_cnt + 3'd1;
       end
@@ -840,12 +875,13 @@ module mw_tro (
       .q_in_flight(tro_q_in_flight),
       .defer_up   (tro_defer_count && !tro_fromq_s3),
       .defer_done (tro_defer_count && tro_fromq_s3),
-      .end_fire   (tro_end_fire),
+      .step       (tro_end_fire || tro_flush_fire),
       .end_reinj  (tro_end_fire && tro_pend_reinj),
-      .good_end   (tro_good_end),
-      .pend_drain (tro_pend_drain),
-      .pend_slot  (tro_pend_slot),
-      .pend_flow  (tro_pend_flow),
+      .want       ((tro_good_end && tro_pend_drain) || tro_flush_drain),
+      .skip_set   (tro_flush_drain),
+      .skip_clear (tro_fire_s3 && tro_start_s3 && tro_reinj && (tro_act == TRO_SCAN)),
+      .start_slot (tro_flush_s3 ? tro_index_s3 : tro_pend_slot),
+      .start_flow (tro_flush_s3 ? tro_flow_s3 : tro_pend_flow),
       .order_cnt  (tro_order_cnt),
       .rij_room   (tro_rij_room),
       .pass       (tro_hold_on && tro_fire_s3 && tro_start_s3 && tro_has_slot && !tro_fromq_s3),
@@ -854,6 +890,7 @@ module mw_tro (
       .draining   (tro_draining),
       .free_found (tro_dr_free_found),
       .left_at    (tro_left_at),
+      .skip       (tro_dr_skip),
       .queue_go   (tro_release),
       .drain_go   (tro_drain_go),
       .drain_new  (tro_drain_new),
@@ -869,11 +906,11 @@ module mw_tro (
 
   wire [SLICE_W-1:0] tro_fill_slice = {tro_data_s3[HOLD_LSB+:HOLD_W], tro_data_s3[TCP_LSB+:TCP_W]};
 
-  assign tro_wr_en = (tro_good_end && tro_pend_valid) ||
+  assign tro_wr_en = (tro_good_end && tro_pend_valid) || tro_flush_held ||
       (tro_fire_s3 && (tro_fill_s3 || tro_evict_s3));
   assign tro_wr_slot = tro_end_s3 ? tro_pend_slot : tro_index_s3;
   assign tro_wr_data = tro_end_s3 ? tro_commit_slice :
-      (tro_fill_s3 ? tro_fill_slice : {SLICE_W{1'b0}});
+      (tro_flush_s3 ? tro_flush_slice : (tro_fill_s3 ? tro_fill_slice : {SLICE_W{1'b0}}));
 
   // ---------------------------------------------------------------------------
   // Deferred queue: whole records, START and END together
@@ -914,6 +951,7 @@ module mw_tro (
 
   wire tro_give_valid;
   wire [HELD_IDX_W-1:0] tro_give_index;
+  wire [HELD_IDX_W:0] tro_alloc_next;
 
   mw_tro_alloc #(
       .FLOWS  (HELD_FLOWS),
@@ -924,6 +962,7 @@ module mw_tro (
       .offer_valid(tro_alloc_valid),
       .offer_index(tro_alloc_index),
       .offer_fresh(tro_alloc_fresh),
+      .fresh      (tro_alloc_next),
       .take       (tro_good_end && tro_pend_hold && tro_pend_alloc),
       .take_fresh (tro_pend_fresh),
       .give_valid (tro_give_valid),
@@ -977,10 +1016,10 @@ module mw_tro (
       .len_wr_en     (tro_move_push),
       .len_wr_slot   (tro_move_slot),
       .len_wr_len    (tro_data_s3[EN_FRAME_LEN_LSB+:LEN_W]),
-      .job_valid     (tro_drain_go),
+      .job_valid     (tro_drain_go || tro_flush_drop),
       .job_ready     (tro_rij_room),
-      .job_index     (tro_pend_idx),
-      .job_count     (tro_order_cnt),
+      .job_index     (tro_flush_s3 ? tro_held_idx : tro_pend_idx),
+      .job_count     (tro_flush_drop ? 3'd0 : tro_order_cnt),
       .job_order     (tro_order),
       .job_release   (1'b1),
       .job_stamp     (tro_moves_pushed + {15'd0, tro_move_push}),
@@ -1007,19 +1046,62 @@ module mw_tro (
       .rd_err        (tro_rd_err)
   );
 
+  // Held-flow table: an entry is written at a first hold and cleared when the
+  // flow's held frames drain or are dropped
+  wire tro_table_clear = (tro_good_end && tro_drain_go) || tro_flush_held;
+
+  mw_tro_scan #(
+      .FLOWS  (HELD_FLOWS),
+      .INDEX_W(HELD_IDX_W)
+  ) u_scan (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .wr_en       (tro_table_clear || (tro_good_end && tro_pend_hold && tro_pend_alloc)),
+      .wr_index    (tro_flush_s3 ? tro_held_idx : tro_pend_idx),
+      .wr_valid    (!tro_table_clear),
+      .wr_flow     (tro_pend_flow),
+      .wr_group    (tro_pend_group),
+      .tick        (tick),
+      .hold_timeout(tro_hold_on ? hold_timeout : 16'd0),
+      .fresh       (tro_alloc_next),
+      .flush_valid (flush_valid),
+      .flush_ready (flush_ready),
+      .flush_flow  (flush_flow),
+      .flush_kind  (flush_kind),
+      .pend_valid  (tro_scan_pend_valid),
+      .pend_flow   (tro_scan_pend_flow),
+      .pend_group  (tro_scan_pend_group),
+      .pend_done   (tro_fire_s3 && tro_flush_hit)
+  );
+
+  // Frames dropped by a fail-closed timeout, counted one a cycle
+  reg [2:0] tro_drop_left;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tro_drop_left <= 3'd0;
+    end else if (tro_flush_drop) begin
+      tro_drop_left <= tro_order_cnt;
+    end else if (tro_drop_left != 3'd0) begin
+      tro_drop_left <= tro_drop_left - 3'd1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Events: a packet's at its good END, the rest as they happen
 
   reg [7:0] tro_evt;
-  reg [5:0] tro_hold_evt;
+  reg [7:0] tro_hold_evt;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tro_evt <= 8'd0;
-      tro_hold_evt <= 6'd0;
+      tro_hold_evt <= 8'd0;
     end else begin
       tro_evt <= {1'b0, tro_good_end ? tro_pend_events : 7'd0};
       tro_hold_evt <= {
+        tro_drop_left != 3'd0,
+        tro_flush_held,
         tro_move_b_err || tro_rd_err,
         tro_drain_new,
         tro_fire_s3 && tro_start_s3 && tro_defer_start && !tro_fromq_s3,

@@ -13,6 +13,7 @@ module mw_tro_alloc #(
     output wire               offer_valid,
     output wire [INDEX_W-1:0] offer_index,
     output wire               offer_fresh,
+    output wire [  INDEX_W:0] fresh,
     input  wire               take,
     input  wire               take_fresh,
     input  wire               give_valid,
@@ -59,6 +60,7 @@ module mw_tro_alloc #(
   wire fresh_left = (alloc_fresh < FLOWS[INDEX_W:0]);
 
   assign offer_fresh = fresh_left;
+  assign fresh = alloc_fresh;
   assign offer_valid = fresh_left || ret_valid;
   assign offer_index = fresh_left ? alloc_fresh[INDEX_W-1:0] : ret_index;
 

@@ -16,12 +16,13 @@ module mw_tro_drain #(
     q_in_flight,
     defer_up,
     defer_done,
-    end_fire,
+    step,
     end_reinj,
-    good_end,
-    pend_drain,
-    pend_slot,
-    pend_flow,
+    want,
+    skip_set,
+    skip_clear,
+    start_slot,
+    start_flow,
     order_cnt,
     rij_room,
     pass,
@@ -30,6 +31,7 @@ module mw_tro_drain #(
     draining,
     free_found,
     left_at,
+    skip,
     queue_go,
     drain_go,
     drain_new,
@@ -50,12 +52,13 @@ module mw_tro_drain #(
   input wire q_in_flight;
   input wire defer_up;
   input wire defer_done;
-  input wire end_fire;
+  input wire step;
   input wire end_reinj;
-  input wire good_end;
-  input wire pend_drain;
-  input wire [SLOT_W-1:0] pend_slot;
-  input wire [REC_FLOW_W-1:0] pend_flow;
+  input wire want;
+  input wire skip_set;
+  input wire skip_clear;
+  input wire [SLOT_W-1:0] start_slot;
+  input wire [REC_FLOW_W-1:0] start_flow;
   input wire [2:0] order_cnt;
   input wire rij_room;
   input wire pass;
@@ -64,6 +67,7 @@ module mw_tro_drain #(
   output wire draining;
   output reg free_found;
   output wire [3:0] left_at;
+  output wire skip;
   output wire queue_go;
   output wire drain_go;
   output wire drain_new;
@@ -79,6 +83,7 @@ module mw_tro_drain #(
   reg [SLOT_W-1:0] dr_slot[0:DRAINS-1];
   reg [3:0] dr_left[0:DRAINS-1];
   reg [5:0] dr_defer[0:DRAINS-1];
+  reg [DRAINS-1:0] dr_skip;
   reg [DRAINS-1:0] dr_hit;
   reg [DRAINS-1:0] dr_done;
   reg [DR_W-1:0] dr_free;
@@ -111,26 +116,28 @@ module mw_tro_drain #(
 
   assign draining  = |dr_hit;
   assign left_at   = dr_left[dr_at];
+  assign skip      = draining && dr_skip[dr_at];
 
   // The queue gives out one packet at a time, and only when the head's drain
   // has nothing more to re-inject. Taking the next one before the last one's
   // END has been decided could let that END start a new drain behind it.
   assign queue_go  = dr_head_done && !q_in_flight;
 
-  // Start at a good END: the slot's own entry, else a free one
-  assign drain_go  = good_end && pend_drain && rij_room && (draining || free_found);
+  // Start at a good END or a timeout: the slot's own entry, else a free one
+  assign drain_go  = want && rij_room && (draining || free_found);
   assign drain_new = drain_go && !draining;
   wire [DR_W-1:0] dr_new_at = draining ? dr_at : dr_free;
   wire dr_reinj_end = end_reinj && draining;
 
   // End at an END that leaves nothing to re-inject or release
   wire [3:0] dr_left_after = dr_left[dr_at] - {3'd0, dr_reinj_end};
-  assign drain_end = end_fire && draining && !drain_go && (dr_left_after == 4'd0) &&
+  assign drain_end = step && draining && !drain_go && (dr_left_after == 4'd0) &&
       (dr_defer[dr_at] == 6'd0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dr_busy <= {DRAINS{1'b0}};
+      dr_skip <= {DRAINS{1'b0}};
       for (i = 0; i < DRAINS; i = i + 1) begin
         dr_slot[i]  <= {SLOT_W{1'b0}};
         dr_left[i]  <= 4'd0;
@@ -143,12 +150,18 @@ module mw_tro_drain #(
       end else if (defer_done) begin
         dr_defer[dr_at] <= dr_defer[dr_at] - 6'd1;
       end
+      if (skip_clear && draining) begin
+        dr_skip[dr_at] <= 1'b0;
+      end
+      if (drain_go && skip_set) begin
+        dr_skip[dr_new_at] <= 1'b1;
+      end
       if (drain_new) begin
         dr_busy[dr_new_at]  <= 1'b1;
-        dr_slot[dr_new_at]  <= pend_slot;
+        dr_slot[dr_new_at]  <= start_slot;
         dr_left[dr_new_at]  <= {1'b0, order_cnt};
         dr_defer[dr_new_at] <= 6'd0;
-      end else if (end_fire && draining) begin
+      end else if (step && draining) begin
         dr_left[dr_at] <= dr_left_after + (drain_go ? {1'b0, order_cnt} : 4'd0);
         if (drain_end) begin
           dr_busy[dr_at] <= 1'b0;
@@ -167,8 +180,8 @@ module mw_tro_drain #(
     end else begin
       drain_valid <= pass || drain_new || drain_end;
       drain_kind  <= drain_new ? DRAIN_MARK : (drain_end ? DRAIN_END : DRAIN_PASS);
-      drain_slot  <= pass ? pass_slot : {{(REC_SLOT_W - SLOT_W) {1'b0}}, pend_slot};
-      drain_flow  <= pass ? pass_flow : pend_flow;
+      drain_slot  <= pass ? pass_slot : {{(REC_SLOT_W - SLOT_W) {1'b0}}, start_slot};
+      drain_flow  <= pass ? pass_flow : start_flow;
     end
   end
 

@@ -23,7 +23,8 @@ module mw_tro_held #(
     output reg                  dup,
     output reg                  pos_found,
     output reg  [          1:0] pos,
-    output reg  [         63:0] distance
+    output reg  [         63:0] distance,
+    output reg  [         15:0] nearest
 );
 
   integer i;
@@ -72,6 +73,16 @@ module mw_tro_held #(
       end
       if (e_valid[i] && (e_dist[i] == 16'd0)) begin
         reached_zero = 1'b1;
+      end
+    end
+  end
+
+  // Distance to the nearest held entry, where a timeout skips to
+  always @* begin
+    nearest = 16'hFFFF;
+    for (i = 0; i < 4; i = i + 1) begin
+      if (e_valid[i] && (e_dist[i] < nearest)) begin
+        nearest = e_dist[i];
       end
     end
   end

@@ -1,6 +1,7 @@
 rtl/tro/mw_tro_alloc.v
 rtl/tro/mw_tro_held.v
 rtl/tro/mw_tro_drain.v
+rtl/tro/mw_tro_scan.v
 rtl/tro/mw_tro_move.v
 rtl/tro/mw_tro_rij.v
 rtl/tro/mw_tro.v

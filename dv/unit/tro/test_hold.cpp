@@ -20,7 +20,7 @@
 
 namespace {
 
-constexpr int kStart = 0, kEnd = 1, kFill = 2;
+constexpr int kStart = 0, kEnd = 1, kFill = 2, kFlush = 4;
 constexpr int kStHandle = 0, kStCells = 12, kStReinj = 18, kStProto = 320, kStPayLen = 361;
 constexpr int kStSeq = 448, kStFlags = 480, kStGroup = 512, kStFlwStat = 712;
 constexpr int kStAct = 716, kStDisc = 719, kStAnom = 720, kStScanOff = 725, kStScanLen = 739;
@@ -132,7 +132,9 @@ struct Harness {
   // DRAM reads: due cycle, address, beats
   std::deque<std::tuple<uint64_t, uint64_t, unsigned>> rd_q;
   int credit = kCredit;
-  unsigned evt_count[8] = {}, hold_count[6] = {};
+  unsigned evt_count[8] = {}, hold_count[8] = {};
+  uint16_t tick_now = 0, timeout = 0;
+  std::vector<std::pair<unsigned, int>> flushes;
 
   Harness() : dut(new Vmw_tro) {}
   bool chance(int p) { return int(rng() % 100) < p; }
@@ -158,8 +160,8 @@ struct Harness {
     Vmw_tro &d = *dut;
     d.held_base = kHeldBase;
     d.fail_mode = fail_mode;
-    d.hold_timeout = 0;
-    d.tick = uint16_t(cycle);
+    d.hold_timeout = timeout;
+    d.tick = tick_now;
     // Upstream
     d.up_valid = !up.empty() && !in_reset;
     if (d.up_valid) {
@@ -175,7 +177,7 @@ struct Harness {
     d.mem_wr_ready = chance(100 - busy_percent);
     d.mem_wdat_ready = chance(100 - busy_percent);
     d.rij_ready = chance(100 - busy_percent);
-    d.flush_ready = 0;
+    d.flush_ready = chance(100 - busy_percent);
     d.mem_b_valid = 0;
     d.mem_b_tag = 0;
     d.mem_b_err = 0;
@@ -274,7 +276,8 @@ struct Harness {
         }
       }
       for (int i = 0; i < 8; i++) evt_count[i] += (d.evt >> i) & 1;
-      for (int i = 0; i < 6; i++) hold_count[i] += (d.hold_evt >> i) & 1;
+      for (int i = 0; i < 8; i++) hold_count[i] += (d.hold_evt >> i) & 1;
+      if (d.flush_valid && d.flush_ready) flushes.push_back({unsigned(d.flush_flow), int(d.flush_kind)});
     }
     for (auto &p : pbf_pipe) p.first--;
     d.clk = 1;
@@ -928,21 +931,135 @@ int main(int argc, char **argv) {
   for (int k = 0; k < 4; k++) h.expect_start(base_starts + 6 + k, 3000 + 100 * k, kNoscan, 0, 0, "old held copies");
   if (h.msgs.empty() || h.msgs.back().kind != kDrainEnd) h.fail("drain after fail open ends");
 
+  // Hold timeout, fail open: next skips to the nearest held segment, the held
+  // frames are re-injected and the first is scanned as a discontinuity
+  h.fail_mode = 0;
+  base_starts = h.starts();
+  frames = h.rij_frames.size();
+  h.msgs.clear();
+  Seg w1{3800, 50, 410, 104}, w0{3700, 50, 400, 104};
+  h.packet(slot, flow, w1);
+  h.packet(slot, flow, w0);
+  h.run(100);
+  if (!h.flushes.empty()) h.fail("flush request before the timeout");
+  h.timeout = 5;
+  h.tick_now += 10;
+  for (int i = 0; i < 200 && h.flushes.empty(); i++) h.tick();
+  if (h.flushes.size() != 1 || h.flushes[0].first != flow || h.flushes[0].second != 0) {
+    h.fail("one hold-timeout flush request for the flow");
+  }
+  {
+    Rec fl;
+    fl.type = kFlush;
+    fl.slot = slot;
+    fl.flow = flow;
+    h.send({fl});
+  }
+  h.run(300);
+  if (h.rij_frames.size() != frames + 2) {
+    h.fail("fail open after a timeout re-injects both held frames");
+  } else {
+    if (h.rij_frames[frames] != Harness::frame_bytes(w0)) h.fail("nearest held frame first after a timeout");
+  }
+  Seg rw0 = w0, rw1 = w1;
+  rw0.reinj = rw1.reinj = true;
+  rw0.handle = 440;
+  rw1.handle = 450;
+  h.packet(slot, flow, rw0);
+  h.packet(slot, flow, rw1);
+  h.run(100);
+  h.expect_start(base_starts + 2, 3700, kScan, 0, 50, "first frame after the skipped gap");
+  h.expect_start(base_starts + 3, 3800, kHold, 0, 0, "frame still beyond next is held again");
+  {
+    size_t n = 0;
+    for (auto &o : h.out)
+      if (o.type == kStart && n++ == base_starts + 2 && !o.disc) h.fail("discontinuity after a timeout skip");
+  }
+  if (h.hold_count[6] != 1) h.fail("one timeout counted");
+  h.timeout = 0;
+  Seg w2{3750, 50, 460, 104};
+  h.packet(slot, flow, w2);
+  h.run(300);
+  Seg rw1b = w1;
+  rw1b.reinj = true;
+  rw1b.handle = 470;
+  h.packet(slot, flow, rw1b);
+  h.run(100);
+  h.expect_start(base_starts + 5, 3800, kScan, 0, 50, "held again and then scanned");
+
+  // Hold timeout, fail closed: the held frames are dropped and counted, and
+  // the gap is closed by the sender's retransmission
+  h.fail_mode = 1;
+  base_starts = h.starts();
+  frames = h.rij_frames.size();
+  h.flushes.clear();
+  Seg x1{4000, 50, 480, 104}, x2{4100, 50, 490, 104};
+  h.packet(slot, flow, x1);
+  h.packet(slot, flow, x2);
+  h.run(100);
+  h.timeout = 5;
+  h.tick_now += 10;
+  for (int i = 0; i < 200 && h.flushes.empty(); i++) h.tick();
+  if (h.flushes.size() != 1) h.fail("flush request, fail closed");
+  {
+    Rec fl;
+    fl.type = kFlush;
+    fl.slot = slot;
+    fl.flow = flow;
+    h.send({fl});
+  }
+  h.run(100);
+  h.timeout = 0;
+  if (h.rij_frames.size() != frames) h.fail("fail closed re-injects nothing");
+  if (h.hold_count[7] != 2) h.fail("two held frames dropped and counted");
+  Seg xr{3850, 350, 500, 404};
+  h.packet(slot, flow, xr);
+  h.run(100);
+  h.expect_start(base_starts + 2, 3850, kScan, 0, 350, "retransmission scanned whole after the drop");
+  h.fail_mode = 0;
+
 #if HELD_FLOWS > 2
   random_phase(h);
 #endif
 
-  // Reset in mid-drain, and a FILL in the first cycle after it
+  // Reset in mid-drain: a drain has started and its frames are being read
+  {
+    const unsigned rslot = 6, rflow = 0x66;
+    h.fill(rslot, rflow);
+    Seg m0{9000, 100, 600, 154}, m2{9200, 1400, 610, 1454}, m1{9100, 100, 620, 154};
+    h.packet(rslot, rflow, m0);
+    h.packet(rslot, rflow, m2);
+    h.run(100);
+    size_t before = h.rij_frames.size();
+    h.packet(rslot, rflow, m1);
+    for (int i = 0; i < 400 && !h.dut->rij_valid; i++) h.tick();
+    if (!h.dut->rij_valid) h.fail("re-injection under way before the reset");
+    h.run(3);
+    if (h.rij_frames.size() != before) h.fail("reset taken after the re-injected frame left");
+  }
   h.reset(5);
   h.out.clear();
+  h.msgs.clear();
+  h.rij_frames.clear();
+  h.freed.clear();
+
+  // A FILL offered in the first cycle after reset, then a whole hold and drain
   h.fill(5, 0x55);
-  h.packet(5, 0x55, s0);
-  h.run(50);
+  Seg n0{1000, 100, 700, 154}, n2{1200, 100, 710, 154}, n1{1100, 100, 720, 154};
+  h.packet(5, 0x55, n0);
+  h.packet(5, 0x55, n2);
+  h.packet(5, 0x55, n1);
+  h.run(300);
   h.expect_start(0, 1000, kScan, 0, 100, "first packet after reset");
+  h.expect_start(1, 1200, kHold, 0, 0, "hold after reset");
+  h.expect_start(2, 1100, kScan, 0, 100, "gap closed after reset");
+  if (h.rij_frames.size() != 1 || h.rij_frames[0] != Harness::frame_bytes(n2)) h.fail("re-injection after reset");
+  if (h.msgs.size() < 4 || h.msgs[3].kind != kMark) h.fail("drain mark after reset");
 
   h.dut->final();
-  std::printf("  holds %u overflows %u re-injected %u deferred %u drains %u errors %u\n", h.hold_count[0],
-              h.hold_count[1], h.hold_count[2], h.hold_count[3], h.hold_count[4], h.hold_count[5]);
+  std::printf("  holds %u overflows %u re-injected %u deferred %u drains %u errors %u timeouts %u dropped %u\n",
+              h.hold_count[0], h.hold_count[1], h.hold_count[2], h.hold_count[3], h.hold_count[4],
+              h.hold_count[5], h.hold_count[6], h.hold_count[7]);
   if (h.errors) {
     std::printf("FAIL test-tro-hold: %u errors\n", h.errors);
     return 1;
