@@ -35,8 +35,8 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - high
      - Draining flows. MAC packets of a draining flow park while re-injected frames pass, and
        packets already past mw_flw wait in mw_tro's deferred queue.
-     - Murphi message model (``make model``). Top-level reorder test: not yet run (held
-       segments not built).
+     - Murphi message model (``make model``), ``test-tro-hold`` (deferral behind a drain).
+       Top-level reorder test: not yet run (held segments off at the top level).
    * - DR-3
      - Four-way buckets at load one half turn away 3.8% of flows, about 157,600 at 4M.
      - high
@@ -145,8 +145,9 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - high
      - A drain starts only at the good END of the segment that closes the gap. A bad END
        starts nothing, so there is no drain to cancel.
-     - Murphi message model (``msg_bad``, ``cex_goodend`` finds the stuck drain). Top-level
-       test: not yet run (held segments not built).
+     - Murphi message model (``msg_bad``, ``cex_goodend`` finds the stuck drain),
+       ``test-tro-hold`` bad END on the gap closer, checker ``a_drain_at_good_end``.
+       Top-level test: not yet run (held segments off at the top level).
    * - DR-17
      - One offset per matched content misses positional rules. A at 0 and 500, B at 506:
        keeping the first A misses "B within 10 after A", keeping the last misses "A in the
@@ -170,8 +171,9 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - high
      - A slot is not a victim while its in-flight count (lookup to mw_tro's decision) is not
        zero or its flow is draining. mw_tro sends drain marks and in-flight decrements on one
-       ordered channel. Not built yet, because mw_tro defers no packet until drains exist.
-     - Murphi message model (``msg_drain``, ``cex_inflight`` finds it). RTL test: not yet run.
+       ordered channel. mw_tro's side is built. The in-flight count is mw_flw's.
+     - Murphi message model (``msg_drain``, ``cex_inflight`` finds it), ``test-tro-hold``
+       (channel order). Top-level test: not yet run.
    * - DR-20
      - A miss handler gives its buckets back before the B response of its directory write. A
        second flow reads the old line and takes the same way, so two flows share a flow index.

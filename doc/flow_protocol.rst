@@ -157,6 +157,19 @@ drain sends none. mw_tro sends a DRAIN mark and the decrements on one
 channel, in the order of its decisions, so that a deferred frame's slot is
 protected without a gap, first by the count and then by the drain.
 
+Hold timeouts
+-------------
+
+mw_tro scans its held-flow table in the background and asks mw_flw for a FLUSH of a flow
+whose first held segment has waited longer than ``HOLD_TIMEOUT`` (``flush_valid``,
+``flush_flow``, ``flush_kind`` = ``FLUSH_HOLD_TIMEOUT``). One request is outstanding at a
+time. mw_flw must answer every request with one FLUSH record of that kind that carries the
+flow index in its flow field and the flow's slot, bringing the flow into the cache first if
+it is not cached. The record enters the stream between frames like any token. mw_tro takes
+the fail mode at the record and only then asks again. A FLUSH that finds the flow holding
+nothing (its gap closed meanwhile) changes nothing. A FLUSH of a draining flow may start a
+drain while the flow already drains, which extends it and sends no second mark.
+
 Write-back and re-fetch
 -----------------------
 
@@ -501,9 +514,8 @@ What the models leave out
 
 * The table-full event, the overflow stash, DRAM error responses, epoch changes
   and the matched-content sets that travel with a context.
-* Hold overflow, hold timeouts, FLUSH and the fail modes. A fail-open
-  re-injection of a flow that is not cached is not covered, and its rules are
-  still to be written.
+* Hold overflow, hold timeouts, FLUSH and the fail modes. The rules for the
+  timeout's FLUSH are in `Hold timeouts`_ and were written after the model runs.
 * Retransmissions other than the resend of a bad frame.
 * mw_mem's own hold of a read behind a write to the same line. The models rely
   on mw_flw's rules alone.

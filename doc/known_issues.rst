@@ -16,14 +16,15 @@ Features not built
    * - Item
      - Reason and current behaviour
    * - Held segments off at the top level
-     - Holds, moves, drains, deferral and re-injection are built in mw_tro and pass
-       ``test-tro-hold``, but the top level sets ``HOLD`` to 0 until mw_flw parks the MAC
-       packets of draining flows. Until then an out-of-order TCP segment takes its rule
-       group's fail mode at once (open: scanned as a discontinuity, closed: dropped and
-       counted as ``VDT_DROP_FAIL``), and no top-level test runs held segments.
-   * - Hold timeout and FLUSH
-     - Not built. A flow whose gap never closes keeps its held frames and its held-flow index
-       until a later segment overflows or closes the gap, and ``flush_valid`` stays 0.
+     - Holds, moves, drains, deferral, re-injection and the hold timeout are built in mw_tro
+       and pass ``test-tro-hold``, but the top level sets ``HOLD`` to 0 until mw_flw parks
+       the MAC packets of draining flows and answers flush requests. Until then an
+       out-of-order TCP segment takes its rule group's fail mode at once (open: scanned as a
+       discontinuity, closed: dropped and counted as ``VDT_DROP_FAIL``), and no top-level test
+       runs held segments.
+   * - Hold timeout waits for its FLUSH
+     - The scan stops while its flush request is outstanding, until the FLUSH record for that
+       flow has passed mw_tro. If mw_flw never answers, no other flow times out.
    * - Deferred queue bound
      - The deferred queue holds 16 packets. It is sized for the packets between the mw_flw
        lookup and mw_tro's decision once mw_flw parks draining flows. When it is full mw_tro
@@ -32,6 +33,18 @@ Features not built
    * - mw_tro stage 3 not timed
      - The held-entry comparisons, the deferral match and the drain-order ranking were added
        to stage 3 and the END cycle without a synthesis run.
+   * - Drains limited to four flows at once
+     - A drain that should start while all four drain entries are taken does not start. The
+       held entries stay, and the drain starts at a later good END of the flow that finds a
+       free entry, or at the hold timeout.
+   * - Hold moves and re-injection at one cell at a time
+     - The move engine reads one cell, writes it as one burst and then reads the next, about
+       32 bytes a cycle. Re-injection reads whole frames. Neither rate has been measured
+       against the spare ingress bandwidth.
+   * - mw_tro.v above the split size
+     - ``rtl/tro/mw_tro.v`` keeps the pipeline, the decision, the pending change and the
+       deferred queue, about 800 lines of logic. The held-entry comparisons, the drain table,
+       the allocator, the scan and both DRAM engines are separate modules.
    * - Victim guard for packets between mw_flw and mw_tro's drain decision (DR-19)
      - Not built, because mw_tro defers no packet until drains exist. The rule is in
        ``flow_protocol.rst`` (decisions 4 and 5).

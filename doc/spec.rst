@@ -241,6 +241,16 @@ segment with a counted reason, and the held segments stay until the gap closes. 
 slots are taken four per flow, the pool is full at 16,384 flows with held segments, which may
 be fewer than 65,536 held segments.
 
+A flow's first held segment may wait ``HOLD_TIMEOUT`` ticks. mw_tro scans its table of held
+flows one entry a cycle in the background and asks mw_flw for a FLUSH of a flow that has
+waited longer, whether or not the flow is cached. At the FLUSH the flow takes its fail mode.
+Fail open moves next to the nearest held segment and re-injects all held frames, and the
+first one scanned is marked as a discontinuity. Fail closed drops the held frames, counts
+them and leaves next where it was, so the sender's retransmission closes the gap.
+
+Held segments are built in mw_tro but switched off at the top level for now (see
+``known_issues.rst``).
+
 When a rule drops or blocks a TCP segment that carried new bytes, mw_vdt saves the segment's
 first new sequence number in the flow context (unless one is saved) and drops every later
 segment of the flow that covers that byte. Without this, the sender's retransmission would be

@@ -42,7 +42,11 @@ Unit tests
        directory sweep
    * - ``test-tro``
      - in-order, retransmitted, overlapping and out-of-order segments, SYN, FIN, RST, UDP,
-       bad frames leaving no trace
+       bad frames leaving no trace (held segments off)
+   * - ``test-tro-hold``
+     - held segments on: holds, moves, drains, deferral, re-injected bytes and order, the
+       decision channel, overlaps with held data, overflow and timeout under both fail modes,
+       reset in mid-drain, and 1,500 random segments on four flows against a TCP model
    * - ``test-anc``
      - hit vectors against an independent H3 and Bloom implementation, tail, cut-through,
        no bubble between packets
@@ -132,8 +136,8 @@ Corner cases
      - ``test-vdt``, ``test-top-corner``
      - passes
    * - Segment closing a gap ends with a MAC error (DR-16)
-     - top-level
-     - needs held segments, not built
+     - ``test-tro-hold`` (mw_tro alone), top-level
+     - passes in ``test-tro-hold``. Top level needs held segments on (``HOLD`` is 0 there)
    * - Positional content repeated (DR-17)
      - ``test-rul``
      - needs modifiers, not built
@@ -141,8 +145,8 @@ Corner cases
      - ``test-flw``, ``test-top-reset``
      - passes
    * - Victim slot with a packet in flight (DR-19)
-     - Murphi message model
-     - needs drains, not built
+     - Murphi message model, ``test-tro-hold`` (one ``DRAIN_PASS`` per START)
+     - mw_tro's side passes. The victim guard is mw_flw's
 
 Cover points
 ------------
@@ -154,7 +158,8 @@ The tests report these counts, and each must be non-zero in at least one test:
 * flow: hit, miss of a known flow, new flow, table full, eviction with and without a static
   write-back, a parked packet, a hand-over;
 * ordering: in order, trimmed whole, partial overlap, gap with fail open and with fail closed,
-  SYN, FIN, RST;
+  SYN, FIN, RST, a hold, a drain, a deferred packet, a held copy cut and one overtaken, hold
+  overflow and hold timeout under each fail mode;
 * scan: each anchor class, a candidate from the tail, a full candidate queue, a stall;
 * match: case-sensitive and case-insensitive strings, a string of 1,024 bytes, shared prefixes;
 * rules: 0 and 8 contents, a header-only rule, a set overflow, each verdict, alert;

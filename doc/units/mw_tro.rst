@@ -49,7 +49,7 @@ Ports
    * - ``hold_evt``
      - out
      - 6
-     - Held-segment event pulses, counters 55 to 60
+     - Held-segment event pulses, counters 55 to 62
    * - ``pbf_req_*``, ``pbf_rsp_*``, ``free_*``
      - out, in
      - 
@@ -70,10 +70,14 @@ Ports
      - out
      - 
      - Decision channel to mw_flw: ``DRAIN_PASS``, ``DRAIN_MARK``, ``DRAIN_END``
-   * - ``flush_*``
-     - out
-     - 
-     - Held at 0 (hold timeout not built)
+   * - ``flush_valid``, ``flush_ready``, ``flush_flow``, ``flush_kind``
+     - out, in, out, out
+     - 1, 1, 24, 2
+     - Hold-timeout flush request to mw_flw, one outstanding at a time
+   * - ``hold_timeout``
+     - in
+     - 16
+     - Ticks a first hold may wait, 0 for no timeout
    * - ``held_base``, ``tick``
      - in
      - 40, 16
@@ -109,7 +113,8 @@ The slot RAM (``mw_slot_ram``, ``SLOTS`` x 223 bits) holds the TCP fields of the
 their ``mw_ctx.vh`` order, followed by the held-segment fields (``CX_HELD_VALID`` to
 ``CX_HELD_CNT``). A held entry is 30 bits: the low 16 bits of the segment's stream offset and
 its 14-bit payload length, and it is empty when the length is 0. ``CX_HOLD_TICK`` keeps the
-tick of the first hold for the hold timeout, which is not built.
+tick of the first hold. The timeout itself reads the copy in the held-flow table, so it
+works for flows that are not cached.
 
 .. list-table::
    :header-rows: 1
@@ -281,6 +286,26 @@ at 1,350 that follows at once is deferred. The re-injected 1,200 and 1,300 come 
 mw_prs and mw_flw and are scanned in order, then 1,350 is taken from the queue and scanned, and
 its END sends ``DRAIN_END``.
 
+Hold timeout
+------------
+
+The held-flow table has one entry per held-flow index with the flow index, the tick of the
+first hold and the rule group of that packet (a ``mw_ram_1r1w`` of ``HELD_FLOWS`` x 45 bits).
+It is written at a first hold and cleared when the flow's frames drain or are dropped. A
+background scan reads one entry a cycle over the indices given out since reset and stops at
+an entry whose age (``tick`` minus its tick, modulo 2^16) exceeds ``hold_timeout``. It then
+asks mw_flw for a FLUSH of that flow and waits until the FLUSH record, matched by its flow
+index, has passed stage 3. A ``hold_timeout`` of 0 stops the scan.
+
+At the FLUSH record, a flow that still holds segments takes the fail mode of the group kept
+in the table. Fail open moves next to the nearest held entry, clears the entries and starts a
+drain of all of them, and the first re-injected frame that is scanned carries
+``ST_TRO_DISC``, so the units behind drop their carried stream state. Fail closed clears the
+entries, leaves next where it was and queues a job without frames, which gives the index back
+once every earlier move has been written. The dropped frames are counted by
+``TRO_HELD_DROP``, one a cycle. A FLUSH of a flow that holds nothing, or of another kind,
+passes unchanged.
+
 Events
 ------
 
@@ -318,13 +343,49 @@ Events of a packet are counted at its good END, so a bad frame counts nothing.
      - ``TRO_DROP_SEQ``
      - always 0. Segments covering a saved drop sequence are dropped and counted by mw_vdt
 
+``hold_evt`` carries the held-segment events.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 26 64
+
+   * - Bit
+     - Counter
+     - Counts
+   * - 0
+     - ``TRO_HELD``
+     - segments held, at their good END
+   * - 1
+     - ``TRO_HOLD_OVF``
+     - gaps that took the fail mode because the segment could not be held (fifth segment,
+       no free index, or 64 KiB or more beyond next), at the good END
+   * - 2
+     - ``TRO_REINJ``
+     - frames sent to mw_prs
+   * - 3
+     - ``TRO_DEFER``
+     - packets from mw_flw put in the deferred queue
+   * - 4
+     - ``TRO_DRAIN``
+     - drains started (``DRAIN_MARK`` sent)
+   * - 5
+     - ``TRO_HELD_ERR``
+     - DRAM error responses on hold moves and re-injection reads
+   * - 6
+     - ``TRO_HOLD_TIMEOUT``
+     - FLUSH records that took the fail mode
+   * - 7
+     - ``TRO_HELD_DROP``
+     - held frames dropped by a fail-closed timeout
+
 Not built
 ---------
 
-Held segments, re-injection, draining flows, hold timeouts and FLUSH handling are not built.
-FLUSH records pass unchanged. mw_tro does not see the drop sequence that mw_vdt keeps, so a
-segment that covers it is decided as usual (its new bytes are scanned and next advances) and
-is then dropped by mw_vdt.
+The top level sets ``HOLD`` to 0 until mw_flw parks the MAC packets of draining flows and
+answers flush requests. mw_tro does not see the drop sequence that mw_vdt keeps, so a segment
+that covers it is decided as usual (its new bytes are scanned and next advances) and is then
+dropped by mw_vdt. A DRAM error on a hold move or a re-injection read is only counted, and the
+frame is re-injected with whatever data came back.
 
 Test
 ----
@@ -338,4 +399,22 @@ hand-worked scan ranges and then repeated with every group closed. Random phases
 packets, output backpressure, idle gaps, a reset with records in flight and a FILL offered in
 the first cycle after reset. A second build at 8,192 slots runs the directed phase and one
 random phase. The checker ``mw_tro_chk`` holds the output handshake, the START-END order, the
-scan range within the payload and the commit at END.
+scan range within the payload and the commit at END. Both builds run with ``HOLD`` = 0.
+
+``make test-tro-hold`` builds mw_tro with ``HOLD`` = 1 at 16 slots, once with two held-flow
+indices and once with 64, and drives it with models of mw_pbf's hold reads, mw_mem (read
+credit, 4 KiB checks, 20-cycle reads) and mw_prs's re-injection port, with 30% backpressure
+on every port. The directed part checks, against hand-worked results: holds and their cell
+frees, a gap closer with a packet deferred behind the drain, the re-injected bytes and their
+order, the channel messages (``DRAIN_PASS`` per START, one mark, one end), a held copy that
+cuts an overlapping segment, one that is overtaken, a bad END on the gap closer, two holds
+from one byte, the fifth hold under fail closed and fail open, both timeout outcomes, and a
+reset while a frame is being re-injected followed by a FILL in the first cycle after it. The
+random part sends 1,500 segments on four flows (in order, gaps, fills of gaps with overlap,
+coalesced retransmissions, duplicates and 5% bad ENDs, two flows fail open and two fail
+closed), feeds every re-injected frame back as mw_flw would, and compares each flow's
+decisions, the re-injected frames, the freed cells and the counters with a TCP model written
+from this page. It keeps at most two packets of a draining flow in flight, as mw_flw's
+parking will. The checker adds the held-segment handshakes, at most four held entries per
+slot, drains only at a good END or a timeout, drain jobs in sequence order, and a deferred
+queue that never fills.

@@ -117,8 +117,6 @@ module mw_tro (
   localparam integer HEV_HELD = 0;
   localparam integer HEV_OVERFLOW = 1;
 
-  integer i;
-  integer j;
 
   // Payload length as mw_prs writes it; a good frame never needs more than LEN_W bits
   localparam integer PAY_LEN_W = 17;
@@ -701,7 +699,8 @@ module mw_tro (
   // Distance of every entry after this packet, for the drain order
   reg [15:0] tro_new_dist[0:3];
 
-  always @* begin
+  always @* begin : tro_dist
+    integer i;
     for (i = 0; i < 4; i = i + 1) begin
       tro_new_dist[i] = tro_e_dist[16*i+:16];
     end
@@ -756,7 +755,8 @@ module mw_tro (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : tro_pend_store
+    integer i;
     if (tro_fire_s3 && tro_start_s3) begin
       tro_pend_slice <= tro_new_slice;
       tro_pend_flow  <= tro_flow_s3;
@@ -806,7 +806,9 @@ module mw_tro (
   reg [7:0] tro_order;
   reg [2:0] tro_order_cnt;
 
-  always @* begin
+  always @* begin : tro_ranking
+    integer i;
+    integer j;
     tro_order = 8'd0;
     tro_order_cnt = 3'd0;
     for (i = 0; i < 4; i = i + 1) begin

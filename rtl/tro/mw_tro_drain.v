@@ -77,7 +77,6 @@ module mw_tro_drain #(
   output reg [REC_SLOT_W-1:0] drain_slot;
   output reg [REC_FLOW_W-1:0] drain_flow;
 
-  integer i;
 
   reg [DRAINS-1:0] dr_busy;
   reg [SLOT_W-1:0] dr_slot[0:DRAINS-1];
@@ -91,7 +90,8 @@ module mw_tro_drain #(
   reg dr_head_done;
 
   // Entry of the slot, a free entry, and whether the queue head may go
-  always @* begin
+  always @* begin : drain_match
+    integer i;
     free_found = 1'b0;
     dr_free = {DR_W{1'b0}};
     dr_at = {DR_W{1'b0}};
@@ -134,7 +134,8 @@ module mw_tro_drain #(
   assign drain_end = step && draining && !drain_go && (dr_left_after == 4'd0) &&
       (dr_defer[dr_at] == 6'd0);
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : drain_update
+    integer i;
     if (!rst_n) begin
       dr_busy <= {DRAINS{1'b0}};
       dr_skip <= {DRAINS{1'b0}};

@@ -27,13 +27,13 @@ module mw_tro_held #(
     output reg  [         15:0] nearest
 );
 
-  integer i;
   reg [15:0] e_off[0:3];
   reg [LEN_W-1:0] e_len[0:3];
   reg [3:0] e_valid;
   reg [15:0] e_dist[0:3];
 
-  always @* begin
+  always @* begin : held_decode
+    integer i;
     for (i = 0; i < 4; i = i + 1) begin
       e_off[i] = entries[ENTRY_W*i+:16];
       e_len[i] = entries[ENTRY_W*i+16+:LEN_W];
@@ -46,7 +46,8 @@ module mw_tro_held #(
   // An entry that starts inside the new bytes and ends beyond them keeps its
   // bytes, and the scan stops where it starts. An entry wholly inside is
   // overtaken by the new copy and is re-injected later as old data.
-  always @* begin
+  always @* begin : held_cap
+    integer i;
     cap = new_bytes;
     cut = 1'b0;
     for (i = 0; i < 4; i = i + 1) begin
@@ -60,7 +61,8 @@ module mw_tro_held #(
   end
 
   // Entries overlapped by the scanned bytes, or at or behind the new next
-  always @* begin
+  always @* begin : held_reach
+    integer i;
     overlap = 1'b0;
     reached = 1'b0;
     reached_zero = 1'b0;
@@ -78,7 +80,8 @@ module mw_tro_held #(
   end
 
   // Distance to the nearest held entry, where a timeout skips to
-  always @* begin
+  always @* begin : held_nearest
+    integer i;
     nearest = 16'hFFFF;
     for (i = 0; i < 4; i = i + 1) begin
       if (e_valid[i] && (e_dist[i] < nearest)) begin
@@ -88,7 +91,8 @@ module mw_tro_held #(
   end
 
   // A segment beyond next: a copy of held bytes, or a free entry for it
-  always @* begin
+  always @* begin : held_beyond
+    integer i;
     dup = 1'b0;
     pos_found = 1'b0;
     pos = 2'd0;

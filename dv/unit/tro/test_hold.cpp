@@ -1018,6 +1018,7 @@ int main(int argc, char **argv) {
   h.expect_start(base_starts + 2, 3850, kScan, 0, 350, "retransmission scanned whole after the drop");
   h.fail_mode = 0;
 
+
 #if HELD_FLOWS > 2
   random_phase(h);
 #endif
@@ -1055,6 +1056,39 @@ int main(int argc, char **argv) {
   h.expect_start(2, 1100, kScan, 0, 100, "gap closed after reset");
   if (h.rij_frames.size() != 1 || h.rij_frames[0] != Harness::frame_bytes(n2)) h.fail("re-injection after reset");
   if (h.msgs.size() < 4 || h.msgs[3].kind != kMark) h.fail("drain mark after reset");
+
+#if HELD_FLOWS == 2
+  // Pool full: two flows hold the only two indices, and a third flow's gap
+  // takes its fail mode until one of them drains
+  {
+    h.fail_mode = 1;
+    unsigned ovf = h.hold_count[1];
+    for (unsigned k = 0; k < 3; k++) {
+      h.fill(8 + k, 0x80 + k);
+      h.packet(8 + k, 0x80 + k, Seg{1000, 100, 800 + 10 * k, 154});
+    }
+    h.run(50);
+    base_starts = h.starts();
+    for (unsigned k = 0; k < 3; k++) h.packet(8 + k, 0x80 + k, Seg{1200, 100, 830 + 10 * k, 154});
+    h.run(200);
+    h.expect_start(base_starts, 1200, kHold, 0, 0, "first flow takes an index");
+    h.expect_start(base_starts + 1, 1200, kHold, 0, 0, "second flow takes the other");
+    h.expect_start(base_starts + 2, 1200, kDrop, 0, 0, "third flow finds the pool full");
+    if (h.hold_count[1] != ovf + 1) h.fail("pool full counted as an overflow");
+    frames = h.rij_frames.size();
+    h.packet(8, 0x80, Seg{1100, 100, 860, 154});
+    h.run(300);
+    if (h.rij_frames.size() != frames + 1) h.fail("first flow drains");
+    Seg back{1200, 100, 870, 154};
+    back.reinj = true;
+    h.packet(8, 0x80, back);
+    h.run(200);
+    h.packet(10, 0x82, Seg{1200, 100, 880, 154});
+    h.run(100);
+    h.expect_start(base_starts + 5, 1200, kHold, 0, 0, "index back in the pool");
+    h.fail_mode = 0;
+  }
+#endif
 
   h.dut->final();
   std::printf("  holds %u overflows %u re-injected %u deferred %u drains %u errors %u timeouts %u dropped %u\n",

@@ -33,6 +33,8 @@ register header for software.
 - A context cache of 8,192 slots with 64 miss handlers, a park buffer, a two-choice DRAM flow
   table with a stash, eviction and write-back, and the directory sweep after start (mw_flw).
 - TCP sequence tracking with trimming of retransmissions and fail modes for gaps (mw_tro).
+  Held segments, their moves to DRAM, drains with a deferred queue, re-injection and the hold
+  timeout are built and pass `make test-tro-hold`, but are switched off at the top level.
 - Scanning of 32 bytes a cycle through Bloom filters for 4-, 8- and 16-byte anchors (mw_anc),
   exact verification against a prefix tree of fragments (mw_ver), and rule checks against the
   flow's matched-content set at one check a cycle (mw_rul).
@@ -40,7 +42,7 @@ register header for software.
   (mw_vdt), the alert ring with interrupt moderation (mw_hif), registers, table writes and
   event counters (mw_csr), the packet buffer (mw_pbf) and the DRAM port (mw_mem).
 
-Held segments and re-injection, pending chains across segments, shared-content groups,
+Held segments at the top level, pending chains across segments, shared-content groups,
 positional modifiers, the epoch swap, aging and mirroring are not built yet.
 
 ## Measured results
