@@ -43,7 +43,7 @@ Features not built
        against the spare ingress bandwidth.
    * - mw_tro.v above the split size
      - ``rtl/tro/mw_tro.v`` keeps the pipeline, the decision, the pending change and the
-       deferred queue, about 800 lines of logic. The held-entry comparisons, the drain table,
+       deferred queue, about 900 lines with its declarations. The held-entry comparisons, the drain table,
        the allocator, the scan and both DRAM engines are separate modules.
    * - Victim guard for packets between mw_flw and mw_tro's drain decision (DR-19)
      - Not built, because mw_tro defers no packet until drains exist. The rule is in

@@ -228,11 +228,15 @@ Pipeline
 Four stages move together whenever the output skid buffer has room, so a record enters every
 cycle. Stage 0 reads the slot RAM, stage 1 takes the read data, stage 2 does the sequence
 arithmetic, and stage 3 decides, writes back and hands the record to the skid buffer. Writes
-happen only in stage 3. A record reading the RAM takes a newer write of its slot from stage 3
-(in stages 1 and 2) or from a register holding the last write (for a write in the cycle of
-its read), so two packets of one flow can follow each other with no bubble. The pending slice
-of a START waits in a register for its END, which the packet-serial stream puts in the next
-record.
+happen only in stage 3. The slot RAM (``mw_slot_ram``) forwards a write that lands in or after
+the cycle of a read, and stage 2 takes a write of stage 3 in the same cycle, so two packets of
+one flow can follow each other with no bubble. The pending slice of a START waits in a
+register for its END, which the packet-serial stream puts in the next record.
+
+Stage 0 takes records from mw_flw or from the deferred queue, and changes source only between
+packets. The stages also stop for a record that must go into a full deferred queue (which the
+checker flags) and for a hold that finds the move queue full. A deferred record goes into the
+queue instead of the skid buffer.
 
 Held segments
 -------------
@@ -402,7 +406,7 @@ random phase. The checker ``mw_tro_chk`` holds the output handshake, the START-E
 scan range within the payload and the commit at END. Both builds run with ``HOLD`` = 0.
 
 ``make test-tro-hold`` builds mw_tro with ``HOLD`` = 1 at 16 slots, once with two held-flow
-indices and once with 64, and drives it with models of mw_pbf's hold reads, mw_mem (read
+indices (which adds a pool-full case) and once with 64, and drives it with models of mw_pbf's hold reads, mw_mem (read
 credit, 4 KiB checks, 20-cycle reads) and mw_prs's re-injection port, with 30% backpressure
 on every port. The directed part checks, against hand-worked results: holds and their cell
 frees, a gap closer with a packet deferred behind the drain, the re-injected bytes and their
@@ -410,11 +414,12 @@ order, the channel messages (``DRAIN_PASS`` per START, one mark, one end), a hel
 cuts an overlapping segment, one that is overtaken, a bad END on the gap closer, two holds
 from one byte, the fifth hold under fail closed and fail open, both timeout outcomes, and a
 reset while a frame is being re-injected followed by a FILL in the first cycle after it. The
-random part sends 1,500 segments on four flows (in order, gaps, fills of gaps with overlap,
+second build also makes twelve holds while mw_pbf refuses hold reads, so that holds wait for
+the move queue. The random part sends 1,500 segments on four flows (in order, gaps, fills of gaps with overlap,
 coalesced retransmissions, duplicates and 5% bad ENDs, two flows fail open and two fail
 closed), feeds every re-injected frame back as mw_flw would, and compares each flow's
 decisions, the re-injected frames, the freed cells and the counters with a TCP model written
 from this page. It keeps at most two packets of a draining flow in flight, as mw_flw's
 parking will. The checker adds the held-segment handshakes, at most four held entries per
-slot, drains only at a good END or a timeout, drain jobs in sequence order, and a deferred
-queue that never fills.
+slot, drains only at a good END or a timeout, drain jobs in sequence order, a record sent
+once when stage 3 stops, and a deferred queue that never fills.

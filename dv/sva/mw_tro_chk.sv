@@ -73,7 +73,10 @@ module mw_tro_chk #(
     input logic        tro_fromq_s3,
     input logic        tro_draining,
     input logic [ 3:0] tro_left_at,
-    input logic        tro_flush_fire
+    input logic        tro_flush_fire,
+    input logic        tro_hold_wait,
+    input logic        tro_out_ready,
+    input logic        tro_advance
 );
 
   default clocking @(posedge clk);
@@ -245,6 +248,12 @@ module mw_tro_chk #(
   assert property (tro_valid_s3 && tro_start_s3 && tro_fromq_s3 |-> tro_draining &&
       tro_left_at == 4'd0);
 
+  // A record handed to the output buffer leaves stage 3 in that cycle, so it
+  // is sent once
+  a_out_once :
+  assert property (tro_valid_s3 && !tro_defer_s3 && !tro_hold_wait && tro_out_ready |->
+      tro_advance);
+
   // A drain starts only at a good END
   a_drain_at_good_end :
   assert property (tro_drain_go || tro_drain_new |-> tro_good_end || tro_flush_fire);
@@ -335,5 +344,8 @@ bind mw_tro mw_tro_chk #(
     .tro_fromq_s3  (tro_fromq_s3),
     .tro_draining  (tro_draining),
     .tro_left_at   (tro_left_at),
-    .tro_flush_fire(tro_flush_fire)
+    .tro_flush_fire(tro_flush_fire),
+    .tro_hold_wait (tro_hold_wait),
+    .tro_out_ready (tro_out_ready),
+    .tro_advance   (tro_advance)
 );

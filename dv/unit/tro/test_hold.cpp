@@ -134,6 +134,7 @@ struct Harness {
   int credit = kCredit;
   unsigned evt_count[8] = {}, hold_count[8] = {};
   uint16_t tick_now = 0, timeout = 0;
+  bool pbf_stall = false;
   std::vector<std::pair<unsigned, int>> flushes;
 
   Harness() : dut(new Vmw_tro) {}
@@ -172,7 +173,7 @@ struct Harness {
       for (int i = 0; i < 32; i++) d.up_data[i] = up.front().data[i];
     }
     d.dn_ready = chance(100 - busy_percent);
-    d.pbf_req_ready = chance(100 - busy_percent);
+    d.pbf_req_ready = !pbf_stall && chance(100 - busy_percent);
     d.free_ready = chance(100 - busy_percent);
     d.mem_wr_ready = chance(100 - busy_percent);
     d.mem_wdat_ready = chance(100 - busy_percent);
@@ -513,6 +514,50 @@ struct Model {
 
 
 #if HELD_FLOWS > 2
+// Twelve holds while the packet buffer refuses hold reads: the move queue
+// fills, and holds wait at their START without losing or repeating a record
+void move_stall_phase(Harness &h) {
+  h.out.clear();
+  h.rij_frames.clear();
+  for (unsigned f = 0; f < 3; f++) {
+    h.fill(12 + f, 0x300 + f);
+    h.packet(12 + f, 0x300 + f, Seg{5000, 100, 1000 + 10 * f, 154});
+  }
+  h.pbf_stall = true;
+  for (unsigned k = 0; k < 4; k++) {
+    for (unsigned f = 0; f < 3; f++) {
+      Seg sg{uint32_t(5200 + 100 * k), 50, 1100 + 40 * f + 10 * k, 104};
+      h.up.push_back(start_rec(12 + f, 0x300 + f, sg));
+      h.up.push_back(end_rec(12 + f, 0x300 + f, sg));
+    }
+  }
+  h.run(300);
+  if (h.up.empty()) h.fail("holds did not wait for the move queue");
+  h.pbf_stall = false;
+  for (int i = 0; i < 3000 && !h.up.empty(); i++) h.tick();
+  h.run(500);
+  size_t holds = 0;
+  for (auto &o : h.out) {
+    if (o.type == kStart && o.act == kHold) holds++;
+  }
+  if (holds != 12) h.fail("twelve holds, each once: " + std::to_string(holds));
+  // Close the three gaps and take the re-injected frames back
+  for (unsigned f = 0; f < 3; f++) h.packet(12 + f, 0x300 + f, Seg{5100, 100, 1300 + 10 * f, 154});
+  h.run(1500);
+  if (h.rij_frames.size() != 12) h.fail("twelve frames re-injected after the stall");
+  for (auto &fr : h.rij_frames) {
+    unsigned hd = fr[0] | (fr[1] << 8);
+    Seg ref{0, 50, hd, 104};
+    if (fr != Harness::frame_bytes(ref)) h.fail("re-injected bytes after the stall");
+    unsigned f = (hd - 1100) / 40, k = ((hd - 1100) % 40) / 10;
+    Seg back{uint32_t(5200 + 100 * k), 50, 1400 + 40 * f + 10 * k, 104};
+    back.reinj = true;
+    h.packet(12 + f, 0x300 + f, back);
+  }
+  h.run(200);
+  std::printf("  [move stall] 12 holds, %zu frames re-injected\n", h.rij_frames.size());
+}
+
 // Sender of one flow: the highest byte sent and the ranges not yet delivered
 struct Sender {
   uint32_t isn = 0, hi = 0;
@@ -1020,6 +1065,7 @@ int main(int argc, char **argv) {
 
 
 #if HELD_FLOWS > 2
+  move_stall_phase(h);
   random_phase(h);
 #endif
 
