@@ -252,8 +252,11 @@ cell at a time through ``pbf_req_*`` and writes each cell to DRAM as one burst a
 It then frees the cells through ``free_*``. The frame length goes to a 65,536-entry length RAM.
 
 An in-order or overlapping segment is scanned up to the first held entry that starts inside
-its new bytes and ends beyond them. When next then reaches an entry (or, at a flags-only or old
-segment, an entry starts exactly at next), the packet's good END starts a drain. The held
+its new bytes and ends beyond them. A drain starts at the packet's good END in three cases:
+an in-order or overlapping segment leaves an entry starting at or before the new next (it
+reached or passed it), any other segment that commits finds an entry starting exactly at
+next, or a gap takes fail open while the flow holds segments. In the last case next jumps past
+the held entries, and they are re-injected and pass unscanned as old data. The held
 entries are cleared from the slice, the entries are ranked by distance from next, and a job
 for the re-injection engine names the held-flow index and the slots in that order. The engine
 waits until every move queued before the job has had its last write accepted by mw_mem, reads
