@@ -50,8 +50,9 @@ Units
      - DRAM AXI4 master shared by mw_flw, mw_tro and mw_rul
      - outstanding-write table, read credits
    * - mw_tro
-     - TCP sequence tracking, trimming, ordering decision, fail modes
-     - TCP slice
+     - TCP sequence tracking, trimming, ordering decision, held segments and their moves to
+       DRAM, drains with a deferred queue, re-injection, hold timeout, fail modes
+     - TCP slice, held-flow table, deferred queue
    * - mw_pbf
      - Cell RAM in four single-port banks, free list, reservations, four read clients
      - cell RAM, link RAM, free list

@@ -7,7 +7,7 @@ and applies up to 32,768 header-and-content rules before each packet leaves. It 
 near 400 MHz with ASAP7 as the reference flow.
 
 ```
-              +---------------------- re-injected frames (not built yet) <------------+
+              +---------------------- re-injected frames (off at top)    <------------+
               v                                                                        |
  s_axis -> mw_prs -> mw_hcl -> mw_flw -> mw_tro -> mw_anc -> mw_ver -> mw_rul -> mw_vdt -> m_axis
    512b       |        header    | ^     TCP       | Bloom     exact    rules     |  |   512b
