@@ -152,8 +152,9 @@ The in-flight count is kept per slot. The lookup increments it and a message
 from mw_tro decrements it when mw_tro has decided what to do with the START
 (pass, hold, trim or defer). Every START that leaves mw_flw with a slot is
 counted, re-injected ones included, and mw_tro sends exactly one DRAIN_PASS for
-each, at its first decision. A deferred START that is decided again after the
-drain sends none. mw_tro sends a DRAIN mark and the decrements on one
+each, at its decision on the frame's END, after the DRAIN_MARK when that END
+starts a drain. A deferred frame sends it when it is deferred, and none when it
+is decided again after the drain. mw_tro sends a DRAIN mark and the decrements on one
 channel, in the order of its decisions, so that a deferred frame's slot is
 protected without a gap, first by the count and then by the drain.
 

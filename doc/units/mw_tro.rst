@@ -282,10 +282,14 @@ sent at the END that leaves the entry with nothing to come and nothing queued, a
 freed. A drain that should start while all entries are taken does not start, and the held
 entries stay until a later good END of the flow finds a free entry.
 
-Every START from mw_flw with a slot sends one ``DRAIN_PASS`` at its decision, whether it is
-scanned, held, trimmed or deferred. The messages are registered and sent one a cycle in the
-order of the decisions. A START sends at most a PASS and an END at most a MARK or an END, so
-one message a cycle is enough.
+Every START from mw_flw with a slot sends one ``DRAIN_PASS`` at the decision on its END,
+whether the packet is scanned, held, trimmed or deferred, and whatever the END status. When
+that END starts a drain the ``DRAIN_MARK`` goes first, and when it ends one the PASS goes
+before the ``DRAIN_END``. The messages are registered and sent one a cycle in the order of
+the decisions. An END with two messages sends the second in the next cycle, and an END or
+FLUSH that follows at once waits that cycle in stage 3. A PASS at the START would leave the
+slot unguarded while the END travels to mw_tro, so a miss could take the slot before the mark
+arrives.
 
 Example: next at 1,100 with 1,200 to 1,299 and 1,300 to 1,349 held. A segment 1,100 to 1,199
 is scanned, and its good END sends ``DRAIN_MARK`` and queues both held frames. A MAC segment

@@ -76,7 +76,8 @@ module mw_tro_chk #(
     input logic        tro_flush_fire,
     input logic        tro_hold_wait,
     input logic        tro_out_ready,
-    input logic        tro_advance
+    input logic        tro_advance,
+    input logic        tro_msg_wait
 );
 
   default clocking @(posedge clk);
@@ -251,8 +252,8 @@ module mw_tro_chk #(
   // A record handed to the output buffer leaves stage 3 in that cycle, so it
   // is sent once
   a_out_once :
-  assert property (tro_valid_s3 && !tro_defer_s3 && !tro_hold_wait && tro_out_ready |->
-      tro_advance);
+  assert property (tro_valid_s3 && !tro_defer_s3 && !tro_hold_wait && !tro_msg_wait &&
+      tro_out_ready |-> tro_advance);
 
   // A drain starts only at a good END
   a_drain_at_good_end :
@@ -347,5 +348,6 @@ bind mw_tro mw_tro_chk #(
     .tro_flush_fire(tro_flush_fire),
     .tro_hold_wait (tro_hold_wait),
     .tro_out_ready (tro_out_ready),
-    .tro_advance   (tro_advance)
+    .tro_advance   (tro_advance),
+    .tro_msg_wait  (tro_msg_wait)
 );

@@ -238,7 +238,9 @@ module mw_tro (
   wire tro_defer_room;
   wire tro_defer_s3;
   wire tro_hold_wait;
-  wire tro_advance = tro_out_ready && (tro_defer_room || !tro_defer_s3) && !tro_hold_wait;
+  wire tro_msg_wait;
+  wire tro_advance = tro_out_ready && (tro_defer_room || !tro_defer_s3) && !tro_hold_wait &&
+      !tro_msg_wait;
 
   // Input: records from mw_flw, or deferred packets once their drain is done.
   // The source changes only between packets.
@@ -725,6 +727,7 @@ module mw_tro (
   reg tro_pend_drain;
   reg tro_pend_reinj;
   reg tro_pend_defer;
+  reg tro_pend_pass;
   reg [15:0] tro_pend_dist[0:3];
 
   always @(posedge clk or negedge rst_n) begin
@@ -740,6 +743,7 @@ module mw_tro (
       tro_pend_drain <= 1'b0;
       tro_pend_reinj <= 1'b0;
       tro_pend_defer <= 1'b0;
+      tro_pend_pass <= 1'b0;
     end else if (tro_fire_s3 && tro_start_s3) begin
       tro_pend_valid <= tro_commit && !tro_defer_start;
       tro_pend_slot <= tro_index_s3;
@@ -752,6 +756,7 @@ module mw_tro (
       tro_pend_drain <= tro_want_drain && !tro_defer_start;
       tro_pend_reinj <= tro_reinj && tro_has_slot && tro_hold_on;
       tro_pend_defer <= tro_defer_start;
+      tro_pend_pass <= tro_hold_on && tro_has_slot && !tro_fromq_s3;
     end
   end
 
@@ -851,6 +856,10 @@ module mw_tro (
   // A hold waits at its START while the move queue is full. Moves need only
   // mw_pbf and mw_mem, so the wait always ends.
   assign tro_hold_wait = tro_valid_s3 && tro_start_s3 && tro_hold && !tro_move_room;
+
+  // An END or FLUSH waits while the channel still sends the last END's second message
+  wire tro_msg_busy;
+  assign tro_msg_wait = tro_msg_busy && tro_valid_s3 && (tro_end_s3 || tro_flush_s3);
   reg  [15:0] tro_moves_pushed;
   wire [15:0] tro_moved;
 
@@ -886,9 +895,9 @@ module mw_tro (
       .start_flow (tro_flush_s3 ? tro_flow_s3 : tro_pend_flow),
       .order_cnt  (tro_order_cnt),
       .rij_room   (tro_rij_room),
-      .pass       (tro_hold_on && tro_fire_s3 && tro_start_s3 && tro_has_slot && !tro_fromq_s3),
-      .pass_slot  (tro_slot_s3),
-      .pass_flow  (tro_flow_s3),
+      .pass       (tro_fire_s3 && tro_end_s3 && tro_pend_pass),
+      .pass_slot  ({{(REC_SLOT_W - SLOT_W) {1'b0}}, tro_pend_slot}),
+      .pass_flow  (tro_pend_flow),
       .draining   (tro_draining),
       .free_found (tro_dr_free_found),
       .left_at    (tro_left_at),
@@ -897,6 +906,7 @@ module mw_tro (
       .drain_go   (tro_drain_go),
       .drain_new  (tro_drain_new),
       .drain_end  (tro_drain_end),
+      .msg_busy   (tro_msg_busy),
       .drain_valid(drain_valid),
       .drain_kind (drain_kind),
       .drain_slot (drain_slot),
@@ -1142,7 +1152,7 @@ module mw_tro (
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (tro_valid_s3 && !tro_defer_s3 && !tro_hold_wait),
+      .in_valid (tro_valid_s3 && !tro_defer_s3 && !tro_hold_wait && !tro_msg_wait),
       .in_ready (tro_out_ready),
       .in_data  ({tro_type_s3, tro_slot_s3, tro_flow_s3, tro_tag_s3, tro_out_data}),
       .out_valid(dn_valid),

@@ -36,6 +36,7 @@ module mw_tro_drain #(
     drain_go,
     drain_new,
     drain_end,
+    msg_busy,
     drain_valid,
     drain_kind,
     drain_slot,
@@ -72,6 +73,7 @@ module mw_tro_drain #(
   output wire drain_go;
   output wire drain_new;
   output wire drain_end;
+  output wire msg_busy;
   output reg drain_valid;
   output reg [DRAIN_KIND_W-1:0] drain_kind;
   output reg [REC_SLOT_W-1:0] drain_slot;
@@ -171,18 +173,44 @@ module mw_tro_drain #(
     end
   end
 
-  // Channel: a START sends at most a PASS and an END at most a MARK or an END
+  // Channel. An END sends its START's PASS after the MARK when it starts a
+  // drain, and before the END when it ends one, so an END can have two
+  // messages. The second waits a cycle in a register, and mw_tro holds its
+  // next END or FLUSH meanwhile (msg_busy).
+  wire [REC_SLOT_W-1:0] msg_start_slot = {{(REC_SLOT_W - SLOT_W) {1'b0}}, start_slot};
+  wire msg_two = pass && (drain_new || drain_end);
+  reg msg_held;
+  reg [DRAIN_KIND_W-1:0] msg_held_kind;
+  reg [REC_SLOT_W-1:0] msg_held_slot;
+  reg [REC_FLOW_W-1:0] msg_held_flow;
+
+  assign msg_busy = msg_held;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_valid <= 1'b0;
-      drain_kind  <= DRAIN_PASS;
-      drain_slot  <= {REC_SLOT_W{1'b0}};
-      drain_flow  <= {REC_FLOW_W{1'b0}};
+      drain_kind <= DRAIN_PASS;
+      drain_slot <= {REC_SLOT_W{1'b0}};
+      drain_flow <= {REC_FLOW_W{1'b0}};
+      msg_held <= 1'b0;
+      msg_held_kind <= DRAIN_PASS;
+      msg_held_slot <= {REC_SLOT_W{1'b0}};
+      msg_held_flow <= {REC_FLOW_W{1'b0}};
+    end else if (msg_held) begin
+      drain_valid <= 1'b1;
+      drain_kind <= msg_held_kind;
+      drain_slot <= msg_held_slot;
+      drain_flow <= msg_held_flow;
+      msg_held <= 1'b0;
     end else begin
       drain_valid <= pass || drain_new || drain_end;
-      drain_kind  <= drain_new ? DRAIN_MARK : (drain_end ? DRAIN_END : DRAIN_PASS);
-      drain_slot  <= pass ? pass_slot : {{(REC_SLOT_W - SLOT_W) {1'b0}}, start_slot};
-      drain_flow  <= pass ? pass_flow : start_flow;
+      drain_kind <= drain_new ? DRAIN_MARK : (pass ? DRAIN_PASS : DRAIN_END);
+      drain_slot <= (pass && !drain_new) ? pass_slot : msg_start_slot;
+      drain_flow <= (pass && !drain_new) ? pass_flow : start_flow;
+      msg_held <= msg_two;
+      msg_held_kind <= drain_new ? DRAIN_PASS : DRAIN_END;
+      msg_held_slot <= drain_new ? pass_slot : msg_start_slot;
+      msg_held_flow <= drain_new ? pass_flow : start_flow;
     end
   end
 

@@ -856,11 +856,12 @@ int main(int argc, char **argv) {
       kinds.push_back(m.kind);
       if (m.slot != slot) h.fail("drain message for another slot");
     }
-    std::vector<int> want = {kPass, kPass, kPass, kPass, kMark, kPass, kPass, kPass, kDrainEnd};
+    // Each START's decrement comes at its END, after the mark when that END starts a drain
+    std::vector<int> want = {kPass, kPass, kPass, kMark, kPass, kPass, kPass, kPass, kDrainEnd};
     if (kinds != want) {
       std::string k;
       for (int x : kinds) k += char('0' + x);
-      h.fail("drain messages " + k + ", expected 000010002");
+      h.fail("drain messages " + k + ", expected 000100002");
     }
   }
 
@@ -1101,7 +1102,7 @@ int main(int argc, char **argv) {
   h.expect_start(1, 1200, kHold, 0, 0, "hold after reset");
   h.expect_start(2, 1100, kScan, 0, 100, "gap closed after reset");
   if (h.rij_frames.size() != 1 || h.rij_frames[0] != Harness::frame_bytes(n2)) h.fail("re-injection after reset");
-  if (h.msgs.size() < 4 || h.msgs[3].kind != kMark) h.fail("drain mark after reset");
+  if (h.msgs.size() < 4 || h.msgs[2].kind != kMark) h.fail("drain mark after reset");
 
 #if HELD_FLOWS == 2
   // Pool full: two flows hold the only two indices, and a third flow's gap
