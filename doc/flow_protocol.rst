@@ -48,7 +48,7 @@ Every shared resource has exactly one owner at a time.
      - The write-back table (64 entries)
      - When the EVICT is sent
      - At the B response of the write-back
-   * - A park entry and a handler credit
+   * - A park entry, through its park credit
      - A MAC frame
      - When mw_prs admits the frame into its mux
      - See `Credits`_
@@ -119,13 +119,25 @@ Lookup
 
 mw_flw applies the first rule that matches to a MAC frame of flow F:
 
-1. A handler for F exists (any state). The frame parks at the tail of its list.
-2. F is in the drain table (DRAINING or RELEASING). The frame parks at the tail
+1. The wait list holds a frame of F's cache set. The frame parks at the tail of
+   the wait list.
+2. A handler for F exists (any state). The frame parks at the tail of its list.
+3. F is in the drain table (DRAINING or RELEASING). The frame parks at the tail
    of F's drain list.
-3. A tag is VALID for F. The frame leaves with that slot, and the slot's
+4. A tag is VALID for F. The frame leaves with that slot, and the slot's
    in-flight count is incremented.
-4. Otherwise a handler is allocated for F in WAIT, and the frame is the first on
-   its list.
+5. Otherwise a handler is allocated for F in WAIT, and the frame is the first on
+   its list. When no handler is free, the frame parks on the wait list instead.
+   mw_flw picks the victim at this lookup, so it also parks the frame on the wait
+   list when no slot is eligible or the write-back table is full.
+
+The frame at the head of the wait list is looked up again with rules 2 to 5. It
+stays at the head if rule 5 still finds no handler, and otherwise it leaves the
+wait list. Rule 1 keeps every frame of F behind F's older frames on the wait list,
+and it is applied per cache set so that the lookup can read it from the set's tag
+line. For example, flow F misses while every handler is busy, and its frame F1
+parks on the wait list. F2 follows and parks behind F1 by rule 1. When a handler
+frees, F1 gets it, and F2, looked up after F1, parks on F's new handler by rule 2.
 
 A re-injected frame of F leaves with F's slot. F must be DRAINING and VALID in
 the tags, otherwise the lookup asserts. Re-injected frames never park and never
@@ -176,7 +188,7 @@ re-injection, and the held segments stay held until the sender's retransmission
 closes the gap.
 
 While the flow drains, its MAC frames park on the flow's drain list in mw_flw
-(rule 2). MAC frames of the flow that left mw_flw before the mark reach mw_tro
+(rule 3). MAC frames of the flow that left mw_flw before the mark reach mw_tro
 and are deferred there in arrival order, with their cells left in mw_pbf.
 Re-injected frames pass and must arrive at mw_tro in sequence order.
 
@@ -199,33 +211,38 @@ and the checker asserts it.
 Credits
 -------
 
-mw_prs admits a MAC frame into its mux only when mw_flw has granted a park
-credit and a handler credit for it. Re-injected frames need no credit. The
-credits start at 256 and 64, and each admitted frame takes one of each.
+mw_prs admits a MAC frame into its mux only with a park credit. Re-injected frames
+need no credit and never park. mw_prs starts with one credit per park entry (256)
+when ``init_done`` rises and takes one for each MAC frame it admits. mw_flw returns
+one credit, at most one a cycle, in each of these cases:
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 35 35
+   :widths: 50 50
 
-   * - Lookup result
-     - Park credit returned
-     - Handler credit returned
-   * - Leaves with a slot (rule 3)
+   * - Lookup result of a MAC frame
+     - Credit returned
+   * - Leaves with a slot, or is not a flow packet (rule 4)
      - At the lookup
-     - At the lookup
-   * - Parks on a handler or a drain list (rules 1 and 2)
-     - When the frame leaves the park buffer
-     - At the lookup
-   * - New handler (rule 4)
-     - When the frame leaves the park buffer
-     - When the handler is freed
+   * - Parks on the wait list, a handler or a drain list (rules 1, 2, 3 and 5)
+     - When the frame leaves the park buffer for the stream
 
-An aging visit takes a handler credit for its duration. With these credits a MAC
-frame at the mw_flw input always finds a park entry and, if it misses, a
-handler, so the input never waits on a resource whose release needs the
-re-injected frames queued behind it. Each frame between the mux and the lookup
-holds a handler credit, which reduces the handlers open to misses by at most
-that many frames.
+There is no handler credit and no constant slack. A frame between the mux and the
+lookup holds exactly one credit, and a credit is returned at the latest when the
+entry it stands for is free again. A MAC frame at the mw_flw input therefore always
+finds a park entry, and it never waits there for a handler, a victim or a
+write-back entry either: when it misses and one of these is missing it parks on the
+wait list (rule 5 of `Lookup`_). The mw_flw input thus never waits on a resource,
+so re-injected frames queued behind MAC frames always reach the lookup, and every
+one of the 64 handlers can serve misses.
+
+The wait list is one list in the park buffer, shared by all flows. Its head is
+looked up again while a handler is free. A frame that leaves the wait list keeps
+its park entry, moving to its handler's list or drain list, or it leaves for the
+stream and returns its credit then.
+
+An aging visit takes no credit. It uses a handler only when one is free and
+lookups on the wait list do not want it.
 
 Aging
 -----
@@ -317,8 +334,9 @@ are specified here.
      - A handler in DSP moves its parked frames to the drain list when its flow
        has become draining.
    * - 10
-     - mw_prs admits a MAC frame only with a park credit and a handler credit.
-       Re-injected frames need neither and never park.
+     - mw_prs admits a MAC frame only with a park credit. Re-injected frames need
+       none and never park. A MAC frame that misses without a handler, victim or
+       write-back entry parks on the wait list, so the mw_flw input never waits.
    * - 11
      - An aging visit starts only on a free bucket and is never parked on.
    * - 12
@@ -332,6 +350,10 @@ are specified here.
    * - 15
      - A unit forwards both the write at its last stage and its write of the
        previous cycle to a record that reads the same slot.
+   * - 16
+     - A MAC frame that finds no handler parks on one shared wait list, and a MAC
+       frame whose cache set has a frame on the wait list parks behind it. The
+       head is looked up again while a handler is free.
 
 Models
 ------
@@ -511,9 +533,10 @@ What the models leave out
   not there. The stream model covers it, but without drains and deferral.
 * The stream run uses one unit. A run with two units passed 4.7 million states
   without an error but did not finish in five minutes.
-* The deadlock in which every handler waits for a victim in a set whose ways
-  all drain is not reachable with two handlers and three flows. The handler
-  credit of `Credits`_ is there for it by argument, not by a model run.
+* The deadlock in which every handler waits for a victim in a set whose ways all
+  drain is not reachable with two handlers and three flows. The wait list of
+  `Credits`_ keeps the mw_flw input open in that case by argument, not by a model
+  run.
 
 Failing cases
 -------------
