@@ -133,9 +133,10 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
        drain jumbo frames while about 1,200 small frames of those flows must park, and the
        next MAC frame waits at mw_flw's input in front of the re-injected ones.
      - high
-     - mw_prs admits a MAC frame only with a park credit and a handler credit from mw_flw,
-       and only while mw_pbf has a whole frame's cells above the re-injection reserve.
-       Re-injected frames need neither: a draining flow keeps its slot, so they never park.
+     - mw_prs admits a MAC frame only with a park credit from mw_flw, and only while mw_pbf
+       has a whole frame's cells above the re-injection reserve. Re-injected frames need
+       neither: a draining flow keeps its slot, so they never park. A miss without a handler
+       parks on the wait list, so the mw_flw input never waits.
      - Murphi message model (``msg_drain``, ``cex_credit`` finds the deadlock with a one-entry
        park buffer), ``test-prs`` park phase. Top-level test: not yet run (held segments not
        built).

@@ -84,11 +84,12 @@ Weaknesses
        entries, but when flows are replaced oldest first the stash fills and about 0.2% of new
        flows take the table-full fail mode (``build/table/table_run --churn``). Stash flows are
        not moved back into ways when a way frees.
-   * - Miss parallelism under the MAC admission rule
-     - mw_flw reports ``park_free`` as the smaller of free park entries and free handlers, and
-       mw_prs keeps a slack of 40 (the packets mw_hcl can hold). A MAC frame is therefore
-       admitted only while more than 40 of the 64 handlers are free, which leaves about 24
-       handlers for misses, against about 41 misses in flight that the miss target needs.
+   * - Wait list of the MAC admission rule
+     - mw_prs admits MAC frames by park credit alone, but mw_flw still sets a miss without a
+       handler, victim or pending-eviction entry aside in its two-packet bounce queue and
+       holds upstream records behind it, instead of parking it on the wait list. This wait
+       ends by DRAM responses and mw_flw's output alone as long as no way drains. It must be
+       replaced by the wait list before draining flows are built.
    * - Top-level match invariants
      - The harness has no tap on individual content events. "Every flow is scanned in
        sequence order" and "every match has its bytes at its offset" are checked through the

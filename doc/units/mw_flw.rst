@@ -9,10 +9,30 @@ Later packets of that flow park behind it in arrival order. The flow table itsel
 (bucket directory, contexts, matched-content sets and the overflow stash), and the handlers
 read and write it through mw_mem.
 
-The unit has five modules: ``mw_flw`` (lookup pipeline, bounce queue, output),
-``mw_flw_ways`` (key compare, victim choice and row update of one set), ``mw_flw_miss``
-(handlers, DRAM reads, stash), ``mw_flw_write`` (directory sweep, directory writes,
-write-backs and pending evictions) and ``mw_flw_park`` (park buffer).
+The unit has eight modules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Work
+   * - ``mw_flw``
+     - Pipeline entry, bounce queue, stage 3, output, park credit and events
+   * - ``mw_flw_lookup``
+     - Stages 1 and 2: set row read and write, decision, slot information, handler allocation
+   * - ``mw_flw_ways``
+     - Key compare, victim choice and row update of one set
+   * - ``mw_flw_miss``
+     - Handler table, scheduler, DRAM reads and read responses
+   * - ``mw_flw_dir``
+     - Directory lines of the handlers, overflow stash, inserted lines and directory writes
+   * - ``mw_flw_fill``
+     - Context beats of the handlers and the FILL token
+   * - ``mw_flw_write``
+     - Directory sweep, write-backs, pending evictions and the write channel
+   * - ``mw_flw_park``
+     - Park buffer
 
 Lookup pipeline
 ---------------
@@ -71,8 +91,9 @@ pending-eviction entry is set aside in a two-packet bounce queue. Upstream recor
 taken while the queue holds a packet, and a START already taken behind it joins the queue, so
 nothing overtakes it. The head is retried 15 cycles after each bounce.
 We set such packets aside instead of stalling because only replays, which enter the same
-pipeline, free handlers and park entries. mw_prs normally avoids the case by its park credit
-(``park_free``).
+pipeline, free handlers and park entries. A frame admitted by its park credit never bounces
+for a park entry, so with credits the queue waits only for a handler, a victim or a
+pending-eviction entry, and each of these is freed by DRAM responses and the output alone.
 
 Miss handlers
 -------------
@@ -86,6 +107,8 @@ released its buckets. It then proceeds as follows:
    the full key and the valid bit. A context read waits while a write-back of that flow index
    has no B response.
 #. If a directory line carries the overflow mark, search the stash fingerprints the same way.
+   The search takes three cycles: the fingerprint is registered, all entries are compared
+   in the next cycle, and the first match is taken in the third.
 #. If nothing matched, insert the flow into the bucket with fewer valid ways (A on a tie),
    in its first free way, and write that directory line. With both buckets full, the flow
    takes a stash entry and the overflow mark is set in line A. With the stash full too, the
@@ -210,16 +233,19 @@ Initialization
 
 After reset the set RAM is cleared (2,048 cycles) and the park free list is filled. When
 ``flow_start`` is pulsed, with the regions and ``buckets_log2`` set, the whole directory is
-written with zero lines. ``init_done`` rises, and ``up_ready`` and ``park_free`` open, after
+written with zero lines. ``init_done`` rises, and ``up_ready`` opens and mw_prs takes its park credits, after
 the last B response of that sweep. A later ``flow_start`` pulse is ignored until the next
 reset.
 
 Park credit
 -----------
 
-``park_free`` is the smaller of the free park entries and the free handlers, and 0 before
-``init_done``. mw_prs keeps its own reserve for re-injected frames and its own slack for
-frames in flight on top of this count.
+mw_prs holds one credit per park entry once ``init_done`` is high and spends one on every
+MAC frame it admits. ``park_credit`` pulses for one cycle to return one credit, when a START
+without ``ST_REINJ`` passes the decision stage without parking (a hit, or not a flow packet)
+and when a parked START without ``ST_REINJ`` is replayed. A bounced START keeps its credit
+until its retry passes. There is no handler credit and no slack, so all 64 handlers can serve
+misses. The park buffer's free count is no longer an output.
 
 Events
 ------
@@ -272,6 +298,11 @@ Not built yet
 
 * Draining flows (``drain_*``), aging and FLUSH lookup by flow index. ``flush_ready`` is held
   low. The handler, bucket ownership and park-list structure they will use is in place.
+* The wait list of the flow-cache protocol (Lookup rule 5). A miss that finds no handler,
+  victim or pending-eviction entry still goes to the two-packet bounce queue, and upstream
+  records wait behind it. While no flow drains this wait ends by DRAM responses and the
+  output alone. Once ways can drain, a set whose four ways all drain would make it wait for
+  re-injected frames queued behind it, so the wait list must come with the drains.
 * The in-flight count of DR-19 (protocol decisions 5 and 6), which needs the PASS messages
   of mw_tro on the drain channel. It matters once mw_tro defers packets of draining flows.
 * With draining flows, a draining way is not a victim candidate, and drains end only through

@@ -35,10 +35,10 @@ Ports
      - out
      - 512
      - Frame beats to mw_pbf, ``wr_bytes`` valid bytes from byte 0
-   * - ``park_free``
+   * - ``park_credit``
      - in
-     - 9
-     - Park entries in mw_flw that MAC frames may use
+     - 1
+     - One park credit returned by mw_flw
    * - ``pbf_mac_room``
      - in
      - 1
@@ -67,7 +67,7 @@ Ingress and the frame mux
 64 bytes, each with its byte count, ``tlast`` and ``tuser``. It is not ready in the first
 cycle after reset, and neither is ``rij_ready``.
 
-Re-injected beats enter through a two-entry register slice, and ``park_free`` is registered
+Re-injected beats enter through a two-entry register slice, and ``park_credit`` is registered
 too, so the mux select, which fans out to every data bit, starts at flops only.
 
 The mux holds one source for a whole frame. Between frames, re-injected frames go first,
@@ -75,21 +75,16 @@ except while the FIFO holds 128 beats or more, when the MAC side goes first. A 9
 re-injected frame holds the mux for 144 cycles, in which line-rate MAC traffic adds at most
 about 101 beats (65-byte frames take two beats each), so the FIFO never fills at line rate.
 
-A MAC frame enters the mux only with a park credit and a handler credit, as the Credits
-section of the flow-cache protocol requires, and only while ``pbf_mac_room`` is set. The last
-rule keeps a MAC frame from holding the mux while it waits for cells that only the drain of
-re-injected frames behind it would free. ``park_free`` is the smaller of mw_flw's free
-park entries and free handlers. With ``I`` MAC frames between the mux and the output of
-mw_prs, a frame is admitted while
-
-   ``park_free > I + PARK_RESERVE + PARK_SLACK``
-
-``PARK_SLACK`` covers MAC frames that have left mw_prs but not yet reached the mw_flw
-lookup, and must be at least the number of packets mw_hcl can hold. mw_hcl holds up to 64
-records (32 packets), so the top level sets it to 40 (the parameter's default is 8). ``PARK_RESERVE`` is 0,
-because re-injected frames need no credit and never park. A MAC frame without a credit waits
-in the FIFO, and re-injected frames pass it. For example, with ``park_free`` at 11 and the
-output stalled, three MAC frames are admitted and the fourth waits.
+A MAC frame enters the mux only with a park credit, as the Credits section of the
+flow-cache protocol requires, and only while ``pbf_mac_room`` is set. The last rule keeps a
+MAC frame from holding the mux while it waits for cells that only the drain of re-injected
+frames behind it would free. The credit count is loaded with ``PARK_ENTRIES`` (256 at the top
+level) when ``init_done`` rises, drops by one for every MAC frame admitted and rises by one
+for every ``park_credit`` pulse from mw_flw, which goes through a register first. A frame is
+admitted while the count is above zero. Re-injected frames need no credit and never park. A
+MAC frame without a credit waits in the FIFO, and re-injected frames pass it. For example,
+with all credits spent and the output stalled, three returned credits admit exactly three
+more MAC frames.
 
 Cell reservation and frame write
 --------------------------------
@@ -321,6 +316,5 @@ frames) holds the mux, so re-injected frames cannot pass it until cells are free
 frames of draining flows hold the cells, the drain cannot finish. Admitting a MAC frame only
 when mw_pbf can grant it 36 cells needs a new mw_pbf output and is not built.
 
-The park credit counts MAC frames only up to the output of mw_prs. Frames inside mw_hcl are
-covered by ``PARK_SLACK``, so 8 handlers are held back from misses even when no frame is in
-mw_hcl.
+The park credit holds no slack. A credit spent on a frame inside mw_hcl is returned when
+that frame passes the mw_flw lookup.

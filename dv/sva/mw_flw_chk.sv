@@ -39,7 +39,7 @@ module mw_flw_chk #(
     input logic        ev_valid,
     input logic        ev_ready,
     input logic        flush_ready,
-    input logic [ 8:0] park_free,
+    input logic        park_credit,
     input logic [ 1:0] bounce_count,
     input logic        bounce_push
 );
@@ -58,7 +58,7 @@ module mw_flw_chk #(
   a_up_closed :
   assert property (!init_done |-> !up_ready);
   a_park_closed :
-  assert property (!init_done |-> park_free == 9'd0);
+  assert property (!init_done |-> !park_credit);
 
   // Offered beats are held until taken
   a_dn_hold :
@@ -366,7 +366,7 @@ bind mw_flw mw_flw_chk #(
     .ev_valid      (ev_valid),
     .ev_ready      (ev_ready),
     .flush_ready   (flush_ready),
-    .park_free     (park_free),
+    .park_credit   (park_credit),
     .bounce_count  (bounce_count),
     .bounce_push   (bounce_push)
 );

@@ -1,7 +1,6 @@
 // Bound checker of mw_prs: handshakes, reservation order, record order and credits
 module mw_prs_chk #(
-    parameter int PARK_RESERVE = 0,
-    parameter int PARK_SLACK   = 8,
+    parameter int PARK_ENTRIES = 256,
     parameter int START_DEPTH  = 8
 ) (
     input logic          clk,
@@ -18,7 +17,7 @@ module mw_prs_chk #(
     input logic [ 511:0] wr_data,
     input logic          wr_last,
     input logic [   6:0] wr_bytes,
-    input logic [   8:0] park_free,
+    input logic          park_credit,
     input logic          dn_valid,
     input logic          dn_ready,
     input logic [   2:0] dn_type,
@@ -28,10 +27,10 @@ module mw_prs_chk #(
     input logic          mux_reinj,
     input logic          fifo_rd_ready,
     input logic          rij_beat_ready,
-    input logic [   8:0] park_free_q,
+    input logic          park_credit_q,
     input logic          mac_admit,
-    input logic          mac_leave,
-    input logic [   9:0] mac_inflight,
+    input logic [   9:0] park_credits,
+    input logic          park_credits_loaded,
     input logic [   4:0] start_used,
     input logic          parse_valid,
     input logic          start_wr_ready,
@@ -141,12 +140,16 @@ module mw_prs_chk #(
 
   // A MAC frame is admitted only with a park credit
   a_park_sample :
-  assert property ($past(rst_n) |-> park_free_q == $past(park_free));
+  assert property ($past(rst_n) |-> park_credit_q == $past(park_credit));
   a_park_credit :
-  assert property (mac_admit |->
-      {1'b0, park_free_q} > mac_inflight + 10'(PARK_RESERVE) + 10'(PARK_SLACK));
-  a_inflight_floor :
-  assert property (mac_leave && !mac_admit |-> mac_inflight != 10'd0);
+  assert property (mac_admit |-> park_credits_loaded && park_credits != 10'd0);
+  a_park_ceiling :
+  assert property (park_credits <= 10'(PARK_ENTRIES));
+  a_park_return :
+  assert property (park_credit_q && !mac_admit |-> park_credits_loaded &&
+                   park_credits < 10'(PARK_ENTRIES));
+  a_park_before_init :
+  assert property (!park_credits_loaded |-> park_credits == 10'd0);
 
   // Record queues never overflow
   a_start_credit :
@@ -167,41 +170,40 @@ module mw_prs_chk #(
 endmodule
 
 bind mw_prs mw_prs_chk #(
-    .PARK_RESERVE(PARK_RESERVE),
-    .PARK_SLACK  (PARK_SLACK),
+    .PARK_ENTRIES(PARK_ENTRIES),
     .START_DEPTH (START_DEPTH)
 ) u_prs_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .init_done     (init_done),
-    .s_axis_tready (s_axis_tready),
-    .rij_ready     (rij_ready),
-    .rsv_valid     (rsv_valid),
-    .rsv_ready     (rsv_ready),
-    .rsv_cells     (rsv_cells),
-    .rsv_reinj     (rsv_reinj),
-    .wr_valid      (wr_valid),
-    .wr_ready      (wr_ready),
-    .wr_data       (wr_data),
-    .wr_last       (wr_last),
-    .wr_bytes      (wr_bytes),
-    .park_free     (park_free),
-    .dn_valid      (dn_valid),
-    .dn_ready      (dn_ready),
-    .dn_type       (dn_type),
-    .dn_data       (dn_data),
-    .evt           (evt),
-    .mux_busy      (mux_busy),
-    .mux_reinj     (mux_reinj),
-    .fifo_rd_ready (fifo_rd_ready),
-    .rij_beat_ready(rij_beat_ready),
-    .park_free_q   (park_free_q),
-    .mac_admit     (mac_admit),
-    .mac_leave     (mac_leave),
-    .mac_inflight  (mac_inflight),
-    .start_used    (start_used),
-    .parse_valid   (parse_valid),
-    .start_wr_ready(start_wr_ready),
-    .end_push      (end_push),
-    .end_wr_ready  (end_wr_ready)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .init_done          (init_done),
+    .s_axis_tready      (s_axis_tready),
+    .rij_ready          (rij_ready),
+    .rsv_valid          (rsv_valid),
+    .rsv_ready          (rsv_ready),
+    .rsv_cells          (rsv_cells),
+    .rsv_reinj          (rsv_reinj),
+    .wr_valid           (wr_valid),
+    .wr_ready           (wr_ready),
+    .wr_data            (wr_data),
+    .wr_last            (wr_last),
+    .wr_bytes           (wr_bytes),
+    .park_credit        (park_credit),
+    .dn_valid           (dn_valid),
+    .dn_ready           (dn_ready),
+    .dn_type            (dn_type),
+    .dn_data            (dn_data),
+    .evt                (evt),
+    .mux_busy           (mux_busy),
+    .mux_reinj          (mux_reinj),
+    .fifo_rd_ready      (fifo_rd_ready),
+    .rij_beat_ready     (rij_beat_ready),
+    .park_credit_q      (park_credit_q),
+    .mac_admit          (mac_admit),
+    .park_credits       (park_credits),
+    .park_credits_loaded(park_credits_loaded),
+    .start_used         (start_used),
+    .parse_valid        (parse_valid),
+    .start_wr_ready     (start_wr_ready),
+    .end_push           (end_push),
+    .end_wr_ready       (end_wr_ready)
 );

@@ -65,7 +65,7 @@ module mw_flw (
     flush_ready,
     flush_flow,
     flush_kind,
-    park_free,
+    park_credit,
     dir_base,
     ctx_base,
     set_base,
@@ -161,7 +161,8 @@ module mw_flw (
   input wire [REC_FLOW_W-1:0] flush_flow;
   input wire [FL_KIND_W-1:0] flush_kind;
 
-  output wire [8:0] park_free;
+  // One park credit back to mw_prs
+  output reg park_credit;
 
   // Configuration
   input wire [DRAM_ADDR_W-1:0] dir_base;
@@ -186,13 +187,6 @@ module mw_flw (
   localparam integer GEN_W = 4;
   localparam integer IX_W = REC_FLOW_W;
   localparam integer BKT_W = IX_W - 2;
-  localparam integer BKT_LIMIT = IX_W - 3;
-  localparam [4:0] BKT_MAX = BKT_LIMIT[4:0];
-  localparam integer HID_W = 6;
-  localparam integer SLOT_BITS = $clog2(SLOTS);
-
-  // Set row width, laid out by mw_flw_ways
-  localparam integer ROW_W = 4 * (1 + KEY_W + HID_W + GEN_W) + 6;
 
   // Slot information: flow index, epoch, tick, static beat differs from DRAM
   localparam integer SI_FLOW = 0;
@@ -212,8 +206,6 @@ module mw_flw (
   localparam [7:0] RETRY_BACKOFF = 8'd15;
 
   localparam integer OUT_W = REC_TYPE_W + REC_SLOT_W + IX_W + REC_DATA_W + 1 + H_W;
-  localparam [SET_W:0] SETS_COUNT = SETS[SET_W:0];
-
 
   // ---------------------------------------------------------------------------
   // Miss handlers, park buffer, init
@@ -228,7 +220,6 @@ module mw_flw (
   wire [H-1:0] handler_inv_req;
   wire handler_free_any;
   wire [H_W-1:0] handler_free_index;
-  wire [H_W:0] handler_free_count;
   wire fill_valid;
   wire fill_ready;
   wire [REC_SLOT_W-1:0] fill_slot;
@@ -256,8 +247,8 @@ module mw_flw (
   wire [REC_SLOT_W-1:0] replay_slot;
   wire [REC_DATA_W-1:0] replay_data;
 
-  reg clear_done;
-  reg [SET_W:0] clear_index;
+  wire s1_room;
+  wire clear_done;
   wire running = clear_done && park_init_done && sweep_done;
   assign init_done = running;
 
@@ -292,7 +283,6 @@ module mw_flw (
   wire retry_valid = retry_end_next ||
       (bounce_any && bounce_end_here[0] && !retry_open && (retry_wait == 8'd0));
 
-  wire s1_room;
   wire boundary = !up_open && !replay_open && !retry_open;
   wire take_inv = running && boundary && inv_any;
   wire take_replay = running && (replay_open || (boundary && !inv_any)) && replay_valid;
@@ -375,331 +365,122 @@ module mw_flw (
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 1: set row read, key compare
-  reg s1_valid;
-  reg [2:0] s1_op;
-  reg [REC_DATA_W-1:0] s1_data;
-  reg [REC_SLOT_W-1:0] s1_slot;
-  reg [H_W-1:0] s1_handler;
-  reg [ST_FLW_STAT_W-1:0] s1_status;
-  reg s1_has_slot;
-  reg s1_new;
-  reg s1_flow_packet;
-  reg s1_set_read;
-  reg [SET_W-1:0] s1_set;
-  reg s1_forward;
-  reg [ROW_W-1:0] s1_forward_row;
-
-  wire set_wr_en;
-  wire [SET_W-1:0] set_wr_addr;
-  wire [ROW_W-1:0] set_wr_data;
-  wire [ROW_W-1:0] set_rd_data;
-  wire s1_advance;
-
-  mw_ram_1r1w #(
-      .WIDTH (ROW_W),
-      .DEPTH (SETS),
-      .ADDR_W(SET_W)
-  ) u_set_ram (
-      .clk    (clk),
-      .rd_en  (accept && in_set_read),
-      .rd_addr(in_set),
-      .rd_data(set_rd_data),
-      .wr_en  (set_wr_en),
-      .wr_addr(set_wr_addr),
-      .wr_data(set_wr_data)
-  );
-
-  assign s1_room = !s1_valid || s1_advance;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_valid <= 1'b0;
-      s1_op <= OP_START;
-      s1_slot <= {REC_SLOT_W{1'b0}};
-      s1_handler <= {H_W{1'b0}};
-      s1_status <= FLW_HIT;
-      s1_has_slot <= 1'b0;
-      s1_new <= 1'b0;
-      s1_flow_packet <= 1'b0;
-      s1_set_read <= 1'b0;
-      s1_set <= {SET_W{1'b0}};
-      s1_forward <= 1'b0;
-    end else begin
-      if (accept) begin
-        s1_valid <= 1'b1;
-        s1_op <= in_op;
-        s1_slot <= in_slot;
-        s1_handler <= in_handler;
-        s1_status <= in_status;
-        s1_has_slot <= in_has_slot;
-        s1_new <= in_new;
-        s1_flow_packet <= in_flow_packet;
-        s1_set_read <= in_set_read;
-        s1_set <= in_set;
-        s1_forward <= set_wr_en && (set_wr_addr == in_set);
-      end else begin
-        if (s1_advance) begin
-          s1_valid <= 1'b0;
-        end
-        if (set_wr_en && (set_wr_addr == s1_set)) begin
-          s1_forward <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // Data registers qualified by the valid bits
-  always @(posedge clk) begin
-    if (accept) begin
-      s1_data <= in_data;
-    end
-    if (accept ? (set_wr_en && (set_wr_addr == in_set)) : (set_wr_en && (set_wr_addr == s1_set))) begin
-      s1_forward_row <= set_wr_data;
-    end
-  end
-
-  wire [ROW_W-1:0] s1_row = s1_forward ? s1_forward_row : set_rd_data;
-  wire [KEY_W-1:0] s1_key = s1_data[ST_KEY_LSB+:KEY_W];
-  wire [3:0] s1_hit;
-
-  // ---------------------------------------------------------------------------
-  // Stage 2: decision, set row write, slot information read
-  reg s2_valid;
-  reg [2:0] s2_op;
-  reg [REC_DATA_W-1:0] s2_data;
-  reg [REC_SLOT_W-1:0] s2_slot;
-  reg [H_W-1:0] s2_handler;
-  reg [ST_FLW_STAT_W-1:0] s2_status;
-  reg s2_has_slot;
-  reg s2_new;
-  reg s2_flow_packet;
-  reg s2_set_read;
-  reg [SET_W-1:0] s2_set;
-  reg [ROW_W-1:0] s2_row;
-  reg [3:0] s2_hit;
+  // Stages 1 and 2
+  wire s2_valid;
   wire s2_advance;
-  wire s3_room;
-
-  // A row read must not pass a write of the same row issued in the same cycle
-  assign s1_advance = s1_valid && (!s2_valid || s2_advance) && !(s1_set_read && s2_advance &&
-                                                               s2_set_read);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s2_valid <= 1'b0;
-      s2_op <= OP_START;
-      s2_slot <= {REC_SLOT_W{1'b0}};
-      s2_handler <= {H_W{1'b0}};
-      s2_status <= FLW_HIT;
-      s2_has_slot <= 1'b0;
-      s2_new <= 1'b0;
-      s2_flow_packet <= 1'b0;
-      s2_set_read <= 1'b0;
-      s2_set <= {SET_W{1'b0}};
-      s2_hit <= 4'd0;
-    end else begin
-      if (s1_advance) begin
-        s2_valid <= 1'b1;
-        s2_op <= s1_op;
-        s2_slot <= s1_slot;
-        s2_handler <= s1_handler;
-        s2_status <= s1_status;
-        s2_has_slot <= s1_has_slot;
-        s2_new <= s1_new;
-        s2_flow_packet <= s1_flow_packet;
-        s2_set_read <= s1_set_read;
-        s2_set <= s1_set;
-        s2_hit <= s1_hit;
-      end else if (s2_advance) begin
-        s2_valid <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s1_advance) begin
-      s2_data <= s1_data;
-      s2_row  <= s1_row;
-    end
-  end
-
-  // Way state of the set: hits, handlers on ways, victim and the updated row
-  wire [3:0] way_pending;
-  wire [4*H_W-1:0] way_handlers;
-  wire s2_is_hit;
-  wire [1:0] s2_hit_way;
-  wire victim_found;
-  wire [1:0] victim_way;
+  wire [2:0] s2_op;
+  wire [REC_DATA_W-1:0] s2_data;
+  wire [REC_SLOT_W-1:0] s2_slot;
+  wire [H_W-1:0] s2_handler;
+  wire [ST_FLW_STAT_W-1:0] s2_status;
+  wire s2_has_slot;
+  wire s2_new;
+  wire s2_start;
+  wire s2_end;
+  wire s2_lookup;
+  wire [REC_SLOT_W-1:0] s2_lookup_slot;
+  wire s2_park;
+  wire s2_park_hit;
+  wire [H_W-1:0] s2_park_handler;
+  wire s2_miss;
+  wire s2_dispatch_hit;
+  wire s2_bounce;
+  wire [H_W-1:0] hit_handler;
   wire victim_evict;
   wire [KEY_W-1:0] victim_key;
-  wire [ROW_W-1:0] s2_new_row;
-  wire s2_miss;
-
-  mw_flw_ways #(
-      .HANDLERS(HANDLERS),
-      .HID_W   (HID_W),
-      .GEN_W   (GEN_W)
-  ) u_ways (
-      .compare_row   (s1_row),
-      .compare_key   (s1_key),
-      .compare_hit   (s1_hit),
-      .row           (s2_row),
-      .hit           (s2_hit),
-      .handler_active(handler_active),
-      .handler_gen   (handler_gen),
-      .alloc_handler (handler_free_index),
-      .key           (s2_data[ST_KEY_LSB+:KEY_W]),
-      .insert        (s2_miss),
-      .invalidate    (s2_op == OP_INVALIDATE),
-      .invalid_way   (s2_slot[1:0]),
-      .way_pending   (way_pending),
-      .way_handlers  (way_handlers),
-      .is_hit        (s2_is_hit),
-      .hit_way       (s2_hit_way),
-      .victim_found  (victim_found),
-      .victim_way    (victim_way),
-      .victim_evict  (victim_evict),
-      .victim_key    (victim_key),
-      .new_row       (s2_new_row)
-  );
-
-  wire [H_W-1:0] hit_handler = way_handlers[s2_hit_way*H_W+:H_W];
-
-  // Decision
-  wire s2_start = (s2_op == OP_START) || (s2_op == OP_RETRY_START);
-  wire s2_lookup = s2_start && s2_flow_packet;
-  wire s2_park_hit = s2_lookup && s2_is_hit && way_pending[s2_hit_way];
-  wire s2_dispatch_hit = s2_lookup && s2_is_hit && !way_pending[s2_hit_way];
-  assign s2_miss = s2_lookup && !s2_is_hit;
-  wire s2_park = s2_park_hit || s2_miss;
-  wire miss_ready = handler_free_any && victim_found && (!victim_evict || pev_room);
-  wire s2_end_write_wait;
-  wire s2_short = (s2_park && !park_free_valid) || (s2_miss && !miss_ready);
-  wire s2_bounce = s2_start && (s2_short || ((s2_op == OP_START) && bounce_any));
-  wire s2_stall = s2_end_write_wait;
-  assign s2_advance = s2_valid && !s2_stall && s3_room;
-
-  wire [1:0] s2_way = s2_is_hit ? s2_hit_way : victim_way;
-  // Zero extension of the set and way to a slot number, upper bits unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [REC_SLOT_W+SET_W+1:0] s2_slot_wide = {{REC_SLOT_W{1'b0}}, s2_set, s2_way};
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [REC_SLOT_W-1:0] s2_lookup_slot = s2_slot_wide[REC_SLOT_W-1:0];
-  wire [H_W-1:0] s2_park_handler = s2_miss ? handler_free_index : hit_handler;
-
-  // Packet being handled: the END follows its START through the pipeline
-  reg cur_parked;
-  reg [P_W-1:0] cur_entry;
-  reg [REC_SLOT_W-1:0] cur_slot;
-  reg cur_has_slot;
-  reg [EPOCH_W-1:0] cur_epoch;
-  reg [IX_W-1:0] cur_flow;
-
-  wire s2_end = (s2_op == OP_END) || (s2_op == OP_REPLAY_END) || (s2_op == OP_RETRY_END);
-  wire s2_end_good = (s2_data[EN_STATUS_LSB+:EN_STATUS_W] == FSTAT_GOOD);
-  reg cur_bounced;
-  wire s2_end_commit = s2_valid && s2_end && !cur_parked && !cur_bounced && cur_has_slot &&
-      s2_end_good;
-  wire fill_pick;
-  assign s2_end_write_wait = s2_end_commit && fill_pick;
-
-  assign set_wr_en = clear_done ? (s2_advance && s2_set_read && !s2_bounce) : !clear_index[SET_W];
-  assign set_wr_addr = clear_done ? s2_set : clear_index[SET_W-1:0];
-  assign set_wr_data = clear_done ? s2_new_row : {ROW_W{1'b0}};
-
-  // Clear every row after reset
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clear_done  <= 1'b0;
-      clear_index <= {(SET_W + 1) {1'b0}};
-    end else if (!clear_done) begin
-      clear_index <= clear_index + {{SET_W{1'b0}}, 1'b1};
-      if (clear_index == SETS_COUNT - {{SET_W{1'b0}}, 1'b1}) begin
-        clear_done <= 1'b1;
-      end
-    end
-  end
-
-  // Slot information RAM: written by committed ENDs and by FILLs, read for packets and victims
-  wire si_rd_en = s2_advance && ((s2_lookup && !s2_bounce) || (s2_op == OP_REPLAY_START));
-  // Slot numbers are wider than the RAM address when the cache is built smaller
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [REC_SLOT_W-1:0] si_rd_addr = (s2_op == OP_REPLAY_START) ? s2_slot : s2_lookup_slot;
-  reg [REC_SLOT_W-1:0] si_wr_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [SI_W-1:0] si_rd_data;
+  wire cur_parked;
+  wire cur_bounced;
+  wire [P_W-1:0] cur_entry;
+  wire [REC_SLOT_W-1:0] cur_slot;
+  wire cur_has_slot;
+  wire alloc_valid;
+  wire [BKT_W-1:0] alloc_bucket_a;
+  wire [BKT_W-1:0] alloc_bucket_b;
+  wire [31:0] alloc_fingerprint;
+  wire free_pop;
+  wire s3_room;
+  wire fill_pick;
   wire fill_take;
-  reg si_wr_en;
-  reg [SI_W-1:0] si_wr_data;
 
-  always @* begin
-    si_wr_en   = 1'b0;
-    si_wr_addr = cur_slot;
-    si_wr_data = si_rd_data;
-    if (s2_advance && s2_end_commit) begin
-      si_wr_en = 1'b1;
-      si_wr_data[SI_EPOCH+:EPOCH_W] = cur_epoch;
-      si_wr_data[SI_TICK+:CX_TICK_W] = tick;
-      if (si_rd_data[SI_EPOCH+:EPOCH_W] != cur_epoch) begin
-        si_wr_data[SI_DIRTY] = 1'b1;
-      end
-    end else if (fill_take) begin
-      si_wr_en   = 1'b1;
-      si_wr_addr = fill_slot;
-      si_wr_data = {fill_new, fill_tick, fill_epoch, fill_flow};
-    end
-  end
-
-  mw_ram_1r1w #(
-      .WIDTH (SI_W),
-      .DEPTH (SLOTS),
-      .ADDR_W(SLOT_BITS)
-  ) u_slot_ram (
-      .clk    (clk),
-      .rd_en  (si_rd_en),
-      .rd_addr(si_rd_addr[SLOT_BITS-1:0]),
-      .rd_data(si_rd_data),
-      .wr_en  (si_wr_en),
-      .wr_addr(si_wr_addr[SLOT_BITS-1:0]),
-      .wr_data(si_wr_data)
+  mw_flw_lookup #(
+      .SLOTS       (SLOTS),
+      .HANDLERS    (HANDLERS),
+      .PARK_ENTRIES(PARK_ENTRIES)
+  ) u_lookup (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s1_room(s1_room),
+      .clear_done(clear_done),
+      .s2_valid(s2_valid),
+      .s2_advance(s2_advance),
+      .s2_op(s2_op),
+      .s2_data(s2_data),
+      .s2_slot(s2_slot),
+      .s2_handler(s2_handler),
+      .s2_status(s2_status),
+      .s2_has_slot(s2_has_slot),
+      .s2_new(s2_new),
+      .s2_start(s2_start),
+      .s2_end(s2_end),
+      .s2_lookup(s2_lookup),
+      .s2_lookup_slot(s2_lookup_slot),
+      .s2_park(s2_park),
+      .s2_park_hit(s2_park_hit),
+      .s2_park_handler(s2_park_handler),
+      .s2_miss(s2_miss),
+      .s2_dispatch_hit(s2_dispatch_hit),
+      .s2_bounce(s2_bounce),
+      .hit_handler(hit_handler),
+      .victim_evict(victim_evict),
+      .victim_key(victim_key),
+      .si_rd_data(si_rd_data),
+      .cur_parked(cur_parked),
+      .cur_bounced(cur_bounced),
+      .cur_entry(cur_entry),
+      .cur_slot(cur_slot),
+      .cur_has_slot(cur_has_slot),
+      .alloc_valid(alloc_valid),
+      .alloc_bucket_a(alloc_bucket_a),
+      .alloc_bucket_b(alloc_bucket_b),
+      .alloc_fingerprint(alloc_fingerprint),
+      .free_pop(free_pop),
+      .accept(accept),
+      .in_op(in_op),
+      .in_data(in_data),
+      .in_slot(in_slot),
+      .in_handler(in_handler),
+      .in_status(in_status),
+      .in_has_slot(in_has_slot),
+      .in_new(in_new),
+      .in_flow_packet(in_flow_packet),
+      .in_set_read(in_set_read),
+      .in_set(in_set),
+      .bounce_any(bounce_any),
+      .s3_room(s3_room),
+      .handler_active(handler_active),
+      .handler_gen(handler_gen),
+      .handler_free_any(handler_free_any),
+      .handler_free_index(handler_free_index),
+      .pev_room(pev_room),
+      .park_free_valid(park_free_valid),
+      .park_free_entry(park_free_entry),
+      .fill_pick(fill_pick),
+      .fill_take(fill_take),
+      .fill_slot(fill_slot),
+      .fill_flow(fill_flow),
+      .fill_epoch(fill_epoch),
+      .fill_tick(fill_tick),
+      .fill_new(fill_new),
+      .buckets_log2(buckets_log2),
+      .tick(tick)
   );
 
-  // Handler allocation
-  wire [4:0] bucket_bits = (buckets_log2 > BKT_MAX) ? BKT_MAX : buckets_log2;
-  wire [BKT_W-1:0] bucket_mask = ~({BKT_W{1'b1}} << bucket_bits);
-  wire [31:0] s2_hash1 = s2_data[ST_HASH1_LSB+:HASH_W];
-  wire [31:0] s2_hash2 = s2_data[ST_HASH2_LSB+:HASH_W];
-  wire alloc_valid = s2_advance && s2_miss && !s2_bounce;
-
-  // Park entry taken at the decision, written one stage later
-  wire free_pop = s2_advance && s2_park && !s2_bounce;
-
+  // First replayed packet of each handler's own flow
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cur_parked <= 1'b0;
-      cur_bounced <= 1'b0;
-      cur_entry <= {P_W{1'b0}};
-      cur_slot <= {REC_SLOT_W{1'b0}};
-      cur_has_slot <= 1'b0;
-      cur_epoch <= {EPOCH_W{1'b0}};
       handler_first <= {H{1'b0}};
     end else begin
-      if (s2_advance && s2_start) begin
-        cur_parked <= s2_park && !s2_bounce;
-        cur_bounced <= s2_bounce;
-        cur_entry <= park_free_entry;
-        cur_slot <= s2_lookup_slot;
-        cur_has_slot <= s2_lookup;
-        cur_epoch <= s2_data[ST_EPOCH_LSB+:EPOCH_W];
-      end
-      if (s2_advance && (s2_op == OP_REPLAY_START)) begin
-        cur_parked <= 1'b0;
-        cur_bounced <= 1'b0;
-        cur_slot <= s2_slot;
-        cur_has_slot <= s2_has_slot;
-        cur_epoch <= s2_data[ST_EPOCH_LSB+:EPOCH_W];
-      end
       if (accept && take_replay && (in_op == OP_REPLAY_START) && replay_own) begin
         handler_first[replay_handler] <= 1'b0;
       end
@@ -780,6 +561,7 @@ module mw_flw (
   reg s3_park;
   reg [P_W-1:0] s3_entry;
   reg s3_evict;
+  reg [IX_W-1:0] cur_flow;
   reg [KEY_W-1:0] s3_victim_key;
   wire out_room;
 
@@ -1004,9 +786,9 @@ module mw_flw (
       .rst_n             (rst_n),
       .alloc_valid       (alloc_valid),
       .alloc_handler     (handler_free_index),
-      .alloc_bucket_a    (s2_hash1[BKT_W-1:0] & bucket_mask),
-      .alloc_bucket_b    (s2_hash2[BKT_W-1:0] & bucket_mask),
-      .alloc_fingerprint (s2_hash1 ^ {s2_hash2[15:0], s2_hash2[31:16]}),
+      .alloc_bucket_a    (alloc_bucket_a),
+      .alloc_bucket_b    (alloc_bucket_b),
+      .alloc_fingerprint (alloc_fingerprint),
       .alloc_slot        (s2_lookup_slot),
       .alloc_epoch       (s2_data[ST_EPOCH_LSB+:EPOCH_W]),
       .alloc_key         (s2_data[ST_KEY_LSB+:KEY_W]),
@@ -1022,7 +804,6 @@ module mw_flw (
       .handler_inv_req   (handler_inv_req),
       .free_any          (handler_free_any),
       .free_index        (handler_free_index),
-      .free_count        (handler_free_count),
       .slot_ready_valid  (slot_ready_valid),
       .slot_ready_handler(head_handler),
       .fill_valid        (fill_valid),
@@ -1120,12 +901,18 @@ module mw_flw (
   );
 
   // ---------------------------------------------------------------------------
-  // Park credit for mw_prs: a parked MAC frame needs a park entry and may need a handler.
-  // mw_prs keeps its own reserve for re-injected frames on top of this.
-  wire [9:0] park_room = {{(9 - P_W) {1'b0}}, park_free_count};
-  wire [9:0] handler_room = {{(9 - H_W) {1'b0}}, handler_free_count};
-  wire [9:0] credit = (park_room < handler_room) ? park_room : handler_room;
-  assign park_free = running ? ((credit > 10'd511) ? 9'd511 : credit[8:0]) : 9'd0;
+  // Park credit back to mw_prs: a MAC START that leaves the lookup without parking, or a
+  // parked MAC START that leaves for the stream. A bounced START keeps its credit.
+  wire credit_return = s2_advance && !s2_data[ST_REINJ_LSB] &&
+      ((s2_start && !s2_park && !s2_bounce) || (s2_op == OP_REPLAY_START));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_credit <= 1'b0;
+    end else begin
+      park_credit <= credit_return;
+    end
+  end
 
   // Events, in counter order from EVT_FLW_HIT
   reg [7:0] event_reg;
@@ -1146,9 +933,10 @@ module mw_flw (
   assign evt = event_reg;
 
   // Aging, draining flows and flushes are not built yet, and mw_hcl sends slot,
-  // flow and tag as zero, so these inputs have no reader
+  // flow and tag as zero, so these inputs have no reader. The park free count is
+  // read by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = &{1'b0, up_slot, up_flow, up_tag, ev_slot, drain_valid, drain_kind, drain_slot,
+  wire unused_inputs = &{1'b0, park_free_count, up_slot, up_flow, up_tag, ev_slot, drain_valid, drain_kind, drain_slot,
                          drain_flow, flush_valid, flush_flow, flush_kind,
                          idle_timeout, close_timeout, aging_rate};
   /* verilator lint_on UNUSEDSIGNAL */

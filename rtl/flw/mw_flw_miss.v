@@ -29,7 +29,6 @@ module mw_flw_miss (
     handler_inv_req,
     free_any,
     free_index,
-    free_count,
     slot_ready_valid,
     slot_ready_handler,
     fill_valid,
@@ -111,12 +110,9 @@ module mw_flw_miss (
   localparam integer GEN_W = 4;
   localparam integer IX_W = REC_FLOW_W;
   localparam integer BKT_W = IX_W - 2;
-  localparam integer BKT_LIMIT = IX_W - 3;
-  localparam [4:0] BKT_MAX = BKT_LIMIT[4:0];
   localparam integer LINE_W = DIR_OVERFLOW_LSB + 1;
   localparam integer FP_W = 32;
   localparam integer RDQ_W = DRAM_ADDR_W + MEM_LEN_W + MEM_TAG_W;
-  localparam integer S = STASH_ENTRIES;
   localparam integer S_W = (STASH_ENTRIES > 1) ? $clog2(STASH_ENTRIES) : 1;
 
   // Handler phases
@@ -138,13 +134,13 @@ module mw_flw_miss (
   localparam [4:0] PH_FAIL = 5'd15;
   localparam [4:0] PH_FAIL_DISPATCH = 5'd16;
   localparam [4:0] PH_STASH = 5'd17;
+  localparam [4:0] PH_STASH_WAIT = 5'd18;
 
   // Directory sweep states
 
   localparam [2:0] WAYS_FULL = 3'd4;
   localparam [MEM_LEN_W-1:0] LEN_ONE_BEAT = 8'd0;
   localparam [MEM_LEN_W-1:0] LEN_TWO_BEATS = 8'd1;
-  localparam [H_W:0] H_COUNT = H[H_W:0];
 
   input wire clk;
   input wire rst_n;
@@ -172,22 +168,21 @@ module mw_flw_miss (
   output wire [H-1:0] handler_inv_req;
   output wire free_any;
   output wire [H_W-1:0] free_index;
-  output reg [H_W:0] free_count;
 
   // Victim slot handed to the handler (its EVICT has left, or none was needed)
   input wire slot_ready_valid;
   input wire [H_W-1:0] slot_ready_handler;
 
   // FILL token
-  output reg fill_valid;
+  output wire fill_valid;
   input wire fill_ready;
-  output reg [REC_SLOT_W-1:0] fill_slot;
-  output reg [IX_W-1:0] fill_flow;
-  output reg [H_W-1:0] fill_handler;
-  output reg [CTX_W-1:0] fill_data;
-  output reg [EPOCH_W-1:0] fill_epoch;
-  output reg [CX_TICK_W-1:0] fill_tick;
-  output reg fill_new;
+  output wire [REC_SLOT_W-1:0] fill_slot;
+  output wire [IX_W-1:0] fill_flow;
+  output wire [H_W-1:0] fill_handler;
+  output wire [CTX_W-1:0] fill_data;
+  output wire [EPOCH_W-1:0] fill_epoch;
+  output wire [CX_TICK_W-1:0] fill_tick;
+  output wire fill_new;
 
   input wire inv_done_valid;
   input wire [H_W-1:0] inv_done_handler;
@@ -353,9 +348,9 @@ module mw_flw_miss (
   // ---------------------------------------------------------------------------
   // Scheduler: a handler is picked in one cycle and acts in the next, one per cycle. The
   // handler that acts is not picked again until its phase has moved on.
-  reg fill_loading;
-  reg insert_loading;
-  reg dir_write_valid;
+  wire fill_loading;
+  wire insert_loading;
+  wire dir_write_valid;
   wire fill_read;
   wire insert_read;
   wire fill_next;
@@ -363,9 +358,17 @@ module mw_flw_miss (
   reg act_valid;
   reg [H_W-1:0] act;
   wire stash_lost;
+  wire stash_found_valid;
+  wire [H_W-1:0] stash_found_handler;
+  wire stash_hit;
+  wire [IX_W-1:0] stash_hit_flow;
+  wire [S_W:0] stash_hit_after;
+  wire stash_free_any;
+  wire [IX_W-1:0] stash_free_flow;
+  wire [IX_W:0] table_size;
   reg [H-1:0] request;
   reg [H-1:0] stage_busy;
-  reg fill_has_set;
+  wire fill_has_set;
   wire act_pev_hit;
   wire dir_write_take;
   wire write_error;
@@ -434,7 +437,6 @@ module mw_flw_miss (
   // Zero extension of handler numbers to a tag, upper bits unused
   /* verilator lint_off UNUSEDSIGNAL */
   wire [MEM_TAG_W+H_W-1:0] act_tag_wide = {{MEM_TAG_W{1'b0}}, act};
-  wire [MEM_TAG_W+H_W-1:0] insert_tag_wide;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [MEM_TAG_W-1:0] act_tag = act_tag_wide[MEM_TAG_W-1:0];
 
@@ -457,52 +459,6 @@ module mw_flw_miss (
   wire [IX_W-1:0] act_insert_flow = act_insert_b ? {act_bucket_b, free_way_b[act]} :
       {act_bucket_a, free_way_a[act]};
   wire act_table_full = (count_a[act] == WAYS_FULL) && (count_b[act] == WAYS_FULL);
-
-  // Overflow stash: fingerprints on chip, contexts in the stash region. Stash flows take the
-  // flow indices just above the table; buckets_log2 is limited so that these fit.
-  reg [S-1:0] stash_valid;
-  reg [FP_W-1:0] stash_fp[0:S-1];
-  wire [4:0] bucket_bits = (buckets_log2 > BKT_MAX) ? BKT_MAX : buckets_log2;
-  wire [IX_W:0] table_size = {{IX_W{1'b0}}, 1'b1} << (bucket_bits + 5'd2);
-  reg [S-1:0] stash_match;
-
-  always @* begin : stash_search
-    integer e;
-    for (e = 0; e < S; e = e + 1) begin
-      stash_match[e] = stash_valid[e] && (stash_fp[e] == fingerprint[act]) &&
-          (e >= stash_next[act]);
-    end
-  end
-
-  wire stash_hit;
-  wire [S_W-1:0] stash_hit_entry;
-  wire stash_free_any;
-  wire [S_W-1:0] stash_free_entry;
-
-  mw_ffs #(
-      .N    (S),
-      .IDX_W(S_W)
-  ) u_stash_hit_ffs (
-      .vec  (stash_match),
-      .found(stash_hit),
-      .index(stash_hit_entry)
-  );
-
-  mw_ffs #(
-      .N    (S),
-      .IDX_W(S_W)
-  ) u_stash_free_ffs (
-      .vec  (~stash_valid),
-      .found(stash_free_any),
-      .index(stash_free_entry)
-  );
-
-  // Stash indices fit in a flow index, so the top bits of these sums are zero
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [IX_W:0] stash_hit_flow = table_size + {{(IX_W + 1 - S_W) {1'b0}}, stash_hit_entry};
-  wire [IX_W:0] stash_free_flow = table_size + {{(IX_W + 1 - S_W) {1'b0}}, stash_free_entry};
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [ S_W:0] stash_hit_after = {1'b0, stash_hit_entry} + {{S_W{1'b0}}, 1'b1};
 
   // Context address of a table flow or of a stash flow; an offset into the stash is below S
   /* verilator lint_off UNUSEDSIGNAL */
@@ -779,16 +735,7 @@ module mw_flw_miss (
               phase[act] <= PH_FAIL;
             end
           end
-          PH_STASH: begin
-            if (stash_hit) begin
-              flow_index[act] <= stash_hit_flow[IX_W-1:0];
-              stash_next[act] <= stash_hit_after;
-              phase[act] <= PH_CTX_REQ;
-            end else begin
-              stash_done[act] <= 1'b1;
-              phase[act] <= PH_EVAL;
-            end
-          end
+          PH_STASH: phase[act] <= PH_STASH_WAIT;
           PH_CTX_REQ: begin
             if (!act_pev_hit) begin
               beat_one[act] <= 1'b0;
@@ -814,7 +761,7 @@ module mw_flw_miss (
             end else begin
               dir_write_out[act] <= 1'b1;
               if (stash_insert[act]) begin
-                flow_index[act] <= stash_free_flow[IX_W-1:0];
+                flow_index[act] <= stash_free_flow;
               end
               phase[act] <= PH_READY;
             end
@@ -878,6 +825,18 @@ module mw_flw_miss (
         key_ok[key_check_handler] <= key_match;
       end
 
+      // Stash search result
+      if (stash_found_valid) begin
+        if (stash_hit) begin
+          flow_index[stash_found_handler] <= stash_hit_flow;
+          stash_next[stash_found_handler] <= stash_hit_after;
+          phase[stash_found_handler] <= PH_CTX_REQ;
+        end else begin
+          stash_done[stash_found_handler] <= 1'b1;
+          phase[stash_found_handler] <= PH_EVAL;
+        end
+      end
+
       // FILL, victim, invalidation, directory B and free
       if (fill_sent) begin
         phase[fill_sent_handler] <= PH_DISPATCH;
@@ -900,17 +859,6 @@ module mw_flw_miss (
     end
   end
 
-  // Free handler count for the park credit
-  wire [H_W:0] alloc_one = {{H_W{1'b0}}, alloc_valid};
-  wire [H_W:0] free_one = {{H_W{1'b0}}, release_valid};
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_count <= H_COUNT;
-    end else begin
-      free_count <= free_count - alloc_one + free_one;
-    end
-  end
-
   // Handler RAMs: key, context beats and directory lines
   mw_ram_1r1w #(
       .WIDTH (KEY_W),
@@ -927,197 +875,88 @@ module mw_flw_miss (
   );
 
   // A static beat arriving in the same cycle has the key RAM, and the FILL tries again
-  assign fill_read = act_valid && (act_phase == PH_READY) && !key_ram_rd;
-  wire [CTX_BEAT_W-1:0] ctx_static_data;
-  wire [CTX_BEAT_W-1:0] ctx_volatile_data;
-
-  mw_ram_1r1w #(
-      .WIDTH (CTX_BEAT_W),
-      .DEPTH (H),
-      .ADDR_W(H_W)
-  ) u_ctx_static_ram (
-      .clk    (clk),
-      .rd_en  (fill_read),
-      .rd_addr(act),
-      .rd_data(ctx_static_data),
-      .wr_en  (rsp_ctx && !rsp_beat_one),
-      .wr_addr(rsp),
-      .wr_data(mem_rdat_data)
-  );
-
-  mw_ram_1r1w #(
-      .WIDTH (CTX_BEAT_W),
-      .DEPTH (H),
-      .ADDR_W(H_W)
-  ) u_ctx_volatile_ram (
-      .clk    (clk),
-      .rd_en  (fill_read),
-      .rd_addr(act),
-      .rd_data(ctx_volatile_data),
-      .wr_en  (rsp_ctx && rsp_beat_one),
-      .wr_addr(rsp),
-      .wr_data(mem_rdat_data)
-  );
+  assign fill_read   = act_valid && (act_phase == PH_READY) && !key_ram_rd;
 
   // Another handler may have taken the last stash entry since this one decided on the stash
   assign stash_lost  = stash_insert[act] && !stash_free_any;
   assign insert_read = act_valid && (act_phase == PH_INSERT) && !stash_lost;
-  wire [LINE_W-1:0] dir_line_data;
-
-  mw_ram_1r1w #(
-      .WIDTH (LINE_W),
-      .DEPTH (2 * H),
-      .ADDR_W(H_W + 1)
-  ) u_dir_line_ram (
-      .clk    (clk),
-      .rd_en  (insert_read),
-      .rd_addr({act, act_insert_b && !stash_insert[act]}),
-      .rd_data(dir_line_data),
-      .wr_en  (rsp_dir),
-      .wr_addr({rsp, line_b[rsp]}),
-      .wr_data(mem_rdat_data[LINE_W-1:0])
+  // ---------------------------------------------------------------------------
+  // Context beats and the FILL token
+  mw_flw_fill #(
+      .HANDLERS(HANDLERS)
+  ) u_fill (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .beat_valid  (rsp_ctx),
+      .beat_handler(rsp),
+      .beat_second (rsp_beat_one),
+      .beat_data   (mem_rdat_data),
+      .read_valid  (fill_read),
+      .read_handler(act),
+      .read_slot   (slot[act]),
+      .read_flow   (flow_index[act]),
+      .read_epoch  (epoch[act]),
+      .read_found  (found[act]),
+      .key_data    (key_ram_data),
+      .tick        (tick),
+      .fill_loading(fill_loading),
+      .fill_valid  (fill_valid),
+      .fill_ready  (fill_ready),
+      .fill_slot   (fill_slot),
+      .fill_flow   (fill_flow),
+      .fill_handler(fill_handler),
+      .fill_data   (fill_data),
+      .fill_epoch  (fill_epoch),
+      .fill_tick   (fill_tick),
+      .fill_new    (fill_new),
+      .fill_has_set(fill_has_set)
   );
 
-  // ---------------------------------------------------------------------------
-  // FILL register, loaded one cycle after the handler's turn
-  reg [H_W-1:0] fill_load_handler;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fill_loading <= 1'b0;
-      fill_load_handler <= {H_W{1'b0}};
-    end else begin
-      fill_loading <= fill_read;
-      fill_load_handler <= act;
-    end
-  end
+  // Directory lines, stash and directory writes
+  wire [DRAM_ADDR_W-1:0] dir_write_addr;
+  wire [MEM_TAG_W-1:0] dir_write_tag;
+  wire [LINE_W-1:0] dir_write_line;
 
-  reg [CTX_W-1:0] new_context;
-  always @* begin
-    new_context = {CTX_W{1'b0}};
-    new_context[CX_KEY_LSB+:KEY_W] = key_ram_data;
-    new_context[CX_VALID_LSB] = 1'b1;
-    new_context[CX_EPOCH_LSB+:EPOCH_W] = epoch[fill_load_handler];
-    new_context[CX_TICK_LSB+:CX_TICK_W] = tick;
-  end
-
-  wire [CTX_W-1:0] found_context = {ctx_volatile_data, ctx_static_data};
-  wire fill_found = found[fill_load_handler];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fill_valid <= 1'b0;
-      fill_slot <= {REC_SLOT_W{1'b0}};
-      fill_flow <= {IX_W{1'b0}};
-      fill_handler <= {H_W{1'b0}};
-      fill_epoch <= {EPOCH_W{1'b0}};
-      fill_tick <= {CX_TICK_W{1'b0}};
-      fill_new <= 1'b0;
-      fill_has_set <= 1'b0;
-    end else begin
-      if (fill_sent) begin
-        fill_valid <= 1'b0;
-      end
-      if (fill_loading) begin
-        fill_valid <= 1'b1;
-        fill_slot <= slot[fill_load_handler];
-        fill_flow <= flow_index[fill_load_handler];
-        fill_handler <= fill_load_handler;
-        fill_new <= !fill_found;
-        fill_has_set <= fill_found &&
-            (ctx_volatile_data[CX_SET_CNT_LSB-CTX_BEAT_W+:CX_SET_CNT_W] != {CX_SET_CNT_W{1'b0}});
-        fill_epoch <= fill_found ? ctx_static_data[CX_EPOCH_LSB+:EPOCH_W] :
-            epoch[fill_load_handler];
-        fill_tick <= fill_found ? ctx_volatile_data[CX_TICK_LSB-CTX_BEAT_W+:CX_TICK_W] : tick;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (fill_loading) begin
-      fill_data <= fill_found ? found_context : new_context;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Directory write of an inserted flow
-  reg [H_W-1:0] insert_handler;
-  reg [DRAM_ADDR_W-1:0] dir_write_addr;
-  reg [MEM_TAG_W-1:0] dir_write_tag;
-  reg [LINE_W-1:0] dir_write_line;
-  reg [BKT_W-1:0] insert_bucket;
-  reg insert_stash;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      insert_loading <= 1'b0;
-      insert_handler <= {H_W{1'b0}};
-      insert_bucket  <= {BKT_W{1'b0}};
-      insert_stash   <= 1'b0;
-    end else begin
-      insert_loading <= insert_read;
-      insert_handler <= act;
-      insert_bucket  <= stash_insert[act] ? act_bucket_a : act_insert_flow[IX_W-1:2];
-      insert_stash   <= stash_insert[act];
-    end
-  end
-
-  // Stash entries are taken by the handler's insert turn
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stash_valid <= {S{1'b0}};
-    end else if (insert_read && stash_insert[act]) begin
-      stash_valid[stash_free_entry] <= 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (insert_read && stash_insert[act]) begin
-      stash_fp[stash_free_entry] <= fingerprint[act];
-    end
-  end
-
-  assign insert_tag_wide = {{MEM_TAG_W{1'b0}}, insert_handler};
-  reg [LINE_W-1:0] insert_line;
-  reg [DIR_WAY_W-1:0] insert_way;
-  wire [1:0] insert_way_index = flow_index[insert_handler][1:0];
-  wire [SET_W-1:0] insert_set = slot[insert_handler][2+:SET_W];
-
-  always @* begin
-    insert_way = {DIR_WAY_W{1'b0}};
-    insert_way[DIR_WAY_VALID_LSB] = 1'b1;
-    insert_way[DIR_WAY_FP_LSB+:FP_W] = fingerprint[insert_handler];
-    insert_way[DIR_WAY_SET_LSB+:SET_W] = insert_set;
-    insert_line = dir_line_data;
-    if (insert_stash) begin
-      insert_line[DIR_OVERFLOW_LSB] = 1'b1;
-    end else begin
-      insert_line[insert_way_index*DIR_WAY_W+:DIR_WAY_W] = insert_way;
-    end
-  end
-
-  // Directory write request
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dir_write_valid <= 1'b0;
-      dir_write_addr  <= {DRAM_ADDR_W{1'b0}};
-      dir_write_tag   <= {MEM_TAG_W{1'b0}};
-    end else begin
-      if (dir_write_take) begin
-        dir_write_valid <= 1'b0;
-      end
-      if (insert_loading) begin
-        dir_write_valid <= 1'b1;
-        dir_write_addr  <= dir_base + {{(DRAM_ADDR_W - BKT_W - 6) {1'b0}}, insert_bucket, 6'd0};
-        dir_write_tag   <= insert_tag_wide[MEM_TAG_W-1:0];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (insert_loading) begin
-      dir_write_line <= insert_line;
-    end
-  end
+  mw_flw_dir #(
+      .SLOTS        (SLOTS),
+      .HANDLERS     (HANDLERS),
+      .STASH_ENTRIES(STASH_ENTRIES)
+  ) u_dir (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .search_valid      (act_valid && (act_phase == PH_STASH)),
+      .search_handler    (act),
+      .search_fingerprint(fingerprint[act]),
+      .search_from       (stash_next[act]),
+      .found_valid       (stash_found_valid),
+      .found_handler     (stash_found_handler),
+      .found_hit         (stash_hit),
+      .found_flow        (stash_hit_flow),
+      .found_after       (stash_hit_after),
+      .stash_free_any    (stash_free_any),
+      .stash_free_flow   (stash_free_flow),
+      .table_size        (table_size),
+      .line_valid        (rsp_dir),
+      .line_handler      (rsp),
+      .line_second       (line_b[rsp]),
+      .line_data         (mem_rdat_data[LINE_W-1:0]),
+      .insert_read       (insert_read),
+      .insert_handler    (act),
+      .insert_to_stash   (stash_insert[act]),
+      .insert_second     (act_insert_b),
+      .insert_bucket_a   (act_bucket_a),
+      .insert_flow       (act_insert_flow),
+      .insert_fingerprint(fingerprint[act]),
+      .insert_set        (slot[act][2+:SET_W]),
+      .insert_loading    (insert_loading),
+      .dir_write_valid   (dir_write_valid),
+      .dir_write_addr    (dir_write_addr),
+      .dir_write_tag     (dir_write_tag),
+      .dir_write_line    (dir_write_line),
+      .dir_write_take    (dir_write_take),
+      .dir_base          (dir_base),
+      .buckets_log2      (buckets_log2)
+  );
 
   mw_flw_write #(
       .HANDLERS      (HANDLERS),

@@ -29,7 +29,7 @@ module mw_prs (
     wr_data,
     wr_last,
     wr_bytes,
-    park_free,
+    park_credit,
     pbf_mac_room,
     dn_valid,
     dn_ready,
@@ -44,8 +44,7 @@ module mw_prs (
     evt
 );
   parameter integer FIFO_BYTES = 16384;
-  parameter integer PARK_RESERVE = 0;
-  parameter integer PARK_SLACK = 8;
+  parameter integer PARK_ENTRIES = 256;
   parameter integer START_DEPTH = 8;
   parameter integer END_DEPTH = 8;
 
@@ -62,7 +61,7 @@ module mw_prs (
   localparam [QUEUE_CNT_W-1:0] START_LIMIT = START_DEPTH[QUEUE_CNT_W-1:0];
   localparam [QUEUE_CNT_W-1:0] QUEUE_ONE = 5'd1;
   localparam integer PARK_W = 10;
-  localparam [PARK_W-1:0] PARK_HELD = PARK_RESERVE[PARK_W-1:0] + PARK_SLACK[PARK_W-1:0];
+  localparam [PARK_W-1:0] PARK_CREDITS = PARK_ENTRIES[PARK_W-1:0];
   localparam [PARK_W-1:0] PARK_ONE = 10'd1;
   localparam integer IP_END_W = 17;
   localparam integer BEAT_INDEX_W = 8;
@@ -113,8 +112,8 @@ module mw_prs (
   output wire wr_last;
   output wire [6:0] wr_bytes;
 
-  // Free park entries in mw_flw
-  input wire [8:0] park_free;
+  // Park credit returned by mw_flw
+  input wire park_credit;
   input wire pbf_mac_room;
 
   // Records to mw_hcl
@@ -189,9 +188,8 @@ module mw_prs (
   // Frame mux
   // ---------------------------------------------------------------------------
 
-  // Re-injected beats and the park credit go through registers first, so the
-  // mux select, which fans out to every data bit, starts at flops only. The
-  // credit is then a cycle old, which PARK_SLACK covers.
+  // Re-injected beats and the returned park credit go through registers first, so
+  // the mux select, which fans out to every data bit, starts at flops only.
   localparam integer RIJ_W = 512 + 7 + 1;
 
   wire rij_open = prs_running && init_done;
@@ -199,7 +197,7 @@ module mw_prs (
   wire rij_beat_valid;
   wire rij_beat_ready;
   wire [RIJ_W-1:0] rij_beat;
-  reg [8:0] park_free_q;
+  reg park_credit_q;
 
   assign rij_ready = rij_slice_ready && rij_open;
 
@@ -218,9 +216,9 @@ module mw_prs (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      park_free_q <= 9'd0;
+      park_credit_q <= 1'b0;
     end else begin
-      park_free_q <= park_free;
+      park_credit_q <= park_credit;
     end
   end
 
@@ -228,10 +226,11 @@ module mw_prs (
   // FIFO is half full, so MAC frames never wait long enough to fill it.
   reg mux_busy;
   reg mux_reinj;
-  reg [PARK_W-1:0] mac_inflight;
+  reg [PARK_W-1:0] park_credits;
+  reg park_credits_loaded;
   wire s1_ready;
 
-  wire mac_credit = ({1'b0, park_free_q} > mac_inflight + PARK_HELD);
+  wire mac_credit = (park_credits != {PARK_W{1'b0}});
   wire mac_offer = fifo_rd_valid && mac_credit && pbf_mac_room;
   wire pick_mac = mac_offer && ((fifo_count >= MAC_FIRST_COUNT) || !rij_beat_valid);
   wire pick_rij = rij_beat_valid && !pick_mac;
@@ -667,7 +666,6 @@ module mw_prs (
 
   wire dn_fire = dn_valid && dn_ready;
   wire start_leave = dn_fire && !expect_end;
-  wire mac_leave = start_leave && !start_rd_data[ST_REINJ_LSB];
 
   assign start_rd_ready = dn_ready && !expect_end;
   assign end_rd_ready   = dn_ready && expect_end;
@@ -693,14 +691,20 @@ module mw_prs (
     end
   end
 
-  // MAC frames between the mux and the output
+  // Park credits: one per park entry once mw_flw is up, one taken per MAC frame
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mac_inflight <= {PARK_W{1'b0}};
-    end else if (mac_admit && !mac_leave) begin
-      mac_inflight <= mac_inflight + PARK_ONE;
-    end else if (mac_leave && !mac_admit) begin
-      mac_inflight <= mac_inflight - PARK_ONE;
+      park_credits <= {PARK_W{1'b0}};
+      park_credits_loaded <= 1'b0;
+    end else if (!park_credits_loaded) begin
+      if (init_done) begin
+        park_credits <= PARK_CREDITS;
+        park_credits_loaded <= 1'b1;
+      end
+    end else if (mac_admit && !park_credit_q) begin
+      park_credits <= park_credits - PARK_ONE;
+    end else if (park_credit_q && !mac_admit) begin
+      park_credits <= park_credits + PARK_ONE;
     end
   end
 

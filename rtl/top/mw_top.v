@@ -205,7 +205,7 @@ module mw_top #(
   wire [   HANDLE_W-1:0] pbf_cur_handle;
   wire [      LEN_W-1:0] pbf_cur_bytes;
   wire                   pbf_cur_active;
-  wire [            8:0] flw_park_free;
+  wire                   flw_park_credit;
   wire                   pbf_mac_room;
 
   // Packet buffer read clients
@@ -437,7 +437,7 @@ module mw_top #(
 
   // Parser
   mw_prs #(
-      .PARK_SLACK(40)
+      .PARK_ENTRIES(PARK_ENTRIES)
   ) u_prs (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -462,7 +462,7 @@ module mw_top #(
       .wr_data      (prs_wr_data),
       .wr_last      (prs_wr_last),
       .wr_bytes     (prs_wr_bytes),
-      .park_free    (flw_park_free),
+      .park_credit  (flw_park_credit),
       .pbf_mac_room (pbf_mac_room),
       .dn_valid     (prs_dn_valid),
       .dn_ready     (hcl_up_ready),
@@ -570,7 +570,7 @@ module mw_top #(
       .flush_ready       (flw_flush_ready),
       .flush_flow        (tro_flush_flow),
       .flush_kind        (tro_flush_kind),
-      .park_free         (flw_park_free),
+      .park_credit       (flw_park_credit),
       .dir_base          (csr_dir_base),
       .ctx_base          (csr_ctx_base),
       .set_base          (csr_set_base),

@@ -27,8 +27,12 @@ namespace {
 #ifndef FLW_STASH
 #define FLW_STASH 4
 #endif
+#ifndef FLW_PARK
+#define FLW_PARK 16
+#endif
 constexpr int kSlots = FLW_SLOTS;
 constexpr int kStash = FLW_STASH;
+constexpr int kParkEntries = FLW_PARK;
 constexpr int kRbufBeats = 64;
 constexpr int kBurst = 12;
 
@@ -241,6 +245,8 @@ class Bench {
 
   // driver
   int drv_state = 0;  // 0 idle, 1 START offered, 2 gap, 3 END offered
+  int credits = 0;    // park credits held on the mw_prs side
+  bool credits_loaded = false;
   int drv_gap = 0;
   int drv_handle = -1;
   int epoch_now = 0;
@@ -461,6 +467,8 @@ void Bench::reset_models() {
   }
   ref.clear(1 << cfg.buckets_log2);
   drv_state = 0;
+  credits = 0;
+  credits_loaded = false;
   slots.assign(kSlots, Slot());
   dn_open = false;
   cur_handle = -1;
@@ -529,7 +537,7 @@ void Bench::drive_inputs() {
       drv_state = 1;
     }
   } else if (drv_state == 0 && !stop) {
-    bool credit_ok = !cfg.obey_credit || top->park_free > 0;
+    bool credit_ok = !cfg.obey_credit || credits > 0;
     // a START is offered in the first cycle after every reset
     if (credit_ok && (cfg.line_rate || now == reset_release || !rnd(20))) {
       Packet p;
@@ -649,11 +657,23 @@ void Bench::sample_outputs() {
   // Outputs mean nothing while the block is in reset
   if (!top->rst_n) return;
 
+  // Park credits: all of them once the block is up, one per START, one back per return
+  if (top->park_credit) {
+    if (!credits_loaded) fail("park credit returned before init done");
+    credits++;
+  }
+  if (top->init_done && !credits_loaded) {
+    credits_loaded = true;
+    credits = kParkEntries;
+  }
+
   // Upstream handshake
   if (top->up_valid && top->up_ready) {
     last_progress = now;
     if (drv_state == 1) {
       drv_state = 2;
+      credits--;
+      if (cfg.obey_credit && credits < 0) fail("START offered without a park credit");
       drv_gap = (cfg.line_rate || rnd(70)) ? 0 : (int)(rng() % 12);
       if (cfg.line_rate) drv_state = 3;
       if (injected == 200) rate_from = now;
@@ -1040,6 +1060,8 @@ int Bench::run() {
   if (now >= limit) fail("cycle limit reached", (long)inflight.size());
   if (inflight.empty() && writes.empty()) check_directory();
   if (!inflight.empty()) fail("packets never left", (long)inflight.size());
+  if (inflight.empty() && credits_loaded && credits != kParkEntries)
+    fail("park credits not all returned", credits, kParkEntries);
 
   std::printf(
       "  [%s] cycles %lu packets %d delivered %d fills %d (new %d, found %d) evicts %d "

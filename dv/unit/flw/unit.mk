@@ -22,7 +22,7 @@ test-flw-full:
 	$(VERILATOR) --cc --exe --build --assert -Wall -j 4 \
 	  --x-assign unique --x-initial unique \
 	  --top-module mw_flw -Mdir $(FLW_BUILD)/obj_full -o test_flw_full \
-	  -CFLAGS "-DFLW_FULL_SIZE -DFLW_SLOTS=8192 -DFLW_STASH=256" \
+	  -CFLAGS "-DFLW_FULL_SIZE -DFLW_SLOTS=8192 -DFLW_STASH=256 -DFLW_PARK=256" \
 	  -Irtl/include -f rtl/common/common.f -f rtl/flw/flw.f dv/sva/mw_flw_chk.sv \
 	  $(CURDIR)/dv/unit/flw/test_flw.cpp
 	timeout 300 $(FLW_BUILD)/obj_full/test_flw_full +verilator+rand+reset+2 +verilator+seed+7 || { echo "FAIL test-flw-full"; exit 1; }

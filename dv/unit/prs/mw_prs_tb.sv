@@ -1,8 +1,7 @@
 // mw_prs test wrapper
 module mw_prs_tb #(
     parameter int FIFO_BYTES   = 16384,
-    parameter int PARK_RESERVE = 0,
-    parameter int PARK_SLACK   = 8
+    parameter int PARK_ENTRIES = 64
 ) (
     input logic clk,
     // The checkers also sample the reset in disable iff.
@@ -35,8 +34,8 @@ module mw_prs_tb #(
     output logic         wr_last,
     output logic [  6:0] wr_bytes,
 
-    input logic [8:0] park_free,
-    input logic       pbf_mac_room,
+    input logic park_credit,
+    input logic pbf_mac_room,
 
     output logic          dn_valid,
     input  logic          dn_ready,
@@ -54,8 +53,7 @@ module mw_prs_tb #(
 
   mw_prs #(
       .FIFO_BYTES  (FIFO_BYTES),
-      .PARK_RESERVE(PARK_RESERVE),
-      .PARK_SLACK  (PARK_SLACK)
+      .PARK_ENTRIES(PARK_ENTRIES)
   ) u_prs (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -80,7 +78,7 @@ module mw_prs_tb #(
       .wr_data      (wr_data),
       .wr_last      (wr_last),
       .wr_bytes     (wr_bytes),
-      .park_free    (park_free),
+      .park_credit  (park_credit),
       .pbf_mac_room (pbf_mac_room),
       .dn_valid     (dn_valid),
       .dn_ready     (dn_ready),

@@ -21,8 +21,7 @@ using Bytes = std::vector<uint8_t>;
 
 constexpr uint64_t kCycleLimit = 3000000;
 constexpr int kFrameBytesMax = 9216;
-constexpr int kParkReserve = 0;
-constexpr int kParkSlack = 8;
+constexpr int kParkEntries = 64;
 constexpr double kLineBytesPerCycle = 31.25;
 
 // Record field positions of mw_stream.vh
@@ -655,7 +654,10 @@ Buffer buffer;
 std::deque<FramePtr> records;
 bool expect_end = false;
 unsigned dn_percent = 70;
-int park_free = 256;
+// mw_flw's side of the park credits: one owed for every MAC START that has left
+int credits_owed = 0;
+unsigned credit_percent = 100;
+int credit_allow = -1;  // credits that may still be returned, -1 for any
 std::vector<std::pair<uint64_t, int>> epoch_history = {{0, 0}};
 int epoch_value = 0;
 uint64_t pstat_checked[4] = {};
@@ -767,7 +769,7 @@ void step(bool count_stalls = false) {
   }
   dut.epoch = static_cast<uint8_t>(epoch_value);
   dut.init_done = init_done;
-  dut.park_free = static_cast<uint16_t>(park_free);
+  dut.park_credit = credits_owed > 0 && credit_allow != 0 && chance(credit_percent);
   // Room in the packet buffer for a MAC frame, off now and then
   dut.pbf_mac_room = phase != "random" || (cycle % 512) >= 40;
   mac.drive(dut.s_axis_tvalid, dut.s_axis_tdata, dut.s_axis_tkeep, dut.s_axis_tlast, &dut.s_axis_tuser);
@@ -864,6 +866,10 @@ void step(bool count_stalls = false) {
     }
   }
 
+  if (dut.park_credit) {
+    credits_owed--;
+    if (credit_allow > 0) credit_allow--;
+  }
   if (dn_fire) {
     if (dut.dn_slot != 0 || dut.dn_flow != 0 || dut.dn_tag != 0) fail("slot, flow or tag not zero");
     Record seen;
@@ -874,6 +880,7 @@ void step(bool count_stalls = false) {
       fail("record with no frame reserved");
     } else if (!expect_end) {
       check_start(*records.front(), seen);
+      if (!records.front()->reinj) credits_owed++;
       records.front()->start_seen = true;
       starts_done++;
       start_cycles.push_back(cycle);
@@ -897,6 +904,8 @@ void step(bool count_stalls = false) {
 
 void apply_reset(int cycles) {
   Vmw_prs_tb &dut = *top;
+  credits_owed = 0;
+  dut.park_credit = 0;
   // Falling edge, so the asynchronous reset also acts at time zero
   dut.rst_n = 1;
   dut.clk = 0;
@@ -1026,7 +1035,7 @@ int main(int argc, char **argv) {
   uint64_t random_frames = 0;
   for (int round = 0; round < 6; ++round) {
     set_flow(pick(20, 100), pick(30, 100), pick(20, 100), pick(0, 60), pick(0, 80));
-    park_free = chance(70) ? 256 : pick(4, 40);
+    credit_percent = chance(70) ? 100 : pick(1, 20);
     for (int i = 0; i < 400; ++i) {
       if (chance(80)) {
         mac.todo.push_back(random_frame(true));
@@ -1035,12 +1044,12 @@ int main(int argc, char **argv) {
       }
       random_frames++;
     }
-    if (park_free < 256) {
+    if (credit_percent < 100) {
       for (int i = 0; i < 3000; ++i) {
         step();
-        if (chance(1)) park_free = pick(4, 60);
+        if (chance(1)) credit_percent = pick(0, 30);
       }
-      park_free = 256;
+      credit_percent = 100;
     }
     drain(600000);
   }
@@ -1087,25 +1096,29 @@ int main(int argc, char **argv) {
   phase = "park";
   from = cycle;
   set_flow(100, 100, 100, 0, 0);
-  park_free = kParkReserve + kParkSlack;
+  for (int i = 0; i < 200 && credits_owed > 0; ++i) step();
+  if (credits_owed != 0) fail("park credits still owed before the park phase");
+  credit_allow = 0;
   uint64_t mac_before = buffer.mac_reservations;
   uint64_t rij_before = buffer.reinj_reservations;
-  for (int i = 0; i < 30; ++i) mac.todo.push_back(tcp4_frame(pick(60, 400)));
+  for (int i = 0; i < kParkEntries + 14; ++i) mac.todo.push_back(tcp4_frame(pick(60, 400)));
   for (int i = 0; i < 20; ++i) rij.todo.push_back(tcp4_frame(pick(60, 1500)));
-  for (int i = 0; i < 3000; ++i) step();
-  if (buffer.mac_reservations != mac_before) {
-    fail("MAC frames admitted with no park credit: " + std::to_string(buffer.mac_reservations - mac_before));
+  for (int i = 0; i < 4000; ++i) step();
+  if (buffer.mac_reservations - mac_before != kParkEntries) {
+    fail("expected " + std::to_string(kParkEntries) + " MAC frames admitted on as many credits, seen " +
+         std::to_string(buffer.mac_reservations - mac_before));
   }
   if (buffer.reinj_reservations - rij_before != 20) fail("re-injected frames did not pass the waiting MAC frames");
-  // Three credits with the output stalled
-  park_free = kParkReserve + kParkSlack + 3;
+  // Three credits back with the output stalled
   dn_percent = 0;
+  credit_allow = 3;
   for (int i = 0; i < 2000; ++i) step();
-  if (buffer.mac_reservations - mac_before != 3) {
-    fail("expected 3 MAC frames admitted on 3 credits, seen " + std::to_string(buffer.mac_reservations - mac_before));
+  if (buffer.mac_reservations - mac_before != kParkEntries + 3) {
+    fail("expected 3 more MAC frames admitted on 3 returned credits, seen " +
+         std::to_string(buffer.mac_reservations - mac_before - kParkEntries));
   }
   dn_percent = 100;
-  park_free = 256;
+  credit_allow = -1;
   drain(100000);
   report_phase("park", from, 50);
 

@@ -1,0 +1,292 @@
+// Directory lines and overflow stash of the miss handlers
+//
+// We keep the directory lines that each handler has read, build the line of an inserted flow
+// and issue its directory write. The stash keeps a valid bit and a fingerprint per entry on
+// chip. A stash search takes three cycles (fingerprint registered, compare of all entries,
+// then the first match), so the wide compare has a cycle of its own.
+module mw_flw_dir (
+    clk,
+    rst_n,
+    search_valid,
+    search_handler,
+    search_fingerprint,
+    search_from,
+    found_valid,
+    found_handler,
+    found_hit,
+    found_flow,
+    found_after,
+    stash_free_any,
+    stash_free_flow,
+    table_size,
+    line_valid,
+    line_handler,
+    line_second,
+    line_data,
+    insert_read,
+    insert_handler,
+    insert_to_stash,
+    insert_second,
+    insert_bucket_a,
+    insert_flow,
+    insert_fingerprint,
+    insert_set,
+    insert_loading,
+    dir_write_valid,
+    dir_write_addr,
+    dir_write_tag,
+    dir_write_line,
+    dir_write_take,
+    dir_base,
+    buckets_log2
+);
+  parameter integer SLOTS = 8192;
+  parameter integer HANDLERS = 64;
+  parameter integer STASH_ENTRIES = 256;
+
+  `include "mw_stream.vh"
+  `include "mw_mem_if.vh"
+
+  localparam integer H_W = (HANDLERS > 1) ? $clog2(HANDLERS) : 1;
+  localparam integer SET_W = $clog2(SLOTS / 4);
+  localparam integer IX_W = REC_FLOW_W;
+  localparam integer BKT_W = IX_W - 2;
+  localparam integer BKT_LIMIT = IX_W - 3;
+  localparam [4:0] BKT_MAX = BKT_LIMIT[4:0];
+  localparam integer LINE_W = DIR_OVERFLOW_LSB + 1;
+  localparam integer FP_W = 32;
+  localparam integer S = STASH_ENTRIES;
+  localparam integer S_W = (STASH_ENTRIES > 1) ? $clog2(STASH_ENTRIES) : 1;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Stash search
+  input wire search_valid;
+  input wire [H_W-1:0] search_handler;
+  input wire [FP_W-1:0] search_fingerprint;
+  input wire [S_W:0] search_from;
+  output reg found_valid;
+  output reg [H_W-1:0] found_handler;
+  output wire found_hit;
+  output wire [IX_W-1:0] found_flow;
+  output wire [S_W:0] found_after;
+  output wire stash_free_any;
+  output wire [IX_W-1:0] stash_free_flow;
+  output wire [IX_W:0] table_size;
+
+  // Directory lines read by the handlers
+  input wire line_valid;
+  input wire [H_W-1:0] line_handler;
+  input wire line_second;
+  input wire [LINE_W-1:0] line_data;
+
+  // Insert of a new flow
+  input wire insert_read;
+  input wire [H_W-1:0] insert_handler;
+  input wire insert_to_stash;
+  input wire insert_second;
+  input wire [BKT_W-1:0] insert_bucket_a;
+  input wire [IX_W-1:0] insert_flow;
+  input wire [FP_W-1:0] insert_fingerprint;
+  input wire [SET_W-1:0] insert_set;
+  output reg insert_loading;
+
+  // Directory write request
+  output reg dir_write_valid;
+  output reg [DRAM_ADDR_W-1:0] dir_write_addr;
+  output reg [MEM_TAG_W-1:0] dir_write_tag;
+  output reg [LINE_W-1:0] dir_write_line;
+  input wire dir_write_take;
+
+  input wire [DRAM_ADDR_W-1:0] dir_base;
+  input wire [4:0] buckets_log2;
+
+  // Stash flows take the flow indices just above the table, and buckets_log2 is limited so
+  // that these fit
+  reg [S-1:0] stash_valid;
+  reg [FP_W-1:0] stash_fp[0:S-1];
+  wire [4:0] bucket_bits = (buckets_log2 > BKT_MAX) ? BKT_MAX : buckets_log2;
+  assign table_size = {{IX_W{1'b0}}, 1'b1} << (bucket_bits + 5'd2);
+
+  // ---------------------------------------------------------------------------
+  // Stash search
+  reg compare_valid;
+  reg [H_W-1:0] compare_handler;
+  reg [FP_W-1:0] compare_fingerprint;
+  reg [S_W:0] compare_from;
+  reg [S-1:0] stash_match;
+  reg [S-1:0] match;
+
+  always @* begin : stash_compare
+    integer e;
+    for (e = 0; e < S; e = e + 1) begin
+      stash_match[e] = stash_valid[e] && (stash_fp[e] == compare_fingerprint) &&
+          (e >= compare_from);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      compare_valid <= 1'b0;
+      compare_handler <= {H_W{1'b0}};
+      found_valid <= 1'b0;
+      found_handler <= {H_W{1'b0}};
+      match <= {S{1'b0}};
+    end else begin
+      compare_valid <= search_valid;
+      compare_handler <= search_handler;
+      found_valid <= compare_valid;
+      found_handler <= compare_handler;
+      match <= stash_match;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (search_valid) begin
+      compare_fingerprint <= search_fingerprint;
+      compare_from <= search_from;
+    end
+  end
+
+  wire [S_W-1:0] found_entry;
+  wire [S_W-1:0] free_entry;
+
+  mw_ffs #(
+      .N    (S),
+      .IDX_W(S_W)
+  ) u_found_ffs (
+      .vec  (match),
+      .found(found_hit),
+      .index(found_entry)
+  );
+
+  mw_ffs #(
+      .N    (S),
+      .IDX_W(S_W)
+  ) u_free_ffs (
+      .vec  (~stash_valid),
+      .found(stash_free_any),
+      .index(free_entry)
+  );
+
+  // Stash indices fit in a flow index, so the top bits of these sums are zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [IX_W:0] found_flow_wide = table_size + {{(IX_W + 1 - S_W) {1'b0}}, found_entry};
+  wire [IX_W:0] free_flow_wide = table_size + {{(IX_W + 1 - S_W) {1'b0}}, free_entry};
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign found_flow = found_flow_wide[IX_W-1:0];
+  assign stash_free_flow = free_flow_wide[IX_W-1:0];
+  assign found_after = {1'b0, found_entry} + {{S_W{1'b0}}, 1'b1};
+
+  // Stash entries are taken by the handler's insert turn
+  wire stash_take = insert_read && insert_to_stash;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stash_valid <= {S{1'b0}};
+    end else if (stash_take) begin
+      stash_valid[free_entry] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stash_take) begin
+      stash_fp[free_entry] <= insert_fingerprint;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Directory lines, two per handler
+  wire [LINE_W-1:0] dir_line_data;
+
+  mw_ram_1r1w #(
+      .WIDTH (LINE_W),
+      .DEPTH (2 * HANDLERS),
+      .ADDR_W(H_W + 1)
+  ) u_dir_line_ram (
+      .clk    (clk),
+      .rd_en  (insert_read),
+      .rd_addr({insert_handler, insert_second && !insert_to_stash}),
+      .rd_data(dir_line_data),
+      .wr_en  (line_valid),
+      .wr_addr({line_handler, line_second}),
+      .wr_data(line_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Line of the inserted flow, one cycle after the insert turn
+  reg [H_W-1:0] loaded_handler;
+  reg [BKT_W-1:0] loaded_bucket;
+  reg loaded_stash;
+  reg [1:0] loaded_way;
+  reg [FP_W-1:0] loaded_fingerprint;
+  reg [SET_W-1:0] loaded_set;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      insert_loading <= 1'b0;
+      loaded_handler <= {H_W{1'b0}};
+      loaded_bucket  <= {BKT_W{1'b0}};
+      loaded_stash   <= 1'b0;
+    end else begin
+      insert_loading <= insert_read;
+      loaded_handler <= insert_handler;
+      loaded_bucket  <= insert_to_stash ? insert_bucket_a : insert_flow[IX_W-1:2];
+      loaded_stash   <= insert_to_stash;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (insert_read) begin
+      loaded_way <= insert_flow[1:0];
+      loaded_fingerprint <= insert_fingerprint;
+      loaded_set <= insert_set;
+    end
+  end
+
+  // Zero extension of the handler number to a tag, upper bits unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MEM_TAG_W+H_W-1:0] loaded_tag_wide = {{MEM_TAG_W{1'b0}}, loaded_handler};
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [LINE_W-1:0] insert_line;
+  reg [DIR_WAY_W-1:0] insert_way;
+
+  always @* begin
+    insert_way = {DIR_WAY_W{1'b0}};
+    insert_way[DIR_WAY_VALID_LSB] = 1'b1;
+    insert_way[DIR_WAY_FP_LSB+:FP_W] = loaded_fingerprint;
+    insert_way[DIR_WAY_SET_LSB+:SET_W] = loaded_set;
+    insert_line = dir_line_data;
+    if (loaded_stash) begin
+      insert_line[DIR_OVERFLOW_LSB] = 1'b1;
+    end else begin
+      insert_line[loaded_way*DIR_WAY_W+:DIR_WAY_W] = insert_way;
+    end
+  end
+
+  // Directory write request
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dir_write_valid <= 1'b0;
+      dir_write_addr  <= {DRAM_ADDR_W{1'b0}};
+      dir_write_tag   <= {MEM_TAG_W{1'b0}};
+    end else begin
+      if (dir_write_take) begin
+        dir_write_valid <= 1'b0;
+      end
+      if (insert_loading) begin
+        dir_write_valid <= 1'b1;
+        dir_write_addr  <= dir_base + {{(DRAM_ADDR_W - BKT_W - 6) {1'b0}}, loaded_bucket, 6'd0};
+        dir_write_tag   <= loaded_tag_wide[MEM_TAG_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (insert_loading) begin
+      dir_write_line <= insert_line;
+    end
+  end
+
+endmodule

@@ -1,0 +1,488 @@
+// Lookup: set row read and key compare, then the decision, set row write and slot
+// information read
+//
+// A START of a flow packet reads its cache set when it is taken and compares the key of
+// all four ways one cycle later. The next stage decides between dispatch, park and miss,
+// writes the set row back, reads the slot information of the chosen slot and, for a miss,
+// allocates a handler and picks the victim.
+module mw_flw_lookup (
+    clk,
+    rst_n,
+    s1_room,
+    clear_done,
+    s2_valid,
+    s2_advance,
+    s2_op,
+    s2_data,
+    s2_slot,
+    s2_handler,
+    s2_status,
+    s2_has_slot,
+    s2_new,
+    s2_start,
+    s2_end,
+    s2_lookup,
+    s2_lookup_slot,
+    s2_park,
+    s2_park_hit,
+    s2_park_handler,
+    s2_miss,
+    s2_dispatch_hit,
+    s2_bounce,
+    hit_handler,
+    victim_evict,
+    victim_key,
+    si_rd_data,
+    cur_parked,
+    cur_bounced,
+    cur_entry,
+    cur_slot,
+    cur_has_slot,
+    alloc_valid,
+    alloc_bucket_a,
+    alloc_bucket_b,
+    alloc_fingerprint,
+    free_pop,
+    accept,
+    in_op,
+    in_data,
+    in_slot,
+    in_handler,
+    in_status,
+    in_has_slot,
+    in_new,
+    in_flow_packet,
+    in_set_read,
+    in_set,
+    bounce_any,
+    s3_room,
+    handler_active,
+    handler_gen,
+    handler_free_any,
+    handler_free_index,
+    pev_room,
+    park_free_valid,
+    park_free_entry,
+    fill_pick,
+    fill_take,
+    fill_slot,
+    fill_flow,
+    fill_epoch,
+    fill_tick,
+    fill_new,
+    buckets_log2,
+    tick
+);
+  parameter integer SLOTS = 8192;
+  parameter integer HANDLERS = 64;
+  parameter integer PARK_ENTRIES = 256;
+
+  `include "mw_stream.vh"
+  `include "mw_ctx.vh"
+
+  localparam integer H = HANDLERS;
+  localparam integer H_W = (HANDLERS > 1) ? $clog2(HANDLERS) : 1;
+  localparam integer P_W = (PARK_ENTRIES > 1) ? $clog2(PARK_ENTRIES) : 1;
+  localparam integer SETS = SLOTS / 4;
+  localparam integer SET_W = $clog2(SETS);
+  localparam integer GEN_W = 4;
+  localparam integer IX_W = REC_FLOW_W;
+  localparam integer BKT_W = IX_W - 2;
+  localparam integer BKT_LIMIT = IX_W - 3;
+  localparam [4:0] BKT_MAX = BKT_LIMIT[4:0];
+  localparam integer HID_W = 6;
+  localparam integer SLOT_BITS = $clog2(SLOTS);
+  localparam integer ROW_W = 4 * (1 + KEY_W + HID_W + GEN_W) + 6;
+  localparam integer SI_FLOW = 0;
+  localparam integer SI_EPOCH = SI_FLOW + IX_W;
+  localparam integer SI_TICK = SI_EPOCH + EPOCH_W;
+  localparam integer SI_DIRTY = SI_TICK + CX_TICK_W;
+  localparam integer SI_W = SI_DIRTY + 1;
+  localparam [2:0] OP_START = 3'd0;
+  localparam [2:0] OP_END = 3'd1;
+  localparam [2:0] OP_REPLAY_START = 3'd2;
+  localparam [2:0] OP_REPLAY_END = 3'd3;
+  localparam [2:0] OP_INVALIDATE = 3'd4;
+  localparam [2:0] OP_RETRY_START = 3'd5;
+  localparam [2:0] OP_RETRY_END = 3'd6;
+  localparam [SET_W:0] SETS_COUNT = SETS[SET_W:0];
+
+  input wire clk;
+  input wire rst_n;
+  output wire s1_room;
+  output reg clear_done;
+  output reg s2_valid;
+  output wire s2_advance;
+  output reg [2:0] s2_op;
+  output reg [REC_DATA_W-1:0] s2_data;
+  output reg [REC_SLOT_W-1:0] s2_slot;
+  output reg [H_W-1:0] s2_handler;
+  output reg [ST_FLW_STAT_W-1:0] s2_status;
+  output reg s2_has_slot;
+  output reg s2_new;
+  output wire s2_start;
+  output wire s2_end;
+  output wire s2_lookup;
+  output wire [REC_SLOT_W-1:0] s2_lookup_slot;
+  output wire s2_park;
+  output wire s2_park_hit;
+  output wire [H_W-1:0] s2_park_handler;
+  output wire s2_miss;
+  output wire s2_dispatch_hit;
+  output wire s2_bounce;
+  output wire [H_W-1:0] hit_handler;
+  output wire victim_evict;
+  output wire [KEY_W-1:0] victim_key;
+  output wire [SI_W-1:0] si_rd_data;
+  output reg cur_parked;
+  output reg cur_bounced;
+  output reg [P_W-1:0] cur_entry;
+  output reg [REC_SLOT_W-1:0] cur_slot;
+  output reg cur_has_slot;
+  output wire alloc_valid;
+  output wire [BKT_W-1:0] alloc_bucket_a;
+  output wire [BKT_W-1:0] alloc_bucket_b;
+  output wire [31:0] alloc_fingerprint;
+  output wire free_pop;
+  input wire accept;
+  input wire [2:0] in_op;
+  input wire [REC_DATA_W-1:0] in_data;
+  input wire [REC_SLOT_W-1:0] in_slot;
+  input wire [H_W-1:0] in_handler;
+  input wire [ST_FLW_STAT_W-1:0] in_status;
+  input wire in_has_slot;
+  input wire in_new;
+  input wire in_flow_packet;
+  input wire in_set_read;
+  input wire [SET_W-1:0] in_set;
+  input wire bounce_any;
+  input wire s3_room;
+  input wire [H-1:0] handler_active;
+  input wire [H*GEN_W-1:0] handler_gen;
+  input wire handler_free_any;
+  input wire [H_W-1:0] handler_free_index;
+  input wire pev_room;
+  input wire park_free_valid;
+  input wire [P_W-1:0] park_free_entry;
+  input wire fill_pick;
+  input wire fill_take;
+  input wire [REC_SLOT_W-1:0] fill_slot;
+  input wire [IX_W-1:0] fill_flow;
+  input wire [EPOCH_W-1:0] fill_epoch;
+  input wire [CX_TICK_W-1:0] fill_tick;
+  input wire fill_new;
+  input wire [4:0] buckets_log2;
+  input wire [15:0] tick;
+
+  reg [SET_W:0] clear_index;
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: set row read, key compare
+  reg s1_valid;
+  reg [2:0] s1_op;
+  reg [REC_DATA_W-1:0] s1_data;
+  reg [REC_SLOT_W-1:0] s1_slot;
+  reg [H_W-1:0] s1_handler;
+  reg [ST_FLW_STAT_W-1:0] s1_status;
+  reg s1_has_slot;
+  reg s1_new;
+  reg s1_flow_packet;
+  reg s1_set_read;
+  reg [SET_W-1:0] s1_set;
+  reg s1_forward;
+  reg [ROW_W-1:0] s1_forward_row;
+
+  wire set_wr_en;
+  wire [SET_W-1:0] set_wr_addr;
+  wire [ROW_W-1:0] set_wr_data;
+  wire [ROW_W-1:0] set_rd_data;
+  wire s1_advance;
+
+  mw_ram_1r1w #(
+      .WIDTH (ROW_W),
+      .DEPTH (SETS),
+      .ADDR_W(SET_W)
+  ) u_set_ram (
+      .clk    (clk),
+      .rd_en  (accept && in_set_read),
+      .rd_addr(in_set),
+      .rd_data(set_rd_data),
+      .wr_en  (set_wr_en),
+      .wr_addr(set_wr_addr),
+      .wr_data(set_wr_data)
+  );
+
+  assign s1_room = !s1_valid || s1_advance;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s1_op <= OP_START;
+      s1_slot <= {REC_SLOT_W{1'b0}};
+      s1_handler <= {H_W{1'b0}};
+      s1_status <= FLW_HIT;
+      s1_has_slot <= 1'b0;
+      s1_new <= 1'b0;
+      s1_flow_packet <= 1'b0;
+      s1_set_read <= 1'b0;
+      s1_set <= {SET_W{1'b0}};
+      s1_forward <= 1'b0;
+    end else begin
+      if (accept) begin
+        s1_valid <= 1'b1;
+        s1_op <= in_op;
+        s1_slot <= in_slot;
+        s1_handler <= in_handler;
+        s1_status <= in_status;
+        s1_has_slot <= in_has_slot;
+        s1_new <= in_new;
+        s1_flow_packet <= in_flow_packet;
+        s1_set_read <= in_set_read;
+        s1_set <= in_set;
+        s1_forward <= set_wr_en && (set_wr_addr == in_set);
+      end else begin
+        if (s1_advance) begin
+          s1_valid <= 1'b0;
+        end
+        if (set_wr_en && (set_wr_addr == s1_set)) begin
+          s1_forward <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Data registers qualified by the valid bits
+  always @(posedge clk) begin
+    if (accept) begin
+      s1_data <= in_data;
+    end
+    if (accept ? (set_wr_en && (set_wr_addr == in_set)) : (set_wr_en && (set_wr_addr == s1_set))) begin
+      s1_forward_row <= set_wr_data;
+    end
+  end
+
+  wire [ROW_W-1:0] s1_row = s1_forward ? s1_forward_row : set_rd_data;
+  wire [KEY_W-1:0] s1_key = s1_data[ST_KEY_LSB+:KEY_W];
+  wire [3:0] s1_hit;
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: decision, set row write, slot information read
+  reg s2_flow_packet;
+  reg s2_set_read;
+  reg [SET_W-1:0] s2_set;
+  reg [ROW_W-1:0] s2_row;
+  reg [3:0] s2_hit;
+
+  // A row read must not pass a write of the same row issued in the same cycle
+  assign s1_advance = s1_valid && (!s2_valid || s2_advance) && !(s1_set_read && s2_advance &&
+                                                               s2_set_read);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+      s2_op <= OP_START;
+      s2_slot <= {REC_SLOT_W{1'b0}};
+      s2_handler <= {H_W{1'b0}};
+      s2_status <= FLW_HIT;
+      s2_has_slot <= 1'b0;
+      s2_new <= 1'b0;
+      s2_flow_packet <= 1'b0;
+      s2_set_read <= 1'b0;
+      s2_set <= {SET_W{1'b0}};
+      s2_hit <= 4'd0;
+    end else begin
+      if (s1_advance) begin
+        s2_valid <= 1'b1;
+        s2_op <= s1_op;
+        s2_slot <= s1_slot;
+        s2_handler <= s1_handler;
+        s2_status <= s1_status;
+        s2_has_slot <= s1_has_slot;
+        s2_new <= s1_new;
+        s2_flow_packet <= s1_flow_packet;
+        s2_set_read <= s1_set_read;
+        s2_set <= s1_set;
+        s2_hit <= s1_hit;
+      end else if (s2_advance) begin
+        s2_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_advance) begin
+      s2_data <= s1_data;
+      s2_row  <= s1_row;
+    end
+  end
+
+  // Way state of the set: hits, handlers on ways, victim and the updated row
+  wire [3:0] way_pending;
+  wire [4*H_W-1:0] way_handlers;
+  wire s2_is_hit;
+  wire [1:0] s2_hit_way;
+  wire victim_found;
+  wire [1:0] victim_way;
+  wire [ROW_W-1:0] s2_new_row;
+
+  mw_flw_ways #(
+      .HANDLERS(HANDLERS),
+      .HID_W   (HID_W),
+      .GEN_W   (GEN_W)
+  ) u_ways (
+      .compare_row   (s1_row),
+      .compare_key   (s1_key),
+      .compare_hit   (s1_hit),
+      .row           (s2_row),
+      .hit           (s2_hit),
+      .handler_active(handler_active),
+      .handler_gen   (handler_gen),
+      .alloc_handler (handler_free_index),
+      .key           (s2_data[ST_KEY_LSB+:KEY_W]),
+      .insert        (s2_miss),
+      .invalidate    (s2_op == OP_INVALIDATE),
+      .invalid_way   (s2_slot[1:0]),
+      .way_pending   (way_pending),
+      .way_handlers  (way_handlers),
+      .is_hit        (s2_is_hit),
+      .hit_way       (s2_hit_way),
+      .victim_found  (victim_found),
+      .victim_way    (victim_way),
+      .victim_evict  (victim_evict),
+      .victim_key    (victim_key),
+      .new_row       (s2_new_row)
+  );
+
+  assign hit_handler = way_handlers[s2_hit_way*H_W+:H_W];
+
+  // Decision
+  assign s2_start = (s2_op == OP_START) || (s2_op == OP_RETRY_START);
+  assign s2_lookup = s2_start && s2_flow_packet;
+  assign s2_park_hit = s2_lookup && s2_is_hit && way_pending[s2_hit_way];
+  assign s2_dispatch_hit = s2_lookup && s2_is_hit && !way_pending[s2_hit_way];
+  assign s2_miss = s2_lookup && !s2_is_hit;
+  assign s2_park = s2_park_hit || s2_miss;
+  wire miss_ready = handler_free_any && victim_found && (!victim_evict || pev_room);
+  wire s2_end_write_wait;
+  wire s2_short = (s2_park && !park_free_valid) || (s2_miss && !miss_ready);
+  assign s2_bounce = s2_start && (s2_short || ((s2_op == OP_START) && bounce_any));
+  wire s2_stall = s2_end_write_wait;
+  assign s2_advance = s2_valid && !s2_stall && s3_room;
+
+  wire [1:0] s2_way = s2_is_hit ? s2_hit_way : victim_way;
+  // Zero extension of the set and way to a slot number, upper bits unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [REC_SLOT_W+SET_W+1:0] s2_slot_wide = {{REC_SLOT_W{1'b0}}, s2_set, s2_way};
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign s2_lookup_slot  = s2_slot_wide[REC_SLOT_W-1:0];
+  assign s2_park_handler = s2_miss ? handler_free_index : hit_handler;
+
+  // Packet being handled: the END follows its START through the pipeline
+  reg [EPOCH_W-1:0] cur_epoch;
+
+  assign s2_end = (s2_op == OP_END) || (s2_op == OP_REPLAY_END) || (s2_op == OP_RETRY_END);
+  wire s2_end_good = (s2_data[EN_STATUS_LSB+:EN_STATUS_W] == FSTAT_GOOD);
+  wire s2_end_commit = s2_valid && s2_end && !cur_parked && !cur_bounced && cur_has_slot &&
+      s2_end_good;
+  assign s2_end_write_wait = s2_end_commit && fill_pick;
+
+  assign set_wr_en = clear_done ? (s2_advance && s2_set_read && !s2_bounce) : !clear_index[SET_W];
+  assign set_wr_addr = clear_done ? s2_set : clear_index[SET_W-1:0];
+  assign set_wr_data = clear_done ? s2_new_row : {ROW_W{1'b0}};
+
+  // Clear every row after reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_done  <= 1'b0;
+      clear_index <= {(SET_W + 1) {1'b0}};
+    end else if (!clear_done) begin
+      clear_index <= clear_index + {{SET_W{1'b0}}, 1'b1};
+      if (clear_index == SETS_COUNT - {{SET_W{1'b0}}, 1'b1}) begin
+        clear_done <= 1'b1;
+      end
+    end
+  end
+
+  // Slot information RAM: written by committed ENDs and by FILLs, read for packets and victims
+  wire si_rd_en = s2_advance && ((s2_lookup && !s2_bounce) || (s2_op == OP_REPLAY_START));
+  // Slot numbers are wider than the RAM address when the cache is built smaller
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [REC_SLOT_W-1:0] si_rd_addr = (s2_op == OP_REPLAY_START) ? s2_slot : s2_lookup_slot;
+  reg [REC_SLOT_W-1:0] si_wr_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg si_wr_en;
+  reg [SI_W-1:0] si_wr_data;
+
+  always @* begin
+    si_wr_en   = 1'b0;
+    si_wr_addr = cur_slot;
+    si_wr_data = si_rd_data;
+    if (s2_advance && s2_end_commit) begin
+      si_wr_en = 1'b1;
+      si_wr_data[SI_EPOCH+:EPOCH_W] = cur_epoch;
+      si_wr_data[SI_TICK+:CX_TICK_W] = tick;
+      if (si_rd_data[SI_EPOCH+:EPOCH_W] != cur_epoch) begin
+        si_wr_data[SI_DIRTY] = 1'b1;
+      end
+    end else if (fill_take) begin
+      si_wr_en   = 1'b1;
+      si_wr_addr = fill_slot;
+      si_wr_data = {fill_new, fill_tick, fill_epoch, fill_flow};
+    end
+  end
+
+  mw_ram_1r1w #(
+      .WIDTH (SI_W),
+      .DEPTH (SLOTS),
+      .ADDR_W(SLOT_BITS)
+  ) u_slot_ram (
+      .clk    (clk),
+      .rd_en  (si_rd_en),
+      .rd_addr(si_rd_addr[SLOT_BITS-1:0]),
+      .rd_data(si_rd_data),
+      .wr_en  (si_wr_en),
+      .wr_addr(si_wr_addr[SLOT_BITS-1:0]),
+      .wr_data(si_wr_data)
+  );
+
+  // Handler allocation
+  wire [4:0] bucket_bits = (buckets_log2 > BKT_MAX) ? BKT_MAX : buckets_log2;
+  wire [BKT_W-1:0] bucket_mask = ~({BKT_W{1'b1}} << bucket_bits);
+  wire [31:0] s2_hash1 = s2_data[ST_HASH1_LSB+:HASH_W];
+  wire [31:0] s2_hash2 = s2_data[ST_HASH2_LSB+:HASH_W];
+  assign alloc_bucket_a = s2_hash1[BKT_W-1:0] & bucket_mask;
+  assign alloc_bucket_b = s2_hash2[BKT_W-1:0] & bucket_mask;
+  assign alloc_fingerprint = s2_hash1 ^ {s2_hash2[15:0], s2_hash2[31:16]};
+  assign alloc_valid = s2_advance && s2_miss && !s2_bounce;
+
+  // Park entry taken at the decision, written one stage later
+  assign free_pop = s2_advance && s2_park && !s2_bounce;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_parked <= 1'b0;
+      cur_bounced <= 1'b0;
+      cur_entry <= {P_W{1'b0}};
+      cur_slot <= {REC_SLOT_W{1'b0}};
+      cur_has_slot <= 1'b0;
+      cur_epoch <= {EPOCH_W{1'b0}};
+    end else begin
+      if (s2_advance && s2_start) begin
+        cur_parked <= s2_park && !s2_bounce;
+        cur_bounced <= s2_bounce;
+        cur_entry <= park_free_entry;
+        cur_slot <= s2_lookup_slot;
+        cur_has_slot <= s2_lookup;
+        cur_epoch <= s2_data[ST_EPOCH_LSB+:EPOCH_W];
+      end
+      if (s2_advance && (s2_op == OP_REPLAY_START)) begin
+        cur_parked <= 1'b0;
+        cur_bounced <= 1'b0;
+        cur_slot <= s2_slot;
+        cur_has_slot <= s2_has_slot;
+        cur_epoch <= s2_data[ST_EPOCH_LSB+:EPOCH_W];
+      end
+    end
+  end
+
+endmodule
