@@ -84,12 +84,6 @@ Weaknesses
        entries, but when flows are replaced oldest first the stash fills and about 0.2% of new
        flows take the table-full fail mode (``build/table/table_run --churn``). Stash flows are
        not moved back into ways when a way frees.
-   * - Wait list of the MAC admission rule
-     - mw_prs admits MAC frames by park credit alone, but mw_flw still sets a miss without a
-       handler, victim or pending-eviction entry aside in its two-packet bounce queue and
-       holds upstream records behind it, instead of parking it on the wait list. This wait
-       ends by DRAM responses and mw_flw's output alone as long as no way drains. It must be
-       replaced by the wait list before draining flows are built.
    * - Top-level match invariants
      - The harness has no tap on individual content events. "Every flow is scanned in
        sequence order" and "every match has its bytes at its offset" are checked through the

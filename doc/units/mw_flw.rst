@@ -18,7 +18,7 @@ The unit has eight modules:
    * - Module
      - Work
    * - ``mw_flw``
-     - Pipeline entry, bounce queue, stage 3, output, park credit and events
+     - Pipeline entry, stage 3, output, park credit and events
    * - ``mw_flw_lookup``
      - Stages 1 and 2: set row read and write, decision, slot information, handler allocation
    * - ``mw_flw_ways``
@@ -32,7 +32,7 @@ The unit has eight modules:
    * - ``mw_flw_write``
      - Directory sweep, write-backs, pending evictions and the write channel
    * - ``mw_flw_park``
-     - Park buffer
+     - Park buffer, with one list per handler and the wait list
 
 Lookup pipeline
 ---------------
@@ -59,8 +59,7 @@ the output stay packet-serial.
 
 A START and its END pass the pipeline on consecutive cycles, so one packet is looked up
 every 2 cycles. The unit test measures exactly 2.000 cycles per packet for back-to-back
-hits. The END of a packet follows the decision of its START: it is sent, parked with it or
-set aside with it.
+hits. The END of a packet follows the decision of its START: it is sent or parked with it.
 
 The decision for a flow packet (parse status OK and FLOWPKT set) is:
 
@@ -70,6 +69,8 @@ The decision for a flow packet (parse status OK and FLOWPKT set) is:
 
    * - Tag compare
      - Outcome
+   * - Any, while the set has packets on the wait list
+     - Park at the tail of the wait list.
    * - Hit, no handler on the way
      - Dispatch with ``FLW_HIT``. The way becomes most recently used.
    * - Hit, handler on the way
@@ -77,6 +78,8 @@ The decision for a flow packet (parse status OK and FLOWPKT set) is:
    * - Miss
      - Take a free handler, a park entry and a victim way. The way gets the key and the
        handler, and the packet parks. A valid victim leaves by an EVICT right away.
+   * - Miss without a free handler, victim or pending-eviction entry
+     - Park at the tail of the wait list.
 
 A way has a handler on it while that handler is allocated and its generation equals the one
 stored in the way. Freeing a handler increments its generation, which releases every way it
@@ -86,14 +89,15 @@ and they are replayed with their own slot and ``FLW_HIT``. Packets that are not 
 leave with ``FLW_NONE`` and slot 0.
 
 The victim is the first free way, otherwise the least recently used way without a handler
-on it. A START that finds no free handler, no free park entry, no victim, or no free
-pending-eviction entry is set aside in a two-packet bounce queue. Upstream records are not
-taken while the queue holds a packet, and a START already taken behind it joins the queue, so
-nothing overtakes it. The head is retried 15 cycles after each bounce.
-We set such packets aside instead of stalling because only replays, which enter the same
-pipeline, free handlers and park entries. A frame admitted by its park credit never bounces
-for a park entry, so with credits the queue waits only for a handler, a victim or a
-pending-eviction entry, and each of these is freed by DRAM responses and the output alone.
+on it. Each set row ends with the number of the set's packets on the wait list (9 bits), which
+the decision reads and writes with the row, so a packet joins the wait list behind any older
+packet of its set. The wait list is one more list of the park buffer. While a handler is free,
+its head goes through the pipeline again as a START, and only after the decision does the
+replay engine send its END (or drop back to idle). If the head now parks on a handler, its
+entry moves to that list. If it still finds no handler or victim, it stays at the head and is
+retried 15 cycles later. A new START that parks takes a free entry, and mw_prs's park credit
+guarantees that one exists. The input therefore never waits for a handler, a park entry or a
+victim, and re-injected frames behind a waiting miss always reach the lookup.
 
 Miss handlers
 -------------
@@ -154,8 +158,8 @@ The handlers, waits, bucket release, write-back wait, credits, sweep and stream 
 * The victim is chosen at the lookup that allocates the handler, before WAIT rather than in
   DIR to RDY, because the tag written then (key and handler) is how later frames of the flow
   find their handler. The EVICT of the old flow does not depend on the new flow's buckets. When no slot is eligible, the protocol keeps the handler waiting
-  and lets the lookup go on. Here the frame waits in the bounce queue, and upstream records
-  wait behind it. The order of every flow is the same either way.
+  and lets the lookup go on. Here the frame parks on the wait list, and the lookup goes on
+  too. The order of every flow is the same either way.
 * Table full, the stash, DRAM read errors and matched-set lines are outside the models. They
   follow the specification: a failed handler invalidates its way, sends its parked frames with
   ``FLW_FULL`` or ``FLW_DRAM_ERR`` and keeps its buckets until it is freed.
@@ -243,8 +247,8 @@ Park credit
 mw_prs holds one credit per park entry once ``init_done`` is high and spends one on every
 MAC frame it admits. ``park_credit`` pulses for one cycle to return one credit, when a START
 without ``ST_REINJ`` passes the decision stage without parking (a hit, or not a flow packet)
-and when a parked START without ``ST_REINJ`` is replayed. A bounced START keeps its credit
-until its retry passes. There is no handler credit and no slack, so all 64 handlers can serve
+and when a parked START without ``ST_REINJ`` is replayed. A START on the wait list keeps its
+credit until it leaves the park buffer for the stream. There is no handler credit and no slack, so all 64 handlers can serve
 misses. The park buffer's free count is no longer an output.
 
 Events
@@ -298,17 +302,10 @@ Not built yet
 
 * Draining flows (``drain_*``), aging and FLUSH lookup by flow index. ``flush_ready`` is held
   low. The handler, bucket ownership and park-list structure they will use is in place.
-* The wait list of the flow-cache protocol (Lookup rule 5). A miss that finds no handler,
-  victim or pending-eviction entry still goes to the two-packet bounce queue, and upstream
-  records wait behind it. While no flow drains this wait ends by DRAM responses and the
-  output alone. Once ways can drain, a set whose four ways all drain would make it wait for
-  re-injected frames queued behind it, so the wait list must come with the drains.
 * The in-flight count of DR-19 (protocol decisions 5 and 6), which needs the PASS messages
   of mw_tro on the drain channel. It matters once mw_tro defers packets of draining flows.
 * With draining flows, a draining way is not a victim candidate, and drains end only through
-  re-injected frames. Re-injected frames must then pass the bounce queue (they belong to
-  cached flows and never need a handler), or a set whose ways all drain would close ingress
-  against the frames that end the drains.
+  re-injected frames. The wait list keeps the input open for them.
 
 Verification
 ------------
@@ -323,15 +320,22 @@ apart from the RTL structure (the transaction-level reference model in ``dv/mode
 the whole block). At the end of each run the directory in DRAM is compared
 with that model way by way.
 
-Eleven runs on fixed seeds cover one flow, back-to-back hits at line rate, random traffic
+Thirteen runs on fixed seeds cover one flow, back-to-back hits at line rate, random traffic
 with backpressure, a table that fills, read errors, a reset in mid-traffic, a reset during the
-directory sweep, errors with a reset, a congested read-request channel, and B responses
-delayed by 2,000 cycles against 400 ns reads (the re-fetch and bucket-release cases of the
-protocol document). A START is offered from the first cycle after each reset.
-The downstream model changes a static field of other units only when it sets
-``ev_static_dirty``, so a lost static beat shows at the next FILL. The bound checkers in
-``dv/sva/mw_flw_chk.sv`` check handshakes, packet-serial output, one context fetch per flow,
-no fetch while a write-back is pending, read beats only for waiting handlers, B responses
-and returned contexts only when expected, and park lists replayed in append order. ``make test-flw-full`` runs smoke cases at the default sizes,
+directory sweep, errors with a reset, a congested read-request channel, B responses delayed
+by 2,000 cycles against 400 ns reads (the re-fetch and bucket-release cases of the protocol
+document), a burst of new flows behind waiting re-fetches, and 200 flows churning through
+the cache against 400 ns reads, in which the park buffer must fill (every park credit in use
+at once) and misses wait on the wait list. The testbench plays mw_prs's part of the park
+credit in every run. It offers a START only with a credit, and at the end of a run every
+credit must have come back. A START is offered from the first cycle after each reset. The
+downstream model changes a static field of other units only when it sets
+``ev_static_dirty``, so a lost static beat shows at the next FILL.
+
+The bound checkers in ``dv/sva/mw_flw_chk.sv`` check handshakes, packet-serial output, one
+context fetch per flow, no fetch while a write-back is pending, read beats only for waiting
+handlers, B responses and returned contexts only when expected, park lists and the wait list
+replayed in append order, an entry that leaves the wait list either freed or moved to a
+handler's list, and a free park entry for every new START that parks. ``make test-flw-full`` runs smoke cases at the default sizes,
 including 9,000 flows that overflow the cache. Its build takes about two minutes, so it is
 not part of ``UNIT_TESTS``.

@@ -40,8 +40,9 @@ module mw_flw_chk #(
     input logic        ev_ready,
     input logic        flush_ready,
     input logic        park_credit,
-    input logic [ 1:0] bounce_count,
-    input logic        bounce_push
+    input logic        wait_join,
+    input logic        retry_stay,
+    input logic        park_short
 );
 
   default clocking @(posedge clk);
@@ -131,20 +132,30 @@ module mw_flw_chk #(
     end
   end
 
-  // The bounce queue holds the packet that bounced and at most one taken behind it
-  a_bounce_room :
-  assert property (bounce_count <= 2'd2 && !(bounce_count == 2'd2 && bounce_push));
-  c_bounce :
-  cover property (bounce_push);
+  // A new START that parks always finds a free entry, by mw_prs's park credit
+  a_park_entry :
+  assert property (!park_short);
+  c_wait_join :
+  cover property (wait_join);
+  c_retry_stay :
+  cover property (retry_stay);
 
   // Counts reported at the end of a run, since cover counts need a coverage build
-  int unsigned bounces;
+  int unsigned joins;
+  int unsigned stays;
   int unsigned evictions;
   always_ff @(posedge clk) begin
-    if (rst_n && bounce_push) bounces <= bounces + 1;
+    if (rst_n && wait_join) joins <= joins + 1;
+    if (rst_n && retry_stay) stays <= stays + 1;
     if (rst_n && dn_valid && dn_ready && dn_type == RecEvict) evictions <= evictions + 1;
   end
-  final $display("  mw_flw_chk: %0d bounced STARTs, %0d EVICTs", bounces, evictions);
+  final
+    $display(
+        "  mw_flw_chk: %0d STARTs on the wait list, %0d lookups left at its head, %0d EVICTs",
+        joins,
+        stays,
+        evictions
+    );
 
   // Upstream is packet-serial too
   a_up_serial :
@@ -250,21 +261,23 @@ module mw_flw_miss_chk #(
 
 endmodule
 
-// Park lists: every handler replays its entries in the order they were appended
+// Park lists: every list replays its entries in the order they were appended. An entry
+// leaves the wait list either freed or moved to a handler's list.
 module mw_flw_park_chk #(
     parameter int H   = 8,
     parameter int P   = 16,
-    parameter int H_W = 3,
+    parameter int L_W = 4,
     parameter int P_W = 4
 ) (
     input logic           clk,
     input logic           rst_n,
     input logic           append_valid,
-    input logic [H_W-1:0] append_handler,
+    input logic [L_W-1:0] append_handler,
     input logic [P_W-1:0] append_entry,
     input logic           replay_pop,
-    input logic [H_W-1:0] replay_handler,
+    input logic [L_W-1:0] replay_handler,
     input logic [P_W-1:0] replay_entry,
+    input logic           replay_keep,
     input logic [  P_W:0] free_count
 );
 
@@ -272,38 +285,61 @@ module mw_flw_park_chk #(
   endclocking
   default disable iff (!rst_n);
 
-  int unsigned appended[H];
-  int unsigned popped[H];
+  localparam logic [L_W-1:0] WaitList = L_W'(H);
+
+  int unsigned appended[H+1];
+  int unsigned popped[H+1];
   int unsigned order[P];
+  int unsigned waiting_order[P];
   logic [P-1:0] in_use;
+  logic [P-1:0] on_wait;
+  logic [P-1:0] moving;
+
+  wire append_wait = append_valid && append_handler == WaitList;
+  wire pop_wait = replay_pop && replay_handler == WaitList;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int i = 0; i < H; i++) begin
+      for (int i = 0; i <= H; i++) begin
         appended[i] <= 0;
         popped[i]   <= 0;
       end
-      in_use <= '0;
+      in_use  <= '0;
+      on_wait <= '0;
+      moving  <= '0;
     end else begin
       if (append_valid) begin
         appended[append_handler] <= appended[append_handler] + 1;
         in_use[append_entry] <= 1'b1;
+        if (append_wait) on_wait[append_entry] <= 1'b1;
+        else moving[append_entry] <= 1'b0;
       end
       if (replay_pop) begin
         popped[replay_handler] <= popped[replay_handler] + 1;
-        in_use[replay_entry]   <= 1'b0;
+        if (!(pop_wait && replay_keep)) in_use[replay_entry] <= 1'b0;
+        if (pop_wait) on_wait[replay_entry] <= 1'b0;
+        if (pop_wait && replay_keep && !(append_valid && append_entry == replay_entry)) begin
+          moving[replay_entry] <= 1'b1;
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (append_valid) order[append_entry] <= appended[append_handler];
+    if (append_valid && !append_wait) order[append_entry] <= appended[append_handler];
+    if (append_wait) waiting_order[append_entry] <= appended[WaitList];
   end
 
   a_pop_in_order :
-  assert property (replay_pop |-> in_use[replay_entry] && order[replay_entry] == popped[replay_handler]);
+  assert property (replay_pop && !pop_wait |-> in_use[replay_entry] &&
+                   order[replay_entry] == popped[replay_handler]);
+  a_wait_pop_in_order :
+  assert property (pop_wait |-> on_wait[replay_entry] && waiting_order[replay_entry] == popped[WaitList]);
   a_append_free :
-  assert property (append_valid |-> !in_use[append_entry]);
+  assert property (append_wait |-> !in_use[append_entry]);
+  a_append_moved :
+  assert property (append_valid && !append_wait |-> !in_use[append_entry] || on_wait[append_entry] ||
+                   moving[append_entry]);
   a_free_count :
   assert property (free_count <= (P_W + 1)'(P));
 
@@ -367,8 +403,9 @@ bind mw_flw mw_flw_chk #(
     .ev_ready      (ev_ready),
     .flush_ready   (flush_ready),
     .park_credit   (park_credit),
-    .bounce_count  (bounce_count),
-    .bounce_push   (bounce_push)
+    .wait_join     (s2_advance && s2_wait_join),
+    .retry_stay    (retry_done && s2_retry_stay),
+    .park_short    (s2_valid && s2_op == 3'd0 && s2_park && !park_free_valid)
 );
 
 bind mw_flw_miss mw_flw_miss_chk #(
@@ -395,7 +432,7 @@ bind mw_flw_miss mw_flw_miss_chk #(
 bind mw_flw_park mw_flw_park_chk #(
     .H  (HANDLERS),
     .P  (PARK_ENTRIES),
-    .H_W(H_W),
+    .L_W(L_W),
     .P_W(P_W)
 ) u_mw_flw_park_chk (
     .clk           (clk),
@@ -406,6 +443,7 @@ bind mw_flw_park mw_flw_park_chk #(
     .replay_pop    (replay_pop),
     .replay_handler(replay_handler),
     .replay_entry  (replay_entry),
+    .replay_keep   (replay_wait && replay_keep),
     .free_count    (free_count)
 );
 

@@ -205,6 +205,10 @@ module mw_flw (
   localparam [2:0] OP_RETRY_END = 3'd6;
   localparam [7:0] RETRY_BACKOFF = 8'd15;
 
+  // Park lists: one per handler, then the wait list
+  localparam integer L_W = $clog2(HANDLERS + 1);
+  localparam [L_W-1:0] WAIT_LIST = HANDLERS[L_W-1:0];
+
   localparam integer OUT_W = REC_TYPE_W + REC_SLOT_W + IX_W + REC_DATA_W + 1 + H_W;
 
   // ---------------------------------------------------------------------------
@@ -243,7 +247,13 @@ module mw_flw (
   wire [H-1:0] list_empty;
   wire replay_valid;
   wire replay_end;
-  wire [H_W-1:0] replay_handler;
+  // The top bit only marks the wait list, which replay_wait gives
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [L_W-1:0] replay_list;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire replay_wait;
+  wire [P_W-1:0] replay_entry;
+  wire [H_W-1:0] replay_handler = replay_list[H_W-1:0];
   wire [REC_SLOT_W-1:0] replay_slot;
   wire [REC_DATA_W-1:0] replay_data;
 
@@ -269,28 +279,18 @@ module mw_flw (
       .index(inv_handler)
   );
 
-  // A START that finds no handler, park entry or victim is set aside in the bounce queue,
-  // with every later upstream packet, and retried after a pause. The pipeline never waits
-  // for a miss resource, because only replays and FILLs free those resources.
-  reg [1:0] bounce_count;
-  reg [REC_DATA_W-1:0] bounce_start[0:1];
-  reg [63:0] bounce_end[0:1];
-  reg [1:0] bounce_end_here;
-  reg retry_open;
-  reg retry_end_next;
+  // The wait list head is looked up again while a handler is free, and after a lookup that
+  // left it at the head, only once a pause has passed
   reg [7:0] retry_wait;
-  wire bounce_any = (bounce_count != 2'd0);
-  wire retry_valid = retry_end_next ||
-      (bounce_any && bounce_end_here[0] && !retry_open && (retry_wait == 8'd0));
+  wire retry_done;
+  wire s2_retry_stay;
+  wire wait_ready = (retry_wait == 8'd0) && handler_free_any;
 
-  wire boundary = !up_open && !replay_open && !retry_open;
+  wire boundary = !up_open && !replay_open;
   wire take_inv = running && boundary && inv_any;
   wire take_replay = running && (replay_open || (boundary && !inv_any)) && replay_valid;
-  wire take_retry = running && ((retry_open && retry_end_next) ||
-                                (boundary && !inv_any && !replay_valid)) && retry_valid;
-  wire take_up = running && (up_open || (boundary && !inv_any && !replay_valid && !retry_valid &&
-                                         !bounce_any));
-  wire in_valid = take_inv || take_replay || take_retry || (take_up && up_valid);
+  wire take_up = running && (up_open || (boundary && !inv_any && !replay_valid));
+  wire in_valid = take_inv || take_replay || (take_up && up_valid);
   wire accept = in_valid && s1_room;
   assign up_ready = take_up && s1_room;
   wire replay_ready = take_replay && s1_room;
@@ -299,8 +299,8 @@ module mw_flw (
   reg [H-1:0] handler_first;
   wire [REC_SLOT_W-1:0] replay_handler_slot = handler_slot[replay_handler*REC_SLOT_W+:REC_SLOT_W];
   wire replay_own = (replay_slot == replay_handler_slot);
-  wire replay_fail = replay_own && handler_fail[replay_handler];
-  wire replay_first = replay_own && handler_first[replay_handler];
+  wire replay_fail = replay_own && handler_fail[replay_handler] && !replay_wait;
+  wire replay_first = replay_own && handler_first[replay_handler] && !replay_wait;
   reg [ST_FLW_STAT_W-1:0] replay_status;
 
   always @* begin
@@ -333,12 +333,13 @@ module mw_flw (
       in_op = OP_INVALIDATE;
       in_slot = handler_slot[inv_handler*REC_SLOT_W+:REC_SLOT_W];
       in_handler = inv_handler;
+    end else if (take_replay && replay_wait) begin
+      in_op   = replay_end ? OP_RETRY_END : OP_RETRY_START;
+      in_data = replay_data;
+      in_slot = {{(REC_SLOT_W - P_W) {1'b0}}, replay_entry};
     end else if (take_replay) begin
       in_op   = replay_end ? OP_REPLAY_END : OP_REPLAY_START;
       in_data = replay_data;
-    end else if (take_retry) begin
-      in_op   = retry_end_next ? OP_RETRY_END : OP_RETRY_START;
-      in_data = retry_end_next ? {{(REC_DATA_W - 64) {1'b0}}, bounce_end[0]} : bounce_start[0];
     end else begin
       in_op = (up_type == REC_END) ? OP_END : OP_START;
     end
@@ -359,8 +360,10 @@ module mw_flw (
         up_open <= (in_op == OP_START);
       end
       if (take_replay) begin
-        replay_open <= (in_op == OP_REPLAY_START);
+        replay_open <= (in_op == OP_REPLAY_START) || (in_op == OP_RETRY_START);
       end
+    end else if (retry_done && s2_retry_stay) begin
+      replay_open <= 1'b0;
     end
   end
 
@@ -376,7 +379,6 @@ module mw_flw (
   wire s2_has_slot;
   wire s2_new;
   wire s2_start;
-  wire s2_end;
   wire s2_lookup;
   wire [REC_SLOT_W-1:0] s2_lookup_slot;
   wire s2_park;
@@ -384,13 +386,13 @@ module mw_flw (
   wire [H_W-1:0] s2_park_handler;
   wire s2_miss;
   wire s2_dispatch_hit;
-  wire s2_bounce;
+  wire s2_wait_join;
+  wire [P_W-1:0] s2_entry;
   wire [H_W-1:0] hit_handler;
   wire victim_evict;
   wire [KEY_W-1:0] victim_key;
   wire [SI_W-1:0] si_rd_data;
   wire cur_parked;
-  wire cur_bounced;
   wire [P_W-1:0] cur_entry;
   wire [REC_SLOT_W-1:0] cur_slot;
   wire cur_has_slot;
@@ -422,7 +424,6 @@ module mw_flw (
       .s2_has_slot(s2_has_slot),
       .s2_new(s2_new),
       .s2_start(s2_start),
-      .s2_end(s2_end),
       .s2_lookup(s2_lookup),
       .s2_lookup_slot(s2_lookup_slot),
       .s2_park(s2_park),
@@ -430,13 +431,14 @@ module mw_flw (
       .s2_park_handler(s2_park_handler),
       .s2_miss(s2_miss),
       .s2_dispatch_hit(s2_dispatch_hit),
-      .s2_bounce(s2_bounce),
+      .s2_wait_join(s2_wait_join),
+      .s2_retry_stay(s2_retry_stay),
+      .s2_entry(s2_entry),
       .hit_handler(hit_handler),
       .victim_evict(victim_evict),
       .victim_key(victim_key),
       .si_rd_data(si_rd_data),
       .cur_parked(cur_parked),
-      .cur_bounced(cur_bounced),
       .cur_entry(cur_entry),
       .cur_slot(cur_slot),
       .cur_has_slot(cur_has_slot),
@@ -456,7 +458,6 @@ module mw_flw (
       .in_flow_packet(in_flow_packet),
       .in_set_read(in_set_read),
       .in_set(in_set),
-      .bounce_any(bounce_any),
       .s3_room(s3_room),
       .handler_active(handler_active),
       .handler_gen(handler_gen),
@@ -491,60 +492,16 @@ module mw_flw (
   end
 
   // Bounce queue: upstream packets set aside in order, retried one at a time from the head
-  wire bounce_push = s2_advance && s2_bounce && (s2_op == OP_START);
-  wire bounce_end_write = s2_advance && s2_end && cur_bounced && (s2_op == OP_END);
-  wire retry_decided = s2_advance && (s2_op == OP_RETRY_START);
-  wire retry_pop = accept && take_retry && retry_end_next;
-  wire bounce_tail = bounce_count[0] ^ retry_pop;
-  wire bounce_last = !bounce_tail;
+  // Lookup result of the wait list head
+  assign retry_done = s2_advance && (s2_op == OP_RETRY_START);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bounce_count <= 2'd0;
-      bounce_end_here <= 2'd0;
-      retry_open <= 1'b0;
-      retry_end_next <= 1'b0;
       retry_wait <= 8'd0;
-    end else begin
-      if (retry_wait != 8'd0) begin
-        retry_wait <= retry_wait - 8'd1;
-      end
-      if (accept && take_retry && !retry_end_next) begin
-        retry_open <= 1'b1;
-      end
-      if (retry_decided) begin
-        if (s2_bounce) begin
-          retry_open <= 1'b0;
-          retry_wait <= RETRY_BACKOFF;
-        end else begin
-          retry_end_next <= 1'b1;
-        end
-      end
-      if (retry_pop) begin
-        retry_open <= 1'b0;
-        retry_end_next <= 1'b0;
-        bounce_end_here <= {1'b0, bounce_end_here[1]};
-      end
-      if (bounce_end_write) begin
-        bounce_end_here[bounce_last] <= 1'b1;
-      end
-      if (bounce_push) begin
-        bounce_end_here[bounce_tail] <= 1'b0;
-      end
-      bounce_count <= bounce_count + {1'b0, bounce_push} - {1'b0, retry_pop};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (retry_pop) begin
-      bounce_start[0] <= bounce_start[1];
-      bounce_end[0]   <= bounce_end[1];
-    end
-    if (bounce_push) begin
-      bounce_start[bounce_tail] <= s2_data;
-    end
-    if (bounce_end_write) begin
-      bounce_end[bounce_last] <= s2_data[63:0];
+    end else if (retry_done && s2_retry_stay) begin
+      retry_wait <= RETRY_BACKOFF;
+    end else if (retry_wait != 8'd0) begin
+      retry_wait <= retry_wait - 8'd1;
     end
   end
 
@@ -561,6 +518,7 @@ module mw_flw (
   reg s3_park;
   reg [P_W-1:0] s3_entry;
   reg s3_evict;
+  reg s3_wait;
   reg [IX_W-1:0] cur_flow;
   reg [KEY_W-1:0] s3_victim_key;
   wire out_room;
@@ -583,13 +541,15 @@ module mw_flw (
       s3_new <= 1'b0;
       s3_park <= 1'b0;
       s3_entry <= {P_W{1'b0}};
+      s3_wait <= 1'b0;
       s3_evict <= 1'b0;
     end else begin
       if (s2_advance) begin
-        s3_valid <= (s2_op != OP_INVALIDATE) && !s2_bounce && !(s2_end && cur_bounced);
+        s3_valid <= (s2_op != OP_INVALIDATE) && !s2_retry_stay;
+        s3_wait <= s2_wait_join;
         s3_op <= s2_op;
         s3_park <= s2_park;
-        s3_entry <= park_free_entry;
+        s3_entry <= s2_entry;
         s3_handler <= s2_park ? s2_park_handler : s2_handler;
         s3_evict <= s2_miss && victim_evict;
         if (s2_op == OP_REPLAY_START) begin
@@ -757,7 +717,7 @@ module mw_flw (
     if (s2_valid && s2_park_hit) begin
       park_busy[hit_handler] = 1'b1;
     end
-    if (s3_valid && s3_start && s3_park) begin
+    if (s3_valid && s3_start && s3_park && !s3_wait) begin
       park_busy[s3_handler] = 1'b1;
     end
   end
@@ -883,7 +843,7 @@ module mw_flw (
       .free_pop      (free_pop),
       .free_count    (park_free_count),
       .append_valid  (append_valid),
-      .append_handler(s3_handler),
+      .append_handler(s3_wait ? WAIT_LIST : {{(L_W - H_W) {1'b0}}, s3_handler}),
       .append_entry  (s3_entry),
       .append_slot   (s3_slot),
       .append_data   (s3_data),
@@ -891,20 +851,26 @@ module mw_flw (
       .end_entry     (cur_entry),
       .end_data      (s3_data[63:0]),
       .handler_replay(handler_replay),
+      .wait_ready    (wait_ready),
       .list_empty    (list_empty),
+      .retry_done    (retry_done),
+      .retry_stay    (s2_retry_stay),
+      .retry_keep    (s2_park),
       .replay_valid  (replay_valid),
       .replay_ready  (replay_ready),
       .replay_end    (replay_end),
-      .replay_handler(replay_handler),
+      .replay_handler(replay_list),
+      .replay_wait   (replay_wait),
+      .replay_entry  (replay_entry),
       .replay_slot   (replay_slot),
       .replay_data   (replay_data)
   );
 
   // ---------------------------------------------------------------------------
   // Park credit back to mw_prs: a MAC START that leaves the lookup without parking, or a
-  // parked MAC START that leaves for the stream. A bounced START keeps its credit.
+  // parked MAC START that leaves for the stream. A START on the wait list keeps its credit.
   wire credit_return = s2_advance && !s2_data[ST_REINJ_LSB] &&
-      ((s2_start && !s2_park && !s2_bounce) || (s2_op == OP_REPLAY_START));
+      ((s2_start && !s2_park && !s2_retry_stay) || (s2_op == OP_REPLAY_START));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

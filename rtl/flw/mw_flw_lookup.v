@@ -20,7 +20,6 @@ module mw_flw_lookup (
     s2_has_slot,
     s2_new,
     s2_start,
-    s2_end,
     s2_lookup,
     s2_lookup_slot,
     s2_park,
@@ -28,13 +27,13 @@ module mw_flw_lookup (
     s2_park_handler,
     s2_miss,
     s2_dispatch_hit,
-    s2_bounce,
+    s2_wait_join,
+    s2_retry_stay,
     hit_handler,
     victim_evict,
     victim_key,
     si_rd_data,
     cur_parked,
-    cur_bounced,
     cur_entry,
     cur_slot,
     cur_has_slot,
@@ -54,7 +53,6 @@ module mw_flw_lookup (
     in_flow_packet,
     in_set_read,
     in_set,
-    bounce_any,
     s3_room,
     handler_active,
     handler_gen,
@@ -63,6 +61,7 @@ module mw_flw_lookup (
     pev_room,
     park_free_valid,
     park_free_entry,
+    s2_entry,
     fill_pick,
     fill_take,
     fill_slot,
@@ -93,6 +92,11 @@ module mw_flw_lookup (
   localparam integer HID_W = 6;
   localparam integer SLOT_BITS = $clog2(SLOTS);
   localparam integer ROW_W = 4 * (1 + KEY_W + HID_W + GEN_W) + 6;
+
+  // Each set row ends with the number of the set's frames on the wait list
+  localparam integer WAIT_W = P_W + 1;
+  localparam integer RAM_W = ROW_W + WAIT_W;
+  localparam [WAIT_W-1:0] WAIT_ONE = 1;
   localparam integer SI_FLOW = 0;
   localparam integer SI_EPOCH = SI_FLOW + IX_W;
   localparam integer SI_TICK = SI_EPOCH + EPOCH_W;
@@ -121,7 +125,6 @@ module mw_flw_lookup (
   output reg s2_has_slot;
   output reg s2_new;
   output wire s2_start;
-  output wire s2_end;
   output wire s2_lookup;
   output wire [REC_SLOT_W-1:0] s2_lookup_slot;
   output wire s2_park;
@@ -129,13 +132,13 @@ module mw_flw_lookup (
   output wire [H_W-1:0] s2_park_handler;
   output wire s2_miss;
   output wire s2_dispatch_hit;
-  output wire s2_bounce;
+  output wire s2_wait_join;
+  output wire s2_retry_stay;
   output wire [H_W-1:0] hit_handler;
   output wire victim_evict;
   output wire [KEY_W-1:0] victim_key;
   output wire [SI_W-1:0] si_rd_data;
   output reg cur_parked;
-  output reg cur_bounced;
   output reg [P_W-1:0] cur_entry;
   output reg [REC_SLOT_W-1:0] cur_slot;
   output reg cur_has_slot;
@@ -144,6 +147,7 @@ module mw_flw_lookup (
   output wire [BKT_W-1:0] alloc_bucket_b;
   output wire [31:0] alloc_fingerprint;
   output wire free_pop;
+  output wire [P_W-1:0] s2_entry;
   input wire accept;
   input wire [2:0] in_op;
   input wire [REC_DATA_W-1:0] in_data;
@@ -155,7 +159,6 @@ module mw_flw_lookup (
   input wire in_flow_packet;
   input wire in_set_read;
   input wire [SET_W-1:0] in_set;
-  input wire bounce_any;
   input wire s3_room;
   input wire [H-1:0] handler_active;
   input wire [H*GEN_W-1:0] handler_gen;
@@ -190,16 +193,16 @@ module mw_flw_lookup (
   reg s1_set_read;
   reg [SET_W-1:0] s1_set;
   reg s1_forward;
-  reg [ROW_W-1:0] s1_forward_row;
+  reg [RAM_W-1:0] s1_forward_row;
 
   wire set_wr_en;
   wire [SET_W-1:0] set_wr_addr;
-  wire [ROW_W-1:0] set_wr_data;
-  wire [ROW_W-1:0] set_rd_data;
+  wire [RAM_W-1:0] set_wr_data;
+  wire [RAM_W-1:0] set_rd_data;
   wire s1_advance;
 
   mw_ram_1r1w #(
-      .WIDTH (ROW_W),
+      .WIDTH (RAM_W),
       .DEPTH (SETS),
       .ADDR_W(SET_W)
   ) u_set_ram (
@@ -261,7 +264,7 @@ module mw_flw_lookup (
     end
   end
 
-  wire [ROW_W-1:0] s1_row = s1_forward ? s1_forward_row : set_rd_data;
+  wire [RAM_W-1:0] s1_row = s1_forward ? s1_forward_row : set_rd_data;
   wire [KEY_W-1:0] s1_key = s1_data[ST_KEY_LSB+:KEY_W];
   wire [3:0] s1_hit;
 
@@ -270,7 +273,7 @@ module mw_flw_lookup (
   reg s2_flow_packet;
   reg s2_set_read;
   reg [SET_W-1:0] s2_set;
-  reg [ROW_W-1:0] s2_row;
+  reg [RAM_W-1:0] s2_row;
   reg [3:0] s2_hit;
 
   // A row read must not pass a write of the same row issued in the same cycle
@@ -330,10 +333,10 @@ module mw_flw_lookup (
       .HID_W   (HID_W),
       .GEN_W   (GEN_W)
   ) u_ways (
-      .compare_row   (s1_row),
+      .compare_row   (s1_row[ROW_W-1:0]),
       .compare_key   (s1_key),
       .compare_hit   (s1_hit),
-      .row           (s2_row),
+      .row           (s2_row[ROW_W-1:0]),
       .hit           (s2_hit),
       .handler_active(handler_active),
       .handler_gen   (handler_gen),
@@ -355,19 +358,36 @@ module mw_flw_lookup (
 
   assign hit_handler = way_handlers[s2_hit_way*H_W+:H_W];
 
-  // Decision
-  assign s2_start = (s2_op == OP_START) || (s2_op == OP_RETRY_START);
-  assign s2_lookup = s2_start && s2_flow_packet;
-  assign s2_park_hit = s2_lookup && s2_is_hit && way_pending[s2_hit_way];
-  assign s2_dispatch_hit = s2_lookup && s2_is_hit && !way_pending[s2_hit_way];
-  assign s2_miss = s2_lookup && !s2_is_hit;
-  assign s2_park = s2_park_hit || s2_miss;
+  // Decision. A new START joins the wait list when its set has frames there, or when it
+  // misses without a handler, a victim or a pending-eviction entry. A retried wait list head
+  // stays at the head in the second case.
+  wire [WAIT_W-1:0] s2_waiting = s2_row[RAM_W-1-:WAIT_W];
+  wire s2_new_start = (s2_op == OP_START);
+  wire s2_retry = (s2_op == OP_RETRY_START);
   wire miss_ready = handler_free_any && victim_found && (!victim_evict || pev_room);
+  wire s2_miss_short = s2_lookup && !s2_is_hit && !miss_ready;
+  assign s2_start = s2_new_start || s2_retry;
+  assign s2_lookup = s2_start && s2_flow_packet;
+  assign s2_wait_join = s2_new_start && s2_flow_packet &&
+      ((s2_waiting != {WAIT_W{1'b0}}) || s2_miss_short);
+  assign s2_retry_stay = s2_retry && s2_miss_short;
+  wire s2_decided = s2_lookup && !s2_wait_join && !s2_retry_stay;
+  assign s2_park_hit = s2_decided && s2_is_hit && way_pending[s2_hit_way];
+  assign s2_dispatch_hit = s2_decided && s2_is_hit && !way_pending[s2_hit_way];
+  assign s2_miss = s2_decided && !s2_is_hit;
+  assign s2_park = s2_park_hit || s2_miss || s2_wait_join;
+
+  // A new START that parks takes a free entry. The park credit of mw_prs guarantees one, and
+  // the stage waits otherwise (the checker asserts against it).
   wire s2_end_write_wait;
-  wire s2_short = (s2_park && !park_free_valid) || (s2_miss && !miss_ready);
-  assign s2_bounce = s2_start && (s2_short || ((s2_op == OP_START) && bounce_any));
-  wire s2_stall = s2_end_write_wait;
+  wire s2_no_entry = s2_new_start && s2_park && !park_free_valid;
+  wire s2_stall = s2_end_write_wait || s2_no_entry;
   assign s2_advance = s2_valid && !s2_stall && s3_room;
+
+  // A retried head carries its park entry in the slot field
+  wire [P_W-1:0] s2_retry_entry = s2_slot[P_W-1:0];
+  wire [WAIT_W-1:0] s2_waiting_next = s2_waiting + (s2_wait_join ? WAIT_ONE : {WAIT_W{1'b0}}) -
+      ((s2_retry && !s2_retry_stay) ? WAIT_ONE : {WAIT_W{1'b0}});
 
   wire [1:0] s2_way = s2_is_hit ? s2_hit_way : victim_way;
   // Zero extension of the set and way to a slot number, upper bits unused
@@ -380,15 +400,17 @@ module mw_flw_lookup (
   // Packet being handled: the END follows its START through the pipeline
   reg [EPOCH_W-1:0] cur_epoch;
 
-  assign s2_end = (s2_op == OP_END) || (s2_op == OP_REPLAY_END) || (s2_op == OP_RETRY_END);
+  wire s2_end = (s2_op == OP_END) || (s2_op == OP_REPLAY_END) || (s2_op == OP_RETRY_END);
   wire s2_end_good = (s2_data[EN_STATUS_LSB+:EN_STATUS_W] == FSTAT_GOOD);
-  wire s2_end_commit = s2_valid && s2_end && !cur_parked && !cur_bounced && cur_has_slot &&
-      s2_end_good;
+  wire s2_end_commit = s2_valid && s2_end && !cur_parked && cur_has_slot && s2_end_good;
   assign s2_end_write_wait = s2_end_commit && fill_pick;
 
-  assign set_wr_en = clear_done ? (s2_advance && s2_set_read && !s2_bounce) : !clear_index[SET_W];
+  // A frame that joins the wait list leaves the ways as they are
+  wire [ROW_W-1:0] s2_row_ways = s2_wait_join ? s2_row[ROW_W-1:0] : s2_new_row;
+  assign set_wr_en = clear_done ? (s2_advance && s2_set_read && !s2_retry_stay) :
+      !clear_index[SET_W];
   assign set_wr_addr = clear_done ? s2_set : clear_index[SET_W-1:0];
-  assign set_wr_data = clear_done ? s2_new_row : {ROW_W{1'b0}};
+  assign set_wr_data = clear_done ? {s2_waiting_next, s2_row_ways} : {RAM_W{1'b0}};
 
   // Clear every row after reset
   always @(posedge clk or negedge rst_n) begin
@@ -404,7 +426,7 @@ module mw_flw_lookup (
   end
 
   // Slot information RAM: written by committed ENDs and by FILLs, read for packets and victims
-  wire si_rd_en = s2_advance && ((s2_lookup && !s2_bounce) || (s2_op == OP_REPLAY_START));
+  wire si_rd_en = s2_advance && (s2_decided || (s2_op == OP_REPLAY_START));
   // Slot numbers are wider than the RAM address when the cache is built smaller
   /* verilator lint_off UNUSEDSIGNAL */
   wire [REC_SLOT_W-1:0] si_rd_addr = (s2_op == OP_REPLAY_START) ? s2_slot : s2_lookup_slot;
@@ -453,31 +475,29 @@ module mw_flw_lookup (
   assign alloc_bucket_a = s2_hash1[BKT_W-1:0] & bucket_mask;
   assign alloc_bucket_b = s2_hash2[BKT_W-1:0] & bucket_mask;
   assign alloc_fingerprint = s2_hash1 ^ {s2_hash2[15:0], s2_hash2[31:16]};
-  assign alloc_valid = s2_advance && s2_miss && !s2_bounce;
+  assign alloc_valid = s2_advance && s2_miss;
 
   // Park entry taken at the decision, written one stage later
-  assign free_pop = s2_advance && s2_park && !s2_bounce;
+  assign free_pop = s2_advance && s2_new_start && s2_park;
+  assign s2_entry = s2_retry ? s2_retry_entry : park_free_entry;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cur_parked <= 1'b0;
-      cur_bounced <= 1'b0;
       cur_entry <= {P_W{1'b0}};
       cur_slot <= {REC_SLOT_W{1'b0}};
       cur_has_slot <= 1'b0;
       cur_epoch <= {EPOCH_W{1'b0}};
     end else begin
       if (s2_advance && s2_start) begin
-        cur_parked <= s2_park && !s2_bounce;
-        cur_bounced <= s2_bounce;
-        cur_entry <= park_free_entry;
+        cur_parked <= s2_park;
+        cur_entry <= s2_entry;
         cur_slot <= s2_lookup_slot;
         cur_has_slot <= s2_lookup;
         cur_epoch <= s2_data[ST_EPOCH_LSB+:EPOCH_W];
       end
       if (s2_advance && (s2_op == OP_REPLAY_START)) begin
         cur_parked <= 1'b0;
-        cur_bounced <= 1'b0;
         cur_slot <= s2_slot;
         cur_has_slot <= s2_has_slot;
         cur_epoch <= s2_data[ST_EPOCH_LSB+:EPOCH_W];

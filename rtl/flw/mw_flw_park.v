@@ -1,9 +1,12 @@
-// Park buffer: parked packets in one linked list per miss handler, replayed in order
+// Park buffer: parked packets in one linked list per miss handler and one wait list, replayed
+// in order
 //
-// A parked START is written into a free entry and linked at the tail of its handler's list;
-// its END is written into the same entry when it arrives. Once the handler allows it, the
-// replay engine reads the list head and hands the START and then the END back to the lookup
-// pipeline, and a head is taken only after its END has arrived.
+// A parked START is written into a free entry and linked at the tail of its list, and its END
+// is written into the same entry when it arrives. Once the handler allows it, the replay
+// engine reads the list head and hands the START and then the END back to the lookup
+// pipeline, and a head is taken only after its END has arrived. The head of the wait list is
+// looked up again: its END follows only if the lookup let it go, and an entry that the
+// lookup moved to a handler's list stays in use when it leaves the wait list.
 module mw_flw_park (
     clk,
     rst_n,
@@ -21,11 +24,17 @@ module mw_flw_park (
     end_entry,
     end_data,
     handler_replay,
+    wait_ready,
     list_empty,
+    retry_done,
+    retry_stay,
+    retry_keep,
     replay_valid,
     replay_ready,
     replay_end,
     replay_handler,
+    replay_wait,
+    replay_entry,
     replay_slot,
     replay_data
 );
@@ -35,7 +44,11 @@ module mw_flw_park (
   `include "mw_stream.vh"
 
   localparam integer H = HANDLERS;
-  localparam integer H_W = (HANDLERS > 1) ? $clog2(HANDLERS) : 1;
+
+  // Handler lists, then the wait list
+  localparam integer L = HANDLERS + 1;
+  localparam integer L_W = $clog2(HANDLERS + 1);
+  localparam [L_W-1:0] WAIT_LIST = HANDLERS[L_W-1:0];
   localparam integer P = PARK_ENTRIES;
   localparam integer P_W = (PARK_ENTRIES > 1) ? $clog2(PARK_ENTRIES) : 1;
   localparam integer END_W = 64;
@@ -43,10 +56,11 @@ module mw_flw_park (
   localparam [P_W:0] P_COUNT = P[P_W:0];
   localparam [P_W:0] COUNT_ONE = 1;
 
-  localparam [1:0] RP_IDLE = 2'd0;
-  localparam [1:0] RP_READ = 2'd1;
-  localparam [1:0] RP_START = 2'd2;
-  localparam [1:0] RP_END = 2'd3;
+  localparam [2:0] RP_IDLE = 3'd0;
+  localparam [2:0] RP_READ = 3'd1;
+  localparam [2:0] RP_START = 3'd2;
+  localparam [2:0] RP_END = 3'd3;
+  localparam [2:0] RP_DECIDE = 3'd4;
 
   input wire clk;
   input wire rst_n;
@@ -60,7 +74,7 @@ module mw_flw_park (
 
   // Parked START and END
   input wire append_valid;
-  input wire [H_W-1:0] append_handler;
+  input wire [L_W-1:0] append_handler;
   input wire [P_W-1:0] append_entry;
   input wire [REC_SLOT_W-1:0] append_slot;
   input wire [REC_DATA_W-1:0] append_data;
@@ -70,34 +84,47 @@ module mw_flw_park (
 
   // Lists
   input wire [H-1:0] handler_replay;
+  input wire wait_ready;
   output wire [H-1:0] list_empty;
+
+  // Lookup of the wait list head: stays at the head, or leaves and keeps its entry if it
+  // moved to a handler's list
+  input wire retry_done;
+  input wire retry_stay;
+  input wire retry_keep;
 
   // Replayed records
   output wire replay_valid;
   input wire replay_ready;
   output wire replay_end;
-  output reg [H_W-1:0] replay_handler;
+  output reg [L_W-1:0] replay_handler;
+  output wire replay_wait;
+  output reg [P_W-1:0] replay_entry;
   output wire [REC_SLOT_W-1:0] replay_slot;
   output wire [REC_DATA_W-1:0] replay_data;
 
 
-  reg [P_W-1:0] head[0:H-1];
-  reg [P_W-1:0] tail[0:H-1];
-  reg [P_W:0] count[0:H-1];
+  reg [P_W-1:0] head[0:L-1];
+  reg [P_W-1:0] tail[0:L-1];
+  reg [P_W:0] count[0:L-1];
   reg [P-1:0] end_here;
+  wire [L-1:0] empty;
 
   genvar g;
   generate
-    for (g = 0; g < H; g = g + 1) begin : g_empty
-      assign list_empty[g] = (count[g] == {(P_W + 1) {1'b0}});
+    for (g = 0; g < L; g = g + 1) begin : g_empty
+      assign empty[g] = (count[g] == {(P_W + 1) {1'b0}});
     end
   endgenerate
+
+  assign list_empty = empty[H-1:0];
 
   // Free list, filled with every entry after reset
   reg [P_W:0] init_index;
   reg replay_pop;
-  reg [P_W-1:0] replay_entry;
-  wire free_push = !init_done || replay_pop;
+  reg replay_keep;
+  assign replay_wait = (replay_handler == WAIT_LIST);
+  wire free_push = !init_done || (replay_pop && !(replay_wait && replay_keep));
   wire [P_W-1:0] free_push_entry = init_done ? replay_entry : init_index[P_W-1:0];
   wire free_room;
 
@@ -134,11 +161,11 @@ module mw_flw_park (
   wire [START_W-1:0] start_word;
   wire [END_W-1:0] end_word;
   wire [P_W-1:0] next_word;
-  reg [1:0] replay_state;
-  wire [H-1:0] candidates = handler_replay & ~list_empty;
-  wire [H-1:0] grant;
+  reg [2:0] replay_state;
+  wire [L-1:0] candidates = {wait_ready, handler_replay} & ~empty;
+  wire [L-1:0] grant;
   wire pick_valid;
-  wire [H_W-1:0] pick;
+  wire [L_W-1:0] pick;
   wire pick_ready = end_here[head[pick]];
   wire read_start = (replay_state == RP_IDLE) && pick_valid && pick_ready;
 
@@ -150,7 +177,8 @@ module mw_flw_park (
   reg replay_more;
   wire [P_W-1:0] replay_next_entry = replay_next_late ? replay_next : next_word;
   wire start_taken = (replay_state == RP_START) && replay_ready;
-  wire more_ready = (count[replay_handler] > COUNT_ONE) && end_here[replay_next_entry];
+  wire more_ready = (count[replay_handler] > COUNT_ONE) && end_here[replay_next_entry] &&
+      !replay_wait;
   wire read_more_start = start_taken && more_ready;
   wire read_more_end = (replay_state == RP_END) && replay_ready && replay_more;
   wire [P_W-1:0] read_addr = read_start ? head[pick] : replay_next_entry;
@@ -202,7 +230,7 @@ module mw_flw_park (
 
   // Replay engine
   mw_arb_rr #(
-      .N(H)
+      .N(L)
   ) u_arb (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -212,23 +240,26 @@ module mw_flw_park (
   );
 
   mw_ffs #(
-      .N    (H),
-      .IDX_W(H_W)
+      .N    (L),
+      .IDX_W(L_W)
   ) u_pick (
       .vec  (grant),
       .found(pick_valid),
       .index(pick)
   );
 
-  // An append behind the entry being replayed writes its next pointer after our read
+  // An append behind the entry being replayed writes its next pointer after our read. The
+  // entry may meanwhile be linked into a handler's list too, so the list must match.
   wire watch = (replay_state != RP_IDLE) || read_start;
   wire [P_W-1:0] watch_entry = (read_start || read_more_end) ? read_addr : replay_entry;
+  wire [L_W-1:0] watch_list = read_start ? pick : replay_handler;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       replay_state <= RP_IDLE;
-      replay_handler <= {H_W{1'b0}};
+      replay_handler <= {L_W{1'b0}};
       replay_entry <= {P_W{1'b0}};
+      replay_keep <= 1'b0;
       replay_next <= {P_W{1'b0}};
       replay_next_late <= 1'b0;
       replay_more <= 1'b0;
@@ -245,8 +276,14 @@ module mw_flw_park (
         RP_READ: replay_state <= RP_START;
         RP_START: begin
           if (replay_ready) begin
-            replay_state <= RP_END;
+            replay_state <= replay_wait ? RP_DECIDE : RP_END;
             replay_more  <= more_ready;
+          end
+        end
+        RP_DECIDE: begin
+          if (retry_done) begin
+            replay_state <= retry_stay ? RP_IDLE : RP_END;
+            replay_keep  <= retry_keep;
           end
         end
         default: begin
@@ -261,7 +298,8 @@ module mw_flw_park (
           end
         end
       endcase
-      if (append_linked && (tail[append_handler] == watch_entry) && watch) begin
+      if (append_linked && (tail[append_handler] == watch_entry) && watch &&
+          (append_handler == watch_list)) begin
         replay_next <= append_entry;
         replay_next_late <= 1'b1;
       end
@@ -283,7 +321,7 @@ module mw_flw_park (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       end_here <= {P{1'b0}};
-      for (i1 = 0; i1 < H; i1 = i1 + 1) begin
+      for (i1 = 0; i1 < L; i1 = i1 + 1) begin
         head[i1]  <= {P_W{1'b0}};
         tail[i1]  <= {P_W{1'b0}};
         count[i1] <= {(P_W + 1) {1'b0}};
@@ -295,21 +333,21 @@ module mw_flw_park (
       if (append_valid) begin
         end_here[append_entry] <= 1'b0;
       end
-      for (i1 = 0; i1 < H; i1 = i1 + 1) begin
-        if (replay_pop && (replay_handler == i1[H_W-1:0])) begin
+      for (i1 = 0; i1 < L; i1 = i1 + 1) begin
+        if (replay_pop && (replay_handler == i1[L_W-1:0])) begin
           head[i1] <= replay_next_entry;
         end
-        if (append_valid && (append_handler == i1[H_W-1:0])) begin
+        if (append_valid && (append_handler == i1[L_W-1:0])) begin
           if (!append_linked) begin
             head[i1] <= append_entry;
           end
           tail[i1] <= append_entry;
         end
-        if (append_valid && (append_handler == i1[H_W-1:0]) &&
-            !(replay_pop && (replay_handler == i1[H_W-1:0]))) begin
+        if (append_valid && (append_handler == i1[L_W-1:0]) &&
+            !(replay_pop && (replay_handler == i1[L_W-1:0]))) begin
           count[i1] <= count[i1] + COUNT_ONE;
-        end else if (!(append_valid && (append_handler == i1[H_W-1:0])) &&
-                     replay_pop && (replay_handler == i1[H_W-1:0])) begin
+        end else if (!(append_valid && (append_handler == i1[L_W-1:0])) &&
+                     replay_pop && (replay_handler == i1[L_W-1:0])) begin
           count[i1] <= count[i1] - COUNT_ONE;
         end
       end

@@ -204,7 +204,6 @@ struct Config {
   int packets;
   int backpressure;    // percent of cycles dn_ready is low
   int read_errors;     // per mille of reads with an error response
-  bool obey_credit;
   uint64_t reset_at;   // 0: none
   bool single_flow;
   bool line_rate;      // back-to-back hits, no gaps, no backpressure; measures the rate
@@ -214,6 +213,7 @@ struct Config {
   int wb_b_delay = 0;  // further delay of write-back B responses only
   bool fixed_latency = false;  // every read due exactly `latency` cycles after it is taken
   bool insert_burst = false;   // scripted new-flow burst behind waiting re-fetches
+  bool fill_park = false;      // every park credit must be in use at some point
 };
 
 class Bench {
@@ -246,6 +246,7 @@ class Bench {
   // driver
   int drv_state = 0;  // 0 idle, 1 START offered, 2 gap, 3 END offered
   int credits = 0;    // park credits held on the mw_prs side
+  int least_credits = 1 << 30;
   bool credits_loaded = false;
   int drv_gap = 0;
   int drv_handle = -1;
@@ -537,7 +538,7 @@ void Bench::drive_inputs() {
       drv_state = 1;
     }
   } else if (drv_state == 0 && !stop) {
-    bool credit_ok = !cfg.obey_credit || credits > 0;
+    bool credit_ok = credits > 0;
     // a START is offered in the first cycle after every reset
     if (credit_ok && (cfg.line_rate || now == reset_release || !rnd(20))) {
       Packet p;
@@ -673,7 +674,8 @@ void Bench::sample_outputs() {
     if (drv_state == 1) {
       drv_state = 2;
       credits--;
-      if (cfg.obey_credit && credits < 0) fail("START offered without a park credit");
+      if (credits < 0) fail("START offered without a park credit");
+      least_credits = std::min(least_credits, credits);
       drv_gap = (cfg.line_rate || rnd(70)) ? 0 : (int)(rng() % 12);
       if (cfg.line_rate) drv_state = 3;
       if (injected == 200) rate_from = now;
@@ -1075,6 +1077,7 @@ int Bench::run() {
   if (cfg.reset_at == 0 && evt_count[4] != evicts) fail("EVICT events", evt_count[4], evicts);
   if (cfg.reset_at == 0 && evt_count[2] != news) fail("new-flow events", evt_count[2], news);
   if (cfg.single_flow && (news != 1 || hits + 1 != delivered)) fail("single flow outcome");
+  if (cfg.fill_park && least_credits != 0) fail("park buffer never full", least_credits);
   if (cfg.flows > kSlots && evicts == 0) fail("no eviction exercised");
   // Misses overlap: the miss target needs about 41 in flight, and no new flow waits for another
   // flow's write-back. We ask for at least two misses in flight on average, so the burst must
@@ -1105,31 +1108,34 @@ int main(int argc, char** argv) {
 #ifdef FLW_FULL_SIZE
   // Smoke runs of the default sizes
   std::vector<Config> runs = {
-      {"full-one-flow", 3, 10, 1, 40, 0, 0, false, 0, true, false},
-      {"full-random", 21, 6, 300, 3000, 20, 10, true, 5000, false, false},
-      {"full-plain", 22, 6, 300, 3000, 20, 0, true, 0, false, false},
-      {"full-errors", 23, 6, 300, 3000, 20, 10, true, 0, false, false},
-      {"full-reset", 24, 6, 300, 3000, 20, 0, true, 5000, false, false},
-      {"full-evict", 25, 12, 9000, 40000, 10, 0, true, 0, false, false},
+      {"full-one-flow", 3, 10, 1, 40, 0, 0, 0, true, false},
+      {"full-random", 21, 6, 300, 3000, 20, 10, 5000, false, false},
+      {"full-plain", 22, 6, 300, 3000, 20, 0, 0, false, false},
+      {"full-errors", 23, 6, 300, 3000, 20, 10, 0, false, false},
+      {"full-reset", 24, 6, 300, 3000, 20, 0, 5000, false, false},
+      {"full-evict", 25, 12, 9000, 40000, 10, 0, 0, false, false},
   };
 #else
   std::vector<Config> runs = {
-      {"one-flow", 1, 3, 1, 40, 0, 0, false, 0, true, false},
-      {"line-rate", 2, 3, 4, 3000, 0, 0, false, 0, false, true},
-      {"random-a", 11, 3, 40, 3000, 20, 0, false, 0, false, false},
-      {"random-b", 12, 3, 24, 3000, 40, 0, true, 0, false, false},
-      {"table-full", 13, 1, 20, 2000, 20, 0, false, 0, false, false},
-      {"read-errors", 14, 3, 30, 2000, 20, 15, false, 0, false, false},
-      {"reset", 15, 3, 30, 3000, 20, 0, false, 9000, false, false},
-      {"reset-in-sweep", 16, 8, 40, 1500, 20, 0, false, 200, false, false},
-      {"errors-reset", 17, 6, 30, 3000, 20, 10, true, 5000, false, false},
-      {"slow-requests", 18, 3, 40, 2000, 20, 0, false, 0, false, false, 70, 6},
+      {"one-flow", 1, 3, 1, 40, 0, 0, 0, true, false},
+      {"line-rate", 2, 3, 4, 3000, 0, 0, 0, false, true},
+      {"random-a", 11, 3, 40, 3000, 20, 0, 0, false, false},
+      {"random-b", 12, 3, 24, 3000, 40, 0, 0, false, false},
+      {"table-full", 13, 1, 20, 2000, 20, 0, 0, false, false},
+      {"read-errors", 14, 3, 30, 2000, 20, 15, 0, false, false},
+      {"reset", 15, 3, 30, 3000, 20, 0, 9000, false, false},
+      {"reset-in-sweep", 16, 8, 40, 1500, 20, 0, 200, false, false},
+      {"errors-reset", 17, 6, 30, 3000, 20, 10, 5000, false, false},
+      {"slow-requests", 18, 3, 40, 2000, 20, 0, 0, false, false, 70, 6},
+      // Many new and evicted flows against 400 ns reads: every handler busy, the park buffer
+      // full, and misses waiting on the wait list
+      {"wait-list", 26, 6, 200, 3000, 5, 0, 0, false, false, 15, 160, 0, 0, false, false, true},
       // B responses 2,000 cycles late and reads of about 160 cycles (400 ns): re-fetches
       // wait for write-backs and misses wait for directory writes
-      {"slow-b", 19, 3, 24, 1200, 10, 0, true, 0, false, false, 15, 160, 2000},
+      {"slow-b", 19, 3, 24, 1200, 10, 0, 0, false, false, 15, 160, 2000},
       // Reads of exactly 160 cycles (400 ns). Two re-fetches wait about 4,000 cycles for
       // their write-backs' B while twelve new flows arrive back to back.
-      {"insert-burst", 20, 8, 300, 10 + 2 + kBurst, 0, 0, false, 0, false, false, 15, 160, 0,
+      {"insert-burst", 20, 8, 300, 10 + 2 + kBurst, 0, 0, 0, false, false, 15, 160, 0,
        4000, true, true},
   };
 #endif
