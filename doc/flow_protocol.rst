@@ -354,6 +354,17 @@ are specified here.
      - A MAC frame that finds no handler parks on one shared wait list, and a MAC
        frame whose cache set has a frame on the wait list parks behind it. The
        head is looked up again while a handler is free.
+   * - 17
+     - mw_tro sends the in-flight decrement (DRAIN_PASS) of a frame at its
+       decision on the frame's END, after the DRAIN_MARK when that END starts a
+       drain. A decrement at the START decision leaves the slot unguarded while the
+       END travels from mw_flw to mw_tro: a miss in the same set can take the slot,
+       its EVICT follows the END, and the DRAIN_MARK then names a slot that holds
+       another flow. For example, flow A in slot S sends the segment that closes
+       its gap. mw_tro passes the START and decrements S to zero, a frame of C
+       misses in S's set and picks S, and EVICT(S) leaves behind A's END. The mark
+       sent at A's END then reaches mw_flw while S is PEND for C. The message
+       model does not find this, because there a frame is one record.
 
 Models
 ------

@@ -4,7 +4,29 @@ Known issues
 Each line is a feature not yet built, a test that fails, a target that is missed or not yet
 measured, or a weakness found by a test, a probe or by reasoning. Test targets listed in
 ``dv/known_failures.txt`` run in ``make test`` and are reported as known failures without
-failing it. The list is empty at present.
+failing it.
+
+Known failures
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Target
+     - Reason
+   * - ``test-churn``
+     - With 4M live flows at load one half replaced oldest first, 8M replacements, and stash
+       flows moved back into a way as soon as one frees in either candidate bucket, 11,298 new
+       flows (0.135%) still take the table-full fail mode, against 15,169 (0.181%) without
+       move-back. A stash flow waits for the first departure among the eight flows of its two
+       buckets, about 470,000 insertions, in which the stash takes about 260 new flows. The
+       same run with one-step relocation (a new flow whose buckets are full first moves one of
+       their flows to its other bucket when that has a free way) has no table-full event and
+       never uses the stash (``make churn-relocate``, 16,420 relocations). Relocation needs
+       each directory way to hold its flow's other bucket and moves a context in DRAM, so it
+       is a format change that is not made. Neither move-back nor relocation is built in
+       mw_flw, because flows leave the directory only through aging, which is not built.
 
 Features not built
 ------------------
@@ -20,8 +42,15 @@ Features not built
        (open: scanned as a discontinuity, closed: dropped and counted as ``VDT_DROP_FAIL``).
        The ``rij_*``, ``drain_*``, hold-move and DRAM ports of mw_tro are tied off.
    * - Victim guard for packets between mw_flw and mw_tro's drain decision (DR-19)
-     - Not built, because mw_tro defers no packet until drains exist. The rule is in
-       ``flow_protocol.rst`` (decisions 4 and 5).
+     - Built in mw_flw behind its ``DRAINS`` parameter and tested in ``test-flw``, where the
+       testbench sends the DRAIN_PASS messages. mw_top sets ``DRAINS`` to 0 until mw_tro's
+       ``HOLD`` is 1, because without it no DRAIN_PASS arrives. The table holds 32 slots. The
+       rule that the DRAIN_PASS comes at the decision on the frame's END is decision 17 of
+       ``flow_protocol.rst``.
+   * - Draining flows in mw_flw (DRAIN_MARK, DRAIN_END, drain lists), FLUSH lookup by flow
+       index, eviction of a flow with held segments
+     - Not built in mw_flw. ``drain_*`` messages other than DRAIN_PASS are ignored, and
+       ``flush_ready`` stays 0.
    * - Pending chains across segments
      - Not built. A string that crosses a segment boundary is found only when its anchor ends
        after the boundary. Other candidates are dropped and counted as ``VER_CUT``.
@@ -32,9 +61,10 @@ Features not built
    * - Epoch swap
      - Not built. ``CONTROL.SWAP`` is ignored, the epoch stays 0 and packets read bank 0.
        Software writes bank 0 directly, and a packet may see a mix of old and new entries.
-   * - Aging and FLUSH records
+   * - Aging, FLUSH records and stash move-back
      - Not built. ``flush_ready`` is held at 0, and flows stay in the table until software
-       sweeps the directory again with ``FLOW_START``.
+       sweeps the directory again with ``FLOW_START``. Stash flows therefore never move back
+       into ways.
    * - Mirroring
      - Not built. The mirror action bit is carried and counted (``VDT_MIRROR``), but no copy
        is made and ``mir_ready`` stays 0.
@@ -79,11 +109,6 @@ Weaknesses
        generator's length mix (``dv/gen/ruleset.py --seed 1`` needs about 34,600 nodes, and
        the table compiler refuses 661 strings). The node address is 15 bits in the index
        entry, the child links and the chain slice, so a larger pool needs a format change.
-   * - Stash under flow replacement
-     - At 4M flows and load one half, filling an empty table needs about 60 of the 256 stash
-       entries, but when flows are replaced oldest first the stash fills and about 0.2% of new
-       flows take the table-full fail mode (``build/table/table_run --churn``). Stash flows are
-       not moved back into ways when a way frees.
    * - Top-level match invariants
      - The harness has no tap on individual content events. "Every flow is scanned in
        sequence order" and "every match has its bytes at its offset" are checked through the

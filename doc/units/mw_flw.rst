@@ -9,7 +9,7 @@ Later packets of that flow park behind it in arrival order. The flow table itsel
 (bucket directory, contexts, matched-content sets and the overflow stash), and the handlers
 read and write it through mw_mem.
 
-The unit has eight modules:
+The unit has nine modules:
 
 .. list-table::
    :header-rows: 1
@@ -23,6 +23,8 @@ The unit has eight modules:
      - Stages 1 and 2: set row read and write, decision, slot information, handler allocation
    * - ``mw_flw_ways``
      - Key compare, victim choice and row update of one set
+   * - ``mw_flw_inflight``
+     - Slots with STARTs between the lookup and mw_tro's decision
    * - ``mw_flw_miss``
      - Handler table, scheduler, DRAM reads and read responses
    * - ``mw_flw_dir``
@@ -89,7 +91,7 @@ and they are replayed with their own slot and ``FLW_HIT``. Packets that are not 
 leave with ``FLW_NONE`` and slot 0.
 
 The victim is the first free way, otherwise the least recently used way without a handler
-on it. Each set row ends with the number of the set's packets on the wait list (9 bits), which
+on it and without a START in flight to mw_tro (see `In-flight table`_). Each set row ends with the number of the set's packets on the wait list (9 bits), which
 the decision reads and writes with the row, so a packet joins the wait list behind any older
 packet of its set. The wait list is one more list of the park buffer. While a handler is free,
 its head goes through the pipeline again as a START, and only after the decision does the
@@ -98,6 +100,18 @@ entry moves to that list. If it still finds no handler or victim, it stays at th
 retried 15 cycles later. A new START that parks takes a free entry, and mw_prs's park credit
 guarantees that one exists. The input therefore never waits for a handler, a park entry or a
 victim, and re-injected frames behind a waiting miss always reach the lookup.
+
+In-flight table
+---------------
+
+With ``DRAINS`` set, every START that leaves with a slot (a hit, a replayed packet with its
+slot, a re-injected frame) is counted for its slot, and every DRAIN_PASS from mw_tro takes
+one count back. A slot with a count is never a victim, so no START with that slot lies
+between the lookup and mw_tro's decision when its EVICT is sent. Only a few slots are in
+flight at once, so the counts sit in a 32-entry table searched by slot, not in a per-slot RAM.
+The decision stage searches it for the four ways of its set and adds the START at stage 3,
+which is counted as it leaves. A START waits at stage 3 while the table is full. mw_top sets
+``DRAINS`` to 0 until mw_tro sends DRAIN_PASS messages (its ``HOLD`` parameter).
 
 Miss handlers
 -------------
@@ -292,7 +306,8 @@ Limits and parameters
 ---------------------
 
 ``SLOTS``, ``HANDLERS``, ``PARK_ENTRIES``, ``PENDING_EVICTS`` and ``STASH_ENTRIES`` have the
-sizes above as defaults. ``HANDLERS`` and ``PENDING_EVICTS`` must be at most 64 (6-bit tags).
+sizes above as defaults. ``DRAINS`` (1) turns on the in-flight table of ``INFLIGHT_ENTRIES``
+(32) slots. ``HANDLERS`` and ``PENDING_EVICTS`` must be at most 64 (6-bit tags).
 A value of ``buckets_log2`` above 21 is taken as 21, so that table flows (below 2^23) and
 stash flows (from 4B) fit in the 24-bit flow index. The park buffer keeps END bits 63:0 of a parked packet, which is every END field written
 before mw_flw.
@@ -300,10 +315,9 @@ before mw_flw.
 Not built yet
 -------------
 
-* Draining flows (``drain_*``), aging and FLUSH lookup by flow index. ``flush_ready`` is held
-  low. The handler, bucket ownership and park-list structure they will use is in place.
-* The in-flight count of DR-19 (protocol decisions 5 and 6), which needs the PASS messages
-  of mw_tro on the drain channel. It matters once mw_tro defers packets of draining flows.
+* Draining flows (DRAIN_MARK and DRAIN_END with drain lists), aging, stash move-back, the
+  eviction of a flow with held segments and FLUSH lookup by flow index. ``flush_ready`` is
+  held low. The handler, bucket ownership and park-list structure they will use is in place.
 * With draining flows, a draining way is not a victim candidate, and drains end only through
   re-injected frames. The wait list keeps the input open for them.
 
@@ -327,7 +341,10 @@ by 2,000 cycles against 400 ns reads (the re-fetch and bucket-release cases of t
 document), a burst of new flows behind waiting re-fetches, and 200 flows churning through
 the cache against 400 ns reads, in which the park buffer must fill (every park credit in use
 at once) and misses wait on the wait list. The testbench plays mw_prs's part of the park
-credit in every run. It offers a START only with a credit, and at the end of a run every
+credit in every run, and mw_tro's part of the decision channel: it sends one DRAIN_PASS for
+every START delivered with a slot, 1 to 120 cycles after that packet's END. It fails a run
+when an EVICT names a slot that has a delivered START without its DRAIN_PASS yet. With the
+in-flight guard removed from the victim choice, 186 such EVICTs are reported. It offers a START only with a credit, and at the end of a run every
 credit must have come back. A START is offered from the first cycle after each reset. The
 downstream model changes a static field of other units only when it sets
 ``ev_static_dirty``, so a lost static beat shows at the next FILL.

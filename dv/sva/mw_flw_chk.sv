@@ -42,7 +42,8 @@ module mw_flw_chk #(
     input logic        park_credit,
     input logic        wait_join,
     input logic        retry_stay,
-    input logic        park_short
+    input logic        park_short,
+    input logic        pass_unknown
 );
 
   default clocking @(posedge clk);
@@ -137,6 +138,10 @@ module mw_flw_chk #(
   assert property (!park_short);
   c_wait_join :
   cover property (wait_join);
+
+  // Every DRAIN_PASS matches a START counted in flight
+  a_pass_known :
+  assert property (!pass_unknown);
   c_retry_stay :
   cover property (retry_stay);
 
@@ -405,7 +410,8 @@ bind mw_flw mw_flw_chk #(
     .park_credit   (park_credit),
     .wait_join     (s2_advance && s2_wait_join),
     .retry_stay    (retry_done && s2_retry_stay),
-    .park_short    (s2_valid && s2_op == 3'd0 && s2_park && !park_free_valid)
+    .park_short    (s2_valid && s2_op == 3'd0 && s2_park && !park_free_valid),
+    .pass_unknown  (inflight_pass_unknown)
 );
 
 bind mw_flw_miss mw_flw_miss_chk #(

@@ -1,4 +1,5 @@
 rtl/flw/mw_flw_ways.v
+rtl/flw/mw_flw_inflight.v
 rtl/flw/mw_flw_dir.v
 rtl/flw/mw_flw_fill.v
 rtl/flw/mw_flw_write.v

@@ -85,6 +85,10 @@ module mw_flw (
   parameter integer PENDING_EVICTS = 64;
   parameter integer STASH_ENTRIES = 256;
 
+  // Count STARTs in flight to mw_tro per slot, which needs mw_tro's DRAIN_PASS messages
+  parameter integer DRAINS = 1;
+  parameter integer INFLIGHT_ENTRIES = 32;
+
   `include "mw_stream.vh"
   `include "mw_ctx.vh"
   `include "mw_mem_if.vh"
@@ -184,6 +188,7 @@ module mw_flw (
   localparam integer P_W = (PARK_ENTRIES > 1) ? $clog2(PARK_ENTRIES) : 1;
   localparam integer SETS = SLOTS / 4;
   localparam integer SET_W = $clog2(SETS);
+  localparam integer SLOT_BITS = $clog2(SLOTS);
   localparam integer GEN_W = 4;
   localparam integer IX_W = REC_FLOW_W;
   localparam integer BKT_W = IX_W - 2;
@@ -388,6 +393,8 @@ module mw_flw (
   wire s2_dispatch_hit;
   wire s2_wait_join;
   wire [P_W-1:0] s2_entry;
+  wire [SET_W-1:0] s2_set;
+  wire [3:0] way_busy;
   wire [H_W-1:0] hit_handler;
   wire victim_evict;
   wire [KEY_W-1:0] victim_key;
@@ -434,6 +441,8 @@ module mw_flw (
       .s2_wait_join(s2_wait_join),
       .s2_retry_stay(s2_retry_stay),
       .s2_entry(s2_entry),
+      .s2_set(s2_set),
+      .way_busy(way_busy),
       .hit_handler(hit_handler),
       .victim_evict(victim_evict),
       .victim_key(victim_key),
@@ -527,7 +536,12 @@ module mw_flw (
   wire s3_start = (s3_op == OP_START) || (s3_op == OP_REPLAY_START) || (s3_op == OP_RETRY_START);
   wire s3_end_parked = s3_end && cur_parked;
   wire s3_out = s3_valid && ((s3_start && (!s3_park || s3_evict)) || (s3_end && !cur_parked));
-  wire s3_advance = s3_valid && (!s3_out || out_room);
+  wire s3_slot_flow = s3_has_slot && (s3_status != FLW_NONE);
+
+  // A START that leaves with a slot is counted in flight, and waits for a table entry
+  wire s3_counted = s3_start && !s3_park && s3_slot_flow;
+  wire inflight_ready;
+  wire s3_advance = s3_valid && (!s3_out || out_room) && !(s3_counted && !inflight_ready);
   assign s3_room = !s3_valid || s3_advance;
 
   always @(posedge clk or negedge rst_n) begin
@@ -606,8 +620,6 @@ module mw_flw (
   reg [REC_SLOT_W-1:0] out_slot;
   reg [IX_W-1:0] out_flow;
   reg [REC_DATA_W-1:0] out_data;
-  wire s3_slot_flow = s3_has_slot && (s3_status != FLW_NONE);
-
   always @* begin
     if (s3_end) begin
       out_type = REC_END;
@@ -660,6 +672,40 @@ module mw_flw (
   wire [IX_W-1:0] head_flow = out_head[REC_DATA_W+:IX_W];
   wire [REC_DATA_W-1:0] head_data = out_head[REC_DATA_W-1:0];
 
+  // ---------------------------------------------------------------------------
+  // STARTs in flight to mw_tro's decision, and the ways they keep from being victims
+  wire [3:0] inflight_busy;
+  wire inflight_pass_unknown;
+  wire inflight_take = s3_advance && s3_counted;
+  wire [SET_W-1:0] s3_set = s3_slot[2+:SET_W];
+  wire [3:0] s3_way_bit = 4'b0001 << s3_slot[1:0];
+  wire [3:0] s3_busy = (s3_valid && s3_counted && (s3_set == s2_set)) ? s3_way_bit : 4'd0;
+  assign way_busy = inflight_busy | s3_busy;
+
+  generate
+    if (DRAINS != 0) begin : g_inflight
+      mw_flw_inflight #(
+          .SLOTS  (SLOTS),
+          .ENTRIES(INFLIGHT_ENTRIES)
+      ) u_inflight (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .inc_valid  (inflight_take),
+          .inc_slot   (s3_slot[SLOT_BITS-1:0]),
+          .inc_ready  (inflight_ready),
+          .dec_valid  (drain_valid && (drain_kind == DRAIN_PASS)),
+          .dec_slot   (drain_slot[SLOT_BITS-1:0]),
+          .query_set  (s2_set),
+          .busy       (inflight_busy),
+          .dec_unknown(inflight_pass_unknown)
+      );
+    end else begin : g_no_inflight
+      assign inflight_ready = 1'b1;
+      assign inflight_busy = 4'd0;
+      assign inflight_pass_unknown = 1'b0;
+    end
+  endgenerate
+
   // Park writes and the victim's pending eviction
   wire append_valid = s3_advance && s3_start && s3_park;
   wire end_valid = s3_advance && s3_end_parked;
@@ -668,8 +714,8 @@ module mw_flw (
   // ---------------------------------------------------------------------------
   // Output: FILL tokens go only between packets
   // A record offered and not taken is offered again, so the choice is held
-  reg dn_open;
-  reg dn_hold_out;
+  reg  dn_open;
+  reg  dn_hold_out;
   assign fill_pick = !dn_open && !dn_hold_out && fill_valid;
   assign fill_take = fill_pick && dn_ready;
   assign fill_ready = fill_take;
@@ -899,10 +945,11 @@ module mw_flw (
   assign evt = event_reg;
 
   // Aging, draining flows and flushes are not built yet, and mw_hcl sends slot,
-  // flow and tag as zero, so these inputs have no reader. The park free count is
-  // read by the bound checker only.
+  // flow and tag as zero, so these inputs have no reader. Without DRAINS the decision
+  // channel has none either. The park free count and the unknown-PASS flag are read by the
+  // bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = &{1'b0, park_free_count, up_slot, up_flow, up_tag, ev_slot, drain_valid, drain_kind, drain_slot,
+  wire unused_inputs = &{1'b0, park_free_count, inflight_pass_unknown, inflight_take, up_slot, up_flow, up_tag, ev_slot, drain_valid, drain_kind, drain_slot,
                          drain_flow, flush_valid, flush_flow, flush_kind,
                          idle_timeout, close_timeout, aging_rate};
   /* verilator lint_on UNUSEDSIGNAL */

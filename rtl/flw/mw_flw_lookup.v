@@ -62,6 +62,8 @@ module mw_flw_lookup (
     park_free_valid,
     park_free_entry,
     s2_entry,
+    s2_set,
+    way_busy,
     fill_pick,
     fill_take,
     fill_slot,
@@ -148,6 +150,8 @@ module mw_flw_lookup (
   output wire [31:0] alloc_fingerprint;
   output wire free_pop;
   output wire [P_W-1:0] s2_entry;
+  output reg [SET_W-1:0] s2_set;
+  input wire [3:0] way_busy;
   input wire accept;
   input wire [2:0] in_op;
   input wire [REC_DATA_W-1:0] in_data;
@@ -272,7 +276,6 @@ module mw_flw_lookup (
   // Stage 2: decision, set row write, slot information read
   reg s2_flow_packet;
   reg s2_set_read;
-  reg [SET_W-1:0] s2_set;
   reg [RAM_W-1:0] s2_row;
   reg [3:0] s2_hit;
 
@@ -340,6 +343,7 @@ module mw_flw_lookup (
       .hit           (s2_hit),
       .handler_active(handler_active),
       .handler_gen   (handler_gen),
+      .way_busy      (way_busy),
       .alloc_handler (handler_free_index),
       .key           (s2_data[ST_KEY_LSB+:KEY_W]),
       .insert        (s2_miss),

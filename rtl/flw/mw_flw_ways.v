@@ -7,6 +7,7 @@ module mw_flw_ways (
     hit,
     handler_active,
     handler_gen,
+    way_busy,
     alloc_handler,
     key,
     insert,
@@ -50,6 +51,7 @@ module mw_flw_ways (
   input wire [3:0] hit;
   input wire [H-1:0] handler_active;
   input wire [H*GEN_W-1:0] handler_gen;
+  input wire [3:0] way_busy;
   input wire [H_W-1:0] alloc_handler;
   input wire [KEY_W-1:0] key;
   input wire insert;
@@ -105,9 +107,10 @@ module mw_flw_ways (
       .index(hit_way)
   );
 
-  // Victim: a free way first, else the least recently used way without a pending fill
+  // Victim: a free way first, else the least recently used way without a pending fill and
+  // without STARTs in flight to mw_tro
   wire [3:0] way_free = ~way_valid;
-  wire [3:0] way_eligible = way_valid & ~way_pending;
+  wire [3:0] way_eligible = way_valid & ~way_pending & ~way_busy;
   wire any_free;
   wire [1:0] first_free;
   reg [3:0] lru_oldest;

@@ -506,10 +506,12 @@ module mw_top #(
   );
 
   // Flow table and context cache
+  // DRAINS goes to 1 together with mw_tro's HOLD, which sends the DRAIN_PASS messages
   mw_flw #(
       .SLOTS       (SLOTS),
       .HANDLERS    (HANDLERS),
-      .PARK_ENTRIES(PARK_ENTRIES)
+      .PARK_ENTRIES(PARK_ENTRIES),
+      .DRAINS      (0)
   ) u_flw (
       .clk               (clk),
       .rst_n             (rst_n),

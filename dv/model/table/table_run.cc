@@ -179,86 +179,163 @@ void print_result(const char* name, const Result& result) {
 }
 
 // Fill to the given count, then each new flow first removes the oldest one, as aging would
-// with equal lifetimes. A stash entry is freed only when its own flow leaves.
-void churn_table(const std::vector<Hashes>& hashes, uint64_t live, int buckets_log2) {
+// with equal lifetimes. With move-back, a way freed in a bucket takes the oldest stash flow
+// that has the bucket as a candidate, so stash flows return to the table as ways free. With
+// relocation, a new flow whose two buckets are full first moves one resident of either bucket
+// to that resident's other bucket if it has a free way.
+struct ChurnResult {
+  uint64_t replaced = 0;
+  uint64_t stash_inserts = 0;
+  uint64_t stash_used = 0;
+  uint64_t max_stash = 0;
+  uint64_t moved_back = 0;
+  uint64_t relocated = 0;
+  uint64_t table_full = 0;
+};
+
+ChurnResult churn_table(const std::vector<Hashes>& hashes, uint64_t live, int buckets_log2, bool move_back,
+                        bool relocate) {
   constexpr int32_t kInStash = -1;
   constexpr int32_t kRejected = -2;
   std::vector<uint8_t> fill(uint64_t(1) << buckets_log2, 0);
   std::vector<int32_t> where(hashes.size(), kRejected);
-  uint64_t stash_used = 0;
-  uint64_t max_stash = 0;
-  uint64_t stash_inserts = 0;
-  uint64_t table_full = 0;
+  std::vector<uint64_t> stash;  // flows in the stash, oldest first
+  std::vector<std::vector<uint64_t>> residents(relocate ? (size_t(1) << buckets_log2) : 0);
+  ChurnResult result;
+
+  auto bucket_a = [&](uint64_t flow) { return mw_ref::bucket_a(hashes[flow].hash1, buckets_log2); };
+  auto bucket_b = [&](uint64_t flow) { return mw_ref::bucket_b(hashes[flow].hash2, buckets_log2); };
+  auto enter = [&](uint32_t bucket, uint64_t flow) {
+    ++fill[bucket];
+    where[flow] = int32_t(bucket);
+    if (relocate) residents[bucket].push_back(flow);
+  };
+  auto leave = [&](uint32_t bucket, uint64_t flow) {
+    --fill[bucket];
+    if (!relocate) return;
+    std::vector<uint64_t>& list = residents[bucket];
+    for (uint64_t& resident : list)
+      if (resident == flow) {
+        resident = list.back();
+        list.pop_back();
+        return;
+      }
+  };
 
   for (uint64_t i = 0; i < hashes.size(); ++i) {
     if (i == live) {
-      std::printf("churn: filled %s flows, stash used %llu, table full %llu\n", with_commas(live).c_str(),
-                  static_cast<unsigned long long>(stash_used), static_cast<unsigned long long>(table_full));
-      stash_inserts = 0;
-      table_full = 0;
+      std::printf("churn: filled %s flows, stash used %zu, table full %llu\n", with_commas(live).c_str(),
+                  stash.size(), static_cast<unsigned long long>(result.table_full));
+      result.stash_inserts = 0;
+      result.table_full = 0;
     }
 
-    // oldest flow leaves
+    // oldest flow leaves, and its way may take a stash flow back
     if (i >= live) {
-      int32_t old = where[i - live];
-      if (old == kInStash)
-        --stash_used;
-      else if (old >= 0)
-        --fill[uint32_t(old)];
+      uint64_t old = i - live;
+      if (where[old] == kInStash) {
+        for (size_t e = 0; e < stash.size(); ++e)
+          if (stash[e] == old) {
+            stash.erase(stash.begin() + long(e));
+            break;
+          }
+      } else if (where[old] >= 0) {
+        uint32_t freed = uint32_t(where[old]);
+        leave(freed, old);
+        if (move_back) {
+          for (size_t e = 0; e < stash.size(); ++e) {
+            uint64_t flow = stash[e];
+            if (bucket_a(flow) == freed || bucket_b(flow) == freed) {
+              enter(freed, flow);
+              stash.erase(stash.begin() + long(e));
+              ++result.moved_back;
+              break;
+            }
+          }
+        }
+      }
     }
 
-    uint32_t a = mw_ref::bucket_a(hashes[i].hash1, buckets_log2);
-    uint32_t b = mw_ref::bucket_b(hashes[i].hash2, buckets_log2);
+    uint32_t a = bucket_a(i);
+    uint32_t b = bucket_b(i);
     uint32_t chosen = fill[b] < fill[a] ? b : a;
+    for (uint32_t bucket : {a, b}) {
+      if (!relocate || fill[chosen] < kWays) break;
+      for (uint64_t resident : residents[bucket]) {
+        uint32_t other = bucket_a(resident) == bucket ? bucket_b(resident) : bucket_a(resident);
+        if (fill[other] < kWays) {
+          leave(bucket, resident);
+          enter(other, resident);
+          chosen = bucket;
+          ++result.relocated;
+          break;
+        }
+      }
+    }
     if (fill[chosen] < kWays) {
-      ++fill[chosen];
-      where[i] = int32_t(chosen);
-    } else if (stash_used < kStashEntries) {
-      ++stash_used;
-      ++stash_inserts;
+      enter(chosen, i);
+    } else if (stash.size() < kStashEntries) {
+      stash.push_back(i);
+      ++result.stash_inserts;
       where[i] = kInStash;
-      if (stash_used > max_stash) max_stash = stash_used;
+      if (stash.size() > result.max_stash) result.max_stash = stash.size();
     } else {
-      ++table_full;
+      ++result.table_full;
     }
   }
 
   std::array<uint64_t, kWays + 1> fill_count{};
   for (uint8_t count : fill) ++fill_count[count];
-  uint64_t replaced = hashes.size() > live ? hashes.size() - live : 0;
-  std::printf("churn: %s replacements, stash inserts %llu, stash used %llu (max %llu), table full %s (%.3f%%)"
-              ", buckets with 0-4 flows %llu %llu %llu %llu %llu\n",
-              with_commas(replaced).c_str(), static_cast<unsigned long long>(stash_inserts),
-              static_cast<unsigned long long>(stash_used), static_cast<unsigned long long>(max_stash),
-              with_commas(table_full).c_str(), replaced ? 100.0 * double(table_full) / double(replaced) : 0.0,
+  result.replaced = hashes.size() > live ? hashes.size() - live : 0;
+  result.stash_used = stash.size();
+  std::printf("churn%s%s: %s replacements, stash inserts %llu, moved back %llu, relocated %llu, stash used %llu "
+              "(max %llu), table full %s (%.3f%%), buckets with 0-4 flows %llu %llu %llu %llu %llu\n",
+              move_back ? " with move-back" : "", relocate ? " and relocation" : "",
+              with_commas(result.replaced).c_str(), static_cast<unsigned long long>(result.stash_inserts),
+              static_cast<unsigned long long>(result.moved_back), static_cast<unsigned long long>(result.relocated),
+              static_cast<unsigned long long>(result.stash_used), static_cast<unsigned long long>(result.max_stash),
+              with_commas(result.table_full).c_str(),
+              result.replaced ? 100.0 * double(result.table_full) / double(result.replaced) : 0.0,
               static_cast<unsigned long long>(fill_count[0]), static_cast<unsigned long long>(fill_count[1]),
               static_cast<unsigned long long>(fill_count[2]), static_cast<unsigned long long>(fill_count[3]),
               static_cast<unsigned long long>(fill_count[4]));
+  return result;
 }
 
 }  // namespace
 
-// table_run [--seed N] [--churn FLOWS]
+// table_run [--seed N] [--churn FLOWS [--compare] [--relocate]]
 int main(int argc, char** argv) {
   uint64_t base_seed = 0;
   uint64_t churn_flows = 0;
-  for (int i = 1; i + 1 < argc; i += 2) {
+  bool compare = false;
+  bool relocate = false;
+  for (int i = 1; i < argc; ++i) {
     std::string option = argv[i];
-    if (option == "--seed")
-      base_seed = std::stoull(argv[i + 1]);
-    else if (option == "--churn")
-      churn_flows = std::stoull(argv[i + 1]);
+    if (option == "--seed" && i + 1 < argc)
+      base_seed = std::stoull(argv[++i]);
+    else if (option == "--churn" && i + 1 < argc)
+      churn_flows = std::stoull(argv[++i]);
+    else if (option == "--compare")
+      compare = true;
+    else if (option == "--relocate")
+      relocate = true;
   }
   auto start = std::chrono::steady_clock::now();
   bool ok = true;
   std::vector<Hashes> hashes;
 
-  // replacement run at 4M, not part of the test
+  // replacement run at 4M with move-back, which must see no table-full event
   if (churn_flows > 0) {
     uint64_t live = uint64_t(1) << 22;
     bool hashes_ok = make_flows(live + churn_flows, base_seed * 16 + 4, 32768, hashes);
-    churn_table(hashes, live, 21);
-    return hashes_ok ? 0 : 1;
+    if (compare) churn_table(hashes, live, 21, false, false);
+    ChurnResult result = churn_table(hashes, live, 21, true, relocate);
+    std::printf("RESULT churn_table_full_4M %llu flows\n", static_cast<unsigned long long>(result.table_full));
+    std::printf("run time %.1f s\n", std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count());
+    bool pass = hashes_ok && result.table_full == 0;
+    std::printf("%s %s\n", pass ? "PASS" : "FAIL", relocate ? "churn-relocate" : "test-churn");
+    return pass ? 0 : 1;
   }
 
   // two choices at the three sizes

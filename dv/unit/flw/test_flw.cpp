@@ -246,6 +246,11 @@ class Bench {
   // driver
   int drv_state = 0;  // 0 idle, 1 START offered, 2 gap, 3 END offered
   int credits = 0;    // park credits held on the mw_prs side
+  // mw_tro's side of the decision channel: one DRAIN_PASS per START that left with a slot,
+  // sent some cycles after its END, and the STARTs per slot still without one
+  std::deque<std::pair<uint64_t, int>> passq;
+  std::vector<int> slot_inflight = std::vector<int>(kSlots, 0);
+  uint64_t pass_last = 0;
   int least_credits = 1 << 30;
   bool credits_loaded = false;
   int drv_gap = 0;
@@ -468,6 +473,9 @@ void Bench::reset_models() {
   }
   ref.clear(1 << cfg.buckets_log2);
   drv_state = 0;
+  passq.clear();
+  slot_inflight.assign(kSlots, 0);
+  pass_last = 0;
   credits = 0;
   credits_loaded = false;
   slots.assign(kSlots, Slot());
@@ -519,6 +527,17 @@ void Bench::new_packet(Packet& p, int forced_flow) {
 }
 
 void Bench::drive_inputs() {
+  // decision channel
+  top->drain_valid = 0;
+  top->drain_kind = 0;
+  top->drain_slot = 0;
+  if (top->rst_n && !passq.empty() && passq.front().first <= now) {
+    top->drain_valid = 1;
+    top->drain_slot = passq.front().second;
+    slot_inflight[passq.front().second]--;
+    passq.pop_front();
+  }
+
   // upstream records
   top->up_valid = 0;
   if (!top->rst_n) {
@@ -850,6 +869,7 @@ void Bench::on_record() {
 
   if (type == kEvict) {
     evicts++;
+    if (slot_inflight[slot] != 0) fail("EVICT of a slot with a START before its DRAIN_PASS", slot);
     Slot& s = slots[slot];
     if (!s.valid) {
       fail("EVICT of an empty slot", slot);
@@ -925,6 +945,7 @@ void Bench::on_record() {
       if (chg != (f.epoch != p.epoch)) fail("EPOCH_CHG flag", p.epoch, f.epoch);
       s.first = false;
       hits += (st == kFlwHit);
+      slot_inflight[slot]++;
     } else if (st == kFlwFull) {
       fulls++;
       if (f.in_table) fail("table-full outcome for a flow in the table", p.flow);
@@ -951,6 +972,10 @@ void Bench::on_record() {
       if (d[i] != p.end[i]) fail("END fields changed", i);
     bool has_slot = (cur_status == kFlwHit || cur_status == kFlwNew || cur_status == kFlwFilled);
     if (has_slot && slot != cur_slot) fail("END slot differs from START", slot, cur_slot);
+    if (has_slot) {
+      pass_last = std::max(pass_last, now + 1 + rng() % 120);
+      passq.push_back({pass_last, cur_slot});
+    }
     if (has_slot && p.good) {
       Flow& f = flows[p.flow];
       Slot& s = slots[slot];

@@ -56,6 +56,7 @@ each make target prints them as `RESULT <name> <value> <unit>`.
 | Verdict latency, in order, context hit, MAC at line rate | 256 cycles | 93 cycles at most | `make test-top-latency` |
 | False candidates, random payload, 16,384 strings' Bloom filters loaded | 0.08 a cycle | 0.046 a cycle | `make test-top-false` |
 | Flows at 4M filled with two choices and a 256-flow stash (C++ table run) | no table-full event | 0 table-full events, 56 stash entries | `make test-dr3` |
+| 4M flows replaced oldest first, 8M replacements, stash flows moved back (C++ table run) | no table-full event | 11,298 table-full events (0.135%), a known failure | `make test-churn` |
 | False candidates a cycle, 16,384 strings, random payload (model of the Bloom stage) | at most 0.08 | 0.048 | `make test-dr13-model` |
 | mw_flw back-to-back hits | one packet every 2 cycles | 2.000 cycles a packet | `make test-flw` |
 | mw_pbf writes of 64- to 73-byte frames | one frame every 2.69 cycles | 2.00 cycles a frame | `make test-pbf` |
