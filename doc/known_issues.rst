@@ -47,10 +47,12 @@ Features not built
        ``HOLD`` is 1, because without it no DRAIN_PASS arrives. The table holds 32 slots. The
        rule that the DRAIN_PASS comes at the decision on the frame's END is decision 17 of
        ``flow_protocol.rst``.
-   * - Draining flows in mw_flw (DRAIN_MARK, DRAIN_END, drain lists), FLUSH lookup by flow
-       index, eviction of a flow with held segments
-     - Not built in mw_flw. ``drain_*`` messages other than DRAIN_PASS are ignored, and
-       ``flush_ready`` stays 0.
+   * - Draining flows in mw_flw at the top level
+     - Built behind ``DRAINS`` and tested in ``test-flw`` with a testbench in mw_tro's place.
+       At the top level ``DRAINS`` is 0 until mw_tro's ``HOLD`` is 1, and the top-level drain
+       cases have not run.
+   * - FLUSH lookup by flow index, eviction of a flow with held segments
+     - Not built in mw_flw. ``flush_ready`` stays 0.
    * - Pending chains across segments
      - Not built. A string that crosses a segment boundary is found only when its anchor ends
        after the boundary. Other candidates are dropped and counted as ``VER_CUT``.

@@ -113,6 +113,28 @@ The decision stage searches it for the four ways of its set and adds the START a
 which is counted as it leaves. A START waits at stage 3 while the table is full. mw_top sets
 ``DRAINS`` to 0 until mw_tro sends DRAIN_PASS messages (its ``HOLD`` parameter).
 
+Draining flows
+--------------
+
+A draining flow keeps a handler on its way, so its MAC packets park on that handler's list
+by the ordinary rule and its way is never a victim. We call it the drain handler. DRAIN_MARK
+and DRAIN_END from mw_tro wait in a 16-entry queue and enter the pipeline as one operation
+each, between packets. At the decision stage a mark does one of the following:
+
+* The way has a handler in dispatch (the flow's miss handler still replaying, or a drain
+  handler releasing its list). That handler stops replaying and becomes the drain handler.
+* The way holds the flow and has no handler. A free handler is attached to the way in the
+  row write and becomes the drain handler. It holds no bucket. Without a free handler the
+  mark stays at the head of the queue and is tried again 15 cycles later.
+
+An end lets the drain handler replay its list in order, and the handler is freed when the
+list is empty, like a miss handler. New MAC packets of the flow keep parking behind the
+list until then. A mark during the release stops it again. Re-injected frames (``ST_REINJ``)
+pass the drain handler and the wait list and leave with the flow's slot. The slot of a
+queued mark counts as in flight, because the DRAIN_PASS messages behind the mark take effect
+at once. A mark or end for a way that no longer holds a draining or dispatching flow is
+dropped, and the bound checker asserts against it.
+
 Miss handlers
 -------------
 
@@ -315,11 +337,10 @@ before mw_flw.
 Not built yet
 -------------
 
-* Draining flows (DRAIN_MARK and DRAIN_END with drain lists), aging, stash move-back, the
-  eviction of a flow with held segments and FLUSH lookup by flow index. ``flush_ready`` is
-  held low. The handler, bucket ownership and park-list structure they will use is in place.
-* With draining flows, a draining way is not a victim candidate, and drains end only through
-  re-injected frames. The wait list keeps the input open for them.
+* Aging, stash move-back, the eviction of a flow with held segments and FLUSH lookup by flow
+  index. ``flush_ready`` is held low.
+* A re-injected frame whose flow is not cached is looked up like a MAC frame. The protocol
+  says this never happens, and no check asserts it yet.
 
 Verification
 ------------
@@ -334,7 +355,7 @@ apart from the RTL structure (the transaction-level reference model in ``dv/mode
 the whole block). At the end of each run the directory in DRAM is compared
 with that model way by way.
 
-Thirteen runs on fixed seeds cover one flow, back-to-back hits at line rate, random traffic
+Fifteen runs on fixed seeds cover one flow, back-to-back hits at line rate, random traffic
 with backpressure, a table that fills, read errors, a reset in mid-traffic, a reset during the
 directory sweep, errors with a reset, a congested read-request channel, B responses delayed
 by 2,000 cycles against 400 ns reads (the re-fetch and bucket-release cases of the protocol
@@ -344,7 +365,12 @@ at once) and misses wait on the wait list. The testbench plays mw_prs's part of 
 credit in every run, and mw_tro's part of the decision channel: it sends one DRAIN_PASS for
 every START delivered with a slot, 1 to 120 cycles after that packet's END. It fails a run
 when an EVICT names a slot that has a delivered START without its DRAIN_PASS yet. With the
-in-flight guard removed from the victim choice, 186 such EVICTs are reported. It offers a START only with a credit, and at the end of a run every
+in-flight guard removed from the victim choice, 186 such EVICTs are reported. Two runs start
+a drain at one good END with a slot in ten, with the DRAIN_MARK ahead of that END's
+DRAIN_PASS, and end it 100 to 600 cycles later. They check that no draining slot is evicted
+and that packets stay in order, and they fail unless some packets taken during a drain leave
+only after it ends (710 such packets in 236 drains in the ``drains`` run). One of them
+resets the unit in mid-traffic. It offers a START only with a credit, and at the end of a run every
 credit must have come back. A START is offered from the first cycle after each reset. The
 downstream model changes a static field of other units only when it sets
 ``ev_static_dirty``, so a lost static beat shows at the next FILL.

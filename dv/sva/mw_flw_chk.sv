@@ -43,7 +43,11 @@ module mw_flw_chk #(
     input logic        wait_join,
     input logic        retry_stay,
     input logic        park_short,
-    input logic        pass_unknown
+    input logic        pass_unknown,
+    input logic        drain_push,
+    input logic        drain_room,
+    input logic        drain_decided,
+    input logic        drain_stale
 );
 
   default clocking @(posedge clk);
@@ -142,6 +146,15 @@ module mw_flw_chk #(
   // Every DRAIN_PASS matches a START counted in flight
   a_pass_known :
   assert property (!pass_unknown);
+
+  // DRAIN_MARK and DRAIN_END are never lost, and each names a flow that is cached and, for
+  // an end, draining
+  a_drain_room :
+  assert property (drain_push |-> drain_room);
+  a_drain_known :
+  assert property (drain_decided |-> !drain_stale);
+  c_drain :
+  cover property (drain_decided);
   c_retry_stay :
   cover property (retry_stay);
 
@@ -411,7 +424,11 @@ bind mw_flw mw_flw_chk #(
     .wait_join     (s2_advance && s2_wait_join),
     .retry_stay    (retry_done && s2_retry_stay),
     .park_short    (s2_valid && s2_op == 3'd0 && s2_park && !park_free_valid),
-    .pass_unknown  (inflight_pass_unknown)
+    .pass_unknown  (inflight_pass_unknown),
+    .drain_push    (drain_push),
+    .drain_room    (drain_room),
+    .drain_decided (drain_decided),
+    .drain_stale   (drain_stale)
 );
 
 bind mw_flw_miss mw_flw_miss_chk #(

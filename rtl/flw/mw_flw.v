@@ -208,6 +208,7 @@ module mw_flw (
   localparam [2:0] OP_INVALIDATE = 3'd4;
   localparam [2:0] OP_RETRY_START = 3'd5;
   localparam [2:0] OP_RETRY_END = 3'd6;
+  localparam [2:0] OP_DRAIN = 3'd7;
   localparam [7:0] RETRY_BACKOFF = 8'd15;
 
   // Park lists: one per handler, then the wait list
@@ -225,6 +226,7 @@ module mw_flw (
   wire [H-1:0] handler_fail;
   wire [H-1:0] handler_dram_err;
   wire [H-1:0] handler_replay;
+  wire [H-1:0] handler_draining;
   wire [H-1:0] handler_done;
   wire [H-1:0] handler_inv_req;
   wire handler_free_any;
@@ -291,11 +293,78 @@ module mw_flw (
   wire s2_retry_stay;
   wire wait_ready = (retry_wait == 8'd0) && handler_free_any;
 
+  // DRAIN_MARK and DRAIN_END wait in a queue for the pipeline, and a mark that found no free
+  // handler is tried again after a pause. The slot of a queued mark is kept from being a
+  // victim, because the DRAIN_PASS messages behind the mark take effect at once.
+  localparam integer DQ = 16;
+  localparam integer DQ_W = 4;
+  localparam [DQ_W-1:0] DQ_ONE = 1;
+  wire drain_push = (DRAINS != 0) && drain_valid && (drain_kind != DRAIN_PASS);
+  wire drain_pop;
+  reg [DQ-1:0] drain_used;
+  reg [DQ-1:0] drain_is_mark;
+  reg [REC_SLOT_W-1:0] drain_queue_slot[0:DQ-1];
+  reg [DQ_W-1:0] drain_first;
+  reg [DQ_W-1:0] drain_next;
+  reg drain_busy;
+  reg [7:0] drain_wait;
+  wire drain_done;
+  wire drain_stay;
+  wire drain_alloc;
+  wire drain_hold;
+  wire drain_release;
+  wire drain_stale;
+  wire [H_W-1:0] drain_handler;
+  wire drain_decided;
+  wire drain_room = !drain_used[drain_next];
+  wire drain_head_valid = drain_used[drain_first];
+  wire [REC_SLOT_W:0] drain_head = {drain_is_mark[drain_first], drain_queue_slot[drain_first]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_used  <= {DQ{1'b0}};
+      drain_first <= {DQ_W{1'b0}};
+      drain_next  <= {DQ_W{1'b0}};
+    end else begin
+      if (drain_pop) begin
+        drain_used[drain_first] <= 1'b0;
+        drain_first <= drain_first + DQ_ONE;
+      end
+      if (drain_push && drain_room) begin
+        drain_used[drain_next] <= 1'b1;
+        drain_next <= drain_next + DQ_ONE;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (drain_push && drain_room) begin
+      drain_is_mark[drain_next] <= (drain_kind == DRAIN_MARK);
+      drain_queue_slot[drain_next] <= drain_slot;
+    end
+  end
+
+  // Ways of the decision stage's set named by a queued mark
+  wire [SET_W-1:0] s2_set;
+  reg [3:0] drain_marked;
+  integer i7;
+  always @* begin
+    drain_marked = 4'd0;
+    for (i7 = 0; i7 < DQ; i7 = i7 + 1) begin
+      if (drain_used[i7] && drain_is_mark[i7] && (drain_queue_slot[i7][2+:SET_W] == s2_set)) begin
+        drain_marked[drain_queue_slot[i7][1:0]] = 1'b1;
+      end
+    end
+  end
+
+  wire drain_ready = drain_head_valid && !drain_busy && (drain_wait == 8'd0);
   wire boundary = !up_open && !replay_open;
   wire take_inv = running && boundary && inv_any;
-  wire take_replay = running && (replay_open || (boundary && !inv_any)) && replay_valid;
-  wire take_up = running && (up_open || (boundary && !inv_any && !replay_valid));
-  wire in_valid = take_inv || take_replay || (take_up && up_valid);
+  wire take_drain = running && boundary && !inv_any && drain_ready;
+  wire take_replay = running && (replay_open || (boundary && !inv_any && !drain_ready)) &&
+      replay_valid;
+  wire take_up = running && (up_open || (boundary && !inv_any && !drain_ready && !replay_valid));
+  wire in_valid = take_inv || take_drain || take_replay || (take_up && up_valid);
   wire accept = in_valid && s1_room;
   assign up_ready = take_up && s1_room;
   wire replay_ready = take_replay && s1_room;
@@ -338,6 +407,11 @@ module mw_flw (
       in_op = OP_INVALIDATE;
       in_slot = handler_slot[inv_handler*REC_SLOT_W+:REC_SLOT_W];
       in_handler = inv_handler;
+    end else if (take_drain) begin
+      in_op   = OP_DRAIN;
+      in_data = {REC_DATA_W{1'b0}};
+      in_slot = drain_head[REC_SLOT_W-1:0];
+      in_new  = drain_head[REC_SLOT_W];
     end else if (take_replay && replay_wait) begin
       in_op   = replay_end ? OP_RETRY_END : OP_RETRY_START;
       in_data = replay_data;
@@ -351,9 +425,10 @@ module mw_flw (
   end
 
   wire in_flow_packet = (in_data[ST_PSTAT_LSB+:ST_PSTAT_W] == PSTAT_OK) && in_data[ST_FLOWPKT_LSB];
+  wire in_by_slot = (in_op == OP_INVALIDATE) || (in_op == OP_DRAIN);
   wire in_set_read = (((in_op == OP_START) || (in_op == OP_RETRY_START)) && in_flow_packet) ||
-      (in_op == OP_INVALIDATE);
-  wire [SET_W-1:0] in_set = (in_op == OP_INVALIDATE) ? in_slot[2+:SET_W] :
+      in_by_slot;
+  wire [SET_W-1:0] in_set = in_by_slot ? in_slot[2+:SET_W] :
       in_data[ST_HASH1_LSB+HASH_W-SET_W+:SET_W];
 
   always @(posedge clk or negedge rst_n) begin
@@ -393,7 +468,6 @@ module mw_flw (
   wire s2_dispatch_hit;
   wire s2_wait_join;
   wire [P_W-1:0] s2_entry;
-  wire [SET_W-1:0] s2_set;
   wire [3:0] way_busy;
   wire [H_W-1:0] hit_handler;
   wire victim_evict;
@@ -443,6 +517,15 @@ module mw_flw (
       .s2_entry(s2_entry),
       .s2_set(s2_set),
       .way_busy(way_busy),
+      .handler_replay(handler_replay),
+      .handler_draining(handler_draining),
+      .drain_done(drain_done),
+      .drain_stay(drain_stay),
+      .drain_alloc(drain_alloc),
+      .drain_hold(drain_hold),
+      .drain_release(drain_release),
+      .drain_stale(drain_stale),
+      .drain_handler(drain_handler),
       .hit_handler(hit_handler),
       .victim_evict(victim_evict),
       .victim_key(victim_key),
@@ -497,6 +580,9 @@ module mw_flw (
       if (alloc_valid) begin
         handler_first[handler_free_index] <= 1'b1;
       end
+      if (drain_decided && drain_alloc) begin
+        handler_first[drain_handler] <= 1'b0;
+      end
     end
   end
 
@@ -511,6 +597,28 @@ module mw_flw (
       retry_wait <= RETRY_BACKOFF;
     end else if (retry_wait != 8'd0) begin
       retry_wait <= retry_wait - 8'd1;
+    end
+  end
+
+  // Drain message in the pipeline, and its result
+  assign drain_decided = s2_advance && (s2_op == OP_DRAIN);
+  assign drain_pop = drain_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_busy <= 1'b0;
+      drain_wait <= 8'd0;
+    end else begin
+      if (accept && take_drain) begin
+        drain_busy <= 1'b1;
+      end else if (drain_decided) begin
+        drain_busy <= 1'b0;
+      end
+      if (drain_decided && drain_stay) begin
+        drain_wait <= RETRY_BACKOFF;
+      end else if (drain_wait != 8'd0) begin
+        drain_wait <= drain_wait - 8'd1;
+      end
     end
   end
 
@@ -559,7 +667,7 @@ module mw_flw (
       s3_evict <= 1'b0;
     end else begin
       if (s2_advance) begin
-        s3_valid <= (s2_op != OP_INVALIDATE) && !s2_retry_stay;
+        s3_valid <= (s2_op != OP_INVALIDATE) && (s2_op != OP_DRAIN) && !s2_retry_stay;
         s3_wait <= s2_wait_join;
         s3_op <= s2_op;
         s3_park <= s2_park;
@@ -680,7 +788,7 @@ module mw_flw (
   wire [SET_W-1:0] s3_set = s3_slot[2+:SET_W];
   wire [3:0] s3_way_bit = 4'b0001 << s3_slot[1:0];
   wire [3:0] s3_busy = (s3_valid && s3_counted && (s3_set == s2_set)) ? s3_way_bit : 4'd0;
-  assign way_busy = inflight_busy | s3_busy;
+  assign way_busy = inflight_busy | s3_busy | drain_marked;
 
   generate
     if (DRAINS != 0) begin : g_inflight
@@ -788,93 +896,99 @@ module mw_flw (
       .PENDING_EVICTS(PENDING_EVICTS),
       .STASH_ENTRIES (STASH_ENTRIES)
   ) u_miss (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .alloc_valid       (alloc_valid),
-      .alloc_handler     (handler_free_index),
-      .alloc_bucket_a    (alloc_bucket_a),
-      .alloc_bucket_b    (alloc_bucket_b),
-      .alloc_fingerprint (alloc_fingerprint),
-      .alloc_slot        (s2_lookup_slot),
-      .alloc_epoch       (s2_data[ST_EPOCH_LSB+:EPOCH_W]),
-      .alloc_key         (s2_data[ST_KEY_LSB+:KEY_W]),
-      .alloc_slot_ready  (!victim_evict),
-      .handler_active    (handler_active),
-      .handler_gen       (handler_gen),
-      .handler_slot      (handler_slot),
-      .handler_new       (handler_new),
-      .handler_fail      (handler_fail),
-      .handler_dram_err  (handler_dram_err),
-      .handler_replay    (handler_replay),
-      .handler_done      (handler_done),
-      .handler_inv_req   (handler_inv_req),
-      .free_any          (handler_free_any),
-      .free_index        (handler_free_index),
-      .slot_ready_valid  (slot_ready_valid),
-      .slot_ready_handler(head_handler),
-      .fill_valid        (fill_valid),
-      .fill_ready        (fill_ready),
-      .fill_slot         (fill_slot),
-      .fill_flow         (fill_flow),
-      .fill_handler      (fill_handler),
-      .fill_data         (fill_data),
-      .fill_epoch        (fill_epoch),
-      .fill_tick         (fill_tick),
-      .fill_new          (fill_new),
-      .inv_done_valid    (inv_done_valid),
-      .inv_done_handler  (s2_handler),
-      .release_valid     (release_valid),
-      .release_handler   (release_handler),
-      .pev_alloc_valid   (pev_alloc_valid),
-      .pev_alloc_flow    (si_rd_data[SI_FLOW+:IX_W]),
-      .pev_alloc_static  (si_rd_data[SI_DIRTY]),
-      .pev_room          (pev_room),
-      .mem_rd_valid      (mem_rd_valid),
-      .mem_rd_ready      (mem_rd_ready),
-      .mem_rd_addr       (mem_rd_addr),
-      .mem_rd_len        (mem_rd_len),
-      .mem_rd_tag        (mem_rd_tag),
-      .mem_rdat_valid    (mem_rdat_valid),
-      .mem_rdat_data     (mem_rdat_data),
-      .mem_rdat_tag      (mem_rdat_tag),
-      .mem_rdat_last     (mem_rdat_last),
-      .mem_rdat_err      (mem_rdat_err),
-      .mem_rdat_free     (mem_rdat_free),
-      .mem_wr_valid      (mem_wr_valid),
-      .mem_wr_ready      (mem_wr_ready),
-      .mem_wr_addr       (mem_wr_addr),
-      .mem_wr_len        (mem_wr_len),
-      .mem_wr_tag        (mem_wr_tag),
-      .mem_wdat_valid    (mem_wdat_valid),
-      .mem_wdat_ready    (mem_wdat_ready),
-      .mem_wdat_data     (mem_wdat_data),
-      .mem_wdat_last     (mem_wdat_last),
-      .mem_b_valid       (mem_b_valid),
-      .mem_b_tag         (mem_b_tag),
-      .mem_b_err         (mem_b_err),
-      .ev_valid          (ev_valid),
-      .ev_ready          (ev_ready),
-      .ev_flow           (ev_flow),
-      .ev_ctx            (ev_ctx),
-      .ev_static_dirty   (ev_static_dirty),
-      .stg_valid         (stg_valid),
-      .stg_handler       (stg_handler),
-      .stg_line          (stg_line),
-      .stg_data          (stg_data),
-      .stage_done_valid  (stage_done_valid),
-      .stage_done_handler(stage_done_handler),
-      .dir_base          (dir_base),
-      .ctx_base          (ctx_base),
-      .set_base          (set_base),
-      .stash_base        (stash_base),
-      .buckets_log2      (buckets_log2),
-      .flow_start        (flow_start),
-      .tick              (tick),
-      .sweep_done        (sweep_done),
-      .event_new         (event_new),
-      .event_full        (event_full),
-      .event_dram_err    (event_dram_err),
-      .event_stash       (event_stash)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .alloc_valid        (alloc_valid),
+      .alloc_handler      (handler_free_index),
+      .alloc_bucket_a     (alloc_bucket_a),
+      .alloc_bucket_b     (alloc_bucket_b),
+      .alloc_fingerprint  (alloc_fingerprint),
+      .alloc_slot         (s2_lookup_slot),
+      .alloc_epoch        (s2_data[ST_EPOCH_LSB+:EPOCH_W]),
+      .alloc_key          (s2_data[ST_KEY_LSB+:KEY_W]),
+      .alloc_slot_ready   (!victim_evict),
+      .drain_alloc_valid  (drain_decided && drain_alloc),
+      .drain_hold_valid   (drain_decided && drain_hold),
+      .drain_release_valid(drain_decided && drain_release),
+      .drain_handler      (drain_handler),
+      .drain_slot         (s2_slot),
+      .handler_draining   (handler_draining),
+      .handler_active     (handler_active),
+      .handler_gen        (handler_gen),
+      .handler_slot       (handler_slot),
+      .handler_new        (handler_new),
+      .handler_fail       (handler_fail),
+      .handler_dram_err   (handler_dram_err),
+      .handler_replay     (handler_replay),
+      .handler_done       (handler_done),
+      .handler_inv_req    (handler_inv_req),
+      .free_any           (handler_free_any),
+      .free_index         (handler_free_index),
+      .slot_ready_valid   (slot_ready_valid),
+      .slot_ready_handler (head_handler),
+      .fill_valid         (fill_valid),
+      .fill_ready         (fill_ready),
+      .fill_slot          (fill_slot),
+      .fill_flow          (fill_flow),
+      .fill_handler       (fill_handler),
+      .fill_data          (fill_data),
+      .fill_epoch         (fill_epoch),
+      .fill_tick          (fill_tick),
+      .fill_new           (fill_new),
+      .inv_done_valid     (inv_done_valid),
+      .inv_done_handler   (s2_handler),
+      .release_valid      (release_valid),
+      .release_handler    (release_handler),
+      .pev_alloc_valid    (pev_alloc_valid),
+      .pev_alloc_flow     (si_rd_data[SI_FLOW+:IX_W]),
+      .pev_alloc_static   (si_rd_data[SI_DIRTY]),
+      .pev_room           (pev_room),
+      .mem_rd_valid       (mem_rd_valid),
+      .mem_rd_ready       (mem_rd_ready),
+      .mem_rd_addr        (mem_rd_addr),
+      .mem_rd_len         (mem_rd_len),
+      .mem_rd_tag         (mem_rd_tag),
+      .mem_rdat_valid     (mem_rdat_valid),
+      .mem_rdat_data      (mem_rdat_data),
+      .mem_rdat_tag       (mem_rdat_tag),
+      .mem_rdat_last      (mem_rdat_last),
+      .mem_rdat_err       (mem_rdat_err),
+      .mem_rdat_free      (mem_rdat_free),
+      .mem_wr_valid       (mem_wr_valid),
+      .mem_wr_ready       (mem_wr_ready),
+      .mem_wr_addr        (mem_wr_addr),
+      .mem_wr_len         (mem_wr_len),
+      .mem_wr_tag         (mem_wr_tag),
+      .mem_wdat_valid     (mem_wdat_valid),
+      .mem_wdat_ready     (mem_wdat_ready),
+      .mem_wdat_data      (mem_wdat_data),
+      .mem_wdat_last      (mem_wdat_last),
+      .mem_b_valid        (mem_b_valid),
+      .mem_b_tag          (mem_b_tag),
+      .mem_b_err          (mem_b_err),
+      .ev_valid           (ev_valid),
+      .ev_ready           (ev_ready),
+      .ev_flow            (ev_flow),
+      .ev_ctx             (ev_ctx),
+      .ev_static_dirty    (ev_static_dirty),
+      .stg_valid          (stg_valid),
+      .stg_handler        (stg_handler),
+      .stg_line           (stg_line),
+      .stg_data           (stg_data),
+      .stage_done_valid   (stage_done_valid),
+      .stage_done_handler (stage_done_handler),
+      .dir_base           (dir_base),
+      .ctx_base           (ctx_base),
+      .set_base           (set_base),
+      .stash_base         (stash_base),
+      .buckets_log2       (buckets_log2),
+      .flow_start         (flow_start),
+      .tick               (tick),
+      .sweep_done         (sweep_done),
+      .event_new          (event_new),
+      .event_full         (event_full),
+      .event_dram_err     (event_dram_err),
+      .event_stash        (event_stash)
   );
 
   mw_flw_park #(
@@ -949,7 +1063,8 @@ module mw_flw (
   // channel has none either. The park free count and the unknown-PASS flag are read by the
   // bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = &{1'b0, park_free_count, inflight_pass_unknown, inflight_take, up_slot, up_flow, up_tag, ev_slot, drain_valid, drain_kind, drain_slot,
+  wire unused_inputs = &{1'b0, park_free_count, inflight_pass_unknown, inflight_take, drain_room,
+                         drain_stale, up_slot, up_flow, up_tag, ev_slot, drain_valid, drain_kind, drain_slot,
                          drain_flow, flush_valid, flush_flow, flush_kind,
                          idle_timeout, close_timeout, aging_rate};
   /* verilator lint_on UNUSEDSIGNAL */

@@ -64,6 +64,15 @@ module mw_flw_lookup (
     s2_entry,
     s2_set,
     way_busy,
+    handler_replay,
+    handler_draining,
+    drain_done,
+    drain_stay,
+    drain_alloc,
+    drain_hold,
+    drain_release,
+    drain_stale,
+    drain_handler,
     fill_pick,
     fill_take,
     fill_slot,
@@ -111,6 +120,7 @@ module mw_flw_lookup (
   localparam [2:0] OP_INVALIDATE = 3'd4;
   localparam [2:0] OP_RETRY_START = 3'd5;
   localparam [2:0] OP_RETRY_END = 3'd6;
+  localparam [2:0] OP_DRAIN = 3'd7;
   localparam [SET_W:0] SETS_COUNT = SETS[SET_W:0];
 
   input wire clk;
@@ -152,6 +162,15 @@ module mw_flw_lookup (
   output wire [P_W-1:0] s2_entry;
   output reg [SET_W-1:0] s2_set;
   input wire [3:0] way_busy;
+  input wire [H-1:0] handler_replay;
+  input wire [H-1:0] handler_draining;
+  output wire drain_done;
+  output wire drain_stay;
+  output wire drain_alloc;
+  output wire drain_hold;
+  output wire drain_release;
+  output wire drain_stale;
+  output wire [H_W-1:0] drain_handler;
   input wire accept;
   input wire [2:0] in_op;
   input wire [REC_DATA_W-1:0] in_data;
@@ -324,7 +343,9 @@ module mw_flw_lookup (
 
   // Way state of the set: hits, handlers on ways, victim and the updated row
   wire [3:0] way_pending;
+  wire [3:0] way_occupied;
   wire [4*H_W-1:0] way_handlers;
+  wire s2_attach;
   wire s2_is_hit;
   wire [1:0] s2_hit_way;
   wire victim_found;
@@ -349,6 +370,8 @@ module mw_flw_lookup (
       .insert        (s2_miss),
       .invalidate    (s2_op == OP_INVALIDATE),
       .invalid_way   (s2_slot[1:0]),
+      .attach        (s2_attach),
+      .way_occupied  (way_occupied),
       .way_pending   (way_pending),
       .way_handlers  (way_handlers),
       .is_hit        (s2_is_hit),
@@ -370,14 +393,16 @@ module mw_flw_lookup (
   wire s2_retry = (s2_op == OP_RETRY_START);
   wire miss_ready = handler_free_any && victim_found && (!victim_evict || pev_room);
   wire s2_miss_short = s2_lookup && !s2_is_hit && !miss_ready;
-  assign s2_start = s2_new_start || s2_retry;
+  assign s2_start  = s2_new_start || s2_retry;
   assign s2_lookup = s2_start && s2_flow_packet;
+  wire s2_reinj = s2_data[ST_REINJ_LSB];
   assign s2_wait_join = s2_new_start && s2_flow_packet &&
-      ((s2_waiting != {WAIT_W{1'b0}}) || s2_miss_short);
+      (((s2_waiting != {WAIT_W{1'b0}}) && !s2_reinj) || s2_miss_short);
   assign s2_retry_stay = s2_retry && s2_miss_short;
   wire s2_decided = s2_lookup && !s2_wait_join && !s2_retry_stay;
-  assign s2_park_hit = s2_decided && s2_is_hit && way_pending[s2_hit_way];
-  assign s2_dispatch_hit = s2_decided && s2_is_hit && !way_pending[s2_hit_way];
+  // Re-injected frames of a draining flow pass its drain handler
+  assign s2_park_hit = s2_decided && s2_is_hit && way_pending[s2_hit_way] && !s2_reinj;
+  assign s2_dispatch_hit = s2_decided && s2_is_hit && (!way_pending[s2_hit_way] || s2_reinj);
   assign s2_miss = s2_decided && !s2_is_hit;
   assign s2_park = s2_park_hit || s2_miss || s2_wait_join;
 
@@ -409,10 +434,28 @@ module mw_flw_lookup (
   wire s2_end_commit = s2_valid && s2_end && !cur_parked && cur_has_slot && s2_end_good;
   assign s2_end_write_wait = s2_end_commit && fill_pick;
 
+  // Drain marks and ends. A mark attaches a new drain handler to the flow's way, or stops the
+  // replay of the handler already on it. An end lets the drain handler replay its list. A
+  // message for a way that no longer holds a draining or dispatching flow is dropped.
+  wire s2_drain = (s2_op == OP_DRAIN);
+  wire s2_drain_mark = s2_drain && s2_new;
+  wire [1:0] drain_way = s2_slot[1:0];
+  wire drain_pending = way_pending[drain_way];
+  assign drain_handler = drain_pending ? way_handlers[drain_way*H_W+:H_W] : handler_free_index;
+  wire drain_free_way = way_occupied[drain_way] && !drain_pending;
+  assign drain_hold = s2_drain_mark && drain_pending &&
+      (handler_replay[drain_handler] || handler_draining[drain_handler]);
+  assign drain_release = s2_drain && !s2_new && drain_pending && handler_draining[drain_handler];
+  assign drain_stay = s2_drain_mark && drain_free_way && !handler_free_any;
+  assign drain_alloc = s2_drain_mark && drain_free_way && handler_free_any;
+  assign drain_stale = s2_drain && !drain_hold && !drain_release && !drain_stay && !drain_alloc;
+  assign drain_done = s2_advance && s2_drain && !drain_stay;
+  assign s2_attach = drain_alloc;
+
   // A frame that joins the wait list leaves the ways as they are
   wire [ROW_W-1:0] s2_row_ways = s2_wait_join ? s2_row[ROW_W-1:0] : s2_new_row;
-  assign set_wr_en = clear_done ? (s2_advance && s2_set_read && !s2_retry_stay) :
-      !clear_index[SET_W];
+  assign set_wr_en = clear_done ? (s2_advance && s2_set_read && !s2_retry_stay &&
+                                   (!s2_drain || drain_alloc)) : !clear_index[SET_W];
   assign set_wr_addr = clear_done ? s2_set : clear_index[SET_W-1:0];
   assign set_wr_data = clear_done ? {s2_waiting_next, s2_row_ways} : {RAM_W{1'b0}};
 

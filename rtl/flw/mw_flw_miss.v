@@ -18,6 +18,12 @@ module mw_flw_miss (
     alloc_epoch,
     alloc_key,
     alloc_slot_ready,
+    drain_alloc_valid,
+    drain_hold_valid,
+    drain_release_valid,
+    drain_handler,
+    drain_slot,
+    handler_draining,
     handler_active,
     handler_gen,
     handler_slot,
@@ -135,6 +141,7 @@ module mw_flw_miss (
   localparam [4:0] PH_FAIL_DISPATCH = 5'd16;
   localparam [4:0] PH_STASH = 5'd17;
   localparam [4:0] PH_STASH_WAIT = 5'd18;
+  localparam [4:0] PH_DRAIN = 5'd19;
 
   // Directory sweep states
 
@@ -155,6 +162,15 @@ module mw_flw_miss (
   input wire [EPOCH_W-1:0] alloc_epoch;
   input wire [KEY_W-1:0] alloc_key;
   input wire alloc_slot_ready;
+
+  // Draining flows: a handler whose list holds the flow's frames until the drain ends. A new
+  // one is allocated for a cached flow, or the flow's handler in dispatch stops replaying.
+  input wire drain_alloc_valid;
+  input wire drain_hold_valid;
+  input wire drain_release_valid;
+  input wire [H_W-1:0] drain_handler;
+  input wire [REC_SLOT_W-1:0] drain_slot;
+  output wire [H-1:0] handler_draining;
 
   // Handler status
   output wire [H-1:0] handler_active;
@@ -296,6 +312,7 @@ module mw_flw_miss (
       assign handler_dram_err[g] = !fail_full[g];
       assign handler_replay[g] = (phase[g] == PH_DISPATCH) || (phase[g] == PH_FAIL_DISPATCH);
       assign handler_done[g] = handler_replay[g] && !dir_write_out[g];
+      assign handler_draining[g] = (phase[g] == PH_DRAIN);
       assign handler_inv_req[g] = (phase[g] == PH_FAIL) && slot_ready[g] && !inv_done[g];
     end
   endgenerate
@@ -619,7 +636,8 @@ module mw_flw_miss (
         if (fill_sent && fill_sent_handler == i4[H_W-1:0] && !dir_write_out[i4]) begin
           release_now[i4] = 1'b1;
         end
-        if (b_dir_valid && b_dir_handler == i4[H_W-1:0] && phase[i4] == PH_DISPATCH) begin
+        if (b_dir_valid && b_dir_handler == i4[H_W-1:0] &&
+            ((phase[i4] == PH_DISPATCH) || (phase[i4] == PH_DRAIN))) begin
           release_now[i4] = 1'b1;
         end
       end
@@ -835,6 +853,26 @@ module mw_flw_miss (
           stash_done[stash_found_handler] <= 1'b1;
           phase[stash_found_handler] <= PH_EVAL;
         end
+      end
+
+      // Drains. A drain handler holds no bucket, so nobody waits for it.
+      if (drain_alloc_valid) begin
+        active[drain_handler] <= 1'b1;
+        released[drain_handler] <= 1'b1;
+        phase[drain_handler] <= PH_DRAIN;
+        wait_for[drain_handler] <= {H{1'b0}};
+        slot[drain_handler] <= drain_slot;
+        found[drain_handler] <= 1'b1;
+        slot_ready[drain_handler] <= 1'b1;
+        dir_write_out[drain_handler] <= 1'b0;
+        fail_full[drain_handler] <= 1'b0;
+        inv_done[drain_handler] <= 1'b0;
+      end
+      if (drain_hold_valid) begin
+        phase[drain_handler] <= PH_DRAIN;
+      end
+      if (drain_release_valid) begin
+        phase[drain_handler] <= PH_DISPATCH;
       end
 
       // FILL, victim, invalidation, directory B and free

@@ -13,6 +13,8 @@ module mw_flw_ways (
     insert,
     invalidate,
     invalid_way,
+    attach,
+    way_occupied,
     way_pending,
     way_handlers,
     is_hit,
@@ -57,6 +59,8 @@ module mw_flw_ways (
   input wire insert;
   input wire invalidate;
   input wire [1:0] invalid_way;
+  input wire attach;
+  output wire [3:0] way_occupied;
   output reg [3:0] way_pending;
   output wire [4*H_W-1:0] way_handlers;
   output wire is_hit;
@@ -77,6 +81,7 @@ module mw_flw_ways (
 
   // Ways with a handler still attached
   reg [3:0] way_valid;
+  assign way_occupied = way_valid;
   reg [H_W-1:0] way_handler[0:3];
 
   genvar g;
@@ -210,6 +215,10 @@ module mw_flw_ways (
     new_row = row;
     if (invalidate) begin
       new_row[invalid_way*WAY_W+WAY_VALID] = 1'b0;
+    end else if (attach) begin
+      new_row[invalid_way*WAY_W+WAY_HID+:HID_W] = {HID_W{1'b0}};
+      new_row[invalid_way*WAY_W+WAY_HID+:H_W]   = alloc_handler;
+      new_row[invalid_way*WAY_W+WAY_GEN+:GEN_W] = handler_gen[alloc_handler*GEN_W+:GEN_W];
     end else if (insert) begin
       new_row[victim_way*WAY_W+WAY_VALID] = 1'b1;
       new_row[victim_way*WAY_W+WAY_KEY+:KEY_W] = key;

@@ -153,6 +153,8 @@ struct Packet {
   uint32_t seq = 0;
   int epoch = 0;
   bool good = true;
+  uint64_t taken_at = 0;      // cycle its START was taken
+  bool during_drain = false;  // taken between its flow's DRAIN_MARK and DRAIN_END
   Words start = Words(32, 0);
   Words end = Words(32, 0);
 };
@@ -214,6 +216,7 @@ struct Config {
   bool fixed_latency = false;  // every read due exactly `latency` cycles after it is taken
   bool insert_burst = false;   // scripted new-flow burst behind waiting re-fetches
   bool fill_park = false;      // every park credit must be in use at some point
+  int drains = 0;              // percent of good ENDs with a slot that start a drain
 };
 
 class Bench {
@@ -248,9 +251,20 @@ class Bench {
   int credits = 0;    // park credits held on the mw_prs side
   // mw_tro's side of the decision channel: one DRAIN_PASS per START that left with a slot,
   // sent some cycles after its END, and the STARTs per slot still without one
-  std::deque<std::pair<uint64_t, int>> passq;
+  struct Message {
+    uint64_t ready_at;
+    int kind;  // 0 PASS, 1 MARK, 2 END
+    int slot;
+    int flow;
+  };
+  std::deque<Message> passq;
   std::vector<int> slot_inflight = std::vector<int>(kSlots, 0);
   uint64_t pass_last = 0;
+  // Drains: the flow draining in each slot (-1 for none), when each drain ends, and counts
+  std::vector<int> slot_draining = std::vector<int>(kSlots, -1);
+  std::multimap<uint64_t, int> drain_ends;
+  std::map<int, uint64_t> drain_marked_at;  // by flow
+  int drains_started = 0, drain_held = 0;
   int least_credits = 1 << 30;
   bool credits_loaded = false;
   int drv_gap = 0;
@@ -476,6 +490,9 @@ void Bench::reset_models() {
   passq.clear();
   slot_inflight.assign(kSlots, 0);
   pass_last = 0;
+  slot_draining.assign(kSlots, -1);
+  drain_ends.clear();
+  drain_marked_at.clear();
   credits = 0;
   credits_loaded = false;
   slots.assign(kSlots, Slot());
@@ -531,10 +548,25 @@ void Bench::drive_inputs() {
   top->drain_valid = 0;
   top->drain_kind = 0;
   top->drain_slot = 0;
-  if (top->rst_n && !passq.empty() && passq.front().first <= now) {
+  // a drain ends some cycles after its mark, in order behind the messages before it
+  while (!drain_ends.empty() && drain_ends.begin()->first <= now) {
+    int slot = drain_ends.begin()->second;
+    pass_last = std::max(pass_last, now);
+    passq.push_back({pass_last, 2, slot, slot_draining[slot]});
+    drain_ends.erase(drain_ends.begin());
+  }
+  if (top->rst_n && !passq.empty() && passq.front().ready_at <= now) {
+    const Message& m = passq.front();
     top->drain_valid = 1;
-    top->drain_slot = passq.front().second;
-    slot_inflight[passq.front().second]--;
+    top->drain_kind = m.kind;
+    top->drain_slot = m.slot;
+    top->drain_flow = m.flow >= 0 ? flows[m.flow].index : 0;
+    if (m.kind == 0) slot_inflight[m.slot]--;
+    if (m.kind == 1) drain_marked_at[m.flow] = now;
+    if (m.kind == 2) {
+      drain_marked_at.erase(m.flow);
+      slot_draining[m.slot] = -1;
+    }
     passq.pop_front();
   }
 
@@ -694,6 +726,9 @@ void Bench::sample_outputs() {
       drv_state = 2;
       credits--;
       if (credits < 0) fail("START offered without a park credit");
+      Packet& taken = inflight[drv_handle];
+      taken.taken_at = now;
+      taken.during_drain = taken.flow >= 0 && drain_marked_at.count(taken.flow);
       least_credits = std::min(least_credits, credits);
       drv_gap = (cfg.line_rate || rnd(70)) ? 0 : (int)(rng() % 12);
       if (cfg.line_rate) drv_state = 3;
@@ -870,6 +905,7 @@ void Bench::on_record() {
   if (type == kEvict) {
     evicts++;
     if (slot_inflight[slot] != 0) fail("EVICT of a slot with a START before its DRAIN_PASS", slot);
+    if (slot_draining[slot] >= 0) fail("EVICT of a draining flow", slot);
     Slot& s = slots[slot];
     if (!s.valid) {
       fail("EVICT of an empty slot", slot);
@@ -931,6 +967,7 @@ void Bench::on_record() {
     }
     Flow& f = flows[p.flow];
     if (p.seq != f.next_out) fail("flow order", (long)p.seq, (long)f.next_out);
+    if (p.during_drain && !drain_marked_at.count(p.flow)) drain_held++;
     f.next_out = p.seq + 1;
     if (st == kFlwHit || st == kFlwNew || st == kFlwFilled) {
       Slot& s = slots[slot];
@@ -974,7 +1011,14 @@ void Bench::on_record() {
     if (has_slot && slot != cur_slot) fail("END slot differs from START", slot, cur_slot);
     if (has_slot) {
       pass_last = std::max(pass_last, now + 1 + rng() % 120);
-      passq.push_back({pass_last, cur_slot});
+      // a good END may start a drain of its flow, marked ahead of the END's DRAIN_PASS
+      if (p.good && cfg.drains > 0 && slot_draining[cur_slot] < 0 && (int)(rng() % 100) < cfg.drains) {
+        slot_draining[cur_slot] = p.flow;
+        passq.push_back({pass_last, 1, cur_slot, p.flow});
+        drain_ends.insert({pass_last + 100 + rng() % 500, cur_slot});
+        drains_started++;
+      }
+      passq.push_back({pass_last, 0, cur_slot, -1});
     }
     if (has_slot && p.good) {
       Flow& f = flows[p.flow];
@@ -1103,6 +1147,11 @@ int Bench::run() {
   if (cfg.reset_at == 0 && evt_count[2] != news) fail("new-flow events", evt_count[2], news);
   if (cfg.single_flow && (news != 1 || hits + 1 != delivered)) fail("single flow outcome");
   if (cfg.fill_park && least_credits != 0) fail("park buffer never full", least_credits);
+  if (cfg.drains > 0) {
+    std::printf("  [%s] drains %d, packets taken during a drain and sent after it %d\n", cfg.name.c_str(),
+                drains_started, drain_held);
+    if (drains_started == 0 || drain_held == 0) fail("no packet held by a drain", drains_started);
+  }
   if (cfg.flows > kSlots && evicts == 0) fail("no eviction exercised");
   // Misses overlap: the miss target needs about 41 in flight, and no new flow waits for another
   // flow's write-back. We ask for at least two misses in flight on average, so the burst must
@@ -1155,6 +1204,10 @@ int main(int argc, char** argv) {
       // Many new and evicted flows against 400 ns reads: every handler busy, the park buffer
       // full, and misses waiting on the wait list
       {"wait-list", 26, 6, 200, 3000, 5, 0, 0, false, false, 15, 160, 0, 0, false, false, true},
+      // Drains start at one good END in ten and end 100 to 600 cycles later, on few flows so
+      // that their packets arrive during the drain, with evictions around them
+      {"drains", 27, 3, 12, 3000, 20, 0, 0, false, false, 15, 60, 0, 0, false, false, false, 10},
+      {"drains-reset", 28, 3, 40, 3000, 20, 0, 6000, false, false, 15, 60, 0, 0, false, false, false, 10},
       // B responses 2,000 cycles late and reads of about 160 cycles (400 ns): re-fetches
       // wait for write-backs and misses wait for directory writes
       {"slow-b", 19, 3, 24, 1200, 10, 0, 0, false, false, 15, 160, 2000},
