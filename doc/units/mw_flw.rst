@@ -188,14 +188,20 @@ fresh FILL empties its list even while its packets keep arriving.
 Relation to the flow-cache protocol
 -----------------------------------
 
-The handlers, waits, bucket release, write-back wait, credits, sweep and stream rules follow
-``flow_protocol.rst`` (decisions 1 to 4, 10, 12 to 14). Two points differ in form:
+The handlers, waits, bucket release, write-back wait, credits, wait list, in-flight count,
+drains, sweep and stream rules follow ``flow_protocol.rst`` (decisions 1 to 10, 12 to 14, 16
+and 17). Three points differ in form:
 
 * The victim is chosen at the lookup that allocates the handler, before WAIT rather than in
   DIR to RDY, because the tag written then (key and handler) is how later frames of the flow
-  find their handler. The EVICT of the old flow does not depend on the new flow's buckets. When no slot is eligible, the protocol keeps the handler waiting
-  and lets the lookup go on. Here the frame parks on the wait list, and the lookup goes on
+  find their handler. The EVICT of the old flow does not depend on the new flow's buckets.
+  When no slot is eligible, the protocol keeps the handler waiting and lets the lookup go on. Here the frame parks on the wait list, and the lookup goes on
   too. The order of every flow is the same either way.
+* The drain table and drain lists of the protocol are drain handlers: a DRAINING flow has a
+  handler that does not replay, a RELEASING flow has one that replays, and the entry is gone
+  when the handler is freed. Rule 3 of the lookup (park on the drain list) is therefore rule
+  2 (park on the flow's handler), and decision 9 (a handler in DSP moves its frames to the
+  drain list) is the mark stopping that handler's replay.
 * Table full, the stash, DRAM read errors and matched-set lines are outside the models. They
   follow the specification: a failed handler invalidates its way, sends its parked frames with
   ``FLW_FULL`` or ``FLW_DRAM_ERR`` and keeps its buckets until it is freed.
