@@ -111,6 +111,11 @@ Weaknesses
        generator's length mix (``dv/gen/ruleset.py --seed 1`` needs about 34,600 nodes, and
        the table compiler refuses 661 strings). The node address is 15 bits in the index
        entry, the child links and the chain slice, so a larger pool needs a format change.
+   * - mw_flw decision stage timing
+     - Not synthesized. The victim choice at stage 2 now also takes the in-flight table (32
+       slot compares) and the queued drain marks (16 compares) for the four ways of the set,
+       and the set row write adds the wait count. If stage 2 misses 2.5 ns, these compares can
+       move to stage 1 with a register and a bypass of the increments in between.
    * - Top-level match invariants
      - The harness has no tap on individual content events. "Every flow is scanned in
        sequence order" and "every match has its bytes at its offset" are checked through the

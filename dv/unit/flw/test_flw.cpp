@@ -1102,6 +1102,12 @@ int Bench::run() {
     }
     if (!reset_done && now >= cfg.reset_at) {
       reset_done = true;
+      int draining = 0;
+      for (int f : slot_draining) draining += (f >= 0);
+      if (cfg.drains > 0) {
+        std::printf("  [%s] %d flows draining at the reset\n", cfg.name.c_str(), draining);
+        if (draining == 0) fail("no drain in progress at the reset");
+      }
       top->rst_n = 0;
       for (int i = 0; i < 3; i++) tick();
       reset_models();
