@@ -104,8 +104,9 @@ module mw_flw_dir (
 
   // Stash flows take the flow indices just above the table, and buckets_log2 is limited so
   // that these fit
+  // Every entry is compared each cycle, so the fingerprints are flops, not a memory
   reg [S-1:0] stash_valid;
-  reg [FP_W-1:0] stash_fp[0:S-1];
+  reg [S*FP_W-1:0] stash_fp;
   wire [4:0] bucket_bits = (buckets_log2 > BKT_MAX) ? BKT_MAX : buckets_log2;
   assign table_size = {{IX_W{1'b0}}, 1'b1} << (bucket_bits + 5'd2);
 
@@ -121,7 +122,7 @@ module mw_flw_dir (
   always @* begin : stash_compare
     integer e;
     for (e = 0; e < S; e = e + 1) begin
-      stash_match[e] = stash_valid[e] && (stash_fp[e] == compare_fingerprint) &&
+      stash_match[e] = stash_valid[e] && (stash_fp[e*FP_W+:FP_W] == compare_fingerprint) &&
           (e >= compare_from);
     end
   end
@@ -192,7 +193,7 @@ module mw_flw_dir (
 
   always @(posedge clk) begin
     if (stash_take) begin
-      stash_fp[free_entry] <= insert_fingerprint;
+      stash_fp[free_entry*FP_W+:FP_W] <= insert_fingerprint;
     end
   end
 
