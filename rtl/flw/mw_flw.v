@@ -517,7 +517,7 @@ module mw_flw (
       .s2_entry(s2_entry),
       .s2_set(s2_set),
       .way_busy(way_busy),
-      .handler_replay(handler_replay),
+      .handler_replay(handler_replay & ~handler_fail),
       .handler_draining(handler_draining),
       .drain_done(drain_done),
       .drain_stay(drain_stay),
