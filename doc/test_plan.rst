@@ -39,7 +39,11 @@ Unit tests
      - 4,096 random header rules against the reference classifier (DR-12)
    * - ``test-flw``
      - hits, misses, collisions in few buckets, parking order, eviction, table full,
-       directory sweep
+       directory sweep, park credits with a full park buffer and the wait list, the victim
+       guard against DRAIN_PASS, drains with a reset in mid-drain
+   * - ``test-churn``
+     - 4M flows replaced oldest first with stash move-back, no table-full event (a known
+       failure)
    * - ``test-tro``
      - in-order, retransmitted, overlapping and out-of-order segments, SYN, FIN, RST, UDP,
        bad frames leaving no trace
@@ -141,8 +145,8 @@ Corner cases
      - ``test-flw``, ``test-top-reset``
      - passes
    * - Victim slot with a packet in flight (DR-19)
-     - Murphi message model
-     - needs drains, not built
+     - Murphi message model, ``test-flw``
+     - passes in the unit, top level needs mw_tro's ``HOLD`` and mw_flw's ``DRAINS`` at 1
 
 Cover points
 ------------
@@ -152,7 +156,8 @@ The tests report these counts, and each must be non-zero in at least one test:
 * parse: VLAN tags 0, 1 and 2, IPv4 with and without options, IPv6 with 0 to 3 extension
   headers, TCP, UDP, each parse status, each frame error;
 * flow: hit, miss of a known flow, new flow, table full, eviction with and without a static
-  write-back, a parked packet, a hand-over;
+  write-back, a parked packet, a hand-over, a packet on the wait list, a wait list head left
+  in place, a drain;
 * ordering: in order, trimmed whole, partial overlap, gap with fail open and with fail closed,
   SYN, FIN, RST;
 * scan: each anchor class, a candidate from the tail, a full candidate queue, a stall;
