@@ -9,10 +9,32 @@ Later packets of that flow park behind it in arrival order. The flow table itsel
 (bucket directory, contexts, matched-content sets and the overflow stash), and the handlers
 read and write it through mw_mem.
 
-The unit has five modules: ``mw_flw`` (lookup pipeline, bounce queue, output),
-``mw_flw_ways`` (key compare, victim choice and row update of one set), ``mw_flw_miss``
-(handlers, DRAM reads, stash), ``mw_flw_write`` (directory sweep, directory writes,
-write-backs and pending evictions) and ``mw_flw_park`` (park buffer).
+The unit has nine modules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Work
+   * - ``mw_flw``
+     - Pipeline entry, stage 3, output, park credit and events
+   * - ``mw_flw_lookup``
+     - Stages 1 and 2: set row read and write, decision, slot information, handler allocation
+   * - ``mw_flw_ways``
+     - Key compare, victim choice and row update of one set
+   * - ``mw_flw_inflight``
+     - Slots with STARTs between the lookup and mw_tro's decision
+   * - ``mw_flw_miss``
+     - Handler table, scheduler, DRAM reads and read responses
+   * - ``mw_flw_dir``
+     - Directory lines of the handlers, overflow stash, inserted lines and directory writes
+   * - ``mw_flw_fill``
+     - Context beats of the handlers and the FILL token
+   * - ``mw_flw_write``
+     - Directory sweep, write-backs, pending evictions and the write channel
+   * - ``mw_flw_park``
+     - Park buffer, with one list per handler and the wait list
 
 Lookup pipeline
 ---------------
@@ -39,8 +61,7 @@ the output stay packet-serial.
 
 A START and its END pass the pipeline on consecutive cycles, so one packet is looked up
 every 2 cycles. The unit test measures exactly 2.000 cycles per packet for back-to-back
-hits. The END of a packet follows the decision of its START: it is sent, parked with it or
-set aside with it.
+hits. The END of a packet follows the decision of its START: it is sent or parked with it.
 
 The decision for a flow packet (parse status OK and FLOWPKT set) is:
 
@@ -50,6 +71,8 @@ The decision for a flow packet (parse status OK and FLOWPKT set) is:
 
    * - Tag compare
      - Outcome
+   * - Any, while the set has packets on the wait list
+     - Park at the tail of the wait list.
    * - Hit, no handler on the way
      - Dispatch with ``FLW_HIT``. The way becomes most recently used.
    * - Hit, handler on the way
@@ -57,6 +80,8 @@ The decision for a flow packet (parse status OK and FLOWPKT set) is:
    * - Miss
      - Take a free handler, a park entry and a victim way. The way gets the key and the
        handler, and the packet parks. A valid victim leaves by an EVICT right away.
+   * - Miss without a free handler, victim or pending-eviction entry
+     - Park at the tail of the wait list.
 
 A way has a handler on it while that handler is allocated and its generation equals the one
 stored in the way. Freeing a handler increments its generation, which releases every way it
@@ -66,13 +91,49 @@ and they are replayed with their own slot and ``FLW_HIT``. Packets that are not 
 leave with ``FLW_NONE`` and slot 0.
 
 The victim is the first free way, otherwise the least recently used way without a handler
-on it. A START that finds no free handler, no free park entry, no victim, or no free
-pending-eviction entry is set aside in a two-packet bounce queue. Upstream records are not
-taken while the queue holds a packet, and a START already taken behind it joins the queue, so
-nothing overtakes it. The head is retried 15 cycles after each bounce.
-We set such packets aside instead of stalling because only replays, which enter the same
-pipeline, free handlers and park entries. mw_prs normally avoids the case by its park credit
-(``park_free``).
+on it and without a START in flight to mw_tro (see `In-flight table`_). Each set row ends with the number of the set's packets on the wait list (9 bits), which
+the decision reads and writes with the row, so a packet joins the wait list behind any older
+packet of its set. The wait list is one more list of the park buffer. While a handler is free,
+its head goes through the pipeline again as a START, and only after the decision does the
+replay engine send its END (or drop back to idle). If the head now parks on a handler, its
+entry moves to that list. If it still finds no handler or victim, it stays at the head and is
+retried 15 cycles later. A new START that parks takes a free entry, and mw_prs's park credit
+guarantees that one exists. The input therefore never waits for a handler, a park entry or a
+victim, and re-injected frames behind a waiting miss always reach the lookup.
+
+In-flight table
+---------------
+
+With ``DRAINS`` set, every START that leaves with a slot (a hit, a replayed packet with its
+slot, a re-injected frame) is counted for its slot, and every DRAIN_PASS from mw_tro takes
+one count back. A slot with a count is never a victim, so no START with that slot lies
+between the lookup and mw_tro's decision when its EVICT is sent. Only a few slots are in
+flight at once, so the counts sit in a 32-entry table searched by slot, not in a per-slot RAM.
+The decision stage searches it for the four ways of its set and adds the START at stage 3,
+which is counted as it leaves. A START waits at stage 3 while the table is full. mw_top sets
+``DRAINS`` to 0 until mw_tro sends DRAIN_PASS messages (its ``HOLD`` parameter).
+
+Draining flows
+--------------
+
+A draining flow keeps a handler on its way, so its MAC packets park on that handler's list
+by the ordinary rule and its way is never a victim. We call it the drain handler. DRAIN_MARK
+and DRAIN_END from mw_tro wait in a 16-entry queue and enter the pipeline as one operation
+each, between packets. At the decision stage a mark does one of the following:
+
+* The way has a handler in dispatch (the flow's miss handler still replaying, or a drain
+  handler releasing its list). That handler stops replaying and becomes the drain handler.
+* The way holds the flow and has no handler. A free handler is attached to the way in the
+  row write and becomes the drain handler. It holds no bucket. Without a free handler the
+  mark stays at the head of the queue and is tried again 15 cycles later.
+
+An end lets the drain handler replay its list in order, and the handler is freed when the
+list is empty, like a miss handler. New MAC packets of the flow keep parking behind the
+list until then. A mark during the release stops it again. Re-injected frames (``ST_REINJ``)
+pass the drain handler and the wait list and leave with the flow's slot. The slot of a
+queued mark counts as in flight, because the DRAIN_PASS messages behind the mark take effect
+at once. A mark or end for a way that no longer holds a draining or dispatching flow is
+dropped, and the bound checker asserts against it.
 
 Miss handlers
 -------------
@@ -86,6 +147,8 @@ released its buckets. It then proceeds as follows:
    the full key and the valid bit. A context read waits while a write-back of that flow index
    has no B response.
 #. If a directory line carries the overflow mark, search the stash fingerprints the same way.
+   The search takes three cycles: the fingerprint is registered, all entries are compared
+   in the next cycle, and the first match is taken in the third.
 #. If nothing matched, insert the flow into the bucket with fewer valid ways (A on a tie),
    in its first free way, and write that directory line. With both buckets full, the flow
    takes a stash entry and the overflow mark is set in line A. With the stash full too, the
@@ -125,14 +188,20 @@ fresh FILL empties its list even while its packets keep arriving.
 Relation to the flow-cache protocol
 -----------------------------------
 
-The handlers, waits, bucket release, write-back wait, credits, sweep and stream rules follow
-``flow_protocol.rst`` (decisions 1 to 4, 10, 12 to 14). Two points differ in form:
+The handlers, waits, bucket release, write-back wait, credits, wait list, in-flight count,
+drains, sweep and stream rules follow ``flow_protocol.rst`` (decisions 1 to 10, 12 to 14, 16
+and 17). Three points differ in form:
 
 * The victim is chosen at the lookup that allocates the handler, before WAIT rather than in
   DIR to RDY, because the tag written then (key and handler) is how later frames of the flow
-  find their handler. The EVICT of the old flow does not depend on the new flow's buckets. When no slot is eligible, the protocol keeps the handler waiting
-  and lets the lookup go on. Here the frame waits in the bounce queue, and upstream records
-  wait behind it. The order of every flow is the same either way.
+  find their handler. The EVICT of the old flow does not depend on the new flow's buckets.
+  When no slot is eligible, the protocol keeps the handler waiting and lets the lookup go on. Here the frame parks on the wait list, and the lookup goes on
+  too. The order of every flow is the same either way.
+* The drain table and drain lists of the protocol are drain handlers: a DRAINING flow has a
+  handler that does not replay, a RELEASING flow has one that replays, and the entry is gone
+  when the handler is freed. Rule 3 of the lookup (park on the drain list) is therefore rule
+  2 (park on the flow's handler), and decision 9 (a handler in DSP moves its frames to the
+  drain list) is the mark stopping that handler's replay.
 * Table full, the stash, DRAM read errors and matched-set lines are outside the models. They
   follow the specification: a failed handler invalidates its way, sends its parked frames with
   ``FLW_FULL`` or ``FLW_DRAM_ERR`` and keeps its buckets until it is freed.
@@ -210,16 +279,19 @@ Initialization
 
 After reset the set RAM is cleared (2,048 cycles) and the park free list is filled. When
 ``flow_start`` is pulsed, with the regions and ``buckets_log2`` set, the whole directory is
-written with zero lines. ``init_done`` rises, and ``up_ready`` and ``park_free`` open, after
+written with zero lines. ``init_done`` rises, and ``up_ready`` opens and mw_prs takes its park credits, after
 the last B response of that sweep. A later ``flow_start`` pulse is ignored until the next
 reset.
 
 Park credit
 -----------
 
-``park_free`` is the smaller of the free park entries and the free handlers, and 0 before
-``init_done``. mw_prs keeps its own reserve for re-injected frames and its own slack for
-frames in flight on top of this count.
+mw_prs holds one credit per park entry once ``init_done`` is high and spends one on every
+MAC frame it admits. ``park_credit`` pulses for one cycle to return one credit, when a START
+without ``ST_REINJ`` passes the decision stage without parking (a hit, or not a flow packet)
+and when a parked START without ``ST_REINJ`` is replayed. A START on the wait list keeps its
+credit until it leaves the park buffer for the stream. There is no handler credit and no slack, so all 64 handlers can serve
+misses. The park buffer's free count is no longer an output.
 
 Events
 ------
@@ -262,7 +334,8 @@ Limits and parameters
 ---------------------
 
 ``SLOTS``, ``HANDLERS``, ``PARK_ENTRIES``, ``PENDING_EVICTS`` and ``STASH_ENTRIES`` have the
-sizes above as defaults. ``HANDLERS`` and ``PENDING_EVICTS`` must be at most 64 (6-bit tags).
+sizes above as defaults. ``DRAINS`` (1) turns on the in-flight table of ``INFLIGHT_ENTRIES``
+(32) slots. ``HANDLERS`` and ``PENDING_EVICTS`` must be at most 64 (6-bit tags).
 A value of ``buckets_log2`` above 21 is taken as 21, so that table flows (below 2^23) and
 stash flows (from 4B) fit in the 24-bit flow index. The park buffer keeps END bits 63:0 of a parked packet, which is every END field written
 before mw_flw.
@@ -270,14 +343,10 @@ before mw_flw.
 Not built yet
 -------------
 
-* Draining flows (``drain_*``), aging and FLUSH lookup by flow index. ``flush_ready`` is held
-  low. The handler, bucket ownership and park-list structure they will use is in place.
-* The in-flight count of DR-19 (protocol decisions 5 and 6), which needs the PASS messages
-  of mw_tro on the drain channel. It matters once mw_tro defers packets of draining flows.
-* With draining flows, a draining way is not a victim candidate, and drains end only through
-  re-injected frames. Re-injected frames must then pass the bounce queue (they belong to
-  cached flows and never need a handler), or a set whose ways all drain would close ingress
-  against the frames that end the drains.
+* Aging, stash move-back, the eviction of a flow with held segments and FLUSH lookup by flow
+  index. ``flush_ready`` is held low.
+* A re-injected frame whose flow is not cached is looked up like a MAC frame. The protocol
+  says this never happens, and no check asserts it yet.
 
 Verification
 ------------
@@ -292,15 +361,30 @@ apart from the RTL structure (the transaction-level reference model in ``dv/mode
 the whole block). At the end of each run the directory in DRAM is compared
 with that model way by way.
 
-Eleven runs on fixed seeds cover one flow, back-to-back hits at line rate, random traffic
+Fifteen runs on fixed seeds cover one flow, back-to-back hits at line rate, random traffic
 with backpressure, a table that fills, read errors, a reset in mid-traffic, a reset during the
-directory sweep, errors with a reset, a congested read-request channel, and B responses
-delayed by 2,000 cycles against 400 ns reads (the re-fetch and bucket-release cases of the
-protocol document). A START is offered from the first cycle after each reset.
-The downstream model changes a static field of other units only when it sets
-``ev_static_dirty``, so a lost static beat shows at the next FILL. The bound checkers in
-``dv/sva/mw_flw_chk.sv`` check handshakes, packet-serial output, one context fetch per flow,
-no fetch while a write-back is pending, read beats only for waiting handlers, B responses
-and returned contexts only when expected, and park lists replayed in append order. ``make test-flw-full`` runs smoke cases at the default sizes,
+directory sweep, errors with a reset, a congested read-request channel, B responses delayed
+by 2,000 cycles against 400 ns reads (the re-fetch and bucket-release cases of the protocol
+document), a burst of new flows behind waiting re-fetches, and 200 flows churning through
+the cache against 400 ns reads, in which the park buffer must fill (every park credit in use
+at once) and misses wait on the wait list. The testbench plays mw_prs's part of the park
+credit in every run, and mw_tro's part of the decision channel: it sends one DRAIN_PASS for
+every START delivered with a slot, 1 to 120 cycles after that packet's END. It fails a run
+when an EVICT names a slot that has a delivered START without its DRAIN_PASS yet. With the
+in-flight guard removed from the victim choice, 186 such EVICTs are reported. Two runs start
+a drain at one good END with a slot in ten, with the DRAIN_MARK ahead of that END's
+DRAIN_PASS, and end it 100 to 600 cycles later. They check that no draining slot is evicted
+and that packets stay in order, and they fail unless some packets taken during a drain leave
+only after it ends (710 such packets in 236 drains in the ``drains`` run). One of them
+resets the unit in mid-traffic. It offers a START only with a credit, and at the end of a run every
+credit must have come back. A START is offered from the first cycle after each reset. The
+downstream model changes a static field of other units only when it sets
+``ev_static_dirty``, so a lost static beat shows at the next FILL.
+
+The bound checkers in ``dv/sva/mw_flw_chk.sv`` check handshakes, packet-serial output, one
+context fetch per flow, no fetch while a write-back is pending, read beats only for waiting
+handlers, B responses and returned contexts only when expected, park lists and the wait list
+replayed in append order, an entry that leaves the wait list either freed or moved to a
+handler's list, and a free park entry for every new START that parks. ``make test-flw-full`` runs smoke cases at the default sizes,
 including 9,000 flows that overflow the cache. Its build takes about two minutes, so it is
 not part of ``UNIT_TESTS``.
