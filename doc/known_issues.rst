@@ -6,6 +6,28 @@ measured, or a weakness found by a test, a probe or by reasoning. Test targets l
 ``dv/known_failures.txt`` run in ``make test`` and are reported as known failures without
 failing it.
 
+Known failures
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Target
+     - Reason
+   * - ``test-churn``
+     - With 4M live flows at load one half replaced oldest first, 8M replacements, and stash
+       flows moved back into a way as soon as one frees in either candidate bucket, 11,298 new
+       flows (0.135%) still take the table-full fail mode, against 15,169 (0.181%) without
+       move-back. A stash flow waits for the first departure among the eight flows of its two
+       buckets, about 470,000 insertions, in which the stash takes about 260 new flows. The
+       same run with one-step relocation (a new flow whose buckets are full first moves one of
+       their flows to its other bucket when that has a free way) has no table-full event and
+       never uses the stash (``make churn-relocate``, 16,420 relocations). Relocation needs
+       each directory way to hold its flow's other bucket and moves a context in DRAM, so it
+       is a format change that is not made. Neither move-back nor relocation is built in
+       mw_flw, because flows leave the directory only through aging, which is not built.
+
 Features not built
 ------------------
 
@@ -15,13 +37,48 @@ Features not built
 
    * - Item
      - Reason and current behaviour
-   * - Held segments, re-injection, draining flows, hold timeout
-     - Not built. An out-of-order TCP segment takes its rule group's fail mode at once
-       (open: scanned as a discontinuity, closed: dropped and counted as ``VDT_DROP_FAIL``).
-       The ``rij_*``, ``drain_*``, hold-move and DRAM ports of mw_tro are tied off.
+   * - Held segments off at the top level
+     - Holds, moves, drains, deferral, re-injection and the hold timeout are built in mw_tro
+       and pass ``test-tro-hold``, but the top level sets ``HOLD`` to 0 until mw_flw parks
+       the MAC packets of draining flows and answers flush requests. Until then an
+       out-of-order TCP segment takes its rule group's fail mode at once (open: scanned as a
+       discontinuity, closed: dropped and counted as ``VDT_DROP_FAIL``), and no top-level test
+       runs held segments.
+   * - Hold timeout waits for its FLUSH
+     - The scan stops while its flush request is outstanding, until the FLUSH record for that
+       flow has passed mw_tro. If mw_flw never answers, no other flow times out.
+   * - Deferred queue bound
+     - The deferred queue holds 16 packets. It is sized for the packets between the mw_flw
+       lookup and mw_tro's decision once mw_flw parks draining flows. When it is full mw_tro
+       stops taking records, and a drain whose re-injected frames are behind that stop would
+       never end, so the queue must not fill. No test has filled it.
+   * - mw_tro stage 3 not timed
+     - The held-entry comparisons, the deferral match and the drain-order ranking were added
+       to stage 3 and the END cycle without a synthesis run.
+   * - Drains limited to four flows at once
+     - A drain that should start while all four drain entries are taken does not start. The
+       held entries stay, and the drain starts at a later good END of the flow that finds a
+       free entry, or at the hold timeout.
+   * - Hold moves and re-injection at one cell at a time
+     - The move engine reads one cell, writes it as one burst and then reads the next, about
+       32 bytes a cycle. Re-injection reads whole frames. Neither rate has been measured
+       against the spare ingress bandwidth.
+   * - mw_tro.v above the split size
+     - ``rtl/tro/mw_tro.v`` keeps the pipeline, the decision, the pending change and the
+       deferred queue, about 900 lines with its declarations. The held-entry comparisons, the drain table,
+       the allocator, the scan and both DRAM engines are separate modules.
    * - Victim guard for packets between mw_flw and mw_tro's drain decision (DR-19)
-     - Not built, because mw_tro defers no packet until drains exist. The rule is in
-       ``flow_protocol.rst`` (decisions 4 and 5).
+     - Built in mw_flw behind its ``DRAINS`` parameter and tested in ``test-flw``, where the
+       testbench sends the DRAIN_PASS messages. mw_top sets ``DRAINS`` to 0 until mw_tro's
+       ``HOLD`` is 1, because without it no DRAIN_PASS arrives. The table holds 32 slots. The
+       rule that the DRAIN_PASS comes at the decision on the frame's END is decision 17 of
+       ``flow_protocol.rst``.
+   * - Draining flows in mw_flw at the top level
+     - Built behind ``DRAINS`` and tested in ``test-flw`` with a testbench in mw_tro's place.
+       At the top level ``DRAINS`` is 0 until mw_tro's ``HOLD`` is 1, and the top-level drain
+       cases have not run.
+   * - FLUSH lookup by flow index, eviction of a flow with held segments
+     - Not built in mw_flw. ``flush_ready`` stays 0.
    * - Pending chains across segments
      - Not built. A string that crosses a segment boundary is found only when its anchor ends
        after the boundary. Other candidates are dropped and counted as ``VER_CUT``.
@@ -102,16 +159,6 @@ Weaknesses
        generator's length mix (``dv/gen/ruleset.py --seed 1`` needs about 34,600 nodes, and
        the table compiler refuses 661 strings). The node address is 15 bits in the index
        entry, the child links and the chain slice, so a larger pool needs a format change.
-   * - Stash under flow replacement
-     - At 4M flows and load one half, filling an empty table needs about 60 of the 256 stash
-       entries, but when flows are replaced oldest first the stash fills and about 0.2% of new
-       flows take the table-full fail mode (``build/table/table_run --churn``). Stash flows are
-       not moved back into ways when a way frees.
-   * - Miss parallelism under the MAC admission rule
-     - mw_flw reports ``park_free`` as the smaller of free park entries and free handlers, and
-       mw_prs keeps a slack of 40 (the packets mw_hcl can hold). A MAC frame is therefore
-       admitted only while more than 40 of the 64 handlers are free, which leaves about 24
-       handlers for misses, against about 41 misses in flight that the miss target needs.
    * - Modifier checks hold the check pipeline
      - A check of a rule with modifiers stays in s4 for its content count plus three cycles,
        so a rule of 8 contents costs 11 cycles of check time. Traffic whose events list many
@@ -135,6 +182,11 @@ Weaknesses
      - The index has four ways per bucket (content + 3 h) mod 8,192. The compiler keeps the
        plain list for a content whose pairs do not fit, and for a content that would overflow
        the 8,192 group lines (with ``--shared-from 4`` the full generated rule set fills them).
+   * - mw_flw decision stage timing
+     - Not synthesized. The victim choice at stage 2 now also takes the in-flight table (32
+       slot compares) and the queued drain marks (16 compares) for the four ways of the set,
+       and the set row write adds the wait count. If stage 2 misses 2.5 ns, these compares can
+       move to stage 1 with a register and a bypass of the increments in between.
    * - Top-level match invariants
      - The harness has no tap on individual content events. "Every flow is scanned in
        sequence order" and "every match has its bytes at its offset" are checked through the

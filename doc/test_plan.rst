@@ -39,10 +39,18 @@ Unit tests
      - 4,096 random header rules against the reference classifier (DR-12)
    * - ``test-flw``
      - hits, misses, collisions in few buckets, parking order, eviction, table full,
-       directory sweep
+       directory sweep, park credits with a full park buffer and the wait list, the victim
+       guard against DRAIN_PASS, drains with a reset in mid-drain
+   * - ``test-churn``
+     - 4M flows replaced oldest first with stash move-back, no table-full event (a known
+       failure)
    * - ``test-tro``
      - in-order, retransmitted, overlapping and out-of-order segments, SYN, FIN, RST, UDP,
-       bad frames leaving no trace
+       bad frames leaving no trace (held segments off)
+   * - ``test-tro-hold``
+     - held segments on: holds, moves, drains, deferral, re-injected bytes and order, the
+       decision channel, overlaps with held data, overflow and timeout under both fail modes,
+       reset in mid-drain, and 1,500 random segments on four flows against a TCP model
    * - ``test-anc``
      - hit vectors against an independent H3 and Bloom implementation, tail, cut-through,
        no bubble between packets
@@ -136,8 +144,8 @@ Corner cases
      - ``test-vdt``, ``test-top-corner``
      - passes
    * - Segment closing a gap ends with a MAC error (DR-16)
-     - top-level
-     - needs held segments, not built
+     - ``test-tro-hold`` (mw_tro alone), top-level
+     - passes in ``test-tro-hold``. Top level needs held segments on (``HOLD`` is 0 there)
    * - Positional content repeated (DR-17)
      - ``test-rul``
      - needs modifiers, not built
@@ -145,8 +153,9 @@ Corner cases
      - ``test-flw``, ``test-top-reset``
      - passes
    * - Victim slot with a packet in flight (DR-19)
-     - Murphi message model
-     - needs drains, not built
+     - Murphi message model, ``test-flw``, ``test-tro-hold`` (one ``DRAIN_PASS`` per START,
+       at its END)
+     - passes in the units, top level needs mw_tro's ``HOLD`` and mw_flw's ``DRAINS`` at 1
 
 Cover points
 ------------
@@ -156,9 +165,11 @@ The tests report these counts, and each must be non-zero in at least one test:
 * parse: VLAN tags 0, 1 and 2, IPv4 with and without options, IPv6 with 0 to 3 extension
   headers, TCP, UDP, each parse status, each frame error;
 * flow: hit, miss of a known flow, new flow, table full, eviction with and without a static
-  write-back, a parked packet, a hand-over;
+  write-back, a parked packet, a hand-over, a packet on the wait list, a wait list head left
+  in place, a drain;
 * ordering: in order, trimmed whole, partial overlap, gap with fail open and with fail closed,
-  SYN, FIN, RST;
+  SYN, FIN, RST, a hold, a drain, a deferred packet, a held copy cut and one overtaken, hold
+  overflow and hold timeout under each fail mode;
 * scan: each anchor class, a candidate from the tail, a full candidate queue, a stall;
 * match: case-sensitive and case-insensitive strings, a string of 1,024 bytes, shared prefixes;
 * rules: 0 and 8 contents, a header-only rule, a set overflow, each verdict, alert;

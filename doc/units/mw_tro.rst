@@ -8,9 +8,11 @@ scan range into the START record. The slice that results is held in a register u
 packet's END and written back only when the END status is good, so a bad frame leaves no
 trace. Every other record passes unchanged, apart from EVICT, which takes the slice.
 
-Held segments are not built yet. A segment beyond the next sequence number takes its rule
-group's fail mode at once, and the DRAM, packet buffer, re-injection, drain and flush ports
-stay idle.
+With the ``HOLD`` parameter set, a segment beyond next is held. Its frame moves to a DRAM
+held slot, and when next reaches a held entry all held frames of the flow are re-injected
+through mw_prs while later packets of the flow wait in a deferred queue. Without ``HOLD`` a
+gap takes the fail mode at once and the held-segment ports stay idle. The top level sets
+``HOLD`` to 0 for now (see Not built).
 
 Ports
 -----
@@ -44,24 +46,75 @@ Ports
      - out
      - 8
      - Event pulses, see below
-   * - ``mem_*``, ``pbf_*``, ``free_*``, ``rij_*``
+   * - ``hold_evt``
+     - out
+     - 6
+     - Held-segment event pulses, counters 55 to 62
+   * - ``pbf_req_*``, ``pbf_rsp_*``, ``free_*``
+     - out, in
+     - 
+     - Hold-move reads of mw_pbf and the release of a moved frame's cells
+   * - ``mem_wr_*``, ``mem_wdat_*``, ``mem_b_*``
+     - out, in
+     - 
+     - Held frames written to DRAM, bursts of one cell (at most four beats)
+   * - ``mem_rd_*``, ``mem_rdat_*``
+     - out, in
+     - 
+     - Held frames read back, bursts cut at 4 KiB, one ``mem_rdat_free`` per beat sent on
+   * - ``rij_*``
+     - out, in
+     - 
+     - Re-injected frames to mw_prs
+   * - ``drain_*``
      - out
      - 
-     - Held-segment path, held at 0
-   * - ``drain_*``, ``flush_*``
-     - out
-     - 
-     - Held-segment path, held at 0. When it is built, a drain may start only after the good
-       END of the segment that closes the gap (DR-16)
+     - Decision channel to mw_flw: ``DRAIN_PASS``, ``DRAIN_MARK``, ``DRAIN_END``
+   * - ``flush_valid``, ``flush_ready``, ``flush_flow``, ``flush_kind``
+     - out, in, out, out
+     - 1, 1, 24, 2
+     - Hold-timeout flush request to mw_flw, one outstanding at a time
+   * - ``hold_timeout``
+     - in
+     - 16
+     - Ticks a first hold may wait, 0 for no timeout
+   * - ``held_base``, ``tick``
+     - in
+     - 40, 16
+     - DRAM base of the held slots (4 KiB aligned), and the tick stored at the first hold
 
-``SLOTS`` (default 8,192) sets the number of cache slots.
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 62
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``SLOTS``
+     - 8,192
+     - Cache slots
+   * - ``HOLD``
+     - 1
+     - Held segments on
+   * - ``HELD_FLOWS``
+     - 16,384
+     - Held-flow indices (four held slots each)
+   * - ``DRAINS``
+     - 4
+     - Flows draining at once
+   * - ``DEFER_RECORDS``
+     - 32
+     - Records in the deferred queue (a START and an END per packet)
 
 TCP slice
 ---------
 
 The slot RAM (``mw_slot_ram``, ``SLOTS`` x 223 bits) holds the TCP fields of the context in
 their ``mw_ctx.vh`` order, followed by the held-segment fields (``CX_HELD_VALID`` to
-``CX_HELD_CNT``), which are kept only so that FILL and EVICT carry them through.
+``CX_HELD_CNT``). A held entry is 30 bits: the low 16 bits of the segment's stream offset and
+its 14-bit payload length, and it is empty when the length is 0. ``CX_HOLD_TICK`` keeps the
+tick of the first hold. The timeout itself reads the copy in the held-flow table, so it
+works for flows that are not cached.
 
 .. list-table::
    :header-rows: 1
@@ -175,11 +228,94 @@ Pipeline
 Four stages move together whenever the output skid buffer has room, so a record enters every
 cycle. Stage 0 reads the slot RAM, stage 1 takes the read data, stage 2 does the sequence
 arithmetic, and stage 3 decides, writes back and hands the record to the skid buffer. Writes
-happen only in stage 3. A record reading the RAM takes a newer write of its slot from stage 3
-(in stages 1 and 2) or from a register holding the last write (for a write in the cycle of
-its read), so two packets of one flow can follow each other with no bubble. The pending slice
-of a START waits in a register for its END, which the packet-serial stream puts in the next
-record.
+happen only in stage 3. The slot RAM (``mw_slot_ram``) forwards a write that lands in or after
+the cycle of a read, and stage 2 takes a write of stage 3 in the same cycle, so two packets of
+one flow can follow each other with no bubble. The pending slice of a START waits in a
+register for its END, which the packet-serial stream puts in the next record.
+
+Stage 0 takes records from mw_flw or from the deferred queue, and changes source only between
+packets. The stages also stop for a record that must go into a full deferred queue (which the
+checker flags) and for a hold that finds the move queue full. A deferred record goes into the
+queue instead of the skid buffer.
+
+Held segments
+-------------
+
+A TCP segment whose first byte lies beyond next is compared with the four held entries. One
+that lies wholly inside an entry is a retransmission (NOSCAN). Otherwise it is held when it
+ends less than 64 KiB beyond next, an entry is empty, the move queue has room, and the flow has
+a held-flow index or the allocator offers one. The START leaves with ``TRO_HOLD`` and no scan
+range, and the change waits for the END. At the good END the entry is written, the allocator's
+offer is taken for a first hold, and a move job is queued. The move engine reads the frame a
+cell at a time through ``pbf_req_*`` and writes each cell to DRAM as one burst at
+``held_base + 9,216 x slot``, where the slot is the held-flow index times four plus the entry.
+It then frees the cells through ``free_*``. The frame length goes to a 65,536-entry length RAM.
+
+An in-order or overlapping segment is scanned up to the first held entry that starts inside
+its new bytes and ends beyond them. A drain starts at the packet's good END in three cases:
+an in-order or overlapping segment leaves an entry starting at or before the new next (it
+reached or passed it), any other segment that commits finds an entry starting exactly at
+next, or a gap takes fail open while the flow holds segments. In the last case next jumps past
+the held entries, and they are re-injected and pass unscanned as old data. The held
+entries are cleared from the slice, the entries are ranked by distance from next, and a job
+for the re-injection engine names the held-flow index and the slots in that order. The engine
+waits until every move queued before the job has had its last write accepted by mw_mem, reads
+each frame's length and then its lines (bursts cut at 4 KiB), and sends the frames to mw_prs
+with ``rij_last`` and ``rij_keep`` from the length. After the last beat of the job the index
+goes back to the allocator, so a new hold of the flow during the drain takes a fresh index.
+
+The held-flow allocator gives out indices 0 to ``HELD_FLOWS`` - 1 in order after reset and then
+reuses returned ones from a FIFO, so it needs no sweep.
+
+Drains and the deferred queue
+-----------------------------
+
+A drain takes one of ``DRAINS`` entries, which keep the slot, the re-injected frames still to
+be decided and the packets waiting in the deferred queue. mw_tro sends ``DRAIN_MARK`` when it
+takes the entry. A START from mw_flw whose slot has an entry and which is not re-injected is
+deferred: the START and its END go into the deferred queue whole, nothing goes out, and the
+slice is not touched. An END of a re-injected frame counts the entry down. While an entry has
+no frame to come and packets in the queue, the queue is read at the next packet boundary, and
+its packets go through the pipeline again and are decided as usual. A packet taken from the
+queue whose slot has started another drain meanwhile goes back to the tail. ``DRAIN_END`` is
+sent at the END that leaves the entry with nothing to come and nothing queued, and the entry is
+freed. A drain that should start while all entries are taken does not start, and the held
+entries stay until a later good END of the flow finds a free entry.
+
+Every START from mw_flw with a slot sends one ``DRAIN_PASS`` at the decision on its END,
+whether the packet is scanned, held, trimmed or deferred, and whatever the END status. When
+that END starts a drain the ``DRAIN_MARK`` goes first, and when it ends one the PASS goes
+before the ``DRAIN_END``. The messages are registered and sent one a cycle in the order of
+the decisions. An END with two messages sends the second in the next cycle, and an END or
+FLUSH that follows at once waits that cycle in stage 3. A PASS at the START would leave the
+slot unguarded while the END travels to mw_tro, so a miss could take the slot before the mark
+arrives.
+
+Example: next at 1,100 with 1,200 to 1,299 and 1,300 to 1,349 held. A segment 1,100 to 1,199
+is scanned, and its good END sends ``DRAIN_MARK`` and queues both held frames. A MAC segment
+at 1,350 that follows at once is deferred. The re-injected 1,200 and 1,300 come back through
+mw_prs and mw_flw and are scanned in order, then 1,350 is taken from the queue and scanned, and
+its END sends ``DRAIN_END``.
+
+Hold timeout
+------------
+
+The held-flow table has one entry per held-flow index with the flow index, the tick of the
+first hold and the rule group of that packet (a ``mw_ram_1r1w`` of ``HELD_FLOWS`` x 45 bits).
+It is written at a first hold and cleared when the flow's frames drain or are dropped. A
+background scan reads one entry a cycle over the indices given out since reset and stops at
+an entry whose age (``tick`` minus its tick, modulo 2^16) exceeds ``hold_timeout``. It then
+asks mw_flw for a FLUSH of that flow and waits until the FLUSH record, matched by its flow
+index, has passed stage 3. A ``hold_timeout`` of 0 stops the scan.
+
+At the FLUSH record, a flow that still holds segments takes the fail mode of the group kept
+in the table. Fail open moves next to the nearest held entry, clears the entries and starts a
+drain of all of them, and the first re-injected frame that is scanned carries
+``ST_TRO_DISC``, so the units behind drop their carried stream state. Fail closed clears the
+entries, leaves next where it was and queues a job without frames, which gives the index back
+once every earlier move has been written. The dropped frames are counted by
+``TRO_HELD_DROP``, one a cycle. A FLUSH of a flow that holds nothing, or of another kind,
+passes unchanged.
 
 Events
 ------
@@ -218,13 +354,49 @@ Events of a packet are counted at its good END, so a bad frame counts nothing.
      - ``TRO_DROP_SEQ``
      - always 0. Segments covering a saved drop sequence are dropped and counted by mw_vdt
 
+``hold_evt`` carries the held-segment events.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 26 64
+
+   * - Bit
+     - Counter
+     - Counts
+   * - 0
+     - ``TRO_HELD``
+     - segments held, at their good END
+   * - 1
+     - ``TRO_HOLD_OVF``
+     - gaps that took the fail mode because the segment could not be held (fifth segment,
+       no free index, or 64 KiB or more beyond next), at the good END
+   * - 2
+     - ``TRO_REINJ``
+     - frames sent to mw_prs
+   * - 3
+     - ``TRO_DEFER``
+     - packets from mw_flw put in the deferred queue
+   * - 4
+     - ``TRO_DRAIN``
+     - drains started (``DRAIN_MARK`` sent)
+   * - 5
+     - ``TRO_HELD_ERR``
+     - DRAM error responses on hold moves and re-injection reads
+   * - 6
+     - ``TRO_HOLD_TIMEOUT``
+     - FLUSH records that took the fail mode
+   * - 7
+     - ``TRO_HELD_DROP``
+     - held frames dropped by a fail-closed timeout
+
 Not built
 ---------
 
-Held segments, re-injection, draining flows, hold timeouts and FLUSH handling are not built.
-FLUSH records pass unchanged. mw_tro does not see the drop sequence that mw_vdt keeps, so a
-segment that covers it is decided as usual (its new bytes are scanned and next advances) and
-is then dropped by mw_vdt.
+The top level sets ``HOLD`` to 0 until mw_flw parks the MAC packets of draining flows and
+answers flush requests. mw_tro does not see the drop sequence that mw_vdt keeps, so a segment
+that covers it is decided as usual (its new bytes are scanned and next advances) and is then
+dropped by mw_vdt. A DRAM error on a hold move or a re-injection read is only counted, and the
+frame is re-injected with whatever data came back.
 
 Test
 ----
@@ -238,4 +410,23 @@ hand-worked scan ranges and then repeated with every group closed. Random phases
 packets, output backpressure, idle gaps, a reset with records in flight and a FILL offered in
 the first cycle after reset. A second build at 8,192 slots runs the directed phase and one
 random phase. The checker ``mw_tro_chk`` holds the output handshake, the START-END order, the
-scan range within the payload and the commit at END.
+scan range within the payload and the commit at END. Both builds run with ``HOLD`` = 0.
+
+``make test-tro-hold`` builds mw_tro with ``HOLD`` = 1 at 16 slots, once with two held-flow
+indices (which adds a pool-full case) and once with 64, and drives it with models of mw_pbf's hold reads, mw_mem (read
+credit, 4 KiB checks, 20-cycle reads) and mw_prs's re-injection port, with 30% backpressure
+on every port. The directed part checks, against hand-worked results: holds and their cell
+frees, a gap closer with a packet deferred behind the drain, the re-injected bytes and their
+order, the channel messages (``DRAIN_PASS`` per START, one mark, one end), a held copy that
+cuts an overlapping segment, one that is overtaken, a bad END on the gap closer, two holds
+from one byte, the fifth hold under fail closed and fail open, both timeout outcomes, and a
+reset while a frame is being re-injected followed by a FILL in the first cycle after it. The
+second build also makes twelve holds while mw_pbf refuses hold reads, so that holds wait for
+the move queue. The random part sends 1,500 segments on four flows (in order, gaps, fills of gaps with overlap,
+coalesced retransmissions, duplicates and 5% bad ENDs, two flows fail open and two fail
+closed), feeds every re-injected frame back as mw_flw would, and compares each flow's
+decisions, the re-injected frames, the freed cells and the counters with a TCP model written
+from this page. It keeps at most two packets of a draining flow in flight, as mw_flw's
+parking will. The checker adds the held-segment handshakes, at most four held entries per
+slot, drains only at a good END or a timeout, drain jobs in sequence order, a record sent
+once when stage 3 stops, and a deferred queue that never fills.

@@ -65,7 +65,7 @@ module mw_flw (
     flush_ready,
     flush_flow,
     flush_kind,
-    park_free,
+    park_credit,
     dir_base,
     ctx_base,
     set_base,
@@ -84,6 +84,10 @@ module mw_flw (
   parameter integer PARK_ENTRIES = 256;
   parameter integer PENDING_EVICTS = 64;
   parameter integer STASH_ENTRIES = 256;
+
+  // Count STARTs in flight to mw_tro per slot, which needs mw_tro's DRAIN_PASS messages
+  parameter integer DRAINS = 1;
+  parameter integer INFLIGHT_ENTRIES = 32;
 
   `include "mw_stream.vh"
   `include "mw_ctx.vh"
@@ -161,7 +165,8 @@ module mw_flw (
   input wire [REC_FLOW_W-1:0] flush_flow;
   input wire [FL_KIND_W-1:0] flush_kind;
 
-  output wire [8:0] park_free;
+  // One park credit back to mw_prs
+  output reg park_credit;
 
   // Configuration
   input wire [DRAM_ADDR_W-1:0] dir_base;
@@ -183,16 +188,10 @@ module mw_flw (
   localparam integer P_W = (PARK_ENTRIES > 1) ? $clog2(PARK_ENTRIES) : 1;
   localparam integer SETS = SLOTS / 4;
   localparam integer SET_W = $clog2(SETS);
+  localparam integer SLOT_BITS = $clog2(SLOTS);
   localparam integer GEN_W = 4;
   localparam integer IX_W = REC_FLOW_W;
   localparam integer BKT_W = IX_W - 2;
-  localparam integer BKT_LIMIT = IX_W - 3;
-  localparam [4:0] BKT_MAX = BKT_LIMIT[4:0];
-  localparam integer HID_W = 6;
-  localparam integer SLOT_BITS = $clog2(SLOTS);
-
-  // Set row width, laid out by mw_flw_ways
-  localparam integer ROW_W = 4 * (1 + KEY_W + HID_W + GEN_W) + 6;
 
   // Slot information: flow index, epoch, tick, static beat differs from DRAM
   localparam integer SI_FLOW = 0;
@@ -209,11 +208,14 @@ module mw_flw (
   localparam [2:0] OP_INVALIDATE = 3'd4;
   localparam [2:0] OP_RETRY_START = 3'd5;
   localparam [2:0] OP_RETRY_END = 3'd6;
+  localparam [2:0] OP_DRAIN = 3'd7;
   localparam [7:0] RETRY_BACKOFF = 8'd15;
 
-  localparam integer OUT_W = REC_TYPE_W + REC_SLOT_W + IX_W + REC_DATA_W + 1 + H_W;
-  localparam [SET_W:0] SETS_COUNT = SETS[SET_W:0];
+  // Park lists: one per handler, then the wait list
+  localparam integer L_W = $clog2(HANDLERS + 1);
+  localparam [L_W-1:0] WAIT_LIST = HANDLERS[L_W-1:0];
 
+  localparam integer OUT_W = REC_TYPE_W + REC_SLOT_W + IX_W + REC_DATA_W + 1 + H_W;
 
   // ---------------------------------------------------------------------------
   // Miss handlers, park buffer, init
@@ -224,11 +226,11 @@ module mw_flw (
   wire [H-1:0] handler_fail;
   wire [H-1:0] handler_dram_err;
   wire [H-1:0] handler_replay;
+  wire [H-1:0] handler_draining;
   wire [H-1:0] handler_done;
   wire [H-1:0] handler_inv_req;
   wire handler_free_any;
   wire [H_W-1:0] handler_free_index;
-  wire [H_W:0] handler_free_count;
   wire fill_valid;
   wire fill_ready;
   wire [REC_SLOT_W-1:0] fill_slot;
@@ -252,12 +254,18 @@ module mw_flw (
   wire [H-1:0] list_empty;
   wire replay_valid;
   wire replay_end;
-  wire [H_W-1:0] replay_handler;
+  // The top bit only marks the wait list, which replay_wait gives
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [L_W-1:0] replay_list;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire replay_wait;
+  wire [P_W-1:0] replay_entry;
+  wire [H_W-1:0] replay_handler = replay_list[H_W-1:0];
   wire [REC_SLOT_W-1:0] replay_slot;
   wire [REC_DATA_W-1:0] replay_data;
 
-  reg clear_done;
-  reg [SET_W:0] clear_index;
+  wire s1_room;
+  wire clear_done;
   wire running = clear_done && park_init_done && sweep_done;
   assign init_done = running;
 
@@ -278,29 +286,85 @@ module mw_flw (
       .index(inv_handler)
   );
 
-  // A START that finds no handler, park entry or victim is set aside in the bounce queue,
-  // with every later upstream packet, and retried after a pause. The pipeline never waits
-  // for a miss resource, because only replays and FILLs free those resources.
-  reg [1:0] bounce_count;
-  reg [REC_DATA_W-1:0] bounce_start[0:1];
-  reg [63:0] bounce_end[0:1];
-  reg [1:0] bounce_end_here;
-  reg retry_open;
-  reg retry_end_next;
+  // The wait list head is looked up again while a handler is free, and after a lookup that
+  // left it at the head, only once a pause has passed
   reg [7:0] retry_wait;
-  wire bounce_any = (bounce_count != 2'd0);
-  wire retry_valid = retry_end_next ||
-      (bounce_any && bounce_end_here[0] && !retry_open && (retry_wait == 8'd0));
+  wire retry_done;
+  wire s2_retry_stay;
+  wire wait_ready = (retry_wait == 8'd0) && handler_free_any;
 
-  wire s1_room;
-  wire boundary = !up_open && !replay_open && !retry_open;
+  // DRAIN_MARK and DRAIN_END wait in a queue for the pipeline, and a mark that found no free
+  // handler is tried again after a pause. The slot of a queued mark is kept from being a
+  // victim, because the DRAIN_PASS messages behind the mark take effect at once.
+  localparam integer DQ = 16;
+  localparam integer DQ_W = 4;
+  localparam [DQ_W-1:0] DQ_ONE = 1;
+  wire drain_push = (DRAINS != 0) && drain_valid && (drain_kind != DRAIN_PASS);
+  wire drain_pop;
+  reg [DQ-1:0] drain_used;
+  reg [DQ-1:0] drain_is_mark;
+  reg [REC_SLOT_W-1:0] drain_queue_slot[0:DQ-1];
+  reg [DQ_W-1:0] drain_first;
+  reg [DQ_W-1:0] drain_next;
+  reg drain_busy;
+  reg [7:0] drain_wait;
+  wire drain_done;
+  wire drain_stay;
+  wire drain_alloc;
+  wire drain_hold;
+  wire drain_release;
+  wire drain_stale;
+  wire [H_W-1:0] drain_handler;
+  wire drain_decided;
+  wire drain_room = !drain_used[drain_next];
+  wire drain_head_valid = drain_used[drain_first];
+  wire [REC_SLOT_W:0] drain_head = {drain_is_mark[drain_first], drain_queue_slot[drain_first]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_used  <= {DQ{1'b0}};
+      drain_first <= {DQ_W{1'b0}};
+      drain_next  <= {DQ_W{1'b0}};
+    end else begin
+      if (drain_pop) begin
+        drain_used[drain_first] <= 1'b0;
+        drain_first <= drain_first + DQ_ONE;
+      end
+      if (drain_push && drain_room) begin
+        drain_used[drain_next] <= 1'b1;
+        drain_next <= drain_next + DQ_ONE;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (drain_push && drain_room) begin
+      drain_is_mark[drain_next] <= (drain_kind == DRAIN_MARK);
+      drain_queue_slot[drain_next] <= drain_slot;
+    end
+  end
+
+  // Ways of the decision stage's set named by a queued mark
+  wire [SET_W-1:0] s2_set;
+  reg [3:0] drain_marked;
+  integer i7;
+  always @* begin
+    drain_marked = 4'd0;
+    for (i7 = 0; i7 < DQ; i7 = i7 + 1) begin
+      if (drain_used[i7] && drain_is_mark[i7] && (drain_queue_slot[i7][2+:SET_W] == s2_set)) begin
+        drain_marked[drain_queue_slot[i7][1:0]] = 1'b1;
+      end
+    end
+  end
+
+  wire drain_ready = drain_head_valid && !drain_busy && (drain_wait == 8'd0);
+  wire boundary = !up_open && !replay_open;
   wire take_inv = running && boundary && inv_any;
-  wire take_replay = running && (replay_open || (boundary && !inv_any)) && replay_valid;
-  wire take_retry = running && ((retry_open && retry_end_next) ||
-                                (boundary && !inv_any && !replay_valid)) && retry_valid;
-  wire take_up = running && (up_open || (boundary && !inv_any && !replay_valid && !retry_valid &&
-                                         !bounce_any));
-  wire in_valid = take_inv || take_replay || take_retry || (take_up && up_valid);
+  wire take_drain = running && boundary && !inv_any && drain_ready;
+  wire take_replay = running && (replay_open || (boundary && !inv_any && !drain_ready)) &&
+      replay_valid;
+  wire take_up = running && (up_open || (boundary && !inv_any && !drain_ready && !replay_valid));
+  wire in_valid = take_inv || take_drain || take_replay || (take_up && up_valid);
   wire accept = in_valid && s1_room;
   assign up_ready = take_up && s1_room;
   wire replay_ready = take_replay && s1_room;
@@ -309,8 +373,8 @@ module mw_flw (
   reg [H-1:0] handler_first;
   wire [REC_SLOT_W-1:0] replay_handler_slot = handler_slot[replay_handler*REC_SLOT_W+:REC_SLOT_W];
   wire replay_own = (replay_slot == replay_handler_slot);
-  wire replay_fail = replay_own && handler_fail[replay_handler];
-  wire replay_first = replay_own && handler_first[replay_handler];
+  wire replay_fail = replay_own && handler_fail[replay_handler] && !replay_wait;
+  wire replay_first = replay_own && handler_first[replay_handler] && !replay_wait;
   reg [ST_FLW_STAT_W-1:0] replay_status;
 
   always @* begin
@@ -343,21 +407,28 @@ module mw_flw (
       in_op = OP_INVALIDATE;
       in_slot = handler_slot[inv_handler*REC_SLOT_W+:REC_SLOT_W];
       in_handler = inv_handler;
+    end else if (take_drain) begin
+      in_op   = OP_DRAIN;
+      in_data = {REC_DATA_W{1'b0}};
+      in_slot = drain_head[REC_SLOT_W-1:0];
+      in_new  = drain_head[REC_SLOT_W];
+    end else if (take_replay && replay_wait) begin
+      in_op   = replay_end ? OP_RETRY_END : OP_RETRY_START;
+      in_data = replay_data;
+      in_slot = {{(REC_SLOT_W - P_W) {1'b0}}, replay_entry};
     end else if (take_replay) begin
       in_op   = replay_end ? OP_REPLAY_END : OP_REPLAY_START;
       in_data = replay_data;
-    end else if (take_retry) begin
-      in_op   = retry_end_next ? OP_RETRY_END : OP_RETRY_START;
-      in_data = retry_end_next ? {{(REC_DATA_W - 64) {1'b0}}, bounce_end[0]} : bounce_start[0];
     end else begin
       in_op = (up_type == REC_END) ? OP_END : OP_START;
     end
   end
 
   wire in_flow_packet = (in_data[ST_PSTAT_LSB+:ST_PSTAT_W] == PSTAT_OK) && in_data[ST_FLOWPKT_LSB];
+  wire in_by_slot = (in_op == OP_INVALIDATE) || (in_op == OP_DRAIN);
   wire in_set_read = (((in_op == OP_START) || (in_op == OP_RETRY_START)) && in_flow_packet) ||
-      (in_op == OP_INVALIDATE);
-  wire [SET_W-1:0] in_set = (in_op == OP_INVALIDATE) ? in_slot[2+:SET_W] :
+      in_by_slot;
+  wire [SET_W-1:0] in_set = in_by_slot ? in_slot[2+:SET_W] :
       in_data[ST_HASH1_LSB+HASH_W-SET_W+:SET_W];
 
   always @(posedge clk or negedge rst_n) begin
@@ -369,401 +440,185 @@ module mw_flw (
         up_open <= (in_op == OP_START);
       end
       if (take_replay) begin
-        replay_open <= (in_op == OP_REPLAY_START);
+        replay_open <= (in_op == OP_REPLAY_START) || (in_op == OP_RETRY_START);
       end
+    end else if (retry_done && s2_retry_stay) begin
+      replay_open <= 1'b0;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 1: set row read, key compare
-  reg s1_valid;
-  reg [2:0] s1_op;
-  reg [REC_DATA_W-1:0] s1_data;
-  reg [REC_SLOT_W-1:0] s1_slot;
-  reg [H_W-1:0] s1_handler;
-  reg [ST_FLW_STAT_W-1:0] s1_status;
-  reg s1_has_slot;
-  reg s1_new;
-  reg s1_flow_packet;
-  reg s1_set_read;
-  reg [SET_W-1:0] s1_set;
-  reg s1_forward;
-  reg [ROW_W-1:0] s1_forward_row;
-
-  wire set_wr_en;
-  wire [SET_W-1:0] set_wr_addr;
-  wire [ROW_W-1:0] set_wr_data;
-  wire [ROW_W-1:0] set_rd_data;
-  wire s1_advance;
-
-  mw_ram_1r1w #(
-      .WIDTH (ROW_W),
-      .DEPTH (SETS),
-      .ADDR_W(SET_W)
-  ) u_set_ram (
-      .clk    (clk),
-      .rd_en  (accept && in_set_read),
-      .rd_addr(in_set),
-      .rd_data(set_rd_data),
-      .wr_en  (set_wr_en),
-      .wr_addr(set_wr_addr),
-      .wr_data(set_wr_data)
-  );
-
-  assign s1_room = !s1_valid || s1_advance;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_valid <= 1'b0;
-      s1_op <= OP_START;
-      s1_slot <= {REC_SLOT_W{1'b0}};
-      s1_handler <= {H_W{1'b0}};
-      s1_status <= FLW_HIT;
-      s1_has_slot <= 1'b0;
-      s1_new <= 1'b0;
-      s1_flow_packet <= 1'b0;
-      s1_set_read <= 1'b0;
-      s1_set <= {SET_W{1'b0}};
-      s1_forward <= 1'b0;
-    end else begin
-      if (accept) begin
-        s1_valid <= 1'b1;
-        s1_op <= in_op;
-        s1_slot <= in_slot;
-        s1_handler <= in_handler;
-        s1_status <= in_status;
-        s1_has_slot <= in_has_slot;
-        s1_new <= in_new;
-        s1_flow_packet <= in_flow_packet;
-        s1_set_read <= in_set_read;
-        s1_set <= in_set;
-        s1_forward <= set_wr_en && (set_wr_addr == in_set);
-      end else begin
-        if (s1_advance) begin
-          s1_valid <= 1'b0;
-        end
-        if (set_wr_en && (set_wr_addr == s1_set)) begin
-          s1_forward <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // Data registers qualified by the valid bits
-  always @(posedge clk) begin
-    if (accept) begin
-      s1_data <= in_data;
-    end
-    if (accept ? (set_wr_en && (set_wr_addr == in_set)) : (set_wr_en && (set_wr_addr == s1_set))) begin
-      s1_forward_row <= set_wr_data;
-    end
-  end
-
-  wire [ROW_W-1:0] s1_row = s1_forward ? s1_forward_row : set_rd_data;
-  wire [KEY_W-1:0] s1_key = s1_data[ST_KEY_LSB+:KEY_W];
-  wire [3:0] s1_hit;
-
-  // ---------------------------------------------------------------------------
-  // Stage 2: decision, set row write, slot information read
-  reg s2_valid;
-  reg [2:0] s2_op;
-  reg [REC_DATA_W-1:0] s2_data;
-  reg [REC_SLOT_W-1:0] s2_slot;
-  reg [H_W-1:0] s2_handler;
-  reg [ST_FLW_STAT_W-1:0] s2_status;
-  reg s2_has_slot;
-  reg s2_new;
-  reg s2_flow_packet;
-  reg s2_set_read;
-  reg [SET_W-1:0] s2_set;
-  reg [ROW_W-1:0] s2_row;
-  reg [3:0] s2_hit;
+  // Stages 1 and 2
+  wire s2_valid;
   wire s2_advance;
-  wire s3_room;
-
-  // A row read must not pass a write of the same row issued in the same cycle
-  assign s1_advance = s1_valid && (!s2_valid || s2_advance) && !(s1_set_read && s2_advance &&
-                                                               s2_set_read);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s2_valid <= 1'b0;
-      s2_op <= OP_START;
-      s2_slot <= {REC_SLOT_W{1'b0}};
-      s2_handler <= {H_W{1'b0}};
-      s2_status <= FLW_HIT;
-      s2_has_slot <= 1'b0;
-      s2_new <= 1'b0;
-      s2_flow_packet <= 1'b0;
-      s2_set_read <= 1'b0;
-      s2_set <= {SET_W{1'b0}};
-      s2_hit <= 4'd0;
-    end else begin
-      if (s1_advance) begin
-        s2_valid <= 1'b1;
-        s2_op <= s1_op;
-        s2_slot <= s1_slot;
-        s2_handler <= s1_handler;
-        s2_status <= s1_status;
-        s2_has_slot <= s1_has_slot;
-        s2_new <= s1_new;
-        s2_flow_packet <= s1_flow_packet;
-        s2_set_read <= s1_set_read;
-        s2_set <= s1_set;
-        s2_hit <= s1_hit;
-      end else if (s2_advance) begin
-        s2_valid <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s1_advance) begin
-      s2_data <= s1_data;
-      s2_row  <= s1_row;
-    end
-  end
-
-  // Way state of the set: hits, handlers on ways, victim and the updated row
-  wire [3:0] way_pending;
-  wire [4*H_W-1:0] way_handlers;
-  wire s2_is_hit;
-  wire [1:0] s2_hit_way;
-  wire victim_found;
-  wire [1:0] victim_way;
+  wire [2:0] s2_op;
+  wire [REC_DATA_W-1:0] s2_data;
+  wire [REC_SLOT_W-1:0] s2_slot;
+  wire [H_W-1:0] s2_handler;
+  wire [ST_FLW_STAT_W-1:0] s2_status;
+  wire s2_has_slot;
+  wire s2_new;
+  wire s2_start;
+  wire s2_lookup;
+  wire [REC_SLOT_W-1:0] s2_lookup_slot;
+  wire s2_park;
+  wire s2_park_hit;
+  wire [H_W-1:0] s2_park_handler;
+  wire s2_miss;
+  wire s2_dispatch_hit;
+  wire s2_wait_join;
+  wire [P_W-1:0] s2_entry;
+  wire [3:0] way_busy;
+  wire [H_W-1:0] hit_handler;
   wire victim_evict;
   wire [KEY_W-1:0] victim_key;
-  wire [ROW_W-1:0] s2_new_row;
-  wire s2_miss;
-
-  mw_flw_ways #(
-      .HANDLERS(HANDLERS),
-      .HID_W   (HID_W),
-      .GEN_W   (GEN_W)
-  ) u_ways (
-      .compare_row   (s1_row),
-      .compare_key   (s1_key),
-      .compare_hit   (s1_hit),
-      .row           (s2_row),
-      .hit           (s2_hit),
-      .handler_active(handler_active),
-      .handler_gen   (handler_gen),
-      .alloc_handler (handler_free_index),
-      .key           (s2_data[ST_KEY_LSB+:KEY_W]),
-      .insert        (s2_miss),
-      .invalidate    (s2_op == OP_INVALIDATE),
-      .invalid_way   (s2_slot[1:0]),
-      .way_pending   (way_pending),
-      .way_handlers  (way_handlers),
-      .is_hit        (s2_is_hit),
-      .hit_way       (s2_hit_way),
-      .victim_found  (victim_found),
-      .victim_way    (victim_way),
-      .victim_evict  (victim_evict),
-      .victim_key    (victim_key),
-      .new_row       (s2_new_row)
-  );
-
-  wire [H_W-1:0] hit_handler = way_handlers[s2_hit_way*H_W+:H_W];
-
-  // Decision
-  wire s2_start = (s2_op == OP_START) || (s2_op == OP_RETRY_START);
-  wire s2_lookup = s2_start && s2_flow_packet;
-  wire s2_park_hit = s2_lookup && s2_is_hit && way_pending[s2_hit_way];
-  wire s2_dispatch_hit = s2_lookup && s2_is_hit && !way_pending[s2_hit_way];
-  assign s2_miss = s2_lookup && !s2_is_hit;
-  wire s2_park = s2_park_hit || s2_miss;
-  wire miss_ready = handler_free_any && victim_found && (!victim_evict || pev_room);
-  wire s2_end_write_wait;
-  wire s2_short = (s2_park && !park_free_valid) || (s2_miss && !miss_ready);
-  wire s2_bounce = s2_start && (s2_short || ((s2_op == OP_START) && bounce_any));
-  wire s2_stall = s2_end_write_wait;
-  assign s2_advance = s2_valid && !s2_stall && s3_room;
-
-  wire [1:0] s2_way = s2_is_hit ? s2_hit_way : victim_way;
-  // Zero extension of the set and way to a slot number, upper bits unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [REC_SLOT_W+SET_W+1:0] s2_slot_wide = {{REC_SLOT_W{1'b0}}, s2_set, s2_way};
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [REC_SLOT_W-1:0] s2_lookup_slot = s2_slot_wide[REC_SLOT_W-1:0];
-  wire [H_W-1:0] s2_park_handler = s2_miss ? handler_free_index : hit_handler;
-
-  // Packet being handled: the END follows its START through the pipeline
-  reg cur_parked;
-  reg [P_W-1:0] cur_entry;
-  reg [REC_SLOT_W-1:0] cur_slot;
-  reg cur_has_slot;
-  reg [EPOCH_W-1:0] cur_epoch;
-  reg [IX_W-1:0] cur_flow;
-
-  wire s2_end = (s2_op == OP_END) || (s2_op == OP_REPLAY_END) || (s2_op == OP_RETRY_END);
-  wire s2_end_good = (s2_data[EN_STATUS_LSB+:EN_STATUS_W] == FSTAT_GOOD);
-  reg cur_bounced;
-  wire s2_end_commit = s2_valid && s2_end && !cur_parked && !cur_bounced && cur_has_slot &&
-      s2_end_good;
-  wire fill_pick;
-  assign s2_end_write_wait = s2_end_commit && fill_pick;
-
-  assign set_wr_en = clear_done ? (s2_advance && s2_set_read && !s2_bounce) : !clear_index[SET_W];
-  assign set_wr_addr = clear_done ? s2_set : clear_index[SET_W-1:0];
-  assign set_wr_data = clear_done ? s2_new_row : {ROW_W{1'b0}};
-
-  // Clear every row after reset
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clear_done  <= 1'b0;
-      clear_index <= {(SET_W + 1) {1'b0}};
-    end else if (!clear_done) begin
-      clear_index <= clear_index + {{SET_W{1'b0}}, 1'b1};
-      if (clear_index == SETS_COUNT - {{SET_W{1'b0}}, 1'b1}) begin
-        clear_done <= 1'b1;
-      end
-    end
-  end
-
-  // Slot information RAM: written by committed ENDs and by FILLs, read for packets and victims
-  wire si_rd_en = s2_advance && ((s2_lookup && !s2_bounce) || (s2_op == OP_REPLAY_START));
-  // Slot numbers are wider than the RAM address when the cache is built smaller
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [REC_SLOT_W-1:0] si_rd_addr = (s2_op == OP_REPLAY_START) ? s2_slot : s2_lookup_slot;
-  reg [REC_SLOT_W-1:0] si_wr_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [SI_W-1:0] si_rd_data;
+  wire cur_parked;
+  wire [P_W-1:0] cur_entry;
+  wire [REC_SLOT_W-1:0] cur_slot;
+  wire cur_has_slot;
+  wire alloc_valid;
+  wire [BKT_W-1:0] alloc_bucket_a;
+  wire [BKT_W-1:0] alloc_bucket_b;
+  wire [31:0] alloc_fingerprint;
+  wire free_pop;
+  wire s3_room;
+  wire fill_pick;
   wire fill_take;
-  reg si_wr_en;
-  reg [SI_W-1:0] si_wr_data;
 
-  always @* begin
-    si_wr_en   = 1'b0;
-    si_wr_addr = cur_slot;
-    si_wr_data = si_rd_data;
-    if (s2_advance && s2_end_commit) begin
-      si_wr_en = 1'b1;
-      si_wr_data[SI_EPOCH+:EPOCH_W] = cur_epoch;
-      si_wr_data[SI_TICK+:CX_TICK_W] = tick;
-      if (si_rd_data[SI_EPOCH+:EPOCH_W] != cur_epoch) begin
-        si_wr_data[SI_DIRTY] = 1'b1;
-      end
-    end else if (fill_take) begin
-      si_wr_en   = 1'b1;
-      si_wr_addr = fill_slot;
-      si_wr_data = {fill_new, fill_tick, fill_epoch, fill_flow};
-    end
-  end
-
-  mw_ram_1r1w #(
-      .WIDTH (SI_W),
-      .DEPTH (SLOTS),
-      .ADDR_W(SLOT_BITS)
-  ) u_slot_ram (
-      .clk    (clk),
-      .rd_en  (si_rd_en),
-      .rd_addr(si_rd_addr[SLOT_BITS-1:0]),
-      .rd_data(si_rd_data),
-      .wr_en  (si_wr_en),
-      .wr_addr(si_wr_addr[SLOT_BITS-1:0]),
-      .wr_data(si_wr_data)
+  mw_flw_lookup #(
+      .SLOTS       (SLOTS),
+      .HANDLERS    (HANDLERS),
+      .PARK_ENTRIES(PARK_ENTRIES)
+  ) u_lookup (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s1_room(s1_room),
+      .clear_done(clear_done),
+      .s2_valid(s2_valid),
+      .s2_advance(s2_advance),
+      .s2_op(s2_op),
+      .s2_data(s2_data),
+      .s2_slot(s2_slot),
+      .s2_handler(s2_handler),
+      .s2_status(s2_status),
+      .s2_has_slot(s2_has_slot),
+      .s2_new(s2_new),
+      .s2_start(s2_start),
+      .s2_lookup(s2_lookup),
+      .s2_lookup_slot(s2_lookup_slot),
+      .s2_park(s2_park),
+      .s2_park_hit(s2_park_hit),
+      .s2_park_handler(s2_park_handler),
+      .s2_miss(s2_miss),
+      .s2_dispatch_hit(s2_dispatch_hit),
+      .s2_wait_join(s2_wait_join),
+      .s2_retry_stay(s2_retry_stay),
+      .s2_entry(s2_entry),
+      .s2_set(s2_set),
+      .way_busy(way_busy),
+      .handler_replay(handler_replay & ~handler_fail),
+      .handler_draining(handler_draining),
+      .drain_done(drain_done),
+      .drain_stay(drain_stay),
+      .drain_alloc(drain_alloc),
+      .drain_hold(drain_hold),
+      .drain_release(drain_release),
+      .drain_stale(drain_stale),
+      .drain_handler(drain_handler),
+      .hit_handler(hit_handler),
+      .victim_evict(victim_evict),
+      .victim_key(victim_key),
+      .si_rd_data(si_rd_data),
+      .cur_parked(cur_parked),
+      .cur_entry(cur_entry),
+      .cur_slot(cur_slot),
+      .cur_has_slot(cur_has_slot),
+      .alloc_valid(alloc_valid),
+      .alloc_bucket_a(alloc_bucket_a),
+      .alloc_bucket_b(alloc_bucket_b),
+      .alloc_fingerprint(alloc_fingerprint),
+      .free_pop(free_pop),
+      .accept(accept),
+      .in_op(in_op),
+      .in_data(in_data),
+      .in_slot(in_slot),
+      .in_handler(in_handler),
+      .in_status(in_status),
+      .in_has_slot(in_has_slot),
+      .in_new(in_new),
+      .in_flow_packet(in_flow_packet),
+      .in_set_read(in_set_read),
+      .in_set(in_set),
+      .s3_room(s3_room),
+      .handler_active(handler_active),
+      .handler_gen(handler_gen),
+      .handler_free_any(handler_free_any),
+      .handler_free_index(handler_free_index),
+      .pev_room(pev_room),
+      .park_free_valid(park_free_valid),
+      .park_free_entry(park_free_entry),
+      .fill_pick(fill_pick),
+      .fill_take(fill_take),
+      .fill_slot(fill_slot),
+      .fill_flow(fill_flow),
+      .fill_epoch(fill_epoch),
+      .fill_tick(fill_tick),
+      .fill_new(fill_new),
+      .buckets_log2(buckets_log2),
+      .tick(tick)
   );
 
-  // Handler allocation
-  wire [4:0] bucket_bits = (buckets_log2 > BKT_MAX) ? BKT_MAX : buckets_log2;
-  wire [BKT_W-1:0] bucket_mask = ~({BKT_W{1'b1}} << bucket_bits);
-  wire [31:0] s2_hash1 = s2_data[ST_HASH1_LSB+:HASH_W];
-  wire [31:0] s2_hash2 = s2_data[ST_HASH2_LSB+:HASH_W];
-  wire alloc_valid = s2_advance && s2_miss && !s2_bounce;
-
-  // Park entry taken at the decision, written one stage later
-  wire free_pop = s2_advance && s2_park && !s2_bounce;
-
+  // First replayed packet of each handler's own flow
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cur_parked <= 1'b0;
-      cur_bounced <= 1'b0;
-      cur_entry <= {P_W{1'b0}};
-      cur_slot <= {REC_SLOT_W{1'b0}};
-      cur_has_slot <= 1'b0;
-      cur_epoch <= {EPOCH_W{1'b0}};
       handler_first <= {H{1'b0}};
     end else begin
-      if (s2_advance && s2_start) begin
-        cur_parked <= s2_park && !s2_bounce;
-        cur_bounced <= s2_bounce;
-        cur_entry <= park_free_entry;
-        cur_slot <= s2_lookup_slot;
-        cur_has_slot <= s2_lookup;
-        cur_epoch <= s2_data[ST_EPOCH_LSB+:EPOCH_W];
-      end
-      if (s2_advance && (s2_op == OP_REPLAY_START)) begin
-        cur_parked <= 1'b0;
-        cur_bounced <= 1'b0;
-        cur_slot <= s2_slot;
-        cur_has_slot <= s2_has_slot;
-        cur_epoch <= s2_data[ST_EPOCH_LSB+:EPOCH_W];
-      end
       if (accept && take_replay && (in_op == OP_REPLAY_START) && replay_own) begin
         handler_first[replay_handler] <= 1'b0;
       end
       if (alloc_valid) begin
         handler_first[handler_free_index] <= 1'b1;
       end
+      if (drain_decided && drain_alloc) begin
+        handler_first[drain_handler] <= 1'b0;
+      end
     end
   end
 
   // Bounce queue: upstream packets set aside in order, retried one at a time from the head
-  wire bounce_push = s2_advance && s2_bounce && (s2_op == OP_START);
-  wire bounce_end_write = s2_advance && s2_end && cur_bounced && (s2_op == OP_END);
-  wire retry_decided = s2_advance && (s2_op == OP_RETRY_START);
-  wire retry_pop = accept && take_retry && retry_end_next;
-  wire bounce_tail = bounce_count[0] ^ retry_pop;
-  wire bounce_last = !bounce_tail;
+  // Lookup result of the wait list head
+  assign retry_done = s2_advance && (s2_op == OP_RETRY_START);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bounce_count <= 2'd0;
-      bounce_end_here <= 2'd0;
-      retry_open <= 1'b0;
-      retry_end_next <= 1'b0;
       retry_wait <= 8'd0;
-    end else begin
-      if (retry_wait != 8'd0) begin
-        retry_wait <= retry_wait - 8'd1;
-      end
-      if (accept && take_retry && !retry_end_next) begin
-        retry_open <= 1'b1;
-      end
-      if (retry_decided) begin
-        if (s2_bounce) begin
-          retry_open <= 1'b0;
-          retry_wait <= RETRY_BACKOFF;
-        end else begin
-          retry_end_next <= 1'b1;
-        end
-      end
-      if (retry_pop) begin
-        retry_open <= 1'b0;
-        retry_end_next <= 1'b0;
-        bounce_end_here <= {1'b0, bounce_end_here[1]};
-      end
-      if (bounce_end_write) begin
-        bounce_end_here[bounce_last] <= 1'b1;
-      end
-      if (bounce_push) begin
-        bounce_end_here[bounce_tail] <= 1'b0;
-      end
-      bounce_count <= bounce_count + {1'b0, bounce_push} - {1'b0, retry_pop};
+    end else if (retry_done && s2_retry_stay) begin
+      retry_wait <= RETRY_BACKOFF;
+    end else if (retry_wait != 8'd0) begin
+      retry_wait <= retry_wait - 8'd1;
     end
   end
 
-  always @(posedge clk) begin
-    if (retry_pop) begin
-      bounce_start[0] <= bounce_start[1];
-      bounce_end[0]   <= bounce_end[1];
-    end
-    if (bounce_push) begin
-      bounce_start[bounce_tail] <= s2_data;
-    end
-    if (bounce_end_write) begin
-      bounce_end[bounce_last] <= s2_data[63:0];
+  // Drain message in the pipeline, and its result
+  assign drain_decided = s2_advance && (s2_op == OP_DRAIN);
+  assign drain_pop = drain_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_busy <= 1'b0;
+      drain_wait <= 8'd0;
+    end else begin
+      if (accept && take_drain) begin
+        drain_busy <= 1'b1;
+      end else if (drain_decided) begin
+        drain_busy <= 1'b0;
+      end
+      if (drain_decided && drain_stay) begin
+        drain_wait <= RETRY_BACKOFF;
+      end else if (drain_wait != 8'd0) begin
+        drain_wait <= drain_wait - 8'd1;
+      end
     end
   end
 
@@ -780,6 +635,8 @@ module mw_flw (
   reg s3_park;
   reg [P_W-1:0] s3_entry;
   reg s3_evict;
+  reg s3_wait;
+  reg [IX_W-1:0] cur_flow;
   reg [KEY_W-1:0] s3_victim_key;
   wire out_room;
 
@@ -787,7 +644,12 @@ module mw_flw (
   wire s3_start = (s3_op == OP_START) || (s3_op == OP_REPLAY_START) || (s3_op == OP_RETRY_START);
   wire s3_end_parked = s3_end && cur_parked;
   wire s3_out = s3_valid && ((s3_start && (!s3_park || s3_evict)) || (s3_end && !cur_parked));
-  wire s3_advance = s3_valid && (!s3_out || out_room);
+  wire s3_slot_flow = s3_has_slot && (s3_status != FLW_NONE);
+
+  // A START that leaves with a slot is counted in flight, and waits for a table entry
+  wire s3_counted = s3_start && !s3_park && s3_slot_flow;
+  wire inflight_ready;
+  wire s3_advance = s3_valid && (!s3_out || out_room) && !(s3_counted && !inflight_ready);
   assign s3_room = !s3_valid || s3_advance;
 
   always @(posedge clk or negedge rst_n) begin
@@ -801,13 +663,15 @@ module mw_flw (
       s3_new <= 1'b0;
       s3_park <= 1'b0;
       s3_entry <= {P_W{1'b0}};
+      s3_wait <= 1'b0;
       s3_evict <= 1'b0;
     end else begin
       if (s2_advance) begin
-        s3_valid <= (s2_op != OP_INVALIDATE) && !s2_bounce && !(s2_end && cur_bounced);
+        s3_valid <= (s2_op != OP_INVALIDATE) && (s2_op != OP_DRAIN) && !s2_retry_stay;
+        s3_wait <= s2_wait_join;
         s3_op <= s2_op;
         s3_park <= s2_park;
-        s3_entry <= park_free_entry;
+        s3_entry <= s2_entry;
         s3_handler <= s2_park ? s2_park_handler : s2_handler;
         s3_evict <= s2_miss && victim_evict;
         if (s2_op == OP_REPLAY_START) begin
@@ -864,8 +728,6 @@ module mw_flw (
   reg [REC_SLOT_W-1:0] out_slot;
   reg [IX_W-1:0] out_flow;
   reg [REC_DATA_W-1:0] out_data;
-  wire s3_slot_flow = s3_has_slot && (s3_status != FLW_NONE);
-
   always @* begin
     if (s3_end) begin
       out_type = REC_END;
@@ -918,6 +780,40 @@ module mw_flw (
   wire [IX_W-1:0] head_flow = out_head[REC_DATA_W+:IX_W];
   wire [REC_DATA_W-1:0] head_data = out_head[REC_DATA_W-1:0];
 
+  // ---------------------------------------------------------------------------
+  // STARTs in flight to mw_tro's decision, and the ways they keep from being victims
+  wire [3:0] inflight_busy;
+  wire inflight_pass_unknown;
+  wire inflight_take = s3_advance && s3_counted;
+  wire [SET_W-1:0] s3_set = s3_slot[2+:SET_W];
+  wire [3:0] s3_way_bit = 4'b0001 << s3_slot[1:0];
+  wire [3:0] s3_busy = (s3_valid && s3_counted && (s3_set == s2_set)) ? s3_way_bit : 4'd0;
+  assign way_busy = inflight_busy | s3_busy | drain_marked;
+
+  generate
+    if (DRAINS != 0) begin : g_inflight
+      mw_flw_inflight #(
+          .SLOTS  (SLOTS),
+          .ENTRIES(INFLIGHT_ENTRIES)
+      ) u_inflight (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .inc_valid  (inflight_take),
+          .inc_slot   (s3_slot[SLOT_BITS-1:0]),
+          .inc_ready  (inflight_ready),
+          .dec_valid  (drain_valid && (drain_kind == DRAIN_PASS)),
+          .dec_slot   (drain_slot[SLOT_BITS-1:0]),
+          .query_set  (s2_set),
+          .busy       (inflight_busy),
+          .dec_unknown(inflight_pass_unknown)
+      );
+    end else begin : g_no_inflight
+      assign inflight_ready = 1'b1;
+      assign inflight_busy = 4'd0;
+      assign inflight_pass_unknown = 1'b0;
+    end
+  endgenerate
+
   // Park writes and the victim's pending eviction
   wire append_valid = s3_advance && s3_start && s3_park;
   wire end_valid = s3_advance && s3_end_parked;
@@ -926,8 +822,8 @@ module mw_flw (
   // ---------------------------------------------------------------------------
   // Output: FILL tokens go only between packets
   // A record offered and not taken is offered again, so the choice is held
-  reg dn_open;
-  reg dn_hold_out;
+  reg  dn_open;
+  reg  dn_hold_out;
   assign fill_pick = !dn_open && !dn_hold_out && fill_valid;
   assign fill_take = fill_pick && dn_ready;
   assign fill_ready = fill_take;
@@ -975,7 +871,7 @@ module mw_flw (
     if (s2_valid && s2_park_hit) begin
       park_busy[hit_handler] = 1'b1;
     end
-    if (s3_valid && s3_start && s3_park) begin
+    if (s3_valid && s3_start && s3_park && !s3_wait) begin
       park_busy[s3_handler] = 1'b1;
     end
   end
@@ -1000,94 +896,99 @@ module mw_flw (
       .PENDING_EVICTS(PENDING_EVICTS),
       .STASH_ENTRIES (STASH_ENTRIES)
   ) u_miss (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .alloc_valid       (alloc_valid),
-      .alloc_handler     (handler_free_index),
-      .alloc_bucket_a    (s2_hash1[BKT_W-1:0] & bucket_mask),
-      .alloc_bucket_b    (s2_hash2[BKT_W-1:0] & bucket_mask),
-      .alloc_fingerprint (s2_hash1 ^ {s2_hash2[15:0], s2_hash2[31:16]}),
-      .alloc_slot        (s2_lookup_slot),
-      .alloc_epoch       (s2_data[ST_EPOCH_LSB+:EPOCH_W]),
-      .alloc_key         (s2_data[ST_KEY_LSB+:KEY_W]),
-      .alloc_slot_ready  (!victim_evict),
-      .handler_active    (handler_active),
-      .handler_gen       (handler_gen),
-      .handler_slot      (handler_slot),
-      .handler_new       (handler_new),
-      .handler_fail      (handler_fail),
-      .handler_dram_err  (handler_dram_err),
-      .handler_replay    (handler_replay),
-      .handler_done      (handler_done),
-      .handler_inv_req   (handler_inv_req),
-      .free_any          (handler_free_any),
-      .free_index        (handler_free_index),
-      .free_count        (handler_free_count),
-      .slot_ready_valid  (slot_ready_valid),
-      .slot_ready_handler(head_handler),
-      .fill_valid        (fill_valid),
-      .fill_ready        (fill_ready),
-      .fill_slot         (fill_slot),
-      .fill_flow         (fill_flow),
-      .fill_handler      (fill_handler),
-      .fill_data         (fill_data),
-      .fill_epoch        (fill_epoch),
-      .fill_tick         (fill_tick),
-      .fill_new          (fill_new),
-      .inv_done_valid    (inv_done_valid),
-      .inv_done_handler  (s2_handler),
-      .release_valid     (release_valid),
-      .release_handler   (release_handler),
-      .pev_alloc_valid   (pev_alloc_valid),
-      .pev_alloc_flow    (si_rd_data[SI_FLOW+:IX_W]),
-      .pev_alloc_static  (si_rd_data[SI_DIRTY]),
-      .pev_room          (pev_room),
-      .mem_rd_valid      (mem_rd_valid),
-      .mem_rd_ready      (mem_rd_ready),
-      .mem_rd_addr       (mem_rd_addr),
-      .mem_rd_len        (mem_rd_len),
-      .mem_rd_tag        (mem_rd_tag),
-      .mem_rdat_valid    (mem_rdat_valid),
-      .mem_rdat_data     (mem_rdat_data),
-      .mem_rdat_tag      (mem_rdat_tag),
-      .mem_rdat_last     (mem_rdat_last),
-      .mem_rdat_err      (mem_rdat_err),
-      .mem_rdat_free     (mem_rdat_free),
-      .mem_wr_valid      (mem_wr_valid),
-      .mem_wr_ready      (mem_wr_ready),
-      .mem_wr_addr       (mem_wr_addr),
-      .mem_wr_len        (mem_wr_len),
-      .mem_wr_tag        (mem_wr_tag),
-      .mem_wdat_valid    (mem_wdat_valid),
-      .mem_wdat_ready    (mem_wdat_ready),
-      .mem_wdat_data     (mem_wdat_data),
-      .mem_wdat_last     (mem_wdat_last),
-      .mem_b_valid       (mem_b_valid),
-      .mem_b_tag         (mem_b_tag),
-      .mem_b_err         (mem_b_err),
-      .ev_valid          (ev_valid),
-      .ev_ready          (ev_ready),
-      .ev_flow           (ev_flow),
-      .ev_ctx            (ev_ctx),
-      .ev_static_dirty   (ev_static_dirty),
-      .stg_valid         (stg_valid),
-      .stg_handler       (stg_handler),
-      .stg_line          (stg_line),
-      .stg_data          (stg_data),
-      .stage_done_valid  (stage_done_valid),
-      .stage_done_handler(stage_done_handler),
-      .dir_base          (dir_base),
-      .ctx_base          (ctx_base),
-      .set_base          (set_base),
-      .stash_base        (stash_base),
-      .buckets_log2      (buckets_log2),
-      .flow_start        (flow_start),
-      .tick              (tick),
-      .sweep_done        (sweep_done),
-      .event_new         (event_new),
-      .event_full        (event_full),
-      .event_dram_err    (event_dram_err),
-      .event_stash       (event_stash)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .alloc_valid        (alloc_valid),
+      .alloc_handler      (handler_free_index),
+      .alloc_bucket_a     (alloc_bucket_a),
+      .alloc_bucket_b     (alloc_bucket_b),
+      .alloc_fingerprint  (alloc_fingerprint),
+      .alloc_slot         (s2_lookup_slot),
+      .alloc_epoch        (s2_data[ST_EPOCH_LSB+:EPOCH_W]),
+      .alloc_key          (s2_data[ST_KEY_LSB+:KEY_W]),
+      .alloc_slot_ready   (!victim_evict),
+      .drain_alloc_valid  (drain_decided && drain_alloc),
+      .drain_hold_valid   (drain_decided && drain_hold),
+      .drain_release_valid(drain_decided && drain_release),
+      .drain_handler      (drain_handler),
+      .drain_slot         (s2_slot),
+      .handler_draining   (handler_draining),
+      .handler_active     (handler_active),
+      .handler_gen        (handler_gen),
+      .handler_slot       (handler_slot),
+      .handler_new        (handler_new),
+      .handler_fail       (handler_fail),
+      .handler_dram_err   (handler_dram_err),
+      .handler_replay     (handler_replay),
+      .handler_done       (handler_done),
+      .handler_inv_req    (handler_inv_req),
+      .free_any           (handler_free_any),
+      .free_index         (handler_free_index),
+      .slot_ready_valid   (slot_ready_valid),
+      .slot_ready_handler (head_handler),
+      .fill_valid         (fill_valid),
+      .fill_ready         (fill_ready),
+      .fill_slot          (fill_slot),
+      .fill_flow          (fill_flow),
+      .fill_handler       (fill_handler),
+      .fill_data          (fill_data),
+      .fill_epoch         (fill_epoch),
+      .fill_tick          (fill_tick),
+      .fill_new           (fill_new),
+      .inv_done_valid     (inv_done_valid),
+      .inv_done_handler   (s2_handler),
+      .release_valid      (release_valid),
+      .release_handler    (release_handler),
+      .pev_alloc_valid    (pev_alloc_valid),
+      .pev_alloc_flow     (si_rd_data[SI_FLOW+:IX_W]),
+      .pev_alloc_static   (si_rd_data[SI_DIRTY]),
+      .pev_room           (pev_room),
+      .mem_rd_valid       (mem_rd_valid),
+      .mem_rd_ready       (mem_rd_ready),
+      .mem_rd_addr        (mem_rd_addr),
+      .mem_rd_len         (mem_rd_len),
+      .mem_rd_tag         (mem_rd_tag),
+      .mem_rdat_valid     (mem_rdat_valid),
+      .mem_rdat_data      (mem_rdat_data),
+      .mem_rdat_tag       (mem_rdat_tag),
+      .mem_rdat_last      (mem_rdat_last),
+      .mem_rdat_err       (mem_rdat_err),
+      .mem_rdat_free      (mem_rdat_free),
+      .mem_wr_valid       (mem_wr_valid),
+      .mem_wr_ready       (mem_wr_ready),
+      .mem_wr_addr        (mem_wr_addr),
+      .mem_wr_len         (mem_wr_len),
+      .mem_wr_tag         (mem_wr_tag),
+      .mem_wdat_valid     (mem_wdat_valid),
+      .mem_wdat_ready     (mem_wdat_ready),
+      .mem_wdat_data      (mem_wdat_data),
+      .mem_wdat_last      (mem_wdat_last),
+      .mem_b_valid        (mem_b_valid),
+      .mem_b_tag          (mem_b_tag),
+      .mem_b_err          (mem_b_err),
+      .ev_valid           (ev_valid),
+      .ev_ready           (ev_ready),
+      .ev_flow            (ev_flow),
+      .ev_ctx             (ev_ctx),
+      .ev_static_dirty    (ev_static_dirty),
+      .stg_valid          (stg_valid),
+      .stg_handler        (stg_handler),
+      .stg_line           (stg_line),
+      .stg_data           (stg_data),
+      .stage_done_valid   (stage_done_valid),
+      .stage_done_handler (stage_done_handler),
+      .dir_base           (dir_base),
+      .ctx_base           (ctx_base),
+      .set_base           (set_base),
+      .stash_base         (stash_base),
+      .buckets_log2       (buckets_log2),
+      .flow_start         (flow_start),
+      .tick               (tick),
+      .sweep_done         (sweep_done),
+      .event_new          (event_new),
+      .event_full         (event_full),
+      .event_dram_err     (event_dram_err),
+      .event_stash        (event_stash)
   );
 
   mw_flw_park #(
@@ -1102,7 +1003,7 @@ module mw_flw (
       .free_pop      (free_pop),
       .free_count    (park_free_count),
       .append_valid  (append_valid),
-      .append_handler(s3_handler),
+      .append_handler(s3_wait ? WAIT_LIST : {{(L_W - H_W) {1'b0}}, s3_handler}),
       .append_entry  (s3_entry),
       .append_slot   (s3_slot),
       .append_data   (s3_data),
@@ -1110,22 +1011,34 @@ module mw_flw (
       .end_entry     (cur_entry),
       .end_data      (s3_data[63:0]),
       .handler_replay(handler_replay),
+      .wait_ready    (wait_ready),
       .list_empty    (list_empty),
+      .retry_done    (retry_done),
+      .retry_stay    (s2_retry_stay),
+      .retry_keep    (s2_park),
       .replay_valid  (replay_valid),
       .replay_ready  (replay_ready),
       .replay_end    (replay_end),
-      .replay_handler(replay_handler),
+      .replay_handler(replay_list),
+      .replay_wait   (replay_wait),
+      .replay_entry  (replay_entry),
       .replay_slot   (replay_slot),
       .replay_data   (replay_data)
   );
 
   // ---------------------------------------------------------------------------
-  // Park credit for mw_prs: a parked MAC frame needs a park entry and may need a handler.
-  // mw_prs keeps its own reserve for re-injected frames on top of this.
-  wire [9:0] park_room = {{(9 - P_W) {1'b0}}, park_free_count};
-  wire [9:0] handler_room = {{(9 - H_W) {1'b0}}, handler_free_count};
-  wire [9:0] credit = (park_room < handler_room) ? park_room : handler_room;
-  assign park_free = running ? ((credit > 10'd511) ? 9'd511 : credit[8:0]) : 9'd0;
+  // Park credit back to mw_prs: a MAC START that leaves the lookup without parking, or a
+  // parked MAC START that leaves for the stream. A START on the wait list keeps its credit.
+  wire credit_return = s2_advance && !s2_data[ST_REINJ_LSB] &&
+      ((s2_start && !s2_park && !s2_retry_stay) || (s2_op == OP_REPLAY_START));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_credit <= 1'b0;
+    end else begin
+      park_credit <= credit_return;
+    end
+  end
 
   // Events, in counter order from EVT_FLW_HIT
   reg [7:0] event_reg;
@@ -1146,9 +1059,12 @@ module mw_flw (
   assign evt = event_reg;
 
   // Aging, draining flows and flushes are not built yet, and mw_hcl sends slot,
-  // flow and tag as zero, so these inputs have no reader
+  // flow and tag as zero, so these inputs have no reader. Without DRAINS the decision
+  // channel has none either. The park free count and the unknown-PASS flag are read by the
+  // bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = &{1'b0, up_slot, up_flow, up_tag, ev_slot, drain_valid, drain_kind, drain_slot,
+  wire unused_inputs = &{1'b0, park_free_count, inflight_pass_unknown, inflight_take, drain_room,
+                         drain_stale, up_slot, up_flow, up_tag, ev_slot, drain_valid, drain_kind, drain_slot,
                          drain_flow, flush_valid, flush_flow, flush_kind,
                          idle_timeout, close_timeout, aging_rate};
   /* verilator lint_on UNUSEDSIGNAL */

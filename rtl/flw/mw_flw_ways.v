@@ -7,11 +7,14 @@ module mw_flw_ways (
     hit,
     handler_active,
     handler_gen,
+    way_busy,
     alloc_handler,
     key,
     insert,
     invalidate,
     invalid_way,
+    attach,
+    way_occupied,
     way_pending,
     way_handlers,
     is_hit,
@@ -50,11 +53,14 @@ module mw_flw_ways (
   input wire [3:0] hit;
   input wire [H-1:0] handler_active;
   input wire [H*GEN_W-1:0] handler_gen;
+  input wire [3:0] way_busy;
   input wire [H_W-1:0] alloc_handler;
   input wire [KEY_W-1:0] key;
   input wire insert;
   input wire invalidate;
   input wire [1:0] invalid_way;
+  input wire attach;
+  output wire [3:0] way_occupied;
   output reg [3:0] way_pending;
   output wire [4*H_W-1:0] way_handlers;
   output wire is_hit;
@@ -75,6 +81,7 @@ module mw_flw_ways (
 
   // Ways with a handler still attached
   reg [3:0] way_valid;
+  assign way_occupied = way_valid;
   reg [H_W-1:0] way_handler[0:3];
 
   genvar g;
@@ -105,9 +112,10 @@ module mw_flw_ways (
       .index(hit_way)
   );
 
-  // Victim: a free way first, else the least recently used way without a pending fill
+  // Victim: a free way first, else the least recently used way without a pending fill and
+  // without STARTs in flight to mw_tro
   wire [3:0] way_free = ~way_valid;
-  wire [3:0] way_eligible = way_valid & ~way_pending;
+  wire [3:0] way_eligible = way_valid & ~way_pending & ~way_busy;
   wire any_free;
   wire [1:0] first_free;
   reg [3:0] lru_oldest;
@@ -207,6 +215,10 @@ module mw_flw_ways (
     new_row = row;
     if (invalidate) begin
       new_row[invalid_way*WAY_W+WAY_VALID] = 1'b0;
+    end else if (attach) begin
+      new_row[invalid_way*WAY_W+WAY_HID+:HID_W] = {HID_W{1'b0}};
+      new_row[invalid_way*WAY_W+WAY_HID+:H_W]   = alloc_handler;
+      new_row[invalid_way*WAY_W+WAY_GEN+:GEN_W] = handler_gen[alloc_handler*GEN_W+:GEN_W];
     end else if (insert) begin
       new_row[victim_way*WAY_W+WAY_VALID] = 1'b1;
       new_row[victim_way*WAY_W+WAY_KEY+:KEY_W] = key;

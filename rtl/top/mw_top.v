@@ -205,7 +205,7 @@ module mw_top #(
   wire [    HANDLE_W-1:0] pbf_cur_handle;
   wire [       LEN_W-1:0] pbf_cur_bytes;
   wire                    pbf_cur_active;
-  wire [             8:0] flw_park_free;
+  wire                    flw_park_credit;
   wire                    pbf_mac_room;
 
   // Packet buffer read clients
@@ -412,6 +412,7 @@ module mw_top #(
   wire [             1:0] hcl_evt;
   wire [             7:0] flw_evt;
   wire [             7:0] tro_evt;
+  wire [             7:0] tro_hold_evt;
   wire [             1:0] pbf_evt;
   wire [             1:0] anc_evt;
   wire [             3:0] ver_evt;
@@ -431,6 +432,7 @@ module mw_top #(
       ({{(EVT_W - 2) {1'b0}}, hcl_evt} << EVT_HCL_HDR_OVF) |
       ({{(EVT_W - 8) {1'b0}}, flw_evt} << EVT_FLW_HIT) |
       ({{(EVT_W - 8) {1'b0}}, tro_evt} << EVT_TRO_INORDER) |
+      ({{(EVT_W - 8) {1'b0}}, tro_hold_evt} << EVT_TRO_HELD) |
       ({{(EVT_W - 2) {1'b0}}, pbf_evt} << EVT_PBF_RSV_WAIT) |
       ({{(EVT_W - 2) {1'b0}}, anc_evt} << EVT_ANC_CANDIDATE) |
       ({{(EVT_W - 4) {1'b0}}, ver_evt} << EVT_VER_MATCH) |
@@ -446,7 +448,7 @@ module mw_top #(
 
   // Parser
   mw_prs #(
-      .PARK_SLACK(40)
+      .PARK_ENTRIES(PARK_ENTRIES)
   ) u_prs (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -471,7 +473,7 @@ module mw_top #(
       .wr_data      (prs_wr_data),
       .wr_last      (prs_wr_last),
       .wr_bytes     (prs_wr_bytes),
-      .park_free    (flw_park_free),
+      .park_credit  (flw_park_credit),
       .pbf_mac_room (pbf_mac_room),
       .dn_valid     (prs_dn_valid),
       .dn_ready     (hcl_up_ready),
@@ -515,10 +517,12 @@ module mw_top #(
   );
 
   // Flow table and context cache
+  // DRAINS goes to 1 together with mw_tro's HOLD, which sends the DRAIN_PASS messages
   mw_flw #(
       .SLOTS       (SLOTS),
       .HANDLERS    (HANDLERS),
-      .PARK_ENTRIES(PARK_ENTRIES)
+      .PARK_ENTRIES(PARK_ENTRIES),
+      .DRAINS      (0)
   ) u_flw (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -579,7 +583,7 @@ module mw_top #(
       .flush_ready       (flw_flush_ready),
       .flush_flow        (tro_flush_flow),
       .flush_kind        (tro_flush_kind),
-      .park_free         (flw_park_free),
+      .park_credit       (flw_park_credit),
       .dir_base          (csr_dir_base),
       .ctx_base          (csr_ctx_base),
       .set_base          (csr_set_base),
@@ -595,8 +599,10 @@ module mw_top #(
   );
 
   // TCP ordering
+  // Held segments stay off until mw_flw parks the packets of draining flows
   mw_tro #(
-      .SLOTS(SLOTS)
+      .SLOTS(SLOTS),
+      .HOLD (0)
   ) u_tro (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -665,7 +671,8 @@ module mw_top #(
       .hold_timeout  (csr_hold_timeout),
       .tick          (csr_tick),
       .init_done     (tro_init_done),
-      .evt           (tro_evt)
+      .evt           (tro_evt),
+      .hold_evt      (tro_hold_evt)
   );
 
   // Packet buffer

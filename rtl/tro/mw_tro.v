@@ -4,8 +4,11 @@
 // sequence number and write the decision and the scan range into the START
 // record. The new slice waits in a register for the packet's END and is
 // written back only when the frame is good, so a bad frame leaves no trace.
-// Held segments are not built, so a segment beyond the next sequence number
-// takes its rule group's fail mode at once.
+// With HOLD set, a segment beyond the next sequence number is held instead:
+// its frame moves to a DRAM held slot, and when the gap closes all held
+// frames of the flow are re-injected in sequence order while later packets
+// of the flow wait in a deferred queue. Without HOLD the gap takes the fail
+// mode at once.
 module mw_tro (
     clk,
     rst_n,
@@ -74,9 +77,14 @@ module mw_tro (
     hold_timeout,
     tick,
     init_done,
-    evt
+    evt,
+    hold_evt
 );
   parameter integer SLOTS = 8192;
+  parameter integer HOLD = 1;
+  parameter integer HELD_FLOWS = 16384;
+  parameter integer DRAINS = 4;
+  parameter integer DEFER_RECORDS = 32;
 
   `include "mw_stream.vh"
   `include "mw_ctx.vh"
@@ -95,6 +103,20 @@ module mw_tro (
   localparam integer SL_NEXT = CX_NEXT_SEQ_LSB - TCP_LSB;
   localparam integer SL_BASE = CX_BASE_SEQ_LSB - TCP_LSB;
   localparam integer SL_ANOM = CX_ANOM_LSB - TCP_LSB;
+  localparam integer SL_HELD_VALID = TCP_W + CX_HELD_VALID_LSB - HOLD_LSB;
+  localparam integer SL_HELD_IDX = TCP_W + CX_HELD_IDX_LSB - HOLD_LSB;
+  localparam integer SL_HOLD_TICK = TCP_W + CX_HOLD_TICK_LSB - HOLD_LSB;
+  localparam integer SL_HELD_E = TCP_W + CX_HELD_LSB - HOLD_LSB;
+  localparam integer SL_HELD_CNT = TCP_W + CX_HELD_CNT_LSB - HOLD_LSB;
+  localparam integer HELD_E_W = CX_HELD_ENTRY_W;
+  localparam integer HELD_IDX_W = CX_HELD_IDX_W;
+  localparam integer HELD_SLOT_W = HELD_IDX_W + 2;
+  localparam integer DEFER_ADDR_W = $clog2(DEFER_RECORDS);
+
+  // Hold event bits
+  localparam integer HEV_HELD = 0;
+  localparam integer HEV_OVERFLOW = 1;
+
 
   // Payload length as mw_prs writes it; a good frame never needs more than LEN_W bits
   localparam integer PAY_LEN_W = 17;
@@ -200,65 +222,10 @@ module mw_tro (
 
   output wire init_done;
   output wire [7:0] evt;
+  output wire [7:0] hold_evt;
 
-  // ---------------------------------------------------------------------------
-  // Held-segment ports, idle until held segments are built
-
-  assign mem_rd_valid = 1'b0;
-  assign mem_rd_addr = {DRAM_ADDR_W{1'b0}};
-  assign mem_rd_len = {MEM_LEN_W{1'b0}};
-  assign mem_rd_tag = {MEM_TAG_W{1'b0}};
-  assign mem_rdat_free = 1'b0;
-  assign mem_wr_valid = 1'b0;
-  assign mem_wr_addr = {DRAM_ADDR_W{1'b0}};
-  assign mem_wr_len = {MEM_LEN_W{1'b0}};
-  assign mem_wr_tag = {MEM_TAG_W{1'b0}};
-  assign mem_wdat_valid = 1'b0;
-  assign mem_wdat_data = {DRAM_DATA_W{1'b0}};
-  assign mem_wdat_last = 1'b0;
-  assign pbf_req_valid = 1'b0;
-  assign pbf_req_cell = {HANDLE_W{1'b0}};
-  assign free_valid = 1'b0;
-  assign free_head = {HANDLE_W{1'b0}};
-  assign free_cells = {CELLS_W{1'b0}};
-  assign rij_valid = 1'b0;
-  assign rij_data = 512'd0;
-  assign rij_keep = 64'd0;
-  assign rij_last = 1'b0;
-  assign drain_valid = 1'b0;
-  assign drain_kind = DRAIN_PASS;
-  assign drain_slot = {REC_SLOT_W{1'b0}};
-  assign drain_flow = {REC_FLOW_W{1'b0}};
-  assign flush_valid = 1'b0;
-  assign flush_flow = {REC_FLOW_W{1'b0}};
-  assign flush_kind = {FL_KIND_W{1'b0}};
-
-  // Inputs of the held-segment path, read once it is built
   /* verilator lint_off UNUSEDSIGNAL */
-  wire tro_unused = &{
-    1'b0,
-    mem_rd_ready,
-    mem_rdat_valid,
-    mem_rdat_data,
-    mem_rdat_tag,
-    mem_rdat_last,
-    mem_rdat_err,
-    mem_wr_ready,
-    mem_wdat_ready,
-    mem_b_valid,
-    mem_b_tag,
-    mem_b_err,
-    pbf_req_ready,
-    pbf_rsp_valid,
-    pbf_rsp_data,
-    pbf_rsp_next,
-    free_ready,
-    rij_ready,
-    flush_ready,
-    held_base,
-    hold_timeout,
-    tick
-  };
+  wire tro_unused = &{1'b0, mem_rdat_tag, mem_b_tag};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
@@ -268,11 +235,49 @@ module mw_tro (
 
   reg tro_running;
   wire tro_out_ready;
-  wire tro_advance = tro_out_ready;
-  wire tro_up_fire = up_valid && tro_advance;
+  wire tro_defer_room;
+  wire tro_defer_s3;
+  wire tro_hold_wait;
+  wire tro_msg_wait;
+  wire tro_advance = tro_out_ready && (tro_defer_room || !tro_defer_s3) && !tro_hold_wait &&
+      !tro_msg_wait;
 
-  assign up_ready  = tro_advance;
+  // Input: records from mw_flw, or deferred packets once their drain is done.
+  // The source changes only between packets.
+  wire tro_q_valid;
+  wire [REC_W-1:0] tro_q_record;
+  wire tro_release;
+  reg tro_up_open;
+  reg tro_q_open;
+  wire tro_sel_q = tro_q_open || (!tro_up_open && tro_release && tro_q_valid);
+  wire tro_in_valid = tro_sel_q ? tro_q_valid : up_valid;
+  wire [REC_TYPE_W-1:0] tro_in_type;
+  wire [REC_SLOT_W-1:0] tro_in_slot;
+  wire [REC_FLOW_W-1:0] tro_in_flow;
+  wire [REC_TAG_W-1:0] tro_in_tag;
+  wire [REC_DATA_W-1:0] tro_in_data;
+
+  assign {tro_in_type, tro_in_slot, tro_in_flow, tro_in_tag, tro_in_data} = tro_sel_q ?
+      tro_q_record : {up_type, up_slot, up_flow, up_tag, up_data};
+
+  wire tro_up_fire = tro_in_valid && tro_advance;
+  wire tro_q_pop = tro_up_fire && tro_sel_q;
+
+  assign up_ready  = tro_advance && !tro_sel_q;
   assign init_done = tro_running;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tro_up_open <= 1'b0;
+      tro_q_open  <= 1'b0;
+    end else if (tro_up_fire) begin
+      if (tro_sel_q) begin
+        tro_q_open <= (tro_in_type == REC_START);
+      end else begin
+        tro_up_open <= (tro_in_type == REC_START);
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -283,7 +288,8 @@ module mw_tro (
   end
 
   // Slot RAM and its write port
-  wire tro_up_reads = (up_type == REC_START) || (up_type == REC_EVICT);
+  wire tro_up_reads = (tro_in_type == REC_START) || (tro_in_type == REC_EVICT) ||
+      (tro_in_type == REC_FLUSH);
   wire [SLICE_W-1:0] tro_slice_s1;
   wire tro_wr_en;
   wire [SLOT_W-1:0] tro_wr_slot;
@@ -297,7 +303,7 @@ module mw_tro (
       .clk    (clk),
       .rst_n  (rst_n),
       .rd_en  (tro_up_fire && tro_up_reads),
-      .rd_addr(up_slot[SLOT_W-1:0]),
+      .rd_addr(tro_in_slot[SLOT_W-1:0]),
       .rd_data(tro_slice_s1),
       .wr_en  (tro_wr_en),
       .wr_addr(tro_wr_slot),
@@ -313,22 +319,24 @@ module mw_tro (
   reg [REC_FLOW_W-1:0] tro_flow_s1;
   reg [REC_TAG_W-1:0] tro_tag_s1;
   reg [REC_DATA_W-1:0] tro_data_s1;
+  reg tro_fromq_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tro_valid_s1 <= 1'b0;
     end else if (tro_advance) begin
-      tro_valid_s1 <= up_valid;
+      tro_valid_s1 <= tro_in_valid;
     end
   end
 
   always @(posedge clk) begin
     if (tro_up_fire) begin
-      tro_type_s1 <= up_type;
-      tro_slot_s1 <= up_slot;
-      tro_flow_s1 <= up_flow;
-      tro_tag_s1  <= up_tag;
-      tro_data_s1 <= up_data;
+      tro_type_s1  <= tro_in_type;
+      tro_slot_s1  <= tro_in_slot;
+      tro_flow_s1  <= tro_in_flow;
+      tro_tag_s1   <= tro_in_tag;
+      tro_data_s1  <= tro_in_data;
+      tro_fromq_s1 <= tro_sel_q;
     end
   end
 
@@ -342,6 +350,7 @@ module mw_tro (
   reg [REC_TAG_W-1:0] tro_tag_s2;
   reg [REC_DATA_W-1:0] tro_data_s2;
   reg [SLICE_W-1:0] tro_slice_reg_s2;
+  reg tro_fromq_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -359,6 +368,7 @@ module mw_tro (
       tro_tag_s2 <= tro_tag_s1;
       tro_data_s2 <= tro_data_s1;
       tro_slice_reg_s2 <= tro_slice_s1;
+      tro_fromq_s2 <= tro_fromq_s1;
     end
   end
 
@@ -399,6 +409,7 @@ module mw_tro (
   reg [SEQ_W-1:0] tro_first_off_s3;
   reg [SEQ_W-1:0] tro_next_off_s3;
   reg [SEQ_W-1:0] tro_new_next_s3;
+  reg tro_fromq_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -423,6 +434,7 @@ module mw_tro (
       tro_first_off_s3 <= tro_first_off_s2;
       tro_next_off_s3 <= tro_next_off_s2;
       tro_new_next_s3 <= tro_new_next_s2;
+      tro_fromq_s3 <= tro_fromq_s2;
     end
   end
 
@@ -431,6 +443,8 @@ module mw_tro (
   wire tro_end_s3 = (tro_type_s3 == REC_END);
   wire tro_fill_s3 = (tro_type_s3 == REC_FILL);
   wire tro_evict_s3 = (tro_type_s3 == REC_EVICT);
+  wire tro_flush_s3 = (tro_type_s3 == REC_FLUSH);
+  wire [SLOT_W-1:0] tro_index_s3 = tro_slot_s3[SLOT_W-1:0];
 
   // Packet fields
   wire [ST_FLW_STAT_W-1:0] tro_flw_stat = tro_data_s3[ST_FLW_STAT_LSB+:ST_FLW_STAT_W];
@@ -438,6 +452,7 @@ module mw_tro (
       (tro_flw_stat == FLW_NEW);
   wire tro_no_context = (tro_flw_stat == FLW_FULL) || (tro_flw_stat == FLW_DRAM_ERR);
   wire tro_tcp = (tro_data_s3[ST_PROTO_LSB+:8] == PROTO_TCP);
+  wire tro_reinj = tro_data_s3[ST_REINJ_LSB];
   wire [LEN_W-1:0] tro_len = tro_data_s3[ST_PAY_LEN_LSB+:LEN_W];
   wire tro_len_big = (tro_data_s3[ST_PAY_LEN_LSB+LEN_W+:PAY_LEN_W-LEN_W] != {(PAY_LEN_W - LEN_W) {1'b0}});
   wire tro_empty = (tro_len == {LEN_W{1'b0}});
@@ -461,6 +476,83 @@ module mw_tro (
   wire [SEQ_W-1:0] tro_next = tro_init_s3 ? tro_first_s3 : tro_slice_s3[SL_NEXT+:SEQ_W];
   wire [SEQ_W-1:0] tro_first_off = tro_init_s3 ? {SEQ_W{1'b0}} : tro_first_off_s3;
 
+  // ---------------------------------------------------------------------------
+  // Held entries against this segment
+
+  wire tro_hold_on = (HOLD != 0);
+  wire tro_held_valid = tro_hold_on && tro_slice_s3[SL_HELD_VALID];
+  wire [HELD_IDX_W-1:0] tro_held_idx = tro_slice_s3[SL_HELD_IDX+:HELD_IDX_W];
+  wire [2:0] tro_held_cnt = tro_slice_s3[SL_HELD_CNT+:3];
+
+  // New bytes of an in-order or overlapping segment, counted from next
+  wire [LEN_W-1:0] tro_new_bytes = tro_in_order ? tro_len : tro_end_diff_s3[LEN_W-1:0];
+  wire [15:0] tro_gap = tro_start_diff_s3[15:0];
+  wire tro_window = (tro_end_diff_s3[SEQ_W-1:16] == {(SEQ_W - 16) {1'b0}});
+  wire [LEN_W-1:0] tro_cap;
+  wire tro_cut;
+  wire tro_held_overlap;
+  wire tro_reached;
+  wire tro_reached_zero;
+  wire tro_dup;
+  wire tro_pos_found;
+  wire [1:0] tro_pos;
+  wire [63:0] tro_e_dist;
+  wire [15:0] tro_nearest;
+
+  mw_tro_held #(
+      .ENTRY_W(HELD_E_W),
+      .LEN_W  (LEN_W)
+  ) u_held (
+      .held_valid  (tro_held_valid),
+      .entries     (tro_slice_s3[SL_HELD_E+:4*HELD_E_W]),
+      .next_rel    (tro_next_off_s3[15:0]),
+      .new_bytes   (tro_new_bytes),
+      .gap         (tro_gap),
+      .len         (tro_len),
+      .window      (tro_window),
+      .cap         (tro_cap),
+      .cut         (tro_cut),
+      .overlap     (tro_held_overlap),
+      .reached     (tro_reached),
+      .reached_zero(tro_reached_zero),
+      .dup         (tro_dup),
+      .pos_found   (tro_pos_found),
+      .pos         (tro_pos),
+      .distance    (tro_e_dist),
+      .nearest     (tro_nearest)
+  );
+
+  wire tro_alloc_valid;
+  wire [HELD_IDX_W-1:0] tro_alloc_index;
+  wire tro_alloc_fresh;
+  wire tro_move_room;
+  wire tro_can_hold = tro_hold_on && tro_window && tro_pos_found &&
+      (tro_held_valid || tro_alloc_valid);
+
+  // ---------------------------------------------------------------------------
+  // Draining slots. An END is matched by its packet's slot.
+
+  reg [SLOT_W-1:0] tro_pend_slot;
+  wire [SLOT_W-1:0] tro_dr_key = tro_end_s3 ? tro_pend_slot : tro_index_s3;
+  wire [REC_SLOT_W-1:0] tro_q_rec_slot = tro_q_record[REC_W-REC_TYPE_W-1-:REC_SLOT_W];
+  wire tro_q_in_flight = (tro_valid_s1 && tro_fromq_s1) || (tro_valid_s2 && tro_fromq_s2) ||
+      (tro_valid_s3 && tro_fromq_s3);
+  wire tro_draining;
+  wire tro_dr_skip;
+  wire tro_dr_free_found;
+  wire [3:0] tro_left_at;
+  wire tro_drain_go;
+  wire tro_drain_new;
+  wire tro_drain_end;
+
+  // A START of a draining slot waits in the deferred queue, and so does a
+  // released one whose slot has started another drain meanwhile
+  wire tro_defer_start = tro_hold_on && tro_start_s3 && tro_has_slot && tro_draining &&
+      !tro_reinj && !tro_fromq_s3;
+
+  // ---------------------------------------------------------------------------
+  // Decision
+
   reg [ST_TRO_ACT_W-1:0] tro_act;
   reg [ST_TRO_REASON_W-1:0] tro_reason;
   reg tro_disc;
@@ -469,8 +561,12 @@ module mw_tro (
   reg [LEN_W-1:0] tro_scan_len;
   reg [SEQ_W-1:0] tro_stream_off;
   reg tro_advance_next;
+  reg [SEQ_W-1:0] tro_set_next;
   reg tro_commit;
+  reg tro_hold;
+  reg tro_drain_all;
   reg [6:0] tro_events;
+  reg [1:0] tro_hold_events;
 
   always @* begin
     tro_act = TRO_NOSCAN;
@@ -481,8 +577,12 @@ module mw_tro (
     tro_scan_len = {LEN_W{1'b0}};
     tro_stream_off = {SEQ_W{1'b0}};
     tro_advance_next = 1'b0;
+    tro_set_next = tro_new_next_s3;
     tro_commit = 1'b0;
+    tro_hold = 1'b0;
+    tro_drain_all = 1'b0;
     tro_events = 7'd0;
+    tro_hold_events = 2'd0;
 
     if (tro_len_big) begin
       // Only a truncated frame claims this much payload, and its END will be bad
@@ -510,22 +610,29 @@ module mw_tro (
       if (tro_empty) begin
         // Flags only, and a FIN in order takes its sequence number
         tro_advance_next = tro_in_order && tro_fin;
-      end else if (tro_in_order) begin
+      end else if (tro_in_order || tro_overlap) begin
+        // New bytes up to the first held entry they run into
         tro_act = TRO_SCAN;
-        tro_scan_len = tro_len;
-        tro_stream_off = tro_first_off;
+        tro_anom = tro_overlap || tro_cut || tro_held_overlap;
+        tro_scan_off = tro_in_order ? {LEN_W{1'b0}} : tro_trim;
+        tro_scan_len = tro_cap;
+        tro_stream_off = tro_in_order ? tro_first_off : tro_next_off_s3;
         tro_advance_next = 1'b1;
-        tro_events[EV_INORDER] = 1'b1;
-      end else if (tro_overlap) begin
-        tro_act = TRO_SCAN;
-        tro_anom = 1'b1;
-        tro_scan_off = tro_trim;
-        tro_scan_len = tro_end_diff_s3[LEN_W-1:0];
-        tro_stream_off = tro_next_off_s3;
-        tro_advance_next = 1'b1;
-        tro_events[EV_ANOMALY] = 1'b1;
+        tro_set_next = tro_next + {{(SEQ_W - LEN_W) {1'b0}}, tro_cap} +
+            {{(SEQ_W - 1) {1'b0}}, tro_fin && !tro_cut};
+        tro_disc = tro_reinj && tro_dr_skip;
+        tro_events[EV_INORDER] = tro_in_order;
+        tro_events[EV_ANOMALY] = tro_overlap;
       end else if (tro_old) begin
         tro_events[EV_RETRANS] = 1'b1;
+      end else if (tro_dup) begin
+        // Bytes already held: the held copy wins
+        tro_events[EV_RETRANS] = 1'b1;
+      end else if (tro_can_hold) begin
+        tro_act = TRO_HOLD;
+        tro_hold = 1'b1;
+        tro_events[EV_OOO] = 1'b1;
+        tro_hold_events[HEV_HELD] = 1'b1;
       end else if (tro_closed) begin
         // Gap, fail closed: dropped and no state change
         tro_act = TRO_DROP;
@@ -533,18 +640,25 @@ module mw_tro (
         tro_commit = 1'b0;
         tro_events[EV_OOO] = 1'b1;
         tro_events[EV_FAIL_CLOSED] = 1'b1;
+        tro_hold_events[HEV_OVERFLOW] = tro_hold_on;
       end else begin
-        // Gap, fail open: skip to the segment
+        // Gap, fail open: skip to the segment and release what is held
         tro_act = TRO_SCAN;
         tro_disc = 1'b1;
         tro_scan_len = tro_len;
         tro_stream_off = tro_first_off;
         tro_advance_next = 1'b1;
+        tro_drain_all = tro_held_valid;
         tro_events[EV_OOO] = 1'b1;
         tro_events[EV_FAIL_OPEN] = 1'b1;
+        tro_hold_events[HEV_OVERFLOW] = tro_hold_on;
       end
     end
   end
+
+  // A drain is wanted when next reaches a held entry
+  wire tro_want_drain = tro_held_valid && tro_commit &&
+      (tro_drain_all || ((tro_act == TRO_SCAN) ? tro_reached : tro_reached_zero));
 
   // New TCP state; RST and FIN stay once seen
   reg [CX_TCP_STATE_W-1:0] tro_new_state;
@@ -561,6 +675,8 @@ module mw_tro (
     end
   end
 
+  // New slice, held entries kept; a hold adds its entry
+  wire [15:0] tro_hold_off = tro_first_off_s3[15:0];
   reg [SLICE_W-1:0] tro_new_slice;
 
   always @* begin
@@ -568,60 +684,449 @@ module mw_tro (
     tro_new_slice[SL_STATE+:CX_TCP_STATE_W] = tro_new_state;
     tro_new_slice[SL_SEQ_VALID] = 1'b1;
     tro_new_slice[SL_BASE+:SEQ_W] = tro_base;
-    tro_new_slice[SL_NEXT+:SEQ_W] = tro_advance_next ? tro_new_next_s3 : tro_next;
+    tro_new_slice[SL_NEXT+:SEQ_W] = tro_advance_next ? tro_set_next : tro_next;
     tro_new_slice[SL_ANOM] = tro_slice_s3[SL_ANOM] || tro_anom;
+    if (tro_hold) begin
+      tro_new_slice[SL_HELD_VALID] = 1'b1;
+      tro_new_slice[SL_HELD_CNT+:3] = tro_held_cnt + 3'd1;
+      tro_new_slice[SL_HELD_E+HELD_E_W*tro_pos+:HELD_E_W] = {tro_len, tro_hold_off};
+      if (!tro_held_valid) begin
+        tro_new_slice[SL_HELD_IDX+:HELD_IDX_W] = tro_alloc_index;
+        tro_new_slice[SL_HOLD_TICK+:16] = tick;
+        tro_new_slice[SL_HELD_CNT+:3] = 3'd1;
+      end
+    end
   end
 
-  // Pending change of the packet in flight, applied at a good END
+  // Distance of every entry after this packet, for the drain order
+  reg [15:0] tro_new_dist[0:3];
+
+  always @* begin : tro_dist
+    integer i;
+    for (i = 0; i < 4; i = i + 1) begin
+      tro_new_dist[i] = tro_e_dist[16*i+:16];
+    end
+    if (tro_hold) begin
+      tro_new_dist[tro_pos] = tro_gap;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pending change of the packet in flight, applied at its END
+
   reg tro_pend_valid;
-  reg [SLOT_W-1:0] tro_pend_slot;
+  reg [REC_FLOW_W-1:0] tro_pend_flow;
+  reg [GROUP_W-1:0] tro_pend_group;
   reg [SLICE_W-1:0] tro_pend_slice;
   reg [6:0] tro_pend_events;
+  reg [1:0] tro_pend_hold_events;
+  reg tro_pend_hold;
+  reg tro_pend_alloc;
+  reg tro_pend_fresh;
+  reg [1:0] tro_pend_pos;
+  reg tro_pend_drain;
+  reg tro_pend_reinj;
+  reg tro_pend_defer;
+  reg tro_pend_pass;
+  reg [15:0] tro_pend_dist[0:3];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tro_pend_valid  <= 1'b0;
-      tro_pend_slot   <= {SLOT_W{1'b0}};
+      tro_pend_valid <= 1'b0;
+      tro_pend_slot <= {SLOT_W{1'b0}};
       tro_pend_events <= 7'd0;
+      tro_pend_hold_events <= 2'd0;
+      tro_pend_hold <= 1'b0;
+      tro_pend_alloc <= 1'b0;
+      tro_pend_fresh <= 1'b0;
+      tro_pend_pos <= 2'd0;
+      tro_pend_drain <= 1'b0;
+      tro_pend_reinj <= 1'b0;
+      tro_pend_defer <= 1'b0;
+      tro_pend_pass <= 1'b0;
     end else if (tro_fire_s3 && tro_start_s3) begin
-      tro_pend_valid  <= tro_commit;
-      tro_pend_slot   <= tro_slot_s3[SLOT_W-1:0];
-      tro_pend_events <= tro_events;
+      tro_pend_valid <= tro_commit && !tro_defer_start;
+      tro_pend_slot <= tro_index_s3;
+      tro_pend_events <= tro_defer_start ? 7'd0 : tro_events;
+      tro_pend_hold_events <= tro_defer_start ? 2'd0 : tro_hold_events;
+      tro_pend_hold <= tro_hold && !tro_defer_start;
+      tro_pend_alloc <= tro_hold && !tro_held_valid;
+      tro_pend_fresh <= tro_alloc_fresh;
+      tro_pend_pos <= tro_pos;
+      tro_pend_drain <= tro_want_drain && !tro_defer_start;
+      tro_pend_reinj <= tro_reinj && tro_has_slot && tro_hold_on;
+      tro_pend_defer <= tro_defer_start;
+      tro_pend_pass <= tro_hold_on && tro_has_slot && !tro_fromq_s3;
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : tro_pend_store
+    integer i;
     if (tro_fire_s3 && tro_start_s3) begin
       tro_pend_slice <= tro_new_slice;
+      tro_pend_flow  <= tro_flow_s3;
+      tro_pend_group <= tro_group;
+      for (i = 0; i < 4; i = i + 1) begin
+        tro_pend_dist[i] <= tro_new_dist[i];
+      end
     end
   end
 
-  wire tro_good_end = tro_fire_s3 && tro_end_s3 &&
-      (tro_data_s3[EN_STATUS_LSB+:EN_STATUS_W] == FSTAT_GOOD);
+  wire tro_end_fire = tro_fire_s3 && tro_end_s3 && !tro_pend_defer;
+  wire tro_good_end = tro_end_fire && (tro_data_s3[EN_STATUS_LSB+:EN_STATUS_W] == FSTAT_GOOD);
 
-  // Writes: a good END commits, FILL loads, EVICT clears the slot
+  // ---------------------------------------------------------------------------
+  // Hold timeout: a FLUSH record answering the outstanding flush request. Fail
+  // open skips next to the nearest held entry and drains, fail closed drops
+  // the held frames. Both free the held-flow index.
+
+  wire tro_scan_pend_valid;
+  wire [REC_FLOW_W-1:0] tro_scan_pend_flow;
+  wire [GROUP_W-1:0] tro_scan_pend_group;
+  wire tro_flush_hit = tro_hold_on && tro_flush_s3 && tro_scan_pend_valid &&
+      (tro_data_s3[FL_KIND_LSB+:FL_KIND_W] == FLUSH_HOLD_TIMEOUT) &&
+      (tro_flow_s3 == tro_scan_pend_flow);
+  wire tro_flush_fire = tro_fire_s3 && tro_flush_hit;
+  wire tro_flush_held = tro_flush_fire && tro_held_valid;
+  wire tro_flush_closed = fail_mode[tro_scan_pend_group];
+  wire tro_flush_drain = tro_flush_held && !tro_flush_closed;
+  wire tro_flush_drop = tro_flush_held && tro_flush_closed;
+  reg [SLICE_W-1:0] tro_flush_slice;
+
+  always @* begin
+    tro_flush_slice = tro_slice_s3;
+    tro_flush_slice[TCP_W+:HOLD_W] = {HOLD_W{1'b0}};
+    if (!tro_flush_closed) begin
+      tro_flush_slice[SL_NEXT+:SEQ_W] = tro_slice_s3[SL_NEXT+:SEQ_W] +
+          {{(SEQ_W - 16) {1'b0}}, tro_nearest};
+    end
+  end
+
+  // Drain order: held entries ranked by distance from next, of the pending
+  // slice at an END or of the slot's own slice at a FLUSH
+  wire [SLICE_W-1:0] tro_rank_slice = tro_flush_s3 ? tro_slice_s3 : tro_pend_slice;
+  reg [3:0] tro_rank_valid;
+  reg [15:0] tro_rank_dist[0:3];
+  reg [2:0] tro_rank[0:3];
+  reg [7:0] tro_order;
+  reg [2:0] tro_order_cnt;
+
+  always @* begin : tro_ranking
+    integer i;
+    integer j;
+    tro_order = 8'd0;
+    tro_order_cnt = 3'd0;
+    for (i = 0; i < 4; i = i + 1) begin
+      tro_rank_valid[i] = tro_rank_slice[SL_HELD_VALID] &&
+          (tro_rank_slice[SL_HELD_E+HELD_E_W*i+16+:LEN_W] != {LEN_W{1'b0}});
+      tro_rank_dist[i] = tro_flush_s3 ? tro_e_dist[16*i+:16] : tro_pend_dist[i];
+    end
+    for (i = 0; i < 4; i = i + 1) begin
+      tro_rank[i] = 3'd0;
+      for (j = 0; j < 4; j = j + 1) begin
+        if (tro_rank_valid[j] && ((tro_rank_dist[j] < tro_rank_dist[i]) ||
+                                  ((tro_rank_dist[j] == tro_rank_dist[i]) && (j < i)))) begin
+          tro_rank[i] = tro_rank[i] + 3'd1;
+        end
+      end
+      if (tro_rank_valid[i]) begin
+        tro_order[2*tro_rank[i][1:0]+:2] = i[1:0];
+        tro_order_cnt = tro_order_cnt + 3'd1;
+      end
+    end
+  end
+
+  wire tro_rij_room;
+  wire tro_end_dr_hit = tro_draining;
+
+  // Slice written at a good END: with the held entries cleared if they drain
+  reg [SLICE_W-1:0] tro_commit_slice;
+
+  always @* begin
+    tro_commit_slice = tro_pend_slice;
+    if (tro_drain_go) begin
+      tro_commit_slice[TCP_W+:HOLD_W] = {HOLD_W{1'b0}};
+    end
+  end
+
+  // Moves, allocation and drain jobs at a good END
+  wire [HELD_IDX_W-1:0] tro_pend_idx = tro_pend_slice[SL_HELD_IDX+:HELD_IDX_W];
+  wire tro_move_push = tro_good_end && tro_pend_hold;
+
+  // A hold waits at its START while the move queue is full. Moves need only
+  // mw_pbf and mw_mem, so the wait always ends.
+  assign tro_hold_wait = tro_valid_s3 && tro_start_s3 && tro_hold && !tro_move_room;
+
+  // An END or FLUSH waits while the channel still sends the last END's second message
+  wire tro_msg_busy;
+  assign tro_msg_wait = tro_msg_busy && tro_valid_s3 && (tro_end_s3 || tro_flush_s3);
+  reg  [15:0] tro_moves_pushed;
+  wire [15:0] tro_moved;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tro_moves_pushed <= 16'd0;
+    end else if (tro_move_push) begin
+      tro_moves_pushed <= tro_moves_pushed + 16'd1;
+    end
+  end
+
+  // Deferral counts, drain starts and ends, and the channel to mw_flw
+  wire tro_defer_count = tro_fire_s3 && tro_start_s3 && tro_has_slot && tro_draining &&
+      tro_hold_on && !tro_reinj;
+
+  mw_tro_drain #(
+      .DRAINS(DRAINS),
+      .SLOT_W(SLOT_W)
+  ) u_drain (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .key_slot   (tro_dr_key),
+      .q_slot     (tro_q_rec_slot[SLOT_W-1:0]),
+      .q_in_flight(tro_q_in_flight),
+      .defer_up   (tro_defer_count && !tro_fromq_s3),
+      .defer_done (tro_defer_count && tro_fromq_s3),
+      .step       (tro_end_fire || tro_flush_fire),
+      .end_reinj  (tro_end_fire && tro_pend_reinj),
+      .want       ((tro_good_end && tro_pend_drain) || tro_flush_drain),
+      .skip_set   (tro_flush_drain),
+      .skip_clear (tro_fire_s3 && tro_start_s3 && tro_reinj && (tro_act == TRO_SCAN)),
+      .start_slot (tro_flush_s3 ? tro_index_s3 : tro_pend_slot),
+      .start_flow (tro_flush_s3 ? tro_flow_s3 : tro_pend_flow),
+      .order_cnt  (tro_order_cnt),
+      .rij_room   (tro_rij_room),
+      .pass       (tro_fire_s3 && tro_end_s3 && tro_pend_pass),
+      .pass_slot  ({{(REC_SLOT_W - SLOT_W) {1'b0}}, tro_pend_slot}),
+      .pass_flow  (tro_pend_flow),
+      .draining   (tro_draining),
+      .free_found (tro_dr_free_found),
+      .left_at    (tro_left_at),
+      .skip       (tro_dr_skip),
+      .queue_go   (tro_release),
+      .drain_go   (tro_drain_go),
+      .drain_new  (tro_drain_new),
+      .drain_end  (tro_drain_end),
+      .msg_busy   (tro_msg_busy),
+      .drain_valid(drain_valid),
+      .drain_kind (drain_kind),
+      .drain_slot (drain_slot),
+      .drain_flow (drain_flow)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Slot writes: a good END commits, FILL loads, EVICT clears
+
   wire [SLICE_W-1:0] tro_fill_slice = {tro_data_s3[HOLD_LSB+:HOLD_W], tro_data_s3[TCP_LSB+:TCP_W]};
 
-  assign tro_wr_en = (tro_good_end && tro_pend_valid) ||
+  assign tro_wr_en = (tro_good_end && tro_pend_valid) || tro_flush_held ||
       (tro_fire_s3 && (tro_fill_s3 || tro_evict_s3));
-  assign tro_wr_slot = tro_end_s3 ? tro_pend_slot : tro_slot_s3[SLOT_W-1:0];
-  assign tro_wr_data = tro_end_s3 ? tro_pend_slice :
-      (tro_fill_s3 ? tro_fill_slice : {SLICE_W{1'b0}});
+  assign tro_wr_slot = tro_end_s3 ? tro_pend_slot : tro_index_s3;
+  assign tro_wr_data = tro_end_s3 ? tro_commit_slice :
+      (tro_flush_s3 ? tro_flush_slice : (tro_fill_s3 ? tro_fill_slice : {SLICE_W{1'b0}}));
 
-  // Events of a packet count at its good END
+  // ---------------------------------------------------------------------------
+  // Deferred queue: whole records, START and END together
+
+  reg tro_defer_end;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tro_defer_end <= 1'b0;
+    end else if (tro_fire_s3 && tro_start_s3) begin
+      tro_defer_end <= tro_defer_start;
+    end
+  end
+
+  assign tro_defer_s3 = tro_valid_s3 && ((tro_start_s3 && tro_defer_start) ||
+                                         (tro_end_s3 && tro_defer_end));
+  wire [DEFER_ADDR_W:0] tro_q_count;
+
+  mw_fifo_ram #(
+      .WIDTH (REC_W),
+      .DEPTH (DEFER_RECORDS),
+      .ADDR_W(DEFER_ADDR_W),
+      .CNT_W (DEFER_ADDR_W + 1)
+  ) u_defer (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(tro_fire_s3 && tro_defer_s3),
+      .wr_ready(tro_defer_room),
+      .wr_data ({tro_type_s3, tro_slot_s3, tro_flow_s3, tro_tag_s3, tro_data_s3}),
+      .rd_valid(tro_q_valid),
+      .rd_ready(tro_q_pop),
+      .rd_data (tro_q_record),
+      .count   (tro_q_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Held-flow indices, hold moves and re-injection
+
+  wire tro_give_valid;
+  wire [HELD_IDX_W-1:0] tro_give_index;
+  wire [HELD_IDX_W:0] tro_alloc_next;
+
+  mw_tro_alloc #(
+      .FLOWS  (HELD_FLOWS),
+      .INDEX_W(HELD_IDX_W)
+  ) u_alloc (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .offer_valid(tro_alloc_valid),
+      .offer_index(tro_alloc_index),
+      .offer_fresh(tro_alloc_fresh),
+      .fresh      (tro_alloc_next),
+      .take       (tro_good_end && tro_pend_hold && tro_pend_alloc),
+      .take_fresh (tro_pend_fresh),
+      .give_valid (tro_give_valid),
+      .give_index (tro_give_index)
+  );
+
+  wire [HELD_SLOT_W-1:0] tro_move_slot = {tro_pend_idx, tro_pend_pos};
+  wire tro_move_b_err;
+
+  mw_tro_move u_move (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .job_valid     (tro_move_push),
+      .job_ready     (tro_move_room),
+      .job_slot      (tro_move_slot),
+      .job_handle    (tro_data_s3[EN_HANDLE_LSB+:HANDLE_W]),
+      .job_cells     (tro_data_s3[EN_CELLS_LSB+:CELLS_W]),
+      .job_len       (tro_data_s3[EN_FRAME_LEN_LSB+:LEN_W]),
+      .held_base     (held_base),
+      .pbf_req_valid (pbf_req_valid),
+      .pbf_req_ready (pbf_req_ready),
+      .pbf_req_cell  (pbf_req_cell),
+      .pbf_rsp_valid (pbf_rsp_valid),
+      .pbf_rsp_data  (pbf_rsp_data),
+      .pbf_rsp_next  (pbf_rsp_next),
+      .mem_wr_valid  (mem_wr_valid),
+      .mem_wr_ready  (mem_wr_ready),
+      .mem_wr_addr   (mem_wr_addr),
+      .mem_wr_len    (mem_wr_len),
+      .mem_wr_tag    (mem_wr_tag),
+      .mem_wdat_valid(mem_wdat_valid),
+      .mem_wdat_ready(mem_wdat_ready),
+      .mem_wdat_data (mem_wdat_data),
+      .mem_wdat_last (mem_wdat_last),
+      .mem_b_valid   (mem_b_valid),
+      .mem_b_err     (mem_b_err),
+      .free_valid    (free_valid),
+      .free_ready    (free_ready),
+      .free_head     (free_head),
+      .free_cells    (free_cells),
+      .moved         (tro_moved),
+      .b_err         (tro_move_b_err)
+  );
+
+  wire tro_frame_sent;
+  wire tro_rd_err;
+
+  mw_tro_rij u_rij (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .len_wr_en     (tro_move_push),
+      .len_wr_slot   (tro_move_slot),
+      .len_wr_len    (tro_data_s3[EN_FRAME_LEN_LSB+:LEN_W]),
+      .job_valid     (tro_drain_go || tro_flush_drop),
+      .job_ready     (tro_rij_room),
+      .job_index     (tro_flush_s3 ? tro_held_idx : tro_pend_idx),
+      .job_count     (tro_flush_drop ? 3'd0 : tro_order_cnt),
+      .job_order     (tro_order),
+      .job_release   (1'b1),
+      .job_stamp     (tro_moves_pushed + {15'd0, tro_move_push}),
+      .moved         (tro_moved),
+      .held_base     (held_base),
+      .mem_rd_valid  (mem_rd_valid),
+      .mem_rd_ready  (mem_rd_ready),
+      .mem_rd_addr   (mem_rd_addr),
+      .mem_rd_len    (mem_rd_len),
+      .mem_rd_tag    (mem_rd_tag),
+      .mem_rdat_valid(mem_rdat_valid),
+      .mem_rdat_data (mem_rdat_data),
+      .mem_rdat_last (mem_rdat_last),
+      .mem_rdat_err  (mem_rdat_err),
+      .mem_rdat_free (mem_rdat_free),
+      .rij_valid     (rij_valid),
+      .rij_ready     (rij_ready),
+      .rij_data      (rij_data),
+      .rij_keep      (rij_keep),
+      .rij_last      (rij_last),
+      .release_valid (tro_give_valid),
+      .release_index (tro_give_index),
+      .frame_sent    (tro_frame_sent),
+      .rd_err        (tro_rd_err)
+  );
+
+  // Held-flow table: an entry is written at a first hold and cleared when the
+  // flow's held frames drain or are dropped
+  wire tro_table_clear = (tro_good_end && tro_drain_go) || tro_flush_held;
+
+  mw_tro_scan #(
+      .FLOWS  (HELD_FLOWS),
+      .INDEX_W(HELD_IDX_W)
+  ) u_scan (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .wr_en       (tro_table_clear || (tro_good_end && tro_pend_hold && tro_pend_alloc)),
+      .wr_index    (tro_flush_s3 ? tro_held_idx : tro_pend_idx),
+      .wr_valid    (!tro_table_clear),
+      .wr_flow     (tro_pend_flow),
+      .wr_group    (tro_pend_group),
+      .tick        (tick),
+      .hold_timeout(tro_hold_on ? hold_timeout : 16'd0),
+      .fresh       (tro_alloc_next),
+      .flush_valid (flush_valid),
+      .flush_ready (flush_ready),
+      .flush_flow  (flush_flow),
+      .flush_kind  (flush_kind),
+      .pend_valid  (tro_scan_pend_valid),
+      .pend_flow   (tro_scan_pend_flow),
+      .pend_group  (tro_scan_pend_group),
+      .pend_done   (tro_fire_s3 && tro_flush_hit)
+  );
+
+  // Frames dropped by a fail-closed timeout, counted one a cycle
+  reg [2:0] tro_drop_left;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tro_drop_left <= 3'd0;
+    end else if (tro_flush_drop) begin
+      tro_drop_left <= tro_order_cnt;
+    end else if (tro_drop_left != 3'd0) begin
+      tro_drop_left <= tro_drop_left - 3'd1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Events: a packet's at its good END, the rest as they happen
+
   reg [7:0] tro_evt;
+  reg [7:0] tro_hold_evt;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tro_evt <= 8'd0;
+      tro_hold_evt <= 8'd0;
     end else begin
       tro_evt <= {1'b0, tro_good_end ? tro_pend_events : 7'd0};
+      tro_hold_evt <= {
+        tro_drop_left != 3'd0,
+        tro_flush_held,
+        tro_move_b_err || tro_rd_err,
+        tro_drain_new,
+        tro_fire_s3 && tro_start_s3 && tro_defer_start && !tro_fromq_s3,
+        tro_frame_sent,
+        tro_good_end ? tro_pend_hold_events : 2'd0
+      };
     end
   end
 
   assign evt = tro_evt;
+  assign hold_evt = tro_hold_evt;
 
-  // Output record
+  // Output record; a deferred record does not go out
   reg [REC_DATA_W-1:0] tro_out_data;
 
   always @* begin
@@ -647,7 +1152,7 @@ module mw_tro (
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (tro_valid_s3),
+      .in_valid (tro_valid_s3 && !tro_defer_s3 && !tro_hold_wait && !tro_msg_wait),
       .in_ready (tro_out_ready),
       .in_data  ({tro_type_s3, tro_slot_s3, tro_flow_s3, tro_tag_s3, tro_out_data}),
       .out_valid(dn_valid),
@@ -656,5 +1161,19 @@ module mw_tro (
   );
 
   assign {dn_type, dn_slot, dn_flow, dn_tag, dn_data} = tro_out_record;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the bound checker only
+  wire tro_unused_q = &{
+    1'b0,
+    tro_q_count,
+    tro_held_cnt,
+    tro_q_rec_slot,
+    tro_drain_end,
+    tro_dr_free_found,
+    tro_left_at,
+    tro_end_dr_hit
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -163,8 +163,8 @@ module mw_vdt (
   // ---------------------------------------------------------------------------
   // Held END, driven by the held-packet hunk: a held packet has no verdict and
   // no egress, so its stamp is finished here
-  wire vdt_held_done = 1'b0;
-  wire [EPOCH_W-1:0] vdt_held_epoch = {EPOCH_W{1'b0}};
+  wire vdt_held_done;
+  wire [EPOCH_W-1:0] vdt_held_epoch;
 
   assign held_done_valid = vdt_held_done;
   assign held_done_epoch = vdt_held_epoch;
@@ -306,6 +306,7 @@ module mw_vdt (
   reg vdt_pkt_tcp;
   reg vdt_pkt_parse_bad;
   reg vdt_pkt_tro_drop;
+  reg vdt_pkt_held;
   reg vdt_pkt_fail_closed;
   reg vdt_pkt_scanned;
   reg vdt_pkt_covers;
@@ -325,6 +326,7 @@ module mw_vdt (
       vdt_pkt_tcp <= 1'b0;
       vdt_pkt_parse_bad <= 1'b0;
       vdt_pkt_tro_drop <= 1'b0;
+      vdt_pkt_held <= 1'b0;
       vdt_pkt_fail_closed <= 1'b0;
       vdt_pkt_scanned <= 1'b0;
       vdt_pkt_covers <= 1'b0;
@@ -338,6 +340,7 @@ module mw_vdt (
       vdt_pkt_tcp <= vdt_tcp;
       vdt_pkt_parse_bad <= (vdt_pstat == PSTAT_PARSE_ERR) || (vdt_pstat == PSTAT_HDR_LONG);
       vdt_pkt_tro_drop <= (vdt_data_s2[ST_TRO_ACT_LSB+:ST_TRO_ACT_W] == TRO_DROP);
+      vdt_pkt_held <= (vdt_data_s2[ST_TRO_ACT_LSB+:ST_TRO_ACT_W] == TRO_HOLD);
       vdt_pkt_fail_closed <= fail_mode[vdt_data_s2[ST_HDR_GROUP_LSB+:GROUP_W]];
       vdt_pkt_scanned <= vdt_scanned;
       vdt_pkt_covers <= vdt_covers;
@@ -383,6 +386,9 @@ module mw_vdt (
     vdt_reason = 9'd0;
     if (!vdt_good) begin
       vdt_reason[EV_DROP_FRAME] = 1'b1;
+    end else if (vdt_pkt_held) begin
+      // Held: mw_tro moves the frame, and its re-injected copy gets the verdict
+      vdt_reason = 9'd0;
     end else if (vdt_blocked) begin
       vdt_reason[EV_DROP_BLOCKED] = 1'b1;
     end else if (vdt_fail_drop) begin
@@ -411,7 +417,7 @@ module mw_vdt (
     vdt_end_slice = vdt_pkt_slice;
     vdt_end_slice[VS_DIRTY] = vdt_pkt_slice[VS_DIRTY] || vdt_pkt_dirty ||
         vdt_data_s2[EN_RUL_STATIC_LSB];
-    if (vdt_good) begin
+    if (vdt_good && !vdt_pkt_held) begin
       if (vdt_verdict == VERDICT_BLOCK) begin
         vdt_end_slice[VS_BLOCKED] = 1'b1;
       end
@@ -464,7 +470,11 @@ module mw_vdt (
   wire vdt_mirror_room;
   wire [MTAG_W-1:0] vdt_mirror_tag;
   wire vdt_decide = vdt_fire_s2 && vdt_end_s2;
-  reg vdt_ev_valid;
+
+  // A held packet's stamp is done at its good END; its re-injected copy is stamped again
+  assign vdt_held_done  = vdt_decide && vdt_pkt_held && vdt_good;
+  assign vdt_held_epoch = vdt_pkt_epoch;
+  reg  vdt_ev_valid;
 
   assign vdt_block_s2 = vdt_valid_s2 &&
       ((vdt_end_s2 && !(vdt_pass_room && vdt_drop_room && vdt_alert_room)) ||
@@ -511,7 +521,7 @@ module mw_vdt (
   ) u_drop (
       .clk     (clk),
       .rst_n   (rst_n),
-      .wr_valid(vdt_decide && !vdt_pass),
+      .wr_valid(vdt_decide && !vdt_pass && !(vdt_pkt_held && vdt_good)),
       .wr_ready(vdt_drop_room),
       .wr_data ({vdt_handle, vdt_cells, vdt_tag}),
       .rd_valid(drop_valid),

@@ -27,8 +27,12 @@ namespace {
 #ifndef FLW_STASH
 #define FLW_STASH 4
 #endif
+#ifndef FLW_PARK
+#define FLW_PARK 16
+#endif
 constexpr int kSlots = FLW_SLOTS;
 constexpr int kStash = FLW_STASH;
+constexpr int kParkEntries = FLW_PARK;
 constexpr int kRbufBeats = 64;
 constexpr int kBurst = 12;
 
@@ -149,6 +153,8 @@ struct Packet {
   uint32_t seq = 0;
   int epoch = 0;
   bool good = true;
+  uint64_t taken_at = 0;      // cycle its START was taken
+  bool during_drain = false;  // taken between its flow's DRAIN_MARK and DRAIN_END
   Words start = Words(32, 0);
   Words end = Words(32, 0);
 };
@@ -200,7 +206,6 @@ struct Config {
   int packets;
   int backpressure;    // percent of cycles dn_ready is low
   int read_errors;     // per mille of reads with an error response
-  bool obey_credit;
   uint64_t reset_at;   // 0: none
   bool single_flow;
   bool line_rate;      // back-to-back hits, no gaps, no backpressure; measures the rate
@@ -210,6 +215,8 @@ struct Config {
   int wb_b_delay = 0;  // further delay of write-back B responses only
   bool fixed_latency = false;  // every read due exactly `latency` cycles after it is taken
   bool insert_burst = false;   // scripted new-flow burst behind waiting re-fetches
+  bool fill_park = false;      // every park credit must be in use at some point
+  int drains = 0;              // percent of good ENDs with a slot that start a drain
 };
 
 class Bench {
@@ -241,6 +248,25 @@ class Bench {
 
   // driver
   int drv_state = 0;  // 0 idle, 1 START offered, 2 gap, 3 END offered
+  int credits = 0;    // park credits held on the mw_prs side
+  // mw_tro's side of the decision channel: one DRAIN_PASS per START that left with a slot,
+  // sent some cycles after its END, and the STARTs per slot still without one
+  struct Message {
+    uint64_t ready_at;
+    int kind;  // 0 PASS, 1 MARK, 2 END
+    int slot;
+    int flow;
+  };
+  std::deque<Message> passq;
+  std::vector<int> slot_inflight = std::vector<int>(kSlots, 0);
+  uint64_t pass_last = 0;
+  // Drains: the flow draining in each slot (-1 for none), when each drain ends, and counts
+  std::vector<int> slot_draining = std::vector<int>(kSlots, -1);
+  std::multimap<uint64_t, int> drain_ends;
+  std::map<int, uint64_t> drain_marked_at;  // by flow
+  int drains_started = 0, drain_held = 0;
+  int least_credits = 1 << 30;
+  bool credits_loaded = false;
   int drv_gap = 0;
   int drv_handle = -1;
   int epoch_now = 0;
@@ -461,6 +487,14 @@ void Bench::reset_models() {
   }
   ref.clear(1 << cfg.buckets_log2);
   drv_state = 0;
+  passq.clear();
+  slot_inflight.assign(kSlots, 0);
+  pass_last = 0;
+  slot_draining.assign(kSlots, -1);
+  drain_ends.clear();
+  drain_marked_at.clear();
+  credits = 0;
+  credits_loaded = false;
   slots.assign(kSlots, Slot());
   dn_open = false;
   cur_handle = -1;
@@ -510,6 +544,32 @@ void Bench::new_packet(Packet& p, int forced_flow) {
 }
 
 void Bench::drive_inputs() {
+  // decision channel
+  top->drain_valid = 0;
+  top->drain_kind = 0;
+  top->drain_slot = 0;
+  // a drain ends some cycles after its mark, in order behind the messages before it
+  while (!drain_ends.empty() && drain_ends.begin()->first <= now) {
+    int slot = drain_ends.begin()->second;
+    pass_last = std::max(pass_last, now);
+    passq.push_back({pass_last, 2, slot, slot_draining[slot]});
+    drain_ends.erase(drain_ends.begin());
+  }
+  if (top->rst_n && !passq.empty() && passq.front().ready_at <= now) {
+    const Message& m = passq.front();
+    top->drain_valid = 1;
+    top->drain_kind = m.kind;
+    top->drain_slot = m.slot;
+    top->drain_flow = m.flow >= 0 ? flows[m.flow].index : 0;
+    if (m.kind == 0) slot_inflight[m.slot]--;
+    if (m.kind == 1) drain_marked_at[m.flow] = now;
+    if (m.kind == 2) {
+      drain_marked_at.erase(m.flow);
+      slot_draining[m.slot] = -1;
+    }
+    passq.pop_front();
+  }
+
   // upstream records
   top->up_valid = 0;
   if (!top->rst_n) {
@@ -529,7 +589,7 @@ void Bench::drive_inputs() {
       drv_state = 1;
     }
   } else if (drv_state == 0 && !stop) {
-    bool credit_ok = !cfg.obey_credit || top->park_free > 0;
+    bool credit_ok = credits > 0;
     // a START is offered in the first cycle after every reset
     if (credit_ok && (cfg.line_rate || now == reset_release || !rnd(20))) {
       Packet p;
@@ -649,11 +709,27 @@ void Bench::sample_outputs() {
   // Outputs mean nothing while the block is in reset
   if (!top->rst_n) return;
 
+  // Park credits: all of them once the block is up, one per START, one back per return
+  if (top->park_credit) {
+    if (!credits_loaded) fail("park credit returned before init done");
+    credits++;
+  }
+  if (top->init_done && !credits_loaded) {
+    credits_loaded = true;
+    credits = kParkEntries;
+  }
+
   // Upstream handshake
   if (top->up_valid && top->up_ready) {
     last_progress = now;
     if (drv_state == 1) {
       drv_state = 2;
+      credits--;
+      if (credits < 0) fail("START offered without a park credit");
+      Packet& taken = inflight[drv_handle];
+      taken.taken_at = now;
+      taken.during_drain = taken.flow >= 0 && drain_marked_at.count(taken.flow);
+      least_credits = std::min(least_credits, credits);
       drv_gap = (cfg.line_rate || rnd(70)) ? 0 : (int)(rng() % 12);
       if (cfg.line_rate) drv_state = 3;
       if (injected == 200) rate_from = now;
@@ -828,6 +904,8 @@ void Bench::on_record() {
 
   if (type == kEvict) {
     evicts++;
+    if (slot_inflight[slot] != 0) fail("EVICT of a slot with a START before its DRAIN_PASS", slot);
+    if (slot_draining[slot] >= 0) fail("EVICT of a draining flow", slot);
     Slot& s = slots[slot];
     if (!s.valid) {
       fail("EVICT of an empty slot", slot);
@@ -889,6 +967,7 @@ void Bench::on_record() {
     }
     Flow& f = flows[p.flow];
     if (p.seq != f.next_out) fail("flow order", (long)p.seq, (long)f.next_out);
+    if (p.during_drain && !drain_marked_at.count(p.flow)) drain_held++;
     f.next_out = p.seq + 1;
     if (st == kFlwHit || st == kFlwNew || st == kFlwFilled) {
       Slot& s = slots[slot];
@@ -903,6 +982,7 @@ void Bench::on_record() {
       if (chg != (f.epoch != p.epoch)) fail("EPOCH_CHG flag", p.epoch, f.epoch);
       s.first = false;
       hits += (st == kFlwHit);
+      slot_inflight[slot]++;
     } else if (st == kFlwFull) {
       fulls++;
       if (f.in_table) fail("table-full outcome for a flow in the table", p.flow);
@@ -929,6 +1009,17 @@ void Bench::on_record() {
       if (d[i] != p.end[i]) fail("END fields changed", i);
     bool has_slot = (cur_status == kFlwHit || cur_status == kFlwNew || cur_status == kFlwFilled);
     if (has_slot && slot != cur_slot) fail("END slot differs from START", slot, cur_slot);
+    if (has_slot) {
+      pass_last = std::max(pass_last, now + 1 + rng() % 120);
+      // a good END may start a drain of its flow, marked ahead of the END's DRAIN_PASS
+      if (p.good && cfg.drains > 0 && slot_draining[cur_slot] < 0 && (int)(rng() % 100) < cfg.drains) {
+        slot_draining[cur_slot] = p.flow;
+        passq.push_back({pass_last, 1, cur_slot, p.flow});
+        drain_ends.insert({pass_last + 100 + rng() % 500, cur_slot});
+        drains_started++;
+      }
+      passq.push_back({pass_last, 0, cur_slot, -1});
+    }
     if (has_slot && p.good) {
       Flow& f = flows[p.flow];
       Slot& s = slots[slot];
@@ -1011,6 +1102,12 @@ int Bench::run() {
     }
     if (!reset_done && now >= cfg.reset_at) {
       reset_done = true;
+      int draining = 0;
+      for (int f : slot_draining) draining += (f >= 0);
+      if (cfg.drains > 0) {
+        std::printf("  [%s] %d flows draining at the reset\n", cfg.name.c_str(), draining);
+        if (draining == 0) fail("no drain in progress at the reset");
+      }
       top->rst_n = 0;
       for (int i = 0; i < 3; i++) tick();
       reset_models();
@@ -1040,6 +1137,8 @@ int Bench::run() {
   if (now >= limit) fail("cycle limit reached", (long)inflight.size());
   if (inflight.empty() && writes.empty()) check_directory();
   if (!inflight.empty()) fail("packets never left", (long)inflight.size());
+  if (inflight.empty() && credits_loaded && credits != kParkEntries)
+    fail("park credits not all returned", credits, kParkEntries);
 
   std::printf(
       "  [%s] cycles %lu packets %d delivered %d fills %d (new %d, found %d) evicts %d "
@@ -1053,6 +1152,12 @@ int Bench::run() {
   if (cfg.reset_at == 0 && evt_count[4] != evicts) fail("EVICT events", evt_count[4], evicts);
   if (cfg.reset_at == 0 && evt_count[2] != news) fail("new-flow events", evt_count[2], news);
   if (cfg.single_flow && (news != 1 || hits + 1 != delivered)) fail("single flow outcome");
+  if (cfg.fill_park && least_credits != 0) fail("park buffer never full", least_credits);
+  if (cfg.drains > 0) {
+    std::printf("  [%s] drains %d, packets taken during a drain and sent after it %d\n", cfg.name.c_str(),
+                drains_started, drain_held);
+    if (drains_started == 0 || drain_held == 0) fail("no packet held by a drain", drains_started);
+  }
   if (cfg.flows > kSlots && evicts == 0) fail("no eviction exercised");
   // Misses overlap: the miss target needs about 41 in flight, and no new flow waits for another
   // flow's write-back. We ask for at least two misses in flight on average, so the burst must
@@ -1083,31 +1188,38 @@ int main(int argc, char** argv) {
 #ifdef FLW_FULL_SIZE
   // Smoke runs of the default sizes
   std::vector<Config> runs = {
-      {"full-one-flow", 3, 10, 1, 40, 0, 0, false, 0, true, false},
-      {"full-random", 21, 6, 300, 3000, 20, 10, true, 5000, false, false},
-      {"full-plain", 22, 6, 300, 3000, 20, 0, true, 0, false, false},
-      {"full-errors", 23, 6, 300, 3000, 20, 10, true, 0, false, false},
-      {"full-reset", 24, 6, 300, 3000, 20, 0, true, 5000, false, false},
-      {"full-evict", 25, 12, 9000, 40000, 10, 0, true, 0, false, false},
+      {"full-one-flow", 3, 10, 1, 40, 0, 0, 0, true, false},
+      {"full-random", 21, 6, 300, 3000, 20, 10, 5000, false, false},
+      {"full-plain", 22, 6, 300, 3000, 20, 0, 0, false, false},
+      {"full-errors", 23, 6, 300, 3000, 20, 10, 0, false, false},
+      {"full-reset", 24, 6, 300, 3000, 20, 0, 5000, false, false},
+      {"full-evict", 25, 12, 9000, 40000, 10, 0, 0, false, false},
   };
 #else
   std::vector<Config> runs = {
-      {"one-flow", 1, 3, 1, 40, 0, 0, false, 0, true, false},
-      {"line-rate", 2, 3, 4, 3000, 0, 0, false, 0, false, true},
-      {"random-a", 11, 3, 40, 3000, 20, 0, false, 0, false, false},
-      {"random-b", 12, 3, 24, 3000, 40, 0, true, 0, false, false},
-      {"table-full", 13, 1, 20, 2000, 20, 0, false, 0, false, false},
-      {"read-errors", 14, 3, 30, 2000, 20, 15, false, 0, false, false},
-      {"reset", 15, 3, 30, 3000, 20, 0, false, 9000, false, false},
-      {"reset-in-sweep", 16, 8, 40, 1500, 20, 0, false, 200, false, false},
-      {"errors-reset", 17, 6, 30, 3000, 20, 10, true, 5000, false, false},
-      {"slow-requests", 18, 3, 40, 2000, 20, 0, false, 0, false, false, 70, 6},
+      {"one-flow", 1, 3, 1, 40, 0, 0, 0, true, false},
+      {"line-rate", 2, 3, 4, 3000, 0, 0, 0, false, true},
+      {"random-a", 11, 3, 40, 3000, 20, 0, 0, false, false},
+      {"random-b", 12, 3, 24, 3000, 40, 0, 0, false, false},
+      {"table-full", 13, 1, 20, 2000, 20, 0, 0, false, false},
+      {"read-errors", 14, 3, 30, 2000, 20, 15, 0, false, false},
+      {"reset", 15, 3, 30, 3000, 20, 0, 9000, false, false},
+      {"reset-in-sweep", 16, 8, 40, 1500, 20, 0, 200, false, false},
+      {"errors-reset", 17, 6, 30, 3000, 20, 10, 5000, false, false},
+      {"slow-requests", 18, 3, 40, 2000, 20, 0, 0, false, false, 70, 6},
+      // Many new and evicted flows against 400 ns reads: every handler busy, the park buffer
+      // full, and misses waiting on the wait list
+      {"wait-list", 26, 6, 200, 3000, 5, 0, 0, false, false, 15, 160, 0, 0, false, false, true},
+      // Drains start at one good END in ten and end 100 to 600 cycles later, on few flows so
+      // that their packets arrive during the drain, with evictions around them
+      {"drains", 27, 3, 12, 3000, 20, 0, 0, false, false, 15, 60, 0, 0, false, false, false, 10},
+      {"drains-reset", 28, 3, 40, 3000, 20, 0, 6000, false, false, 15, 60, 0, 0, false, false, false, 10},
       // B responses 2,000 cycles late and reads of about 160 cycles (400 ns): re-fetches
       // wait for write-backs and misses wait for directory writes
-      {"slow-b", 19, 3, 24, 1200, 10, 0, true, 0, false, false, 15, 160, 2000},
+      {"slow-b", 19, 3, 24, 1200, 10, 0, 0, false, false, 15, 160, 2000},
       // Reads of exactly 160 cycles (400 ns). Two re-fetches wait about 4,000 cycles for
       // their write-backs' B while twelve new flows arrive back to back.
-      {"insert-burst", 20, 8, 300, 10 + 2 + kBurst, 0, 0, false, 0, false, false, 15, 160, 0,
+      {"insert-burst", 20, 8, 300, 10 + 2 + kBurst, 0, 0, 0, false, false, 15, 160, 0,
        4000, true, true},
   };
 #endif

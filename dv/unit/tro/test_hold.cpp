@@ -1,0 +1,1150 @@
+// mw_tro held segments: hold, move to DRAM, drain, re-injection and deferral
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <tuple>
+#include <vector>
+
+#include "Vmw_tro.h"
+#include "verilated.h"
+
+#ifndef HELD_FLOWS
+#define HELD_FLOWS 2
+#endif
+
+namespace {
+
+constexpr int kStart = 0, kEnd = 1, kFill = 2, kFlush = 4;
+constexpr int kStHandle = 0, kStCells = 12, kStReinj = 18, kStProto = 320, kStPayLen = 361;
+constexpr int kStSeq = 448, kStFlags = 480, kStGroup = 512, kStFlwStat = 712;
+constexpr int kStAct = 716, kStDisc = 719, kStAnom = 720, kStScanOff = 725, kStScanLen = 739;
+constexpr int kStStreamOff = 753;
+constexpr int kEnHandle = 0, kEnCells = 12, kEnStatus = 18, kEnFrameLen = 21;
+constexpr int kScan = 0, kNoscan = 1, kDrop = 2, kHold = 3;
+constexpr int kPass = 0, kMark = 1, kDrainEnd = 2;
+constexpr uint64_t kHeldBase = 0x40000000ull;
+constexpr int kCredit = 288;
+
+using Bits = std::array<uint32_t, 32>;
+
+void put(Bits &b, int lsb, int width, uint64_t v) {
+  for (int i = 0; i < width; i++) {
+    uint32_t &w = b[(lsb + i) / 32];
+    uint32_t m = 1u << ((lsb + i) % 32);
+    w = ((v >> i) & 1) ? (w | m) : (w & ~m);
+  }
+}
+
+template <class W>
+uint64_t get(const W &b, int lsb, int width) {
+  uint64_t v = 0;
+  for (int i = 0; i < width; i++) v |= uint64_t((b[(lsb + i) / 32] >> ((lsb + i) % 32)) & 1) << i;
+  return v;
+}
+
+struct Rec {
+  int type = 0;
+  uint32_t slot = 0, flow = 0;
+  Bits data{};
+};
+
+// Bytes of a frame in the packet buffer: cells from the handle on, in order
+// The first two bytes of a cell hold its index, so a re-injected frame names its handle.
+uint8_t cell_byte(unsigned cell, unsigned k) {
+  if (k == 0) return uint8_t(cell);
+  if (k == 1) return uint8_t(cell >> 8);
+  return uint8_t(cell * 7 + k * 13 + 1);
+}
+
+struct Seg {
+  uint32_t seq, len;
+  unsigned handle, frame_len;
+  bool reinj = false;
+  uint8_t flags = 0;
+};
+
+Rec start_rec(unsigned slot, unsigned flow, const Seg &s, int group = 0) {
+  Rec r;
+  r.type = kStart;
+  r.slot = slot;
+  r.flow = flow;
+  put(r.data, kStHandle, 12, s.handle);
+  put(r.data, kStCells, 6, (s.frame_len + 255) / 256);
+  put(r.data, kStReinj, 1, s.reinj);
+  put(r.data, kStProto, 8, 6);
+  put(r.data, kStPayLen, 17, s.len);
+  put(r.data, kStSeq, 32, s.seq);
+  put(r.data, kStFlags, 8, s.flags);
+  put(r.data, kStGroup, 4, group);
+  put(r.data, kStFlwStat, 3, 0);
+  return r;
+}
+
+Rec end_rec(unsigned slot, unsigned flow, const Seg &s, bool good = true) {
+  Rec r;
+  r.type = kEnd;
+  r.slot = slot;
+  r.flow = flow;
+  put(r.data, kEnHandle, 12, s.handle);
+  put(r.data, kEnCells, 6, (s.frame_len + 255) / 256);
+  put(r.data, kEnStatus, 3, good ? 0 : 1);
+  put(r.data, kEnFrameLen, 14, s.frame_len);
+  return r;
+}
+
+struct Out {
+  int type;
+  unsigned slot;
+  int act, scan_off, scan_len;
+  uint32_t stream_off;
+  bool disc, anom, reinj;
+  uint32_t seq;
+};
+
+struct Msg {
+  int kind;
+  unsigned slot;
+};
+
+struct Harness {
+  std::unique_ptr<Vmw_tro> dut;
+  std::mt19937 rng{7};
+  uint64_t cycle = 0;
+  unsigned errors = 0;
+  int busy_percent = 30;
+  std::deque<Rec> up;
+  std::vector<Out> out;
+  std::vector<Msg> msgs;
+  std::vector<std::vector<uint8_t>> rij_frames;
+  std::vector<uint8_t> rij_cur;
+  std::vector<unsigned> freed;
+  std::map<uint64_t, std::vector<uint8_t>> dram;  // 64-byte lines
+  // Packet buffer reads in flight: cycles left, cell
+  std::deque<std::pair<int, unsigned>> pbf_pipe;
+  // DRAM writes accepted, waiting for data: address, beats
+  std::deque<std::pair<uint64_t, unsigned>> wr_q;
+  // DRAM reads: due cycle, address, beats
+  std::deque<std::tuple<uint64_t, uint64_t, unsigned>> rd_q;
+  int credit = kCredit;
+  unsigned evt_count[8] = {}, hold_count[8] = {};
+  uint16_t tick_now = 0, timeout = 0;
+  bool pbf_stall = false;
+  std::vector<std::pair<unsigned, int>> flushes;
+
+  Harness() : dut(new Vmw_tro) {}
+  bool chance(int p) { return int(rng() % 100) < p; }
+
+  void fail(const std::string &what) {
+    if (errors < 20) std::printf("ERROR cycle %llu: %s\n", (unsigned long long)cycle, what.c_str());
+    errors++;
+  }
+
+  void reset(int cycles) {
+    dut->rst_n = 0;
+    up.clear();
+    pbf_pipe.clear();
+    wr_q.clear();
+    rd_q.clear();
+    credit = kCredit;
+    rij_cur.clear();
+    for (int i = 0; i < cycles; i++) tick(true);
+    dut->rst_n = 1;
+  }
+
+  void tick(bool in_reset = false) {
+    Vmw_tro &d = *dut;
+    d.held_base = kHeldBase;
+    d.fail_mode = fail_mode;
+    d.hold_timeout = timeout;
+    d.tick = tick_now;
+    // Upstream
+    d.up_valid = !up.empty() && !in_reset;
+    if (d.up_valid) {
+      d.up_type = up.front().type;
+      d.up_slot = up.front().slot;
+      d.up_flow = up.front().flow;
+      d.up_tag = 0;
+      for (int i = 0; i < 32; i++) d.up_data[i] = up.front().data[i];
+    }
+    d.dn_ready = chance(100 - busy_percent);
+    d.pbf_req_ready = !pbf_stall && chance(100 - busy_percent);
+    d.free_ready = chance(100 - busy_percent);
+    d.mem_wr_ready = chance(100 - busy_percent);
+    d.mem_wdat_ready = chance(100 - busy_percent);
+    d.rij_ready = chance(100 - busy_percent);
+    d.flush_ready = chance(100 - busy_percent);
+    d.mem_b_valid = 0;
+    d.mem_b_tag = 0;
+    d.mem_b_err = 0;
+    // Packet buffer response two cycles after acceptance
+    d.pbf_rsp_valid = 0;
+    if (!pbf_pipe.empty() && pbf_pipe.front().first == 0) {
+      unsigned cell = pbf_pipe.front().second;
+      pbf_pipe.pop_front();
+      d.pbf_rsp_valid = 1;
+      for (int w = 0; w < 64; w++) {
+        uint32_t v = 0;
+        for (int b = 0; b < 4; b++) v |= uint32_t(cell_byte(cell, w * 4 + b)) << (8 * b);
+        d.pbf_rsp_data[w] = v;
+      }
+      d.pbf_rsp_next = (cell + 1) & 0xFFF;
+    }
+    // DRAM read data, one beat a cycle once due
+    d.mem_rdat_valid = 0;
+    d.mem_rdat_err = 0;
+    d.mem_rdat_tag = 0;
+    d.mem_rdat_last = 0;
+    if (!rd_q.empty() && std::get<0>(rd_q.front()) <= cycle) {
+      auto &r = rd_q.front();
+      uint64_t a = std::get<1>(r);
+      auto it = dram.find(a);
+      if (it == dram.end()) fail("read of a DRAM line never written");
+      for (int w = 0; w < 16; w++) {
+        uint32_t v = 0;
+        for (int b = 0; b < 4; b++) v |= uint32_t(it == dram.end() ? 0 : it->second[w * 4 + b]) << (8 * b);
+        d.mem_rdat_data[w] = v;
+      }
+      d.mem_rdat_valid = 1;
+      std::get<1>(r) += 64;
+      if (--std::get<2>(r) == 0) {
+        d.mem_rdat_last = 1;
+        rd_q.pop_front();
+      }
+    }
+    d.mem_rd_ready = !in_reset && chance(100 - busy_percent);
+    d.clk = 0;
+    d.eval();
+
+    // Sample handshakes before the edge
+    if (!in_reset) {
+      if (d.up_valid && d.up_ready) up.pop_front();
+      if (d.dn_valid && d.dn_ready) {
+        Out o{int(d.dn_type), unsigned(d.dn_slot), int(get(d.dn_data, kStAct, 3)),
+              int(get(d.dn_data, kStScanOff, 14)), int(get(d.dn_data, kStScanLen, 14)),
+              uint32_t(get(d.dn_data, kStStreamOff, 32)), bool(get(d.dn_data, kStDisc, 1)),
+              bool(get(d.dn_data, kStAnom, 1)), bool(get(d.dn_data, kStReinj, 1)),
+              uint32_t(get(d.dn_data, kStSeq, 32))};
+        if (!out.empty() && out.back().type == kStart && o.type != kEnd) {
+          char buf[200];
+          std::snprintf(buf, sizeof buf, "START slot %u seq %u followed by type %d slot %u seq %u", out.back().slot,
+                        out.back().seq, o.type, o.slot, o.seq);
+          fail(buf);
+        }
+        out.push_back(o);
+      }
+      if (d.drain_valid) msgs.push_back({int(d.drain_kind), unsigned(d.drain_slot)});
+      if (d.pbf_req_valid && d.pbf_req_ready) pbf_pipe.push_back({2, unsigned(d.pbf_req_cell)});
+      if (d.free_valid && d.free_ready) freed.push_back(d.free_head);
+      if (d.mem_wr_valid && d.mem_wr_ready) {
+        if (d.mem_wr_addr & 63) fail("unaligned DRAM write");
+        wr_q.push_back({d.mem_wr_addr, unsigned(d.mem_wr_len) + 1});
+      }
+      if (d.mem_wdat_valid && d.mem_wdat_ready) {
+        if (wr_q.empty()) {
+          fail("write data without a request");
+        } else {
+          std::vector<uint8_t> line(64);
+          for (int k = 0; k < 64; k++) line[k] = uint8_t(d.mem_wdat_data[k / 4] >> (8 * (k % 4)));
+          dram[wr_q.front().first] = line;
+          wr_q.front().first += 64;
+          bool last = --wr_q.front().second == 0;
+          if (bool(d.mem_wdat_last) != last) fail("WLAST does not match the request length");
+          if (last) wr_q.pop_front();
+        }
+      }
+      if (d.mem_rd_valid && d.mem_rd_ready) {
+        unsigned beats = unsigned(d.mem_rd_len) + 1;
+        if (int(beats) > credit) fail("read beyond the client's receive credit");
+        credit -= int(beats);
+        if ((d.mem_rd_addr & 4095) + beats * 64 > 4096) fail("read crosses 4 KiB");
+        uint64_t due = cycle + 20;
+        if (!rd_q.empty()) due = std::max(due, std::get<0>(rd_q.back()));
+        rd_q.push_back({due, d.mem_rd_addr, beats});
+      }
+      if (d.mem_rdat_free) credit++;
+      if (d.rij_valid && d.rij_ready) {
+        for (int k = 0; k < 64; k++)
+          if ((d.rij_keep >> k) & 1) rij_cur.push_back(uint8_t(d.rij_data[k / 4] >> (8 * (k % 4))));
+        if (d.rij_last) {
+          rij_frames.push_back(rij_cur);
+          rij_cur.clear();
+        }
+      }
+      for (int i = 0; i < 8; i++) evt_count[i] += (d.evt >> i) & 1;
+      for (int i = 0; i < 8; i++) hold_count[i] += (d.hold_evt >> i) & 1;
+      if (d.flush_valid && d.flush_ready) flushes.push_back({unsigned(d.flush_flow), int(d.flush_kind)});
+    }
+    for (auto &p : pbf_pipe) p.first--;
+    d.clk = 1;
+    d.eval();
+    cycle++;
+  }
+
+  uint16_t fail_mode = 0;
+
+  void run(int cycles) {
+    for (int i = 0; i < cycles; i++) tick();
+  }
+
+  void wait_init() {
+    for (int i = 0; i < 50 && !dut->init_done; i++) tick();
+  }
+
+  void send(const std::vector<Rec> &records) {
+    for (auto &r : records) up.push_back(r);
+    for (int i = 0; i < 2000 && !up.empty(); i++) tick();
+    if (!up.empty()) fail("records not taken");
+  }
+
+  void fill(unsigned slot, unsigned flow) {
+    Rec r;
+    r.type = kFill;
+    r.slot = slot;
+    r.flow = flow;
+    send({r});
+  }
+
+  void packet(unsigned slot, unsigned flow, const Seg &s, bool good = true, int group = 0) {
+    send({start_rec(slot, flow, s, group), end_rec(slot, flow, s, good)});
+  }
+
+  // Expected bytes of a frame of the packet buffer
+  static std::vector<uint8_t> frame_bytes(const Seg &s) {
+    std::vector<uint8_t> v;
+    for (unsigned k = 0; k < s.frame_len; k++) v.push_back(cell_byte(s.handle + k / 256, k % 256));
+    return v;
+  }
+
+  void expect_start(size_t index, uint32_t seq, int act, int scan_off, int scan_len, const char *what) {
+    // index counts STARTs in output order
+    size_t n = 0;
+    for (auto &o : out) {
+      if (o.type != kStart) continue;
+      if (n++ != index) continue;
+      if (o.seq != seq || o.act != act || o.scan_off != scan_off || o.scan_len != scan_len) {
+        char buf[256];
+        std::snprintf(buf, sizeof buf,
+                      "%s: START %zu seq %u act %d off %d len %d, expected seq %u act %d off %d len %d",
+                      what, index, o.seq, o.act, o.scan_off, o.scan_len, seq, act, scan_off, scan_len);
+        fail(buf);
+      }
+      return;
+    }
+    fail(std::string(what) + ": START missing");
+  }
+
+  size_t starts() const {
+    size_t n = 0;
+    for (auto &o : out) n += o.type == kStart;
+    return n;
+  }
+};
+
+
+// ---------------------------------------------------------------------------
+// Random phase: a TCP model of holds, drains and deferral written from the
+// ordering rules, checked per flow against the unit's output, drain messages,
+// re-injected frames and freed cells.
+
+struct ExpStart {
+  uint32_t seq;
+  int act, scan_off, scan_len;
+  uint32_t stream_off;
+  bool disc, anom;
+};
+
+struct HeldSeg {
+  uint32_t seq, len;
+  unsigned handle, frame_len, pos;
+};
+
+struct Pkt {
+  Seg seg;
+  bool good;
+};
+
+struct FlowModel {
+  bool valid = false;
+  uint32_t next = 0, base = 0;
+  std::vector<HeldSeg> held;
+  bool draining = false;
+  int left = 0;
+  std::deque<Pkt> deferred;
+  std::deque<HeldSeg> expect_rij;
+  std::vector<ExpStart> starts;
+  unsigned marks = 0, ends = 0;
+};
+
+struct Model {
+  FlowModel flow[4];
+  uint16_t fail_mode = 0;
+  unsigned holds = 0, overflows = 0, defers = 0, drains = 0, passes = 0;
+  std::map<unsigned, std::pair<unsigned, HeldSeg>> by_handle;  // held frames by handle
+  std::vector<unsigned> held_handles;
+
+  static int64_t dist(uint32_t a, uint32_t b) { return int64_t(int32_t(a - b)); }
+
+  // One packet of slot s, START and END together
+  void packet(unsigned s, const Pkt &p, bool from_defer, int group) {
+    FlowModel &f = flow[s];
+    if (!from_defer) passes++;
+    if (!p.seg.reinj && f.draining && !from_defer) {
+      f.deferred.push_back(p);
+      defers++;
+      return;
+    }
+    bool closed = (fail_mode >> group) & 1;
+    uint32_t first = p.seg.seq, len = p.seg.len, end = first + len;
+    bool init = !f.valid;
+    uint32_t next = init ? first : f.next, base = init ? first : f.base;
+    ExpStart e{first, kNoscan, 0, 0, 0, false, false};
+    bool commit = true, hold = false, drain_all = false, want = false;
+    uint32_t new_next = next;
+    bool reached0 = false;
+    for (auto &h : f.held) reached0 |= h.seq == next;
+    int64_t start_d = dist(first, next), end_d = dist(end, next);
+    if (init || (start_d <= 0 && end_d > 0)) {
+      // New bytes, cut at a held segment that starts inside and ends beyond them
+      uint32_t cut = end;
+      bool cut_any = false;
+      for (auto &h : f.held) {
+        int64_t hs = dist(h.seq, next), he = hs + h.len;
+        if (hs < end_d && he > end_d && dist(h.seq, cut) < 0) {
+          cut = h.seq;
+          cut_any = true;
+        }
+      }
+      bool over = false, reached = false;
+      for (auto &h : f.held) {
+        over |= dist(h.seq, cut) < 0;
+        reached |= dist(h.seq, cut) <= 0;
+      }
+      e.act = kScan;
+      e.scan_off = int(next - first);
+      e.scan_len = int(cut - next);
+      e.stream_off = next - base;
+      e.anom = start_d < 0 || cut_any || over;
+      new_next = cut;
+      want = reached;
+    } else if (end_d <= 0) {
+      want = reached0;
+    } else {
+      bool dup = false;
+      for (auto &h : f.held) dup |= dist(first, h.seq) >= 0 && dist(h.seq + h.len, end) >= 0;
+      if (dup) {
+        want = reached0;
+      } else if (end_d < 65536 && f.held.size() < 4) {
+        e.act = kHold;
+        hold = true;
+        want = reached0;
+      } else if (closed) {
+        e.act = kDrop;
+        commit = false;
+      } else {
+        e.act = kScan;
+        e.disc = true;
+        e.scan_len = int(len);
+        e.stream_off = first - base;
+        new_next = end;
+        drain_all = true;
+      }
+    }
+    f.starts.push_back(e);
+    bool good = p.good;
+    bool drain = good && commit && !f.held.empty() && (drain_all || want);
+    if (good && commit) {
+      f.valid = true;
+      f.base = base;
+      f.next = new_next;
+    }
+    if (good && (e.act == kDrop || e.disc)) overflows++;
+    if (good && hold) {
+      unsigned pos = 0;
+      while (true) {
+        bool used = false;
+        for (auto &h : f.held) used |= h.pos == pos;
+        if (!used) break;
+        pos++;
+      }
+      HeldSeg h{first, len, p.seg.handle, p.seg.frame_len, pos};
+      f.held.push_back(h);
+      holds++;
+      by_handle[p.seg.handle] = {s, h};
+      held_handles.push_back(p.seg.handle);
+    }
+    int left_after = f.left - ((p.seg.reinj && f.draining) ? 1 : 0);
+    if (drain) {
+      // Every held frame, by distance from the next before this packet, then entry
+      std::vector<HeldSeg> order = f.held;
+      std::stable_sort(order.begin(), order.end(), [&](const HeldSeg &a, const HeldSeg &b) {
+        uint16_t da = uint16_t(a.seq - next), db = uint16_t(b.seq - next);
+        return da != db ? da < db : a.pos < b.pos;
+      });
+      for (auto &h : order) f.expect_rij.push_back(h);
+      if (!f.draining) {
+        f.marks++;
+        drains++;
+        f.draining = true;
+        f.left = int(order.size());
+      } else {
+        f.left = left_after + int(order.size());
+      }
+      f.held.clear();
+    } else if (f.draining) {
+      f.left = left_after;
+      if (left_after == 0 && f.deferred.empty()) {
+        f.draining = false;
+        f.ends++;
+      }
+    }
+    // Release deferred packets once nothing is left to re-inject
+    while (f.draining && f.left == 0 && !f.deferred.empty()) {
+      Pkt q = f.deferred.front();
+      f.deferred.pop_front();
+      packet(s, q, true, group);
+    }
+  }
+};
+
+
+#if HELD_FLOWS > 2
+// Twelve holds while the packet buffer refuses hold reads: the move queue
+// fills, and holds wait at their START without losing or repeating a record
+void move_stall_phase(Harness &h) {
+  h.out.clear();
+  h.rij_frames.clear();
+  for (unsigned f = 0; f < 3; f++) {
+    h.fill(12 + f, 0x300 + f);
+    h.packet(12 + f, 0x300 + f, Seg{5000, 100, 1000 + 10 * f, 154});
+  }
+  h.pbf_stall = true;
+  for (unsigned k = 0; k < 4; k++) {
+    for (unsigned f = 0; f < 3; f++) {
+      Seg sg{uint32_t(5200 + 100 * k), 50, 1100 + 40 * f + 10 * k, 104};
+      h.up.push_back(start_rec(12 + f, 0x300 + f, sg));
+      h.up.push_back(end_rec(12 + f, 0x300 + f, sg));
+    }
+  }
+  h.run(300);
+  if (h.up.empty()) h.fail("holds did not wait for the move queue");
+  h.pbf_stall = false;
+  for (int i = 0; i < 3000 && !h.up.empty(); i++) h.tick();
+  h.run(500);
+  size_t holds = 0;
+  for (auto &o : h.out) {
+    if (o.type == kStart && o.act == kHold) holds++;
+  }
+  if (holds != 12) h.fail("twelve holds, each once: " + std::to_string(holds));
+  // Close the three gaps and take the re-injected frames back
+  for (unsigned f = 0; f < 3; f++) h.packet(12 + f, 0x300 + f, Seg{5100, 100, 1300 + 10 * f, 154});
+  h.run(1500);
+  if (h.rij_frames.size() != 12) h.fail("twelve frames re-injected after the stall");
+  for (auto &fr : h.rij_frames) {
+    unsigned hd = fr[0] | (fr[1] << 8);
+    Seg ref{0, 50, hd, 104};
+    if (fr != Harness::frame_bytes(ref)) h.fail("re-injected bytes after the stall");
+    unsigned f = (hd - 1100) / 40, k = ((hd - 1100) % 40) / 10;
+    Seg back{uint32_t(5200 + 100 * k), 50, 1400 + 40 * f + 10 * k, 104};
+    back.reinj = true;
+    h.packet(12 + f, 0x300 + f, back);
+  }
+  h.run(200);
+  std::printf("  [move stall] 12 holds, %zu frames re-injected\n", h.rij_frames.size());
+}
+
+// Sender of one flow: the highest byte sent and the ranges not yet delivered
+struct Sender {
+  uint32_t isn = 0, hi = 0;
+  std::vector<std::pair<uint32_t, uint32_t>> missing;
+  unsigned since_mark = 0;
+};
+
+void random_phase(Harness &h) {
+  Model m;
+  m.fail_mode = 2;
+  h.fail_mode = 2;
+  h.busy_percent = 30;
+  h.out.clear();
+  h.msgs.clear();
+  h.rij_frames.clear();
+  h.freed.clear();
+  for (auto &c : h.hold_count) c = 0;
+  const unsigned flows = 4;
+  Sender snd[flows];
+  bool rtl_busy[flows] = {};
+  unsigned handle = 1000;
+  size_t msgs_seen = 0, frames_seen = 0;
+  std::vector<ExpStart> got[flows];
+  std::map<unsigned, unsigned> flow_of_slot;
+  for (unsigned f = 0; f < flows; f++) {
+    h.fill(f, 0x200 + f);
+    snd[f].isn = 100000u * (f + 1) + (f == 3 ? 0xFFFF0000u : 0);
+    snd[f].hi = snd[f].isn;
+  }
+  h.out.clear();
+  h.msgs.clear();
+
+  auto push = [&](unsigned f, uint32_t seq, uint32_t len, bool good, bool reinj, unsigned hd) {
+    Seg sg{seq, len, hd, 54 + len};
+    sg.reinj = reinj;
+    int group = f >= 2 ? 1 : 0;
+    h.up.push_back(start_rec(f, 0x200 + f, sg, group));
+    h.up.push_back(end_rec(f, 0x200 + f, sg, good));
+    m.packet(f, Pkt{sg, good}, false, group);
+    if (!reinj) snd[f].since_mark++;
+  };
+
+  auto next_handle = [&](uint32_t len) {
+    unsigned hd = handle;
+    handle += (54 + len + 255) / 256;
+    if (handle > 4000) handle = 1000;
+    return hd;
+  };
+
+  // Take what the unit did since the last call
+  auto observe = [&]() {
+    for (; msgs_seen < h.msgs.size(); msgs_seen++) {
+      auto &msg = h.msgs[msgs_seen];
+      if (msg.slot >= flows) {
+        h.fail("drain message for an unused slot");
+        continue;
+      }
+      if (msg.kind == kMark) {
+        if (rtl_busy[msg.slot]) h.fail("second DRAIN_MARK without DRAIN_END");
+        rtl_busy[msg.slot] = true;
+        snd[msg.slot].since_mark = 0;
+      } else if (msg.kind == kDrainEnd) {
+        if (!rtl_busy[msg.slot]) h.fail("DRAIN_END without DRAIN_MARK");
+        rtl_busy[msg.slot] = false;
+      }
+    }
+    for (; frames_seen < h.rij_frames.size(); frames_seen++) {
+      auto &fr = h.rij_frames[frames_seen];
+      unsigned hd = fr.size() >= 2 ? fr[0] | (fr[1] << 8) : 0;
+      auto it = m.by_handle.find(hd);
+      if (it == m.by_handle.end()) {
+        h.fail("re-injected frame of no held packet");
+        continue;
+      }
+      unsigned f = it->second.first;
+      HeldSeg hs = it->second.second;
+      Seg ref{hs.seq, hs.len, hs.handle, hs.frame_len};
+      if (fr != Harness::frame_bytes(ref)) h.fail("re-injected frame bytes");
+      if (m.flow[f].expect_rij.empty() || m.flow[f].expect_rij.front().handle != hd) {
+        h.fail("re-injected frame out of sequence order");
+      } else {
+        m.flow[f].expect_rij.pop_front();
+      }
+      push(f, hs.seq, hs.len, true, true, next_handle(hs.len));
+    }
+  };
+
+  const unsigned packets = 1500;
+  for (unsigned n = 0; n < packets; n++) {
+    // Wait for room: a few records queued, and no flow with many packets behind a drain
+    for (int w = 0; w < 3000 && h.up.size() > 8; w++) {
+      h.tick();
+      observe();
+    }
+    unsigned f = h.rng() % flows;
+    Sender &sd = snd[f];
+    if ((rtl_busy[f] || m.flow[f].draining) && sd.since_mark >= 2) {
+      h.run(5);
+      observe();
+      continue;
+    }
+    uint32_t len = 1 + h.rng() % (h.chance(20) ? 1400 : 300);
+    int pick = int(h.rng() % 100);
+    bool good = !h.chance(5);
+    uint32_t seq;
+    // With a gap open, fill it half of the time (oldest first in most cases)
+    int action = 0;
+    if (sd.hi != sd.isn) {
+      if (!sd.missing.empty() && pick < 8) {
+        action = 4;
+      } else if (!sd.missing.empty() && pick < 50) {
+        action = 2;
+      } else {
+        int p2 = int(h.rng() % 100);
+        action = p2 < 75 ? 0 : (p2 < 87 ? 1 : 3);
+      }
+    }
+    if (action == 0) {
+      seq = sd.hi;
+      sd.hi += len;
+      if (!good) sd.missing.push_back({seq, len});
+    } else if (action == 1) {
+      uint32_t gap = 1 + h.rng() % 800;
+      sd.missing.push_back({sd.hi, gap});
+      seq = sd.hi + gap;
+      sd.hi = seq + len;
+      if (!good) sd.missing.push_back({seq, len});
+    } else if (action == 2) {
+      size_t k = h.chance(70) ? 0 : h.rng() % sd.missing.size();
+      auto mr = sd.missing[k];
+      uint32_t before = h.chance(30) ? h.rng() % 40 : 0;
+      uint32_t after = h.chance(30) ? h.rng() % 40 : 0;
+      if (int32_t(mr.first - before - sd.isn) < 0) before = 0;
+      if (int32_t(sd.hi - (mr.first + mr.second + after)) < 0) after = 0;
+      seq = mr.first - before;
+      len = mr.second + before + after;
+      if (len > 9000) len = 9000;
+      if (good) sd.missing.erase(sd.missing.begin() + long(k));
+    } else if (action == 4) {
+      // One retransmission from the oldest gap to the highest byte sent
+      seq = sd.missing[0].first;
+      len = sd.hi - seq;
+      if (len > 9000) len = 9000;
+      if (good) {
+        uint32_t end = seq + len;
+        std::vector<std::pair<uint32_t, uint32_t>> rest;
+        for (auto &mr : sd.missing)
+          if (int32_t(mr.first + mr.second - end) > 0) rest.push_back(mr);
+        sd.missing = rest;
+      }
+    } else {
+      uint32_t span = sd.hi - sd.isn;
+      uint32_t off = h.rng() % span;
+      seq = sd.isn + off;
+      if (len > span - off) len = span - off;
+    }
+    push(f, seq, len, good, false, next_handle(len));
+    h.run(int(h.rng() % 4));
+    observe();
+  }
+
+  // Close every gap from the model's next, then let everything finish
+  for (int round = 0; round < 200; round++) {
+    bool idle = true;
+    for (unsigned f = 0; f < flows; f++) {
+      FlowModel &fm = m.flow[f];
+      if (fm.draining || rtl_busy[f] || !fm.expect_rij.empty()) {
+        idle = false;
+        continue;
+      }
+      if (fm.valid && (int32_t(snd[f].hi - fm.next) > 0 || !fm.held.empty())) {
+        uint32_t len = std::min<uint32_t>(snd[f].hi - fm.next, 1000);
+        if (len == 0) len = 1;
+        push(f, fm.next, len, true, false, next_handle(len));
+        idle = false;
+      }
+    }
+    for (int w = 0; w < 400; w++) {
+      h.tick();
+      observe();
+    }
+    if (idle && h.up.empty()) break;
+  }
+  h.run(500);
+  observe();
+
+  // Per-flow output against the model
+  for (auto &o : h.out) {
+    if (o.type != kStart) continue;
+    if (o.slot >= flows) {
+      h.fail("output for an unused slot");
+      continue;
+    }
+    got[o.slot].push_back(ExpStart{o.seq, o.act, o.scan_off, o.scan_len, o.stream_off, o.disc, o.anom});
+  }
+  for (unsigned f = 0; f < flows; f++) {
+    auto &want = m.flow[f].starts;
+    if (got[f].size() != want.size()) {
+      h.fail("flow " + std::to_string(f) + ": " + std::to_string(got[f].size()) + " STARTs out, model " +
+             std::to_string(want.size()));
+    }
+    for (size_t k = 0; k < std::min(got[f].size(), want.size()); k++) {
+      auto &g = got[f][k];
+      auto &w = want[k];
+      if (g.seq != w.seq || g.act != w.act || g.scan_off != w.scan_off || g.scan_len != w.scan_len ||
+          (w.act == kScan && g.stream_off != w.stream_off) || g.disc != w.disc || g.anom != w.anom) {
+        char buf[300];
+        std::snprintf(buf, sizeof buf,
+                      "flow %u START %zu: seq %u act %d off %d len %d stream %u disc %d anom %d, model seq %u "
+                      "act %d off %d len %d stream %u disc %d anom %d",
+                      f, k, g.seq, g.act, g.scan_off, g.scan_len, g.stream_off, g.disc, g.anom, w.seq, w.act,
+                      w.scan_off, w.scan_len, w.stream_off, w.disc, w.anom);
+        h.fail(buf);
+        break;
+      }
+    }
+    if (rtl_busy[f]) h.fail("flow " + std::to_string(f) + " still draining at the end");
+    if (!m.flow[f].expect_rij.empty()) h.fail("held frames never re-injected");
+  }
+
+  // Counts: decrements, holds, overflows, moves, frames
+  unsigned passes = 0, marks = 0;
+  for (auto &msg : h.msgs) {
+    passes += msg.kind == kPass;
+    marks += msg.kind == kMark;
+  }
+  if (passes != m.passes) h.fail("DRAIN_PASS messages " + std::to_string(passes) + ", model " + std::to_string(m.passes));
+  if (h.hold_count[0] != m.holds) h.fail("holds counted " + std::to_string(h.hold_count[0]) + ", model " + std::to_string(m.holds));
+  if (h.hold_count[1] != m.overflows) h.fail("overflows counted " + std::to_string(h.hold_count[1]) + ", model " + std::to_string(m.overflows));
+  if (h.hold_count[2] != h.rij_frames.size()) h.fail("re-injected frames counted");
+  if (h.hold_count[3] < m.defers) h.fail("fewer packets deferred than the model");
+  if (h.hold_count[4] != marks) h.fail("drains counted against marks");
+  std::vector<unsigned> freed = h.freed, held = m.held_handles;
+  std::sort(freed.begin(), freed.end());
+  std::sort(held.begin(), held.end());
+  if (freed != held) h.fail("freed cells differ from the held frames");
+  std::printf("  [random] %u packets, holds %u overflows %u re-injected %zu deferred %u (model %u) drains %u\n",
+              packets, m.holds, m.overflows, h.rij_frames.size(), h.hold_count[3], m.defers, marks);
+}
+#endif
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  Harness h;
+  h.reset(3);
+  h.wait_init();
+
+  // Flow A in slot 3: 1000 in order, 1200 and 1300 held, 1100 closes the gap
+  const unsigned slot = 3, flow = 0x123;
+  h.fill(slot, flow);
+  Seg s0{1000, 100, 10, 154}, s2{1200, 100, 20, 154}, s3{1300, 50, 30, 104}, s1{1100, 100, 40, 154};
+  Seg s4{1350, 600, 50, 654};
+  h.packet(slot, flow, s0);
+  h.packet(slot, flow, s2);
+  h.packet(slot, flow, s3);
+  h.run(200);
+  h.expect_start(0, 1000, kScan, 0, 100, "in order");
+  h.expect_start(1, 1200, kHold, 0, 0, "first hold");
+  h.expect_start(2, 1300, kHold, 0, 0, "second hold");
+  if (h.freed.size() != 2 || h.freed[0] != 20 || h.freed[1] != 30) h.fail("held frames' cells not freed in order");
+  if (h.hold_count[0] != 2) h.fail("two holds counted");
+
+  // The gap closer, then at once a packet of the flow that must be deferred
+  h.packet(slot, flow, s1);
+  h.packet(slot, flow, s4);
+  h.run(300);
+  h.expect_start(3, 1100, kScan, 0, 100, "gap closer");
+  if (h.starts() != 4) h.fail("deferred packet left before the re-injected ones");
+  if (h.rij_frames.size() != 2) {
+    h.fail("two re-injected frames");
+  } else {
+    if (h.rij_frames[0] != Harness::frame_bytes(s2)) h.fail("first re-injected frame bytes");
+    if (h.rij_frames[1] != Harness::frame_bytes(s3)) h.fail("second re-injected frame bytes");
+  }
+
+  // mw_prs parses the re-injected frames and mw_flw sends them with the slot
+  Seg r2 = s2, r3 = s3;
+  r2.reinj = r3.reinj = true;
+  r2.handle = 60;
+  r3.handle = 70;
+  h.packet(slot, flow, r2);
+  h.run(20);
+  if (h.starts() != 5) h.fail("deferred packet left before the last re-injected frame");
+  h.packet(slot, flow, r3);
+  h.run(100);
+  h.expect_start(4, 1200, kScan, 0, 100, "re-injected 1200");
+  h.expect_start(5, 1300, kScan, 0, 50, "re-injected 1300");
+  h.expect_start(6, 1350, kScan, 0, 600, "deferred 1350 after the drain");
+
+  // Decision channel: a decrement per START from mw_flw, one mark, one end
+  {
+    std::vector<int> kinds;
+    for (auto &m : h.msgs) {
+      kinds.push_back(m.kind);
+      if (m.slot != slot) h.fail("drain message for another slot");
+    }
+    // Each START's decrement comes at its END, after the mark when that END starts a drain
+    std::vector<int> want = {kPass, kPass, kPass, kMark, kPass, kPass, kPass, kPass, kDrainEnd};
+    if (kinds != want) {
+      std::string k;
+      for (int x : kinds) k += char('0' + x);
+      h.fail("drain messages " + k + ", expected 000100002");
+    }
+  }
+
+  // Partial overlap of a held segment: the held copy wins
+  h.msgs.clear();
+  size_t base_starts = h.starts();
+  Seg p1{2100, 100, 80, 154}, p0{1950, 200, 90, 254};
+  h.packet(slot, flow, p1);
+  h.packet(slot, flow, p0);
+  h.run(300);
+  h.expect_start(base_starts, 2100, kHold, 0, 0, "hold beyond 1950");
+  h.expect_start(base_starts + 1, 1950, kScan, 0, 150, "overlap cut at the held segment");
+  if (h.rij_frames.size() != 3) h.fail("held frame re-injected after the overlap");
+  Seg rp1 = p1;
+  rp1.reinj = true;
+  rp1.handle = 100;
+  h.packet(slot, flow, rp1);
+  h.run(50);
+  h.expect_start(base_starts + 2, 2100, kScan, 0, 100, "held copy scanned whole");
+
+  // A held segment wholly inside new bytes, ending with them, is overtaken
+  base_starts = h.starts();
+  size_t frames = h.rij_frames.size();
+  Seg c1{2300, 50, 140, 104}, c0{2200, 150, 150, 204};
+  h.packet(slot, flow, c1);
+  h.packet(slot, flow, c0);
+  h.run(300);
+  h.expect_start(base_starts, 2300, kHold, 0, 0, "hold 2300");
+  h.expect_start(base_starts + 1, 2200, kScan, 0, 150, "new copy over the held one");
+  if (h.rij_frames.size() != frames + 1) h.fail("overtaken held frame re-injected");
+  Seg rc1 = c1;
+  rc1.reinj = true;
+  rc1.handle = 160;
+  h.packet(slot, flow, rc1);
+  h.run(50);
+  h.expect_start(base_starts + 2, 2300, kNoscan, 0, 0, "overtaken copy passes unscanned");
+  {
+    bool anom = false;
+    size_t n = 0;
+    for (auto &o : h.out)
+      if (o.type == kStart && n++ == base_starts + 1) anom = o.anom;
+    if (!anom) h.fail("overtaken held bytes set the anomaly flag");
+  }
+
+  // A bad END on the gap closer starts nothing
+  base_starts = h.starts();
+  frames = h.rij_frames.size();
+  Seg b2{2400, 100, 110, 154}, b1{2200, 200, 120, 254};
+  h.packet(slot, flow, b2);
+  h.packet(slot, flow, b1, false);
+  h.run(200);
+  if (h.rij_frames.size() != frames) h.fail("re-injection after a bad END");
+  h.packet(slot, flow, b1);
+  h.run(300);
+  if (h.rij_frames.size() != frames + 1) h.fail("no re-injection after the good resend");
+  Seg rb2 = b2;
+  rb2.reinj = true;
+  rb2.handle = 130;
+  h.packet(slot, flow, rb2);
+  h.run(50);
+  h.expect_start(base_starts + 3, 2400, kScan, 0, 100, "held segment after the resend");
+
+  // Two held segments from the same byte go back in the order they were held
+  base_starts = h.starts();
+  frames = h.rij_frames.size();
+  Seg t1{2600, 50, 170, 104}, t2{2600, 100, 175, 154}, t0{2500, 100, 180, 154};
+  h.packet(slot, flow, t1);
+  h.packet(slot, flow, t2);
+  h.packet(slot, flow, t0);
+  h.run(300);
+  h.expect_start(base_starts + 1, 2600, kHold, 0, 0, "longer copy from the same byte held");
+  if (h.rij_frames.size() != frames + 2) {
+    h.fail("two frames from the same byte re-injected");
+  } else {
+    if (h.rij_frames[frames] != Harness::frame_bytes(t1)) h.fail("first held of a tie goes first");
+    if (h.rij_frames[frames + 1] != Harness::frame_bytes(t2)) h.fail("second held of a tie goes second");
+  }
+  Seg rt1 = t1, rt2 = t2;
+  rt1.reinj = rt2.reinj = true;
+  rt1.handle = 190;
+  rt2.handle = 195;
+  h.packet(slot, flow, rt1);
+  h.packet(slot, flow, rt2);
+  h.run(50);
+  h.expect_start(base_starts + 3, 2600, kScan, 0, 50, "first copy of the tie");
+  h.expect_start(base_starts + 4, 2600, kScan, 50, 50, "second copy trimmed");
+
+  // Five held segments: the fifth takes the fail mode, closed then open
+  base_starts = h.starts();
+  h.fail_mode = 1;
+  for (int k = 0; k < 5; k++) {
+    Seg s{uint32_t(3000 + 100 * k), 50, unsigned(200 + 2 * k), 104};
+    h.packet(slot, flow, s);
+  }
+  h.run(300);
+  for (int k = 0; k < 4; k++) h.expect_start(base_starts + k, 3000 + 100 * k, kHold, 0, 0, "four held");
+  h.expect_start(base_starts + 4, 3400, kDrop, 0, 0, "fifth dropped, fail closed");
+  if (h.hold_count[1] != 1) h.fail("overflow counted once");
+  h.fail_mode = 0;
+  frames = h.rij_frames.size();
+  Seg o5{3500, 50, 220, 104};
+  h.packet(slot, flow, o5);
+  h.run(800);
+  h.expect_start(base_starts + 5, 3500, kScan, 0, 50, "fifth scanned, fail open");
+  if (h.rij_frames.size() != frames + 4) h.fail("fail open re-injects the four held frames");
+  // They come back behind next and pass unscanned, which ends the drain
+  for (int k = 0; k < 4; k++) {
+    Seg r{uint32_t(3000 + 100 * k), 50, unsigned(300 + k), 104};
+    r.reinj = true;
+    h.packet(slot, flow, r);
+  }
+  h.run(100);
+  for (int k = 0; k < 4; k++) h.expect_start(base_starts + 6 + k, 3000 + 100 * k, kNoscan, 0, 0, "old held copies");
+  if (h.msgs.empty() || h.msgs.back().kind != kDrainEnd) h.fail("drain after fail open ends");
+
+  // Hold timeout, fail open: next skips to the nearest held segment, the held
+  // frames are re-injected and the first is scanned as a discontinuity
+  h.fail_mode = 0;
+  base_starts = h.starts();
+  frames = h.rij_frames.size();
+  h.msgs.clear();
+  Seg w1{3800, 50, 410, 104}, w0{3700, 50, 400, 104};
+  h.packet(slot, flow, w1);
+  h.packet(slot, flow, w0);
+  h.run(100);
+  if (!h.flushes.empty()) h.fail("flush request before the timeout");
+  h.timeout = 5;
+  h.tick_now += 10;
+  for (int i = 0; i < 200 && h.flushes.empty(); i++) h.tick();
+  if (h.flushes.size() != 1 || h.flushes[0].first != flow || h.flushes[0].second != 0) {
+    h.fail("one hold-timeout flush request for the flow");
+  }
+  {
+    Rec fl;
+    fl.type = kFlush;
+    fl.slot = slot;
+    fl.flow = flow;
+    h.send({fl});
+  }
+  h.run(300);
+  if (h.rij_frames.size() != frames + 2) {
+    h.fail("fail open after a timeout re-injects both held frames");
+  } else {
+    if (h.rij_frames[frames] != Harness::frame_bytes(w0)) h.fail("nearest held frame first after a timeout");
+  }
+  Seg rw0 = w0, rw1 = w1;
+  rw0.reinj = rw1.reinj = true;
+  rw0.handle = 440;
+  rw1.handle = 450;
+  h.packet(slot, flow, rw0);
+  h.packet(slot, flow, rw1);
+  h.run(100);
+  h.expect_start(base_starts + 2, 3700, kScan, 0, 50, "first frame after the skipped gap");
+  h.expect_start(base_starts + 3, 3800, kHold, 0, 0, "frame still beyond next is held again");
+  {
+    size_t n = 0;
+    for (auto &o : h.out)
+      if (o.type == kStart && n++ == base_starts + 2 && !o.disc) h.fail("discontinuity after a timeout skip");
+  }
+  if (h.hold_count[6] != 1) h.fail("one timeout counted");
+  h.timeout = 0;
+  Seg w2{3750, 50, 460, 104};
+  h.packet(slot, flow, w2);
+  h.run(300);
+  Seg rw1b = w1;
+  rw1b.reinj = true;
+  rw1b.handle = 470;
+  h.packet(slot, flow, rw1b);
+  h.run(100);
+  h.expect_start(base_starts + 5, 3800, kScan, 0, 50, "held again and then scanned");
+
+  // Hold timeout, fail closed: the held frames are dropped and counted, and
+  // the gap is closed by the sender's retransmission
+  h.fail_mode = 1;
+  base_starts = h.starts();
+  frames = h.rij_frames.size();
+  h.flushes.clear();
+  Seg x1{4000, 50, 480, 104}, x2{4100, 50, 490, 104};
+  h.packet(slot, flow, x1);
+  h.packet(slot, flow, x2);
+  h.run(100);
+  h.timeout = 5;
+  h.tick_now += 10;
+  for (int i = 0; i < 200 && h.flushes.empty(); i++) h.tick();
+  if (h.flushes.size() != 1) h.fail("flush request, fail closed");
+  {
+    Rec fl;
+    fl.type = kFlush;
+    fl.slot = slot;
+    fl.flow = flow;
+    h.send({fl});
+  }
+  h.run(100);
+  h.timeout = 0;
+  if (h.rij_frames.size() != frames) h.fail("fail closed re-injects nothing");
+  if (h.hold_count[7] != 2) h.fail("two held frames dropped and counted");
+  Seg xr{3850, 350, 500, 404};
+  h.packet(slot, flow, xr);
+  h.run(100);
+  h.expect_start(base_starts + 2, 3850, kScan, 0, 350, "retransmission scanned whole after the drop");
+  h.fail_mode = 0;
+
+
+#if HELD_FLOWS > 2
+  move_stall_phase(h);
+  random_phase(h);
+#endif
+
+  // Reset in mid-drain: a drain has started and its frames are being read
+  {
+    const unsigned rslot = 6, rflow = 0x66;
+    h.fill(rslot, rflow);
+    Seg m0{9000, 100, 600, 154}, m2{9200, 1400, 610, 1454}, m1{9100, 100, 620, 154};
+    h.packet(rslot, rflow, m0);
+    h.packet(rslot, rflow, m2);
+    h.run(100);
+    size_t before = h.rij_frames.size();
+    h.packet(rslot, rflow, m1);
+    for (int i = 0; i < 400 && !h.dut->rij_valid; i++) h.tick();
+    if (!h.dut->rij_valid) h.fail("re-injection under way before the reset");
+    h.run(3);
+    if (h.rij_frames.size() != before) h.fail("reset taken after the re-injected frame left");
+  }
+  h.reset(5);
+  h.out.clear();
+  h.msgs.clear();
+  h.rij_frames.clear();
+  h.freed.clear();
+
+  // A FILL offered in the first cycle after reset, then a whole hold and drain
+  h.fill(5, 0x55);
+  Seg n0{1000, 100, 700, 154}, n2{1200, 100, 710, 154}, n1{1100, 100, 720, 154};
+  h.packet(5, 0x55, n0);
+  h.packet(5, 0x55, n2);
+  h.packet(5, 0x55, n1);
+  h.run(300);
+  h.expect_start(0, 1000, kScan, 0, 100, "first packet after reset");
+  h.expect_start(1, 1200, kHold, 0, 0, "hold after reset");
+  h.expect_start(2, 1100, kScan, 0, 100, "gap closed after reset");
+  if (h.rij_frames.size() != 1 || h.rij_frames[0] != Harness::frame_bytes(n2)) h.fail("re-injection after reset");
+  if (h.msgs.size() < 4 || h.msgs[2].kind != kMark) h.fail("drain mark after reset");
+
+#if HELD_FLOWS == 2
+  // Pool full: two flows hold the only two indices, and a third flow's gap
+  // takes its fail mode until one of them drains
+  {
+    h.fail_mode = 1;
+    unsigned ovf = h.hold_count[1];
+    for (unsigned k = 0; k < 3; k++) {
+      h.fill(8 + k, 0x80 + k);
+      h.packet(8 + k, 0x80 + k, Seg{1000, 100, 800 + 10 * k, 154});
+    }
+    h.run(50);
+    base_starts = h.starts();
+    for (unsigned k = 0; k < 3; k++) h.packet(8 + k, 0x80 + k, Seg{1200, 100, 830 + 10 * k, 154});
+    h.run(200);
+    h.expect_start(base_starts, 1200, kHold, 0, 0, "first flow takes an index");
+    h.expect_start(base_starts + 1, 1200, kHold, 0, 0, "second flow takes the other");
+    h.expect_start(base_starts + 2, 1200, kDrop, 0, 0, "third flow finds the pool full");
+    if (h.hold_count[1] != ovf + 1) h.fail("pool full counted as an overflow");
+    frames = h.rij_frames.size();
+    h.packet(8, 0x80, Seg{1100, 100, 860, 154});
+    h.run(300);
+    if (h.rij_frames.size() != frames + 1) h.fail("first flow drains");
+    Seg back{1200, 100, 870, 154};
+    back.reinj = true;
+    h.packet(8, 0x80, back);
+    h.run(200);
+    h.packet(10, 0x82, Seg{1200, 100, 880, 154});
+    h.run(100);
+    h.expect_start(base_starts + 5, 1200, kHold, 0, 0, "index back in the pool");
+    h.fail_mode = 0;
+  }
+#endif
+
+  h.dut->final();
+  std::printf("  holds %u overflows %u re-injected %u deferred %u drains %u errors %u timeouts %u dropped %u\n",
+              h.hold_count[0], h.hold_count[1], h.hold_count[2], h.hold_count[3], h.hold_count[4],
+              h.hold_count[5], h.hold_count[6], h.hold_count[7]);
+  if (h.errors) {
+    std::printf("FAIL test-tro-hold: %u errors\n", h.errors);
+    return 1;
+  }
+  std::printf("PASS test-tro-hold: %llu cycles\n", (unsigned long long)h.cycle);
+  return 0;
+}

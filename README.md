@@ -7,7 +7,7 @@ and applies up to 32,768 header-and-content rules before each packet leaves. It 
 near 400 MHz with ASAP7 as the reference flow.
 
 ```
-              +---------------------- re-injected frames (not built yet) <------------+
+              +---------------------- re-injected frames (off at top)    <------------+
               v                                                                        |
  s_axis -> mw_prs -> mw_hcl -> mw_flw -> mw_tro -> mw_anc -> mw_ver -> mw_rul -> mw_vdt -> m_axis
    512b       |        header    | ^     TCP       | Bloom     exact    rules     |  |   512b
@@ -33,6 +33,8 @@ register header for software.
 - A context cache of 8,192 slots with 64 miss handlers, a park buffer, a two-choice DRAM flow
   table with a stash, eviction and write-back, and the directory sweep after start (mw_flw).
 - TCP sequence tracking with trimming of retransmissions and fail modes for gaps (mw_tro).
+  Held segments, their moves to DRAM, drains with a deferred queue, re-injection and the hold
+  timeout are built and pass `make test-tro-hold`, but are switched off at the top level.
 - Scanning of 32 bytes a cycle through Bloom filters for 4-, 8- and 16-byte anchors (mw_anc),
   exact verification against a prefix tree of fragments (mw_ver), and rule checks against the
   flow's matched-content set at one check a cycle (mw_rul).
@@ -41,8 +43,7 @@ register header for software.
   registers, table writes, the epoch swap and 64-bit event counters (mw_csr), the packet
   buffer (mw_pbf) and the DRAM port (mw_mem).
 
-Held segments and re-injection, pending chains across segments, shared-content groups,
-positional modifiers and aging are not built yet.
+Aging is not built yet.
 
 ## Measured results
 
@@ -57,6 +58,7 @@ each make target prints them as `RESULT <name> <value> <unit>`.
 | Verdict latency, in order, context hit, MAC at line rate | 256 cycles | 93 cycles at most | `make test-top-latency` |
 | False candidates, random payload, 16,384 strings' Bloom filters loaded | 0.08 a cycle | 0.046 a cycle | `make test-top-false` |
 | Flows at 4M filled with two choices and a 256-flow stash (C++ table run) | no table-full event | 0 table-full events, 56 stash entries | `make test-dr3` |
+| 4M flows replaced oldest first, 8M replacements, stash flows moved back (C++ table run) | no table-full event | 11,298 table-full events (0.135%), a known failure | `make test-churn` |
 | False candidates a cycle, 16,384 strings, random payload (model of the Bloom stage) | at most 0.08 | 0.048 | `make test-dr13-model` |
 | mw_flw back-to-back hits | one packet every 2 cycles | 2.000 cycles a packet | `make test-flw` |
 | mw_pbf writes of 64- to 73-byte frames | one frame every 2.69 cycles | 2.00 cycles a frame | `make test-pbf` |
