@@ -93,6 +93,28 @@ Top-level tests
      - reset in mid-traffic, then an access on every port in the first cycle after reset
    * - ``test-top-false``
      - false candidates a cycle on random payload with 16,384 strings loaded
+   * - ``test-top-chains``
+     - strings across segment boundaries: a pattern over three segments with a 1-byte middle
+       one, an anchor in the last byte followed by a 1-byte segment (4- and 16-byte anchors),
+       1,024-byte strings across a jumbo boundary and across 37-byte segments, a chain saved
+       by eviction and resumed after the fetch, five open chains in each fail mode and four,
+       case twins across a boundary
+   * - ``test-top-stream``
+     - 48 generated TCP and UDP flows against 400 strings and 800 rules with 30% positional
+       rules, 40 rules sharing one content and header, and a case twin, with backpressure
+   * - ``test-top-fullset``
+     - 40 generated flows against the full 16,384 strings and 32,768 rules, with positional
+       rules, 135 rules sharing a content and case twins, tables written through AXI4-Lite
+   * - ``test-top-shared135``
+     - a content shared by 135 rules on one header rule: the cycles mw_rul holds the link for
+       its event (index reads, group lines and full checks), alone and with one companion
+       present, reported as ``rul_checks_135``
+   * - ``test-top-swap``
+     - two epoch swaps under line-rate traffic with strings across segments, a refused second
+       request, the drain interrupt, a bank rewritten under traffic. The model evaluates
+       each frame under the rule version of the epoch stamp that the link shows
+   * - ``test-top-swapreset``
+     - reset while a swap drains, then bring-up and a clean swap under traffic
 
 Invariants
 ----------
@@ -102,6 +124,20 @@ counted reason, so the drop counters and the frames seen on ``m_axis`` add up to
 sent. Every flow is scanned in sequence order, which the model's stream offsets of the match
 events show. Every reported match has its exact bytes at its stream offset in the model's
 reassembled stream.
+
+The content tests (``dv/top/test_content.cc``) check the last two event by event. A tap bound
+into mw_top (``dv/top/mw_content_tap.sv``) hands every transfer on the mw_ver to mw_rul link to
+the harness through DPI-C. Each packet on the link is matched to the frame sent (the next frame
+of its flow key, or the held frame with its sequence number when re-injected). Its scan must
+start at the flow's next stream offset unless ``ST_TRO_DISC`` or ``ST_NEWFLOW`` is set, every
+event must end in the scanned bytes, events must leave in start order, the bytes of the
+stream (the frame's own scanned bytes, earlier ones from the model's stream) must equal the
+content under its case rule, and for a good frame the events must equal the model's matches
+exactly, none missing and none extra. The model finds a string anywhere in the stream once
+its last byte has arrived and not again when it lies wholly in the tail, keeps at most four
+pending chains per flow (the first four by start offset), and drops them on a discontinuity
+and an epoch change. The same tests compare egress, alert records and every modelled counter,
+and check that the verdict counters add up to ``PRS_FRAME`` and to the frames sent.
 
 Corner cases
 ------------
@@ -114,20 +150,21 @@ Corner cases
      - Test
      - Status
    * - A pattern spread over three segments
-     - top-level
-     - needs pending chains, not built
+     - ``test-top-chains``
+     - needs pending chains, not built (known failure)
    * - An overlapping retransmission with different bytes (first copy wins)
      - ``test-tro``, ``test-top-corner``, ``test-model-reasm``
      - passes
    * - An anchor in the last byte followed by a 1-byte segment
-     - ``test-top-corner``
+     - ``test-top-corner``, ``test-top-chains``
      - passes where the anchor ends after the boundary; other strings need pending chains
+       (``test-top-chains`` is a known failure)
    * - Eviction while a packet of that flow is parked
      - ``test-flw``, ``test-top-evict``
      - passes
    * - A rule swap mid-flow
-     - top-level
-     - needs the epoch swap, not built
+     - ``test-top-swap``
+     - the swap is built on its own branch and not yet in this one (known failure)
    * - A dropped segment retransmitted (DR-14)
      - ``test-vdt``, ``test-top-corner``
      - passes
@@ -135,8 +172,8 @@ Corner cases
      - top-level
      - needs held segments, not built
    * - Positional content repeated (DR-17)
-     - ``test-rul``
-     - needs modifiers, not built
+     - ``test-rul``, ``test-top-stream``
+     - see ``known_issues.rst``
    * - Reset with flows in DRAM (DR-18)
      - ``test-flw``, ``test-top-reset``
      - passes

@@ -25,12 +25,11 @@ bool prefix_equal(const Content& content, const uint8_t* bytes, size_t length) {
 
 bool ChainKey::operator<(const ChainKey& other) const {
   if (start != other.start) return start < other.start;
-  if (anchor_class != other.anchor_class) return anchor_class < other.anchor_class;
-  return nocase < other.nocase;
+  return anchor_class < other.anchor_class;
 }
 
 bool ChainKey::operator==(const ChainKey& other) const {
-  return start == other.start && anchor_class == other.anchor_class && nocase == other.nocase;
+  return start == other.start && anchor_class == other.anchor_class;
 }
 
 void AnchorIndex::build(const RuleSet& rules) {
@@ -51,7 +50,7 @@ size_t pending_chains(const RuleSet& rules, const AnchorIndex& index, Flow& flow
   auto lost = [&](const Match& match) {
     const Content& content = rules.contents.at(match.content);
     if (match.start + uint64_t(content.anchor_class) > segment_start) return false;
-    ChainKey key{match.start, content.anchor_class, content.nocase};
+    ChainKey key{match.start, content.anchor_class};
     return std::find(flow.chains.begin(), flow.chains.end(), key) == flow.chains.end();
   };
   found.erase(std::remove_if(found.begin(), found.end(), lost), found.end());
@@ -66,17 +65,15 @@ size_t pending_chains(const RuleSet& rules, const AnchorIndex& index, Flow& flow
       if (at + anchor > end) continue;
       auto entry = index.by_anchor.find({anchor_class, folded(run.bytes.data() + at, anchor)});
       if (entry == index.by_anchor.end()) continue;
-      for (bool nocase : {false, true}) {
-        ChainKey key{run.start + at, anchor_class, nocase};
-        bool carried = run.start + at + anchor <= segment_start;
-        if (carried && std::find(flow.chains.begin(), flow.chains.end(), key) == flow.chains.end()) continue;
-        for (uint32_t id : entry->second) {
-          const Content& content = rules.contents.at(id);
-          if (content.nocase != nocase || content.bytes.size() <= end - at) continue;
-          if (prefix_equal(content, run.bytes.data() + at, end - at)) {
-            open.push_back(key);
-            break;
-          }
+      ChainKey key{run.start + at, anchor_class};
+      bool carried = run.start + at + anchor <= segment_start;
+      if (carried && std::find(flow.chains.begin(), flow.chains.end(), key) == flow.chains.end()) continue;
+      for (uint32_t id : entry->second) {
+        const Content& content = rules.contents.at(id);
+        if (content.bytes.size() <= end - at) continue;
+        if (prefix_equal(content, run.bytes.data() + at, end - at)) {
+          open.push_back(key);
+          break;
         }
       }
     }

@@ -209,16 +209,16 @@ void test_shared_checks() {
     r.contents = {ContentRef{1}, ContentRef{100 + i}};
     bed.rules.rules[r.id] = r;
   }
-  bed.config.shared_above = 16;
+  bed.config.shared_contents = {1};
   bed.start();
   uint64_t before = bed.model->counters()[evt::kRulCheck];
   bed.send("..shared-content..");
-  // one group check, and rule 1 alone names no other content
-  EXPECT(bed.model->counters()[evt::kRulCheck] - before == 2);
+  // rule 1 alone names no other content
+  EXPECT(bed.model->counters()[evt::kRulCheck] - before == 1);
   bed.send("..companion-1007..");
   before = bed.model->counters()[evt::kRulCheck];
   Outcome out = bed.send("..shared-content..");
-  EXPECT(bed.model->counters()[evt::kRulCheck] - before == 3);
+  EXPECT(bed.model->counters()[evt::kRulCheck] - before == 2);
   EXPECT(out.dropped);
 }
 

@@ -215,17 +215,15 @@ struct Model::State {
     return false;
   }
 
-  // a shared content costs one group check per listed header ID with rules of the content, and
-  // one check per rule in those groups whose other contents are all in the set
+  // a shared content takes full checks only of the rules on a listed header ID whose other
+  // contents are all in the set
   uint64_t shared_checks(const Flow& flow, const std::vector<SetEntry>& view, const Match& match,
                          const std::vector<uint32_t>& list) const {
     uint64_t checks = 0;
     for (uint32_t header : std::set<uint32_t>(flow.header_list.begin(), flow.header_list.end())) {
-      bool group = false;
       for (uint32_t id : list) {
         const Rule& rule = tables->rules.rules.at(id);
         if (rule.header != header) continue;
-        group = true;
         bool companions = true;
         for (const ContentRef& ref : rule.contents)
           companions = companions && (ref.content == match.content ||
@@ -233,7 +231,6 @@ struct Model::State {
                                                   [&](const SetEntry& e) { return e.content == ref.content; }));
         checks += companions;
       }
-      checks += group;
     }
     return checks;
   }
@@ -264,7 +261,7 @@ struct Model::State {
       with_event.push_back(entry);
     }
     const std::vector<SetEntry>& view = overflow ? with_event : flow.set;
-    bool shared = it->second.size() > config.shared_above;
+    bool shared = config.shared_contents.count(match.content) != 0;
     if (shared) counters[evt::kRulCheck] += shared_checks(flow, view, match, it->second);
     for (uint32_t id : it->second) {
       if (!shared) counters[evt::kRulCheck]++;
@@ -315,7 +312,7 @@ struct Model::State {
       if (run.bytes.size() == length) flow.chains.clear();
       size_t open = pending_chains(tables->rules, tables->anchors, flow, run, base, found, config.chains_per_flow);
       if (open > config.chains_per_flow) {
-        counters[evt::kVerChainOvf]++;
+        counters[evt::kVerChainOvf] += open - config.chains_per_flow;
         if (fails_closed(flow) && out.reason == Reason::kNone) out.reason = Reason::kFail;
       }
     }

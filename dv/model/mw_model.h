@@ -6,6 +6,7 @@
 #include <cstdint>
 #include <map>
 #include <memory>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -139,7 +140,7 @@ struct Config {
   bool discontinuity_clears_set = true; // fail open drops the matched set with the tail
   bool alert_prefers_content = true;    // a content rule is named before a header-only rule
   size_t chains_per_flow = 4;           // pending chains kept at a segment end
-  size_t shared_above = SIZE_MAX;       // a content named by more rules is a shared content
+  std::set<uint32_t> shared_contents;   // contents compiled as shared
   bool address_wire_order = true;       // alert record addresses in wire byte order
 };
 
@@ -217,11 +218,10 @@ struct Run {
   uint64_t end() const { return start + bytes.size(); }
 };
 
-// a string left open at a segment end, by its start, anchor class and case rule
+// a string left open at a segment end, by its start and anchor class (case twins share one)
 struct ChainKey {
   uint64_t start = 0;
   int anchor_class = 4;
-  bool nocase = false;
   bool operator<(const ChainKey& other) const;
   bool operator==(const ChainKey& other) const;
 };

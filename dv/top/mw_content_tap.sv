@@ -22,13 +22,22 @@ module mw_content_tap (
     input int unsigned tag,
     input bit [1023:0] data,
     input int unsigned lane_valid,
-    input longint unsigned lane
+    input longint unsigned lane,
+    input longint unsigned cycle
   );
+
+  // cycles since reset, so the harness can time events on the link
+  logic [63:0] cycle_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cycle_count <= 64'd0;
+    else cycle_count <= cycle_count + 64'd1;
+  end
 
   always @(posedge clk) begin
     if (rst_n && valid && ready) begin
       mw_tap_transfer({31'd0, ctl_valid}, {29'd0, rec_type}, {19'd0, slot}, {8'd0, flow}, {24'd0, tag},
-                      data, {31'd0, lane_valid}, {18'd0, lane});
+                      data, {31'd0, lane_valid}, {18'd0, lane}, cycle_count);
     end
   end
 

@@ -5,11 +5,11 @@
 
 namespace tb {
 std::function<void(const LinkTransfer&)> link_listener;
-}
+}  // namespace tb
 
 extern "C" void mw_tap_transfer(unsigned int ctl_valid, unsigned int rec_type, unsigned int slot, unsigned int flow,
                                 unsigned int tag, const svBitVecVal* data, unsigned int lane_valid,
-                                unsigned long long lane) {
+                                unsigned long long lane, unsigned long long cycle) {
   if (!tb::link_listener) return;
   tb::LinkTransfer transfer;
   transfer.record = ctl_valid;
@@ -21,5 +21,6 @@ extern "C" void mw_tap_transfer(unsigned int ctl_valid, unsigned int rec_type, u
   transfer.event = lane_valid;
   transfer.content = uint32_t(lane & 0x3FFF);
   transfer.end_offset = uint32_t(lane >> 14);
+  transfer.cycle = cycle;
   tb::link_listener(transfer);
 }

@@ -17,6 +17,7 @@ struct LinkTransfer {
   bool event = false;
   uint32_t content = 0;
   uint32_t end_offset = 0;
+  uint64_t cycle = 0;  // cycles since the end of reset
 
   uint64_t field(int lsb, int width) const {
     uint64_t value = 0;

@@ -41,6 +41,9 @@ struct Options {
 
 bool built_only = false;
 
+// the compiler makes a content shared when this many rules name it
+constexpr size_t kSharedFrom = 17;
+
 // the model as the specification reads once chains, modifiers and shared groups are built
 mw::Config content_config() {
   mw::Config config;
@@ -50,11 +53,9 @@ mw::Config content_config() {
   config.within_from_distance = false;
   config.drop_sequence_scans = true;
   config.blocked_scans = true;
-  config.shared_above = 16;
   if (built_only) {
     config.pending_chains = false;
     config.apply_modifiers = false;
-    config.shared_above = SIZE_MAX;
   }
   return config;
 }
@@ -86,6 +87,9 @@ class Checker {
   }
   ~Checker() { tb::link_listener = nullptr; }
 
+  // content and cycle of every event on the link
+  std::vector<std::pair<uint32_t, uint64_t>> event_cycles_;
+
   mw::Model& model() { return model_; }
   uint64_t sent() const { return frames_.size(); }
   uint64_t passes() const { return passes_; }
@@ -93,25 +97,71 @@ class Checker {
   uint64_t packets_checked() const { return packets_checked_; }
   const mw::Outcome& outcome(uint64_t id) const { return outcomes_[id]; }
 
+  // With deferred outcomes the model runs at the end, each frame under the rule version of the
+  // epoch stamp that the link shows for it.
+  void defer(const std::vector<mw::RuleSet>& versions) {
+    deferred_ = true;
+    versions_ = versions;
+    model_.load_rules(versions_.at(0));
+  }
+  bool deferred() const { return deferred_; }
+
   uint64_t send(const std::vector<uint8_t>& frame, bool mac_error = false) {
     uint64_t id = frames_.size();
     frames_.push_back(frame);
-    mw::Outcome out = model_.packet(frame.data(), frame.size(), mac_error);
+    errors_.push_back(mac_error);
     mw::Parsed parsed = mw::parse_frame(frame.data(), frame.size(), config_);
     parsed_.push_back(parsed);
     if (parsed.status == mw::ParseStatus::kOk) per_flow_[parsed.key].push_back(id);
-    if (!out.dropped) {
-      expected_[frame].push_back(id);
-      passes_++;
-    }
-    if (out.has_alert) alerts_.push_back(out.alert.encode(true));
-    outcomes_.push_back(out);
+    if (!deferred_) evaluate(id);
     bench_.mac.push(tb::IngressFrame{frame, mac_error, id});
     return id;
   }
 
+  // link packets to frames, deferred outcomes, then every link check
+  void check_link() {
+    std::vector<int64_t> ids;
+    std::map<uint64_t, uint32_t> stamps;
+    for (const LinkPacket& packet : link_packets_) {
+      int64_t id = -1;
+      if (packet.start.field(kStFlowPkt, 1)) {
+        mw::FlowKey key = key_of(packet.start);
+        id = frame_of(packet, key);
+        if (id < 0) fail("START of flow " + key.text() + " on the link matches no frame sent");
+        else if (!packet.start.field(kStReinj, 1)) stamps[uint64_t(id)] = uint32_t(packet.start.field(kStEpoch, 8));
+      } else if (!packet.events.empty()) {
+        fail("content events on a packet that is not a flow");
+      }
+      ids.push_back(id);
+    }
+    if (deferred_) {
+      uint32_t epoch = 0;
+      size_t version = 0;
+      for (uint64_t id = 0; id < frames_.size(); id++) {
+        auto stamp = stamps.find(id);
+        if (stamp == stamps.end()) {
+          fail("frame " + std::to_string(id) + " has no epoch stamp on the link");
+        } else if (stamp->second != epoch) {
+          if (stamp->second != ((epoch + 1) & 0xFF) || version + 1 >= versions_.size()) {
+            fail("frame " + std::to_string(id) + " stamped with epoch " + std::to_string(stamp->second) +
+                 " after epoch " + std::to_string(epoch) + " (stamps must follow ingress order)");
+          } else {
+            epoch = stamp->second;
+            model_.load_rules(versions_[++version]);
+          }
+        }
+        evaluate(id);
+      }
+      stamps_used_ = version;
+    }
+    for (size_t i = 0; i < link_packets_.size(); i++)
+      if (ids[i] >= 0) check_packet(link_packets_[i], uint64_t(ids[i]));
+  }
+  size_t versions_stamped() const { return stamps_used_; }
+
   // every egress frame was expected, once, and each flow left in order
   void check_egress() {
+    if (outcomes_.size() != frames_.size()) fail("frames without a model outcome");
     std::map<std::vector<uint8_t>, std::deque<uint64_t>> expected = expected_;
     std::map<std::string, uint64_t> last;
     for (const tb::EgressFrame& f : bench_.egress.frames) {
@@ -177,6 +227,7 @@ class Checker {
 
  private:
   void take(const tb::LinkTransfer& transfer) {
+    if (transfer.event) event_cycles_.push_back({transfer.content, transfer.cycle});
     bool start = transfer.record && transfer.type == kRecStart;
     bool end = transfer.record && transfer.type == kRecEnd;
     if (start) {
@@ -196,7 +247,7 @@ class Checker {
       }
       packet_.status = int(transfer.field(kEnStatus, 3));
       open_ = false;
-      check_packet(packet_);
+      link_packets_.push_back(packet_);
     }
   }
 
@@ -240,19 +291,19 @@ class Checker {
     return true;
   }
 
-  void check_packet(const LinkPacket& packet) {
-    bool flowpkt = packet.start.field(kStFlowPkt, 1);
-    if (!flowpkt) {
-      if (!packet.events.empty()) fail("content events on a packet that is not a flow");
-      return;
+  void evaluate(uint64_t id) {
+    const std::vector<uint8_t>& frame = frames_[id];
+    mw::Outcome out = model_.packet(frame.data(), frame.size(), errors_[id]);
+    if (!out.dropped) {
+      expected_[frame].push_back(id);
+      passes_++;
     }
+    if (out.has_alert) alerts_.push_back(out.alert.encode(true));
+    outcomes_.push_back(out);
+  }
+
+  void check_packet(const LinkPacket& packet, uint64_t id) {
     mw::FlowKey key = key_of(packet.start);
-    int64_t found = frame_of(packet, key);
-    if (found < 0) {
-      fail("START of flow " + key.text() + " on the link matches no frame sent");
-      return;
-    }
-    uint64_t id = uint64_t(found);
     packets_checked_++;
     const mw::Parsed& parsed = parsed_[id];
     const mw::Outcome& out = outcomes_[id];
@@ -342,6 +393,11 @@ class Checker {
   mw::Model model_;
   mw::Config config_;
   std::vector<std::vector<uint8_t>> frames_;
+  std::vector<bool> errors_;
+  std::vector<LinkPacket> link_packets_;
+  bool deferred_ = false;
+  std::vector<mw::RuleSet> versions_;
+  size_t stamps_used_ = 0;
   std::vector<mw::Parsed> parsed_;
   std::vector<mw::Outcome> outcomes_;
   std::map<mw::FlowKey, std::vector<uint64_t>> per_flow_;
@@ -459,18 +515,26 @@ bool bring_up(Bench& bench, const mwc::Image& image, const tb::DramLayout& layou
   return true;
 }
 
+// Runs until the MAC is idle and every expected frame has left. With deferred outcomes the
+// passes are not known yet, so it waits for egress to stay quiet for 4,000 cycles.
 void settle(Bench& bench, Checker& checker, uint64_t cycles) {
   uint64_t start = bench.cycle();
+  size_t egress = 0;
+  uint64_t quiet = 0;
   while (bench.cycle() - start < cycles) {
     bench.run(64);
     if (bench.top()->irq) bench.service_alerts();
-    if (bench.mac.idle() && bench.egress.frames.size() >= checker.passes()) break;
+    quiet = bench.egress.frames.size() == egress ? quiet + 64 : 0;
+    egress = bench.egress.frames.size();
+    if (!bench.mac.idle()) continue;
+    if (checker.deferred() ? quiet >= 4000 : egress >= checker.passes()) break;
   }
   bench.run(3000);
   bench.service_alerts();
 }
 
 void finish_checks(Bench& bench, Checker& checker) {
+  checker.check_link();
   checker.check_egress();
   checker.check_alerts();
   checker.check_counters();
@@ -535,8 +599,11 @@ int test_chains(const Options& options) {
   strings.add(21, twin, 4, true);
 
   mw_ref::H3Table h3 = mw_ref::read_h3_table(options.h3);
-  mwc::Image image = mwc::compile(strings.rules, h3, mwc::Options());
+  mwc::Options compile_options;
+  compile_options.shared_from = kSharedFrom;
+  mwc::Image image = mwc::compile(strings.rules, h3, compile_options);
   mw::Config config = content_config();
+  config.shared_contents.insert(image.shared.begin(), image.shared.end());
   config.fail_closed_groups = uint16_t(options.fail_closed | 0x2);
   Checker checker(bench, config);
   checker.model().load_rules(image.rules);
@@ -615,10 +682,13 @@ int test_stream(const Options& options) {
   Bench bench(options.seed, options.watchdog, options.seconds);
   mw::RuleSet rules = mw::read_rules(options.rules);
   mw_ref::H3Table h3 = mw_ref::read_h3_table(options.h3);
-  mwc::Image image = mwc::compile(rules, h3, mwc::Options());
-  printf("%zu strings, %zu rules, %zu pattern nodes\n", image.rules.contents.size(), image.rules.rules.size(),
-         image.nodes);
+  mwc::Options compile_options;
+  compile_options.shared_from = kSharedFrom;
+  mwc::Image image = mwc::compile(rules, h3, compile_options);
+  printf("%zu strings, %zu rules, %zu pattern nodes, %zu shared contents\n", image.rules.contents.size(),
+         image.rules.rules.size(), image.nodes, image.shared.size());
   mw::Config config = content_config();
+  config.shared_contents.insert(image.shared.begin(), image.shared.end());
   config.fail_closed_groups = uint16_t(options.fail_closed);
   Checker checker(bench, config);
   checker.model().load_rules(image.rules);
@@ -642,6 +712,8 @@ int test_stream(const Options& options) {
 }
 
 // A content shared by 135 rules on one header rule: rule checks taken by its event
+constexpr int kRepeats = 24;
+
 int test_shared135(const Options& options) {
   Bench bench(options.seed, options.watchdog, options.seconds);
   Strings strings;
@@ -664,8 +736,12 @@ int test_shared135(const Options& options) {
   mw_ref::H3Table h3 = mw_ref::read_h3_table(options.h3);
   uint64_t worst = 0;
   try {
-    mwc::Image image = mwc::compile(strings.rules, h3, mwc::Options());
+    mwc::Options compile_options;
+    compile_options.shared_from = kSharedFrom;
+    mwc::Image image = mwc::compile(strings.rules, h3, compile_options);
     mw::Config config = content_config();
+    config.shared_contents.insert(image.shared.begin(), image.shared.end());
+    if (!config.shared_contents.count(1)) bench.failures.add("the compiler did not make the content shared");
     Checker checker(bench, config);
     checker.model().load_rules(strings.rules);
     tb::DramLayout layout;
@@ -676,27 +752,239 @@ int test_shared135(const Options& options) {
     Sender flow;
     checker.send(flow.frame("", 0x02));
     settle(bench, checker, 100000);
+    // The cost of an event is its index reads, group lines and full checks, one cycle each,
+    // from their counters over 24 events of the shared content. The spacing of the events on
+    // the link is printed beside it, and is only an upper bound when mw_ver sets the pace.
     auto measure = [&](const std::string& label) {
-      uint64_t before = bench.counter(35);
+      std::array<uint64_t, 4> before = {bench.counter(35), bench.counter(82), bench.counter(83), 0};
       uint64_t expected_before = checker.model().counters()[mw::evt::kRulCheck];
-      checker.send(flow.frame("..shared-by-135-rules.."));
+      size_t events_before = checker.event_cycles_.size();
+      std::string payload;
+      for (int i = 0; i < kRepeats; i++) payload += "shared-by-135-rules.";
+      checker.send(flow.frame(payload));
       settle(bench, checker, 100000);
-      uint64_t checks = bench.counter(35) - before;
+      uint64_t checks = bench.counter(35) - before[0];
+      uint64_t reads = bench.counter(82) - before[1], lines = bench.counter(83) - before[2];
       uint64_t expected = checker.model().counters()[mw::evt::kRulCheck] - expected_before;
-      printf("%s: %lu rule checks, the model %lu\n", label.c_str(), (unsigned long)checks, (unsigned long)expected);
-      return checks;
+      std::vector<uint64_t> cycles;
+      for (size_t i = events_before; i < checker.event_cycles_.size(); i++)
+        if (checker.event_cycles_[i].first == 1) cycles.push_back(checker.event_cycles_[i].second);
+      if (cycles.size() != size_t(kRepeats)) {
+        checker.fail(label + ": " + std::to_string(cycles.size()) + " events of the shared content, expected " +
+                     std::to_string(kRepeats));
+        return uint64_t(0);
+      }
+      uint64_t span = cycles.back() - cycles.front();
+      uint64_t cost = (checks + reads + lines + kRepeats - 1) / kRepeats;
+      printf("%s: per event %.2f full checks (model %.2f), %.2f index reads, %.2f group lines; %d events "
+             "%lu cycles apart on the link\n",
+             label.c_str(), double(checks) / kRepeats, double(expected) / kRepeats, double(reads) / kRepeats,
+             double(lines) / kRepeats, kRepeats, (unsigned long)span);
+      if (reads == 0) checker.fail(label + ": no shared index read was counted, so the content was not taken as shared");
+      return cost;
     };
     worst = std::max(worst, measure("shared content alone"));
     checker.send(flow.frame("..1077-companion.."));
+    settle(bench, checker, 100000);
     worst = std::max(worst, measure("after one companion"));
     finish_checks(bench, checker);
     // a figure measured with refused rules is not the figure of 135 rules
     if (image.refused.empty()) printf("RESULT rul_checks_135 %lu checks\n", (unsigned long)worst);
     else printf("RESULT rul_checks_135 none checks (the compiler refused %zu rules)\n", image.refused.size());
-    if (worst > 16) checker.fail("a content shared by 135 rules took " + std::to_string(worst) + " rule checks, over 16");
+    if (worst > 16) checker.fail("a content shared by 135 rules cost " + std::to_string(worst) + " rule checks, over 16");
   } catch (const std::exception& e) {
     bench.failures.add(std::string("stopped: ") + e.what());
     printf("RESULT rul_checks_135 none checks\n");
+  }
+  return report(bench, options.test);
+}
+
+// Two rule versions over the same strings and rule IDs, so the pools (nodes, lists) are the
+// same in both and only banked entries differ: the actions of every rule are swapped between
+// drop and pass, and rule 900 needs two contents.
+std::vector<mw::RuleSet> swap_versions(std::mt19937_64& rng, std::vector<std::string>& texts) {
+  Strings base;
+  for (uint32_t id = 1; id <= 40; id++) {
+    std::string text = pattern(6 + rng() % 30, rng());
+    texts.push_back(text);
+    base.add(id, text, text.size() >= 16 && id % 3 == 0 ? 16 : (text.size() >= 8 && id % 3 == 1 ? 8 : 4));
+  }
+  mw::Rule pair;
+  pair.id = 900;
+  pair.header = 1;
+  pair.action = mw::kVerdictPass | mw::kActionAlert;
+  pair.contents = {mw::ContentRef{1}, mw::ContentRef{2}};
+  base.rules.rules[900] = pair;
+  std::vector<mw::RuleSet> versions(3, base.rules);
+  for (auto& [id, rule] : versions[0].rules) rule.action = uint8_t((id % 2 ? mw::kVerdictDrop : mw::kVerdictPass) | mw::kActionAlert);
+  for (auto& [id, rule] : versions[1].rules) rule.action = uint8_t((id % 2 ? mw::kVerdictPass : mw::kVerdictDrop) | mw::kActionAlert);
+  for (auto& [id, rule] : versions[2].rules) rule.action = uint8_t(mw::kVerdictPass | mw::kActionAlert);
+  return versions;
+}
+
+// one segment of a flow: filler with strings of the set, one of them cut by the segment end
+std::string swap_payload(std::mt19937_64& rng, const std::vector<std::string>& texts, std::string& carry) {
+  std::string payload = carry;
+  carry.clear();
+  size_t target = 40 + rng() % 400;
+  while (payload.size() < target) {
+    payload += std::string(1 + rng() % 20, '.');
+    if (rng() % 3 == 0) payload += texts[rng() % texts.size()];
+  }
+  if (rng() % 2) {
+    const std::string& text = texts[rng() % texts.size()];
+    size_t cut = 1 + rng() % (text.size() - 1);
+    payload += text.substr(0, cut);
+    carry = text.substr(cut);
+  }
+  return payload;
+}
+
+uint32_t swap_status(Bench& bench) { return bench.read(tb::reg::kStatus); }
+
+// Epoch swaps under line-rate traffic: each frame's verdict, alert and events must be those of
+// the rule version of its stamp
+int test_swap(const Options& options) {
+  Bench bench(options.seed, options.watchdog, options.seconds);
+  std::vector<std::string> texts;
+  std::vector<mw::RuleSet> versions = swap_versions(bench.rng, texts);
+  mw_ref::H3Table h3 = mw_ref::read_h3_table(options.h3);
+  std::vector<mwc::Image> images;
+  for (const mw::RuleSet& version : versions) images.push_back(mwc::compile(version, h3, mwc::Options()));
+  Checker checker(bench, content_config());
+  checker.defer(versions);
+  tb::DramLayout layout;
+  if (!bring_up(bench, images[0], layout, 0)) return report(bench, options.test);
+  try {
+    int active = int(swap_status(bench) >> 2) & 1;
+    bench.program(images[1].writes, active ^ 1);
+    uint64_t swaps_before = bench.counter(88), refused_before = bench.counter(89);
+
+    std::vector<Sender> flows(32);
+    std::vector<std::string> carry(flows.size());
+    for (size_t i = 0; i < flows.size(); i++) {
+      flows[i].sport = uint16_t(42000 + i);
+      flows[i].seq = uint32_t(bench.rng());
+      checker.send(flows[i].frame("", 0x02));
+    }
+    auto phase = [&](int segments) {
+      for (int n = 0; n < segments; n++) {
+        size_t i = bench.rng() % flows.size();
+        checker.send(flows[i].frame(swap_payload(bench.rng, texts, carry[i])));
+      }
+    };
+    bench.mac.mode = tb::Mac::Mode::kLineRate;
+    phase(400);
+    bench.run(1500);
+
+    // first swap in mid-traffic, a second request while it drains is refused
+    uint32_t epoch_before = bench.read(tb::reg::kEpoch) & 0xFF;
+    bench.write(tb::reg::kControl, 1);
+    uint32_t status = swap_status(bench);
+    if (!(status & 2)) checker.fail("SWAP_PENDING is not set after the swap with frames of the old epoch in flight");
+    if ((bench.read(tb::reg::kEpoch) & 0xFF) != ((epoch_before + 1) & 0xFF)) checker.fail("EPOCH did not increment at the swap");
+    bench.write(tb::reg::kControl, 1);
+    phase(400);
+    uint64_t start = bench.cycle();
+    while ((swap_status(bench) & 2) && bench.cycle() - start < 400000) bench.run(32);
+    if (swap_status(bench) & 2) checker.fail("SWAP_PENDING did not clear within 400,000 cycles");
+    if (!(bench.read(tb::reg::kIrqStatus) & 4)) checker.fail("IRQ_STATUS bit 2 is not set after the swap drained");
+    bench.write(tb::reg::kIrqStatus, 4);
+    if (((swap_status(bench) >> 2) & 1) != uint32_t(active ^ 1)) checker.fail("ACTIVE_BANK did not change at the swap");
+
+    // the old bank gets the third version while traffic runs, then the second swap
+    phase(300);
+    bench.program(images[2].writes, active);
+    phase(300);
+    bench.run(800);
+    bench.write(tb::reg::kControl, 1);
+    phase(300);
+    start = bench.cycle();
+    while ((swap_status(bench) & 2) && bench.cycle() - start < 400000) bench.run(32);
+    settle(bench, checker, 2000000);
+
+    uint64_t swaps = bench.counter(88) - swaps_before, refused = bench.counter(89) - refused_before;
+    if (swaps != 2 || refused != 1)
+      checker.fail("CSR_SWAP counted " + std::to_string(swaps) + " and CSR_SWAP_REFUSED " + std::to_string(refused) +
+                   ", expected 2 and 1");
+    if ((bench.read(tb::reg::kEpoch) & 0xFF) != ((epoch_before + 2) & 0xFF)) checker.fail("EPOCH is not two swaps on");
+    finish_checks(bench, checker);
+    if (checker.versions_stamped() != 2) checker.fail("the frames show " + std::to_string(checker.versions_stamped()) + " swaps, expected 2");
+    printf("RESULT swap_frames %lu frames\n", (unsigned long)checker.sent());
+    printf("RESULT swap_refused %lu requests\n", (unsigned long)refused);
+  } catch (const std::exception& e) {
+    checker.fail(std::string("stopped: ") + e.what());
+  }
+  return report(bench, options.test);
+}
+
+// Reset while a swap drains: the epoch and the pending bit are 0 again, and a swap after the
+// new bring-up works
+int test_swap_reset(const Options& options) {
+  Bench bench(options.seed, options.watchdog, options.seconds);
+  std::vector<std::string> texts;
+  std::vector<mw::RuleSet> versions = swap_versions(bench.rng, texts);
+  mw_ref::H3Table h3 = mw_ref::read_h3_table(options.h3);
+  std::vector<mwc::Image> images;
+  for (const mw::RuleSet& version : versions) images.push_back(mwc::compile(version, h3, mwc::Options()));
+  tb::DramLayout layout;
+  try {
+    {
+      Checker before(bench, content_config());
+      before.defer(versions);
+      if (!bring_up(bench, images[0], layout, 0)) return report(bench, options.test);
+      bench.program(images[1].writes, (int(swap_status(bench) >> 2) & 1) ^ 1);
+      std::vector<Sender> flows(16);
+      std::vector<std::string> carry(flows.size());
+      for (size_t i = 0; i < flows.size(); i++) {
+        flows[i].sport = uint16_t(43000 + i);
+        before.send(flows[i].frame("", 0x02));
+      }
+      bench.mac.mode = tb::Mac::Mode::kLineRate;
+      for (int n = 0; n < 600; n++) {
+        size_t i = bench.rng() % flows.size();
+        before.send(flows[i].frame(swap_payload(bench.rng, texts, carry[i])));
+      }
+      bench.run(2000);
+      bench.write(tb::reg::kControl, 1);
+      if (!(swap_status(bench) & 2)) before.fail("SWAP_PENDING is not set with traffic in flight, so the reset did not hit a swap");
+      bench.run(200);
+      bench.reset(20);
+      bench.mac.queue.clear();
+      bench.egress.frames.clear();
+    }
+    if ((bench.read(tb::reg::kEpoch) & 0xFF) != 0) bench.failures.add("EPOCH is not 0 after a reset in mid-swap");
+    if (swap_status(bench) & 2) bench.failures.add("SWAP_PENDING is set after a reset in mid-swap");
+
+    // bring-up again and one clean swap with traffic
+    Checker after(bench, content_config());
+    std::vector<mw::RuleSet> again = {versions[0], versions[1]};
+    after.defer(again);
+    if (!bench.bring_up(layout, 400000)) return report(bench, options.test);
+    int active = int(swap_status(bench) >> 2) & 1;
+    bench.program(images[0].writes, active);
+    bench.program(images[1].writes, active ^ 1);
+    std::vector<Sender> flows(16);
+    std::vector<std::string> carry(flows.size());
+    for (size_t i = 0; i < flows.size(); i++) {
+      flows[i].sport = uint16_t(44000 + i);
+      after.send(flows[i].frame("", 0x02));
+    }
+    for (int n = 0; n < 300; n++) {
+      size_t i = bench.rng() % flows.size();
+      after.send(flows[i].frame(swap_payload(bench.rng, texts, carry[i])));
+    }
+    bench.run(1000);
+    bench.write(tb::reg::kControl, 1);
+    for (int n = 0; n < 300; n++) {
+      size_t i = bench.rng() % flows.size();
+      after.send(flows[i].frame(swap_payload(bench.rng, texts, carry[i])));
+    }
+    settle(bench, after, 2000000);
+    finish_checks(bench, after);
+    if (after.versions_stamped() != 1) after.fail("the frames after the reset show " + std::to_string(after.versions_stamped()) + " swaps, expected 1");
+  } catch (const std::exception& e) {
+    bench.failures.add(std::string("stopped: ") + e.what());
   }
   return report(bench, options.test);
 }
@@ -724,5 +1012,7 @@ int content_test(int argc, char** argv) {
   if (options.test == "chains") return test_chains(options);
   if (options.test == "stream" || options.test == "fullset") return test_stream(options);
   if (options.test == "shared135") return test_shared135(options);
+  if (options.test == "swap") return test_swap(options);
+  if (options.test == "swapreset") return test_swap_reset(options);
   return -1;
 }

@@ -129,8 +129,8 @@ TOP_STREAM_RULES := $(TOP_BUILD)/stream_rules.txt
 TOP_STREAM_PCAP := $(TOP_BUILD)/stream.pcap
 TOP_FULLSET_RULES := $(TOP_BUILD)/fullset_rules.txt
 TOP_FULL_PCAP := $(TOP_BUILD)/full.pcap
-TOP_TESTS += test-top-chains test-top-stream test-top-fullset test-top-shared135
-.PHONY: test-top-chains test-top-stream test-top-fullset test-top-shared135
+TOP_TESTS += test-top-chains test-top-stream test-top-fullset test-top-shared135 test-top-swap test-top-swapreset
+.PHONY: test-top-chains test-top-stream test-top-fullset test-top-shared135 test-top-swap test-top-swapreset
 
 $(TOP_STREAM_RULES): dv/gen/ruleset.py dv/gen/mwrules.py
 	@mkdir -p $(TOP_BUILD)
@@ -157,8 +157,15 @@ test-top-stream: top-build $(TOP_STREAM_PCAP)
 	  || { echo "FAIL test-top-stream"; exit 1; }
 
 test-top-fullset: top-build $(TOP_FULL_PCAP)
-	@$(TOP_RUN) --test fullset --seed 23 --rules $(TOP_FULLSET_RULES) --pcap $(TOP_FULL_PCAP) \
-	  || { echo "FAIL test-top-fullset"; exit 1; }
+	@timeout 240 $(TOP_BIN) +verilator+rand+reset+2 --test fullset --seed 23 --rules $(TOP_FULLSET_RULES) \
+	  --pcap $(TOP_FULL_PCAP) --seconds 230 --watchdog 8000000 || { echo "FAIL test-top-fullset"; exit 1; }
 
 test-top-shared135: top-build
 	@$(TOP_RUN) --test shared135 --seed 24 || { echo "FAIL test-top-shared135"; exit 1; }
+
+# epoch swaps under line-rate traffic, each frame checked under the version of its stamp
+test-top-swap: top-build
+	@$(TOP_RUN) --test swap --seed 25 || { echo "FAIL test-top-swap"; exit 1; }
+
+test-top-swapreset: top-build
+	@$(TOP_RUN) --test swapreset --seed 26 || { echo "FAIL test-top-swapreset"; exit 1; }

@@ -190,7 +190,9 @@ inline bool contents_present(const RuleSet& rule_set, const Rule& rule, const st
 }
 
 // Rules that an event of a shared content selects: the groups of its content and each header ID
-// of the flow's list, and in them the rules whose other contents are all in the set (by ID alone)
+// of the flow's list, and in them the rules whose other contents are all in the set (by ID alone).
+// group_checks counts one index read per listed header ID and one group line per 16 rules of a
+// group found.
 struct SharedSelection {
   int group_checks = 0;
   std::vector<uint32_t> rules;
@@ -201,10 +203,11 @@ inline SharedSelection select_shared(const RuleSet& rule_set, const FlowRuleStat
   SharedSelection selection;
   std::set<uint16_t> looked_up;
   for (int i = 0; i < flow.header_count && i < kRuleHeaderListMax; ++i) {
+    ++selection.group_checks;
     if (!looked_up.insert(flow.header_ids[i]).second) continue;
     auto group = rule_set.groups.find({content, flow.header_ids[i]});
     if (group == rule_set.groups.end()) continue;
-    ++selection.group_checks;
+    selection.group_checks += int((group->second.size() + 15) / 16);
     for (uint32_t id : group->second) {
       bool companions = true;
       for (uint16_t other : rule_set.rules[id].contents)
@@ -218,8 +221,8 @@ inline SharedSelection select_shared(const RuleSet& rule_set, const FlowRuleStat
 
 struct PacketRuleResult {
   std::vector<uint32_t> matched;  // rule IDs, lowest first, each once
-  std::vector<int> checks;        // rule checks taken by each event, group checks included
-  std::vector<int> group_checks;  // group checks of each event (0 for a content not shared)
+  std::vector<int> checks;        // full rule checks taken by each event (RUL_CHECK)
+  std::vector<int> group_checks;  // index reads and group lines of each event (0 when not shared)
   int verdict = kRuleVerdictPass;
   uint8_t action = 0;  // verdict, alert and mirror over the matched rules (EN_RUL_ACT)
   bool valid = false;
@@ -259,7 +262,7 @@ inline PacketRuleResult evaluate_packet(const RuleSet& rule_set, const FlowRuleS
       list = selection.rules;
     }
     result.group_checks.push_back(group_checks);
-    result.checks.push_back(group_checks + int(list.size()));
+    result.checks.push_back(int(list.size()));
     for (uint32_t id : list) {
       const Rule& rule = rule_set.rules[id];
       if (header_listed(flow, rule.header_id) && contents_present(rule_set, rule, result.set, event))

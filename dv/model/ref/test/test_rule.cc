@@ -264,18 +264,18 @@ int main() {
     state.header_ids[0] = 9;
     PacketRuleResult lone = evaluate_packet(shared_set, state, {{50, 10}});
     REF_CHECK(lone.matched.empty());
-    REF_CHECK_EQ(lone.checks[0], 1);
-    REF_CHECK_EQ(lone.group_checks[0], 1);
+    REF_CHECK_EQ(lone.checks[0], 0);
+    REF_CHECK_EQ(lone.group_checks[0], 10);  // one index read, 9 group lines
     PacketRuleResult pair = evaluate_packet(shared_set, state, {{1007, 10}, {50, 20}});
     REF_CHECK((pair.matched == std::vector<uint32_t>{7}));
     REF_CHECK_EQ(pair.checks[0], 1);
-    REF_CHECK_EQ(pair.checks[1], 2);
+    REF_CHECK_EQ(pair.checks[1], 1);
     state.header_count = 16;
     for (int i = 1; i < 16; ++i) state.header_ids[i] = uint16_t(9 + i);
     PacketRuleResult wide = evaluate_packet(shared_set, state, {{50, 20}});
     REF_CHECK_EQ(wide.matched.size(), 15u);
-    REF_CHECK_EQ(wide.group_checks[0], 16);
-    REF_CHECK_EQ(wide.checks[0], 31);
+    REF_CHECK_EQ(wide.group_checks[0], 16 + 9 + 15);
+    REF_CHECK_EQ(wide.checks[0], 15);
   }
 
   // random cross-check of modifiers and shared groups against brute force

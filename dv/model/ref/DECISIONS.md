@@ -59,10 +59,11 @@ leave a case open, we chose as listed below, so that the specification can state
 - A content rule list holds every rule that names the content, once, lowest rule ID first. An
   event of a content that is not shared costs one check per rule in that list.
 - A shared content has one group per (content, header ID) pair, holding the rules that name
-  both. Its event looks up the group of each distinct header ID of the flow's list (one group
-  check for each group that exists) and takes a full check of every rule in those groups whose
-  other contents are all in the set by ID. `checks` counts group and full checks together,
-  `group_checks` the first alone. Sharing changes the cost, never the matched rules.
+  both. Its event reads the shared index once per header ID of the flow's list, reads one group
+  line per 16 rules of each group found, and takes a full check of every rule in those groups
+  whose other contents are all in the set by ID. `checks` counts the full checks (the
+  ``RUL_CHECK`` pulses), `group_checks` the index reads and group lines. Sharing changes the
+  cost, never the matched rules.
 - A rule with no content is never matched by mw_rul. Header-only actions are given per header
   rule in mw_hcl's action masks.
 - The verdict ranks BLOCK above DROP above PASS. The unused code 3 ranks as PASS.
