@@ -90,7 +90,8 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - high
      - Each (content, header ID) entry is a group with a companion dictionary and per-rule
        masks, checked as one group.
-     - Not built yet. Test of 135 rules sharing a content: not yet run.
+     - ``test-top-shared135``: 11 rule checks (one index read, 9 group lines, one full check)
+       for an event of a content shared by 135 rules on one header rule, by the rule counters.
    * - DR-10
      - 64-byte packets that each complete a content of 16 rules need 5.95 checks a cycle
        against one.
@@ -154,8 +155,9 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - medium
      - Contents used with positional modifiers keep every occurrence. Other contents keep one
        entry.
-     - ``test-rul`` positional repeats (every occurrence kept). Rule checks with modifiers:
-       not yet run (modifiers not built).
+     - ``test-rul`` positional repeats (every occurrence kept), ``test-ref`` (the case above
+       and random rules against a brute-force search). Top-level ``test-top-stream`` with 30%
+       positional rules: not yet passing (see ``known_issues.rst``).
    * - DR-18
      - After a reset in mid-traffic the 128 MiB directory at 4M flows is not cleared, so an
        evicted flow is found again with a held-flow entry now given to another flow.

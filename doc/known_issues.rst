@@ -4,7 +4,33 @@ Known issues
 Each line is a feature not yet built, a test that fails, a target that is missed or not yet
 measured, or a weakness found by a test, a probe or by reasoning. Test targets listed in
 ``dv/known_failures.txt`` run in ``make test`` and are reported as known failures without
-failing it. The list is empty at present.
+failing it.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Reason
+   * - ``test-top-chains``
+     - Needs mw_ver's pending chains, which are built on their own branch and not yet merged
+       with this one. Every string that crosses a segment boundary with its anchor before it
+       is then missing on the link, with its alert and counters. The test passes against the
+       chains branch alone (commit 920ab58).
+   * - ``test-top-stream``, ``test-top-fullset``
+     - Need pending chains and the compiler's case twins from the same branch. Without them
+       the strings across boundaries are missing and the case twins are refused at bring-up.
+       Without chains in the model (``--no-chains``) ``test-top-stream`` agrees with the
+       design on every event, alert, egress frame and counter, and fails only on the refused
+       case twins, so mw_rul's modifiers and shared groups match the model there. Against
+       the chains branch alone, ``test-top-fullset`` did not finish writing the tables through
+       AXI4-Lite within its 290 s wall-clock limit on the loaded machine.
+   * - ``test-top-swap``, ``test-top-swapreset``
+     - Need the epoch swap, which is built on its own branch and not yet merged with this one.
+       ``CONTROL.SWAP`` is ignored and ``EPOCH`` stays 0.
 
 Features not built
 ------------------
@@ -56,8 +82,10 @@ Targets not yet measured
    * - 256-byte frames over 1M flows, all missing, DRAM at 400 ns and 70% efficiency
      - Not measured. ``test-top-evict`` makes every packet miss but at a low rate and with
        few flows.
-   * - A content shared by 135 rules costs at most 16 rule checks
-     - Not measured, because shared-content groups are not built.
+   * - Mirroring at the top level
+     - Not tested. The mirror ring's entry format is not yet in ``interface.rst``.
+   * - Swaps while segments are held and while flows drain
+     - Not tested at the top level, because held segments and drains are off in mw_top.
 
 Weaknesses
 ----------
@@ -90,12 +118,16 @@ Weaknesses
        admitted only while more than 40 of the 64 handlers are free, which leaves about 24
        handlers for misses, against about 41 misses in flight that the miss target needs.
    * - Top-level match invariants
-     - The harness has no tap on individual content events. "Every flow is scanned in
-       sequence order" and "every match has its bytes at its offset" are checked through the
-       model's counters, verdicts and alert stream offsets, not event by event.
+     - Only the content tests (``test-top-chains``, ``-stream``, ``-fullset``, ``-shared135``,
+       ``-swap``) check every event on the mw_ver to mw_rul link. The older top-level tests
+       still check them through counters, verdicts and alert stream offsets.
    * - Full rule set at the top level
-     - Tables are written through AXI4-Lite only. The 16,384-string run (``test-top-false``)
-       loads only the Bloom filters, so no top-level test verifies matches against the full set.
+     - ``test-top-fullset`` writes the full set through AXI4-Lite, which takes about a million
+       cycles. No test preloads the RAM models.
+   * - Wall-clock watchdog of the top-level tests
+     - On a machine loaded well beyond its cores a run can reach its wall-clock limit before
+       its cycle watchdog (``test-top-stream`` stopped at cycle 393,216 after 190 s once). That
+       is reported as a failure, never as a pass.
    * - ``test-flw-full``
      - The full-size mw_flw run (9,000 flows overflowing the cache) builds in about two
        minutes and is outside ``make test``. It passes when run alone.

@@ -151,7 +151,7 @@ Corner cases
      - Status
    * - A pattern spread over three segments
      - ``test-top-chains``
-     - needs pending chains, not built (known failure)
+     - passes against the pending-chain branch alone, known failure here until it is merged
    * - An overlapping retransmission with different bytes (first copy wins)
      - ``test-tro``, ``test-top-corner``, ``test-model-reasm``
      - passes
@@ -164,7 +164,7 @@ Corner cases
      - passes
    * - A rule swap mid-flow
      - ``test-top-swap``
-     - the swap is built on its own branch and not yet in this one (known failure)
+     - needs the epoch swap, built on its own branch and not yet merged here (known failure)
    * - A dropped segment retransmitted (DR-14)
      - ``test-vdt``, ``test-top-corner``
      - passes

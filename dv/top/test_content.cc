@@ -39,7 +39,8 @@ struct Options {
   double ready = 1.0;
 };
 
-bool built_only = false;
+// a model without pending chains, for a design that lacks them
+bool no_chains = false;
 
 // the compiler makes a content shared when this many rules name it
 constexpr size_t kSharedFrom = 17;
@@ -53,10 +54,7 @@ mw::Config content_config() {
   config.within_from_distance = false;
   config.drop_sequence_scans = true;
   config.blocked_scans = true;
-  if (built_only) {
-    config.pending_chains = false;
-    config.apply_modifiers = false;
-  }
+  if (no_chains) config.pending_chains = false;
   return config;
 }
 
@@ -609,9 +607,8 @@ int test_chains(const Options& options) {
   checker.model().load_rules(image.rules);
   bench.egress.ready_probability = options.ready;
   tb::DramLayout layout;
-  if (!bring_up(bench, image, layout, options.fail_closed | 0x2)) return report(bench, options.test);
-
   try {
+    if (!bring_up(bench, image, layout, options.fail_closed | 0x2)) return report(bench, options.test);
     bench.mac.mode = tb::Mac::Mode::kRandomIdle;
     bench.mac.idle_probability = 0.1;
     std::vector<Sender> flows(10);
@@ -694,8 +691,8 @@ int test_stream(const Options& options) {
   checker.model().load_rules(image.rules);
   bench.egress.ready_probability = options.ready;
   tb::DramLayout layout;
-  if (!bring_up(bench, image, layout, options.fail_closed)) return report(bench, options.test);
   try {
+    if (!bring_up(bench, image, layout, options.fail_closed)) return report(bench, options.test);
     bench.mac.mode = tb::Mac::Mode::kRandomIdle;
     bench.mac.idle_probability = 0.05;
     std::vector<mw::PcapRecord> records = mw::read_pcap(options.pcap);
@@ -854,8 +851,8 @@ int test_swap(const Options& options) {
   Checker checker(bench, content_config());
   checker.defer(versions);
   tb::DramLayout layout;
-  if (!bring_up(bench, images[0], layout, 0)) return report(bench, options.test);
   try {
+    if (!bring_up(bench, images[0], layout, 0)) return report(bench, options.test);
     int active = int(swap_status(bench) >> 2) & 1;
     bench.program(images[1].writes, active ^ 1);
     uint64_t swaps_before = bench.counter(88), refused_before = bench.counter(89);
@@ -1007,7 +1004,7 @@ int content_test(int argc, char** argv) {
     else if (a == "--frames") options.frames = std::stoi(value());
     else if (a == "--fail-closed") options.fail_closed = uint32_t(std::stoul(value(), nullptr, 0));
     else if (a == "--ready") options.ready = std::stod(value());
-    else if (a == "--built-only") built_only = true;
+    else if (a == "--no-chains") no_chains = true;
   }
   if (options.test == "chains") return test_chains(options);
   if (options.test == "stream" || options.test == "fullset") return test_stream(options);
