@@ -27,6 +27,31 @@ Known failures
        each directory way to hold its flow's other bucket and moves a context in DRAM, so it
        is a format change that is not made. Neither move-back nor relocation is built in
        mw_flw, because flows leave the directory only through aging, which is not built.
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Reason
+   * - ``test-top-chains``
+     - Needs mw_ver's pending chains, which are built on their own branch and not yet merged
+       with this one. Every string that crosses a segment boundary with its anchor before it
+       is then missing on the link, with its alert and counters. The test passes against the
+       chains branch alone (commit 920ab58).
+   * - ``test-top-stream``, ``test-top-fullset``
+     - Need pending chains and the compiler's case twins from the same branch. Without them
+       the strings across boundaries are missing and the case twins are refused at bring-up.
+       Without chains in the model (``--no-chains``) ``test-top-stream`` agrees with the
+       design on every event, alert, egress frame and counter, and fails only on the refused
+       case twins, so mw_rul's modifiers and shared groups match the model there. Against
+       the chains branch alone, ``test-top-fullset`` did not finish writing the tables through
+       AXI4-Lite within its 290 s wall-clock limit on the loaded machine.
+   * - ``test-top-swap``, ``test-top-swapreset``
+     - Need the epoch swap, which is built on its own branch and not yet merged with this one.
+       ``CONTROL.SWAP`` is ignored and ``EPOCH`` stays 0.
 
 Features not built
 ------------------
@@ -138,6 +163,10 @@ Targets not yet measured
        present take 6 rule checks, 10 group lines and 1 index read, and 135 rules on 32 header
        rules take 0 rule checks, 16 group lines and 16 index reads for a flow with 16 of them.
        The top-level figure is ``test-top-shared135``.
+   * - Mirroring at the top level
+     - Not tested. The mirror ring's entry format is not yet in ``interface.rst``.
+   * - Swaps while segments are held and while flows drain
+     - Not tested at the top level, because held segments and drains are off in mw_top.
 
 Weaknesses
 ----------
@@ -188,12 +217,16 @@ Weaknesses
        and the set row write adds the wait count. If stage 2 misses 2.5 ns, these compares can
        move to stage 1 with a register and a bypass of the increments in between.
    * - Top-level match invariants
-     - The harness has no tap on individual content events. "Every flow is scanned in
-       sequence order" and "every match has its bytes at its offset" are checked through the
-       model's counters, verdicts and alert stream offsets, not event by event.
+     - Only the content tests (``test-top-chains``, ``-stream``, ``-fullset``, ``-shared135``,
+       ``-swap``) check every event on the mw_ver to mw_rul link. The older top-level tests
+       still check them through counters, verdicts and alert stream offsets.
    * - Full rule set at the top level
-     - Tables are written through AXI4-Lite only. The 16,384-string run (``test-top-false``)
-       loads only the Bloom filters, so no top-level test verifies matches against the full set.
+     - ``test-top-fullset`` writes the full set through AXI4-Lite, which takes about a million
+       cycles. No test preloads the RAM models.
+   * - Wall-clock watchdog of the top-level tests
+     - On a machine loaded well beyond its cores a run can reach its wall-clock limit before
+       its cycle watchdog (``test-top-stream`` stopped at cycle 393,216 after 190 s once). That
+       is reported as a failure, never as a pass.
    * - ``test-flw-full``
      - The full-size mw_flw run (9,000 flows overflowing the cache) builds in about two
        minutes and is outside ``make test``. It passes when run alone.
