@@ -385,6 +385,16 @@ The model checks, in every reachable state or step:
 * progress: from every reachable state all frames can still leave and every
   queue empty (a liveness property), and no reachable state is stuck.
 
+The constant ``ADMIT`` of ``flw_msg.m`` selects the MAC admission rule. Value 0
+is the earlier rule with a handler credit per frame, value 1 admits by park
+credit and lets a miss that finds no free handler wait at the lookup, and value
+2 is the rule of `Credits`_, in which that miss parks on the wait list. The model
+has one cache set, so every MAC frame parks behind a frame on the wait list
+(rule 1). The head of the wait list is looked up again only while a handler is
+free, as `Credits`_ states. The model still picks the victim in DIR to RDY, so
+the wait list is entered only for want of a handler, never for want of a victim
+or a write-back entry.
+
 ``flw_stream.m`` models mw_flw's lookup pipeline and the units behind it cycle
 by cycle. Ingress sends frames as a START and an END (good or bad) on any
 cycles the rules allow. The tag RAM, the per-flow handlers with their park lists,
@@ -437,6 +447,27 @@ minutes, most of it compiling the generated C.
      - 1,064,536
      - 56 s
      - No error
+   * - msg_wait_drain
+     - As msg_drain, admission by the wait list
+     - 852,948
+     - 125 s
+     - No error
+   * - msg_wait_park
+     - As msg_wait_drain, order 1, 0, 2 only, one park entry
+     - 116,173
+     - 22 s
+     - No error
+   * - msg_wait_slot
+     - As msg_wait_park with three park entries, one slot, one handler, and
+       two segments of flow 2
+     - 83,005
+     - 22 s
+     - No error
+   * - msg_wait_aging
+     - As msg_aging, admission by the wait list, one handler
+     - 118,175
+     - 17 s
+     - No error
 
 ``make counterexamples`` switches each rule off in turn, in the configuration
 named, and checks that the model then fails with the expected error. Each of
@@ -451,6 +482,12 @@ these runs found its error in under 30 s.
      - Base
      - Error found
      - States
+   * - cex_admit
+     - 10, a miss without a handler waits at the lookup instead of the wait
+       list (one slot, one handler)
+     - msg_drain
+     - Not every run can finish
+     - 11,328
    * - cex_credit
      - 10, MAC credits (park buffer of one entry)
      - msg_drain
@@ -534,9 +571,11 @@ What the models leave out
 * The stream run uses one unit. A run with two units passed 4.7 million states
   without an error but did not finish in five minutes.
 * The deadlock in which every handler waits for a victim in a set whose ways all
-  drain is not reachable with two handlers and three flows. The wait list of
-  `Credits`_ keeps the mw_flw input open in that case by argument, not by a model
-  run.
+  drain is reached with one slot and one handler (``cex_admit``), and the wait
+  list removes it (``msg_wait_slot``). A victim chosen at the lookup, as mw_flw
+  does, and a full write-back table are not modelled as reasons to enter the
+  wait list. With one cache set, rule 1 of `Lookup`_ is checked only in the form
+  "any frame on the wait list".
 
 Failing cases
 -------------
@@ -547,6 +586,16 @@ and C are chosen so that they land in the same cache set, with A and B in one
 bucket pair where the case needs it. Every test ends with the checks of the
 testbench (every frame leaves once or is counted as dropped, every flow is
 scanned in sequence order, no watchdog expiry).
+
+Miss without a handler in front of a drain (rule 10)
+   Stimulus: one cache set reduced to one slot and one handler (at full size,
+   four ways and 64 handlers of one set). Flow A is cached in the slot and sends
+   segment 1, then segment 0, which starts A's drain. Flow B misses and takes the
+   only handler, which finds no victim while A drains. A frame of a third flow C
+   then misses. If C's frame waits at the mw_flw input for a handler, A's
+   re-injected segment 1 queues behind it, A's drain never ends and the slot is
+   never free (the model's ``cex_admit``). Expected: C's frame parks on the wait
+   list, segment 1 passes, A's drain ends, B takes the slot, and then C.
 
 Park buffer full in front of a drain (rule 10)
    Stimulus: park buffer reduced to one entry (the model needs no more to

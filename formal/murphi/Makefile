@@ -22,8 +22,18 @@ SRC_msg_collide := $(MSG)
 SET_msg_collide := ENABLE_RESET=false AGING_VISITS=0 NBAD=0 PERM_LO=0 PERM_HI=0 MAXSEG=2 NSEG0=1 NSEG1=2 PQ=1
 SRC_stream := $(STREAM)
 SET_stream := PK1=1 NU=1
+# MAC admission by park credit and the wait list
+SRC_msg_wait_drain := $(MSG)
+SET_msg_wait_drain := $(SET_msg_drain) ADMIT=2
+SRC_msg_wait_park := $(MSG)
+SET_msg_wait_park := $(SET_msg_drain) ADMIT=2 NP=1 PERM_HI=2
+SRC_msg_wait_slot := $(MSG)
+SET_msg_wait_slot := $(SET_msg_drain) ADMIT=2 NS=1 NH=1 NSEG2=2 PERM_HI=2
+SRC_msg_wait_aging := $(MSG)
+SET_msg_wait_aging := $(SET_msg_aging) ADMIT=2 NH=1
 
-MODELS := msg_drain msg_bad msg_aging msg_reset msg_collide stream
+MODELS := msg_drain msg_bad msg_aging msg_reset msg_collide stream \
+          msg_wait_drain msg_wait_park msg_wait_slot msg_wait_aging
 
 # counterexamples: a configuration with one rule switched off and the error it must give
 SRC_cex_credit := $(MSG)
@@ -63,7 +73,11 @@ SRC_cex_fwdlast := $(STREAM)
 SET_cex_fwdlast := $(SET_stream) FWD_LAST=false
 ERR_cex_fwdlast := stale slice
 
-COUNTEREXAMPLES := cex_credit cex_goodend cex_inflight cex_wbwait cex_holdb cex_handover \
+SRC_cex_admit := $(MSG)
+SET_cex_admit := $(SET_msg_drain) ADMIT=1 NS=1 NH=1 PERM_HI=2
+ERR_cex_admit := deadlock|liveness
+
+COUNTEREXAMPLES := cex_admit cex_credit cex_goodend cex_inflight cex_wbwait cex_holdb cex_handover \
                    cex_aging cex_sweep cex_boundary cex_tagfwd cex_fwdnow cex_fwdlast
 
 .PHONY: all model counterexamples FORCE

@@ -3,7 +3,9 @@
 const
   -- switches for the rules of the specification; each false value is a
   -- counterexample run by `make counterexamples`
-  MAC_CREDITS: true;       -- MAC frames need a park and a handler credit
+  MAC_CREDITS: true;       -- MAC frames need a park credit
+  ADMIT: 0;                -- 0: and a handler credit; 1: a miss waits at the lookup for a
+                           -- handler; 2: a miss parks on the wait list
   DRAIN_AT_GOOD_END: true; -- a drain starts only at the good END of the gap closer
   INFLIGHT_GUARD: true;    -- no victim while a packet of the slot is before the tro decision
   WB_WAIT: true;           -- a context read waits for the B of the write-back
@@ -163,6 +165,7 @@ var
   inflight: array[slot_t] of 0..SQ;
   fdrain: array[flow_t] of dstate_t;
   dl: array[flow_t] of plist_t;
+  wl: plist_t;                         -- wait list, one cache set
   wbpend: array[idx_t] of boolean;
   sweeping: boolean;
   swp: 0..NB;
@@ -279,7 +282,7 @@ begin
   n := 0;
   for h: hid_t do if hd[h].v then n := n + hd[h].l.n; end; end;
   for f: flow_t do n := n + dl[f].n; end;
-  return n;
+  return n + wl.n;
 end;
 
 function nhandlers(): 0..NH;
@@ -331,6 +334,7 @@ begin
   if exists i: 0..SQ-1 do i < sqn & sq[i].kd = R_PKT & sq[i].p.f = g end then return false; end;
   if exists h: hid_t do hd[h].v & exists i: 0..NP-1 do i < hd[h].l.n & hd[h].l.e[i].f = g end end
     then return false; end;
+  if exists i: 0..NP-1 do i < wl.n & wl.e[i].f = g end then return false; end;
   if exists s: seq_t do theld[g][s] end then return false; end;
   return dl[g].n = 0 & dq[g].n = 0 & !tdrain[g] & trc[g] = 0 & fdrain[g] = D_NONE & hfind(g) = NH;
 end;
@@ -338,7 +342,7 @@ end;
 function quiet(): boolean;
 begin
   return (forall f: flow_t do snd[f] = nseg(f) & fdrain[f] = D_NONE & dq[f].n = 0 end)
-       & pqn = 0 & rqn = 0 & sqn = 0 & !sweeping
+       & pqn = 0 & rqn = 0 & sqn = 0 & wl.n = 0 & !sweeping
        & (forall h: hid_t do !hd[h].v end)
        & (forall q: mq_t do !mq[q].v end);
 end;
@@ -649,6 +653,8 @@ begin
     gx[f] := 0;
   end;
   badleft := NBAD;
+  wl.n := 0;
+  undefine wl.e;
   pqn := 0;
   undefine pq;
   rqn := 0;
@@ -695,7 +701,7 @@ end;
 ruleset f: flow_t; good: boolean do
 rule "MAC frame"
   snd[f] < nseg(f) & pqn < PQ & !sweeping & (good | badleft > 0)
-  & (!MAC_CREDITS | (parked() + macwait() < NP & nhandlers() + macwait() < NH))
+  & (!MAC_CREDITS | (parked() + macwait() < NP & (ADMIT > 0 | nhandlers() + macwait() < NH)))
 ==>
 var p: pkt_t;
 begin
@@ -726,6 +732,24 @@ begin
   undefine rq[rqn];
 end;
 
+procedure halloc(h: hid_t; p: pkt_t);
+begin
+  undefine hd[h];
+  hd[h].v := true;
+  hd[h].ag := false;
+  hd[h].f := p.f;
+  hd[h].ph := P_WAIT;
+  hd[h].rl := false;
+  hd[h].hs := false;
+  hd[h].fl := false;
+  hd[h].wr := false;
+  for j: hid_t do
+    hd[h].wt[j] := j != h & hconflict(j, p.f);
+  end;
+  hd[h].l.n := 0;
+  plpush(hd[h].l, p);
+end;
+
 ------------------------------------------------------------------------------
 -- mw_flw lookup
 
@@ -744,6 +768,13 @@ begin
       dispatch(p, s);
       pqpop();
     end;
+    return;
+  end;
+
+  if ADMIT = 2 & wl.n > 0 then
+    assert parked() < NP "MAC frame without a park entry";
+    plpush(wl, p);
+    pqpop();
     return;
   end;
 
@@ -772,25 +803,49 @@ begin
     end;
   else
     h := freehandler();
+    if h = NH & ADMIT = 1 then
+      return;
+    end;
+    if h = NH & ADMIT = 2 then
+      assert parked() < NP "MAC frame without a park entry";
+      plpush(wl, p);
+      pqpop();
+      return;
+    end;
     if h < NH & parked() < NP then
-      undefine hd[h];
-      hd[h].v := true;
-      hd[h].ag := false;
-      hd[h].f := f;
-      hd[h].ph := P_WAIT;
-      hd[h].rl := false;
-      hd[h].hs := false;
-      hd[h].fl := false;
-      hd[h].wr := false;
-      for j: hid_t do
-        hd[h].wt[j] := j != h & hconflict(j, f);
-      end;
-      hd[h].l.n := 0;
-      plpush(hd[h].l, p);
+      halloc(h, p);
       pqpop();
     else
       assert MAC_CREDITS = false "MAC frame without a handler";
     end;
+  end;
+end;
+
+-- the head of the wait list is looked up again while a handler is free, with
+-- every rule but the wait list itself; it keeps its park entry unless it leaves
+rule "wait list head"
+  ADMIT = 2 & wl.n > 0 & freehandler() < NH
+==>
+var p: pkt_t; h: hidx_t; s: 0..NS; f: flow_t;
+begin
+  p := wl.e[0];
+  f := p.f;
+  s := tfind(f);
+  h := hfind(f);
+  if h < NH then
+    plpop(wl);
+    plpush(hd[h].l, p);
+  elsif fdrain[f] != D_NONE then
+    plpop(wl);
+    plpush(dl[f], p);
+  elsif s < NS then
+    if sqn < SQ then
+      plpop(wl);
+      dispatch(p, s);
+    end;
+  else
+    plpop(wl);
+    halloc(freehandler(), p);
   end;
 end;
 
@@ -942,7 +997,7 @@ end;
 ruleset h: hid_t; b: bucket_t do
 rule "aging start"
   agingleft > 0 & !hd[h].v & !sweeping & mfree() > 0
-  & (!MAC_CREDITS | nhandlers() + macwait() < NH)
+  & (!MAC_CREDITS | (ADMIT > 0 & wl.n = 0) | nhandlers() + macwait() < NH)
   & (!AGING_OWNS | !exists j: hid_t do hd[j].v & !hd[j].rl & hbucket(j, b) end)
 ==>
 var m: mreq_t;
@@ -1245,6 +1300,8 @@ rule "reset"
 begin
   resetleft := 0;
   wasreset := true;
+  wl.n := 0;
+  undefine wl.e;
   pqn := 0;
   undefine pq;
   rqn := 0;
@@ -1335,3 +1392,5 @@ invariant "one fetch per flow"
   end end;
 
 liveness "every run can finish" quiet();
+
+cover "a frame on the wait list" ADMIT != 2 | wl.n > 0;
