@@ -51,8 +51,8 @@ def tshark_streams(pcap):
     return count, streams
 
 
-def model_streams(model, pcap):
-    result = subprocess.run([model, "reasm", pcap], capture_output=True, text=True)
+def model_streams(model, pcap, options):
+    result = subprocess.run([model, "reasm"] + options + [pcap], capture_output=True, text=True)
     if result.returncode != 0:
         print(result.stderr[-2000:], end="")
         raise RuntimeError(f"{model} reasm {pcap} exited with {result.returncode}")
@@ -72,6 +72,7 @@ def model_streams(model, pcap):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--model", required=True)
+    parser.add_argument("--hold", action="store_true", help="the model holds out-of-order segments")
     parser.add_argument("pcaps", nargs="+")
     args = parser.parse_args()
 
@@ -79,7 +80,7 @@ def main():
     for pcap in args.pcaps:
         try:
             count, expected = tshark_streams(pcap)
-            seen = model_streams(args.model, pcap)
+            seen = model_streams(args.model, pcap, ["--hold"] if args.hold else [])
         except (OSError, RuntimeError, subprocess.CalledProcessError) as error:
             print(f"FAIL {pcap}: {error}")
             failures += 1

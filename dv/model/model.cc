@@ -433,7 +433,7 @@ std::vector<uint32_t> Model::header_matches(const Parsed& parsed, bool with_flag
   return ids;
 }
 
-Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
+Outcome Model::decide(const uint8_t* frame, size_t length, bool mac_error) {
   State& s = *state_;
   auto& counters = s.counters;
   Outcome out;
@@ -544,6 +544,8 @@ bool Model::match_holds(const FlowKey& key, uint32_t content, uint64_t last) con
   }
   return content_equal(it->second, bytes.data(), bytes.size());
 }
+
+bool Model::forget(const FlowKey& key) { return state_->flows.erase(key) != 0; }
 
 const Flow* Model::flow(const FlowKey& key) const {
   auto it = state_->flows.find(key);

@@ -1,7 +1,7 @@
 # Reference model: directed tests, seeded traffic against planted contents, reassembly against tshark
 
 MODEL_BUILD := build/model
-MODEL_SOURCES := dv/model/model.cc dv/model/parse.cc dv/model/rules.cc dv/model/pcap.cc
+MODEL_SOURCES := dv/model/model.cc dv/model/flow.cc dv/model/parse.cc dv/model/rules.cc dv/model/pcap.cc
 MODEL_HEADERS := dv/model/mw_model.h
 MODEL_CXX ?= g++
 MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -Werror
@@ -56,4 +56,12 @@ test-model-reasm: $(MODEL_BUILD)/mw_model
 	  pcaps="$$pcaps $$pcap"; \
 	done; \
 	$(MODEL_PYTHON) dv/model/check_reasm.py --model $(MODEL_BUILD)/mw_model $$pcaps || { echo "FAIL test-model-reasm"; exit 1; }; \
+	pcaps=""; \
+	for seed in $(MODEL_SEEDS); do \
+	  pcap=$(MODEL_BUILD)/reasm_reorder_$$seed.pcap; \
+	  $(MODEL_PYTHON) dv/gen/traffic.py --seed $$seed --flows 60 --reorder --out $$pcap; \
+	  pcaps="$$pcaps $$pcap"; \
+	done; \
+	$(MODEL_PYTHON) dv/model/check_reasm.py --hold --model $(MODEL_BUILD)/mw_model $$pcaps \
+	  || { echo "FAIL test-model-reasm"; exit 1; }; \
 	echo "PASS test-model-reasm"

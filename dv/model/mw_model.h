@@ -139,6 +139,14 @@ struct Config {
   bool discontinuity_clears_set = true; // fail open drops the matched set with the tail
   bool alert_prefers_content = true;    // a content rule is named before a header-only rule
   bool address_wire_order = true;       // alert record addresses in wire byte order
+
+  // held segments and aging (flow.cc), times in ticks of the model's clock, 0 is never
+  bool hold_segments = false;
+  size_t hold_per_flow = 4;
+  size_t hold_total = 65536;
+  uint64_t hold_timeout = 0;
+  uint64_t idle_timeout = 0;
+  uint64_t close_timeout = 0;
 };
 
 // drop reasons, one per VDT_DROP counter
@@ -199,6 +207,8 @@ struct Outcome {
   std::vector<uint32_t> header_only;  // header rules whose actions applied
   bool has_alert = false;
   AlertRecord alert;
+  bool held = false;        // waits in the held pool, its outcome comes from released()
+  bool reinjected = false;  // a held segment decided at its re-injection
   bool mirror() const { return actions & kActionMirror; }
 };
 
@@ -237,6 +247,8 @@ struct Flow {
   std::vector<Match> matches;  // every content event, in order
 };
 
+struct HeldSegments;
+
 class Model {
  public:
   explicit Model(const Config& config = Config());
@@ -248,6 +260,12 @@ class Model {
 
   // one ingress frame, without FCS
   Outcome packet(const uint8_t* frame, size_t length, bool mac_error = false);
+
+  // outcomes of held segments decided since the last call, in the order mw_tro decides them
+  std::vector<Outcome> released();
+  // the model's clock: hold timeouts and then aging at this tick
+  void advance(uint64_t tick);
+  size_t held() const;
 
   const Flow* flow(const FlowKey& key) const;
   std::vector<const Flow*> flows() const;
@@ -262,8 +280,11 @@ class Model {
   std::vector<uint32_t> header_matches(const Parsed& parsed, bool with_flags) const;
 
  private:
+  Outcome decide(const uint8_t* frame, size_t length, bool mac_error);
+  bool forget(const FlowKey& key);
   struct State;
   std::unique_ptr<State> state_;
+  std::shared_ptr<HeldSegments> held_;
 };
 
 // invariant helpers: bytes of a flow's stream (false where not scanned), and a

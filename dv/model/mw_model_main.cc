@@ -12,7 +12,7 @@ void usage() {
                "usage: mw_model reasm [options] PCAP    reassembled TCP streams in hex\n"
                "       mw_model run [options] PCAP      one line per frame, then counters\n"
                "options: --rules FILE  --fail-closed MASK  --parse-drop  --chains  --anchor-in-segment\n"
-               "         --modifiers  --quiet\n");
+               "         --modifiers  --hold  --quiet\n");
 }
 
 std::string hex(const std::vector<uint8_t>& bytes) {
@@ -48,10 +48,21 @@ int run(const Options& options, bool dump_streams) {
   const mw::RuleSet& rules = model.rules();
 
   auto records = mw::read_pcap(options.pcap);
-  int errors = 0;
+  std::vector<mw::Outcome> outcomes;
   for (const auto& record : records) {
-    const auto& frame = record.frame;
-    mw::Outcome out = model.packet(frame.data(), frame.size());
+    outcomes.push_back(model.packet(record.frame.data(), record.frame.size()));
+    for (const auto& again : model.released()) outcomes.push_back(again);
+  }
+  // segments still held at the end are decided as a hold timeout decides them
+  if (options.config.hold_segments) {
+    model.config().hold_timeout = 1;
+    model.advance(uint64_t(1) << 40);
+    for (const auto& again : model.released()) outcomes.push_back(again);
+  }
+
+  int errors = 0;
+  for (const auto& out : outcomes) {
+    const auto& frame = records[out.packet].frame;
     if (out.dropped == (out.reason == mw::Reason::kNone)) {
       std::fprintf(stderr, "packet %llu: drop without a reason\n", (unsigned long long)out.packet);
       errors++;
@@ -71,7 +82,8 @@ int run(const Options& options, bool dump_streams) {
     }
 
     if (dump_streams || options.quiet) continue;
-    std::printf("packet %llu %s", (unsigned long long)out.packet, out.dropped ? "drop" : "pass");
+    std::printf("packet %llu %s", (unsigned long long)out.packet, out.held ? "held" : out.dropped ? "drop" : "pass");
+    if (out.reinjected) std::printf(" reinjected");
     if (out.has_flow) {
       const auto& k = parsed.key;
       std::string text = k.text();
@@ -164,6 +176,8 @@ int main(int argc, char** argv) {
       options.config.tail_anchors = false;
     } else if (word == "--modifiers") {
       options.config.apply_modifiers = true;
+    } else if (word == "--hold") {
+      options.config.hold_segments = true;
     } else if (word == "--quiet") {
       options.quiet = true;
     } else if (word[0] != '-' && options.pcap.empty()) {

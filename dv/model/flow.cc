@@ -1,0 +1,150 @@
+// Held segments, re-injection, hold timeouts and aging on the model's clock
+#include <algorithm>
+
+#include "mw_model.h"
+
+namespace mw {
+
+struct HeldSegments {
+  struct Segment {
+    uint64_t packet = 0;
+    uint64_t offset = 0;   // stream offset of the first byte
+    uint64_t arrival = 0;  // tick
+    uint64_t order = 0;    // arrival order, breaks ties between copies of one offset
+    std::vector<uint8_t> frame;
+  };
+  std::map<FlowKey, std::vector<Segment>> flows;
+  std::map<FlowKey, uint64_t> last_tick;  // tick of the flow's last good frame
+  size_t total = 0;
+  uint64_t now = 0;
+  uint64_t next_packet = 0;
+  uint64_t next_order = 0;
+  std::vector<Outcome> released;
+};
+
+namespace {
+
+bool good_frame(const Parsed& parsed, size_t length, bool mac_error, const Config& config) {
+  return !mac_error && length >= config.min_frame_bytes && length <= config.max_frame_bytes && !parsed.truncated;
+}
+
+// stream offset of a segment's first payload byte against the flow's next, as mw_tro places it
+int64_t place(const Flow& flow, const Parsed& parsed) {
+  uint32_t first = parsed.seq + ((parsed.tcp_flags & kSyn) ? 1 : 0);
+  int32_t difference = int32_t(first - (flow.base_seq + uint32_t(flow.next)));
+  return int64_t(flow.next) + difference;
+}
+
+}  // namespace
+
+std::vector<Outcome> Model::released() {
+  if (!held_) return {};
+  std::vector<Outcome> list;
+  list.swap(held_->released);
+  return list;
+}
+
+size_t Model::held() const { return held_ ? held_->total : 0; }
+
+Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
+  if (!held_) held_ = std::make_shared<HeldSegments>();
+  HeldSegments& h = *held_;
+  const Config& c = config();
+  uint64_t index = h.next_packet++;
+  Parsed parsed = parse_frame(frame, length, c);
+  bool good = good_frame(parsed, length, mac_error, c);
+  bool tcp_flow = parsed.status == ParseStatus::kOk && parsed.key.proto == 6;
+
+  // A segment with payload beyond next is held while the flow and the pool have room.
+  // Otherwise it is decided at once and takes its group's fail mode.
+  const Flow* known = tcp_flow ? flow(parsed.key) : nullptr;
+  if (c.hold_segments && good && known && known->synced && parsed.payload_length > 0) {
+    int64_t offset = place(*known, parsed);
+    std::vector<HeldSegments::Segment>& list = h.flows[parsed.key];
+    if (offset > int64_t(known->next) && list.size() < c.hold_per_flow && h.total < c.hold_total) {
+      HeldSegments::Segment segment;
+      segment.packet = index;
+      segment.offset = uint64_t(offset);
+      segment.arrival = h.now;
+      segment.order = h.next_order++;
+      segment.frame.assign(frame, frame + length);
+      list.push_back(segment);
+      h.total++;
+      h.last_tick[parsed.key] = h.now;
+      Outcome out;
+      out.packet = index;
+      out.frame_length = uint32_t(length);
+      out.has_flow = true;
+      out.held = true;
+      return out;
+    }
+  }
+
+  Outcome out = decide(frame, length, mac_error);
+  out.packet = index;
+  if (tcp_flow && (good || !h.last_tick.count(parsed.key))) h.last_tick[parsed.key] = h.now;
+
+  // every held segment at or before next is re-injected, lowest offset first, and a copy
+  // that arrived earlier goes first (first copy wins)
+  auto it = tcp_flow ? h.flows.find(parsed.key) : h.flows.end();
+  while (it != h.flows.end() && !it->second.empty()) {
+    const Flow* current = flow(parsed.key);
+    auto lowest = std::min_element(it->second.begin(), it->second.end(), [](const auto& a, const auto& b) {
+      return a.offset != b.offset ? a.offset < b.offset : a.order < b.order;
+    });
+    if (!current || lowest->offset > current->next) break;
+    HeldSegments::Segment segment = *lowest;
+    it->second.erase(lowest);
+    h.total--;
+    Outcome again = decide(segment.frame.data(), segment.frame.size(), false);
+    again.packet = segment.packet;
+    again.reinjected = true;
+    h.released.push_back(again);
+  }
+  return out;
+}
+
+void Model::advance(uint64_t tick) {
+  if (!held_) held_ = std::make_shared<HeldSegments>();
+  HeldSegments& h = *held_;
+  const Config& c = config();
+  h.now = tick;
+
+  // hold timeout: every held segment of the flow is decided in sequence order, and those
+  // beyond next take the fail mode
+  for (auto& [key, list] : h.flows) {
+    if (list.empty() || c.hold_timeout == 0) continue;
+    uint64_t oldest = list.front().arrival;
+    for (const auto& segment : list) oldest = std::min(oldest, segment.arrival);
+    if (tick - oldest < c.hold_timeout) continue;
+    std::stable_sort(list.begin(), list.end(), [](const auto& a, const auto& b) {
+      return a.offset != b.offset ? a.offset < b.offset : a.order < b.order;
+    });
+    for (const auto& segment : list) {
+      Outcome out = decide(segment.frame.data(), segment.frame.size(), false);
+      out.packet = segment.packet;
+      out.reinjected = true;
+      h.released.push_back(out);
+    }
+    h.total -= list.size();
+    list.clear();
+  }
+
+  // aging: a flow idle past its timeout that holds no segment leaves the table
+  std::vector<FlowKey> idle;
+  for (const Flow* f : flows()) {
+    auto held = h.flows.find(f->key);
+    if (held != h.flows.end() && !held->second.empty()) continue;
+    uint64_t timeout = (f->fin || f->rst) ? c.close_timeout : c.idle_timeout;
+    auto last = h.last_tick.find(f->key);
+    if (timeout == 0 || last == h.last_tick.end() || tick - last->second < timeout) continue;
+    idle.push_back(f->key);
+  }
+  for (const FlowKey& key : idle) {
+    forget(key);
+    h.last_tick.erase(key);
+    h.flows.erase(key);
+  }
+}
+
+}  // namespace mw
