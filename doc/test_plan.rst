@@ -26,7 +26,8 @@ Unit tests
    * - ``test-ref``
      - the reference functions against known values
    * - ``test-model``
-     - the reference model's reassembly against tshark's stream following
+     - the reference model's directed cases, held segments and aging included, and its
+       reassembly against tshark's stream following, with reordered traffic and held segments
    * - ``test-pbf``
      - random frames with backpressure on every read client, cut-through progress, cell
        conservation, the re-injection reserve, reset in mid-traffic
@@ -93,6 +94,64 @@ Top-level tests
      - reset in mid-traffic, then an access on every port in the first cycle after reset
    * - ``test-top-false``
      - false candidates a cycle on random payload with 16,384 strings loaded
+   * - ``test-top-ooo``
+     - 48 flows whose segments are shuffled by up to three places, with duplicates, copies
+       that overlap with other bytes, 3% MAC errors and egress backpressure, one rule group
+       failing closed, checked against the model with held segments
+   * - ``test-top-held``
+     - directed held-segment cases in one run: a gap closed by the missing segment, a second
+       copy of a held segment with other bytes (while held and after re-injection), a MAC
+       error on the gap closer (DR-16), the fifth held segment under fail open and fail
+       closed, eviction of a flow with held segments and its return, a new flow of the set
+       missing while a draining flow's segment is deferred (DR-19), a flow parked on its
+       handler while its set churns, hold timeouts under fail open and fail closed, and four
+       flows closing gaps over four jumbo frames each while 64-byte frames of the same flows
+       arrive at line rate (DR-15)
+   * - ``test-top-held-reset``
+     - reset while four flows drain jumbo frames, then a register access and a frame from the
+       first cycle after reset, and held segments after the new bring-up
+   * - ``test-top-aging``
+     - idle and close timeouts against the model's clock (a flow that returns after aging
+       starts a new stream, which its alert offset shows), flows of the aged flow's bucket
+       missing during the visits, and flows whose frames arrive as their idle time runs out
+   * - ``test-top-missrate``
+     - 256-byte frames at line rate over 1M flows placed in a table of 2^19 buckets, every
+       frame a miss with eviction, DRAM at 400 ns and 70% efficiency; reports Mpps, stall
+       cycles, read IDs outstanding (handlers in use) and DRAM bandwidth. Outside ``make
+       test`` because of its run time
+   * - ``test-top-dr1``
+     - 130 jumbo frames of new flows behind a DRAM stalled for 30,000 cycles fill the packet
+       buffer, then a frame of a cached flow (DR-1)
+   * - ``test-top-dr3``
+     - 2,048 new flows into 1,024 buckets (load one half) with no table-full event (DR-3)
+   * - ``test-top-dr5``
+     - 8,192 cached flows, four in each set, each with one matched content, then a round of
+       64-byte frames completing a two-content rule at line rate: no stall, latency at most
+       256 cycles (DR-5)
+   * - ``test-top-dr8``
+     - twelve flows whose two candidate buckets are the same pair, interleaved with egress
+       backpressure, order kept per flow (DR-8)
+   * - ``test-top-dr10``
+     - 64-byte frames each completing a content listed by 16 rules, reports Mpps (DR-10)
+
+Held segments in the model
+--------------------------
+
+The model holds a good TCP segment whose first payload byte lies beyond the flow's next
+sequence number while the flow has fewer than 4 and the pool fewer than 65,536 held segments.
+Otherwise the segment takes its group's fail mode at once. After any frame of the flow is
+decided, every held segment that starts at or before next is re-injected, lowest sequence
+number first and the earlier arrival first between copies of one start, and is decided like
+a MAC segment. A held frame gets its verdict, and leaves, at its re-injection, so the
+testbench checks egress order per flow against the order of the model's decisions. When the
+oldest held segment of a flow has waited ``HOLD_TIMEOUT`` ticks, all its held segments are
+decided in sequence order, and those beyond next take the fail mode. A flow without held
+segments whose last good frame is ``IDLE_TIMEOUT`` ticks old (``CLOSE_TIMEOUT`` after a FIN
+or RST) leaves the table, and its next frame starts a new flow. The tests keep every timed
+event several ticks away from its timeout, because the hardware's aging visit and tick phase
+are not known to the model. With held segments, the tests compare the frame, verdict, match
+and alert counters but not the ordering and header counters, whose counts for held frames
+the specification does not yet give.
 
 Invariants
 ----------
@@ -123,7 +182,7 @@ Corner cases
      - ``test-top-corner``
      - passes where the anchor ends after the boundary; other strings need pending chains
    * - Eviction while a packet of that flow is parked
-     - ``test-flw``, ``test-top-evict``
+     - ``test-flw``, ``test-top-evict``, ``test-top-held``
      - passes
    * - A rule swap mid-flow
      - top-level
@@ -132,8 +191,8 @@ Corner cases
      - ``test-vdt``, ``test-top-corner``
      - passes
    * - Segment closing a gap ends with a MAC error (DR-16)
-     - top-level
-     - needs held segments, not built
+     - ``test-top-held``
+     - fails, held segments not built
    * - Positional content repeated (DR-17)
      - ``test-rul``
      - needs modifiers, not built
@@ -141,8 +200,20 @@ Corner cases
      - ``test-flw``, ``test-top-reset``
      - passes
    * - Victim slot with a packet in flight (DR-19)
-     - Murphi message model
-     - needs drains, not built
+     - Murphi message model, ``test-top-held``
+     - fails, drains not built
+   * - Eviction of a flow with held segments and its return
+     - ``test-top-held``
+     - fails, held segments not built
+   * - Four flows drain jumbo frames while their 64-byte frames fill the park buffer (DR-15)
+     - Murphi message model (``msg_wait_park``), ``test-top-held``
+     - fails, held segments not built
+   * - Hold overflow and hold timeout under fail open and fail closed
+     - ``test-model``, ``test-top-held``
+     - fails, held segments not built
+   * - Reset in mid-drain and an access in the first cycle after it
+     - ``test-top-held-reset``
+     - see ``known_issues.rst``
 
 Cover points
 ------------

@@ -270,6 +270,10 @@ class Generator:
             start, end = pieces[index]
             seq = client_next + start
             overlap = min(start, rng.randint(1, 200)) if rng.random() < 0.08 else 0
+            # A segment sent ahead of its predecessor is held, and its first copy of the
+            # overlapped bytes would win, where tshark keeps the predecessor's. No overlap then.
+            if index and order.index(index) < order.index(index - 1):
+                overlap = 0
             if overlap:
                 # overlapping retransmission with different old bytes
                 data = rng.randbytes(overlap) + bytes(stream[start:end])

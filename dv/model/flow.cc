@@ -9,6 +9,7 @@ struct HeldSegments {
   struct Segment {
     uint64_t packet = 0;
     uint64_t offset = 0;   // stream offset of the first byte
+    uint64_t end = 0;
     uint64_t arrival = 0;  // tick
     uint64_t order = 0;    // arrival order, breaks ties between copies of one offset
     std::vector<uint8_t> frame;
@@ -16,6 +17,7 @@ struct HeldSegments {
   std::map<FlowKey, std::vector<Segment>> flows;
   std::map<FlowKey, uint64_t> last_tick;  // tick of the flow's last good frame
   size_t total = 0;
+  size_t holding = 0;  // flows with a held segment
   uint64_t now = 0;
   uint64_t next_packet = 0;
   uint64_t next_order = 0;
@@ -55,19 +57,33 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
   bool good = good_frame(parsed, length, mac_error, c);
   bool tcp_flow = parsed.status == ParseStatus::kOk && parsed.key.proto == 6;
 
-  // A segment with payload beyond next is held while the flow and the pool have room.
-  // Otherwise it is decided at once and takes its group's fail mode.
+  // A segment beyond next that lies wholly inside a held one is an old copy. Otherwise it is
+  // held while it ends inside the window and the flow and the pool have room, and failing
+  // that it takes its group's fail mode. A segment at next is scanned only up to a held
+  // segment that starts inside its new bytes and ends beyond them, so the held copy wins.
   const Flow* known = tcp_flow ? flow(parsed.key) : nullptr;
+  bool inside = false;
+  uint64_t held_start = UINT64_MAX;
   if (c.hold_segments && good && known && known->synced && parsed.payload_length > 0) {
     int64_t offset = place(*known, parsed);
+    int64_t end = offset + int64_t(parsed.payload_length);
+    int64_t next = int64_t(known->next);
     std::vector<HeldSegments::Segment>& list = h.flows[parsed.key];
-    if (offset > int64_t(known->next) && list.size() < c.hold_per_flow && h.total < c.hold_total) {
+    for (const auto& held : list) {
+      if (offset > next && int64_t(held.offset) <= offset && end <= int64_t(held.end)) inside = true;
+      if (offset <= next && int64_t(held.offset) > next && int64_t(held.offset) < end && int64_t(held.end) > end)
+        held_start = std::min(held_start, held.offset);
+    }
+    bool room = list.size() < c.hold_per_flow && (!list.empty() || h.holding < c.hold_flows);
+    if (offset > next && !inside && uint64_t(end - next) < c.hold_window && room) {
       HeldSegments::Segment segment;
       segment.packet = index;
       segment.offset = uint64_t(offset);
+      segment.end = uint64_t(end);
       segment.arrival = h.now;
       segment.order = h.next_order++;
       segment.frame.assign(frame, frame + length);
+      if (list.empty()) h.holding++;
       list.push_back(segment);
       h.total++;
       h.last_tick[parsed.key] = h.now;
@@ -80,7 +96,7 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
     }
   }
 
-  Outcome out = decide(frame, length, mac_error);
+  Outcome out = decide(frame, length, mac_error, inside, held_start);
   out.packet = index;
   if (tcp_flow && (good || !h.last_tick.count(parsed.key))) h.last_tick[parsed.key] = h.now;
 
@@ -96,6 +112,7 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
     HeldSegments::Segment segment = *lowest;
     it->second.erase(lowest);
     h.total--;
+    if (it->second.empty()) h.holding--;
     Outcome again = decide(segment.frame.data(), segment.frame.size(), false);
     again.packet = segment.packet;
     again.reinjected = true;
@@ -127,6 +144,7 @@ void Model::advance(uint64_t tick) {
       h.released.push_back(out);
     }
     h.total -= list.size();
+    h.holding--;
     list.clear();
   }
 

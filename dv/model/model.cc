@@ -140,6 +140,8 @@ struct Model::State {
   std::map<FlowKey, Flow> flows;
   std::array<uint64_t, evt::kCount> counters{};
   uint64_t next_packet = 0;
+  bool inside_held = false;              // lies wholly inside a held segment (flow.cc)
+  uint64_t held_start = UINT64_MAX;      // start of a held segment the new bytes run into
 
   bool fails_closed(const Flow& flow) const { return (config.fail_closed_groups >> flow.group) & 1; }
 
@@ -324,7 +326,7 @@ struct Model::State {
     }
     if (covers) out.reason = Reason::kTcp;
 
-    if (end <= next) {
+    if (end <= next || inside_held) {
       counters[evt::kTroRetrans]++;
       return;
     }
@@ -342,6 +344,10 @@ struct Model::State {
       flow.next = uint64_t(end) + (fin ? 1 : 0);
       return;
     }
+    if (offset <= next && int64_t(held_start) > next && int64_t(held_start) < end) {
+      end = int64_t(held_start);
+      fin = false;
+    }
     size_t skip = size_t(next - offset);
     if (skip) {
       counters[evt::kTroAnomaly]++;
@@ -349,7 +355,7 @@ struct Model::State {
     } else {
       counters[evt::kTroInOrder]++;
     }
-    scan(flow, uint64_t(next), payload + skip, length - skip, out, false);
+    scan(flow, uint64_t(next), payload + skip, size_t(end - offset) - skip, out, false);
     flow.next = uint64_t(end) + (fin ? 1 : 0);
   }
 
@@ -433,8 +439,10 @@ std::vector<uint32_t> Model::header_matches(const Parsed& parsed, bool with_flag
   return ids;
 }
 
-Outcome Model::decide(const uint8_t* frame, size_t length, bool mac_error) {
+Outcome Model::decide(const uint8_t* frame, size_t length, bool mac_error, bool inside_held, uint64_t held_start) {
   State& s = *state_;
+  s.inside_held = inside_held;
+  s.held_start = held_start;
   auto& counters = s.counters;
   Outcome out;
   out.packet = s.next_packet++;

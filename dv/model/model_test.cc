@@ -571,11 +571,127 @@ void test_modifiers() {
 
 }  // namespace
 
+// held segments, re-injection, hold timeout and aging (flow.cc)
+void test_held() {
+  Rules rules;
+  rules.content(1, "abcd");
+  rules.rule(1, kVerdictPass | kActionAlert, {1});
+  Config config;
+  config.hold_segments = true;
+  Sender s;
+
+  test_name = "held segments re-injected in sequence order";
+  Model m(config);
+  m.load_rules(rules.set);
+  send(m, s.frame(text(filler(10)), 0));
+  Outcome a = send(m, s.frame(text("..abcd...."), 20));
+  Outcome b = send(m, s.frame(text(filler(10)), 30));
+  EXPECT(a.held && b.held && m.held() == 2 && m.released().empty());
+  Outcome c = send(m, s.frame(text(filler(10)), 10));
+  EXPECT(!c.held && c.scanned && c.stream_start == 10);
+  std::vector<Outcome> r = m.released();
+  EXPECT(r.size() == 2 && r[0].packet == 1 && r[1].packet == 2 && r[0].reinjected);
+  EXPECT(r.size() == 2 && r[0].stream_start == 20 && has_match(r[0], 1, 22) && r[0].has_alert);
+  EXPECT(r.size() == 2 && r[1].stream_start == 30 && !r[1].discontinuity && m.held() == 0);
+
+  test_name = "a copy inside a held segment is old, the held copy is scanned";
+  Model twice(config);
+  twice.load_rules(rules.set);
+  send(twice, s.frame(text(filler(10)), 0));
+  send(twice, s.frame(text("..abcd...."), 20));
+  Outcome copy = send(twice, s.frame(text(filler(10)), 20));
+  EXPECT(!copy.held && !copy.scanned && !copy.dropped && twice.counters()[evt::kTroRetrans] == 1);
+  send(twice, s.frame(text(filler(10)), 10));
+  r = twice.released();
+  EXPECT(r.size() == 1 && r[0].packet == 1 && has_match(r[0], 1, 22));
+
+  test_name = "a segment at next is scanned up to the held segment it runs into";
+  Model cut(config);
+  cut.load_rules(rules.set);
+  send(cut, s.frame(text(filler(10)), 0));
+  send(cut, s.frame(text("..abcd...."), 20));
+  Outcome closer = send(cut, s.frame(text(filler(15, 'x')), 10));
+  EXPECT(closer.scanned && closer.stream_start == 10 && closer.new_bytes == 10);
+  r = cut.released();
+  EXPECT(r.size() == 1 && r[0].stream_start == 20 && r[0].new_bytes == 10 && has_match(r[0], 1, 22));
+
+  test_name = "fifth held segment, fail open";
+  Model open(config);
+  open.load_rules(rules.set);
+  send(open, s.frame(text(filler(10)), 0));
+  for (uint32_t k = 0; k < 4; k++) EXPECT(send(open, s.frame(text(filler(10)), 20 + 10 * k)).held);
+  Outcome fifth = send(open, s.frame(text("abcd"), 60));
+  EXPECT(!fifth.held && fifth.discontinuity && fifth.stream_start == 60 && has_match(fifth, 1, 60));
+  r = open.released();
+  EXPECT(r.size() == 4 && !r[0].scanned && !r[0].dropped && r[0].packet == 1 && r[3].packet == 4);
+  EXPECT(open.held() == 0);
+
+  test_name = "fifth held segment, fail closed";
+  Config closed_config = config;
+  closed_config.fail_closed_groups = 1;
+  Model closed(closed_config);
+  closed.load_rules(rules.set);
+  send(closed, s.frame(text(filler(10)), 0));
+  for (uint32_t k = 0; k < 4; k++) send(closed, s.frame(text(filler(10)), 20 + 10 * k));
+  fifth = send(closed, s.frame(text("abcd"), 60));
+  EXPECT(fifth.dropped && fifth.reason == Reason::kFail && closed.held() == 4);
+  send(closed, s.frame(text(filler(10)), 10));
+  r = closed.released();
+  EXPECT(r.size() == 4 && r[0].stream_start == 20 && r[3].stream_start == 50 && !r[3].dropped);
+  Outcome again = send(closed, s.frame(text("abcd"), 60));
+  EXPECT(again.scanned && again.stream_start == 60 && !again.discontinuity && has_rule(again, 1));
+
+  test_name = "hold timeout, fail open and fail closed";
+  for (uint16_t group_closed : {0, 1}) {
+    Config timed = config;
+    timed.hold_timeout = 5;
+    timed.fail_closed_groups = group_closed;
+    Model t(timed);
+    t.load_rules(rules.set);
+    t.advance(100);
+    send(t, s.frame(text(filler(10)), 0));
+    EXPECT(send(t, s.frame(text("abcd"), 20)).held);
+    t.advance(104);
+    EXPECT(t.released().empty() && t.held() == 1);
+    t.advance(105);
+    r = t.released();
+    EXPECT(r.size() == 1 && t.held() == 0);
+    if (group_closed) {
+      EXPECT(r.size() == 1 && r[0].dropped && r[0].reason == Reason::kFail);
+    } else {
+      EXPECT(r.size() == 1 && r[0].discontinuity && r[0].stream_start == 20 && has_match(r[0], 1, 20));
+    }
+  }
+
+  test_name = "idle and close timeouts";
+  Config aging = config;
+  aging.idle_timeout = 10;
+  aging.close_timeout = 3;
+  Model g(aging);
+  g.load_rules(rules.set);
+  Sender fin = s;
+  fin.sport = 40001;
+  g.advance(0);
+  send(g, s.frame(text(filler(10)), 1000));
+  send(g, fin.frame(text(filler(10)), 5000, kAck | kFin));
+  g.advance(2);
+  EXPECT(g.flow(fin.key()) != nullptr);
+  g.advance(9);
+  EXPECT(g.flow(fin.key()) == nullptr);
+  EXPECT(send(g, s.frame(text(filler(10)), 1010)).stream_start == 10);
+  g.advance(18);
+  EXPECT(g.flow(s.key()) != nullptr);
+  g.advance(19);
+  EXPECT(g.flow(s.key()) == nullptr);
+  Outcome back = send(g, s.frame(text("..abcd"), 1020));
+  EXPECT(back.stream_start == 0 && has_match(back, 1, 2) && g.counters()[evt::kFlwNew] == 3);
+}
+
 int main() {
   std::vector<std::function<void()>> tests = {test_trim,  test_first_segment_base, test_drop_sequence, test_block,
                                               test_tail,  test_anchor_last_byte,  test_case,          test_set,
                                               test_fail_modes, test_frames,        test_headers,       test_alert_record,
-                                              test_udp,   test_modifiers};
+                                              test_udp,   test_modifiers, test_held};
   for (auto& test : tests) test();
   std::printf("model_test: %d checks, %d failed\n", checks, failures);
   return failures ? 1 : 0;

@@ -143,7 +143,8 @@ struct Config {
   // held segments and aging (flow.cc), times in ticks of the model's clock, 0 is never
   bool hold_segments = false;
   size_t hold_per_flow = 4;
-  size_t hold_total = 65536;
+  size_t hold_flows = 16384;  // flows holding segments at once
+  uint64_t hold_window = 65536;  // a held segment ends less than this beyond next
   uint64_t hold_timeout = 0;
   uint64_t idle_timeout = 0;
   uint64_t close_timeout = 0;
@@ -280,7 +281,8 @@ class Model {
   std::vector<uint32_t> header_matches(const Parsed& parsed, bool with_flags) const;
 
  private:
-  Outcome decide(const uint8_t* frame, size_t length, bool mac_error);
+  Outcome decide(const uint8_t* frame, size_t length, bool mac_error, bool inside_held = false,
+                 uint64_t held_start = UINT64_MAX);
   bool forget(const FlowKey& key);
   struct State;
   std::unique_ptr<State> state_;

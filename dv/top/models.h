@@ -6,6 +6,7 @@
 #include <deque>
 #include <map>
 #include <random>
+#include <set>
 #include <string>
 #include <unordered_map>
 #include <vector>
@@ -202,6 +203,14 @@ class Dram {
     return bytes;
   }
   bool written(uint64_t line) const { return memory_.count(line) != 0; }
+  // a line placed straight into storage, as if written before the test
+  void poke(uint64_t line, const std::array<uint8_t, 64>& bytes) { memory_[line] = bytes; }
+  // read IDs with a burst outstanding
+  size_t read_ids() const {
+    std::set<uint32_t> ids;
+    for (const Burst& b : reads_) ids.insert(b.id);
+    return ids.size();
+  }
 
   void drive(Vmw_top* top, uint64_t cycle, std::mt19937_64& rng) {
     tokens_ += beats_per_cycle;

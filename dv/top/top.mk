@@ -6,7 +6,7 @@ TOP_LIB := $(TOP_OBJ)/Vmw_top__ALL.a
 TOP_BIN := $(TOP_BUILD)/test_top
 TOP_PYTHON ?= python3
 TOP_CXX ?= g++
-TOP_CXX_SOURCES := dv/top/top_test.cc dv/top/bench.cc dv/top/compile/mw_compile.cc dv/model/model.cc \
+TOP_CXX_SOURCES := dv/top/top_test.cc dv/top/bench.cc dv/top/compile/mw_compile.cc dv/model/model.cc dv/model/flow.cc \
   dv/model/parse.cc dv/model/rules.cc dv/model/pcap.cc
 TOP_RTL := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.v rtl/*/*.vh rtl/include/*.vh dv/sva/*.sv)
 TOP_HEADERS := $(wildcard dv/top/*.h dv/top/compile/*.h dv/model/*.h dv/model/ref/*.h)
@@ -41,7 +41,7 @@ $(TOP_LIB): $(TOP_RTL)
 	@$(VERILATOR) $(TOP_FLAGS) -Mdir $(TOP_OBJ) -f rtl/mw_top.f dv/sva/*.sv > $(TOP_BUILD)/build.log 2>&1 || \
 	  { grep -E "%Error" -A4 $(TOP_BUILD)/build.log | head -n 40; echo "FAIL top-build: see $(TOP_BUILD)/build.log"; exit 1; }
 
-$(TOP_BIN): $(TOP_LIB) $(TOP_CXX_SOURCES) $(TOP_HEADERS)
+$(TOP_BIN): $(TOP_LIB) $(TOP_CXX_SOURCES) $(TOP_HEADERS) dv/top/test_flow.cc
 	@$(TOP_CXX) -std=c++17 -O2 -Wall -I$(TOP_OBJ) -isystem $(TOP_VROOT)/include -isystem $(TOP_VROOT)/include/vltstd \
 	  -Idv/top -o $@.$$$$ $(TOP_CXX_SOURCES) $(TOP_LIB) $(TOP_OBJ)/libverilated.a -pthread -latomic \
 	  && mv -f $@.$$$$ $@ || { echo "FAIL top-build: testbench does not compile"; exit 1; }
@@ -117,7 +117,48 @@ test-top-false: top-build $(TOP_FULL_RULES)
 top-compile: $(TOP_BUILD)/mw_compile
 
 $(TOP_BUILD)/mw_compile: dv/top/compile/mw_compile_main.cc dv/top/compile/mw_compile.cc $(TOP_HEADERS) \
-  dv/model/model.cc dv/model/parse.cc dv/model/rules.cc dv/model/pcap.cc
+  dv/model/model.cc dv/model/flow.cc dv/model/parse.cc dv/model/rules.cc dv/model/pcap.cc
 	@mkdir -p $(TOP_BUILD)
 	@$(TOP_CXX) -std=c++17 -O2 -Wall -o $@ dv/top/compile/mw_compile_main.cc dv/top/compile/mw_compile.cc \
-	  dv/model/model.cc dv/model/parse.cc dv/model/rules.cc dv/model/pcap.cc
+	  dv/model/model.cc dv/model/flow.cc dv/model/parse.cc dv/model/rules.cc dv/model/pcap.cc
+
+# held segments, drains, aging and design-review cases (dv/top/test_flow.cc)
+TOP_TESTS += test-top-ooo test-top-held test-top-held-reset test-top-aging test-top-dr1 test-top-dr3 \
+  test-top-dr5 test-top-dr8 test-top-dr10
+
+.PHONY: test-top-ooo test-top-held test-top-held-reset test-top-aging test-top-missrate test-top-dr1 \
+  test-top-dr3 test-top-dr5 test-top-dr8 test-top-dr10
+
+# reordered, duplicated and overlapping segments of 48 flows, MAC errors, egress backpressure
+test-top-ooo: top-build
+	@$(TOP_RUN) --test ooo --seed 21 --mac-errors 0.03 --ready 0.6 || { echo "FAIL test-top-ooo"; exit 1; }
+
+test-top-held: top-build
+	@$(TOP_RUN) --test held --seed 22 --ready 0.7 || { echo "FAIL test-top-held"; exit 1; }
+
+test-top-held-reset: top-build
+	@$(TOP_RUN) --test held-reset --seed 23 || { echo "FAIL test-top-held-reset"; exit 1; }
+
+test-top-aging: top-build
+	@$(TOP_RUN) --test aging --seed 24 || { echo "FAIL test-top-aging"; exit 1; }
+
+# 256-byte frames over 1M flows in a 2^19-bucket table, every frame a miss; outside make test
+# because the directory sweep alone takes about 750,000 cycles
+test-top-missrate: top-build
+	@timeout 3000 $(TOP_BIN) +verilator+rand+reset+2 --test missrate --seed 25 --watchdog 30000000 --seconds 2900 \
+	  || { echo "FAIL test-top-missrate"; exit 1; }
+
+test-top-dr1: top-build
+	@$(TOP_RUN) --test dr1 --seed 26 || { echo "FAIL test-top-dr1"; exit 1; }
+
+test-top-dr3: top-build
+	@$(TOP_RUN) --test dr3 --seed 27 || { echo "FAIL test-top-dr3"; exit 1; }
+
+test-top-dr5: top-build
+	@$(TOP_RUN) --test dr5 --seed 28 || { echo "FAIL test-top-dr5"; exit 1; }
+
+test-top-dr8: top-build
+	@$(TOP_RUN) --test dr8 --seed 29 --ready 0.5 || { echo "FAIL test-top-dr8"; exit 1; }
+
+test-top-dr10: top-build
+	@$(TOP_RUN) --test dr10 --seed 30 || { echo "FAIL test-top-dr10"; exit 1; }

@@ -93,25 +93,44 @@ class Scoreboard {
     uint64_t id = next_id_++;
     mw::Parsed parsed = mw::parse_frame(frame.data(), frame.size(), config_);
     flow_text_.push_back(parsed.status == mw::ParseStatus::kOk ? parsed.key.text() : std::string("nonflow"));
-    if (out.reason == mw::Reason::kFrame && parsed.status == mw::ParseStatus::kOk && parsed.payload_length > 0)
-      bad_payloads_++;
-    if (!out.dropped) {
-      expected_[frame].push_back(id);
-      passes_++;
-    }
-    if (out.has_alert) {
-      std::array<uint8_t, 64> record = out.alert.encode(true);
-      alerts_.push_back(record);
-    }
     outcomes_.push_back(out);
+    order_.push_back(0);
+    if (!out.held) decided(out);
+    take_released();
     bench_.mac.push(tb::IngressFrame{frame, mac_error, id});
     return id;
+  }
+
+  // the model's clock, for hold timeouts and aging
+  void advance(uint64_t tick) {
+    model_.advance(tick);
+    take_released();
   }
 
   uint64_t sent() const { return next_id_; }
   size_t alert_count() const { return alerts_.size(); }
   uint64_t passes() const { return passes_; }
   const mw::Outcome& outcome(uint64_t id) const { return outcomes_[id]; }
+
+  // a frame's verdict, at once or at its re-injection; egress per flow follows this order
+  void decided(const mw::Outcome& out) {
+    uint64_t id = out.packet;
+    const std::vector<uint8_t>& frame = frames_[id];
+    mw::Parsed parsed = mw::parse_frame(frame.data(), frame.size(), config_);
+    if (out.reason == mw::Reason::kFrame && parsed.status == mw::ParseStatus::kOk && parsed.payload_length > 0)
+      bad_payloads_++;
+    if (!out.dropped) {
+      expected_[frame].push_back(id);
+      passes_++;
+    }
+    if (out.has_alert) alerts_.push_back(out.alert.encode(true));
+    outcomes_[id] = out;
+    order_[id] = decisions_++;
+  }
+
+  void take_released() {
+    for (const mw::Outcome& again : model_.released()) decided(again);
+  }
 
   // egress frames against the expected passes, once each and in order per flow
   void check_egress() {
@@ -129,10 +148,10 @@ class Scoreboard {
       matched_.push_back({id, i});
       const std::string& flow = flow_text_[id];
       auto last = last_id_.find(flow);
-      if (flow != "nonflow" && last != last_id_.end() && last->second > id)
+      if (flow != "nonflow" && last != last_id_.end() && order_[last->second] > order_[id])
         bench_.failures.add("frame " + std::to_string(id) + " left after frame " + std::to_string(last->second) +
                             " of the same flow " + flow);
-      last_id_[flow] = std::max(id, last == last_id_.end() ? id : last->second);
+      if (last == last_id_.end() || order_[id] > order_[last->second]) last_id_[flow] = id;
     }
     checked_ = bench_.egress.frames.size();
   }
@@ -241,6 +260,8 @@ class Scoreboard {
   uint64_t bad_payloads_ = 0;
   size_t checked_ = 0;
   std::vector<mw::Outcome> outcomes_;
+  std::vector<uint64_t> order_;
+  uint64_t decisions_ = 0;
   std::vector<std::string> flow_text_;
   std::map<std::vector<uint8_t>, std::deque<uint64_t>> expected_;
   std::map<std::string, uint64_t> last_id_;
@@ -933,6 +954,8 @@ int test_false(const Args& args) {
   return finish(bench, "false");
 }
 
+#include "test_flow.cc"
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -959,6 +982,7 @@ int main(int argc, char** argv) {
     else if (a == "--dram-errors") args.dram_errors = std::stod(value());
   }
   try {
+    if (int result = flow_tests::run(args); result >= 0) return result;
     if (args.test == "smoke" || args.test == "corner" || args.test == "mix" || args.test == "ring") return test_pcap(args);
     if (args.test == "linerate") return test_linerate(args);
     if (args.test == "latency") return test_latency(args);

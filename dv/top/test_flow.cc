@@ -1,0 +1,941 @@
+// Held segments, drains, aging, the miss rate and design-review cases (included by top_test.cc)
+
+namespace flow_tests {
+
+constexpr uint32_t kHoldTimeout = 0x0018, kIdleTimeout = 0x001C, kCloseTimeout = 0x0020, kAgingRate = 0x0024;
+
+mw_ref::FlowKey ref_key(const TcpFlow& f) {
+  mw_ref::FlowKey key;
+  key.proto = 6;
+  key.sport = f.sport;
+  key.dport = f.dport;
+  key.src = mw_ref::ipv4_mapped(uint8_t(f.src >> 24), uint8_t(f.src >> 16), uint8_t(f.src >> 8), uint8_t(f.src));
+  key.dst = mw_ref::ipv4_mapped(uint8_t(f.dst >> 24), uint8_t(f.dst >> 16), uint8_t(f.dst >> 8), uint8_t(f.dst));
+  return key;
+}
+
+TcpFlow random_flow(std::mt19937_64& rng, uint16_t dport) {
+  TcpFlow f;
+  f.src = 0xC0A80000u | uint32_t(rng() & 0xFFFF);
+  f.dst = 0x0A000000u | uint32_t(rng() & 0xFFFFFF);
+  f.sport = uint16_t(1024 + rng() % 60000);
+  f.dport = dport;
+  f.seq = uint32_t(rng());
+  return f;
+}
+
+// flows whose first hash puts them in one cache set
+std::vector<TcpFlow> flows_in_set(uint32_t set, int count, uint16_t dport, std::mt19937_64& rng) {
+  std::vector<TcpFlow> flows;
+  while (int(flows.size()) < count) {
+    TcpFlow f = random_flow(rng, dport);
+    if (mw_ref::cache_set(mw_ref::flow_hash1(ref_key(f))) == set) flows.push_back(f);
+  }
+  return flows;
+}
+
+// a segment at a chosen sequence number with chosen payload bytes
+std::vector<uint8_t> segment(const TcpFlow& flow, uint32_t seq, const std::string& payload, uint8_t flags = 0x18) {
+  TcpFlow copy = flow;
+  copy.seq = seq;
+  std::mt19937_64 unused(1);
+  std::vector<uint8_t> frame = tcp_frame(copy, 54 + payload.size(), unused, flags);
+  std::copy(payload.begin(), payload.end(), frame.begin() + 54);
+  return frame;
+}
+
+std::string filler(size_t length, std::mt19937_64& rng) {
+  std::string text(length, '.');
+  for (char& c : text) c = char('a' + rng() % 26);
+  return text;
+}
+
+// contents and alert rules; header rule 0 (group 0) takes dport 80, rule 1 (group 1) dport 81
+mw::RuleSet flow_rules() {
+  mw::RuleSet rules;
+  auto content = [&](uint32_t id, const std::string& text, int anchor_class) {
+    mw::Content c;
+    c.id = id;
+    c.bytes.assign(text.begin(), text.end());
+    c.anchor_class = anchor_class;
+    rules.contents[id] = c;
+  };
+  content(1, "needle-one-q7", 8);
+  content(2, "second-part-z4", 8);
+  content(3, "crossing+the+boundary", 4);
+  for (uint32_t g = 0; g < 2; g++) {
+    mw::HeaderRule h;
+    h.id = g;
+    h.group = int(g);
+    h.proto = 6;
+    h.dport_low = h.dport_high = uint16_t(80 + g);
+    rules.headers[g] = h;
+    for (uint32_t c = 1; c <= 3; c++) {
+      mw::Rule r;
+      r.id = 10 * g + c;
+      r.header = g;
+      r.action = mw::kVerdictPass | mw::kActionAlert;
+      r.contents = {mw::ContentRef{c}};
+      rules.rules[r.id] = r;
+    }
+  }
+  return rules;
+}
+
+mw::Config hold_config(uint32_t fail_closed) {
+  mw::Config config = spec_config();
+  config.hold_segments = true;
+  config.fail_closed_groups = uint16_t(fail_closed);
+  return config;
+}
+
+// the counters the model predicts for held segments: frames, verdicts, scan and rule events
+void check_verdict_counters(Bench& bench, Scoreboard& board) {
+  std::array<uint64_t, 64> values = bench.counters();
+  const auto& expected = board.model().counters();
+  const int compared[] = {mw::evt::kPrsFrame,       mw::evt::kPrsMacErr,      mw::evt::kVerMatch,
+                          mw::evt::kRulMatch,       mw::evt::kVdtPass,        mw::evt::kVdtDropRule,
+                          mw::evt::kVdtDropBlocked, mw::evt::kVdtDropFrame,   mw::evt::kVdtDropFail,
+                          mw::evt::kVdtAlert,       mw::evt::kVdtDropTcp};
+  for (int i : compared)
+    if (values[size_t(i)] != expected[size_t(i)])
+      bench.failures.add(std::string("counter ") + mw::counter_name(i) + ": expected " +
+                         std::to_string(expected[size_t(i)]) + ", read " + std::to_string(values[size_t(i)]));
+  uint64_t verdicts = values[38] + values[39] + values[40] + values[41] + values[42] + values[43] + values[54];
+  if (verdicts != values[0])
+    bench.failures.add("PRS_FRAME " + std::to_string(values[0]) + " differs from the sum of the verdict counters " +
+                       std::to_string(verdicts));
+  if (board.model().held())
+    bench.failures.add("the model still holds " + std::to_string(board.model().held()) + " segments at the end");
+}
+
+void finish_checks(Bench& bench, Scoreboard& board, uint64_t cycles) {
+  drain(bench, board, cycles);
+  board.check_missing();
+  board.check_alerts();
+  check_verdict_counters(bench, board);
+}
+
+bool bring_up_rules(Bench& bench, const mw::RuleSet& rules, const std::string& h3_path, tb::DramLayout layout,
+                    mwc::Image& image, uint64_t init_timeout = 400000) {
+  image = mwc::compile(rules, mw_ref::read_h3_table(h3_path), mwc::Options());
+  for (const std::string& line : image.refused) bench.failures.add("compiler refused " + line);
+  bench.reset(16);
+  bench.run(4);
+  if (!bench.bring_up(layout, init_timeout)) return false;
+  bench.program(image.writes, (bench.read(tb::reg::kStatus) >> 2) & 1);
+  return true;
+}
+
+// ---------------------------------------------------------------------------------------------
+// random out-of-order, duplicate and overlapping segments over many flows
+
+int test_ooo(const Args& args) {
+  Bench bench(args.seed, args.watchdog, args.seconds);
+  mw::RuleSet rules = flow_rules();
+  mwc::Image image;
+  uint32_t closed = 0x0002;
+  Scoreboard board(bench, hold_config(closed));
+  try {
+    if (!bring_up_rules(bench, rules, args.h3, tb::DramLayout(), image)) return finish(bench, "ooo");
+    board.model().load_rules(image.rules);
+    bench.write(tb::reg::kFailMode, closed);
+    bench.write(kHoldTimeout, 0xFFFF);
+    bench.mac.mode = tb::Mac::Mode::kRandomIdle;
+    bench.mac.idle_probability = 0.2;
+    bench.egress.ready_probability = args.ready;
+    std::mt19937_64& rng = bench.rng;
+    const char* plants[] = {"needle-one-q7", "second-part-z4", "crossing+the+boundary"};
+
+    int flow_count = args.frames ? args.frames : 48;
+    std::vector<TcpFlow> flows;
+    std::vector<std::vector<std::pair<uint32_t, std::string>>> pieces{size_t(flow_count)};
+    for (int i = 0; i < flow_count; i++) {
+      flows.push_back(random_flow(rng, uint16_t(80 + i % 2)));
+      // a stream with planted contents, cut into 6 to 10 segments of 1 to 400 bytes
+      std::string stream = filler(200 + rng() % 1200, rng);
+      for (int p = 0; p < 3; p++) {
+        std::string plant = plants[rng() % 3];
+        size_t at = rng() % (stream.size() - plant.size());
+        stream.replace(at, plant.size(), plant);
+      }
+      uint32_t base = flows.back().seq + 1;
+      size_t at = 0;
+      while (at < stream.size()) {
+        size_t length = std::min(stream.size() - at, size_t(1 + rng() % 400));
+        pieces[size_t(i)].push_back({base + uint32_t(at), stream.substr(at, length)});
+        at += length;
+      }
+    }
+
+    // each flow opens with a SYN; then segments leave in a window shuffled by up to 3 places,
+    // with duplicates, overlapping copies with other bytes, and MAC errors
+    std::vector<std::deque<std::vector<uint8_t>>> queues{size_t(flow_count)};
+    std::vector<std::deque<bool>> errors{size_t(flow_count)};
+    for (int i = 0; i < flow_count; i++) {
+      TcpFlow syn = flows[size_t(i)];
+      queues[size_t(i)].push_back(tcp_frame(syn, 60, rng, 0x02));
+      errors[size_t(i)].push_back(false);
+      auto& list = pieces[size_t(i)];
+      std::vector<size_t> order(list.size());
+      for (size_t k = 0; k < order.size(); k++) order[k] = k;
+      for (size_t k = 0; k + 1 < order.size(); k++)
+        if (rng() % 3 == 0) std::swap(order[k], order[std::min(order.size() - 1, k + 1 + rng() % 3)]);
+      for (size_t k : order) {
+        const auto& [seq, text] = list[k];
+        bool bad = double(rng() % 10000) < args.mac_errors * 10000;
+        queues[size_t(i)].push_back(segment(flows[size_t(i)], seq, text));
+        errors[size_t(i)].push_back(bad);
+        if (bad) {
+          queues[size_t(i)].push_back(segment(flows[size_t(i)], seq, text));
+          errors[size_t(i)].push_back(false);
+        }
+        int roll = int(rng() % 10);
+        if (roll == 0) {
+          queues[size_t(i)].push_back(segment(flows[size_t(i)], seq, text));
+          errors[size_t(i)].push_back(false);
+        } else if (roll == 1 && text.size() > 8) {
+          std::string other = filler(text.size(), rng);
+          uint32_t shift = uint32_t(text.size() / 2);
+          queues[size_t(i)].push_back(segment(flows[size_t(i)], seq + shift, other.substr(shift)));
+          errors[size_t(i)].push_back(false);
+        }
+      }
+      // the whole stream again in order, so no gap is left open at the end
+      for (const auto& [seq, text] : list) {
+        queues[size_t(i)].push_back(segment(flows[size_t(i)], seq, text));
+        errors[size_t(i)].push_back(false);
+      }
+    }
+    // flows interleaved at random
+    size_t left = 0;
+    for (auto& q : queues) left += q.size();
+    while (left) {
+      size_t i = rng() % queues.size();
+      if (queues[i].empty()) continue;
+      board.send(queues[i].front(), errors[i].front());
+      queues[i].pop_front();
+      errors[i].pop_front();
+      left--;
+    }
+    finish_checks(bench, board, 3000000);
+    std::array<uint64_t, 64> values = bench.counters();
+    printf("frames %lu, VDT_PASS %lu, VDT_DROP_FRAME %lu, VDT_DROP_FAIL %lu, alerts %zu\n",
+           (unsigned long)board.sent(), (unsigned long)values[38], (unsigned long)values[41],
+           (unsigned long)values[43], bench.ring.records.size());
+  } catch (const std::exception& e) {
+    bench.failures.add(std::string("stopped: ") + e.what());
+  }
+  return finish(bench, "ooo");
+}
+
+// ---------------------------------------------------------------------------------------------
+// directed held-segment cases, one run, each on flows of its own
+
+int test_held(const Args& args) {
+  Bench bench(args.seed, args.watchdog, args.seconds);
+  mw::RuleSet rules = flow_rules();
+  mwc::Image image;
+  uint32_t closed = 0x0002;
+  const uint32_t tick_cycles = 1000, hold_ticks = 40;
+  mw::Config config = hold_config(closed);
+  config.hold_timeout = hold_ticks;
+  Scoreboard board(bench, config);
+  std::mt19937_64& rng = bench.rng;
+  try {
+    if (!bring_up_rules(bench, rules, args.h3, tb::DramLayout(), image)) return finish(bench, "held");
+    board.model().load_rules(image.rules);
+    bench.write(tb::reg::kFailMode, closed);
+    bench.write(tb::reg::kTickDiv, tick_cycles);
+    bench.write(kHoldTimeout, hold_ticks);
+    uint64_t tick_zero = bench.cycle();
+    auto now = [&]() { return (bench.cycle() - tick_zero) / tick_cycles; };
+    bench.mac.mode = tb::Mac::Mode::kBurst;
+    bench.egress.ready_probability = args.ready;
+    auto settle = [&](uint64_t cycles) {
+      board.advance(now());
+      uint64_t start = bench.cycle();
+      while (!bench.mac.idle() && bench.cycle() - start < 200000) bench.run(32);
+      bench.run(cycles);
+      if (bench.top()->irq) bench.service_alerts();
+      board.advance(now());
+    };
+    auto open = [&](TcpFlow& f) {
+      board.send(tcp_frame(f, 60, rng, 0x02));
+      return f.seq;
+    };
+
+    // gap closed by the missing segment: 1 and 2 held, 0 re-injects them
+    {
+      TcpFlow f = random_flow(rng, 80);
+      uint32_t s = open(f);
+      board.send(segment(f, s + 100, filler(100, rng)));
+      board.send(segment(f, s + 200, "....needle-one-q7...." + filler(79, rng)));
+      settle(2000);
+      board.send(segment(f, s, filler(100, rng)));
+      settle(4000);
+    }
+
+    // a copy of the held segment with other bytes arrives while it is held (the first copy is
+    // scanned) and again after its re-injection (trimmed as old data)
+    {
+      TcpFlow f = random_flow(rng, 80);
+      uint32_t s = open(f);
+      std::string first = "..needle-one-q7..." + filler(82, rng);
+      std::string other = filler(100, rng);
+      board.send(segment(f, s + 100, first));
+      board.send(segment(f, s + 100, other));
+      settle(2000);
+      board.send(segment(f, s, filler(100, rng)));
+      settle(4000);
+      board.send(segment(f, s + 100, "...second-part-z4.." + filler(81, rng)));
+      board.send(segment(f, s + 150, filler(100, rng)));
+      settle(2000);
+    }
+
+    // the gap closer ends with a MAC error (DR-16): nothing drains until the good copy
+    {
+      TcpFlow f = random_flow(rng, 80);
+      uint32_t s = open(f);
+      std::string closer = filler(100, rng);
+      board.send(segment(f, s + 100, "needle-one-q7" + filler(87, rng)));
+      settle(2000);
+      board.send(segment(f, s, closer), true);
+      settle(3000);
+      board.send(segment(f, s, closer));
+      board.send(segment(f, s + 200, filler(50, rng)));
+      settle(4000);
+    }
+
+    // the fifth held segment of a flow takes the fail mode, open (port 80) and closed (port 81)
+    for (uint16_t port : {uint16_t(80), uint16_t(81)}) {
+      TcpFlow f = random_flow(rng, port);
+      uint32_t s = open(f);
+      for (int k = 1; k <= 5; k++) board.send(segment(f, s + 100 * uint32_t(k), filler(100, rng)));
+      settle(3000);
+      board.send(segment(f, s, filler(100, rng)));
+      board.send(segment(f, s + 500, "crossing+the+boundary" + filler(79, rng)));
+      settle(5000);
+    }
+
+    // eviction of a flow with held segments, and its return: four more flows of its cache set
+    // take the four ways while it holds two segments
+    {
+      uint32_t set = uint32_t(rng() % 2048);
+      std::vector<TcpFlow> group = flows_in_set(set, 5, 80, rng);
+      uint32_t s = open(group[0]);
+      board.send(segment(group[0], s + 100, filler(100, rng)));
+      board.send(segment(group[0], s + 200, "needle-one-q7" + filler(87, rng)));
+      settle(2000);
+      for (int k = 1; k < 5; k++) {
+        uint32_t t = open(group[size_t(k)]);
+        board.send(segment(group[size_t(k)], t, filler(200, rng)));
+      }
+      settle(4000);
+      board.send(segment(group[0], s, filler(100, rng)));
+      settle(5000);
+    }
+
+    // a gap closed while a new flow of the same set misses: the closing flow's slot, with its
+    // deferred segment behind the drain mark, must not become the victim (DR-19)
+    {
+      uint32_t set = uint32_t(rng() % 2048);
+      std::vector<TcpFlow> group = flows_in_set(set, 5, 80, rng);
+      for (int k = 1; k < 4; k++) {
+        uint32_t t = open(group[size_t(k)]);
+        board.send(segment(group[size_t(k)], t, filler(50, rng)));
+      }
+      uint32_t s = open(group[0]);
+      board.send(segment(group[0], s + 100, filler(100, rng)));
+      settle(2000);
+      board.send(segment(group[0], s, filler(100, rng)));
+      board.send(segment(group[0], s + 200, "second-part-z4" + filler(86, rng)));
+      board.send(tcp_frame(group[4], 60, rng, 0x02));
+      board.send(tcp_frame(group[4], 200, rng));
+      settle(6000);
+    }
+
+    // a flow parked on its miss handler while another flow of its set evicts it again
+    {
+      uint32_t set = uint32_t(rng() % 2048);
+      std::vector<TcpFlow> group = flows_in_set(set, 6, 80, rng);
+      for (TcpFlow& f : group) board.send(tcp_frame(f, 60, rng, 0x02));
+      settle(3000);
+      for (int round = 0; round < 3; round++)
+        for (TcpFlow& f : group) board.send(tcp_frame(f, 120, rng));
+      settle(6000);
+    }
+
+    // hold timeout, open and closed: a gap that no segment closes
+    for (uint16_t port : {uint16_t(80), uint16_t(81)}) {
+      TcpFlow f = random_flow(rng, port);
+      uint32_t s = open(f);
+      board.send(segment(f, s + 100, "needle-one-q7" + filler(87, rng)));
+      board.send(segment(f, s + 300, filler(100, rng)));
+    }
+    settle(uint64_t(hold_ticks) * tick_cycles * 3);
+
+    // four flows close a gap over four jumbo frames each while 64-byte frames of the same flows
+    // keep arriving at line rate, more than the park buffer holds (DR-15)
+    {
+      std::vector<TcpFlow> group;
+      std::vector<uint32_t> next;
+      for (int k = 0; k < 4; k++) {
+        group.push_back(random_flow(rng, 80));
+        next.push_back(open(group.back()));
+      }
+      settle(3000);
+      const size_t jumbo = 8946;
+      for (int k = 0; k < 4; k++)
+        for (int j = 1; j <= 4; j++)
+          board.send(segment(group[size_t(k)], next[size_t(k)] + 100 + uint32_t(jumbo) * uint32_t(j - 1),
+                             filler(jumbo, rng)));
+      settle(20000);
+      bench.mac.mode = tb::Mac::Mode::kLineRate;
+      for (int k = 0; k < 4; k++) board.send(segment(group[size_t(k)], next[size_t(k)], filler(100, rng)));
+      for (int k = 0; k < 4; k++) next[size_t(k)] += 100 + uint32_t(jumbo) * 4;
+      for (int n = 0; n < 400; n++) {
+        size_t k = size_t(n % 4);
+        board.send(segment(group[k], next[k], filler(6, rng)));
+        next[k] += 6;
+      }
+      settle(60000);
+      bench.mac.mode = tb::Mac::Mode::kBurst;
+    }
+
+    finish_checks(bench, board, 2000000);
+    std::array<uint64_t, 64> values = bench.counters();
+    printf("frames %lu, VDT_PASS %lu, VDT_DROP_FAIL %lu, VDT_DROP_FRAME %lu, alerts %zu, s_axis stall cycles %lu\n",
+           (unsigned long)board.sent(), (unsigned long)values[38], (unsigned long)values[43],
+           (unsigned long)values[41], bench.ring.records.size(), (unsigned long)bench.mac.stall_cycles);
+  } catch (const std::exception& e) {
+    bench.failures.add(std::string("stopped: ") + e.what());
+  }
+  return finish(bench, "held");
+}
+
+// reset in the middle of a drain, then traffic offered from the first cycle after reset
+int test_held_reset(const Args& args) {
+  Bench bench(args.seed, args.watchdog, args.seconds);
+  mw::RuleSet rules = flow_rules();
+  mwc::Image image;
+  std::mt19937_64& rng = bench.rng;
+  try {
+    {
+      Scoreboard before(bench, hold_config(0));
+      if (!bring_up_rules(bench, rules, args.h3, tb::DramLayout(), image)) return finish(bench, "held-reset");
+      before.model().load_rules(image.rules);
+      bench.mac.mode = tb::Mac::Mode::kBurst;
+      for (int k = 0; k < 4; k++) {
+        TcpFlow f = random_flow(rng, 80);
+        before.send(tcp_frame(f, 60, rng, 0x02));
+        uint32_t s = f.seq;
+        for (int j = 1; j <= 4; j++) before.send(segment(f, s + 100 + 8946 * uint32_t(j - 1), filler(8946, rng)));
+        before.send(segment(f, s, filler(100, rng)));
+        for (int n = 0; n < 20; n++) before.send(segment(f, s + 100 + 4 * 8946 + 6 * uint32_t(n), filler(6, rng)));
+      }
+      // reset once the first re-injected frames are on their way
+      uint64_t start = bench.cycle();
+      while (bench.egress.frames.size() < 12 && bench.cycle() - start < 400000) bench.run(16);
+      if (bench.egress.frames.size() < 12) bench.failures.add("no drain under way before the reset");
+    }
+    bench.egress.frames.clear();
+    bench.ring.records.clear();
+    Scoreboard board(bench, hold_config(0));
+    bench.reset(10);
+    // a register access and a frame from the first cycle after reset; the frame's port has no
+    // header rule, so it does not matter whether it passes before the tables are written
+    uint32_t id = bench.read(tb::reg::kId);
+    if (id != 0x4D570001) bench.failures.add("ID register wrong in the first access after reset");
+    board.model().load_rules(image.rules);
+    TcpFlow early = random_flow(rng, 82);
+    board.send(tcp_frame(early, 60, rng, 0x02));
+    board.send(tcp_frame(early, 100, rng));
+    tb::DramLayout layout;
+    if (!bench.bring_up(layout, 400000)) return finish(bench, "held-reset");
+    bench.program(image.writes, (bench.read(tb::reg::kStatus) >> 2) & 1);
+    TcpFlow first = random_flow(rng, 80);
+    board.send(tcp_frame(first, 60, rng, 0x02));
+    uint32_t s = first.seq;
+    board.send(segment(first, s + 100, "needle-one-q7" + filler(87, rng)));
+    board.send(segment(first, s, filler(100, rng)));
+    for (int k = 0; k < 8; k++) {
+      TcpFlow f = random_flow(rng, 80);
+      board.send(tcp_frame(f, 60, rng, 0x02));
+      board.send(tcp_frame(f, 300, rng));
+    }
+    finish_checks(bench, board, 1000000);
+  } catch (const std::exception& e) {
+    bench.failures.add(std::string("stopped: ") + e.what());
+  }
+  return finish(bench, "held-reset");
+}
+
+// ---------------------------------------------------------------------------------------------
+// aging on the model's clock
+
+int test_aging(const Args& args) {
+  Bench bench(args.seed, args.watchdog, args.seconds);
+  mw::RuleSet rules = flow_rules();
+  mwc::Image image;
+  const uint32_t tick_cycles = 500, idle_ticks = 40, close_ticks = 10;
+  mw::Config config = hold_config(0);
+  config.idle_timeout = idle_ticks;
+  config.close_timeout = close_ticks;
+  Scoreboard board(bench, config);
+  std::mt19937_64& rng = bench.rng;
+  try {
+    tb::DramLayout layout;
+    layout.buckets_log2 = 9;
+    if (!bring_up_rules(bench, rules, args.h3, layout, image)) return finish(bench, "aging");
+    board.model().load_rules(image.rules);
+    bench.write(tb::reg::kTickDiv, tick_cycles);
+    bench.write(kIdleTimeout, idle_ticks);
+    bench.write(kCloseTimeout, close_ticks);
+    bench.write(kAgingRate, 256);  // the whole directory in two ticks
+    uint64_t tick_zero = bench.cycle();
+    auto now = [&]() { return (bench.cycle() - tick_zero) / tick_cycles; };
+    bench.mac.mode = tb::Mac::Mode::kBurst;
+    auto wait_ticks = [&](uint64_t ticks) {
+      uint64_t until = bench.cycle() + ticks * tick_cycles;
+      while (bench.cycle() < until) {
+        bench.run(64);
+        if (bench.top()->irq) bench.service_alerts();
+      }
+      board.advance(now());
+    };
+
+    // idle: A stops; B ends with FIN; C keeps sending every few ticks
+    TcpFlow a = random_flow(rng, 80), b = random_flow(rng, 80), c = random_flow(rng, 80);
+    for (TcpFlow* f : {&a, &b, &c}) board.send(tcp_frame(*f, 60, rng, 0x02));
+    for (TcpFlow* f : {&a, &b, &c}) board.send(tcp_frame(*f, 200, rng));
+    board.send(tcp_frame(b, 60, rng, 0x11));
+    board.advance(now());
+    // bucket pressure: flows of the same buckets as A miss while A is aged
+    mw_ref::FlowHashes ha = mw_ref::flow_hashes(ref_key(a), layout.buckets_log2);
+    std::vector<TcpFlow> neighbours;
+    while (neighbours.size() < 6) {
+      TcpFlow f = random_flow(rng, 80);
+      mw_ref::FlowHashes h = mw_ref::flow_hashes(ref_key(f), layout.buckets_log2);
+      if (h.bucket_a == ha.bucket_a || h.bucket_b == ha.bucket_a) neighbours.push_back(f);
+    }
+    for (int step = 0; step < 12; step++) {
+      wait_ticks(8);
+      board.send(tcp_frame(c, 100, rng));
+      if (step >= 4 && step < 10) board.send(tcp_frame(neighbours[size_t(step - 4)], 60, rng, 0x02));
+    }
+    // after 96 ticks A (idle 40) and B (closed 10) are gone and come back as new flows, whose
+    // planted content shows the restarted stream offset in the alert
+    std::string text = "..needle-one-q7..";
+    for (TcpFlow* f : {&a, &b}) {
+      std::vector<uint8_t> frame = tcp_frame(*f, 54 + text.size(), rng);
+      std::copy(text.begin(), text.end(), frame.begin() + 54);
+      board.send(frame);
+    }
+    {
+      std::vector<uint8_t> frame = tcp_frame(c, 54 + text.size(), rng);
+      std::copy(text.begin(), text.end(), frame.begin() + 54);
+      board.send(frame);
+    }
+    wait_ticks(4);
+
+    // a flow with a frame parked or in flight while its idle time runs out: these frames carry
+    // no content, so their verdicts and order are the same whether the visit removes the flow
+    // or not, and the model's timing of the visit does not matter
+    std::vector<TcpFlow> late;
+    for (int k = 0; k < 8; k++) {
+      late.push_back(random_flow(rng, 80));
+      board.send(tcp_frame(late.back(), 60, rng, 0x02));
+    }
+    wait_ticks(idle_ticks - 1);
+    for (int n = 0; n < 3; n++)
+      for (TcpFlow& f : late) board.send(tcp_frame(f, 80, rng));
+    finish_checks(bench, board, 400000);
+    std::array<uint64_t, 64> values = bench.counters();
+    printf("FLW_NEW %lu, FLW_MISS %lu, VDT_PASS %lu, alerts %zu\n", (unsigned long)values[12],
+           (unsigned long)values[11], (unsigned long)values[38], bench.ring.records.size());
+    if (values[12] < board.model().counters()[mw::evt::kFlwNew])
+      bench.failures.add("FLW_NEW " + std::to_string(values[12]) + " is below the model's " +
+                         std::to_string(board.model().counters()[mw::evt::kFlwNew]) + ": an idle flow was not aged");
+  } catch (const std::exception& e) {
+    bench.failures.add(std::string("stopped: ") + e.what());
+  }
+  return finish(bench, "aging");
+}
+
+// ---------------------------------------------------------------------------------------------
+// miss rate: 256-byte frames over 1M flows in the DRAM table, every one missing the cache
+
+struct TablePlacement {
+  int buckets_log2 = 19;
+  std::vector<uint8_t> fill;  // ways used per bucket
+  uint64_t stash = 0;
+};
+
+std::array<uint8_t, 64> directory_line(const std::vector<std::pair<uint32_t, uint32_t>>& ways) {
+  std::array<uint8_t, 64> line{};
+  auto put = [&](int bit, uint64_t value, int width) {
+    for (int i = 0; i < width; i++)
+      if ((value >> i) & 1) line[size_t((bit + i) / 8)] |= uint8_t(1u << ((bit + i) % 8));
+  };
+  for (size_t w = 0; w < ways.size(); w++) {
+    put(int(44 * w), 1, 1);
+    put(int(44 * w) + 1, ways[w].first, 32);
+    put(int(44 * w) + 33, ways[w].second, 11);
+  }
+  return line;
+}
+
+int test_missrate(const Args& args) {
+  Bench bench(args.seed, args.watchdog, args.seconds);
+  mw::Config config = spec_config();
+  Scoreboard board(bench, config);
+  try {
+    tb::DramLayout layout;
+    layout.buckets_log2 = 19;
+    mwc::Image image;
+    if (!bring_up_rules(bench, mw::RuleSet(), args.h3, layout, image, 4000000)) return finish(bench, "missrate");
+    board.model().load_rules(image.rules);
+
+    // 1M flows placed as mw_flw places them: the emptier candidate bucket, A on a tie
+    const uint32_t flow_count = 1u << 20;
+    uint32_t buckets = 1u << layout.buckets_log2;
+    std::vector<uint8_t> fill(buckets, 0);
+    struct Placed {
+      uint32_t index;
+      uint32_t fingerprint;
+      uint32_t set;
+    };
+    std::vector<TcpFlow> flows(flow_count);
+    std::vector<Placed> placed(flow_count);
+    std::vector<std::vector<std::pair<uint32_t, uint32_t>>> lines(buckets);
+    uint32_t unplaced = 0;
+    for (uint32_t i = 0; i < flow_count; i++) {
+      TcpFlow& f = flows[i];
+      f.src = 0x0A000000u | (i >> 8);
+      f.dst = 0x0B000000u | (i & 0xFF);
+      f.sport = uint16_t(1024 + (i * 7919u) % 60000);
+      f.dport = 80;
+      f.seq = uint32_t(bench.rng());
+      mw_ref::FlowHashes h = mw_ref::flow_hashes(ref_key(f), layout.buckets_log2);
+      uint32_t bucket = fill[h.bucket_b] < fill[h.bucket_a] ? h.bucket_b : h.bucket_a;
+      if (fill[bucket] == 4) {
+        placed[i].index = UINT32_MAX;
+        unplaced++;
+        continue;
+      }
+      placed[i] = Placed{bucket * 4 + fill[bucket], h.fingerprint, h.set};
+      lines[bucket].push_back({h.fingerprint, h.set});
+      fill[bucket]++;
+    }
+    printf("placed %u flows in %u buckets, %u left for the stash (not used)\n", flow_count - unplaced, buckets,
+           unplaced);
+
+    // the frames' flows, distinct and uniform over the table; their directory lines and
+    // contexts are written into DRAM as if the flows had been evicted before
+    int measured = args.frames ? args.frames : 12000;
+    int warm = 8192 + 2048;
+    std::vector<uint32_t> chosen;
+    std::set<uint32_t> taken;
+    while (int(chosen.size()) < warm + measured) {
+      uint32_t i = uint32_t(bench.rng() % flow_count);
+      if (placed[i].index == UINT32_MAX || !taken.insert(i).second) continue;
+      chosen.push_back(i);
+    }
+    for (uint32_t i : chosen) {
+      mw_ref::FlowHashes h = mw_ref::flow_hashes(ref_key(flows[i]), layout.buckets_log2);
+      for (uint32_t bucket : {h.bucket_a, h.bucket_b})
+        bench.dram.poke((layout.dir >> 6) + bucket, directory_line(lines[bucket]));
+      std::array<uint8_t, 64> beat{};
+      std::vector<uint32_t> words = mw_ref::key_words(ref_key(flows[i]));
+      for (size_t w = 0; w < words.size(); w++)
+        for (int b = 0; b < 4; b++)
+          if (w * 4 + size_t(b) < 38) beat[w * 4 + size_t(b)] |= uint8_t(words[w] >> (8 * b));
+      beat[297 / 8] |= uint8_t(1u << (297 % 8));  // valid
+      beat[508 / 8] |= uint8_t(1u << (508 % 8));  // listed, empty header list
+      uint64_t line = (layout.ctx >> 6) + uint64_t(placed[i].index) * 2;
+      bench.dram.poke(line, beat);
+      bench.dram.poke(line + 1, std::array<uint8_t, 64>{});
+    }
+
+    // warm the cache full, so every measured miss evicts and writes back
+    bench.mac.mode = tb::Mac::Mode::kLineRate;
+    for (int n = 0; n < warm; n++) board.send(tcp_frame(flows[chosen[size_t(n)]], 256, bench.rng));
+    drain(bench, board, 2000000);
+    uint64_t reads = bench.dram.read_beats, writes = bench.dram.write_beats;
+    std::array<uint64_t, 64> before = bench.counters();
+    bench.mac.stall_cycles = 0;
+    bench.mac.frames_sent = 0;
+    uint64_t samples = 0, in_use = 0, peak = 0;
+    bench.on_cycle = [&]() {
+      if (bench.cycle() % 8) return;
+      size_t ids = bench.dram.read_ids();
+      in_use += ids;
+      peak = std::max<uint64_t>(peak, ids);
+      samples++;
+    };
+    for (int n = warm; n < warm + measured; n++) board.send(tcp_frame(flows[chosen[size_t(n)]], 256, bench.rng));
+    uint64_t start = bench.cycle();
+    while (!bench.mac.idle() && bench.cycle() - start < 4000000) bench.run(64);
+    uint64_t span = bench.mac.last_beat_cycle - bench.mac.first_beat_cycle + 1;
+    uint64_t moved = (bench.dram.read_beats - reads + bench.dram.write_beats - writes) * 64;
+    bench.on_cycle = nullptr;
+    drain(bench, board, 2000000);
+    board.check_missing();
+    std::array<uint64_t, 64> values = bench.counters();
+    double mpps = double(bench.mac.frames_sent) / (double(span) * 2.5e-9) / 1e6;
+    double gbps = double(moved) / (double(span) * 2.5e-9) / 1e9;
+    uint64_t misses = values[11] - before[11], hits = values[10] - before[10];
+    printf("%lu frames in %lu cycles, %lu s_axis stall cycles, FLW_MISS %lu, FLW_HIT %lu, FLW_EVICT %lu\n",
+           (unsigned long)bench.mac.frames_sent, (unsigned long)span, (unsigned long)bench.mac.stall_cycles,
+           (unsigned long)misses, (unsigned long)hits, (unsigned long)(values[14] - before[14]));
+    printf("RESULT miss_rate_mpps %.2f Mpps (line rate 45.29)\n", mpps);
+    printf("RESULT miss_stall_cycles %lu cycles\n", (unsigned long)bench.mac.stall_cycles);
+    printf("RESULT miss_handlers_mean %.1f handlers (read IDs outstanding, peak %lu)\n",
+           samples ? double(in_use) / double(samples) : 0.0, (unsigned long)peak);
+    printf("RESULT miss_dram_gbytes %.2f GB/s (of 17.9)\n", gbps);
+    if (hits) bench.failures.add(std::to_string(hits) + " measured frames hit the cache");
+    if (bench.mac.stall_cycles) bench.failures.add("s_axis_tready was low for " + std::to_string(bench.mac.stall_cycles) +
+                                                   " cycles: the miss target is line rate with no stall");
+    if (mpps < 45.29 * 0.99) bench.failures.add("below line rate");
+    if (values[38] != board.passes()) bench.failures.add("VDT_PASS differs from the frames sent");
+  } catch (const std::exception& e) {
+    bench.failures.add(std::string("stopped: ") + e.what());
+  }
+  return finish(bench, "missrate");
+}
+
+// ---------------------------------------------------------------------------------------------
+// design-review cases
+
+// DR-1: jumbo frames of new flows park behind a stalled DRAM and fill the packet buffer, then a
+// frame of a cached flow arrives
+int test_dr1(const Args& args) {
+  Bench bench(args.seed, args.watchdog, args.seconds);
+  Scoreboard board(bench, spec_config());
+  try {
+    mwc::Image image;
+    if (!bring_up_rules(bench, flow_rules(), args.h3, tb::DramLayout(), image)) return finish(bench, "dr1");
+    board.model().load_rules(image.rules);
+    bench.mac.mode = tb::Mac::Mode::kBurst;
+    TcpFlow cached = random_flow(bench.rng, 80);
+    board.send(tcp_frame(cached, 60, bench.rng, 0x02));
+    drain(bench, board, 100000);
+    bench.dram.latency = 30000;
+    for (int k = 0; k < 130; k++) {
+      TcpFlow f = random_flow(bench.rng, 80);
+      board.send(tcp_frame(f, 9000, bench.rng));
+    }
+    board.send(tcp_frame(cached, 200, bench.rng));
+    bench.run(20000);
+    bench.dram.latency = 160;
+    finish_checks(bench, board, 2000000);
+  } catch (const std::exception& e) {
+    bench.failures.add(std::string("stopped: ") + e.what());
+  }
+  return finish(bench, "dr1");
+}
+
+// DR-3: fill the configured table to a load of one half with no table-full event
+int test_dr3(const Args& args) {
+  Bench bench(args.seed, args.watchdog, args.seconds);
+  Scoreboard board(bench, spec_config());
+  try {
+    mwc::Image image;
+    tb::DramLayout layout;
+    layout.buckets_log2 = 10;
+    if (!bring_up_rules(bench, mw::RuleSet(), args.h3, layout, image)) return finish(bench, "dr3");
+    board.model().load_rules(image.rules);
+    bench.mac.mode = tb::Mac::Mode::kLineRate;
+    int flows = 2 << layout.buckets_log2;
+    for (int k = 0; k < flows; k++) {
+      TcpFlow f = random_flow(bench.rng, 80);
+      board.send(tcp_frame(f, 60, bench.rng, 0x02));
+    }
+    drain(bench, board, 2000000);
+    board.check_missing();
+    std::array<uint64_t, 64> values = bench.counters();
+    printf("RESULT dr3_flows %d flows, FLW_NEW %lu, FLW_TABLE_FULL %lu, FLW_STASH %lu\n", flows,
+           (unsigned long)values[12], (unsigned long)values[13], (unsigned long)values[17]);
+    if (values[13]) bench.failures.add("table-full events at load one half");
+    if (values[12] != uint64_t(flows)) bench.failures.add("FLW_NEW differs from the flows sent");
+  } catch (const std::exception& e) {
+    bench.failures.add(std::string("stopped: ") + e.what());
+  }
+  return finish(bench, "dr3");
+}
+
+// DR-5: 8,192 cached flows, four in each set, each with one matched content in its set; then a
+// round of 64-byte frames completing a two-content rule at line rate
+int test_dr5(const Args& args) {
+  Bench bench(args.seed, args.watchdog, args.seconds);
+  mw::RuleSet rules;
+  auto content = [&](uint32_t id, const std::string& text) {
+    mw::Content c;
+    c.id = id;
+    c.bytes.assign(text.begin(), text.end());
+    c.anchor_class = 4;
+    rules.contents[id] = c;
+  };
+  content(1, "q7x!");
+  content(2, "z4y?");
+  rules.headers[0] = mw::HeaderRule();
+  mw::Rule both;
+  both.id = 1;
+  both.action = mw::kVerdictPass | mw::kActionAlert;
+  both.contents = {mw::ContentRef{1}, mw::ContentRef{2}};
+  rules.rules[1] = both;
+  Scoreboard board(bench, spec_config());
+  try {
+    mwc::Image image;
+    bench.ring.size_log2 = 14;
+    if (!bring_up_rules(bench, rules, args.h3, tb::DramLayout(), image)) return finish(bench, "dr5");
+    board.model().load_rules(image.rules);
+    std::map<uint32_t, int> per_set;
+    std::vector<TcpFlow> flows;
+    while (flows.size() < 8192) {
+      TcpFlow f = random_flow(bench.rng, 80);
+      uint32_t set = mw_ref::cache_set(mw_ref::flow_hash1(ref_key(f)));
+      if (per_set[set] >= 4) continue;
+      per_set[set]++;
+      flows.push_back(f);
+    }
+    bench.mac.mode = tb::Mac::Mode::kLineRate;
+    for (TcpFlow& f : flows) {
+      board.send(segment(f, f.seq, "q7x!.."));
+      f.seq += 6;
+    }
+    drain(bench, board, 3000000);
+    bench.mac.stall_cycles = 0;
+    bench.mac.frames_sent = 0;
+    size_t from = board.matched_.size();
+    uint64_t first_id = board.sent();
+    for (TcpFlow& f : flows) {
+      board.send(segment(f, f.seq, "z4y?.."));
+      f.seq += 6;
+    }
+    drain(bench, board, 3000000);
+    board.check_missing();
+    board.check_alerts();
+    uint64_t worst = 0;
+    for (size_t i = from; i < board.matched_.size(); i++) {
+      uint64_t id = board.matched_[i].first;
+      if (id < first_id) continue;
+      worst = std::max(worst, bench.egress.frames[board.matched_[i].second].first_cycle - bench.mac.end_cycle[id]);
+    }
+    uint64_t span = bench.mac.last_beat_cycle - bench.mac.first_beat_cycle + 1;
+    printf("RESULT dr5_mpps %.2f Mpps\n", double(bench.mac.frames_sent) / (double(span) * 2.5e-9) / 1e6);
+    printf("RESULT dr5_stall_cycles %lu cycles\n", (unsigned long)bench.mac.stall_cycles);
+    printf("RESULT dr5_latency_max %lu cycles\n", (unsigned long)worst);
+    if (bench.mac.stall_cycles) bench.failures.add("s_axis_tready low at line rate with 8,192 cached flows");
+    if (worst > 256) bench.failures.add("verdict latency above 256 cycles");
+    std::array<uint64_t, 64> values = bench.counters();
+    if (values[11] > 8192) bench.failures.add("misses in the second round: FLW_MISS " + std::to_string(values[11]));
+  } catch (const std::exception& e) {
+    bench.failures.add(std::string("stopped: ") + e.what());
+  }
+  return finish(bench, "dr5");
+}
+
+// DR-8: twelve flows whose two candidate buckets are the same pair, interleaved, order per flow
+int test_dr8(const Args& args) {
+  Bench bench(args.seed, args.watchdog, args.seconds);
+  Scoreboard board(bench, spec_config());
+  try {
+    mwc::Image image;
+    tb::DramLayout layout;
+    layout.buckets_log2 = 9;
+    if (!bring_up_rules(bench, flow_rules(), args.h3, layout, image)) return finish(bench, "dr8");
+    board.model().load_rules(image.rules);
+    std::vector<TcpFlow> flows;
+    uint32_t low = 0, high = 0;
+    while (flows.size() < 12) {
+      TcpFlow f = random_flow(bench.rng, 80);
+      mw_ref::FlowHashes h = mw_ref::flow_hashes(ref_key(f), layout.buckets_log2);
+      uint32_t a = std::min(h.bucket_a, h.bucket_b), b = std::max(h.bucket_a, h.bucket_b);
+      if (a == b) continue;
+      if (flows.empty()) {
+        low = a;
+        high = b;
+      } else if (a != low || b != high) {
+        continue;
+      }
+      flows.push_back(f);
+    }
+    printf("12 flows share buckets %u and %u\n", low, high);
+    bench.mac.mode = tb::Mac::Mode::kLineRate;
+    bench.egress.ready_probability = args.ready;
+    for (TcpFlow& f : flows) board.send(tcp_frame(f, 60, bench.rng, 0x02));
+    for (int round = 0; round < 6; round++)
+      for (TcpFlow& f : flows) board.send(tcp_frame(f, 64 + bench.rng() % 200, bench.rng));
+    finish_checks(bench, board, 1000000);
+  } catch (const std::exception& e) {
+    bench.failures.add(std::string("stopped: ") + e.what());
+  }
+  return finish(bench, "dr8");
+}
+
+// DR-10: 64-byte frames of cached flows, each completing a content listed by 16 rules
+int test_dr10(const Args& args) {
+  Bench bench(args.seed, args.watchdog, args.seconds);
+  mw::RuleSet rules;
+  mw::Content c;
+  c.id = 1;
+  std::string text = "wx4!";
+  c.bytes.assign(text.begin(), text.end());
+  c.anchor_class = 4;
+  rules.contents[1] = c;
+  rules.headers[0] = mw::HeaderRule();
+  for (uint32_t r = 1; r <= 16; r++) {
+    mw::Rule rule;
+    rule.id = r;
+    rule.action = mw::kVerdictPass;
+    rule.contents = {mw::ContentRef{1}};
+    rules.rules[r] = rule;
+  }
+  Scoreboard board(bench, spec_config());
+  try {
+    mwc::Image image;
+    if (!bring_up_rules(bench, rules, args.h3, tb::DramLayout(), image)) return finish(bench, "dr10");
+    board.model().load_rules(image.rules);
+    std::vector<TcpFlow> flows = make_flows(64, bench.rng);
+    bench.mac.mode = tb::Mac::Mode::kBurst;
+    for (TcpFlow& f : flows) board.send(tcp_frame(f, 60, bench.rng, 0x02));
+    drain(bench, board, 200000);
+    bench.mac.mode = tb::Mac::Mode::kLineRate;
+    bench.mac.stall_cycles = 0;
+    bench.mac.frames_sent = 0;
+    int count = args.frames ? args.frames : 3000;
+    for (int n = 0; n < count; n++) {
+      TcpFlow& f = flows[size_t(n) % flows.size()];
+      board.send(segment(f, f.seq, "wx4!.."));
+      f.seq += 6;
+    }
+    finish_checks(bench, board, 2000000);
+    uint64_t span = bench.mac.last_beat_cycle - bench.mac.first_beat_cycle + 1;
+    double mpps = double(bench.mac.frames_sent) / (double(span) * 2.5e-9) / 1e6;
+    std::array<uint64_t, 64> values = bench.counters();
+    printf("RESULT dr10_mpps %.2f Mpps (64-byte line rate 148.8)\n", mpps);
+    printf("RESULT dr10_checks_per_frame %.2f checks\n", double(values[35]) / double(board.sent()));
+  } catch (const std::exception& e) {
+    bench.failures.add(std::string("stopped: ") + e.what());
+  }
+  return finish(bench, "dr10");
+}
+
+// returns -1 for a test name that is not one of these
+int run(const Args& args) {
+  if (args.test == "ooo") return test_ooo(args);
+  if (args.test == "held") return test_held(args);
+  if (args.test == "held-reset") return test_held_reset(args);
+  if (args.test == "aging") return test_aging(args);
+  if (args.test == "missrate") return test_missrate(args);
+  if (args.test == "dr1") return test_dr1(args);
+  if (args.test == "dr3") return test_dr3(args);
+  if (args.test == "dr5") return test_dr5(args);
+  if (args.test == "dr8") return test_dr8(args);
+  if (args.test == "dr10") return test_dr10(args);
+  return -1;
+}
+
+}  // namespace flow_tests
