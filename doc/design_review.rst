@@ -27,7 +27,8 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - mw_prs reserves cells for the whole frame before its first beat, and the unused ones
        return at END. The last 36 cells are kept for re-injected frames.
      - ``test-pbf`` (reservations never exceeded, reserve kept), bound checker
-       ``mw_pbf_chk``. Top-level test with DRAM stalled: not yet run.
+       ``mw_pbf_chk``. ``test-top-dr1`` (130 jumbo frames behind a DRAM stalled for 30,000
+       cycles, then a hit frame).
    * - DR-2
      - New MAC frames overtake re-injected held frames. One swap in a line-rate flow of
        1,518-byte frames: P4 to P8 arrive during the 250-cycle re-injection round trip, are
@@ -35,8 +36,8 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - high
      - Draining flows. MAC packets of a draining flow park while re-injected frames pass, and
        packets already past mw_flw wait in mw_tro's deferred queue.
-     - Murphi message model (``make model``). Top-level reorder test: not yet run (held
-       segments not built).
+     - Murphi message model (``make model``). ``test-top-ooo``, ``test-top-held``: not yet
+       passed (held segments off at the top).
    * - DR-3
      - Four-way buckets at load one half turn away 3.8% of flows, about 157,600 at 4M.
      - high
@@ -45,14 +46,15 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - C++ table run (``test-dr3``): 4M flows at 2^21 buckets fill with no table-full event
        and 56 stash entries (one choice: 3.75% of flows without a way). With flows replaced
        oldest first, the stash fills and 0.21% of new flows are table full (listed in
-       ``known_issues.rst``). RTL fill test: not yet run.
+       ``known_issues.rst``). ``test-top-dr3`` fills 1,024 buckets with 2,048 flows.
    * - DR-4
      - Aging rewrites a directory line outside the bucket lock and loses a flow inserted in
        between. It also reads a stale tick for a flow whose EVICT is in flight.
      - high
      - Aging owns the bucket through its miss handler for the whole visit. A flow with an
        EVICT in flight counts as cached.
-     - Murphi message model. Top-level aging test: not yet run (aging not built).
+     - Murphi message model (``msg_aging``, ``msg_wait_aging``). ``test-top-aging``: not yet
+       passed (aging not built).
    * - DR-5
      - A shared pool of 1,024 sets is far smaller than the 8,192-slot cache, and nearly every
        packet's first check waits for DRAM.
@@ -60,7 +62,7 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - One set per cache slot on chip, filled from a staging buffer at FILL and written back
        at EVICT.
      - ``test-top-evict`` (the tail and a two-content set survive the trip through DRAM).
-       Top-level test with 8,192 cached flows, one matched content each: not yet run.
+       ``test-top-dr5`` (8,192 cached flows, one matched content each, outside ``make test``).
    * - DR-6
      - The candidate queue and the payload ring deadlock: string 'A' x 100 and a segment of
        1,000 'A' bytes fill the queue, and its head waits for bytes only new beats deliver.
@@ -84,7 +86,8 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
        another flow's handler gets its own handler, which waits in allocation order. The plan's
        hand-over gives back the buckets of flows still parked on it, and a later frame of such
        a flow starts a second handler (Murphi run ``cex_handover``).
-     - Murphi message model (``msg_collide``, ``cex_handover``), ``test-flw`` collision runs.
+     - Murphi message model (``msg_collide``, ``cex_handover``), ``test-flw`` collision runs,
+       ``test-top-dr8`` (twelve flows on one bucket pair).
    * - DR-9
      - A content shared by 135 rules with one header ID costs 135 checks.
      - high
@@ -97,7 +100,7 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - medium
      - None. The line-rate target is for benign traffic. The specification states the check
        rate and its limit.
-     - Worst-case throughput measurement: not yet run.
+     - ``test-top-dr10`` measures it (README results).
    * - DR-11
      - 1 MiB cannot be built from 1R1W register files, and one single-port RAM needs 1.12
        accesses a cycle at 64 bytes.
@@ -138,16 +141,18 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
        neither: a draining flow keeps its slot, so they never park. A miss without a handler
        parks on the wait list, so the mw_flw input never waits.
      - Murphi message model (``msg_drain``, ``cex_credit`` finds the deadlock with a one-entry
-       park buffer), ``test-prs`` park phase. Top-level test: not yet run (held segments not
-       built).
+       park buffer, ``msg_wait_park`` and ``msg_wait_slot`` pass with the wait list, and
+       ``cex_admit`` finds the deadlock of a miss waiting at the input for a handler),
+       ``test-prs`` park phase. ``test-top-held-park``: not yet passed (held segments off at
+       the top).
    * - DR-16
      - The segment that closes a gap ends with a MAC error. The drain started at its START,
        nothing is committed, no re-injection follows, and the flow drains forever.
      - high
      - A drain starts only at the good END of the segment that closes the gap. A bad END
        starts nothing, so there is no drain to cancel.
-     - Murphi message model (``msg_bad``, ``cex_goodend`` finds the stuck drain). Top-level
-       test: not yet run (held segments not built).
+     - Murphi message model (``msg_bad``, ``cex_goodend`` finds the stuck drain).
+       ``test-top-held``: not yet passed (held segments off at the top).
    * - DR-17
      - One offset per matched content misses positional rules. A at 0 and 500, B at 506:
        keeping the first A misses "B within 10 after A", keeping the last misses "A in the
@@ -164,7 +169,7 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - mw_flw writes zero to the whole configured directory after ``FLOW_START`` and keeps
        ingress closed until the last write response.
      - Murphi message model (``msg_reset``, ``cex_sweep`` finds the stale entry), ``test-flw``
-       reset-during-sweep run. Top-level reset test: not yet run.
+       reset-during-sweep run, ``test-top-held-reset`` (reset in mid-drain).
    * - DR-19
      - A slot is chosen as victim while a packet of its flow is between mw_flw and mw_tro's
        drain decision. The deferred packet is later scanned with the new flow's context.
@@ -172,7 +177,8 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - A slot is not a victim while its in-flight count (lookup to mw_tro's decision) is not
        zero or its flow is draining. mw_tro sends drain marks and in-flight decrements on one
        ordered channel. Not built yet, because mw_tro defers no packet until drains exist.
-     - Murphi message model (``msg_drain``, ``cex_inflight`` finds it). RTL test: not yet run.
+     - Murphi message model (``msg_drain``, ``cex_inflight`` finds it). ``test-top-held``:
+       not yet passed (drains off at the top).
    * - DR-20
      - A miss handler gives its buckets back before the B response of its directory write. A
        second flow reads the old line and takes the same way, so two flows share a flow index.

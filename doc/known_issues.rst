@@ -27,6 +27,24 @@ Known failures
        each directory way to hold its flow's other bucket and moves a context in DRAM, so it
        is a format change that is not made. Neither move-back nor relocation is built in
        mw_flw, because flows leave the directory only through aging, which is not built.
+   * - ``test-top-ooo``
+     - Held segments are off at the top (mw_tro's ``HOLD`` is 0), so an out-of-order segment
+       takes the fail mode at once. The model holds it and re-injects it when the gap closes,
+       so verdicts, matches and egress order per flow differ (47 fail-closed drops where the
+       model expects none, seed 21).
+   * - ``test-top-held``
+     - Held segments, drains and the in-flight guard are off at the top (``HOLD`` and
+       ``DRAINS`` are 0). The directed cases of DR-16 and DR-19, the fifth held segment,
+       eviction with held segments and the held-copy cases see the immediate fail mode.
+   * - ``test-top-held-timeout``
+     - The hold timeout (FLUSH of a flow's held segments) is not built.
+   * - ``test-top-held-park``
+     - Held segments are off at the top, so the four flows' jumbo frames pass at once as
+       discontinuities and leave ahead of the gap closers that the model scans first. The
+       full-park-buffer case of DR-15 is therefore not yet reached at the top.
+   * - ``test-top-aging``
+     - Aging is not built, so a flow idle past ``IDLE_TIMEOUT`` or ``CLOSE_TIMEOUT`` is not
+       removed and its next frame continues the old stream.
 
 Features not built
 ------------------
@@ -98,6 +116,36 @@ Weaknesses
 
    * - Item
      - Reason and current behaviour
+   * - Held-segment readings of the model
+     - The model follows ``mw_tro.rst`` where it speaks (a copy inside a held segment is old,
+       a segment at next is scanned only up to a held segment it runs into, a 64 KiB window,
+       16,384 holding flows). Where it is silent, the model re-injects every held segment
+       that a fail-open segment has left behind next, and a hold timeout decides all of the
+       flow's held segments in sequence order with the fail mode for those beyond next.
+   * - Held-segment counters at the top
+     - With held segments the top-level tests compare the frame, verdict, match and alert
+       counters, and not the ordering and header counters, whose counts for held and
+       re-injected frames are not specified yet.
+   * - Four drains at once
+     - mw_tro drains at most four flows at once, and a drain that finds no free entry waits
+       for a later frame of its flow, which a model without timing cannot predict.
+       ``test-top-ooo`` therefore interleaves four flows at a time.
+   * - Pool of held segments full
+     - The case of the 16,385th flow that wants to hold a segment is checked in the model
+       (``test-model``) but not at the top, where it needs 16,385 flows with a gap each.
+   * - Aging timing at the top
+     - The model does not know the tick phase or the order of aging visits, so
+       ``test-top-aging`` keeps every flow well clear of its timeout and checks flows that
+       arrive as their idle time runs out only with frames whose outcome is the same either
+       way.
+   * - Reassembly cross-check of overlaps into early segments
+     - The generator gives no overlapping copy to a segment sent ahead of its predecessor.
+       There the design keeps the held copy's bytes (first copy wins) and tshark keeps the
+       predecessor's, so the two cannot be compared. The model test covers the design's rule.
+   * - Handlers in use in the miss-rate run
+     - The harness sees no handler state, so ``test-top-missrate`` reports the DRAM read IDs
+       with a burst outstanding, which counts handlers waiting for a directory line or a
+       context and misses those in other states.
    * - Runs of one repeated byte against a self-anchoring string
      - Every byte of the run is a candidate ('A' x 100 against a run of 'A'), so mw_ver
        verifies a few bytes a cycle and stalls mw_anc. Every match is reported.

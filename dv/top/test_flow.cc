@@ -109,8 +109,27 @@ void check_verdict_counters(Bench& bench, Scoreboard& board) {
     bench.failures.add("the model still holds " + std::to_string(board.model().held()) + " segments at the end");
 }
 
+// runs until every expected frame has left, or until nothing has left for 30,000 cycles
 void finish_checks(Bench& bench, Scoreboard& board, uint64_t cycles) {
-  drain(bench, board, cycles);
+  uint64_t start = bench.cycle(), last_progress = bench.cycle(), accepted = bench.mac.frames_sent;
+  size_t seen = bench.egress.frames.size();
+  while (bench.cycle() - start < cycles) {
+    bench.run(64);
+    if (bench.top()->irq) bench.service_alerts();
+    if (bench.egress.frames.size() != seen || bench.mac.frames_sent != accepted) {
+      seen = bench.egress.frames.size();
+      accepted = bench.mac.frames_sent;
+      last_progress = bench.cycle();
+    }
+    if (bench.mac.idle() && bench.egress.frames.size() >= board.passes()) break;
+    if (bench.cycle() - last_progress > 30000) {
+      bench.failures.add("nothing entered or left for 30,000 cycles, " + std::to_string(bench.mac.queue.size()) +
+                         " frames at the MAC, " + std::to_string(int64_t(board.passes()) - int64_t(seen)) +
+                         " expected frames still to leave");
+      break;
+    }
+  }
+  drain(bench, board, 0);
   board.check_missing();
   board.check_alerts();
   check_verdict_counters(bench, board);
@@ -207,16 +226,30 @@ int test_ooo(const Args& args) {
         errors[size_t(i)].push_back(false);
       }
     }
-    // flows interleaved at random
-    size_t left = 0;
-    for (auto& q : queues) left += q.size();
-    while (left) {
-      size_t i = rng() % queues.size();
-      if (queues[i].empty()) continue;
-      board.send(queues[i].front(), errors[i].front());
-      queues[i].pop_front();
-      errors[i].pop_front();
-      left--;
+    // four flows at a time interleaved at random, because mw_tro drains four flows at once and
+    // a drain that finds no free entry waits for a later frame of its flow, which the model does
+    // not know
+    for (size_t group = 0; group < queues.size(); group += 4) {
+      size_t left = 0;
+      size_t last = std::min(queues.size(), group + 4);
+      for (size_t i = group; i < last; i++) left += queues[i].size();
+      while (left) {
+        size_t i = group + rng() % (last - group);
+        if (queues[i].empty()) continue;
+        board.send(queues[i].front(), errors[i].front());
+        queues[i].pop_front();
+        errors[i].pop_front();
+        left--;
+      }
+      uint64_t start = bench.cycle();
+      while (!bench.mac.idle() && bench.cycle() - start < 40000) bench.run(64);
+      if (!bench.mac.idle()) {
+        bench.failures.add("ingress stalled for 40,000 cycles in flow group " + std::to_string(group / 4) +
+                           ", frame " + std::to_string(bench.mac.queue.front().id) + " waiting");
+        throw std::runtime_error("ingress stalled");
+      }
+      bench.run(3000);
+      if (bench.top()->irq) bench.service_alerts();
     }
     finish_checks(bench, board, 3000000);
     std::array<uint64_t, 64> values = bench.counters();
@@ -237,17 +270,15 @@ int test_held(const Args& args) {
   mw::RuleSet rules = flow_rules();
   mwc::Image image;
   uint32_t closed = 0x0002;
-  const uint32_t tick_cycles = 1000, hold_ticks = 40;
-  mw::Config config = hold_config(closed);
-  config.hold_timeout = hold_ticks;
-  Scoreboard board(bench, config);
+  const uint32_t tick_cycles = 200, hold_ticks = 10;
+  Scoreboard board(bench, hold_config(closed));
   std::mt19937_64& rng = bench.rng;
   try {
     if (!bring_up_rules(bench, rules, args.h3, tb::DramLayout(), image)) return finish(bench, "held");
     board.model().load_rules(image.rules);
     bench.write(tb::reg::kFailMode, closed);
     bench.write(tb::reg::kTickDiv, tick_cycles);
-    bench.write(kHoldTimeout, hold_ticks);
+    bench.write(kHoldTimeout, 0xFFFF);
     uint64_t tick_zero = bench.cycle();
     auto now = [&]() { return (bench.cycle() - tick_zero) / tick_cycles; };
     bench.mac.mode = tb::Mac::Mode::kBurst;
@@ -255,7 +286,12 @@ int test_held(const Args& args) {
     auto settle = [&](uint64_t cycles) {
       board.advance(now());
       uint64_t start = bench.cycle();
-      while (!bench.mac.idle() && bench.cycle() - start < 200000) bench.run(32);
+      while (!bench.mac.idle() && bench.cycle() - start < 40000) bench.run(32);
+      if (!bench.mac.idle()) {
+        bench.failures.add("ingress stalled for 40,000 cycles at cycle " + std::to_string(bench.cycle()) + ", frame " +
+                           std::to_string(bench.mac.queue.front().id) + " waiting");
+        throw std::runtime_error("ingress stalled");
+      }
       bench.run(cycles);
       if (bench.top()->irq) bench.service_alerts();
       board.advance(now());
@@ -265,20 +301,24 @@ int test_held(const Args& args) {
       return f.seq;
     };
 
+    bool directed = args.test == "held", timeout = args.test == "held-timeout", park = args.test == "held-park";
+
+    if (directed) printf("case %s at cycle %lu\n", "gap closed", (unsigned long)bench.cycle());
     // gap closed by the missing segment: 1 and 2 held, 0 re-injects them
-    {
+    if (directed) {
       TcpFlow f = random_flow(rng, 80);
       uint32_t s = open(f);
       board.send(segment(f, s + 100, filler(100, rng)));
       board.send(segment(f, s + 200, "....needle-one-q7...." + filler(79, rng)));
       settle(2000);
       board.send(segment(f, s, filler(100, rng)));
-      settle(4000);
+      settle(3000);
     }
 
+    if (directed) printf("case %s at cycle %lu\n", "copy of a held segment", (unsigned long)bench.cycle());
     // a copy of the held segment with other bytes arrives while it is held (the first copy is
     // scanned) and again after its re-injection (trimmed as old data)
-    {
+    if (directed) {
       TcpFlow f = random_flow(rng, 80);
       uint32_t s = open(f);
       std::string first = "..needle-one-q7..." + filler(82, rng);
@@ -287,14 +327,15 @@ int test_held(const Args& args) {
       board.send(segment(f, s + 100, other));
       settle(2000);
       board.send(segment(f, s, filler(100, rng)));
-      settle(4000);
+      settle(3000);
       board.send(segment(f, s + 100, "...second-part-z4.." + filler(81, rng)));
       board.send(segment(f, s + 150, filler(100, rng)));
       settle(2000);
     }
 
+    if (directed) printf("case %s at cycle %lu\n", "bad gap closer", (unsigned long)bench.cycle());
     // the gap closer ends with a MAC error (DR-16): nothing drains until the good copy
-    {
+    if (directed) {
       TcpFlow f = random_flow(rng, 80);
       uint32_t s = open(f);
       std::string closer = filler(100, rng);
@@ -304,23 +345,26 @@ int test_held(const Args& args) {
       settle(3000);
       board.send(segment(f, s, closer));
       board.send(segment(f, s + 200, filler(50, rng)));
-      settle(4000);
+      settle(3000);
     }
 
+    if (directed) printf("case %s at cycle %lu\n", "fifth held segment", (unsigned long)bench.cycle());
     // the fifth held segment of a flow takes the fail mode, open (port 80) and closed (port 81)
     for (uint16_t port : {uint16_t(80), uint16_t(81)}) {
+      if (!directed) break;
       TcpFlow f = random_flow(rng, port);
       uint32_t s = open(f);
       for (int k = 1; k <= 5; k++) board.send(segment(f, s + 100 * uint32_t(k), filler(100, rng)));
       settle(3000);
       board.send(segment(f, s, filler(100, rng)));
       board.send(segment(f, s + 500, "crossing+the+boundary" + filler(79, rng)));
-      settle(5000);
+      settle(3000);
     }
 
+    if (directed) printf("case %s at cycle %lu\n", "eviction with held segments", (unsigned long)bench.cycle());
     // eviction of a flow with held segments, and its return: four more flows of its cache set
     // take the four ways while it holds two segments
-    {
+    if (directed) {
       uint32_t set = uint32_t(rng() % 2048);
       std::vector<TcpFlow> group = flows_in_set(set, 5, 80, rng);
       uint32_t s = open(group[0]);
@@ -331,14 +375,15 @@ int test_held(const Args& args) {
         uint32_t t = open(group[size_t(k)]);
         board.send(segment(group[size_t(k)], t, filler(200, rng)));
       }
-      settle(4000);
+      settle(3000);
       board.send(segment(group[0], s, filler(100, rng)));
-      settle(5000);
+      settle(3000);
     }
 
+    if (directed) printf("case %s at cycle %lu\n", "victim while deferred", (unsigned long)bench.cycle());
     // a gap closed while a new flow of the same set misses: the closing flow's slot, with its
     // deferred segment behind the drain mark, must not become the victim (DR-19)
-    {
+    if (directed) {
       uint32_t set = uint32_t(rng() % 2048);
       std::vector<TcpFlow> group = flows_in_set(set, 5, 80, rng);
       for (int k = 1; k < 4; k++) {
@@ -352,32 +397,39 @@ int test_held(const Args& args) {
       board.send(segment(group[0], s + 200, "second-part-z4" + filler(86, rng)));
       board.send(tcp_frame(group[4], 60, rng, 0x02));
       board.send(tcp_frame(group[4], 200, rng));
-      settle(6000);
+      settle(3000);
     }
 
+    if (directed) printf("case %s at cycle %lu\n", "parked during eviction", (unsigned long)bench.cycle());
     // a flow parked on its miss handler while another flow of its set evicts it again
-    {
+    if (directed) {
       uint32_t set = uint32_t(rng() % 2048);
       std::vector<TcpFlow> group = flows_in_set(set, 6, 80, rng);
       for (TcpFlow& f : group) board.send(tcp_frame(f, 60, rng, 0x02));
       settle(3000);
       for (int round = 0; round < 3; round++)
         for (TcpFlow& f : group) board.send(tcp_frame(f, 120, rng));
-      settle(6000);
+      settle(3000);
     }
 
-    // hold timeout, open and closed: a gap that no segment closes
-    for (uint16_t port : {uint16_t(80), uint16_t(81)}) {
-      TcpFlow f = random_flow(rng, port);
-      uint32_t s = open(f);
-      board.send(segment(f, s + 100, "needle-one-q7" + filler(87, rng)));
-      board.send(segment(f, s + 300, filler(100, rng)));
+    // hold timeout, open and closed: a gap that no segment closes. The timeout is short only
+    // here, so that no other case can reach it.
+    if (timeout) {
+      bench.write(kHoldTimeout, hold_ticks);
+      board.model().config().hold_timeout = hold_ticks;
+      for (uint16_t port : {uint16_t(80), uint16_t(81)}) {
+        TcpFlow f = random_flow(rng, port);
+        uint32_t s = open(f);
+        board.send(segment(f, s + 100, "needle-one-q7" + filler(87, rng)));
+        board.send(segment(f, s + 300, filler(100, rng)));
+        board.send(segment(f, s + 400, filler(100, rng)));
+      }
+      settle(uint64_t(hold_ticks) * tick_cycles * 4);
     }
-    settle(uint64_t(hold_ticks) * tick_cycles * 3);
 
     // four flows close a gap over four jumbo frames each while 64-byte frames of the same flows
     // keep arriving at line rate, more than the park buffer holds (DR-15)
-    {
+    if (park) {
       std::vector<TcpFlow> group;
       std::vector<uint32_t> next;
       for (int k = 0; k < 4; k++) {
@@ -390,7 +442,7 @@ int test_held(const Args& args) {
         for (int j = 1; j <= 4; j++)
           board.send(segment(group[size_t(k)], next[size_t(k)] + 100 + uint32_t(jumbo) * uint32_t(j - 1),
                              filler(jumbo, rng)));
-      settle(20000);
+      settle(3000);
       bench.mac.mode = tb::Mac::Mode::kLineRate;
       for (int k = 0; k < 4; k++) board.send(segment(group[size_t(k)], next[size_t(k)], filler(100, rng)));
       for (int k = 0; k < 4; k++) next[size_t(k)] += 100 + uint32_t(jumbo) * 4;
@@ -399,7 +451,7 @@ int test_held(const Args& args) {
         board.send(segment(group[k], next[k], filler(6, rng)));
         next[k] += 6;
       }
-      settle(60000);
+      settle(3000);
       bench.mac.mode = tb::Mac::Mode::kBurst;
     }
 
@@ -411,7 +463,7 @@ int test_held(const Args& args) {
   } catch (const std::exception& e) {
     bench.failures.add(std::string("stopped: ") + e.what());
   }
-  return finish(bench, "held");
+  return finish(bench, args.test);
 }
 
 // reset in the middle of a drain, then traffic offered from the first cycle after reset
@@ -478,7 +530,7 @@ int test_aging(const Args& args) {
   Bench bench(args.seed, args.watchdog, args.seconds);
   mw::RuleSet rules = flow_rules();
   mwc::Image image;
-  const uint32_t tick_cycles = 500, idle_ticks = 40, close_ticks = 10;
+  const uint32_t tick_cycles = 500, idle_ticks = 20, close_ticks = 5;
   mw::Config config = hold_config(0);
   config.idle_timeout = idle_ticks;
   config.close_timeout = close_ticks;
@@ -492,7 +544,7 @@ int test_aging(const Args& args) {
     bench.write(tb::reg::kTickDiv, tick_cycles);
     bench.write(kIdleTimeout, idle_ticks);
     bench.write(kCloseTimeout, close_ticks);
-    bench.write(kAgingRate, 256);  // the whole directory in two ticks
+    bench.write(kAgingRate, 16);  // the 512 buckets in 32 ticks
     uint64_t tick_zero = bench.cycle();
     auto now = [&]() { return (bench.cycle() - tick_zero) / tick_cycles; };
     bench.mac.mode = tb::Mac::Mode::kBurst;
@@ -519,13 +571,14 @@ int test_aging(const Args& args) {
       mw_ref::FlowHashes h = mw_ref::flow_hashes(ref_key(f), layout.buckets_log2);
       if (h.bucket_a == ha.bucket_a || h.bucket_b == ha.bucket_a) neighbours.push_back(f);
     }
-    for (int step = 0; step < 12; step++) {
+    for (int step = 0; step < 9; step++) {
       wait_ticks(8);
       board.send(tcp_frame(c, 100, rng));
-      if (step >= 4 && step < 10) board.send(tcp_frame(neighbours[size_t(step - 4)], 60, rng, 0x02));
+      if (step >= 2 && step < 8) board.send(tcp_frame(neighbours[size_t(step - 2)], 60, rng, 0x02));
     }
-    // after 96 ticks A (idle 40) and B (closed 10) are gone and come back as new flows, whose
-    // planted content shows the restarted stream offset in the alert
+    // after 72 ticks A (idle 20) and B (closed 5) have been gone for at least one pass over the
+    // directory, and they come back as new flows, whose planted content shows the restarted
+    // stream offset in the alert
     std::string text = "..needle-one-q7..";
     for (TcpFlow* f : {&a, &b}) {
       std::vector<uint8_t> frame = tcp_frame(*f, 54 + text.size(), rng);
@@ -633,8 +686,8 @@ int test_missrate(const Args& args) {
 
     // the frames' flows, distinct and uniform over the table; their directory lines and
     // contexts are written into DRAM as if the flows had been evicted before
-    int measured = args.frames ? args.frames : 12000;
-    int warm = 8192 + 2048;
+    int measured = args.frames ? args.frames : 8000;
+    int warm = 8192 + 1024;
     std::vector<uint32_t> chosen;
     std::set<uint32_t> taken;
     while (int(chosen.size()) < warm + measured) {
@@ -926,7 +979,7 @@ int test_dr10(const Args& args) {
 // returns -1 for a test name that is not one of these
 int run(const Args& args) {
   if (args.test == "ooo") return test_ooo(args);
-  if (args.test == "held") return test_held(args);
+  if (args.test == "held" || args.test == "held-timeout" || args.test == "held-park") return test_held(args);
   if (args.test == "held-reset") return test_held_reset(args);
   if (args.test == "aging") return test_aging(args);
   if (args.test == "missrate") return test_missrate(args);

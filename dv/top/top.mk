@@ -122,25 +122,33 @@ $(TOP_BUILD)/mw_compile: dv/top/compile/mw_compile_main.cc dv/top/compile/mw_com
 	@$(TOP_CXX) -std=c++17 -O2 -Wall -o $@ dv/top/compile/mw_compile_main.cc dv/top/compile/mw_compile.cc \
 	  dv/model/model.cc dv/model/flow.cc dv/model/parse.cc dv/model/rules.cc dv/model/pcap.cc
 
-# held segments, drains, aging and design-review cases (dv/top/test_flow.cc)
-TOP_TESTS += test-top-ooo test-top-held test-top-held-reset test-top-aging test-top-dr1 test-top-dr3 \
-  test-top-dr5 test-top-dr8 test-top-dr10
+# held segments, drains, aging and design-review cases (dv/top/test_flow.cc), with a longer wall
+# clock limit than the other tests because each runs 50,000 to 150,000 cycles
+TOP_FLOW_RUN := timeout 330 $(TOP_BIN) +verilator+rand+reset+2 --seconds 300
+TOP_TESTS += test-top-ooo test-top-held test-top-held-timeout test-top-held-park test-top-held-reset \
+  test-top-aging test-top-dr1 test-top-dr3 test-top-dr8 test-top-dr10
 
-.PHONY: test-top-ooo test-top-held test-top-held-reset test-top-aging test-top-missrate test-top-dr1 \
+.PHONY: test-top-ooo test-top-held test-top-held-timeout test-top-held-park test-top-held-reset test-top-aging test-top-missrate test-top-dr1 \
   test-top-dr3 test-top-dr5 test-top-dr8 test-top-dr10
 
 # reordered, duplicated and overlapping segments of 48 flows, MAC errors, egress backpressure
 test-top-ooo: top-build
-	@$(TOP_RUN) --test ooo --seed 21 --mac-errors 0.03 --ready 0.6 || { echo "FAIL test-top-ooo"; exit 1; }
+	@$(TOP_FLOW_RUN) --test ooo --seed 21 --mac-errors 0.03 --ready 0.6 || { echo "FAIL test-top-ooo"; exit 1; }
 
 test-top-held: top-build
-	@$(TOP_RUN) --test held --seed 22 --ready 0.7 || { echo "FAIL test-top-held"; exit 1; }
+	@$(TOP_FLOW_RUN) --test held --seed 22 --ready 0.7 || { echo "FAIL test-top-held"; exit 1; }
+
+test-top-held-timeout: top-build
+	@$(TOP_FLOW_RUN) --test held-timeout --seed 31 || { echo "FAIL test-top-held-timeout"; exit 1; }
+
+test-top-held-park: top-build
+	@$(TOP_FLOW_RUN) --test held-park --seed 32 || { echo "FAIL test-top-held-park"; exit 1; }
 
 test-top-held-reset: top-build
-	@$(TOP_RUN) --test held-reset --seed 23 || { echo "FAIL test-top-held-reset"; exit 1; }
+	@$(TOP_FLOW_RUN) --test held-reset --seed 23 || { echo "FAIL test-top-held-reset"; exit 1; }
 
 test-top-aging: top-build
-	@$(TOP_RUN) --test aging --seed 24 || { echo "FAIL test-top-aging"; exit 1; }
+	@$(TOP_FLOW_RUN) --test aging --seed 24 || { echo "FAIL test-top-aging"; exit 1; }
 
 # 256-byte frames over 1M flows in a 2^19-bucket table, every frame a miss; outside make test
 # because the directory sweep alone takes about 750,000 cycles
@@ -149,16 +157,18 @@ test-top-missrate: top-build
 	  || { echo "FAIL test-top-missrate"; exit 1; }
 
 test-top-dr1: top-build
-	@$(TOP_RUN) --test dr1 --seed 26 || { echo "FAIL test-top-dr1"; exit 1; }
+	@$(TOP_FLOW_RUN) --test dr1 --seed 26 || { echo "FAIL test-top-dr1"; exit 1; }
 
 test-top-dr3: top-build
-	@$(TOP_RUN) --test dr3 --seed 27 || { echo "FAIL test-top-dr3"; exit 1; }
+	@$(TOP_FLOW_RUN) --test dr3 --seed 27 || { echo "FAIL test-top-dr3"; exit 1; }
 
+# 8,192 flows twice over, outside make test because of its run time
 test-top-dr5: top-build
-	@$(TOP_RUN) --test dr5 --seed 28 || { echo "FAIL test-top-dr5"; exit 1; }
+	@timeout 900 $(TOP_BIN) +verilator+rand+reset+2 --test dr5 --seed 28 --watchdog 4000000 --seconds 880 \
+	  || { echo "FAIL test-top-dr5"; exit 1; }
 
 test-top-dr8: top-build
-	@$(TOP_RUN) --test dr8 --seed 29 --ready 0.5 || { echo "FAIL test-top-dr8"; exit 1; }
+	@$(TOP_FLOW_RUN) --test dr8 --seed 29 --ready 0.5 || { echo "FAIL test-top-dr8"; exit 1; }
 
 test-top-dr10: top-build
-	@$(TOP_RUN) --test dr10 --seed 30 || { echo "FAIL test-top-dr10"; exit 1; }
+	@$(TOP_FLOW_RUN) --test dr10 --seed 30 || { echo "FAIL test-top-dr10"; exit 1; }

@@ -24,7 +24,7 @@ SRC_stream := $(STREAM)
 SET_stream := PK1=1 NU=1
 # MAC admission by park credit and the wait list
 SRC_msg_wait_drain := $(MSG)
-SET_msg_wait_drain := $(SET_msg_drain) ADMIT=2
+SET_msg_wait_drain := $(SET_msg_drain) ADMIT=2 PERM_LO=3
 SRC_msg_wait_park := $(MSG)
 SET_msg_wait_park := $(SET_msg_drain) ADMIT=2 NP=1 PERM_HI=2
 SRC_msg_wait_slot := $(MSG)
