@@ -28,7 +28,7 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
        return at END. The last 36 cells are kept for re-injected frames.
      - ``test-pbf`` (reservations never exceeded, reserve kept), bound checker
        ``mw_pbf_chk``. ``test-top-dr1`` (130 jumbo frames behind a DRAM stalled for 30,000
-       cycles, then a hit frame).
+       cycles, then a hit frame) passes.
    * - DR-2
      - New MAC frames overtake re-injected held frames. One swap in a line-rate flow of
        1,518-byte frames: P4 to P8 arrive during the 250-cycle re-injection round trip, are
@@ -46,7 +46,8 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - C++ table run (``test-dr3``): 4M flows at 2^21 buckets fill with no table-full event
        and 56 stash entries (one choice: 3.75% of flows without a way). With flows replaced
        oldest first, the stash fills and 0.21% of new flows are table full (listed in
-       ``known_issues.rst``). ``test-top-dr3`` fills 1,024 buckets with 2,048 flows.
+       ``known_issues.rst``). ``test-top-dr3`` fills 1,024 buckets with 2,048 flows with no table-full
+       event.
    * - DR-4
      - Aging rewrites a directory line outside the bucket lock and loses a flow inserted in
        between. It also reads a stale tick for a flow whose EVICT is in flight.
@@ -87,7 +88,7 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
        hand-over gives back the buckets of flows still parked on it, and a later frame of such
        a flow starts a second handler (Murphi run ``cex_handover``).
      - Murphi message model (``msg_collide``, ``cex_handover``), ``test-flw`` collision runs,
-       ``test-top-dr8`` (twelve flows on one bucket pair).
+       ``test-top-dr8`` (twelve flows on one bucket pair) passes.
    * - DR-9
      - A content shared by 135 rules with one header ID costs 135 checks.
      - high
@@ -100,7 +101,7 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - medium
      - None. The line-rate target is for benign traffic. The specification states the check
        rate and its limit.
-     - ``test-top-dr10`` measures it (README results).
+     - ``test-top-dr10`` measures 26.4 Mpps with 15.7 rule checks a frame.
    * - DR-11
      - 1 MiB cannot be built from 1R1W register files, and one single-port RAM needs 1.12
        accesses a cycle at 64 bytes.
@@ -169,7 +170,8 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - mw_flw writes zero to the whole configured directory after ``FLOW_START`` and keeps
        ingress closed until the last write response.
      - Murphi message model (``msg_reset``, ``cex_sweep`` finds the stale entry), ``test-flw``
-       reset-during-sweep run, ``test-top-held-reset`` (reset in mid-drain).
+       reset-during-sweep run. ``test-top-held-reset`` (reset in mid-drain): not yet passed
+       (held segments off at the top).
    * - DR-19
      - A slot is chosen as victim while a packet of its flow is between mw_flw and mw_tro's
        drain decision. The deferred packet is later scanned with the new flow's context.

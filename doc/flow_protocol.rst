@@ -414,10 +414,15 @@ their bypasses are modelled, and the unit is the generic one of `The stream`_.
 Three flows share one set of two slots. Each record carries the slice value it
 must see, and the unit checks it at stage 1 and at its FILL write.
 
-Both models are run by ``make model`` in six configurations, each changing a
+Both models are run by ``make model`` in ten configurations, each changing a
 few constants of the model file. The table gives the results of one run on an
 8-core host that was shared with other jobs. The whole target took about seven
-minutes, most of it compiling the generated C.
+minutes, most of it compiling the generated C. The four runs with the wait list (``msg_wait_*``)
+and ``cex_admit`` were made later on the same host under a heavier load. With both orders of
+flow 0, msg_wait_drain passed 852,948 states in 125 s on a lightly loaded host and ran past the
+five-minute limit on a loaded one, so ``make model`` checks order 1, 2, 0 there and order
+1, 0, 2 in msg_wait_park. On that loaded host msg_drain, msg_aging and stream took
+229 s, 235 s and 250 s, close to the limit.
 
 .. list-table::
    :header-rows: 1
@@ -459,9 +464,9 @@ minutes, most of it compiling the generated C.
      - 56 s
      - No error
    * - msg_wait_drain
-     - As msg_drain, admission by the wait list
-     - 852,948
-     - 125 s
+     - As msg_drain with order 1, 2, 0 only, admission by the wait list
+     - 382,013
+     - 58 s
      - No error
    * - msg_wait_park
      - As msg_wait_drain, order 1, 0, 2 only, one park entry

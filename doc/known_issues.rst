@@ -37,11 +37,20 @@ Known failures
        ``DRAINS`` are 0). The directed cases of DR-16 and DR-19, the fifth held segment,
        eviction with held segments and the held-copy cases see the immediate fail mode.
    * - ``test-top-held-timeout``
-     - The hold timeout (FLUSH of a flow's held segments) is not built.
+     - The hold timeout (FLUSH of a flow's held segments) is not built. The test passes for
+       now only because held segments are off at the top, and the immediate fail mode gives
+       the same verdicts as a timeout would for its three segments per flow.
    * - ``test-top-held-park``
      - Held segments are off at the top, so the four flows' jumbo frames pass at once as
        discontinuities and leave ahead of the gap closers that the model scans first. The
        full-park-buffer case of DR-15 is therefore not yet reached at the top.
+   * - ``test-top-held-reset``
+     - Held segments are off at the top, so the out-of-order segment sent after the reset
+       passes at once as a discontinuity, ahead of the gap closer that the model scans first.
+       The reset itself, the register access and the frame offered in the first cycle after
+       it pass their checks.
+   * - ``test-top-missrate``
+     - The miss target is missed (see Targets below). Outside ``make test``.
    * - ``test-top-aging``
      - Aging is not built, so a flow idle past ``IDLE_TIMEOUT`` or ``CLOSE_TIMEOUT`` is not
        removed and its next frame continues the old stream.
@@ -102,8 +111,10 @@ Targets not yet measured
    * - Target
      - Status
    * - 256-byte frames over 1M flows, all missing, DRAM at 400 ns and 70% efficiency
-     - Not measured. ``test-top-evict`` makes every packet miss but at a low rate and with
-       few flows.
+     - Missed. ``test-top-missrate`` measures 40.2 Mpps against 45.3, with 14,848 cycles of
+       ``s_axis_tready`` low in 79,676, about 34 DRAM reads outstanding on average and 12.0
+       GB/s of DRAM traffic. The test is outside ``make test`` because the sweep of 2^19
+       buckets alone takes about 750,000 cycles.
    * - A content shared by 135 rules costs at most 16 rule checks
      - Not measured, because shared-content groups are not built.
 
