@@ -103,10 +103,13 @@ Top-level tests
        copy of a held segment with other bytes (while held and after re-injection), a MAC
        error on the gap closer (DR-16), the fifth held segment under fail open and fail
        closed, eviction of a flow with held segments and its return, a new flow of the set
-       missing while a draining flow's segment is deferred (DR-19), a flow parked on its
-       handler while its set churns, hold timeouts under fail open and fail closed, and four
-       flows closing gaps over four jumbo frames each while 64-byte frames of the same flows
-       arrive at line rate (DR-15)
+       missing while a draining flow's segment is deferred (DR-19), and a flow parked on its
+       handler while its set churns
+   * - ``test-top-held-timeout``
+     - hold timeouts under fail open and fail closed, with a short ``HOLD_TIMEOUT``
+   * - ``test-top-held-park``
+     - four flows close gaps over four jumbo frames each while 400 64-byte frames of the
+       same flows arrive at line rate, more than the park buffer holds (DR-15)
    * - ``test-top-held-reset``
      - reset while four flows drain jumbo frames, then a register access and a frame from the
        first cycle after reset, and held segments after the new bring-up
@@ -206,14 +209,14 @@ Corner cases
      - ``test-top-held``
      - fails, held segments not built
    * - Four flows drain jumbo frames while their 64-byte frames fill the park buffer (DR-15)
-     - Murphi message model (``msg_wait_park``), ``test-top-held``
+     - Murphi message model (``msg_wait_park``), ``test-top-held-park``
      - fails, held segments not built
    * - Hold overflow and hold timeout under fail open and fail closed
-     - ``test-model``, ``test-top-held``
+     - ``test-model``, ``test-top-held``, ``test-top-held-timeout``
      - fails, held segments not built
    * - Reset in mid-drain and an access in the first cycle after it
      - ``test-top-held-reset``
-     - see ``known_issues.rst``
+     - fails, held segments not built at the top
 
 Cover points
 ------------
