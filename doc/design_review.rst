@@ -63,7 +63,9 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - One set per cache slot on chip, filled from a staging buffer at FILL and written back
        at EVICT.
      - ``test-top-evict`` (the tail and a two-content set survive the trip through DRAM).
-       ``test-top-dr5`` (8,192 cached flows, one matched content each, outside ``make test``).
+       ``test-top-dr5`` (8,192 cached flows, one matched content each, outside ``make test``):
+       every check is right, but line rate and the 256-cycle latency are missed (see
+       ``known_issues.rst``).
    * - DR-6
      - The candidate queue and the payload ring deadlock: string 'A' x 100 and a segment of
        1,000 'A' bytes fill the queue, and its head waits for bytes only new beats deliver.

@@ -51,6 +51,14 @@ Known failures
        it pass their checks.
    * - ``test-top-missrate``
      - The miss target is missed (see Targets below). Outside ``make test``.
+   * - ``test-top-dr5``
+     - 8,192 cached flows, four in each set, each with one content in its matched set, then
+       one 64-byte frame per flow at line rate, each completing a two-content rule with the
+       alert flag. Every verdict and alert is right and every frame hits, but
+       ``s_axis_tready`` is low for 21,683 cycles (104.0 Mpps against 148.8) and the verdict
+       latency reaches 1,332 cycles against 256. ``ANC_STALL`` counts 16,272 and
+       ``PBF_RSV_WAIT`` 24,560 in the run, so the scan path backs up when every small frame
+       carries a candidate. Outside ``make test``.
    * - ``test-top-aging``
      - Aging is not built, so a flow idle past ``IDLE_TIMEOUT`` or ``CLOSE_TIMEOUT`` is not
        removed and its next frame continues the old stream.

@@ -842,7 +842,9 @@ int test_dr5(const Args& args) {
   try {
     mwc::Image image;
     bench.ring.size_log2 = 14;
-    if (!bring_up_rules(bench, rules, args.h3, tb::DramLayout(), image)) return finish(bench, "dr5");
+    tb::DramLayout layout;
+    layout.buckets_log2 = 12;  // 8,192 flows at load one half
+    if (!bring_up_rules(bench, rules, args.h3, layout, image)) return finish(bench, "dr5");
     board.model().load_rules(image.rules);
     std::map<uint32_t, int> per_set;
     std::vector<TcpFlow> flows;
