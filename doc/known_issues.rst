@@ -52,6 +52,41 @@ Failing tests
    * - ``test-top-swap``, ``test-top-swapreset``
      - Need the epoch swap, which is built on its own branch and not yet merged with this one.
        ``CONTROL.SWAP`` is ignored and ``EPOCH`` stays 0.
+   * - ``test-top-ooo``
+     - Held segments are off at the top (mw_tro's ``HOLD`` is 0), so an out-of-order segment
+       takes the fail mode at once. The model holds it and re-injects it when the gap closes,
+       so verdicts, matches and egress order per flow differ (47 fail-closed drops where the
+       model expects none, seed 21).
+   * - ``test-top-held``
+     - Held segments, drains and the in-flight guard are off at the top (``HOLD`` and
+       ``DRAINS`` are 0). The directed cases of DR-16 and DR-19, the fifth held segment,
+       eviction with held segments and the held-copy cases see the immediate fail mode.
+   * - ``test-top-held-timeout``
+     - The hold timeout (FLUSH of a flow's held segments) is not built. The test passes for
+       now only because held segments are off at the top, and the immediate fail mode gives
+       the same verdicts as a timeout would for its three segments per flow.
+   * - ``test-top-held-park``
+     - Held segments are off at the top, so the four flows' jumbo frames pass at once as
+       discontinuities and leave ahead of the gap closers that the model scans first. The
+       full-park-buffer case of DR-15 is therefore not yet reached at the top.
+   * - ``test-top-held-reset``
+     - Held segments are off at the top, so the out-of-order segment sent after the reset
+       passes at once as a discontinuity, ahead of the gap closer that the model scans first.
+       The reset itself, the register access and the frame offered in the first cycle after
+       it pass their checks.
+   * - ``test-top-missrate``
+     - The miss target is missed (see Targets below). Outside ``make test``.
+   * - ``test-top-dr5``
+     - 8,192 cached flows, four in each set, each with one content in its matched set, then
+       one 64-byte frame per flow at line rate, each completing a two-content rule with the
+       alert flag. Every verdict and alert is right and every frame hits, but
+       ``s_axis_tready`` is low for 21,683 cycles (104.0 Mpps against 148.8) and the verdict
+       latency reaches 1,332 cycles against 256. ``ANC_STALL`` counts 16,272 and
+       ``PBF_RSV_WAIT`` 24,560 in the run, so the scan path backs up when every small frame
+       carries a candidate. Outside ``make test``.
+   * - ``test-top-aging``
+     - Aging is not built, so a flow idle past ``IDLE_TIMEOUT`` or ``CLOSE_TIMEOUT`` is not
+       removed and its next frame continues the old stream.
 
 Features not built
 ------------------
@@ -156,8 +191,10 @@ Targets not yet measured
    * - Target
      - Status
    * - 256-byte frames over 1M flows, all missing, DRAM at 400 ns and 70% efficiency
-     - Not measured. ``test-top-evict`` makes every packet miss but at a low rate and with
-       few flows.
+     - Missed. ``test-top-missrate`` measures 40.2 Mpps against 45.3, with 14,848 cycles of
+       ``s_axis_tready`` low in 79,676, about 34 DRAM reads outstanding on average and 12.0
+       GB/s of DRAM traffic. The test is outside ``make test`` because the sweep of 2^19
+       buckets alone takes about 750,000 cycles.
    * - A content shared by 135 rules costs at most 16 rule checks
      - Measured in ``test-rul`` only: 135 rules on one header rule with three companions
        present take 6 rule checks, 10 group lines and 1 index read, and 135 rules on 32 header
@@ -177,6 +214,36 @@ Weaknesses
 
    * - Item
      - Reason and current behaviour
+   * - Held-segment readings of the model
+     - The model follows ``mw_tro.rst`` where it speaks (a copy inside a held segment is old,
+       a segment at next is scanned only up to a held segment it runs into, a 64 KiB window,
+       16,384 holding flows). Where it is silent, the model re-injects every held segment
+       that a fail-open segment has left behind next, and a hold timeout decides all of the
+       flow's held segments in sequence order with the fail mode for those beyond next.
+   * - Held-segment counters at the top
+     - With held segments the top-level tests compare the frame, verdict, match and alert
+       counters, and not the ordering and header counters, whose counts for held and
+       re-injected frames are not specified yet.
+   * - Four drains at once
+     - mw_tro drains at most four flows at once, and a drain that finds no free entry waits
+       for a later frame of its flow, which a model without timing cannot predict.
+       ``test-top-ooo`` therefore interleaves four flows at a time.
+   * - Pool of held segments full
+     - The case of the 16,385th flow that wants to hold a segment is checked in the model
+       (``test-model``) but not at the top, where it needs 16,385 flows with a gap each.
+   * - Aging timing at the top
+     - The model does not know the tick phase or the order of aging visits, so
+       ``test-top-aging`` keeps every flow well clear of its timeout and checks flows that
+       arrive as their idle time runs out only with frames whose outcome is the same either
+       way.
+   * - Reassembly cross-check of overlaps into early segments
+     - The generator gives no overlapping copy to a segment sent ahead of its predecessor.
+       There the design keeps the held copy's bytes (first copy wins) and tshark keeps the
+       predecessor's, so the two cannot be compared. The model test covers the design's rule.
+   * - Handlers in use in the miss-rate run
+     - The harness sees no handler state, so ``test-top-missrate`` reports the DRAM read IDs
+       with a burst outstanding, which counts handlers waiting for a directory line or a
+       context and misses those in other states.
    * - Runs of one repeated byte against a self-anchoring string
      - Every byte of the run is a candidate ('A' x 100 against a run of 'A'), so mw_ver
        verifies a few bytes a cycle and stalls mw_anc. Every match is reported.

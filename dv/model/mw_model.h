@@ -142,6 +142,15 @@ struct Config {
   size_t chains_per_flow = 4;           // pending chains kept at a segment end
   std::set<uint32_t> shared_contents;   // contents compiled as shared
   bool address_wire_order = true;       // alert record addresses in wire byte order
+
+  // held segments and aging (flow.cc), times in ticks of the model's clock, 0 is never
+  bool hold_segments = false;
+  size_t hold_per_flow = 4;
+  size_t hold_flows = 16384;  // flows holding segments at once
+  uint64_t hold_window = 65536;  // a held segment ends less than this beyond next
+  uint64_t hold_timeout = 0;
+  uint64_t idle_timeout = 0;
+  uint64_t close_timeout = 0;
 };
 
 // drop reasons, one per VDT_DROP counter
@@ -202,6 +211,8 @@ struct Outcome {
   std::vector<uint32_t> header_only;  // header rules whose actions applied
   bool has_alert = false;
   AlertRecord alert;
+  bool held = false;        // waits in the held pool, its outcome comes from released()
+  bool reinjected = false;  // a held segment decided at its re-injection
   bool mirror() const { return actions & kActionMirror; }
 };
 
@@ -261,6 +272,7 @@ struct Flow {
 // at the new end, in start order. Returns the number of open chains found before the limit.
 size_t pending_chains(const RuleSet& rules, const AnchorIndex& index, Flow& flow, const Run& run, size_t base,
                       std::vector<Match>& found, size_t limit);
+struct HeldSegments;
 
 class Model {
  public:
@@ -273,6 +285,12 @@ class Model {
 
   // one ingress frame, without FCS
   Outcome packet(const uint8_t* frame, size_t length, bool mac_error = false);
+
+  // outcomes of held segments decided since the last call, in the order mw_tro decides them
+  std::vector<Outcome> released();
+  // the model's clock: hold timeouts and then aging at this tick
+  void advance(uint64_t tick);
+  size_t held() const;
 
   const Flow* flow(const FlowKey& key) const;
   std::vector<const Flow*> flows() const;
@@ -287,8 +305,12 @@ class Model {
   std::vector<uint32_t> header_matches(const Parsed& parsed, bool with_flags) const;
 
  private:
+  Outcome decide(const uint8_t* frame, size_t length, bool mac_error, bool inside_held = false,
+                 uint64_t held_start = UINT64_MAX);
+  bool forget(const FlowKey& key);
   struct State;
   std::unique_ptr<State> state_;
+  std::shared_ptr<HeldSegments> held_;
 };
 
 // invariant helpers: bytes of a flow's stream (false where not scanned), and a
