@@ -48,6 +48,11 @@ Every shared resource has exactly one owner at a time.
      - The write-back table (64 entries)
      - When the EVICT is sent
      - At the B response of the write-back
+   * - The bucket of a flow to be flushed (bucket A of a stash flow)
+     - The FLUSH request's handler
+     - When the handler leaves WAIT
+     - When the FLUSH record has been sent, or when the request is served again
+       (see `Flush`_)
    * - A park entry, through its park credit
      - A MAC frame
      - When mw_prs admits the frame into its mux
@@ -257,6 +262,63 @@ is not cached the visit reads the state beat and clears the way if the flow is
 idle and holds no segments. A changed line is written back, and the bucket is
 given back at that write's B response.
 
+Flush
+-----
+
+mw_tro asks for a FLUSH of a flow when the oldest held segment of the flow has
+waited for the hold timeout. The request carries only the flow index and the
+kind (``FLUSH_HOLD_TIMEOUT``), and mw_tro sends the next request only after the
+answer. mw_flw answers every accepted request with exactly one FLUSH record in
+the stream, with the requested flow index, the flow's slot and the kind. The
+units behind mw_flw then find the flow's state in that slot, as for a frame.
+
+A FLUSH is served by a miss handler, so it follows the ownership rules of every
+other bucket operation. The handler owns one bucket, the flow index divided by
+four, and waits in WAIT for the older handlers on that bucket like a miss. A
+miss of the same flow always has this bucket among its candidates, so the FLUSH
+and the miss are served one after the other in allocation order, and a flow
+never has two handlers. The steps are:
+
+1. The handler reads the directory line of the bucket. The way is the flow index
+   modulo four, and its field gives the flow's cache set.
+2. One operation in the lookup pipeline reads the set's tags and the flow index
+   of each of its four slots, and compares the requested index against every
+   way that is VALID. A PEND way never matches, because its slot information
+   still names the victim's flow.
+3. If a way matches, the FLUSH record leaves with that slot, and the handler
+   gives its bucket back. No DRAM write is made.
+4. Otherwise the flow is not cached. The handler reads the context at the flow
+   index (waiting while the index is in the write-back table, decision 4) and
+   takes the key from its static beat. A second pipeline operation compares the
+   key against the set and takes a victim as a miss would, writing the key and
+   the handler into the way. The handler sends the FILL, then the FLUSH record,
+   and is freed like a miss handler in DSP. Frames of the flow that arrive after
+   the victim operation park on the handler (rule 2) and leave after the FLUSH.
+
+FILL, EVICT and FLUSH records enter the stream only between frames (decision
+13), and each pipeline operation of a FLUSH takes one pipeline slot, like a
+drain operation. For example, flow 0x1236 has a held segment that times out.
+Its bucket is 0x48D and its way 2, whose field names cache set 0x3A. If slot
+0xEA (set 0x3A, way 2) is VALID for flow 0x1236, the record is FLUSH(slot 0xEA,
+flow 0x1236) and mw_flw sends it at the next frame boundary.
+
+Two cases end differently:
+
+* The second operation of step 4 finds the flow's key in a way with a handler.
+  A frame of the flow missed after the FLUSH handler was allocated, and its
+  handler waits for the FLUSH handler's bucket. The FLUSH handler then gives its
+  bucket back without a FILL, and the request is served again from step 1. By
+  then the other handler has sent its FILL, so the flow is found cached.
+* The way named by the flow index is not valid. mw_tro holds segments only of
+  flows in the table, and aging skips a flow with held segments, so this is a
+  protocol error, which the bound checker asserts against. The handler is freed
+  without a record.
+
+A stash flow (an index of 4B or more) has no bucket of its own. Each stash entry
+therefore keeps the flow's cache set and its bucket A next to the fingerprint.
+The handler owns bucket A, which every miss of the flow also owns, reads the set
+from the entry instead of a directory line, and goes on from step 2.
+
 Reset
 -----
 
@@ -365,6 +427,12 @@ are specified here.
        misses in S's set and picks S, and EVICT(S) leaves behind A's END. The mark
        sent at A's END then reaches mw_flw while S is PEND for C. The message
        model does not find this, because there a frame is one record.
+   * - 18
+     - A FLUSH request is served by a handler that owns the flow's bucket (bucket
+       A of a stash flow). A cached flow is found by comparing the flow index
+       against the slot information of the set named by its directory way. An
+       uncached flow is brought in like a miss, and exactly one FLUSH record
+       answers each request.
 
 Models
 ------
@@ -528,7 +596,7 @@ What the models leave out
 
 * The table-full event, the overflow stash, DRAM error responses, epoch changes
   and the matched-content sets that travel with a context.
-* Hold overflow, hold timeouts, FLUSH and the fail modes. A fail-open
+* Hold overflow, hold timeouts, FLUSH (decision 18) and the fail modes. A fail-open
   re-injection of a flow that is not cached is not covered, and its rules are
   still to be written.
 * Retransmissions other than the resend of a bad frame.

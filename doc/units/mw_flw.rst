@@ -330,6 +330,43 @@ Events
      - ``FLW_STASH``
      - a flow placed in the stash
 
+Flush
+-----
+
+A FLUSH request from mw_tro is served as ``flow_protocol.rst`` describes (section Flush and
+decision 18). In this unit the request takes a free handler at the pipeline entry, with bucket
+A and bucket B both set to the flow index divided by four, and ``flush_ready`` stays low while
+a request is in service, so that one request at a time is accepted. The handler keeps a flush
+flag and the requested flow index and kind. Its work maps onto the unit as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Step
+     - Where
+   * - Directory line
+     - ``mw_flw_miss`` issues one read of the bucket, and ``mw_flw_dir`` takes the cache set
+       from the field of way ``flow % 4``.
+   * - Cached flow
+     - A FLUSH operation enters the pipeline between packets with the set. The slot
+       information is split into four RAMs of 2,048 x 49 by way, so stage 2 reads the flow
+       index of all four ways of the set in one access and stage 3 compares them with the
+       request. A matching way that is valid and has no handler before its FILL sends the
+       FLUSH record from stage 3 (type ``REC_FLUSH``, slot, flow index, ``FL_KIND`` in the
+       data field).
+   * - Uncached flow
+     - The handler reads the context (``PH_CTX_REQ`` with the write-back wait), and a second
+       operation looks up the key as a START would and takes a victim. The FILL and then the
+       FLUSH record leave from ``mw_flw_fill``, and the handler is freed.
+   * - Stash flow
+     - Each stash entry grows from 33 to 65 flops (cache set and bucket A), and the handler
+       takes the set from the entry instead of a directory read.
+
+Each operation takes one pipeline slot between packets, like a drain operation, so a FLUSH
+costs lookups at most two slots. The operation code then needs a fourth bit, because all
+eight 3-bit codes are in use.
+
 Limits and parameters
 ---------------------
 
@@ -343,8 +380,10 @@ before mw_flw.
 Not built yet
 -------------
 
-* Aging, stash move-back, the eviction of a flow with held segments and FLUSH lookup by flow
-  index. ``flush_ready`` is held low.
+* Aging, stash move-back and the eviction of a flow with held segments.
+* FLUSH by flow index, as described in `Flush`_. ``flush_ready`` is held low, so mw_tro's
+  hold-timeout requests are never taken. ``make test-flw-flush`` sends FLUSH requests and
+  fails until it is built.
 * A re-injected frame whose flow is not cached is looked up like a MAC frame. The protocol
   says this never happens, and no check asserts it yet.
 
