@@ -52,7 +52,10 @@ Features not built
        At the top level ``DRAINS`` is 0 until mw_tro's ``HOLD`` is 1, and the top-level drain
        cases have not run.
    * - FLUSH lookup by flow index, eviction of a flow with held segments
-     - Not built in mw_flw. ``flush_ready`` stays 0.
+     - FLUSH is specified in ``flow_protocol.rst`` (section Flush, decision 18) but not built
+       in mw_flw, and ``flush_ready`` stays 0. ``test-flw-flush`` sends requests from mw_tro's
+       side and fails for that reason (listed in ``dv/known_failures.txt``). A FLUSH of a stash
+       flow needs the cache set and bucket A in each stash entry, which are not there yet.
    * - Pending chains across segments
      - Not built. A string that crosses a segment boundary is found only when its anchor ends
        after the boundary. Other candidates are dropped and counted as ``VER_CUT``.

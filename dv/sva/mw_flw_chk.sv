@@ -38,7 +38,9 @@ module mw_flw_chk #(
     input logic        mem_wdat_last,
     input logic        ev_valid,
     input logic        ev_ready,
+    input logic        flush_valid,
     input logic        flush_ready,
+    input logic [23:0] flush_flow,
     input logic        park_credit,
     input logic        wait_join,
     input logic        retry_stay,
@@ -58,6 +60,7 @@ module mw_flw_chk #(
   localparam logic [2:0] RecEnd = 3'd1;
   localparam logic [2:0] RecFill = 3'd2;
   localparam logic [2:0] RecEvict = 3'd3;
+  localparam logic [2:0] RecFlush = 3'd4;
   localparam logic [2:0] FlwNone = 3'd5;
 
   // Nothing is taken before the init sweep is done
@@ -122,7 +125,7 @@ module mw_flw_chk #(
   a_dn_serial_end :
   assert property (dn_valid && !dn_open |-> dn_type != RecEnd);
   a_dn_type :
-  assert property (dn_valid |-> dn_type <= RecEvict);
+  assert property (dn_valid |-> dn_type <= RecFlush);
   a_fill_tag :
   assert property (dn_valid && dn_type == RecFill |-> dn_tag < 8'(HANDLERS));
   a_none_no_slot :
@@ -179,9 +182,33 @@ module mw_flw_chk #(
   a_up_serial :
   assert property (up_valid && up_open |-> up_type == RecEnd);
 
-  // Flushes are not taken until aging and draining flows are built
+  // One FLUSH request in service at a time, answered by exactly one FLUSH record of its flow
+  logic flush_busy;
+  logic [23:0] flush_index;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_busy  <= 1'b0;
+      flush_index <= 24'd0;
+    end else begin
+      if (dn_valid && dn_ready && dn_type == RecFlush) flush_busy <= 1'b0;
+      if (flush_valid && flush_ready) begin
+        flush_busy  <= 1'b1;
+        flush_index <= flush_flow;
+      end
+    end
+  end
+
+  a_flush_one :
+  assert property (flush_valid && flush_ready |-> !flush_busy);
   a_flush_closed :
-  assert property (!flush_ready);
+  assert property (!init_done |-> !flush_ready);
+  a_flush_answer :
+  assert property (dn_valid && dn_type == RecFlush |-> flush_busy && dn_flow == flush_index);
+  a_flush_between :
+  assert property (dn_valid && dn_type == RecFlush |-> !dn_open);
+
+  // A request still in service when the run ends was never answered
+  final if (flush_busy) $error("mw_flw_chk: FLUSH request of flow %0d never answered", flush_index);
 
   c_evict :
   cover property (dn_valid && dn_ready && dn_type == RecEvict);
@@ -419,7 +446,9 @@ bind mw_flw mw_flw_chk #(
     .mem_wdat_last (mem_wdat_last),
     .ev_valid      (ev_valid),
     .ev_ready      (ev_ready),
+    .flush_valid   (flush_valid),
     .flush_ready   (flush_ready),
+    .flush_flow    (flush_flow),
     .park_credit   (park_credit),
     .wait_join     (s2_advance && s2_wait_join),
     .retry_stay    (retry_done && s2_retry_stay),

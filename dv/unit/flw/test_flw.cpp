@@ -37,7 +37,8 @@ constexpr int kRbufBeats = 64;
 constexpr int kBurst = 12;
 
 // Record types and START/END fields
-constexpr int kStart = 0, kEnd = 1, kFill = 2, kEvict = 3;
+constexpr int kStart = 0, kEnd = 1, kFill = 2, kEvict = 3, kFlush = 4;
+constexpr int kFlushHoldTimeout = 0;
 constexpr int kHandleLsb = 0, kEpochLsb = 19, kPstatLsb = 27, kFlowPktLsb = 30, kKeyLsb = 32;
 constexpr int kKeyW = 297, kHash1Lsb = 384, kHash2Lsb = 416, kFlwStatLsb = 712;
 constexpr int kNewFlowLsb = 785, kEpochChgLsb = 786, kEnStatusLsb = 18;
@@ -217,6 +218,7 @@ struct Config {
   bool insert_burst = false;   // scripted new-flow burst behind waiting re-fetches
   bool fill_park = false;      // every park credit must be in use at some point
   int drains = 0;              // percent of good ENDs with a slot that start a drain
+  int flushes = 0;             // mean cycles between FLUSH requests, 0 for none
 };
 
 class Bench {
@@ -288,6 +290,15 @@ class Bench {
   uint64_t write_seq = 0;
   int credit = kRbufBeats;
   std::map<int, int> ctx_fetch;  // flow index -> reads in flight
+
+  // mw_tro's side of the FLUSH channel: one request at a time, held until taken, then
+  // answered by exactly one FLUSH record
+  bool flush_offered = false, flush_taken = false;
+  int flush_index = 0;
+  uint64_t flush_next_at = 0;
+  int flush_cases[4] = {0, 0, 0, 0};  // cached, not cached, bucket of a miss, after reset
+  int flush_answered = 0;
+  void pick_flush();
 
   uint64_t last_progress = 0;
   int stash_found = 0;
@@ -506,6 +517,8 @@ void Bench::reset_models() {
   wbeats.clear();
   credit = kRbufBeats;
   ctx_fetch.clear();
+  flush_offered = false;
+  flush_taken = false;
 }
 
 void Bench::new_packet(Packet& p, int forced_flow) {
@@ -543,7 +556,48 @@ void Bench::new_packet(Packet& p, int forced_flow) {
   injected++;
 }
 
+// The cases of a FLUSH request, chosen from the model: a cached flow, a flow in the table but
+// not cached, and a flow whose bucket is a candidate of a miss still in progress
+void Bench::pick_flush() {
+  std::vector<int> cached, uncached, contended;
+  std::vector<bool> has_slot(flows.size(), false);
+  for (auto& sl : slots)
+    if (sl.valid) has_slot[sl.flow] = true;
+  std::vector<bool> missing_bucket(1 << cfg.buckets_log2, false);
+  for (auto& kv : inflight) {
+    int m = kv.second.flow;
+    if (m >= 0 && !has_slot[m]) {
+      missing_bucket[flows[m].bucket_a] = true;
+      missing_bucket[flows[m].bucket_b] = true;
+    }
+  }
+  int table_flows = 4 << cfg.buckets_log2;
+  for (size_t k = 0; k < flows.size(); k++) {
+    const Flow& f = flows[k];
+    if (!f.in_table || f.index >= table_flows) continue;
+    if (missing_bucket[f.index >> 2]) contended.push_back((int)k);
+    else if (has_slot[k]) cached.push_back((int)k);
+    else uncached.push_back((int)k);
+  }
+  std::vector<int>* pool[3] = {&cached, &uncached, &contended};
+  int c = (int)(rng() % 3);
+  for (int t = 0; t < 3 && pool[c]->empty(); t++) c = (c + 1) % 3;
+  if (pool[c]->empty()) return;
+  int id = (*pool[c])[rng() % pool[c]->size()];
+  flush_index = flows[id].index;
+  flush_cases[c]++;
+  flush_offered = true;
+}
+
 void Bench::drive_inputs() {
+  // FLUSH requests, only while packets still flow
+  if (cfg.flushes > 0 && top->rst_n && !flush_offered && !flush_taken && top->init_done &&
+      injected < cfg.packets && now >= flush_next_at)
+    pick_flush();
+  top->flush_valid = flush_offered;
+  top->flush_flow = (uint32_t)flush_index;
+  top->flush_kind = kFlushHoldTimeout;
+
   // decision channel
   top->drain_valid = 0;
   top->drain_kind = 0;
@@ -805,6 +859,14 @@ void Bench::sample_outputs() {
     stg[top->stg_handler].push_back({top->stg_line, d});
   }
 
+  // FLUSH request taken
+  if (top->flush_valid && top->flush_ready) {
+    if (!top->init_done) fail("FLUSH request taken before init done");
+    flush_offered = false;
+    flush_taken = true;
+    last_progress = now;
+  }
+
   // Records out
   if (top->dn_valid && top->dn_ready) {
     last_progress = now;
@@ -823,12 +885,36 @@ void Bench::on_record() {
                 type, slot, findex, (int)top->dn_tag, (int)getb(d.data(), 0, 12),
                 (int)getb(d.data(), kFlwStatLsb, 3));
 
-  if (type == kFill || type == kEvict) {
+  if (type == kFill || type == kEvict || type == kFlush) {
     if (dn_open) fail("token inside a packet", type);
     if (slot >= kSlots) {
       fail("token slot out of range", slot);
       return;
     }
+  }
+
+  // A FLUSH answers the request in service: the flow's slot if the table holds the flow,
+  // which by then must be cached, otherwise slot 0 with lookup status NONE
+  if (type == kFlush) {
+    if (!flush_taken) {
+      fail("FLUSH record without a request", findex);
+      return;
+    }
+    flush_taken = false;
+    flush_answered++;
+    flush_next_at = now + 1 + rng() % (2 * cfg.flushes);
+    if (findex != flush_index) fail("FLUSH record for another flow", findex, flush_index);
+    if ((int)getb(d.data(), 0, 2) != kFlushHoldTimeout) fail("FLUSH kind", findex);
+    int id = -1;
+    for (size_t k = 0; k < flows.size(); k++)
+      if (flows[k].in_table && flows[k].index == flush_index) id = (int)k;
+    if (id < 0) {
+      if (slot != 0 || (int)getb(d.data(), kFlwStatLsb, 3) != kFlwNone)
+        fail("FLUSH of a flow outside the table", slot, flush_index);
+    } else if (!slots[slot].valid || slots[slot].flow != id) {
+      fail("FLUSH slot does not hold the flow", slot, id);
+    }
+    return;
   }
 
   if (type == kFill) {
@@ -1066,6 +1152,13 @@ int Bench::run() {
   top->flush_flow = 0;
   top->flush_kind = 0;
   top->flow_start = 0;
+  // With FLUSH requests, the first one is offered from the first cycle after reset. The
+  // table is empty then, so it is answered with no slot.
+  if (cfg.flushes > 0) {
+    flush_offered = true;
+    flush_index = 4 * (1 << cfg.buckets_log2) - 3;
+    flush_cases[3]++;
+  }
 
   // Reset, with a START offered from the first cycle after it
   top->rst_n = 0;
@@ -1120,7 +1213,7 @@ int Bench::run() {
     }
     tick();
     if (started && injected >= cfg.packets && inflight.empty() && evq.empty() && reads.empty() &&
-        writes.empty())
+        writes.empty() && !flush_offered && !flush_taken)
       break;
     if (now - last_progress > (uint64_t)watchdog) {
       fail("watchdog: no progress", (long)inflight.size(), (long)reads.size());
@@ -1159,6 +1252,15 @@ int Bench::run() {
     if (drains_started == 0 || drain_held == 0) fail("no packet held by a drain", drains_started);
   }
   if (cfg.flows > kSlots && evicts == 0) fail("no eviction exercised");
+  if (cfg.flushes > 0) {
+    std::printf("  [%s] FLUSH requests cached %d, not cached %d, bucket of a miss %d, after reset "
+                "%d; answered %d\n",
+                cfg.name.c_str(), flush_cases[0], flush_cases[1], flush_cases[2], flush_cases[3],
+                flush_answered);
+    if (flush_offered || flush_taken) fail("FLUSH request not answered", flush_index);
+    for (int c = 0; c < 4; c++)
+      if (flush_cases[c] == 0) fail("FLUSH case not exercised", c);
+  }
   // Misses overlap: the miss target needs about 41 in flight, and no new flow waits for another
   // flow's write-back. We ask for at least two misses in flight on average, so the burst must
   // take at most half of kBurst read latencies (the time of the misses one after another).
@@ -1223,6 +1325,15 @@ int main(int argc, char** argv) {
        4000, true, true},
   };
 #endif
+  // FLUSH runs, kept apart in test-flw-flush
+  if (std::getenv("FLW_FLUSH")) {
+    runs = {
+        {"flush", 29, 3, 40, 3000, 20, 0, 0, false, false, 15, 60, 0, 0, false, false, false, 0,
+         150},
+        {"flush-slow-b", 30, 3, 24, 1500, 10, 0, 0, false, false, 15, 160, 2000, 0, false, false,
+         false, 0, 300},
+    };
+  }
   int failed = 0;
   const char* only = std::getenv("FLW_RUN");
   const char* offset = std::getenv("FLW_SEED_OFFSET");

@@ -14,6 +14,20 @@ test-flw:
 	  $(CURDIR)/dv/unit/flw/test_flw.cpp
 	timeout 120 $(FLW_BUILD)/obj/test_flw +verilator+rand+reset+2 +verilator+seed+7 || { echo "FAIL test-flw"; exit 1; }
 
+# FLUSH requests from mw_tro's side (cached, not cached, bucket of a miss, first cycle after
+# reset), in their own build directory so that the two targets can run in parallel
+UNIT_TESTS += test-flw-flush
+
+.PHONY: test-flw-flush
+test-flw-flush:
+	@mkdir -p $(FLW_BUILD)
+	$(VERILATOR) --cc --exe --build --assert -Wall -j 4 \
+	  --x-assign unique --x-initial unique \
+	  --top-module mw_flw $(FLW_PARAMS) -Mdir $(FLW_BUILD)/obj_flush -o test_flw_flush \
+	  -Irtl/include -f rtl/common/common.f -f rtl/flw/flw.f dv/sva/mw_flw_chk.sv \
+	  $(CURDIR)/dv/unit/flw/test_flw.cpp
+	FLW_FLUSH=1 timeout 120 $(FLW_BUILD)/obj_flush/test_flw_flush +verilator+rand+reset+2 +verilator+seed+7 || { echo "FAIL test-flw-flush"; exit 1; }
+
 # Smoke runs at the default sizes; the build takes about two minutes, so this target is
 # kept out of UNIT_TESTS and run by hand
 .PHONY: test-flw-full
