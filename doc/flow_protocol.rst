@@ -309,10 +309,13 @@ Two cases end differently:
   handler waits for the FLUSH handler's bucket. The FLUSH handler then gives its
   bucket back without a FILL, and the request is served again from step 1. By
   then the other handler has sent its FILL, so the flow is found cached.
-* The way named by the flow index is not valid. mw_tro holds segments only of
-  flows in the table, and aging skips a flow with held segments, so this is a
-  protocol error, which the bound checker asserts against. The handler is freed
-  without a record.
+* The way named by the flow index is not valid, so the flow is not in the table
+  and holds nothing. mw_flw still answers, because mw_tro waits for the record,
+  with a FLUSH record of slot 0 whose lookup status field (the field of a START)
+  holds ``FLW_NONE``. mw_tro and the units behind it ignore such a record, as
+  they ignore a START with ``FLW_NONE``. This happens only to a request that was
+  offered across a reset or the directory sweep, because mw_tro holds segments
+  only of flows in the table and aging skips a flow with held segments.
 
 A stash flow (an index of 4B or more) has no bucket of its own. Each stash entry
 therefore keeps the flow's cache set and its bucket A next to the fingerprint.

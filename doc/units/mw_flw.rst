@@ -363,7 +363,8 @@ flag and the requested flow index and kind. Its work maps onto the unit as follo
      - Each stash entry grows from 33 to 65 flops (cache set and bucket A), and the handler
        takes the set from the entry instead of a directory read.
 
-Each operation takes one pipeline slot between packets, like a drain operation, so a FLUSH
+A flow index whose directory way is empty is answered with slot 0 and ``FLW_NONE`` in
+``ST_FLW_STAT`` of the record's data. Each operation takes one pipeline slot between packets, like a drain operation, so a FLUSH
 costs lookups at most two slots. The operation code then needs a fourth bit, because all
 eight 3-bit codes are in use.
 
@@ -424,6 +425,13 @@ The bound checkers in ``dv/sva/mw_flw_chk.sv`` check handshakes, packet-serial o
 context fetch per flow, no fetch while a write-back is pending, read beats only for waiting
 handlers, B responses and returned contexts only when expected, park lists and the wait list
 replayed in append order, an entry that leaves the wait list either freed or moved to a
-handler's list, and a free park entry for every new START that parks. ``make test-flw-full`` runs smoke cases at the default sizes,
+handler's list, and a free park entry for every new START that parks. ``make test-flw-flush`` offers FLUSH requests as mw_tro would, one at a time, for cached
+flows, flows in the table but not cached, flows whose bucket a miss owns at that moment, and
+one from the first cycle after reset. It expects exactly one FLUSH record per request, between
+packets, with the flow's slot as the testbench's slot model holds it (slot 0 and ``FLW_NONE``
+for a flow outside the table), and fails a run in which a case was not exercised. The checker
+asserts that a request is taken only after ``init_done`` and while none is in service, and
+that every FLUSH record answers the request in service with its flow index. Until FLUSH is
+built the target fails, because the first request is never taken. ``make test-flw-full`` runs smoke cases at the default sizes,
 including 9,000 flows that overflow the cache. Its build takes about two minutes, so it is
 not part of ``UNIT_TESTS``.
