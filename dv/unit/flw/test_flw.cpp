@@ -594,7 +594,7 @@ void Bench::drive_inputs() {
   if (cfg.flushes > 0 && top->rst_n && !flush_offered && !flush_taken && top->init_done &&
       injected < cfg.packets && now >= flush_next_at)
     pick_flush();
-  top->flush_valid = flush_offered;
+  top->flush_valid = flush_offered && top->rst_n;
   top->flush_flow = (uint32_t)flush_index;
   top->flush_kind = kFlushHoldTimeout;
 

@@ -21,7 +21,7 @@ UNIT_TESTS += test-flw-flush
 .PHONY: test-flw-flush
 test-flw-flush:
 	@mkdir -p $(FLW_BUILD)
-	$(VERILATOR) --cc --exe --build --assert -Wall -j 4 \
+	$(VERILATOR) --cc --exe --build --assert -Wall -j 3 \
 	  --x-assign unique --x-initial unique \
 	  --top-module mw_flw $(FLW_PARAMS) -Mdir $(FLW_BUILD)/obj_flush -o test_flw_flush \
 	  -Irtl/include -f rtl/common/common.f -f rtl/flw/flw.f dv/sva/mw_flw_chk.sv \
