@@ -330,6 +330,44 @@ Events
      - ``FLW_STASH``
      - a flow placed in the stash
 
+Flush
+-----
+
+A FLUSH request from mw_tro is served as ``flow_protocol.rst`` describes (section Flush and
+decision 18). In this unit the request takes a free handler at the pipeline entry, with bucket
+A and bucket B both set to the flow index divided by four, and ``flush_ready`` stays low while
+a request is in service, so that one request at a time is accepted. The handler keeps a flush
+flag and the requested flow index and kind. Its work maps onto the unit as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Step
+     - Where
+   * - Directory line
+     - ``mw_flw_miss`` issues one read of the bucket, and ``mw_flw_dir`` takes the cache set
+       from the field of way ``flow % 4``.
+   * - Cached flow
+     - A FLUSH operation enters the pipeline between packets with the set. The slot
+       information is split into four RAMs of 2,048 x 49 by way, so stage 2 reads the flow
+       index of all four ways of the set in one access and stage 3 compares them with the
+       request. A matching way that is valid and has no handler before its FILL sends the
+       FLUSH record from stage 3 (type ``REC_FLUSH``, slot, flow index, ``FL_KIND`` in the
+       data field).
+   * - Uncached flow
+     - The handler reads the context (``PH_CTX_REQ`` with the write-back wait), and a second
+       operation looks up the key as a START would and takes a victim. The FILL and then the
+       FLUSH record leave from ``mw_flw_fill``, and the handler is freed.
+   * - Stash flow
+     - Each stash entry grows from 33 to 65 flops (cache set and bucket A), and the handler
+       takes the set from the entry instead of a directory read.
+
+A flow index whose directory way is empty is answered with slot 0 and ``FLW_NONE`` in
+``ST_FLW_STAT`` of the record's data. Each operation takes one pipeline slot between packets, like a drain operation, so a FLUSH
+costs lookups at most two slots. The operation code then needs a fourth bit, because all
+eight 3-bit codes are in use.
+
 Limits and parameters
 ---------------------
 
@@ -343,8 +381,10 @@ before mw_flw.
 Not built yet
 -------------
 
-* Aging, stash move-back, the eviction of a flow with held segments and FLUSH lookup by flow
-  index. ``flush_ready`` is held low.
+* Aging, stash move-back and the eviction of a flow with held segments.
+* FLUSH by flow index, as described in `Flush`_. ``flush_ready`` is held low, so mw_tro's
+  hold-timeout requests are never taken. ``make test-flw-flush`` sends FLUSH requests and
+  fails until it is built.
 * A re-injected frame whose flow is not cached is looked up like a MAC frame. The protocol
   says this never happens, and no check asserts it yet.
 
@@ -385,6 +425,13 @@ The bound checkers in ``dv/sva/mw_flw_chk.sv`` check handshakes, packet-serial o
 context fetch per flow, no fetch while a write-back is pending, read beats only for waiting
 handlers, B responses and returned contexts only when expected, park lists and the wait list
 replayed in append order, an entry that leaves the wait list either freed or moved to a
-handler's list, and a free park entry for every new START that parks. ``make test-flw-full`` runs smoke cases at the default sizes,
+handler's list, and a free park entry for every new START that parks. ``make test-flw-flush`` offers FLUSH requests as mw_tro would, one at a time, for cached
+flows, flows in the table but not cached, flows whose bucket a miss owns at that moment, and
+one from the first cycle after reset. It expects exactly one FLUSH record per request, between
+packets, with the flow's slot as the testbench's slot model holds it (slot 0 and ``FLW_NONE``
+for a flow outside the table), and fails a run in which a case was not exercised. The checker
+asserts that a request is taken only after ``init_done`` and while none is in service, and
+that every FLUSH record answers the request in service with its flow index. Until FLUSH is
+built the target fails, because the first request is never taken. ``make test-flw-full`` runs smoke cases at the default sizes,
 including 9,000 flows that overflow the cache. Its build takes about two minutes, so it is
 not part of ``UNIT_TESTS``.
