@@ -26,7 +26,18 @@ module mw_ver_chk #(
     input logic               end_sent,
     input logic [        4:0] pkt_count,
     input logic               rec_push,
-    input logic               rec_room_left
+    input logic               rec_room_left,
+    input logic               evict_taken,
+    input logic [       15:0] slot_busy,
+    input logic               cw_valid,
+    input logic               fill_taken,
+    input logic               rs_alloc,
+    input logic               rs_prev_marked,
+    input logic               rs_read,
+    input logic [       15:0] rs_wait,
+    input logic               ext_taken,
+    input logic               ext_resumed,
+    input logic [        2:0] col_count
 );
 
   default clocking @(posedge clk);
@@ -86,6 +97,22 @@ module mw_ver_chk #(
   a_done_bound :
   assert property (done_count <= pkt_count);
 
+  // Chains: an EVICT reads the slot only after its packets wrote back, one
+  // write a cycle into the chain RAM, a packet's resumed chains follow the
+  // previous packet's marker and come ahead of its own entries
+  a_evict_after_writeback :
+  assert property (evict_taken |-> slot_busy == 16'd0);
+  a_chain_write_port :
+  assert property (!(cw_valid && fill_taken));
+  a_resume_after_marker :
+  assert property (rs_alloc |-> rs_prev_marked);
+  a_resume_read_after_writeback :
+  assert property (rs_read |-> rs_wait == 16'd0);
+  a_entries_after_resume :
+  assert property (ext_taken |-> ext_resumed);
+  a_chain_bound :
+  assert property (col_count <= 3'd4);
+
   // The record stage always finds room in the record FIFO
   a_record_room :
   assert property (rec_push |-> rec_room_left);
@@ -116,7 +143,18 @@ bind mw_ver mw_ver_chk #(
     .end_sent     (end_sent),
     .pkt_count    (pkt_count),
     .rec_push     (rec_valid),
-    .rec_room_left(unused_rec_ready)
+    .rec_room_left(unused_rec_ready),
+    .evict_taken(is_evict),
+    .slot_busy(slot_busy),
+    .cw_valid(cw_valid),
+    .fill_taken(is_fill),
+    .rs_alloc(rs_alloc),
+    .rs_prev_marked(pkt_marked[rs_seq]),
+    .rs_read(resume_read),
+    .rs_wait(pkt_wait[16*rs_next+:16]),
+    .ext_taken(ext_valid && ext_ready),
+    .ext_resumed(pkt_resumed[ext_seq]),
+    .col_count(col_count)
 );
 
 // Candidate queue: results land on busy entries, retirement in order

@@ -56,6 +56,7 @@ localparam integer CX_CHAIN_NODE_W = 16;
 localparam integer CX_CHAIN_DONE_LSB = 16;
 localparam integer CX_CHAIN_DONE_W = 5;
 localparam integer CX_CHAIN_N = 4;
+localparam integer CX_CHAIN_RAW_LSB = 21;
 
 // Volatile beat, rule slice (mw_rul)
 localparam integer CX_SET_CNT_LSB = 1004;

@@ -409,7 +409,7 @@ module mw_top #(
   wire [            7:0] tro_evt;
   wire [            1:0] pbf_evt;
   wire [            1:0] anc_evt;
-  wire [            3:0] ver_evt;
+  wire [            6:0] ver_evt;
   wire [            3:0] rul_evt;
   wire [            8:0] vdt_evt;
   wire [            3:0] hif_evt;
@@ -427,13 +427,17 @@ module mw_top #(
   assign all_evt[EVT_TRO_INORDER+:8] = tro_evt;
   assign all_evt[EVT_PBF_RSV_WAIT+:2] = pbf_evt;
   assign all_evt[EVT_ANC_CANDIDATE+:2] = anc_evt;
-  assign all_evt[EVT_VER_MATCH+:4] = ver_evt;
+  assign all_evt[EVT_VER_MATCH+:4] = ver_evt[3:0];
+  assign all_evt[EVT_VER_CHAIN_SAVE+:3] = ver_evt[6:4];
   assign all_evt[EVT_RUL_EVENT+:4] = rul_evt;
   assign all_evt[EVT_VDT_PASS+:8] = vdt_evt[7:0];
   assign all_evt[EVT_HIF_ALERT+:4] = hif_evt;
   assign all_evt[EVT_MEM_READ+:4] = mem_evt;
   assign all_evt[EVT_VDT_DROP_TCP] = vdt_evt[8];
-  assign all_evt[EVT_W-1:EVT_VDT_DROP_TCP+1] = {(EVT_W - EVT_VDT_DROP_TCP - 1) {1'b0}};
+  assign all_evt[EVT_VER_CHAIN_SAVE-1:EVT_VDT_DROP_TCP+1] = {
+    (EVT_VER_CHAIN_SAVE - EVT_VDT_DROP_TCP - 1) {1'b0}
+  };
+  assign all_evt[EVT_W-1:EVT_VER_CHAIN_DROP+1] = {(EVT_W - EVT_VER_CHAIN_DROP - 1) {1'b0}};
 
   // Parser
   mw_prs #(

@@ -3,7 +3,10 @@
 // enter a 64-entry queue in start-offset order, take a CRC-indexed anchor
 // lookup and then walk the pattern tree one fragment at a time in two
 // compare lanes. They retire in queue order, so events leave sorted by start,
-// and a packet's END leaves after the last of its candidates.
+// and a packet's END leaves after the last of its candidates. A candidate
+// still open at the end of a TCP segment is saved as a pending chain of its
+// flow's cache slot and re-enters the queue ahead of the next in-order
+// segment's own candidates.
 module mw_ver (
     clk,
     rst_n,
@@ -78,7 +81,7 @@ module mw_ver (
   input wire [TBL_DATA_W-1:0] tbl_data;
 
   output wire init_done;
-  output wire [3:0] evt;
+  output wire [6:0] evt;
 
 
   localparam integer POS_W = 13;
@@ -86,6 +89,8 @@ module mw_ver (
   localparam integer SEQS = 16;
   localparam integer NODE_W = 15;
   localparam integer CHAIN_SLICE_W = CX_CHAINS_LSB + CX_CHAIN_N * CX_CHAIN_W - CX_CHAIN_CNT_LSB;
+  localparam integer CHAINS_W = CX_CHAIN_N * CX_CHAIN_W;
+  localparam [7:0] PROTO_TCP = 8'd6;
   localparam integer REC_W = REC_TYPE_W + REC_SLOT_W + REC_FLOW_W + REC_TAG_W + REC_DATA_W;
   localparam integer OUT_W = 1 + REC_W + 1 + MT_W;
   localparam integer REC_DEPTH = 32;
@@ -119,6 +124,7 @@ module mw_ver (
   wire [31:0] lane_off = up_lane[PL_OFF_LSB+:32];
   wire [PL_HITS_W-1:0] lane_hits = up_lane[PL_HITS_LSB+:PL_HITS_W];
   wire lane_last = up_lane[PL_LAST_LSB];
+  wire lane_tail = up_lane[PL_TAIL_LSB];
 
   // Input packet state
   reg [PKT_SEQ_W-1:0] in_seq;
@@ -209,8 +215,33 @@ module mw_ver (
     beat_has_starts ? starts : 144'd0
   };
 
+  // Chain state of the packet at START. A packet carries chains when it is a
+  // scanned TCP segment with new bytes in a valid slot, and it drops the
+  // saved ones after a discontinuity, a new flow or an epoch change.
+  wire [ST_FLW_STAT_W-1:0] start_flw = up_data[ST_FLW_STAT_LSB+:ST_FLW_STAT_W];
+  wire start_slot_ok = (start_flw == FLW_HIT) || (start_flw == FLW_FILLED) || (start_flw == FLW_NEW);
+  wire start_scan = (up_data[ST_TRO_ACT_LSB+:ST_TRO_ACT_W] == TRO_SCAN);
+  wire start_tcp = (up_data[ST_PROTO_LSB+:8] == PROTO_TCP);
+  wire start_bytes = (up_data[ST_SCAN_LEN_LSB+:LEN_W] != {LEN_W{1'b0}});
+  wire start_carry = start_scan && start_slot_ok && start_tcp && start_bytes;
+  wire start_fresh = up_data[ST_TRO_DISC_LSB] || up_data[ST_EPOCH_CHG_LSB];
+  wire start_new = up_data[ST_NEWFLOW_LSB];
+
   // Packets by sequence number
   reg [SEQS-1:0] pkt_epoch;
+  reg [SEQS-1:0] pkt_carry;
+  reg [SEQS-1:0] pkt_fresh;
+  reg [SEQS-1:0] pkt_new;
+  reg [SEQS-1:0] pkt_good;
+  reg [SEQS-1:0] pkt_ovf;
+  reg [SEQS-1:0] pkt_live;
+  reg [SEQS-1:0] pkt_beat;
+  reg [SEQS-1:0] pkt_resumed;
+  reg [SEQS-1:0] pkt_marked;
+  reg [SEQS*SEQS-1:0] pkt_wait;
+  reg [SEQS*REC_SLOT_W-1:0] pkt_slot;
+  reg [SEQS*POS_W-1:0] pkt_seg_ring;
+  reg [SEQS*32-1:0] pkt_seg_off;
   reg [SEQS-1:0] pkt_ended;
   reg [SEQS-1:0] pkt_cut;
   reg [SEQS*POS_W-1:0] pkt_end_ring;
@@ -219,6 +250,13 @@ module mw_ver (
   wire retire_false;
   wire retire_cut;
   wire [PKT_SEQ_W-1:0] retire_seq;
+  wire [NODE_W-1:0] retire_node;
+  wire [4:0] retire_done;
+  wire retire_raw;
+  wire retire_chain;
+  wire retire_ovf;
+  reg cw_valid;
+  reg [PKT_SEQ_W-1:0] cw_seq;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -232,9 +270,68 @@ module mw_ver (
       if (ring_seal) begin
         pkt_ended[beat_seq] <= 1'b1;
       end
-      if (retire_valid && retire_cut) begin
+      if (retire_valid && retire_cut && !pkt_carry[retire_seq]) begin
         pkt_cut[retire_seq] <= 1'b1;
       end
+    end
+  end
+
+  // Slots with a packet whose chains are not yet written back
+  integer w;
+  integer wait_row;
+  reg [SEQS-1:0] slot_busy;
+  always @* begin
+    for (w = 0; w < SEQS; w = w + 1) begin
+      slot_busy[w] = pkt_live[w] && (pkt_slot[REC_SLOT_W*w+:REC_SLOT_W] == up_slot);
+    end
+  end
+
+  wire [SEQS-1:0] cw_done = cw_valid ? ({{(SEQS - 1) {1'b0}}, 1'b1} << cw_seq) : {SEQS{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pkt_live <= {SEQS{1'b0}};
+      pkt_wait <= {(SEQS * SEQS) {1'b0}};
+      pkt_beat <= {SEQS{1'b0}};
+      pkt_ovf  <= {SEQS{1'b0}};
+    end else begin
+      // A packet's wait bits clear as the older packets write back, so a
+      // reused sequence number is never waited on.
+      if (cw_valid) begin
+        pkt_live[cw_seq] <= 1'b0;
+        for (wait_row = 0; wait_row < SEQS; wait_row = wait_row + 1) begin
+          pkt_wait[SEQS*wait_row+{28'd0, cw_seq}] <= 1'b0;
+        end
+      end
+      if (is_start) begin
+        pkt_wait[SEQS*beat_seq+:SEQS] <= slot_busy & ~cw_done;
+        pkt_live[beat_seq] <= 1'b1;
+        pkt_ovf[beat_seq] <= 1'b0;
+        pkt_beat[beat_seq] <= 1'b0;
+      end
+      if (lane_fire) begin
+        pkt_beat[beat_seq] <= 1'b1;
+      end
+      if (retire_ovf) begin
+        pkt_ovf[retire_seq] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (is_start) begin
+      pkt_carry[beat_seq] <= start_carry;
+      pkt_fresh[beat_seq] <= start_fresh;
+      pkt_new[beat_seq] <= start_new;
+      pkt_good[beat_seq] <= 1'b0;
+      pkt_slot[REC_SLOT_W*beat_seq+:REC_SLOT_W] <= up_slot;
+    end
+    if (is_end) begin
+      pkt_good[beat_seq] <= (up_data[EN_STATUS_LSB+:EN_STATUS_W] == FSTAT_GOOD);
+    end
+    if (lane_fire && beat_first) begin
+      pkt_seg_ring[POS_W*beat_seq+:POS_W] <= lane_tail ? beat_end_ring : wr_pos;
+      pkt_seg_off[32*beat_seq+:32] <= lane_tail ? beat_end_off : lane_off;
     end
   end
 
@@ -271,13 +368,13 @@ module mw_ver (
 
   // Extraction
   wire hit_ready;
-  wire alloc_valid;
-  wire alloc_ready;
-  wire alloc_marker;
-  wire [PKT_SEQ_W-1:0] alloc_seq;
-  wire [1:0] alloc_class;
-  wire [31:0] alloc_off;
-  wire [POS_W-1:0] alloc_ring;
+  wire ext_valid;
+  wire ext_ready;
+  wire ext_marker;
+  wire [PKT_SEQ_W-1:0] ext_seq;
+  wire [1:0] ext_class;
+  wire [31:0] ext_off;
+  wire [POS_W-1:0] ext_ring;
   wire extract_busy;
   wire [POS_W-1:0] extract_base;
 
@@ -293,16 +390,141 @@ module mw_ver (
       .in_end_off  (in_end_off),
       .in_seq      (in_seq),
       .in_open     (in_open),
-      .alloc_valid (alloc_valid),
-      .alloc_ready (alloc_ready),
-      .alloc_marker(alloc_marker),
-      .alloc_seq   (alloc_seq),
-      .alloc_class (alloc_class),
-      .alloc_off   (alloc_off),
-      .alloc_ring  (alloc_ring),
+      .alloc_valid (ext_valid),
+      .alloc_ready (ext_ready),
+      .seq_ready   (pkt_resumed),
+      .alloc_marker(ext_marker),
+      .alloc_seq   (ext_seq),
+      .alloc_class (ext_class),
+      .alloc_off   (ext_off),
+      .alloc_ring  (ext_ring),
       .busy        (extract_busy),
       .base_ring   (extract_base)
   );
+
+  // Chain slice RAM, one entry per cache slot
+  reg [PKT_SEQ_W-1:0] rs_seq;
+  wire [PKT_SEQ_W-1:0] rs_next = rs_seq + 1'b1;
+  wire [CHAIN_SLICE_W-1:0] chain_read;
+  wire resume_read;
+  reg [CHAIN_SLICE_W-1:0] cw_entry;
+  reg cw_write;
+  wire [CHAIN_SLICE_W-1:0] fill_entry = up_data[CX_CHAIN_CNT_LSB+:CHAIN_SLICE_W];
+  wire chain_wr_en = (cw_valid && cw_write) || is_fill;
+  wire [REC_SLOT_W-1:0] chain_wr_slot = cw_valid ? pkt_slot[REC_SLOT_W*cw_seq+:REC_SLOT_W] : up_slot;
+  wire [CHAIN_SLICE_W-1:0] chain_wr_data = cw_valid ? cw_entry : fill_entry;
+
+  mw_ram_1r1w #(
+      .WIDTH (CHAIN_SLICE_W),
+      .DEPTH (SLOTS),
+      .ADDR_W(REC_SLOT_W)
+  ) u_chains (
+      .clk    (clk),
+      .rd_en  (is_evict || resume_read),
+      .rd_addr(is_evict ? up_slot : pkt_slot[REC_SLOT_W*rs_next+:REC_SLOT_W]),
+      .rd_data(chain_read),
+      .wr_en  (chain_wr_en),
+      .wr_addr(chain_wr_slot),
+      .wr_data(chain_wr_data)
+  );
+
+  // Resume. A carrying packet waits until the older packets of its slot have
+  // written their chains back and its first beat is in, and reads the slot.
+  // Once the previous packet's marker is in the queue, each saved chain goes
+  // into the queue, or is dropped. The packet's own entries follow.
+  localparam [1:0] RS_IDLE = 2'd0;
+  localparam [1:0] RS_READ = 2'd1;
+  localparam [1:0] RS_SEND = 2'd2;
+
+  reg [1:0] rs_state;
+  reg [2:0] rs_left;
+  reg [2:0] rs_index;
+  reg rs_drop;
+  reg [CHAINS_W-1:0] rs_chains;
+
+  wire rs_ready = (rs_state == RS_IDLE) && pkt_live[rs_next];
+  wire rs_waits = (pkt_wait[SEQS*rs_next+:SEQS] != {SEQS{1'b0}});
+  wire rs_carry = pkt_carry[rs_next];
+  assign resume_read = rs_ready && rs_carry && pkt_beat[rs_next] && !rs_waits && !is_evict;
+  wire rs_pass = rs_ready && !rs_carry;
+
+  wire [2:0] read_count = chain_read[CX_CHAIN_CNT_W-1:0];
+  wire [2:0] read_valid = (read_count > 3'd4) ? 3'd4 : read_count;
+  wire [CX_CHAIN_W-1:0] rs_chain = rs_chains[CX_CHAIN_W*rs_index[1:0]+:CX_CHAIN_W];
+  wire [4:0] rs_skip_bytes = rs_chain[CX_CHAIN_DONE_LSB+:CX_CHAIN_DONE_W];
+  wire [POS_W-1:0] rs_ring = pkt_seg_ring[POS_W*rs_next+:POS_W] - {{(POS_W - 5) {1'b0}}, rs_skip_bytes};
+  wire [31:0] rs_off = pkt_seg_off[32*rs_next+:32] - {27'd0, rs_skip_bytes};
+  wire rs_sending = (rs_state == RS_SEND) && (rs_left != 3'd0) && pkt_marked[rs_seq];
+  wire rs_alloc = rs_sending && !rs_drop;
+  wire queue_ready;
+  wire rs_step = rs_sending && (rs_drop || queue_ready);
+
+  wire [2:0] rs_total = pkt_new[rs_next] ? 3'd0 : read_valid;
+  wire rs_finish = ((rs_state == RS_READ) && (rs_total == 3'd0)) ||
+      ((rs_state == RS_SEND) && ((rs_left == 3'd0) || (rs_step && (rs_left == 3'd1)))) || rs_pass;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rs_state <= RS_IDLE;
+      rs_seq   <= {PKT_SEQ_W{1'b1}};
+      rs_left  <= 3'd0;
+      rs_index <= 3'd0;
+    end else begin
+      if (rs_finish) begin
+        rs_state <= RS_IDLE;
+        rs_seq   <= rs_next;
+      end else if (rs_state == RS_READ) begin
+        rs_state <= RS_SEND;
+        rs_left  <= rs_total;
+        rs_index <= 3'd0;
+      end else if (resume_read) begin
+        rs_state <= RS_READ;
+      end
+      if ((rs_state == RS_SEND) && rs_step) begin
+        rs_left  <= rs_left - 3'd1;
+        rs_index <= rs_index + 3'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rs_state == RS_READ) begin
+      rs_chains <= chain_read[CX_CHAINS_LSB-CX_CHAIN_CNT_LSB+:CHAINS_W];
+      rs_drop   <= pkt_fresh[rs_next];
+    end
+  end
+
+  // Queue allocation: resumed chains, or the extractor's entries
+  wire alloc_valid = rs_alloc || ext_valid;
+  assign ext_ready = queue_ready && !rs_alloc;
+  wire alloc_marker = !rs_alloc && ext_marker;
+  wire [PKT_SEQ_W-1:0] alloc_seq = rs_alloc ? rs_next : ext_seq;
+  wire [1:0] alloc_class = ext_class;
+  wire [31:0] alloc_off = rs_alloc ? rs_off : ext_off;
+  wire [POS_W-1:0] alloc_ring = rs_alloc ? rs_ring : ext_ring;
+  wire [NODE_W-1:0] alloc_node = rs_chain[CX_CHAIN_NODE_LSB+:NODE_W];
+  wire unused_chain_bits = ^rs_chain;
+  wire alloc_raw = rs_chain[CX_CHAIN_RAW_LSB];
+
+  // Packets whose resumed chains are in the queue, and packets whose marker is
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pkt_resumed <= {SEQS{1'b0}};
+      pkt_marked  <= {SEQS{1'b1}};
+    end else begin
+      if (is_start) begin
+        pkt_resumed[beat_seq] <= 1'b0;
+        pkt_marked[beat_seq]  <= 1'b0;
+      end
+      if (rs_finish) begin
+        pkt_resumed[rs_next] <= 1'b1;
+      end
+      if (alloc_valid && queue_ready && alloc_marker) begin
+        pkt_marked[alloc_seq] <= 1'b1;
+      end
+    end
+  end
+
 
   // Candidate queue
   wire root_valid;
@@ -336,6 +558,9 @@ module mw_ver (
   wire [2*NODE_W-1:0] lres_next;
   wire [1:0] lres_raw;
   wire [1:0] lres_cut;
+  wire [9:0] lres_done;
+  wire [1:0] lane_resume;
+  wire [9:0] lane_skip;
   wire [2*NODE_W-1:0] lres_self_node;
   wire [21:0] lres_self_pos;
   wire [15:0] lres_self_pred;
@@ -373,12 +598,16 @@ module mw_ver (
       .clk            (clk),
       .rst_n          (rst_n),
       .alloc_valid    (alloc_valid),
-      .alloc_ready    (alloc_ready),
+      .alloc_ready    (queue_ready),
       .alloc_marker   (alloc_marker),
       .alloc_seq      (alloc_seq),
       .alloc_class    (alloc_class),
       .alloc_off      (alloc_off),
       .alloc_ring     (alloc_ring),
+      .alloc_resume   (rs_alloc),
+      .alloc_node     (alloc_node),
+      .alloc_skip     (rs_skip_bytes),
+      .alloc_raw      (alloc_raw),
       .commit_pos     (commit_pos),
       .pkt_ended      (pkt_ended),
       .root_valid     (root_valid),
@@ -399,6 +628,8 @@ module mw_ver (
       .lane_pred      (lane_pred),
       .lane_root      (lane_root),
       .lane_raw       (lane_raw),
+      .lane_resume    (lane_resume),
+      .lane_skip      (lane_skip),
       .lane_hold      (lane_hold),
       .lres_event_busy(lres_event_busy),
       .lres_valid     (lres_valid),
@@ -412,6 +643,7 @@ module mw_ver (
       .lres_next      (lres_next),
       .lres_raw       (lres_raw),
       .lres_cut       (lres_cut),
+      .lres_done      (lres_done),
       .lres_self_node (lres_self_node),
       .lres_self_pos  (lres_self_pos),
       .lres_self_pred (lres_self_pred),
@@ -441,6 +673,9 @@ module mw_ver (
       .retire_false   (retire_false),
       .retire_cut     (retire_cut),
       .retire_seq     (retire_seq),
+      .retire_node    (retire_node),
+      .retire_done    (retire_done),
+      .retire_raw     (retire_raw),
       .occupied       (queue_occupied),
       .head_ring      (queue_head_ring),
       .head_index     (queue_head_index)
@@ -502,6 +737,8 @@ module mw_ver (
           .issue_pred    (lane_pred[8*g+:8]),
           .issue_root    (lane_root[g]),
           .issue_raw     (lane_raw[g]),
+          .issue_resume  (lane_resume[g]),
+          .issue_skip    (lane_skip[5*g+:5]),
           .issue_qmode   (lane_qmode[g]),
           .issue_qual    (lane_qual[14*g+:14]),
           .issue_qdepth  (lane_qdepth[11*g+:11]),
@@ -534,6 +771,7 @@ module mw_ver (
           .out_next      (lres_next[NODE_W*g+:NODE_W]),
           .out_raw       (lres_raw[g]),
           .out_cut       (lres_cut[g]),
+          .out_done      (lres_done[5*g+:5]),
           .out_self_node (lres_self_node[NODE_W*g+:NODE_W]),
           .out_self_pos  (lres_self_pos[11*g+:11]),
           .out_self_pred (lres_self_pred[8*g+:8]),
@@ -551,22 +789,40 @@ module mw_ver (
     end
   endgenerate
 
-  // Chain slice per slot, carried from FILL to EVICT
-  wire [CHAIN_SLICE_W-1:0] chain_read;
+  // Chains collected from the packet's retiring candidates, the first 4 kept
+  reg [2:0] col_count;
+  reg [CHAINS_W-1:0] col_chains;
+  wire retire_carry = retire_valid && retire_cut && pkt_carry[retire_seq];
+  assign retire_chain = retire_carry && (col_count < 3'd4);
+  assign retire_ovf   = retire_carry && (col_count == 3'd4);
+  wire [CX_CHAIN_W-1:0] retire_entry = {
+    1'b0, retire_raw, retire_done, {(CX_CHAIN_NODE_W - NODE_W) {1'b0}}, retire_node
+  };
 
-  mw_ram_1r1w #(
-      .WIDTH (CHAIN_SLICE_W),
-      .DEPTH (SLOTS),
-      .ADDR_W(REC_SLOT_W)
-  ) u_chains (
-      .clk    (clk),
-      .rd_en  (is_evict),
-      .rd_addr(up_slot),
-      .rd_data(chain_read),
-      .wr_en  (is_fill),
-      .wr_addr(up_slot),
-      .wr_data(up_data[CX_CHAIN_CNT_LSB+:CHAIN_SLICE_W])
-  );
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_count <= 3'd0;
+      cw_valid  <= 1'b0;
+    end else begin
+      cw_valid <= marker_done;
+      if (marker_done) begin
+        col_count <= 3'd0;
+      end else if (retire_chain) begin
+        col_count <= col_count + 3'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (retire_chain) begin
+      col_chains[CX_CHAIN_W*col_count[1:0]+:CX_CHAIN_W] <= retire_entry;
+    end
+    if (marker_done) begin
+      cw_seq   <= retire_seq;
+      cw_write <= pkt_carry[retire_seq] && pkt_good[retire_seq];
+      cw_entry <= {col_chains, col_count};
+    end
+  end
 
   // Record stage ahead of the record FIFO
   reg rec_valid;
@@ -636,7 +892,7 @@ module mw_ver (
   always @* begin
     out_record = rec_head;
     if (head_is_end) begin
-      out_record[EN_VER_CHAIN_OVF_LSB] = 1'b0;
+      out_record[EN_VER_CHAIN_OVF_LSB] = pkt_ovf[out_seq];
       out_record[EN_VER_CUT_LSB] = pkt_cut[out_seq];
     end
   end
@@ -693,20 +949,40 @@ module mw_ver (
   assign dn_lane = out_skid_data[MT_W-1:0];
 
   // Input flow control: ring bytes still wanted, FIFOs and packets in flight
-  wire [POS_W-1:0] oldest = queue_occupied ? queue_head_ring : (extract_busy ? extract_base : wr_pos);
-  wire [POS_W-1:0] ring_used = wr_pos - oldest;
+  // A packet not yet resumed holds the 32 bytes before its segment, where its
+  // chains' windows start.
+  wire rs_hold = pkt_live[rs_next] && !pkt_resumed[rs_next] && pkt_beat[rs_next];
+  wire [POS_W-1:0] rs_hold_ring = pkt_seg_ring[POS_W*rs_next+:POS_W] - 13'd32;
+  wire [POS_W-1:0] extract_used = extract_busy ? (wr_pos - extract_base) : {POS_W{1'b0}};
+  wire [POS_W-1:0] hold_used = rs_hold ? (wr_pos - rs_hold_ring) : {POS_W{1'b0}};
+  wire [POS_W-1:0] queue_used = wr_pos - queue_head_ring;
+  wire [POS_W-1:0] ring_used = queue_occupied ? queue_used :
+      ((hold_used > extract_used) ? hold_used : extract_used);
   wire ring_room = (ring_used <= RING_SPAN);
   wire rec_room = (rec_fifo_count < REC_ROOM);
   wire pkt_room = (pkt_count < PKT_LIMIT);
-  assign up_ready = running && ring_room && rec_room && pkt_room && hit_ready;
+  // An EVICT waits until the slot's packets have written their chains back,
+  // and a FILL waits while the write port is taken by a write-back.
+  wire up_record = up_valid && up_ctl_valid;
+  wire evict_wait = up_record && (up_type == REC_EVICT) && (slot_busy != {SEQS{1'b0}});
+  wire fill_wait = up_record && (up_type == REC_FILL) && cw_valid;
+  assign up_ready = running && ring_room && rec_room && pkt_room && hit_ready && !evict_wait && !fill_wait;
 
   // Events
-  reg [3:0] evt_q;
+  reg [6:0] evt_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      evt_q <= 4'd0;
+      evt_q <= 7'd0;
     end else begin
-      evt_q <= {retire_valid && retire_cut, 1'b0, retire_valid && retire_false, event_take};
+      evt_q <= {
+        rs_step && rs_drop,
+        rs_alloc && queue_ready,
+        retire_chain,
+        retire_valid && retire_cut && !pkt_carry[retire_seq],
+        retire_ovf,
+        retire_valid && retire_false,
+        event_take
+      };
     end
   end
   assign evt = evt_q;

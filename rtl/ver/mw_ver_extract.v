@@ -11,23 +11,24 @@ module mw_ver_extract #(
     parameter integer HIT_DEPTH = 128,
     parameter integer HIT_ADDR_W = 7
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             push_valid,
-    output wire             push_ready,
-    input  wire [    200:0] push_data,
-    input  wire [     31:0] in_end_off,
-    input  wire [SEQ_W-1:0] in_seq,
-    input  wire             in_open,
-    output wire             alloc_valid,
-    input  wire             alloc_ready,
-    output wire             alloc_marker,
-    output wire [SEQ_W-1:0] alloc_seq,
-    output wire [      1:0] alloc_class,
-    output wire [     31:0] alloc_off,
-    output wire [POS_W-1:0] alloc_ring,
-    output wire             busy,
-    output wire [POS_W-1:0] base_ring
+    input  wire                  clk,
+    input  wire                  rst_n,
+    input  wire                  push_valid,
+    output wire                  push_ready,
+    input  wire [         200:0] push_data,
+    input  wire [          31:0] in_end_off,
+    input  wire [     SEQ_W-1:0] in_seq,
+    input  wire                  in_open,
+    output wire                  alloc_valid,
+    input  wire                  alloc_ready,
+    input  wire [(1<<SEQ_W)-1:0] seq_ready,
+    output wire                  alloc_marker,
+    output wire [     SEQ_W-1:0] alloc_seq,
+    output wire [           1:0] alloc_class,
+    output wire [          31:0] alloc_off,
+    output wire [     POS_W-1:0] alloc_ring,
+    output wire                  busy,
+    output wire [     POS_W-1:0] base_ring
 );
 
   localparam integer ENTRY_W = 201;
@@ -127,7 +128,10 @@ module mw_ver_extract #(
   );
 
   wire [ORDER_W-1:0] pick_onehot = {{(ORDER_W - 1) {1'b0}}, 1'b1} << pick;
-  wire take = found && alloc_ready;
+  // A packet's entries wait until its resumed chains are in the queue
+  wire current_ready = alloc_ready && seq_ready[current_seq];
+  wire head_ready = alloc_ready && seq_ready[head_seq];
+  wire take = found && current_ready;
   wire [ORDER_W-1:0] order_left = take ? (order & ~pick_onehot) : order;
   wire finals_left = (order_left != {ORDER_W{1'b0}});
   wire [5:0] pick_pos = pick[7:2];
@@ -145,9 +149,9 @@ module mw_ver_extract #(
   // the next packet's first entry is merged, and an end entry that finds
   // nothing pending is turned into its marker at once.
   wire window_empty = (window_left == 144'd0);
-  wire marker_ending = ending && !found && alloc_ready;
+  wire marker_ending = ending && !found && current_ready;
   wire merge = head_valid && (ending ? marker_ending : !finals_left);
-  wire marker_direct = !ending && merge && !head_hits && window_empty && !take && alloc_ready;
+  wire marker_direct = !ending && merge && !head_hits && window_empty && !take && head_ready;
   wire marker_now = marker_ending || marker_direct;
   assign head_pop = merge;
 

@@ -8,6 +8,10 @@
 // parents' results, and drops them once a result leaves the chain, so a
 // wrong guess costs only the slots it took.
 //
+// A resumed step continues a chain of the previous segment. It skips the glue
+// check and the bytes already compared, and with no byte left to compare it
+// only picks the child by the segment's first byte.
+//
 // A qualifier step reads its VER_QUAL entry first and the ring one cycle
 // later, when the window position is known. The queue and the stream leave
 // the lane's next issue slot free for that read.
@@ -29,6 +33,8 @@ module mw_ver_lane #(
     input  wire [                   7:0] issue_pred,
     input  wire                          issue_root,
     input  wire                          issue_raw,
+    input  wire                          issue_resume,
+    input  wire [                   4:0] issue_skip,
     input  wire                          issue_qmode,
     input  wire [                  13:0] issue_qual,
     input  wire [                  10:0] issue_qdepth,
@@ -61,6 +67,7 @@ module mw_ver_lane #(
     output wire [            NODE_W-1:0] out_next,
     output wire                          out_raw,
     output wire                          out_cut,
+    output wire [                   4:0] out_done,
     output wire [            NODE_W-1:0] out_self_node,
     output wire [                  10:0] out_self_pos,
     output wire [                   7:0] out_self_pred,
@@ -165,6 +172,8 @@ module mw_ver_lane #(
   reg [7:0] s1_pred;
   reg s1_root;
   reg s1_raw;
+  reg s1_resume;
+  reg [4:0] s1_skip;
   reg s1_spec;
   reg s1_followed;
   reg [10:0] s1_qdepth;
@@ -192,6 +201,8 @@ module mw_ver_lane #(
     s1_pred     <= c0_pred;
     s1_root     <= issue_valid && issue_root;
     s1_raw      <= issue_valid && issue_raw;
+    s1_resume   <= issue_valid && issue_resume && !issue_qmode;
+    s1_skip     <= issue_skip;
     s1_spec     <= !issue_valid;
     s1_followed <= !issue_valid && stream_followed;
     s1_qdepth   <= issue_qdepth;
@@ -230,6 +241,8 @@ module mw_ver_lane #(
   reg [7:0] s2_pred;
   reg s2_root;
   reg s2_raw;
+  reg s2_resume;
+  reg [4:0] s2_skip;
   reg s2_spec;
   reg s2_followed;
   reg [5:0] s2_left;
@@ -261,6 +274,8 @@ module mw_ver_lane #(
     s2_pred     <= s1_pred;
     s2_root     <= s1_root;
     s2_raw      <= s1_raw;
+    s2_resume   <= s1_resume;
+    s2_skip     <= s1_skip;
     s2_spec     <= s1_spec;
     s2_followed <= s1_followed;
     s2_left     <= s1_left;
@@ -287,6 +302,11 @@ module mw_ver_lane #(
   wire qual_valid = s2_data[VN_QUAL_VALID_LSB];
   wire [13:0] qual_index = s2_data[VN_QUAL_LSB+:VN_QUAL_W];
 
+  // A resumed step with nothing to skip had compared its whole node
+  wire resume_whole = s2_resume && (s2_skip == 5'd0);
+  wire [5:0] skip_len = s2_resume ? {1'b0, s2_skip} : 6'd0;
+  wire [5:0] cmp_len = resume_whole ? 6'd0 : frag_len;
+
   // Raw match so far, carried from step to step inside a stream
   reg stream_raw_chain;
   wire raw_in = s2_spec ? stream_raw_chain : s2_raw;
@@ -301,13 +321,14 @@ module mw_ver_lane #(
     for (j = 0; j < 32; j = j + 1) begin
       seen = s2_window[8*j+:8];
       stored = frag[8*j+:8];
-      raw_miss[j] = (seen != stored) && (j < frag_len) && (j < s2_left);
-      fold_miss[j] = (fold(seen) != fold(stored)) && (j < frag_len) && (j < s2_left);
+      raw_miss[j] = (seen != stored) && (j >= skip_len) && (j < cmp_len) && (j < s2_left);
+      fold_miss[j] = (fold(seen) != fold(stored)) && (j >= skip_len) && (j < cmp_len) &&
+          (j < s2_left);
     end
   end
 
   // Child by the next folded byte
-  wire [7:0] next_byte = fold(s2_window[{frag_len[5:0], 3'b000}+:8]);
+  wire [7:0] next_byte = fold(s2_window[{cmp_len, 3'b000}+:8]);
   reg [7:0] child_hit;
   integer k;
   always @* begin
@@ -333,16 +354,16 @@ module mw_ver_lane #(
   wire unused_child_bits = ^child_entry[7:0];
 
   // Glue: roots are whole or first, later fragments middle or last with the parent's tag
-  wire glue_ok = s2_root ? (((kind == KIND_WHOLE) || (kind == KIND_FIRST)) && (pred == 8'd0))
-                         : (((kind == KIND_MIDDLE) || (kind == KIND_LAST)) && (pred == s2_pred));
+  wire glue_ok = s2_resume || (s2_root ? (((kind == KIND_WHOLE) || (kind == KIND_FIRST)) && (pred == 8'd0))
+                         : (((kind == KIND_MIDDLE) || (kind == KIND_LAST)) && (pred == s2_pred)));
   wire inner = (kind == KIND_FIRST) || (kind == KIND_MIDDLE);
   wire has_children = inner && (child_count != 4'd0);
-  wire [10:0] depth = s2_pos + {5'd0, frag_len};
-  wire short_frag = (frag_len > s2_left);
+  wire [10:0] depth = s2_pos + {5'd0, cmp_len};
+  wire short_frag = (cmp_len > s2_left);
   wire raw_same = (raw_miss == 32'd0);
   wire path_miss = case_exact ? (!raw_same || !raw_in) : (fold_miss != 32'd0);
   wire fail = !glue_ok || path_miss || (frag_len == 6'd0) || (frag_len > 6'd32) || (depth > MAX_DEPTH);
-  wire next_present = (frag_len < s2_left);
+  wire next_present = (cmp_len < s2_left);
   wire continues = !fail && !short_frag && has_children && next_present && child_found;
 
   // Qualifier search over up to 34 - length start positions of the window
@@ -388,6 +409,7 @@ module mw_ver_lane #(
   reg [NODE_W-1:0] r_next;
   reg r_raw;
   reg r_cut;
+  reg [4:0] r_done;
   reg [NODE_W-1:0] r_node;
   reg [10:0] r_pos;
   reg [POS_W-1:0] r_ring;
@@ -419,7 +441,7 @@ module mw_ver_lane #(
 
   always @(posedge clk) begin
     r_idx        <= s2_idx;
-    r_end        <= !fail && !short_frag && ends_here;
+    r_end        <= !fail && !short_frag && ends_here && !resume_whole;
     r_content    <= content;
     r_depth      <= depth;
     r_cont       <= continues;
@@ -427,6 +449,7 @@ module mw_ver_lane #(
     r_next       <= child_node;
     r_raw        <= raw_in && raw_same;
     r_cut        <= !fail && (short_frag || (has_children && !next_present));
+    r_done       <= short_frag ? s2_left[4:0] : 5'd0;
     r_node       <= s2_node;
     r_pos        <= s2_pos;
     r_ring       <= s2_ring;
@@ -474,6 +497,7 @@ module mw_ver_lane #(
   assign out_next      = r_next;
   assign out_raw       = r_raw;
   assign out_cut       = r_cut;
+  assign out_done      = r_done;
   assign out_self_node = r_node;
   assign out_self_pos  = r_pos;
   assign out_self_pred = r_pred;

@@ -5,6 +5,9 @@
 // while the first is still queued parks the entry and repeats the compare
 // once the first event has left, so events of a candidate stay in end order.
 // A lane that streams a chain keeps its entry BUSY and takes no new one.
+// A resumed entry carries a pending chain of the flow's previous segment: it
+// enters WAIT at its saved node, and its first step skips the bytes already
+// compared.
 module mw_ver_queue #(
     parameter integer POS_W  = 13,
     parameter integer SEQ_W  = 4,
@@ -20,6 +23,10 @@ module mw_ver_queue #(
     input  wire [           1:0] alloc_class,
     input  wire [          31:0] alloc_off,
     input  wire [     POS_W-1:0] alloc_ring,
+    input  wire                  alloc_resume,
+    input  wire [    NODE_W-1:0] alloc_node,
+    input  wire [           4:0] alloc_skip,
+    input  wire                  alloc_raw,
     // ring state
     input  wire [     POS_W-1:0] commit_pos,
     input  wire [(1<<SEQ_W)-1:0] pkt_ended,
@@ -43,6 +50,8 @@ module mw_ver_queue #(
     output reg  [       2*8-1:0] lane_pred,
     output reg  [           1:0] lane_root,
     output reg  [           1:0] lane_raw,
+    output reg  [           1:0] lane_resume,
+    output reg  [       2*5-1:0] lane_skip,
     output reg  [           1:0] lane_qmode,
     output reg  [      2*14-1:0] lane_qual,
     output reg  [      2*11-1:0] lane_qdepth,
@@ -62,6 +71,7 @@ module mw_ver_queue #(
     input  wire [  2*NODE_W-1:0] lres_next,
     input  wire [           1:0] lres_raw,
     input  wire [           1:0] lres_cut,
+    input  wire [       2*5-1:0] lres_done,
     input  wire [  2*NODE_W-1:0] lres_self_node,
     input  wire [      2*11-1:0] lres_self_pos,
     input  wire [       2*8-1:0] lres_self_pred,
@@ -86,6 +96,9 @@ module mw_ver_queue #(
     output wire                  retire_false,
     output wire                  retire_cut,
     output wire [     SEQ_W-1:0] retire_seq,
+    output wire [    NODE_W-1:0] retire_node,
+    output wire [           4:0] retire_done,
+    output wire                  retire_raw,
     output wire                  occupied,
     output wire [     POS_W-1:0] head_ring,
     output wire [           5:0] head_index
@@ -110,6 +123,7 @@ module mw_ver_queue #(
   reg q_parked[0:N-1];
   reg q_qmode[0:N-1];
   reg q_qdone[0:N-1];
+  reg q_resume[0:N-1];
 
   // Entry data
   reg [SEQ_W-1:0] q_seq[0:N-1];
@@ -128,6 +142,10 @@ module mw_ver_queue #(
   reg [10:0] q_qdepth[0:N-1];
   reg [5:0] q_qchecked[0:N-1];
   reg q_qpass[0:N-1];
+  reg [4:0] q_skip[0:N-1];
+  reg [NODE_W-1:0] q_cut_node[0:N-1];
+  reg [4:0] q_cut_done[0:N-1];
+  reg q_cut_raw[0:N-1];
 
   // Pointers with a wrap bit
   reg [6:0] head_ptr;
@@ -227,6 +245,9 @@ module mw_ver_queue #(
   assign retire_false = !q_any[head_i] && !q_cut[head_i];
   assign retire_cut   = q_cut[head_i];
   assign retire_seq   = q_seq[head_i];
+  assign retire_node  = q_cut_node[head_i];
+  assign retire_done  = q_cut_done[head_i];
+  assign retire_raw   = q_cut_raw[head_i];
 
   // Pointers
   always @(posedge clk or negedge rst_n) begin
@@ -275,6 +296,8 @@ module mw_ver_queue #(
     lane_pred <= {q_pred[odd_idx], q_pred[even_idx]};
     lane_root <= {q_root[odd_idx], q_root[even_idx]};
     lane_raw <= {q_raw[odd_idx], q_raw[even_idx]};
+    lane_resume <= {q_resume[odd_idx], q_resume[even_idx]};
+    lane_skip <= {q_skip[odd_idx], q_skip[even_idx]};
     lane_qual <= {q_qual[odd_idx], q_qual[even_idx]};
     lane_qdepth <= {q_qdepth[odd_idx], q_qdepth[even_idx]};
     lane_qchecked <= {q_qchecked[odd_idx], q_qchecked[even_idx]};
@@ -301,11 +324,13 @@ module mw_ver_queue #(
         q_parked[ctrl_i] <= 1'b0;
         q_qmode[ctrl_i]  <= 1'b0;
         q_qdone[ctrl_i]  <= 1'b0;
+        q_resume[ctrl_i] <= 1'b0;
       end
     end else begin
       for (ctrl_i = 0; ctrl_i < N; ctrl_i = ctrl_i + 1) begin
         if (alloc_fire && (tail_i == ctrl_i[5:0])) begin
-          q_state[ctrl_i]  <= alloc_marker ? ST_DONE : ST_NEW;
+          q_state[ctrl_i]  <= alloc_marker ? ST_DONE : (alloc_resume ? ST_WAIT : ST_NEW);
+          q_resume[ctrl_i] <= alloc_resume && !alloc_marker;
           q_marker[ctrl_i] <= alloc_marker;
           q_event[ctrl_i]  <= 1'b0;
           q_any[ctrl_i]    <= 1'b0;
@@ -344,7 +369,8 @@ module mw_ver_queue #(
               q_state[ctrl_i]  <= ST_WAIT;
               q_parked[ctrl_i] <= 1'b1;
             end else begin
-              q_qdone[ctrl_i] <= 1'b0;
+              q_qdone[ctrl_i]  <= 1'b0;
+              q_resume[ctrl_i] <= 1'b0;
               if (lres_end[ctrl_l]) begin
                 q_event[ctrl_i] <= 1'b1;
                 q_any[ctrl_i]   <= 1'b1;
@@ -378,6 +404,13 @@ module mw_ver_queue #(
         q_class[data_i] <= alloc_class;
         q_off[data_i]   <= alloc_off;
         q_ring[data_i]  <= alloc_ring;
+        q_node[data_i]  <= alloc_node;
+        q_pos[data_i]   <= 11'd0;
+        q_pred[data_i]  <= 8'd0;
+        q_root[data_i]  <= 1'b0;
+        q_raw[data_i]   <= alloc_raw;
+        q_skip[data_i]  <= alloc_skip;
+        q_need[data_i]  <= alloc_ring + WINDOW_NEED;
       end
       if (rres_valid && (rres_idx == data_i[5:0])) begin
         q_node[data_i] <= rres_node;
@@ -416,6 +449,11 @@ module mw_ver_queue #(
             if (lres_end[data_l]) begin
               q_content[data_i] <= lres_content[14*data_l+:14];
               q_depth[data_i]   <= lres_depth[11*data_l+:11];
+            end
+            if (lres_cut[data_l]) begin
+              q_cut_node[data_i] <= lres_self_node[NODE_W*data_l+:NODE_W];
+              q_cut_done[data_i] <= lres_done[5*data_l+:5];
+              q_cut_raw[data_i]  <= lres_raw[data_l];
             end
             if (!lres_stay[data_l] && lres_cont[data_l]) begin
               q_node[data_i] <= lres_next[NODE_W*data_l+:NODE_W];

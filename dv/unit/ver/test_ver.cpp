@@ -78,6 +78,7 @@ struct String {
   int cls = -1;  // placed class, -1 if rejected
   int force_cls = -1;
   bool broken = false;  // table entry corrupted on purpose, never reported
+  size_t live_limit = SIZE_MAX;  // a walk past this many bytes dies on the corrupted node
   // qualifier: 1 to 3 bytes starting dist to dist + window - 1 bytes after the last byte
   std::vector<uint8_t> qual;
   bool qual_cs = false;
@@ -315,17 +316,32 @@ struct Expected {
   std::vector<Event> events;  // for END: events of the packet
   std::vector<uint32_t> starts_len;
   int cut = -1;  // END cut flag, -1 when not checked
+  int ovf = -1;  // END chain overflow flag, -1 when not checked
+  int evict_count = -1;  // EVICT of a flow slot: chain count, slice otherwise unchecked
   std::string name;
 };
+
+// Open candidate at a segment end: start offset and anchor class
+using Chain = std::pair<uint32_t, int>;
 
 struct Flow {
   uint32_t offset = 0;
   std::vector<uint8_t> tail;
+  std::vector<uint8_t> hist;  // stream bytes from hist_off on, for strings begun earlier
+  uint32_t hist_off = 0;
+  std::vector<Chain> chains;  // saved chains, lowest start first
+  bool fresh_next = true;     // next packet starts the flow (ST_NEWFLOW)
+  bool udp = false;
+  int epoch = 0;
 };
 
 int REC_START, REC_END, REC_FILL, REC_EVICT, REC_FLUSH;
 int PL_COUNT, PL_OFF, PL_HITS, PL_TAIL, PL_LAST;
 int ST_EPOCH, EN_CUT, EN_OVF, CHAIN_LSB, CHAIN_W;
+bool next_disc = false, next_epoch_chg = false, next_bad = false;
+std::map<uint32_t, Bits> evicted;
+std::map<Key, std::vector<const String*>> by_key;  // placed strings by class and folded anchor  // slot -> chain slice seen in its last EVICT
+uint64_t chains_expected = 0, chain_events_expected = 0, overflows_expected = 0;
 
 std::vector<String> strings;
 std::map<uint32_t, const String*> by_id;
@@ -355,10 +371,39 @@ bool qualifier_found(const String& s, const std::vector<uint8_t>& bytes, size_t 
 }
 
 // One packet: tail + payload, true anchor hits plus random false hits
+// Walk of candidate (start, class) alive after p compared bytes: some string of its tree is
+// longer than p and matches its first p bytes with its own case rule
+bool walk_open(const std::vector<uint8_t>& all, size_t at, int cls, size_t p, int epoch_bit) {
+  size_t L = size_t(kLen[cls]);
+  if (at + L > all.size()) return false;
+  std::vector<uint8_t> anchor = folded_prefix(std::vector<uint8_t>(all.begin() + at, all.begin() + at + L), L);
+  auto it = by_key.find(Key{cls, anchor});
+  if (it == by_key.end()) return false;
+  for (const String* s : it->second) {
+    if (s->bytes.size() <= p || p > s->live_limit || !key_in_bank(tables, epoch_bit, *s)) continue;
+    mw_ref::SearchString q{std::vector<uint8_t>(s->bytes.begin(), s->bytes.begin() + p), s->cs, 0};
+    if (mw_ref::match_at(q, all, at)) return true;
+  }
+  return false;
+}
+
 void add_packet(int flow_index, const std::vector<uint8_t>& payload, int epoch_bit, const std::string& name,
                 unsigned false_hit_permille, int expect_cut = -1, bool reset_tail = false) {
+  (void)expect_cut;
   Flow& f = flows[flow_index];
-  if (reset_tail) f.tail.clear();
+  bool newflow = reset_tail || f.fresh_next;
+  bool disc = next_disc, bad = next_bad;
+  bool epoch_chg = next_epoch_chg || (!newflow && epoch_bit != f.epoch);
+  next_disc = next_epoch_chg = next_bad = false;
+  f.fresh_next = false;
+  f.epoch = epoch_bit;
+  bool carry = !f.udp && !payload.empty();
+  if (newflow || disc || f.udp) f.tail.clear();
+  if (newflow || disc || epoch_chg || f.udp) {
+    f.chains.clear();
+    f.hist = f.tail;
+    f.hist_off = f.offset - uint32_t(f.tail.size());
+  }
   std::vector<uint8_t> bytes = f.tail;
   bytes.insert(bytes.end(), payload.begin(), payload.end());
   uint32_t tail_off = f.offset - uint32_t(f.tail.size());
@@ -371,6 +416,14 @@ void add_packet(int flow_index, const std::vector<uint8_t>& payload, int epoch_b
   start.flow = uint32_t(rnd(1 << 22));
   start.data = random_bits(1024);
   start.data.set(ST_EPOCH, 8, epoch_bit | (rnd(128) << 1));
+  start.data.set(P("ST_TRO_ACT_LSB"), P("ST_TRO_ACT_W"), P("TRO_SCAN"));
+  start.data.set(P("ST_FLW_STAT_LSB"), P("ST_FLW_STAT_W"), newflow ? P("FLW_NEW") : P("FLW_HIT"));
+  start.data.set(P("ST_PROTO_LSB"), 8, f.udp ? 17 : 6);
+  start.data.set(P("ST_TRO_DISC_LSB"), 1, disc || f.udp);
+  start.data.set(P("ST_NEWFLOW_LSB"), 1, newflow);
+  start.data.set(P("ST_EPOCH_CHG_LSB"), 1, epoch_chg);
+  start.data.set(P("ST_SCAN_LEN_LSB"), P("LEN_W"), payload.size());
+  start.data.set(P("ST_STREAM_OFF_LSB"), 32, scan_off);
 
   Expected xs;
   xs.rec = start;
@@ -425,6 +478,7 @@ void add_packet(int flow_index, const std::vector<uint8_t>& payload, int epoch_b
   end.slot = start.slot;
   end.flow = start.flow;
   end.data = random_bits(1024);
+  end.data.set(P("EN_STATUS_LSB"), P("EN_STATUS_W"), bad ? 1 + rnd(4) : P("FSTAT_GOOD"));
   size_t stop = lanes.size();
   bool end_with_lane = stop > li && (combine_beats || chance(50));
   if (end_with_lane) stop--;
@@ -443,11 +497,22 @@ void add_packet(int flow_index, const std::vector<uint8_t>& payload, int epoch_b
   xe.rec = end;
   xe.rec.lane = false;
   xe.name = name;
-  xe.cut = expect_cut;
-  for (const auto& m : mw_ref::search_all(search, bytes, tail_off)) {
+  std::vector<uint8_t> all = f.hist;
+  all.insert(all.end(), payload.begin(), payload.end());
+  uint32_t seg_end = scan_off + uint32_t(payload.size());
+  for (const auto& m : mw_ref::search_all(search, all, f.hist_off)) {
     const String* s = by_id[m.content_id];
-    uint32_t anchor_end = uint32_t(m.start) + uint32_t(kLen[s->cls]) - 1;
-    if (int32_t(anchor_end - scan_off) < 0) continue;  // anchor scanned with an earlier segment
+    if (s->broken) continue;
+    uint32_t start_off = uint32_t(m.start);
+    uint32_t anchor_end = start_off + uint32_t(kLen[s->cls]) - 1;
+    if (int32_t(uint32_t(m.end) - scan_off) < 0) continue;  // reported with an earlier segment
+    if (int32_t(anchor_end - scan_off) < 0) {
+      // anchor scanned with an earlier segment: found only through a saved chain
+      if (!carry || !std::count(f.chains.begin(), f.chains.end(), Chain{start_off, s->cls})) continue;
+      chain_events_expected++;
+    } else if (int32_t(start_off - tail_off) < 0) {
+      continue;  // starts before the tail mw_anc put in front
+    }
     if (!s->qual.empty()) {
       if (!qualifier_found(*s, bytes, size_t(m.end - tail_off))) {
         qualifier_suppressed++;
@@ -457,11 +522,45 @@ void add_packet(int flow_index, const std::vector<uint8_t>& payload, int epoch_b
     }
     xe.events.push_back({m.content_id, uint32_t(m.end)});
   }
+  // candidates open at the segment end, in queue order
+  std::vector<Chain> open;
+  if (!payload.empty()) {
+    std::vector<Chain> tried;
+    if (carry) tried = f.chains;
+    for (uint32_t st = tail_off; st != seg_end; ++st)
+      for (int c = 0; c < 3; ++c) {
+        uint32_t aend = st + uint32_t(kLen[c]) - 1;
+        if (int32_t(aend - scan_off) >= 0 && int32_t(aend - seg_end) < 0) tried.push_back({st, c});
+      }
+    std::sort(tried.begin(), tried.end());
+    for (const Chain& t : tried)
+      if (walk_open(all, size_t(t.first - f.hist_off), t.second, size_t(seg_end - t.first), epoch_bit)) open.push_back(t);
+  }
+  xe.cut = (!carry && !open.empty()) ? 1 : 0;
+  xe.ovf = (carry && open.size() > 4) ? 1 : 0;
   events_expected_total += xe.events.size();
   expect_queue.push_back(xe);
 
-  f.offset += uint32_t(payload.size());
-  f.tail.assign(bytes.end() - std::min<size_t>(15, bytes.size()), bytes.end());
+  if (!bad) {
+    if (carry) {
+      if (open.size() > 4) {
+        open.resize(4);
+        overflows_expected++;
+      }
+      f.chains = open;
+      chains_expected += open.size();
+    } else if (f.udp) {
+      f.chains.clear();
+    }
+    f.offset += uint32_t(payload.size());
+    f.tail.assign(bytes.end() - std::min<size_t>(15, bytes.size()), bytes.end());
+    f.hist = all;
+    f.hist_off = seg_end - uint32_t(all.size());
+    if (f.hist.size() > 1100) {
+      f.hist.erase(f.hist.begin(), f.hist.end() - 1100);
+      f.hist_off = seg_end - 1100;
+    }
+  }
   packets_sent++;
 }
 
@@ -469,7 +568,7 @@ void add_token(int type) {
   Beat b;
   b.ctl = true;
   b.type = type;
-  b.slot = uint32_t(rnd(16));
+  b.slot = uint32_t(16 + rnd(16));
   b.flow = uint32_t(rnd(1 << 22));
   b.tag = uint32_t(rnd(256));
   b.data = random_bits(1024);
@@ -486,6 +585,38 @@ void add_token(int type) {
   } else if (type == REC_EVICT) {
     x.ctl_check = false;  // slot never filled, slice undefined
   }
+  drive.push_back(b);
+  expect_queue.push_back(x);
+}
+
+// Eviction of a flow's slot, and its FILL with the slice the EVICT carried (run between)
+void add_evict(int flow_index) {
+  Beat b;
+  b.ctl = true;
+  b.type = REC_EVICT;
+  b.slot = uint32_t(flow_index);
+  b.flow = uint32_t(rnd(1 << 22));
+  b.data = random_bits(1024);
+  Expected x;
+  x.rec = b;
+  x.name = "flow evict";
+  x.evict_count = int(flows[flow_index].chains.size());
+  drive.push_back(b);
+  expect_queue.push_back(x);
+}
+
+void add_fill(int flow_index) {
+  Beat b;
+  b.ctl = true;
+  b.type = REC_FILL;
+  b.slot = uint32_t(flow_index);
+  b.flow = uint32_t(rnd(1 << 22));
+  b.data = random_bits(1024);
+  const Bits& slice = evicted[b.slot];
+  for (int i = 0; i < CHAIN_W; ++i) b.data.set(CHAIN_LSB + i, 1, slice.get(i, 1));
+  Expected x;
+  x.rec = b;
+  x.name = "flow fill";
   drive.push_back(b);
   expect_queue.push_back(x);
 }
@@ -561,7 +692,7 @@ struct Monitor {
   std::vector<Event> seen;
   std::vector<uint32_t> seen_start;
   uint64_t events = 0, records = 0, last_progress = 0;
-  uint64_t evt_counts[4] = {0, 0, 0, 0};
+  uint64_t evt_counts[7] = {0, 0, 0, 0, 0, 0, 0};
 
   void check_record(const Beat& out) {
     if (expect_queue.empty()) {
@@ -576,8 +707,18 @@ struct Monitor {
       return;
     }
     Bits got = out.data, want = x.rec.data;
+    if (x.evict_count >= 0) {
+      Bits slice(CHAIN_W);
+      for (int i = 0; i < CHAIN_W; ++i) slice.set(i, 1, got.get(CHAIN_LSB + i, 1));
+      evicted[out.slot] = slice;
+      if (int(slice.get(0, P("CX_CHAIN_CNT_W"))) != x.evict_count)
+        error("EVICT chain count " + std::to_string(slice.get(0, P("CX_CHAIN_CNT_W"))) + " expected " +
+              std::to_string(x.evict_count));
+      for (int i = 0; i < CHAIN_W; ++i) got.set(CHAIN_LSB + i, 1, 0), want.set(CHAIN_LSB + i, 1, 0);
+    }
     if (x.rec.type == REC_END) {
-      if (got.get(EN_OVF, 1) != 0) error("END chain overflow flag set");
+      if (x.ovf >= 0 && int(got.get(EN_OVF, 1)) != x.ovf)
+        error("END chain overflow flag " + std::to_string(got.get(EN_OVF, 1)) + " in " + x.name);
       if (x.cut >= 0 && int(got.get(EN_CUT, 1)) != x.cut)
         error("END cut flag " + std::to_string(got.get(EN_CUT, 1)) + " in " + x.name);
       got.set(EN_OVF, 1, 0);
@@ -628,7 +769,7 @@ struct Monitor {
   }
 
   void sample() {
-    for (int i = 0; i < 4; ++i)
+    for (int i = 0; i < 7; ++i)
       if ((dut->evt >> i) & 1) evt_counts[i]++;
     if (!(dut->dn_valid && dut->dn_ready)) return;
     last_progress = cycle;
@@ -684,7 +825,8 @@ bool run(uint64_t limit, uint64_t reset_at = 0) {
   while (!drive.empty() || holding || !expect_queue.empty()) {
     if (cycle - mon.last_progress > 20000 || cycle - start > limit) {
       error("watchdog: no output progress, " + std::to_string(expect_queue.size()) + " records outstanding, " +
-            std::to_string(drive.size()) + " beats not sent");
+            std::to_string(drive.size()) + " beats not sent" +
+            (expect_queue.empty() ? std::string() : ", next " + expect_queue.front().name));
       return false;
     }
     if (reset_at && cycle - start == reset_at) {
@@ -697,7 +839,13 @@ bool run(uint64_t limit, uint64_t reset_at = 0) {
       expect_queue.clear();
       drive.clear();
       mon.open = false;
-      for (auto& f : flows) f.tail.clear();
+      for (auto& f : flows) {
+        f.tail.clear();
+        f.hist.clear();
+        f.hist_off = f.offset;
+        f.chains.clear();
+        f.fresh_next = true;
+      }
       return true;
     }
     if (!holding && !drive.empty() && (first || !chance(up_gap_percent))) {
@@ -829,7 +977,9 @@ int main(int argc, char** argv) {
       Bits& r = tables.nodes[root];
       if (bad_kind) {
         r.set(P("VN_KIND_LSB"), 2, 2);
+        s.live_limit = 0;
       } else {
+        s.live_limit = size_t(r.get(P("VN_LEN_LSB"), 6));
         int child = int(r.get(P("VN_CHILD_LSB") + 8, 15));
         Bits& c = tables.nodes[child];
         c.set(P("VN_PRED_LSB"), 8, (c.get(P("VN_PRED_LSB"), 8) + 1) & 0xFF);
@@ -842,6 +992,7 @@ int main(int argc, char** argv) {
   for (auto& s : strings) {
     if (s.cls < 0) rejected++;
     by_id[s.id] = &s;
+    if (s.cls >= 0) by_key[Key{s.cls, folded_prefix(s.bytes, kLen[s.cls])}].push_back(&s);
   }
   std::printf("strings %zu, placed %zu, rejected by the compiler limits %zu, nodes %zu\n", strings.size(),
               strings.size() - rejected, rejected, tables.nodes.size());
@@ -949,6 +1100,103 @@ int main(int argc, char** argv) {
     run(100000);
   }
 
+  // pending chains: strings across 2 and 3 segments, 1-byte middle segments
+  {
+    std::string t = "xx /cgi-bin/test-cgi and /cgi-bin/nph-test-cgi yy";
+    for (size_t cut1 = 5; cut1 < 30; cut1 += 3) {
+      size_t cut2 = cut1 + 1;
+      add_packet(14, std::vector<uint8_t>(t.begin(), t.begin() + cut1), 0, "three segments, first", 0, -1, true);
+      add_packet(14, std::vector<uint8_t>(t.begin() + cut1, t.begin() + cut2), 0, "three segments, 1-byte middle", 0);
+      add_packet(14, std::vector<uint8_t>(t.begin() + cut2, t.end()), 0, "three segments, last", 0);
+    }
+    run(200000);
+    // anchor in the last byte, then a 1-byte segment
+    std::string u = "...User-Agent: Mozilla/5.0 password";
+    for (size_t cut = 4; cut + 2 < u.size(); ++cut) {
+      add_packet(15, std::vector<uint8_t>(u.begin(), u.begin() + cut), 0, "anchor in the last byte", 0, -1, true);
+      add_packet(15, std::vector<uint8_t>(u.begin() + cut, u.begin() + cut + 1), 0, "1-byte segment after it", 0);
+      add_packet(15, std::vector<uint8_t>(u.begin() + cut + 1, u.end()), 0, "rest after the 1-byte segment", 0);
+    }
+    run(400000);
+  }
+
+  // a 1,024-byte string across a jumbo boundary and across many small segments
+  {
+    const String& big = strings[directed_count - 1];
+    std::vector<uint8_t> jumbo = random_payload(9000 - 600, {}, 0);
+    jumbo.insert(jumbo.end(), big.bytes.begin(), big.bytes.begin() + 600);
+    add_packet(10, jumbo, 0, "jumbo ending inside the 1,024-byte string", 0, -1, true);
+    add_packet(10, std::vector<uint8_t>(big.bytes.begin() + 600, big.bytes.end()), 0, "rest of the 1,024-byte string", 0);
+    run(400000);
+    for (int round = 0; round < 3; ++round) {
+      std::vector<uint8_t> text = random_payload(20, {}, 0);
+      text.insert(text.end(), big.bytes.begin(), big.bytes.end());
+      size_t at = 0;
+      bool first_segment = true;
+      while (at < text.size()) {
+        size_t n = std::min(text.size() - at, size_t(round == 0 ? 1 + rnd(3) : 1 + rnd(120)));
+        add_packet(10, std::vector<uint8_t>(text.begin() + at, text.begin() + at + n), 0, "1,024-byte string in small segments",
+                   0, -1, first_segment);
+        first_segment = false;
+        at += n;
+      }
+      run(2000000);
+    }
+  }
+
+  // more than 4 open chains: fail open keeps the first 4
+  {
+    add_packet(1, std::vector<uint8_t>(150, 'a'), 0, "many open chains", 0, -1, true);
+    add_packet(1, std::vector<uint8_t>(120, 'A'), 0, "first 4 chains resumed", 0);
+    std::string t = "xx /cgi-bin/nph-test-cgi /cgi-bin/test-cgi /cgi-bin/php /cgi-bin/wrap /cgi-bin/phf";
+    std::vector<uint8_t> v(t.begin(), t.end());
+    add_packet(2, std::vector<uint8_t>(v.begin(), v.begin() + 29), 0, "five chains, first", 0, -1, true);
+    add_packet(2, std::vector<uint8_t>(v.begin() + 29, v.end()), 0, "five chains, second", 0);
+    run(400000);
+  }
+
+  // eviction of the slot between segments, chains put back by FILL
+  {
+    std::string t = "xx /cgi-bin/test-cgi and GET /index.html and password yy";
+    for (size_t cut : {size_t(8), size_t(14), size_t(30), size_t(50)}) {
+      add_packet(3, std::vector<uint8_t>(t.begin(), t.begin() + cut), 0, "before eviction", 0, -1, true);
+      add_evict(3);
+      run(200000);
+      add_fill(3);
+      add_packet(3, std::vector<uint8_t>(t.begin() + cut, t.end()), 0, "after the fill", 0);
+      run(200000);
+    }
+    // an EVICT right behind the flow's packet waits for its chains
+    add_packet(3, std::vector<uint8_t>(t.begin(), t.begin() + 10), 0, "evict behind the packet", 0, -1, true);
+    add_evict(3);
+    run(200000);
+    add_fill(3);
+    add_packet(3, std::vector<uint8_t>(t.begin() + 10, t.end()), 0, "after the second fill", 0);
+    run(200000);
+  }
+
+  // discontinuity, epoch change, bad END and UDP
+  {
+    std::string t = "xx /cgi-bin/test-cgi and GET /index.html yy";
+    std::vector<uint8_t> a(t.begin(), t.begin() + 12), b(t.begin() + 12, t.end());
+    add_packet(4, a, 0, "before a discontinuity", 0, -1, true);
+    next_disc = true;
+    add_packet(4, b, 0, "discontinuity", 0);
+    add_packet(4, a, 0, "before an epoch change", 0);
+    next_epoch_chg = true;
+    add_packet(4, b, 0, "epoch change", 0);
+    add_packet(4, a, 0, "before a bad END", 0);
+    next_bad = true;
+    add_packet(4, random_payload(30, {}, 0), 0, "bad END", 0);
+    add_packet(4, b, 0, "after the bad END", 0);
+    run(200000);
+    flows[5].udp = true;
+    add_packet(5, a, 0, "UDP cut", 0, -1, true);
+    add_packet(5, b, 0, "UDP next", 0);
+    run(200000);
+    flows[5].udp = false;
+  }
+
   // random traffic on fixed seeds, with backpressure, false hits, tokens and both epochs
   for (int round = 0; round < 4; ++round) {
     up_gap_percent = round == 0 ? 0 : 5 + 10 * round;
@@ -960,10 +1208,20 @@ int main(int argc, char** argv) {
         continue;
       }
       size_t len = chance(20) ? rnd(4) : (chance(70) ? rnd(300) : rnd(3000));
-      int epoch = chance(20) ? 1 : 0;
-      add_packet(int(rnd(16)), random_payload(len, placed, 8), epoch, "random " + std::to_string(round), 20);
+      int flow = int(rnd(16));
+      int epoch = chance(95) ? flows[flow].epoch : 1 - flows[flow].epoch;
+      next_disc = chance(3);
+      next_bad = chance(3);
+      flows[flow].udp = flow == 15;
+      add_packet(flow, random_payload(len, placed, 8), epoch, "random " + std::to_string(round), 20);
     }
     if (!run(2000000)) break;
+    for (int k = 0; k < 4; ++k) add_evict(int(rnd(15)));
+    if (!run(200000)) break;
+    for (auto& [slot, slice] : evicted)
+      if (slot < 16) add_fill(int(slot));
+    evicted.clear();
+    if (!run(200000)) break;
   }
 
   if (mon.evt_counts[0] != mon.events) error("evt match count differs from events seen");
@@ -1014,9 +1272,15 @@ int main(int argc, char** argv) {
               (unsigned long long)events_expected_total, (unsigned long long)mon.records);
   std::printf("strings with a qualifier: %llu matches reported, %llu without their qualifier\n",
               (unsigned long long)qualifier_passed, (unsigned long long)qualifier_suppressed);
-  std::printf("evt counts: match %llu, false %llu, overflow %llu, cut %llu\n", (unsigned long long)mon.evt_counts[0],
-              (unsigned long long)mon.evt_counts[1], (unsigned long long)mon.evt_counts[2],
-              (unsigned long long)mon.evt_counts[3]);
+  std::printf("evt counts: match %llu, false %llu, overflow %llu, cut %llu, chain saved %llu, resumed %llu, dropped %llu\n",
+              (unsigned long long)mon.evt_counts[0], (unsigned long long)mon.evt_counts[1],
+              (unsigned long long)mon.evt_counts[2], (unsigned long long)mon.evt_counts[3],
+              (unsigned long long)mon.evt_counts[4], (unsigned long long)mon.evt_counts[5],
+              (unsigned long long)mon.evt_counts[6]);
+  std::printf("chains expected saved %llu (before the reset cut), events through chains %llu, overflows %llu\n",
+              (unsigned long long)chains_expected, (unsigned long long)chain_events_expected,
+              (unsigned long long)overflows_expected);
+  if (chain_events_expected == 0 || overflows_expected == 0) error("no chain events or overflows exercised");
   dut->final();
   dut.reset();
   if (errors) {
