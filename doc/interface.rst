@@ -291,7 +291,8 @@ Counters wrap at 2^64. Every counter counts one per event.
      - beats with an anchor hit, stall cycles
    * - 30 to 33
      - ``VER_*``
-     - match events, false candidates, chain overflows, candidates cut by a segment end
+     - match events, false candidates, chains lost by a chain overflow, candidates cut by the
+       end of a segment that carries no chains (UDP, or a flow without a cache slot)
    * - 34 to 37
      - ``RUL_*``
      - content events, rule checks, rule matches, set overflows
@@ -312,6 +313,15 @@ Counters wrap at 2^64. Every counter counts one per event.
    * - 55 to 63
      -
      - reserved, read 0
+   * - 72
+     - ``VER_CHAIN_SAVE``
+     - pending chains saved at a segment end (at most 4 a segment)
+   * - 73
+     - ``VER_CHAIN_RESUME``
+     - pending chains resumed at the start of a segment
+   * - 74
+     - ``VER_CHAIN_DROP``
+     - saved chains dropped by a discontinuity or an epoch change
 
 Every frame is counted by exactly one of ``VDT_PASS`` and the six ``VDT_DROP_*`` counters, so
 their sum equals ``PRS_FRAME`` once the block is idle. The scan and rule counters (28 to 37)

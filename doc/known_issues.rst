@@ -22,9 +22,6 @@ Features not built
    * - Victim guard for packets between mw_flw and mw_tro's drain decision (DR-19)
      - Not built, because mw_tro defers no packet until drains exist. The rule is in
        ``flow_protocol.rst`` (decisions 4 and 5).
-   * - Pending chains across segments
-     - Not built. A string that crosses a segment boundary is found only when its anchor ends
-       after the boundary. Other candidates are dropped and counted as ``VER_CUT``.
    * - Shared-content groups (DR-9) and positional modifiers
      - Not built. Every listed rule costs one check, a content's list holds at most 16 rules,
        and ``RUL_SHARED`` and ``RUL_MOD`` writes are ignored. Positional contents already keep
@@ -71,6 +68,12 @@ Weaknesses
    * - Runs of one repeated byte against a self-anchoring string
      - Every byte of the run is a candidate ('A' x 100 against a run of 'A'), so mw_ver
        verifies a few bytes a cycle and stalls mw_anc. Every match is reported.
+   * - Small segments of one flow
+     - A segment that carries chains waits in mw_ver, before its first queue entry, until the
+       older segments of its flow have retired and written their chains back. Back-to-back
+       small segments of one flow are verified one at a time, and a single flow of 64-byte
+       frames cannot keep line rate. In ``make test-ver`` 6-byte packets over 16 flows take
+       2.89 cycles each (2.1 before chains). Not measured at the top level.
    * - Case twins shorter than 8 bytes
      - Two strings with the same folded bytes and different case flags need two trees. A pair
        of 8 bytes or more is anchored in two classes, and a shorter pair cannot be loaded.

@@ -172,8 +172,8 @@ beat alone unless the static beat changed. ``rtl/include/mw_ctx.vh`` gives every
      - tail count and 15 tail bytes
      - 124
    * - mw_ver
-     - chain count and 4 chains of node and bytes compared
-     - 91
+     - chain count and 4 chains of node, bytes compared and raw-match bit
+     - 95
 
 Flow table in DRAM
 ------------------
@@ -253,11 +253,48 @@ order, and events with one start offset leave by anchor class (4, 8, 16) and the
 offset. Each event carries the content ID and the stream offset of the string's last byte.
 
 A candidate exists only where an anchor window ends in the segment's new bytes, and windows
-may reach back into the tail. Pending chains across segments are not built yet. A candidate
-whose string runs past the end of the segment is dropped and counted, so a string that crosses
-a segment boundary is found only when its anchor ends after the boundary (and so starts at
-most 15 bytes before it). A string that lies wholly in the tail is not reported again. Qualifier strings of 1 to 3 bytes, bound to an
-anchored string and searched in the same segment, are described in the mw_ver page.
+may reach back into the tail. A string whose anchor ends after a segment boundary is
+therefore found through the tail, and a string whose anchor ends before the boundary through
+a pending chain. Each occurrence is found exactly one way, and a string that lies wholly in
+the tail is not reported again. Qualifier strings of 1 to 3 bytes, bound to an anchored
+string and searched in the same segment, are described in the mw_ver page.
+
+Pending chains
+~~~~~~~~~~~~~~
+
+A candidate that has compared every byte of its segment while its walk goes on becomes a
+pending chain of the flow. This happens when the current node runs past the segment's last
+byte, or when the node ends exactly there and has children. A chain holds three fields:
+
+* the node address (16 bits), the node being compared or, when all of its bytes matched,
+  the node whose child the next byte selects;
+* the bytes of that node already compared (5 bits), 1 to 31, or 0 when all of them matched;
+* the raw-match bit (chain bit 21), set when every byte of the path so far matched with its
+  case, which a case-sensitive node further on needs.
+
+Chains are kept in the context's chain slice, a count and up to 4 chains (chain bit 22 is
+zero). They are saved in start-offset order, then anchor class order, which is the order in
+which candidates retire, and the first 4 are kept. A 5th and later chain of one segment is a
+chain overflow: it is counted as ``VER_CHAIN_OVF`` and sets ``EN_VER_CHAIN_OVF`` on the END,
+and mw_vdt applies the rule group's fail mode. Fail closed drops the segment
+(``VDT_DROP_FAIL``), so that the sender's retransmission is scanned again with the chains of
+the previous segment. Fail open passes it, keeps the first 4 chains and loses the rest.
+
+A segment carries chains when mw_tro scans it (``TRO_SCAN``), it is TCP, its flow has a
+cache slot and it has new bytes. Its saved chains resume at its first new byte, ahead of any
+candidate of its own, so events stay in start-offset order. A resumed chain compares the
+rest of its node and then walks on as any candidate does, and it may be saved again if the
+segment ends first. A 1,024-byte string can thus cross any number of segments, 1-byte
+segments included. The end offset of an event found through a chain is the stream offset of
+the string's last byte, as for any other event. The chains are written back at the segment's
+END when its status is good. A bad END leaves the chains as they were, so the retransmission
+of the segment resumes them again. A segment that carries no chains (a zero-length segment, a
+segment that is not scanned) leaves them alone, and a UDP datagram has none.
+
+The saved chains are dropped, and counted as ``VER_CHAIN_DROP``, at a segment whose START has
+``ST_TRO_DISC`` (fail open over a sequence gap) or ``ST_EPOCH_CHG`` (the flow's stored epoch
+differs from the packet's). A new flow (``ST_NEWFLOW``) starts with none. The segment then
+saves its own open candidates as usual.
 
 Rules
 -----
@@ -345,7 +382,8 @@ epoch has left. Pools (pattern nodes, rule lists, modifiers) are shared by both 
 software writes new entries into free space and frees old ones after the swap drains. Bloom
 filters have no bank. Software first sets the bits of new anchors, swaps, and clears stale
 bits after the drain. A flow whose stored epoch differs from its packet's drops its chains
-and set and takes a new header list. The swap itself is not built yet.
+and set and takes a new header list, so a chain never continues into nodes of another rule
+version. The swap itself is not built yet.
 
 Budgets
 -------
@@ -407,7 +445,7 @@ Errors and limits
        frame then starts it as a first segment.
    * - Parse error or headers beyond 256 bytes
      - header-only rules only, then pass or drop by ``PARSE_ACTION``
-   * - Table full, out-of-order segment, set overflow
+   * - Table full, out-of-order segment, set overflow, chain overflow
      - the rule group's fail mode, counted
    * - Retransmission
      - trimmed, counted, partial overlap sets the anomaly flag

@@ -8,14 +8,16 @@ queue in start-offset order. Each one takes an anchor lookup (CRC-32C of the fol
 into the class's index memory) and then walks the prefix tree of its index entry in the
 pattern memory, one fragment of up to 32 bytes per step, in one of two compare lanes.
 Candidates retire from the head of the queue, so events leave in start-offset order, and a
-packet's END leaves after its last candidate. Records are passed on unchanged apart from the
-unit's two END flags and the chain slice of an EVICT.
+packet's END leaves after its last candidate. A candidate still open at the end of a TCP
+segment is saved as a pending chain of the flow's cache slot and re-enters the queue ahead of
+the next segment's own candidates. Records are passed on unchanged apart from the unit's two
+END flags and the chain slice of an EVICT.
 
 The unit is built from ``mw_ver_ring`` (payload ring), ``mw_ver_extract`` (hit-vector FIFO
 and candidate extraction), ``mw_ver_queue`` (candidate queue), ``mw_ver_root`` (anchor
 lookup and index memories) and two ``mw_ver_lane`` (fragment compares, pattern memory and
-qualifier table copies), with the record FIFO, the chain slice RAM and the output register
-in ``mw_ver``.
+qualifier table copies), with the record FIFO, the chain slice RAM, the resume sequencer and
+the output register in ``mw_ver``.
 
 Ports
 -----
@@ -44,9 +46,9 @@ Ports
      - out
      - 1
      - High from the first cycle after reset
-   * - ``evt[3:0]``
+   * - ``evt[6:0]``
      - out
-     - 4
+     - 7
      - Event pulses, see Events
 
 Parameters are ``SLOTS`` (8,192, chain slice RAM), ``NODES`` (32,768, pattern memory) and
@@ -116,7 +118,8 @@ and the ring window, and compares in its third stage:
   of kind first or middle.
 
 A node whose bytes run past the end of a sealed packet, or which has children while the packet
-ends right after it, makes the candidate a cut candidate. A step takes about six cycles from
+ends right after it, makes the candidate a cut candidate. The step reports the node and the
+bytes of it that were compared (0 when all were), which become its pending chain. A step takes about six cycles from
 issue to the entry's update, and a lane issues one step a cycle, so several candidates are in
 flight in each lane. A full 32-byte node whose next node is its only child at the next address
 starts a stream: the lane issues the next steps one a cycle at node + 1 and 32 bytes further
@@ -140,22 +143,52 @@ a 3-byte qualifier over 32 starts takes a second step. The node step is then rep
 the result. A qualifier step leaves its lane's next issue cycle empty, because its ring read is
 one cycle late.
 
+Pending chains
+--------------
+
+The chain slice RAM holds the 95-bit chain slice (count and 4 chains) of every cache slot.
+FILL writes it and EVICT reads it into the record, so the slice follows the flow through
+DRAM. The format and the rules for saving, resuming and dropping chains are given in the
+specification. Here is how they are carried out.
+
+At START the unit notes the packet's slot, whether it carries chains (``TRO_SCAN``, TCP, a
+slot, ``ST_SCAN_LEN`` not 0), whether it drops the saved ones (``ST_TRO_DISC``,
+``ST_EPOCH_CHG``, ``ST_NEWFLOW``), and which older packets in flight share its slot. At its
+first lane beat it notes the ring position and stream offset of its first new byte.
+
+A resume sequencer takes packets in order. A packet that carries chains waits until the
+older packets of its slot have written their chains back and reads its slot's entry. With
+no chain to resume it is done at once. Otherwise it waits until the previous packet's marker
+is in the queue and then allocates one entry a cycle per chain (or counts it as dropped).
+A resumed entry starts in WAIT at its saved node, with its start placed the number of
+compared bytes before the segment's first new byte, so that offsets and ring positions work
+as for any other entry. Its first step skips the glue check and the compared bytes, and a
+chain with all bytes compared only picks the child by the segment's first byte. The
+extractor allocates a packet's own entries only after the sequencer is done with the
+packet. While a packet is not yet resumed, the ring keeps the 32 bytes before its segment.
+
+As candidates retire, cut candidates of a carrying packet are collected, the first 4 as
+chains and any further one as an overflow. The marker's retirement writes the collected
+chains to the slot's entry when the END was good, one cycle later. An EVICT waits at the
+input until no packet of its slot is in flight, and a FILL waits for a cycle in which no
+chain write-back takes the RAM's write port. Only cut candidates of a packet that carries no
+chains are reported as cut.
+
 Output
 ------
 
 A START leaves as soon as it reaches the head of the record FIFO. Events of a packet leave
 after its START (in the same transfer as the START when possible), one per transfer, and the
-END leaves once the packet's marker has retired. The END carries ``EN_VER_CUT`` set when one
-of the packet's candidates was a cut candidate and ``EN_VER_CHAIN_OVF`` = 0. Because scanning is
+END leaves once the packet's marker has retired. The END carries ``EN_VER_CUT`` set when
+one of the candidates of a packet that carries no chains was cut, and ``EN_VER_CHAIN_OVF``
+set when the packet had more than 4 chains to save. Because scanning is
 cut-through, a frame whose END turns out bad (a MAC error, for example) has already sent its
 events, and they are counted in ``EVT_VER_MATCH``; mw_rul does not commit them. Events are in
 order of start offset, then anchor class, then end offset. The model's order for one start
 (end, then content ID) can differ when strings of different classes start at one offset, so
 a comparison should sort events of equal start.
 
-FILL writes the chain slice (``CX_CHAIN_CNT`` and ``CX_CHAINS``, 91 bits) into the slot's entry
-of the chain slice RAM, and EVICT puts it back into the record, so the slice passes through
-intact while chains are not used. START, END and tokens are otherwise forwarded unchanged.
+START, END and tokens are otherwise forwarded unchanged.
 
 Tables
 ------
@@ -184,19 +217,25 @@ Events
    * - ``evt[1]`` (``EVT_VER_FALSE``)
      - One per candidate retired without an event and without a cut
    * - ``evt[2]`` (``EVT_VER_CHAIN_OVF``)
-     - Always 0 (chains not built)
+     - One per chain beyond the 4th of a segment
    * - ``evt[3]`` (``EVT_VER_CUT``)
-     - One per cut candidate
+     - One per cut candidate of a packet that carries no chains
+   * - ``evt[4]`` (``EVT_VER_CHAIN_SAVE``)
+     - One per chain saved
+   * - ``evt[5]`` (``EVT_VER_CHAIN_RESUME``)
+     - One per chain resumed
+   * - ``evt[6]`` (``EVT_VER_CHAIN_DROP``)
+     - One per saved chain dropped by a discontinuity or an epoch change
 
 Limits and items not built
 --------------------------
 
-* Pending chains across segments are not built. A cut candidate is dropped and counted, so a
-  string that crosses a segment boundary is found only when its anchor ends after the
-  boundary, which means it starts at most 15 bytes before it. A request split after
-  "/cgi-bin/" (the DR-7 case) therefore reports none of the five strings, and gives one cut
-  candidate.
-* ``ST_EPOCH_CHG`` and ``ST_TRO_DISC`` have no effect yet, because no chain is kept.
+* A packet that carries chains waits, before its first queue entry, for the older packets
+  of its slot to retire. Back-to-back small segments of one flow are therefore verified one
+  at a time, at about 6 to 20 cycles each depending on their candidates, and the input
+  stalls once the 14 packets in flight are taken.
+* The chain slice RAM holds no valid bit. After a reset its entries are undefined until a
+  FILL or a new flow (``ST_NEWFLOW``) sets them, which is what mw_flw provides.
 * A run of one repeated byte against a self-anchoring string creates one candidate per byte
   and is verified at a few bytes a cycle. The input then stalls, but no match is lost.
 * A table that gives a node more than 8 children, or a chain longer than 1,024 bytes, is
@@ -214,16 +253,20 @@ input offering a beat every cycle:
 
    * - Case
      - Result
-   * - 200 packets of 6 payload bytes, START and END each carrying a beat
-     - 2.1 cycles per packet
+   * - 200 TCP packets of 6 payload bytes over 16 flows, START and END each carrying a beat
+     - 2.89 cycles per packet
    * - The same with hits
-     - 2.1 cycles per packet
+     - 3.38 cycles per packet
    * - 200 packets of 1,460 bytes, 1 false hit per 1,000 windows
-     - 9,400 beats in 9,415 cycles
+     - 9,400 beats in 9,424 cycles
    * - The same with a string every 50 bytes and 3 false hits per 1,000 windows
-     - 9,400 beats in 10,647 cycles
+     - 9,400 beats in 11,113 cycles
    * - 1,024-byte string ending in the last beat, last beat to END
-     - 18 cycles
+     - 19 cycles
+
+The small-packet figures include the waits of packets for older packets of the same flow
+(16 flows, so most packets have one in flight). Before pending chains they were 2.1 cycles
+per packet.
 
 Testbench
 ---------
@@ -231,13 +274,24 @@ Testbench
 ``dv/unit/ver`` has its own table compiler (class choice, CRC index, prefix tree of fragments,
 qualifiers) written from the table formats, and drives lane beats with a hit for every true
 anchor plus random false hits. Expected events come from the brute-force search in
-``dv/model/ref/mw_ref_search.h`` over the packet's tail and payload, keeping matches whose
-anchor ends in the new bytes, and from an independent qualifier check. Cases: DR-6 ('A' x 100
-against 1,000 'A' and 'a' bytes), DR-7 (five "/cgi-bin/" strings whole, split after the prefix
-and as 1-byte segments), case-sensitive and case-insensitive pairs, qualifiers at the edges of
-their windows, a cut at the packet end, start order across a beat boundary, corrupted
-predecessor tag and kind, both index banks, FILL and EVICT, random traffic with backpressure on
-both sides, two resets in mid-traffic (one with the queue full) and a beat offered in the first
-cycle after each reset. ``make test-ver`` runs seeds 1 to 3. The
-bound checker ``dv/sva/mw_ver_chk.sv`` checks the output handshake, event framing, queue and
-ring bounds, extraction order and the lanes' ring port.
+``dv/model/ref/mw_ref_search.h`` over each flow's stream since its last chain drop, keeping
+matches that end in the new bytes and whose anchor ends in them too or whose start was a
+saved chain, and from an independent qualifier check. The testbench finds the open
+candidates at every segment end itself (a string of the anchor's tree, longer than the bytes
+seen, that matches them with its own case rule), keeps the first 4 as the flow's chains and
+expects the overflow and cut flags from them. Cases: DR-6 ('A' x 100 against 1,000 'A' and
+'a' bytes), DR-7 (five "/cgi-bin/" strings whole, split after the prefix and as 1-byte
+segments), case-sensitive and case-insensitive pairs, qualifiers at the edges of their
+windows, start order across a beat boundary, corrupted predecessor tag and kind, both index
+banks, strings across 3 segments with a 1-byte middle segment, an anchor in a segment's last
+byte followed by a 1-byte segment, a 1,024-byte string across a jumbo boundary and over 1- to
+120-byte segments, more than 4 open chains, eviction and FILL of the flow's slot between
+segments (also an EVICT right behind the flow's packet), a discontinuity, an epoch change, a
+bad END followed by other bytes at the same offset, UDP, random traffic with all of these and
+backpressure on both sides, two resets in mid-traffic (one with the queue full) and a beat
+offered in the first cycle after each reset. ``make test-ver`` runs seeds 1 to 3. The bound
+checker ``dv/sva/mw_ver_chk.sv`` checks the output handshake, event framing, queue and ring
+bounds, extraction order, the lanes' ring port, and the chain handshakes: an EVICT only after
+its slot's write-backs, one chain RAM write a cycle, a resume read only after the older
+packets of the slot, resumed entries after the previous marker and a packet's own entries
+after its resume.
