@@ -39,7 +39,7 @@ module mw_ver (
     evt
 );
   parameter integer SLOTS = 8192;
-  parameter integer NODES = 32768;
+  parameter integer NODES = 49152;
   parameter integer QUALS = 16384;
 
   `include "mw_stream.vh"
@@ -87,7 +87,7 @@ module mw_ver (
   localparam integer POS_W = 13;
   localparam integer PKT_SEQ_W = 4;
   localparam integer SEQS = 16;
-  localparam integer NODE_W = 15;
+  localparam integer NODE_W = 16;
   localparam integer CHAIN_SLICE_W = CX_CHAINS_LSB + CX_CHAIN_N * CX_CHAIN_W - CX_CHAIN_CNT_LSB;
   localparam integer CHAINS_W = CX_CHAIN_N * CX_CHAIN_W;
   localparam [7:0] PROTO_TCP = 8'd6;
@@ -689,9 +689,10 @@ module mw_ver (
 
   // Anchor lookup
   mw_ver_root #(
-      .POS_W (POS_W),
-      .SEQ_W (PKT_SEQ_W),
-      .NODE_W(NODE_W)
+      .POS_W  (POS_W),
+      .SEQ_W  (PKT_SEQ_W),
+      .NODE_W (NODE_W),
+      .INDEX_W(VX_W)
   ) u_root (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -795,9 +796,7 @@ module mw_ver (
   wire retire_carry = retire_valid && retire_cut && pkt_carry[retire_seq];
   assign retire_chain = retire_carry && (col_count < 3'd4);
   assign retire_ovf   = retire_carry && (col_count == 3'd4);
-  wire [CX_CHAIN_W-1:0] retire_entry = {
-    1'b0, retire_raw, retire_done, {(CX_CHAIN_NODE_W - NODE_W) {1'b0}}, retire_node
-  };
+  wire [CX_CHAIN_W-1:0] retire_entry = {1'b0, retire_raw, retire_done, retire_node};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

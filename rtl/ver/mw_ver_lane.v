@@ -8,6 +8,13 @@
 // parents' results, and drops them once a result leaves the chain, so a
 // wrong guess costs only the slots it took.
 //
+// A wide node has its children in 2^k select nodes from its first child
+// link on, one per value of the next byte's low k bits, so one more step
+// finds the child. A select node compares no byte, picks its child by the
+// byte at its position, and gives its event only after a raw match when it
+// is case-sensitive (the case twin of its parent's string). With k = 0 the
+// select node follows without the next byte.
+//
 // A resumed step continues a chain of the previous segment. It skips the glue
 // check and the bytes already compared, and with no byte left to compare it
 // only picks the child by the segment's first byte.
@@ -18,8 +25,8 @@
 module mw_ver_lane #(
     parameter integer POS_W  = 13,
     parameter integer SEQ_W  = 4,
-    parameter integer NODE_W = 15,
-    parameter integer NODES  = 32768,
+    parameter integer NODE_W = 16,
+    parameter integer NODES  = 49152,
     parameter integer QUALS  = 16384
 ) (
     input  wire                          clk,
@@ -51,7 +58,7 @@ module mw_ver_lane #(
     input  wire [                 263:0] ring_window,
     input  wire                          node_wr_en,
     input  wire [            NODE_W-1:0] node_wr_addr,
-    input  wire [                 490:0] node_wr_data,
+    input  wire [                 503:0] node_wr_data,
     input  wire                          qual_wr_en,
     input  wire [                  13:0] qual_wr_addr,
     input  wire [                  43:0] qual_wr_data,
@@ -301,11 +308,14 @@ module mw_ver_lane #(
   wire [VN_CHILD_N*VN_CHILD_W-1:0] children = s2_data[VN_CHILD_LSB+:VN_CHILD_N*VN_CHILD_W];
   wire qual_valid = s2_data[VN_QUAL_VALID_LSB];
   wire [13:0] qual_index = s2_data[VN_QUAL_LSB+:VN_QUAL_W];
+  wire select_node = s2_data[VN_SELECT_LSB];
+  wire wide = s2_data[VN_WIDE_LSB];
+  wire [2:0] wide_bits = s2_data[VN_WIDE_BITS_LSB+:VN_WIDE_BITS_W];
 
   // A resumed step with nothing to skip had compared its whole node
   wire resume_whole = s2_resume && (s2_skip == 5'd0);
   wire [5:0] skip_len = s2_resume ? {1'b0, s2_skip} : 6'd0;
-  wire [5:0] cmp_len = resume_whole ? 6'd0 : frag_len;
+  wire [5:0] cmp_len = (resume_whole || select_node) ? 6'd0 : frag_len;
 
   // Raw match so far, carried from step to step inside a stream
   reg stream_raw_chain;
@@ -350,21 +360,28 @@ module mw_ver_lane #(
   );
 
   wire [VN_CHILD_W-1:0] child_entry = children[VN_CHILD_W*child_pick+:VN_CHILD_W];
-  wire [NODE_W-1:0] child_node = child_entry[VN_CHILD_W-1:8];
+  wire [7:0] wide_mask = ~(8'hFF << wide_bits);
+  wire [NODE_W-1:0] wide_base = children[8+:NODE_W];
+  wire [NODE_W-1:0] wide_child = wide_base + {{(NODE_W - 8) {1'b0}}, next_byte & wide_mask};
+  wire [NODE_W-1:0] child_node = wide ? wide_child : child_entry[VN_CHILD_W-1:8];
   wire unused_child_bits = ^child_entry[7:0];
+  wire child_ok = wide || child_found;
+  wire need_next = !(wide && (wide_bits == 3'd0));
 
   // Glue: roots are whole or first, later fragments middle or last with the parent's tag
   wire glue_ok = s2_resume || (s2_root ? (((kind == KIND_WHOLE) || (kind == KIND_FIRST)) && (pred == 8'd0))
                          : (((kind == KIND_MIDDLE) || (kind == KIND_LAST)) && (pred == s2_pred)));
   wire inner = (kind == KIND_FIRST) || (kind == KIND_MIDDLE);
-  wire has_children = inner && (child_count != 4'd0);
+  wire has_children = inner && (wide || (child_count != 4'd0));
   wire [10:0] depth = s2_pos + {5'd0, cmp_len};
   wire short_frag = (cmp_len > s2_left);
   wire raw_same = (raw_miss == 32'd0);
-  wire path_miss = case_exact ? (!raw_same || !raw_in) : (fold_miss != 32'd0);
-  wire fail = !glue_ok || path_miss || (frag_len == 6'd0) || (frag_len > 6'd32) || (depth > MAX_DEPTH);
+  wire path_miss = !select_node && (case_exact ? (!raw_same || !raw_in) : (fold_miss != 32'd0));
+  wire bad_len = select_node ? (frag_len != 6'd0) : ((frag_len == 6'd0) || (frag_len > 6'd32));
+  wire fail = !glue_ok || path_miss || bad_len || (depth > MAX_DEPTH);
+  wire end_ok = !select_node || !case_exact || raw_in;
   wire next_present = (cmp_len < s2_left);
-  wire continues = !fail && !short_frag && has_children && next_present && child_found;
+  wire continues = !fail && !short_frag && has_children && (next_present || !need_next) && child_ok;
 
   // Qualifier search over up to 34 - length start positions of the window
   wire [23:0] qual_bytes = s2_qual[VQ_BYTES_LSB+:24];
@@ -440,34 +457,34 @@ module mw_ver_lane #(
   end
 
   always @(posedge clk) begin
-    r_idx        <= s2_idx;
-    r_end        <= !fail && !short_frag && ends_here && !resume_whole;
-    r_content    <= content;
-    r_depth      <= depth;
-    r_cont       <= continues;
-    r_chain      <= continues && (frag_len == FULL_FRAGMENT) && (child_node == s2_node + NODE_ONE);
-    r_next       <= child_node;
-    r_raw        <= raw_in && raw_same;
-    r_cut        <= !fail && (short_frag || (has_children && !next_present));
-    r_done       <= short_frag ? s2_left[4:0] : 5'd0;
-    r_node       <= s2_node;
-    r_pos        <= s2_pos;
-    r_ring       <= s2_ring;
-    r_seq        <= s2_seq;
-    r_pred       <= s2_pred;
-    r_root       <= s2_root;
-    r_raw_in     <= raw_in;
-    r_spec       <= s2_spec;
-    r_followed   <= s2_followed;
+    r_idx <= s2_idx;
+    r_end <= !fail && !short_frag && ends_here && !resume_whole && end_ok;
+    r_content <= content;
+    r_depth <= depth;
+    r_cont <= continues;
+    r_chain      <= continues && !wide && (frag_len == FULL_FRAGMENT) && (child_node == s2_node + NODE_ONE);
+    r_next <= child_node;
+    r_raw <= raw_in && raw_same;
+    r_cut <= !fail && (short_frag || (has_children && need_next && !next_present));
+    r_done <= short_frag ? s2_left[4:0] : 5'd0;
+    r_node <= s2_node;
+    r_pos <= s2_pos;
+    r_ring <= s2_ring;
+    r_seq <= s2_seq;
+    r_pred <= s2_pred;
+    r_root <= s2_root;
+    r_raw_in <= raw_in;
+    r_spec <= s2_spec;
+    r_followed <= s2_followed;
     r_qual_valid <= qual_valid;
-    r_qual       <= qual_index;
-    r_qdone      <= s2_qdone;
-    r_qpass      <= s2_qpass;
-    r_qfound     <= s2_qready && qual_found;
-    r_qmore      <= s2_qready && qual_more;
-    r_qretry     <= !s2_qready;
-    r_qchecked   <= s2_qchecked + qual_span[5:0];
-    r_qneed      <= s2_qat + WINDOW_NEED;
+    r_qual <= qual_index;
+    r_qdone <= s2_qdone;
+    r_qpass <= s2_qpass;
+    r_qfound <= s2_qready && qual_found;
+    r_qmore <= s2_qready && qual_more;
+    r_qretry <= !s2_qready;
+    r_qchecked <= s2_qchecked + qual_span[5:0];
+    r_qneed <= s2_qat + WINDOW_NEED;
   end
 
   // Result: a step of a dropped stream is ignored. A string with a qualifier

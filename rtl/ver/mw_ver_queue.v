@@ -11,7 +11,7 @@
 module mw_ver_queue #(
     parameter integer POS_W  = 13,
     parameter integer SEQ_W  = 4,
-    parameter integer NODE_W = 15
+    parameter integer NODE_W = 16
 ) (
     input  wire                  clk,
     input  wire                  rst_n,

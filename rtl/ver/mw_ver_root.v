@@ -1,9 +1,10 @@
 // Anchor lookup: CRC-32C of the folded anchor and the class's index memory
 module mw_ver_root #(
-    parameter integer POS_W  = 13,
-    parameter integer SEQ_W  = 4,
-    parameter integer NODE_W = 15,
-    parameter integer IDX_W  = 15
+    parameter integer POS_W   = 13,
+    parameter integer SEQ_W   = 4,
+    parameter integer NODE_W  = 16,
+    parameter integer INDEX_W = 33,
+    parameter integer IDX_W   = 15
 ) (
     input  wire                  clk,
     input  wire                  rst_n,
@@ -20,7 +21,7 @@ module mw_ver_root #(
     input  wire [           1:0] index_wr_class,
     input  wire                  index_wr_bank,
     input  wire [     IDX_W-1:0] index_wr_addr,
-    input  wire [          31:0] index_wr_data,
+    input  wire [   INDEX_W-1:0] index_wr_data,
     output wire                  res_valid,
     output wire [           5:0] res_idx,
     output wire                  res_hit,
@@ -137,7 +138,7 @@ module mw_ver_root #(
   end
 
   // Index memories, one per class, bank in the top address bit
-  wire [31:0] index_data[0:CLASSES-1];
+  wire [VX_W-1:0] index_data[0:CLASSES-1];
 
   genvar c;
   generate
@@ -181,7 +182,7 @@ module mw_ver_root #(
   // The CRC's top bit is in neither the index nor the check
   wire unused_crc_bit = s3_crc[31];
 
-  wire [31:0] entry = (s4_class == 2'd0) ? index_data[0] : ((s4_class == 2'd1) ? index_data[1] : index_data[2]);
+  wire [VX_W-1:0] entry = (s4_class == 2'd0) ? index_data[0] : ((s4_class == 2'd1) ? index_data[1] : index_data[2]);
 
   assign res_valid = s4_valid;
   assign res_idx = s4_idx;

@@ -19,7 +19,7 @@ constexpr int kListRules = 16;
 constexpr int kRuleContents = 8;
 constexpr int kChildren = 8;
 constexpr int kFragment = 32;
-constexpr uint32_t kNodePool = 32768;
+constexpr uint32_t kNodePool = 49152;
 constexpr uint32_t kListPool = 65536;
 constexpr int kBounds = 512;
 constexpr int kIntervals = 513;
@@ -43,21 +43,28 @@ struct Node {
   int kind = 0;
   uint32_t parent = 0;
   bool root = false;
+  bool case_sensitive = false;
+  bool select = false;  // no bytes, picks its child by the byte at its position
   bool end = false;
   uint32_t content = 0;
+  int wide_bits = -1;  // children in 2^wide_bits select nodes from wide_base on
+  uint32_t wide_base = 0;
   std::vector<std::pair<uint8_t, uint32_t>> children;
 };
 
 struct Entry {
   std::vector<uint8_t> anchor;  // folded
-  bool case_sensitive = false;
   std::vector<uint32_t> contents;
 };
 
-// prefix tree of the strings behind one index entry, nodes in creation order
+// Prefix tree of the strings behind one index entry. A node compares folded bytes unless
+// every string through it is case-sensitive, and it stores the raw bytes of a
+// case-sensitive string through it, because a case-sensitive node checks the raw match of
+// its whole path. A case-sensitive string ending on a case-insensitive node goes into a
+// select node behind it (its case twin). More than 8 children go into select nodes.
 class TreeBuilder {
  public:
-  TreeBuilder(const mw::RuleSet& rules, bool case_sensitive) : rules_(rules), case_(case_sensitive) {}
+  explicit TreeBuilder(const mw::RuleSet& rules) : rules_(rules) {}
 
   bool build(const std::vector<uint32_t>& ids, uint32_t first_address, std::vector<Node>& nodes, std::string& why) {
     next_ = first_address;
@@ -68,75 +75,146 @@ class TreeBuilder {
   }
 
  private:
-  uint8_t byte(uint32_t id, size_t at) const {
-    uint8_t raw = rules_.contents.at(id).bytes[at];
-    return case_ ? raw : fold(raw);
+  const mw::Content& content(uint32_t id) const { return rules_.contents.at(id); }
+  size_t length(uint32_t id) const { return content(id).bytes.size(); }
+
+  bool take(uint32_t count, uint32_t& address, std::string& why) {
+    address = next_;
+    next_ += count;
+    if (next_ > kNodePool) {
+      why = "pattern memory full";
+      return false;
+    }
+    return true;
   }
-  size_t length(uint32_t id) const { return rules_.contents.at(id).bytes.size(); }
 
   bool grow(const std::vector<uint32_t>& ids, size_t depth, uint32_t parent, bool root, std::string& why) {
     size_t end = depth + kFragment;
     for (uint32_t id : ids) end = std::min(end, length(id));
     for (size_t at = depth; at < end; at++) {
       bool agree = true;
-      for (uint32_t id : ids) agree = agree && byte(id, at) == byte(ids[0], at);
+      for (uint32_t id : ids) agree = agree && fold(content(id).bytes[at]) == fold(content(ids[0]).bytes[at]);
       if (!agree) {
         end = at;
         break;
       }
     }
-    if (end == depth) {
-      why = "strings differ only in case at one tree position";
-      return false;
-    }
 
     Node node;
-    node.address = next_++;
-    if (node.address >= kNodePool) {
-      why = "pattern memory full";
-      return false;
-    }
+    if (!take(1, node.address, why)) return false;
     node.root = root;
     node.parent = parent;
-    for (size_t at = depth; at < end; at++) node.bytes.push_back(byte(ids[0], at));
-
-    std::map<uint8_t, std::vector<uint32_t>> groups;
-    for (uint32_t id : ids) {
-      if (length(id) == end) {
-        if (node.end) {
-          why = "contents " + std::to_string(node.content) + " and " + std::to_string(id) + " end at one node";
+    node.case_sensitive = true;
+    for (uint32_t id : ids) node.case_sensitive = node.case_sensitive && !content(id).nocase;
+    for (size_t at = depth; at < end; at++) {
+      int raw = -1;
+      for (uint32_t id : ids) {
+        if (content(id).nocase) continue;
+        uint8_t b = content(id).bytes[at];
+        if (raw >= 0 && raw != b) {
+          why = "case-sensitive strings differ only in case at one tree position";
           return false;
         }
-        node.end = true;
-        node.content = id;
-      } else {
-        groups[fold(rules_.contents.at(id).bytes[end])].push_back(id);
+        raw = b;
       }
+      node.bytes.push_back(raw >= 0 ? uint8_t(raw) : fold(content(ids[0]).bytes[at]));
     }
-    if (groups.size() > size_t(kChildren)) {
-      why = "node with more than 8 children";
-      return false;
+
+    // strings ending here, one of each case flag
+    int ends[2] = {-1, -1};
+    std::vector<uint32_t> rest;
+    for (uint32_t id : ids) {
+      if (length(id) != end) {
+        rest.push_back(id);
+        continue;
+      }
+      int flag = content(id).nocase ? 0 : 1;
+      if (ends[flag] >= 0) {
+        why = "contents " + std::to_string(ends[flag]) + " and " + std::to_string(id) + " end at one node";
+        return false;
+      }
+      ends[flag] = int(id);
     }
+    int own = node.case_sensitive ? 1 : 0;
+    if (ends[own] >= 0) {
+      node.end = true;
+      node.content = uint32_t(ends[own]);
+    }
+    bool twin = !node.case_sensitive && ends[1] >= 0;
     size_t slot = nodes_.size();
     nodes_.push_back(node);
-    for (auto& [key, members] : groups) {
-      uint32_t child = next_;
-      if (!grow(members, end, node.address, false, why)) return false;
-      nodes_[slot].children.push_back({key, child});
+    uint32_t holder = node.address;
+    size_t holder_slot = slot;
+    if (twin) {
+      Node tw;
+      if (!take(1, tw.address, why)) return false;
+      tw.select = true;
+      tw.case_sensitive = true;
+      tw.parent = node.address;
+      tw.end = true;
+      tw.content = uint32_t(ends[1]);
+      nodes_[slot].wide_bits = 0;
+      nodes_[slot].wide_base = tw.address;
+      holder = tw.address;
+      holder_slot = nodes_.size();
+      nodes_.push_back(tw);
     }
+    if (!children(rest, end, holder, holder_slot, why)) return false;
     Node& self = nodes_[slot];
-    bool leaf = self.children.empty();
-    self.kind = root ? (leaf ? 0 : 1) : (leaf ? 3 : 2);
+    bool inner = !self.children.empty() || self.wide_bits >= 0;
+    self.kind = root ? (inner ? 1 : 0) : (inner ? 2 : 3);
+    if (twin) {
+      Node& tw = nodes_[holder_slot];
+      tw.kind = (tw.children.empty() && tw.wide_bits < 0) ? 3 : 2;
+    }
+    return true;
+  }
+
+  // children of the node in slot, listed in it or spread over select nodes by low bits
+  bool children(const std::vector<uint32_t>& ids, size_t depth, uint32_t address, size_t slot, std::string& why) {
+    std::map<uint8_t, std::vector<uint32_t>> groups;
+    for (uint32_t id : ids) groups[fold(content(id).bytes[depth])].push_back(id);
+    if (groups.size() <= size_t(kChildren)) {
+      for (auto& [key, members] : groups) {
+        uint32_t child = next_;
+        if (!grow(members, depth, address, false, why)) return false;
+        nodes_[slot].children.push_back({key, child});
+      }
+      return true;
+    }
+    int bits = 1;
+    for (;; bits++) {
+      std::map<int, int> per;
+      bool ok = true;
+      for (auto& group : groups) ok = ok && ++per[group.first & ((1 << bits) - 1)] <= kChildren;
+      if (ok) break;
+    }
+    uint32_t base = 0;
+    if (!take(1u << bits, base, why)) return false;
+    nodes_[slot].wide_bits = bits;
+    nodes_[slot].wide_base = base;
+    for (uint32_t j = 0; j < (1u << bits); j++) {
+      Node sel;
+      sel.address = base + j;
+      sel.select = true;
+      sel.kind = 2;
+      sel.parent = address;
+      size_t sel_slot = nodes_.size();
+      nodes_.push_back(sel);
+      std::vector<uint32_t> part;
+      for (auto& [key, members] : groups)
+        if ((key & ((1u << bits) - 1)) == j) part.insert(part.end(), members.begin(), members.end());
+      if (!children(part, depth, sel.address, sel_slot, why)) return false;
+    }
     return true;
   }
 
   const mw::RuleSet& rules_;
-  bool case_;
   uint32_t next_ = 0;
   std::vector<Node> nodes_;
 };
 
-TableWrite node_write(const Node& node, bool case_sensitive) {
+TableWrite node_write(const Node& node) {
   TableWrite w;
   w.table = kVerNode;
   w.address = node.address;
@@ -144,12 +222,19 @@ TableWrite node_write(const Node& node, bool case_sensitive) {
   set_bits(w.data, 256, 6, node.bytes.size());
   set_bits(w.data, 262, 2, uint64_t(node.kind));
   set_bits(w.data, 264, 8, node.root ? 0 : (node.parent & 0xFF));
-  set_bits(w.data, 272, 1, case_sensitive ? 1 : 0);
+  set_bits(w.data, 272, 1, node.case_sensitive ? 1 : 0);
   set_bits(w.data, 273, 1, node.end ? 1 : 0);
   set_bits(w.data, 274, 14, node.end ? node.content : 0);
-  set_bits(w.data, 288, 4, node.children.size());
-  for (size_t i = 0; i < node.children.size(); i++)
-    set_bits(w.data, 292 + 23 * int(i), 23, uint64_t(node.children[i].first) | (uint64_t(node.children[i].second) << 8));
+  if (node.wide_bits >= 0) {
+    set_bits(w.data, 500, 1, 1);
+    set_bits(w.data, 501, 3, uint64_t(node.wide_bits));
+    set_bits(w.data, 300, 16, node.wide_base);
+  } else {
+    set_bits(w.data, 288, 4, node.children.size());
+    for (size_t i = 0; i < node.children.size(); i++)
+      set_bits(w.data, 292 + 24 * int(i), 24, uint64_t(node.children[i].first) | (uint64_t(node.children[i].second) << 8));
+  }
+  set_bits(w.data, 499, 1, node.select ? 1 : 0);
   return w;
 }
 
@@ -237,22 +322,21 @@ Image compile(const mw::RuleSet& input, const mw_ref::H3Table& h3, const Options
     if (found == entries.end()) {
       Entry entry;
       entry.anchor = anchor;
-      entry.case_sensitive = !c.nocase;
       entry.contents.push_back(c.id);
       std::vector<Node> nodes;
       std::string why;
-      TreeBuilder builder(rules, !c.nocase);
+      TreeBuilder builder(rules);
       if (!builder.build(entry.contents, 1, nodes, why)) return false;
       entries[key] = entry;
       return true;
     }
     Entry& entry = found->second;
-    if (entry.anchor != anchor || entry.case_sensitive != !c.nocase) return false;
+    if (entry.anchor != anchor) return false;
     std::vector<uint32_t> trial = entry.contents;
     trial.push_back(c.id);
     std::vector<Node> nodes;
     std::string why;
-    TreeBuilder builder(rules, !c.nocase);
+    TreeBuilder builder(rules);
     if (!builder.build(trial, 1, nodes, why)) return false;
     entry.contents = trial;
     return true;
@@ -290,7 +374,7 @@ Image compile(const mw::RuleSet& input, const mw_ref::H3Table& h3, const Options
       if (ids.empty()) continue;
       std::vector<Node> nodes;
       std::string why;
-      TreeBuilder builder(rules, entry.case_sensitive);
+      TreeBuilder builder(rules);
       if (!builder.build(ids, next_node, nodes, why)) {
         for (uint32_t id : ids) {
           image.refused.push_back("content " + std::to_string(id) + ": " + why);
@@ -304,9 +388,9 @@ Image compile(const mw::RuleSet& input, const mw_ref::H3Table& h3, const Options
       index.address = uint32_t(key.first) << 15 | (crc & 0x7FFF);
       set_bits(index.data, 0, 1, 1);
       set_bits(index.data, 1, 16, (crc >> 15) & 0xFFFF);
-      set_bits(index.data, 17, 15, nodes.front().address);
+      set_bits(index.data, 17, 16, nodes.front().address);
       image.writes.push_back(index);
-      for (const Node& node : nodes) image.writes.push_back(node_write(node, entry.case_sensitive));
+      for (const Node& node : nodes) image.writes.push_back(node_write(node));
       next_node += uint32_t(nodes.size());
       image.nodes += nodes.size();
     }

@@ -94,9 +94,8 @@ struct Trie {
     int edge_cs = 0;
     int raw = -1;                 // raw byte of the edge fixed by a case-sensitive string
     uint8_t any_raw = 0;
-    int end_id = -1;
-    bool end_cs = false;
-    int end_qual = -1;
+    int end[2] = {-1, -1};   // content ending here, case-insensitive and case-sensitive
+    int qual[2] = {-1, -1};
   };
   std::vector<Node> n{Node()};
 };
@@ -112,7 +111,7 @@ struct Tables {
   std::map<std::pair<int, uint32_t>, Key> slot_owner;  // (class, index) -> key
   std::vector<Bits> nodes;                              // pattern memory image
   std::vector<Bits> quals;                              // qualifier table image
-  std::vector<std::pair<uint32_t, uint32_t>> index[2];  // bank: (addr, data)
+  std::vector<std::pair<uint32_t, uint64_t>> index[2];  // bank: (addr, data)
 };
 
 uint32_t anchor_crc(const std::vector<uint8_t>& folded) { return mw_ref::crc32c_bytes(folded); }
@@ -123,25 +122,18 @@ std::vector<uint8_t> folded_prefix(const std::vector<uint8_t>& s, size_t n) {
   return out;
 }
 
-// Checks the compiler's case rules along the path; returns false on a conflict
+// Checks the compiler's case rules along the path; returns false on a conflict. A node may
+// hold one string of each case flag (twins) and any number of children.
 bool fits(const Trie& t, const String& s) {
   int node = 0;
   for (size_t d = 0; d < s.bytes.size(); ++d) {
     auto it = t.n[node].next.find(fold(s.bytes[d]));
-    if (it == t.n[node].next.end()) {
-      if (t.n[node].next.size() >= 8) return false;
-      return true;  // new branch from here, nothing below to conflict with
-    }
+    if (it == t.n[node].next.end()) return true;  // new branch from here
     node = it->second;
     const auto& x = t.n[node];
     if (s.cs && x.raw >= 0 && x.raw != s.bytes[d]) return false;
-    // a case-sensitive end must sit on an edge no case-insensitive string uses
-    if (!s.cs && x.end_id >= 0 && x.end_cs) return false;
   }
-  const auto& last = t.n[node];
-  if (last.end_id >= 0) return false;
-  if (s.cs && last.edge_ci > 0) return false;
-  return true;
+  return t.n[node].end[s.cs ? 1 : 0] < 0;
 }
 
 void insert(Trie& t, const String& s) {
@@ -167,8 +159,7 @@ void insert(Trie& t, const String& s) {
     x.any_raw = s.bytes[d];
     node = child;
   }
-  t.n[node].end_id = int(s.id);
-  t.n[node].end_cs = s.cs;
+  t.n[node].end[s.cs ? 1 : 0] = int(s.id);
 }
 
 int add_qualifier(Tables& tb, const String& s) {
@@ -206,7 +197,7 @@ void place(Tables& tb, std::vector<String>& strings) {
       if (!s.qual.empty()) {
         int node = 0;
         for (uint8_t byte : s.bytes) node = t.n[node].next[fold(byte)];
-        t.n[node].end_qual = add_qualifier(tb, s);
+        t.n[node].qual[s.cs ? 1 : 0] = add_qualifier(tb, s);
       }
       tb.slot_owner[slot] = key;
       s.cls = c;
@@ -216,16 +207,68 @@ void place(Tables& tb, std::vector<String>& strings) {
 }
 
 struct Emit {
-  int vn_bytes, vn_len, vn_kind, vn_pred, vn_case, vn_end, vn_content, vn_cnt, vn_child, vn_child_w, vn_w, vn_qv, vn_q;
+  int vn_bytes, vn_len, vn_kind, vn_pred, vn_case, vn_end, vn_content, vn_cnt, vn_child, vn_child_w, vn_w, vn_qv, vn_q,
+      vn_select, vn_wide, vn_wide_bits;
 };
 
-// Cuts a trie into fragments: breaks at ends, branches, case changes and 32 bytes
+int emit_node(const Trie& t, int start_edge, int parent_addr, bool root, Tables& tb, const Emit& e);
+
+void set_end(Bits& b, const Emit& e, int id, int qual) {
+  b.set(e.vn_end, 1, 1);
+  b.set(e.vn_content, 14, uint32_t(id));
+  if (qual >= 0) {
+    b.set(e.vn_qv, 1, 1);
+    b.set(e.vn_q, 14, uint32_t(qual));
+  }
+}
+
+// Children of the node at addr: listed in it, or in 2^k select nodes when more than 8
+void emit_children(const Trie& t, int addr, const std::vector<std::pair<uint8_t, int>>& kids, Tables& tb,
+                   const Emit& e) {
+  if (kids.size() <= 8) {
+    std::vector<uint32_t> child_addr;
+    for (auto& k : kids) child_addr.push_back(uint32_t(emit_node(t, k.second, addr, false, tb, e)));
+    Bits& b = tb.nodes[size_t(addr)];
+    b.set(e.vn_cnt, 4, kids.size());
+    for (size_t i = 0; i < kids.size(); ++i)
+      b.set(e.vn_child + e.vn_child_w * int(i), e.vn_child_w, uint64_t(kids[i].first) | (uint64_t(child_addr[i]) << 8));
+    return;
+  }
+  int bits = 1;
+  for (;; ++bits) {
+    std::map<int, int> per;
+    bool ok = true;
+    for (auto& k : kids) ok = ok && ++per[k.first & ((1 << bits) - 1)] <= 8;
+    if (ok) break;
+  }
+  int base = int(tb.nodes.size());
+  for (int j = 0; j < (1 << bits); ++j) {
+    Bits sel(e.vn_w);
+    sel.set(e.vn_select, 1, 1);
+    sel.set(e.vn_kind, 2, 2);
+    sel.set(e.vn_pred, 8, uint32_t(addr) & 0xFF);
+    tb.nodes.push_back(sel);
+  }
+  tb.nodes[size_t(addr)].set(e.vn_wide, 1, 1);
+  tb.nodes[size_t(addr)].set(e.vn_wide_bits, 3, uint32_t(bits));
+  tb.nodes[size_t(addr)].set(e.vn_child + 8, 16, uint32_t(base));
+  for (int j = 0; j < (1 << bits); ++j) {
+    std::vector<std::pair<uint8_t, int>> part;
+    for (auto& k : kids)
+      if ((k.first & ((1 << bits) - 1)) == j) part.push_back(k);
+    emit_children(t, base + j, part, tb, e);
+  }
+}
+
+// Cuts a trie into fragments: breaks at ends, branches, case changes and 32 bytes. A
+// case-sensitive string that ends on a case-insensitive node goes into a select node behind
+// it (its twin), which also takes the node's children.
 int emit_node(const Trie& t, int start_edge, int parent_addr, bool root, Tables& tb, const Emit& e) {
   std::vector<int> path{start_edge};
   bool mode_cs = t.n[start_edge].edge_ci == 0;
   for (;;) {
     const auto& x = t.n[path.back()];
-    if (x.end_id >= 0 || x.next.size() != 1 || path.size() == 32) break;
+    if (x.end[0] >= 0 || x.end[1] >= 0 || x.next.size() != 1 || path.size() == 32) break;
     int nxt = x.next.begin()->second;
     if ((t.n[nxt].edge_ci == 0) != mode_cs) break;
     path.push_back(nxt);
@@ -234,31 +277,38 @@ int emit_node(const Trie& t, int start_edge, int parent_addr, bool root, Tables&
   tb.nodes.push_back(Bits(e.vn_w));
   const auto& last = t.n[path.back()];
   std::vector<std::pair<uint8_t, int>> kids(last.next.begin(), last.next.end());
-  std::vector<uint32_t> child_addr;
-  for (auto& k : kids) child_addr.push_back(uint32_t(emit_node(t, k.second, addr, false, tb, e)));
-  Bits& b = tb.nodes[addr];
-  for (size_t i = 0; i < path.size(); ++i) {
-    const auto& x = t.n[path[i]];
-    uint8_t raw = x.raw >= 0 ? uint8_t(x.raw) : x.any_raw;
-    b.set(e.vn_bytes + 8 * int(i), 8, raw);
-  }
-  b.set(e.vn_len, 6, path.size());
-  bool inner = !kids.empty();
-  int kind = root ? (inner ? 1 : 0) : (inner ? 2 : 3);
-  b.set(e.vn_kind, 2, kind);
-  b.set(e.vn_pred, 8, root ? 0 : (parent_addr & 0xFF));
-  b.set(e.vn_case, 1, mode_cs);
-  if (last.end_id >= 0) {
-    b.set(e.vn_end, 1, 1);
-    b.set(e.vn_content, 14, uint32_t(last.end_id));
-    if (last.end_qual >= 0) {
-      b.set(e.vn_qv, 1, 1);
-      b.set(e.vn_q, 14, uint32_t(last.end_qual));
+  bool twin = !mode_cs && last.end[1] >= 0;
+  {
+    Bits& b = tb.nodes[size_t(addr)];
+    for (size_t i = 0; i < path.size(); ++i) {
+      const auto& x = t.n[path[i]];
+      uint8_t raw = x.raw >= 0 ? uint8_t(x.raw) : x.any_raw;
+      b.set(e.vn_bytes + 8 * int(i), 8, raw);
     }
+    b.set(e.vn_len, 6, path.size());
+    bool inner = !kids.empty() || twin;
+    int kind = root ? (inner ? 1 : 0) : (inner ? 2 : 3);
+    b.set(e.vn_kind, 2, kind);
+    b.set(e.vn_pred, 8, root ? 0 : (parent_addr & 0xFF));
+    b.set(e.vn_case, 1, mode_cs);
+    int own = mode_cs ? 1 : 0;
+    if (last.end[own] >= 0) set_end(b, e, last.end[own], last.qual[own]);
   }
-  b.set(e.vn_cnt, 4, kids.size());
-  for (size_t i = 0; i < kids.size(); ++i)
-    b.set(e.vn_child + e.vn_child_w * int(i), e.vn_child_w, uint64_t(kids[i].first) | (uint64_t(child_addr[i]) << 8));
+  if (twin) {
+    int sel = int(tb.nodes.size());
+    Bits tw(e.vn_w);
+    tw.set(e.vn_select, 1, 1);
+    tw.set(e.vn_kind, 2, kids.empty() ? 3 : 2);
+    tw.set(e.vn_pred, 8, uint32_t(addr) & 0xFF);
+    tw.set(e.vn_case, 1, 1);
+    set_end(tw, e, last.end[1], last.qual[1]);
+    tb.nodes.push_back(tw);
+    tb.nodes[size_t(addr)].set(e.vn_wide, 1, 1);
+    tb.nodes[size_t(addr)].set(e.vn_child + 8, 16, uint32_t(sel));
+    emit_children(t, sel, kids, tb, e);
+  } else {
+    emit_children(t, addr, kids, tb, e);
+  }
   return addr;
 }
 
@@ -266,7 +316,7 @@ void build(Tables& tb, std::vector<String>& strings, double bank1_share) {
   place(tb, strings);
   Emit e{P("VN_BYTES_LSB"), P("VN_LEN_LSB"), P("VN_KIND_LSB"),      P("VN_PRED_LSB"), P("VN_CASE_LSB"), P("VN_END_LSB"),
          P("VN_CONTENT_LSB"), P("VN_CHILD_CNT_LSB"), P("VN_CHILD_LSB"), P("VN_CHILD_W"), P("VN_W"),
-         P("VN_QUAL_VALID_LSB"), P("VN_QUAL_LSB")};
+         P("VN_QUAL_VALID_LSB"), P("VN_QUAL_LSB"), P("VN_SELECT_LSB"), P("VN_WIDE_LSB"), P("VN_WIDE_BITS_LSB")};
   for (auto& [key, trie] : tb.trees) {
     const auto& top = trie.n[0];
     if (top.next.size() != 1) {
@@ -275,7 +325,7 @@ void build(Tables& tb, std::vector<String>& strings, double bank1_share) {
     }
     int root = emit_node(trie, top.next.begin()->second, 0, true, tb, e);
     uint32_t crc = anchor_crc(key.anchor);
-    uint32_t entry = 1u | (((crc >> 15) & 0xFFFF) << P("VX_CHECK_LSB")) | (uint32_t(root) << P("VX_ROOT_LSB"));
+    uint64_t entry = 1u | (uint64_t((crc >> 15) & 0xFFFF) << P("VX_CHECK_LSB")) | (uint64_t(root) << P("VX_ROOT_LSB"));
     uint32_t addr = (uint32_t(key.cls) << 15) | (crc & 0x7FFF);
     tb.index[0].push_back({addr, entry});
     if ((crc >> 7) % 1000 < bank1_share * 1000) tb.index[1].push_back({addr, entry});
@@ -679,8 +729,9 @@ void write_tables() {
   for (size_t a = 0; a < tables.quals.size(); ++a) write(P("TBL_VER_QUAL"), 0, uint32_t(a), tables.quals[a]);
   for (int bank = 0; bank < 2; ++bank)
     for (auto& x : tables.index[bank]) {
-      Bits d(32);
-      d.w[0] = x.second;
+      Bits d(64);
+      d.w[0] = uint32_t(x.second);
+      d.w[1] = uint32_t(x.second >> 32);
       write(P("TBL_VER_INDEX"), bank, x.first, d);
     }
   dut->tbl_valid = 0;
@@ -943,11 +994,33 @@ int main(int argc, char** argv) {
   strings.back().force_cls = 2;
   add("glue: root of kind middle", false);
   strings.back().force_cls = 1;
+  // case twins of 4 to 7 bytes, both in one tree
+  for (const char* t : {"Twin", "TwinS", "TwinSx", "TwinSxy"}) {
+    add(t, true);
+    strings.back().force_cls = 0;
+    std::string lower(t);
+    for (auto& ch : lower) ch = char(std::tolower(ch));
+    add(lower, false);
+    strings.back().force_cls = 0;
+  }
+  // wide nodes: 9 children, and 230 children (every folded byte value)
+  for (const char* c = "abcde0123"; *c; ++c) {
+    add(std::string("nine") + *c + "-", false);
+    strings.back().force_cls = 0;
+  }
+  for (int v = 0; v < 256; ++v) {
+    if (v >= 'A' && v <= 'Z') continue;
+    std::string t = "fan/";
+    t.push_back(char(v));
+    t += v % 3 ? "x" : "yz";
+    add(t, v % 5 == 0);
+    strings.back().force_cls = 0;
+  }
   add("L1024", true);  // 1,024-byte string for the latency figure, bytes set below
   for (int i = 0; i < 1019; ++i) strings.back().bytes.push_back(uint8_t("fghijkmnrstuvwyz"[i % 16]));
   const int directed_count = int(strings.size());
   static const char alphabet[] = "abcdeABCDE/-. 0123";
-  while (strings.size() < 400) {
+  while (strings.size() < 700) {
     size_t n = 4 + (chance(70) ? rnd(12) : (chance(80) ? rnd(60) : rnd(1021)));
     std::string t;
     for (size_t i = 0; i < n; ++i) t.push_back(alphabet[rnd(sizeof(alphabet) - 1)]);
@@ -980,7 +1053,7 @@ int main(int argc, char** argv) {
         s.live_limit = 0;
       } else {
         s.live_limit = size_t(r.get(P("VN_LEN_LSB"), 6));
-        int child = int(r.get(P("VN_CHILD_LSB") + 8, 15));
+        int child = int(r.get(P("VN_CHILD_LSB") + 8, 16));
         Bits& c = tables.nodes[child];
         c.set(P("VN_PRED_LSB"), 8, (c.get(P("VN_PRED_LSB"), 8) + 1) & 0xFF);
       }
@@ -998,6 +1071,14 @@ int main(int argc, char** argv) {
               strings.size() - rejected, rejected, tables.nodes.size());
   for (int i = 0; i < directed_count; ++i)
     if (strings[i].cls < 0) error("directed string " + std::to_string(i + 1) + " not placed");
+  size_t wide_nodes = 0, twin_nodes = 0, select_nodes = 0;
+  for (auto& b : tables.nodes) {
+    if (b.get(P("VN_SELECT_LSB"), 1)) select_nodes++;
+    if (b.get(P("VN_SELECT_LSB"), 1) && b.get(P("VN_END_LSB"), 1)) twin_nodes++;
+    if (b.get(P("VN_WIDE_LSB"), 1) && b.get(P("VN_WIDE_BITS_LSB"), 3)) wide_nodes++;
+  }
+  std::printf("wide nodes %zu, select nodes %zu, of them case twins %zu\n", wide_nodes, select_nodes, twin_nodes);
+  if (wide_nodes < 2 || twin_nodes < 4) error("wide nodes or case twins missing from the tables");
 
   dut = std::make_unique<Vmw_ver>();
   dut->rst_n = 0;
@@ -1098,6 +1179,23 @@ int main(int argc, char** argv) {
     std::string t = "xx /cgi-bin/nph-te";
     add_packet(5, std::vector<uint8_t>(t.begin(), t.end()), 0, "cut at end", 0, 1, true);
     run(100000);
+  }
+
+  // case twins and wide nodes, whole and split after every byte
+  {
+    std::string t = "Twin twin TWIN TwinSxy twinsxy TwinSx twinS nine0- ninee- NINEA- ";
+    for (int v = 0; v < 256; v += 7) {
+      t += "fan/";
+      t.push_back(char(v));
+      t += v % 3 ? "x " : "yz ";
+    }
+    add_packet(13, std::vector<uint8_t>(t.begin(), t.end()), 0, "case twins and wide nodes", 0, -1, true);
+    run(200000);
+    for (size_t cut = 1; cut < 40; ++cut) {
+      add_packet(13, std::vector<uint8_t>(t.begin(), t.begin() + cut), 0, "twins and wide nodes split", 0, -1, true);
+      add_packet(13, std::vector<uint8_t>(t.begin() + cut, t.end()), 0, "twins and wide nodes, second part", 0);
+    }
+    run(400000);
   }
 
   // pending chains: strings across 2 and 3 segments, 1-byte middle segments
