@@ -379,11 +379,11 @@ then swaps (see Rule versions in ``spec.rst``).
      - ``VER_INDEX``
      - banked
      - class[1:0], index[14:0]
-     - valid (0), check (16:1), root node (31:17)
+     - valid (0), check (16:1), root node (32:17)
    * - 0x19
      - ``VER_NODE``
      - pool
-     - node[14:0]
+     - node[15:0], below 49,152
      - see below
    * - 0x1A
      - ``VER_QUAL``
@@ -479,21 +479,45 @@ A ``VER_NODE`` entry is one node of the prefix tree of the strings behind one in
      - content ID of that string
    * - children
      - 291:288
-     - number of children, 0 to 8
+     - number of children, 0 to 8, unused in a wide node
    * - child i
-     - 292 + 23i
-     - first folded byte (7:0) and node address (22:8) of child i
+     - 292 + 24i
+     - first folded byte (7:0) and node address (23:8) of child i. In a wide node, bits
+       315:300 hold the address of its first select node
    * - qualifier valid
-     - 476
+     - 484
      - the string that ends here needs a qualifier
    * - qualifier
-     - 490:477
+     - 498:485
      - ``VER_QUAL`` entry
+   * - select
+     - 499
+     - select node: length 0, no bytes compared
+   * - wide
+     - 500
+     - the children are in select nodes
+   * - wide bits
+     - 503:501
+     - k, 0 to 5: the child of next byte b is in select node first + (b mod 2^k)
 
-Children of one node differ in their first folded byte, so a candidate follows one path.
-A node has at most 8 children, and strings that share a node share its case flag. These are
-limits of the specification. The rule compiler moves a string of 16 bytes or more to another
-anchor class to meet them, and refuses a rule set that it cannot fit.
+Children of one node differ in their first folded byte, so a candidate follows one path. A
+node lists up to 8 children. A node with more children is a wide node: its children are
+spread over 2^k consecutive select nodes by the low k bits of their first folded byte, with
+k chosen so that no select node gets more than 8 (k = 5 is always enough). A step on a wide
+node leads to one select node, which picks the child by the same byte in one more step. A
+select node has kind middle, length 0 and the wide node's address as predecessor tag, and
+its children take the select node's address as theirs.
+
+A case-insensitive node compares folded bytes but stores the raw bytes of a case-sensitive
+string through it, because a case-sensitive node checks that every byte of its path matched
+raw. Two case-sensitive strings through one node must therefore agree in case there. When a
+case-sensitive string ends on a case-insensitive node (its case twin, "password" and
+"PASSWORD" for example), the node is wide with k = 0 and its one select node is marked
+case-sensitive and ends the twin. A case-sensitive select node gives its event only when the
+path matched raw, and it never ends the walk. It carries the node's children, or is wide
+itself. The rule compiler refuses a string only when the pattern memory is full, when its
+index entry holds another anchor, or when two case-sensitive strings differ only in case
+inside one node.
 
 A ``VER_QUAL`` entry holds 1 to 3 bytes (23:0), their count (25:24), a case flag (26), a
 distance (37:27) and the number of allowed start positions, 1 to 32 (43:38). The first allowed

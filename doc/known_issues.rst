@@ -74,14 +74,12 @@ Weaknesses
        small segments of one flow are verified one at a time, and a single flow of 64-byte
        frames cannot keep line rate. In ``make test-ver`` 6-byte packets over 16 flows take
        2.89 cycles each (2.1 before chains). Not measured at the top level.
-   * - Case twins shorter than 8 bytes
-     - Two strings with the same folded bytes and different case flags need two trees. A pair
-       of 8 bytes or more is anchored in two classes, and a shorter pair cannot be loaded.
-   * - Pattern memory size
-     - The pool of 32,768 nodes holds about 96% of a full 16,384-string set with the
-       generator's length mix (``dv/gen/ruleset.py --seed 1`` needs about 34,600 nodes, and
-       the table compiler refuses 661 strings). The node address is 15 bits in the index
-       entry, the child links and the chain slice, so a larger pool needs a format change.
+   * - Case-sensitive strings that differ only in case
+     - A node stores one raw byte per position, so two case-sensitive strings that differ only
+       in case inside one prefix-tree node cannot share the tree, and a string shorter than
+       8 bytes cannot move to another anchor class. The table compiler refuses 8 of the
+       16,384 strings of the seed-1 generator set for this reason (``make top-compile``,
+       then ``mw_compile`` on ``dv/gen/ruleset.py --seed 1 --contents 16384 --rules 32768``).
    * - Stash under flow replacement
      - At 4M flows and load one half, filling an empty table needs about 60 of the 256 stash
        entries, but when flows are replaced oldest first the stash fills and about 0.2% of new

@@ -51,7 +51,7 @@ Ports
      - 7
      - Event pulses, see Events
 
-Parameters are ``SLOTS`` (8,192, chain slice RAM), ``NODES`` (32,768, pattern memory) and
+Parameters are ``SLOTS`` (8,192, chain slice RAM), ``NODES`` (49,152, pattern memory) and
 ``QUALS`` (16,384, qualifier table).
 
 Payload ring
@@ -113,9 +113,13 @@ and the ring window, and compares in its third stage:
   path to have matched raw; any other node compares folded bytes. Bytes past the end of a
   sealed packet are not compared.
 * End: a node with the end flag gives an event (content ID, end offset = start + depth - 1)
-  when all its bytes matched, after its qualifier if it has one.
+  when all its bytes matched, after its qualifier if it has one. A case-sensitive select
+  node (a case twin) gives its event only when the whole path matched raw.
 * Next: the child whose first folded byte equals the byte after the fragment, if the node is
-  of kind first or middle.
+  of kind first or middle. For a wide node it is the select node at the first select address
+  plus the byte's low k bits, and with k = 0 the select node follows even when the packet
+  ends after the node. A select node compares no byte, so its own next byte is the one its
+  parent used.
 
 A node whose bytes run past the end of a sealed packet, or which has children while the packet
 ends right after it, makes the candidate a cut candidate. The step reports the node and the
@@ -193,15 +197,40 @@ START, END and tokens are otherwise forwarded unchanged.
 Tables
 ------
 
-Entry formats are given in the interface specification. The hardware also accepts a case-
-sensitive string that shares folded nodes with case-insensitive strings, as long as the
-shared case-insensitive nodes store the case-sensitive string's raw bytes: a case-sensitive
-node checks the raw match of the whole path. The testbench's table compiler uses this layout.
-Strings with equal folded bytes in one tree (for example "password" and case-sensitive
-"PASSWORD") need two nodes with one content each, so the compiler anchors one of them in
-another class, and a pair shorter than 8 bytes cannot be loaded. The pattern memory and the
-qualifier table are written into both lane copies at once, and the index memory of class c is
-one RAM of 2 x 32K entries with the bank in the top address bit.
+Entry formats, the layout of wide nodes and case twins and the compiler's rules are given in
+the interface specification. The pattern memory and the qualifier table are written into
+both lane copies at once, and the index memory of class c is one RAM of 2 x 32K entries with
+the bank in the top address bit, so a packet reads the bank of bit 0 of its epoch stamp and
+software writes the other one. The pattern memory is shared by both banks.
+
+.. list-table:: RAMs
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - RAM
+     - Entries
+     - Width
+     - Copies
+   * - Pattern memory (``u_nodes``)
+     - 49,152
+     - 504
+     - 2 (one a lane)
+   * - Qualifier table (``u_quals``)
+     - 16,384
+     - 44
+     - 2 (one a lane)
+   * - Index memory, per class
+     - 65,536 (2 banks)
+     - 33
+     - 3 (one a class)
+   * - Chain slice RAM (``u_chains``)
+     - 8,192
+     - 95
+     - 1
+   * - Payload ring
+     - 128 lines
+     - 256
+     - 3 (two banks each)
 
 Events
 ------
@@ -238,8 +267,9 @@ Limits and items not built
   FILL or a new flow (``ST_NEWFLOW``) sets them, which is what mw_flw provides.
 * A run of one repeated byte against a self-anchoring string creates one candidate per byte
   and is verified at a few bytes a cycle. The input then stalls, but no match is lost.
-* A table that gives a node more than 8 children, or a chain longer than 1,024 bytes, is
-  outside the specification. A walk deeper than 1,024 bytes ends the candidate.
+* A chain of fragments longer than 1,024 bytes is outside the specification. A walk deeper
+  than 1,024 bytes ends the candidate. The depth counts from the start of the segment for a
+  resumed chain.
 
 Measured results
 ----------------
