@@ -294,6 +294,9 @@ input offering a beat every cycle:
    * - 1,024-byte string ending in the last beat, last beat to END
      - 19 cycles
 
+In the full-set run (seed 1) the 16,384 strings take 33,145 of the 49,152 nodes, and 877
+strings were made again because their anchor's index entry held another anchor.
+
 The small-packet figures include the waits of packets for older packets of the same flow
 (16 flows, so most packets have one in flight). Before pending chains they were 2.1 cycles
 per packet.
@@ -319,7 +322,12 @@ byte followed by a 1-byte segment, a 1,024-byte string across a jumbo boundary a
 segments (also an EVICT right behind the flow's packet), a discontinuity, an epoch change, a
 bad END followed by other bytes at the same offset, UDP, random traffic with all of these and
 backpressure on both sides, two resets in mid-traffic (one with the queue full) and a beat
-offered in the first cycle after each reset. ``make test-ver`` runs seeds 1 to 3. The bound
+offered in the first cycle after each reset. Case twins of 4 to 7 bytes and nodes of 9
+and 230 children are loaded with the rest and sent whole and split after each of their
+first 40 bytes. A full-set run (``+fullset``) makes 16,384 strings with the generator's
+length mix (a third of 4 to 7 bytes, 30% binary, 75% case-sensitive), placing each as it is
+made and making a refused one again, loads them and checks 40 packets of random traffic
+over 4 flows. ``make test-ver`` runs seeds 1 to 3 and the full set with seed 1. The bound
 checker ``dv/sva/mw_ver_chk.sv`` checks the output handshake, event framing, queue and ring
 bounds, extraction order, the lanes' ring port, and the chain handshakes: an EVICT only after
 its slot's write-backs, one chain RAM write a cycle, a resume read only after the older

@@ -312,8 +312,7 @@ int emit_node(const Trie& t, int start_edge, int parent_addr, bool root, Tables&
   return addr;
 }
 
-void build(Tables& tb, std::vector<String>& strings, double bank1_share) {
-  place(tb, strings);
+void emit_all(Tables& tb, double bank1_share) {
   Emit e{P("VN_BYTES_LSB"), P("VN_LEN_LSB"), P("VN_KIND_LSB"),      P("VN_PRED_LSB"), P("VN_CASE_LSB"), P("VN_END_LSB"),
          P("VN_CONTENT_LSB"), P("VN_CHILD_CNT_LSB"), P("VN_CHILD_LSB"), P("VN_CHILD_W"), P("VN_W"),
          P("VN_QUAL_VALID_LSB"), P("VN_QUAL_LSB"), P("VN_SELECT_LSB"), P("VN_WIDE_LSB"), P("VN_WIDE_BITS_LSB")};
@@ -332,13 +331,23 @@ void build(Tables& tb, std::vector<String>& strings, double bank1_share) {
   }
 }
 
+void build(Tables& tb, std::vector<String>& strings, double bank1_share) {
+  place(tb, strings);
+  emit_all(tb, bank1_share);
+}
+
 bool key_in_bank(const Tables& tb, int bank, const String& s) {
   if (s.cls < 0) return false;
   uint32_t crc = anchor_crc(folded_prefix(s.bytes, kLen[s.cls]));
   uint32_t addr = (uint32_t(s.cls) << 15) | (crc & 0x7FFF);
-  for (auto& x : tb.index[bank])
-    if (x.first == addr) return true;
-  return false;
+  static std::set<uint32_t> loaded[2];
+  static size_t loaded_size[2] = {SIZE_MAX, SIZE_MAX};
+  if (loaded_size[bank] != tb.index[bank].size()) {
+    loaded[bank].clear();
+    for (auto& x : tb.index[bank]) loaded[bank].insert(x.first);
+    loaded_size[bank] = tb.index[bank].size();
+  }
+  return loaded[bank].count(addr) > 0;
 }
 
 // ---------------------------------------------------------------------------
@@ -933,11 +942,72 @@ bool run(uint64_t limit, uint64_t reset_at = 0) {
 
 }  // namespace
 
+// Full set: 16,384 strings with the generator's length mix, each placed as it is made (a
+// string the compiler refuses is made again), loaded and searched for in random traffic
+constexpr size_t kFullSet = 16384;
+constexpr size_t kPatternPool = 49152;
+
+void run_fullset() {
+  static const char text[] = "abcdefghijklmnopqrstuvwxyz/.-_ =:0123456789ABCDEFGHIJKLMNOPQRSTUVWXYZ";
+  size_t remade = 0;
+  while (strings.size() < kFullSet) {
+    uint64_t r = rnd(100);
+    size_t n = r < 33 ? 4 + rnd(4) : (r < 83 ? 8 + rnd(33) : (r < 98 ? 41 + rnd(160) : 201 + rnd(824)));
+    String x;
+    bool binary = chance(30);
+    for (size_t i = 0; i < n; ++i) x.bytes.push_back(binary ? uint8_t(rnd(256)) : uint8_t(text[rnd(sizeof(text) - 1)]));
+    x.cs = chance(75);
+    x.id = uint32_t(strings.size() + 1);
+    std::vector<String> one{x};
+    place(tables, one);
+    if (one[0].cls < 0) {
+      remade++;
+      continue;
+    }
+    strings.push_back(one[0]);
+  }
+  emit_all(tables, 0.0);
+  for (auto& x : strings) {
+    by_id[x.id] = &x;
+    by_key[Key{x.cls, folded_prefix(x.bytes, kLen[x.cls])}].push_back(&x);
+  }
+  size_t per_class[3] = {0, 0, 0};
+  for (auto& [key, trie] : tables.trees) per_class[key.cls]++;
+  std::printf("full set: %zu strings, %zu made again after a refusal, anchors %zu/%zu/%zu, %zu nodes of %zu\n",
+              strings.size(), remade, per_class[0], per_class[1], per_class[2], tables.nodes.size(), kPatternPool);
+  if (tables.nodes.size() > kPatternPool) {
+    error("full set needs more nodes than the pattern memory holds");
+    return;
+  }
+
+  dut = std::make_unique<Vmw_ver>();
+  dut->rst_n = 0;
+  dut->dn_ready = 1;
+  for (int i = 0; i < 4; ++i) tick();
+  dut->rst_n = 1;
+  write_tables();
+  std::vector<String> pool;
+  for (int i = 0; i < 3000; ++i) pool.push_back(strings[rnd(strings.size())]);
+  for (int k = 0; k < 40; ++k) {
+    int flow = int(rnd(4));
+    size_t len = chance(30) ? 1 + rnd(20) : 200 + rnd(1300);
+    add_packet(flow, random_payload(len, pool, 6), 0, "full set", 3);
+  }
+  run(4000000);
+  std::printf("full set: packets %llu, events seen %llu, expected %llu, chains saved %llu\n",
+              (unsigned long long)packets_sent, (unsigned long long)mon.events,
+              (unsigned long long)events_expected_total, (unsigned long long)mon.evt_counts[4]);
+  if (mon.events == 0) error("full set: no events");
+}
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   uint64_t seed = 1;
-  for (int i = 1; i < argc; ++i)
+  bool fullset = false;
+  for (int i = 1; i < argc; ++i) {
     if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 0);
+    if (std::strcmp(argv[i], "+fullset") == 0) fullset = true;
+  }
   rng.seed(0x5eed0000 + seed);
   std::printf("seed %llu\n", (unsigned long long)seed);
   for (const char* f : {"rtl/include/mw_stream.vh", "rtl/include/mw_tbl.vh", "rtl/include/mw_ctx.vh"}) {
@@ -959,6 +1029,17 @@ int main(int argc, char** argv) {
   EN_OVF = P("EN_VER_CHAIN_OVF_LSB");
   CHAIN_LSB = P("CX_CHAIN_CNT_LSB");
   CHAIN_W = P("CX_CHAINS_LSB") + P("CX_CHAIN_N") * P("CX_CHAIN_W") - CHAIN_LSB;
+  if (fullset) {
+    run_fullset();
+    dut->final();
+    dut.reset();
+    if (errors) {
+      std::printf("FAIL test-ver full set seed %llu (%u errors)\n", (unsigned long long)seed, errors);
+      return 1;
+    }
+    std::printf("PASS test-ver full set seed %llu\n", (unsigned long long)seed);
+    return 0;
+  }
 
   // string set: directed strings first, then random ones
   auto add = [&](const std::string& text, bool cs) {
