@@ -109,6 +109,10 @@
 #define MW_EVT_RUL_CHECK 35u
 #define MW_EVT_RUL_MATCH 36u
 #define MW_EVT_RUL_SET_OVF 37u
+#define MW_EVT_RUL_MOD_CHECK 80u
+#define MW_EVT_RUL_LIST_NEXT 81u
+#define MW_EVT_RUL_SHARED_READ 82u
+#define MW_EVT_RUL_GROUP_CHECK 83u
 #define MW_EVT_VDT_PASS 38u
 #define MW_EVT_VDT_DROP_RULE 39u
 #define MW_EVT_VDT_DROP_BLOCKED 40u
@@ -126,7 +130,7 @@
 #define MW_EVT_MEM_READ_ERR 52u
 #define MW_EVT_MEM_WRITE_ERR 53u
 #define MW_EVT_VDT_DROP_TCP 54u
-#define MW_EVT_COUNT 64u
+#define MW_EVT_COUNT 128u
 #define MW_COUNTER(index) (MW_REG_COUNTER_BASE + 8u * (index))
 
 /* Table identifiers for MW_REG_TBL_SELECT */
@@ -144,5 +148,6 @@
 #define MW_TBL_RUL_RULE 0x22u
 #define MW_TBL_RUL_MOD 0x23u
 #define MW_TBL_RUL_SHARED 0x24u
+#define MW_TBL_RUL_GROUP 0x25u
 
 #endif
