@@ -34,13 +34,14 @@ register header for software.
   table with a stash, eviction and write-back, and the directory sweep after start (mw_flw).
 - TCP sequence tracking with trimming of retransmissions and fail modes for gaps (mw_tro).
 - Scanning of 32 bytes a cycle through Bloom filters for 4-, 8- and 16-byte anchors (mw_anc),
-  exact verification against a prefix tree of fragments (mw_ver), and rule checks against the
-  flow's matched-content set at one check a cycle (mw_rul).
+  exact verification against a prefix tree of fragments (mw_ver), with up to 4 pending chains a
+  flow for strings that cross segment boundaries, and rule checks against the flow's
+  matched-content set at one check a cycle (mw_rul).
 - Verdicts, drops with one counted reason each, egress in stream order and alert records
   (mw_vdt), the alert ring with interrupt moderation (mw_hif), registers, table writes and
   event counters (mw_csr), the packet buffer (mw_pbf) and the DRAM port (mw_mem).
 
-Held segments and re-injection, pending chains across segments, shared-content groups,
+Held segments and re-injection, shared-content groups,
 positional modifiers, the epoch swap, aging and mirroring are not built yet.
 
 ## Measured results
