@@ -4,7 +4,23 @@ Known issues
 Each line is a feature not yet built, a test that fails, a target that is missed or not yet
 measured, or a weakness found by a test, a probe or by reasoning. Test targets listed in
 ``dv/known_failures.txt`` run in ``make test`` and are reported as known failures without
-failing it. The list is empty at present.
+failing it.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Reason
+   * - ``test-top-smoke``, ``test-top-corner``
+     - The harness builds its expectations with the model's pending chains off
+       (``spec_config`` in ``dv/top/top_test.cc``), while mw_ver now finds strings through
+       pending chains, so the model expects fewer matches, drops and alerts. With the model's
+       pending chains on (a local change of that line, not committed) both pass, given more
+       than their 100 s of wall time on a loaded machine. ``test-top-chains`` passes as is.
 
 Features not built
 ------------------
