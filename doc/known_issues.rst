@@ -21,6 +21,9 @@ Failing tests
        pending chains, so the model expects fewer matches, drops and alerts. With the model's
        pending chains on (a local change of that line, not committed) both pass, given more
        than their 100 s of wall time on a loaded machine. ``test-top-chains`` passes as is.
+   * - ``test-top-fullset``
+     - Stops at its wall-clock watchdog before the 16,369-string table image is programmed
+       (tried with 760 s at a load average near 30), so it gives no verdict on the design.
 
 Features not built
 ------------------
