@@ -42,10 +42,10 @@ struct Args {
 mw::Config spec_config() {
   mw::Config config;
   config.tail_anchors = false;
-  config.pending_chains = false;
+  config.pending_chains = true;
   config.drop_sequence_scans = true;
   config.blocked_scans = true;
-  config.apply_modifiers = false;
+  config.apply_modifiers = true;
   return config;
 }
 

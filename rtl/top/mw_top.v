@@ -415,7 +415,7 @@ module mw_top #(
   wire [             7:0] tro_hold_evt;
   wire [             1:0] pbf_evt;
   wire [             1:0] anc_evt;
-  wire [             3:0] ver_evt;
+  wire [             6:0] ver_evt;
   wire [             7:0] rul_evt;
   wire [             9:0] vdt_evt;
   wire [             6:0] hif_evt;
@@ -435,7 +435,8 @@ module mw_top #(
       ({{(EVT_W - 8) {1'b0}}, tro_hold_evt} << EVT_TRO_HELD) |
       ({{(EVT_W - 2) {1'b0}}, pbf_evt} << EVT_PBF_RSV_WAIT) |
       ({{(EVT_W - 2) {1'b0}}, anc_evt} << EVT_ANC_CANDIDATE) |
-      ({{(EVT_W - 4) {1'b0}}, ver_evt} << EVT_VER_MATCH) |
+      ({{(EVT_W - 4) {1'b0}}, ver_evt[3:0]} << EVT_VER_MATCH) |
+      ({{(EVT_W - 3) {1'b0}}, ver_evt[6:4]} << EVT_VER_CHAIN_SAVE) |
       ({{(EVT_W - 4) {1'b0}}, rul_evt[3:0]} << EVT_RUL_EVENT) |
       ({{(EVT_W - 4) {1'b0}}, rul_evt[7:4]} << EVT_RUL_MOD_CHECK) |
       ({{(EVT_W - 8) {1'b0}}, vdt_evt[7:0]} << EVT_VDT_PASS) |

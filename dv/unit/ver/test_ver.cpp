@@ -78,6 +78,7 @@ struct String {
   int cls = -1;  // placed class, -1 if rejected
   int force_cls = -1;
   bool broken = false;  // table entry corrupted on purpose, never reported
+  size_t live_limit = SIZE_MAX;  // a walk past this many bytes dies on the corrupted node
   // qualifier: 1 to 3 bytes starting dist to dist + window - 1 bytes after the last byte
   std::vector<uint8_t> qual;
   bool qual_cs = false;
@@ -93,9 +94,8 @@ struct Trie {
     int edge_cs = 0;
     int raw = -1;                 // raw byte of the edge fixed by a case-sensitive string
     uint8_t any_raw = 0;
-    int end_id = -1;
-    bool end_cs = false;
-    int end_qual = -1;
+    int end[2] = {-1, -1};   // content ending here, case-insensitive and case-sensitive
+    int qual[2] = {-1, -1};
   };
   std::vector<Node> n{Node()};
 };
@@ -111,7 +111,7 @@ struct Tables {
   std::map<std::pair<int, uint32_t>, Key> slot_owner;  // (class, index) -> key
   std::vector<Bits> nodes;                              // pattern memory image
   std::vector<Bits> quals;                              // qualifier table image
-  std::vector<std::pair<uint32_t, uint32_t>> index[2];  // bank: (addr, data)
+  std::vector<std::pair<uint32_t, uint64_t>> index[2];  // bank: (addr, data)
 };
 
 uint32_t anchor_crc(const std::vector<uint8_t>& folded) { return mw_ref::crc32c_bytes(folded); }
@@ -122,25 +122,18 @@ std::vector<uint8_t> folded_prefix(const std::vector<uint8_t>& s, size_t n) {
   return out;
 }
 
-// Checks the compiler's case rules along the path; returns false on a conflict
+// Checks the compiler's case rules along the path; returns false on a conflict. A node may
+// hold one string of each case flag (twins) and any number of children.
 bool fits(const Trie& t, const String& s) {
   int node = 0;
   for (size_t d = 0; d < s.bytes.size(); ++d) {
     auto it = t.n[node].next.find(fold(s.bytes[d]));
-    if (it == t.n[node].next.end()) {
-      if (t.n[node].next.size() >= 8) return false;
-      return true;  // new branch from here, nothing below to conflict with
-    }
+    if (it == t.n[node].next.end()) return true;  // new branch from here
     node = it->second;
     const auto& x = t.n[node];
     if (s.cs && x.raw >= 0 && x.raw != s.bytes[d]) return false;
-    // a case-sensitive end must sit on an edge no case-insensitive string uses
-    if (!s.cs && x.end_id >= 0 && x.end_cs) return false;
   }
-  const auto& last = t.n[node];
-  if (last.end_id >= 0) return false;
-  if (s.cs && last.edge_ci > 0) return false;
-  return true;
+  return t.n[node].end[s.cs ? 1 : 0] < 0;
 }
 
 void insert(Trie& t, const String& s) {
@@ -166,8 +159,7 @@ void insert(Trie& t, const String& s) {
     x.any_raw = s.bytes[d];
     node = child;
   }
-  t.n[node].end_id = int(s.id);
-  t.n[node].end_cs = s.cs;
+  t.n[node].end[s.cs ? 1 : 0] = int(s.id);
 }
 
 int add_qualifier(Tables& tb, const String& s) {
@@ -205,7 +197,7 @@ void place(Tables& tb, std::vector<String>& strings) {
       if (!s.qual.empty()) {
         int node = 0;
         for (uint8_t byte : s.bytes) node = t.n[node].next[fold(byte)];
-        t.n[node].end_qual = add_qualifier(tb, s);
+        t.n[node].qual[s.cs ? 1 : 0] = add_qualifier(tb, s);
       }
       tb.slot_owner[slot] = key;
       s.cls = c;
@@ -215,16 +207,68 @@ void place(Tables& tb, std::vector<String>& strings) {
 }
 
 struct Emit {
-  int vn_bytes, vn_len, vn_kind, vn_pred, vn_case, vn_end, vn_content, vn_cnt, vn_child, vn_child_w, vn_w, vn_qv, vn_q;
+  int vn_bytes, vn_len, vn_kind, vn_pred, vn_case, vn_end, vn_content, vn_cnt, vn_child, vn_child_w, vn_w, vn_qv, vn_q,
+      vn_select, vn_wide, vn_wide_bits;
 };
 
-// Cuts a trie into fragments: breaks at ends, branches, case changes and 32 bytes
+int emit_node(const Trie& t, int start_edge, int parent_addr, bool root, Tables& tb, const Emit& e);
+
+void set_end(Bits& b, const Emit& e, int id, int qual) {
+  b.set(e.vn_end, 1, 1);
+  b.set(e.vn_content, 14, uint32_t(id));
+  if (qual >= 0) {
+    b.set(e.vn_qv, 1, 1);
+    b.set(e.vn_q, 14, uint32_t(qual));
+  }
+}
+
+// Children of the node at addr: listed in it, or in 2^k select nodes when more than 8
+void emit_children(const Trie& t, int addr, const std::vector<std::pair<uint8_t, int>>& kids, Tables& tb,
+                   const Emit& e) {
+  if (kids.size() <= 8) {
+    std::vector<uint32_t> child_addr;
+    for (auto& k : kids) child_addr.push_back(uint32_t(emit_node(t, k.second, addr, false, tb, e)));
+    Bits& b = tb.nodes[size_t(addr)];
+    b.set(e.vn_cnt, 4, kids.size());
+    for (size_t i = 0; i < kids.size(); ++i)
+      b.set(e.vn_child + e.vn_child_w * int(i), e.vn_child_w, uint64_t(kids[i].first) | (uint64_t(child_addr[i]) << 8));
+    return;
+  }
+  int bits = 1;
+  for (;; ++bits) {
+    std::map<int, int> per;
+    bool ok = true;
+    for (auto& k : kids) ok = ok && ++per[k.first & ((1 << bits) - 1)] <= 8;
+    if (ok) break;
+  }
+  int base = int(tb.nodes.size());
+  for (int j = 0; j < (1 << bits); ++j) {
+    Bits sel(e.vn_w);
+    sel.set(e.vn_select, 1, 1);
+    sel.set(e.vn_kind, 2, 2);
+    sel.set(e.vn_pred, 8, uint32_t(addr) & 0xFF);
+    tb.nodes.push_back(sel);
+  }
+  tb.nodes[size_t(addr)].set(e.vn_wide, 1, 1);
+  tb.nodes[size_t(addr)].set(e.vn_wide_bits, 3, uint32_t(bits));
+  tb.nodes[size_t(addr)].set(e.vn_child + 8, 16, uint32_t(base));
+  for (int j = 0; j < (1 << bits); ++j) {
+    std::vector<std::pair<uint8_t, int>> part;
+    for (auto& k : kids)
+      if ((k.first & ((1 << bits) - 1)) == j) part.push_back(k);
+    emit_children(t, base + j, part, tb, e);
+  }
+}
+
+// Cuts a trie into fragments: breaks at ends, branches, case changes and 32 bytes. A
+// case-sensitive string that ends on a case-insensitive node goes into a select node behind
+// it (its twin), which also takes the node's children.
 int emit_node(const Trie& t, int start_edge, int parent_addr, bool root, Tables& tb, const Emit& e) {
   std::vector<int> path{start_edge};
   bool mode_cs = t.n[start_edge].edge_ci == 0;
   for (;;) {
     const auto& x = t.n[path.back()];
-    if (x.end_id >= 0 || x.next.size() != 1 || path.size() == 32) break;
+    if (x.end[0] >= 0 || x.end[1] >= 0 || x.next.size() != 1 || path.size() == 32) break;
     int nxt = x.next.begin()->second;
     if ((t.n[nxt].edge_ci == 0) != mode_cs) break;
     path.push_back(nxt);
@@ -233,39 +277,45 @@ int emit_node(const Trie& t, int start_edge, int parent_addr, bool root, Tables&
   tb.nodes.push_back(Bits(e.vn_w));
   const auto& last = t.n[path.back()];
   std::vector<std::pair<uint8_t, int>> kids(last.next.begin(), last.next.end());
-  std::vector<uint32_t> child_addr;
-  for (auto& k : kids) child_addr.push_back(uint32_t(emit_node(t, k.second, addr, false, tb, e)));
-  Bits& b = tb.nodes[addr];
-  for (size_t i = 0; i < path.size(); ++i) {
-    const auto& x = t.n[path[i]];
-    uint8_t raw = x.raw >= 0 ? uint8_t(x.raw) : x.any_raw;
-    b.set(e.vn_bytes + 8 * int(i), 8, raw);
-  }
-  b.set(e.vn_len, 6, path.size());
-  bool inner = !kids.empty();
-  int kind = root ? (inner ? 1 : 0) : (inner ? 2 : 3);
-  b.set(e.vn_kind, 2, kind);
-  b.set(e.vn_pred, 8, root ? 0 : (parent_addr & 0xFF));
-  b.set(e.vn_case, 1, mode_cs);
-  if (last.end_id >= 0) {
-    b.set(e.vn_end, 1, 1);
-    b.set(e.vn_content, 14, uint32_t(last.end_id));
-    if (last.end_qual >= 0) {
-      b.set(e.vn_qv, 1, 1);
-      b.set(e.vn_q, 14, uint32_t(last.end_qual));
+  bool twin = !mode_cs && last.end[1] >= 0;
+  {
+    Bits& b = tb.nodes[size_t(addr)];
+    for (size_t i = 0; i < path.size(); ++i) {
+      const auto& x = t.n[path[i]];
+      uint8_t raw = x.raw >= 0 ? uint8_t(x.raw) : x.any_raw;
+      b.set(e.vn_bytes + 8 * int(i), 8, raw);
     }
+    b.set(e.vn_len, 6, path.size());
+    bool inner = !kids.empty() || twin;
+    int kind = root ? (inner ? 1 : 0) : (inner ? 2 : 3);
+    b.set(e.vn_kind, 2, kind);
+    b.set(e.vn_pred, 8, root ? 0 : (parent_addr & 0xFF));
+    b.set(e.vn_case, 1, mode_cs);
+    int own = mode_cs ? 1 : 0;
+    if (last.end[own] >= 0) set_end(b, e, last.end[own], last.qual[own]);
   }
-  b.set(e.vn_cnt, 4, kids.size());
-  for (size_t i = 0; i < kids.size(); ++i)
-    b.set(e.vn_child + e.vn_child_w * int(i), e.vn_child_w, uint64_t(kids[i].first) | (uint64_t(child_addr[i]) << 8));
+  if (twin) {
+    int sel = int(tb.nodes.size());
+    Bits tw(e.vn_w);
+    tw.set(e.vn_select, 1, 1);
+    tw.set(e.vn_kind, 2, kids.empty() ? 3 : 2);
+    tw.set(e.vn_pred, 8, uint32_t(addr) & 0xFF);
+    tw.set(e.vn_case, 1, 1);
+    set_end(tw, e, last.end[1], last.qual[1]);
+    tb.nodes.push_back(tw);
+    tb.nodes[size_t(addr)].set(e.vn_wide, 1, 1);
+    tb.nodes[size_t(addr)].set(e.vn_child + 8, 16, uint32_t(sel));
+    emit_children(t, sel, kids, tb, e);
+  } else {
+    emit_children(t, addr, kids, tb, e);
+  }
   return addr;
 }
 
-void build(Tables& tb, std::vector<String>& strings, double bank1_share) {
-  place(tb, strings);
+void emit_all(Tables& tb, double bank1_share) {
   Emit e{P("VN_BYTES_LSB"), P("VN_LEN_LSB"), P("VN_KIND_LSB"),      P("VN_PRED_LSB"), P("VN_CASE_LSB"), P("VN_END_LSB"),
          P("VN_CONTENT_LSB"), P("VN_CHILD_CNT_LSB"), P("VN_CHILD_LSB"), P("VN_CHILD_W"), P("VN_W"),
-         P("VN_QUAL_VALID_LSB"), P("VN_QUAL_LSB")};
+         P("VN_QUAL_VALID_LSB"), P("VN_QUAL_LSB"), P("VN_SELECT_LSB"), P("VN_WIDE_LSB"), P("VN_WIDE_BITS_LSB")};
   for (auto& [key, trie] : tb.trees) {
     const auto& top = trie.n[0];
     if (top.next.size() != 1) {
@@ -274,20 +324,30 @@ void build(Tables& tb, std::vector<String>& strings, double bank1_share) {
     }
     int root = emit_node(trie, top.next.begin()->second, 0, true, tb, e);
     uint32_t crc = anchor_crc(key.anchor);
-    uint32_t entry = 1u | (((crc >> 15) & 0xFFFF) << P("VX_CHECK_LSB")) | (uint32_t(root) << P("VX_ROOT_LSB"));
+    uint64_t entry = 1u | (uint64_t((crc >> 15) & 0xFFFF) << P("VX_CHECK_LSB")) | (uint64_t(root) << P("VX_ROOT_LSB"));
     uint32_t addr = (uint32_t(key.cls) << 15) | (crc & 0x7FFF);
     tb.index[0].push_back({addr, entry});
     if ((crc >> 7) % 1000 < bank1_share * 1000) tb.index[1].push_back({addr, entry});
   }
 }
 
+void build(Tables& tb, std::vector<String>& strings, double bank1_share) {
+  place(tb, strings);
+  emit_all(tb, bank1_share);
+}
+
 bool key_in_bank(const Tables& tb, int bank, const String& s) {
   if (s.cls < 0) return false;
   uint32_t crc = anchor_crc(folded_prefix(s.bytes, kLen[s.cls]));
   uint32_t addr = (uint32_t(s.cls) << 15) | (crc & 0x7FFF);
-  for (auto& x : tb.index[bank])
-    if (x.first == addr) return true;
-  return false;
+  static std::set<uint32_t> loaded[2];
+  static size_t loaded_size[2] = {SIZE_MAX, SIZE_MAX};
+  if (loaded_size[bank] != tb.index[bank].size()) {
+    loaded[bank].clear();
+    for (auto& x : tb.index[bank]) loaded[bank].insert(x.first);
+    loaded_size[bank] = tb.index[bank].size();
+  }
+  return loaded[bank].count(addr) > 0;
 }
 
 // ---------------------------------------------------------------------------
@@ -315,17 +375,32 @@ struct Expected {
   std::vector<Event> events;  // for END: events of the packet
   std::vector<uint32_t> starts_len;
   int cut = -1;  // END cut flag, -1 when not checked
+  int ovf = -1;  // END chain overflow flag, -1 when not checked
+  int evict_count = -1;  // EVICT of a flow slot: chain count, slice otherwise unchecked
   std::string name;
 };
+
+// Open candidate at a segment end: start offset and anchor class
+using Chain = std::pair<uint32_t, int>;
 
 struct Flow {
   uint32_t offset = 0;
   std::vector<uint8_t> tail;
+  std::vector<uint8_t> hist;  // stream bytes from hist_off on, for strings begun earlier
+  uint32_t hist_off = 0;
+  std::vector<Chain> chains;  // saved chains, lowest start first
+  bool fresh_next = true;     // next packet starts the flow (ST_NEWFLOW)
+  bool udp = false;
+  int epoch = 0;
 };
 
 int REC_START, REC_END, REC_FILL, REC_EVICT, REC_FLUSH;
 int PL_COUNT, PL_OFF, PL_HITS, PL_TAIL, PL_LAST;
 int ST_EPOCH, EN_CUT, EN_OVF, CHAIN_LSB, CHAIN_W;
+bool next_disc = false, next_epoch_chg = false, next_bad = false;
+std::map<uint32_t, Bits> evicted;
+std::map<Key, std::vector<const String*>> by_key;  // placed strings by class and folded anchor  // slot -> chain slice seen in its last EVICT
+uint64_t chains_expected = 0, chain_events_expected = 0, overflows_expected = 0;
 
 std::vector<String> strings;
 std::map<uint32_t, const String*> by_id;
@@ -355,10 +430,39 @@ bool qualifier_found(const String& s, const std::vector<uint8_t>& bytes, size_t 
 }
 
 // One packet: tail + payload, true anchor hits plus random false hits
+// Walk of candidate (start, class) alive after p compared bytes: some string of its tree is
+// longer than p and matches its first p bytes with its own case rule
+bool walk_open(const std::vector<uint8_t>& all, size_t at, int cls, size_t p, int epoch_bit) {
+  size_t L = size_t(kLen[cls]);
+  if (at + L > all.size()) return false;
+  std::vector<uint8_t> anchor = folded_prefix(std::vector<uint8_t>(all.begin() + at, all.begin() + at + L), L);
+  auto it = by_key.find(Key{cls, anchor});
+  if (it == by_key.end()) return false;
+  for (const String* s : it->second) {
+    if (s->bytes.size() <= p || p > s->live_limit || !key_in_bank(tables, epoch_bit, *s)) continue;
+    mw_ref::SearchString q{std::vector<uint8_t>(s->bytes.begin(), s->bytes.begin() + p), s->cs, 0};
+    if (mw_ref::match_at(q, all, at)) return true;
+  }
+  return false;
+}
+
 void add_packet(int flow_index, const std::vector<uint8_t>& payload, int epoch_bit, const std::string& name,
                 unsigned false_hit_permille, int expect_cut = -1, bool reset_tail = false) {
+  (void)expect_cut;
   Flow& f = flows[flow_index];
-  if (reset_tail) f.tail.clear();
+  bool newflow = reset_tail || f.fresh_next;
+  bool disc = next_disc, bad = next_bad;
+  bool epoch_chg = next_epoch_chg || (!newflow && epoch_bit != f.epoch);
+  next_disc = next_epoch_chg = next_bad = false;
+  f.fresh_next = false;
+  f.epoch = epoch_bit;
+  bool carry = !f.udp && !payload.empty();
+  if (newflow || disc || f.udp) f.tail.clear();
+  if (newflow || disc || epoch_chg || f.udp) {
+    f.chains.clear();
+    f.hist = f.tail;
+    f.hist_off = f.offset - uint32_t(f.tail.size());
+  }
   std::vector<uint8_t> bytes = f.tail;
   bytes.insert(bytes.end(), payload.begin(), payload.end());
   uint32_t tail_off = f.offset - uint32_t(f.tail.size());
@@ -371,6 +475,14 @@ void add_packet(int flow_index, const std::vector<uint8_t>& payload, int epoch_b
   start.flow = uint32_t(rnd(1 << 22));
   start.data = random_bits(1024);
   start.data.set(ST_EPOCH, 8, epoch_bit | (rnd(128) << 1));
+  start.data.set(P("ST_TRO_ACT_LSB"), P("ST_TRO_ACT_W"), P("TRO_SCAN"));
+  start.data.set(P("ST_FLW_STAT_LSB"), P("ST_FLW_STAT_W"), newflow ? P("FLW_NEW") : P("FLW_HIT"));
+  start.data.set(P("ST_PROTO_LSB"), 8, f.udp ? 17 : 6);
+  start.data.set(P("ST_TRO_DISC_LSB"), 1, disc || f.udp);
+  start.data.set(P("ST_NEWFLOW_LSB"), 1, newflow);
+  start.data.set(P("ST_EPOCH_CHG_LSB"), 1, epoch_chg);
+  start.data.set(P("ST_SCAN_LEN_LSB"), P("LEN_W"), payload.size());
+  start.data.set(P("ST_STREAM_OFF_LSB"), 32, scan_off);
 
   Expected xs;
   xs.rec = start;
@@ -425,6 +537,7 @@ void add_packet(int flow_index, const std::vector<uint8_t>& payload, int epoch_b
   end.slot = start.slot;
   end.flow = start.flow;
   end.data = random_bits(1024);
+  end.data.set(P("EN_STATUS_LSB"), P("EN_STATUS_W"), bad ? 1 + rnd(4) : P("FSTAT_GOOD"));
   size_t stop = lanes.size();
   bool end_with_lane = stop > li && (combine_beats || chance(50));
   if (end_with_lane) stop--;
@@ -443,11 +556,22 @@ void add_packet(int flow_index, const std::vector<uint8_t>& payload, int epoch_b
   xe.rec = end;
   xe.rec.lane = false;
   xe.name = name;
-  xe.cut = expect_cut;
-  for (const auto& m : mw_ref::search_all(search, bytes, tail_off)) {
+  std::vector<uint8_t> all = f.hist;
+  all.insert(all.end(), payload.begin(), payload.end());
+  uint32_t seg_end = scan_off + uint32_t(payload.size());
+  for (const auto& m : mw_ref::search_all(search, all, f.hist_off)) {
     const String* s = by_id[m.content_id];
-    uint32_t anchor_end = uint32_t(m.start) + uint32_t(kLen[s->cls]) - 1;
-    if (int32_t(anchor_end - scan_off) < 0) continue;  // anchor scanned with an earlier segment
+    if (s->broken) continue;
+    uint32_t start_off = uint32_t(m.start);
+    uint32_t anchor_end = start_off + uint32_t(kLen[s->cls]) - 1;
+    if (int32_t(uint32_t(m.end) - scan_off) < 0) continue;  // reported with an earlier segment
+    if (int32_t(anchor_end - scan_off) < 0) {
+      // anchor scanned with an earlier segment: found only through a saved chain
+      if (!carry || !std::count(f.chains.begin(), f.chains.end(), Chain{start_off, s->cls})) continue;
+      chain_events_expected++;
+    } else if (int32_t(start_off - tail_off) < 0) {
+      continue;  // starts before the tail mw_anc put in front
+    }
     if (!s->qual.empty()) {
       if (!qualifier_found(*s, bytes, size_t(m.end - tail_off))) {
         qualifier_suppressed++;
@@ -457,11 +581,45 @@ void add_packet(int flow_index, const std::vector<uint8_t>& payload, int epoch_b
     }
     xe.events.push_back({m.content_id, uint32_t(m.end)});
   }
+  // candidates open at the segment end, in queue order
+  std::vector<Chain> open;
+  if (!payload.empty()) {
+    std::vector<Chain> tried;
+    if (carry) tried = f.chains;
+    for (uint32_t st = tail_off; st != seg_end; ++st)
+      for (int c = 0; c < 3; ++c) {
+        uint32_t aend = st + uint32_t(kLen[c]) - 1;
+        if (int32_t(aend - scan_off) >= 0 && int32_t(aend - seg_end) < 0) tried.push_back({st, c});
+      }
+    std::sort(tried.begin(), tried.end());
+    for (const Chain& t : tried)
+      if (walk_open(all, size_t(t.first - f.hist_off), t.second, size_t(seg_end - t.first), epoch_bit)) open.push_back(t);
+  }
+  xe.cut = (!carry && !open.empty()) ? 1 : 0;
+  xe.ovf = (carry && open.size() > 4) ? 1 : 0;
   events_expected_total += xe.events.size();
   expect_queue.push_back(xe);
 
-  f.offset += uint32_t(payload.size());
-  f.tail.assign(bytes.end() - std::min<size_t>(15, bytes.size()), bytes.end());
+  if (!bad) {
+    if (carry) {
+      if (open.size() > 4) {
+        open.resize(4);
+        overflows_expected++;
+      }
+      f.chains = open;
+      chains_expected += open.size();
+    } else if (f.udp) {
+      f.chains.clear();
+    }
+    f.offset += uint32_t(payload.size());
+    f.tail.assign(bytes.end() - std::min<size_t>(15, bytes.size()), bytes.end());
+    f.hist = all;
+    f.hist_off = seg_end - uint32_t(all.size());
+    if (f.hist.size() > 1100) {
+      f.hist.erase(f.hist.begin(), f.hist.end() - 1100);
+      f.hist_off = seg_end - 1100;
+    }
+  }
   packets_sent++;
 }
 
@@ -469,7 +627,7 @@ void add_token(int type) {
   Beat b;
   b.ctl = true;
   b.type = type;
-  b.slot = uint32_t(rnd(16));
+  b.slot = uint32_t(16 + rnd(16));
   b.flow = uint32_t(rnd(1 << 22));
   b.tag = uint32_t(rnd(256));
   b.data = random_bits(1024);
@@ -486,6 +644,38 @@ void add_token(int type) {
   } else if (type == REC_EVICT) {
     x.ctl_check = false;  // slot never filled, slice undefined
   }
+  drive.push_back(b);
+  expect_queue.push_back(x);
+}
+
+// Eviction of a flow's slot, and its FILL with the slice the EVICT carried (run between)
+void add_evict(int flow_index) {
+  Beat b;
+  b.ctl = true;
+  b.type = REC_EVICT;
+  b.slot = uint32_t(flow_index);
+  b.flow = uint32_t(rnd(1 << 22));
+  b.data = random_bits(1024);
+  Expected x;
+  x.rec = b;
+  x.name = "flow evict";
+  x.evict_count = int(flows[flow_index].chains.size());
+  drive.push_back(b);
+  expect_queue.push_back(x);
+}
+
+void add_fill(int flow_index) {
+  Beat b;
+  b.ctl = true;
+  b.type = REC_FILL;
+  b.slot = uint32_t(flow_index);
+  b.flow = uint32_t(rnd(1 << 22));
+  b.data = random_bits(1024);
+  const Bits& slice = evicted[b.slot];
+  for (int i = 0; i < CHAIN_W; ++i) b.data.set(CHAIN_LSB + i, 1, slice.get(i, 1));
+  Expected x;
+  x.rec = b;
+  x.name = "flow fill";
   drive.push_back(b);
   expect_queue.push_back(x);
 }
@@ -548,8 +738,9 @@ void write_tables() {
   for (size_t a = 0; a < tables.quals.size(); ++a) write(P("TBL_VER_QUAL"), 0, uint32_t(a), tables.quals[a]);
   for (int bank = 0; bank < 2; ++bank)
     for (auto& x : tables.index[bank]) {
-      Bits d(32);
-      d.w[0] = x.second;
+      Bits d(64);
+      d.w[0] = uint32_t(x.second);
+      d.w[1] = uint32_t(x.second >> 32);
       write(P("TBL_VER_INDEX"), bank, x.first, d);
     }
   dut->tbl_valid = 0;
@@ -561,7 +752,7 @@ struct Monitor {
   std::vector<Event> seen;
   std::vector<uint32_t> seen_start;
   uint64_t events = 0, records = 0, last_progress = 0;
-  uint64_t evt_counts[4] = {0, 0, 0, 0};
+  uint64_t evt_counts[7] = {0, 0, 0, 0, 0, 0, 0};
 
   void check_record(const Beat& out) {
     if (expect_queue.empty()) {
@@ -576,8 +767,18 @@ struct Monitor {
       return;
     }
     Bits got = out.data, want = x.rec.data;
+    if (x.evict_count >= 0) {
+      Bits slice(CHAIN_W);
+      for (int i = 0; i < CHAIN_W; ++i) slice.set(i, 1, got.get(CHAIN_LSB + i, 1));
+      evicted[out.slot] = slice;
+      if (int(slice.get(0, P("CX_CHAIN_CNT_W"))) != x.evict_count)
+        error("EVICT chain count " + std::to_string(slice.get(0, P("CX_CHAIN_CNT_W"))) + " expected " +
+              std::to_string(x.evict_count));
+      for (int i = 0; i < CHAIN_W; ++i) got.set(CHAIN_LSB + i, 1, 0), want.set(CHAIN_LSB + i, 1, 0);
+    }
     if (x.rec.type == REC_END) {
-      if (got.get(EN_OVF, 1) != 0) error("END chain overflow flag set");
+      if (x.ovf >= 0 && int(got.get(EN_OVF, 1)) != x.ovf)
+        error("END chain overflow flag " + std::to_string(got.get(EN_OVF, 1)) + " in " + x.name);
       if (x.cut >= 0 && int(got.get(EN_CUT, 1)) != x.cut)
         error("END cut flag " + std::to_string(got.get(EN_CUT, 1)) + " in " + x.name);
       got.set(EN_OVF, 1, 0);
@@ -628,7 +829,7 @@ struct Monitor {
   }
 
   void sample() {
-    for (int i = 0; i < 4; ++i)
+    for (int i = 0; i < 7; ++i)
       if ((dut->evt >> i) & 1) evt_counts[i]++;
     if (!(dut->dn_valid && dut->dn_ready)) return;
     last_progress = cycle;
@@ -684,7 +885,8 @@ bool run(uint64_t limit, uint64_t reset_at = 0) {
   while (!drive.empty() || holding || !expect_queue.empty()) {
     if (cycle - mon.last_progress > 20000 || cycle - start > limit) {
       error("watchdog: no output progress, " + std::to_string(expect_queue.size()) + " records outstanding, " +
-            std::to_string(drive.size()) + " beats not sent");
+            std::to_string(drive.size()) + " beats not sent" +
+            (expect_queue.empty() ? std::string() : ", next " + expect_queue.front().name));
       return false;
     }
     if (reset_at && cycle - start == reset_at) {
@@ -697,7 +899,13 @@ bool run(uint64_t limit, uint64_t reset_at = 0) {
       expect_queue.clear();
       drive.clear();
       mon.open = false;
-      for (auto& f : flows) f.tail.clear();
+      for (auto& f : flows) {
+        f.tail.clear();
+        f.hist.clear();
+        f.hist_off = f.offset;
+        f.chains.clear();
+        f.fresh_next = true;
+      }
       return true;
     }
     if (!holding && !drive.empty() && (first || !chance(up_gap_percent))) {
@@ -734,11 +942,72 @@ bool run(uint64_t limit, uint64_t reset_at = 0) {
 
 }  // namespace
 
+// Full set: 16,384 strings with the generator's length mix, each placed as it is made (a
+// string the compiler refuses is made again), loaded and searched for in random traffic
+constexpr size_t kFullSet = 16384;
+constexpr size_t kPatternPool = 49152;
+
+void run_fullset() {
+  static const char text[] = "abcdefghijklmnopqrstuvwxyz/.-_ =:0123456789ABCDEFGHIJKLMNOPQRSTUVWXYZ";
+  size_t remade = 0;
+  while (strings.size() < kFullSet) {
+    uint64_t r = rnd(100);
+    size_t n = r < 33 ? 4 + rnd(4) : (r < 83 ? 8 + rnd(33) : (r < 98 ? 41 + rnd(160) : 201 + rnd(824)));
+    String x;
+    bool binary = chance(30);
+    for (size_t i = 0; i < n; ++i) x.bytes.push_back(binary ? uint8_t(rnd(256)) : uint8_t(text[rnd(sizeof(text) - 1)]));
+    x.cs = chance(75);
+    x.id = uint32_t(strings.size() + 1);
+    std::vector<String> one{x};
+    place(tables, one);
+    if (one[0].cls < 0) {
+      remade++;
+      continue;
+    }
+    strings.push_back(one[0]);
+  }
+  emit_all(tables, 0.0);
+  for (auto& x : strings) {
+    by_id[x.id] = &x;
+    by_key[Key{x.cls, folded_prefix(x.bytes, kLen[x.cls])}].push_back(&x);
+  }
+  size_t per_class[3] = {0, 0, 0};
+  for (auto& [key, trie] : tables.trees) per_class[key.cls]++;
+  std::printf("full set: %zu strings, %zu made again after a refusal, anchors %zu/%zu/%zu, %zu nodes of %zu\n",
+              strings.size(), remade, per_class[0], per_class[1], per_class[2], tables.nodes.size(), kPatternPool);
+  if (tables.nodes.size() > kPatternPool) {
+    error("full set needs more nodes than the pattern memory holds");
+    return;
+  }
+
+  dut = std::make_unique<Vmw_ver>();
+  dut->rst_n = 0;
+  dut->dn_ready = 1;
+  for (int i = 0; i < 4; ++i) tick();
+  dut->rst_n = 1;
+  write_tables();
+  std::vector<String> pool;
+  for (int i = 0; i < 3000; ++i) pool.push_back(strings[rnd(strings.size())]);
+  for (int k = 0; k < 40; ++k) {
+    int flow = int(rnd(4));
+    size_t len = chance(30) ? 1 + rnd(20) : 200 + rnd(1300);
+    add_packet(flow, random_payload(len, pool, 6), 0, "full set", 3);
+  }
+  run(4000000);
+  std::printf("full set: packets %llu, events seen %llu, expected %llu, chains saved %llu\n",
+              (unsigned long long)packets_sent, (unsigned long long)mon.events,
+              (unsigned long long)events_expected_total, (unsigned long long)mon.evt_counts[4]);
+  if (mon.events == 0) error("full set: no events");
+}
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   uint64_t seed = 1;
-  for (int i = 1; i < argc; ++i)
+  bool fullset = false;
+  for (int i = 1; i < argc; ++i) {
     if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 0);
+    if (std::strcmp(argv[i], "+fullset") == 0) fullset = true;
+  }
   rng.seed(0x5eed0000 + seed);
   std::printf("seed %llu\n", (unsigned long long)seed);
   for (const char* f : {"rtl/include/mw_stream.vh", "rtl/include/mw_tbl.vh", "rtl/include/mw_ctx.vh"}) {
@@ -760,6 +1029,17 @@ int main(int argc, char** argv) {
   EN_OVF = P("EN_VER_CHAIN_OVF_LSB");
   CHAIN_LSB = P("CX_CHAIN_CNT_LSB");
   CHAIN_W = P("CX_CHAINS_LSB") + P("CX_CHAIN_N") * P("CX_CHAIN_W") - CHAIN_LSB;
+  if (fullset) {
+    run_fullset();
+    dut->final();
+    dut.reset();
+    if (errors) {
+      std::printf("FAIL test-ver full set seed %llu (%u errors)\n", (unsigned long long)seed, errors);
+      return 1;
+    }
+    std::printf("PASS test-ver full set seed %llu\n", (unsigned long long)seed);
+    return 0;
+  }
 
   // string set: directed strings first, then random ones
   auto add = [&](const std::string& text, bool cs) {
@@ -795,11 +1075,33 @@ int main(int argc, char** argv) {
   strings.back().force_cls = 2;
   add("glue: root of kind middle", false);
   strings.back().force_cls = 1;
+  // case twins of 4 to 7 bytes, both in one tree
+  for (const char* t : {"Twin", "TwinS", "TwinSx", "TwinSxy"}) {
+    add(t, true);
+    strings.back().force_cls = 0;
+    std::string lower(t);
+    for (auto& ch : lower) ch = char(std::tolower(ch));
+    add(lower, false);
+    strings.back().force_cls = 0;
+  }
+  // wide nodes: 9 children, and 230 children (every folded byte value)
+  for (const char* c = "abcde0123"; *c; ++c) {
+    add(std::string("nine") + *c + "-", false);
+    strings.back().force_cls = 0;
+  }
+  for (int v = 0; v < 256; ++v) {
+    if (v >= 'A' && v <= 'Z') continue;
+    std::string t = "fan/";
+    t.push_back(char(v));
+    t += v % 3 ? "x" : "yz";
+    add(t, v % 5 == 0);
+    strings.back().force_cls = 0;
+  }
   add("L1024", true);  // 1,024-byte string for the latency figure, bytes set below
   for (int i = 0; i < 1019; ++i) strings.back().bytes.push_back(uint8_t("fghijkmnrstuvwyz"[i % 16]));
   const int directed_count = int(strings.size());
   static const char alphabet[] = "abcdeABCDE/-. 0123";
-  while (strings.size() < 400) {
+  while (strings.size() < 700) {
     size_t n = 4 + (chance(70) ? rnd(12) : (chance(80) ? rnd(60) : rnd(1021)));
     std::string t;
     for (size_t i = 0; i < n; ++i) t.push_back(alphabet[rnd(sizeof(alphabet) - 1)]);
@@ -829,8 +1131,10 @@ int main(int argc, char** argv) {
       Bits& r = tables.nodes[root];
       if (bad_kind) {
         r.set(P("VN_KIND_LSB"), 2, 2);
+        s.live_limit = 0;
       } else {
-        int child = int(r.get(P("VN_CHILD_LSB") + 8, 15));
+        s.live_limit = size_t(r.get(P("VN_LEN_LSB"), 6));
+        int child = int(r.get(P("VN_CHILD_LSB") + 8, 16));
         Bits& c = tables.nodes[child];
         c.set(P("VN_PRED_LSB"), 8, (c.get(P("VN_PRED_LSB"), 8) + 1) & 0xFF);
       }
@@ -842,11 +1146,20 @@ int main(int argc, char** argv) {
   for (auto& s : strings) {
     if (s.cls < 0) rejected++;
     by_id[s.id] = &s;
+    if (s.cls >= 0) by_key[Key{s.cls, folded_prefix(s.bytes, kLen[s.cls])}].push_back(&s);
   }
   std::printf("strings %zu, placed %zu, rejected by the compiler limits %zu, nodes %zu\n", strings.size(),
               strings.size() - rejected, rejected, tables.nodes.size());
   for (int i = 0; i < directed_count; ++i)
     if (strings[i].cls < 0) error("directed string " + std::to_string(i + 1) + " not placed");
+  size_t wide_nodes = 0, twin_nodes = 0, select_nodes = 0;
+  for (auto& b : tables.nodes) {
+    if (b.get(P("VN_SELECT_LSB"), 1)) select_nodes++;
+    if (b.get(P("VN_SELECT_LSB"), 1) && b.get(P("VN_END_LSB"), 1)) twin_nodes++;
+    if (b.get(P("VN_WIDE_LSB"), 1) && b.get(P("VN_WIDE_BITS_LSB"), 3)) wide_nodes++;
+  }
+  std::printf("wide nodes %zu, select nodes %zu, of them case twins %zu\n", wide_nodes, select_nodes, twin_nodes);
+  if (wide_nodes < 2 || twin_nodes < 4) error("wide nodes or case twins missing from the tables");
 
   dut = std::make_unique<Vmw_ver>();
   dut->rst_n = 0;
@@ -949,6 +1262,120 @@ int main(int argc, char** argv) {
     run(100000);
   }
 
+  // case twins and wide nodes, whole and split after every byte
+  {
+    std::string t = "Twin twin TWIN TwinSxy twinsxy TwinSx twinS nine0- ninee- NINEA- ";
+    for (int v = 0; v < 256; v += 7) {
+      t += "fan/";
+      t.push_back(char(v));
+      t += v % 3 ? "x " : "yz ";
+    }
+    add_packet(13, std::vector<uint8_t>(t.begin(), t.end()), 0, "case twins and wide nodes", 0, -1, true);
+    run(200000);
+    for (size_t cut = 1; cut < 40; ++cut) {
+      add_packet(13, std::vector<uint8_t>(t.begin(), t.begin() + cut), 0, "twins and wide nodes split", 0, -1, true);
+      add_packet(13, std::vector<uint8_t>(t.begin() + cut, t.end()), 0, "twins and wide nodes, second part", 0);
+    }
+    run(400000);
+  }
+
+  // pending chains: strings across 2 and 3 segments, 1-byte middle segments
+  {
+    std::string t = "xx /cgi-bin/test-cgi and /cgi-bin/nph-test-cgi yy";
+    for (size_t cut1 = 5; cut1 < 30; cut1 += 3) {
+      size_t cut2 = cut1 + 1;
+      add_packet(14, std::vector<uint8_t>(t.begin(), t.begin() + cut1), 0, "three segments, first", 0, -1, true);
+      add_packet(14, std::vector<uint8_t>(t.begin() + cut1, t.begin() + cut2), 0, "three segments, 1-byte middle", 0);
+      add_packet(14, std::vector<uint8_t>(t.begin() + cut2, t.end()), 0, "three segments, last", 0);
+    }
+    run(200000);
+    // anchor in the last byte, then a 1-byte segment
+    std::string u = "...User-Agent: Mozilla/5.0 password";
+    for (size_t cut = 4; cut + 2 < u.size(); ++cut) {
+      add_packet(15, std::vector<uint8_t>(u.begin(), u.begin() + cut), 0, "anchor in the last byte", 0, -1, true);
+      add_packet(15, std::vector<uint8_t>(u.begin() + cut, u.begin() + cut + 1), 0, "1-byte segment after it", 0);
+      add_packet(15, std::vector<uint8_t>(u.begin() + cut + 1, u.end()), 0, "rest after the 1-byte segment", 0);
+    }
+    run(400000);
+  }
+
+  // a 1,024-byte string across a jumbo boundary and across many small segments
+  {
+    const String& big = strings[directed_count - 1];
+    std::vector<uint8_t> jumbo = random_payload(9000 - 600, {}, 0);
+    jumbo.insert(jumbo.end(), big.bytes.begin(), big.bytes.begin() + 600);
+    add_packet(10, jumbo, 0, "jumbo ending inside the 1,024-byte string", 0, -1, true);
+    add_packet(10, std::vector<uint8_t>(big.bytes.begin() + 600, big.bytes.end()), 0, "rest of the 1,024-byte string", 0);
+    run(400000);
+    for (int round = 0; round < 3; ++round) {
+      std::vector<uint8_t> text = random_payload(20, {}, 0);
+      text.insert(text.end(), big.bytes.begin(), big.bytes.end());
+      size_t at = 0;
+      bool first_segment = true;
+      while (at < text.size()) {
+        size_t n = std::min(text.size() - at, size_t(round == 0 ? 1 + rnd(3) : 1 + rnd(120)));
+        add_packet(10, std::vector<uint8_t>(text.begin() + at, text.begin() + at + n), 0, "1,024-byte string in small segments",
+                   0, -1, first_segment);
+        first_segment = false;
+        at += n;
+      }
+      run(2000000);
+    }
+  }
+
+  // more than 4 open chains: fail open keeps the first 4
+  {
+    add_packet(1, std::vector<uint8_t>(150, 'a'), 0, "many open chains", 0, -1, true);
+    add_packet(1, std::vector<uint8_t>(120, 'A'), 0, "first 4 chains resumed", 0);
+    std::string t = "xx /cgi-bin/nph-test-cgi /cgi-bin/test-cgi /cgi-bin/php /cgi-bin/wrap /cgi-bin/phf";
+    std::vector<uint8_t> v(t.begin(), t.end());
+    add_packet(2, std::vector<uint8_t>(v.begin(), v.begin() + 29), 0, "five chains, first", 0, -1, true);
+    add_packet(2, std::vector<uint8_t>(v.begin() + 29, v.end()), 0, "five chains, second", 0);
+    run(400000);
+  }
+
+  // eviction of the slot between segments, chains put back by FILL
+  {
+    std::string t = "xx /cgi-bin/test-cgi and GET /index.html and password yy";
+    for (size_t cut : {size_t(8), size_t(14), size_t(30), size_t(50)}) {
+      add_packet(3, std::vector<uint8_t>(t.begin(), t.begin() + cut), 0, "before eviction", 0, -1, true);
+      add_evict(3);
+      run(200000);
+      add_fill(3);
+      add_packet(3, std::vector<uint8_t>(t.begin() + cut, t.end()), 0, "after the fill", 0);
+      run(200000);
+    }
+    // an EVICT right behind the flow's packet waits for its chains
+    add_packet(3, std::vector<uint8_t>(t.begin(), t.begin() + 10), 0, "evict behind the packet", 0, -1, true);
+    add_evict(3);
+    run(200000);
+    add_fill(3);
+    add_packet(3, std::vector<uint8_t>(t.begin() + 10, t.end()), 0, "after the second fill", 0);
+    run(200000);
+  }
+
+  // discontinuity, epoch change, bad END and UDP
+  {
+    std::string t = "xx /cgi-bin/test-cgi and GET /index.html yy";
+    std::vector<uint8_t> a(t.begin(), t.begin() + 12), b(t.begin() + 12, t.end());
+    add_packet(4, a, 0, "before a discontinuity", 0, -1, true);
+    next_disc = true;
+    add_packet(4, b, 0, "discontinuity", 0);
+    add_packet(4, a, 0, "before an epoch change", 0);
+    next_epoch_chg = true;
+    add_packet(4, b, 0, "epoch change", 0);
+    add_packet(4, a, 0, "before a bad END", 0);
+    next_bad = true;
+    add_packet(4, random_payload(30, {}, 0), 0, "bad END", 0);
+    add_packet(4, b, 0, "after the bad END", 0);
+    run(200000);
+    flows[5].udp = true;
+    add_packet(5, a, 0, "UDP cut", 0, -1, true);
+    add_packet(5, b, 0, "UDP next", 0);
+    run(200000);
+    flows[5].udp = false;
+  }
+
   // random traffic on fixed seeds, with backpressure, false hits, tokens and both epochs
   for (int round = 0; round < 4; ++round) {
     up_gap_percent = round == 0 ? 0 : 5 + 10 * round;
@@ -960,10 +1387,20 @@ int main(int argc, char** argv) {
         continue;
       }
       size_t len = chance(20) ? rnd(4) : (chance(70) ? rnd(300) : rnd(3000));
-      int epoch = chance(20) ? 1 : 0;
-      add_packet(int(rnd(16)), random_payload(len, placed, 8), epoch, "random " + std::to_string(round), 20);
+      int flow = int(rnd(16));
+      int epoch = chance(95) ? flows[flow].epoch : 1 - flows[flow].epoch;
+      next_disc = chance(3);
+      next_bad = chance(3);
+      flows[flow].udp = flow == 15;
+      add_packet(flow, random_payload(len, placed, 8), epoch, "random " + std::to_string(round), 20);
     }
     if (!run(2000000)) break;
+    for (int k = 0; k < 4; ++k) add_evict(int(rnd(15)));
+    if (!run(200000)) break;
+    for (auto& [slot, slice] : evicted)
+      if (slot < 16) add_fill(int(slot));
+    evicted.clear();
+    if (!run(200000)) break;
   }
 
   if (mon.evt_counts[0] != mon.events) error("evt match count differs from events seen");
@@ -1014,9 +1451,15 @@ int main(int argc, char** argv) {
               (unsigned long long)events_expected_total, (unsigned long long)mon.records);
   std::printf("strings with a qualifier: %llu matches reported, %llu without their qualifier\n",
               (unsigned long long)qualifier_passed, (unsigned long long)qualifier_suppressed);
-  std::printf("evt counts: match %llu, false %llu, overflow %llu, cut %llu\n", (unsigned long long)mon.evt_counts[0],
-              (unsigned long long)mon.evt_counts[1], (unsigned long long)mon.evt_counts[2],
-              (unsigned long long)mon.evt_counts[3]);
+  std::printf("evt counts: match %llu, false %llu, overflow %llu, cut %llu, chain saved %llu, resumed %llu, dropped %llu\n",
+              (unsigned long long)mon.evt_counts[0], (unsigned long long)mon.evt_counts[1],
+              (unsigned long long)mon.evt_counts[2], (unsigned long long)mon.evt_counts[3],
+              (unsigned long long)mon.evt_counts[4], (unsigned long long)mon.evt_counts[5],
+              (unsigned long long)mon.evt_counts[6]);
+  std::printf("chains expected saved %llu (before the reset cut), events through chains %llu, overflows %llu\n",
+              (unsigned long long)chains_expected, (unsigned long long)chain_events_expected,
+              (unsigned long long)overflows_expected);
+  if (chain_events_expected == 0 || overflows_expected == 0) error("no chain events or overflows exercised");
   dut->final();
   dut.reset();
   if (errors) {

@@ -36,8 +36,9 @@ register header for software.
   Held segments, their moves to DRAM, drains with a deferred queue, re-injection and the hold
   timeout are built and pass `make test-tro-hold`, but are switched off at the top level.
 - Scanning of 32 bytes a cycle through Bloom filters for 4-, 8- and 16-byte anchors (mw_anc),
-  exact verification against a prefix tree of fragments (mw_ver), and rule checks against the
-  flow's matched-content set at one check a cycle (mw_rul).
+  exact verification against a prefix tree of fragments (mw_ver), with up to 4 pending chains a
+  flow for strings that cross segment boundaries, and rule checks against the flow's
+  matched-content set at one check a cycle (mw_rul).
 - Verdicts, drops with one counted reason each, egress in stream order and alert records
   (mw_vdt), the alert ring and the mirror ring with interrupt moderation (mw_hif),
   registers, table writes, the epoch swap and 64-bit event counters (mw_csr), the packet
