@@ -43,7 +43,9 @@ Features not built
        the MAC packets of draining flows and answers flush requests. Until then an
        out-of-order TCP segment takes its rule group's fail mode at once (open: scanned as a
        discontinuity, closed: dropped and counted as ``VDT_DROP_FAIL``), and no top-level test
-       runs held segments.
+       runs held segments. With ``HOLD`` and mw_flw's ``DRAINS`` at 1, ``test-top-smoke``
+       stops at the mw_vdt checker's one-reason assertion on the END of a held packet, which
+       mw_vdt decides with no reason.
    * - Hold timeout waits for its FLUSH
      - The scan stops while its flush request is outstanding, until the FLUSH record for that
        flow has passed mw_tro. If mw_flw never answers, no other flow times out.
