@@ -23,8 +23,10 @@ TOP_TESTS :=
 -include dv/model/table/table.mk
 -include dv/model/bloom/bloom.mk
 -include dv/mutants/mutants.mk
+-include formal/mutants/mutants.mk
+include syn/syn.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab model format clean
+.PHONY: all ci lint lint-verilator lint-slang test elab model format clean
 
 all: lint test elab
 
@@ -42,6 +44,10 @@ lint-slang:
 # Every unit and top-level test, then a summary
 test:
 	@TEST_MAKE="$(MAKE) -f $(firstword $(MAKEFILE_LIST))" TEST_JOBS=$(TEST_JOBS) scripts/run_tests.sh $(UNIT_TESTS) $(TOP_TESTS)
+
+# The CI targets side by side, as .ci/run runs them after its installs
+ci:
+	@scripts/ci.sh
 
 elab:
 	@mkdir -p $(INFRA_BUILD)

@@ -143,8 +143,17 @@ Survivors and waivers
 ---------------------
 
 A survivor gets a new test that kills it, or is proved equivalent to the original design with
-eqy or mcy. At most two rows may be waived, each listed in ``dv/mutants/waived.tsv`` with its
-id and a reason. None is waived.
+eqy, mcy or an SBY miter. At most two rows may be waived, each listed in
+``dv/mutants/waived.tsv`` with its id and a reason. None is waived now.
+
+An equivalence proof takes the lines around the row and the readers of the changed register
+into a small fragment (``formal/mutants/row<id>/frag_gold.v``), with whatever feeds them as
+shared inputs. ``scripts/mutants/frag_gate.py`` applies the row's old and new text from the
+table to that fragment, so the mutant side is never written by hand, and an SBY miter asserts
+that every output agrees in every cycle after reset. ``make formal-mutants`` runs all of them
+(``make formal-mutant-<id>`` one), unbounded with abc pdr, in about 80 seconds. We checked the
+miters of rows 15 and 22 once by planting a second, observable change in the mutant side, and
+both failed as they should.
 
 Results
 -------
@@ -154,29 +163,30 @@ The table was drawn once, with every unit landed, and committed before its first
 bound assertion and one by a testbench's cycle watchdog. Row 7 (mw_flw) survived the first
 run, and the ``insert-burst`` run of ``test-flw`` was added for it. It measures 12 new flows
 against a bound of 960 cycles that follows from misses having to overlap, and it now kills
-the row. Three rows survive and are not failures:
+the row. Three rows survive and are proved equivalent, so no waiver is used:
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 12 80
+   :widths: 8 22 70
 
    * - Row
-     - Status
+     - Proof
      - Reason
    * - 8
-     - equivalent
+     - ``make formal-mutant-8``
      - ``dir_first`` in mw_flw_write is read only while the write-back flag of its tag is set.
        The dropped term changes it only in a cycle whose B response clears that flag, and the
-       next write-back issue rewrites it. An unbounded SBY proof (abc pdr) of a miter of the
-       affected lines passes (``formal/mutants/row8``).
+       next write-back issue rewrites it.
    * - 15
-     - waived
+     - ``make formal-mutant-15``
      - A reset value of ``b_phase`` in mw_anc_bloom. The shipped build has no reader of it, and
-       the phased build reloads it every cycle and reads it only with ``b_valid``.
+       a phased build reloads it every cycle and reads it only with ``b_valid``, which resets
+       to 0. The proof covers 32 replicas (the shipped build), 8 and 1.
    * - 22
-     - waived
+     - ``make formal-mutant-22``
      - A reset value of ``stage_done_handler`` in mw_rul. mw_flw reads it only with
-       ``stage_done_valid``, which resets to 0, and it is reloaded every cycle.
+       ``stage_done_valid``, which resets to 0, and it is reloaded every cycle. The fragment
+       takes in the ``stage_busy`` flags of mw_flw_miss, its only reader.
 
-``dv/mutants/equivalent.tsv`` and ``dv/mutants/waived.tsv`` list these rows, and
+``dv/mutants/equivalent.tsv`` lists these rows with their make targets, and
 ``make mutants-ci`` fails on any other row that is not killed.

@@ -24,8 +24,21 @@ if [ -f "$known_list" ]; then
   done <"$known_list"
 fi
 
-# Run the targets, each with its own log, exit status and time
+# The top-level build is shared by every top-level test, so it starts first,
+# with all its jobs, while the unit tests build beside it.
 export make_cmd log_dir
+case " $* " in
+  *" test-top-"*)
+    (
+      start=$(date +%s)
+      $make_cmd --no-print-directory top-build >"$log_dir/top-build.log" 2>&1
+      echo $? >"$log_dir/top-build.rc"
+      echo $(($(date +%s) - start)) >"$log_dir/top-build.time"
+    ) &
+    ;;
+esac
+
+# Run the targets, each with its own log, exit status and time
 printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c '
   start=$(date +%s)
   $make_cmd --no-print-directory {} >"$log_dir/{}.log" 2>&1
@@ -34,9 +47,15 @@ printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c '
   grep -E "^(PASS|FAIL)" "$log_dir/{}.log" || true
 '
 
+wait
+
 failed=0
 echo
 echo "Test summary"
+if [ -f "$log_dir/top-build.rc" ]; then
+  printf '  %-24s %-32s %5s s\n' top-build "$([ "$(cat "$log_dir/top-build.rc")" -eq 0 ] && echo PASS || echo FAIL)" \
+    "$(cat "$log_dir/top-build.time")"
+fi
 for target in "$@"; do
   rc=$(cat "$log_dir/$target.rc" 2>/dev/null || echo 1)
   seconds=$(cat "$log_dir/$target.time" 2>/dev/null || echo "?")

@@ -1,10 +1,14 @@
 # Mutant runs: every row of the mutant table, or the rows of the units listed in ci_units.txt
 MUTANT_JOBS ?= 4
+# A make test log folder whose passing unit tests stand in for the baselines
+MUTANT_BASELINE ?=
+
+MUTANT_RUN = scripts/mutants/run.sh --jobs $(MUTANT_JOBS) $(if $(MUTANT_BASELINE),--baseline-from $(MUTANT_BASELINE))
 
 .PHONY: mutants mutants-ci
 
 mutants:
-	@scripts/mutants/run.sh --jobs $(MUTANT_JOBS)
+	@$(MUTANT_RUN)
 
 # An empty list runs nothing and says so
 mutants-ci:
@@ -12,5 +16,5 @@ mutants-ci:
 	if [ -z "$$units" ]; then \
 	  echo "mutants-ci: no unit listed in dv/mutants/ci_units.txt, no mutant run"; \
 	else \
-	  scripts/mutants/run.sh --jobs $(MUTANT_JOBS) --units "$$units"; \
+	  $(MUTANT_RUN) --units "$$units"; \
 	fi

@@ -22,7 +22,7 @@ module mw_fifo #(
   localparam [CNT_W-1:0] COUNT_ONE = 1;
   localparam [PTR_W-1:0] PTR_ONE = 1;
 
-  reg  [WIDTH-1:0] mem                         [0:DEPTH-1];
+  wire [WIDTH-1:0] entry_data                  [0:DEPTH-1];
   reg              running;
   reg  [PTR_W-1:0] wr_ptr;
   reg  [PTR_W-1:0] rd_ptr;
@@ -32,7 +32,7 @@ module mw_fifo #(
 
   assign wr_ready = running && (count != COUNT_FULL);
   assign rd_valid = (count != {CNT_W{1'b0}});
-  assign rd_data  = mem[rd_ptr];
+  assign rd_data  = entry_data[rd_ptr];
 
   // Not ready while in reset, so nothing is accepted into a slot that reset
   // is clearing. Writes start one cycle after reset is released.
@@ -65,11 +65,21 @@ module mw_fifo #(
     end
   end
 
-  // Storage
-  always @(posedge clk) begin
-    if (push) begin
-      mem[wr_ptr] <= wr_data;
+  // Storage, a register per entry so that synthesis never takes it for a RAM
+  genvar entry;
+  generate
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
+      localparam [PTR_W-1:0] INDEX = entry;
+      reg [WIDTH-1:0] data;
+
+      always @(posedge clk) begin
+        if (push && (wr_ptr == INDEX)) begin
+          data <= wr_data;
+        end
+      end
+
+      assign entry_data[entry] = data;
     end
-  end
+  endgenerate
 
 endmodule

@@ -3,8 +3,11 @@
 #
 # usage: scripts/mutants/run.sh [--table FILE] [--work DIR] [--jobs N] [--timeout S]
 #                               [--units "UNIT..."] [--ids "ID..."] [--keep]
+#                               [--baseline-from LOGDIR]
 # Fails unless every selected row is killed or waived, and when a unit's own
 # test fails without a fault (the baseline), since its kills would mean nothing.
+# With --baseline-from, a unit whose test passed in that make test log folder
+# (LOGDIR/test-UNIT.rc is 0) takes that run as its baseline.
 set -u
 
 cd "$(dirname "$0")/../.."
@@ -15,6 +18,7 @@ work=build/mutants
 jobs=4
 units=""
 ids=""
+baseline_from=""
 
 while [ $# -gt 0 ]; do
   case "$1" in
@@ -26,6 +30,7 @@ while [ $# -gt 0 ]; do
     --units) units=$2; shift 2 ;;
     --ids) ids=$2; shift 2 ;;
     --keep) export MUTANT_KEEP=1; shift ;;
+    --baseline-from) baseline_from=$2; shift 2 ;;
     *) echo "run.sh: unknown option $1" >&2; exit 2 ;;
   esac
 done
@@ -76,14 +81,24 @@ if [ ! -s "$work/selected.tsv" ]; then
 fi
 run_units=$(cut -f2 "$work/selected.tsv" | sort -u)
 
-# Baselines: each unit's test in an unmodified copy
-echo "Baselines: $(echo $run_units)"
-for unit in $run_units; do
-  printf 'base-%s\t%s\n' "$unit" "$unit"
-done | xargs -P "$jobs" -L 1 scripts/mutants/run_one.sh "$table" "$work"
-
+# Baselines: each unit's test in an unmodified copy, or its pass in make test
 declare -A base_ok=()
+base_units=""
 for unit in $run_units; do
+  rc_file=$baseline_from/test-$unit.rc
+  if [ -n "$baseline_from" ] && [ -f "$rc_file" ] && [ "$(cat "$rc_file")" = 0 ]; then
+    base_ok[$unit]=1
+  else
+    base_units="$base_units $unit"
+  fi
+done
+[ -z "$baseline_from" ] || echo "Baselines taken from $baseline_from: $(echo ${!base_ok[@]})"
+echo "Baselines: $(echo $base_units)"
+for unit in $base_units; do
+  printf 'base-%s\t%s\n' "$unit" "$unit"
+done | xargs -r -P "$jobs" -L 1 scripts/mutants/run_one.sh "$table" "$work"
+
+for unit in $base_units; do
   status=$(cut -f1 "$work/base-$unit/result" 2>/dev/null)
   [ "$status" = survived ] && base_ok[$unit]=1
 done

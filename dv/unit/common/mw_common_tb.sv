@@ -69,7 +69,22 @@ module mw_common_tb (
     output logic [15:0] ram2_rd_data,
     input  logic        ram2_wr_en,
     input  logic [ 3:0] ram2_wr_addr,
-    input  logic [15:0] ram2_wr_data
+    input  logic [15:0] ram2_wr_data,
+
+    // Tiled RAMs beside plain arrays of the same shape, driven alike
+    input  logic        tile_en,
+    input  logic        tile_we,
+    input  logic [ 8:0] tile_addr,
+    input  logic [69:0] tile_wdata,
+    output logic [69:0] tile_plain_rdata,
+    output logic [69:0] tile_tiled_rdata,
+    input  logic        tile2_rd_en,
+    input  logic [ 7:0] tile2_rd_addr,
+    input  logic        tile2_wr_en,
+    input  logic [ 7:0] tile2_wr_addr,
+    input  logic [99:0] tile2_wr_data,
+    output logic [99:0] tile2_plain_rd_data,
+    output logic [99:0] tile2_tiled_rd_data
 );
 
   // Flop FIFOs, power-of-two and odd depth
@@ -211,6 +226,63 @@ module mw_common_tb (
       .wr_en  (ram2_wr_en),
       .wr_addr(ram2_wr_addr),
       .wr_data(ram2_wr_data)
+  );
+
+  // 300 x 70 in fakeram7 tiles (three rows of two), 200 x 100 in fakeregfile tiles (two by two)
+  mw_ram_1rw #(
+      .WIDTH (70),
+      .DEPTH (300),
+      .ADDR_W(9)
+  ) u_tile_plain (
+      .clk  (clk),
+      .en   (tile_en),
+      .we   (tile_we),
+      .addr (tile_addr),
+      .wdata(tile_wdata),
+      .rdata(tile_plain_rdata)
+  );
+
+  mw_ram_1rw #(
+      .WIDTH      (70),
+      .DEPTH      (300),
+      .ADDR_W     (9),
+      .FORCE_TILES(1)
+  ) u_tile_tiled (
+      .clk  (clk),
+      .en   (tile_en),
+      .we   (tile_we),
+      .addr (tile_addr),
+      .wdata(tile_wdata),
+      .rdata(tile_tiled_rdata)
+  );
+
+  mw_ram_1r1w #(
+      .WIDTH (100),
+      .DEPTH (200),
+      .ADDR_W(8)
+  ) u_tile2_plain (
+      .clk    (clk),
+      .rd_en  (tile2_rd_en),
+      .rd_addr(tile2_rd_addr),
+      .rd_data(tile2_plain_rd_data),
+      .wr_en  (tile2_wr_en),
+      .wr_addr(tile2_wr_addr),
+      .wr_data(tile2_wr_data)
+  );
+
+  mw_ram_1r1w #(
+      .WIDTH      (100),
+      .DEPTH      (200),
+      .ADDR_W     (8),
+      .FORCE_TILES(1)
+  ) u_tile2_tiled (
+      .clk    (clk),
+      .rd_en  (tile2_rd_en),
+      .rd_addr(tile2_rd_addr),
+      .rd_data(tile2_tiled_rd_data),
+      .wr_en  (tile2_wr_en),
+      .wr_addr(tile2_wr_addr),
+      .wr_data(tile2_wr_data)
   );
 
 endmodule

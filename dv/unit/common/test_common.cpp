@@ -4,6 +4,7 @@
 #include <deque>
 #include <memory>
 #include <random>
+#include <vector>
 
 #include "Vmw_common_tb.h"
 #include "verilated.h"
@@ -178,6 +179,22 @@ struct RamModel {
   uint16_t rdata = 0;
 };
 
+// Tiled RAMs: which words were written, so a read is compared only where the plain array is known
+struct TileCheck {
+  std::vector<bool> written;
+  bool known = false;
+  explicit TileCheck(unsigned depth) : written(depth, false) {}
+};
+
+template <typename Wide>
+bool wide_equal(const Wide &a, const Wide &b, unsigned bits) {
+  for (unsigned w = 0; w * 32 < bits; w++) {
+    uint32_t mask = (bits - w * 32 >= 32) ? 0xFFFFFFFFu : ((1u << (bits - w * 32)) - 1);
+    if ((a[w] & mask) != (b[w] & mask)) return false;
+  }
+  return true;
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -211,6 +228,9 @@ int main(int argc, char **argv) {
   CrcModel crc;
   RamModel ram;
   RamModel ram2;
+  TileCheck tile(300);
+  TileCheck tile2(200);
+  uint64_t tile_compares = 0;
 
   // Fixed CRC-32/MPEG-2 check value
   const uint8_t check_string[] = {'1', '2', '3', '4', '5', '6', '7', '8', '9'};
@@ -275,6 +295,17 @@ int main(int argc, char **argv) {
     top->ram2_wr_en = chance(50);
     top->ram2_wr_addr = chance(30) ? top->ram2_rd_addr : rng() & 15;
     top->ram2_wr_data = (uint16_t)rng();
+    top->tile_en = chance(70);
+    top->tile_we = chance(40);
+    top->tile_addr = rng() % 300;
+    for (int w = 0; w < 3; w++) top->tile_wdata[w] = rng();
+    top->tile_wdata[2] &= 0x3F;
+    top->tile2_rd_en = chance(60);
+    top->tile2_rd_addr = rng() % 200;
+    top->tile2_wr_en = chance(50);
+    top->tile2_wr_addr = chance(30) ? top->tile2_rd_addr : rng() % 200;
+    for (int w = 0; w < 4; w++) top->tile2_wr_data[w] = rng();
+    top->tile2_wr_data[3] &= 0xF;
 
     if (in_reset) {
       top->rst_n = 0;
@@ -308,6 +339,16 @@ int main(int argc, char **argv) {
     // RAM outputs from the previous edge
     if (ram.rdata_known) expect("ram_1rw", "rdata", ram.rdata, top->ram_rdata);
     if (ram2.rdata_known) expect("ram_1r1w", "rd_data", ram2.rdata, top->ram2_rd_data);
+    if (tile.known) {
+      tile_compares++;
+      if (!wide_equal(top->tile_plain_rdata, top->tile_tiled_rdata, 70))
+        fail("ram_1rw tiled", "rdata equal to the plain array", 1, 0);
+    }
+    if (tile2.known) {
+      tile_compares++;
+      if (!wide_equal(top->tile2_plain_rd_data, top->tile2_tiled_rd_data, 100))
+        fail("ram_1r1w tiled", "rd_data equal to the plain array", 1, 0);
+    }
 
     if (phase == 1 && !in_reset) {
       stream_cycles++;
@@ -343,6 +384,15 @@ int main(int argc, char **argv) {
       ram2.mem[top->ram2_wr_addr] = top->ram2_wr_data;
       ram2.written[top->ram2_wr_addr] = true;
     }
+    if (top->tile_en) {
+      if (top->tile_we) {
+        tile.written[top->tile_addr] = true;
+      } else {
+        tile.known = tile.written[top->tile_addr];
+      }
+    }
+    if (top->tile2_rd_en) tile2.known = tile2.written[top->tile2_rd_addr];
+    if (top->tile2_wr_en) tile2.written[top->tile2_wr_addr] = true;
   }
 
   top->final();
@@ -357,6 +407,8 @@ int main(int argc, char **argv) {
     std::printf("  %-10s pushes %llu pops %llu\n", q.name, (unsigned long long)q.pushes, (unsigned long long)q.pops);
   std::printf("  arbiter longest wait %u grants (limit %u)\n", arb.max_wait, kArbN - 1);
   std::printf("  full-rate cycles %llu\n", (unsigned long long)stream_cycles);
+  std::printf("  tiled RAM reads compared %llu\n", (unsigned long long)tile_compares);
+  if (tile_compares < 1000) fail("tiled RAMs", "reads compared at least", 1000, tile_compares);
 
   if (errors || arb.max_wait == 0) {
     std::printf("FAIL test-common: %u errors\n", errors);

@@ -1,0 +1,35 @@
+# Synthesis and timing of the full-size design, ASAP7 slow corner, 2.5 ns
+FLOW_HOME ?= /opt/orfs/flow
+SYN_BUILD := build/syn
+SYN_JOBS ?= 3
+
+# Units in the order of the pipeline, with the parameters mw_top gives them
+SYN_UNITS := mw_prs mw_hcl mw_flw mw_mem mw_tro mw_pbf mw_anc mw_ver mw_rul mw_vdt mw_hif mw_csr
+SYN_PARAMS_mw_prs := PARK_SLACK 40
+SYN_PARAMS_mw_hcl := GROUPS 16
+SYN_PARAMS_mw_flw := SLOTS 8192 HANDLERS 64 PARK_ENTRIES 256
+SYN_PARAMS_mw_tro := SLOTS 8192
+SYN_PARAMS_mw_pbf := CELLS 4096
+SYN_PARAMS_mw_anc := SLOTS 8192 REPLICAS 32
+SYN_PARAMS_mw_ver := SLOTS 8192
+SYN_PARAMS_mw_rul := SLOTS 8192 HANDLERS 64
+SYN_PARAMS_mw_vdt := SLOTS 8192
+
+SYN_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  WORK_HOME=$(CURDIR)/$(SYN_BUILD)/$(1) MW_ROOT=$(CURDIR) MW_UNIT=$(1) \
+  MW_PARAMS="$(SYN_PARAMS_$(1))" NUM_CORES=$(SYN_JOBS)
+
+.PHONY: synth $(addprefix synth-,$(SYN_UNITS))
+
+synth: $(addprefix synth-,$(SYN_UNITS))
+	@scripts/syn_report.py $(SYN_BUILD) $(SYN_UNITS)
+
+$(addprefix synth-,$(SYN_UNITS)): synth-%:
+	@mkdir -p $(SYN_BUILD)/$*/report
+	@echo "synth $*: log in $(SYN_BUILD)/$*/synth.log"
+	@$(call SYN_FLOW,$*) synth > $(SYN_BUILD)/$*/synth.log 2>&1 || \
+	  { tail -n 30 $(SYN_BUILD)/$*/synth.log; echo "FAIL synth $* (synthesis)"; exit 1; }
+	@$(call SYN_FLOW,$*) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
+	  MW_REPORT_DIR=$(CURDIR)/$(SYN_BUILD)/$*/report > $(SYN_BUILD)/$*/timing.log 2>&1 || \
+	  { tail -n 30 $(SYN_BUILD)/$*/timing.log; echo "FAIL synth $* (timing)"; exit 1; }
+	@cat $(SYN_BUILD)/$*/report/figures.txt
