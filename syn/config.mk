@@ -10,6 +10,7 @@ MW_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram7_64x256 fakeram7_128x64 fa
 
 export VERILOG_FILES = $(shell $(MW_ROOT)/syn/flist.sh $(MW_ROOT) rtl/mw_top.f)
 export VERILOG_INCLUDE_DIRS = $(MW_ROOT)/rtl/include
+export VERILOG_DEFINES = -D MW_RAM_MACROS
 export SDC_FILE = $(MW_ROOT)/syn/constraint.sdc
 
 # Full-size parameters, as mw_top sets them

@@ -14,12 +14,13 @@ module mw_ram_1r1w #(
     input  wire [ WIDTH-1:0] wr_data
 );
 
-  // Synthesis builds an array over 4,096 bits from fakeregfile tiles, and
-  // simulation does so only when FORCE_TILES is set, so the tiled branch can
-  // be compared against the plain array. A read of the address written in the
-  // same cycle returns the old data in both, so callers forward.
+  // With MW_RAM_MACROS defined, as make synth does, an array over 4,096 bits
+  // is built from fakeregfile tiles. Other builds use the plain array unless
+  // FORCE_TILES is set, which the common-block test does to compare the two.
+  // A read of the address written in the same cycle returns the old data in
+  // both, so callers forward.
 
-`ifdef SYNTHESIS
+`ifdef MW_RAM_MACROS
   localparam integer USE_TILES = ((WIDTH * DEPTH > 4096) || (FORCE_TILES != 0)) ? 1 : 0;
 `else
   localparam integer USE_TILES = (FORCE_TILES != 0) ? 1 : 0;

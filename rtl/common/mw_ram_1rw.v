@@ -13,11 +13,12 @@ module mw_ram_1rw #(
     output wire [ WIDTH-1:0] rdata
 );
 
-  // Synthesis builds an array over 4,096 bits from fakeram7 tiles, and
-  // simulation does so only when FORCE_TILES is set, so the tiled branch can
-  // be compared against the plain array. A write leaves rdata unchanged.
+  // With MW_RAM_MACROS defined, as make synth does, an array over 4,096 bits
+  // is built from fakeram7 tiles. Other builds use the plain array unless
+  // FORCE_TILES is set, which the common-block test does to compare the two.
+  // A write leaves rdata unchanged.
 
-`ifdef SYNTHESIS
+`ifdef MW_RAM_MACROS
   localparam integer USE_TILES = ((WIDTH * DEPTH > 4096) || (FORCE_TILES != 0)) ? 1 : 0;
 `else
   localparam integer USE_TILES = (FORCE_TILES != 0) ? 1 : 0;
