@@ -38,11 +38,10 @@ Features not built
    * - Mirroring
      - Not built. The mirror action bit is carried and counted (``VDT_MIRROR``), but no copy
        is made and ``mir_ready`` stays 0.
-   * - Formal proofs, coverage, synthesis and layout
-     - Not run. No SymbiYosys proof, no ``make coverage``, ``make synth`` or ``make pnr`` yet.
-       The invariants they would cover are bound SVA checkers in simulation. One trial
-       synthesis of mw_prs alone (outside the repository) met 2.5 ns; no other unit has timing
-       figures.
+   * - Formal proofs, coverage and layout
+     - Not run. No ``make coverage``, ``make formal`` or ``make pnr`` yet. The invariants they
+       would cover are bound SVA checkers in simulation. SymbiYosys runs only the mutant
+       equivalence proofs (``make formal-mutants``).
 
 Targets not yet measured
 ------------------------
@@ -102,6 +101,31 @@ Weaknesses
    * - Test time
      - ``test-hcl`` takes about 100 s on a loaded machine, close to the two-minute budget of a
        unit test.
+   * - Whole-design synthesis
+     - ``make synth`` synthesizes the design unit by unit from one config, not mw_top in one
+       run. The design holds 129 Mbit of RAM in 18,565 macro tiles, and the large units alone
+       take over an hour each, so one run would be far past 40 minutes.
+   * - Units without timing figures
+     - mw_hcl, mw_anc, mw_mem and mw_tro had not finished synthesis after 55 to 90 minutes
+       each on a loaded machine, and mw_pbf, mw_ver and mw_rul were not run, so ``make synth``
+       fails for want of their figures. Their paths are unmeasured, among them the rule check
+       of mw_rul (8 contents against 32 set entries in one cycle). mw_prs, mw_csr and mw_hif
+       meet 2.5 ns.
+   * - mw_flw and mw_vdt refused by the flow
+     - ``stash_fp`` in mw_flw_miss (256 x 32 bits, every entry compared each cycle) and
+       ``egr_buf_data`` in mw_vdt_egress (3 x 2,048 bits) are arrays over 4,096 bits outside the
+       RAM wrappers, which the flow's memory check refuses (they were not run through the flow,
+       the sizes are from the elaborated design). They belong in flops and need one
+       register per entry, as ``mw_fifo`` now has. The 256-entry fingerprint compare is
+       unmeasured until then.
+   * - 1R1W arrays in small tiles
+     - The largest 1R1W macro of the platform is 128x64, so the 1R1W arrays take about
+       17,500 fakeregfile tiles and 5 mm2 of macro area, each array with a read multiplexer over
+       its rows of tiles (up to 256 rows in mw_ver's node pool). A two-port compiled RAM would
+       cut both.
    * - CI time
-     - ``.ci/run`` took 18 minutes on a clean clone, against an aim of ten. The top-level
-       Verilator build (about five minutes) and the 30 mutant rows take most of it.
+     - ``.ci/run`` took 18 minutes before the targets ran side by side. The clean-clone run of
+       the side-by-side version is in the README. On a machine shared with other builds at a
+       load of about 45 on 8 cores, unit tests ran three to ten times slower than their
+       wall-clock limits allow (``test-hcl`` 377 s against 100 s, ``test-ver`` 225 s against
+       40 s), so they failed on their ``timeout``. Run without the limit, each of these passes.

@@ -1,4 +1,4 @@
-# Synthesis and timing of the full-size design, ASAP7 slow corner, 2.5 ns
+# Synthesis and timing of the full-size design, unit by unit, ASAP7 slow corner, 2.5 ns
 FLOW_HOME ?= /opt/orfs/flow
 SYN_BUILD := build/syn
 SYN_JOBS ?= 3
@@ -15,13 +15,18 @@ SYN_PARAMS_mw_ver := SLOTS 8192
 SYN_PARAMS_mw_rul := SLOTS 8192 HANDLERS 64
 SYN_PARAMS_mw_vdt := SLOTS 8192
 
-SYN_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+# The flow makes 1_2_yosys.v and .sdc in one rule without grouping, so under -j it
+# would run synthesis twice at once; -j1 keeps it to one run.
+SYN_FLOW = $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   WORK_HOME=$(CURDIR)/$(SYN_BUILD)/$(1) MW_ROOT=$(CURDIR) MW_UNIT=$(1) \
   MW_PARAMS="$(SYN_PARAMS_$(1))" NUM_CORES=$(SYN_JOBS)
 
 .PHONY: synth $(addprefix synth-,$(SYN_UNITS))
 
-synth: $(addprefix synth-,$(SYN_UNITS))
+# Every unit, even after one fails, then the table; a unit without figures fails it
+synth:
+	@echo "synth: the full-size design unit by unit from syn/config.mk, not mw_top in one run"
+	@$(MAKE) --no-print-directory -k $(addprefix synth-,$(SYN_UNITS)) || true
 	@scripts/syn_report.py $(SYN_BUILD) $(SYN_UNITS)
 
 $(addprefix synth-,$(SYN_UNITS)): synth-%:
