@@ -105,12 +105,24 @@ Weaknesses
      - ``make synth`` synthesizes the design unit by unit from one config, not mw_top in one
        run. The design holds 129 Mbit of RAM in 18,565 macro tiles, and the large units alone
        take over an hour each, so one run would be far past 40 minutes.
+   * - mw_tro timing
+     - ``make synth-mw_tro`` fails by 8,341 ps from ``tro_type_s3`` to ``tro_slice_reg_s2``
+       (15 cells). 8.2 ns of it is one NAND2 with 258 loads, the select of the stage-3 write
+       forward into the stage-2 slice register, because the netlist is timed unbuffered.
+   * - Timing before buffering
+     - The timing step of ``make synth`` reports the netlist as synthesized, without the flow's
+       ``repair_design``, so any net with a few hundred loads shows as a failing path. It
+       should buffer first and then report.
    * - Units without timing figures
-     - mw_hcl, mw_anc, mw_mem and mw_tro had not finished synthesis after 55 to 90 minutes
-       each on a loaded machine, and mw_pbf, mw_ver and mw_rul were not run, so ``make synth``
-       fails for want of their figures. Their paths are unmeasured, among them the rule check
+     - mw_hcl, mw_anc and mw_mem had not finished synthesis after 60 to 100 minutes each on a
+       loaded machine, and mw_pbf, mw_ver and mw_rul were not run, so ``make synth`` fails for
+       want of their figures. Their paths are unmeasured, among them the rule check
        of mw_rul (8 contents against 32 set entries in one cycle). mw_prs, mw_csr and mw_hif
        meet 2.5 ns.
+   * - Mutant row 12
+     - The old text of row 12 (``tro_act = TRO_SCAN;`` in mw_tro) is no longer in the file, so
+       ``make mutants-ci`` reports it as line-gone and fails. By the table's rule the row leaves
+       the table and a later draw adds one, which has not been done yet.
    * - mw_flw and mw_vdt refused by the flow
      - ``stash_fp`` in mw_flw_miss (256 x 32 bits, every entry compared each cycle) and
        ``egr_buf_data`` in mw_vdt_egress (3 x 2,048 bits) are arrays over 4,096 bits outside the
@@ -125,7 +137,8 @@ Weaknesses
        cut both.
    * - CI time
      - ``.ci/run`` took 18 minutes before the targets ran side by side. The clean-clone run of
-       the side-by-side version is in the README. On a machine shared with other builds at a
+       the side-by-side version took 61 minutes and failed at a load of about 45 (README), so
+       the time on an idle machine is not measured yet. On a machine shared with other builds at a
        load of about 45 on 8 cores, unit tests ran three to ten times slower than their
        wall-clock limits allow (``test-hcl`` 377 s against 100 s, ``test-ver`` 225 s against
        40 s), so they failed on their ``timeout``. Run without the limit, each of these passes.

@@ -83,23 +83,23 @@ its own copy and build, because every row plants a different fault. `scripts/ci.
 machine of 2 to 8 cores.
 
 A clean clone of `.ci/run` (commit 30c7d51) on the development machine, shared with other
-builds at a load of about 45 on its 8 cores, had not finished after @@CI_MIN@@ minutes, and it
-cannot stand for the ten-minute aim:
+builds at a load of about 45 on its 8 cores, took 61 minutes and failed. At that load it
+cannot stand for the ten-minute aim, and the time on an idle machine is not measured yet:
 
 | Step | Time |
 |---|---|
 | apt-get update and tshark | 43 s |
 | scapy into a venv | 112 s |
-| `make formal-mutants` | 839 s |
-| `make lint` | 1,140 s |
-| `make elab` | 2,365 s |
-| unit tests, each | 74 to 1,160 s |
-| top-level build | @@TOP_BUILD@@ |
+| `make formal-mutants` | 839 s, passed |
+| `make lint` | 1,140 s, passed |
+| `make elab` | 2,365 s, passed |
+| `make test`, of which the top-level build | 3,666 s, of which 3,566 s |
+| `make mutants-ci`, beside the top-level tests | 1,305 s |
 
-At that load `test-hcl`, `test-anc`, `test-anc-phased` and `test-ver` ran past their
-wall-clock limits and failed, so the run fails. Each passes when run without the limit
-(`test-hcl` took 377 s against 100 s). The side-by-side time on an idle machine is not
-measured yet.
+The top-level build is the long pole, and all ten top-level tests passed after it.
+`test-hcl`, `test-anc`, `test-anc-phased` and `test-ver` ran past their wall-clock limits at
+that load and failed, and so the mutant rows of those units had no baseline. Each of the four
+passes when run without the limit (`test-hcl` took 377 s against 100 s).
 
 `make lint` runs Verilator `-Wall` and slang on the shipped build (`rtl/mw_top.f`), `make test`
 runs every unit and model test and prints a summary, and `make elab` reads the whole design in
@@ -141,17 +141,21 @@ kind against the plain array cycle by cycle. Other builds keep the plain arrays.
 | Unit | Worst path start | Worst path end | Slack (ps) | Cells on path | Area (um2) |
 |---|---|---|---|---|---|
 | mw_prs | `pbf_mac_room` (input) | `u_ingress.u_ram.g_tiles.rd_row_q` | +1266 | 10 | 20,351 |
+| mw_tro | `tro_type_s3[1]` | `tro_slice_reg_s2[57]` | -8341 | 15 | 78,855 |
 | mw_csr | `u_count.count_evt_s1[44]` | `u_count.count_value[703]` | +1369 | 16 | 4,032 |
 | mw_hif | `alert_cons[3]` (input) | `m_axi_awaddr[61]` | +1227 | 16 | 1,178 |
-| mw_hcl, mw_anc, mw_mem, mw_tro | not finished | | | | |
+| mw_hcl, mw_anc, mw_mem | not finished | | | | |
 | mw_pbf, mw_ver, mw_rul | not run | | | | |
 | mw_flw, mw_vdt | not run, the flow refuses an array | | | | |
 
-The three units that finished meet 2.5 ns with more than 1.2 ns to spare, and the 64-bit
-event counter increments of mw_csr are among them. mw_hcl, mw_anc, mw_mem and mw_tro were
-still in synthesis (Yosys techmap or ABC) after 55 to 90 minutes each, on a machine shared
-with other builds at a load of about 45 on 8 cores, and mw_pbf, mw_ver and mw_rul had not
-started. mw_flw and mw_vdt each hold an array over 4,096 bits outside the RAM wrappers
+mw_prs, mw_csr and mw_hif meet 2.5 ns with more than 1.2 ns to spare, and the 64-bit event
+counter increments of mw_csr are among them. mw_tro fails by 8.3 ns, but 8.2 ns of it is one
+NAND2 driving 258 loads (the stage-3 write forward into the stage-2 slice register), because
+the netlist is timed before any buffering. The timing step does not run the flow's
+`repair_design` yet, so a high-fanout net shows as a failing path. mw_hcl, mw_anc and mw_mem
+were still in synthesis (Yosys techmap or ABC) after 60 to 100 minutes each, on a machine
+shared with other builds at a load of about 45 on 8 cores, and mw_pbf, mw_ver and mw_rul had
+not started. mw_flw and mw_vdt each hold an array over 4,096 bits outside the RAM wrappers
 (`stash_fp` of 8,192 bits and `egr_buf_data` of 6,144 bits), which the flow refuses, so
 they need a change of their RTL first. `doc/known_issues.rst` lists all of this.
 
