@@ -93,13 +93,14 @@ cannot stand for the ten-minute aim, and the time on an idle machine is not meas
 | `make formal-mutants` | 839 s, passed |
 | `make lint` | 1,140 s, passed |
 | `make elab` | 2,365 s, passed |
-| `make test`, of which the top-level build | 3,666 s, of which 3,566 s |
-| `make mutants-ci`, beside the top-level tests | 1,305 s |
+| `make test`, of which the top-level build | 3,666 s (3,566 s), failed |
+| `make mutants-ci`, beside the top-level tests | 1,305 s, failed |
 
 The top-level build is the long pole, and all ten top-level tests passed after it.
 `test-hcl`, `test-anc`, `test-anc-phased` and `test-ver` ran past their wall-clock limits at
 that load and failed, and so the mutant rows of those units had no baseline. Each of the four
-passes when run without the limit (`test-hcl` took 377 s against 100 s).
+passes when run without the limit (`test-hcl` took 377 s against 100 s). `make mutants-ci`
+also fails on row 12, whose line is gone from mw_tro (`doc/known_issues.rst`).
 
 `make lint` runs Verilator `-Wall` and slang on the shipped build (`rtl/mw_top.f`), `make test`
 runs every unit and model test and prints a summary, and `make elab` reads the whole design in
