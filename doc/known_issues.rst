@@ -114,7 +114,7 @@ Weaknesses
        ``repair_design``, so any net with a few hundred loads shows as a failing path. It
        should buffer first and then report.
    * - Units without timing figures
-     - mw_hcl, mw_anc and mw_mem had not finished synthesis after 60 to 100 minutes each on a
+     - mw_hcl, mw_anc and mw_mem were stopped in ABC after 75 to 110 minutes each on a
        loaded machine, and mw_pbf, mw_ver and mw_rul were not run, so ``make synth`` fails for
        want of their figures. Their paths are unmeasured, among them the rule check
        of mw_rul (8 contents against 32 set entries in one cycle). mw_prs, mw_csr and mw_hif

@@ -154,7 +154,7 @@ counter increments of mw_csr are among them. mw_tro fails by 8.3 ns, but 8.2 ns 
 NAND2 driving 258 loads (the stage-3 write forward into the stage-2 slice register), because
 the netlist is timed before any buffering. The timing step does not run the flow's
 `repair_design` yet, so a high-fanout net shows as a failing path. mw_hcl, mw_anc and mw_mem
-were still in synthesis (Yosys techmap or ABC) after 60 to 100 minutes each, on a machine
+were still in ABC after 75 to 110 minutes each, when the runs were stopped, on a machine
 shared with other builds at a load of about 45 on 8 cores, and mw_pbf, mw_ver and mw_rul had
 not started. mw_flw and mw_vdt each hold an array over 4,096 bits outside the RAM wrappers
 (`stash_fp` of 8,192 bits and `egr_buf_data` of 6,144 bits), which the flow refuses, so
