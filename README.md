@@ -73,16 +73,43 @@ each make target prints them as `RESULT <name> <value> <unit>`.
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, Verible, g++ and Python 3 with
-scapy, and tshark. `.ci/run` installs tshark and scapy and runs the test command:
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Verible, g++ and
+Python 3 with scapy, and tshark. `.ci/run` installs tshark and scapy and then runs
+`scripts/ci.sh` (also `make ci`), which runs the test command's targets side by side:
 
 ```
-make lint test elab mutants-ci
+make lint test elab mutants-ci formal-mutants
 ```
 
-On a clean clone `.ci/run` took 18 minutes on the development machine (lint 56 s, test 555 s,
-elab 74 s, mutants 387 s). That is longer than the ten-minute aim, mostly because of the
-top-level Verilator build and the 30 mutant rows.
+The ten top-level tests share one Verilator build of mw_top. `make test` starts that build
+first, with every core (`TOP_JOBS`), while the unit tests build and run beside it
+(`TEST_JOBS` at a time), and the top-level tests queue behind it. `make lint`, `make elab` and
+`make formal-mutants` are single-threaded and run alongside. `make mutants-ci` starts as soon
+as the unit tests of its units have finished and takes their passes as its baselines, so it
+runs under the top-level tests and no unit is built twice unchanged. Each mutant row still gets
+its own copy and build, because every row plants a different fault. `scripts/ci.sh` sets
+`TOP_JOBS` to `nproc` and `TEST_JOBS` and `MUTANT_JOBS` to half of it (at least two), for a
+machine of 2 to 8 cores.
+
+A clean clone of `.ci/run` (commit 30c7d51) on the development machine, shared with other
+builds at a load of about 45 on its 8 cores, took 61 minutes and failed. At that load it
+cannot stand for the ten-minute aim, and the time on an idle machine is not measured yet:
+
+| Step | Time |
+|---|---|
+| apt-get update and tshark | 43 s |
+| scapy into a venv | 112 s |
+| `make formal-mutants` | 839 s, passed |
+| `make lint` | 1,140 s, passed |
+| `make elab` | 2,365 s, passed |
+| `make test`, of which the top-level build | 3,666 s (3,566 s), failed |
+| `make mutants-ci`, beside the top-level tests | 1,305 s, failed |
+
+The top-level build is the long pole, and all ten top-level tests passed after it.
+`test-hcl`, `test-anc`, `test-anc-phased` and `test-ver` ran past their wall-clock limits at
+that load and failed, and so the mutant rows of those units had no baseline. Each of the four
+passes when run without the limit (`test-hcl` took 377 s against 100 s). `make mutants-ci`
+also fails on row 12, whose line is gone from mw_tro (`doc/known_issues.rst`).
 
 `make lint` runs Verilator `-Wall` and slang on the shipped build (`rtl/mw_top.f`), `make test`
 runs every unit and model test and prints a summary, and `make elab` reads the whole design in
@@ -92,8 +119,58 @@ Tests listed in `dv/known_failures.txt` run and are reported without failing `ma
 outside CI). `make mutants` runs every row of the planted-fault table in
 `dv/mutants/table.tsv` (deliberate test bugs, each applied to a copy of the tree), and
 `make mutants-ci` the rows of the units listed in `dv/mutants/ci_units.txt`.
+`make formal-mutants` proves the surviving rows equivalent (`doc/mutants.rst`).
 
 The layout is conventional: `rtl/` holds one folder per unit with its `.f` list and the shared
 include files in `rtl/include`, `dv/` the unit testbenches, bound checkers (`dv/sva`), the
-reference model (`dv/model`), generators (`dv/gen`) and test inputs (`dv/tests/cases`), and
-`formal/murphi` the protocol models.
+reference model (`dv/model`), generators (`dv/gen`) and test inputs (`dv/tests/cases`),
+`formal/murphi` the protocol models, `formal/mutants` the mutant equivalence proofs and `syn/`
+the synthesis config.
+
+## Synthesis
+
+`make synth` synthesizes the full-size design with the stock OpenROAD flow (ASAP7, slang
+front end, `SYNTH_ARGS = -noabc`) and times it at 2.5 ns at the slow corner. It runs unit by
+unit from one config and SDC (`syn/config.mk`, `syn/constraint.sdc`), each unit with the
+parameters mw_top gives it (`make synth-<unit>` runs one), and not as mw_top in one run. The
+whole design holds 129 Mbit of RAM in 18,565 macro tiles, and on the development machine the
+small units alone took 2 to 15 minutes each and the large ones over an hour, so one run of
+mw_top would be far past the 40-minute budget.
+Before placement only data pins are timed, because the reset tree is not buffered yet
+(`rst_n` is a false path), and every other input and output has 500 ps of external delay.
+
+The RAM wrappers build each array over 4,096 bits from the platform's fake macros when
+`MW_RAM_MACROS` is defined, as the synthesis config does: `mw_ram_1r1w` from the 1R1W
+fakeregfile tiles (128x64, 64x64 or 32x46) and `mw_ram_1rw` from the one-port fakeram7 tiles
+(256x256, 2048x39, 64x256, 128x64 or 256x32), whichever shape gives the least macro area. The
+write address picks a row of tiles, the registered read row picks the output, and the last
+column is padded. Simulation models of these macros are in `rtl/common/macros`
+(generated by `scripts/gen_macro_models.py`), and `test-common` compares a tiled RAM of each
+kind against the plain array cycle by cycle. Other builds keep the plain arrays.
+
+| Unit | Worst path start | Worst path end | Slack (ps) | Cells on path | Area (um2) |
+|---|---|---|---|---|---|
+| mw_prs | `pbf_mac_room` (input) | `u_ingress.u_ram.g_tiles.rd_row_q` | +1266 | 10 | 20,351 |
+| mw_tro | `tro_type_s3[1]` | `tro_slice_reg_s2[57]` | -8341 | 15 | 78,855 |
+| mw_csr | `u_count.count_evt_s1[44]` | `u_count.count_value[703]` | +1369 | 16 | 4,032 |
+| mw_hif | `alert_cons[3]` (input) | `m_axi_awaddr[61]` | +1227 | 16 | 1,178 |
+| mw_hcl, mw_anc, mw_mem | not finished | | | | |
+| mw_pbf, mw_ver, mw_rul | not run | | | | |
+| mw_flw, mw_vdt | not run, the flow refuses an array | | | | |
+
+mw_prs, mw_csr and mw_hif meet 2.5 ns with more than 1.2 ns to spare, and the 64-bit event
+counter increments of mw_csr are among them. mw_tro fails by 8.3 ns, but 8.2 ns of it is one
+NAND2 driving 258 loads (the stage-3 write forward into the stage-2 slice register), because
+the netlist is timed before any buffering. The timing step does not run the flow's
+`repair_design` yet, so a high-fanout net shows as a failing path. mw_hcl, mw_anc and mw_mem
+were still in ABC after 75 to 110 minutes each, when the runs were stopped, on a machine
+shared with other builds at a load of about 45 on 8 cores, and mw_pbf, mw_ver and mw_rul had
+not started. mw_flw and mw_vdt each hold an array over 4,096 bits outside the RAM wrappers
+(`stash_fp` of 8,192 bits and `egr_buf_data` of 6,144 bits), which the flow refuses, so
+they need a change of their RTL first. `doc/known_issues.rst` lists all of this.
+
+Area is the cell and macro area after synthesis. `make synth` writes the table to
+`build/syn/summary.md`, every unit's 200 worst endpoints with their slack to
+`build/syn/paths.txt`, and each unit's ten worst paths in full to
+`build/syn/<unit>/report/paths.txt`. It fails while any unit has no figures or a negative
+slack.
