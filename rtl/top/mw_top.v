@@ -523,7 +523,7 @@ module mw_top #(
       .SLOTS       (SLOTS),
       .HANDLERS    (HANDLERS),
       .PARK_ENTRIES(PARK_ENTRIES),
-      .DRAINS      (1)
+      .DRAINS      (0)
   ) u_flw (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -603,7 +603,7 @@ module mw_top #(
   // Held segments stay off until mw_flw parks the packets of draining flows
   mw_tro #(
       .SLOTS(SLOTS),
-      .HOLD (1)
+      .HOLD (0)
   ) u_tro (
       .clk           (clk),
       .rst_n         (rst_n),
