@@ -190,3 +190,7 @@ the row. Three rows survive and are proved equivalent, so no waiver is used:
 
 ``dv/mutants/equivalent.tsv`` lists these rows with their make targets, and
 ``make mutants-ci`` fails on any other row that is not killed.
+
+Row 27 (mw_hif) left the table when the mirror ring rewrote its line, and a later draw of one
+row for mw_hif added row 31 (``scripts/mutants/draw.sh --count 1 --min 1 hif``), which
+``test-hif`` kills. The table therefore still holds 30 rows.
