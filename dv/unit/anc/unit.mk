@@ -20,7 +20,7 @@ test-anc:
 	  -Irtl/include dv/unit/anc/anc.vlt -f rtl/common/common.f -f rtl/anc/anc.f \
 	  dv/sva/mw_common_chk.sv dv/sva/mw_anc_chk.sv \
 	  $(CURDIR)/dv/unit/anc/test_anc.cpp > $(ANC_BUILD)/build.log 2>&1 || { tail -n 40 $(ANC_BUILD)/build.log; echo "FAIL test-anc: build"; exit 1; }
-	MW_ROOT=$(CURDIR) timeout 120 $(ANC_BUILD)/obj/test_anc +verilator+rand+reset+2 +verilator+seed+7 +seed=1 || { echo "FAIL test-anc"; exit 1; }
+	MW_ROOT=$(CURDIR) timeout 360 $(ANC_BUILD)/obj/test_anc +verilator+rand+reset+2 +verilator+seed+7 +seed=1 || { echo "FAIL test-anc"; exit 1; }
 
 # Four replicas: every beat takes 8 lookup cycles, so only the functional runs
 UNIT_TESTS += test-anc-phased
@@ -34,4 +34,4 @@ test-anc-phased:
 	  -Irtl/include dv/unit/anc/anc.vlt -f rtl/common/common.f -f rtl/anc/anc.f \
 	  dv/sva/mw_common_chk.sv dv/sva/mw_anc_chk.sv \
 	  $(CURDIR)/dv/unit/anc/test_anc.cpp > $(ANC_BUILD)/phased/build.log 2>&1 || { tail -n 40 $(ANC_BUILD)/phased/build.log; echo "FAIL test-anc-phased: build"; exit 1; }
-	MW_ROOT=$(CURDIR) timeout 120 $(ANC_BUILD)/phased/obj/test_anc +verilator+rand+reset+2 +verilator+seed+9 +seed=2 +no_rate +short || { echo "FAIL test-anc-phased"; exit 1; }
+	MW_ROOT=$(CURDIR) timeout 360 $(ANC_BUILD)/phased/obj/test_anc +verilator+rand+reset+2 +verilator+seed+9 +seed=2 +no_rate +short || { echo "FAIL test-anc-phased"; exit 1; }

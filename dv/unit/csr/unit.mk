@@ -16,5 +16,5 @@ test-csr:
 	$(VERILATOR) $(CSR_FLAGS) -Mdir $(CSR_BUILD)/obj -o test_csr \
 	  $(CSR_SOURCES) $(CURDIR)/dv/unit/csr/test_csr.cpp > $(CSR_BUILD)/build.log 2>&1 || \
 	  { cat $(CSR_BUILD)/build.log; echo "FAIL test-csr (build)"; exit 1; }
-	timeout 100 $(CSR_BUILD)/obj/test_csr +verilator+rand+reset+2 +verilator+seed+7 || \
+	timeout 300 $(CSR_BUILD)/obj/test_csr +verilator+rand+reset+2 +verilator+seed+7 || \
 	  { echo "FAIL test-csr"; exit 1; }

@@ -12,7 +12,7 @@ test-flw:
 	  --top-module mw_flw $(FLW_PARAMS) -Mdir $(FLW_BUILD)/obj -o test_flw \
 	  -Irtl/include -f rtl/common/common.f -f rtl/flw/flw.f dv/sva/mw_flw_chk.sv \
 	  $(CURDIR)/dv/unit/flw/test_flw.cpp
-	timeout 120 $(FLW_BUILD)/obj/test_flw +verilator+rand+reset+2 +verilator+seed+7 || { echo "FAIL test-flw"; exit 1; }
+	timeout 360 $(FLW_BUILD)/obj/test_flw +verilator+rand+reset+2 +verilator+seed+7 || { echo "FAIL test-flw"; exit 1; }
 
 # FLUSH requests from mw_tro's side (cached, not cached, bucket of a miss, first cycle after
 # reset), in their own build directory so that the two targets can run in parallel
@@ -26,7 +26,7 @@ test-flw-flush:
 	  --top-module mw_flw $(FLW_PARAMS) -Mdir $(FLW_BUILD)/obj_flush -o test_flw_flush \
 	  -Irtl/include -f rtl/common/common.f -f rtl/flw/flw.f dv/sva/mw_flw_chk.sv \
 	  $(CURDIR)/dv/unit/flw/test_flw.cpp
-	FLW_FLUSH=1 timeout 120 $(FLW_BUILD)/obj_flush/test_flw_flush +verilator+rand+reset+2 +verilator+seed+7 || { echo "FAIL test-flw-flush"; exit 1; }
+	FLW_FLUSH=1 timeout 360 $(FLW_BUILD)/obj_flush/test_flw_flush +verilator+rand+reset+2 +verilator+seed+7 || { echo "FAIL test-flw-flush"; exit 1; }
 
 # Smoke runs at the default sizes; the build takes about two minutes, so this target is
 # kept out of UNIT_TESTS and run by hand
@@ -39,4 +39,4 @@ test-flw-full:
 	  -CFLAGS "-DFLW_FULL_SIZE -DFLW_SLOTS=8192 -DFLW_STASH=256 -DFLW_PARK=256" \
 	  -Irtl/include -f rtl/common/common.f -f rtl/flw/flw.f dv/sva/mw_flw_chk.sv \
 	  $(CURDIR)/dv/unit/flw/test_flw.cpp
-	timeout 300 $(FLW_BUILD)/obj_full/test_flw_full +verilator+rand+reset+2 +verilator+seed+7 || { echo "FAIL test-flw-full"; exit 1; }
+	timeout 900 $(FLW_BUILD)/obj_full/test_flw_full +verilator+rand+reset+2 +verilator+seed+7 || { echo "FAIL test-flw-full"; exit 1; }

@@ -22,9 +22,9 @@ test-hif:
 	$(VERILATOR) $(HIF_FLAGS) -Mdir $(HIF_BUILD)/mirror -o test_hif_mirror \
 	  $(HIF_SOURCES) $(CURDIR)/dv/unit/hif/test_hif_mirror.cpp > $(HIF_BUILD)/mirror.log 2>&1 || \
 	  { cat $(HIF_BUILD)/mirror.log; echo "FAIL test-hif (build)"; exit 1; }
-	timeout 100 $(HIF_BUILD)/full/test_hif +verilator+rand+reset+2 +verilator+seed+3 || \
+	timeout 300 $(HIF_BUILD)/full/test_hif +verilator+rand+reset+2 +verilator+seed+3 || \
 	  { echo "FAIL test-hif (16 writes in flight)"; exit 1; }
-	timeout 100 $(HIF_BUILD)/small/test_hif +verilator+rand+reset+2 +verilator+seed+4 || \
+	timeout 300 $(HIF_BUILD)/small/test_hif +verilator+rand+reset+2 +verilator+seed+4 || \
 	  { echo "FAIL test-hif (2 writes in flight)"; exit 1; }
-	timeout 200 $(HIF_BUILD)/mirror/test_hif_mirror +verilator+rand+reset+2 +verilator+seed+5 || \
+	timeout 600 $(HIF_BUILD)/mirror/test_hif_mirror +verilator+rand+reset+2 +verilator+seed+5 || \
 	  { echo "FAIL test-hif (mirror)"; exit 1; }

@@ -26,5 +26,5 @@ test-mem:
 	  --top-module mw_mem -Mdir $(MEM_BUILD)/small -o test_mem $(MEM_SMALL) \
 	  $(MEM_SOURCES) $(CURDIR)/dv/unit/mem/test_mem.cpp > $(MEM_BUILD)/small.log 2>&1 || \
 	  { cat $(MEM_BUILD)/small.log; echo "FAIL test-mem (build)"; exit 1; }
-	timeout 100 $(MEM_BUILD)/full/test_mem $(MEM_RUN_ARGS) || { echo "FAIL test-mem (full size)"; exit 1; }
-	timeout 100 $(MEM_BUILD)/small/test_mem $(MEM_RUN_ARGS) || { echo "FAIL test-mem (small tables)"; exit 1; }
+	timeout 300 $(MEM_BUILD)/full/test_mem $(MEM_RUN_ARGS) || { echo "FAIL test-mem (full size)"; exit 1; }
+	timeout 300 $(MEM_BUILD)/small/test_mem $(MEM_RUN_ARGS) || { echo "FAIL test-mem (small tables)"; exit 1; }

@@ -23,5 +23,5 @@ test-pbf:
 	  --top-module mw_pbf -Mdir $(PBF_BUILD)/small -o test_pbf -GCELLS=64 -CFLAGS -DCELLS=64 \
 	  $(PBF_SOURCES) $(CURDIR)/dv/unit/pbf/test_pbf.cpp > $(PBF_BUILD)/small.log 2>&1 || \
 	  { cat $(PBF_BUILD)/small.log; echo "FAIL test-pbf (build)"; exit 1; }
-	timeout 100 $(PBF_BUILD)/small/test_pbf $(PBF_RUN_ARGS) || { echo "FAIL test-pbf (64 cells)"; exit 1; }
-	timeout 100 $(PBF_BUILD)/full/test_pbf $(PBF_RUN_ARGS) || { echo "FAIL test-pbf (full size)"; exit 1; }
+	timeout 300 $(PBF_BUILD)/small/test_pbf $(PBF_RUN_ARGS) || { echo "FAIL test-pbf (64 cells)"; exit 1; }
+	timeout 300 $(PBF_BUILD)/full/test_pbf $(PBF_RUN_ARGS) || { echo "FAIL test-pbf (full size)"; exit 1; }

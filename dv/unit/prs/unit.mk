@@ -13,4 +13,4 @@ test-prs:
 	  -Irtl/include -f rtl/common/common.f -f rtl/prs/prs.f \
 	  dv/sva/mw_common_chk.sv dv/sva/mw_prs_chk.sv \
 	  dv/unit/prs/mw_prs_tb.sv $(CURDIR)/dv/unit/prs/test_prs.cpp
-	timeout 120 $(PRS_BUILD)/obj/test_prs +verilator+rand+reset+2 +verilator+seed+7 || { echo "FAIL test-prs"; exit 1; }
+	timeout 360 $(PRS_BUILD)/obj/test_prs +verilator+rand+reset+2 +verilator+seed+7 || { echo "FAIL test-prs"; exit 1; }

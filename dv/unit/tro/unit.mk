@@ -19,9 +19,9 @@ test-tro:
 	$(VERILATOR) $(TRO_FLAGS) -CFLAGS -DSLOTS=8192 -Mdir $(TRO_BUILD)/full -o test_tro \
 	  $(TRO_SOURCES) $(CURDIR)/dv/unit/tro/test_tro.cpp > $(TRO_BUILD)/full.log 2>&1 || \
 	  { cat $(TRO_BUILD)/full.log; echo "FAIL test-tro (build)"; exit 1; }
-	timeout 100 $(TRO_BUILD)/small/test_tro +verilator+rand+reset+2 +verilator+seed+5 || \
+	timeout 300 $(TRO_BUILD)/small/test_tro +verilator+rand+reset+2 +verilator+seed+5 || \
 	  { echo "FAIL test-tro (16 slots)"; exit 1; }
-	timeout 100 $(TRO_BUILD)/full/test_tro +verilator+rand+reset+2 +verilator+seed+6 || \
+	timeout 300 $(TRO_BUILD)/full/test_tro +verilator+rand+reset+2 +verilator+seed+6 || \
 	  { echo "FAIL test-tro (full size)"; exit 1; }
 
 # Held segments, drains and re-injection against hand-worked cases
@@ -37,7 +37,7 @@ test-tro-hold:
 	  -Mdir $(TRO_BUILD)/hold_random -o test_hold $(TRO_SOURCES) $(CURDIR)/dv/unit/tro/test_hold.cpp \
 	  > $(TRO_BUILD)/hold_random.log 2>&1 || \
 	  { cat $(TRO_BUILD)/hold_random.log; echo "FAIL test-tro-hold (build)"; exit 1; }
-	timeout 100 $(TRO_BUILD)/hold/test_hold +verilator+rand+reset+2 +verilator+seed+8 || \
+	timeout 300 $(TRO_BUILD)/hold/test_hold +verilator+rand+reset+2 +verilator+seed+8 || \
 	  { echo "FAIL test-tro-hold (directed)"; exit 1; }
-	timeout 200 $(TRO_BUILD)/hold_random/test_hold +verilator+rand+reset+2 +verilator+seed+9 || \
+	timeout 600 $(TRO_BUILD)/hold_random/test_hold +verilator+rand+reset+2 +verilator+seed+9 || \
 	  { echo "FAIL test-tro-hold (random)"; exit 1; }

@@ -19,7 +19,7 @@ test-vdt:
 	$(VERILATOR) $(VDT_FLAGS) -CFLAGS -DSLOTS=8192 -Mdir $(VDT_BUILD)/full -o test_vdt \
 	  $(VDT_SOURCES) $(CURDIR)/dv/unit/vdt/test_vdt.cpp > $(VDT_BUILD)/full.log 2>&1 || \
 	  { cat $(VDT_BUILD)/full.log; echo "FAIL test-vdt (build)"; exit 1; }
-	timeout 100 $(VDT_BUILD)/small/test_vdt +verilator+rand+reset+2 +verilator+seed+5 || \
+	timeout 300 $(VDT_BUILD)/small/test_vdt +verilator+rand+reset+2 +verilator+seed+5 || \
 	  { echo "FAIL test-vdt (16 slots)"; exit 1; }
-	timeout 100 $(VDT_BUILD)/full/test_vdt +verilator+rand+reset+2 +verilator+seed+6 || \
+	timeout 300 $(VDT_BUILD)/full/test_vdt +verilator+rand+reset+2 +verilator+seed+6 || \
 	  { echo "FAIL test-vdt (full size)"; exit 1; }

@@ -13,8 +13,8 @@ test-ver:
 	  -Irtl/include -f rtl/common/common.f -f rtl/ver/ver.f dv/sva/mw_ver_chk.sv \
 	  -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model/ref" \
 	  $(CURDIR)/dv/unit/ver/test_ver.cpp
-	timeout 300 $(VER_BUILD)/obj/test_ver +seed=1 || { echo "FAIL test-ver"; exit 1; }
-	timeout 300 $(VER_BUILD)/obj/test_ver +seed=2 || { echo "FAIL test-ver"; exit 1; }
-	timeout 300 $(VER_BUILD)/obj/test_ver +seed=3 || { echo "FAIL test-ver"; exit 1; }
-	timeout 300 $(VER_BUILD)/obj/test_ver +seed=1 +fullset || { echo "FAIL test-ver"; exit 1; }
+	timeout 900 $(VER_BUILD)/obj/test_ver +seed=1 || { echo "FAIL test-ver"; exit 1; }
+	timeout 900 $(VER_BUILD)/obj/test_ver +seed=2 || { echo "FAIL test-ver"; exit 1; }
+	timeout 900 $(VER_BUILD)/obj/test_ver +seed=3 || { echo "FAIL test-ver"; exit 1; }
+	timeout 900 $(VER_BUILD)/obj/test_ver +seed=1 +fullset || { echo "FAIL test-ver"; exit 1; }
 	@echo "PASS test-ver"

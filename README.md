@@ -7,7 +7,7 @@ and applies up to 32,768 header-and-content rules before each packet leaves. It 
 near 400 MHz with ASAP7 as the reference flow.
 
 ```
-              +---------------------- re-injected frames (off at top)    <------------+
+              +---------------------- re-injected frames (off at the top) <-----------+
               v                                                                        |
  s_axis -> mw_prs -> mw_hcl -> mw_flw -> mw_tro -> mw_anc -> mw_ver -> mw_rul -> mw_vdt -> m_axis
    512b       |        header    | ^     TCP       | Bloom     exact    rules     |  |   512b
@@ -24,27 +24,39 @@ The design is described in `doc/spec.rst`, and everything seen at the ports and 
 tests and `doc/known_issues.rst` what is missing or failing. `sw/include/mw_regs.h` is the
 register header for software.
 
-## Features that work in the unit tests
+## Features
+
+Each of these runs in mw_top and is exercised by a top-level test against the reference model,
+unless the line says otherwise.
 
 - Parsing of Ethernet with up to two VLAN tags, IPv4 with options, IPv6 with up to three
   extension headers, TCP and UDP, with flow key, both flow hashes and frame error checks (mw_prs).
 - 4,096 header rules in 16 groups with a pipelined interval search per field, the first 16
   matching header IDs and header-only actions (mw_hcl).
-- A context cache of 8,192 slots with 64 miss handlers, a park buffer, a two-choice DRAM flow
-  table with a stash, eviction and write-back, and the directory sweep after start (mw_flw).
+- A context cache of 8,192 slots with 64 miss handlers, a park buffer with a shared wait list,
+  admission by park credit alone, a two-choice DRAM flow table with a stash, eviction and
+  write-back, and the directory sweep after start (mw_flw).
 - TCP sequence tracking with trimming of retransmissions and fail modes for gaps (mw_tro).
   Held segments, their moves to DRAM, drains with a deferred queue, re-injection and the hold
-  timeout are built and pass `make test-tro-hold`, but are switched off at the top level.
+  timeout are built in mw_tro, and draining flows and the in-flight victim guard in mw_flw.
+  They pass `make test-tro-hold` and `make test-flw`, but mw_top keeps them off (`HOLD` and
+  `DRAINS` at 0), so at the top an out-of-order segment still takes its rule group's fail mode.
 - Scanning of 32 bytes a cycle through Bloom filters for 4-, 8- and 16-byte anchors (mw_anc),
-  exact verification against a prefix tree of fragments (mw_ver), with up to 4 pending chains a
-  flow for strings that cross segment boundaries, and rule checks against the flow's
-  matched-content set at one check a cycle (mw_rul).
+  exact verification against a prefix tree of fragments with up to 256 children a node and
+  case twins from 4 bytes (mw_ver), and up to 4 pending chains a flow, so that strings are
+  found across segment boundaries and across eviction.
+- Rule checks against the flow's matched-content set at one check a cycle, positional
+  modifiers (offset, depth, distance, within) over every occurrence, rule lists of any length,
+  and shared-content groups filtered by the flow's header matches (mw_rul).
 - Verdicts, drops with one counted reason each, egress in stream order and alert records
-  (mw_vdt), the alert ring and the mirror ring with interrupt moderation (mw_hif),
-  registers, table writes, the epoch swap and 64-bit event counters (mw_csr), the packet
-  buffer (mw_pbf) and the DRAM port (mw_mem).
+  (mw_vdt), the alert ring with interrupt moderation (mw_hif), registers, table writes, the
+  epoch swap with its drain status and interrupt, and 64-bit event counters read atomically
+  (mw_csr), the packet buffer (mw_pbf) and the DRAM port (mw_mem).
+- Mirroring of frames to a host mirror ring is built in mw_vdt and mw_hif and passes
+  `make test-vdt` and `make test-hif`. No top-level test posts mirror buffers yet.
 
-Aging is not built yet.
+Aging, stash move-back and the FLUSH lookup by flow index are not built. `doc/known_issues.rst`
+lists these and every failing test.
 
 ## Measured results
 
@@ -58,18 +70,22 @@ each make target prints them as `RESULT <name> <value> <unit>`.
 | Line rate, 1,518- and 9,000-byte frames | line rate, no backpressure | 8.14 and 1.404 Mpps, no stall | `make test-top-linerate` |
 | Verdict latency, in order, context hit, MAC at line rate | 256 cycles | 93 cycles at most | `make test-top-latency` |
 | False candidates, random payload, 16,384 strings' Bloom filters loaded | 0.08 a cycle | 0.046 a cycle | `make test-top-false` |
+| Rule checks of a content shared by 135 rules on one header rule | at most 16 | 11 (1 index read, 9 group lines, 1 full check) | `make test-top-shared135` |
+| 256-byte frames, 1M flows in DRAM, every frame a miss, DRAM 400 ns at 70% | 45.3 Mpps, no ingress backpressure | missed: 40.2 Mpps, 14,848 stall cycles in 79,676; 34 DRAM read IDs outstanding on average (peak 43); 12.0 GB/s of DRAM | `make test-top-missrate` |
+| 8,192 cached flows, every 64-byte frame completing a two-content alert rule (DR-5) | line rate, no backpressure, verdict within 256 cycles | missed: 104.0 Mpps, 21,683 stall cycles, 1,332 cycles at most | `make test-top-dr5` |
+| 64-byte frames each completing a content of 16 rules (DR-10) | none (limit of the specification, about a sixth of line rate) | 26.4 Mpps, 15.7 rule checks a frame | `make test-top-dr10` |
+| RTL table fill at load one half, 2,048 flows in 1,024 buckets (DR-3) | no table-full event | 0 table-full events, no stash entry | `make test-top-dr3` |
 | Flows at 4M filled with two choices and a 256-flow stash (C++ table run) | no table-full event | 0 table-full events, 56 stash entries | `make test-dr3` |
 | 4M flows replaced oldest first, 8M replacements, stash flows moved back (C++ table run) | no table-full event | 11,298 table-full events (0.135%), a known failure | `make test-churn` |
 | False candidates a cycle, 16,384 strings, random payload (model of the Bloom stage) | at most 0.08 | 0.048 | `make test-dr13-model` |
-| Rule checks of a content shared by 135 rules on one header rule | at most 16 | 11 (1 index read, 9 group lines, 1 full check) | `make test-top-shared135` |
-| 256-byte frames, 1M flows in DRAM, every frame a miss, DRAM 400 ns at 70% | 45.3 Mpps, no ingress backpressure | 40.2 Mpps, 14,848 stall cycles in 79,676; 34 DRAM read IDs outstanding on average (peak 43); 12.0 GB/s of DRAM | `make test-top-missrate` |
-| 8,192 cached flows, every 64-byte frame completing a two-content alert rule (DR-5) | line rate, no backpressure, verdict within 256 cycles | 104.0 Mpps, 21,683 stall cycles, 1,332 cycles at most | `make test-top-dr5` |
-| 64-byte frames each completing a content of 16 rules (DR-10) | none (limit of the specification, about a sixth of line rate) | 26.4 Mpps, 15.7 rule checks a frame | `make test-top-dr10` |
-| RTL table fill at load one half, 2,048 flows in 1,024 buckets (DR-3) | no table-full event | 0 table-full events, no stash entry | `make test-top-dr3` |
 | mw_flw back-to-back hits | one packet every 2 cycles | 2.000 cycles a packet | `make test-flw` |
 | mw_pbf writes of 64- to 73-byte frames | one frame every 2.69 cycles | 2.00 cycles a frame | `make test-pbf` |
 | mw_rul checks with 16-rule content events | one check a cycle | 0.998 checks a cycle | `make test-rul` |
 | mw_vdt egress of 1,518-byte frames | 64 bytes a cycle | 1.000 beats a cycle | `make test-vdt` |
+
+The miss-rate and DR-5 runs are outside `make test` because each takes several minutes. Their
+figures above come from one run of each on the design before pending chains, modifiers and
+shared groups were merged, with the same mw_flw.
 
 ## Build and test
 
@@ -81,7 +97,7 @@ Python 3 with scapy, and tshark. `.ci/run` installs tshark and scapy and then ru
 make lint test elab mutants-ci formal-mutants
 ```
 
-The ten top-level tests share one Verilator build of mw_top. `make test` starts that build
+The top-level tests share one Verilator build of mw_top. `make test` starts that build
 first, with every core (`TOP_JOBS`), while the unit tests build and run beside it
 (`TEST_JOBS` at a time), and the top-level tests queue behind it. `make lint`, `make elab` and
 `make formal-mutants` are single-threaded and run alongside. `make mutants-ci` starts as soon
@@ -156,7 +172,7 @@ kind against the plain array cycle by cycle. Other builds keep the plain arrays.
 | mw_hif | `alert_cons[3]` (input) | `m_axi_awaddr[61]` | +1227 | 16 | 1,178 |
 | mw_hcl, mw_anc, mw_mem | not finished | | | | |
 | mw_pbf, mw_ver, mw_rul | not run | | | | |
-| mw_flw, mw_vdt | not run, the flow refuses an array | | | | |
+| mw_flw, mw_vdt | not run since their arrays outside the RAM wrappers became registers | | | | |
 
 mw_prs, mw_csr and mw_hif meet 2.5 ns with more than 1.2 ns to spare, and the 64-bit event
 counter increments of mw_csr are among them. mw_tro fails by 8.3 ns, but 8.2 ns of it is one
@@ -165,9 +181,7 @@ the netlist is timed before any buffering. The timing step does not run the flow
 `repair_design` yet, so a high-fanout net shows as a failing path. mw_hcl, mw_anc and mw_mem
 were still in ABC after 75 to 110 minutes each, when the runs were stopped, on a machine
 shared with other builds at a load of about 45 on 8 cores, and mw_pbf, mw_ver and mw_rul had
-not started. mw_flw and mw_vdt each hold an array over 4,096 bits outside the RAM wrappers
-(`stash_fp` of 8,192 bits and `egr_buf_data` of 6,144 bits), which the flow refuses, so
-they need a change of their RTL first. `doc/known_issues.rst` lists all of this.
+not started. mw_flw and mw_vdt held an array over 4,096 bits outside the RAM wrappers, which the flow refuses, and now keep it in one register per entry, but they have not been run through the flow since. `doc/known_issues.rst` lists all of this.
 
 Area is the cell and macro area after synthesis. `make synth` writes the table to
 `build/syn/summary.md`, every unit's 200 worst endpoints with their slack to
