@@ -671,7 +671,13 @@ void add_fill(int flow_index) {
   b.slot = uint32_t(flow_index);
   b.flow = uint32_t(rnd(1 << 22));
   b.data = random_bits(1024);
-  const Bits& slice = evicted[b.slot];
+  // The slot's EVICT must have left the unit before its FILL is sent back
+  auto it = evicted.find(b.slot);
+  if (it == evicted.end()) {
+    error("fill of slot " + std::to_string(b.slot) + " without an evicted chain slice");
+    return;
+  }
+  const Bits& slice = it->second;
   for (int i = 0; i < CHAIN_W; ++i) b.data.set(CHAIN_LSB + i, 1, slice.get(i, 1));
   Expected x;
   x.rec = b;
