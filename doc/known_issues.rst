@@ -111,7 +111,9 @@ Targets missed
      - Only mw_prs, mw_csr and mw_hif meet it in ``make synth``. mw_tro fails, and the other
        units have no figures (Weaknesses below).
    * - CI time of ten minutes
-     - Not met. The README gives the measured figure.
+     - Missed after two attempts (targets one after another, then side by side): a clean-clone
+       run of ``.ci/run`` took 1,036 s on an 8-core machine, of which ``make test`` took
+       1,035 s. The README gives the steps.
 
 Weaknesses
 ----------

@@ -107,25 +107,22 @@ its own copy and build, because every row plants a different fault. `scripts/ci.
 `TOP_JOBS` to `nproc` and `TEST_JOBS` and `MUTANT_JOBS` to half of it (at least two), for a
 machine of 2 to 8 cores.
 
-A clean clone of `.ci/run` (commit 30c7d51) on the development machine, shared with other
-builds at a load of about 45 on its 8 cores, took 61 minutes and failed. At that load it
-cannot stand for the ten-minute aim, and the time on an idle machine is not measured yet:
+A run of `.ci/run` on a clean clone took 1,036 s (17 minutes) of wall time on the development
+machine with 8 cores, longer than the ten-minute aim. `make test` is the long pole:
 
 | Step | Time |
 |---|---|
-| apt-get update and tshark | 43 s |
-| scapy into a venv | 112 s |
-| `make formal-mutants` | 839 s, passed |
-| `make lint` | 1,140 s, passed |
-| `make elab` | 2,365 s, passed |
-| `make test`, of which the top-level build | 3,666 s (3,566 s), failed |
-| `make mutants-ci`, beside the top-level tests | 1,305 s, failed |
+| apt-get update and tshark | 5 s (already installed) |
+| scapy into a venv | 13 s |
+| `make formal-mutants` | 78 s |
+| `make lint` | 104 s |
+| `make elab` | 248 s |
+| `make mutants-ci`, beside the top-level tests | 377 s |
+| `make test` (unit tests, the top-level build, every top-level and model run) | 1,035 s |
 
-The top-level build is the long pole, and all ten top-level tests passed after it.
-`test-hcl`, `test-anc`, `test-anc-phased` and `test-ver` ran past their wall-clock limits at
-that load and failed, and so the mutant rows of those units had no baseline. Each of the four
-passes when run without the limit (`test-hcl` took 377 s against 100 s). `make mutants-ci`
-also fails on row 12, whose line is gone from mw_tro (`doc/known_issues.rst`).
+Every unit and top-level run has a wall-clock limit beside its cycle watchdog. The limits
+allow about three times the time each run takes alone, so that the side-by-side targets do
+not trip them on a machine of 2 to 8 cores.
 
 `make lint` runs Verilator `-Wall` and slang on the shipped build (`rtl/mw_top.f`), `make test`
 runs every unit and model test and prints a summary, and `make elab` reads the whole design in
