@@ -28,6 +28,11 @@ Unit tests
    * - ``test-model``
      - the reference model's directed cases, held segments and aging included, and its
        reassembly against tshark's stream following, with reordered traffic and held segments
+   * - ``test-model-content``
+     - the model's pending chains, positional modifiers and shared-content groups against
+       directed cases
+   * - ``test-dr13-model``
+     - false candidates a cycle of the Bloom stage with 16,384 strings (DR-13)
    * - ``test-pbf``
      - random frames with backpressure on every read client, cut-through progress, cell
        conservation, the re-injection reserve, reset in mid-traffic
@@ -36,12 +41,22 @@ Unit tests
        read credits
    * - ``test-prs``
      - parse results against the reference parser, errors, line-rate ingress, park credits
+   * - ``test-anc-phased``
+     - ``test-anc`` on a build with fewer Bloom replicas read in phases
    * - ``test-hcl``
      - 4,096 random header rules against the reference classifier (DR-12)
    * - ``test-flw``
      - hits, misses, collisions in few buckets, parking order, eviction, table full,
        directory sweep, park credits with a full park buffer and the wait list, the victim
        guard against DRAIN_PASS, drains with a reset in mid-drain
+   * - ``test-flw-flush``
+     - FLUSH requests from mw_tro's side for a cached flow, an uncached flow, a flow whose
+       bucket a miss owns, and a request in the first cycle after reset (a known failure,
+       the FLUSH lookup is not built)
+   * - ``test-flw-full``
+     - the full-size mw_flw with 9,000 flows overflowing the cache (outside ``make test``)
+   * - ``test-dr3``
+     - the C++ run of the flow-table algorithm at 4M flows, no table-full event (DR-3)
    * - ``test-churn``
      - 4M flows replaced oldest first with stash move-back, no table-full event (a known
        failure)
