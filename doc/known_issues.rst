@@ -112,8 +112,8 @@ Targets missed
        units have no figures (Weaknesses below).
    * - CI time of ten minutes
      - Missed after two attempts (targets one after another, then side by side): a clean-clone
-       run of ``.ci/run`` took 1,036 s on an 8-core machine, of which ``make test`` took
-       1,035 s. The README gives the steps.
+       run of ``.ci/run`` took 984 s on an 8-core machine, of which ``make test`` took
+       984 s. The README gives the steps of an earlier run.
 
 Weaknesses
 ----------

@@ -107,7 +107,7 @@ its own copy and build, because every row plants a different fault. `scripts/ci.
 `TOP_JOBS` to `nproc` and `TEST_JOBS` and `MUTANT_JOBS` to half of it (at least two), for a
 machine of 2 to 8 cores.
 
-A run of `.ci/run` on a clean clone took 1,036 s (17 minutes) of wall time on the development
+Two runs of `.ci/run` on clean clones took 1,036 s and 984 s (about 17 minutes) of wall time on the development
 machine with 8 cores, longer than the ten-minute aim. `make test` is the long pole:
 
 | Step | Time |
