@@ -108,7 +108,8 @@ its own copy and build, because every row plants a different fault. `scripts/ci.
 machine of 2 to 8 cores.
 
 Two runs of `.ci/run` on clean clones took 1,036 s and 984 s (about 17 minutes) of wall time on the development
-machine with 8 cores, longer than the ten-minute aim. `make test` is the long pole:
+machine with 8 cores, longer than the ten-minute aim. `make test` is the long pole (the
+steps of the first run):
 
 | Step | Time |
 |---|---|
