@@ -322,13 +322,19 @@ Its bucket is 0x48D and its way 2, whose field names cache set 0x3A. If slot
 0xEA (set 0x3A, way 2) is VALID for flow 0x1236, the record is FLUSH(slot 0xEA,
 flow 0x1236) and mw_flw sends it at the next frame boundary.
 
-Two cases end differently:
+Three cases end differently:
 
 * The second operation of step 4 finds the flow's key in a way with a handler.
   A frame of the flow missed after the FLUSH handler was allocated, and its
   handler waits for the FLUSH handler's bucket. The FLUSH handler then gives its
-  bucket back without a FILL, and the request is served again from step 1. By
-  then the other handler has sent its FILL, so the flow is found cached.
+  bucket back without a FILL, and the request is served again from step 1 by a
+  new handler, which waits for the other one. By then the other handler has sent
+  its FILL, so the flow is found cached.
+* The second operation of step 4 finds no eligible victim. The handlers whose
+  ways fill the set may be waiting for the FLUSH handler's bucket, so waiting
+  for a victim could deadlock. The FLUSH handler gives its bucket back in the
+  same way, and the request is served again from step 1. The unit test found
+  this deadlock with eight handlers in a set of four ways.
 * The way named by the flow index is not valid, so the flow is not in the table
   and holds nothing. mw_flw still answers, because mw_tro waits for the record,
   with a FLUSH record of slot 0 whose lookup status field (the field of a START)
@@ -455,7 +461,8 @@ are specified here.
        A of a stash flow). A cached flow is found by comparing the flow index
        against the slot information of the set named by its directory way. An
        uncached flow is brought in like a miss, and exactly one FLUSH record
-       answers each request.
+       answers each request. A handler whose insert hits a way or finds no
+       victim gives its bucket back, and the request starts again.
 
 Models
 ------

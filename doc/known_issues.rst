@@ -36,10 +36,6 @@ Failing tests
      - Writing the full 16,384-string and 32,768-rule tables through AXI4-Lite takes about a
        million cycles and did not finish within the test's 230 s wall-clock limit, so no verdict
        on the design is reached. No test preloads the RAM models yet.
-   * - ``test-flw-flush``
-     - The FLUSH lookup by flow index is specified (``flow_protocol.rst``, section Flush,
-       decision 18) but not built, and ``flush_ready`` stays 0, so the first request is never
-       answered.
    * - ``test-churn``
      - With 4M live flows at load one half replaced oldest first, 8M replacements, and stash
        flows moved back into a way as soon as one frees in either candidate bucket, 11,298 new
@@ -70,10 +66,21 @@ Features not built or off at the top level
        mw_tro and pass ``test-tro-hold``. Draining flows and the in-flight victim guard of
        DR-19 are built in mw_flw and pass ``test-flw``, where the testbench plays mw_tro. Both
        are off in mw_top, as above.
-   * - FLUSH lookup by flow index, eviction of a flow with held segments
-     - Specified, not built. mw_tro's hold-timeout scan waits while its flush request is
-       outstanding, so with held segments on, no flow would time out. A FLUSH of a stash flow
-       needs the cache set and bucket A in each stash entry, which are not there yet.
+   * - Slot of a FLUSH before mw_tro's DRAIN_MARK
+     - A FLUSH record is not counted in the in-flight table, and mw_tro sends no DRAIN_PASS
+       for it. When the timeout fails open, mw_tro marks the flow as draining, and between the
+       FLUSH leaving mw_flw and that mark a miss in the same set can take the flow's slot, so
+       the mark is dropped as stale and the re-injected frames find the flow not cached. This
+       is the case of decision 17 for a FLUSH, found by reasoning. It cannot happen at the top
+       today, because ``HOLD`` and ``DRAINS`` are 0 there. The fix counts a FLUSH with a slot
+       like a START and needs mw_tro to send one DRAIN_PASS for it.
+   * - FLUSH of a stash flow
+     - Built (the stash entry keeps the cache set and bucket A), but ``test-flw-flush`` picks
+       only flows with a directory way, so no test sends one.
+   * - Case coverage of ``test-flw-flush``
+     - The ``flush-slow-b`` run sends about 20 requests, and at 6 of 12 other seed offsets
+       (``FLW_SEED_OFFSET``) one of its cases is not exercised and the run fails on that check
+       alone. The fixed seed of the target exercises every case.
    * - Aging and stash move-back
      - Not built. Flows stay in the table until software sweeps the directory again with
        ``FLOW_START``.

@@ -109,8 +109,8 @@ type, a cache slot, a flow index, a tag and 1,024 bits of data.
        whole context to mw_flw, which writes it to DRAM.
    * - FLUSH
      - mw_flw
-     - A hold timeout or aging action for slot S (not built yet, and passed unchanged by
-       mw_tro).
+     - The answer to mw_tro's hold-timeout request for the flow in slot S. A flow outside the
+       table is answered with slot 0 and lookup status ``FLW_NONE``, which every unit ignores.
 
 The stream is packet-serial. After a START comes nothing but that packet's side-lane beats
 until its END, and tokens travel only between packets. Because FILL and EVICT travel in the

@@ -51,8 +51,7 @@ Unit tests
        guard against DRAIN_PASS, drains with a reset in mid-drain
    * - ``test-flw-flush``
      - FLUSH requests from mw_tro's side for a cached flow, an uncached flow, a flow whose
-       bucket a miss owns, and a request in the first cycle after reset (a known failure,
-       the FLUSH lookup is not built)
+       bucket a miss owns, and a request in the first cycle after reset
    * - ``test-flw-full``
      - the full-size mw_flw with 9,000 flows overflowing the cache (outside ``make test``)
    * - ``test-dr3``

@@ -9,7 +9,7 @@ Later packets of that flow park behind it in arrival order. The flow table itsel
 (bucket directory, contexts, matched-content sets and the overflow stash), and the handlers
 read and write it through mw_mem.
 
-The unit has nine modules:
+The unit has ten modules:
 
 .. list-table::
    :header-rows: 1
@@ -35,6 +35,8 @@ The unit has nine modules:
      - Directory sweep, write-backs, pending evictions and the write channel
    * - ``mw_flw_park``
      - Park buffer, with one list per handler and the wait list
+   * - ``mw_flw_flush``
+     - The FLUSH request in service and its handler's pipeline operations
 
 Lookup pipeline
 ---------------
@@ -189,8 +191,8 @@ Relation to the flow-cache protocol
 -----------------------------------
 
 The handlers, waits, bucket release, write-back wait, credits, wait list, in-flight count,
-drains, sweep and stream rules follow ``flow_protocol.rst`` (decisions 1 to 10, 12 to 14, 16
-and 17). Three points differ in form:
+drains, sweep, stream and FLUSH rules follow ``flow_protocol.rst`` (decisions 1 to 10, 12
+to 14 and 16 to 18). Three points differ in form:
 
 * The victim is chosen at the lookup that allocates the handler, before WAIT rather than in
   DIR to RDY, because the tag written then (key and handler) is how later frames of the flow
@@ -262,8 +264,8 @@ On-chip tables
      - four ways of valid, key (297), handler (6), handler generation (4), then the LRU
        order (6 bits, one per pair of ways)
    * - Slot information
-     - 8,192 x 49
-     - flow index, epoch, tick, static beat changed
+     - 4 x 2,048 x 50
+     - flow index, epoch, tick, static beat changed, filled by a FLUSH
    * - Park buffer
      - 256 x 1,037, 256 x 64, 256 x 8
      - START record and slot, END fields of mw_prs (bits 63:0), next entry
@@ -271,8 +273,8 @@ On-chip tables
      - 64 x 297, 2 x 64 x 512, 128 x 177
      - key, context beats, directory lines
    * - Stash
-     - 256 x 33 flops
-     - valid and fingerprint
+     - 256 x 66 flops
+     - valid, fingerprint, cache set and bucket A
 
 Initialization
 --------------
@@ -334,39 +336,52 @@ Flush
 -----
 
 A FLUSH request from mw_tro is served as ``flow_protocol.rst`` describes (section Flush and
-decision 18). In this unit the request takes a free handler at the pipeline entry, with bucket
-A and bucket B both set to the flow index divided by four, and ``flush_ready`` stays low while
-a request is in service, so that one request at a time is accepted. The handler keeps a flush
-flag and the requested flow index and kind. Its work maps onto the unit as follows:
+decision 18). ``mw_flw_flush`` holds the one request in service, from the cycle
+``flush_ready`` takes it until its FLUSH record leaves on ``dn_*``. The request takes a free
+handler in a cycle in which the lookup allocates none, with bucket A and bucket B both set to
+the flow index divided by four, or to bucket A of the stash entry for a stash flow. The
+handler waits for the older handlers on that bucket like a miss and then works as follows:
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 74
+   :widths: 22 78
 
    * - Step
-     - Where
+     - Work
    * - Directory line
-     - ``mw_flw_miss`` issues one read of the bucket, and ``mw_flw_dir`` takes the cache set
-       from the field of way ``flow % 4``.
-   * - Cached flow
-     - A FLUSH operation enters the pipeline between packets with the set. The slot
-       information is split into four RAMs of 2,048 x 49 by way, so stage 2 reads the flow
-       index of all four ways of the set in one access and stage 3 compares them with the
-       request. A matching way that is valid and has no handler before its FILL sends the
-       FLUSH record from stage 3 (type ``REC_FLUSH``, slot, flow index, ``FL_KIND`` in the
-       data field).
-   * - Uncached flow
-     - The handler reads the context (``PH_CTX_REQ`` with the write-back wait), and a second
-       operation looks up the key as a START would and takes a victim. The FILL and then the
-       FLUSH record leave from ``mw_flw_fill``, and the handler is freed.
-   * - Stash flow
-     - Each stash entry grows from 33 to 65 flops (cache set and bucket A), and the handler
-       takes the set from the entry instead of a directory read.
+     - One read of the bucket. Way ``flow % 4`` gives the cache set. A stash flow takes the
+       set from its stash entry and skips the read.
+   * - Find
+     - Operation ``OP_FLUSH_FIND`` enters the pipeline between packets with the set. The slot
+       information is kept in four RAMs of 2,048 x 50, one per way, so stage 2 reads the
+       flow index of all four ways at once, and stage 3 compares them with the request. A
+       way is compared when it is valid and has no handler that is still before its FILL.
+       On a match the FLUSH record leaves from stage 3 and the handler is freed.
+   * - Context
+     - Otherwise the handler reads the context (``PH_CTX_REQ``, with the write-back wait)
+       and the set lines, and keeps the key of the static beat.
+   * - Insert
+     - Operation ``OP_FLUSH_INSERT`` looks the key up in the set and takes a victim as a miss
+       would, writing the key and the flush handler into the way. The handler then sends the
+       FILL (tag = handler), and the FLUSH record follows it from the same register, so
+       nothing enters the stream between the two. Frames of the flow that arrive after the
+       insert park on the handler and leave after the FLUSH.
+   * - Give back
+     - An insert whose key hits a way (a newer miss of the flow has its handler there) or
+       that finds no victim gives the bucket back without a FILL, and the request takes a
+       new handler. That handler waits behind the handlers that hold the bucket, so the flow
+       is found cached at the next find. Without this an insert could wait for a victim in a
+       set whose handlers all wait for its bucket.
+   * - No flow
+     - A directory way that is not valid, a stash flow without a stash entry, or a DRAM
+       error answers with a FLUSH record of slot 0 and ``FLW_NONE`` in ``ST_FLW_STAT``.
 
-A flow index whose directory way is empty is answered with slot 0 and ``FLW_NONE`` in
-``ST_FLW_STAT`` of the record's data. Each operation takes one pipeline slot between packets, like a drain operation, so a FLUSH
-costs lookups at most two slots. The operation code then needs a fourth bit, because all
-eight 3-bit codes are in use.
+The FLUSH record carries the kind in ``FL_KIND`` and ``FLW_HIT`` or ``FLW_NONE`` in
+``ST_FLW_STAT``. Each operation takes one pipeline slot between packets, like a drain
+operation. A slot filled by a FLUSH is marked fresh in its slot information, so the first
+START that hits it leaves with ``FLW_FILLED``, and that packet's END clears the mark. A way
+whose handler generation has wrapped is told apart from a way before its FILL by the
+handler's slot, which names another slot.
 
 Limits and parameters
 ---------------------
@@ -382,9 +397,6 @@ Not built yet
 -------------
 
 * Aging, stash move-back and the eviction of a flow with held segments.
-* FLUSH by flow index, as described in `Flush`_. ``flush_ready`` is held low, so mw_tro's
-  hold-timeout requests are never taken. ``make test-flw-flush`` sends FLUSH requests and
-  fails until it is built.
 * A re-injected frame whose flow is not cached is looked up like a MAC frame. The protocol
   says this never happens, and no check asserts it yet.
 
@@ -431,7 +443,7 @@ one from the first cycle after reset. It expects exactly one FLUSH record per re
 packets, with the flow's slot as the testbench's slot model holds it (slot 0 and ``FLW_NONE``
 for a flow outside the table), and fails a run in which a case was not exercised. The checker
 asserts that a request is taken only after ``init_done`` and while none is in service, and
-that every FLUSH record answers the request in service with its flow index. Until FLUSH is
-built the target fails, because the first request is never taken. ``make test-flw-full`` runs smoke cases at the default sizes,
+that every FLUSH record answers the request in service with its flow index. The target
+passes, with 71 requests in the ``flush`` run and 20 in ``flush-slow-b``. ``make test-flw-full`` runs smoke cases at the default sizes,
 including 9,000 flows that overflow the cache. Its build takes about two minutes, so it is
 not part of ``UNIT_TESTS``.

@@ -452,7 +452,7 @@ bind mw_flw mw_flw_chk #(
     .park_credit   (park_credit),
     .wait_join     (s2_advance && s2_wait_join),
     .retry_stay    (retry_done && s2_retry_stay),
-    .park_short    (s2_valid && s2_op == 3'd0 && s2_park && !park_free_valid),
+    .park_short    (s2_valid && s2_op == 4'd0 && s2_park && !park_free_valid),
     .pass_unknown  (inflight_pass_unknown),
     .drain_push    (drain_push),
     .drain_room    (drain_room),

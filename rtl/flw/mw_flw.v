@@ -227,6 +227,9 @@ module mw_flw (
   wire [EPOCH_W-1:0] fill_epoch;
   wire [CX_TICK_W-1:0] fill_tick;
   wire fill_new;
+  wire fill_flush;
+  wire fill_none;
+  wire fill_last;
   wire pev_room;
   wire sweep_done;
   wire event_new;
@@ -255,6 +258,60 @@ module mw_flw (
   wire clear_done;
   wire running = clear_done && park_init_done && sweep_done;
   assign init_done = running;
+
+  // ---------------------------------------------------------------------------
+  // FLUSH requests
+  wire [IX_W-1:0] flush_request_flow;
+  wire [FL_KIND_W-1:0] flush_request_kind;
+  wire flush_alloc_req;
+  wire flush_alloc_take;
+  wire flush_retry;
+  wire flush_op_valid;
+  wire flush_op_ready;
+  wire flush_op_insert;
+  wire [H_W-1:0] flush_op_handler;
+  wire [SET_W-1:0] flush_op_set;
+  wire [KEY_W-1:0] flush_key;
+  wire flush_find_valid;
+  wire flush_find_found;
+  wire flush_insert_valid;
+  wire flush_insert_take;
+  wire flush_record_sent;
+  wire take_flush;
+  wire flush_op_take;
+
+  mw_flw_flush u_flush (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .running     (running),
+      .flush_valid (flush_valid),
+      .flush_ready (flush_ready),
+      .flush_flow  (flush_flow),
+      .flush_kind  (flush_kind),
+      .request_flow(flush_request_flow),
+      .request_kind(flush_request_kind),
+      .alloc_req   (flush_alloc_req),
+      .alloc_take  (flush_alloc_take),
+      .retry       (flush_retry),
+      .op_valid    (flush_op_valid),
+      .op_ready    (flush_op_ready),
+      .op_take     (flush_op_take),
+      .op_done     (flush_find_valid || flush_insert_valid),
+      .record_sent (flush_record_sent)
+  );
+
+  // FLUSH records: the kind, and lookup status NONE for a flow outside the table
+  reg [REC_DATA_W-1:0] flush_found_data;
+  reg [REC_DATA_W-1:0] flush_fill_data;
+  always @* begin
+    flush_found_data = {REC_DATA_W{1'b0}};
+    flush_found_data[FL_KIND_LSB+:FL_KIND_W] = flush_request_kind;
+    flush_found_data[ST_FLW_STAT_LSB+:ST_FLW_STAT_W] = FLW_HIT;
+    flush_fill_data = flush_found_data;
+    if (fill_none) begin
+      flush_fill_data[ST_FLW_STAT_LSB+:ST_FLW_STAT_W] = FLW_NONE;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Pipeline entry: upstream records, replayed records and invalidations. Switching only
@@ -348,11 +405,13 @@ module mw_flw (
   wire boundary = !up_open && !replay_open;
   wire take_inv = running && boundary && inv_any;
   wire take_drain = running && boundary && !inv_any && drain_ready;
-  wire take_replay = running && (replay_open || (boundary && !inv_any && !drain_ready)) &&
-      replay_valid;
-  wire take_up = running && (up_open || (boundary && !inv_any && !drain_ready && !replay_valid));
-  wire in_valid = take_inv || take_drain || take_replay || (take_up && up_valid);
+  assign take_flush = running && boundary && !inv_any && !drain_ready && flush_op_ready;
+  wire boundary_free = boundary && !inv_any && !drain_ready && !flush_op_ready;
+  wire take_replay = running && (replay_open || boundary_free) && replay_valid;
+  wire take_up = running && (up_open || (boundary_free && !replay_valid));
+  wire in_valid = take_inv || take_drain || take_flush || take_replay || (take_up && up_valid);
   wire accept = in_valid && s1_room;
+  assign flush_op_take = accept && take_flush;
   assign up_ready = take_up && s1_room;
   wire replay_ready = take_replay && s1_room;
 
@@ -374,13 +433,23 @@ module mw_flw (
     end
   end
 
-  reg [2:0] in_op;
+  reg [OP_W-1:0] in_op;
   reg [REC_DATA_W-1:0] in_data;
   reg [REC_SLOT_W-1:0] in_slot;
   reg [H_W-1:0] in_handler;
   reg [ST_FLW_STAT_W-1:0] in_status;
   reg in_has_slot;
   reg in_new;
+
+  // Zero extension of the flush set to a slot number, upper bits unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [REC_SLOT_W+SET_W+1:0] flush_slot_wide = {{REC_SLOT_W{1'b0}}, flush_op_set, 2'b00};
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [REC_DATA_W-1:0] flush_op_data;
+  always @* begin
+    flush_op_data = {REC_DATA_W{1'b0}};
+    flush_op_data[ST_KEY_LSB+:KEY_W] = flush_key;
+  end
 
   always @* begin
     in_op = OP_START;
@@ -399,6 +468,11 @@ module mw_flw (
       in_data = {REC_DATA_W{1'b0}};
       in_slot = drain_head[REC_SLOT_W-1:0];
       in_new  = drain_head[REC_SLOT_W];
+    end else if (take_flush) begin
+      in_op = flush_op_insert ? OP_FLUSH_INSERT : OP_FLUSH_FIND;
+      in_data = flush_op_data;
+      in_slot = flush_slot_wide[REC_SLOT_W-1:0];
+      in_handler = flush_op_handler;
     end else if (take_replay && replay_wait) begin
       in_op   = replay_end ? OP_RETRY_END : OP_RETRY_START;
       in_data = replay_data;
@@ -412,7 +486,8 @@ module mw_flw (
   end
 
   wire in_flow_packet = (in_data[ST_PSTAT_LSB+:ST_PSTAT_W] == PSTAT_OK) && in_data[ST_FLOWPKT_LSB];
-  wire in_by_slot = (in_op == OP_INVALIDATE) || (in_op == OP_DRAIN);
+  wire in_by_slot = (in_op == OP_INVALIDATE) || (in_op == OP_DRAIN) || (in_op == OP_FLUSH_FIND) ||
+      (in_op == OP_FLUSH_INSERT);
   wire in_set_read = (((in_op == OP_START) || (in_op == OP_RETRY_START)) && in_flow_packet) ||
       in_by_slot;
   wire [SET_W-1:0] in_set = in_by_slot ? in_slot[2+:SET_W] :
@@ -438,7 +513,7 @@ module mw_flw (
   // Stages 1 and 2
   wire s2_valid;
   wire s2_advance;
-  wire [2:0] s2_op;
+  wire [OP_W-1:0] s2_op;
   wire [REC_DATA_W-1:0] s2_data;
   wire [REC_SLOT_W-1:0] s2_slot;
   wire [H_W-1:0] s2_handler;
@@ -460,6 +535,8 @@ module mw_flw (
   wire victim_evict;
   wire [KEY_W-1:0] victim_key;
   wire [SI_W-1:0] si_rd_data;
+  wire [4*SI_W-1:0] si_way_data;
+  wire [3:0] s2_flush_ways;
   wire cur_parked;
   wire [P_W-1:0] cur_entry;
   wire [REC_SLOT_W-1:0] cur_slot;
@@ -517,6 +594,9 @@ module mw_flw (
       .victim_evict(victim_evict),
       .victim_key(victim_key),
       .si_rd_data(si_rd_data),
+      .si_way_data(si_way_data),
+      .s2_flush_ways(s2_flush_ways),
+      .flush_insert_take(flush_insert_take),
       .cur_parked(cur_parked),
       .cur_entry(cur_entry),
       .cur_slot(cur_slot),
@@ -545,13 +625,15 @@ module mw_flw (
       .pev_room(pev_room),
       .park_free_valid(park_free_valid),
       .park_free_entry(park_free_entry),
-      .fill_pick(fill_pick),
-      .fill_take(fill_take),
+      .fill_pick(fill_pick && !fill_flush),
+      .fill_take(fill_take && !fill_flush),
       .fill_slot(fill_slot),
       .fill_flow(fill_flow),
       .fill_epoch(fill_epoch),
       .fill_tick(fill_tick),
       .fill_new(fill_new),
+      .fill_fresh(!fill_last),
+      .handler_slot(handler_slot),
       .buckets_log2(buckets_log2),
       .tick(tick)
   );
@@ -564,7 +646,7 @@ module mw_flw (
       if (accept && take_replay && (in_op == OP_REPLAY_START) && replay_own) begin
         handler_first[replay_handler] <= 1'b0;
       end
-      if (alloc_valid) begin
+      if (alloc_valid || flush_alloc_take) begin
         handler_first[handler_free_index] <= 1'b1;
       end
       if (drain_decided && drain_alloc) begin
@@ -612,7 +694,7 @@ module mw_flw (
   // ---------------------------------------------------------------------------
   // Stage 3: record out, park write, EVICT of the victim
   reg s3_valid;
-  reg [2:0] s3_op;
+  reg [OP_W-1:0] s3_op;
   reg [REC_DATA_W-1:0] s3_data;
   reg [REC_SLOT_W-1:0] s3_slot;
   reg [H_W-1:0] s3_handler;
@@ -625,12 +707,40 @@ module mw_flw (
   reg s3_wait;
   reg [IX_W-1:0] cur_flow;
   reg [KEY_W-1:0] s3_victim_key;
+  reg [3:0] s3_flush_ways;
   wire out_room;
 
   wire s3_end = (s3_op == OP_END) || (s3_op == OP_REPLAY_END) || (s3_op == OP_RETRY_END);
   wire s3_start = (s3_op == OP_START) || (s3_op == OP_REPLAY_START) || (s3_op == OP_RETRY_START);
   wire s3_end_parked = s3_end && cur_parked;
-  wire s3_out = s3_valid && ((s3_start && (!s3_park || s3_evict)) || (s3_end && !cur_parked));
+
+  // A FLUSH find matches the requested flow index against the ways that hold their flow,
+  // and a FLUSH insert that reaches this stage always sends its victim's EVICT
+  wire s3_flush_find = (s3_op == OP_FLUSH_FIND);
+  wire s3_flush_insert = (s3_op == OP_FLUSH_INSERT);
+  wire s3_victim = (s3_start && s3_park) || s3_flush_insert;
+  reg [3:0] flush_match;
+  integer i8;
+  always @* begin
+    for (i8 = 0; i8 < 4; i8 = i8 + 1) begin
+      flush_match[i8] = s3_flush_ways[i8] &&
+          (si_way_data[i8*SI_W+SI_FLOW+:IX_W] == flush_request_flow);
+    end
+  end
+  wire flush_found;
+  wire [1:0] flush_way;
+
+  mw_ffs #(
+      .N    (4),
+      .IDX_W(2)
+  ) u_flush_ffs (
+      .vec  (flush_match),
+      .found(flush_found),
+      .index(flush_way)
+  );
+
+  wire s3_out = s3_valid && ((s3_start && (!s3_park || s3_evict)) || (s3_end && !cur_parked) ||
+                             (s3_flush_find && flush_found) || s3_flush_insert);
   wire s3_slot_flow = s3_has_slot && (s3_status != FLW_NONE);
 
   // A START that leaves with a slot is counted in flight, and waits for a table entry
@@ -652,15 +762,18 @@ module mw_flw (
       s3_entry <= {P_W{1'b0}};
       s3_wait <= 1'b0;
       s3_evict <= 1'b0;
+      s3_flush_ways <= 4'd0;
     end else begin
       if (s2_advance) begin
-        s3_valid <= (s2_op != OP_INVALIDATE) && (s2_op != OP_DRAIN) && !s2_retry_stay;
+        s3_valid <= (s2_op != OP_INVALIDATE) && (s2_op != OP_DRAIN) && !s2_retry_stay &&
+            ((s2_op != OP_FLUSH_INSERT) || (flush_insert_take && victim_evict));
         s3_wait <= s2_wait_join;
         s3_op <= s2_op;
         s3_park <= s2_park;
         s3_entry <= s2_entry;
         s3_handler <= s2_park ? s2_park_handler : s2_handler;
-        s3_evict <= s2_miss && victim_evict;
+        s3_evict <= (s2_miss || flush_insert_take) && victim_evict;
+        s3_flush_ways <= s2_flush_ways;
         if (s2_op == OP_REPLAY_START) begin
           s3_slot <= s2_slot;
           s3_status <= s2_status;
@@ -696,12 +809,14 @@ module mw_flw (
   // Output record
   wire [EPOCH_W-1:0] s3_packet_epoch = s3_data[ST_EPOCH_LSB+:EPOCH_W];
   wire s3_epoch_change = s3_has_slot && (si_rd_data[SI_EPOCH+:EPOCH_W] != s3_packet_epoch);
+  wire s3_fresh = (s3_op != OP_REPLAY_START) && s3_has_slot && (s3_status == FLW_HIT) &&
+      si_rd_data[SI_FRESH];
   reg [REC_DATA_W-1:0] s3_start_data;
   reg [REC_DATA_W-1:0] s3_evict_data;
 
   always @* begin
     s3_start_data = s3_data;
-    s3_start_data[ST_FLW_STAT_LSB+:ST_FLW_STAT_W] = s3_status;
+    s3_start_data[ST_FLW_STAT_LSB+:ST_FLW_STAT_W] = s3_fresh ? FLW_FILLED : s3_status;
     s3_start_data[ST_NEWFLOW_LSB] = s3_new;
     s3_start_data[ST_EPOCH_CHG_LSB] = s3_epoch_change;
     s3_evict_data = {REC_DATA_W{1'b0}};
@@ -721,7 +836,12 @@ module mw_flw (
       out_slot = cur_has_slot ? cur_slot : {REC_SLOT_W{1'b0}};
       out_flow = cur_flow;
       out_data = s3_data;
-    end else if (s3_park) begin
+    end else if (s3_flush_find) begin
+      out_type = REC_FLUSH;
+      out_slot = {s3_slot[REC_SLOT_W-1:2], flush_way};
+      out_flow = flush_request_flow;
+      out_data = flush_found_data;
+    end else if (s3_victim) begin
       out_type = REC_EVICT;
       out_slot = s3_slot;
       out_flow = si_rd_data[SI_FLOW+:IX_W];
@@ -742,7 +862,7 @@ module mw_flw (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] out_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire out_is_evict = s3_start && s3_park;
+  wire out_is_evict = s3_victim;
 
   mw_fifo #(
       .WIDTH(OUT_W),
@@ -804,30 +924,36 @@ module mw_flw (
   // Park writes and the victim's pending eviction
   wire append_valid = s3_advance && s3_start && s3_park;
   wire end_valid = s3_advance && s3_end_parked;
-  wire pev_alloc_valid = s3_advance && s3_start && s3_park && s3_evict;
+  wire pev_alloc_valid = s3_advance && s3_victim && s3_evict;
+
+  // Results of the FLUSH operations
+  assign flush_find_valid   = s3_advance && s3_flush_find;
+  assign flush_find_found   = flush_found;
+  assign flush_insert_valid = s2_advance && (s2_op == OP_FLUSH_INSERT);
 
   // ---------------------------------------------------------------------------
   // Output: FILL tokens go only between packets
   // A record offered and not taken is offered again, so the choice is held
-  reg  dn_open;
-  reg  dn_hold_out;
+  reg dn_open;
+  reg dn_hold_out;
   assign fill_pick = !dn_open && !dn_hold_out && fill_valid;
   assign fill_take = fill_pick && dn_ready;
   assign fill_ready = fill_take;
   assign out_pop = !fill_pick && dn_ready;
 
   assign dn_valid = fill_pick || out_valid;
-  assign dn_type = fill_pick ? REC_FILL : head_type;
+  assign dn_type = fill_pick ? (fill_flush ? REC_FLUSH : REC_FILL) : head_type;
   assign dn_slot = fill_pick ? fill_slot : head_slot;
   assign dn_flow = fill_pick ? fill_flow : head_flow;
   // Zero extension of the handler number, upper bits unused
   /* verilator lint_off UNUSEDSIGNAL */
   wire [REC_TAG_W+H_W-1:0] fill_tag_wide = {{REC_TAG_W{1'b0}}, fill_handler};
   /* verilator lint_on UNUSEDSIGNAL */
-  assign dn_tag  = fill_pick ? fill_tag_wide[REC_TAG_W-1:0] : {REC_TAG_W{1'b0}};
-  assign dn_data = fill_pick ? fill_data : head_data;
+  assign dn_tag  = (fill_pick && !fill_flush) ? fill_tag_wide[REC_TAG_W-1:0] : {REC_TAG_W{1'b0}};
+  assign dn_data = !fill_pick ? head_data : fill_flush ? flush_fill_data : fill_data;
 
   wire dn_fire = dn_valid && dn_ready;
+  assign flush_record_sent = dn_fire && (dn_type == REC_FLUSH);
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dn_hold_out <= 1'b0;
@@ -894,6 +1020,21 @@ module mw_flw (
       .alloc_epoch        (s2_data[ST_EPOCH_LSB+:EPOCH_W]),
       .alloc_key          (s2_data[ST_KEY_LSB+:KEY_W]),
       .alloc_slot_ready   (!victim_evict),
+      .flush_alloc_req    (flush_alloc_req),
+      .flush_alloc_flow   (flush_request_flow),
+      .flush_alloc_take   (flush_alloc_take),
+      .flush_op_valid     (flush_op_valid),
+      .flush_op_insert    (flush_op_insert),
+      .flush_op_handler   (flush_op_handler),
+      .flush_op_set       (flush_op_set),
+      .flush_key          (flush_key),
+      .flush_find_valid   (flush_find_valid),
+      .flush_find_found   (flush_find_found),
+      .flush_insert_valid (flush_insert_valid),
+      .flush_insert_take  (flush_insert_take),
+      .flush_insert_slot  (s2_lookup_slot),
+      .flush_insert_ready (!victim_evict),
+      .flush_retry        (flush_retry),
       .drain_alloc_valid  (drain_decided && drain_alloc),
       .drain_hold_valid   (drain_decided && drain_hold),
       .drain_release_valid(drain_decided && drain_release),
@@ -922,6 +1063,9 @@ module mw_flw (
       .fill_epoch         (fill_epoch),
       .fill_tick          (fill_tick),
       .fill_new           (fill_new),
+      .fill_flush         (fill_flush),
+      .fill_none          (fill_none),
+      .fill_last          (fill_last),
       .inv_done_valid     (inv_done_valid),
       .inv_done_handler   (s2_handler),
       .release_valid      (release_valid),
@@ -1045,16 +1189,13 @@ module mw_flw (
   end
   assign evt = event_reg;
 
-  // Aging, draining flows and flushes are not built yet, and mw_hcl sends slot,
-  // flow and tag as zero, so these inputs have no reader. Without DRAINS the decision
-  // channel has none either. The park free count and the unknown-PASS flag are read by the
-  // bound checker only.
+  // Aging is not built yet, and mw_hcl sends slot, flow and tag as zero, so these inputs
+  // have no reader. Without DRAINS the decision channel has none either. The park free
+  // count and the unknown-PASS flag are read by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs = &{1'b0, park_free_count, inflight_pass_unknown, inflight_take, drain_room,
                          drain_stale, up_slot, up_flow, up_tag, ev_slot, drain_valid, drain_kind, drain_slot,
-                         drain_flow, flush_valid, flush_flow, flush_kind,
-                         idle_timeout, close_timeout, aging_rate};
+                         drain_flow, idle_timeout, close_timeout, aging_rate};
   /* verilator lint_on UNUSEDSIGNAL */
-  assign flush_ready = 1'b0;
 
 endmodule

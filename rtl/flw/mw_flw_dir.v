@@ -1,8 +1,8 @@
 // Directory lines and overflow stash of the miss handlers
 //
 // We keep the directory lines that each handler has read, build the line of an inserted flow
-// and issue its directory write. The stash keeps a valid bit and a fingerprint per entry on
-// chip. A stash search takes three cycles (fingerprint registered, compare of all entries,
+// and issue its directory write. The stash keeps a valid bit, a fingerprint, the cache set and
+// bucket A per entry on chip, the last two for a FLUSH by flow index. A stash search takes three cycles (fingerprint registered, compare of all entries,
 // then the first match), so the wide compare has a cycle of its own.
 module mw_flw_dir (
     clk,
@@ -19,6 +19,10 @@ module mw_flw_dir (
     stash_free_any,
     stash_free_flow,
     table_size,
+    entry_index,
+    entry_valid,
+    entry_set,
+    entry_bucket,
     line_valid,
     line_handler,
     line_second,
@@ -75,6 +79,12 @@ module mw_flw_dir (
   output wire [IX_W-1:0] stash_free_flow;
   output wire [IX_W:0] table_size;
 
+  // Stash entry of a flow index
+  input wire [S_W-1:0] entry_index;
+  output wire entry_valid;
+  output wire [SET_W-1:0] entry_set;
+  output wire [BKT_W-1:0] entry_bucket;
+
   // Directory lines read by the handlers
   input wire line_valid;
   input wire [H_W-1:0] line_handler;
@@ -107,6 +117,8 @@ module mw_flw_dir (
   // Every entry is compared each cycle, so the fingerprints are flops, not a memory
   reg [S-1:0] stash_valid;
   reg [S*FP_W-1:0] stash_fp;
+  reg [SET_W-1:0] stash_set[0:S-1];
+  reg [BKT_W-1:0] stash_bucket[0:S-1];
   wire [4:0] bucket_bits = (buckets_log2 > BKT_MAX) ? BKT_MAX : buckets_log2;
   assign table_size = {{IX_W{1'b0}}, 1'b1} << (bucket_bits + 5'd2);
 
@@ -194,8 +206,14 @@ module mw_flw_dir (
   always @(posedge clk) begin
     if (stash_take) begin
       stash_fp[free_entry*FP_W+:FP_W] <= insert_fingerprint;
+      stash_set[free_entry] <= insert_set;
+      stash_bucket[free_entry] <= insert_bucket_a;
     end
   end
+
+  assign entry_valid  = stash_valid[entry_index];
+  assign entry_set    = stash_set[entry_index];
+  assign entry_bucket = stash_bucket[entry_index];
 
   // ---------------------------------------------------------------------------
   // Directory lines, two per handler

@@ -1,4 +1,8 @@
-// Context beats of the miss handlers and the FILL token
+// Context beats of the miss handlers, the FILL token and the FLUSH token of a flush handler
+//
+// A flush handler that brought its flow in sends a FLUSH right behind its FILL, from the same
+// register, so nothing of the flow can enter the stream between the two. A flush handler that
+// found no flow sends the FLUSH alone, with slot 0.
 module mw_flw_fill (
     clk,
     rst_n,
@@ -12,6 +16,8 @@ module mw_flw_fill (
     read_flow,
     read_epoch,
     read_found,
+    read_flush,
+    read_none,
     key_data,
     tick,
     fill_loading,
@@ -24,7 +30,10 @@ module mw_flw_fill (
     fill_epoch,
     fill_tick,
     fill_new,
-    fill_has_set
+    fill_has_set,
+    fill_flush,
+    fill_none,
+    fill_last
 );
   parameter integer HANDLERS = 64;
 
@@ -51,6 +60,8 @@ module mw_flw_fill (
   input wire [IX_W-1:0] read_flow;
   input wire [EPOCH_W-1:0] read_epoch;
   input wire read_found;
+  input wire read_flush;
+  input wire read_none;
   input wire [KEY_W-1:0] key_data;
   input wire [15:0] tick;
 
@@ -66,6 +77,9 @@ module mw_flw_fill (
   output reg [CX_TICK_W-1:0] fill_tick;
   output reg fill_new;
   output reg fill_has_set;
+  output reg fill_flush;
+  output reg fill_none;
+  output wire fill_last;
 
   // Context beats
   wire [CTX_BEAT_W-1:0] ctx_static_data;
@@ -105,6 +119,9 @@ module mw_flw_fill (
   reg [IX_W-1:0] load_flow;
   reg [EPOCH_W-1:0] load_epoch;
   reg load_found;
+  reg load_flush;
+  reg load_none;
+  reg flush_next;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -122,6 +139,8 @@ module mw_flw_fill (
       load_flow  <= read_flow;
       load_epoch <= read_epoch;
       load_found <= read_found;
+      load_flush <= read_flush;
+      load_none  <= read_none;
     end
   end
 
@@ -148,13 +167,21 @@ module mw_flw_fill (
       fill_tick <= {CX_TICK_W{1'b0}};
       fill_new <= 1'b0;
       fill_has_set <= 1'b0;
+      fill_flush <= 1'b0;
+      fill_none <= 1'b0;
+      flush_next <= 1'b0;
     end else begin
       if (fill_valid && fill_ready) begin
-        fill_valid <= 1'b0;
+        fill_valid <= !fill_last;
+        fill_flush <= 1'b1;
+        flush_next <= 1'b0;
       end
       if (fill_loading) begin
         fill_valid <= 1'b1;
-        fill_slot <= load_slot;
+        fill_flush <= load_none;
+        fill_none <= load_none;
+        flush_next <= load_flush && !load_none;
+        fill_slot <= load_none ? {REC_SLOT_W{1'b0}} : load_slot;
         fill_flow <= load_flow;
         fill_handler <= load_handler;
         fill_new <= !load_found;
@@ -165,6 +192,8 @@ module mw_flw_fill (
       end
     end
   end
+
+  assign fill_last = fill_flush || !flush_next;
 
   always @(posedge clk) begin
     if (fill_loading) begin

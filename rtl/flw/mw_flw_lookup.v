@@ -33,6 +33,9 @@ module mw_flw_lookup (
     victim_evict,
     victim_key,
     si_rd_data,
+    si_way_data,
+    s2_flush_ways,
+    flush_insert_take,
     cur_parked,
     cur_entry,
     cur_slot,
@@ -80,6 +83,8 @@ module mw_flw_lookup (
     fill_epoch,
     fill_tick,
     fill_new,
+    fill_fresh,
+    handler_slot,
     buckets_log2,
     tick
 );
@@ -101,7 +106,6 @@ module mw_flw_lookup (
   localparam integer BKT_LIMIT = IX_W - 3;
   localparam [4:0] BKT_MAX = BKT_LIMIT[4:0];
   localparam integer HID_W = 6;
-  localparam integer SLOT_BITS = $clog2(SLOTS);
   localparam integer ROW_W = 4 * (1 + KEY_W + HID_W + GEN_W) + 6;
 
   // Each set row ends with the number of the set's frames on the wait list
@@ -117,7 +121,7 @@ module mw_flw_lookup (
   output reg clear_done;
   output reg s2_valid;
   output wire s2_advance;
-  output reg [2:0] s2_op;
+  output reg [OP_W-1:0] s2_op;
   output reg [REC_DATA_W-1:0] s2_data;
   output reg [REC_SLOT_W-1:0] s2_slot;
   output reg [H_W-1:0] s2_handler;
@@ -138,6 +142,9 @@ module mw_flw_lookup (
   output wire victim_evict;
   output wire [KEY_W-1:0] victim_key;
   output wire [SI_W-1:0] si_rd_data;
+  output wire [4*SI_W-1:0] si_way_data;
+  output wire [3:0] s2_flush_ways;
+  output wire flush_insert_take;
   output reg cur_parked;
   output reg [P_W-1:0] cur_entry;
   output reg [REC_SLOT_W-1:0] cur_slot;
@@ -160,7 +167,7 @@ module mw_flw_lookup (
   output wire drain_stale;
   output wire [H_W-1:0] drain_handler;
   input wire accept;
-  input wire [2:0] in_op;
+  input wire [OP_W-1:0] in_op;
   input wire [REC_DATA_W-1:0] in_data;
   input wire [REC_SLOT_W-1:0] in_slot;
   input wire [H_W-1:0] in_handler;
@@ -185,6 +192,8 @@ module mw_flw_lookup (
   input wire [EPOCH_W-1:0] fill_epoch;
   input wire [CX_TICK_W-1:0] fill_tick;
   input wire fill_new;
+  input wire fill_fresh;
+  input wire [H*REC_SLOT_W-1:0] handler_slot;
   input wire [4:0] buckets_log2;
   input wire [15:0] tick;
 
@@ -193,7 +202,7 @@ module mw_flw_lookup (
   // ---------------------------------------------------------------------------
   // Stage 1: set row read, key compare
   reg s1_valid;
-  reg [2:0] s1_op;
+  reg [OP_W-1:0] s1_op;
   reg [REC_DATA_W-1:0] s1_data;
   reg [REC_SLOT_W-1:0] s1_slot;
   reg [H_W-1:0] s1_handler;
@@ -330,6 +339,8 @@ module mw_flw_lookup (
   end
 
   // Way state of the set: hits, handlers on ways, victim and the updated row
+  wire s2_flush_find = (s2_op == OP_FLUSH_FIND);
+  wire s2_flush_insert = (s2_op == OP_FLUSH_INSERT);
   wire [3:0] way_pending;
   wire [3:0] way_occupied;
   wire [4*H_W-1:0] way_handlers;
@@ -353,9 +364,9 @@ module mw_flw_lookup (
       .handler_active(handler_active),
       .handler_gen   (handler_gen),
       .way_busy      (way_busy),
-      .alloc_handler (handler_free_index),
+      .alloc_handler (s2_flush_insert ? s2_handler : handler_free_index),
       .key           (s2_data[ST_KEY_LSB+:KEY_W]),
-      .insert        (s2_miss),
+      .insert        (s2_miss || flush_insert_take),
       .invalidate    (s2_op == OP_INVALIDATE),
       .invalid_way   (s2_slot[1:0]),
       .attach        (s2_attach),
@@ -372,6 +383,34 @@ module mw_flw_lookup (
   );
 
   assign hit_handler = way_handlers[s2_hit_way*H_W+:H_W];
+
+  // FLUSH operations. A find compares the flow index with every way that holds its flow,
+  // which excludes a way whose handler has not sent its FILL yet, because its slot
+  // information still names the victim. A way whose handler generation has wrapped names a
+  // handler that serves another slot (or the flush handler itself), and it holds its flow.
+  // An insert takes a victim for the flush handler as a miss would. One that hits, or finds
+  // no victim, gives the bucket back, because the handlers on the set may wait for it.
+  // Zero extension of the set to a slot number, upper bits unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [REC_SLOT_W+SET_W+1:0] s2_set_slot_wide = {{REC_SLOT_W{1'b0}}, s2_set, 2'b00};
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [3:0] way_filling;
+  reg [H_W-1:0] way_owner;
+  reg [REC_SLOT_W-1:0] way_slot;
+  integer i4;
+  always @* begin
+    for (i4 = 0; i4 < 4; i4 = i4 + 1) begin
+      way_owner = way_handlers[i4*H_W+:H_W];
+      way_slot = s2_set_slot_wide[REC_SLOT_W-1:0];
+      way_slot[1:0] = i4[1:0];
+      way_filling[i4] = way_pending[i4] && !handler_replay[way_owner] &&
+          !handler_draining[way_owner] && (way_owner != s2_handler) &&
+          (handler_slot[way_owner*REC_SLOT_W+:REC_SLOT_W] == way_slot);
+    end
+  end
+  assign s2_flush_ways = way_occupied & ~way_filling;
+  assign flush_insert_take = s2_flush_insert && !s2_is_hit && victim_found &&
+      (!victim_evict || pev_room);
 
   // Decision. A new START joins the wait list when its set has frames there, or when it
   // misses without a handler, a victim or a pending-eviction entry. A retried wait list head
@@ -420,7 +459,9 @@ module mw_flw_lookup (
   wire s2_end = (s2_op == OP_END) || (s2_op == OP_REPLAY_END) || (s2_op == OP_RETRY_END);
   wire s2_end_good = (s2_data[EN_STATUS_LSB+:EN_STATUS_W] == FSTAT_GOOD);
   wire s2_end_commit = s2_valid && s2_end && !cur_parked && cur_has_slot && s2_end_good;
-  assign s2_end_write_wait = s2_end_commit && fill_pick;
+  // The first packet after a FLUSH brought its flow in clears the fresh mark, good or not
+  wire s2_end_fresh = s2_valid && s2_end && !cur_parked && cur_has_slot && si_rd_data[SI_FRESH];
+  assign s2_end_write_wait = (s2_end_commit || s2_end_fresh) && fill_pick;
 
   // Drain marks and ends. A mark attaches a new drain handler to the flow's way, or stops the
   // replay of the handler already on it. An end lets the drain handler replay its list. A
@@ -443,7 +484,8 @@ module mw_flw_lookup (
   // A frame that joins the wait list leaves the ways as they are
   wire [ROW_W-1:0] s2_row_ways = s2_wait_join ? s2_row[ROW_W-1:0] : s2_new_row;
   assign set_wr_en = clear_done ? (s2_advance && s2_set_read && !s2_retry_stay &&
-                                   (!s2_drain || drain_alloc)) : !clear_index[SET_W];
+                                   (!s2_drain || drain_alloc) && !s2_flush_find &&
+                                   (!s2_flush_insert || flush_insert_take)) : !clear_index[SET_W];
   assign set_wr_addr = clear_done ? s2_set : clear_index[SET_W-1:0];
   assign set_wr_data = clear_done ? {s2_waiting_next, s2_row_ways} : {RAM_W{1'b0}};
 
@@ -461,7 +503,8 @@ module mw_flw_lookup (
   end
 
   // Slot information RAM: written by committed ENDs and by FILLs, read for packets and victims
-  wire si_rd_en = s2_advance && (s2_decided || (s2_op == OP_REPLAY_START));
+  wire si_rd_en = s2_advance && (s2_decided || (s2_op == OP_REPLAY_START) || s2_flush_find ||
+                                 flush_insert_take);
   // Slot numbers are wider than the RAM address when the cache is built smaller
   /* verilator lint_off UNUSEDSIGNAL */
   wire [REC_SLOT_W-1:0] si_rd_addr = (s2_op == OP_REPLAY_START) ? s2_slot : s2_lookup_slot;
@@ -478,29 +521,51 @@ module mw_flw_lookup (
       si_wr_en = 1'b1;
       si_wr_data[SI_EPOCH+:EPOCH_W] = cur_epoch;
       si_wr_data[SI_TICK+:CX_TICK_W] = tick;
+      si_wr_data[SI_FRESH] = 1'b0;
       if (si_rd_data[SI_EPOCH+:EPOCH_W] != cur_epoch) begin
         si_wr_data[SI_DIRTY] = 1'b1;
       end
+    end else if (s2_advance && s2_end_fresh) begin
+      si_wr_en = 1'b1;
+      si_wr_data[SI_FRESH] = 1'b0;
     end else if (fill_take) begin
       si_wr_en   = 1'b1;
       si_wr_addr = fill_slot;
-      si_wr_data = {fill_new, fill_tick, fill_epoch, fill_flow};
+      si_wr_data = {fill_fresh, fill_new, fill_tick, fill_epoch, fill_flow};
     end
   end
 
-  mw_ram_1r1w #(
-      .WIDTH (SI_W),
-      .DEPTH (SLOTS),
-      .ADDR_W(SLOT_BITS)
-  ) u_slot_ram (
-      .clk    (clk),
-      .rd_en  (si_rd_en),
-      .rd_addr(si_rd_addr[SLOT_BITS-1:0]),
-      .rd_data(si_rd_data),
-      .wr_en  (si_wr_en),
-      .wr_addr(si_wr_addr[SLOT_BITS-1:0]),
-      .wr_data(si_wr_data)
-  );
+  // One RAM per way, so that a FLUSH find reads the flow index of all four ways of its set
+  reg [1:0] si_rd_way;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      si_rd_way <= 2'd0;
+    end else if (si_rd_en) begin
+      si_rd_way <= si_rd_addr[1:0];
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < 4; g = g + 1) begin : g_slot_ram
+      localparam [1:0] WAY = g;
+      mw_ram_1r1w #(
+          .WIDTH (SI_W),
+          .DEPTH (SETS),
+          .ADDR_W(SET_W)
+      ) u_slot_ram (
+          .clk    (clk),
+          .rd_en  (si_rd_en),
+          .rd_addr(si_rd_addr[2+:SET_W]),
+          .rd_data(si_way_data[g*SI_W+:SI_W]),
+          .wr_en  (si_wr_en && (si_wr_addr[1:0] == WAY)),
+          .wr_addr(si_wr_addr[2+:SET_W]),
+          .wr_data(si_wr_data)
+      );
+    end
+  endgenerate
+
+  assign si_rd_data = si_way_data[si_rd_way*SI_W+:SI_W];
 
   // Handler allocation
   wire [4:0] bucket_bits = (buckets_log2 > BKT_MAX) ? BKT_MAX : buckets_log2;

@@ -5,7 +5,9 @@
 // whose fingerprint matches until the full key matches, or inserts the flow into the emptier
 // bucket. One handler acts per cycle (round-robin) and DRAM responses are taken as they
 // arrive. Evicted contexts come back from mw_vdt and are written here, and a context read
-// waits while a write-back of the same flow has no B response.
+// waits while a write-back of the same flow has no B response. A FLUSH request takes a handler
+// too, which owns the flow's bucket, reads its directory line and then finds the flow in the
+// cache or brings it in.
 module mw_flw_miss (
     clk,
     rst_n,
@@ -18,6 +20,21 @@ module mw_flw_miss (
     alloc_epoch,
     alloc_key,
     alloc_slot_ready,
+    flush_alloc_req,
+    flush_alloc_flow,
+    flush_alloc_take,
+    flush_op_valid,
+    flush_op_insert,
+    flush_op_handler,
+    flush_op_set,
+    flush_key,
+    flush_find_valid,
+    flush_find_found,
+    flush_insert_valid,
+    flush_insert_take,
+    flush_insert_slot,
+    flush_insert_ready,
+    flush_retry,
     drain_alloc_valid,
     drain_hold_valid,
     drain_release_valid,
@@ -46,6 +63,9 @@ module mw_flw_miss (
     fill_epoch,
     fill_tick,
     fill_new,
+    fill_flush,
+    fill_none,
+    fill_last,
     inv_done_valid,
     inv_done_handler,
     release_valid,
@@ -120,6 +140,7 @@ module mw_flw_miss (
   localparam integer FP_W = 32;
   localparam integer RDQ_W = DRAM_ADDR_W + MEM_LEN_W + MEM_TAG_W;
   localparam integer S_W = (STASH_ENTRIES > 1) ? $clog2(STASH_ENTRIES) : 1;
+  localparam [IX_W:0] STASH_COUNT = STASH_ENTRIES[IX_W:0];
 
   // Handler phases
   localparam [4:0] PH_IDLE = 5'd0;
@@ -142,6 +163,8 @@ module mw_flw_miss (
   localparam [4:0] PH_STASH = 5'd17;
   localparam [4:0] PH_STASH_WAIT = 5'd18;
   localparam [4:0] PH_DRAIN = 5'd19;
+  localparam [4:0] PH_FLUSH_FIND = 5'd20;
+  localparam [4:0] PH_FLUSH_INSERT = 5'd21;
 
   // Directory sweep states
 
@@ -162,6 +185,24 @@ module mw_flw_miss (
   input wire [EPOCH_W-1:0] alloc_epoch;
   input wire [KEY_W-1:0] alloc_key;
   input wire alloc_slot_ready;
+
+  // FLUSH by flow index: one request at a time, served by one handler, which asks the lookup
+  // pipeline first to find the flow in its cache set and, if it is not cached, to insert it
+  input wire flush_alloc_req;
+  input wire [IX_W-1:0] flush_alloc_flow;
+  output wire flush_alloc_take;
+  output wire flush_op_valid;
+  output wire flush_op_insert;
+  output wire [H_W-1:0] flush_op_handler;
+  output wire [SET_W-1:0] flush_op_set;
+  output reg [KEY_W-1:0] flush_key;
+  input wire flush_find_valid;
+  input wire flush_find_found;
+  input wire flush_insert_valid;
+  input wire flush_insert_take;
+  input wire [REC_SLOT_W-1:0] flush_insert_slot;
+  input wire flush_insert_ready;
+  output wire flush_retry;
 
   // Draining flows: a handler whose list holds the flow's frames until the drain ends. A new
   // one is allocated for a cached flow, or the flow's handler in dispatch stops replaying.
@@ -199,6 +240,9 @@ module mw_flw_miss (
   output wire [EPOCH_W-1:0] fill_epoch;
   output wire [CX_TICK_W-1:0] fill_tick;
   output wire fill_new;
+  output wire fill_flush;
+  output wire fill_none;
+  output wire fill_last;
 
   input wire inv_done_valid;
   input wire [H_W-1:0] inv_done_handler;
@@ -301,6 +345,8 @@ module mw_flw_miss (
   reg [S_W:0] stash_next[0:H-1];
   reg [2:0] set_lines[0:H-1];
   reg [1:0] set_line[0:H-1];
+  reg [H-1:0] flush;
+  reg [H-1:0] flush_none;
 
   genvar g;
   generate
@@ -589,6 +635,12 @@ module mw_flw_miss (
   end
 
   always @(posedge clk) begin
+    if (key_ram_rd && flush[rsp]) begin
+      flush_key <= mem_rdat_data[CX_KEY_LSB+:KEY_W];
+    end
+  end
+
+  always @(posedge clk) begin
     if (key_ram_rd) begin
       key_check_key <= mem_rdat_data[CX_KEY_LSB+:KEY_W];
       key_check_valid_bit <= mem_rdat_data[CX_VALID_LSB];
@@ -600,7 +652,8 @@ module mw_flw_miss (
   // ---------------------------------------------------------------------------
   // Handler state updates
   wire [H-1:0] free_vec = release_valid ? ({{(H - 1) {1'b0}}, 1'b1} << release_handler) : {H{1'b0}};
-  wire fill_sent = fill_valid && fill_ready;
+  wire fill_sent = fill_valid && fill_ready && fill_last;
+  wire fill_token = fill_valid && fill_ready && !fill_flush;
   wire [H_W-1:0] fill_sent_handler = fill_handler;
 
   // A handler's staging entry is busy from a FILL with set lines until mw_rul has taken
@@ -612,7 +665,7 @@ module mw_flw_miss (
       stage_busy <= {H{1'b0}};
     end else begin
       for (i9 = 0; i9 < H; i9 = i9 + 1) begin
-        if (fill_sent && fill_sent_handler == i9[H_W-1:0] && fill_has_set) begin
+        if (fill_token && fill_sent_handler == i9[H_W-1:0] && fill_has_set) begin
           stage_busy[i9] <= 1'b1;
         end else if (stage_done_valid && stage_done_handler == i9[5:0]) begin
           stage_busy[i9] <= 1'b0;
@@ -644,14 +697,40 @@ module mw_flw_miss (
     end
   end
 
+  // A FLUSH takes a handler in a cycle without a miss or drain allocation. It owns one
+  // bucket: the flow index over four, or bucket A of a stash entry.
+  wire [IX_W:0] flush_offset = {1'b0, flush_alloc_flow} - table_size;
+  wire flush_in_stash = ({1'b0, flush_alloc_flow} >= table_size);
+  wire flush_entry_valid;
+  wire [SET_W-1:0] flush_entry_set;
+  wire [BKT_W-1:0] flush_entry_bucket;
+  wire flush_stash_ok = flush_in_stash && (flush_offset < STASH_COUNT) && flush_entry_valid;
+  wire [BKT_W-1:0] flush_bucket = !flush_in_stash ? flush_alloc_flow[IX_W-1:2] :
+      flush_stash_ok ? flush_entry_bucket : {BKT_W{1'b0}};
+  assign flush_alloc_take = flush_alloc_req && free_any && !alloc_valid && !drain_alloc_valid;
+  wire [BKT_W-1:0] new_bucket_a = flush_alloc_take ? flush_bucket : alloc_bucket_a;
+  wire [BKT_W-1:0] new_bucket_b = flush_alloc_take ? flush_bucket : alloc_bucket_b;
+
+  reg [H_W-1:0] flush_owner;
+  reg [SET_W-1:0] flush_set;
+  reg flush_stash;
+  reg flush_stash_found;
+  wire [4:0] flush_phase = phase[flush_owner];
+  assign flush_op_valid = active[flush_owner] && flush[flush_owner] &&
+      ((flush_phase == PH_FLUSH_FIND) || (flush_phase == PH_FLUSH_INSERT));
+  assign flush_op_insert = (flush_phase == PH_FLUSH_INSERT);
+  assign flush_op_handler = flush_owner;
+  assign flush_op_set = flush_set;
+  assign flush_retry = flush_insert_valid && !flush_insert_take;
+
   // Older handlers holding one of the new flow's buckets
   reg [H-1:0] alloc_wait;
   integer i5;
   always @* begin
     for (i5 = 0; i5 < H; i5 = i5 + 1) begin
       alloc_wait[i5] = active[i5] && !released[i5] && !release_now[i5] &&
-          ((bucket_a[i5] == alloc_bucket_a) || (bucket_b[i5] == alloc_bucket_a) ||
-           (bucket_a[i5] == alloc_bucket_b) || (bucket_b[i5] == alloc_bucket_b));
+          ((bucket_a[i5] == new_bucket_a) || (bucket_b[i5] == new_bucket_a) ||
+           (bucket_a[i5] == new_bucket_b) || (bucket_b[i5] == new_bucket_b));
     end
   end
 
@@ -673,6 +752,12 @@ module mw_flw_miss (
       overflow_seen <= {H{1'b0}};
       stash_done <= {H{1'b0}};
       stash_insert <= {H{1'b0}};
+      flush <= {H{1'b0}};
+      flush_none <= {H{1'b0}};
+      flush_owner <= {H_W{1'b0}};
+      flush_set <= {SET_W{1'b0}};
+      flush_stash <= 1'b0;
+      flush_stash_found <= 1'b0;
       for (i6 = 0; i6 < H; i6 = i6 + 1) begin
         gen[i6] <= {GEN_W{1'b0}};
         phase[i6] <= PH_IDLE;
@@ -721,12 +806,49 @@ module mw_flw_miss (
         stash_done[alloc_handler] <= 1'b0;
         stash_insert[alloc_handler] <= 1'b0;
         stash_next[alloc_handler] <= {(S_W + 1) {1'b0}};
+        flush[alloc_handler] <= 1'b0;
+        flush_none[alloc_handler] <= 1'b0;
+      end
+      if (flush_alloc_take) begin
+        active[free_index] <= 1'b1;
+        released[free_index] <= 1'b0;
+        phase[free_index] <= PH_WAIT;
+        wait_for[free_index] <= alloc_wait;
+        bucket_a[free_index] <= flush_bucket;
+        bucket_b[free_index] <= flush_bucket;
+        one_line[free_index] <= 1'b1;
+        flow_index[free_index] <= flush_alloc_flow;
+        error_seen[free_index] <= 1'b0;
+        found[free_index] <= 1'b1;
+        slot_ready[free_index] <= 1'b0;
+        dir_write_out[free_index] <= 1'b0;
+        fail_full[free_index] <= 1'b0;
+        inv_done[free_index] <= 1'b0;
+        overflow_seen[free_index] <= 1'b0;
+        stash_done[free_index] <= 1'b1;
+        stash_insert[free_index] <= 1'b0;
+        flush[free_index] <= 1'b1;
+        flush_none[free_index] <= 1'b0;
+        flush_owner <= free_index;
+        flush_stash <= flush_in_stash;
+        flush_stash_found <= flush_stash_ok;
+        flush_set <= flush_entry_set;
       end
 
       // Scheduled action
       if (act_valid) begin
         case (act_phase)
-          PH_WAIT: phase[act] <= PH_DIR_A;
+          PH_WAIT: begin
+            if (flush[act] && flush_stash && flush_stash_found) begin
+              phase[act] <= PH_FLUSH_FIND;
+            end else if (flush[act] && flush_stash) begin
+              flush_none[act] <= 1'b1;
+              slot_ready[act] <= 1'b1;
+              phase[act] <= PH_READY;
+            end else begin
+              phase[act] <= PH_DIR_A;
+            end
+          end
           PH_DIR_A: begin
             line_b[act] <= 1'b0;
             phase[act]  <= one_line[act] ? PH_DIR_WAIT : PH_DIR_B;
@@ -761,7 +883,16 @@ module mw_flw_miss (
             end
           end
           PH_CTX_DONE: begin
-            if (error_seen[act]) begin
+            if (flush[act]) begin
+              set_line[act] <= 2'd0;
+              if (error_seen[act]) begin
+                flush_none[act] <= 1'b1;
+                slot_ready[act] <= 1'b1;
+                phase[act] <= PH_READY;
+              end else begin
+                phase[act] <= (set_lines[act] != 3'd0) ? PH_SET_REQ : PH_FLUSH_INSERT;
+              end
+            end else if (error_seen[act]) begin
               phase[act] <= PH_FAIL;
             end else if (key_ok[act]) begin
               found[act] <= 1'b1;
@@ -841,6 +972,38 @@ module mw_flw_miss (
       end
       if (key_check) begin
         key_ok[key_check_handler] <= key_match;
+      end
+
+      // Flush handler: directory way, set lines, and the results of its pipeline operations
+      if (rsp_dir && flush[rsp]) begin
+        flush_set <= mem_rdat_data[flow_index[rsp][1:0]*DIR_WAY_W+DIR_WAY_SET_LSB+:SET_W];
+        if (mem_rdat_err || !mem_rdat_data[flow_index[rsp][1:0]*DIR_WAY_W+DIR_WAY_VALID_LSB]) begin
+          flush_none[rsp] <= 1'b1;
+          slot_ready[rsp] <= 1'b1;
+          phase[rsp] <= PH_READY;
+        end else begin
+          phase[rsp] <= PH_FLUSH_FIND;
+        end
+      end
+      if (rsp_set && flush[rsp] && mem_rdat_last) begin
+        if (error_seen[rsp] || mem_rdat_err) begin
+          flush_none[rsp] <= 1'b1;
+          slot_ready[rsp] <= 1'b1;
+          phase[rsp] <= PH_READY;
+        end else begin
+          phase[rsp] <= PH_FLUSH_INSERT;
+        end
+      end
+      if (flush_find_valid) begin
+        phase[flush_owner] <= flush_find_found ? PH_DISPATCH : PH_CTX_REQ;
+      end
+      if (flush_insert_valid && flush_insert_take) begin
+        slot[flush_owner] <= flush_insert_slot;
+        slot_ready[flush_owner] <= flush_insert_ready;
+        phase[flush_owner] <= PH_READY;
+      end
+      if (flush_retry) begin
+        phase[flush_owner] <= PH_DISPATCH;
       end
 
       // Stash search result
@@ -935,6 +1098,8 @@ module mw_flw_miss (
       .read_flow   (flow_index[act]),
       .read_epoch  (epoch[act]),
       .read_found  (found[act]),
+      .read_flush  (flush[act]),
+      .read_none   (flush_none[act]),
       .key_data    (key_ram_data),
       .tick        (tick),
       .fill_loading(fill_loading),
@@ -947,7 +1112,10 @@ module mw_flw_miss (
       .fill_epoch  (fill_epoch),
       .fill_tick   (fill_tick),
       .fill_new    (fill_new),
-      .fill_has_set(fill_has_set)
+      .fill_has_set(fill_has_set),
+      .fill_flush  (fill_flush),
+      .fill_none   (fill_none),
+      .fill_last   (fill_last)
   );
 
   // Directory lines, stash and directory writes
@@ -974,6 +1142,10 @@ module mw_flw_miss (
       .stash_free_any    (stash_free_any),
       .stash_free_flow   (stash_free_flow),
       .table_size        (table_size),
+      .entry_index       (flush_offset[S_W-1:0]),
+      .entry_valid       (flush_entry_valid),
+      .entry_set         (flush_entry_set),
+      .entry_bucket      (flush_entry_bucket),
       .line_valid        (rsp_dir),
       .line_handler      (rsp),
       .line_second       (line_b[rsp]),

@@ -55,8 +55,9 @@ unless the line says otherwise.
 - Mirroring of frames to a host mirror ring is built in mw_vdt and mw_hif and passes
   `make test-vdt` and `make test-hif`. No top-level test posts mirror buffers yet.
 
-Aging, stash move-back and the FLUSH lookup by flow index are not built. `doc/known_issues.rst`
-lists these and every failing test.
+The FLUSH lookup by flow index, which answers mw_tro's hold-timeout requests, is built in
+mw_flw and passes `make test-flw-flush`. Aging and stash move-back are not built.
+`doc/known_issues.rst` lists these and every failing test.
 
 ## Measured results
 
