@@ -185,6 +185,23 @@ Top-level tests
        backpressure, order kept per flow (DR-8)
    * - ``test-top-dr10``
      - 64-byte frames each completing a content listed by 16 rules, reports Mpps (DR-10)
+   * - ``test-top-mirror``
+     - mirror actions with pass, rule drop, block, alert and parse drop, bad frames and frames
+       without the action, buffers of 0 to 10,000 bytes so that some copies are cut, frames at
+       the 32- and 256-byte edges up to 9,216 bytes, each copy byte for byte
+   * - ``test-top-mirror-full``
+     - a ring with two descriptors posted and six copies (four ``HIF_MIRROR_DROP``, no
+       descriptor read), ten copies behind 3,000-cycle descriptor reads (six
+       ``VDT_MIRROR_BUSY``, egress not held), a descriptor read answered with SLVERR
+   * - ``test-top-mirror-host``
+     - host backpressure on AW, W and AR, 150-cycle responses, 3% write error responses,
+       alert records on the same channel, jumbo frames
+   * - ``test-top-mirror-irq``
+     - the mirror interrupt pin cycle by cycle against the moderation rule, by count, by timer
+       and with ``IRQ_COUNT`` 0
+   * - ``test-top-mirror-reset``
+     - three resets while a jumbo copy is being written, ``MIRROR_PROD`` read in the first
+       cycle after each, no write from the cut copy afterwards, copies from slot 0 again
 
 Held segments in the model
 --------------------------
@@ -227,6 +244,39 @@ its last byte has arrived and not again when it lies wholly in the tail, keeps a
 pending chains per flow (the first four by start offset), and drops them on a discontinuity
 and an epoch change. The same tests compare egress, alert records and every modelled counter,
 and check that the verdict counters add up to ``PRS_FRAME`` and to the frames sent.
+
+Every top-level test ends with the verdict counter sum (``dv/top/verdict_sum.h``). It reads
+each counter over AXI4-Lite, one half after the other in alternating order and sometimes with
+a ``STATUS`` read between, and requires ``PRS_FRAME`` to equal the sum of ``VDT_PASS``, the six
+``VDT_DROP_*`` counters, ``TRO_HELD_DROP`` and the frames still held (``TRO_HELD`` less
+``TRO_REINJ`` and ``TRO_HELD_DROP``). A test that ends while frames are in flight gets one
+more reading 20,000 cycles later.
+
+Mirror ring
+-----------
+
+The host model in ``dv/top/models.h`` answers the one-beat descriptor reads from its memory
+image and checks every host write against the ring protocol as it arrives. A descriptor read
+must be the next posted slot, and ``MIRROR_POST`` is taken from the AXI4-Lite port, so a read
+of a slot not yet posted fails. Every write is an alert record in the alert ring, a burst of
+the oldest copy whose completion is not yet written, or that completion. A burst of a copy
+goes to the buffer address plus 256 times its number, with eight full beats except in the
+last burst, whose last beat strobes bytes from byte 0 only. A completion is one full beat over
+the slot its descriptor came from, and its fields must agree with the descriptor and with the
+bytes written. After a descriptor read error no data may be written. The model gives
+backpressure on each channel, read and write latencies and error responses as each test sets
+them.
+
+The software side in ``dv/top/test_mirror.cc`` posts descriptors with junk in the ignored
+bits, fills each buffer with a marker byte, and takes completions up to ``MIRROR_PROD``. Each
+``MIRROR_PROD`` read must lie between the completion responses seen two cycles before the
+read and those seen by its end. Each copy must equal the first bytes of a frame that the model
+mirrors, in order per flow, with the marker left past the copy. At the end ``VDT_MIRROR``
+must equal the model's count and ``HIF_MIRROR + HIF_MIRROR_DROP + VDT_MIRROR_BUSY``, and the
+descriptor error, truncation and write error counters must equal what the host model gave and
+saw. While ``IRQ_ENABLE`` holds the mirror bit alone, the host model checks the ``irq`` pin in
+every cycle against the moderation rule. A clear within three cycles of a completion response
+makes the count unknown, so the pin is not checked until the next clear.
 
 Corner cases
 ------------

@@ -1,6 +1,8 @@
 // Port models of the top-level testbench: MAC, switch, DRAM and host memory
 #pragma once
 
+#include <algorithm>
+#include <array>
 #include <cstdint>
 #include <cstdio>
 #include <deque>
@@ -333,70 +335,439 @@ class Dram {
   int b_index_ = -1;
 };
 
-// host memory: writes only
+// host memory: alert and mirror writes, one-beat descriptor reads, and the mirror ring protocol
+// checked on every write
+struct MirrorCopy {
+  uint64_t index = 0;  // descriptors taken since reset
+  uint64_t slot_address = 0;
+  bool read_done = false;
+  bool desc_error = false;
+  uint64_t buffer = 0;
+  uint32_t size = 0;
+  uint64_t bursts = 0;
+  uint64_t bytes = 0;
+  bool last_partial = false;
+  bool last_short = false;  // a burst of fewer than eight beats was seen
+};
+
+// one completion as the model saw it written, for the software side
+struct MirrorCompletion {
+  uint64_t index = 0;
+  uint64_t cycle = 0;
+  bool desc_error = false;
+  uint64_t data_bytes = 0;
+};
+
+// Interrupt moderation of the mirror ring, as the irq pin shows it while IRQ_ENABLE holds only
+// the mirror bit. The cycle in which a clear takes effect is not specified, so the pin is not
+// checked from the clear's write until two cycles after its response, and a completion response
+// in that window makes the count unknown until the next clear.
+struct IrqModel {
+  uint32_t count = 0;
+  uint32_t timer = 0;
+  uint64_t responses = 0;
+  uint64_t first = 0;
+  uint64_t set_at = UINT64_MAX;
+  uint64_t clear_at = 0;
+  uint64_t settled_at = UINT64_MAX;
+  bool clearing = false;
+  bool unknown = true;
+  uint64_t raised = 0;
+  uint64_t checked = 0;
+  bool level = false;
+
+  void response(uint64_t cycle) {
+    if (clearing || cycle <= settled_at) unknown = true;
+    if (responses++ == 0) first = cycle;
+    uint32_t need = count ? count : 1;
+    if (responses >= need && set_at == UINT64_MAX) set_at = cycle + 2;
+  }
+  bool expected(uint64_t cycle) {
+    if (timer && responses && set_at == UINT64_MAX && cycle >= first + 256ull * timer + 2)
+      set_at = first + 256ull * timer + 2;
+    return cycle >= set_at;
+  }
+  void cleared(uint64_t cycle, bool only_mirror_enabled) {
+    responses = 0;
+    set_at = UINT64_MAX;
+    clear_at = cycle;
+    clearing = true;
+    unknown = !only_mirror_enabled;
+  }
+  void clear_response(uint64_t cycle) {
+    clearing = false;
+    settled_at = cycle + 2;
+  }
+  bool checking(uint64_t cycle) const { return !unknown && !clearing && cycle > settled_at; }
+};
+
 class Host {
  public:
-  uint64_t latency = 60;
+  uint64_t latency = 60;       // write response
+  uint64_t read_latency = 40;  // descriptor read data
+  double aw_ready = 1.0;       // per-cycle probabilities of ready
+  double w_ready = 1.0;
+  double ar_ready = 1.0;
+  double write_error = 0.0;  // BRESP SLVERR
+  std::set<uint64_t> read_error_at;  // descriptor indices answered with SLVERR
   Failures* failures = nullptr;
   std::unordered_map<uint64_t, uint8_t> memory;
+  std::mt19937_64 rng{0x486F7374};
+
+  // ring registers as taken on the AXI4-Lite port
+  uint64_t alert_base = 0;
+  int alert_size_log2 = 0;
+  bool mirror_on = false;
+  uint64_t mirror_base = 0;
+  int mirror_size_log2 = 0;
+  uint64_t posted = 0;  // MIRROR_POST as a running count
+  uint32_t irq_enable = 0;
+
+  // what the model saw
+  uint64_t reads = 0, read_errors = 0, write_errors = 0, data_bursts = 0;
+  uint64_t completions_written = 0, completions_acked = 0;
+  std::deque<MirrorCopy> copies;  // descriptors taken, completion not yet written
+  std::vector<MirrorCompletion> completions;
+  std::vector<uint64_t> ack_cycles;  // B responses of completions
+  IrqModel mirror_irq;
+  uint64_t last_cycle = 0;
 
   uint8_t byte(uint64_t address) const {
     auto it = memory.find(address);
     return it == memory.end() ? 0 : it->second;
   }
+  uint64_t word(uint64_t address, int bytes) const {
+    uint64_t value = 0;
+    for (int i = 0; i < bytes; i++) value |= uint64_t(byte(address + uint64_t(i))) << (8 * i);
+    return value;
+  }
+  uint64_t mirror_slot(uint64_t index) const {
+    return (mirror_base & ~uint64_t(31)) + 32 * (index % (uint64_t(1) << mirror_size_log2));
+  }
+  // a copy is in flight between its descriptor read and the completion's response
+  bool mirror_idle() const { return copies.empty() && completions_acked == completions_written && !reading_; }
 
   void drive(Vmw_top* top, uint64_t cycle) {
-    top->m_axi_host_awready = !pending_;
-    top->m_axi_host_wready = pending_;
-    top->m_axi_host_arready = 1;
+    aw_ready_ = !pending_ && chance(aw_ready);
+    w_ready_ = pending_ && chance(w_ready);
+    top->m_axi_host_awready = aw_ready_;
+    top->m_axi_host_wready = w_ready_;
+    top->m_axi_host_arready = chance(ar_ready);
     top->m_axi_host_rvalid = 0;
+    top->m_axi_host_rlast = 1;
+    if (!rdata_.empty() && rdata_.front().ready <= cycle) {
+      const Read& r = rdata_.front();
+      top->m_axi_host_rvalid = 1;
+      top->m_axi_host_rid = r.id;
+      top->m_axi_host_rresp = r.error ? 2 : 0;
+      for (int i = 0; i < 32; i++) set_wide_byte(top->m_axi_host_rdata, i, byte(r.address + uint64_t(i)));
+    }
     top->m_axi_host_bvalid = 0;
-    if (!bresp_.empty() && bresp_.front().second <= cycle) {
+    if (!bresp_.empty() && bresp_.front().ready <= cycle) {
       top->m_axi_host_bvalid = 1;
-      top->m_axi_host_bid = bresp_.front().first;
-      top->m_axi_host_bresp = 0;
+      top->m_axi_host_bid = bresp_.front().id;
+      top->m_axi_host_bresp = bresp_.front().error ? 2 : 0;
     }
   }
 
   void sample(Vmw_top* top, uint64_t cycle) {
-    if (top->m_axi_host_arvalid) failures->add("host master issued a read");
+    last_cycle = cycle;
+    snoop(top, cycle);
+    if (top->m_axi_host_arvalid && top->m_axi_host_arready) take_read(top, cycle);
+    if (top->m_axi_host_rvalid && top->m_axi_host_rready) {
+      rdata_.pop_front();
+      reading_ = !rdata_.empty();
+    }
     if (top->m_axi_host_awvalid && top->m_axi_host_awready) {
       pending_ = true;
       id_ = top->m_axi_host_awid;
       address_ = top->m_axi_host_awaddr;
       beats_ = int(top->m_axi_host_awlen) + 1;
       sent_ = 0;
+      burst_strobes_.clear();
       if (top->m_axi_host_awsize != 5) failures->add("host AWSIZE not 5");
       if (top->m_axi_host_awburst != 1) failures->add("host AWBURST not INCR");
+      if (address_ % 32) failures->add("host AW address not 32-byte aligned");
+      if ((address_ >> 12) != ((address_ + uint64_t(beats_) * 32 - 1) >> 12)) failures->add("host burst crosses 4 KiB");
     }
     if (top->m_axi_host_wvalid && top->m_axi_host_wready) {
       uint32_t strobes = top->m_axi_host_wstrb;
       uint64_t base = (address_ & ~uint64_t(31)) + uint64_t(sent_) * 32;
       for (int i = 0; i < 32; i++)
         if ((strobes >> i) & 1) memory[base + uint64_t(i)] = wide_byte(top->m_axi_host_wdata, i);
+      burst_strobes_.push_back(strobes);
       sent_++;
       bool last = sent_ == beats_;
       if (bool(top->m_axi_host_wlast) != last) failures->add("host WLAST does not match AWLEN");
       if (last) {
-        bresp_.push_back({id_, cycle + latency});
+        Write w;
+        w.id = id_;
+        w.ready = cycle + latency;
+        w.error = chance_error(write_error);
+        w.kind = classify(cycle);
+        bresp_.push_back(w);
         pending_ = false;
       }
     }
-    if (top->m_axi_host_bvalid && top->m_axi_host_bready) bresp_.pop_front();
+    if (top->m_axi_host_bvalid && top->m_axi_host_bready) {
+      const Write& w = bresp_.front();
+      if (w.error) write_errors++;
+      if (w.kind == Kind::kCompletion) {
+        completions_acked++;
+        ack_cycles.push_back(cycle);
+        mirror_irq.response(cycle);
+      }
+      bresp_.pop_front();
+    }
+
+    // the pin settles in the cycle after a clear
+    if (irq_enable == 2 && mirror_irq.checking(cycle)) {
+      bool level = top->irq;
+      bool expected = mirror_irq.expected(cycle);
+      if (level && !mirror_irq.level) mirror_irq.raised++;
+      mirror_irq.checked++;
+      if (level != expected && mismatches_++ < 5)
+        failures->add("mirror interrupt " + std::string(level ? "high" : "low") + " at cycle " +
+                      std::to_string(cycle) + ", the moderation rule gives " + (expected ? "high" : "low") + " (" +
+                      std::to_string(mirror_irq.responses) + " completions since the clear)");
+      mirror_irq.level = level;
+    }
   }
 
+  // in-flight transfers are lost with a reset, and the rings start again from zero
   void reset() {
     pending_ = false;
+    reading_ = false;
     bresp_.clear();
+    rdata_.clear();
+    copies.clear();
+    completions.clear();
+    ack_cycles.clear();
+    lite_address_valid_ = false;
+    lite_data_valid_ = false;
+    alert_base = 0;
+    alert_size_log2 = 0;
+    mirror_on = false;
+    mirror_base = 0;
+    mirror_size_log2 = 0;
+    irq_enable = 0;
+    mirror_irq = IrqModel();
+    posted = 0;
+    taken_ = 0;
+    completions_written = 0;
+    completions_acked = 0;
+    reads = read_errors = write_errors = data_bursts = 0;
+    read_error_at.clear();
   }
 
  private:
+  enum class Kind { kAlert, kData, kCompletion, kStray };
+  struct Write {
+    uint32_t id = 0;
+    uint64_t ready = 0;
+    bool error = false;
+    Kind kind = Kind::kStray;
+  };
+  struct Read {
+    uint32_t id = 0;
+    uint64_t address = 0;
+    uint64_t ready = 0;
+    bool error = false;
+  };
+
+  // register writes as the AXI4-Lite port takes them
+  void snoop(Vmw_top* top, uint64_t cycle) {
+    if (top->s_axil_bvalid && top->s_axil_bready && mirror_irq.clearing) mirror_irq.clear_response(cycle);
+    if (top->s_axil_awvalid && top->s_axil_awready) {
+      lite_address_ = top->s_axil_awaddr;
+      lite_address_valid_ = true;
+    }
+    if (top->s_axil_wvalid && top->s_axil_wready) {
+      lite_data_ = top->s_axil_wdata;
+      lite_strobes_ = top->s_axil_wstrb;
+      lite_data_valid_ = true;
+    }
+    if (!lite_address_valid_ || !lite_data_valid_) return;
+    lite_address_valid_ = lite_data_valid_ = false;
+    uint32_t& value = registers_[lite_address_ & 0xFFFC];
+    for (int i = 0; i < 4; i++)
+      if ((lite_strobes_ >> i) & 1) value = (value & ~(0xFFu << (8 * i))) | (lite_data_ & (0xFFu << (8 * i)));
+    auto reg = [&](uint32_t offset) { return uint64_t(registers_[offset]); };
+    switch (lite_address_ & 0xFFFC) {
+      case 0x0080:
+      case 0x0084: alert_base = reg(0x0080) | reg(0x0084) << 32; break;
+      case 0x0088: alert_size_log2 = std::min<int>(int(reg(0x0088) & 31), 15); break;
+      case 0x0094: mirror_irq.count = uint32_t(reg(0x0094) & 0xFFFF); break;
+      case 0x0098: mirror_irq.timer = uint32_t(reg(0x0098) & 0xFFFF); break;
+      case 0x009C:
+        if ((lite_data_ & 2) && (lite_strobes_ & 1)) mirror_irq.cleared(cycle, irq_enable == 2);
+        break;
+      case 0x00A0: irq_enable = uint32_t(reg(0x00A0) & 7); break;
+      case 0x00C0:
+      case 0x00C4:
+        mirror_base = reg(0x00C0) | reg(0x00C4) << 32;
+        mirror_on = true;
+        break;
+      case 0x00C8: mirror_size_log2 = std::min<int>(int(reg(0x00C8) & 31), 15); break;
+      case 0x00D0: posted += ((reg(0x00D0) & 0xFFFF) - (posted & 0xFFFF)) & 0xFFFF; break;
+      default: break;
+    }
+  }
+
+  bool chance(double p) { return p >= 1.0 || double(rng() % 10000) < p * 10000; }
+  bool chance_error(double p) { return p > 0 && double(rng() % 10000) < p * 10000; }
+  void fail(const std::string& text) { failures->add("mirror ring: " + text); }
+
+  // a descriptor read must be the next posted slot, one beat of 32 bytes
+  void take_read(Vmw_top* top, uint64_t cycle) {
+    uint64_t address = top->m_axi_host_araddr;
+    if (top->m_axi_host_arlen != 0) fail("descriptor read of more than one beat");
+    if (top->m_axi_host_arsize != 5) fail("descriptor read ARSIZE not 5");
+    if (top->m_axi_host_arburst != 1) fail("descriptor read ARBURST not INCR");
+    MirrorCopy copy;
+    copy.index = taken_;
+    copy.slot_address = mirror_slot(taken_);
+    if (!mirror_on) fail("descriptor read while no mirror ring is set");
+    else if (taken_ >= posted) fail("descriptor " + std::to_string(taken_) + " read before it was posted");
+    else if (address != copy.slot_address)
+      fail("descriptor read at 0x" + hex64(address) + ", the next posted slot is at 0x" + hex64(copy.slot_address));
+    Read r;
+    r.id = top->m_axi_host_arid;
+    r.address = address & ~uint64_t(31);
+    r.ready = cycle + read_latency;
+    r.error = read_error_at.count(taken_) != 0;
+    copy.desc_error = r.error;
+    copy.buffer = word(copy.slot_address, 8) & ~uint64_t(0xFF);
+    copy.size = uint32_t(word(copy.slot_address + 8, 2));
+    reads++;
+    if (r.error) read_errors++;
+    rdata_.push_back(r);
+    reading_ = true;
+    copies.push_back(copy);
+    taken_++;
+  }
+
+  // every write is an alert record, a burst of the oldest copy or that copy's completion
+  Kind classify(uint64_t cycle) {
+    uint64_t bytes = uint64_t(beats_) * 32;
+    uint64_t alert_from = alert_base & ~uint64_t(63);
+    if (address_ >= alert_from && address_ + bytes <= alert_from + 64 * (uint64_t(1) << alert_size_log2)) {
+      bool full = burst_strobes_.size() == 2 && burst_strobes_[0] == 0xFFFFFFFFu && burst_strobes_[1] == 0xFFFFFFFFu;
+      if (address_ % 64 || !full) failures->add("alert record write at 0x" + hex64(address_) + " not two full beats");
+      return Kind::kAlert;
+    }
+    uint64_t ring_from = mirror_base & ~uint64_t(31);
+    bool in_ring = mirror_on && address_ < ring_from + 32 * (uint64_t(1) << mirror_size_log2) &&
+                   address_ + bytes > ring_from;
+    if (copies.empty()) {
+      fail(std::string(in_ring ? "completion" : "write") + " at 0x" + hex64(address_) +
+           " with no descriptor taken and not completed");
+      return Kind::kStray;
+    }
+    MirrorCopy& copy = copies.front();
+    if (in_ring) {
+      complete(copy, cycle);
+      copies.pop_front();
+      return Kind::kCompletion;
+    }
+    data(copy);
+    return Kind::kData;
+  }
+
+  void data(MirrorCopy& copy) {
+    std::string name = "copy " + std::to_string(copy.index);
+    if (copy.desc_error) fail(name + " wrote data after a descriptor read error");
+    if (copy.last_partial || copy.last_short) fail(name + " wrote a burst after its last beat");
+    uint64_t expected = copy.buffer + 256 * copy.bursts;
+    if (address_ != expected)
+      fail(name + " burst " + std::to_string(copy.bursts) + " at 0x" + hex64(address_) + ", expected 0x" +
+           hex64(expected));
+    if (beats_ > 8) fail(name + " burst of more than eight beats");
+    uint64_t bytes = 0;
+    for (size_t i = 0; i < burst_strobes_.size(); i++) {
+      uint32_t s = burst_strobes_[i];
+      bool final = i + 1 == burst_strobes_.size();
+      if (s == 0xFFFFFFFFu) {
+        bytes += 32;
+        continue;
+      }
+      // only the last beat of the copy may be partial, with bytes from byte 0
+      if (!final || (s & (s + 1)) != 0 || s == 0) fail(name + " beat with strobes 0x" + hex64(s));
+      copy.last_partial = true;
+      while (s & 1) {
+        bytes++;
+        s >>= 1;
+      }
+    }
+    if (beats_ < 8) copy.last_short = true;
+    copy.bytes += bytes;
+    copy.bursts++;
+    data_bursts++;
+    if (copy.bytes > copy.size)
+      fail(name + " wrote " + std::to_string(copy.bytes) + " bytes into a buffer of " + std::to_string(copy.size));
+  }
+
+  // the completion goes over the slot the descriptor came from, as one beat with every strobe
+  void complete(MirrorCopy& copy, uint64_t cycle) {
+    std::string name = "completion " + std::to_string(copy.index);
+    if (address_ != copy.slot_address)
+      fail(name + " at 0x" + hex64(address_) + ", its descriptor was at 0x" + hex64(copy.slot_address));
+    if (beats_ != 1 || burst_strobes_.empty() || burst_strobes_[0] != 0xFFFFFFFFu)
+      fail(name + " not one beat with every strobe");
+    uint64_t at = copy.slot_address;
+    uint32_t length = uint32_t(word(at + 16, 2)), copied = uint32_t(word(at + 18, 2));
+    uint8_t flags = byte(at + 20);
+    if (!copy.desc_error) {
+      if (word(at, 8) != copy.buffer) fail(name + " buffer address changed");
+      if (word(at + 8, 2) != copy.size) fail(name + " buffer size changed");
+    }
+    for (int i = 10; i < 16; i++)
+      if (byte(at + uint64_t(i)) != 0) fail(name + " byte " + std::to_string(i) + " not zero");
+    for (int i = 21; i < 32; i++)
+      if (byte(at + uint64_t(i)) != 0) fail(name + " byte " + std::to_string(i) + " not zero");
+    uint32_t expected_copied = copy.desc_error ? 0 : std::min<uint32_t>(length, copy.size);
+    uint8_t expected_flags = uint8_t(1 | (!copy.desc_error && length > copy.size ? 2 : 0) | (copy.desc_error ? 4 : 0));
+    if (copied != expected_copied)
+      fail(name + " says " + std::to_string(copied) + " bytes copied, expected " + std::to_string(expected_copied) +
+           " (frame " + std::to_string(length) + ", buffer " + std::to_string(copy.size) + ")");
+    if (copied != copy.bytes)
+      fail(name + " says " + std::to_string(copied) + " bytes copied, " + std::to_string(copy.bytes) +
+           " were written");
+    if (flags != expected_flags) fail(name + " flags 0x" + hex64(flags) + ", expected 0x" + hex64(expected_flags));
+    MirrorCompletion done;
+    done.index = copy.index;
+    done.cycle = cycle;
+    done.desc_error = copy.desc_error;
+    done.data_bytes = copy.bytes;
+    completions.push_back(done);
+    completions_written++;
+  }
+
+  static std::string hex64(uint64_t value) {
+    char text[20];
+    snprintf(text, sizeof text, "%lx", (unsigned long)value);
+    return text;
+  }
+
   bool pending_ = false;
+  bool reading_ = false;
+  bool aw_ready_ = false;
+  bool w_ready_ = false;
   uint32_t id_ = 0;
   uint64_t address_ = 0;
   int beats_ = 0;
   int sent_ = 0;
-  std::deque<std::pair<uint32_t, uint64_t>> bresp_;
+  uint64_t taken_ = 0;
+  uint64_t mismatches_ = 0;
+  bool lite_address_valid_ = false;
+  bool lite_data_valid_ = false;
+  uint32_t lite_address_ = 0;
+  uint32_t lite_data_ = 0;
+  uint32_t lite_strobes_ = 0;
+  std::map<uint32_t, uint32_t> registers_;
+  std::vector<uint32_t> burst_strobes_;
+  std::deque<Write> bresp_;
+  std::deque<Read> rdata_;
 };
 
 }  // namespace tb

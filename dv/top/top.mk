@@ -220,3 +220,28 @@ test-top-dr8: top-build
 
 test-top-dr10: top-build
 	@$(TOP_FLOW_RUN) --test dr10 --seed 30 || { echo "FAIL test-top-dr10"; exit 1; }
+
+# Mirror ring tests (dv/top/test_mirror.cc, included by top_test.cc)
+TOP_TESTS += test-top-mirror test-top-mirror-full test-top-mirror-host test-top-mirror-irq test-top-mirror-reset
+.PHONY: test-top-mirror test-top-mirror-full test-top-mirror-host test-top-mirror-irq test-top-mirror-reset
+
+$(TOP_BIN): dv/top/test_mirror.cc
+
+# pass, drop, block, alert and parse drop with mirror actions, buffers that cut the copy
+test-top-mirror: top-build
+	@$(TOP_RUN) --test mirror --seed 41 || { echo "FAIL test-top-mirror"; exit 1; }
+
+# ring full, more than four copies outstanding, a descriptor read error
+test-top-mirror-full: top-build
+	@$(TOP_RUN) --test mirror-full --seed 42 || { echo "FAIL test-top-mirror-full"; exit 1; }
+
+# host backpressure, slow and failing responses on the mirror writes, alerts on the same channel
+test-top-mirror-host: top-build
+	@$(TOP_RUN) --test mirror-host --seed 43 || { echo "FAIL test-top-mirror-host"; exit 1; }
+
+test-top-mirror-irq: top-build
+	@$(TOP_RUN) --test mirror-irq --seed 44 || { echo "FAIL test-top-mirror-irq"; exit 1; }
+
+# reset in mid-copy and a register access in the first cycle after it
+test-top-mirror-reset: top-build
+	@$(TOP_RUN) --test mirror-reset --seed 45 || { echo "FAIL test-top-mirror-reset"; exit 1; }

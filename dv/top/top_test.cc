@@ -15,6 +15,7 @@
 #include "../model/ref/mw_ref_crc.h"
 #include "bench.h"
 #include "compile/mw_compile.h"
+#include "verdict_sum.h"
 
 namespace {
 
@@ -404,6 +405,7 @@ const char* kCounterNames[64] = {
     "MEM_WRITE_ERR", "VDT_DROP_TCP"};
 
 int finish(Bench& bench, const std::string& name) {
+  tb::check_verdict_sum(bench);
   for (const std::string& line : bench.failures.lines) printf("  %s\n", line.c_str());
   if (bench.failures.any() && !bench.timed_out) {
     // state at the end, for the failure report
@@ -955,6 +957,7 @@ int test_false(const Args& args) {
 }
 
 #include "test_flow.cc"
+#include "test_mirror.cc"
 
 }  // namespace
 
@@ -986,6 +989,7 @@ int main(int argc, char** argv) {
   try {
     if (int status = content_test(argc, argv); status >= 0) return status;
     if (int result = flow_tests::run(args); result >= 0) return result;
+    if (int result = mirror_tests::run(args); result >= 0) return result;
     if (args.test == "smoke" || args.test == "corner" || args.test == "mix" || args.test == "ring") return test_pcap(args);
     if (args.test == "linerate") return test_linerate(args);
     if (args.test == "latency") return test_latency(args);
