@@ -37,9 +37,8 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - Draining flows. MAC packets of a draining flow park while re-injected frames pass, and
        packets already past mw_flw wait in mw_tro's deferred queue.
      - Murphi message model (``make model``), ``test-tro-hold`` (deferral behind a drain).
-       Top-level reorder test: not yet run (held segments off at the top level).
-     - Murphi message model (``make model``). ``test-top-ooo``, ``test-top-held``: not yet
-       passed (held segments off at the top).
+       ``test-top-ooo``, ``test-top-held``, ``test-top-held-evict``: not yet passed (held
+       segments off at the top).
    * - DR-3
      - Four-way buckets at load one half turn away 3.8% of flows, about 157,600 at 4M.
      - high
@@ -49,15 +48,17 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
        and 56 stash entries (one choice: 3.75% of flows without a way). With flows replaced
        oldest first, the stash fills and 0.21% of new flows are table full (listed in
        ``known_issues.rst``). ``test-top-dr3`` fills 1,024 buckets with 2,048 flows with no table-full
-       event.
+       event. ``test-top-churn`` (flows aged out oldest first at load one half, stash flows
+       moved back): not yet passed (aging not built).
    * - DR-4
      - Aging rewrites a directory line outside the bucket lock and loses a flow inserted in
        between. It also reads a stale tick for a flow whose EVICT is in flight.
      - high
      - Aging owns the bucket through its miss handler for the whole visit. A flow with an
        EVICT in flight counts as cached.
-     - Murphi message model (``msg_aging``, ``msg_wait_aging``). ``test-top-aging``: not yet
-       passed (aging not built).
+     - Murphi message model (``msg_aging``, ``msg_wait_aging``). ``test-top-aging`` (misses
+       of the visited bucket), ``test-top-aging-held`` (a frame of an evicted flow near its
+       idle time, flows holding segments): not yet passed (aging not built).
    * - DR-5
      - A shared pool of 1,024 sets is far smaller than the 8,192-slot cache, and nearly every
        packet's first check waits for DRAM.
@@ -149,8 +150,8 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - Murphi message model (``msg_drain``, ``cex_credit`` finds the deadlock with a one-entry
        park buffer, ``msg_wait_park`` and ``msg_wait_slot`` pass with the wait list, and
        ``cex_admit`` finds the deadlock of a miss waiting at the input for a handler),
-       ``test-prs`` park phase. ``test-top-held-park``: not yet passed (held segments off at
-       the top).
+       ``test-prs`` park phase. ``test-top-held-park``, ``test-top-held-evict`` (frames parked
+       on a handler while the flow drains): not yet passed (held segments off at the top).
    * - DR-16
      - The segment that closes a gap ends with a MAC error. The drain started at its START,
        nothing is committed, no re-injection follows, and the flow drains forever.
@@ -159,9 +160,8 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
        starts nothing, so there is no drain to cancel.
      - Murphi message model (``msg_bad``, ``cex_goodend`` finds the stuck drain),
        ``test-tro-hold`` bad END on the gap closer, checker ``a_drain_at_good_end``.
-       Top-level test: not yet run (held segments off at the top level).
-     - Murphi message model (``msg_bad``, ``cex_goodend`` finds the stuck drain).
-       ``test-top-held``: not yet passed (held segments off at the top).
+       ``test-top-held`` (bad gap closer, then its good copy), ``test-top-ooo`` (3% MAC errors
+       on reordered traffic): not yet passed (held segments off at the top).
    * - DR-17
      - One offset per matched content misses positional rules. A at 0 and 500, B at 506:
        keeping the first A misses "B within 10 after A", keeping the last misses "A in the
@@ -179,20 +179,20 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - mw_flw writes zero to the whole configured directory after ``FLOW_START`` and keeps
        ingress closed until the last write response.
      - Murphi message model (``msg_reset``, ``cex_sweep`` finds the stale entry), ``test-flw``
-       reset-during-sweep run. ``test-top-held-reset`` (reset in mid-drain): not yet passed
-       (held segments off at the top).
+       reset-during-sweep run. ``test-top-held-reset`` (reset in mid-drain),
+       ``test-top-held-evict`` (held-flow entries through DRAM): not yet passed (held segments
+       off at the top).
    * - DR-19
      - A slot is chosen as victim while a packet of its flow is between mw_flw and mw_tro's
        drain decision. The deferred packet is later scanned with the new flow's context.
      - high
      - A slot is not a victim while its in-flight count (lookup to mw_tro's decision) is not
        zero or its flow is draining. mw_tro sends drain marks and in-flight decrements on one
-       ordered channel. mw_tro's side is built. The in-flight count is mw_flw's.
+       ordered channel. Both sides are built and pass their unit tests, and are off at the top.
      - Murphi message model (``msg_drain``, ``cex_inflight`` finds it), ``test-tro-hold``
-       (channel order). Top-level test: not yet run.
-       ordered channel. Not built yet, because mw_tro defers no packet until drains exist.
-     - Murphi message model (``msg_drain``, ``cex_inflight`` finds it). ``test-top-held``:
-       not yet passed (drains off at the top).
+       (channel order), ``test-flw`` (victim guard). ``test-top-held`` (a new flow of the set
+       misses while a draining flow's segment is deferred), ``test-top-held-evict`` (six
+       misses of the set while the flow drains): not yet passed (drains off at the top).
    * - DR-20
      - A miss handler gives its buckets back before the B response of its directory write. A
        second flow reads the old line and takes the same way, so two flows share a flow index.

@@ -24,9 +24,16 @@ Failing tests
        ``test-top-held-reset`` pass their checks. With both parameters at 1,
        ``test-top-smoke`` passed only 323 of 924 frames in 100 s of simulation (108,544
        cycles) and was not investigated further, so they stay at 0.
-   * - ``test-top-aging``
+   * - ``test-top-held-overlap``, ``test-top-held-evict``, ``test-top-held-pool``
+     - Held segments are off at the top, as for ``test-top-held``. ``test-top-held-pool`` is
+       outside ``make test``.
+   * - ``test-top-aging``, ``test-top-aging-held``
      - Aging is not built, so a flow idle past ``IDLE_TIMEOUT`` or ``CLOSE_TIMEOUT`` is not
-       removed and its next frame continues the old stream.
+       removed and its next frame continues the old stream. ``test-top-aging-held`` also needs
+       held segments at the top.
+   * - ``test-top-churn``
+     - Aging and stash move-back are not built, so no flow leaves the directory and the
+       table fills.
    * - ``test-top-swap``
      - Under line-rate traffic with swaps, every content event on the mw_ver to mw_rul link,
        every verdict and every egress frame agree with the model under the epoch of its stamp,
@@ -139,8 +146,8 @@ Weaknesses
        for a later frame of its flow, which a model without timing cannot predict.
        ``test-top-ooo`` therefore interleaves four flows at a time.
    * - Pool of held segments full
-     - The case of the 16,385th flow that wants to hold a segment is checked in the model
-       (``test-model``) but not at the top, where it needs 16,385 flows with a gap each.
+     - The case of the 16,385th flow that wants to hold a segment needs 16,385 flows with a
+       gap each, so its top-level test (``test-top-held-pool``) runs outside ``make test``.
    * - Aging timing at the top
      - The model does not know the tick phase or the order of aging visits, so
        ``test-top-aging`` keeps every flow well clear of its timeout and checks flows that
@@ -254,8 +261,17 @@ Weaknesses
      - ``stash_fp`` in mw_flw and the egress cell buffer of mw_vdt are now one register per
        entry, as the flow requires, but neither unit has been run through ``make synth`` since.
    * - ``test-top-held-timeout``
-     - Passes only because held segments are off at the top, where the immediate fail mode
-       gives the same verdicts as a timeout would for its three segments per flow.
+     - Passed only because held segments are off at the top, where the immediate fail mode
+       gives the same verdicts as a timeout would for its three segments per flow. The run
+       now also times out flows evicted with their held segments.
+   * - Churn at the flow-table level
+     - ``test-top-churn`` runs the churn through mw_top with a 256-bucket table and the
+       full-size stash, and checks the directory after every round against the live flows and
+       the two-choice and move-back rules. It does not check the way each insert picks,
+       because the order in which concurrent misses insert is not given to the testbench, and
+       a stash of 256 entries against 1,024 ways cannot fill, so the table-full rate of
+       ``test-churn`` is not reproduced. A run of the mw_flw unit with a small stash waits for
+       the aging ports of mw_flw.
    * - Wall-clock limits of the tests
      - Every unit and top-level run also has a wall-clock limit (``timeout`` in its make
        fragment, ``--seconds`` for the top level) beside its cycle watchdog. On a machine

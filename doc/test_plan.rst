@@ -145,8 +145,10 @@ Top-level tests
      - reset while a swap drains, then bring-up and a clean swap under traffic
    * - ``test-top-ooo``
      - 48 flows whose segments are shuffled by up to three places, with duplicates, copies
-       that overlap with other bytes, 3% MAC errors and egress backpressure, one rule group
-       failing closed, checked against the model with held segments
+       that overlap with other bytes, 3% MAC errors, random MAC idle cycles and egress
+       backpressure, one rule group failing closed, checked against the model with held
+       segments and on the mw_ver to mw_rul link. The good frames are written to a pcap, and
+       the model's reassembly of it is compared with tshark's stream following
    * - ``test-top-held``
      - directed held-segment cases in one run: a gap closed by the missing segment, a second
        copy of a held segment with other bytes (while held and after re-injection), a MAC
@@ -155,17 +157,44 @@ Top-level tests
        missing while a draining flow's segment is deferred (DR-19), and a flow parked on its
        handler while its set churns
    * - ``test-top-held-timeout``
-     - hold timeouts under fail open and fail closed, with a short ``HOLD_TIMEOUT``
+     - hold timeouts under fail open and fail closed, with a short ``HOLD_TIMEOUT``, for
+       cached flows and for flows evicted with their held segments (the FLUSH finds them in
+       DRAM)
    * - ``test-top-held-park``
      - four flows close gaps over four jumbo frames each while 400 64-byte frames of the
        same flows arrive at line rate, more than the park buffer holds (DR-15)
    * - ``test-top-held-reset``
      - reset while four flows drain jumbo frames, then a register access and a frame from the
        first cycle after reset, and held segments after the new bring-up
+   * - ``test-top-held-overlap``
+     - copies with other bytes over held segments, in each fail mode: an in-order segment
+       reaching into a held one (scanned up to the held start, a string across the boundary
+       found from the held bytes), one covering a held segment whole (the held copy becomes a
+       retransmission), two held segments overlapping, a copy inside held bytes while held, a
+       copy over the end of re-injected data, and a segment ending 64 KiB or more beyond next
+   * - ``test-top-held-evict``
+     - flows evicted with held segments, in each fail mode: the gap closer and later frames
+       arriving in one burst with misses of six other flows of the set, so the frames park on
+       the flow's handler and its slot is wanted while it drains; a fifth held segment while
+       the context is in DRAM; a new hold after the flow's return, then the gap closed
+   * - ``test-top-held-pool``
+     - 16,384 flows hold a segment each, so the held pool is full; a hold of one more flow
+       takes fail open and fail closed; then every gap is closed. Outside ``make test``
+       because of its run time (about 50,000 frames, most of them misses)
    * - ``test-top-aging``
      - idle and close timeouts against the model's clock (a flow that returns after aging
        starts a new stream, which its alert offset shows), flows of the aged flow's bucket
        missing during the visits, and flows whose frames arrive as their idle time runs out
+   * - ``test-top-aging-held``
+     - a flow holding a segment in each fail mode outlives its idle time until its hold
+       timeout and ages after it, a flow evicted to DRAM ages there, and an evicted flow whose
+       frame misses two ticks before its idle time runs out keeps its stream
+   * - ``test-top-churn``
+     - 32 rounds of 64 new flows into 256 buckets, each round aged out whole before the round
+       eight later arrives (load one half), with six flows a round crowding four buckets so
+       that they overflow to the stash. After every round the directory read from DRAM must
+       hold exactly the live flows, each in one of its two buckets, and a live flow in no way
+       must find both its buckets full (moved back otherwise). No table-full event
    * - ``test-top-missrate``
      - 256-byte frames at line rate over 1M flows placed in a table of 2^19 buckets, every
        frame a miss with eviction, DRAM at 400 ns and 70% efficiency; reports Mpps, stall
@@ -214,7 +243,8 @@ sent. Every flow is scanned in sequence order, which the model's stream offsets 
 events show. Every reported match has its exact bytes at its stream offset in the model's
 reassembled stream.
 
-The content tests (``dv/top/test_content.cc``) check the last two event by event. A tap bound
+The content tests (``dv/top/test_content.cc``) and the held-segment, reordering and aging tests
+(``dv/top/test_flow.cc``) check the last two event by event. A tap bound
 into mw_top (``dv/top/mw_content_tap.sv``) hands every transfer on the mw_ver to mw_rul link to
 the harness through DPI-C. Each packet on the link is matched to the frame sent (the next frame
 of its flow key, or the held frame with its sequence number when re-injected). Its scan must
@@ -225,7 +255,10 @@ content under its case rule, and for a good frame the events must equal the mode
 exactly, none missing and none extra. The model finds a string anywhere in the stream once
 its last byte has arrived and not again when it lies wholly in the tail, keeps at most four
 pending chains per flow (the first four by start offset), and drops them on a discontinuity
-and an epoch change. The same tests compare egress, alert records and every modelled counter,
+and an epoch change. In the held-segment tests a re-injected START is matched to the held
+frame with its sequence number, the earlier arrival first, and the scan and events of the
+decision that passes or drops it are compared with the model's decision at re-injection. The
+same tests compare egress, alert records and every modelled counter,
 and check that the verdict counters add up to ``PRS_FRAME`` and to the frames sent.
 
 Corner cases
@@ -244,26 +277,26 @@ Corner cases
    * - An overlapping retransmission with different bytes (first copy wins)
      - ``test-tro``, ``test-top-corner``, ``test-model-reasm``
      - passes
+   * - An overlapping retransmission with different bytes before and after a held copy
+     - ``test-tro-hold``, ``test-top-held``, ``test-top-held-overlap``, ``test-top-ooo``
+     - top level fails, held segments off at the top
    * - An anchor in the last byte followed by a 1-byte segment
      - ``test-top-corner``, ``test-top-chains``
      - passes where the anchor ends after the boundary; other strings need pending chains
        (``test-top-chains`` is a known failure)
    * - Eviction while a packet of that flow is parked
-     - ``test-flw``, ``test-top-evict``, ``test-top-held``
-     - passes
+     - ``test-flw``, ``test-top-evict``, ``test-top-held``, ``test-top-held-evict``
+     - passes in ``test-flw`` and ``test-top-evict``. With held segments the top-level tests
+       fail, held segments off at the top
    * - A rule swap mid-flow
-     - top-level
-     - the swap is built and unit-tested in ``test-csr``, the top-level test is not written
-     - ``test-top-swap``
-     - needs the epoch swap, built on its own branch and not yet merged here (known failure)
+     - ``test-csr``, ``test-top-swap``
+     - ``test-top-swap`` is a known failure (alert records missing under swaps at line rate)
    * - A dropped segment retransmitted (DR-14)
      - ``test-vdt``, ``test-top-corner``
      - passes
    * - Segment closing a gap ends with a MAC error (DR-16)
-     - ``test-tro-hold`` (mw_tro alone), top-level
-     - passes in ``test-tro-hold``. Top level needs held segments on (``HOLD`` is 0 there)
-     - ``test-top-held``
-     - fails, held segments not built
+     - ``test-tro-hold``, ``test-top-held``
+     - passes in ``test-tro-hold``. The top-level test fails, held segments off at the top
    * - Positional content repeated (DR-17)
      - ``test-rul``, ``test-top-stream``
      - see ``known_issues.rst``
@@ -272,22 +305,30 @@ Corner cases
      - passes
    * - Victim slot with a packet in flight (DR-19)
      - Murphi message model, ``test-flw``, ``test-tro-hold`` (one ``DRAIN_PASS`` per START,
-       at its END)
-     - passes in the units, top level needs mw_tro's ``HOLD`` and mw_flw's ``DRAINS`` at 1
-     - Murphi message model, ``test-top-held``
-     - fails, drains not built
+       at its END), ``test-top-held``, ``test-top-held-evict``
+     - passes in the units. The top-level tests fail, held segments and drains off at the top
    * - Eviction of a flow with held segments and its return
-     - ``test-top-held``
-     - fails, held segments not built
+     - ``test-top-held``, ``test-top-held-evict``, ``test-top-held-timeout``
+     - fails, held segments off at the top
    * - Four flows drain jumbo frames while their 64-byte frames fill the park buffer (DR-15)
      - Murphi message model (``msg_wait_park``), ``test-top-held-park``
-     - fails, held segments not built
-   * - Hold overflow and hold timeout under fail open and fail closed
-     - ``test-model``, ``test-top-held``, ``test-top-held-timeout``
-     - fails, held segments not built
+     - fails, held segments off at the top
+   * - Hold overflow (fifth held segment, pool full, 64 KiB window) and hold timeout under
+       fail open and fail closed
+     - ``test-model``, ``test-tro-hold``, ``test-top-held``, ``test-top-held-overlap``,
+       ``test-top-held-evict``, ``test-top-held-pool``, ``test-top-held-timeout``
+     - top level fails, held segments off at the top (``test-top-held-pool`` is outside
+       ``make test``)
    * - Reset in mid-drain and an access in the first cycle after it
      - ``test-top-held-reset``
-     - fails, held segments not built at the top
+     - fails, held segments off at the top
+   * - Aging of a flow holding segments, of a flow in DRAM, and of a flow with a frame in
+       flight
+     - ``test-top-aging``, ``test-top-aging-held``
+     - fails, aging not built
+   * - Flows replaced oldest first at load one half, stash flows moved back (DR-3)
+     - ``test-churn`` (C++ table run at 4M flows), ``test-top-churn``
+     - both fail: the C++ run has table-full events, and aging and move-back are not built
 
 Cover points
 ------------

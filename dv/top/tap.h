@@ -5,6 +5,8 @@
 #include <cstdint>
 #include <functional>
 
+#include "../model/mw_model.h"
+
 namespace tb {
 
 struct LinkTransfer {
@@ -25,6 +27,29 @@ struct LinkTransfer {
     return value;
   }
 };
+
+// record types, START and END fields and scan actions, as mw_stream.vh
+namespace link {
+constexpr int kRecStart = 0, kRecEnd = 1;
+constexpr int kStReinj = 18, kStEpoch = 19, kStPstat = 27, kStFlowPkt = 30, kStKey = 32, kStFrameLen = 336;
+constexpr int kStPayOff = 352, kStTcpSeq = 448, kStTroAct = 716, kStTroDisc = 719, kStScanOff = 725;
+constexpr int kStScanLen = 739, kStStreamOff = 753, kStNewFlow = 785, kStEpochChg = 786;
+constexpr int kEnStatus = 18;
+constexpr int kTroScan = 0, kTroNoScan = 1, kTroDrop = 2, kTroHold = 3;
+}  // namespace link
+
+// the flow key of a START
+inline mw::FlowKey link_key(const LinkTransfer& start) {
+  mw::FlowKey key;
+  for (int i = 0; i < 16; i++) {
+    key.src[size_t(i)] = uint8_t(start.field(link::kStKey + 120 - 8 * i, 8));
+    key.dst[size_t(i)] = uint8_t(start.field(link::kStKey + 128 + 120 - 8 * i, 8));
+  }
+  key.sport = uint16_t(start.field(link::kStKey + 256, 16));
+  key.dport = uint16_t(start.field(link::kStKey + 272, 16));
+  key.proto = uint8_t(start.field(link::kStKey + 288, 8));
+  return key;
+}
 
 // the tap calls this for every transfer; empty by default
 extern std::function<void(const LinkTransfer&)> link_listener;

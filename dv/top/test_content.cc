@@ -18,13 +18,7 @@ namespace {
 
 using tb::Bench;
 
-// record and lane fields, as mw_stream.vh
-constexpr int kRecStart = 0, kRecEnd = 1;
-constexpr int kStReinj = 18, kStEpoch = 19, kStPstat = 27, kStFlowPkt = 30, kStKey = 32, kStFrameLen = 336;
-constexpr int kStPayOff = 352, kStTcpSeq = 448, kStTroAct = 716, kStTroDisc = 719, kStScanOff = 725;
-constexpr int kStScanLen = 739, kStStreamOff = 753, kStNewFlow = 785, kStEpochChg = 786;
-constexpr int kEnStatus = 18;
-constexpr int kTroScan = 0;
+using namespace tb::link;
 
 struct Options {
   std::string test;
@@ -58,17 +52,7 @@ mw::Config content_config() {
   return config;
 }
 
-mw::FlowKey key_of(const tb::LinkTransfer& start) {
-  mw::FlowKey key;
-  for (int i = 0; i < 16; i++) {
-    key.src[size_t(i)] = uint8_t(start.field(kStKey + 120 - 8 * i, 8));
-    key.dst[size_t(i)] = uint8_t(start.field(kStKey + 128 + 120 - 8 * i, 8));
-  }
-  key.sport = uint16_t(start.field(kStKey + 256, 16));
-  key.dport = uint16_t(start.field(kStKey + 272, 16));
-  key.proto = uint8_t(start.field(kStKey + 288, 8));
-  return key;
-}
+mw::FlowKey key_of(const tb::LinkTransfer& start) { return tb::link_key(start); }
 
 // one packet as it crossed the mw_ver to mw_rul link
 struct LinkPacket {

@@ -109,8 +109,221 @@ void check_verdict_counters(Bench& bench, Scoreboard& board) {
     bench.failures.add("the model still holds " + std::to_string(board.model().held()) + " segments at the end");
 }
 
+// Every packet on the mw_ver to mw_rul link, checked against the frames sent once the run ends:
+// each flow is scanned in sequence order, a good scanned frame has exactly the model's scan and
+// matches, every event has its content's bytes, and every frame sent crosses the link once
+class LinkOrder {
+ public:
+  LinkOrder() {
+    tb::link_listener = [this](const tb::LinkTransfer& transfer) { take(transfer); };
+  }
+  ~LinkOrder() { tb::link_listener = nullptr; }
+
+  void check(Bench& bench, Scoreboard& board) {
+    auto fail = [&](const std::string& text) {
+      if (failures_++ < 12) bench.failures.add(text);
+    };
+    mw::Config config = spec_config();
+    std::map<mw::FlowKey, std::deque<uint64_t>> per_flow;
+    std::map<mw::FlowKey, size_t> sent_per_flow, started;
+    std::map<std::pair<mw::FlowKey, uint32_t>, std::deque<uint64_t>> held;
+    std::vector<mw::Parsed> parsed(board.sent());
+    for (uint64_t id = 0; id < board.sent(); id++) {
+      parsed[id] = mw::parse_frame(board.frame(id).data(), board.frame(id).size(), config);
+      if (parsed[id].status != mw::ParseStatus::kOk) continue;
+      per_flow[parsed[id].key].push_back(id);
+      sent_per_flow[parsed[id].key]++;
+      if (board.held_at_send(id)) held[{parsed[id].key, parsed[id].seq}].push_back(id);
+    }
+    std::map<mw::FlowKey, uint64_t> next;
+    const auto& contents = board.model().rules().contents;
+    for (const Packet& packet : packets_) {
+      const tb::LinkTransfer& start = packet.start;
+      if (!start.field(tb::link::kStFlowPkt, 1)) {
+        if (!packet.events.empty()) fail("content events on a packet that is not a flow");
+        continue;
+      }
+      mw::FlowKey key = tb::link_key(start);
+      uint32_t seq = uint32_t(start.field(tb::link::kStTcpSeq, 32));
+      int action = int(start.field(tb::link::kStTroAct, 3));
+      bool reinjected = start.field(tb::link::kStReinj, 1);
+      int64_t id = -1;
+      if (reinjected) {
+        auto it = held.find({key, seq});
+        if (it == held.end() || it->second.empty()) {
+          fail("re-injected START of flow " + key.text() + " seq " + std::to_string(seq) + " matches no held frame");
+          continue;
+        }
+        id = int64_t(it->second.front());
+        if (action != tb::link::kTroHold) it->second.pop_front();
+        reinjections_++;
+      } else {
+        auto it = per_flow.find(key);
+        if (it == per_flow.end() || it->second.empty()) {
+          fail("START of flow " + key.text() + " on the mw_ver to mw_rul link matches no frame sent");
+          continue;
+        }
+        id = int64_t(it->second.front());
+        it->second.pop_front();
+        started[key]++;
+        if (key.proto == 6 && seq != parsed[size_t(id)].seq)
+          fail("frame " + std::to_string(id) + ": START carries sequence number " + std::to_string(seq) + ", sent " +
+               std::to_string(parsed[size_t(id)].seq));
+      }
+      const mw::Outcome& out = board.outcome(uint64_t(id));
+      std::string where = "frame " + std::to_string(id) + (reinjected ? " (re-injected)" : "") + " of flow " + key.text();
+      bool scan = action == tb::link::kTroScan;
+      uint64_t first = start.field(tb::link::kStStreamOff, 32), count = start.field(tb::link::kStScanLen, 14);
+      bool good = packet.status == 0 && !board.mac_error(uint64_t(id));
+
+      // sequence order per flow
+      if (scan && key.proto == 6 && count) {
+        bool restart = start.field(tb::link::kStTroDisc, 1) || start.field(tb::link::kStNewFlow, 1);
+        auto n = next.find(key);
+        if (!restart && n != next.end() && first != n->second)
+          fail(where + ": scanned from stream offset " + std::to_string(first) + ", the flow's next byte is " +
+               std::to_string(n->second));
+        if (good) next[key] = first + count;
+      }
+
+      // holds on both sides
+      if (good && !reinjected && board.held_at_send(uint64_t(id)) != (action == tb::link::kTroHold))
+        fail(where + (action == tb::link::kTroHold ? ": held by the design, the model decides it at once"
+                                                   : ": held by the model, the design's action is " +
+                                                         std::to_string(action)));
+
+      // the scan and matches of a good frame whose decision is final, against the model
+      bool final = reinjected || !board.held_at_send(uint64_t(id));
+      if (good && final && key.proto == 6) {
+        bool model_scans = out.scanned && out.new_bytes;
+        if (scan && count && !model_scans)
+          fail(where + ": scanned " + std::to_string(count) + " bytes from " + std::to_string(first) +
+               ", the model scans none (" + (out.dropped ? mw::reason_name(out.reason) : "passed") + ")");
+        else if (model_scans && (!scan || count != out.new_bytes || first != out.stream_start))
+          fail(where + ": action " + std::to_string(action) + ", scanned " + std::to_string(scan ? count : 0) +
+               " bytes from " + std::to_string(first) + ", the model " + std::to_string(out.new_bytes) + " from " +
+               std::to_string(out.stream_start));
+        std::multiset<std::pair<uint32_t, uint64_t>> expected, seen;
+        for (const mw::Match& m : out.matches) expected.insert({m.content, m.last()});
+        for (const auto& [content, end] : packet.events) seen.insert({content, end});
+        if (expected != seen) {
+          std::string text = where + ": events";
+          for (const auto& [c, e] : seen) text += " " + std::to_string(c) + "@" + std::to_string(e);
+          text += ", the model";
+          for (const auto& [c, e] : expected) text += " " + std::to_string(c) + "@" + std::to_string(e);
+          fail(text);
+        }
+      }
+
+      // every event ends in the scanned bytes and has its content's bytes, from the frame or,
+      // before it, from the model's stream
+      const std::vector<uint8_t>& frame = board.frame(uint64_t(id));
+      size_t from = size_t(start.field(tb::link::kStPayOff, 9) + start.field(tb::link::kStScanOff, 14));
+      const mw::Flow* flow = board.model().flow(key);
+      for (const auto& [content, end] : packet.events) {
+        events_++;
+        auto c = contents.find(content);
+        std::string event = where + ": event of content " + std::to_string(content) + " ending at " + std::to_string(end);
+        if (c == contents.end()) {
+          fail(event + " names no loaded content");
+          continue;
+        }
+        size_t length = c->second.bytes.size();
+        if (!scan || end < first || end >= first + count || uint64_t(end) + 1 < length) {
+          fail(event + " does not end in the scanned bytes");
+          continue;
+        }
+        std::vector<uint8_t> bytes(length);
+        bool known = true;
+        for (size_t i = 0; i < length && known; i++) {
+          uint64_t at = uint64_t(end) + 1 - length + i;
+          std::vector<uint8_t> one;
+          if (at >= first && from + (at - first) < frame.size()) bytes[i] = frame[from + size_t(at - first)];
+          else if (flow && flow->tcp && mw::stream_bytes(*flow, at, 1, one)) bytes[i] = one[0];
+          else known = false;
+        }
+        if (known && !mw::content_equal(c->second, bytes.data(), length)) fail(event + ": the stream holds other bytes");
+      }
+    }
+    if (open_) fail("a packet was still open on the mw_ver to mw_rul link at the end");
+    for (const auto& [key, count] : sent_per_flow)
+      if (started[key] != count)
+        fail("flow " + key.text() + ": " + std::to_string(count) + " frames sent, " + std::to_string(started[key]) +
+             " STARTs on the mw_ver to mw_rul link");
+    printf("link: %zu packets, %lu re-injected, %lu events checked\n", packets_.size(), (unsigned long)reinjections_,
+           (unsigned long)events_);
+  }
+
+ private:
+  struct Packet {
+    tb::LinkTransfer start;
+    int status = -1;
+    std::vector<std::pair<uint32_t, uint32_t>> events;
+  };
+
+  void take(const tb::LinkTransfer& transfer) {
+    bool start = transfer.record && transfer.type == tb::link::kRecStart;
+    bool end = transfer.record && transfer.type == tb::link::kRecEnd;
+    if (start) {
+      packet_ = Packet();
+      packet_.start = transfer;
+      open_ = true;
+    }
+    if (transfer.event && open_) packet_.events.push_back({transfer.content, transfer.end_offset});
+    if (end && open_) {
+      packet_.status = int(transfer.field(tb::link::kEnStatus, 3));
+      open_ = false;
+      packets_.push_back(packet_);
+    }
+  }
+
+  std::vector<Packet> packets_;
+  Packet packet_;
+  bool open_ = false;
+  uint64_t failures_ = 0, reinjections_ = 0, events_ = 0;
+};
+
+// the good frames sent, in ingress order, as a classic pcap for tshark's stream following
+bool write_pcap(const std::string& path, Scoreboard& board) {
+  FILE* file = fopen(path.c_str(), "wb");
+  if (!file) return false;
+  auto word = [&](uint32_t value, int bytes) {
+    for (int i = 0; i < bytes; i++) fputc(int((value >> (8 * i)) & 0xFF), file);
+  };
+  word(0xA1B2C3D4u, 4);
+  word(2, 2);
+  word(4, 2);
+  word(0, 4);
+  word(0, 4);
+  word(65535, 4);
+  word(1, 4);
+  uint32_t written = 0;
+  for (uint64_t id = 0; id < board.sent(); id++) {
+    if (board.mac_error(id)) continue;
+    const std::vector<uint8_t>& frame = board.frame(id);
+    word(uint32_t(written / 1000000), 4);
+    word(uint32_t(written % 1000000), 4);
+    word(uint32_t(frame.size()), 4);
+    word(uint32_t(frame.size()), 4);
+    fwrite(frame.data(), 1, frame.size(), file);
+    written++;
+  }
+  return fclose(file) == 0;
+}
+
+// the model's decision of every frame, for --diagnose
+void print_outcomes(Scoreboard& board) {
+  for (uint64_t id = 0; id < board.sent(); id++) {
+    const mw::Outcome& o = board.outcome(id);
+    std::string matches;
+    for (const mw::Match& m : o.matches) matches += " " + std::to_string(m.content) + "@" + std::to_string(m.last());
+    printf("  %s%s%s%s, matches:%s\n", board.describe_frame(id).c_str(), board.held_at_send(id) ? ", held" : "",
+           o.reinjected ? ", re-injected" : "", o.discontinuity ? ", discontinuity" : "", matches.c_str());
+  }
+}
+
 // runs until every expected frame has left, or until nothing has left for 30,000 cycles
-void finish_checks(Bench& bench, Scoreboard& board, uint64_t cycles) {
+void finish_checks(Bench& bench, Scoreboard& board, uint64_t cycles, LinkOrder* link = nullptr) {
   uint64_t start = bench.cycle(), last_progress = bench.cycle(), accepted = bench.mac.frames_sent;
   size_t seen = bench.egress.frames.size();
   while (bench.cycle() - start < cycles) {
@@ -133,6 +346,7 @@ void finish_checks(Bench& bench, Scoreboard& board, uint64_t cycles) {
   board.check_missing();
   board.check_alerts();
   check_verdict_counters(bench, board);
+  if (link) link->check(bench, board);
 }
 
 bool bring_up_rules(Bench& bench, const mw::RuleSet& rules, const std::string& h3_path, tb::DramLayout layout,
@@ -155,6 +369,7 @@ int test_ooo(const Args& args) {
   mwc::Image image;
   uint32_t closed = 0x0002;
   Scoreboard board(bench, hold_config(closed));
+  LinkOrder link;
   try {
     if (!bring_up_rules(bench, rules, args.h3, tb::DramLayout(), image)) return finish(bench, "ooo");
     board.model().load_rules(image.rules);
@@ -251,7 +466,9 @@ int test_ooo(const Args& args) {
       bench.run(3000);
       if (bench.top()->irq) bench.service_alerts();
     }
-    finish_checks(bench, board, 3000000);
+    finish_checks(bench, board, 3000000, &link);
+    if (!args.pcap_out.empty() && !write_pcap(args.pcap_out, board))
+      bench.failures.add("cannot write " + args.pcap_out);
     std::array<uint64_t, 64> values = bench.counters();
     printf("frames %lu, VDT_PASS %lu, VDT_DROP_FRAME %lu, VDT_DROP_FAIL %lu, alerts %zu\n",
            (unsigned long)board.sent(), (unsigned long)values[38], (unsigned long)values[41],
@@ -272,9 +489,12 @@ int test_held(const Args& args) {
   uint32_t closed = 0x0002;
   const uint32_t tick_cycles = 200, hold_ticks = 10;
   Scoreboard board(bench, hold_config(closed));
+  LinkOrder link;
   std::mt19937_64& rng = bench.rng;
   try {
-    if (!bring_up_rules(bench, rules, args.h3, tb::DramLayout(), image)) return finish(bench, "held");
+    tb::DramLayout layout;
+    if (args.test == "held-pool") layout.buckets_log2 = 14;
+    if (!bring_up_rules(bench, rules, args.h3, layout, image)) return finish(bench, args.test);
     board.model().load_rules(image.rules);
     bench.write(tb::reg::kFailMode, closed);
     bench.write(tb::reg::kTickDiv, tick_cycles);
@@ -302,6 +522,22 @@ int test_held(const Args& args) {
     };
 
     bool directed = args.test == "held", timeout = args.test == "held-timeout", park = args.test == "held-park";
+    bool overlap = args.test == "held-overlap", evict = args.test == "held-evict", pool = args.test == "held-pool";
+
+    // filler of a length with strings placed at given offsets
+    auto place = [&](size_t length, const std::vector<std::pair<size_t, std::string>>& strings) {
+      std::string text = filler(length, rng);
+      for (const auto& [at, string] : strings) text.replace(at, string.size(), string);
+      return text;
+    };
+    // four more flows of a flow's cache set, opened with a frame each, so that the set's four
+    // ways turn over and the flow is evicted with whatever it holds
+    auto evict_set = [&](std::vector<TcpFlow>& others) {
+      for (TcpFlow& other : others) {
+        uint32_t t = open(other);
+        board.send(segment(other, t, filler(120, rng)));
+      }
+    };
 
     if (directed) printf("case %s at cycle %lu\n", "gap closed", (unsigned long)bench.cycle());
     // gap closed by the missing segment: 1 and 2 held, 0 re-injects them
@@ -412,6 +648,125 @@ int test_held(const Args& args) {
       settle(3000);
     }
 
+
+    // copies with other bytes that overlap a held segment, before and after it. The held copy
+    // wins where it was first, the string across the boundary needs the held bytes, and the
+    // strings placed in the losing copies must not be found.
+    for (uint16_t port : {uint16_t(80), uint16_t(81)}) {
+      if (!overlap) break;
+      printf("case overlap, port %u, at cycle %lu\n", port, (unsigned long)bench.cycle());
+
+      // an in-order segment reaching into a held one: scanned up to the held start
+      TcpFlow front = random_flow(rng, port);
+      uint32_t s = open(front);
+      board.send(segment(front, s + 100, place(100, {{0, "he+boundary"}, {20, "second-part-z4"}})));
+      settle(2000);
+      board.send(segment(front, s, place(150, {{90, "crossing+t"}, {105, "needle-one-q7"}})));
+      settle(3000);
+
+      // an in-order segment that covers a held one whole: the new copy is scanned and the
+      // held one is re-injected as a retransmission
+      TcpFlow over = random_flow(rng, port);
+      s = open(over);
+      board.send(segment(over, s + 100, place(50, {{10, "needle-one-q7"}})));
+      settle(2000);
+      board.send(segment(over, s, place(250, {{120, "second-part-z4"}})));
+      settle(3000);
+
+      // two held segments overlapping: re-injected in sequence order, so the lower one's bytes
+      // are scanned and the string crosses into the upper one
+      TcpFlow pair = random_flow(rng, port);
+      s = open(pair);
+      board.send(segment(pair, s + 100, place(100, {{90, "crossing+t"}})));
+      board.send(segment(pair, s + 150, place(100, {{30, "needle-one-q7"}, {50, "he+boundary"}})));
+      settle(2000);
+      board.send(segment(pair, s, filler(100, rng)));
+      settle(3000);
+
+      // a copy inside held bytes arrives while held: it is not held again, and its bytes are
+      // never scanned
+      TcpFlow inside = random_flow(rng, port);
+      s = open(inside);
+      board.send(segment(inside, s + 100, filler(200, rng)));
+      board.send(segment(inside, s + 150, place(100, {{10, "second-part-z4"}})));
+      settle(2000);
+      board.send(segment(inside, s, filler(100, rng)));
+      settle(3000);
+
+      // after the drain, a copy with other bytes over the end of the re-injected data: the old
+      // bytes are trimmed and the new ones scanned
+      board.send(segment(front, front.seq + 180, place(80, {{5, "needle-one-q7"}, {40, "second-part-z4"}})));
+      settle(3000);
+
+      // a segment ending 64 KiB or more beyond next takes the fail mode; under fail open it is
+      // scanned as a discontinuity and an earlier held segment follows it as old data
+      TcpFlow far = random_flow(rng, port);
+      s = open(far);
+      if (port == 80) board.send(segment(far, s + 65000, filler(400, rng)));
+      board.send(segment(far, s + 65500, place(100, {{20, "needle-one-q7"}})));
+      settle(3000);
+      board.send(segment(far, port == 80 ? s + 65600 : s, filler(100, rng)));
+      settle(3000);
+    }
+
+    // eviction and held segments, open (port 80) and closed (port 81)
+    for (uint16_t port : {uint16_t(80), uint16_t(81)}) {
+      if (!evict) break;
+      printf("case evict, port %u, at cycle %lu\n", port, (unsigned long)bench.cycle());
+
+      // a flow evicted with two held segments gets its gap closer and more frames while other
+      // flows of its set miss in the same burst: its frames park on its miss handler, and its
+      // slot is wanted as a victim while it drains
+      std::vector<TcpFlow> group = flows_in_set(uint32_t(rng() % 2048), 7, port, rng);
+      TcpFlow& x = group[0];
+      uint32_t s = open(x);
+      board.send(segment(x, s + 100, place(100, {{10, "needle-one-q7"}})));
+      board.send(segment(x, s + 200, place(100, {{95, "cros"}})));
+      settle(2000);
+      std::vector<TcpFlow> others(group.begin() + 1, group.begin() + 5);
+      evict_set(others);
+      settle(3000);
+      board.send(segment(x, s, filler(100, rng)));
+      board.send(segment(x, s + 300, place(100, {{0, "sing+the+boundary"}, {40, "second-part-z4"}})));
+      for (size_t k = 5; k < 7; k++) {
+        board.send(tcp_frame(group[k], 60, rng, 0x02));
+        board.send(tcp_frame(group[k], 200, rng));
+      }
+      for (TcpFlow& other : others) board.send(tcp_frame(other, 90, rng));
+      board.send(segment(x, s + 400, filler(50, rng)));
+      for (TcpFlow& other : others) board.send(tcp_frame(other, 90, rng));
+      settle(3000);
+
+      // a flow evicted with four held segments gets a fifth while its context is in DRAM
+      group = flows_in_set(uint32_t(rng() % 2048), 5, port, rng);
+      TcpFlow& y = group[0];
+      s = open(y);
+      for (int k = 1; k <= 4; k++) board.send(segment(y, s + 100 * uint32_t(k), filler(100, rng)));
+      settle(2000);
+      others.assign(group.begin() + 1, group.end());
+      evict_set(others);
+      settle(3000);
+      board.send(segment(y, s + 500, place(100, {{30, "needle-one-q7"}})));
+      settle(3000);
+      board.send(segment(y, s, filler(100, rng)));
+      board.send(segment(y, s + 600, filler(100, rng)));
+      settle(3000);
+
+      // a flow evicted with one held segment holds another after its return, then the gap closes
+      group = flows_in_set(uint32_t(rng() % 2048), 5, port, rng);
+      TcpFlow& z = group[0];
+      s = open(z);
+      board.send(segment(z, s + 200, place(100, {{0, "he+boundary"}})));
+      settle(2000);
+      others.assign(group.begin() + 1, group.end());
+      evict_set(others);
+      settle(3000);
+      board.send(segment(z, s + 100, place(100, {{90, "crossing+t"}})));
+      settle(2000);
+      board.send(segment(z, s, filler(100, rng)));
+      settle(3000);
+    }
+
     // hold timeout, open and closed: a gap that no segment closes. The timeout is short only
     // here, so that no other case can reach it.
     if (timeout) {
@@ -424,7 +779,50 @@ int test_held(const Args& args) {
         board.send(segment(f, s + 300, filler(100, rng)));
         board.send(segment(f, s + 400, filler(100, rng)));
       }
+      // and a flow whose held segments time out while its context is in DRAM, so the FLUSH
+      // finds it uncached
+      for (uint16_t port : {uint16_t(80), uint16_t(81)}) {
+        std::vector<TcpFlow> group = flows_in_set(uint32_t(rng() % 2048), 5, port, rng);
+        uint32_t s = open(group[0]);
+        board.send(segment(group[0], s + 100, "second-part-z4" + filler(86, rng)));
+        board.send(segment(group[0], s + 300, filler(100, rng)));
+        std::vector<TcpFlow> others(group.begin() + 1, group.end());
+        evict_set(others);
+      }
       settle(uint64_t(hold_ticks) * tick_cycles * 4);
+    }
+
+    // the held pool full: 16,384 flows hold a segment each, then a hold of one more flow takes
+    // the fail mode, open (port 80) and closed (port 81); every gap is closed at the end
+    if (pool) {
+      const int holders = 16384;
+      std::vector<TcpFlow> flows;
+      std::vector<uint32_t> first;
+      bench.mac.mode = tb::Mac::Mode::kLineRate;
+      for (int k = 0; k < holders; k++) {
+        flows.push_back(random_flow(rng, uint16_t(80 + k % 2)));
+        first.push_back(open(flows.back()));
+        board.send(segment(flows.back(), first.back() + 100, filler(20, rng)));
+        if (k % 1024 == 1023) settle(2000);
+      }
+      settle(20000);
+      printf("case pool full at cycle %lu, %zu segments held in the model\n", (unsigned long)bench.cycle(),
+             board.model().held());
+      for (uint16_t port : {uint16_t(80), uint16_t(81)}) {
+        TcpFlow f = random_flow(rng, port);
+        uint32_t s = open(f);
+        board.send(segment(f, s + 100, place(100, {{10, "needle-one-q7"}})));
+        board.send(segment(f, s + 200, filler(50, rng)));
+        settle(3000);
+        board.send(segment(f, s, filler(100, rng)));
+      }
+      settle(3000);
+      for (int k = 0; k < holders; k++) {
+        board.send(segment(flows[size_t(k)], first[size_t(k)], filler(100, rng)));
+        if (k % 1024 == 1023) settle(2000);
+      }
+      settle(20000);
+      bench.mac.mode = tb::Mac::Mode::kBurst;
     }
 
     // four flows close a gap over four jumbo frames each while 64-byte frames of the same flows
@@ -455,7 +853,8 @@ int test_held(const Args& args) {
       bench.mac.mode = tb::Mac::Mode::kBurst;
     }
 
-    finish_checks(bench, board, 2000000);
+    finish_checks(bench, board, 2000000, &link);
+    if (args.diagnose) print_outcomes(board);
     std::array<uint64_t, 64> values = bench.counters();
     printf("frames %lu, VDT_PASS %lu, VDT_DROP_FAIL %lu, VDT_DROP_FRAME %lu, alerts %zu, s_axis stall cycles %lu\n",
            (unsigned long)board.sent(), (unsigned long)values[38], (unsigned long)values[43],
@@ -495,6 +894,7 @@ int test_held_reset(const Args& args) {
     bench.ring.records.clear();
     Scoreboard board(bench, hold_config(0));
     bench.reset(10);
+    LinkOrder link;
     // a register access and a frame from the first cycle after reset; the frame's port has no
     // header rule, so it does not matter whether it passes before the tables are written
     uint32_t id = bench.read(tb::reg::kId);
@@ -516,7 +916,7 @@ int test_held_reset(const Args& args) {
       board.send(tcp_frame(f, 60, rng, 0x02));
       board.send(tcp_frame(f, 300, rng));
     }
-    finish_checks(bench, board, 1000000);
+    finish_checks(bench, board, 1000000, &link);
   } catch (const std::exception& e) {
     bench.failures.add(std::string("stopped: ") + e.what());
   }
@@ -535,6 +935,7 @@ int test_aging(const Args& args) {
   config.idle_timeout = idle_ticks;
   config.close_timeout = close_ticks;
   Scoreboard board(bench, config);
+  LinkOrder link;
   std::mt19937_64& rng = bench.rng;
   try {
     tb::DramLayout layout;
@@ -603,7 +1004,7 @@ int test_aging(const Args& args) {
     wait_ticks(idle_ticks - 1);
     for (int n = 0; n < 3; n++)
       for (TcpFlow& f : late) board.send(tcp_frame(f, 80, rng));
-    finish_checks(bench, board, 400000);
+    finish_checks(bench, board, 400000, &link);
     std::array<uint64_t, 64> values = bench.counters();
     printf("FLW_NEW %lu, FLW_MISS %lu, VDT_PASS %lu, alerts %zu\n", (unsigned long)values[12],
            (unsigned long)values[11], (unsigned long)values[38], bench.ring.records.size());
@@ -614,6 +1015,241 @@ int test_aging(const Args& args) {
     bench.failures.add(std::string("stopped: ") + e.what());
   }
   return finish(bench, "aging");
+}
+
+// Aging next to held segments and eviction: a flow holding a segment outlives its idle time
+// until its hold timeout, a flow evicted to DRAM ages there, and an evicted flow whose frame
+// arrives a few ticks before its idle time runs out keeps its stream
+int test_aging_held(const Args& args) {
+  Bench bench(args.seed, args.watchdog, args.seconds);
+  mw::RuleSet rules = flow_rules();
+  mwc::Image image;
+  const uint32_t tick_cycles = 500, idle_ticks = 20, close_ticks = 5, hold_ticks = 50;
+  uint32_t closed = 0x0002;
+  mw::Config config = hold_config(closed);
+  config.idle_timeout = idle_ticks;
+  config.close_timeout = close_ticks;
+  config.hold_timeout = hold_ticks;
+  Scoreboard board(bench, config);
+  LinkOrder link;
+  std::mt19937_64& rng = bench.rng;
+  try {
+    tb::DramLayout layout;
+    layout.buckets_log2 = 9;
+    if (!bring_up_rules(bench, rules, args.h3, layout, image)) return finish(bench, "aging-held");
+    board.model().load_rules(image.rules);
+    bench.write(tb::reg::kFailMode, closed);
+    bench.write(tb::reg::kTickDiv, tick_cycles);
+    bench.write(kIdleTimeout, idle_ticks);
+    bench.write(kCloseTimeout, close_ticks);
+    bench.write(kHoldTimeout, hold_ticks);
+    bench.write(kAgingRate, 16);  // the 512 buckets in 32 ticks
+    uint64_t tick_zero = bench.cycle();
+    auto now = [&]() { return (bench.cycle() - tick_zero) / tick_cycles; };
+    bench.mac.mode = tb::Mac::Mode::kBurst;
+    auto wait_ticks = [&](uint64_t ticks) {
+      uint64_t until = bench.cycle() + ticks * tick_cycles;
+      while (bench.cycle() < until) {
+        bench.run(64);
+        if (bench.top()->irq) bench.service_alerts();
+      }
+      board.advance(now());
+    };
+    auto with = [&](TcpFlow& f, uint32_t offset, size_t length, const std::string& text) {
+      std::string payload = filler(length, rng);
+      payload.replace(0, text.size(), text);
+      return segment(f, f.seq + offset, payload);
+    };
+
+    // held: one flow of each fail mode holds a segment with a string in it past its idle time
+    std::vector<TcpFlow> holders;
+    for (uint16_t port : {uint16_t(80), uint16_t(81)}) {
+      holders.push_back(random_flow(rng, port));
+      TcpFlow& h = holders.back();
+      board.send(tcp_frame(h, 60, rng, 0x02));
+      board.send(with(h, 0, 100, ""));
+      board.send(with(h, 200, 100, "needle-one-q7"));
+    }
+
+    // evicted: two flows of one cache set are pushed to DRAM by four flows of the same set that
+    // keep sending; one stays quiet and ages in DRAM, the other returns a few ticks before its
+    // idle time runs out and keeps its stream
+    std::vector<TcpFlow> group = flows_in_set(uint32_t(rng() % 2048), 6, 80, rng);
+    for (size_t k = 0; k < 2; k++) {
+      board.send(tcp_frame(group[k], 60, rng, 0x02));
+      board.send(with(group[k], 0, 100, ""));
+      group[k].seq += 100;
+    }
+    board.advance(now());
+    wait_ticks(2);
+    for (size_t k = 2; k < 6; k++) board.send(tcp_frame(group[k], 60, rng, 0x02));
+    for (int step = 0; step < 14; step++) {
+      wait_ticks(8);
+      for (size_t k = 2; k < 6; k++) board.send(tcp_frame(group[k], 80, rng));
+      if (step == 1) {
+        // tick 18 or so: two ticks short of the idle timeout at the earliest visit
+        board.send(with(group[1], 0, 60, "...second-part-z4"));
+        group[1].seq += 60;
+      }
+    }
+
+    // tick 114 or so: the holders timed out at 50 and have aged since; they come back, as does
+    // the flow that aged in DRAM, each as a new flow with the string at a restarted offset
+    for (TcpFlow* f : {&holders[0], &holders[1], &group[0], &group[1]}) {
+      f->seq += 4000;
+      board.send(with(*f, 0, 60, "..needle-one-q7.."));
+    }
+    wait_ticks(4);
+    finish_checks(bench, board, 400000, &link);
+    std::array<uint64_t, 64> values = bench.counters();
+    printf("FLW_NEW %lu, FLW_MISS %lu, FLW_EVICT %lu, VDT_PASS %lu, VDT_DROP_FAIL %lu, alerts %zu\n",
+           (unsigned long)values[12], (unsigned long)values[11], (unsigned long)values[14], (unsigned long)values[38],
+           (unsigned long)values[43], bench.ring.records.size());
+    if (values[12] != board.model().counters()[mw::evt::kFlwNew])
+      bench.failures.add("FLW_NEW " + std::to_string(values[12]) + ", the model " +
+                         std::to_string(board.model().counters()[mw::evt::kFlwNew]));
+  } catch (const std::exception& e) {
+    bench.failures.add(std::string("stopped: ") + e.what());
+  }
+  return finish(bench, "aging-held");
+}
+
+// Table churn at load one half: rounds of new flows, each round aged out whole before the round
+// eight later arrives, so the live flows are known at every check. A tenth of each round
+// crowds four buckets, so their flows overflow to the stash and move back as ways free. The
+// directory is read after each round and checked against the live set and the two-choice rules.
+int test_churn(const Args& args) {
+  Bench bench(args.seed, args.watchdog, args.seconds);
+  const uint32_t tick_cycles = 500, round_ticks = 20, idle_ticks = 150, rate = 128;
+  const int live_rounds = 8, per_round = 64, crowded = 6;
+  int rounds = args.frames ? args.frames : 32;
+  mw::Config config = spec_config();
+  config.idle_timeout = idle_ticks;
+  Scoreboard board(bench, config);
+  std::mt19937_64& rng = bench.rng;
+  try {
+    mwc::Image image;
+    tb::DramLayout layout;
+    layout.buckets_log2 = 8;
+    const uint32_t buckets = 1u << layout.buckets_log2;
+    if (!bring_up_rules(bench, flow_rules(), args.h3, layout, image)) return finish(bench, "churn");
+    board.model().load_rules(image.rules);
+    bench.write(tb::reg::kTickDiv, tick_cycles);
+    bench.write(kIdleTimeout, idle_ticks);
+    bench.write(kCloseTimeout, idle_ticks);
+    bench.write(kAgingRate, rate);
+    uint64_t tick_zero = bench.cycle();
+    auto now = [&]() { return (bench.cycle() - tick_zero) / tick_cycles; };
+    auto run_to = [&](uint64_t tick) {
+      while (now() < tick) {
+        bench.run(64);
+        if (bench.top()->irq) bench.service_alerts();
+      }
+      board.advance(now());
+    };
+
+    struct Live {
+      TcpFlow flow;
+      mw_ref::FlowHashes hashes;
+      int round = 0;
+    };
+    std::vector<Live> all;
+    std::set<uint32_t> hot;
+    while (hot.size() < 4) hot.insert(uint32_t(rng() % buckets));
+    auto make = [&](bool crowd, int round) {
+      while (true) {
+        Live live{random_flow(rng, 82), {}, round};
+        live.hashes = mw_ref::flow_hashes(ref_key(live.flow), layout.buckets_log2);
+        if (!crowd || (hot.count(live.hashes.bucket_a) && hot.count(live.hashes.bucket_b))) return live;
+      }
+    };
+    auto way_of = [&](const std::array<uint8_t, 64>& line, int way, int lsb, int width) {
+      uint64_t value = 0;
+      for (int i = 0; i < width; i++) {
+        int bit = 44 * way + lsb + i;
+        value |= uint64_t((line[size_t(bit / 8)] >> (bit % 8)) & 1) << i;
+      }
+      return value;
+    };
+
+    bench.mac.mode = tb::Mac::Mode::kLineRate;
+    uint64_t stash_seen = 0, moved_checks = 0;
+    for (int round = 0; round < rounds; round++) {
+      run_to(uint64_t(round) * round_ticks);
+      for (int k = 0; k < per_round; k++) {
+        all.push_back(make(k < crowded, round));
+        TcpFlow& f = all.back().flow;
+        board.send(tcp_frame(f, 60, rng, 0x02));
+        board.send(tcp_frame(f, 160, rng));
+      }
+      uint64_t start = bench.cycle();
+      while (!bench.mac.idle() && bench.cycle() - start < 100000) bench.run(64);
+      if (!bench.mac.idle()) throw std::runtime_error("ingress stalled in round " + std::to_string(round));
+      run_to(uint64_t(round) * round_ticks + 5);
+
+      // the directory against the live rounds
+      std::vector<std::array<uint8_t, 64>> lines(buckets);
+      for (uint32_t b = 0; b < buckets; b++) lines[b] = bench.dram.read_line((layout.dir >> 6) + b);
+      std::vector<int> used(buckets, 0);
+      std::multiset<std::pair<uint32_t, uint64_t>> present;  // bucket, fingerprint and set
+      for (uint32_t b = 0; b < buckets; b++)
+        for (int w = 0; w < 4; w++)
+          if (way_of(lines[b], w, 0, 1)) {
+            used[b]++;
+            present.insert({b, way_of(lines[b], w, 1, 32) | way_of(lines[b], w, 33, 11) << 32});
+          }
+      size_t live_count = 0, in_ways = 0, stashed = 0;
+      for (const Live& live : all) {
+        bool alive = live.round > round - live_rounds;
+        uint64_t tag = uint64_t(live.hashes.fingerprint) | uint64_t(live.hashes.set) << 32;
+        auto in = [&](uint32_t b) { return present.count({b, tag}) != 0; };
+        bool found = in(live.hashes.bucket_a) || in(live.hashes.bucket_b);
+        if (alive) {
+          live_count++;
+          if (found) {
+            in_ways++;
+          } else {
+            stashed++;
+            moved_checks++;
+            if (used[live.hashes.bucket_a] < 4 || used[live.hashes.bucket_b] < 4)
+              bench.failures.add("round " + std::to_string(round) + ": flow of source port " + std::to_string(live.flow.sport) +
+                                 " is in neither of its buckets while bucket " +
+                                 std::to_string(used[live.hashes.bucket_a] < 4 ? live.hashes.bucket_a
+                                                                                : live.hashes.bucket_b) +
+                                 " has a free way (not moved back from the stash)");
+          }
+        } else if (found && live.round == round - live_rounds) {
+          bench.failures.add("round " + std::to_string(round) + ": flow of source port " + std::to_string(live.flow.sport) + " of round " +
+                             std::to_string(live.round) + " is still in the directory past its idle time");
+        }
+      }
+      size_t ways = 0;
+      for (int u : used) ways += size_t(u);
+      stash_seen = std::max<uint64_t>(stash_seen, stashed);
+      if (ways != in_ways)
+        bench.failures.add("round " + std::to_string(round) + ": " + std::to_string(ways) + " valid ways, " +
+                           std::to_string(in_ways) + " live flows found in them");
+      if (stashed > 256)
+        bench.failures.add("round " + std::to_string(round) + ": " + std::to_string(stashed) +
+                           " live flows in no way, more than the stash holds");
+      if (bench.failures.lines.size() > 20) throw std::runtime_error("too many failures");
+      if (round % 8 == 7)
+        printf("round %d: %zu live flows, %zu in ways, %zu in the stash\n", round, live_count, in_ways, stashed);
+    }
+    finish_checks(bench, board, 400000);
+    std::array<uint64_t, 64> values = bench.counters();
+    printf("RESULT churn_replacements %lu flows\n", (unsigned long)(all.size() - size_t(live_rounds * per_round)));
+    printf("RESULT churn_table_full %lu events\n", (unsigned long)values[13]);
+    printf("FLW_NEW %lu, FLW_STASH %lu, FLW_EVICT %lu, most flows in the stash %lu, stash checks %lu\n",
+           (unsigned long)values[12], (unsigned long)values[17], (unsigned long)values[14], (unsigned long)stash_seen,
+           (unsigned long)moved_checks);
+    if (values[13]) bench.failures.add("table-full events under churn at load one half");
+    if (values[12] != all.size()) bench.failures.add("FLW_NEW differs from the flows sent");
+    if (!moved_checks) bench.failures.add("no flow went to the stash, so move-back was not exercised");
+  } catch (const std::exception& e) {
+    bench.failures.add(std::string("stopped: ") + e.what());
+  }
+  return finish(bench, "churn");
 }
 
 // ---------------------------------------------------------------------------------------------
@@ -981,9 +1617,13 @@ int test_dr10(const Args& args) {
 // returns -1 for a test name that is not one of these
 int run(const Args& args) {
   if (args.test == "ooo") return test_ooo(args);
-  if (args.test == "held" || args.test == "held-timeout" || args.test == "held-park") return test_held(args);
+  if (args.test == "held" || args.test == "held-timeout" || args.test == "held-park" || args.test == "held-overlap" ||
+      args.test == "held-evict" || args.test == "held-pool")
+    return test_held(args);
   if (args.test == "held-reset") return test_held_reset(args);
   if (args.test == "aging") return test_aging(args);
+  if (args.test == "aging-held") return test_aging_held(args);
+  if (args.test == "churn") return test_churn(args);
   if (args.test == "missrate") return test_missrate(args);
   if (args.test == "dr1") return test_dr1(args);
   if (args.test == "dr3") return test_dr3(args);

@@ -174,14 +174,22 @@ test-top-swapreset: top-build
 # clock limit than the other tests because each runs 50,000 to 150,000 cycles
 TOP_FLOW_RUN := timeout 330 $(TOP_BIN) +verilator+rand+reset+2 --seconds 300
 TOP_TESTS += test-top-ooo test-top-held test-top-held-timeout test-top-held-park test-top-held-reset \
-  test-top-aging test-top-dr1 test-top-dr3 test-top-dr8 test-top-dr10
+  test-top-held-overlap test-top-held-evict test-top-aging test-top-aging-held test-top-dr1 test-top-dr3 \
+  test-top-dr8 test-top-dr10
 
 .PHONY: test-top-ooo test-top-held test-top-held-timeout test-top-held-park test-top-held-reset test-top-aging test-top-missrate test-top-dr1 \
-  test-top-dr3 test-top-dr5 test-top-dr8 test-top-dr10
+  test-top-dr3 test-top-dr5 test-top-dr8 test-top-dr10 test-top-held-overlap test-top-held-evict test-top-held-pool \
+  test-top-aging-held
 
-# reordered, duplicated and overlapping segments of 48 flows, MAC errors, egress backpressure
-test-top-ooo: top-build
-	@$(TOP_FLOW_RUN) --test ooo --seed 21 --mac-errors 0.03 --ready 0.6 || { echo "FAIL test-top-ooo"; exit 1; }
+# reordered, duplicated and overlapping segments of 48 flows, MAC errors, egress backpressure;
+# then the model's reassembly of the good frames against tshark's stream following
+TOP_OOO_PCAP := $(TOP_BUILD)/ooo.pcap
+test-top-ooo: top-build build/model/mw_model
+	@rm -f $(TOP_OOO_PCAP); status=0; \
+	$(TOP_FLOW_RUN) --test ooo --seed 21 --mac-errors 0.03 --ready 0.6 --pcap-out $(TOP_OOO_PCAP) || status=1; \
+	command -v tshark > /dev/null || { echo "tshark is not installed"; status=1; }; \
+	$(TOP_PYTHON) dv/model/check_reasm.py --hold --model build/model/mw_model $(TOP_OOO_PCAP) || status=1; \
+	[ $$status = 0 ] || { echo "FAIL test-top-ooo"; exit 1; }
 
 test-top-held: top-build
 	@$(TOP_FLOW_RUN) --test held --seed 22 --ready 0.7 || { echo "FAIL test-top-held"; exit 1; }
@@ -197,6 +205,25 @@ test-top-held-reset: top-build
 
 test-top-aging: top-build
 	@$(TOP_FLOW_RUN) --test aging --seed 24 || { echo "FAIL test-top-aging"; exit 1; }
+
+# copies with other bytes over held segments, and the 64 KiB window, in both fail modes
+test-top-held-overlap: top-build
+	@$(TOP_FLOW_RUN) --test held-overlap --seed 33 --ready 0.7 || { echo "FAIL test-top-held-overlap"; exit 1; }
+
+# flows evicted with held segments: parked frames while the set turns over, a fifth held
+# segment and a new hold after the return
+test-top-held-evict: top-build
+	@$(TOP_FLOW_RUN) --test held-evict --seed 34 --ready 0.7 || { echo "FAIL test-top-held-evict"; exit 1; }
+
+# 16,384 flows holding a segment, then one more hold in each fail mode, then every gap closed;
+# outside make test because of its run time (about 50,000 frames with misses)
+test-top-held-pool: top-build
+	@timeout 3000 $(TOP_BIN) +verilator+rand+reset+2 --test held-pool --seed 35 --watchdog 30000000 --seconds 2900 \
+	  || { echo "FAIL test-top-held-pool"; exit 1; }
+
+# aging next to held segments and eviction
+test-top-aging-held: top-build
+	@$(TOP_FLOW_RUN) --test aging-held --seed 36 || { echo "FAIL test-top-aging-held"; exit 1; }
 
 # 256-byte frames over 1M flows in a 2^19-bucket table, every frame a miss; outside make test
 # because the directory sweep alone takes about 750,000 cycles
@@ -220,3 +247,10 @@ test-top-dr8: top-build
 
 test-top-dr10: top-build
 	@$(TOP_FLOW_RUN) --test dr10 --seed 30 || { echo "FAIL test-top-dr10"; exit 1; }
+
+# rounds of new flows aged out oldest first at load one half, with a crowded bucket group that
+# overflows to the stash; the directory is checked against the live flows after every round
+TOP_TESTS += test-top-churn
+.PHONY: test-top-churn
+test-top-churn: top-build
+	@$(TOP_FLOW_RUN) --test churn --seed 37 || { echo "FAIL test-top-churn"; exit 1; }

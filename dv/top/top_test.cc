@@ -15,6 +15,7 @@
 #include "../model/ref/mw_ref_crc.h"
 #include "bench.h"
 #include "compile/mw_compile.h"
+#include "tap.h"
 
 namespace {
 
@@ -36,6 +37,7 @@ struct Args {
   bool diagnose = false;
   bool ring_full = false;
   double dram_errors = 0.0;
+  std::string pcap_out;
 };
 
 // the model with the choices the specification made
@@ -89,7 +91,9 @@ class Scoreboard {
   uint64_t send(const std::vector<uint8_t>& frame, bool mac_error = false) {
     for (auto& variant : variants_) variant.second->packet(frame.data(), frame.size(), mac_error);
     frames_.push_back(frame);
+    errors_.push_back(mac_error);
     mw::Outcome out = model_.packet(frame.data(), frame.size(), mac_error);
+    held_at_send_.push_back(out.held);
     uint64_t id = next_id_++;
     mw::Parsed parsed = mw::parse_frame(frame.data(), frame.size(), config_);
     flow_text_.push_back(parsed.status == mw::ParseStatus::kOk ? parsed.key.text() : std::string("nonflow"));
@@ -111,6 +115,9 @@ class Scoreboard {
   size_t alert_count() const { return alerts_.size(); }
   uint64_t passes() const { return passes_; }
   const mw::Outcome& outcome(uint64_t id) const { return outcomes_[id]; }
+  const std::vector<uint8_t>& frame(uint64_t id) const { return frames_[id]; }
+  bool mac_error(uint64_t id) const { return errors_[id]; }
+  bool held_at_send(uint64_t id) const { return held_at_send_[id]; }
 
   // a frame's verdict, at once or at its re-injection; egress per flow follows this order
   void decided(const mw::Outcome& out) {
@@ -267,6 +274,8 @@ class Scoreboard {
   std::map<std::string, uint64_t> last_id_;
   std::vector<std::array<uint8_t, 64>> alerts_;
   std::vector<std::vector<uint8_t>> frames_;
+  std::vector<bool> errors_;
+  std::vector<bool> held_at_send_;
   std::vector<std::pair<std::string, std::unique_ptr<mw::Model>>> variants_;
 };
 
@@ -982,6 +991,7 @@ int main(int argc, char** argv) {
     else if (a == "--diagnose") args.diagnose = true;
     else if (a == "--ring-full") args.ring_full = true;
     else if (a == "--dram-errors") args.dram_errors = std::stod(value());
+    else if (a == "--pcap-out") args.pcap_out = value();
   }
   try {
     if (int status = content_test(argc, argv); status >= 0) return status;
