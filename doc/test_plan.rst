@@ -188,7 +188,8 @@ Top-level tests
    * - ``test-top-aging-held``
      - a flow holding a segment in each fail mode outlives its idle time until its hold
        timeout and ages after it, a flow evicted to DRAM ages there, and an evicted flow whose
-       frame misses two ticks before its idle time runs out keeps its stream
+       frame misses two ticks before its idle time runs out keeps its stream, and an idle flow
+       ages in a bucket that a new flow misses on every 60 cycles for a whole aging pass
    * - ``test-top-churn``
      - 32 rounds of 64 new flows into 256 buckets, each round aged out whole before the round
        eight later arrives (load one half), with six flows a round crowding four buckets so

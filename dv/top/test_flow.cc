@@ -360,6 +360,33 @@ bool bring_up_rules(Bench& bench, const mw::RuleSet& rules, const std::string& h
   return true;
 }
 
+// whether pieces of a stream sent in this order never have more than a given number held
+bool held_at_most(const std::vector<std::pair<uint32_t, std::string>>& pieces, const std::vector<size_t>& order,
+                  size_t limit) {
+  uint32_t base = pieces.front().first, next = 0;
+  std::vector<std::pair<uint32_t, uint32_t>> held;
+  for (size_t k : order) {
+    uint32_t start = pieces[k].first - base, end = start + uint32_t(pieces[k].second.size());
+    if (start > next) {
+      if (held.size() == limit) return false;
+      held.push_back({start, end});
+      continue;
+    }
+    next = std::max(next, end);
+    for (bool moved = true; moved;) {
+      moved = false;
+      for (size_t i = 0; i < held.size(); i++)
+        if (held[i].first <= next) {
+          next = std::max(next, held[i].second);
+          held.erase(held.begin() + long(i));
+          moved = true;
+          break;
+        }
+    }
+  }
+  return true;
+}
+
 // ---------------------------------------------------------------------------------------------
 // random out-of-order, duplicate and overlapping segments over many flows
 
@@ -411,10 +438,16 @@ int test_ooo(const Args& args) {
       queues[size_t(i)].push_back(tcp_frame(syn, 60, rng, 0x02));
       errors[size_t(i)].push_back(false);
       auto& list = pieces[size_t(i)];
+      // An order that would hold a fifth segment is drawn again, so that no flow takes a fail
+      // mode and every stream can be compared with tshark's (the overflow has directed tests).
       std::vector<size_t> order(list.size());
-      for (size_t k = 0; k < order.size(); k++) order[k] = k;
-      for (size_t k = 0; k + 1 < order.size(); k++)
-        if (rng() % 3 == 0) std::swap(order[k], order[std::min(order.size() - 1, k + 1 + rng() % 3)]);
+      for (int attempt = 0; attempt < 50; attempt++) {
+        for (size_t k = 0; k < order.size(); k++) order[k] = k;
+        if (attempt == 49) break;
+        for (size_t k = 0; k + 1 < order.size(); k++)
+          if (rng() % 3 == 0) std::swap(order[k], order[std::min(order.size() - 1, k + 1 + rng() % 3)]);
+        if (held_at_most(list, order, 4)) break;
+      }
       for (size_t k : order) {
         const auto& [seq, text] = list[k];
         bool bad = double(rng() % 10000) < args.mac_errors * 10000;
@@ -749,6 +782,7 @@ int test_held(const Args& args) {
       board.send(segment(y, s + 500, place(100, {{30, "needle-one-q7"}})));
       settle(3000);
       board.send(segment(y, s, filler(100, rng)));
+      board.send(segment(y, s + 500, filler(100, rng)));
       board.send(segment(y, s + 600, filler(100, rng)));
       settle(3000);
 
@@ -1017,9 +1051,10 @@ int test_aging(const Args& args) {
   return finish(bench, "aging");
 }
 
-// Aging next to held segments and eviction: a flow holding a segment outlives its idle time
-// until its hold timeout, a flow evicted to DRAM ages there, and an evicted flow whose frame
-// arrives a few ticks before its idle time runs out keeps its stream
+// Aging next to held segments, eviction and misses: a flow holding a segment outlives its idle
+// time until its hold timeout, a flow evicted to DRAM ages there, an evicted flow whose frame
+// arrives a few ticks before its idle time runs out keeps its stream, and a flow ages in a
+// bucket that misses keep wanting
 int test_aging_held(const Args& args) {
   Bench bench(args.seed, args.watchdog, args.seconds);
   mw::RuleSet rules = flow_rules();
@@ -1080,11 +1115,36 @@ int test_aging_held(const Args& args) {
       board.send(with(group[k], 0, 100, ""));
       group[k].seq += 100;
     }
+
+    // contended: a quiet flow whose bucket A new flows keep missing on from tick 18 to 50, one
+    // every 60 cycles, so its aging visit meets a handler on the bucket for a whole pass
+    TcpFlow quiet = random_flow(rng, 80);
+    uint32_t contended = mw_ref::flow_hashes(ref_key(quiet), layout.buckets_log2).bucket_a;
+    board.send(tcp_frame(quiet, 60, rng, 0x02));
+    board.send(with(quiet, 0, 100, ""));
+    quiet.seq += 100;
+    uint64_t contenders = 0;
+    auto contend_ticks = [&](uint64_t ticks) {
+      uint64_t until = bench.cycle() + ticks * tick_cycles;
+      while (bench.cycle() < until) {
+        TcpFlow f = random_flow(rng, 80);
+        mw_ref::FlowHashes h = mw_ref::flow_hashes(ref_key(f), layout.buckets_log2);
+        if (h.bucket_a != contended && h.bucket_b != contended) continue;
+        board.send(tcp_frame(f, 60, rng, 0x02));
+        contenders++;
+        bench.run(60);
+        if (bench.top()->irq) bench.service_alerts();
+        board.advance(now());
+      }
+      board.advance(now());
+    };
+
     board.advance(now());
     wait_ticks(2);
     for (size_t k = 2; k < 6; k++) board.send(tcp_frame(group[k], 60, rng, 0x02));
     for (int step = 0; step < 14; step++) {
-      wait_ticks(8);
+      if (step >= 2 && step < 6) contend_ticks(8);
+      else wait_ticks(8);
       for (size_t k = 2; k < 6; k++) board.send(tcp_frame(group[k], 80, rng));
       if (step == 1) {
         // tick 18 or so: two ticks short of the idle timeout at the earliest visit
@@ -1092,10 +1152,11 @@ int test_aging_held(const Args& args) {
         group[1].seq += 60;
       }
     }
+    printf("%lu new flows missed on bucket %u during its visits\n", (unsigned long)contenders, contended);
 
     // tick 114 or so: the holders timed out at 50 and have aged since; they come back, as does
     // the flow that aged in DRAM, each as a new flow with the string at a restarted offset
-    for (TcpFlow* f : {&holders[0], &holders[1], &group[0], &group[1]}) {
+    for (TcpFlow* f : {&holders[0], &holders[1], &group[0], &group[1], &quiet}) {
       f->seq += 4000;
       board.send(with(*f, 0, 60, "..needle-one-q7.."));
     }
@@ -1198,7 +1259,7 @@ int test_churn(const Args& args) {
             used[b]++;
             present.insert({b, way_of(lines[b], w, 1, 32) | way_of(lines[b], w, 33, 11) << 32});
           }
-      size_t live_count = 0, in_ways = 0, stashed = 0;
+      size_t live_count = 0, in_ways = 0, stashed = 0, not_moved = 0, stale = 0;
       for (const Live& live : all) {
         bool alive = live.round > round - live_rounds;
         uint64_t tag = uint64_t(live.hashes.fingerprint) | uint64_t(live.hashes.set) << 32;
@@ -1211,28 +1272,29 @@ int test_churn(const Args& args) {
           } else {
             stashed++;
             moved_checks++;
-            if (used[live.hashes.bucket_a] < 4 || used[live.hashes.bucket_b] < 4)
-              bench.failures.add("round " + std::to_string(round) + ": flow of source port " + std::to_string(live.flow.sport) +
-                                 " is in neither of its buckets while bucket " +
-                                 std::to_string(used[live.hashes.bucket_a] < 4 ? live.hashes.bucket_a
-                                                                                : live.hashes.bucket_b) +
-                                 " has a free way (not moved back from the stash)");
+            if (used[live.hashes.bucket_a] < 4 || used[live.hashes.bucket_b] < 4) not_moved++;
           }
         } else if (found && live.round == round - live_rounds) {
-          bench.failures.add("round " + std::to_string(round) + ": flow of source port " + std::to_string(live.flow.sport) + " of round " +
-                             std::to_string(live.round) + " is still in the directory past its idle time");
+          stale++;
         }
       }
+      std::string at = "round " + std::to_string(round) + ": ";
+      if (not_moved)
+        bench.failures.add(at + std::to_string(not_moved) +
+                           " live flows are in neither of their buckets while one of them has a free way "
+                           "(not moved back from the stash)");
+      if (stale)
+        bench.failures.add(at + std::to_string(stale) + " flows of round " + std::to_string(round - live_rounds) +
+                           " are still in the directory past their idle time");
       size_t ways = 0;
       for (int u : used) ways += size_t(u);
       stash_seen = std::max<uint64_t>(stash_seen, stashed);
       if (ways != in_ways)
-        bench.failures.add("round " + std::to_string(round) + ": " + std::to_string(ways) + " valid ways, " +
+        bench.failures.add(at + std::to_string(ways) + " valid ways, " +
                            std::to_string(in_ways) + " live flows found in them");
       if (stashed > 256)
-        bench.failures.add("round " + std::to_string(round) + ": " + std::to_string(stashed) +
-                           " live flows in no way, more than the stash holds");
-      if (bench.failures.lines.size() > 20) throw std::runtime_error("too many failures");
+        bench.failures.add(at + std::to_string(stashed) + " live flows in no way, more than the stash holds");
+      if (bench.failures.lines.size() > 40) throw std::runtime_error("too many failures");
       if (round % 8 == 7)
         printf("round %d: %zu live flows, %zu in ways, %zu in the stash\n", round, live_count, in_ways, stashed);
     }
