@@ -24,9 +24,6 @@ Failing tests
        ``test-top-held-reset`` pass their checks. With both parameters at 1,
        ``test-top-smoke`` passed only 323 of 924 frames in 100 s of simulation (108,544
        cycles) and was not investigated further, so they stay at 0.
-   * - ``test-top-aging``
-     - Aging is not built, so a flow idle past ``IDLE_TIMEOUT`` or ``CLOSE_TIMEOUT`` is not
-       removed and its next frame continues the old stream.
    * - ``test-top-swap``
      - Under line-rate traffic with swaps, every content event on the mw_ver to mw_rul link,
        every verdict and every egress frame agree with the model under the epoch of its stamp,
@@ -81,9 +78,17 @@ Features not built or off at the top level
      - The ``flush-slow-b`` run sends about 20 requests, and at 6 of 12 other seed offsets
        (``FLW_SEED_OFFSET``) one of its cases is not exercised and the run fails on that check
        alone. The fixed seed of the target exercises every case.
-   * - Aging and stash move-back
-     - Not built. Flows stay in the table until software sweeps the directory again with
-       ``FLOW_START``.
+   * - Stash move-back
+     - Not built. A stash flow stays in the stash until software sweeps the directory again
+       with ``FLOW_START``, because aging does not visit the stash either.
+   * - Aging of a cached flow with held segments
+     - mw_flw does not see the held segments of a cached flow, so it relies on
+       ``HOLD_TIMEOUT`` being shorter than ``IDLE_TIMEOUT``. With a longer hold timeout such a
+       flow can be aged and its held segments lost. Not possible at the top today, where
+       held segments are off.
+   * - FLUSH records of aging
+     - Aging sends no FLUSH record. A cached flow leaves by its EVICT and a flow in DRAM has
+       no state on chip, so no unit needs one, and ``FLUSH_AGING`` is unused.
    * - Mirroring at the top level
      - Built and tested in ``test-vdt`` and ``test-hif``. No top-level test posts mirror
        descriptors yet, because the top-level host model does not answer reads, so at the top

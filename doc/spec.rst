@@ -199,6 +199,21 @@ After ``FLOW_START`` mw_flw writes zero to the whole configured directory and on
 ingress. Without this, flows from before a reset would be found again in DRAM with stale
 held-segment indices, and random power-up contents would make buckets look full.
 
+Flows leave the table by aging. Each change of the tick allows ``AGING_RATE`` bucket visits,
+and the aging engine walks the directory one bucket per visit, with up to eight visits in
+flight. A flow is idle when its last packet is ``IDLE_TIMEOUT`` ticks old, or
+``CLOSE_TIMEOUT`` ticks after a FIN or RST. A cached flow is aged by the tick in its slot
+information and leaves the cache by an EVICT whose context is dropped instead of written
+back. A flow that is not cached is aged by the tick and TCP state of its DRAM state beat, and
+never while it has held segments. The visit then writes the bucket's line without the idle
+flows. The last packet counts from its good END, and a miss counts as a packet, so a flow
+whose first packet after a miss is bad is not aged at once. A FLUSH is not a packet. Because
+mw_flw cannot see the held segments of a cached flow, ``HOLD_TIMEOUT`` must be shorter than
+``IDLE_TIMEOUT`` when held segments are on. Stash flows are not visited, so they stay until
+move-back or a new ``FLOW_START``. Ticks are 16 bits wide, so a flow idle for 65,536 ticks
+or more would look young again. A visit every ``2^n / AGING_RATE`` ticks keeps far below
+that.
+
 TCP ordering
 ------------
 

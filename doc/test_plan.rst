@@ -48,7 +48,9 @@ Unit tests
    * - ``test-flw``
      - hits, misses, collisions in few buckets, parking order, eviction, table full,
        directory sweep, park credits with a full park buffer and the wait list, the victim
-       guard against DRAIN_PASS, drains with a reset in mid-drain
+       guard against DRAIN_PASS, drains with a reset in mid-drain, aging of flows idle for 8
+       ticks (every cleared directory way must belong to a flow idle that long and no longer
+       cached, and the bucket table follows the clears), aging with a reset in mid-traffic
    * - ``test-flw-flush``
      - FLUSH requests from mw_tro's side for a cached flow, an uncached flow, a flow whose
        bucket a miss owns, and a request in the first cycle after reset

@@ -9,7 +9,7 @@ Later packets of that flow park behind it in arrival order. The flow table itsel
 (bucket directory, contexts, matched-content sets and the overflow stash), and the handlers
 read and write it through mw_mem.
 
-The unit has ten modules:
+The unit has eleven modules:
 
 .. list-table::
    :header-rows: 1
@@ -37,6 +37,8 @@ The unit has ten modules:
      - Park buffer, with one list per handler and the wait list
    * - ``mw_flw_flush``
      - The FLUSH request in service and its handler's pipeline operations
+   * - ``mw_flw_age``
+     - Aging cursor and the visit budget of each tick
 
 Lookup pipeline
 ---------------
@@ -383,6 +385,51 @@ START that hits it leaves with ``FLW_FILLED``, and that packet's END clears the 
 whose handler generation has wrapped is told apart from a way before its FILL by the
 handler's slot, which names another slot.
 
+Aging
+-----
+
+``mw_flw_age`` keeps a bucket cursor and a budget of ``aging_rate`` visits, renewed at each
+change of ``tick`` (a budget left from the last tick is dropped). A visit takes a free handler
+in a cycle with no other allocation, and only when no handler holds or waits for the cursor's
+bucket, otherwise it tries the same bucket again. Up to eight visits run at once, because an
+empty bucket costs a DRAM read and the test rate of 16 buckets in 500 cycles needs about six.
+A visit works like this:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Step
+     - Work
+   * - Directory line
+     - One read. The valid ways become the ways to do (candidate bits 3:0).
+   * - Next way
+     - The line is read back from the handler's line RAM for the set of the lowest way to do.
+   * - Age
+     - Operation ``OP_AGE`` enters the pipeline between packets with the set and the flow
+       index. Stage 2 holds it for one cycle to read the slot information of the four ways,
+       which it does only once stage 3 no longer needs the RAM output, and compares the flow
+       index as a FLUSH find does. A way that holds the flow, has no handler and no START in
+       flight, and is idle by its tick (close timeout when its FIN or RST bit is set) is
+       invalidated in the row and leaves by an EVICT whose pending-eviction entry is marked
+       to drop. The way is then cleared in the line (candidate bits 7:4). A cached flow that
+       is not idle is kept.
+   * - State beat
+     - A flow that is not cached and has no pending write-back is read from DRAM. It is
+       cleared when its state beat shows no held segment and its tick is old enough (close
+       timeout in state FIN or RST). A flow with a pending write-back is kept.
+   * - Write
+     - When a way was cleared, the line is written back without it, once no EVICT of aging
+       waits for its context, and the bucket is given back at the B response. Otherwise the
+       handler is freed at once.
+
+The slot information holds a FIN or RST bit, set by a good END of a TCP packet with either
+flag and by a FILL whose context is in state FIN or RST. The tick is written by every good
+END and by a FILL for a miss, and a FLUSH's FILL keeps the tick of the context. When the
+context of an aged EVICT comes back from mw_vdt, ``mw_flw_write`` frees its entry without a
+write. The line is written only after that, so no new flow can take the flow index while
+the entry still names it.
+
 Limits and parameters
 ---------------------
 
@@ -396,7 +443,7 @@ before mw_flw.
 Not built yet
 -------------
 
-* Aging, stash move-back and the eviction of a flow with held segments.
+* Stash move-back, and aging of stash flows.
 * A re-injected frame whose flow is not cached is looked up like a MAC frame. The protocol
   says this never happens, and no check asserts it yet.
 

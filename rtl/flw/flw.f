@@ -5,6 +5,7 @@ rtl/flw/mw_flw_fill.v
 rtl/flw/mw_flw_write.v
 rtl/flw/mw_flw_miss.v
 rtl/flw/mw_flw_flush.v
+rtl/flw/mw_flw_age.v
 rtl/flw/mw_flw_park.v
 rtl/flw/mw_flw_lookup.v
 rtl/flw/mw_flw.v

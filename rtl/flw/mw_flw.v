@@ -230,6 +230,7 @@ module mw_flw (
   wire fill_flush;
   wire fill_none;
   wire fill_last;
+  wire fill_closed;
   wire pev_room;
   wire sweep_done;
   wire event_new;
@@ -298,6 +299,37 @@ module mw_flw (
       .op_take     (flush_op_take),
       .op_done     (flush_find_valid || flush_insert_valid),
       .record_sent (flush_record_sent)
+  );
+
+  // Aging visits
+  localparam integer VISITS = (HANDLERS >= 16) ? 8 : HANDLERS / 2;
+  wire visit_req;
+  wire [BKT_W-1:0] visit_bucket;
+  wire visit_take;
+  wire visit_done;
+  wire age_op_valid;
+  wire [H_W-1:0] age_op_handler;
+  wire [REC_SLOT_W-1:0] age_op_slot;
+  wire [IX_W-1:0] age_op_flow;
+  wire age_result_valid;
+  wire age_result_cached;
+  wire age_result_evict;
+  wire take_age;
+
+  mw_flw_age #(
+      .VISITS(VISITS),
+      .BKT_W (BKT_W)
+  ) u_age (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .running     (running),
+      .tick        (tick),
+      .aging_rate  (aging_rate),
+      .buckets_log2(buckets_log2),
+      .visit_req   (visit_req),
+      .visit_bucket(visit_bucket),
+      .visit_take  (visit_take),
+      .visit_done  (visit_done)
   );
 
   // FLUSH records: the kind, and lookup status NONE for a flow outside the table
@@ -406,10 +438,13 @@ module mw_flw (
   wire take_inv = running && boundary && inv_any;
   wire take_drain = running && boundary && !inv_any && drain_ready;
   assign take_flush = running && boundary && !inv_any && !drain_ready && flush_op_ready;
-  wire boundary_free = boundary && !inv_any && !drain_ready && !flush_op_ready;
+  assign take_age = running && boundary && !inv_any && !drain_ready && !flush_op_ready &&
+      age_op_valid;
+  wire boundary_free = boundary && !inv_any && !drain_ready && !flush_op_ready && !age_op_valid;
   wire take_replay = running && (replay_open || boundary_free) && replay_valid;
   wire take_up = running && (up_open || (boundary_free && !replay_valid));
-  wire in_valid = take_inv || take_drain || take_flush || take_replay || (take_up && up_valid);
+  wire in_valid = take_inv || take_drain || take_flush || take_age || take_replay ||
+      (take_up && up_valid);
   wire accept = in_valid && s1_room;
   assign flush_op_take = accept && take_flush;
   assign up_ready = take_up && s1_room;
@@ -473,6 +508,11 @@ module mw_flw (
       in_data = flush_op_data;
       in_slot = flush_slot_wide[REC_SLOT_W-1:0];
       in_handler = flush_op_handler;
+    end else if (take_age) begin
+      in_op = OP_AGE;
+      in_data = {{(REC_DATA_W - IX_W) {1'b0}}, age_op_flow};
+      in_slot = age_op_slot;
+      in_handler = age_op_handler;
     end else if (take_replay && replay_wait) begin
       in_op   = replay_end ? OP_RETRY_END : OP_RETRY_START;
       in_data = replay_data;
@@ -487,7 +527,7 @@ module mw_flw (
 
   wire in_flow_packet = (in_data[ST_PSTAT_LSB+:ST_PSTAT_W] == PSTAT_OK) && in_data[ST_FLOWPKT_LSB];
   wire in_by_slot = (in_op == OP_INVALIDATE) || (in_op == OP_DRAIN) || (in_op == OP_FLUSH_FIND) ||
-      (in_op == OP_FLUSH_INSERT);
+      (in_op == OP_FLUSH_INSERT) || (in_op == OP_AGE);
   wire in_set_read = (((in_op == OP_START) || (in_op == OP_RETRY_START)) && in_flow_packet) ||
       in_by_slot;
   wire [SET_W-1:0] in_set = in_by_slot ? in_slot[2+:SET_W] :
@@ -633,6 +673,12 @@ module mw_flw (
       .fill_tick(fill_tick),
       .fill_new(fill_new),
       .fill_fresh(!fill_last),
+      .fill_closed(fill_closed),
+      .idle_timeout(idle_timeout),
+      .close_timeout(close_timeout),
+      .age_result_valid(age_result_valid),
+      .age_result_cached(age_result_cached),
+      .age_result_evict(age_result_evict),
       .handler_slot(handler_slot),
       .buckets_log2(buckets_log2),
       .tick(tick)
@@ -718,7 +764,8 @@ module mw_flw (
   // and a FLUSH insert that reaches this stage always sends its victim's EVICT
   wire s3_flush_find = (s3_op == OP_FLUSH_FIND);
   wire s3_flush_insert = (s3_op == OP_FLUSH_INSERT);
-  wire s3_victim = (s3_start && s3_park) || s3_flush_insert;
+  wire s3_age = (s3_op == OP_AGE);
+  wire s3_victim = (s3_start && s3_park) || s3_flush_insert || s3_age;
   reg [3:0] flush_match;
   integer i8;
   always @* begin
@@ -740,7 +787,7 @@ module mw_flw (
   );
 
   wire s3_out = s3_valid && ((s3_start && (!s3_park || s3_evict)) || (s3_end && !cur_parked) ||
-                             (s3_flush_find && flush_found) || s3_flush_insert);
+                             (s3_flush_find && flush_found) || s3_flush_insert || s3_age);
   wire s3_slot_flow = s3_has_slot && (s3_status != FLW_NONE);
 
   // A START that leaves with a slot is counted in flight, and waits for a table entry
@@ -766,13 +813,14 @@ module mw_flw (
     end else begin
       if (s2_advance) begin
         s3_valid <= (s2_op != OP_INVALIDATE) && (s2_op != OP_DRAIN) && !s2_retry_stay &&
-            ((s2_op != OP_FLUSH_INSERT) || (flush_insert_take && victim_evict));
+            ((s2_op != OP_FLUSH_INSERT) || (flush_insert_take && victim_evict)) &&
+            ((s2_op != OP_AGE) || age_result_evict);
         s3_wait <= s2_wait_join;
         s3_op <= s2_op;
         s3_park <= s2_park;
         s3_entry <= s2_entry;
         s3_handler <= s2_park ? s2_park_handler : s2_handler;
-        s3_evict <= (s2_miss || flush_insert_take) && victim_evict;
+        s3_evict <= ((s2_miss || flush_insert_take) && victim_evict) || age_result_evict;
         s3_flush_ways <= s2_flush_ways;
         if (s2_op == OP_REPLAY_START) begin
           s3_slot <= s2_slot;
@@ -862,7 +910,8 @@ module mw_flw (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] out_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire out_is_evict = s3_victim;
+  // An aged slot has no handler waiting for its EVICT
+  wire out_is_evict = s3_victim && !s3_age;
 
   mw_fifo #(
       .WIDTH(OUT_W),
@@ -1035,6 +1084,21 @@ module mw_flw (
       .flush_insert_slot  (s2_lookup_slot),
       .flush_insert_ready (!victim_evict),
       .flush_retry        (flush_retry),
+      .visit_req          (visit_req),
+      .visit_bucket       (visit_bucket),
+      .visit_take         (visit_take),
+      .visit_done         (visit_done),
+      .age_op_valid       (age_op_valid),
+      .age_op_handler     (age_op_handler),
+      .age_op_slot        (age_op_slot),
+      .age_op_flow        (age_op_flow),
+      .age_op_take        (accept && take_age),
+      .age_result_valid   (age_result_valid),
+      .age_result_handler (s2_handler),
+      .age_result_cached  (age_result_cached),
+      .age_result_evict   (age_result_evict),
+      .idle_timeout       (idle_timeout),
+      .close_timeout      (close_timeout),
       .drain_alloc_valid  (drain_decided && drain_alloc),
       .drain_hold_valid   (drain_decided && drain_hold),
       .drain_release_valid(drain_decided && drain_release),
@@ -1066,6 +1130,7 @@ module mw_flw (
       .fill_flush         (fill_flush),
       .fill_none          (fill_none),
       .fill_last          (fill_last),
+      .fill_closed        (fill_closed),
       .inv_done_valid     (inv_done_valid),
       .inv_done_handler   (s2_handler),
       .release_valid      (release_valid),
@@ -1073,6 +1138,7 @@ module mw_flw (
       .pev_alloc_valid    (pev_alloc_valid),
       .pev_alloc_flow     (si_rd_data[SI_FLOW+:IX_W]),
       .pev_alloc_static   (si_rd_data[SI_DIRTY]),
+      .pev_alloc_discard  (s3_age),
       .pev_room           (pev_room),
       .mem_rd_valid       (mem_rd_valid),
       .mem_rd_ready       (mem_rd_ready),
@@ -1189,13 +1255,12 @@ module mw_flw (
   end
   assign evt = event_reg;
 
-  // Aging is not built yet, and mw_hcl sends slot, flow and tag as zero, so these inputs
-  // have no reader. Without DRAINS the decision channel has none either. The park free
+  // mw_hcl sends slot, flow and tag as zero, so these inputs have no reader. Without DRAINS the decision channel has none either. The park free
   // count and the unknown-PASS flag are read by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs = &{1'b0, park_free_count, inflight_pass_unknown, inflight_take, drain_room,
                          drain_stale, up_slot, up_flow, up_tag, ev_slot, drain_valid, drain_kind, drain_slot,
-                         drain_flow, idle_timeout, close_timeout, aging_rate};
+                         drain_flow};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

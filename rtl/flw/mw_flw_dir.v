@@ -36,6 +36,11 @@ module mw_flw_dir (
     insert_fingerprint,
     insert_set,
     insert_loading,
+    clear_read,
+    clear_ways,
+    way_read,
+    way_handler,
+    way_data,
     dir_write_valid,
     dir_write_addr,
     dir_write_tag,
@@ -101,6 +106,13 @@ module mw_flw_dir (
   input wire [FP_W-1:0] insert_fingerprint;
   input wire [SET_W-1:0] insert_set;
   output reg insert_loading;
+
+  // Ways cleared by an aging visit, and the line read back for the visit's next way
+  input wire clear_read;
+  input wire [3:0] clear_ways;
+  input wire way_read;
+  input wire [H_W-1:0] way_handler;
+  output wire [LINE_W-1:0] way_data;
 
   // Directory write request
   output reg dir_write_valid;
@@ -224,23 +236,27 @@ module mw_flw_dir (
       .DEPTH (2 * HANDLERS),
       .ADDR_W(H_W + 1)
   ) u_dir_line_ram (
-      .clk    (clk),
-      .rd_en  (insert_read),
-      .rd_addr({insert_handler, insert_second && !insert_to_stash}),
+      .clk(clk),
+      .rd_en(insert_read || clear_read || way_read),
+      .rd_addr(way_read ? {way_handler, 1'b0} :
+               {insert_handler, insert_read && insert_second && !insert_to_stash}),
       .rd_data(dir_line_data),
-      .wr_en  (line_valid),
+      .wr_en(line_valid),
       .wr_addr({line_handler, line_second}),
       .wr_data(line_data)
   );
 
+  assign way_data = dir_line_data;
+
   // ---------------------------------------------------------------------------
-  // Line of the inserted flow, one cycle after the insert turn
+  // Line of the inserted flow or of the aging visit, one cycle after the handler's turn
   reg [H_W-1:0] loaded_handler;
   reg [BKT_W-1:0] loaded_bucket;
   reg loaded_stash;
   reg [1:0] loaded_way;
   reg [FP_W-1:0] loaded_fingerprint;
   reg [SET_W-1:0] loaded_set;
+  reg [3:0] loaded_clear;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -249,14 +265,17 @@ module mw_flw_dir (
       loaded_bucket  <= {BKT_W{1'b0}};
       loaded_stash   <= 1'b0;
     end else begin
-      insert_loading <= insert_read;
+      insert_loading <= insert_read || clear_read;
       loaded_handler <= insert_handler;
-      loaded_bucket  <= insert_to_stash ? insert_bucket_a : insert_flow[IX_W-1:2];
-      loaded_stash   <= insert_to_stash;
+      loaded_bucket  <= (insert_to_stash || clear_read) ? insert_bucket_a : insert_flow[IX_W-1:2];
+      loaded_stash   <= insert_to_stash && !clear_read;
     end
   end
 
   always @(posedge clk) begin
+    if (insert_read || clear_read) begin
+      loaded_clear <= clear_read ? clear_ways : 4'd0;
+    end
     if (insert_read) begin
       loaded_way <= insert_flow[1:0];
       loaded_fingerprint <= insert_fingerprint;
@@ -271,13 +290,24 @@ module mw_flw_dir (
   reg [LINE_W-1:0] insert_line;
   reg [DIR_WAY_W-1:0] insert_way;
 
+  reg [LINE_W-1:0] cleared_line;
+  integer w;
+
   always @* begin
     insert_way = {DIR_WAY_W{1'b0}};
     insert_way[DIR_WAY_VALID_LSB] = 1'b1;
     insert_way[DIR_WAY_FP_LSB+:FP_W] = loaded_fingerprint;
     insert_way[DIR_WAY_SET_LSB+:SET_W] = loaded_set;
+    cleared_line = dir_line_data;
+    for (w = 0; w < 4; w = w + 1) begin
+      if (loaded_clear[w]) begin
+        cleared_line[w*DIR_WAY_W+:DIR_WAY_W] = {DIR_WAY_W{1'b0}};
+      end
+    end
     insert_line = dir_line_data;
-    if (loaded_stash) begin
+    if (loaded_clear != 4'd0) begin
+      insert_line = cleared_line;
+    end else if (loaded_stash) begin
       insert_line[DIR_OVERFLOW_LSB] = 1'b1;
     end else begin
       insert_line[loaded_way*DIR_WAY_W+:DIR_WAY_W] = insert_way;

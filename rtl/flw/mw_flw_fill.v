@@ -31,6 +31,7 @@ module mw_flw_fill (
     fill_tick,
     fill_new,
     fill_has_set,
+    fill_closed,
     fill_flush,
     fill_none,
     fill_last
@@ -77,6 +78,7 @@ module mw_flw_fill (
   output reg [CX_TICK_W-1:0] fill_tick;
   output reg fill_new;
   output reg fill_has_set;
+  output reg fill_closed;
   output reg fill_flush;
   output reg fill_none;
   output wire fill_last;
@@ -167,6 +169,7 @@ module mw_flw_fill (
       fill_tick <= {CX_TICK_W{1'b0}};
       fill_new <= 1'b0;
       fill_has_set <= 1'b0;
+      fill_closed <= 1'b0;
       fill_flush <= 1'b0;
       fill_none <= 1'b0;
       flush_next <= 1'b0;
@@ -187,8 +190,14 @@ module mw_flw_fill (
         fill_new <= !load_found;
         fill_has_set <= load_found &&
             (ctx_volatile_data[CX_SET_CNT_LSB-CTX_BEAT_W+:CX_SET_CNT_W] != {CX_SET_CNT_W{1'b0}});
+        fill_closed <= load_found &&
+            ((ctx_volatile_data[CX_TCP_STATE_LSB-CTX_BEAT_W+:CX_TCP_STATE_W] == TCP_FIN) ||
+             (ctx_volatile_data[CX_TCP_STATE_LSB-CTX_BEAT_W+:CX_TCP_STATE_W] == TCP_RST));
         fill_epoch <= load_found ? ctx_static_data[CX_EPOCH_LSB+:EPOCH_W] : load_epoch;
-        fill_tick <= load_found ? ctx_volatile_data[CX_TICK_LSB-CTX_BEAT_W+:CX_TICK_W] : tick;
+        // A miss is activity of its flow, and a FLUSH is not, so only the flush handler's FILL
+        // keeps the tick from DRAM
+        fill_tick <= (load_found && load_flush) ? ctx_volatile_data[CX_TICK_LSB-CTX_BEAT_W+:CX_TICK_W] :
+            tick;
       end
     end
   end

@@ -84,7 +84,13 @@ module mw_flw_lookup (
     fill_tick,
     fill_new,
     fill_fresh,
+    fill_closed,
     handler_slot,
+    idle_timeout,
+    close_timeout,
+    age_result_valid,
+    age_result_cached,
+    age_result_evict,
     buckets_log2,
     tick
 );
@@ -193,6 +199,12 @@ module mw_flw_lookup (
   input wire [CX_TICK_W-1:0] fill_tick;
   input wire fill_new;
   input wire fill_fresh;
+  input wire fill_closed;
+  input wire [15:0] idle_timeout;
+  input wire [15:0] close_timeout;
+  output wire age_result_valid;
+  output wire age_result_cached;
+  output wire age_result_evict;
   input wire [H*REC_SLOT_W-1:0] handler_slot;
   input wire [4:0] buckets_log2;
   input wire [15:0] tick;
@@ -339,6 +351,10 @@ module mw_flw_lookup (
   end
 
   // Way state of the set: hits, handlers on ways, victim and the updated row
+  wire s2_age = (s2_op == OP_AGE);
+  wire age_evict;
+  wire [1:0] age_way;
+  wire [KEY_W-1:0] ways_victim_key;
   wire s2_flush_find = (s2_op == OP_FLUSH_FIND);
   wire s2_flush_insert = (s2_op == OP_FLUSH_INSERT);
   wire [3:0] way_pending;
@@ -367,8 +383,8 @@ module mw_flw_lookup (
       .alloc_handler (s2_flush_insert ? s2_handler : handler_free_index),
       .key           (s2_data[ST_KEY_LSB+:KEY_W]),
       .insert        (s2_miss || flush_insert_take),
-      .invalidate    (s2_op == OP_INVALIDATE),
-      .invalid_way   (s2_slot[1:0]),
+      .invalidate    ((s2_op == OP_INVALIDATE) || age_evict),
+      .invalid_way   (s2_age ? age_way : s2_slot[1:0]),
       .attach        (s2_attach),
       .way_occupied  (way_occupied),
       .way_pending   (way_pending),
@@ -378,7 +394,7 @@ module mw_flw_lookup (
       .victim_found  (victim_found),
       .victim_way    (victim_way),
       .victim_evict  (victim_evict),
-      .victim_key    (victim_key),
+      .victim_key    (ways_victim_key),
       .new_row       (s2_new_row)
   );
 
@@ -409,6 +425,52 @@ module mw_flw_lookup (
     end
   end
   assign s2_flush_ways = way_occupied & ~way_filling;
+
+  // AGE operations. The stage holds an AGE for one cycle to read the slot information of the
+  // four ways, once stage 3 no longer needs the RAM output. The way that holds the visited
+  // flow leaves by an EVICT when it is idle by its tick, has no handler and no START in
+  // flight, and a pending-eviction entry is free.
+  localparam integer WAY_BITS = 1 + KEY_W + HID_W + GEN_W;
+  reg s2_age_loaded;
+  wire age_read = s2_valid && s2_age && !s2_age_loaded && s3_room;
+  reg [3:0] age_match;
+  integer i5;
+  always @* begin
+    for (i5 = 0; i5 < 4; i5 = i5 + 1) begin
+      age_match[i5] = s2_flush_ways[i5] &&
+          (si_way_data[i5*SI_W+SI_FLOW+:IX_W] == s2_data[IX_W-1:0]);
+    end
+  end
+  wire age_cached;
+
+  mw_ffs #(
+      .N    (4),
+      .IDX_W(2)
+  ) u_age_ffs (
+      .vec  (age_match),
+      .found(age_cached),
+      .index(age_way)
+  );
+
+  wire [SI_W-1:0] age_si = si_way_data[age_way*SI_W+:SI_W];
+  wire [15:0] age_ticks = tick - age_si[SI_TICK+:CX_TICK_W];
+  wire age_idle = age_ticks >= (age_si[SI_CLOSED] ? close_timeout : idle_timeout);
+  assign age_evict = s2_age && s2_age_loaded && age_cached && !way_pending[age_way] &&
+      !way_busy[age_way] && pev_room && age_idle;
+  assign age_result_valid = s2_advance && s2_age;
+  assign age_result_cached = age_cached;
+  assign age_result_evict = age_evict;
+  assign victim_key = s2_age ? s2_row[age_way*WAY_BITS+1+:KEY_W] : ways_victim_key;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_age_loaded <= 1'b0;
+    end else if (s2_advance) begin
+      s2_age_loaded <= 1'b0;
+    end else if (age_read) begin
+      s2_age_loaded <= 1'b1;
+    end
+  end
   assign flush_insert_take = s2_flush_insert && !s2_is_hit && victim_found &&
       (!victim_evict || pev_room);
 
@@ -437,7 +499,7 @@ module mw_flw_lookup (
   // the stage waits otherwise (the checker asserts against it).
   wire s2_end_write_wait;
   wire s2_no_entry = s2_new_start && s2_park && !park_free_valid;
-  wire s2_stall = s2_end_write_wait || s2_no_entry;
+  wire s2_stall = s2_end_write_wait || s2_no_entry || (s2_age && !s2_age_loaded);
   assign s2_advance = s2_valid && !s2_stall && s3_room;
 
   // A retried head carries its park entry in the slot field
@@ -445,7 +507,7 @@ module mw_flw_lookup (
   wire [WAIT_W-1:0] s2_waiting_next = s2_waiting + (s2_wait_join ? WAIT_ONE : {WAIT_W{1'b0}}) -
       ((s2_retry && !s2_retry_stay) ? WAIT_ONE : {WAIT_W{1'b0}});
 
-  wire [1:0] s2_way = s2_is_hit ? s2_hit_way : victim_way;
+  wire [1:0] s2_way = s2_age ? age_way : s2_is_hit ? s2_hit_way : victim_way;
   // Zero extension of the set and way to a slot number, upper bits unused
   /* verilator lint_off UNUSEDSIGNAL */
   wire [REC_SLOT_W+SET_W+1:0] s2_slot_wide = {{REC_SLOT_W{1'b0}}, s2_set, s2_way};
@@ -455,6 +517,9 @@ module mw_flw_lookup (
 
   // Packet being handled: the END follows its START through the pipeline
   reg [EPOCH_W-1:0] cur_epoch;
+  reg cur_closed;
+  wire s2_fin_rst = (s2_data[ST_PROTO_LSB+:8] == 8'd6) &&
+      (s2_data[ST_TCP_FLAGS_LSB] || s2_data[ST_TCP_FLAGS_LSB+2]);
 
   wire s2_end = (s2_op == OP_END) || (s2_op == OP_REPLAY_END) || (s2_op == OP_RETRY_END);
   wire s2_end_good = (s2_data[EN_STATUS_LSB+:EN_STATUS_W] == FSTAT_GOOD);
@@ -485,7 +550,8 @@ module mw_flw_lookup (
   wire [ROW_W-1:0] s2_row_ways = s2_wait_join ? s2_row[ROW_W-1:0] : s2_new_row;
   assign set_wr_en = clear_done ? (s2_advance && s2_set_read && !s2_retry_stay &&
                                    (!s2_drain || drain_alloc) && !s2_flush_find &&
-                                   (!s2_flush_insert || flush_insert_take)) : !clear_index[SET_W];
+                                   (!s2_flush_insert || flush_insert_take) &&
+                                   (!s2_age || age_evict)) : !clear_index[SET_W];
   assign set_wr_addr = clear_done ? s2_set : clear_index[SET_W-1:0];
   assign set_wr_data = clear_done ? {s2_waiting_next, s2_row_ways} : {RAM_W{1'b0}};
 
@@ -503,8 +569,8 @@ module mw_flw_lookup (
   end
 
   // Slot information RAM: written by committed ENDs and by FILLs, read for packets and victims
-  wire si_rd_en = s2_advance && (s2_decided || (s2_op == OP_REPLAY_START) || s2_flush_find ||
-                                 flush_insert_take);
+  wire si_rd_en = (s2_advance && (s2_decided || (s2_op == OP_REPLAY_START) || s2_flush_find ||
+                                  flush_insert_take)) || age_read;
   // Slot numbers are wider than the RAM address when the cache is built smaller
   /* verilator lint_off UNUSEDSIGNAL */
   wire [REC_SLOT_W-1:0] si_rd_addr = (s2_op == OP_REPLAY_START) ? s2_slot : s2_lookup_slot;
@@ -522,6 +588,7 @@ module mw_flw_lookup (
       si_wr_data[SI_EPOCH+:EPOCH_W] = cur_epoch;
       si_wr_data[SI_TICK+:CX_TICK_W] = tick;
       si_wr_data[SI_FRESH] = 1'b0;
+      si_wr_data[SI_CLOSED] = si_rd_data[SI_CLOSED] || cur_closed;
       if (si_rd_data[SI_EPOCH+:EPOCH_W] != cur_epoch) begin
         si_wr_data[SI_DIRTY] = 1'b1;
       end
@@ -531,7 +598,7 @@ module mw_flw_lookup (
     end else if (fill_take) begin
       si_wr_en   = 1'b1;
       si_wr_addr = fill_slot;
-      si_wr_data = {fill_fresh, fill_new, fill_tick, fill_epoch, fill_flow};
+      si_wr_data = {fill_closed, fill_fresh, fill_new, fill_tick, fill_epoch, fill_flow};
     end
   end
 
@@ -542,6 +609,8 @@ module mw_flw_lookup (
       si_rd_way <= 2'd0;
     end else if (si_rd_en) begin
       si_rd_way <= si_rd_addr[1:0];
+    end else if (age_evict && s2_advance) begin
+      si_rd_way <= age_way;
     end
   end
 
@@ -588,7 +657,11 @@ module mw_flw_lookup (
       cur_slot <= {REC_SLOT_W{1'b0}};
       cur_has_slot <= 1'b0;
       cur_epoch <= {EPOCH_W{1'b0}};
+      cur_closed <= 1'b0;
     end else begin
+      if (s2_advance && (s2_start || (s2_op == OP_REPLAY_START))) begin
+        cur_closed <= s2_fin_rst;
+      end
       if (s2_advance && s2_start) begin
         cur_parked <= s2_park;
         cur_entry <= s2_entry;

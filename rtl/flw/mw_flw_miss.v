@@ -7,7 +7,9 @@
 // arrive. Evicted contexts come back from mw_vdt and are written here, and a context read
 // waits while a write-back of the same flow has no B response. A FLUSH request takes a handler
 // too, which owns the flow's bucket, reads its directory line and then finds the flow in the
-// cache or brings it in.
+// cache or brings it in. An aging visit takes a handler for one bucket, which looks each valid
+// way up in the cache and, for a flow that is not cached, reads its state beat, then writes
+// the line back without the idle flows.
 module mw_flw_miss (
     clk,
     rst_n,
@@ -35,6 +37,21 @@ module mw_flw_miss (
     flush_insert_slot,
     flush_insert_ready,
     flush_retry,
+    visit_req,
+    visit_bucket,
+    visit_take,
+    visit_done,
+    age_op_valid,
+    age_op_handler,
+    age_op_slot,
+    age_op_flow,
+    age_op_take,
+    age_result_valid,
+    age_result_handler,
+    age_result_cached,
+    age_result_evict,
+    idle_timeout,
+    close_timeout,
     drain_alloc_valid,
     drain_hold_valid,
     drain_release_valid,
@@ -66,6 +83,7 @@ module mw_flw_miss (
     fill_flush,
     fill_none,
     fill_last,
+    fill_closed,
     inv_done_valid,
     inv_done_handler,
     release_valid,
@@ -73,6 +91,7 @@ module mw_flw_miss (
     pev_alloc_valid,
     pev_alloc_flow,
     pev_alloc_static,
+    pev_alloc_discard,
     pev_room,
     mem_rd_valid,
     mem_rd_ready,
@@ -165,6 +184,10 @@ module mw_flw_miss (
   localparam [4:0] PH_DRAIN = 5'd19;
   localparam [4:0] PH_FLUSH_FIND = 5'd20;
   localparam [4:0] PH_FLUSH_INSERT = 5'd21;
+  localparam [4:0] PH_AGE_NEXT = 5'd22;
+  localparam [4:0] PH_AGE_LINE = 5'd23;
+  localparam [4:0] PH_AGE_FIND = 5'd24;
+  localparam [4:0] PH_AGE_WRITE = 5'd25;
 
   // Directory sweep states
 
@@ -203,6 +226,23 @@ module mw_flw_miss (
   input wire [REC_SLOT_W-1:0] flush_insert_slot;
   input wire flush_insert_ready;
   output wire flush_retry;
+
+  // Aging visits: a handler per visited bucket, and one AGE operation per valid way
+  input wire visit_req;
+  input wire [BKT_W-1:0] visit_bucket;
+  output wire visit_take;
+  output wire visit_done;
+  output wire age_op_valid;
+  output wire [H_W-1:0] age_op_handler;
+  output wire [REC_SLOT_W-1:0] age_op_slot;
+  output wire [IX_W-1:0] age_op_flow;
+  input wire age_op_take;
+  input wire age_result_valid;
+  input wire [H_W-1:0] age_result_handler;
+  input wire age_result_cached;
+  input wire age_result_evict;
+  input wire [15:0] idle_timeout;
+  input wire [15:0] close_timeout;
 
   // Draining flows: a handler whose list holds the flow's frames until the drain ends. A new
   // one is allocated for a cached flow, or the flow's handler in dispatch stops replaying.
@@ -243,6 +283,7 @@ module mw_flw_miss (
   output wire fill_flush;
   output wire fill_none;
   output wire fill_last;
+  output wire fill_closed;
 
   input wire inv_done_valid;
   input wire [H_W-1:0] inv_done_handler;
@@ -253,6 +294,7 @@ module mw_flw_miss (
   input wire pev_alloc_valid;
   input wire [IX_W-1:0] pev_alloc_flow;
   input wire pev_alloc_static;
+  input wire pev_alloc_discard;
   output wire pev_room;
 
   // DRAM client
@@ -347,6 +389,9 @@ module mw_flw_miss (
   reg [1:0] set_line[0:H-1];
   reg [H-1:0] flush;
   reg [H-1:0] flush_none;
+  reg [H-1:0] age;
+  reg [H-1:0] age_out;
+  reg [H-1:0] age_idle;
 
   genvar g;
   generate
@@ -364,6 +409,14 @@ module mw_flw_miss (
   endgenerate
 
   assign handler_active = active;
+
+  reg [H-1:0] age_find;
+  integer i0;
+  always @* begin
+    for (i0 = 0; i0 < H; i0 = i0 + 1) begin
+      age_find[i0] = active[i0] && age[i0] && (phase[i0] == PH_AGE_FIND);
+    end
+  end
 
   mw_ffs #(
       .N    (H),
@@ -433,6 +486,7 @@ module mw_flw_miss (
   reg [H-1:0] stage_busy;
   wire fill_has_set;
   wire act_pev_hit;
+  wire pev_discard_any;
   wire dir_write_take;
   wire write_error;
 
@@ -447,6 +501,9 @@ module mw_flw_miss (
           PH_SET_REQ: request[i1] = rdq_room && !stage_busy[i1];
           PH_EVAL, PH_CTX_DONE, PH_STASH: request[i1] = 1'b1;
           PH_INSERT: request[i1] = !dir_write_valid && !insert_loading && !insert_next;
+          PH_AGE_NEXT: request[i1] = 1'b1;
+          PH_AGE_WRITE:
+          request[i1] = !dir_write_valid && !insert_loading && !insert_next && !pev_discard_any;
           PH_READY: request[i1] = slot_ready[i1] && !fill_valid && !fill_loading && !fill_next;
           default: request[i1] = 1'b0;
         endcase
@@ -492,7 +549,7 @@ module mw_flw_miss (
 
   wire [4:0] act_phase = phase[act];
   assign fill_next   = act_valid && (act_phase == PH_READY);
-  assign insert_next = act_valid && (act_phase == PH_INSERT);
+  assign insert_next = act_valid && ((act_phase == PH_INSERT) || (act_phase == PH_AGE_WRITE));
   wire [BKT_W-1:0] act_bucket_a = bucket_a[act];
   wire [BKT_W-1:0] act_bucket_b = bucket_b[act];
   wire [7:0] act_candidates = candidates[act];
@@ -708,8 +765,11 @@ module mw_flw_miss (
   wire [BKT_W-1:0] flush_bucket = !flush_in_stash ? flush_alloc_flow[IX_W-1:2] :
       flush_stash_ok ? flush_entry_bucket : {BKT_W{1'b0}};
   assign flush_alloc_take = flush_alloc_req && free_any && !alloc_valid && !drain_alloc_valid;
-  wire [BKT_W-1:0] new_bucket_a = flush_alloc_take ? flush_bucket : alloc_bucket_a;
-  wire [BKT_W-1:0] new_bucket_b = flush_alloc_take ? flush_bucket : alloc_bucket_b;
+  wire other_alloc = alloc_valid || drain_alloc_valid || flush_alloc_take;
+  wire [BKT_W-1:0] new_bucket_a = alloc_valid ? alloc_bucket_a :
+      flush_alloc_take ? flush_bucket : visit_bucket;
+  wire [BKT_W-1:0] new_bucket_b = alloc_valid ? alloc_bucket_b :
+      flush_alloc_take ? flush_bucket : visit_bucket;
 
   reg [H_W-1:0] flush_owner;
   reg [SET_W-1:0] flush_set;
@@ -723,8 +783,76 @@ module mw_flw_miss (
   assign flush_op_set = flush_set;
   assign flush_retry = flush_insert_valid && !flush_insert_take;
 
-  // Older handlers holding one of the new flow's buckets
+  // Aging: a visit starts only on a bucket that no handler holds or waits for. The next way
+  // to look at is the lowest one still to do (candidate bits 3:0), and the ways to clear
+  // collect in candidate bits 7:4.
   reg [H-1:0] alloc_wait;
+  assign visit_take = visit_req && free_any && !other_alloc && (alloc_wait == {H{1'b0}});
+  assign visit_done = release_valid && age[release_handler];
+
+  wire age_pick_valid;
+  wire [H_W-1:0] age_pick;
+
+  mw_ffs #(
+      .N    (H),
+      .IDX_W(H_W)
+  ) u_age_ffs (
+      .vec  (age_find & ~age_out),
+      .found(age_pick_valid),
+      .index(age_pick)
+  );
+
+  assign age_op_valid = age_pick_valid;
+  assign age_op_handler = age_pick;
+  assign age_op_slot = slot[age_pick];
+  assign age_op_flow = flow_index[age_pick];
+
+  wire act_has_todo;
+  wire [1:0] act_todo;
+
+  mw_ffs #(
+      .N    (4),
+      .IDX_W(2)
+  ) u_todo_ffs (
+      .vec  (act_candidates[3:0]),
+      .found(act_has_todo),
+      .index(act_todo)
+  );
+
+  wire way_read = act_valid && (act_phase == PH_AGE_NEXT) && act_has_todo;
+  wire clear_read = act_valid && (act_phase == PH_AGE_WRITE);
+  reg way_loading;
+  reg [H_W-1:0] way_loading_handler;
+  reg [1:0] way_loading_way;
+  wire [LINE_W-1:0] way_line;
+  wire [SET_W-1:0] way_set = way_line[way_loading_way*DIR_WAY_W+DIR_WAY_SET_LSB+:SET_W];
+  // Zero extension of the set to a slot number, upper bits unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [REC_SLOT_W+SET_W+1:0] way_slot_wide = {{REC_SLOT_W{1'b0}}, way_set, 2'b00};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      way_loading <= 1'b0;
+      way_loading_handler <= {H_W{1'b0}};
+      way_loading_way <= 2'd0;
+    end else begin
+      way_loading <= way_read;
+      way_loading_handler <= act;
+      way_loading_way <= act_todo;
+    end
+  end
+
+  // Idle test of a flow's state beat: ticks since its last packet against the idle timeout,
+  // or the close timeout after FIN or RST. A flow with held segments is never idle.
+  wire [15:0] beat_tick = mem_rdat_data[CX_TICK_LSB-CTX_BEAT_W+:CX_TICK_W];
+  wire [CX_TCP_STATE_W-1:0] beat_state = mem_rdat_data[CX_TCP_STATE_LSB-CTX_BEAT_W+:CX_TCP_STATE_W];
+  wire beat_closed = (beat_state == TCP_FIN) || (beat_state == TCP_RST);
+  wire [15:0] beat_age = tick - beat_tick;
+  wire beat_idle = !mem_rdat_data[CX_HELD_VALID_LSB-CTX_BEAT_W] &&
+      (beat_age >= (beat_closed ? close_timeout : idle_timeout));
+
+  // Older handlers holding one of the new flow's buckets
   integer i5;
   always @* begin
     for (i5 = 0; i5 < H; i5 = i5 + 1) begin
@@ -754,6 +882,9 @@ module mw_flw_miss (
       stash_insert <= {H{1'b0}};
       flush <= {H{1'b0}};
       flush_none <= {H{1'b0}};
+      age <= {H{1'b0}};
+      age_out <= {H{1'b0}};
+      age_idle <= {H{1'b0}};
       flush_owner <= {H_W{1'b0}};
       flush_set <= {SET_W{1'b0}};
       flush_stash <= 1'b0;
@@ -808,6 +939,29 @@ module mw_flw_miss (
         stash_next[alloc_handler] <= {(S_W + 1) {1'b0}};
         flush[alloc_handler] <= 1'b0;
         flush_none[alloc_handler] <= 1'b0;
+        age[alloc_handler] <= 1'b0;
+      end
+      if (visit_take) begin
+        active[free_index] <= 1'b1;
+        released[free_index] <= 1'b0;
+        phase[free_index] <= PH_WAIT;
+        wait_for[free_index] <= {H{1'b0}};
+        bucket_a[free_index] <= visit_bucket;
+        bucket_b[free_index] <= visit_bucket;
+        one_line[free_index] <= 1'b1;
+        error_seen[free_index] <= 1'b0;
+        found[free_index] <= 1'b1;
+        slot_ready[free_index] <= 1'b0;
+        dir_write_out[free_index] <= 1'b0;
+        fail_full[free_index] <= 1'b0;
+        inv_done[free_index] <= 1'b0;
+        overflow_seen[free_index] <= 1'b0;
+        stash_done[free_index] <= 1'b1;
+        stash_insert[free_index] <= 1'b0;
+        flush[free_index] <= 1'b0;
+        flush_none[free_index] <= 1'b0;
+        age[free_index] <= 1'b1;
+        age_out[free_index] <= 1'b0;
       end
       if (flush_alloc_take) begin
         active[free_index] <= 1'b1;
@@ -829,6 +983,7 @@ module mw_flw_miss (
         stash_insert[free_index] <= 1'b0;
         flush[free_index] <= 1'b1;
         flush_none[free_index] <= 1'b0;
+        age[free_index] <= 1'b0;
         flush_owner <= free_index;
         flush_stash <= flush_in_stash;
         flush_stash_found <= flush_stash_ok;
@@ -880,10 +1035,31 @@ module mw_flw_miss (
             if (!act_pev_hit) begin
               beat_one[act] <= 1'b0;
               phase[act] <= PH_CTX_WAIT;
+            end else if (age[act]) begin
+              candidates[act][{1'b0, act_flow[1:0]}] <= 1'b0;
+              phase[act] <= PH_AGE_NEXT;
             end
           end
+          PH_AGE_NEXT: begin
+            if (act_has_todo) begin
+              phase[act] <= PH_AGE_LINE;
+            end else if (act_candidates[7:4] != 4'd0) begin
+              phase[act] <= PH_AGE_WRITE;
+            end else begin
+              phase[act] <= PH_DISPATCH;
+            end
+          end
+          PH_AGE_WRITE: begin
+            dir_write_out[act] <= 1'b1;
+            phase[act] <= PH_DISPATCH;
+          end
           PH_CTX_DONE: begin
-            if (flush[act]) begin
+            if (age[act]) begin
+              candidates[act][{1'b0, act_flow[1:0]}] <= 1'b0;
+              candidates[act][{1'b1, act_flow[1:0]}] <= !error_seen[act] && age_idle[act];
+              error_seen[act] <= 1'b0;
+              phase[act] <= PH_AGE_NEXT;
+            end else if (flush[act]) begin
               set_line[act] <= 2'd0;
               if (error_seen[act]) begin
                 flush_none[act] <= 1'b1;
@@ -997,6 +1173,38 @@ module mw_flw_miss (
       if (flush_find_valid) begin
         phase[flush_owner] <= flush_find_found ? PH_DISPATCH : PH_CTX_REQ;
       end
+
+      // Aging visit: valid ways of the line, the set of the next way, and the results
+      if (rsp_dir && age[rsp]) begin
+        for (i6 = 0; i6 < 4; i6 = i6 + 1) begin
+          candidates[rsp][i6]   <= mem_rdat_data[i6*DIR_WAY_W+DIR_WAY_VALID_LSB];
+          candidates[rsp][4+i6] <= 1'b0;
+        end
+        phase[rsp] <= mem_rdat_err ? PH_DISPATCH : PH_AGE_NEXT;
+      end
+      if (rsp_ctx && rsp_beat_one && age[rsp]) begin
+        age_idle[rsp] <= beat_idle;
+      end
+      if (way_loading) begin
+        slot[way_loading_handler] <= way_slot_wide[REC_SLOT_W-1:0];
+        flow_index[way_loading_handler] <= {bucket_a[way_loading_handler], way_loading_way};
+        phase[way_loading_handler] <= PH_AGE_FIND;
+      end
+      if (age_op_take) begin
+        age_out[age_pick] <= 1'b1;
+      end
+      if (age_result_valid) begin
+        age_out[age_result_handler] <= 1'b0;
+        if (age_result_cached) begin
+          candidates[age_result_handler][{1'b0, flow_index[age_result_handler][1:0]}] <= 1'b0;
+          candidates[age_result_handler][{
+            1'b1, flow_index[age_result_handler][1:0]
+          }] <= age_result_evict;
+          phase[age_result_handler] <= PH_AGE_NEXT;
+        end else begin
+          phase[age_result_handler] <= PH_CTX_REQ;
+        end
+      end
       if (flush_insert_valid && flush_insert_take) begin
         slot[flush_owner] <= flush_insert_slot;
         slot_ready[flush_owner] <= flush_insert_ready;
@@ -1030,6 +1238,9 @@ module mw_flw_miss (
         dir_write_out[drain_handler] <= 1'b0;
         fail_full[drain_handler] <= 1'b0;
         inv_done[drain_handler] <= 1'b0;
+        flush[drain_handler] <= 1'b0;
+        flush_none[drain_handler] <= 1'b0;
+        age[drain_handler] <= 1'b0;
       end
       if (drain_hold_valid) begin
         phase[drain_handler] <= PH_DRAIN;
@@ -1113,6 +1324,7 @@ module mw_flw_miss (
       .fill_tick   (fill_tick),
       .fill_new    (fill_new),
       .fill_has_set(fill_has_set),
+      .fill_closed (fill_closed),
       .fill_flush  (fill_flush),
       .fill_none   (fill_none),
       .fill_last   (fill_last)
@@ -1159,6 +1371,11 @@ module mw_flw_miss (
       .insert_fingerprint(fingerprint[act]),
       .insert_set        (slot[act][2+:SET_W]),
       .insert_loading    (insert_loading),
+      .clear_read        (clear_read),
+      .clear_ways        (act_candidates[7:4]),
+      .way_read          (way_read),
+      .way_handler       (act),
+      .way_data          (way_line),
       .dir_write_valid   (dir_write_valid),
       .dir_write_addr    (dir_write_addr),
       .dir_write_tag     (dir_write_tag),
@@ -1173,45 +1390,47 @@ module mw_flw_miss (
       .PENDING_EVICTS(PENDING_EVICTS),
       .STASH_ENTRIES (STASH_ENTRIES)
   ) u_write (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .dir_write_valid (dir_write_valid),
-      .dir_write_addr  (dir_write_addr),
-      .dir_write_tag   (dir_write_tag),
-      .dir_write_line  (dir_write_line),
-      .dir_write_take  (dir_write_take),
-      .dir_done_valid  (b_dir_valid),
-      .dir_done_handler(b_dir_handler),
-      .lookup_flow     (act_flow),
-      .lookup_hit      (act_pev_hit),
-      .pev_alloc_valid (pev_alloc_valid),
-      .pev_alloc_flow  (pev_alloc_flow),
-      .pev_alloc_static(pev_alloc_static),
-      .pev_room        (pev_room),
-      .ev_valid        (ev_valid),
-      .ev_ready        (ev_ready),
-      .ev_flow         (ev_flow),
-      .ev_ctx          (ev_ctx),
-      .ev_static_dirty (ev_static_dirty),
-      .mem_wr_valid    (mem_wr_valid),
-      .mem_wr_ready    (mem_wr_ready),
-      .mem_wr_addr     (mem_wr_addr),
-      .mem_wr_len      (mem_wr_len),
-      .mem_wr_tag      (mem_wr_tag),
-      .mem_wdat_valid  (mem_wdat_valid),
-      .mem_wdat_ready  (mem_wdat_ready),
-      .mem_wdat_data   (mem_wdat_data),
-      .mem_wdat_last   (mem_wdat_last),
-      .mem_b_valid     (mem_b_valid),
-      .mem_b_tag       (mem_b_tag),
-      .mem_b_err       (mem_b_err),
-      .dir_base        (dir_base),
-      .ctx_base        (ctx_base),
-      .stash_base      (stash_base),
-      .buckets_log2    (buckets_log2),
-      .flow_start      (flow_start),
-      .sweep_done      (sweep_done),
-      .write_error     (write_error)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .dir_write_valid  (dir_write_valid),
+      .dir_write_addr   (dir_write_addr),
+      .dir_write_tag    (dir_write_tag),
+      .dir_write_line   (dir_write_line),
+      .dir_write_take   (dir_write_take),
+      .dir_done_valid   (b_dir_valid),
+      .dir_done_handler (b_dir_handler),
+      .lookup_flow      (act_flow),
+      .lookup_hit       (act_pev_hit),
+      .pev_alloc_valid  (pev_alloc_valid),
+      .pev_alloc_flow   (pev_alloc_flow),
+      .pev_alloc_static (pev_alloc_static),
+      .pev_alloc_discard(pev_alloc_discard),
+      .pev_room         (pev_room),
+      .pev_discard_any  (pev_discard_any),
+      .ev_valid         (ev_valid),
+      .ev_ready         (ev_ready),
+      .ev_flow          (ev_flow),
+      .ev_ctx           (ev_ctx),
+      .ev_static_dirty  (ev_static_dirty),
+      .mem_wr_valid     (mem_wr_valid),
+      .mem_wr_ready     (mem_wr_ready),
+      .mem_wr_addr      (mem_wr_addr),
+      .mem_wr_len       (mem_wr_len),
+      .mem_wr_tag       (mem_wr_tag),
+      .mem_wdat_valid   (mem_wdat_valid),
+      .mem_wdat_ready   (mem_wdat_ready),
+      .mem_wdat_data    (mem_wdat_data),
+      .mem_wdat_last    (mem_wdat_last),
+      .mem_b_valid      (mem_b_valid),
+      .mem_b_tag        (mem_b_tag),
+      .mem_b_err        (mem_b_err),
+      .dir_base         (dir_base),
+      .ctx_base         (ctx_base),
+      .stash_base       (stash_base),
+      .buckets_log2     (buckets_log2),
+      .flow_start       (flow_start),
+      .sweep_done       (sweep_done),
+      .write_error      (write_error)
   );
 
   // ---------------------------------------------------------------------------

@@ -2,7 +2,8 @@
 //
 // Writes go out one at a time with their data beats. Each write-back holds a pending-eviction
 // entry from its EVICT until its B response, and the miss handlers look their context reads
-// up in these entries. After reset the whole configured directory is written with zero lines
+// up in these entries. An entry of an EVICT sent by aging is dropped when its context comes
+// back, with no write. After reset the whole configured directory is written with zero lines
 // once flow_start is pulsed.
 module mw_flw_write (
     clk,
@@ -19,7 +20,9 @@ module mw_flw_write (
     pev_alloc_valid,
     pev_alloc_flow,
     pev_alloc_static,
+    pev_alloc_discard,
     pev_room,
+    pev_discard_any,
     ev_valid,
     ev_ready,
     ev_flow,
@@ -90,7 +93,9 @@ module mw_flw_write (
   input wire pev_alloc_valid;
   input wire [IX_W-1:0] pev_alloc_flow;
   input wire pev_alloc_static;
+  input wire pev_alloc_discard;
   output wire pev_room;
+  output wire pev_discard_any;
 
   // Evicted contexts
   input wire ev_valid;
@@ -156,6 +161,7 @@ module mw_flw_write (
   reg [E-1:0] pev_valid;
   reg [IX_W-1:0] pev_flow[0:E-1];
   reg [E-1:0] pev_static;
+  reg [E-1:0] pev_discard;
   reg [E_W:0] pev_used;
   reg [E-1:0] pev_hit_vec;
   reg [E-1:0] pev_ev_vec;
@@ -169,7 +175,8 @@ module mw_flw_write (
   end
 
   assign lookup_hit = (pev_hit_vec != {E{1'b0}});
-  assign pev_room   = (pev_used <= E_ROOM_LIMIT);
+  assign pev_room = (pev_used <= E_ROOM_LIMIT);
+  assign pev_discard_any = ((pev_valid & pev_discard) != {E{1'b0}});
 
 
   // ---------------------------------------------------------------------------
@@ -191,6 +198,7 @@ module mw_flw_write (
   wire ev_known;
   wire [E_W-1:0] ev_entry;
   wire ev_full = ev_static_dirty || pev_static[ev_entry];
+  wire ev_drop = ev_take && ev_known && pev_discard[ev_entry];
   assign ev_tag_wide = {{MEM_TAG_W{1'b0}}, ev_entry};
   wire [DRAM_ADDR_W-1:0] ev_addr = context_address(
       ev_flow, table_size, ctx_base, stash_base
@@ -235,7 +243,7 @@ module mw_flw_write (
         mem_wr_tag <= dir_write_tag;
         wdat_left <= 2'd1;
         wdat_pair <= 1'b0;
-      end else if (ev_take && ev_known) begin
+      end else if (ev_take && ev_known && !pev_discard[ev_entry]) begin
         mem_wr_valid <= 1'b1;
         mem_wr_addr <= ev_addr;
         mem_wr_len <= ev_full ? LEN_TWO_BEATS : LEN_ONE_BEAT;
@@ -313,6 +321,7 @@ module mw_flw_write (
   wire [E_W-1:0] pev_free_entry;
   wire [E_W:0] pev_alloc_one = {{E_W{1'b0}}, pev_alloc_valid};
   wire [E_W:0] pev_done_one = {{E_W{1'b0}}, b_wb_valid};
+  wire [E_W:0] pev_drop_one = {{E_W{1'b0}}, ev_drop};
 
   mw_ffs #(
       .N    (E),
@@ -326,21 +335,26 @@ module mw_flw_write (
   integer j7;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pev_valid  <= {E{1'b0}};
+      pev_valid <= {E{1'b0}};
       pev_static <= {E{1'b0}};
-      pev_used   <= {(E_W + 1) {1'b0}};
+      pev_discard <= {E{1'b0}};
+      pev_used <= {(E_W + 1) {1'b0}};
       for (j7 = 0; j7 < E; j7 = j7 + 1) begin
         pev_flow[j7] <= {IX_W{1'b0}};
       end
     end else begin
-      pev_used <= pev_used + pev_alloc_one - pev_done_one;
+      pev_used <= pev_used + pev_alloc_one - pev_done_one - pev_drop_one;
       if (b_wb_valid) begin
         pev_valid[b_tag[E_W-1:0]] <= 1'b0;
       end
+      if (ev_drop) begin
+        pev_valid[ev_entry] <= 1'b0;
+      end
       if (pev_alloc_valid && pev_free_found) begin
-        pev_valid[pev_free_entry]  <= 1'b1;
-        pev_flow[pev_free_entry]   <= pev_alloc_flow;
+        pev_valid[pev_free_entry] <= 1'b1;
+        pev_flow[pev_free_entry] <= pev_alloc_flow;
         pev_static[pev_free_entry] <= pev_alloc_static;
+        pev_discard[pev_free_entry] <= pev_alloc_discard;
       end
     end
   end

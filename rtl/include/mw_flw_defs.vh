@@ -1,14 +1,15 @@
 // Slot information fields and lookup pipeline operations of mw_flw, shared by
 // mw_flw and mw_flw_lookup. The includer defines IX_W first.
 
-// Slot information: flow index, epoch, tick, static beat differs from DRAM, and filled by a
-// FLUSH with no packet since
+// Slot information: flow index, epoch, tick, static beat differs from DRAM, filled by a
+// FLUSH with no packet since, and FIN or RST seen
 localparam integer SI_FLOW = 0;
 localparam integer SI_EPOCH = SI_FLOW + IX_W;
 localparam integer SI_TICK = SI_EPOCH + EPOCH_W;
 localparam integer SI_DIRTY = SI_TICK + CX_TICK_W;
 localparam integer SI_FRESH = SI_DIRTY + 1;
-localparam integer SI_W = SI_FRESH + 1;
+localparam integer SI_CLOSED = SI_FRESH + 1;
+localparam integer SI_W = SI_CLOSED + 1;
 
 // Pipeline operations
 localparam integer OP_W = 4;
@@ -22,3 +23,4 @@ localparam [OP_W-1:0] OP_RETRY_END = 4'd6;
 localparam [OP_W-1:0] OP_DRAIN = 4'd7;
 localparam [OP_W-1:0] OP_FLUSH_FIND = 4'd8;
 localparam [OP_W-1:0] OP_FLUSH_INSERT = 4'd9;
+localparam [OP_W-1:0] OP_AGE = 4'd10;

@@ -102,6 +102,7 @@ struct Flow {
   int set_count = 0;
   int rgroup = 0;  // a static field of another unit, changed only with ev_static_dirty
   uint32_t next_in = 0, next_out = 0;
+  uint64_t active_tick = 0;  // tick of its last good END or FILL
 };
 
 // Independent bucket table: two candidate buckets, insert into the emptier, first free way,
@@ -219,6 +220,7 @@ struct Config {
   bool fill_park = false;      // every park credit must be in use at some point
   int drains = 0;              // percent of good ENDs with a slot that start a drain
   int flushes = 0;             // mean cycles between FLUSH requests, 0 for none
+  int aging = 0;               // buckets visited per tick, 0 for no aging
 };
 
 class Bench {
@@ -299,6 +301,13 @@ class Bench {
   int flush_cases[4] = {0, 0, 0, 0};  // cached, not cached, bucket of a miss, after reset
   int flush_answered = 0;
   void pick_flush();
+
+  // Aging: ways cleared in the DRAM directory leave the bucket table, and each must belong to
+  // a flow that has been idle for the idle timeout
+  static constexpr int kIdleTicks = 8;
+  int aged = 0;
+  uint64_t tick_now() const { return now >> 6; }
+  void sync_bucket(int b);
 
   uint64_t last_progress = 0;
   int stash_found = 0;
@@ -419,6 +428,23 @@ void Bench::check_directory() {
   for (int id : ref.stash)
     if (!getb(line(kDirBase + 64 * (uint64_t)flows[id].bucket_a).data(), 176, 1))
       fail("stashed flow without an overflow mark", id);
+}
+
+void Bench::sync_bucket(int b) {
+  auto& l = line(kDirBase + 64 * (uint64_t)b);
+  for (int w = 0; w < 4; w++) {
+    int id = ref.way[b][w];
+    if (id < 0 || getb(l.data(), w * 44, 1)) continue;
+    Flow& f = flows[id];
+    if (tick_now() < f.active_tick + kIdleTicks - 1)
+      fail("flow aged before its idle timeout", id, (long)(tick_now() - f.active_tick));
+    for (auto& sl : slots)
+      if (sl.valid && sl.flow == id) fail("aged flow still cached", id);
+    ref.way[b][w] = -1;
+    f.in_table = false;
+    f.index = -1;
+    aged++;
+  }
 }
 
 // Five flows in each of two cache sets, so each set evicts one, and burst flows spread over
@@ -739,6 +765,8 @@ void Bench::dram_step() {
     if (w.got == w.beats && !w.performed && w.done_at <= now) {
       for (int b = 0; b < w.beats; b++) line(w.addr + 64 * b) = w.data[b];
       w.performed = true;
+      if (cfg.aging > 0 && w.addr >= kDirBase && w.addr < kDirBase + 64 * (uint64_t)ref.buckets)
+        sync_bucket((int)((w.addr - kDirBase) / 64));
       w.done_at = now + 1 + rng() % 30 + cfg.b_delay;
       if (fetch_index(w.addr) >= 0) w.done_at += cfg.wb_b_delay;
     }
@@ -985,6 +1013,7 @@ void Bench::on_record() {
     s.index = f.index;
     s.first = true;
     s.ctx = d;
+    f.active_tick = tick_now();
     return;
   }
 
@@ -1112,6 +1141,7 @@ void Bench::on_record() {
       setb(s.ctx.data(), kCxCount, 32, getb(s.ctx.data(), kCxCount, 32) + 1);
       f.count++;
       f.epoch = p.epoch;
+      f.active_tick = tick_now();
     }
     inflight.erase(h);
     delivered++;
@@ -1141,9 +1171,9 @@ int Bench::run() {
   top->stash_base = kStashBase;
   top->buckets_log2 = cfg.buckets_log2;
   top->tick = 0;
-  top->idle_timeout = 1000;
+  top->idle_timeout = cfg.aging > 0 ? kIdleTicks : 1000;
   top->close_timeout = 100;
-  top->aging_rate = 0;
+  top->aging_rate = cfg.aging;
   top->drain_valid = 0;
   top->drain_kind = 0;
   top->drain_slot = 0;
@@ -1252,6 +1282,10 @@ int Bench::run() {
     if (drains_started == 0 || drain_held == 0) fail("no packet held by a drain", drains_started);
   }
   if (cfg.flows > kSlots && evicts == 0) fail("no eviction exercised");
+  if (cfg.aging > 0) {
+    std::printf("  [%s] flows aged %d\n", cfg.name.c_str(), aged);
+    if (aged == 0) fail("no flow aged");
+  }
   if (cfg.flushes > 0) {
     std::printf("  [%s] FLUSH requests cached %d, not cached %d, bucket of a miss %d, after reset "
                 "%d; answered %d\n",
@@ -1325,6 +1359,12 @@ int main(int argc, char** argv) {
        4000, true, true},
   };
 #endif
+  // Aging of flows idle for 8 ticks of 64 cycles, two buckets a tick, with a reset in
+  // mid-traffic in the second run
+  runs.push_back({"aging", 31, 3, 40, 3000, 20, 0, 0, false, false, 15, 60, 0, 0, false, false,
+                  false, 0, 0, 2});
+  runs.push_back({"aging-reset", 32, 4, 60, 3000, 20, 0, 9000, false, false, 15, 60, 0, 0, false,
+                  false, false, 0, 0, 4});
   // FLUSH runs, kept apart in test-flw-flush
   if (std::getenv("FLW_FLUSH")) {
     runs = {

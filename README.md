@@ -35,7 +35,10 @@ unless the line says otherwise.
   matching header IDs and header-only actions (mw_hcl).
 - A context cache of 8,192 slots with 64 miss handlers, a park buffer with a shared wait list,
   admission by park credit alone, a two-choice DRAM flow table with a stash, eviction and
-  write-back, and the directory sweep after start (mw_flw).
+  write-back, the directory sweep after start, aging of idle and closed flows at a programmed
+  rate, and the FLUSH lookup by flow index that answers mw_tro's hold-timeout requests (mw_flw).
+  At the top no hold timeout is requested yet, because held segments are off there, so the
+  FLUSH lookup is exercised by `make test-flw-flush` only.
 - TCP sequence tracking with trimming of retransmissions and fail modes for gaps (mw_tro).
   Held segments, their moves to DRAM, drains with a deferred queue, re-injection and the hold
   timeout are built in mw_tro, and draining flows and the in-flight victim guard in mw_flw.
@@ -55,9 +58,7 @@ unless the line says otherwise.
 - Mirroring of frames to a host mirror ring is built in mw_vdt and mw_hif and passes
   `make test-vdt` and `make test-hif`. No top-level test posts mirror buffers yet.
 
-The FLUSH lookup by flow index, which answers mw_tro's hold-timeout requests, is built in
-mw_flw and passes `make test-flw-flush`. Aging and stash move-back are not built.
-`doc/known_issues.rst` lists these and every failing test.
+Stash move-back is not built. `doc/known_issues.rst` lists it and every failing test.
 
 ## Measured results
 
