@@ -27,13 +27,12 @@ Failing tests
    * - ``test-top-held-overlap``, ``test-top-held-evict``, ``test-top-held-pool``
      - Held segments are off at the top, as for ``test-top-held``. ``test-top-held-pool`` is
        outside ``make test``.
-   * - ``test-top-aging``, ``test-top-aging-held``
-     - Aging is not built, so a flow idle past ``IDLE_TIMEOUT`` or ``CLOSE_TIMEOUT`` is not
-       removed and its next frame continues the old stream. ``test-top-aging-held`` also needs
-       held segments at the top.
+   * - ``test-top-aging-held``
+     - Held segments are off at the top, so the flows that should hold a segment past their
+       idle time take the fail mode at once.
    * - ``test-top-churn``
-     - Aging and stash move-back are not built, so no flow leaves the directory and the
-       table fills.
+     - Stash move-back is not built, so a stash flow stays in the stash after a way frees in
+       one of its buckets.
    * - ``test-top-swap``
      - Under line-rate traffic with swaps, every content event on the mw_ver to mw_rul link,
        every verdict and every egress frame agree with the model under the epoch of its stamp,
@@ -88,9 +87,17 @@ Features not built or off at the top level
      - The ``flush-slow-b`` run sends about 20 requests, and at 6 of 12 other seed offsets
        (``FLW_SEED_OFFSET``) one of its cases is not exercised and the run fails on that check
        alone. The fixed seed of the target exercises every case.
-   * - Aging and stash move-back
-     - Not built. Flows stay in the table until software sweeps the directory again with
-       ``FLOW_START``.
+   * - Stash move-back
+     - Not built. A stash flow stays in the stash until software sweeps the directory again
+       with ``FLOW_START``, because aging does not visit the stash either.
+   * - Aging of a cached flow with held segments
+     - mw_flw does not see the held segments of a cached flow, so it relies on
+       ``HOLD_TIMEOUT`` being shorter than ``IDLE_TIMEOUT``. With a longer hold timeout such a
+       flow can be aged and its held segments lost. Not possible at the top today, where
+       held segments are off.
+   * - FLUSH records of aging
+     - Aging sends no FLUSH record. A cached flow leaves by its EVICT and a flow in DRAM has
+       no state on chip, so no unit needs one, and ``FLUSH_AGING`` is unused.
    * - Mirroring at the top level
      - Built and tested in ``test-vdt`` and ``test-hif``. No top-level test posts mirror
        descriptors yet, because the top-level host model does not answer reads, so at the top
