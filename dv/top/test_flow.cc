@@ -90,7 +90,7 @@ mw::Config hold_config(uint32_t fail_closed) {
 }
 
 // the counters the model predicts for held segments: frames, verdicts, scan and rule events
-void check_verdict_counters(Bench& bench, Scoreboard& board) {
+void check_verdict_counters(Bench& bench, Scoreboard& board, size_t held_left = 0) {
   std::array<uint64_t, 64> values = bench.counters();
   const auto& expected = board.model().counters();
   const int compared[] = {mw::evt::kPrsFrame,       mw::evt::kPrsMacErr,      mw::evt::kVerMatch,
@@ -105,8 +105,9 @@ void check_verdict_counters(Bench& bench, Scoreboard& board) {
   if (verdicts != values[0])
     bench.failures.add("PRS_FRAME " + std::to_string(values[0]) + " differs from the sum of the verdict counters " +
                        std::to_string(verdicts));
-  if (board.model().held())
-    bench.failures.add("the model still holds " + std::to_string(board.model().held()) + " segments at the end");
+  if (board.model().held() != held_left)
+    bench.failures.add("the model holds " + std::to_string(board.model().held()) + " segments at the end, " +
+                       std::to_string(held_left) + " expected");
 }
 
 // Every packet on the mw_ver to mw_rul link, checked against the frames sent once the run ends:
@@ -323,7 +324,8 @@ void print_outcomes(Scoreboard& board) {
 }
 
 // runs until every expected frame has left, or until nothing has left for 30,000 cycles
-void finish_checks(Bench& bench, Scoreboard& board, uint64_t cycles, LinkOrder* link = nullptr) {
+void finish_checks(Bench& bench, Scoreboard& board, uint64_t cycles, LinkOrder* link = nullptr,
+                   size_t held_left = 0) {
   uint64_t start = bench.cycle(), last_progress = bench.cycle(), accepted = bench.mac.frames_sent;
   size_t seen = bench.egress.frames.size();
   while (bench.cycle() - start < cycles) {
@@ -345,7 +347,7 @@ void finish_checks(Bench& bench, Scoreboard& board, uint64_t cycles, LinkOrder* 
   drain(bench, board, 0);
   board.check_missing();
   board.check_alerts();
-  check_verdict_counters(bench, board);
+  check_verdict_counters(bench, board, held_left);
   if (link) link->check(bench, board);
 }
 
@@ -827,7 +829,10 @@ int test_held(const Args& args) {
     }
 
     // the held pool full: 16,384 flows hold a segment each, then a hold of one more flow takes
-    // the fail mode, open (port 80) and closed (port 81); every gap is closed at the end
+    // the fail mode, open (port 80) and closed (port 81). Eight gaps are closed, four at a time
+    // because mw_tro drains four flows at once, and a new hold then finds room. The other
+    // segments stay held to the end, where neither side may have released them.
+    size_t held_left = 0;
     if (pool) {
       const int holders = 16384;
       std::vector<TcpFlow> flows;
@@ -837,11 +842,12 @@ int test_held(const Args& args) {
         flows.push_back(random_flow(rng, uint16_t(80 + k % 2)));
         first.push_back(open(flows.back()));
         board.send(segment(flows.back(), first.back() + 100, filler(20, rng)));
-        if (k % 1024 == 1023) settle(2000);
+        if (k % 512 == 511) settle(2000);
       }
       settle(20000);
       printf("case pool full at cycle %lu, %zu segments held in the model\n", (unsigned long)bench.cycle(),
              board.model().held());
+      bench.mac.mode = tb::Mac::Mode::kBurst;
       for (uint16_t port : {uint16_t(80), uint16_t(81)}) {
         TcpFlow f = random_flow(rng, port);
         uint32_t s = open(f);
@@ -849,14 +855,20 @@ int test_held(const Args& args) {
         board.send(segment(f, s + 200, filler(50, rng)));
         settle(3000);
         board.send(segment(f, s, filler(100, rng)));
+        board.send(segment(f, s + 100, filler(100, rng)));
       }
       settle(3000);
-      for (int k = 0; k < holders; k++) {
+      for (int k = 0; k < 8; k++) {
         board.send(segment(flows[size_t(k)], first[size_t(k)], filler(100, rng)));
-        if (k % 1024 == 1023) settle(2000);
+        if (k % 4 == 3) settle(5000);
       }
-      settle(20000);
-      bench.mac.mode = tb::Mac::Mode::kBurst;
+      TcpFlow late = random_flow(rng, 80);
+      uint32_t s = open(late);
+      board.send(segment(late, s + 100, place(100, {{10, "second-part-z4"}})));
+      settle(3000);
+      board.send(segment(late, s, filler(100, rng)));
+      settle(3000);
+      held_left = size_t(holders - 8);
     }
 
     // four flows close a gap over four jumbo frames each while 64-byte frames of the same flows
@@ -887,7 +899,7 @@ int test_held(const Args& args) {
       bench.mac.mode = tb::Mac::Mode::kBurst;
     }
 
-    finish_checks(bench, board, 2000000, &link);
+    finish_checks(bench, board, 2000000, &link, held_left);
     if (args.diagnose) print_outcomes(board);
     std::array<uint64_t, 64> values = bench.counters();
     printf("frames %lu, VDT_PASS %lu, VDT_DROP_FAIL %lu, VDT_DROP_FRAME %lu, alerts %zu, s_axis stall cycles %lu\n",
