@@ -177,8 +177,11 @@ module mw_flw_park (
   reg replay_more;
   wire [P_W-1:0] replay_next_entry = replay_next_late ? replay_next : next_word;
   wire start_taken = (replay_state == RP_START) && replay_ready;
+  // A drain mark stops a handler's replay, and the burst must stop with it, or
+  // the rest of the list reaches mw_tro and waits in its deferred queue
+  wire list_replay = candidates[replay_handler];
   wire more_ready = (count[replay_handler] > COUNT_ONE) && end_here[replay_next_entry] &&
-      !replay_wait;
+      !replay_wait && list_replay;
   wire read_more_start = start_taken && more_ready;
   wire read_more_end = (replay_state == RP_END) && replay_ready && replay_more;
   wire [P_W-1:0] read_addr = read_start ? head[pick] : replay_next_entry;

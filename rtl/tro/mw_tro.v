@@ -84,7 +84,9 @@ module mw_tro (
   parameter integer HOLD = 1;
   parameter integer HELD_FLOWS = 16384;
   parameter integer DRAINS = 4;
-  parameter integer DEFER_RECORDS = 32;
+  // Each drain defers the packets that pass mw_flw's lookup before its mark
+  // does, at most 7, so the queue keeps 8 packets a drain
+  parameter integer DEFER_RECORDS = 16 * DRAINS;
 
   `include "mw_stream.vh"
   `include "mw_ctx.vh"
