@@ -12,7 +12,7 @@ With the ``HOLD`` parameter set, a segment beyond next is held. Its frame moves 
 held slot, and when next reaches a held entry all held frames of the flow are re-injected
 through mw_prs while later packets of the flow wait in a deferred queue. Without ``HOLD`` a
 gap takes the fail mode at once and the held-segment ports stay idle. The top level sets
-``HOLD`` to 0 for now (see Not built).
+``HOLD`` to 1.
 
 Ports
 -----
@@ -103,7 +103,7 @@ Ports
      - 4
      - Flows draining at once
    * - ``DEFER_RECORDS``
-     - 32
+     - 16 x ``DRAINS``
      - Records in the deferred queue (a START and an END per packet)
 
 TCP slice
@@ -276,11 +276,19 @@ takes the entry. A START from mw_flw whose slot has an entry and which is not re
 deferred: the START and its END go into the deferred queue whole, nothing goes out, and the
 slice is not touched. An END of a re-injected frame counts the entry down. While an entry has
 no frame to come and packets in the queue, the queue is read at the next packet boundary, and
-its packets go through the pipeline again and are decided as usual. A packet taken from the
-queue whose slot has started another drain meanwhile goes back to the tail. ``DRAIN_END`` is
-sent at the END that leaves the entry with nothing to come and nothing queued, and the entry is
-freed. A drain that should start while all entries are taken does not start, and the held
-entries stay until a later good END of the flow finds a free entry.
+its packets go through the pipeline again and are decided as usual. The queue gives out one
+packet at a time and takes the next only after the last one's END has been decided, because
+that END may extend the drain, and then the packets behind it wait for the new frames.
+``DRAIN_END`` is sent at the END that leaves the entry with nothing to come and nothing queued,
+and the entry is freed. A drain that should start while all entries are taken does not start,
+and the held entries stay until a later good END of the flow finds a free entry.
+
+Only the packets that pass mw_flw's lookup before the ``DRAIN_MARK`` takes effect there are
+deferred, because later ones park in mw_flw. They are the records in mw_flw's last stage and
+output FIFO, the three stages of mw_tro, and those that enter while the mark travels, at most
+seven packets a drain. The queue keeps eight packets for
+each drain entry, and the checker asserts that it never fills. A full queue would stop mw_tro
+in front of the re-injected frames that empty it.
 
 Every START from mw_flw with a slot sends one ``DRAIN_PASS`` at the decision on its END,
 whether the packet is scanned, held, trimmed or deferred, and whatever the END status. When
@@ -312,9 +320,12 @@ At the FLUSH record, a flow that still holds segments takes the fail mode of the
 in the table. Fail open moves next to the nearest held entry, clears the entries and starts a
 drain of all of them, and the first re-injected frame that is scanned carries
 ``ST_TRO_DISC``, so the units behind drop their carried stream state. Fail closed clears the
-entries, leaves next where it was and queues a job without frames, which gives the index back
-once every earlier move has been written. The dropped frames are counted by
-``TRO_HELD_DROP``, one a cycle. A FLUSH of a flow that holds nothing, or of another kind,
+entries, leaves next where it was and starts a drain as well, marked so that its re-injected
+frames are never held again. Each of them then lies beyond next and is dropped with
+``TRO_RSN_OOO``, so it gets its verdict and its count in mw_vdt like any other packet. The
+dropped frames are also counted by ``TRO_HELD_DROP``, one a cycle, from the FLUSH. Either
+drain needs a drain entry. When all are taken, the FLUSH changes nothing and the scan asks
+for the flow again on a later pass. A FLUSH of a flow that holds nothing, or of another kind,
 passes unchanged.
 
 Events
@@ -392,11 +403,12 @@ Events of a packet are counted at its good END, so a bad frame counts nothing.
 Not built
 ---------
 
-The top level sets ``HOLD`` to 0 until mw_flw parks the MAC packets of draining flows and
-answers flush requests. mw_tro does not see the drop sequence that mw_vdt keeps, so a segment
-that covers it is decided as usual (its new bytes are scanned and next advances) and is then
-dropped by mw_vdt. A DRAM error on a hold move or a re-injection read is only counted, and the
-frame is re-injected with whatever data came back.
+mw_tro does not see the drop sequence that mw_vdt keeps, so a segment that covers it is
+decided as usual (its new bytes are scanned and next advances) and is then dropped by mw_vdt.
+A DRAM error on a hold move or a re-injection read is only counted, and the frame is
+re-injected with whatever data came back. No ``DRAIN_PASS`` is sent for a FLUSH record, and
+mw_flw does not count one in flight, so between a FLUSH and the ``DRAIN_MARK`` of its timeout
+drain a miss in the same set may take the flow's slot (see ``known_issues.rst``).
 
 Test
 ----

@@ -528,8 +528,9 @@ module mw_tro (
   wire [HELD_IDX_W-1:0] tro_alloc_index;
   wire tro_alloc_fresh;
   wire tro_move_room;
+  wire tro_timeout_drop;
   wire tro_can_hold = tro_hold_on && tro_window && tro_pos_found &&
-      (tro_held_valid || tro_alloc_valid);
+      (tro_held_valid || tro_alloc_valid) && !tro_timeout_drop;
 
   // ---------------------------------------------------------------------------
   // Draining slots. An END is matched by its packet's slot.
@@ -541,6 +542,7 @@ module mw_tro (
       (tro_valid_s3 && tro_fromq_s3);
   wire tro_draining;
   wire tro_dr_skip;
+  wire tro_dr_drop;
   wire tro_dr_free_found;
   wire [3:0] tro_left_at;
   wire tro_drain_go;
@@ -551,6 +553,9 @@ module mw_tro (
   // released one whose slot has started another drain meanwhile
   wire tro_defer_start = tro_hold_on && tro_start_s3 && tro_has_slot && tro_draining &&
       !tro_reinj && !tro_fromq_s3;
+
+  // Frames re-injected after a fail-closed timeout are dropped, not held again
+  assign tro_timeout_drop = tro_reinj && tro_dr_drop;
 
   // ---------------------------------------------------------------------------
   // Decision
@@ -642,7 +647,7 @@ module mw_tro (
         tro_commit = 1'b0;
         tro_events[EV_OOO] = 1'b1;
         tro_events[EV_FAIL_CLOSED] = 1'b1;
-        tro_hold_events[HEV_OVERFLOW] = tro_hold_on;
+        tro_hold_events[HEV_OVERFLOW] = tro_hold_on && !tro_timeout_drop;
       end else begin
         // Gap, fail open: skip to the segment and release what is held
         tro_act = TRO_SCAN;
@@ -653,7 +658,7 @@ module mw_tro (
         tro_drain_all = tro_held_valid;
         tro_events[EV_OOO] = 1'b1;
         tro_events[EV_FAIL_OPEN] = 1'b1;
-        tro_hold_events[HEV_OVERFLOW] = tro_hold_on;
+        tro_hold_events[HEV_OVERFLOW] = tro_hold_on && !tro_timeout_drop;
       end
     end
   end
@@ -779,8 +784,9 @@ module mw_tro (
 
   // ---------------------------------------------------------------------------
   // Hold timeout: a FLUSH record answering the outstanding flush request. Fail
-  // open skips next to the nearest held entry and drains, fail closed drops
-  // the held frames. Both free the held-flow index.
+  // open skips next to the nearest held entry and drains. Fail closed leaves
+  // next and drains too, and the frames are dropped as they come back, so each
+  // gets its verdict in mw_vdt. Both free the held-flow index.
 
   wire tro_scan_pend_valid;
   wire [REC_FLOW_W-1:0] tro_scan_pend_flow;
@@ -789,7 +795,12 @@ module mw_tro (
       (tro_data_s3[FL_KIND_LSB+:FL_KIND_W] == FLUSH_HOLD_TIMEOUT) &&
       (tro_flow_s3 == tro_scan_pend_flow);
   wire tro_flush_fire = tro_fire_s3 && tro_flush_hit;
-  wire tro_flush_held = tro_flush_fire && tro_held_valid;
+  wire tro_rij_room;
+
+  // The fail mode needs a drain entry. Without one the FLUSH changes nothing,
+  // and the scan asks again on its next pass.
+  wire tro_flush_room = tro_rij_room && (tro_draining || tro_dr_free_found);
+  wire tro_flush_held = tro_flush_fire && tro_held_valid && tro_flush_room;
   wire tro_flush_closed = fail_mode[tro_scan_pend_group];
   wire tro_flush_drain = tro_flush_held && !tro_flush_closed;
   wire tro_flush_drop = tro_flush_held && tro_flush_closed;
@@ -838,7 +849,6 @@ module mw_tro (
     end
   end
 
-  wire tro_rij_room;
   wire tro_end_dr_hit = tro_draining;
 
   // Slice written at a good END: with the held entries cleared if they drain
@@ -890,9 +900,10 @@ module mw_tro (
       .defer_done (tro_defer_count && tro_fromq_s3),
       .step       (tro_end_fire || tro_flush_fire),
       .end_reinj  (tro_end_fire && tro_pend_reinj),
-      .want       ((tro_good_end && tro_pend_drain) || tro_flush_drain),
+      .want       ((tro_good_end && tro_pend_drain) || tro_flush_held),
       .skip_set   (tro_flush_drain),
       .skip_clear (tro_fire_s3 && tro_start_s3 && tro_reinj && (tro_act == TRO_SCAN)),
+      .drop_set   (tro_flush_drop),
       .start_slot (tro_flush_s3 ? tro_index_s3 : tro_pend_slot),
       .start_flow (tro_flush_s3 ? tro_flow_s3 : tro_pend_flow),
       .order_cnt  (tro_order_cnt),
@@ -904,6 +915,7 @@ module mw_tro (
       .free_found (tro_dr_free_found),
       .left_at    (tro_left_at),
       .skip       (tro_dr_skip),
+      .drop       (tro_dr_drop),
       .queue_go   (tro_release),
       .drain_go   (tro_drain_go),
       .drain_new  (tro_drain_new),
@@ -1030,10 +1042,10 @@ module mw_tro (
       .len_wr_en     (tro_move_push),
       .len_wr_slot   (tro_move_slot),
       .len_wr_len    (tro_data_s3[EN_FRAME_LEN_LSB+:LEN_W]),
-      .job_valid     (tro_drain_go || tro_flush_drop),
+      .job_valid     (tro_drain_go),
       .job_ready     (tro_rij_room),
       .job_index     (tro_flush_s3 ? tro_held_idx : tro_pend_idx),
-      .job_count     (tro_flush_drop ? 3'd0 : tro_order_cnt),
+      .job_count     (tro_order_cnt),
       .job_order     (tro_order),
       .job_release   (1'b1),
       .job_stamp     (tro_moves_pushed + {15'd0, tro_move_push}),

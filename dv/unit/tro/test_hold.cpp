@@ -1033,8 +1033,8 @@ int main(int argc, char **argv) {
   h.run(100);
   h.expect_start(base_starts + 5, 3800, kScan, 0, 50, "held again and then scanned");
 
-  // Hold timeout, fail closed: the held frames are dropped and counted, and
-  // the gap is closed by the sender's retransmission
+  // Hold timeout, fail closed: the held frames come back and are dropped and
+  // counted, and the gap is closed by the sender's retransmission
   h.fail_mode = 1;
   base_starts = h.starts();
   frames = h.rij_frames.size();
@@ -1054,14 +1054,29 @@ int main(int argc, char **argv) {
     fl.flow = flow;
     h.send({fl});
   }
-  h.run(100);
+  h.run(300);
   h.timeout = 0;
-  if (h.rij_frames.size() != frames) h.fail("fail closed re-injects nothing");
+  if (h.rij_frames.size() != frames + 2) {
+    h.fail("fail closed after a timeout re-injects both held frames");
+  } else if (h.rij_frames[frames] != Harness::frame_bytes(x1)) {
+    h.fail("lowest held frame first after a fail-closed timeout");
+  }
+  unsigned overflows_before = h.hold_count[1];
+  Seg rx1 = x1, rx2 = x2;
+  rx1.reinj = rx2.reinj = true;
+  rx1.handle = 520;
+  rx2.handle = 530;
+  h.packet(slot, flow, rx1);
+  h.packet(slot, flow, rx2);
+  h.run(100);
+  h.expect_start(base_starts + 2, 4000, kDrop, 0, 0, "re-injected frame dropped after a fail-closed timeout");
+  h.expect_start(base_starts + 3, 4100, kDrop, 0, 0, "second frame dropped, not held again");
   if (h.hold_count[7] != 2) h.fail("two held frames dropped and counted");
+  if (h.hold_count[1] != overflows_before) h.fail("timeout drops are not hold overflows");
   Seg xr{3850, 350, 500, 404};
   h.packet(slot, flow, xr);
   h.run(100);
-  h.expect_start(base_starts + 2, 3850, kScan, 0, 350, "retransmission scanned whole after the drop");
+  h.expect_start(base_starts + 4, 3850, kScan, 0, 350, "retransmission scanned whole after the drop");
   h.fail_mode = 0;
 
 
