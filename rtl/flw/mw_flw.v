@@ -216,6 +216,7 @@ module mw_flw (
   wire [H-1:0] handler_draining;
   wire [H-1:0] handler_done;
   wire [H-1:0] handler_inv_req;
+  wire [H-1:0] handler_filling;
   wire handler_free_any;
   wire [H_W-1:0] handler_free_index;
   wire fill_valid;
@@ -311,6 +312,7 @@ module mw_flw (
   wire [H_W-1:0] age_op_handler;
   wire [REC_SLOT_W-1:0] age_op_slot;
   wire [IX_W-1:0] age_op_flow;
+  wire age_op_probe;
   wire age_result_valid;
   wire age_result_cached;
   wire age_result_evict;
@@ -510,7 +512,7 @@ module mw_flw (
       in_handler = flush_op_handler;
     end else if (take_age) begin
       in_op = OP_AGE;
-      in_data = {{(REC_DATA_W - IX_W) {1'b0}}, age_op_flow};
+      in_data = {{(REC_DATA_W - IX_W - 1) {1'b0}}, age_op_probe, age_op_flow};
       in_slot = age_op_slot;
       in_handler = age_op_handler;
     end else if (take_replay && replay_wait) begin
@@ -680,6 +682,7 @@ module mw_flw (
       .age_result_cached(age_result_cached),
       .age_result_evict(age_result_evict),
       .handler_slot(handler_slot),
+      .handler_filling(handler_filling),
       .buckets_log2(buckets_log2),
       .tick(tick)
   );
@@ -1092,6 +1095,7 @@ module mw_flw (
       .age_op_handler     (age_op_handler),
       .age_op_slot        (age_op_slot),
       .age_op_flow        (age_op_flow),
+      .age_op_probe       (age_op_probe),
       .age_op_take        (accept && take_age),
       .age_result_valid   (age_result_valid),
       .age_result_handler (s2_handler),
@@ -1114,6 +1118,7 @@ module mw_flw (
       .handler_replay     (handler_replay),
       .handler_done       (handler_done),
       .handler_inv_req    (handler_inv_req),
+      .handler_filling    (handler_filling),
       .free_any           (handler_free_any),
       .free_index         (handler_free_index),
       .slot_ready_valid   (slot_ready_valid),

@@ -2,7 +2,8 @@
 //
 // We keep the directory lines that each handler has read, build the line of an inserted flow
 // and issue its directory write. The stash keeps a valid bit, a fingerprint, the cache set and
-// bucket A per entry on chip, the last two for a FLUSH by flow index. A stash search takes three cycles (fingerprint registered, compare of all entries,
+// both buckets per entry on chip, so that a FLUSH finds a stash flow by its flow index and an
+// aging visit finds a stash flow that can move back into the way it has freed. A stash search takes three cycles (fingerprint registered, compare of all entries,
 // then the first match), so the wide compare has a cycle of its own.
 module mw_flw_dir (
     clk,
@@ -23,6 +24,18 @@ module mw_flw_dir (
     entry_valid,
     entry_set,
     entry_bucket,
+    entry_bucket_b,
+    move_search_valid,
+    move_search_handler,
+    move_search_bucket,
+    move_found_valid,
+    move_found_handler,
+    move_found_hit,
+    move_found_entry,
+    move_found_fingerprint,
+    move_found_set,
+    stash_free_valid,
+    stash_free_entry,
     line_valid,
     line_handler,
     line_second,
@@ -32,12 +45,15 @@ module mw_flw_dir (
     insert_to_stash,
     insert_second,
     insert_bucket_a,
+    insert_bucket_b,
     insert_flow,
     insert_fingerprint,
     insert_set,
     insert_loading,
     clear_read,
     clear_ways,
+    clear_move,
+    clear_move_way,
     way_read,
     way_handler,
     way_data,
@@ -89,6 +105,20 @@ module mw_flw_dir (
   output wire entry_valid;
   output wire [SET_W-1:0] entry_set;
   output wire [BKT_W-1:0] entry_bucket;
+  output wire [BKT_W-1:0] entry_bucket_b;
+
+  // Stash flow with a candidate bucket, found like a fingerprint, and a stash entry freed
+  input wire move_search_valid;
+  input wire [H_W-1:0] move_search_handler;
+  input wire [BKT_W-1:0] move_search_bucket;
+  output reg move_found_valid;
+  output reg [H_W-1:0] move_found_handler;
+  output wire move_found_hit;
+  output wire [S_W-1:0] move_found_entry;
+  output wire [FP_W-1:0] move_found_fingerprint;
+  output wire [SET_W-1:0] move_found_set;
+  input wire stash_free_valid;
+  input wire [S_W-1:0] stash_free_entry;
 
   // Directory lines read by the handlers
   input wire line_valid;
@@ -102,6 +132,7 @@ module mw_flw_dir (
   input wire insert_to_stash;
   input wire insert_second;
   input wire [BKT_W-1:0] insert_bucket_a;
+  input wire [BKT_W-1:0] insert_bucket_b;
   input wire [IX_W-1:0] insert_flow;
   input wire [FP_W-1:0] insert_fingerprint;
   input wire [SET_W-1:0] insert_set;
@@ -110,6 +141,8 @@ module mw_flw_dir (
   // Ways cleared by an aging visit, and the line read back for the visit's next way
   input wire clear_read;
   input wire [3:0] clear_ways;
+  input wire clear_move;
+  input wire [1:0] clear_move_way;
   input wire way_read;
   input wire [H_W-1:0] way_handler;
   output wire [LINE_W-1:0] way_data;
@@ -131,6 +164,7 @@ module mw_flw_dir (
   reg [S*FP_W-1:0] stash_fp;
   reg [SET_W-1:0] stash_set[0:S-1];
   reg [BKT_W-1:0] stash_bucket[0:S-1];
+  reg [BKT_W-1:0] stash_bucket_b[0:S-1];
   wire [4:0] bucket_bits = (buckets_log2 > BKT_MAX) ? BKT_MAX : buckets_log2;
   assign table_size = {{IX_W{1'b0}}, 1'b1} << (bucket_bits + 5'd2);
 
@@ -210,8 +244,13 @@ module mw_flw_dir (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stash_valid <= {S{1'b0}};
-    end else if (stash_take) begin
-      stash_valid[free_entry] <= 1'b1;
+    end else begin
+      if (stash_take) begin
+        stash_valid[free_entry] <= 1'b1;
+      end
+      if (stash_free_valid) begin
+        stash_valid[stash_free_entry] <= 1'b0;
+      end
     end
   end
 
@@ -220,8 +259,60 @@ module mw_flw_dir (
       stash_fp[free_entry*FP_W+:FP_W] <= insert_fingerprint;
       stash_set[free_entry] <= insert_set;
       stash_bucket[free_entry] <= insert_bucket_a;
+      stash_bucket_b[free_entry] <= insert_bucket_b;
     end
   end
+
+  assign entry_bucket_b = stash_bucket_b[entry_index];
+
+  // Bucket search, in the same three steps as the fingerprint search
+  reg move_compare_valid;
+  reg [H_W-1:0] move_compare_handler;
+  reg [BKT_W-1:0] move_compare_bucket;
+  reg [S-1:0] move_match;
+  reg [S-1:0] move_match_q;
+
+  always @* begin : move_compare
+    integer e;
+    for (e = 0; e < S; e = e + 1) begin
+      move_match[e] = stash_valid[e] && ((stash_bucket[e] == move_compare_bucket) ||
+                                         (stash_bucket_b[e] == move_compare_bucket));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      move_compare_valid <= 1'b0;
+      move_compare_handler <= {H_W{1'b0}};
+      move_found_valid <= 1'b0;
+      move_found_handler <= {H_W{1'b0}};
+      move_match_q <= {S{1'b0}};
+    end else begin
+      move_compare_valid <= move_search_valid;
+      move_compare_handler <= move_search_handler;
+      move_found_valid <= move_compare_valid;
+      move_found_handler <= move_compare_handler;
+      move_match_q <= move_match;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (move_search_valid) begin
+      move_compare_bucket <= move_search_bucket;
+    end
+  end
+
+  mw_ffs #(
+      .N    (S),
+      .IDX_W(S_W)
+  ) u_move_ffs (
+      .vec  (move_match_q),
+      .found(move_found_hit),
+      .index(move_found_entry)
+  );
+
+  assign move_found_fingerprint = stash_fp[move_found_entry*FP_W+:FP_W];
+  assign move_found_set = stash_set[move_found_entry];
 
   assign entry_valid  = stash_valid[entry_index];
   assign entry_set    = stash_set[entry_index];
@@ -257,6 +348,7 @@ module mw_flw_dir (
   reg [FP_W-1:0] loaded_fingerprint;
   reg [SET_W-1:0] loaded_set;
   reg [3:0] loaded_clear;
+  reg loaded_move;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -275,9 +367,10 @@ module mw_flw_dir (
   always @(posedge clk) begin
     if (insert_read || clear_read) begin
       loaded_clear <= clear_read ? clear_ways : 4'd0;
+      loaded_move  <= clear_read && clear_move;
+      loaded_way   <= clear_read ? clear_move_way : insert_flow[1:0];
     end
-    if (insert_read) begin
-      loaded_way <= insert_flow[1:0];
+    if (insert_read || clear_read) begin
       loaded_fingerprint <= insert_fingerprint;
       loaded_set <= insert_set;
     end
@@ -307,6 +400,9 @@ module mw_flw_dir (
     insert_line = dir_line_data;
     if (loaded_clear != 4'd0) begin
       insert_line = cleared_line;
+      if (loaded_move) begin
+        insert_line[loaded_way*DIR_WAY_W+:DIR_WAY_W] = insert_way;
+      end
     end else if (loaded_stash) begin
       insert_line[DIR_OVERFLOW_LSB] = 1'b1;
     end else begin

@@ -18,6 +18,8 @@ module mw_flw_fill (
     read_found,
     read_flush,
     read_none,
+    copy_read,
+    copy_data,
     key_data,
     tick,
     fill_loading,
@@ -63,6 +65,10 @@ module mw_flw_fill (
   input wire read_found;
   input wire read_flush;
   input wire read_none;
+
+  // Context of a stash flow that moves back, read for its copy to the new flow index
+  input wire copy_read;
+  output wire [CTX_W-1:0] copy_data;
   input wire [KEY_W-1:0] key_data;
   input wire [15:0] tick;
 
@@ -93,7 +99,7 @@ module mw_flw_fill (
       .ADDR_W(H_W)
   ) u_ctx_static_ram (
       .clk    (clk),
-      .rd_en  (read_valid),
+      .rd_en  (read_valid || copy_read),
       .rd_addr(read_handler),
       .rd_data(ctx_static_data),
       .wr_en  (beat_valid && !beat_second),
@@ -107,7 +113,7 @@ module mw_flw_fill (
       .ADDR_W(H_W)
   ) u_ctx_volatile_ram (
       .clk    (clk),
-      .rd_en  (read_valid),
+      .rd_en  (read_valid || copy_read),
       .rd_addr(read_handler),
       .rd_data(ctx_volatile_data),
       .wr_en  (beat_valid && beat_second),
@@ -157,6 +163,7 @@ module mw_flw_fill (
   end
 
   wire [CTX_W-1:0] found_context = {ctx_volatile_data, ctx_static_data};
+  assign copy_data = found_context;
 
   // FILL register
   always @(posedge clk or negedge rst_n) begin

@@ -86,6 +86,7 @@ module mw_flw_lookup (
     fill_fresh,
     fill_closed,
     handler_slot,
+    handler_filling,
     idle_timeout,
     close_timeout,
     age_result_valid,
@@ -206,6 +207,7 @@ module mw_flw_lookup (
   output wire age_result_cached;
   output wire age_result_evict;
   input wire [H*REC_SLOT_W-1:0] handler_slot;
+  input wire [H-1:0] handler_filling;
   input wire [4:0] buckets_log2;
   input wire [15:0] tick;
 
@@ -403,7 +405,7 @@ module mw_flw_lookup (
   // FLUSH operations. A find compares the flow index with every way that holds its flow,
   // which excludes a way whose handler has not sent its FILL yet, because its slot
   // information still names the victim. A way whose handler generation has wrapped names a
-  // handler that serves another slot (or the flush handler itself), and it holds its flow.
+  // handler that fills another slot or none, and it holds its flow.
   // An insert takes a victim for the flush handler as a miss would. One that hits, or finds
   // no victim, gives the bucket back, because the handlers on the set may wait for it.
   // Zero extension of the set to a slot number, upper bits unused
@@ -419,8 +421,7 @@ module mw_flw_lookup (
       way_owner = way_handlers[i4*H_W+:H_W];
       way_slot = s2_set_slot_wide[REC_SLOT_W-1:0];
       way_slot[1:0] = i4[1:0];
-      way_filling[i4] = way_pending[i4] && !handler_replay[way_owner] &&
-          !handler_draining[way_owner] && (way_owner != s2_handler) &&
+      way_filling[i4] = way_pending[i4] && handler_filling[way_owner] &&
           (handler_slot[way_owner*REC_SLOT_W+:REC_SLOT_W] == way_slot);
     end
   end
@@ -455,7 +456,8 @@ module mw_flw_lookup (
   wire [SI_W-1:0] age_si = si_way_data[age_way*SI_W+:SI_W];
   wire [15:0] age_ticks = tick - age_si[SI_TICK+:CX_TICK_W];
   wire age_idle = age_ticks >= (age_si[SI_CLOSED] ? close_timeout : idle_timeout);
-  assign age_evict = s2_age && s2_age_loaded && age_cached && !way_pending[age_way] &&
+  // A probe only asks whether a stash flow is cached, before it moves back
+  assign age_evict = s2_age && s2_age_loaded && !s2_data[IX_W] && age_cached && !way_pending[age_way] &&
       !way_busy[age_way] && pev_room && age_idle;
   assign age_result_valid = s2_advance && s2_age;
   assign age_result_cached = age_cached;

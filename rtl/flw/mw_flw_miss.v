@@ -9,7 +9,9 @@
 // too, which owns the flow's bucket, reads its directory line and then finds the flow in the
 // cache or brings it in. An aging visit takes a handler for one bucket, which looks each valid
 // way up in the cache and, for a flow that is not cached, reads its state beat, then writes
-// the line back without the idle flows.
+// the line back without the idle flows. When it has freed a way, one stash flow of the bucket
+// that is neither cached nor holding segments or set lines moves back into it: its context is
+// copied to the new flow index before the line is written.
 module mw_flw_miss (
     clk,
     rst_n,
@@ -45,6 +47,7 @@ module mw_flw_miss (
     age_op_handler,
     age_op_slot,
     age_op_flow,
+    age_op_probe,
     age_op_take,
     age_result_valid,
     age_result_handler,
@@ -67,6 +70,7 @@ module mw_flw_miss (
     handler_replay,
     handler_done,
     handler_inv_req,
+    handler_filling,
     free_any,
     free_index,
     slot_ready_valid,
@@ -144,6 +148,7 @@ module mw_flw_miss (
   parameter integer HANDLERS = 64;
   parameter integer PENDING_EVICTS = 64;
   parameter integer STASH_ENTRIES = 256;
+  parameter integer MOVE_BACK = 1;
 
   `include "mw_stream.vh"
   `include "mw_ctx.vh"
@@ -188,6 +193,11 @@ module mw_flw_miss (
   localparam [4:0] PH_AGE_LINE = 5'd23;
   localparam [4:0] PH_AGE_FIND = 5'd24;
   localparam [4:0] PH_AGE_WRITE = 5'd25;
+  localparam [4:0] PH_MOVE_SEARCH = 5'd26;
+  localparam [4:0] PH_MOVE_WAIT = 5'd27;
+  localparam [4:0] PH_MOVE_FIND = 5'd28;
+  localparam [4:0] PH_MOVE_COPY = 5'd29;
+  localparam [4:0] PH_MOVE_COPY_B = 5'd30;
 
   // Directory sweep states
 
@@ -236,6 +246,7 @@ module mw_flw_miss (
   output wire [H_W-1:0] age_op_handler;
   output wire [REC_SLOT_W-1:0] age_op_slot;
   output wire [IX_W-1:0] age_op_flow;
+  output wire age_op_probe;
   input wire age_op_take;
   input wire age_result_valid;
   input wire [H_W-1:0] age_result_handler;
@@ -263,6 +274,7 @@ module mw_flw_miss (
   output wire [H-1:0] handler_replay;
   output wire [H-1:0] handler_done;
   output wire [H-1:0] handler_inv_req;
+  output wire [H-1:0] handler_filling;
   output wire free_any;
   output wire [H_W-1:0] free_index;
 
@@ -392,6 +404,10 @@ module mw_flw_miss (
   reg [H-1:0] age;
   reg [H-1:0] age_out;
   reg [H-1:0] age_idle;
+  reg [H-1:0] moving;
+  reg [H-1:0] move_tried;
+  reg [H-1:0] move_ok;
+  reg move_busy;
 
   genvar g;
   generate
@@ -405,6 +421,10 @@ module mw_flw_miss (
       assign handler_done[g] = handler_replay[g] && !dir_write_out[g];
       assign handler_draining[g] = (phase[g] == PH_DRAIN);
       assign handler_inv_req[g] = (phase[g] == PH_FAIL) && slot_ready[g] && !inv_done[g];
+      // Its way's slot information still names the victim. Visits and flush handlers
+      // before their insert are on no way, and their slot register means nothing there.
+      assign handler_filling[g] = active[g] && !age[g] && !handler_replay[g] && !handler_draining[g] &&
+          (!flush[g] || (!flush_none[g] && ((phase[g] == PH_READY) || (phase[g] == PH_FILL))));
     end
   endgenerate
 
@@ -414,7 +434,8 @@ module mw_flw_miss (
   integer i0;
   always @* begin
     for (i0 = 0; i0 < H; i0 = i0 + 1) begin
-      age_find[i0] = active[i0] && age[i0] && (phase[i0] == PH_AGE_FIND);
+      age_find[i0] = active[i0] && age[i0] &&
+          ((phase[i0] == PH_AGE_FIND) || (phase[i0] == PH_MOVE_FIND));
     end
   end
 
@@ -487,6 +508,8 @@ module mw_flw_miss (
   wire fill_has_set;
   wire act_pev_hit;
   wire pev_discard_any;
+  wire copy_busy;
+  reg copy_loading;
   wire dir_write_take;
   wire write_error;
 
@@ -501,7 +524,8 @@ module mw_flw_miss (
           PH_SET_REQ: request[i1] = rdq_room && !stage_busy[i1];
           PH_EVAL, PH_CTX_DONE, PH_STASH: request[i1] = 1'b1;
           PH_INSERT: request[i1] = !dir_write_valid && !insert_loading && !insert_next;
-          PH_AGE_NEXT: request[i1] = 1'b1;
+          PH_AGE_NEXT, PH_MOVE_SEARCH: request[i1] = 1'b1;
+          PH_MOVE_COPY: request[i1] = !copy_busy && !copy_loading;
           PH_AGE_WRITE:
           request[i1] = !dir_write_valid && !insert_loading && !insert_next && !pev_discard_any;
           PH_READY: request[i1] = slot_ready[i1] && !fill_valid && !fill_loading && !fill_next;
@@ -761,6 +785,7 @@ module mw_flw_miss (
   wire flush_entry_valid;
   wire [SET_W-1:0] flush_entry_set;
   wire [BKT_W-1:0] flush_entry_bucket;
+  wire [BKT_W-1:0] flush_entry_bucket_b;
   wire flush_stash_ok = flush_in_stash && (flush_offset < STASH_COUNT) && flush_entry_valid;
   wire [BKT_W-1:0] flush_bucket = !flush_in_stash ? flush_alloc_flow[IX_W-1:2] :
       flush_stash_ok ? flush_entry_bucket : {BKT_W{1'b0}};
@@ -769,7 +794,7 @@ module mw_flw_miss (
   wire [BKT_W-1:0] new_bucket_a = alloc_valid ? alloc_bucket_a :
       flush_alloc_take ? flush_bucket : visit_bucket;
   wire [BKT_W-1:0] new_bucket_b = alloc_valid ? alloc_bucket_b :
-      flush_alloc_take ? flush_bucket : visit_bucket;
+      flush_alloc_take ? (flush_stash_ok ? flush_entry_bucket_b : flush_bucket) : visit_bucket;
 
   reg [H_W-1:0] flush_owner;
   reg [SET_W-1:0] flush_set;
@@ -806,6 +831,7 @@ module mw_flw_miss (
   assign age_op_handler = age_pick;
   assign age_op_slot = slot[age_pick];
   assign age_op_flow = flow_index[age_pick];
+  assign age_op_probe = (phase[age_pick] == PH_MOVE_FIND);
 
   wire act_has_todo;
   wire [1:0] act_todo;
@@ -821,6 +847,60 @@ module mw_flw_miss (
 
   wire way_read = act_valid && (act_phase == PH_AGE_NEXT) && act_has_todo;
   wire clear_read = act_valid && (act_phase == PH_AGE_WRITE);
+
+  // Move-back: the first freed way takes the stash flow, one move at a time in the unit
+  wire act_has_freed;
+  wire [1:0] act_freed_way;
+
+  mw_ffs #(
+      .N    (4),
+      .IDX_W(2)
+  ) u_freed_ffs (
+      .vec  (act_candidates[7:4]),
+      .found(act_has_freed),
+      .index(act_freed_way)
+  );
+
+  wire move_search = act_valid && (act_phase == PH_MOVE_SEARCH) && !move_busy;
+  wire move_found_valid;
+  wire [H_W-1:0] move_found_handler;
+  wire move_found_hit;
+  wire [S_W-1:0] move_found_entry;
+  wire [FP_W-1:0] move_found_fingerprint;
+  wire [SET_W-1:0] move_found_set;
+  // Stash indices fit in a flow index, so the top bit of this sum is zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [IX_W:0] move_found_flow = table_size + {{(IX_W + 1 - S_W) {1'b0}}, move_found_entry};
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Zero extension of the set to a slot number, upper bits unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [REC_SLOT_W+SET_W+1:0] move_slot_wide = {{REC_SLOT_W{1'b0}}, move_found_set, 2'b00};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire copy_read = act_valid && (act_phase == PH_MOVE_COPY);
+  wire move_abandon = (age_result_valid && moving[age_result_handler] && age_result_cached) ||
+      (act_valid && moving[act] && (act_phase == PH_CTX_REQ) && act_pev_hit) ||
+      (act_valid && moving[act] && (act_phase == PH_CTX_DONE) && (error_seen[act] || !move_ok[act]));
+  reg [H_W-1:0] copy_handler;
+  reg [IX_W-1:0] copy_flow;
+  wire [CTX_W-1:0] copy_data;
+  wire stash_free_valid = b_dir_valid && moving[b_dir_handler] &&
+      (phase[b_dir_handler] == PH_DISPATCH);
+  // Zero extension of the handler number to a tag, upper bits unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MEM_TAG_W+H_W-1:0] copy_tag_wide = {{MEM_TAG_W{1'b0}}, copy_handler};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_loading <= 1'b0;
+      copy_handler <= {H_W{1'b0}};
+      copy_flow <= {IX_W{1'b0}};
+    end else begin
+      copy_loading <= copy_read;
+      copy_handler <= act;
+      copy_flow <= {act_bucket_a, act_freed_way};
+    end
+  end
   reg way_loading;
   reg [H_W-1:0] way_loading_handler;
   reg [1:0] way_loading_way;
@@ -885,6 +965,10 @@ module mw_flw_miss (
       age <= {H{1'b0}};
       age_out <= {H{1'b0}};
       age_idle <= {H{1'b0}};
+      moving <= {H{1'b0}};
+      move_tried <= {H{1'b0}};
+      move_ok <= {H{1'b0}};
+      move_busy <= 1'b0;
       flush_owner <= {H_W{1'b0}};
       flush_set <= {SET_W{1'b0}};
       flush_stash <= 1'b0;
@@ -962,6 +1046,8 @@ module mw_flw_miss (
         flush_none[free_index] <= 1'b0;
         age[free_index] <= 1'b1;
         age_out[free_index] <= 1'b0;
+        moving[free_index] <= 1'b0;
+        move_tried[free_index] <= (MOVE_BACK == 0);
       end
       if (flush_alloc_take) begin
         active[free_index] <= 1'b1;
@@ -969,7 +1055,7 @@ module mw_flw_miss (
         phase[free_index] <= PH_WAIT;
         wait_for[free_index] <= alloc_wait;
         bucket_a[free_index] <= flush_bucket;
-        bucket_b[free_index] <= flush_bucket;
+        bucket_b[free_index] <= flush_stash_ok ? flush_entry_bucket_b : flush_bucket;
         one_line[free_index] <= 1'b1;
         flow_index[free_index] <= flush_alloc_flow;
         error_seen[free_index] <= 1'b0;
@@ -1035,6 +1121,9 @@ module mw_flw_miss (
             if (!act_pev_hit) begin
               beat_one[act] <= 1'b0;
               phase[act] <= PH_CTX_WAIT;
+            end else if (age[act] && moving[act]) begin
+              moving[act] <= 1'b0;
+              phase[act]  <= PH_AGE_NEXT;
             end else if (age[act]) begin
               candidates[act][{1'b0, act_flow[1:0]}] <= 1'b0;
               phase[act] <= PH_AGE_NEXT;
@@ -1043,18 +1132,36 @@ module mw_flw_miss (
           PH_AGE_NEXT: begin
             if (act_has_todo) begin
               phase[act] <= PH_AGE_LINE;
-            end else if (act_candidates[7:4] != 4'd0) begin
+            end else if (act_has_freed && !move_tried[act]) begin
+              phase[act] <= PH_MOVE_SEARCH;
+            end else if (act_has_freed) begin
               phase[act] <= PH_AGE_WRITE;
             end else begin
               phase[act] <= PH_DISPATCH;
             end
+          end
+          PH_MOVE_SEARCH: begin
+            move_tried[act] <= 1'b1;
+            phase[act] <= move_busy ? PH_AGE_WRITE : PH_MOVE_WAIT;
+          end
+          PH_MOVE_COPY: begin
+            dir_write_out[act] <= 1'b1;
+            phase[act] <= PH_MOVE_COPY_B;
           end
           PH_AGE_WRITE: begin
             dir_write_out[act] <= 1'b1;
             phase[act] <= PH_DISPATCH;
           end
           PH_CTX_DONE: begin
-            if (age[act]) begin
+            if (age[act] && moving[act]) begin
+              error_seen[act] <= 1'b0;
+              if (!error_seen[act] && move_ok[act]) begin
+                phase[act] <= PH_MOVE_COPY;
+              end else begin
+                moving[act] <= 1'b0;
+                phase[act]  <= PH_AGE_NEXT;
+              end
+            end else if (age[act]) begin
               candidates[act][{1'b0, act_flow[1:0]}] <= 1'b0;
               candidates[act][{1'b1, act_flow[1:0]}] <= !error_seen[act] && age_idle[act];
               error_seen[act] <= 1'b0;
@@ -1184,6 +1291,34 @@ module mw_flw_miss (
       end
       if (rsp_ctx && rsp_beat_one && age[rsp]) begin
         age_idle[rsp] <= beat_idle;
+        move_ok[rsp] <= !mem_rdat_data[CX_HELD_VALID_LSB-CTX_BEAT_W] &&
+            (mem_rdat_data[CX_SET_CNT_LSB-CTX_BEAT_W+:CX_SET_CNT_W] == {CX_SET_CNT_W{1'b0}});
+      end
+
+      // Move-back: search result, the copy's B response and the stash entry freed with the
+      // line's B response. Every way out of a move lets the next one start.
+      if (move_search) begin
+        move_busy <= 1'b1;
+      end
+      if (move_found_valid && move_found_hit) begin
+        moving[move_found_handler] <= 1'b1;
+        flow_index[move_found_handler] <= move_found_flow[IX_W-1:0];
+        stash_next[move_found_handler] <= {1'b0, move_found_entry};
+        fingerprint[move_found_handler] <= move_found_fingerprint;
+        slot[move_found_handler] <= move_slot_wide[REC_SLOT_W-1:0];
+        phase[move_found_handler] <= PH_MOVE_FIND;
+      end
+      if (move_found_valid && !move_found_hit) begin
+        phase[move_found_handler] <= PH_AGE_NEXT;
+      end
+      if (b_dir_valid && (phase[b_dir_handler] == PH_MOVE_COPY_B)) begin
+        phase[b_dir_handler] <= PH_AGE_WRITE;
+      end
+      if (stash_free_valid) begin
+        moving[b_dir_handler] <= 1'b0;
+      end
+      if ((move_found_valid && !move_found_hit) || stash_free_valid || move_abandon) begin
+        move_busy <= 1'b0;
       end
       if (way_loading) begin
         slot[way_loading_handler] <= way_slot_wide[REC_SLOT_W-1:0];
@@ -1195,7 +1330,10 @@ module mw_flw_miss (
       end
       if (age_result_valid) begin
         age_out[age_result_handler] <= 1'b0;
-        if (age_result_cached) begin
+        if (moving[age_result_handler] && age_result_cached) begin
+          moving[age_result_handler] <= 1'b0;
+          phase[age_result_handler]  <= PH_AGE_NEXT;
+        end else if (age_result_cached) begin
           candidates[age_result_handler][{1'b0, flow_index[age_result_handler][1:0]}] <= 1'b0;
           candidates[age_result_handler][{
             1'b1, flow_index[age_result_handler][1:0]
@@ -1311,6 +1449,8 @@ module mw_flw_miss (
       .read_found  (found[act]),
       .read_flush  (flush[act]),
       .read_none   (flush_none[act]),
+      .copy_read   (copy_read),
+      .copy_data   (copy_data),
       .key_data    (key_ram_data),
       .tick        (tick),
       .fill_loading(fill_loading),
@@ -1340,49 +1480,64 @@ module mw_flw_miss (
       .HANDLERS     (HANDLERS),
       .STASH_ENTRIES(STASH_ENTRIES)
   ) u_dir (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .search_valid      (act_valid && (act_phase == PH_STASH)),
-      .search_handler    (act),
-      .search_fingerprint(fingerprint[act]),
-      .search_from       (stash_next[act]),
-      .found_valid       (stash_found_valid),
-      .found_handler     (stash_found_handler),
-      .found_hit         (stash_hit),
-      .found_flow        (stash_hit_flow),
-      .found_after       (stash_hit_after),
-      .stash_free_any    (stash_free_any),
-      .stash_free_flow   (stash_free_flow),
-      .table_size        (table_size),
-      .entry_index       (flush_offset[S_W-1:0]),
-      .entry_valid       (flush_entry_valid),
-      .entry_set         (flush_entry_set),
-      .entry_bucket      (flush_entry_bucket),
-      .line_valid        (rsp_dir),
-      .line_handler      (rsp),
-      .line_second       (line_b[rsp]),
-      .line_data         (mem_rdat_data[LINE_W-1:0]),
-      .insert_read       (insert_read),
-      .insert_handler    (act),
-      .insert_to_stash   (stash_insert[act]),
-      .insert_second     (act_insert_b),
-      .insert_bucket_a   (act_bucket_a),
-      .insert_flow       (act_insert_flow),
-      .insert_fingerprint(fingerprint[act]),
-      .insert_set        (slot[act][2+:SET_W]),
-      .insert_loading    (insert_loading),
-      .clear_read        (clear_read),
-      .clear_ways        (act_candidates[7:4]),
-      .way_read          (way_read),
-      .way_handler       (act),
-      .way_data          (way_line),
-      .dir_write_valid   (dir_write_valid),
-      .dir_write_addr    (dir_write_addr),
-      .dir_write_tag     (dir_write_tag),
-      .dir_write_line    (dir_write_line),
-      .dir_write_take    (dir_write_take),
-      .dir_base          (dir_base),
-      .buckets_log2      (buckets_log2)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .search_valid          (act_valid && (act_phase == PH_STASH)),
+      .search_handler        (act),
+      .search_fingerprint    (fingerprint[act]),
+      .search_from           (stash_next[act]),
+      .found_valid           (stash_found_valid),
+      .found_handler         (stash_found_handler),
+      .found_hit             (stash_hit),
+      .found_flow            (stash_hit_flow),
+      .found_after           (stash_hit_after),
+      .stash_free_any        (stash_free_any),
+      .stash_free_flow       (stash_free_flow),
+      .table_size            (table_size),
+      .entry_index           (flush_offset[S_W-1:0]),
+      .entry_valid           (flush_entry_valid),
+      .entry_set             (flush_entry_set),
+      .entry_bucket          (flush_entry_bucket),
+      .entry_bucket_b        (flush_entry_bucket_b),
+      .move_search_valid     (move_search),
+      .move_search_handler   (act),
+      .move_search_bucket    (act_bucket_a),
+      .move_found_valid      (move_found_valid),
+      .move_found_handler    (move_found_handler),
+      .move_found_hit        (move_found_hit),
+      .move_found_entry      (move_found_entry),
+      .move_found_fingerprint(move_found_fingerprint),
+      .move_found_set        (move_found_set),
+      .stash_free_valid      (stash_free_valid),
+      .stash_free_entry      (stash_next[b_dir_handler][S_W-1:0]),
+      .line_valid            (rsp_dir),
+      .line_handler          (rsp),
+      .line_second           (line_b[rsp]),
+      .line_data             (mem_rdat_data[LINE_W-1:0]),
+      .insert_read           (insert_read),
+      .insert_handler        (act),
+      .insert_to_stash       (stash_insert[act]),
+      .insert_second         (act_insert_b),
+      .insert_bucket_a       (act_bucket_a),
+      .insert_bucket_b       (act_bucket_b),
+      .insert_flow           (act_insert_flow),
+      .insert_fingerprint    (fingerprint[act]),
+      .insert_set            (slot[act][2+:SET_W]),
+      .insert_loading        (insert_loading),
+      .clear_read            (clear_read),
+      .clear_ways            (act_candidates[7:4]),
+      .clear_move            (moving[act]),
+      .clear_move_way        (act_freed_way),
+      .way_read              (way_read),
+      .way_handler           (act),
+      .way_data              (way_line),
+      .dir_write_valid       (dir_write_valid),
+      .dir_write_addr        (dir_write_addr),
+      .dir_write_tag         (dir_write_tag),
+      .dir_write_line        (dir_write_line),
+      .dir_write_take        (dir_write_take),
+      .dir_base              (dir_base),
+      .buckets_log2          (buckets_log2)
   );
 
   mw_flw_write #(
@@ -1399,6 +1554,11 @@ module mw_flw_miss (
       .dir_write_take   (dir_write_take),
       .dir_done_valid   (b_dir_valid),
       .dir_done_handler (b_dir_handler),
+      .copy_load        (copy_loading),
+      .copy_addr        (ctx_base + {{(DRAM_ADDR_W - IX_W - 7) {1'b0}}, copy_flow, 7'd0}),
+      .copy_tag         (copy_tag_wide[MEM_TAG_W-1:0]),
+      .copy_data        (copy_data),
+      .copy_busy        (copy_busy),
       .lookup_flow      (act_flow),
       .lookup_hit       (act_pev_hit),
       .pev_alloc_valid  (pev_alloc_valid),

@@ -3,7 +3,8 @@
 // Writes go out one at a time with their data beats. Each write-back holds a pending-eviction
 // entry from its EVICT until its B response, and the miss handlers look their context reads
 // up in these entries. An entry of an EVICT sent by aging is dropped when its context comes
-// back, with no write. After reset the whole configured directory is written with zero lines
+// back, with no write. The context of a stash flow that moves back is copied to its new flow
+// index with the handler's tag, like a directory write. After reset the whole configured directory is written with zero lines
 // once flow_start is pulsed.
 module mw_flw_write (
     clk,
@@ -15,6 +16,11 @@ module mw_flw_write (
     dir_write_take,
     dir_done_valid,
     dir_done_handler,
+    copy_load,
+    copy_addr,
+    copy_tag,
+    copy_data,
+    copy_busy,
     lookup_flow,
     lookup_hit,
     pev_alloc_valid,
@@ -86,6 +92,13 @@ module mw_flw_write (
   output wire dir_write_take;
   output wire dir_done_valid;
   output wire [H_W-1:0] dir_done_handler;
+
+  // Context copy of a stash flow that moves back
+  input wire copy_load;
+  input wire [DRAM_ADDR_W-1:0] copy_addr;
+  input wire [MEM_TAG_W-1:0] copy_tag;
+  input wire [CTX_W-1:0] copy_data;
+  output reg copy_busy;
 
   // Pending evictions
   input wire [IX_W-1:0] lookup_flow;
@@ -193,7 +206,29 @@ module mw_flw_write (
   wire engine_idle = !mem_wr_valid && (wdat_left == 2'd0);
   wire sweep_write = engine_idle && (sweep_state == SW_RUN) && (sweep_index != sweep_total);
   assign dir_write_take = engine_idle && (sweep_state == SW_DONE) && dir_write_valid;
-  assign ev_ready = engine_idle && (sweep_state == SW_DONE) && !dir_write_valid;
+  wire copy_take = engine_idle && (sweep_state == SW_DONE) && !dir_write_valid && copy_busy;
+  assign ev_ready = engine_idle && (sweep_state == SW_DONE) && !dir_write_valid && !copy_busy;
+  reg [DRAM_ADDR_W-1:0] copy_addr_q;
+  reg [MEM_TAG_W-1:0] copy_tag_q;
+  reg [CTX_W-1:0] copy_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_busy <= 1'b0;
+    end else if (copy_load) begin
+      copy_busy <= 1'b1;
+    end else if (copy_take) begin
+      copy_busy <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (copy_load) begin
+      copy_addr_q <= copy_addr;
+      copy_tag_q  <= copy_tag;
+      copy_data_q <= copy_data;
+    end
+  end
   wire ev_take = ev_valid && ev_ready;
   wire ev_known;
   wire [E_W-1:0] ev_entry;
@@ -243,6 +278,13 @@ module mw_flw_write (
         mem_wr_tag <= dir_write_tag;
         wdat_left <= 2'd1;
         wdat_pair <= 1'b0;
+      end else if (copy_take) begin
+        mem_wr_valid <= 1'b1;
+        mem_wr_addr <= copy_addr_q;
+        mem_wr_len <= LEN_TWO_BEATS;
+        mem_wr_tag <= copy_tag_q;
+        wdat_left <= 2'd2;
+        wdat_pair <= 1'b1;
       end else if (ev_take && ev_known && !pev_discard[ev_entry]) begin
         mem_wr_valid <= 1'b1;
         mem_wr_addr <= ev_addr;
@@ -259,6 +301,9 @@ module mw_flw_write (
       wdat_first <= {DRAM_DATA_W{1'b0}};
     end else if (dir_write_take) begin
       wdat_first <= {{(DRAM_DATA_W - LINE_W) {1'b0}}, dir_write_line};
+    end else if (copy_take) begin
+      wdat_first  <= copy_data_q[CTX_BEAT_W-1:0];
+      wdat_second <= copy_data_q[CTX_W-1:CTX_BEAT_W];
     end else if (ev_take) begin
       wdat_first  <= ev_full ? ev_ctx[CTX_BEAT_W-1:0] : ev_ctx[CTX_W-1:CTX_BEAT_W];
       wdat_second <= ev_ctx[CTX_W-1:CTX_BEAT_W];
@@ -287,7 +332,7 @@ module mw_flw_write (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mem_wr_is_dir <= 1'b0;
-    end else if (dir_write_take) begin
+    end else if (dir_write_take || copy_take) begin
       mem_wr_is_dir <= 1'b1;
     end else if (ev_take) begin
       mem_wr_is_dir <= 1'b0;

@@ -181,6 +181,7 @@ struct WriteReq {
   std::vector<std::array<uint32_t, 16>> data;
   uint64_t done_at = 0;
   bool performed = false;
+  std::vector<int> moved_back;  // stash flows whose entry is free at this write's B
 };
 
 struct EvEntry {
@@ -305,9 +306,11 @@ class Bench {
   // Aging: ways cleared in the DRAM directory leave the bucket table, and each must belong to
   // a flow that has been idle for the idle timeout
   static constexpr int kIdleTicks = 8;
-  int aged = 0;
+  int aged = 0, moved = 0;
+  uint64_t stash_full_until = 0;  // last cycle the stash was full
   uint64_t tick_now() const { return now >> 6; }
-  void sync_bucket(int b);
+  void sync_bucket(int b, WriteReq& w);
+  void age_way(int b, int w);
 
   uint64_t last_progress = 0;
   int stash_found = 0;
@@ -401,7 +404,8 @@ void Bench::make_flows() {
     f.set = h.set;
     f.bucket_a = (int)h.bucket_a;
     f.bucket_b = (int)h.bucket_b;
-    f.set_count = (int)(mix(i + 77) % 33);
+    // With aging, half the flows have no matched-set lines, so that stash flows can move back
+    f.set_count = (cfg.aging > 0 && (i % 2) == 0) ? 0 : (int)(mix(i + 77) % 33);
     flow_by_key[key_str(f.key.data(), 0)] = i;
     flows.push_back(f);
   }
@@ -430,21 +434,54 @@ void Bench::check_directory() {
       fail("stashed flow without an overflow mark", id);
 }
 
-void Bench::sync_bucket(int b) {
+void Bench::sync_bucket(int b, WriteReq& req) {
   auto& l = line(kDirBase + 64 * (uint64_t)b);
   for (int w = 0; w < 4; w++) {
     int id = ref.way[b][w];
+    // A way whose fingerprint changed lost its flow and took another, a stash flow moved back
+    if (id >= 0 && getb(l.data(), w * 44, 1) &&
+        getb(l.data(), w * 44 + 1, 32) != flows[id].fingerprint) {
+      age_way(b, w);
+      id = -1;
+    }
+    // A way that turns valid with the fingerprint of a stash flow of this bucket is that flow
+    // moved back, at its new flow index
+    if (id < 0 && getb(l.data(), w * 44, 1)) {
+      for (size_t k = 0; k < ref.stash.size(); k++) {
+        Flow& f = flows[ref.stash[k]];
+        if ((f.bucket_a != b && f.bucket_b != b) || getb(l.data(), w * 44 + 1, 32) != f.fingerprint)
+          continue;
+        for (auto& sl : slots)
+          if (sl.valid && sl.flow == ref.stash[k]) fail("stash flow moved back while cached", ref.stash[k]);
+        ref.way[b][w] = ref.stash[k];
+        if (std::getenv("FLW_DEBUG"))
+          std::printf("    %lu moved back flow %d from %d to %d\n", (unsigned long)now, ref.stash[k], f.index,
+                      b * 4 + w);
+        f.index = b * 4 + w;
+        req.moved_back.push_back(ref.stash[k]);
+        moved++;
+        break;
+      }
+      continue;
+    }
     if (id < 0 || getb(l.data(), w * 44, 1)) continue;
-    Flow& f = flows[id];
-    if (tick_now() < f.active_tick + kIdleTicks - 1)
-      fail("flow aged before its idle timeout", id, (long)(tick_now() - f.active_tick));
-    for (auto& sl : slots)
-      if (sl.valid && sl.flow == id) fail("aged flow still cached", id);
-    ref.way[b][w] = -1;
-    f.in_table = false;
-    f.index = -1;
-    aged++;
+    age_way(b, w);
   }
+}
+
+void Bench::age_way(int b, int w) {
+  int id = ref.way[b][w];
+  Flow& f = flows[id];
+  if (tick_now() < f.active_tick + kIdleTicks - 1)
+    fail("flow aged before its idle timeout", id, (long)(tick_now() - f.active_tick));
+  for (size_t k = 0; k < slots.size(); k++)
+    if (slots[k].valid && slots[k].flow == id)
+      fail("aged flow still cached", id, (long)(b * 4 + w) * 100 + (long)k);
+  if (std::getenv("FLW_DEBUG")) std::printf("    %lu aged flow %d at %d\n", (unsigned long)now, id, b * 4 + w);
+  ref.way[b][w] = -1;
+  f.in_table = false;
+  f.index = -1;
+  aged++;
 }
 
 // Five flows in each of two cache sets, so each set evicts one, and burst flows spread over
@@ -766,7 +803,7 @@ void Bench::dram_step() {
       for (int b = 0; b < w.beats; b++) line(w.addr + 64 * b) = w.data[b];
       w.performed = true;
       if (cfg.aging > 0 && w.addr >= kDirBase && w.addr < kDirBase + 64 * (uint64_t)ref.buckets)
-        sync_bucket((int)((w.addr - kDirBase) / 64));
+        sync_bucket((int)((w.addr - kDirBase) / 64), w);
       w.done_at = now + 1 + rng() % 30 + cfg.b_delay;
       if (fetch_index(w.addr) >= 0) w.done_at += cfg.wb_b_delay;
     }
@@ -781,6 +818,15 @@ void Bench::dram_step() {
     if (w.performed && w.done_at <= now && !rnd(30)) {
       top->mem_b_valid = 1;
       top->mem_b_tag = w.tag;
+      // the stash entry of a flow moved back is free from the B response of its line
+      for (int id : w.moved_back)
+        for (size_t k = 0; k < ref.stash.size(); k++)
+          if (ref.stash[k] == id) {
+            if (ref.stash.size() == (size_t)kStash) stash_full_until = now;
+            ref.stash.erase(ref.stash.begin() + (long)k);
+            ref.stash_entry.erase(ref.stash_entry.begin() + (long)k);
+            break;
+          }
       writes.erase(writes.begin() + i);
       break;
     }
@@ -1101,7 +1147,10 @@ void Bench::on_record() {
     } else if (st == kFlwFull) {
       fulls++;
       if (f.in_table) fail("table-full outcome for a flow in the table", p.flow);
-      if (!ref.full(f)) fail("table-full outcome with a free way", p.flow);
+      // a stash entry freed by a move-back after the handler's decision is no free way for it
+      bool stash_was_full = ref.stash.size() == (size_t)kStash || stash_full_until >= p.taken_at;
+      if (ref.used(f.bucket_a) < 4 || ref.used(f.bucket_b) < 4 || !stash_was_full)
+        fail("table-full outcome with a free way", p.flow);
     } else if (st == kFlwDramErr) {
       dram_errs++;
       if (cfg.read_errors == 0) fail("DRAM error outcome without an error", p.flow);
@@ -1283,8 +1332,9 @@ int Bench::run() {
   }
   if (cfg.flows > kSlots && evicts == 0) fail("no eviction exercised");
   if (cfg.aging > 0) {
-    std::printf("  [%s] flows aged %d\n", cfg.name.c_str(), aged);
+    std::printf("  [%s] flows aged %d, stash flows moved back %d\n", cfg.name.c_str(), aged, moved);
     if (aged == 0) fail("no flow aged");
+    if (cfg.name == "aging-reset" && moved == 0) fail("no stash flow moved back");
   }
   if (cfg.flushes > 0) {
     std::printf("  [%s] FLUSH requests cached %d, not cached %d, bucket of a miss %d, after reset "
