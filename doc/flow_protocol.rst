@@ -48,7 +48,7 @@ Every shared resource has exactly one owner at a time.
      - The write-back table (64 entries)
      - When the EVICT is sent
      - At the B response of the write-back
-   * - The bucket of a flow to be flushed (bucket A of a stash flow)
+   * - The bucket of a flow to be flushed (both buckets of a stash flow)
      - The FLUSH request's handler
      - When the handler leaves WAIT
      - When the FLUSH record has been sent, or when the request is served again
@@ -289,6 +289,18 @@ a new flow never takes the flow index while an entry still names it. Visits
 start only on a bucket that no handler holds or waits for (decision 11), and
 several run at once on different buckets.
 
+A visit that has freed a way moves one stash flow that has the bucket as a
+candidate back into it. The flow must not be cached, must have no pending
+write-back, and its state beat must show no held segment and an empty matched
+set. The visit copies the context to the new flow index, waits for that write's
+B response, then writes its line with the flow in the freed way, and frees the
+stash entry at the line's B response. Every miss and every FLUSH of a stash
+flow owns both of its buckets, so none of them runs while the flow moves, and
+one move runs at a time, so two visits of the flow's two buckets never move it
+twice. The held-segment and matched-set conditions keep mw_tro's held-flow table
+and mw_rul's set lines, which both name the flow by its index, from pointing at
+the old index.
+
 Flush
 -----
 
@@ -351,9 +363,11 @@ Three cases end differently:
   only of flows in the table and aging skips a flow with held segments.
 
 A stash flow (an index of 4B or more) has no bucket of its own. Each stash entry
-therefore keeps the flow's cache set and its bucket A next to the fingerprint.
-The handler owns bucket A, which every miss of the flow also owns, reads the set
-from the entry instead of a directory line, and goes on from step 2.
+therefore keeps the flow's cache set and both of its buckets next to the
+fingerprint. The handler owns buckets A and B, as every miss of the flow does,
+reads the set from the entry instead of a directory line, and goes on from step
+2. It must own both, because an aging visit of either bucket can move the flow
+back into a way (see `Aging`_), which changes its flow index.
 
 Reset
 -----
@@ -464,12 +478,17 @@ are specified here.
        sent at A's END then reaches mw_flw while S is PEND for C. The message
        model does not find this, because there a frame is one record.
    * - 18
-     - A FLUSH request is served by a handler that owns the flow's bucket (bucket
-       A of a stash flow). A cached flow is found by comparing the flow index
+     - A FLUSH request is served by a handler that owns the flow's bucket (both
+       buckets of a stash flow). A cached flow is found by comparing the flow index
        against the slot information of the set named by its directory way. An
        uncached flow is brought in like a miss, and exactly one FLUSH record
        answers each request. A handler whose insert hits a way or finds no
        victim gives its bucket back, and the request starts again.
+   * - 19
+     - An aging visit that frees a way moves back one stash flow of that bucket
+       that is not cached and holds no segment, set line or pending write-back.
+       The context is copied before the line is written, one move runs at a
+       time, and the stash entry is freed at the line's B response.
 
 Models
 ------
@@ -675,6 +694,8 @@ What the models leave out
 
 * The table-full event, the overflow stash, DRAM error responses, epoch changes
   and the matched-content sets that travel with a context.
+* Move-back of stash flows (decision 19), which was added after the model runs.
+  Its ownership argument is in `Aging`_.
 * Hold overflow, hold timeouts, FLUSH (decision 18) and the fail modes. The rules for
   the timeout's FLUSH are in `Hold timeouts`_ and `Flush`_ and were written after the
   model runs. A fail-open re-injection of a flow that is not cached is not covered.

@@ -37,9 +37,10 @@ Failing tests
      - With 4M live flows at load one half replaced oldest first, 8M replacements, and stash
        flows moved back into a way as soon as one frees in either candidate bucket, 11,298 new
        flows (0.135%) still take the table-full fail mode, against 15,169 (0.181%) without
-       move-back. One-step relocation (``make churn-relocate``) has no table-full event but
-       needs each directory way to hold its flow's other bucket, a format change that is not
-       made. Neither is built in mw_flw, because flows leave the directory only through aging.
+       move-back. One-step relocation (``make churn-relocate``) has no table-full event, but
+       it is not built (``spec.rst``, Flow table in DRAM), so the churn target is missed.
+       mw_flw moves back only stash flows that are not cached and hold no segments or set
+       lines, so its RTL figure can only be worse than the C++ run's.
    * - ``test-top-missrate``
      - The miss target is missed (Targets below). Outside ``make test``.
    * - ``test-top-dr5``
@@ -78,9 +79,14 @@ Features not built or off at the top level
      - The ``flush-slow-b`` run sends about 20 requests, and at 6 of 12 other seed offsets
        (``FLW_SEED_OFFSET``) one of its cases is not exercised and the run fails on that check
        alone. The fixed seed of the target exercises every case.
-   * - Stash move-back
-     - Not built. A stash flow stays in the stash until software sweeps the directory again
-       with ``FLOW_START``, because aging does not visit the stash either.
+   * - Stash move-back limits
+     - Move-back is built in mw_flw, but a stash flow that is cached, has held segments or
+       has matched-set lines is not moved, because its flow index changes and the set lines
+       are not copied. Such a flow stays in the stash until it qualifies at a later visit.
+       Aging does not visit the stash, so an idle stash flow stays until it moves back.
+       The ``aging-reset`` run of ``test-flw`` moves one stash flow at its fixed seed, and
+       at 4 of 10 other seed offsets none. Relocation is not built (``spec.rst``, Flow table
+       in DRAM).
    * - Aging of a cached flow with held segments
      - mw_flw does not see the held segments of a cached flow, so it relies on
        ``HOLD_TIMEOUT`` being shorter than ``IDLE_TIMEOUT``. With a longer hold timeout such a

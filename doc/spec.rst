@@ -209,10 +209,22 @@ never while it has held segments. The visit then writes the bucket's line withou
 flows. The last packet counts from its good END, and a miss counts as a packet, so a flow
 whose first packet after a miss is bad is not aged at once. A FLUSH is not a packet. Because
 mw_flw cannot see the held segments of a cached flow, ``HOLD_TIMEOUT`` must be shorter than
-``IDLE_TIMEOUT`` when held segments are on. Stash flows are not visited, so they stay until
-move-back or a new ``FLOW_START``. Ticks are 16 bits wide, so a flow idle for 65,536 ticks
+``IDLE_TIMEOUT`` when held segments are on. Stash flows are not visited. A visit that frees a
+way moves one stash flow of that bucket back into it, when the flow is not cached and has no
+held segment and no matched-set line, because its flow index changes with the move. Its
+context is copied to the new index before the line is written. Ticks are 16 bits wide, so a flow idle for 65,536 ticks
 or more would look young again. A visit every ``2^n / AGING_RATE`` ticks keeps far below
 that.
+
+One-step relocation, which moves a resident of a full bucket to its other bucket so that a
+new flow finds a way, is not built. The directory line has room for it: the four ways use
+bits 175:0 and the overflow mark bit 176, so 335 bits are free, and a 22-bit other bucket
+per way takes 88 of them. It is left out because a relocated flow changes its flow index
+like a moved-back one, so its context and set lines must be copied and it must hold no
+segments, and because the handler would have to own a third bucket that it learns only from
+the directory read, after its wait for older handlers is over. The C++ table run shows that
+relocation would meet the churn target (``make churn-relocate``) where move-back alone does
+not (``make test-churn``).
 
 TCP ordering
 ------------

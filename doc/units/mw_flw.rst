@@ -275,8 +275,8 @@ On-chip tables
      - 64 x 297, 2 x 64 x 512, 128 x 177
      - key, context beats, directory lines
    * - Stash
-     - 256 x 66 flops
-     - valid, fingerprint, cache set and bucket A
+     - 256 x 88 flops
+     - valid, fingerprint, cache set, bucket A and bucket B
 
 Initialization
 --------------
@@ -341,7 +341,7 @@ A FLUSH request from mw_tro is served as ``flow_protocol.rst`` describes (sectio
 decision 18). ``mw_flw_flush`` holds the one request in service, from the cycle
 ``flush_ready`` takes it until its FLUSH record leaves on ``dn_*``. The request takes a free
 handler in a cycle in which the lookup allocates none, with bucket A and bucket B both set to
-the flow index divided by four, or to bucket A of the stash entry for a stash flow. The
+the flow index divided by four, or to the two buckets of the stash entry for a stash flow. The
 handler waits for the older handlers on that bucket like a miss and then works as follows:
 
 .. list-table::
@@ -418,10 +418,18 @@ A visit works like this:
      - A flow that is not cached and has no pending write-back is read from DRAM. It is
        cleared when its state beat shows no held segment and its tick is old enough (close
        timeout in state FIN or RST). A flow with a pending write-back is kept.
+   * - Move-back
+     - When a way was cleared, the stash is searched for a flow with the bucket as bucket A
+       or B (three cycles, like the fingerprint search), one move at a time in the unit. An
+       ``OP_AGE`` probe, which never evicts, checks that the flow is not cached, and its
+       context is read. A flow with a held segment, matched-set lines or a pending
+       write-back stays in the stash. Otherwise the handler copies the context from its
+       context RAMs to the first cleared way's flow index and waits for that write's B.
    * - Write
-     - When a way was cleared, the line is written back without it, once no EVICT of aging
-       waits for its context, and the bucket is given back at the B response. Otherwise the
-       handler is freed at once.
+     - When a way was cleared, the line is written back without it (and with the moved
+       flow), once no EVICT of aging waits for its context, and the bucket is given back at
+       the B response, which also frees the moved flow's stash entry. Otherwise the handler
+       is freed at once.
 
 The slot information holds a FIN or RST bit, set by a good END of a TCP packet with either
 flag and by a FILL whose context is in state FIN or RST. The tick is written by every good
@@ -443,7 +451,8 @@ before mw_flw.
 Not built yet
 -------------
 
-* Stash move-back, and aging of stash flows.
+* Relocation of a resident to its other bucket, move-back of stash flows that are cached or
+  have set lines, and aging of stash flows.
 * A re-injected frame whose flow is not cached is looked up like a MAC frame. The protocol
   says this never happens, and no check asserts it yet.
 

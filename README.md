@@ -36,7 +36,7 @@ unless the line says otherwise.
 - A context cache of 8,192 slots with 64 miss handlers, a park buffer with a shared wait list,
   admission by park credit alone, a two-choice DRAM flow table with a stash, eviction and
   write-back, the directory sweep after start, aging of idle and closed flows at a programmed
-  rate, and the FLUSH lookup by flow index that answers mw_tro's hold-timeout requests (mw_flw).
+  rate with move-back of stash flows into freed ways, and the FLUSH lookup by flow index that answers mw_tro's hold-timeout requests (mw_flw).
   At the top no hold timeout is requested yet, because held segments are off there, so the
   FLUSH lookup is exercised by `make test-flw-flush` only.
 - TCP sequence tracking with trimming of retransmissions and fail modes for gaps (mw_tro).
@@ -58,7 +58,8 @@ unless the line says otherwise.
 - Mirroring of frames to a host mirror ring is built in mw_vdt and mw_hif and passes
   `make test-vdt` and `make test-hif`. No top-level test posts mirror buffers yet.
 
-Stash move-back is not built. `doc/known_issues.rst` lists it and every failing test.
+Stash flows move back into ways that aging frees, but relocation is not built, so the churn
+target is missed. `doc/known_issues.rst` lists this and every failing test.
 
 ## Measured results
 
