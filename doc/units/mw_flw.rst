@@ -469,7 +469,7 @@ apart from the RTL structure (the transaction-level reference model in ``dv/mode
 the whole block). At the end of each run the directory in DRAM is compared
 with that model way by way.
 
-Fifteen runs on fixed seeds cover one flow, back-to-back hits at line rate, random traffic
+Seventeen runs on fixed seeds cover one flow, back-to-back hits at line rate, random traffic
 with backpressure, a table that fills, read errors, a reset in mid-traffic, a reset during the
 directory sweep, errors with a reset, a congested read-request channel, B responses delayed
 by 2,000 cycles against 400 ns reads (the re-fetch and bucket-release cases of the protocol
@@ -489,11 +489,23 @@ credit must have come back. A START is offered from the first cycle after each r
 downstream model changes a static field of other units only when it sets
 ``ev_static_dirty``, so a lost static beat shows at the next FILL.
 
+Two runs turn aging on, with an idle timeout of 8 ticks of 64 cycles and two or four
+buckets a tick, and half of the flows without matched-set lines. The testbench follows the
+directory writes in its DRAM model. A way that a write clears must belong to a flow whose
+last good END or FILL is at least 7 ticks old and which is not cached, and the flow leaves
+the bucket table. A way that a write fills with the fingerprint of a stash flow of that
+bucket is that flow moved back, and the flow takes the new flow index, so its next FILL is
+checked for the context at that index. The stash entry counts as used until the line's B
+response. The ``aging`` run ages 268 flows, and ``aging-reset``, with a reset in
+mid-traffic, ages 481 and moves one stash flow back. A table-full outcome is accepted while
+the stash was full at some time after the packet was taken.
+
 The bound checkers in ``dv/sva/mw_flw_chk.sv`` check handshakes, packet-serial output, one
 context fetch per flow, no fetch while a write-back is pending, read beats only for waiting
 handlers, B responses and returned contexts only when expected, park lists and the wait list
 replayed in append order, an entry that leaves the wait list either freed or moved to a
-handler's list, and a free park entry for every new START that parks. ``make test-flw-flush`` offers FLUSH requests as mw_tro would, one at a time, for cached
+handler's list, a free park entry for every new START that parks, aging visits only on
+buckets that no handler holds or waits for, and one move-back at a time. ``make test-flw-flush`` offers FLUSH requests as mw_tro would, one at a time, for cached
 flows, flows in the table but not cached, flows whose bucket a miss owns at that moment, and
 one from the first cycle after reset. It expects exactly one FLUSH record per request, between
 packets, with the flow's slot as the testbench's slot model holds it (slot 0 and ``FLW_NONE``

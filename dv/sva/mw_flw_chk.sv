@@ -238,7 +238,10 @@ module mw_flw_miss_chk #(
     input logic [   H-1:0] slot_ready,
     input logic [   H-1:0] dir_write_out,
     input logic            rdat_valid,
-    input logic [     5:0] rdat_tag
+    input logic [     5:0] rdat_tag,
+    input logic            visit_take,
+    input logic [   H-1:0] visit_wait,
+    input logic [   H-1:0] moving
 );
 
   default clocking @(posedge clk);
@@ -280,6 +283,15 @@ module mw_flw_miss_chk #(
 
   a_fill_hold :
   assert property (fill_valid && !fill_ready |=> fill_valid);
+
+  // An aging visit starts only on a bucket that no handler holds or waits for, and one stash
+  // flow moves back at a time
+  a_visit_free_bucket :
+  assert property (visit_take |-> visit_wait == '0);
+  a_one_move :
+  assert property ($onehot0(moving));
+  c_move :
+  cover property (moving != '0);
 
   // Every read beat finds its handler waiting for it
   localparam logic [4:0] PhDirB = 5'd3;
@@ -478,7 +490,10 @@ bind mw_flw_miss mw_flw_miss_chk #(
     .slot_ready   (slot_ready),
     .dir_write_out(dir_write_out),
     .rdat_valid   (mem_rdat_valid),
-    .rdat_tag     (mem_rdat_tag)
+    .rdat_tag     (mem_rdat_tag),
+    .visit_take   (visit_take),
+    .visit_wait   (alloc_wait),
+    .moving       (moving)
 );
 
 bind mw_flw_park mw_flw_park_chk #(
