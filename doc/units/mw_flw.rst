@@ -275,8 +275,8 @@ On-chip tables
      - 64 x 297, 2 x 64 x 512, 128 x 177
      - key, context beats, directory lines
    * - Stash
-     - 256 x 66 flops
-     - valid, fingerprint, cache set and bucket A
+     - 256 x 88 flops
+     - valid, fingerprint, cache set, bucket A and bucket B
 
 Initialization
 --------------
@@ -341,7 +341,7 @@ A FLUSH request from mw_tro is served as ``flow_protocol.rst`` describes (sectio
 decision 18). ``mw_flw_flush`` holds the one request in service, from the cycle
 ``flush_ready`` takes it until its FLUSH record leaves on ``dn_*``. The request takes a free
 handler in a cycle in which the lookup allocates none, with bucket A and bucket B both set to
-the flow index divided by four, or to bucket A of the stash entry for a stash flow. The
+the flow index divided by four, or to the two buckets of the stash entry for a stash flow. The
 handler waits for the older handlers on that bucket like a miss and then works as follows:
 
 .. list-table::
@@ -418,10 +418,18 @@ A visit works like this:
      - A flow that is not cached and has no pending write-back is read from DRAM. It is
        cleared when its state beat shows no held segment and its tick is old enough (close
        timeout in state FIN or RST). A flow with a pending write-back is kept.
+   * - Move-back
+     - When a way was cleared, the stash is searched for a flow with the bucket as bucket A
+       or B (three cycles, like the fingerprint search), one move at a time in the unit. An
+       ``OP_AGE`` probe, which never evicts, checks that the flow is not cached, and its
+       context is read. A flow with a held segment, matched-set lines or a pending
+       write-back stays in the stash. Otherwise the handler copies the context from its
+       context RAMs to the first cleared way's flow index and waits for that write's B.
    * - Write
-     - When a way was cleared, the line is written back without it, once no EVICT of aging
-       waits for its context, and the bucket is given back at the B response. Otherwise the
-       handler is freed at once.
+     - When a way was cleared, the line is written back without it (and with the moved
+       flow), once no EVICT of aging waits for its context, and the bucket is given back at
+       the B response, which also frees the moved flow's stash entry. Otherwise the handler
+       is freed at once.
 
 The slot information holds a FIN or RST bit, set by a good END of a TCP packet with either
 flag and by a FILL whose context is in state FIN or RST. The tick is written by every good
@@ -443,7 +451,8 @@ before mw_flw.
 Not built yet
 -------------
 
-* Stash move-back, and aging of stash flows.
+* Relocation of a resident to its other bucket, move-back of stash flows that are cached or
+  have set lines, and aging of stash flows.
 * A re-injected frame whose flow is not cached is looked up like a MAC frame. The protocol
   says this never happens, and no check asserts it yet.
 
@@ -460,7 +469,7 @@ apart from the RTL structure (the transaction-level reference model in ``dv/mode
 the whole block). At the end of each run the directory in DRAM is compared
 with that model way by way.
 
-Fifteen runs on fixed seeds cover one flow, back-to-back hits at line rate, random traffic
+Seventeen runs on fixed seeds cover one flow, back-to-back hits at line rate, random traffic
 with backpressure, a table that fills, read errors, a reset in mid-traffic, a reset during the
 directory sweep, errors with a reset, a congested read-request channel, B responses delayed
 by 2,000 cycles against 400 ns reads (the re-fetch and bucket-release cases of the protocol
@@ -480,11 +489,23 @@ credit must have come back. A START is offered from the first cycle after each r
 downstream model changes a static field of other units only when it sets
 ``ev_static_dirty``, so a lost static beat shows at the next FILL.
 
+Two runs turn aging on, with an idle timeout of 8 ticks of 64 cycles and two or four
+buckets a tick, and half of the flows without matched-set lines. The testbench follows the
+directory writes in its DRAM model. A way that a write clears must belong to a flow whose
+last good END or FILL is at least 7 ticks old and which is not cached, and the flow leaves
+the bucket table. A way that a write fills with the fingerprint of a stash flow of that
+bucket is that flow moved back, and the flow takes the new flow index, so its next FILL is
+checked for the context at that index. The stash entry counts as used until the line's B
+response. The ``aging`` run ages 268 flows, and ``aging-reset``, with a reset in
+mid-traffic, ages 481 and moves one stash flow back. A table-full outcome is accepted while
+the stash was full at some time after the packet was taken.
+
 The bound checkers in ``dv/sva/mw_flw_chk.sv`` check handshakes, packet-serial output, one
 context fetch per flow, no fetch while a write-back is pending, read beats only for waiting
 handlers, B responses and returned contexts only when expected, park lists and the wait list
 replayed in append order, an entry that leaves the wait list either freed or moved to a
-handler's list, and a free park entry for every new START that parks. ``make test-flw-flush`` offers FLUSH requests as mw_tro would, one at a time, for cached
+handler's list, a free park entry for every new START that parks, aging visits only on
+buckets that no handler holds or waits for, and one move-back at a time. ``make test-flw-flush`` offers FLUSH requests as mw_tro would, one at a time, for cached
 flows, flows in the table but not cached, flows whose bucket a miss owns at that moment, and
 one from the first cycle after reset. It expects exactly one FLUSH record per request, between
 packets, with the flow's slot as the testbench's slot model holds it (slot 0 and ``FLW_NONE``
