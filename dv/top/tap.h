@@ -5,6 +5,8 @@
 #include <cstdint>
 #include <functional>
 
+#include "../common/bits.h"
+
 namespace tb {
 
 struct LinkTransfer {
@@ -19,11 +21,7 @@ struct LinkTransfer {
   uint32_t end_offset = 0;
   uint64_t cycle = 0;  // cycles since the end of reset
 
-  uint64_t field(int lsb, int width) const {
-    uint64_t value = 0;
-    for (int i = 0; i < width; i++) value |= uint64_t((data[size_t((lsb + i) / 32)] >> ((lsb + i) % 32)) & 1) << i;
-    return value;
-  }
+  uint64_t field(int lsb, int width) const { return mw_bits::get(data, lsb, width); }
 };
 
 // the tap calls this for every transfer; empty by default

@@ -7,6 +7,7 @@
 #include <set>
 #include <sstream>
 
+#include "../../common/bits.h"
 #include "../../model/ref/mw_ref_crc.h"
 
 namespace mwc {
@@ -38,8 +39,8 @@ u128 address_value(const mw::Address& address) {
 }
 
 void put_wide(std::array<uint32_t, 16>& data, int lsb, u128 value, int width) {
-  for (int i = 0; i < width; i++)
-    if ((value >> i) & 1) data[(lsb + i) / 32] |= 1u << ((lsb + i) % 32);
+  mw_bits::put(data, lsb, std::min(width, 64), uint64_t(value));
+  if (width > 64) mw_bits::put(data, lsb + 64, width - 64, uint64_t(value >> 64));
 }
 
 struct Node {
@@ -284,14 +285,7 @@ bool stride_accepts(const mw::HeaderRule& h, int stride, int nibble) {
 }  // namespace
 
 void set_bits(std::array<uint32_t, 16>& data, int lsb, int width, uint64_t value) {
-  for (int i = 0; i < width; i++) {
-    uint32_t& word = data[(lsb + i) / 32];
-    uint32_t bit = 1u << ((lsb + i) % 32);
-    if ((value >> i) & 1)
-      word |= bit;
-    else
-      word &= ~bit;
-  }
+  mw_bits::put(data, lsb, width, value);
 }
 
 int class_index(int anchor_class) { return anchor_class == 4 ? 0 : anchor_class == 8 ? 1 : 2; }

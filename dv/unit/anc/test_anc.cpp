@@ -15,6 +15,7 @@
 #include <string>
 #include <vector>
 
+#include "../../common/bits.h"
 #include "../../model/ref/mw_ref_bloom.h"
 #include "Vmw_anc.h"
 #include "verilated.h"
@@ -41,23 +42,8 @@ void fail(const std::string &what) {
   errors++;
 }
 
-// Field access on Verilator wide words
-void put(uint32_t *w, int lsb, int width, uint64_t v) {
-  for (int i = 0; i < width; i++) {
-    int bit = lsb + i;
-    uint32_t mask = 1u << (bit % 32);
-    if ((v >> i) & 1) w[bit / 32] |= mask;
-    else w[bit / 32] &= ~mask;
-  }
-}
-uint64_t get(const uint32_t *w, int lsb, int width) {
-  uint64_t v = 0;
-  for (int i = 0; i < width; i++) {
-    int bit = lsb + i;
-    v |= (uint64_t)((w[bit / 32] >> (bit % 32)) & 1) << i;
-  }
-  return v;
-}
+using mw_bits::get;
+using mw_bits::put;
 
 // Localparams of the include files, read as text
 void read_params(const std::string &path) {

@@ -14,6 +14,7 @@
 #include <string>
 #include <vector>
 
+#include "../../common/bits.h"
 #include "../../model/ref/mw_ref_crc.h"
 #include "Vmw_flw.h"
 #include "verilated.h"
@@ -53,31 +54,16 @@ constexpr uint64_t kStashBase = 0x800000;
 
 using Words = std::vector<uint32_t>;
 
-uint64_t getb(const uint32_t* w, int lsb, int width) {
-  uint64_t v = 0;
-  for (int i = 0; i < width; i++) {
-    int b = lsb + i;
-    if ((w[b >> 5] >> (b & 31)) & 1u) v |= (uint64_t)1 << i;
-  }
-  return v;
-}
-
-void setb(uint32_t* w, int lsb, int width, uint64_t v) {
-  for (int i = 0; i < width; i++) {
-    int b = lsb + i;
-    uint32_t m = 1u << (b & 31);
-    if ((v >> i) & 1u) w[b >> 5] |= m;
-    else w[b >> 5] &= ~m;
-  }
-}
+using mw_bits::get;
+using mw_bits::put;
 
 void copy_bits(uint32_t* dst, int dlsb, const uint32_t* src, int slsb, int width) {
-  for (int i = 0; i < width; i++) setb(dst, dlsb + i, 1, getb(src, slsb + i, 1));
+  for (int i = 0; i < width; i++) put(dst, dlsb + i, 1, get(src, slsb + i, 1));
 }
 
 bool same_bits(const uint32_t* a, int alsb, const uint32_t* b, int blsb, int width) {
   for (int i = 0; i < width; i++)
-    if (getb(a, alsb + i, 1) != getb(b, blsb + i, 1)) return false;
+    if (get(a, alsb + i, 1) != get(b, blsb + i, 1)) return false;
   return true;
 }
 
@@ -326,7 +312,7 @@ class Bench {
     std::string s;
     for (int i = 0; i < kKeyW; i += 32) {
       char buf[12];
-      std::snprintf(buf, sizeof buf, "%08x", (unsigned)getb(w, lsb + i, std::min(32, kKeyW - i)));
+      std::snprintf(buf, sizeof buf, "%08x", (unsigned)get(w, lsb + i, std::min(32, kKeyW - i)));
       s += buf;
     }
     return s;
@@ -406,18 +392,18 @@ void Bench::check_directory() {
     auto& l = line(kDirBase + 64 * (uint64_t)b);
     for (int w = 0; w < 4; w++) {
       int id = ref.way[b][w];
-      bool valid = getb(l.data(), w * 44, 1);
+      bool valid = get(l.data(), w * 44, 1);
       if (id < 0) {
         if (valid) fail("directory way valid without a flow", b * 4 + w);
         continue;
       }
-      if (!valid || getb(l.data(), w * 44 + 1, 32) != flows[id].fingerprint ||
-          getb(l.data(), w * 44 + 33, 11) != flows[id].set)
+      if (!valid || get(l.data(), w * 44 + 1, 32) != flows[id].fingerprint ||
+          get(l.data(), w * 44 + 33, 11) != flows[id].set)
         fail("directory way content", b * 4 + w, id);
     }
   }
   for (int id : ref.stash)
-    if (!getb(line(kDirBase + 64 * (uint64_t)flows[id].bucket_a).data(), 176, 1))
+    if (!get(line(kDirBase + 64 * (uint64_t)flows[id].bucket_a).data(), 176, 1))
       fail("stashed flow without an overflow mark", id);
 }
 
@@ -527,15 +513,15 @@ void Bench::new_packet(Packet& p, int forced_flow) {
   p.epoch = epoch_now;
   p.good = cfg.single_flow || !rnd(6);
   int h = next_handle++ & 0xfff;
-  setb(p.start.data(), kHandleLsb, 12, h);
-  setb(p.start.data(), kEpochLsb, 8, p.epoch);
-  setb(p.end.data(), kHandleLsb, 12, h);
-  setb(p.end.data(), kEnStatusLsb, 3, p.good ? 0 : 1);
+  put(p.start.data(), kHandleLsb, 12, h);
+  put(p.start.data(), kEpochLsb, 8, p.epoch);
+  put(p.end.data(), kHandleLsb, 12, h);
+  put(p.end.data(), kEnStatusLsb, 3, p.good ? 0 : 1);
   if (nonflow) {
     p.flow = -1;
-    setb(p.start.data(), kPstatLsb, 3, 1);
-    setb(p.start.data(), kFlowPktLsb, 1, 0);
-    setb(p.start.data(), kKeyLsb, 32, rng());
+    put(p.start.data(), kPstatLsb, 3, 1);
+    put(p.start.data(), kFlowPktLsb, 1, 0);
+    put(p.start.data(), kKeyLsb, 32, rng());
   } else {
     int id;
     if (forced_flow >= 0) id = forced_flow;
@@ -545,11 +531,11 @@ void Bench::new_packet(Packet& p, int forced_flow) {
     Flow& f = flows[id];
     p.flow = id;
     p.seq = f.next_in++;
-    setb(p.start.data(), kPstatLsb, 3, 0);
-    setb(p.start.data(), kFlowPktLsb, 1, 1);
+    put(p.start.data(), kPstatLsb, 3, 0);
+    put(p.start.data(), kFlowPktLsb, 1, 1);
     copy_bits(p.start.data(), kKeyLsb, f.key.data(), 0, kKeyW);
-    setb(p.start.data(), kHash1Lsb, 32, f.hash1);
-    setb(p.start.data(), kHash2Lsb, 32, f.hash2);
+    put(p.start.data(), kHash1Lsb, 32, f.hash1);
+    put(p.start.data(), kHash2Lsb, 32, f.hash2);
   }
   drv_handle = h;
   inflight[h] = p;
@@ -882,8 +868,8 @@ void Bench::on_record() {
   for (int i = 0; i < 32; i++) d[i] = top->dn_data[i];
   if (std::getenv("FLW_DEBUG"))
     std::printf("    %lu rec %d slot %d flow %d tag %d handle %d stat %d\n", (unsigned long)now,
-                type, slot, findex, (int)top->dn_tag, (int)getb(d.data(), 0, 12),
-                (int)getb(d.data(), kFlwStatLsb, 3));
+                type, slot, findex, (int)top->dn_tag, (int)get(d.data(), 0, 12),
+                (int)get(d.data(), kFlwStatLsb, 3));
 
   if (type == kFill || type == kEvict || type == kFlush) {
     if (dn_open) fail("token inside a packet", type);
@@ -904,12 +890,12 @@ void Bench::on_record() {
     flush_answered++;
     flush_next_at = now + 1 + rng() % (2 * cfg.flushes);
     if (findex != flush_index) fail("FLUSH record for another flow", findex, flush_index);
-    if ((int)getb(d.data(), 0, 2) != kFlushHoldTimeout) fail("FLUSH kind", findex);
+    if ((int)get(d.data(), 0, 2) != kFlushHoldTimeout) fail("FLUSH kind", findex);
     int id = -1;
     for (size_t k = 0; k < flows.size(); k++)
       if (flows[k].in_table && flows[k].index == flush_index) id = (int)k;
     if (id < 0) {
-      if (slot != 0 || (int)getb(d.data(), kFlwStatLsb, 3) != kFlwNone)
+      if (slot != 0 || (int)get(d.data(), kFlwStatLsb, 3) != kFlwNone)
         fail("FLUSH of a flow outside the table", slot, flush_index);
     } else if (!slots[slot].valid || slots[slot].flow != id) {
       fail("FLUSH slot does not hold the flow", slot, id);
@@ -930,17 +916,17 @@ void Bench::on_record() {
     Flow& f = flows[id];
     for (auto& o : slots)
       if (o.valid && o.flow == id) fail("flow cached twice", id);
-    if (!getb(d.data(), kCxValid, 1)) fail("FILL context not valid", id);
+    if (!get(d.data(), kCxValid, 1)) fail("FILL context not valid", id);
     if (f.in_table) {
       filled++;
       if (f.index >= (4 << cfg.buckets_log2)) stash_found++;
       if (findex != f.index) fail("FILL of a known flow at another index", findex, f.index);
-      if (getb(d.data(), kCxCount, 32) != f.count)
-        fail("FILL carries a stale context", (long)getb(d.data(), kCxCount, 32), f.count);
-      if ((int)getb(d.data(), kCxEpoch, 8) != f.epoch) fail("FILL epoch", id);
-      if ((int)getb(d.data(), kCxRgroup, 4) != f.rgroup)
-        fail("FILL static field lost", (long)getb(d.data(), kCxRgroup, 4), f.rgroup);
-      int set_count = (int)getb(d.data(), kCxSetCnt, 6);
+      if (get(d.data(), kCxCount, 32) != f.count)
+        fail("FILL carries a stale context", (long)get(d.data(), kCxCount, 32), f.count);
+      if ((int)get(d.data(), kCxEpoch, 8) != f.epoch) fail("FILL epoch", id);
+      if ((int)get(d.data(), kCxRgroup, 4) != f.rgroup)
+        fail("FILL static field lost", (long)get(d.data(), kCxRgroup, 4), f.rgroup);
+      int set_count = (int)get(d.data(), kCxSetCnt, 6);
       int lines = set_count >= 32 ? 4 : (set_count + 7) / 8;
       int tag = top->dn_tag;
       auto& got = stg[tag];
@@ -974,8 +960,8 @@ void Bench::on_record() {
         if (kv.second.flow == id && kv.second.seq == f.next_out) ep = kv.second.epoch;
       if (ep < 0) fail("new flow without a waiting packet", id);
       f.epoch = ep;
-      if ((int)getb(d.data(), kCxEpoch, 8) != ep) fail("new flow epoch", id);
-      if (getb(d.data(), kCxCount, 32) != 0) fail("new flow context not clear", id);
+      if ((int)get(d.data(), kCxEpoch, 8) != ep) fail("new flow epoch", id);
+      if (get(d.data(), kCxCount, 32) != 0) fail("new flow context not clear", id);
       s.first_new = true;
       stg[top->dn_tag].clear();
     }
@@ -1001,7 +987,7 @@ void Bench::on_record() {
     if (cfg.insert_burst) evicted_flows.push_back(s.flow);
     if (findex != s.index) fail("EVICT flow index", findex, s.index);
     if (!same_bits(d.data(), 0, f.key.data(), 0, kKeyW)) fail("EVICT key", slot);
-    if ((int)getb(d.data(), kCxEpoch, 8) != f.epoch) fail("EVICT epoch", s.flow);
+    if ((int)get(d.data(), kCxEpoch, 8) != f.epoch) fail("EVICT epoch", s.flow);
     EvEntry e;
     e.ready_at = now + 8 + rng() % 40;
     e.flow_index = findex;
@@ -1009,11 +995,11 @@ void Bench::on_record() {
     e.ctx = s.ctx;
     copy_bits(e.ctx.data(), 0, d.data(), 0, 298 + 8);
     copy_bits(e.ctx.data(), 512, d.data(), 512, 16);
-    setb(e.ctx.data(), kCxSetCnt, 6, f.set_count);
+    put(e.ctx.data(), kCxSetCnt, 6, f.set_count);
     e.static_dirty = rnd(30);
     if (e.static_dirty) {
       f.rgroup = (int)(rng() & 15);
-      setb(e.ctx.data(), kCxRgroup, 4, f.rgroup);
+      put(e.ctx.data(), kCxRgroup, 4, f.rgroup);
     }
     evq.push_back(e);
     s.valid = false;
@@ -1023,7 +1009,7 @@ void Bench::on_record() {
   if (type == kStart) {
     if (dn_open) fail("START inside a packet");
     dn_open = true;
-    int h = (int)getb(d.data(), kHandleLsb, 12);
+    int h = (int)get(d.data(), kHandleLsb, 12);
     auto it = inflight.find(h);
     if (it == inflight.end()) {
       fail("START of an unknown or repeated packet", h);
@@ -1041,9 +1027,9 @@ void Bench::on_record() {
         break;
       }
     }
-    int st = (int)getb(d.data(), kFlwStatLsb, 3);
-    bool nf = getb(d.data(), kNewFlowLsb, 1);
-    bool chg = getb(d.data(), kEpochChgLsb, 1);
+    int st = (int)get(d.data(), kFlwStatLsb, 3);
+    bool nf = get(d.data(), kNewFlowLsb, 1);
+    bool chg = get(d.data(), kEpochChgLsb, 1);
     cur_handle = h;
     cur_status = st;
     cur_slot = slot;
@@ -1085,7 +1071,7 @@ void Bench::on_record() {
   if (type == kEnd) {
     if (!dn_open) fail("END outside a packet");
     dn_open = false;
-    int h = (int)getb(d.data(), kHandleLsb, 12);
+    int h = (int)get(d.data(), kHandleLsb, 12);
     if (h != cur_handle) {
       fail("END of another packet", h, cur_handle);
       return;
@@ -1109,7 +1095,7 @@ void Bench::on_record() {
     if (has_slot && p.good) {
       Flow& f = flows[p.flow];
       Slot& s = slots[slot];
-      setb(s.ctx.data(), kCxCount, 32, getb(s.ctx.data(), kCxCount, 32) + 1);
+      put(s.ctx.data(), kCxCount, 32, get(s.ctx.data(), kCxCount, 32) + 1);
       f.count++;
       f.epoch = p.epoch;
     }

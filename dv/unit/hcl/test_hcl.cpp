@@ -14,6 +14,7 @@
 #include <set>
 #include <vector>
 
+#include "../../common/bits.h"
 #include "Vmw_hcl.h"
 #include "mw_ref_hcl.h"
 #include "verilated.h"
@@ -49,21 +50,10 @@ constexpr uint64_t kCycleLimit = 3000000;
 template <int N>
 struct Bits {
   std::array<uint32_t, N / 32> w{};
-  void set(int lsb, int width, uint64_t value) {
-    for (int i = 0; i < width; ++i) set_bit(lsb + i, (value >> i) & 1);
-  }
-  void set_bit(int bit, bool value) {
-    if (value)
-      w[bit / 32] |= 1u << (bit % 32);
-    else
-      w[bit / 32] &= ~(1u << (bit % 32));
-  }
-  bool bit(int b) const { return (w[b / 32] >> (b % 32)) & 1; }
-  uint64_t get(int lsb, int width) const {
-    uint64_t value = 0;
-    for (int i = 0; i < width; ++i) value |= uint64_t(bit(lsb + i)) << i;
-    return value;
-  }
+  void set(int lsb, int width, uint64_t value) { mw_bits::put(w, lsb, width, value); }
+  void set_bit(int bit, bool value) { mw_bits::put(w, bit, 1, value); }
+  bool bit(int b) const { return mw_bits::bit(w, b); }
+  uint64_t get(int lsb, int width) const { return mw_bits::get(w, lsb, width); }
   void set_address(int lsb, const Address& address) {
     for (int i = 0; i < 128; ++i) set_bit(lsb + i, mw_ref::address_bit(address, i));
   }

@@ -11,6 +11,7 @@
 #include <string>
 #include <vector>
 
+#include "../../common/bits.h"
 #include "Vmw_prs_tb.h"
 #include "mw_ref_parse.h"
 #include "verilated.h"
@@ -476,26 +477,9 @@ struct Record {
   uint32_t word[32];
 };
 
-void set_bits(Record &record, int lsb, int width, uint64_t value) {
-  for (int i = 0; i < width; ++i) {
-    int bit = lsb + i;
-    uint32_t mask = 1u << (bit % 32);
-    if ((value >> i) & 1) {
-      record.word[bit / 32] |= mask;
-    } else {
-      record.word[bit / 32] &= ~mask;
-    }
-  }
-}
+void set_bits(Record &record, int lsb, int width, uint64_t value) { mw_bits::put(record.word, lsb, width, value); }
 
-uint64_t get_bits(const Record &record, int lsb, int width) {
-  uint64_t value = 0;
-  for (int i = 0; i < width; ++i) {
-    int bit = lsb + i;
-    if ((record.word[bit / 32] >> (bit % 32)) & 1) value |= uint64_t(1) << i;
-  }
-  return value;
-}
+uint64_t get_bits(const Record &record, int lsb, int width) { return mw_bits::get(record.word, lsb, width); }
 
 struct Field {
   const char *name;

@@ -11,6 +11,7 @@
 #include <set>
 #include <vector>
 
+#include "../../common/bits.h"
 #include "Vmw_rul.h"
 #include "mw_compile.h"
 #include "mw_ref_rule.h"
@@ -47,36 +48,8 @@ constexpr uint64_t kCycleLimit = 2000000;
 
 using Bits = std::array<uint32_t, 32>;
 
-uint64_t get(const Bits &b, int lsb, int width) {
-  uint64_t v = 0;
-  for (int i = 0; i < width; i++) v |= uint64_t((b[(lsb + i) / 32] >> ((lsb + i) % 32)) & 1) << i;
-  return v;
-}
-
-void put(Bits &b, int lsb, int width, uint64_t v) {
-  for (int i = 0; i < width; i++) {
-    uint32_t &w = b[(lsb + i) / 32];
-    uint32_t m = 1u << ((lsb + i) % 32);
-    w = ((v >> i) & 1) ? (w | m) : (w & ~m);
-  }
-}
-
-template <typename W>
-void put_wide(W &w, int words, int lsb, int width, uint64_t v) {
-  for (int i = 0; i < width; i++) {
-    int bit = lsb + i;
-    if (bit / 32 >= words) break;
-    uint32_t m = 1u << (bit % 32);
-    w[bit / 32] = ((v >> i) & 1) ? (w[bit / 32] | m) : (w[bit / 32] & ~m);
-  }
-}
-
-template <typename W>
-uint64_t get_wide(const W &w, int lsb, int width) {
-  uint64_t v = 0;
-  for (int i = 0; i < width; i++) v |= uint64_t((w[(lsb + i) / 32] >> ((lsb + i) % 32)) & 1) << i;
-  return v;
-}
+using mw_bits::get;
+using mw_bits::put;
 
 std::mt19937_64 rng(20261220);
 int rnd(int n) { return int(rng() % uint64_t(n)); }
@@ -1063,8 +1036,8 @@ class Bench {
           continue;
         }
         int e = int(i % 8);
-        uint16_t c = uint16_t(get_wide(it->second, 46 * e, 14));
-        uint32_t o = uint32_t(get_wide(it->second, 46 * e + 14, 32));
+        uint16_t c = uint16_t(get(it->second, 46 * e, 14));
+        uint32_t o = uint32_t(get(it->second, 46 * e + 14, 32));
         if (c != set[i].content || o != set[i].end_offset) bad++;
       }
     }
@@ -1083,8 +1056,8 @@ class Bench {
       for (size_t i = 0; i < set.size(); i++) {
         uint64_t addr = kSetBase + 256 * uint64_t(f) + 64 * (i / 8);
         auto &line = dram[addr];
-        put_wide(line, 16, 46 * int(i % 8), 14, set[i].content);
-        put_wide(line, 16, 46 * int(i % 8) + 14, 32, set[i].end_offset);
+        mw_bits::put_within(line, 16, 46 * int(i % 8), 14, set[i].content);
+        mw_bits::put_within(line, 16, 46 * int(i % 8) + 14, 32, set[i].end_offset);
       }
     }
   }

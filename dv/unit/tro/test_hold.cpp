@@ -11,6 +11,7 @@
 #include <tuple>
 #include <vector>
 
+#include "../../common/bits.h"
 #include "Vmw_tro.h"
 #include "verilated.h"
 
@@ -33,20 +34,8 @@ constexpr int kCredit = 288;
 
 using Bits = std::array<uint32_t, 32>;
 
-void put(Bits &b, int lsb, int width, uint64_t v) {
-  for (int i = 0; i < width; i++) {
-    uint32_t &w = b[(lsb + i) / 32];
-    uint32_t m = 1u << ((lsb + i) % 32);
-    w = ((v >> i) & 1) ? (w | m) : (w & ~m);
-  }
-}
-
-template <class W>
-uint64_t get(const W &b, int lsb, int width) {
-  uint64_t v = 0;
-  for (int i = 0; i < width; i++) v |= uint64_t((b[(lsb + i) / 32] >> ((lsb + i) % 32)) & 1) << i;
-  return v;
-}
+using mw_bits::get;
+using mw_bits::put;
 
 struct Rec {
   int type = 0;

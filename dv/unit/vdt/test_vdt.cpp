@@ -10,6 +10,7 @@
 #include <string>
 #include <vector>
 
+#include "../../common/bits.h"
 #include "../../model/ref/mw_ref_parse.h"
 #include "../../model/ref/mw_ref_rule.h"
 #include "Vmw_vdt.h"
@@ -43,19 +44,8 @@ const char *kEventName[9] = {"pass", "rule", "blocked", "frame", "parse", "fail"
 
 using Bits = std::array<uint32_t, 32>;
 
-uint64_t get(const Bits &b, int lsb, int width) {
-  uint64_t v = 0;
-  for (int i = 0; i < width; i++) v |= uint64_t((b[(lsb + i) / 32] >> ((lsb + i) % 32)) & 1) << i;
-  return v;
-}
-
-void put(Bits &b, int lsb, int width, uint64_t v) {
-  for (int i = 0; i < width; i++) {
-    uint32_t &w = b[(lsb + i) / 32];
-    uint32_t m = 1u << ((lsb + i) % 32);
-    w = ((v >> i) & 1) ? (w | m) : (w & ~m);
-  }
-}
+using mw_bits::get;
+using mw_bits::put;
 
 std::mt19937 rng;
 uint64_t cycle = 0;

@@ -13,6 +13,7 @@
 #include <tuple>
 #include <vector>
 
+#include "../../common/bits.h"
 #include "Vmw_ver.h"
 #include "mw_ref_bloom.h"
 #include "mw_ref_crc.h"
@@ -48,21 +49,8 @@ void error(const std::string& what) {
 struct Bits {
   std::vector<uint32_t> w;
   explicit Bits(int bits = 0) : w((bits + 31) / 32, 0) {}
-  void set(int lsb, int width, uint64_t value) {
-    for (int i = 0; i < width; ++i) {
-      int b = lsb + i;
-      uint32_t bit = (value >> i) & 1;
-      w[b / 32] = (w[b / 32] & ~(1u << (b % 32))) | (bit << (b % 32));
-    }
-  }
-  uint64_t get(int lsb, int width) const {
-    uint64_t v = 0;
-    for (int i = 0; i < width; ++i) {
-      int b = lsb + i;
-      v |= uint64_t((w[b / 32] >> (b % 32)) & 1) << i;
-    }
-    return v;
-  }
+  void set(int lsb, int width, uint64_t value) { mw_bits::put(w, lsb, width, value); }
+  uint64_t get(int lsb, int width) const { return mw_bits::get(w, lsb, width); }
   bool operator==(const Bits& o) const { return w == o.w; }
 };
 
