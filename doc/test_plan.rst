@@ -131,8 +131,13 @@ Top-level tests
      - 48 generated TCP and UDP flows against 400 strings and 800 rules with 30% positional
        rules, 40 rules sharing one content and header, and a case twin, with backpressure
    * - ``test-top-fullset``
-     - 40 generated flows against the full 16,384 strings and 32,768 rules, with positional
-       rules, 135 rules sharing a content and case twins, tables written through AXI4-Lite
+     - 40 generated flows against the full 16,384 strings and 32,768 rules (generator seed 23),
+       with positional rules, 135 rules sharing a content and case twins. The tables are
+       loaded on the table write bus (see Table loads below). Outside ``make test``
+   * - ``test-top-tableload``
+     - the ``test-top-stream`` image, which writes all 14 tables, loaded into one model through
+       AXI4-Lite and into a second one on the table write bus, then every word of every RAM
+       wrapper compared. Reports the cycles and simulation rate of both loads
    * - ``test-top-shared135``
      - a content shared by 135 rules on one header rule: the cycles mw_rul holds the link for
        its event (index reads, group lines and full checks), alone and with one companion
@@ -227,6 +232,29 @@ its last byte has arrived and not again when it lies wholly in the tail, keeps a
 pending chains per flow (the first four by start offset), and drops them on a discontinuity
 and an epoch change. The same tests compare egress, alert records and every modelled counter,
 and check that the verdict counters add up to ``PRS_FRAME`` and to the frames sent.
+
+Table loads
+-----------
+
+Every top-level test except ``test-top-fullset`` writes its tables through AXI4-Lite, as
+software does. ``test-top-stream`` and ``test-top-tableload`` write entries of all 14 tables
+that way (positional, shared-content and case-twin entries included), ``test-top-false``
+writes the 1,152 Bloom words of a full 16,384-string set, and ``test-top-swap`` writes the
+inactive bank under traffic.
+
+The full set needs 208,029 entries and 1,070,085 register writes at 3 cycles each, which is
+more than the full-size model simulates in the test's time. ``test-top-fullset`` therefore
+drives mw_csr's table write bus from the harness (``dv/top/backdoor.cc``). The bus wires in
+mw_top are made forceable by ``dv/top/mw_table_bus.vlt``, and each entry is put on the bus for
+one cycle with the bus held for two more, the closest spacing mw_csr produces. The units
+place the entries with their own write logic, so no address mapping lives in the testbench.
+Assertions are off during such a load, because mw_csr's checker ties every ``tbl_valid``
+pulse to a write response.
+
+``test-top-tableload`` checks that this load leaves the RAMs exactly as AXI4-Lite does. It
+reads every RAM wrapper through a simulation-only DPI-C port that the top-level build turns on
+with ``MW_RAM_BACKDOOR`` (synthesis, lint and the unit builds never define it). Registers
+outside the RAM wrappers are not compared.
 
 Corner cases
 ------------

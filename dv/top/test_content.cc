@@ -1,5 +1,6 @@
 // Top-level content tests: pending chains, the content-event tap, shared contents
 #include <algorithm>
+#include <chrono>
 #include <cstdio>
 #include <cstring>
 #include <deque>
@@ -10,6 +11,7 @@
 
 #include "../model/mw_model.h"
 #include "../model/ref/mw_ref_crc.h"
+#include "backdoor.h"
 #include "bench.h"
 #include "compile/mw_compile.h"
 #include "tap.h"
@@ -501,14 +503,22 @@ struct Strings {
   }
 };
 
-bool bring_up(Bench& bench, const mwc::Image& image, const tb::DramLayout& layout, uint32_t fail_closed) {
+// With table_bus the image goes on mw_csr's table write bus, three cycles an entry, instead of
+// through AXI4-Lite. test-top-tableload shows that both leave every RAM word the same.
+bool bring_up(Bench& bench, const mwc::Image& image, const tb::DramLayout& layout, uint32_t fail_closed,
+              bool table_bus = false) {
   for (const std::string& line : image.refused) bench.failures.add("compiler refused " + line);
   bench.reset(16);
   bench.run(4);
   if (!bench.bring_up(layout, 400000)) return false;
   uint64_t before = bench.cycle();
-  bench.program(image.writes, (bench.read(tb::reg::kStatus) >> 2) & 1);
-  printf("programmed %zu table entries in %lu cycles\n", image.writes.size(), (unsigned long)(bench.cycle() - before));
+  auto started = std::chrono::steady_clock::now();
+  int bank = int(bench.read(tb::reg::kStatus) >> 2) & 1;
+  if (table_bus) tb::load_tables(bench, image.writes, bank);
+  else bench.program(image.writes, bank);
+  double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
+  printf("%s %zu table entries in %lu cycles (%.1f s)\n", table_bus ? "loaded on the table bus" : "programmed",
+         image.writes.size(), (unsigned long)(bench.cycle() - before), seconds);
   bench.write(tb::reg::kFailMode, fail_closed);
   return true;
 }
@@ -692,7 +702,11 @@ int test_stream(const Options& options) {
   bench.egress.ready_probability = options.ready;
   tb::DramLayout layout;
   try {
-    if (!bring_up(bench, image, layout, options.fail_closed)) return report(bench, options.test);
+    bool table_bus = options.test == "fullset";
+    if (table_bus)
+      printf("RESULT fullset_axil_writes %lu writes (not made, the tables go on the table bus)\n",
+             (unsigned long)tb::axil_writes_for(image.writes));
+    if (!bring_up(bench, image, layout, options.fail_closed, table_bus)) return report(bench, options.test);
     bench.mac.mode = tb::Mac::Mode::kRandomIdle;
     bench.mac.idle_probability = 0.05;
     std::vector<mw::PcapRecord> records = mw::read_pcap(options.pcap);
@@ -1006,6 +1020,8 @@ int content_test(int argc, char** argv) {
     else if (a == "--ready") options.ready = std::stod(value());
     else if (a == "--no-chains") no_chains = true;
   }
+  if (options.test == "tableload")
+    return tb::table_load_test(options.seed, options.rules, options.h3, options.watchdog, options.seconds);
   if (options.test == "chains") return test_chains(options);
   if (options.test == "stream" || options.test == "fullset") return test_stream(options);
   if (options.test == "shared135") return test_shared135(options);

@@ -156,9 +156,11 @@ test-top-stream: top-build $(TOP_STREAM_PCAP)
 	@$(TOP_RUN) --test stream --seed 22 --rules $(TOP_STREAM_RULES) --pcap $(TOP_STREAM_PCAP) --ready 0.8 \
 	  || { echo "FAIL test-top-stream"; exit 1; }
 
+# the tables go on the table write bus (dv/top/backdoor.cc), 624,000 cycles for the full set;
+# outside make test because the run takes about five minutes
 test-top-fullset: top-build $(TOP_FULL_PCAP)
-	@timeout 240 $(TOP_BIN) +verilator+rand+reset+2 --test fullset --seed 23 --rules $(TOP_FULLSET_RULES) \
-	  --pcap $(TOP_FULL_PCAP) --seconds 230 --watchdog 8000000 || { echo "FAIL test-top-fullset"; exit 1; }
+	@timeout 960 $(TOP_BIN) +verilator+rand+reset+2 --test fullset --seed 23 --rules $(TOP_FULLSET_RULES) \
+	  --pcap $(TOP_FULL_PCAP) --seconds 900 --watchdog 8000000 || { echo "FAIL test-top-fullset"; exit 1; }
 
 test-top-shared135: top-build
 	@$(TOP_RUN) --test shared135 --seed 24 || { echo "FAIL test-top-shared135"; exit 1; }
@@ -220,3 +222,19 @@ test-top-dr8: top-build
 
 test-top-dr10: top-build
 	@$(TOP_FLOW_RUN) --test dr10 --seed 30 || { echo "FAIL test-top-dr10"; exit 1; }
+
+# Tables loaded on mw_csr's table write bus instead of AXI4-Lite, for the full set. The RAM
+# wrappers' simulation-only read port (MW_RAM_BACKDOOR) lets test-top-tableload compare every
+# RAM word after the same image is loaded both ways.
+TOP_FLAGS += +define+MW_RAM_BACKDOOR
+TOP_TAPS += dv/top/mw_table_bus.vlt
+TOP_CXX_SOURCES += dv/top/backdoor.cc
+$(TOP_LIB): dv/top/mw_table_bus.vlt
+$(TOP_BIN): dv/top/backdoor.cc dv/common/bits.h
+TOP_TESTS := $(filter-out test-top-fullset,$(TOP_TESTS)) test-top-tableload
+.PHONY: test-top-tableload
+
+# two models in turn, so the wall-clock limit is per model
+test-top-tableload: top-build $(TOP_STREAM_RULES)
+	@timeout 600 $(TOP_BIN) +verilator+rand+reset+2 --test tableload --seed 31 --rules $(TOP_STREAM_RULES) \
+	  --seconds 280 || { echo "FAIL test-top-tableload"; exit 1; }
