@@ -4,8 +4,8 @@ Known issues
 Each line is a feature not yet built, a test that fails, a target that is missed or not yet
 measured, or a weakness found by a test, a probe or by reasoning. Test targets listed in
 ``dv/known_failures.txt`` run in ``make test`` and are reported as known failures without
-failing it (``test-top-missrate`` and ``test-top-dr5`` are listed there too, although they run
-only by hand).
+failing it (``test-top-missrate``, ``test-top-dr5`` and ``test-top-fullset`` are listed there
+too, although they run only by hand).
 
 Failing tests
 -------------
@@ -33,9 +33,13 @@ Failing tests
        but 141 of the 1,686 expected alert records are missing from the ring (seed 25). Not yet
        diagnosed.
    * - ``test-top-fullset``
-     - Writing the full 16,384-string and 32,768-rule tables through AXI4-Lite takes about a
-       million cycles and did not finish within the test's 230 s wall-clock limit, so no verdict
-       on the design is reached. No test preloads the RAM models yet.
+     - The run reaches a verdict with the tables loaded on the table write bus. Every content
+       event, verdict, egress frame and alert record agrees with the model, but the test fails
+       for two reasons. The table compiler refuses 15 of the set's 16,384 strings and the 84
+       rules that name them (see case-sensitive strings below). ``RUL_SET_OVF`` reads 58 where
+       the model expects 54, because the model marks only the contents that carry a modifier
+       as positional, while the specification and the compiler mark every content of a rule
+       with modifiers. A model-only run with the specification's rule gives 58.
    * - ``test-flw-flush``
      - The FLUSH lookup by flow index is specified (``flow_protocol.rst``, section Flush,
        decision 18) but not built, and ``flush_ready`` stays 0, so the first request is never
@@ -189,6 +193,12 @@ Weaknesses
      - Only the content tests (``test-top-chains``, ``-stream``, ``-fullset``, ``-shared135``,
        ``-swap``) check every event on the mw_ver to mw_rul link. The older top-level tests
        still check them through counters, verdicts and alert stream offsets.
+   * - Table loads on the table write bus
+     - ``test-top-fullset`` loads its tables on mw_csr's table write bus from the harness,
+       with assertions off during the load because mw_csr's checker ties each pulse to an
+       AXI4-Lite response. ``test-top-tableload`` shows that such a load leaves every RAM
+       word as an AXI4-Lite load does, for an image that writes all 14 tables, but it does
+       not compare table state held in registers outside the RAM wrappers.
    * - ``test-flw-full``
      - The full-size mw_flw run (9,000 flows overflowing the cache) builds in about two
        minutes and is outside ``make test``. It passes when run alone.
