@@ -200,10 +200,11 @@ Weaknesses
      - ``make synth-mw_tro`` fails by 8,341 ps from ``tro_type_s3`` to ``tro_slice_reg_s2``
        (15 cells). 8.2 ns of it is one NAND2 with 258 loads, the select of the stage-3 write
        forward into the stage-2 slice register, because the netlist is timed unbuffered.
-   * - Timing before buffering
-     - The timing step of ``make synth`` reports the netlist as synthesized, without the flow's
-       ``repair_design``, so any net with a few hundred loads shows as a failing path. It
-       should buffer first and then report.
+   * - Timing without placement
+     - The timing step of ``make synth`` buffers and sizes the synthesized netlist with the
+       flow's ``repair_design`` and then reports, with no placement and no wire load. High
+       fanout no longer shows as a failing path, but no path carries wire delay, so every
+       slack is optimistic until the design is placed.
    * - Units without timing figures
      - mw_hcl, mw_anc and mw_mem were stopped in ABC after 75 to 110 minutes each on a
        loaded machine, and mw_pbf, mw_ver and mw_rul were not run, so ``make synth`` fails for

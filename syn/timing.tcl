@@ -2,6 +2,11 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
+# Buffer high-fanout nets and fix slew and capacitance as the flow does after
+# placement, with no wire load, so that fanout alone does not fail a path
+set_dont_use $::env(DONT_USE_CELLS)
+repair_design_helper
+
 set out $::env(MW_REPORT_DIR)
 
 # Worst endpoints, one path each

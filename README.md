@@ -152,6 +152,11 @@ small units alone took 2 to 15 minutes each and the large ones over an hour, so 
 mw_top would be far past the 40-minute budget.
 Before placement only data pins are timed, because the reset tree is not buffered yet
 (`rst_n` is a false path), and every other input and output has 500 ps of external delay.
+The timing step (`syn/timing.tcl`) first buffers and sizes the netlist with the flow's
+`repair_design`, using the platform's dont-use cells, and then reports. It has no placement
+and no wire load, so it fixes fanout, slew and capacitance as the flow would after placement
+but sees no wire delay. The figures below are therefore optimistic by the wire delay of
+each path, and a unit with little slack here can still fail after placement.
 
 The RAM wrappers build each array over 4,096 bits from the platform's fake macros when
 `MW_RAM_MACROS` is defined, as the synthesis config does: `mw_ram_1r1w` from the 1R1W
