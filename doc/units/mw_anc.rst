@@ -12,6 +12,10 @@ The unit has four blocks in a row: the cell fetcher (``mw_anc_fetch``), the real
 (``mw_anc_align``), the sequencer with the tail slice RAM (``mw_anc_seq``), and the hash and
 Bloom stage with the output FIFO (``mw_anc_bloom``). Records wait in a 16-entry queue
 (``mw_fifo_ram``) next to the fetcher and meet their beats again in the sequencer.
+The Bloom stage instantiates one ``mw_anc_hash`` per class and window position (the three H3
+hashes of a window) and one ``mw_anc_probe`` per partition and replica (the 64-Kbit RAM and
+the bit select). Every instance of a class or of the probe is the same module, so
+hierarchical synthesis maps each of them once.
 
 Ports
 -----

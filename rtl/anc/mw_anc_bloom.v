@@ -25,7 +25,6 @@ module mw_anc_bloom (
   `include "mw_stream.vh"
   `include "mw_tbl.vh"
   `include "mw_anc_defs.vh"
-  `include "mw_anc_h3.vh"
 
   input wire clk;
   input wire rst_n;
@@ -51,7 +50,6 @@ module mw_anc_bloom (
   localparam integer PARTS = ANC_CLASSES * ANC_HASHES;
   localparam integer INDEX_W = 16;
   localparam integer WORD_W = 7;
-  localparam integer BIT_W = 9;
   localparam integer COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam [COUNT_W+1:0] FLIGHT_LIMIT = OUT_DEPTH[COUNT_W+1:0];
   localparam integer PHASE_LAST_N = PHASES - 1;
@@ -126,10 +124,11 @@ module mw_anc_bloom (
   genvar gk;
   genvar gp;
   genvar gr;
-  genvar go;
   genvar gq;
   generate
     for (gc = 0; gc < ANC_CLASSES; gc = gc + 1) begin : g_class
+      wire [32*ANC_HASHES*INDEX_W-1:0] h_index_class;
+
       for (gp = 0; gp < 32; gp = gp + 1) begin : g_pos
         localparam integer WIN = (gc == 0) ? 4 : (gc == 1) ? 8 : 16;
         localparam integer FIRST = ANC_TAIL_BYTES + gp + 1 - WIN;
@@ -141,11 +140,16 @@ module mw_anc_bloom (
           assign h_mask[gc*32+gp] = h_scan_beat && (h_count > gp);
         end
         for (gk = 0; gk < ANC_HASHES; gk = gk + 1) begin : g_hash
-          for (go = 0; go < INDEX_W; go = go + 1) begin : g_bit
-            localparam [127:0] COLUMN = ANC_H3_COL[((gc*ANC_HASHES+gk)*INDEX_W+go)*128+:128];
-            assign h_index[((gc*ANC_HASHES+gk)*32+gp)*INDEX_W+go] = ^(window & COLUMN[8*WIN-1:0]);
-          end
+          assign h_index[((gc*ANC_HASHES+gk)*32+gp)*INDEX_W+:INDEX_W] =
+              h_index_class[(gp*ANC_HASHES+gk)*INDEX_W+:INDEX_W];
         end
+
+        mw_anc_hash #(
+            .CLASS(gc)
+        ) u_hash (
+            .window(window),
+            .index (h_index_class[gp*ANC_HASHES*INDEX_W+:ANC_HASHES*INDEX_W])
+        );
       end
     end
   endgenerate
@@ -185,8 +189,6 @@ module mw_anc_bloom (
         wire part_wr = tw_valid && (tw_class == gc) && (tw_hash == gk);
         for (gr = 0; gr < REPLICAS; gr = gr + 1) begin : g_replica
           wire [INDEX_W-1:0] index;
-          wire [511:0] word;
-          reg [BIT_W-1:0] offset;
           if (PHASES == 1) begin : g_direct
             assign index = h_index[(PART*32+gr)*INDEX_W+:INDEX_W];
           end else begin : g_phased
@@ -197,27 +199,15 @@ module mw_anc_bloom (
             assign index = choice[h_phase*INDEX_W+:INDEX_W];
           end
 
-          mw_ram_1r1w #(
-              .WIDTH (512),
-              .DEPTH (128),
-              .ADDR_W(WORD_W)
-          ) u_part (
+          mw_anc_probe u_probe (
               .clk    (clk),
               .rd_en  (h_valid),
-              .rd_addr(index[INDEX_W-1:BIT_W]),
-              .rd_data(word),
+              .index  (index),
+              .hit    (b_bit[PART*REPLICAS+gr]),
               .wr_en  (part_wr),
-              .wr_addr(tw_word),
+              .wr_word(tw_word),
               .wr_data(tw_data)
           );
-
-          always @(posedge clk) begin
-            if (h_valid) begin
-              offset <= index[BIT_W-1:0];
-            end
-          end
-
-          assign b_bit[PART*REPLICAS+gr] = word[offset];
         end
       end
     end
