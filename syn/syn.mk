@@ -15,11 +15,15 @@ SYN_PARAMS_mw_ver := SLOTS 8192
 SYN_PARAMS_mw_rul := SLOTS 8192 HANDLERS 64
 SYN_PARAMS_mw_vdt := SLOTS 8192
 
+# Units synthesized hierarchically: ABC maps each distinct module once, not the flattened unit
+SYN_HIER_UNITS := mw_hcl mw_flw mw_mem mw_anc mw_vdt
+$(foreach u,$(SYN_HIER_UNITS),$(eval SYN_VARS_$(u) := SYNTH_HIERARCHICAL=1))
+
 # The flow makes 1_2_yosys.v and .sdc in one rule without grouping, so under -j it
 # would run synthesis twice at once; -j1 keeps it to one run.
 SYN_FLOW = $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   WORK_HOME=$(CURDIR)/$(SYN_BUILD)/$(1) MW_ROOT=$(CURDIR) MW_UNIT=$(1) \
-  MW_PARAMS="$(SYN_PARAMS_$(1))" NUM_CORES=$(SYN_JOBS)
+  MW_PARAMS="$(SYN_PARAMS_$(1))" NUM_CORES=$(SYN_JOBS) $(SYN_VARS_$(1))
 
 .PHONY: synth $(addprefix synth-,$(SYN_UNITS))
 
