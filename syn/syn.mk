@@ -25,7 +25,7 @@ SYN_FLOW = $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(CURD
   WORK_HOME=$(CURDIR)/$(SYN_BUILD)/$(1) MW_ROOT=$(CURDIR) MW_UNIT=$(1) \
   MW_PARAMS="$(SYN_PARAMS_$(1))" NUM_CORES=$(SYN_JOBS) $(SYN_VARS_$(1))
 
-.PHONY: synth $(addprefix synth-,$(SYN_UNITS))
+.PHONY: synth $(addprefix synth-,$(SYN_UNITS)) $(addprefix synth-timing-,$(SYN_UNITS))
 
 # Every unit, even after one fails, then the table; a unit without figures fails it
 synth:
@@ -38,6 +38,12 @@ $(addprefix synth-,$(SYN_UNITS)): synth-%:
 	@echo "synth $*: log in $(SYN_BUILD)/$*/synth.log"
 	@$(call SYN_FLOW,$*) synth > $(SYN_BUILD)/$*/synth.log 2>&1 || \
 	  { tail -n 30 $(SYN_BUILD)/$*/synth.log; echo "FAIL synth $* (synthesis)"; exit 1; }
+	@$(MAKE) --no-print-directory synth-timing-$*
+
+# The timing step alone, on the unit's last netlist
+$(addprefix synth-timing-,$(SYN_UNITS)): synth-timing-%:
+	@mkdir -p $(SYN_BUILD)/$*/report
+	@rm -f $(SYN_BUILD)/$*/report/figures.txt
 	@$(call SYN_FLOW,$*) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
 	  MW_REPORT_DIR=$(CURDIR)/$(SYN_BUILD)/$*/report > $(SYN_BUILD)/$*/timing.log 2>&1 || \
 	  { tail -n 30 $(SYN_BUILD)/$*/timing.log; echo "FAIL synth $* (timing)"; exit 1; }

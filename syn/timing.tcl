@@ -2,10 +2,11 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-# Buffer high-fanout nets and fix slew and capacitance as the flow does after
-# placement, with no wire load, so that fanout alone does not fail a path
+# Buffer high-fanout nets and fix slew and capacitance before the reports.
+# Without placement repair_design only resizes, so it runs in its
+# pre-placement mode, which builds the buffer trees from gain alone.
 set_dont_use $::env(DONT_USE_CELLS)
-repair_design_helper
+repair_design -pre_placement
 
 set out $::env(MW_REPORT_DIR)
 
