@@ -19,6 +19,11 @@ SYN_PARAMS_mw_vdt := SLOTS 8192
 SYN_HIER_UNITS := mw_hcl mw_flw mw_mem mw_anc mw_vdt
 $(foreach u,$(SYN_HIER_UNITS),$(eval SYN_VARS_$(u) := SYNTH_HIERARCHICAL=1))
 
+# Units mapped with ABC's area script, whose one pass ends where the speed script's five
+# passes over a million gates do not
+SYN_VARS_mw_rul := SYNTH_HIERARCHICAL=1 ABC_AREA=1
+SYN_VARS_mw_ver := SYNTH_HIERARCHICAL=1 ABC_AREA=1
+
 # The flow makes 1_2_yosys.v and .sdc in one rule without grouping, so under -j it
 # would run synthesis twice at once; -j1 keeps it to one run.
 SYN_FLOW = $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
