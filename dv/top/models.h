@@ -180,6 +180,7 @@ class Dram {
   Failures* failures = nullptr;
   uint64_t reads = 0, writes = 0, read_beats = 0, write_beats = 0;
   int max_outstanding = 256;
+  uint64_t starved_cycles = 0;  // a read burst ready, no bandwidth token
 
   struct Burst {
     uint32_t id = 0;
@@ -240,6 +241,10 @@ class Dram {
         if (reads_[i].ready_cycle <= cycle) candidates.push_back(int(i));
       }
       if (!candidates.empty()) r_index_ = candidates[rng() % candidates.size()];
+    } else if (tokens_ < 1.0) {
+      bool waiting = r_index_ >= 0;
+      for (size_t i = 0; i < reads_.size() && !waiting; i++) waiting = reads_[i].ready_cycle <= cycle;
+      if (waiting) starved_cycles++;
     }
     top->m_axi_dram_rvalid = 0;
     if (r_index_ >= 0 && tokens_ >= 1.0) {

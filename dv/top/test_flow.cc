@@ -711,28 +711,39 @@ int test_missrate(const Args& args) {
       bench.dram.poke(line + 1, std::array<uint8_t, 64>{});
     }
 
-    // warm the cache full, so every measured miss evicts and writes back
+    // warm the cache full, so every measured miss evicts and writes back. A 256-byte frame on
+    // the wire is 252 bytes on s_axis, as for the other line-rate runs.
+    const size_t frame_bytes = 252;
     bench.mac.mode = tb::Mac::Mode::kLineRate;
-    for (int n = 0; n < warm; n++) board.send(tcp_frame(flows[chosen[size_t(n)]], 256, bench.rng));
+    for (int n = 0; n < warm; n++) board.send(tcp_frame(flows[chosen[size_t(n)]], frame_bytes, bench.rng));
     drain(bench, board, 2000000);
     uint64_t reads = bench.dram.read_beats, writes = bench.dram.write_beats;
     std::array<uint64_t, 64> before = bench.counters();
     bench.mac.stall_cycles = 0;
     bench.mac.frames_sent = 0;
     uint64_t samples = 0, in_use = 0, peak = 0;
+    uint64_t starved = bench.dram.starved_cycles, write_beats = bench.dram.write_beats;
+    tb::MissStats stats;
     bench.on_cycle = [&]() {
+      stats.sample(bench.top());
       if (bench.cycle() % 8) return;
       size_t ids = bench.dram.read_ids();
       in_use += ids;
       peak = std::max<uint64_t>(peak, ids);
       samples++;
     };
-    for (int n = warm; n < warm + measured; n++) board.send(tcp_frame(flows[chosen[size_t(n)]], 256, bench.rng));
+    for (int n = warm; n < warm + measured; n++)
+      board.send(tcp_frame(flows[chosen[size_t(n)]], frame_bytes, bench.rng));
     uint64_t start = bench.cycle();
     while (!bench.mac.idle() && bench.cycle() - start < 4000000) bench.run(64);
     uint64_t span = bench.mac.last_beat_cycle - bench.mac.first_beat_cycle + 1;
     uint64_t moved = (bench.dram.read_beats - reads + bench.dram.write_beats - writes) * 64;
     bench.on_cycle = nullptr;
+    stats.print(double(span) / double(bench.mac.frames_sent ? bench.mac.frames_sent : 1));
+    printf("  DRAM: %.2f read and %.2f write beats a frame, a ready read waited for bandwidth in %lu cycles\n",
+           double(bench.dram.read_beats - reads) / double(bench.mac.frames_sent ? bench.mac.frames_sent : 1),
+           double(bench.dram.write_beats - write_beats) / double(bench.mac.frames_sent ? bench.mac.frames_sent : 1),
+           (unsigned long)(bench.dram.starved_cycles - starved));
     drain(bench, board, 2000000);
     board.check_missing();
     std::array<uint64_t, 64> values = bench.counters();

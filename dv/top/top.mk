@@ -9,7 +9,8 @@ TOP_CXX ?= g++
 TOP_CXX_SOURCES := dv/top/top_test.cc dv/top/bench.cc dv/top/compile/mw_compile.cc dv/model/model.cc dv/model/flow.cc \
   dv/model/parse.cc dv/model/rules.cc dv/model/pcap.cc dv/model/content.cc dv/top/tap.cc dv/top/test_content.cc
 TOP_TAPS := dv/top/mw_content_tap.sv
-TOP_RTL := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.v rtl/*/*.vh rtl/include/*.vh dv/sva/*.sv dv/top/*.sv)
+TOP_CONFIG := dv/top/stats.vlt
+TOP_RTL := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.v rtl/*/*.vh rtl/include/*.vh dv/sva/*.sv dv/top/*.sv dv/top/*.vlt)
 TOP_HEADERS := $(wildcard dv/top/*.h dv/top/compile/*.h dv/model/*.h dv/model/ref/*.h)
 # The checkers sample rst_n in disable iff, which Verilator reports as a reset used both
 # synchronously and asynchronously. Warnings of units still in progress must not stop the build.
@@ -39,7 +40,7 @@ top-build:
 
 $(TOP_LIB): $(TOP_RTL)
 	@mkdir -p $(TOP_BUILD)
-	@$(VERILATOR) $(TOP_FLAGS) -Mdir $(TOP_OBJ) -f rtl/mw_top.f dv/sva/*.sv $(TOP_TAPS) > $(TOP_BUILD)/build.log 2>&1 || \
+	@$(VERILATOR) $(TOP_FLAGS) -Mdir $(TOP_OBJ) $(TOP_CONFIG) -f rtl/mw_top.f dv/sva/*.sv $(TOP_TAPS) > $(TOP_BUILD)/build.log 2>&1 || \
 	  { grep -E "%Error" -A4 $(TOP_BUILD)/build.log | head -n 40; echo "FAIL top-build: see $(TOP_BUILD)/build.log"; exit 1; }
 
 $(TOP_BIN): $(TOP_LIB) $(TOP_CXX_SOURCES) $(TOP_HEADERS) dv/top/test_flow.cc

@@ -15,6 +15,7 @@
 #include "../model/ref/mw_ref_crc.h"
 #include "bench.h"
 #include "compile/mw_compile.h"
+#include "miss_stats.h"
 
 namespace {
 

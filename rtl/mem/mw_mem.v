@@ -107,7 +107,9 @@ module mw_mem (
     evt
 );
   parameter integer WRITES_MAX = 64;
-  parameter integer FLW_RBUF_BEATS = 64;
+  // mw_flw takes every beat as it arrives, so its credit only has to cover the four beats that
+  // each of its 64 handlers can have outstanding. A smaller one caps the misses in flight.
+  parameter integer FLW_RBUF_BEATS = 256;
   parameter integer TRO_RBUF_BEATS = 288;
   parameter integer RUL_RBUF_BEATS = 32;
 

@@ -19,7 +19,7 @@
 #include "verilated.h"
 
 #ifndef RBUF_FLW
-#define RBUF_FLW 64
+#define RBUF_FLW 256
 #endif
 #ifndef RBUF_TRO
 #define RBUF_TRO 288
