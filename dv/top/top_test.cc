@@ -17,6 +17,7 @@
 #include "compile/mw_compile.h"
 #include "tap.h"
 #include "verdict_sum.h"
+#include "miss_stats.h"
 
 namespace {
 
