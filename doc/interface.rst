@@ -342,7 +342,26 @@ word, so a pair read across a clear returns one consistent value from before the
        frames (``TRO_HELD_ERR``), hold timeouts that took the fail mode
        (``TRO_HOLD_TIMEOUT``), held frames dropped by a fail-closed timeout
        (``TRO_HELD_DROP``)
-   * - 63 to 87
+   * - 63 to 71
+     -
+     - reserved, read 0
+   * - 72
+     - ``VER_CHAIN_SAVE``
+     - pending chains saved at a segment end (at most 4 a segment)
+   * - 73
+     - ``VER_CHAIN_RESUME``
+     - pending chains resumed at the start of a segment
+   * - 74
+     - ``VER_CHAIN_DROP``
+     - saved chains dropped by a discontinuity or an epoch change
+   * - 75 to 79
+     -
+     - reserved, read 0
+   * - 80 to 83
+     - ``RUL_*``
+     - checks of rules with modifiers, list entries read after the first, shared index
+       reads, group lines checked
+   * - 84 to 87
      -
      - reserved, read 0
    * - 88
@@ -366,27 +385,22 @@ word, so a pair read across a clear returns one consistent value from before the
    * - 94 to 127
      -
      - reserved, read 0
-   * - 72
-     - ``VER_CHAIN_SAVE``
-     - pending chains saved at a segment end (at most 4 a segment)
-   * - 73
-     - ``VER_CHAIN_RESUME``
-     - pending chains resumed at the start of a segment
-   * - 74
-     - ``VER_CHAIN_DROP``
-     - saved chains dropped by a discontinuity or an epoch change
-   * - 80 to 83
-     - ``RUL_*``
-     - checks of rules with modifiers, list entries read after the first, shared index
-       reads, group lines checked
 
-Every frame is counted by exactly one of ``VDT_PASS`` and the six ``VDT_DROP_*`` counters, so
-their sum equals ``PRS_FRAME`` once the block is idle. A held frame is the exception: mw_vdt
-does not count it when it is held (``TRO_HELD`` does), and counts its re-injected copy like
-any other frame. A held frame dropped by a fail-closed timeout is counted by
-``TRO_HELD_DROP`` alone. The scan and rule counters (28 to 37)
-also count events of frames that are later dropped as bad frames, because scanning runs
-while a frame arrives.
+Every frame is counted by exactly one of ``VDT_PASS`` and the six ``VDT_DROP_*`` counters. A
+held frame is the exception: mw_vdt does not count it when it is held (``TRO_HELD`` does), and
+counts its re-injected copy like any other frame. A held frame dropped by a fail-closed
+timeout is counted by ``TRO_HELD_DROP`` alone. Once the block is idle and holds no segment,
+the counters therefore satisfy::
+
+   PRS_FRAME = VDT_PASS + VDT_DROP_RULE + VDT_DROP_BLOCKED + VDT_DROP_FRAME + VDT_DROP_PARSE
+   + VDT_DROP_FAIL + VDT_DROP_TCP + TRO_HELD_DROP
+
+and, for the rings, ``VDT_ALERT`` = ``HIF_ALERT`` + ``HIF_ALERT_DROP`` and ``VDT_MIRROR`` =
+``VDT_MIRROR_BUSY`` + ``HIF_MIRROR`` + ``HIF_MIRROR_DROP``. ``VDT_DROP_FAIL`` takes every
+fail-closed drop, whatever its cause, and the cause is counted where it is found
+(``TRO_FAIL_CLOSED`` for a gap, a full table or a DRAM error, ``RUL_SET_OVF`` and
+``VER_CHAIN_OVF`` for the overflows). The scan and rule counters (28 to 37) also count events
+of frames that are later dropped as bad frames, because scanning runs while a frame arrives.
 
 Rule versions
 -------------

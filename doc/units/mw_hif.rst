@@ -107,7 +107,7 @@ still 14.
    * - ``BRESP`` of SLVERR or DECERR
      - the slot is used and ``ALERT_PROD`` advances as for OKAY, and the record counts as
        written. Later writes are already in flight to the following slots, so the index
-       cannot stop, and no counter exists for host write errors
+       cannot stop. ``HIF_WRITE_ERR`` counts the error
    * - B response with no write in flight
      - ignored (a protocol error of the host, flagged by the checker)
    * - Reset

@@ -49,14 +49,22 @@ Ports
      - out
      - 512
      - Alert records
-   * - ``mir_*``
-     - out
-     - 
-     - Mirror requests, held at 0
+   * - ``mir_valid``, ``mir_ready``, ``mir_handle``, ``mir_len``
+     - out, in, out, out
+     - 1, 1, 12, 14
+     - Mirror requests to mw_hif, the frame's first cell and its length
+   * - ``mir_done``
+     - in
+     - 1
+     - One pulse per request, in request order, once mw_hif no longer needs the cells
    * - ``parse_action``
      - in
      - 1
      - 1 drops packets with a parse error or a long header
+   * - ``fail_mode``
+     - in
+     - 16
+     - 1 in bit g drops the packets of rule group g on a set or chain overflow
    * - ``time_now``
      - in
      - 64
@@ -65,13 +73,17 @@ Ports
      - out
      - 1, 8
      - One pulse per released frame, with its ``ST_EPOCH``
+   * - ``held_done_valid``, ``held_done_epoch``
+     - out
+     - 1, 8
+     - One pulse per good END of a held packet, with its ``ST_EPOCH``
    * - ``init_done``
      - out
      - 1
      - High from the second cycle after reset (no sweep, as in mw_tro)
    * - ``evt``
      - out
-     - 9
+     - 10
      - Event pulses, see below
 
 ``SLOTS`` (default 8,192) sets the number of cache slots.
@@ -110,8 +122,9 @@ A packet covers the saved drop sequence D when it is TCP, has L > 0 payload byte
 ``(D - TCP_SEQ - SYN) mod 2^32 < L``. The drop sequence is never cleared while the flow is
 cached, so the flow's later retransmissions of that byte are all dropped.
 
-The alert record is made at a good END when ``EN_RUL_ALERT_VALID`` is set or the header-only
-action has the alert bit, whatever the verdict. A content rule is named first
+The alert record is made when the packet ends in ``VDT_PASS``, ``VDT_DROP_RULE`` or
+``VDT_DROP_PARSE`` and ``EN_RUL_ALERT_VALID`` is set or the header-only action has the alert
+bit. A content rule is named first
 (``EN_RUL_ALERT_RULE``), otherwise the header rule (``ST_HO_RULE``) with the header-only flag.
 Addresses are in wire byte order (the first address byte on the wire at record byte 0), the
 packet length is ``EN_FRAME_LEN``, the action byte is the combined action, the stream offset
