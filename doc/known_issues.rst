@@ -80,11 +80,13 @@ Features not built or off at the top level
    * - Aging and stash move-back
      - Not built. Flows stay in the table until software sweeps the directory again with
        ``FLOW_START``.
-   * - Mirroring at the top level
-     - Built and tested in ``test-vdt`` and ``test-hif``. No top-level test posts mirror
-       descriptors yet, because the top-level host model does not answer reads, so at the top
-       every copy is dropped as ``HIF_MIRROR_DROP``. Copies are made one at a time, and the
-       egress rate with mirrored frames has not been measured.
+   * - Mirror copy rate
+     - mw_hif makes one copy at a time and reads each copy's descriptor only when the copy
+       starts, so every copy waits for the host's read latency. With four copies outstanding in
+       mw_vdt, further mirror verdicts are dropped as ``VDT_MIRROR_BUSY`` (6 of 10 back-to-back
+       frames with 3,000-cycle descriptor reads in ``test-top-mirror-full``). Reading posted
+       descriptors ahead of the copies would remove the wait, and is not built. The egress
+       rate with mirrored frames has not been measured.
    * - Swaps while segments are held or flows drain
      - Not tested, because held segments and drains are off in mw_top.
    * - Shared bit helpers of the unit testbenches
