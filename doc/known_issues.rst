@@ -36,8 +36,11 @@ Failing tests
    * - ``test-top-swap``
      - Under line-rate traffic with swaps, every content event on the mw_ver to mw_rul link,
        every verdict and every egress frame agree with the model under the epoch of its stamp,
-       but 141 of the 1,686 expected alert records are missing from the ring (seed 25). Not yet
-       diagnosed.
+       but 141 of the 1,686 expected alert records are missing from the ring (seed 25). The
+       test serves the ring only once traffic has ended, so the 1,024-record ring fills and
+       mw_hif drops the 141 records and counts them in ``HIF_ALERT_DROP``, as the interface
+       specifies. With a ring of 4,096 records the same run passes, every record equal to the
+       model's. The test is to be changed, the design is not.
    * - ``test-top-fullset``
      - Writing the full 16,384-string and 32,768-rule tables through AXI4-Lite takes about a
        million cycles and did not finish within the test's 230 s wall-clock limit, so no verdict
@@ -115,11 +118,13 @@ Features not built or off at the top level
    * - FLUSH records of aging
      - Aging sends no FLUSH record. A cached flow leaves by its EVICT and a flow in DRAM has
        no state on chip, so no unit needs one, and ``FLUSH_AGING`` is unused.
-   * - Mirroring at the top level
-     - Built and tested in ``test-vdt`` and ``test-hif``. No top-level test posts mirror
-       descriptors yet, because the top-level host model does not answer reads, so at the top
-       every copy is dropped as ``HIF_MIRROR_DROP``. Copies are made one at a time, and the
-       egress rate with mirrored frames has not been measured.
+   * - Mirror copy rate
+     - mw_hif makes one copy at a time and reads each copy's descriptor only when the copy
+       starts, so every copy waits for the host's read latency. With four copies outstanding in
+       mw_vdt, further mirror verdicts are dropped as ``VDT_MIRROR_BUSY`` (6 of 10 back-to-back
+       frames with 3,000-cycle descriptor reads in ``test-top-mirror-full``). Reading posted
+       descriptors ahead of the copies would remove the wait, and is not built. The egress
+       rate with mirrored frames has not been measured.
    * - Swaps while segments are held or flows drain
      - Not tested, because held segments and drains are off in mw_top.
    * - Shared bit helpers of the unit testbenches
