@@ -157,7 +157,7 @@ test-top-stream: top-build $(TOP_STREAM_PCAP)
 	  || { echo "FAIL test-top-stream"; exit 1; }
 
 # the tables go on the table write bus (dv/top/backdoor.cc), 624,000 cycles for the full set;
-# outside make test because the run takes about five minutes
+# outside make test because the run takes two to five minutes
 test-top-fullset: top-build $(TOP_FULL_PCAP)
 	@timeout 960 $(TOP_BIN) +verilator+rand+reset+2 --test fullset --seed 23 --rules $(TOP_FULLSET_RULES) \
 	  --pcap $(TOP_FULL_PCAP) --seconds 900 --watchdog 8000000 || { echo "FAIL test-top-fullset"; exit 1; }
@@ -226,7 +226,7 @@ test-top-dr10: top-build
 # Tables loaded on mw_csr's table write bus instead of AXI4-Lite, for the full set. The RAM
 # wrappers' simulation-only read port (MW_RAM_BACKDOOR) lets test-top-tableload compare every
 # RAM word after the same image is loaded both ways.
-TOP_FLAGS += +define+MW_RAM_BACKDOOR
+TOP_FLAGS += +define+MW_RAM_BACKDOOR -Irtl/common
 TOP_TAPS += dv/top/mw_table_bus.vlt
 TOP_CXX_SOURCES += dv/top/backdoor.cc
 $(TOP_LIB): dv/top/mw_table_bus.vlt

@@ -65,21 +65,9 @@ module mw_ram_1r1w #(
       reg [WIDTH-1:0] rd_data_q;
 
 `ifdef MW_RAM_BACKDOOR
-      // Simulation only: the top-level testbench reads the array through these to compare
-      // table loads. Synthesis and the unit builds never define MW_RAM_BACKDOOR.
-      import "DPI-C" context function void mw_ram_register(
-        input int width,
-        input int depth
-      );
-      export "DPI-C" function mw_ram_peek;
-
-      function automatic int mw_ram_peek(input int address, input int word);
-        reg [WIDTH+31:0] padded;
-        padded = {32'd0, mem[address]};
-        mw_ram_peek = padded[32*word+:32];
-      endfunction
-
-      initial mw_ram_register(WIDTH, DEPTH);
+      // The top-level testbench reads the array through a DPI-C port to compare table
+      // loads. Synthesis and the unit builds never define MW_RAM_BACKDOOR.
+      `include "mw_ram_backdoor.vh"
 `endif
 
       always @(posedge clk) begin

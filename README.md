@@ -92,10 +92,11 @@ shared groups were merged, with the same mw_flw.
 
 The full-set run is outside `make test` too. Its image holds 208,029 entries, which through
 AXI4-Lite would take 1,070,085 register writes, or 3.2 million cycles at 3 cycles each. The
-full-size model simulates 1,400 to 2,800 cycles a second on the development machine under
-the load of other builds (`test-top-tableload` prints the rate), so that load alone would take
-20 to 40 minutes. The test therefore puts the entries on mw_csr's table write bus from the
-harness, one every 3 cycles, and the whole run took 5 minutes (624,094 cycles of load in 279 s).
+full-size model simulated 1,400 to 3,800 cycles a second in three runs on the development
+machine under the load of other builds (`test-top-tableload` prints the rate), so that load
+alone would take 14 to 38 minutes. The test therefore puts the entries on mw_csr's table write bus from the
+harness, one every 3 cycles. Two runs took 2 and 5 minutes, the 624,094 cycles of the load
+114 s and 279 s of them.
 `test-top-tableload` checks that both ways leave the RAMs the same, and
 `doc/test_plan.rst` lists the tests that still write every table kind through AXI4-Lite.
 
