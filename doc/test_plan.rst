@@ -200,8 +200,13 @@ Top-level tests
      - the mirror interrupt pin cycle by cycle against the moderation rule, by count, by timer
        and with ``IRQ_COUNT`` 0
    * - ``test-top-mirror-reset``
-     - three resets while a jumbo copy is being written, ``MIRROR_PROD`` read in the first
-       cycle after each, no write from the cut copy afterwards, copies from slot 0 again
+     - resets while a jumbo copy is being written (twice), while its descriptor read is
+       outstanding and while its completion waits for the response, ``MIRROR_PROD`` read in the
+       first cycle after each, no access from the cut copy afterwards, copies from slot 0 again
+   * - ``test-top-mirror-rate``
+     - every 64- and 1,518-byte frame mirrored at line rate with contexts hit, no
+       ``s_axis_tready`` stall and egress at the offered rate, copies the host cannot take
+       dropped and counted
 
 Held segments in the model
 --------------------------

@@ -444,6 +444,7 @@ class Host {
   uint64_t mirror_slot(uint64_t index) const {
     return (mirror_base & ~uint64_t(31)) + 32 * (index % (uint64_t(1) << mirror_size_log2));
   }
+  bool reading() const { return reading_; }
   // a copy is in flight between its descriptor read and the completion's response
   bool mirror_idle() const { return copies.empty() && completions_acked == completions_written && !reading_; }
 

@@ -161,6 +161,11 @@ class MirrorSoftware {
     if (flags & 4) {
       errors++;
       release(buffer, capacity);
+      bool known = false;
+      for (const Pending& p : pending_) known = known || p.frame.size() == length;
+      if (!known)
+        bench_.failures.add("completion " + std::to_string(index) + " with a descriptor error gives frame length " +
+                            std::to_string(length) + ", which no mirrored frame has");
       return;
     }
     copies++;
@@ -382,7 +387,7 @@ int test_mirror(const Args& args) {
     bench.write(tb::reg::kParseAction, 1);
     bench.mac.mode = tb::Mac::Mode::kRandomIdle;
     bench.mac.idle_probability = 0.5;
-    bench.egress.ready_probability = 0.8;
+    bench.egress.ready_probability = args.ready < 1.0 ? args.ready : 0.8;
     std::vector<TcpFlow> flows = make_flows(12, bench.rng);
     std::vector<TcpFlow> sources;
     for (uint32_t i = 0; i < 4; i++) sources.push_back(source_flow(i, bench.rng));
@@ -440,6 +445,7 @@ int test_mirror_full(const Args& args) {
   Bench bench(args.seed, args.watchdog, args.seconds);
   Run run(bench, spec_config());
   run.software.repost = false;
+  run.software.base = 0x2000005Bull;  // bits 4:0 are ignored
   mwc::Image image;
   try {
     mw::RuleSet rules = mirror_rules();
@@ -613,18 +619,21 @@ int test_mirror_irq(const Args& args) {
   return finish(bench, args.test);
 }
 
-// reset while a 9,216-byte copy is being written, then a register access in the first cycle after
-// it, a new bring-up and copies from slot 0 again
+// resets in the middle of a copy's data, with its descriptor read outstanding and with its
+// completion waiting for the response, each followed by a register access in the first cycle
+// after it, a new bring-up and copies from slot 0 again
 int test_mirror_reset(const Args& args) {
   Bench bench(args.seed, args.watchdog, args.seconds);
   mwc::Image image;
   int resets = 0;
+  const char* cuts[] = {"data", "data", "descriptor read", "completion response"};
   try {
-    for (int round = 0; round < 3; round++) {
+    for (int round = 0; round < 4; round++) {
       Run run(bench, spec_config());
       if (!start_mirror(bench, run, mirror_rules(), args, image)) return finish(bench, args.test);
-      bench.host.w_ready = 0.2 + 0.2 * round;
-      bench.host.latency = 100;
+      bench.host.w_ready = 0.2 + 0.2 * (round % 2);
+      bench.host.latency = round == 3 ? 400 : 100;
+      bench.host.read_latency = round == 2 ? 400 : 40;
       bench.mac.mode = tb::Mac::Mode::kBurst;
       std::vector<TcpFlow> flows = make_flows(4, bench.rng);
       for (TcpFlow& f : flows) run.send(tcp_frame(f, 60, bench.rng, 0x02));
@@ -634,30 +643,44 @@ int test_mirror_reset(const Args& args) {
       run.board.check_missing();
       check_mirror_counters(run, Expect());
 
-      // a copy in mid-burst: data written, no completion
-      for (int i = 0; i < 3; i++) run.send(planted(flows[size_t(i)], 9216, kPassMirror, bench.rng));
+      // the copy at the cut point
+      size_t length = round < 2 ? 9216 : 700;
+      for (int i = 0; i < 3; i++) run.send(planted(flows[size_t(i)], length, kPassMirror, bench.rng));
       uint64_t start = bench.cycle();
       uint64_t bursts = bench.host.data_bursts, wait = 3 + uint64_t(round) * 5;
-      while (bench.host.data_bursts < bursts + wait && bench.cycle() - start < 200000) bench.run(1);
-      if (bench.host.data_bursts < bursts + wait) {
-        bench.failures.add("no mirror copy was in progress to reset");
+      uint64_t reads = bench.host.reads, written = bench.host.completions_written;
+      auto at_cut = [&]() {
+        switch (round) {
+          case 2: return bench.host.reads > reads && bench.host.reading();
+          case 3: return bench.host.completions_written > written &&
+                         bench.host.completions_acked < bench.host.completions_written;
+          default: return bench.host.data_bursts >= bursts + wait;
+        }
+      };
+      while (!at_cut() && bench.cycle() - start < 200000) bench.run(1);
+      if (!at_cut()) {
+        bench.failures.add(std::string("no copy reached the cut point (") + cuts[round] + ") to reset");
         break;
       }
-      bench.run(bench.rng() % 8);
+      bench.run(bench.rng() % 4);
       bench.reset(20);
       resets++;
 
       // first cycle after reset: the ring registers read back their reset values
       uint32_t produced = bench.read(kMirrorProd);
-      if (produced != 0) bench.failures.add("MIRROR_PROD reads " + std::to_string(produced) + " in the first cycle after reset");
+      if (produced != 0)
+        bench.failures.add("MIRROR_PROD reads " + std::to_string(produced) + " in the first cycle after a reset at the " +
+                           cuts[round]);
       if (bench.read(kMirrorPost) != 0) bench.failures.add("MIRROR_POST not 0 after reset");
-      // any write from the copy cut by reset lands outside a posted buffer and fails in the host model
+      // any write or read from the copy cut by reset fails in the host model, which has no ring now
       bench.run(2000);
       bench.egress.frames.clear();
     }
     // the last bring-up: copies start from slot 0
     Run run(bench, spec_config());
     if (!start_mirror(bench, run, mirror_rules(), args, image)) return finish(bench, args.test);
+    bench.host.read_latency = 40;
+    bench.host.latency = 100;
     bench.mac.mode = tb::Mac::Mode::kBurst;
     std::vector<TcpFlow> flows = make_flows(4, bench.rng);
     for (TcpFlow& f : flows) run.send(tcp_frame(f, 60, bench.rng, 0x02));
@@ -674,12 +697,75 @@ int test_mirror_reset(const Args& args) {
   return finish(bench, args.test);
 }
 
+// every frame mirrored at line rate with contexts hit: copies beyond what the host keeps up
+// with are dropped and counted, and ingress and egress must not slow down
+int test_mirror_rate(const Args& args) {
+  Bench bench(args.seed, args.watchdog, args.seconds);
+  Run run(bench, spec_config());
+  run.software.size_log2 = 8;
+  run.software.next_size = [] { return 1600u; };
+  mwc::Image image;
+  try {
+    if (!start_mirror(bench, run, mirror_rules(), args, image)) return finish(bench, args.test);
+    bench.host.read_latency = 20;
+    bench.host.latency = 20;
+    std::vector<TcpFlow> flows;
+    for (uint32_t i = 0; i < 64; i++) flows.push_back(source_flow(i, bench.rng));
+    bench.mac.mode = tb::Mac::Mode::kBurst;
+    for (TcpFlow& f : flows) run.send(tcp_frame(f, 60, bench.rng, 0x02));
+    for (TcpFlow& f : flows) run.send(tcp_frame(f, 100, bench.rng));
+    settle(run, 200000);
+
+    struct Load {
+      size_t bytes;
+      int count;
+    };
+    const Load loads[] = {{60, args.frames ? args.frames : 2000}, {1514, 200}};
+    for (const Load& load : loads) {
+      bench.mac.mode = tb::Mac::Mode::kLineRate;
+      bench.mac.stall_cycles = 0;
+      bench.mac.frames_sent = 0;
+      size_t egress_from = bench.egress.frames.size();
+      uint64_t copies_from = bench.host.completions_written;
+      for (int i = 0; i < load.count; i++) run.send(tcp_frame(flows[size_t(i) % flows.size()], load.bytes, bench.rng));
+      settle(run, 50ull * uint64_t(load.count) + 50000);
+      uint64_t span = bench.mac.last_beat_cycle - bench.mac.first_beat_cycle + 1;
+      double offered = double(bench.mac.frames_sent) / (double(span) * 2.5e-9) / 1e6;
+      size_t left = bench.egress.frames.size() - egress_from;
+      double egress = 0;
+      if (left > 1) {
+        uint64_t egress_span = bench.egress.frames.back().last_cycle - bench.egress.frames[egress_from].first_cycle + 1;
+        egress = double(left) / (double(egress_span) * 2.5e-9) / 1e6;
+      }
+      printf("%zu-byte frames all mirrored: %.1f Mpps offered, %.1f Mpps on m_axis, %lu tready stall cycles, "
+             "%lu copies written\n",
+             load.bytes, offered, egress, (unsigned long)bench.mac.stall_cycles,
+             (unsigned long)(bench.host.completions_written - copies_from));
+      printf("RESULT mirror_rate_%zu %.1f Mpps\n", load.bytes, bench.mac.stall_cycles ? 0.0 : offered);
+      printf("RESULT mirror_rate_%zu_stalls %lu cycles\n", load.bytes, (unsigned long)bench.mac.stall_cycles);
+      if (bench.mac.stall_cycles)
+        bench.failures.add("s_axis_tready low for " + std::to_string(bench.mac.stall_cycles) + " cycles with every " +
+                           std::to_string(load.bytes) + "-byte frame mirrored at line rate");
+      if (egress < 0.95 * offered)
+        bench.failures.add("egress of mirrored " + std::to_string(load.bytes) + "-byte frames at " +
+                           std::to_string(egress) + " Mpps against " + std::to_string(offered) + " offered");
+    }
+    run.board.check_missing();
+    run.board.check_counters(bench.counters());
+    check_mirror_counters(run, Expect());
+  } catch (const std::exception& e) {
+    bench.failures.add(std::string("stopped: ") + e.what());
+  }
+  return finish(bench, args.test);
+}
+
 int run(const Args& args) {
   if (args.test == "mirror") return test_mirror(args);
   if (args.test == "mirror-full") return test_mirror_full(args);
   if (args.test == "mirror-host") return test_mirror_host(args);
   if (args.test == "mirror-irq") return test_mirror_irq(args);
   if (args.test == "mirror-reset") return test_mirror_reset(args);
+  if (args.test == "mirror-rate") return test_mirror_rate(args);
   return -1;
 }
 

@@ -222,8 +222,10 @@ test-top-dr10: top-build
 	@$(TOP_FLOW_RUN) --test dr10 --seed 30 || { echo "FAIL test-top-dr10"; exit 1; }
 
 # Mirror ring tests (dv/top/test_mirror.cc, included by top_test.cc)
-TOP_TESTS += test-top-mirror test-top-mirror-full test-top-mirror-host test-top-mirror-irq test-top-mirror-reset
-.PHONY: test-top-mirror test-top-mirror-full test-top-mirror-host test-top-mirror-irq test-top-mirror-reset
+TOP_TESTS += test-top-mirror test-top-mirror-full test-top-mirror-host test-top-mirror-irq test-top-mirror-reset \
+  test-top-mirror-rate
+.PHONY: test-top-mirror test-top-mirror-full test-top-mirror-host test-top-mirror-irq test-top-mirror-reset \
+  test-top-mirror-rate
 
 $(TOP_BIN): dv/top/test_mirror.cc
 
@@ -245,3 +247,7 @@ test-top-mirror-irq: top-build
 # reset in mid-copy and a register access in the first cycle after it
 test-top-mirror-reset: top-build
 	@$(TOP_RUN) --test mirror-reset --seed 45 || { echo "FAIL test-top-mirror-reset"; exit 1; }
+
+# every frame mirrored at line rate, 64- and 1,518-byte frames on the wire
+test-top-mirror-rate: top-build
+	@$(TOP_RUN) --test mirror-rate --seed 46 || { echo "FAIL test-top-mirror-rate"; exit 1; }

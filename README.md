@@ -52,8 +52,9 @@ unless the line says otherwise.
   (mw_vdt), the alert ring with interrupt moderation (mw_hif), registers, table writes, the
   epoch swap with its drain status and interrupt, and 64-bit event counters read atomically
   (mw_csr), the packet buffer (mw_pbf) and the DRAM port (mw_mem).
-- Mirroring of frames to a host mirror ring is built in mw_vdt and mw_hif and passes
-  `make test-vdt` and `make test-hif`. No top-level test posts mirror buffers yet.
+- Mirroring of frames to the host mirror ring with its own interrupt moderation (mw_vdt,
+  mw_hif), tested at the top by `make test-top-mirror` and the other `test-top-mirror-*`
+  targets.
 
 Aging, stash move-back and the FLUSH lookup by flow index are not built. `doc/known_issues.rst`
 lists these and every failing test.
