@@ -4,8 +4,8 @@ Known issues
 Each line is a feature not yet built, a test that fails, a target that is missed or not yet
 measured, or a weakness found by a test, a probe or by reasoning. Test targets listed in
 ``dv/known_failures.txt`` run in ``make test`` and are reported as known failures without
-failing it (``test-top-missrate`` and ``test-top-dr5`` are listed there too, although they run
-only by hand).
+failing it (``test-top-missrate``, ``test-top-dr5`` and ``test-top-fullset`` are listed there
+too, although they run only by hand).
 
 Failing tests
 -------------
@@ -24,18 +24,34 @@ Failing tests
        ``test-top-held-reset`` pass their checks. With both parameters at 1,
        ``test-top-smoke`` passed only 323 of 924 frames in 100 s of simulation (108,544
        cycles) and was not investigated further, so they stay at 0.
-   * - ``test-top-aging``
-     - Aging is not built, so a flow idle past ``IDLE_TIMEOUT`` or ``CLOSE_TIMEOUT`` is not
-       removed and its next frame continues the old stream.
+   * - ``test-top-held-overlap``, ``test-top-held-evict``, ``test-top-held-pool``
+     - Held segments are off at the top, as for ``test-top-held``. ``test-top-held-pool`` is
+       outside ``make test``.
+   * - ``test-top-aging-held``
+     - Held segments are off at the top, so the flows that should hold a segment past their
+       idle time take the fail mode at once.
+   * - ``test-top-churn``
+     - Stash move-back is not built, so a stash flow stays in the stash after a way frees in
+       one of its buckets.
    * - ``test-top-swap``
      - Under line-rate traffic with swaps, every content event on the mw_ver to mw_rul link,
        every verdict and every egress frame agree with the model under the epoch of its stamp,
-       but 141 of the 1,686 expected alert records are missing from the ring (seed 25). Not yet
-       diagnosed.
+       but 141 of the 1,686 expected alert records are missing from the ring (seed 25). The
+       test serves the ring only once traffic has ended, so the 1,024-record ring fills and
+       mw_hif drops the 141 records and counts them in ``HIF_ALERT_DROP``, as the interface
+       specifies. With a ring of 4,096 records the same run passes, every record equal to the
+       model's. The test is to be changed, the design is not.
    * - ``test-top-fullset``
      - Writing the full 16,384-string and 32,768-rule tables through AXI4-Lite takes about a
        million cycles and did not finish within the test's 230 s wall-clock limit, so no verdict
        on the design is reached. No test preloads the RAM models yet.
+     - The run reaches a verdict with the tables loaded on the table write bus. Every content
+       event, verdict, egress frame and alert record agrees with the model, but the test fails
+       for two reasons. The table compiler refuses 15 of the set's 16,384 strings and the 84
+       rules that name them (see case-sensitive strings below). ``RUL_SET_OVF`` reads 58 where
+       the model expects 54, because the model marks only the contents that carry a modifier
+       as positional, while the specification and the compiler mark every content of a rule
+       with modifiers. A model-only run with the specification's rule gives 58.
    * - ``test-flw-flush``
      - The FLUSH lookup by flow index is specified (``flow_protocol.rst``, section Flush,
        decision 18) but not built, and ``flush_ready`` stays 0, so the first request is never
@@ -44,9 +60,10 @@ Failing tests
      - With 4M live flows at load one half replaced oldest first, 8M replacements, and stash
        flows moved back into a way as soon as one frees in either candidate bucket, 11,298 new
        flows (0.135%) still take the table-full fail mode, against 15,169 (0.181%) without
-       move-back. One-step relocation (``make churn-relocate``) has no table-full event but
-       needs each directory way to hold its flow's other bucket, a format change that is not
-       made. Neither is built in mw_flw, because flows leave the directory only through aging.
+       move-back. One-step relocation (``make churn-relocate``) has no table-full event, but
+       it is not built (``spec.rst``, Flow table in DRAM), so the churn target is missed.
+       mw_flw moves back only stash flows that are not cached and hold no segments or set
+       lines, so its RTL figure can only be worse than the C++ run's.
    * - ``test-top-missrate``
      - The miss target is missed (Targets below). Outside ``make test``.
    * - ``test-top-dr5``
@@ -70,18 +87,44 @@ Features not built or off at the top level
        mw_tro and pass ``test-tro-hold``. Draining flows and the in-flight victim guard of
        DR-19 are built in mw_flw and pass ``test-flw``, where the testbench plays mw_tro. Both
        are off in mw_top, as above.
-   * - FLUSH lookup by flow index, eviction of a flow with held segments
-     - Specified, not built. mw_tro's hold-timeout scan waits while its flush request is
-       outstanding, so with held segments on, no flow would time out. A FLUSH of a stash flow
-       needs the cache set and bucket A in each stash entry, which are not there yet.
-   * - Aging and stash move-back
-     - Not built. Flows stay in the table until software sweeps the directory again with
-       ``FLOW_START``.
-   * - Mirroring at the top level
-     - Built and tested in ``test-vdt`` and ``test-hif``. No top-level test posts mirror
-       descriptors yet, because the top-level host model does not answer reads, so at the top
-       every copy is dropped as ``HIF_MIRROR_DROP``. Copies are made one at a time, and the
-       egress rate with mirrored frames has not been measured.
+   * - Slot of a FLUSH before mw_tro's DRAIN_MARK
+     - A FLUSH record is not counted in the in-flight table, and mw_tro sends no DRAIN_PASS
+       for it. When the timeout fails open, mw_tro marks the flow as draining, and between the
+       FLUSH leaving mw_flw and that mark a miss in the same set can take the flow's slot, so
+       the mark is dropped as stale and the re-injected frames find the flow not cached. This
+       is the case of decision 17 for a FLUSH, found by reasoning. It cannot happen at the top
+       today, because ``HOLD`` and ``DRAINS`` are 0 there. The fix counts a FLUSH with a slot
+       like a START and needs mw_tro to send one DRAIN_PASS for it.
+   * - FLUSH of a stash flow
+     - Built (the stash entry keeps the cache set and bucket A), but ``test-flw-flush`` picks
+       only flows with a directory way, so no test sends one.
+   * - Case coverage of ``test-flw-flush``
+     - The ``flush-slow-b`` run sends about 20 requests, and at 6 of 12 other seed offsets
+       (``FLW_SEED_OFFSET``) one of its cases is not exercised and the run fails on that check
+       alone. The fixed seed of the target exercises every case.
+   * - Stash move-back limits
+     - Move-back is built in mw_flw, but a stash flow that is cached, has held segments or
+       has matched-set lines is not moved, because its flow index changes and the set lines
+       are not copied. Such a flow stays in the stash until it qualifies at a later visit.
+       Aging does not visit the stash, so an idle stash flow stays until it moves back.
+       The ``aging-reset`` run of ``test-flw`` moves one stash flow at its fixed seed, and
+       at 4 of 10 other seed offsets none. Relocation is not built (``spec.rst``, Flow table
+       in DRAM).
+   * - Aging of a cached flow with held segments
+     - mw_flw does not see the held segments of a cached flow, so it relies on
+       ``HOLD_TIMEOUT`` being shorter than ``IDLE_TIMEOUT``. With a longer hold timeout such a
+       flow can be aged and its held segments lost. Not possible at the top today, where
+       held segments are off.
+   * - FLUSH records of aging
+     - Aging sends no FLUSH record. A cached flow leaves by its EVICT and a flow in DRAM has
+       no state on chip, so no unit needs one, and ``FLUSH_AGING`` is unused.
+   * - Mirror copy rate
+     - mw_hif makes one copy at a time and reads each copy's descriptor only when the copy
+       starts, so every copy waits for the host's read latency. With four copies outstanding in
+       mw_vdt, further mirror verdicts are dropped as ``VDT_MIRROR_BUSY`` (6 of 10 back-to-back
+       frames with 3,000-cycle descriptor reads in ``test-top-mirror-full``). Reading posted
+       descriptors ahead of the copies would remove the wait, and is not built. The egress
+       rate with mirrored frames has not been measured.
    * - Swaps while segments are held or flows drain
      - Not tested, because held segments and drains are off in mw_top.
    * - Shared bit helpers of the unit testbenches
@@ -139,8 +182,8 @@ Weaknesses
        for a later frame of its flow, which a model without timing cannot predict.
        ``test-top-ooo`` therefore interleaves four flows at a time.
    * - Pool of held segments full
-     - The case of the 16,385th flow that wants to hold a segment is checked in the model
-       (``test-model``) but not at the top, where it needs 16,385 flows with a gap each.
+     - The case of the 16,385th flow that wants to hold a segment needs 16,385 flows with a
+       gap each, so its top-level test (``test-top-held-pool``) runs outside ``make test``.
    * - Aging timing at the top
      - The model does not know the tick phase or the order of aging visits, so
        ``test-top-aging`` keeps every flow well clear of its timeout and checks flows that
@@ -189,6 +232,12 @@ Weaknesses
      - Only the content tests (``test-top-chains``, ``-stream``, ``-fullset``, ``-shared135``,
        ``-swap``) check every event on the mw_ver to mw_rul link. The older top-level tests
        still check them through counters, verdicts and alert stream offsets.
+   * - Table loads on the table write bus
+     - ``test-top-fullset`` loads its tables on mw_csr's table write bus from the harness,
+       with assertions off during the load because mw_csr's checker ties each pulse to an
+       AXI4-Lite response. ``test-top-tableload`` shows that such a load leaves every RAM
+       word as an AXI4-Lite load does, for an image that writes all 14 tables, but it does
+       not compare table state held in registers outside the RAM wrappers.
    * - ``test-flw-full``
      - The full-size mw_flw run (9,000 flows overflowing the cache) builds in about two
        minutes and is outside ``make test``. It passes when run alone.
@@ -200,10 +249,11 @@ Weaknesses
      - ``make synth-mw_tro`` fails by 8,341 ps from ``tro_type_s3`` to ``tro_slice_reg_s2``
        (15 cells). 8.2 ns of it is one NAND2 with 258 loads, the select of the stage-3 write
        forward into the stage-2 slice register, because the netlist is timed unbuffered.
-   * - Timing before buffering
-     - The timing step of ``make synth`` reports the netlist as synthesized, without the flow's
-       ``repair_design``, so any net with a few hundred loads shows as a failing path. It
-       should buffer first and then report.
+   * - Timing without placement
+     - The timing step of ``make synth`` buffers and sizes the synthesized netlist with the
+       flow's ``repair_design`` and then reports, with no placement and no wire load. High
+       fanout no longer shows as a failing path, but no path carries wire delay, so every
+       slack is optimistic until the design is placed.
    * - Units without timing figures
      - mw_hcl, mw_anc and mw_mem were stopped in ABC after 75 to 110 minutes each on a
        loaded machine, and mw_pbf, mw_ver and mw_rul were not run, so ``make synth`` fails for
@@ -254,8 +304,17 @@ Weaknesses
      - ``stash_fp`` in mw_flw and the egress cell buffer of mw_vdt are now one register per
        entry, as the flow requires, but neither unit has been run through ``make synth`` since.
    * - ``test-top-held-timeout``
-     - Passes only because held segments are off at the top, where the immediate fail mode
-       gives the same verdicts as a timeout would for its three segments per flow.
+     - Passed only because held segments are off at the top, where the immediate fail mode
+       gives the same verdicts as a timeout would for its three segments per flow. The run
+       now also times out flows evicted with their held segments.
+   * - Churn at the flow-table level
+     - ``test-top-churn`` runs the churn through mw_top with a 256-bucket table and the
+       full-size stash, and checks the directory after every round against the live flows and
+       the two-choice and move-back rules. It does not check the way each insert picks,
+       because the order in which concurrent misses insert is not given to the testbench, and
+       a stash of 256 entries against 1,024 ways cannot fill, so the table-full rate of
+       ``test-churn`` is not reproduced. A run of the mw_flw unit with a small stash waits for
+       the aging ports of mw_flw.
    * - Wall-clock limits of the tests
      - Every unit and top-level run also has a wall-clock limit (``timeout`` in its make
        fragment, ``--seconds`` for the top level) beside its cycle watchdog. On a machine

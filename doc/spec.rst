@@ -109,8 +109,8 @@ type, a cache slot, a flow index, a tag and 1,024 bits of data.
        whole context to mw_flw, which writes it to DRAM.
    * - FLUSH
      - mw_flw
-     - A hold timeout or aging action for slot S (not built yet, and passed unchanged by
-       mw_tro).
+     - The answer to mw_tro's hold-timeout request for the flow in slot S. A flow outside the
+       table is answered with slot 0 and lookup status ``FLW_NONE``, which every unit ignores.
 
 The stream is packet-serial. After a START comes nothing but that packet's side-lane beats
 until its END, and tokens travel only between packets. Because FILL and EVICT travel in the
@@ -198,6 +198,33 @@ runs that checked it.
 After ``FLOW_START`` mw_flw writes zero to the whole configured directory and only then opens
 ingress. Without this, flows from before a reset would be found again in DRAM with stale
 held-segment indices, and random power-up contents would make buckets look full.
+
+Flows leave the table by aging. Each change of the tick allows ``AGING_RATE`` bucket visits,
+and the aging engine walks the directory one bucket per visit, with up to eight visits in
+flight. A flow is idle when its last packet is ``IDLE_TIMEOUT`` ticks old, or
+``CLOSE_TIMEOUT`` ticks after a FIN or RST. A cached flow is aged by the tick in its slot
+information and leaves the cache by an EVICT whose context is dropped instead of written
+back. A flow that is not cached is aged by the tick and TCP state of its DRAM state beat, and
+never while it has held segments. The visit then writes the bucket's line without the idle
+flows. The last packet counts from its good END, and a miss counts as a packet, so a flow
+whose first packet after a miss is bad is not aged at once. A FLUSH is not a packet. Because
+mw_flw cannot see the held segments of a cached flow, ``HOLD_TIMEOUT`` must be shorter than
+``IDLE_TIMEOUT`` when held segments are on. Stash flows are not visited. A visit that frees a
+way moves one stash flow of that bucket back into it, when the flow is not cached and has no
+held segment and no matched-set line, because its flow index changes with the move. Its
+context is copied to the new index before the line is written. Ticks are 16 bits wide, so a flow idle for 65,536 ticks
+or more would look young again. A visit every ``2^n / AGING_RATE`` ticks keeps far below
+that.
+
+One-step relocation, which moves a resident of a full bucket to its other bucket so that a
+new flow finds a way, is not built. The directory line has room for it: the four ways use
+bits 175:0 and the overflow mark bit 176, so 335 bits are free, and a 22-bit other bucket
+per way takes 88 of them. It is left out because a relocated flow changes its flow index
+like a moved-back one, so its context and set lines must be copied and it must hold no
+segments, and because the handler would have to own a third bucket that it learns only from
+the directory read, after its wait for older handlers is over. The C++ table run shows that
+relocation would meet the churn target (``make churn-relocate``) where move-back alone does
+not (``make test-churn``).
 
 TCP ordering
 ------------

@@ -15,13 +15,22 @@ SYN_PARAMS_mw_ver := SLOTS 8192
 SYN_PARAMS_mw_rul := SLOTS 8192 HANDLERS 64
 SYN_PARAMS_mw_vdt := SLOTS 8192
 
+# Units synthesized hierarchically: ABC maps each distinct module once, not the flattened unit
+SYN_HIER_UNITS := mw_hcl mw_flw mw_mem mw_anc mw_vdt
+$(foreach u,$(SYN_HIER_UNITS),$(eval SYN_VARS_$(u) := SYNTH_HIERARCHICAL=1))
+
+# Units mapped with ABC's area script, whose one pass ends where the speed script's five
+# passes over a million gates do not
+SYN_VARS_mw_rul := SYNTH_HIERARCHICAL=1 ABC_AREA=1
+SYN_VARS_mw_ver := SYNTH_HIERARCHICAL=1 ABC_AREA=1
+
 # The flow makes 1_2_yosys.v and .sdc in one rule without grouping, so under -j it
 # would run synthesis twice at once; -j1 keeps it to one run.
 SYN_FLOW = $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   WORK_HOME=$(CURDIR)/$(SYN_BUILD)/$(1) MW_ROOT=$(CURDIR) MW_UNIT=$(1) \
-  MW_PARAMS="$(SYN_PARAMS_$(1))" NUM_CORES=$(SYN_JOBS)
+  MW_PARAMS="$(SYN_PARAMS_$(1))" NUM_CORES=$(SYN_JOBS) $(SYN_VARS_$(1))
 
-.PHONY: synth $(addprefix synth-,$(SYN_UNITS))
+.PHONY: synth $(addprefix synth-,$(SYN_UNITS)) $(addprefix synth-timing-,$(SYN_UNITS))
 
 # Every unit, even after one fails, then the table; a unit without figures fails it
 synth:
@@ -34,6 +43,12 @@ $(addprefix synth-,$(SYN_UNITS)): synth-%:
 	@echo "synth $*: log in $(SYN_BUILD)/$*/synth.log"
 	@$(call SYN_FLOW,$*) synth > $(SYN_BUILD)/$*/synth.log 2>&1 || \
 	  { tail -n 30 $(SYN_BUILD)/$*/synth.log; echo "FAIL synth $* (synthesis)"; exit 1; }
+	@$(MAKE) --no-print-directory synth-timing-$*
+
+# The timing step alone, on the unit's last netlist
+$(addprefix synth-timing-,$(SYN_UNITS)): synth-timing-%:
+	@mkdir -p $(SYN_BUILD)/$*/report
+	@rm -f $(SYN_BUILD)/$*/report/figures.txt
 	@$(call SYN_FLOW,$*) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
 	  MW_REPORT_DIR=$(CURDIR)/$(SYN_BUILD)/$*/report > $(SYN_BUILD)/$*/timing.log 2>&1 || \
 	  { tail -n 30 $(SYN_BUILD)/$*/timing.log; echo "FAIL synth $* (timing)"; exit 1; }

@@ -9,7 +9,7 @@ Later packets of that flow park behind it in arrival order. The flow table itsel
 (bucket directory, contexts, matched-content sets and the overflow stash), and the handlers
 read and write it through mw_mem.
 
-The unit has nine modules:
+The unit has eleven modules:
 
 .. list-table::
    :header-rows: 1
@@ -35,6 +35,10 @@ The unit has nine modules:
      - Directory sweep, write-backs, pending evictions and the write channel
    * - ``mw_flw_park``
      - Park buffer, with one list per handler and the wait list
+   * - ``mw_flw_flush``
+     - The FLUSH request in service and its handler's pipeline operations
+   * - ``mw_flw_age``
+     - Aging cursor and the visit budget of each tick
 
 Lookup pipeline
 ---------------
@@ -189,8 +193,8 @@ Relation to the flow-cache protocol
 -----------------------------------
 
 The handlers, waits, bucket release, write-back wait, credits, wait list, in-flight count,
-drains, sweep and stream rules follow ``flow_protocol.rst`` (decisions 1 to 10, 12 to 14, 16
-and 17). Three points differ in form:
+drains, sweep, stream and FLUSH rules follow ``flow_protocol.rst`` (decisions 1 to 10, 12
+to 14 and 16 to 18). Three points differ in form:
 
 * The victim is chosen at the lookup that allocates the handler, before WAIT rather than in
   DIR to RDY, because the tag written then (key and handler) is how later frames of the flow
@@ -262,8 +266,8 @@ On-chip tables
      - four ways of valid, key (297), handler (6), handler generation (4), then the LRU
        order (6 bits, one per pair of ways)
    * - Slot information
-     - 8,192 x 49
-     - flow index, epoch, tick, static beat changed
+     - 4 x 2,048 x 50
+     - flow index, epoch, tick, static beat changed, filled by a FLUSH
    * - Park buffer
      - 256 x 1,037, 256 x 64, 256 x 8
      - START record and slot, END fields of mw_prs (bits 63:0), next entry
@@ -271,8 +275,8 @@ On-chip tables
      - 64 x 297, 2 x 64 x 512, 128 x 177
      - key, context beats, directory lines
    * - Stash
-     - 256 x 33 flops
-     - valid and fingerprint
+     - 256 x 88 flops
+     - valid, fingerprint, cache set, bucket A and bucket B
 
 Initialization
 --------------
@@ -334,39 +338,105 @@ Flush
 -----
 
 A FLUSH request from mw_tro is served as ``flow_protocol.rst`` describes (section Flush and
-decision 18). In this unit the request takes a free handler at the pipeline entry, with bucket
-A and bucket B both set to the flow index divided by four, and ``flush_ready`` stays low while
-a request is in service, so that one request at a time is accepted. The handler keeps a flush
-flag and the requested flow index and kind. Its work maps onto the unit as follows:
+decision 18). ``mw_flw_flush`` holds the one request in service, from the cycle
+``flush_ready`` takes it until its FLUSH record leaves on ``dn_*``. The request takes a free
+handler in a cycle in which the lookup allocates none, with bucket A and bucket B both set to
+the flow index divided by four, or to the two buckets of the stash entry for a stash flow. The
+handler waits for the older handlers on that bucket like a miss and then works as follows:
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 74
+   :widths: 22 78
 
    * - Step
-     - Where
+     - Work
    * - Directory line
-     - ``mw_flw_miss`` issues one read of the bucket, and ``mw_flw_dir`` takes the cache set
-       from the field of way ``flow % 4``.
-   * - Cached flow
-     - A FLUSH operation enters the pipeline between packets with the set. The slot
-       information is split into four RAMs of 2,048 x 49 by way, so stage 2 reads the flow
-       index of all four ways of the set in one access and stage 3 compares them with the
-       request. A matching way that is valid and has no handler before its FILL sends the
-       FLUSH record from stage 3 (type ``REC_FLUSH``, slot, flow index, ``FL_KIND`` in the
-       data field).
-   * - Uncached flow
-     - The handler reads the context (``PH_CTX_REQ`` with the write-back wait), and a second
-       operation looks up the key as a START would and takes a victim. The FILL and then the
-       FLUSH record leave from ``mw_flw_fill``, and the handler is freed.
-   * - Stash flow
-     - Each stash entry grows from 33 to 65 flops (cache set and bucket A), and the handler
-       takes the set from the entry instead of a directory read.
+     - One read of the bucket. Way ``flow % 4`` gives the cache set. A stash flow takes the
+       set from its stash entry and skips the read.
+   * - Find
+     - Operation ``OP_FLUSH_FIND`` enters the pipeline between packets with the set. The slot
+       information is kept in four RAMs of 2,048 x 50, one per way, so stage 2 reads the
+       flow index of all four ways at once, and stage 3 compares them with the request. A
+       way is compared when it is valid and has no handler that is still before its FILL.
+       On a match the FLUSH record leaves from stage 3 and the handler is freed.
+   * - Context
+     - Otherwise the handler reads the context (``PH_CTX_REQ``, with the write-back wait)
+       and the set lines, and keeps the key of the static beat.
+   * - Insert
+     - Operation ``OP_FLUSH_INSERT`` looks the key up in the set and takes a victim as a miss
+       would, writing the key and the flush handler into the way. The handler then sends the
+       FILL (tag = handler), and the FLUSH record follows it from the same register, so
+       nothing enters the stream between the two. Frames of the flow that arrive after the
+       insert park on the handler and leave after the FLUSH.
+   * - Give back
+     - An insert whose key hits a way (a newer miss of the flow has its handler there) or
+       that finds no victim gives the bucket back without a FILL, and the request takes a
+       new handler. That handler waits behind the handlers that hold the bucket, so the flow
+       is found cached at the next find. Without this an insert could wait for a victim in a
+       set whose handlers all wait for its bucket.
+   * - No flow
+     - A directory way that is not valid, a stash flow without a stash entry, or a DRAM
+       error answers with a FLUSH record of slot 0 and ``FLW_NONE`` in ``ST_FLW_STAT``.
 
-A flow index whose directory way is empty is answered with slot 0 and ``FLW_NONE`` in
-``ST_FLW_STAT`` of the record's data. Each operation takes one pipeline slot between packets, like a drain operation, so a FLUSH
-costs lookups at most two slots. The operation code then needs a fourth bit, because all
-eight 3-bit codes are in use.
+The FLUSH record carries the kind in ``FL_KIND`` and ``FLW_HIT`` or ``FLW_NONE`` in
+``ST_FLW_STAT``. Each operation takes one pipeline slot between packets, like a drain
+operation. A slot filled by a FLUSH is marked fresh in its slot information, so the first
+START that hits it leaves with ``FLW_FILLED``, and that packet's END clears the mark. A way
+whose handler generation has wrapped is told apart from a way before its FILL by the
+handler's slot, which names another slot.
+
+Aging
+-----
+
+``mw_flw_age`` keeps a bucket cursor and a budget of ``aging_rate`` visits, renewed at each
+change of ``tick`` (a budget left from the last tick is dropped). A visit takes a free handler
+in a cycle with no other allocation, and only when no handler holds or waits for the cursor's
+bucket, otherwise it tries the same bucket again. Up to eight visits run at once, because an
+empty bucket costs a DRAM read and the test rate of 16 buckets in 500 cycles needs about six.
+A visit works like this:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Step
+     - Work
+   * - Directory line
+     - One read. The valid ways become the ways to do (candidate bits 3:0).
+   * - Next way
+     - The line is read back from the handler's line RAM for the set of the lowest way to do.
+   * - Age
+     - Operation ``OP_AGE`` enters the pipeline between packets with the set and the flow
+       index. Stage 2 holds it for one cycle to read the slot information of the four ways,
+       which it does only once stage 3 no longer needs the RAM output, and compares the flow
+       index as a FLUSH find does. A way that holds the flow, has no handler and no START in
+       flight, and is idle by its tick (close timeout when its FIN or RST bit is set) is
+       invalidated in the row and leaves by an EVICT whose pending-eviction entry is marked
+       to drop. The way is then cleared in the line (candidate bits 7:4). A cached flow that
+       is not idle is kept.
+   * - State beat
+     - A flow that is not cached and has no pending write-back is read from DRAM. It is
+       cleared when its state beat shows no held segment and its tick is old enough (close
+       timeout in state FIN or RST). A flow with a pending write-back is kept.
+   * - Move-back
+     - When a way was cleared, the stash is searched for a flow with the bucket as bucket A
+       or B (three cycles, like the fingerprint search), one move at a time in the unit. An
+       ``OP_AGE`` probe, which never evicts, checks that the flow is not cached, and its
+       context is read. A flow with a held segment, matched-set lines or a pending
+       write-back stays in the stash. Otherwise the handler copies the context from its
+       context RAMs to the first cleared way's flow index and waits for that write's B.
+   * - Write
+     - When a way was cleared, the line is written back without it (and with the moved
+       flow), once no EVICT of aging waits for its context, and the bucket is given back at
+       the B response, which also frees the moved flow's stash entry. Otherwise the handler
+       is freed at once.
+
+The slot information holds a FIN or RST bit, set by a good END of a TCP packet with either
+flag and by a FILL whose context is in state FIN or RST. The tick is written by every good
+END and by a FILL for a miss, and a FLUSH's FILL keeps the tick of the context. When the
+context of an aged EVICT comes back from mw_vdt, ``mw_flw_write`` frees its entry without a
+write. The line is written only after that, so no new flow can take the flow index while
+the entry still names it.
 
 Limits and parameters
 ---------------------
@@ -381,10 +451,8 @@ before mw_flw.
 Not built yet
 -------------
 
-* Aging, stash move-back and the eviction of a flow with held segments.
-* FLUSH by flow index, as described in `Flush`_. ``flush_ready`` is held low, so mw_tro's
-  hold-timeout requests are never taken. ``make test-flw-flush`` sends FLUSH requests and
-  fails until it is built.
+* Relocation of a resident to its other bucket, move-back of stash flows that are cached or
+  have set lines, and aging of stash flows.
 * A re-injected frame whose flow is not cached is looked up like a MAC frame. The protocol
   says this never happens, and no check asserts it yet.
 
@@ -401,7 +469,7 @@ apart from the RTL structure (the transaction-level reference model in ``dv/mode
 the whole block). At the end of each run the directory in DRAM is compared
 with that model way by way.
 
-Fifteen runs on fixed seeds cover one flow, back-to-back hits at line rate, random traffic
+Seventeen runs on fixed seeds cover one flow, back-to-back hits at line rate, random traffic
 with backpressure, a table that fills, read errors, a reset in mid-traffic, a reset during the
 directory sweep, errors with a reset, a congested read-request channel, B responses delayed
 by 2,000 cycles against 400 ns reads (the re-fetch and bucket-release cases of the protocol
@@ -421,17 +489,29 @@ credit must have come back. A START is offered from the first cycle after each r
 downstream model changes a static field of other units only when it sets
 ``ev_static_dirty``, so a lost static beat shows at the next FILL.
 
+Two runs turn aging on, with an idle timeout of 8 ticks of 64 cycles and two or four
+buckets a tick, and half of the flows without matched-set lines. The testbench follows the
+directory writes in its DRAM model. A way that a write clears must belong to a flow whose
+last good END or FILL is at least 7 ticks old and which is not cached, and the flow leaves
+the bucket table. A way that a write fills with the fingerprint of a stash flow of that
+bucket is that flow moved back, and the flow takes the new flow index, so its next FILL is
+checked for the context at that index. The stash entry counts as used until the line's B
+response. The ``aging`` run ages 268 flows, and ``aging-reset``, with a reset in
+mid-traffic, ages 481 and moves one stash flow back. A table-full outcome is accepted while
+the stash was full at some time after the packet was taken.
+
 The bound checkers in ``dv/sva/mw_flw_chk.sv`` check handshakes, packet-serial output, one
 context fetch per flow, no fetch while a write-back is pending, read beats only for waiting
 handlers, B responses and returned contexts only when expected, park lists and the wait list
 replayed in append order, an entry that leaves the wait list either freed or moved to a
-handler's list, and a free park entry for every new START that parks. ``make test-flw-flush`` offers FLUSH requests as mw_tro would, one at a time, for cached
+handler's list, a free park entry for every new START that parks, aging visits only on
+buckets that no handler holds or waits for, and one move-back at a time. ``make test-flw-flush`` offers FLUSH requests as mw_tro would, one at a time, for cached
 flows, flows in the table but not cached, flows whose bucket a miss owns at that moment, and
 one from the first cycle after reset. It expects exactly one FLUSH record per request, between
 packets, with the flow's slot as the testbench's slot model holds it (slot 0 and ``FLW_NONE``
 for a flow outside the table), and fails a run in which a case was not exercised. The checker
 asserts that a request is taken only after ``init_done`` and while none is in service, and
-that every FLUSH record answers the request in service with its flow index. Until FLUSH is
-built the target fails, because the first request is never taken. ``make test-flw-full`` runs smoke cases at the default sizes,
+that every FLUSH record answers the request in service with its flow index. The target
+passes, with 71 requests in the ``flush`` run and 20 in ``flush-slow-b``. ``make test-flw-full`` runs smoke cases at the default sizes,
 including 9,000 flows that overflow the cache. Its build takes about two minutes, so it is
 not part of ``UNIT_TESTS``.

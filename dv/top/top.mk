@@ -9,7 +9,8 @@ TOP_CXX ?= g++
 TOP_CXX_SOURCES := dv/top/top_test.cc dv/top/bench.cc dv/top/compile/mw_compile.cc dv/model/model.cc dv/model/flow.cc \
   dv/model/parse.cc dv/model/rules.cc dv/model/pcap.cc dv/model/content.cc dv/top/tap.cc dv/top/test_content.cc
 TOP_TAPS := dv/top/mw_content_tap.sv
-TOP_RTL := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.v rtl/*/*.vh rtl/include/*.vh dv/sva/*.sv dv/top/*.sv)
+TOP_CONFIG := dv/top/stats.vlt
+TOP_RTL := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.v rtl/*/*.vh rtl/include/*.vh dv/sva/*.sv dv/top/*.sv dv/top/*.vlt)
 TOP_HEADERS := $(wildcard dv/top/*.h dv/top/compile/*.h dv/model/*.h dv/model/ref/*.h)
 # The checkers sample rst_n in disable iff, which Verilator reports as a reset used both
 # synchronously and asynchronously. Warnings of units still in progress must not stop the build.
@@ -39,7 +40,7 @@ top-build:
 
 $(TOP_LIB): $(TOP_RTL)
 	@mkdir -p $(TOP_BUILD)
-	@$(VERILATOR) $(TOP_FLAGS) -Mdir $(TOP_OBJ) -f rtl/mw_top.f dv/sva/*.sv $(TOP_TAPS) > $(TOP_BUILD)/build.log 2>&1 || \
+	@$(VERILATOR) $(TOP_FLAGS) -Mdir $(TOP_OBJ) $(TOP_CONFIG) -f rtl/mw_top.f dv/sva/*.sv $(TOP_TAPS) > $(TOP_BUILD)/build.log 2>&1 || \
 	  { grep -E "%Error" -A4 $(TOP_BUILD)/build.log | head -n 40; echo "FAIL top-build: see $(TOP_BUILD)/build.log"; exit 1; }
 
 $(TOP_BIN): $(TOP_LIB) $(TOP_CXX_SOURCES) $(TOP_HEADERS) dv/top/test_flow.cc
@@ -156,9 +157,11 @@ test-top-stream: top-build $(TOP_STREAM_PCAP)
 	@$(TOP_RUN) --test stream --seed 22 --rules $(TOP_STREAM_RULES) --pcap $(TOP_STREAM_PCAP) --ready 0.8 \
 	  || { echo "FAIL test-top-stream"; exit 1; }
 
+# the tables go on the table write bus (dv/top/backdoor.cc), 624,000 cycles for the full set;
+# outside make test because the run takes about five minutes
 test-top-fullset: top-build $(TOP_FULL_PCAP)
-	@timeout 240 $(TOP_BIN) +verilator+rand+reset+2 --test fullset --seed 23 --rules $(TOP_FULLSET_RULES) \
-	  --pcap $(TOP_FULL_PCAP) --seconds 230 --watchdog 8000000 || { echo "FAIL test-top-fullset"; exit 1; }
+	@timeout 960 $(TOP_BIN) +verilator+rand+reset+2 --test fullset --seed 23 --rules $(TOP_FULLSET_RULES) \
+	  --pcap $(TOP_FULL_PCAP) --seconds 900 --watchdog 8000000 || { echo "FAIL test-top-fullset"; exit 1; }
 
 test-top-shared135: top-build
 	@$(TOP_RUN) --test shared135 --seed 24 || { echo "FAIL test-top-shared135"; exit 1; }
@@ -174,14 +177,22 @@ test-top-swapreset: top-build
 # clock limit than the other tests because each runs 50,000 to 150,000 cycles
 TOP_FLOW_RUN := timeout 330 $(TOP_BIN) +verilator+rand+reset+2 --seconds 300
 TOP_TESTS += test-top-ooo test-top-held test-top-held-timeout test-top-held-park test-top-held-reset \
-  test-top-aging test-top-dr1 test-top-dr3 test-top-dr8 test-top-dr10
+  test-top-held-overlap test-top-held-evict test-top-aging test-top-aging-held test-top-dr1 test-top-dr3 \
+  test-top-dr8 test-top-dr10
 
 .PHONY: test-top-ooo test-top-held test-top-held-timeout test-top-held-park test-top-held-reset test-top-aging test-top-missrate test-top-dr1 \
-  test-top-dr3 test-top-dr5 test-top-dr8 test-top-dr10
+  test-top-dr3 test-top-dr5 test-top-dr8 test-top-dr10 test-top-held-overlap test-top-held-evict test-top-held-pool \
+  test-top-aging-held
 
-# reordered, duplicated and overlapping segments of 48 flows, MAC errors, egress backpressure
-test-top-ooo: top-build
-	@$(TOP_FLOW_RUN) --test ooo --seed 21 --mac-errors 0.03 --ready 0.6 || { echo "FAIL test-top-ooo"; exit 1; }
+# reordered, duplicated and overlapping segments of 48 flows, MAC errors, egress backpressure;
+# then the model's reassembly of the good frames against tshark's stream following
+TOP_OOO_PCAP := $(TOP_BUILD)/ooo.pcap
+test-top-ooo: top-build build/model/mw_model
+	@rm -f $(TOP_OOO_PCAP); status=0; \
+	$(TOP_FLOW_RUN) --test ooo --seed 21 --mac-errors 0.03 --ready 0.6 --pcap-out $(TOP_OOO_PCAP) || status=1; \
+	command -v tshark > /dev/null || { echo "tshark is not installed"; status=1; }; \
+	$(TOP_PYTHON) dv/model/check_reasm.py --hold --model build/model/mw_model $(TOP_OOO_PCAP) || status=1; \
+	[ $$status = 0 ] || { echo "FAIL test-top-ooo"; exit 1; }
 
 test-top-held: top-build
 	@$(TOP_FLOW_RUN) --test held --seed 22 --ready 0.7 || { echo "FAIL test-top-held"; exit 1; }
@@ -197,6 +208,25 @@ test-top-held-reset: top-build
 
 test-top-aging: top-build
 	@$(TOP_FLOW_RUN) --test aging --seed 24 || { echo "FAIL test-top-aging"; exit 1; }
+
+# copies with other bytes over held segments, and the 64 KiB window, in both fail modes
+test-top-held-overlap: top-build
+	@$(TOP_FLOW_RUN) --test held-overlap --seed 33 --ready 0.7 || { echo "FAIL test-top-held-overlap"; exit 1; }
+
+# flows evicted with held segments: parked frames while the set turns over, a fifth held
+# segment and a new hold after the return
+test-top-held-evict: top-build
+	@$(TOP_FLOW_RUN) --test held-evict --seed 34 --ready 0.7 || { echo "FAIL test-top-held-evict"; exit 1; }
+
+# 16,384 flows holding a segment, then one more hold in each fail mode, then every gap closed;
+# outside make test because of its run time (about 50,000 frames with misses)
+test-top-held-pool: top-build
+	@timeout 3000 $(TOP_BIN) +verilator+rand+reset+2 --test held-pool --seed 35 --watchdog 30000000 --seconds 2900 \
+	  || { echo "FAIL test-top-held-pool"; exit 1; }
+
+# aging next to held segments and eviction
+test-top-aging-held: top-build
+	@$(TOP_FLOW_RUN) --test aging-held --seed 36 || { echo "FAIL test-top-aging-held"; exit 1; }
 
 # 256-byte frames over 1M flows in a 2^19-bucket table, every frame a miss; outside make test
 # because the directory sweep alone takes about 750,000 cycles
@@ -220,6 +250,13 @@ test-top-dr8: top-build
 
 test-top-dr10: top-build
 	@$(TOP_FLOW_RUN) --test dr10 --seed 30 || { echo "FAIL test-top-dr10"; exit 1; }
+
+# rounds of new flows aged out oldest first at load one half, with a crowded bucket group that
+# overflows to the stash; the directory is checked against the live flows after every round
+TOP_TESTS += test-top-churn
+.PHONY: test-top-churn
+test-top-churn: top-build
+	@$(TOP_FLOW_RUN) --test churn --seed 37 || { echo "FAIL test-top-churn"; exit 1; }
 
 # Mirror ring tests (dv/top/test_mirror.cc, included by top_test.cc)
 TOP_TESTS += test-top-mirror test-top-mirror-full test-top-mirror-host test-top-mirror-irq test-top-mirror-reset \
@@ -251,3 +288,19 @@ test-top-mirror-reset: top-build
 # every frame mirrored at line rate, 64- and 1,518-byte frames on the wire
 test-top-mirror-rate: top-build
 	@$(TOP_RUN) --test mirror-rate --seed 46 || { echo "FAIL test-top-mirror-rate"; exit 1; }
+
+# Tables loaded on mw_csr's table write bus instead of AXI4-Lite, for the full set. The RAM
+# wrappers' simulation-only read port (MW_RAM_BACKDOOR) lets test-top-tableload compare every
+# RAM word after the same image is loaded both ways.
+TOP_FLAGS += +define+MW_RAM_BACKDOOR
+TOP_TAPS += dv/top/mw_table_bus.vlt
+TOP_CXX_SOURCES += dv/top/backdoor.cc
+$(TOP_LIB): dv/top/mw_table_bus.vlt
+$(TOP_BIN): dv/top/backdoor.cc dv/common/bits.h
+TOP_TESTS := $(filter-out test-top-fullset,$(TOP_TESTS)) test-top-tableload
+.PHONY: test-top-tableload
+
+# two models in turn, so the wall-clock limit is per model
+test-top-tableload: top-build $(TOP_STREAM_RULES)
+	@timeout 600 $(TOP_BIN) +verilator+rand+reset+2 --test tableload --seed 31 --rules $(TOP_STREAM_RULES) \
+	  --seconds 280 || { echo "FAIL test-top-tableload"; exit 1; }
