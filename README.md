@@ -55,8 +55,9 @@ unless the line says otherwise.
   (mw_vdt), the alert ring with interrupt moderation (mw_hif), registers, table writes, the
   epoch swap with its drain status and interrupt, and 64-bit event counters read atomically
   (mw_csr), the packet buffer (mw_pbf) and the DRAM port (mw_mem).
-- Mirroring of frames to a host mirror ring is built in mw_vdt and mw_hif and passes
-  `make test-vdt` and `make test-hif`. No top-level test posts mirror buffers yet.
+- Mirroring of frames to the host mirror ring with its own interrupt moderation (mw_vdt,
+  mw_hif), tested at the top by `make test-top-mirror` and the other `test-top-mirror-*`
+  targets.
 
 Stash flows move back into ways that aging frees, but relocation is not built, so the churn
 target is missed. `doc/known_issues.rst` lists this and every failing test.
