@@ -54,10 +54,13 @@ Failing tests
      - The miss target is missed (Targets below). Outside ``make test``.
    * - ``test-top-dr5``
      - 8,192 cached flows, each 64-byte frame completing a two-content alert rule. Every
-       verdict and alert is right, but ``s_axis_tready`` is low for 21,683 cycles (104.0 Mpps
-       against 148.8) and the verdict latency reaches 1,332 cycles against 256.
-       ``ANC_STALL`` counts 16,272 and ``PBF_RSV_WAIT`` 24,560, so the scan path backs up when
-       every small frame carries a candidate. Outside ``make test``.
+       verdict and alert is right, but ``s_axis_tready`` is low for 10,655 cycles (138.4 Mpps
+       against 148.8) and the verdict latency reaches 990 cycles against 256.
+       ``ANC_STALL`` counts 9,232 and ``PBF_RSV_WAIT`` 16,124, so the scan path backs up when
+       every small frame carries a candidate. The alert path no longer limits the run, since
+       mw_hif may keep 64 record writes outstanding (with 16 and the testbench host's 60-cycle
+       write response, records could not leave faster than one every four cycles). Outside
+       ``make test``.
 
 Features not built or off at the top level
 ------------------------------------------

@@ -69,7 +69,7 @@ Ports
      - 7
      - Event pulses, see below
 
-``WRITES_MAX`` (default 16) sets the number of writes that may wait for their B response.
+``WRITES_MAX`` (default 64) sets the number of writes that may wait for their B response.
 
 Operation
 ---------
@@ -86,8 +86,10 @@ when the host is ready.
 
 B responses come back in issue order because every write uses ID 0. Each one advances
 ``ALERT_PROD`` by one in the next cycle, so software that sees ``ALERT_PROD`` pass record k
-finds record k in memory. With 16 writes outstanding the ring keeps one record every two
-cycles moving as long as the host answers within about 32 cycles.
+finds record k in memory. The unit keeps up with one record per 64-byte frame at line rate
+(one every 2.69 cycles) as long as the host answers a write within about 170 cycles, because
+64 writes may be outstanding. With 16, a host that answers in 60 cycles would hold the
+records to one every four cycles and stop the stream when every small frame alerts.
 
 For example, with ``ALERT_SIZE_LOG2`` = 4, ``ALERT_CONS`` = 3 and 17 records written, records
 17 and 18 go to slots 1 and 2. A record that arrives while these two still wait for their B
@@ -213,7 +215,7 @@ against the moderation rule. Phases cover a record in the first cycle after rese
 an address with unaligned low bits, filling until full, heavy backpressure with 200-cycle B
 latency, error responses, interrupts by count with random clears and by timer,
 ``IRQ_COUNT`` = 0, a ring of 2^15 records filled to overflow with ``ALERT_SIZE_LOG2`` = 16, and
-random traffic with resets in mid-traffic. The test runs at ``WRITES_MAX`` 16 and 2.
+random traffic with resets in mid-traffic. The test runs at ``WRITES_MAX`` 64 and 2.
 
 The mirror test (``test_hif_mirror.cpp``, run by the same target) adds a packet buffer model
 that answers cell reads two cycles after the grant, frees a frame's cells at ``mir_done`` and

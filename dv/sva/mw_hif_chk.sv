@@ -1,7 +1,7 @@
 // Checker of the host rings: AXI4 master rules, ring indices, interrupts, mirror copies
 
 module mw_hif_chk #(
-    parameter int WRITES_MAX = 16,
+    parameter int WRITES_MAX = 64,
     parameter int WRITES_W   = 5
 ) (
     input logic clk,

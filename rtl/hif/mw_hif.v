@@ -142,7 +142,7 @@ module mw_hif (
 
   output wire [6:0] evt;
 
-  parameter integer WRITES_MAX = 16;
+  parameter integer WRITES_MAX = 64;
 
   localparam integer WRITES_W = $clog2(WRITES_MAX + 1);
   localparam [WRITES_W-1:0] WRITES_FULL = WRITES_MAX[WRITES_W-1:0];

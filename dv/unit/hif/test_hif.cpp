@@ -20,7 +20,7 @@
 #include "verilated.h"
 
 #ifndef WRITES_MAX
-#define WRITES_MAX 16
+#define WRITES_MAX 64
 #endif
 
 namespace {
