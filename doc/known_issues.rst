@@ -27,14 +27,6 @@ Failing tests
    * - ``test-top-aging``
      - Aging is not built, so a flow idle past ``IDLE_TIMEOUT`` or ``CLOSE_TIMEOUT`` is not
        removed and its next frame continues the old stream.
-   * - ``test-top-swap``
-     - Under line-rate traffic with swaps, every content event on the mw_ver to mw_rul link,
-       every verdict and every egress frame agree with the model under the epoch of its stamp,
-       but 141 of the 1,686 expected alert records are missing from the ring (seed 25). The
-       test serves the ring only once traffic has ended, so the 1,024-record ring fills and
-       mw_hif drops the 141 records and counts them in ``HIF_ALERT_DROP``, as the interface
-       specifies. With a ring of 4,096 records the same run passes, every record equal to the
-       model's. The test is to be changed, the design is not.
    * - ``test-top-fullset``
      - Writing the full 16,384-string and 32,768-rule tables through AXI4-Lite takes about a
        million cycles and did not finish within the test's 230 s wall-clock limit, so no verdict

@@ -853,6 +853,9 @@ int test_swap(const Options& options) {
   Checker checker(bench, content_config());
   checker.defer(versions);
   tb::DramLayout layout;
+  // Software reads the ring only while traffic settles, and the table writes between take
+  // about 90,000 cycles, so the ring holds every record of the run.
+  bench.ring.size_log2 = 12;
   try {
     if (!bring_up(bench, images[0], layout, 0)) return report(bench, options.test);
     int active = int(swap_status(bench) >> 2) & 1;
