@@ -415,7 +415,8 @@ increments (modulo 256) and ``SWAP_PENDING`` is set, both before the write respo
 whose first beat arrives from the cycle after the write is applied take the new epoch.
 ``SWAP_PENDING`` clears once every frame stamped with the old epoch has left the block
 (forwarded, dropped or moved to the held region), and ``IRQ_STATUS`` bit 2 is set in the same
-cycle. With no frame in flight, ``SWAP_PENDING`` reads 0 again from the third cycle after the
+cycle. A mirrored frame has left once it is forwarded or dropped and mw_hif has read its copy
+from the packet buffer or dropped the copy, so a slow descriptor read delays the drain. With no frame in flight, ``SWAP_PENDING`` reads 0 again from the third cycle after the
 write is applied.
 
 A swap requested while ``SWAP_PENDING`` is set is refused: the epoch does not change and
