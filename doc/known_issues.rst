@@ -49,10 +49,9 @@ Failing tests
        verdict and alert is right, but ``s_axis_tready`` is low for 10,655 cycles (138.4 Mpps
        against 148.8) and the verdict latency reaches 990 cycles against 256.
        ``ANC_STALL`` counts 9,232 and ``PBF_RSV_WAIT`` 16,124, so the scan path backs up when
-       every small frame carries a candidate. The alert path no longer limits the run, since
-       mw_hif may keep 64 record writes outstanding (with 16 and the testbench host's 60-cycle
-       write response, records could not leave faster than one every four cycles). Outside
-       ``make test``.
+       every small frame carries a candidate. mw_hif keeps up to 64 record writes outstanding.
+       With 16, the testbench host's 60-cycle write response would allow at most one record
+       every four cycles, below one a frame. Outside ``make test``.
 
 Features not built or off at the top level
 ------------------------------------------
