@@ -33,14 +33,6 @@ Failing tests
    * - ``test-top-churn``
      - Stash move-back is not built, so a stash flow stays in the stash after a way frees in
        one of its buckets.
-   * - ``test-top-swap``
-     - Under line-rate traffic with swaps, every content event on the mw_ver to mw_rul link,
-       every verdict and every egress frame agree with the model under the epoch of its stamp,
-       but 141 of the 1,686 expected alert records are missing from the ring (seed 25). The
-       test serves the ring only once traffic has ended, so the 1,024-record ring fills and
-       mw_hif drops the 141 records and counts them in ``HIF_ALERT_DROP``, as the interface
-       specifies. With a ring of 4,096 records the same run passes, every record equal to the
-       model's. The test is to be changed, the design is not.
    * - ``test-top-fullset``
      - Writing the full 16,384-string and 32,768-rule tables through AXI4-Lite takes about a
        million cycles and did not finish within the test's 230 s wall-clock limit, so no verdict
@@ -68,10 +60,12 @@ Failing tests
      - The miss target is missed (Targets below). Outside ``make test``.
    * - ``test-top-dr5``
      - 8,192 cached flows, each 64-byte frame completing a two-content alert rule. Every
-       verdict and alert is right, but ``s_axis_tready`` is low for 21,683 cycles (104.0 Mpps
-       against 148.8) and the verdict latency reaches 1,332 cycles against 256.
-       ``ANC_STALL`` counts 16,272 and ``PBF_RSV_WAIT`` 24,560, so the scan path backs up when
-       every small frame carries a candidate. Outside ``make test``.
+       verdict and alert is right, but ``s_axis_tready`` is low for 10,655 cycles (138.4 Mpps
+       against 148.8) and the verdict latency reaches 990 cycles against 256.
+       ``ANC_STALL`` counts 9,232 and ``PBF_RSV_WAIT`` 16,124, so the scan path backs up when
+       every small frame carries a candidate. mw_hif keeps up to 64 record writes outstanding.
+       With 16, the testbench host's 60-cycle write response would allow at most one record
+       every four cycles, below one a frame. Outside ``make test``.
 
 Features not built or off at the top level
 ------------------------------------------
