@@ -315,6 +315,21 @@ Weaknesses
        a stash of 256 entries against 1,024 ways cannot fill, so the table-full rate of
        ``test-churn`` is not reproduced. A run of the mw_flw unit with a small stash waits for
        the aging ports of mw_flw.
+   * - Clear of the mirror interrupt at the top
+     - The interface does not give the cycle in which a write of 1 to ``IRQ_STATUS`` takes
+       effect. ``test-top-mirror-irq`` therefore leaves the ``irq`` pin unchecked from the
+       clear's write until two cycles after its response, and a completion response in that
+       window makes the count unknown until the next clear, so the rule that a response in the
+       cycle of the clear counts toward the next interrupt is checked only in ``test-hif``.
+       In the runs the pin fell in the third cycle after the clear's AW and W were taken.
+   * - Which mirror copies are dropped
+     - Whether a mirror verdict finds four copies outstanding or no descriptor posted depends
+       on the host's timing, which the model does not have. The top-level tests check that
+       every copy equals a distinct frame the model mirrors, in order per flow, and that the
+       mirrored frames without a copy equal ``VDT_MIRROR_BUSY``, ``HIF_MIRROR_DROP`` and
+       ``HIF_MIRROR_DESC_ERR`` together. Only ``test-top-mirror-full`` sets up cases whose drop
+       counts are exact. Copy order across flows is not checked, because verdict order across
+       flows depends on cache misses.
    * - Wall-clock limits of the tests
      - Every unit and top-level run also has a wall-clock limit (``timeout`` in its make
        fragment, ``--seconds`` for the top level) beside its cycle watchdog. On a machine

@@ -292,12 +292,13 @@ decision that passes or drops it are compared with the model's decision at re-in
 same tests compare egress, alert records and every modelled counter,
 and check that the verdict counters add up to ``PRS_FRAME`` and to the frames sent.
 
-Every top-level test ends with the verdict counter sum (``dv/top/verdict_sum.h``). It reads
-each counter over AXI4-Lite, one half after the other in alternating order and sometimes with
-a ``STATUS`` read between, and requires ``PRS_FRAME`` to equal the sum of ``VDT_PASS``, the six
-``VDT_DROP_*`` counters, ``TRO_HELD_DROP`` and the frames still held (``TRO_HELD`` less
-``TRO_REINJ`` and ``TRO_HELD_DROP``). A test that ends while frames are in flight gets one
-more reading 20,000 cycles later.
+Every top-level test ends with the counter identities of the interface (``dv/top/verdict_sum.h``).
+It reads each counter over AXI4-Lite, one half after the other in alternating order and
+sometimes with a ``STATUS`` read between. ``PRS_FRAME`` must equal the sum of ``VDT_PASS``, the
+six ``VDT_DROP_*`` counters, ``TRO_HELD_DROP`` and the frames still held (``TRO_HELD`` less
+``TRO_REINJ`` and ``TRO_HELD_DROP``). ``VDT_ALERT`` must equal ``HIF_ALERT + HIF_ALERT_DROP``,
+and ``VDT_MIRROR`` must equal ``VDT_MIRROR_BUSY + HIF_MIRROR + HIF_MIRROR_DROP``. A test that
+ends while frames are in flight gets one more reading 20,000 cycles later.
 
 Mirror ring
 -----------
@@ -433,4 +434,7 @@ The tests report these counts, and each must be non-zero in at least one test:
 * match: case-sensitive and case-insensitive strings, a string of 1,024 bytes, shared prefixes;
 * rules: 0 and 8 contents, a header-only rule, a set overflow, each verdict, alert;
 * egress: each drop reason, backpressure on ``m_axis``;
-* host: a full alert ring, an interrupt by count and one by timer.
+* host: a full alert ring, an interrupt by count and one by timer;
+* mirror: a copy of each mirrored verdict row, a cut copy, a buffer of 0 bytes, a full mirror
+  ring, four copies outstanding, a descriptor read error, a write error response, a reset at
+  each step of a copy, a mirror interrupt by count and one by timer.

@@ -1,4 +1,5 @@
-// End-of-test check: every frame seen has exactly one verdict counter
+// End-of-test check: every frame seen has exactly one verdict counter, and every alert record
+// and mirror copy made is written or dropped with a count
 #pragma once
 
 #include <string>
@@ -17,43 +18,56 @@ inline uint64_t counter_pair(Bench& bench, int index, bool high_first, bool stat
   return high_first ? (uint64_t(first) << 32 | second) : (uint64_t(second) << 32 | first);
 }
 
-// PRS_FRAME against the six VDT_DROP_* counters, VDT_DROP_TCP and VDT_PASS. A held frame is
-// counted by mw_vdt only when it is re-injected, or by TRO_HELD_DROP alone, so frames still held
-// are added as TRO_HELD - TRO_REINJ - TRO_HELD_DROP. The block may still be busy when a test
+// PRS_FRAME against VDT_PASS, the six VDT_DROP_* counters and TRO_HELD_DROP. A held frame is
+// counted by mw_vdt only when it is re-injected, so frames still held are added as TRO_HELD -
+// TRO_REINJ - TRO_HELD_DROP. Then VDT_ALERT = HIF_ALERT + HIF_ALERT_DROP and VDT_MIRROR =
+// VDT_MIRROR_BUSY + HIF_MIRROR + HIF_MIRROR_DROP. The block may still be busy when a test
 // ends, so a difference is read again once after 20,000 cycles.
 inline void check_verdict_sum(Bench& bench) {
   if (bench.timed_out) {
     bench.failures.add("verdict counter sum not checked: the test stopped on its watchdog");
     return;
   }
-  static const int kIndices[] = {0, 38, 39, 40, 41, 42, 43, 54, 55, 57, 62};
-  static const char* kNames[] = {"PRS_FRAME",        "VDT_PASS",        "VDT_DROP_RULE",  "VDT_DROP_BLOCKED",
-                                 "VDT_DROP_FRAME",   "VDT_DROP_PARSE",  "VDT_DROP_FAIL",  "VDT_DROP_TCP",
-                                 "TRO_HELD",         "TRO_REINJ",       "TRO_HELD_DROP"};
+  enum { kFrame, kPass, kRule, kBlocked, kBad, kParse, kFail, kTcp, kHeld, kReinj, kHeldDrop, kAlert, kAlertWritten,
+         kAlertDropped, kMirror, kMirrorBusy, kMirrorWritten, kMirrorDropped, kCount };
+  static const int kIndices[kCount] = {0, 38, 39, 40, 41, 42, 43, 54, 55, 57, 62, 44, 46, 47, 45, 93, 48, 49};
+  static const char* kNames[kCount] = {
+      "PRS_FRAME",  "VDT_PASS",  "VDT_DROP_RULE",    "VDT_DROP_BLOCKED", "VDT_DROP_FRAME", "VDT_DROP_PARSE",
+      "VDT_DROP_FAIL", "VDT_DROP_TCP", "TRO_HELD",   "TRO_REINJ",        "TRO_HELD_DROP",  "VDT_ALERT",
+      "HIF_ALERT",  "HIF_ALERT_DROP", "VDT_MIRROR",  "VDT_MIRROR_BUSY",  "HIF_MIRROR",     "HIF_MIRROR_DROP"};
   static unsigned calls = 0;
   try {
     for (int attempt = 0; attempt < 2; attempt++) {
-      uint64_t v[11];
-      for (int i = 0; i < 11; i++)
+      uint64_t v[kCount];
+      for (int i = 0; i < kCount; i++)
         v[i] = counter_pair(bench, kIndices[i], ((i + calls) & 1) != 0, (i + calls) % 3 == 0);
       calls++;
-      uint64_t verdicts = v[1] + v[2] + v[3] + v[4] + v[5] + v[6] + v[7];
-      uint64_t still_held = v[8] - v[9] - v[10];
-      if (v[8] < v[9] + v[10]) {
-        bench.failures.add("TRO_HELD " + std::to_string(v[8]) + " is below TRO_REINJ " + std::to_string(v[9]) +
-                           " plus TRO_HELD_DROP " + std::to_string(v[10]));
-        return;
+      auto text = [&](int from, int to) {
+        std::string line;
+        for (int i = from; i <= to; i++) line += std::string(" ") + kNames[i] + "=" + std::to_string(v[i]);
+        return line;
+      };
+      uint64_t verdicts = v[kPass] + v[kRule] + v[kBlocked] + v[kBad] + v[kParse] + v[kFail] + v[kTcp];
+      uint64_t still_held = v[kHeld] - v[kReinj] - v[kHeldDrop];
+      std::vector<std::string> lines;
+      if (v[kHeld] < v[kReinj] + v[kHeldDrop]) {
+        lines.push_back("TRO_HELD is below TRO_REINJ plus TRO_HELD_DROP:" + text(kHeld, kHeldDrop));
+      } else if (v[kFrame] != verdicts + v[kHeldDrop] + still_held) {
+        lines.push_back("verdict counters: PRS_FRAME " + std::to_string(v[kFrame]) + " is not the sum of" +
+                        text(kPass, kHeldDrop) + " (verdicts " + std::to_string(verdicts) + ", still held " +
+                        std::to_string(still_held) + ")");
       }
-      if (v[0] == verdicts + v[10] + still_held) return;
+      if (v[kAlert] != v[kAlertWritten] + v[kAlertDropped])
+        lines.push_back("alert counters: VDT_ALERT is not HIF_ALERT + HIF_ALERT_DROP:" + text(kAlert, kAlertDropped));
+      if (v[kMirror] != v[kMirrorBusy] + v[kMirrorWritten] + v[kMirrorDropped])
+        lines.push_back("mirror counters: VDT_MIRROR is not VDT_MIRROR_BUSY + HIF_MIRROR + HIF_MIRROR_DROP:" +
+                        text(kMirror, kMirrorDropped));
+      if (lines.empty()) return;
       if (attempt == 0) {
         bench.run(20000);
         continue;
       }
-      std::string line = "verdict counters: PRS_FRAME " + std::to_string(v[0]) + " is not the sum of";
-      for (int i = 1; i < 11; i++) line += std::string(" ") + kNames[i] + "=" + std::to_string(v[i]);
-      line += " (verdicts " + std::to_string(verdicts) + ", dropped held " + std::to_string(v[10]) +
-              ", still held " + std::to_string(still_held) + ")";
-      bench.failures.add(line);
+      for (const std::string& line : lines) bench.failures.add(line);
     }
   } catch (const std::exception& e) {
     bench.failures.add(std::string("verdict counter sum not checked: ") + e.what());
