@@ -167,7 +167,7 @@ kind against the plain array cycle by cycle. Other builds keep the plain arrays.
 | mw_prs | `pbf_mac_room` (input) | `u_ingress.u_ram.g_tiles.rd_row_q` | +1266 | 10 | 20,351 |
 | mw_tro | `tro_type_s3[1]` | `tro_slice_reg_s2[57]` | -8341 | 15 | 78,855 |
 | mw_csr | `u_count.count_evt_s1[44]` | `u_count.count_value[703]` | +1369 | 16 | 4,032 |
-| mw_hif | `alert_cons[3]` (input) | `m_axi_awaddr[61]` | +1227 | 16 | 1,178 |
+| mw_hif | `alert_size_log2[4]` (input) | `u_kinds.count[6]` | +1283 | 16 | 4,718 |
 | mw_hcl, mw_anc, mw_mem | not finished | | | | |
 | mw_pbf, mw_ver, mw_rul | not run | | | | |
 | mw_flw, mw_vdt | not run since their arrays outside the RAM wrappers became registers | | | | |
