@@ -114,8 +114,8 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - Four single-port banks interleaved by cell, written as whole cells. The pattern memory
        has two copies for its two read ports.
      - ``test-pbf`` line-rate write with all read clients busy, ``test-top-linerate`` at 64 to
-       73 bytes with no ingress backpressure. Mirroring on part of the traffic: not yet run
-       (mirroring not built).
+       73 bytes with no ingress backpressure. Mirroring on part of the traffic at line rate:
+       not yet run (the top-level mirror tests send their frames in bursts).
    * - DR-12
      - 511 intervals per field cannot hold 4,096 header rules: 4,096 distinct /32 addresses
        give 8,193 intervals.
