@@ -827,7 +827,9 @@ verdict is made while four copies are outstanding in mw_vdt, ``VDT_MIRROR_BUSY``
 no request reaches mw_hif. When mw_hif takes a request while ``MIRROR_POST`` equals the count of
 descriptors already taken, ``HIF_MIRROR_DROP`` counts it and no descriptor is used. The frame's
 own verdict and egress are the same in both cases. ``VDT_MIRROR`` counts every mirror verdict,
-and ``HIF_MIRROR`` counts completions written.
+and ``HIF_MIRROR`` counts completions written. A copy is outstanding in mw_vdt from its verdict
+until its frame has been forwarded or dropped, mw_hif has finished reading the frame or has
+dropped the copy, and every older copy has stopped being outstanding.
 
 .. list-table:: Mirror descriptor, written by software (little-endian)
    :header-rows: 1

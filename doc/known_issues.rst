@@ -79,8 +79,11 @@ Features not built or off at the top level
        starts, so every copy waits for the host's read latency. With four copies outstanding in
        mw_vdt, further mirror verdicts are dropped as ``VDT_MIRROR_BUSY`` (6 of 10 back-to-back
        frames with 3,000-cycle descriptor reads in ``test-top-mirror-full``). Reading posted
-       descriptors ahead of the copies would remove the wait, and is not built. The egress
-       rate with mirrored frames has not been measured.
+       descriptors ahead of the copies would remove the wait, and is not built. A tag is
+       also held until its frame has left egress, so frames queued for egress keep tags busy
+       (214 of 359 copies dropped in the mirrored egress phase of ``test-vdt``, whose ENDs
+       come faster than line rate). ``test-vdt`` measures egress at 1.000 beats a cycle with
+       every frame mirrored, and no top-level test measures it at line rate.
    * - Swaps while segments are held or flows drain
      - Not tested, because held segments and drains are off in mw_top.
    * - Shared bit helpers of the unit testbenches

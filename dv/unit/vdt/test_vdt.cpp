@@ -214,6 +214,7 @@ struct Phase {
   uint32_t fail_mode;  // per group, 1 = fail closed
   int big;            // percent of frames over 1,518 bytes
   bool clean;         // passing 1,518-byte TCP frames only; measures the egress rate
+  bool mirror_all = false;  // with clean, every frame's rule action also mirrors it
 };
 
 class Bench {
@@ -598,9 +599,9 @@ bool Bench::make_packet() {
   put(en, kEnCells, 6, ncells);
   put(en, kEnStatus, 3, (ph.clean || chance(90)) ? 0 : 1 + pick(4));
   put(en, kEnFrameLen, 14, pk.frame.size());
-  bool rule_valid = !ph.clean && chance(30);
+  bool rule_valid = ph.clean ? ph.mirror_all : chance(30);
   put(en, kEnRulValid, 1, rule_valid);
-  int rule_act = int((pick(4) << 2) | (chance(25) ? (chance(70) ? 1 : pick(4)) : 0));
+  int rule_act = ph.clean ? 8 : int((pick(4) << 2) | (chance(25) ? (chance(70) ? 1 : pick(4)) : 0));
   put(en, kEnRulAct, 4, rule_act);
   put(en, kEnRulRule, 15, pick(32768));
   put(en, kEnAlertValid, 1, rule_valid && (rule_act & 4));
@@ -949,6 +950,7 @@ int main(int argc, char **argv) {
       {"reset", 34, 3000, 30, 20, 10, 5, 1500, true, 0x5555, 10, false},
       {"after-reset", 35, 2000, 10, 10, 5, 0, 0, false, 0, 5, false},
       {"egress-rate", 36, 400, 0, 0, 0, 0, 0, false, 0, 0, true},
+      {"egress-rate-mirrored", 37, 400, 0, 0, 0, 0, 0, false, 0, 0, true, true},
   };
 #endif
   for (const Phase &p : phases) bench.run_phase(p);
