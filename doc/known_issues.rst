@@ -110,8 +110,9 @@ Targets missed
    * - DR-5, 8,192 cached flows at line rate with a matched content each
      - Missed, ``test-top-dr5`` (above).
    * - Timing at 2.5 ns
-     - Only mw_prs, mw_csr and mw_hif meet it in ``make synth``. mw_tro fails, and the other
-       units have no figures (Weaknesses below).
+     - Only mw_prs, mw_csr and mw_hif meet it in ``make synth``. mw_tro and mw_vdt fail on an
+       unbuffered high-fanout net each, and the other units have no figures (Weaknesses
+       below).
    * - CI time of ten minutes
      - Missed after two attempts (targets one after another, then side by side): a clean-clone
        run of ``.ci/run`` took 984 s on an 8-core machine, of which ``make test`` took
@@ -252,9 +253,10 @@ Weaknesses
        8 bytes cannot move to another anchor class. The table compiler refuses 8 of the
        16,384 strings of the seed-1 generator set for this reason (``make top-compile``,
        then ``mw_compile`` on ``dv/gen/ruleset.py --seed 1 --contents 16384 --rules 32768``).
-   * - mw_flw and mw_vdt arrays outside the RAM wrappers
-     - ``stash_fp`` in mw_flw and the egress cell buffer of mw_vdt are now one register per
-       entry, as the flow requires, but neither unit has been run through ``make synth`` since.
+   * - mw_flw array outside the RAM wrappers
+     - ``stash_fp`` in mw_flw is now one register per entry, as the flow requires, but the
+       unit has not been run through ``make synth`` since. mw_vdt, whose egress cell buffer
+       was changed the same way, has been (``make synth-mw_vdt``, -670 ps, see the README).
    * - ``test-top-held-timeout``
      - Passes only because held segments are off at the top, where the immediate fail mode
        gives the same verdicts as a timeout would for its three segments per flow.

@@ -170,7 +170,8 @@ kind against the plain array cycle by cycle. Other builds keep the plain arrays.
 | mw_hif | `alert_size_log2[4]` (input) | `u_kinds.count[6]` | +1283 | 16 | 4,718 |
 | mw_hcl, mw_anc, mw_mem | not finished | | | | |
 | mw_pbf, mw_ver, mw_rul | not run | | | | |
-| mw_flw, mw_vdt | not run since their arrays outside the RAM wrappers became registers | | | | |
+| mw_vdt | `vdt_type_s2[1]` | `u_slice.slot_fwd_data[10]` | -670 | 13 | 27,215 |
+| mw_flw | not run since its arrays outside the RAM wrappers became registers | | | | |
 
 mw_prs, mw_csr and mw_hif meet 2.5 ns with more than 1.2 ns to spare, and the 64-bit event
 counter increments of mw_csr are among them. mw_tro fails by 8.3 ns, but 8.2 ns of it is one
@@ -179,7 +180,11 @@ the netlist is timed before any buffering. The timing step does not run the flow
 `repair_design` yet, so a high-fanout net shows as a failing path. mw_hcl, mw_anc and mw_mem
 were still in ABC after 75 to 110 minutes each, when the runs were stopped, on a machine
 shared with other builds at a load of about 45 on 8 cores, and mw_pbf, mw_ver and mw_rul had
-not started. mw_flw and mw_vdt held an array over 4,096 bits outside the RAM wrappers, which the flow refuses, and now keep it in one register per entry, but they have not been run through the flow since. `doc/known_issues.rst` lists all of this.
+not started. mw_vdt fails by 0.67 ns, but 2.05 ns of its path is one OAI21 driving 66 loads
+(the END select of the slot write address, into the slot RAM's forward compare), the same
+unbuffered-fanout case as mw_tro. mw_flw held an array over 4,096 bits outside the RAM
+wrappers, which the flow refuses, and now keeps it in one register per entry, but it has not
+been run through the flow since. `doc/known_issues.rst` lists all of this.
 
 Area is the cell and macro area after synthesis. `make synth` writes the table to
 `build/syn/summary.md`, every unit's 200 worst endpoints with their slack to
