@@ -52,8 +52,10 @@ unless the line says otherwise.
   (mw_vdt), the alert ring with interrupt moderation (mw_hif), registers, table writes, the
   epoch swap with its drain status and interrupt, and 64-bit event counters read atomically
   (mw_csr), the packet buffer (mw_pbf) and the DRAM port (mw_mem).
-- Mirroring of frames to a host mirror ring is built in mw_vdt and mw_hif and passes
-  `make test-vdt` and `make test-hif`. No top-level test posts mirror buffers yet.
+- Mirroring of frames to a host mirror ring with its own interrupt moderation (mw_vdt,
+  mw_hif), tested at the top with pass, drop and alert verdicts, a full ring, host
+  backpressure and write errors, and resets in mid-copy (`make test-top-mirror`,
+  `test-top-mirror-full`, `-host`, `-irq` and `-reset`). Copies are made one at a time.
 
 Aging, stash move-back and the FLUSH lookup by flow index are not built. `doc/known_issues.rst`
 lists these and every failing test.
