@@ -64,6 +64,12 @@ module mw_ram_1r1w #(
       reg [WIDTH-1:0] mem[0:DEPTH-1];
       reg [WIDTH-1:0] rd_data_q;
 
+`ifdef MW_RAM_BACKDOOR
+      // The top-level testbench reads the array through a DPI-C port to compare table
+      // loads. Synthesis and the unit builds never define MW_RAM_BACKDOOR.
+      `include "mw_ram_backdoor.vh"
+`endif
+
       always @(posedge clk) begin
         if (rd_en) begin
           rd_data_q <= mem[rd_addr];

@@ -5,7 +5,13 @@
 // whose fingerprint matches until the full key matches, or inserts the flow into the emptier
 // bucket. One handler acts per cycle (round-robin) and DRAM responses are taken as they
 // arrive. Evicted contexts come back from mw_vdt and are written here, and a context read
-// waits while a write-back of the same flow has no B response.
+// waits while a write-back of the same flow has no B response. A FLUSH request takes a handler
+// too, which owns the flow's bucket, reads its directory line and then finds the flow in the
+// cache or brings it in. An aging visit takes a handler for one bucket, which looks each valid
+// way up in the cache and, for a flow that is not cached, reads its state beat, then writes
+// the line back without the idle flows. When it has freed a way, one stash flow of the bucket
+// that is neither cached nor holding segments or set lines moves back into it: its context is
+// copied to the new flow index before the line is written.
 module mw_flw_miss (
     clk,
     rst_n,
@@ -18,6 +24,37 @@ module mw_flw_miss (
     alloc_epoch,
     alloc_key,
     alloc_slot_ready,
+    flush_alloc_req,
+    flush_alloc_flow,
+    flush_alloc_take,
+    flush_op_valid,
+    flush_op_insert,
+    flush_op_handler,
+    flush_op_set,
+    flush_key,
+    flush_find_valid,
+    flush_find_found,
+    flush_insert_valid,
+    flush_insert_take,
+    flush_insert_slot,
+    flush_insert_ready,
+    flush_retry,
+    visit_req,
+    visit_bucket,
+    visit_take,
+    visit_done,
+    age_op_valid,
+    age_op_handler,
+    age_op_slot,
+    age_op_flow,
+    age_op_probe,
+    age_op_take,
+    age_result_valid,
+    age_result_handler,
+    age_result_cached,
+    age_result_evict,
+    idle_timeout,
+    close_timeout,
     drain_alloc_valid,
     drain_hold_valid,
     drain_release_valid,
@@ -33,6 +70,7 @@ module mw_flw_miss (
     handler_replay,
     handler_done,
     handler_inv_req,
+    handler_filling,
     free_any,
     free_index,
     slot_ready_valid,
@@ -46,6 +84,10 @@ module mw_flw_miss (
     fill_epoch,
     fill_tick,
     fill_new,
+    fill_flush,
+    fill_none,
+    fill_last,
+    fill_closed,
     inv_done_valid,
     inv_done_handler,
     release_valid,
@@ -53,6 +95,7 @@ module mw_flw_miss (
     pev_alloc_valid,
     pev_alloc_flow,
     pev_alloc_static,
+    pev_alloc_discard,
     pev_room,
     mem_rd_valid,
     mem_rd_ready,
@@ -105,6 +148,7 @@ module mw_flw_miss (
   parameter integer HANDLERS = 64;
   parameter integer PENDING_EVICTS = 64;
   parameter integer STASH_ENTRIES = 256;
+  parameter integer MOVE_BACK = 1;
 
   `include "mw_stream.vh"
   `include "mw_ctx.vh"
@@ -120,6 +164,7 @@ module mw_flw_miss (
   localparam integer FP_W = 32;
   localparam integer RDQ_W = DRAM_ADDR_W + MEM_LEN_W + MEM_TAG_W;
   localparam integer S_W = (STASH_ENTRIES > 1) ? $clog2(STASH_ENTRIES) : 1;
+  localparam [IX_W:0] STASH_COUNT = STASH_ENTRIES[IX_W:0];
 
   // Handler phases
   localparam [4:0] PH_IDLE = 5'd0;
@@ -142,6 +187,17 @@ module mw_flw_miss (
   localparam [4:0] PH_STASH = 5'd17;
   localparam [4:0] PH_STASH_WAIT = 5'd18;
   localparam [4:0] PH_DRAIN = 5'd19;
+  localparam [4:0] PH_FLUSH_FIND = 5'd20;
+  localparam [4:0] PH_FLUSH_INSERT = 5'd21;
+  localparam [4:0] PH_AGE_NEXT = 5'd22;
+  localparam [4:0] PH_AGE_LINE = 5'd23;
+  localparam [4:0] PH_AGE_FIND = 5'd24;
+  localparam [4:0] PH_AGE_WRITE = 5'd25;
+  localparam [4:0] PH_MOVE_SEARCH = 5'd26;
+  localparam [4:0] PH_MOVE_WAIT = 5'd27;
+  localparam [4:0] PH_MOVE_FIND = 5'd28;
+  localparam [4:0] PH_MOVE_COPY = 5'd29;
+  localparam [4:0] PH_MOVE_COPY_B = 5'd30;
 
   // Directory sweep states
 
@@ -163,6 +219,42 @@ module mw_flw_miss (
   input wire [KEY_W-1:0] alloc_key;
   input wire alloc_slot_ready;
 
+  // FLUSH by flow index: one request at a time, served by one handler, which asks the lookup
+  // pipeline first to find the flow in its cache set and, if it is not cached, to insert it
+  input wire flush_alloc_req;
+  input wire [IX_W-1:0] flush_alloc_flow;
+  output wire flush_alloc_take;
+  output wire flush_op_valid;
+  output wire flush_op_insert;
+  output wire [H_W-1:0] flush_op_handler;
+  output wire [SET_W-1:0] flush_op_set;
+  output reg [KEY_W-1:0] flush_key;
+  input wire flush_find_valid;
+  input wire flush_find_found;
+  input wire flush_insert_valid;
+  input wire flush_insert_take;
+  input wire [REC_SLOT_W-1:0] flush_insert_slot;
+  input wire flush_insert_ready;
+  output wire flush_retry;
+
+  // Aging visits: a handler per visited bucket, and one AGE operation per valid way
+  input wire visit_req;
+  input wire [BKT_W-1:0] visit_bucket;
+  output wire visit_take;
+  output wire visit_done;
+  output wire age_op_valid;
+  output wire [H_W-1:0] age_op_handler;
+  output wire [REC_SLOT_W-1:0] age_op_slot;
+  output wire [IX_W-1:0] age_op_flow;
+  output wire age_op_probe;
+  input wire age_op_take;
+  input wire age_result_valid;
+  input wire [H_W-1:0] age_result_handler;
+  input wire age_result_cached;
+  input wire age_result_evict;
+  input wire [15:0] idle_timeout;
+  input wire [15:0] close_timeout;
+
   // Draining flows: a handler whose list holds the flow's frames until the drain ends. A new
   // one is allocated for a cached flow, or the flow's handler in dispatch stops replaying.
   input wire drain_alloc_valid;
@@ -182,6 +274,7 @@ module mw_flw_miss (
   output wire [H-1:0] handler_replay;
   output wire [H-1:0] handler_done;
   output wire [H-1:0] handler_inv_req;
+  output wire [H-1:0] handler_filling;
   output wire free_any;
   output wire [H_W-1:0] free_index;
 
@@ -199,6 +292,10 @@ module mw_flw_miss (
   output wire [EPOCH_W-1:0] fill_epoch;
   output wire [CX_TICK_W-1:0] fill_tick;
   output wire fill_new;
+  output wire fill_flush;
+  output wire fill_none;
+  output wire fill_last;
+  output wire fill_closed;
 
   input wire inv_done_valid;
   input wire [H_W-1:0] inv_done_handler;
@@ -209,6 +306,7 @@ module mw_flw_miss (
   input wire pev_alloc_valid;
   input wire [IX_W-1:0] pev_alloc_flow;
   input wire pev_alloc_static;
+  input wire pev_alloc_discard;
   output wire pev_room;
 
   // DRAM client
@@ -301,6 +399,15 @@ module mw_flw_miss (
   reg [S_W:0] stash_next[0:H-1];
   reg [2:0] set_lines[0:H-1];
   reg [1:0] set_line[0:H-1];
+  reg [H-1:0] flush;
+  reg [H-1:0] flush_none;
+  reg [H-1:0] age;
+  reg [H-1:0] age_out;
+  reg [H-1:0] age_idle;
+  reg [H-1:0] moving;
+  reg [H-1:0] move_tried;
+  reg [H-1:0] move_ok;
+  reg move_busy;
 
   genvar g;
   generate
@@ -314,10 +421,23 @@ module mw_flw_miss (
       assign handler_done[g] = handler_replay[g] && !dir_write_out[g];
       assign handler_draining[g] = (phase[g] == PH_DRAIN);
       assign handler_inv_req[g] = (phase[g] == PH_FAIL) && slot_ready[g] && !inv_done[g];
+      // Its way's slot information still names the victim. Visits and flush handlers
+      // before their insert are on no way, and their slot register means nothing there.
+      assign handler_filling[g] = active[g] && !age[g] && !handler_replay[g] && !handler_draining[g] &&
+          (!flush[g] || (!flush_none[g] && ((phase[g] == PH_READY) || (phase[g] == PH_FILL))));
     end
   endgenerate
 
   assign handler_active = active;
+
+  reg [H-1:0] age_find;
+  integer i0;
+  always @* begin
+    for (i0 = 0; i0 < H; i0 = i0 + 1) begin
+      age_find[i0] = active[i0] && age[i0] &&
+          ((phase[i0] == PH_AGE_FIND) || (phase[i0] == PH_MOVE_FIND));
+    end
+  end
 
   mw_ffs #(
       .N    (H),
@@ -387,6 +507,9 @@ module mw_flw_miss (
   reg [H-1:0] stage_busy;
   wire fill_has_set;
   wire act_pev_hit;
+  wire pev_discard_any;
+  wire copy_busy;
+  reg copy_loading;
   wire dir_write_take;
   wire write_error;
 
@@ -401,6 +524,10 @@ module mw_flw_miss (
           PH_SET_REQ: request[i1] = rdq_room && !stage_busy[i1];
           PH_EVAL, PH_CTX_DONE, PH_STASH: request[i1] = 1'b1;
           PH_INSERT: request[i1] = !dir_write_valid && !insert_loading && !insert_next;
+          PH_AGE_NEXT, PH_MOVE_SEARCH: request[i1] = 1'b1;
+          PH_MOVE_COPY: request[i1] = !copy_busy && !copy_loading;
+          PH_AGE_WRITE:
+          request[i1] = !dir_write_valid && !insert_loading && !insert_next && !pev_discard_any;
           PH_READY: request[i1] = slot_ready[i1] && !fill_valid && !fill_loading && !fill_next;
           default: request[i1] = 1'b0;
         endcase
@@ -446,7 +573,7 @@ module mw_flw_miss (
 
   wire [4:0] act_phase = phase[act];
   assign fill_next   = act_valid && (act_phase == PH_READY);
-  assign insert_next = act_valid && (act_phase == PH_INSERT);
+  assign insert_next = act_valid && ((act_phase == PH_INSERT) || (act_phase == PH_AGE_WRITE));
   wire [BKT_W-1:0] act_bucket_a = bucket_a[act];
   wire [BKT_W-1:0] act_bucket_b = bucket_b[act];
   wire [7:0] act_candidates = candidates[act];
@@ -589,6 +716,12 @@ module mw_flw_miss (
   end
 
   always @(posedge clk) begin
+    if (key_ram_rd && flush[rsp]) begin
+      flush_key <= mem_rdat_data[CX_KEY_LSB+:KEY_W];
+    end
+  end
+
+  always @(posedge clk) begin
     if (key_ram_rd) begin
       key_check_key <= mem_rdat_data[CX_KEY_LSB+:KEY_W];
       key_check_valid_bit <= mem_rdat_data[CX_VALID_LSB];
@@ -600,7 +733,8 @@ module mw_flw_miss (
   // ---------------------------------------------------------------------------
   // Handler state updates
   wire [H-1:0] free_vec = release_valid ? ({{(H - 1) {1'b0}}, 1'b1} << release_handler) : {H{1'b0}};
-  wire fill_sent = fill_valid && fill_ready;
+  wire fill_sent = fill_valid && fill_ready && fill_last;
+  wire fill_token = fill_valid && fill_ready && !fill_flush;
   wire [H_W-1:0] fill_sent_handler = fill_handler;
 
   // A handler's staging entry is busy from a FILL with set lines until mw_rul has taken
@@ -612,7 +746,7 @@ module mw_flw_miss (
       stage_busy <= {H{1'b0}};
     end else begin
       for (i9 = 0; i9 < H; i9 = i9 + 1) begin
-        if (fill_sent && fill_sent_handler == i9[H_W-1:0] && fill_has_set) begin
+        if (fill_token && fill_sent_handler == i9[H_W-1:0] && fill_has_set) begin
           stage_busy[i9] <= 1'b1;
         end else if (stage_done_valid && stage_done_handler == i9[5:0]) begin
           stage_busy[i9] <= 1'b0;
@@ -644,14 +778,167 @@ module mw_flw_miss (
     end
   end
 
-  // Older handlers holding one of the new flow's buckets
+  // A FLUSH takes a handler in a cycle without a miss or drain allocation. It owns one
+  // bucket: the flow index over four, or bucket A of a stash entry.
+  wire [IX_W:0] flush_offset = {1'b0, flush_alloc_flow} - table_size;
+  wire flush_in_stash = ({1'b0, flush_alloc_flow} >= table_size);
+  wire flush_entry_valid;
+  wire [SET_W-1:0] flush_entry_set;
+  wire [BKT_W-1:0] flush_entry_bucket;
+  wire [BKT_W-1:0] flush_entry_bucket_b;
+  wire flush_stash_ok = flush_in_stash && (flush_offset < STASH_COUNT) && flush_entry_valid;
+  wire [BKT_W-1:0] flush_bucket = !flush_in_stash ? flush_alloc_flow[IX_W-1:2] :
+      flush_stash_ok ? flush_entry_bucket : {BKT_W{1'b0}};
+  assign flush_alloc_take = flush_alloc_req && free_any && !alloc_valid && !drain_alloc_valid;
+  wire other_alloc = alloc_valid || drain_alloc_valid || flush_alloc_take;
+  wire [BKT_W-1:0] new_bucket_a = alloc_valid ? alloc_bucket_a :
+      flush_alloc_take ? flush_bucket : visit_bucket;
+  wire [BKT_W-1:0] new_bucket_b = alloc_valid ? alloc_bucket_b :
+      flush_alloc_take ? (flush_stash_ok ? flush_entry_bucket_b : flush_bucket) : visit_bucket;
+
+  reg [H_W-1:0] flush_owner;
+  reg [SET_W-1:0] flush_set;
+  reg flush_stash;
+  reg flush_stash_found;
+  wire [4:0] flush_phase = phase[flush_owner];
+  assign flush_op_valid = active[flush_owner] && flush[flush_owner] &&
+      ((flush_phase == PH_FLUSH_FIND) || (flush_phase == PH_FLUSH_INSERT));
+  assign flush_op_insert = (flush_phase == PH_FLUSH_INSERT);
+  assign flush_op_handler = flush_owner;
+  assign flush_op_set = flush_set;
+  assign flush_retry = flush_insert_valid && !flush_insert_take;
+
+  // Aging: a visit starts only on a bucket that no handler holds or waits for. The next way
+  // to look at is the lowest one still to do (candidate bits 3:0), and the ways to clear
+  // collect in candidate bits 7:4.
   reg [H-1:0] alloc_wait;
+  assign visit_take = visit_req && free_any && !other_alloc && (alloc_wait == {H{1'b0}});
+  assign visit_done = release_valid && age[release_handler];
+
+  wire age_pick_valid;
+  wire [H_W-1:0] age_pick;
+
+  mw_ffs #(
+      .N    (H),
+      .IDX_W(H_W)
+  ) u_age_ffs (
+      .vec  (age_find & ~age_out),
+      .found(age_pick_valid),
+      .index(age_pick)
+  );
+
+  assign age_op_valid = age_pick_valid;
+  assign age_op_handler = age_pick;
+  assign age_op_slot = slot[age_pick];
+  assign age_op_flow = flow_index[age_pick];
+  assign age_op_probe = (phase[age_pick] == PH_MOVE_FIND);
+
+  wire act_has_todo;
+  wire [1:0] act_todo;
+
+  mw_ffs #(
+      .N    (4),
+      .IDX_W(2)
+  ) u_todo_ffs (
+      .vec  (act_candidates[3:0]),
+      .found(act_has_todo),
+      .index(act_todo)
+  );
+
+  wire way_read = act_valid && (act_phase == PH_AGE_NEXT) && act_has_todo;
+  wire clear_read = act_valid && (act_phase == PH_AGE_WRITE);
+
+  // Move-back: the first freed way takes the stash flow, one move at a time in the unit
+  wire act_has_freed;
+  wire [1:0] act_freed_way;
+
+  mw_ffs #(
+      .N    (4),
+      .IDX_W(2)
+  ) u_freed_ffs (
+      .vec  (act_candidates[7:4]),
+      .found(act_has_freed),
+      .index(act_freed_way)
+  );
+
+  wire move_search = act_valid && (act_phase == PH_MOVE_SEARCH) && !move_busy;
+  wire move_found_valid;
+  wire [H_W-1:0] move_found_handler;
+  wire move_found_hit;
+  wire [S_W-1:0] move_found_entry;
+  wire [FP_W-1:0] move_found_fingerprint;
+  wire [SET_W-1:0] move_found_set;
+  // Stash indices fit in a flow index, so the top bit of this sum is zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [IX_W:0] move_found_flow = table_size + {{(IX_W + 1 - S_W) {1'b0}}, move_found_entry};
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Zero extension of the set to a slot number, upper bits unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [REC_SLOT_W+SET_W+1:0] move_slot_wide = {{REC_SLOT_W{1'b0}}, move_found_set, 2'b00};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire copy_read = act_valid && (act_phase == PH_MOVE_COPY);
+  wire move_abandon = (age_result_valid && moving[age_result_handler] && age_result_cached) ||
+      (act_valid && moving[act] && (act_phase == PH_CTX_REQ) && act_pev_hit) ||
+      (act_valid && moving[act] && (act_phase == PH_CTX_DONE) && (error_seen[act] || !move_ok[act]));
+  reg [H_W-1:0] copy_handler;
+  reg [IX_W-1:0] copy_flow;
+  wire [CTX_W-1:0] copy_data;
+  wire stash_free_valid = b_dir_valid && moving[b_dir_handler] &&
+      (phase[b_dir_handler] == PH_DISPATCH);
+  // Zero extension of the handler number to a tag, upper bits unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MEM_TAG_W+H_W-1:0] copy_tag_wide = {{MEM_TAG_W{1'b0}}, copy_handler};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_loading <= 1'b0;
+      copy_handler <= {H_W{1'b0}};
+      copy_flow <= {IX_W{1'b0}};
+    end else begin
+      copy_loading <= copy_read;
+      copy_handler <= act;
+      copy_flow <= {act_bucket_a, act_freed_way};
+    end
+  end
+  reg way_loading;
+  reg [H_W-1:0] way_loading_handler;
+  reg [1:0] way_loading_way;
+  wire [LINE_W-1:0] way_line;
+  wire [SET_W-1:0] way_set = way_line[way_loading_way*DIR_WAY_W+DIR_WAY_SET_LSB+:SET_W];
+  // Zero extension of the set to a slot number, upper bits unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [REC_SLOT_W+SET_W+1:0] way_slot_wide = {{REC_SLOT_W{1'b0}}, way_set, 2'b00};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      way_loading <= 1'b0;
+      way_loading_handler <= {H_W{1'b0}};
+      way_loading_way <= 2'd0;
+    end else begin
+      way_loading <= way_read;
+      way_loading_handler <= act;
+      way_loading_way <= act_todo;
+    end
+  end
+
+  // Idle test of a flow's state beat: ticks since its last packet against the idle timeout,
+  // or the close timeout after FIN or RST. A flow with held segments is never idle.
+  wire [15:0] beat_tick = mem_rdat_data[CX_TICK_LSB-CTX_BEAT_W+:CX_TICK_W];
+  wire [CX_TCP_STATE_W-1:0] beat_state = mem_rdat_data[CX_TCP_STATE_LSB-CTX_BEAT_W+:CX_TCP_STATE_W];
+  wire beat_closed = (beat_state == TCP_FIN) || (beat_state == TCP_RST);
+  wire [15:0] beat_age = tick - beat_tick;
+  wire beat_idle = !mem_rdat_data[CX_HELD_VALID_LSB-CTX_BEAT_W] &&
+      (beat_age >= (beat_closed ? close_timeout : idle_timeout));
+
+  // Older handlers holding one of the new flow's buckets
   integer i5;
   always @* begin
     for (i5 = 0; i5 < H; i5 = i5 + 1) begin
       alloc_wait[i5] = active[i5] && !released[i5] && !release_now[i5] &&
-          ((bucket_a[i5] == alloc_bucket_a) || (bucket_b[i5] == alloc_bucket_a) ||
-           (bucket_a[i5] == alloc_bucket_b) || (bucket_b[i5] == alloc_bucket_b));
+          ((bucket_a[i5] == new_bucket_a) || (bucket_b[i5] == new_bucket_a) ||
+           (bucket_a[i5] == new_bucket_b) || (bucket_b[i5] == new_bucket_b));
     end
   end
 
@@ -673,6 +960,19 @@ module mw_flw_miss (
       overflow_seen <= {H{1'b0}};
       stash_done <= {H{1'b0}};
       stash_insert <= {H{1'b0}};
+      flush <= {H{1'b0}};
+      flush_none <= {H{1'b0}};
+      age <= {H{1'b0}};
+      age_out <= {H{1'b0}};
+      age_idle <= {H{1'b0}};
+      moving <= {H{1'b0}};
+      move_tried <= {H{1'b0}};
+      move_ok <= {H{1'b0}};
+      move_busy <= 1'b0;
+      flush_owner <= {H_W{1'b0}};
+      flush_set <= {SET_W{1'b0}};
+      flush_stash <= 1'b0;
+      flush_stash_found <= 1'b0;
       for (i6 = 0; i6 < H; i6 = i6 + 1) begin
         gen[i6] <= {GEN_W{1'b0}};
         phase[i6] <= PH_IDLE;
@@ -721,12 +1021,75 @@ module mw_flw_miss (
         stash_done[alloc_handler] <= 1'b0;
         stash_insert[alloc_handler] <= 1'b0;
         stash_next[alloc_handler] <= {(S_W + 1) {1'b0}};
+        flush[alloc_handler] <= 1'b0;
+        flush_none[alloc_handler] <= 1'b0;
+        age[alloc_handler] <= 1'b0;
+      end
+      if (visit_take) begin
+        active[free_index] <= 1'b1;
+        released[free_index] <= 1'b0;
+        phase[free_index] <= PH_WAIT;
+        wait_for[free_index] <= {H{1'b0}};
+        bucket_a[free_index] <= visit_bucket;
+        bucket_b[free_index] <= visit_bucket;
+        one_line[free_index] <= 1'b1;
+        error_seen[free_index] <= 1'b0;
+        found[free_index] <= 1'b1;
+        slot_ready[free_index] <= 1'b0;
+        dir_write_out[free_index] <= 1'b0;
+        fail_full[free_index] <= 1'b0;
+        inv_done[free_index] <= 1'b0;
+        overflow_seen[free_index] <= 1'b0;
+        stash_done[free_index] <= 1'b1;
+        stash_insert[free_index] <= 1'b0;
+        flush[free_index] <= 1'b0;
+        flush_none[free_index] <= 1'b0;
+        age[free_index] <= 1'b1;
+        age_out[free_index] <= 1'b0;
+        moving[free_index] <= 1'b0;
+        move_tried[free_index] <= (MOVE_BACK == 0);
+      end
+      if (flush_alloc_take) begin
+        active[free_index] <= 1'b1;
+        released[free_index] <= 1'b0;
+        phase[free_index] <= PH_WAIT;
+        wait_for[free_index] <= alloc_wait;
+        bucket_a[free_index] <= flush_bucket;
+        bucket_b[free_index] <= flush_stash_ok ? flush_entry_bucket_b : flush_bucket;
+        one_line[free_index] <= 1'b1;
+        flow_index[free_index] <= flush_alloc_flow;
+        error_seen[free_index] <= 1'b0;
+        found[free_index] <= 1'b1;
+        slot_ready[free_index] <= 1'b0;
+        dir_write_out[free_index] <= 1'b0;
+        fail_full[free_index] <= 1'b0;
+        inv_done[free_index] <= 1'b0;
+        overflow_seen[free_index] <= 1'b0;
+        stash_done[free_index] <= 1'b1;
+        stash_insert[free_index] <= 1'b0;
+        flush[free_index] <= 1'b1;
+        flush_none[free_index] <= 1'b0;
+        age[free_index] <= 1'b0;
+        flush_owner <= free_index;
+        flush_stash <= flush_in_stash;
+        flush_stash_found <= flush_stash_ok;
+        flush_set <= flush_entry_set;
       end
 
       // Scheduled action
       if (act_valid) begin
         case (act_phase)
-          PH_WAIT: phase[act] <= PH_DIR_A;
+          PH_WAIT: begin
+            if (flush[act] && flush_stash && flush_stash_found) begin
+              phase[act] <= PH_FLUSH_FIND;
+            end else if (flush[act] && flush_stash) begin
+              flush_none[act] <= 1'b1;
+              slot_ready[act] <= 1'b1;
+              phase[act] <= PH_READY;
+            end else begin
+              phase[act] <= PH_DIR_A;
+            end
+          end
           PH_DIR_A: begin
             line_b[act] <= 1'b0;
             phase[act]  <= one_line[act] ? PH_DIR_WAIT : PH_DIR_B;
@@ -758,10 +1121,61 @@ module mw_flw_miss (
             if (!act_pev_hit) begin
               beat_one[act] <= 1'b0;
               phase[act] <= PH_CTX_WAIT;
+            end else if (age[act] && moving[act]) begin
+              moving[act] <= 1'b0;
+              phase[act]  <= PH_AGE_NEXT;
+            end else if (age[act]) begin
+              candidates[act][{1'b0, act_flow[1:0]}] <= 1'b0;
+              phase[act] <= PH_AGE_NEXT;
             end
           end
+          PH_AGE_NEXT: begin
+            if (act_has_todo) begin
+              phase[act] <= PH_AGE_LINE;
+            end else if (act_has_freed && !move_tried[act]) begin
+              phase[act] <= PH_MOVE_SEARCH;
+            end else if (act_has_freed) begin
+              phase[act] <= PH_AGE_WRITE;
+            end else begin
+              phase[act] <= PH_DISPATCH;
+            end
+          end
+          PH_MOVE_SEARCH: begin
+            move_tried[act] <= 1'b1;
+            phase[act] <= move_busy ? PH_AGE_WRITE : PH_MOVE_WAIT;
+          end
+          PH_MOVE_COPY: begin
+            dir_write_out[act] <= 1'b1;
+            phase[act] <= PH_MOVE_COPY_B;
+          end
+          PH_AGE_WRITE: begin
+            dir_write_out[act] <= 1'b1;
+            phase[act] <= PH_DISPATCH;
+          end
           PH_CTX_DONE: begin
-            if (error_seen[act]) begin
+            if (age[act] && moving[act]) begin
+              error_seen[act] <= 1'b0;
+              if (!error_seen[act] && move_ok[act]) begin
+                phase[act] <= PH_MOVE_COPY;
+              end else begin
+                moving[act] <= 1'b0;
+                phase[act]  <= PH_AGE_NEXT;
+              end
+            end else if (age[act]) begin
+              candidates[act][{1'b0, act_flow[1:0]}] <= 1'b0;
+              candidates[act][{1'b1, act_flow[1:0]}] <= !error_seen[act] && age_idle[act];
+              error_seen[act] <= 1'b0;
+              phase[act] <= PH_AGE_NEXT;
+            end else if (flush[act]) begin
+              set_line[act] <= 2'd0;
+              if (error_seen[act]) begin
+                flush_none[act] <= 1'b1;
+                slot_ready[act] <= 1'b1;
+                phase[act] <= PH_READY;
+              end else begin
+                phase[act] <= (set_lines[act] != 3'd0) ? PH_SET_REQ : PH_FLUSH_INSERT;
+              end
+            end else if (error_seen[act]) begin
               phase[act] <= PH_FAIL;
             end else if (key_ok[act]) begin
               found[act] <= 1'b1;
@@ -843,6 +1257,101 @@ module mw_flw_miss (
         key_ok[key_check_handler] <= key_match;
       end
 
+      // Flush handler: directory way, set lines, and the results of its pipeline operations
+      if (rsp_dir && flush[rsp]) begin
+        flush_set <= mem_rdat_data[flow_index[rsp][1:0]*DIR_WAY_W+DIR_WAY_SET_LSB+:SET_W];
+        if (mem_rdat_err || !mem_rdat_data[flow_index[rsp][1:0]*DIR_WAY_W+DIR_WAY_VALID_LSB]) begin
+          flush_none[rsp] <= 1'b1;
+          slot_ready[rsp] <= 1'b1;
+          phase[rsp] <= PH_READY;
+        end else begin
+          phase[rsp] <= PH_FLUSH_FIND;
+        end
+      end
+      if (rsp_set && flush[rsp] && mem_rdat_last) begin
+        if (error_seen[rsp] || mem_rdat_err) begin
+          flush_none[rsp] <= 1'b1;
+          slot_ready[rsp] <= 1'b1;
+          phase[rsp] <= PH_READY;
+        end else begin
+          phase[rsp] <= PH_FLUSH_INSERT;
+        end
+      end
+      if (flush_find_valid) begin
+        phase[flush_owner] <= flush_find_found ? PH_DISPATCH : PH_CTX_REQ;
+      end
+
+      // Aging visit: valid ways of the line, the set of the next way, and the results
+      if (rsp_dir && age[rsp]) begin
+        for (i6 = 0; i6 < 4; i6 = i6 + 1) begin
+          candidates[rsp][i6]   <= mem_rdat_data[i6*DIR_WAY_W+DIR_WAY_VALID_LSB];
+          candidates[rsp][4+i6] <= 1'b0;
+        end
+        phase[rsp] <= mem_rdat_err ? PH_DISPATCH : PH_AGE_NEXT;
+      end
+      if (rsp_ctx && rsp_beat_one && age[rsp]) begin
+        age_idle[rsp] <= beat_idle;
+        move_ok[rsp] <= !mem_rdat_data[CX_HELD_VALID_LSB-CTX_BEAT_W] &&
+            (mem_rdat_data[CX_SET_CNT_LSB-CTX_BEAT_W+:CX_SET_CNT_W] == {CX_SET_CNT_W{1'b0}});
+      end
+
+      // Move-back: search result, the copy's B response and the stash entry freed with the
+      // line's B response. Every way out of a move lets the next one start.
+      if (move_search) begin
+        move_busy <= 1'b1;
+      end
+      if (move_found_valid && move_found_hit) begin
+        moving[move_found_handler] <= 1'b1;
+        flow_index[move_found_handler] <= move_found_flow[IX_W-1:0];
+        stash_next[move_found_handler] <= {1'b0, move_found_entry};
+        fingerprint[move_found_handler] <= move_found_fingerprint;
+        slot[move_found_handler] <= move_slot_wide[REC_SLOT_W-1:0];
+        phase[move_found_handler] <= PH_MOVE_FIND;
+      end
+      if (move_found_valid && !move_found_hit) begin
+        phase[move_found_handler] <= PH_AGE_NEXT;
+      end
+      if (b_dir_valid && (phase[b_dir_handler] == PH_MOVE_COPY_B)) begin
+        phase[b_dir_handler] <= PH_AGE_WRITE;
+      end
+      if (stash_free_valid) begin
+        moving[b_dir_handler] <= 1'b0;
+      end
+      if ((move_found_valid && !move_found_hit) || stash_free_valid || move_abandon) begin
+        move_busy <= 1'b0;
+      end
+      if (way_loading) begin
+        slot[way_loading_handler] <= way_slot_wide[REC_SLOT_W-1:0];
+        flow_index[way_loading_handler] <= {bucket_a[way_loading_handler], way_loading_way};
+        phase[way_loading_handler] <= PH_AGE_FIND;
+      end
+      if (age_op_take) begin
+        age_out[age_pick] <= 1'b1;
+      end
+      if (age_result_valid) begin
+        age_out[age_result_handler] <= 1'b0;
+        if (moving[age_result_handler] && age_result_cached) begin
+          moving[age_result_handler] <= 1'b0;
+          phase[age_result_handler]  <= PH_AGE_NEXT;
+        end else if (age_result_cached) begin
+          candidates[age_result_handler][{1'b0, flow_index[age_result_handler][1:0]}] <= 1'b0;
+          candidates[age_result_handler][{
+            1'b1, flow_index[age_result_handler][1:0]
+          }] <= age_result_evict;
+          phase[age_result_handler] <= PH_AGE_NEXT;
+        end else begin
+          phase[age_result_handler] <= PH_CTX_REQ;
+        end
+      end
+      if (flush_insert_valid && flush_insert_take) begin
+        slot[flush_owner] <= flush_insert_slot;
+        slot_ready[flush_owner] <= flush_insert_ready;
+        phase[flush_owner] <= PH_READY;
+      end
+      if (flush_retry) begin
+        phase[flush_owner] <= PH_DISPATCH;
+      end
+
       // Stash search result
       if (stash_found_valid) begin
         if (stash_hit) begin
@@ -867,6 +1376,9 @@ module mw_flw_miss (
         dir_write_out[drain_handler] <= 1'b0;
         fail_full[drain_handler] <= 1'b0;
         inv_done[drain_handler] <= 1'b0;
+        flush[drain_handler] <= 1'b0;
+        flush_none[drain_handler] <= 1'b0;
+        age[drain_handler] <= 1'b0;
       end
       if (drain_hold_valid) begin
         phase[drain_handler] <= PH_DRAIN;
@@ -935,6 +1447,10 @@ module mw_flw_miss (
       .read_flow   (flow_index[act]),
       .read_epoch  (epoch[act]),
       .read_found  (found[act]),
+      .read_flush  (flush[act]),
+      .read_none   (flush_none[act]),
+      .copy_read   (copy_read),
+      .copy_data   (copy_data),
       .key_data    (key_ram_data),
       .tick        (tick),
       .fill_loading(fill_loading),
@@ -947,7 +1463,11 @@ module mw_flw_miss (
       .fill_epoch  (fill_epoch),
       .fill_tick   (fill_tick),
       .fill_new    (fill_new),
-      .fill_has_set(fill_has_set)
+      .fill_has_set(fill_has_set),
+      .fill_closed (fill_closed),
+      .fill_flush  (fill_flush),
+      .fill_none   (fill_none),
+      .fill_last   (fill_last)
   );
 
   // Directory lines, stash and directory writes
@@ -960,40 +1480,64 @@ module mw_flw_miss (
       .HANDLERS     (HANDLERS),
       .STASH_ENTRIES(STASH_ENTRIES)
   ) u_dir (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .search_valid      (act_valid && (act_phase == PH_STASH)),
-      .search_handler    (act),
-      .search_fingerprint(fingerprint[act]),
-      .search_from       (stash_next[act]),
-      .found_valid       (stash_found_valid),
-      .found_handler     (stash_found_handler),
-      .found_hit         (stash_hit),
-      .found_flow        (stash_hit_flow),
-      .found_after       (stash_hit_after),
-      .stash_free_any    (stash_free_any),
-      .stash_free_flow   (stash_free_flow),
-      .table_size        (table_size),
-      .line_valid        (rsp_dir),
-      .line_handler      (rsp),
-      .line_second       (line_b[rsp]),
-      .line_data         (mem_rdat_data[LINE_W-1:0]),
-      .insert_read       (insert_read),
-      .insert_handler    (act),
-      .insert_to_stash   (stash_insert[act]),
-      .insert_second     (act_insert_b),
-      .insert_bucket_a   (act_bucket_a),
-      .insert_flow       (act_insert_flow),
-      .insert_fingerprint(fingerprint[act]),
-      .insert_set        (slot[act][2+:SET_W]),
-      .insert_loading    (insert_loading),
-      .dir_write_valid   (dir_write_valid),
-      .dir_write_addr    (dir_write_addr),
-      .dir_write_tag     (dir_write_tag),
-      .dir_write_line    (dir_write_line),
-      .dir_write_take    (dir_write_take),
-      .dir_base          (dir_base),
-      .buckets_log2      (buckets_log2)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .search_valid          (act_valid && (act_phase == PH_STASH)),
+      .search_handler        (act),
+      .search_fingerprint    (fingerprint[act]),
+      .search_from           (stash_next[act]),
+      .found_valid           (stash_found_valid),
+      .found_handler         (stash_found_handler),
+      .found_hit             (stash_hit),
+      .found_flow            (stash_hit_flow),
+      .found_after           (stash_hit_after),
+      .stash_free_any        (stash_free_any),
+      .stash_free_flow       (stash_free_flow),
+      .table_size            (table_size),
+      .entry_index           (flush_offset[S_W-1:0]),
+      .entry_valid           (flush_entry_valid),
+      .entry_set             (flush_entry_set),
+      .entry_bucket          (flush_entry_bucket),
+      .entry_bucket_b        (flush_entry_bucket_b),
+      .move_search_valid     (move_search),
+      .move_search_handler   (act),
+      .move_search_bucket    (act_bucket_a),
+      .move_found_valid      (move_found_valid),
+      .move_found_handler    (move_found_handler),
+      .move_found_hit        (move_found_hit),
+      .move_found_entry      (move_found_entry),
+      .move_found_fingerprint(move_found_fingerprint),
+      .move_found_set        (move_found_set),
+      .stash_free_valid      (stash_free_valid),
+      .stash_free_entry      (stash_next[b_dir_handler][S_W-1:0]),
+      .line_valid            (rsp_dir),
+      .line_handler          (rsp),
+      .line_second           (line_b[rsp]),
+      .line_data             (mem_rdat_data[LINE_W-1:0]),
+      .insert_read           (insert_read),
+      .insert_handler        (act),
+      .insert_to_stash       (stash_insert[act]),
+      .insert_second         (act_insert_b),
+      .insert_bucket_a       (act_bucket_a),
+      .insert_bucket_b       (act_bucket_b),
+      .insert_flow           (act_insert_flow),
+      .insert_fingerprint    (fingerprint[act]),
+      .insert_set            (slot[act][2+:SET_W]),
+      .insert_loading        (insert_loading),
+      .clear_read            (clear_read),
+      .clear_ways            (act_candidates[7:4]),
+      .clear_move            (moving[act]),
+      .clear_move_way        (act_freed_way),
+      .way_read              (way_read),
+      .way_handler           (act),
+      .way_data              (way_line),
+      .dir_write_valid       (dir_write_valid),
+      .dir_write_addr        (dir_write_addr),
+      .dir_write_tag         (dir_write_tag),
+      .dir_write_line        (dir_write_line),
+      .dir_write_take        (dir_write_take),
+      .dir_base              (dir_base),
+      .buckets_log2          (buckets_log2)
   );
 
   mw_flw_write #(
@@ -1001,45 +1545,52 @@ module mw_flw_miss (
       .PENDING_EVICTS(PENDING_EVICTS),
       .STASH_ENTRIES (STASH_ENTRIES)
   ) u_write (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .dir_write_valid (dir_write_valid),
-      .dir_write_addr  (dir_write_addr),
-      .dir_write_tag   (dir_write_tag),
-      .dir_write_line  (dir_write_line),
-      .dir_write_take  (dir_write_take),
-      .dir_done_valid  (b_dir_valid),
-      .dir_done_handler(b_dir_handler),
-      .lookup_flow     (act_flow),
-      .lookup_hit      (act_pev_hit),
-      .pev_alloc_valid (pev_alloc_valid),
-      .pev_alloc_flow  (pev_alloc_flow),
-      .pev_alloc_static(pev_alloc_static),
-      .pev_room        (pev_room),
-      .ev_valid        (ev_valid),
-      .ev_ready        (ev_ready),
-      .ev_flow         (ev_flow),
-      .ev_ctx          (ev_ctx),
-      .ev_static_dirty (ev_static_dirty),
-      .mem_wr_valid    (mem_wr_valid),
-      .mem_wr_ready    (mem_wr_ready),
-      .mem_wr_addr     (mem_wr_addr),
-      .mem_wr_len      (mem_wr_len),
-      .mem_wr_tag      (mem_wr_tag),
-      .mem_wdat_valid  (mem_wdat_valid),
-      .mem_wdat_ready  (mem_wdat_ready),
-      .mem_wdat_data   (mem_wdat_data),
-      .mem_wdat_last   (mem_wdat_last),
-      .mem_b_valid     (mem_b_valid),
-      .mem_b_tag       (mem_b_tag),
-      .mem_b_err       (mem_b_err),
-      .dir_base        (dir_base),
-      .ctx_base        (ctx_base),
-      .stash_base      (stash_base),
-      .buckets_log2    (buckets_log2),
-      .flow_start      (flow_start),
-      .sweep_done      (sweep_done),
-      .write_error     (write_error)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .dir_write_valid  (dir_write_valid),
+      .dir_write_addr   (dir_write_addr),
+      .dir_write_tag    (dir_write_tag),
+      .dir_write_line   (dir_write_line),
+      .dir_write_take   (dir_write_take),
+      .dir_done_valid   (b_dir_valid),
+      .dir_done_handler (b_dir_handler),
+      .copy_load        (copy_loading),
+      .copy_addr        (ctx_base + {{(DRAM_ADDR_W - IX_W - 7) {1'b0}}, copy_flow, 7'd0}),
+      .copy_tag         (copy_tag_wide[MEM_TAG_W-1:0]),
+      .copy_data        (copy_data),
+      .copy_busy        (copy_busy),
+      .lookup_flow      (act_flow),
+      .lookup_hit       (act_pev_hit),
+      .pev_alloc_valid  (pev_alloc_valid),
+      .pev_alloc_flow   (pev_alloc_flow),
+      .pev_alloc_static (pev_alloc_static),
+      .pev_alloc_discard(pev_alloc_discard),
+      .pev_room         (pev_room),
+      .pev_discard_any  (pev_discard_any),
+      .ev_valid         (ev_valid),
+      .ev_ready         (ev_ready),
+      .ev_flow          (ev_flow),
+      .ev_ctx           (ev_ctx),
+      .ev_static_dirty  (ev_static_dirty),
+      .mem_wr_valid     (mem_wr_valid),
+      .mem_wr_ready     (mem_wr_ready),
+      .mem_wr_addr      (mem_wr_addr),
+      .mem_wr_len       (mem_wr_len),
+      .mem_wr_tag       (mem_wr_tag),
+      .mem_wdat_valid   (mem_wdat_valid),
+      .mem_wdat_ready   (mem_wdat_ready),
+      .mem_wdat_data    (mem_wdat_data),
+      .mem_wdat_last    (mem_wdat_last),
+      .mem_b_valid      (mem_b_valid),
+      .mem_b_tag        (mem_b_tag),
+      .mem_b_err        (mem_b_err),
+      .dir_base         (dir_base),
+      .ctx_base         (ctx_base),
+      .stash_base       (stash_base),
+      .buckets_log2     (buckets_log2),
+      .flow_start       (flow_start),
+      .sweep_done       (sweep_done),
+      .write_error      (write_error)
   );
 
   // ---------------------------------------------------------------------------

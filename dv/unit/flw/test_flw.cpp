@@ -14,6 +14,7 @@
 #include <string>
 #include <vector>
 
+#include "../../common/bits.h"
 #include "../../model/ref/mw_ref_crc.h"
 #include "Vmw_flw.h"
 #include "verilated.h"
@@ -53,31 +54,16 @@ constexpr uint64_t kStashBase = 0x800000;
 
 using Words = std::vector<uint32_t>;
 
-uint64_t getb(const uint32_t* w, int lsb, int width) {
-  uint64_t v = 0;
-  for (int i = 0; i < width; i++) {
-    int b = lsb + i;
-    if ((w[b >> 5] >> (b & 31)) & 1u) v |= (uint64_t)1 << i;
-  }
-  return v;
-}
-
-void setb(uint32_t* w, int lsb, int width, uint64_t v) {
-  for (int i = 0; i < width; i++) {
-    int b = lsb + i;
-    uint32_t m = 1u << (b & 31);
-    if ((v >> i) & 1u) w[b >> 5] |= m;
-    else w[b >> 5] &= ~m;
-  }
-}
+using mw_bits::get;
+using mw_bits::put;
 
 void copy_bits(uint32_t* dst, int dlsb, const uint32_t* src, int slsb, int width) {
-  for (int i = 0; i < width; i++) setb(dst, dlsb + i, 1, getb(src, slsb + i, 1));
+  for (int i = 0; i < width; i++) put(dst, dlsb + i, 1, get(src, slsb + i, 1));
 }
 
 bool same_bits(const uint32_t* a, int alsb, const uint32_t* b, int blsb, int width) {
   for (int i = 0; i < width; i++)
-    if (getb(a, alsb + i, 1) != getb(b, blsb + i, 1)) return false;
+    if (get(a, alsb + i, 1) != get(b, blsb + i, 1)) return false;
   return true;
 }
 
@@ -102,6 +88,7 @@ struct Flow {
   int set_count = 0;
   int rgroup = 0;  // a static field of another unit, changed only with ev_static_dirty
   uint32_t next_in = 0, next_out = 0;
+  uint64_t active_tick = 0;  // tick of its last good END or FILL
 };
 
 // Independent bucket table: two candidate buckets, insert into the emptier, first free way,
@@ -180,6 +167,7 @@ struct WriteReq {
   std::vector<std::array<uint32_t, 16>> data;
   uint64_t done_at = 0;
   bool performed = false;
+  std::vector<int> moved_back;  // stash flows whose entry is free at this write's B
 };
 
 struct EvEntry {
@@ -219,6 +207,7 @@ struct Config {
   bool fill_park = false;      // every park credit must be in use at some point
   int drains = 0;              // percent of good ENDs with a slot that start a drain
   int flushes = 0;             // mean cycles between FLUSH requests, 0 for none
+  int aging = 0;               // buckets visited per tick, 0 for no aging
 };
 
 class Bench {
@@ -300,6 +289,15 @@ class Bench {
   int flush_answered = 0;
   void pick_flush();
 
+  // Aging: ways cleared in the DRAM directory leave the bucket table, and each must belong to
+  // a flow that has been idle for the idle timeout
+  static constexpr int kIdleTicks = 8;
+  int aged = 0, moved = 0;
+  uint64_t stash_full_until = 0;  // last cycle the stash was full
+  uint64_t tick_now() const { return now >> 6; }
+  void sync_bucket(int b, WriteReq& w);
+  void age_way(int b, int w);
+
   uint64_t last_progress = 0;
   int stash_found = 0;
   int wb_both = 0, wb_volatile = 0;
@@ -326,7 +324,7 @@ class Bench {
     std::string s;
     for (int i = 0; i < kKeyW; i += 32) {
       char buf[12];
-      std::snprintf(buf, sizeof buf, "%08x", (unsigned)getb(w, lsb + i, std::min(32, kKeyW - i)));
+      std::snprintf(buf, sizeof buf, "%08x", (unsigned)get(w, lsb + i, std::min(32, kKeyW - i)));
       s += buf;
     }
     return s;
@@ -392,7 +390,8 @@ void Bench::make_flows() {
     f.set = h.set;
     f.bucket_a = (int)h.bucket_a;
     f.bucket_b = (int)h.bucket_b;
-    f.set_count = (int)(mix(i + 77) % 33);
+    // With aging, half the flows have no matched-set lines, so that stash flows can move back
+    f.set_count = (cfg.aging > 0 && (i % 2) == 0) ? 0 : (int)(mix(i + 77) % 33);
     flow_by_key[key_str(f.key.data(), 0)] = i;
     flows.push_back(f);
   }
@@ -406,19 +405,69 @@ void Bench::check_directory() {
     auto& l = line(kDirBase + 64 * (uint64_t)b);
     for (int w = 0; w < 4; w++) {
       int id = ref.way[b][w];
-      bool valid = getb(l.data(), w * 44, 1);
+      bool valid = get(l.data(), w * 44, 1);
       if (id < 0) {
         if (valid) fail("directory way valid without a flow", b * 4 + w);
         continue;
       }
-      if (!valid || getb(l.data(), w * 44 + 1, 32) != flows[id].fingerprint ||
-          getb(l.data(), w * 44 + 33, 11) != flows[id].set)
+      if (!valid || get(l.data(), w * 44 + 1, 32) != flows[id].fingerprint ||
+          get(l.data(), w * 44 + 33, 11) != flows[id].set)
         fail("directory way content", b * 4 + w, id);
     }
   }
   for (int id : ref.stash)
-    if (!getb(line(kDirBase + 64 * (uint64_t)flows[id].bucket_a).data(), 176, 1))
+    if (!get(line(kDirBase + 64 * (uint64_t)flows[id].bucket_a).data(), 176, 1))
       fail("stashed flow without an overflow mark", id);
+}
+
+void Bench::sync_bucket(int b, WriteReq& req) {
+  auto& l = line(kDirBase + 64 * (uint64_t)b);
+  for (int w = 0; w < 4; w++) {
+    int id = ref.way[b][w];
+    // A way whose fingerprint changed lost its flow and took another, a stash flow moved back
+    if (id >= 0 && getb(l.data(), w * 44, 1) &&
+        getb(l.data(), w * 44 + 1, 32) != flows[id].fingerprint) {
+      age_way(b, w);
+      id = -1;
+    }
+    // A way that turns valid with the fingerprint of a stash flow of this bucket is that flow
+    // moved back, at its new flow index
+    if (id < 0 && getb(l.data(), w * 44, 1)) {
+      for (size_t k = 0; k < ref.stash.size(); k++) {
+        Flow& f = flows[ref.stash[k]];
+        if ((f.bucket_a != b && f.bucket_b != b) || getb(l.data(), w * 44 + 1, 32) != f.fingerprint)
+          continue;
+        for (auto& sl : slots)
+          if (sl.valid && sl.flow == ref.stash[k]) fail("stash flow moved back while cached", ref.stash[k]);
+        ref.way[b][w] = ref.stash[k];
+        if (std::getenv("FLW_DEBUG"))
+          std::printf("    %lu moved back flow %d from %d to %d\n", (unsigned long)now, ref.stash[k], f.index,
+                      b * 4 + w);
+        f.index = b * 4 + w;
+        req.moved_back.push_back(ref.stash[k]);
+        moved++;
+        break;
+      }
+      continue;
+    }
+    if (id < 0 || getb(l.data(), w * 44, 1)) continue;
+    age_way(b, w);
+  }
+}
+
+void Bench::age_way(int b, int w) {
+  int id = ref.way[b][w];
+  Flow& f = flows[id];
+  if (tick_now() < f.active_tick + kIdleTicks - 1)
+    fail("flow aged before its idle timeout", id, (long)(tick_now() - f.active_tick));
+  for (size_t k = 0; k < slots.size(); k++)
+    if (slots[k].valid && slots[k].flow == id)
+      fail("aged flow still cached", id, (long)(b * 4 + w) * 100 + (long)k);
+  if (std::getenv("FLW_DEBUG")) std::printf("    %lu aged flow %d at %d\n", (unsigned long)now, id, b * 4 + w);
+  ref.way[b][w] = -1;
+  f.in_table = false;
+  f.index = -1;
+  aged++;
 }
 
 // Five flows in each of two cache sets, so each set evicts one, and burst flows spread over
@@ -527,15 +576,15 @@ void Bench::new_packet(Packet& p, int forced_flow) {
   p.epoch = epoch_now;
   p.good = cfg.single_flow || !rnd(6);
   int h = next_handle++ & 0xfff;
-  setb(p.start.data(), kHandleLsb, 12, h);
-  setb(p.start.data(), kEpochLsb, 8, p.epoch);
-  setb(p.end.data(), kHandleLsb, 12, h);
-  setb(p.end.data(), kEnStatusLsb, 3, p.good ? 0 : 1);
+  put(p.start.data(), kHandleLsb, 12, h);
+  put(p.start.data(), kEpochLsb, 8, p.epoch);
+  put(p.end.data(), kHandleLsb, 12, h);
+  put(p.end.data(), kEnStatusLsb, 3, p.good ? 0 : 1);
   if (nonflow) {
     p.flow = -1;
-    setb(p.start.data(), kPstatLsb, 3, 1);
-    setb(p.start.data(), kFlowPktLsb, 1, 0);
-    setb(p.start.data(), kKeyLsb, 32, rng());
+    put(p.start.data(), kPstatLsb, 3, 1);
+    put(p.start.data(), kFlowPktLsb, 1, 0);
+    put(p.start.data(), kKeyLsb, 32, rng());
   } else {
     int id;
     if (forced_flow >= 0) id = forced_flow;
@@ -545,11 +594,11 @@ void Bench::new_packet(Packet& p, int forced_flow) {
     Flow& f = flows[id];
     p.flow = id;
     p.seq = f.next_in++;
-    setb(p.start.data(), kPstatLsb, 3, 0);
-    setb(p.start.data(), kFlowPktLsb, 1, 1);
+    put(p.start.data(), kPstatLsb, 3, 0);
+    put(p.start.data(), kFlowPktLsb, 1, 1);
     copy_bits(p.start.data(), kKeyLsb, f.key.data(), 0, kKeyW);
-    setb(p.start.data(), kHash1Lsb, 32, f.hash1);
-    setb(p.start.data(), kHash2Lsb, 32, f.hash2);
+    put(p.start.data(), kHash1Lsb, 32, f.hash1);
+    put(p.start.data(), kHash2Lsb, 32, f.hash2);
   }
   drv_handle = h;
   inflight[h] = p;
@@ -739,6 +788,8 @@ void Bench::dram_step() {
     if (w.got == w.beats && !w.performed && w.done_at <= now) {
       for (int b = 0; b < w.beats; b++) line(w.addr + 64 * b) = w.data[b];
       w.performed = true;
+      if (cfg.aging > 0 && w.addr >= kDirBase && w.addr < kDirBase + 64 * (uint64_t)ref.buckets)
+        sync_bucket((int)((w.addr - kDirBase) / 64), w);
       w.done_at = now + 1 + rng() % 30 + cfg.b_delay;
       if (fetch_index(w.addr) >= 0) w.done_at += cfg.wb_b_delay;
     }
@@ -753,6 +804,15 @@ void Bench::dram_step() {
     if (w.performed && w.done_at <= now && !rnd(30)) {
       top->mem_b_valid = 1;
       top->mem_b_tag = w.tag;
+      // the stash entry of a flow moved back is free from the B response of its line
+      for (int id : w.moved_back)
+        for (size_t k = 0; k < ref.stash.size(); k++)
+          if (ref.stash[k] == id) {
+            if (ref.stash.size() == (size_t)kStash) stash_full_until = now;
+            ref.stash.erase(ref.stash.begin() + (long)k);
+            ref.stash_entry.erase(ref.stash_entry.begin() + (long)k);
+            break;
+          }
       writes.erase(writes.begin() + i);
       break;
     }
@@ -882,8 +942,8 @@ void Bench::on_record() {
   for (int i = 0; i < 32; i++) d[i] = top->dn_data[i];
   if (std::getenv("FLW_DEBUG"))
     std::printf("    %lu rec %d slot %d flow %d tag %d handle %d stat %d\n", (unsigned long)now,
-                type, slot, findex, (int)top->dn_tag, (int)getb(d.data(), 0, 12),
-                (int)getb(d.data(), kFlwStatLsb, 3));
+                type, slot, findex, (int)top->dn_tag, (int)get(d.data(), 0, 12),
+                (int)get(d.data(), kFlwStatLsb, 3));
 
   if (type == kFill || type == kEvict || type == kFlush) {
     if (dn_open) fail("token inside a packet", type);
@@ -904,12 +964,12 @@ void Bench::on_record() {
     flush_answered++;
     flush_next_at = now + 1 + rng() % (2 * cfg.flushes);
     if (findex != flush_index) fail("FLUSH record for another flow", findex, flush_index);
-    if ((int)getb(d.data(), 0, 2) != kFlushHoldTimeout) fail("FLUSH kind", findex);
+    if ((int)get(d.data(), 0, 2) != kFlushHoldTimeout) fail("FLUSH kind", findex);
     int id = -1;
     for (size_t k = 0; k < flows.size(); k++)
       if (flows[k].in_table && flows[k].index == flush_index) id = (int)k;
     if (id < 0) {
-      if (slot != 0 || (int)getb(d.data(), kFlwStatLsb, 3) != kFlwNone)
+      if (slot != 0 || (int)get(d.data(), kFlwStatLsb, 3) != kFlwNone)
         fail("FLUSH of a flow outside the table", slot, flush_index);
     } else if (!slots[slot].valid || slots[slot].flow != id) {
       fail("FLUSH slot does not hold the flow", slot, id);
@@ -930,17 +990,17 @@ void Bench::on_record() {
     Flow& f = flows[id];
     for (auto& o : slots)
       if (o.valid && o.flow == id) fail("flow cached twice", id);
-    if (!getb(d.data(), kCxValid, 1)) fail("FILL context not valid", id);
+    if (!get(d.data(), kCxValid, 1)) fail("FILL context not valid", id);
     if (f.in_table) {
       filled++;
       if (f.index >= (4 << cfg.buckets_log2)) stash_found++;
       if (findex != f.index) fail("FILL of a known flow at another index", findex, f.index);
-      if (getb(d.data(), kCxCount, 32) != f.count)
-        fail("FILL carries a stale context", (long)getb(d.data(), kCxCount, 32), f.count);
-      if ((int)getb(d.data(), kCxEpoch, 8) != f.epoch) fail("FILL epoch", id);
-      if ((int)getb(d.data(), kCxRgroup, 4) != f.rgroup)
-        fail("FILL static field lost", (long)getb(d.data(), kCxRgroup, 4), f.rgroup);
-      int set_count = (int)getb(d.data(), kCxSetCnt, 6);
+      if (get(d.data(), kCxCount, 32) != f.count)
+        fail("FILL carries a stale context", (long)get(d.data(), kCxCount, 32), f.count);
+      if ((int)get(d.data(), kCxEpoch, 8) != f.epoch) fail("FILL epoch", id);
+      if ((int)get(d.data(), kCxRgroup, 4) != f.rgroup)
+        fail("FILL static field lost", (long)get(d.data(), kCxRgroup, 4), f.rgroup);
+      int set_count = (int)get(d.data(), kCxSetCnt, 6);
       int lines = set_count >= 32 ? 4 : (set_count + 7) / 8;
       int tag = top->dn_tag;
       auto& got = stg[tag];
@@ -974,8 +1034,8 @@ void Bench::on_record() {
         if (kv.second.flow == id && kv.second.seq == f.next_out) ep = kv.second.epoch;
       if (ep < 0) fail("new flow without a waiting packet", id);
       f.epoch = ep;
-      if ((int)getb(d.data(), kCxEpoch, 8) != ep) fail("new flow epoch", id);
-      if (getb(d.data(), kCxCount, 32) != 0) fail("new flow context not clear", id);
+      if ((int)get(d.data(), kCxEpoch, 8) != ep) fail("new flow epoch", id);
+      if (get(d.data(), kCxCount, 32) != 0) fail("new flow context not clear", id);
       s.first_new = true;
       stg[top->dn_tag].clear();
     }
@@ -985,6 +1045,7 @@ void Bench::on_record() {
     s.index = f.index;
     s.first = true;
     s.ctx = d;
+    f.active_tick = tick_now();
     return;
   }
 
@@ -1001,7 +1062,7 @@ void Bench::on_record() {
     if (cfg.insert_burst) evicted_flows.push_back(s.flow);
     if (findex != s.index) fail("EVICT flow index", findex, s.index);
     if (!same_bits(d.data(), 0, f.key.data(), 0, kKeyW)) fail("EVICT key", slot);
-    if ((int)getb(d.data(), kCxEpoch, 8) != f.epoch) fail("EVICT epoch", s.flow);
+    if ((int)get(d.data(), kCxEpoch, 8) != f.epoch) fail("EVICT epoch", s.flow);
     EvEntry e;
     e.ready_at = now + 8 + rng() % 40;
     e.flow_index = findex;
@@ -1009,11 +1070,11 @@ void Bench::on_record() {
     e.ctx = s.ctx;
     copy_bits(e.ctx.data(), 0, d.data(), 0, 298 + 8);
     copy_bits(e.ctx.data(), 512, d.data(), 512, 16);
-    setb(e.ctx.data(), kCxSetCnt, 6, f.set_count);
+    put(e.ctx.data(), kCxSetCnt, 6, f.set_count);
     e.static_dirty = rnd(30);
     if (e.static_dirty) {
       f.rgroup = (int)(rng() & 15);
-      setb(e.ctx.data(), kCxRgroup, 4, f.rgroup);
+      put(e.ctx.data(), kCxRgroup, 4, f.rgroup);
     }
     evq.push_back(e);
     s.valid = false;
@@ -1023,7 +1084,7 @@ void Bench::on_record() {
   if (type == kStart) {
     if (dn_open) fail("START inside a packet");
     dn_open = true;
-    int h = (int)getb(d.data(), kHandleLsb, 12);
+    int h = (int)get(d.data(), kHandleLsb, 12);
     auto it = inflight.find(h);
     if (it == inflight.end()) {
       fail("START of an unknown or repeated packet", h);
@@ -1041,9 +1102,9 @@ void Bench::on_record() {
         break;
       }
     }
-    int st = (int)getb(d.data(), kFlwStatLsb, 3);
-    bool nf = getb(d.data(), kNewFlowLsb, 1);
-    bool chg = getb(d.data(), kEpochChgLsb, 1);
+    int st = (int)get(d.data(), kFlwStatLsb, 3);
+    bool nf = get(d.data(), kNewFlowLsb, 1);
+    bool chg = get(d.data(), kEpochChgLsb, 1);
     cur_handle = h;
     cur_status = st;
     cur_slot = slot;
@@ -1072,7 +1133,10 @@ void Bench::on_record() {
     } else if (st == kFlwFull) {
       fulls++;
       if (f.in_table) fail("table-full outcome for a flow in the table", p.flow);
-      if (!ref.full(f)) fail("table-full outcome with a free way", p.flow);
+      // a stash entry freed by a move-back after the handler's decision is no free way for it
+      bool stash_was_full = ref.stash.size() == (size_t)kStash || stash_full_until >= p.taken_at;
+      if (ref.used(f.bucket_a) < 4 || ref.used(f.bucket_b) < 4 || !stash_was_full)
+        fail("table-full outcome with a free way", p.flow);
     } else if (st == kFlwDramErr) {
       dram_errs++;
       if (cfg.read_errors == 0) fail("DRAM error outcome without an error", p.flow);
@@ -1085,7 +1149,7 @@ void Bench::on_record() {
   if (type == kEnd) {
     if (!dn_open) fail("END outside a packet");
     dn_open = false;
-    int h = (int)getb(d.data(), kHandleLsb, 12);
+    int h = (int)get(d.data(), kHandleLsb, 12);
     if (h != cur_handle) {
       fail("END of another packet", h, cur_handle);
       return;
@@ -1109,9 +1173,10 @@ void Bench::on_record() {
     if (has_slot && p.good) {
       Flow& f = flows[p.flow];
       Slot& s = slots[slot];
-      setb(s.ctx.data(), kCxCount, 32, getb(s.ctx.data(), kCxCount, 32) + 1);
+      put(s.ctx.data(), kCxCount, 32, get(s.ctx.data(), kCxCount, 32) + 1);
       f.count++;
       f.epoch = p.epoch;
+      f.active_tick = tick_now();
     }
     inflight.erase(h);
     delivered++;
@@ -1141,9 +1206,9 @@ int Bench::run() {
   top->stash_base = kStashBase;
   top->buckets_log2 = cfg.buckets_log2;
   top->tick = 0;
-  top->idle_timeout = 1000;
+  top->idle_timeout = cfg.aging > 0 ? kIdleTicks : 1000;
   top->close_timeout = 100;
-  top->aging_rate = 0;
+  top->aging_rate = cfg.aging;
   top->drain_valid = 0;
   top->drain_kind = 0;
   top->drain_slot = 0;
@@ -1252,6 +1317,11 @@ int Bench::run() {
     if (drains_started == 0 || drain_held == 0) fail("no packet held by a drain", drains_started);
   }
   if (cfg.flows > kSlots && evicts == 0) fail("no eviction exercised");
+  if (cfg.aging > 0) {
+    std::printf("  [%s] flows aged %d, stash flows moved back %d\n", cfg.name.c_str(), aged, moved);
+    if (aged == 0) fail("no flow aged");
+    if (cfg.name == "aging-reset" && moved == 0) fail("no stash flow moved back");
+  }
   if (cfg.flushes > 0) {
     std::printf("  [%s] FLUSH requests cached %d, not cached %d, bucket of a miss %d, after reset "
                 "%d; answered %d\n",
@@ -1325,6 +1395,12 @@ int main(int argc, char** argv) {
        4000, true, true},
   };
 #endif
+  // Aging of flows idle for 8 ticks of 64 cycles, two buckets a tick, with a reset in
+  // mid-traffic in the second run
+  runs.push_back({"aging", 31, 3, 40, 3000, 20, 0, 0, false, false, 15, 60, 0, 0, false, false,
+                  false, 0, 0, 2});
+  runs.push_back({"aging-reset", 32, 4, 60, 3000, 20, 0, 9000, false, false, 15, 60, 0, 0, false,
+                  false, false, 0, 0, 4});
   // FLUSH runs, kept apart in test-flw-flush
   if (std::getenv("FLW_FLUSH")) {
     runs = {

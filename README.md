@@ -35,7 +35,10 @@ unless the line says otherwise.
   matching header IDs and header-only actions (mw_hcl).
 - A context cache of 8,192 slots with 64 miss handlers, a park buffer with a shared wait list,
   admission by park credit alone, a two-choice DRAM flow table with a stash, eviction and
-  write-back, and the directory sweep after start (mw_flw).
+  write-back, the directory sweep after start, aging of idle and closed flows at a programmed
+  rate with move-back of stash flows into freed ways, and the FLUSH lookup by flow index that answers mw_tro's hold-timeout requests (mw_flw).
+  At the top no hold timeout is requested yet, because held segments are off there, so the
+  FLUSH lookup is exercised by `make test-flw-flush` only.
 - TCP sequence tracking with trimming of retransmissions and fail modes for gaps (mw_tro).
   Held segments, their moves to DRAM, drains with a deferred queue, re-injection and the hold
   timeout are built in mw_tro, and draining flows and the in-flight victim guard in mw_flw.
@@ -52,13 +55,12 @@ unless the line says otherwise.
   (mw_vdt), the alert ring with interrupt moderation (mw_hif), registers, table writes, the
   epoch swap with its drain status and interrupt, and 64-bit event counters read atomically
   (mw_csr), the packet buffer (mw_pbf) and the DRAM port (mw_mem).
-- Mirroring of frames to a host mirror ring with its own interrupt moderation (mw_vdt,
-  mw_hif), tested at the top with pass, drop and alert verdicts, a full ring, host
-  backpressure and write errors, and resets in mid-copy (`make test-top-mirror`,
-  `test-top-mirror-full`, `-host`, `-irq` and `-reset`). Copies are made one at a time.
+- Mirroring of frames to the host mirror ring with its own interrupt moderation (mw_vdt,
+  mw_hif), tested at the top by `make test-top-mirror` and the other `test-top-mirror-*`
+  targets.
 
-Aging, stash move-back and the FLUSH lookup by flow index are not built. `doc/known_issues.rst`
-lists these and every failing test.
+Stash flows move back into ways that aging frees, but relocation is not built, so the churn
+target is missed. `doc/known_issues.rst` lists this and every failing test.
 
 ## Measured results
 
@@ -73,6 +75,9 @@ each make target prints them as `RESULT <name> <value> <unit>`.
 | Verdict latency, in order, context hit, MAC at line rate | 256 cycles | 93 cycles at most | `make test-top-latency` |
 | False candidates, random payload, 16,384 strings' Bloom filters loaded | 0.08 a cycle | 0.046 a cycle | `make test-top-false` |
 | Rule checks of a content shared by 135 rules on one header rule | at most 16 | 11 (1 index read, 9 group lines, 1 full check) | `make test-top-shared135` |
+| 16,384 strings and 32,768 rules loaded, 671 generated frames of 40 flows, every event, verdict, egress frame and alert against the model | no difference | 575 events and every verdict, frame and alert agree; fails on 15 strings refused by the compiler and `RUL_SET_OVF` 58 against 54 (a model fault) | `make test-top-fullset` |
+| Table load through AXI4-Lite, 18,247 entries (54,722 register writes) | none | 3.00 cycles a register write, 164,166 cycles | `make test-top-tableload` |
+| Same image on the table write bus, every RAM word compared with the AXI4-Lite load | no difference | 54,744 cycles, 5,404,128 words in 1,187 RAMs equal | `make test-top-tableload` |
 | 256-byte frames, 1M flows in DRAM, every frame a miss, DRAM 400 ns at 70% | 45.3 Mpps, no ingress backpressure | missed: 40.2 Mpps, 14,848 stall cycles in 79,676; 34 DRAM read IDs outstanding on average (peak 43); 12.0 GB/s of DRAM | `make test-top-missrate` |
 | 8,192 cached flows, every 64-byte frame completing a two-content alert rule (DR-5) | line rate, no backpressure, verdict within 256 cycles | missed: 138.4 Mpps, 10,655 stall cycles, 990 cycles at most | `make test-top-dr5` |
 | 64-byte frames each completing a content of 16 rules (DR-10) | none (limit of the specification, about a sixth of line rate) | 26.4 Mpps, 15.7 rule checks a frame | `make test-top-dr10` |
@@ -88,6 +93,16 @@ each make target prints them as `RESULT <name> <value> <unit>`.
 The miss-rate and DR-5 runs are outside `make test` because each takes several minutes. The
 miss-rate figure comes from one run on the design before pending chains, modifiers and shared
 groups were merged, with the same mw_flw. The DR-5 figure comes from one run on this design.
+
+The full-set run is outside `make test` too. Its image holds 208,029 entries, which through
+AXI4-Lite would take 1,070,085 register writes, or 3.2 million cycles at 3 cycles each. The
+full-size model simulated 1,400 to 3,800 cycles a second in three runs on the development
+machine under the load of other builds (`test-top-tableload` prints the rate), so that load
+alone would take 14 to 38 minutes. The test therefore puts the entries on mw_csr's table write bus from the
+harness, one every 3 cycles. Two runs took 2 and 5 minutes, the 624,094 cycles of the load
+114 s and 279 s of them.
+`test-top-tableload` checks that both ways leave the RAMs the same, and
+`doc/test_plan.rst` lists the tests that still write every table kind through AXI4-Lite.
 
 ## Build and test
 
@@ -154,6 +169,11 @@ small units alone took 2 to 15 minutes each and the large ones over an hour, so 
 mw_top would be far past the 40-minute budget.
 Before placement only data pins are timed, because the reset tree is not buffered yet
 (`rst_n` is a false path), and every other input and output has 500 ps of external delay.
+The timing step (`syn/timing.tcl`) first buffers and sizes the netlist with the flow's
+`repair_design`, using the platform's dont-use cells, and then reports. It has no placement
+and no wire load, so it fixes fanout, slew and capacitance as the flow would after placement
+but sees no wire delay. The figures below are therefore optimistic by the wire delay of
+each path, and a unit with little slack here can still fail after placement.
 
 The RAM wrappers build each array over 4,096 bits from the platform's fake macros when
 `MW_RAM_MACROS` is defined, as the synthesis config does: `mw_ram_1r1w` from the 1R1W
@@ -162,7 +182,9 @@ fakeregfile tiles (128x64, 64x64 or 32x46) and `mw_ram_1rw` from the one-port fa
 write address picks a row of tiles, the registered read row picks the output, and the last
 column is padded. Simulation models of these macros are in `rtl/common/macros`
 (generated by `scripts/gen_macro_models.py`), and `test-common` compares a tiled RAM of each
-kind against the plain array cycle by cycle. Other builds keep the plain arrays.
+kind against the plain array cycle by cycle. Other builds keep the plain arrays. The
+top-level test build also defines `MW_RAM_BACKDOOR`, which gives each plain array a DPI-C read
+port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds never define it.
 
 | Unit | Worst path start | Worst path end | Slack (ps) | Cells on path | Area (um2) |
 |---|---|---|---|---|---|
