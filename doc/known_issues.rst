@@ -117,8 +117,11 @@ Features not built or off at the top level
        starts, so every copy waits for the host's read latency. With four copies outstanding in
        mw_vdt, further mirror verdicts are dropped as ``VDT_MIRROR_BUSY`` (6 of 10 back-to-back
        frames with 3,000-cycle descriptor reads in ``test-top-mirror-full``). Reading posted
-       descriptors ahead of the copies would remove the wait, and is not built. The egress
-       rate with mirrored frames has not been measured.
+       descriptors ahead of the copies would remove the wait, and is not built. A tag is
+       also held until its frame has left egress, so frames queued for egress keep tags busy
+       (214 of 359 copies dropped in the mirrored egress phase of ``test-vdt``, whose ENDs
+       come faster than line rate). ``test-vdt`` measures egress at 1.000 beats a cycle with
+       every frame mirrored, and no top-level test measures it at line rate.
    * - Swaps while segments are held or flows drain
      - Not tested, because held segments and drains are off in mw_top.
    * - Shared bit helpers of the unit testbenches
@@ -145,8 +148,9 @@ Targets missed
    * - DR-5, 8,192 cached flows at line rate with a matched content each
      - Missed, ``test-top-dr5`` (above).
    * - Timing at 2.5 ns
-     - Only mw_prs, mw_csr and mw_hif meet it in ``make synth``. mw_tro fails, and the other
-       units have no figures (Weaknesses below).
+     - Only mw_prs, mw_csr and mw_hif meet it in ``make synth``. mw_tro and mw_vdt fail on an
+       unbuffered high-fanout net each, and the other units have no figures (Weaknesses
+       below).
    * - CI time of ten minutes
      - Missed after two attempts (targets one after another, then side by side): a clean-clone
        run of ``.ci/run`` took 984 s on an 8-core machine, of which ``make test`` took
@@ -294,9 +298,10 @@ Weaknesses
        8 bytes cannot move to another anchor class. The table compiler refuses 8 of the
        16,384 strings of the seed-1 generator set for this reason (``make top-compile``,
        then ``mw_compile`` on ``dv/gen/ruleset.py --seed 1 --contents 16384 --rules 32768``).
-   * - mw_flw and mw_vdt arrays outside the RAM wrappers
-     - ``stash_fp`` in mw_flw and the egress cell buffer of mw_vdt are now one register per
-       entry, as the flow requires, but neither unit has been run through ``make synth`` since.
+   * - mw_flw array outside the RAM wrappers
+     - ``stash_fp`` in mw_flw is now one register per entry, as the flow requires, but the
+       unit has not been run through ``make synth`` since. mw_vdt, whose egress cell buffer
+       was changed the same way, has been (``make synth-mw_vdt``, -670 ps, see the README).
    * - ``test-top-held-timeout``
      - Passed only because held segments are off at the top, where the immediate fail mode
        gives the same verdicts as a timeout would for its three segments per flow. The run
