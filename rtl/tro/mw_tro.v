@@ -528,9 +528,9 @@ module mw_tro (
   wire [HELD_IDX_W-1:0] tro_alloc_index;
   wire tro_alloc_fresh;
   wire tro_move_room;
-  wire tro_timeout_drop;
+  wire tro_timeout_frame;
   wire tro_can_hold = tro_hold_on && tro_window && tro_pos_found &&
-      (tro_held_valid || tro_alloc_valid) && !tro_timeout_drop;
+      (tro_held_valid || tro_alloc_valid) && !tro_timeout_frame;
 
   // ---------------------------------------------------------------------------
   // Draining slots. An END is matched by its packet's slot.
@@ -542,7 +542,7 @@ module mw_tro (
       (tro_valid_s3 && tro_fromq_s3);
   wire tro_draining;
   wire tro_dr_skip;
-  wire tro_dr_drop;
+  wire tro_dr_timeout;
   wire tro_dr_free_found;
   wire [3:0] tro_left_at;
   wire tro_drain_go;
@@ -554,8 +554,8 @@ module mw_tro (
   wire tro_defer_start = tro_hold_on && tro_start_s3 && tro_has_slot && tro_draining &&
       !tro_reinj && !tro_fromq_s3;
 
-  // Frames re-injected after a fail-closed timeout are dropped, not held again
-  assign tro_timeout_drop = tro_reinj && tro_dr_drop;
+  // Frames re-injected by a hold timeout take the fail mode, not another hold
+  assign tro_timeout_frame = tro_reinj && tro_dr_timeout;
 
   // ---------------------------------------------------------------------------
   // Decision
@@ -647,7 +647,7 @@ module mw_tro (
         tro_commit = 1'b0;
         tro_events[EV_OOO] = 1'b1;
         tro_events[EV_FAIL_CLOSED] = 1'b1;
-        tro_hold_events[HEV_OVERFLOW] = tro_hold_on && !tro_timeout_drop;
+        tro_hold_events[HEV_OVERFLOW] = tro_hold_on && !tro_timeout_frame;
       end else begin
         // Gap, fail open: skip to the segment and release what is held
         tro_act = TRO_SCAN;
@@ -658,7 +658,7 @@ module mw_tro (
         tro_drain_all = tro_held_valid;
         tro_events[EV_OOO] = 1'b1;
         tro_events[EV_FAIL_OPEN] = 1'b1;
-        tro_hold_events[HEV_OVERFLOW] = tro_hold_on && !tro_timeout_drop;
+        tro_hold_events[HEV_OVERFLOW] = tro_hold_on && !tro_timeout_frame;
       end
     end
   end
@@ -785,8 +785,9 @@ module mw_tro (
   // ---------------------------------------------------------------------------
   // Hold timeout: a FLUSH record answering the outstanding flush request. Fail
   // open skips next to the nearest held entry and drains. Fail closed leaves
-  // next and drains too, and the frames are dropped as they come back, so each
-  // gets its verdict in mw_vdt. Both free the held-flow index.
+  // next and drains too. The frames are never held again as they come back, so
+  // under fail closed each is dropped and gets its verdict in mw_vdt. Both free
+  // the held-flow index.
 
   wire tro_scan_pend_valid;
   wire [REC_FLOW_W-1:0] tro_scan_pend_flow;
@@ -903,7 +904,7 @@ module mw_tro (
       .want       ((tro_good_end && tro_pend_drain) || tro_flush_held),
       .skip_set   (tro_flush_drain),
       .skip_clear (tro_fire_s3 && tro_start_s3 && tro_reinj && (tro_act == TRO_SCAN)),
-      .drop_set   (tro_flush_drop),
+      .timeout_set(tro_flush_held),
       .start_slot (tro_flush_s3 ? tro_index_s3 : tro_pend_slot),
       .start_flow (tro_flush_s3 ? tro_flow_s3 : tro_pend_flow),
       .order_cnt  (tro_order_cnt),
@@ -915,7 +916,7 @@ module mw_tro (
       .free_found (tro_dr_free_found),
       .left_at    (tro_left_at),
       .skip       (tro_dr_skip),
-      .drop       (tro_dr_drop),
+      .timeout    (tro_dr_timeout),
       .queue_go   (tro_release),
       .drain_go   (tro_drain_go),
       .drain_new  (tro_drain_new),

@@ -3,9 +3,10 @@
 // Each entry keeps a draining slot, the re-injected frames still to be decided
 // and the packets of the slot waiting in the deferred queue. A drain takes an
 // entry at the good END that starts it and gives it back at the END that
-// leaves nothing to re-inject or release. A drain started by a fail-closed
-// timeout is marked so that its frames are dropped instead of held again. The
-// channel sends one message a cycle, registered, in the order of the decisions.
+// leaves nothing to re-inject or release. A drain started by a hold timeout
+// is marked, because its frames take the fail mode instead of being held
+// again. The channel sends one message a cycle, registered, in the order of
+// the decisions.
 module mw_tro_drain #(
     parameter integer DRAINS = 4,
     parameter integer SLOT_W = 13
@@ -22,7 +23,7 @@ module mw_tro_drain #(
     want,
     skip_set,
     skip_clear,
-    drop_set,
+    timeout_set,
     start_slot,
     start_flow,
     order_cnt,
@@ -34,7 +35,7 @@ module mw_tro_drain #(
     free_found,
     left_at,
     skip,
-    drop,
+    timeout,
     queue_go,
     drain_go,
     drain_new,
@@ -61,7 +62,7 @@ module mw_tro_drain #(
   input wire want;
   input wire skip_set;
   input wire skip_clear;
-  input wire drop_set;
+  input wire timeout_set;
   input wire [SLOT_W-1:0] start_slot;
   input wire [REC_FLOW_W-1:0] start_flow;
   input wire [2:0] order_cnt;
@@ -73,7 +74,7 @@ module mw_tro_drain #(
   output reg free_found;
   output wire [3:0] left_at;
   output wire skip;
-  output wire drop;
+  output wire timeout;
   output wire queue_go;
   output wire drain_go;
   output wire drain_new;
@@ -90,7 +91,7 @@ module mw_tro_drain #(
   reg [3:0] dr_left[0:DRAINS-1];
   reg [5:0] dr_defer[0:DRAINS-1];
   reg [DRAINS-1:0] dr_skip;
-  reg [DRAINS-1:0] dr_drop;
+  reg [DRAINS-1:0] dr_timeout;
   reg [DRAINS-1:0] dr_hit;
   reg [DRAINS-1:0] dr_done;
   reg [DR_W-1:0] dr_free;
@@ -125,7 +126,7 @@ module mw_tro_drain #(
   assign draining  = |dr_hit;
   assign left_at   = dr_left[dr_at];
   assign skip      = draining && dr_skip[dr_at];
-  assign drop      = draining && dr_drop[dr_at];
+  assign timeout   = draining && dr_timeout[dr_at];
 
   // The queue gives out one packet at a time, and only when the head's drain
   // has nothing more to re-inject. Taking the next one before the last one's
@@ -148,7 +149,7 @@ module mw_tro_drain #(
     if (!rst_n) begin
       dr_busy <= {DRAINS{1'b0}};
       dr_skip <= {DRAINS{1'b0}};
-      dr_drop <= {DRAINS{1'b0}};
+      dr_timeout <= {DRAINS{1'b0}};
       for (i = 0; i < DRAINS; i = i + 1) begin
         dr_slot[i]  <= {SLOT_W{1'b0}};
         dr_left[i]  <= 4'd0;
@@ -168,7 +169,7 @@ module mw_tro_drain #(
         dr_skip[dr_new_at] <= 1'b1;
       end
       if (drain_go) begin
-        dr_drop[dr_new_at] <= drop_set;
+        dr_timeout[dr_new_at] <= timeout_set;
       end
       if (drain_new) begin
         dr_busy[dr_new_at]  <= 1'b1;

@@ -1015,23 +1015,22 @@ int main(int argc, char **argv) {
   h.packet(slot, flow, rw1);
   h.run(100);
   h.expect_start(base_starts + 2, 3700, kScan, 0, 50, "first frame after the skipped gap");
-  h.expect_start(base_starts + 3, 3800, kHold, 0, 0, "frame still beyond next is held again");
+  h.expect_start(base_starts + 3, 3800, kScan, 0, 50, "frame beyond next takes fail open, not another hold");
   {
     size_t n = 0;
-    for (auto &o : h.out)
-      if (o.type == kStart && n++ == base_starts + 2 && !o.disc) h.fail("discontinuity after a timeout skip");
+    for (auto &o : h.out) {
+      if (o.type != kStart) continue;
+      if (n == base_starts + 2 && !o.disc) h.fail("discontinuity after a timeout skip");
+      if (n == base_starts + 3 && !o.disc) h.fail("discontinuity at the second skipped gap");
+      n++;
+    }
   }
   if (h.hold_count[6] != 1) h.fail("one timeout counted");
   h.timeout = 0;
   Seg w2{3750, 50, 460, 104};
   h.packet(slot, flow, w2);
   h.run(300);
-  Seg rw1b = w1;
-  rw1b.reinj = true;
-  rw1b.handle = 470;
-  h.packet(slot, flow, rw1b);
-  h.run(100);
-  h.expect_start(base_starts + 5, 3800, kScan, 0, 50, "held again and then scanned");
+  h.expect_start(base_starts + 4, 3750, kNoscan, 0, 0, "gap filled after the timeout is old data");
 
   // Hold timeout, fail closed: the held frames come back and are dropped and
   // counted, and the gap is closed by the sender's retransmission
