@@ -37,8 +37,8 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - Draining flows. MAC packets of a draining flow park while re-injected frames pass, and
        packets already past mw_flw wait in mw_tro's deferred queue.
      - Murphi message model (``make model``), ``test-tro-hold`` (deferral behind a drain).
-       ``test-top-ooo``, ``test-top-held``, ``test-top-held-evict``: not yet passed (held
-       segments off at the top).
+       ``test-top-held`` and ``test-top-held-evict`` pass. ``test-top-ooo`` is a known
+       failure of its link check, with egress and the tshark cross-check passing.
    * - DR-3
      - Four-way buckets at load one half turn away 3.8% of flows, about 157,600 at 4M.
      - high
@@ -150,8 +150,8 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - Murphi message model (``msg_drain``, ``cex_credit`` finds the deadlock with a one-entry
        park buffer, ``msg_wait_park`` and ``msg_wait_slot`` pass with the wait list, and
        ``cex_admit`` finds the deadlock of a miss waiting at the input for a handler),
-       ``test-prs`` park phase. ``test-top-held-park``, ``test-top-held-evict`` (frames parked
-       on a handler while the flow drains): not yet passed (held segments off at the top).
+       ``test-prs`` park phase. ``test-top-held-park`` and ``test-top-held-evict`` (frames
+       parked on a handler while the flow drains) pass.
    * - DR-16
      - The segment that closes a gap ends with a MAC error. The drain started at its START,
        nothing is committed, no re-injection follows, and the flow drains forever.
@@ -160,8 +160,8 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
        starts nothing, so there is no drain to cancel.
      - Murphi message model (``msg_bad``, ``cex_goodend`` finds the stuck drain),
        ``test-tro-hold`` bad END on the gap closer, checker ``a_drain_at_good_end``.
-       ``test-top-held`` (bad gap closer, then its good copy), ``test-top-ooo`` (3% MAC errors
-       on reordered traffic): not yet passed (held segments off at the top).
+       ``test-top-held`` (bad gap closer, then its good copy) passes. ``test-top-ooo`` (3% MAC
+       errors on reordered traffic) is a known failure of its link check.
    * - DR-17
      - One offset per matched content misses positional rules. A at 0 and 500, B at 506:
        keeping the first A misses "B within 10 after A", keeping the last misses "A in the
@@ -179,20 +179,19 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - mw_flw writes zero to the whole configured directory after ``FLOW_START`` and keeps
        ingress closed until the last write response.
      - Murphi message model (``msg_reset``, ``cex_sweep`` finds the stale entry), ``test-flw``
-       reset-during-sweep run. ``test-top-held-reset`` (reset in mid-drain),
-       ``test-top-held-evict`` (held-flow entries through DRAM): not yet passed (held segments
-       off at the top).
+       reset-during-sweep run. ``test-top-held-reset`` (reset in mid-drain) and
+       ``test-top-held-evict`` (held-flow entries through DRAM) pass.
    * - DR-19
      - A slot is chosen as victim while a packet of its flow is between mw_flw and mw_tro's
        drain decision. The deferred packet is later scanned with the new flow's context.
      - high
      - A slot is not a victim while its in-flight count (lookup to mw_tro's decision) is not
        zero or its flow is draining. mw_tro sends drain marks and in-flight decrements on one
-       ordered channel. Both sides are built and pass their unit tests, and are off at the top.
+       ordered channel. Both sides are built and on at the top.
      - Murphi message model (``msg_drain``, ``cex_inflight`` finds it), ``test-tro-hold``
        (channel order), ``test-flw`` (victim guard). ``test-top-held`` (a new flow of the set
-       misses while a draining flow's segment is deferred), ``test-top-held-evict`` (six
-       misses of the set while the flow drains): not yet passed (drains off at the top).
+       misses while a draining flow's segment is deferred) and ``test-top-held-evict`` (six
+       misses of the set while the flow drains) pass.
    * - DR-20
      - A miss handler gives its buckets back before the B response of its directory write. A
        second flow reads the old line and takes the same way, so two flows share a flow index.

@@ -184,9 +184,12 @@ whose first held segment has waited longer than ``HOLD_TIMEOUT`` (``flush_valid`
 time. mw_flw must answer every request with one FLUSH record of that kind that carries the
 flow index in its flow field and the flow's slot, bringing the flow into the cache first if
 it is not cached. The record enters the stream between frames like any token. mw_tro takes
-the fail mode at the record and only then asks again. A FLUSH that finds the flow holding
-nothing (its gap closed meanwhile) changes nothing. A FLUSH of a draining flow may start a
-drain while the flow already drains, which extends it and sends no second mark.
+the fail mode at the record and only then asks again. Either fail mode starts a drain, and
+under fail closed the re-injected frames are dropped instead of held again. A FLUSH that finds
+the flow holding nothing (its gap closed meanwhile), or finds every drain entry taken, changes
+nothing, and in the second case the scan asks for the flow again later. A FLUSH of a draining
+flow may start a drain while the flow already drains, which extends it and sends no second
+mark.
 
 Write-back and re-fetch
 -----------------------

@@ -383,10 +383,11 @@ word, so a pair read across a clear returns one consistent value from before the
 Every frame is counted by exactly one of ``VDT_PASS`` and the six ``VDT_DROP_*`` counters, so
 their sum equals ``PRS_FRAME`` once the block is idle. A held frame is the exception: mw_vdt
 does not count it when it is held (``TRO_HELD`` does), and counts its re-injected copy like
-any other frame. A held frame dropped by a fail-closed timeout is counted by
-``TRO_HELD_DROP`` alone. The scan and rule counters (28 to 37)
-also count events of frames that are later dropped as bad frames, because scanning runs
-while a frame arrives.
+any other frame, so ``TRO_HELD`` minus ``TRO_REINJ`` frames are still held. A frame of a
+fail-closed hold timeout is re-injected too and dropped with ``VDT_DROP_FAIL``, and
+``TRO_HELD_DROP`` counts these among the re-injected frames. The scan and rule counters
+(28 to 37) also count events of frames that are later dropped as bad frames, because scanning
+runs while a frame arrives.
 
 Rule versions
 -------------

@@ -16,20 +16,34 @@ Failing tests
 
    * - Target
      - Reason
-   * - ``test-top-ooo``, ``test-top-held``, ``test-top-held-park``, ``test-top-held-reset``
-     - Held segments and drains are off at the top (mw_tro's ``HOLD`` and mw_flw's ``DRAINS``
-       are 0), so an out-of-order segment takes its rule group's fail mode at once, where the
-       model holds it and re-injects it when the gap closes. Verdicts, matches and egress
-       order per flow differ. The reset, register access and first-cycle frame of
-       ``test-top-held-reset`` pass their checks. With both parameters at 1,
-       ``test-top-smoke`` passed only 323 of 924 frames in 100 s of simulation (108,544
-       cycles) and was not investigated further, so they stay at 0.
-   * - ``test-top-held-overlap``, ``test-top-held-evict``, ``test-top-held-pool``
-     - Held segments are off at the top, as for ``test-top-held``. ``test-top-held-pool`` is
-       outside ``make test``.
+   * - ``test-top-ooo``
+     - Two checks of the test, not the design. The mw_ver to mw_rul link check takes a
+       re-injected frame that is held again (it still lies beyond next when its drain
+       re-injects it) as a final decision and reports three such frames, whose later
+       re-injection is scanned exactly as the model says. It also compares ``VER_MATCH`` and
+       ``RUL_MATCH`` exactly, though two MAC-errored frames were scanned before their bad END
+       (2 events), which the counter table allows. Egress, verdicts and the tshark
+       cross-check pass.
+   * - ``test-top-held-timeout``
+     - The verdict counter sum of the testbench still counts ``TRO_HELD_DROP`` as a verdict of
+       its own. The held frames of a fail-closed timeout are now re-injected and dropped with
+       ``VDT_DROP_FAIL``, as the model expects, so every model comparison passes and only the
+       sum fails.
+   * - ``test-top-smoke``, ``test-top-corner``, ``test-top-mix``, ``test-top-dramerr``,
+       ``test-top-mirror``
+     - Held segments are on at the top, but these tests run the model without held segments
+       and leave ``HOLD_TIMEOUT`` at 0. A segment behind a gap that nothing closes (a
+       MAC-errored frame never sent again, a frame dropped for a DRAM error, the reordered
+       pcap) is held for good, where the model takes the fail mode at once. The other frames
+       agree with the model. ``test-top-mirror`` stops on its watchdog waiting for them.
+   * - ``test-top-held-pool``
+     - Not yet run with held segments on at the top (outside ``make test``).
    * - ``test-top-aging-held``
-     - Held segments are off at the top, so the flows that should hold a segment past their
-       idle time take the fail mode at once.
+     - mw_flw leaves one FLUSH request of mw_tro's hold-timeout scan unanswered (the checker
+       reports flow 1336 at the end) while new flows keep missing on one contended bucket.
+       The scan waits for that answer, so no later timeout is taken, and the two flows that
+       hold segments are neither released nor aged. Their last frames are held where the
+       model starts new flows. Not yet diagnosed.
    * - ``test-top-churn``
      - Stash move-back is not built, so a stash flow stays in the stash after a way frees in
        one of its buckets.
@@ -67,19 +81,16 @@ Features not built or off at the top level
 
    * - Item
      - Reason and current behaviour
-   * - Held segments and drains at the top level
-     - Holds, moves to DRAM, drains, deferral, re-injection and the hold timeout are built in
-       mw_tro and pass ``test-tro-hold``. Draining flows and the in-flight victim guard of
-       DR-19 are built in mw_flw and pass ``test-flw``, where the testbench plays mw_tro. Both
-       are off in mw_top, as above.
    * - Slot of a FLUSH before mw_tro's DRAIN_MARK
      - A FLUSH record is not counted in the in-flight table, and mw_tro sends no DRAIN_PASS
        for it. When the timeout fails open, mw_tro marks the flow as draining, and between the
        FLUSH leaving mw_flw and that mark a miss in the same set can take the flow's slot, so
        the mark is dropped as stale and the re-injected frames find the flow not cached. This
-       is the case of decision 17 for a FLUSH, found by reasoning. It cannot happen at the top
-       today, because ``HOLD`` and ``DRAINS`` are 0 there. The fix counts a FLUSH with a slot
-       like a START and needs mw_tro to send one DRAIN_PASS for it.
+       is the case of decision 17 for a FLUSH, found by reasoning. A fail-closed timeout now
+       drains too, so it has the same window. No test makes a miss in the flow's set at that
+       moment. The fix counts a FLUSH with a slot like a START and needs mw_tro to send one
+       DRAIN_PASS for it, at the FLUSH found in the cache and at the one sent after a FLUSH
+       brought the flow in.
    * - FLUSH of a stash flow
      - Built (the stash entry keeps the cache set and bucket A), but ``test-flw-flush`` picks
        only flows with a directory way, so no test sends one.
@@ -93,8 +104,8 @@ Features not built or off at the top level
    * - Aging of a cached flow with held segments
      - mw_flw does not see the held segments of a cached flow, so it relies on
        ``HOLD_TIMEOUT`` being shorter than ``IDLE_TIMEOUT``. With a longer hold timeout such a
-       flow can be aged and its held segments lost. Not possible at the top today, where
-       held segments are off.
+       flow can be aged and its held segments lost. Held segments are on at the top, and no
+       test sets a hold timeout longer than the idle timeout.
    * - FLUSH records of aging
      - Aging sends no FLUSH record. A cached flow leaves by its EVICT and a flow in DRAM has
        no state on chip, so no unit needs one, and ``FLUSH_AGING`` is unused.
@@ -104,7 +115,7 @@ Features not built or off at the top level
        every copy is dropped as ``HIF_MIRROR_DROP``. Copies are made one at a time, and the
        egress rate with mirrored frames has not been measured.
    * - Swaps while segments are held or flows drain
-     - Not tested, because held segments and drains are off in mw_top.
+     - Not tested. No top-level swap test sends segments out of order.
    * - Shared bit helpers of the unit testbenches
      - The unit testbenches still each carry their own bit get and put helpers.
    * - Coverage, formal proofs and layout
@@ -237,10 +248,15 @@ Weaknesses
        its rows of tiles (up to 256 rows in mw_ver's node pool). A two-port compiled RAM would
        cut both.
    * - Deferred queue bound
-     - The deferred queue holds 16 packets. It is sized for the packets between the mw_flw
-       lookup and mw_tro's decision once mw_flw parks draining flows. When it is full mw_tro
-       stops taking records, and a drain whose re-injected frames are behind that stop would
-       never end, so the queue must not fill. No test has filled it.
+     - The deferred queue holds eight packets for each of the four drain entries, the packets
+       between the mw_flw lookup and mw_tro's decision while a ``DRAIN_MARK`` travels. When it
+       is full mw_tro stops taking records, and a drain whose re-injected frames are behind
+       that stop would never end, so the queue must not fill (checker ``a_defer_room``). The
+       bound holds only while mw_flw applies a mark at once. A mark that finds the flow's way
+       without a handler and no free handler waits 15 cycles and tries again, and meanwhile
+       the flow's MAC packets still reach mw_tro and are deferred, with no limit. This needs
+       all 64 handlers busy with misses, found by reasoning, and no test makes it. Keeping a
+       handler back for marks would close it.
    * - mw_tro stage 3 not timed
      - The held-entry comparisons, the deferral match and the drain-order ranking were added
        to stage 3 and the END cycle without a synthesis run.
@@ -275,9 +291,9 @@ Weaknesses
      - ``stash_fp`` in mw_flw and the egress cell buffer of mw_vdt are now one register per
        entry, as the flow requires, but neither unit has been run through ``make synth`` since.
    * - ``test-top-held-timeout``
-     - Passed only because held segments are off at the top, where the immediate fail mode
-       gives the same verdicts as a timeout would for its three segments per flow. The run
-       now also times out flows evicted with their held segments.
+     - With held segments on, every model comparison passes and only the testbench's verdict
+       sum fails (Failing tests above). The run also times out flows evicted with their held
+       segments.
    * - Churn at the flow-table level
      - ``test-top-churn`` runs the churn through mw_top with a 256-bucket table and the
        full-size stash, and checks the directory after every round against the live flows and

@@ -261,11 +261,11 @@ A flow's first held segment may wait ``HOLD_TIMEOUT`` ticks. mw_tro scans its ta
 flows one entry a cycle in the background and asks mw_flw for a FLUSH of a flow that has
 waited longer, whether or not the flow is cached. At the FLUSH the flow takes its fail mode.
 Fail open moves next to the nearest held segment and re-injects all held frames, and the
-first one scanned is marked as a discontinuity. Fail closed drops the held frames, counts
-them and leaves next where it was, so the sender's retransmission closes the gap.
-
-Held segments are built in mw_tro but switched off at the top level for now (see
-``known_issues.rst``).
+first one scanned is marked as a discontinuity. Fail closed leaves next where it was and
+re-injects the held frames too. None of them is held again, so each one beyond next takes the
+fail mode as it comes back: under fail open it is scanned as a discontinuity, and under fail
+closed it is dropped with the fail-closed count in mw_vdt, and the sender's retransmission
+closes the gap.
 
 When a rule drops or blocks a TCP segment that carried new bytes, mw_vdt saves the segment's
 first new sequence number in the flow context (unless one is saved) and drops every later
@@ -680,10 +680,10 @@ Departures from the plan
        a held-flow index is never shared between a drain and new holds.
    * - A held segment wholly inside new bytes is overtaken by the new copy
      - A one-pass scan cannot scan the new bytes on both sides of a held copy.
-   * - Held segments are built in mw_tro behind its ``HOLD`` parameter, which the top level
-       sets to 0
-     - Until mw_flw parks the MAC packets of draining flows, a fast flow would fill the
-       deferred queue.
+   * - The held frames of a hold timeout are re-injected under either fail mode and never
+       held again, and under fail closed they are dropped as they come back
+     - Each then gets its verdict and its count in mw_vdt like every other packet, no second
+       way of dropping a held frame is needed, and no held frame waits a second timeout.
 
 Unit pages
 ----------

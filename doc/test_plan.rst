@@ -331,15 +331,14 @@ Corner cases
      - passes
    * - An overlapping retransmission with different bytes before and after a held copy
      - ``test-tro-hold``, ``test-top-held``, ``test-top-held-overlap``, ``test-top-ooo``
-     - top level fails, held segments off at the top
+     - passes, except ``test-top-ooo`` (a known failure of its link check)
    * - An anchor in the last byte followed by a 1-byte segment
      - ``test-top-corner``, ``test-top-chains``
      - passes where the anchor ends after the boundary; other strings need pending chains
        (``test-top-chains`` is a known failure)
    * - Eviction while a packet of that flow is parked
      - ``test-flw``, ``test-top-evict``, ``test-top-held``, ``test-top-held-evict``
-     - passes in ``test-flw`` and ``test-top-evict``. With held segments the top-level tests
-       fail, held segments off at the top
+     - passes
    * - A rule swap mid-flow
      - ``test-csr``, ``test-top-swap``
      - ``test-top-swap`` is a known failure (alert records missing under swaps at line rate)
@@ -348,7 +347,7 @@ Corner cases
      - passes
    * - Segment closing a gap ends with a MAC error (DR-16)
      - ``test-tro-hold``, ``test-top-held``
-     - passes in ``test-tro-hold``. The top-level test fails, held segments off at the top
+     - passes
    * - Positional content repeated (DR-17)
      - ``test-rul``, ``test-top-stream``
      - see ``known_issues.rst``
@@ -358,22 +357,23 @@ Corner cases
    * - Victim slot with a packet in flight (DR-19)
      - Murphi message model, ``test-flw``, ``test-tro-hold`` (one ``DRAIN_PASS`` per START,
        at its END), ``test-top-held``, ``test-top-held-evict``
-     - passes in the units. The top-level tests fail, held segments and drains off at the top
+     - passes
    * - Eviction of a flow with held segments and its return
      - ``test-top-held``, ``test-top-held-evict``, ``test-top-held-timeout``
-     - fails, held segments off at the top
+     - passes in ``test-top-held`` and ``test-top-held-evict``
    * - Four flows drain jumbo frames while their 64-byte frames fill the park buffer (DR-15)
      - Murphi message model (``msg_wait_park``), ``test-top-held-park``
-     - fails, held segments off at the top
+     - passes
    * - Hold overflow (fifth held segment, pool full, 64 KiB window) and hold timeout under
        fail open and fail closed
      - ``test-model``, ``test-tro-hold``, ``test-top-held``, ``test-top-held-overlap``,
        ``test-top-held-evict``, ``test-top-held-pool``, ``test-top-held-timeout``
-     - top level fails, held segments off at the top (``test-top-held-pool`` is outside
-       ``make test``)
+     - passes in ``test-tro-hold``, ``test-top-held``, ``test-top-held-overlap`` and
+       ``test-top-held-evict``. ``test-top-held-timeout`` fails on the testbench's verdict sum
+       alone, and ``test-top-held-pool`` (outside ``make test``) is not yet run
    * - Reset in mid-drain and an access in the first cycle after it
      - ``test-top-held-reset``
-     - fails, held segments off at the top
+     - passes
    * - Aging of a flow holding segments, of a flow in DRAM, and of a flow with a frame in
        flight
      - ``test-top-aging``, ``test-top-aging-held``

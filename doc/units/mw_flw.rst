@@ -115,7 +115,7 @@ between the lookup and mw_tro's decision when its EVICT is sent. Only a few slot
 flight at once, so the counts sit in a 32-entry table searched by slot, not in a per-slot RAM.
 The decision stage searches it for the four ways of its set and adds the START at stage 3,
 which is counted as it leaves. A START waits at stage 3 while the table is full. mw_top sets
-``DRAINS`` to 0 until mw_tro sends DRAIN_PASS messages (its ``HOLD`` parameter).
+``DRAINS`` to 1 together with mw_tro's ``HOLD``, which sends the DRAIN_PASS messages.
 
 Draining flows
 --------------
@@ -185,8 +185,10 @@ its END is written into the same entry when it arrives. Once the handler has sen
 (or has failed and invalidated its way), the replay engine sends the list head back into the
 pipeline as a START and END pair. A head is taken only after its END has arrived, because a
 replayed START holds the pipeline entry until its END follows. While the next entry of the
-same list is complete, the engine reads it behind the current one and replays one packet
-every 2 cycles. Replays take the pipeline entry ahead of upstream records, so a flow with a
+same list is complete and the handler still replays, the engine reads it behind the current
+one and replays one packet every 2 cycles. A drain mark that stops the handler also stops the
+burst at the next packet, because the packets that reach mw_tro after the mark must wait in
+its deferred queue. Replays take the pipeline entry ahead of upstream records, so a flow with a
 fresh FILL empties its list even while its packets keep arriving.
 
 Relation to the flow-cache protocol

@@ -317,16 +317,21 @@ asks mw_flw for a FLUSH of that flow and waits until the FLUSH record, matched b
 index, has passed stage 3. A ``hold_timeout`` of 0 stops the scan.
 
 At the FLUSH record, a flow that still holds segments takes the fail mode of the group kept
-in the table. Fail open moves next to the nearest held entry, clears the entries and starts a
-drain of all of them, and the first re-injected frame that is scanned carries
-``ST_TRO_DISC``, so the units behind drop their carried stream state. Fail closed clears the
-entries, leaves next where it was and starts a drain as well, marked so that its re-injected
-frames are never held again. Each of them then lies beyond next and is dropped with
-``TRO_RSN_OOO``, so it gets its verdict and its count in mw_vdt like any other packet. The
-dropped frames are also counted by ``TRO_HELD_DROP``, one a cycle, from the FLUSH. Either
-drain needs a drain entry. When all are taken, the FLUSH changes nothing and the scan asks
-for the flow again on a later pass. A FLUSH of a flow that holds nothing, or of another kind,
-passes unchanged.
+in the table. Both fail modes clear the entries and start a drain of all of them, and the
+drain entry is marked so that none of its frames is held again. A re-injected frame that
+still lies beyond next then takes its group's fail mode like a fifth held segment, so the
+timeout releases every held segment of the flow.
+
+* Fail open moves next to the nearest held entry. The first re-injected frame that is
+  scanned carries ``ST_TRO_DISC``, so the units behind drop their carried stream state, and
+  every later gap is skipped with ``ST_TRO_DISC`` too.
+* Fail closed leaves next where it was, so every re-injected frame is dropped with
+  ``TRO_RSN_OOO`` and gets its verdict and its count in mw_vdt like any other packet. The
+  dropped frames are also counted by ``TRO_HELD_DROP``, one a cycle, from the FLUSH.
+
+Either drain needs a drain entry. When all are taken, the FLUSH changes nothing and the scan
+asks for the flow again on a later pass. A FLUSH of a flow that holds nothing, or of another
+kind, passes unchanged.
 
 Events
 ------

@@ -518,12 +518,12 @@ module mw_top #(
   );
 
   // Flow table and context cache
-  // DRAINS goes to 1 together with mw_tro's HOLD, which sends the DRAIN_PASS messages
+  // DRAINS and mw_tro's HOLD go together, because mw_tro sends the DRAIN_PASS messages
   mw_flw #(
       .SLOTS       (SLOTS),
       .HANDLERS    (HANDLERS),
       .PARK_ENTRIES(PARK_ENTRIES),
-      .DRAINS      (0)
+      .DRAINS      (1)
   ) u_flw (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -600,10 +600,9 @@ module mw_top #(
   );
 
   // TCP ordering
-  // Held segments stay off until mw_flw parks the packets of draining flows
   mw_tro #(
       .SLOTS(SLOTS),
-      .HOLD (0)
+      .HOLD (1)
   ) u_tro (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -7,7 +7,7 @@ and applies up to 32,768 header-and-content rules before each packet leaves. It 
 near 400 MHz with ASAP7 as the reference flow.
 
 ```
-              +---------------------- re-injected frames (off at the top) <-----------+
+              +---------------------- re-injected frames <----------------------------+
               v                                                                        |
  s_axis -> mw_prs -> mw_hcl -> mw_flw -> mw_tro -> mw_anc -> mw_ver -> mw_rul -> mw_vdt -> m_axis
    512b       |        header    | ^     TCP       | Bloom     exact    rules     |  |   512b
@@ -37,13 +37,12 @@ unless the line says otherwise.
   admission by park credit alone, a two-choice DRAM flow table with a stash, eviction and
   write-back, the directory sweep after start, aging of idle and closed flows at a programmed
   rate, and the FLUSH lookup by flow index that answers mw_tro's hold-timeout requests (mw_flw).
-  At the top no hold timeout is requested yet, because held segments are off there, so the
-  FLUSH lookup is exercised by `make test-flw-flush` only.
-- TCP sequence tracking with trimming of retransmissions and fail modes for gaps (mw_tro).
-  Held segments, their moves to DRAM, drains with a deferred queue, re-injection and the hold
-  timeout are built in mw_tro, and draining flows and the in-flight victim guard in mw_flw.
-  They pass `make test-tro-hold` and `make test-flw`, but mw_top keeps them off (`HOLD` and
-  `DRAINS` at 0), so at the top an out-of-order segment still takes its rule group's fail mode.
+- TCP sequence tracking with trimming of retransmissions and fail modes for gaps, up to four
+  held segments a flow moved to DRAM, drains with a deferred queue, re-injection in sequence
+  order and the hold timeout (mw_tro), with draining flows and the in-flight victim guard in
+  mw_flw. They are on at the top and pass `make test-top-held`, `test-top-held-park`,
+  `test-top-held-reset`, `test-top-held-overlap` and `test-top-held-evict`. Several older
+  top-level tests still run the model without held segments and fail (`doc/known_issues.rst`).
 - Scanning of 32 bytes a cycle through Bloom filters for 4-, 8- and 16-byte anchors (mw_anc),
   exact verification against a prefix tree of fragments with up to 256 children a node and
   case twins from 4 bytes (mw_ver), and up to 4 pending chains a flow, so that strings are
