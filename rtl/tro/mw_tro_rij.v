@@ -162,10 +162,7 @@ module mw_tro_rij #(
   reg rj_first;
 
   wire frames_room;
-  // A job with no frames only gives its index back, in a cycle with no other return
-  wire head_none = (head_num == 3'd0);
-  wire rj_zero_release;
-  assign head_take = (rj_state == RJ_IDLE) && head_ready && (!head_none || rj_zero_release);
+  assign head_take = (rj_state == RJ_IDLE) && head_ready;
 
   // Burst: up to the next 4 KiB boundary
   wire [6:0] rj_to_edge = 7'd64 - {1'b0, rj_addr[11:6]};
@@ -197,7 +194,7 @@ module mw_tro_rij #(
       rj_len_rd <= 1'b0;
       case (rj_state)
         RJ_IDLE: begin
-          if (head_ready && !head_none) begin
+          if (head_ready) begin
             rj_state <= RJ_LEN;
             rj_index <= head_index;
             rj_num <= head_num;
@@ -314,10 +311,8 @@ module mw_tro_rij #(
     end
   end
 
-  assign rj_zero_release = (rj_state == RJ_IDLE) && head_ready && head_none &&
-      !(frame_take && out_release);
-  assign release_valid = (frame_take && out_release) || rj_zero_release;
-  assign release_index = rj_zero_release ? head_index : frame_head[INDEX_W-1:0];
+  assign release_valid = frame_take && out_release;
+  assign release_index = frame_head[INDEX_W-1:0];
   assign frame_sent = frame_take;
   assign rd_err = mem_rdat_valid && mem_rdat_err;
 
