@@ -386,21 +386,18 @@ word, so a pair read across a clear returns one consistent value from before the
      -
      - reserved, read 0
 
-Every frame is counted by exactly one of ``VDT_PASS`` and the six ``VDT_DROP_*`` counters. A
-held frame is the exception: mw_vdt does not count it when it is held (``TRO_HELD`` does), and
-counts its re-injected copy like any other frame. A held frame dropped by a fail-closed
-timeout is counted by ``TRO_HELD_DROP`` alone. Once the block is idle and holds no segment,
-the counters therefore satisfy::
+Every frame is counted by exactly one of ``VDT_PASS`` and the six ``VDT_DROP_*`` counters, so
+their sum equals ``PRS_FRAME`` once the block is idle. A held frame is the exception: mw_vdt
+does not count it when it is held (``TRO_HELD`` does), and counts its re-injected copy like
+any other frame, so ``TRO_HELD`` minus ``TRO_REINJ`` frames are still held. A frame of a
+fail-closed hold timeout is re-injected too and dropped with ``VDT_DROP_FAIL``, and
+``TRO_HELD_DROP`` counts these among the re-injected frames. The scan and rule counters
+(28 to 37) also count events of frames that are later dropped as bad frames, because scanning
+runs while a frame arrives.
 
-   PRS_FRAME = VDT_PASS + VDT_DROP_RULE + VDT_DROP_BLOCKED + VDT_DROP_FRAME + VDT_DROP_PARSE
-   + VDT_DROP_FAIL + VDT_DROP_TCP + TRO_HELD_DROP
-
-and, for the rings, ``VDT_ALERT`` = ``HIF_ALERT`` + ``HIF_ALERT_DROP`` and ``VDT_MIRROR`` =
-``VDT_MIRROR_BUSY`` + ``HIF_MIRROR`` + ``HIF_MIRROR_DROP``. ``VDT_DROP_FAIL`` takes every
-fail-closed drop, whatever its cause, and the cause is counted where it is found
-(``TRO_FAIL_CLOSED`` for a gap, a full table or a DRAM error, ``RUL_SET_OVF`` and
-``VER_CHAIN_OVF`` for the overflows). The scan and rule counters (28 to 37) also count events
-of frames that are later dropped as bad frames, because scanning runs while a frame arrives.
+Once the block is idle, the rings also satisfy ``VDT_ALERT`` = ``HIF_ALERT`` +
+``HIF_ALERT_DROP`` and ``VDT_MIRROR`` = ``VDT_MIRROR_BUSY`` + ``HIF_MIRROR`` +
+``HIF_MIRROR_DROP``.
 
 Rule versions
 -------------
