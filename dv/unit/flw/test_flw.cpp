@@ -1334,7 +1334,10 @@ int Bench::run() {
   if (cfg.aging > 0) {
     std::printf("  [%s] flows aged %d, stash flows moved back %d\n", cfg.name.c_str(), aged, moved);
     if (aged == 0) fail("no flow aged");
+#ifndef FLW_FULL_SIZE
+    // at the full size every flow of these runs stays cached, so none can move back
     if (cfg.name == "aging-reset" && moved == 0) fail("no stash flow moved back");
+#endif
   }
   if (cfg.flushes > 0) {
     std::printf("  [%s] FLUSH requests cached %d, not cached %d, bucket of a miss %d, after reset "
