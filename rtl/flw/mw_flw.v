@@ -1260,8 +1260,9 @@ module mw_flw (
   end
   assign evt = event_reg;
 
-  // mw_hcl sends slot, flow and tag as zero, so these inputs have no reader. Without DRAINS the decision channel has none either. The park free
-  // count and the unknown-PASS flag are read by the bound checker only.
+  // mw_hcl sends slot, flow and tag as zero, so these inputs have no reader. Without DRAINS
+  // the decision channel has none either. The park free count and the unknown-PASS flag are
+  // read by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs = &{1'b0, park_free_count, inflight_pass_unknown, inflight_take, drain_room,
                          drain_stale, up_slot, up_flow, up_tag, ev_slot, drain_valid, drain_kind, drain_slot,

@@ -3,8 +3,9 @@
 // We keep the directory lines that each handler has read, build the line of an inserted flow
 // and issue its directory write. The stash keeps a valid bit, a fingerprint, the cache set and
 // both buckets per entry on chip, so that a FLUSH finds a stash flow by its flow index and an
-// aging visit finds a stash flow that can move back into the way it has freed. A stash search takes three cycles (fingerprint registered, compare of all entries,
-// then the first match), so the wide compare has a cycle of its own.
+// aging visit finds a stash flow that can move back into the way it has freed. A stash search
+// takes three cycles (fingerprint registered, compare of all entries, then the first match),
+// so the wide compare has a cycle of its own.
 module mw_flw_dir (
     clk,
     rst_n,

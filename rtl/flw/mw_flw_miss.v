@@ -1,17 +1,12 @@
 // Miss handlers, DRAM traffic and pending evictions of the flow table
 //
-// Every missing flow owns one handler. The handler waits for each older handler that still
-// holds one of its two candidate buckets, reads both directory lines, then reads the contexts
-// whose fingerprint matches until the full key matches, or inserts the flow into the emptier
-// bucket. One handler acts per cycle (round-robin) and DRAM responses are taken as they
-// arrive. Evicted contexts come back from mw_vdt and are written here, and a context read
-// waits while a write-back of the same flow has no B response. A FLUSH request takes a handler
-// too, which owns the flow's bucket, reads its directory line and then finds the flow in the
-// cache or brings it in. An aging visit takes a handler for one bucket, which looks each valid
-// way up in the cache and, for a flow that is not cached, reads its state beat, then writes
-// the line back without the idle flows. When it has freed a way, one stash flow of the bucket
-// that is neither cached nor holding segments or set lines moves back into it: its context is
-// copied to the new flow index before the line is written.
+// Every missing flow, FLUSH request and aging visit owns one handler, which waits for each
+// older handler that still holds one of its buckets. A miss reads both directory lines, then
+// the contexts whose fingerprint matches until the full key matches, or inserts the flow into
+// the emptier bucket. One handler acts per cycle (round-robin), DRAM responses are taken as
+// they arrive, and a context read waits while a write-back of the same flow has no B response.
+// An aging visit looks each valid way up in the cache or in DRAM, clears the idle ones and may
+// move a stash flow back into a freed way.
 module mw_flw_miss (
     clk,
     rst_n,

@@ -4,8 +4,8 @@
 // entry from its EVICT until its B response, and the miss handlers look their context reads
 // up in these entries. An entry of an EVICT sent by aging is dropped when its context comes
 // back, with no write. The context of a stash flow that moves back is copied to its new flow
-// index with the handler's tag, like a directory write. After reset the whole configured directory is written with zero lines
-// once flow_start is pulsed.
+// index with the handler's tag, like a directory write. After reset the whole configured
+// directory is written with zero lines once flow_start is pulsed.
 module mw_flw_write (
     clk,
     rst_n,
