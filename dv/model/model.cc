@@ -43,9 +43,12 @@ struct Tables {
     }
     for (const auto& [id, rule] : rules.rules) {
       if (rule.contents.empty()) header_actions[rule.header] = combine_actions(header_actions[rule.header], rule.action);
+      // every content of a rule with a modifier keeps all its occurrences, as the compiler marks it
+      bool any_positional = false;
+      for (const auto& ref : rule.contents) any_positional = any_positional || ref.positional();
       for (const auto& ref : rule.contents) {
         content_rules[ref.content].push_back(id);
-        if (ref.positional()) positional[ref.content] = true;
+        if (any_positional) positional[ref.content] = true;
       }
     }
     anchors.build(rules);

@@ -49,6 +49,7 @@ mw::Config content_config() {
   config.within_from_distance = false;
   config.drop_sequence_scans = true;
   config.blocked_scans = true;
+  config.hold_segments = true;
   if (no_chains) config.pending_chains = false;
   return config;
 }
@@ -277,12 +278,25 @@ class Checker {
   void evaluate(uint64_t id) {
     const std::vector<uint8_t>& frame = frames_[id];
     mw::Outcome out = model_.packet(frame.data(), frame.size(), errors_[id]);
+    outcomes_.push_back(out);
+    if (!out.held) decided(out);
+    take_released();
+  }
+
+ public:
+  // held segments decided by the model since the last frame or clock step
+  void take_released() {
+    for (const mw::Outcome& again : model_.released()) decided(again);
+  }
+
+ private:
+  void decided(const mw::Outcome& out) {
     if (!out.dropped) {
-      expected_[frame].push_back(id);
+      expected_[frames_[out.packet]].push_back(out.packet);
       passes_++;
     }
     if (out.has_alert) alerts_.push_back(out.alert.encode(true));
-    outcomes_.push_back(out);
+    outcomes_[out.packet] = out;
   }
 
   void check_packet(const LinkPacket& packet, uint64_t id) {
@@ -514,6 +528,18 @@ void settle(Bench& bench, Checker& checker, uint64_t cycles) {
   }
   bench.run(3000);
   bench.service_alerts();
+
+  // gaps that are never closed keep segments held, so they leave by a hold timeout of one
+  // short tick on both sides
+  if (!checker.deferred() && checker.model().held()) {
+    printf("%zu segments held at the end, released by a hold timeout of one tick\n", checker.model().held());
+    bench.write(0x0018, 1);
+    bench.write(tb::reg::kTickDiv, 64);
+    checker.model().config().hold_timeout = 1;
+    checker.model().advance(uint64_t(1) << 40);
+    checker.take_released();
+    settle(bench, checker, cycles);
+  }
 }
 
 void finish_checks(Bench& bench, Checker& checker) {
@@ -837,6 +863,9 @@ int test_swap(const Options& options) {
   Checker checker(bench, content_config());
   checker.defer(versions);
   tb::DramLayout layout;
+  // Software reads the ring only while traffic settles, and the table writes between take
+  // about 90,000 cycles, so the ring holds every record of the run.
+  bench.ring.size_log2 = 12;
   try {
     if (!bring_up(bench, images[0], layout, 0)) return report(bench, options.test);
     int active = int(swap_status(bench) >> 2) & 1;

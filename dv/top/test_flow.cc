@@ -344,7 +344,7 @@ void finish_checks(Bench& bench, Scoreboard& board, uint64_t cycles, LinkOrder* 
       break;
     }
   }
-  drain(bench, board, 0);
+  drain(bench, board, 0, true, false);
   board.check_missing();
   board.check_alerts();
   check_verdict_counters(bench, board, held_left);

@@ -49,6 +49,7 @@ mw::Config spec_config() {
   config.drop_sequence_scans = true;
   config.blocked_scans = true;
   config.apply_modifiers = true;
+  config.hold_segments = true;
   return config;
 }
 
@@ -387,13 +388,27 @@ Setup start(Bench& bench, const mw::RuleSet& rules, const std::string& h3_path, 
   return setup;
 }
 
-// runs until the MAC is idle and every expected frame has left, serving the alert ring
-bool drain(Bench& bench, Scoreboard& board, uint64_t cycles, bool serve = true) {
-  uint64_t start = bench.cycle();
-  while (bench.cycle() - start < cycles) {
-    bench.run(64);
-    if (serve && bench.top()->irq) bench.service_alerts();
-    if (bench.mac.idle() && bench.egress.frames.size() >= board.passes()) break;
+// Runs until the MAC is idle and every expected frame has left, serving the alert ring. Gaps
+// left by frames that are never sent again (MAC errors, reordered pcaps) keep segments held,
+// so with release the hold timeout is then cut to one short tick on both sides, and the held
+// segments leave by their group's fail mode.
+bool drain(Bench& bench, Scoreboard& board, uint64_t cycles, bool serve = true, bool release = true) {
+  auto wait = [&]() {
+    uint64_t start = bench.cycle();
+    while (bench.cycle() - start < cycles) {
+      bench.run(64);
+      if (serve && bench.top()->irq) bench.service_alerts();
+      if (bench.mac.idle() && bench.egress.frames.size() >= board.passes()) break;
+    }
+  };
+  wait();
+  if (release && board.model().held()) {
+    printf("%zu segments held at the end, released by a hold timeout of one tick\n", board.model().held());
+    bench.write(0x0018, 1);
+    bench.write(tb::reg::kTickDiv, 64);
+    board.model().config().hold_timeout = 1;
+    board.advance(uint64_t(1) << 40);
+    wait();
   }
   bench.run(3000);
   if (serve) bench.service_alerts();
