@@ -13,18 +13,13 @@
 #include "bench.h"
 #include "compile/mw_compile.h"
 #include "tap.h"
+#include "verdict_sum.h"
 
 namespace {
 
 using tb::Bench;
 
-// record and lane fields, as mw_stream.vh
-constexpr int kRecStart = 0, kRecEnd = 1;
-constexpr int kStReinj = 18, kStEpoch = 19, kStPstat = 27, kStFlowPkt = 30, kStKey = 32, kStFrameLen = 336;
-constexpr int kStPayOff = 352, kStTcpSeq = 448, kStTroAct = 716, kStTroDisc = 719, kStScanOff = 725;
-constexpr int kStScanLen = 739, kStStreamOff = 753, kStNewFlow = 785, kStEpochChg = 786;
-constexpr int kEnStatus = 18;
-constexpr int kTroScan = 0;
+using namespace tb::link;
 
 struct Options {
   std::string test;
@@ -54,21 +49,12 @@ mw::Config content_config() {
   config.within_from_distance = false;
   config.drop_sequence_scans = true;
   config.blocked_scans = true;
+  config.hold_segments = true;
   if (no_chains) config.pending_chains = false;
   return config;
 }
 
-mw::FlowKey key_of(const tb::LinkTransfer& start) {
-  mw::FlowKey key;
-  for (int i = 0; i < 16; i++) {
-    key.src[size_t(i)] = uint8_t(start.field(kStKey + 120 - 8 * i, 8));
-    key.dst[size_t(i)] = uint8_t(start.field(kStKey + 128 + 120 - 8 * i, 8));
-  }
-  key.sport = uint16_t(start.field(kStKey + 256, 16));
-  key.dport = uint16_t(start.field(kStKey + 272, 16));
-  key.proto = uint8_t(start.field(kStKey + 288, 8));
-  return key;
-}
+mw::FlowKey key_of(const tb::LinkTransfer& start) { return tb::link_key(start); }
 
 // one packet as it crossed the mw_ver to mw_rul link
 struct LinkPacket {
@@ -292,12 +278,25 @@ class Checker {
   void evaluate(uint64_t id) {
     const std::vector<uint8_t>& frame = frames_[id];
     mw::Outcome out = model_.packet(frame.data(), frame.size(), errors_[id]);
+    outcomes_.push_back(out);
+    if (!out.held) decided(out);
+    take_released();
+  }
+
+ public:
+  // held segments decided by the model since the last frame or clock step
+  void take_released() {
+    for (const mw::Outcome& again : model_.released()) decided(again);
+  }
+
+ private:
+  void decided(const mw::Outcome& out) {
     if (!out.dropped) {
-      expected_[frame].push_back(id);
+      expected_[frames_[out.packet]].push_back(out.packet);
       passes_++;
     }
     if (out.has_alert) alerts_.push_back(out.alert.encode(true));
-    outcomes_.push_back(out);
+    outcomes_[out.packet] = out;
   }
 
   void check_packet(const LinkPacket& packet, uint64_t id) {
@@ -529,6 +528,18 @@ void settle(Bench& bench, Checker& checker, uint64_t cycles) {
   }
   bench.run(3000);
   bench.service_alerts();
+
+  // gaps that are never closed keep segments held, so they leave by a hold timeout of one
+  // short tick on both sides
+  if (!checker.deferred() && checker.model().held()) {
+    printf("%zu segments held at the end, released by a hold timeout of one tick\n", checker.model().held());
+    bench.write(0x0018, 1);
+    bench.write(tb::reg::kTickDiv, 64);
+    checker.model().config().hold_timeout = 1;
+    checker.model().advance(uint64_t(1) << 40);
+    checker.take_released();
+    settle(bench, checker, cycles);
+  }
 }
 
 void finish_checks(Bench& bench, Checker& checker) {
@@ -543,6 +554,7 @@ void finish_checks(Bench& bench, Checker& checker) {
 }
 
 int report(Bench& bench, const std::string& name) {
+  tb::check_verdict_sum(bench);
   for (const std::string& line : bench.failures.lines) printf("  %s\n", line.c_str());
   if (bench.failures.any()) {
     printf("FAIL test-top-%s (%zu findings)\n", name.c_str(), bench.failures.lines.size());
@@ -851,6 +863,9 @@ int test_swap(const Options& options) {
   Checker checker(bench, content_config());
   checker.defer(versions);
   tb::DramLayout layout;
+  // Software reads the ring only while traffic settles, and the table writes between take
+  // about 90,000 cycles, so the ring holds every record of the run.
+  bench.ring.size_log2 = 12;
   try {
     if (!bring_up(bench, images[0], layout, 0)) return report(bench, options.test);
     int active = int(swap_status(bench) >> 2) & 1;
