@@ -93,9 +93,15 @@ Features not built or off at the top level
        has matched-set lines is not moved, because its flow index changes and the set lines
        are not copied. Such a flow stays in the stash until it qualifies at a later visit.
        Aging does not visit the stash, so an idle stash flow stays until it moves back.
-       The ``aging-reset`` run of ``test-flw`` moves one stash flow at its fixed seed, and
-       at 4 of 10 other seed offsets none. Relocation is not built (``spec.rst``, Flow table
+       The ``move-back`` run of ``test-flw`` moves 4 stash flows at its fixed seed, and at 1
+       of 8 other seed offsets none. Relocation is not built (``spec.rst``, Flow table
        in DRAM).
+   * - Aging rate
+     - With eight visits in flight and a directory read each, aging visits at most about one
+       bucket every 23 cycles (400 ns reads), so an ``AGING_RATE`` above about 20 buckets per
+       500-cycle tick (``test-top-churn`` asks 128) is not reached and flows stay longer than
+       ``IDLE_TIMEOUT`` plus one programmed pass. A bucket that misses keep busy is skipped
+       until a later pass.
    * - Aging of a cached flow with held segments
      - mw_flw does not see the held segments of a cached flow, so it relies on
        ``HOLD_TIMEOUT`` being shorter than ``IDLE_TIMEOUT``. With a longer hold timeout such a

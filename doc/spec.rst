@@ -201,7 +201,10 @@ held-segment indices, and random power-up contents would make buckets look full.
 
 Flows leave the table by aging. Each change of the tick allows ``AGING_RATE`` bucket visits,
 and the aging engine walks the directory one bucket per visit, with up to eight visits in
-flight. A flow is idle when its last packet is ``IDLE_TIMEOUT`` ticks old, or
+flight. A bucket that a miss or FLUSH holds is skipped until the next pass. A visit costs at
+least one directory read, so the engine visits at most about one bucket every 23 cycles at a
+400 ns read latency (about 1,700 a tick at the reset ``TICK_DIV``), and a larger
+``AGING_RATE`` gives no more. A flow is idle when its last packet is ``IDLE_TIMEOUT`` ticks old, or
 ``CLOSE_TIMEOUT`` ticks after a FIN or RST. A cached flow is aged by the tick in its slot
 information and leaves the cache by an EVICT whose context is dropped instead of written
 back. A flow that is not cached is aged by the tick and TCP state of its DRAM state beat, and

@@ -51,8 +51,9 @@ Unit tests
        guard against DRAIN_PASS, drains with a reset in mid-drain, aging of flows idle for 8
        ticks (every cleared directory way must belong to a flow idle that long and no longer
        cached, and the bucket table follows the clears), aging with a reset in mid-traffic,
-       stash flows moved back into freed ways (the bucket table follows the move, and the
-       flow's next FILL must carry its context from the new index)
+       stash flows moved back into freed ways in a run of 64 flows in 8 buckets (the bucket
+       table follows the move, and the flow's next FILL must carry its context from the new
+       index)
    * - ``test-flw-flush``
      - FLUSH requests from mw_tro's side for a cached flow, an uncached flow, a flow whose
        bucket a miss owns, and a request in the first cycle after reset

@@ -391,8 +391,12 @@ Aging
 ``mw_flw_age`` keeps a bucket cursor and a budget of ``aging_rate`` visits, renewed at each
 change of ``tick`` (a budget left from the last tick is dropped). A visit takes a free handler
 in a cycle with no other allocation, and only when no handler holds or waits for the cursor's
-bucket, otherwise it tries the same bucket again. Up to eight visits run at once, because an
-empty bucket costs a DRAM read and the test rate of 16 buckets in 500 cycles needs about six.
+bucket. A busy bucket is skipped until the next pass and counts as a visit, because a bucket
+that many misses share can stay busy for hundreds of ticks and would stop the walk. Up to
+eight visits run at once, because an empty bucket costs a DRAM read and the test rate of 16
+buckets in 500 cycles needs about six. With eight visits of about 180 cycles each, the
+engine visits at most about one bucket every 23 cycles, and a larger ``AGING_RATE`` is cut to
+that, because a budget left at the end of a tick is dropped.
 A visit works like this:
 
 .. list-table::
@@ -469,7 +473,7 @@ apart from the RTL structure (the transaction-level reference model in ``dv/mode
 the whole block). At the end of each run the directory in DRAM is compared
 with that model way by way.
 
-Seventeen runs on fixed seeds cover one flow, back-to-back hits at line rate, random traffic
+Eighteen runs on fixed seeds cover one flow, back-to-back hits at line rate, random traffic
 with backpressure, a table that fills, read errors, a reset in mid-traffic, a reset during the
 directory sweep, errors with a reset, a congested read-request channel, B responses delayed
 by 2,000 cycles against 400 ns reads (the re-fetch and bucket-release cases of the protocol
@@ -489,15 +493,16 @@ credit must have come back. A START is offered from the first cycle after each r
 downstream model changes a static field of other units only when it sets
 ``ev_static_dirty``, so a lost static beat shows at the next FILL.
 
-Two runs turn aging on, with an idle timeout of 8 ticks of 64 cycles and two or four
+Three runs turn aging on, with an idle timeout of 8 ticks of 64 cycles and one to four
 buckets a tick, and half of the flows without matched-set lines. The testbench follows the
 directory writes in its DRAM model. A way that a write clears must belong to a flow whose
 last good END or FILL is at least 7 ticks old and which is not cached, and the flow leaves
 the bucket table. A way that a write fills with the fingerprint of a stash flow of that
 bucket is that flow moved back, and the flow takes the new flow index, so its next FILL is
 checked for the context at that index. The stash entry counts as used until the line's B
-response. The ``aging`` run ages 268 flows, and ``aging-reset``, with a reset in
-mid-traffic, ages 481 and moves one stash flow back. A table-full outcome is accepted while
+response. The ``aging`` run ages 443 flows, ``aging-reset``, with a reset in mid-traffic,
+ages 918, and ``move-back``, with 64 flows in 8 buckets and 32 slots, ages 261 and moves 4
+stash flows back. A table-full outcome is accepted while
 the stash was full at some time after the packet was taken.
 
 The bound checkers in ``dv/sva/mw_flw_chk.sv`` check handshakes, packet-serial output, one

@@ -307,6 +307,7 @@ module mw_flw (
   wire visit_req;
   wire [BKT_W-1:0] visit_bucket;
   wire visit_take;
+  wire visit_skip;
   wire visit_done;
   wire age_op_valid;
   wire [H_W-1:0] age_op_handler;
@@ -331,6 +332,7 @@ module mw_flw (
       .visit_req   (visit_req),
       .visit_bucket(visit_bucket),
       .visit_take  (visit_take),
+      .visit_skip  (visit_skip),
       .visit_done  (visit_done)
   );
 
@@ -1090,6 +1092,7 @@ module mw_flw (
       .visit_req          (visit_req),
       .visit_bucket       (visit_bucket),
       .visit_take         (visit_take),
+      .visit_skip         (visit_skip),
       .visit_done         (visit_done),
       .age_op_valid       (age_op_valid),
       .age_op_handler     (age_op_handler),

@@ -1,9 +1,10 @@
 // Aging engine: the bucket cursor and the visit budget of each tick
 //
 // Each change of the tick gives AGING_RATE visits, and the cursor walks the configured
-// directory one bucket per visit. A visit waits for its bucket when a handler holds it, so a
-// bucket is never skipped. Visits run on miss handlers, at most VISITS at a time, because one
-// visit lasts a few DRAM reads and the rate needs several of them in flight.
+// directory one bucket per visit. A bucket that a handler holds or waits for is skipped until
+// the next pass, because a hot bucket can stay busy for many ticks and would stop the walk.
+// Visits run on miss handlers, at most VISITS at a time, because one visit lasts a few DRAM
+// reads and the rate needs several of them in flight.
 module mw_flw_age (
     clk,
     rst_n,
@@ -14,6 +15,7 @@ module mw_flw_age (
     visit_req,
     visit_bucket,
     visit_take,
+    visit_skip,
     visit_done
 );
   parameter integer VISITS = 8;
@@ -34,6 +36,7 @@ module mw_flw_age (
   output wire visit_req;
   output reg [BKT_W-1:0] visit_bucket;
   input wire visit_take;
+  input wire visit_skip;
   input wire visit_done;
 
   reg [15:0] last_tick;
@@ -59,11 +62,11 @@ module mw_flw_age (
         budget <= 16'd0;
       end else if (tick != last_tick) begin
         budget <= aging_rate;
-      end else if (visit_take) begin
+      end else if (visit_take || visit_skip) begin
         budget <= budget - 16'd1;
       end
 
-      if (visit_take) begin
+      if (visit_take || visit_skip) begin
         visit_bucket <= (visit_bucket + {{(BKT_W - 1) {1'b0}}, 1'b1}) & bucket_mask;
       end
 

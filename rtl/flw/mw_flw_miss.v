@@ -37,6 +37,7 @@ module mw_flw_miss (
     visit_req,
     visit_bucket,
     visit_take,
+    visit_skip,
     visit_done,
     age_op_valid,
     age_op_handler,
@@ -236,6 +237,7 @@ module mw_flw_miss (
   input wire visit_req;
   input wire [BKT_W-1:0] visit_bucket;
   output wire visit_take;
+  output wire visit_skip;
   output wire visit_done;
   output wire age_op_valid;
   output wire [H_W-1:0] age_op_handler;
@@ -808,6 +810,7 @@ module mw_flw_miss (
   // collect in candidate bits 7:4.
   reg [H-1:0] alloc_wait;
   assign visit_take = visit_req && free_any && !other_alloc && (alloc_wait == {H{1'b0}});
+  assign visit_skip = visit_req && !other_alloc && (alloc_wait != {H{1'b0}});
   assign visit_done = release_valid && age[release_handler];
 
   wire age_pick_valid;

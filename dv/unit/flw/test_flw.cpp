@@ -1336,7 +1336,7 @@ int Bench::run() {
     if (aged == 0) fail("no flow aged");
 #ifndef FLW_FULL_SIZE
     // at the full size every flow of these runs stays cached, so none can move back
-    if (cfg.name == "aging-reset" && moved == 0) fail("no stash flow moved back");
+    if (cfg.name == "move-back" && moved == 0) fail("no stash flow moved back");
 #endif
   }
   if (cfg.flushes > 0) {
@@ -1418,6 +1418,10 @@ int main(int argc, char** argv) {
                   false, 0, 0, 2});
   runs.push_back({"aging-reset", 32, 4, 60, 3000, 20, 0, 9000, false, false, 15, 60, 0, 0, false,
                   false, false, 0, 0, 4});
+  // A table of 8 buckets and a cache of 32 slots for 64 flows, so that the stash stays full
+  // and its flows leave the cache, and flows move back
+  runs.push_back({"move-back", 33, 3, 64, 3000, 20, 0, 0, false, false, 15, 60, 0, 0, false,
+                  false, false, 0, 0, 1});
   // FLUSH runs, kept apart in test-flw-flush
   if (std::getenv("FLW_FLUSH")) {
     runs = {
