@@ -307,6 +307,7 @@ module mw_flw (
   wire visit_req;
   wire [BKT_W-1:0] visit_bucket;
   wire visit_take;
+  wire visit_skip;
   wire visit_done;
   wire age_op_valid;
   wire [H_W-1:0] age_op_handler;
@@ -331,6 +332,7 @@ module mw_flw (
       .visit_req   (visit_req),
       .visit_bucket(visit_bucket),
       .visit_take  (visit_take),
+      .visit_skip  (visit_skip),
       .visit_done  (visit_done)
   );
 
@@ -1090,6 +1092,7 @@ module mw_flw (
       .visit_req          (visit_req),
       .visit_bucket       (visit_bucket),
       .visit_take         (visit_take),
+      .visit_skip         (visit_skip),
       .visit_done         (visit_done),
       .age_op_valid       (age_op_valid),
       .age_op_handler     (age_op_handler),
@@ -1260,8 +1263,9 @@ module mw_flw (
   end
   assign evt = event_reg;
 
-  // mw_hcl sends slot, flow and tag as zero, so these inputs have no reader. Without DRAINS the decision channel has none either. The park free
-  // count and the unknown-PASS flag are read by the bound checker only.
+  // mw_hcl sends slot, flow and tag as zero, so these inputs have no reader. Without DRAINS
+  // the decision channel has none either. The park free count and the unknown-PASS flag are
+  // read by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs = &{1'b0, park_free_count, inflight_pass_unknown, inflight_take, drain_room,
                          drain_stale, up_slot, up_flow, up_tag, ev_slot, drain_valid, drain_kind, drain_slot,
