@@ -27,17 +27,24 @@ Failing tests
    * - ``test-top-held-overlap``, ``test-top-held-evict``, ``test-top-held-pool``
      - Held segments are off at the top, as for ``test-top-held``. ``test-top-held-pool`` is
        outside ``make test``.
+   * - ``test-top-churn``
+     - A stash flow that is cached is not moved back when a way frees in one of its buckets
+       (see Stash move-back limits below), and every flow of the run is cached. Besides, at
+       ``AGING_RATE`` 128 on 256 buckets 1 to 6 flows a round are still in the directory 12
+       ticks past ``IDLE_TIMEOUT`` while the rest of their round is gone. Not yet diagnosed.
    * - ``test-top-aging-held``
      - Held segments are off at the top, so the flows that should hold a segment past their
-       idle time take the fail mode at once.
-   * - ``test-top-churn``
-     - Stash move-back is not built, so a stash flow stays in the stash after a way frees in
-       one of its buckets.
+       idle time take the fail mode at once. Besides, five quiet flows are not aged at all when 266 new flows
+       have missed on one bucket for a whole aging pass (184 of them waiting on the wait
+       list), although two more passes follow. Without those misses the same flows are aged.
+       Not yet diagnosed.
    * - ``test-top-swap``
      - Under line-rate traffic with swaps, every content event on the mw_ver to mw_rul link,
        every verdict and every egress frame agree with the model under the epoch of its stamp,
-       but 141 of the 1,686 expected alert records are missing from the ring (seed 25). Not yet
-       diagnosed.
+       but 141 of the 1,686 expected alert records were missing from the ring (seed 25). They
+       were dropped and counted by a full ring of 1,024 records, because the test reads the ring
+       only while traffic settles. The test now gives the ring 4,096 records. Not yet rerun
+       on this branch.
    * - ``test-top-fullset``
      - Writing the full 16,384-string and 32,768-rule tables through AXI4-Lite takes about a
        million cycles and did not finish within the test's 230 s wall-clock limit, so no verdict
@@ -290,8 +297,9 @@ Weaknesses
        the two-choice and move-back rules. It does not check the way each insert picks,
        because the order in which concurrent misses insert is not given to the testbench, and
        a stash of 256 entries against 1,024 ways cannot fill, so the table-full rate of
-       ``test-churn`` is not reproduced. A run of the mw_flw unit with a small stash waits for
-       the aging ports of mw_flw.
+       ``test-churn`` is not reproduced. The ``test-flw`` aging runs follow every directory
+       write against a bucket table, but no run of the mw_flw unit replaces flows oldest first
+       with a small stash yet.
    * - Wall-clock limits of the tests
      - Every unit and top-level run also has a wall-clock limit (``timeout`` in its make
        fragment, ``--seconds`` for the top level) beside its cycle watchdog. On a machine
