@@ -38,13 +38,6 @@ Failing tests
        have missed on one bucket for a whole aging pass (184 of them waiting on the wait
        list), although two more passes follow. Without those misses the same flows are aged.
        Not yet diagnosed.
-   * - ``test-top-swap``
-     - Under line-rate traffic with swaps, every content event on the mw_ver to mw_rul link,
-       every verdict and every egress frame agree with the model under the epoch of its stamp,
-       but 141 of the 1,686 expected alert records were missing from the ring (seed 25). They
-       were dropped and counted by a full ring of 1,024 records, because the test reads the ring
-       only while traffic settles. The test now gives the ring 4,096 records. Not yet rerun
-       on this branch.
    * - ``test-top-fullset``
      - Writing the full 16,384-string and 32,768-rule tables through AXI4-Lite takes about a
        million cycles and did not finish within the test's 230 s wall-clock limit, so no verdict

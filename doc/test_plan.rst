@@ -344,7 +344,7 @@ Corner cases
        fail, held segments off at the top
    * - A rule swap mid-flow
      - ``test-csr``, ``test-top-swap``
-     - ``test-top-swap`` is a known failure (alert records missing under swaps at line rate)
+     - passes
    * - A dropped segment retransmitted (DR-14)
      - ``test-vdt``, ``test-top-corner``
      - passes
