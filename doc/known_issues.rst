@@ -24,6 +24,12 @@ Failing tests
        ``test-top-held-reset`` pass their checks. With both parameters at 1,
        ``test-top-smoke`` passed only 323 of 924 frames in 100 s of simulation (108,544
        cycles) and was not investigated further, so they stay at 0.
+   * - ``test-top-smoke``, ``test-top-mix``, ``test-top-corner``
+     - The model of every top-level test holds segments, as the specification asks, and
+       releases those still held at the end by a one-tick hold timeout. With held segments
+       off at the top, the design takes the fail mode at each gap that a MAC error or a
+       reordered pcap leaves, so egress order per flow differs from the model's. They pass
+       again once ``HOLD`` and ``DRAINS`` are 1 at the top.
    * - ``test-top-held-overlap``, ``test-top-held-evict``, ``test-top-held-pool``
      - Held segments are off at the top, as for ``test-top-held``. ``test-top-held-pool`` is
        outside ``make test``.
