@@ -182,8 +182,10 @@ Top-level tests
        the context is in DRAM; a new hold after the flow's return, then the gap closed
    * - ``test-top-held-pool``
      - 16,384 flows hold a segment each, so the held pool is full; a hold of one more flow
-       takes fail open and fail closed; then every gap is closed. Outside ``make test``
-       because of its run time (about 50,000 frames, most of them misses)
+       takes fail open and fail closed; eight gaps are then closed four at a time, a new hold
+       finds room, and the other 16,376 segments must still be held at the end. Outside
+       ``make test`` because of its run time (32,800 frames, most of them misses, about
+       360,000 cycles and five minutes)
    * - ``test-top-aging``
      - idle and close timeouts against the model's clock (a flow that returns after aging
        starts a new stream, which its alert offset shows), flows of the aged flow's bucket

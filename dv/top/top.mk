@@ -215,8 +215,8 @@ test-top-held-overlap: top-build
 test-top-held-evict: top-build
 	@$(TOP_FLOW_RUN) --test held-evict --seed 34 --ready 0.7 || { echo "FAIL test-top-held-evict"; exit 1; }
 
-# 16,384 flows holding a segment, then one more hold in each fail mode, then every gap closed;
-# outside make test because of its run time (about 50,000 frames with misses)
+# 16,384 flows holding a segment, then one more hold in each fail mode and eight gaps closed;
+# outside make test because of its run time (about 33,000 frames with misses, five minutes)
 test-top-held-pool: top-build
 	@timeout 3000 $(TOP_BIN) +verilator+rand+reset+2 --test held-pool --seed 35 --watchdog 30000000 --seconds 2900 \
 	  || { echo "FAIL test-top-held-pool"; exit 1; }
