@@ -257,6 +257,12 @@ are not known to the model. With held segments, the tests compare the frame, ver
 and alert counters but not the ordering and header counters, whose counts for held frames
 the specification does not yet give.
 
+The model of every top-level test holds segments. In the pcap, content and rate tests a gap
+left by a MAC error or a reordered pcap may never close, so when the model still holds
+segments once traffic has settled, the test writes ``HOLD_TIMEOUT`` = 1 and ``TICK_DIV`` = 64
+and gives the model the same timeout, and the held segments leave by their group's fail
+mode on both sides.
+
 Invariants
 ----------
 
