@@ -196,7 +196,7 @@ Top-level tests
        frame misses two ticks before its idle time runs out keeps its stream, and an idle flow
        ages in a bucket that a new flow misses on every 60 cycles for a whole aging pass
    * - ``test-top-churn``
-     - 32 rounds of 64 new flows into 256 buckets, each round aged out whole before the round
+     - 16 rounds of 64 new flows into 256 buckets, each round aged out whole before the round
        eight later arrives (load one half), with six flows a round crowding four buckets so
        that they overflow to the stash. After every round the directory read from DRAM must
        hold exactly the live flows, each in one of its two buckets, and a live flow in no way

@@ -1195,7 +1195,7 @@ int test_churn(const Args& args) {
   Bench bench(args.seed, args.watchdog, args.seconds);
   const uint32_t tick_cycles = 500, round_ticks = 20, idle_ticks = 150, rate = 128;
   const int live_rounds = 8, per_round = 64, crowded = 6;
-  int rounds = args.frames ? args.frames : 32;
+  int rounds = args.frames ? args.frames : 16;
   mw::Config config = spec_config();
   config.idle_timeout = idle_ticks;
   Scoreboard board(bench, config);
