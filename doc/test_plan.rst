@@ -188,8 +188,10 @@ Top-level tests
        the context is in DRAM; a new hold after the flow's return, then the gap closed
    * - ``test-top-held-pool``
      - 16,384 flows hold a segment each, so the held pool is full; a hold of one more flow
-       takes fail open and fail closed; then every gap is closed. Outside ``make test``
-       because of its run time (about 50,000 frames, most of them misses)
+       takes fail open and fail closed; eight gaps are then closed four at a time, a new hold
+       finds room, and the other 16,376 segments must still be held at the end. Outside
+       ``make test`` because of its run time (32,800 frames, most of them misses, about
+       360,000 cycles and five minutes)
    * - ``test-top-aging``
      - idle and close timeouts against the model's clock (a flow that returns after aging
        starts a new stream, which its alert offset shows), flows of the aged flow's bucket
@@ -200,7 +202,7 @@ Top-level tests
        frame misses two ticks before its idle time runs out keeps its stream, and an idle flow
        ages in a bucket that a new flow misses on every 60 cycles for a whole aging pass
    * - ``test-top-churn``
-     - 32 rounds of 64 new flows into 256 buckets, each round aged out whole before the round
+     - 16 rounds of 64 new flows into 256 buckets, each round aged out whole before the round
        eight later arrives (load one half), with six flows a round crowding four buckets so
        that they overflow to the stash. After every round the directory read from DRAM must
        hold exactly the live flows, each in one of its two buckets, and a live flow in no way
@@ -265,6 +267,12 @@ event several ticks away from its timeout, because the hardware's aging visit an
 are not known to the model. With held segments, the tests compare the frame, verdict, match
 and alert counters but not the ordering and header counters, whose counts for held frames
 the specification does not yet give.
+
+The model of every top-level test holds segments. In the pcap, content and rate tests a gap
+left by a MAC error or a reordered pcap may never close, so when the model still holds
+segments once traffic has settled, the test writes ``HOLD_TIMEOUT`` = 1 and ``TICK_DIV`` = 64
+and gives the model the same timeout, and the held segments leave by their group's fail
+mode on both sides.
 
 Invariants
 ----------
@@ -377,7 +385,7 @@ Corner cases
      - passes
    * - A rule swap mid-flow
      - ``test-csr``, ``test-top-swap``
-     - ``test-top-swap`` is a known failure (alert records missing under swaps at line rate)
+     - passes
    * - A dropped segment retransmitted (DR-14)
      - ``test-vdt``, ``test-top-corner``
      - passes
