@@ -230,10 +230,12 @@ Top-level tests
    * - ``test-top-mirror-full``
      - a ring with two descriptors posted and six copies (four ``HIF_MIRROR_DROP``, no
        descriptor read), ten copies behind 3,000-cycle descriptor reads (six
-       ``VDT_MIRROR_BUSY``, egress not held), a descriptor read answered with SLVERR
+       ``VDT_MIRROR_BUSY``, egress not held), a descriptor read answered with SLVERR, a ring
+       base above 4 GiB with bits 4:0 set
    * - ``test-top-mirror-host``
      - host backpressure on AW, W and AR, 150-cycle responses, 3% write error responses,
-       alert records on the same channel, jumbo frames
+       alert records on the same channel, jumbo frames, buffers near the top of the 64-bit
+       address space
    * - ``test-top-mirror-irq``
      - the mirror interrupt pin cycle by cycle against the moderation rule, by count, by timer
        and with ``IRQ_COUNT`` 0

@@ -445,7 +445,7 @@ int test_mirror_full(const Args& args) {
   Bench bench(args.seed, args.watchdog, args.seconds);
   Run run(bench, spec_config());
   run.software.repost = false;
-  run.software.base = 0x2000005Bull;  // bits 4:0 are ignored
+  run.software.base = 0x12000005Bull;  // above 4 GiB, bits 4:0 ignored
   mwc::Image image;
   try {
     mw::RuleSet rules = mirror_rules();
@@ -530,6 +530,7 @@ int test_mirror_host(const Args& args) {
   Bench bench(args.seed, args.watchdog, args.seconds);
   Run run(bench, spec_config());
   run.software.size_log2 = 5;
+  run.software.pool = 0xFFFF234500000000ull;
   run.software.next_size = [&bench]() -> uint32_t { return bench.rng() % 4 ? 9216u : uint32_t(bench.rng() % 9216); };
   mwc::Image image;
   try {
