@@ -297,8 +297,7 @@ and check that the verdict counters add up to ``PRS_FRAME`` and to the frames se
 Every top-level test ends with the counter identities of the interface (``dv/top/verdict_sum.h``).
 It reads each counter over AXI4-Lite, one half after the other in alternating order and
 sometimes with a ``STATUS`` read between. ``PRS_FRAME`` must equal the sum of ``VDT_PASS``, the
-six ``VDT_DROP_*`` counters, ``TRO_HELD_DROP`` and the frames still held (``TRO_HELD`` less
-``TRO_REINJ`` and ``TRO_HELD_DROP``). ``VDT_ALERT`` must equal ``HIF_ALERT + HIF_ALERT_DROP``,
+six ``VDT_DROP_*`` counters and the frames still held (``TRO_HELD`` less ``TRO_REINJ``). ``VDT_ALERT`` must equal ``HIF_ALERT + HIF_ALERT_DROP``,
 and ``VDT_MIRROR`` must equal ``VDT_MIRROR_BUSY + HIF_MIRROR + HIF_MIRROR_DROP``. A test that
 ends while frames are in flight gets one more reading 20,000 cycles later.
 

@@ -406,13 +406,18 @@ int test_mirror(const Args& args) {
         TcpFlow& f = flows[which];
         const char* text = texts[bench.rng() % 9];
         if (text == kBlockMirror && which < flows.size() - 2) text = kPassMirror;
+        // a bad frame leaves no gap, so no segment behind it is held for good
         bool mac_error = bench.rng() % 25 == 0;
+        uint32_t seq = f.seq;
         run.send(planted(f, length, text, bench.rng), mac_error);
+        if (mac_error) f.seq = seq;
       } else if (pick < 9) {
         run.send(planted(sources[bench.rng() % sources.size()], length, "", bench.rng));
       } else {
         TcpFlow& f = sources[bench.rng() % sources.size()];
+        uint32_t seq = f.seq;
         run.send(parse_error_frame(f, std::max<size_t>(length, 80), bench.rng));
+        f.seq = seq;
       }
       if (i % 40 == 39) settle(run, 400000);
     }

@@ -18,9 +18,10 @@ inline uint64_t counter_pair(Bench& bench, int index, bool high_first, bool stat
   return high_first ? (uint64_t(first) << 32 | second) : (uint64_t(second) << 32 | first);
 }
 
-// PRS_FRAME against VDT_PASS, the six VDT_DROP_* counters and TRO_HELD_DROP. A held frame is
-// counted by mw_vdt only when it is re-injected, so frames still held are added as TRO_HELD -
-// TRO_REINJ - TRO_HELD_DROP. Then VDT_ALERT = HIF_ALERT + HIF_ALERT_DROP and VDT_MIRROR =
+// PRS_FRAME against VDT_PASS and the six VDT_DROP_* counters. A held frame is counted by mw_vdt
+// only when it is re-injected, so frames still held are added as TRO_HELD - TRO_REINJ. A frame
+// that a hold timeout drops without a re-injection is in that difference too, as its verdict.
+// Then VDT_ALERT = HIF_ALERT + HIF_ALERT_DROP and VDT_MIRROR =
 // VDT_MIRROR_BUSY + HIF_MIRROR + HIF_MIRROR_DROP. The block may still be busy when a test
 // ends, so a difference is read again once after 20,000 cycles.
 inline void check_verdict_sum(Bench& bench) {
@@ -48,11 +49,11 @@ inline void check_verdict_sum(Bench& bench) {
         return line;
       };
       uint64_t verdicts = v[kPass] + v[kRule] + v[kBlocked] + v[kBad] + v[kParse] + v[kFail] + v[kTcp];
-      uint64_t still_held = v[kHeld] - v[kReinj] - v[kHeldDrop];
+      uint64_t still_held = v[kHeld] - v[kReinj];
       std::vector<std::string> lines;
-      if (v[kHeld] < v[kReinj] + v[kHeldDrop]) {
-        lines.push_back("TRO_HELD is below TRO_REINJ plus TRO_HELD_DROP:" + text(kHeld, kHeldDrop));
-      } else if (v[kFrame] != verdicts + v[kHeldDrop] + still_held) {
+      if (v[kHeld] < v[kReinj]) {
+        lines.push_back("TRO_REINJ is above TRO_HELD:" + text(kHeld, kHeldDrop));
+      } else if (v[kFrame] != verdicts + still_held) {
         lines.push_back("verdict counters: PRS_FRAME " + std::to_string(v[kFrame]) + " is not the sum of" +
                         text(kPass, kHeldDrop) + " (verdicts " + std::to_string(verdicts) + ", still held " +
                         std::to_string(still_held) + ")");
