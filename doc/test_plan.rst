@@ -233,10 +233,12 @@ Top-level tests
    * - ``test-top-mirror-full``
      - a ring with two descriptors posted and six copies (four ``HIF_MIRROR_DROP``, no
        descriptor read), ten copies behind 3,000-cycle descriptor reads (six
-       ``VDT_MIRROR_BUSY``, egress not held), a descriptor read answered with SLVERR
+       ``VDT_MIRROR_BUSY``, egress not held), a descriptor read answered with SLVERR, a ring
+       base above 4 GiB with bits 4:0 set
    * - ``test-top-mirror-host``
      - host backpressure on AW, W and AR, 150-cycle responses, 3% write error responses,
-       alert records on the same channel, jumbo frames
+       alert records on the same channel, jumbo frames, buffers near the top of the 64-bit
+       address space
    * - ``test-top-mirror-irq``
      - the mirror interrupt pin cycle by cycle against the moderation rule, by count, by timer
        and with ``IRQ_COUNT`` 0
@@ -304,8 +306,7 @@ and check that the verdict counters add up to ``PRS_FRAME`` and to the frames se
 Every top-level test ends with the counter identities of the interface (``dv/top/verdict_sum.h``).
 It reads each counter over AXI4-Lite, one half after the other in alternating order and
 sometimes with a ``STATUS`` read between. ``PRS_FRAME`` must equal the sum of ``VDT_PASS``, the
-six ``VDT_DROP_*`` counters, ``TRO_HELD_DROP`` and the frames still held (``TRO_HELD`` less
-``TRO_REINJ`` and ``TRO_HELD_DROP``). ``VDT_ALERT`` must equal ``HIF_ALERT + HIF_ALERT_DROP``,
+six ``VDT_DROP_*`` counters and the frames still held (``TRO_HELD`` less ``TRO_REINJ``). ``VDT_ALERT`` must equal ``HIF_ALERT + HIF_ALERT_DROP``,
 and ``VDT_MIRROR`` must equal ``VDT_MIRROR_BUSY + HIF_MIRROR + HIF_MIRROR_DROP``. A test that
 ends while frames are in flight gets one more reading 20,000 cycles later.
 

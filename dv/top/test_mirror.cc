@@ -406,13 +406,18 @@ int test_mirror(const Args& args) {
         TcpFlow& f = flows[which];
         const char* text = texts[bench.rng() % 9];
         if (text == kBlockMirror && which < flows.size() - 2) text = kPassMirror;
+        // a bad frame leaves no gap, so no segment behind it is held for good
         bool mac_error = bench.rng() % 25 == 0;
+        uint32_t seq = f.seq;
         run.send(planted(f, length, text, bench.rng), mac_error);
+        if (mac_error) f.seq = seq;
       } else if (pick < 9) {
         run.send(planted(sources[bench.rng() % sources.size()], length, "", bench.rng));
       } else {
         TcpFlow& f = sources[bench.rng() % sources.size()];
+        uint32_t seq = f.seq;
         run.send(parse_error_frame(f, std::max<size_t>(length, 80), bench.rng));
+        f.seq = seq;
       }
       if (i % 40 == 39) settle(run, 400000);
     }
@@ -445,7 +450,7 @@ int test_mirror_full(const Args& args) {
   Bench bench(args.seed, args.watchdog, args.seconds);
   Run run(bench, spec_config());
   run.software.repost = false;
-  run.software.base = 0x2000005Bull;  // bits 4:0 are ignored
+  run.software.base = 0x12000005Bull;  // above 4 GiB, bits 4:0 ignored
   mwc::Image image;
   try {
     mw::RuleSet rules = mirror_rules();
@@ -530,6 +535,7 @@ int test_mirror_host(const Args& args) {
   Bench bench(args.seed, args.watchdog, args.seconds);
   Run run(bench, spec_config());
   run.software.size_log2 = 5;
+  run.software.pool = 0xFFFF234500000000ull;
   run.software.next_size = [&bench]() -> uint32_t { return bench.rng() % 4 ? 9216u : uint32_t(bench.rng() % 9216); };
   mwc::Image image;
   try {
