@@ -101,10 +101,23 @@ Targets missed
    * - Target
      - Status
    * - 256-byte frames over 1M flows, all missing, DRAM at 400 ns and 70% efficiency
-     - Missed after the first redesign of the admission rule (park credit alone, shared wait
-       list). ``test-top-missrate`` measures 40.2 Mpps against 45.3, with 14,848 cycles of
-       ``s_axis_tready`` low in 79,676, about 34 DRAM reads outstanding on average (peak 43)
-       and 12.0 GB/s of DRAM traffic.
+     - Missed after two redesigns. The first admitted by park credit alone with a shared wait
+       list. The second raised mw_flw's DRAM read credit from 64 to 256 beats, because in
+       the run before it every handler spent 235 of its 643 cycles waiting for that credit
+       and all 64 handlers were busy in 32,000 of 79,744 cycles. ``test-top-missrate`` now
+       measures 41.1 Mpps against 45.3, with ``s_axis_tready`` low for 32,937 of 77,777
+       cycles, 45.5 handlers busy on average (peak 47), no frame left waiting for a handler
+       and 12.6 GB/s of DRAM traffic. The limit is now mw_anc. Its sequencer passes one item
+       a cycle to the hash stage and is busy in 77,429 of 77,824 cycles, because a 256-byte
+       frame that misses needs about ten items (the START, seven payload beats with the END,
+       the FILL and the EVICT). mw_anc therefore holds off mw_tro in 60% of the cycles, and
+       the backpressure reaches ingress. The third step is to let FILL and EVICT records pass
+       the sequencer beside a payload beat instead of in items of their own, which brings
+       such a frame to eight items against 8.83 cycles. The run now sends 252 bytes on
+       ``s_axis`` for each 256-byte frame. Before, it sent 256 bytes, which the MAC model
+       paces at 44.6 Mpps, below the run's own pass mark of 99% of 45.3 Mpps. The stall count
+       is higher than the 14,848 cycles of the first redesign because the frames now wait in
+       front of mw_anc instead of in the 256 park entries.
    * - DR-5, 8,192 cached flows at line rate with a matched content each
      - Missed, ``test-top-dr5`` (above).
    * - Timing at 2.5 ns
@@ -150,10 +163,11 @@ Weaknesses
      - The generator gives no overlapping copy to a segment sent ahead of its predecessor.
        There the design keeps the held copy's bytes (first copy wins) and tshark keeps the
        predecessor's, so the two cannot be compared. The model test covers the design's rule.
-   * - Handlers in use in the miss-rate run
-     - The harness sees no handler state, so ``test-top-missrate`` reports the DRAM read IDs
-       with a burst outstanding, which counts handlers waiting for a directory line or a
-       context and misses those in other states.
+   * - Statistics of the miss-rate run
+     - ``test-top-missrate`` reads handler phases, park and credit counts and the stream
+       handshakes through Verilator public access (``dv/top/stats.vlt``) for its statistics
+       alone. They are not checked against anything, and a renamed signal breaks the
+       testbench build rather than the figures.
    * - Runs of one repeated byte against a self-anchoring string
      - Every byte of the run is a candidate ('A' x 100 against a run of 'A'), so mw_ver
        verifies a few bytes a cycle and stalls mw_anc. Every match is reported.

@@ -595,7 +595,54 @@ about a sixth of line rate. That is a limit of this specification.
 
 A miss at 256-byte frames moves two directory lines, a 128-byte context and a 64-byte
 write-back, 320 bytes in all. At 45.3 Mpps all missing that is 14.5 GB/s of the 17.9 GB/s
-that the DRAM model gives.
+that the DRAM model gives. The write-back carries the static beat only when it changed, so
+``test-top-missrate`` measures 4.8 beats (306 bytes) a miss.
+
+At 45.3 Mpps a miss arrives every 8.83 cycles, and by Little's law every resource that a miss
+holds for T cycles needs T / 8.83 units. The table gives the holding times that
+``test-top-missrate`` measures on the current design (41.1 Mpps) against what the design
+provides.
+
+.. list-table:: Misses at 256-byte frames
+   :header-rows: 1
+   :widths: 22 38 18 22
+
+   * - Resource
+     - Held per miss
+     - Needed at 45.3 Mpps
+     - Provided
+   * - Miss handler
+     - 448 cycles from allocation to free, of which 329 in the directory and context
+       reads and 105 from the context to the release, most of it queued behind mw_anc
+     - 51
+     - 64
+   * - mw_flw DRAM read credit
+     - 4 beats for a read round trip of about 165 cycles
+     - 75 beats
+     - 256 beats
+   * - Park entry
+     - about 840 cycles from admission to replay
+     - 95
+     - 256
+   * - Write-back table entry
+     - about 100 cycles from EVICT to B response
+     - 12
+     - 64
+   * - DRAM data
+     - 3.9 read and 0.9 write beats
+     - 0.54 beats a cycle
+     - 0.70 beats a cycle
+   * - mw_anc sequencer items
+     - 9.7 (the START, 6.9 payload beats with the END on the last, the FILL, and the EVICT
+       of the 86% of misses whose victim was valid)
+     - 1.10 items a cycle
+     - 1 item a cycle
+
+The two DRAM reads of a miss cannot overlap, because the context address comes from the
+directory line. mw_anc is the only resource short of the target. Its sequencer hands one item
+a cycle to the hash stage, and a FILL or an EVICT takes an item of its own although it carries
+no payload, so a stream in which every 256-byte frame misses needs about 10 cycles a frame.
+In the run the sequencer emits an item in 77,429 of 77,824 cycles.
 
 Verdict latency, from the last ingress beat to the first egress beat or the drop, is budgeted
 at about 130 cycles for an in-order packet whose context hits, against the target of 256.

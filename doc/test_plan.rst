@@ -167,10 +167,10 @@ Top-level tests
        starts a new stream, which its alert offset shows), flows of the aged flow's bucket
        missing during the visits, and flows whose frames arrive as their idle time runs out
    * - ``test-top-missrate``
-     - 256-byte frames at line rate over 1M flows placed in a table of 2^19 buckets, every
-       frame a miss with eviction, DRAM at 400 ns and 70% efficiency; reports Mpps, stall
-       cycles, read IDs outstanding (handlers in use) and DRAM bandwidth. Outside ``make
-       test`` because of its run time
+     - 256-byte frames (252 bytes on ``s_axis``) at line rate over 1M flows placed in a
+       table of 2^19 buckets, every frame a miss with eviction, DRAM at 400 ns and 70%
+       efficiency; reports Mpps, stall cycles, handlers in use, DRAM bandwidth and where the
+       misses spend their time. Outside ``make test`` because of its run time
    * - ``test-top-dr1``
      - 130 jumbo frames of new flows behind a DRAM stalled for 30,000 cycles fill the packet
        buffer, then a frame of a cached flow (DR-1)

@@ -66,7 +66,10 @@ AXI4 master (``m_axi_*``, 40-bit address, 512-bit data, 8-bit ID).
      - Event pulses, see below
 
 Parameters: ``WRITES_MAX`` (64) entries of the outstanding-write table, and the receive
-buffer sizes ``FLW_RBUF_BEATS`` (64), ``TRO_RBUF_BEATS`` (288) and ``RUL_RBUF_BEATS`` (32).
+buffer sizes ``FLW_RBUF_BEATS`` (256), ``TRO_RBUF_BEATS`` (288) and ``RUL_RBUF_BEATS`` (32).
+mw_flw takes every beat as it arrives, so its credit is sized to what its 64 miss handlers can
+have outstanding (four beats each) and never holds a read. At 64 beats it allowed about 32
+handlers a read in flight at a time and held ``test-top-missrate`` at 40.1 Mpps.
 Every burst is INCR with 64-byte beats (``AxSIZE`` = 6), and ``WSTRB`` is all ones. A burst
 must not cross a 4 KiB boundary, which is the client's job.
 

@@ -69,6 +69,27 @@ class MissStats {
       frame_held_++;
     if (r->mw_top__DOT__u_flw__DOT__up_valid && !r->mw_top__DOT__u_flw__DOT__up_ready) flw_input_held_++;
     if (r->mw_top__DOT__u_flw__DOT__take_replay) flw_replay_++;
+
+    // record stream behind mw_flw
+    if (r->mw_top__DOT__flw_dn_valid && !r->mw_top__DOT__tro_up_ready) flw_out_held_++;
+    if (r->mw_top__DOT__tro_dn_valid && !r->mw_top__DOT__anc_up_ready) tro_out_held_++;
+    if (!r->mw_top__DOT__ver_up_ready) ver_not_ready_++;
+    if (!r->mw_top__DOT__rul_up_ready) rul_not_ready_++;
+    if (!r->mw_top__DOT__flw_ev_ready) ev_not_ready_++;
+    if (r->mw_top__DOT__u_flw__DOT__fill_pick) fill_out_++;
+    if (r->mw_top__DOT__u_flw__DOT__s3_valid && !r->mw_top__DOT__u_flw__DOT__s3_advance) s3_held_++;
+    if (r->mw_top__DOT__u_flw__DOT__accept) flw_accept_++;
+
+    // items of the mw_anc sequencer, one a cycle at most
+    if (r->mw_top__DOT__u_anc__DOT__u_seq__DOT__s1_emit) {
+      items_++;
+      if (r->mw_top__DOT__u_anc__DOT__u_seq__DOT__s1_beat_valid) {
+        beat_items_++;
+      } else if (r->mw_top__DOT__u_anc__DOT__u_seq__DOT__s1_rec_valid) {
+        int type = r->mw_top__DOT__u_anc__DOT__u_seq__DOT__s1_type;
+        if (type < 8) record_items_[size_t(type)]++;
+      }
+    }
   }
 
   void print(double cycles_per_frame) const {
@@ -107,7 +128,20 @@ class MissStats {
            (unsigned long)frame_held_);
     printf("  mw_flw input held %lu cycles, replaying parked frames %lu cycles\n", (unsigned long)flw_input_held_,
            (unsigned long)flw_replay_);
+    printf("  mw_flw accepted %lu cycles, stage 3 held %lu, FILL on the output %lu; output held by mw_tro %lu, "
+           "mw_tro output held by mw_anc %lu, mw_ver not ready %lu, mw_rul not ready %lu, write-back not ready %lu\n",
+           (unsigned long)flw_accept_, (unsigned long)s3_held_, (unsigned long)fill_out_, (unsigned long)flw_out_held_,
+           (unsigned long)tro_out_held_, (unsigned long)ver_not_ready_, (unsigned long)rul_not_ready_,
+           (unsigned long)ev_not_ready_);
+    double frames = frames_ ? double(frames_) : 1.0;
+    printf("  mw_anc sequencer: %lu items in %lu cycles, per frame %.2f with a beat, %.2f START, %.2f END, "
+           "%.2f FILL, %.2f EVICT alone\n",
+           (unsigned long)items_, (unsigned long)cycles_, double(beat_items_) / frames,
+           double(record_items_[0]) / frames, double(record_items_[1]) / frames, double(record_items_[2]) / frames,
+           double(record_items_[3]) / frames);
   }
+
+  void set_frames(uint64_t frames) { frames_ = frames; }
 
  private:
   static constexpr int kReady = 12;
@@ -122,6 +156,10 @@ class MissStats {
   uint64_t fifo_sum_ = 0, fifo_peak_ = 0;
   uint64_t refused_credit_ = 0, refused_cells_ = 0, refused_downstream_ = 0, frame_held_ = 0;
   uint64_t flw_input_held_ = 0, flw_replay_ = 0;
+  uint64_t flw_out_held_ = 0, tro_out_held_ = 0, ver_not_ready_ = 0, rul_not_ready_ = 0, ev_not_ready_ = 0;
+  uint64_t fill_out_ = 0, s3_held_ = 0, flw_accept_ = 0;
+  uint64_t items_ = 0, beat_items_ = 0, frames_ = 0;
+  std::array<uint64_t, 8> record_items_{};
 };
 
 }  // namespace tb

@@ -20,3 +20,18 @@ public_flat_rd -module "mw_prs" -var "mux_busy"
 public_flat_rd -module "mw_prs" -var "mac_credit"
 public_flat_rd -module "mw_prs" -var "pbf_mac_room"
 public_flat_rd -module "mw_prs" -var "s1_ready"
+public_flat_rd -module "mw_flw" -var "accept"
+public_flat_rd -module "mw_flw" -var "fill_pick"
+public_flat_rd -module "mw_flw" -var "s3_valid"
+public_flat_rd -module "mw_flw" -var "s3_advance"
+public_flat_rd -module "mw_anc_seq" -var "s1_emit"
+public_flat_rd -module "mw_anc_seq" -var "s1_rec_valid"
+public_flat_rd -module "mw_anc_seq" -var "s1_beat_valid"
+public_flat_rd -module "mw_anc_seq" -var "s1_type"
+public_flat_rd -module "mw_top" -var "flw_dn_valid"
+public_flat_rd -module "mw_top" -var "tro_up_ready"
+public_flat_rd -module "mw_top" -var "tro_dn_valid"
+public_flat_rd -module "mw_top" -var "anc_up_ready"
+public_flat_rd -module "mw_top" -var "ver_up_ready"
+public_flat_rd -module "mw_top" -var "rul_up_ready"
+public_flat_rd -module "mw_top" -var "flw_ev_ready"

@@ -739,6 +739,7 @@ int test_missrate(const Args& args) {
     uint64_t span = bench.mac.last_beat_cycle - bench.mac.first_beat_cycle + 1;
     uint64_t moved = (bench.dram.read_beats - reads + bench.dram.write_beats - writes) * 64;
     bench.on_cycle = nullptr;
+    stats.set_frames(bench.mac.frames_sent);
     stats.print(double(span) / double(bench.mac.frames_sent ? bench.mac.frames_sent : 1));
     printf("  DRAM: %.2f read and %.2f write beats a frame, a ready read waited for bandwidth in %lu cycles\n",
            double(bench.dram.read_beats - reads) / double(bench.mac.frames_sent ? bench.mac.frames_sent : 1),

@@ -71,7 +71,7 @@ each make target prints them as `RESULT <name> <value> <unit>`.
 | Verdict latency, in order, context hit, MAC at line rate | 256 cycles | 93 cycles at most | `make test-top-latency` |
 | False candidates, random payload, 16,384 strings' Bloom filters loaded | 0.08 a cycle | 0.046 a cycle | `make test-top-false` |
 | Rule checks of a content shared by 135 rules on one header rule | at most 16 | 11 (1 index read, 9 group lines, 1 full check) | `make test-top-shared135` |
-| 256-byte frames, 1M flows in DRAM, every frame a miss, DRAM 400 ns at 70% | 45.3 Mpps, no ingress backpressure | missed: 40.2 Mpps, 14,848 stall cycles in 79,676; 34 DRAM read IDs outstanding on average (peak 43); 12.0 GB/s of DRAM | `make test-top-missrate` |
+| 256-byte frames, 1M flows in DRAM, every frame a miss, DRAM 400 ns at 70% | 45.3 Mpps, no ingress backpressure | missed: 41.1 Mpps, 32,937 stall cycles in 77,777; 45.5 miss handlers busy on average (peak 47); 12.6 GB/s of DRAM; mw_anc's one item a cycle is the limit | `make test-top-missrate` |
 | 8,192 cached flows, every 64-byte frame completing a two-content alert rule (DR-5) | line rate, no backpressure, verdict within 256 cycles | missed: 104.0 Mpps, 21,683 stall cycles, 1,332 cycles at most | `make test-top-dr5` |
 | 64-byte frames each completing a content of 16 rules (DR-10) | none (limit of the specification, about a sixth of line rate) | 26.4 Mpps, 15.7 rule checks a frame | `make test-top-dr10` |
 | RTL table fill at load one half, 2,048 flows in 1,024 buckets (DR-3) | no table-full event | 0 table-full events, no stash entry | `make test-top-dr3` |
@@ -83,9 +83,11 @@ each make target prints them as `RESULT <name> <value> <unit>`.
 | mw_rul checks with 16-rule content events | one check a cycle | 0.998 checks a cycle | `make test-rul` |
 | mw_vdt egress of 1,518-byte frames | 64 bytes a cycle | 1.000 beats a cycle | `make test-vdt` |
 
-The miss-rate and DR-5 runs are outside `make test` because each takes several minutes. Their
-figures above come from one run of each on the design before pending chains, modifiers and
-shared groups were merged, with the same mw_flw.
+The miss-rate and DR-5 runs are outside `make test` because each takes several minutes. The
+DR-5 figures above come from one run on the design before pending chains, modifiers and
+shared groups were merged, with the same mw_flw, and the miss-rate figures from a run on the
+current design. The miss-rate run also prints where its misses spend their time (handler
+phases, park and credit use, stream backpressure); `doc/spec.rst` gives the budget.
 
 ## Build and test
 
