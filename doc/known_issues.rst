@@ -257,9 +257,11 @@ Weaknesses
        the flow's MAC packets still reach mw_tro and are deferred, with no limit. This needs
        all 64 handlers busy with misses, found by reasoning, and no test makes it. Keeping a
        handler back for marks would close it.
-   * - mw_tro stage 3 not timed
-     - The held-entry comparisons, the deferral match and the drain-order ranking were added
-       to stage 3 and the END cycle without a synthesis run.
+   * - mw_tro stage 3 timing
+     - ``make synth-mw_tro`` on an earlier netlist (before the timeout changes) fails 2.5 ns by
+       379 ps at the slow corner. The worst path runs from the stage-3 slice through the
+       held-entry and forward selects into the 32-bit sequence subtracts, and the slice RAM's
+       write data and the output buffer miss by up to 159 ps. The current RTL is not timed.
    * - Drains limited to four flows at once
      - A drain that should start while all four drain entries are taken does not start. The
        held entries stay, and the drain starts at a later good END of the flow that finds a
