@@ -1147,6 +1147,8 @@ module mw_flw (
       .pev_alloc_flow     (si_rd_data[SI_FLOW+:IX_W]),
       .pev_alloc_static   (si_rd_data[SI_DIRTY]),
       .pev_alloc_discard  (s3_age),
+      .pev_alloc_handler  (s3_handler),
+      .pev_alloc_way      (si_rd_data[SI_FLOW+:2]),
       .pev_room           (pev_room),
       .mem_rd_valid       (mem_rd_valid),
       .mem_rd_ready       (mem_rd_ready),

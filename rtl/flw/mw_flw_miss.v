@@ -92,6 +92,8 @@ module mw_flw_miss (
     pev_alloc_flow,
     pev_alloc_static,
     pev_alloc_discard,
+    pev_alloc_handler,
+    pev_alloc_way,
     pev_room,
     mem_rd_valid,
     mem_rd_ready,
@@ -304,6 +306,8 @@ module mw_flw_miss (
   input wire [IX_W-1:0] pev_alloc_flow;
   input wire pev_alloc_static;
   input wire pev_alloc_discard;
+  input wire [H_W-1:0] pev_alloc_handler;
+  input wire [1:0] pev_alloc_way;
   output wire pev_room;
 
   // DRAM client
@@ -521,8 +525,9 @@ module mw_flw_miss (
           PH_SET_REQ: request[i1] = rdq_room && !stage_busy[i1];
           PH_EVAL, PH_CTX_DONE, PH_STASH: request[i1] = 1'b1;
           PH_INSERT: request[i1] = !dir_write_valid && !insert_loading && !insert_next;
-          PH_AGE_NEXT, PH_MOVE_SEARCH: request[i1] = 1'b1;
-          PH_MOVE_COPY: request[i1] = !copy_busy && !copy_loading;
+          PH_AGE_NEXT: request[i1] = (candidates[i1][3:0] != 4'd0) || !pev_discard_any;
+          PH_MOVE_SEARCH: request[i1] = 1'b1;
+          PH_MOVE_COPY: request[i1] = !copy_busy && !copy_loading && !pev_discard_any;
           PH_AGE_WRITE:
           request[i1] = !dir_write_valid && !insert_loading && !insert_next && !pev_discard_any;
           PH_READY: request[i1] = slot_ready[i1] && !fill_valid && !fill_loading && !fill_next;
@@ -844,7 +849,10 @@ module mw_flw_miss (
   );
 
   wire way_read = act_valid && (act_phase == PH_AGE_NEXT) && act_has_todo;
-  wire clear_read = act_valid && (act_phase == PH_AGE_WRITE);
+  wire clear_read = act_valid && (act_phase == PH_AGE_WRITE) && act_has_freed;
+  wire keep_valid;
+  wire [H_W-1:0] keep_handler;
+  wire [1:0] keep_way;
 
   // Move-back: the first freed way takes the stash flow, one move at a time in the unit
   wire act_has_freed;
@@ -874,10 +882,11 @@ module mw_flw_miss (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [REC_SLOT_W+SET_W+1:0] move_slot_wide = {{REC_SLOT_W{1'b0}}, move_found_set, 2'b00};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire copy_read = act_valid && (act_phase == PH_MOVE_COPY);
+  wire copy_read = act_valid && (act_phase == PH_MOVE_COPY) && act_has_freed;
   wire move_abandon = (age_result_valid && moving[age_result_handler] && age_result_cached) ||
       (act_valid && moving[act] && (act_phase == PH_CTX_REQ) && act_pev_hit) ||
-      (act_valid && moving[act] && (act_phase == PH_CTX_DONE) && (error_seen[act] || !move_ok[act]));
+      (act_valid && moving[act] && (act_phase == PH_CTX_DONE) && (error_seen[act] || !move_ok[act])) ||
+      (act_valid && moving[act] && (act_phase == PH_MOVE_COPY) && !act_has_freed);
   reg [H_W-1:0] copy_handler;
   reg [IX_W-1:0] copy_flow;
   wire [CTX_W-1:0] copy_data;
@@ -1143,11 +1152,16 @@ module mw_flw_miss (
             phase[act] <= move_busy ? PH_AGE_WRITE : PH_MOVE_WAIT;
           end
           PH_MOVE_COPY: begin
-            dir_write_out[act] <= 1'b1;
-            phase[act] <= PH_MOVE_COPY_B;
+            if (act_has_freed) begin
+              dir_write_out[act] <= 1'b1;
+              phase[act] <= PH_MOVE_COPY_B;
+            end else begin
+              moving[act] <= 1'b0;
+              phase[act]  <= PH_AGE_NEXT;
+            end
           end
           PH_AGE_WRITE: begin
-            dir_write_out[act] <= 1'b1;
+            dir_write_out[act] <= act_has_freed;
             phase[act] <= PH_DISPATCH;
           end
           PH_CTX_DONE: begin
@@ -1325,6 +1339,10 @@ module mw_flw_miss (
       end
       if (age_op_take) begin
         age_out[age_pick] <= 1'b1;
+      end
+      // An aged cached flow whose context shows held segments was written back, and its way stays
+      if (keep_valid) begin
+        candidates[keep_handler][{1'b1, keep_way}] <= 1'b0;
       end
       if (age_result_valid) begin
         age_out[age_result_handler] <= 1'b0;
@@ -1563,6 +1581,11 @@ module mw_flw_miss (
       .pev_alloc_flow   (pev_alloc_flow),
       .pev_alloc_static (pev_alloc_static),
       .pev_alloc_discard(pev_alloc_discard),
+      .pev_alloc_handler(pev_alloc_handler),
+      .pev_alloc_way    (pev_alloc_way),
+      .keep_valid       (keep_valid),
+      .keep_handler     (keep_handler),
+      .keep_way         (keep_way),
       .pev_room         (pev_room),
       .pev_discard_any  (pev_discard_any),
       .ev_valid         (ev_valid),

@@ -3,7 +3,8 @@
 // Writes go out one at a time with their data beats. Each write-back holds a pending-eviction
 // entry from its EVICT until its B response, and the miss handlers look their context reads
 // up in these entries. An entry of an EVICT sent by aging is dropped when its context comes
-// back, with no write. The context of a stash flow that moves back is copied to its new flow
+// back, with no write, unless the context shows held segments: then it is written back as
+// usual and the visit keeps the flow's way. The context of a stash flow that moves back is copied to its new flow
 // index with the handler's tag, like a directory write. After reset the whole configured
 // directory is written with zero lines once flow_start is pulsed.
 module mw_flw_write (
@@ -27,8 +28,13 @@ module mw_flw_write (
     pev_alloc_flow,
     pev_alloc_static,
     pev_alloc_discard,
+    pev_alloc_handler,
+    pev_alloc_way,
     pev_room,
     pev_discard_any,
+    keep_valid,
+    keep_handler,
+    keep_way,
     ev_valid,
     ev_ready,
     ev_flow,
@@ -107,8 +113,13 @@ module mw_flw_write (
   input wire [IX_W-1:0] pev_alloc_flow;
   input wire pev_alloc_static;
   input wire pev_alloc_discard;
+  input wire [H_W-1:0] pev_alloc_handler;
+  input wire [1:0] pev_alloc_way;
   output wire pev_room;
   output wire pev_discard_any;
+  output wire keep_valid;
+  output wire [H_W-1:0] keep_handler;
+  output wire [1:0] keep_way;
 
   // Evicted contexts
   input wire ev_valid;
@@ -175,6 +186,8 @@ module mw_flw_write (
   reg [IX_W-1:0] pev_flow[0:E-1];
   reg [E-1:0] pev_static;
   reg [E-1:0] pev_discard;
+  reg [H_W-1:0] pev_owner[0:E-1];
+  reg [1:0] pev_way[0:E-1];
   reg [E_W:0] pev_used;
   reg [E-1:0] pev_hit_vec;
   reg [E-1:0] pev_ev_vec;
@@ -233,7 +246,11 @@ module mw_flw_write (
   wire ev_known;
   wire [E_W-1:0] ev_entry;
   wire ev_full = ev_static_dirty || pev_static[ev_entry];
-  wire ev_drop = ev_take && ev_known && pev_discard[ev_entry];
+  wire ev_held = ev_ctx[CX_HELD_VALID_LSB];
+  wire ev_drop = ev_take && ev_known && pev_discard[ev_entry] && !ev_held;
+  assign keep_valid = ev_take && ev_known && pev_discard[ev_entry] && ev_held;
+  assign keep_handler = pev_owner[ev_entry];
+  assign keep_way = pev_way[ev_entry];
   assign ev_tag_wide = {{MEM_TAG_W{1'b0}}, ev_entry};
   wire [DRAM_ADDR_W-1:0] ev_addr = context_address(
       ev_flow, table_size, ctx_base, stash_base
@@ -285,7 +302,7 @@ module mw_flw_write (
         mem_wr_tag <= copy_tag_q;
         wdat_left <= 2'd2;
         wdat_pair <= 1'b1;
-      end else if (ev_take && ev_known && !pev_discard[ev_entry]) begin
+      end else if (ev_take && ev_known && !ev_drop) begin
         mem_wr_valid <= 1'b1;
         mem_wr_addr <= ev_addr;
         mem_wr_len <= ev_full ? LEN_TWO_BEATS : LEN_ONE_BEAT;
@@ -395,12 +412,22 @@ module mw_flw_write (
       if (ev_drop) begin
         pev_valid[ev_entry] <= 1'b0;
       end
+      if (keep_valid) begin
+        pev_discard[ev_entry] <= 1'b0;
+      end
       if (pev_alloc_valid && pev_free_found) begin
         pev_valid[pev_free_entry] <= 1'b1;
         pev_flow[pev_free_entry] <= pev_alloc_flow;
         pev_static[pev_free_entry] <= pev_alloc_static;
         pev_discard[pev_free_entry] <= pev_alloc_discard;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pev_alloc_valid && pev_free_found) begin
+      pev_owner[pev_free_entry] <= pev_alloc_handler;
+      pev_way[pev_free_entry]   <= pev_alloc_way;
     end
   end
 
