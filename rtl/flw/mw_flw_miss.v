@@ -848,6 +848,7 @@ module mw_flw_miss (
       .index(act_todo)
   );
 
+  wire act_has_freed;
   wire way_read = act_valid && (act_phase == PH_AGE_NEXT) && act_has_todo;
   wire clear_read = act_valid && (act_phase == PH_AGE_WRITE) && act_has_freed;
   wire keep_valid;
@@ -855,7 +856,6 @@ module mw_flw_miss (
   wire [1:0] keep_way;
 
   // Move-back: the first freed way takes the stash flow, one move at a time in the unit
-  wire act_has_freed;
   wire [1:0] act_freed_way;
 
   mw_ffs #(
