@@ -283,9 +283,11 @@ idle and holds no segments. A changed line is written back, and the bucket is
 given back at that write's B response.
 
 In mw_flw the EVICT of an aged flow still takes a write-back entry, because
-mw_vdt returns every evicted context. The entry is dropped when the context
-comes back, and the visit writes its line only when no such entry is left, so
-a new flow never takes the flow index while an entry still names it. Visits
+mw_vdt returns every evicted context. A context that shows held segments is
+written back, and the visit keeps the flow's way, because only mw_tro's slice
+knows of them. Any other entry is dropped when the context comes back, and
+the visit writes its line only when no such entry is left, so a new flow never
+takes the flow index while an entry still names it. Visits
 start only on a bucket that no handler holds or waits for (decision 11), and
 several run at once on different buckets.
 

@@ -102,11 +102,6 @@ Features not built or off at the top level
        500-cycle tick (``test-top-churn`` asks 128) is not reached and flows stay longer than
        ``IDLE_TIMEOUT`` plus one programmed pass. A bucket that misses keep busy is skipped
        until a later pass.
-   * - Aging of a cached flow with held segments
-     - mw_flw does not see the held segments of a cached flow, so it relies on
-       ``HOLD_TIMEOUT`` being shorter than ``IDLE_TIMEOUT``. With a longer hold timeout such a
-       flow can be aged and its held segments lost. Not possible at the top today, where
-       held segments are off.
    * - FLUSH records of aging
      - Aging sends no FLUSH record. A cached flow leaves by its EVICT and a flow in DRAM has
        no state on chip, so no unit needs one, and ``FLUSH_AGING`` is unused.

@@ -210,9 +210,10 @@ information and leaves the cache by an EVICT whose context is dropped instead of
 back. A flow that is not cached is aged by the tick and TCP state of its DRAM state beat, and
 never while it has held segments. The visit then writes the bucket's line without the idle
 flows. The last packet counts from its good END, and a miss counts as a packet, so a flow
-whose first packet after a miss is bad is not aged at once. A FLUSH is not a packet. Because
-mw_flw cannot see the held segments of a cached flow, ``HOLD_TIMEOUT`` must be shorter than
-``IDLE_TIMEOUT`` when held segments are on. Stash flows are not visited. A visit that frees a
+whose first packet after a miss is bad is not aged at once. A FLUSH is not a packet. mw_flw sees the
+held segments of a cached flow only in the context that mw_vdt returns for its EVICT. When
+that context shows held segments, it is written back as for any eviction and the flow keeps
+its way, so a flow is aged only after the hold timeout has dealt with its segments. Stash flows are not visited. A visit that frees a
 way moves one stash flow of that bucket back into it, when the flow is not cached and has no
 held segment and no matched-set line, because its flow index changes with the move. Its
 context is copied to the new index before the line is written. Ticks are 16 bits wide, so a flow idle for 65,536 ticks

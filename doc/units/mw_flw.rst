@@ -439,7 +439,10 @@ The slot information holds a FIN or RST bit, set by a good END of a TCP packet w
 flag and by a FILL whose context is in state FIN or RST. The tick is written by every good
 END and by a FILL for a miss, and a FLUSH's FILL keeps the tick of the context. When the
 context of an aged EVICT comes back from mw_vdt, ``mw_flw_write`` frees its entry without a
-write. The line is written only after that, so no new flow can take the flow index while
+write, unless the context shows held segments. Then it writes the context back like any
+other, and the visit, whose entry names it with its way, keeps that way in the line. A
+visit therefore decides a move-back and writes its line only once none of these entries
+is left. The line is written only after that, so no new flow can take the flow index while
 the entry still names it.
 
 Limits and parameters
