@@ -29,10 +29,16 @@ Failing tests
        outside ``make test``.
    * - ``test-top-aging-held``
      - Held segments are off at the top, so the flows that should hold a segment past their
-       idle time take the fail mode at once.
+       idle time take the fail mode at once. A local build with ``HOLD`` and ``DRAINS`` at 1
+       (not committed) answers every FLUSH and ages all idle flows but one holder, which
+       the design keeps while it holds a segment and the model ages (FLW_NEW 281 against
+       282), and the testbench reports a re-injected START that matches no held frame and
+       ``TRO_HELD`` 3 below ``TRO_REINJ`` plus ``TRO_HELD_DROP``. Not yet diagnosed.
    * - ``test-top-churn``
-     - Stash move-back is not built, so a stash flow stays in the stash after a way frees in
-       one of its buckets.
+     - The test asks for ``AGING_RATE`` 128 at 500-cycle ticks, about six times what the
+       aging engine can visit (see Aging rate below), so some flows stay in the directory
+       past their idle time, and move-back, which only moves stash flows that are not cached
+       and hold no set lines, leaves some live flows outside a free way.
    * - ``test-top-swap``
      - Under line-rate traffic with swaps, every content event on the mw_ver to mw_rul link,
        every verdict and every egress frame agree with the model under the epoch of its stamp,
