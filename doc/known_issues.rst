@@ -27,6 +27,11 @@ Failing tests
    * - ``test-top-held-overlap``, ``test-top-held-evict``, ``test-top-held-pool``
      - Held segments are off at the top, as for ``test-top-held``. ``test-top-held-pool`` is
        outside ``make test``.
+   * - ``test-top-smoke``
+     - The model of the top-level tests now holds segments, while mw_top keeps ``HOLD`` at 0,
+       so ``TRO_RETRANS``, ``TRO_ANOMALY``, ``VER_CHAIN_OVF`` and two alert records differ from
+       the model. Aging is off in this test and no FLUSH is requested, so mw_flw's aging and
+       FLUSH paths take no part.
    * - ``test-top-aging-held``
      - Held segments are off at the top, so the flows that should hold a segment past their
        idle time take the fail mode at once. A local build with ``HOLD`` and ``DRAINS`` at 1
