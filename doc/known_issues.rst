@@ -64,17 +64,18 @@ Failing tests
    * - ``test-top-held-overlap``, ``test-top-held-evict``, ``test-top-held-pool``
      - Held segments are off at the top, as for ``test-top-held``. ``test-top-held-pool`` is
        outside ``make test``.
-   * - ``test-top-churn``
-     - A stash flow that is cached is not moved back when a way frees in one of its buckets
-       (see Stash move-back limits below), and every flow of the run is cached. Besides, at
-       ``AGING_RATE`` 128 on 256 buckets 1 to 6 flows a round are still in the directory 12
-       ticks past ``IDLE_TIMEOUT`` while the rest of their round is gone. Not yet diagnosed.
    * - ``test-top-aging-held``
      - Held segments are off at the top, so the flows that should hold a segment past their
-       idle time take the fail mode at once. Besides, five quiet flows are not aged at all when 266 new flows
-       have missed on one bucket for a whole aging pass (184 of them waiting on the wait
-       list), although two more passes follow. Without those misses the same flows are aged.
-       Not yet diagnosed.
+       idle time take the fail mode at once. A local build with ``HOLD`` and ``DRAINS`` at 1
+       (not committed) answers every FLUSH and ages all idle flows but one holder, which
+       the design keeps while it holds a segment and the model ages (FLW_NEW 281 against
+       282), and the testbench reports a re-injected START that matches no held frame and
+       ``TRO_HELD`` 3 below ``TRO_REINJ`` plus ``TRO_HELD_DROP``. Not yet diagnosed.
+   * - ``test-top-churn``
+     - The test asks for ``AGING_RATE`` 128 at 500-cycle ticks, about six times what the
+       aging engine can visit (see Aging rate below), so some flows stay in the directory
+       past their idle time, and move-back, which only moves stash flows that are not cached
+       and hold no set lines, leaves some live flows outside a free way.
    * - ``test-top-fullset``
      - Writing the full 16,384-string and 32,768-rule tables through AXI4-Lite takes about a
        million cycles and did not finish within the test's 230 s wall-clock limit, so no verdict
@@ -149,11 +150,6 @@ Features not built or off at the top level
        500-cycle tick (``test-top-churn`` asks 128) is not reached and flows stay longer than
        ``IDLE_TIMEOUT`` plus one programmed pass. A bucket that misses keep busy is skipped
        until a later pass.
-   * - Aging of a cached flow with held segments
-     - mw_flw does not see the held segments of a cached flow, so it relies on
-       ``HOLD_TIMEOUT`` being shorter than ``IDLE_TIMEOUT``. With a longer hold timeout such a
-       flow can be aged and its held segments lost. Held segments are on at the top, and no
-       test sets a hold timeout longer than the idle timeout.
    * - FLUSH records of aging
      - Aging sends no FLUSH record. A cached flow leaves by its EVICT and a flow in DRAM has
        no state on chip, so no unit needs one, and ``FLUSH_AGING`` is unused.
