@@ -97,10 +97,14 @@ void check_verdict_counters(Bench& bench, Scoreboard& board, size_t held_left = 
                           mw::evt::kRulMatch,       mw::evt::kVdtPass,        mw::evt::kVdtDropRule,
                           mw::evt::kVdtDropBlocked, mw::evt::kVdtDropFrame,   mw::evt::kVdtDropFail,
                           mw::evt::kVdtAlert,       mw::evt::kVdtDropTcp};
-  for (int i : compared)
+  for (int i : compared) {
+    // a bad frame's payload may be scanned before its END, so matches are a lower bound then
+    bool lower_bound = board.bad_payloads() && (i == mw::evt::kVerMatch || i == mw::evt::kRulMatch);
+    if (lower_bound && values[size_t(i)] >= expected[size_t(i)]) continue;
     if (values[size_t(i)] != expected[size_t(i)])
       bench.failures.add(std::string("counter ") + mw::counter_name(i) + ": expected " +
                          std::to_string(expected[size_t(i)]) + ", read " + std::to_string(values[size_t(i)]));
+  }
   uint64_t verdicts = values[38] + values[39] + values[40] + values[41] + values[42] + values[43] + values[54];
   if (verdicts != values[0])
     bench.failures.add("PRS_FRAME " + std::to_string(values[0]) + " differs from the sum of the verdict counters " +
@@ -194,7 +198,7 @@ class LinkOrder {
                                                          std::to_string(action)));
 
       // the scan and matches of a good frame whose decision is final, against the model
-      bool final = reinjected || !board.held_at_send(uint64_t(id));
+      bool final = reinjected ? action != tb::link::kTroHold : !board.held_at_send(uint64_t(id));
       if (good && final && key.proto == 6) {
         bool model_scans = out.scanned && out.new_bytes;
         if (scan && count && !model_scans)

@@ -116,6 +116,7 @@ class Scoreboard {
   uint64_t sent() const { return next_id_; }
   size_t alert_count() const { return alerts_.size(); }
   uint64_t passes() const { return passes_; }
+  uint64_t bad_payloads() const { return bad_payloads_; }
   const mw::Outcome& outcome(uint64_t id) const { return outcomes_[id]; }
   const std::vector<uint8_t>& frame(uint64_t id) const { return frames_[id]; }
   bool mac_error(uint64_t id) const { return errors_[id]; }
@@ -888,8 +889,11 @@ int test_evict(const Args& args) {
         bench.run(64);
         if (bench.top()->irq) bench.service_alerts();
       }
-      bench.run(20000);
+      // segments behind frames lost to DRAM errors stay held, so they leave by a short timeout
       bench.dram.error_probability = 0;
+      bench.write(0x0018, 1);
+      bench.write(tb::reg::kTickDiv, 64);
+      bench.run(20000);
       board.check_unique_egress();
       values = bench.counters();
       uint64_t verdicts = values[38] + values[39] + values[40] + values[41] + values[42] + values[43] + values[54];
