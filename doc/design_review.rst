@@ -37,8 +37,7 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - Draining flows. MAC packets of a draining flow park while re-injected frames pass, and
        packets already past mw_flw wait in mw_tro's deferred queue.
      - Murphi message model (``make model``), ``test-tro-hold`` (deferral behind a drain).
-       ``test-top-held`` and ``test-top-held-evict`` pass. ``test-top-ooo`` is a known
-       failure of its link check, with egress and the tshark cross-check passing.
+       ``test-top-held``, ``test-top-held-evict`` and ``test-top-ooo`` pass.
    * - DR-3
      - Four-way buckets at load one half turn away 3.8% of flows, about 157,600 at 4M.
      - high
@@ -160,8 +159,8 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
        starts nothing, so there is no drain to cancel.
      - Murphi message model (``msg_bad``, ``cex_goodend`` finds the stuck drain),
        ``test-tro-hold`` bad END on the gap closer, checker ``a_drain_at_good_end``.
-       ``test-top-held`` (bad gap closer, then its good copy) passes. ``test-top-ooo`` (3% MAC
-       errors on reordered traffic) is a known failure of its link check.
+       ``test-top-held`` (bad gap closer, then its good copy) and ``test-top-ooo`` (3% MAC
+       errors on reordered traffic) pass.
    * - DR-17
      - One offset per matched content misses positional rules. A at 0 and 500, B at 506:
        keeping the first A misses "B within 10 after A", keeping the last misses "A in the

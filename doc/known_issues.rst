@@ -16,13 +16,6 @@ Failing tests
 
    * - Target
      - Reason
-   * - ``test-top-ooo``
-     - Two checks of the test, not the design, as run with held segments on. The mw_ver to
-       mw_rul link check took a re-injected frame that is held again (it still lies beyond
-       next when its drain re-injects it) as a final decision, and ``VER_MATCH`` and
-       ``RUL_MATCH`` were compared exactly, though two MAC-errored frames were scanned before
-       their bad END (2 events), which the counter table allows. Both checks are corrected
-       and not yet rerun. Egress, verdicts and the tshark cross-check passed.
    * - ``test-top-held-timeout``
      - The verdict counter sum of the testbench still counts ``TRO_HELD_DROP`` as a verdict of
        its own. The held frames of a fail-closed timeout are now re-injected and dropped with

@@ -341,7 +341,7 @@ Corner cases
      - passes
    * - An overlapping retransmission with different bytes before and after a held copy
      - ``test-tro-hold``, ``test-top-held``, ``test-top-held-overlap``, ``test-top-ooo``
-     - passes, except ``test-top-ooo`` (a known failure of its link check)
+     - passes
    * - An anchor in the last byte followed by a 1-byte segment
      - ``test-top-corner``, ``test-top-chains``
      - passes where the anchor ends after the boundary; other strings need pending chains

@@ -101,14 +101,16 @@ void check_verdict_counters(Bench& bench, Scoreboard& board, size_t held_left = 
     // a bad frame's payload may be scanned before its END, so matches are a lower bound then
     bool lower_bound = board.bad_payloads() && (i == mw::evt::kVerMatch || i == mw::evt::kRulMatch);
     if (lower_bound && values[size_t(i)] >= expected[size_t(i)]) continue;
-    if (values[size_t(i)] != expected[size_t(i)])
-      bench.failures.add(std::string("counter ") + mw::counter_name(i) + ": expected " +
-                         std::to_string(expected[size_t(i)]) + ", read " + std::to_string(values[size_t(i)]));
+    // the model counts a frame when it decides it, so frames still held are added
+    uint64_t want = expected[size_t(i)] + (i == mw::evt::kPrsFrame ? held_left : 0);
+    if (values[size_t(i)] != want)
+      bench.failures.add(std::string("counter ") + mw::counter_name(i) + ": expected " + std::to_string(want) +
+                         ", read " + std::to_string(values[size_t(i)]));
   }
   uint64_t verdicts = values[38] + values[39] + values[40] + values[41] + values[42] + values[43] + values[54];
-  if (verdicts != values[0])
+  if (verdicts + held_left != values[0])
     bench.failures.add("PRS_FRAME " + std::to_string(values[0]) + " differs from the sum of the verdict counters " +
-                       std::to_string(verdicts));
+                       std::to_string(verdicts) + " and the " + std::to_string(held_left) + " frames still held");
   if (board.model().held() != held_left)
     bench.failures.add("the model holds " + std::to_string(board.model().held()) + " segments at the end, " +
                        std::to_string(held_left) + " expected");
