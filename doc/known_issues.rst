@@ -21,16 +21,19 @@ Failing tests
        its own. The held frames of a fail-closed timeout are now re-injected and dropped with
        ``VDT_DROP_FAIL``, as the model expects, so every model comparison passes and only the
        sum fails.
-   * - ``test-top-smoke``, ``test-top-corner``, ``test-top-mix``, ``test-top-dramerr``,
-       ``test-top-mirror``
+   * - ``test-top-corner``, ``test-top-mix``, ``test-top-dramerr``, ``test-top-mirror``
      - With held segments on at the top, a segment behind a gap that nothing closes (a
        MAC-errored frame never sent again, a frame dropped for a DRAM error, the reordered
        pcap) is held for good, where a model without held segments took the fail mode at
        once. The model of every top-level test now holds segments and, when some are still
        held once traffic has settled, the test releases them on both sides with a one-tick
        hold timeout. Not yet rerun with held segments on.
-   * - ``test-top-held-pool``
-     - Not yet run with held segments on at the top (outside ``make test``).
+   * - ``test-top-smoke``
+     - Rerun with held segments on and the model holding them (seed 7): 885 frames leave
+       against 883 the model passes, ``TRO_OOO`` reads 57 against the model's 12 and
+       ``TRO_FAIL_OPEN`` 11 against 12, and frames of two flows leave after later frames of
+       their flow. Not yet diagnosed, so it is not known whether the design or the model
+       differs from the specification.
    * - ``test-top-aging-held``
      - mw_flw leaves one FLUSH request of mw_tro's hold-timeout scan unanswered (the checker
        reports flow 1336 at the end) while new flows keep missing on one contended bucket.

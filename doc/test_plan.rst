@@ -378,9 +378,9 @@ Corner cases
        fail open and fail closed
      - ``test-model``, ``test-tro-hold``, ``test-top-held``, ``test-top-held-overlap``,
        ``test-top-held-evict``, ``test-top-held-pool``, ``test-top-held-timeout``
-     - passes in ``test-tro-hold``, ``test-top-held``, ``test-top-held-overlap`` and
-       ``test-top-held-evict``. ``test-top-held-timeout`` fails on the testbench's verdict sum
-       alone, and ``test-top-held-pool`` (outside ``make test``) is not yet run
+     - passes in ``test-tro-hold``, ``test-top-held``, ``test-top-held-overlap``,
+       ``test-top-held-evict`` and ``test-top-held-pool`` (outside ``make test``).
+       ``test-top-held-timeout`` fails on the testbench's verdict sum alone
    * - Reset in mid-drain and an access in the first cycle after it
      - ``test-top-held-reset``
      - passes
