@@ -29,21 +29,27 @@ Failing tests
        its own. The held frames of a fail-closed timeout are now re-injected and dropped with
        ``VDT_DROP_FAIL``, as the model expects, so every model comparison passes and only the
        sum fails.
-   * - ``test-top-smoke``, ``test-top-corner``, ``test-top-mix``, ``test-top-dramerr``,
-       ``test-top-mirror``
-     - Held segments are on at the top, but these tests run the model without held segments
-       and leave ``HOLD_TIMEOUT`` at 0. A segment behind a gap that nothing closes (a
+   * - ``test-top-corner``, ``test-top-mix``, ``test-top-dramerr``, ``test-top-mirror``
+     - With held segments on at the top, a segment behind a gap that nothing closes (a
        MAC-errored frame never sent again, a frame dropped for a DRAM error, the reordered
-       pcap) is held for good, where the model takes the fail mode at once. The other frames
-       agree with the model. ``test-top-mirror`` stops on its watchdog waiting for them.
-   * - ``test-top-held-pool``
-     - Not yet run with held segments on at the top (outside ``make test``).
+       pcap) is held for good, where a model without held segments took the fail mode at
+       once. The model of every top-level test now holds segments and, when some are still
+       held once traffic has settled, the test releases them on both sides with a one-tick
+       hold timeout. Not yet rerun with held segments on.
+   * - ``test-top-smoke``
+     - Rerun with held segments on and the model holding them (seed 7): 885 frames leave
+       against 883 the model passes, ``TRO_OOO`` reads 57 against the model's 12 and
+       ``TRO_FAIL_OPEN`` 11 against 12, and frames of two flows leave after later frames of
+       their flow. Not yet diagnosed, so it is not known whether the design or the model
+       differs from the specification.
    * - ``test-top-aging-held``
      - mw_flw leaves one FLUSH request of mw_tro's hold-timeout scan unanswered (the checker
        reports flow 1336 at the end) while new flows keep missing on one contended bucket.
        The scan waits for that answer, so no later timeout is taken, and the two flows that
        hold segments are neither released nor aged. Their last frames are held where the
-       model starts new flows. Not yet diagnosed.
+       model starts new flows. With held segments off, five quiet flows were not aged at all
+       after the same misses (266 new flows on one bucket for a whole aging pass, 184 of them
+       on the wait list), although two more passes followed. Not yet diagnosed.
    * - ``test-top-churn``
      - Stash move-back is not built, so a stash flow stays in the stash after a way frees in
        one of its buckets.
@@ -76,6 +82,10 @@ Failing tests
        aging engine can visit (see Aging rate below), so some flows stay in the directory
        past their idle time, and move-back, which only moves stash flows that are not cached
        and hold no set lines, leaves some live flows outside a free way.
+     - A stash flow that is cached is not moved back when a way frees in one of its buckets
+       (see Stash move-back limits below), and every flow of the run is cached. Besides, at
+       ``AGING_RATE`` 128 on 256 buckets 1 to 6 flows a round are still in the directory 12
+       ticks past ``IDLE_TIMEOUT`` while the rest of their round is gone. Not yet diagnosed.
    * - ``test-top-fullset``
      - Writing the full 16,384-string and 32,768-rule tables through AXI4-Lite takes about a
        million cycles and did not finish within the test's 230 s wall-clock limit, so no verdict
