@@ -151,8 +151,9 @@ Targets missed
    * - DR-5, 8,192 cached flows at line rate with a matched content each
      - Missed, ``test-top-dr5`` (above).
    * - Timing at 2.5 ns
-     - Only mw_prs, mw_csr and mw_hif meet it in ``make synth``. mw_tro fails, and the other
-       units have no figures (Weaknesses below).
+     - mw_pbf, mw_mem and mw_hif meet it in ``make synth``, and mw_prs and mw_csr met it
+       before the timing step buffered. mw_tro fails by 379 ps, and mw_hcl, mw_flw, mw_anc,
+       mw_ver, mw_rul and mw_vdt have no figures (Weaknesses below).
    * - CI time of ten minutes
      - Missed after two attempts (targets one after another, then side by side): a clean-clone
        run of ``.ci/run`` took 984 s on an 8-core machine, of which ``make test`` took
@@ -200,16 +201,27 @@ Weaknesses
    * - Runs of one repeated byte against a self-anchoring string
      - Every byte of the run is a candidate ('A' x 100 against a run of 'A'), so mw_ver
        verifies a few bytes a cycle and stalls mw_anc. Every match is reported.
+   * - mw_anc sequencer at one item a cycle
+     - The sequencer emits one item a cycle, and a FILL or EVICT takes an item of its own, as
+       does a START without its tail beat. In ``test-top-missrate``, where every 256-byte frame
+       misses and evicts, a frame takes about 9.7 items against 8.83 cycles at line rate, so
+       mw_anc holds mw_tro in about 60% of the cycles (41.1 Mpps against 45.3 Mpps). A FILL or
+       EVICT could ride beside a payload beat, but mw_ver and mw_rul would then need a rule
+       for the order of a slot operation and a beat of another packet in one item.
    * - Modifier checks hold the check pipeline
      - A check of a rule with modifiers stays in s4 for its content count plus three cycles,
        so a rule of 8 contents costs 11 cycles of check time. Traffic whose events list many
        rules with modifiers runs below one check a cycle.
    * - mw_rul timing and area
-     - mw_rul has not been synthesized. The modifier stage compares every occurrence with
-       every occurrence of the previous content, 33 by 33, with two 34-bit compares each
-       (2,178 comparators), and the shared walk goes from the registered header list through
-       the pick and the bucket add into the index RAM address in one cycle. These are the
-       paths most likely to need another register.
+     - mw_rul has no timing figure. Both runs were stopped by the kernel's out-of-memory
+       killer at 4.3 and 4.8 GB, the flat one in ABC and the hierarchical one after an hour,
+       on a machine whose 23 GB were shared with other builds. The modifier stage compares
+       every occurrence with every occurrence of the previous content, 33 by 33, with two
+       34-bit compares each (2,178 comparators), and the shared walk goes from the registered
+       header list through the pick and the bucket add into the index RAM address in one
+       cycle. By count of gate levels (about 25 cells of 40 ps at most, behind a registered
+       read of the rule RAM and its 512-row multiplexer) the rule check of 8 contents against
+       32 set entries should fit in a cycle, but this is an estimate, not a timing run.
    * - Stream offsets past 4 GiB
      - Modifier bounds compare 32-bit end offsets as plain numbers, so a flow whose stream
        offset wraps sees distance and within fail across the wrap, and offset and depth hold
@@ -244,22 +256,34 @@ Weaknesses
    * - Whole-design synthesis
      - ``make synth`` synthesizes the design unit by unit from one config, not mw_top in one
        run. The design holds 129 Mbit of RAM in 18,565 macro tiles, and the large units alone
-       take over an hour each, so one run would be far past 40 minutes.
+       take over an hour each, so one run would take many hours.
    * - mw_tro timing
-     - ``make synth-mw_tro`` fails by 8,341 ps from ``tro_type_s3`` to ``tro_slice_reg_s2``
-       (15 cells). 8.2 ns of it is one NAND2 with 258 loads, the select of the stage-3 write
-       forward into the stage-2 slice register, because the netlist is timed unbuffered.
+     - ``make synth-mw_tro`` fails by 379 ps with more than 200 failing endpoints. The worst
+       path runs from ``tro_slice_s3`` through the stage-3 held-entry and forward selects
+       (about 1.95 ns) into a 32-bit subtract (``tro_end_diff_s3``, 73 cells with buffers).
+       The stage-3 write data of the slice RAM fails by 105 ps. The figure is for the RTL
+       before the held segments were switched on.
    * - Timing without placement
-     - The timing step of ``make synth`` buffers and sizes the synthesized netlist with the
-       flow's ``repair_design`` and then reports, with no placement and no wire load. High
-       fanout no longer shows as a failing path, but no path carries wire delay, so every
+     - The timing step of ``make synth`` buffers and sizes the synthesized netlist with
+       ``repair_design -pre_placement`` and then reports, with no placement and no wire load.
+       High fanout no longer shows as a failing path, but no path carries wire delay, so every
        slack is optimistic until the design is placed.
    * - Units without timing figures
-     - mw_hcl, mw_anc and mw_mem were stopped in ABC after 75 to 110 minutes each on a
-       loaded machine, and mw_pbf, mw_ver and mw_rul were not run, so ``make synth`` fails for
-       want of their figures. Their paths are unmeasured, among them the rule check
-       of mw_rul (8 contents against 32 set entries in one cycle). mw_prs, mw_csr and mw_hif
-       meet 2.5 ns.
+     - ``make synth`` fails for want of figures of mw_hcl, mw_flw, mw_anc, mw_ver, mw_rul and
+       mw_vdt. The development machine ran other builds at a load of 15 to 25 on 8 cores, so
+       ABC got about a fifth of a core. mw_hcl and mw_ver were still in synthesis after 100
+       and 75 minutes, mw_ver in ABC on one lane's node pool read multiplexer (196,000 gates). mw_anc kept 288 probe and 96 hash modules in hierarchical synthesis,
+       one ABC call each at about 20 s, and was stopped after an hour. mw_rul was stopped
+       twice for memory (above). mw_flw and mw_vdt were not started for want of a free slot
+       of the four runs allowed at once. The mw_prs, mw_csr and mw_hif figures are from the
+       timing step before it buffered, which only makes their slack worse.
+   * - Flow options per unit
+     - mw_hcl, mw_flw, mw_mem, mw_anc and mw_vdt are synthesized hierarchically and mw_rul and
+       mw_ver also with ABC's area script (``SYN_VARS_<unit>`` in ``syn/syn.mk``), because
+       the speed script's five passes over a flattened unit of up to a million gates did not
+       end in hours. A kept module is mapped without the logic around it, and the area script
+       maps for area first, so their slack is pessimistic against a flat run with the speed
+       script.
    * - 1R1W arrays in small tiles
      - The largest 1R1W macro of the platform is 128x64, so the 1R1W arrays take about
        17,500 fakeregfile tiles and 5 mm2 of macro area, each array with a read multiplexer over

@@ -159,19 +159,29 @@ the synthesis config.
 ## Synthesis
 
 `make synth` synthesizes the full-size design with the stock OpenROAD flow (ASAP7, slang
-front end, `SYNTH_ARGS = -noabc`) and times it at 2.5 ns at the slow corner. It runs unit by
-unit from one config and SDC (`syn/config.mk`, `syn/constraint.sdc`), each unit with the
-parameters mw_top gives it (`make synth-<unit>` runs one), and not as mw_top in one run. The
-whole design holds 129 Mbit of RAM in 18,565 macro tiles, and on the development machine the
-small units alone took 2 to 15 minutes each and the large ones over an hour, so one run of
-mw_top would be far past the 40-minute budget.
+front end) and times it at 2.5 ns at the slow corner. It runs unit by unit from one config and
+SDC (`syn/config.mk`, `syn/constraint.sdc`), each unit with the parameters mw_top gives it, and
+not as mw_top in one run. `make synth-<unit>` runs one unit, and `make synth-timing-<unit>`
+repeats only the timing step on the unit's last netlist. The whole design holds 129 Mbit of
+RAM in 18,565 macro tiles, and the large units alone take an hour or more each, so one run of
+mw_top would take many hours.
+
 Before placement only data pins are timed, because the reset tree is not buffered yet
 (`rst_n` is a false path), and every other input and output has 500 ps of external delay.
-The timing step (`syn/timing.tcl`) first buffers and sizes the netlist with the flow's
-`repair_design`, using the platform's dont-use cells, and then reports. It has no placement
-and no wire load, so it fixes fanout, slew and capacitance as the flow would after placement
-but sees no wire delay. The figures below are therefore optimistic by the wire delay of
-each path, and a unit with little slack here can still fail after placement.
+The timing step (`syn/timing.tcl`) first buffers and sizes the netlist with
+`repair_design -pre_placement`, using the platform's dont-use cells, and then reports. We use
+the pre-placement mode because the default mode builds buffer trees from placement and, on
+an unplaced netlist, only resizes gates (mw_pbf then kept nets of 269 loads and failed by
+4.8 ns). There is no placement and no wire load, so no path carries wire delay, and every
+slack below is optimistic by the wire delay of its path.
+
+Five units are synthesized hierarchically (mw_hcl, mw_flw, mw_mem, mw_anc, mw_vdt), and two
+of them also with ABC's area script (mw_rul, mw_ver). `SYN_VARS_<unit>` in `syn/syn.mk` sets
+this. ABC's speed script makes five passes over the unit, and over a flattened unit of up to
+a million gates (mw_rul, mw_ver) it did not end in hours on the development machine. In a
+hierarchical run the flow keeps every module above 1,000 gate equivalents and maps it on its
+own, so no logic is optimized across its ports, and the area script maps for area first. The
+slack of these units is therefore pessimistic against a flat run with the speed script.
 
 The RAM wrappers build each array over 4,096 bits from the platform's fake macros when
 `MW_RAM_MACROS` is defined, as the synthesis config does: `mw_ram_1r1w` from the 1R1W
@@ -186,22 +196,29 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 
 | Unit | Worst path start | Worst path end | Slack (ps) | Cells on path | Area (um2) |
 |---|---|---|---|---|---|
-| mw_prs | `pbf_mac_room` (input) | `u_ingress.u_ram.g_tiles.rd_row_q` | +1266 | 10 | 20,351 |
-| mw_tro | `tro_type_s3[1]` | `tro_slice_reg_s2[57]` | -8341 | 15 | 78,855 |
-| mw_csr | `u_count.count_evt_s1[44]` | `u_count.count_value[703]` | +1369 | 16 | 4,032 |
-| mw_hif | `alert_cons[3]` (input) | `m_axi_awaddr[61]` | +1227 | 16 | 1,178 |
-| mw_hcl, mw_anc, mw_mem | not finished | | | | |
-| mw_pbf, mw_ver, mw_rul | not run | | | | |
-| mw_flw, mw_vdt | not run since their arrays outside the RAM wrappers became registers | | | | |
+| mw_prs | `pbf_mac_room` (input) | `u_ingress.u_ram.g_tiles.rd_row_q` | +1266 (before buffering) | 10 | 20,351 |
+| mw_hcl | not finished (hierarchical, still in synthesis at the end of the run) | | | | |
+| mw_flw | not run | | | | |
+| mw_mem | `g_rdq[1].u_rdq/u_queue.rd_ptr` | `g_rdq[0].u_rdq/credit[8]` | +283 | 60 | 12,095 |
+| mw_tro | `tro_slice_s3[104]` | `tro_end_diff_s3[30]` | -379 | 73 | 317,621 |
+| mw_pbf | `scan_req_valid` (input) | `hold_req_ready` (output) | +1059 | 11 | 402,859 |
+| mw_anc | stopped after an hour (384 kept modules, one ABC call each) | | | | |
+| mw_ver | not finished (hierarchical, area script, still in ABC at the end of the run) | | | | |
+| mw_rul | stopped twice by the out-of-memory killer (4.3 and 4.8 GB) | | | | |
+| mw_vdt | not run | | | | |
+| mw_hif | `mirror_size_log2[4]` (input) | `u_mirror.ar_addr[41]` | +1080 | 21 | 4,973 |
+| mw_csr | `u_count.count_evt_s1[44]` | `u_count.count_value[703]` | +1369 (before buffering) | 16 | 4,032 |
 
-mw_prs, mw_csr and mw_hif meet 2.5 ns with more than 1.2 ns to spare, and the 64-bit event
-counter increments of mw_csr are among them. mw_tro fails by 8.3 ns, but 8.2 ns of it is one
-NAND2 driving 258 loads (the stage-3 write forward into the stage-2 slice register), because
-the netlist is timed before any buffering. The timing step does not run the flow's
-`repair_design` yet, so a high-fanout net shows as a failing path. mw_hcl, mw_anc and mw_mem
-were still in ABC after 75 to 110 minutes each, when the runs were stopped, on a machine
-shared with other builds at a load of about 45 on 8 cores, and mw_pbf, mw_ver and mw_rul had
-not started. mw_flw and mw_vdt held an array over 4,096 bits outside the RAM wrappers, which the flow refuses, and now keep it in one register per entry, but they have not been run through the flow since. `doc/known_issues.rst` lists all of this.
+Cells on a path count the buffers that the timing step inserted. mw_pbf, mw_mem and mw_hif
+meet 2.5 ns, mw_mem with the least margin on the read credit of its queues, and mw_prs and
+mw_csr met it with the earlier timing step that did not buffer, which can only have made
+their slack worse. The 64-bit event counter increments of mw_csr are among its paths.
+mw_tro fails by 379 ps on the stage-3 held-entry and forward selects followed by a 32-bit
+subtract, and more than 200 endpoints fail, most of them the write data of its slice RAM.
+Its figure is for the RTL before the held segments were switched on. Every unit without a
+figure was run, or waited for a slot, on a machine shared with other builds at a load of 15 to
+25 on 8 cores, where ABC got about a fifth of a core, and at most four runs may go at once.
+`doc/known_issues.rst` lists the failing paths and the missing figures.
 
 Area is the cell and macro area after synthesis. `make synth` writes the table to
 `build/syn/summary.md`, every unit's 200 worst endpoints with their slack to
