@@ -292,8 +292,11 @@ Weaknesses
      - A segment that carries chains waits in mw_ver, before its first queue entry, until the
        older segments of its flow have retired and written their chains back. Back-to-back
        small segments of one flow are verified one at a time, and a single flow of 64-byte
-       frames cannot keep line rate. In ``make test-ver`` 6-byte packets over 16 flows take
-       2.89 cycles each (2.1 before chains). Not measured at the top level.
+       frames cannot keep line rate. The chain read of the next segment is issued in the
+       cycle the current one finishes its resume, so segments of different flows resume one
+       a cycle. In ``make test-ver`` 6-byte packets over 16 flows take 2.44, 2.58 and 2.83
+       cycles each with seeds 1 to 3 (3.05, 2.69 and 2.83 before the read-ahead, 2.1 before
+       chains). Not measured at the top level.
    * - Case-sensitive strings that differ only in case
      - A node stores one raw byte per position, so two case-sensitive strings that differ only
        in case inside one prefix-tree node cannot share the tree, and a string shorter than

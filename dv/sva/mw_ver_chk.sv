@@ -151,7 +151,7 @@ bind mw_ver mw_ver_chk #(
     .rs_alloc(rs_alloc),
     .rs_prev_marked(pkt_marked[rs_seq]),
     .rs_read(resume_read),
-    .rs_wait(pkt_wait[16*rs_next+:16]),
+    .rs_wait(pkt_wait[16*resume_seq+:16]),
     .ext_taken(ext_valid && ext_ready),
     .ext_resumed(pkt_resumed[ext_seq]),
     .col_count(col_count)

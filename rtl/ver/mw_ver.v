@@ -405,8 +405,11 @@ module mw_ver (
   // Chain slice RAM, one entry per cache slot
   reg [PKT_SEQ_W-1:0] rs_seq;
   wire [PKT_SEQ_W-1:0] rs_next = rs_seq + 1'b1;
+  wire [PKT_SEQ_W-1:0] rs_after = rs_seq + {{(PKT_SEQ_W - 2) {1'b0}}, 2'd2};
   wire [CHAIN_SLICE_W-1:0] chain_read;
   wire resume_read;
+  wire resume_ahead;
+  wire [PKT_SEQ_W-1:0] resume_seq = resume_ahead ? rs_after : rs_next;
   reg [CHAIN_SLICE_W-1:0] cw_entry;
   reg cw_write;
   wire [CHAIN_SLICE_W-1:0] fill_entry = up_data[CX_CHAIN_CNT_LSB+:CHAIN_SLICE_W];
@@ -421,7 +424,7 @@ module mw_ver (
   ) u_chains (
       .clk    (clk),
       .rd_en  (is_evict || resume_read),
-      .rd_addr(is_evict ? up_slot : pkt_slot[REC_SLOT_W*rs_next+:REC_SLOT_W]),
+      .rd_addr(is_evict ? up_slot : pkt_slot[REC_SLOT_W*resume_seq+:REC_SLOT_W]),
       .rd_data(chain_read),
       .wr_en  (chain_wr_en),
       .wr_addr(chain_wr_slot),
@@ -431,7 +434,9 @@ module mw_ver (
   // Resume. A carrying packet waits until the older packets of its slot have
   // written their chains back and its first beat is in, and reads the slot.
   // Once the previous packet's marker is in the queue, each saved chain goes
-  // into the queue, or is dropped. The packet's own entries follow.
+  // into the queue, or is dropped. The packet's own entries follow. The read
+  // for the packet after is issued in the cycle the current one finishes, so
+  // back-to-back small segments resume one a cycle and not one in two.
   localparam [1:0] RS_IDLE = 2'd0;
   localparam [1:0] RS_READ = 2'd1;
   localparam [1:0] RS_SEND = 2'd2;
@@ -445,7 +450,7 @@ module mw_ver (
   wire rs_ready = (rs_state == RS_IDLE) && pkt_live[rs_next];
   wire rs_waits = (pkt_wait[SEQS*rs_next+:SEQS] != {SEQS{1'b0}});
   wire rs_carry = pkt_carry[rs_next];
-  assign resume_read = rs_ready && rs_carry && pkt_beat[rs_next] && !rs_waits && !is_evict;
+  wire resume_now = rs_ready && rs_carry && pkt_beat[rs_next] && !rs_waits && !is_evict;
   wire rs_pass = rs_ready && !rs_carry;
 
   wire [2:0] read_count = chain_read[CX_CHAIN_CNT_W-1:0];
@@ -463,6 +468,12 @@ module mw_ver (
   wire rs_finish = ((rs_state == RS_READ) && (rs_total == 3'd0)) ||
       ((rs_state == RS_SEND) && ((rs_left == 3'd0) || (rs_step && (rs_left == 3'd1)))) || rs_pass;
 
+  // Read ahead for the packet after
+  wire rs_after_waits = (pkt_wait[SEQS*rs_after+:SEQS] != {SEQS{1'b0}});
+  assign resume_ahead = rs_finish && pkt_live[rs_after] && pkt_carry[rs_after] &&
+      pkt_beat[rs_after] && !rs_after_waits && !is_evict;
+  assign resume_read = resume_now || resume_ahead;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rs_state <= RS_IDLE;
@@ -471,13 +482,13 @@ module mw_ver (
       rs_index <= 3'd0;
     end else begin
       if (rs_finish) begin
-        rs_state <= RS_IDLE;
+        rs_state <= resume_ahead ? RS_READ : RS_IDLE;
         rs_seq   <= rs_next;
       end else if (rs_state == RS_READ) begin
         rs_state <= RS_SEND;
         rs_left  <= rs_total;
         rs_index <= 3'd0;
-      end else if (resume_read) begin
+      end else if (resume_now) begin
         rs_state <= RS_READ;
       end
       if ((rs_state == RS_SEND) && rs_step) begin
