@@ -151,7 +151,7 @@ Targets missed
    * - DR-5, 8,192 cached flows at line rate with a matched content each
      - Missed, ``test-top-dr5`` (above).
    * - Timing at 2.5 ns
-     - mw_pbf, mw_mem and mw_hif meet it in ``make synth``, and mw_prs and mw_csr met it
+     - mw_pbf, mw_mem, mw_hif and mw_csr meet it in ``make synth``, and mw_prs met it
        before the timing step buffered. mw_tro fails by 379 ps, and mw_hcl, mw_flw, mw_anc,
        mw_ver, mw_rul and mw_vdt have no figures (Weaknesses below).
    * - CI time of ten minutes
@@ -275,8 +275,8 @@ Weaknesses
        and 75 minutes, mw_ver in ABC on one lane's node pool read multiplexer (196,000 gates). mw_anc kept 288 probe and 96 hash modules in hierarchical synthesis,
        one ABC call each at about 20 s, and was stopped after an hour. mw_rul was stopped
        twice for memory (above). mw_flw and mw_vdt were not started for want of a free slot
-       of the four runs allowed at once. The mw_prs, mw_csr and mw_hif figures are from the
-       timing step before it buffered, which only makes their slack worse.
+       of the four runs allowed at once. The mw_prs figure is from the timing step before
+       it buffered.
    * - Flow options per unit
      - mw_hcl, mw_flw, mw_mem, mw_anc and mw_vdt are synthesized hierarchically and mw_rul and
        mw_ver also with ABC's area script (``SYN_VARS_<unit>`` in ``syn/syn.mk``), because

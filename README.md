@@ -207,12 +207,12 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 | mw_rul | stopped twice by the out-of-memory killer (4.3 and 4.8 GB) | | | | |
 | mw_vdt | not run | | | | |
 | mw_hif | `mirror_size_log2[4]` (input) | `u_mirror.ar_addr[41]` | +1080 | 21 | 4,973 |
-| mw_csr | `u_count.count_evt_s1[44]` | `u_count.count_value[703]` | +1369 (before buffering) | 16 | 4,032 |
+| mw_csr | `stamp` (input) | `csr_flight_0[15]` | +1416 | 12 | 7,329 |
 
-Cells on a path count the buffers that the timing step inserted. mw_pbf, mw_mem and mw_hif
-meet 2.5 ns, mw_mem with the least margin on the read credit of its queues, and mw_prs and
-mw_csr met it with the earlier timing step that did not buffer, which can only have made
-their slack worse. The 64-bit event counter increments of mw_csr are among its paths.
+Cells on a path count the buffers that the timing step inserted. mw_pbf, mw_mem, mw_hif and
+mw_csr meet 2.5 ns, mw_mem with the least margin on the read credit of its queues, and mw_prs
+met it with the earlier timing step that did not buffer. The 64-bit event counter increments
+of mw_csr are not among its 200 worst endpoints, which all have more than 1.4 ns of slack.
 mw_tro fails by 379 ps on the stage-3 held-entry and forward selects followed by a 32-bit
 subtract, and more than 200 endpoints fail, most of them the write data of its slice RAM.
 Its figure is for the RTL before the held segments were switched on. Every unit without a
