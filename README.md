@@ -175,9 +175,9 @@ an unplaced netlist, only resizes gates (mw_pbf then kept nets of 269 loads and 
 4.8 ns). There is no placement and no wire load, so no path carries wire delay, and every
 slack below is optimistic by the wire delay of its path.
 
-Five units are synthesized hierarchically (mw_hcl, mw_flw, mw_mem, mw_anc, mw_vdt), and two
-of them also with ABC's area script (mw_rul, mw_ver). `SYN_VARS_<unit>` in `syn/syn.mk` sets
-this. ABC's speed script makes five passes over the unit, and over a flattened unit of up to
+Seven units are synthesized hierarchically, mw_hcl, mw_flw, mw_mem, mw_anc and mw_vdt with
+ABC's speed script and mw_rul and mw_ver with its area script. `SYN_VARS_<unit>` in
+`syn/syn.mk` sets this. ABC's speed script makes five passes over the unit, and over a flattened unit of up to
 a million gates (mw_rul, mw_ver) it did not end in hours on the development machine. In a
 hierarchical run the flow keeps every module above 1,000 gate equivalents and maps it on its
 own, so no logic is optimized across its ports, and the area script maps for area first. The
@@ -220,7 +220,7 @@ figure was run, or waited for a slot, on a machine shared with other builds at a
 25 on 8 cores, where ABC got about a fifth of a core, and at most four runs may go at once.
 `doc/known_issues.rst` lists the failing paths and the missing figures.
 
-Area is the cell and macro area after synthesis. `make synth` writes the table to
+Area is the cell and macro area after the timing step's buffering. `make synth` writes the table to
 `build/syn/summary.md`, every unit's 200 worst endpoints with their slack to
 `build/syn/paths.txt`, and each unit's ten worst paths in full to
 `build/syn/<unit>/report/paths.txt`. It fails while any unit has no figures or a negative
