@@ -164,6 +164,8 @@ A resume sequencer takes packets in order. A packet that carries chains waits un
 older packets of its slot have written their chains back and reads its slot's entry. With
 no chain to resume it is done at once. Otherwise it waits until the previous packet's marker
 is in the queue and then allocates one entry a cycle per chain (or counts it as dropped).
+In the cycle a packet is done, the sequencer already reads the slot entry of the packet after
+it, so small segments of different flows resume one a cycle.
 A resumed entry starts in WAIT at its saved node, with its start placed the number of
 compared bytes before the segment's first new byte, so that offsets and ring positions work
 as for any other entry. Its first step skips the glue check and the compared bytes, and a
@@ -284,9 +286,9 @@ input offering a beat every cycle:
    * - Case
      - Result
    * - 200 TCP packets of 6 payload bytes over 16 flows, START and END each carrying a beat
-     - 2.89 cycles per packet
+     - 2.44 cycles per packet (seed 1), 2.58 and 2.83 with seeds 2 and 3
    * - The same with hits
-     - 3.38 cycles per packet
+     - 3.62 cycles per packet (seed 1), 3.06 and 3.24 with seeds 2 and 3
    * - 200 packets of 1,460 bytes, 1 false hit per 1,000 windows
      - 9,400 beats in 9,424 cycles
    * - The same with a string every 50 bytes and 3 false hits per 1,000 windows
