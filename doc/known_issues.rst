@@ -151,8 +151,7 @@ Targets missed
    * - DR-5, 8,192 cached flows at line rate with a matched content each
      - Missed, ``test-top-dr5`` (above).
    * - Timing at 2.5 ns
-     - mw_pbf, mw_mem, mw_hif and mw_csr meet it in ``make synth``, and mw_prs met it
-       before the timing step buffered. mw_tro fails by 379 ps, and mw_hcl, mw_flw, mw_anc,
+     - mw_prs, mw_pbf, mw_mem, mw_hif and mw_csr meet it in ``make synth``. mw_tro fails by 379 ps, and mw_hcl, mw_flw, mw_anc,
        mw_ver, mw_rul and mw_vdt have no figures (Weaknesses below).
    * - CI time of ten minutes
      - Missed after two attempts (targets one after another, then side by side): a clean-clone
@@ -262,7 +261,9 @@ Weaknesses
        path runs from ``tro_slice_s3`` through the stage-3 held-entry and forward selects
        (about 1.95 ns) into a 32-bit subtract (``tro_end_diff_s3``, 73 cells with buffers).
        The stage-3 write data of the slice RAM fails by 105 ps. The figure is for the RTL
-       before the held segments were switched on.
+       before the held segments were switched on. A register between the select and the
+       subtract must keep the stage-3 to stage-2 forward of the slice, or the second packet
+       of a flow sees the old next sequence number.
    * - Timing without placement
      - The timing step of ``make synth`` buffers and sizes the synthesized netlist with
        ``repair_design -pre_placement`` and then reports, with no placement and no wire load.
@@ -275,8 +276,7 @@ Weaknesses
        and 75 minutes, mw_ver in ABC on one lane's node pool read multiplexer (196,000 gates). mw_anc kept 288 probe and 96 hash modules in hierarchical synthesis,
        one ABC call each at about 20 s, and was stopped after an hour. mw_rul was stopped
        twice for memory (above). mw_flw and mw_vdt were not started for want of a free slot
-       of the four runs allowed at once. The mw_prs figure is from the timing step before
-       it buffered.
+       of the four runs allowed at once.
    * - Flow options per unit
      - mw_hcl, mw_flw, mw_mem, mw_anc and mw_vdt are synthesized hierarchically and mw_rul and
        mw_ver also with ABC's area script (``SYN_VARS_<unit>`` in ``syn/syn.mk``), because

@@ -196,7 +196,7 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 
 | Unit | Worst path start | Worst path end | Slack (ps) | Cells on path | Area (um2) |
 |---|---|---|---|---|---|
-| mw_prs | `pbf_mac_room` (input) | `u_ingress.u_ram.g_tiles.rd_row_q` | +1266 (before buffering) | 10 | 20,351 |
+| mw_prs | `u_parse.offset_p5[3]` | `u_parse.out_pay_len[14]` | +1295 | 26 | 21,521 |
 | mw_hcl | not finished (hierarchical, still in synthesis at the end of the run) | | | | |
 | mw_flw | not run | | | | |
 | mw_mem | `g_rdq[1].u_rdq/u_queue.rd_ptr` | `g_rdq[0].u_rdq/credit[8]` | +283 | 60 | 12,095 |
@@ -209,9 +209,9 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 | mw_hif | `mirror_size_log2[4]` (input) | `u_mirror.ar_addr[41]` | +1080 | 21 | 4,973 |
 | mw_csr | `stamp` (input) | `csr_flight_0[15]` | +1416 | 12 | 7,329 |
 
-Cells on a path count the buffers that the timing step inserted. mw_pbf, mw_mem, mw_hif and
-mw_csr meet 2.5 ns, mw_mem with the least margin on the read credit of its queues, and mw_prs
-met it with the earlier timing step that did not buffer. The 64-bit event counter increments
+Cells on a path count the buffers that the timing step inserted. mw_prs, mw_pbf, mw_mem,
+mw_hif and mw_csr meet 2.5 ns, mw_mem with the least margin on the read credit of its queues.
+The 64-bit event counter increments
 of mw_csr are not among its 200 worst endpoints, which all have more than 1.4 ns of slack.
 mw_tro fails by 379 ps on the stage-3 held-entry and forward selects followed by a 32-bit
 subtract, and more than 200 endpoints fail, most of them the write data of its slice RAM.
