@@ -273,8 +273,9 @@ Weaknesses
      - ``make synth`` fails for want of figures of mw_hcl, mw_flw, mw_anc, mw_ver, mw_rul and
        mw_vdt. The development machine ran other builds at a load of 15 to 25 on 8 cores, so
        ABC got about a fifth of a core. mw_hcl and mw_ver were still in synthesis after 100
-       and 75 minutes, mw_ver in ABC on one lane's node pool read multiplexer (196,000 gates). mw_anc kept 288 probe and 96 hash modules in hierarchical synthesis,
-       one ABC call each at about 20 s, and was stopped after an hour. mw_rul was stopped
+       and 75 minutes, mw_ver in ABC on one lane's node pool read multiplexer (196,000
+       gates). mw_anc kept 288 probe and 96 hash modules in hierarchical synthesis, one ABC
+       call each at about 20 s, and was stopped after an hour. mw_rul was stopped
        twice for memory (above). mw_flw and mw_vdt were not started for want of a free slot
        of the four runs allowed at once.
    * - Flow options per unit
