@@ -160,12 +160,12 @@ module mw_flw_dir (
 
   // Stash flows take the flow indices just above the table, and buckets_log2 is limited so
   // that these fit
-  // Every entry is compared each cycle, so the fingerprints are flops, not a memory
+  // Every entry is compared each cycle, so the entries are flops, not a memory
   reg [S-1:0] stash_valid;
   reg [S*FP_W-1:0] stash_fp;
-  reg [SET_W-1:0] stash_set[0:S-1];
-  reg [BKT_W-1:0] stash_bucket[0:S-1];
-  reg [BKT_W-1:0] stash_bucket_b[0:S-1];
+  reg [S*SET_W-1:0] stash_set;
+  reg [S*BKT_W-1:0] stash_bucket;
+  reg [S*BKT_W-1:0] stash_bucket_b;
   wire [4:0] bucket_bits = (buckets_log2 > BKT_MAX) ? BKT_MAX : buckets_log2;
   assign table_size = {{IX_W{1'b0}}, 1'b1} << (bucket_bits + 5'd2);
 
@@ -258,13 +258,13 @@ module mw_flw_dir (
   always @(posedge clk) begin
     if (stash_take) begin
       stash_fp[free_entry*FP_W+:FP_W] <= insert_fingerprint;
-      stash_set[free_entry] <= insert_set;
-      stash_bucket[free_entry] <= insert_bucket_a;
-      stash_bucket_b[free_entry] <= insert_bucket_b;
+      stash_set[free_entry*SET_W+:SET_W] <= insert_set;
+      stash_bucket[free_entry*BKT_W+:BKT_W] <= insert_bucket_a;
+      stash_bucket_b[free_entry*BKT_W+:BKT_W] <= insert_bucket_b;
     end
   end
 
-  assign entry_bucket_b = stash_bucket_b[entry_index];
+  assign entry_bucket_b = stash_bucket_b[entry_index*BKT_W+:BKT_W];
 
   // Bucket search, in the same three steps as the fingerprint search
   reg move_compare_valid;
@@ -276,8 +276,8 @@ module mw_flw_dir (
   always @* begin : move_compare
     integer e;
     for (e = 0; e < S; e = e + 1) begin
-      move_match[e] = stash_valid[e] && ((stash_bucket[e] == move_compare_bucket) ||
-                                         (stash_bucket_b[e] == move_compare_bucket));
+      move_match[e] = stash_valid[e] && ((stash_bucket[e*BKT_W+:BKT_W] == move_compare_bucket) ||
+                                         (stash_bucket_b[e*BKT_W+:BKT_W] == move_compare_bucket));
     end
   end
 
@@ -313,11 +313,11 @@ module mw_flw_dir (
   );
 
   assign move_found_fingerprint = stash_fp[move_found_entry*FP_W+:FP_W];
-  assign move_found_set = stash_set[move_found_entry];
+  assign move_found_set = stash_set[move_found_entry*SET_W+:SET_W];
 
   assign entry_valid  = stash_valid[entry_index];
-  assign entry_set    = stash_set[entry_index];
-  assign entry_bucket = stash_bucket[entry_index];
+  assign entry_set    = stash_set[entry_index*SET_W+:SET_W];
+  assign entry_bucket = stash_bucket[entry_index*BKT_W+:BKT_W];
 
   // ---------------------------------------------------------------------------
   // Directory lines, two per handler

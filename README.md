@@ -206,7 +206,7 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 | mw_anc | stopped after an hour (384 kept modules, one ABC call each) | | | | |
 | mw_ver | not finished (hierarchical, area script, still in ABC at the end of the run) | | | | |
 | mw_rul | stopped twice by the out-of-memory killer (4.3 and 4.8 GB) | | | | |
-| mw_vdt | not run | | | | |
+| mw_vdt | `u_drop.rd_ptr[0]` | `free_head[6]` (output) | +1437 | 15 | 28,041 |
 | mw_hif | `mirror_size_log2[4]` (input) | `u_mirror.ar_addr[41]` | +1080 | 21 | 4,973 |
 | mw_csr | `stamp` (input) | `csr_flight_0[15]` | +1416 | 12 | 7,329 |
 
