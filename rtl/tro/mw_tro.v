@@ -252,7 +252,12 @@ module mw_tro (
   reg tro_up_open;
   reg tro_q_open;
   wire tro_sel_q = tro_q_open || (!tro_up_open && tro_release && tro_q_valid);
-  wire tro_in_valid = tro_sel_q ? tro_q_valid : up_valid;
+
+  // A FLUSH is followed by an empty cycle. It then writes its slice while
+  // stage 2 is empty, and the record behind it takes the write through the
+  // slot RAM, to keep the FLUSH's held-entry logic off the stage-2 forward.
+  reg tro_flush_gap;
+  wire tro_in_valid = (tro_sel_q ? tro_q_valid : up_valid) && !tro_flush_gap;
   wire [REC_TYPE_W-1:0] tro_in_type;
   wire [REC_SLOT_W-1:0] tro_in_slot;
   wire [REC_FLOW_W-1:0] tro_in_flow;
@@ -265,7 +270,7 @@ module mw_tro (
   wire tro_up_fire = tro_in_valid && tro_advance;
   wire tro_q_pop = tro_up_fire && tro_sel_q;
 
-  assign up_ready  = tro_advance && !tro_sel_q;
+  assign up_ready  = tro_advance && !tro_sel_q && !tro_flush_gap;
   assign init_done = tro_running;
 
   always @(posedge clk or negedge rst_n) begin
@@ -278,6 +283,14 @@ module mw_tro (
       end else begin
         tro_up_open <= (tro_in_type == REC_START);
       end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tro_flush_gap <= 1'b0;
+    end else if (tro_advance) begin
+      tro_flush_gap <= tro_up_fire && (tro_in_type == REC_FLUSH);
     end
   end
 
@@ -374,9 +387,9 @@ module mw_tro (
     end
   end
 
-  // The record one ahead may write this slot in this very cycle
-  wire [SLICE_W-1:0] tro_slice_s2 =
-      (tro_wr_en && (tro_wr_slot == tro_slot_s2[SLOT_W-1:0])) ? tro_wr_data : tro_slice_reg_s2;
+  // The record one ahead may write this slot in this very cycle (see the
+  // slot writes below)
+  wire [SLICE_W-1:0] tro_slice_s2;
 
   wire [SEQ_W-1:0] tro_seq_s2 = tro_data_s2[ST_TCP_SEQ_LSB+:SEQ_W];
   wire [SEQ_W-1:0] tro_syn_s2 = {{(SEQ_W - 1) {1'b0}}, tro_data_s2[ST_TCP_FLAGS_LSB+FLAG_SYN]};
@@ -394,6 +407,12 @@ module mw_tro (
   wire [SEQ_W-1:0] tro_next_off_s2 = tro_next_s2 - tro_base_s2;
   wire [SEQ_W-1:0] tro_new_next_s2 = tro_seq_s2 + tro_syn_s2 + tro_len_s2 + tro_fin_s2;
 
+  // Segment classes, compared here to shorten stage 3
+  wire tro_in_order_s2 = tro_init_s2 || (tro_first_s2 == tro_next_s2);
+  wire tro_end_after_s2 = !tro_end_diff_s2[SEQ_W-1] && (tro_end_diff_s2 != {SEQ_W{1'b0}});
+  wire tro_window_s2 = (tro_end_diff_s2[SEQ_W-1:16] == {(SEQ_W - 16) {1'b0}});
+  wire [LEN_W-1:0] tro_trim_s2 = tro_next_s2[LEN_W-1:0] - tro_first_s2[LEN_W-1:0];
+
   // ---------------------------------------------------------------------------
   // Stage 3: decision, START fields, write-back
 
@@ -407,10 +426,14 @@ module mw_tro (
   reg tro_init_s3;
   reg [SEQ_W-1:0] tro_first_s3;
   reg [SEQ_W-1:0] tro_start_diff_s3;
-  reg [SEQ_W-1:0] tro_end_diff_s3;
+  reg [LEN_W-1:0] tro_end_diff_s3;
   reg [SEQ_W-1:0] tro_first_off_s3;
   reg [SEQ_W-1:0] tro_next_off_s3;
   reg [SEQ_W-1:0] tro_new_next_s3;
+  reg tro_in_order_s3;
+  reg tro_end_after_s3;
+  reg tro_window_s3;
+  reg [LEN_W-1:0] tro_trim_s3;
   reg tro_fromq_s3;
 
   always @(posedge clk or negedge rst_n) begin
@@ -432,10 +455,14 @@ module mw_tro (
       tro_init_s3 <= tro_init_s2;
       tro_first_s3 <= tro_first_s2;
       tro_start_diff_s3 <= tro_start_diff_s2;
-      tro_end_diff_s3 <= tro_end_diff_s2;
+      tro_end_diff_s3 <= tro_end_diff_s2[LEN_W-1:0];
       tro_first_off_s3 <= tro_first_off_s2;
       tro_next_off_s3 <= tro_next_off_s2;
       tro_new_next_s3 <= tro_new_next_s2;
+      tro_in_order_s3 <= tro_in_order_s2;
+      tro_end_after_s3 <= tro_end_after_s2;
+      tro_window_s3 <= tro_window_s2;
+      tro_trim_s3 <= tro_trim_s2;
       tro_fromq_s3 <= tro_fromq_s2;
     end
   end
@@ -465,12 +492,12 @@ module mw_tro (
   wire tro_rst = tro_data_s3[ST_TCP_FLAGS_LSB+FLAG_RST];
 
   // Segment classes. The first segment of a flow is in order by definition.
-  wire tro_in_order = tro_init_s3 || (tro_start_diff_s3 == {SEQ_W{1'b0}});
+  wire tro_in_order = tro_in_order_s3;
   wire tro_behind = !tro_init_s3 && tro_start_diff_s3[SEQ_W-1];
-  wire tro_end_after = !tro_end_diff_s3[SEQ_W-1] && (tro_end_diff_s3 != {SEQ_W{1'b0}});
+  wire tro_end_after = tro_end_after_s3;
   wire tro_overlap = tro_behind && tro_end_after;
   wire tro_old = tro_behind && !tro_end_after;
-  wire [LEN_W-1:0] tro_trim = {LEN_W{1'b0}} - tro_start_diff_s3[LEN_W-1:0];
+  wire [LEN_W-1:0] tro_trim = tro_trim_s3;
 
   // Current slice, with the first segment's base
   wire [CX_TCP_STATE_W-1:0] tro_state = tro_slice_s3[SL_STATE+:CX_TCP_STATE_W];
@@ -487,9 +514,9 @@ module mw_tro (
   wire [2:0] tro_held_cnt = tro_slice_s3[SL_HELD_CNT+:3];
 
   // New bytes of an in-order or overlapping segment, counted from next
-  wire [LEN_W-1:0] tro_new_bytes = tro_in_order ? tro_len : tro_end_diff_s3[LEN_W-1:0];
+  wire [LEN_W-1:0] tro_new_bytes = tro_in_order ? tro_len : tro_end_diff_s3;
   wire [15:0] tro_gap = tro_start_diff_s3[15:0];
-  wire tro_window = (tro_end_diff_s3[SEQ_W-1:16] == {(SEQ_W - 16) {1'b0}});
+  wire tro_window = tro_window_s3;
   wire [LEN_W-1:0] tro_cap;
   wire tro_cut;
   wire tro_held_overlap;
@@ -938,6 +965,20 @@ module mw_tro (
   assign tro_wr_slot = tro_end_s3 ? tro_pend_slot : tro_index_s3;
   assign tro_wr_data = tro_end_s3 ? tro_commit_slice :
       (tro_flush_s3 ? tro_flush_slice : (tro_fill_s3 ? tro_fill_slice : {SLICE_W{1'b0}}));
+
+  // Forward to stage 2. The select is the write enable without the stall,
+  // because stage 2 moves on only when stage 3 fires, and without FLUSH,
+  // because stage 2 is empty behind a FLUSH. The sequence fields then come
+  // straight from registers.
+  wire tro_end_writes = tro_valid_s3 && tro_end_s3 && !tro_pend_defer && tro_pend_valid &&
+      (tro_data_s3[EN_STATUS_LSB+:EN_STATUS_W] == FSTAT_GOOD);
+  wire tro_load_writes = tro_valid_s3 && (tro_fill_s3 || tro_evict_s3);
+  wire tro_fwd_s2 = (tro_end_writes && (tro_pend_slot == tro_slot_s2[SLOT_W-1:0])) ||
+      (tro_load_writes && (tro_index_s3 == tro_slot_s2[SLOT_W-1:0]));
+  wire [SLICE_W-1:0] tro_fwd_data = tro_end_s3 ? tro_commit_slice :
+      (tro_fill_s3 ? tro_fill_slice : {SLICE_W{1'b0}});
+
+  assign tro_slice_s2 = tro_fwd_s2 ? tro_fwd_data : tro_slice_reg_s2;
 
   // ---------------------------------------------------------------------------
   // Deferred queue: whole records, START and END together
