@@ -233,6 +233,19 @@ the cycle of a read, and stage 2 takes a write of stage 3 in the same cycle, so 
 one flow can follow each other with no bubble. The pending slice of a START waits in a
 register for its END, which the packet-serial stream puts in the next record.
 
+The stage-2 forward is kept short for timing, because its output feeds the 32-bit sequence
+subtracts. Its select is the write enable without the stall (stage 2 moves on only when stage
+3 fires), and its data come straight from registers: the pending slice of a good END, the
+slice of a FILL, zero for an EVICT, or the registered slice of a FLUSH. Stage 0 takes nothing
+in the cycle after a FLUSH, and the FLUSH writes its slice one step late, when that empty
+cycle is in stage 3, so the nearest-entry search of a timeout never reaches the slot RAM's
+write data. The record then in stage 2 takes the write through the forward. FLUSH records are
+rare, and the empty cycle costs no throughput. The held entries of a good END are cleared on
+the drain start without the stall, which the write enable already carries. Stage 2 also
+compares the segment start and end with the next sequence number (in order, end after next,
+inside the 64 KiB window) and computes the trim, so that stage 3 starts its decision from
+registered flags.
+
 Stage 0 takes records from mw_flw or from the deferred queue, and changes source only between
 packets. The stages also stop for a record that must go into a full deferred queue (which the
 checker flags) and for a hold that finds the move queue full. A deferred record goes into the

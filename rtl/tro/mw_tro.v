@@ -253,9 +253,8 @@ module mw_tro (
   reg tro_q_open;
   wire tro_sel_q = tro_q_open || (!tro_up_open && tro_release && tro_q_valid);
 
-  // A FLUSH is followed by an empty cycle. It then writes its slice while
-  // stage 2 is empty, and the record behind it takes the write through the
-  // slot RAM, to keep the FLUSH's held-entry logic off the stage-2 forward.
+  // A FLUSH is followed by an empty cycle, in which it writes its slice (see
+  // the slot writes)
   reg tro_flush_gap;
   wire tro_in_valid = (tro_sel_q ? tro_q_valid : up_valid) && !tro_flush_gap;
   wire [REC_TYPE_W-1:0] tro_in_type;
@@ -809,6 +808,10 @@ module mw_tro (
   wire tro_end_fire = tro_fire_s3 && tro_end_s3 && !tro_pend_defer;
   wire tro_good_end = tro_end_fire && (tro_data_s3[EN_STATUS_LSB+:EN_STATUS_W] == FSTAT_GOOD);
 
+  // A good END that writes, without the stall, for the write data and the forward
+  wire tro_end_writes = tro_valid_s3 && tro_end_s3 && !tro_pend_defer && tro_pend_valid &&
+      (tro_data_s3[EN_STATUS_LSB+:EN_STATUS_W] == FSTAT_GOOD);
+
   // ---------------------------------------------------------------------------
   // Hold timeout: a FLUSH record answering the outstanding flush request. Fail
   // open skips next to the nearest held entry and drains. Fail closed leaves
@@ -879,12 +882,16 @@ module mw_tro (
 
   wire tro_end_dr_hit = tro_draining;
 
-  // Slice written at a good END: with the held entries cleared if they drain
+  // Slice written at a good END: with the held entries cleared if they drain.
+  // The clear is the drain start without the stall, which is part of the
+  // write enable, to keep the decision off the RAM write data.
+  wire tro_commit_drain = tro_end_writes && tro_pend_drain && tro_rij_room &&
+      (tro_draining || tro_dr_free_found);
   reg [SLICE_W-1:0] tro_commit_slice;
 
   always @* begin
     tro_commit_slice = tro_pend_slice;
-    if (tro_drain_go) begin
+    if (tro_commit_drain) begin
       tro_commit_slice[TCP_W+:HOLD_W] = {HOLD_W{1'b0}};
     end
   end
@@ -959,26 +966,47 @@ module mw_tro (
   // Slot writes: a good END commits, FILL loads, EVICT clears
 
   wire [SLICE_W-1:0] tro_fill_slice = {tro_data_s3[HOLD_LSB+:HOLD_W], tro_data_s3[TCP_LSB+:TCP_W]};
-
-  assign tro_wr_en = (tro_good_end && tro_pend_valid) || tro_flush_held ||
-      (tro_fire_s3 && (tro_fill_s3 || tro_evict_s3));
-  assign tro_wr_slot = tro_end_s3 ? tro_pend_slot : tro_index_s3;
-  assign tro_wr_data = tro_end_s3 ? tro_commit_slice :
-      (tro_flush_s3 ? tro_flush_slice : (tro_fill_s3 ? tro_fill_slice : {SLICE_W{1'b0}}));
-
-  // Forward to stage 2. The select is the write enable without the stall,
-  // because stage 2 moves on only when stage 3 fires, and without FLUSH,
-  // because stage 2 is empty behind a FLUSH. The sequence fields then come
-  // straight from registers.
-  wire tro_end_writes = tro_valid_s3 && tro_end_s3 && !tro_pend_defer && tro_pend_valid &&
-      (tro_data_s3[EN_STATUS_LSB+:EN_STATUS_W] == FSTAT_GOOD);
-  wire tro_load_writes = tro_valid_s3 && (tro_fill_s3 || tro_evict_s3);
-  wire tro_fwd_s2 = (tro_end_writes && (tro_pend_slot == tro_slot_s2[SLOT_W-1:0])) ||
-      (tro_load_writes && (tro_index_s3 == tro_slot_s2[SLOT_W-1:0]));
   wire [SLICE_W-1:0] tro_fwd_data = tro_end_s3 ? tro_commit_slice :
       (tro_fill_s3 ? tro_fill_slice : {SLICE_W{1'b0}});
 
-  assign tro_slice_s2 = tro_fwd_s2 ? tro_fwd_data : tro_slice_reg_s2;
+  // A FLUSH writes its slice one step late, with the empty cycle behind it in
+  // stage 3, because the nearest held entry is too slow for the RAM's write
+  // data. The record then in stage 2 takes it through the forward.
+  reg tro_flush_wr;
+  reg [SLOT_W-1:0] tro_flush_wr_slot;
+  reg [SLICE_W-1:0] tro_flush_wr_data;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tro_flush_wr <= 1'b0;
+    end else if (tro_flush_held) begin
+      tro_flush_wr <= 1'b1;
+    end else if (tro_advance) begin
+      tro_flush_wr <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tro_valid_s3 && tro_flush_s3) begin
+      tro_flush_wr_slot <= tro_index_s3;
+      tro_flush_wr_data <= tro_flush_slice;
+    end
+  end
+
+  assign tro_wr_en = (tro_flush_wr && tro_advance) || (tro_good_end && tro_pend_valid) ||
+      (tro_fire_s3 && (tro_fill_s3 || tro_evict_s3));
+  assign tro_wr_slot = tro_flush_wr ? tro_flush_wr_slot : (tro_end_s3 ? tro_pend_slot : tro_index_s3);
+  assign tro_wr_data = tro_flush_wr ? tro_flush_wr_data : tro_fwd_data;
+
+  // Forward to stage 2. The select is the write enable without the stall,
+  // because stage 2 moves on only when stage 3 fires, and the data come
+  // straight from registers.
+  wire tro_load_writes = tro_valid_s3 && (tro_fill_s3 || tro_evict_s3);
+  wire tro_fwd_s2 = (tro_end_writes && (tro_pend_slot == tro_slot_s2[SLOT_W-1:0])) ||
+      (tro_load_writes && (tro_index_s3 == tro_slot_s2[SLOT_W-1:0])) ||
+      (tro_flush_wr && (tro_flush_wr_slot == tro_slot_s2[SLOT_W-1:0]));
+
+  assign tro_slice_s2 = tro_fwd_s2 ? tro_wr_data : tro_slice_reg_s2;
 
   // ---------------------------------------------------------------------------
   // Deferred queue: whole records, START and END together
