@@ -206,9 +206,8 @@ Targets missed
    * - DR-5, 8,192 cached flows at line rate with a matched content each
      - Missed, ``test-top-dr5`` (above).
    * - Timing at 2.5 ns
-     - Only mw_prs, mw_csr and mw_hif meet it in ``make synth``. mw_tro and mw_vdt fail on an
-       unbuffered high-fanout net each, and the other units have no figures (Weaknesses
-       below).
+     - Only mw_prs, mw_csr, mw_hif and mw_tro meet it in ``make synth``. mw_vdt fails on an
+       unbuffered high-fanout net, and the other units have no figures (Weaknesses below).
    * - CI time of ten minutes
      - Missed after two attempts (targets one after another, then side by side): a clean-clone
        run of ``.ci/run`` took 984 s on an 8-core machine, of which ``make test`` took
@@ -302,10 +301,12 @@ Weaknesses
      - ``make synth`` synthesizes the design unit by unit from one config, not mw_top in one
        run. The design holds 129 Mbit of RAM in 18,565 macro tiles, and the large units alone
        take over an hour each, so one run would be far past 40 minutes.
-   * - mw_tro timing
-     - ``make synth-mw_tro`` fails by 8,341 ps from ``tro_type_s3`` to ``tro_slice_reg_s2``
-       (15 cells). 8.2 ns of it is one NAND2 with 258 loads, the select of the stage-3 write
-       forward into the stage-2 slice register, because the netlist is timed unbuffered.
+   * - mw_tro timing margin
+     - ``make synth-mw_tro`` meets 2.5 ns by 23 ps. The worst paths run from the stage-3
+       slice through the decision (held entries, new bytes and the next sequence number) into
+       the pending slice, 60 cells. The margin holds before placement and without wire load,
+       so placement will probably take it away. Moving the held-entry compares of
+       ``mw_tro_held`` into stage 2 would shorten these paths.
    * - Timing without placement
      - The timing step of ``make synth`` buffers and sizes the synthesized netlist with the
        flow's ``repair_design`` and then reports, with no placement and no wire load. High
@@ -332,11 +333,6 @@ Weaknesses
        the flow's MAC packets still reach mw_tro and are deferred, with no limit. This needs
        all 64 handlers busy with misses, found by reasoning, and no test makes it. Keeping a
        handler back for marks would close it.
-   * - mw_tro stage 3 timing
-     - ``make synth-mw_tro`` on an earlier netlist (before the timeout changes) fails 2.5 ns by
-       379 ps at the slow corner. The worst path runs from the stage-3 slice through the
-       held-entry and forward selects into the 32-bit sequence subtracts, and the slice RAM's
-       write data and the output buffer miss by up to 159 ps. The current RTL is not timed.
    * - Drains limited to four flows at once
      - A drain that should start while all four drain entries are taken does not start. The
        held entries stay, and the drain starts at a later good END of the flow that finds a

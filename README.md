@@ -188,7 +188,7 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 | Unit | Worst path start | Worst path end | Slack (ps) | Cells on path | Area (um2) |
 |---|---|---|---|---|---|
 | mw_prs | `pbf_mac_room` (input) | `u_ingress.u_ram.g_tiles.rd_row_q` | +1266 | 10 | 20,351 |
-| mw_tro | `tro_type_s3[1]` | `tro_slice_reg_s2[57]` | -8341 | 15 | 78,855 |
+| mw_tro | `tro_slice_s3[100]` | `tro_pend_slice[35]` | +23 | 60 | 319,242 |
 | mw_csr | `u_count.count_evt_s1[44]` | `u_count.count_value[703]` | +1369 | 16 | 4,032 |
 | mw_hif | `alert_size_log2[4]` (input) | `u_kinds.count[6]` | +1283 | 16 | 4,718 |
 | mw_hcl, mw_anc, mw_mem | not finished | | | | |
@@ -197,15 +197,14 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 | mw_flw | not run since its arrays outside the RAM wrappers became registers | | | | |
 
 mw_prs, mw_csr and mw_hif meet 2.5 ns with more than 1.2 ns to spare, and the 64-bit event
-counter increments of mw_csr are among them. mw_tro fails by 8.3 ns, but 8.2 ns of it is one
-NAND2 driving 258 loads (the stage-3 write forward into the stage-2 slice register), because
-the netlist is timed before any buffering. The timing step does not run the flow's
-`repair_design` yet, so a high-fanout net shows as a failing path. mw_hcl, mw_anc and mw_mem
+counter increments of mw_csr are among them. mw_tro meets it by 23 ps after the timing step's
+buffering (`make synth-mw_tro`, area after buffering), and its worst paths run from the
+stage-3 slice through the decision into the pending slice. mw_hcl, mw_anc and mw_mem
 were still in ABC after 75 to 110 minutes each, when the runs were stopped, on a machine
 shared with other builds at a load of about 45 on 8 cores, and mw_pbf, mw_ver and mw_rul had
 not started. mw_vdt fails by 0.67 ns, but 2.05 ns of its path is one OAI21 driving 66 loads
-(the END select of the slot write address, into the slot RAM's forward compare), the same
-unbuffered-fanout case as mw_tro. mw_flw held an array over 4,096 bits outside the RAM
+(the END select of the slot write address, into the slot RAM's forward compare), a case of
+unbuffered fanout. mw_flw held an array over 4,096 bits outside the RAM
 wrappers, which the flow refuses, and now keeps it in one register per entry, but it has not
 been run through the flow since. `doc/known_issues.rst` lists all of this.
 
