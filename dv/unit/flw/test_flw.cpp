@@ -425,17 +425,17 @@ void Bench::sync_bucket(int b, WriteReq& req) {
   for (int w = 0; w < 4; w++) {
     int id = ref.way[b][w];
     // A way whose fingerprint changed lost its flow and took another, a stash flow moved back
-    if (id >= 0 && getb(l.data(), w * 44, 1) &&
-        getb(l.data(), w * 44 + 1, 32) != flows[id].fingerprint) {
+    if (id >= 0 && get(l.data(), w * 44, 1) &&
+        get(l.data(), w * 44 + 1, 32) != flows[id].fingerprint) {
       age_way(b, w);
       id = -1;
     }
     // A way that turns valid with the fingerprint of a stash flow of this bucket is that flow
     // moved back, at its new flow index
-    if (id < 0 && getb(l.data(), w * 44, 1)) {
+    if (id < 0 && get(l.data(), w * 44, 1)) {
       for (size_t k = 0; k < ref.stash.size(); k++) {
         Flow& f = flows[ref.stash[k]];
-        if ((f.bucket_a != b && f.bucket_b != b) || getb(l.data(), w * 44 + 1, 32) != f.fingerprint)
+        if ((f.bucket_a != b && f.bucket_b != b) || get(l.data(), w * 44 + 1, 32) != f.fingerprint)
           continue;
         for (auto& sl : slots)
           if (sl.valid && sl.flow == ref.stash[k]) fail("stash flow moved back while cached", ref.stash[k]);
@@ -450,7 +450,7 @@ void Bench::sync_bucket(int b, WriteReq& req) {
       }
       continue;
     }
-    if (id < 0 || getb(l.data(), w * 44, 1)) continue;
+    if (id < 0 || get(l.data(), w * 44, 1)) continue;
     age_way(b, w);
   }
 }

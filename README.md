@@ -201,7 +201,7 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 | mw_hcl | not finished (hierarchical, still in synthesis at the end of the run) | | | | |
 | mw_flw | not run | | | | |
 | mw_mem | `g_rdq[1].u_rdq/u_queue.rd_ptr` | `g_rdq[0].u_rdq/credit[8]` | +283 | 60 | 12,095 |
-| mw_tro | `tro_slice_s3[104]` | `tro_end_diff_s3[30]` | -379 | 73 | 317,621 |
+| mw_tro | `tro_slice_s3[100]` | `tro_pend_slice[35]` | +23 | 60 | 319,242 |
 | mw_pbf | `scan_req_valid` (input) | `hold_req_ready` (output) | +1059 | 11 | 402,859 |
 | mw_anc | stopped after an hour (384 kept modules, one ABC call each) | | | | |
 | mw_ver | not finished (hierarchical, area script, still in ABC at the end of the run) | | | | |
@@ -211,13 +211,12 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 | mw_csr | `stamp` (input) | `csr_flight_0[15]` | +1416 | 12 | 7,329 |
 
 Cells on a path count the buffers that the timing step inserted. mw_prs, mw_pbf, mw_mem,
-mw_hif and mw_csr meet 2.5 ns, mw_mem with the least margin on the read credit of its queues.
-The 64-bit event counter increments
-of mw_csr are not among its 200 worst endpoints, which all have more than 1.4 ns of slack.
-mw_tro fails by 379 ps on the stage-3 held-entry and forward selects followed by a 32-bit
-subtract, and more than 200 endpoints fail, most of them the write data of its slice RAM.
-Its figure is for the RTL before the held segments were switched on. Every unit without a
-figure was run, or waited for a slot, on a machine shared with other builds at a load of 15 to
+mw_tro, mw_vdt, mw_hif and mw_csr meet 2.5 ns. mw_tro has the least margin (23 ps, on the RTL
+with held segments on), on paths from the stage-3 slice through the decision into the pending
+slice, and mw_mem the next least, on the read credit of its queues. The 64-bit event counter
+increments of mw_csr are not among its 200 worst endpoints, which all have more than 1.4 ns of
+slack. The mw_vdt figure is the timing step rerun (`make synth-timing-mw_vdt`) on a netlist of
+the current mw_vdt RTL. Every unit without a figure was run, or waited for a slot, on a machine shared with other builds at a load of 15 to
 25 on 8 cores, where ABC got about a fifth of a core, and at most four runs may go at once.
 `doc/known_issues.rst` lists the failing paths and the missing figures.
 
