@@ -296,7 +296,7 @@ word, so a pair read across a clear returns one consistent value from before the
      - packets matching more than 16 header rules
    * - 9
      - ``HCL_HO_MATCH``
-     - packets with a header-only action
+     - packets with a header-only action, counted at each classification
    * - 10 to 17
      - ``FLW_*``
      - hits, misses, new flows, table-full events, evictions, parked packets, DRAM errors,
@@ -391,9 +391,12 @@ their sum equals ``PRS_FRAME`` once the block is idle. A held frame is the excep
 does not count it when it is held (``TRO_HELD`` does), and counts its re-injected copy like
 any other frame, so ``TRO_HELD`` minus ``TRO_REINJ`` frames are still held. A frame of a
 fail-closed hold timeout is re-injected too and dropped with ``VDT_DROP_FAIL``, and
-``TRO_HELD_DROP`` counts these among the re-injected frames. The scan and rule counters
-(28 to 37) also count events of frames that are later dropped as bad frames, because scanning
-runs while a frame arrives.
+``TRO_HELD_DROP`` counts these among the re-injected frames. A re-injected frame goes through
+mw_hcl and mw_tro again, so ``HCL_HDR_OVF``, ``HCL_HO_MATCH`` and the ``TRO_*`` ordering
+counters count it at its hold and again at its re-injection (``TRO_OOO`` at the hold, and
+usually ``TRO_INORDER`` at the re-injection), while ``PRS_FRAME`` counts it once. The scan
+and rule counters (28 to 37) also count events of frames that are later dropped as bad
+frames, because scanning runs while a frame arrives.
 
 Once the block is idle, the rings also satisfy ``VDT_ALERT`` = ``HIF_ALERT`` +
 ``HIF_ALERT_DROP`` and ``VDT_MIRROR`` = ``VDT_MIRROR_BUSY`` + ``HIF_MIRROR`` +

@@ -336,7 +336,11 @@ kind, passes unchanged.
 Events
 ------
 
-Events of a packet are counted at its good END, so a bad frame counts nothing.
+Events of a packet are counted at its good END, so a bad frame counts nothing. A held
+segment is counted by ``TRO_OOO`` and ``TRO_HELD`` when it is held, and its re-injected copy is
+decided and counted again like a new packet. The copy usually lies at next by then and counts
+as in order, but one re-injected by a hold timeout that still lies beyond next counts
+``TRO_OOO`` a second time, together with its fail mode.
 
 .. list-table::
    :header-rows: 1
@@ -356,7 +360,7 @@ Events of a packet are counted at its good END, so a bad frame counts nothing.
      - partial overlaps
    * - 3
      - ``TRO_OOO``
-     - segments beyond next
+     - segments beyond next at their decision, held ones included
    * - 4
      - ``TRO_FAIL_OPEN``
      - fail-open outcomes (gap, table full, DRAM error)

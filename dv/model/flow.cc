@@ -87,6 +87,7 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
       list.push_back(segment);
       h.total++;
       h.last_tick[parsed.key] = h.now;
+      count_hold(parsed);
       Outcome out;
       out.packet = index;
       out.frame_length = uint32_t(length);
@@ -100,23 +101,36 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
   out.packet = index;
   if (tcp_flow && (good || !h.last_tick.count(parsed.key))) h.last_tick[parsed.key] = h.now;
 
-  // every held segment at or before next is re-injected, lowest offset first, and a copy
-  // that arrived earlier goes first (first copy wins)
+  // A drain re-injects every held segment of the flow, lowest offset first, and a copy that
+  // arrived earlier goes first (first copy wins). One that still lies beyond next is held again.
   auto it = tcp_flow ? h.flows.find(parsed.key) : h.flows.end();
-  while (it != h.flows.end() && !it->second.empty()) {
-    const Flow* current = flow(parsed.key);
-    auto lowest = std::min_element(it->second.begin(), it->second.end(), [](const auto& a, const auto& b) {
+  const Flow* current = tcp_flow ? flow(parsed.key) : nullptr;
+  bool drains = it != h.flows.end() && current &&
+                std::any_of(it->second.begin(), it->second.end(),
+                            [&](const auto& held) { return held.offset <= current->next; });
+  if (drains) {
+    std::vector<HeldSegments::Segment> list;
+    list.swap(it->second);
+    std::stable_sort(list.begin(), list.end(), [](const auto& a, const auto& b) {
       return a.offset != b.offset ? a.offset < b.offset : a.order < b.order;
     });
-    if (!current || lowest->offset > current->next) break;
-    HeldSegments::Segment segment = *lowest;
-    it->second.erase(lowest);
-    h.total--;
-    if (it->second.empty()) h.holding--;
-    Outcome again = decide(segment.frame.data(), segment.frame.size(), false);
-    again.packet = segment.packet;
-    again.reinjected = true;
-    h.released.push_back(again);
+    h.total -= list.size();
+    h.holding--;
+    for (HeldSegments::Segment& segment : list) {
+      current = flow(parsed.key);
+      if (current && current->synced && segment.offset > current->next) {
+        if (it->second.empty()) h.holding++;
+        segment.arrival = h.now;
+        it->second.push_back(segment);
+        h.total++;
+        count_hold(parse_frame(segment.frame.data(), segment.frame.size(), c));
+        continue;
+      }
+      Outcome again = decide(segment.frame.data(), segment.frame.size(), false);
+      again.packet = segment.packet;
+      again.reinjected = true;
+      h.released.push_back(again);
+    }
   }
   return out;
 }

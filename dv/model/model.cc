@@ -477,6 +477,30 @@ std::vector<uint32_t> Model::header_matches(const Parsed& parsed, bool with_flag
   return ids;
 }
 
+// header classifier, on every frame that has an IP header and again on a re-injected one
+void Model::classify(const Parsed& parsed, Outcome& out) {
+  State& s = *state_;
+  auto& counters = s.counters;
+  std::vector<uint32_t> headers = header_matches(parsed, false);
+  if (headers.size() > s.config.header_list_size) counters[evt::kHclHdrOvf]++;
+  for (uint32_t id : headers) {
+    auto it = s.tables->header_actions.find(id);
+    if (it == s.tables->header_actions.end() || it->second == 0) continue;
+    const HeaderRule& h = s.tables->rules.headers.at(id);
+    if ((parsed.tcp_flags & h.flags_mask) != h.flags) continue;
+    out.header_only.push_back(id);
+    out.header_only_actions = combine_actions(out.header_only_actions, it->second);
+  }
+  if (!out.header_only.empty()) counters[evt::kHclHoMatch]++;
+}
+
+// a segment going into the held pool is classified and counted beyond next, and decided later
+void Model::count_hold(const Parsed& parsed) {
+  Outcome ignored;
+  classify(parsed, ignored);
+  state_->counters[evt::kTroOoo]++;
+}
+
 Outcome Model::decide(const uint8_t* frame, size_t length, bool mac_error, bool inside_held, uint64_t held_start) {
   State& s = *state_;
   s.inside_held = inside_held;
@@ -495,18 +519,7 @@ Outcome Model::decide(const uint8_t* frame, size_t length, bool mac_error, bool 
     case ParseStatus::kOk: break;
   }
 
-  // header classifier, on every frame that has an IP header
-  std::vector<uint32_t> headers = header_matches(parsed, false);
-  if (headers.size() > s.config.header_list_size) counters[evt::kHclHdrOvf]++;
-  for (uint32_t id : headers) {
-    auto it = s.tables->header_actions.find(id);
-    if (it == s.tables->header_actions.end() || it->second == 0) continue;
-    const HeaderRule& h = s.tables->rules.headers.at(id);
-    if ((parsed.tcp_flags & h.flags_mask) != h.flags) continue;
-    out.header_only.push_back(id);
-    out.header_only_actions = combine_actions(out.header_only_actions, it->second);
-  }
-  if (!out.header_only.empty()) counters[evt::kHclHoMatch]++;
+  classify(parsed, out);
 
   // a bad frame changes no state
   bool bad = true;
@@ -539,7 +552,7 @@ Outcome Model::decide(const uint8_t* frame, size_t length, bool mac_error, bool 
     return out;
   }
 
-  Flow& flow = s.lookup(parsed, headers);
+  Flow& flow = s.lookup(parsed, header_matches(parsed, false));
   out.has_flow = true;
   bool was_blocked = flow.blocked;
   if (!was_blocked || s.config.blocked_scans) {

@@ -308,6 +308,8 @@ class Model {
   Outcome decide(const uint8_t* frame, size_t length, bool mac_error, bool inside_held = false,
                  uint64_t held_start = UINT64_MAX);
   bool forget(const FlowKey& key);
+  void classify(const Parsed& parsed, Outcome& out);
+  void count_hold(const Parsed& parsed);
   struct State;
   std::unique_ptr<State> state_;
   std::shared_ptr<HeldSegments> held_;

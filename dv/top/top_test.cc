@@ -159,9 +159,18 @@ class Scoreboard {
       matched_.push_back({id, i});
       const std::string& flow = flow_text_[id];
       auto last = last_id_.find(flow);
-      if (flow != "nonflow" && last != last_id_.end() && order_[last->second] > order_[id])
+      if (flow != "nonflow" && last != last_id_.end() && order_[last->second] > order_[id]) {
         bench_.failures.add("frame " + std::to_string(id) + " left after frame " + std::to_string(last->second) +
                             " of the same flow " + flow);
+        if (getenv("MW_TRACE_ORDER") && !traced_.count(flow)) {
+          traced_.insert(flow);
+          for (uint64_t other = 0; other < frames_.size(); other++)
+            if (flow_text_[other] == flow)
+              printf("  trace %s%s%s decision %lu: %s\n", errors_[other] ? "MAC error " : "",
+                     held_at_send_[other] ? "held " : "", outcomes_[other].reinjected ? "re-injected " : "",
+                     (unsigned long)order_[other], describe_frame(other).c_str());
+        }
+      }
       if (last == last_id_.end() || order_[id] > order_[last->second]) last_id_[flow] = id;
     }
     checked_ = bench_.egress.frames.size();
@@ -280,6 +289,7 @@ class Scoreboard {
   std::vector<std::vector<uint8_t>> frames_;
   std::vector<bool> errors_;
   std::vector<bool> held_at_send_;
+  std::set<std::string> traced_;
   std::vector<std::pair<std::string, std::unique_ptr<mw::Model>>> variants_;
 };
 
