@@ -29,19 +29,19 @@ Failing tests
        its own. The held frames of a fail-closed timeout are now re-injected and dropped with
        ``VDT_DROP_FAIL``, as the model expects, so every model comparison passes and only the
        sum fails.
-   * - ``test-top-corner``, ``test-top-mix``, ``test-top-dramerr``, ``test-top-mirror``
-     - With held segments on at the top, a segment behind a gap that nothing closes (a
-       MAC-errored frame never sent again, a frame dropped for a DRAM error, the reordered
-       pcap) is held for good, where a model without held segments took the fail mode at
-       once. The model of every top-level test now holds segments and, when some are still
-       held once traffic has settled, the test releases them on both sides with a one-tick
-       hold timeout. Not yet rerun with held segments on.
    * - ``test-top-smoke``
-     - Rerun with held segments on and the model holding them (seed 7): 885 frames leave
-       against 883 the model passes, ``TRO_OOO`` reads 57 against the model's 12 and
-       ``TRO_FAIL_OPEN`` 11 against 12, and frames of two flows leave after later frames of
-       their flow. Not yet diagnosed, so it is not known whether the design or the model
-       differs from the specification.
+     - mw_tro does not drain the four held segments of a flow when the flow's fifth segment
+       beyond next takes fail open. Two flows of the run (seed 7) lose a segment to a MAC
+       error, hold the next four and fail open on the fifth, which abuts the fourth. The
+       held frames then stay held through every later good END of their flow and leave only
+       by the one-tick hold timeout that the test sets at the end, after the flow's FIN.
+       ``TRO_FAIL_OPEN`` reads 11 and ``TRO_INORDER`` 466 against the model's 12 and 465.
+   * - ``test-top-mix``
+     - ``TRO_OOO`` reads 54 against the model's 51 (seed 12). mw_tro holds three segments
+       that follow a gap closer of their flow at once, where the model, which has no limit
+       on drains, decides them in order after the re-injected frame. That is correct only
+       if all four drain entries were taken at the closer's END. Verdicts, egress order and
+       the other counters agree. Not yet decided.
    * - ``test-top-aging-held``
      - mw_flw leaves one FLUSH request of mw_tro's hold-timeout scan unanswered (the checker
        reports flow 1336 at the end) while new flows keep missing on one contended bucket.
@@ -61,12 +61,6 @@ Failing tests
        ``test-top-held-reset`` pass their checks. With both parameters at 1,
        ``test-top-smoke`` passed only 323 of 924 frames in 100 s of simulation (108,544
        cycles) and was not investigated further, so they stay at 0.
-   * - ``test-top-smoke``, ``test-top-mix``, ``test-top-corner``
-     - The model of every top-level test holds segments, as the specification asks, and
-       releases those still held at the end by a one-tick hold timeout. With held segments
-       off at the top, the design takes the fail mode at each gap that a MAC error or a
-       reordered pcap leaves, so egress order per flow differs from the model's. They pass
-       again once ``HOLD`` and ``DRAINS`` are 1 at the top.
    * - ``test-top-held-overlap``, ``test-top-held-evict``, ``test-top-held-pool``
      - Held segments are off at the top, as for ``test-top-held``. ``test-top-held-pool`` is
        outside ``make test``.

@@ -425,6 +425,19 @@ bool drain(Bench& bench, Scoreboard& board, uint64_t cycles, bool serve = true, 
   bench.run(3000);
   if (serve) bench.service_alerts();
   board.check_egress();
+  if (getenv("MW_TRACE_ORDER")) {
+    uint64_t held = 0, reinjected = 0;
+    for (uint64_t id = 0; id < board.sent(); id++) {
+      held += board.held_at_send(id);
+      reinjected += board.outcome(id).reinjected;
+    }
+    printf("model: %lu frames held on arrival, %lu decided at their re-injection\n", (unsigned long)held,
+           (unsigned long)reinjected);
+    for (uint64_t id = 0; id < board.sent(); id++)
+      if (board.held_at_send(id) || (board.outcome(id).reason == mw::Reason::kFail && !board.mac_error(id)))
+        printf("  trace %s%sdecision %s\n", board.held_at_send(id) ? "held " : "",
+               board.outcome(id).reinjected ? "re-injected " : "", board.describe_frame(id).c_str());
+  }
   return bench.mac.idle();
 }
 
@@ -492,6 +505,12 @@ int test_pcap(const Args& args) {
   board.add_variant("anchors in the tail found", tail, setup.image.rules);
 
   std::vector<mw::PcapRecord> records = mw::read_pcap(args.pcap);
+  if (getenv("MW_TRACE_ORDER"))
+    tb::link_listener = [](const tb::LinkTransfer& t) {
+      if (!t.record || t.type != tb::link::kRecStart || t.field(tb::link::kStTroAct, 3) != tb::link::kTroHold) return;
+      printf("  trace design hold%s: flow %s seq %lu\n", t.field(tb::link::kStReinj, 1) ? " of a re-injected frame" : "",
+             tb::link_key(t).text().c_str(), (unsigned long)t.field(tb::link::kStTcpSeq, 32));
+    };
   std::vector<bool> errors;
   for (size_t i = 0; i < records.size(); i++)
     errors.push_back(args.mac_errors > 0 && double(bench.rng() % 10000) < args.mac_errors * 10000);
