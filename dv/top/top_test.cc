@@ -159,9 +159,18 @@ class Scoreboard {
       matched_.push_back({id, i});
       const std::string& flow = flow_text_[id];
       auto last = last_id_.find(flow);
-      if (flow != "nonflow" && last != last_id_.end() && order_[last->second] > order_[id])
+      if (flow != "nonflow" && last != last_id_.end() && order_[last->second] > order_[id]) {
         bench_.failures.add("frame " + std::to_string(id) + " left after frame " + std::to_string(last->second) +
                             " of the same flow " + flow);
+        if (getenv("MW_TRACE_ORDER") && !traced_.count(flow)) {
+          traced_.insert(flow);
+          for (uint64_t other = 0; other < frames_.size(); other++)
+            if (flow_text_[other] == flow)
+              printf("  trace %s%s%s decision %lu: %s\n", errors_[other] ? "MAC error " : "",
+                     held_at_send_[other] ? "held " : "", outcomes_[other].reinjected ? "re-injected " : "",
+                     (unsigned long)order_[other], describe_frame(other).c_str());
+        }
+      }
       if (last == last_id_.end() || order_[id] > order_[last->second]) last_id_[flow] = id;
     }
     checked_ = bench_.egress.frames.size();
@@ -280,6 +289,7 @@ class Scoreboard {
   std::vector<std::vector<uint8_t>> frames_;
   std::vector<bool> errors_;
   std::vector<bool> held_at_send_;
+  std::set<std::string> traced_;
   std::vector<std::pair<std::string, std::unique_ptr<mw::Model>>> variants_;
 };
 
@@ -415,6 +425,19 @@ bool drain(Bench& bench, Scoreboard& board, uint64_t cycles, bool serve = true, 
   bench.run(3000);
   if (serve) bench.service_alerts();
   board.check_egress();
+  if (getenv("MW_TRACE_ORDER")) {
+    uint64_t held = 0, reinjected = 0;
+    for (uint64_t id = 0; id < board.sent(); id++) {
+      held += board.held_at_send(id);
+      reinjected += board.outcome(id).reinjected;
+    }
+    printf("model: %lu frames held on arrival, %lu decided at their re-injection\n", (unsigned long)held,
+           (unsigned long)reinjected);
+    for (uint64_t id = 0; id < board.sent(); id++)
+      if (board.held_at_send(id) || (board.outcome(id).reason == mw::Reason::kFail && !board.mac_error(id)))
+        printf("  trace %s%sdecision %s\n", board.held_at_send(id) ? "held " : "",
+               board.outcome(id).reinjected ? "re-injected " : "", board.describe_frame(id).c_str());
+  }
   return bench.mac.idle();
 }
 
@@ -482,6 +505,12 @@ int test_pcap(const Args& args) {
   board.add_variant("anchors in the tail found", tail, setup.image.rules);
 
   std::vector<mw::PcapRecord> records = mw::read_pcap(args.pcap);
+  if (getenv("MW_TRACE_ORDER"))
+    tb::link_listener = [](const tb::LinkTransfer& t) {
+      if (!t.record || t.type != tb::link::kRecStart || t.field(tb::link::kStTroAct, 3) != tb::link::kTroHold) return;
+      printf("  trace design hold%s: flow %s seq %lu\n", t.field(tb::link::kStReinj, 1) ? " of a re-injected frame" : "",
+             tb::link_key(t).text().c_str(), (unsigned long)t.field(tb::link::kStTcpSeq, 32));
+    };
   std::vector<bool> errors;
   for (size_t i = 0; i < records.size(); i++)
     errors.push_back(args.mac_errors > 0 && double(bench.rng() % 10000) < args.mac_errors * 10000);
