@@ -191,11 +191,13 @@ the row. Three rows survive and are proved equivalent:
 ``dv/mutants/equivalent.tsv`` lists these rows with their make targets, and
 ``make mutants-ci`` fails on any other row that is not killed.
 
-Three rows have left the table because their old text is no longer one line of its file:
-row 27 (mw_hif, rewritten for the mirror ring), and rows 12 (mw_tro) and 24 (mw_vdt), whose
-text now stands on two lines each, so that the run cannot tell which one the row meant. Later
-draws of one row each added rows 31 (mw_hif), 32 (mw_tro) and 33 (mw_vdt), for example
-``scripts/mutants/draw.sh --count 1 --min 1 hif``, so the table still holds 30 rows. Row 20
+Four rows have left the table because their old text is no longer one line of its file:
+row 27 (mw_hif, rewritten for the mirror ring), rows 12 (mw_tro) and 24 (mw_vdt), whose
+text now stands on two lines each, so that the run cannot tell which one the row meant, and
+row 7 (mw_flw), whose insert condition now also takes the aging write. Later draws of one row
+each added rows 31 (mw_hif), 32 (mw_tro), 33 (mw_vdt) and 34 (mw_flw), for example
+``scripts/mutants/draw.sh --count 1 --min 1 hif``, so the table still holds 30 rows. Row 34
+is killed by a bound assertion in ``test-flw``. Row 20
 (mw_ver) first crashed ``test-ver``, whose testbench read the evicted chain slice of a slot
 whose EVICT the fault had stopped; the testbench now reports that as an error, and the row is
 killed by its cycle watchdog.
