@@ -16,19 +16,6 @@ Failing tests
 
    * - Target
      - Reason
-   * - ``test-top-ooo``
-     - Two checks of the test, not the design. The mw_ver to mw_rul link check takes a
-       re-injected frame that is held again (it still lies beyond next when its drain
-       re-injects it) as a final decision and reports three such frames, whose later
-       re-injection is scanned exactly as the model says. It also compares ``VER_MATCH`` and
-       ``RUL_MATCH`` exactly, though two MAC-errored frames were scanned before their bad END
-       (2 events), which the counter table allows. Egress, verdicts and the tshark
-       cross-check pass.
-   * - ``test-top-held-timeout``
-     - The verdict counter sum of the testbench still counts ``TRO_HELD_DROP`` as a verdict of
-       its own. The held frames of a fail-closed timeout are now re-injected and dropped with
-       ``VDT_DROP_FAIL``, as the model expects, so every model comparison passes and only the
-       sum fails.
    * - ``test-top-smoke``
      - mw_tro does not drain the four held segments of a flow when the flow's fifth segment
        beyond next takes fail open. Two flows of the run (seed 7) lose a segment to a MAC
@@ -43,58 +30,21 @@ Failing tests
        if all four drain entries were taken at the closer's END. Verdicts, egress order and
        the other counters agree. Not yet decided.
    * - ``test-top-aging-held``
-     - mw_flw leaves one FLUSH request of mw_tro's hold-timeout scan unanswered (the checker
-       reports flow 1336 at the end) while new flows keep missing on one contended bucket.
-       The scan waits for that answer, so no later timeout is taken, and the two flows that
-       hold segments are neither released nor aged. Their last frames are held where the
-       model starts new flows. With held segments off, five quiet flows were not aged at all
-       after the same misses (266 new flows on one bucket for a whole aging pass, 184 of them
-       on the wait list), although two more passes followed. Not yet diagnosed.
-   * - ``test-top-churn``
-     - Stash move-back is not built, so a stash flow stays in the stash after a way frees in
-       one of its buckets.
-   * - ``test-top-ooo``, ``test-top-held``, ``test-top-held-park``, ``test-top-held-reset``
-     - Held segments and drains are off at the top (mw_tro's ``HOLD`` and mw_flw's ``DRAINS``
-       are 0), so an out-of-order segment takes its rule group's fail mode at once, where the
-       model holds it and re-injects it when the gap closes. Verdicts, matches and egress
-       order per flow differ. The reset, register access and first-cycle frame of
-       ``test-top-held-reset`` pass their checks. With both parameters at 1,
-       ``test-top-smoke`` passed only 323 of 924 frames in 100 s of simulation (108,544
-       cycles) and was not investigated further, so they stay at 0.
-   * - ``test-top-held-overlap``, ``test-top-held-evict``, ``test-top-held-pool``
-     - Held segments are off at the top, as for ``test-top-held``. ``test-top-held-pool`` is
-       outside ``make test``.
-   * - ``test-top-aging-held``
-     - Held segments are off at the top, so the flows that should hold a segment past their
-       idle time take the fail mode at once. A local build with ``HOLD`` and ``DRAINS`` at 1
-       (not committed) answers every FLUSH and ages all idle flows but one holder, which
-       the design keeps while it holds a segment and the model ages (FLW_NEW 281 against
-       282), and the testbench reports a re-injected START that matches no held frame and
-       ``TRO_HELD`` 3 below ``TRO_REINJ`` plus ``TRO_HELD_DROP``. Not yet diagnosed.
+     - With held segments on, every FLUSH of the hold-timeout scan is answered, but one
+       flow that holds a segment is kept where the model ages it (``FLW_NEW`` 281 against
+       282), a re-injected START matches no held frame, and ``TRO_HELD`` reads 3 below
+       ``TRO_REINJ`` plus ``TRO_HELD_DROP``. Not yet diagnosed.
    * - ``test-top-churn``
      - The test asks for ``AGING_RATE`` 128 at 500-cycle ticks, about six times what the
-       aging engine can visit (see Aging rate below), so some flows stay in the directory
-       past their idle time, and move-back, which only moves stash flows that are not cached
-       and hold no set lines, leaves some live flows outside a free way.
-     - A stash flow that is cached is not moved back when a way frees in one of its buckets
-       (see Stash move-back limits below), and every flow of the run is cached. Besides, at
-       ``AGING_RATE`` 128 on 256 buckets 1 to 6 flows a round are still in the directory 12
-       ticks past ``IDLE_TIMEOUT`` while the rest of their round is gone. Not yet diagnosed.
+       aging engine can visit (see Aging rate below), so 1 to 6 flows a round are still in
+       the directory 12 ticks past ``IDLE_TIMEOUT``. Move-back skips stash flows that are
+       cached, and every flow of the run is cached, so some live flows stay in the stash
+       after a way frees in one of their buckets.
    * - ``test-top-fullset``
-     - Writing the full 16,384-string and 32,768-rule tables through AXI4-Lite takes about a
-       million cycles and did not finish within the test's 230 s wall-clock limit, so no verdict
-       on the design is reached. No test preloads the RAM models yet.
-     - The run reaches a verdict with the tables loaded on the table write bus. Every content
-       event, verdict, egress frame and alert record agrees with the model, but the test fails
-       for two reasons. The table compiler refuses 15 of the set's 16,384 strings and the 84
-       rules that name them (see case-sensitive strings below). ``RUL_SET_OVF`` reads 58 where
-       the model expects 54, because the model marks only the contents that carry a modifier
-       as positional, while the specification and the compiler mark every content of a rule
-       with modifiers. A model-only run with the specification's rule gives 58.
-   * - ``test-flw-flush``
-     - The FLUSH lookup by flow index is specified (``flow_protocol.rst``, section Flush,
-       decision 18) but not built, and ``flush_ready`` stays 0, so the first request is never
-       answered.
+     - The run reaches a verdict with the tables loaded on the table write bus, and every
+       content event, verdict, egress frame and alert record agrees with the model, but the
+       table compiler refuses 15 of the set's 16,384 strings and the 84 rules that name them
+       (see case-sensitive strings below). Outside ``make test``.
    * - ``test-churn``
      - With 4M live flows at load one half replaced oldest first, 8M replacements, and stash
        flows moved back into a way as soon as one frees in either candidate bucket, 11,298 new
@@ -169,8 +119,6 @@ Features not built or off at the top level
        every frame mirrored, and no top-level test measures it at line rate.
    * - Swaps while segments are held or flows drain
      - Not tested. No top-level swap test sends segments out of order.
-   * - Shared bit helpers of the unit testbenches
-     - The unit testbenches still each carry their own bit get and put helpers.
    * - Coverage, formal proofs and layout
      - No ``make coverage``, ``make formal`` or ``make pnr`` yet. The invariants they would
        cover are bound SVA checkers in simulation. SymbiYosys runs only the mutant
@@ -228,10 +176,6 @@ Weaknesses
        16,384 holding flows). Where it is silent, the model re-injects every held segment
        that a fail-open segment has left behind next, and a hold timeout decides all of the
        flow's held segments in sequence order with the fail mode for those beyond next.
-   * - Held-segment counters at the top
-     - With held segments the top-level tests compare the frame, verdict, match and alert
-       counters, and not the ordering and header counters, whose counts for held and
-       re-injected frames are not specified yet.
    * - Four drains at once
      - mw_tro drains at most four flows at once, and a drain that finds no free entry waits
        for a later frame of its flow, which a model without timing cannot predict.
@@ -296,9 +240,10 @@ Weaknesses
        and the set row write adds the wait count. If stage 2 misses 2.5 ns, these compares can
        move to stage 1 with a register and a bypass of the increments in between.
    * - Top-level match invariants
-     - Only the content tests (``test-top-chains``, ``-stream``, ``-fullset``, ``-shared135``,
-       ``-swap``) check every event on the mw_ver to mw_rul link. The older top-level tests
-       still check them through counters, verdicts and alert stream offsets.
+     - The content tests (``test-top-chains``, ``-stream``, ``-fullset``, ``-shared135``,
+       ``-swap``) and the held-segment, reorder and aging tests check every event on the
+       mw_ver to mw_rul link. The older top-level tests (smoke, corner, mix, ring, evict and
+       the DR runs) still check matches through counters, verdicts and alert stream offsets.
    * - Table loads on the table write bus
      - ``test-top-fullset`` loads its tables on mw_csr's table write bus from the harness,
        with assertions off during the load because mw_csr's checker ties each pulse to an
@@ -330,8 +275,9 @@ Weaknesses
        and 75 minutes, mw_ver in ABC on one lane's node pool read multiplexer (196,000
        gates). mw_anc kept 288 probe and 96 hash modules in hierarchical synthesis, one ABC
        call each at about 20 s, and was stopped after an hour. mw_rul was stopped
-       twice for memory (above). mw_flw and mw_vdt were not started for want of a free slot
-       of the four runs allowed at once.
+       twice for memory (above). mw_flw first stopped at the flow's check of arrays over
+       4,096 bits outside the RAM wrappers (the stash sets and buckets of ``mw_flw_dir``),
+       which are now one register per entry, and has not finished since.
    * - Flow options per unit
      - mw_hcl, mw_flw, mw_mem, mw_anc and mw_vdt are synthesized hierarchically and mw_rul and
        mw_ver also with ABC's area script (``SYN_VARS_<unit>`` in ``syn/syn.mk``), because
@@ -362,10 +308,15 @@ Weaknesses
      - The move engine reads one cell, writes it as one burst and then reads the next, about
        32 bytes a cycle. Re-injection reads whole frames. Neither rate has been measured
        against the spare ingress bandwidth.
-   * - mw_tro.v above the split size
-     - ``rtl/tro/mw_tro.v`` keeps the pipeline, the decision, the pending change and the
-       deferred queue, about 900 lines with its declarations. The held-entry comparisons, the drain table,
-       the allocator, the scan and both DRAM engines are separate modules.
+   * - Files above the split size
+     - ``rtl/tro/mw_tro.v`` (1,263 lines with declarations) keeps the pipeline, the decision,
+       the pending change and the deferred queue, and the held-entry comparisons, the drain
+       table, the allocator, the scan and both DRAM engines are separate modules.
+       ``rtl/flw/mw_flw_miss.v`` (1,651 lines) and ``rtl/flw/mw_flw.v`` (1,277) grew past the
+       split size again with the FLUSH lookup, aging and move-back, and
+       ``rtl/ver/mw_ver.v`` has 1,000. In ``mw_flw_miss.v`` the handler fields are set in
+       one block for each way a handler is taken (miss, FLUSH, aging visit, drain), which a
+       shared task would shorten.
    * - Hold timeout waits for its FLUSH
      - The scan stops while its flush request is outstanding, until the FLUSH record for that
        flow has passed mw_tro. If mw_flw never answers, no other flow times out.
@@ -383,15 +334,12 @@ Weaknesses
        in case inside one prefix-tree node cannot share the tree, and a string shorter than
        8 bytes cannot move to another anchor class. The table compiler refuses 8 of the
        16,384 strings of the seed-1 generator set for this reason (``make top-compile``,
-       then ``mw_compile`` on ``dv/gen/ruleset.py --seed 1 --contents 16384 --rules 32768``).
-   * - mw_flw array outside the RAM wrappers
-     - ``stash_fp`` in mw_flw is now one register per entry, as the flow requires, but the
-       unit has not been run through ``make synth`` since. mw_vdt, whose egress cell buffer
-       was changed the same way, has been (``make synth-mw_vdt``, -670 ps, see the README).
-   * - ``test-top-held-timeout``
-     - With held segments on, every model comparison passes and only the testbench's verdict
-       sum fails (Failing tests above). The run also times out flows evicted with their held
-       segments.
+       then ``mw_compile`` on ``dv/gen/ruleset.py --seed 1 --contents 16384 --rules 32768``),
+       and 15 of the set of ``test-top-fullset``, with the 84 rules that name them.
+   * - mw_flw arrays outside the RAM wrappers
+     - The stash fingerprints, sets and buckets of mw_flw are one register per entry, because
+       every entry is compared each cycle, but the unit has no synthesis figure yet. mw_vdt,
+       whose egress cell buffer was changed the same way, meets 2.5 ns.
    * - Churn at the flow-table level
      - ``test-top-churn`` runs the churn through mw_top with a 256-bucket table and the
        full-size stash, and checks the directory after every round against the live flows and

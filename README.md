@@ -36,13 +36,16 @@ unless the line says otherwise.
 - A context cache of 8,192 slots with 64 miss handlers, a park buffer with a shared wait list,
   admission by park credit alone, a two-choice DRAM flow table with a stash, eviction and
   write-back, the directory sweep after start, aging of idle and closed flows at a programmed
-  rate, and the FLUSH lookup by flow index that answers mw_tro's hold-timeout requests (mw_flw).
-- TCP sequence tracking with trimming of retransmissions and fail modes for gaps, up to four
-  held segments a flow moved to DRAM, drains with a deferred queue, re-injection in sequence
-  order and the hold timeout (mw_tro), with draining flows and the in-flight victim guard in
-  mw_flw. They are on at the top and pass `make test-top-held`, `test-top-held-park`,
-  `test-top-held-reset`, `test-top-held-overlap` and `test-top-held-evict`. Several older
-  top-level tests still run the model without held segments and fail (`doc/known_issues.rst`).
+  rate with move-back of stash flows into the ways it frees, and the FLUSH lookup by flow
+  index that answers mw_tro's hold-timeout requests (mw_flw).
+- TCP sequence tracking with trimming of retransmissions, up to four held segments a flow
+  moved to DRAM, drains with a deferred queue, re-injection in sequence order, the hold
+  timeout and fail modes for the overflow cases (mw_tro), with draining flows and the
+  in-flight victim guard in mw_flw. `make test-top-held`, `-held-park`, `-held-reset`,
+  `-held-overlap`, `-held-evict`, `-held-timeout` and `-ooo` (with the tshark cross-check of
+  reassembly) pass, and `make test-top-held-pool` fills the pool of held segments outside
+  `make test`. A fifth held segment that fails open does not yet release the four held ones
+  (`test-top-smoke` fails on it).
 - Scanning of 32 bytes a cycle through Bloom filters for 4-, 8- and 16-byte anchors (mw_anc),
   exact verification against a prefix tree of fragments with up to 256 children a node and
   case twins from 4 bytes (mw_ver), and up to 4 pending chains a flow, so that strings are
@@ -58,8 +61,8 @@ unless the line says otherwise.
   mw_hif), tested at the top by `make test-top-mirror` and the other `test-top-mirror-*`
   targets.
 
-Stash flows move back into ways that aging frees, but relocation is not built, so the churn
-target is missed. `doc/known_issues.rst` lists this and every failing test.
+Relocation of flows between their buckets is not built, so the churn target is missed.
+`doc/known_issues.rst` lists this and every failing test.
 
 ## Measured results
 
@@ -84,6 +87,7 @@ each make target prints them as `RESULT <name> <value> <unit>`.
 | Flows at 4M filled with two choices and a 256-flow stash (C++ table run) | no table-full event | 0 table-full events, 56 stash entries | `make test-dr3` |
 | 4M flows replaced oldest first, 8M replacements, stash flows moved back (C++ table run) | no table-full event | 11,298 table-full events (0.135%), a known failure | `make test-churn` |
 | False candidates a cycle, 16,384 strings, random payload (model of the Bloom stage) | at most 0.08 | 0.048 | `make test-dr13-model` |
+| Every frame mirrored to the host ring, 64- and 1,518-byte frames | line rate, no backpressure | 148.8 and 8.1 Mpps, no `s_axis_tready` stall | `make test-top-mirror-rate` |
 | mw_flw back-to-back hits | one packet every 2 cycles | 2.000 cycles a packet | `make test-flw` |
 | mw_pbf writes of 64- to 73-byte frames | one frame every 2.69 cycles | 2.00 cycles a frame | `make test-pbf` |
 | mw_rul checks with 16-rule content events | one check a cycle | 0.998 checks a cycle | `make test-rul` |
