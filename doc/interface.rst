@@ -601,7 +601,7 @@ A ``VER_NODE`` entry is one node of the prefix tree of the strings behind one in
      - the children are in select nodes
    * - wide bits
      - 503:501
-     - k, 0 to 5: the child of next byte b is in select node first + (b mod 2^k)
+     - k, 0 to 6: the child of next raw byte b is in select node first + (b mod 2^k)
 
 Children of one node differ in their first folded byte, so a candidate follows one path. A
 node lists up to 8 children. A node with more children is a wide node: its children are
@@ -618,9 +618,18 @@ case-sensitive string ends on a case-insensitive node (its case twin, "password"
 "PASSWORD" for example), the node is wide with k = 0 and its one select node is marked
 case-sensitive and ends the twin. A case-sensitive select node gives its event only when the
 path matched raw, and it never ends the walk. It carries the node's children, or is wide
-itself. The rule compiler refuses a string only when the pattern memory is full, when its
-index entry holds another anchor, or when two case-sensitive strings differ only in case
-inside one node.
+itself.
+
+Two case-sensitive strings that differ only in case ("Host:" and "host:") part at the first
+byte where their raw bytes differ. The node before that byte is wide with k = 6, because the
+select uses the raw byte and bit 5 is the case bit of a letter, so 'H' (0x48) and 'h' (0x68)
+lead to select nodes 8 and 40. Each select node holds the children for its own raw bytes,
+and a case-insensitive string through that byte is placed under both cases of a letter,
+its nodes written twice. When the strings part at their first byte, the root is a select
+node of kind first with no bytes, and it is wide with k = 6. With k up to 5, as used for
+more than 8 children, the raw and the folded byte pick the same select node. The rule
+compiler refuses a string only when the pattern memory is full or when its index entry
+holds another anchor.
 
 A ``VER_QUAL`` entry holds 1 to 3 bytes (23:0), their count (25:24), a case flag (26), a
 distance (37:27) and the number of allowed start positions, 1 to 32 (43:38). The first allowed

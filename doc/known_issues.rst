@@ -4,8 +4,8 @@ Known issues
 Each line is a feature not yet built, a test that fails, a target that is missed or not yet
 measured, or a weakness found by a test, a probe or by reasoning. Test targets listed in
 ``dv/known_failures.txt`` run in ``make test`` and are reported as known failures without
-failing it (``test-top-missrate``, ``test-top-dr5`` and ``test-top-fullset`` are listed there
-too, although they run only by hand).
+failing it (``test-top-missrate`` and ``test-top-dr5`` are listed there too, although they
+run only by hand).
 
 Failing tests
 -------------
@@ -80,17 +80,6 @@ Failing tests
        (see Stash move-back limits below), and every flow of the run is cached. Besides, at
        ``AGING_RATE`` 128 on 256 buckets 1 to 6 flows a round are still in the directory 12
        ticks past ``IDLE_TIMEOUT`` while the rest of their round is gone. Not yet diagnosed.
-   * - ``test-top-fullset``
-     - Writing the full 16,384-string and 32,768-rule tables through AXI4-Lite takes about a
-       million cycles and did not finish within the test's 230 s wall-clock limit, so no verdict
-       on the design is reached. No test preloads the RAM models yet.
-     - The run reaches a verdict with the tables loaded on the table write bus. Every content
-       event, verdict, egress frame and alert record agrees with the model, but the test fails
-       for two reasons. The table compiler refuses 15 of the set's 16,384 strings and the 84
-       rules that name them (see case-sensitive strings below). ``RUL_SET_OVF`` reads 58 where
-       the model expects 54, because the model marks only the contents that carry a modifier
-       as positional, while the specification and the compiler mark every content of a rule
-       with modifiers. A model-only run with the specification's rule gives 58.
    * - ``test-flw-flush``
      - The FLUSH lookup by flow index is specified (``flow_protocol.rst``, section Flush,
        decision 18) but not built, and ``flush_ready`` stays 0, so the first request is never
@@ -379,11 +368,14 @@ Weaknesses
        cycles each with seeds 1 to 3 (3.05, 2.69 and 2.83 before the read-ahead, 2.1 before
        chains). Not measured at the top level.
    * - Case-sensitive strings that differ only in case
-     - A node stores one raw byte per position, so two case-sensitive strings that differ only
-       in case inside one prefix-tree node cannot share the tree, and a string shorter than
-       8 bytes cannot move to another anchor class. The table compiler refuses 8 of the
-       16,384 strings of the seed-1 generator set for this reason (``make top-compile``,
-       then ``mw_compile`` on ``dv/gen/ruleset.py --seed 1 --contents 16384 --rules 32768``).
+     - Such strings part at a wide node with k = 6 and load at every length. Each place
+       where they part takes 64 select nodes, and a case-insensitive string through that
+       byte has its nodes written under both cases. The seed-1 generator set loads with no
+       refusal in 35,136 nodes (``make top-compile``, then ``mw_compile`` on
+       ``dv/gen/ruleset.py --seed 1 --contents 16384 --rules 32768``), but a set with many
+       such pairs behind one long shared prefix could fill the pattern memory sooner. The
+       unit testbench's own compiler does not build these splits, so ``make test-ver`` does
+       not run them. ``test-top-chains`` and ``test-top-fullset`` do.
    * - mw_flw array outside the RAM wrappers
      - ``stash_fp`` in mw_flw is now one register per entry, as the flow requires, but the
        unit has not been run through ``make synth`` since. mw_vdt, whose egress cell buffer

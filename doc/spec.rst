@@ -318,12 +318,13 @@ prefix tree of fragments of up to 32 bytes. A node lists up to 8 children by the
 folded byte, so after any number of compared bytes a candidate has one live path. A node
 with more children (up to 256, HTTP header names behind "user" for example) spreads them
 over select nodes, and a case-sensitive string with the same folded bytes as a
-case-insensitive one (a case twin) ends in a select node behind it. Either costs one more
-step of the walk, so every lane still reads one node a cycle.
+case-insensitive one (a case twin) ends in a select node behind it. Two case-sensitive
+strings that differ only in case part at a wide node that selects by the raw byte. Each
+costs one more step of the walk, so every lane still reads one node a cycle.
 
 The pattern memory is a pool of 49,152 nodes of 504 bits with a 16-bit node address, shared
 by both epochs. The seed-1 set of the rule-set generator (16,384 strings,
-``dv/gen/ruleset.py --seed 1 --contents 16384 --rules 32768``) needs 34,609 nodes, which
+``dv/gen/ruleset.py --seed 1 --contents 16384 --rules 32768``) needs 35,136 nodes, which
 leaves 29% of the pool free for the strings of the next rule version during an update. Strings
 that share a prefix ("/cgi-bin/phf" and "/cgi-bin/wrap") share the nodes of that prefix.
 The glue logic checks each node's kind and predecessor tag before it extends a chain, as the
@@ -702,8 +703,7 @@ Errors and limits
      - record dropped, counted
    * - DRAM error response
      - counted, the context is treated as lost and the packet takes its group's fail mode
-   * - Two case-sensitive strings that differ only in case inside one prefix-tree node, a
-       full pattern memory, two anchors on one index entry
+   * - A full pattern memory, two anchors on one index entry
      - refused by the rule compiler (limit of this specification)
    * - A modifier value above 65,535, more than 4,096 rules with modifiers, more than four
        (content, header rule) pairs in one shared index bucket, more than 8,192 group lines

@@ -130,7 +130,9 @@ Top-level tests
        one, an anchor in the last byte followed by a 1-byte segment (4- and 16-byte anchors),
        1,024-byte strings across a jumbo boundary and across 37-byte segments, a chain saved
        by eviction and resumed after the fetch, five open chains in each fail mode and four,
-       case twins across a boundary
+       case twins across a boundary, and case-sensitive pairs of 4 to 7 bytes that differ
+       only in case ("abcD" and "abcd", "Host:" and "host:") with a case-insensitive third,
+       whole and split at the byte where they part
    * - ``test-top-stream``
      - 48 generated TCP and UDP flows against 400 strings and 800 rules with 30% positional
        rules, 40 rules sharing one content and header, and a case twin, with backpressure

@@ -117,9 +117,11 @@ and the ring window, and compares in its third stage:
   node (a case twin) gives its event only when the whole path matched raw.
 * Next: the child whose first folded byte equals the byte after the fragment, if the node is
   of kind first or middle. For a wide node it is the select node at the first select address
-  plus the byte's low k bits, and with k = 0 the select node follows even when the packet
-  ends after the node. A select node compares no byte, so its own next byte is the one its
-  parent used.
+  plus the raw byte's low k bits, and with k = 0 the select node follows even when the packet
+  ends after the node. With k = 6 the two cases of a letter lead to different select nodes,
+  which is how two case-sensitive strings that differ only in case part. A select node
+  compares no byte, so its own next byte is the one its parent used. A root may be a select
+  node of kind first, which parts strings at their first byte.
 
 A node whose bytes run past the end of a sealed packet, or which has children while the packet
 ends right after it, makes the candidate a cut candidate. The step reports the node and the

@@ -617,6 +617,15 @@ int test_chains(const Options& options) {
   std::string twin = "CaseTwin-ACROSS-the-boundary";
   strings.add(20, twin, 4, false);
   strings.add(21, twin, 4, true);
+  const char* pairs[][3] = {{"abcD", "abcd", "ABCD"},
+                            {"Host:", "host:", "HOST:"},
+                            {"Accept", "accepT", "ACCEPT"},
+                            {"Cookie:", "CookiE:", "cookie:"}};
+  for (uint32_t i = 0; i < 4; i++) {
+    strings.add(30 + 3 * i, pairs[i][0], 4);
+    strings.add(31 + 3 * i, pairs[i][1], 4);
+    strings.add(32 + 3 * i, pairs[i][2], 4, true);
+  }
 
   mw_ref::H3Table h3 = mw_ref::read_h3_table(options.h3);
   mwc::Options compile_options;
@@ -672,6 +681,17 @@ int test_chains(const Options& options) {
     checker.send(flows[7].frame("..CaseTwin-ACR"));
     checker.send(flows[7].frame("OSS-the-boundary..casetwin-acr"));
     checker.send(flows[7].frame("oss-the-boundary.."));
+
+    // case-sensitive pairs that differ only in case, whole and split at and after the byte
+    // where they part
+    checker.send(flows[9].frame("..abcD..abcd..ABCD..AbCd..Host:..host:..HOST:..hOst:..Accept..accepT..ACCEPT.."));
+    checker.send(flows[9].frame("..accept..Cookie:..CookiE:..COOKIE:..cookie:..abc"));
+    checker.send(flows[9].frame("D..Hos"));
+    checker.send(flows[9].frame("t:..Cooki"));
+    checker.send(flows[9].frame("E:..acce"));
+    checker.send(flows[9].frame("pT..abcd"));
+    checker.send(flows[9].frame("..host"));
+    checker.send(flows[9].frame(":.."));
     settle(bench, checker, 600000);
 
     // a chain saved by eviction: five flows of one cache set, the first evicted between its

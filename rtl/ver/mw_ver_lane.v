@@ -9,7 +9,7 @@
 // wrong guess costs only the slots it took.
 //
 // A wide node has its children in 2^k select nodes from its first child
-// link on, one per value of the next byte's low k bits, so one more step
+// link on, one per value of the next raw byte's low k bits, so one more step
 // finds the child. A select node compares no byte, picks its child by the
 // byte at its position, and gives its event only after a raw match when it
 // is case-sensitive (the case twin of its parent's string). With k = 0 the
@@ -338,7 +338,8 @@ module mw_ver_lane #(
   end
 
   // Child by the next folded byte
-  wire [7:0] next_byte = fold(s2_window[{cmp_len, 3'b000}+:8]);
+  wire [7:0] next_raw = s2_window[{cmp_len, 3'b000}+:8];
+  wire [7:0] next_byte = fold(next_raw);
   reg [7:0] child_hit;
   integer k;
   always @* begin
@@ -362,7 +363,8 @@ module mw_ver_lane #(
   wire [VN_CHILD_W-1:0] child_entry = children[VN_CHILD_W*child_pick+:VN_CHILD_W];
   wire [7:0] wide_mask = ~(8'hFF << wide_bits);
   wire [NODE_W-1:0] wide_base = children[8+:NODE_W];
-  wire [NODE_W-1:0] wide_child = wide_base + {{(NODE_W - 8) {1'b0}}, next_byte & wide_mask};
+  // The select takes the raw byte, so with k = 6 the two cases of a letter part
+  wire [NODE_W-1:0] wide_child = wide_base + {{(NODE_W - 8) {1'b0}}, next_raw & wide_mask};
   wire [NODE_W-1:0] child_node = wide ? wide_child : child_entry[VN_CHILD_W-1:8];
   wire unused_child_bits = ^child_entry[7:0];
   wire child_ok = wide || child_found;

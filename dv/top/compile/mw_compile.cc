@@ -68,6 +68,11 @@ struct Entry {
 // case-sensitive string through it, because a case-sensitive node checks the raw match of
 // its whole path. A case-sensitive string ending on a case-insensitive node goes into a
 // select node behind it (its case twin). More than 8 children go into select nodes.
+//
+// Two case-sensitive strings whose raw bytes differ only in case part at that byte through
+// a wide node of k = 6, whose select takes the raw byte, so the two cases of a letter land
+// in different select nodes. A case-insensitive string through it is placed under both.
+// When they part at the first byte the root is a select node of its own.
 class TreeBuilder {
  public:
   explicit TreeBuilder(const mw::RuleSet& rules) : rules_(rules) {}
@@ -94,13 +99,26 @@ class TreeBuilder {
     return true;
   }
 
+  // case-sensitive strings with one folded byte in two cases at one position
+  bool case_differs(const std::vector<uint32_t>& ids, size_t at) const {
+    std::map<uint8_t, uint8_t> raw;
+    for (uint32_t id : ids) {
+      if (content(id).nocase) continue;
+      uint8_t b = content(id).bytes[at];
+      auto [it, added] = raw.emplace(fold(b), b);
+      if (!added && it->second != b) return true;
+    }
+    return false;
+  }
+
   bool grow(const std::vector<uint32_t>& ids, size_t depth, uint32_t parent, bool root, std::string& why) {
+    if (root && case_differs(ids, depth)) return select_root(ids, depth, why);
     size_t end = depth + kFragment;
     for (uint32_t id : ids) end = std::min(end, length(id));
     for (size_t at = depth; at < end; at++) {
       bool agree = true;
       for (uint32_t id : ids) agree = agree && fold(content(id).bytes[at]) == fold(content(ids[0]).bytes[at]);
-      if (!agree) {
+      if (!agree || (at > depth && case_differs(ids, at))) {
         end = at;
         break;
       }
@@ -176,8 +194,50 @@ class TreeBuilder {
     return true;
   }
 
+  // a root without bytes, parting the strings at their first byte
+  bool select_root(const std::vector<uint32_t>& ids, size_t depth, std::string& why) {
+    Node node;
+    if (!take(1, node.address, why)) return false;
+    node.root = true;
+    node.select = true;
+    node.kind = 1;
+    size_t slot = nodes_.size();
+    nodes_.push_back(node);
+    return children(ids, depth, node.address, slot, why);
+  }
+
+  // Case split: 64 select nodes by the raw byte's low 6 bits. A case-sensitive string goes
+  // under its own byte, a case-insensitive one under both cases of a letter.
+  bool case_split(const std::vector<uint32_t>& ids, size_t depth, uint32_t address, size_t slot, std::string& why) {
+    constexpr int kCaseBits = 6;
+    uint32_t base = 0;
+    if (!take(1u << kCaseBits, base, why)) return false;
+    nodes_[slot].wide_bits = kCaseBits;
+    nodes_[slot].wide_base = base;
+    for (uint32_t j = 0; j < (1u << kCaseBits); j++) {
+      Node sel;
+      sel.address = base + j;
+      sel.select = true;
+      sel.kind = 2;
+      sel.parent = address;
+      size_t sel_slot = nodes_.size();
+      nodes_.push_back(sel);
+      std::vector<uint32_t> part;
+      for (uint32_t id : ids) {
+        uint8_t b = content(id).bytes[depth];
+        uint8_t low = fold(b);
+        bool upper = low >= 'a' && low <= 'z';
+        bool in = content(id).nocase ? ((low & 0x3F) == j || (upper && ((low ^ 0x20) & 0x3F) == j)) : (b & 0x3F) == j;
+        if (in) part.push_back(id);
+      }
+      if (!children(part, depth, sel.address, sel_slot, why)) return false;
+    }
+    return true;
+  }
+
   // children of the node in slot, listed in it or spread over select nodes by low bits
   bool children(const std::vector<uint32_t>& ids, size_t depth, uint32_t address, size_t slot, std::string& why) {
+    if (case_differs(ids, depth)) return case_split(ids, depth, address, slot, why);
     std::map<uint8_t, std::vector<uint32_t>> groups;
     for (uint32_t id : ids) groups[fold(content(id).bytes[depth])].push_back(id);
     if (groups.size() <= size_t(kChildren)) {

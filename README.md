@@ -74,7 +74,7 @@ each make target prints them as `RESULT <name> <value> <unit>`.
 | Verdict latency, in order, context hit, MAC at line rate | 256 cycles | 93 cycles at most | `make test-top-latency` |
 | False candidates, random payload, 16,384 strings' Bloom filters loaded | 0.08 a cycle | 0.046 a cycle | `make test-top-false` |
 | Rule checks of a content shared by 135 rules on one header rule | at most 16 | 11 (1 index read, 9 group lines, 1 full check) | `make test-top-shared135` |
-| 16,384 strings and 32,768 rules loaded, 671 generated frames of 40 flows, every event, verdict, egress frame and alert against the model | no difference | 575 events and every verdict, frame and alert agree; fails on 15 strings refused by the compiler and `RUL_SET_OVF` 58 against 54 (a model fault) | `make test-top-fullset` |
+| 16,384 strings and 32,768 rules loaded, 671 generated frames of 40 flows, every event, verdict, egress frame and alert against the model | no difference | no difference: every string loads (34,832 nodes), 585 events and every verdict, frame and alert agree | `make test-top-fullset` |
 | Table load through AXI4-Lite, 18,247 entries (54,722 register writes) | none | 3.00 cycles a register write, 164,166 cycles | `make test-top-tableload` |
 | Same image on the table write bus, every RAM word compared with the AXI4-Lite load | no difference | 54,744 cycles, 5,404,128 words in 1,187 RAMs equal | `make test-top-tableload` |
 | 256-byte frames, 1M flows in DRAM, every frame a miss, DRAM 400 ns at 70% | 45.3 Mpps, no ingress backpressure | missed: 41.1 Mpps, 32,937 stall cycles in 77,777; 45.5 miss handlers busy on average (peak 47); 12.6 GB/s of DRAM; mw_anc's one item a cycle is the limit | `make test-top-missrate` |
