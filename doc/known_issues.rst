@@ -4,8 +4,8 @@ Known issues
 Each line is a feature not yet built, a test that fails, a target that is missed or not yet
 measured, or a weakness found by a test, a probe or by reasoning. Test targets listed in
 ``dv/known_failures.txt`` run in ``make test`` and are reported as known failures without
-failing it (``test-top-missrate``, ``test-top-dr5`` and ``test-top-fullset`` are listed there
-too, although they run only by hand).
+failing it (``test-top-missrate`` and ``test-top-dr5`` are listed there too, although they
+run only by hand).
 
 Failing tests
 -------------
@@ -40,11 +40,6 @@ Failing tests
        the directory 12 ticks past ``IDLE_TIMEOUT``. Move-back skips stash flows that are
        cached, and every flow of the run is cached, so some live flows stay in the stash
        after a way frees in one of their buckets.
-   * - ``test-top-fullset``
-     - The run reaches a verdict with the tables loaded on the table write bus, and every
-       content event, verdict, egress frame and alert record agrees with the model, but the
-       table compiler refuses 15 of the set's 16,384 strings and the 84 rules that name them
-       (see case-sensitive strings below). Outside ``make test``.
    * - ``test-churn``
      - With 4M live flows at load one half replaced oldest first, 8M replacements, and stash
        flows moved back into a way as soon as one frees in either candidate bucket, 11,298 new
@@ -330,12 +325,14 @@ Weaknesses
        cycles each with seeds 1 to 3 (3.05, 2.69 and 2.83 before the read-ahead, 2.1 before
        chains). Not measured at the top level.
    * - Case-sensitive strings that differ only in case
-     - A node stores one raw byte per position, so two case-sensitive strings that differ only
-       in case inside one prefix-tree node cannot share the tree, and a string shorter than
-       8 bytes cannot move to another anchor class. The table compiler refuses 8 of the
-       16,384 strings of the seed-1 generator set for this reason (``make top-compile``,
-       then ``mw_compile`` on ``dv/gen/ruleset.py --seed 1 --contents 16384 --rules 32768``),
-       and 15 of the set of ``test-top-fullset``, with the 84 rules that name them.
+     - Such strings part at a wide node with k = 6 and load at every length. Each place
+       where they part takes 64 select nodes, and a case-insensitive string through that
+       byte has its nodes written under both cases. The seed-1 generator set loads with no
+       refusal in 35,136 nodes (``make top-compile``, then ``mw_compile`` on
+       ``dv/gen/ruleset.py --seed 1 --contents 16384 --rules 32768``), but a set with many
+       such pairs behind one long shared prefix could fill the pattern memory sooner. The
+       unit testbench's own compiler does not build these splits, so ``make test-ver`` does
+       not run them. ``test-top-chains`` and ``test-top-fullset`` do.
    * - mw_flw arrays outside the RAM wrappers
      - The stash fingerprints, sets and buckets of mw_flw are one register per entry, because
        every entry is compared each cycle, but the unit has no synthesis figure yet. mw_vdt,
