@@ -432,6 +432,15 @@ re-injected with whatever data came back. No ``DRAIN_PASS`` is sent for a FLUSH 
 mw_flw does not count one in flight, so between a FLUSH and the ``DRAIN_MARK`` of its timeout
 drain a miss in the same set may take the flow's slot (see ``known_issues.rst``).
 
+A drain that finds every drain entry taken is not started later when the segment that wanted
+it moved next past the held entries (a gap that takes fail open, or an in-order segment that
+overtakes an entry). The entries keep only the low 16 bits of their offsets, so once they lie
+behind next they read as lying ahead of it, and no later END of the flow reaches them. They
+then leave only by the hold timeout. ``make test-top-smoke`` shows it: the fifth segments of
+two flows take fail open while four drains are in progress, and their four held frames stay
+held until the timeout at the end of the test. A fix needs one more bit of state per slot to
+mark the drain as owed.
+
 Test
 ----
 
