@@ -17,18 +17,26 @@ Failing tests
    * - Target
      - Reason
    * - ``test-top-smoke``
-     - mw_tro does not drain the four held segments of a flow when the flow's fifth segment
-       beyond next takes fail open. Two flows of the run (seed 7) lose a segment to a MAC
-       error, hold the next four and fail open on the fifth, which abuts the fourth. The
-       held frames then stay held through every later good END of their flow and leave only
-       by the one-tick hold timeout that the test sets at the end, after the flow's FIN.
-       ``TRO_FAIL_OPEN`` reads 11 and ``TRO_INORDER`` 466 against the model's 12 and 465.
+     - A design fault in mw_tro. Two flows of the run (seed 7) lose a segment to a MAC error,
+       hold the next four and fail open on the fifth. At that END all four drain entries are
+       taken by slow drains of other flows, so no drain starts, and the slice is written back
+       with next moved past the held entries. Held entries keep only the low 16 bits of their
+       offset, so entries behind next then look ahead of it, and no later good END of the flow
+       starts the drain that ``mw_tro.rst`` (Drains) asks for. The frames leave only by the
+       hold timeout that the test sets at the end. An in-order segment that passes a held
+       entry while no drain entry is free has the same fault, by reading the RTL. The fix
+       needs one bit a slot that marks a drain as owed, which the slice has no room for
+       today. ``TRO_FAIL_OPEN`` reads 11 and ``TRO_INORDER`` 466 against the model's 12 and
+       465, which is not yet explained.
    * - ``test-top-mix``
-     - ``TRO_OOO`` reads 54 against the model's 51 (seed 12). mw_tro holds three segments
-       that follow a gap closer of their flow at once, where the model, which has no limit
-       on drains, decides them in order after the re-injected frame. That is correct only
-       if all four drain entries were taken at the closer's END. Verdicts, egress order and
-       the other counters agree. Not yet decided.
+     - A fault of the test. ``TRO_OOO`` reads 54 against the model's 51 (seed 12) because
+       mw_tro holds three segments that follow a gap closer of their flow, where the model,
+       which has no limit on drains, decides them in order after the re-injected frame. A
+       probe build showed all four drain entries taken at each of those ENDs, by one-frame
+       drains of other flows that last about 120 packets each, which the specification
+       allows (Drains limited to four flows at once, below). Verdicts, egress order and the
+       other counters agree. The test is to take the hold count of such flows as
+       timing-dependent.
    * - ``test-top-aging-held``
      - With held segments on, every FLUSH of the hold-timeout scan is answered, but one
        flow that holds a segment is kept where the model ages it (``FLW_NEW`` 281 against
@@ -295,6 +303,12 @@ Weaknesses
        the flow's MAC packets still reach mw_tro and are deferred, with no limit. This needs
        all 64 handlers busy with misses, found by reasoning, and no test makes it. Keeping a
        handler back for marks would close it.
+   * - Slow drains
+     - A drain of one held frame lasts about 120 packets in ``test-top-mix``, and one of four
+       frames about 300 packets in ``test-top-smoke``, so four drains at once use up every
+       drain entry in ordinary traffic. Where the time goes (hold moves, re-injection in
+       ``mw_tro_rij``, mw_pbf's reserved cells or mw_prs's re-injection port) has not been
+       measured.
    * - Drains limited to four flows at once
      - A drain that should start while all four drain entries are taken does not start. The
        held entries stay, and the drain starts at a later good END of the flow that finds a
