@@ -93,9 +93,9 @@ each make target prints them as `RESULT <name> <value> <unit>`.
 | mw_rul checks with 16-rule content events | one check a cycle | 0.998 checks a cycle | `make test-rul` |
 | mw_vdt egress of 1,518-byte frames | 64 bytes a cycle | 1.000 beats a cycle | `make test-vdt` |
 
-The miss-rate and DR-5 runs are outside `make test` because each takes several minutes. The
-miss-rate figure comes from one run on the design before pending chains, modifiers and shared
-groups were merged, with the same mw_flw. The DR-5 figure comes from one run on this design.
+The miss-rate and DR-5 runs are outside `make test` because each takes several minutes. Their
+figures come from one run of each on the design with the content path complete but with held
+segments still off at the top and before mw_tro was re-pipelined for timing.
 
 The full-set run is outside `make test` too. Its image holds 208,029 entries, which through
 AXI4-Lite would take 1,070,085 register writes, or 3.2 million cycles at 3 cycles each. The
