@@ -94,8 +94,8 @@ each make target prints them as `RESULT <name> <value> <unit>`.
 | mw_vdt egress of 1,518-byte frames | 64 bytes a cycle | 1.000 beats a cycle | `make test-vdt` |
 
 The miss-rate and DR-5 runs are outside `make test` because each takes several minutes. Their
-figures come from one run of each on the design with the content path complete but with held
-segments still off at the top and before mw_tro was re-pipelined for timing.
+figures come from one run of each with held segments on, on the tree just before the last
+change of mw_ver (the raw-byte select of wide nodes) was merged.
 
 The full-set run is outside `make test` too. Its image holds 208,029 entries, which through
 AXI4-Lite would take 1,070,085 register writes, or 3.2 million cycles at 3 cycles each. The
