@@ -160,9 +160,10 @@ Targets missed
      - mw_prs, mw_pbf, mw_mem, mw_tro, mw_vdt, mw_hif and mw_csr meet it in ``make synth``. mw_hcl,
        mw_flw, mw_anc, mw_ver and mw_rul have no figures (Weaknesses below).
    * - CI time of ten minutes
-     - Missed after two attempts (targets one after another, then side by side): a clean-clone
-       run of ``.ci/run`` took 984 s on an 8-core machine, of which ``make test`` took
-       984 s. The README gives the steps of an earlier run.
+     - Missed after two attempts (targets one after another, then side by side). The latest
+       clean-clone run of ``.ci/run`` took 1,366 s on an 8-core machine shared with synthesis
+       runs, of which ``make test`` took 1,350 s, and an earlier run on a quieter machine with
+       fewer top-level tests took 984 s. The README gives the steps.
 
 Weaknesses
 ----------

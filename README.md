@@ -127,19 +127,21 @@ its own copy and build, because every row plants a different fault. `scripts/ci.
 `TOP_JOBS` to `nproc` and `TEST_JOBS` and `MUTANT_JOBS` to half of it (at least two), for a
 machine of 2 to 8 cores.
 
-Two runs of `.ci/run` on clean clones took 1,036 s and 984 s (about 17 minutes) of wall time on the development
-machine with 8 cores, longer than the ten-minute aim. `make test` is the long pole (the
-steps of the first run):
+The latest run of `.ci/run` on a clean clone took 1,366 s (about 23 minutes) of wall time on
+the development machine with 8 cores, while three synthesis runs and another test run shared
+it, and earlier runs on a quieter machine took 984 s and 1,036 s with fewer top-level tests.
+All are longer than the ten-minute aim. `make test` is the long pole (the steps of the latest
+run):
 
 | Step | Time |
 |---|---|
 | apt-get update and tshark | 5 s (already installed) |
-| scapy into a venv | 13 s |
-| `make formal-mutants` | 78 s |
-| `make lint` | 104 s |
-| `make elab` | 248 s |
-| `make mutants-ci`, beside the top-level tests | 377 s |
-| `make test` (unit tests, the top-level build, every top-level and model run) | 1,035 s |
+| scapy into a venv | 10 s |
+| `make formal-mutants` | 88 s |
+| `make lint` | 117 s |
+| `make elab` | 346 s |
+| `make mutants-ci`, beside the top-level tests | 436 s |
+| `make test` (unit tests, the top-level build, every top-level and model run) | 1,350 s |
 
 Every unit and top-level run has a wall-clock limit beside its cycle watchdog. The limits
 allow about three times the time each run takes alone, so that the side-by-side targets do
