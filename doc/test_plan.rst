@@ -416,18 +416,20 @@ Corner cases
      - ``test-model``, ``test-tro-hold``, ``test-top-held``, ``test-top-held-overlap``,
        ``test-top-held-evict``, ``test-top-held-pool``, ``test-top-held-timeout``
      - passes in ``test-tro-hold``, ``test-top-held``, ``test-top-held-overlap``,
-       ``test-top-held-evict`` and ``test-top-held-pool`` (outside ``make test``).
-       ``test-top-held-timeout`` fails on the testbench's verdict sum alone
+       ``test-top-held-evict``, ``test-top-held-timeout`` and ``test-top-held-pool`` (outside
+       ``make test``). A fifth segment that fails open while every drain entry is taken
+       leaves its flow's held segments undrained (``test-top-smoke`` fails on it)
    * - Reset in mid-drain and an access in the first cycle after it
      - ``test-top-held-reset``
      - passes
    * - Aging of a flow holding segments, of a flow in DRAM, and of a flow with a frame in
        flight
      - ``test-top-aging``, ``test-top-aging-held``
-     - fails, aging not built
+     - ``test-top-aging`` passes, ``test-top-aging-held`` fails (``known_issues.rst``)
    * - Flows replaced oldest first at load one half, stash flows moved back (DR-3)
      - ``test-churn`` (C++ table run at 4M flows), ``test-top-churn``
-     - both fail: the C++ run has table-full events, and aging and move-back are not built
+     - both fail: the C++ run has table-full events without relocation, and the top-level
+       run asks a higher aging rate than the engine visits (``known_issues.rst``)
 
 Cover points
 ------------
