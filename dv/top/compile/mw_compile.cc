@@ -210,18 +210,7 @@ class TreeBuilder {
   // under its own byte, a case-insensitive one under both cases of a letter.
   bool case_split(const std::vector<uint32_t>& ids, size_t depth, uint32_t address, size_t slot, std::string& why) {
     constexpr int kCaseBits = 6;
-    uint32_t base = 0;
-    if (!take(1u << kCaseBits, base, why)) return false;
-    nodes_[slot].wide_bits = kCaseBits;
-    nodes_[slot].wide_base = base;
-    for (uint32_t j = 0; j < (1u << kCaseBits); j++) {
-      Node sel;
-      sel.address = base + j;
-      sel.select = true;
-      sel.kind = 2;
-      sel.parent = address;
-      size_t sel_slot = nodes_.size();
-      nodes_.push_back(sel);
+    return select_row(kCaseBits, depth, address, slot, why, [&](uint32_t j) {
       std::vector<uint32_t> part;
       for (uint32_t id : ids) {
         uint8_t b = content(id).bytes[depth];
@@ -230,7 +219,26 @@ class TreeBuilder {
         bool in = content(id).nocase ? ((low & 0x3F) == j || (upper && ((low ^ 0x20) & 0x3F) == j)) : (b & 0x3F) == j;
         if (in) part.push_back(id);
       }
-      if (!children(part, depth, sel.address, sel_slot, why)) return false;
+      return part;
+    });
+  }
+
+  // 2^bits select nodes behind the node in slot, select node j taking the strings pick(j)
+  template <typename Pick>
+  bool select_row(int bits, size_t depth, uint32_t address, size_t slot, std::string& why, Pick pick) {
+    uint32_t base = 0;
+    if (!take(1u << bits, base, why)) return false;
+    nodes_[slot].wide_bits = bits;
+    nodes_[slot].wide_base = base;
+    for (uint32_t j = 0; j < (1u << bits); j++) {
+      Node sel;
+      sel.address = base + j;
+      sel.select = true;
+      sel.kind = 2;
+      sel.parent = address;
+      size_t sel_slot = nodes_.size();
+      nodes_.push_back(sel);
+      if (!children(pick(j), depth, sel.address, sel_slot, why)) return false;
     }
     return true;
   }
@@ -255,24 +263,12 @@ class TreeBuilder {
       for (auto& group : groups) ok = ok && ++per[group.first & ((1 << bits) - 1)] <= kChildren;
       if (ok) break;
     }
-    uint32_t base = 0;
-    if (!take(1u << bits, base, why)) return false;
-    nodes_[slot].wide_bits = bits;
-    nodes_[slot].wide_base = base;
-    for (uint32_t j = 0; j < (1u << bits); j++) {
-      Node sel;
-      sel.address = base + j;
-      sel.select = true;
-      sel.kind = 2;
-      sel.parent = address;
-      size_t sel_slot = nodes_.size();
-      nodes_.push_back(sel);
+    return select_row(bits, depth, address, slot, why, [&](uint32_t j) {
       std::vector<uint32_t> part;
       for (auto& [key, members] : groups)
         if ((key & ((1u << bits) - 1)) == j) part.insert(part.end(), members.begin(), members.end());
-      if (!children(part, depth, sel.address, sel_slot, why)) return false;
-    }
-    return true;
+      return part;
+    });
   }
 
   const mw::RuleSet& rules_;
