@@ -75,6 +75,14 @@ except while the FIFO holds 128 beats or more, when the MAC side goes first. A 9
 re-injected frame holds the mux for 144 cycles, in which line-rate MAC traffic adds at most
 about 101 beats (65-byte frames take two beats each), so the FIFO never fills at line rate.
 
+At 240 beats or more the two sources alternate, one re-injected frame after each MAC frame.
+The FIFO can only get there when the output is slower than the MAC, because the level
+reaches at most about 228 beats at line rate. Without this rule, egress backpressure keeps
+the FIFO above half and re-injected frames wait for a lull in MAC traffic, so drains take
+thousands of cycles and use up mw_tro's four drain entries. In ``test-top-smoke`` (egress
+ready one half of the cycles) the mean drain lasted 5,249 cycles, 4,581 of them with
+re-injected beats waiting at the mux.
+
 A MAC frame enters the mux only with a park credit, as the Credits section of the
 flow-cache protocol requires, and only while ``pbf_mac_room`` is set. The last rule keeps a
 MAC frame from holding the mux while it waits for cells that only the drain of re-injected

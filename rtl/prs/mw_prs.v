@@ -57,6 +57,8 @@ module mw_prs (
   localparam integer FIFO_W = 512 + 7 + 1 + 1;
   localparam integer MAC_FIRST_LEVEL = FIFO_DEPTH / 2;
   localparam [FIFO_CNT_W-1:0] MAC_FIRST_COUNT = MAC_FIRST_LEVEL[FIFO_CNT_W-1:0];
+  localparam integer MAC_FULL_LEVEL = FIFO_DEPTH - FIFO_DEPTH / 16;
+  localparam [FIFO_CNT_W-1:0] MAC_FULL_COUNT = MAC_FULL_LEVEL[FIFO_CNT_W-1:0];
   localparam integer QUEUE_CNT_W = 5;
   localparam [QUEUE_CNT_W-1:0] START_LIMIT = START_DEPTH[QUEUE_CNT_W-1:0];
   localparam [QUEUE_CNT_W-1:0] QUEUE_ONE = 5'd1;
@@ -223,7 +225,10 @@ module mw_prs (
   end
 
   // A MAC frame needs a park credit. Re-injected frames go first unless the
-  // FIFO is half full, so MAC frames never wait long enough to fill it.
+  // FIFO is half full, so MAC frames never wait long enough to fill it. A FIFO that
+  // is nearly full can only mean a slow output, since a re-injected frame taken
+  // below half adds at most about 101 beats, so there the two sources alternate and
+  // drains are not starved by backpressure.
   reg mux_busy;
   reg mux_reinj;
   reg [PARK_W-1:0] park_credits;
@@ -232,7 +237,8 @@ module mw_prs (
 
   wire mac_credit = (park_credits != {PARK_W{1'b0}});
   wire mac_offer = fifo_rd_valid && mac_credit && pbf_mac_room;
-  wire pick_mac = mac_offer && ((fifo_count >= MAC_FIRST_COUNT) || !rij_beat_valid);
+  wire mac_yield = (fifo_count >= MAC_FULL_COUNT) && !mux_reinj;
+  wire pick_mac = mac_offer && (((fifo_count >= MAC_FIRST_COUNT) && !mac_yield) || !rij_beat_valid);
   wire pick_rij = rij_beat_valid && !pick_mac;
 
   wire mux_select_reinj = mux_busy ? mux_reinj : pick_rij;
