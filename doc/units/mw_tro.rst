@@ -109,12 +109,13 @@ Ports
 TCP slice
 ---------
 
-The slot RAM (``mw_slot_ram``, ``SLOTS`` x 223 bits) holds the TCP fields of the context in
+The slot RAM (``mw_slot_ram``, ``SLOTS`` x 227 bits) holds the TCP fields of the context in
 their ``mw_ctx.vh`` order, followed by the held-segment fields (``CX_HELD_VALID`` to
-``CX_HELD_CNT``). A held entry is 30 bits: the low 16 bits of the segment's stream offset and
-its 14-bit payload length, and it is empty when the length is 0. ``CX_HOLD_TICK`` keeps the
-tick of the first hold. The timeout itself reads the copy in the held-flow table, so it
-works for flows that are not cached.
+``CX_HELD_CNT``) and the four owed marks (``CX_HELD_OWED``, at the end of the volatile beat).
+A held entry is 30 bits: the low 16 bits of the segment's stream offset and its 14-bit
+payload length, and it is empty when the length is 0. ``CX_HOLD_TICK`` keeps the tick of the
+first hold. The timeout itself reads the copy in the held-flow table, so it works for flows
+that are not cached. All of these fields travel in the context when the flow is evicted.
 
 .. list-table::
    :header-rows: 1
@@ -293,8 +294,23 @@ its packets go through the pipeline again and are decided as usual. The queue gi
 packet at a time and takes the next only after the last one's END has been decided, because
 that END may extend the drain, and then the packets behind it wait for the new frames.
 ``DRAIN_END`` is sent at the END that leaves the entry with nothing to come and nothing queued,
-and the entry is freed. A drain that should start while all entries are taken does not start,
-and the held entries stay until a later good END of the flow finds a free entry.
+and the entry is freed.
+
+A drain that should start while every entry is taken does not start, and the held entries
+stay. Those that next has passed are marked owed (``CX_HELD_OWED``, one bit per entry) in the
+slice that the END writes. An owed entry lies behind next, where its 16-bit offset no longer
+places it, so the decision leaves it out: it cuts no new bytes, is never a duplicate and only
+keeps its place among the four. While a flow owes a drain, every good END that commits wants
+the drain, and so does the hold timeout's FLUSH, and the first of them that finds a free
+entry starts it. The owed entries go first in the drain order and come back as old data. An
+entry that next has reached but not passed needs no mark, because it still lies at distance
+0 and the next good END finds it there.
+
+Example: a flow holds 5,200 to 5,549 in four entries with next at 5,100, and a fifth segment
+at 5,600 takes fail open while four other flows drain. Next becomes 5,650 and the four
+entries are marked owed. The flow's in-order segment at 5,650 is scanned whole, and its END
+finds no free entry either. When one of the other drains has ended, the next good END of the
+flow starts the drain, and the four frames come back behind next and pass unscanned.
 
 Only the packets that pass mw_flw's lookup before the ``DRAIN_MARK`` takes effect there are
 deferred, because later ones park in mw_flw. They are the records in mw_flw's last stage and
@@ -335,16 +351,19 @@ drain entry is marked so that none of its frames is held again. A re-injected fr
 still lies beyond next then takes its group's fail mode like a fifth held segment, so the
 timeout releases every held segment of the flow.
 
-* Fail open moves next to the nearest held entry. The first re-injected frame that is
-  scanned carries ``ST_TRO_DISC``, so the units behind drop their carried stream state, and
-  every later gap is skipped with ``ST_TRO_DISC`` too.
-* Fail closed leaves next where it was, so every re-injected frame is dropped with
+* Fail open moves next to the nearest held entry that is not owed. The first re-injected
+  frame that is scanned carries ``ST_TRO_DISC``, so the units behind drop their carried
+  stream state, and every later gap is skipped with ``ST_TRO_DISC`` too.
+* Fail closed leaves next where it was, so every re-injected frame beyond next is dropped with
   ``TRO_RSN_OOO`` and gets its verdict and its count in mw_vdt like any other packet. The
-  dropped frames are also counted by ``TRO_HELD_DROP``, one a cycle, from the FLUSH.
+  dropped frames (the entries that are not owed) are also counted by ``TRO_HELD_DROP``, one
+  a cycle, from the FLUSH.
 
-Either drain needs a drain entry. When all are taken, the FLUSH changes nothing and the scan
-asks for the flow again on a later pass. A FLUSH of a flow that holds nothing, or of another
-kind, passes unchanged.
+Owed entries come back first and pass as old data under either mode. A flow whose entries
+are all owed has nothing waiting beyond next, so its FLUSH starts the owed drain and takes
+no fail mode (no ``TRO_HOLD_TIMEOUT``). Either drain needs a drain entry. When all are taken,
+the FLUSH changes nothing and the scan asks for the flow again on a later pass. A FLUSH of a
+flow that holds nothing, or of another kind, passes unchanged.
 
 Events
 ------
@@ -417,7 +436,7 @@ as in order, but one re-injected by a hold timeout that still lies beyond next c
      - DRAM error responses on hold moves and re-injection reads
    * - 6
      - ``TRO_HOLD_TIMEOUT``
-     - FLUSH records that took the fail mode
+     - FLUSH records that took the fail mode (some entry not owed)
    * - 7
      - ``TRO_HELD_DROP``
      - held frames dropped by a fail-closed timeout
@@ -431,15 +450,6 @@ A DRAM error on a hold move or a re-injection read is only counted, and the fram
 re-injected with whatever data came back. No ``DRAIN_PASS`` is sent for a FLUSH record, and
 mw_flw does not count one in flight, so between a FLUSH and the ``DRAIN_MARK`` of its timeout
 drain a miss in the same set may take the flow's slot (see ``known_issues.rst``).
-
-A drain that finds every drain entry taken is not started later when the segment that wanted
-it moved next past the held entries (a gap that takes fail open, or an in-order segment that
-overtakes an entry). The entries keep only the low 16 bits of their offsets, so once they lie
-behind next they read as lying ahead of it, and no later END of the flow reaches them. They
-then leave only by the hold timeout. ``make test-top-smoke`` shows it: the fifth segments of
-two flows take fail open while four drains are in progress, and their four held frames stay
-held until the timeout at the end of the test. A fix needs one more bit of state per slot to
-mark the drain as owed.
 
 Test
 ----
@@ -463,7 +473,12 @@ frees, a gap closer with a packet deferred behind the drain, the re-injected byt
 order, the channel messages (``DRAIN_PASS`` per START, one mark, one end), a held copy that
 cuts an overlapping segment, one that is overtaken, a bad END on the gap closer, two holds
 from one byte, the fifth hold under fail closed and fail open, both timeout outcomes, and a
-reset while a frame is being re-injected followed by a FILL in the first cycle after it. The
+reset while a frame is being re-injected followed by a FILL in the first cycle after it.
+A further directed part keeps all four drain entries taken and makes two flows owe a drain,
+one by a fifth segment under fail open and one by an in-order segment over a held one. It
+checks that nothing is re-injected while no entry is free, that the owed marks leave in the
+EVICT record and come back with the FILL, and that a later good END, and for a third flow the
+hold timeout's FLUSH, starts the drain without counting a timeout. The
 second build also makes twelve holds while mw_pbf refuses hold reads, so that holds wait for
 the move queue. The random part sends 1,500 segments on four flows (in order, gaps, fills of gaps with overlap,
 coalesced retransmissions, duplicates and 5% bad ENDs, two flows fail open and two fail

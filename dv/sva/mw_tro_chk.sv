@@ -50,7 +50,7 @@ module mw_tro_chk #(
     input logic [SLOT_W-1:0] tro_pend_slot,
 
     // Internal: held entries written back, drain starts
-    input logic [222:0] tro_wr_data,
+    input logic [226:0] tro_wr_data,
     input logic         tro_drain_new,
     input logic         tro_drain_go,
     input logic         tro_good_end,
@@ -59,10 +59,10 @@ module mw_tro_chk #(
     input logic        tro_pend_drain,
     input logic [ 7:0] tro_order,
     input logic [ 2:0] tro_order_cnt,
-    input logic [15:0] tro_pend_dist0,
-    input logic [15:0] tro_pend_dist1,
-    input logic [15:0] tro_pend_dist2,
-    input logic [15:0] tro_pend_dist3,
+    input logic [16:0] tro_pend_dist0,
+    input logic [16:0] tro_pend_dist1,
+    input logic [16:0] tro_pend_dist2,
+    input logic [16:0] tro_pend_dist3,
     input logic        tro_rij_room,
     input logic        tro_dr_free_found,
     input logic        tro_end_dr_hit,
@@ -215,8 +215,8 @@ module mw_tro_chk #(
       tro_wr_data[HeldCnt+:3] <= 3'd4 &&
       tro_wr_data[HeldCnt+:3] == wr_held);
 
-  // Held frames leave for re-injection in sequence order
-  logic [15:0] pend_dist[4];
+  // Held frames leave for re-injection in sequence order, owed ones first
+  logic [16:0] pend_dist[4];
   assign pend_dist[0] = tro_pend_dist0;
   assign pend_dist[1] = tro_pend_dist1;
   assign pend_dist[2] = tro_pend_dist2;

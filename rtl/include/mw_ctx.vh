@@ -62,6 +62,10 @@ localparam integer CX_CHAIN_RAW_LSB = 21;
 localparam integer CX_SET_CNT_LSB = 1004;
 localparam integer CX_SET_CNT_W = 6;
 
+// Volatile beat, held entries that next has passed and that still owe a drain (mw_tro)
+localparam integer CX_HELD_OWED_LSB = 1010;
+localparam integer CX_HELD_OWED_W = 4;
+
 // TCP states
 localparam [CX_TCP_STATE_W-1:0] TCP_NONE = 3'd0;
 localparam [CX_TCP_STATE_W-1:0] TCP_SYN = 3'd1;

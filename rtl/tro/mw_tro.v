@@ -94,12 +94,16 @@ module mw_tro (
 
   localparam integer SLOT_W = $clog2(SLOTS);
 
-  // Slice word: TCP fields as in the context, then the held fields
+  // Slice word: TCP fields as in the context, then the held fields and the
+  // owed marks
   localparam integer TCP_LSB = CX_TCP_STATE_LSB;
   localparam integer TCP_W = CX_ANOM_LSB + 1 - CX_TCP_STATE_LSB;
   localparam integer HOLD_LSB = CX_HELD_VALID_LSB;
   localparam integer HOLD_W = CX_HELD_CNT_LSB + CX_HELD_CNT_W - CX_HELD_VALID_LSB;
-  localparam integer SLICE_W = TCP_W + HOLD_W;
+  localparam integer OWED_LSB = CX_HELD_OWED_LSB;
+  localparam integer OWED_W = CX_HELD_OWED_W;
+  localparam integer HELD_ALL_W = HOLD_W + OWED_W;
+  localparam integer SLICE_W = TCP_W + HELD_ALL_W;
   localparam integer SL_STATE = CX_TCP_STATE_LSB - TCP_LSB;
   localparam integer SL_SEQ_VALID = CX_SEQ_VALID_LSB - TCP_LSB;
   localparam integer SL_NEXT = CX_NEXT_SEQ_LSB - TCP_LSB;
@@ -110,6 +114,7 @@ module mw_tro (
   localparam integer SL_HOLD_TICK = TCP_W + CX_HOLD_TICK_LSB - HOLD_LSB;
   localparam integer SL_HELD_E = TCP_W + CX_HELD_LSB - HOLD_LSB;
   localparam integer SL_HELD_CNT = TCP_W + CX_HELD_CNT_LSB - HOLD_LSB;
+  localparam integer SL_OWED = TCP_W + HOLD_W;
   localparam integer HELD_E_W = CX_HELD_ENTRY_W;
   localparam integer HELD_IDX_W = CX_HELD_IDX_W;
   localparam integer HELD_SLOT_W = HELD_IDX_W + 2;
@@ -425,7 +430,7 @@ module mw_tro (
   reg tro_init_s3;
   reg [SEQ_W-1:0] tro_first_s3;
   reg [SEQ_W-1:0] tro_start_diff_s3;
-  reg [LEN_W-1:0] tro_end_diff_s3;
+  reg [15:0] tro_end_diff_s3;
   reg [SEQ_W-1:0] tro_first_off_s3;
   reg [SEQ_W-1:0] tro_next_off_s3;
   reg [SEQ_W-1:0] tro_new_next_s3;
@@ -454,7 +459,7 @@ module mw_tro (
       tro_init_s3 <= tro_init_s2;
       tro_first_s3 <= tro_first_s2;
       tro_start_diff_s3 <= tro_start_diff_s2;
-      tro_end_diff_s3 <= tro_end_diff_s2[LEN_W-1:0];
+      tro_end_diff_s3 <= tro_end_diff_s2[15:0];
       tro_first_off_s3 <= tro_first_off_s2;
       tro_next_off_s3 <= tro_next_off_s2;
       tro_new_next_s3 <= tro_new_next_s2;
@@ -511,9 +516,11 @@ module mw_tro (
   wire tro_held_valid = tro_hold_on && tro_slice_s3[SL_HELD_VALID];
   wire [HELD_IDX_W-1:0] tro_held_idx = tro_slice_s3[SL_HELD_IDX+:HELD_IDX_W];
   wire [2:0] tro_held_cnt = tro_slice_s3[SL_HELD_CNT+:3];
+  wire [3:0] tro_owed = tro_held_valid ? tro_slice_s3[SL_OWED+:OWED_W] : 4'd0;
+  wire tro_any_owed = (tro_owed != 4'd0);
 
   // New bytes of an in-order or overlapping segment, counted from next
-  wire [LEN_W-1:0] tro_new_bytes = tro_in_order ? tro_len : tro_end_diff_s3;
+  wire [LEN_W-1:0] tro_new_bytes = tro_in_order ? tro_len : tro_end_diff_s3[LEN_W-1:0];
   wire [15:0] tro_gap = tro_start_diff_s3[15:0];
   wire tro_window = tro_window_s3;
   wire [LEN_W-1:0] tro_cap;
@@ -533,6 +540,7 @@ module mw_tro (
   ) u_held (
       .held_valid  (tro_held_valid),
       .entries     (tro_slice_s3[SL_HELD_E+:4*HELD_E_W]),
+      .owed        (tro_owed),
       .next_rel    (tro_next_off_s3[15:0]),
       .new_bytes   (tro_new_bytes),
       .gap         (tro_gap),
@@ -598,6 +606,7 @@ module mw_tro (
   reg tro_commit;
   reg tro_hold;
   reg tro_drain_all;
+  reg [16:0] tro_step;
   reg [6:0] tro_events;
   reg [1:0] tro_hold_events;
 
@@ -614,6 +623,7 @@ module mw_tro (
     tro_commit = 1'b0;
     tro_hold = 1'b0;
     tro_drain_all = 1'b0;
+    tro_step = 17'd0;
     tro_events = 7'd0;
     tro_hold_events = 2'd0;
 
@@ -643,6 +653,7 @@ module mw_tro (
       if (tro_empty) begin
         // Flags only, and a FIN in order takes its sequence number
         tro_advance_next = tro_in_order && tro_fin;
+        tro_step = {16'd0, tro_in_order && tro_fin};
       end else if (tro_in_order || tro_overlap) begin
         // New bytes up to the first held entry they run into
         tro_act = TRO_SCAN;
@@ -653,6 +664,7 @@ module mw_tro (
         tro_advance_next = 1'b1;
         tro_set_next = tro_next + {{(SEQ_W - LEN_W) {1'b0}}, tro_cap} +
             {{(SEQ_W - 1) {1'b0}}, tro_fin && !tro_cut};
+        tro_step = {{(17 - LEN_W) {1'b0}}, tro_cap} + {16'd0, tro_fin && !tro_cut};
         tro_disc = tro_reinj && tro_dr_skip;
         tro_events[EV_INORDER] = tro_in_order;
         tro_events[EV_ANOMALY] = tro_overlap;
@@ -682,6 +694,7 @@ module mw_tro (
         tro_stream_off = tro_first_off;
         tro_advance_next = 1'b1;
         tro_drain_all = tro_held_valid;
+        tro_step = tro_window ? {1'b0, tro_end_diff_s3} + {16'd0, tro_fin} : 17'h10000;
         tro_events[EV_OOO] = 1'b1;
         tro_events[EV_FAIL_OPEN] = 1'b1;
         tro_hold_events[HEV_OVERFLOW] = tro_hold_on && !tro_timeout_frame;
@@ -689,9 +702,9 @@ module mw_tro (
     end
   end
 
-  // A drain is wanted when next reaches a held entry
-  wire tro_want_drain = tro_held_valid && tro_commit &&
-      (tro_drain_all || ((tro_act == TRO_SCAN) ? tro_reached : tro_reached_zero));
+  // A drain is wanted when next reaches a held entry, or while one is owed
+  wire tro_want_drain = tro_held_valid && tro_commit && (tro_drain_all || tro_any_owed ||
+                                                         ((tro_act == TRO_SCAN) ? tro_reached : tro_reached_zero));
 
   // New TCP state; RST and FIN stay once seen
   reg [CX_TCP_STATE_W-1:0] tro_new_state;
@@ -727,6 +740,7 @@ module mw_tro (
         tro_new_slice[SL_HELD_IDX+:HELD_IDX_W] = tro_alloc_index;
         tro_new_slice[SL_HOLD_TICK+:16] = tick;
         tro_new_slice[SL_HELD_CNT+:3] = 3'd1;
+        tro_new_slice[SL_OWED+:OWED_W] = 4'd0;
       end
     end
   end
@@ -762,6 +776,7 @@ module mw_tro (
   reg tro_pend_defer;
   reg tro_pend_pass;
   reg [15:0] tro_pend_dist[0:3];
+  reg [16:0] tro_pend_step;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -799,6 +814,7 @@ module mw_tro (
       tro_pend_slice <= tro_new_slice;
       tro_pend_flow  <= tro_flow_s3;
       tro_pend_group <= tro_group;
+      tro_pend_step  <= tro_step;
       for (i = 0; i < 4; i = i + 1) begin
         tro_pend_dist[i] <= tro_new_dist[i];
       end
@@ -829,41 +845,53 @@ module mw_tro (
   wire tro_rij_room;
 
   // The fail mode needs a drain entry. Without one the FLUSH changes nothing,
-  // and the scan asks again on its next pass.
+  // and the scan asks again on its next pass. A flow whose held entries are
+  // all owed has nothing waiting beyond next, so its FLUSH only starts the
+  // owed drain.
   wire tro_flush_room = tro_rij_room && (tro_draining || tro_dr_free_found);
   wire tro_flush_held = tro_flush_fire && tro_held_valid && tro_flush_room;
   wire tro_flush_closed = fail_mode[tro_scan_pend_group];
-  wire tro_flush_drain = tro_flush_held && !tro_flush_closed;
-  wire tro_flush_drop = tro_flush_held && tro_flush_closed;
+  wire [2:0] tro_live_cnt;
+  wire tro_flush_timeout = tro_flush_held && (tro_live_cnt != 3'd0);
+  wire tro_flush_drain = tro_flush_timeout && !tro_flush_closed;
+  wire tro_flush_drop = tro_flush_timeout && tro_flush_closed;
   reg [SLICE_W-1:0] tro_flush_slice;
 
   always @* begin
     tro_flush_slice = tro_slice_s3;
-    tro_flush_slice[TCP_W+:HOLD_W] = {HOLD_W{1'b0}};
-    if (!tro_flush_closed) begin
+    tro_flush_slice[TCP_W+:HELD_ALL_W] = {HELD_ALL_W{1'b0}};
+    if (!tro_flush_closed && (tro_live_cnt != 3'd0)) begin
       tro_flush_slice[SL_NEXT+:SEQ_W] = tro_slice_s3[SL_NEXT+:SEQ_W] +
           {{(SEQ_W - 16) {1'b0}}, tro_nearest};
     end
   end
 
   // Drain order: held entries ranked by distance from next, of the pending
-  // slice at an END or of the slot's own slice at a FLUSH
+  // slice at an END or of the slot's own slice at a FLUSH. Owed entries lie
+  // behind next and go first.
   wire [SLICE_W-1:0] tro_rank_slice = tro_flush_s3 ? tro_slice_s3 : tro_pend_slice;
   reg [3:0] tro_rank_valid;
-  reg [15:0] tro_rank_dist[0:3];
+  reg [16:0] tro_rank_dist[0:3];
   reg [2:0] tro_rank[0:3];
   reg [7:0] tro_order;
   reg [2:0] tro_order_cnt;
+  reg [2:0] tro_rank_live;
 
   always @* begin : tro_ranking
     integer i;
     integer j;
     tro_order = 8'd0;
     tro_order_cnt = 3'd0;
+    tro_rank_live = 3'd0;
     for (i = 0; i < 4; i = i + 1) begin
       tro_rank_valid[i] = tro_rank_slice[SL_HELD_VALID] &&
           (tro_rank_slice[SL_HELD_E+HELD_E_W*i+16+:LEN_W] != {LEN_W{1'b0}});
-      tro_rank_dist[i] = tro_flush_s3 ? tro_e_dist[16*i+:16] : tro_pend_dist[i];
+      tro_rank_dist[i] = {
+        !tro_rank_slice[SL_OWED+i], tro_flush_s3 ? tro_e_dist[16*i+:16] : tro_pend_dist[i]
+      };
+      if (tro_rank_valid[i] && !tro_rank_slice[SL_OWED+i]) begin
+        tro_rank_live = tro_rank_live + 3'd1;
+      end
     end
     for (i = 0; i < 4; i = i + 1) begin
       tro_rank[i] = 3'd0;
@@ -880,19 +908,31 @@ module mw_tro (
     end
   end
 
+  assign tro_live_cnt = tro_rank_live;
+
   wire tro_end_dr_hit = tro_draining;
 
   // Slice written at a good END: with the held entries cleared if they drain.
   // The clear is the drain start without the stall, which is part of the
-  // write enable, to keep the decision off the RAM write data.
+  // write enable, to keep the decision off the RAM write data. When the drain
+  // cannot start, the entries that next has passed are marked owed, because
+  // their 16-bit offsets would soon read as lying ahead of next.
   wire tro_commit_drain = tro_end_writes && tro_pend_drain && tro_rij_room &&
       (tro_draining || tro_dr_free_found);
   reg [SLICE_W-1:0] tro_commit_slice;
 
-  always @* begin
+  always @* begin : tro_owe
+    integer i;
     tro_commit_slice = tro_pend_slice;
+    for (i = 0; i < 4; i = i + 1) begin
+      if (tro_hold_on && tro_pend_slice[SL_HELD_VALID] &&
+          (tro_pend_slice[SL_HELD_E+HELD_E_W*i+16+:LEN_W] != {LEN_W{1'b0}}) &&
+          ({1'b0, tro_pend_dist[i]} < tro_pend_step)) begin
+        tro_commit_slice[SL_OWED+i] = 1'b1;
+      end
+    end
     if (tro_commit_drain) begin
-      tro_commit_slice[TCP_W+:HOLD_W] = {HOLD_W{1'b0}};
+      tro_commit_slice[TCP_W+:HELD_ALL_W] = {HELD_ALL_W{1'b0}};
     end
   end
 
@@ -938,7 +978,7 @@ module mw_tro (
       .want       ((tro_good_end && tro_pend_drain) || tro_flush_held),
       .skip_set   (tro_flush_drain),
       .skip_clear (tro_fire_s3 && tro_start_s3 && tro_reinj && (tro_act == TRO_SCAN)),
-      .timeout_set(tro_flush_held),
+      .timeout_set(tro_flush_timeout),
       .start_slot (tro_flush_s3 ? tro_index_s3 : tro_pend_slot),
       .start_flow (tro_flush_s3 ? tro_flow_s3 : tro_pend_flow),
       .order_cnt  (tro_order_cnt),
@@ -965,7 +1005,9 @@ module mw_tro (
   // ---------------------------------------------------------------------------
   // Slot writes: a good END commits, FILL loads, EVICT clears
 
-  wire [SLICE_W-1:0] tro_fill_slice = {tro_data_s3[HOLD_LSB+:HOLD_W], tro_data_s3[TCP_LSB+:TCP_W]};
+  wire [SLICE_W-1:0] tro_fill_slice = {
+    tro_data_s3[OWED_LSB+:OWED_W], tro_data_s3[HOLD_LSB+:HOLD_W], tro_data_s3[TCP_LSB+:TCP_W]
+  };
   wire [SLICE_W-1:0] tro_fwd_data = tro_end_s3 ? tro_commit_slice :
       (tro_fill_s3 ? tro_fill_slice : {SLICE_W{1'b0}});
 
@@ -1177,7 +1219,7 @@ module mw_tro (
     if (!rst_n) begin
       tro_drop_left <= 3'd0;
     end else if (tro_flush_drop) begin
-      tro_drop_left <= tro_order_cnt;
+      tro_drop_left <= tro_live_cnt;
     end else if (tro_drop_left != 3'd0) begin
       tro_drop_left <= tro_drop_left - 3'd1;
     end
@@ -1197,7 +1239,7 @@ module mw_tro (
       tro_evt <= {1'b0, tro_good_end ? tro_pend_events : 7'd0};
       tro_hold_evt <= {
         tro_drop_left != 3'd0,
-        tro_flush_held,
+        tro_flush_timeout,
         tro_move_b_err || tro_rd_err,
         tro_drain_new,
         tro_fire_s3 && tro_start_s3 && tro_defer_start && !tro_fromq_s3,
@@ -1226,6 +1268,7 @@ module mw_tro (
     end else if (tro_evict_s3) begin
       tro_out_data[TCP_LSB+:TCP_W]   = tro_slice_s3[TCP_W-1:0];
       tro_out_data[HOLD_LSB+:HOLD_W] = tro_slice_s3[TCP_W+:HOLD_W];
+      tro_out_data[OWED_LSB+:OWED_W] = tro_slice_s3[SL_OWED+:OWED_W];
     end
   end
 

@@ -3,13 +3,16 @@
 // An entry keeps the low 16 bits of its stream offset and its length, and is
 // empty when the length is zero. Its distance from next is taken modulo 2^16,
 // which is exact because only segments that end within 64 KiB of next are
-// held. All four entries are compared at once.
+// held. An owed entry lies behind next, so its distance means nothing and it
+// takes no part here beyond keeping its place. All four entries are compared
+// at once.
 module mw_tro_held #(
     parameter integer ENTRY_W = 30,
     parameter integer LEN_W   = 14
 ) (
     input  wire                 held_valid,
     input  wire [ENTRY_W*4-1:0] entries,
+    input  wire [          3:0] owed,
     input  wire [         15:0] next_rel,
     input  wire [    LEN_W-1:0] new_bytes,
     input  wire [         15:0] gap,
@@ -29,6 +32,7 @@ module mw_tro_held #(
 
   reg [15:0] e_off[0:3];
   reg [LEN_W-1:0] e_len[0:3];
+  reg [3:0] e_used;
   reg [3:0] e_valid;
   reg [15:0] e_dist[0:3];
 
@@ -37,7 +41,8 @@ module mw_tro_held #(
     for (i = 0; i < 4; i = i + 1) begin
       e_off[i] = entries[ENTRY_W*i+:16];
       e_len[i] = entries[ENTRY_W*i+16+:LEN_W];
-      e_valid[i] = held_valid && (e_len[i] != {LEN_W{1'b0}});
+      e_used[i] = held_valid && (e_len[i] != {LEN_W{1'b0}});
+      e_valid[i] = e_used[i] && !owed[i];
       e_dist[i] = e_off[i] - next_rel;
       distance[16*i+:16] = e_dist[i];
     end
@@ -103,7 +108,7 @@ module mw_tro_held #(
       end
     end
     for (i = 3; i >= 0; i = i - 1) begin
-      if (!e_valid[i]) begin
+      if (!e_used[i]) begin
         pos_found = 1'b1;
         pos = i[1:0];
       end

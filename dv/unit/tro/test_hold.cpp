@@ -21,7 +21,7 @@
 
 namespace {
 
-constexpr int kStart = 0, kEnd = 1, kFill = 2, kFlush = 4;
+constexpr int kStart = 0, kEnd = 1, kFill = 2, kEvict = 3, kFlush = 4;
 constexpr int kStHandle = 0, kStCells = 12, kStReinj = 18, kStProto = 320, kStPayLen = 361;
 constexpr int kStSeq = 448, kStFlags = 480, kStGroup = 512, kStFlwStat = 712;
 constexpr int kStAct = 716, kStDisc = 719, kStAnom = 720, kStScanOff = 725, kStScanLen = 739;
@@ -125,6 +125,7 @@ struct Harness {
   uint16_t tick_now = 0, timeout = 0;
   bool pbf_stall = false;
   std::vector<std::pair<unsigned, int>> flushes;
+  Bits last_evict{};
 
   Harness() : dut(new Vmw_tro) {}
   bool chance(int p) { return int(rng() % 100) < p; }
@@ -226,6 +227,8 @@ struct Harness {
           fail(buf);
         }
         out.push_back(o);
+        if (o.type == kEvict)
+          for (int i = 0; i < 32; i++) last_evict[i] = d.dn_data[i];
       }
       if (d.drain_valid) msgs.push_back({int(d.drain_kind), unsigned(d.drain_slot)});
       if (d.pbf_req_valid && d.pbf_req_ready) pbf_pipe.push_back({2, unsigned(d.pbf_req_cell)});
@@ -297,6 +300,47 @@ struct Harness {
     r.slot = slot;
     r.flow = flow;
     send({r});
+  }
+
+  // A FILL that brings back a context, as mw_flw sends it after a miss
+  void fill_context(unsigned slot, unsigned flow, const Bits &context) {
+    Rec r;
+    r.type = kFill;
+    r.slot = slot;
+    r.flow = flow;
+    r.data = context;
+    send({r});
+  }
+
+  void evict(unsigned slot, unsigned flow) {
+    Rec r;
+    r.type = kEvict;
+    r.slot = slot;
+    r.flow = flow;
+    send({r});
+  }
+
+  void flush(unsigned slot, unsigned flow) {
+    Rec r;
+    r.type = kFlush;
+    r.slot = slot;
+    r.flow = flow;
+    send({r});
+  }
+
+  // STARTs of one slot in output order
+  std::vector<Out> starts_of(unsigned slot) const {
+    std::vector<Out> v;
+    for (auto &o : out)
+      if (o.type == kStart && o.slot == slot) v.push_back(o);
+    return v;
+  }
+
+  // Drain messages of one kind for one slot
+  unsigned msgs_of(unsigned slot, int kind) const {
+    unsigned n = 0;
+    for (auto &m : msgs) n += m.slot == slot && m.kind == kind;
+    return n;
   }
 
   void packet(unsigned slot, unsigned flow, const Seg &s, bool good = true, int group = 0) {
@@ -501,6 +545,162 @@ struct Model {
   }
 };
 
+
+
+// Drains owed while every drain entry is taken. Four flows drain and keep
+// their entries until their re-injected frames come back. A fifth flow's gap
+// then takes fail open past its four held segments, and a sixth flow overtakes
+// a held segment in order. Neither drain can start, so the passed entries are
+// marked owed, and a later good END or the hold timeout's FLUSH starts it.
+void owed_phase(Harness &h) {
+  h.fail_mode = 0;
+  h.out.clear();
+  h.msgs.clear();
+  h.rij_frames.clear();
+  unsigned timeouts = h.hold_count[6];
+  unsigned handle = 2000;
+  auto feed_back = [&](unsigned slot, unsigned flow, const Seg &s) {
+    Seg r = s;
+    r.reinj = true;
+    r.handle = handle;
+    handle += 10;
+    h.packet(slot, flow, r);
+  };
+  auto check_start = [&](unsigned slot, size_t index, uint32_t seq, int act, int len, const char *what) {
+    auto v = h.starts_of(slot);
+    if (index >= v.size()) {
+      h.fail(std::string(what) + ": START missing");
+    } else if (v[index].seq != seq || v[index].act != act || v[index].scan_len != len) {
+      char buf[200];
+      std::snprintf(buf, sizeof buf, "%s: seq %u act %d len %d, expected seq %u act %d len %d", what,
+                    v[index].seq, v[index].act, v[index].scan_len, seq, act, len);
+      h.fail(buf);
+    }
+  };
+
+  // Four drains, each waiting for its re-injected frame
+  std::vector<Seg> busy_held;
+  for (unsigned k = 0; k < 4; k++) {
+    unsigned slot = 8 + k, flow = 0x400 + k;
+    h.fill(slot, flow);
+    Seg held{1200, 100, 1500 + 20 * k, 154};
+    h.packet(slot, flow, Seg{1000, 100, 1505 + 20 * k, 154});
+    h.packet(slot, flow, held);
+    h.packet(slot, flow, Seg{1100, 100, 1510 + 20 * k, 154});
+    h.run(300);
+    busy_held.push_back(held);
+  }
+  if (h.rij_frames.size() != 4) h.fail("four drains under way");
+
+  // Fifth segment under fail open with every drain entry taken
+  const unsigned es = 12, ef = 0x500;
+  h.fill(es, ef);
+  std::vector<Seg> e_held;
+  h.packet(es, ef, Seg{5000, 100, 1600, 154});
+  for (unsigned k = 0; k < 4; k++) {
+    e_held.push_back(Seg{uint32_t(5200 + 100 * k), 50, 1610 + 2 * k, 104});
+    h.packet(es, ef, e_held.back());
+  }
+  h.packet(es, ef, Seg{5600, 50, 1620, 104});
+  h.run(300);
+  check_start(es, 5, 5600, kScan, 50, "fifth segment fail open");
+  if (h.rij_frames.size() != 4) h.fail("no drain entry, yet held frames re-injected");
+  if (h.msgs_of(es, kMark)) h.fail("drain marked without a free entry");
+  // An in-order segment while the drain is still owed is scanned whole
+  h.packet(es, ef, Seg{5650, 100, 1625, 154});
+  h.run(100);
+  check_start(es, 6, 5650, kScan, 100, "in order while owed");
+  if (h.rij_frames.size() != 4) h.fail("owed drain started without a free entry");
+
+  // One drain ends, and the next good END of the fifth flow starts its owed drain
+  feed_back(8, 0x400, busy_held[0]);
+  h.run(50);
+  if (h.msgs_of(8, kDrainEnd) != 1) h.fail("first drain ends");
+  h.packet(es, ef, Seg{5750, 100, 1630, 154});
+  h.run(600);
+  check_start(es, 7, 5750, kScan, 100, "good END that starts the owed drain");
+  if (h.msgs_of(es, kMark) != 1) h.fail("owed drain marked once");
+  if (h.rij_frames.size() != 8) {
+    h.fail("owed drain re-injects the four held frames");
+  } else {
+    for (unsigned k = 0; k < 4; k++)
+      if (h.rij_frames[4 + k] != Harness::frame_bytes(e_held[k])) h.fail("owed frames in sequence order");
+  }
+
+  // Every entry is taken again. The sixth flow overtakes a held segment in order.
+  const unsigned fs = 13, ff = 0x501;
+  h.fill(fs, ff);
+  Seg f_held{7200, 100, 1700, 154};
+  h.packet(fs, ff, Seg{7000, 100, 1705, 154});
+  h.packet(fs, ff, f_held);
+  h.packet(fs, ff, Seg{7100, 300, 1710, 354});
+  h.run(300);
+  check_start(fs, 2, 7100, kScan, 300, "in order over a held segment");
+  if (h.rij_frames.size() != 8 || h.msgs_of(fs, kMark)) h.fail("overtaken entry drained without a free entry");
+
+  // The owed mark travels in the context through an eviction and a fill
+  h.evict(fs, ff);
+  h.run(30);
+  Bits ctx = h.last_evict;
+  if (get(ctx, 1010, 4) == 0) h.fail("evicted context without the owed mark");
+  h.fill_context(fs, ff, ctx);
+
+  // The fifth flow's frames come back behind next and pass unscanned
+  for (unsigned k = 0; k < 4; k++) feed_back(es, ef, e_held[k]);
+  h.run(100);
+  for (unsigned k = 0; k < 4; k++) check_start(es, 8 + k, 5200 + 100 * k, kNoscan, 0, "owed frame behind next");
+  if (h.msgs_of(es, kDrainEnd) != 1) h.fail("owed drain ends");
+
+  // A retransmission of the sixth flow starts its owed drain
+  h.packet(fs, ff, Seg{7100, 100, 1720, 154});
+  h.run(400);
+  check_start(fs, 3, 7100, kNoscan, 0, "retransmission while owed");
+  if (h.msgs_of(fs, kMark) != 1 || h.rij_frames.size() != 9 || h.rij_frames[8] != Harness::frame_bytes(f_held)) {
+    h.fail("owed drain after the fill re-injects the overtaken frame");
+  }
+
+  // Every entry is taken again. The seventh flow owes a drain, and only the
+  // hold timeout's FLUSH is left to start it.
+  const unsigned gs = 14, gf = 0x502;
+  h.fill(gs, gf);
+  Seg g_held{9200, 100, 1800, 154};
+  h.packet(gs, gf, Seg{9000, 100, 1805, 154});
+  h.packet(gs, gf, g_held);
+  h.packet(gs, gf, Seg{9100, 300, 1810, 354});
+  h.run(200);
+  h.flushes.clear();
+  h.timeout = 5;
+  h.tick_now += 10;
+  for (int i = 0; i < 300 && h.flushes.empty(); i++) h.tick();
+  if (h.flushes.size() != 1 || h.flushes[0].first != gf) h.fail("flush request for the owing flow");
+  h.flush(gs, gf);
+  h.run(100);
+  if (h.msgs_of(gs, kMark) != 0 || h.rij_frames.size() != 9) h.fail("FLUSH without a free entry changes nothing");
+  feed_back(fs, ff, f_held);
+  h.run(50);
+  check_start(fs, 4, 7200, kNoscan, 0, "overtaken frame behind next");
+  if (h.msgs_of(fs, kDrainEnd) != 1) h.fail("sixth flow's drain ends");
+  for (int i = 0; i < 3000 && h.flushes.size() < 2; i++) h.tick();
+  if (h.flushes.size() != 2) h.fail("flush asked again");
+  h.flush(gs, gf);
+  h.run(300);
+  h.timeout = 0;
+  if (h.msgs_of(gs, kMark) != 1 || h.rij_frames.size() != 10 || h.rij_frames[9] != Harness::frame_bytes(g_held)) {
+    h.fail("FLUSH starts the owed drain");
+  }
+  if (h.hold_count[6] != timeouts) h.fail("an owed drain is not a hold timeout");
+  feed_back(gs, gf, g_held);
+  h.run(50);
+  check_start(gs, 3, 9200, kNoscan, 0, "owed frame after the FLUSH");
+  if (h.msgs_of(gs, kDrainEnd) != 1) h.fail("seventh flow's drain ends");
+
+  // The other three drains end
+  for (unsigned k = 1; k < 4; k++) feed_back(8 + k, 0x400 + k, busy_held[k]);
+  h.run(100);
+  for (unsigned k = 0; k < 4; k++)
+    if (h.msgs_of(8 + k, kDrainEnd) != 1) h.fail("busy drain " + std::to_string(k) + " ends");
+  std::printf("  [owed] %zu frames re-injected, three owed drains\n", h.rij_frames.size());
+}
 
 #if HELD_FLOWS > 2
 // Twelve holds while the packet buffer refuses hold reads: the move queue
@@ -1067,6 +1267,7 @@ int main(int argc, char **argv) {
   h.expect_start(base_starts + 4, 3850, kScan, 0, 350, "retransmission scanned whole after the drop");
   h.fail_mode = 0;
 
+  owed_phase(h);
 
 #if HELD_FLOWS > 2
   move_stall_phase(h);

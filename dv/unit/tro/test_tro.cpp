@@ -25,7 +25,7 @@ constexpr int kStGroup = 512, kStNewflow = 785;
 constexpr int kStAct = 716, kStDisc = 719, kStAnom = 720, kStReason = 721, kStScanOff = 725;
 constexpr int kStScanLen = 739, kStStreamOff = 753;
 constexpr int kEnStatus = 18;
-constexpr int kCxTcp = 528, kCxTcpW = 69, kCxHeld = 631, kCxHeldW = 154;
+constexpr int kCxTcp = 528, kCxTcpW = 69, kCxHeld = 631, kCxHeldW = 154, kCxOwed = 1010;
 constexpr int kFlwHit = 0, kFlwFilled = 1, kFlwNew = 2, kFlwFull = 3, kFlwDramErr = 4, kFlwNone = 5;
 constexpr int kScan = 0, kNoscan = 1, kDrop = 2;
 constexpr int kRsnNone = 0, kRsnOoo = 1, kRsnTableFull = 3, kRsnDramErr = 4;
@@ -53,6 +53,7 @@ struct Slice {
   uint32_t next = 0, base = 0;
   bool anom = false;
   std::array<uint64_t, 3> held{};  // 154 pass-through bits
+  unsigned owed = 0;               // 4 pass-through bits
 };
 
 void slice_to(Bits &d, const Slice &s) {
@@ -64,6 +65,7 @@ void slice_to(Bits &d, const Slice &s) {
   put(d, kCxHeld, 64, s.held[0]);
   put(d, kCxHeld + 64, 64, s.held[1]);
   put(d, kCxHeld + 128, 26, s.held[2]);
+  put(d, kCxOwed, 4, s.owed);
 }
 
 Slice slice_from(const Bits &d) {
@@ -74,6 +76,7 @@ Slice slice_from(const Bits &d) {
   s.base = uint32_t(get(d, kCxTcp + 36, 32));
   s.anom = get(d, kCxTcp + 68, 1);
   s.held = {get(d, kCxHeld, 64), get(d, kCxHeld + 64, 64), get(d, kCxHeld + 128, 26)};
+  s.owed = unsigned(get(d, kCxOwed, 4));
   return s;
 }
 
