@@ -371,8 +371,12 @@ Events
 Events of a packet are counted at its good END, so a bad frame counts nothing. A held
 segment is counted by ``TRO_OOO`` and ``TRO_HELD`` when it is held, and its re-injected copy is
 decided and counted again like a new packet. The copy usually lies at next by then and counts
-as in order, but one re-injected by a hold timeout that still lies beyond next counts
-``TRO_OOO`` a second time, together with its fail mode.
+as in order. After a hold timeout every copy that lay beyond next at the FLUSH counts
+``TRO_OOO`` a second time, together with its fail mode. Under fail open this includes the first
+copy scanned after the skipped gap, which carries ``ST_TRO_DISC`` and counts
+``TRO_FAIL_OPEN`` although next was moved to it. Example: 3,700 and 3,800 are held with next
+at 3,600, and the timeout takes fail open. Next moves to 3,700, and both copies are scanned
+with ``ST_TRO_DISC`` and count ``TRO_OOO`` and ``TRO_FAIL_OPEN``, none of them in order.
 
 .. list-table::
    :header-rows: 1

@@ -665,9 +665,12 @@ module mw_tro (
         tro_set_next = tro_next + {{(SEQ_W - LEN_W) {1'b0}}, tro_cap} +
             {{(SEQ_W - 1) {1'b0}}, tro_fin && !tro_cut};
         tro_step = {{(17 - LEN_W) {1'b0}}, tro_cap} + {16'd0, tro_fin && !tro_cut};
+        // The first frame after a timeout's skipped gap took fail open
         tro_disc = tro_reinj && tro_dr_skip;
-        tro_events[EV_INORDER] = tro_in_order;
-        tro_events[EV_ANOMALY] = tro_overlap;
+        tro_events[EV_INORDER] = tro_in_order && !tro_disc;
+        tro_events[EV_ANOMALY] = tro_overlap && !tro_disc;
+        tro_events[EV_OOO] = tro_disc;
+        tro_events[EV_FAIL_OPEN] = tro_disc;
       end else if (tro_old) begin
         tro_events[EV_RETRANS] = 1'b1;
       end else if (tro_dup) begin

@@ -1200,9 +1200,14 @@ int main(int argc, char **argv) {
   rw0.reinj = rw1.reinj = true;
   rw0.handle = 440;
   rw1.handle = 450;
+  unsigned inorder_before = h.evt_count[0], ooo_before = h.evt_count[3], open_before = h.evt_count[4];
   h.packet(slot, flow, rw0);
   h.packet(slot, flow, rw1);
   h.run(100);
+  // Both frames lie beyond the next before the timeout and take fail open
+  if (h.evt_count[0] != inorder_before || h.evt_count[3] != ooo_before + 2 || h.evt_count[4] != open_before + 2) {
+    h.fail("frames after a fail-open timeout count out of order and fail open, not in order");
+  }
   h.expect_start(base_starts + 2, 3700, kScan, 0, 50, "first frame after the skipped gap");
   h.expect_start(base_starts + 3, 3800, kScan, 0, 50, "frame beyond next takes fail open, not another hold");
   {
