@@ -296,22 +296,6 @@ that END may extend the drain, and then the packets behind it wait for the new f
 ``DRAIN_END`` is sent at the END that leaves the entry with nothing to come and nothing queued,
 and the entry is freed.
 
-A drain that should start while every entry is taken does not start, and the held entries
-stay. Those that next has passed are marked owed (``CX_HELD_OWED``, one bit per entry) in the
-slice that the END writes. An owed entry lies behind next, where its 16-bit offset no longer
-places it, so the decision leaves it out: it cuts no new bytes, is never a duplicate and only
-keeps its place among the four. While a flow owes a drain, every good END that commits wants
-the drain, and so does the hold timeout's FLUSH, and the first of them that finds a free
-entry starts it. The owed entries go first in the drain order and come back as old data. An
-entry that next has reached but not passed needs no mark, because it still lies at distance
-0 and the next good END finds it there.
-
-Example: a flow holds 5,200 to 5,549 in four entries with next at 5,100, and a fifth segment
-at 5,600 takes fail open while four other flows drain. Next becomes 5,650 and the four
-entries are marked owed. The flow's in-order segment at 5,650 is scanned whole, and its END
-finds no free entry either. When one of the other drains has ended, the next good END of the
-flow starts the drain, and the four frames come back behind next and pass unscanned.
-
 Only the packets that pass mw_flw's lookup before the ``DRAIN_MARK`` takes effect there are
 deferred, because later ones park in mw_flw. They are the records in mw_flw's last stage and
 output FIFO, the three stages of mw_tro, and those that enter while the mark travels, at most
@@ -333,6 +317,35 @@ is scanned, and its good END sends ``DRAIN_MARK`` and queues both held frames. A
 at 1,350 that follows at once is deferred. The re-injected 1,200 and 1,300 come back through
 mw_prs and mw_flw and are scanned in order, then 1,350 is taken from the queue and scanned, and
 its END sends ``DRAIN_END``.
+
+A drain that should start while every entry is taken does not start, and the held entries
+stay. Those that next has passed are marked owed (``CX_HELD_OWED``, one bit per entry) in the
+slice that the END writes. An owed entry lies behind next, where its 16-bit offset no longer
+places it, so the decision leaves it out: it cuts no new bytes, is never a duplicate and only
+keeps its place among the four. While a flow owes a drain, every good END that commits wants
+the drain, and so does the hold timeout's FLUSH, and the first of them that finds a free
+entry starts it. The owed entries go first in the drain order and come back as old data. An
+entry that next has reached but not passed needs no mark, because it still lies at distance
+0 and the next good END finds it there. Packets of the flow decided while the drain is owed
+leave before the owed frames, which a drain started at once would have sent first.
+
+Example: a flow holds 5,200 to 5,549 in four entries with next at 5,100, and a fifth segment
+at 5,600 takes fail open while four other flows drain. Next becomes 5,650 and the four
+entries are marked owed. The flow's in-order segment at 5,650 is scanned whole, and its END
+finds no free entry either. When one of the other drains has ended, the next good END of the
+flow starts the drain, and the four frames come back behind next and pass unscanned.
+
+A drain lasts from its ``DRAIN_MARK`` to its ``DRAIN_END``. Without other traffic the first
+re-injected START reaches stage 3 about 230 cycles after the mark, and the drain ends 260 to
+330 cycles after it (the last three drains of ``make test-top-mix``, with 160-cycle DRAM
+reads). With egress backpressure the drains are far longer: 5,249 cycles (228 packets) on
+average over the 12 drains of ``make test-top-smoke`` and 1,831 cycles (84 packets) over the 13
+of ``make test-top-mix``. Re-injected frames waited at mw_prs's re-injection port for 87% and
+62% of that time, because mw_prs takes a MAC frame first whenever its input FIFO is at least
+half full, which it is for most of such a run. Hold moves take 8 to 57 cycles a frame and the
+DRAM reads of a job start within 4 cycles of its drain, so mw_tro's own share is small. These
+figures come from a build of those targets with event probes in mw_tro, which is not kept in
+the repository.
 
 Hold timeout
 ------------
