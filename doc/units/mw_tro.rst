@@ -324,7 +324,10 @@ slice that the END writes. An owed entry lies behind next, where its 16-bit offs
 places it, so the decision leaves it out: it cuts no new bytes, is never a duplicate and only
 keeps its place among the four. While a flow owes a drain, every good END that commits wants
 the drain, and so does the hold timeout's FLUSH, and the first of them that finds a free
-entry starts it. The owed entries go first in the drain order and come back as old data. An
+entry starts it. The owed entries go first in the drain order and come back as old data.
+When nothing but the owed entries is due at that END, the drain takes them alone, and the
+other entries stay held under the same held-flow index, which the job then does not give
+back. A segment held while the drain was owed is therefore not sent round and held again. An
 entry that next has reached but not passed needs no mark, because it still lies at distance
 0 and the next good END finds it there. Packets of the flow decided while the drain is owed
 leave before the owed frames, which a drain started at once would have sent first.
@@ -494,8 +497,9 @@ reset while a frame is being re-injected followed by a FILL in the first cycle a
 A further directed part keeps all four drain entries taken and makes two flows owe a drain,
 one by a fifth segment under fail open and one by an in-order segment over a held one. It
 checks that nothing is re-injected while no entry is free, that the owed marks leave in the
-EVICT record and come back with the FILL, and that a later good END, and for a third flow the
-hold timeout's FLUSH, starts the drain without counting a timeout. The
+EVICT record and come back with the FILL, that a later good END starts the drain and takes
+only the owed entry when a segment beyond next was held meanwhile, and that for a third flow
+the hold timeout's FLUSH starts it without counting a timeout. The
 second build also makes twelve holds while mw_pbf refuses hold reads, so that holds wait for
 the move queue. The random part sends 1,500 segments on four flows (in order, gaps, fills of gaps with overlap,
 coalesced retransmissions, duplicates and 5% bad ENDs, two flows fail open and two fail

@@ -705,9 +705,12 @@ module mw_tro (
     end
   end
 
-  // A drain is wanted when next reaches a held entry, or while one is owed
-  wire tro_want_drain = tro_held_valid && tro_commit && (tro_drain_all || tro_any_owed ||
-                                                         ((tro_act == TRO_SCAN) ? tro_reached : tro_reached_zero));
+  // A drain is wanted when next reaches a held entry, or while one is owed.
+  // When only owed entries are due, the others stay held under the same index.
+  wire tro_drain_reached = (tro_act == TRO_SCAN) ? tro_reached : tro_reached_zero;
+  wire tro_want_drain = tro_held_valid && tro_commit &&
+      (tro_drain_all || tro_any_owed || tro_drain_reached);
+  wire tro_owed_only = !tro_drain_all && !tro_drain_reached;
 
   // New TCP state; RST and FIN stay once seen
   reg [CX_TCP_STATE_W-1:0] tro_new_state;
@@ -775,6 +778,7 @@ module mw_tro (
   reg tro_pend_fresh;
   reg [1:0] tro_pend_pos;
   reg tro_pend_drain;
+  reg tro_pend_owed_only;
   reg tro_pend_reinj;
   reg tro_pend_defer;
   reg tro_pend_pass;
@@ -792,6 +796,7 @@ module mw_tro (
       tro_pend_fresh <= 1'b0;
       tro_pend_pos <= 2'd0;
       tro_pend_drain <= 1'b0;
+      tro_pend_owed_only <= 1'b0;
       tro_pend_reinj <= 1'b0;
       tro_pend_defer <= 1'b0;
       tro_pend_pass <= 1'b0;
@@ -805,6 +810,7 @@ module mw_tro (
       tro_pend_fresh <= tro_alloc_fresh;
       tro_pend_pos <= tro_pos;
       tro_pend_drain <= tro_want_drain && !tro_defer_start;
+      tro_pend_owed_only <= tro_owed_only;
       tro_pend_reinj <= tro_reinj && tro_has_slot && tro_hold_on;
       tro_pend_defer <= tro_defer_start;
       tro_pend_pass <= tro_hold_on && tro_has_slot && !tro_fromq_s3;
@@ -871,8 +877,11 @@ module mw_tro (
 
   // Drain order: held entries ranked by distance from next, of the pending
   // slice at an END or of the slot's own slice at a FLUSH. Owed entries lie
-  // behind next and go first.
+  // behind next and go first. A partial drain at an END takes the owed
+  // entries alone and keeps the index for the others.
   wire [SLICE_W-1:0] tro_rank_slice = tro_flush_s3 ? tro_slice_s3 : tro_pend_slice;
+  wire tro_partial;
+  reg [3:0] tro_rank_used;
   reg [3:0] tro_rank_valid;
   reg [16:0] tro_rank_dist[0:3];
   reg [2:0] tro_rank[0:3];
@@ -887,12 +896,13 @@ module mw_tro (
     tro_order_cnt = 3'd0;
     tro_rank_live = 3'd0;
     for (i = 0; i < 4; i = i + 1) begin
-      tro_rank_valid[i] = tro_rank_slice[SL_HELD_VALID] &&
+      tro_rank_used[i] = tro_rank_slice[SL_HELD_VALID] &&
           (tro_rank_slice[SL_HELD_E+HELD_E_W*i+16+:LEN_W] != {LEN_W{1'b0}});
+      tro_rank_valid[i] = tro_rank_used[i] && (!tro_partial || tro_rank_slice[SL_OWED+i]);
       tro_rank_dist[i] = {
         !tro_rank_slice[SL_OWED+i], tro_flush_s3 ? tro_e_dist[16*i+:16] : tro_pend_dist[i]
       };
-      if (tro_rank_valid[i] && !tro_rank_slice[SL_OWED+i]) begin
+      if (tro_rank_used[i] && !tro_rank_slice[SL_OWED+i]) begin
         tro_rank_live = tro_rank_live + 3'd1;
       end
     end
@@ -912,6 +922,15 @@ module mw_tro (
   end
 
   assign tro_live_cnt = tro_rank_live;
+
+  // Partial at an END whose drain is due to owed entries alone while others are held
+  wire [3:0] tro_pend_used_live = {
+    tro_pend_slice[SL_HELD_E+HELD_E_W*3+16+:LEN_W] != {LEN_W{1'b0}},
+    tro_pend_slice[SL_HELD_E+HELD_E_W*2+16+:LEN_W] != {LEN_W{1'b0}},
+    tro_pend_slice[SL_HELD_E+HELD_E_W*1+16+:LEN_W] != {LEN_W{1'b0}},
+    tro_pend_slice[SL_HELD_E+16+:LEN_W] != {LEN_W{1'b0}}
+  } & ~tro_pend_slice[SL_OWED+:OWED_W];
+  assign tro_partial = !tro_flush_s3 && tro_pend_owed_only && (tro_pend_used_live != 4'd0);
 
   wire tro_end_dr_hit = tro_draining;
 
@@ -934,7 +953,15 @@ module mw_tro (
         tro_commit_slice[SL_OWED+i] = 1'b1;
       end
     end
-    if (tro_commit_drain) begin
+    if (tro_commit_drain && tro_partial) begin
+      for (i = 0; i < 4; i = i + 1) begin
+        if (tro_pend_slice[SL_OWED+i]) begin
+          tro_commit_slice[SL_HELD_E+HELD_E_W*i+:HELD_E_W] = {HELD_E_W{1'b0}};
+        end
+      end
+      tro_commit_slice[SL_OWED+:OWED_W] = 4'd0;
+      tro_commit_slice[SL_HELD_CNT+:3]  = tro_rank_live;
+    end else if (tro_commit_drain) begin
       tro_commit_slice[TCP_W+:HELD_ALL_W] = {HELD_ALL_W{1'b0}};
     end
   end
@@ -1162,7 +1189,7 @@ module mw_tro (
       .job_index     (tro_flush_s3 ? tro_held_idx : tro_pend_idx),
       .job_count     (tro_order_cnt),
       .job_order     (tro_order),
-      .job_release   (1'b1),
+      .job_release   (!tro_partial),
       .job_stamp     (tro_moves_pushed + {15'd0, tro_move_push}),
       .moved         (tro_moved),
       .held_base     (held_base),
@@ -1189,7 +1216,7 @@ module mw_tro (
 
   // Held-flow table: an entry is written at a first hold and cleared when the
   // flow's held frames drain or are dropped
-  wire tro_table_clear = (tro_good_end && tro_drain_go) || tro_flush_held;
+  wire tro_table_clear = (tro_good_end && tro_drain_go && !tro_partial) || tro_flush_held;
 
   mw_tro_scan #(
       .FLOWS  (HELD_FLOWS),

@@ -645,18 +645,37 @@ void owed_phase(Harness &h) {
   if (get(ctx, 1010, 4) == 0) h.fail("evicted context without the owed mark");
   h.fill_context(fs, ff, ctx);
 
+  // A segment beyond next is held beside the owed entry
+  Seg f_live{7500, 50, 1715, 104};
+  h.packet(fs, ff, f_live);
+  h.run(100);
+  check_start(fs, 3, 7500, kHold, 0, "hold beside an owed entry");
+
   // The fifth flow's frames come back behind next and pass unscanned
   for (unsigned k = 0; k < 4; k++) feed_back(es, ef, e_held[k]);
   h.run(100);
   for (unsigned k = 0; k < 4; k++) check_start(es, 8 + k, 5200 + 100 * k, kNoscan, 0, "owed frame behind next");
   if (h.msgs_of(es, kDrainEnd) != 1) h.fail("owed drain ends");
 
-  // A retransmission of the sixth flow starts its owed drain
+  // A retransmission of the sixth flow starts its owed drain, which takes the
+  // owed entry alone and leaves the one beyond next held
   h.packet(fs, ff, Seg{7100, 100, 1720, 154});
   h.run(400);
-  check_start(fs, 3, 7100, kNoscan, 0, "retransmission while owed");
+  check_start(fs, 4, 7100, kNoscan, 0, "retransmission while owed");
   if (h.msgs_of(fs, kMark) != 1 || h.rij_frames.size() != 9 || h.rij_frames[8] != Harness::frame_bytes(f_held)) {
     h.fail("owed drain after the fill re-injects the overtaken frame");
+  }
+  feed_back(fs, ff, f_held);
+  h.run(50);
+  check_start(fs, 5, 7200, kNoscan, 0, "overtaken frame behind next");
+  if (h.msgs_of(fs, kDrainEnd) != 1) h.fail("partial drain ends");
+  if (h.rij_frames.size() != 9) h.fail("the segment beyond next stays held");
+  // The gap before it closes, and it drains in its turn
+  h.packet(fs, ff, Seg{7400, 100, 1725, 154});
+  h.run(400);
+  check_start(fs, 6, 7400, kScan, 100, "gap closer after the partial drain");
+  if (h.msgs_of(fs, kMark) != 2 || h.rij_frames.size() != 10 || h.rij_frames[9] != Harness::frame_bytes(f_live)) {
+    h.fail("held segment drains after the partial drain");
   }
 
   // Every entry is taken again. The seventh flow owes a drain, and only the
@@ -675,17 +694,17 @@ void owed_phase(Harness &h) {
   if (h.flushes.size() != 1 || h.flushes[0].first != gf) h.fail("flush request for the owing flow");
   h.flush(gs, gf);
   h.run(100);
-  if (h.msgs_of(gs, kMark) != 0 || h.rij_frames.size() != 9) h.fail("FLUSH without a free entry changes nothing");
-  feed_back(fs, ff, f_held);
+  if (h.msgs_of(gs, kMark) != 0 || h.rij_frames.size() != 10) h.fail("FLUSH without a free entry changes nothing");
+  feed_back(fs, ff, f_live);
   h.run(50);
-  check_start(fs, 4, 7200, kNoscan, 0, "overtaken frame behind next");
-  if (h.msgs_of(fs, kDrainEnd) != 1) h.fail("sixth flow's drain ends");
+  check_start(fs, 7, 7500, kScan, 50, "held segment scanned at next");
+  if (h.msgs_of(fs, kDrainEnd) != 2) h.fail("sixth flow's second drain ends");
   for (int i = 0; i < 3000 && h.flushes.size() < 2; i++) h.tick();
   if (h.flushes.size() != 2) h.fail("flush asked again");
   h.flush(gs, gf);
   h.run(300);
   h.timeout = 0;
-  if (h.msgs_of(gs, kMark) != 1 || h.rij_frames.size() != 10 || h.rij_frames[9] != Harness::frame_bytes(g_held)) {
+  if (h.msgs_of(gs, kMark) != 1 || h.rij_frames.size() != 11 || h.rij_frames[10] != Harness::frame_bytes(g_held)) {
     h.fail("FLUSH starts the owed drain");
   }
   if (h.hold_count[6] != timeouts) h.fail("an owed drain is not a hold timeout");
