@@ -156,8 +156,8 @@ G and all of the following hold:
 
 * no handler exists for G, so all of G's parked frames have left,
 * G is not in the drain table,
-* the slot's in-flight count is zero, so no START with this slot lies between
-  the mw_flw lookup and the decision of mw_tro for it.
+* the slot's in-flight count is zero, so no START or FLUSH record with this slot
+  lies between mw_flw and the decision of mw_tro for it.
 
 A PEND slot is never a victim, and a VALID slot is taken only while the
 write-back table has a free entry. Among the eligible slots the least
@@ -174,6 +174,17 @@ starts a drain. A deferred frame sends it when it is deferred, and none when it
 is decided again after the drain. mw_tro sends a DRAIN mark and the decrements on one
 channel, in the order of its decisions, so that a deferred frame's slot is
 protected without a gap, first by the count and then by the drain.
+
+A FLUSH record with a slot (lookup status ``FLW_HIT``) is counted the same way,
+because a hold timeout can start a drain at it. The FLUSH that finds the flow
+cached is counted when it leaves the lookup, like a START. The FLUSH sent after a
+flush handler's FILL is counted before it is offered to mw_tro, while the
+handler still holds the way. mw_tro sends one DRAIN_PASS for each at its decision
+on the record, after the DRAIN_MARK when the FLUSH starts a drain, and also when
+the FLUSH changes nothing. Without the count, a miss in the same set could take
+the slot between the FLUSH and the DRAIN_MARK, and the mark would be dropped as
+stale while the frames it announces are already being re-injected. The FLUSH
+record of slot 0 with ``FLW_NONE`` is neither counted nor answered.
 
 Hold timeouts
 -------------

@@ -310,7 +310,9 @@ before the ``DRAIN_END``. The messages are registered and sent one a cycle in th
 the decisions. An END with two messages sends the second in the next cycle, and an END or
 FLUSH that follows at once waits that cycle in stage 3. A PASS at the START would leave the
 slot unguarded while the END travels to mw_tro, so a miss could take the slot before the mark
-arrives.
+arrives. A FLUSH record with ``FLW_HIT`` status is counted in flight by mw_flw too, and sends
+its ``DRAIN_PASS`` at its own decision in stage 3, after the ``DRAIN_MARK`` when it starts a
+timeout drain and also when it changes nothing. The ``FLW_NONE`` answer sends none.
 
 Example: next at 1,100 with 1,200 to 1,299 and 1,300 to 1,349 held. A segment 1,100 to 1,199
 is scanned, and its good END sends ``DRAIN_MARK`` and queues both held frames. A MAC segment
@@ -467,9 +469,7 @@ Not built
 mw_tro does not see the drop sequence that mw_vdt keeps, so a segment that covers it is
 decided as usual (its new bytes are scanned and next advances) and is then dropped by mw_vdt.
 A DRAM error on a hold move or a re-injection read is only counted, and the frame is
-re-injected with whatever data came back. No ``DRAIN_PASS`` is sent for a FLUSH record, and
-mw_flw does not count one in flight, so between a FLUSH and the ``DRAIN_MARK`` of its timeout
-drain a miss in the same set may take the flow's slot (see ``known_issues.rst``).
+re-injected with whatever data came back.
 
 Test
 ----
@@ -490,7 +490,7 @@ indices (which adds a pool-full case) and once with 64, and drives it with model
 credit, 4 KiB checks, 20-cycle reads) and mw_prs's re-injection port, with 30% backpressure
 on every port. The directed part checks, against hand-worked results: holds and their cell
 frees, a gap closer with a packet deferred behind the drain, the re-injected bytes and their
-order, the channel messages (``DRAIN_PASS`` per START, one mark, one end), a held copy that
+order, the channel messages (``DRAIN_PASS`` per START and per FLUSH, one mark, one end), a held copy that
 cuts an overlapping segment, one that is overtaken, a bad END on the gap closer, two holds
 from one byte, the fifth hold under fail closed and fail open, both timeout outcomes, and a
 reset while a frame is being re-injected followed by a FILL in the first cycle after it.

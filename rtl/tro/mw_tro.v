@@ -988,7 +988,10 @@ module mw_tro (
     end
   end
 
-  // Deferral counts, drain starts and ends, and the channel to mw_flw
+  // Deferral counts, drain starts and ends, and the channel to mw_flw. mw_flw
+  // counts a FLUSH record with a slot in flight like a START, so it gets its
+  // DRAIN_PASS at its decision too, after the mark when it starts a drain.
+  wire tro_flush_pass = tro_fire_s3 && tro_flush_s3 && tro_hold_on && (tro_flw_stat == FLW_HIT);
   wire tro_defer_count = tro_fire_s3 && tro_start_s3 && tro_has_slot && tro_draining &&
       tro_hold_on && !tro_reinj;
 
@@ -1013,9 +1016,9 @@ module mw_tro (
       .start_flow (tro_flush_s3 ? tro_flow_s3 : tro_pend_flow),
       .order_cnt  (tro_order_cnt),
       .rij_room   (tro_rij_room),
-      .pass       (tro_fire_s3 && tro_end_s3 && tro_pend_pass),
-      .pass_slot  ({{(REC_SLOT_W - SLOT_W) {1'b0}}, tro_pend_slot}),
-      .pass_flow  (tro_pend_flow),
+      .pass       ((tro_fire_s3 && tro_end_s3 && tro_pend_pass) || tro_flush_pass),
+      .pass_slot  ({{(REC_SLOT_W - SLOT_W) {1'b0}}, tro_flush_s3 ? tro_index_s3 : tro_pend_slot}),
+      .pass_flow  (tro_flush_s3 ? tro_flow_s3 : tro_pend_flow),
       .draining   (tro_draining),
       .free_found (tro_dr_free_found),
       .left_at    (tro_left_at),

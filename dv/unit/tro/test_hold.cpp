@@ -692,9 +692,11 @@ void owed_phase(Harness &h) {
   h.tick_now += 10;
   for (int i = 0; i < 300 && h.flushes.empty(); i++) h.tick();
   if (h.flushes.size() != 1 || h.flushes[0].first != gf) h.fail("flush request for the owing flow");
+  unsigned g_passes = h.msgs_of(gs, kPass);
   h.flush(gs, gf);
   h.run(100);
   if (h.msgs_of(gs, kMark) != 0 || h.rij_frames.size() != 10) h.fail("FLUSH without a free entry changes nothing");
+  if (h.msgs_of(gs, kPass) != g_passes + 1) h.fail("a FLUSH that changes nothing still sends its PASS");
   feed_back(fs, ff, f_live);
   h.run(50);
   check_start(fs, 7, 7500, kScan, 50, "held segment scanned at next");
@@ -1210,6 +1212,13 @@ int main(int argc, char **argv) {
     h.send({fl});
   }
   h.run(300);
+  {
+    // mw_flw counts the FLUSH in flight, so it gets a PASS, after the mark of its drain
+    std::vector<int> kinds;
+    for (auto &m : h.msgs) kinds.push_back(m.kind);
+    std::vector<int> want = {kPass, kPass, kMark, kPass};
+    if (kinds != want) h.fail("messages around a timeout FLUSH: PASS, PASS, MARK, PASS");
+  }
   if (h.rij_frames.size() != frames + 2) {
     h.fail("fail open after a timeout re-injects both held frames");
   } else {
