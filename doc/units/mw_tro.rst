@@ -343,12 +343,13 @@ flow starts the drain, and the four frames come back behind next and pass unscan
 A drain lasts from its ``DRAIN_MARK`` to its ``DRAIN_END``. Without other traffic the first
 re-injected START reaches stage 3 about 230 cycles after the mark, and the drain ends 260 to
 330 cycles after it (the last three drains of ``make test-top-mix``, with 160-cycle DRAM
-reads). With egress backpressure the drains are far longer: 5,249 cycles (228 packets) on
-average over the 12 drains of ``make test-top-smoke`` and 1,831 cycles (84 packets) over the 13
-of ``make test-top-mix``. Re-injected frames waited at mw_prs's re-injection port for 87% and
-62% of that time, because mw_prs takes a MAC frame first whenever its input FIFO is at least
-half full, which it is for most of such a run. Hold moves take 8 to 57 cycles a frame and the
-DRAM reads of a job start within 4 cycles of its drain, so mw_tro's own share is small. These
+reads). Under egress backpressure the re-injected frames move through the pipeline at the
+egress rate like every other frame. The 12 drains of ``make test-top-smoke`` then took 1,383
+cycles (61 packets) on average and the 13 of ``make test-top-mix`` 1,020 cycles (48 packets),
+and none was owed. The units behind mw_tro held its input for most of that time, and the
+re-injected frames waited at mw_prs's re-injection port for 30% and 6% of it, with mw_prs
+alternating MAC and re-injected frames once its input FIFO is nearly full. Hold moves take 8
+to 57 cycles a frame and the DRAM reads of a job start within 4 cycles of its drain. These
 figures come from a build of those targets with event probes in mw_tro, which is not kept in
 the repository.
 
