@@ -215,6 +215,21 @@ module mw_tro_chk #(
       tro_wr_data[HeldCnt+:3] <= 3'd4 &&
       tro_wr_data[HeldCnt+:3] == wr_held);
 
+  // An owed mark sits only on a held entry
+  localparam int HeldOwed = 69 + 154;
+  logic owed_on_entry;
+  always_comb begin
+    owed_on_entry = 1'b1;
+    for (int k = 0; k < 4; k++) begin
+      if (tro_wr_data[HeldOwed+k] &&
+          !(tro_wr_data[HeldValid] && tro_wr_data[HeldE+30*k+16+:14] != 14'd0)) begin
+        owed_on_entry = 1'b0;
+      end
+    end
+  end
+  a_owed_on_entry :
+  assert property (HOLD != 0 && tro_wr_en |-> owed_on_entry);
+
   // Held frames leave for re-injection in sequence order, owed ones first
   logic [16:0] pend_dist[4];
   assign pend_dist[0] = tro_pend_dist0;
