@@ -109,12 +109,13 @@ Ports
 TCP slice
 ---------
 
-The slot RAM (``mw_slot_ram``, ``SLOTS`` x 223 bits) holds the TCP fields of the context in
+The slot RAM (``mw_slot_ram``, ``SLOTS`` x 227 bits) holds the TCP fields of the context in
 their ``mw_ctx.vh`` order, followed by the held-segment fields (``CX_HELD_VALID`` to
-``CX_HELD_CNT``). A held entry is 30 bits: the low 16 bits of the segment's stream offset and
-its 14-bit payload length, and it is empty when the length is 0. ``CX_HOLD_TICK`` keeps the
-tick of the first hold. The timeout itself reads the copy in the held-flow table, so it
-works for flows that are not cached.
+``CX_HELD_CNT``) and the four owed marks (``CX_HELD_OWED``, at the end of the volatile beat).
+A held entry is 30 bits: the low 16 bits of the segment's stream offset and its 14-bit
+payload length, and it is empty when the length is 0. ``CX_HOLD_TICK`` keeps the tick of the
+first hold. The timeout itself reads the copy in the held-flow table, so it works for flows
+that are not cached. All of these fields travel in the context when the flow is evicted.
 
 .. list-table::
    :header-rows: 1
@@ -293,8 +294,7 @@ its packets go through the pipeline again and are decided as usual. The queue gi
 packet at a time and takes the next only after the last one's END has been decided, because
 that END may extend the drain, and then the packets behind it wait for the new frames.
 ``DRAIN_END`` is sent at the END that leaves the entry with nothing to come and nothing queued,
-and the entry is freed. A drain that should start while all entries are taken does not start,
-and the held entries stay until a later good END of the flow finds a free entry.
+and the entry is freed.
 
 Only the packets that pass mw_flw's lookup before the ``DRAIN_MARK`` takes effect there are
 deferred, because later ones park in mw_flw. They are the records in mw_flw's last stage and
@@ -310,13 +310,48 @@ before the ``DRAIN_END``. The messages are registered and sent one a cycle in th
 the decisions. An END with two messages sends the second in the next cycle, and an END or
 FLUSH that follows at once waits that cycle in stage 3. A PASS at the START would leave the
 slot unguarded while the END travels to mw_tro, so a miss could take the slot before the mark
-arrives.
+arrives. A FLUSH record with ``FLW_HIT`` status is counted in flight by mw_flw too, and sends
+its ``DRAIN_PASS`` at its own decision in stage 3, after the ``DRAIN_MARK`` when it starts a
+timeout drain and also when it changes nothing. The ``FLW_NONE`` answer sends none.
 
 Example: next at 1,100 with 1,200 to 1,299 and 1,300 to 1,349 held. A segment 1,100 to 1,199
 is scanned, and its good END sends ``DRAIN_MARK`` and queues both held frames. A MAC segment
 at 1,350 that follows at once is deferred. The re-injected 1,200 and 1,300 come back through
 mw_prs and mw_flw and are scanned in order, then 1,350 is taken from the queue and scanned, and
 its END sends ``DRAIN_END``.
+
+A drain that should start while every entry is taken does not start, and the held entries
+stay. Those that next has passed are marked owed (``CX_HELD_OWED``, one bit per entry) in the
+slice that the END writes. An owed entry lies behind next, where its 16-bit offset no longer
+places it, so the decision leaves it out: it cuts no new bytes, is never a duplicate and only
+keeps its place among the four. While a flow owes a drain, every good END that commits wants
+the drain, and so does the hold timeout's FLUSH, and the first of them that finds a free
+entry starts it. The owed entries go first in the drain order and come back as old data.
+When nothing but the owed entries is due at that END, the drain takes them alone, and the
+other entries stay held under the same held-flow index, which the job then does not give
+back. A segment held while the drain was owed is therefore not sent round and held again. An
+entry that next has reached but not passed needs no mark, because it still lies at distance
+0 and the next good END finds it there. Packets of the flow decided while the drain is owed
+leave before the owed frames, which a drain started at once would have sent first.
+
+Example: a flow holds 5,200 to 5,549 in four entries with next at 5,100, and a fifth segment
+at 5,600 takes fail open while four other flows drain. Next becomes 5,650 and the four
+entries are marked owed. The flow's in-order segment at 5,650 is scanned whole, and its END
+finds no free entry either. When one of the other drains has ended, the next good END of the
+flow starts the drain, and the four frames come back behind next and pass unscanned.
+
+A drain lasts from its ``DRAIN_MARK`` to its ``DRAIN_END``. Without other traffic the first
+re-injected START reaches stage 3 about 230 cycles after the mark, and the drain ends 260 to
+330 cycles after it (the last three drains of ``make test-top-mix``, with 160-cycle DRAM
+reads). Under egress backpressure the re-injected frames move through the pipeline at the
+egress rate like every other frame. The 12 drains of ``make test-top-smoke`` then took 1,383
+cycles (61 packets) on average and the 13 of ``make test-top-mix`` 1,020 cycles (48 packets),
+and none was owed. The units behind mw_tro held its input for most of that time, and the
+re-injected frames waited at mw_prs's re-injection port for 30% and 6% of it, with mw_prs
+alternating MAC and re-injected frames once its input FIFO is nearly full. Hold moves take 8
+to 57 cycles a frame and the DRAM reads of a job start within 4 cycles of its drain. These
+figures come from a build of those targets with event probes in mw_tro, which is not kept in
+the repository.
 
 Hold timeout
 ------------
@@ -335,16 +370,19 @@ drain entry is marked so that none of its frames is held again. A re-injected fr
 still lies beyond next then takes its group's fail mode like a fifth held segment, so the
 timeout releases every held segment of the flow.
 
-* Fail open moves next to the nearest held entry. The first re-injected frame that is
-  scanned carries ``ST_TRO_DISC``, so the units behind drop their carried stream state, and
-  every later gap is skipped with ``ST_TRO_DISC`` too.
-* Fail closed leaves next where it was, so every re-injected frame is dropped with
+* Fail open moves next to the nearest held entry that is not owed. The first re-injected
+  frame that is scanned carries ``ST_TRO_DISC``, so the units behind drop their carried
+  stream state, and every later gap is skipped with ``ST_TRO_DISC`` too.
+* Fail closed leaves next where it was, so every re-injected frame beyond next is dropped with
   ``TRO_RSN_OOO`` and gets its verdict and its count in mw_vdt like any other packet. The
-  dropped frames are also counted by ``TRO_HELD_DROP``, one a cycle, from the FLUSH.
+  dropped frames (the entries that are not owed) are also counted by ``TRO_HELD_DROP``, one
+  a cycle, from the FLUSH.
 
-Either drain needs a drain entry. When all are taken, the FLUSH changes nothing and the scan
-asks for the flow again on a later pass. A FLUSH of a flow that holds nothing, or of another
-kind, passes unchanged.
+Owed entries come back first and pass as old data under either mode. A flow whose entries
+are all owed has nothing waiting beyond next, so its FLUSH starts the owed drain and takes
+no fail mode (no ``TRO_HOLD_TIMEOUT``). Either drain needs a drain entry. When all are taken,
+the FLUSH changes nothing and the scan asks for the flow again on a later pass. A FLUSH of a
+flow that holds nothing, or of another kind, passes unchanged.
 
 Events
 ------
@@ -352,8 +390,12 @@ Events
 Events of a packet are counted at its good END, so a bad frame counts nothing. A held
 segment is counted by ``TRO_OOO`` and ``TRO_HELD`` when it is held, and its re-injected copy is
 decided and counted again like a new packet. The copy usually lies at next by then and counts
-as in order, but one re-injected by a hold timeout that still lies beyond next counts
-``TRO_OOO`` a second time, together with its fail mode.
+as in order. After a hold timeout every copy that lay beyond next at the FLUSH counts
+``TRO_OOO`` a second time, together with its fail mode. Under fail open this includes the first
+copy scanned after the skipped gap, which carries ``ST_TRO_DISC`` and counts
+``TRO_FAIL_OPEN`` although next was moved to it. Example: 3,700 and 3,800 are held with next
+at 3,600, and the timeout takes fail open. Next moves to 3,700, and both copies are scanned
+with ``ST_TRO_DISC`` and count ``TRO_OOO`` and ``TRO_FAIL_OPEN``, none of them in order.
 
 .. list-table::
    :header-rows: 1
@@ -417,7 +459,7 @@ as in order, but one re-injected by a hold timeout that still lies beyond next c
      - DRAM error responses on hold moves and re-injection reads
    * - 6
      - ``TRO_HOLD_TIMEOUT``
-     - FLUSH records that took the fail mode
+     - FLUSH records that took the fail mode (some entry not owed)
    * - 7
      - ``TRO_HELD_DROP``
      - held frames dropped by a fail-closed timeout
@@ -428,18 +470,12 @@ Not built
 mw_tro does not see the drop sequence that mw_vdt keeps, so a segment that covers it is
 decided as usual (its new bytes are scanned and next advances) and is then dropped by mw_vdt.
 A DRAM error on a hold move or a re-injection read is only counted, and the frame is
-re-injected with whatever data came back. No ``DRAIN_PASS`` is sent for a FLUSH record, and
-mw_flw does not count one in flight, so between a FLUSH and the ``DRAIN_MARK`` of its timeout
-drain a miss in the same set may take the flow's slot (see ``known_issues.rst``).
+re-injected with whatever data came back.
 
-A drain that finds every drain entry taken is not started later when the segment that wanted
-it moved next past the held entries (a gap that takes fail open, or an in-order segment that
-overtakes an entry). The entries keep only the low 16 bits of their offsets, so once they lie
-behind next they read as lying ahead of it, and no later END of the flow reaches them. They
-then leave only by the hold timeout. ``make test-top-smoke`` shows it: the fifth segments of
-two flows take fail open while four drains are in progress, and their four held frames stay
-held until the timeout at the end of the test. A fix needs one more bit of state per slot to
-mark the drain as owed.
+An owed entry can still reach past next, when the segment that passed it ended inside it.
+Its bytes beyond next are not kept while the drain is owed, so a new copy of those bytes is
+scanned and the held copy comes back as an overlap, against the first-copy-wins rule. This
+needs an overlapping retransmission while every drain entry is taken, and no test makes it.
 
 Test
 ----
@@ -460,10 +496,16 @@ indices (which adds a pool-full case) and once with 64, and drives it with model
 credit, 4 KiB checks, 20-cycle reads) and mw_prs's re-injection port, with 30% backpressure
 on every port. The directed part checks, against hand-worked results: holds and their cell
 frees, a gap closer with a packet deferred behind the drain, the re-injected bytes and their
-order, the channel messages (``DRAIN_PASS`` per START, one mark, one end), a held copy that
+order, the channel messages (``DRAIN_PASS`` per START and per FLUSH, one mark, one end), a held copy that
 cuts an overlapping segment, one that is overtaken, a bad END on the gap closer, two holds
 from one byte, the fifth hold under fail closed and fail open, both timeout outcomes, and a
-reset while a frame is being re-injected followed by a FILL in the first cycle after it. The
+reset while a frame is being re-injected followed by a FILL in the first cycle after it.
+A further directed part keeps all four drain entries taken and makes two flows owe a drain,
+one by a fifth segment under fail open and one by an in-order segment over a held one. It
+checks that nothing is re-injected while no entry is free, that the owed marks leave in the
+EVICT record and come back with the FILL, that a later good END starts the drain and takes
+only the owed entry when a segment beyond next was held meanwhile, and that for a third flow
+the hold timeout's FLUSH starts it without counting a timeout. The
 second build also makes twelve holds while mw_pbf refuses hold reads, so that holds wait for
 the move queue. The random part sends 1,500 segments on four flows (in order, gaps, fills of gaps with overlap,
 coalesced retransmissions, duplicates and 5% bad ENDs, two flows fail open and two fail
