@@ -107,7 +107,13 @@ Top-level tests
        groups failing closed
    * - ``test-top-mix``
      - 40 flows with reordered segments and UDP, MAC errors, backpressure, parse errors
-       dropped, mixed fail modes
+       dropped, mixed fail modes. A drain that finds all four drain entries taken starts later,
+       so segments that follow its gap closer may be held where the model decides them at
+       once. The test reads the holds on the mw_ver to mw_rul link and accepts such a hold
+       only for a flow whose earlier held segment the model had already drained. It then adds
+       the hold's counts to the model, checks ``TRO_HELD`` against the holds on the link, and
+       checks egress order per flow separately for scanned frames and frames that scan
+       nothing (``mix_late_holds``). Verdicts and every other counter stay exact
    * - ``test-top-ring``
      - an alert ring of 16 records that software does not consume: records dropped and counted
    * - ``test-top-evict``

@@ -501,6 +501,10 @@ void Model::count_hold(const Parsed& parsed) {
   state_->counters[evt::kTroOoo]++;
 }
 
+void Model::count_late_hold(const uint8_t* frame, size_t length) {
+  count_hold(parse_frame(frame, length, state_->config));
+}
+
 Outcome Model::decide(const uint8_t* frame, size_t length, bool mac_error, bool inside_held, uint64_t held_start) {
   State& s = *state_;
   s.inside_held = inside_held;

@@ -291,6 +291,9 @@ class Model {
   // the model's clock: hold timeouts and then aging at this tick
   void advance(uint64_t tick);
   size_t held() const;
+  // counts a hold the model did not make, of a segment held while its flow's drain waited for
+  // a drain entry (the counts of the hold alone, the segment's decision stays as it was)
+  void count_late_hold(const uint8_t* frame, size_t length);
 
   const Flow* flow(const FlowKey& key) const;
   std::vector<const Flow*> flows() const;

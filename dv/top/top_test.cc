@@ -114,6 +114,83 @@ class Scoreboard {
     take_released();
   }
 
+  // Holds seen on the mw_ver to mw_rul link, committed at a good END. A drain that finds all
+  // four drain entries taken does not start, so later segments of that flow lie beyond next and
+  // are held too, where the model, which has no limit on drains, decides them at once. Which
+  // segments that catches depends on timing and is reconciled at the end (reconcile_holds).
+  void watch_holds() {
+    watch_holds_ = true;
+    tb::link_listener = [this](const tb::LinkTransfer& t) {
+      if (!t.record) return;
+      if (t.type == tb::link::kRecStart) {
+        hold_open_ = t.field(tb::link::kStFlowPkt, 1) && t.field(tb::link::kStTroAct, 3) == tb::link::kTroHold;
+        if (!hold_open_) return;
+        open_hold_ = DesignHold{tb::link_key(t), uint32_t(t.field(tb::link::kStTcpSeq, 32)),
+                                t.field(tb::link::kStReinj, 1) != 0};
+        if (getenv("MW_TRACE_ORDER"))
+          printf("  trace design hold%s: flow %s seq %u\n", open_hold_.reinjected ? " of a re-injected frame" : "",
+                 open_hold_.key.text().c_str(), open_hold_.seq);
+      } else if (t.type == tb::link::kRecEnd && hold_open_) {
+        hold_open_ = false;
+        if (t.field(tb::link::kEnStatus, 3) == 0) design_holds_.push_back(open_hold_);
+      }
+    };
+  }
+  ~Scoreboard() {
+    if (watch_holds_) tb::link_listener = nullptr;
+  }
+
+  // Each committed hold is tied to the earliest good frame of its flow and sequence number not
+  // yet tied. A hold the model also made needs nothing. A hold the model did not make is taken
+  // as timing only when the model held an earlier segment of the flow at or before this one's
+  // sequence number and decided it before this one, which is the drain that the design could not
+  // start yet. Such a hold adds the counts of a hold (TRO_OOO and the classifier's counters of
+  // the extra pass) to the model, and the flow's egress order is then checked separately for
+  // scanned frames and for frames that scan nothing, because a retransmission may leave ahead
+  // of the held frames it follows in the model. Every other hold difference is a failure.
+  void reconcile_holds() {
+    if (!watch_holds_ || reconciled_) return;
+    reconciled_ = true;
+    std::vector<mw::Parsed> parsed;
+    for (const auto& f : frames_) parsed.push_back(mw::parse_frame(f.data(), f.size(), config_));
+    std::vector<bool> tied(frames_.size(), false);
+    for (const DesignHold& hold : design_holds_) {
+      if (hold.reinjected) continue;
+      int64_t found = -1;
+      for (uint64_t id = 0; id < frames_.size() && found < 0; id++)
+        if (!tied[id] && !errors_[id] && parsed[id].status == mw::ParseStatus::kOk && parsed[id].key == hold.key &&
+            parsed[id].seq == hold.seq)
+          found = int64_t(id);
+      if (found < 0) {
+        bench_.failures.add("the design held a segment of flow " + hold.key.text() + " at sequence number " +
+                            std::to_string(hold.seq) + " that matches no good frame sent");
+        continue;
+      }
+      uint64_t id = uint64_t(found);
+      tied[id] = true;
+      if (held_at_send_[id]) continue;
+      bool pending = false;
+      for (uint64_t earlier = 0; earlier < id && !pending; earlier++)
+        pending = held_at_send_[earlier] && parsed[earlier].key == hold.key && order_[earlier] < order_[id] &&
+                  int32_t(hold.seq - parsed[earlier].seq) >= 0;
+      if (!pending) {
+        bench_.failures.add("the design held " + describe_frame(id) + ", which the model decides at once with no drain "
+                            "of its flow pending");
+        continue;
+      }
+      model_.count_late_hold(frames_[id].data(), frames_[id].size());
+      timing_flows_.insert(flow_text_[id]);
+      late_holds_++;
+    }
+    for (uint64_t id = 0; id < frames_.size(); id++)
+      if (held_at_send_[id] && !tied[id])
+        bench_.failures.add("the model holds " + describe_frame(id) + " on arrival, and the design did not hold it");
+    printf("holds: %zu on the link, %lu of them behind a drain that had not started\n", design_holds_.size(),
+           (unsigned long)late_holds_);
+  }
+  uint64_t late_holds() const { return late_holds_; }
+  bool watching_holds() const { return watch_holds_; }
+
   uint64_t sent() const { return next_id_; }
   size_t alert_count() const { return alerts_.size(); }
   uint64_t passes() const { return passes_; }
@@ -145,6 +222,7 @@ class Scoreboard {
 
   // egress frames against the expected passes, once each and in order per flow
   void check_egress() {
+    reconcile_holds();
     if (checked_ > bench_.egress.frames.size()) checked_ = 0;
     for (size_t i = checked_; i < bench_.egress.frames.size(); i++) {
       const tb::EgressFrame& f = bench_.egress.frames[i];
@@ -157,7 +235,8 @@ class Scoreboard {
       uint64_t id = it->second.front();
       it->second.pop_front();
       matched_.push_back({id, i});
-      const std::string& flow = flow_text_[id];
+      std::string flow = flow_text_[id];
+      if (timing_flows_.count(flow) && !outcomes_[id].scanned) flow += " (frames that scan nothing)";
       auto last = last_id_.find(flow);
       if (flow != "nonflow" && last != last_id_.end() && order_[last->second] > order_[id]) {
         bench_.failures.add("frame " + std::to_string(id) + " left after frame " + std::to_string(last->second) +
@@ -232,6 +311,10 @@ class Scoreboard {
 
   // every counter the model predicts, and the sum of the verdict counters
   void check_counters(const std::array<uint64_t, 64>& values) {
+    reconcile_holds();
+    if (watch_holds_ && values[55] != design_holds_.size())
+      bench_.failures.add("TRO_HELD reads " + std::to_string(values[55]) + ", and " +
+                          std::to_string(design_holds_.size()) + " holds with a good END crossed the link");
     const auto& expected = model_.counters();
     for (int i = 0; i < 64; i++) {
       if (!mw::counter_modelled(i)) continue;
@@ -291,6 +374,18 @@ class Scoreboard {
   std::vector<bool> held_at_send_;
   std::set<std::string> traced_;
   std::vector<std::pair<std::string, std::unique_ptr<mw::Model>>> variants_;
+  struct DesignHold {
+    mw::FlowKey key;
+    uint32_t seq = 0;
+    bool reinjected = false;
+  };
+  bool watch_holds_ = false;
+  bool reconciled_ = false;
+  bool hold_open_ = false;
+  DesignHold open_hold_;
+  std::vector<DesignHold> design_holds_;
+  std::set<std::string> timing_flows_;
+  uint64_t late_holds_ = 0;
 };
 
 // frames built here for the rate tests: TCP over IPv4, in order per flow
@@ -414,8 +509,11 @@ bool drain(Bench& bench, Scoreboard& board, uint64_t cycles, bool serve = true, 
     }
   };
   wait();
-  if (release && board.model().held()) {
-    printf("%zu segments held at the end, released by a hold timeout of one tick\n", board.model().held());
+  // segments held behind a drain that never found a free entry leave by the timeout too
+  bool design_holds = board.watching_holds() && bench.counter(55) > bench.counter(57);
+  if (release && (board.model().held() || design_holds)) {
+    printf("%zu segments held at the end by the model%s, released by a hold timeout of one tick\n",
+           board.model().held(), design_holds ? " and some by the design" : "");
     bench.write(0x0018, 1);
     bench.write(tb::reg::kTickDiv, 64);
     board.model().config().hold_timeout = 1;
@@ -505,12 +603,7 @@ int test_pcap(const Args& args) {
   board.add_variant("anchors in the tail found", tail, setup.image.rules);
 
   std::vector<mw::PcapRecord> records = mw::read_pcap(args.pcap);
-  if (getenv("MW_TRACE_ORDER"))
-    tb::link_listener = [](const tb::LinkTransfer& t) {
-      if (!t.record || t.type != tb::link::kRecStart || t.field(tb::link::kStTroAct, 3) != tb::link::kTroHold) return;
-      printf("  trace design hold%s: flow %s seq %lu\n", t.field(tb::link::kStReinj, 1) ? " of a re-injected frame" : "",
-             tb::link_key(t).text().c_str(), (unsigned long)t.field(tb::link::kStTcpSeq, 32));
-    };
+  board.watch_holds();
   std::vector<bool> errors;
   for (size_t i = 0; i < records.size(); i++)
     errors.push_back(args.mac_errors > 0 && double(bench.rng() % 10000) < args.mac_errors * 10000);
@@ -577,6 +670,7 @@ int test_pcap(const Args& args) {
   printf("RESULT %s_alerts %zu records\n", args.test.c_str(), bench.ring.records.size());
   printf("RESULT %s_interrupts %lu interrupts\n", args.test.c_str(), (unsigned long)bench.ring.interrupts);
   printf("RESULT %s_matches %lu events\n", args.test.c_str(), (unsigned long)values[30]);
+  printf("RESULT %s_late_holds %lu segments\n", args.test.c_str(), (unsigned long)board.late_holds());
   return finish(bench, args.test);
 }
 
