@@ -38,6 +38,8 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
        packets already past mw_flw wait in mw_tro's deferred queue.
      - Murphi message model (``make model``), ``test-tro-hold`` (deferral behind a drain).
        ``test-top-held``, ``test-top-held-evict`` and ``test-top-ooo`` pass.
+       ``test-top-swap-held`` (drains and deferred packets across a swap) fails on the epoch of
+       deferred packets (``known_issues.rst``).
    * - DR-3
      - Four-way buckets at load one half turn away 3.8% of flows, about 157,600 at 4M.
      - high
@@ -179,7 +181,8 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
        ingress closed until the last write response.
      - Murphi message model (``msg_reset``, ``cex_sweep`` finds the stale entry), ``test-flw``
        reset-during-sweep run. ``test-top-held-reset`` (reset in mid-drain) and
-       ``test-top-held-evict`` (held-flow entries through DRAM) pass.
+       ``test-top-held-evict`` (held-flow entries through DRAM) pass. ``test-top-reset-paths``
+       (resets at a hold move and at re-injection reads, then new held flows).
    * - DR-19
      - A slot is chosen as victim while a packet of its flow is between mw_flw and mw_tro's
        drain decision. The deferred packet is later scanned with the new flow's context.

@@ -159,7 +159,17 @@ Top-level tests
        request, the drain interrupt, a bank rewritten under traffic. The model evaluates
        each frame under the rule version of the epoch stamp that the link shows
    * - ``test-top-swapreset``
-     - reset while a swap drains, then bring-up and a clean swap under traffic
+     - reset while a swap drains (``SWAP_PENDING`` read just before it), with every input
+       offering a transfer during the reset and a write of ``CONTROL.SWAP`` among them, which
+       must not be taken. ``EPOCH`` is read in the first cycle after the reset, then a swap
+       with nothing in flight must drain at once, and bring-up and a swap under traffic follow
+   * - ``test-top-swap-held``
+     - three swaps while four flows hold segments. At each swap two of them have just closed
+       their gaps, so their drains and the packets deferred behind them cross the swap, and
+       two close theirs only after it, so their frames are held under one epoch and
+       re-injected under the next. The swap must drain while frames are held. Every frame is
+       checked on the mw_ver to mw_rul link and at egress under the rule version of its stamp,
+       a held frame under the stamp of its re-injection (``swap_held_across``)
    * - ``test-top-ooo``
      - 48 flows whose segments are shuffled by up to three places, with duplicates, copies
        that overlap with other bytes, 3% MAC errors, random MAC idle cycles and egress
@@ -183,6 +193,14 @@ Top-level tests
    * - ``test-top-held-reset``
      - reset while four flows drain jumbo frames, then a register access and a frame from the
        first cycle after reset, and held segments after the new bring-up
+   * - ``test-top-reset-paths``
+     - resets at a hold move (a write to the held region on the DRAM port), at a re-injection
+       read, and at a re-injection read of a swap with frames held and packets deferred. Every
+       input offers a transfer during each reset (``s_axis``, the three AXI4-Lite request
+       channels, ``m_axis`` ready, every ready and response of both AXI4 masters), and every
+       ready and valid output must stay low. ``STATUS`` and ``EPOCH`` are read from the first
+       cycle after each reset, and after the last bring-up held segments drain with deferred
+       packets and are checked on the link
    * - ``test-top-held-overlap``
      - copies with other bytes over held segments, in each fail mode: an in-order segment
        reaching into a held one (scanned up to the held start, a string across the boundary
@@ -393,8 +411,10 @@ Corner cases
      - ``test-flw``, ``test-top-evict``, ``test-top-held``, ``test-top-held-evict``
      - passes
    * - A rule swap mid-flow
-     - ``test-csr``, ``test-top-swap``
-     - passes
+     - ``test-csr``, ``test-top-swap``, ``test-top-swap-held``
+     - passes in ``test-top-swap``. ``test-top-swap-held`` fails: packets deferred behind a
+       drain that crosses a swap keep the chains of re-injected frames of the other epoch
+       (``known_issues.rst``)
    * - A dropped segment retransmitted (DR-14)
      - ``test-vdt``, ``test-top-corner``
      - passes
@@ -426,8 +446,8 @@ Corner cases
        ``make test``). A fifth segment that fails open while every drain entry is taken
        leaves its flow's held segments undrained (``test-top-smoke`` fails on it)
    * - Reset in mid-drain and an access in the first cycle after it
-     - ``test-top-held-reset``
-     - passes
+     - ``test-top-held-reset``, ``test-top-reset-paths``
+     - passes in ``test-top-held-reset``
    * - Aging of a flow holding segments, of a flow in DRAM, and of a flow with a frame in
        flight
      - ``test-top-aging``, ``test-top-aging-held``

@@ -149,6 +149,8 @@ struct Model::State {
   uint64_t next_packet = 0;
   bool inside_held = false;              // lies wholly inside a held segment (flow.cc)
   uint64_t held_start = UINT64_MAX;      // start of a held segment the new bytes run into
+  std::map<uint32_t, std::shared_ptr<Tables>> versions;  // by epoch, for use_version
+  std::function<void(const uint8_t*, size_t)> before_decide;
 
   bool fails_closed(const Flow& flow) const { return (config.fail_closed_groups >> flow.group) & 1; }
 
@@ -461,6 +463,17 @@ void Model::load_rules(const RuleSet& rules) {
   state_->epoch++;
 }
 
+void Model::use_version(const RuleSet& rules, uint32_t epoch) {
+  std::shared_ptr<Tables>& tables = state_->versions[epoch];
+  if (!tables) tables = std::make_shared<Tables>(rules);
+  state_->tables = tables;
+  state_->epoch = epoch;
+}
+
+void Model::on_decide(std::function<void(const uint8_t* frame, size_t length)> hook) {
+  state_->before_decide = std::move(hook);
+}
+
 const RuleSet& Model::rules() const { return state_->tables->rules; }
 
 std::vector<uint32_t> Model::header_matches(const Parsed& parsed, bool with_flags) const {
@@ -507,6 +520,7 @@ void Model::count_late_hold(const uint8_t* frame, size_t length) {
 
 Outcome Model::decide(const uint8_t* frame, size_t length, bool mac_error, bool inside_held, uint64_t held_start) {
   State& s = *state_;
+  if (s.before_decide) s.before_decide(frame, length);
   s.inside_held = inside_held;
   s.held_start = held_start;
   auto& counters = s.counters;

@@ -4,6 +4,7 @@
 #include <array>
 #include <cstddef>
 #include <cstdint>
+#include <functional>
 #include <map>
 #include <memory>
 #include <set>
@@ -282,6 +283,13 @@ class Model {
   // a new rule version, taken by frames given after this call
   void load_rules(const RuleSet& rules);
   const RuleSet& rules() const;
+  // Selects the rule version of one epoch stamp, built once per epoch, for frames stamped out of
+  // step with the order they are given in. A flow whose stored epoch differs from the selected
+  // one drops its set and chains as at a swap.
+  void use_version(const RuleSet& rules, uint32_t epoch);
+  // called with the frame at each decision, before the rules are read, so that a held frame
+  // decided at its re-injection can select the version of its new stamp
+  void on_decide(std::function<void(const uint8_t* frame, size_t length)> hook);
 
   // one ingress frame, without FCS
   Outcome packet(const uint8_t* frame, size_t length, bool mac_error = false);

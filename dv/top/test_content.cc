@@ -15,6 +15,7 @@
 #include "bench.h"
 #include "compile/mw_compile.h"
 #include "tap.h"
+#include "reset_check.h"
 #include "verdict_sum.h"
 
 namespace {
@@ -88,7 +89,7 @@ class Checker {
   void defer(const std::vector<mw::RuleSet>& versions) {
     deferred_ = true;
     versions_ = versions;
-    model_.load_rules(versions_.at(0));
+    model_.use_version(versions_.at(0), 0);
   }
   bool deferred() const { return deferred_; }
 
@@ -115,12 +116,39 @@ class Checker {
         id = frame_of(packet, key);
         if (id < 0) fail("START of flow " + key.text() + " on the link matches no frame sent");
         else if (!packet.start.field(kStReinj, 1)) stamps[uint64_t(id)] = uint32_t(packet.start.field(kStEpoch, 8));
+        else if (stamps.count(uint64_t(id)) && stamps[uint64_t(id)] != packet.start.field(kStEpoch, 8)) held_across_++;
       } else if (!packet.events.empty()) {
         fail("content events on a packet that is not a flow");
       }
       ids.push_back(id);
     }
     if (deferred_) {
+      // A held frame is stamped again at its re-injection, so the model decides it under the
+      // stamp of its re-injected START, taken in link order per flow and sequence number.
+      std::map<std::pair<mw::FlowKey, uint32_t>, std::deque<uint32_t>> reinjected;
+      for (const LinkPacket& packet : link_packets_)
+        if (packet.start.field(kStFlowPkt, 1) && packet.start.field(kStReinj, 1) &&
+            packet.start.field(kStTroAct, 3) != uint64_t(kTroHold))
+          reinjected[{key_of(packet.start), uint32_t(packet.start.field(kStTcpSeq, 32))}].push_back(
+              uint32_t(packet.start.field(kStEpoch, 8)));
+      auto select = [&](uint32_t stamp) {
+        if (stamp < versions_.size()) model_.use_version(versions_[stamp], stamp);
+        else fail("a frame is stamped with epoch " + std::to_string(stamp) + ", for which no rule version was written");
+      };
+      int64_t current = -1;
+      model_.on_decide([&](const uint8_t* frame, size_t length) {
+        if (current >= 0 && frame == frames_[size_t(current)].data()) return;
+        mw::Parsed p = mw::parse_frame(frame, length, config_);
+        auto& list = reinjected[{p.key, p.seq}];
+        if (list.empty()) {
+          fail("the model decides a held frame of flow " + p.key.text() + " at sequence number " +
+               std::to_string(p.seq) + ", and no re-injected START of it crossed the link");
+          return;
+        }
+        reinjected_stamps_ += list.front() != model_epoch_;
+        select(list.front());
+        list.pop_front();
+      });
       uint32_t epoch = 0;
       size_t version = 0;
       for (uint64_t id = 0; id < frames_.size(); id++) {
@@ -133,17 +161,37 @@ class Checker {
                  " after epoch " + std::to_string(epoch) + " (stamps must follow ingress order)");
           } else {
             epoch = stamp->second;
-            model_.load_rules(versions_[++version]);
+            version++;
           }
         }
+        model_epoch_ = epoch;
+        select(epoch);
+        current = int64_t(id);
         evaluate(id);
       }
+      model_.on_decide(nullptr);
       stamps_used_ = version;
     }
     for (size_t i = 0; i < link_packets_.size(); i++)
       if (ids[i] >= 0) check_packet(link_packets_[i], uint64_t(ids[i]));
+    if (const char* trace = getenv("MW_TRACE_FLOW"))
+      for (size_t i = 0; i < link_packets_.size(); i++) {
+        const tb::LinkTransfer& t = link_packets_[i].start;
+        if (ids[i] < 0 || parsed_[size_t(ids[i])].key.sport != std::stoul(trace)) continue;
+        const mw::Outcome& o = outcomes_[size_t(ids[i])];
+        printf("  trace frame %ld%s action %lu epoch %lu seq %lu stream %lu+%lu events %zu status %d; model %s from %lu+%u, %zu matches\n",
+               (long)ids[i], t.field(kStReinj, 1) ? " re-injected" : "", (unsigned long)t.field(kStTroAct, 3),
+               (unsigned long)t.field(kStEpoch, 8), (unsigned long)t.field(kStTcpSeq, 32),
+               (unsigned long)t.field(kStStreamOff, 32), (unsigned long)t.field(kStScanLen, 14),
+               link_packets_[i].events.size(), link_packets_[i].status, o.dropped ? "dropped" : "passed",
+               (unsigned long)o.stream_start, o.new_bytes, o.matches.size());
+      }
   }
   size_t versions_stamped() const { return stamps_used_; }
+  // held frames re-injected under a newer epoch than the frame whose decision released them
+  uint64_t reinjected_across() const { return reinjected_stamps_; }
+  // re-injected STARTs whose stamp differs from the frame's first one
+  uint64_t held_across() const { return held_across_; }
 
   // every egress frame was expected, once, and each flow left in order
   void check_egress() {
@@ -158,10 +206,12 @@ class Checker {
       }
       uint64_t id = it->second.front();
       it->second.pop_front();
+      // a held frame is decided at its re-injection, so a flow keeps the model's decision order
       std::string flow = parsed_[id].status == mw::ParseStatus::kOk ? parsed_[id].key.text() : "";
-      if (!flow.empty() && last.count(flow) && last[flow] > id)
-        fail("frame " + std::to_string(id) + " left after a later frame of flow " + flow);
-      if (!flow.empty()) last[flow] = std::max(id, last.count(flow) ? last[flow] : id);
+      uint64_t order = order_.count(id) ? order_[id] : id;
+      if (!flow.empty() && last.count(flow) && last[flow] > order)
+        fail("frame " + std::to_string(id) + " left after a frame of flow " + flow + " that the model decides later");
+      if (!flow.empty()) last[flow] = std::max(order, last.count(flow) ? last[flow] : order);
     }
     size_t missing = 0;
     for (const auto& [bytes, ids] : expected)
@@ -299,6 +349,7 @@ class Checker {
     }
     if (out.has_alert) alerts_.push_back(out.alert.encode(true));
     outcomes_[out.packet] = out;
+    order_[out.packet] = decisions_++;
   }
 
   void check_packet(const LinkPacket& packet, uint64_t id) {
@@ -361,8 +412,9 @@ class Checker {
         fail(event + ": the stream holds other bytes there");
     }
 
-    // the model's matches of a good frame, none missing and none extra
-    if (!good) return;
+    // the model's matches of a good frame, none missing and none extra; a held frame is
+    // checked at its re-injected START
+    if (!good || packet.start.field(kStTroAct, 3) == uint64_t(kTroHold)) return;
     std::multiset<std::pair<uint32_t, uint64_t>> expected, seen;
     for (const mw::Match& m : out.matches) expected.insert({m.content, m.last()});
     for (const auto& [content, end] : packet.events) seen.insert({content, end});
@@ -397,6 +449,11 @@ class Checker {
   bool deferred_ = false;
   std::vector<mw::RuleSet> versions_;
   size_t stamps_used_ = 0;
+  uint32_t model_epoch_ = 0;
+  uint64_t reinjected_stamps_ = 0;
+  uint64_t held_across_ = 0;
+  std::map<uint64_t, uint64_t> order_;
+  uint64_t decisions_ = 0;
   std::vector<mw::Parsed> parsed_;
   std::vector<mw::Outcome> outcomes_;
   std::map<mw::FlowKey, std::vector<uint64_t>> per_flow_;
@@ -995,19 +1052,29 @@ int test_swap_reset(const Options& options) {
       bench.write(tb::reg::kControl, 1);
       if (!(swap_status(bench) & 2)) before.fail("SWAP_PENDING is not set with traffic in flight, so the reset did not hit a swap");
       bench.run(200);
-      bench.reset(20);
+      if (!(swap_status(bench) & 2)) before.fail("the swap drained before the reset, so the reset did not come in mid-swap");
+
+      // every input offers a transfer during the reset, among them a write of CONTROL.SWAP
+      tb::reset_offering(bench, 20, "reset in mid-swap");
       bench.mac.queue.clear();
       bench.egress.frames.clear();
     }
+
+    // the read of EPOCH is offered in the first cycle after the reset, then a swap with no
+    // frame in flight, which must drain by the third cycle after it
     if ((bench.read(tb::reg::kEpoch) & 0xFF) != 0) bench.failures.add("EPOCH is not 0 after a reset in mid-swap");
     if (swap_status(bench) & 2) bench.failures.add("SWAP_PENDING is set after a reset in mid-swap");
+    bench.write(tb::reg::kControl, 1);
+    if ((bench.read(tb::reg::kEpoch) & 0xFF) != 1) bench.failures.add("a swap just after the reset did not move EPOCH to 1");
+    if (swap_status(bench) & 2) bench.failures.add("SWAP_PENDING is still set after a swap with no frame in flight");
 
-    // bring-up again and one clean swap with traffic
+    // bring-up again and one clean swap with traffic, from epoch 1
     Checker after(bench, content_config());
-    std::vector<mw::RuleSet> again = {versions[0], versions[1]};
+    std::vector<mw::RuleSet> again = {versions[0], versions[0], versions[1]};
     after.defer(again);
     if (!bench.bring_up(layout, 400000)) return report(bench, options.test);
     int active = int(swap_status(bench) >> 2) & 1;
+    if (active != 1) bench.failures.add("ACTIVE_BANK is not 1 at epoch 1");
     bench.program(images[0].writes, active);
     bench.program(images[1].writes, active ^ 1);
     std::vector<Sender> flows(16);
@@ -1028,12 +1095,16 @@ int test_swap_reset(const Options& options) {
     }
     settle(bench, after, 2000000);
     finish_checks(bench, after);
-    if (after.versions_stamped() != 1) after.fail("the frames after the reset show " + std::to_string(after.versions_stamped()) + " swaps, expected 1");
+    if (after.versions_stamped() != 2)
+      after.fail("the frames after the reset show " + std::to_string(after.versions_stamped()) +
+                 " epochs after 0, expected 2 (the swap after the reset and the one under traffic)");
   } catch (const std::exception& e) {
     bench.failures.add(std::string("stopped: ") + e.what());
   }
   return report(bench, options.test);
 }
+
+#include "test_swap_held.cc"
 
 }  // namespace
 
@@ -1062,5 +1133,6 @@ int content_test(int argc, char** argv) {
   if (options.test == "shared135") return test_shared135(options);
   if (options.test == "swap") return test_swap(options);
   if (options.test == "swapreset") return test_swap_reset(options);
+  if (options.test == "swap-held") return test_swap_held(options);
   return -1;
 }

@@ -304,3 +304,21 @@ TOP_TESTS := $(filter-out test-top-fullset,$(TOP_TESTS)) test-top-tableload
 test-top-tableload: top-build $(TOP_STREAM_RULES)
 	@timeout 600 $(TOP_BIN) +verilator+rand+reset+2 --test tableload --seed 31 --rules $(TOP_STREAM_RULES) \
 	  --seconds 280 || { echo "FAIL test-top-tableload"; exit 1; }
+
+# swaps while segments are held and flows drain, each frame checked under the rule version of
+# its stamp and a held frame under that of its re-injection (dv/top/test_swap_held.cc)
+TOP_TESTS += test-top-swap-held
+.PHONY: test-top-swap-held
+$(TOP_BIN): dv/top/test_swap_held.cc
+
+test-top-swap-held: top-build
+	@$(TOP_RUN) --test swap-held --seed 27 || { echo "FAIL test-top-swap-held"; exit 1; }
+
+# resets at a hold move, a re-injection read and a swap with frames held, every input offering
+# a transfer during the reset, then held segments after the next bring-up
+TOP_TESTS += test-top-reset-paths
+.PHONY: test-top-reset-paths
+$(TOP_BIN): dv/top/test_reset_paths.cc
+
+test-top-reset-paths: top-build
+	@$(TOP_FLOW_RUN) --test reset-paths --seed 38 || { echo "FAIL test-top-reset-paths"; exit 1; }

@@ -18,6 +18,7 @@
 #include "tap.h"
 #include "verdict_sum.h"
 #include "miss_stats.h"
+#include "reset_check.h"
 
 namespace {
 
@@ -1110,6 +1111,7 @@ int test_false(const Args& args) {
 
 #include "test_flow.cc"
 #include "test_mirror.cc"
+#include "test_reset_paths.cc"
 
 }  // namespace
 
@@ -1147,6 +1149,7 @@ int main(int argc, char** argv) {
     if (args.test == "linerate") return test_linerate(args);
     if (args.test == "latency") return test_latency(args);
     if (args.test == "reset") return test_reset(args);
+    if (args.test == "reset-paths") return reset_paths::test_reset_paths(args);
     if (args.test == "false") return test_false(args);
     if (args.test == "evict" || args.test == "dramerr") return test_evict(args);
   } catch (const std::exception& e) {
