@@ -182,7 +182,7 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - Murphi message model (``msg_reset``, ``cex_sweep`` finds the stale entry), ``test-flw``
        reset-during-sweep run. ``test-top-held-reset`` (reset in mid-drain) and
        ``test-top-held-evict`` (held-flow entries through DRAM) pass. ``test-top-reset-paths``
-       (resets at a hold move and at re-injection reads, then new held flows).
+       (resets at a hold move and at re-injection reads, then new held flows) passes.
    * - DR-19
      - A slot is chosen as victim while a packet of its flow is between mw_flw and mw_tro's
        drain decision. The deferred packet is later scanned with the new flow's context.

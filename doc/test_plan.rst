@@ -447,7 +447,7 @@ Corner cases
        leaves its flow's held segments undrained (``test-top-smoke`` fails on it)
    * - Reset in mid-drain and an access in the first cycle after it
      - ``test-top-held-reset``, ``test-top-reset-paths``
-     - passes in ``test-top-held-reset``
+     - passes
    * - Aging of a flow holding segments, of a flow in DRAM, and of a flow with a frame in
        flight
      - ``test-top-aging``, ``test-top-aging-held``
