@@ -1,4 +1,4 @@
-// Resets on the held-segment, drain and swap paths (included by top_test.cc)
+// Resets on the held-segment, drain, swap and mirror paths (included by top_test.cc)
 namespace reset_paths {
 
 using flow_tests::filler;
@@ -93,18 +93,51 @@ int test_reset_paths(const Args& args) {
     }
 
     // held segments, drains and deferred packets after the last reset
-    Scoreboard board(bench, flow_tests::hold_config(0));
-    board.model().load_rules(image.rules);
-    flow_tests::LinkOrder link;
-    HeldFlows held;
-    held.hold(board, rng);
-    for (int k = 0; k < 8; k++) {
-      TcpFlow f = random_flow(rng, 80);
-      board.send(tcp_frame(f, 60, rng, 0x02));
-      board.send(segment(f, f.seq, "needle-one-q7" + filler(200, rng)));
+    {
+      Scoreboard board(bench, flow_tests::hold_config(0));
+      board.model().load_rules(image.rules);
+      flow_tests::LinkOrder link;
+      HeldFlows held;
+      held.hold(board, rng);
+      for (int k = 0; k < 8; k++) {
+        TcpFlow f = random_flow(rng, 80);
+        board.send(tcp_frame(f, 60, rng, 0x02));
+        board.send(segment(f, f.seq, "needle-one-q7" + filler(200, rng)));
+      }
+      held.close(board, rng);
+      flow_tests::finish_checks(bench, board, 1000000, &link);
     }
-    held.close(board, rng);
-    flow_tests::finish_checks(bench, board, 1000000, &link);
+
+    // a mirror copy being written to the host, then copies after the next bring-up
+    for (int round = 0; round < 2; round++) {
+      mirror_tests::Run run(bench, spec_config());
+      if (!mirror_tests::start_mirror(bench, run, mirror_tests::mirror_rules(), args, image))
+        return finish(bench, "reset-paths");
+      bench.host.w_ready = 0.3;
+      bench.mac.mode = tb::Mac::Mode::kBurst;
+      std::vector<TcpFlow> flows = make_flows(4, rng);
+      for (TcpFlow& f : flows) run.send(tcp_frame(f, 60, rng, 0x02));
+      mirror_tests::settle(run, 100000);
+      for (int i = 0; i < 4; i++)
+        run.send(mirror_tests::planted(flows[size_t(i)], round ? 1200 : 9216, mirror_tests::kPassMirror, rng));
+      if (round) {
+        mirror_tests::settle(run, 300000);
+        run.board.check_missing();
+        mirror_tests::check_mirror_counters(run, mirror_tests::Expect());
+        break;
+      }
+      uint64_t bursts = bench.host.data_bursts;
+      if (!bench.wait_for([&]() { return bench.host.data_bursts >= bursts + 5; }, 200000))
+        bench.failures.add("reset at a mirror copy: no copy was being written");
+      tb::reset_offering(bench, 16, "reset at a mirror copy");
+      resets++;
+      uint32_t produced = bench.read(mirror_tests::kMirrorProd);
+      if (produced != 0)
+        bench.failures.add("reset at a mirror copy: MIRROR_PROD reads " + std::to_string(produced) +
+                           " in the first cycle after it");
+      bench.run(2000);
+      bench.egress.frames.clear();
+    }
     printf("RESULT reset_paths_resets %d resets\n", resets);
   } catch (const std::exception& e) {
     bench.failures.add(std::string("stopped: ") + e.what());

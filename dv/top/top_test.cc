@@ -124,6 +124,9 @@ class Scoreboard {
     tb::link_listener = [this](const tb::LinkTransfer& t) {
       if (!t.record) return;
       if (t.type == tb::link::kRecStart) {
+        if (getenv("MW_TRACE_ORDER") && t.field(tb::link::kStFlowPkt, 1) && t.field(tb::link::kStTroDisc, 1))
+          printf("  trace design discontinuity%s: flow %s seq %lu\n", t.field(tb::link::kStReinj, 1) ? " of a re-injected frame" : "",
+                 tb::link_key(t).text().c_str(), (unsigned long)t.field(tb::link::kStTcpSeq, 32));
         hold_open_ = t.field(tb::link::kStFlowPkt, 1) && t.field(tb::link::kStTroAct, 3) == tb::link::kTroHold;
         if (!hold_open_) return;
         open_hold_ = DesignHold{tb::link_key(t), uint32_t(t.field(tb::link::kStTcpSeq, 32)),
@@ -236,8 +239,12 @@ class Scoreboard {
       uint64_t id = it->second.front();
       it->second.pop_front();
       matched_.push_back({id, i});
+      // Held frames that come back behind next pass unscanned as old data. When every drain
+      // entry is taken their drain starts at a later END of the flow, so they keep their order
+      // among themselves only.
       std::string flow = flow_text_[id];
-      if (timing_flows_.count(flow) && !outcomes_[id].scanned) flow += " (frames that scan nothing)";
+      if (watch_holds_ && outcomes_[id].reinjected && !outcomes_[id].scanned) flow += " (re-injected old data)";
+      else if (timing_flows_.count(flow) && !outcomes_[id].scanned) flow += " (frames that scan nothing)";
       auto last = last_id_.find(flow);
       if (flow != "nonflow" && last != last_id_.end() && order_[last->second] > order_[id]) {
         bench_.failures.add("frame " + std::to_string(id) + " left after frame " + std::to_string(last->second) +
@@ -533,8 +540,10 @@ bool drain(Bench& bench, Scoreboard& board, uint64_t cycles, bool serve = true, 
     printf("model: %lu frames held on arrival, %lu decided at their re-injection\n", (unsigned long)held,
            (unsigned long)reinjected);
     for (uint64_t id = 0; id < board.sent(); id++)
-      if (board.held_at_send(id) || (board.outcome(id).reason == mw::Reason::kFail && !board.mac_error(id)))
-        printf("  trace %s%sdecision %s\n", board.held_at_send(id) ? "held " : "",
+      if (board.held_at_send(id) || (board.outcome(id).reason == mw::Reason::kFail && !board.mac_error(id)) ||
+          board.outcome(id).discontinuity)
+        printf("  trace %s%s%sdecision %s\n", board.outcome(id).discontinuity ? "discontinuity " : "",
+               board.held_at_send(id) ? "held " : "",
                board.outcome(id).reinjected ? "re-injected " : "", board.describe_frame(id).c_str());
   }
   return bench.mac.idle();
