@@ -113,7 +113,10 @@ Top-level tests
        only for a flow whose earlier held segment the model had already drained. It then adds
        the hold's counts to the model, checks ``TRO_HELD`` against the holds on the link, and
        checks egress order per flow separately for scanned frames and frames that scan
-       nothing (``mix_late_holds``). Verdicts and every other counter stay exact
+       nothing (``mix_late_holds``). Held frames that come back behind next as old data keep
+       their order among themselves only, because their drain may start at a later END.
+       ``test-top-smoke``, ``-corner`` and ``-ring`` take the same rules. Verdicts and every
+       other counter stay exact
    * - ``test-top-ring``
      - an alert ring of 16 records that software does not consume: records dropped and counted
    * - ``test-top-evict``
@@ -195,12 +198,14 @@ Top-level tests
        first cycle after reset, and held segments after the new bring-up
    * - ``test-top-reset-paths``
      - resets at a hold move (a write to the held region on the DRAM port), at a re-injection
-       read, and at a re-injection read of a swap with frames held and packets deferred. Every
+       read, at a re-injection read of a swap with frames held and packets deferred, and at a
+       jumbo mirror copy being written to the host (``MIRROR_PROD`` read first after it). Every
        input offers a transfer during each reset (``s_axis``, the three AXI4-Lite request
        channels, ``m_axis`` ready, every ready and response of both AXI4 masters), and every
        ready and valid output must stay low. ``STATUS`` and ``EPOCH`` are read from the first
-       cycle after each reset, and after the last bring-up held segments drain with deferred
-       packets and are checked on the link
+       cycle after each reset. After the held-segment resets held segments drain with deferred
+       packets and are checked on the link, and after the mirror reset copies are checked byte
+       for byte
    * - ``test-top-held-overlap``
      - copies with other bytes over held segments, in each fail mode: an in-order segment
        reaching into a held one (scanned up to the held start, a string across the boundary

@@ -109,6 +109,8 @@ int test_reset_paths(const Args& args) {
     }
 
     // a mirror copy being written to the host, then copies after the next bring-up
+    bench.egress.frames.clear();
+    bench.ring.records.clear();
     for (int round = 0; round < 2; round++) {
       mirror_tests::Run run(bench, spec_config());
       if (!mirror_tests::start_mirror(bench, run, mirror_tests::mirror_rules(), args, image))
