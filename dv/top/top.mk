@@ -314,8 +314,8 @@ $(TOP_BIN): dv/top/test_swap_held.cc
 test-top-swap-held: top-build
 	@$(TOP_RUN) --test swap-held --seed 27 || { echo "FAIL test-top-swap-held"; exit 1; }
 
-# resets at a hold move, a re-injection read, a swap with frames held and a mirror copy, every input offering
-# a transfer during the reset, then held segments after the next bring-up
+# resets at a hold move, a re-injection read, a swap with frames held and a mirror copy, every
+# input offering a transfer during the reset, then held segments and copies after bring-up
 TOP_TESTS += test-top-reset-paths
 .PHONY: test-top-reset-paths
 $(TOP_BIN): dv/top/test_reset_paths.cc
