@@ -517,8 +517,15 @@ bool drain(Bench& bench, Scoreboard& board, uint64_t cycles, bool serve = true, 
     }
   };
   wait();
-  // segments held behind a drain that never found a free entry leave by the timeout too
-  bool design_holds = board.watching_holds() && bench.counter(55) > bench.counter(57);
+  // Segments held behind a drain that never found a free entry leave by the timeout too. Their
+  // late exit is left to timing, so it is reported rather than failed.
+  bool design_holds = false;
+  if (board.watching_holds()) {
+    uint64_t held = bench.counter(55) - bench.counter(57);
+    design_holds = held > 0;
+    printf("held when traffic ended: %zu segments in the model, %lu in the design\n", board.model().held(),
+           (unsigned long)held);
+  }
   if (release && (board.model().held() || design_holds)) {
     printf("%zu segments held at the end by the model%s, released by a hold timeout of one tick\n",
            board.model().held(), design_holds ? " and some by the design" : "");
