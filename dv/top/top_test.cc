@@ -517,14 +517,19 @@ bool drain(Bench& bench, Scoreboard& board, uint64_t cycles, bool serve = true, 
     }
   };
   wait();
-  // Segments held behind a drain that never found a free entry leave by the timeout too. Their
-  // late exit is left to timing, so it is reported rather than failed.
+  // A drain that found no free entry must start at a later good END of its flow. Segments the
+  // design still holds after the wait, beyond those the model holds, had no such END or were
+  // never reached again, and the runs so far show only the second. They fail the test and then
+  // leave by the timeout like the others.
   bool design_holds = false;
   if (board.watching_holds()) {
     uint64_t held = bench.counter(55) - bench.counter(57);
     design_holds = held > 0;
     printf("held when traffic ended: %zu segments in the model, %lu in the design\n", board.model().held(),
            (unsigned long)held);
+    if (held > board.model().held())
+      bench.failures.add(std::to_string(held) + " segments are still held in the design once traffic has ended, " +
+                         std::to_string(board.model().held()) + " in the model, so a drain was never started");
   }
   if (release && (board.model().held() || design_holds)) {
     printf("%zu segments held at the end by the model%s, released by a hold timeout of one tick\n",
