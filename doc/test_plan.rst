@@ -114,7 +114,8 @@ Top-level tests
        the hold's counts to the model, checks ``TRO_HELD`` against the holds on the link, and
        checks egress order per flow separately for scanned frames and frames that scan
        nothing (``mix_late_holds``). Held frames that come back behind next as old data keep
-       their order among themselves only, because their drain may start at a later END.
+       their order among themselves only, because their drain may start at a later END, but
+       the design must hold no more segments than the model once traffic has ended.
        ``test-top-smoke``, ``-corner`` and ``-ring`` take the same rules. Verdicts and every
        other counter stay exact
    * - ``test-top-ring``
