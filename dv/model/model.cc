@@ -149,6 +149,8 @@ struct Model::State {
   uint64_t next_packet = 0;
   bool inside_held = false;              // lies wholly inside a held segment (flow.cc)
   uint64_t held_start = UINT64_MAX;      // start of a held segment the new bytes run into
+  std::map<uint32_t, std::shared_ptr<Tables>> versions;  // by epoch, for use_version
+  std::function<void(const uint8_t*, size_t)> before_decide;
 
   bool fails_closed(const Flow& flow) const { return (config.fail_closed_groups >> flow.group) & 1; }
 
@@ -378,6 +380,7 @@ struct Model::State {
       counters[evt::kTroFailOpen]++;
       if (config.discontinuity_clears_set) flow.set.clear();
       out.discontinuity = true;
+      flow.restart = false;
       scan(flow, uint64_t(offset), payload, length, out, true);
       flow.next = uint64_t(end) + (fin ? 1 : 0);
       return;
@@ -393,7 +396,14 @@ struct Model::State {
     } else {
       counters[evt::kTroInOrder]++;
     }
-    scan(flow, uint64_t(next), payload + skip, size_t(end - offset) - skip, out, false);
+    // the first segment scanned after skip_to starts a new run, as a gap under fail open
+    bool restart = flow.restart;
+    flow.restart = false;
+    if (restart) {
+      if (config.discontinuity_clears_set) flow.set.clear();
+      out.discontinuity = true;
+    }
+    scan(flow, uint64_t(next), payload + skip, size_t(end - offset) - skip, out, restart);
     flow.next = uint64_t(end) + (fin ? 1 : 0);
   }
 
@@ -461,6 +471,17 @@ void Model::load_rules(const RuleSet& rules) {
   state_->epoch++;
 }
 
+void Model::use_version(const RuleSet& rules, uint32_t epoch) {
+  std::shared_ptr<Tables>& tables = state_->versions[epoch];
+  if (!tables) tables = std::make_shared<Tables>(rules);
+  state_->tables = tables;
+  state_->epoch = epoch;
+}
+
+void Model::on_decide(std::function<void(const uint8_t* frame, size_t length)> hook) {
+  state_->before_decide = std::move(hook);
+}
+
 const RuleSet& Model::rules() const { return state_->tables->rules; }
 
 std::vector<uint32_t> Model::header_matches(const Parsed& parsed, bool with_flags) const {
@@ -501,8 +522,20 @@ void Model::count_hold(const Parsed& parsed) {
   state_->counters[evt::kTroOoo]++;
 }
 
+void Model::skip_to(const FlowKey& key, uint64_t offset) {
+  auto it = state_->flows.find(key);
+  if (it == state_->flows.end()) return;
+  it->second.next = offset;
+  it->second.restart = true;
+}
+
+void Model::count_late_hold(const uint8_t* frame, size_t length) {
+  count_hold(parse_frame(frame, length, state_->config));
+}
+
 Outcome Model::decide(const uint8_t* frame, size_t length, bool mac_error, bool inside_held, uint64_t held_start) {
   State& s = *state_;
+  if (s.before_decide) s.before_decide(frame, length);
   s.inside_held = inside_held;
   s.held_start = held_start;
   auto& counters = s.counters;

@@ -4,6 +4,7 @@
 #include <array>
 #include <cstddef>
 #include <cstdint>
+#include <functional>
 #include <map>
 #include <memory>
 #include <set>
@@ -265,6 +266,7 @@ struct Flow {
   std::vector<Run> runs;       // TCP stream, or every datagram of a UDP flow from offset 0
   std::vector<Match> matches;  // every content event, in order
   std::vector<ChainKey> chains;  // pending chains after the last scanned segment
+  bool restart = false;          // next was moved by skip_to, the next scanned segment restarts
 };
 
 // Pending chains of a scanned segment (bytes base to the run's end are new): drops the matches
@@ -282,6 +284,13 @@ class Model {
   // a new rule version, taken by frames given after this call
   void load_rules(const RuleSet& rules);
   const RuleSet& rules() const;
+  // Selects the rule version of one epoch stamp, built once per epoch, for frames stamped out of
+  // step with the order they are given in. A flow whose stored epoch differs from the selected
+  // one drops its set and chains as at a swap.
+  void use_version(const RuleSet& rules, uint32_t epoch);
+  // called with the frame at each decision, before the rules are read, so that a held frame
+  // decided at its re-injection can select the version of its new stamp
+  void on_decide(std::function<void(const uint8_t* frame, size_t length)> hook);
 
   // one ingress frame, without FCS
   Outcome packet(const uint8_t* frame, size_t length, bool mac_error = false);
@@ -291,6 +300,13 @@ class Model {
   // the model's clock: hold timeouts and then aging at this tick
   void advance(uint64_t tick);
   size_t held() const;
+  // counts a hold the model did not make, of a segment held while its flow's drain waited for
+  // a drain entry (the counts of the hold alone, the segment's decision stays as it was)
+  void count_late_hold(const uint8_t* frame, size_t length);
+  // Moves a flow's next to a stream offset, as a fail-open hold timeout moves it to the nearest
+  // held segment. The next segment scanned from there counts as in order or as an overlap, and
+  // starts a new run with ST_TRO_DISC (tail, chains and set dropped).
+  void skip_to(const FlowKey& key, uint64_t offset);
 
   const Flow* flow(const FlowKey& key) const;
   std::vector<const Flow*> flows() const;
