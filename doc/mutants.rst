@@ -144,7 +144,7 @@ Survivors and waivers
 
 A survivor gets a new test that kills it, or is proved equivalent to the original design with
 eqy, mcy or an SBY miter. At most two rows may be waived, each listed in
-``dv/mutants/waived.tsv`` with its id and a reason. None is waived now.
+``dv/mutants/waived.tsv`` with its id and a reason.
 
 An equivalence proof takes the lines around the row and the readers of the changed register
 into a small fragment (``formal/mutants/row<id>/frag_gold.v``), with whatever feeds them as
@@ -152,8 +152,8 @@ shared inputs. ``scripts/mutants/frag_gate.py`` applies the row's old and new te
 table to that fragment, so the mutant side is never written by hand, and an SBY miter asserts
 that every output agrees in every cycle after reset. ``make formal-mutants`` runs all of them
 (``make formal-mutant-<id>`` one), unbounded with abc pdr, in about 80 seconds. We checked the
-miters of rows 15 and 22 once by planting a second, observable change in the mutant side, and
-both failed as they should.
+miters of rows 15, 22 and 33 once by planting a second, observable change in the mutant side
+(for row 33 a reset value of 1 for ``egr_hold`` as well), and each failed as it should.
 
 Results
 -------
@@ -163,7 +163,8 @@ The table was drawn once, with every unit landed, and committed before its first
 bound assertion and one by a testbench's cycle watchdog. Row 7 (mw_flw) survived the first
 run, and the ``insert-burst`` run of ``test-flw`` was added for it. It measures 12 new flows
 against a bound of 960 cycles that follows from misses having to overlap, and it now kills
-the row. Three rows survive and are proved equivalent:
+the row. Three rows of that run survive and are proved equivalent, and so is row 33 of a
+later draw:
 
 .. list-table::
    :header-rows: 1
@@ -187,6 +188,12 @@ the row. Three rows survive and are proved equivalent:
      - A reset value of ``stage_done_handler`` in mw_rul. mw_flw reads it only with
        ``stage_done_valid``, which resets to 0, and it is reloaded every cycle. The fragment
        takes in the ``stage_busy`` flags of mw_flw_miss, its only reader.
+   * - 33
+     - ``make formal-mutant-33``
+     - A reset value of ``egr_hold_drop`` in mw_vdt_egress. It is reloaded every cycle and
+       read only while ``egr_hold`` is set, and ``egr_hold`` resets to 0. The fragment holds
+       the whole free-port choice, with the sent FIFO's head, the drop request and the free
+       port's ready as inputs.
 
 ``dv/mutants/equivalent.tsv`` lists these rows with their make targets, and
 ``make mutants-ci`` fails on any other row that is not killed.
@@ -202,7 +209,6 @@ is killed by a bound assertion in ``test-flw``. Row 20
 whose EVICT the fault had stopped; the testbench now reports that as an error, and the row is
 killed by its cycle watchdog.
 
-Rows 32 and 33 survived their first run and are the two waived rows
-(``dv/mutants/waived.tsv``). Row 32 only delays mw_tro's move engine by one cycle after each
-cell free, which no check observes, and row 33 is a reset value that is never read, like rows
-15 and 22, but has no proof yet.
+Rows 32 and 33 survived their first run. Row 33 is now proved equivalent (above). Row 32 is
+the one waived row (``dv/mutants/waived.tsv``): it only delays mw_tro's move engine by one
+cycle after each cell free, which no check observes.

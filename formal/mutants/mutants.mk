@@ -1,6 +1,6 @@
 # Equivalence proofs of surviving mutant rows: the gold fragment against the
 # same fragment with the row applied, proved by SBY
-FORMAL_MUTANT_ROWS := 8 15 22
+FORMAL_MUTANT_ROWS := 8 15 22 33
 FORMAL_MUTANT_BUILD := build/formal/mutants
 # Row 8's k-induction task does not close at depth 4, so only its pdr task is the proof.
 FORMAL_MUTANT_TASKS_8 := pdr
