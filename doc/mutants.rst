@@ -151,9 +151,10 @@ into a small fragment (``formal/mutants/row<id>/frag_gold.v``), with whatever fe
 shared inputs. ``scripts/mutants/frag_gate.py`` applies the row's old and new text from the
 table to that fragment, so the mutant side is never written by hand, and an SBY miter asserts
 that every output agrees in every cycle after reset. ``make formal-mutants`` runs all of them
-(``make formal-mutant-<id>`` one), unbounded with abc pdr, in about 80 seconds. We checked the
-miters of rows 15, 22 and 33 once by planting a second, observable change in the mutant side
-(for row 33 a reset value of 1 for ``egr_hold`` as well), and each failed as it should.
+(``make formal-mutant-<id>`` one), unbounded with abc pdr, in about 30 s of CPU time. We
+checked the miters of rows 15, 22 and 33 once by planting a second, observable change in the
+mutant side (for row 33 a reset value of 1 for ``egr_hold`` as well), and each failed as it
+should.
 
 Results
 -------
