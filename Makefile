@@ -5,6 +5,7 @@ SLANG ?= slang
 YOSYS ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
 TEST_JOBS ?= 2
+TOP_TEST_JOBS ?= $(TEST_JOBS)
 
 TOP := mw_top
 TOP_FILELIST := rtl/mw_top.f
@@ -26,6 +27,21 @@ TOP_TESTS :=
 -include formal/mutants/mutants.mk
 include syn/syn.mk
 
+# The top-level testbench links every source the fragments listed, each object with the
+# headers it includes
+$(TOP_BIN): $(TOP_TB_OBJS)
+-include $(TOP_TB_OBJS:.o=.d)
+
+# The top-level model is rebuilt when its Verilator command changes, which the file dates
+# alone do not show. The stamp is rewritten only when the command differs, and the job count
+# is left out of it.
+TOP_COMMAND := $(subst -j $(TOP_JOBS) , ,$(TOP_FLAGS)) $(TOP_CONFIG) $(TOP_TAPS)
+ifneq ($(file <$(TOP_BUILD)/command),$(TOP_COMMAND))
+$(shell mkdir -p $(TOP_BUILD))
+$(file >$(TOP_BUILD)/command,$(TOP_COMMAND))
+endif
+$(TOP_LIB): $(TOP_BUILD)/command
+
 .PHONY: all ci lint lint-verilator lint-slang test elab model format clean
 
 all: lint test elab
@@ -43,7 +59,8 @@ lint-slang:
 
 # Every unit and top-level test, then a summary
 test:
-	@TEST_MAKE="$(MAKE) -f $(firstword $(MAKEFILE_LIST))" TEST_JOBS=$(TEST_JOBS) scripts/run_tests.sh $(UNIT_TESTS) $(TOP_TESTS)
+	@TEST_MAKE="$(MAKE) -f $(firstword $(MAKEFILE_LIST))" TEST_JOBS=$(TEST_JOBS) TOP_TEST_JOBS=$(TOP_TEST_JOBS) \
+	  scripts/run_tests.sh $(UNIT_TESTS) $(TOP_TESTS)
 
 # The CI targets side by side, as .ci/run runs them after its installs
 ci:

@@ -17,7 +17,20 @@ half=$((cores / 2))
 export TEST_JOBS=${TEST_JOBS:-$half}
 export MUTANT_JOBS=${MUTANT_JOBS:-$half}
 export TOP_JOBS=${TOP_JOBS:-$cores}
-echo "CI: $cores cores, TEST_JOBS=$TEST_JOBS MUTANT_JOBS=$MUTANT_JOBS TOP_JOBS=$TOP_JOBS"
+export TOP_TEST_JOBS=${TOP_TEST_JOBS:-$cores}
+echo "CI: $cores cores, TEST_JOBS=$TEST_JOBS TOP_TEST_JOBS=$TOP_TEST_JOBS MUTANT_JOBS=$MUTANT_JOBS TOP_JOBS=$TOP_JOBS"
+
+# A compiler cache inside the build folder, so a clean clone starts with an empty one. It pays
+# within the run: every mutant row rebuilds a unit whose generated C++ is unchanged but for
+# one file, and the unit builds share the Verilator runtime objects.
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=$PWD/build/infra/ccache CCACHE_BASEDIR=$PWD
+  rm -rf "$CCACHE_DIR"
+  echo "CI: compiler cache $CCACHE_DIR"
+else
+  echo "CI: ccache is not installed, builds run without a cache"
+fi
 
 log=build/infra/ci
 test_logs=build/infra/test_logs
@@ -37,7 +50,7 @@ step() {
   ) &
 }
 
-step test make --no-print-directory test TEST_JOBS="$TEST_JOBS" TOP_JOBS="$TOP_JOBS"
+step test make --no-print-directory test TEST_JOBS="$TEST_JOBS" TOP_TEST_JOBS="$TOP_TEST_JOBS" TOP_JOBS="$TOP_JOBS"
 step lint make --no-print-directory lint
 step elab make --no-print-directory elab
 step formal-mutants make --no-print-directory formal-mutants

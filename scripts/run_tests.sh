@@ -4,16 +4,16 @@ set -u
 
 known_list=${KNOWN_FAILURES:-dv/known_failures.txt}
 log_dir=build/infra/test_logs
+times_out=build/infra/test_times.txt
+times_ref=${TEST_TIMES:-scripts/test_times.txt}
 jobs=${TEST_JOBS:-2}
+top_jobs=${TOP_TEST_JOBS:-$jobs}
 make_cmd=${TEST_MAKE:-make}
 
 if [ $# -eq 0 ]; then
   echo "FAIL test: no test targets found"
   exit 1
 fi
-
-rm -rf "$log_dir"
-mkdir -p "$log_dir"
 
 # Known failures: target name first on each line, then the reason
 declare -A known
@@ -24,41 +24,88 @@ if [ -f "$known_list" ]; then
   done <"$known_list"
 fi
 
+# Expected CPU times: the committed list, then this tree's last run where there was one.
+# CPU time ranks the runs, because a top-level test's wall time includes its wait for the
+# shared build and the load of the machine.
+declare -A expected
+if [ -f "$times_ref" ]; then
+  while read -r name _ cpu _; do
+    case "$name" in "" | "#"*) continue ;; esac
+    expected[$name]=${cpu%.*}
+  done <"$times_ref"
+fi
+for file in "$log_dir"/*.time; do
+  [ -f "$file" ] || continue
+  name=$(basename "$file" .time)
+  read -r _ user sys _ <"$file"
+  [ -n "${sys:-}" ] || continue
+  expected[$name]=$(awk -v u="$user" -v s="$sys" 'BEGIN { printf "%.0f", u + s }')
+done
+
+rm -rf "$log_dir"
+mkdir -p "$log_dir"
+started=$SECONDS
+
+# Two queues, so that the top-level tests waiting for the shared build hold no place of a
+# unit test. Each starts its longest runs first, so that no long run starts last, and a
+# target with no time on record counts as the longest.
+longest_first() {
+  for target in "$@"; do
+    printf '%s %s\n' "${expected[$target]:-99999}" "$target"
+  done | sort -k1,1nr | cut -d' ' -f2
+}
+unit_targets=()
+top_targets=()
+for target in "$@"; do
+  case "$target" in
+    test-top-*) top_targets+=("$target") ;;
+    *) unit_targets+=("$target") ;;
+  esac
+done
+
 # The top-level build is shared by every top-level test, so it starts first,
 # with all its jobs, while the unit tests build beside it.
-export make_cmd log_dir
+TIMEFORMAT='%R %U %S'
+export make_cmd log_dir TIMEFORMAT
 case " $* " in
   *" test-top-"*)
     (
-      start=$(date +%s)
-      $make_cmd --no-print-directory top-build >"$log_dir/top-build.log" 2>&1
+      { time $make_cmd --no-print-directory top-build >"$log_dir/top-build.log" 2>&1; } 2>"$log_dir/top-build.time"
       echo $? >"$log_dir/top-build.rc"
-      echo $(($(date +%s) - start)) >"$log_dir/top-build.time"
     ) &
     ;;
 esac
 
-# Run the targets, each with its own log, exit status and time
-printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c '
-  start=$(date +%s)
-  $make_cmd --no-print-directory {} >"$log_dir/{}.log" 2>&1
-  echo $? >"$log_dir/{}.rc"
-  echo $(( $(date +%s) - start )) >"$log_dir/{}.time"
-  grep -E "^(PASS|FAIL)" "$log_dir/{}.log" || true
-'
+# Run the targets, each with its own log, exit status and wall and CPU time
+run_queue() {
+  local slots=$1
+  shift
+  [ $# -gt 0 ] || return 0
+  longest_first "$@" | xargs -P "$slots" -I{} bash -c '
+    { time $make_cmd --no-print-directory {} >"$log_dir/{}.log" 2>&1; } 2>"$log_dir/{}.time"
+    echo $? >"$log_dir/{}.rc"
+    grep -E "^(PASS|FAIL)" "$log_dir/{}.log" || true
+  '
+}
+run_queue "$jobs" "${unit_targets[@]}" &
+run_queue "$top_jobs" "${top_targets[@]}" &
 
 wait
 
+# Summary, longest first: wall time and the CPU time of the target and its children
 failed=0
-echo
-echo "Test summary"
-if [ -f "$log_dir/top-build.rc" ]; then
-  printf '  %-24s %-32s %5s s\n' top-build "$([ "$(cat "$log_dir/top-build.rc")" -eq 0 ] && echo PASS || echo FAIL)" \
-    "$(cat "$log_dir/top-build.time")"
-fi
-for target in "$@"; do
+summary=$log_dir/summary.txt
+: >"$summary"
+for target in top-build "$@"; do
+  [ "$target" != top-build ] || [ -f "$log_dir/top-build.rc" ] || continue
   rc=$(cat "$log_dir/$target.rc" 2>/dev/null || echo 1)
-  seconds=$(cat "$log_dir/$target.time" 2>/dev/null || echo "?")
+  wall="?"
+  cpu="?"
+  if [ -f "$log_dir/$target.time" ]; then
+    read -r real user sys _ <"$log_dir/$target.time"
+    wall=$(printf '%.0f' "$real")
+    cpu=$(awk -v u="$user" -v s="$sys" 'BEGIN { printf "%.0f", u + s }')
+  fi
   if [ "$rc" -eq 0 ]; then
     result=PASS
     [ -n "${known[$target]:-}" ] && result="PASS (listed as a known failure)"
@@ -70,8 +117,22 @@ for target in "$@"; do
     echo "---- last lines of $log_dir/$target.log"
     tail -n 30 "$log_dir/$target.log"
   fi
-  printf '  %-24s %-32s %5s s\n' "$target" "$result" "$seconds"
+  printf '%s\t%s\t%s\t%s\n' "$wall" "$cpu" "$target" "$result" >>"$summary"
 done
+
+echo
+echo "Test summary, longest first (wall and CPU seconds)"
+sort -t$'\t' -k1,1nr "$summary" | while IFS=$'\t' read -r wall cpu target result; do
+  printf '  %-26s %-32s %5s s %5s s CPU\n' "$target" "$result" "$wall" "$cpu"
+done
+total_cpu=$(awk -F'\t' '$2 != "?" { sum += $2 } END { printf "%.0f", sum }' "$summary")
+echo "  wall time $((SECONDS - started)) s, CPU time of all targets $total_cpu s"
+
+# Times of this run, in the format of the committed list
+{
+  echo "# Generated by scripts/run_tests.sh: wall seconds and CPU seconds of each target of one make test"
+  sort -t$'\t' -k1,1nr "$summary" | awk -F'\t' '$1 != "?" { print $3, $1, $2 }'
+} >"$times_out"
 
 for name in "${!known[@]}"; do
   case " $* " in *" $name "*) ;; *) echo "  $name is listed as a known failure but is not a test target" ;; esac

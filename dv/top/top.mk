@@ -14,9 +14,11 @@ TOP_RTL := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.v rtl/*/*.vh rtl/include/*.vh dv
 TOP_HEADERS := $(wildcard dv/top/*.h dv/top/compile/*.h dv/model/*.h dv/model/ref/*.h)
 # The checkers sample rst_n in disable iff, which Verilator reports as a reset used both
 # synchronously and asynchronously. Warnings of units still in progress must not stop the build.
+# The model's fast code is compiled at -O1 instead of Verilator's -Os, because it compiles in
+# two thirds of the CPU time and runs faster too.
 TOP_JOBS ?= 8
 TOP_FLAGS := --cc --build --assert -Wall -Wno-fatal -Wno-SYNCASYNCNET -j $(TOP_JOBS) --x-assign unique \
-  --x-initial unique --top-module mw_top -Irtl/include -MAKEFLAGS OPT_SLOW=-O0
+  --x-initial unique --top-module mw_top -Irtl/include -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_FAST=-O1
 TOP_VROOT = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
 TOP_RUN := timeout 330 $(TOP_BIN) +verilator+rand+reset+2 --seconds 300
 TOP_SMOKE_RULES := $(TOP_BUILD)/smoke_rules.txt
@@ -33,20 +35,29 @@ TOP_TESTS += test-top-smoke test-top-corner test-top-mix test-top-ring test-top-
   test-top-dramerr test-top-linerate test-top-latency test-top-reset test-top-false
 
 # parallel test targets share one build, so it is taken under a lock. The design is built
-# as a library, so a change of the testbench alone does not rebuild it.
+# as a library, so a change of the testbench alone does not rebuild it. The testbench objects
+# compile side by side once the library is done; the Makefile adds them to the link after
+# every fragment has added its sources.
 top-build:
 	@mkdir -p $(TOP_BUILD)
-	@flock $(TOP_BUILD)/.lock $(MAKE) --no-print-directory $(TOP_BIN)
+	@flock $(TOP_BUILD)/.lock $(MAKE) --no-print-directory -j $(TOP_JOBS) $(TOP_BIN)
 
 $(TOP_LIB): $(TOP_RTL)
 	@mkdir -p $(TOP_BUILD)
 	@$(VERILATOR) $(TOP_FLAGS) -Mdir $(TOP_OBJ) $(TOP_CONFIG) -f rtl/mw_top.f dv/sva/*.sv $(TOP_TAPS) > $(TOP_BUILD)/build.log 2>&1 || \
 	  { grep -E "%Error" -A4 $(TOP_BUILD)/build.log | head -n 40; echo "FAIL top-build: see $(TOP_BUILD)/build.log"; exit 1; }
 
-$(TOP_BIN): $(TOP_LIB) $(TOP_CXX_SOURCES) $(TOP_HEADERS) dv/top/test_flow.cc
-	@$(TOP_CXX) -std=c++17 -O2 -Wall -I$(TOP_OBJ) -isystem $(TOP_VROOT)/include -isystem $(TOP_VROOT)/include/vltstd \
-	  -Idv/top -o $@.$$$$ $(TOP_CXX_SOURCES) $(TOP_LIB) $(TOP_OBJ)/libverilated.a -pthread -latomic \
-	  && mv -f $@.$$$$ $@ || { echo "FAIL top-build: testbench does not compile"; exit 1; }
+TOP_TB := $(TOP_BUILD)/tb
+TOP_TB_OBJS = $(patsubst %.cc,$(TOP_TB)/%.o,$(TOP_CXX_SOURCES))
+
+$(TOP_TB)/%.o: %.cc $(TOP_LIB) $(TOP_HEADERS)
+	@mkdir -p $(dir $@)
+	@$(OBJCACHE) $(TOP_CXX) -std=c++17 -O2 -Wall -MMD -MP -I$(TOP_OBJ) -isystem $(TOP_VROOT)/include \
+	  -isystem $(TOP_VROOT)/include/vltstd -Idv/top -c -o $@ $< || { echo "FAIL top-build: $< does not compile"; exit 1; }
+
+$(TOP_BIN): $(TOP_LIB) dv/top/test_flow.cc
+	@$(TOP_CXX) -o $@.$$$$ $(TOP_TB_OBJS) $(TOP_LIB) $(TOP_OBJ)/libverilated.a -pthread -latomic \
+	  && mv -f $@.$$$$ $@ || { echo "FAIL top-build: testbench does not link"; exit 1; }
 
 $(TOP_SMOKE_RULES): dv/gen/ruleset.py dv/gen/mwrules.py
 	@mkdir -p $(TOP_BUILD)
