@@ -110,7 +110,7 @@ harness, one every 3 cycles. Two runs took 2 and 5 minutes, the 624,094 cycles o
 ## Build and test
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Verible, g++ and
-Python 3 with scapy, and tshark. `.ci/run` installs tshark and scapy and then runs
+Python 3 with scapy, and tshark. `.ci/run` installs tshark, ccache and scapy and then runs
 `scripts/ci.sh` (also `make ci`), which runs the test command's targets side by side:
 
 ```
@@ -118,30 +118,47 @@ make lint test elab mutants-ci formal-mutants
 ```
 
 The top-level tests share one Verilator build of mw_top. `make test` starts that build
-first, with every core (`TOP_JOBS`), while the unit tests build and run beside it
-(`TEST_JOBS` at a time), and the top-level tests queue behind it. `make lint`, `make elab` and
-`make formal-mutants` are single-threaded and run alongside. `make mutants-ci` starts as soon
-as the unit tests of its units have finished and takes their passes as its baselines, so it
-runs under the top-level tests and no unit is built twice unchanged. Each mutant row still gets
-its own copy and build, because every row plants a different fault. `scripts/ci.sh` sets
-`TOP_JOBS` to `nproc` and `TEST_JOBS` and `MUTANT_JOBS` to half of it (at least two), for a
-machine of 2 to 8 cores.
+first, with `TOP_JOBS` compile jobs, and runs the unit tests beside it (`TEST_JOBS` at a time).
+The top-level tests have a queue of their own (`TOP_TEST_JOBS` at a time), so that the ones
+waiting for the build hold no place of a unit test. Both queues start the runs with the most
+CPU time first, ranked by `scripts/test_times.txt` (or by the tree's last `make test`), so
+that no long run starts last. The model's fast code is compiled at `-O1` and the slow code at
+`-O0`, and the testbench objects compile side by side. `make mutants-ci` starts as soon as
+the unit tests of its units have finished and takes their passes as its baselines. Each
+mutant row still gets its own copy and build, because every row plants a different fault,
+but in CI a compiler cache (ccache, in `build/infra/ccache`, empty on a clean clone) serves
+every generated file the fault leaves unchanged. `scripts/ci.sh` sets `TOP_JOBS` and
+`TOP_TEST_JOBS` to `nproc` and `TEST_JOBS` and `MUTANT_JOBS` to half of it (at least two),
+for a machine of 2 to 8 cores.
 
-The latest run of `.ci/run` on a clean clone took 1,366 s (about 23 minutes) of wall time on
-the development machine with 8 cores, while three synthesis runs and another test run shared
-it, and earlier runs on a quieter machine took 984 s and 1,036 s with fewer top-level tests.
-All are longer than the ten-minute aim. `make test` is the long pole (the steps of the latest
-run):
+The compile level was chosen by measurement on the development machine. Built with
+`make top-build TOP_JOBS=2`, the model and testbench took 443 s of CPU time at Verilator's
+default `-Os`, 286 s at `-O1` and 196 s at `-O0`. The `test-top-evict` run on those builds
+took 18.9 s, 13.6 s and 152 s of CPU time. So `-O1` is both the cheapest build and the
+fastest run that we measured. In the mutant rows, the cache cut the CPU time of a row of
+mw_flw from 32 s to 10 s (`scripts/mutants/run.sh --ids 8`, after `make test-flw`).
 
-| Step | Time |
-|---|---|
-| apt-get update and tshark | 5 s (already installed) |
-| scapy into a venv | 10 s |
-| `make formal-mutants` | 88 s |
-| `make lint` | 117 s |
-| `make elab` | 346 s |
-| `make mutants-ci`, beside the top-level tests | 436 s |
-| `make test` (unit tests, the top-level build, every top-level and model run) | 1,350 s |
+`make ci` on a clean clone of this tree took 1,796 s of wall time and 2,275 s of CPU time on
+the development machine (8 cores, shared with other builds at a load of 8 to 20), with every
+job count cut to two (`TEST_JOBS=2 TOP_TEST_JOBS=2 MUTANT_JOBS=2 TOP_JOBS=2`) to spare the
+other work. `make test` printed the wall and CPU time of every target:
+
+| Step | CPU time | Wall time |
+|---|---|---|
+| Top-level build (`top-build`) | 307 s | 911 s |
+| 36 top-level tests | 827 s | |
+| 23 unit and model tests | 674 s | |
+| `make test` in all | 1,811 s | 1,796 s |
+| `make mutants-ci`, `make lint`, `make elab`, `make formal-mutants` | 464 s together | 500 s, 228 s, 415 s, 189 s |
+| `make ci` in all | 2,275 s | 1,796 s |
+
+We have not run CI on a machine of its own. Its CPU time puts a floor of about 285 s under a
+run on eight free cores. The longest path
+is the top-level build (its Verilator step alone about 46 s of CPU time) followed by the
+top-level tests, whose longest runs take 65 to 70 s of CPU time each (`test-top-smoke`,
+`test-top-mirror-reset`). The latest `.ci/run` before these changes took 1,366 s, with
+`make test` at 1,350 s. On a shared machine the wall time follows the load, and whether CI
+meets the ten-minute aim depends on how much of the machine it gets.
 
 Every unit and top-level run has a wall-clock limit beside its cycle watchdog. The limits
 allow about three times the time each run takes alone, so that the side-by-side targets do
