@@ -38,10 +38,16 @@ Failing tests
        other counters agree. The test is to take the hold count of such flows as
        timing-dependent.
    * - ``test-top-aging-held``
-     - With held segments on, every FLUSH of the hold-timeout scan is answered, but one
-       flow that holds a segment is kept where the model ages it (``FLW_NEW`` 281 against
-       282), a re-injected START matches no held frame, and ``TRO_HELD`` reads 3 below
-       ``TRO_REINJ`` plus ``TRO_HELD_DROP``. Not yet diagnosed.
+     - A design fault in mw_flw, not yet located. The fail-closed holder (seed 36, flow index
+       1768) is evicted with its held segment by a visit at tick 28, brought back by the
+       timeout's FLUSH at tick 52, and its re-injected frame is dropped. The visits of its
+       bucket at ticks 92 and 124 find it idle for 40 and 72 ticks and keep it, with no
+       EVICT and no line write, so its frame at tick 114 is held where the model starts a new
+       flow (``FLW_NEW`` 88 against 89). ``MW_TRACE_AGING=1`` prints the accesses. The same
+       sequence alone ages at the next visit (``test-top-aging-timeout``). The test used to
+       send the contending misses every 60 cycles, faster than one bucket serves them, so
+       they held the bucket until tick 136 and the quiet flow rightly stayed. They are now
+       paced.
    * - ``test-top-churn``
      - The test asks for ``AGING_RATE`` 128 at 500-cycle ticks, about six times what the
        aging engine can visit (see Aging rate below), so 1 to 6 flows a round are still in

@@ -202,7 +202,15 @@ Top-level tests
      - a flow holding a segment in each fail mode outlives its idle time until its hold
        timeout and ages after it, a flow evicted to DRAM ages there, and an evicted flow whose
        frame misses two ticks before its idle time runs out keeps its stream, and an idle flow
-       ages in a bucket that a new flow misses on every 60 cycles for a whole aging pass
+       ages in a bucket that new flows miss on from tick 18 to 50. The new flows are sent while
+       at most three frames are still to leave, because the misses of one bucket are served one
+       after another (about 220 cycles each) and a faster stream keeps the bucket busy long
+       after it stops. The directory must not hold the idle flow at tick 114
+   * - ``test-top-aging-timeout``
+     - four flows hold a segment past their idle time, one of each fail mode evicted with the
+       segment by an aging visit and one of each cached at the timeout. After the timeout's
+       FLUSH and re-injection each must leave the directory within two aging passes and return
+       as a new flow
    * - ``test-top-churn``
      - 16 rounds of 64 new flows into 256 buckets, each round aged out whole before the round
        eight later arrives (load one half), with six flows a round crowding four buckets so
@@ -264,7 +272,8 @@ number first and the earlier arrival first between copies of one start, and is d
 a MAC segment. A held frame gets its verdict, and leaves, at its re-injection, so the
 testbench checks egress order per flow against the order of the model's decisions. When the
 oldest held segment of a flow has waited ``HOLD_TIMEOUT`` ticks, all its held segments are
-decided in sequence order, and those beyond next take the fail mode. A flow without held
+decided in sequence order, and those beyond next take the fail mode. Their re-injection counts
+as a packet of the flow, so the flow's idle time starts again at the timeout. A flow without held
 segments whose last good frame is ``IDLE_TIMEOUT`` ticks old (``CLOSE_TIMEOUT`` after a FIN
 or RST) leaves the table, and its next frame starts a new flow. The tests keep every timed
 event several ticks away from its timeout, because the hardware's aging visit and tick phase
@@ -424,8 +433,9 @@ Corner cases
      - passes
    * - Aging of a flow holding segments, of a flow in DRAM, and of a flow with a frame in
        flight
-     - ``test-top-aging``, ``test-top-aging-held``
-     - ``test-top-aging`` passes, ``test-top-aging-held`` fails (``known_issues.rst``)
+     - ``test-top-aging``, ``test-top-aging-held``, ``test-top-aging-timeout``
+     - ``test-top-aging`` and ``test-top-aging-timeout`` pass, ``test-top-aging-held`` fails
+       (``known_issues.rst``)
    * - Flows replaced oldest first at load one half, stash flows moved back (DR-3)
      - ``test-churn`` (C++ table run at 4M flows), ``test-top-churn``
      - both fail: the C++ run has table-full events without relocation, and the top-level

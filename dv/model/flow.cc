@@ -160,6 +160,9 @@ void Model::advance(uint64_t tick) {
     h.total -= list.size();
     h.holding--;
     list.clear();
+
+    // the re-injected frames are packets of the flow, so their good ENDs restart its idle time
+    h.last_tick[key] = tick;
   }
 
   // aging: a flow idle past its timeout that holds no segment leaves the table

@@ -978,6 +978,55 @@ int test_held_reset(const Args& args) {
 // ---------------------------------------------------------------------------------------------
 // aging on the model's clock
 
+// a field of one way in a directory line: valid in bit 0, fingerprint in 32:1, cache set in 43:33
+uint64_t directory_field(const std::array<uint8_t, 64>& line, int way, int lsb, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; i++) {
+    int bit = 44 * way + lsb + i;
+    value |= uint64_t((line[size_t(bit / 8)] >> (bit % 8)) & 1) << i;
+  }
+  return value;
+}
+
+// whether a flow has a way in either of its buckets, read from DRAM
+bool in_directory(Bench& bench, const tb::DramLayout& layout, const TcpFlow& flow) {
+  mw_ref::FlowHashes h = mw_ref::flow_hashes(ref_key(flow), layout.buckets_log2);
+  for (uint32_t b : {h.bucket_a, h.bucket_b}) {
+    std::array<uint8_t, 64> line = bench.dram.read_line((layout.dir >> 6) + b);
+    for (int w = 0; w < 4; w++)
+      if (directory_field(line, w, 0, 1) && directory_field(line, w, 1, 32) == h.fingerprint &&
+          directory_field(line, w, 33, 11) == h.set)
+        return true;
+  }
+  return false;
+}
+
+// With MW_TRACE_AGING set, prints every directory read and write of the given buckets and every
+// context access of their flow indices, with the tick, for tracing aging visits and FLUSHes
+void trace_buckets(Bench& bench, const tb::DramLayout& layout, const std::vector<uint32_t>& buckets,
+                   uint64_t tick_zero, uint32_t tick_cycles) {
+  if (!getenv("MW_TRACE_AGING")) return;
+  bench.on_cycle = [&bench, layout, buckets, tick_zero, tick_cycles]() {
+    Vmw_top* t = bench.top();
+    bool read = t->m_axi_dram_arvalid && t->m_axi_dram_arready, write = t->m_axi_dram_awvalid && t->m_axi_dram_awready;
+    if (!read && !write) return;
+    uint64_t address = read ? t->m_axi_dram_araddr : t->m_axi_dram_awaddr;
+    for (uint32_t b : buckets) {
+      uint64_t line = layout.dir + uint64_t(b) * 64, context = layout.ctx + uint64_t(b) * 4 * 128;
+      const char* what = address == line ? "directory line" : address >= context && address < context + 512 ? "context" : nullptr;
+      if (!what) continue;
+      printf("  trace tick %lu: %s %s of bucket %u at 0x%lx, ways", (unsigned long)((bench.cycle() - tick_zero) / tick_cycles),
+             what, read ? "read" : "write", b, (unsigned long)address);
+      std::array<uint8_t, 64> bytes = bench.dram.read_line(line >> 6);
+      for (int w = 0; w < 4; w++)
+        if (directory_field(bytes, w, 0, 1))
+          printf(" %d (fingerprint %08lx, set %lu)", w, (unsigned long)directory_field(bytes, w, 1, 32),
+                 (unsigned long)directory_field(bytes, w, 33, 11));
+      printf("\n");
+    }
+  };
+}
+
 int test_aging(const Args& args) {
   Bench bench(args.seed, args.watchdog, args.seconds);
   mw::RuleSet rules = flow_rules();
@@ -1124,6 +1173,14 @@ int test_aging_held(const Args& args) {
       board.send(with(h, 200, 100, "needle-one-q7"));
     }
 
+    std::vector<uint32_t> traced;
+    for (const TcpFlow& h : holders) {
+      mw_ref::FlowHashes hashes = mw_ref::flow_hashes(ref_key(h), layout.buckets_log2);
+      traced.push_back(hashes.bucket_a);
+      traced.push_back(hashes.bucket_b);
+    }
+    trace_buckets(bench, layout, traced, tick_zero, tick_cycles);
+
     // evicted: two flows of one cache set are pushed to DRAM by four flows of the same set that
     // keep sending; one stays quiet and ages in DRAM, the other returns a few ticks before its
     // idle time runs out and keeps its stream
@@ -1134,8 +1191,11 @@ int test_aging_held(const Args& args) {
       group[k].seq += 100;
     }
 
-    // contended: a quiet flow whose bucket A new flows keep missing on from tick 18 to 50, one
-    // every 60 cycles, so its aging visit meets a handler on the bucket for a whole pass
+    // contended: a quiet flow whose bucket A new flows keep missing on from tick 18 to 50, so
+    // its aging visit meets a handler on the bucket. Misses of one bucket are served one after
+    // another, about one every 220 cycles, so a new flow is sent only while at most three
+    // frames are still to leave. Sent faster, the misses queue up and hold the bucket long
+    // after tick 50, and the flow rightly stays past the last visit before it returns.
     TcpFlow quiet = random_flow(rng, 80);
     uint32_t contended = mw_ref::flow_hashes(ref_key(quiet), layout.buckets_log2).bucket_a;
     board.send(tcp_frame(quiet, 60, rng, 0x02));
@@ -1148,6 +1208,11 @@ int test_aging_held(const Args& args) {
         TcpFlow f = random_flow(rng, 80);
         mw_ref::FlowHashes h = mw_ref::flow_hashes(ref_key(f), layout.buckets_log2);
         if (h.bucket_a != contended && h.bucket_b != contended) continue;
+        while (board.passes() > bench.egress.frames.size() + 3 && bench.cycle() < until) {
+          bench.run(16);
+          if (bench.top()->irq) bench.service_alerts();
+        }
+        if (bench.cycle() >= until) break;
         board.send(tcp_frame(f, 60, rng, 0x02));
         contenders++;
         bench.run(60);
@@ -1172,6 +1237,12 @@ int test_aging_held(const Args& args) {
     }
     printf("%lu new flows missed on bucket %u during its visits\n", (unsigned long)contenders, contended);
 
+    // the quiet flow has been idle since tick 2 and its bucket free since tick 50 or so, so two
+    // passes have visited it
+    if (in_directory(bench, layout, quiet))
+      bench.failures.add("the quiet flow is still in the directory at tick " + std::to_string(now()) +
+                         ", idle since tick 2");
+
     // tick 114 or so: the holders timed out at 50 and have aged since; they come back, as does
     // the flow that aged in DRAM, each as a new flow with the string at a restarted offset
     for (TcpFlow* f : {&holders[0], &holders[1], &group[0], &group[1], &quiet}) {
@@ -1190,7 +1261,102 @@ int test_aging_held(const Args& args) {
   } catch (const std::exception& e) {
     bench.failures.add(std::string("stopped: ") + e.what());
   }
+  bench.on_cycle = nullptr;
   return finish(bench, "aging-held");
+}
+
+// Flows that age after their hold timeout, in each fail mode. Each flow holds a segment past its
+// idle time, so a visit evicts it with the segment and it keeps its way. The timeout's FLUSH
+// brings it back and its segment is re-injected, after which it must age like any other flow
+// and return as a new one. A second pair holds its segment with the flow cached at the timeout.
+int test_aging_timeout(const Args& args) {
+  Bench bench(args.seed, args.watchdog, args.seconds);
+  mw::RuleSet rules = flow_rules();
+  mwc::Image image;
+  const uint32_t tick_cycles = 500, hold_ticks = 40;
+  uint32_t closed = 0x0002;
+  mw::Config config = hold_config(closed);
+  config.idle_timeout = 10;
+  config.close_timeout = 10;
+  config.hold_timeout = hold_ticks;
+  Scoreboard board(bench, config);
+  LinkOrder link;
+  std::mt19937_64& rng = bench.rng;
+  try {
+    tb::DramLayout layout;
+    layout.buckets_log2 = 9;
+    if (!bring_up_rules(bench, rules, args.h3, layout, image)) return finish(bench, "aging-timeout");
+    board.model().load_rules(image.rules);
+    bench.write(tb::reg::kFailMode, closed);
+    bench.write(tb::reg::kTickDiv, tick_cycles);
+    bench.write(kIdleTimeout, 10);
+    bench.write(kCloseTimeout, 10);
+    bench.write(kHoldTimeout, hold_ticks);
+    bench.write(kAgingRate, 16);  // the 512 buckets in 32 ticks
+    uint64_t tick_zero = bench.cycle();
+    auto now = [&]() { return (bench.cycle() - tick_zero) / tick_cycles; };
+    bench.mac.mode = tb::Mac::Mode::kBurst;
+    auto wait_ticks = [&](uint64_t ticks) {
+      uint64_t until = bench.cycle() + ticks * tick_cycles;
+      while (bench.cycle() < until) {
+        bench.run(50);
+        if (bench.top()->irq) bench.service_alerts();
+        board.advance(now());
+      }
+    };
+    auto with = [&](TcpFlow& f, uint32_t offset, size_t length, const std::string& text) {
+      std::string payload = filler(length, rng);
+      payload.replace(0, text.size(), text);
+      return segment(f, f.seq + offset, payload);
+    };
+    // four holders, open and closed twice; the first pair is evicted with its segment by a visit
+    // at idle 10, the second keeps sending in order until tick 30 so it is cached at the timeout
+    std::vector<TcpFlow> holders;
+    std::vector<uint32_t> buckets;
+    for (int k = 0; k < 4; k++) {
+      holders.push_back(random_flow(rng, uint16_t(80 + k % 2)));
+      TcpFlow& h = holders.back();
+      board.send(tcp_frame(h, 60, rng, 0x02));
+      board.send(with(h, 0, 100, ""));
+      board.send(with(h, 5000, 100, "needle-one-q7"));
+      mw_ref::FlowHashes hashes = mw_ref::flow_hashes(ref_key(h), layout.buckets_log2);
+      buckets.push_back(hashes.bucket_a);
+      buckets.push_back(hashes.bucket_b);
+    }
+    trace_buckets(bench, layout, buckets, tick_zero, tick_cycles);
+    board.advance(now());
+    uint32_t sent_in_order = 100;
+    for (int step = 0; step < 6; step++) {
+      wait_ticks(5);
+      for (int k = 2; k < 4; k++) board.send(with(holders[size_t(k)], sent_in_order, 40, ""));
+      sent_in_order += 40;
+    }
+
+    // the timeouts come at tick 41, every holder is idle 10 ticks after its re-injection, and
+    // two passes of the directory follow
+    wait_ticks(120 - now());
+    for (int k = 0; k < 4; k++)
+      if (in_directory(bench, layout, holders[size_t(k)]))
+        bench.failures.add("holder " + std::to_string(k) + " (" + ((k % 2) ? "fail closed" : "fail open") +
+                           (k < 2 ? ", evicted with its segment" : ", cached at the timeout") +
+                           ") is still in the directory at tick " + std::to_string(now()));
+    for (TcpFlow& f : holders) {
+      f.seq += 9000;
+      board.send(with(f, 0, 60, "..needle-one-q7.."));
+    }
+    wait_ticks(4);
+    finish_checks(bench, board, 200000, &link);
+    std::array<uint64_t, 64> values = bench.counters();
+    printf("FLW_NEW %lu, FLW_EVICT %lu, VDT_PASS %lu, VDT_DROP_FAIL %lu, alerts %zu\n", (unsigned long)values[12],
+           (unsigned long)values[14], (unsigned long)values[38], (unsigned long)values[43], bench.ring.records.size());
+    if (values[12] != board.model().counters()[mw::evt::kFlwNew])
+      bench.failures.add("FLW_NEW " + std::to_string(values[12]) + ", the model " +
+                         std::to_string(board.model().counters()[mw::evt::kFlwNew]));
+  } catch (const std::exception& e) {
+    bench.failures.add(std::string("stopped: ") + e.what());
+  }
+  bench.on_cycle = nullptr;
+  return finish(bench, "aging-timeout");
 }
 
 // Table churn at load one half: rounds of new flows, each round aged out whole before the round
@@ -1715,6 +1881,7 @@ int run(const Args& args) {
   if (args.test == "held-reset") return test_held_reset(args);
   if (args.test == "aging") return test_aging(args);
   if (args.test == "aging-held") return test_aging_held(args);
+  if (args.test == "aging-timeout") return test_aging_timeout(args);
   if (args.test == "churn") return test_churn(args);
   if (args.test == "missrate") return test_missrate(args);
   if (args.test == "dr1") return test_dr1(args);

@@ -304,3 +304,9 @@ TOP_TESTS := $(filter-out test-top-fullset,$(TOP_TESTS)) test-top-tableload
 test-top-tableload: top-build $(TOP_STREAM_RULES)
 	@timeout 600 $(TOP_BIN) +verilator+rand+reset+2 --test tableload --seed 31 --rules $(TOP_STREAM_RULES) \
 	  --seconds 280 || { echo "FAIL test-top-tableload"; exit 1; }
+
+# flows that age after their hold timeout, in each fail mode, evicted with the segment or cached
+TOP_TESTS += test-top-aging-timeout
+.PHONY: test-top-aging-timeout
+test-top-aging-timeout: top-build
+	@$(TOP_FLOW_RUN) --test aging-timeout --seed 38 || { echo "FAIL test-top-aging-timeout"; exit 1; }
