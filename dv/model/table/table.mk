@@ -15,13 +15,10 @@ test-dr3: $(TABLE_BUILD)/table_run
 	@timeout 60 $(TABLE_BUILD)/table_run || { echo "FAIL test-dr3"; exit 1; }
 
 # 4M live flows replaced oldest first, 8M replacements, with stash flows moved back into ways
+# and a resident relocated when both buckets and the stash are full, as mw_flw does; the runs
+# without relocation and without move-back are printed for comparison
 UNIT_TESTS += test-churn
 
-.PHONY: test-churn churn-relocate
+.PHONY: test-churn
 test-churn: $(TABLE_BUILD)/table_run
 	@timeout 300 $(TABLE_BUILD)/table_run --churn 8388608 --compare || { echo "FAIL test-churn"; exit 1; }
-
-# The same with one-step relocation of a resident to its other bucket, a design candidate
-# that needs the other bucket in the directory; run by hand
-churn-relocate: $(TABLE_BUILD)/table_run
-	@timeout 300 $(TABLE_BUILD)/table_run --churn 8388608 --relocate || { echo "FAIL churn-relocate"; exit 1; }

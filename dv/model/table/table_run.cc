@@ -180,9 +180,13 @@ void print_result(const char* name, const Result& result) {
 
 // Fill to the given count, then each new flow first removes the oldest one, as aging would
 // with equal lifetimes. With move-back, a way freed in a bucket takes the oldest stash flow
-// that has the bucket as a candidate, so stash flows return to the table as ways free. With
-// relocation, a new flow whose two buckets are full first moves one resident of either bucket
-// to that resident's other bucket if it has a free way.
+// that has the bucket as a candidate. A new flow goes to the emptier of its buckets (A on a
+// tie), then to a free stash entry, and with both buckets and the stash full, with
+// relocation, one resident of line A, then of line B, in way order, moves to the first free
+// way of its other bucket and the new flow takes its way. A resident whose other bucket is one
+// of the new flow's is passed over. mw_flw also keeps a resident that is cached, holds
+// segments or set lines, has a write-back outstanding, or whose other bucket another handler
+// holds, which this run does not model, so its table-full count is a lower bound.
 struct ChurnResult {
   uint64_t replaced = 0;
   uint64_t stash_inserts = 0;
@@ -195,31 +199,51 @@ struct ChurnResult {
 
 ChurnResult churn_table(const std::vector<Hashes>& hashes, uint64_t live, int buckets_log2, bool move_back,
                         bool relocate) {
-  constexpr int32_t kInStash = -1;
-  constexpr int32_t kRejected = -2;
-  std::vector<uint8_t> fill(uint64_t(1) << buckets_log2, 0);
-  std::vector<int32_t> where(hashes.size(), kRejected);
+  constexpr int64_t kInStash = -1;
+  constexpr int64_t kRejected = -2;
+  constexpr int64_t kEmpty = -1;
+  const uint64_t buckets = uint64_t(1) << buckets_log2;
+  std::vector<uint8_t> fill(buckets, 0);
+  std::vector<int64_t> ways(buckets * kWays, kEmpty);  // flow in each way
+  std::vector<int64_t> where(hashes.size(), kRejected);  // way index, or stash or rejected
   std::vector<uint64_t> stash;  // flows in the stash, oldest first
-  std::vector<std::vector<uint64_t>> residents(relocate ? (size_t(1) << buckets_log2) : 0);
   ChurnResult result;
 
   auto bucket_a = [&](uint64_t flow) { return mw_ref::bucket_a(hashes[flow].hash1, buckets_log2); };
   auto bucket_b = [&](uint64_t flow) { return mw_ref::bucket_b(hashes[flow].hash2, buckets_log2); };
-  auto enter = [&](uint32_t bucket, uint64_t flow) {
-    ++fill[bucket];
-    where[flow] = int32_t(bucket);
-    if (relocate) residents[bucket].push_back(flow);
+  auto enter = [&](uint64_t way, uint64_t flow) {
+    ++fill[way / kWays];
+    ways[way] = int64_t(flow);
+    where[flow] = int64_t(way);
   };
-  auto leave = [&](uint32_t bucket, uint64_t flow) {
-    --fill[bucket];
-    if (!relocate) return;
-    std::vector<uint64_t>& list = residents[bucket];
-    for (uint64_t& resident : list)
-      if (resident == flow) {
-        resident = list.back();
-        list.pop_back();
-        return;
+  auto leave = [&](uint64_t way) {
+    --fill[way / kWays];
+    ways[way] = kEmpty;
+  };
+  auto first_free = [&](uint32_t bucket) -> int64_t {
+    for (int w = 0; w < kWays; ++w)
+      if (ways[uint64_t(bucket) * kWays + uint64_t(w)] == kEmpty) return int64_t(bucket) * kWays + w;
+    return -1;
+  };
+  auto try_relocate = [&](uint64_t flow, uint32_t a, uint32_t b) {
+    for (uint32_t bucket : {a, b}) {
+      for (int w = 0; w < kWays; ++w) {
+        uint64_t way = uint64_t(bucket) * kWays + uint64_t(w);
+        uint64_t resident = uint64_t(ways[way]);
+        uint32_t ra = bucket_a(resident), rb = bucket_b(resident);
+        uint32_t other = ra == bucket ? rb : ra;
+        if (other == a || other == b) continue;
+        int64_t target = first_free(other);
+        if (target < 0) continue;
+        leave(way);
+        enter(uint64_t(target), resident);
+        enter(way, flow);
+        ++result.relocated;
+        return true;
       }
+      if (a == b) break;
+    }
+    return false;
   };
 
   for (uint64_t i = 0; i < hashes.size(); ++i) {
@@ -228,6 +252,7 @@ ChurnResult churn_table(const std::vector<Hashes>& hashes, uint64_t live, int bu
                   stash.size(), static_cast<unsigned long long>(result.table_full));
       result.stash_inserts = 0;
       result.table_full = 0;
+      result.relocated = 0;
     }
 
     // oldest flow leaves, and its way may take a stash flow back
@@ -240,12 +265,13 @@ ChurnResult churn_table(const std::vector<Hashes>& hashes, uint64_t live, int bu
             break;
           }
       } else if (where[old] >= 0) {
-        uint32_t freed = uint32_t(where[old]);
-        leave(freed, old);
+        uint64_t freed = uint64_t(where[old]);
+        uint32_t bucket = uint32_t(freed / kWays);
+        leave(freed);
         if (move_back) {
           for (size_t e = 0; e < stash.size(); ++e) {
             uint64_t flow = stash[e];
-            if (bucket_a(flow) == freed || bucket_b(flow) == freed) {
+            if (bucket_a(flow) == bucket || bucket_b(flow) == bucket) {
               enter(freed, flow);
               stash.erase(stash.begin() + long(e));
               ++result.moved_back;
@@ -259,27 +285,14 @@ ChurnResult churn_table(const std::vector<Hashes>& hashes, uint64_t live, int bu
     uint32_t a = bucket_a(i);
     uint32_t b = bucket_b(i);
     uint32_t chosen = fill[b] < fill[a] ? b : a;
-    for (uint32_t bucket : {a, b}) {
-      if (!relocate || fill[chosen] < kWays) break;
-      for (uint64_t resident : residents[bucket]) {
-        uint32_t other = bucket_a(resident) == bucket ? bucket_b(resident) : bucket_a(resident);
-        if (fill[other] < kWays) {
-          leave(bucket, resident);
-          enter(other, resident);
-          chosen = bucket;
-          ++result.relocated;
-          break;
-        }
-      }
-    }
     if (fill[chosen] < kWays) {
-      enter(chosen, i);
+      enter(uint64_t(first_free(chosen)), i);
     } else if (stash.size() < kStashEntries) {
       stash.push_back(i);
       ++result.stash_inserts;
       where[i] = kInStash;
       if (stash.size() > result.max_stash) result.max_stash = stash.size();
-    } else {
+    } else if (!relocate || !try_relocate(i, a, b)) {
       ++result.table_full;
     }
   }
@@ -304,12 +317,12 @@ ChurnResult churn_table(const std::vector<Hashes>& hashes, uint64_t live, int bu
 
 }  // namespace
 
-// table_run [--seed N] [--churn FLOWS [--compare] [--relocate]]
+// table_run [--seed N] [--churn FLOWS [--compare] [--no-relocate]]
 int main(int argc, char** argv) {
   uint64_t base_seed = 0;
   uint64_t churn_flows = 0;
   bool compare = false;
-  bool relocate = false;
+  bool relocate = true;
   for (int i = 1; i < argc; ++i) {
     std::string option = argv[i];
     if (option == "--seed" && i + 1 < argc)
@@ -318,8 +331,8 @@ int main(int argc, char** argv) {
       churn_flows = std::stoull(argv[++i]);
     else if (option == "--compare")
       compare = true;
-    else if (option == "--relocate")
-      relocate = true;
+    else if (option == "--no-relocate")
+      relocate = false;
   }
   auto start = std::chrono::steady_clock::now();
   bool ok = true;
@@ -329,12 +342,16 @@ int main(int argc, char** argv) {
   if (churn_flows > 0) {
     uint64_t live = uint64_t(1) << 22;
     bool hashes_ok = make_flows(live + churn_flows, base_seed * 16 + 4, 32768, hashes);
-    if (compare) churn_table(hashes, live, 21, false, false);
+    if (compare) {
+      churn_table(hashes, live, 21, false, false);
+      if (relocate) churn_table(hashes, live, 21, true, false);
+    }
     ChurnResult result = churn_table(hashes, live, 21, true, relocate);
     std::printf("RESULT churn_table_full_4M %llu flows\n", static_cast<unsigned long long>(result.table_full));
+    std::printf("RESULT churn_relocated_4M %llu flows\n", static_cast<unsigned long long>(result.relocated));
     std::printf("run time %.1f s\n", std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count());
     bool pass = hashes_ok && result.table_full == 0;
-    std::printf("%s %s\n", pass ? "PASS" : "FAIL", relocate ? "churn-relocate" : "test-churn");
+    std::printf("%s test-churn\n", pass ? "PASS" : "FAIL");
     return pass ? 0 : 1;
   }
 
