@@ -45,10 +45,11 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
        beat written back alone.
      - C++ table run (``test-dr3``): 4M flows at 2^21 buckets fill with no table-full event
        and 56 stash entries (one choice: 3.75% of flows without a way). With flows replaced
-       oldest first, the stash fills and 0.21% of new flows are table full (listed in
-       ``known_issues.rst``). ``test-top-dr3`` fills 1,024 buckets with 2,048 flows with no table-full
+       oldest first, move-back alone leaves 11,298 table-full events in 8M replacements, and
+       with one-step relocation once the stash is full there are none (``test-churn``, 11,806
+       relocations). ``test-top-dr3`` fills 1,024 buckets with 2,048 flows with no table-full
        event. ``test-top-churn`` (flows aged out oldest first at load one half, stash flows
-       moved back): not yet passed (aging not built).
+       moved back, every directory write checked): not yet passed (``known_issues.rst``).
    * - DR-4
      - Aging rewrites a directory line outside the bucket lock and loses a flow inserted in
        between. It also reads a stale tick for a flow whose EVICT is in flight.
@@ -56,8 +57,10 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - Aging owns the bucket through its miss handler for the whole visit. A flow with an
        EVICT in flight counts as cached.
      - Murphi message model (``msg_aging``, ``msg_wait_aging``). ``test-top-aging`` (misses
-       of the visited bucket), ``test-top-aging-held`` (a frame of an evicted flow near its
-       idle time, flows holding segments): not yet passed (aging not built).
+       of the visited bucket) and ``test-top-aging-timeout`` (flows aged after their hold
+       timeout) pass. ``test-top-aging-held`` (a frame of an evicted flow near its idle time,
+       flows holding segments) and ``test-top-churn`` (every directory write checked): not yet
+       passed (``known_issues.rst``).
    * - DR-5
      - A shared pool of 1,024 sets is far smaller than the 8,192-slot cache, and nearly every
        packet's first check waits for DRAM.
@@ -190,7 +193,8 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - Murphi message model (``msg_drain``, ``cex_inflight`` finds it), ``test-tro-hold``
        (channel order), ``test-flw`` (victim guard). ``test-top-held`` (a new flow of the set
        misses while a draining flow's segment is deferred) and ``test-top-held-evict`` (six
-       misses of the set while the flow drains) pass.
+       misses of the set while the flow drains) pass. ``test-top-flush-race`` makes the case
+       for a hold-timeout FLUSH, a miss of the set between the FLUSH and its ``DRAIN_MARK``.
    * - DR-20
      - A miss handler gives its buckets back before the B response of its directory write. A
        second flow reads the old line and takes the same way, so two flows share a flow index.

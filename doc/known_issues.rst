@@ -49,19 +49,15 @@ Failing tests
        they held the bucket until tick 136 and the quiet flow rightly stayed. They are now
        paced.
    * - ``test-top-churn``
-     - The test asks for ``AGING_RATE`` 128 at 500-cycle ticks, about six times what the
-       aging engine can visit (see Aging rate below), so 1 to 6 flows a round are still in
-       the directory 12 ticks past ``IDLE_TIMEOUT``. Move-back skips stash flows that are
-       cached, and every flow of the run is cached, so some live flows stay in the stash
-       after a way frees in one of their buckets.
-   * - ``test-churn``
-     - With 4M live flows at load one half replaced oldest first, 8M replacements, and stash
-       flows moved back into a way as soon as one frees in either candidate bucket, 11,298 new
-       flows (0.135%) still take the table-full fail mode, against 15,169 (0.181%) without
-       move-back. One-step relocation (``make churn-relocate``) has no table-full event, but
-       it is not built (``spec.rst``, Flow table in DRAM), so the churn target is missed.
-       mw_flw moves back only stash flows that are not cached and hold no segments or set
-       lines, so its RTL figure can only be worse than the C++ run's.
+     - Design faults in mw_flw's aging and move-back, not yet located, and a feature not yet
+       merged (seed 37). Flows 3, 33 and 361 stay in the directory 220 ticks after their last
+       frame against ``IDLE_TIMEOUT`` 180 and 16-tick passes. Flow 3 (index 232) is cached,
+       and the visits of its bucket at ticks 196, 212 and 228 keep it, while the one at 244
+       ages it. A visit of bucket 182 at tick 253 frees a way while six stash flows of the
+       bucket wait, each pushed out of the cache by four later flows of its set and with its
+       context written to the stash region, and it moves none back (19 other visits move one).
+       No way records its flow's other bucket, which relocation needs (built on the mw_flw
+       branch, not yet merged).
    * - ``test-top-missrate``
      - The miss target is missed (Targets below). Outside ``make test``.
    * - ``test-top-dr5``
@@ -110,9 +106,11 @@ Features not built or off at the top level
    * - Aging rate
      - With eight visits in flight and a directory read each, aging visits at most about one
        bucket every 23 cycles (400 ns reads), so an ``AGING_RATE`` above about 20 buckets per
-       500-cycle tick (``test-top-churn`` asks 128) is not reached and flows stay longer than
-       ``IDLE_TIMEOUT`` plus one programmed pass. A bucket that misses keep busy is skipped
-       until a later pass.
+       500-cycle tick is not reached and flows stay longer than ``IDLE_TIMEOUT`` plus one
+       programmed pass. A bucket that misses keep busy is skipped until a later pass. The
+       misses of one bucket are served one after another, about one every 220 cycles in
+       ``test-top-aging-held``, so a stream of new flows on one bucket faster than that keeps
+       it busy, and its flows unaged, for as long as the queue of misses lasts.
    * - FLUSH records of aging
      - Aging sends no FLUSH record. A cached flow leaves by its EVICT and a flow in DRAM has
        no state on chip, so no unit needs one, and ``FLUSH_AGING`` is unused.
@@ -360,12 +358,15 @@ Weaknesses
        whose egress cell buffer was changed the same way, meets 2.5 ns.
    * - Churn at the flow-table level
      - ``test-top-churn`` runs the churn through mw_top with a 256-bucket table and the
-       full-size stash, and checks the directory after every round against the live flows and
-       the two-choice and move-back rules. It does not check the way each insert picks,
-       because the order in which concurrent misses insert is not given to the testbench, and
-       a stash of 256 entries against 1,024 ways cannot fill, so the table-full rate of
-       ``test-churn`` is not reproduced. A run of the mw_flw unit with a small stash waits for
-       the aging ports of mw_flw.
+       full-size stash and follows every directory write. It does not check the bucket each
+       insert picks, because the order in which concurrent misses insert is not given to the
+       testbench. Its stash of 256 entries against 1,024 ways never fills, so relocation is
+       not reached and the table-full rate of ``test-churn`` is not reproduced. Move-back is
+       checked only at visits whose bucket has no stash flow that may still be cached, because
+       the order of the stash search is not specified. The C++ run of ``test-churn`` does not
+       model the conditions that keep a resident in place (cached, held segments, set lines,
+       write-back, another handler on its other bucket), so its table-full count of zero is a
+       lower bound for the design's.
    * - Clear of the mirror interrupt at the top
      - The interface does not give the cycle in which a write of 1 to ``IRQ_STATUS`` takes
        effect. ``test-top-mirror-irq`` therefore leaves the ``irq`` pin unchecked from the

@@ -62,8 +62,9 @@ Unit tests
    * - ``test-dr3``
      - the C++ run of the flow-table algorithm at 4M flows, no table-full event (DR-3)
    * - ``test-churn``
-     - 4M flows replaced oldest first with stash move-back, no table-full event (a known
-       failure)
+     - 4M flows replaced oldest first, 8M replacements, with stash move-back and, when both
+       buckets and the stash are full, one-step relocation in the order mw_flw tries it. No
+       table-full event. The runs without relocation and without move-back are printed
    * - ``test-tro``
      - in-order, retransmitted, overlapping and out-of-order segments, SYN, FIN, RST, UDP,
        bad frames leaving no trace (held segments off)
@@ -211,12 +212,26 @@ Top-level tests
        segment by an aging visit and one of each cached at the timeout. After the timeout's
        FLUSH and re-injection each must leave the directory within two aging passes and return
        as a new flow
+   * - ``test-top-flush-race``
+     - 32 flows, half failing open and half closed, each holding a segment with three
+       companions behind it in its cache set, so it is the least recently used way. When the
+       FLUSH handler's directory read of a holder is seen after ``HOLD_TIMEOUT``, six new flows
+       of its set are offered 100 to 280 cycles later (a different offset per holder), so a
+       miss takes the slot between the FLUSH and mw_tro's ``DRAIN_MARK``. Every packet is
+       checked against the model and on the mw_ver to mw_rul link, and the run fails when no
+       slot was taken between a FLUSH and the holder's re-injected frame
    * - ``test-top-churn``
-     - 16 rounds of 64 new flows into 256 buckets, each round aged out whole before the round
-       eight later arrives (load one half), with six flows a round crowding four buckets so
-       that they overflow to the stash. After every round the directory read from DRAM must
-       hold exactly the live flows, each in one of its two buckets, and a live flow in no way
-       must find both its buckets full (moved back otherwise). No table-full event
+     - 18 rounds of 64 new flows into 256 buckets, a round every 24 ticks and an idle timeout
+       of 180 ticks, so about eight rounds are live (load one half). Three flows a round crowd
+       four buckets and overflow to the stash, and four new flows of each one's cache set then
+       push it out of the cache. ``AGING_RATE`` is 16, which the engine reaches, so a pass takes
+       16 ticks. Every directory line is compared with its last contents every four cycles. A
+       cleared way must belong to a flow idle for ``IDLE_TIMEOUT``, and a flow must be gone two
+       passes after its idle time. A visit that frees a way in a bucket whose stash flows are
+       all out of the cache must move one of them back, and never more than one. A relocated
+       resident must go to the first free way of its other bucket, and only while the stash is
+       full. Every way must record its flow's other bucket. After every round the valid ways
+       must equal the flows the writes placed, no fingerprint twice. No table-full event
    * - ``test-top-missrate``
      - 256-byte frames (252 bytes on ``s_axis``) at line rate over 1M flows placed in a
        table of 2^19 buckets, every frame a miss with eviction, DRAM at 400 ns and 70%
@@ -438,8 +453,9 @@ Corner cases
        (``known_issues.rst``)
    * - Flows replaced oldest first at load one half, stash flows moved back (DR-3)
      - ``test-churn`` (C++ table run at 4M flows), ``test-top-churn``
-     - both fail: the C++ run has table-full events without relocation, and the top-level
-       run asks a higher aging rate than the engine visits (``known_issues.rst``)
+     - ``test-churn`` passes with relocation. ``test-top-churn`` fails on design faults of aging
+       and move-back and because the directory records no other bucket yet
+       (``known_issues.rst``)
 
 Cover points
 ------------

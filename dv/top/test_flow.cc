@@ -1359,17 +1359,272 @@ int test_aging_timeout(const Args& args) {
   return finish(bench, "aging-timeout");
 }
 
-// Table churn at load one half: rounds of new flows, each round aged out whole before the round
-// eight later arrives, so the live flows are known at every check. A tenth of each round
-// crowds four buckets, so their flows overflow to the stash and move back as ways free. The
-// directory is read after each round and checked against the live set and the two-choice rules.
+// A miss in a flow's cache set between the hold-timeout FLUSH leaving mw_flw and mw_tro's
+// DRAIN_MARK, in each fail mode. Each holder fills its set with three companions sent after it,
+// so it is the least recently used way. The FLUSH handler starts with a read of the holder's
+// directory line, and the FLUSH leaves about 160 cycles later, so when that read is seen, six
+// new flows of the set are offered at an offset that differs from holder to holder, to sweep
+// the window. The link shows where a miss took the slot between the FLUSH and the holder's
+// re-injected frame. Every packet is checked against the model.
+int test_flush_race(const Args& args) {
+  constexpr int kRecEvict = 3, kRecFlush = 4;  // record types of mw_stream.vh
+  Bench bench(args.seed, args.watchdog, args.seconds);
+  mw::RuleSet rules = flow_rules();
+  mwc::Image image;
+  const uint32_t tick_cycles = 500, hold_ticks = 10;
+  const int holders_per_mode = 16, burst = 6;
+  uint32_t closed = 0x0002;
+  mw::Config config = hold_config(closed);
+  config.hold_timeout = hold_ticks;
+  Scoreboard board(bench, config);
+  LinkOrder link;
+  std::mt19937_64& rng = bench.rng;
+  struct Holder {
+    std::vector<TcpFlow> set;  // holder, three companions, the burst
+    std::vector<uint32_t> buckets;
+    uint64_t offset = 0, seen_read = 0, due = 0;
+    bool sent = false;
+    int64_t slot = -1;
+    int stage = 0;  // 1 after its FLUSH, 2 once a miss took the slot before its re-injected frame
+  };
+  std::vector<Holder> holders;
+  try {
+    tb::DramLayout layout;
+    layout.buckets_log2 = 9;
+    if (!bring_up_rules(bench, rules, args.h3, layout, image)) return finish(bench, "flush-race");
+    board.model().load_rules(image.rules);
+    bench.write(tb::reg::kFailMode, closed);
+    bench.write(tb::reg::kTickDiv, tick_cycles);
+    bench.write(kHoldTimeout, hold_ticks);
+    uint64_t tick_zero = bench.cycle();
+    auto now = [&]() { return (bench.cycle() - tick_zero) / tick_cycles; };
+    bench.mac.mode = tb::Mac::Mode::kBurst;
+
+    // Holders have sets and buckets of their own, and no burst flow reads a holder's bucket,
+    // so the first read of a holder's line after the timeout is its FLUSH handler's.
+    std::set<uint32_t> sets, holder_buckets;
+    for (int k = 0; k < 2 * holders_per_mode; k++) {
+      Holder h;
+      while (true) {
+        h.set = flows_in_set(uint32_t(rng() % 2048), 4, uint16_t(80 + k % 2), rng);
+        mw_ref::FlowHashes hashes = mw_ref::flow_hashes(ref_key(h.set[0]), layout.buckets_log2);
+        if (sets.count(hashes.set) || holder_buckets.count(hashes.bucket_a) || holder_buckets.count(hashes.bucket_b))
+          continue;
+        sets.insert(hashes.set);
+        holder_buckets.insert(hashes.bucket_a);
+        holder_buckets.insert(hashes.bucket_b);
+        h.buckets = {hashes.bucket_a, hashes.bucket_b};
+        break;
+      }
+      h.offset = 100 + 8 * uint64_t(k / 2);
+      holders.push_back(h);
+    }
+    for (Holder& h : holders) {
+      uint32_t set = mw_ref::flow_hashes(ref_key(h.set[0]), layout.buckets_log2).set;
+      while (h.set.size() < size_t(4 + burst)) {
+        TcpFlow f = flows_in_set(set, 1, 80, rng)[0];
+        mw_ref::FlowHashes hashes = mw_ref::flow_hashes(ref_key(f), layout.buckets_log2);
+        if (!holder_buckets.count(hashes.bucket_a) && !holder_buckets.count(hashes.bucket_b)) h.set.push_back(f);
+      }
+    }
+    for (Holder& h : holders) {
+      TcpFlow& f = h.set[0];
+      board.send(tcp_frame(f, 60, rng, 0x02));
+      std::string payload = filler(100, rng);
+      board.send(segment(f, f.seq, payload));
+      payload = filler(100, rng);
+      payload.replace(0, 13, "needle-one-q7");
+      board.send(segment(f, f.seq + 200, payload));
+    }
+    for (Holder& h : holders)
+      for (int c = 1; c <= 3; c++) board.send(tcp_frame(h.set[size_t(c)], 60, rng, 0x02));
+    board.advance(now());
+
+    // the FLUSH handler's line read, then the burst at the holder's offset
+    bench.on_cycle = [&]() {
+      Vmw_top* t = bench.top();
+      bool read = t->m_axi_dram_arvalid && t->m_axi_dram_arready;
+      for (Holder& h : holders) {
+        if (read && !h.seen_read && now() >= hold_ticks)
+          for (uint32_t b : h.buckets)
+            if (t->m_axi_dram_araddr == layout.dir + uint64_t(b) * 64) {
+              h.seen_read = bench.cycle();
+              h.due = bench.cycle() + h.offset;
+            }
+        if (h.seen_read && !h.sent && bench.cycle() >= h.due) {
+          h.sent = true;
+          for (int k = 0; k < burst; k++) board.send(tcp_frame(h.set[size_t(4 + k)], 60, rng, 0x02));
+        }
+      }
+    };
+    auto previous = tb::link_listener;
+    tb::link_listener = [&, previous](const tb::LinkTransfer& t) {
+      previous(t);
+      if (!t.record) return;
+      for (Holder& h : holders) {
+        if (t.type == kRecFlush && h.stage == 0 &&
+            t.slot >> 2 == mw_ref::flow_hashes(ref_key(h.set[0]), layout.buckets_log2).set) {
+          h.stage = 1;
+          h.slot = int64_t(t.slot);
+        } else if (h.stage == 1 && t.type == kRecEvict && int64_t(t.slot) == h.slot) {
+          h.stage = 2;
+        } else if (h.stage == 1 && t.type == tb::link::kRecStart && t.field(tb::link::kStReinj, 1) &&
+                   tb::link_key(t).sport == h.set[0].sport && tb::link_key(t).dport == h.set[0].dport) {
+          h.stage = 3;
+        }
+      }
+    };
+
+    // ticks pass one at a time for the model's timeouts
+    for (uint64_t tick = 0; tick < hold_ticks + 30; tick++) {
+      uint64_t until = tick_zero + (tick + 1) * tick_cycles;
+      while (bench.cycle() < until) {
+        bench.run(16);
+        if (bench.top()->irq) bench.service_alerts();
+      }
+      board.advance(now());
+    }
+    bench.on_cycle = nullptr;
+    finish_checks(bench, board, 200000, &link);
+    size_t triggered = 0, flushed = 0, raced = 0;
+    std::string offsets;
+    for (const Holder& h : holders) {
+      if (getenv("MW_TRACE_RACE"))
+        printf("  trace holder offset %lu: read at %lu, stage %d, slot %ld\n", (unsigned long)h.offset,
+               (unsigned long)h.seen_read, h.stage, (long)h.slot);
+      triggered += h.sent;
+      flushed += h.stage > 0;
+      if (h.stage == 2) {
+        raced++;
+        offsets += " " + std::to_string(h.offset);
+      }
+    }
+    printf("%zu of %zu holders sent their burst at their FLUSH read, %zu FLUSHes on the link, %zu slots taken by a "
+           "miss between the FLUSH and the re-injected frame (burst offsets%s)\n",
+           triggered, holders.size(), flushed, raced, offsets.c_str());
+    if (triggered != holders.size()) bench.failures.add("a holder's FLUSH read was not seen");
+    if (!raced) bench.failures.add("no miss took a holder's slot between its FLUSH and its re-injected frame");
+  } catch (const std::exception& e) {
+    bench.failures.add(std::string("stopped: ") + e.what());
+  }
+  bench.on_cycle = nullptr;
+  return finish(bench, "flush-race");
+}
+
+// FLUSH of stash flows: eight flows whose two buckets are the same pair fill both, and four
+// more go to the stash. Each of these holds a segment, one of each fail mode stays cached and
+// the other is pushed out of the cache by four new flows of its set, so the timeout's FLUSH
+// finds one in its slot and brings the other in from the stash region.
+int test_flush_stash(const Args& args) {
+  constexpr int kRecFill = 2, kRecFlush = 4;  // record types of mw_stream.vh
+  Bench bench(args.seed, args.watchdog, args.seconds);
+  mw::RuleSet rules = flow_rules();
+  mwc::Image image;
+  const uint32_t tick_cycles = 500, hold_ticks = 20;
+  uint32_t closed = 0x0002;
+  mw::Config config = hold_config(closed);
+  config.hold_timeout = hold_ticks;
+  Scoreboard board(bench, config);
+  LinkOrder link;
+  std::mt19937_64& rng = bench.rng;
+  try {
+    tb::DramLayout layout;
+    layout.buckets_log2 = 9;
+    if (!bring_up_rules(bench, rules, args.h3, layout, image)) return finish(bench, "flush-stash");
+    board.model().load_rules(image.rules);
+    bench.write(tb::reg::kFailMode, closed);
+    bench.write(tb::reg::kTickDiv, tick_cycles);
+    bench.write(kHoldTimeout, hold_ticks);
+    uint64_t tick_zero = bench.cycle();
+    auto now = [&]() { return (bench.cycle() - tick_zero) / tick_cycles; };
+    bench.mac.mode = tb::Mac::Mode::kBurst;
+
+    // twelve flows whose buckets are the two of one pair, group 0 and 1 alternately
+    uint32_t pair[2] = {uint32_t(rng() % 512), 0};
+    do pair[1] = uint32_t(rng() % 512);
+    while (pair[1] == pair[0]);
+    std::vector<TcpFlow> crowd;
+    while (crowd.size() < 12) {
+      TcpFlow f = random_flow(rng, uint16_t(80 + crowd.size() % 2));
+      mw_ref::FlowHashes h = mw_ref::flow_hashes(ref_key(f), layout.buckets_log2);
+      bool a_in = h.bucket_a == pair[0] || h.bucket_a == pair[1], b_in = h.bucket_b == pair[0] || h.bucket_b == pair[1];
+      if (a_in && b_in && h.bucket_a != h.bucket_b) crowd.push_back(f);
+    }
+    uint64_t flushes = 0, stash_flushes = 0, brought_in = 0;
+    std::map<uint32_t, uint32_t> filled;  // flow of a slot's FILL with no START since
+    auto previous = tb::link_listener;
+    tb::link_listener = [&, previous](const tb::LinkTransfer& t) {
+      previous(t);
+      if (!t.record) return;
+      if (t.type == kRecFill) filled[t.slot] = t.flow;
+      if (t.type == tb::link::kRecStart) filled.erase(t.slot);
+      if (t.type != kRecFlush) return;
+      flushes++;
+      if (t.flow < 4u << layout.buckets_log2) return;
+      stash_flushes++;
+      auto it = filled.find(t.slot);
+      brought_in += it != filled.end() && it->second == t.flow;
+    };
+    for (size_t k = 0; k < 8; k++) board.send(tcp_frame(crowd[k], 60, rng, 0x02));
+    while (!bench.mac.idle()) bench.run(64);
+    bench.run(3000);
+    for (size_t k = 8; k < 12; k++) {
+      TcpFlow& f = crowd[k];
+      board.send(tcp_frame(f, 60, rng, 0x02));
+      board.send(segment(f, f.seq, filler(100, rng)));
+      std::string payload = filler(100, rng);
+      payload.replace(0, 13, "needle-one-q7");
+      board.send(segment(f, f.seq + 200, payload));
+    }
+    while (!bench.mac.idle()) bench.run(64);
+    bench.run(3000);
+
+    // the last two leave the cache
+    for (size_t k = 10; k < 12; k++)
+      for (const TcpFlow& f : flows_in_set(mw_ref::flow_hashes(ref_key(crowd[k]), layout.buckets_log2).set, 4, 80, rng)) {
+        TcpFlow copy = f;
+        board.send(tcp_frame(copy, 60, rng, 0x02));
+      }
+    for (uint64_t tick = now(); tick < hold_ticks + 12; tick++) {
+      uint64_t until = tick_zero + (tick + 1) * tick_cycles;
+      while (bench.cycle() < until) {
+        bench.run(16);
+        if (bench.top()->irq) bench.service_alerts();
+      }
+      board.advance(now());
+    }
+    finish_checks(bench, board, 200000, &link);
+    std::array<uint64_t, 64> values = bench.counters();
+    printf("FLW_STASH %lu, FLW_EVICT %lu, %lu FLUSH records, %lu of stash flows, %lu of them behind their FILL\n",
+           (unsigned long)values[17], (unsigned long)values[14], (unsigned long)flushes, (unsigned long)stash_flushes,
+           (unsigned long)brought_in);
+    if (brought_in != 2)
+      bench.failures.add(std::to_string(brought_in) + " FLUSH records of stash flows behind their own FILL, 2 expected");
+    if (values[17] != 4) bench.failures.add("FLW_STASH " + std::to_string(values[17]) + ", 4 flows expected in the stash");
+    if (stash_flushes != 4)
+      bench.failures.add(std::to_string(stash_flushes) + " FLUSH records of stash flows, 4 expected");
+  } catch (const std::exception& e) {
+    bench.failures.add(std::string("stopped: ") + e.what());
+  }
+  return finish(bench, "flush-stash");
+}
+
+// Table churn at load one half, with every directory write followed against the rules of
+// aging and move-back. Each round sends new flows, and a few of them crowd four buckets so that
+// they overflow to the stash. After its frames have left, four new flows of each crowding flow's
+// cache set push it out of the cache, so it may move back (a cached stash flow may not). The
+// engine visits at most about one bucket every 23 cycles, so 16 visits a tick of 500 cycles walk
+// the 256 buckets in 16 ticks, and a flow idle at tick T must be gone after two passes (one may
+// skip its bucket while misses hold it).
 int test_churn(const Args& args) {
   Bench bench(args.seed, args.watchdog, args.seconds);
-  const uint32_t tick_cycles = 500, round_ticks = 20, idle_ticks = 150, rate = 128;
-  const int live_rounds = 8, per_round = 64, crowded = 6;
-  int rounds = args.frames ? args.frames : 16;
+  const uint32_t tick_cycles = 500, round_ticks = 24, idle_ticks = 180, rate = 16, pass_ticks = 16;
+  const int per_round = 64, crowded = 3, evictors_each = 4;
+  const uint64_t settle_cycles = 1000;  // a write-back or an insert is done by then
+  int rounds = args.frames ? args.frames : 18;
   mw::Config config = spec_config();
   config.idle_timeout = idle_ticks;
+  config.close_timeout = idle_ticks;
   Scoreboard board(bench, config);
   std::mt19937_64& rng = bench.rng;
   try {
@@ -1392,109 +1647,290 @@ int test_churn(const Args& args) {
       }
       board.advance(now());
     };
+    auto settle = [&]() {
+      uint64_t start = bench.cycle();
+      while ((!bench.mac.idle() || bench.egress.frames.size() < board.passes()) && bench.cycle() - start < 100000) {
+        bench.run(32);
+        if (bench.top()->irq) bench.service_alerts();
+      }
+      if (!bench.mac.idle() || bench.egress.frames.size() < board.passes())
+        throw std::runtime_error("frames did not leave within 100,000 cycles");
+    };
 
-    struct Live {
+    struct Tracked {
       TcpFlow flow;
       mw_ref::FlowHashes hashes;
-      int round = 0;
+      bool crowding = false;
+      uint64_t sent_tick = 0, last_tick = 0;  // first frame offered, all frames left
+      uint64_t sent_cycle = 0;
+      uint64_t uncached_cycle = UINT64_MAX;   // known to be out of the cache from then on
+      int bucket = -1;                        // way's bucket, -1 while in the stash or before
+      bool placed = false, gone = false;
+      int64_t moved_tick = -1;
     };
-    std::vector<Live> all;
+    std::vector<Tracked> all;
+    std::map<std::pair<uint32_t, uint32_t>, std::vector<size_t>> by_tag;  // fingerprint and set
+    std::vector<std::vector<size_t>> by_bucket(buckets);
     std::set<uint32_t> hot;
     while (hot.size() < 4) hot.insert(uint32_t(rng() % buckets));
-    auto make = [&](bool crowd, int round) {
-      while (true) {
-        Live live{random_flow(rng, 82), {}, round};
-        live.hashes = mw_ref::flow_hashes(ref_key(live.flow), layout.buckets_log2);
-        if (!crowd || (hot.count(live.hashes.bucket_a) && hot.count(live.hashes.bucket_b))) return live;
+    auto add = [&](const TcpFlow& f, bool crowding) {
+      Tracked t;
+      t.flow = f;
+      t.hashes = mw_ref::flow_hashes(ref_key(f), layout.buckets_log2);
+      t.crowding = crowding;
+      t.sent_tick = now();
+      t.sent_cycle = bench.cycle();
+      size_t id = all.size();
+      all.push_back(t);
+      by_tag[{t.hashes.fingerprint, t.hashes.set}].push_back(id);
+      by_bucket[t.hashes.bucket_a].push_back(id);
+      if (t.hashes.bucket_b != t.hashes.bucket_a) by_bucket[t.hashes.bucket_b].push_back(id);
+      return id;
+    };
+    auto in_stash = [&](const Tracked& t) {
+      return !t.placed && !t.gone && t.sent_cycle + settle_cycles < bench.cycle();
+    };
+
+    // every change of a directory line, seen within four cycles of its write
+    std::vector<std::array<uint8_t, 64>> shadow(buckets);
+    for (uint32_t b = 0; b < buckets; b++) shadow[b] = bench.dram.read_line((layout.dir >> 6) + b);
+    uint64_t visits_freeing = 0, moves = 0, move_checks = 0, aged = 0, relocations = 0;
+    auto fail = [&](const std::string& text) {
+      if (bench.failures.lines.size() < 40) bench.failures.add("tick " + std::to_string(now()) + ": " + text);
+    };
+    auto line_change = [&](uint32_t b, const std::array<uint8_t, 64>& before, const std::array<uint8_t, 64>& after) {
+      std::set<std::pair<uint32_t, uint32_t>> old_ways, new_ways;
+      for (int w = 0; w < 4; w++) {
+        if (directory_field(before, w, 0, 1))
+          old_ways.insert({uint32_t(directory_field(before, w, 1, 32)), uint32_t(directory_field(before, w, 33, 11))});
+        if (directory_field(after, w, 0, 1))
+          new_ways.insert({uint32_t(directory_field(after, w, 1, 32)), uint32_t(directory_field(after, w, 33, 11))});
+      }
+      auto owner = [&](const std::pair<uint32_t, uint32_t>& tag) -> int64_t {
+        auto it = by_tag.find(tag);
+        if (it == by_tag.end()) return -1;
+        for (size_t id : it->second)
+          if (!all[id].gone && (all[id].hashes.bucket_a == b || all[id].hashes.bucket_b == b)) return int64_t(id);
+        return -1;
+      };
+      std::vector<size_t> cleared, added;
+      for (const auto& tag : old_ways)
+        if (!new_ways.count(tag)) {
+          int64_t id = owner(tag);
+          if (id < 0) fail("bucket " + std::to_string(b) + " loses a way that no flow of the run owns");
+          else cleared.push_back(size_t(id));
+        }
+      for (const auto& tag : new_ways)
+        if (!old_ways.count(tag)) {
+          int64_t id = owner(tag);
+          if (id < 0) fail("bucket " + std::to_string(b) + " gains a way that no flow of the run owns");
+          else added.push_back(size_t(id));
+        }
+
+      // A resident added while it has a way in its other bucket is relocated: it must go to the
+      // first free way of that bucket, and only while the stash is full. The write of its old
+      // line that follows clears it there.
+      std::vector<size_t> aged_now, inserted, relocated_now;
+      for (size_t id : cleared)
+        if (all[id].bucket == int(b)) aged_now.push_back(id);
+      for (size_t id : added) {
+        Tracked& t = all[id];
+        if (t.placed && t.bucket != int(b)) relocated_now.push_back(id);
+        else if (t.placed) fail("flow " + std::to_string(id) + " added twice to bucket " + std::to_string(b));
+        else inserted.push_back(id);
+      }
+      for (size_t id : relocated_now) {
+        Tracked& t = all[id];
+        uint32_t from = uint32_t(t.bucket);
+        uint32_t other = t.hashes.bucket_a == from ? t.hashes.bucket_b : t.hashes.bucket_a;
+        size_t stashed = 0;
+        for (const Tracked& u : all) stashed += in_stash(u);
+        int first_free = -1;
+        for (int w = 0; w < 4 && first_free < 0; w++)
+          if (!directory_field(before, w, 0, 1)) first_free = w;
+        int way = -1;
+        for (int w = 0; w < 4; w++)
+          if (directory_field(after, w, 0, 1) && directory_field(after, w, 1, 32) == t.hashes.fingerprint &&
+              directory_field(after, w, 33, 11) == t.hashes.set)
+            way = w;
+        if (other != b) fail("flow " + std::to_string(id) + " relocated from bucket " + std::to_string(from) + " to " +
+                             std::to_string(b) + ", which is not its other bucket");
+        if (way != first_free)
+          fail("flow " + std::to_string(id) + " relocated into way " + std::to_string(way) + " of bucket " +
+               std::to_string(b) + ", the first free way is " + std::to_string(first_free));
+        if (stashed < 256)
+          fail("flow " + std::to_string(id) + " relocated while the stash holds " + std::to_string(stashed) + " flows");
+        t.bucket = int(b);
+        relocations++;
+      }
+
+      // a cleared way is an aged flow, which must have been idle for IDLE_TIMEOUT ticks
+      for (size_t id : aged_now) {
+        Tracked& t = all[id];
+        if (now() + 1 < t.sent_tick + idle_ticks)
+          fail("flow " + std::to_string(id) + " aged after " + std::to_string(now() - t.sent_tick) + " ticks");
+        t.gone = true;
+        aged++;
+      }
+      if (aged_now.empty()) {
+        for (size_t id : inserted) {
+          all[id].placed = true;
+          all[id].bucket = int(b);
+        }
+        return;
+      }
+
+      // A visit that frees a way moves one stash flow of the bucket back, when the flow is not
+      // cached. This is checked when every stash flow of the bucket is known to be out of the
+      // cache, because a cached one found first may keep the others waiting.
+      visits_freeing++;
+      std::vector<size_t> stash;
+      bool all_eligible = true;
+      for (size_t id : by_bucket[b])
+        if (in_stash(all[id])) {
+          stash.push_back(id);
+          all_eligible &= all[id].uncached_cycle != UINT64_MAX && all[id].uncached_cycle + settle_cycles < bench.cycle();
+        }
+      size_t moved = 0;
+      for (size_t id : inserted) {
+        Tracked& t = all[id];
+        if (!in_stash(t)) {
+          fail("a visit of bucket " + std::to_string(b) + " adds flow " + std::to_string(id) + ", which is not in the stash");
+          continue;
+        }
+        if (t.uncached_cycle == UINT64_MAX)
+          printf("  note: flow %zu moved back without being pushed out of the cache by the test\n", id);
+        t.placed = true;
+        t.bucket = int(b);
+        t.moved_tick = int64_t(now());
+        moved++;
+        moves++;
+      }
+      if (moved > 1) fail("a visit of bucket " + std::to_string(b) + " moves " + std::to_string(moved) + " stash flows back");
+      if (!stash.empty() && all_eligible) {
+        move_checks++;
+        if (!moved)
+          fail("a visit of bucket " + std::to_string(b) + " frees " + std::to_string(aged_now.size()) + " ways while " +
+               std::to_string(stash.size()) + " stash flows of the bucket are out of the cache, and moves none back");
       }
     };
-    auto way_of = [&](const std::array<uint8_t, 64>& line, int way, int lsb, int width) {
-      uint64_t value = 0;
-      for (int i = 0; i < width; i++) {
-        int bit = 44 * way + lsb + i;
-        value |= uint64_t((line[size_t(bit / 8)] >> (bit % 8)) & 1) << i;
+    bench.on_cycle = [&]() {
+      if (bench.cycle() % 4) return;
+      for (uint32_t b = 0; b < buckets; b++) {
+        std::array<uint8_t, 64> line = bench.dram.read_line((layout.dir >> 6) + b);
+        if (line != shadow[b]) {
+          line_change(b, shadow[b], line);
+          shadow[b] = line;
+        }
       }
-      return value;
     };
 
     bench.mac.mode = tb::Mac::Mode::kLineRate;
-    uint64_t stash_seen = 0, moved_checks = 0;
+    size_t most_in_stash = 0;
+    bool other_reported = false;
     for (int round = 0; round < rounds; round++) {
       run_to(uint64_t(round) * round_ticks);
-      for (int k = 0; k < per_round; k++) {
-        all.push_back(make(k < crowded, round));
-        TcpFlow& f = all.back().flow;
-        board.send(tcp_frame(f, 60, rng, 0x02));
-        board.send(tcp_frame(f, 160, rng));
-      }
-      uint64_t start = bench.cycle();
-      while (!bench.mac.idle() && bench.cycle() - start < 100000) bench.run(64);
-      if (!bench.mac.idle()) throw std::runtime_error("ingress stalled in round " + std::to_string(round));
-      run_to(uint64_t(round) * round_ticks + 5);
-
-      // the directory against the live rounds
-      std::vector<std::array<uint8_t, 64>> lines(buckets);
-      for (uint32_t b = 0; b < buckets; b++) lines[b] = bench.dram.read_line((layout.dir >> 6) + b);
-      std::vector<int> used(buckets, 0);
-      std::multiset<std::pair<uint32_t, uint64_t>> present;  // bucket, fingerprint and set
-      for (uint32_t b = 0; b < buckets; b++)
-        for (int w = 0; w < 4; w++)
-          if (way_of(lines[b], w, 0, 1)) {
-            used[b]++;
-            present.insert({b, way_of(lines[b], w, 1, 32) | way_of(lines[b], w, 33, 11) << 32});
-          }
-      size_t live_count = 0, in_ways = 0, stashed = 0, not_moved = 0, stale = 0;
-      for (const Live& live : all) {
-        bool alive = live.round > round - live_rounds;
-        uint64_t tag = uint64_t(live.hashes.fingerprint) | uint64_t(live.hashes.set) << 32;
-        auto in = [&](uint32_t b) { return present.count({b, tag}) != 0; };
-        bool found = in(live.hashes.bucket_a) || in(live.hashes.bucket_b);
-        if (alive) {
-          live_count++;
-          if (found) {
-            in_ways++;
-          } else {
-            stashed++;
-            moved_checks++;
-            if (used[live.hashes.bucket_a] < 4 || used[live.hashes.bucket_b] < 4) not_moved++;
-          }
-        } else if (found && live.round == round - live_rounds) {
-          stale++;
+      size_t first = all.size();
+      std::vector<size_t> crowders;
+      for (int k = 0; k < per_round - crowded * evictors_each; k++) {
+        bool crowd = k < crowded;
+        while (true) {
+          TcpFlow f = random_flow(rng, 82);
+          mw_ref::FlowHashes h = mw_ref::flow_hashes(ref_key(f), layout.buckets_log2);
+          if (crowd && !(hot.count(h.bucket_a) && hot.count(h.bucket_b))) continue;
+          size_t id = add(f, crowd);
+          if (crowd) crowders.push_back(id);
+          board.send(tcp_frame(all[id].flow, 60, rng, 0x02));
+          board.send(tcp_frame(all[id].flow, 160, rng));
+          break;
         }
       }
-      std::string at = "round " + std::to_string(round) + ": ";
-      if (not_moved)
-        bench.failures.add(at + std::to_string(not_moved) +
-                           " live flows are in neither of their buckets while one of them has a free way "
-                           "(not moved back from the stash)");
-      if (stale)
-        bench.failures.add(at + std::to_string(stale) + " flows of round " + std::to_string(round - live_rounds) +
-                           " are still in the directory past their idle time");
-      size_t ways = 0;
-      for (int u : used) ways += size_t(u);
-      stash_seen = std::max<uint64_t>(stash_seen, stashed);
-      if (ways != in_ways)
-        bench.failures.add(at + std::to_string(ways) + " valid ways, " +
-                           std::to_string(in_ways) + " live flows found in them");
-      if (stashed > 256)
-        bench.failures.add(at + std::to_string(stashed) + " live flows in no way, more than the stash holds");
+      settle();
+
+      // four new flows of each crowding flow's cache set take the set's four ways, least
+      // recently used first, so the crowding flow leaves the cache
+      for (size_t c : crowders)
+        for (const TcpFlow& f : flows_in_set(all[c].hashes.set, evictors_each, 82, rng)) {
+          size_t id = add(f, false);
+          board.send(tcp_frame(all[id].flow, 60, rng, 0x02));
+        }
+      settle();
+      for (size_t c : crowders) all[c].uncached_cycle = bench.cycle();
+      for (size_t id = first; id < all.size(); id++) all[id].last_tick = now() + 1;
+      run_to(uint64_t(round) * round_ticks + 8);
+
+      // the directory against the flows
+      std::map<std::pair<uint32_t, uint32_t>, int> seen;
+      size_t ways = 0, stashed = 0, live = 0;
+      for (uint32_t b = 0; b < buckets; b++) {
+        std::array<uint8_t, 64> line = bench.dram.read_line((layout.dir >> 6) + b);
+        for (int w = 0; w < 4; w++)
+          if (directory_field(line, w, 0, 1)) {
+            ways++;
+            seen[{uint32_t(directory_field(line, w, 1, 32)), uint32_t(directory_field(line, w, 33, 11))}]++;
+          }
+      }
+      size_t placed = 0;
+      for (size_t id = 0; id < all.size(); id++) {
+        const Tracked& t = all[id];
+        if (t.placed && !t.gone) {
+          placed++;
+          uint64_t due = std::max<uint64_t>(t.last_tick + idle_ticks, t.moved_tick < 0 ? 0 : uint64_t(t.moved_tick)) +
+                         2 * pass_ticks + 2;
+          if (now() > due) fail("flow " + std::to_string(id) + " is still in bucket " + std::to_string(t.bucket) +
+                                " " + std::to_string(now() - t.last_tick) + " ticks after its last frame");
+        }
+        if (in_stash(t)) stashed++;
+        if (!t.gone && now() < t.last_tick + idle_ticks) live++;
+      }
+      for (const auto& [tag, count] : seen)
+        if (count > 1) fail(std::to_string(count) + " ways hold one fingerprint");
+
+      // every way records its flow's other bucket, which relocation reads (bits 198:177 + 22w,
+      // flag in bit 265 + w)
+      size_t without_other = 0, wrong_other = 0;
+      for (const Tracked& t : all) {
+        if (!t.placed || t.gone || t.hashes.bucket_a == t.hashes.bucket_b) continue;
+        std::array<uint8_t, 64> line = bench.dram.read_line((layout.dir >> 6) + uint32_t(t.bucket));
+        uint32_t other = t.hashes.bucket_a == uint32_t(t.bucket) ? t.hashes.bucket_b : t.hashes.bucket_a;
+        for (int w = 0; w < 4; w++) {
+          if (!directory_field(line, w, 0, 1) || directory_field(line, w, 1, 32) != t.hashes.fingerprint ||
+              directory_field(line, w, 33, 11) != t.hashes.set)
+            continue;
+          if (!directory_field(line, 0, 265 + w, 1)) without_other++;
+          else if (directory_field(line, 0, 177 + 22 * w, 22) != other) wrong_other++;
+        }
+      }
+      if ((without_other || wrong_other) && !other_reported) {
+        fail(std::to_string(without_other) + " ways record no other bucket and " + std::to_string(wrong_other) +
+             " another bucket than their flow's (reported once)");
+        other_reported = true;
+      }
+      if (ways != placed)
+        fail(std::to_string(ways) + " valid ways, the directory writes account for " + std::to_string(placed));
+      if (stashed > 256) fail(std::to_string(stashed) + " flows in no way, more than the stash holds");
+      most_in_stash = std::max(most_in_stash, stashed);
       if (bench.failures.lines.size() > 40) throw std::runtime_error("too many failures");
-      if (round % 8 == 7)
-        printf("round %d: %zu live flows, %zu in ways, %zu in the stash\n", round, live_count, in_ways, stashed);
+      if (round % 6 == 5)
+        printf("round %d: %zu live flows, %zu in ways, %zu in the stash\n", round, live, ways, stashed);
     }
+    bench.on_cycle = nullptr;
     finish_checks(bench, board, 400000);
     std::array<uint64_t, 64> values = bench.counters();
-    printf("RESULT churn_replacements %lu flows\n", (unsigned long)(all.size() - size_t(live_rounds * per_round)));
+    printf("RESULT churn_replacements %lu flows\n", (unsigned long)all.size());
     printf("RESULT churn_table_full %lu events\n", (unsigned long)values[13]);
-    printf("FLW_NEW %lu, FLW_STASH %lu, FLW_EVICT %lu, most flows in the stash %lu, stash checks %lu\n",
-           (unsigned long)values[12], (unsigned long)values[17], (unsigned long)values[14], (unsigned long)stash_seen,
-           (unsigned long)moved_checks);
+    printf("FLW_NEW %lu, FLW_STASH %lu, FLW_EVICT %lu; %lu aged, %lu visits freed ways, %lu moved back, %lu "
+           "move-back checks, %lu relocated, at most %zu flows in the stash\n",
+           (unsigned long)values[12], (unsigned long)values[17], (unsigned long)values[14], (unsigned long)aged,
+           (unsigned long)visits_freeing, (unsigned long)moves, (unsigned long)move_checks, (unsigned long)relocations,
+           most_in_stash);
     if (values[13]) bench.failures.add("table-full events under churn at load one half");
     if (values[12] != all.size()) bench.failures.add("FLW_NEW differs from the flows sent");
-    if (!moved_checks) bench.failures.add("no flow went to the stash, so move-back was not exercised");
+    if (!move_checks || !moves) bench.failures.add("no visit found a stash flow to move back, so move-back was not exercised");
   } catch (const std::exception& e) {
     bench.failures.add(std::string("stopped: ") + e.what());
   }
+  bench.on_cycle = nullptr;
   return finish(bench, "churn");
 }
 
@@ -1882,6 +2318,8 @@ int run(const Args& args) {
   if (args.test == "aging") return test_aging(args);
   if (args.test == "aging-held") return test_aging_held(args);
   if (args.test == "aging-timeout") return test_aging_timeout(args);
+  if (args.test == "flush-race") return test_flush_race(args);
+  if (args.test == "flush-stash") return test_flush_stash(args);
   if (args.test == "churn") return test_churn(args);
   if (args.test == "missrate") return test_missrate(args);
   if (args.test == "dr1") return test_dr1(args);

@@ -310,3 +310,16 @@ TOP_TESTS += test-top-aging-timeout
 .PHONY: test-top-aging-timeout
 test-top-aging-timeout: top-build
 	@$(TOP_FLOW_RUN) --test aging-timeout --seed 38 || { echo "FAIL test-top-aging-timeout"; exit 1; }
+
+# a miss in the cache set of a flow between its hold-timeout FLUSH and mw_tro's DRAIN_MARK, in
+# each fail mode, swept over 16 offsets
+TOP_TESTS += test-top-flush-race
+.PHONY: test-top-flush-race
+test-top-flush-race: top-build
+	@$(TOP_FLOW_RUN) --test flush-race --seed 39 || { echo "FAIL test-top-flush-race"; exit 1; }
+
+# hold-timeout FLUSHes of stash flows, cached and in DRAM, in each fail mode
+TOP_TESTS += test-top-flush-stash
+.PHONY: test-top-flush-stash
+test-top-flush-stash: top-build
+	@$(TOP_FLOW_RUN) --test flush-stash --seed 40 || { echo "FAIL test-top-flush-stash"; exit 1; }
