@@ -58,6 +58,12 @@ Failing tests
        context written to the stash region, and it moves none back (19 other visits move one).
        No way records its flow's other bucket, which relocation needs (built on the mw_flw
        branch, not yet merged).
+   * - ``test-top-flush-race``
+     - The design fault of "Slot of a FLUSH before mw_tro's DRAIN_MARK" below. A miss of the
+       set takes a holder's slot after its hold-timeout FLUSH, and the ``DRAIN_MARK`` that
+       follows finds the flow gone, which the checker assertion ``a_drain_known`` of
+       ``mw_flw_chk`` stops on (seed 39, cycle 101,513). A fix in mw_tro and mw_flw is in
+       progress.
    * - ``test-top-missrate``
      - The miss target is missed (Targets below). Outside ``make test``.
    * - ``test-top-dr5``
@@ -84,13 +90,14 @@ Features not built or off at the top level
        FLUSH leaving mw_flw and that mark a miss in the same set can take the flow's slot, so
        the mark is dropped as stale and the re-injected frames find the flow not cached. This
        is the case of decision 17 for a FLUSH, found by reasoning. A fail-closed timeout now
-       drains too, so it has the same window. No test makes a miss in the flow's set at that
-       moment. The fix counts a FLUSH with a slot like a START and needs mw_tro to send one
-       DRAIN_PASS for it, at the FLUSH found in the cache and at the one sent after a FLUSH
-       brought the flow in.
+       drains too, so it has the same window. ``test-top-flush-race`` makes a miss in the
+       flow's set at that moment and fails on it. The fix counts a FLUSH with a slot like a
+       START and needs mw_tro to send one DRAIN_PASS for it, at the FLUSH found in the cache
+       and at the one sent after a FLUSH brought the flow in.
    * - FLUSH of a stash flow
-     - Built (the stash entry keeps the cache set and bucket A), but ``test-flw-flush`` picks
-       only flows with a directory way, so no test sends one.
+     - Built (the stash entry keeps the cache set and bucket A). ``test-flw-flush`` picks only
+       flows with a directory way. ``test-top-flush-stash`` sends four, for cached and uncached
+       stash flows in each fail mode, and passes.
    * - Case coverage of ``test-flw-flush``
      - The ``flush-slow-b`` run sends about 20 requests, and at 6 of 12 other seed offsets
        (``FLW_SEED_OFFSET``) one of its cases is not exercised and the run fails on that check

@@ -216,10 +216,16 @@ Top-level tests
      - 32 flows, half failing open and half closed, each holding a segment with three
        companions behind it in its cache set, so it is the least recently used way. When the
        FLUSH handler's directory read of a holder is seen after ``HOLD_TIMEOUT``, six new flows
-       of its set are offered 100 to 280 cycles later (a different offset per holder), so a
+       of its set are offered 100 to 220 cycles later (a different offset per pair), so a
        miss takes the slot between the FLUSH and mw_tro's ``DRAIN_MARK``. Every packet is
        checked against the model and on the mw_ver to mw_rul link, and the run fails when no
        slot was taken between a FLUSH and the holder's re-injected frame
+   * - ``test-top-flush-stash``
+     - eight flows whose buckets are the same pair fill both, four more go to the stash and
+       hold a segment each, one of each fail mode cached and one pushed out of the cache by
+       four flows of its set. The four hold-timeout FLUSHes must name stash flow indices, the
+       two uncached flows must come back by a FILL before their FLUSH, and every packet is
+       checked against the model
    * - ``test-top-churn``
      - 18 rounds of 64 new flows into 256 buckets, a round every 24 ticks and an idle timeout
        of 180 ticks, so about eight rounds are live (load one half). Three flows a round crowd
@@ -428,6 +434,13 @@ Corner cases
    * - Victim slot with a packet in flight (DR-19)
      - Murphi message model, ``test-flw``, ``test-tro-hold`` (one ``DRAIN_PASS`` per START,
        at its END), ``test-top-held``, ``test-top-held-evict``
+     - passes
+   * - A miss in the cache set between a hold-timeout FLUSH and its ``DRAIN_MARK`` (DR-19 for
+       a FLUSH)
+     - ``test-top-flush-race``
+     - fails (``known_issues.rst``)
+   * - Hold-timeout FLUSH of a stash flow, cached and in DRAM
+     - ``test-top-flush-stash``
      - passes
    * - Eviction of a flow with held segments and its return
      - ``test-top-held``, ``test-top-held-evict``, ``test-top-held-timeout``
