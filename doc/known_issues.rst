@@ -53,7 +53,10 @@ Failing tests
        merged (seed 37). Flows 3, 33 and 361 stay in the directory 220 ticks after their last
        frame against ``IDLE_TIMEOUT`` 180 and 16-tick passes. Flow 3 (index 232) is cached,
        and the visits of its bucket at ticks 196, 212 and 228 keep it, while the one at 244
-       ages it. A visit of bucket 182 at tick 253 frees a way while six stash flows of the
+       ages it, after the misses of the round at tick 240. This fits a way that still names
+       the handler that filled it, when that handler is taken for aging visits and its 4-bit
+       generation comes round to the way's at each pass, but that is read from the
+       specification and not confirmed. ``test-top-aging-held`` shows the same pattern. A visit of bucket 182 at tick 253 frees a way while six stash flows of the
        bucket wait, each pushed out of the cache by four later flows of its set and with its
        context written to the stash region, and it moves none back (19 other visits move one).
        No way records its flow's other bucket, which relocation needs (built on the mw_flw
