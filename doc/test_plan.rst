@@ -62,8 +62,9 @@ Unit tests
    * - ``test-dr3``
      - the C++ run of the flow-table algorithm at 4M flows, no table-full event (DR-3)
    * - ``test-churn``
-     - 4M flows replaced oldest first with stash move-back, no table-full event (a known
-       failure)
+     - 4M flows replaced oldest first, 8M replacements, with stash move-back and, when both
+       buckets and the stash are full, one-step relocation in the order mw_flw tries it. No
+       table-full event. The runs without relocation and without move-back are printed
    * - ``test-tro``
      - in-order, retransmitted, overlapping and out-of-order segments, SYN, FIN, RST, UDP,
        bad frames leaving no trace (held segments off)
@@ -232,13 +233,41 @@ Top-level tests
      - a flow holding a segment in each fail mode outlives its idle time until its hold
        timeout and ages after it, a flow evicted to DRAM ages there, and an evicted flow whose
        frame misses two ticks before its idle time runs out keeps its stream, and an idle flow
-       ages in a bucket that a new flow misses on every 60 cycles for a whole aging pass
+       ages in a bucket that new flows miss on from tick 18 to 50. The new flows are sent while
+       at most three frames are still to leave, because the misses of one bucket are served one
+       after another (about 220 cycles each) and a faster stream keeps the bucket busy long
+       after it stops. The directory must not hold the idle flow at tick 114
+   * - ``test-top-aging-timeout``
+     - four flows hold a segment past their idle time, one of each fail mode evicted with the
+       segment by an aging visit and one of each cached at the timeout. After the timeout's
+       FLUSH and re-injection each must leave the directory within two aging passes and return
+       as a new flow
+   * - ``test-top-flush-race``
+     - 32 flows, half failing open and half closed, each holding a segment with three
+       companions behind it in its cache set, so it is the least recently used way. When the
+       FLUSH handler's directory read of a holder is seen after ``HOLD_TIMEOUT``, six new flows
+       of its set are offered 100 to 220 cycles later (a different offset per pair), so a
+       miss takes the slot between the FLUSH and mw_tro's ``DRAIN_MARK``. Every packet is
+       checked against the model and on the mw_ver to mw_rul link, and the run fails when no
+       slot was taken between a FLUSH and the holder's re-injected frame
+   * - ``test-top-flush-stash``
+     - eight flows whose buckets are the same pair fill both, four more go to the stash and
+       hold a segment each, one of each fail mode cached and one pushed out of the cache by
+       four flows of its set. The four hold-timeout FLUSHes must name stash flow indices, the
+       two uncached flows must come back by a FILL before their FLUSH, and every packet is
+       checked against the model
    * - ``test-top-churn``
-     - 16 rounds of 64 new flows into 256 buckets, each round aged out whole before the round
-       eight later arrives (load one half), with six flows a round crowding four buckets so
-       that they overflow to the stash. After every round the directory read from DRAM must
-       hold exactly the live flows, each in one of its two buckets, and a live flow in no way
-       must find both its buckets full (moved back otherwise). No table-full event
+     - 18 rounds of 64 new flows into 256 buckets, a round every 24 ticks and an idle timeout
+       of 180 ticks, so about eight rounds are live (load one half). Three flows a round crowd
+       four buckets and overflow to the stash, and four new flows of each one's cache set then
+       push it out of the cache. ``AGING_RATE`` is 16, which the engine reaches, so a pass takes
+       16 ticks. Every directory line is compared with its last contents every four cycles. A
+       cleared way must belong to a flow idle for ``IDLE_TIMEOUT``, and a flow must be gone two
+       passes after its idle time. A visit that frees a way in a bucket whose stash flows are
+       all out of the cache must move one of them back, and never more than one. A relocated
+       resident must go to the first free way of its other bucket, and only while the stash is
+       full. Every way must record its flow's other bucket. After every round the valid ways
+       must equal the flows the writes placed, no fingerprint twice. No table-full event
    * - ``test-top-missrate``
      - 256-byte frames (252 bytes on ``s_axis``) at line rate over 1M flows placed in a
        table of 2^19 buckets, every frame a miss with eviction, DRAM at 400 ns and 70%
@@ -294,7 +323,8 @@ number first and the earlier arrival first between copies of one start, and is d
 a MAC segment. A held frame gets its verdict, and leaves, at its re-injection, so the
 testbench checks egress order per flow against the order of the model's decisions. When the
 oldest held segment of a flow has waited ``HOLD_TIMEOUT`` ticks, all its held segments are
-decided in sequence order, and those beyond next take the fail mode. A flow without held
+decided in sequence order, and those beyond next take the fail mode. Their re-injection counts
+as a packet of the flow, so the flow's idle time starts again at the timeout. A flow without held
 segments whose last good frame is ``IDLE_TIMEOUT`` ticks old (``CLOSE_TIMEOUT`` after a FIN
 or RST) leaves the table, and its next frame starts a new flow. The tests keep every timed
 event several ticks away from its timeout, because the hardware's aging visit and tick phase
@@ -437,6 +467,13 @@ Corner cases
      - Murphi message model, ``test-flw``, ``test-tro-hold`` (one ``DRAIN_PASS`` per START,
        at its END), ``test-top-held``, ``test-top-held-evict``
      - passes
+   * - A miss in the cache set between a hold-timeout FLUSH and its ``DRAIN_MARK`` (DR-19 for
+       a FLUSH)
+     - ``test-top-flush-race``
+     - fails (``known_issues.rst``)
+   * - Hold-timeout FLUSH of a stash flow, cached and in DRAM
+     - ``test-top-flush-stash``
+     - passes
    * - Eviction of a flow with held segments and its return
      - ``test-top-held``, ``test-top-held-evict``, ``test-top-held-timeout``
      - passes in ``test-top-held`` and ``test-top-held-evict``
@@ -456,12 +493,14 @@ Corner cases
      - passes
    * - Aging of a flow holding segments, of a flow in DRAM, and of a flow with a frame in
        flight
-     - ``test-top-aging``, ``test-top-aging-held``
-     - ``test-top-aging`` passes, ``test-top-aging-held`` fails (``known_issues.rst``)
+     - ``test-top-aging``, ``test-top-aging-held``, ``test-top-aging-timeout``
+     - ``test-top-aging`` and ``test-top-aging-timeout`` pass, ``test-top-aging-held`` fails
+       (``known_issues.rst``)
    * - Flows replaced oldest first at load one half, stash flows moved back (DR-3)
      - ``test-churn`` (C++ table run at 4M flows), ``test-top-churn``
-     - both fail: the C++ run has table-full events without relocation, and the top-level
-       run asks a higher aging rate than the engine visits (``known_issues.rst``)
+     - ``test-churn`` passes with relocation. ``test-top-churn`` fails on design faults of aging
+       and move-back and because the directory records no other bucket yet
+       (``known_issues.rst``)
 
 Cover points
 ------------
