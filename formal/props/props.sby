@@ -1,0 +1,78 @@
+# Proofs of ordering, ownership and progress at small sizes (make formal)
+[tasks]
+fifo
+fifo_ram
+arb
+inflight
+pbf_walk
+pbf_free
+pbf_free_cover
+
+[options]
+fifo: mode prove
+fifo_ram: mode prove
+arb: mode prove
+pbf_walk: mode prove
+inflight: mode prove
+inflight: depth 4
+pbf_free: mode bmc
+pbf_free: depth 20
+pbf_free_cover: mode cover
+pbf_free_cover: depth 20
+
+[engines]
+fifo: abc pdr
+fifo_ram: abc pdr
+arb: abc pdr
+pbf_walk: abc pdr
+inflight: smtbmc yices
+pbf_free: abc bmc3
+pbf_free_cover: smtbmc yices
+
+[script]
+fifo: read_verilog -sv mw_fifo.v mw_fifo_props.sv
+fifo: chparam -set USE_RAM 0 -set DEPTH 4 -set CNT_W 3 mw_fifo_props
+fifo: prep -top mw_fifo_props
+fifo_ram: read_verilog -sv mw_ram_1r1w.v mw_fifo_ram.v mw_fifo_props.sv
+fifo_ram: chparam -set USE_RAM 1 -set DEPTH 8 -set ADDR_W 3 -set CNT_W 4 mw_fifo_props
+fifo_ram: prep -top mw_fifo_props
+arb: read_verilog -sv mw_arb_rr.v mw_arb_rr_props.sv
+arb: prep -top mw_arb_rr_props
+inflight: read_slang mw_ffs.v mw_flw_inflight.v mw_flw_inflight_props.sv --top mw_flw_inflight_props
+inflight: prep -top mw_flw_inflight_props
+pbf_walk: read_slang -I . mw_ram_1r1w.v mw_arb_rr.v mw_fifo_ram.v mw_pbf_free.v mw_pbf_walk_props.sv --top mw_pbf_walk_props
+pbf_walk: prep -top mw_pbf_walk_props
+pbf_free: read_slang -I . mw_ram_1r1w.v mw_arb_rr.v mw_fifo_ram.v mw_pbf_free.v mw_pbf_free_props.sv --top mw_pbf_free_props
+pbf_free_cover: read_slang -I . mw_ram_1r1w.v mw_arb_rr.v mw_fifo_ram.v mw_pbf_free.v mw_pbf_free_props.sv --top mw_pbf_free_props
+pbf_free: prep -top mw_pbf_free_props
+pbf_free_cover: prep -top mw_pbf_free_props
+
+[files]
+fifo: ../../rtl/common/mw_fifo.v
+fifo: mw_fifo_props.sv
+fifo_ram: mw_fifo_props.sv
+fifo_ram: ../../rtl/common/mw_ram_1r1w.v
+pbf_walk: ../../rtl/common/mw_ram_1r1w.v
+pbf_free: ../../rtl/common/mw_ram_1r1w.v
+pbf_free_cover: ../../rtl/common/mw_ram_1r1w.v
+fifo_ram: ../../rtl/common/mw_fifo_ram.v
+pbf_walk: ../../rtl/common/mw_fifo_ram.v
+pbf_free: ../../rtl/common/mw_fifo_ram.v
+pbf_free_cover: ../../rtl/common/mw_fifo_ram.v
+arb: ../../rtl/common/mw_arb_rr.v
+pbf_walk: ../../rtl/common/mw_arb_rr.v
+pbf_free: ../../rtl/common/mw_arb_rr.v
+pbf_free_cover: ../../rtl/common/mw_arb_rr.v
+arb: mw_arb_rr_props.sv
+inflight: ../../rtl/common/mw_ffs.v
+inflight: ../../rtl/flw/mw_flw_inflight.v
+inflight: mw_flw_inflight_props.sv
+pbf_walk: ../../rtl/include/mw_stream.vh
+pbf_free: ../../rtl/include/mw_stream.vh
+pbf_free_cover: ../../rtl/include/mw_stream.vh
+pbf_walk: ../../rtl/pbf/mw_pbf_free.v
+pbf_free: ../../rtl/pbf/mw_pbf_free.v
+pbf_free_cover: ../../rtl/pbf/mw_pbf_free.v
+pbf_walk: mw_pbf_walk_props.sv
+pbf_free: mw_pbf_free_props.sv
+pbf_free_cover: mw_pbf_free_props.sv
