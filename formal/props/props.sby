@@ -7,6 +7,7 @@ inflight
 pbf_walk
 pbf_free
 pbf_free_cover
+tro_drain
 
 [options]
 fifo: mode prove
@@ -19,6 +20,8 @@ pbf_free: mode bmc
 pbf_free: depth 20
 pbf_free_cover: mode cover
 pbf_free_cover: depth 20
+tro_drain: mode prove
+tro_drain: depth 4
 
 [engines]
 fifo: abc pdr
@@ -28,6 +31,7 @@ pbf_walk: abc pdr
 inflight: smtbmc yices
 pbf_free: abc bmc3
 pbf_free_cover: smtbmc yices
+tro_drain: smtbmc yices
 
 [script]
 fifo: read_verilog -sv mw_fifo.v mw_fifo_props.sv
@@ -46,6 +50,8 @@ pbf_free: read_slang -I . mw_ram_1r1w.v mw_arb_rr.v mw_fifo_ram.v mw_pbf_free.v 
 pbf_free_cover: read_slang -I . mw_ram_1r1w.v mw_arb_rr.v mw_fifo_ram.v mw_pbf_free.v mw_pbf_free_props.sv --top mw_pbf_free_props
 pbf_free: prep -top mw_pbf_free_props
 pbf_free_cover: prep -top mw_pbf_free_props
+tro_drain: read_slang -I . mw_tro_drain.v mw_tro_drain_props.sv --top mw_tro_drain_props
+tro_drain: prep -top mw_tro_drain_props
 
 [files]
 fifo: ../../rtl/common/mw_fifo.v
@@ -76,3 +82,6 @@ pbf_free_cover: ../../rtl/pbf/mw_pbf_free.v
 pbf_walk: mw_pbf_walk_props.sv
 pbf_free: mw_pbf_free_props.sv
 pbf_free_cover: mw_pbf_free_props.sv
+tro_drain: ../../rtl/include/mw_stream.vh
+tro_drain: ../../rtl/tro/mw_tro_drain.v
+tro_drain: mw_tro_drain_props.sv

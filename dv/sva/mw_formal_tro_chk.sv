@@ -1,0 +1,94 @@
+// Formal properties of mw_tro's drain table and decision channel, as concurrent SVA
+
+module mw_formal_tro_chk #(
+    parameter int DRAINS = 4,
+    parameter int SLOT_W = 13
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [     SLOT_W-1:0] key_slot,
+    input logic [     SLOT_W-1:0] start_slot,
+    input logic                   step,
+    input logic                   want,
+    input logic                   pass,
+    input logic                   free_found,
+    input logic                   drain_new,
+    input logic                   drain_end,
+    input logic                   msg_busy,
+    input logic                   drain_valid,
+    input logic [            1:0] drain_kind,
+    input logic [           12:0] drain_slot,
+    input logic [     DRAINS-1:0] dr_busy,
+    input logic [     SLOT_W-1:0] dr_slot  [DRAINS]
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  localparam logic [1:0] KindMark = 2'd1;
+  localparam logic [1:0] KindEnd = 2'd2;
+
+  logic [2:0] owed;
+  logic [8191:0] chan_draining;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed <= '0;
+      chan_draining <= '0;
+    end else begin
+      owed <= owed + 3'(pass) + 3'(drain_new) + 3'(drain_end) - 3'(drain_valid);
+      if (drain_valid && drain_kind == KindMark) chan_draining[drain_slot] <= 1'b1;
+      if (drain_valid && drain_kind == KindEnd) chan_draining[drain_slot] <= 1'b0;
+    end
+  end
+
+  // Rules of mw_tro around the table
+  a_fml_key_is_start :
+  assert property (want || step |-> key_slot == start_slot);
+  a_fml_msg_hold :
+  assert property (msg_busy |-> !pass && !want && !step);
+
+  // One entry per slot, and a new drain only in a free entry
+  for (genvar i = 0; i < DRAINS; i++) begin : g_entry
+    for (genvar j = i + 1; j < DRAINS; j++) begin : g_other
+      a_fml_one_entry :
+      assert property (!(dr_busy[i] && dr_busy[j] && dr_slot[i] == dr_slot[j]));
+    end
+  end
+  a_fml_new_free :
+  assert property (drain_new |-> free_found);
+
+  // MARK and END of a slot alternate on the channel, starting with MARK
+  a_fml_mark_once :
+  assert property (drain_valid && drain_kind == KindMark |-> !chan_draining[drain_slot]);
+  a_fml_end_marked :
+  assert property (drain_valid && drain_kind == KindEnd |-> chan_draining[drain_slot]);
+
+  // Every message goes out within two cycles
+  a_fml_owed :
+  assert property (owed <= 3'd2 && (owed == '0 || drain_valid));
+
+endmodule
+
+bind mw_tro_drain mw_formal_tro_chk #(
+    .DRAINS(DRAINS),
+    .SLOT_W(SLOT_W)
+) u_formal_tro_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .key_slot   (key_slot),
+    .start_slot (start_slot),
+    .step       (step),
+    .want       (want),
+    .pass       (pass),
+    .free_found (free_found),
+    .drain_new  (drain_new),
+    .drain_end  (drain_end),
+    .msg_busy   (msg_busy),
+    .drain_valid(drain_valid),
+    .drain_kind (drain_kind),
+    .drain_slot (drain_slot),
+    .dr_busy    (dr_busy),
+    .dr_slot    (dr_slot)
+);
