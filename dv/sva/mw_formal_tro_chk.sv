@@ -1,4 +1,8 @@
-// Formal properties of mw_tro's drain table and decision channel, as concurrent SVA
+// Formal properties of mw_tro's drain table, decision channel and held-flow indices, as
+// concurrent SVA
+
+// One file holds the checkers of mw_tro's blocks.
+/* verilator lint_off DECLFILENAME */
 
 module mw_formal_tro_chk #(
     parameter int DRAINS = 4,
@@ -91,4 +95,73 @@ bind mw_tro_drain mw_formal_tro_chk #(
     .drain_slot (drain_slot),
     .dr_busy    (dr_busy),
     .dr_slot    (dr_slot)
+);
+
+// A held-flow index is never owned by two flows, and never lost
+module mw_formal_tro_alloc_chk #(
+    parameter int FLOWS   = 16384,
+    parameter int INDEX_W = 14
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               offer_valid,
+    input logic [INDEX_W-1:0] offer_index,
+    input logic               offer_fresh,
+    input logic [  INDEX_W:0] fresh,
+    input logic               take,
+    input logic               take_fresh,
+    input logic               give_valid,
+    input logic [INDEX_W-1:0] give_index,
+    input logic [  INDEX_W:0] ret_count
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic owned[1 << INDEX_W];
+  logic [INDEX_W+1:0] in_use;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int f = 0; f < (1 << INDEX_W); f++) owned[f] <= 1'b0;
+      in_use <= '0;
+    end else begin
+      if (take) owned[offer_index] <= 1'b1;
+      if (give_valid) owned[give_index] <= 1'b0;
+      in_use <= in_use + (INDEX_W + 2)'(take) - (INDEX_W + 2)'(give_valid);
+    end
+  end
+
+  // Rules of mw_tro: it takes the offer it latched, and gives back only an owned index
+  a_fml_take_offer :
+  assert property (take |-> offer_valid && take_fresh == offer_fresh);
+  a_fml_give_owned :
+  assert property (give_valid |-> owned[give_index] && !(take && give_index == offer_index));
+
+  a_fml_take_free :
+  assert property (take |-> !owned[offer_index]);
+  a_fml_conserve :
+  assert property ((INDEX_W + 2)'(FLOWS) - (INDEX_W + 2)'(fresh) + (INDEX_W + 2)'(ret_count) + in_use ==
+      (INDEX_W + 2)'(FLOWS));
+  a_fml_offer :
+  assert property (in_use < (INDEX_W + 2)'(FLOWS) |-> offer_valid);
+
+endmodule
+
+bind mw_tro_alloc mw_formal_tro_alloc_chk #(
+    .FLOWS  (FLOWS),
+    .INDEX_W(INDEX_W)
+) u_formal_tro_alloc_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .offer_valid(offer_valid),
+    .offer_index(offer_index),
+    .offer_fresh(offer_fresh),
+    .fresh      (fresh),
+    .take       (take),
+    .take_fresh (take_fresh),
+    .give_valid (give_valid),
+    .give_index (give_index),
+    .ret_count  (ret_count)
 );

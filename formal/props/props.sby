@@ -8,6 +8,7 @@ pbf_walk
 pbf_free
 pbf_free_cover
 tro_drain
+tro_alloc
 
 [options]
 fifo: mode prove
@@ -22,6 +23,7 @@ pbf_free_cover: mode cover
 pbf_free_cover: depth 20
 tro_drain: mode prove
 tro_drain: depth 4
+tro_alloc: mode prove
 
 [engines]
 fifo: abc pdr
@@ -32,6 +34,7 @@ inflight: smtbmc yices
 pbf_free: abc bmc3
 pbf_free_cover: smtbmc yices
 tro_drain: smtbmc yices
+tro_alloc: abc pdr
 
 [script]
 fifo: read_verilog -sv mw_fifo.v mw_fifo_props.sv
@@ -52,6 +55,8 @@ pbf_free: prep -top mw_pbf_free_props
 pbf_free_cover: prep -top mw_pbf_free_props
 tro_drain: read_slang -I . mw_tro_drain.v mw_tro_drain_props.sv --top mw_tro_drain_props
 tro_drain: prep -top mw_tro_drain_props
+tro_alloc: read_slang mw_ram_1r1w.v mw_fifo_ram.v mw_tro_alloc.v mw_tro_alloc_props.sv --top mw_tro_alloc_props
+tro_alloc: prep -top mw_tro_alloc_props
 
 [files]
 fifo: ../../rtl/common/mw_fifo.v
@@ -85,3 +90,7 @@ pbf_free_cover: mw_pbf_free_props.sv
 tro_drain: ../../rtl/include/mw_stream.vh
 tro_drain: ../../rtl/tro/mw_tro_drain.v
 tro_drain: mw_tro_drain_props.sv
+tro_alloc: ../../rtl/common/mw_ram_1r1w.v
+tro_alloc: ../../rtl/common/mw_fifo_ram.v
+tro_alloc: ../../rtl/tro/mw_tro_alloc.v
+tro_alloc: mw_tro_alloc_props.sv
