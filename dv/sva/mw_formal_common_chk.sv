@@ -85,7 +85,9 @@ module mw_formal_arb_chk #(
   endclocking
   default disable iff (!rst_n);
 
-  logic [3:0] passed[N];
+  localparam int PassedW = $clog2(N) + 2;
+
+  logic [PassedW-1:0] passed[N];
 
   for (genvar i = 0; i < N; i++) begin : g_req
     always_ff @(posedge clk or negedge rst_n) begin
@@ -99,7 +101,7 @@ module mw_formal_arb_chk #(
     end
 
     a_fml_no_starve :
-    assert property (passed[i] < 4'(N));
+    assert property (passed[i] < PassedW'(N));
   end
 
   a_fml_onehot :

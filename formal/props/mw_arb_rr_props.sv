@@ -25,16 +25,18 @@ module mw_arb_rr_props #(
   always @* if (!started) assume (!rst_n);
 
   // Grants to others while a request waits
-  reg [3:0] passed[0:N-1];
+  localparam integer PASSED_W = $clog2(N) + 2;
+
+  reg [PASSED_W-1:0] passed[0:N-1];
 
   genvar i;
   generate
     for (i = 0; i < N; i = i + 1) begin : g_req
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          passed[i] <= 4'd0;
+          passed[i] <= {PASSED_W{1'b0}};
         end else if (!req[i] || (advance && grant[i])) begin
-          passed[i] <= 4'd0;
+          passed[i] <= {PASSED_W{1'b0}};
         end else if (advance && (grant != 0)) begin
           passed[i] <= passed[i] + 1'b1;
         end
