@@ -452,3 +452,40 @@ The tests report these counts, and each must be non-zero in at least one test:
 * mirror: a copy of each mirrored verdict row, a cut copy, a buffer of 0 bytes, a full mirror
   ring, four copies outstanding, a descriptor read error, a write error response, a reset at
   each step of a copy, a mirror interrupt by count and one by timer.
+
+Formal proofs
+-------------
+
+``make formal`` proves, on small instances of the RTL, the properties that simulation reaches
+least often. ``formal.rst`` gives each property, its size, its assumptions and whether the
+proof is bounded. The same properties run as the bound checkers ``dv/sva/mw_formal_*_chk.sv``
+in every top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - Target
+     - What it proves
+     - Proof
+   * - ``formal-fifo``, ``formal-fifo_ram``
+     - nothing lost, duplicated or reordered, no write when full
+     - unbounded
+   * - ``formal-arb``
+     - one-hot grant, a waiting request sees at most N-1 grants to others
+     - unbounded
+   * - ``formal-inflight``
+     - a slot is busy exactly while a START of it is in flight (DR-19)
+     - unbounded
+   * - ``formal-pbf_walk``
+     - a release returns its cells in link order, one a cycle, with no gap to the next
+     - unbounded
+   * - ``formal-pbf_free``, ``formal-pbf_free_cover``
+     - no cell handed out twice or lost
+     - bounded, 20 cycles
+   * - ``formal-tro_drain``
+     - one drain entry per slot, MARK and END alternate per slot, no message lost
+     - unbounded
+   * - ``formal-tro_alloc``
+     - a held-flow index is never owned by two flows, and never lost
+     - unbounded

@@ -5,16 +5,16 @@
 module mw_formal_flw_chk #(
     parameter int SLOTS = 8192
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       inc_valid,
-    input logic [  $clog2(SLOTS)-1:0] inc_slot,
-    input logic                       inc_ready,
-    input logic                       dec_valid,
-    input logic [  $clog2(SLOTS)-1:0] dec_slot,
-    input logic [  $clog2(SLOTS)-3:0] query_set,
-    input logic [                3:0] busy,
-    input logic                       dec_unknown
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     inc_valid,
+    input logic [$clog2(SLOTS)-1:0] inc_slot,
+    input logic                     inc_ready,
+    input logic                     dec_valid,
+    input logic [$clog2(SLOTS)-1:0] dec_slot,
+    input logic [$clog2(SLOTS)-3:0] query_set,
+    input logic [              3:0] busy,
+    input logic                     dec_unknown
 );
 
   default clocking @(posedge clk);

@@ -8,22 +8,22 @@ module mw_formal_tro_chk #(
     parameter int DRAINS = 4,
     parameter int SLOT_W = 13
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic [     SLOT_W-1:0] key_slot,
-    input logic [     SLOT_W-1:0] start_slot,
-    input logic                   step,
-    input logic                   want,
-    input logic                   pass,
-    input logic                   free_found,
-    input logic                   drain_new,
-    input logic                   drain_end,
-    input logic                   msg_busy,
-    input logic                   drain_valid,
-    input logic [            1:0] drain_kind,
-    input logic [           12:0] drain_slot,
-    input logic [     DRAINS-1:0] dr_busy,
-    input logic [     SLOT_W-1:0] dr_slot  [DRAINS]
+    input logic              clk,
+    input logic              rst_n,
+    input logic [SLOT_W-1:0] key_slot,
+    input logic [SLOT_W-1:0] start_slot,
+    input logic              step,
+    input logic              want,
+    input logic              pass,
+    input logic              free_found,
+    input logic              drain_new,
+    input logic              drain_end,
+    input logic              msg_busy,
+    input logic              drain_valid,
+    input logic [       1:0] drain_kind,
+    input logic [      12:0] drain_slot,
+    input logic [DRAINS-1:0] dr_busy,
+    input logic [SLOT_W-1:0] dr_slot    [DRAINS]
 );
 
   default clocking @(posedge clk);

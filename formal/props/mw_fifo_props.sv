@@ -1,10 +1,10 @@
 // Proof harness of mw_fifo and mw_fifo_ram: nothing lost, duplicated or reordered
 module mw_fifo_props #(
     parameter integer USE_RAM = 0,
-    parameter integer DEPTH = 4,
-    parameter integer ADDR_W = 2,
-    parameter integer CNT_W = 3,
-    parameter integer WIDTH = 4
+    parameter integer DEPTH   = 4,
+    parameter integer ADDR_W  = 2,
+    parameter integer CNT_W   = 3,
+    parameter integer WIDTH   = 4
 ) (
     input wire clk,
     input wire rst_n,

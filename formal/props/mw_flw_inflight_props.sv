@@ -4,7 +4,7 @@
 // messages. Traffic of every other slot is free, even illegal, because it can never touch
 // the entry of the followed slot.
 module mw_flw_inflight_props #(
-    parameter integer SLOTS = 16,
+    parameter integer SLOTS   = 16,
     parameter integer ENTRIES = 4
 ) (
     input wire clk,

@@ -104,8 +104,8 @@ module mw_pbf_free_props #(
       if ((active || pop) && frame_end) begin
         active <= 1'b0;
         frame_cells <= 6'd0;
-        written[active ? frame_head : head_cell] <= 1'b1;
-        written_cells[active ? frame_head : head_cell] <= cells_now;
+        written[active?frame_head : head_cell] <= 1'b1;
+        written_cells[active?frame_head : head_cell] <= cells_now;
       end else if (pop) begin
         active <= 1'b1;
         frame_cells <= cells_now;
@@ -131,10 +131,10 @@ module mw_pbf_free_props #(
   reg [17:0] hold_was;
 
   always @(posedge clk) begin
-    egr_wait <= rst_n && egr_free_valid && !egr_free_ready;
-    egr_was <= {egr_free_head, egr_free_cells};
+    egr_wait  <= rst_n && egr_free_valid && !egr_free_ready;
+    egr_was   <= {egr_free_head, egr_free_cells};
     hold_wait <= rst_n && hold_free_valid && !hold_free_ready;
-    hold_was <= {hold_free_head, hold_free_cells};
+    hold_was  <= {hold_free_head, hold_free_cells};
   end
 
   always @* begin
@@ -150,7 +150,8 @@ module mw_pbf_free_props #(
       end
       if (egr_free_valid && hold_free_valid) assume (egr_head != hold_head);
       if (egr_wait && rst_n) assume (egr_free_valid && {egr_free_head, egr_free_cells} == egr_was);
-      if (hold_wait && rst_n) assume (hold_free_valid && {hold_free_head, hold_free_cells} == hold_was);
+      if (hold_wait && rst_n)
+        assume (hold_free_valid && {hold_free_head, hold_free_cells} == hold_was);
     end
   end
 

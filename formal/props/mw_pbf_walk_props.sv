@@ -98,10 +98,10 @@ module mw_pbf_walk_props #(
   reg [5:0] walk_was;
 
   always @(posedge clk) begin
-    egr_wait <= rst_n && egr_free_valid && !egr_free_ready;
-    egr_was <= {egr_free_head, egr_free_cells};
+    egr_wait  <= rst_n && egr_free_valid && !egr_free_ready;
+    egr_was   <= {egr_free_head, egr_free_cells};
     hold_wait <= rst_n && hold_free_valid && !hold_free_ready;
-    hold_was <= {hold_free_head, hold_free_cells};
+    hold_was  <= {hold_free_head, hold_free_cells};
   end
 
   integer c;
@@ -119,7 +119,8 @@ module mw_pbf_walk_props #(
         assume (hold_free_cells != 0 && hold_free_cells <= CELLS);
       end
       if (egr_wait && rst_n) assume (egr_free_valid && {egr_free_head, egr_free_cells} == egr_was);
-      if (hold_wait && rst_n) assume (hold_free_valid && {hold_free_head, hold_free_cells} == hold_was);
+      if (hold_wait && rst_n)
+        assume (hold_free_valid && {hold_free_head, hold_free_cells} == hold_was);
       assume (free + walk_left <= CELLS);
     end
   end

@@ -1,6 +1,6 @@
 // Proof harness of mw_tro_alloc: a held-flow index is never owned by two flows, and never lost
 module mw_tro_alloc_props #(
-    parameter integer FLOWS = 4,
+    parameter integer FLOWS   = 4,
     parameter integer INDEX_W = 2
 ) (
     input wire clk,
