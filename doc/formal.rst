@@ -98,9 +98,9 @@ Assumptions
        than 62 in flight (the table's count is six bits)
      - ``a_fml_pass_in_flight``, ``a_fml_count_room``
    * - ``formal-pbf_walk``
-     - A release names 1 to 8 cells and is held until taken, and the free cells plus the
-       cells still to walk never exceed 8
-     - ``mw_pbf_chk`` (release cell counts, cells conserved)
+     - A release names 1 to 8 cells, and the free cells plus the cells still to walk never
+       exceed 8
+     - ``a_fml_egr_cells``, ``a_fml_hold_cells``, ``a_fml_release_room``
    * - ``formal-pbf_free``
      - A release names a frame the writer finished and has not released, with its cell
        count, and the two ports never name one frame at once. A frame has at most 36 cells

@@ -69,6 +69,14 @@ module mw_formal_pbf_chk #(
     end
   end
 
+  // Rules of the releasing units, assumed by the proofs
+  a_fml_egr_cells :
+  assert property (egr_free_valid |-> egr_free_cells != '0);
+  a_fml_hold_cells :
+  assert property (hold_free_valid |-> hold_free_cells != '0);
+  a_fml_release_room :
+  assert property ((CellW + 1)'(free) + (CellW + 1)'(walk_left) <= (CellW + 1)'(CELLS));
+
   a_fml_walk_order :
   assert property (push && init_done |-> walk_left != '0 && push_cell == walk_cell);
   a_fml_walk_rate :

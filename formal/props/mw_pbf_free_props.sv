@@ -124,18 +124,7 @@ module mw_pbf_free_props #(
     end
   end
 
-  // Release rules: a written frame by its handle and cell count, held until taken
-  reg egr_wait;
-  reg [17:0] egr_was;
-  reg hold_wait;
-  reg [17:0] hold_was;
-
-  always @(posedge clk) begin
-    egr_wait  <= rst_n && egr_free_valid && !egr_free_ready;
-    egr_was   <= {egr_free_head, egr_free_cells};
-    hold_wait <= rst_n && hold_free_valid && !hold_free_ready;
-    hold_was  <= {hold_free_head, hold_free_cells};
-  end
+  // Release rules: a written frame by its handle and cell count
 
   always @* begin
     if (started) begin
@@ -149,9 +138,6 @@ module mw_pbf_free_props #(
         assume (written[hold_head] && hold_free_cells == written_cells[hold_head]);
       end
       if (egr_free_valid && hold_free_valid) assume (egr_head != hold_head);
-      if (egr_wait && rst_n) assume (egr_free_valid && {egr_free_head, egr_free_cells} == egr_was);
-      if (hold_wait && rst_n)
-        assume (hold_free_valid && {hold_free_head, hold_free_cells} == hold_was);
     end
   end
 

@@ -89,20 +89,8 @@ module mw_pbf_walk_props #(
     end
   end
 
-  // Clients: a release names at least one cell, never more than CELLS, and is held until
-  // taken; pushes never exceed the cells (every cell is free or in a frame)
-  reg egr_wait;
-  reg [17:0] egr_was;
-  reg hold_wait;
-  reg [17:0] hold_was;
-  reg [5:0] walk_was;
-
-  always @(posedge clk) begin
-    egr_wait  <= rst_n && egr_free_valid && !egr_free_ready;
-    egr_was   <= {egr_free_head, egr_free_cells};
-    hold_wait <= rst_n && hold_free_valid && !hold_free_ready;
-    hold_was  <= {hold_free_head, hold_free_cells};
-  end
+  // Clients: a release names 1 to CELLS cells, and the free cells and the cells still to
+  // walk never exceed CELLS, because every cell is free or in a frame
 
   integer c;
 
@@ -118,9 +106,6 @@ module mw_pbf_walk_props #(
         assume (hold_free_head[11:CELL_W] == 0);
         assume (hold_free_cells != 0 && hold_free_cells <= CELLS);
       end
-      if (egr_wait && rst_n) assume (egr_free_valid && {egr_free_head, egr_free_cells} == egr_was);
-      if (hold_wait && rst_n)
-        assume (hold_free_valid && {hold_free_head, hold_free_cells} == hold_was);
       assume (free + walk_left <= CELLS);
     end
   end
