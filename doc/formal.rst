@@ -10,9 +10,10 @@ when a task fails, errs, leaves a cover unreached or runs past 240 s.
 Each task has a harness in ``formal/props`` that instantiates the block, drives its inputs
 freely within the rules its neighbours keep (the assumptions), and checks the properties as
 immediate assertions over registered history, because Yosys reads no implication or
-sequence. Reset is asserted in the first cycle and may be asserted again at any time. The same properties are written as concurrent SVA in the bound
-checkers ``dv/sva/mw_formal_*_chk.sv``, where each assumption of a harness becomes an
-assertion on the neighbour that must keep it.
+sequence. Reset is asserted in the first cycle and may be asserted again at any time. The
+same properties are written as concurrent SVA in the bound checkers
+``dv/sva/mw_formal_*_chk.sv``, and there the assumptions on a neighbour become assertions
+on it, as the table of assumptions shows.
 
 What is proved
 --------------
@@ -80,8 +81,9 @@ are proved with the rest.
        to 4, and one is offered whenever any is not owned
      - unbounded (abc pdr)
 
-``make formal`` took 1 min 40 s of wall time, every task passing, on a machine shared with
-synthesis runs (``formal-fifo_ram`` 33 s and ``formal-pbf_free`` 20 s are the longest).
+``make formal`` took 40 s of wall time with every task passing, on a machine shared with
+synthesis runs. The longest tasks were ``formal-fifo_ram`` (12 s) and ``formal-inflight``
+(8 s).
 
 Assumptions
 -----------
