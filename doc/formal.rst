@@ -54,10 +54,11 @@ are proved with the rest.
      - unbounded (k-induction, depth 4)
    * - ``formal-pbf_walk``
      - ``mw_pbf_free``, 8 cells, any links and releases
-     - A release pushes its head and then the cell linked from each cell pushed, one a cycle,
-       exactly as many as it names. A waiting release is taken in the cycle the walk pushes
-       its last cell. The free count follows pushes and pops, and the head is valid whenever
-       the count is not zero
+     - The init sweep pushes every cell once, in order, and no release is taken before it
+       ends. A release pushes its head and then the cell linked from each cell pushed, one a
+       cycle, exactly as many as it names. A waiting release is taken in the cycle the walk
+       pushes its last cell. The free count follows pushes and pops, and the head is valid
+       whenever the count is not zero
      - unbounded (abc pdr)
    * - ``formal-pbf_free``
      - ``mw_pbf_free``, 8 cells, with a writer in the harness
@@ -127,7 +128,11 @@ were built by hand with them added, and all passed.
 Limits
 ------
 
-The ownership proof of the free list is bounded. ``mw_pbf_wr`` needs at least 64 cells,
+The ownership proof of the free list is bounded. Its parts are proved without a bound: the
+FIFO neither loses nor duplicates an entry (``formal-fifo_ram``), the sweep fills it with
+every cell once, and a release gives back exactly the cells of its chain of links
+(``formal-pbf_walk``). What the bounded proof adds is that the chains released are the
+frames' own cells. ``mw_pbf_wr`` needs at least 64 cells,
 because its counts are wider than the six-bit cell count of a frame, and with 64 cells the
 init sweep alone takes 64 cycles, past the reach of a bounded proof. The writer is left out
 of the proof, and the harness plays it. Its accounting is checked in simulation by

@@ -38,6 +38,7 @@ module mw_formal_pbf_chk #(
 
   logic [CellW-1:0] link[CELLS];
   logic [CellW:0] free;
+  logic [CellW:0] swept;
   logic [5:0] walk_left;
   logic [CellW-1:0] walk_cell;
   logic egr_fire;
@@ -55,10 +56,12 @@ module mw_formal_pbf_chk #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free <= '0;
+      swept <= '0;
       walk_left <= '0;
       walk_cell <= '0;
     end else begin
       free <= free + (CellW + 1)'(push) - (CellW + 1)'(pop);
+      if (push && !init_done) swept <= swept + 1'b1;
       if (egr_fire || hold_fire) begin
         walk_left <= egr_fire ? egr_free_cells : hold_free_cells;
         walk_cell <= egr_fire ? egr_free_head[CellW-1:0] : hold_free_head[CellW-1:0];
@@ -76,6 +79,14 @@ module mw_formal_pbf_chk #(
   assert property (hold_free_valid |-> hold_free_cells != '0);
   a_fml_release_room :
   assert property ((CellW + 1)'(free) + (CellW + 1)'(walk_left) <= (CellW + 1)'(CELLS));
+
+  // Init sweep: every cell once, in order, and no release before its end
+  a_fml_sweep_order :
+  assert property (push && !init_done |-> (CellW + 1)'(push_cell) == swept);
+  a_fml_sweep_done :
+  assert property (init_done == (swept == (CellW + 1)'(CELLS)));
+  a_fml_sweep_closed :
+  assert property (!init_done |-> !egr_fire && !hold_fire);
 
   a_fml_walk_order :
   assert property (push && init_done |-> walk_left != '0 && push_cell == walk_cell);

@@ -66,6 +66,7 @@ module mw_pbf_walk_props #(
 
   reg [CELL_W-1:0] link[0:CELLS-1];
   reg [CELL_W:0] free;
+  reg [CELL_W:0] swept;
   reg [5:0] walk_left;
   reg [CELL_W-1:0] walk_cell;
 
@@ -76,9 +77,11 @@ module mw_pbf_walk_props #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free <= 0;
+      swept <= 0;
       walk_left <= 6'd0;
     end else begin
       free <= free + push - pop;
+      if (push && !init_done) swept <= swept + 1'b1;
       if (egr_fire || hold_fire) begin
         walk_left <= egr_fire ? egr_free_cells : hold_free_cells;
         walk_cell <= egr_fire ? egr_free_head[CELL_W-1:0] : hold_free_head[CELL_W-1:0];
@@ -120,6 +123,11 @@ module mw_pbf_walk_props #(
       if (init_done && walk_left <= 1 && (egr_free_valid || hold_free_valid)) begin
         assert (egr_fire || hold_fire);
       end
+
+      // the init sweep pushes every cell once, in order, and nothing is taken before its end
+      if (push && !init_done) assert ({1'b0, push_cell} == swept);
+      assert (init_done == (swept == CELLS));
+      if (!init_done) assert (!egr_fire && !hold_fire);
 
       // the count follows pushes and pops, and the head is valid whenever a cell is free
       assert ({1'b0, free_count} == free);
