@@ -132,15 +132,22 @@ The ownership proof of the free list is bounded. Its parts are proved without a 
 FIFO neither loses nor duplicates an entry (``formal-fifo_ram``), the sweep fills it with
 every cell once, and a release gives back exactly the cells of its chain of links
 (``formal-pbf_walk``). What the bounded proof adds is that the chains released are the
-frames' own cells. ``mw_pbf_wr`` needs at least 64 cells,
-because its counts are wider than the six-bit cell count of a frame, and with 64 cells the
-init sweep alone takes 64 cycles, past the reach of a bounded proof. The writer is left out
-of the proof, and the harness plays it. Its accounting is checked in simulation by
-``mw_pbf_chk``. An unbounded proof needs lemmas that tie every frame's chain of links to the
-cells in use.
+frames' own cells. An unbounded proof of that part needs lemmas that tie every frame's chain
+of links to the cells in use.
 
-The in-flight table did not close within 120 s at 256 slots and 16 entries, nor within
-300 s at full size (8,192 slots, 32 entries), so it is proved at 8 entries. The held-flow
-index proof did not close within 120 s at 16 indices. The one-handler-per-bucket rule of the miss handlers has
-no proof yet. Liveness is not proved, only progress within a stated bound where the table
-gives one.
+The writer (``mw_pbf_wr``) is not in any proof, and the harness plays it. Its counts are
+one bit wider than a cell index and must be wider than the six-bit cell count of a frame, so
+it needs at least 64 cells, and with 64 cells the init sweep alone takes 64 cycles, past the
+reach of a bounded proof. Its accounting is checked in simulation by ``mw_pbf_chk``.
+
+The in-flight table did not close within 120 s at 256 slots and 16 entries, nor within 300 s
+at full size (8,192 slots, 32 entries), so it is proved at 8 entries. The held-flow index
+proof did not close within 90 s at 8 indices, so it is proved at 4.
+
+The one-handler-per-bucket rule of the miss handlers (``mw_flw_miss``) has no proof. A
+harness at four handlers was tried, with the lemma that of two holders of one bucket the
+younger waits for the older. The bounded search found counterexamples only through inputs
+mw_flw never gives: the release of a handler not in use, and an aging result for a handler
+still in its wait. The proof needs a model of every response channel first.
+
+Liveness is not proved, only progress within a stated bound where the block gives one.
