@@ -121,9 +121,11 @@ Where the checkers run
 ----------------------
 
 The top-level build compiles every file in ``dv/sva``, so the formal checkers run in every
-top-level test. The unit builds name their checker files one by one and do not include them
-yet. The common, packet-buffer (64 cells), flow-cache and both ``test-tro-hold`` testbenches
-were built by hand with them added, and all passed.
+top-level test. ``test-top-reset``, ``test-top-evict`` and ``test-top-held`` pass with them,
+and ``test-top-smoke`` fails only with its known findings, no assertion among them. The unit
+builds name their checker files one by one and do not include these yet. The common,
+packet-buffer (64 and 4,096 cells), flow-cache and both ``test-tro-hold`` testbenches were
+built by hand with them added, and all passed.
 
 Limits
 ------
