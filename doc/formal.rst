@@ -135,7 +135,8 @@ FIFO neither loses nor duplicates an entry (``formal-fifo_ram``), the sweep fill
 every cell once, and a release gives back exactly the cells of its chain of links
 (``formal-pbf_walk``). What the bounded proof adds is that the chains released are the
 frames' own cells. An unbounded proof of that part needs lemmas that tie every frame's chain
-of links to the cells in use.
+of links to the cells in use and the FIFO's contents to the free cells. With such lemmas
+(they hold to 18 cycles), one step of induction did not finish within 15 minutes.
 
 The writer (``mw_pbf_wr``) is not in any proof, and the harness plays it. Its counts are
 one bit wider than a cell index and must be wider than the six-bit cell count of a frame, so
