@@ -25,6 +25,7 @@ TOP_TESTS :=
 -include dv/model/bloom/bloom.mk
 -include dv/mutants/mutants.mk
 -include formal/mutants/mutants.mk
+-include formal/props/props.mk
 include syn/syn.mk
 
 # The top-level testbench links every source the fragments listed, each object with the
