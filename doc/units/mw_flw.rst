@@ -9,7 +9,7 @@ Later packets of that flow park behind it in arrival order. The flow table itsel
 (bucket directory, contexts, matched-content sets and the overflow stash), and the handlers
 read and write it through mw_mem.
 
-The unit has eleven modules:
+The unit has fifteen modules:
 
 .. list-table::
    :header-rows: 1
@@ -18,15 +18,23 @@ The unit has eleven modules:
    * - Module
      - Work
    * - ``mw_flw``
-     - Pipeline entry, stage 3, output, park credit and events
+     - Pipeline entry, drain queue, park credit and events
    * - ``mw_flw_lookup``
      - Stages 1 and 2: set row read and write, decision, slot information, handler allocation
    * - ``mw_flw_ways``
      - Key compare, victim choice and row update of one set
+   * - ``mw_flw_out``
+     - Stage 3, the record output and the FILL tokens between packets
    * - ``mw_flw_inflight``
      - Slots with STARTs between the lookup and mw_tro's decision
    * - ``mw_flw_miss``
-     - Handler table, scheduler, DRAM reads and read responses
+     - Handler table: allocation, phases and the handling of read responses
+   * - ``mw_flw_sched``
+     - Phase decode of the handler status and the scheduler that picks one handler a cycle
+   * - ``mw_flw_read``
+     - DRAM read requests, decode of directory lines and context beats, key compare
+   * - ``mw_flw_visit``
+     - AGE operations of the aging visits and the move-back of stash flows
    * - ``mw_flw_dir``
      - Directory lines of the handlers, overflow stash, inserted lines and directory writes
    * - ``mw_flw_fill``

@@ -160,48 +160,15 @@ module mw_flw_miss (
   localparam integer BKT_W = IX_W - 2;
   localparam integer LINE_W = DIR_OVERFLOW_LSB + 1;
   localparam integer FP_W = 32;
-  localparam integer RDQ_W = DRAM_ADDR_W + MEM_LEN_W + MEM_TAG_W;
   localparam integer S_W = (STASH_ENTRIES > 1) ? $clog2(STASH_ENTRIES) : 1;
   localparam [IX_W:0] STASH_COUNT = STASH_ENTRIES[IX_W:0];
 
   // Handler phases
-  localparam [4:0] PH_IDLE = 5'd0;
-  localparam [4:0] PH_WAIT = 5'd1;
-  localparam [4:0] PH_DIR_A = 5'd2;
-  localparam [4:0] PH_DIR_B = 5'd3;
-  localparam [4:0] PH_DIR_WAIT = 5'd4;
-  localparam [4:0] PH_EVAL = 5'd5;
-  localparam [4:0] PH_CTX_REQ = 5'd6;
-  localparam [4:0] PH_CTX_WAIT = 5'd7;
-  localparam [4:0] PH_CTX_DONE = 5'd8;
-  localparam [4:0] PH_SET_REQ = 5'd9;
-  localparam [4:0] PH_SET_WAIT = 5'd10;
-  localparam [4:0] PH_INSERT = 5'd11;
-  localparam [4:0] PH_READY = 5'd12;
-  localparam [4:0] PH_FILL = 5'd13;
-  localparam [4:0] PH_DISPATCH = 5'd14;
-  localparam [4:0] PH_FAIL = 5'd15;
-  localparam [4:0] PH_FAIL_DISPATCH = 5'd16;
-  localparam [4:0] PH_STASH = 5'd17;
-  localparam [4:0] PH_STASH_WAIT = 5'd18;
-  localparam [4:0] PH_DRAIN = 5'd19;
-  localparam [4:0] PH_FLUSH_FIND = 5'd20;
-  localparam [4:0] PH_FLUSH_INSERT = 5'd21;
-  localparam [4:0] PH_AGE_NEXT = 5'd22;
-  localparam [4:0] PH_AGE_LINE = 5'd23;
-  localparam [4:0] PH_AGE_FIND = 5'd24;
-  localparam [4:0] PH_AGE_WRITE = 5'd25;
-  localparam [4:0] PH_MOVE_SEARCH = 5'd26;
-  localparam [4:0] PH_MOVE_WAIT = 5'd27;
-  localparam [4:0] PH_MOVE_FIND = 5'd28;
-  localparam [4:0] PH_MOVE_COPY = 5'd29;
-  localparam [4:0] PH_MOVE_COPY_B = 5'd30;
+  `include "mw_flw_defs.vh"
 
   // Directory sweep states
 
   localparam [2:0] WAYS_FULL = 3'd4;
-  localparam [MEM_LEN_W-1:0] LEN_ONE_BEAT = 8'd0;
-  localparam [MEM_LEN_W-1:0] LEN_TWO_BEATS = 8'd1;
 
   input wire clk;
   input wire rst_n;
@@ -226,7 +193,7 @@ module mw_flw_miss (
   output wire flush_op_insert;
   output wire [H_W-1:0] flush_op_handler;
   output wire [SET_W-1:0] flush_op_set;
-  output reg [KEY_W-1:0] flush_key;
+  output wire [KEY_W-1:0] flush_key;
   input wire flush_find_valid;
   input wire flush_find_found;
   input wire flush_insert_valid;
@@ -321,7 +288,7 @@ module mw_flw_miss (
   input wire [MEM_TAG_W-1:0] mem_rdat_tag;
   input wire mem_rdat_last;
   input wire mem_rdat_err;
-  output reg mem_rdat_free;
+  output wire mem_rdat_free;
   output wire mem_wr_valid;
   input wire mem_wr_ready;
   output wire [DRAM_ADDR_W-1:0] mem_wr_addr;
@@ -343,10 +310,10 @@ module mw_flw_miss (
   input wire ev_static_dirty;
 
   // Matched-set lines
-  output reg stg_valid;
-  output reg [5:0] stg_handler;
-  output reg [1:0] stg_line;
-  output reg [DRAM_DATA_W-1:0] stg_data;
+  output wire stg_valid;
+  output wire [5:0] stg_handler;
+  output wire [1:0] stg_line;
+  output wire [DRAM_DATA_W-1:0] stg_data;
   input wire stage_done_valid;
   input wire [5:0] stage_done_handler;
 
@@ -403,12 +370,12 @@ module mw_flw_miss (
   reg [H-1:0] flush;
   reg [H-1:0] flush_none;
   reg [H-1:0] age;
-  reg [H-1:0] age_out;
-  reg [H-1:0] age_idle;
-  reg [H-1:0] moving;
-  reg [H-1:0] move_tried;
-  reg [H-1:0] move_ok;
-  reg move_busy;
+  wire [H*5-1:0] phase_flat;
+  wire [H-1:0] wait_done;
+  wire [H-1:0] todo_any;
+  wire [H-1:0] age_find;
+  wire [H-1:0] moving;
+  wire move_busy;
 
   genvar g;
   generate
@@ -416,29 +383,14 @@ module mw_flw_miss (
       assign handler_gen[g*GEN_W+:GEN_W] = gen[g];
       assign handler_slot[g*REC_SLOT_W+:REC_SLOT_W] = slot[g];
       assign handler_new[g] = !found[g];
-      assign handler_fail[g] = (phase[g] == PH_FAIL) || (phase[g] == PH_FAIL_DISPATCH);
       assign handler_dram_err[g] = !fail_full[g];
-      assign handler_replay[g] = (phase[g] == PH_DISPATCH) || (phase[g] == PH_FAIL_DISPATCH);
-      assign handler_done[g] = handler_replay[g] && !dir_write_out[g];
-      assign handler_draining[g] = (phase[g] == PH_DRAIN);
-      assign handler_inv_req[g] = (phase[g] == PH_FAIL) && slot_ready[g] && !inv_done[g];
-      // Its way's slot information still names the victim. Visits and flush handlers
-      // before their insert are on no way, and their slot register means nothing there.
-      assign handler_filling[g] = active[g] && !age[g] && !handler_replay[g] && !handler_draining[g] &&
-          (!flush[g] || (!flush_none[g] && ((phase[g] == PH_READY) || (phase[g] == PH_FILL))));
+      assign phase_flat[g*5+:5] = phase[g];
+      assign wait_done[g] = (wait_for[g] == {H{1'b0}});
+      assign todo_any[g] = (candidates[g][3:0] != 4'd0);
     end
   endgenerate
 
   assign handler_active = active;
-
-  reg [H-1:0] age_find;
-  integer i0;
-  always @* begin
-    for (i0 = 0; i0 < H; i0 = i0 + 1) begin
-      age_find[i0] = active[i0] && age[i0] &&
-          ((phase[i0] == PH_AGE_FIND) || (phase[i0] == PH_MOVE_FIND));
-    end
-  end
 
   mw_ffs #(
       .N    (H),
@@ -450,42 +402,7 @@ module mw_flw_miss (
   );
 
   // ---------------------------------------------------------------------------
-  // Read requests
-  wire rdq_push;
-  wire rdq_room;
-  reg [RDQ_W-1:0] rdq_data;
-  wire [RDQ_W-1:0] rdq_head;
-  // The ready is not needed: a handler is picked only while two entries are free, which
-  // covers the push of the handler picked the cycle before
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire rdq_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [2:0] rdq_count;
-  assign rdq_room = (rdq_count <= 3'd2);
-
-  mw_fifo #(
-      .WIDTH(RDQ_W),
-      .DEPTH(4),
-      .CNT_W(3)
-  ) u_rdq (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .wr_valid(rdq_push),
-      .wr_ready(rdq_ready),
-      .wr_data (rdq_data),
-      .rd_valid(mem_rd_valid),
-      .rd_ready(mem_rd_ready),
-      .rd_data (rdq_head),
-      .count   (rdq_count)
-  );
-
-  assign mem_rd_addr = rdq_head[RDQ_W-1-:DRAM_ADDR_W];
-  assign mem_rd_len  = rdq_head[MEM_TAG_W+:MEM_LEN_W];
-  assign mem_rd_tag  = rdq_head[MEM_TAG_W-1:0];
-
-  // ---------------------------------------------------------------------------
-  // Scheduler: a handler is picked in one cycle and acts in the next, one per cycle. The
-  // handler that acts is not picked again until its phase has moved on.
+  // Scheduler and the shared resources the handlers wait for
   wire fill_loading;
   wire insert_loading;
   wire dir_write_valid;
@@ -493,8 +410,8 @@ module mw_flw_miss (
   wire insert_read;
   wire fill_next;
   wire insert_next;
-  reg act_valid;
-  reg [H_W-1:0] act;
+  wire act_valid;
+  wire [H_W-1:0] act;
   wire stash_lost;
   wire stash_found_valid;
   wire [H_W-1:0] stash_found_handler;
@@ -504,74 +421,55 @@ module mw_flw_miss (
   wire stash_free_any;
   wire [IX_W-1:0] stash_free_flow;
   wire [IX_W:0] table_size;
-  reg [H-1:0] request;
-  reg [H-1:0] stage_busy;
   wire fill_has_set;
   wire act_pev_hit;
   wire pev_discard_any;
   wire copy_busy;
-  reg copy_loading;
+  wire copy_loading;
   wire dir_write_take;
   wire write_error;
+  wire rdq_room;
 
-  integer i1;
-  always @* begin
-    for (i1 = 0; i1 < H; i1 = i1 + 1) begin
-      request[i1] = 1'b0;
-      if (active[i1]) begin
-        case (phase[i1])
-          PH_WAIT: request[i1] = (wait_for[i1] == {H{1'b0}});
-          PH_DIR_A, PH_DIR_B, PH_CTX_REQ: request[i1] = rdq_room;
-          PH_SET_REQ: request[i1] = rdq_room && !stage_busy[i1];
-          PH_EVAL, PH_CTX_DONE, PH_STASH: request[i1] = 1'b1;
-          PH_INSERT: request[i1] = !dir_write_valid && !insert_loading && !insert_next;
-          PH_AGE_NEXT: request[i1] = (candidates[i1][3:0] != 4'd0) || !pev_discard_any;
-          PH_MOVE_SEARCH: request[i1] = 1'b1;
-          PH_MOVE_COPY: request[i1] = !copy_busy && !copy_loading && !pev_discard_any;
-          PH_AGE_WRITE:
-          request[i1] = !dir_write_valid && !insert_loading && !insert_next && !pev_discard_any;
-          PH_READY: request[i1] = slot_ready[i1] && !fill_valid && !fill_loading && !fill_next;
-          default: request[i1] = 1'b0;
-        endcase
-      end
-    end
-    if (act_valid) begin
-      request[act] = 1'b0;
-    end
-  end
-
-  wire [H-1:0] grant;
-  wire pick_valid;
-  wire [H_W-1:0] pick;
-
-  mw_arb_rr #(
-      .N(H)
-  ) u_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (request),
-      .advance(1'b1),
-      .grant  (grant)
+  mw_flw_sched #(
+      .HANDLERS(HANDLERS)
+  ) u_sched (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .active            (active),
+      .phase_flat        (phase_flat),
+      .wait_done         (wait_done),
+      .todo_any          (todo_any),
+      .slot_ready        (slot_ready),
+      .dir_write_out     (dir_write_out),
+      .inv_done          (inv_done),
+      .age               (age),
+      .flush             (flush),
+      .flush_none        (flush_none),
+      .rdq_room          (rdq_room),
+      .dir_write_valid   (dir_write_valid),
+      .insert_loading    (insert_loading),
+      .insert_next       (insert_next),
+      .pev_discard_any   (pev_discard_any),
+      .copy_busy         (copy_busy),
+      .copy_loading      (copy_loading),
+      .fill_valid        (fill_valid),
+      .fill_loading      (fill_loading),
+      .fill_next         (fill_next),
+      .fill_token        (fill_valid && fill_ready && !fill_flush),
+      .fill_handler      (fill_handler),
+      .fill_has_set      (fill_has_set),
+      .stage_done_valid  (stage_done_valid),
+      .stage_done_handler(stage_done_handler),
+      .handler_fail      (handler_fail),
+      .handler_replay    (handler_replay),
+      .handler_done      (handler_done),
+      .handler_draining  (handler_draining),
+      .handler_inv_req   (handler_inv_req),
+      .handler_filling   (handler_filling),
+      .age_find          (age_find),
+      .act_valid         (act_valid),
+      .act               (act)
   );
-
-  mw_ffs #(
-      .N    (H),
-      .IDX_W(H_W)
-  ) u_grant_ffs (
-      .vec  (grant),
-      .found(pick_valid),
-      .index(pick)
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      act_valid <= 1'b0;
-      act <= {H_W{1'b0}};
-    end else begin
-      act_valid <= pick_valid;
-      act <= pick;
-    end
-  end
 
   wire [4:0] act_phase = phase[act];
   assign fill_next   = act_valid && (act_phase == PH_READY);
@@ -580,11 +478,6 @@ module mw_flw_miss (
   wire [BKT_W-1:0] act_bucket_b = bucket_b[act];
   wire [7:0] act_candidates = candidates[act];
   wire [IX_W-1:0] act_flow = flow_index[act];
-  // Zero extension of handler numbers to a tag, upper bits unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [MEM_TAG_W+H_W-1:0] act_tag_wide = {{MEM_TAG_W{1'b0}}, act};
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [MEM_TAG_W-1:0] act_tag = act_tag_wide[MEM_TAG_W-1:0];
 
   // Lowest candidate way of the two lines
   wire act_has_candidate;
@@ -606,61 +499,6 @@ module mw_flw_miss (
       {act_bucket_a, free_way_a[act]};
   wire act_table_full = (count_a[act] == WAYS_FULL) && (count_b[act] == WAYS_FULL);
 
-  // Context address of a table flow or of a stash flow; an offset into the stash is below S
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic [DRAM_ADDR_W-1:0] context_address;
-    input [IX_W-1:0] flow;
-    input [IX_W:0] size;
-    input [DRAM_ADDR_W-1:0] table_base;
-    input [DRAM_ADDR_W-1:0] stash_region;
-    reg [IX_W:0] offset;
-    begin
-      offset = {1'b0, flow} - size;
-      if ({1'b0, flow} >= size) begin
-        context_address = stash_region + {{(DRAM_ADDR_W - S_W - 7) {1'b0}}, offset[S_W-1:0], 7'd0};
-      end else begin
-        context_address = table_base + {{(DRAM_ADDR_W - IX_W - 7) {1'b0}}, flow, 7'd0};
-      end
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Read request of the acting handler
-  wire [DRAM_ADDR_W-1:0] dir_addr_a = dir_base + {{(DRAM_ADDR_W - BKT_W - 6) {1'b0}}, act_bucket_a, 6'd0};
-  wire [DRAM_ADDR_W-1:0] dir_addr_b = dir_base + {{(DRAM_ADDR_W - BKT_W - 6) {1'b0}}, act_bucket_b, 6'd0};
-  wire [DRAM_ADDR_W-1:0] ctx_addr = context_address(act_flow, table_size, ctx_base, stash_base);
-  wire [DRAM_ADDR_W-1:0] set_addr = set_base + {{(DRAM_ADDR_W - IX_W - 8) {1'b0}}, act_flow, 8'd0};
-  wire [MEM_LEN_W-1:0] set_len = {{(MEM_LEN_W - 3) {1'b0}}, set_lines[act] - 3'd1};
-
-  reg act_push;
-  always @* begin
-    act_push = 1'b0;
-    rdq_data = {dir_addr_a, LEN_ONE_BEAT, act_tag};
-    if (act_valid) begin
-      case (act_phase)
-        PH_DIR_A: begin
-          act_push = 1'b1;
-          rdq_data = {dir_addr_a, LEN_ONE_BEAT, act_tag};
-        end
-        PH_DIR_B: begin
-          act_push = 1'b1;
-          rdq_data = {dir_addr_b, LEN_ONE_BEAT, act_tag};
-        end
-        PH_CTX_REQ: begin
-          act_push = !act_pev_hit;
-          rdq_data = {ctx_addr, LEN_TWO_BEATS, act_tag};
-        end
-        PH_SET_REQ: begin
-          act_push = 1'b1;
-          rdq_data = {set_addr, set_len, act_tag};
-        end
-        default: act_push = 1'b0;
-      endcase
-    end
-  end
-
-  assign rdq_push = act_push;
-
   // ---------------------------------------------------------------------------
   // Read responses
   wire [H_W-1:0] rsp = mem_rdat_tag[H_W-1:0];
@@ -672,90 +510,25 @@ module mw_flw_miss (
   wire rsp_set = rsp_valid && (rsp_phase == PH_SET_WAIT);
   wire rsp_beat_one = beat_one[rsp];
 
-  // Directory line: matching fingerprints, occupancy and the first free way
-  reg [3:0] line_match;
-  reg [2:0] line_count;
-  reg [1:0] line_free;
-
-  integer i3;
-  always @* begin
-    line_match = 4'd0;
-    line_count = 3'd0;
-    line_free  = 2'd0;
-    for (i3 = 3; i3 >= 0; i3 = i3 - 1) begin
-      if (mem_rdat_data[i3*DIR_WAY_W+DIR_WAY_VALID_LSB]) begin
-        line_count = line_count + 3'd1;
-        if (mem_rdat_data[i3*DIR_WAY_W+DIR_WAY_FP_LSB+:FP_W] == fingerprint[rsp]) begin
-          line_match[i3] = 1'b1;
-        end
-      end else begin
-        line_free = i3[1:0];
-      end
-    end
-  end
-
-  // Set lines to read: one per 8 entries
-  wire [CX_SET_CNT_W-1:0] rsp_set_count = mem_rdat_data[CX_SET_CNT_LSB-CTX_BEAT_W+:CX_SET_CNT_W];
-  wire [2:0] rsp_set_lines = (rsp_set_count >= 6'd32) ? 3'd4 :
-      rsp_set_count[5:3] + {2'd0, (rsp_set_count[2:0] != 3'd0)};
-
-  // Key compare, one cycle after the static beat
-  reg key_check;
-  reg [H_W-1:0] key_check_handler;
-  reg [KEY_W-1:0] key_check_key;
-  reg key_check_valid_bit;
+  // Decoded response, from mw_flw_read
+  wire [3:0] line_match;
+  wire [2:0] line_count;
+  wire [1:0] line_free;
+  wire [2:0] rsp_set_lines;
+  wire key_check;
+  wire [H_W-1:0] key_check_handler;
   wire [KEY_W-1:0] key_ram_data;
+  wire key_match;
   wire key_ram_rd = rsp_ctx && !rsp_beat_one;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      key_check <= 1'b0;
-      key_check_handler <= {H_W{1'b0}};
-    end else begin
-      key_check <= key_ram_rd;
-      key_check_handler <= rsp;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (key_ram_rd && flush[rsp]) begin
-      flush_key <= mem_rdat_data[CX_KEY_LSB+:KEY_W];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (key_ram_rd) begin
-      key_check_key <= mem_rdat_data[CX_KEY_LSB+:KEY_W];
-      key_check_valid_bit <= mem_rdat_data[CX_VALID_LSB];
-    end
-  end
-
-  wire key_match = key_check_valid_bit && (key_check_key == key_ram_data);
+  wire beat_idle;
+  wire beat_movable;
 
   // ---------------------------------------------------------------------------
   // Handler state updates
   wire [H-1:0] free_vec = release_valid ? ({{(H - 1) {1'b0}}, 1'b1} << release_handler) : {H{1'b0}};
   wire fill_sent = fill_valid && fill_ready && fill_last;
-  wire fill_token = fill_valid && fill_ready && !fill_flush;
   wire [H_W-1:0] fill_sent_handler = fill_handler;
 
-  // A handler's staging entry is busy from a FILL with set lines until mw_rul has taken
-  // them. Without this a reused handler could overwrite lines that a FILL still in the
-  // stream has not read yet.
-  integer i9;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stage_busy <= {H{1'b0}};
-    end else begin
-      for (i9 = 0; i9 < H; i9 = i9 + 1) begin
-        if (fill_token && fill_sent_handler == i9[H_W-1:0] && fill_has_set) begin
-          stage_busy[i9] <= 1'b1;
-        end else if (stage_done_valid && stage_done_handler == i9[5:0]) begin
-          stage_busy[i9] <= 1'b0;
-        end
-      end
-    end
-  end
   wire b_dir_valid;
   wire [H_W-1:0] b_dir_handler;
 
@@ -818,17 +591,9 @@ module mw_flw_miss (
   assign visit_skip = visit_req && !other_alloc && (alloc_wait != {H{1'b0}});
   assign visit_done = release_valid && age[release_handler];
 
+  // Aging visits and move-back, from mw_flw_visit
   wire age_pick_valid;
   wire [H_W-1:0] age_pick;
-
-  mw_ffs #(
-      .N    (H),
-      .IDX_W(H_W)
-  ) u_age_ffs (
-      .vec  (age_find & ~age_out),
-      .found(age_pick_valid),
-      .index(age_pick)
-  );
 
   assign age_op_valid = age_pick_valid;
   assign age_op_handler = age_pick;
@@ -837,108 +602,39 @@ module mw_flw_miss (
   assign age_op_probe = (phase[age_pick] == PH_MOVE_FIND);
 
   wire act_has_todo;
-  wire [1:0] act_todo;
-
-  mw_ffs #(
-      .N    (4),
-      .IDX_W(2)
-  ) u_todo_ffs (
-      .vec  (act_candidates[3:0]),
-      .found(act_has_todo),
-      .index(act_todo)
-  );
-
   wire act_has_freed;
-  wire way_read = act_valid && (act_phase == PH_AGE_NEXT) && act_has_todo;
-  wire clear_read = act_valid && (act_phase == PH_AGE_WRITE) && act_has_freed;
+  wire [1:0] act_freed_way;
+  wire act_move_tried;
+  wire act_age_idle;
+  wire act_move_ok;
+  wire way_read;
+  wire clear_read;
+  wire [LINE_W-1:0] way_line;
+  wire way_loading;
+  wire [H_W-1:0] way_loading_handler;
+  wire [1:0] way_loading_way;
+  wire [REC_SLOT_W-1:0] way_slot;
   wire keep_valid;
   wire [H_W-1:0] keep_handler;
   wire [1:0] keep_way;
-
-  // Move-back: the first freed way takes the stash flow, one move at a time in the unit
-  wire [1:0] act_freed_way;
-
-  mw_ffs #(
-      .N    (4),
-      .IDX_W(2)
-  ) u_freed_ffs (
-      .vec  (act_candidates[7:4]),
-      .found(act_has_freed),
-      .index(act_freed_way)
-  );
-
-  wire move_search = act_valid && (act_phase == PH_MOVE_SEARCH) && !move_busy;
+  wire move_search;
   wire move_found_valid;
   wire [H_W-1:0] move_found_handler;
   wire move_found_hit;
   wire [S_W-1:0] move_found_entry;
   wire [FP_W-1:0] move_found_fingerprint;
   wire [SET_W-1:0] move_found_set;
-  // Stash indices fit in a flow index, so the top bit of this sum is zero
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [IX_W:0] move_found_flow = table_size + {{(IX_W + 1 - S_W) {1'b0}}, move_found_entry};
-  /* verilator lint_on UNUSEDSIGNAL */
-  // Zero extension of the set to a slot number, upper bits unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [REC_SLOT_W+SET_W+1:0] move_slot_wide = {{REC_SLOT_W{1'b0}}, move_found_set, 2'b00};
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire copy_read = act_valid && (act_phase == PH_MOVE_COPY) && act_has_freed;
-  wire move_abandon = (age_result_valid && moving[age_result_handler] && age_result_cached) ||
-      (act_valid && moving[act] && (act_phase == PH_CTX_REQ) && act_pev_hit) ||
-      (act_valid && moving[act] && (act_phase == PH_CTX_DONE) && (error_seen[act] || !move_ok[act])) ||
-      (act_valid && moving[act] && (act_phase == PH_MOVE_COPY) && !act_has_freed);
-  reg [H_W-1:0] copy_handler;
-  reg [IX_W-1:0] copy_flow;
+  wire [IX_W-1:0] move_found_flow;
+  wire [REC_SLOT_W-1:0] move_slot;
+  wire copy_read;
+  wire [H_W-1:0] copy_handler;
+  wire [IX_W-1:0] copy_flow;
   wire [CTX_W-1:0] copy_data;
-  wire stash_free_valid = b_dir_valid && moving[b_dir_handler] &&
-      (phase[b_dir_handler] == PH_DISPATCH);
+  wire stash_free_valid;
   // Zero extension of the handler number to a tag, upper bits unused
   /* verilator lint_off UNUSEDSIGNAL */
   wire [MEM_TAG_W+H_W-1:0] copy_tag_wide = {{MEM_TAG_W{1'b0}}, copy_handler};
   /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      copy_loading <= 1'b0;
-      copy_handler <= {H_W{1'b0}};
-      copy_flow <= {IX_W{1'b0}};
-    end else begin
-      copy_loading <= copy_read;
-      copy_handler <= act;
-      copy_flow <= {act_bucket_a, act_freed_way};
-    end
-  end
-  reg way_loading;
-  reg [H_W-1:0] way_loading_handler;
-  reg [1:0] way_loading_way;
-  wire [LINE_W-1:0] way_line;
-  wire [SET_W-1:0] way_set = way_line[way_loading_way*DIR_WAY_W+DIR_WAY_SET_LSB+:SET_W];
-  // Zero extension of the set to a slot number, upper bits unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [REC_SLOT_W+SET_W+1:0] way_slot_wide = {{REC_SLOT_W{1'b0}}, way_set, 2'b00};
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      way_loading <= 1'b0;
-      way_loading_handler <= {H_W{1'b0}};
-      way_loading_way <= 2'd0;
-    end else begin
-      way_loading <= way_read;
-      way_loading_handler <= act;
-      way_loading_way <= act_todo;
-    end
-  end
-
-  // Idle test of a flow's state beat: ticks since its last packet against the idle timeout,
-  // or the close timeout after FIN or RST. A flow with held segments is never idle.
-  wire [15:0] beat_tick = mem_rdat_data[CX_TICK_LSB-CTX_BEAT_W+:CX_TICK_W];
-  wire [CX_TCP_STATE_W-1:0] beat_state = mem_rdat_data[CX_TCP_STATE_LSB-CTX_BEAT_W+:CX_TCP_STATE_W];
-  wire beat_closed = (beat_state == TCP_FIN) || (beat_state == TCP_RST);
-  wire [15:0] beat_age = tick - beat_tick;
-  wire beat_idle = !mem_rdat_data[CX_HELD_VALID_LSB-CTX_BEAT_W] &&
-      (beat_age >= (beat_closed ? close_timeout : idle_timeout));
-
   // Older handlers holding one of the new flow's buckets
   integer i5;
   always @* begin
@@ -948,6 +644,43 @@ module mw_flw_miss (
            (bucket_a[i5] == new_bucket_b) || (bucket_b[i5] == new_bucket_b));
     end
   end
+
+  // Fields of a handler taken by a miss, a FLUSH, an aging visit or a drain
+  task take_handler;
+    input [H_W-1:0] index;
+    input take_released;
+    input [4:0] take_phase;
+    input [H-1:0] take_wait;
+    input [BKT_W-1:0] take_bucket_a;
+    input [BKT_W-1:0] take_bucket_b;
+    input take_one_line;
+    input take_found;
+    input take_slot_ready;
+    input take_stash_done;
+    input take_flush;
+    input take_age;
+    begin
+      active[index] <= 1'b1;
+      released[index] <= take_released;
+      phase[index] <= take_phase;
+      wait_for[index] <= take_wait;
+      bucket_a[index] <= take_bucket_a;
+      bucket_b[index] <= take_bucket_b;
+      one_line[index] <= take_one_line;
+      error_seen[index] <= 1'b0;
+      found[index] <= take_found;
+      slot_ready[index] <= take_slot_ready;
+      dir_write_out[index] <= 1'b0;
+      fail_full[index] <= 1'b0;
+      inv_done[index] <= 1'b0;
+      overflow_seen[index] <= 1'b0;
+      stash_done[index] <= take_stash_done;
+      stash_insert[index] <= 1'b0;
+      flush[index] <= take_flush;
+      flush_none[index] <= 1'b0;
+      age[index] <= take_age;
+    end
+  endtask
 
   integer i6;
   always @(posedge clk or negedge rst_n) begin
@@ -970,12 +703,6 @@ module mw_flw_miss (
       flush <= {H{1'b0}};
       flush_none <= {H{1'b0}};
       age <= {H{1'b0}};
-      age_out <= {H{1'b0}};
-      age_idle <= {H{1'b0}};
-      moving <= {H{1'b0}};
-      move_tried <= {H{1'b0}};
-      move_ok <= {H{1'b0}};
-      move_busy <= 1'b0;
       flush_owner <= {H_W{1'b0}};
       flush_set <= {SET_W{1'b0}};
       flush_stash <= 1'b0;
@@ -1008,75 +735,22 @@ module mw_flw_miss (
 
       // Allocation
       if (alloc_valid) begin
-        active[alloc_handler] <= 1'b1;
-        released[alloc_handler] <= 1'b0;
-        phase[alloc_handler] <= PH_WAIT;
-        wait_for[alloc_handler] <= alloc_wait;
-        bucket_a[alloc_handler] <= alloc_bucket_a;
-        bucket_b[alloc_handler] <= alloc_bucket_b;
+        take_handler(alloc_handler, 1'b0, PH_WAIT, alloc_wait, alloc_bucket_a, alloc_bucket_b,
+                     (alloc_bucket_a == alloc_bucket_b), 1'b0, alloc_slot_ready, 1'b0, 1'b0, 1'b0);
         fingerprint[alloc_handler] <= alloc_fingerprint;
         slot[alloc_handler] <= alloc_slot;
         epoch[alloc_handler] <= alloc_epoch;
-        one_line[alloc_handler] <= (alloc_bucket_a == alloc_bucket_b);
-        error_seen[alloc_handler] <= 1'b0;
-        found[alloc_handler] <= 1'b0;
-        slot_ready[alloc_handler] <= alloc_slot_ready;
-        dir_write_out[alloc_handler] <= 1'b0;
-        fail_full[alloc_handler] <= 1'b0;
-        inv_done[alloc_handler] <= 1'b0;
-        overflow_seen[alloc_handler] <= 1'b0;
-        stash_done[alloc_handler] <= 1'b0;
-        stash_insert[alloc_handler] <= 1'b0;
         stash_next[alloc_handler] <= {(S_W + 1) {1'b0}};
-        flush[alloc_handler] <= 1'b0;
-        flush_none[alloc_handler] <= 1'b0;
-        age[alloc_handler] <= 1'b0;
       end
       if (visit_take) begin
-        active[free_index] <= 1'b1;
-        released[free_index] <= 1'b0;
-        phase[free_index] <= PH_WAIT;
-        wait_for[free_index] <= {H{1'b0}};
-        bucket_a[free_index] <= visit_bucket;
-        bucket_b[free_index] <= visit_bucket;
-        one_line[free_index] <= 1'b1;
-        error_seen[free_index] <= 1'b0;
-        found[free_index] <= 1'b1;
-        slot_ready[free_index] <= 1'b0;
-        dir_write_out[free_index] <= 1'b0;
-        fail_full[free_index] <= 1'b0;
-        inv_done[free_index] <= 1'b0;
-        overflow_seen[free_index] <= 1'b0;
-        stash_done[free_index] <= 1'b1;
-        stash_insert[free_index] <= 1'b0;
-        flush[free_index] <= 1'b0;
-        flush_none[free_index] <= 1'b0;
-        age[free_index] <= 1'b1;
-        age_out[free_index] <= 1'b0;
-        moving[free_index] <= 1'b0;
-        move_tried[free_index] <= (MOVE_BACK == 0);
+        take_handler(free_index, 1'b0, PH_WAIT, {H{1'b0}}, visit_bucket, visit_bucket, 1'b1, 1'b1,
+                     1'b0, 1'b1, 1'b0, 1'b1);
       end
       if (flush_alloc_take) begin
-        active[free_index] <= 1'b1;
-        released[free_index] <= 1'b0;
-        phase[free_index] <= PH_WAIT;
-        wait_for[free_index] <= alloc_wait;
-        bucket_a[free_index] <= flush_bucket;
-        bucket_b[free_index] <= flush_stash_ok ? flush_entry_bucket_b : flush_bucket;
-        one_line[free_index] <= 1'b1;
+        take_handler(free_index, 1'b0, PH_WAIT, alloc_wait, flush_bucket,
+                     flush_stash_ok ? flush_entry_bucket_b : flush_bucket, 1'b1, 1'b1, 1'b0, 1'b1,
+                     1'b1, 1'b0);
         flow_index[free_index] <= flush_alloc_flow;
-        error_seen[free_index] <= 1'b0;
-        found[free_index] <= 1'b1;
-        slot_ready[free_index] <= 1'b0;
-        dir_write_out[free_index] <= 1'b0;
-        fail_full[free_index] <= 1'b0;
-        inv_done[free_index] <= 1'b0;
-        overflow_seen[free_index] <= 1'b0;
-        stash_done[free_index] <= 1'b1;
-        stash_insert[free_index] <= 1'b0;
-        flush[free_index] <= 1'b1;
-        flush_none[free_index] <= 1'b0;
-        age[free_index] <= 1'b0;
         flush_owner <= free_index;
         flush_stash <= flush_in_stash;
         flush_stash_found <= flush_stash_ok;
@@ -1129,8 +803,7 @@ module mw_flw_miss (
               beat_one[act] <= 1'b0;
               phase[act] <= PH_CTX_WAIT;
             end else if (age[act] && moving[act]) begin
-              moving[act] <= 1'b0;
-              phase[act]  <= PH_AGE_NEXT;
+              phase[act] <= PH_AGE_NEXT;
             end else if (age[act]) begin
               candidates[act][{1'b0, act_flow[1:0]}] <= 1'b0;
               phase[act] <= PH_AGE_NEXT;
@@ -1139,7 +812,7 @@ module mw_flw_miss (
           PH_AGE_NEXT: begin
             if (act_has_todo) begin
               phase[act] <= PH_AGE_LINE;
-            end else if (act_has_freed && !move_tried[act]) begin
+            end else if (act_has_freed && !act_move_tried) begin
               phase[act] <= PH_MOVE_SEARCH;
             end else if (act_has_freed) begin
               phase[act] <= PH_AGE_WRITE;
@@ -1148,7 +821,6 @@ module mw_flw_miss (
             end
           end
           PH_MOVE_SEARCH: begin
-            move_tried[act] <= 1'b1;
             phase[act] <= move_busy ? PH_AGE_WRITE : PH_MOVE_WAIT;
           end
           PH_MOVE_COPY: begin
@@ -1156,8 +828,7 @@ module mw_flw_miss (
               dir_write_out[act] <= 1'b1;
               phase[act] <= PH_MOVE_COPY_B;
             end else begin
-              moving[act] <= 1'b0;
-              phase[act]  <= PH_AGE_NEXT;
+              phase[act] <= PH_AGE_NEXT;
             end
           end
           PH_AGE_WRITE: begin
@@ -1167,15 +838,14 @@ module mw_flw_miss (
           PH_CTX_DONE: begin
             if (age[act] && moving[act]) begin
               error_seen[act] <= 1'b0;
-              if (!error_seen[act] && move_ok[act]) begin
+              if (!error_seen[act] && act_move_ok) begin
                 phase[act] <= PH_MOVE_COPY;
               end else begin
-                moving[act] <= 1'b0;
-                phase[act]  <= PH_AGE_NEXT;
+                phase[act] <= PH_AGE_NEXT;
               end
             end else if (age[act]) begin
               candidates[act][{1'b0, act_flow[1:0]}] <= 1'b0;
-              candidates[act][{1'b1, act_flow[1:0]}] <= !error_seen[act] && age_idle[act];
+              candidates[act][{1'b1, act_flow[1:0]}] <= !error_seen[act] && act_age_idle;
               error_seen[act] <= 1'b0;
               phase[act] <= PH_AGE_NEXT;
             end else if (flush[act]) begin
@@ -1301,23 +971,13 @@ module mw_flw_miss (
         end
         phase[rsp] <= mem_rdat_err ? PH_DISPATCH : PH_AGE_NEXT;
       end
-      if (rsp_ctx && rsp_beat_one && age[rsp]) begin
-        age_idle[rsp] <= beat_idle;
-        move_ok[rsp] <= !mem_rdat_data[CX_HELD_VALID_LSB-CTX_BEAT_W] &&
-            (mem_rdat_data[CX_SET_CNT_LSB-CTX_BEAT_W+:CX_SET_CNT_W] == {CX_SET_CNT_W{1'b0}});
-      end
 
-      // Move-back: search result, the copy's B response and the stash entry freed with the
-      // line's B response. Every way out of a move lets the next one start.
-      if (move_search) begin
-        move_busy <= 1'b1;
-      end
+      // Move-back: search result and the copy's B response
       if (move_found_valid && move_found_hit) begin
-        moving[move_found_handler] <= 1'b1;
-        flow_index[move_found_handler] <= move_found_flow[IX_W-1:0];
+        flow_index[move_found_handler] <= move_found_flow;
         stash_next[move_found_handler] <= {1'b0, move_found_entry};
         fingerprint[move_found_handler] <= move_found_fingerprint;
-        slot[move_found_handler] <= move_slot_wide[REC_SLOT_W-1:0];
+        slot[move_found_handler] <= move_slot;
         phase[move_found_handler] <= PH_MOVE_FIND;
       end
       if (move_found_valid && !move_found_hit) begin
@@ -1326,29 +986,18 @@ module mw_flw_miss (
       if (b_dir_valid && (phase[b_dir_handler] == PH_MOVE_COPY_B)) begin
         phase[b_dir_handler] <= PH_AGE_WRITE;
       end
-      if (stash_free_valid) begin
-        moving[b_dir_handler] <= 1'b0;
-      end
-      if ((move_found_valid && !move_found_hit) || stash_free_valid || move_abandon) begin
-        move_busy <= 1'b0;
-      end
       if (way_loading) begin
-        slot[way_loading_handler] <= way_slot_wide[REC_SLOT_W-1:0];
+        slot[way_loading_handler] <= way_slot;
         flow_index[way_loading_handler] <= {bucket_a[way_loading_handler], way_loading_way};
         phase[way_loading_handler] <= PH_AGE_FIND;
-      end
-      if (age_op_take) begin
-        age_out[age_pick] <= 1'b1;
       end
       // An aged cached flow whose context shows held segments was written back, and its way stays
       if (keep_valid) begin
         candidates[keep_handler][{1'b1, keep_way}] <= 1'b0;
       end
       if (age_result_valid) begin
-        age_out[age_result_handler] <= 1'b0;
         if (moving[age_result_handler] && age_result_cached) begin
-          moving[age_result_handler] <= 1'b0;
-          phase[age_result_handler]  <= PH_AGE_NEXT;
+          phase[age_result_handler] <= PH_AGE_NEXT;
         end else if (age_result_cached) begin
           candidates[age_result_handler][{1'b0, flow_index[age_result_handler][1:0]}] <= 1'b0;
           candidates[age_result_handler][{
@@ -1382,19 +1031,9 @@ module mw_flw_miss (
 
       // Drains. A drain handler holds no bucket, so nobody waits for it.
       if (drain_alloc_valid) begin
-        active[drain_handler] <= 1'b1;
-        released[drain_handler] <= 1'b1;
-        phase[drain_handler] <= PH_DRAIN;
-        wait_for[drain_handler] <= {H{1'b0}};
+        take_handler(drain_handler, 1'b1, PH_DRAIN, {H{1'b0}}, new_bucket_a, new_bucket_b, 1'b1,
+                     1'b1, 1'b1, 1'b1, 1'b0, 1'b0);
         slot[drain_handler] <= drain_slot;
-        found[drain_handler] <= 1'b1;
-        slot_ready[drain_handler] <= 1'b1;
-        dir_write_out[drain_handler] <= 1'b0;
-        fail_full[drain_handler] <= 1'b0;
-        inv_done[drain_handler] <= 1'b0;
-        flush[drain_handler] <= 1'b0;
-        flush_none[drain_handler] <= 1'b0;
-        age[drain_handler] <= 1'b0;
       end
       if (drain_hold_valid) begin
         phase[drain_handler] <= PH_DRAIN;
@@ -1424,21 +1063,6 @@ module mw_flw_miss (
       end
     end
   end
-
-  // Handler RAMs: key, context beats and directory lines
-  mw_ram_1r1w #(
-      .WIDTH (KEY_W),
-      .DEPTH (H),
-      .ADDR_W(H_W)
-  ) u_key_ram (
-      .clk    (clk),
-      .rd_en  (key_ram_rd || fill_read),
-      .rd_addr(key_ram_rd ? rsp : act),
-      .rd_data(key_ram_data),
-      .wr_en  (alloc_valid),
-      .wr_addr(alloc_handler),
-      .wr_data(alloc_key)
-  );
 
   // A static beat arriving in the same cycle has the key RAM, and the FILL tries again
   assign fill_read   = act_valid && (act_phase == PH_READY) && !key_ram_rd;
@@ -1615,22 +1239,145 @@ module mw_flw_miss (
   );
 
   // ---------------------------------------------------------------------------
-  // Set lines to the mw_rul staging buffer, credit return and events
+  // DRAM reads and their decode
+  mw_flw_read #(
+      .HANDLERS     (HANDLERS),
+      .STASH_ENTRIES(STASH_ENTRIES)
+  ) u_read (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .req_dir_a        (act_valid && (act_phase == PH_DIR_A)),
+      .req_dir_b        (act_valid && (act_phase == PH_DIR_B)),
+      .req_ctx          (act_valid && (act_phase == PH_CTX_REQ) && !act_pev_hit),
+      .req_set          (act_valid && (act_phase == PH_SET_REQ)),
+      .act              (act),
+      .act_bucket_a     (act_bucket_a),
+      .act_bucket_b     (act_bucket_b),
+      .act_flow         (act_flow),
+      .act_set_lines    (set_lines[act]),
+      .table_size       (table_size),
+      .rdq_room         (rdq_room),
+      .mem_rd_valid     (mem_rd_valid),
+      .mem_rd_ready     (mem_rd_ready),
+      .mem_rd_addr      (mem_rd_addr),
+      .mem_rd_len       (mem_rd_len),
+      .mem_rd_tag       (mem_rd_tag),
+      .mem_rdat_valid   (mem_rdat_valid),
+      .mem_rdat_data    (mem_rdat_data),
+      .mem_rdat_tag     (mem_rdat_tag),
+      .mem_rdat_free    (mem_rdat_free),
+      .rsp              (rsp),
+      .rsp_fingerprint  (fingerprint[rsp]),
+      .rsp_flush        (flush[rsp]),
+      .rsp_set          (rsp_set),
+      .rsp_set_line     (set_line[rsp]),
+      .line_match       (line_match),
+      .line_count       (line_count),
+      .line_free        (line_free),
+      .rsp_set_lines    (rsp_set_lines),
+      .key_write        (alloc_valid),
+      .key_write_handler(alloc_handler),
+      .key_write_key    (alloc_key),
+      .key_ram_rd       (key_ram_rd),
+      .fill_read        (fill_read),
+      .key_ram_data     (key_ram_data),
+      .key_check        (key_check),
+      .key_check_handler(key_check_handler),
+      .key_match        (key_match),
+      .flush_key        (flush_key),
+      .tick             (tick),
+      .idle_timeout     (idle_timeout),
+      .close_timeout    (close_timeout),
+      .beat_idle        (beat_idle),
+      .beat_movable     (beat_movable),
+      .stg_valid        (stg_valid),
+      .stg_handler      (stg_handler),
+      .stg_line         (stg_line),
+      .stg_data         (stg_data),
+      .dir_base         (dir_base),
+      .ctx_base         (ctx_base),
+      .set_base         (set_base),
+      .stash_base       (stash_base)
+  );
+
+  // Aging visits and move-back
+  mw_flw_visit #(
+      .SLOTS        (SLOTS),
+      .HANDLERS     (HANDLERS),
+      .STASH_ENTRIES(STASH_ENTRIES),
+      .MOVE_BACK    (MOVE_BACK)
+  ) u_visit (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .act_valid          (act_valid),
+      .act                (act),
+      .act_age_next       (act_valid && (act_phase == PH_AGE_NEXT)),
+      .act_age_write      (act_valid && (act_phase == PH_AGE_WRITE)),
+      .act_move_search    (act_valid && (act_phase == PH_MOVE_SEARCH)),
+      .act_move_copy      (act_valid && (act_phase == PH_MOVE_COPY)),
+      .act_ctx_req        (act_valid && (act_phase == PH_CTX_REQ)),
+      .act_ctx_done       (act_valid && (act_phase == PH_CTX_DONE)),
+      .act_age            (age[act]),
+      .act_error          (error_seen[act]),
+      .act_pev_hit        (act_pev_hit),
+      .act_candidates     (act_candidates),
+      .act_bucket_a       (act_bucket_a),
+      .act_has_todo       (act_has_todo),
+      .act_has_freed      (act_has_freed),
+      .act_freed_way      (act_freed_way),
+      .act_move_tried     (act_move_tried),
+      .act_age_idle       (act_age_idle),
+      .act_move_ok        (act_move_ok),
+      .visit_take         (visit_take),
+      .free_index         (free_index),
+      .age_find           (age_find),
+      .age_pick_valid     (age_pick_valid),
+      .age_pick           (age_pick),
+      .age_op_take        (age_op_take),
+      .age_result_valid   (age_result_valid),
+      .age_result_handler (age_result_handler),
+      .age_result_cached  (age_result_cached),
+      .beat_visit         (rsp_ctx && rsp_beat_one && age[rsp]),
+      .rsp                (rsp),
+      .beat_idle          (beat_idle),
+      .beat_movable       (beat_movable),
+      .way_read           (way_read),
+      .clear_read         (clear_read),
+      .way_line           (way_line),
+      .way_loading        (way_loading),
+      .way_loading_handler(way_loading_handler),
+      .way_loading_way    (way_loading_way),
+      .way_slot           (way_slot),
+      .move_search        (move_search),
+      .move_found_valid   (move_found_valid),
+      .move_found_handler (move_found_handler),
+      .move_found_hit     (move_found_hit),
+      .move_found_entry   (move_found_entry),
+      .move_found_set     (move_found_set),
+      .move_found_flow    (move_found_flow),
+      .move_slot          (move_slot),
+      .move_busy          (move_busy),
+      .moving             (moving),
+      .copy_read          (copy_read),
+      .copy_loading       (copy_loading),
+      .copy_handler       (copy_handler),
+      .copy_flow          (copy_flow),
+      .b_dir_valid        (b_dir_valid),
+      .b_dir_handler      (b_dir_handler),
+      .b_dir_dispatch     (phase[b_dir_handler] == PH_DISPATCH),
+      .stash_free_valid   (stash_free_valid),
+      .table_size         (table_size)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Events
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stg_valid <= 1'b0;
-      stg_handler <= 6'd0;
-      stg_line <= 2'd0;
-      mem_rdat_free <= 1'b0;
       event_new <= 1'b0;
       event_full <= 1'b0;
       event_dram_err <= 1'b0;
       event_stash <= 1'b0;
     end else begin
-      stg_valid <= rsp_set;
-      stg_handler <= mem_rdat_tag;
-      stg_line <= set_line[rsp];
-      mem_rdat_free <= mem_rdat_valid;
       event_new <= insert_read;
       event_full <= (act_valid && (act_phase == PH_EVAL) && !error_seen[act] &&
                      !act_has_candidate && act_table_full &&
@@ -1639,12 +1386,6 @@ module mw_flw_miss (
           (act_valid && (act_phase == PH_INSERT) && stash_lost);
       event_stash <= insert_read && stash_insert[act];
       event_dram_err <= (mem_rdat_valid && mem_rdat_err) || write_error;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rsp_set) begin
-      stg_data <= mem_rdat_data;
     end
   end
 
