@@ -220,15 +220,29 @@ context is copied to the new index before the line is written. Ticks are 16 bits
 or more would look young again. A visit every ``2^n / AGING_RATE`` ticks keeps far below
 that.
 
-One-step relocation, which moves a resident of a full bucket to its other bucket so that a
-new flow finds a way, is not built. The directory line has room for it: the four ways use
-bits 175:0 and the overflow mark bit 176, so 335 bits are free, and a 22-bit other bucket
-per way takes 88 of them. It is left out because a relocated flow changes its flow index
-like a moved-back one, so its context and set lines must be copied and it must hold no
-segments, and because the handler would have to own a third bucket that it learns only from
-the directory read, after its wait for older handlers is over. The C++ table run shows that
-relocation would meet the churn target (``make churn-relocate``) where move-back alone does
-not (``make test-churn``).
+When both candidate buckets of a new flow are full and the stash is full too, the miss
+handler tries one-step relocation: it moves one resident of either bucket to that resident's
+other bucket, and the new flow takes the freed way. Each way of a directory line records its
+flow's other bucket, so no hash has to be computed again. A relocated flow changes its flow
+index, so a resident may move only when it is not cached, holds no segments, has no
+matched-set line and no pending write-back, and its context is copied to the new index.
+One relocation runs at a time in mw_flw, and a miss that needs one while another runs waits
+for it.
+
+The handler tries the residents of line A, then of line B, in way order. A resident whose
+other bucket is one of the new flow's buckets, or whose way records no other bucket, is
+passed over. For the others the handler takes the other bucket as a third bucket, but only
+when no other handler holds or waits for it, and it never waits for it, so no cycle of waits
+can form. It reads that bucket's line, and if it has a free way, checks the resident as a
+move-back does. It then copies the context, writes the other bucket's line with the resident
+and, after that write's B response, gives the third bucket back and writes the first line
+with the new flow in the resident's old way. The resident is thus in both lines for a while,
+never in neither. Lookups of the moving flow wait throughout, because its candidate buckets
+are exactly the two lines that the move changes and the handler holds the first of them
+until its FILL. When no resident can move, the outcome is table full. The C++ table run with
+relocation (``make churn-relocate``) has no table-full event at 4M flows where move-back alone
+has some (``make test-churn``). That run moves the first resident whose other bucket has a
+free way and does not model the conditions that keep a resident in place.
 
 TCP ordering
 ------------

@@ -162,9 +162,10 @@ released its buckets. It then proceeds as follows:
    The search takes three cycles: the fingerprint is registered, all entries are compared
    in the next cycle, and the first match is taken in the third.
 #. If nothing matched, insert the flow into the bucket with fewer valid ways (A on a tie),
-   in its first free way, and write that directory line. With both buckets full, the flow
-   takes a stash entry and the overflow mark is set in line A. With the stash full too, the
-   outcome is table full.
+   in its first free way, and write that directory line with the flow's other bucket in the
+   way. With both buckets full, the flow takes a stash entry and the overflow mark is set in
+   line A. With the stash full too, the handler tries to relocate a resident (below), and
+   when none can move, the outcome is table full.
 #. For a found flow whose context shows a non-empty matched-content set, read its
    ``ceil(count / 8)`` set lines and pass them to mw_rul's staging buffer (``stg_*``, tagged
    with the handler number). The read waits while the handler's staging entry is still held
@@ -183,6 +184,60 @@ Replayed packets go through the pipeline again. The first packet of the handler'
 gets ``FLW_NEW`` (with ``ST_NEWFLOW``) or ``FLW_FILLED``, later ones ``FLW_HIT``.
 ``ST_EPOCH_CHG`` is set when the slot's stored epoch differs from the packet's epoch stamp.
 The stored epoch and tick are written by every END with good status.
+
+Relocation
+----------
+
+Relocation frees a way in a full bucket X (A or B of the new flow) by moving one resident R
+to its other bucket O. It runs when a new flow finds both buckets and the stash full, one at
+a time in the unit. A handler that needs it while another handler owns it waits in
+``PH_RELOC_WAIT`` and then decides again, since a stash entry may have freed meanwhile. The
+owner tries the ways of line A, then of line B, in order (four ways when A equals B). Each
+try reads the way back from the handler's line RAM. A way is passed over at once when it
+records no other bucket, when O is A or B, or when another active handler that has not
+released its buckets has O as its bucket A or B, or a handler allocated in the same cycle
+names O. Otherwise O becomes the owner's third bucket, and every new handler, FLUSH and
+visit that names O waits for the owner, exactly as for its buckets A and B. The owner never
+waits for a third bucket, so relocation adds no waits that could form a cycle.
+
+For a taken O the steps are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Step
+     - Work
+   * - Line O
+     - One directory read into the unit's line O register. A full line or a read error gives
+       O back, and the next way is tried.
+   * - Probe
+     - An ``OP_AGE`` probe with R's set and flow index checks that R is not cached. A cached
+       R gives O back.
+   * - Context
+     - R's two beats are read into the handler's context RAMs. O is given back when a
+       write-back of R's flow index has no B response, when the state beat shows a held
+       segment or a matched-set line, or on a read error.
+   * - Copy
+     - The context is written to O * 4 + the first free way of O, and the owner waits for the
+       B response.
+   * - Line O write
+     - Line O is written with R in that way (valid, fingerprint, set, other bucket X), and the
+       owner waits for the B response. O is given back and the unit is free for the next
+       relocation.
+   * - Insert
+     - The new flow is inserted into X in R's old way, as into a free way, and the miss goes
+       on to its FILL.
+
+When the last way has been tried without a move, the outcome is table full. While the owner
+holds X, no packet of R can be looked up in DRAM, because a miss of R needs X. Line O is
+complete when O is given back, so a later visit of O sees R at its new index and may age it.
+The order of the writes keeps R in at least one line at every moment. A DRAM write error on
+the line X write leaves R in both lines, the old copy at its old flow index, and aging removes
+that copy later.
+
+In the unit test, the ``relocate`` run of ``make test-flw`` moves residents where the stash
+is full and has no table-full outcome. The same run with ``RELOCATE`` set to 0 has 16.
 
 Park buffer
 -----------
@@ -244,7 +299,8 @@ The formats are those of ``mw_mem_if.vh`` and ``mw_ctx.vh``.
    * - Bucket directory
      - ``dir_base`` + bucket * 64
      - four ways of valid (bit 0), fingerprint (bits 32:1), cache set (bits 43:33), at
-       44 bits each, and the overflow mark in bit 176
+       44 bits each, the overflow mark in bit 176, the other bucket of way w in bits
+       177 + 22w upward, and in bit 265 + w a mark that way w records its other bucket
    * - Contexts
      - ``ctx_base`` + flow * 128
      - static beat first, volatile beat second
@@ -282,8 +338,8 @@ On-chip tables
      - 256 x 1,037, 256 x 64, 256 x 8
      - START record and slot, END fields of mw_prs (bits 63:0), next entry
    * - Handler RAMs
-     - 64 x 297, 2 x 64 x 512, 128 x 177
-     - key, context beats, directory lines
+     - 64 x 297, 2 x 64 x 512, 128 x 269
+     - key, context beats, directory lines A and B
    * - Stash
      - 256 x 88 flops
      - valid, fingerprint, cache set, bucket A and bucket B
@@ -460,7 +516,8 @@ Limits and parameters
 
 ``SLOTS``, ``HANDLERS``, ``PARK_ENTRIES``, ``PENDING_EVICTS`` and ``STASH_ENTRIES`` have the
 sizes above as defaults. ``DRAINS`` (1) turns on the in-flight table of ``INFLIGHT_ENTRIES``
-(32) slots. ``HANDLERS`` and ``PENDING_EVICTS`` must be at most 64 (6-bit tags).
+(32) slots. ``RELOCATE`` (1) turns on relocation, and 0 gives the design without it for
+comparison. ``HANDLERS`` and ``PENDING_EVICTS`` must be at most 64 (6-bit tags).
 A value of ``buckets_log2`` above 21 is taken as 21, so that table flows (below 2^23) and
 stash flows (from 4B) fit in the 24-bit flow index. The park buffer keeps END bits 63:0 of a parked packet, which is every END field written
 before mw_flw.
@@ -468,8 +525,8 @@ before mw_flw.
 Not built yet
 -------------
 
-* Relocation of a resident to its other bucket, move-back of stash flows that are cached or
-  have set lines, and aging of stash flows.
+* Move-back of stash flows that are cached or have set lines, relocation of residents that
+  are cached or have set lines, and aging of stash flows.
 * A re-injected frame whose flow is not cached is looked up like a MAC frame. The protocol
   says this never happens, and no check asserts it yet.
 

@@ -228,7 +228,7 @@ module mw_flw_miss_chk #(
     input logic            clk,
     input logic            rst_n,
     input logic [   H-1:0] active,
-    input logic [     4:0] phase        [H],
+    input logic [     5:0] phase        [H],
     input logic [IX_W-1:0] flow_index   [H],
     input logic [   E-1:0] pev_valid,
     input logic [IX_W-1:0] pev_flow     [E],
@@ -241,15 +241,21 @@ module mw_flw_miss_chk #(
     input logic [     5:0] rdat_tag,
     input logic            visit_take,
     input logic [   H-1:0] visit_wait,
-    input logic [   H-1:0] moving
+    input logic [   H-1:0] moving,
+    input logic [   H-1:0] released,
+    input logic [IX_W-3:0] bucket_a     [H],
+    input logic [IX_W-3:0] bucket_b     [H],
+    input logic            reloc_claim,
+    input logic [     5:0] reloc_owner,
+    input logic [IX_W-3:0] reloc_bucket
 );
 
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n);
 
-  localparam logic [4:0] PhCtxWait = 5'd7;
-  localparam logic [4:0] PhFill = 5'd13;
+  localparam logic [5:0] PhCtxWait = 6'd7;
+  localparam logic [5:0] PhFill = 6'd13;
 
   logic [H-1:0] fetching;
   logic [H-1:0] filling;
@@ -293,17 +299,31 @@ module mw_flw_miss_chk #(
   c_move :
   cover property (moving != '0);
 
+  // While a relocation owns its third bucket, every other handler that names the bucket
+  // came later and waits for the owner
+  for (genvar i = 0; i < H; i++) begin : g_reloc
+    a_third_bucket_owned :
+    assert property (reloc_claim && active[i] && !released[i] && (i != 32'(reloc_owner)) &&
+                     (bucket_a[i] == reloc_bucket || bucket_b[i] == reloc_bucket)
+                     |-> wait_for[i][reloc_owner[$clog2(
+        H
+    )-1:0]]);
+  end
+  c_relocation :
+  cover property (reloc_claim);
+
   // Every read beat finds its handler waiting for it
-  localparam logic [4:0] PhDirB = 5'd3;
-  localparam logic [4:0] PhDirWait = 5'd4;
-  localparam logic [4:0] PhSetWait = 5'd10;
-  logic [4:0] rdat_phase;
+  localparam logic [5:0] PhDirB = 6'd3;
+  localparam logic [5:0] PhDirWait = 6'd4;
+  localparam logic [5:0] PhSetWait = 6'd10;
+  localparam logic [5:0] PhRelocDirWait = 6'd34;
+  logic [5:0] rdat_phase;
   assign rdat_phase = phase[rdat_tag[$clog2(H)-1:0]];
   a_rdat_expected :
   assert property (rdat_valid |-> {1'b0, rdat_tag} < 7'(H) && active[rdat_tag[$clog2(
       H
   )-1:0]] && (rdat_phase == PhDirB || rdat_phase == PhDirWait || rdat_phase == PhCtxWait ||
-              rdat_phase == PhSetWait));
+              rdat_phase == PhSetWait || rdat_phase == PhRelocDirWait));
 
   // A run that ends quietly leaves no handler allocated; report any that is
   final begin
@@ -493,7 +513,13 @@ bind mw_flw_miss mw_flw_miss_chk #(
     .rdat_tag     (mem_rdat_tag),
     .visit_take   (visit_take),
     .visit_wait   (alloc_wait),
-    .moving       (moving)
+    .moving       (moving),
+    .released     (released),
+    .bucket_a     (bucket_a),
+    .bucket_b     (bucket_b),
+    .reloc_claim  (reloc_claim),
+    .reloc_owner  (6'(reloc_owner)),
+    .reloc_bucket (reloc_bucket)
 );
 
 bind mw_flw_park mw_flw_park_chk #(

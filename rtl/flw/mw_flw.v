@@ -84,6 +84,8 @@ module mw_flw (
   parameter integer PARK_ENTRIES = 256;
   parameter integer PENDING_EVICTS = 64;
   parameter integer STASH_ENTRIES = 256;
+  // Relocation of a resident to its other bucket when both buckets and the stash are full
+  parameter integer RELOCATE = 1;
 
   // Count STARTs in flight to mw_tro per slot, which needs mw_tro's DRAIN_PASS messages
   parameter integer DRAINS = 1;
@@ -861,7 +863,8 @@ module mw_flw (
       .SLOTS         (SLOTS),
       .HANDLERS      (HANDLERS),
       .PENDING_EVICTS(PENDING_EVICTS),
-      .STASH_ENTRIES (STASH_ENTRIES)
+      .STASH_ENTRIES (STASH_ENTRIES),
+      .RELOCATE      (RELOCATE)
   ) u_miss (
       .clk                (clk),
       .rst_n              (rst_n),

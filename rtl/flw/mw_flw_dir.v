@@ -55,6 +55,22 @@ module mw_flw_dir (
     clear_ways,
     clear_move,
     clear_move_way,
+    clear_move_entry,
+    reloc_read,
+    reloc_second,
+    reloc_way,
+    reloc_cand_valid,
+    reloc_cand_recorded,
+    reloc_cand_other,
+    reloc_cand_fp,
+    reloc_cand_set,
+    reloc_line_valid,
+    reloc_write,
+    reloc_bucket,
+    reloc_from,
+    reloc_fp,
+    reloc_set,
+    reloc_free,
     way_read,
     way_handler,
     way_data,
@@ -71,6 +87,7 @@ module mw_flw_dir (
   parameter integer STASH_ENTRIES = 256;
 
   `include "mw_stream.vh"
+  `include "mw_ctx.vh"
   `include "mw_mem_if.vh"
 
   localparam integer H_W = (HANDLERS > 1) ? $clog2(HANDLERS) : 1;
@@ -79,7 +96,10 @@ module mw_flw_dir (
   localparam integer BKT_W = IX_W - 2;
   localparam integer BKT_LIMIT = IX_W - 3;
   localparam [4:0] BKT_MAX = BKT_LIMIT[4:0];
-  localparam integer LINE_W = DIR_OVERFLOW_LSB + 1;
+
+  `include "mw_flw_defs.vh"
+
+  localparam integer LINE_W = DIR_LINE_W;
   localparam integer FP_W = 32;
   localparam integer S = STASH_ENTRIES;
   localparam integer S_W = (STASH_ENTRIES > 1) ? $clog2(STASH_ENTRIES) : 1;
@@ -144,9 +164,27 @@ module mw_flw_dir (
   input wire [3:0] clear_ways;
   input wire clear_move;
   input wire [1:0] clear_move_way;
+  input wire [S_W-1:0] clear_move_entry;
   input wire way_read;
   input wire [H_W-1:0] way_handler;
   output wire [LINE_W-1:0] way_data;
+
+  // Relocation: a way of line A or B as candidate, line O, and line O written with the resident
+  input wire reloc_read;
+  input wire reloc_second;
+  input wire [1:0] reloc_way;
+  output reg reloc_cand_valid;
+  output wire reloc_cand_recorded;
+  output wire [BKT_W-1:0] reloc_cand_other;
+  output wire [FP_W-1:0] reloc_cand_fp;
+  output wire [SET_W-1:0] reloc_cand_set;
+  input wire reloc_line_valid;
+  input wire reloc_write;
+  input wire [BKT_W-1:0] reloc_bucket;
+  input wire [BKT_W-1:0] reloc_from;
+  input wire [FP_W-1:0] reloc_fp;
+  input wire [SET_W-1:0] reloc_set;
+  input wire [1:0] reloc_free;
 
   // Directory write request
   output reg dir_write_valid;
@@ -329,8 +367,8 @@ module mw_flw_dir (
       .ADDR_W(H_W + 1)
   ) u_dir_line_ram (
       .clk(clk),
-      .rd_en(insert_read || clear_read || way_read),
-      .rd_addr(way_read ? {way_handler, 1'b0} :
+      .rd_en(insert_read || clear_read || way_read || reloc_read),
+      .rd_addr(way_read ? {way_handler, 1'b0} : reloc_read ? {insert_handler, reloc_second} :
                {insert_handler, insert_read && insert_second && !insert_to_stash}),
       .rd_data(dir_line_data),
       .wr_en(line_valid),
@@ -339,6 +377,39 @@ module mw_flw_dir (
   );
 
   assign way_data = dir_line_data;
+
+  // Way of a relocation candidate, one cycle after its read
+  reg [1:0] reloc_cand_way;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reloc_cand_valid <= 1'b0;
+      reloc_cand_way   <= 2'd0;
+    end else begin
+      reloc_cand_valid <= reloc_read;
+      reloc_cand_way   <= reloc_way;
+    end
+  end
+
+  wire [3:0] cand_recorded_bits = dir_line_data[DIR_RECORDED_LSB+:4];
+  assign reloc_cand_recorded = cand_recorded_bits[reloc_cand_way] &&
+      dir_line_data[reloc_cand_way*DIR_WAY_W+DIR_WAY_VALID_LSB];
+  assign reloc_cand_other = dir_line_data[DIR_OTHER_LSB+reloc_cand_way*DIR_OTHER_W+:BKT_W];
+  assign reloc_cand_fp = dir_line_data[reloc_cand_way*DIR_WAY_W+DIR_WAY_FP_LSB+:FP_W];
+  assign reloc_cand_set = dir_line_data[reloc_cand_way*DIR_WAY_W+DIR_WAY_SET_LSB+:SET_W];
+
+  // Line O of the relocation in progress
+  reg [LINE_W-1:0] line_o;
+
+  always @(posedge clk) begin
+    if (reloc_line_valid) begin
+      line_o <= line_data;
+    end
+  end
+
+  // Other bucket of a stash flow that moves back into the visited bucket
+  wire [BKT_W-1:0] move_other = (stash_bucket[clear_move_entry*BKT_W+:BKT_W] == insert_bucket_a) ?
+      stash_bucket_b[clear_move_entry*BKT_W+:BKT_W] : stash_bucket[clear_move_entry*BKT_W+:BKT_W];
 
   // ---------------------------------------------------------------------------
   // Line of the inserted flow or of the aging visit, one cycle after the handler's turn
@@ -350,6 +421,8 @@ module mw_flw_dir (
   reg [SET_W-1:0] loaded_set;
   reg [3:0] loaded_clear;
   reg loaded_move;
+  reg loaded_reloc;
+  reg [BKT_W-1:0] loaded_other;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -358,22 +431,26 @@ module mw_flw_dir (
       loaded_bucket  <= {BKT_W{1'b0}};
       loaded_stash   <= 1'b0;
     end else begin
-      insert_loading <= insert_read || clear_read;
+      insert_loading <= insert_read || clear_read || reloc_write;
       loaded_handler <= insert_handler;
-      loaded_bucket  <= (insert_to_stash || clear_read) ? insert_bucket_a : insert_flow[IX_W-1:2];
-      loaded_stash   <= insert_to_stash && !clear_read;
+      loaded_bucket  <= reloc_write ? reloc_bucket :
+          (insert_to_stash || clear_read) ? insert_bucket_a : insert_flow[IX_W-1:2];
+      loaded_stash <= insert_to_stash && !clear_read && !reloc_write;
     end
   end
 
   always @(posedge clk) begin
-    if (insert_read || clear_read) begin
+    if (insert_read || clear_read || reloc_write) begin
       loaded_clear <= clear_read ? clear_ways : 4'd0;
       loaded_move  <= clear_read && clear_move;
-      loaded_way   <= clear_read ? clear_move_way : insert_flow[1:0];
+      loaded_reloc <= reloc_write;
+      loaded_way   <= reloc_write ? reloc_free : clear_read ? clear_move_way : insert_flow[1:0];
     end
-    if (insert_read || clear_read) begin
-      loaded_fingerprint <= insert_fingerprint;
-      loaded_set <= insert_set;
+    if (insert_read || clear_read || reloc_write) begin
+      loaded_fingerprint <= reloc_write ? reloc_fp : insert_fingerprint;
+      loaded_set <= reloc_write ? reloc_set : insert_set;
+      loaded_other <= reloc_write ? reloc_from : clear_read ? move_other :
+          insert_second ? insert_bucket_a : insert_bucket_b;
     end
   end
 
@@ -385,6 +462,7 @@ module mw_flw_dir (
   reg [DIR_WAY_W-1:0] insert_way;
 
   reg [LINE_W-1:0] cleared_line;
+  wire [3:0] loaded_way_bit = 4'b0001 << loaded_way;
   integer w;
 
   always @* begin
@@ -396,18 +474,23 @@ module mw_flw_dir (
     for (w = 0; w < 4; w = w + 1) begin
       if (loaded_clear[w]) begin
         cleared_line[w*DIR_WAY_W+:DIR_WAY_W] = {DIR_WAY_W{1'b0}};
+        cleared_line[DIR_RECORDED_LSB+w] = 1'b0;
       end
     end
-    insert_line = dir_line_data;
+    insert_line = loaded_reloc ? line_o : dir_line_data;
     if (loaded_clear != 4'd0) begin
       insert_line = cleared_line;
       if (loaded_move) begin
         insert_line[loaded_way*DIR_WAY_W+:DIR_WAY_W] = insert_way;
+        insert_line[DIR_OTHER_LSB+loaded_way*DIR_OTHER_W+:DIR_OTHER_W] = loaded_other;
+        insert_line[DIR_RECORDED_LSB+:4] = insert_line[DIR_RECORDED_LSB+:4] | loaded_way_bit;
       end
     end else if (loaded_stash) begin
       insert_line[DIR_OVERFLOW_LSB] = 1'b1;
     end else begin
       insert_line[loaded_way*DIR_WAY_W+:DIR_WAY_W] = insert_way;
+      insert_line[DIR_OTHER_LSB+loaded_way*DIR_OTHER_W+:DIR_OTHER_W] = loaded_other;
+      insert_line[DIR_RECORDED_LSB+:4] = insert_line[DIR_RECORDED_LSB+:4] | loaded_way_bit;
     end
   end
 

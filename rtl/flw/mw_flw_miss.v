@@ -147,6 +147,7 @@ module mw_flw_miss (
   parameter integer PENDING_EVICTS = 64;
   parameter integer STASH_ENTRIES = 256;
   parameter integer MOVE_BACK = 1;
+  parameter integer RELOCATE = 1;
 
   `include "mw_stream.vh"
   `include "mw_ctx.vh"
@@ -158,15 +159,14 @@ module mw_flw_miss (
   localparam integer GEN_W = 4;
   localparam integer IX_W = REC_FLOW_W;
   localparam integer BKT_W = IX_W - 2;
-  localparam integer LINE_W = DIR_OVERFLOW_LSB + 1;
+
+  // Handler phases and the directory line
+  `include "mw_flw_defs.vh"
+
+  localparam integer LINE_W = DIR_LINE_W;
   localparam integer FP_W = 32;
   localparam integer S_W = (STASH_ENTRIES > 1) ? $clog2(STASH_ENTRIES) : 1;
   localparam [IX_W:0] STASH_COUNT = STASH_ENTRIES[IX_W:0];
-
-  // Handler phases
-  `include "mw_flw_defs.vh"
-
-  // Directory sweep states
 
   localparam [2:0] WAYS_FULL = 3'd4;
 
@@ -337,7 +337,7 @@ module mw_flw_miss (
   // Handler table
   reg [H-1:0] active;
   reg [GEN_W-1:0] gen[0:H-1];
-  reg [4:0] phase[0:H-1];
+  reg [PH_W-1:0] phase[0:H-1];
   reg [BKT_W-1:0] bucket_a[0:H-1];
   reg [BKT_W-1:0] bucket_b[0:H-1];
   reg [FP_W-1:0] fingerprint[0:H-1];
@@ -370,12 +370,25 @@ module mw_flw_miss (
   reg [H-1:0] flush;
   reg [H-1:0] flush_none;
   reg [H-1:0] age;
-  wire [H*5-1:0] phase_flat;
+  wire [H*PH_W-1:0] phase_flat;
   wire [H-1:0] wait_done;
   wire [H-1:0] todo_any;
   wire [H-1:0] age_find;
   wire [H-1:0] moving;
   wire move_busy;
+
+  // Relocation of a resident, one at a time in the unit. The owner's third bucket is the
+  // resident's other bucket, held while reloc_claim is set.
+  reg [H-1:0] reloc_done;
+  reg reloc_busy;
+  reg [H_W-1:0] reloc_owner;
+  reg [2:0] reloc_index;
+  reg reloc_claim;
+  reg [BKT_W-1:0] reloc_bucket;
+  reg [FP_W-1:0] reloc_fp;
+  reg [SET_W-1:0] reloc_set;
+  reg [1:0] reloc_free;
+  wire [REC_SLOT_W-1:0] reloc_slot;
 
   genvar g;
   generate
@@ -384,7 +397,7 @@ module mw_flw_miss (
       assign handler_slot[g*REC_SLOT_W+:REC_SLOT_W] = slot[g];
       assign handler_new[g] = !found[g];
       assign handler_dram_err[g] = !fail_full[g];
-      assign phase_flat[g*5+:5] = phase[g];
+      assign phase_flat[g*PH_W+:PH_W] = phase[g];
       assign wait_done[g] = (wait_for[g] == {H{1'b0}});
       assign todo_any[g] = (candidates[g][3:0] != 4'd0);
     end
@@ -445,6 +458,7 @@ module mw_flw_miss (
       .age               (age),
       .flush             (flush),
       .flush_none        (flush_none),
+      .reloc_busy        (reloc_busy),
       .rdq_room          (rdq_room),
       .dir_write_valid   (dir_write_valid),
       .insert_loading    (insert_loading),
@@ -471,9 +485,10 @@ module mw_flw_miss (
       .act               (act)
   );
 
-  wire [4:0] act_phase = phase[act];
-  assign fill_next   = act_valid && (act_phase == PH_READY);
-  assign insert_next = act_valid && ((act_phase == PH_INSERT) || (act_phase == PH_AGE_WRITE));
+  wire [PH_W-1:0] act_phase = phase[act];
+  assign fill_next = act_valid && (act_phase == PH_READY);
+  assign insert_next = act_valid &&
+      ((act_phase == PH_INSERT) || (act_phase == PH_AGE_WRITE) || (act_phase == PH_RELOC_LINE));
   wire [BKT_W-1:0] act_bucket_a = bucket_a[act];
   wire [BKT_W-1:0] act_bucket_b = bucket_b[act];
   wire [7:0] act_candidates = candidates[act];
@@ -503,11 +518,12 @@ module mw_flw_miss (
   // Read responses
   wire [H_W-1:0] rsp = mem_rdat_tag[H_W-1:0];
   wire rsp_valid = mem_rdat_valid && active[rsp];
-  wire [4:0] rsp_phase = phase[rsp];
+  wire [PH_W-1:0] rsp_phase = phase[rsp];
   // Line A may come back before line B has been asked for
   wire rsp_dir = rsp_valid && ((rsp_phase == PH_DIR_WAIT) || (rsp_phase == PH_DIR_B));
   wire rsp_ctx = rsp_valid && (rsp_phase == PH_CTX_WAIT);
   wire rsp_set = rsp_valid && (rsp_phase == PH_SET_WAIT);
+  wire rsp_reloc = rsp_valid && (rsp_phase == PH_RELOC_DIR_WAIT);
   wire rsp_beat_one = beat_one[rsp];
 
   // Decoded response, from mw_flw_read
@@ -575,7 +591,7 @@ module mw_flw_miss (
   reg [SET_W-1:0] flush_set;
   reg flush_stash;
   reg flush_stash_found;
-  wire [4:0] flush_phase = phase[flush_owner];
+  wire [PH_W-1:0] flush_phase = phase[flush_owner];
   assign flush_op_valid = active[flush_owner] && flush[flush_owner] &&
       ((flush_phase == PH_FLUSH_FIND) || (flush_phase == PH_FLUSH_INSERT));
   assign flush_op_insert = (flush_phase == PH_FLUSH_INSERT);
@@ -597,9 +613,9 @@ module mw_flw_miss (
 
   assign age_op_valid = age_pick_valid;
   assign age_op_handler = age_pick;
-  assign age_op_slot = slot[age_pick];
+  assign age_op_slot = (phase[age_pick] == PH_RELOC_PROBE) ? reloc_slot : slot[age_pick];
   assign age_op_flow = flow_index[age_pick];
-  assign age_op_probe = (phase[age_pick] == PH_MOVE_FIND);
+  assign age_op_probe = (phase[age_pick] == PH_MOVE_FIND) || (phase[age_pick] == PH_RELOC_PROBE);
 
   wire act_has_todo;
   wire act_has_freed;
@@ -641,15 +657,71 @@ module mw_flw_miss (
     for (i5 = 0; i5 < H; i5 = i5 + 1) begin
       alloc_wait[i5] = active[i5] && !released[i5] && !release_now[i5] &&
           ((bucket_a[i5] == new_bucket_a) || (bucket_b[i5] == new_bucket_a) ||
-           (bucket_a[i5] == new_bucket_b) || (bucket_b[i5] == new_bucket_b));
+           (bucket_a[i5] == new_bucket_b) || (bucket_b[i5] == new_bucket_b) ||
+           (reloc_claim && (reloc_owner == i5[H_W-1:0]) &&
+            ((reloc_bucket == new_bucket_a) || (reloc_bucket == new_bucket_b))));
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Relocation candidate: the way of line A or B read by the owner's pick. Its other bucket
+  // is taken only when no other handler holds or waits for it, including a handler allocated
+  // in this cycle, so the owner never waits for its third bucket.
+  wire reloc_cand_valid;
+  wire reloc_cand_recorded;
+  wire [BKT_W-1:0] reloc_cand_other;
+  wire [FP_W-1:0] reloc_cand_fp;
+  wire [SET_W-1:0] reloc_cand_set;
+  wire [BKT_W-1:0] owner_bucket_a = bucket_a[reloc_owner];
+  wire [BKT_W-1:0] owner_bucket_b = bucket_b[reloc_owner];
+  wire [BKT_W-1:0] reloc_from = reloc_index[2] ? owner_bucket_b : owner_bucket_a;
+  wire reloc_last = (reloc_index == (one_line[reloc_owner] ? 3'd3 : 3'd7));
+  wire act_reloc = reloc_claim && (reloc_owner == act);
+  wire reloc_read = act_valid && (act_phase == PH_RELOC_PICK);
+  wire any_take = alloc_valid || flush_alloc_take || visit_take;
+  reg reloc_taken;
+
+  integer i10;
+  always @* begin
+    reloc_taken = any_take &&
+        ((new_bucket_a == reloc_cand_other) || (new_bucket_b == reloc_cand_other));
+    for (i10 = 0; i10 < H; i10 = i10 + 1) begin
+      if (active[i10] && !released[i10] && !release_now[i10] &&
+          ((bucket_a[i10] == reloc_cand_other) || (bucket_b[i10] == reloc_cand_other))) begin
+        reloc_taken = 1'b1;
+      end
+    end
+  end
+
+  wire reloc_claim_ok = reloc_cand_recorded && !reloc_taken &&
+      (reloc_cand_other != owner_bucket_a) && (reloc_cand_other != owner_bucket_b);
+  // Zero extension of the resident's set to a slot number, upper bits unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [REC_SLOT_W+SET_W+1:0] reloc_slot_wide = {{REC_SLOT_W{1'b0}}, reloc_set, 2'b00};
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign reloc_slot = reloc_slot_wide[REC_SLOT_W-1:0];
+
+  // The owner gives its third bucket back and tries the next way, or goes to the stash
+  task reloc_next;
+    input [H_W-1:0] index;
+    begin
+      reloc_claim <= 1'b0;
+      if (reloc_last) begin
+        reloc_busy <= 1'b0;
+        reloc_done[index] <= 1'b1;
+        phase[index] <= PH_EVAL;
+      end else begin
+        reloc_index  <= reloc_index + 3'd1;
+        phase[index] <= PH_RELOC_PICK;
+      end
+    end
+  endtask
 
   // Fields of a handler taken by a miss, a FLUSH, an aging visit or a drain
   task take_handler;
     input [H_W-1:0] index;
     input take_released;
-    input [4:0] take_phase;
+    input [PH_W-1:0] take_phase;
     input [H-1:0] take_wait;
     input [BKT_W-1:0] take_bucket_a;
     input [BKT_W-1:0] take_bucket_b;
@@ -675,6 +747,7 @@ module mw_flw_miss (
       inv_done[index] <= 1'b0;
       overflow_seen[index] <= 1'b0;
       stash_done[index] <= take_stash_done;
+      reloc_done[index] <= 1'b0;
       stash_insert[index] <= 1'b0;
       flush[index] <= take_flush;
       flush_none[index] <= 1'b0;
@@ -707,6 +780,15 @@ module mw_flw_miss (
       flush_set <= {SET_W{1'b0}};
       flush_stash <= 1'b0;
       flush_stash_found <= 1'b0;
+      reloc_done <= {H{1'b0}};
+      reloc_busy <= 1'b0;
+      reloc_owner <= {H_W{1'b0}};
+      reloc_index <= 3'd0;
+      reloc_claim <= 1'b0;
+      reloc_bucket <= {BKT_W{1'b0}};
+      reloc_fp <= {FP_W{1'b0}};
+      reloc_set <= {SET_W{1'b0}};
+      reloc_free <= 2'd0;
       for (i6 = 0; i6 < H; i6 = i6 + 1) begin
         gen[i6] <= {GEN_W{1'b0}};
         phase[i6] <= PH_IDLE;
@@ -792,6 +874,13 @@ module mw_flw_miss (
             end else if (stash_free_any) begin
               stash_insert[act] <= 1'b1;
               phase[act] <= PH_INSERT;
+            end else if ((RELOCATE != 0) && !reloc_done[act] && reloc_busy) begin
+              phase[act] <= PH_RELOC_WAIT;
+            end else if ((RELOCATE != 0) && !reloc_done[act]) begin
+              reloc_busy  <= 1'b1;
+              reloc_owner <= act;
+              reloc_index <= 3'd0;
+              phase[act]  <= PH_RELOC_PICK;
             end else begin
               fail_full[act] <= 1'b1;
               phase[act] <= PH_FAIL;
@@ -807,6 +896,8 @@ module mw_flw_miss (
             end else if (age[act]) begin
               candidates[act][{1'b0, act_flow[1:0]}] <= 1'b0;
               phase[act] <= PH_AGE_NEXT;
+            end else if (act_reloc) begin
+              reloc_next(act);
             end
           end
           PH_AGE_NEXT: begin
@@ -836,7 +927,14 @@ module mw_flw_miss (
             phase[act] <= PH_DISPATCH;
           end
           PH_CTX_DONE: begin
-            if (age[act] && moving[act]) begin
+            if (act_reloc) begin
+              error_seen[act] <= 1'b0;
+              if (!error_seen[act] && act_move_ok) begin
+                phase[act] <= PH_RELOC_COPY;
+              end else begin
+                reloc_next(act);
+              end
+            end else if (age[act] && moving[act]) begin
               error_seen[act] <= 1'b0;
               if (!error_seen[act] && act_move_ok) begin
                 phase[act] <= PH_MOVE_COPY;
@@ -868,6 +966,13 @@ module mw_flw_miss (
             end
           end
           PH_SET_REQ: phase[act] <= PH_SET_WAIT;
+          PH_RELOC_PICK: phase[act] <= PH_RELOC_CHECK;
+          PH_RELOC_WAIT: phase[act] <= PH_EVAL;
+          PH_RELOC_DIR: phase[act] <= PH_RELOC_DIR_WAIT;
+          PH_RELOC_COPY, PH_RELOC_LINE: begin
+            dir_write_out[act] <= 1'b1;
+            phase[act] <= (act_phase == PH_RELOC_COPY) ? PH_RELOC_COPY_B : PH_RELOC_LINE_B;
+          end
           PH_INSERT: begin
             if (stash_lost) begin
               fail_full[act] <= 1'b1;
@@ -983,6 +1088,44 @@ module mw_flw_miss (
       if (move_found_valid && !move_found_hit) begin
         phase[move_found_handler] <= PH_AGE_NEXT;
       end
+      // Relocation: candidate, line O, context copy and line O written. After the line's B
+      // response the new flow is inserted into the resident's old way like into a free way.
+      if (reloc_cand_valid) begin
+        if (reloc_claim_ok) begin
+          reloc_claim <= 1'b1;
+          reloc_bucket <= reloc_cand_other;
+          reloc_fp <= reloc_cand_fp;
+          reloc_set <= reloc_cand_set;
+          flow_index[reloc_owner] <= {reloc_from, reloc_index[1:0]};
+          phase[reloc_owner] <= PH_RELOC_DIR;
+        end else begin
+          reloc_next(reloc_owner);
+        end
+      end
+      if (rsp_reloc) begin
+        if (mem_rdat_err || (line_count == WAYS_FULL)) begin
+          reloc_next(rsp);
+        end else begin
+          reloc_free <= line_free;
+          phase[rsp] <= PH_RELOC_PROBE;
+        end
+      end
+      if (b_dir_valid && (phase[b_dir_handler] == PH_RELOC_COPY_B)) begin
+        phase[b_dir_handler] <= PH_RELOC_LINE;
+      end
+      if (b_dir_valid && (phase[b_dir_handler] == PH_RELOC_LINE_B)) begin
+        reloc_busy <= 1'b0;
+        reloc_claim <= 1'b0;
+        reloc_done[b_dir_handler] <= 1'b1;
+        if (reloc_index[2]) begin
+          count_b[b_dir_handler] <= 3'd3;
+          free_way_b[b_dir_handler] <= reloc_index[1:0];
+        end else begin
+          count_a[b_dir_handler] <= 3'd3;
+          free_way_a[b_dir_handler] <= reloc_index[1:0];
+        end
+        phase[b_dir_handler] <= PH_EVAL;
+      end
       if (b_dir_valid && (phase[b_dir_handler] == PH_MOVE_COPY_B)) begin
         phase[b_dir_handler] <= PH_AGE_WRITE;
       end
@@ -996,7 +1139,13 @@ module mw_flw_miss (
         candidates[keep_handler][{1'b1, keep_way}] <= 1'b0;
       end
       if (age_result_valid) begin
-        if (moving[age_result_handler] && age_result_cached) begin
+        if (phase[age_result_handler] == PH_RELOC_PROBE) begin
+          if (age_result_cached) begin
+            reloc_next(age_result_handler);
+          end else begin
+            phase[age_result_handler] <= PH_CTX_REQ;
+          end
+        end else if (moving[age_result_handler] && age_result_cached) begin
           phase[age_result_handler] <= PH_AGE_NEXT;
         end else if (age_result_cached) begin
           candidates[age_result_handler][{1'b0, flow_index[age_result_handler][1:0]}] <= 1'b0;
@@ -1168,6 +1317,22 @@ module mw_flw_miss (
       .clear_ways            (act_candidates[7:4]),
       .clear_move            (moving[act]),
       .clear_move_way        (act_freed_way),
+      .clear_move_entry      (stash_next[act][S_W-1:0]),
+      .reloc_read            (reloc_read),
+      .reloc_second          (reloc_index[2]),
+      .reloc_way             (reloc_index[1:0]),
+      .reloc_cand_valid      (reloc_cand_valid),
+      .reloc_cand_recorded   (reloc_cand_recorded),
+      .reloc_cand_other      (reloc_cand_other),
+      .reloc_cand_fp         (reloc_cand_fp),
+      .reloc_cand_set        (reloc_cand_set),
+      .reloc_line_valid      (rsp_reloc),
+      .reloc_write           (act_valid && (act_phase == PH_RELOC_LINE)),
+      .reloc_bucket          (reloc_bucket),
+      .reloc_from            (reloc_from),
+      .reloc_fp              (reloc_fp),
+      .reloc_set             (reloc_set),
+      .reloc_free            (reloc_free),
       .way_read              (way_read),
       .way_handler           (act),
       .way_data              (way_line),
@@ -1250,6 +1415,8 @@ module mw_flw_miss (
       .req_dir_b        (act_valid && (act_phase == PH_DIR_B)),
       .req_ctx          (act_valid && (act_phase == PH_CTX_REQ) && !act_pev_hit),
       .req_set          (act_valid && (act_phase == PH_SET_REQ)),
+      .req_dir_o        (act_valid && (act_phase == PH_RELOC_DIR)),
+      .reloc_bucket     (reloc_bucket),
       .act              (act),
       .act_bucket_a     (act_bucket_a),
       .act_bucket_b     (act_bucket_b),
@@ -1307,66 +1474,68 @@ module mw_flw_miss (
       .STASH_ENTRIES(STASH_ENTRIES),
       .MOVE_BACK    (MOVE_BACK)
   ) u_visit (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .act_valid          (act_valid),
-      .act                (act),
-      .act_age_next       (act_valid && (act_phase == PH_AGE_NEXT)),
-      .act_age_write      (act_valid && (act_phase == PH_AGE_WRITE)),
-      .act_move_search    (act_valid && (act_phase == PH_MOVE_SEARCH)),
-      .act_move_copy      (act_valid && (act_phase == PH_MOVE_COPY)),
-      .act_ctx_req        (act_valid && (act_phase == PH_CTX_REQ)),
-      .act_ctx_done       (act_valid && (act_phase == PH_CTX_DONE)),
-      .act_age            (age[act]),
-      .act_error          (error_seen[act]),
-      .act_pev_hit        (act_pev_hit),
-      .act_candidates     (act_candidates),
-      .act_bucket_a       (act_bucket_a),
-      .act_has_todo       (act_has_todo),
-      .act_has_freed      (act_has_freed),
-      .act_freed_way      (act_freed_way),
-      .act_move_tried     (act_move_tried),
-      .act_age_idle       (act_age_idle),
-      .act_move_ok        (act_move_ok),
-      .visit_take         (visit_take),
-      .free_index         (free_index),
-      .age_find           (age_find),
-      .age_pick_valid     (age_pick_valid),
-      .age_pick           (age_pick),
-      .age_op_take        (age_op_take),
-      .age_result_valid   (age_result_valid),
-      .age_result_handler (age_result_handler),
-      .age_result_cached  (age_result_cached),
-      .beat_visit         (rsp_ctx && rsp_beat_one && age[rsp]),
-      .rsp                (rsp),
-      .beat_idle          (beat_idle),
-      .beat_movable       (beat_movable),
-      .way_read           (way_read),
-      .clear_read         (clear_read),
-      .way_line           (way_line),
-      .way_loading        (way_loading),
+      .clk(clk),
+      .rst_n(rst_n),
+      .act_valid(act_valid),
+      .act(act),
+      .act_age_next(act_valid && (act_phase == PH_AGE_NEXT)),
+      .act_age_write(act_valid && (act_phase == PH_AGE_WRITE)),
+      .act_move_search(act_valid && (act_phase == PH_MOVE_SEARCH)),
+      .act_move_copy(act_valid && (act_phase == PH_MOVE_COPY)),
+      .act_ctx_req(act_valid && (act_phase == PH_CTX_REQ)),
+      .act_ctx_done(act_valid && (act_phase == PH_CTX_DONE)),
+      .act_age(age[act]),
+      .act_error(error_seen[act]),
+      .act_pev_hit(act_pev_hit),
+      .act_candidates(act_candidates),
+      .act_bucket_a(act_bucket_a),
+      .act_has_todo(act_has_todo),
+      .act_has_freed(act_has_freed),
+      .act_freed_way(act_freed_way),
+      .act_move_tried(act_move_tried),
+      .act_age_idle(act_age_idle),
+      .act_move_ok(act_move_ok),
+      .visit_take(visit_take),
+      .free_index(free_index),
+      .age_find(age_find),
+      .age_pick_valid(age_pick_valid),
+      .age_pick(age_pick),
+      .age_op_take(age_op_take),
+      .age_result_valid(age_result_valid),
+      .age_result_handler(age_result_handler),
+      .age_result_cached(age_result_cached),
+      .beat_visit(rsp_ctx && rsp_beat_one && (age[rsp] || (reloc_claim && (reloc_owner == rsp)))),
+      .rsp(rsp),
+      .beat_idle(beat_idle),
+      .beat_movable(beat_movable),
+      .way_read(way_read),
+      .clear_read(clear_read),
+      .way_line(way_line),
+      .way_loading(way_loading),
       .way_loading_handler(way_loading_handler),
-      .way_loading_way    (way_loading_way),
-      .way_slot           (way_slot),
-      .move_search        (move_search),
-      .move_found_valid   (move_found_valid),
-      .move_found_handler (move_found_handler),
-      .move_found_hit     (move_found_hit),
-      .move_found_entry   (move_found_entry),
-      .move_found_set     (move_found_set),
-      .move_found_flow    (move_found_flow),
-      .move_slot          (move_slot),
-      .move_busy          (move_busy),
-      .moving             (moving),
-      .copy_read          (copy_read),
-      .copy_loading       (copy_loading),
-      .copy_handler       (copy_handler),
-      .copy_flow          (copy_flow),
-      .b_dir_valid        (b_dir_valid),
-      .b_dir_handler      (b_dir_handler),
-      .b_dir_dispatch     (phase[b_dir_handler] == PH_DISPATCH),
-      .stash_free_valid   (stash_free_valid),
-      .table_size         (table_size)
+      .way_loading_way(way_loading_way),
+      .way_slot(way_slot),
+      .move_search(move_search),
+      .move_found_valid(move_found_valid),
+      .move_found_handler(move_found_handler),
+      .move_found_hit(move_found_hit),
+      .move_found_entry(move_found_entry),
+      .move_found_set(move_found_set),
+      .move_found_flow(move_found_flow),
+      .move_slot(move_slot),
+      .move_busy(move_busy),
+      .moving(moving),
+      .copy_read(copy_read),
+      .copy_reloc(act_valid && (act_phase == PH_RELOC_COPY)),
+      .copy_reloc_flow({reloc_bucket, reloc_free}),
+      .copy_loading(copy_loading),
+      .copy_handler(copy_handler),
+      .copy_flow(copy_flow),
+      .b_dir_valid(b_dir_valid),
+      .b_dir_handler(b_dir_handler),
+      .b_dir_dispatch(phase[b_dir_handler] == PH_DISPATCH),
+      .stash_free_valid(stash_free_valid),
+      .table_size(table_size)
   );
 
   // ---------------------------------------------------------------------------
@@ -1382,7 +1551,7 @@ module mw_flw_miss (
       event_full <= (act_valid && (act_phase == PH_EVAL) && !error_seen[act] &&
                      !act_has_candidate && act_table_full &&
                      !(overflow_seen[act] && !stash_done[act]) &&
-                     !stash_free_any) ||
+                     !((RELOCATE != 0) && !reloc_done[act]) && !stash_free_any) ||
           (act_valid && (act_phase == PH_INSERT) && stash_lost);
       event_stash <= insert_read && stash_insert[act];
       event_dram_err <= (mem_rdat_valid && mem_rdat_err) || write_error;

@@ -11,6 +11,8 @@ module mw_flw_read (
     req_dir_b,
     req_ctx,
     req_set,
+    req_dir_o,
+    reloc_bucket,
     act,
     act_bucket_a,
     act_bucket_b,
@@ -84,6 +86,8 @@ module mw_flw_read (
   input wire req_dir_b;
   input wire req_ctx;
   input wire req_set;
+  input wire req_dir_o;
+  input wire [BKT_W-1:0] reloc_bucket;
   input wire [H_W-1:0] act;
   input wire [BKT_W-1:0] act_bucket_a;
   input wire [BKT_W-1:0] act_bucket_b;
@@ -204,12 +208,13 @@ module mw_flw_read (
 
   wire [DRAM_ADDR_W-1:0] dir_addr_a = dir_base + {{(DRAM_ADDR_W - BKT_W - 6) {1'b0}}, act_bucket_a, 6'd0};
   wire [DRAM_ADDR_W-1:0] dir_addr_b = dir_base + {{(DRAM_ADDR_W - BKT_W - 6) {1'b0}}, act_bucket_b, 6'd0};
+  wire [DRAM_ADDR_W-1:0] dir_addr_o = dir_base + {{(DRAM_ADDR_W - BKT_W - 6) {1'b0}}, reloc_bucket, 6'd0};
   wire [DRAM_ADDR_W-1:0] ctx_addr = context_address(act_flow, table_size, ctx_base, stash_base);
   wire [DRAM_ADDR_W-1:0] set_addr = set_base + {{(DRAM_ADDR_W - IX_W - 8) {1'b0}}, act_flow, 8'd0};
   wire [MEM_LEN_W-1:0] set_len = {{(MEM_LEN_W - 3) {1'b0}}, act_set_lines - 3'd1};
 
   always @* begin
-    rdq_push = req_dir_a || req_dir_b || req_ctx || req_set;
+    rdq_push = req_dir_a || req_dir_b || req_ctx || req_set || req_dir_o;
     rdq_data = {dir_addr_a, LEN_ONE_BEAT, act_tag};
     if (req_dir_b) begin
       rdq_data = {dir_addr_b, LEN_ONE_BEAT, act_tag};
@@ -217,6 +222,8 @@ module mw_flw_read (
       rdq_data = {ctx_addr, LEN_TWO_BEATS, act_tag};
     end else if (req_set) begin
       rdq_data = {set_addr, set_len, act_tag};
+    end else if (req_dir_o) begin
+      rdq_data = {dir_addr_o, LEN_ONE_BEAT, act_tag};
     end
   end
 

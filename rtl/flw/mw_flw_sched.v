@@ -16,6 +16,7 @@ module mw_flw_sched (
     age,
     flush,
     flush_none,
+    reloc_busy,
     rdq_room,
     dir_write_valid,
     insert_loading,
@@ -57,7 +58,7 @@ module mw_flw_sched (
 
   // Handler fields
   input wire [H-1:0] active;
-  input wire [H*5-1:0] phase_flat;
+  input wire [H*PH_W-1:0] phase_flat;
   input wire [H-1:0] wait_done;
   input wire [H-1:0] todo_any;
   input wire [H-1:0] slot_ready;
@@ -68,6 +69,7 @@ module mw_flw_sched (
   input wire [H-1:0] flush_none;
 
   // Shared resources
+  input wire reloc_busy;
   input wire rdq_room;
   input wire dir_write_valid;
   input wire insert_loading;
@@ -101,7 +103,7 @@ module mw_flw_sched (
   genvar g;
   generate
     for (g = 0; g < H; g = g + 1) begin : g_status
-      wire [4:0] phase = phase_flat[g*5+:5];
+      wire [PH_W-1:0] phase = phase_flat[g*PH_W+:PH_W];
       assign handler_fail[g] = (phase == PH_FAIL) || (phase == PH_FAIL_DISPATCH);
       assign handler_replay[g] = (phase == PH_DISPATCH) || (phase == PH_FAIL_DISPATCH);
       assign handler_done[g] = handler_replay[g] && !dir_write_out[g];
@@ -117,8 +119,9 @@ module mw_flw_sched (
   integer i0;
   always @* begin
     for (i0 = 0; i0 < H; i0 = i0 + 1) begin
-      age_find[i0] = active[i0] && age[i0] &&
-          ((phase_flat[i0*5+:5] == PH_AGE_FIND) || (phase_flat[i0*5+:5] == PH_MOVE_FIND));
+      age_find[i0] = active[i0] && ((age[i0] && ((phase_flat[i0*PH_W+:PH_W] == PH_AGE_FIND) ||
+                                                 (phase_flat[i0*PH_W+:PH_W] == PH_MOVE_FIND))) ||
+                                    (phase_flat[i0*PH_W+:PH_W] == PH_RELOC_PROBE));
     end
   end
 
@@ -148,15 +151,18 @@ module mw_flw_sched (
     for (i1 = 0; i1 < H; i1 = i1 + 1) begin
       request[i1] = 1'b0;
       if (active[i1]) begin
-        case (phase_flat[i1*5+:5])
+        case (phase_flat[i1*PH_W+:PH_W])
           PH_WAIT: request[i1] = wait_done[i1];
-          PH_DIR_A, PH_DIR_B, PH_CTX_REQ: request[i1] = rdq_room;
+          PH_DIR_A, PH_DIR_B, PH_CTX_REQ, PH_RELOC_DIR: request[i1] = rdq_room;
           PH_SET_REQ: request[i1] = rdq_room && !stage_busy[i1];
           PH_EVAL, PH_CTX_DONE, PH_STASH: request[i1] = 1'b1;
           PH_INSERT: request[i1] = !dir_write_valid && !insert_loading && !insert_next;
           PH_AGE_NEXT: request[i1] = todo_any[i1] || !pev_discard_any;
-          PH_MOVE_SEARCH: request[i1] = 1'b1;
-          PH_MOVE_COPY: request[i1] = !copy_busy && !copy_loading && !pev_discard_any;
+          PH_MOVE_SEARCH, PH_RELOC_PICK: request[i1] = 1'b1;
+          PH_MOVE_COPY, PH_RELOC_COPY:
+          request[i1] = !copy_busy && !copy_loading && !pev_discard_any;
+          PH_RELOC_WAIT: request[i1] = !reloc_busy;
+          PH_RELOC_LINE: request[i1] = !dir_write_valid && !insert_loading && !insert_next;
           PH_AGE_WRITE:
           request[i1] = !dir_write_valid && !insert_loading && !insert_next && !pev_discard_any;
           PH_READY: request[i1] = slot_ready[i1] && !fill_valid && !fill_loading && !fill_next;

@@ -57,6 +57,8 @@ module mw_flw_visit (
     move_busy,
     moving,
     copy_read,
+    copy_reloc,
+    copy_reloc_flow,
     copy_loading,
     copy_handler,
     copy_flow,
@@ -76,11 +78,14 @@ module mw_flw_visit (
   `include "mw_mem_if.vh"
 
   localparam integer H = HANDLERS;
+  localparam integer IX_W = REC_FLOW_W;
+
+  `include "mw_flw_defs.vh"
+
   localparam integer H_W = (HANDLERS > 1) ? $clog2(HANDLERS) : 1;
   localparam integer SET_W = $clog2(SLOTS / 4);
-  localparam integer IX_W = REC_FLOW_W;
   localparam integer BKT_W = IX_W - 2;
-  localparam integer LINE_W = DIR_OVERFLOW_LSB + 1;
+  localparam integer LINE_W = DIR_LINE_W;
   localparam integer S_W = (STASH_ENTRIES > 1) ? $clog2(STASH_ENTRIES) : 1;
 
   input wire clk;
@@ -144,6 +149,8 @@ module mw_flw_visit (
   output reg move_busy;
   output reg [H-1:0] moving;
   output wire copy_read;
+  input wire copy_reloc;
+  input wire [IX_W-1:0] copy_reloc_flow;
   output reg copy_loading;
   output reg [H_W-1:0] copy_handler;
   output reg [IX_W-1:0] copy_flow;
@@ -205,7 +212,8 @@ module mw_flw_visit (
   wire [REC_SLOT_W+SET_W+1:0] move_slot_wide = {{REC_SLOT_W{1'b0}}, move_found_set, 2'b00};
   /* verilator lint_on UNUSEDSIGNAL */
   assign move_slot = move_slot_wide[REC_SLOT_W-1:0];
-  assign copy_read = act_move_copy && act_has_freed;
+  // A relocation copies its resident's context the same way
+  assign copy_read = (act_move_copy && act_has_freed) || copy_reloc;
   wire move_abandon = (age_result_valid && moving[age_result_handler] && age_result_cached) ||
       (act_valid && moving[act] && act_ctx_req && act_pev_hit) ||
       (act_valid && moving[act] && act_ctx_done && (act_error || !move_ok[act])) ||
@@ -220,7 +228,7 @@ module mw_flw_visit (
     end else begin
       copy_loading <= copy_read;
       copy_handler <= act;
-      copy_flow <= {act_bucket_a, act_freed_way};
+      copy_flow <= copy_reloc ? copy_reloc_flow : {act_bucket_a, act_freed_way};
     end
   end
 

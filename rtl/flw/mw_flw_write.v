@@ -76,7 +76,10 @@ module mw_flw_write (
   localparam integer BKT_W = IX_W - 2;
   localparam integer BKT_LIMIT = IX_W - 3;
   localparam [4:0] BKT_MAX = BKT_LIMIT[4:0];
-  localparam integer LINE_W = DIR_OVERFLOW_LSB + 1;
+
+  `include "mw_flw_defs.vh"
+
+  localparam integer LINE_W = DIR_LINE_W;
 
   localparam [1:0] SW_IDLE = 2'd0;
   localparam [1:0] SW_RUN = 2'd1;

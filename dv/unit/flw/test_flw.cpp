@@ -208,6 +208,8 @@ struct Config {
   int drains = 0;              // percent of good ENDs with a slot that start a drain
   int flushes = 0;             // mean cycles between FLUSH requests, 0 for none
   int aging = 0;               // buckets visited per tick, 0 for no aging
+  bool relocate = false;       // no flow has set lines, and relocations must replace table-full
+  int idle_ticks = 8;          // idle timeout of aging, ticks of 64 cycles
 };
 
 class Bench {
@@ -291,8 +293,7 @@ class Bench {
 
   // Aging: ways cleared in the DRAM directory leave the bucket table, and each must belong to
   // a flow that has been idle for the idle timeout
-  static constexpr int kIdleTicks = 8;
-  int aged = 0, moved = 0;
+  int aged = 0, moved = 0, relocated = 0;
   uint64_t stash_full_until = 0;  // last cycle the stash was full
   uint64_t tick_now() const { return now >> 6; }
   void sync_bucket(int b, WriteReq& w);
@@ -391,7 +392,7 @@ void Bench::make_flows() {
     f.bucket_a = (int)h.bucket_a;
     f.bucket_b = (int)h.bucket_b;
     // With aging, half the flows have no matched-set lines, so that stash flows can move back
-    f.set_count = (cfg.aging > 0 && (i % 2) == 0) ? 0 : (int)(mix(i + 77) % 33);
+    f.set_count = cfg.relocate || (cfg.aging > 0 && (i % 2) == 0) ? 0 : (int)(mix(i + 77) % 33);
     flow_by_key[key_str(f.key.data(), 0)] = i;
     flows.push_back(f);
   }
@@ -422,6 +423,30 @@ void Bench::check_directory() {
 
 void Bench::sync_bucket(int b, WriteReq& req) {
   auto& l = line(kDirBase + 64 * (uint64_t)b);
+  // A free way that turns valid with the fingerprint of a table flow from its other bucket is
+  // that flow relocated, at its new flow index. Its old way is free for the new flow.
+  for (int w = 0; w < 4; w++) {
+    if (ref.way[b][w] >= 0 || !get(l.data(), w * 44, 1)) continue;
+    for (int id = 0; id < (int)flows.size(); id++) {
+      Flow& f = flows[id];
+      if (!f.in_table || f.index < 0 || f.index / 4 == b || f.index >= ref.buckets * 4) continue;
+      if ((f.bucket_a != b && f.bucket_b != b) || get(l.data(), w * 44 + 1, 32) != f.fingerprint)
+        continue;
+      for (auto& sl : slots)
+        if (sl.valid && sl.flow == id) fail("relocated flow cached", id);
+      if (f.set_count != 0) fail("relocated flow with set lines", id);
+      if (get(l.data(), 177 + w * 22, 22) != (uint32_t)(f.index / 4))
+        fail("relocated flow without its other bucket", id, f.index / 4);
+      if (std::getenv("FLW_DEBUG"))
+        std::printf("    %lu relocated flow %d from %d to %d\n", (unsigned long)now, id, f.index, b * 4 + w);
+      ref.way[f.index / 4][f.index % 4] = -1;
+      ref.way[b][w] = id;
+      f.index = b * 4 + w;
+      relocated++;
+      break;
+    }
+  }
+  if (cfg.aging == 0) return;
   for (int w = 0; w < 4; w++) {
     int id = ref.way[b][w];
     // A way whose fingerprint changed lost its flow and took another, a stash flow moved back
@@ -458,7 +483,7 @@ void Bench::sync_bucket(int b, WriteReq& req) {
 void Bench::age_way(int b, int w) {
   int id = ref.way[b][w];
   Flow& f = flows[id];
-  if (tick_now() < f.active_tick + kIdleTicks - 1)
+  if (tick_now() < f.active_tick + cfg.idle_ticks - 1)
     fail("flow aged before its idle timeout", id, (long)(tick_now() - f.active_tick));
   for (size_t k = 0; k < slots.size(); k++)
     if (slots[k].valid && slots[k].flow == id)
@@ -589,7 +614,11 @@ void Bench::new_packet(Packet& p, int forced_flow) {
     int id;
     if (forced_flow >= 0) id = forced_flow;
     else if (cfg.single_flow) id = 0;
-    else if (rnd(40)) id = (int)(rng() % std::min(4, cfg.flows));
+    else if (cfg.relocate) {
+      // a window of live flows slides over all of them, so old flows go idle and age out
+      int window = cfg.flows / 8;
+      id = (int)((long)injected * (cfg.flows - window) / cfg.packets) + (int)(rng() % window);
+    } else if (rnd(40)) id = (int)(rng() % std::min(4, cfg.flows));
     else id = (int)(rng() % cfg.flows);
     Flow& f = flows[id];
     p.flow = id;
@@ -788,7 +817,7 @@ void Bench::dram_step() {
     if (w.got == w.beats && !w.performed && w.done_at <= now) {
       for (int b = 0; b < w.beats; b++) line(w.addr + 64 * b) = w.data[b];
       w.performed = true;
-      if (cfg.aging > 0 && w.addr >= kDirBase && w.addr < kDirBase + 64 * (uint64_t)ref.buckets)
+      if (w.addr >= kDirBase && w.addr < kDirBase + 64 * (uint64_t)ref.buckets)
         sync_bucket((int)((w.addr - kDirBase) / 64), w);
       w.done_at = now + 1 + rng() % 30 + cfg.b_delay;
       if (fetch_index(w.addr) >= 0) w.done_at += cfg.wb_b_delay;
@@ -1206,7 +1235,7 @@ int Bench::run() {
   top->stash_base = kStashBase;
   top->buckets_log2 = cfg.buckets_log2;
   top->tick = 0;
-  top->idle_timeout = cfg.aging > 0 ? kIdleTicks : 1000;
+  top->idle_timeout = cfg.aging > 0 ? cfg.idle_ticks : 1000;
   top->close_timeout = 100;
   top->aging_rate = cfg.aging;
   top->drain_valid = 0;
@@ -1317,6 +1346,8 @@ int Bench::run() {
     if (drains_started == 0 || drain_held == 0) fail("no packet held by a drain", drains_started);
   }
   if (cfg.flows > kSlots && evicts == 0) fail("no eviction exercised");
+  std::printf("  [%s] flows relocated %d\n", cfg.name.c_str(), relocated);
+  if (cfg.relocate && (relocated == 0 || fulls != 0)) fail("table-full outcome not replaced by relocations", relocated, fulls);
   if (cfg.aging > 0) {
     std::printf("  [%s] flows aged %d, stash flows moved back %d\n", cfg.name.c_str(), aged, moved);
     if (aged == 0) fail("no flow aged");
@@ -1408,6 +1439,13 @@ int main(int argc, char** argv) {
   // and its flows leave the cache, and flows move back
   runs.push_back({"move-back", 33, 3, 64, 3000, 20, 0, 0, false, false, 15, 60, 0, 0, false,
                   false, false, 0, 0, 1});
+#ifndef FLW_FULL_SIZE
+  // 320 flows, none with set lines, pass through a table of 16 buckets in a sliding window
+  // of 40 and age out after 40 ticks, so that the stash fills and residents of full buckets
+  // relocate. Without relocation (RELOCATE=0) this run has 16 table-full outcomes.
+  runs.push_back({"relocate", 34, 4, 320, 3000, 20, 0, 0, false, false, 15, 60, 0, 0, false,
+                  false, false, 0, 0, 4, true, 40});
+#endif
   // FLUSH runs, kept apart in test-flw-flush
   if (std::getenv("FLW_FLUSH")) {
     runs = {
