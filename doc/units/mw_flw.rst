@@ -9,7 +9,7 @@ Later packets of that flow park behind it in arrival order. The flow table itsel
 (bucket directory, contexts, matched-content sets and the overflow stash), and the handlers
 read and write it through mw_mem.
 
-The unit has fifteen modules:
+The unit has sixteen modules:
 
 .. list-table::
    :header-rows: 1
@@ -35,6 +35,8 @@ The unit has fifteen modules:
      - DRAM read requests, decode of directory lines and context beats, key compare
    * - ``mw_flw_visit``
      - AGE operations of the aging visits and the move-back of stash flows
+   * - ``mw_flw_reloc``
+     - The relocation in progress, its third bucket and the test that nobody else holds it
    * - ``mw_flw_dir``
      - Directory lines of the handlers, overflow stash, inserted lines and directory writes
    * - ``mw_flw_fill``

@@ -380,15 +380,18 @@ module mw_flw_miss (
   // Relocation of a resident, one at a time in the unit. The owner's third bucket is the
   // resident's other bucket, held while reloc_claim is set.
   reg [H-1:0] reloc_done;
-  reg reloc_busy;
-  reg [H_W-1:0] reloc_owner;
-  reg [2:0] reloc_index;
-  reg reloc_claim;
-  reg [BKT_W-1:0] reloc_bucket;
-  reg [FP_W-1:0] reloc_fp;
-  reg [SET_W-1:0] reloc_set;
-  reg [1:0] reloc_free;
+  wire reloc_busy;
+  wire [H_W-1:0] reloc_owner;
+  wire [2:0] reloc_index;
+  wire reloc_claim;
+  wire [BKT_W-1:0] reloc_bucket;
+  wire [FP_W-1:0] reloc_fp;
+  wire [SET_W-1:0] reloc_set;
+  wire [1:0] reloc_free;
   wire [REC_SLOT_W-1:0] reloc_slot;
+  wire [H-1:0] reloc_wait;
+  wire [H*BKT_W-1:0] bucket_a_flat;
+  wire [H*BKT_W-1:0] bucket_b_flat;
 
   genvar g;
   generate
@@ -397,6 +400,8 @@ module mw_flw_miss (
       assign handler_slot[g*REC_SLOT_W+:REC_SLOT_W] = slot[g];
       assign handler_new[g] = !found[g];
       assign handler_dram_err[g] = !fail_full[g];
+      assign bucket_a_flat[g*BKT_W+:BKT_W] = bucket_a[g];
+      assign bucket_b_flat[g*BKT_W+:BKT_W] = bucket_b[g];
       assign phase_flat[g*PH_W+:PH_W] = phase[g];
       assign wait_done[g] = (wait_for[g] == {H{1'b0}});
       assign todo_any[g] = (candidates[g][3:0] != 4'd0);
@@ -658,8 +663,7 @@ module mw_flw_miss (
       alloc_wait[i5] = active[i5] && !released[i5] && !release_now[i5] &&
           ((bucket_a[i5] == new_bucket_a) || (bucket_b[i5] == new_bucket_a) ||
            (bucket_a[i5] == new_bucket_b) || (bucket_b[i5] == new_bucket_b) ||
-           (reloc_claim && (reloc_owner == i5[H_W-1:0]) &&
-            ((reloc_bucket == new_bucket_a) || (reloc_bucket == new_bucket_b))));
+           reloc_wait[i5]);
     end
   end
 
@@ -672,46 +676,74 @@ module mw_flw_miss (
   wire [BKT_W-1:0] reloc_cand_other;
   wire [FP_W-1:0] reloc_cand_fp;
   wire [SET_W-1:0] reloc_cand_set;
-  wire [BKT_W-1:0] owner_bucket_a = bucket_a[reloc_owner];
-  wire [BKT_W-1:0] owner_bucket_b = bucket_b[reloc_owner];
-  wire [BKT_W-1:0] reloc_from = reloc_index[2] ? owner_bucket_b : owner_bucket_a;
-  wire reloc_last = (reloc_index == (one_line[reloc_owner] ? 3'd3 : 3'd7));
-  wire act_reloc = reloc_claim && (reloc_owner == act);
+  wire [BKT_W-1:0] reloc_from;
+  wire reloc_last;
+  wire act_reloc;
+  wire reloc_claim_ok;
   wire reloc_read = act_valid && (act_phase == PH_RELOC_PICK);
-  wire any_take = alloc_valid || flush_alloc_take || visit_take;
-  reg reloc_taken;
+  wire reloc_start = act_valid && (act_phase == PH_EVAL) && !error_seen[act] &&
+      !act_has_candidate && !(overflow_seen[act] && !stash_done[act]) && act_table_full &&
+      !stash_free_any && (RELOCATE != 0) && !reloc_done[act] && !reloc_busy;
 
-  integer i10;
-  always @* begin
-    reloc_taken = any_take &&
-        ((new_bucket_a == reloc_cand_other) || (new_bucket_b == reloc_cand_other));
-    for (i10 = 0; i10 < H; i10 = i10 + 1) begin
-      if (active[i10] && !released[i10] && !release_now[i10] &&
-          ((bucket_a[i10] == reloc_cand_other) || (bucket_b[i10] == reloc_cand_other))) begin
-        reloc_taken = 1'b1;
-      end
-    end
-  end
+  // Ways out of a try: another handler has the bucket, line O is full or unreadable, the
+  // flow is cached, has a write-back in flight, or its state beat keeps it in place
+  wire reloc_next_valid = (reloc_cand_valid && !reloc_claim_ok) ||
+      (rsp_reloc && (mem_rdat_err || (line_count == WAYS_FULL))) ||
+      (age_result_valid && (phase[age_result_handler] == PH_RELOC_PROBE) && age_result_cached) ||
+      (act_valid && (act_phase == PH_CTX_REQ) && act_pev_hit && !age[act] && act_reloc) ||
+      (act_valid && (act_phase == PH_CTX_DONE) && act_reloc && (error_seen[act] || !act_move_ok));
 
-  wire reloc_claim_ok = reloc_cand_recorded && !reloc_taken &&
-      (reloc_cand_other != owner_bucket_a) && (reloc_cand_other != owner_bucket_b);
-  // Zero extension of the resident's set to a slot number, upper bits unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [REC_SLOT_W+SET_W+1:0] reloc_slot_wide = {{REC_SLOT_W{1'b0}}, reloc_set, 2'b00};
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign reloc_slot = reloc_slot_wide[REC_SLOT_W-1:0];
+  mw_flw_reloc #(
+      .SLOTS   (SLOTS),
+      .HANDLERS(HANDLERS)
+  ) u_reloc (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start_valid     (reloc_start),
+      .start_handler   (act),
+      .cand_valid      (reloc_cand_valid),
+      .cand_recorded   (reloc_cand_recorded),
+      .cand_other      (reloc_cand_other),
+      .cand_fp         (reloc_cand_fp),
+      .cand_set        (reloc_cand_set),
+      .next_valid      (reloc_next_valid),
+      .line_ok         (rsp_reloc && !mem_rdat_err && (line_count != WAYS_FULL)),
+      .line_free       (line_free),
+      .done_valid      (b_dir_valid && (phase[b_dir_handler] == PH_RELOC_LINE_B)),
+      .act             (act),
+      .owner_bucket_a  (bucket_a[reloc_owner]),
+      .owner_bucket_b  (bucket_b[reloc_owner]),
+      .owner_one_line  (one_line[reloc_owner]),
+      .handler_hold    (active & ~released & ~release_now),
+      .handler_bucket_a(bucket_a_flat),
+      .handler_bucket_b(bucket_b_flat),
+      .new_valid       (alloc_valid || flush_alloc_take || visit_take),
+      .new_bucket_a    (new_bucket_a),
+      .new_bucket_b    (new_bucket_b),
+      .busy            (reloc_busy),
+      .owner           (reloc_owner),
+      .index           (reloc_index),
+      .claim           (reloc_claim),
+      .claim_ok        (reloc_claim_ok),
+      .last            (reloc_last),
+      .bucket          (reloc_bucket),
+      .from            (reloc_from),
+      .fp              (reloc_fp),
+      .set             (reloc_set),
+      .free            (reloc_free),
+      .slot            (reloc_slot),
+      .act_owns        (act_reloc),
+      .wait_vec        (reloc_wait)
+  );
 
   // The owner gives its third bucket back and tries the next way, or goes to the stash
   task reloc_next;
     input [H_W-1:0] index;
     begin
-      reloc_claim <= 1'b0;
       if (reloc_last) begin
-        reloc_busy <= 1'b0;
         reloc_done[index] <= 1'b1;
         phase[index] <= PH_EVAL;
       end else begin
-        reloc_index  <= reloc_index + 3'd1;
         phase[index] <= PH_RELOC_PICK;
       end
     end
@@ -781,14 +813,6 @@ module mw_flw_miss (
       flush_stash <= 1'b0;
       flush_stash_found <= 1'b0;
       reloc_done <= {H{1'b0}};
-      reloc_busy <= 1'b0;
-      reloc_owner <= {H_W{1'b0}};
-      reloc_index <= 3'd0;
-      reloc_claim <= 1'b0;
-      reloc_bucket <= {BKT_W{1'b0}};
-      reloc_fp <= {FP_W{1'b0}};
-      reloc_set <= {SET_W{1'b0}};
-      reloc_free <= 2'd0;
       for (i6 = 0; i6 < H; i6 = i6 + 1) begin
         gen[i6] <= {GEN_W{1'b0}};
         phase[i6] <= PH_IDLE;
@@ -877,10 +901,7 @@ module mw_flw_miss (
             end else if ((RELOCATE != 0) && !reloc_done[act] && reloc_busy) begin
               phase[act] <= PH_RELOC_WAIT;
             end else if ((RELOCATE != 0) && !reloc_done[act]) begin
-              reloc_busy  <= 1'b1;
-              reloc_owner <= act;
-              reloc_index <= 3'd0;
-              phase[act]  <= PH_RELOC_PICK;
+              phase[act] <= PH_RELOC_PICK;
             end else begin
               fail_full[act] <= 1'b1;
               phase[act] <= PH_FAIL;
@@ -1092,10 +1113,6 @@ module mw_flw_miss (
       // response the new flow is inserted into the resident's old way like into a free way.
       if (reloc_cand_valid) begin
         if (reloc_claim_ok) begin
-          reloc_claim <= 1'b1;
-          reloc_bucket <= reloc_cand_other;
-          reloc_fp <= reloc_cand_fp;
-          reloc_set <= reloc_cand_set;
           flow_index[reloc_owner] <= {reloc_from, reloc_index[1:0]};
           phase[reloc_owner] <= PH_RELOC_DIR;
         end else begin
@@ -1106,7 +1123,6 @@ module mw_flw_miss (
         if (mem_rdat_err || (line_count == WAYS_FULL)) begin
           reloc_next(rsp);
         end else begin
-          reloc_free <= line_free;
           phase[rsp] <= PH_RELOC_PROBE;
         end
       end
@@ -1114,8 +1130,6 @@ module mw_flw_miss (
         phase[b_dir_handler] <= PH_RELOC_LINE;
       end
       if (b_dir_valid && (phase[b_dir_handler] == PH_RELOC_LINE_B)) begin
-        reloc_busy <= 1'b0;
-        reloc_claim <= 1'b0;
         reloc_done[b_dir_handler] <= 1'b1;
         if (reloc_index[2]) begin
           count_b[b_dir_handler] <= 3'd3;
