@@ -545,7 +545,7 @@ apart from the RTL structure (the transaction-level reference model in ``dv/mode
 the whole block). At the end of each run the directory in DRAM is compared
 with that model way by way.
 
-Eighteen runs on fixed seeds cover one flow, back-to-back hits at line rate, random traffic
+Nineteen runs on fixed seeds cover one flow, back-to-back hits at line rate, random traffic
 with backpressure, a table that fills, read errors, a reset in mid-traffic, a reset during the
 directory sweep, errors with a reset, a congested read-request channel, B responses delayed
 by 2,000 cycles against 400 ns reads (the re-fetch and bucket-release cases of the protocol
@@ -572,9 +572,14 @@ last good END or FILL is at least 7 ticks old and which is not cached, and the f
 the bucket table. A way that a write fills with the fingerprint of a stash flow of that
 bucket is that flow moved back, and the flow takes the new flow index, so its next FILL is
 checked for the context at that index. The stash entry counts as used until the line's B
-response. The ``aging`` run ages 443 flows, ``aging-reset``, with a reset in mid-traffic,
-ages 918, and ``move-back``, with 64 flows in 8 buckets and 32 slots, ages 261 and moves 4
-stash flows back. A table-full outcome is accepted while
+response. In every run, a free way that a write fills with the fingerprint of a table flow
+that has this bucket as its other bucket is that flow relocated. It must not be cached, must
+have no set lines and must record its old bucket, and it takes the new flow index. The
+``relocate`` run passes 320 flows without set lines through 16 buckets in a sliding window
+of 40, with an idle timeout of 40 ticks and four buckets a tick, and fails unless some flow
+is relocated and no packet takes the table-full outcome. The ``aging`` run ages 477 flows and relocates 9, ``aging-reset``, with a reset in
+mid-traffic, ages 911, and ``move-back``, with 64 flows in 8 buckets and 32 slots, ages 253,
+moves 1 stash flow back and relocates 12. A table-full outcome is accepted while
 the stash was full at some time after the packet was taken.
 
 The bound checkers in ``dv/sva/mw_flw_chk.sv`` check handshakes, packet-serial output, one
@@ -582,13 +587,14 @@ context fetch per flow, no fetch while a write-back is pending, read beats only 
 handlers, B responses and returned contexts only when expected, park lists and the wait list
 replayed in append order, an entry that leaves the wait list either freed or moved to a
 handler's list, a free park entry for every new START that parks, aging visits only on
-buckets that no handler holds or waits for, and one move-back at a time. ``make test-flw-flush`` offers FLUSH requests as mw_tro would, one at a time, for cached
+buckets that no handler holds or waits for, one move-back at a time, and that every other
+handler naming a relocation's third bucket waits for its owner. ``make test-flw-flush`` offers FLUSH requests as mw_tro would, one at a time, for cached
 flows, flows in the table but not cached, flows whose bucket a miss owns at that moment, and
 one from the first cycle after reset. It expects exactly one FLUSH record per request, between
 packets, with the flow's slot as the testbench's slot model holds it (slot 0 and ``FLW_NONE``
 for a flow outside the table), and fails a run in which a case was not exercised. The checker
 asserts that a request is taken only after ``init_done`` and while none is in service, and
 that every FLUSH record answers the request in service with its flow index. The target
-passes, with 71 requests in the ``flush`` run and 20 in ``flush-slow-b``. ``make test-flw-full`` runs smoke cases at the default sizes,
+passes, with 85 requests in the ``flush`` run and 20 in ``flush-slow-b``. ``make test-flw-full`` runs smoke cases at the default sizes,
 including 9,000 flows that overflow the cache. Its build takes about two minutes, so it is
 not part of ``UNIT_TESTS``.
