@@ -242,7 +242,8 @@ are exactly the two lines that the move changes and the handler holds the first 
 until its FILL. When no resident can move, the outcome is table full. The C++ table run with
 relocation (``make churn-relocate``) has no table-full event at 4M flows where move-back alone
 has some (``make test-churn``). That run moves the first resident whose other bucket has a
-free way and does not model the conditions that keep a resident in place.
+free way and does not model the conditions that keep a resident in place, and no run of the
+design at that size has been made.
 
 TCP ordering
 ------------

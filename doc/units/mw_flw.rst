@@ -97,10 +97,14 @@ The decision for a flow packet (parse status OK and FLOWPKT set) is:
    * - Miss without a free handler, victim or pending-eviction entry
      - Park at the tail of the wait list.
 
-A way has a handler on it while that handler is allocated and its generation equals the one
-stored in the way. Freeing a handler increments its generation, which releases every way it
+A way has a handler on it while that handler is allocated, its generation equals the one
+stored in the way, and it is a handler that a set row can name (a miss, a drain, or a FLUSH
+after its insert). Freeing a handler increments its generation, which releases every way it
 held without touching the set RAM. The 4-bit generation can wrap while an old way still
-names the handler. Such a way then only makes its packets park on that handler for a while,
+names the handler. An aging visit or a FLUSH before its insert is never on a way, because
+otherwise a visit taken by the same handler number at a steady rate can find its own
+generation in the way it visits again and again, and the flow is never aged. A wrapped way
+that names a miss or drain handler only makes its packets park on that handler for a while,
 and they are replayed with their own slot and ``FLW_HIT``. Packets that are not flow packets
 leave with ``FLW_NONE`` and slot 0.
 
@@ -238,8 +242,9 @@ The order of the writes keeps R in at least one line at every moment. A DRAM wri
 the line X write leaves R in both lines, the old copy at its old flow index, and aging removes
 that copy later.
 
-In the unit test, the ``relocate`` run of ``make test-flw`` moves residents where the stash
-is full and has no table-full outcome. The same run with ``RELOCATE`` set to 0 has 16.
+In the unit test, ``make test-flw-relocate`` moves 3 residents where the stash is full and
+still has 1 table-full outcome, where the same run with ``RELOCATE`` set to 0 has 3. The
+target requires none, so it fails.
 
 Park buffer
 -----------
@@ -545,7 +550,7 @@ apart from the RTL structure (the transaction-level reference model in ``dv/mode
 the whole block). At the end of each run the directory in DRAM is compared
 with that model way by way.
 
-Nineteen runs on fixed seeds cover one flow, back-to-back hits at line rate, random traffic
+Eighteen runs on fixed seeds cover one flow, back-to-back hits at line rate, random traffic
 with backpressure, a table that fills, read errors, a reset in mid-traffic, a reset during the
 directory sweep, errors with a reset, a congested read-request channel, B responses delayed
 by 2,000 cycles against 400 ns reads (the re-fetch and bucket-release cases of the protocol
@@ -574,12 +579,12 @@ bucket is that flow moved back, and the flow takes the new flow index, so its ne
 checked for the context at that index. The stash entry counts as used until the line's B
 response. In every run, a free way that a write fills with the fingerprint of a table flow
 that has this bucket as its other bucket is that flow relocated. It must not be cached, must
-have no set lines and must record its old bucket, and it takes the new flow index. The
-``relocate`` run passes 320 flows without set lines through 16 buckets in a sliding window
-of 40, with an idle timeout of 40 ticks and four buckets a tick, and fails unless some flow
-is relocated and no packet takes the table-full outcome. The ``aging`` run ages 477 flows and relocates 9, ``aging-reset``, with a reset in
-mid-traffic, ages 911, and ``move-back``, with 64 flows in 8 buckets and 32 slots, ages 253,
-moves 1 stash flow back and relocates 12. A table-full outcome is accepted while
+have no set lines and must record its old bucket, and it takes the new flow index.
+``make test-flw-relocate`` passes 320 flows without set lines through 16 buckets in a sliding
+window of 40, with an idle timeout of 40 ticks and four buckets a tick, and fails unless some
+flow is relocated and no packet takes the table-full outcome. The ``aging`` run ages 445 flows and relocates 4, ``aging-reset``, with a reset in
+mid-traffic, ages 955, and ``move-back``, with 64 flows in 8 buckets and 32 slots, ages 290,
+moves 1 stash flow back and relocates 13. A table-full outcome is accepted while
 the stash was full at some time after the packet was taken.
 
 The bound checkers in ``dv/sva/mw_flw_chk.sv`` check handshakes, packet-serial output, one
@@ -595,6 +600,6 @@ packets, with the flow's slot as the testbench's slot model holds it (slot 0 and
 for a flow outside the table), and fails a run in which a case was not exercised. The checker
 asserts that a request is taken only after ``init_done`` and while none is in service, and
 that every FLUSH record answers the request in service with its flow index. The target
-passes, with 85 requests in the ``flush`` run and 20 in ``flush-slow-b``. ``make test-flw-full`` runs smoke cases at the default sizes,
+passes, with 89 requests in the ``flush`` run and 23 in ``flush-slow-b``. ``make test-flw-full`` runs smoke cases at the default sizes,
 including 9,000 flows that overflow the cache. Its build takes about two minutes, so it is
 not part of ``UNIT_TESTS``.

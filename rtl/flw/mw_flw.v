@@ -216,6 +216,7 @@ module mw_flw (
   wire [H-1:0] handler_done;
   wire [H-1:0] handler_inv_req;
   wire [H-1:0] handler_filling;
+  wire [H-1:0] handler_attached;
   wire handler_free_any;
   wire [H_W-1:0] handler_free_index;
   wire fill_valid;
@@ -672,6 +673,7 @@ module mw_flw (
       .age_result_evict(age_result_evict),
       .handler_slot(handler_slot),
       .handler_filling(handler_filling),
+      .handler_attached(handler_attached),
       .buckets_log2(buckets_log2),
       .tick(tick)
   );
@@ -925,6 +927,7 @@ module mw_flw (
       .handler_done       (handler_done),
       .handler_inv_req    (handler_inv_req),
       .handler_filling    (handler_filling),
+      .handler_attached   (handler_attached),
       .free_any           (handler_free_any),
       .free_index         (handler_free_index),
       .slot_ready_valid   (slot_ready_valid),

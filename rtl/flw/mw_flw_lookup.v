@@ -87,6 +87,7 @@ module mw_flw_lookup (
     fill_closed,
     handler_slot,
     handler_filling,
+    handler_attached,
     idle_timeout,
     close_timeout,
     age_result_valid,
@@ -208,6 +209,7 @@ module mw_flw_lookup (
   output wire age_result_evict;
   input wire [H*REC_SLOT_W-1:0] handler_slot;
   input wire [H-1:0] handler_filling;
+  input wire [H-1:0] handler_attached;
   input wire [4:0] buckets_log2;
   input wire [15:0] tick;
 
@@ -369,35 +371,41 @@ module mw_flw_lookup (
   wire [1:0] victim_way;
   wire [ROW_W-1:0] s2_new_row;
 
+  // Zero extension of the set to a slot number, upper bits unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [REC_SLOT_W+SET_W+1:0] s2_set_slot_wide = {{REC_SLOT_W{1'b0}}, s2_set, 2'b00};
+  /* verilator lint_on UNUSEDSIGNAL */
+
   mw_flw_ways #(
       .HANDLERS(HANDLERS),
       .HID_W   (HID_W),
       .GEN_W   (GEN_W)
   ) u_ways (
-      .compare_row   (s1_row[ROW_W-1:0]),
-      .compare_key   (s1_key),
-      .compare_hit   (s1_hit),
-      .row           (s2_row[ROW_W-1:0]),
-      .hit           (s2_hit),
-      .handler_active(handler_active),
-      .handler_gen   (handler_gen),
-      .way_busy      (way_busy),
-      .alloc_handler (s2_flush_insert ? s2_handler : handler_free_index),
-      .key           (s2_data[ST_KEY_LSB+:KEY_W]),
-      .insert        (s2_miss || flush_insert_take),
-      .invalidate    ((s2_op == OP_INVALIDATE) || age_evict),
-      .invalid_way   (s2_age ? age_way : s2_slot[1:0]),
-      .attach        (s2_attach),
-      .way_occupied  (way_occupied),
-      .way_pending   (way_pending),
-      .way_handlers  (way_handlers),
-      .is_hit        (s2_is_hit),
-      .hit_way       (s2_hit_way),
-      .victim_found  (victim_found),
-      .victim_way    (victim_way),
-      .victim_evict  (victim_evict),
-      .victim_key    (ways_victim_key),
-      .new_row       (s2_new_row)
+      .compare_row     (s1_row[ROW_W-1:0]),
+      .compare_key     (s1_key),
+      .compare_hit     (s1_hit),
+      .row             (s2_row[ROW_W-1:0]),
+      .hit             (s2_hit),
+      .handler_active  (handler_active),
+      .handler_gen     (handler_gen),
+      .handler_attached(handler_attached),
+      .way_busy        (way_busy),
+      .alloc_handler   (s2_flush_insert ? s2_handler : handler_free_index),
+      .key             (s2_data[ST_KEY_LSB+:KEY_W]),
+      .insert          (s2_miss || flush_insert_take),
+      .invalidate      ((s2_op == OP_INVALIDATE) || age_evict),
+      .invalid_way     (s2_age ? age_way : s2_slot[1:0]),
+      .attach          (s2_attach),
+      .way_occupied    (way_occupied),
+      .way_pending     (way_pending),
+      .way_handlers    (way_handlers),
+      .is_hit          (s2_is_hit),
+      .hit_way         (s2_hit_way),
+      .victim_found    (victim_found),
+      .victim_way      (victim_way),
+      .victim_evict    (victim_evict),
+      .victim_key      (ways_victim_key),
+      .new_row         (s2_new_row)
   );
 
   assign hit_handler = way_handlers[s2_hit_way*H_W+:H_W];
@@ -408,10 +416,6 @@ module mw_flw_lookup (
   // handler that fills another slot or none, and it holds its flow.
   // An insert takes a victim for the flush handler as a miss would. One that hits, or finds
   // no victim, gives the bucket back, because the handlers on the set may wait for it.
-  // Zero extension of the set to a slot number, upper bits unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [REC_SLOT_W+SET_W+1:0] s2_set_slot_wide = {{REC_SLOT_W{1'b0}}, s2_set, 2'b00};
-  /* verilator lint_on UNUSEDSIGNAL */
   reg [3:0] way_filling;
   reg [H_W-1:0] way_owner;
   reg [REC_SLOT_W-1:0] way_slot;

@@ -67,6 +67,7 @@ module mw_flw_miss (
     handler_done,
     handler_inv_req,
     handler_filling,
+    handler_attached,
     free_any,
     free_index,
     slot_ready_valid,
@@ -241,6 +242,8 @@ module mw_flw_miss (
   output wire [H-1:0] handler_done;
   output wire [H-1:0] handler_inv_req;
   output wire [H-1:0] handler_filling;
+  // Its number and generation in a set row name it: a miss, a drain, or a FLUSH after its insert
+  output reg [H-1:0] handler_attached;
   output wire free_any;
   output wire [H_W-1:0] free_index;
 
@@ -763,6 +766,7 @@ module mw_flw_miss (
     input take_stash_done;
     input take_flush;
     input take_age;
+    input take_attached;
     begin
       active[index] <= 1'b1;
       released[index] <= take_released;
@@ -780,6 +784,7 @@ module mw_flw_miss (
       overflow_seen[index] <= 1'b0;
       stash_done[index] <= take_stash_done;
       reloc_done[index] <= 1'b0;
+      handler_attached[index] <= take_attached;
       stash_insert[index] <= 1'b0;
       flush[index] <= take_flush;
       flush_none[index] <= 1'b0;
@@ -813,6 +818,7 @@ module mw_flw_miss (
       flush_stash <= 1'b0;
       flush_stash_found <= 1'b0;
       reloc_done <= {H{1'b0}};
+      handler_attached <= {H{1'b0}};
       for (i6 = 0; i6 < H; i6 = i6 + 1) begin
         gen[i6] <= {GEN_W{1'b0}};
         phase[i6] <= PH_IDLE;
@@ -842,7 +848,8 @@ module mw_flw_miss (
       // Allocation
       if (alloc_valid) begin
         take_handler(alloc_handler, 1'b0, PH_WAIT, alloc_wait, alloc_bucket_a, alloc_bucket_b,
-                     (alloc_bucket_a == alloc_bucket_b), 1'b0, alloc_slot_ready, 1'b0, 1'b0, 1'b0);
+                     (alloc_bucket_a == alloc_bucket_b), 1'b0, alloc_slot_ready, 1'b0, 1'b0, 1'b0,
+                     1'b1);
         fingerprint[alloc_handler] <= alloc_fingerprint;
         slot[alloc_handler] <= alloc_slot;
         epoch[alloc_handler] <= alloc_epoch;
@@ -850,12 +857,12 @@ module mw_flw_miss (
       end
       if (visit_take) begin
         take_handler(free_index, 1'b0, PH_WAIT, {H{1'b0}}, visit_bucket, visit_bucket, 1'b1, 1'b1,
-                     1'b0, 1'b1, 1'b0, 1'b1);
+                     1'b0, 1'b1, 1'b0, 1'b1, 1'b0);
       end
       if (flush_alloc_take) begin
         take_handler(free_index, 1'b0, PH_WAIT, alloc_wait, flush_bucket,
                      flush_stash_ok ? flush_entry_bucket_b : flush_bucket, 1'b1, 1'b1, 1'b0, 1'b1,
-                     1'b1, 1'b0);
+                     1'b1, 1'b0, 1'b0);
         flow_index[free_index] <= flush_alloc_flow;
         flush_owner <= free_index;
         flush_stash <= flush_in_stash;
@@ -1172,6 +1179,7 @@ module mw_flw_miss (
         end
       end
       if (flush_insert_valid && flush_insert_take) begin
+        handler_attached[flush_owner] <= 1'b1;
         slot[flush_owner] <= flush_insert_slot;
         slot_ready[flush_owner] <= flush_insert_ready;
         phase[flush_owner] <= PH_READY;
@@ -1195,7 +1203,7 @@ module mw_flw_miss (
       // Drains. A drain handler holds no bucket, so nobody waits for it.
       if (drain_alloc_valid) begin
         take_handler(drain_handler, 1'b1, PH_DRAIN, {H{1'b0}}, new_bucket_a, new_bucket_b, 1'b1,
-                     1'b1, 1'b1, 1'b1, 1'b0, 1'b0);
+                     1'b1, 1'b1, 1'b1, 1'b0, 1'b0, 1'b1);
         slot[drain_handler] <= drain_slot;
       end
       if (drain_hold_valid) begin

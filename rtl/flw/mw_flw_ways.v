@@ -7,6 +7,7 @@ module mw_flw_ways (
     hit,
     handler_active,
     handler_gen,
+    handler_attached,
     way_busy,
     alloc_handler,
     key,
@@ -53,6 +54,7 @@ module mw_flw_ways (
   input wire [3:0] hit;
   input wire [H-1:0] handler_active;
   input wire [H*GEN_W-1:0] handler_gen;
+  input wire [H-1:0] handler_attached;
   input wire [3:0] way_busy;
   input wire [H_W-1:0] alloc_handler;
   input wire [KEY_W-1:0] key;
@@ -97,7 +99,8 @@ module mw_flw_ways (
       way_valid[i2] = row[i2*WAY_W+WAY_VALID];
       way_handler[i2] = row[i2*WAY_W+WAY_HID+:H_W];
       way_pending[i2] = way_valid[i2] && handler_active[way_handler[i2]] &&
-          (handler_gen[way_handler[i2]*GEN_W+:GEN_W] == row[i2*WAY_W+WAY_GEN+:GEN_W]);
+          (handler_gen[way_handler[i2]*GEN_W+:GEN_W] == row[i2*WAY_W+WAY_GEN+:GEN_W]) &&
+          handler_attached[way_handler[i2]];
     end
   end
 

@@ -28,6 +28,19 @@ test-flw-flush:
 	  $(CURDIR)/dv/unit/flw/test_flw.cpp
 	FLW_FLUSH=1 timeout 360 $(FLW_BUILD)/obj_flush/test_flw_flush +verilator+rand+reset+2 +verilator+seed+7 || { echo "FAIL test-flw-flush"; exit 1; }
 
+# Relocation where the stash is full, in its own build directory like the FLUSH runs
+UNIT_TESTS += test-flw-relocate
+
+.PHONY: test-flw-relocate
+test-flw-relocate:
+	@mkdir -p $(FLW_BUILD)
+	$(VERILATOR) --cc --exe --build --assert -Wall -j 3 \
+	  --x-assign unique --x-initial unique \
+	  --top-module mw_flw $(FLW_PARAMS) -Mdir $(FLW_BUILD)/obj_relocate -o test_flw_relocate \
+	  -Irtl/include -f rtl/common/common.f -f rtl/flw/flw.f dv/sva/mw_flw_chk.sv \
+	  $(CURDIR)/dv/unit/flw/test_flw.cpp
+	FLW_RELOCATE=1 timeout 360 $(FLW_BUILD)/obj_relocate/test_flw_relocate +verilator+rand+reset+2 +verilator+seed+7 || { echo "FAIL test-flw-relocate"; exit 1; }
+
 # Smoke runs at the default sizes; the build takes about two minutes, so this target is
 # kept out of UNIT_TESTS and run by hand
 .PHONY: test-flw-full
