@@ -9,7 +9,7 @@ Later packets of that flow park behind it in arrival order. The flow table itsel
 (bucket directory, contexts, matched-content sets and the overflow stash), and the handlers
 read and write it through mw_mem.
 
-The unit has eleven modules:
+The unit has sixteen modules:
 
 .. list-table::
    :header-rows: 1
@@ -18,15 +18,25 @@ The unit has eleven modules:
    * - Module
      - Work
    * - ``mw_flw``
-     - Pipeline entry, stage 3, output, park credit and events
+     - Pipeline entry, drain queue, park credit and events
    * - ``mw_flw_lookup``
      - Stages 1 and 2: set row read and write, decision, slot information, handler allocation
    * - ``mw_flw_ways``
      - Key compare, victim choice and row update of one set
+   * - ``mw_flw_out``
+     - Stage 3, the record output and the FILL tokens between packets
    * - ``mw_flw_inflight``
      - Slots with STARTs between the lookup and mw_tro's decision
    * - ``mw_flw_miss``
-     - Handler table, scheduler, DRAM reads and read responses
+     - Handler table: allocation, phases and the handling of read responses
+   * - ``mw_flw_sched``
+     - Phase decode of the handler status and the scheduler that picks one handler a cycle
+   * - ``mw_flw_read``
+     - DRAM read requests, decode of directory lines and context beats, key compare
+   * - ``mw_flw_visit``
+     - AGE operations of the aging visits and the move-back of stash flows
+   * - ``mw_flw_reloc``
+     - The relocation in progress, its third bucket and the test that nobody else holds it
    * - ``mw_flw_dir``
      - Directory lines of the handlers, overflow stash, inserted lines and directory writes
    * - ``mw_flw_fill``
@@ -87,10 +97,14 @@ The decision for a flow packet (parse status OK and FLOWPKT set) is:
    * - Miss without a free handler, victim or pending-eviction entry
      - Park at the tail of the wait list.
 
-A way has a handler on it while that handler is allocated and its generation equals the one
-stored in the way. Freeing a handler increments its generation, which releases every way it
+A way has a handler on it while that handler is allocated, its generation equals the one
+stored in the way, and it is a handler that a set row can name (a miss, a drain, or a FLUSH
+after its insert). Freeing a handler increments its generation, which releases every way it
 held without touching the set RAM. The 4-bit generation can wrap while an old way still
-names the handler. Such a way then only makes its packets park on that handler for a while,
+names the handler. An aging visit or a FLUSH before its insert is never on a way, because
+otherwise a visit taken by the same handler number at a steady rate can find its own
+generation in the way it visits again and again, and the flow is never aged. A wrapped way
+that names a miss or drain handler only makes its packets park on that handler for a while,
 and they are replayed with their own slot and ``FLW_HIT``. Packets that are not flow packets
 leave with ``FLW_NONE`` and slot 0.
 
@@ -154,9 +168,10 @@ released its buckets. It then proceeds as follows:
    The search takes three cycles: the fingerprint is registered, all entries are compared
    in the next cycle, and the first match is taken in the third.
 #. If nothing matched, insert the flow into the bucket with fewer valid ways (A on a tie),
-   in its first free way, and write that directory line. With both buckets full, the flow
-   takes a stash entry and the overflow mark is set in line A. With the stash full too, the
-   outcome is table full.
+   in its first free way, and write that directory line with the flow's other bucket in the
+   way. With both buckets full, the flow takes a stash entry and the overflow mark is set in
+   line A. With the stash full too, the handler tries to relocate a resident (below), and
+   when none can move, the outcome is table full.
 #. For a found flow whose context shows a non-empty matched-content set, read its
    ``ceil(count / 8)`` set lines and pass them to mw_rul's staging buffer (``stg_*``, tagged
    with the handler number). The read waits while the handler's staging entry is still held
@@ -175,6 +190,61 @@ Replayed packets go through the pipeline again. The first packet of the handler'
 gets ``FLW_NEW`` (with ``ST_NEWFLOW``) or ``FLW_FILLED``, later ones ``FLW_HIT``.
 ``ST_EPOCH_CHG`` is set when the slot's stored epoch differs from the packet's epoch stamp.
 The stored epoch and tick are written by every END with good status.
+
+Relocation
+----------
+
+Relocation frees a way in a full bucket X (A or B of the new flow) by moving one resident R
+to its other bucket O. It runs when a new flow finds both buckets and the stash full, one at
+a time in the unit. A handler that needs it while another handler owns it waits in
+``PH_RELOC_WAIT`` and then decides again, since a stash entry may have freed meanwhile. The
+owner tries the ways of line A, then of line B, in order (four ways when A equals B). Each
+try reads the way back from the handler's line RAM. A way is passed over at once when it
+records no other bucket, when O is A or B, or when another active handler that has not
+released its buckets has O as its bucket A or B, or a handler allocated in the same cycle
+names O. Otherwise O becomes the owner's third bucket, and every new handler, FLUSH and
+visit that names O waits for the owner, exactly as for its buckets A and B. The owner never
+waits for a third bucket, so relocation adds no waits that could form a cycle.
+
+For a taken O the steps are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Step
+     - Work
+   * - Line O
+     - One directory read into the unit's line O register. A full line or a read error gives
+       O back, and the next way is tried.
+   * - Probe
+     - An ``OP_AGE`` probe with R's set and flow index checks that R is not cached. A cached
+       R gives O back.
+   * - Context
+     - R's two beats are read into the handler's context RAMs. O is given back when a
+       write-back of R's flow index has no B response, when the state beat shows a held
+       segment or a matched-set line, or on a read error.
+   * - Copy
+     - The context is written to O * 4 + the first free way of O, and the owner waits for the
+       B response.
+   * - Line O write
+     - Line O is written with R in that way (valid, fingerprint, set, other bucket X), and the
+       owner waits for the B response. O is given back and the unit is free for the next
+       relocation.
+   * - Insert
+     - The new flow is inserted into X in R's old way, as into a free way, and the miss goes
+       on to its FILL.
+
+When the last way has been tried without a move, the outcome is table full. While the owner
+holds X, no packet of R can be looked up in DRAM, because a miss of R needs X. Line O is
+complete when O is given back, so a later visit of O sees R at its new index and may age it.
+The order of the writes keeps R in at least one line at every moment. A DRAM write error on
+the line X write leaves R in both lines, the old copy at its old flow index, and aging removes
+that copy later.
+
+In the unit test, ``make test-flw-relocate`` moves 3 residents where the stash is full and
+still has 1 table-full outcome, where the same run with ``RELOCATE`` set to 0 has 3. The
+target requires none, so it fails.
 
 Park buffer
 -----------
@@ -236,7 +306,8 @@ The formats are those of ``mw_mem_if.vh`` and ``mw_ctx.vh``.
    * - Bucket directory
      - ``dir_base`` + bucket * 64
      - four ways of valid (bit 0), fingerprint (bits 32:1), cache set (bits 43:33), at
-       44 bits each, and the overflow mark in bit 176
+       44 bits each, the overflow mark in bit 176, the other bucket of way w in bits
+       177 + 22w upward, and in bit 265 + w a mark that way w records its other bucket
    * - Contexts
      - ``ctx_base`` + flow * 128
      - static beat first, volatile beat second
@@ -274,8 +345,8 @@ On-chip tables
      - 256 x 1,037, 256 x 64, 256 x 8
      - START record and slot, END fields of mw_prs (bits 63:0), next entry
    * - Handler RAMs
-     - 64 x 297, 2 x 64 x 512, 128 x 177
-     - key, context beats, directory lines
+     - 64 x 297, 2 x 64 x 512, 128 x 269
+     - key, context beats, directory lines A and B
    * - Stash
      - 256 x 88 flops
      - valid, fingerprint, cache set, bucket A and bucket B
@@ -452,7 +523,8 @@ Limits and parameters
 
 ``SLOTS``, ``HANDLERS``, ``PARK_ENTRIES``, ``PENDING_EVICTS`` and ``STASH_ENTRIES`` have the
 sizes above as defaults. ``DRAINS`` (1) turns on the in-flight table of ``INFLIGHT_ENTRIES``
-(32) slots. ``HANDLERS`` and ``PENDING_EVICTS`` must be at most 64 (6-bit tags).
+(32) slots. ``RELOCATE`` (1) turns on relocation, and 0 gives the design without it for
+comparison. ``HANDLERS`` and ``PENDING_EVICTS`` must be at most 64 (6-bit tags).
 A value of ``buckets_log2`` above 21 is taken as 21, so that table flows (below 2^23) and
 stash flows (from 4B) fit in the 24-bit flow index. The park buffer keeps END bits 63:0 of a parked packet, which is every END field written
 before mw_flw.
@@ -460,8 +532,8 @@ before mw_flw.
 Not built yet
 -------------
 
-* Relocation of a resident to its other bucket, move-back of stash flows that are cached or
-  have set lines, and aging of stash flows.
+* Move-back of stash flows that are cached or have set lines, relocation of residents that
+  are cached or have set lines, and aging of stash flows.
 * A re-injected frame whose flow is not cached is looked up like a MAC frame. The protocol
   says this never happens, and no check asserts it yet.
 
@@ -505,9 +577,14 @@ last good END or FILL is at least 7 ticks old and which is not cached, and the f
 the bucket table. A way that a write fills with the fingerprint of a stash flow of that
 bucket is that flow moved back, and the flow takes the new flow index, so its next FILL is
 checked for the context at that index. The stash entry counts as used until the line's B
-response. The ``aging`` run ages 443 flows, ``aging-reset``, with a reset in mid-traffic,
-ages 918, and ``move-back``, with 64 flows in 8 buckets and 32 slots, ages 261 and moves 4
-stash flows back. A table-full outcome is accepted while
+response. In every run, a free way that a write fills with the fingerprint of a table flow
+that has this bucket as its other bucket is that flow relocated. It must not be cached, must
+have no set lines and must record its old bucket, and it takes the new flow index.
+``make test-flw-relocate`` passes 320 flows without set lines through 16 buckets in a sliding
+window of 40, with an idle timeout of 40 ticks and four buckets a tick, and fails unless some
+flow is relocated and no packet takes the table-full outcome. The ``aging`` run ages 445 flows and relocates 4, ``aging-reset``, with a reset in
+mid-traffic, ages 955, and ``move-back``, with 64 flows in 8 buckets and 32 slots, ages 290,
+moves 1 stash flow back and relocates 13. A table-full outcome is accepted while
 the stash was full at some time after the packet was taken.
 
 The bound checkers in ``dv/sva/mw_flw_chk.sv`` check handshakes, packet-serial output, one
@@ -515,13 +592,14 @@ context fetch per flow, no fetch while a write-back is pending, read beats only 
 handlers, B responses and returned contexts only when expected, park lists and the wait list
 replayed in append order, an entry that leaves the wait list either freed or moved to a
 handler's list, a free park entry for every new START that parks, aging visits only on
-buckets that no handler holds or waits for, and one move-back at a time. ``make test-flw-flush`` offers FLUSH requests as mw_tro would, one at a time, for cached
+buckets that no handler holds or waits for, one move-back at a time, and that every other
+handler naming a relocation's third bucket waits for its owner. ``make test-flw-flush`` offers FLUSH requests as mw_tro would, one at a time, for cached
 flows, flows in the table but not cached, flows whose bucket a miss owns at that moment, and
 one from the first cycle after reset. It expects exactly one FLUSH record per request, between
 packets, with the flow's slot as the testbench's slot model holds it (slot 0 and ``FLW_NONE``
 for a flow outside the table), and fails a run in which a case was not exercised. The checker
 asserts that a request is taken only after ``init_done`` and while none is in service, and
 that every FLUSH record answers the request in service with its flow index. The target
-passes, with 71 requests in the ``flush`` run and 20 in ``flush-slow-b``. ``make test-flw-full`` runs smoke cases at the default sizes,
+passes, with 89 requests in the ``flush`` run and 23 in ``flush-slow-b``. ``make test-flw-full`` runs smoke cases at the default sizes,
 including 9,000 flows that overflow the cache. Its build takes about two minutes, so it is
 not part of ``UNIT_TESTS``.
