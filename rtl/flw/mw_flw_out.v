@@ -242,7 +242,7 @@ module mw_flw_out (
   wire s3_slot_flow = s3_has_slot && (s3_status != FLW_NONE);
 
   // A START that leaves with a slot is counted in flight, and waits for a table entry
-  wire s3_counted = s3_start && !s3_park && s3_slot_flow;
+  wire s3_counted = (s3_start && !s3_park && s3_slot_flow) || (s3_flush_find && flush_found);
   wire inflight_ready;
   assign s3_advance = s3_valid && (!s3_out || out_room) && !(s3_counted && !inflight_ready);
   assign s3_room = !s3_valid || s3_advance;
@@ -388,11 +388,28 @@ module mw_flw_out (
   wire [REC_DATA_W-1:0] head_data = out_head[REC_DATA_W-1:0];
 
   // ---------------------------------------------------------------------------
-  // STARTs in flight to mw_tro's decision, and the ways they keep from being victims
+  // STARTs and FLUSH records in flight to mw_tro's decision, and the ways they keep from
+  // being victims. The FLUSH record after a flush handler's FILL is counted before it is
+  // offered, so that an offered record is never taken back.
+  reg flush_counted;
+  wire flush_inc_ready;
+  wire flush_inc_valid = fill_valid && fill_flush && !fill_none && !flush_counted;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_counted <= 1'b0;
+    end else if (flush_inc_valid && flush_inc_ready) begin
+      flush_counted <= 1'b1;
+    end else if (fill_pick && dn_ready && fill_flush) begin
+      flush_counted <= 1'b0;
+    end
+  end
+
   wire [3:0] inflight_busy;
   wire inflight_take = s3_advance && s3_counted;
   wire [SET_W-1:0] s3_set = s3_slot[2+:SET_W];
-  wire [3:0] s3_way_bit = 4'b0001 << s3_slot[1:0];
+  wire [1:0] s3_way = s3_flush_find ? flush_way : s3_slot[1:0];
+  wire [3:0] s3_way_bit = 4'b0001 << s3_way;
   wire [3:0] s3_busy = (s3_valid && s3_counted && (s3_set == s2_set)) ? s3_way_bit : 4'd0;
   assign way_busy = inflight_busy | s3_busy | drain_marked;
 
@@ -402,19 +419,23 @@ module mw_flw_out (
           .SLOTS  (SLOTS),
           .ENTRIES(INFLIGHT_ENTRIES)
       ) u_inflight (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .inc_valid  (inflight_take),
-          .inc_slot   (s3_slot[SLOT_BITS-1:0]),
-          .inc_ready  (inflight_ready),
-          .dec_valid  (drain_valid && (drain_kind == DRAIN_PASS)),
-          .dec_slot   (drain_slot[SLOT_BITS-1:0]),
-          .query_set  (s2_set),
-          .busy       (inflight_busy),
-          .dec_unknown(inflight_pass_unknown)
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .inc_valid      (inflight_take),
+          .inc_slot       ({s3_slot[SLOT_BITS-1:2], s3_way}),
+          .inc_ready      (inflight_ready),
+          .flush_inc_valid(flush_inc_valid),
+          .flush_inc_slot (fill_slot[SLOT_BITS-1:0]),
+          .flush_inc_ready(flush_inc_ready),
+          .dec_valid      (drain_valid && (drain_kind == DRAIN_PASS)),
+          .dec_slot       (drain_slot[SLOT_BITS-1:0]),
+          .query_set      (s2_set),
+          .busy           (inflight_busy),
+          .dec_unknown    (inflight_pass_unknown)
       );
     end else begin : g_no_inflight
       assign inflight_ready = 1'b1;
+      assign flush_inc_ready = 1'b1;
       assign inflight_busy = 4'd0;
       assign inflight_pass_unknown = 1'b0;
     end
@@ -435,7 +456,8 @@ module mw_flw_out (
   // A record offered and not taken is offered again, so the choice is held
   reg dn_open;
   reg dn_hold_out;
-  assign fill_pick = !dn_open && !dn_hold_out && fill_valid;
+  assign fill_pick = !dn_open && !dn_hold_out && fill_valid &&
+      (!fill_flush || fill_none || flush_counted);
   assign fill_take = fill_pick && dn_ready;
   assign fill_ready = fill_take;
   assign out_pop = !fill_pick && dn_ready;

@@ -1003,6 +1003,12 @@ void Bench::on_record() {
     } else if (!slots[slot].valid || slots[slot].flow != id) {
       fail("FLUSH slot does not hold the flow", slot, id);
     }
+    // mw_tro decides a FLUSH of a cached flow like a START and sends its DRAIN_PASS
+    if ((int)get(d.data(), kFlwStatLsb, 3) != kFlwNone) {
+      pass_last = std::max(pass_last, now + 1 + rng() % 120);
+      passq.push_back({pass_last, 0, slot, -1});
+      slot_inflight[slot]++;
+    }
     return;
   }
 
