@@ -24,6 +24,7 @@ TOP_TESTS :=
 -include dv/model/bloom/bloom.mk
 -include dv/mutants/mutants.mk
 -include formal/mutants/mutants.mk
+-include dv/cov/cov.mk
 include syn/syn.mk
 
 .PHONY: all ci lint lint-verilator lint-slang test elab model format clean

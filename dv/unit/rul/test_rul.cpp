@@ -1348,6 +1348,10 @@ int main(int argc, char **argv) {
               (unsigned long long)tb.cycle, (unsigned long long)tb.accepted,
               (unsigned long long)tb.writes, (unsigned long long)tb.write_beats,
               (unsigned long long)tb.seen.events);
+#if VM_COVERAGE
+  // coverage builds write their data from final
+  tb.top->final();
+#endif
   if (tb.errors) {
     std::printf("FAIL test-rul: %d errors\n", tb.errors);
     return 1;

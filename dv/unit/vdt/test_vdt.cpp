@@ -944,6 +944,10 @@ int main(int argc, char **argv) {
   };
 #endif
   for (const Phase &p : phases) bench.run_phase(p);
+#if VM_COVERAGE
+  // coverage builds write their data from final
+  bench.top->final();
+#endif
   if (errors) {
     std::printf("FAIL test-vdt (%d slots): %d errors\n", SLOTS, errors);
     return 1;
