@@ -434,21 +434,112 @@ Corner cases
 Cover points
 ------------
 
-The tests report these counts, and each must be non-zero in at least one test:
+Each cover point below must be counted non-zero in at least one passing test. Most are
+cover properties in ``dv/sva/mw_cover_chk.sv``, bound to mw_top and counted on the records
+and event pulses between the units, so they count only in the coverage build of the
+top-level tests. A few are cover properties of the unit checkers, and the parse shapes are
+counts that ``test-prs`` prints after ``cover:`` and checks itself. ``make coverage`` reads
+them all (``dv/cov/cover_points.tsv``) and ``coverage.rst`` gives the last figures. A point
+marked "not counted" has no counted event yet and fails ``make coverage``.
 
-* parse: VLAN tags 0, 1 and 2, IPv4 with and without options, IPv6 with 0 to 3 extension
-  headers, TCP, UDP, each parse status, each frame error;
-* flow: hit, miss of a known flow, new flow, table full, eviction with and without a static
-  write-back, a parked packet, a hand-over, a packet on the wait list, a wait list head left
-  in place, a drain;
-* ordering: in order, trimmed whole, partial overlap, gap with fail open and with fail closed,
-  SYN, FIN, RST, a hold, a drain, a deferred packet, a held copy cut and one overtaken, hold
-  overflow and hold timeout under each fail mode;
-* scan: each anchor class, a candidate from the tail, a full candidate queue, a stall;
-* match: case-sensitive and case-insensitive strings, a string of 1,024 bytes, shared prefixes;
-* rules: 0 and 8 contents, a header-only rule, a set overflow, each verdict, alert;
-* egress: each drop reason, backpressure on ``m_axis``;
-* host: a full alert ring, an interrupt by count and one by timer;
-* mirror: a copy of each mirrored verdict row, a cut copy, a buffer of 0 bytes, a full mirror
-  ring, four copies outstanding, a descriptor read error, a write error response, a reset at
-  each step of a copy, a mirror interrupt by count and one by timer.
+.. list-table::
+   :header-rows: 1
+   :widths: 12 40 48
+
+   * - Group
+     - Cover point
+     - Counted by
+   * - parse
+     - VLAN tags 0, 1 and 2, IPv4 with and without options, IPv6 with 0 to 3 extension
+       headers, TCP, UDP
+     - ``test-prs`` counts of the frames it checks
+   * - parse
+     - each parse status
+     - ``c_pstat_*``: STARTs from mw_prs with each ``ST_PSTAT``
+   * - parse
+     - each frame error
+     - ``c_fstat_*``: ENDs from mw_prs with each bad ``EN_STATUS``
+   * - flow
+     - hit, miss of a known flow, new flow, table full
+     - ``c_flow_hit``, ``c_flow_filled``, ``c_flow_new``, ``c_flow_full``: STARTs from mw_flw
+       with ``ST_FLW_STAT`` of ``FLW_HIT``, ``FLW_FILLED``, ``FLW_NEW`` and ``FLW_FULL``
+   * - flow
+     - eviction with and without a static write-back
+     - ``c_evict_static``, ``c_evict_no_static``: evictions from mw_vdt with and without
+       ``ev_static_dirty``
+   * - flow
+     - a parked packet
+     - ``c_flow_park``: ``FLW_PARK`` event
+   * - flow
+     - a hand-over
+     - not counted
+   * - flow
+     - a packet on the wait list, a wait list head left in place, a drain
+     - ``c_wait_join``, ``c_retry_stay`` and ``c_drain`` of ``mw_flw_chk``
+   * - ordering
+     - in order, trimmed whole, gap with fail open and with fail closed
+     - ``TRO_INORDER``, ``TRO_RETRANS``, ``TRO_FAIL_OPEN`` and ``TRO_FAIL_CLOSED`` events
+   * - ordering
+     - partial overlap
+     - ``c_tro_overlap``: a TCP START from mw_tro to scan with ``ST_SCAN_OFF`` above 0
+   * - ordering
+     - SYN, FIN, RST
+     - ``c_tcp_*``: TCP STARTs into mw_tro with the flag set
+   * - ordering
+     - a hold, a drain, a deferred packet
+     - ``TRO_HELD``, ``TRO_DRAIN`` and ``TRO_DEFER`` events
+   * - ordering
+     - a held copy cut and one overtaken
+     - not counted
+   * - ordering
+     - hold overflow and hold timeout under each fail mode
+     - ``TRO_HOLD_OVF`` and ``TRO_HOLD_TIMEOUT`` events while every group fails open, or
+       every group fails closed
+   * - scan
+     - each anchor class
+     - ``c_anchor_class_*``: a lane beat from mw_anc with a hit bit of the class
+   * - scan
+     - a candidate from the tail
+     - ``c_tail_candidate``: a hit in the first data beat after a tail beat of 1 or more
+       bytes, whose window reaches back into the tail
+   * - scan
+     - a full candidate queue
+     - not counted
+   * - scan
+     - a stall
+     - ``ANC_STALL`` event
+   * - match
+     - case-sensitive and case-insensitive strings, a string of 1,024 bytes, shared prefixes
+     - not counted
+   * - rules
+     - 0 and 8 contents, a header-only rule
+     - not counted
+   * - rules
+     - a set overflow
+     - ``RUL_SET_OVF`` event
+   * - rules
+     - each verdict, alert
+     - ``c_verdict_*``, ``c_alert``: ENDs from mw_rul with a rule and each verdict, and with
+       ``EN_RUL_ALERT_VALID``
+   * - egress
+     - each drop reason
+     - the six ``VDT_DROP_*`` events
+   * - egress
+     - backpressure on ``m_axis``
+     - ``c_m_axis_stall``: ``m_axis_tvalid`` without ``m_axis_tready``
+   * - host
+     - a full alert ring
+     - ``HIF_ALERT_DROP`` event
+   * - host, mirror
+     - an interrupt by count and one by timer, for each ring
+     - ``c_*_irq_count``, ``c_*_irq_timer``: a rising ``IRQ_STATUS`` bit when the records
+       written since the last clear reach ``IRQ_COUNT``, or else with the timer on
+   * - mirror
+     - a cut copy, a full mirror ring, four copies outstanding, a descriptor read error, a
+       write error response
+     - ``HIF_MIRROR_TRUNC``, ``HIF_MIRROR_DROP``, ``VDT_MIRROR_BUSY``,
+       ``HIF_MIRROR_DESC_ERR`` and ``HIF_WRITE_ERR`` events
+   * - mirror
+     - a copy of each mirrored verdict row, a buffer of 0 bytes, a reset at each step of a
+       copy
+     - not counted

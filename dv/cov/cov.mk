@@ -7,7 +7,7 @@
 
 COV_BUILD := build/cov
 COV_FLAGS := --coverage-line --coverage-user
-COV_UNIT_FILES := dv/cov/mw_cov_dump.sv dv/cov/mw_cov_unit_bind.sv
+COV_UNIT_FILES := dv/cov/mw_cov_dump.sv dv/cov/mw_cov_unit_bind.sv dv/sva/mw_cover_chk.sv
 COV_TOP_FILES := dv/cov/mw_cov_dump.sv dv/cov/mw_cov_top_bind.sv
 COV_JOBS ?= 2
 COV_TOP_JOBS ?= 2

@@ -58,9 +58,10 @@ def parse_points(path):
 
 
 def span_lines(keys):
-    """Source lines a point covers: its S spans, else its own line."""
+    """Source lines a point covers: its S spans. An arm with no statement (an else left out)
+    has none, and counts as a branch only."""
     lines = set()
-    for part in keys.get("S", keys["l"]).split(","):
+    for part in keys.get("S", "").split(","):
         if "-" in part:
             first, last = part.split("-")
             lines.update(range(int(first), int(last) + 1))
@@ -158,7 +159,8 @@ def main():
             print(f"FAIL coverage: {command[0]} {command[1]} failed")
             return 1
 
-    # Points of the RTL, merged over instances and builds by file, line, column and kind
+    # Points of the RTL, merged over instances and builds by file, line, column and kind. A
+    # line counts when every line or branch point spanning it was reached.
     lines = collections.defaultdict(lambda: collections.defaultdict(int))
     branches = collections.defaultdict(int)
     users = collections.defaultdict(int)
@@ -171,31 +173,35 @@ def main():
             continue
         if not path.startswith("rtl/"):
             continue
-        if kind == "line":
-            point = (keys["l"], keys.get("n"), keys.get("o"), keys.get("S"))
-            for number in span_lines(keys):
-                lines[(path, number)][point] += count
-        elif kind == "branch":
+        if kind not in ("line", "branch"):
+            continue
+        point = (keys["l"], keys.get("n"), keys.get("o"), keys.get("S"))
+        for number in span_lines(keys):
+            lines[(path, number)][point] += count
+        if kind == "branch":
             branches[(path, int(keys["l"]), keys.get("n"), keys.get("o"))] += count
 
-    # Exclusions, each with its line's text and a reason
+    # Exclusions: a line or a range of lines, the first line's text and a reason
     excluded = {}
     sources = {}
-    for number, (path, line, kind, text, reason) in read_rows(EXCLUSIONS, 5):
+    for number, (path, span, kind, text, reason) in read_rows(EXCLUSIONS, 5):
         if not reason:
             problems.append(f"{EXCLUSIONS}:{number} has no reason")
             continue
-        if kind not in ("line", "branch"):
-            problems.append(f"{EXCLUSIONS}:{number} has kind {kind}, not line or branch")
+        if kind not in ("line", "branch", "all"):
+            problems.append(f"{EXCLUSIONS}:{number} has kind {kind}, not line, branch or all")
             continue
         if path not in sources:
             sources[path] = open(path).read().split("\n") if os.path.exists(path) else []
         source = sources[path]
-        line = int(line)
-        if line > len(source) or source[line - 1].strip() != text:
-            problems.append(f"{EXCLUSIONS}:{number} no longer matches {path}:{line}")
+        first, _, last = span.partition("-")
+        first, last = int(first), int(last or first)
+        if last > len(source) or source[first - 1].strip() != text:
+            problems.append(f"{EXCLUSIONS}:{number} no longer matches {path}:{first}")
             continue
-        excluded[(path, line, kind)] = reason
+        for line in range(first, last + 1):
+            for each in (("line", "branch") if kind == "all" else (kind,)):
+                excluded[(path, line, each)] = reason
 
     line_hit = collections.Counter()
     line_total = collections.Counter()
@@ -224,9 +230,12 @@ def main():
             branch_hit[unit] += 1
         else:
             missed_branches[path].add(number)
-    for key in excluded:
-        if key not in used:
-            problems.append(f"exclusion of {key[0]}:{key[1]} ({key[2]}) names no coverage point")
+    for number, (path, span, kind, text, reason) in read_rows(EXCLUSIONS, 5):
+        first, _, last = span.partition("-")
+        kinds = ("line", "branch") if kind == "all" else (kind,)
+        if not any((path, line, each) in used for line in range(int(first), int(last or first) + 1)
+                   for each in kinds):
+            problems.append(f"{EXCLUSIONS}:{number} excludes no coverage point")
 
     # Figures per unit and in total
     out.append("Line and branch coverage of rtl/ (Verilator --coverage-line, merged over the passing runs)")
@@ -240,7 +249,9 @@ def main():
     total_branches = percent(sum(branch_hit.values()), sum(branch_total.values()))
     out.append(f"  {'total':8} {sum(line_hit.values()):>7}/{sum(line_total.values()):<7} {total_lines:6.1f}"
                f"   {sum(branch_hit.values()):>7}/{sum(branch_total.values()):<7} {total_branches:6.1f}")
-    out.append(f"  target   {TARGET:.0f}% of lines and of branches, {len(excluded)} exclusions ({EXCLUSIONS})")
+    out.append(f"  target   {TARGET:.0f}% of lines and of branches, {len(read_rows(EXCLUSIONS, 5))} exclusions "
+               f"({EXCLUSIONS}): {len([key for key in used if key[2] == 'line'])} lines and the branch arms "
+               f"of {len([key for key in used if key[2] == 'branch'])} lines left out")
     if total_lines < TARGET:
         problems.append(f"line coverage {total_lines:.1f}% is below {TARGET:.0f}%")
     if total_branches < TARGET:

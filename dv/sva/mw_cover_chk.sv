@@ -1,4 +1,10 @@
-// Cover points of the test plan, counted at the unit boundaries of mw_top
+// Cover points of the test plan, counted at the unit boundaries of mw_top and on the ports of
+// mw_prs, mw_flw, mw_tro and mw_hif
+
+// The unit checkers share this file
+/* verilator lint_off DECLFILENAME */
+// The checkers' disable iff samples rst_n on the clock, while the design resets asynchronously.
+/* verilator lint_off SYNCASYNCNET */
 
 // Only a few fields of each record are counted
 /* verilator lint_off UNUSEDSIGNAL */
@@ -7,12 +13,6 @@ module mw_cover_chk (
     input logic rst_n,
 
     input logic [127:0] evt,
-    input logic [ 15:0] fail_mode,
-
-    input logic          prs_valid,
-    input logic          prs_ready,
-    input logic [   2:0] prs_type,
-    input logic [1023:0] prs_data,
 
     input logic          flw_valid,
     input logic          flw_ready,
@@ -39,14 +39,7 @@ module mw_cover_chk (
     input logic ev_static_dirty,
 
     input logic m_axis_tvalid,
-    input logic m_axis_tready,
-
-    input logic [ 1:0] irq_status,
-    input logic [ 1:0] irq_ack,
-    input logic [15:0] irq_count,
-    input logic [15:0] irq_timer,
-    input logic [15:0] alert_prod,
-    input logic [15:0] mirror_prod
+    input logic m_axis_tready
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -63,21 +56,12 @@ module mw_cover_chk (
   localparam int FlagRst = 2;
 
   // Records on each boundary
-  logic prs_start, prs_end, flw_start, tro_start, rul_end;
-  logic [ST_PSTAT_W-1:0] prs_pstat;
-  logic [EN_STATUS_W-1:0] prs_fstat;
-  logic [ST_FLW_STAT_W-1:0] flw_stat;
+  logic flw_start, tro_start, rul_end;
   logic flw_tcp, tro_tcp;
   logic [ST_TRO_ACT_W-1:0] tro_act;
   logic [1:0] rul_verdict;
 
-  assign prs_start = prs_valid && prs_ready && prs_type == REC_START;
-  assign prs_end = prs_valid && prs_ready && prs_type == REC_END;
-  assign prs_pstat = prs_data[ST_PSTAT_LSB+:ST_PSTAT_W];
-  assign prs_fstat = prs_data[EN_STATUS_LSB+:EN_STATUS_W];
-
   assign flw_start = flw_valid && flw_ready && flw_type == REC_START;
-  assign flw_stat = flw_data[ST_FLW_STAT_LSB+:ST_FLW_STAT_W];
   assign flw_tcp = flw_data[ST_IP_VALID_LSB] && flw_data[ST_PROTO_LSB+:8] == ProtoTcp;
 
   assign tro_start = tro_valid && tro_ready && tro_type == REC_START;
@@ -87,33 +71,7 @@ module mw_cover_chk (
   assign rul_end = rul_valid && rul_ready && rul_type == REC_END && rul_data[EN_RUL_VALID_LSB];
   assign rul_verdict = rul_data[EN_RUL_ACT_LSB+:2];
 
-  // parse
-  c_pstat_ok :
-  cover property (prs_start && prs_pstat == PSTAT_OK);
-  c_pstat_nonflow :
-  cover property (prs_start && prs_pstat == PSTAT_NONFLOW);
-  c_pstat_parse_err :
-  cover property (prs_start && prs_pstat == PSTAT_PARSE_ERR);
-  c_pstat_hdr_long :
-  cover property (prs_start && prs_pstat == PSTAT_HDR_LONG);
-  c_fstat_mac_err :
-  cover property (prs_end && prs_fstat == FSTAT_MAC_ERR);
-  c_fstat_trunc :
-  cover property (prs_end && prs_fstat == FSTAT_TRUNC);
-  c_fstat_oversize :
-  cover property (prs_end && prs_fstat == FSTAT_OVERSIZE);
-  c_fstat_runt :
-  cover property (prs_end && prs_fstat == FSTAT_RUNT);
-
   // flow
-  c_flow_hit :
-  cover property (flw_start && flw_stat == FLW_HIT);
-  c_flow_filled :
-  cover property (flw_start && flw_stat == FLW_FILLED);
-  c_flow_new :
-  cover property (flw_start && flw_stat == FLW_NEW);
-  c_flow_full :
-  cover property (flw_start && flw_stat == FLW_FULL);
   c_evict_static :
   cover property (ev_valid && ev_ready && ev_static_dirty);
   c_evict_no_static :
@@ -144,17 +102,6 @@ module mw_cover_chk (
   cover property (evt[EVT_TRO_DRAIN]);
   c_tro_defer :
   cover property (evt[EVT_TRO_DEFER]);
-
-  // A fail mode counts only while every group has it, because the event does not say
-  // which group's flow took it.
-  c_hold_ovf_open :
-  cover property (evt[EVT_TRO_HOLD_OVF] && fail_mode == 16'h0000);
-  c_hold_ovf_closed :
-  cover property (evt[EVT_TRO_HOLD_OVF] && fail_mode == 16'hffff);
-  c_hold_timeout_open :
-  cover property (evt[EVT_TRO_HOLD_TIMEOUT] && fail_mode == 16'h0000);
-  c_hold_timeout_closed :
-  cover property (evt[EVT_TRO_HOLD_TIMEOUT] && fail_mode == 16'hffff);
 
   // scan: hit bit 32 * class + byte of a data beat
   logic lane_fire;
@@ -218,31 +165,9 @@ module mw_cover_chk (
   c_m_axis_stall :
   cover property (m_axis_tvalid && !m_axis_tready);
 
-  // host and mirror rings. An interrupt is by count when the records written since the
-  // last clear reach IRQ_COUNT, and otherwise by timer.
-  logic [15:0] alert_seen_q, mirror_seen_q;
-  logic [15:0] alert_since, mirror_since, irq_need;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alert_seen_q  <= 16'd0;
-      mirror_seen_q <= 16'd0;
-    end else begin
-      if (irq_ack[IRQ_ALERT]) alert_seen_q <= alert_prod;
-      if (irq_ack[IRQ_MIRROR]) mirror_seen_q <= mirror_prod;
-    end
-  end
-
-  assign alert_since = alert_prod - alert_seen_q;
-  assign mirror_since = mirror_prod - mirror_seen_q;
-  assign irq_need = irq_count == 16'd0 ? 16'd1 : irq_count;
-
+  // host and mirror rings
   c_alert_ring_full :
   cover property (evt[EVT_HIF_ALERT_DROP]);
-  c_alert_irq_count :
-  cover property ($rose(irq_status[IRQ_ALERT]) && alert_since >= irq_need);
-  c_alert_irq_timer :
-  cover property ($rose(irq_status[IRQ_ALERT]) && alert_since < irq_need && irq_timer != 16'd0);
   c_mirror_trunc :
   cover property (evt[EVT_HIF_MIRROR_TRUNC]);
   c_mirror_ring_full :
@@ -253,10 +178,6 @@ module mw_cover_chk (
   cover property (evt[EVT_HIF_MIRROR_DESC_ERR]);
   c_host_write_err :
   cover property (evt[EVT_HIF_WRITE_ERR]);
-  c_mirror_irq_count :
-  cover property ($rose(irq_status[IRQ_MIRROR]) && mirror_since >= irq_need);
-  c_mirror_irq_timer :
-  cover property ($rose(irq_status[IRQ_MIRROR]) && mirror_since < irq_need && irq_timer != 16'd0);
 
 endmodule
 
@@ -264,11 +185,6 @@ bind mw_top mw_cover_chk u_mw_cover_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .evt            (all_evt),
-    .fail_mode      (csr_fail_mode),
-    .prs_valid      (prs_dn_valid),
-    .prs_ready      (hcl_up_ready),
-    .prs_type       (prs_dn_type),
-    .prs_data       (prs_dn_data),
     .flw_valid      (flw_dn_valid),
     .flw_ready      (tro_up_ready),
     .flw_type       (flw_dn_type),
@@ -289,11 +205,221 @@ bind mw_top mw_cover_chk u_mw_cover_chk (
     .ev_ready       (flw_ev_ready),
     .ev_static_dirty(vdt_ev_static_dirty),
     .m_axis_tvalid  (m_axis_tvalid),
-    .m_axis_tready  (m_axis_tready),
-    .irq_status     (hif_irq_status),
-    .irq_ack        (csr_irq_ack),
-    .irq_count      (csr_irq_count),
-    .irq_timer      (csr_irq_timer),
-    .alert_prod     (hif_alert_prod),
-    .mirror_prod    (hif_mirror_prod)
+    .m_axis_tready  (m_axis_tready)
+);
+
+// Records from mw_prs
+module mw_cover_prs_chk (
+    input logic          clk,
+    input logic          rst_n,
+    input logic          dn_valid,
+    input logic          dn_ready,
+    input logic [   2:0] dn_type,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [1023:0] dn_data
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  `include "mw_stream.vh"
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic start, finish;
+  logic [ ST_PSTAT_W-1:0] pstat;
+  logic [EN_STATUS_W-1:0] fstat;
+
+  assign start  = dn_valid && dn_ready && dn_type == REC_START;
+  assign finish = dn_valid && dn_ready && dn_type == REC_END;
+  assign pstat  = dn_data[ST_PSTAT_LSB+:ST_PSTAT_W];
+  assign fstat  = dn_data[EN_STATUS_LSB+:EN_STATUS_W];
+
+  c_pstat_ok :
+  cover property (start && pstat == PSTAT_OK);
+  c_pstat_nonflow :
+  cover property (start && pstat == PSTAT_NONFLOW);
+  c_pstat_parse_err :
+  cover property (start && pstat == PSTAT_PARSE_ERR);
+  c_pstat_hdr_long :
+  cover property (start && pstat == PSTAT_HDR_LONG);
+  c_fstat_mac_err :
+  cover property (finish && fstat == FSTAT_MAC_ERR);
+  c_fstat_trunc :
+  cover property (finish && fstat == FSTAT_TRUNC);
+  c_fstat_oversize :
+  cover property (finish && fstat == FSTAT_OVERSIZE);
+  c_fstat_runt :
+  cover property (finish && fstat == FSTAT_RUNT);
+
+endmodule
+
+bind mw_prs mw_cover_prs_chk u_mw_cover_prs_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .dn_valid(dn_valid),
+    .dn_ready(dn_ready),
+    .dn_type (dn_type),
+    .dn_data (dn_data)
+);
+
+// Lookup results from mw_flw
+module mw_cover_flw_chk (
+    input logic          clk,
+    input logic          rst_n,
+    input logic          dn_valid,
+    input logic          dn_ready,
+    input logic [   2:0] dn_type,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [1023:0] dn_data
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  `include "mw_stream.vh"
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic start;
+  logic [ST_FLW_STAT_W-1:0] status;
+
+  assign start  = dn_valid && dn_ready && dn_type == REC_START;
+  assign status = dn_data[ST_FLW_STAT_LSB+:ST_FLW_STAT_W];
+
+  c_flow_hit :
+  cover property (start && status == FLW_HIT);
+  c_flow_filled :
+  cover property (start && status == FLW_FILLED);
+  c_flow_new :
+  cover property (start && status == FLW_NEW);
+  c_flow_full :
+  cover property (start && status == FLW_FULL);
+
+endmodule
+
+bind mw_flw mw_cover_flw_chk u_mw_cover_flw_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .dn_valid(dn_valid),
+    .dn_ready(dn_ready),
+    .dn_type (dn_type),
+    .dn_data (dn_data)
+);
+
+// Hold overflows and timeouts of mw_tro by fail mode
+module mw_cover_tro_chk (
+    input logic          clk,
+    input logic          rst_n,
+    input logic          up_valid,
+    input logic          up_ready,
+    input logic [   2:0] up_type,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [1023:0] up_data,
+    input logic [   7:0] hold_evt,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [  15:0] fail_mode
+);
+
+  `include "mw_stream.vh"
+
+  localparam int HoldOvf = 1;
+  localparam int HoldTimeout = 6;
+  localparam int HeldDrop = 7;
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // The events do not name a flow, so each is put down to the group of the last START that
+  // mw_tro took.
+  logic [GROUP_W-1:0] group_q;
+  logic closed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) group_q <= '0;
+    else if (up_valid && up_ready && up_type == REC_START)
+      group_q <= up_data[ST_HDR_GROUP_LSB+:GROUP_W];
+  end
+
+  assign closed = fail_mode[group_q];
+
+  c_hold_ovf_open :
+  cover property (hold_evt[HoldOvf] && !closed);
+  c_hold_ovf_closed :
+  cover property (hold_evt[HoldOvf] && closed);
+  c_hold_timeout_open :
+  cover property (hold_evt[HoldTimeout] && !closed);
+  c_hold_timeout_closed :
+  cover property (hold_evt[HoldTimeout] && closed);
+  c_held_drop :
+  cover property (hold_evt[HeldDrop]);
+
+endmodule
+
+bind mw_tro mw_cover_tro_chk u_mw_cover_tro_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .up_valid (up_valid),
+    .up_ready (up_ready),
+    .up_type  (up_type),
+    .up_data  (up_data),
+    .hold_evt (hold_evt),
+    .fail_mode(fail_mode)
+);
+
+// Interrupts of mw_hif. An interrupt is by count when the records written since the last
+// clear reach IRQ_COUNT, and otherwise by timer.
+module mw_cover_hif_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 1:0] irq_status,
+    input logic [ 1:0] irq_ack,
+    input logic [15:0] irq_count,
+    input logic [15:0] irq_timer,
+    input logic [15:0] alert_prod,
+    input logic [15:0] mirror_prod
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic [15:0] alert_seen_q, mirror_seen_q;
+  logic [15:0] alert_since, mirror_since, need;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alert_seen_q  <= 16'd0;
+      mirror_seen_q <= 16'd0;
+    end else begin
+      if (irq_ack[0]) alert_seen_q <= alert_prod;
+      if (irq_ack[1]) mirror_seen_q <= mirror_prod;
+    end
+  end
+
+  assign alert_since = alert_prod - alert_seen_q;
+  assign mirror_since = mirror_prod - mirror_seen_q;
+  assign need = irq_count == 16'd0 ? 16'd1 : irq_count;
+
+  c_alert_irq_count :
+  cover property ($rose(irq_status[0]) && alert_since >= need);
+  c_alert_irq_timer :
+  cover property ($rose(irq_status[0]) && alert_since < need && irq_timer != 16'd0);
+  c_mirror_irq_count :
+  cover property ($rose(irq_status[1]) && mirror_since >= need);
+  c_mirror_irq_timer :
+  cover property ($rose(irq_status[1]) && mirror_since < need && irq_timer != 16'd0);
+
+endmodule
+
+bind mw_hif mw_cover_hif_chk u_mw_cover_hif_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .irq_status (irq_status),
+    .irq_ack    (irq_ack),
+    .irq_count  (irq_count),
+    .irq_timer  (irq_timer),
+    .alert_prod (alert_prod),
+    .mirror_prod(mirror_prod)
 );
