@@ -435,10 +435,12 @@ Cover points
 ------------
 
 Each cover point below must be counted non-zero in at least one passing test. Most are
-cover properties in ``dv/sva/mw_cover_chk.sv``, bound to mw_top and counted on the records
-and event pulses between the units, so they count only in the coverage build of the
-top-level tests. A few are cover properties of the unit checkers, and the parse shapes are
-counts that ``test-prs`` prints after ``cover:`` and checks itself. ``make coverage`` reads
+cover properties in ``dv/sva/mw_cover_chk.sv``. Those of ``mw_cover_chk`` are bound to mw_top
+and count the records and event pulses between the units, so they count only in the
+top-level tests. Those on the outputs of mw_prs, mw_flw, mw_tro and mw_hif
+(``mw_cover_prs_chk`` and so on) count in the unit tests as well. A few are cover properties
+of the unit checkers, and the parse shapes are counts that ``test-prs`` prints after
+``cover:`` and checks itself. ``make coverage`` reads
 them all (``dv/cov/cover_points.tsv``) and ``coverage.rst`` gives the last figures. A point
 marked "not counted" has no counted event yet and fails ``make coverage``.
 
@@ -493,8 +495,8 @@ marked "not counted" has no counted event yet and fails ``make coverage``.
      - not counted
    * - ordering
      - hold overflow and hold timeout under each fail mode
-     - ``TRO_HOLD_OVF`` and ``TRO_HOLD_TIMEOUT`` events while every group fails open, or
-       every group fails closed
+     - ``c_hold_ovf_*``, ``c_hold_timeout_*``: hold overflow and hold timeout events of
+       mw_tro, under the fail mode of the group of the last START it took
    * - scan
      - each anchor class
      - ``c_anchor_class_*``: a lane beat from mw_anc with a hit bit of the class
