@@ -21,18 +21,20 @@ tests run two at a time (``COV_JOBS``).
 The test programs do not write coverage data themselves, so the coverage builds add
 ``dv/cov/mw_cov_dump.sv``, bound to the top module of each build, whose ``final`` block writes
 the data to ``build/cov/data/<target>``. Three unit tests (``test-tro``, ``test-vdt`` and
-``test-rul``) did not call ``final``, and now call it in coverage builds only
+``test-rul``) never called ``final``, so they call it in coverage builds only
 (``#if VM_COVERAGE``). Nothing else in the tests changes.
 
 ``dv/cov/cov_report.py`` merges the data of the passing runs with ``verilator_coverage``
 into ``build/cov/merged`` (``coverage.dat``, an lcov ``coverage.info`` and annotated sources
 in ``annotate/``) and writes ``build/cov/report.txt``. A run that fails is listed with its
-result and its data is left out of the figures. ``make coverage-report`` repeats the report
-alone on the data of the last run.
+result and its data is left out of the figures. ``make coverage`` fails when a run fails that
+``dv/known_failures.txt`` does not list, when either total is under 90%, when an exclusion is
+stale, and when a cover point is missed or has no counted event. ``make coverage-report``
+repeats the report alone on the data of the last run.
 
 The figures count points of ``rtl/`` only, merged over instances and builds. A line counts as
-covered when every line point that spans it was reached in some run, and a branch arm when it
-was taken in some run. The unit is the folder under ``rtl/``. Holes are runs of missed lines
+covered when every line or branch point whose statements include it was reached in some run,
+and a branch arm when it was taken in some run. The unit is the folder under ``rtl/``. Holes are runs of missed lines
 and branch arms in one file with no covered line between them, largest first.
 
 Exclusions

@@ -1,9 +1,7 @@
 # Line and branch coverage of the RTL over the unit and top-level tests
 #
-# Every Verilator unit test and every top-level test of make test runs again on a coverage
-# build of its own in build/cov, with the same seeds and options, through the test's own make
-# target. The build folders and the Verilator command are overridden on the command line of
-# that make, so the tests themselves are unchanged.
+# Each test runs through its own make target, with its build folder and the Verilator command
+# overridden on that make's command line, so the tests themselves are unchanged.
 
 COV_BUILD := build/cov
 COV_FLAGS := --coverage-line --coverage-user
