@@ -151,11 +151,6 @@ void Model::advance(uint64_t tick) {
     std::stable_sort(list.begin(), list.end(), [](const auto& a, const auto& b) {
       return a.offset != b.offset ? a.offset < b.offset : a.order < b.order;
     });
-    // fail open moves next to the nearest held segment, which is scanned as a discontinuity
-    const Flow* current = flow(key);
-    if (current && current->synced && !((c.fail_closed_groups >> current->group) & 1) &&
-        list.front().offset > current->next)
-      skip_to(key, list.front().offset);
     for (const auto& segment : list) {
       Outcome out = decide(segment.frame.data(), segment.frame.size(), false);
       out.packet = segment.packet;

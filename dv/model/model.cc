@@ -380,7 +380,6 @@ struct Model::State {
       counters[evt::kTroFailOpen]++;
       if (config.discontinuity_clears_set) flow.set.clear();
       out.discontinuity = true;
-      flow.restart = false;
       scan(flow, uint64_t(offset), payload, length, out, true);
       flow.next = uint64_t(end) + (fin ? 1 : 0);
       return;
@@ -396,14 +395,7 @@ struct Model::State {
     } else {
       counters[evt::kTroInOrder]++;
     }
-    // the first segment scanned after skip_to starts a new run, as a gap under fail open
-    bool restart = flow.restart;
-    flow.restart = false;
-    if (restart) {
-      if (config.discontinuity_clears_set) flow.set.clear();
-      out.discontinuity = true;
-    }
-    scan(flow, uint64_t(next), payload + skip, size_t(end - offset) - skip, out, restart);
+    scan(flow, uint64_t(next), payload + skip, size_t(end - offset) - skip, out, false);
     flow.next = uint64_t(end) + (fin ? 1 : 0);
   }
 
@@ -520,13 +512,6 @@ void Model::count_hold(const Parsed& parsed) {
   Outcome ignored;
   classify(parsed, ignored);
   state_->counters[evt::kTroOoo]++;
-}
-
-void Model::skip_to(const FlowKey& key, uint64_t offset) {
-  auto it = state_->flows.find(key);
-  if (it == state_->flows.end()) return;
-  it->second.next = offset;
-  it->second.restart = true;
 }
 
 void Model::count_late_hold(const uint8_t* frame, size_t length) {

@@ -266,7 +266,6 @@ struct Flow {
   std::vector<Run> runs;       // TCP stream, or every datagram of a UDP flow from offset 0
   std::vector<Match> matches;  // every content event, in order
   std::vector<ChainKey> chains;  // pending chains after the last scanned segment
-  bool restart = false;          // next was moved by skip_to, the next scanned segment restarts
 };
 
 // Pending chains of a scanned segment (bytes base to the run's end are new): drops the matches
@@ -303,10 +302,6 @@ class Model {
   // counts a hold the model did not make, of a segment held while its flow's drain waited for
   // a drain entry (the counts of the hold alone, the segment's decision stays as it was)
   void count_late_hold(const uint8_t* frame, size_t length);
-  // Moves a flow's next to a stream offset, as a fail-open hold timeout moves it to the nearest
-  // held segment. The next segment scanned from there counts as in order or as an overlap, and
-  // starts a new run with ST_TRO_DISC (tail, chains and set dropped).
-  void skip_to(const FlowKey& key, uint64_t offset);
 
   const Flow* flow(const FlowKey& key) const;
   std::vector<const Flow*> flows() const;

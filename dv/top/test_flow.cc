@@ -1386,6 +1386,7 @@ int test_flush_race(const Args& args) {
     bool sent = false;
     int64_t slot = -1;
     int stage = 0;  // 1 after its FLUSH, 2 once a miss took the slot before its re-injected frame
+    bool windowed = false;  // a burst flow's START passed between the FLUSH and the re-injected frame
   };
   std::vector<Holder> holders;
   try {
@@ -1471,6 +1472,9 @@ int test_flush_race(const Args& args) {
         } else if (h.stage == 1 && t.type == tb::link::kRecStart && t.field(tb::link::kStReinj, 1) &&
                    tb::link_key(t).sport == h.set[0].sport && tb::link_key(t).dport == h.set[0].dport) {
           h.stage = 3;
+        } else if (h.stage == 1 && t.type == tb::link::kRecStart) {
+          for (size_t k = 4; k < h.set.size(); k++)
+            if (tb::link_key(t).sport == h.set[k].sport && tb::link_key(t).dport == h.set[k].dport) h.windowed = true;
         }
       }
     };
@@ -1486,7 +1490,7 @@ int test_flush_race(const Args& args) {
     }
     bench.on_cycle = nullptr;
     finish_checks(bench, board, 200000, &link);
-    size_t triggered = 0, flushed = 0, raced = 0;
+    size_t triggered = 0, flushed = 0, raced = 0, windowed = 0;
     std::string offsets;
     for (const Holder& h : holders) {
       if (getenv("MW_TRACE_RACE"))
@@ -1494,16 +1498,20 @@ int test_flush_race(const Args& args) {
                (unsigned long)h.seen_read, h.stage, (long)h.slot);
       triggered += h.sent;
       flushed += h.stage > 0;
+      windowed += h.windowed;
       if (h.stage == 2) {
         raced++;
         offsets += " " + std::to_string(h.offset);
       }
     }
-    printf("%zu of %zu holders sent their burst at their FLUSH read, %zu FLUSHes on the link, %zu slots taken by a "
-           "miss between the FLUSH and the re-injected frame (burst offsets%s)\n",
-           triggered, holders.size(), flushed, raced, offsets.c_str());
+    printf("%zu of %zu holders sent their burst at their FLUSH read, %zu FLUSHes on the link, %zu bursts with a "
+           "miss decided between the FLUSH and the re-injected frame, %zu slots taken by such a miss (burst "
+           "offsets%s)\n",
+           triggered, holders.size(), flushed, windowed, raced, offsets.c_str());
     if (triggered != holders.size()) bench.failures.add("a holder's FLUSH read was not seen");
-    if (!raced) bench.failures.add("no miss took a holder's slot between its FLUSH and its re-injected frame");
+    // the stimulus must reach the window, and a FLUSH in flight keeps its slot from every victim choice
+    if (!windowed) bench.failures.add("no miss of a holder's set was decided between its FLUSH and its re-injected frame");
+    if (raced) bench.failures.add("a miss took a holder's slot between its FLUSH and its re-injected frame");
   } catch (const std::exception& e) {
     bench.failures.add(std::string("stopped: ") + e.what());
   }
