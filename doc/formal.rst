@@ -47,10 +47,10 @@ are proved with the rest.
      - unbounded (abc pdr)
    * - ``formal-inflight``
      - ``mw_flw_inflight``, 64 slots, 8 entries
-     - A slot chosen at random shows busy exactly while it has a START in flight, and busy
-       is what keeps a slot from being a victim (DR-19). Its DRAIN_PASS always finds its
-       entry, and a slot already in flight always takes another START, even with the table
-       full
+     - A slot chosen at random shows busy exactly while it has a START or FLUSH record in
+       flight, counted on either increment port, and busy is what keeps a slot from being a
+       victim (DR-19). Its DRAIN_PASS always finds its entry, and a slot already in flight
+       always takes another record on either port, even with the table full
      - unbounded (k-induction, depth 4)
    * - ``formal-pbf_walk``
      - ``mw_pbf_free``, 8 cells, any links and releases
@@ -83,8 +83,8 @@ are proved with the rest.
      - unbounded (abc pdr)
 
 ``make formal`` took 40 s of wall time with every task passing, on a machine shared with
-synthesis runs. The longest tasks were ``formal-fifo_ram`` (12 s) and ``formal-inflight``
-(8 s).
+synthesis runs, before the in-flight table took its second increment port. With that port
+``formal-inflight`` alone took 88 s (``make formal-inflight``).
 
 Assumptions
 -----------
@@ -97,9 +97,9 @@ Assumptions
      - Assumption
      - Checked in simulation by
    * - ``formal-inflight``
-     - A DRAIN_PASS comes only for a slot with a START in flight, and a slot never has more
+     - A DRAIN_PASS comes only for a slot with a record in flight, and a slot never has more
        than 62 in flight (the table's count is six bits)
-     - ``a_fml_pass_in_flight``, ``a_fml_count_room``
+     - ``a_fml_pass_in_flight``, ``a_fml_count_room``, ``a_fml_flush_count_room``
    * - ``formal-pbf_walk``
      - A release names 1 to 8 cells, and the free cells plus the cells still to walk never
        exceed 8

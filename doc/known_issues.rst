@@ -16,38 +16,6 @@ Failing tests
 
    * - Target
      - Reason
-   * - ``test-top-smoke``
-     - A design fault in mw_tro. Two flows of the run (seed 7) lose a segment to a MAC error,
-       hold the next four and fail open on the fifth. At that END all four drain entries are
-       taken by slow drains of other flows, so no drain starts, and the slice is written back
-       with next moved past the held entries. Held entries keep only the low 16 bits of their
-       offset, so entries behind next then look ahead of it, and no later good END of the flow
-       starts the drain that ``mw_tro.rst`` (Drains) asks for. The frames leave only by the
-       hold timeout that the test sets at the end. An in-order segment that passes a held
-       entry while no drain entry is free has the same fault, by reading the RTL. The fix
-       needs one bit a slot that marks a drain as owed, which the slice has no room for
-       today. ``TRO_FAIL_OPEN`` reads 11 and ``TRO_INORDER`` 466 against the model's 12 and
-       465, which is not yet explained.
-   * - ``test-top-mix``
-     - A fault of the test. ``TRO_OOO`` reads 54 against the model's 51 (seed 12) because
-       mw_tro holds three segments that follow a gap closer of their flow, where the model,
-       which has no limit on drains, decides them in order after the re-injected frame. A
-       probe build showed all four drain entries taken at each of those ENDs, by one-frame
-       drains of other flows that last about 120 packets each, which the specification
-       allows (Drains limited to four flows at once, below). Verdicts, egress order and the
-       other counters agree. The test is to take the hold count of such flows as
-       timing-dependent.
-   * - ``test-top-aging-held``
-     - A design fault in mw_flw, not yet located. The fail-closed holder (seed 36, flow index
-       1768) is evicted with its held segment by a visit at tick 28, brought back by the
-       timeout's FLUSH at tick 52, and its re-injected frame is dropped. The visits of its
-       bucket at ticks 92 and 124 find it idle for 40 and 72 ticks and keep it, with no
-       EVICT and no line write, so its frame at tick 114 is held where the model starts a new
-       flow (``FLW_NEW`` 88 against 89). ``MW_TRACE_AGING=1`` prints the accesses. The same
-       sequence alone ages at the next visit (``test-top-aging-timeout``). The test used to
-       send the contending misses every 60 cycles, faster than one bucket serves them, so
-       they held the bucket until tick 136 and the quiet flow rightly stayed. They are now
-       paced.
    * - ``test-top-churn``
      - Design faults in mw_flw's aging and move-back, not yet located, and a feature not yet
        merged (seed 37). Flows 3, 33 and 361 stay in the directory 220 ticks after their last
@@ -61,12 +29,6 @@ Failing tests
        context written to the stash region, and it moves none back (19 other visits move one).
        No way records its flow's other bucket, which relocation needs (built on the mw_flw
        branch, not yet merged).
-   * - ``test-top-flush-race``
-     - The design fault of "Slot of a FLUSH before mw_tro's DRAIN_MARK" below. A miss of the
-       set takes a holder's slot after its hold-timeout FLUSH, and the ``DRAIN_MARK`` that
-       follows finds the flow gone, which the checker assertion ``a_drain_known`` of
-       ``mw_flw_chk`` stops on (seed 39, cycle 101,513). A fix in mw_tro and mw_flw is in
-       progress.
    * - ``test-top-missrate``
      - The miss target is missed (Targets below). Outside ``make test``.
    * - ``test-top-dr5``
@@ -87,16 +49,6 @@ Features not built or off at the top level
 
    * - Item
      - Reason and current behaviour
-   * - Slot of a FLUSH before mw_tro's DRAIN_MARK
-     - A FLUSH record is not counted in the in-flight table, and mw_tro sends no DRAIN_PASS
-       for it. When the timeout fails open, mw_tro marks the flow as draining, and between the
-       FLUSH leaving mw_flw and that mark a miss in the same set can take the flow's slot, so
-       the mark is dropped as stale and the re-injected frames find the flow not cached. This
-       is the case of decision 17 for a FLUSH, found by reasoning. A fail-closed timeout now
-       drains too, so it has the same window. ``test-top-flush-race`` makes a miss in the
-       flow's set at that moment and fails on it. The fix counts a FLUSH with a slot like a
-       START and needs mw_tro to send one DRAIN_PASS for it, at the FLUSH found in the cache
-       and at the one sent after a FLUSH brought the flow in.
    * - FLUSH of a stash flow
      - Built (the stash entry keeps the cache set and bucket A). ``test-flw-flush`` picks only
        flows with a directory way. ``test-top-flush-stash`` sends four, for cached and uncached
@@ -105,14 +57,16 @@ Features not built or off at the top level
      - The ``flush-slow-b`` run sends about 20 requests, and at 6 of 12 other seed offsets
        (``FLW_SEED_OFFSET``) one of its cases is not exercised and the run fails on that check
        alone. The fixed seed of the target exercises every case.
-   * - Stash move-back limits
-     - Move-back is built in mw_flw, but a stash flow that is cached, has held segments or
-       has matched-set lines is not moved, because its flow index changes and the set lines
-       are not copied. Such a flow stays in the stash until it qualifies at a later visit.
-       Aging does not visit the stash, so an idle stash flow stays until it moves back.
-       The ``move-back`` run of ``test-flw`` moves 4 stash flows at its fixed seed, and at 1
-       of 8 other seed offsets none. Relocation is not built (``spec.rst``, Flow table
-       in DRAM).
+   * - Stash move-back and relocation limits
+     - Move-back and one-step relocation are built in mw_flw, but neither moves a flow that is
+       cached, has held segments, has matched-set lines or a pending write-back, because its
+       flow index changes and the set lines are not copied. Such a flow stays where it is until
+       it qualifies at a later visit or miss. Aging does not visit the stash, so an idle stash
+       flow stays until it moves back. Relocation runs only when both buckets and the stash are
+       full, one at a time, and a miss whose residents cannot move reads up to eight lines and
+       contexts before it takes the table-full mode. A directory image written without the
+       recorded other-bucket bits is never relocated. The ``move-back`` run of ``test-flw``
+       moves 4 stash flows at its fixed seed, and at 1 of 8 other seed offsets none.
    * - Aging rate
      - With eight visits in flight and a directory read each, aging visits at most about one
        bucket every 23 cycles (400 ns reads), so an ``AGING_RATE`` above about 20 buckets per
@@ -134,12 +88,20 @@ Features not built or off at the top level
        (214 of 359 copies dropped in the mirrored egress phase of ``test-vdt``, whose ENDs
        come faster than line rate). ``test-vdt`` measures egress at 1.000 beats a cycle with
        every frame mirrored, and no top-level test measures it at line rate.
-   * - Swaps while segments are held or flows drain
-     - Not tested. No top-level swap test sends segments out of order.
-   * - Coverage, formal proofs and layout
-     - No ``make coverage``, ``make formal`` or ``make pnr`` yet. The invariants they would
-       cover are bound SVA checkers in simulation. SymbiYosys runs only the mutant
-       equivalence proofs (``make formal-mutants``).
+   * - Coverage and formal proofs outside CI
+     - ``make coverage`` and ``make formal`` exist but are not yet in CI (``coverage.rst``,
+       ``formal.rst``). ``make coverage`` fails because 14 of the test plan's 85 cover points
+       have no counted event yet (a hand-over, a held copy cut and one overtaken, a full
+       candidate queue, the four match points, rules of 0 and 8 contents and a header-only
+       rule, a copy of each mirrored verdict row, a buffer of 0 bytes, a reset at each step of
+       a copy). Its line and branch figures meet 90% (``coverage.rst``). ``make formal``
+       passes, but the free-list ownership proof of mw_pbf is bounded at 20 cycles from
+       reset, ``mw_pbf_wr`` is in no proof, and the one-handler-per-bucket rule of mw_flw has
+       no proof, because its harness needs a model of each response channel first. The
+       concurrent copies of the formal properties (``dv/sva/mw_formal_*_chk.sv``) run in the
+       top-level tests only, not in the unit builds.
+   * - Layout
+     - No ``make pnr`` yet. The synthesis figures are taken before placement.
 
 Targets missed
 --------------
@@ -193,11 +155,23 @@ Weaknesses
        a segment at next is scanned only up to a held segment it runs into, a 64 KiB window,
        16,384 holding flows). Where it is silent, the model re-injects every held segment
        that a fail-open segment has left behind next, and a hold timeout decides all of the
-       flow's held segments in sequence order with the fail mode for those beyond next.
+       flow's held segments in sequence order with the fail mode for those beyond next. For a
+       fail-open hold timeout ``mw_tro.rst`` counts every copy that lay beyond next at the
+       FLUSH as out of order and fail open. The model does so for the first copy after the
+       gap, but decides a second copy that follows it without a gap as in order. No test
+       holds two such copies at a fail-open timeout, so this difference is untested.
    * - Four drains at once
      - mw_tro drains at most four flows at once, and a drain that finds no free entry waits
        for a later frame of its flow, which a model without timing cannot predict.
-       ``test-top-ooo`` therefore interleaves four flows at a time.
+       ``test-top-ooo`` therefore interleaves four flows at a time. The pcap tests (smoke,
+       corner, mix and ring) accept a hold that the model did not make only when the model
+       had already drained an earlier held segment of that flow at or before its sequence
+       number, and then count it in the model. In such flows the order of scanned frames
+       against frames that scan nothing is not checked, and frames re-injected as old data
+       are ordered only among themselves. Their check that the design holds no more segments
+       than the model once traffic has ended would also fail in a case the specification
+       allows (a flow whose last good END found all four drain entries taken), which no run
+       has shown.
    * - Pool of held segments full
      - The case of the 16,385th flow that wants to hold a segment needs 16,385 flows with a
        gap each, so its top-level test (``test-top-held-pool``) runs outside ``make test``.
@@ -317,17 +291,29 @@ Weaknesses
        without a handler and no free handler waits 15 cycles and tries again, and meanwhile
        the flow's MAC packets still reach mw_tro and are deferred, with no limit. This needs
        all 64 handlers busy with misses, found by reasoning, and no test makes it. Keeping a
-       handler back for marks would close it.
-   * - Slow drains
-     - A drain of one held frame lasts about 120 packets in ``test-top-mix``, and one of four
-       frames about 300 packets in ``test-top-smoke``, so four drains at once use up every
-       drain entry in ordinary traffic. Where the time goes (hold moves, re-injection in
-       ``mw_tro_rij``, mw_pbf's reserved cells or mw_prs's re-injection port) has not been
-       measured.
+       handler back for marks would close it. A trial that did so made the drains-reset run
+       of ``test-flw`` stop on ``a_drain_known``, for a reason not found, and was not kept.
+   * - Handler generation wrap
+     - A way counts as busy only for a handler that a set row can name (a miss, a drain or a
+       FLUSH after its insert). A handler's 4-bit generation can still come round to that of
+       a stale set row when the recycled handler is a miss or drain handler. The flow's
+       packets then park on that handler until it is freed, and the way is not aged
+       meanwhile.
+   * - Drain time under backpressure
+     - Under egress backpressure the re-injected frames move at the egress rate like every
+       other frame, so a drain of ``test-top-smoke`` lasts 1,383 cycles (61 packets) on
+       average and one of ``test-top-mix`` 1,020 cycles (48 packets), against 260 to 330
+       cycles without other traffic (``mw_tro.rst``, Drains). These figures come from a probe
+       build of mw_tro that is not kept. Before mw_prs alternated MAC and re-injected frames
+       at a nearly full input FIFO, re-injected frames waited for a lull in MAC traffic and the
+       drains of ``test-top-smoke`` took 5,249 cycles.
    * - Drains limited to four flows at once
      - A drain that should start while all four drain entries are taken does not start. The
-       held entries stay, and the drain starts at a later good END of the flow that finds a
-       free entry, or at the hold timeout.
+       entries that next has passed are marked owed, and the drain starts at a later good END
+       of the flow or at its hold timeout's FLUSH, whichever first finds a free entry. Packets
+       of the flow decided meanwhile leave before the owed frames. An owed entry that a
+       fail-open segment ended inside no longer protects its bytes beyond next, so first copy
+       wins is not applied to them. This was found by reasoning and no test makes it.
    * - Hold moves and re-injection at one cell at a time
      - The move engine reads one cell, writes it as one burst and then reads the next, about
        32 bytes a cycle. Re-injection reads whole frames. Neither rate has been measured

@@ -54,6 +54,7 @@ step test make --no-print-directory test TEST_JOBS="$TEST_JOBS" TOP_TEST_JOBS="$
 step lint make --no-print-directory lint
 step elab make --no-print-directory elab
 step formal-mutants make --no-print-directory formal-mutants
+step formal make --no-print-directory formal
 
 # mutants-ci waits for the unit tests of its units, or for make test to end
 units=$(sed -e 's/#.*//' dv/mutants/ci_units.txt | xargs)
@@ -69,7 +70,7 @@ step mutants-ci make --no-print-directory mutants-ci MUTANT_JOBS="$MUTANT_JOBS" 
 wait
 
 failed=()
-for name in lint test elab mutants-ci formal-mutants; do
+for name in lint test elab mutants-ci formal-mutants formal; do
   echo
   echo "==== make $name"
   cat "$log/$name.log"

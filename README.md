@@ -114,7 +114,7 @@ Python 3 with scapy, and tshark. `.ci/run` installs tshark, ccache and scapy and
 `scripts/ci.sh` (also `make ci`), which runs the test command's targets side by side:
 
 ```
-make lint test elab mutants-ci formal-mutants
+make lint test elab mutants-ci formal-mutants formal
 ```
 
 The top-level tests share one Verilator build of mw_top. `make test` starts that build
@@ -172,7 +172,11 @@ Tests listed in `dv/known_failures.txt` run and are reported without failing `ma
 outside CI). `make mutants` runs every row of the planted-fault table in
 `dv/mutants/table.tsv` (deliberate test bugs, each applied to a copy of the tree), and
 `make mutants-ci` the rows of the units listed in `dv/mutants/ci_units.txt`.
-`make formal-mutants` proves the surviving rows equivalent (`doc/mutants.rst`).
+`make formal-mutants` proves the surviving rows equivalent (`doc/mutants.rst`). `make formal`
+runs the SymbiYosys proofs of `doc/formal.rst` at small sizes. `make coverage` rebuilds the
+unit and top-level tests with line and branch coverage, reruns them and reports against 90%
+and the test plan's cover points (`doc/coverage.rst`). It takes about 40 minutes and is not in
+CI, and it fails today because 14 cover points have no counted event yet.
 
 The layout is conventional: `rtl/` holds one folder per unit with its `.f` list and the shared
 include files in `rtl/include`, `dv/` the unit testbenches, bound checkers (`dv/sva`), the
