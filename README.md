@@ -36,16 +36,17 @@ unless the line says otherwise.
 - A context cache of 8,192 slots with 64 miss handlers, a park buffer with a shared wait list,
   admission by park credit alone, a two-choice DRAM flow table with a stash, eviction and
   write-back, the directory sweep after start, aging of idle and closed flows at a programmed
-  rate with move-back of stash flows into the ways it frees, and the FLUSH lookup by flow
-  index that answers mw_tro's hold-timeout requests (mw_flw).
+  rate with move-back of stash flows into the ways it frees, one-step relocation of a
+  resident to its other bucket once the stash is full, and the FLUSH lookup by flow index
+  that answers mw_tro's hold-timeout requests (mw_flw).
 - TCP sequence tracking with trimming of retransmissions, up to four held segments a flow
   moved to DRAM, drains with a deferred queue, re-injection in sequence order, the hold
   timeout and fail modes for the overflow cases (mw_tro), with draining flows and the
   in-flight victim guard in mw_flw. `make test-top-held`, `-held-park`, `-held-reset`,
-  `-held-overlap`, `-held-evict`, `-held-timeout` and `-ooo` (with the tshark cross-check of
-  reassembly) pass, and `make test-top-held-pool` fills the pool of held segments outside
-  `make test`. A fifth held segment that fails open does not yet release the four held ones
-  (`test-top-smoke` fails on it).
+  `-held-overlap`, `-held-evict`, `-held-timeout`, `-flush-race`, `-flush-stash` and `-ooo`
+  (with the tshark cross-check of reassembly) pass, and `make test-top-held-pool` fills the
+  pool of held segments outside `make test`. A drain that finds all four drain entries taken
+  is owed and starts at a later good END or at the hold timeout.
 - Scanning of 32 bytes a cycle through Bloom filters for 4-, 8- and 16-byte anchors (mw_anc),
   exact verification against a prefix tree of fragments with up to 256 children a node and
   case twins from 4 bytes (mw_ver), and up to 4 pending chains a flow, so that strings are
@@ -61,8 +62,7 @@ unless the line says otherwise.
   mw_hif), tested at the top by `make test-top-mirror` and the other `test-top-mirror-*`
   targets.
 
-Relocation of flows between their buckets is not built, so the churn target is missed.
-`doc/known_issues.rst` lists this and every failing test.
+`doc/known_issues.rst` lists every failing test and every feature that is not built.
 
 ## Measured results
 
@@ -85,7 +85,7 @@ each make target prints them as `RESULT <name> <value> <unit>`.
 | 64-byte frames each completing a content of 16 rules (DR-10) | none (limit of the specification, about a sixth of line rate) | 26.4 Mpps, 15.7 rule checks a frame | `make test-top-dr10` |
 | RTL table fill at load one half, 2,048 flows in 1,024 buckets (DR-3) | no table-full event | 0 table-full events, no stash entry | `make test-top-dr3` |
 | Flows at 4M filled with two choices and a 256-flow stash (C++ table run) | no table-full event | 0 table-full events, 56 stash entries | `make test-dr3` |
-| 4M flows replaced oldest first, 8M replacements, stash flows moved back (C++ table run) | no table-full event | 11,298 table-full events (0.135%), a known failure | `make test-churn` |
+| 4M flows replaced oldest first, 8M replacements, stash flows moved back and residents relocated once the stash is full (C++ table run of the specified algorithm) | no table-full event | 0 table-full events (11,806 relocations; move-back alone gives 11,298) | `make test-churn` |
 | False candidates a cycle, 16,384 strings, random payload (model of the Bloom stage) | at most 0.08 | 0.048 | `make test-dr13-model` |
 | Every frame mirrored to the host ring, 64- and 1,518-byte frames | line rate, no backpressure | 148.8 and 8.1 Mpps, no `s_axis_tready` stall | `make test-top-mirror-rate` |
 | mw_flw back-to-back hits | one packet every 2 cycles | 2.000 cycles a packet | `make test-flw` |
