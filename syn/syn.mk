@@ -15,14 +15,21 @@ SYN_PARAMS_mw_ver := SLOTS 8192
 SYN_PARAMS_mw_rul := SLOTS 8192 HANDLERS 64
 SYN_PARAMS_mw_vdt := SLOTS 8192
 
-# Units synthesized hierarchically: ABC maps each distinct module once, not the flattened unit
+# Units synthesized hierarchically: ABC maps each distinct module once, not the flattened unit.
+# The slang front end copies a module for every instance unless instance caching is on, so
+# without it the 16 groups of mw_hcl or the 288 probes of mw_anc were each mapped on their own.
+SYN_HIER := SYNTH_HIERARCHICAL=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false
 SYN_HIER_UNITS := mw_hcl mw_flw mw_mem mw_anc mw_vdt
-$(foreach u,$(SYN_HIER_UNITS),$(eval SYN_VARS_$(u) := SYNTH_HIERARCHICAL=1))
+$(foreach u,$(SYN_HIER_UNITS),$(eval SYN_VARS_$(u) := $(SYN_HIER)))
 
 # Units mapped with ABC's area script, whose one pass ends where the speed script's five
 # passes over a million gates do not
-SYN_VARS_mw_rul := SYNTH_HIERARCHICAL=1 ABC_AREA=1
-SYN_VARS_mw_ver := SYNTH_HIERARCHICAL=1 ABC_AREA=1
+SYN_VARS_mw_rul := $(SYN_HIER) ABC_AREA=1
+SYN_VARS_mw_ver := $(SYN_HIER) ABC_AREA=1
+
+# Units timed from their kept modules, because OpenROAD's buffering of the whole unit
+# (3.4 million cells in mw_hcl) grew past 14 GB
+SYN_BLOCKS_mw_hcl := mw_hcl_group
 
 # The flow makes 1_2_yosys.v and .sdc in one rule without grouping, so under -j it
 # would run synthesis twice at once; -j1 keeps it to one run.
@@ -45,11 +52,14 @@ $(addprefix synth-,$(SYN_UNITS)): synth-%:
 	  { tail -n 30 $(SYN_BUILD)/$*/synth.log; echo "FAIL synth $* (synthesis)"; exit 1; }
 	@$(MAKE) --no-print-directory synth-timing-$*
 
-# The timing step alone, on the unit's last netlist
+# The timing step alone, on the unit's last netlist. A unit with SYN_BLOCKS is timed in two
+# levels: each listed kept module alone with its buffering, then the unit in OpenSTA with
+# those modules as their timing models.
 $(addprefix synth-timing-,$(SYN_UNITS)): synth-timing-%:
 	@mkdir -p $(SYN_BUILD)/$*/report
 	@rm -f $(SYN_BUILD)/$*/report/figures.txt
-	@$(call SYN_FLOW,$*) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
+	@$(if $(SYN_BLOCKS_$*),nice -n 10 syn/block_timing.py $(FLOW_HOME) $* $(SYN_BLOCKS_$*),\
+	  $(call SYN_FLOW,$*) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
 	  MW_REPORT_DIR=$(CURDIR)/$(SYN_BUILD)/$*/report > $(SYN_BUILD)/$*/timing.log 2>&1 || \
-	  { tail -n 30 $(SYN_BUILD)/$*/timing.log; echo "FAIL synth $* (timing)"; exit 1; }
-	@cat $(SYN_BUILD)/$*/report/figures.txt
+	  { tail -n 30 $(SYN_BUILD)/$*/timing.log; echo "FAIL synth $* (timing)"; exit 1; }; \
+	  cat $(SYN_BUILD)/$*/report/figures.txt)
