@@ -157,8 +157,9 @@ Targets missed
    * - DR-5, 8,192 cached flows at line rate with a matched content each
      - Missed, ``test-top-dr5`` (above).
    * - Timing at 2.5 ns
-     - mw_prs, mw_pbf, mw_mem, mw_tro, mw_vdt, mw_hif and mw_csr meet it in ``make synth``. mw_hcl,
-       mw_flw, mw_anc, mw_ver and mw_rul have no figures (Weaknesses below).
+     - mw_prs, mw_pbf, mw_mem, mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl (+188 ps) and mw_anc
+       (+480 ps) meet it in ``make synth``. mw_ver missed it by 1,753 ps before its fix and has
+       not been run since, and mw_flw and mw_rul have no figures (Weaknesses below).
    * - CI time of ten minutes
      - Missed after two attempts (targets one after another, then side by side). The latest
        clean-clone run of ``.ci/run`` took 1,366 s on an 8-core machine shared with synthesis
@@ -273,22 +274,29 @@ Weaknesses
        High fanout no longer shows as a failing path, but no path carries wire delay, so every
        slack is optimistic until the design is placed.
    * - Units without timing figures
-     - ``make synth`` fails for want of figures of mw_hcl, mw_flw, mw_anc, mw_ver, mw_rul and
-       mw_vdt. The development machine ran other builds at a load of 15 to 25 on 8 cores, so
-       ABC got about a fifth of a core. mw_hcl and mw_ver were still in synthesis after 100
-       and 75 minutes, mw_ver in ABC on one lane's node pool read multiplexer (196,000
-       gates). mw_anc kept 288 probe and 96 hash modules in hierarchical synthesis, one ABC
-       call each at about 20 s, and was stopped after an hour. mw_rul was stopped
-       twice for memory (above). mw_flw first stopped at the flow's check of arrays over
-       4,096 bits outside the RAM wrappers (the stash sets and buckets of ``mw_flw_dir``),
-       which are now one register per entry, and has not finished since.
+     - mw_flw and mw_rul have no figure from ``make synth-mw_flw`` and ``make synth-mw_rul``
+       (the rows of the README's table say how far each run got), and mw_ver has none for
+       its current RTL. mw_ver's run before the fix took 27 minutes of synthesis and 32 of
+       timing on a machine shared with other builds.
+   * - mw_ver candidate pick
+     - ``make synth-mw_ver`` missed 2.5 ns by 1,753 ps on the path from the extractor's
+       window through the pick of the lowest final start into the candidate queue's entries.
+       The pick is now a tree (``mw_ver_pick``) and a register slice sits in front of the
+       queue. The unit has not been synthesized since. The extractor alone meets 2.5 ns
+       between its registers by 437 ps in a flat run of the same flow. The slice delays every
+       candidate by a cycle, so ``test-ver`` now takes 2.71 cycles a packet for 6-byte packets
+       over 16 flows (seed 1) where it took 2.44, and 20 cycles from the last beat of a
+       1,024-byte string to its END where it took 19. The 64-byte frames of line rate arrive
+       every 2.69 cycles.
    * - Flow options per unit
      - mw_hcl, mw_flw, mw_mem, mw_anc and mw_vdt are synthesized hierarchically and mw_rul and
-       mw_ver also with ABC's area script (``SYN_VARS_<unit>`` in ``syn/syn.mk``), because
-       the speed script's five passes over a flattened unit of up to a million gates did not
-       end in hours. A kept module is mapped without the logic around it, and the area script
-       maps for area first, so their slack is pessimistic against a flat run with the speed
-       script.
+       mw_ver also with ABC's area script (``SYN_VARS_<unit>`` in ``syn/syn.mk``). A kept
+       module is mapped without the logic around it, and the area script maps for area first,
+       so their slack is pessimistic against a flat run with the speed script. The area script
+       also keeps a priority chain as a ripple (mw_ver's pick above). mw_hcl is timed from a
+       timing model of its group module (``SYN_BLOCKS_mw_hcl``), so each path into or out of a
+       group carries one port buffer more than in a flat run, and the group is buffered
+       without the loads around it.
    * - 1R1W arrays in small tiles
      - The largest 1R1W macro of the platform is 128x64, so the 1R1W arrays take about
        17,500 fakeregfile tiles and 5 mm2 of macro area, each array with a read multiplexer over
@@ -324,7 +332,7 @@ Weaknesses
        table, the allocator, the scan and both DRAM engines are separate modules.
        ``rtl/flw/mw_flw_miss.v`` (1,651 lines) and ``rtl/flw/mw_flw.v`` (1,277) grew past the
        split size again with the FLUSH lookup, aging and move-back, and
-       ``rtl/ver/mw_ver.v`` has 1,000. In ``mw_flw_miss.v`` the handler fields are set in
+       ``rtl/ver/mw_ver.v`` has 1,049. In ``mw_flw_miss.v`` the handler fields are set in
        one block for each way a handler is taken (miss, FLUSH, aging visit, drain), which a
        shared task would shorten.
    * - Hold timeout waits for its FLUSH
@@ -336,9 +344,10 @@ Weaknesses
        small segments of one flow are verified one at a time, and a single flow of 64-byte
        frames cannot keep line rate. The chain read of the next segment is issued in the
        cycle the current one finishes its resume, so segments of different flows resume one
-       a cycle. In ``make test-ver`` 6-byte packets over 16 flows take 2.44, 2.58 and 2.83
-       cycles each with seeds 1 to 3 (3.05, 2.69 and 2.83 before the read-ahead, 2.1 before
-       chains). Not measured at the top level.
+       a cycle. In ``make test-ver`` 6-byte packets over 16 flows take 2.71, 2.79 and 2.73
+       cycles each with seeds 1 to 3 (2.44, 2.58 and 2.83 before the register slice in front
+       of the candidate queue, 3.05, 2.69 and 2.83 before the read-ahead, 2.1 before chains). Not
+       measured at the top level.
    * - Case-sensitive strings that differ only in case
      - Such strings part at a wide node with k = 6 and load at every length. Each place
        where they part takes 64 select nodes, and a case-insensitive string through that

@@ -14,7 +14,7 @@ the next segment's own candidates. Records are passed on unchanged apart from th
 END flags and the chain slice of an EVICT.
 
 The unit is built from ``mw_ver_ring`` (payload ring), ``mw_ver_extract`` (hit-vector FIFO
-and candidate extraction), ``mw_ver_queue`` (candidate queue), ``mw_ver_root`` (anchor
+and candidate extraction, with the pick tree ``mw_ver_pick``), ``mw_ver_queue`` (candidate queue), ``mw_ver_root`` (anchor
 lookup and index memories) and two ``mw_ver_lane`` (fragment compares, pattern memory and
 qualifier table copies), with the record FIFO, the chain slice RAM, the resume sequencer and
 the output register in ``mw_ver``.
@@ -85,8 +85,10 @@ extractor holds the starts of one beat as three 48-bit vectors and merges each f
 with hits into them. A start is released once no later beat can add an earlier one, which is
 known from the next beat's offset, or from the input position while the FIFO is empty. One
 candidate a cycle is released, lowest start first and, at one start, class 4 before 8 before
-16. After a packet's last candidate a marker entry takes a queue slot; its retirement lets the
-packet's END go.
+16. The pick is a tree of pairs over the 192 start bits, eight levels deep. Picked entries pass
+a register slice, behind the choice between them and resumed chains, on their way to the
+queue. After a packet's last candidate a marker entry
+takes a queue slot; its retirement lets the packet's END go.
 
 Anchor lookup
 -------------
@@ -288,22 +290,24 @@ input offering a beat every cycle:
    * - Case
      - Result
    * - 200 TCP packets of 6 payload bytes over 16 flows, START and END each carrying a beat
-     - 2.44 cycles per packet (seed 1), 2.58 and 2.83 with seeds 2 and 3
+     - 2.71 cycles per packet (seed 1), 2.79 and 2.73 with seeds 2 and 3
    * - The same with hits
-     - 3.62 cycles per packet (seed 1), 3.06 and 3.24 with seeds 2 and 3
+     - 3.18 cycles per packet (seed 1), 3.40 and 3.65 with seeds 2 and 3
    * - 200 packets of 1,460 bytes, 1 false hit per 1,000 windows
-     - 9,400 beats in 9,424 cycles
+     - 9,400 beats in 9,417 cycles
    * - The same with a string every 50 bytes and 3 false hits per 1,000 windows
-     - 9,400 beats in 11,113 cycles
+     - 9,400 beats in 11,926 cycles
    * - 1,024-byte string ending in the last beat, last beat to END
-     - 19 cycles
+     - 20 cycles
 
 In the full-set run (seed 1) the 16,384 strings take 33,145 of the 49,152 nodes, and 877
 strings were made again because their anchor's index entry held another anchor.
 
 The small-packet figures include the waits of packets for older packets of the same flow
 (16 flows, so most packets have one in flight). Before pending chains they were 2.1 cycles
-per packet.
+per packet, and before the register slice in front of the queue 2.44 (seed 1), because a
+segment that carries chains waits for the older segments of its flow to retire, and every
+candidate now reaches the queue one cycle later.
 
 Testbench
 ---------

@@ -517,7 +517,56 @@ module mw_ver (
   wire unused_chain_bits = ^rs_chain;
   wire alloc_raw = rs_chain[CX_CHAIN_RAW_LSB];
 
-  // Packets whose resumed chains are in the queue, and packets whose marker is
+  // Register slice in front of the queue, because the extractor's pick and the queue's write
+  // did not fit in one cycle. The slice keeps the order of the allocation above, so a packet's
+  // resumed chains still follow the previous packet's marker.
+  localparam integer ALLOC_W = 1 + PKT_SEQ_W + 2 + 32 + POS_W + 1 + NODE_W + 5 + 1;
+  wire slot_valid;
+  wire slot_ready;
+  wire slot_marker;
+  wire [PKT_SEQ_W-1:0] slot_seq;
+  wire [1:0] slot_class;
+  wire [31:0] slot_off;
+  wire [POS_W-1:0] slot_ring;
+  wire slot_resume;
+  wire [NODE_W-1:0] slot_node;
+  wire [4:0] slot_skip;
+  wire slot_raw;
+
+  mw_skid #(
+      .WIDTH(ALLOC_W)
+  ) u_alloc_slice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(alloc_valid),
+      .in_ready(queue_ready),
+      .in_data({
+        alloc_marker,
+        alloc_seq,
+        alloc_class,
+        alloc_off,
+        alloc_ring,
+        rs_alloc,
+        alloc_node,
+        rs_skip_bytes,
+        alloc_raw
+      }),
+      .out_valid(slot_valid),
+      .out_ready(slot_ready),
+      .out_data({
+        slot_marker,
+        slot_seq,
+        slot_class,
+        slot_off,
+        slot_ring,
+        slot_resume,
+        slot_node,
+        slot_skip,
+        slot_raw
+      })
+  );
+
+  // Packets whose resumed chains have passed into the slice, and packets whose marker has
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pkt_resumed <= {SEQS{1'b0}};
@@ -608,17 +657,17 @@ module mw_ver (
   ) u_queue (
       .clk            (clk),
       .rst_n          (rst_n),
-      .alloc_valid    (alloc_valid),
-      .alloc_ready    (queue_ready),
-      .alloc_marker   (alloc_marker),
-      .alloc_seq      (alloc_seq),
-      .alloc_class    (alloc_class),
-      .alloc_off      (alloc_off),
-      .alloc_ring     (alloc_ring),
-      .alloc_resume   (rs_alloc),
-      .alloc_node     (alloc_node),
-      .alloc_skip     (rs_skip_bytes),
-      .alloc_raw      (alloc_raw),
+      .alloc_valid    (slot_valid),
+      .alloc_ready    (slot_ready),
+      .alloc_marker   (slot_marker),
+      .alloc_seq      (slot_seq),
+      .alloc_class    (slot_class),
+      .alloc_off      (slot_off),
+      .alloc_ring     (slot_ring),
+      .alloc_resume   (slot_resume),
+      .alloc_node     (slot_node),
+      .alloc_skip     (slot_skip),
+      .alloc_raw      (slot_raw),
       .commit_pos     (commit_pos),
       .pkt_ended      (pkt_ended),
       .root_valid     (root_valid),

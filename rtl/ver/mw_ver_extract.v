@@ -118,9 +118,10 @@ module mw_ver_extract #(
   wire       found;
   wire [7:0] pick;
 
-  mw_ffs #(
-      .N    (ORDER_W),
-      .IDX_W(8)
+  // A priority chain over the 192 bits was mapped as a ripple of about 90 gates and missed
+  // 2.5 ns, so the pick is a tree of pairs.
+  mw_ver_pick #(
+      .N(ORDER_W)
   ) u_pick (
       .vec  (order),
       .found(found),

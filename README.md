@@ -183,12 +183,25 @@ an unplaced netlist, only resizes gates (mw_pbf then kept nets of 269 loads and 
 slack below is optimistic by the wire delay of its path.
 
 Seven units are synthesized hierarchically, mw_hcl, mw_flw, mw_mem, mw_anc and mw_vdt with
-ABC's speed script and mw_rul and mw_ver with its area script. `SYN_VARS_<unit>` in
-`syn/syn.mk` sets this. ABC's speed script makes five passes over the unit, and over a flattened unit of up to
-a million gates (mw_rul, mw_ver) it did not end in hours on the development machine. In a
-hierarchical run the flow keeps every module above 1,000 gate equivalents and maps it on its
-own, so no logic is optimized across its ports, and the area script maps for area first. The
-slack of these units is therefore pessimistic against a flat run with the speed script.
+ABC's speed script and mw_rul and mw_ver with its area script, as `SYN_VARS_<unit>` in
+`syn/syn.mk` sets. In a hierarchical run the flow keeps every module above 1,000 gate
+equivalents and maps it on its own, so no logic is optimized across its ports, and the area
+script maps for area first. The slack of these units is therefore pessimistic against a flat
+run with the speed script. The slang front end makes a copy of a module for every instance
+unless its instance caching is on, and then the 16 groups of mw_hcl and the 288 Bloom probes
+of mw_anc were each mapped on their own. We turn the caching on
+(`SYNTH_SLANG_ARGS=--disable-instance-caching=false`), so every distinct parameter set of a
+module is mapped once. mw_anc then synthesizes in 14 minutes and mw_hcl in 5.
+
+mw_hcl has 3.4 million cells, most of them in its 16 groups, and OpenROAD's buffering of the
+whole unit grew past 14 GB. We time such a unit in two levels (`SYN_BLOCKS_<unit>`,
+`syn/block_timing.py`). The repeated module is loaded alone, gets a buffer on each port, is
+buffered and sized like a unit, and reports its paths between registers. Its timing model
+(`write_timing_model`) then stands in for every instance in a run of the unit, which is
+buffered and timed against the same SDC. Every path is timed once, inside the module or in
+the unit through the model's port arcs. A path that enters or leaves the module carries one
+port buffer more than it would in a flat run, so it is slightly pessimistic, and the module
+is buffered without the loads around it.
 
 The RAM wrappers build each array over 4,096 bits from the platform's fake macros when
 `MW_RAM_MACROS` is defined, as the synthesis config does: `mw_ram_1r1w` from the 1R1W
@@ -204,27 +217,38 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 | Unit | Worst path start | Worst path end | Slack (ps) | Cells on path | Area (um2) |
 |---|---|---|---|---|---|
 | mw_prs | `u_parse.offset_p5[3]` | `u_parse.out_pay_len[14]` | +1295 | 26 | 21,521 |
-| mw_hcl | not finished (hierarchical, still in synthesis at the end of the run) | | | | |
+| mw_hcl | `u_list/g_step[0].vec_out[211]` (in a group) | `u_list/g_step[1].vec_out[124]` | +188 | 51 | 1,421,384 |
 | mw_flw | not run | | | | |
 | mw_mem | `g_rdq[1].u_rdq/u_queue.rd_ptr` | `g_rdq[0].u_rdq/credit[8]` | +283 | 60 | 12,095 |
 | mw_tro | `tro_slice_s3[100]` | `tro_pend_slice[35]` | +23 | 60 | 319,242 |
 | mw_pbf | `scan_req_valid` (input) | `hold_req_ready` (output) | +1059 | 11 | 402,859 |
-| mw_anc | stopped after an hour (384 kept modules, one ABC call each) | | | | |
-| mw_ver | not finished (hierarchical, area script, still in ABC at the end of the run) | | | | |
+| mw_anc | `pbf_cur_handle[11]` (input) | `pbf_req_valid` (output) | +480 | 24 | 767,638 |
+| mw_ver | `u_extract/current_off[18]` | `u_queue/q_need[1][415]` | -1753 | 167 | 2,420,487 |
 | mw_rul | stopped twice by the out-of-memory killer (4.3 and 4.8 GB) | | | | |
 | mw_vdt | `u_drop.rd_ptr[0]` | `free_head[6]` (output) | +1437 | 15 | 28,041 |
 | mw_hif | `mirror_size_log2[4]` (input) | `u_mirror.ar_addr[41]` | +1080 | 21 | 4,973 |
 | mw_csr | `stamp` (input) | `csr_flight_0[15]` | +1416 | 12 | 7,329 |
 
 Cells on a path count the buffers that the timing step inserted. mw_prs, mw_pbf, mw_mem,
-mw_tro, mw_vdt, mw_hif and mw_csr meet 2.5 ns. mw_tro has the least margin (23 ps, on the RTL
-with held segments on), on paths from the stage-3 slice through the decision into the pending
-slice, and mw_mem the next least, on the read credit of its queues. The 64-bit event counter
-increments of mw_csr are not among its 200 worst endpoints, which all have more than 1.4 ns of
-slack. The mw_vdt figure is the timing step rerun (`make synth-timing-mw_vdt`) on a netlist of
-the current mw_vdt RTL. Every unit without a figure was run, or waited for a slot, on a machine shared with other builds at a load of 15 to
-25 on 8 cores, where ABC got about a fifth of a core, and at most four runs may go at once.
-`doc/known_issues.rst` lists the failing paths and the missing figures.
+mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl and mw_anc meet 2.5 ns. mw_tro has the least margin
+(23 ps, on the RTL with held segments on), on paths from the stage-3 slice through the
+decision into the pending slice, and mw_mem the next least, on the read credit of its queues.
+The 64-bit event counter increments of mw_csr are not among its 200 worst endpoints, which all
+have more than 1.4 ns of slack. The mw_vdt figure is the timing step rerun
+(`make synth-timing-mw_vdt`) on a netlist of the current mw_vdt RTL. The mw_hcl figure is the
+worst path inside the group module (the search, the field AND and the rule list), and the
+unit's own paths through the group's timing model have 1,250 ps of slack or more.
+
+The mw_ver figure is from the RTL before its fix. Every one of its 200 worst endpoints is an
+entry of the candidate queue, written in the cycle in which the extractor picked the lowest
+final start. The pick was a priority chain over 192 bits, which the area script mapped as a
+ripple of about 90 gates (1.7 ns), and the path went on through the queue's allocation. The
+pick is now a tree of pairs (`mw_ver_pick`) and a register slice sits in front of the queue.
+The unit has not been synthesized again since. We ran the extractor alone through the same
+flow (flat, speed script), as a check and not as the unit's figure. Its paths between its own
+registers have 437 ps of slack, and its outputs settle 1,983 ps after the clock, or 1,875 ps
+after `in_end_off` changes, against the 2.4 ns that the registers around it leave, less the
+choice between its entries and resumed chains ahead of the slice.
 
 Area is the cell and macro area after the timing step's buffering. `make synth` writes the table to
 `build/syn/summary.md`, every unit's 200 worst endpoints with their slack to
