@@ -28,8 +28,9 @@ SYN_VARS_mw_rul := $(SYN_HIER) ABC_AREA=1
 SYN_VARS_mw_ver := $(SYN_HIER) ABC_AREA=1
 
 # Units timed from their kept modules, because OpenROAD's buffering of the whole unit
-# (3.4 million cells in mw_hcl) grew past 14 GB
+# grew past 14 GB (mw_hcl, 3.4 million cells) or took 32 minutes (mw_ver, 1.2 million)
 SYN_BLOCKS_mw_hcl := mw_hcl_group
+SYN_BLOCKS_mw_ver := mw_ver_lane
 
 # The flow makes 1_2_yosys.v and .sdc in one rule without grouping, so under -j it
 # would run synthesis twice at once; -j1 keeps it to one run.

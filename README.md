@@ -194,8 +194,9 @@ of mw_anc were each mapped on their own. We turn the caching on
 module is mapped once. mw_anc then synthesizes in 14 minutes and mw_hcl in 5.
 
 mw_hcl has 3.4 million cells, most of them in its 16 groups, and OpenROAD's buffering of the
-whole unit grew past 14 GB. We time such a unit in two levels (`SYN_BLOCKS_<unit>`,
-`syn/block_timing.py`). The repeated module is loaded alone, gets a buffer on each port, is
+whole unit grew past 14 GB. mw_ver has 1.2 million, 820,000 of them in the node pools of its
+two lanes, and its buffering took 32 minutes. We time these units in two levels
+(`SYN_BLOCKS_<unit>`, `syn/block_timing.py`). The repeated module is loaded alone, gets a buffer on each port, is
 buffered and sized like a unit, and reports its paths between registers. Its timing model
 (`write_timing_model`) then stands in for every instance in a run of the unit, which is
 buffered and timed against the same SDC. Every path is timed once, inside the module or in
@@ -218,7 +219,7 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 |---|---|---|---|---|---|
 | mw_prs | `u_parse.offset_p5[3]` | `u_parse.out_pay_len[14]` | +1295 | 26 | 21,521 |
 | mw_hcl | `u_list/g_step[0].vec_out[211]` (in a group) | `u_list/g_step[1].vec_out[124]` | +188 | 51 | 1,421,384 |
-| mw_flw | not run | | | | |
+| mw_flw | stopped twice in Yosys's coarse optimization (no figure) | | | | |
 | mw_mem | `g_rdq[1].u_rdq/u_queue.rd_ptr` | `g_rdq[0].u_rdq/credit[8]` | +283 | 60 | 12,095 |
 | mw_tro | `tro_slice_s3[100]` | `tro_pend_slice[35]` | +23 | 60 | 319,242 |
 | mw_pbf | `scan_req_valid` (input) | `hold_req_ready` (output) | +1059 | 11 | 402,859 |
