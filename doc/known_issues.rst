@@ -217,9 +217,11 @@ Weaknesses
        so a rule of 8 contents costs 11 cycles of check time. Traffic whose events list many
        rules with modifiers runs below one check a cycle.
    * - mw_rul timing and area
-     - mw_rul has no timing figure. Both runs were stopped by the kernel's out-of-memory
-       killer at 4.3 and 4.8 GB, the flat one in ABC and the hierarchical one after an hour,
-       on a machine whose 23 GB were shared with other builds. The modifier stage compares
+     - mw_rul has no timing figure. Two earlier runs were stopped by the kernel's
+       out-of-memory killer at 4.3 and 4.8 GB. The latest ``make synth-mw_rul`` (hierarchical,
+       area script) mapped ten of its modules, the RAM wrappers first, and then spent more
+       than an hour (half of it on a core) in one ABC call on the modifier stage
+       (``mw_rul_mod``), whose ABC process grew to 4.3 GB. The modifier stage compares
        every occurrence with every occurrence of the previous content, 33 by 33, with two
        34-bit compares each (2,178 comparators), and the shared walk goes from the registered
        header list through the pick and the bucket add into the index RAM address in one
