@@ -219,7 +219,7 @@ Weaknesses
    * - mw_rul timing and area
      - mw_rul has no timing figure. Two earlier runs were stopped by the kernel's
        out-of-memory killer at 4.3 and 4.8 GB. The latest ``make synth-mw_rul`` (hierarchical,
-       area script) mapped ten of its modules, the RAM wrappers first, and then spent more
+       area script) mapped its nine RAM wrappers and its own top level, and then spent more
        than an hour (half of it on a core) in one ABC call on the modifier stage
        (``mw_rul_mod``), whose ABC process grew to 4.3 GB. The modifier stage compares
        every occurrence with every occurrence of the previous content, 33 by 33, with two
