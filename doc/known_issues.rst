@@ -158,8 +158,8 @@ Targets missed
      - Missed, ``test-top-dr5`` (above).
    * - Timing at 2.5 ns
      - mw_prs, mw_pbf, mw_mem, mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl (+188 ps) and mw_anc
-       (+480 ps) meet it in ``make synth``. mw_ver missed it by 1,753 ps before its fix and has
-       not been run since, and mw_flw and mw_rul have no figures (Weaknesses below).
+       (+480 ps) meet it in ``make synth``. mw_ver misses it by 4 ps, and mw_flw and mw_rul
+       have no figures (Weaknesses below).
    * - CI time of ten minutes
      - Missed after two attempts (targets one after another, then side by side). The latest
        clean-clone run of ``.ci/run`` took 1,366 s on an 8-core machine shared with synthesis
@@ -276,29 +276,33 @@ Weaknesses
        High fanout no longer shows as a failing path, but no path carries wire delay, so every
        slack is optimistic until the design is placed.
    * - Units without timing figures
-     - mw_flw and mw_rul have no figure from ``make synth-mw_flw`` and ``make synth-mw_rul``
-       (the rows of the README's table say how far each run got), and mw_ver has none for
-       its current RTL. mw_ver's run before the fix took 27 minutes of synthesis and 32 of
-       timing on a machine shared with other builds.
+     - mw_flw and mw_rul have no figure from ``make synth-mw_flw`` and ``make synth-mw_rul``.
+       Both mw_flw runs stalled for more than ten minutes in Yosys's second coarse pass
+       (OPT_EXPR) and were stopped, the first for memory and the second to make room for
+       mw_ver. mw_rul is described below (mw_rul timing and area).
+   * - mw_ver ring room path
+     - ``make synth-mw_ver`` misses 2.5 ns by 4 ps on 180 endpoints of the extractor's hit
+       FIFO. The path runs from the candidate queue's head pointer through the ring position
+       of the queue's head, the ring room check and ``up_ready`` into the FIFO's write. Taking
+       the queue's head position from a register, with the ring room lowered by a beat for
+       the cycle it lags, would cut it. Not done.
    * - mw_ver candidate pick
-     - ``make synth-mw_ver`` missed 2.5 ns by 1,753 ps on the path from the extractor's
-       window through the pick of the lowest final start into the candidate queue's entries.
-       The pick is now a tree (``mw_ver_pick``) and a register slice sits in front of the
-       queue. The unit has not been synthesized since. The extractor alone meets 2.5 ns
-       between its registers by 437 ps in a flat run of the same flow. The slice delays every
-       candidate by a cycle, so ``test-ver`` now takes 2.71 cycles a packet for 6-byte packets
-       over 16 flows (seed 1) where it took 2.44, and 20 cycles from the last beat of a
-       1,024-byte string to its END where it took 19. The 64-byte frames of line rate arrive
-       every 2.69 cycles.
+     - Before its fix ``make synth-mw_ver`` missed 2.5 ns by 1,753 ps on the path from the
+       extractor's window through the pick of the lowest final start into the candidate
+       queue's entries. The pick is now a tree (``mw_ver_pick``) and a register slice sits in
+       front of the queue. The slice delays every candidate by a cycle, so ``test-ver`` now
+       takes 2.71 cycles a packet for 6-byte packets over 16 flows (seed 1) where it took
+       2.44, and 20 cycles from the last beat of a 1,024-byte string to its END where it took
+       19. The 64-byte frames of line rate arrive every 2.69 cycles.
    * - Flow options per unit
      - mw_hcl, mw_flw, mw_mem, mw_anc and mw_vdt are synthesized hierarchically and mw_rul and
        mw_ver also with ABC's area script (``SYN_VARS_<unit>`` in ``syn/syn.mk``). A kept
        module is mapped without the logic around it, and the area script maps for area first,
        so their slack is pessimistic against a flat run with the speed script. The area script
-       also keeps a priority chain as a ripple (mw_ver's pick above). mw_hcl is timed from a
-       timing model of its group module (``SYN_BLOCKS_mw_hcl``), so each path into or out of a
-       group carries one port buffer more than in a flat run, and the group is buffered
-       without the loads around it.
+       also keeps a priority chain as a ripple (mw_ver's pick above). mw_hcl and mw_ver are
+       timed from timing models of their group and lane modules (``SYN_BLOCKS_<unit>``), so
+       each path into or out of such a module carries one port buffer more than in a flat run,
+       and the module is buffered without the loads around it.
    * - 1R1W arrays in small tiles
      - The largest 1R1W macro of the platform is 128x64, so the 1R1W arrays take about
        17,500 fakeregfile tiles and 5 mm2 of macro area, each array with a read multiplexer over

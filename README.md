@@ -224,14 +224,14 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 | mw_tro | `tro_slice_s3[100]` | `tro_pend_slice[35]` | +23 | 60 | 319,242 |
 | mw_pbf | `scan_req_valid` (input) | `hold_req_ready` (output) | +1059 | 11 | 402,859 |
 | mw_anc | `pbf_cur_handle[11]` (input) | `pbf_req_valid` (output) | +480 | 24 | 767,638 |
-| mw_ver | `u_extract/current_off[18]` | `u_queue/q_need[1][415]` | -1753 | 167 | 2,420,487 |
+| mw_ver | `u_queue/head_ptr[1]` | `u_extract/u_hits/rd_data[187]` | -4 | 74 | 2,447,014 |
 | mw_rul | not finished (ABC on the modifier stage `mw_rul_mod` after an hour) | | | | |
 | mw_vdt | `u_drop.rd_ptr[0]` | `free_head[6]` (output) | +1437 | 15 | 28,041 |
 | mw_hif | `mirror_size_log2[4]` (input) | `u_mirror.ar_addr[41]` | +1080 | 21 | 4,973 |
 | mw_csr | `stamp` (input) | `csr_flight_0[15]` | +1416 | 12 | 7,329 |
 
 Cells on a path count the buffers that the timing step inserted. mw_prs, mw_pbf, mw_mem,
-mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl and mw_anc meet 2.5 ns. mw_tro has the least margin
+mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl and mw_anc meet 2.5 ns, and mw_ver misses it by 4 ps. mw_tro has the least margin
 (23 ps, on the RTL with held segments on), on paths from the stage-3 slice through the
 decision into the pending slice, and mw_mem the next least, on the read credit of its queues.
 The 64-bit event counter increments of mw_csr are not among its 200 worst endpoints, which all
@@ -240,16 +240,14 @@ have more than 1.4 ns of slack. The mw_vdt figure is the timing step rerun
 worst path inside the group module (the search, the field AND and the rule list), and the
 unit's own paths through the group's timing model have 1,250 ps of slack or more.
 
-The mw_ver figure is from the RTL before its fix. Every one of its 200 worst endpoints is an
-entry of the candidate queue, written in the cycle in which the extractor picked the lowest
-final start. The pick was a priority chain over 192 bits, which the area script mapped as a
-ripple of about 90 gates (1.7 ns), and the path went on through the queue's allocation. The
-pick is now a tree of pairs (`mw_ver_pick`) and a register slice sits in front of the queue.
-The unit has not been synthesized again since. We ran the extractor alone through the same
-flow (flat, speed script), as a check and not as the unit's figure. Its paths between its own
-registers have 437 ps of slack, and its outputs settle 1,983 ps after the clock, or 1,875 ps
-after `in_end_off` changes, against the 2.4 ns that the registers around it leave, less the
-choice between its entries and resumed chains ahead of the slice.
+mw_ver misses 2.5 ns by 4 ps on 180 endpoints, all in the extractor's hit FIFO. The path runs
+from the candidate queue's head pointer through the ring position of the queue's head, the
+ring room check and the input's ready into the FIFO's write (about 1.2 ns to leave the queue
+and 1.3 ns after it). Its lanes have 1,094 ps of slack inside. Before its fix the unit missed by 1,753 ps
+on every one of its 200 worst endpoints, entries of the candidate queue written in the cycle
+in which the extractor picked the lowest final start. The pick was a priority chain over 192
+bits, which the area script mapped as a ripple of about 90 gates (1.7 ns). The pick is now a
+tree of pairs (`mw_ver_pick`) and a register slice sits in front of the queue.
 
 Area is the cell and macro area after the timing step's buffering. `make synth` writes the table to
 `build/syn/summary.md`, every unit's 200 worst endpoints with their slack to
