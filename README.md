@@ -170,8 +170,8 @@ front end) and times it at 2.5 ns at the slow corner. It runs unit by unit from 
 SDC (`syn/config.mk`, `syn/constraint.sdc`), each unit with the parameters mw_top gives it, and
 not as mw_top in one run. `make synth-<unit>` runs one unit, and `make synth-timing-<unit>`
 repeats only the timing step on the unit's last netlist. The whole design holds 129 Mbit of
-RAM in 18,565 macro tiles, and the large units alone take an hour or more each, so one run of
-mw_top would take many hours.
+RAM in 18,565 macro tiles, and the large units take from a quarter of an hour to more than an
+hour each, so one run of mw_top would take many hours.
 
 Before placement only data pins are timed, because the reset tree is not buffered yet
 (`rst_n` is a false path), and every other input and output has 500 ps of external delay.
@@ -196,13 +196,13 @@ module is mapped once. mw_anc then synthesizes in 14 minutes and mw_hcl in 5.
 mw_hcl has 3.4 million cells, most of them in its 16 groups, and OpenROAD's buffering of the
 whole unit grew past 14 GB. mw_ver has 1.2 million, 820,000 of them in the node pools of its
 two lanes, and its buffering took 32 minutes. We time these units in two levels
-(`SYN_BLOCKS_<unit>`, `syn/block_timing.py`). The repeated module is loaded alone, gets a buffer on each port, is
-buffered and sized like a unit, and reports its paths between registers. Its timing model
-(`write_timing_model`) then stands in for every instance in a run of the unit, which is
-buffered and timed against the same SDC. Every path is timed once, inside the module or in
-the unit through the model's port arcs. A path that enters or leaves the module carries one
-port buffer more than it would in a flat run, so it is slightly pessimistic, and the module
-is buffered without the loads around it.
+(`SYN_BLOCKS_<unit>`, `syn/block_timing.py`). The repeated module is loaded alone, gets a
+buffer on each port, is buffered and sized like a unit, and reports its paths between
+registers. Its timing model (`write_timing_model`) then stands in for every instance in a run
+of the unit, which is buffered and timed against the same SDC. Every path is timed once, inside
+the module or in the unit through the model's port arcs. A path that enters or leaves the
+module carries one port buffer more than it would in a flat run, so it is slightly pessimistic,
+and the module is buffered without the loads around it.
 
 The RAM wrappers build each array over 4,096 bits from the platform's fake macros when
 `MW_RAM_MACROS` is defined, as the synthesis config does: `mw_ram_1r1w` from the 1R1W
@@ -231,20 +231,20 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 | mw_csr | `stamp` (input) | `csr_flight_0[15]` | +1416 | 12 | 7,329 |
 
 Cells on a path count the buffers that the timing step inserted. mw_prs, mw_pbf, mw_mem,
-mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl and mw_anc meet 2.5 ns, and mw_ver misses it by 4 ps. mw_tro has the least margin
-(23 ps, on the RTL with held segments on), on paths from the stage-3 slice through the
-decision into the pending slice, and mw_mem the next least, on the read credit of its queues.
-The 64-bit event counter increments of mw_csr are not among its 200 worst endpoints, which all
-have more than 1.4 ns of slack. The mw_vdt figure is the timing step rerun
-(`make synth-timing-mw_vdt`) on a netlist of the current mw_vdt RTL. The mw_hcl figure is the
-worst path inside the group module (the search, the field AND and the rule list), and the
-unit's own paths through the group's timing model have 1,250 ps of slack or more.
+mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl and mw_anc meet 2.5 ns, and mw_ver misses it by 4 ps.
+mw_tro has the least margin (23 ps, on the RTL with held segments on), on paths from the
+stage-3 slice through the decision into the pending slice, and mw_mem the next least, on the
+read credit of its queues. The 64-bit event counter increments of mw_csr are not among its 200
+worst endpoints, which all have more than 1.4 ns of slack. The mw_vdt figure is the timing step
+rerun (`make synth-timing-mw_vdt`) on a netlist of the current mw_vdt RTL. The mw_hcl figure is
+the worst path inside the group module, in its rule list, and the unit's own paths through the
+group's timing model have 1,250 ps of slack or more.
 
 mw_ver misses 2.5 ns by 4 ps on 180 endpoints, all in the extractor's hit FIFO. The path runs
-from the candidate queue's head pointer through the ring position of the queue's head, the
-ring room check and the input's ready into the FIFO's write (about 1.2 ns to leave the queue
-and 1.3 ns after it). Its lanes have 1,094 ps of slack inside. Before its fix the unit missed by 1,753 ps
-on every one of its 200 worst endpoints, entries of the candidate queue written in the cycle
+from the candidate queue's head pointer through the ring position of the queue's head, the ring
+room check and the input's ready into the FIFO's write (about 1.2 ns to leave the queue and 1.3
+ns after it). Its lanes have 1,094 ps of slack inside. Before its fix the unit missed by 1,753
+ps on every one of its 200 worst endpoints, entries of the candidate queue written in the cycle
 in which the extractor picked the lowest final start. The pick was a priority chain over 192
 bits, which the area script mapped as a ripple of about 90 gates (1.7 ns). The pick is now a
 tree of pairs (`mw_ver_pick`) and a register slice sits in front of the queue.
