@@ -225,7 +225,7 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 | mw_pbf | `scan_req_valid` (input) | `hold_req_ready` (output) | +1059 | 11 | 402,859 |
 | mw_anc | `pbf_cur_handle[11]` (input) | `pbf_req_valid` (output) | +480 | 24 | 767,638 |
 | mw_ver | `u_queue/head_ptr[1]` | `u_extract/u_hits/rd_data[187]` | -4 | 74 | 2,447,014 |
-| mw_rul | not finished (ABC on the modifier stage `mw_rul_mod` after an hour) | | | | |
+| mw_rul | synthesized (1 h 33 min, 1.15 million cells), timing step not finished | | | | |
 | mw_vdt | `u_drop.rd_ptr[0]` | `free_head[6]` (output) | +1437 | 15 | 28,041 |
 | mw_hif | `mirror_size_log2[4]` (input) | `u_mirror.ar_addr[41]` | +1080 | 21 | 4,973 |
 | mw_csr | `stamp` (input) | `csr_flight_0[15]` | +1416 | 12 | 7,329 |
