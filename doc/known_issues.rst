@@ -221,7 +221,7 @@ Weaknesses
        out-of-memory killer at 4.3 and 4.8 GB. The latest ``make synth-mw_rul`` (hierarchical,
        area script) synthesized the unit in 1 hour 33 minutes (1.15 million cells, peak 4.3 GB),
        of which about an hour went to one ABC call on the modifier stage (``mw_rul_mod``), and
-       its timing step had not ended when the session closed. The modifier stage compares
+       its timing step was stopped before it ended. The modifier stage compares
        every occurrence with every occurrence of the previous content, 33 by 33, with two
        34-bit compares each (2,178 comparators), and the shared walk goes from the registered
        header list through the pick and the bucket add into the index RAM address in one
