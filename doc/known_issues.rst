@@ -158,8 +158,8 @@ Targets missed
      - Missed, ``test-top-dr5`` (above).
    * - Timing at 2.5 ns
      - mw_prs, mw_pbf, mw_mem, mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl (+188 ps) and mw_anc
-       (+480 ps) meet it in ``make synth``. mw_ver misses it by 4 ps, and mw_flw and mw_rul
-       have no figures (Weaknesses below).
+       (+480 ps) and mw_rul (+758 ps) meet it in ``make synth``. mw_ver misses it by 4 ps, and
+       mw_flw has no figure (Weaknesses below).
    * - CI time of ten minutes
      - Missed after two attempts (targets one after another, then side by side). The latest
        clean-clone run of ``.ci/run`` took 1,366 s on an 8-core machine shared with synthesis
@@ -217,17 +217,14 @@ Weaknesses
        so a rule of 8 contents costs 11 cycles of check time. Traffic whose events list many
        rules with modifiers runs below one check a cycle.
    * - mw_rul timing and area
-     - mw_rul has no timing figure. Two earlier runs were stopped by the kernel's
-       out-of-memory killer at 4.3 and 4.8 GB. The latest ``make synth-mw_rul`` (hierarchical,
-       area script) synthesized the unit in 1 hour 33 minutes (1.15 million cells, peak 4.3 GB),
-       of which about an hour went to one ABC call on the modifier stage (``mw_rul_mod``), and
-       its timing step was stopped before it ended. The modifier stage compares
-       every occurrence with every occurrence of the previous content, 33 by 33, with two
-       34-bit compares each (2,178 comparators), and the shared walk goes from the registered
-       header list through the pick and the bucket add into the index RAM address in one
-       cycle. By count of gate levels (about 25 cells of 40 ps at most, behind a registered
-       read of the rule RAM and its 512-row multiplexer) the rule check of 8 contents against
-       32 set entries should fit in a cycle, but this is an estimate, not a timing run.
+     - ``make synth-mw_rul`` meets 2.5 ns by 758 ps (area 1,916,972 um2). Synthesis takes
+       1 hour 33 minutes and 4.3 GB, about an hour of it in one ABC call on the modifier stage
+       (``mw_rul_mod``), whose 33 by 33 occurrence compares with two 34-bit compares each
+       (2,178 comparators) make it the largest block of logic. Two earlier runs were stopped
+       by the kernel's out-of-memory killer at 4.3 and 4.8 GB on a machine shared with other
+       builds. The 200 worst endpoints are all read enables of the rule list RAM's tiles, so
+       the rule check of 8 contents against 32 set entries and the modifier stage have more
+       than 761 ps of slack.
    * - Stream offsets past 4 GiB
      - Modifier bounds compare 32-bit end offsets as plain numbers, so a flow whose stream
        offset wraps sees distance and within fail across the wrap, and offset and depth hold
@@ -276,10 +273,9 @@ Weaknesses
        High fanout no longer shows as a failing path, but no path carries wire delay, so every
        slack is optimistic until the design is placed.
    * - Units without timing figures
-     - mw_flw and mw_rul have no figure from ``make synth-mw_flw`` and ``make synth-mw_rul``.
-       Both mw_flw runs stalled for more than ten minutes in Yosys's second coarse pass
-       (OPT_EXPR) and were stopped, the first for memory and the second to make room for
-       mw_ver. mw_rul is described below (mw_rul timing and area).
+     - mw_flw has no figure from ``make synth-mw_flw``. Both runs stalled for more than ten
+       minutes in Yosys's second coarse pass (OPT_EXPR) and were stopped, the first for memory
+       and the second to make room for mw_ver.
    * - mw_ver ring room path
      - ``make synth-mw_ver`` misses 2.5 ns by 4 ps on 180 endpoints of the extractor's hit
        FIFO. The path runs from the candidate queue's head pointer through the ring position

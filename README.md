@@ -225,20 +225,24 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 | mw_pbf | `scan_req_valid` (input) | `hold_req_ready` (output) | +1059 | 11 | 402,859 |
 | mw_anc | `pbf_cur_handle[11]` (input) | `pbf_req_valid` (output) | +480 | 24 | 767,638 |
 | mw_ver | `u_queue/head_ptr[1]` | `u_extract/u_hits/rd_data[187]` | -4 | 74 | 2,447,014 |
-| mw_rul | synthesized (1 h 33 min, 1.15 million cells), timing step not finished | | | | |
+| mw_rul | `s2_forward` | `u_list_ram` tile read enable (row 111) | +758 | 53 | 1,916,972 |
 | mw_vdt | `u_drop.rd_ptr[0]` | `free_head[6]` (output) | +1437 | 15 | 28,041 |
 | mw_hif | `mirror_size_log2[4]` (input) | `u_mirror.ar_addr[41]` | +1080 | 21 | 4,973 |
 | mw_csr | `stamp` (input) | `csr_flight_0[15]` | +1416 | 12 | 7,329 |
 
 Cells on a path count the buffers that the timing step inserted. mw_prs, mw_pbf, mw_mem,
-mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl and mw_anc meet 2.5 ns, and mw_ver misses it by 4 ps.
-mw_tro has the least margin (23 ps, on the RTL with held segments on), on paths from the
+mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl, mw_anc and mw_rul meet 2.5 ns, and mw_ver misses it by
+4 ps. mw_tro has the least margin (23 ps, on the RTL with held segments on), on paths from the
 stage-3 slice through the decision into the pending slice, and mw_mem the next least, on the
 read credit of its queues. The 64-bit event counter increments of mw_csr are not among its 200
 worst endpoints, which all have more than 1.4 ns of slack. The mw_vdt figure is the timing step
 rerun (`make synth-timing-mw_vdt`) on a netlist of the current mw_vdt RTL. The mw_hcl figure is
 the worst path inside the group module, in its rule list, and the unit's own paths through the
-group's timing model have 1,250 ps of slack or more.
+group's timing model have 1,250 ps of slack or more. mw_rul took 1 hour 33 minutes to
+synthesize, about an hour of it in one ABC call on its modifier stage (mw_rul_mod). Its 200
+worst endpoints are all read enables of the rule list RAM's tiles, so the rule check of 8
+contents against 32 set entries and the modifier stage's 2,178 comparators have more than 761
+ps of slack.
 
 mw_ver misses 2.5 ns by 4 ps on 180 endpoints, all in the extractor's hit FIFO. The path runs
 from the candidate queue's head pointer through the ring position of the queue's head, the ring
