@@ -15,7 +15,8 @@ Bloom stage with the output FIFO (``mw_anc_bloom``). Records wait in a 16-entry 
 The Bloom stage instantiates one ``mw_anc_hash`` per class and window position (the three H3
 hashes of a window) and one ``mw_anc_probe`` per partition and replica (the 64-Kbit RAM and
 the bit select). Every instance of a class or of the probe is the same module, so
-hierarchical synthesis maps each of them once.
+hierarchical synthesis maps each of them once, given that the slang front end's instance
+caching is on as ``make synth`` sets it.
 
 Ports
 -----

@@ -137,8 +137,8 @@ which s2 reads in the cycle of the entry's last check, so the checks run back to
 rule entry arrives in s3, where the header ID is compared with the 16 listed IDs and each of
 the rule's 8 contents with the 32 set entries and the event. s3 registers these hit vectors,
 and s4 reduces them to the check result and gathers the packet's results. Splitting the
-compare from the reduction puts one compare or one OR tree in each stage, aiming at 2.5 ns
-(the unit has not been synthesized yet). A skid
+compare from the reduction puts one compare or one OR tree in each stage, and these stages
+have more than 761 ps of slack at 2.5 ns in ``make synth-mw_rul``. A skid
 buffer follows s4. Stages s3 and s4 move whenever the skid buffer is empty and no modifier
 check holds s4, both registers, so ``up_ready`` never depends on ``dn_ready`` in the same
 cycle. When ``dn_ready`` falls, the buffer takes one more record and the pipeline stops a
@@ -274,8 +274,9 @@ read set lines for that handler again before the pulse. A packet that takes the 
 at a good END sets ``EN_RUL_STATIC``, and mw_vdt then marks the static beat dirty, so the list
 is written back at eviction.
 
-The modifier stage compares 33 by 33 occurrences with two 34-bit compares each and is not
-synthesized yet. A group line costs two cycles before its first check, and lines are not
+The modifier stage compares 33 by 33 occurrences with two 34-bit compares each. It meets
+2.5 ns in ``make synth-mw_rul``, but its mapping takes about an hour of the unit's synthesis.
+A group line costs two cycles before its first check, and lines are not
 overlapped with each other.
 
 Verification
