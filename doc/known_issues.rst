@@ -133,8 +133,9 @@ Targets missed
    * - DR-5, 8,192 cached flows at line rate with a matched content each
      - Missed, ``test-top-dr5`` (above).
    * - Timing at 2.5 ns
-     - mw_prs, mw_pbf, mw_mem, mw_tro, mw_vdt, mw_hif and mw_csr meet it in ``make synth``. mw_hcl,
-       mw_flw, mw_anc, mw_ver and mw_rul have no figures (Weaknesses below).
+     - mw_prs, mw_pbf, mw_mem, mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl (+188 ps) and mw_anc
+       (+480 ps) and mw_rul (+758 ps) meet it in ``make synth``. mw_ver misses it by 4 ps, and
+       mw_flw has no figure (Weaknesses below).
    * - CI time of ten minutes
      - Missed after two attempts (targets one after another, then side by side). The latest
        clean-clone run of ``.ci/run`` took 1,366 s on an 8-core machine shared with synthesis
@@ -204,15 +205,14 @@ Weaknesses
        so a rule of 8 contents costs 11 cycles of check time. Traffic whose events list many
        rules with modifiers runs below one check a cycle.
    * - mw_rul timing and area
-     - mw_rul has no timing figure. Both runs were stopped by the kernel's out-of-memory
-       killer at 4.3 and 4.8 GB, the flat one in ABC and the hierarchical one after an hour,
-       on a machine whose 23 GB were shared with other builds. The modifier stage compares
-       every occurrence with every occurrence of the previous content, 33 by 33, with two
-       34-bit compares each (2,178 comparators), and the shared walk goes from the registered
-       header list through the pick and the bucket add into the index RAM address in one
-       cycle. By count of gate levels (about 25 cells of 40 ps at most, behind a registered
-       read of the rule RAM and its 512-row multiplexer) the rule check of 8 contents against
-       32 set entries should fit in a cycle, but this is an estimate, not a timing run.
+     - ``make synth-mw_rul`` meets 2.5 ns by 758 ps (area 1,916,972 um2). Synthesis takes
+       1 hour 33 minutes and 4.3 GB, about an hour of it in one ABC call on the modifier stage
+       (``mw_rul_mod``), whose 33 by 33 occurrence compares with two 34-bit compares each
+       (2,178 comparators) make it the largest block of logic. Two earlier runs were stopped
+       by the kernel's out-of-memory killer at 4.3 and 4.8 GB on a machine shared with other
+       builds. The 200 worst endpoints are all read enables of the rule list RAM's tiles, so
+       the rule check of 8 contents against 32 set entries and the modifier stage have more
+       than 761 ps of slack.
    * - Stream offsets past 4 GiB
      - Modifier bounds compare 32-bit end offsets as plain numbers, so a flow whose stream
        offset wraps sees distance and within fail across the wrap, and offset and depth hold
@@ -261,22 +261,32 @@ Weaknesses
        High fanout no longer shows as a failing path, but no path carries wire delay, so every
        slack is optimistic until the design is placed.
    * - Units without timing figures
-     - ``make synth`` fails for want of figures of mw_hcl, mw_flw, mw_anc, mw_ver, mw_rul and
-       mw_vdt. The development machine ran other builds at a load of 15 to 25 on 8 cores, so
-       ABC got about a fifth of a core. mw_hcl and mw_ver were still in synthesis after 100
-       and 75 minutes, mw_ver in ABC on one lane's node pool read multiplexer (196,000
-       gates). mw_anc kept 288 probe and 96 hash modules in hierarchical synthesis, one ABC
-       call each at about 20 s, and was stopped after an hour. mw_rul was stopped
-       twice for memory (above). mw_flw first stopped at the flow's check of arrays over
-       4,096 bits outside the RAM wrappers (the stash sets and buckets of ``mw_flw_dir``),
-       which are now one register per entry, and has not finished since.
+     - mw_flw has no figure from ``make synth-mw_flw``. Both runs stalled for more than ten
+       minutes in Yosys's second coarse pass (OPT_EXPR) and were stopped, the first for memory
+       and the second to make room for mw_ver.
+   * - mw_ver ring room path
+     - ``make synth-mw_ver`` misses 2.5 ns by 4 ps on 180 endpoints of the extractor's hit
+       FIFO. The path runs from the candidate queue's head pointer through the ring position
+       of the queue's head, the ring room check and ``up_ready`` into the FIFO's write. Taking
+       the queue's head position from a register, with the ring room lowered by a beat for
+       the cycle it lags, would cut it. Not done.
+   * - mw_ver candidate pick
+     - Before its fix ``make synth-mw_ver`` missed 2.5 ns by 1,753 ps on the path from the
+       extractor's window through the pick of the lowest final start into the candidate
+       queue's entries. The pick is now a tree (``mw_ver_pick``) and a register slice sits in
+       front of the queue. The slice delays every candidate by a cycle, so ``test-ver`` now
+       takes 2.71 cycles a packet for 6-byte packets over 16 flows (seed 1) where it took
+       2.44, and 20 cycles from the last beat of a 1,024-byte string to its END where it took
+       19. The 64-byte frames of line rate arrive every 2.69 cycles.
    * - Flow options per unit
      - mw_hcl, mw_flw, mw_mem, mw_anc and mw_vdt are synthesized hierarchically and mw_rul and
-       mw_ver also with ABC's area script (``SYN_VARS_<unit>`` in ``syn/syn.mk``), because
-       the speed script's five passes over a flattened unit of up to a million gates did not
-       end in hours. A kept module is mapped without the logic around it, and the area script
-       maps for area first, so their slack is pessimistic against a flat run with the speed
-       script.
+       mw_ver also with ABC's area script (``SYN_VARS_<unit>`` in ``syn/syn.mk``). A kept
+       module is mapped without the logic around it, and the area script maps for area first,
+       so their slack is pessimistic against a flat run with the speed script. The area script
+       also keeps a priority chain as a ripple (mw_ver's pick above). mw_hcl and mw_ver are
+       timed from timing models of their group and lane modules (``SYN_BLOCKS_<unit>``), so
+       each path into or out of such a module carries one port buffer more than in a flat run,
+       and the module is buffered without the loads around it.
    * - 1R1W arrays in small tiles
      - The largest 1R1W macro of the platform is 128x64, so the 1R1W arrays take about
        17,500 fakeregfile tiles and 5 mm2 of macro area, each array with a read multiplexer over
@@ -324,7 +334,7 @@ Weaknesses
        table, the allocator, the scan and both DRAM engines are separate modules.
        ``rtl/flw/mw_flw_miss.v`` (1,651 lines) and ``rtl/flw/mw_flw.v`` (1,277) grew past the
        split size again with the FLUSH lookup, aging and move-back, and
-       ``rtl/ver/mw_ver.v`` has 1,000. In ``mw_flw_miss.v`` the handler fields are set in
+       ``rtl/ver/mw_ver.v`` has 1,049. In ``mw_flw_miss.v`` the handler fields are set in
        one block for each way a handler is taken (miss, FLUSH, aging visit, drain), which a
        shared task would shorten.
    * - Hold timeout waits for its FLUSH
@@ -336,9 +346,10 @@ Weaknesses
        small segments of one flow are verified one at a time, and a single flow of 64-byte
        frames cannot keep line rate. The chain read of the next segment is issued in the
        cycle the current one finishes its resume, so segments of different flows resume one
-       a cycle. In ``make test-ver`` 6-byte packets over 16 flows take 2.44, 2.58 and 2.83
-       cycles each with seeds 1 to 3 (3.05, 2.69 and 2.83 before the read-ahead, 2.1 before
-       chains). Not measured at the top level.
+       a cycle. In ``make test-ver`` 6-byte packets over 16 flows take 2.71, 2.79 and 2.73
+       cycles each with seeds 1 to 3 (2.44, 2.58 and 2.83 before the register slice in front
+       of the candidate queue, 3.05, 2.69 and 2.83 before the read-ahead, 2.1 before chains). Not
+       measured at the top level.
    * - Case-sensitive strings that differ only in case
      - Such strings part at a wide node with k = 6 and load at every length. Each place
        where they part takes 64 select nodes, and a case-insensitive string through that
