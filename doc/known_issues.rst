@@ -329,14 +329,14 @@ Weaknesses
        32 bytes a cycle. Re-injection reads whole frames. Neither rate has been measured
        against the spare ingress bandwidth.
    * - Files above the split size
-     - ``rtl/tro/mw_tro.v`` (1,263 lines with declarations) keeps the pipeline, the decision,
-       the pending change and the deferred queue, and the held-entry comparisons, the drain
-       table, the allocator, the scan and both DRAM engines are separate modules.
-       ``rtl/flw/mw_flw_miss.v`` (1,651 lines) and ``rtl/flw/mw_flw.v`` (1,277) grew past the
-       split size again with the FLUSH lookup, aging and move-back, and
-       ``rtl/ver/mw_ver.v`` has 1,049. In ``mw_flw_miss.v`` the handler fields are set in
-       one block for each way a handler is taken (miss, FLUSH, aging visit, drain), which a
-       shared task would shorten.
+     - Counting lines that are not blank, comments, declarations or instance port lines,
+       ``rtl/flw/mw_flw_miss.v`` has about 710 lines of logic (1,583 lines in all) after mw_flw
+       was split into lookup, output, DRAM read, visit, scheduler and relocation modules with
+       one task for taking a handler. ``rtl/tro/mw_tro.v`` (about 540 of 1,339 lines),
+       ``rtl/flw/mw_flw.v`` (about 290 of 1,083) and ``rtl/ver/mw_ver.v`` (about 370 of
+       1,049) are under 600 lines of logic by that count, but long, mostly from declarations
+       and the wiring of their submodules. mw_tro's pipeline, decision, pending change and
+       deferred queue are still one module.
    * - Hold timeout waits for its FLUSH
      - The scan stops while its flush request is outstanding, until the FLUSH record for that
        flow has passed mw_tro. If mw_flw never answers, no other flow times out.
