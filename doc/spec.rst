@@ -214,8 +214,10 @@ whose first packet after a miss is bad is not aged at once. A FLUSH is not a pac
 held segments of a cached flow only in the context that mw_vdt returns for its EVICT. When
 that context shows held segments, it is written back as for any eviction and the flow keeps
 its way, so a flow is aged only after the hold timeout has dealt with its segments. Stash flows are not visited. A visit that frees a
-way moves one stash flow of that bucket back into it, when the flow is not cached and has no
-held segment and no matched-set line, because its flow index changes with the move. Its
+way moves one stash flow of that bucket back into it. Only a flow that is not cached and has
+no held segment and no matched-set line may move, because its flow index changes with the
+move, so the visit tries the stash flows of the bucket in entry order until one can move.
+One move-back runs at a time, and a visit waits for it. Its
 context is copied to the new index before the line is written. Ticks are 16 bits wide, so a flow idle for 65,536 ticks
 or more would look young again. A visit every ``2^n / AGING_RATE`` ticks keeps far below
 that.

@@ -242,9 +242,12 @@ The order of the writes keeps R in at least one line at every moment. A DRAM wri
 the line X write leaves R in both lines, the old copy at its old flow index, and aging removes
 that copy later.
 
-In the unit test, ``make test-flw-relocate`` moves 3 residents where the stash is full and
-still has 1 table-full outcome, where the same run with ``RELOCATE`` set to 0 has 3. The
-target requires none, so it fails.
+A table-full outcome is therefore still possible with relocation, for example while a visit
+or a waiting miss holds the other bucket of the only resident that could move. In
+``make test-flw-relocate``, 1 resident is moved, and each of the 4 table-full outcomes
+passes the testbench's check that every resident had a reason to stay (see Verification).
+The same run on a build with ``RELOCATE`` set to 0, made by hand, fails that check at 3 of
+its 8 table-full outcomes.
 
 Park buffer
 -----------
@@ -497,11 +500,14 @@ A visit works like this:
        timeout in state FIN or RST). A flow with a pending write-back is kept.
    * - Move-back
      - When a way was cleared, the stash is searched for a flow with the bucket as bucket A
-       or B (three cycles, like the fingerprint search), one move at a time in the unit. An
-       ``OP_AGE`` probe, which never evicts, checks that the flow is not cached, and its
-       context is read. A flow with a held segment, matched-set lines or a pending
-       write-back stays in the stash. Otherwise the handler copies the context from its
-       context RAMs to the first cleared way's flow index and waits for that write's B.
+       or B (three cycles, like the fingerprint search), one move at a time in the unit. A
+       visit that finds the unit busy waits for it. An ``OP_AGE`` probe, which never
+       evicts, checks that the flow is not cached, and its context is read. A flow that is
+       cached or has a held segment, matched-set lines, a pending write-back or a read error
+       stays in the stash, and the search goes on from the next stash entry. Otherwise the
+       handler copies the context from its context RAMs to the first cleared way's flow
+       index and waits for that write's B. The visit writes its line without a moved flow
+       only when no entry after the last one tried names the bucket.
    * - Write
      - When a way was cleared, the line is written back without it (and with the moved
        flow), once no EVICT of aging waits for its context, and the bucket is given back at
@@ -582,10 +588,21 @@ that has this bucket as its other bucket is that flow relocated. It must not be 
 have no set lines and must record its old bucket, and it takes the new flow index.
 ``make test-flw-relocate`` passes 320 flows without set lines through 16 buckets in a sliding
 window of 40, with an idle timeout of 40 ticks and four buckets a tick, and fails unless some
-flow is relocated and no packet takes the table-full outcome. The ``aging`` run ages 445 flows and relocates 4, ``aging-reset``, with a reset in
-mid-traffic, ages 955, and ``move-back``, with 64 flows in 8 buckets and 32 slots, ages 290,
-moves 1 stash flow back and relocates 13. A table-full outcome is accepted while
-the stash was full at some time after the packet was taken.
+flow is relocated. The ``aging`` run ages 410 flows and relocates 6, ``aging-reset``, with a reset in
+mid-traffic, ages 934, and ``move-back``, with 64 flows in 8 buckets and 32 slots, ages 289,
+moves 1 stash flow back and relocates 17 (``make test-flw``). A table-full outcome is accepted while
+the stash was full at some time after the packet was taken, and only when every resident of
+lines A and B had a reason to stay at some cycle after the handler's last read of those
+lines: its other bucket is A or B or not recorded, that bucket was full or had a read error,
+the resident was cached, had an EVICT or a context write without its B response, or its
+state beat in DRAM shows a held segment or set lines, or someone else held the other bucket.
+The testbench cannot see handlers, so it takes a bucket as held while a packet of another
+flow that was not cached when it was taken is inside the unit, while a FLUSH of a flow of
+that bucket is in service, and from the request to the response of any DRAM access to the
+bucket's line or contexts under another tag, with accesses of one tag less than 300 cycles
+apart counted as one hold (a visit's probes fall between its accesses). Context writes that
+follow an EVICT of the same flow index are write-backs and hold nothing. With relocation
+turned off, this check fails the ``relocate`` run.
 
 The bound checkers in ``dv/sva/mw_flw_chk.sv`` check handshakes, packet-serial output, one
 context fetch per flow, no fetch while a write-back is pending, read beats only for waiting

@@ -29,6 +29,7 @@ module mw_flw_dir (
     move_search_valid,
     move_search_handler,
     move_search_bucket,
+    move_search_from,
     move_found_valid,
     move_found_handler,
     move_found_hit,
@@ -132,6 +133,7 @@ module mw_flw_dir (
   input wire move_search_valid;
   input wire [H_W-1:0] move_search_handler;
   input wire [BKT_W-1:0] move_search_bucket;
+  input wire [S_W:0] move_search_from;
   output reg move_found_valid;
   output reg [H_W-1:0] move_found_handler;
   output wire move_found_hit;
@@ -308,6 +310,7 @@ module mw_flw_dir (
   reg move_compare_valid;
   reg [H_W-1:0] move_compare_handler;
   reg [BKT_W-1:0] move_compare_bucket;
+  reg [S_W:0] move_compare_from;
   reg [S-1:0] move_match;
   reg [S-1:0] move_match_q;
 
@@ -315,7 +318,8 @@ module mw_flw_dir (
     integer e;
     for (e = 0; e < S; e = e + 1) begin
       move_match[e] = stash_valid[e] && ((stash_bucket[e*BKT_W+:BKT_W] == move_compare_bucket) ||
-                                         (stash_bucket_b[e*BKT_W+:BKT_W] == move_compare_bucket));
+                                         (stash_bucket_b[e*BKT_W+:BKT_W] == move_compare_bucket)) &&
+          (e >= move_compare_from);
     end
   end
 
@@ -338,6 +342,7 @@ module mw_flw_dir (
   always @(posedge clk) begin
     if (move_search_valid) begin
       move_compare_bucket <= move_search_bucket;
+      move_compare_from   <= move_search_from;
     end
   end
 

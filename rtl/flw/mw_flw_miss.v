@@ -467,6 +467,7 @@ module mw_flw_miss (
       .flush             (flush),
       .flush_none        (flush_none),
       .reloc_busy        (reloc_busy),
+      .move_busy         (move_busy),
       .rdq_room          (rdq_room),
       .dir_write_valid   (dir_write_valid),
       .insert_loading    (insert_loading),
@@ -858,6 +859,7 @@ module mw_flw_miss (
       if (visit_take) begin
         take_handler(free_index, 1'b0, PH_WAIT, {H{1'b0}}, visit_bucket, visit_bucket, 1'b1, 1'b1,
                      1'b0, 1'b1, 1'b0, 1'b1, 1'b0);
+        stash_next[free_index] <= {(S_W + 1) {1'b0}};
       end
       if (flush_alloc_take) begin
         take_handler(free_index, 1'b0, PH_WAIT, alloc_wait, flush_bucket,
@@ -920,6 +922,7 @@ module mw_flw_miss (
               beat_one[act] <= 1'b0;
               phase[act] <= PH_CTX_WAIT;
             end else if (age[act] && moving[act]) begin
+              stash_next[act] <= stash_next[act] + 1'b1;
               phase[act] <= PH_AGE_NEXT;
             end else if (age[act]) begin
               candidates[act][{1'b0, act_flow[1:0]}] <= 1'b0;
@@ -940,7 +943,9 @@ module mw_flw_miss (
             end
           end
           PH_MOVE_SEARCH: begin
-            phase[act] <= move_busy ? PH_AGE_WRITE : PH_MOVE_WAIT;
+            if (!move_busy) begin
+              phase[act] <= PH_MOVE_WAIT;
+            end
           end
           PH_MOVE_COPY: begin
             if (act_has_freed) begin
@@ -967,6 +972,7 @@ module mw_flw_miss (
               if (!error_seen[act] && act_move_ok) begin
                 phase[act] <= PH_MOVE_COPY;
               end else begin
+                stash_next[act] <= stash_next[act] + 1'b1;
                 phase[act] <= PH_AGE_NEXT;
               end
             end else if (age[act]) begin
@@ -1167,6 +1173,7 @@ module mw_flw_miss (
             phase[age_result_handler] <= PH_CTX_REQ;
           end
         end else if (moving[age_result_handler] && age_result_cached) begin
+          stash_next[age_result_handler] <= stash_next[age_result_handler] + 1'b1;
           phase[age_result_handler] <= PH_AGE_NEXT;
         end else if (age_result_cached) begin
           candidates[age_result_handler][{1'b0, flow_index[age_result_handler][1:0]}] <= 1'b0;
@@ -1313,6 +1320,7 @@ module mw_flw_miss (
       .move_search_valid     (move_search),
       .move_search_handler   (act),
       .move_search_bucket    (act_bucket_a),
+      .move_search_from      (stash_next[act]),
       .move_found_valid      (move_found_valid),
       .move_found_handler    (move_found_handler),
       .move_found_hit        (move_found_hit),

@@ -17,6 +17,7 @@ module mw_flw_sched (
     flush,
     flush_none,
     reloc_busy,
+    move_busy,
     rdq_room,
     dir_write_valid,
     insert_loading,
@@ -70,6 +71,7 @@ module mw_flw_sched (
 
   // Shared resources
   input wire reloc_busy;
+  input wire move_busy;
   input wire rdq_room;
   input wire dir_write_valid;
   input wire insert_loading;
@@ -158,7 +160,8 @@ module mw_flw_sched (
           PH_EVAL, PH_CTX_DONE, PH_STASH: request[i1] = 1'b1;
           PH_INSERT: request[i1] = !dir_write_valid && !insert_loading && !insert_next;
           PH_AGE_NEXT: request[i1] = todo_any[i1] || !pev_discard_any;
-          PH_MOVE_SEARCH, PH_RELOC_PICK: request[i1] = 1'b1;
+          PH_MOVE_SEARCH: request[i1] = !move_busy;
+          PH_RELOC_PICK: request[i1] = 1'b1;
           PH_MOVE_COPY, PH_RELOC_COPY:
           request[i1] = !copy_busy && !copy_loading && !pev_discard_any;
           PH_RELOC_WAIT: request[i1] = !reloc_busy;

@@ -3,7 +3,8 @@
 // A visit handler walks the valid ways of its bucket, lowest first, and sends one AGE
 // operation per way into the lookup pipeline. The ways to clear collect in candidate bits 7:4.
 // The first freed way may then take a stash flow whose other bucket is the visited one: the
-// stash entry is found, its context checked and copied, and one move runs at a time.
+// stash entry is found, its context checked and copied, and one move runs at a time. A stash
+// flow that must stay sends the visit on to the next entry of its bucket.
 module mw_flw_visit (
     clk,
     rst_n,
@@ -268,10 +269,12 @@ module mw_flw_visit (
         move_tried[free_index] <= (MOVE_BACK == 0);
       end
 
+      // A stash flow kept in place lets the visit search on
       if (act_ctx_req && act_pev_hit && act_age && moving[act]) begin
         moving[act] <= 1'b0;
+        move_tried[act] <= 1'b0;
       end
-      if (act_move_search) begin
+      if (move_search) begin
         move_tried[act] <= 1'b1;
       end
       if (act_move_copy && !act_has_freed) begin
@@ -279,6 +282,7 @@ module mw_flw_visit (
       end
       if (act_ctx_done && act_age && moving[act] && !(!act_error && move_ok[act])) begin
         moving[act] <= 1'b0;
+        move_tried[act] <= 1'b0;
       end
 
       if (beat_visit) begin
@@ -305,6 +309,7 @@ module mw_flw_visit (
         age_out[age_result_handler] <= 1'b0;
         if (moving[age_result_handler] && age_result_cached) begin
           moving[age_result_handler] <= 1'b0;
+          move_tried[age_result_handler] <= 1'b0;
         end
       end
     end

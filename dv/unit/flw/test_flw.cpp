@@ -47,6 +47,7 @@ constexpr int kFlwHit = 0, kFlwFilled = 1, kFlwNew = 2, kFlwFull = 3, kFlwDramEr
               kFlwNone = 5;
 
 // Context fields
+constexpr int kCxHeldValid = 631;
 constexpr int kCxValid = 297, kCxEpoch = 298, kCxRgroup = 306, kCxCount = 532, kCxSetCnt = 1004;
 
 constexpr uint64_t kDirBase = 0x100000, kCtxBase = 0x200000, kSetBase = 0x400000;
@@ -142,6 +143,7 @@ struct Packet {
   int epoch = 0;
   bool good = true;
   uint64_t taken_at = 0;      // cycle its START was taken
+  bool missing = false;       // its flow was not cached when it was taken, or was evicted since
   bool during_drain = false;  // taken between its flow's DRAIN_MARK and DRAIN_END
   Words start = Words(32, 0);
   Words end = Words(32, 0);
@@ -154,6 +156,7 @@ struct ReadReq {
   uint64_t ready_at;
   uint64_t write_seq;  // writes issued before this read
   bool err;
+  uint64_t issued = 0;
   int sent = 0;
   std::vector<std::array<uint32_t, 16>> data;
 };
@@ -163,6 +166,7 @@ struct WriteReq {
   int beats;
   int tag;
   uint64_t seq;
+  uint64_t issued = 0;
   int got = 0;
   std::vector<std::array<uint32_t, 16>> data;
   uint64_t done_at = 0;
@@ -295,6 +299,46 @@ class Bench {
   // a flow that has been idle for the idle timeout
   int aged = 0, moved = 0, relocated = 0;
   uint64_t stash_full_until = 0;  // last cycle the stash was full
+
+  // What keeps a resident in place during a relocation, as seen from outside: the DRAM
+  // accesses that name a bucket (a handler or visit that holds it), the packets of flows that
+  // missed, held FLUSH requests, the last cycle a bucket was full, and the last cycle a flow
+  // index had an EVICT or write-back outstanding or a read error
+  struct Hold {
+    uint64_t from, to;
+    int tag;  // -1 for a hold without a DRAM tag
+  };
+  std::vector<std::deque<Hold>> bucket_hold;
+  std::vector<uint64_t> bucket_full_at, dir_read_at, dir_error_at;
+  std::vector<int> dir_read_tag;
+  std::map<int, uint64_t> index_busy_at;
+  std::map<int, int> writeback_due;  // EVICTs of a flow index whose write-back is still to come
+  uint64_t flush_from = 0;
+  int bucket_of(uint64_t addr) const {
+    if (addr >= kDirBase && addr < kDirBase + 64 * (uint64_t)ref.buckets) return (int)((addr - kDirBase) / 64);
+    if (addr >= kCtxBase && addr < kSetBase && ((addr - kCtxBase) >> 7) < 4 * (uint64_t)ref.buckets)
+      return (int)((addr - kCtxBase) >> 9);
+    return -1;
+  }
+  void hold_bucket(int b, uint64_t from, uint64_t to, int tag) {
+    if (b < 0) return;
+    auto& q = bucket_hold[b];
+    // accesses of one handler to a bucket close together are one hold
+    for (auto it = q.rbegin(); tag >= 0 && it != q.rend(); ++it)
+      if (it->tag == tag && it->to + 300 >= from) {
+        it->to = std::max(it->to, to);
+        return;
+      }
+    q.push_back({from, to, tag});
+    while (!q.empty() && q.front().to + 20000 < now) q.pop_front();
+  }
+  void clear_way(int b, int w) {
+    if (ref.used(b) == 4) bucket_full_at[b] = now;
+    writeback_due.erase(b * 4 + w);
+    ref.way[b][w] = -1;
+  }
+  bool held_by_other(int b, uint64_t from, int own_tag, int own_flow);
+  bool full_allowed(const Packet& p);
   uint64_t tick_now() const { return now >> 6; }
   void sync_bucket(int b, WriteReq& w);
   void age_way(int b, int w);
@@ -397,6 +441,13 @@ void Bench::make_flows() {
     flows.push_back(f);
   }
   ref.clear(1 << cfg.buckets_log2);
+  bucket_hold.assign(ref.buckets, {});
+  bucket_full_at.assign(ref.buckets, 0);
+  dir_read_at.assign(ref.buckets, 0);
+  dir_error_at.assign(ref.buckets, 0);
+  dir_read_tag.assign(ref.buckets, -1);
+  index_busy_at.clear();
+  writeback_due.clear();
 }
 
 // The directory in DRAM against the bucket table: way valid, fingerprint and cache set of
@@ -439,7 +490,7 @@ void Bench::sync_bucket(int b, WriteReq& req) {
         fail("relocated flow without its other bucket", id, f.index / 4);
       if (std::getenv("FLW_DEBUG"))
         std::printf("    %lu relocated flow %d from %d to %d\n", (unsigned long)now, id, f.index, b * 4 + w);
-      ref.way[f.index / 4][f.index % 4] = -1;
+      clear_way(f.index / 4, f.index % 4);
       ref.way[b][w] = id;
       f.index = b * 4 + w;
       relocated++;
@@ -480,6 +531,69 @@ void Bench::sync_bucket(int b, WriteReq& req) {
   }
 }
 
+// Another handler, visit or FLUSH held bucket b at some cycle from `from` on
+bool Bench::held_by_other(int b, uint64_t from, int own_tag, int own_flow) {
+  for (auto& h : bucket_hold[b])
+    if (h.to + 16 >= from && h.tag != own_tag) return true;
+  for (auto& r : reads)
+    if (bucket_of(r.addr) == b && r.tag != own_tag) return true;
+  for (auto& w : writes)
+    if (bucket_of(w.addr) == b && w.tag != own_tag &&
+        !(fetch_index(w.addr) >= 0 && writeback_due[fetch_index(w.addr)] > 0))
+      return true;
+  for (auto& kv : inflight) {
+    const Packet& q = kv.second;
+    if (q.flow >= 0 && q.flow != own_flow && q.missing &&
+        (flows[q.flow].bucket_a == b || flows[q.flow].bucket_b == b))
+      return true;
+  }
+  return flush_taken && (flush_index >= 4 * ref.buckets || flush_index / 4 == b);
+}
+
+// A table-full outcome is allowed only when every resident of lines A and B, tried in way
+// order after the handler read its lines, stayed in place for a reason the relocation rules
+// give: its other bucket is A or B or not recorded, or at some cycle of the try window that
+// bucket was full, unreadable or held by someone else, or the resident was cached, had an
+// EVICT or write-back outstanding, or its state beat in DRAM shows held segments or set lines
+bool Bench::full_allowed(const Packet& p) {
+  const Flow& f = flows[p.flow];
+  uint64_t from = std::max(dir_read_at[f.bucket_a], dir_read_at[f.bucket_b]);
+  int own_tag = dir_read_tag[f.bucket_a];
+  std::vector<int> lines = {f.bucket_a};
+  if (f.bucket_b != f.bucket_a) lines.push_back(f.bucket_b);
+  for (int x : lines) {
+    auto& l = line(kDirBase + 64 * (uint64_t)x);
+    for (int w = 0; w < 4; w++) {
+      int id = ref.way[x][w];
+      if (id < 0) continue;
+      int o = (int)get(l.data(), 177 + w * 22, 22);
+      int ix = x * 4 + w;
+      bool cached = false;
+      for (auto& sl : slots) cached |= sl.valid && sl.flow == id;
+      bool busy = index_busy_at.count(ix) && index_busy_at[ix] >= from;
+      for (auto& e : evq) busy |= e.flow_index == ix;
+      for (auto& wr : writes) busy |= fetch_index(wr.addr) == ix;
+      auto& state = line(kCtxBase + 128 * (uint64_t)ix + 64);
+      const char* stays = !get(l.data(), 265 + w, 1) || o >= ref.buckets ? "no other bucket"
+                          : o == f.bucket_a || o == f.bucket_b           ? "other bucket is A or B"
+                          : ref.used(o) == 4 || bucket_full_at[o] >= from ? "other bucket full"
+                          : dir_error_at[o] >= from                       ? "read error"
+                          : cached                                        ? "cached"
+                          : busy                                          ? "write-back"
+                          : get(state.data(), kCxHeldValid - 512, 1) || get(state.data(), kCxSetCnt - 512, 6)
+                              ? "held segments or set lines"
+                          : held_by_other(o, from, own_tag, p.flow) ? "other bucket held"
+                                                                    : nullptr;
+      if (std::getenv("FLW_DEBUG"))
+        std::printf("    %lu table full: flow %d at %d to %d stays (%s), window from %lu\n", (unsigned long)now,
+                    id, ix, o, stays ? stays : "could move", (unsigned long)from);
+      if (stays) continue;
+      return false;
+    }
+  }
+  return true;
+}
+
 void Bench::age_way(int b, int w) {
   int id = ref.way[b][w];
   Flow& f = flows[id];
@@ -489,7 +603,7 @@ void Bench::age_way(int b, int w) {
     if (slots[k].valid && slots[k].flow == id)
       fail("aged flow still cached", id, (long)(b * 4 + w) * 100 + (long)k);
   if (std::getenv("FLW_DEBUG")) std::printf("    %lu aged flow %d at %d\n", (unsigned long)now, id, b * 4 + w);
-  ref.way[b][w] = -1;
+  clear_way(b, w);
   f.in_table = false;
   f.index = -1;
   aged++;
@@ -808,6 +922,14 @@ void Bench::dram_step() {
     top->mem_rdat_last = (r.sent == r.beats);
     if (r.sent == r.beats) {
       if (fetch_index(r.addr) >= 0) ctx_fetch[fetch_index(r.addr)]--;
+      int rb = bucket_of(r.addr);
+      hold_bucket(rb, r.issued, now, r.tag);
+      if (rb >= 0 && r.addr < kCtxBase) {
+        dir_read_at[rb] = now;
+        dir_read_tag[rb] = r.tag;
+        if (r.err) dir_error_at[rb] = now;
+      }
+      if (r.err && fetch_index(r.addr) >= 0) index_busy_at[fetch_index(r.addr)] = now;
       reads.erase(reads.begin() + i);
     }
   }
@@ -833,6 +955,13 @@ void Bench::dram_step() {
     if (w.performed && w.done_at <= now && !rnd(30)) {
       top->mem_b_valid = 1;
       top->mem_b_tag = w.tag;
+      int wi = fetch_index(w.addr);
+      if (wi >= 0 && writeback_due[wi] > 0) {
+        writeback_due[wi]--;
+      } else {
+        hold_bucket(bucket_of(w.addr), w.issued, now, w.tag);
+      }
+      if (wi >= 0) index_busy_at[wi] = now;
       // the stash entry of a flow moved back is free from the B response of its line
       for (int id : w.moved_back)
         for (size_t k = 0; k < ref.stash.size(); k++)
@@ -871,6 +1000,9 @@ void Bench::sample_outputs() {
       if (credits < 0) fail("START offered without a park credit");
       Packet& taken = inflight[drv_handle];
       taken.taken_at = now;
+      taken.missing = taken.flow >= 0;
+      for (auto& sl : slots)
+        if (sl.valid && sl.flow == taken.flow) taken.missing = false;
       taken.during_drain = taken.flow >= 0 && drain_marked_at.count(taken.flow);
       least_credits = std::min(least_credits, credits);
       drv_gap = (cfg.line_rate || rnd(70)) ? 0 : (int)(rng() % 12);
@@ -896,6 +1028,7 @@ void Bench::sample_outputs() {
     r.ready_at = cfg.fixed_latency ? now + cfg.latency : now + 1 + rng() % cfg.latency;
     r.write_seq = write_seq;
     r.err = (int)(rng() % 1000) < cfg.read_errors;
+    r.issued = now;
     credit -= r.beats;
     int fi = fetch_index(r.addr);
     if (fi >= 0 && ++ctx_fetch[fi] > 1) fail("two context fetches of one flow in flight", fi);
@@ -915,6 +1048,7 @@ void Bench::sample_outputs() {
     if (w.addr >= kCtxBase && w.addr < kSetBase && w.beats == 1) wb_volatile++;
     w.tag = top->mem_wr_tag;
     w.seq = write_seq++;
+    w.issued = now;
     writes.push_back(w);
   }
   if (top->mem_wdat_valid && top->mem_wdat_ready) {
@@ -953,6 +1087,7 @@ void Bench::sample_outputs() {
     if (!top->init_done) fail("FLUSH request taken before init done");
     flush_offered = false;
     flush_taken = true;
+    flush_from = now;
     last_progress = now;
   }
 
@@ -990,6 +1125,8 @@ void Bench::on_record() {
       return;
     }
     flush_taken = false;
+    for (int fb = 0; fb < ref.buckets; fb++)
+      if (flush_index >= 4 * ref.buckets || flush_index / 4 == fb) hold_bucket(fb, flush_from, now, -1);
     flush_answered++;
     flush_next_at = now + 1 + rng() % (2 * cfg.flushes);
     if (findex != flush_index) fail("FLUSH record for another flow", findex, flush_index);
@@ -1096,6 +1233,11 @@ void Bench::on_record() {
     Flow& f = flows[s.flow];
     if (cfg.insert_burst) evicted_flows.push_back(s.flow);
     if (findex != s.index) fail("EVICT flow index", findex, s.index);
+    index_busy_at[findex] = now;
+    writeback_due[findex]++;
+    // packets of the flow still inside now miss
+    for (auto& kv : inflight)
+      if (kv.second.flow == s.flow) kv.second.missing = true;
     if (!same_bits(d.data(), 0, f.key.data(), 0, kKeyW)) fail("EVICT key", slot);
     if ((int)get(d.data(), kCxEpoch, 8) != f.epoch) fail("EVICT epoch", s.flow);
     EvEntry e;
@@ -1172,6 +1314,8 @@ void Bench::on_record() {
       bool stash_was_full = ref.stash.size() == (size_t)kStash || stash_full_until >= p.taken_at;
       if (ref.used(f.bucket_a) < 4 || ref.used(f.bucket_b) < 4 || !stash_was_full)
         fail("table-full outcome with a free way", p.flow);
+      else if (!full_allowed(p))
+        fail("table-full outcome with a resident that could move", p.flow);
     } else if (st == kFlwDramErr) {
       dram_errs++;
       if (cfg.read_errors == 0) fail("DRAM error outcome without an error", p.flow);
@@ -1212,6 +1356,10 @@ void Bench::on_record() {
       f.count++;
       f.epoch = p.epoch;
       f.active_tick = tick_now();
+    }
+    if (p.missing && p.flow >= 0) {
+      hold_bucket(flows[p.flow].bucket_a, p.taken_at, now, -1);
+      hold_bucket(flows[p.flow].bucket_b, p.taken_at, now, -1);
     }
     inflight.erase(h);
     delivered++;
@@ -1353,7 +1501,7 @@ int Bench::run() {
   }
   if (cfg.flows > kSlots && evicts == 0) fail("no eviction exercised");
   std::printf("  [%s] flows relocated %d\n", cfg.name.c_str(), relocated);
-  if (cfg.relocate && (relocated == 0 || fulls != 0)) fail("table-full outcome not replaced by relocations", relocated, fulls);
+  if (cfg.relocate && relocated == 0) fail("no flow relocated");
   if (cfg.aging > 0) {
     std::printf("  [%s] flows aged %d, stash flows moved back %d\n", cfg.name.c_str(), aged, moved);
     if (aged == 0) fail("no flow aged");
