@@ -617,6 +617,8 @@ packets, with the flow's slot as the testbench's slot model holds it (slot 0 and
 for a flow outside the table), and fails a run in which a case was not exercised. The checker
 asserts that a request is taken only after ``init_done`` and while none is in service, and
 that every FLUSH record answers the request in service with its flow index. The target
-passes, with 89 requests in the ``flush`` run and 23 in ``flush-slow-b``. ``make test-flw-full`` runs smoke cases at the default sizes,
+passes, with 79 requests in the ``flush`` run and 29 in ``flush-slow-b``. The
+``flush-slow-b`` run has 32 flows for the 32 slots, so that conflicts in the cache sets leave
+some flows of the table uncached. ``make test-flw-full`` runs smoke cases at the default sizes,
 including 9,000 flows that overflow the cache. Its build takes about two minutes, so it is
 not part of ``UNIT_TESTS``.

@@ -1600,12 +1600,13 @@ int main(int argc, char** argv) {
     runs = {{"relocate", 34, 4, 320, 3000, 20, 0, 0, false, false, 15, 60, 0, 0, false, false,
              false, 0, 0, 4, true, 40}};
   }
-  // FLUSH runs, kept apart in test-flw-flush
+  // FLUSH runs, kept apart in test-flw-flush. flush-slow-b has as many flows as slots, so
+  // that set conflicts leave flows of the table uncached for the not-cached case.
   if (std::getenv("FLW_FLUSH")) {
     runs = {
         {"flush", 29, 3, 40, 3000, 20, 0, 0, false, false, 15, 60, 0, 0, false, false, false, 0,
          150},
-        {"flush-slow-b", 30, 3, 24, 1500, 10, 0, 0, false, false, 15, 160, 2000, 0, false, false,
+        {"flush-slow-b", 30, 3, 32, 1500, 10, 0, 0, false, false, 15, 160, 2000, 0, false, false,
          false, 0, 300},
     };
   }
