@@ -597,12 +597,13 @@ lines: its other bucket is A or B or not recorded, that bucket was full or had a
 the resident was cached, had an EVICT or a context write without its B response, or its
 state beat in DRAM shows a held segment or set lines, or someone else held the other bucket.
 The testbench cannot see handlers, so it takes a bucket as held while a packet of another
-flow that was not cached when it was taken is inside the unit, while a FLUSH of a flow of
+flow that was not cached when it was taken, or was evicted since, is inside the unit, while a FLUSH of a flow of
 that bucket is in service, and from the request to the response of any DRAM access to the
 bucket's line or contexts under another tag, with accesses of one tag less than 300 cycles
 apart counted as one hold (a visit's probes fall between its accesses). Context writes that
-follow an EVICT of the same flow index are write-backs and hold nothing. With relocation
-turned off, this check fails the ``relocate`` run.
+follow an EVICT of the same flow index are write-backs and hold nothing. These inferred
+holds can be longer than the real ones, so the check can pass a try that the rule would
+have let through. With relocation turned off, it fails the ``relocate`` run.
 
 The bound checkers in ``dv/sva/mw_flw_chk.sv`` check handshakes, packet-serial output, one
 context fetch per flow, no fetch while a write-back is pending, read beats only for waiting
