@@ -205,7 +205,9 @@ text now stands on two lines each, so that the run cannot tell which one the row
 row 7 (mw_flw), whose insert condition now also takes the aging write. Later draws of one row
 each added rows 31 (mw_hif), 32 (mw_tro), 33 (mw_vdt) and 34 (mw_flw), for example
 ``scripts/mutants/draw.sh --count 1 --min 1 hif``, so the table still holds 30 rows. Row 34
-is killed by a bound assertion in ``test-flw``. Row 20
+is killed by a bound assertion in ``test-flw``. Row 6 (mw_flw) names ``mw_flw_sched.v``,
+where its line went unchanged when the handler scheduler left ``mw_flw_miss.v``, so its file
+and line were updated and the row kept. Row 20
 (mw_ver) first crashed ``test-ver``, whose testbench read the evicted chain slice of a slot
 whose EVICT the fault had stopped; the testbench now reports that as an error, and the row is
 killed by its cycle watchdog.
