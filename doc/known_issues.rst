@@ -16,19 +16,6 @@ Failing tests
 
    * - Target
      - Reason
-   * - ``test-top-churn``
-     - Design faults in mw_flw's aging and move-back, not yet located, and a feature not yet
-       merged (seed 37). Flows 3, 33 and 361 stay in the directory 220 ticks after their last
-       frame against ``IDLE_TIMEOUT`` 180 and 16-tick passes. Flow 3 (index 232) is cached,
-       and the visits of its bucket at ticks 196, 212 and 228 keep it, while the one at 244
-       ages it, after the misses of the round at tick 240. This fits a way that still names
-       the handler that filled it, when that handler is taken for aging visits and its 4-bit
-       generation comes round to the way's at each pass, but that is read from the
-       specification and not confirmed. ``test-top-aging-held`` shows the same pattern. A visit of bucket 182 at tick 253 frees a way while six stash flows of the
-       bucket wait, each pushed out of the cache by four later flows of its set and with its
-       context written to the stash region, and it moves none back (19 other visits move one).
-       No way records its flow's other bucket, which relocation needs (built on the mw_flw
-       branch, not yet merged).
    * - ``test-top-missrate``
      - The miss target is missed (Targets below). Outside ``make test``.
    * - ``test-top-dr5``
@@ -54,9 +41,17 @@ Features not built or off at the top level
        flows with a directory way. ``test-top-flush-stash`` sends four, for cached and uncached
        stash flows in each fail mode, and passes.
    * - Case coverage of ``test-flw-flush``
-     - The ``flush-slow-b`` run sends about 20 requests, and at 6 of 12 other seed offsets
+     - The ``flush-slow-b`` run sends about 30 requests, and at 1 of 12 other seed offsets
        (``FLW_SEED_OFFSET``) one of its cases is not exercised and the run fails on that check
        alone. The fixed seed of the target exercises every case.
+   * - Table-full check of the mw_flw unit test
+     - ``test-flw-relocate`` accepts a table-full outcome only when every resident of both
+       lines had a reason in the specification to stay. The testbench cannot see handlers and
+       infers that a bucket is held from outside (packets of flows that missed, FLUSH requests
+       in service, DRAM accesses under other tags), so it can accept an outcome where the
+       relocation rule would have moved a resident while its other bucket only looked held.
+       A build without relocation fails it at 3 of 8 outcomes, but a build that never tries
+       way 0 was not caught.
    * - Stash move-back and relocation limits
      - Move-back and one-step relocation are built in mw_flw, but neither moves a flow that is
        cached, has held segments, has matched-set lines or a pending write-back, because its
@@ -65,7 +60,9 @@ Features not built or off at the top level
        flow stays until it moves back. Relocation runs only when both buckets and the stash are
        full, one at a time, and a miss whose residents cannot move reads up to eight lines and
        contexts before it takes the table-full mode. A directory image written without the
-       recorded other-bucket bits is never relocated. The ``move-back`` run of ``test-flw``
+       recorded other-bucket bits is never relocated. A visit waits while another visit's
+       move-back runs, and tries the stash flows of its bucket in entry order until one can
+       move. The ``move-back`` run of ``test-flw``
        moves 4 stash flows at its fixed seed, and at 1 of 8 other seed offsets none.
    * - Aging rate
      - With eight visits in flight and a directory read each, aging visits at most about one
