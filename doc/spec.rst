@@ -595,6 +595,21 @@ bits after the drain. A flow whose stored epoch differs from its packet's drops 
 and set and takes a new header list, so a chain never continues into nodes of another rule
 version.
 
+The stored epoch that counts here is the stamp of the flow's last packet decided by mw_tro
+with a good END, and mw_tro sets ``ST_EPOCH_CHG`` in the START it passes on. It compares in
+decision order, because packets deferred behind a drain pass mw_flw before the re-injected
+frames that are decided ahead of them. A re-injected frame compares like any other packet,
+with the stamp it took at re-injection. The first packet of a new flow (``ST_NEWFLOW``) and a
+packet without a slot never carry the flag. A flagged packet that carries no chains leaves
+the saved chains in place, so mw_tro also flags the next packet of the flow that carries
+chains. mw_flw keeps its own stored epoch in the static
+beat, written at every good END in lookup order, and still compares it at the lookup, but
+mw_tro overwrites the bit, so the units behind (mw_anc, mw_ver, mw_rul, mw_vdt) see only the
+decision-order flag. Example: a flow holds 213 (epoch 0), and its gap closer 263 and a
+follower 264 (epoch 0) arrive just before a swap, so 264 is deferred. 213 comes back stamped
+epoch 1 and the decision order is 263, 213, 264. 213 carries ``ST_EPOCH_CHG`` (0 to 1), so
+does 264 (1 to 0), and a packet of epoch 1 after 264 carries it again.
+
 mw_csr keeps a count of frames in flight for each of the two epochs that can be live at once.
 mw_prs raises ``stamp`` for every first beat it takes, MAC or re-injected, and mw_vdt reports
 ``done`` with the stamp when a frame's cells are freed and ``held_done`` when the END of a held

@@ -109,9 +109,11 @@ Ports
 TCP slice
 ---------
 
-The slot RAM (``mw_slot_ram``, ``SLOTS`` x 227 bits) holds the TCP fields of the context in
+The slot RAM (``mw_slot_ram``, ``SLOTS`` x 236 bits) holds the TCP fields of the context in
 their ``mw_ctx.vh`` order, followed by the held-segment fields (``CX_HELD_VALID`` to
-``CX_HELD_CNT``) and the four owed marks (``CX_HELD_OWED``, at the end of the volatile beat).
+``CX_HELD_CNT``), the four owed marks (``CX_HELD_OWED``), the epoch of the flow's last
+decided packet (``CX_TRO_EPOCH``) and the stale mark (``CX_TRO_STALE``, the last bit of the
+volatile beat).
 A held entry is 30 bits: the low 16 bits of the segment's stream offset and its 14-bit
 payload length, and it is empty when the length is 0. ``CX_HOLD_TICK`` keeps the tick of the
 first hold. The timeout itself reads the copy in the held-flow table, so it works for flows
@@ -139,6 +141,15 @@ that are not cached. All of these fields travel in the context when the flow is 
    * - ``CX_ANOM``
      - 1
      - A partial overlap was seen in this flow
+   * - ``CX_TRO_EPOCH_VALID``
+     - 1
+     - ``CX_TRO_EPOCH`` is set. Always 1 in an EVICT, 0 in a new flow's FILL
+   * - ``CX_TRO_EPOCH``
+     - 8
+     - Epoch stamp of the last packet of the flow decided with a good END
+   * - ``CX_TRO_STALE``
+     - 1
+     - The saved chains are older than an epoch change that carried no chains
 
 FILL writes the slice from the record. EVICT reads it into the record and then clears the
 slot. A START reads the slice of its slot, and the packet's good END writes the new one.
@@ -195,6 +206,39 @@ scanned like any other.
 The state becomes RST on a RST and stays there, otherwise FIN on a FIN and stays there,
 otherwise SYN while only SYN segments have been seen, otherwise OPEN. ``CX_ANOM`` is sticky,
 and ``ST_TRO_ANOM`` marks the one segment that overlapped.
+
+Epoch change
+------------
+
+mw_tro decides ``ST_EPOCH_CHG`` for every START it passes on, replacing the bit that mw_flw
+wrote at the lookup. The bit is set when the packet has a slot, is not the first of a new flow
+(``ST_NEWFLOW``), and its epoch stamp differs from ``CX_TRO_EPOCH``. Every good END of a packet
+with a slot writes its stamp to ``CX_TRO_EPOCH``, whatever the decision (UDP, NOSCAN, DROP,
+hold), so the field tracks the packet that the units behind last committed. A re-injected
+frame compares like any other, with the stamp it took at re-injection. A deferred START is
+compared when it leaves the queue, not when it first reaches stage 3.
+
+We decide the bit here because mw_tro's deferred queue is the one place where the decision
+order differs from mw_flw's lookup order. Take a flow with 213 held (epoch 0), and its gap
+closer 263 and a follower 264 (both epoch 0) arriving just before a swap. 264 passes mw_flw
+and is deferred, 213 comes back stamped epoch 1, and the decision order is 263, 213, 264. At
+the lookup 264 matched the stored epoch 0, but the chains and set it continues are those that
+213 left under epoch 1. mw_tro sets ``ST_EPOCH_CHG`` on 213 (0 to 1) and again on 264 (1 to 0).
+
+mw_ver keeps the saved chains at a packet that carries none (not scanned, held, UDP), even
+when its START has ``ST_EPOCH_CHG``. Such a packet sets ``CX_TRO_STALE`` at its good END, and
+the next packet that carries chains (TCP, SCAN, a slot and a scan length above 0) is flagged
+as well, whatever its epoch. The END of a carrying packet or of a new flow's first packet
+clears the mark. Example: a segment of epoch 0 saves chains, a segment of epoch 1 beyond a
+gap is held and flagged, and the gap closer of epoch 1 is flagged again, so it does not resume
+the chains of epoch 0. mw_rul has already emptied the set at the held segment, so for mw_rul
+the second flag only repeats that.
+
+A FILL takes ``CX_TRO_EPOCH`` and ``CX_TRO_STALE`` when ``CX_TRO_EPOCH_VALID`` is set, and
+otherwise ``CX_EPOCH`` from the static beat, which mw_flw sets to the first packet's stamp for
+a new flow, and no stale mark. The stored epoch of mw_flw can differ from ours after a drain,
+because mw_flw writes it in lookup order, so a FILL from DRAM never uses it while ours is
+valid.
 
 Packets without TCP flow state are decided as follows. The group is ``ST_HDR_GROUP``.
 
@@ -484,7 +528,9 @@ Test
 from the rules above, and compares every output record bit for bit and the event counts.
 Directed sequences on three flows (SYN, in order, a bad END, a retransmission, an overlap, a
 gap, FIN, a zero-length segment, RST, a flow across 2^32, UDP) are checked against
-hand-worked scan ranges and then repeated with every group closed. Random phases add up to
+hand-worked scan ranges and then repeated with every group closed. Packets carry the current
+epoch, which moves on now and then, or the one before it, so the model also checks
+``ST_EPOCH_CHG``, ``CX_TRO_EPOCH`` and ``CX_TRO_STALE`` through EVICT and FILL. Random phases add up to
 9,000-byte segments around next, FILL and EVICT at 16 slots, table-full and DRAM-error
 packets, output backpressure, idle gaps, a reset with records in flight and a FILL offered in
 the first cycle after reset. A second build at 8,192 slots runs the directed phase and one
@@ -500,6 +546,11 @@ order, the channel messages (``DRAIN_PASS`` per START and per FLUSH, one mark, o
 cuts an overlapping segment, one that is overtaken, a bad END on the gap closer, two holds
 from one byte, the fifth hold under fail closed and fail open, both timeout outcomes, and a
 reset while a frame is being re-injected followed by a FILL in the first cycle after it.
+An epoch part defers two packets of epoch 0 behind a drain whose re-injected frame
+is stamped epoch 1, and checks ``ST_EPOCH_CHG`` on the re-injected frame and on the first
+deferred packet after it, on the next packet of epoch 1, after an EVICT and a FILL that
+carries a different stored epoch of mw_flw, across a bad END, and on a gap closer after a
+flagged hold, with the stale mark through EVICT and FILL.
 A further directed part keeps all four drain entries taken and makes two flows owe a drain,
 one by a fifth segment under fail open and one by an in-order segment over a held one. It
 checks that nothing is re-injected while no entry is free, that the owed marks leave in the

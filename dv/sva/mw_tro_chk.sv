@@ -50,7 +50,7 @@ module mw_tro_chk #(
     input logic [SLOT_W-1:0] tro_pend_slot,
 
     // Internal: held entries written back, drain starts
-    input logic [226:0] tro_wr_data,
+    input logic [235:0] tro_wr_data,
     input logic         tro_drain_new,
     input logic         tro_drain_go,
     input logic         tro_good_end,

@@ -66,6 +66,12 @@ localparam integer CX_SET_CNT_W = 6;
 localparam integer CX_HELD_OWED_LSB = 1010;
 localparam integer CX_HELD_OWED_W = 4;
 
+// Volatile beat, epoch of the flow's last packet decided (mw_tro), unset in a new flow's FILL,
+// and a mark for chains saved under an older epoch
+localparam integer CX_TRO_EPOCH_VALID_LSB = 1014;
+localparam integer CX_TRO_EPOCH_LSB = 1015;
+localparam integer CX_TRO_STALE_LSB = 1023;
+
 // TCP states
 localparam [CX_TCP_STATE_W-1:0] TCP_NONE = 3'd0;
 localparam [CX_TCP_STATE_W-1:0] TCP_SYN = 3'd1;

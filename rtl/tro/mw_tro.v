@@ -103,7 +103,7 @@ module mw_tro (
   localparam integer OWED_LSB = CX_HELD_OWED_LSB;
   localparam integer OWED_W = CX_HELD_OWED_W;
   localparam integer HELD_ALL_W = HOLD_W + OWED_W;
-  localparam integer SLICE_W = TCP_W + HELD_ALL_W;
+  localparam integer SLICE_W = TCP_W + HELD_ALL_W + EPOCH_W + 1;
   localparam integer SL_STATE = CX_TCP_STATE_LSB - TCP_LSB;
   localparam integer SL_SEQ_VALID = CX_SEQ_VALID_LSB - TCP_LSB;
   localparam integer SL_NEXT = CX_NEXT_SEQ_LSB - TCP_LSB;
@@ -115,6 +115,8 @@ module mw_tro (
   localparam integer SL_HELD_E = TCP_W + CX_HELD_LSB - HOLD_LSB;
   localparam integer SL_HELD_CNT = TCP_W + CX_HELD_CNT_LSB - HOLD_LSB;
   localparam integer SL_OWED = TCP_W + HOLD_W;
+  localparam integer SL_EPOCH = TCP_W + HELD_ALL_W;
+  localparam integer SL_STALE = SL_EPOCH + EPOCH_W;
   localparam integer HELD_E_W = CX_HELD_ENTRY_W;
   localparam integer HELD_IDX_W = CX_HELD_IDX_W;
   localparam integer HELD_SLOT_W = HELD_IDX_W + 2;
@@ -495,6 +497,8 @@ module mw_tro (
   wire tro_syn = tro_data_s3[ST_TCP_FLAGS_LSB+FLAG_SYN];
   wire tro_rst = tro_data_s3[ST_TCP_FLAGS_LSB+FLAG_RST];
 
+  wire [EPOCH_W-1:0] tro_epoch = tro_data_s3[ST_EPOCH_LSB+:EPOCH_W];
+
   // Segment classes. The first segment of a flow is in order by definition.
   wire tro_in_order = tro_in_order_s3;
   wire tro_behind = !tro_init_s3 && tro_start_diff_s3[SEQ_W-1];
@@ -705,6 +709,18 @@ module mw_tro (
     end
   end
 
+  // The epoch change is decided here, in decision order, because deferred
+  // packets pass mw_flw's lookup ahead of re-injected frames decided before them.
+  // mw_ver keeps the saved chains at a packet that carries none, so a flagged
+  // packet without chains leaves the stale mark, and the next carrying packet
+  // is flagged too.
+  wire tro_carry = (tro_act == TRO_SCAN) && tro_has_slot && tro_tcp &&
+      (tro_scan_len != {LEN_W{1'b0}});
+  wire tro_new_flow = tro_data_s3[ST_NEWFLOW_LSB];
+  wire tro_epoch_chg = tro_has_slot && !tro_new_flow &&
+      ((tro_slice_s3[SL_EPOCH+:EPOCH_W] != tro_epoch) || (tro_slice_s3[SL_STALE] && tro_carry));
+  wire tro_stale = !tro_new_flow && !tro_carry && (tro_slice_s3[SL_STALE] || tro_epoch_chg);
+
   // A drain is wanted when next reaches a held entry, or while one is owed.
   // When only owed entries are due, the others stay held under the same index.
   wire tro_drain_reached = (tro_act == TRO_SCAN) ? tro_reached : tro_reached_zero;
@@ -749,6 +765,16 @@ module mw_tro (
         tro_new_slice[SL_OWED+:OWED_W] = 4'd0;
       end
     end
+  end
+
+  // Every packet with a slot records its epoch at its good END, and only a
+  // committing TCP segment changes the rest
+  reg [SLICE_W-1:0] tro_kept_slice;
+
+  always @* begin
+    tro_kept_slice = tro_commit ? tro_new_slice : tro_slice_s3;
+    tro_kept_slice[SL_EPOCH+:EPOCH_W] = tro_epoch;
+    tro_kept_slice[SL_STALE] = tro_stale;
   end
 
   // Distance of every entry after this packet, for the drain order
@@ -801,7 +827,7 @@ module mw_tro (
       tro_pend_defer <= 1'b0;
       tro_pend_pass <= 1'b0;
     end else if (tro_fire_s3 && tro_start_s3) begin
-      tro_pend_valid <= tro_commit && !tro_defer_start;
+      tro_pend_valid <= tro_has_slot && !tro_defer_start;
       tro_pend_slot <= tro_index_s3;
       tro_pend_events <= tro_defer_start ? 7'd0 : tro_events;
       tro_pend_hold_events <= tro_defer_start ? 2'd0 : tro_hold_events;
@@ -820,7 +846,7 @@ module mw_tro (
   always @(posedge clk) begin : tro_pend_store
     integer i;
     if (tro_fire_s3 && tro_start_s3) begin
-      tro_pend_slice <= tro_new_slice;
+      tro_pend_slice <= tro_kept_slice;
       tro_pend_flow  <= tro_flow_s3;
       tro_pend_group <= tro_group;
       tro_pend_step  <= tro_step;
@@ -1038,8 +1064,15 @@ module mw_tro (
   // ---------------------------------------------------------------------------
   // Slot writes: a good END commits, FILL loads, EVICT clears
 
+  // A new flow's FILL has no epoch of ours yet and takes the first packet's from mw_flw
+  wire [EPOCH_W-1:0] tro_fill_epoch = tro_data_s3[CX_TRO_EPOCH_VALID_LSB] ?
+      tro_data_s3[CX_TRO_EPOCH_LSB+:EPOCH_W] : tro_data_s3[CX_EPOCH_LSB+:EPOCH_W];
   wire [SLICE_W-1:0] tro_fill_slice = {
-    tro_data_s3[OWED_LSB+:OWED_W], tro_data_s3[HOLD_LSB+:HOLD_W], tro_data_s3[TCP_LSB+:TCP_W]
+    tro_data_s3[CX_TRO_EPOCH_VALID_LSB] && tro_data_s3[CX_TRO_STALE_LSB],
+    tro_fill_epoch,
+    tro_data_s3[OWED_LSB+:OWED_W],
+    tro_data_s3[HOLD_LSB+:HOLD_W],
+    tro_data_s3[TCP_LSB+:TCP_W]
   };
   wire [SLICE_W-1:0] tro_fwd_data = tro_end_s3 ? tro_commit_slice :
       (tro_fill_s3 ? tro_fill_slice : {SLICE_W{1'b0}});
@@ -1298,10 +1331,14 @@ module mw_tro (
       tro_out_data[ST_SCAN_OFF_LSB+:LEN_W] = tro_scan_off;
       tro_out_data[ST_SCAN_LEN_LSB+:LEN_W] = tro_scan_len;
       tro_out_data[ST_STREAM_OFF_LSB+:SEQ_W] = tro_stream_off;
+      tro_out_data[ST_EPOCH_CHG_LSB] = tro_epoch_chg;
     end else if (tro_evict_s3) begin
-      tro_out_data[TCP_LSB+:TCP_W]   = tro_slice_s3[TCP_W-1:0];
+      tro_out_data[TCP_LSB+:TCP_W] = tro_slice_s3[TCP_W-1:0];
       tro_out_data[HOLD_LSB+:HOLD_W] = tro_slice_s3[TCP_W+:HOLD_W];
       tro_out_data[OWED_LSB+:OWED_W] = tro_slice_s3[SL_OWED+:OWED_W];
+      tro_out_data[CX_TRO_EPOCH_VALID_LSB] = 1'b1;
+      tro_out_data[CX_TRO_EPOCH_LSB+:EPOCH_W] = tro_slice_s3[SL_EPOCH+:EPOCH_W];
+      tro_out_data[CX_TRO_STALE_LSB] = tro_slice_s3[SL_STALE];
     end
   end
 

@@ -25,7 +25,8 @@ constexpr int kStart = 0, kEnd = 1, kFill = 2, kEvict = 3, kFlush = 4;
 constexpr int kStHandle = 0, kStCells = 12, kStReinj = 18, kStProto = 320, kStPayLen = 361;
 constexpr int kStSeq = 448, kStFlags = 480, kStGroup = 512, kStFlwStat = 712;
 constexpr int kStAct = 716, kStDisc = 719, kStAnom = 720, kStScanOff = 725, kStScanLen = 739;
-constexpr int kStStreamOff = 753;
+constexpr int kStStreamOff = 753, kStEpoch = 19, kStEpochChg = 786;
+constexpr int kCxTroEpochValid = 1014, kCxTroEpoch = 1015, kCxTroStale = 1023;
 constexpr int kEnHandle = 0, kEnCells = 12, kEnStatus = 18, kEnFrameLen = 21;
 constexpr int kScan = 0, kNoscan = 1, kDrop = 2, kHold = 3;
 constexpr int kPass = 0, kMark = 1, kDrainEnd = 2;
@@ -56,6 +57,7 @@ struct Seg {
   unsigned handle, frame_len;
   bool reinj = false;
   uint8_t flags = 0;
+  unsigned epoch = 0;
 };
 
 Rec start_rec(unsigned slot, unsigned flow, const Seg &s, int group = 0) {
@@ -72,6 +74,7 @@ Rec start_rec(unsigned slot, unsigned flow, const Seg &s, int group = 0) {
   put(r.data, kStFlags, 8, s.flags);
   put(r.data, kStGroup, 4, group);
   put(r.data, kStFlwStat, 3, 0);
+  put(r.data, kStEpoch, 8, s.epoch);
   return r;
 }
 
@@ -94,6 +97,7 @@ struct Out {
   uint32_t stream_off;
   bool disc, anom, reinj;
   uint32_t seq;
+  bool epoch_chg;
 };
 
 struct Msg {
@@ -219,7 +223,7 @@ struct Harness {
               int(get(d.dn_data, kStScanOff, 14)), int(get(d.dn_data, kStScanLen, 14)),
               uint32_t(get(d.dn_data, kStStreamOff, 32)), bool(get(d.dn_data, kStDisc, 1)),
               bool(get(d.dn_data, kStAnom, 1)), bool(get(d.dn_data, kStReinj, 1)),
-              uint32_t(get(d.dn_data, kStSeq, 32))};
+              uint32_t(get(d.dn_data, kStSeq, 32)), bool(get(d.dn_data, kStEpochChg, 1))};
         if (!out.empty() && out.back().type == kStart && o.type != kEnd) {
           char buf[200];
           std::snprintf(buf, sizeof buf, "START slot %u seq %u followed by type %d slot %u seq %u", out.back().slot,
@@ -552,6 +556,100 @@ struct Model {
 // then takes fail open past its four held segments, and a sixth flow overtakes
 // a held segment in order. Neither drain can start, so the passed entries are
 // marked owed, and a later good END or the hold timeout's FLUSH starts it.
+// A rule swap during a drain: the re-injected frame is stamped with the new
+// epoch and decided ahead of deferred packets stamped with the old one, so
+// the epoch change is flagged in decision order
+void epoch_phase(Harness &h) {
+  const unsigned slot = 4, flow = 0x44;
+  h.fail_mode = 0;
+  h.fill(slot, flow);
+  auto check = [&](size_t index, uint32_t seq, int act, bool chg, const char *what) {
+    auto v = h.starts_of(slot);
+    if (index >= v.size()) {
+      h.fail(std::string(what) + ": START missing");
+    } else if (v[index].seq != seq || v[index].act != act || v[index].epoch_chg != chg) {
+      char buf[200];
+      std::snprintf(buf, sizeof buf, "%s: seq %u act %d epoch change %d, expected seq %u act %d epoch change %d",
+                    what, v[index].seq, v[index].act, v[index].epoch_chg, seq, act, chg);
+      h.fail(buf);
+    }
+  };
+
+  Seg a0{5000, 100, 3000, 154}, a2{5200, 100, 3010, 154}, a1{5100, 100, 3020, 154};
+  Seg a3{5300, 100, 3030, 154}, a4{5400, 100, 3040, 154};
+  h.packet(slot, flow, a0);
+  h.packet(slot, flow, a2);
+  h.run(200);
+  size_t frames = h.rij_frames.size();
+  h.packet(slot, flow, a1);
+  h.packet(slot, flow, a3);
+  h.packet(slot, flow, a4);
+  h.run(300);
+  if (h.starts_of(slot).size() != 3) h.fail("epoch: followers not deferred behind the drain");
+  if (h.rij_frames.size() != frames + 1) h.fail("epoch: held frame not re-injected");
+
+  // Re-injected after the swap, with epoch 1
+  Seg r2 = a2;
+  r2.reinj = true;
+  r2.handle = 3050;
+  r2.epoch = 1;
+  h.packet(slot, flow, r2);
+  h.run(200);
+  check(0, 5000, kScan, false, "epoch: first packet");
+  check(1, 5200, kHold, false, "epoch: hold");
+  check(2, 5100, kScan, false, "epoch: gap closer");
+  check(3, 5200, kScan, true, "epoch: re-injected frame of the new epoch");
+  check(4, 5300, kScan, true, "epoch: deferred packet of the old epoch after it");
+  check(5, 5400, kScan, false, "epoch: second deferred packet");
+
+  // New-epoch packets: a change against the last one decided, then none
+  Seg a5{5500, 100, 3060, 154}, a6{5600, 100, 3070, 154};
+  a5.epoch = a6.epoch = 1;
+  h.packet(slot, flow, a5);
+  h.run(50);
+  check(6, 5500, kScan, true, "epoch: new epoch after the deferred packets");
+
+  // The epoch leaves in the EVICT and comes back with the FILL, where it
+  // wins over mw_flw's stored epoch; a bad END records nothing
+  h.evict(slot, flow);
+  h.run(50);
+  if (get(h.last_evict, kCxTroEpochValid, 1) != 1 || get(h.last_evict, kCxTroEpoch, 8) != 1)
+    h.fail("epoch: EVICT carries the last decided epoch");
+  Bits context = h.last_evict;
+  put(context, 298, 8, 0);
+  h.fill_context(slot, flow, context);
+  Seg b0 = a6;
+  b0.epoch = 0;
+  h.packet(slot, flow, b0, false);
+  h.packet(slot, flow, a6);
+  h.run(100);
+  check(7, 5600, kScan, true, "epoch: old epoch with a bad END");
+  check(8, 5600, kScan, false, "epoch: new epoch after the bad END, context from the FILL");
+
+  // A held segment of the other epoch takes the flag but carries no chains,
+  // so the gap closer of its epoch that resumes them is flagged too
+  Seg c2{5800, 100, 3080, 154}, c1{5700, 100, 3090, 154};
+  h.packet(slot, flow, c2);
+  h.run(200);
+  frames = h.rij_frames.size();
+  h.evict(slot, flow);
+  h.run(50);
+  if (get(h.last_evict, kCxTroStale, 1) != 1 || get(h.last_evict, kCxTroEpoch, 8) != 0)
+    h.fail("epoch: EVICT carries the stale mark");
+  h.fill_context(slot, flow, h.last_evict);
+  h.packet(slot, flow, c1);
+  h.run(300);
+  if (h.rij_frames.size() != frames + 1) h.fail("epoch: second held frame not re-injected");
+  Seg rc2 = c2;
+  rc2.reinj = true;
+  rc2.handle = 3100;
+  h.packet(slot, flow, rc2);
+  h.run(200);
+  check(9, 5800, kHold, true, "epoch: hold of the other epoch");
+  check(10, 5700, kScan, true, "epoch: gap closer after a flagged hold");
+  check(11, 5800, kScan, false, "epoch: re-injected frame after the gap closer");
+}
+
 void owed_phase(Harness &h) {
   h.fail_mode = 0;
   h.out.clear();
@@ -1300,6 +1398,7 @@ int main(int argc, char **argv) {
   h.expect_start(base_starts + 4, 3850, kScan, 0, 350, "retransmission scanned whole after the drop");
   h.fail_mode = 0;
 
+  epoch_phase(h);
   owed_phase(h);
 
 #if HELD_FLOWS > 2

@@ -21,11 +21,12 @@ namespace {
 // Record and field positions, as in the include files
 constexpr int kStart = 0, kEnd = 1, kFill = 2, kEvict = 3, kFlush = 4;
 constexpr int kStFlwStat = 712, kStProto = 320, kStSeq = 448, kStFlags = 480, kStPayLen = 361;
-constexpr int kStGroup = 512, kStNewflow = 785;
+constexpr int kStGroup = 512, kStNewflow = 785, kStEpoch = 19, kStEpochChg = 786;
 constexpr int kStAct = 716, kStDisc = 719, kStAnom = 720, kStReason = 721, kStScanOff = 725;
 constexpr int kStScanLen = 739, kStStreamOff = 753;
 constexpr int kEnStatus = 18;
 constexpr int kCxTcp = 528, kCxTcpW = 69, kCxHeld = 631, kCxHeldW = 154, kCxOwed = 1010;
+constexpr int kCxEpoch = 298, kCxTroEpochValid = 1014, kCxTroEpoch = 1015, kCxTroStale = 1023;
 constexpr int kFlwHit = 0, kFlwFilled = 1, kFlwNew = 2, kFlwFull = 3, kFlwDramErr = 4, kFlwNone = 5;
 constexpr int kScan = 0, kNoscan = 1, kDrop = 2;
 constexpr int kRsnNone = 0, kRsnOoo = 1, kRsnTableFull = 3, kRsnDramErr = 4;
@@ -54,6 +55,9 @@ struct Slice {
   bool anom = false;
   std::array<uint64_t, 3> held{};  // 154 pass-through bits
   unsigned owed = 0;               // 4 pass-through bits
+  bool epoch_valid = false;        // epoch of the last packet decided
+  unsigned epoch = 0;
+  bool stale = false;              // chains saved under an older epoch
 };
 
 void slice_to(Bits &d, const Slice &s) {
@@ -66,6 +70,9 @@ void slice_to(Bits &d, const Slice &s) {
   put(d, kCxHeld + 64, 64, s.held[1]);
   put(d, kCxHeld + 128, 26, s.held[2]);
   put(d, kCxOwed, 4, s.owed);
+  put(d, kCxTroEpochValid, 1, s.epoch_valid);
+  put(d, kCxTroEpoch, 8, s.epoch);
+  put(d, kCxTroStale, 1, s.stale);
 }
 
 Slice slice_from(const Bits &d) {
@@ -77,6 +84,9 @@ Slice slice_from(const Bits &d) {
   s.anom = get(d, kCxTcp + 68, 1);
   s.held = {get(d, kCxHeld, 64), get(d, kCxHeld + 64, 64), get(d, kCxHeld + 128, 26)};
   s.owed = unsigned(get(d, kCxOwed, 4));
+  s.epoch_valid = get(d, kCxTroEpochValid, 1);
+  s.epoch = unsigned(get(d, kCxTroEpoch, 8));
+  s.stale = get(d, kCxTroStale, 1);
   return s;
 }
 
@@ -255,7 +265,10 @@ class Bench {
     int flow = -1;
     bool bad = false;
     Decision d;
+    unsigned epoch = 0;
+    bool stale = false;
   };
+  unsigned epoch_now = 0;
   std::deque<Pending> pending;  // packets whose END is not yet taken
   std::array<uint64_t, 8> dut_evt{}, exp_evt{}, exp_evt_max{};
   int generated = 0;
@@ -325,6 +338,13 @@ void Bench::cache_flow(int f) {
   fill.tag = pick(64);
   fill.data = random_bits();
   slice_to(fill.data, flow.dram);
+  if (chance(70)) put(fill.data, kCxEpoch, 8, epoch_now);
+  // A FILL without our epoch takes mw_flw's stored one
+  if (!flow.dram.epoch_valid) {
+    flow.dram.epoch_valid = true;
+    flow.dram.epoch = unsigned(get(fill.data, kCxEpoch, 8));
+    flow.dram.stale = false;
+  }
   in.push_back(fill);
   expect.push_back(fill);
   slot_flow[slot] = f;
@@ -353,6 +373,10 @@ void Bench::emit_packet(int f, int flw_stat, bool tcp, uint32_t seq, uint8_t fla
   put(st.data, kStPayLen, 17, len);
   put(st.data, kStGroup, 4, group);
   put(st.data, kStNewflow, 1, newflow);
+  // Epochs change now and then, and the previous one stays live for a while
+  if (chance(2)) epoch_now = (epoch_now + 1) & 0xFF;
+  unsigned epoch = f < 0 ? pick(256) : (chance(15) ? (epoch_now - 1) & 0xFF : epoch_now);
+  put(st.data, kStEpoch, 8, epoch);
   Slice cur;
   if (f >= 0) {
     st.slot = flows[f].slot;
@@ -371,6 +395,12 @@ void Bench::emit_packet(int f, int flw_stat, bool tcp, uint32_t seq, uint8_t fla
   put(out.data, kStScanOff, 14, d.scan_off);
   put(out.data, kStScanLen, 14, d.scan_len);
   put(out.data, kStStreamOff, 32, d.stream_off);
+  // mw_ver keeps saved chains at a packet that carries none, so after a
+  // flagged packet without chains the next carrying one is flagged too
+  bool carry = f >= 0 && tcp && d.act == kScan && d.scan_len != 0;
+  bool chg = f >= 0 && !newflow && (cur.epoch != epoch || (cur.stale && carry));
+  bool stale = !newflow && !carry && (cur.stale || chg);
+  put(out.data, kStEpochChg, 1, chg);
   st.packet = out.packet = generated;
   in.push_back(st);
   expect.push_back(out);
@@ -385,7 +415,7 @@ void Bench::emit_packet(int f, int flw_stat, bool tcp, uint32_t seq, uint8_t fla
   in.push_back(en);
   if (!bad) en.events = d.events;
   expect.push_back(en);
-  pending.push_back({f, bad, d});
+  pending.push_back({f, bad, d, epoch, stale});
   generated++;
 }
 
@@ -557,6 +587,11 @@ void Bench::sample() {
       pending.pop_front();
       if (!p.bad) {
         if (p.flow >= 0 && p.d.commit) flows[p.flow].dram = p.d.next_slice;
+        // Every good END of a packet with a slot records its epoch
+        if (p.flow >= 0) {
+          flows[p.flow].dram.epoch = p.epoch;
+          flows[p.flow].dram.stale = p.stale;
+        }
         for (int i = 0; i < 8; i++) exp_evt_max[i] += p.d.events[i];
       }
     }
@@ -587,7 +622,7 @@ void Bench::sample() {
                     (unsigned long long)get(seen, kStDisc, 1), (unsigned long long)get(e.data, kStAnom, 1),
                     (unsigned long long)get(seen, kStAnom, 1));
       fail(text);
-      if (e.type == kEvict || e.type == kFill) {
+      {
         for (int i = 0; i < 1024; i++)
           if (get(e.data, i, 1) != get(seen, i, 1)) {
             std::printf("  first differing bit %d\n", i);
