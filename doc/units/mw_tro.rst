@@ -516,6 +516,10 @@ decided as usual (its new bytes are scanned and next advances) and is then dropp
 A DRAM error on a hold move or a re-injection read is only counted, and the frame is
 re-injected with whatever data came back.
 
+The chains left behind by a flagged packet that carries none are dropped, and counted by
+``VER_CHAIN_DROP``, only at the flow's next carrying packet, which may come much later or
+never when the flow ends first.
+
 An owed entry can still reach past next, when the segment that passed it ended inside it.
 Its bytes beyond next are not kept while the drain is owed, so a new copy of those bytes is
 scanned and the held copy comes back as an overlap, against the first-copy-wins rule. This
