@@ -300,6 +300,11 @@ Weaknesses
        all 64 handlers busy with misses, found by reasoning, and no test makes it. Keeping a
        handler back for marks would close it. A trial that did so made the drains-reset run
        of ``test-flw`` stop on ``a_drain_known``, for a reason not found, and was not kept.
+   * - Chain drop after an epoch change without chains
+     - When a packet flagged with ``ST_EPOCH_CHG`` carries no chains, mw_ver keeps the saved
+       chains. mw_tro's stale mark moves the drop to the flow's next packet that carries
+       chains, so ``VER_CHAIN_DROP`` counts the dropped chains there, or never if the flow ends
+       first. This was found by reasoning, and no test checks when that counter moves.
    * - Handler generation wrap
      - A way counts as busy only for a handler that a set row can name (a miss, a drain or a
        FLUSH after its insert). A handler's 4-bit generation can still come round to that of

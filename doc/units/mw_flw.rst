@@ -189,7 +189,9 @@ comes after these packets.
 Replayed packets go through the pipeline again. The first packet of the handler's own flow
 gets ``FLW_NEW`` (with ``ST_NEWFLOW``) or ``FLW_FILLED``, later ones ``FLW_HIT``.
 ``ST_EPOCH_CHG`` is set when the slot's stored epoch differs from the packet's epoch stamp.
-The stored epoch and tick are written by every END with good status.
+The stored epoch and tick are written by every END with good status. mw_tro overwrites the
+flag in decision order (``mw_tro.rst``, Epoch change), so the units behind it never see this
+one.
 
 Relocation
 ----------

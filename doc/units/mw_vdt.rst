@@ -98,9 +98,11 @@ their context positions, sends the context on ``ev_*`` with ``ev_static_dirty`` 
 clears the slot. Only packets with ``FLW_HIT``, ``FLW_FILLED`` or ``FLW_NEW`` use a slot.
 
 The dirty bit is set at the END of any packet that carried ``ST_NEWFLOW`` or
-``ST_EPOCH_CHG``, whatever its status, because mw_flw has already changed the key or epoch of
-the static beat by then. It is a safe approximation: the static beat is written back after
-every such flow even where mw_rul left its header list unchanged.
+``ST_EPOCH_CHG``, whatever its status, because the key or the header list of the static beat
+may have changed by then. It is a safe approximation: the static beat is written back after
+every such flow even where mw_rul left its header list unchanged. Since mw_tro sets
+``ST_EPOCH_CHG`` in decision order, a flow whose packets change epoch around a drain can get
+a write-back more than mw_flw's own epoch comparison would ask, which is harmless.
 
 Verdict
 -------
