@@ -238,7 +238,7 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 
 | Unit | Worst path start | Worst path end | Slack (ps) | Cells on path | Area (um2) |
 |---|---|---|---|---|---|
-| mw_prs | `u_parse.offset_p5[3]` | `u_parse.out_pay_len[14]` | +1295 | 26 | 21,521 |
+| mw_prs | `pbf_mac_room` (input) | `u_ingress.wr_addr[7]` | +1256 | 22 | 21,476 |
 | mw_hcl | `u_list/g_step[0].vec_out[211]` (in a group) | `u_list/g_step[1].vec_out[124]` | +188 | 51 | 1,421,384 |
 | mw_flw | stopped twice in Yosys's coarse optimization (no figure) | | | | |
 | mw_mem | `g_rdq[1].u_rdq/u_queue.rd_ptr` | `g_rdq[0].u_rdq/credit[8]` | +283 | 60 | 12,095 |
