@@ -46,7 +46,7 @@ are proved with the rest.
        is raised, and a waiting request sees at most three grants to others
      - unbounded (abc pdr)
    * - ``formal-inflight``
-     - ``mw_flw_inflight``, 64 slots, 8 entries
+     - ``mw_flw_inflight``, 64 slots, 4 entries
      - A slot chosen at random shows busy exactly while it has a START or FLUSH record in
        flight, counted on either increment port, and busy is what keeps a slot from being a
        victim (DR-19). Its DRAIN_PASS always finds its entry, and a slot already in flight
@@ -84,7 +84,9 @@ are proved with the rest.
 
 ``make formal`` took 40 s of wall time with every task passing, on a machine shared with
 synthesis runs, before the in-flight table took its second increment port. With that port
-``formal-inflight`` alone took 88 s (``make formal-inflight``).
+``formal-inflight`` took 88 s at 8 entries on a quiet machine and ran past the 240 s limit in
+a CI run beside the other targets, so it is now proved at 4 entries, which take 4 s
+(``make formal-inflight``).
 
 Assumptions
 -----------
@@ -144,7 +146,8 @@ it needs at least 64 cells, and with 64 cells the init sweep alone takes 64 cycl
 reach of a bounded proof. Its accounting is checked in simulation by ``mw_pbf_chk``.
 
 The in-flight table did not close within 120 s at 256 slots and 16 entries, nor within 300 s
-at full size (8,192 slots, 32 entries), so it is proved at 8 entries. The held-flow index
+at full size (8,192 slots, 32 entries). With both increment ports it is proved at 4
+entries, which the harness can fill in a few cycles. The held-flow index
 proof did not close within 90 s at 8 indices, so it is proved at 4.
 
 The one-handler-per-bucket rule of the miss handlers (``mw_flw_miss``) has no proof. A

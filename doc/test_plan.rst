@@ -465,12 +465,12 @@ Corner cases
      - passes
    * - Victim slot with a packet in flight (DR-19)
      - Murphi message model, ``test-flw``, ``test-tro-hold`` (one ``DRAIN_PASS`` per START,
-       at its END), ``test-top-held``, ``test-top-held-evict``
+       at its END), ``test-top-held``, ``test-top-held-evict``, ``formal-inflight``
      - passes
    * - A miss in the cache set between a hold-timeout FLUSH and its ``DRAIN_MARK`` (DR-19 for
        a FLUSH)
-     - ``test-top-flush-race``
-     - fails (``known_issues.rst``)
+     - ``test-top-flush-race``, ``formal-inflight`` (both increment ports)
+     - passes
    * - Hold-timeout FLUSH of a stash flow, cached and in DRAM
      - ``test-top-flush-stash``
      - passes
@@ -639,7 +639,7 @@ in every top-level test.
      - one-hot grant, a waiting request sees at most N-1 grants to others
      - unbounded
    * - ``formal-inflight``
-     - a slot is busy exactly while a START of it is in flight (DR-19)
+     - a slot is busy exactly while a START or FLUSH record of it is in flight (DR-19)
      - unbounded
    * - ``formal-pbf_walk``
      - a release returns its cells in link order, one a cycle, with no gap to the next

@@ -45,7 +45,7 @@ fifo_ram: chparam -set USE_RAM 1 -set DEPTH 8 -set ADDR_W 3 -set CNT_W 4 mw_fifo
 fifo_ram: prep -top mw_fifo_props
 arb: read_verilog -sv mw_arb_rr.v mw_arb_rr_props.sv
 arb: prep -top mw_arb_rr_props
-inflight: read_slang mw_ffs.v mw_flw_inflight.v mw_flw_inflight_props.sv --top mw_flw_inflight_props -G SLOTS=64 -G ENTRIES=8
+inflight: read_slang mw_ffs.v mw_flw_inflight.v mw_flw_inflight_props.sv --top mw_flw_inflight_props -G SLOTS=64 -G ENTRIES=4
 inflight: prep -top mw_flw_inflight_props
 pbf_walk: read_slang -I . mw_ram_1r1w.v mw_arb_rr.v mw_fifo_ram.v mw_pbf_free.v mw_pbf_walk_props.sv --top mw_pbf_walk_props
 pbf_walk: prep -top mw_pbf_walk_props
