@@ -246,10 +246,11 @@ Top-level tests
      - 32 flows, half failing open and half closed, each holding a segment with three
        companions behind it in its cache set, so it is the least recently used way. When the
        FLUSH handler's directory read of a holder is seen after ``HOLD_TIMEOUT``, six new flows
-       of its set are offered 100 to 220 cycles later (a different offset per pair), so a
-       miss takes the slot between the FLUSH and mw_tro's ``DRAIN_MARK``. Every packet is
-       checked against the model and on the mw_ver to mw_rul link, and the run fails when no
-       slot was taken between a FLUSH and the holder's re-injected frame
+       of its set are offered 100 to 220 cycles later (a different offset per pair), so that
+       misses of the set are decided between the FLUSH and the holder's re-injected frame.
+       Every packet is checked against the model and on the mw_ver to mw_rul link. The run
+       fails when no such miss was decided in that window for any holder, and when one took
+       a holder's slot there
    * - ``test-top-flush-stash``
      - eight flows whose buckets are the same pair fill both, four more go to the stash and
        hold a segment each, one of each fail mode cached and one pushed out of the cache by
@@ -448,9 +449,7 @@ Corner cases
      - passes
    * - A rule swap mid-flow
      - ``test-csr``, ``test-top-swap``, ``test-top-swap-held``
-     - passes in ``test-top-swap``. ``test-top-swap-held`` fails: packets deferred behind a
-       drain that crosses a swap keep the chains of re-injected frames of the other epoch
-       (``known_issues.rst``)
+     - passes
    * - A dropped segment retransmitted (DR-14)
      - ``test-vdt``, ``test-top-corner``
      - passes
@@ -486,21 +485,18 @@ Corner cases
        ``test-top-held-evict``, ``test-top-held-pool``, ``test-top-held-timeout``
      - passes in ``test-tro-hold``, ``test-top-held``, ``test-top-held-overlap``,
        ``test-top-held-evict``, ``test-top-held-timeout`` and ``test-top-held-pool`` (outside
-       ``make test``). A fifth segment that fails open while every drain entry is taken
-       leaves its flow's held segments undrained (``test-top-smoke`` fails on it)
+       ``make test``), and in ``test-top-smoke``, where drains are owed while every drain
+       entry is taken
    * - Reset in mid-drain and an access in the first cycle after it
      - ``test-top-held-reset``, ``test-top-reset-paths``
      - passes
    * - Aging of a flow holding segments, of a flow in DRAM, and of a flow with a frame in
        flight
      - ``test-top-aging``, ``test-top-aging-held``, ``test-top-aging-timeout``
-     - ``test-top-aging`` and ``test-top-aging-timeout`` pass, ``test-top-aging-held`` fails
-       (``known_issues.rst``)
+     - passes
    * - Flows replaced oldest first at load one half, stash flows moved back (DR-3)
      - ``test-churn`` (C++ table run at 4M flows), ``test-top-churn``
-     - ``test-churn`` passes with relocation. ``test-top-churn`` fails on design faults of aging
-       and move-back and because the directory records no other bucket yet
-       (``known_issues.rst``)
+     - passes
 
 Cover points
 ------------
