@@ -38,8 +38,7 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
        packets already past mw_flw wait in mw_tro's deferred queue.
      - Murphi message model (``make model``), ``test-tro-hold`` (deferral behind a drain).
        ``test-top-held``, ``test-top-held-evict`` and ``test-top-ooo`` pass.
-       ``test-top-swap-held`` (drains and deferred packets across a swap) fails on the epoch of
-       deferred packets (``known_issues.rst``).
+       ``test-top-swap-held`` (drains and deferred packets across a swap) passes.
    * - DR-3
      - Four-way buckets at load one half turn away 3.8% of flows, about 157,600 at 4M.
      - high
@@ -51,7 +50,7 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
        with one-step relocation once the stash is full there are none (``test-churn``, 11,806
        relocations). ``test-top-dr3`` fills 1,024 buckets with 2,048 flows with no table-full
        event. ``test-top-churn`` (flows aged out oldest first at load one half, stash flows
-       moved back, every directory write checked): not yet passed (``known_issues.rst``).
+       moved back, every directory write checked) passes.
    * - DR-4
      - Aging rewrites a directory line outside the bucket lock and loses a flow inserted in
        between. It also reads a stale tick for a flow whose EVICT is in flight.
@@ -60,9 +59,9 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
        EVICT in flight counts as cached.
      - Murphi message model (``msg_aging``, ``msg_wait_aging``). ``test-top-aging`` (misses
        of the visited bucket) and ``test-top-aging-timeout`` (flows aged after their hold
-       timeout) pass. ``test-top-aging-held`` (a frame of an evicted flow near its idle time,
-       flows holding segments) and ``test-top-churn`` (every directory write checked): not yet
-       passed (``known_issues.rst``).
+       timeout) pass, and so do ``test-top-aging-held`` (a frame of an evicted flow near its
+       idle time, flows holding segments) and ``test-top-churn`` (every directory write
+       checked).
    * - DR-5
      - A shared pool of 1,024 sets is far smaller than the 8,192-slot cache, and nearly every
        packet's first check waits for DRAM.
