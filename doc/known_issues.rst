@@ -247,9 +247,9 @@ Weaknesses
        run. The design holds 129 Mbit of RAM in 18,565 macro tiles, and the large units alone
        take over an hour each, so one run would take many hours.
    * - mw_tro timing margin
-     - ``make synth-mw_tro`` meets 2.5 ns by 23 ps. The worst paths run from the stage-3
+     - ``make synth-mw_tro`` meets 2.5 ns by 83 ps. The worst paths run from the stage-3
        slice through the decision (held entries, new bytes and the next sequence number) into
-       the pending slice, 60 cells. The margin holds before placement and without wire load,
+       the pending slice, 64 cells. The margin holds before placement and without wire load,
        so placement will probably take it away. Moving the held-entry compares of
        ``mw_tro_held`` into stage 2 would shorten these paths.
    * - Timing without placement

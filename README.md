@@ -242,7 +242,7 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 | mw_hcl | `u_list/g_step[0].vec_out[211]` (in a group) | `u_list/g_step[1].vec_out[124]` | +188 | 51 | 1,421,384 |
 | mw_flw | stopped twice in Yosys's coarse optimization (no figure) | | | | |
 | mw_mem | `g_rdq[1].u_rdq/u_queue.rd_ptr` | `g_rdq[0].u_rdq/credit[8]` | +283 | 60 | 12,095 |
-| mw_tro | `tro_slice_s3[100]` | `tro_pend_slice[35]` | +23 | 60 | 319,242 |
+| mw_tro | `tro_slice_s3[100]` | `tro_pend_slice[35]` | +83 | 64 | 319,664 |
 | mw_pbf | `scan_req_valid` (input) | `hold_req_ready` (output) | +1059 | 11 | 402,859 |
 | mw_anc | `pbf_cur_handle[11]` (input) | `pbf_req_valid` (output) | +480 | 24 | 767,638 |
 | mw_ver | `u_queue/head_ptr[1]` | `u_extract/u_hits/rd_data[187]` | -4 | 74 | 2,447,014 |
@@ -253,8 +253,9 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 
 Cells on a path count the buffers that the timing step inserted. mw_prs, mw_pbf, mw_mem,
 mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl, mw_anc and mw_rul meet 2.5 ns, and mw_ver misses it by
-4 ps. mw_tro has the least margin (23 ps, on the RTL with held segments on), on paths from the
-stage-3 slice through the decision into the pending slice, and mw_mem the next least, on the
+4 ps. mw_tro has the least margin of the units that meet it (83 ps, with owed drains and the epoch
+change in decision order), on paths from the stage-3 slice through the decision into the
+pending slice, and mw_mem the next least, on the
 read credit of its queues. The 64-bit event counter increments of mw_csr are not among its 200
 worst endpoints, which all have more than 1.4 ns of slack. The mw_vdt figure is the timing step
 rerun (`make synth-timing-mw_vdt`) on a netlist of the current mw_vdt RTL. The mw_hcl figure is
