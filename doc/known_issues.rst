@@ -20,9 +20,9 @@ Failing tests
      - The miss target is missed (Targets below). Outside ``make test``.
    * - ``test-top-dr5``
      - 8,192 cached flows, each 64-byte frame completing a two-content alert rule. Every
-       verdict and alert is right, but ``s_axis_tready`` is low for 10,649 cycles (138.4 Mpps
+       verdict and alert is right, but ``s_axis_tready`` is low for 10,655 cycles (138.4 Mpps
        against 148.8) and the verdict latency reaches 990 cycles against 256.
-       ``ANC_STALL`` counts 9,232 and ``PBF_RSV_WAIT`` 16,124, so the scan path backs up when
+       ``ANC_STALL`` counts 9,279 and ``PBF_RSV_WAIT`` 16,319, so the scan path backs up when
        every small frame carries a candidate. mw_hif keeps up to 64 record writes outstanding.
        With 16, the testbench host's 60-cycle write response would allow at most one record
        every four cycles, below one a frame. Outside ``make test``.
@@ -114,10 +114,13 @@ Targets missed
        list. The second raised mw_flw's DRAM read credit from 64 to 256 beats, because in
        the run before it every handler spent 235 of its 643 cycles waiting for that credit
        and all 64 handlers were busy in 32,000 of 79,744 cycles. ``test-top-missrate`` now
-       measures 41.1 Mpps against 45.3, with ``s_axis_tready`` low for 32,937 of 77,777
-       cycles, 45.5 handlers busy on average (peak 47), no frame left waiting for a handler
-       and 12.6 GB/s of DRAM traffic. The limit is now mw_anc. Its sequencer passes one item
-       a cycle to the hash stage and is busy in 77,429 of 77,824 cycles, because a 256-byte
+       measures 41.6 Mpps against 45.3, with ``s_axis_tready`` low for 28,917 of 76,910
+       cycles and 12.6 GB/s of DRAM traffic. 61.4 handlers are busy on average and all 64 in
+       17,106 cycles, but a miss spends 164 cycles on each of its two DRAM reads and 254
+       cycles ready or replaying its parked frames into mw_flw's held output, so the
+       handlers wait for the pipeline behind them, not for DRAM. The limit is mw_anc. Its
+       sequencer passes one item a cycle to the hash stage and is busy in 76,535 of 76,928
+       cycles, because a 256-byte
        frame that misses needs about ten items (the START, seven payload beats with the END,
        the FILL and the EVICT). mw_anc therefore holds off mw_tro in 60% of the cycles, and
        the backpressure reaches ingress. The third step is to let FILL and EVICT records pass
@@ -194,7 +197,7 @@ Weaknesses
      - The sequencer emits one item a cycle, and a FILL or EVICT takes an item of its own, as
        does a START without its tail beat. In ``test-top-missrate``, where every 256-byte frame
        misses and evicts, a frame takes about 9.7 items against 8.83 cycles at line rate, so
-       mw_anc holds mw_tro in about 60% of the cycles (41.1 Mpps against 45.3 Mpps). A FILL or
+       mw_anc holds mw_tro in about 60% of the cycles (41.6 Mpps against 45.3 Mpps). A FILL or
        EVICT could ride beside a payload beat, but mw_ver and mw_rul would then need a rule
        for the order of a slot operation and a beat of another packet in one item.
    * - Modifier checks hold the check pipeline

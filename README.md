@@ -80,8 +80,8 @@ each make target prints them as `RESULT <name> <value> <unit>`.
 | 16,384 strings and 32,768 rules loaded, 671 generated frames of 40 flows, every event, verdict, egress frame and alert against the model | no difference | no difference: every string loads (34,832 nodes), 585 events and every verdict, frame and alert agree | `make test-top-fullset` |
 | Table load through AXI4-Lite, 18,247 entries (54,722 register writes) | none | 3.00 cycles a register write, 164,166 cycles | `make test-top-tableload` |
 | Same image on the table write bus, every RAM word compared with the AXI4-Lite load | no difference | 54,744 cycles, 5,404,128 words in 1,187 RAMs equal | `make test-top-tableload` |
-| 256-byte frames, 1M flows in DRAM, every frame a miss, DRAM 400 ns at 70% | 45.3 Mpps, no ingress backpressure | missed: 41.1 Mpps, 32,937 stall cycles in 77,777; 45.5 miss handlers busy on average (peak 47); 12.6 GB/s of DRAM; mw_anc's one item a cycle is the limit | `make test-top-missrate` |
-| 8,192 cached flows, every 64-byte frame completing a two-content alert rule (DR-5) | line rate, no backpressure, verdict within 256 cycles | missed: 138.4 Mpps, 10,649 stall cycles, 990 cycles at most | `make test-top-dr5` |
+| 256-byte frames, 1M flows in DRAM, every frame a miss, DRAM 400 ns at 70% | 45.3 Mpps, no ingress backpressure | missed: 41.6 Mpps, 28,917 stall cycles in 76,910; 61.4 miss handlers busy on average (all 64 in 17,106 cycles), most of them waiting to replay parked frames into a held output; 12.6 GB/s of DRAM; mw_anc's one item a cycle is the limit | `make test-top-missrate` |
+| 8,192 cached flows, every 64-byte frame completing a two-content alert rule (DR-5) | line rate, no backpressure, verdict within 256 cycles | missed: 138.4 Mpps, 10,655 stall cycles, 990 cycles at most | `make test-top-dr5` |
 | 64-byte frames each completing a content of 16 rules (DR-10) | none (limit of the specification, about a sixth of line rate) | 26.4 Mpps, 15.7 rule checks a frame | `make test-top-dr10` |
 | RTL table fill at load one half, 2,048 flows in 1,024 buckets (DR-3) | no table-full event | 0 table-full events, no stash entry | `make test-top-dr3` |
 | Flows at 4M filled with two choices and a 256-flow stash (C++ table run) | no table-full event | 0 table-full events, 56 stash entries | `make test-dr3` |
@@ -94,8 +94,8 @@ each make target prints them as `RESULT <name> <value> <unit>`.
 | mw_vdt egress of 1,518-byte frames | 64 bytes a cycle | 1.000 beats a cycle | `make test-vdt` |
 
 The miss-rate and DR-5 runs are outside `make test` because each takes several minutes. Their
-figures come from one run of each with held segments on, on the tree just before the last
-change of mw_ver (the raw-byte select of wide nodes) was merged.
+figures come from one run of each on the tree with owed drains, relocation and the register
+slice in front of mw_ver's candidate queue.
 
 The full-set run is outside `make test` too. Its image holds 208,029 entries, which through
 AXI4-Lite would take 1,070,085 register writes, or 3.2 million cycles at 3 cycles each. The
