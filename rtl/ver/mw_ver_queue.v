@@ -160,7 +160,6 @@ module mw_ver_queue #(
   assign count = tail_ptr - head_ptr;
   assign alloc_ready = (count != FULL);
   assign occupied = (count != 7'd0);
-  assign head_ring = q_ring[head_i];
   assign head_index = head_i;
 
   wire alloc_fire = alloc_valid && alloc_ready;
@@ -248,6 +247,24 @@ module mw_ver_queue #(
   assign retire_node  = q_cut_node[head_i];
   assign retire_done  = q_cut_done[head_i];
   assign retire_raw   = q_cut_raw[head_i];
+
+  // Head ring position for the ring room, registered to keep the read of
+  // q_ring off the input ready path. Both the head and the entry after it are
+  // read from the pointer, and the head's retirement only picks one. An entry
+  // written where the next head will be is taken from the allocation.
+  wire [5:0] after_i = head_i + 6'd1;
+  wire [6:0] next_count = count - {6'd0, head_free};
+  reg [POS_W-1:0] head_ring_next;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_ring_next <= {POS_W{1'b0}};
+    end else if (alloc_fire && (next_count == 7'd0)) begin
+      head_ring_next <= alloc_ring;
+    end else begin
+      head_ring_next <= head_free ? q_ring[after_i] : q_ring[head_i];
+    end
+  end
+  assign head_ring = head_ring_next;
 
   // Pointers
   always @(posedge clk or negedge rst_n) begin
