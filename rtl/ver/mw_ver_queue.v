@@ -185,6 +185,16 @@ module mw_ver_queue #(
   wire root_skip = root_pending && (q_state[root_i] != ST_NEW);
   wire root_issue = root_pending && (q_state[root_i] == ST_NEW) && anchor_ok;
 
+  // An entry that arrives with no lookup pending is looked up, or passed
+  // over, in the cycle it is written. This saves the cycle the slice in
+  // front of the queue adds to every candidate.
+  wire [POS_W-1:0] alloc_margin = commit_pos - (alloc_ring + ANCHOR_NEED);
+  wire alloc_anchor_ok = pkt_ended[alloc_seq] || !alloc_margin[POS_W-1];
+  wire alloc_direct = alloc_fire && !root_pending;
+  wire alloc_new = !alloc_marker && !alloc_resume;
+  wire alloc_root = alloc_direct && alloc_new && alloc_anchor_ok;
+  wire alloc_pass = alloc_direct && (!alloc_new || alloc_anchor_ok);
+
   // Lane selection, oldest first from the head. A qualifier step reads the
   // ring one cycle late, so the issue slot after it stays empty.
   wire [1:0] lane_free = ~lane_hold & ~(lane_valid & lane_qmode);
@@ -276,7 +286,7 @@ module mw_ver_queue #(
       if (alloc_fire) begin
         tail_ptr <= tail_ptr + 7'd1;
       end
-      if (root_skip || root_issue) begin
+      if (root_skip || root_issue || alloc_pass) begin
         root_ptr <= root_ptr + 7'd1;
       end
       if (head_free) begin
@@ -293,7 +303,7 @@ module mw_ver_queue #(
       lane_qmode <= 2'b00;
       lane_qdone <= 2'b00;
     end else begin
-      root_valid <= root_issue;
+      root_valid <= root_issue || alloc_root;
       lane_valid <= {odd_found, even_found};
       lane_qmode <= {odd_found && q_qmode[odd_idx], even_found && q_qmode[even_idx]};
       lane_qdone <= {q_qdone[odd_idx], q_qdone[even_idx]};
@@ -302,9 +312,9 @@ module mw_ver_queue #(
 
   always @(posedge clk) begin
     root_idx <= root_i;
-    root_ring <= q_ring[root_i];
-    root_class <= q_class[root_i];
-    root_seq <= q_seq[root_i];
+    root_ring <= root_pending ? q_ring[root_i] : alloc_ring;
+    root_class <= root_pending ? q_class[root_i] : alloc_class;
+    root_seq <= root_pending ? q_seq[root_i] : alloc_seq;
     lane_idx <= {odd_idx, even_idx};
     lane_node <= {q_node[odd_idx], q_node[even_idx]};
     lane_pos <= {q_pos[odd_idx], q_pos[even_idx]};
@@ -346,15 +356,15 @@ module mw_ver_queue #(
     end else begin
       for (ctrl_i = 0; ctrl_i < N; ctrl_i = ctrl_i + 1) begin
         if (alloc_fire && (tail_i == ctrl_i[5:0])) begin
-          q_state[ctrl_i]  <= alloc_marker ? ST_DONE : (alloc_resume ? ST_WAIT : ST_NEW);
+          q_state[ctrl_i]  <= alloc_marker ? ST_DONE : (alloc_resume ? ST_WAIT : (alloc_root ? ST_BUSY : ST_NEW));
           q_resume[ctrl_i] <= alloc_resume && !alloc_marker;
           q_marker[ctrl_i] <= alloc_marker;
-          q_event[ctrl_i]  <= 1'b0;
-          q_any[ctrl_i]    <= 1'b0;
-          q_cut[ctrl_i]    <= 1'b0;
+          q_event[ctrl_i] <= 1'b0;
+          q_any[ctrl_i] <= 1'b0;
+          q_cut[ctrl_i] <= 1'b0;
           q_parked[ctrl_i] <= 1'b0;
-          q_qmode[ctrl_i]  <= 1'b0;
-          q_qdone[ctrl_i]  <= 1'b0;
+          q_qmode[ctrl_i] <= 1'b0;
+          q_qdone[ctrl_i] <= 1'b0;
         end
         if (root_issue && (root_i == ctrl_i[5:0])) begin
           q_state[ctrl_i] <= ST_BUSY;
