@@ -67,7 +67,9 @@ anchor lookup reads any 33 consecutive bytes in one cycle.
 
 ``up_ready`` is low when accepting a beat could overwrite a byte still wanted, that is when the
 write position is more than 4,032 bytes ahead of the oldest candidate start, whether that
-candidate is in the queue or not yet extracted. A beat without hits wants no byte, so a long
+candidate is in the queue or not yet extracted. The queue gives the ring position of its head
+from a register that is loaded with the next head's position, so the check is exact and the
+read of the queue's entries stays off the path to ``up_ready``. A beat without hits wants no byte, so a long
 segment with no hit after its first beat runs at full rate. It is also low
 when the hit-vector FIFO (128 beats), the record FIFO (32 records, with room kept for 3) or the
 packet count (14 packets between input and output) is full. The queue being full never stops
@@ -89,6 +91,11 @@ candidate a cycle is released, lowest start first and, at one start, class 4 bef
 a register slice, behind the choice between them and resumed chains, on their way to the
 queue. After a packet's last candidate a marker entry
 takes a queue slot; its retirement lets the packet's END go.
+
+The slice costs a cycle only where an entry would wait for its anchor lookup, so an entry that
+reaches the queue while no older entry waits for one is looked up in the cycle it is written
+(or, as a marker or resumed chain, passed over). Its lookup then starts in the same cycle as it
+would have without the slice.
 
 Anchor lookup
 -------------
@@ -290,13 +297,13 @@ input offering a beat every cycle:
    * - Case
      - Result
    * - 200 TCP packets of 6 payload bytes over 16 flows, START and END each carrying a beat
-     - 2.71 cycles per packet (seed 1), 2.79 and 2.73 with seeds 2 and 3
+     - 2.52 cycles per packet (seed 1), 2.77 and 2.90 with seeds 2 and 3
    * - The same with hits
-     - 3.18 cycles per packet (seed 1), 3.40 and 3.65 with seeds 2 and 3
+     - 3.35 cycles per packet (seed 1), 2.98 and 3.24 with seeds 2 and 3
    * - 200 packets of 1,460 bytes, 1 false hit per 1,000 windows
-     - 9,400 beats in 9,417 cycles
+     - 9,400 beats in 9,412 cycles
    * - The same with a string every 50 bytes and 3 false hits per 1,000 windows
-     - 9,400 beats in 11,926 cycles
+     - 9,400 beats in 11,825 cycles
    * - 1,024-byte string ending in the last beat, last beat to END
      - 20 cycles
 
@@ -305,9 +312,12 @@ strings were made again because their anchor's index entry held another anchor.
 
 The small-packet figures include the waits of packets for older packets of the same flow
 (16 flows, so most packets have one in flight). Before pending chains they were 2.1 cycles
-per packet, and before the register slice in front of the queue 2.44 (seed 1), because a
-segment that carries chains waits for the older segments of its flow to retire, and every
-candidate now reaches the queue one cycle later.
+per packet, because a segment that carries chains waits for the older segments of its flow
+to retire. The flows of the packets are drawn from the same random sequence as the earlier
+parts of the test, so a change of the design's timing also changes the traffic, and the
+figure of one seed moves by up to 0.2 cycles a packet either way. Before the register slice in
+front of the queue it was 2.44 (seed 1), and with the slice but without the direct lookup
+2.71, 2.79 and 2.73 (seeds 1 to 3), with hits 3.18, 3.40 and 3.65.
 
 Testbench
 ---------

@@ -122,58 +122,61 @@ endmodule
 bind mw_ver mw_ver_chk #(
     .MT_BITS(MT_W)
 ) u_mw_ver_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .up_valid     (up_valid),
-    .up_ready     (up_ready),
-    .up_ctl_valid (up_ctl_valid),
-    .up_type      (up_type),
-    .up_lane_valid(up_lane_valid),
-    .dn_valid     (dn_valid),
-    .dn_ready     (dn_ready),
-    .dn_ctl_valid (dn_ctl_valid),
-    .dn_type      (dn_type),
-    .dn_data      (dn_data),
-    .dn_lane_valid(dn_lane_valid),
-    .dn_lane      (dn_lane),
-    .init_done    (init_done),
-    .queue_count  (u_queue.count),
-    .ring_used    (ring_used),
-    .done_count   (done_count),
-    .end_sent     (end_sent),
-    .pkt_count    (pkt_count),
-    .rec_push     (rec_valid),
-    .rec_room_left(unused_rec_ready),
-    .evict_taken(is_evict),
-    .slot_busy(slot_busy),
-    .cw_valid(cw_valid),
-    .fill_taken(is_fill),
-    .rs_alloc(rs_alloc),
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .up_valid      (up_valid),
+    .up_ready      (up_ready),
+    .up_ctl_valid  (up_ctl_valid),
+    .up_type       (up_type),
+    .up_lane_valid (up_lane_valid),
+    .dn_valid      (dn_valid),
+    .dn_ready      (dn_ready),
+    .dn_ctl_valid  (dn_ctl_valid),
+    .dn_type       (dn_type),
+    .dn_data       (dn_data),
+    .dn_lane_valid (dn_lane_valid),
+    .dn_lane       (dn_lane),
+    .init_done     (init_done),
+    .queue_count   (u_queue.count),
+    .ring_used     (ring_used),
+    .done_count    (done_count),
+    .end_sent      (end_sent),
+    .pkt_count     (pkt_count),
+    .rec_push      (rec_valid),
+    .rec_room_left (unused_rec_ready),
+    .evict_taken   (is_evict),
+    .slot_busy     (slot_busy),
+    .cw_valid      (cw_valid),
+    .fill_taken    (is_fill),
+    .rs_alloc      (rs_alloc),
     .rs_prev_marked(pkt_marked[rs_seq]),
-    .rs_read(resume_read),
-    .rs_wait(pkt_wait[16*resume_seq+:16]),
-    .ext_taken(ext_valid && ext_ready),
-    .ext_resumed(pkt_resumed[ext_seq]),
-    .col_count(col_count)
+    .rs_read       (resume_read),
+    .rs_wait       (pkt_wait[16*resume_seq+:16]),
+    .ext_taken     (ext_valid && ext_ready),
+    .ext_resumed   (pkt_resumed[ext_seq]),
+    .col_count     (col_count)
 );
 
 // Candidate queue: results land on busy entries, retirement in order
 module mw_ver_queue_chk (
-    input logic       clk,
-    input logic       rst_n,
-    input logic [6:0] count,
-    input logic       root_issue,
-    input logic [2:0] root_state,
-    input logic       rres_valid,
-    input logic [2:0] rres_state,
-    input logic [1:0] lres_valid,
-    input logic [2:0] lres_state0,
-    input logic [2:0] lres_state1,
-    input logic       head_free,
-    input logic       head_is_marker,
-    input logic [2:0] head_state,
-    input logic       event_take,
-    input logic       head_event
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 6:0] count,
+    input logic        root_issue,
+    input logic [ 2:0] root_state,
+    input logic        rres_valid,
+    input logic [ 2:0] rres_state,
+    input logic [ 1:0] lres_valid,
+    input logic [ 2:0] lres_state0,
+    input logic [ 2:0] lres_state1,
+    input logic        head_free,
+    input logic        head_is_marker,
+    input logic [ 2:0] head_state,
+    input logic        event_take,
+    input logic        head_event,
+    input logic [12:0] head_ring,
+    input logic [12:0] head_entry_ring,
+    input logic [ 6:0] root_ahead
 );
 
   default clocking @(posedge clk);
@@ -198,6 +201,10 @@ module mw_ver_queue_chk (
   assert property (head_free |-> head_is_marker || head_state == StDone);
   a_take_event :
   assert property (event_take |-> head_event);
+  a_head_ring :
+  assert property (count != 7'd0 |-> head_ring == head_entry_ring);
+  a_root_in_queue :
+  assert property (root_ahead <= count);
 
 endmodule
 
@@ -255,21 +262,24 @@ module mw_ver_lane_chk (
 endmodule
 
 bind mw_ver_queue mw_ver_queue_chk u_mw_ver_queue_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .count         (count),
-    .root_issue    (root_issue),
-    .root_state    (q_state[root_i]),
-    .rres_valid    (rres_valid),
-    .rres_state    (q_state[rres_idx]),
-    .lres_valid    (lres_valid),
-    .lres_state0   (q_state[result_idx[0]]),
-    .lres_state1   (q_state[result_idx[1]]),
-    .head_free     (head_free),
-    .head_is_marker(head_is_marker),
-    .head_state    (q_state[head_i]),
-    .event_take    (event_take),
-    .head_event    (head_event)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .count          (count),
+    .root_issue     (root_issue),
+    .root_state     (q_state[root_i]),
+    .rres_valid     (rres_valid),
+    .rres_state     (q_state[rres_idx]),
+    .lres_valid     (lres_valid),
+    .lres_state0    (q_state[result_idx[0]]),
+    .lres_state1    (q_state[result_idx[1]]),
+    .head_free      (head_free),
+    .head_is_marker (head_is_marker),
+    .head_state     (q_state[head_i]),
+    .event_take     (event_take),
+    .head_event     (head_event),
+    .head_ring      (head_ring),
+    .head_entry_ring(q_ring[head_i]),
+    .root_ahead     (root_ptr - head_ptr)
 );
 
 bind mw_ver_extract mw_ver_extract_chk u_mw_ver_extract_chk (
