@@ -271,10 +271,15 @@ Weaknesses
      - Before its fix ``make synth-mw_ver`` missed 2.5 ns by 1,753 ps on the path from the
        extractor's window through the pick of the lowest final start into the candidate
        queue's entries. The pick is now a tree (``mw_ver_pick``) and a register slice sits in
-       front of the queue. The slice delays every candidate by a cycle, so ``test-ver`` now
-       takes 2.71 cycles a packet for 6-byte packets over 16 flows (seed 1) where it took
-       2.44, and 20 cycles from the last beat of a 1,024-byte string to its END where it took
-       19. The 64-byte frames of line rate arrive every 2.69 cycles.
+       front of the queue. The slice delays every candidate by a cycle. An entry that reaches
+       the queue with no older entry waiting for its anchor lookup now starts its lookup in the
+       cycle it is written, which takes that cycle back. Entries queued behind a waiting
+       lookup still lose it. ``make test-ver`` takes 2.52, 2.77 and 2.90 cycles a packet for
+       6-byte packets over 16 flows with seeds 1 to 3, against 2.71, 2.79 and 2.73 with the
+       slice alone and 2.44, 2.58 and 2.83 before it. These figures move with the random
+       traffic (see mw_ver's unit document), so the three seeds do not show a clear gain. A
+       1,024-byte string takes 20 cycles from its last beat to its END, as with the slice
+       alone, where it took 19. The 64-byte frames of line rate arrive every 2.69 cycles.
    * - Flow options per unit
      - mw_hcl, mw_flw, mw_mem, mw_anc and mw_vdt are synthesized hierarchically and mw_rul and
        mw_ver also with ABC's area script (``SYN_VARS_<unit>`` in ``syn/syn.mk``). A kept
@@ -343,10 +348,10 @@ Weaknesses
        small segments of one flow are verified one at a time, and a single flow of 64-byte
        frames cannot keep line rate. The chain read of the next segment is issued in the
        cycle the current one finishes its resume, so segments of different flows resume one
-       a cycle. In ``make test-ver`` 6-byte packets over 16 flows take 2.71, 2.79 and 2.73
-       cycles each with seeds 1 to 3 (2.44, 2.58 and 2.83 before the register slice in front
-       of the candidate queue, 3.05, 2.69 and 2.83 before the read-ahead, 2.1 before chains). Not
-       measured at the top level.
+       a cycle. In ``make test-ver`` 6-byte packets over 16 flows take 2.52, 2.77 and 2.90
+       cycles each with seeds 1 to 3 (2.71, 2.79 and 2.73 before the direct anchor lookup,
+       2.44, 2.58 and 2.83 before the register slice in front of the candidate queue, 3.05,
+       2.69 and 2.83 before the read-ahead, 2.1 before chains). Not measured at the top level.
    * - Case-sensitive strings that differ only in case
      - Such strings part at a wide node with k = 6 and load at every length. Each place
        where they part takes 64 select nodes, and a case-insensitive string through that

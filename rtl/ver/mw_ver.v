@@ -1015,9 +1015,16 @@ module mw_ver (
   wire [POS_W-1:0] extract_used = extract_busy ? (wr_pos - extract_base) : {POS_W{1'b0}};
   wire [POS_W-1:0] hold_used = rs_hold ? (wr_pos - rs_hold_ring) : {POS_W{1'b0}};
   wire [POS_W-1:0] queue_used = wr_pos - queue_head_ring;
-  wire [POS_W-1:0] ring_used = queue_occupied ? queue_used :
-      ((hold_used > extract_used) ? hold_used : extract_used);
-  wire ring_room = (ring_used <= RING_SPAN);
+  wire [POS_W-1:0] slot_used = wr_pos - slot_ring;
+
+  // An entry in the slice is the oldest while the queue is empty. The room is
+  // taken from each source's own compare, so no pick of the oldest position
+  // sits on the path to up_ready. The checker bounds ring_used.
+  wire [POS_W-1:0] ring_used = queue_occupied ? queue_used : (slot_valid ? slot_used :
+      ((hold_used > extract_used) ? hold_used : extract_used));
+  wire unused_ring_used = ^ring_used;
+  wire ring_room = queue_occupied ? (queue_used <= RING_SPAN) : (slot_valid ? (slot_used <= RING_SPAN) :
+      ((hold_used <= RING_SPAN) && (extract_used <= RING_SPAN)));
   wire rec_room = (rec_fifo_count < REC_ROOM);
   wire pkt_room = (pkt_count < PKT_LIMIT);
   // An EVICT waits until the slot's packets have written their chains back,
