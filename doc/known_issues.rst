@@ -277,9 +277,11 @@ Weaknesses
        lookup still lose it. ``make test-ver`` takes 2.52, 2.77 and 2.90 cycles a packet for
        6-byte packets over 16 flows with seeds 1 to 3, against 2.71, 2.79 and 2.73 with the
        slice alone and 2.44, 2.58 and 2.83 before it. These figures move with the random
-       traffic (see mw_ver's unit document), so the three seeds do not show a clear gain. A
-       1,024-byte string takes 20 cycles from its last beat to its END, as with the slice
-       alone, where it took 19. The 64-byte frames of line rate arrive every 2.69 cycles.
+       traffic (see mw_ver's unit document), so three seeds show no clear gain. The testbench
+       that ``make test-ver`` builds, run by hand with seeds 4 to 21, averages 2.44 cycles a
+       packet (3.27 with hits) against 2.64 (3.47) with the slice alone. A 1,024-byte string
+       takes 20 cycles from its last beat to its END, as with the slice alone, where it took
+       19. The 64-byte frames of line rate arrive every 2.69 cycles.
    * - Flow options per unit
      - mw_hcl, mw_flw, mw_mem, mw_anc and mw_vdt are synthesized hierarchically and mw_rul and
        mw_ver also with ABC's area script (``SYN_VARS_<unit>`` in ``syn/syn.mk``). A kept

@@ -67,12 +67,15 @@ anchor lookup reads any 33 consecutive bytes in one cycle.
 
 ``up_ready`` is low when accepting a beat could overwrite a byte still wanted, that is when the
 write position is more than 4,032 bytes ahead of the oldest candidate start, whether that
-candidate is in the queue or not yet extracted. The queue gives the ring position of its head
-from a register that is loaded with the next head's position, so the check is exact and the
-read of the queue's entries stays off the path to ``up_ready``. A beat without hits wants no byte, so a long
-segment with no hit after its first beat runs at full rate. It is also low
-when the hit-vector FIFO (128 beats), the record FIFO (32 records, with room kept for 3) or the
-packet count (14 packets between input and output) is full. The queue being full never stops
+candidate is in the queue, in the slice in front of it or not yet extracted. The queue gives
+the ring position of its head from a register that is loaded with the next head's position,
+so the check is exact and the read of the queue's entries stays off the path to ``up_ready``.
+An entry in the slice counts while the queue is empty. Without it, a resumed chain whose
+packet's hold had already been released could pass unseen while the queue drained, and the
+input ran past the limit. ``make test-ver`` runs seed 11 for this case. A beat without hits
+wants no byte, so a long segment with no hit after its first beat runs at full rate. It is
+also low when the hit-vector FIFO (128 beats), the record FIFO (32 records, with room kept for
+3) or the packet count (14 packets between input and output) is full. The queue being full never stops
 the input by itself. With the DR-6 case, 'A' x 100 loaded and a run of 1,000 'A' bytes, the
 queue fills within two beats while the ring and the FIFO take the rest of the run, so the head
 candidate's bytes always arrive. This relies on mw_anc sending 32 bytes in every data beat but
@@ -317,7 +320,9 @@ to retire. The flows of the packets are drawn from the same random sequence as t
 parts of the test, so a change of the design's timing also changes the traffic, and the
 figure of one seed moves by up to 0.2 cycles a packet either way. Before the register slice in
 front of the queue it was 2.44 (seed 1), and with the slice but without the direct lookup
-2.71, 2.79 and 2.73 (seeds 1 to 3), with hits 3.18, 3.40 and 3.65.
+2.71, 2.79 and 2.73 (seeds 1 to 3), with hits 3.18, 3.40 and 3.65. Run by hand with seeds 4
+to 21, the same testbench averages 2.44 cycles a packet (3.27 with hits) with the direct
+lookup and 2.64 (3.47) without it.
 
 Testbench
 ---------

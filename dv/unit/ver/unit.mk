@@ -16,5 +16,6 @@ test-ver:
 	timeout 900 $(VER_BUILD)/obj/test_ver +seed=1 || { echo "FAIL test-ver"; exit 1; }
 	timeout 900 $(VER_BUILD)/obj/test_ver +seed=2 || { echo "FAIL test-ver"; exit 1; }
 	timeout 900 $(VER_BUILD)/obj/test_ver +seed=3 || { echo "FAIL test-ver"; exit 1; }
+	timeout 900 $(VER_BUILD)/obj/test_ver +seed=11 || { echo "FAIL test-ver"; exit 1; }
 	timeout 900 $(VER_BUILD)/obj/test_ver +seed=1 +fullset || { echo "FAIL test-ver"; exit 1; }
 	@echo "PASS test-ver"
