@@ -245,15 +245,14 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 | mw_tro | `tro_slice_s3[100]` | `tro_pend_slice[35]` | +23 | 60 | 319,242 |
 | mw_pbf | `scan_req_valid` (input) | `hold_req_ready` (output) | +1059 | 11 | 402,859 |
 | mw_anc | `pbf_cur_handle[11]` (input) | `pbf_req_valid` (output) | +480 | 24 | 767,638 |
-| mw_ver | `u_queue/head_ptr[1]` | `u_extract/u_hits/rd_data[187]` | -4 | 74 | 2,447,014 |
+| mw_ver | `u_queue/head_ptr[1]` | `u_queue/head_ring[2]` | +319 | 59 | 2,447,674 |
 | mw_rul | `s2_forward` | `u_list_ram` tile read enable (row 111) | +758 | 53 | 1,916,972 |
 | mw_vdt | `u_drop.rd_ptr[0]` | `free_head[6]` (output) | +1437 | 15 | 28,041 |
 | mw_hif | `mirror_size_log2[4]` (input) | `u_mirror.ar_addr[41]` | +1080 | 21 | 4,973 |
 | mw_csr | `stamp` (input) | `csr_flight_0[15]` | +1416 | 12 | 7,329 |
 
 Cells on a path count the buffers that the timing step inserted. mw_prs, mw_pbf, mw_mem,
-mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl, mw_anc and mw_rul meet 2.5 ns, and mw_ver misses it by
-4 ps. mw_tro has the least margin (23 ps, on the RTL with held segments on), on paths from the
+mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl, mw_anc, mw_rul and mw_ver meet 2.5 ns. mw_tro has the least margin (23 ps, on the RTL with held segments on), on paths from the
 stage-3 slice through the decision into the pending slice, and mw_mem the next least, on the
 read credit of its queues. The 64-bit event counter increments of mw_csr are not among its 200
 worst endpoints, which all have more than 1.4 ns of slack. The mw_vdt figure is the timing step
@@ -265,10 +264,14 @@ worst endpoints are all read enables of the rule list RAM's tiles, so the rule c
 contents against 32 set entries and the modifier stage's 2,178 comparators have more than 761
 ps of slack.
 
-mw_ver misses 2.5 ns by 4 ps on 180 endpoints, all in the extractor's hit FIFO. The path runs
-from the candidate queue's head pointer through the ring position of the queue's head, the ring
-room check and the input's ready into the FIFO's write (about 1.2 ns to leave the queue and 1.3
-ns after it). Its lanes have 1,094 ps of slack inside. Before its fix the unit missed by 1,753
+The mw_ver figure is from `make synth-mw_ver` on the RTL in which the candidate queue gives
+the ring position of its head from a register, before the direct anchor lookup and the slice
+entry were added to the queue and the ring room. Its worst path now ends in that register,
+from the head pointer through the read of the next head's entry. The unit had missed 2.5 ns
+by 4 ps on 180 endpoints of the extractor's hit FIFO, on the path from the head pointer
+through the head's ring position, the ring room check and the input's ready into the FIFO's
+write. The FIFO's write now has 345 ps of slack, and the lanes have 1,052 ps inside. Before
+an earlier fix the unit missed by 1,753
 ps on every one of its 200 worst endpoints, entries of the candidate queue written in the cycle
 in which the extractor picked the lowest final start. The pick was a priority chain over 192
 bits, which the area script mapped as a ripple of about 90 gates (1.7 ns). The pick is now a
