@@ -131,9 +131,8 @@ Targets missed
      - Missed, ``test-top-dr5`` (above).
    * - Timing at 2.5 ns
      - mw_prs, mw_pbf, mw_mem, mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl (+188 ps) and mw_anc
-       (+480 ps), mw_rul (+758 ps) and mw_ver (+319 ps, ``make synth-mw_ver``) meet it in
-       ``make synth``, and mw_flw has no figure (Weaknesses below). The mw_ver figure is from
-       the RTL before the direct anchor lookup and the slice entry in the ring room.
+       (+480 ps), mw_rul (+758 ps) and mw_ver (+342 ps, ``make synth-mw_ver``) meet it in
+       ``make synth``, and mw_flw has no figure (Weaknesses below).
    * - CI time of ten minutes
      - Missed after two attempts (targets one after another, then side by side). The latest
        clean-clone run of ``.ci/run`` took 1,366 s on an 8-core machine shared with synthesis
@@ -267,10 +266,9 @@ Weaknesses
        FIFO, on the path from the candidate queue's head pointer through the ring position of
        the queue's head, the ring room check and ``up_ready`` into the FIFO's write. The queue
        now loads the position of its next head into a register, so the room is exact and
-       needs no margin. ``make synth-mw_ver`` then gives +319 ps, worst on the path into that
-       register, and 345 ps on the FIFO's write. This run was made before the direct anchor
-       lookup and the slice entry in the ring room (mw_ver candidate pick) were added, and
-       these are not yet timed.
+       needs no margin. ``make synth-mw_ver`` gives +342 ps with the direct anchor lookup
+       (mw_ver candidate pick) and the slice entry in the ring room, worst from the
+       extractor's window into the slice in front of the queue, and +319 ps before them.
    * - mw_ver candidate pick
      - Before its fix ``make synth-mw_ver`` missed 2.5 ns by 1,753 ps on the path from the
        extractor's window through the pick of the lowest final start into the candidate

@@ -245,7 +245,7 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 | mw_tro | `tro_slice_s3[100]` | `tro_pend_slice[35]` | +23 | 60 | 319,242 |
 | mw_pbf | `scan_req_valid` (input) | `hold_req_ready` (output) | +1059 | 11 | 402,859 |
 | mw_anc | `pbf_cur_handle[11]` (input) | `pbf_req_valid` (output) | +480 | 24 | 767,638 |
-| mw_ver | `u_queue/head_ptr[1]` | `u_queue/head_ring[2]` | +319 | 59 | 2,447,674 |
+| mw_ver | `u_extract/current_off[22]` | `u_alloc_slice.skid_data[0]` | +342 | 66 | 2,447,678 |
 | mw_rul | `s2_forward` | `u_list_ram` tile read enable (row 111) | +758 | 53 | 1,916,972 |
 | mw_vdt | `u_drop.rd_ptr[0]` | `free_head[6]` (output) | +1437 | 15 | 28,041 |
 | mw_hif | `mirror_size_log2[4]` (input) | `u_mirror.ar_addr[41]` | +1080 | 21 | 4,973 |
@@ -264,13 +264,13 @@ worst endpoints are all read enables of the rule list RAM's tiles, so the rule c
 contents against 32 set entries and the modifier stage's 2,178 comparators have more than 761
 ps of slack.
 
-The mw_ver figure is from `make synth-mw_ver` on the RTL in which the candidate queue gives
-the ring position of its head from a register, before the direct anchor lookup and the slice
-entry were added to the queue and the ring room. Its worst path now ends in that register,
-from the head pointer through the read of the next head's entry. The unit had missed 2.5 ns
+In mw_ver the candidate queue now gives the ring position of its head from a register, and
+the worst path runs from the extractor's window into the slice in front of the queue. An
+earlier run of `make synth-mw_ver`, before the direct anchor lookup and the slice entry in the
+ring room, gave +319 ps, worst on the path into the head position register. The unit had missed 2.5 ns
 by 4 ps on 180 endpoints of the extractor's hit FIFO, on the path from the head pointer
 through the head's ring position, the ring room check and the input's ready into the FIFO's
-write. The FIFO's write now has 345 ps of slack, and the lanes have 1,052 ps inside. Before
+write. The lanes have 1,076 ps of slack inside. Before
 an earlier fix the unit missed by 1,753
 ps on every one of its 200 worst endpoints, entries of the candidate queue written in the cycle
 in which the extractor picked the lowest final start. The pick was a priority chain over 192
