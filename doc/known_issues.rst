@@ -134,8 +134,8 @@ Targets missed
      - Missed, ``test-top-dr5`` (above).
    * - Timing at 2.5 ns
      - mw_prs, mw_pbf, mw_mem, mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl (+188 ps) and mw_anc
-       (+480 ps) and mw_rul (+758 ps) meet it in ``make synth``. mw_ver misses it by 4 ps, and
-       mw_flw has no figure (Weaknesses below).
+       (+480 ps), mw_rul (+758 ps) and mw_ver (+342 ps, ``make synth-mw_ver``) meet it in
+       ``make synth``, and mw_flw has no figure (Weaknesses below).
    * - CI time of ten minutes
      - Missed after two attempts (targets one after another, then side by side). The latest
        clean-clone run of ``.ci/run`` took 1,366 s on an 8-core machine shared with synthesis
@@ -265,18 +265,27 @@ Weaknesses
        minutes in Yosys's second coarse pass (OPT_EXPR) and were stopped, the first for memory
        and the second to make room for mw_ver.
    * - mw_ver ring room path
-     - ``make synth-mw_ver`` misses 2.5 ns by 4 ps on 180 endpoints of the extractor's hit
-       FIFO. The path runs from the candidate queue's head pointer through the ring position
-       of the queue's head, the ring room check and ``up_ready`` into the FIFO's write. Taking
-       the queue's head position from a register, with the ring room lowered by a beat for
-       the cycle it lags, would cut it. Not done.
+     - ``make synth-mw_ver`` missed 2.5 ns by 4 ps on 180 endpoints of the extractor's hit
+       FIFO, on the path from the candidate queue's head pointer through the ring position of
+       the queue's head, the ring room check and ``up_ready`` into the FIFO's write. The queue
+       now loads the position of its next head into a register, so the room is exact and
+       needs no margin. ``make synth-mw_ver`` gives +342 ps with the direct anchor lookup
+       (mw_ver candidate pick) and the slice entry in the ring room, worst from the
+       extractor's window into the slice in front of the queue, and +319 ps before them.
    * - mw_ver candidate pick
      - Before its fix ``make synth-mw_ver`` missed 2.5 ns by 1,753 ps on the path from the
        extractor's window through the pick of the lowest final start into the candidate
        queue's entries. The pick is now a tree (``mw_ver_pick``) and a register slice sits in
-       front of the queue. The slice delays every candidate by a cycle, so ``test-ver`` now
-       takes 2.71 cycles a packet for 6-byte packets over 16 flows (seed 1) where it took
-       2.44, and 20 cycles from the last beat of a 1,024-byte string to its END where it took
+       front of the queue. The slice delays every candidate by a cycle. An entry that reaches
+       the queue with no older entry waiting for its anchor lookup now starts its lookup in the
+       cycle it is written, which takes that cycle back. Entries queued behind a waiting
+       lookup still lose it. ``make test-ver`` takes 2.52, 2.77 and 2.90 cycles a packet for
+       6-byte packets over 16 flows with seeds 1 to 3, against 2.71, 2.79 and 2.73 with the
+       slice alone and 2.44, 2.58 and 2.83 before it. These figures move with the random
+       traffic (see mw_ver's unit document), so three seeds show no clear gain. The testbench
+       that ``make test-ver`` builds, run by hand with seeds 4 to 21, averages 2.44 cycles a
+       packet (3.27 with hits) against 2.64 (3.47) with the slice alone. A 1,024-byte string
+       takes 20 cycles from its last beat to its END, as with the slice alone, where it took
        19. The 64-byte frames of line rate arrive every 2.69 cycles.
    * - Flow options per unit
      - mw_hcl, mw_flw, mw_mem, mw_anc and mw_vdt are synthesized hierarchically and mw_rul and
@@ -351,10 +360,10 @@ Weaknesses
        small segments of one flow are verified one at a time, and a single flow of 64-byte
        frames cannot keep line rate. The chain read of the next segment is issued in the
        cycle the current one finishes its resume, so segments of different flows resume one
-       a cycle. In ``make test-ver`` 6-byte packets over 16 flows take 2.71, 2.79 and 2.73
-       cycles each with seeds 1 to 3 (2.44, 2.58 and 2.83 before the register slice in front
-       of the candidate queue, 3.05, 2.69 and 2.83 before the read-ahead, 2.1 before chains). Not
-       measured at the top level.
+       a cycle. In ``make test-ver`` 6-byte packets over 16 flows take 2.52, 2.77 and 2.90
+       cycles each with seeds 1 to 3 (2.71, 2.79 and 2.73 before the direct anchor lookup,
+       2.44, 2.58 and 2.83 before the register slice in front of the candidate queue, 3.05,
+       2.69 and 2.83 before the read-ahead, 2.1 before chains). Not measured at the top level.
    * - Case-sensitive strings that differ only in case
      - Such strings part at a wide node with k = 6 and load at every length. Each place
        where they part takes 64 select nodes, and a case-insensitive string through that
