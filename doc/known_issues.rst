@@ -136,11 +136,6 @@ Targets missed
      - mw_prs, mw_pbf, mw_mem, mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl (+188 ps) and mw_anc
        (+480 ps), mw_rul (+758 ps) and mw_ver (+342 ps, ``make synth-mw_ver``) meet it in
        ``make synth``, and mw_flw has no figure (Weaknesses below).
-   * - CI time of ten minutes
-     - Missed after two attempts (targets one after another, then side by side). The latest
-       clean-clone run of ``.ci/run`` took 1,366 s on an 8-core machine shared with synthesis
-       runs, of which ``make test`` took 1,350 s, and an earlier run on a quieter machine with
-       fewer top-level tests took 984 s. The README gives the steps.
 
 Weaknesses
 ----------

@@ -138,27 +138,27 @@ took 18.9 s, 13.6 s and 152 s of CPU time. So `-O1` is both the cheapest build a
 fastest run that we measured. In the mutant rows, the cache cut the CPU time of a row of
 mw_flw from 32 s to 10 s (`scripts/mutants/run.sh --ids 8`, after `make test-flw`).
 
-`make ci` on a clean clone of this tree took 1,796 s of wall time and 2,275 s of CPU time on
-the development machine (8 cores, shared with other builds at a load of 8 to 20), with every
-job count cut to two (`TEST_JOBS=2 TOP_TEST_JOBS=2 MUTANT_JOBS=2 TOP_JOBS=2`) to spare the
-other work. `make test` printed the wall and CPU time of every target:
+`.ci/run` on a clean clone of this tree, with an empty `HOME`, passed in 450 s of wall time
+on the development machine (8 cores, with one synthesis run beside it under `nice`), within
+the ten-minute aim. The CI targets ran side by side with the job counts that `scripts/ci.sh`
+sets (`TEST_JOBS=4 TOP_TEST_JOBS=8 MUTANT_JOBS=4 TOP_JOBS=8`), and `make test` printed the
+wall and CPU time of every target:
 
-| Step | CPU time | Wall time |
+| Step | Wall time | CPU time |
 |---|---|---|
-| Top-level build (`top-build`) | 307 s | 911 s |
-| 36 top-level tests | 827 s | |
-| 23 unit and model tests | 674 s | |
-| `make test` in all | 1,811 s | 1,796 s |
-| `make mutants-ci`, `make lint`, `make elab`, `make formal-mutants` | 464 s together | 500 s, 228 s, 415 s, 189 s |
-| `make ci` in all | 2,275 s | 1,796 s |
+| Top-level build (`top-build`), empty compiler cache | 256 s | 477 s |
+| `make test` (65 targets, the top-level build included) | 450 s | 2,698 s |
+| `make mutants-ci` (30 rows) | 137 s | |
+| `make elab` | 148 s | |
+| `make lint` | 70 s | |
+| `make formal` | 67 s | |
+| `make formal-mutants` | 48 s | |
+| `.ci/run` in all | 450 s | |
 
-We have not run CI on a machine of its own. Its CPU time puts a floor of about 285 s under a
-run on eight free cores. The longest path
-is the top-level build (its Verilator step alone about 46 s of CPU time) followed by the
-top-level tests, whose longest runs take 65 to 70 s of CPU time each (`test-top-smoke`,
-`test-top-mirror-reset`). The latest `.ci/run` before these changes took 1,366 s, with
-`make test` at 1,350 s. On a shared machine the wall time follows the load, and whether CI
-meets the ten-minute aim depends on how much of the machine it gets.
+The longest path is the top-level build followed by the longest top-level runs
+(`test-top-reset-paths` 112 s and `test-top-mirror-reset` 82 s of CPU time). An earlier run of
+`make ci` with every job count cut to two, on the same machine shared with other builds at a
+load of 8 to 20, took 1,796 s. On a shared machine the wall time follows the load.
 
 Every unit and top-level run has a wall-clock limit beside its cycle watchdog. The limits
 allow about three times the time each run takes alone, so that the side-by-side targets do
