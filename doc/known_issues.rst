@@ -135,7 +135,7 @@ Targets missed
    * - Timing at 2.5 ns
      - mw_prs, mw_pbf, mw_mem, mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl (+188 ps) and mw_anc
        (+480 ps), mw_rul (+758 ps) and mw_ver (+342 ps, ``make synth-mw_ver``) meet it in
-       ``make synth``, and mw_flw has no figure (Weaknesses below).
+       ``make synth``. mw_flw misses it by 1,822 ps (``make synth-mw_flw``, Weaknesses below).
 
 Weaknesses
 ----------
@@ -222,7 +222,7 @@ Weaknesses
        plain list for a content whose pairs do not fit, and for a content that would overflow
        the 8,192 group lines (with ``--shared-from 4`` the full generated rule set fills them).
    * - mw_flw decision stage timing
-     - Not synthesized. The victim choice at stage 2 now also takes the in-flight table (32
+     - Fails timing (mw_flw timing above). The victim choice at stage 2 now also takes the in-flight table (32
        slot compares) and the queued drain marks (16 compares) for the four ways of the set,
        and the set row write adds the wait count. If stage 2 misses 2.5 ns, these compares can
        move to stage 1 with a register and a bypass of the increments in between.
@@ -255,10 +255,14 @@ Weaknesses
        ``repair_design -pre_placement`` and then reports, with no placement and no wire load.
        High fanout no longer shows as a failing path, but no path carries wire delay, so every
        slack is optimistic until the design is placed.
-   * - Units without timing figures
-     - mw_flw has no figure from ``make synth-mw_flw``. Both runs stalled for more than ten
-       minutes in Yosys's second coarse pass (OPT_EXPR) and were stopped, the first for memory
-       and the second to make room for mw_ver.
+   * - mw_flw timing
+     - ``make synth-mw_flw`` misses 2.5 ns by 1,822 ps, in the first run that finished (two
+       earlier runs stalled in Yosys's second coarse pass and were stopped). Its 200 worst
+       endpoints are all handler-table registers of mw_flw_miss (phase and flow index),
+       reached in one cycle from the registered read row of the lookup's slot RAM through the
+       hit and victim decision and the handler allocation, 121 cells. A pipeline register
+       between the decision and the allocation is needed and is not built. The run was
+       hierarchical, so no logic was optimized across module ports.
    * - mw_ver ring room path
      - ``make synth-mw_ver`` missed 2.5 ns by 4 ps on 180 endpoints of the extractor's hit
        FIFO, on the path from the candidate queue's head pointer through the ring position of
