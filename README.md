@@ -279,8 +279,8 @@ in which the extractor picked the lowest final start. The pick was a priority ch
 bits, which the area script mapped as a ripple of about 90 gates (1.7 ns). The pick is now a
 tree of pairs (`mw_ver_pick`) and a register slice sits in front of the queue.
 
-mw_flw misses 2.5 ns by 1,822 ps (`make synth-mw_flw`, the first run to finish, 2 hours of
-synthesis under `nice`). Its 200 worst endpoints are all registers of the handler table in
+mw_flw misses 2.5 ns by 1,822 ps (`make synth-mw_flw`, the first run to finish, about 80 minutes
+under `nice`). Its 200 worst endpoints are all registers of the handler table in
 mw_flw_miss (phase and flow index of the handlers), reached in one cycle from the registered
 read row of the lookup's slot RAM through the hit and victim decision and the handler
 allocation, 121 cells. The decision and the allocation must be cut by a pipeline register,
