@@ -143,8 +143,7 @@ module mw_flw_inflight (
   wire flush_take = flush_inc_valid && flush_inc_ready;
   wire [E_W-1:0] inc_at = inc_hit ? inc_entry : free_entry;
   wire flush_join = inc_take && !inc_hit && !flush_hit && (inc_slot == flush_inc_slot);
-  wire [E_W-1:0] flush_at = (flush_hit || flush_join) ? (flush_hit ? flush_entry : free_entry) :
-      free_second;
+  wire [E_W-1:0] flush_at = flush_hit ? flush_entry : (flush_join ? free_entry : free_second);
 
   // Count update: each entry adds its increments and takes off its decrement
   reg [CNT_W-1:0] count_next[0:ENTRIES-1];

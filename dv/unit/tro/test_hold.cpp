@@ -298,39 +298,26 @@ struct Harness {
     if (!up.empty()) fail("records not taken");
   }
 
-  void fill(unsigned slot, unsigned flow) {
+  // A slot record of one beat
+  void slot_record(int type, unsigned slot, unsigned flow, const Bits &data = Bits{}) {
     Rec r;
-    r.type = kFill;
+    r.type = type;
     r.slot = slot;
     r.flow = flow;
+    r.data = data;
     send({r});
   }
+
+  void fill(unsigned slot, unsigned flow) { slot_record(kFill, slot, flow); }
 
   // A FILL that brings back a context, as mw_flw sends it after a miss
   void fill_context(unsigned slot, unsigned flow, const Bits &context) {
-    Rec r;
-    r.type = kFill;
-    r.slot = slot;
-    r.flow = flow;
-    r.data = context;
-    send({r});
+    slot_record(kFill, slot, flow, context);
   }
 
-  void evict(unsigned slot, unsigned flow) {
-    Rec r;
-    r.type = kEvict;
-    r.slot = slot;
-    r.flow = flow;
-    send({r});
-  }
+  void evict(unsigned slot, unsigned flow) { slot_record(kEvict, slot, flow); }
 
-  void flush(unsigned slot, unsigned flow) {
-    Rec r;
-    r.type = kFlush;
-    r.slot = slot;
-    r.flow = flow;
-    send({r});
-  }
+  void flush(unsigned slot, unsigned flow) { slot_record(kFlush, slot, flow); }
 
   // STARTs of one slot in output order
   std::vector<Out> starts_of(unsigned slot) const {
