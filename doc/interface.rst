@@ -79,7 +79,7 @@ Ports
      - master
      - 256 data, 64 address, 4 ID
      - AXI4 to host memory. INCR bursts of 32-byte beats, ``AxSIZE`` = 5. Writes of alert
-       records and mirror copies, and one-beat reads of mirror descriptors
+       records and mirror copies, and reads of one to eight mirror descriptors
    * - ``s_axil_*``
      - slave
      - 32 data, 16 address
@@ -381,7 +381,7 @@ word, so a pair read across a clear returns one consistent value from before the
      - host write responses with an error, both rings
    * - 93
      - ``VDT_MIRROR_BUSY``
-     - mirror verdicts whose copy was dropped because four copies were outstanding
+     - mirror verdicts whose copy was dropped because eight copies were outstanding
    * - 94 to 127
      -
      - reserved, read 0
@@ -831,14 +831,52 @@ again. Software must keep ``MIRROR_POST`` - ``MIRROR_PROD`` (modulo 2^16) at mos
 size and must not change a slot that is posted and not yet completed. Bits 4:0 of the base are
 ignored, and a size above 2^15 is taken as 2^15.
 
+Descriptors are read ahead of the copies and held on chip, so a copy does not wait for the
+host's read latency. The block counts the descriptors it has read since reset (``fetched``)
+and the descriptors given to copies (``taken``). Posted descriptors not yet read number
+``MIRROR_POST - fetched`` (modulo 2^16), taken as none when that exceeds the ring size. At most
+64 descriptors are held on chip or in flight (``fetched`` minus the descriptors that copies have
+already started with). The rules for the reads are:
+
+- Descriptors are read in slot order, each once for every time it is posted, with ID 0, so
+  the data return in order.
+- One read covers n consecutive slots (``ARLEN`` = n - 1), where n is the smallest of the
+  posted descriptors not yet read, 8, the slots left to the end of the ring and the slots left
+  to the next 4 KiB boundary. The read is issued as soon as the on-chip space has room for all
+  n. A read is therefore issued in the cycles after a ``MIRROR_POST`` write, without waiting
+  for a mirror verdict.
+- Each R beat is one descriptor (bytes 0 to 31 of the slot). ``RRESP`` of SLVERR or DECERR
+  marks that descriptor alone as a read error.
+
+For example, with a ring of 16 slots at a 4 KiB boundary and software posting slots 0 to 11,
+the block reads slots 0 to 7 in one burst and 8 to 11 in a second. When software then posts
+slots 12 to 15 and 0 to 3 (``MIRROR_POST`` = 20), it reads 12 to 15 and then 0 to 3, because a
+burst stops at the end of the ring.
+
+A software write of ``MIRROR_POST`` changes only what is read next. Descriptors already read
+are neither read again nor dropped, and they go to the next copies in order. Software must
+only advance ``MIRROR_POST``. A write that moves it back, so that ``MIRROR_POST - fetched`` or
+``MIRROR_POST - taken`` exceeds the ring size, makes the block see no posted descriptor until
+``MIRROR_POST`` passes its counts again. Copies are dropped meanwhile and the held descriptors
+wait, in order, for the copies after that. Because a descriptor may be read at any time after
+it is posted, software writes it before it advances ``MIRROR_POST``, and a change to a posted
+slot that has not completed may or may not be seen.
+
+A reset forgets the descriptors held on chip and the reads in flight. ``MIRROR_POST``,
+``fetched`` and ``taken`` all restart at zero, so software posts its buffers again from slot
+0. An R beat that arrives with no read in flight is ignored. The host must not answer a read
+issued before the reset after it (the host port is reset with the block).
+
 A copy is dropped, and counted, in two cases, so the block never waits for the host. When the
-verdict is made while four copies are outstanding in mw_vdt, ``VDT_MIRROR_BUSY`` counts it and
-no request reaches mw_hif. When mw_hif takes a request while ``MIRROR_POST`` equals the count of
-descriptors already taken, ``HIF_MIRROR_DROP`` counts it and no descriptor is used. The frame's
-own verdict and egress are the same in both cases. ``VDT_MIRROR`` counts every mirror verdict,
-and ``HIF_MIRROR`` counts completions written. A copy is outstanding in mw_vdt from its verdict
-until its frame has been forwarded or dropped, mw_hif has finished reading the frame or has
-dropped the copy, and every older copy has stopped being outstanding.
+verdict is made while eight copies are outstanding in mw_vdt, ``VDT_MIRROR_BUSY`` counts it and
+no request reaches mw_hif. When mw_hif takes a request while ``MIRROR_POST`` equals ``taken``
+(or is behind it as above), ``HIF_MIRROR_DROP`` counts it and no descriptor is used. A copy
+is never dropped while a posted descriptor is available to it, even one not yet read. It then
+waits for the read. The frame's own verdict and egress are the same in both cases.
+``VDT_MIRROR`` counts every mirror verdict, and ``HIF_MIRROR`` counts completions written. A
+copy is outstanding in mw_vdt from its verdict until its frame has been forwarded or dropped,
+mw_hif has finished reading the frame or has dropped the copy, and every older copy has
+stopped being outstanding.
 
 .. list-table:: Mirror descriptor, written by software (little-endian)
    :header-rows: 1
@@ -890,7 +928,8 @@ The copy is written as one burst per 256 bytes of the frame, in frame order, at 
 address plus 256 times the burst number. Every strobe is set except in the last beat of the
 copy, which sets only the bytes of the frame (from byte 0), so the buffer past the copy is not
 written. A descriptor read answered with an error still takes the descriptor: nothing is copied,
-the completion has flag bit 2 set, and its address and size fields are undefined. An error
+the completion has flag bit 2 set, and its address and size fields are undefined. A buffer size
+of 0 also copies nothing, and its completion has the truncated flag set. An error
 response to a write of the copy is counted in ``HIF_WRITE_ERR`` and does not change the
 completion. Copies complete in verdict order, and every host write uses one ID, so the data of
 a copy is in host memory when the completion's response is seen.
@@ -929,8 +968,8 @@ Where requests meet
        only after the free completes.
    * - Same ring entry
      - The block writes an alert entry only while the ring is not full, so it never
-       overwrites an entry software has not consumed. It writes a mirror buffer and its slot
-       only after software has posted the descriptor.
+       overwrites an entry software has not consumed. It reads a mirror descriptor, and
+       writes its buffer and its slot, only after software has posted the descriptor.
    * - Host write channel
      - Alert records and mirror bursts take turns a whole burst at a time, alternating when
        both wait. A mirror copy therefore never delays an alert record by more than one burst

@@ -43,7 +43,8 @@ Ports
    * - ``m_axi_ar*``, ``m_axi_r*``
      - out, in
      - 64, 256
-     - Descriptor reads, ID 0, one beat, one at a time. ``rready`` is 1 out of reset
+     - Descriptor reads, ID 0, INCR bursts of one to eight beats, up to eight in flight.
+       ``rready`` is 1 out of reset
    * - ``alert_base``, ``alert_size_log2``, ``alert_cons``
      - in
      - 64, 5, 16
@@ -69,7 +70,7 @@ Ports
      - 7
      - Event pulses, see below
 
-``WRITES_MAX`` (default 64) sets the number of writes that may wait for their B response.
+``WRITES_MAX`` (default 256) sets the number of writes that may wait for their B response.
 
 Operation
 ---------
@@ -87,9 +88,10 @@ when the host is ready.
 B responses come back in issue order because every write uses ID 0. Each one advances
 ``ALERT_PROD`` by one in the next cycle, so software that sees ``ALERT_PROD`` pass record k
 finds record k in memory. The unit keeps up with one record per 64-byte frame at line rate
-(one every 2.69 cycles) as long as the host answers a write within about 170 cycles, because
-64 writes may be outstanding. With 16, a host that answers in 60 cycles would hold the
-records to one every four cycles and stop the stream when every small frame alerts.
+(one every 2.69 cycles) as long as the host answers a write within about 680 cycles, because
+256 writes may be outstanding. Mirror bursts share that count. With 16, a host that answers in
+60 cycles would hold the records to one every four cycles and stop the stream when every small
+frame alerts.
 
 For example, with ``ALERT_SIZE_LOG2`` = 4, ``ALERT_CONS`` = 3 and 17 records written, records
 17 and 18 go to slots 1 and 2. A record that arrives while these two still wait for their B
@@ -119,25 +121,45 @@ still 14.
 Mirror copies
 -------------
 
-``mw_hif_mirror`` serves one request at a time. In its idle state it takes a request and
-compares ``MIRROR_POST`` with its count of descriptors taken. If they are equal, the copy is
-dropped: ``mir_done`` pulses in the next cycle and ``HIF_MIRROR_DROP`` counts it. Otherwise it
-reads the descriptor at ``MIRROR_BASE + 32 * (k mod size)`` with one AR of one beat, and the
-R beat gives the buffer address and size. The bytes to copy are the frame length cut to the
-buffer size, or none after an error response.
+``mw_hif_mirror`` reads descriptors ahead into a store and runs copies as a three-stage
+pipeline, so one copy's cells are read while the one before it is still being written. The
+stages are the request queue, the reader and the writer, and each works on one copy at a time
+in request order.
 
-The frame's cells are then read through the mirror client of mw_pbf, starting at the handle
-and following the next-cell field of each response. A cell is requested only while fewer than
-two cells are in flight or held in the two-entry cell buffer, because responses cannot wait.
-Each held cell becomes one write burst of up to eight beats at the buffer address plus 256
-times the cell number, and the last beat of the copy strobes only the frame's bytes.
-``mir_done`` pulses when the response of the last cell needed arrives, so mw_vdt may free the
-frame while the last bursts still go out. After the last data beat the completion is written
-as a one-beat burst over the descriptor slot, and its B response advances ``MIRROR_PROD``.
+The fetch logic keeps the store filled. It compares ``MIRROR_POST`` with ``fetched`` and
+issues one AR for the next n slots by the rules in ``interface.rst`` (at most eight, not past
+the ring end or a 4 KiB boundary, and only when the store has room for all n). The store is a
+64-entry RAM FIFO (``mw_fifo_ram``) of 73-bit entries: buffer address bits 63:8, buffer size
+and the error flag of the beat. Its room counts the beats still in flight, so every R beat has
+a place and ``rready`` stays high. We sized it for reads answered after 400 cycles: 64 entries
+last 688 cycles at one copy every 10.75 cycles, a quarter of 64-byte frames at line rate.
 
-A copy takes about the host's read latency plus eight cycles per 256 bytes when the host is
-ready, because the cell reads run two cells ahead of the writes. The unit takes the next
-request only after the completion has been sent.
+A request from mw_vdt is taken into a four-entry queue whenever the queue has room. At the
+take we compare ``MIRROR_POST`` with ``taken``. When no descriptor is posted the request is
+marked as dropped and ``HIF_MIRROR_DROP`` counts it in the next cycle, and otherwise ``taken``
+advances. A dropped request still passes through the queue, because ``mir_done`` must pulse in
+request order.
+
+The reader takes the head of the queue. For a dropped request it pulses ``mir_done`` at once.
+Otherwise it waits for the store's head, which is this copy's descriptor, pops it and works
+out the bytes to copy: the frame length cut to the buffer size, or none after a read error.
+The copy's fields go into a four-entry write queue, and the reader then reads the frame's
+cells through the mirror client of mw_pbf, starting at the handle and following the
+next-cell field of each response. A cell is requested only while fewer than two cells are in
+flight or held in the two-entry cell buffer, because responses cannot wait. ``mir_done``
+pulses when the response of the last cell needed arrives (or at the pop for a copy of no
+bytes), so mw_vdt may free the frame while its bursts still go out, and the reader moves to
+the next request.
+
+The writer takes the write queue's head. Each held cell becomes one write burst of up to
+eight beats at the buffer address plus 256 times the cell number, and the last beat of the
+copy strobes only the frame's bytes. After the last data beat the completion is written as a
+one-beat burst over the descriptor slot, and its B response advances ``MIRROR_PROD``. Copies
+with no bytes write the completion only.
+
+With the store filled, a copy starts as soon as its request is taken, and the write channel
+sets the rate: one AW and its beats per 256 bytes, then the completion. When the store runs
+empty, a copy waits for its read.
 
 Write channel
 -------------
@@ -231,6 +253,7 @@ resets in mid-copy with a request and an alert offered in the first cycle after 
 mirror interrupt is checked at count 1 and the event counts at the end.
 
 The checker ``mw_hif_chk`` holds the AXI master rules (burst form, no burst across 4 KiB,
-contiguous strobes only in a last beat, one-beat reads), the link between in-flight alert
-writes and ``ALERT_PROD``, the drop and event rules, the ``irq`` line, one mirror request at a
-time and at most two cells ahead.
+contiguous strobes only in a last beat, reads of at most eight beats within 4 KiB), the link
+between in-flight alert writes and ``ALERT_PROD``, the drop and event rules, the ``irq`` line,
+the descriptor store (never more than 64 held or in flight, an R beat always has room, reads
+only of posted slots), ``mir_done`` in request order and at most two cells ahead.
