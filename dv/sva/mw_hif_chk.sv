@@ -1,7 +1,7 @@
 // Checker of the host rings: AXI4 master rules, ring indices, interrupts, mirror copies
 
 module mw_hif_chk #(
-    parameter int WRITES_MAX = 64,
+    parameter int WRITES_MAX = 256,
     parameter int WRITES_W   = 5
 ) (
     input logic clk,
@@ -54,9 +54,22 @@ module mw_hif_chk #(
     input logic                hif_b_done,
     input logic                hif_mir_b_done,
     input logic [WRITES_W-1:0] hif_kind_count,
-    input logic [         2:0] mir_state,
+    input logic                mir_reading,
     input logic [         1:0] mir_cells_inflight,
-    input logic [         1:0] mir_cells_held
+    input logic [         1:0] mir_cells_held,
+    input logic                mir_drop_take,
+    input logic                mir_completion_burst,
+    input logic                mir_data_done,
+    input logic                mir_desc_valid,
+    input logic                mir_desc_ready,
+
+    // Internal: descriptor store
+    input logic [15:0] mirror_post,
+    input logic [16:0] mirror_size,
+    input logic [ 6:0] fetch_open,
+    input logic [ 6:0] beats_open,
+    input logic [ 6:0] store_count,
+    input logic        store_ready
 );
 
   default clocking @(posedge clk);
@@ -105,12 +118,38 @@ module mw_hif_chk #(
   assert property (m_axi_wvalid |-> m_axi_wstrb != '0 &&
                    (m_axi_wstrb & (m_axi_wstrb + 32'd1)) == '0 && (m_axi_wlast || m_axi_wstrb == '1));
   a_ar_form :
-  assert property (m_axi_arvalid |-> m_axi_arlen == 8'd0 && m_axi_arsize == 3'd5 &&
-                   m_axi_arburst == 2'd1 && m_axi_araddr[4:0] == 5'd0);
+  assert property (m_axi_arvalid |-> m_axi_arlen <= 8'd7 && m_axi_arsize == 3'd5 &&
+                   m_axi_arburst == 2'd1 && m_axi_araddr[4:0] == 5'd0 &&
+                   13'(m_axi_araddr[11:0]) + {m_axi_arlen[7:0], 5'd0} + 13'd32 <= 13'h1000);
   a_ar_hold :
-  assert property (m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(m_axi_araddr));
+  assert property (m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      {m_axi_araddr, m_axi_arlen}
+  ));
+
+  // Descriptor reads: only posted slots, each R beat with a place in the store
+  logic [15:0] desc_read;
+  logic [15:0] desc_unread;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) desc_read <= 16'd0;
+    else if (m_axi_arvalid && m_axi_arready) desc_read <= desc_read + 16'(m_axi_arlen) + 16'd1;
+  end
+
+  assign desc_unread = mirror_post - desc_read;
+
+  a_ar_posted :
+  assert property (m_axi_arvalid && m_axi_arready |-> 17'(desc_unread) <= mirror_size &&
+                   desc_unread >= 16'(m_axi_arlen) + 16'd1);
   a_r_expected :
-  assert property (m_axi_rvalid && m_axi_rready |-> mir_state == 3'd2);
+  assert property (m_axi_rvalid && m_axi_rready |-> beats_open != '0);
+  a_store_room :
+  assert property (m_axi_rvalid && m_axi_rready |-> store_ready);
+  a_store_bound :
+  assert property (fetch_open <= 7'd64);
+  a_store_count :
+  assert property (7'(store_count + beats_open) == fetch_open);
+  a_store_pop :
+  assert property (mir_desc_ready |-> mir_desc_valid);
 
   // The host answers only bursts it has been sent
   a_b_expected :
@@ -134,21 +173,24 @@ module mw_hif_chk #(
   a_mirror_prod_step :
   assert property (mirror_prod != $past(mirror_prod) |-> mirror_prod == $past(mirror_prod) + 16'd1);
 
-  // Mirror copies: one request at a time, at most two cells ahead
-  a_mir_idle_take :
-  assert property (mir_ready |-> mir_state == 3'd0);
+  // Mirror copies: mir_done in request order, at most two cells ahead
+  logic [3:0] mir_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mir_open <= 4'd0;
+    else mir_open <= mir_open + 4'(mir_valid && mir_ready) - 4'(mir_done);
+  end
+
+  a_mir_open :
+  assert property (mir_open <= 4'd8);
+  a_mir_done_open :
+  assert property (mir_done |-> mir_open != 4'd0);
   a_mir_cells :
   assert property (3'(mir_cells_inflight) + 3'(mir_cells_held) <= 3'd2);
   a_mir_reads_in_copy :
-  assert property (pbf_req_valid |-> mir_state == 3'd3);
-  a_mir_done_source :
-  assert property (mir_done |-> $past(
-      mir_valid && mir_ready
-  ) || $past(
-      mir_state == 3'd2
-  ) || $past(
-      mir_state == 3'd3
-  ));
+  assert property (pbf_req_valid |-> mir_reading);
+  a_mir_completion_last :
+  assert property (mir_completion_burst |-> mir_data_done);
   a_evt_dropped :
   assert property (evt[1] == $past(hif_drop));
 
@@ -169,7 +211,13 @@ module mw_hif_chk #(
   c_mirror_irq :
   cover property ($rose(irq_status[1]));
   a_evt_mirror_drop :
-  assert property (evt[3] |-> $past(mir_done));
+  assert property (evt[3] == $past(mir_drop_take, 2));
+  c_store_full :
+  cover property (fetch_open == 7'd64);
+  c_read_burst :
+  cover property (m_axi_arvalid && m_axi_arready && m_axi_arlen == 8'd7);
+  c_copies_overlap :
+  cover property (mir_reading && mir_open >= 4'd2);
   c_descriptor_error :
   cover property (evt[4]);
   c_truncated :
@@ -185,54 +233,65 @@ bind mw_hif mw_hif_chk #(
     .WRITES_MAX(WRITES_MAX),
     .WRITES_W  (WRITES_W)
 ) u_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .al_valid          (al_valid),
-    .al_ready          (al_ready),
-    .m_axi_awaddr      (m_axi_awaddr),
-    .m_axi_awlen       (m_axi_awlen),
-    .m_axi_awsize      (m_axi_awsize),
-    .m_axi_awburst     (m_axi_awburst),
-    .m_axi_awid        (m_axi_awid),
-    .m_axi_awvalid     (m_axi_awvalid),
-    .m_axi_awready     (m_axi_awready),
-    .m_axi_wdata       (m_axi_wdata),
-    .m_axi_wstrb       (m_axi_wstrb),
-    .m_axi_wlast       (m_axi_wlast),
-    .m_axi_wvalid      (m_axi_wvalid),
-    .m_axi_wready      (m_axi_wready),
-    .m_axi_bvalid      (m_axi_bvalid),
-    .m_axi_bready      (m_axi_bready),
-    .m_axi_araddr      (m_axi_araddr),
-    .m_axi_arlen       (m_axi_arlen),
-    .m_axi_arsize      (m_axi_arsize),
-    .m_axi_arburst     (m_axi_arburst),
-    .m_axi_arvalid     (m_axi_arvalid),
-    .m_axi_arready     (m_axi_arready),
-    .m_axi_rvalid      (m_axi_rvalid),
-    .m_axi_rready      (m_axi_rready),
-    .mir_valid         (mir_valid),
-    .mir_ready         (mir_ready),
-    .mir_done          (mir_done),
-    .pbf_req_valid     (pbf_req_valid),
-    .mirror_prod       (mirror_prod),
-    .alert_cons        (alert_cons),
-    .irq_enable        (irq_enable),
-    .alert_prod        (alert_prod),
-    .irq_status        (irq_status),
-    .irq               (irq),
-    .evt               (evt),
-    .hif_issue         (hif_issue),
-    .hif_drop          (hif_drop),
-    .hif_full          (hif_full),
-    .hif_issue_index   (hif_issue_index),
-    .hif_writes_open   (hif_writes_open),
-    .hif_size          (hif_size),
-    .hif_irq_pending   (u_alert_irq.mod_pending),
-    .hif_b_done        (hif_b_done),
-    .hif_mir_b_done    (hif_mir_b_done),
-    .hif_kind_count    (hif_kind_count),
-    .mir_state         (u_mirror.mir_state),
-    .mir_cells_inflight(u_mirror.mir_cells_inflight),
-    .mir_cells_held    (u_mirror.mir_cells_held)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .al_valid            (al_valid),
+    .al_ready            (al_ready),
+    .m_axi_awaddr        (m_axi_awaddr),
+    .m_axi_awlen         (m_axi_awlen),
+    .m_axi_awsize        (m_axi_awsize),
+    .m_axi_awburst       (m_axi_awburst),
+    .m_axi_awid          (m_axi_awid),
+    .m_axi_awvalid       (m_axi_awvalid),
+    .m_axi_awready       (m_axi_awready),
+    .m_axi_wdata         (m_axi_wdata),
+    .m_axi_wstrb         (m_axi_wstrb),
+    .m_axi_wlast         (m_axi_wlast),
+    .m_axi_wvalid        (m_axi_wvalid),
+    .m_axi_wready        (m_axi_wready),
+    .m_axi_bvalid        (m_axi_bvalid),
+    .m_axi_bready        (m_axi_bready),
+    .m_axi_araddr        (m_axi_araddr),
+    .m_axi_arlen         (m_axi_arlen),
+    .m_axi_arsize        (m_axi_arsize),
+    .m_axi_arburst       (m_axi_arburst),
+    .m_axi_arvalid       (m_axi_arvalid),
+    .m_axi_arready       (m_axi_arready),
+    .m_axi_rvalid        (m_axi_rvalid),
+    .m_axi_rready        (m_axi_rready),
+    .mir_valid           (mir_valid),
+    .mir_ready           (mir_ready),
+    .mir_done            (mir_done),
+    .pbf_req_valid       (pbf_req_valid),
+    .mirror_prod         (mirror_prod),
+    .alert_cons          (alert_cons),
+    .irq_enable          (irq_enable),
+    .alert_prod          (alert_prod),
+    .irq_status          (irq_status),
+    .irq                 (irq),
+    .evt                 (evt),
+    .hif_issue           (hif_issue),
+    .hif_drop            (hif_drop),
+    .hif_full            (hif_full),
+    .hif_issue_index     (hif_issue_index),
+    .hif_writes_open     (hif_writes_open),
+    .hif_size            (hif_size),
+    .hif_irq_pending     (u_alert_irq.mod_pending),
+    .hif_b_done          (hif_b_done),
+    .hif_mir_b_done      (hif_mir_b_done),
+    .hif_kind_count      (hif_kind_count),
+    .mir_reading         (u_mirror.rd_state),
+    .mir_cells_inflight  (u_mirror.mir_cells_inflight),
+    .mir_cells_held      (u_mirror.mir_cells_held),
+    .mir_drop_take       (u_mirror.mir_take && !u_mirror.mir_posted),
+    .mir_completion_burst(u_mirror.wr_completion_burst),
+    .mir_data_done       (u_mirror.wr_data_done),
+    .mir_desc_valid      (u_mirror.desc_valid),
+    .mir_desc_ready      (u_mirror.desc_ready),
+    .mirror_post         (mirror_post),
+    .mirror_size         (u_fetch.fetch_size),
+    .fetch_open          (u_fetch.fetch_open),
+    .beats_open          (u_fetch.beats_open),
+    .store_count         (u_fetch.fetch_store_count),
+    .store_ready         (u_fetch.fetch_store_ready)
 );

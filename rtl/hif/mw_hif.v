@@ -3,9 +3,10 @@
 // An alert record waits in a two-entry queue. At its head we drop it when the
 // ring is full, counting writes still in flight, or give it the next slot and
 // send one AW of two 32-byte beats. Mirror copies come from mw_hif_mirror as
-// bursts. The two sources take turns on the write channel a whole burst at a
-// time, and every write uses one ID, so B responses come back in issue order
-// and a small queue of burst kinds tells whose each one is.
+// bursts, with their descriptors read ahead by mw_hif_fetch. The two sources
+// take turns on the write channel a whole burst at a time, and every write
+// uses one ID, so B responses come back in issue order and a queue of burst
+// kinds tells whose each one is.
 module mw_hif (
     clk,
     rst_n,
@@ -142,7 +143,7 @@ module mw_hif (
 
   output wire [6:0] evt;
 
-  parameter integer WRITES_MAX = 64;
+  parameter integer WRITES_MAX = 256;
 
   localparam integer WRITES_W = $clog2(WRITES_MAX + 1);
   localparam [WRITES_W-1:0] WRITES_FULL = WRITES_MAX[WRITES_W-1:0];
@@ -159,7 +160,6 @@ module mw_hif (
   localparam [KIND_W-1:0] KIND_MIRROR_DONE = 2'd2;
 
   localparam [7:0] AW_LEN_TWO_BEATS = 8'd1;
-  localparam [7:0] AR_LEN_ONE_BEAT = 8'd0;
   localparam [2:0] AX_SIZE_32B = 3'd5;
   localparam [1:0] AX_BURST_INCR = 2'd1;
   localparam [HOST_ID_W-1:0] HOST_ID = {HOST_ID_W{1'b0}};
@@ -381,13 +381,14 @@ module mw_hif (
   assign m_axi_wvalid = hif_w_valid || mir_w_valid;
   assign m_axi_bready = hif_running;
 
-  // Descriptor reads, one beat, one at a time
+  // Descriptor reads, read ahead of the copies
   wire mir_ar_valid;
   wire [HOST_ADDR_W-1:0] mir_ar_addr;
+  wire [2:0] mir_ar_len;
 
   assign m_axi_arid = HOST_ID;
   assign m_axi_araddr = mir_ar_addr;
-  assign m_axi_arlen = AR_LEN_ONE_BEAT;
+  assign m_axi_arlen = {5'd0, mir_ar_len};
   assign m_axi_arsize = AX_SIZE_32B;
   assign m_axi_arburst = AX_BURST_INCR;
   assign m_axi_arvalid = mir_ar_valid;
@@ -395,6 +396,38 @@ module mw_hif (
 
   // ---------------------------------------------------------------------------
   // Mirror copies
+
+  localparam integer DESC_W = 1 + 16 + HOST_ADDR_W - 8;
+  localparam integer STORE_DEPTH = 64;
+  localparam integer OPEN_W = $clog2(STORE_DEPTH) + 1;
+
+  wire mir_desc_valid;
+  wire mir_desc_ready;
+  wire [DESC_W-1:0] mir_desc_data;
+  wire [OPEN_W-1:0] mir_fetch_open;
+  wire [OPEN_W-1:0] mir_beats_open;
+
+  mw_hif_fetch #(
+      .STORE_DEPTH(STORE_DEPTH)
+  ) u_fetch (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ar_valid        (mir_ar_valid),
+      .ar_ready        (m_axi_arready),
+      .ar_addr         (mir_ar_addr),
+      .ar_len          (mir_ar_len),
+      .r_valid         (m_axi_rvalid && hif_running),
+      .r_data          (m_axi_rdata),
+      .r_resp          (m_axi_rresp),
+      .desc_valid      (mir_desc_valid),
+      .desc_ready      (mir_desc_ready),
+      .desc_data       (mir_desc_data),
+      .mirror_base     (mirror_base),
+      .mirror_size_log2(mirror_size_log2),
+      .mirror_post     (mirror_post),
+      .fetch_open      (mir_fetch_open),
+      .beats_open      (mir_beats_open)
+  );
 
   wire mir_evt_drop;
   wire mir_evt_desc_err;
@@ -414,12 +447,9 @@ module mw_hif (
       .pbf_rsp_valid   (pbf_rsp_valid),
       .pbf_rsp_data    (pbf_rsp_data),
       .pbf_rsp_next    (pbf_rsp_next),
-      .ar_valid        (mir_ar_valid),
-      .ar_ready        (m_axi_arready),
-      .ar_addr         (mir_ar_addr),
-      .r_valid         (m_axi_rvalid && hif_running),
-      .r_data          (m_axi_rdata),
-      .r_resp          (m_axi_rresp),
+      .desc_valid      (mir_desc_valid),
+      .desc_ready      (mir_desc_ready),
+      .desc_data       (mir_desc_data),
       .burst_valid     (mir_burst_valid),
       .burst_ready     (mir_burst_ready),
       .burst_addr      (mir_burst_addr),
@@ -501,10 +531,13 @@ module mw_hif (
 
   assign evt = hif_evt;
 
-  // Every write response advances its ring whatever its BRESP, and the one
-  // read in flight needs neither its ID nor RLAST.
+  // Every write response advances its ring whatever its BRESP, and reads
+  // return in order one descriptor a beat, so neither the read ID nor RLAST
+  // is needed. The bound checker reads the fetch counts.
   wire hif_unused = &{
     1'b0,
+    mir_fetch_open,
+    mir_beats_open,
     m_axi_bid,
     m_axi_rid,
     m_axi_rlast,

@@ -1,12 +1,13 @@
-// Mirror copies: one frame at a time into the next buffer posted on the
-// mirror descriptor ring
+// Mirror copies: frames from the packet buffer into buffers posted on the
+// mirror descriptor ring, several copies in flight
 //
-// A request takes the next posted descriptor, or is dropped when software has
-// posted none. We read the descriptor over the host master, then read the
-// frame's cells from the packet buffer at most two cells ahead of the writes and
-// send each cell as one burst into the buffer. mir_done goes out as soon as
-// the last cell needed has been read, so mw_vdt can free the frame while the
-// writes finish. The descriptor slot is then overwritten with the completion.
+// Requests queue in order and take the next posted descriptor, or are marked
+// dropped when software has posted none. The reader pops each copy's
+// descriptor from the store filled by mw_hif_fetch and reads the frame's cells
+// at most two cells ahead of the writer, which sends each cell as one burst and
+// then the completion over the descriptor slot. mir_done goes out once the
+// last cell needed is read, so mw_vdt can free the frame while the writes
+// finish and the reader moves on to the next copy.
 module mw_hif_mirror (
     clk,
     rst_n,
@@ -21,12 +22,9 @@ module mw_hif_mirror (
     pbf_rsp_valid,
     pbf_rsp_data,
     pbf_rsp_next,
-    ar_valid,
-    ar_ready,
-    ar_addr,
-    r_valid,
-    r_data,
-    r_resp,
+    desc_valid,
+    desc_ready,
+    desc_data,
     burst_valid,
     burst_ready,
     burst_addr,
@@ -48,18 +46,26 @@ module mw_hif_mirror (
   `include "mw_stream.vh"
   `include "mw_mem_if.vh"
 
-  localparam integer STATE_W = 3;
-  localparam [STATE_W-1:0] S_IDLE = 3'd0;
-  localparam [STATE_W-1:0] S_DESC = 3'd1;
-  localparam [STATE_W-1:0] S_DESC_WAIT = 3'd2;
-  localparam [STATE_W-1:0] S_COPY = 3'd3;
-  localparam [STATE_W-1:0] S_COMPLETION = 3'd4;
-  localparam [STATE_W-1:0] S_COMPLETION_W = 3'd5;
+  localparam integer QUEUE_DEPTH = 4;
+  localparam integer QUEUE_CNT_W = 3;
+
+  // Reader states
+  localparam [0:0] R_IDLE = 1'b0;
+  localparam [0:0] R_CELLS = 1'b1;
+
+  // Writer states
+  localparam integer WSTATE_W = 2;
+  localparam [WSTATE_W-1:0] W_DATA = 2'd0;
+  localparam [WSTATE_W-1:0] W_COMPLETION = 2'd1;
+  localparam [WSTATE_W-1:0] W_COMPLETION_W = 2'd2;
 
   localparam [4:0] SIZE_LOG2_MAX = 5'd15;
   localparam integer SLOT_W = 15;
   localparam integer DESC_LSB = 5;
+  localparam integer LINE_W = HOST_ADDR_W - DESC_LSB;
   localparam integer CELL_LSB = 8;
+  localparam integer BASE_W = HOST_ADDR_W - CELL_LSB;
+  localparam integer DESC_W = 1 + 16 + BASE_W;
   localparam integer CELL_BEATS = PBF_CELL_W / HOST_DATA_W;
   localparam integer BEAT_BYTES = HOST_DATA_W / 8;
   localparam integer BYTES_W = 16;
@@ -67,9 +73,16 @@ module mw_hif_mirror (
   localparam [BYTES_W-1:0] CELL_BYTES = 16'd256;
 
   // Completion flags
+  localparam integer FLAG_W = 3;
   localparam integer FLAG_DONE = 0;
   localparam integer FLAG_TRUNC = 1;
   localparam integer FLAG_DESC_ERR = 2;
+
+  // Request queue entry: dropped flag, handle, length
+  localparam integer REQ_W = 1 + HANDLE_W + LEN_W;
+
+  // Write queue entry: slot line, buffer base and size, bytes to copy, frame length, flags
+  localparam integer JOB_W = LINE_W + BASE_W + 16 + BYTES_W + LEN_W + FLAG_W;
 
   input wire clk;
   input wire rst_n;
@@ -89,13 +102,10 @@ module mw_hif_mirror (
   input wire [PBF_CELL_W-1:0] pbf_rsp_data;
   input wire [HANDLE_W-1:0] pbf_rsp_next;
 
-  // Descriptor reads, one beat each
-  output wire ar_valid;
-  input wire ar_ready;
-  output wire [HOST_ADDR_W-1:0] ar_addr;
-  input wire r_valid;
-  input wire [HOST_DATA_W-1:0] r_data;
-  input wire [1:0] r_resp;
+  // Descriptor store
+  input wire desc_valid;
+  output wire desc_ready;
+  input wire [DESC_W-1:0] desc_data;
 
   // Write bursts through the shared write channel
   output wire burst_valid;
@@ -118,77 +128,200 @@ module mw_hif_mirror (
   output reg evt_desc_err;
   output reg evt_trunc;
 
-  reg mir_running;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mir_running <= 1'b0;
-    end else begin
-      mir_running <= 1'b1;
-    end
-  end
-
   // ---------------------------------------------------------------------------
-  // Request and descriptor
+  // Request queue and the drop decision
 
-  reg [STATE_W-1:0] mir_state;
-  reg [15:0] mir_issue_index;
-  reg [HANDLE_W-1:0] mir_handle_q;
-  reg [LEN_W-1:0] mir_len_q;
-  reg [HOST_ADDR_W-1:0] mir_desc_addr;
-  reg [HOST_ADDR_W-1:CELL_LSB] mir_buf_base;
-  reg [15:0] mir_buf_size;
-  reg [BYTES_W-1:0] mir_copy_bytes;
-  reg [7:0] mir_flags;
+  reg [15:0] mir_taken;
 
   wire [4:0] mir_size_log2 = (mirror_size_log2 > SIZE_LOG2_MAX) ? SIZE_LOG2_MAX : mirror_size_log2;
   wire [16:0] mir_size = 17'd1 << mir_size_log2;
   wire [15:0] mir_slot_mask = mir_size[15:0] - 16'd1;
-  wire [SLOT_W-1:0] mir_slot = mir_issue_index[SLOT_W-1:0] & mir_slot_mask[SLOT_W-1:0];
-  wire mir_posted = (mirror_post != mir_issue_index);
+
+  // A count past the ring size means software moved MIRROR_POST back
+  wire [15:0] mir_pending = mirror_post - mir_taken;
+  wire mir_posted = (mir_pending != 16'd0) && ({1'b0, mir_pending} <= mir_size);
 
   wire mir_take = mir_valid && mir_ready;
-  wire mir_r_take = (mir_state == S_DESC_WAIT) && r_valid;
-  wire mir_r_error = (r_resp != 2'b00);
+  wire mir_head_valid;
+  wire mir_head_pop;
+  wire [REQ_W-1:0] mir_head;
+  wire [QUEUE_CNT_W-1:0] mir_queue_count;
 
-  // Bytes to copy: the frame, cut to the buffer size
-  wire [BYTES_W-1:0] mir_frame_bytes = {{(BYTES_W - LEN_W) {1'b0}}, mir_len_q};
-  wire [15:0] mir_desc_size = r_data[79:64];
-  wire mir_fits = (mir_desc_size >= mir_frame_bytes);
-  wire [BYTES_W-1:0] mir_take_bytes = mir_r_error ? {BYTES_W{1'b0}} :
-      (mir_fits ? mir_frame_bytes : mir_desc_size);
+  mw_fifo #(
+      .WIDTH(REQ_W),
+      .DEPTH(QUEUE_DEPTH),
+      .CNT_W(QUEUE_CNT_W)
+  ) u_request (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(mir_valid),
+      .wr_ready(mir_ready),
+      .wr_data ({!mir_posted, mir_handle, mir_len}),
+      .rd_valid(mir_head_valid),
+      .rd_ready(mir_head_pop),
+      .rd_data (mir_head),
+      .count   (mir_queue_count)
+  );
 
-  // The base is taken as 32-byte aligned, its low bits are ignored
-  wire [HOST_ADDR_W-DESC_LSB-1:0] mir_desc_line =
-      mirror_base[HOST_ADDR_W-1:DESC_LSB] + {{(HOST_ADDR_W - DESC_LSB - SLOT_W) {1'b0}}, mir_slot};
+  wire mir_head_dropped = mir_head[REQ_W-1];
+  wire [HANDLE_W-1:0] mir_head_handle = mir_head[LEN_W+:HANDLE_W];
+  wire [LEN_W-1:0] mir_head_len = mir_head[LEN_W-1:0];
 
-  assign mir_ready = mir_running && (mir_state == S_IDLE);
-  assign ar_valid  = (mir_state == S_DESC);
-  assign ar_addr   = mir_desc_addr;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mir_taken <= 16'd0;
+      evt_drop  <= 1'b0;
+    end else begin
+      if (mir_take && mir_posted) mir_taken <= mir_taken + 16'd1;
+      evt_drop <= mir_take && !mir_posted;
+    end
+  end
 
   // ---------------------------------------------------------------------------
-  // Cell reads, at most two cells in flight or buffered
+  // Reader: the descriptor, the copy's fields, then the cells
 
-  reg [CELL_INDEX_W-1:0] mir_cells_asked;
-  reg [CELL_INDEX_W-1:0] mir_cells_read;
-  reg [HANDLE_W-1:0] mir_cell;
-  reg mir_cell_known;
+  reg rd_state;
+  reg [SLOT_W-1:0] rd_slot;
+  reg [CELL_INDEX_W-1:0] rd_cells_needed;
+  reg [CELL_INDEX_W-1:0] rd_cells_asked;
+  reg [CELL_INDEX_W-1:0] rd_cells_read;
+  reg [HANDLE_W-1:0] rd_cell;
+  reg rd_cell_known;
   reg [1:0] mir_cells_inflight;
   reg [1:0] mir_cells_held;
 
-  wire [CELL_INDEX_W-1:0] mir_cells_needed =
-      mir_copy_bytes[BYTES_W-1:CELL_LSB] + {{(CELL_INDEX_W - 1) {1'b0}}, |mir_copy_bytes[CELL_LSB-1:0]};
-  wire mir_cell_room = ({1'b0, mir_cells_inflight} + {1'b0, mir_cells_held}) < 3'd2;
-  wire mir_more_cells = (mir_cells_asked != mir_cells_needed);
+  wire job_ready;
 
-  assign pbf_req_valid = (mir_state == S_COPY) && mir_cell_known && mir_more_cells && mir_cell_room;
-  assign pbf_req_cell = mir_cell;
+  // Bytes to copy: the frame, cut to the buffer size
+  wire desc_error = desc_data[DESC_W-1];
+  wire [15:0] desc_size = desc_data[BASE_W+:16];
+  wire [BASE_W-1:0] desc_base = desc_data[BASE_W-1:0];
+  wire [BYTES_W-1:0] rd_frame_bytes = {{(BYTES_W - LEN_W) {1'b0}}, mir_head_len};
+  wire rd_fits = (desc_size >= rd_frame_bytes);
+  wire [BYTES_W-1:0] rd_copy_bytes = desc_error ? {BYTES_W{1'b0}} : (rd_fits ? rd_frame_bytes : desc_size);
+  wire [CELL_INDEX_W-1:0] rd_copy_cells =
+      rd_copy_bytes[BYTES_W-1:CELL_LSB] + {{(CELL_INDEX_W - 1) {1'b0}}, |rd_copy_bytes[CELL_LSB-1:0]};
+  wire rd_truncated = !desc_error && !rd_fits;
 
-  wire mir_req_fire = pbf_req_valid && pbf_req_ready;
-  wire mir_last_read = pbf_rsp_valid &&
-      (mir_cells_read + {{(CELL_INDEX_W - 1) {1'b0}}, 1'b1} == mir_cells_needed);
+  wire rd_idle = (rd_state == R_IDLE);
+  wire rd_drop = rd_idle && mir_head_valid && mir_head_dropped;
+  wire rd_start = rd_idle && mir_head_valid && !mir_head_dropped && desc_valid && job_ready;
 
+  assign desc_ready = rd_start;
+
+  // Completion slot of the copy
+  wire [SLOT_W-1:0] rd_slot_index = rd_slot & mir_slot_mask[SLOT_W-1:0];
+  wire [LINE_W-1:0] rd_line =
+      mirror_base[HOST_ADDR_W-1:DESC_LSB] + {{(LINE_W - SLOT_W) {1'b0}}, rd_slot_index};
+
+  wire [FLAG_W-1:0] rd_flags;
+  assign rd_flags[FLAG_DONE] = 1'b1;
+  assign rd_flags[FLAG_TRUNC] = rd_truncated;
+  assign rd_flags[FLAG_DESC_ERR] = desc_error;
+
+  // Cells, at most two in flight or buffered
+  wire rd_cell_room = ({1'b0, mir_cells_inflight} + {1'b0, mir_cells_held}) < 3'd2;
+  wire rd_more_cells = (rd_cells_asked != rd_cells_needed);
+
+  assign pbf_req_valid = (rd_state == R_CELLS) && rd_cell_known && rd_more_cells && rd_cell_room;
+  assign pbf_req_cell  = rd_cell;
+
+  wire rd_req_fire = pbf_req_valid && pbf_req_ready;
+  wire rd_last_read = pbf_rsp_valid &&
+      (rd_cells_read + {{(CELL_INDEX_W - 1) {1'b0}}, 1'b1} == rd_cells_needed);
+
+  assign mir_head_pop = rd_drop || rd_start;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_state <= R_IDLE;
+      rd_slot <= {SLOT_W{1'b0}};
+      rd_cells_needed <= {CELL_INDEX_W{1'b0}};
+      rd_cells_asked <= {CELL_INDEX_W{1'b0}};
+      rd_cells_read <= {CELL_INDEX_W{1'b0}};
+      rd_cell <= {HANDLE_W{1'b0}};
+      rd_cell_known <= 1'b0;
+      mir_done <= 1'b0;
+      evt_desc_err <= 1'b0;
+      evt_trunc <= 1'b0;
+    end else begin
+      mir_done <= 1'b0;
+      evt_desc_err <= 1'b0;
+      evt_trunc <= 1'b0;
+
+      if (rd_drop) begin
+        mir_done <= 1'b1;
+      end
+
+      if (rd_start) begin
+        rd_slot <= rd_slot + {{(SLOT_W - 1) {1'b0}}, 1'b1};
+        rd_cells_needed <= rd_copy_cells;
+        rd_cells_asked <= {CELL_INDEX_W{1'b0}};
+        rd_cells_read <= {CELL_INDEX_W{1'b0}};
+        rd_cell <= mir_head_handle;
+        rd_cell_known <= 1'b1;
+        evt_desc_err <= desc_error;
+        evt_trunc <= rd_truncated;
+        if (rd_copy_bytes == {BYTES_W{1'b0}}) begin
+          mir_done <= 1'b1;
+        end else begin
+          rd_state <= R_CELLS;
+        end
+      end
+
+      if (rd_state == R_CELLS) begin
+        if (rd_req_fire) begin
+          rd_cells_asked <= rd_cells_asked + 1'b1;
+          rd_cell_known  <= 1'b0;
+        end else if (pbf_rsp_valid) begin
+          rd_cell <= pbf_rsp_next;
+          rd_cell_known <= 1'b1;
+        end
+        if (pbf_rsp_valid) begin
+          rd_cells_read <= rd_cells_read + 1'b1;
+        end
+        if (rd_last_read) begin
+          mir_done <= 1'b1;
+          rd_state <= R_IDLE;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write queue, one entry per copy that has its descriptor
+
+  wire job_valid;
+  wire job_pop;
+  wire [JOB_W-1:0] job;
+  wire [QUEUE_CNT_W-1:0] job_count;
+
+  mw_fifo #(
+      .WIDTH(JOB_W),
+      .DEPTH(QUEUE_DEPTH),
+      .CNT_W(QUEUE_CNT_W)
+  ) u_jobs (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(rd_start),
+      .wr_ready(job_ready),
+      .wr_data ({rd_line, desc_base, desc_size, rd_copy_bytes, mir_head_len, rd_flags}),
+      .rd_valid(job_valid),
+      .rd_ready(job_pop),
+      .rd_data (job),
+      .count   (job_count)
+  );
+
+  wire [FLAG_W-1:0] wr_flags = job[FLAG_W-1:0];
+  wire [LEN_W-1:0] wr_frame_len = job[FLAG_W+:LEN_W];
+  wire [BYTES_W-1:0] wr_copy_bytes = job[FLAG_W+LEN_W+:BYTES_W];
+  wire [15:0] wr_buf_size = job[FLAG_W+LEN_W+BYTES_W+:16];
+  wire [BASE_W-1:0] wr_buf_base = job[FLAG_W+LEN_W+BYTES_W+16+:BASE_W];
+  wire [LINE_W-1:0] wr_line = job[JOB_W-1-:LINE_W];
+
+  // ---------------------------------------------------------------------------
   // Cell buffer, two entries in flops
+
   reg [PBF_CELL_W-1:0] mir_buf_data_0;
   reg [PBF_CELL_W-1:0] mir_buf_data_1;
   reg mir_buf_wr;
@@ -202,214 +335,134 @@ module mw_hif_mirror (
   wire [PBF_CELL_W-1:0] mir_buf_head = mir_buf_rd ? mir_buf_data_1 : mir_buf_data_0;
 
   // ---------------------------------------------------------------------------
-  // Data bursts, one per cell, then the completion
+  // Writer: data bursts, one per cell, then the completion
 
-  reg [CELL_INDEX_W-1:0] mir_cells_sent;
-  reg mir_burst_open;
-  reg [2:0] mir_beat;
-  reg [2:0] mir_beats_last;
+  reg [WSTATE_W-1:0] wr_state;
+  reg [CELL_INDEX_W-1:0] wr_cells_sent;
+  reg wr_burst_open;
+  reg [2:0] wr_beat;
+  reg [2:0] wr_beats_last;
 
-  wire [BYTES_W-1:0] mir_sent_bytes = {mir_cells_sent, {CELL_LSB{1'b0}}};
-  wire [BYTES_W-1:0] mir_left = mir_copy_bytes - mir_sent_bytes;
-  wire [8:0] mir_cell_bytes = (mir_left >= CELL_BYTES) ? 9'd256 : mir_left[8:0];
-  wire [3:0] mir_cell_beats = mir_cell_bytes[8:5] + {3'd0, |mir_cell_bytes[4:0]};
-  wire mir_data_burst = (mir_state == S_COPY) && !mir_burst_open && (mir_cells_held != 2'd0);
-  wire mir_completion_burst = (mir_state == S_COMPLETION);
+  wire [BYTES_W-1:0] wr_sent_bytes = {wr_cells_sent, {CELL_LSB{1'b0}}};
+  wire [BYTES_W-1:0] wr_left = wr_copy_bytes - wr_sent_bytes;
+  wire [CELL_INDEX_W-1:0] wr_cells_needed =
+      wr_copy_bytes[BYTES_W-1:CELL_LSB] + {{(CELL_INDEX_W - 1) {1'b0}}, |wr_copy_bytes[CELL_LSB-1:0]};
+  wire wr_data_done = (wr_cells_sent == wr_cells_needed);
+  wire [8:0] wr_cell_bytes = (wr_left >= CELL_BYTES) ? 9'd256 : wr_left[8:0];
+  wire [3:0] wr_cell_beats = wr_cell_bytes[8:5] + {3'd0, |wr_cell_bytes[4:0]};
+  wire wr_copying = job_valid && (wr_state == W_DATA);
+  wire wr_data_burst = wr_copying && !wr_data_done && !wr_burst_open && (mir_cells_held != 2'd0);
+  wire wr_completion_burst = job_valid && (wr_state == W_COMPLETION);
 
-  assign burst_valid = mir_data_burst || mir_completion_burst;
-  assign burst_addr = mir_completion_burst ? mir_desc_addr :
-      {mir_buf_base + {{(HOST_ADDR_W - CELL_LSB - CELL_INDEX_W) {1'b0}}, mir_cells_sent},
-       {CELL_LSB{1'b0}}};
-  assign burst_len = mir_completion_burst ? 8'd0 : {4'd0, mir_cell_beats - 4'd1};
-  assign burst_completion = mir_completion_burst;
+  assign burst_valid = wr_data_burst || wr_completion_burst;
+  assign burst_addr = wr_completion_burst ? {wr_line, {DESC_LSB{1'b0}}} :
+      {wr_buf_base + {{(BASE_W - CELL_INDEX_W) {1'b0}}, wr_cells_sent}, {CELL_LSB{1'b0}}};
+  assign burst_len = wr_completion_burst ? 8'd0 : {4'd0, wr_cell_beats - 4'd1};
+  assign burst_completion = wr_completion_burst;
 
-  wire mir_w_fire = w_valid && w_ready;
-  wire mir_cell_end = mir_burst_open && mir_w_fire && (mir_beat == mir_beats_last);
-  wire mir_copy_end = mir_cell_end && (mir_left <= CELL_BYTES);
+  wire wr_w_fire = w_valid && w_ready;
+  wire mir_cell_end = wr_burst_open && wr_w_fire && (wr_beat == wr_beats_last);
+  wire wr_completion_end = (wr_state == W_COMPLETION_W) && w_ready;
+
+  assign job_pop = wr_completion_end;
 
   // Beat data and strobes; the last beat of the copy keeps only its bytes
-  reg [HOST_DATA_W-1:0] mir_beat_data;
+  reg [HOST_DATA_W-1:0] wr_beat_data;
   integer i;
 
   always @* begin
-    mir_beat_data = mir_buf_head[0+:HOST_DATA_W];
+    wr_beat_data = mir_buf_head[0+:HOST_DATA_W];
     for (i = 1; i < CELL_BEATS; i = i + 1) begin
-      if (mir_beat == i[2:0]) begin
-        mir_beat_data = mir_buf_head[i*HOST_DATA_W+:HOST_DATA_W];
+      if (wr_beat == i[2:0]) begin
+        wr_beat_data = mir_buf_head[i*HOST_DATA_W+:HOST_DATA_W];
       end
     end
   end
 
-  wire [4:0] mir_tail_bytes = mir_cell_bytes[4:0];
-  wire mir_tail_beat = (mir_beat == mir_beats_last) && (mir_tail_bytes != 5'd0);
-  wire [BEAT_BYTES-1:0] mir_tail_strb = ~({BEAT_BYTES{1'b1}} << mir_tail_bytes);
+  wire [4:0] wr_tail_bytes = wr_cell_bytes[4:0];
+  wire wr_tail_beat = (wr_beat == wr_beats_last) && (wr_tail_bytes != 5'd0);
+  wire [BEAT_BYTES-1:0] wr_tail_strb = ~({BEAT_BYTES{1'b1}} << wr_tail_bytes);
 
   // Completion: the descriptor fields, lengths and flags
-  wire [HOST_DATA_W-1:0] mir_completion = {
+  wire [HOST_DATA_W-1:0] wr_completion = {
     88'd0,
-    mir_flags,
-    mir_copy_bytes,
-    mir_frame_bytes,
+    {(8 - FLAG_W) {1'b0}},
+    wr_flags,
+    wr_copy_bytes,
+    {(BYTES_W - LEN_W) {1'b0}},
+    wr_frame_len,
     16'd0,
     16'd0,
     16'd0,
-    mir_buf_size,
-    mir_buf_base,
+    wr_buf_size,
+    wr_buf_base,
     {CELL_LSB{1'b0}}
   };
 
-  assign w_valid = mir_burst_open || (mir_state == S_COMPLETION_W);
-  assign w_data  = (mir_state == S_COMPLETION_W) ? mir_completion : mir_beat_data;
-  assign w_strb  = (mir_burst_open && mir_tail_beat) ? mir_tail_strb : {BEAT_BYTES{1'b1}};
-  assign w_last  = (mir_state == S_COMPLETION_W) || (mir_beat == mir_beats_last);
-
-  // ---------------------------------------------------------------------------
-  // State
+  assign w_valid = wr_burst_open || (wr_state == W_COMPLETION_W);
+  assign w_data  = (wr_state == W_COMPLETION_W) ? wr_completion : wr_beat_data;
+  assign w_strb  = (wr_burst_open && wr_tail_beat) ? wr_tail_strb : {BEAT_BYTES{1'b1}};
+  assign w_last  = (wr_state == W_COMPLETION_W) || (wr_beat == wr_beats_last);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mir_state <= S_IDLE;
-      mir_issue_index <= 16'd0;
-      mir_handle_q <= {HANDLE_W{1'b0}};
-      mir_len_q <= {LEN_W{1'b0}};
-      mir_desc_addr <= {HOST_ADDR_W{1'b0}};
-      mir_buf_base <= {(HOST_ADDR_W - CELL_LSB) {1'b0}};
-      mir_buf_size <= 16'd0;
-      mir_copy_bytes <= {BYTES_W{1'b0}};
-      mir_flags <= 8'd0;
-      mir_done <= 1'b0;
-      evt_drop <= 1'b0;
-      evt_desc_err <= 1'b0;
-      evt_trunc <= 1'b0;
+      wr_state <= W_DATA;
+      wr_cells_sent <= {CELL_INDEX_W{1'b0}};
+      wr_burst_open <= 1'b0;
+      wr_beat <= 3'd0;
+      wr_beats_last <= 3'd0;
     end else begin
-      mir_done <= 1'b0;
-      evt_drop <= 1'b0;
-      evt_desc_err <= 1'b0;
-      evt_trunc <= 1'b0;
-      case (mir_state)
-        S_IDLE: begin
-          if (mir_take) begin
-            mir_handle_q <= mir_handle;
-            mir_len_q <= mir_len;
-            mir_desc_addr <= {mir_desc_line, {DESC_LSB{1'b0}}};
-            if (mir_posted) begin
-              mir_state <= S_DESC;
-            end else begin
-              mir_done <= 1'b1;
-              evt_drop <= 1'b1;
-            end
-          end
+      case (wr_state)
+        W_DATA: begin
+          if (wr_copying && wr_data_done && !wr_burst_open) wr_state <= W_COMPLETION;
         end
-        S_DESC: begin
-          if (ar_ready) mir_state <= S_DESC_WAIT;
+        W_COMPLETION: begin
+          if (burst_ready) wr_state <= W_COMPLETION_W;
         end
-        S_DESC_WAIT: begin
-          if (r_valid) begin
-            mir_issue_index <= mir_issue_index + 16'd1;
-            mir_buf_base <= r_data[HOST_ADDR_W-1:CELL_LSB];
-            mir_buf_size <= mir_desc_size;
-            mir_copy_bytes <= mir_take_bytes;
-            mir_flags <= 8'd0;
-            mir_flags[FLAG_DONE] <= 1'b1;
-            mir_flags[FLAG_TRUNC] <= !mir_r_error && !mir_fits;
-            mir_flags[FLAG_DESC_ERR] <= mir_r_error;
-            evt_desc_err <= mir_r_error;
-            evt_trunc <= !mir_r_error && !mir_fits;
-            if (mir_take_bytes == {BYTES_W{1'b0}}) begin
-              mir_done  <= 1'b1;
-              mir_state <= S_COMPLETION;
-            end else begin
-              mir_state <= S_COPY;
-            end
-          end
+        W_COMPLETION_W: begin
+          if (w_ready) wr_state <= W_DATA;
         end
-        S_COPY: begin
-          if (mir_last_read) mir_done <= 1'b1;
-          if (mir_copy_end) mir_state <= S_COMPLETION;
-        end
-        S_COMPLETION: begin
-          if (burst_ready) mir_state <= S_COMPLETION_W;
-        end
-        S_COMPLETION_W: begin
-          if (w_ready) mir_state <= S_IDLE;
-        end
-        default: mir_state <= S_IDLE;
+        default: wr_state <= W_DATA;
       endcase
+
+      if (wr_completion_end) begin
+        wr_cells_sent <= {CELL_INDEX_W{1'b0}};
+      end else if (mir_cell_end) begin
+        wr_cells_sent <= wr_cells_sent + 1'b1;
+      end
+
+      if (wr_data_burst && burst_ready) begin
+        wr_burst_open <= 1'b1;
+        wr_beat <= 3'd0;
+        wr_beats_last <= wr_cell_beats[2:0] - 3'd1;
+      end else if (mir_cell_end) begin
+        wr_burst_open <= 1'b0;
+      end else if (wr_burst_open && wr_w_fire) begin
+        wr_beat <= wr_beat + 3'd1;
+      end
     end
   end
 
-  // Cell reads and the cell buffer
+  // ---------------------------------------------------------------------------
+  // Cell counts, shared by the reader and the writer
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mir_cells_asked <= {CELL_INDEX_W{1'b0}};
-      mir_cells_read <= {CELL_INDEX_W{1'b0}};
-      mir_cell <= {HANDLE_W{1'b0}};
-      mir_cell_known <= 1'b0;
       mir_cells_inflight <= 2'd0;
       mir_cells_held <= 2'd0;
       mir_buf_wr <= 1'b0;
       mir_buf_rd <= 1'b0;
     end else begin
-      if (mir_r_take) begin
-        mir_cells_asked <= {CELL_INDEX_W{1'b0}};
-        mir_cells_read <= {CELL_INDEX_W{1'b0}};
-        mir_cell <= mir_handle_q;
-        mir_cell_known <= 1'b1;
-      end else begin
-        if (mir_req_fire) begin
-          mir_cells_asked <= mir_cells_asked + 1'b1;
-          mir_cell_known  <= 1'b0;
-        end else if (pbf_rsp_valid) begin
-          mir_cell <= pbf_rsp_next;
-          mir_cell_known <= 1'b1;
-        end
-        if (pbf_rsp_valid) begin
-          mir_cells_read <= mir_cells_read + 1'b1;
-        end
-      end
-      mir_cells_inflight <= mir_cells_inflight + {1'b0, mir_req_fire} - {1'b0, pbf_rsp_valid};
+      mir_cells_inflight <= mir_cells_inflight + {1'b0, rd_req_fire} - {1'b0, pbf_rsp_valid};
       mir_cells_held <= mir_cells_held + {1'b0, pbf_rsp_valid} - {1'b0, mir_cell_end};
       if (pbf_rsp_valid) mir_buf_wr <= !mir_buf_wr;
       if (mir_cell_end) mir_buf_rd <= !mir_buf_rd;
     end
   end
 
-  // Bursts of the cells
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mir_cells_sent <= {CELL_INDEX_W{1'b0}};
-      mir_burst_open <= 1'b0;
-      mir_beat <= 3'd0;
-      mir_beats_last <= 3'd0;
-    end else begin
-      if (mir_r_take) begin
-        mir_cells_sent <= {CELL_INDEX_W{1'b0}};
-      end else if (mir_cell_end) begin
-        mir_cells_sent <= mir_cells_sent + 1'b1;
-      end
-
-      if (mir_data_burst && burst_ready) begin
-        mir_burst_open <= 1'b1;
-        mir_beat <= 3'd0;
-        mir_beats_last <= mir_cell_beats[2:0] - 3'd1;
-      end else if (mir_cell_end) begin
-        mir_burst_open <= 1'b0;
-      end else if (mir_burst_open && mir_w_fire) begin
-        mir_beat <= mir_beat + 3'd1;
-      end
-    end
-  end
-
-  // The descriptor's upper bytes are reserved
+  // The bound checker reads the queue counts
   /* verilator lint_off UNUSEDSIGNAL */
-  wire mir_unused = &{
-    1'b0,
-    r_data[HOST_DATA_W-1:80],
-    r_data[CELL_LSB-1:0],
-    mir_slot_mask[15:SLOT_W],
-    mir_size[16],
-    mirror_base[DESC_LSB-1:0]
-  };
+  wire mir_unused = &{1'b0, mir_slot_mask[15:SLOT_W], mir_size[16], mirror_base[DESC_LSB-1:0], mir_queue_count, job_count};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

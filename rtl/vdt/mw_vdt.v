@@ -149,7 +149,7 @@ module mw_vdt (
   localparam integer EV_MIRROR_BUSY = 9;
 
   // Release tag: mirror bit, mirror tag and epoch
-  localparam integer MIR_DEPTH = 4;
+  localparam integer MIR_DEPTH = 8;
   localparam integer MTAG_W = $clog2(MIR_DEPTH);
   localparam integer TAG_W = 1 + MTAG_W + EPOCH_W;
   localparam integer PASS_W = HANDLE_W + CELLS_W + LEN_W + TAG_W;

@@ -34,7 +34,7 @@ module mw_vdt_mirror (
 
   `include "mw_stream.vh"
 
-  parameter integer MIR_DEPTH = 4;
+  parameter integer MIR_DEPTH = 8;
   localparam integer MTAG_W = $clog2(MIR_DEPTH);
   localparam integer TAG_W = 1 + MTAG_W + EPOCH_W;
   localparam integer PARK_W = HANDLE_W + CELLS_W + EPOCH_W;

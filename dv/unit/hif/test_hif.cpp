@@ -20,7 +20,7 @@
 #include "verilated.h"
 
 #ifndef WRITES_MAX
-#define WRITES_MAX 64
+#define WRITES_MAX 256
 #endif
 
 namespace {

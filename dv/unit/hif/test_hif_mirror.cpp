@@ -74,10 +74,12 @@ struct WriteBurst {
   bool error;
 };
 
+// one beat of a descriptor read
 struct ReadBurst {
   uint64_t addr;
   uint64_t ready;
   bool error;
+  bool last;
 };
 
 struct Descriptor {
@@ -119,6 +121,8 @@ class Bench {
   unsigned size_log2 = 4;
   uint16_t posted = 0;
   uint32_t issued = 0;
+  uint32_t fetched = 0;  // descriptors read since reset
+  unsigned read_bursts = 0, long_reads = 0;
   uint16_t completions = 0;
   std::vector<Descriptor> descriptors;  // by slot index since reset
   uint64_t evt_mirror = 0, evt_drop = 0, evt_desc_err = 0, evt_trunc = 0;
@@ -153,6 +157,7 @@ class Bench {
     r_queue.clear();
     posted = 0;
     issued = 0;
+    fetched = 0;
     completions = 0;
     descriptors.clear();
     alerts_to_send.clear();
@@ -331,7 +336,7 @@ class Bench {
       const ReadBurst &r = r_queue.front();
       top->m_axi_rvalid = 1;
       top->m_axi_rid = 0;
-      top->m_axi_rlast = 1;
+      top->m_axi_rlast = r.last;
       top->m_axi_rresp = r.error ? 2 : 0;
       for (int w = 0; w < 8; w++) {
         uint32_t v = 0;
@@ -442,18 +447,30 @@ class Bench {
       burst.error = false;
       b_queue.push_back(burst);
     }
+    // Descriptor reads: the next slots not yet read, all posted, not past the ring end or 4 KiB
     if (top->m_axi_arvalid && top->m_axi_arready) {
-      expect("arlen", 0, top->m_axi_arlen);
       expect("arsize", 5, top->m_axi_arsize);
+      expect("arburst", 1, top->m_axi_arburst);
       uint64_t a = top->m_axi_araddr;
-      uint32_t index = issued;
-      expect("descriptor address", kMirrorBase + 32ull * ((index - 1) & (ring_size() - 1)), a);
-      ReadBurst r;
-      r.addr = a;
-      r.ready = cycle + 1 + pick(latency);
-      if (!r_queue.empty() && r.ready < r_queue.back().ready) r.ready = r_queue.back().ready;
-      r.error = chance(r_error_percent);
-      r_queue.push_back(r);
+      unsigned beats = top->m_axi_arlen + 1u;
+      if (beats > 8) fail("descriptor read of more than eight beats", 8, beats);
+      expect("descriptor address", kMirrorBase + 32ull * (fetched & (ring_size() - 1)), a);
+      if (uint16_t(posted - fetched) < beats) fail("descriptor read past MIRROR_POST", uint16_t(posted - fetched), beats);
+      if ((fetched & (ring_size() - 1)) + beats > ring_size()) fail("descriptor read past the ring end", 0, a);
+      if ((a & 0xFFF) + 32ull * beats > 0x1000) fail("descriptor read crosses 4 KiB", 0, a);
+      uint64_t ready = cycle + 1 + pick(latency);
+      if (!r_queue.empty() && ready < r_queue.back().ready) ready = r_queue.back().ready;
+      for (unsigned k = 0; k < beats; k++) {
+        ReadBurst r;
+        r.addr = a + 32ull * k;
+        r.ready = ready + k;
+        r.error = chance(r_error_percent);
+        r.last = k + 1 == beats;
+        r_queue.push_back(r);
+      }
+      fetched += beats;
+      read_bursts++;
+      if (beats > 1) long_reads++;
     }
     if (top->m_axi_rvalid && top->m_axi_rready) r_queue.pop_front();
     if (top->m_axi_rvalid && !top->m_axi_rready) fail("rready low", 1, 0);
@@ -604,7 +621,9 @@ int main(int argc, char **argv) {
   b.frames_of(30, 60, 3000);
   b.drain("fast host", true);
 
-  // Descriptor read errors
+  // Descriptor read errors, on descriptors posted from here on because the ones posted
+  // before were read ahead already
+  b.use_up();
   b.r_error_percent = 30;
   b.frames_of(20, 60, 2000);
   b.drain("descriptor errors", true);
@@ -637,10 +656,11 @@ int main(int argc, char **argv) {
   if (b.truncated_seen < 2) fail("too few truncated copies", 2, b.truncated_seen);
   if (b.errors_seen < 2) fail("too few descriptor errors", 2, b.errors_seen);
   if (b.mirror_irq_rises < 50) fail("too few mirror interrupts", 50, b.mirror_irq_rises);
+  if (b.long_reads < 10) fail("too few descriptor reads of several beats", 10, b.long_reads);
   std::printf("%s test-hif (mirror): %u checks, %u copies, %u truncated, %u dropped, %u descriptor errors, "
-              "%u alerts, %u interrupts, %u errors, %llu cycles\n",
+              "%u alerts, %u interrupts, %u descriptor reads (%u of several beats), %u errors, %llu cycles\n",
               errors ? "FAIL" : "PASS", checks, b.copies_checked, b.truncated_seen, b.drops_seen, b.errors_seen,
-              b.alerts_checked, b.mirror_irq_rises, errors, (unsigned long long)cycle);
+              b.alerts_checked, b.mirror_irq_rises, b.read_bursts, b.long_reads, errors, (unsigned long long)cycle);
   b.top->final();
   return errors ? 1 : 0;
 }

@@ -1,4 +1,4 @@
-# mw_hif unit tests: alert ring against a host memory model, 64 and 2 writes in flight, and mirror copies
+# mw_hif unit tests: alert ring against a host memory model, 256 and 2 writes in flight, and mirror copies
 HIF_BUILD := build/hif
 HIF_SOURCES := -Irtl/include -f rtl/common/common.f -f rtl/hif/hif.f dv/sva/mw_common_chk.sv \
   dv/sva/mw_hif_chk.sv
@@ -23,7 +23,7 @@ test-hif:
 	  $(HIF_SOURCES) $(CURDIR)/dv/unit/hif/test_hif_mirror.cpp > $(HIF_BUILD)/mirror.log 2>&1 || \
 	  { cat $(HIF_BUILD)/mirror.log; echo "FAIL test-hif (build)"; exit 1; }
 	timeout 300 $(HIF_BUILD)/full/test_hif +verilator+rand+reset+2 +verilator+seed+3 || \
-	  { echo "FAIL test-hif (64 writes in flight)"; exit 1; }
+	  { echo "FAIL test-hif (256 writes in flight)"; exit 1; }
 	timeout 300 $(HIF_BUILD)/small/test_hif +verilator+rand+reset+2 +verilator+seed+4 || \
 	  { echo "FAIL test-hif (2 writes in flight)"; exit 1; }
 	timeout 600 $(HIF_BUILD)/mirror/test_hif_mirror +verilator+rand+reset+2 +verilator+seed+5 || \
