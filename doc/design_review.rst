@@ -4,7 +4,9 @@ Design review
 The architecture plan was reviewed before design work against the requirements alone.
 Concrete cases were worked through it, its budgets were recomputed, and only faults that could
 be shown with a failing case were kept. A second review of the plan added DR-14 to DR-19, and
-the Murphi models of the flow-cache protocol added DR-20 to DR-23. The plan was fixed as the
+the Murphi models of the flow-cache protocol added DR-20 to DR-23. DR-24 comes from working
+the mirror descriptor prefetch through the cases where a tail write, a reset or a ring wrap
+meets descriptors held on chip. The plan was fixed as the
 table says, and the fixes are part of ``spec.rst``.
 
 The last column names the test or run that covers each finding. "Not yet run" means the test
@@ -225,3 +227,23 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - Each unit forwards both its last-stage write and the write of the cycle before.
      - Murphi stream model (``cex_fwdnow``, ``cex_fwdlast``), unit tests with back-to-back
        packets of one flow (``test-tro``, ``test-anc``, ``test-rul``).
+   * - DR-24
+     - Descriptors held on chip meet the ring's other events. (a) Software moves
+       ``MIRROR_POST`` back behind the descriptors taken: with the drop rule
+       ``MIRROR_POST == taken`` a request waits for a descriptor that is never read, and with
+       one held it takes a slot software withdrew. (b) A reset with reads in flight: an R
+       beat of the old read lands in the empty store as the new slot 0. (c) A read of eight
+       slots near the ring end runs past it into memory that is not a descriptor. (d) A read
+       issued against the store's free entries gets its beats after copies have started from
+       entries that were free, and the store overflows.
+     - high
+     - (a) A count past the ring size reads as nothing posted, so copies are dropped and held
+       descriptors wait until ``MIRROR_POST`` passes again. (b) An R beat with no read in
+       flight is ignored, counts restart at zero with ``MIRROR_POST``, and the host port is
+       reset with the block. (c) A read stops at the ring end and at 4 KiB. (d) The room
+       counts beats in flight from the issue of their read.
+     - (a) ``test-hif`` (``MIRROR_POST`` moved back). (b) ``test-top-mirror-reset`` (resets
+       with descriptor reads outstanding, host model fails any later read that is not the next
+       posted slot) and ``test-hif``. (c) host models of ``test-hif`` and the top-level tests
+       check every read, with rings of 16 slots that wrap. (d) ``mw_hif_chk``
+       (``a_store_room``, ``a_store_count``).

@@ -87,14 +87,15 @@ Features not built or off at the top level
        every frame mirrored, and no top-level test measures it at line rate.
    * - Coverage and formal proofs outside CI
      - ``make coverage`` and ``make formal`` exist but are not yet in CI (``coverage.rst``,
-       ``formal.rst``). ``make coverage`` fails because 14 of the test plan's 85 cover points
+       ``formal.rst``). ``make coverage`` fails because 11 of the test plan's 91 cover points
        have no counted event yet (a hand-over, a held copy cut and one overtaken, a full
        candidate queue, the four match points, rules of 0 and 8 contents and a header-only
-       rule, a copy of each mirrored verdict row, a buffer of 0 bytes, a reset at each step of
-       a copy). Its line and branch figures meet 90% (``coverage.rst``). ``make formal``
-       passes, but the free-list ownership proof of mw_pbf is bounded at 20 cycles from
-       reset, ``mw_pbf_wr`` is in no proof, and the one-handler-per-bucket rule of mw_flw has
-       no proof, because its harness needs a model of each response channel first. The
+       rule). The mirror points counted since the descriptor store was built (a copy of each
+       mirrored verdict row, a buffer of 0 bytes, a reset at each step of a copy) have not
+       been through a ``make coverage`` run yet. Its line and branch figures meet 90%
+       (``coverage.rst``). ``make formal`` passes, but the free-list ownership proof of mw_pbf
+       is bounded at 20 cycles from reset, ``mw_pbf_wr`` is in no proof, and the
+       one-handler-per-bucket rule of mw_flw has no proof, because its harness needs a model of each response channel first. The
        concurrent copies of the formal properties (``dv/sva/mw_formal_*_chk.sv``) run in the
        top-level tests only, not in the unit builds.
    * - Layout
@@ -395,12 +396,13 @@ Weaknesses
        cycle of the clear counts toward the next interrupt is checked only in ``test-hif``.
        In the runs the pin fell in the third cycle after the clear's AW and W were taken.
    * - Which mirror copies are dropped
-     - Whether a mirror verdict finds four copies outstanding or no descriptor posted depends
+     - Whether a mirror verdict finds eight copies outstanding or no descriptor posted depends
        on the host's timing, which the model does not have. The top-level tests check that
        every copy equals a distinct frame the model mirrors, in order per flow, and that the
        mirrored frames without a copy equal ``VDT_MIRROR_BUSY``, ``HIF_MIRROR_DROP`` and
-       ``HIF_MIRROR_DESC_ERR`` together. Only ``test-top-mirror-full`` sets up cases whose drop
-       counts are exact. Copy order across flows is not checked, because verdict order across
+       ``HIF_MIRROR_DESC_ERR`` together. ``test-top-mirror-full`` sets up cases whose drop
+       counts are exact, and ``test-top-mirror-latency`` requires no drop at all with one flow
+       in four mirrored. Copy order across flows is not checked, because verdict order across
        flows depends on cache misses.
        ``test-churn`` is not reproduced. The ``test-flw`` aging runs follow every directory
        write against a bucket table, but no run of the mw_flw unit replaces flows oldest first

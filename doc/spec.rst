@@ -574,7 +574,7 @@ stalls the data path.
 A packet with the mirror flag on one of the same three rows is copied to the host's mirror
 ring as received. mw_vdt keeps the frame's cells until mw_hif has read them, and the frame
 leaves or is dropped as its verdict says without waiting for the copy. A copy is dropped and
-counted when four copies are outstanding or when software has posted no buffer, and a frame
+counted when eight copies are outstanding or when software has posted no buffer, and a frame
 longer than its buffer is cut. The formats are in the interface document.
 
 A segment that covers the saved drop sequence is processed by mw_tro, mw_anc, mw_ver and

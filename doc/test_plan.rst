@@ -293,10 +293,11 @@ Top-level tests
        without the action, buffers of 0 to 10,000 bytes so that some copies are cut, frames at
        the 32- and 256-byte edges up to 9,216 bytes, each copy byte for byte
    * - ``test-top-mirror-full``
-     - a ring with two descriptors posted and six copies (four ``HIF_MIRROR_DROP``, no
-       descriptor read), ten copies behind 3,000-cycle descriptor reads (six
-       ``VDT_MIRROR_BUSY``, egress not held), a descriptor read answered with SLVERR, a ring
-       base above 4 GiB with bits 4:0 set
+     - a ring with two descriptors posted and six copies (four ``HIF_MIRROR_DROP``, two
+       descriptors read), ten copies with 3,000-cycle reads and their descriptors read ahead
+       (all ten made), ten copies with eight descriptors posted into 3,000-cycle reads (eight
+       wait for their reads, two ``VDT_MIRROR_BUSY``, egress not held), a descriptor read
+       answered with SLVERR, a ring base above 4 GiB with bits 4:0 set
    * - ``test-top-mirror-host``
      - host backpressure on AW, W and AR, 150-cycle responses, 3% write error responses,
        alert records on the same channel, jumbo frames, buffers near the top of the 64-bit
@@ -305,13 +306,20 @@ Top-level tests
      - the mirror interrupt pin cycle by cycle against the moderation rule, by count, by timer
        and with ``IRQ_COUNT`` 0
    * - ``test-top-mirror-reset``
-     - resets while a jumbo copy is being written (twice), while its descriptor read is
-       outstanding and while its completion waits for the response, ``MIRROR_PROD`` read in the
-       first cycle after each, no access from the cut copy afterwards, copies from slot 0 again
+     - resets while a jumbo copy is being written (twice), while copies wait for descriptor
+       reads posted after every held descriptor was used, and while a completion waits for the
+       response, ``MIRROR_PROD`` read in the first cycle after each, no access from the cut
+       copy afterwards, copies from slot 0 again
    * - ``test-top-mirror-rate``
      - every 64- and 1,518-byte frame mirrored at line rate with contexts hit, no
        ``s_axis_tready`` stall and egress at the offered rate, copies the host cannot take
        dropped and counted
+   * - ``test-top-mirror-latency``
+     - host reads and writes answered after 400 cycles, 64- and 1,518-byte frames at line
+       rate with contexts hit. With one flow in four mirrored, no ``s_axis_tready`` stall and
+       every mirror verdict copied (no ``VDT_MIRROR_BUSY`` or ``HIF_MIRROR_DROP`` while
+       descriptors are posted). With every frame mirrored, no stall, and the share copied is
+       reported
 
 Held segments in the model
 --------------------------
@@ -376,10 +384,12 @@ ends while frames are in flight gets one more reading 20,000 cycles later.
 Mirror ring
 -----------
 
-The host model in ``dv/top/models.h`` answers the one-beat descriptor reads from its memory
-image and checks every host write against the ring protocol as it arrives. A descriptor read
-must be the next posted slot, and ``MIRROR_POST`` is taken from the AXI4-Lite port, so a read
-of a slot not yet posted fails. Every write is an alert record in the alert ring, a burst of
+The host model in ``dv/top/models.h`` answers descriptor reads from its memory image, one
+beat per slot, and checks every host write against the ring protocol as it arrives. A read
+must start at the next slot not yet read, and every slot it covers must be posted, so a read of
+a slot not yet posted fails (``MIRROR_POST`` is taken from the AXI4-Lite port). A read must
+not pass the ring end or a 4 KiB boundary. Descriptors read ahead wait in the model until a
+copy uses them, in order. Every write is an alert record in the alert ring, a burst of
 the oldest copy whose completion is not yet written, or that completion. A burst of a copy
 goes to the buffer address plus 256 times its number, with eight full beats except in the
 last burst, whose last beat strobes bytes from byte 0 only. A completion is one full beat over
@@ -604,14 +614,21 @@ marked "not counted" has no counted event yet and fails ``make coverage``.
      - ``c_*_irq_count``, ``c_*_irq_timer``: a rising ``IRQ_STATUS`` bit when the records
        written since the last clear reach ``IRQ_COUNT``, or else with the timer on
    * - mirror
-     - a cut copy, a full mirror ring, four copies outstanding, a descriptor read error, a
+     - a cut copy, a full mirror ring, eight copies outstanding, a descriptor read error, a
        write error response
      - ``HIF_MIRROR_TRUNC``, ``HIF_MIRROR_DROP``, ``VDT_MIRROR_BUSY``,
        ``HIF_MIRROR_DESC_ERR`` and ``HIF_WRITE_ERR`` events
    * - mirror
-     - a copy of each mirrored verdict row, a buffer of 0 bytes, a reset at each step of a
-       copy
-     - not counted
+     - a copy of each mirrored verdict row (pass, rule drop, parse drop)
+     - ``c_mirror_copy_*``: a mirror verdict event without ``VDT_MIRROR_BUSY``, with the
+       row's verdict event
+   * - mirror
+     - a buffer of 0 bytes
+     - ``c_mirror_buffer_empty``: a descriptor taken without error and with size 0
+   * - mirror
+     - a reset at each step of a copy: descriptor read in flight, descriptors held, cell
+       reads, data bursts, completion waiting for its response
+     - ``c_mirror_reset_*``: reset asserted with that step under way in the cycle before
 
 Formal proofs
 -------------

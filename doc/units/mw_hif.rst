@@ -237,19 +237,25 @@ against the moderation rule. Phases cover a record in the first cycle after rese
 an address with unaligned low bits, filling until full, heavy backpressure with 200-cycle B
 latency, error responses, interrupts by count with random clears and by timer,
 ``IRQ_COUNT`` = 0, a ring of 2^15 records filled to overflow with ``ALERT_SIZE_LOG2`` = 16, and
-random traffic with resets in mid-traffic. The test runs at ``WRITES_MAX`` 64 and 2.
+random traffic with resets in mid-traffic. The test runs at ``WRITES_MAX`` 256 and 2.
 
 The mirror test (``test_hif_mirror.cpp``, run by the same target) adds a packet buffer model
 that answers cell reads two cycles after the grant, frees a frame's cells at ``mir_done`` and
 writes new bytes into them, and fails any read of a cell outside an open copy. The host model
-also answers AR with the descriptor bytes in its memory, sometimes with an error, and applies
-each write with its strobes at the B response. Software posts descriptors with buffers filled
+also answers AR with the descriptor bytes in its memory, one beat per slot and sometimes with an
+error, and applies each write with its strobes at the B response. It checks that every read
+starts at the next slot not yet read, covers only posted slots, and stops at the ring end and
+at 4 KiB. Software posts descriptors with buffers filled
 with a marker byte. At each completion the test checks the completion fields and every byte
 of the buffer against the frame and the marker past the copy. Phases cover frames of 60 to
 9,216 bytes, lengths at the 32- and 256-byte edges, buffers smaller than the frame, copies
 with no descriptor posted, heavy host backpressure with 150-cycle latency and slow cell
-grants with alert records on the same channel, a fast host, descriptor read errors, and six
-resets in mid-copy with a request and an alert offered in the first cycle after each. The
+grants with alert records on the same channel, a fast host, descriptor read errors on
+descriptors posted after the ones already read ahead are used up, ``MIRROR_POST`` moved back
+behind the descriptors taken (two copies dropped, then three copies made from the held
+descriptors once it is restored), and six resets in mid-copy
+with a request and an alert offered in the first cycle after each. At least ten reads of
+several beats are required. The
 mirror interrupt is checked at count 1 and the event counts at the end.
 
 The checker ``mw_hif_chk`` holds the AXI master rules (burst form, no burst across 4 KiB,

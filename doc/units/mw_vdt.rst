@@ -186,9 +186,9 @@ Mirror requests and the free port
 ---------------------------------
 
 A packet whose verdict row allows it (pass, rule drop or parse drop) and whose combined action
-has the mirror bit asks for a copy. ``mw_vdt_mirror`` has four tags. If the tag at its tail is
-free, the packet takes it, its handle and length enter the four-entry request queue towards
-mw_hif, and its pass or drop queue entry carries the mirror bit and the tag. If all four tags
+has the mirror bit asks for a copy. ``mw_vdt_mirror`` has eight tags. If the tag at its tail is
+free, the packet takes it, its handle and length enter the eight-entry request queue towards
+mw_hif, and its pass or drop queue entry carries the mirror bit and the tag. If all eight tags
 are in use, the copy is dropped and ``VDT_MIRROR_BUSY`` counts it, so the verdict stream never
 waits for the host. The frame itself is decided and sent as usual.
 
@@ -251,7 +251,7 @@ leaves stage 2.
      - drops of segments covering the saved drop sequence
    * - 9
      - ``VDT_MIRROR_BUSY``
-     - mirror verdicts whose copy was dropped with all four tags in use
+     - mirror verdicts whose copy was dropped with all eight tags in use
 
 Test
 ----
@@ -272,7 +272,7 @@ requests come in END order with the frame's handle and length, that no mirrored 
 freed before its ``mir_done``, and that the verdicts without a request equal the
 ``VDT_MIRROR_BUSY`` count. A last phase repeats the egress-rate phase with every frame
 mirrored and each copy ending 1 to 41 cycles after its request. Egress keeps 1.000 beats a
-cycle, and 214 of 359 copies are dropped busy, because the ENDs come faster than line rate
+cycle, and 70 of 355 copies are dropped busy, because the ENDs come faster than line rate
 there and a tag stays in use until its frame has left. A second build at 8,192 slots runs one random phase. The checker
 ``mw_vdt_chk`` holds the handshakes, the ``tkeep`` rules, one reason per decision, the cell
 credit, the done pulses, the mirror request hold and that a parked frame is freed only when

@@ -174,6 +174,18 @@ module mw_cover_chk (
   cover property (evt[EVT_HIF_MIRROR_DROP]);
   c_mirror_busy :
   cover property (evt[EVT_VDT_MIRROR_BUSY]);
+
+  // Copies requested from mw_hif, by verdict row
+  logic mirror_sent;
+
+  assign mirror_sent = evt[EVT_VDT_MIRROR] && !evt[EVT_VDT_MIRROR_BUSY];
+
+  c_mirror_copy_pass :
+  cover property (mirror_sent && evt[EVT_VDT_PASS]);
+  c_mirror_copy_rule :
+  cover property (mirror_sent && evt[EVT_VDT_DROP_RULE]);
+  c_mirror_copy_parse :
+  cover property (mirror_sent && evt[EVT_VDT_DROP_PARSE]);
   c_mirror_desc_err :
   cover property (evt[EVT_HIF_MIRROR_DESC_ERR]);
   c_host_write_err :
@@ -378,12 +390,46 @@ module mw_cover_hif_chk (
     input logic [15:0] irq_count,
     input logic [15:0] irq_timer,
     input logic [15:0] alert_prod,
-    input logic [15:0] mirror_prod
+    input logic [15:0] mirror_prod,
+    input logic        desc_take,
+    input logic        desc_error,
+    input logic [15:0] desc_size,
+    input logic [ 6:0] fetch_open,
+    input logic [ 6:0] beats_open,
+    input logic        mir_reading,
+    input logic        mir_burst_open,
+    input logic        completion_sent,
+    input logic        completion_done
 );
 
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n);
+
+  // A copy into a buffer of 0 bytes
+  c_mirror_buffer_empty :
+  cover property (desc_take && !desc_error && desc_size == 16'd0);
+
+  // Completions written and not yet answered
+  logic [8:0] completions_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) completions_open <= 9'd0;
+    else completions_open <= completions_open + 9'(completion_sent) - 9'(completion_done);
+  end
+
+  // A reset at each step of a copy. The reset is seen in the first cycle it is low, with the
+  // step taken from the cycle before.
+  c_mirror_reset_read :
+  cover property (disable iff (1'b0) !rst_n && $past(rst_n) && $past(beats_open != 7'd0));
+  c_mirror_reset_held :
+  cover property (disable iff (1'b0) !rst_n && $past(rst_n) && $past(fetch_open != beats_open));
+  c_mirror_reset_cells :
+  cover property (disable iff (1'b0) !rst_n && $past(rst_n) && $past(mir_reading));
+  c_mirror_reset_data :
+  cover property (disable iff (1'b0) !rst_n && $past(rst_n) && $past(mir_burst_open));
+  c_mirror_reset_completion :
+  cover property (disable iff (1'b0) !rst_n && $past(rst_n) && $past(completions_open != 9'd0));
 
   logic [15:0] alert_seen_q, mirror_seen_q;
   logic [15:0] alert_since, mirror_since, need;
@@ -414,12 +460,21 @@ module mw_cover_hif_chk (
 endmodule
 
 bind mw_hif mw_cover_hif_chk u_mw_cover_hif_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .irq_status (irq_status),
-    .irq_ack    (irq_ack),
-    .irq_count  (irq_count),
-    .irq_timer  (irq_timer),
-    .alert_prod (alert_prod),
-    .mirror_prod(mirror_prod)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .irq_status     (irq_status),
+    .irq_ack        (irq_ack),
+    .irq_count      (irq_count),
+    .irq_timer      (irq_timer),
+    .alert_prod     (alert_prod),
+    .mirror_prod    (mirror_prod),
+    .desc_take      (u_mirror.desc_ready),
+    .desc_error     (u_mirror.desc_error),
+    .desc_size      (u_mirror.desc_size),
+    .fetch_open     (u_fetch.fetch_open),
+    .beats_open     (u_fetch.beats_open),
+    .mir_reading    (u_mirror.rd_state),
+    .mir_burst_open (u_mirror.wr_burst_open),
+    .completion_sent(u_mirror.wr_completion_end),
+    .completion_done(hif_mir_b_done)
 );

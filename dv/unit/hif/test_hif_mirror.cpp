@@ -390,7 +390,9 @@ class Bench {
       Mirror m;
       m.frame = to_mirror.front();
       to_mirror.pop_front();
-      m.dropped = (uint16_t(posted) == uint16_t(issued));
+      // none posted, or MIRROR_POST moved back behind the descriptors taken
+      uint16_t pending = uint16_t(posted - issued);
+      m.dropped = pending == 0 || pending > ring_size();
       m.slot_index = issued;
       if (!m.dropped) issued++;
       if (m.dropped) drops_seen++;
@@ -628,6 +630,23 @@ int main(int argc, char **argv) {
   b.frames_of(20, 60, 2000);
   b.drain("descriptor errors", true);
   b.r_error_percent = 0;
+
+  // MIRROR_POST moved back behind the descriptors taken: copies are dropped and the
+  // descriptors held on chip wait for the copies after MIRROR_POST is restored
+  b.use_up();
+  for (int i = 0; i < 4; i++) b.post(9216);
+  b.frames_of(1, 60, 600);
+  b.drain("before moving back", false);
+  uint16_t restored = b.posted;
+  unsigned drops_before = b.drops_seen, copies_before = b.copies_checked;
+  b.posted = uint16_t(b.issued - 1);
+  b.frames_of(2, 60, 600);
+  b.drain("moved back", false);
+  expect("copies dropped with MIRROR_POST moved back", drops_before + 2, b.drops_seen);
+  b.posted = restored;
+  b.frames_of(3, 60, 600);
+  b.drain("restored", false);
+  expect("copies from held descriptors after MIRROR_POST is restored", copies_before + 3, b.copies_checked);
 
   // Events before the resets, which may cut a pulse
   expect("mirror written events", b.copies_checked + b.errors_seen, b.evt_mirror);
