@@ -76,15 +76,17 @@ Features not built or off at the top level
      - Aging sends no FLUSH record. A cached flow leaves by its EVICT and a flow in DRAM has
        no state on chip, so no unit needs one, and ``FLUSH_AGING`` is unused.
    * - Mirror copy rate
-     - mw_hif makes one copy at a time and reads each copy's descriptor only when the copy
-       starts, so every copy waits for the host's read latency. With four copies outstanding in
-       mw_vdt, further mirror verdicts are dropped as ``VDT_MIRROR_BUSY`` (6 of 10 back-to-back
-       frames with 3,000-cycle descriptor reads in ``test-top-mirror-full``). Reading posted
-       descriptors ahead of the copies would remove the wait, and is not built. A tag is
-       also held until its frame has left egress, so frames queued for egress keep tags busy
-       (214 of 359 copies dropped in the mirrored egress phase of ``test-vdt``, whose ENDs
-       come faster than line rate). ``test-vdt`` measures egress at 1.000 beats a cycle with
-       every frame mirrored, and no top-level test measures it at line rate.
+     - Descriptors are read ahead, so a copy no longer waits for the host's read latency, and
+       the host write channel sets the copy rate. With reads and writes answered after 400
+       cycles and every frame mirrored at line rate, ``test-top-mirror-latency`` copies 33.8%
+       of the 64-byte frames and 78.2% of the 1,518-byte frames. The rest are dropped as
+       ``VDT_MIRROR_BUSY``, with no ingress stall. Each copy needs an AW per 256 bytes and
+       one for its completion, and the host model takes an AW only after the last W beat of
+       the burst before, so a 60-byte copy holds the channel for about eight cycles. With one
+       flow in four mirrored every copy is made at both sizes. A tag is also held until its
+       frame has left egress, so frames queued for egress keep tags busy (70 of 355 copies
+       dropped in the mirrored egress phase of ``test-vdt``, whose ENDs come faster than line
+       rate).
    * - Coverage and formal proofs outside CI
      - ``make coverage`` and ``make formal`` exist but are not yet in CI (``coverage.rst``,
        ``formal.rst``). ``make coverage`` fails because 11 of the test plan's 91 cover points

@@ -340,7 +340,7 @@ class Dram {
   int b_index_ = -1;
 };
 
-// host memory: alert and mirror writes, one-beat descriptor reads, and the mirror ring protocol
+// host memory: alert and mirror writes, descriptor reads of up to eight beats, and the mirror ring protocol
 // checked on every write
 struct MirrorCopy {
   uint64_t index = 0;  // descriptors taken since reset
@@ -429,7 +429,8 @@ class Host {
   uint32_t irq_enable = 0;
 
   // what the model saw
-  uint64_t reads = 0, read_errors = 0, write_errors = 0, data_bursts = 0;
+  uint64_t reads = 0, read_errors = 0, write_errors = 0, data_bursts = 0;  // reads counts descriptors
+  uint64_t read_bursts = 0, long_reads = 0;
   uint64_t completions_written = 0, completions_acked = 0;
   std::deque<MirrorCopy> copies;  // descriptors taken, completion not yet written
   std::vector<MirrorCompletion> completions;
@@ -450,8 +451,11 @@ class Host {
     return (mirror_base & ~uint64_t(31)) + 32 * (index % (uint64_t(1) << mirror_size_log2));
   }
   bool reading() const { return reading_; }
-  // a copy is in flight between its descriptor read and the completion's response
-  bool mirror_idle() const { return copies.empty() && completions_acked == completions_written && !reading_; }
+  // descriptors read ahead wait in copies until a copy uses them, so a copy is in flight from
+  // its first burst, or while a read is outstanding, until the completion's response
+  bool mirror_idle() const {
+    return (copies.empty() || copies.front().bursts == 0) && completions_acked == completions_written && !reading_;
+  }
 
   void drive(Vmw_top* top, uint64_t cycle) {
     aw_ready_ = !pending_ && chance(aw_ready);
@@ -464,6 +468,7 @@ class Host {
     if (!rdata_.empty() && rdata_.front().ready <= cycle) {
       const Read& r = rdata_.front();
       top->m_axi_host_rvalid = 1;
+      top->m_axi_host_rlast = r.last;
       top->m_axi_host_rid = r.id;
       top->m_axi_host_rresp = r.error ? 2 : 0;
       for (int i = 0; i < 32; i++) set_wide_byte(top->m_axi_host_rdata, i, byte(r.address + uint64_t(i)));
@@ -563,6 +568,7 @@ class Host {
     completions_written = 0;
     completions_acked = 0;
     reads = read_errors = write_errors = data_bursts = 0;
+    read_bursts = long_reads = 0;
     read_error_at.clear();
   }
 
@@ -579,6 +585,7 @@ class Host {
     uint64_t address = 0;
     uint64_t ready = 0;
     bool error = false;
+    bool last = true;
   };
 
   // register writes as the AXI4-Lite port takes them
@@ -624,33 +631,47 @@ class Host {
   bool chance_error(double p) { return p > 0 && double(rng() % 10000) < p * 10000; }
   void fail(const std::string& text) { failures->add("mirror ring: " + text); }
 
-  // a descriptor read must be the next posted slot, one beat of 32 bytes
+  // a descriptor read covers the next posted slots, one 32-byte beat each, at most eight and not
+  // past the ring end or a 4 KiB boundary
   void take_read(Vmw_top* top, uint64_t cycle) {
     uint64_t address = top->m_axi_host_araddr;
-    if (top->m_axi_host_arlen != 0) fail("descriptor read of more than one beat");
+    uint64_t beats = uint64_t(top->m_axi_host_arlen) + 1;
+    if (beats > 8) fail("descriptor read of more than eight beats");
     if (top->m_axi_host_arsize != 5) fail("descriptor read ARSIZE not 5");
     if (top->m_axi_host_arburst != 1) fail("descriptor read ARBURST not INCR");
-    MirrorCopy copy;
-    copy.index = taken_;
-    copy.slot_address = mirror_slot(taken_);
-    if (!mirror_on) fail("descriptor read while no mirror ring is set");
-    else if (taken_ >= posted) fail("descriptor " + std::to_string(taken_) + " read before it was posted");
-    else if (address != copy.slot_address)
-      fail("descriptor read at 0x" + hex64(address) + ", the next posted slot is at 0x" + hex64(copy.slot_address));
-    Read r;
-    r.id = top->m_axi_host_arid;
-    r.address = address & ~uint64_t(31);
-    r.ready = cycle + read_latency;
-    r.error = read_error_at.count(taken_) != 0;
-    copy.desc_error = r.error;
-    copy.buffer = word(copy.slot_address, 8) & ~uint64_t(0xFF);
-    copy.size = uint32_t(word(copy.slot_address + 8, 2));
-    reads++;
-    if (r.error) read_errors++;
-    rdata_.push_back(r);
+    if ((address & 0xFFF) + 32 * beats > 0x1000) fail("descriptor read crosses 4 KiB");
+    if (mirror_on && taken_ % (uint64_t(1) << mirror_size_log2) + beats > (uint64_t(1) << mirror_size_log2))
+      fail("descriptor read past the end of the ring");
+    read_bursts++;
+    if (beats > 1) long_reads++;
+    uint64_t ready = cycle + read_latency;
+    if (!rdata_.empty()) ready = std::max(ready, rdata_.back().ready + 1);
+    for (uint64_t k = 0; k < beats; k++) {
+      MirrorCopy copy;
+      copy.index = taken_;
+      copy.slot_address = mirror_slot(taken_);
+      uint64_t beat_address = address + 32 * k;
+      if (!mirror_on) fail("descriptor read while no mirror ring is set");
+      else if (taken_ >= posted) fail("descriptor " + std::to_string(taken_) + " read before it was posted");
+      else if (beat_address != copy.slot_address)
+        fail("descriptor read at 0x" + hex64(beat_address) + ", the next posted slot is at 0x" +
+             hex64(copy.slot_address));
+      Read r;
+      r.id = top->m_axi_host_arid;
+      r.address = beat_address & ~uint64_t(31);
+      r.ready = ready + k;
+      r.error = read_error_at.count(taken_) != 0;
+      r.last = k + 1 == beats;
+      copy.desc_error = r.error;
+      copy.buffer = word(copy.slot_address, 8) & ~uint64_t(0xFF);
+      copy.size = uint32_t(word(copy.slot_address + 8, 2));
+      reads++;
+      if (r.error) read_errors++;
+      rdata_.push_back(r);
+      copies.push_back(copy);
+      taken_++;
+    }
     reading_ = true;
-    copies.push_back(copy);
-    taken_++;
   }
 
   // every write is an alert record, a burst of the oldest copy or that copy's completion

@@ -444,8 +444,8 @@ int test_mirror(const Args& args) {
   return finish(bench, args.test);
 }
 
-// a ring with two descriptors posted, then more than four copies outstanding behind slow
-// descriptor reads, then a descriptor read answered with an error
+// a ring with two descriptors posted, copies behind slow descriptor reads with the descriptors
+// read ahead and with the reads outstanding, then a descriptor read answered with an error
 int test_mirror_full(const Args& args) {
   Bench bench(args.seed, args.watchdog, args.seconds);
   Run run(bench, spec_config());
@@ -484,19 +484,31 @@ int test_mirror_full(const Args& args) {
       settle(run, 100000);
     }
 
-    // ten mirrored frames back to back while each descriptor read takes 3,000 cycles: four
-    // copies wait, six are dropped, and egress must not wait for the host
-    run.software.post(12);
+    // ten mirrored frames back to back while each descriptor read takes 3,000 cycles. With the
+    // ten descriptors read ahead every copy is made. With the reads still outstanding, eight
+    // copies wait for them, two find every tag of mw_vdt busy, and egress must not wait
+    run.software.post(10);
+    settle(run, 100000);
     bench.host.read_latency = 3000;
     uint64_t completions_before = bench.host.completions_written;
-    size_t egress_before = bench.egress.frames.size();
     for (int i = 0; i < 10; i++) run.send(planted(flows[2], 200, kPassMirror, bench.rng));
     settle(run, 100000);
     uint64_t busy = bench.counter(kVdtMirrorBusy);
-    if (busy != 6) bench.failures.add("ten copies behind slow descriptor reads: VDT_MIRROR_BUSY " + std::to_string(busy) + ", expected 6");
-    if (bench.host.completions_written - completions_before != 4)
+    if (busy != 0 || bench.host.completions_written - completions_before != 10)
+      bench.failures.add("ten copies with their descriptors read ahead: VDT_MIRROR_BUSY " + std::to_string(busy) +
+                         " and " + std::to_string(bench.host.completions_written - completions_before) +
+                         " completions, expected 0 and 10");
+
+    run.software.post(8);
+    completions_before = bench.host.completions_written;
+    size_t egress_before = bench.egress.frames.size();
+    for (int i = 0; i < 10; i++) run.send(planted(flows[2], 200, kPassMirror, bench.rng));
+    settle(run, 100000);
+    busy = bench.counter(kVdtMirrorBusy);
+    if (busy != 2) bench.failures.add("ten copies behind slow descriptor reads: VDT_MIRROR_BUSY " + std::to_string(busy) + ", expected 2");
+    if (bench.host.completions_written - completions_before != 8)
       bench.failures.add("ten copies behind slow descriptor reads: " +
-                         std::to_string(bench.host.completions_written - completions_before) + " completions, expected 4");
+                         std::to_string(bench.host.completions_written - completions_before) + " completions, expected 8");
     if (bench.egress.frames.size() >= egress_before + 10 && completions_before < bench.host.completions.size()) {
       uint64_t first_completion = bench.host.completions[completions_before].cycle;
       uint64_t last_egress = bench.egress.frames[egress_before + 9].last_cycle;
@@ -508,8 +520,10 @@ int test_mirror_full(const Args& args) {
     }
     bench.host.read_latency = 40;
 
-    // a descriptor read answered with SLVERR takes the descriptor and copies nothing
+    // a descriptor read answered with SLVERR takes the descriptor and copies nothing; every
+    // descriptor posted so far is used, so the next one read is the next one taken
     bench.host.read_error_at.insert(bench.host.reads);
+    run.software.post(2);
     run.send(planted(flows[3], 1000, kDropMirror, bench.rng));
     settle(run, 100000);
     run.send(planted(flows[3], 1000, kPassMirror, bench.rng));
@@ -520,7 +534,7 @@ int test_mirror_full(const Args& args) {
     run.board.check_counters(bench.counters());
     Expect expect;
     expect.hif_drop = 4;
-    expect.busy = 6;
+    expect.busy = 2;
     expect.desc_errors = 1;
     check_mirror_counters(run, expect);
   } catch (const std::exception& e) {
@@ -625,9 +639,9 @@ int test_mirror_irq(const Args& args) {
   return finish(bench, args.test);
 }
 
-// resets in the middle of a copy's data, with its descriptor read outstanding and with its
-// completion waiting for the response, each followed by a register access in the first cycle
-// after it, a new bring-up and copies from slot 0 again
+// resets in the middle of a copy's data, with copies waiting for their descriptor reads and
+// with a completion waiting for the response, each followed by a register access in the first
+// cycle after it, a new bring-up and copies from slot 0 again
 int test_mirror_reset(const Args& args) {
   Bench bench(args.seed, args.watchdog, args.seconds);
   mwc::Image image;
@@ -636,6 +650,7 @@ int test_mirror_reset(const Args& args) {
   try {
     for (int round = 0; round < 4; round++) {
       Run run(bench, spec_config());
+      run.software.repost = round != 2;
       if (!start_mirror(bench, run, mirror_rules(), args, image)) return finish(bench, args.test);
       bench.host.w_ready = 0.2 + 0.2 * (round % 2);
       bench.host.latency = round == 3 ? 400 : 100;
@@ -649,12 +664,19 @@ int test_mirror_reset(const Args& args) {
       run.board.check_missing();
       check_mirror_counters(run, Expect());
 
+      // descriptors are read ahead, so the read cut needs every one held on chip used first
+      if (round == 2) {
+        for (int i = 0; i < 12; i++) run.send(planted(flows[size_t(i) % 4], 100, kPassMirror, bench.rng));
+        settle(run, 200000);
+      }
+
       // the copy at the cut point
       size_t length = round < 2 ? 9216 : 700;
       for (int i = 0; i < 3; i++) run.send(planted(flows[size_t(i)], length, kPassMirror, bench.rng));
       uint64_t start = bench.cycle();
       uint64_t bursts = bench.host.data_bursts, wait = 3 + uint64_t(round) * 5;
       uint64_t reads = bench.host.reads, written = bench.host.completions_written;
+      if (round == 2) run.software.post(2);
       auto at_cut = [&]() {
         switch (round) {
           case 2: return bench.host.reads > reads && bench.host.reading();
@@ -765,6 +787,88 @@ int test_mirror_rate(const Args& args) {
   return finish(bench, args.test);
 }
 
+// host reads and writes answered after 1 us (400 cycles), contexts hit, frames at line rate.
+// With one flow in four mirrored, every copy must be made and ingress must not stall. With
+// every frame mirrored, ingress must not stall and the copies made are reported.
+int test_mirror_latency(const Args& args) {
+  Bench bench(args.seed, args.watchdog, args.seconds);
+  Run run(bench, spec_config());
+  run.software.size_log2 = 10;
+  run.software.next_size = [] { return 1600u; };
+  mwc::Image image;
+  try {
+    if (!start_mirror(bench, run, mirror_rules(), args, image)) return finish(bench, args.test);
+    bench.host.read_latency = 400;
+    bench.host.latency = 400;
+
+    // flows 4k+3 come from 10.9.0.0/16, which the header-only rule mirrors
+    std::vector<TcpFlow> others = make_flows(64, bench.rng);
+    std::vector<TcpFlow> quarter, all;
+    for (uint32_t i = 0; i < 64; i++) quarter.push_back(i % 4 == 3 ? source_flow(i, bench.rng) : others[i]);
+    for (uint32_t i = 0; i < 64; i++) all.push_back(source_flow(64 + i, bench.rng));
+    bench.mac.mode = tb::Mac::Mode::kBurst;
+    for (std::vector<TcpFlow>* set : {&quarter, &all}) {
+      for (TcpFlow& f : *set) run.send(tcp_frame(f, 60, bench.rng, 0x02));
+      for (TcpFlow& f : *set) run.send(tcp_frame(f, 100, bench.rng));
+    }
+    settle(run, 200000);
+
+    struct Load {
+      const char* name;
+      std::vector<TcpFlow>* flows;
+      size_t bytes;
+      int count;
+    };
+    int small = args.frames ? args.frames : 4000;
+    const Load loads[] = {{"quarter", &quarter, 60, small},
+                          {"quarter", &quarter, 1514, small / 8},
+                          {"all", &all, 60, small},
+                          {"all", &all, 1514, small / 8}};
+    for (const Load& load : loads) {
+      bench.mac.mode = tb::Mac::Mode::kLineRate;
+      bench.mac.stall_cycles = 0;
+      bench.mac.frames_sent = 0;
+      uint64_t copies_from = bench.host.completions_written;
+      uint64_t busy_from = bench.counter(kVdtMirrorBusy), drops_from = bench.counter(kHifMirrorDrop);
+      uint64_t mirrored_from = bench.counter(kVdtMirror);
+      for (int i = 0; i < load.count; i++)
+        run.send(tcp_frame((*load.flows)[size_t(i) % load.flows->size()], load.bytes, bench.rng));
+      settle(run, 60ull * uint64_t(load.count) + 100000);
+      uint64_t span = bench.mac.last_beat_cycle - bench.mac.first_beat_cycle + 1;
+      double offered = double(bench.mac.frames_sent) / (double(span) * 2.5e-9) / 1e6;
+      uint64_t mirrored = bench.counter(kVdtMirror) - mirrored_from;
+      uint64_t copies = bench.host.completions_written - copies_from;
+      uint64_t busy = bench.counter(kVdtMirrorBusy) - busy_from, drops = bench.counter(kHifMirrorDrop) - drops_from;
+      double copied = mirrored ? 100.0 * double(copies) / double(mirrored) : 0.0;
+      int wire = int(load.bytes) + 4;
+      printf("%d-byte frames, %s mirrored, 400-cycle host: %.1f Mpps offered, %lu tready stall cycles, %lu of %lu "
+             "mirror verdicts copied, %lu VDT_MIRROR_BUSY, %lu HIF_MIRROR_DROP, %.1f Mcopies/s\n",
+             wire, load.name, offered, (unsigned long)bench.mac.stall_cycles, (unsigned long)copies,
+             (unsigned long)mirrored, (unsigned long)busy, (unsigned long)drops,
+             double(copies) / (double(span) * 2.5e-9) / 1e6);
+      printf("RESULT mirror_latency_%s_%d %.1f Mpps\n", load.name, wire, bench.mac.stall_cycles ? 0.0 : offered);
+      printf("RESULT mirror_latency_%s_%d_copied %.1f %%\n", load.name, wire, copied);
+      printf("RESULT mirror_latency_%s_%d_dropped %lu copies\n", load.name, wire, (unsigned long)(busy + drops));
+      if (bench.mac.stall_cycles)
+        bench.failures.add("s_axis_tready low for " + std::to_string(bench.mac.stall_cycles) + " cycles with " +
+                           load.name + " " + std::to_string(wire) + "-byte frames mirrored behind a 400-cycle host");
+      if (std::string(load.name) == "quarter" && (busy || drops || copies != mirrored || !mirrored))
+        bench.failures.add(std::to_string(wire) + "-byte frames, one flow in four mirrored behind a 400-cycle host: " +
+                           std::to_string(copies) + " of " + std::to_string(mirrored) + " copied, " +
+                           std::to_string(busy) + " VDT_MIRROR_BUSY and " + std::to_string(drops) +
+                           " HIF_MIRROR_DROP with descriptors posted");
+    }
+    printf("host: %lu descriptor reads in %lu bursts, %lu of several beats\n", (unsigned long)bench.host.reads,
+           (unsigned long)bench.host.read_bursts, (unsigned long)bench.host.long_reads);
+    run.board.check_missing();
+    run.board.check_counters(bench.counters());
+    check_mirror_counters(run, Expect());
+  } catch (const std::exception& e) {
+    bench.failures.add(std::string("stopped: ") + e.what());
+  }
+  return finish(bench, args.test);
+}
+
 int run(const Args& args) {
   if (args.test == "mirror") return test_mirror(args);
   if (args.test == "mirror-full") return test_mirror_full(args);
@@ -772,6 +876,7 @@ int run(const Args& args) {
   if (args.test == "mirror-irq") return test_mirror_irq(args);
   if (args.test == "mirror-reset") return test_mirror_reset(args);
   if (args.test == "mirror-rate") return test_mirror_rate(args);
+  if (args.test == "mirror-latency") return test_mirror_latency(args);
   return -1;
 }
 

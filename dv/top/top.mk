@@ -271,9 +271,9 @@ test-top-churn: top-build
 
 # Mirror ring tests (dv/top/test_mirror.cc, included by top_test.cc)
 TOP_TESTS += test-top-mirror test-top-mirror-full test-top-mirror-host test-top-mirror-irq test-top-mirror-reset \
-  test-top-mirror-rate
+  test-top-mirror-rate test-top-mirror-latency
 .PHONY: test-top-mirror test-top-mirror-full test-top-mirror-host test-top-mirror-irq test-top-mirror-reset \
-  test-top-mirror-rate
+  test-top-mirror-rate test-top-mirror-latency
 
 $(TOP_BIN): dv/top/test_mirror.cc
 
@@ -299,6 +299,10 @@ test-top-mirror-reset: top-build
 # every frame mirrored at line rate, 64- and 1,518-byte frames on the wire
 test-top-mirror-rate: top-build
 	@$(TOP_RUN) --test mirror-rate --seed 46 || { echo "FAIL test-top-mirror-rate"; exit 1; }
+
+# host reads and writes answered after 400 cycles, one flow in four and every frame mirrored
+test-top-mirror-latency: top-build
+	@$(TOP_RUN) --test mirror-latency --seed 47 || { echo "FAIL test-top-mirror-latency"; exit 1; }
 
 # Tables loaded on mw_csr's table write bus instead of AXI4-Lite, for the full set. The RAM
 # wrappers' simulation-only read port (MW_RAM_BACKDOOR) lets test-top-tableload compare every

@@ -88,7 +88,9 @@ each make target prints them as `RESULT <name> <value> <unit>`.
 | Flows at 4M filled with two choices and a 256-flow stash (C++ table run) | no table-full event | 0 table-full events, 56 stash entries | `make test-dr3` |
 | 4M flows replaced oldest first, 8M replacements, stash flows moved back and residents relocated once the stash is full (C++ table run of the specified algorithm) | no table-full event | 0 table-full events (11,806 relocations; move-back alone gives 11,298) | `make test-churn` |
 | False candidates a cycle, 16,384 strings, random payload (model of the Bloom stage) | at most 0.08 | 0.048 | `make test-dr13-model` |
-| Every frame mirrored to the host ring, 64- and 1,518-byte frames | line rate, no backpressure | 148.8 and 8.1 Mpps, no `s_axis_tready` stall | `make test-top-mirror-rate` |
+| Every frame mirrored to the host ring, 64- and 1,518-byte frames, host answering in 20 cycles | line rate, no backpressure | 148.8 and 8.1 Mpps, no `s_axis_tready` stall | `make test-top-mirror-rate` |
+| One flow in four mirrored, 64- and 1,518-byte frames, host reads and writes answered after 1 us | line rate, no backpressure, no copy dropped while descriptors are posted | 148.8 and 8.1 Mpps, no stall, 1,000 of 1,000 and 125 of 125 mirror verdicts copied | `make test-top-mirror-latency` |
+| Every frame mirrored, 64- and 1,518-byte frames, host reads and writes answered after 1 us | line rate, no backpressure | 148.8 and 8.1 Mpps, no stall, 33.8% and 78.2% of mirror verdicts copied (the rest dropped and counted) | `make test-top-mirror-latency` |
 | mw_flw back-to-back hits | one packet every 2 cycles | 2.000 cycles a packet | `make test-flw` |
 | mw_pbf writes of 64- to 73-byte frames | one frame every 2.69 cycles | 2.00 cycles a frame | `make test-pbf` |
 | mw_rul checks with 16-rule content events | one check a cycle | 0.998 checks a cycle | `make test-rul` |
@@ -249,7 +251,7 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 | mw_ver | `u_extract/current_off[22]` | `u_alloc_slice.skid_data[0]` | +342 | 66 | 2,447,678 |
 | mw_rul | `s2_forward` | `u_list_ram` tile read enable (row 111) | +758 | 53 | 1,916,972 |
 | mw_vdt | `u_drop.rd_ptr[0]` | `free_head[6]` (output) | +1437 | 15 | 28,041 |
-| mw_hif | `mirror_size_log2[4]` (input) | `u_mirror.ar_addr[41]` | +1080 | 21 | 4,973 |
+| mw_hif | `mirror_size_log2[3]` (input) | `u_fetch.fetch_index[15]` | +766 | 32 | 6,655 |
 | mw_csr | `stamp` (input) | `csr_flight_0[15]` | +1416 | 12 | 7,329 |
 
 Cells on a path count the buffers that the timing step inserted. mw_prs, mw_pbf, mw_mem,
