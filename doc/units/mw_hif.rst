@@ -5,8 +5,8 @@ mw_hif writes alert records from mw_vdt into the alert ring in host memory throu
 256-bit AXI4 master, advances ``ALERT_PROD`` as the writes complete and raises the ring's
 interrupt by count and by timer. A record that finds the ring full is dropped and counted, so
 the data path never waits for the host. It also copies mirrored frames from the packet buffer
-into buffers that software posts on the mirror ring (``mw_hif_mirror``), with their own
-completion index and interrupt. The interrupt logic of each ring is one ``mw_hif_moderate``.
+into buffers that software posts on the mirror ring (``mw_hif_fetch`` and ``mw_hif_mirror``),
+with their own completion index and interrupt. The interrupt logic of each ring is one ``mw_hif_moderate``.
 
 Ports
 -----
@@ -121,12 +121,12 @@ still 14.
 Mirror copies
 -------------
 
-``mw_hif_mirror`` reads descriptors ahead into a store and runs copies as a three-stage
-pipeline, so one copy's cells are read while the one before it is still being written. The
-stages are the request queue, the reader and the writer, and each works on one copy at a time
-in request order.
+``mw_hif_fetch`` reads descriptors ahead into a store, and ``mw_hif_mirror`` runs copies as a
+three-stage pipeline, so one copy's cells are read while the one before it is still being
+written. The stages are the request queue, the reader and the writer, and each works on one
+copy at a time in request order.
 
-The fetch logic keeps the store filled. It compares ``MIRROR_POST`` with ``fetched`` and
+``mw_hif_fetch`` keeps the store filled. It compares ``MIRROR_POST`` with ``fetched`` and
 issues one AR for the next n slots by the rules in ``interface.rst`` (at most eight, not past
 the ring end or a 4 KiB boundary, and only when the store has room for all n). The store is a
 64-entry RAM FIFO (``mw_fifo_ram``) of 73-bit entries: buffer address bits 63:8, buffer size
