@@ -60,7 +60,8 @@ unless the line says otherwise.
   epoch swap with its drain status and interrupt, and 64-bit event counters read atomically
   (mw_csr), the packet buffer (mw_pbf) and the DRAM port (mw_mem).
 - Mirroring of frames to the host mirror ring with its own interrupt moderation (mw_vdt,
-  mw_hif), tested at the top by `make test-top-mirror` and the other `test-top-mirror-*`
+  mw_hif). Descriptors are read ahead in bursts, so copies do not wait for the host's read
+  latency. Tested at the top by `make test-top-mirror` and the other `test-top-mirror-*`
   targets.
 
 `doc/known_issues.rst` lists every failing test and every feature that is not built.
