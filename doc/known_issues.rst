@@ -93,8 +93,10 @@ Features not built or off at the top level
        have no counted event yet (a hand-over, a held copy cut and one overtaken, a full
        candidate queue, the four match points, rules of 0 and 8 contents and a header-only
        rule). The mirror points counted since the descriptor store was built (a copy of each
-       mirrored verdict row, a buffer of 0 bytes, a reset at each step of a copy) have not
-       been through a ``make coverage`` run yet. Its line and branch figures meet 90%
+       mirrored verdict row, a buffer of 0 bytes, a reset at each step of a copy) were hit on
+       the coverage build by ``test-top-mirror`` and ``test-top-mirror-reset`` run alone, not
+       yet in a full ``make coverage``. In that run ``test-top-mirror-reset`` reached its
+       300 s wall-clock limit beside other builds and was repeated with a longer one. Its line and branch figures meet 90%
        (``coverage.rst``). ``make formal`` passes, but the free-list ownership proof of mw_pbf
        is bounded at 20 cycles from reset, ``mw_pbf_wr`` is in no proof, and the
        one-handler-per-bucket rule of mw_flw has no proof, because its harness needs a model of each response channel first. The
