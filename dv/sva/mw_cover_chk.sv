@@ -469,12 +469,12 @@ bind mw_hif mw_cover_hif_chk u_mw_cover_hif_chk (
     .alert_prod     (alert_prod),
     .mirror_prod    (mirror_prod),
     .desc_take      (u_mirror.desc_ready),
-    .desc_error     (u_mirror.desc_error),
-    .desc_size      (u_mirror.desc_size),
+    .desc_error     (u_mirror.mir_desc_error),
+    .desc_size      (u_mirror.mir_desc_size),
     .fetch_open     (u_fetch.fetch_open),
     .beats_open     (u_fetch.beats_open),
-    .mir_reading    (u_mirror.rd_state),
-    .mir_burst_open (u_mirror.wr_burst_open),
-    .completion_sent(u_mirror.wr_completion_end),
+    .mir_reading    (u_mirror.mir_rd_state),
+    .mir_burst_open (u_mirror.mir_wr_burst_open),
+    .completion_sent(u_mirror.mir_wr_completion_end),
     .completion_done(hif_mir_b_done)
 );

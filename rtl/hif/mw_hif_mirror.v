@@ -180,67 +180,67 @@ module mw_hif_mirror (
   // ---------------------------------------------------------------------------
   // Reader: the descriptor, the copy's fields, then the cells
 
-  reg rd_state;
-  reg [SLOT_W-1:0] rd_slot;
-  reg [CELL_INDEX_W-1:0] rd_cells_needed;
-  reg [CELL_INDEX_W-1:0] rd_cells_asked;
-  reg [CELL_INDEX_W-1:0] rd_cells_read;
-  reg [HANDLE_W-1:0] rd_cell;
-  reg rd_cell_known;
+  reg mir_rd_state;
+  reg [SLOT_W-1:0] mir_rd_slot;
+  reg [CELL_INDEX_W-1:0] mir_rd_cells_needed;
+  reg [CELL_INDEX_W-1:0] mir_rd_cells_asked;
+  reg [CELL_INDEX_W-1:0] mir_rd_cells_read;
+  reg [HANDLE_W-1:0] mir_rd_cell;
+  reg mir_rd_cell_known;
   reg [1:0] mir_cells_inflight;
   reg [1:0] mir_cells_held;
 
-  wire job_ready;
+  wire mir_job_ready;
 
   // Bytes to copy: the frame, cut to the buffer size
-  wire desc_error = desc_data[DESC_W-1];
-  wire [15:0] desc_size = desc_data[BASE_W+:16];
-  wire [BASE_W-1:0] desc_base = desc_data[BASE_W-1:0];
-  wire [BYTES_W-1:0] rd_frame_bytes = {{(BYTES_W - LEN_W) {1'b0}}, mir_head_len};
-  wire rd_fits = (desc_size >= rd_frame_bytes);
-  wire [BYTES_W-1:0] rd_copy_bytes = desc_error ? {BYTES_W{1'b0}} : (rd_fits ? rd_frame_bytes : desc_size);
-  wire [CELL_INDEX_W-1:0] rd_copy_cells =
-      rd_copy_bytes[BYTES_W-1:CELL_LSB] + {{(CELL_INDEX_W - 1) {1'b0}}, |rd_copy_bytes[CELL_LSB-1:0]};
-  wire rd_truncated = !desc_error && !rd_fits;
+  wire mir_desc_error = desc_data[DESC_W-1];
+  wire [15:0] mir_desc_size = desc_data[BASE_W+:16];
+  wire [BASE_W-1:0] mir_desc_base = desc_data[BASE_W-1:0];
+  wire [BYTES_W-1:0] mir_rd_frame_bytes = {{(BYTES_W - LEN_W) {1'b0}}, mir_head_len};
+  wire mir_rd_fits = (mir_desc_size >= mir_rd_frame_bytes);
+  wire [BYTES_W-1:0] mir_rd_copy_bytes = mir_desc_error ? {BYTES_W{1'b0}} : (mir_rd_fits ? mir_rd_frame_bytes : mir_desc_size);
+  wire [CELL_INDEX_W-1:0] mir_rd_copy_cells =
+      mir_rd_copy_bytes[BYTES_W-1:CELL_LSB] + {{(CELL_INDEX_W - 1) {1'b0}}, |mir_rd_copy_bytes[CELL_LSB-1:0]};
+  wire mir_rd_truncated = !mir_desc_error && !mir_rd_fits;
 
-  wire rd_idle = (rd_state == R_IDLE);
-  wire rd_drop = rd_idle && mir_head_valid && mir_head_dropped;
-  wire rd_start = rd_idle && mir_head_valid && !mir_head_dropped && desc_valid && job_ready;
+  wire mir_rd_idle = (mir_rd_state == R_IDLE);
+  wire mir_rd_drop = mir_rd_idle && mir_head_valid && mir_head_dropped;
+  wire mir_rd_start = mir_rd_idle && mir_head_valid && !mir_head_dropped && desc_valid && mir_job_ready;
 
-  assign desc_ready = rd_start;
+  assign desc_ready = mir_rd_start;
 
   // Completion slot of the copy
-  wire [SLOT_W-1:0] rd_slot_index = rd_slot & mir_slot_mask[SLOT_W-1:0];
-  wire [LINE_W-1:0] rd_line =
-      mirror_base[HOST_ADDR_W-1:DESC_LSB] + {{(LINE_W - SLOT_W) {1'b0}}, rd_slot_index};
+  wire [SLOT_W-1:0] mir_rd_slot_index = mir_rd_slot & mir_slot_mask[SLOT_W-1:0];
+  wire [LINE_W-1:0] mir_rd_line =
+      mirror_base[HOST_ADDR_W-1:DESC_LSB] + {{(LINE_W - SLOT_W) {1'b0}}, mir_rd_slot_index};
 
-  wire [FLAG_W-1:0] rd_flags;
-  assign rd_flags[FLAG_DONE] = 1'b1;
-  assign rd_flags[FLAG_TRUNC] = rd_truncated;
-  assign rd_flags[FLAG_DESC_ERR] = desc_error;
+  wire [FLAG_W-1:0] mir_rd_flags;
+  assign mir_rd_flags[FLAG_DONE] = 1'b1;
+  assign mir_rd_flags[FLAG_TRUNC] = mir_rd_truncated;
+  assign mir_rd_flags[FLAG_DESC_ERR] = mir_desc_error;
 
   // Cells, at most two in flight or buffered
-  wire rd_cell_room = ({1'b0, mir_cells_inflight} + {1'b0, mir_cells_held}) < 3'd2;
-  wire rd_more_cells = (rd_cells_asked != rd_cells_needed);
+  wire mir_rd_cell_room = ({1'b0, mir_cells_inflight} + {1'b0, mir_cells_held}) < 3'd2;
+  wire mir_rd_more_cells = (mir_rd_cells_asked != mir_rd_cells_needed);
 
-  assign pbf_req_valid = (rd_state == R_CELLS) && rd_cell_known && rd_more_cells && rd_cell_room;
-  assign pbf_req_cell  = rd_cell;
+  assign pbf_req_valid = (mir_rd_state == R_CELLS) && mir_rd_cell_known && mir_rd_more_cells && mir_rd_cell_room;
+  assign pbf_req_cell = mir_rd_cell;
 
-  wire rd_req_fire = pbf_req_valid && pbf_req_ready;
-  wire rd_last_read = pbf_rsp_valid &&
-      (rd_cells_read + {{(CELL_INDEX_W - 1) {1'b0}}, 1'b1} == rd_cells_needed);
+  wire mir_rd_req_fire = pbf_req_valid && pbf_req_ready;
+  wire mir_rd_last_read = pbf_rsp_valid &&
+      (mir_rd_cells_read + {{(CELL_INDEX_W - 1) {1'b0}}, 1'b1} == mir_rd_cells_needed);
 
-  assign mir_head_pop = rd_drop || rd_start;
+  assign mir_head_pop = mir_rd_drop || mir_rd_start;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_state <= R_IDLE;
-      rd_slot <= {SLOT_W{1'b0}};
-      rd_cells_needed <= {CELL_INDEX_W{1'b0}};
-      rd_cells_asked <= {CELL_INDEX_W{1'b0}};
-      rd_cells_read <= {CELL_INDEX_W{1'b0}};
-      rd_cell <= {HANDLE_W{1'b0}};
-      rd_cell_known <= 1'b0;
+      mir_rd_state <= R_IDLE;
+      mir_rd_slot <= {SLOT_W{1'b0}};
+      mir_rd_cells_needed <= {CELL_INDEX_W{1'b0}};
+      mir_rd_cells_asked <= {CELL_INDEX_W{1'b0}};
+      mir_rd_cells_read <= {CELL_INDEX_W{1'b0}};
+      mir_rd_cell <= {HANDLE_W{1'b0}};
+      mir_rd_cell_known <= 1'b0;
       mir_done <= 1'b0;
       evt_desc_err <= 1'b0;
       evt_trunc <= 1'b0;
@@ -249,40 +249,40 @@ module mw_hif_mirror (
       evt_desc_err <= 1'b0;
       evt_trunc <= 1'b0;
 
-      if (rd_drop) begin
+      if (mir_rd_drop) begin
         mir_done <= 1'b1;
       end
 
-      if (rd_start) begin
-        rd_slot <= rd_slot + {{(SLOT_W - 1) {1'b0}}, 1'b1};
-        rd_cells_needed <= rd_copy_cells;
-        rd_cells_asked <= {CELL_INDEX_W{1'b0}};
-        rd_cells_read <= {CELL_INDEX_W{1'b0}};
-        rd_cell <= mir_head_handle;
-        rd_cell_known <= 1'b1;
-        evt_desc_err <= desc_error;
-        evt_trunc <= rd_truncated;
-        if (rd_copy_bytes == {BYTES_W{1'b0}}) begin
+      if (mir_rd_start) begin
+        mir_rd_slot <= mir_rd_slot + {{(SLOT_W - 1) {1'b0}}, 1'b1};
+        mir_rd_cells_needed <= mir_rd_copy_cells;
+        mir_rd_cells_asked <= {CELL_INDEX_W{1'b0}};
+        mir_rd_cells_read <= {CELL_INDEX_W{1'b0}};
+        mir_rd_cell <= mir_head_handle;
+        mir_rd_cell_known <= 1'b1;
+        evt_desc_err <= mir_desc_error;
+        evt_trunc <= mir_rd_truncated;
+        if (mir_rd_copy_bytes == {BYTES_W{1'b0}}) begin
           mir_done <= 1'b1;
         end else begin
-          rd_state <= R_CELLS;
+          mir_rd_state <= R_CELLS;
         end
       end
 
-      if (rd_state == R_CELLS) begin
-        if (rd_req_fire) begin
-          rd_cells_asked <= rd_cells_asked + 1'b1;
-          rd_cell_known  <= 1'b0;
+      if (mir_rd_state == R_CELLS) begin
+        if (mir_rd_req_fire) begin
+          mir_rd_cells_asked <= mir_rd_cells_asked + 1'b1;
+          mir_rd_cell_known  <= 1'b0;
         end else if (pbf_rsp_valid) begin
-          rd_cell <= pbf_rsp_next;
-          rd_cell_known <= 1'b1;
+          mir_rd_cell <= pbf_rsp_next;
+          mir_rd_cell_known <= 1'b1;
         end
         if (pbf_rsp_valid) begin
-          rd_cells_read <= rd_cells_read + 1'b1;
+          mir_rd_cells_read <= mir_rd_cells_read + 1'b1;
         end
-        if (rd_last_read) begin
+        if (mir_rd_last_read) begin
           mir_done <= 1'b1;
-          rd_state <= R_IDLE;
+          mir_rd_state <= R_IDLE;
         end
       end
     end
@@ -291,33 +291,35 @@ module mw_hif_mirror (
   // ---------------------------------------------------------------------------
   // Write queue, one entry per copy that has its descriptor
 
-  wire job_valid;
-  wire job_pop;
-  wire [JOB_W-1:0] job;
-  wire [QUEUE_CNT_W-1:0] job_count;
+  wire mir_job_valid;
+  wire mir_job_pop;
+  wire [JOB_W-1:0] mir_job;
+  wire [QUEUE_CNT_W-1:0] mir_job_count;
 
   mw_fifo #(
       .WIDTH(JOB_W),
       .DEPTH(QUEUE_DEPTH),
       .CNT_W(QUEUE_CNT_W)
   ) u_jobs (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .wr_valid(rd_start),
-      .wr_ready(job_ready),
-      .wr_data ({rd_line, desc_base, desc_size, rd_copy_bytes, mir_head_len, rd_flags}),
-      .rd_valid(job_valid),
-      .rd_ready(job_pop),
-      .rd_data (job),
-      .count   (job_count)
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_valid(mir_rd_start),
+      .wr_ready(mir_job_ready),
+      .wr_data({
+        mir_rd_line, mir_desc_base, mir_desc_size, mir_rd_copy_bytes, mir_head_len, mir_rd_flags
+      }),
+      .rd_valid(mir_job_valid),
+      .rd_ready(mir_job_pop),
+      .rd_data(mir_job),
+      .count(mir_job_count)
   );
 
-  wire [FLAG_W-1:0] wr_flags = job[FLAG_W-1:0];
-  wire [LEN_W-1:0] wr_frame_len = job[FLAG_W+:LEN_W];
-  wire [BYTES_W-1:0] wr_copy_bytes = job[FLAG_W+LEN_W+:BYTES_W];
-  wire [15:0] wr_buf_size = job[FLAG_W+LEN_W+BYTES_W+:16];
-  wire [BASE_W-1:0] wr_buf_base = job[FLAG_W+LEN_W+BYTES_W+16+:BASE_W];
-  wire [LINE_W-1:0] wr_line = job[JOB_W-1-:LINE_W];
+  wire [FLAG_W-1:0] mir_wr_flags = mir_job[FLAG_W-1:0];
+  wire [LEN_W-1:0] mir_wr_frame_len = mir_job[FLAG_W+:LEN_W];
+  wire [BYTES_W-1:0] mir_wr_copy_bytes = mir_job[FLAG_W+LEN_W+:BYTES_W];
+  wire [15:0] mir_wr_buf_size = mir_job[FLAG_W+LEN_W+BYTES_W+:16];
+  wire [BASE_W-1:0] mir_wr_buf_base = mir_job[FLAG_W+LEN_W+BYTES_W+16+:BASE_W];
+  wire [LINE_W-1:0] mir_wr_line = mir_job[JOB_W-1-:LINE_W];
 
   // ---------------------------------------------------------------------------
   // Cell buffer, two entries in flops
@@ -337,108 +339,109 @@ module mw_hif_mirror (
   // ---------------------------------------------------------------------------
   // Writer: data bursts, one per cell, then the completion
 
-  reg [WSTATE_W-1:0] wr_state;
-  reg [CELL_INDEX_W-1:0] wr_cells_sent;
-  reg wr_burst_open;
-  reg [2:0] wr_beat;
-  reg [2:0] wr_beats_last;
+  reg [WSTATE_W-1:0] mir_wr_state;
+  reg [CELL_INDEX_W-1:0] mir_wr_cells_sent;
+  reg mir_wr_burst_open;
+  reg [2:0] mir_wr_beat;
+  reg [2:0] mir_wr_beats_last;
 
-  wire [BYTES_W-1:0] wr_sent_bytes = {wr_cells_sent, {CELL_LSB{1'b0}}};
-  wire [BYTES_W-1:0] wr_left = wr_copy_bytes - wr_sent_bytes;
-  wire [CELL_INDEX_W-1:0] wr_cells_needed =
-      wr_copy_bytes[BYTES_W-1:CELL_LSB] + {{(CELL_INDEX_W - 1) {1'b0}}, |wr_copy_bytes[CELL_LSB-1:0]};
-  wire wr_data_done = (wr_cells_sent == wr_cells_needed);
-  wire [8:0] wr_cell_bytes = (wr_left >= CELL_BYTES) ? 9'd256 : wr_left[8:0];
-  wire [3:0] wr_cell_beats = wr_cell_bytes[8:5] + {3'd0, |wr_cell_bytes[4:0]};
-  wire wr_copying = job_valid && (wr_state == W_DATA);
-  wire wr_data_burst = wr_copying && !wr_data_done && !wr_burst_open && (mir_cells_held != 2'd0);
-  wire wr_completion_burst = job_valid && (wr_state == W_COMPLETION);
+  wire [BYTES_W-1:0] mir_wr_sent_bytes = {mir_wr_cells_sent, {CELL_LSB{1'b0}}};
+  wire [BYTES_W-1:0] mir_wr_left = mir_wr_copy_bytes - mir_wr_sent_bytes;
+  wire [CELL_INDEX_W-1:0] mir_wr_cells_needed =
+      mir_wr_copy_bytes[BYTES_W-1:CELL_LSB] + {{(CELL_INDEX_W - 1) {1'b0}}, |mir_wr_copy_bytes[CELL_LSB-1:0]};
+  wire mir_wr_data_done = (mir_wr_cells_sent == mir_wr_cells_needed);
+  wire [8:0] mir_wr_cell_bytes = (mir_wr_left >= CELL_BYTES) ? 9'd256 : mir_wr_left[8:0];
+  wire [3:0] mir_wr_cell_beats = mir_wr_cell_bytes[8:5] + {3'd0, |mir_wr_cell_bytes[4:0]};
+  wire mir_wr_copying = mir_job_valid && (mir_wr_state == W_DATA);
+  wire mir_wr_data_burst = mir_wr_copying && !mir_wr_data_done && !mir_wr_burst_open && (mir_cells_held != 2'd0);
+  wire mir_wr_completion_burst = mir_job_valid && (mir_wr_state == W_COMPLETION);
 
-  assign burst_valid = wr_data_burst || wr_completion_burst;
-  assign burst_addr = wr_completion_burst ? {wr_line, {DESC_LSB{1'b0}}} :
-      {wr_buf_base + {{(BASE_W - CELL_INDEX_W) {1'b0}}, wr_cells_sent}, {CELL_LSB{1'b0}}};
-  assign burst_len = wr_completion_burst ? 8'd0 : {4'd0, wr_cell_beats - 4'd1};
-  assign burst_completion = wr_completion_burst;
+  assign burst_valid = mir_wr_data_burst || mir_wr_completion_burst;
+  assign burst_addr = mir_wr_completion_burst ? {mir_wr_line, {DESC_LSB{1'b0}}} :
+      {mir_wr_buf_base + {{(BASE_W - CELL_INDEX_W) {1'b0}}, mir_wr_cells_sent}, {CELL_LSB{1'b0}}};
+  assign burst_len = mir_wr_completion_burst ? 8'd0 : {4'd0, mir_wr_cell_beats - 4'd1};
+  assign burst_completion = mir_wr_completion_burst;
 
-  wire wr_w_fire = w_valid && w_ready;
-  wire mir_cell_end = wr_burst_open && wr_w_fire && (wr_beat == wr_beats_last);
-  wire wr_completion_end = (wr_state == W_COMPLETION_W) && w_ready;
+  wire mir_wr_w_fire = w_valid && w_ready;
+  wire mir_cell_end = mir_wr_burst_open && mir_wr_w_fire && (mir_wr_beat == mir_wr_beats_last);
+  wire mir_wr_completion_end = (mir_wr_state == W_COMPLETION_W) && w_ready;
 
-  assign job_pop = wr_completion_end;
+  assign mir_job_pop = mir_wr_completion_end;
 
   // Beat data and strobes; the last beat of the copy keeps only its bytes
-  reg [HOST_DATA_W-1:0] wr_beat_data;
+  reg [HOST_DATA_W-1:0] mir_wr_beat_data;
   integer i;
 
   always @* begin
-    wr_beat_data = mir_buf_head[0+:HOST_DATA_W];
+    mir_wr_beat_data = mir_buf_head[0+:HOST_DATA_W];
     for (i = 1; i < CELL_BEATS; i = i + 1) begin
-      if (wr_beat == i[2:0]) begin
-        wr_beat_data = mir_buf_head[i*HOST_DATA_W+:HOST_DATA_W];
+      if (mir_wr_beat == i[2:0]) begin
+        mir_wr_beat_data = mir_buf_head[i*HOST_DATA_W+:HOST_DATA_W];
       end
     end
   end
 
-  wire [4:0] wr_tail_bytes = wr_cell_bytes[4:0];
-  wire wr_tail_beat = (wr_beat == wr_beats_last) && (wr_tail_bytes != 5'd0);
-  wire [BEAT_BYTES-1:0] wr_tail_strb = ~({BEAT_BYTES{1'b1}} << wr_tail_bytes);
+  wire [4:0] mir_wr_tail_bytes = mir_wr_cell_bytes[4:0];
+  wire mir_wr_tail_beat = (mir_wr_beat == mir_wr_beats_last) && (mir_wr_tail_bytes != 5'd0);
+  wire [BEAT_BYTES-1:0] mir_wr_tail_strb = ~({BEAT_BYTES{1'b1}} << mir_wr_tail_bytes);
 
   // Completion: the descriptor fields, lengths and flags
-  wire [HOST_DATA_W-1:0] wr_completion = {
+  wire [HOST_DATA_W-1:0] mir_wr_completion = {
     88'd0,
     {(8 - FLAG_W) {1'b0}},
-    wr_flags,
-    wr_copy_bytes,
+    mir_wr_flags,
+    mir_wr_copy_bytes,
     {(BYTES_W - LEN_W) {1'b0}},
-    wr_frame_len,
+    mir_wr_frame_len,
     16'd0,
     16'd0,
     16'd0,
-    wr_buf_size,
-    wr_buf_base,
+    mir_wr_buf_size,
+    mir_wr_buf_base,
     {CELL_LSB{1'b0}}
   };
 
-  assign w_valid = wr_burst_open || (wr_state == W_COMPLETION_W);
-  assign w_data  = (wr_state == W_COMPLETION_W) ? wr_completion : wr_beat_data;
-  assign w_strb  = (wr_burst_open && wr_tail_beat) ? wr_tail_strb : {BEAT_BYTES{1'b1}};
-  assign w_last  = (wr_state == W_COMPLETION_W) || (wr_beat == wr_beats_last);
+  assign w_valid = mir_wr_burst_open || (mir_wr_state == W_COMPLETION_W);
+  assign w_data  = (mir_wr_state == W_COMPLETION_W) ? mir_wr_completion : mir_wr_beat_data;
+  assign w_strb  = (mir_wr_burst_open && mir_wr_tail_beat) ? mir_wr_tail_strb : {BEAT_BYTES{1'b1}};
+  assign w_last  = (mir_wr_state == W_COMPLETION_W) || (mir_wr_beat == mir_wr_beats_last);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_state <= W_DATA;
-      wr_cells_sent <= {CELL_INDEX_W{1'b0}};
-      wr_burst_open <= 1'b0;
-      wr_beat <= 3'd0;
-      wr_beats_last <= 3'd0;
+      mir_wr_state <= W_DATA;
+      mir_wr_cells_sent <= {CELL_INDEX_W{1'b0}};
+      mir_wr_burst_open <= 1'b0;
+      mir_wr_beat <= 3'd0;
+      mir_wr_beats_last <= 3'd0;
     end else begin
-      case (wr_state)
+      case (mir_wr_state)
         W_DATA: begin
-          if (wr_copying && wr_data_done && !wr_burst_open) wr_state <= W_COMPLETION;
+          if (mir_wr_copying && mir_wr_data_done && !mir_wr_burst_open)
+            mir_wr_state <= W_COMPLETION;
         end
         W_COMPLETION: begin
-          if (burst_ready) wr_state <= W_COMPLETION_W;
+          if (burst_ready) mir_wr_state <= W_COMPLETION_W;
         end
         W_COMPLETION_W: begin
-          if (w_ready) wr_state <= W_DATA;
+          if (w_ready) mir_wr_state <= W_DATA;
         end
-        default: wr_state <= W_DATA;
+        default: mir_wr_state <= W_DATA;
       endcase
 
-      if (wr_completion_end) begin
-        wr_cells_sent <= {CELL_INDEX_W{1'b0}};
+      if (mir_wr_completion_end) begin
+        mir_wr_cells_sent <= {CELL_INDEX_W{1'b0}};
       end else if (mir_cell_end) begin
-        wr_cells_sent <= wr_cells_sent + 1'b1;
+        mir_wr_cells_sent <= mir_wr_cells_sent + 1'b1;
       end
 
-      if (wr_data_burst && burst_ready) begin
-        wr_burst_open <= 1'b1;
-        wr_beat <= 3'd0;
-        wr_beats_last <= wr_cell_beats[2:0] - 3'd1;
+      if (mir_wr_data_burst && burst_ready) begin
+        mir_wr_burst_open <= 1'b1;
+        mir_wr_beat <= 3'd0;
+        mir_wr_beats_last <= mir_wr_cell_beats[2:0] - 3'd1;
       end else if (mir_cell_end) begin
-        wr_burst_open <= 1'b0;
-      end else if (wr_burst_open && wr_w_fire) begin
-        wr_beat <= wr_beat + 3'd1;
+        mir_wr_burst_open <= 1'b0;
+      end else if (mir_wr_burst_open && mir_wr_w_fire) begin
+        mir_wr_beat <= mir_wr_beat + 3'd1;
       end
     end
   end
@@ -453,7 +456,7 @@ module mw_hif_mirror (
       mir_buf_wr <= 1'b0;
       mir_buf_rd <= 1'b0;
     end else begin
-      mir_cells_inflight <= mir_cells_inflight + {1'b0, rd_req_fire} - {1'b0, pbf_rsp_valid};
+      mir_cells_inflight <= mir_cells_inflight + {1'b0, mir_rd_req_fire} - {1'b0, pbf_rsp_valid};
       mir_cells_held <= mir_cells_held + {1'b0, pbf_rsp_valid} - {1'b0, mir_cell_end};
       if (pbf_rsp_valid) mir_buf_wr <= !mir_buf_wr;
       if (mir_cell_end) mir_buf_rd <= !mir_buf_rd;
@@ -462,7 +465,7 @@ module mw_hif_mirror (
 
   // The bound checker reads the queue counts
   /* verilator lint_off UNUSEDSIGNAL */
-  wire mir_unused = &{1'b0, mir_slot_mask[15:SLOT_W], mir_size[16], mirror_base[DESC_LSB-1:0], mir_queue_count, job_count};
+  wire mir_unused = &{1'b0, mir_slot_mask[15:SLOT_W], mir_size[16], mirror_base[DESC_LSB-1:0], mir_queue_count, mir_job_count};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
