@@ -855,10 +855,11 @@ burst stops at the end of the ring.
 
 A software write of ``MIRROR_POST`` changes only what is read next. Descriptors already read
 are neither read again nor dropped, and they go to the next copies in order. Software must
-only advance ``MIRROR_POST``. A write that moves it back, so that ``MIRROR_POST - fetched`` or
-``MIRROR_POST - taken`` exceeds the ring size, makes the block see no posted descriptor until
-``MIRROR_POST`` passes its counts again. Copies are dropped meanwhile and the held descriptors
-wait, in order, for the copies after that. Because a descriptor may be read at any time after
+only advance ``MIRROR_POST``. A write that moves it back has this outcome. While
+``MIRROR_POST - fetched`` exceeds the ring size no descriptor is read, and while
+``MIRROR_POST - taken`` is 0 or exceeds the ring size every copy is dropped. The held
+descriptors stay and go, in order, to the copies made once ``MIRROR_POST`` passes ``taken``
+again. Because a descriptor may be read at any time after
 it is posted, software writes it before it advances ``MIRROR_POST``, and a change to a posted
 slot that has not completed may or may not be seen.
 
