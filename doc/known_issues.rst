@@ -75,18 +75,6 @@ Features not built or off at the top level
    * - FLUSH records of aging
      - Aging sends no FLUSH record. A cached flow leaves by its EVICT and a flow in DRAM has
        no state on chip, so no unit needs one, and ``FLUSH_AGING`` is unused.
-   * - Mirror copy rate
-     - Descriptors are read ahead, so a copy no longer waits for the host's read latency, and
-       the host write channel sets the copy rate. With reads and writes answered after 400
-       cycles and every frame mirrored at line rate, ``test-top-mirror-latency`` copies 33.8%
-       of the 64-byte frames and 78.2% of the 1,518-byte frames. The rest are dropped as
-       ``VDT_MIRROR_BUSY``, with no ingress stall. Each copy needs an AW per 256 bytes and
-       one for its completion, and the host model takes an AW only after the last W beat of
-       the burst before, so a 60-byte copy holds the channel for about eight cycles. With one
-       flow in four mirrored every copy is made at both sizes. A tag is also held until its
-       frame has left egress, so frames queued for egress keep tags busy (70 of 355 copies
-       dropped in the mirrored egress phase of ``test-vdt``, whose ENDs come faster than line
-       rate).
    * - Coverage and formal proofs outside CI
      - ``make coverage`` and ``make formal`` exist but are not yet in CI (``coverage.rst``,
        ``formal.rst``). ``make coverage`` fails because 11 of the test plan's 91 cover points
@@ -399,6 +387,18 @@ Weaknesses
        window makes the count unknown until the next clear, so the rule that a response in the
        cycle of the clear counts toward the next interrupt is checked only in ``test-hif``.
        In the runs the pin fell in the third cycle after the clear's AW and W were taken.
+   * - Mirror copy rate
+     - Descriptors are read ahead, so a copy does not wait for the host's read latency, and
+       the host write channel sets the copy rate. With reads and writes answered after 400
+       cycles and every frame mirrored at line rate, ``test-top-mirror-latency`` copies 33.8%
+       of the 64-byte frames and 78.2% of the 1,518-byte frames. The rest are dropped as
+       ``VDT_MIRROR_BUSY``, with no ingress stall. Each copy needs an AW per 256 bytes and
+       one for its completion, and the host model takes an AW only after the last W beat of
+       the burst before, so a 60-byte copy holds the channel for about eight cycles. With one
+       flow in four mirrored every copy is made at both sizes. A tag is also held until its
+       frame has left egress, so frames queued for egress keep tags busy (70 of 355 copies
+       dropped in the mirrored egress phase of ``test-vdt``, whose ENDs come faster than line
+       rate).
    * - Which mirror copies are dropped
      - Whether a mirror verdict finds eight copies outstanding or no descriptor posted depends
        on the host's timing, which the model does not have. The top-level tests check that
