@@ -352,3 +352,57 @@ TOP_TESTS += test-top-flush-stash
 .PHONY: test-top-flush-stash
 test-top-flush-stash: top-build
 	@$(TOP_FLOW_RUN) --test flush-stash --seed 40 || { echo "FAIL test-top-flush-stash"; exit 1; }
+
+# Flow-table hazards (dv/top/test_flw_hazard.cc). The relocation run needs a stash that fills,
+# so it has a build of its own with 64 slots and 4 stash entries, and its testbench objects are
+# compiled against that build's headers.
+$(TOP_BIN): dv/top/test_flw_hazard.cc
+
+TOP_SMALL_BUILD := build/top_small
+TOP_SMALL_OBJ := $(TOP_SMALL_BUILD)/obj
+TOP_SMALL_LIB := $(TOP_SMALL_OBJ)/Vmw_top__ALL.a
+TOP_SMALL_BIN := $(TOP_SMALL_BUILD)/test_top
+TOP_SMALL_SLOTS := 64
+TOP_SMALL_STASH := 4
+TOP_SMALL_PARAMS := -GSLOTS=$(TOP_SMALL_SLOTS) -GSTASH_ENTRIES=$(TOP_SMALL_STASH)
+TOP_SMALL_TB := $(TOP_SMALL_BUILD)/tb
+TOP_SMALL_TB_OBJS := $(patsubst %.cc,$(TOP_SMALL_TB)/%.o,$(TOP_CXX_SOURCES))
+
+.PHONY: top-small-build
+top-small-build:
+	@mkdir -p $(TOP_SMALL_BUILD)
+	@flock $(TOP_SMALL_BUILD)/.lock $(MAKE) --no-print-directory -j $(TOP_JOBS) $(TOP_SMALL_BIN)
+
+$(TOP_SMALL_LIB): $(TOP_RTL) dv/top/mw_table_bus.vlt
+	@mkdir -p $(TOP_SMALL_BUILD)
+	@$(VERILATOR) $(TOP_FLAGS) $(TOP_SMALL_PARAMS) -Mdir $(TOP_SMALL_OBJ) $(TOP_CONFIG) -f rtl/mw_top.f dv/sva/*.sv \
+	  $(TOP_TAPS) > $(TOP_SMALL_BUILD)/build.log 2>&1 || { grep -E "%Error" -A4 $(TOP_SMALL_BUILD)/build.log | head -n 40; \
+	  echo "FAIL top-small-build: see $(TOP_SMALL_BUILD)/build.log"; exit 1; }
+
+$(TOP_SMALL_TB)/%.o: %.cc $(TOP_SMALL_LIB) $(TOP_HEADERS)
+	@mkdir -p $(dir $@)
+	@$(OBJCACHE) $(TOP_CXX) -std=c++17 -O2 -Wall -MMD -MP -DMW_TOP_SLOTS=$(TOP_SMALL_SLOTS) \
+	  -DMW_TOP_STASH=$(TOP_SMALL_STASH) -I$(TOP_SMALL_OBJ) -isystem $(TOP_VROOT)/include \
+	  -isystem $(TOP_VROOT)/include/vltstd -Idv/top -c -o $@ $< || { echo "FAIL top-small-build: $< does not compile"; exit 1; }
+
+$(TOP_SMALL_BIN): $(TOP_SMALL_TB_OBJS) dv/top/test_flow.cc dv/top/test_mirror.cc dv/top/test_flw_hazard.cc
+	@$(TOP_CXX) -o $@.$$$$ $(TOP_SMALL_TB_OBJS) $(TOP_SMALL_LIB) $(TOP_SMALL_OBJ)/libverilated.a -pthread -latomic \
+	  && mv -f $@.$$$$ $@ || { echo "FAIL top-small-build: testbench does not link"; exit 1; }
+-include $(TOP_SMALL_TB_OBJS:.o=.d)
+
+TOP_TESTS += test-top-relocate test-top-defer-bound test-top-gen-wrap
+.PHONY: test-top-relocate test-top-defer-bound test-top-gen-wrap
+
+# hot buckets that fill the stash, relocations after the hot flows leave the cache, then
+# move-back at aging visits
+test-top-relocate: top-small-build
+	@timeout 330 $(TOP_SMALL_BIN) +verilator+rand+reset+2 --test relocate --seed 51 --seconds 300 \
+	  || { echo "FAIL test-top-relocate"; exit 1; }
+
+# a drain mark while all 64 handlers serve misses behind 4,000-cycle DRAM reads
+test-top-defer-bound: top-build
+	@$(TOP_FLOW_RUN) --test defer-bound --seed 52 || { echo "FAIL test-top-defer-bound"; exit 1; }
+
+# 24 rounds of 64 misses, so every handler generation wraps, with a cached flow's hit in each
+test-top-gen-wrap: top-build
+	@$(TOP_FLOW_RUN) --test gen-wrap --seed 53 || { echo "FAIL test-top-gen-wrap"; exit 1; }

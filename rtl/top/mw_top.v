@@ -9,6 +9,7 @@ module mw_top #(
     parameter integer PBF_CELLS = 4096,
     parameter integer HANDLERS = 64,
     parameter integer PARK_ENTRIES = 256,
+    parameter integer STASH_ENTRIES = 256,
     parameter integer BLOOM_REPLICAS = 32,
     parameter integer HCL_GROUPS_P = 16
 ) (
@@ -520,10 +521,11 @@ module mw_top #(
   // Flow table and context cache
   // DRAINS and mw_tro's HOLD go together, because mw_tro sends the DRAIN_PASS messages
   mw_flw #(
-      .SLOTS       (SLOTS),
-      .HANDLERS    (HANDLERS),
-      .PARK_ENTRIES(PARK_ENTRIES),
-      .DRAINS      (1)
+      .SLOTS        (SLOTS),
+      .HANDLERS     (HANDLERS),
+      .PARK_ENTRIES (PARK_ENTRIES),
+      .STASH_ENTRIES(STASH_ENTRIES),
+      .DRAINS       (1)
   ) u_flw (
       .clk               (clk),
       .rst_n             (rst_n),
