@@ -26,6 +26,14 @@ Failing tests
        every small frame carries a candidate. mw_hif keeps up to 64 record writes outstanding.
        With 16, the testbench host's 60-cycle write response would allow at most one record
        every four cycles, below one a frame. Outside ``make test``.
+   * - ``test-top-defer-bound``
+     - A drain mark that finds every handler busy on misses waits, and meanwhile the draining
+       flow's frames hit and are deferred in mw_tro. ``a_defer_room`` fires after 37 of them
+       (Weaknesses, Deferred queue bound).
+   * - ``test-top-gen-wrap``
+     - In round 16, when a recycled handler's generation comes back to the one stored in the
+       cached flow's way, that flow's hit parks on the handler and leaves 1,138 cycles after
+       its last byte (Weaknesses, Handler generation wrap).
 
 Features not built or off at the top level
 ------------------------------------------
@@ -308,7 +316,8 @@ Weaknesses
        bound holds only while mw_flw applies a mark at once. A mark that finds the flow's way
        without a handler and no free handler waits 15 cycles and tries again, and meanwhile
        the flow's MAC packets still reach mw_tro and are deferred, with no limit. This needs
-       all 64 handlers busy with misses, found by reasoning, and no test makes it. Keeping a
+       all 64 handlers busy with misses, found by reasoning, and ``test-top-defer-bound`` makes
+       it. Keeping a
        handler back for marks would close it. A trial that did so made the drains-reset run
        of ``test-flw`` stop on ``a_drain_known``, for a reason not found, and was not kept.
    * - Chain drop after an epoch change without chains
@@ -321,7 +330,8 @@ Weaknesses
        FLUSH after its insert). A handler's 4-bit generation can still come round to that of
        a stale set row when the recycled handler is a miss or drain handler. The flow's
        packets then park on that handler until it is freed, and the way is not aged
-       meanwhile.
+       meanwhile. ``test-top-gen-wrap`` shows the parking of a miss handler at the top. No
+       test shows it for a drain handler or for aging.
    * - Drain time under backpressure
      - Under egress backpressure the re-injected frames move at the egress rate like every
        other frame, so a drain of ``test-top-smoke`` lasts 1,383 cycles (61 packets) on
@@ -381,7 +391,8 @@ Weaknesses
        full-size stash and follows every directory write. It does not check the bucket each
        insert picks, because the order in which concurrent misses insert is not given to the
        testbench. Its stash of 256 entries against 1,024 ways never fills, so relocation is
-       not reached and the table-full rate of ``test-churn`` is not reproduced. Move-back is
+       not reached there (``test-top-relocate`` reaches it on a build with 4 stash entries),
+       and the table-full rate of ``test-churn`` is not reproduced. Move-back is
        checked only at visits whose bucket has no stash flow that may still be cached, because
        the order of the stash search is not specified. The C++ run of ``test-churn`` does not
        model the conditions that keep a resident in place (cached, held segments, set lines,

@@ -269,6 +269,32 @@ Top-level tests
        resident must go to the first free way of its other bucket, and only while the stash is
        full. Every way must record its flow's other bucket. After every round the valid ways
        must equal the flows the writes placed, no fingerprint twice. No table-full event
+   * - ``test-top-relocate``
+     - runs on its own build of mw_top with 64 slots and 4 stash entries (``top-small-build``,
+       about eight CPU minutes besides the shared build). Flows whose two buckets both lie in
+       eight hot buckets of a 256-bucket table are opened one at a time until the stash is
+       full, and after each the whole directory must equal a table model
+       (``dv/model/table/mw_table_model.h``) way by way. Rounds of four new flows in every
+       cache set push the hot flows out of the cache. Then three hot flows that find both
+       buckets and the stash full must each relocate the resident the model picks, to the
+       first free way of its other bucket, and the moved flow's next frame must carry its new
+       flow index on the mw_ver to mw_rul link with its stream intact. Aging then clears the
+       hot buckets, and each of the four stash flows must move back into the first way its
+       visit cleared, with its context copied from its stash entry. Every frame is checked
+       against the reference model. The run fails when no relocation or move-back happens
+   * - ``test-top-defer-bound``
+     - a flow holds a segment, DRAM reads are slowed to 4,000 cycles and 100 new flows in
+       other cache sets take all 64 handlers. The flow's gap filler then starts a drain whose
+       ``DRAIN_MARK`` finds no free handler, and 60 more in-order segments of the flow follow
+       at line rate. Every frame must leave once and in order as the model decides it, with
+       no assertion (``a_defer_room`` among them) and within the cycle watchdog
+   * - ``test-top-gen-wrap``
+     - a flow opens with a miss and stays cached, DRAM reads take 1,500 cycles, and 24 rounds
+       of 64 new flows in 64 other cache sets take every handler once a round, so every
+       handler generation wraps at round 16. In each round the cached flow sends a frame
+       while the handlers are busy. It must not park (``FLW_PARK`` rises by exactly 64) and its
+       verdict must come within 256 cycles of its last byte. Whether a stale way keeps a flow
+       from aging is not checked at the top
    * - ``test-top-missrate``
      - 256-byte frames (252 bytes on ``s_axis``) at line rate over 1M flows placed in a
        table of 2^19 buckets, every frame a miss with eviction, DRAM at 400 ns and 70%
