@@ -31,9 +31,9 @@ Failing tests
        flow's frames hit and are deferred in mw_tro. ``a_defer_room`` fires after 37 of them
        (Weaknesses, Deferred queue bound).
    * - ``test-top-gen-wrap``
-     - In round 16, when a recycled handler's generation comes back to the one stored in the
-       cached flow's way, that flow's hit parks on the handler and leaves 1,138 cycles after
-       its last byte (Weaknesses, Handler generation wrap).
+     - In round 16, when the recycled handlers' generations come back to the one stored in
+       the cached flow's way, all five frames of that flow park on a miss handler and leave 665
+       to 2,639 cycles after their last byte (Weaknesses, Handler generation wrap).
 
 Features not built or off at the top level
 ------------------------------------------

@@ -289,12 +289,12 @@ Top-level tests
        at line rate. Every frame must leave once and in order as the model decides it, with
        no assertion (``a_defer_room`` among them) and within the cycle watchdog
    * - ``test-top-gen-wrap``
-     - a flow opens with a miss and stays cached, DRAM reads take 1,500 cycles, and 24 rounds
+     - a flow opens with a miss and stays cached, DRAM reads take 3,000 cycles, and 24 rounds
        of 64 new flows in 64 other cache sets take every handler once a round, so every
-       handler generation wraps at round 16. In each round the cached flow sends a frame
-       while the handlers are busy. It must not park (``FLW_PARK`` rises by exactly 64) and its
-       verdict must come within 256 cycles of its last byte. Whether a stale way keeps a flow
-       from aging is not checked at the top
+       handler generation wraps at round 16. In each round the cached flow sends five frames
+       500 cycles apart while the misses wait for DRAM. Each must be a hit (``FLW_HIT`` rises
+       by exactly five) and its verdict must come within 256 cycles of its last byte.
+       Whether a stale way keeps a flow from aging is not checked at the top
    * - ``test-top-missrate``
      - 256-byte frames (252 bytes on ``s_axis``) at line rate over 1M flows placed in a
        table of 2^19 buckets, every frame a miss with eviction, DRAM at 400 ns and 70%

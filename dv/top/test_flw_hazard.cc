@@ -14,7 +14,7 @@ using flow_tests::ref_key;
 using flow_tests::segment;
 
 constexpr uint32_t kIdleTimeout = 0x001C, kCloseTimeout = 0x0020, kAgingRate = 0x0024, kHoldTimeout = 0x0018;
-constexpr int kFlwPark = 15, kFlwTableFull = 13, kFlwStash = 17;
+constexpr int kFlwHit = 10, kFlwPark = 15, kFlwTableFull = 13, kFlwStash = 17;
 
 // runs until the MAC is idle and every expected frame has left, then a little longer so that
 // directory writes and their B responses are done
@@ -383,18 +383,19 @@ int test_defer_bound(const Args& args) {
 
 // ---------------------------------------------------------------------------------------------
 // Handler generation wrap. A flow opens with a miss and stays cached. Then 24 rounds each send
-// 64 new flows in 64 other cache sets, which take every handler once, since DRAM reads of
-// 1,500 cycles keep each busy past the round, and so move every generation on by one. While a
-// round's handlers are busy the cached flow sends a frame. It is a hit, so it must not park
-// (FLW_PARK rises by exactly the round's 64), and its verdict must come within the
-// specification's 256 cycles of its last byte.
+// 64 new flows in 64 other cache sets, and DRAM reads of 3,000 cycles keep every handler they
+// take busy past the round's last SYN, so each round moves the generation of every handler in
+// use on by one. While the round's misses wait for their directory reads, the cached flow sends
+// five frames 500 cycles apart. Each is a hit, so FLW_HIT must rise by exactly five a round,
+// and each verdict must come within the specification's 256 cycles of the frame's last byte.
+// Probing five times a round still finds the wrap when the handlers are not taken in turn.
 
 int test_gen_wrap(const Args& args) {
   Bench bench(args.seed, args.watchdog, args.seconds);
   Scoreboard board(bench, spec_config());
   LinkOrder link;
   std::mt19937_64& rng = bench.rng;
-  const int rounds = 24;
+  const int rounds = 24, probes = 5;
   const uint64_t latency_limit = 256;
   try {
     mwc::Image image;
@@ -403,16 +404,17 @@ int test_gen_wrap(const Args& args) {
     board.model().load_rules(image.rules);
     bench.write(kAgingRate, 0);
     bench.mac.mode = tb::Mac::Mode::kLineRate;
-    bench.dram.latency = 1500;
+    bench.dram.latency = 3000;
 
     TcpFlow cached = random_flow(rng, 82);
     uint32_t cached_set = mw_ref::cache_set(mw_ref::flow_hash1(ref_key(cached)));
     board.send(tcp_frame(cached, 60, rng, 0x02));
-    settle(bench, board, "the cached flow's miss", 3000);
+    settle(bench, board, "the cached flow's miss", 4000);
 
-    int parked_rounds = 0, late_rounds = 0;
+    int late_rounds = 0, parked_rounds = 0;
+    uint64_t slowest = 0;
     for (int round = 1; round <= rounds; round++) {
-      uint64_t parks = bench.counter(kFlwPark);
+      uint64_t hits = bench.counter(kFlwHit), parks = bench.counter(kFlwPark);
       std::set<uint32_t> sets = {cached_set};
       for (int k = 0; k < 64; k++) {
         TcpFlow f;
@@ -427,23 +429,36 @@ int test_gen_wrap(const Args& args) {
       while (!bench.mac.idle()) bench.run(16);
       bench.run(300);
 
-      std::vector<uint8_t> frame = tcp_frame(cached, 200, rng);
-      uint64_t id = board.send(frame);
-      settle(bench, board, "round " + std::to_string(round), 3000);
-      uint64_t parked = bench.counter(kFlwPark) - parks;
-      const tb::EgressFrame* out = egress_of(bench, frame);
-      uint64_t waited = out && id < bench.mac.end_cycle.size() ? out->last_cycle - bench.mac.end_cycle[id] : 0;
-      if (parked != 64) {
+      std::vector<std::pair<uint64_t, std::vector<uint8_t>>> sent;
+      for (int p = 0; p < probes; p++) {
+        std::vector<uint8_t> frame = tcp_frame(cached, 200, rng);
+        sent.push_back({board.send(frame), frame});
+        bench.run(500);
+      }
+      settle(bench, board, "round " + std::to_string(round), 4000);
+
+      uint64_t hit_rise = bench.counter(kFlwHit) - hits, park_rise = bench.counter(kFlwPark) - parks;
+      bool late = false;
+      for (const auto& [id, frame] : sent) {
+        const tb::EgressFrame* out = egress_of(bench, frame);
+        if (!out || id >= bench.mac.end_cycle.size()) continue;
+        uint64_t waited = out->last_cycle - bench.mac.end_cycle[id];
+        slowest = std::max(slowest, waited);
+        if (waited > latency_limit) {
+          late = true;
+          bench.failures.add("round " + std::to_string(round) + ": frame " + std::to_string(id) +
+                             " of the cached flow left " + std::to_string(waited) + " cycles after its last byte");
+        }
+      }
+      if (hit_rise != uint64_t(probes)) {
         parked_rounds++;
-        bench.failures.add("round " + std::to_string(round) + ": FLW_PARK rose by " + std::to_string(parked) +
-                           " for 64 new flows and one hit");
+        bench.failures.add("round " + std::to_string(round) + ": FLW_HIT rose by " + std::to_string(hit_rise) + " for " +
+                           std::to_string(probes) + " frames of the cached flow (FLW_PARK by " +
+                           std::to_string(park_rise) + ")");
       }
-      if (out && waited > latency_limit) {
-        late_rounds++;
-        bench.failures.add("round " + std::to_string(round) + ": the cached flow's frame left " +
-                           std::to_string(waited) + " cycles after its last byte");
-      }
+      late_rounds += late;
     }
+    printf("slowest verdict of the cached flow: %lu cycles after its last byte\n", (unsigned long)slowest);
     printf("RESULT gen_wrap_parked_rounds %d\nRESULT gen_wrap_late_rounds %d\n", parked_rounds, late_rounds);
     finish_checks(bench, board, 400000, &link);
   } catch (const std::exception& e) {

@@ -403,6 +403,6 @@ test-top-relocate: top-small-build
 test-top-defer-bound: top-build
 	@$(TOP_FLOW_RUN) --test defer-bound --seed 52 || { echo "FAIL test-top-defer-bound"; exit 1; }
 
-# 24 rounds of 64 misses, so every handler generation wraps, with a cached flow's hit in each
+# 24 rounds of 64 misses, so every handler generation wraps, with hits of a cached flow in each
 test-top-gen-wrap: top-build
 	@$(TOP_FLOW_RUN) --test gen-wrap --seed 53 || { echo "FAIL test-top-gen-wrap"; exit 1; }
