@@ -505,6 +505,14 @@ are specified here.
        that is not cached and holds no segment, set line or pending write-back.
        The context is copied before the line is written, one move runs at a
        time, and the stash entry is freed at the line's B response.
+   * - 20
+     - The lookup decision writes the tags at once but reaches the handler table one
+       cycle later, through a register. While that register holds a result, the next
+       lookup operation other than a frame's END waits a cycle. A FLUSH or an aging
+       visit takes a free handler only while the lookup holds nothing that can take one
+       and the register holds no allocation. While a drain hold is in the register, no
+       parked frame of that handler enters the pipeline. With these rules every
+       decision sees the handlers as if they had been written at the decision.
 
 Models
 ------

@@ -66,16 +66,96 @@ the output stay packet-serial.
    * - 1
      - Set row read (issued when the record is taken), key compare of the four ways.
    * - 2
-     - Decision, set row write (LRU order, new tag), slot information read, handler
-       allocation, park entry taken. A row written here and read by the next lookup in the
-       same cycle is forwarded.
+     - Decision, set row write (LRU order, new tag), slot information read, choice of the
+       free handler, park entry taken. A row written here and read by the next lookup in the
+       same cycle is forwarded. The results for the handler table go into the decision
+       register.
    * - 3
      - START or END out with slot and flow index, or the START written to the park buffer,
-       or the victim's EVICT out.
+       or the victim's EVICT out. In the same cycle the handler table applies the decision
+       register.
 
 A START and its END pass the pipeline on consecutive cycles, so one packet is looked up
 every 2 cycles. The unit test measures exactly 2.000 cycles per packet for back-to-back
 hits. The END of a packet follows the decision of its START: it is sent or parked with it.
+
+Decision register
+-----------------
+
+The decision reads the handler table (active, generation, attached, replay and drain state of
+the handlers on the four ways) and the free handler, but it no longer writes the table in the
+same cycle. Every result for the handler table is registered at the end of stage 2 and applied
+one cycle later. We did this because the set row, the decision and the allocation of a handler
+(with its wait vector of 64 bucket compares) did not fit in one 2.5 ns cycle. The register
+holds these results:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Result
+     - Applied one cycle after the decision
+   * - Miss allocation
+     - Handler, buckets A and B, fingerprint, slot, epoch, key and whether the slot is free
+       already (no EVICT)
+   * - Drain attach, hold, release
+     - Handler and the slot of the mark
+   * - FLUSH insert
+     - Taken or given back, slot, and whether the slot is free already
+   * - Aging result
+     - Handler, cached, evicted
+   * - Invalidation done
+     - Handler
+
+The set row, the slot information, the park entry and stage 3 are unchanged: they are still
+written at the decision, so a new stage lies only between the decision and the handler table.
+Three rules keep every decision equal to the one made with the table written at once:
+
+#. While the register holds a result, stage 2 keeps any operation other than an END
+   (``OP_END``, ``OP_REPLAY_END``, ``OP_RETRY_END``) for one cycle. Every later decision
+   therefore sees the handler table with all earlier results applied. A START is always
+   followed by its END, so a miss costs no cycle, and back-to-back packets still take 2
+   cycles each. Only a drain, FLUSH, aging or invalidation operation directly behind another
+   one with a result waits.
+#. A FLUSH request or an aging visit takes a free handler only in a cycle in which stage 2
+   holds no operation that can allocate (``OP_START``, ``OP_RETRY_START``, ``OP_DRAIN``) and
+   the register holds no allocation. The handler that stage 2 chooses is therefore still free
+   when the register applies it, and no one else takes it in between.
+#. While the register holds a drain hold, the entry takes no replayed packet at a packet
+   boundary, so no packet of the held handler enters after the mark.
+
+Two conditions of stage 2 were loosened to shorten its stall path, with no change in
+behavior under the protocol. A MAC START (not re-injected) waits at stage 2 when the park
+buffer has no free entry, whether or not it would park. The park credit of mw_prs means this
+never happens. Stage 3 waits for output room for a FLUSH find whether or not it matches.
+
+The following meetings across the new register were checked one by one:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Meeting
+     - Outcome
+   * - Two packets of one flow or one set back to back
+     - The second START is at stage 2 two cycles after the first, when the allocation has
+       been applied. The set row is forwarded as before.
+   * - A miss while the previous miss of its set is in the register
+     - Cannot happen, because the operation behind a START is its END (rule 1).
+   * - The victim's EVICT leaves in the cycle the allocation is applied
+     - The ready mark of the EVICT is written after the allocation in the same cycle and
+       wins, so the handler sees its slot ready.
+   * - FILL, DRAIN_PASS
+     - No FILL exists for a handler before its allocation. DRAIN_PASS changes the in-flight
+       table, which stage 3 writes as before.
+   * - FLUSH request or aging visit
+     - Takes a handler only under rule 2, so it never takes the one that stage 2 chose.
+   * - Drain mark or end behind a miss, drain or FLUSH insert
+     - Waits one cycle by rule 1 and then sees the handler attached and in its phase.
+   * - Handler freed and taken again
+     - Stage 2 chooses only a handler that is free in its cycle. That handler has no
+       packets and no operations, and by rule 2 nobody takes it before the register applies
+       it. A handler freed in the cycle of the decision is not free to that decision.
 
 The decision for a flow packet (parse status OK and FLOWPKT set) is:
 
