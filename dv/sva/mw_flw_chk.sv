@@ -140,7 +140,7 @@ module mw_flw_chk #(
     end
   end
 
-  // A new START that parks always finds a free entry, by mw_prs's park credit
+  // A new MAC START always finds a free park entry, by mw_prs's park credit
   a_park_entry :
   assert property (!park_short);
   c_wait_join :
@@ -484,7 +484,7 @@ bind mw_flw mw_flw_chk #(
     .park_credit   (park_credit),
     .wait_join     (s2_advance && s2_wait_join),
     .retry_stay    (retry_done && s2_retry_stay),
-    .park_short    (s2_valid && s2_op == 4'd0 && s2_park && !park_free_valid),
+    .park_short    (s2_valid && s2_op == 4'd0 && s2_lookup && !s2_data[ST_REINJ_LSB] && !park_free_valid),
     .pass_unknown  (inflight_pass_unknown),
     .drain_push    (drain_push),
     .drain_room    (drain_room),

@@ -219,6 +219,31 @@ module mw_flw (
   wire [H-1:0] handler_attached;
   wire handler_free_any;
   wire [H_W-1:0] handler_free_index;
+
+  // Results of the decision, one cycle late
+  wire alloc_valid;
+  wire [H_W-1:0] alloc_handler;
+  wire [BKT_W-1:0] alloc_bucket_a;
+  wire [BKT_W-1:0] alloc_bucket_b;
+  wire [31:0] alloc_fingerprint;
+  wire [REC_SLOT_W-1:0] alloc_slot;
+  wire [EPOCH_W-1:0] alloc_epoch;
+  wire [KEY_W-1:0] alloc_key;
+  wire alloc_slot_ready;
+  wire drain_alloc_valid;
+  wire drain_hold_valid;
+  wire drain_release_valid;
+  wire [H_W-1:0] drain_handler_held;
+  wire [REC_SLOT_W-1:0] drain_slot_held;
+  wire flush_insert_take;
+  wire [REC_SLOT_W-1:0] flush_insert_slot;
+  wire flush_insert_ready;
+  wire age_result_valid;
+  wire [H_W-1:0] age_result_handler;
+  wire age_result_cached;
+  wire age_result_evict;
+  wire inv_done_valid;
+  wire [H_W-1:0] inv_done_handler;
   wire fill_valid;
   wire fill_ready;
   wire [REC_SLOT_W-1:0] fill_slot;
@@ -276,8 +301,9 @@ module mw_flw (
   wire [KEY_W-1:0] flush_key;
   wire flush_find_valid;
   wire flush_find_found;
+  wire s2_flush_insert_valid;
+  wire s2_flush_insert_take;
   wire flush_insert_valid;
-  wire flush_insert_take;
   wire flush_record_sent;
   wire take_flush;
   wire flush_op_take;
@@ -314,9 +340,9 @@ module mw_flw (
   wire [REC_SLOT_W-1:0] age_op_slot;
   wire [IX_W-1:0] age_op_flow;
   wire age_op_probe;
-  wire age_result_valid;
-  wire age_result_cached;
-  wire age_result_evict;
+  wire s2_age_result_valid;
+  wire s2_age_result_cached;
+  wire s2_age_result_evict;
   wire take_age;
 
   mw_flw_age #(
@@ -433,7 +459,10 @@ module mw_flw (
   assign take_age = running && boundary && !inv_any && !drain_ready && !flush_op_ready &&
       age_op_valid;
   wire boundary_free = boundary && !inv_any && !drain_ready && !flush_op_ready && !age_op_valid;
-  wire take_replay = running && (replay_open || boundary_free) && replay_valid;
+  // No replay starts while a drain hold waits in the decision register, because the held
+  // handler still shows as replaying for that cycle
+  wire take_replay = running && (replay_open || (boundary_free && !drain_hold_valid)) &&
+      replay_valid;
   wire take_up = running && (up_open || (boundary_free && !replay_valid));
   wire in_valid = take_inv || take_drain || take_flush || take_age || take_replay ||
       (take_up && up_valid);
@@ -556,14 +585,12 @@ module mw_flw (
   wire s2_lookup;
   wire [REC_SLOT_W-1:0] s2_lookup_slot;
   wire s2_park;
-  wire s2_park_hit;
   wire [H_W-1:0] s2_park_handler;
   wire s2_miss;
   wire s2_dispatch_hit;
   wire s2_wait_join;
   wire [P_W-1:0] s2_entry;
   wire [3:0] way_busy;
-  wire [H_W-1:0] hit_handler;
   wire victim_evict;
   wire [KEY_W-1:0] victim_key;
   wire [SI_W-1:0] si_rd_data;
@@ -573,10 +600,13 @@ module mw_flw (
   wire [P_W-1:0] cur_entry;
   wire [REC_SLOT_W-1:0] cur_slot;
   wire cur_has_slot;
-  wire alloc_valid;
-  wire [BKT_W-1:0] alloc_bucket_a;
-  wire [BKT_W-1:0] alloc_bucket_b;
-  wire [31:0] alloc_fingerprint;
+  wire s2_alloc_valid;
+  wire [BKT_W-1:0] s2_alloc_bucket_a;
+  wire [BKT_W-1:0] s2_alloc_bucket_b;
+  wire [31:0] s2_alloc_fingerprint;
+  wire [4*H_W-1:0] s2_way_handlers;
+  wire s2_reads_set;
+  wire decision_held;
   wire free_pop;
   wire s3_room;
   wire fill_pick;
@@ -604,7 +634,6 @@ module mw_flw (
       .s2_lookup(s2_lookup),
       .s2_lookup_slot(s2_lookup_slot),
       .s2_park(s2_park),
-      .s2_park_hit(s2_park_hit),
       .s2_park_handler(s2_park_handler),
       .s2_miss(s2_miss),
       .s2_dispatch_hit(s2_dispatch_hit),
@@ -622,21 +651,22 @@ module mw_flw (
       .drain_release(drain_release),
       .drain_stale(drain_stale),
       .drain_handler(drain_handler),
-      .hit_handler(hit_handler),
+      .s2_way_handlers(s2_way_handlers),
+      .s2_reads_set(s2_reads_set),
       .victim_evict(victim_evict),
       .victim_key(victim_key),
       .si_rd_data(si_rd_data),
       .si_way_data(si_way_data),
       .s2_flush_ways(s2_flush_ways),
-      .flush_insert_take(flush_insert_take),
+      .flush_insert_take(s2_flush_insert_take),
       .cur_parked(cur_parked),
       .cur_entry(cur_entry),
       .cur_slot(cur_slot),
       .cur_has_slot(cur_has_slot),
-      .alloc_valid(alloc_valid),
-      .alloc_bucket_a(alloc_bucket_a),
-      .alloc_bucket_b(alloc_bucket_b),
-      .alloc_fingerprint(alloc_fingerprint),
+      .alloc_valid(s2_alloc_valid),
+      .alloc_bucket_a(s2_alloc_bucket_a),
+      .alloc_bucket_b(s2_alloc_bucket_b),
+      .alloc_fingerprint(s2_alloc_fingerprint),
       .free_pop(free_pop),
       .accept(accept),
       .in_op(in_op),
@@ -650,6 +680,7 @@ module mw_flw (
       .in_set_read(in_set_read),
       .in_set(in_set),
       .s3_room(s3_room),
+      .decision_held(decision_held),
       .handler_active(handler_active),
       .handler_gen(handler_gen),
       .handler_free_any(handler_free_any),
@@ -668,9 +699,9 @@ module mw_flw (
       .fill_closed(fill_closed),
       .idle_timeout(idle_timeout),
       .close_timeout(close_timeout),
-      .age_result_valid(age_result_valid),
-      .age_result_cached(age_result_cached),
-      .age_result_evict(age_result_evict),
+      .age_result_valid(s2_age_result_valid),
+      .age_result_cached(s2_age_result_cached),
+      .age_result_evict(s2_age_result_evict),
       .handler_slot(handler_slot),
       .handler_filling(handler_filling),
       .handler_attached(handler_attached),
@@ -686,11 +717,14 @@ module mw_flw (
       if (accept && take_replay && (in_op == OP_REPLAY_START) && replay_own) begin
         handler_first[replay_handler] <= 1'b0;
       end
-      if (alloc_valid || flush_alloc_take) begin
+      if (alloc_valid) begin
+        handler_first[alloc_handler] <= 1'b1;
+      end
+      if (flush_alloc_take) begin
         handler_first[handler_free_index] <= 1'b1;
       end
-      if (drain_decided && drain_alloc) begin
-        handler_first[drain_handler] <= 1'b0;
+      if (drain_alloc_valid) begin
+        handler_first[drain_handler_held] <= 1'b0;
       end
     end
   end
@@ -777,10 +811,10 @@ module mw_flw (
       .s2_lookup            (s2_lookup),
       .s2_lookup_slot       (s2_lookup_slot),
       .s2_flush_ways        (s2_flush_ways),
-      .flush_insert_take    (flush_insert_take),
+      .flush_insert_take    (s2_flush_insert_take),
       .victim_evict         (victim_evict),
       .victim_key           (victim_key),
-      .age_result_evict     (age_result_evict),
+      .age_result_evict     (s2_age_result_evict),
       .si_rd_data           (si_rd_data),
       .si_way_data          (si_way_data),
       .cur_parked           (cur_parked),
@@ -810,7 +844,7 @@ module mw_flw (
       .pev_alloc_valid      (pev_alloc_valid),
       .flush_find_valid     (flush_find_valid),
       .flush_find_found     (flush_find_found),
-      .flush_insert_valid   (flush_insert_valid),
+      .flush_insert_valid   (s2_flush_insert_valid),
       .fill_valid           (fill_valid),
       .fill_ready           (fill_ready),
       .fill_pick            (fill_pick),
@@ -837,10 +871,16 @@ module mw_flw (
   // ---------------------------------------------------------------------------
   // Handler free: done, list empty and no park of it in flight
   reg [H-1:0] park_busy;
+  integer i9;
   always @* begin
     park_busy = {H{1'b0}};
-    if (s2_valid && s2_park_hit) begin
-      park_busy[hit_handler] = 1'b1;
+    for (i9 = 0; i9 < 4; i9 = i9 + 1) begin
+      if (s2_reads_set) begin
+        park_busy[s2_way_handlers[i9*H_W+:H_W]] = 1'b1;
+      end
+    end
+    if (drain_alloc_valid || drain_hold_valid || drain_release_valid) begin
+      park_busy[drain_handler_held] = 1'b1;
     end
     if (s3_valid && s3_start && s3_park && !s3_wait) begin
       park_busy[s3_handler] = 1'b1;
@@ -859,7 +899,69 @@ module mw_flw (
       .index(release_handler)
   );
 
-  wire inv_done_valid = s2_advance && (s2_op == OP_INVALIDATE);
+  wire s2_inv_done_valid = s2_advance && (s2_op == OP_INVALIDATE);
+
+  // Decision register between stage 2 and the handler table
+
+  mw_flw_decision #(
+      .HANDLERS(HANDLERS)
+  ) u_decision (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .s2_alloc_valid        (s2_alloc_valid),
+      .s2_alloc_handler      (handler_free_index),
+      .s2_alloc_bucket_a     (s2_alloc_bucket_a),
+      .s2_alloc_bucket_b     (s2_alloc_bucket_b),
+      .s2_alloc_fingerprint  (s2_alloc_fingerprint),
+      .s2_alloc_slot         (s2_lookup_slot),
+      .s2_alloc_epoch        (s2_data[ST_EPOCH_LSB+:EPOCH_W]),
+      .s2_alloc_key          (s2_data[ST_KEY_LSB+:KEY_W]),
+      .s2_alloc_slot_ready   (!victim_evict),
+      .s2_drain_alloc_valid  (drain_decided && drain_alloc),
+      .s2_drain_hold_valid   (drain_decided && drain_hold),
+      .s2_drain_release_valid(drain_decided && drain_release),
+      .s2_drain_handler      (drain_handler),
+      .s2_drain_slot         (s2_slot),
+      .s2_flush_insert_valid (s2_flush_insert_valid),
+      .s2_flush_insert_take  (s2_flush_insert_take),
+      .s2_flush_insert_slot  (s2_lookup_slot),
+      .s2_flush_insert_ready (!victim_evict),
+      .s2_age_result_valid   (s2_age_result_valid),
+      .s2_age_result_handler (s2_handler),
+      .s2_age_result_cached  (s2_age_result_cached),
+      .s2_age_result_evict   (s2_age_result_evict),
+      .s2_inv_done_valid     (s2_inv_done_valid),
+      .s2_inv_done_handler   (s2_handler),
+      .alloc_valid           (alloc_valid),
+      .alloc_handler         (alloc_handler),
+      .alloc_bucket_a        (alloc_bucket_a),
+      .alloc_bucket_b        (alloc_bucket_b),
+      .alloc_fingerprint     (alloc_fingerprint),
+      .alloc_slot            (alloc_slot),
+      .alloc_epoch           (alloc_epoch),
+      .alloc_key             (alloc_key),
+      .alloc_slot_ready      (alloc_slot_ready),
+      .drain_alloc_valid     (drain_alloc_valid),
+      .drain_hold_valid      (drain_hold_valid),
+      .drain_release_valid   (drain_release_valid),
+      .drain_handler         (drain_handler_held),
+      .drain_slot            (drain_slot_held),
+      .flush_insert_valid    (flush_insert_valid),
+      .flush_insert_take     (flush_insert_take),
+      .flush_insert_slot     (flush_insert_slot),
+      .flush_insert_ready    (flush_insert_ready),
+      .age_result_valid      (age_result_valid),
+      .age_result_handler    (age_result_handler),
+      .age_result_cached     (age_result_cached),
+      .age_result_evict      (age_result_evict),
+      .inv_done_valid        (inv_done_valid),
+      .inv_done_handler      (inv_done_handler),
+      .held                  (decision_held)
+  );
+
+  // Stage 2 can take the free handler with these operations
+  wire alloc_near = s2_valid && ((s2_op == OP_START) || (s2_op == OP_RETRY_START) ||
+                                 (s2_op == OP_DRAIN));
 
   mw_flw_miss #(
       .SLOTS         (SLOTS),
@@ -871,14 +973,15 @@ module mw_flw (
       .clk                (clk),
       .rst_n              (rst_n),
       .alloc_valid        (alloc_valid),
-      .alloc_handler      (handler_free_index),
+      .alloc_handler      (alloc_handler),
       .alloc_bucket_a     (alloc_bucket_a),
       .alloc_bucket_b     (alloc_bucket_b),
       .alloc_fingerprint  (alloc_fingerprint),
-      .alloc_slot         (s2_lookup_slot),
-      .alloc_epoch        (s2_data[ST_EPOCH_LSB+:EPOCH_W]),
-      .alloc_key          (s2_data[ST_KEY_LSB+:KEY_W]),
-      .alloc_slot_ready   (!victim_evict),
+      .alloc_slot         (alloc_slot),
+      .alloc_epoch        (alloc_epoch),
+      .alloc_key          (alloc_key),
+      .alloc_slot_ready   (alloc_slot_ready),
+      .alloc_near         (alloc_near),
       .flush_alloc_req    (flush_alloc_req),
       .flush_alloc_flow   (flush_request_flow),
       .flush_alloc_take   (flush_alloc_take),
@@ -891,8 +994,8 @@ module mw_flw (
       .flush_find_found   (flush_find_found),
       .flush_insert_valid (flush_insert_valid),
       .flush_insert_take  (flush_insert_take),
-      .flush_insert_slot  (s2_lookup_slot),
-      .flush_insert_ready (!victim_evict),
+      .flush_insert_slot  (flush_insert_slot),
+      .flush_insert_ready (flush_insert_ready),
       .flush_retry        (flush_retry),
       .visit_req          (visit_req),
       .visit_bucket       (visit_bucket),
@@ -906,16 +1009,16 @@ module mw_flw (
       .age_op_probe       (age_op_probe),
       .age_op_take        (accept && take_age),
       .age_result_valid   (age_result_valid),
-      .age_result_handler (s2_handler),
+      .age_result_handler (age_result_handler),
       .age_result_cached  (age_result_cached),
       .age_result_evict   (age_result_evict),
       .idle_timeout       (idle_timeout),
       .close_timeout      (close_timeout),
-      .drain_alloc_valid  (drain_decided && drain_alloc),
-      .drain_hold_valid   (drain_decided && drain_hold),
-      .drain_release_valid(drain_decided && drain_release),
-      .drain_handler      (drain_handler),
-      .drain_slot         (s2_slot),
+      .drain_alloc_valid  (drain_alloc_valid),
+      .drain_hold_valid   (drain_hold_valid),
+      .drain_release_valid(drain_release_valid),
+      .drain_handler      (drain_handler_held),
+      .drain_slot         (drain_slot_held),
       .handler_draining   (handler_draining),
       .handler_active     (handler_active),
       .handler_gen        (handler_gen),
@@ -946,7 +1049,7 @@ module mw_flw (
       .fill_last          (fill_last),
       .fill_closed        (fill_closed),
       .inv_done_valid     (inv_done_valid),
-      .inv_done_handler   (s2_handler),
+      .inv_done_handler   (inv_done_handler),
       .release_valid      (release_valid),
       .release_handler    (release_handler),
       .pev_alloc_valid    (pev_alloc_valid),

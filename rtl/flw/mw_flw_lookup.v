@@ -23,13 +23,13 @@ module mw_flw_lookup (
     s2_lookup,
     s2_lookup_slot,
     s2_park,
-    s2_park_hit,
     s2_park_handler,
     s2_miss,
     s2_dispatch_hit,
     s2_wait_join,
     s2_retry_stay,
-    hit_handler,
+    s2_way_handlers,
+    s2_reads_set,
     victim_evict,
     victim_key,
     si_rd_data,
@@ -57,6 +57,7 @@ module mw_flw_lookup (
     in_set_read,
     in_set,
     s3_room,
+    decision_held,
     handler_active,
     handler_gen,
     handler_free_any,
@@ -140,13 +141,13 @@ module mw_flw_lookup (
   output wire s2_lookup;
   output wire [REC_SLOT_W-1:0] s2_lookup_slot;
   output wire s2_park;
-  output wire s2_park_hit;
   output wire [H_W-1:0] s2_park_handler;
   output wire s2_miss;
   output wire s2_dispatch_hit;
   output wire s2_wait_join;
   output wire s2_retry_stay;
-  output wire [H_W-1:0] hit_handler;
+  output wire [4*H_W-1:0] s2_way_handlers;
+  output wire s2_reads_set;
   output wire victim_evict;
   output wire [KEY_W-1:0] victim_key;
   output wire [SI_W-1:0] si_rd_data;
@@ -186,6 +187,7 @@ module mw_flw_lookup (
   input wire in_set_read;
   input wire [SET_W-1:0] in_set;
   input wire s3_room;
+  input wire decision_held;
   input wire [H-1:0] handler_active;
   input wire [H*GEN_W-1:0] handler_gen;
   input wire handler_free_any;
@@ -408,7 +410,9 @@ module mw_flw_lookup (
       .new_row         (s2_new_row)
   );
 
-  assign hit_handler = way_handlers[s2_hit_way*H_W+:H_W];
+  wire [H_W-1:0] hit_handler = way_handlers[s2_hit_way*H_W+:H_W];
+  assign s2_way_handlers = way_handlers;
+  assign s2_reads_set = s2_valid && s2_set_read;
 
   // FLUSH operations. A find compares the flow index with every way that holds its flow,
   // which excludes a way whose handler has not sent its FILL yet, because its slot
@@ -496,16 +500,22 @@ module mw_flw_lookup (
   assign s2_retry_stay = s2_retry && s2_miss_short;
   wire s2_decided = s2_lookup && !s2_wait_join && !s2_retry_stay;
   // Re-injected frames of a draining flow pass its drain handler
-  assign s2_park_hit = s2_decided && s2_is_hit && way_pending[s2_hit_way] && !s2_reinj;
+  wire s2_park_hit = s2_decided && s2_is_hit && way_pending[s2_hit_way] && !s2_reinj;
   assign s2_dispatch_hit = s2_decided && s2_is_hit && (!way_pending[s2_hit_way] || s2_reinj);
   assign s2_miss = s2_decided && !s2_is_hit;
   assign s2_park = s2_park_hit || s2_miss || s2_wait_join;
 
-  // A new START that parks takes a free entry. The park credit of mw_prs guarantees one, and
-  // the stage waits otherwise (the checker asserts against it).
+  // A new START that parks takes a free entry. The park credit of mw_prs guarantees one for
+  // every MAC START, so the stage waits for an entry without looking at the decision, which
+  // keeps the decision off the stall path (the checker asserts that it never waits).
   wire s2_end_write_wait;
-  wire s2_no_entry = s2_new_start && s2_park && !park_free_valid;
-  wire s2_stall = s2_end_write_wait || s2_no_entry || (s2_age && !s2_age_loaded);
+  wire s2_no_entry = s2_new_start && s2_flow_packet && !s2_reinj && !park_free_valid;
+
+  // The handler table applies the previous decision one cycle late. Only an END, which reads
+  // no handler state, passes stage 2 while that result is held.
+  wire s2_any_end = (s2_op == OP_END) || (s2_op == OP_REPLAY_END) || (s2_op == OP_RETRY_END);
+  wire s2_table_wait = decision_held && !s2_any_end;
+  wire s2_stall = s2_end_write_wait || s2_no_entry || s2_table_wait || (s2_age && !s2_age_loaded);
   assign s2_advance = s2_valid && !s2_stall && s3_room;
 
   // A retried head carries its park entry in the slot field

@@ -19,6 +19,7 @@ module mw_flw_miss (
     alloc_epoch,
     alloc_key,
     alloc_slot_ready,
+    alloc_near,
     flush_alloc_req,
     flush_alloc_flow,
     flush_alloc_take,
@@ -187,6 +188,8 @@ module mw_flw_miss (
 
   // FLUSH by flow index: one request at a time, served by one handler, which asks the lookup
   // pipeline first to find the flow in its cache set and, if it is not cached, to insert it
+  // The lookup's decision stage holds an operation that can take the free handler
+  input wire alloc_near;
   input wire flush_alloc_req;
   input wire [IX_W-1:0] flush_alloc_flow;
   output wire flush_alloc_take;
@@ -578,8 +581,9 @@ module mw_flw_miss (
     end
   end
 
-  // A FLUSH takes a handler in a cycle without a miss or drain allocation. It owns one
-  // bucket: the flow index over four, or bucket A of a stash entry.
+  // A FLUSH takes a handler in a cycle without a miss or drain allocation, and not while the
+  // decision stage may still choose the same free handler. It owns one bucket: the flow
+  // index over four, or bucket A of a stash entry.
   wire [IX_W:0] flush_offset = {1'b0, flush_alloc_flow} - table_size;
   wire flush_in_stash = ({1'b0, flush_alloc_flow} >= table_size);
   wire flush_entry_valid;
@@ -589,7 +593,8 @@ module mw_flw_miss (
   wire flush_stash_ok = flush_in_stash && (flush_offset < STASH_COUNT) && flush_entry_valid;
   wire [BKT_W-1:0] flush_bucket = !flush_in_stash ? flush_alloc_flow[IX_W-1:2] :
       flush_stash_ok ? flush_entry_bucket : {BKT_W{1'b0}};
-  assign flush_alloc_take = flush_alloc_req && free_any && !alloc_valid && !drain_alloc_valid;
+  assign flush_alloc_take = flush_alloc_req && free_any && !alloc_valid && !drain_alloc_valid &&
+      !alloc_near;
   wire other_alloc = alloc_valid || drain_alloc_valid || flush_alloc_take;
   wire [BKT_W-1:0] new_bucket_a = alloc_valid ? alloc_bucket_a :
       flush_alloc_take ? flush_bucket : visit_bucket;
@@ -612,7 +617,8 @@ module mw_flw_miss (
   // to look at is the lowest one still to do (candidate bits 3:0), and the ways to clear
   // collect in candidate bits 7:4.
   reg [H-1:0] alloc_wait;
-  assign visit_take = visit_req && free_any && !other_alloc && (alloc_wait == {H{1'b0}});
+  assign visit_take = visit_req && free_any && !other_alloc && !alloc_near &&
+      (alloc_wait == {H{1'b0}});
   assign visit_skip = visit_req && !other_alloc && (alloc_wait != {H{1'b0}});
   assign visit_done = release_valid && age[release_handler];
 

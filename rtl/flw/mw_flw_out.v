@@ -244,7 +244,14 @@ module mw_flw_out (
   // A START that leaves with a slot is counted in flight, and waits for a table entry
   wire s3_counted = (s3_start && !s3_park && s3_slot_flow) || (s3_flush_find && flush_found);
   wire inflight_ready;
-  assign s3_advance = s3_valid && (!s3_out || out_room) && !(s3_counted && !inflight_ready);
+
+  // A FLUSH find waits for output room and an in-flight entry whether or not it matches, to
+  // keep the slot information compare off the stall path of stage 2
+  wire s3_needs_out = (s3_start && (!s3_park || s3_evict)) || (s3_end && !cur_parked) ||
+      s3_flush_find || s3_flush_insert || s3_age;
+  wire s3_needs_count = (s3_start && !s3_park && s3_slot_flow) || s3_flush_find;
+  assign s3_advance = s3_valid && (!s3_needs_out || out_room) &&
+      !(s3_needs_count && !inflight_ready);
   assign s3_room = !s3_valid || s3_advance;
 
   always @(posedge clk or negedge rst_n) begin

@@ -7,7 +7,7 @@ UNIT_TESTS += test-flw
 .PHONY: test-flw
 test-flw:
 	@mkdir -p $(FLW_BUILD)
-	$(VERILATOR) --cc --exe --build --assert -Wall -j 4 \
+	$(VERILATOR) --cc --exe --build --assert -Wall -j 2 \
 	  --x-assign unique --x-initial unique \
 	  --top-module mw_flw $(FLW_PARAMS) -Mdir $(FLW_BUILD)/obj -o test_flw \
 	  -Irtl/include -f rtl/common/common.f -f rtl/flw/flw.f dv/sva/mw_flw_chk.sv \
@@ -21,7 +21,7 @@ UNIT_TESTS += test-flw-flush
 .PHONY: test-flw-flush
 test-flw-flush:
 	@mkdir -p $(FLW_BUILD)
-	$(VERILATOR) --cc --exe --build --assert -Wall -j 3 \
+	$(VERILATOR) --cc --exe --build --assert -Wall -j 2 \
 	  --x-assign unique --x-initial unique \
 	  --top-module mw_flw $(FLW_PARAMS) -Mdir $(FLW_BUILD)/obj_flush -o test_flw_flush \
 	  -Irtl/include -f rtl/common/common.f -f rtl/flw/flw.f dv/sva/mw_flw_chk.sv \
@@ -34,7 +34,7 @@ UNIT_TESTS += test-flw-relocate
 .PHONY: test-flw-relocate
 test-flw-relocate:
 	@mkdir -p $(FLW_BUILD)
-	$(VERILATOR) --cc --exe --build --assert -Wall -j 3 \
+	$(VERILATOR) --cc --exe --build --assert -Wall -j 2 \
 	  --x-assign unique --x-initial unique \
 	  --top-module mw_flw $(FLW_PARAMS) -Mdir $(FLW_BUILD)/obj_relocate -o test_flw_relocate \
 	  -Irtl/include -f rtl/common/common.f -f rtl/flw/flw.f dv/sva/mw_flw_chk.sv \
@@ -46,7 +46,7 @@ test-flw-relocate:
 .PHONY: test-flw-full
 test-flw-full:
 	@mkdir -p $(FLW_BUILD)
-	$(VERILATOR) --cc --exe --build --assert -Wall -j 4 \
+	$(VERILATOR) --cc --exe --build --assert -Wall -j 2 \
 	  --x-assign unique --x-initial unique \
 	  --top-module mw_flw -Mdir $(FLW_BUILD)/obj_full -o test_flw_full \
 	  -CFLAGS "-DFLW_FULL_SIZE -DFLW_SLOTS=8192 -DFLW_STASH=256 -DFLW_PARK=256" \
