@@ -1593,11 +1593,11 @@ int main(int argc, char** argv) {
   // and its flows leave the cache, and flows move back
   runs.push_back({"move-back", 33, 3, 64, 3000, 20, 0, 0, false, false, 15, 60, 0, 0, false,
                   false, false, 0, 0, 1});
-  // Relocation, kept apart in test-flw-relocate: 320 flows, none with set lines, pass
-  // through a table of 16 buckets in a sliding window of 40 and age out after 40 ticks, so
+  // Relocation, kept apart in test-flw-relocate: 480 flows, none with set lines, pass
+  // through a table of 16 buckets in a sliding window of 60 and age out after 40 ticks, so
   // that the stash fills and residents of full buckets relocate
   if (std::getenv("FLW_RELOCATE")) {
-    runs = {{"relocate", 34, 4, 320, 3000, 20, 0, 0, false, false, 15, 60, 0, 0, false, false,
+    runs = {{"relocate", 34, 4, 480, 4000, 20, 0, 0, false, false, 15, 60, 0, 0, false, false,
              false, 0, 0, 4, true, 40}};
   }
   // FLUSH runs, kept apart in test-flw-flush. flush-slow-b has as many flows as slots, so
