@@ -73,12 +73,16 @@ SRC_cex_fwdlast := $(STREAM)
 SET_cex_fwdlast := $(SET_stream) FWD_LAST=false
 ERR_cex_fwdlast := stale slice
 
+SRC_cex_tablewait := $(STREAM)
+SET_cex_tablewait := $(SET_stream) TABLE_WAIT=false
+ERR_cex_tablewait := deadlock|liveness|park list|pending tag
+
 SRC_cex_admit := $(MSG)
 SET_cex_admit := $(SET_msg_drain) ADMIT=1 NS=1 NH=1 PERM_HI=2
 ERR_cex_admit := deadlock|liveness
 
 COUNTEREXAMPLES := cex_admit cex_credit cex_goodend cex_inflight cex_wbwait cex_holdb cex_handover \
-                   cex_aging cex_sweep cex_boundary cex_tagfwd cex_fwdnow cex_fwdlast
+                   cex_aging cex_sweep cex_boundary cex_tagfwd cex_fwdnow cex_fwdlast cex_tablewait
 
 .PHONY: all model counterexamples FORCE
 .PRECIOUS: $(BUILD)/%

@@ -7,6 +7,8 @@ const
   TAG_FORWARD: true;        -- a lookup sees the tag write of the op ahead of it
   FWD_NOW: true;            -- a unit forwards the write of the record one stage ahead
   FWD_LAST: true;           -- a unit forwards its write of the previous cycle
+  DECISION_REG: true;       -- handler writes of a decision reach the table a cycle later
+  TABLE_WAIT: true;         -- only an END passes the decision while such a write waits
 
   NF: 3;    -- flows, all in one cache set
   NS: 2;    -- ways of the set (cache slots)
@@ -91,6 +93,13 @@ type
 
   instate_t: enum { I_IDLE, I_SENT, I_PARKED };
 
+  hwrite_t: record
+    v: boolean;
+    f: flow_t;
+    st: hstate_t;
+    s: slot_t;
+  end;
+
 var
   -- ingress
   left: array[flow_t] of 0..2;
@@ -108,6 +117,7 @@ var
   f1: op_t;
   fopen: boolean;
   hd: array[flow_t] of handler_t;
+  dreg: hwrite_t;                      -- decision register, applied one clock later
   out: srec_t;
 
   -- units and DRAM
@@ -223,16 +233,50 @@ begin
 end;
 
 ------------------------------------------------------------------------------
+-- handler table writes of a decision, direct or through the decision register
+
+procedure hwrite(var w: hwrite_t; f: flow_t; st: hstate_t; s: slot_t);
+begin
+  w.v := true;
+  w.f := f;
+  w.st := st;
+  w.s := s;
+end;
+
+procedure happly(w: hwrite_t);
+begin
+  if w.v then
+    hd[w.f].st := w.st;
+    if w.st = H_NONE then
+      undefine hd[w.f].s;
+    elsif w.st = H_FILL then
+      hd[w.f].s := w.s;
+    end;
+  end;
+end;
+
+function stalled(): boolean;
+begin
+  return TABLE_WAIT & dreg.v & f1.kd != O_NONE & f1.kd != O_END & f1.kd != O_DEND;
+end;
+
+------------------------------------------------------------------------------
 -- mw_flw stage 1: tags as read at stage 0, corrected by the write of the op ahead
 
 procedure flw_f1();
 var t: array[slot_t] of tag_t; f: flow_t; r: srec_t; hit: 0..NS; s: slot_t; tw: tagw_t;
+    hw: hwrite_t;
 begin
   undefine tw;
   tw.v := false;
+  undefine hw;
+  hw.v := false;
   undefine r;
   if f1.kd = O_NONE then
     tlw := tw;
+    happly(dreg);
+    undefine dreg;
+    dreg.v := false;
     return;
   end;
 
@@ -263,7 +307,7 @@ begin
       ins := hit;
     else
       assert !exists w: slot_t do t[w].st = T_PEND & t[w].f = f end "pending tag without handler";
-      hd[f].st := H_VICTIM;
+      hwrite(hw, f, H_VICTIM, 0);
       hd[f].n := 1;
       hd[f].e[0].endk := false;
       undefine hd[f].e[0].ok;
@@ -304,8 +348,7 @@ begin
       tw.w := s;
       tw.t.st := T_PEND;
       tw.t.f := f;
-      hd[f].st := H_FILL;
-      hd[f].s := s;
+      hwrite(hw, f, H_FILL, s);
     end;
 
   case O_FILL:
@@ -320,7 +363,7 @@ begin
     tw.w := s;
     tw.t.st := T_VALID;
     tw.t.f := f;
-    hd[f].st := H_DISP;
+    hwrite(hw, f, H_DISP, 0);
 
   case O_DSTART:
     assert hd[f].n > 0 & hd[f].e[0].endk "parked frame sent before its END arrived";
@@ -347,13 +390,22 @@ begin
     hd[f].dend := false;
     undefine hd[f].dok;
     if hd[f].n = 0 then
-      hd[f].st := H_NONE;
-      undefine hd[f].s;
+      hwrite(hw, f, H_NONE, 0);
     end;
   end;
 
   if tw.v then tag[tw.w] := tw.t; end;
   tlw := tw;
+
+  -- the table takes the previous decision's write now, this one a clock later
+  happly(dreg);
+  if DECISION_REG then
+    dreg := hw;
+  else
+    happly(hw);
+    undefine dreg;
+    dreg.v := false;
+  end;
 end;
 
 ------------------------------------------------------------------------------
@@ -380,11 +432,35 @@ begin
   f0 := o;
 end;
 
--- a handler has one op in the pipeline at a time
+-- the decision stage waits: the table takes the register, the waiting ops keep
+-- every tag write from the cycles they wait, and the stream moves on
+procedure stall_clock();
+var r: srec_t; m: srec_t;
+begin
+  if f0.kd != O_NONE then f0.tg := tag; end;
+  if TAG_FORWARD & tlw.v then f1.tg[tlw.w] := tlw.t; end;
+  undefine tlw;
+  tlw.v := false;
+  happly(dreg);
+  undefine dreg;
+  dreg.v := false;
+  srec_clear(out);
+  r := out;
+  for u: unit_t do
+    unit_clock(u, r, m);
+    r := m;
+  end;
+  sink(r);
+  srec_clear(out);
+end;
+
+-- a handler has one op in the pipeline at a time, and its result is part of it
+-- until the table has taken it
 function inpipe(f: flow_t): boolean;
 begin
   return (f0.kd != O_NONE & f0.kd != O_START & f0.kd != O_END & f0.f = f)
-       | (f1.kd != O_NONE & f1.kd != O_START & f1.kd != O_END & f1.f = f);
+       | (f1.kd != O_NONE & f1.kd != O_START & f1.kd != O_END & f1.f = f)
+       | (dreg.v & dreg.f = f);
 end;
 
 function op(k: okind_t; f: flow_t): op_t;
@@ -405,7 +481,7 @@ end;
 function quiet(): boolean;
 begin
   return (forall f: flow_t do left[f] = 0 & hd[f].st = H_NONE end)
-       & !inopen & inst = I_IDLE & f0.kd = O_NONE & f1.kd = O_NONE
+       & !inopen & inst = I_IDLE & f0.kd = O_NONE & f1.kd = O_NONE & !dreg.v
        & (forall u: unit_t do forall s: stage_t do un[u].x[s].kd = S_NONE end end);
 end;
 
@@ -433,6 +509,8 @@ begin
   end;
   undefine tlw;
   tlw.v := false;
+  undefine dreg;
+  dreg.v := false;
   undefine f0;
   f0.kd := O_NONE;
   undefine f1;
@@ -451,8 +529,15 @@ begin
   end;
 end;
 
+rule "decision waits"
+  stalled()
+==>
+begin
+  stall_clock();
+end;
+
 rule "idle cycle"
-  !quiet()
+  !quiet() & !stalled()
 ==>
 var o: op_t;
 begin
@@ -463,7 +548,7 @@ end;
 
 ruleset f: flow_t do
 rule "frame START"
-  left[f] > 0 & !inopen & !fopen
+  left[f] > 0 & !inopen & !fopen & !stalled()
 ==>
 begin
   left[f] := left[f] - 1;
@@ -476,7 +561,7 @@ end;
 
 ruleset ok: boolean do
 rule "frame END"
-  inopen
+  inopen & !stalled()
 ==>
 var o: op_t;
 begin
@@ -491,7 +576,7 @@ end;
 
 ruleset f: flow_t; w: slot_t do
 rule "victim op"
-  hd[f].st = H_VICTIM & boundary() & !inpipe(f)
+  hd[f].st = H_VICTIM & boundary() & !inpipe(f) & !stalled()
 ==>
 var o: op_t;
 begin
@@ -503,14 +588,14 @@ end;
 
 ruleset f: flow_t do
 rule "fill op"
-  hd[f].st = H_FILL & !evfl[f] & boundary() & !inpipe(f)
+  hd[f].st = H_FILL & !evfl[f] & boundary() & !inpipe(f) & !stalled()
 ==>
 begin
   clock(op(O_FILL, f));
 end;
 
 rule "parked START op"
-  hd[f].st = H_DISP & hd[f].n > 0 & !hd[f].dend & !fopen & !inpipe(f)
+  hd[f].st = H_DISP & hd[f].n > 0 & !hd[f].dend & !fopen & !inpipe(f) & !stalled()
 ==>
 begin
   fopen := true;
@@ -518,7 +603,7 @@ begin
 end;
 
 rule "parked END op"
-  hd[f].st = H_DISP & hd[f].dend & !inpipe(f)
+  hd[f].st = H_DISP & hd[f].dend & !inpipe(f) & !stalled()
 ==>
 begin
   fopen := false;

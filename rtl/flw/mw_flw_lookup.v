@@ -391,6 +391,8 @@ module mw_flw_lookup (
       .handler_active  (handler_active),
       .handler_gen     (handler_gen),
       .handler_attached(handler_attached),
+      .handler_slot    (handler_slot),
+      .row_slot        (s2_set_slot_wide[REC_SLOT_W-1:0]),
       .way_busy        (way_busy),
       .alloc_handler   (s2_flush_insert ? s2_handler : handler_free_index),
       .key             (s2_data[ST_KEY_LSB+:KEY_W]),

@@ -8,6 +8,8 @@ module mw_flw_ways (
     handler_active,
     handler_gen,
     handler_attached,
+    handler_slot,
+    row_slot,
     way_busy,
     alloc_handler,
     key,
@@ -55,6 +57,8 @@ module mw_flw_ways (
   input wire [H-1:0] handler_active;
   input wire [H*GEN_W-1:0] handler_gen;
   input wire [H-1:0] handler_attached;
+  input wire [H*REC_SLOT_W-1:0] handler_slot;
+  input wire [REC_SLOT_W-1:0] row_slot;
   input wire [3:0] way_busy;
   input wire [H_W-1:0] alloc_handler;
   input wire [KEY_W-1:0] key;
@@ -81,10 +85,13 @@ module mw_flw_ways (
     end
   end
 
-  // Ways with a handler still attached
+  // Ways with a handler still attached. A way keeps naming its handler after that handler is
+  // freed, and the 4-bit generation comes round again after 16 frees, so the handler must
+  // also hold this way as its slot. Every handler that takes a slot writes that way's row.
   reg [3:0] way_valid;
   assign way_occupied = way_valid;
   reg [H_W-1:0] way_handler[0:3];
+  reg [REC_SLOT_W-1:0] way_slot[0:3];
 
   genvar g;
   generate
@@ -98,9 +105,11 @@ module mw_flw_ways (
     for (i2 = 0; i2 < 4; i2 = i2 + 1) begin
       way_valid[i2] = row[i2*WAY_W+WAY_VALID];
       way_handler[i2] = row[i2*WAY_W+WAY_HID+:H_W];
+      way_slot[i2] = row_slot | i2[REC_SLOT_W-1:0];
       way_pending[i2] = way_valid[i2] && handler_active[way_handler[i2]] &&
           (handler_gen[way_handler[i2]*GEN_W+:GEN_W] == row[i2*WAY_W+WAY_GEN+:GEN_W]) &&
-          handler_attached[way_handler[i2]];
+          handler_attached[way_handler[i2]] &&
+          (handler_slot[way_handler[i2]*REC_SLOT_W+:REC_SLOT_W] == way_slot[i2]);
     end
   end
 

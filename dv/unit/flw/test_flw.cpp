@@ -214,6 +214,7 @@ struct Config {
   int aging = 0;               // buckets visited per tick, 0 for no aging
   bool relocate = false;       // no flow has set lines, and relocations must replace table-full
   int idle_ticks = 8;          // idle timeout of aging, ticks of 64 cycles
+  bool gen_wrap = false;       // scripted: one handler recycled until its generation wraps
 };
 
 class Bench {
@@ -407,7 +408,48 @@ class Bench {
   bool refetch_waited = true;
   void plan_burst();
   int burst_next();
+
+  // Generation wrap: flow 0 misses alone, so handler 0 names its way, then kWrapRounds new
+  // flows of other cache sets miss one at a time and each recycles handler 0. The last of
+  // them is still waiting for DRAM when flow 0 sends again, and that packet must leave as a
+  // hit, before the last flow's FILL.
+  static constexpr int kWrapRounds = 16;
+  std::vector<int> wrap_flows;
+  size_t wrap_sent = 0;
+  uint64_t wrap_idle_at = 0;
+  int wrap_probe = -1;
+  bool wrap_fill_seen = false;
+  bool wrap_probe_out = false;
+  bool wrap_probe_late = false;
+  void plan_wrap();
+  int wrap_next();
 };
+
+void Bench::plan_wrap() {
+  wrap_flows.push_back(0);
+  for (int id = 1; id < cfg.flows && (int)wrap_flows.size() <= kWrapRounds; id++)
+    if (flows[id].set != flows[0].set) wrap_flows.push_back(id);
+  if ((int)wrap_flows.size() <= kWrapRounds) fail("wrap flows not found", (long)wrap_flows.size());
+}
+
+// Flow of the next START, -1 to hold. Each miss but the last goes in only once the unit has
+// been idle for 400 cycles, so its handler is freed before the next one is taken.
+int Bench::wrap_next() {
+  if (wrap_sent < wrap_flows.size()) {
+    if (!(inflight.empty() && writes.empty() && reads.empty())) {
+      wrap_idle_at = now;
+      return -1;
+    }
+    if (now < wrap_idle_at + 400) return -1;
+    return wrap_flows[wrap_sent++];
+  }
+  if (wrap_sent == wrap_flows.size()) {
+    wrap_sent++;
+    wrap_probe = next_handle & 0xfff;
+    return 0;
+  }
+  return -1;
+}
 
 void Bench::make_flows() {
   flows.clear();
@@ -834,6 +876,13 @@ void Bench::drive_inputs() {
       new_packet(p, id);
       drv_state = 1;
     }
+  } else if (drv_state == 0 && !stop && cfg.gen_wrap) {
+    int id = wrap_next();
+    if (id >= 0) {
+      Packet p;
+      new_packet(p, id);
+      drv_state = 1;
+    }
   } else if (drv_state == 0 && !stop) {
     bool credit_ok = credits > 0;
     // a START is offered in the first cycle after every reset
@@ -1160,6 +1209,8 @@ void Bench::on_record() {
     }
     int id = it->second;
     Flow& f = flows[id];
+    if (cfg.gen_wrap && !wrap_flows.empty() && id == wrap_flows.back() && wrap_probe >= 0)
+      wrap_fill_seen = true;
     for (auto& o : slots)
       if (o.valid && o.flow == id) fail("flow cached twice", id);
     if (!get(d.data(), kCxValid, 1)) fail("FILL context not valid", id);
@@ -1270,6 +1321,11 @@ void Bench::on_record() {
     }
     Packet& p = it->second;
     if (burst_handles.count(h) && ++burst_out == (int)burst_flows.size()) burst_end = now;
+    if (cfg.gen_wrap && h == wrap_probe) {
+      wrap_probe_out = true;
+      wrap_probe_late = wrap_fill_seen;
+      if (wrap_probe_late) fail("hit parked on a recycled handler", p.flow);
+    }
     for (int i = 0; i < 32; i++) {
       uint32_t m = 0xffffffffu;
       if (i == kFlwStatLsb / 32) m &= ~(7u << (kFlwStatLsb % 32));
@@ -1383,6 +1439,7 @@ void Bench::tick() {
 int Bench::run() {
   make_flows();
   if (cfg.insert_burst) plan_burst();
+  if (cfg.gen_wrap) plan_wrap();
   top->dir_base = kDirBase;
   top->ctx_base = kCtxBase;
   top->set_base = kSetBase;
@@ -1532,6 +1589,11 @@ int Bench::run() {
     if (evicted_flows.size() < 2 || refetch_handles.size() < 2 || !refetch_waited)
       fail("re-fetches not waiting for their write-backs when the burst began");
   }
+  if (cfg.gen_wrap) {
+    std::printf("  [%s] %d handler recycles, probe %s the last miss's FILL\n", cfg.name.c_str(),
+                (int)wrap_flows.size() - 1, wrap_probe_late ? "after" : "before");
+    if (!wrap_probe_out) fail("wrap probe packet not delivered");
+  }
   if (cfg.line_rate) {
     double rate = (double)(rate_to - rate_from) / (cfg.packets - 200);
     std::printf("  [%s] %.3f cycles per packet after warm-up\n", cfg.name.c_str(), rate);
@@ -1581,6 +1643,10 @@ int main(int argc, char** argv) {
       // their write-backs' B while twelve new flows arrive back to back.
       {"insert-burst", 20, 8, 300, 10 + 2 + kBurst, 0, 0, 0, false, false, 15, 160, 0,
        4000, true, true},
+      // Handler 0 recycled 16 times while a way still names it, then that way's flow hits
+      // while the 17th miss on handler 0 waits for a read of exactly 160 cycles
+      {"gen-wrap", 35, 3, 32, 18, 0, 0, 0, false, false, 0, 160, 0, 0, true, false, false, 0, 0,
+       0, false, 8, true},
   };
 #endif
   // Aging of flows idle for 8 ticks of 64 cycles, two buckets a tick, with a reset in
