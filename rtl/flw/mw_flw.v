@@ -90,6 +90,8 @@ module mw_flw (
   // Count STARTs in flight to mw_tro per slot, which needs mw_tro's DRAIN_PASS messages
   parameter integer DRAINS = 1;
   parameter integer INFLIGHT_ENTRIES = 32;
+  // Handlers that only drain marks may take, one for each drain entry of mw_tro
+  parameter integer MARK_HANDLERS = 4;
 
   `include "mw_stream.vh"
   `include "mw_ctx.vh"
@@ -219,6 +221,7 @@ module mw_flw (
   wire [H-1:0] handler_attached;
   wire handler_free_any;
   wire [H_W-1:0] handler_free_index;
+  wire handler_spare;
 
   // Results of the decision, one cycle late
   wire alloc_valid;
@@ -385,7 +388,7 @@ module mw_flw (
   reg [7:0] retry_wait;
   wire retry_done;
   wire s2_retry_stay;
-  wire wait_ready = (retry_wait == 8'd0) && handler_free_any;
+  wire wait_ready = (retry_wait == 8'd0) && handler_spare;
 
   // DRAIN_MARK and DRAIN_END wait in a queue for the pipeline, and a mark that found no free
   // handler is tried again after a pause. The slot of a queued mark is kept from being a
@@ -684,6 +687,7 @@ module mw_flw (
       .handler_active(handler_active),
       .handler_gen(handler_gen),
       .handler_free_any(handler_free_any),
+      .handler_spare(handler_spare),
       .handler_free_index(handler_free_index),
       .pev_room(pev_room),
       .park_free_valid(park_free_valid),
@@ -968,7 +972,8 @@ module mw_flw (
       .HANDLERS      (HANDLERS),
       .PENDING_EVICTS(PENDING_EVICTS),
       .STASH_ENTRIES (STASH_ENTRIES),
-      .RELOCATE      (RELOCATE)
+      .RELOCATE      (RELOCATE),
+      .MARK_HANDLERS ((DRAINS != 0) ? MARK_HANDLERS : 0)
   ) u_miss (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -1033,6 +1038,7 @@ module mw_flw (
       .handler_attached   (handler_attached),
       .free_any           (handler_free_any),
       .free_index         (handler_free_index),
+      .spare              (handler_spare),
       .slot_ready_valid   (slot_ready_valid),
       .slot_ready_handler (head_handler),
       .fill_valid         (fill_valid),

@@ -61,6 +61,7 @@ module mw_flw_lookup (
     handler_active,
     handler_gen,
     handler_free_any,
+    handler_spare,
     handler_free_index,
     pev_room,
     park_free_valid,
@@ -191,6 +192,7 @@ module mw_flw_lookup (
   input wire [H-1:0] handler_active;
   input wire [H*GEN_W-1:0] handler_gen;
   input wire handler_free_any;
+  input wire handler_spare;
   input wire [H_W-1:0] handler_free_index;
   input wire pev_room;
   input wire park_free_valid;
@@ -492,7 +494,8 @@ module mw_flw_lookup (
   wire [WAIT_W-1:0] s2_waiting = s2_row[RAM_W-1-:WAIT_W];
   wire s2_new_start = (s2_op == OP_START);
   wire s2_retry = (s2_op == OP_RETRY_START);
-  wire miss_ready = handler_free_any && victim_found && (!victim_evict || pev_room);
+  // A miss leaves the handlers held back for drain marks
+  wire miss_ready = handler_spare && victim_found && (!victim_evict || pev_room);
   wire s2_miss_short = s2_lookup && !s2_is_hit && !miss_ready;
   assign s2_start  = s2_new_start || s2_retry;
   assign s2_lookup = s2_start && s2_flow_packet;

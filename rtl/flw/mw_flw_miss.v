@@ -71,6 +71,7 @@ module mw_flw_miss (
     handler_attached,
     free_any,
     free_index,
+    spare,
     slot_ready_valid,
     slot_ready_handler,
     fill_valid,
@@ -150,6 +151,7 @@ module mw_flw_miss (
   parameter integer STASH_ENTRIES = 256;
   parameter integer MOVE_BACK = 1;
   parameter integer RELOCATE = 1;
+  parameter integer MARK_HANDLERS = 4;
 
   `include "mw_stream.vh"
   `include "mw_ctx.vh"
@@ -249,6 +251,8 @@ module mw_flw_miss (
   output reg [H-1:0] handler_attached;
   output wire free_any;
   output wire [H_W-1:0] free_index;
+  // More than MARK_HANDLERS handlers free after the allocations in flight
+  output wire spare;
 
   // Victim slot handed to the handler (its EVICT has left, or none was needed)
   input wire slot_ready_valid;
@@ -415,6 +419,36 @@ module mw_flw_miss (
   endgenerate
 
   assign handler_active = active;
+
+  // Handlers held back for drain marks. Misses, visits and FLUSH requests take a handler only
+  // while more than MARK_HANDLERS are free, and a mark may take the last ones. The count is
+  // registered, so it is taken from this cycle's table less this cycle's allocation, and the
+  // allocation waiting in the decision register is subtracted when the count is used.
+  localparam [H_W:0] RESERVE = MARK_HANDLERS[H_W:0];
+  reg [H_W:0] free_count;
+  integer i0;
+  always @* begin
+    free_count = {(H_W + 1) {1'b0}};
+    for (i0 = 0; i0 < H; i0 = i0 + 1) begin
+      free_count = free_count + {{H_W{1'b0}}, !active[i0]};
+    end
+  end
+
+  wire alloc_now = alloc_valid || drain_alloc_valid || flush_alloc_take || visit_take;
+  wire [H_W+1:0] need_once = {1'b0, RESERVE} + {{(H_W + 1) {1'b0}}, alloc_now};
+  wire [H_W+1:0] need_twice = need_once + {{(H_W + 1) {1'b0}}, 1'b1};
+  reg spare_once;
+  reg spare_twice;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spare_once  <= 1'b0;
+      spare_twice <= 1'b0;
+    end else begin
+      spare_once  <= ({1'b0, free_count} > need_once);
+      spare_twice <= ({1'b0, free_count} > need_twice);
+    end
+  end
+  assign spare = (alloc_valid || drain_alloc_valid) ? spare_twice : spare_once;
 
   mw_ffs #(
       .N    (H),
@@ -593,7 +627,7 @@ module mw_flw_miss (
   wire flush_stash_ok = flush_in_stash && (flush_offset < STASH_COUNT) && flush_entry_valid;
   wire [BKT_W-1:0] flush_bucket = !flush_in_stash ? flush_alloc_flow[IX_W-1:2] :
       flush_stash_ok ? flush_entry_bucket : {BKT_W{1'b0}};
-  assign flush_alloc_take = flush_alloc_req && free_any && !alloc_valid && !drain_alloc_valid &&
+  assign flush_alloc_take = flush_alloc_req && spare && !alloc_valid && !drain_alloc_valid &&
       !alloc_near;
   wire other_alloc = alloc_valid || drain_alloc_valid || flush_alloc_take;
   wire [BKT_W-1:0] new_bucket_a = alloc_valid ? alloc_bucket_a :
@@ -617,7 +651,7 @@ module mw_flw_miss (
   // to look at is the lowest one still to do (candidate bits 3:0), and the ways to clear
   // collect in candidate bits 7:4.
   reg [H-1:0] alloc_wait;
-  assign visit_take = visit_req && free_any && !other_alloc && !alloc_near &&
+  assign visit_take = visit_req && spare && !other_alloc && !alloc_near &&
       (alloc_wait == {H{1'b0}});
   assign visit_skip = visit_req && !other_alloc && (alloc_wait != {H{1'b0}});
   assign visit_done = release_valid && age[release_handler];

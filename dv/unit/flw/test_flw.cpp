@@ -263,6 +263,11 @@ class Bench {
   std::multimap<uint64_t, int> drain_ends;
   std::map<int, uint64_t> drain_marked_at;  // by flow
   int drains_started = 0, drain_held = 0;
+  // cycles from a DRAIN_MARK on the port to its decision in the lookup when it waits for
+  // nothing but the packets and operations ahead of it
+  static constexpr uint64_t kMarkSettle = 40;
+  // drains at a time, as mw_tro's drain entries allow; unit.mk holds back as many handlers
+  static constexpr int kDrainEntries = 1;
   int least_credits = 1 << 30;
   bool credits_loaded = false;
   int drv_gap = 0;
@@ -1348,6 +1353,12 @@ void Bench::on_record() {
     Flow& f = flows[p.flow];
     if (p.seq != f.next_out) fail("flow order", (long)p.seq, (long)f.next_out);
     if (p.during_drain && !drain_marked_at.count(p.flow)) drain_held++;
+    // A MAC packet taken well after its flow's DRAIN_MARK must park until the DRAIN_END. One
+    // that leaves during the drain was looked up while the mark still waited for a handler.
+    if (p.during_drain && drain_marked_at.count(p.flow) &&
+        p.taken_at > drain_marked_at[p.flow] + kMarkSettle) {
+      fail("packet passed a waiting drain mark", p.flow, (long)(p.taken_at - drain_marked_at[p.flow]));
+    }
     f.next_out = p.seq + 1;
     if (st == kFlwHit || st == kFlwNew || st == kFlwFilled) {
       Slot& s = slots[slot];
@@ -1397,7 +1408,10 @@ void Bench::on_record() {
     if (has_slot) {
       pass_last = std::max(pass_last, now + 1 + rng() % 120);
       // a good END may start a drain of its flow, marked ahead of the END's DRAIN_PASS
-      if (p.good && cfg.drains > 0 && slot_draining[cur_slot] < 0 && (int)(rng() % 100) < cfg.drains) {
+      int draining_now = 0;
+      for (int f : slot_draining) draining_now += (f >= 0);
+      if (p.good && cfg.drains > 0 && slot_draining[cur_slot] < 0 && draining_now < kDrainEntries &&
+          (int)(rng() % 100) < cfg.drains) {
         slot_draining[cur_slot] = p.flow;
         passq.push_back({pass_last, 1, cur_slot, p.flow});
         drain_ends.insert({pass_last + 100 + rng() % 500, cur_slot});
@@ -1498,10 +1512,12 @@ int Bench::run() {
         }
       }
     }
-    if (!reset_done && now >= cfg.reset_at) {
+    // With drains, the reset waits up to 20,000 cycles for a cycle with a drain in progress
+    int draining = 0;
+    for (int f : slot_draining) draining += (f >= 0);
+    bool reset_wait = cfg.drains > 0 && draining == 0 && now < cfg.reset_at + 20000;
+    if (!reset_done && now >= cfg.reset_at && !reset_wait) {
       reset_done = true;
-      int draining = 0;
-      for (int f : slot_draining) draining += (f >= 0);
       if (cfg.drains > 0) {
         std::printf("  [%s] %d flows draining at the reset\n", cfg.name.c_str(), draining);
         if (draining == 0) fail("no drain in progress at the reset");
@@ -1636,6 +1652,9 @@ int main(int argc, char** argv) {
       // that their packets arrive during the drain, with evictions around them
       {"drains", 27, 3, 12, 3000, 20, 0, 0, false, false, 15, 60, 0, 0, false, false, false, 10},
       {"drains-reset", 28, 3, 40, 3000, 20, 0, 6000, false, false, 15, 60, 0, 0, false, false, false, 10},
+      // Drains while every handler that misses may take is busy: many new and evicted flows
+      // against 400 ns reads, so that a mark finds only the handlers held back for marks
+      {"drains-busy", 36, 6, 200, 3000, 5, 0, 0, false, false, 15, 160, 0, 0, false, false, false, 10},
       // B responses 2,000 cycles late and reads of about 160 cycles (400 ns): re-fetches
       // wait for write-backs and misses wait for directory writes
       {"slow-b", 19, 3, 24, 1200, 10, 0, 0, false, false, 15, 160, 2000},
