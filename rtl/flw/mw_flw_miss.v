@@ -19,6 +19,7 @@ module mw_flw_miss (
     alloc_epoch,
     alloc_key,
     alloc_slot_ready,
+    alloc_near,
     flush_alloc_req,
     flush_alloc_flow,
     flush_alloc_take,
@@ -70,6 +71,7 @@ module mw_flw_miss (
     handler_attached,
     free_any,
     free_index,
+    spare,
     slot_ready_valid,
     slot_ready_handler,
     fill_valid,
@@ -149,6 +151,7 @@ module mw_flw_miss (
   parameter integer STASH_ENTRIES = 256;
   parameter integer MOVE_BACK = 1;
   parameter integer RELOCATE = 1;
+  parameter integer MARK_HANDLERS = 4;
 
   `include "mw_stream.vh"
   `include "mw_ctx.vh"
@@ -187,6 +190,8 @@ module mw_flw_miss (
 
   // FLUSH by flow index: one request at a time, served by one handler, which asks the lookup
   // pipeline first to find the flow in its cache set and, if it is not cached, to insert it
+  // The lookup's decision stage holds an operation that can take the free handler
+  input wire alloc_near;
   input wire flush_alloc_req;
   input wire [IX_W-1:0] flush_alloc_flow;
   output wire flush_alloc_take;
@@ -246,6 +251,8 @@ module mw_flw_miss (
   output reg [H-1:0] handler_attached;
   output wire free_any;
   output wire [H_W-1:0] free_index;
+  // More than MARK_HANDLERS handlers free after the allocations in flight
+  output wire spare;
 
   // Victim slot handed to the handler (its EVICT has left, or none was needed)
   input wire slot_ready_valid;
@@ -413,6 +420,36 @@ module mw_flw_miss (
 
   assign handler_active = active;
 
+  // Handlers held back for drain marks. Misses, visits and FLUSH requests take a handler only
+  // while more than MARK_HANDLERS are free, and a mark may take the last ones. The count is
+  // registered, so it is taken from this cycle's table less this cycle's allocation, and the
+  // allocation waiting in the decision register is subtracted when the count is used.
+  localparam [H_W:0] RESERVE = MARK_HANDLERS[H_W:0];
+  reg [H_W:0] free_count;
+  integer i0;
+  always @* begin
+    free_count = {(H_W + 1) {1'b0}};
+    for (i0 = 0; i0 < H; i0 = i0 + 1) begin
+      free_count = free_count + {{H_W{1'b0}}, !active[i0]};
+    end
+  end
+
+  wire alloc_now = alloc_valid || drain_alloc_valid || flush_alloc_take || visit_take;
+  wire [H_W+1:0] need_once = {1'b0, RESERVE} + {{(H_W + 1) {1'b0}}, alloc_now};
+  wire [H_W+1:0] need_twice = need_once + {{(H_W + 1) {1'b0}}, 1'b1};
+  reg spare_once;
+  reg spare_twice;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spare_once  <= 1'b0;
+      spare_twice <= 1'b0;
+    end else begin
+      spare_once  <= ({1'b0, free_count} > need_once);
+      spare_twice <= ({1'b0, free_count} > need_twice);
+    end
+  end
+  assign spare = (alloc_valid || drain_alloc_valid) ? spare_twice : spare_once;
+
   mw_ffs #(
       .N    (H),
       .IDX_W(H_W)
@@ -578,8 +615,9 @@ module mw_flw_miss (
     end
   end
 
-  // A FLUSH takes a handler in a cycle without a miss or drain allocation. It owns one
-  // bucket: the flow index over four, or bucket A of a stash entry.
+  // A FLUSH takes a handler in a cycle without a miss or drain allocation, and not while the
+  // decision stage may still choose the same free handler. It owns one bucket: the flow
+  // index over four, or bucket A of a stash entry.
   wire [IX_W:0] flush_offset = {1'b0, flush_alloc_flow} - table_size;
   wire flush_in_stash = ({1'b0, flush_alloc_flow} >= table_size);
   wire flush_entry_valid;
@@ -589,7 +627,8 @@ module mw_flw_miss (
   wire flush_stash_ok = flush_in_stash && (flush_offset < STASH_COUNT) && flush_entry_valid;
   wire [BKT_W-1:0] flush_bucket = !flush_in_stash ? flush_alloc_flow[IX_W-1:2] :
       flush_stash_ok ? flush_entry_bucket : {BKT_W{1'b0}};
-  assign flush_alloc_take = flush_alloc_req && free_any && !alloc_valid && !drain_alloc_valid;
+  assign flush_alloc_take = flush_alloc_req && spare && !alloc_valid && !drain_alloc_valid &&
+      !alloc_near;
   wire other_alloc = alloc_valid || drain_alloc_valid || flush_alloc_take;
   wire [BKT_W-1:0] new_bucket_a = alloc_valid ? alloc_bucket_a :
       flush_alloc_take ? flush_bucket : visit_bucket;
@@ -612,7 +651,8 @@ module mw_flw_miss (
   // to look at is the lowest one still to do (candidate bits 3:0), and the ways to clear
   // collect in candidate bits 7:4.
   reg [H-1:0] alloc_wait;
-  assign visit_take = visit_req && free_any && !other_alloc && (alloc_wait == {H{1'b0}});
+  assign visit_take = visit_req && spare && !other_alloc && !alloc_near &&
+      (alloc_wait == {H{1'b0}});
   assign visit_skip = visit_req && !other_alloc && (alloc_wait != {H{1'b0}});
   assign visit_done = release_valid && age[release_handler];
 
