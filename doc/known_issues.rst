@@ -26,14 +26,6 @@ Failing tests
        every small frame carries a candidate. mw_hif keeps up to 64 record writes outstanding.
        With 16, the testbench host's 60-cycle write response would allow at most one record
        every four cycles, below one a frame. Outside ``make test``.
-   * - ``test-top-defer-bound``
-     - A drain mark that finds every handler busy on misses waits, and meanwhile the draining
-       flow's frames hit and are deferred in mw_tro. ``a_defer_room`` fires after 37 of them
-       (Weaknesses, Deferred queue bound).
-   * - ``test-top-gen-wrap``
-     - In round 16, when the recycled handlers' generations come back to the one stored in
-       the cached flow's way, all five frames of that flow park on a miss handler and leave 665
-       to 2,639 cycles after their last byte (Weaknesses, Handler generation wrap).
 
 Features not built or off at the top level
 ------------------------------------------
@@ -316,8 +308,7 @@ Weaknesses
        bound holds only while mw_flw applies a mark at once. A mark that finds the flow's way
        without a handler and no free handler waits 15 cycles and tries again, and meanwhile
        the flow's MAC packets still reach mw_tro and are deferred, with no limit. This needs
-       all 64 handlers busy with misses, found by reasoning, and ``test-top-defer-bound`` makes
-       it. Keeping a
+       all 64 handlers busy with misses, found by reasoning, and no test makes it. Keeping a
        handler back for marks would close it. A trial that did so made the drains-reset run
        of ``test-flw`` stop on ``a_drain_known``, for a reason not found, and was not kept.
    * - Chain drop after an epoch change without chains
@@ -330,8 +321,7 @@ Weaknesses
        FLUSH after its insert). A handler's 4-bit generation can still come round to that of
        a stale set row when the recycled handler is a miss or drain handler. The flow's
        packets then park on that handler until it is freed, and the way is not aged
-       meanwhile. ``test-top-gen-wrap`` shows the parking of a miss handler at the top. No
-       test shows it for a drain handler or for aging.
+       meanwhile.
    * - Drain time under backpressure
      - Under egress backpressure the re-injected frames move at the egress rate like every
        other frame, so a drain of ``test-top-smoke`` lasts 1,383 cycles (61 packets) on

@@ -295,6 +295,11 @@ Top-level tests
        500 cycles apart while the misses wait for DRAM. Each must be a hit (``FLW_HIT`` rises
        by exactly five) and its verdict must come within 256 cycles of its last byte.
        Whether a stale way keeps a flow from aging is not checked at the top
+   * - ``test-top-ooo-small``
+     - the ``test-top-ooo`` run with 160 flows on the build of ``test-top-relocate``, whose 16
+       cache sets make packets of one set meet in the lookup all the time while flows miss,
+       evict and drain. Every frame and every packet on the mw_ver to mw_rul link is checked
+       against the model. The tshark cross-check is left to ``test-top-ooo``
    * - ``test-top-missrate``
      - 256-byte frames (252 bytes on ``s_axis``) at line rate over 1M flows placed in a
        table of 2^19 buckets, every frame a miss with eviction, DRAM at 400 ns and 70%

@@ -406,3 +406,11 @@ test-top-defer-bound: top-build
 # 24 rounds of 64 misses, so every handler generation wraps, with hits of a cached flow in each
 test-top-gen-wrap: top-build
 	@$(TOP_FLOW_RUN) --test gen-wrap --seed 53 || { echo "FAIL test-top-gen-wrap"; exit 1; }
+
+# the reordering run with 160 flows on the 64-slot build, so that packets of one cache set
+# meet in the lookup all the time while drains start and end
+TOP_TESTS += test-top-ooo-small
+.PHONY: test-top-ooo-small
+test-top-ooo-small: top-small-build
+	@timeout 330 $(TOP_SMALL_BIN) +verilator+rand+reset+2 --test ooo --seed 61 --frames 160 --mac-errors 0.03 \
+	  --ready 0.6 --seconds 300 || { echo "FAIL test-top-ooo-small"; exit 1; }
