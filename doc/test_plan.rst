@@ -270,8 +270,8 @@ Top-level tests
        full. Every way must record its flow's other bucket. After every round the valid ways
        must equal the flows the writes placed, no fingerprint twice. No table-full event
    * - ``test-top-relocate``
-     - runs on its own build of mw_top with 64 slots and 4 stash entries (``top-small-build``,
-       about eight CPU minutes besides the shared build). Flows whose two buckets both lie in
+     - runs on a second Verilator build of mw_top with 64 slots and 4 stash entries
+       (``top-small-build``, in ``build/top_small``), which costs as much as the shared one. Flows whose two buckets both lie in
        eight hot buckets of a 256-bucket table are opened one at a time until the stash is
        full, and after each the whole directory must equal a table model
        (``dv/model/table/mw_table_model.h``) way by way. Rounds of four new flows in every
@@ -300,6 +300,14 @@ Top-level tests
        cache sets make packets of one set meet in the lookup all the time while flows miss,
        evict and drain. Every frame and every packet on the mw_ver to mw_rul link is checked
        against the model. The tshark cross-check is left to ``test-top-ooo``
+   * - ``test-top-replay-tail``
+     - 80 trials, each a new flow whose SYN misses and whose 64-byte second frame parks on the
+       handler. The third frame is offered 100 to 179 cycles after the handler's first
+       directory read is taken, one offset a trial, so that its START reaches the lookup
+       before, at and after the cycle that follows the replayed END (the Murphi stream model's
+       rule 20 case in ``flow_protocol.rst``). Every frame must leave once and in order as the
+       model decides it. The run fails unless some third frame reached the mw_ver to mw_rul
+       link within 8 cycles of the replayed frame (31 of 80 do)
    * - ``test-top-missrate``
      - 256-byte frames (252 bytes on ``s_axis``) at line rate over 1M flows placed in a
        table of 2^19 buckets, every frame a miss with eviction, DRAM at 400 ns and 70%

@@ -467,11 +467,98 @@ int test_gen_wrap(const Args& args) {
   return finish(bench, "gen-wrap");
 }
 
+// ---------------------------------------------------------------------------------------------
+// Frame right behind its handler's last parked frame. Each trial opens a new flow with a SYN
+// and one 64-byte frame, which parks on the flow's handler. The flow's third frame is offered
+// a chosen number of cycles after the handler's first directory read is taken, and the sweep
+// of that offset over 80 cycles brings the third START to the lookup before, at and after the
+// cycle that follows the replayed END (offsets near 130 with 160-cycle DRAM reads). Every frame must leave once and in order, and the run fails unless
+// some third frame reached the mw_ver to mw_rul link within a few cycles of the replayed one.
+
+int test_replay_tail(const Args& args) {
+  Bench bench(args.seed, args.watchdog, args.seconds);
+  Scoreboard board(bench, spec_config());
+  LinkOrder link;
+  std::mt19937_64& rng = bench.rng;
+  const uint64_t first_offset = 100, offsets = 80, close_gap = 8;
+  try {
+    mwc::Image image;
+    tb::DramLayout layout;
+    if (!bring_up_rules(bench, flow_rules(), args.h3, layout, image)) return finish(bench, "replay-tail");
+    board.model().load_rules(image.rules);
+    bench.write(kAgingRate, 0);
+    bench.mac.mode = tb::Mac::Mode::kLineRate;
+
+    // the cycle of the first directory read of the watched buckets
+    uint64_t line_a = 0, line_b = 0, read_cycle = 0;
+    bench.on_cycle = [&]() {
+      Vmw_top* top = bench.top();
+      if (read_cycle || !(top->m_axi_dram_arvalid && top->m_axi_dram_arready)) return;
+      uint64_t line = top->m_axi_dram_araddr >> 6;
+      if (line == line_a || line == line_b) read_cycle = bench.cycle();
+    };
+
+    // cycle of each START of the trial's flow on the link
+    mw::FlowKey watched;
+    std::vector<uint64_t> starts;
+    auto previous = tb::link_listener;
+    tb::link_listener = [&, previous](const tb::LinkTransfer& t) {
+      previous(t);
+      if (t.record && t.type == tb::link::kRecStart && t.field(tb::link::kStFlowPkt, 1) && tb::link_key(t) == watched)
+        starts.push_back(t.cycle);
+    };
+
+    std::set<uint32_t> sets;
+    int close = 0;
+    for (uint64_t offset = first_offset; offset < first_offset + offsets; offset++) {
+      TcpFlow f;
+      mw_ref::FlowHashes h;
+      do {
+        f = random_flow(rng, 82);
+        h = mw_ref::flow_hashes(ref_key(f), layout.buckets_log2);
+      } while (sets.count(h.set));
+      sets.insert(h.set);
+      line_a = (layout.dir >> 6) + h.bucket_a;
+      line_b = (layout.dir >> 6) + h.bucket_b;
+      read_cycle = 0;
+      starts.clear();
+      std::vector<uint8_t> syn = tcp_frame(f, 60, rng, 0x02);
+      watched = mw::parse_frame(syn.data(), syn.size(), spec_config()).key;
+      board.send(syn);
+      board.send(tcp_frame(f, 64, rng));
+      uint64_t begun = bench.cycle();
+      while (!read_cycle && bench.cycle() - begun < 20000) bench.run(1);
+      if (!read_cycle) throw std::runtime_error("no directory read of a new flow within 20,000 cycles");
+      while (bench.cycle() < read_cycle + offset) bench.run(1);
+      board.send(tcp_frame(f, 64, rng));
+      settle(bench, board, "offset " + std::to_string(offset), 300);
+      if (starts.size() == 3) {
+        uint64_t gap = starts[2] - starts[1];
+        close += gap <= close_gap;
+        if (getenv("MW_TRACE_REPLAY"))
+          printf("offset %lu: link STARTs of the second and third frame %lu and %lu cycles after the first\n",
+                 (unsigned long)offset, (unsigned long)(starts[1] - starts[0]), (unsigned long)(starts[2] - starts[0]));
+      }
+    }
+    bench.on_cycle = nullptr;
+    printf("RESULT replay_tail_close %d of %lu offsets\n", close, (unsigned long)offsets);
+    if (!close)
+      bench.failures.add("no third frame reached the link within " + std::to_string(close_gap) +
+                         " cycles of the replayed frame, so the case was not made");
+    finish_checks(bench, board, 200000, &link);
+  } catch (const std::exception& e) {
+    bench.failures.add(std::string("stopped: ") + e.what());
+  }
+  bench.on_cycle = nullptr;
+  return finish(bench, "replay-tail");
+}
+
 // returns -1 for a test name that is not one of these
 int run(const Args& args) {
   if (args.test == "relocate") return test_relocate(args);
   if (args.test == "defer-bound") return test_defer_bound(args);
   if (args.test == "gen-wrap") return test_gen_wrap(args);
+  if (args.test == "replay-tail") return test_replay_tail(args);
   return -1;
 }
 

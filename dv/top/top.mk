@@ -414,3 +414,9 @@ TOP_TESTS += test-top-ooo-small
 test-top-ooo-small: top-small-build
 	@timeout 330 $(TOP_SMALL_BIN) +verilator+rand+reset+2 --test ooo --seed 61 --frames 160 --mac-errors 0.03 \
 	  --ready 0.6 --seconds 300 || { echo "FAIL test-top-ooo-small"; exit 1; }
+
+# a flow's third frame offered at 80 offsets around the replay of its parked frame
+TOP_TESTS += test-top-replay-tail
+.PHONY: test-top-replay-tail
+test-top-replay-tail: top-build
+	@$(TOP_FLOW_RUN) --test replay-tail --seed 54 || { echo "FAIL test-top-replay-tail"; exit 1; }
