@@ -288,6 +288,17 @@ Top-level tests
        ``DRAIN_MARK`` finds no free handler, and 60 more in-order segments of the flow follow
        at line rate. Every frame must leave once and in order as the model decides it, with
        no assertion (``a_defer_room`` among them) and within the cycle watchdog
+   * - ``test-top-defer-release``
+     - five trials, each with four flows that start drains at once and send 30 more segments
+       that park on their drain handlers, then 100 new flows behind 4,000-cycle DRAM reads
+       that take every handler misses may take. Once the four re-injected frames have passed
+       the mw_ver to mw_rul link, a fifth flow closes its gap 0, 40, 120, 300 or 700 cycles
+       later, while egress takes a beat in two cycles, and sends 40 more segments. Every frame
+       must leave once and in order as the model decides it, with no assertion. The
+       testbench cannot see whether the fifth mark waited. A probe of the handler table (not
+       kept) showed 57 to 60 of the 64 handlers active around the fifth gap filler, so the
+       held-back handlers served it. A mark that waits behind releasing drain handlers needs
+       eight drain handlers at once, and no test makes it
    * - ``test-top-gen-wrap``
      - a flow opens with a miss and stays cached, DRAM reads take 3,000 cycles, and 24 rounds
        of 64 new flows in 64 other cache sets take every handler once a round, so every

@@ -382,6 +382,97 @@ int test_defer_bound(const Args& args) {
 }
 
 // ---------------------------------------------------------------------------------------------
+// A drain mark while the handlers held back for marks are still releasing. In each trial four
+// flows start drains at once and send 30 more segments each, which park on their drain
+// handlers. New flows then take every other handler behind 4,000-cycle DRAM reads. Once the
+// four re-injected frames have passed the mw_ver to mw_rul link, a fifth flow closes its gap
+// after a delay that differs from trial to trial, so that its mark comes while the four lists
+// are replayed, and sends 40 more segments at once. Egress takes a beat in two cycles, which
+// keeps the release going. Every frame must leave once and in order with no assertion. The
+// testbench cannot see whether the fifth mark had to wait.
+
+int test_defer_release(const Args& args) {
+  Bench bench(args.seed, args.watchdog, args.seconds);
+  Scoreboard board(bench, flow_tests::hold_config(0));
+  board.model().config().hold_timeout = 0;
+  LinkOrder link;
+  std::mt19937_64& rng = bench.rng;
+  const uint64_t delays[] = {0, 40, 120, 300, 700};
+  try {
+    mwc::Image image;
+    tb::DramLayout layout;
+    if (!bring_up_rules(bench, flow_rules(), args.h3, layout, image)) return finish(bench, "defer-release");
+    board.model().load_rules(image.rules);
+    bench.write(kHoldTimeout, 0);
+    bench.mac.mode = tb::Mac::Mode::kLineRate;
+
+    std::set<uint32_t> sets;
+    auto new_flow = [&](uint16_t dport) {
+      while (true) {
+        TcpFlow f = random_flow(rng, dport);
+        uint32_t set = mw_ref::cache_set(mw_ref::flow_hash1(ref_key(f)));
+        if (sets.insert(set).second) return f;
+      }
+    };
+
+    // re-injected STARTs seen on the link
+    size_t reinjected = 0;
+    auto previous = tb::link_listener;
+    tb::link_listener = [&, previous](const tb::LinkTransfer& t) {
+      previous(t);
+      if (t.record && t.type == tb::link::kRecStart && t.field(tb::link::kStReinj, 1)) reinjected++;
+    };
+
+    for (uint64_t delay : delays) {
+      bench.dram.latency = 160;
+      bench.egress.ready_probability = 1.0;
+      std::vector<TcpFlow> drains;
+      std::vector<uint32_t> next;
+      for (int k = 0; k < 5; k++) {
+        drains.push_back(new_flow(80));
+        board.send(tcp_frame(drains.back(), 60, rng, 0x02));
+        next.push_back(drains.back().seq);
+        board.send(segment(drains.back(), next.back(), flow_tests::filler(100, rng)));
+      }
+      settle(bench, board, "the openings");
+      for (int k = 0; k < 5; k++) board.send(segment(drains[size_t(k)], next[size_t(k)] + 200, flow_tests::filler(100, rng)));
+      settle(bench, board, "the holds", 2000);
+
+      // four drains with long lists behind their marks
+      bench.dram.latency = 4000;
+      size_t reinjected_before = reinjected;
+      for (int k = 0; k < 4; k++) board.send(segment(drains[size_t(k)], next[size_t(k)] + 100, flow_tests::filler(100, rng)));
+      for (int j = 0; j < 30; j++)
+        for (int k = 0; k < 4; k++)
+          board.send(segment(drains[size_t(k)], next[size_t(k)] + 300 + 100 * uint32_t(j), flow_tests::filler(100, rng)));
+      while (!bench.mac.idle()) bench.run(16);
+      bench.run(1500);
+
+      for (int k = 0; k < 100; k++) {
+        TcpFlow miss = new_flow(82);
+        board.send(tcp_frame(miss, 60, rng, 0x02));
+      }
+      while (!bench.mac.idle()) bench.run(16);
+      bench.egress.ready_probability = 0.5;
+      uint64_t begun = bench.cycle();
+      while (reinjected < reinjected_before + 4 && bench.cycle() - begun < 40000) bench.run(8);
+      if (reinjected < reinjected_before + 4) throw std::runtime_error("the four re-injected frames did not pass the link");
+      bench.run(delay);
+
+      TcpFlow& last = drains[4];
+      board.send(segment(last, next[4] + 100, flow_tests::filler(100, rng)));
+      for (int j = 0; j < 40; j++) board.send(segment(last, next[4] + 300 + 100 * uint32_t(j), flow_tests::filler(100, rng)));
+      settle(bench, board, "the trial with delay " + std::to_string(delay), 6000);
+    }
+    bench.egress.ready_probability = 1.0;
+    finish_checks(bench, board, 400000, &link);
+  } catch (const std::exception& e) {
+    bench.failures.add(std::string("stopped: ") + e.what());
+  }
+  return finish(bench, "defer-release");
+}
+
+// ---------------------------------------------------------------------------------------------
 // Handler generation wrap. A flow opens with a miss and stays cached. Then 24 rounds each send
 // 64 new flows in 64 other cache sets, and DRAM reads of 3,000 cycles keep every handler they
 // take busy past the round's last SYN, so each round moves the generation of every handler in
@@ -558,6 +649,7 @@ int run(const Args& args) {
   if (args.test == "relocate") return test_relocate(args);
   if (args.test == "defer-bound") return test_defer_bound(args);
   if (args.test == "gen-wrap") return test_gen_wrap(args);
+  if (args.test == "defer-release") return test_defer_release(args);
   if (args.test == "replay-tail") return test_replay_tail(args);
   return -1;
 }

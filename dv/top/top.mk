@@ -420,3 +420,10 @@ TOP_TESTS += test-top-replay-tail
 .PHONY: test-top-replay-tail
 test-top-replay-tail: top-build
 	@$(TOP_FLOW_RUN) --test replay-tail --seed 54 || { echo "FAIL test-top-replay-tail"; exit 1; }
+
+# five trials of four drains that end with long lists while misses fill the handlers, and a
+# fifth drain that starts at a different delay in each
+TOP_TESTS += test-top-defer-release
+.PHONY: test-top-defer-release
+test-top-defer-release: top-build
+	@$(TOP_FLOW_RUN) --test defer-release --seed 56 || { echo "FAIL test-top-defer-release"; exit 1; }
