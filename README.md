@@ -38,8 +38,9 @@ unless the line says otherwise.
   write-back, the directory sweep after start, aging of idle and closed flows at a programmed
   rate with move-back of stash flows into the ways it frees, one-step relocation of a
   resident to its other bucket once the stash is full, and the FLUSH lookup by flow index
-  that answers mw_tro's hold-timeout requests (mw_flw). Relocation runs only in the mw_flw
-  unit tests (`make test-flw-relocate`), because no top-level test fills the stash.
+  that answers mw_tro's hold-timeout requests (mw_flw). Relocation and move-back run in the
+  mw_flw unit tests (`make test-flw-relocate`) and at the top on a build with 64 slots and a
+  4-entry stash (`make test-top-relocate`).
 - TCP sequence tracking with trimming of retransmissions, up to four held segments a flow
   moved to DRAM, drains with a deferred queue, re-injection in sequence order, the hold
   timeout and fail modes for the overflow cases (mw_tro), with draining flows and the
