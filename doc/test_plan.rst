@@ -277,8 +277,9 @@ Top-level tests
        (``dv/model/table/mw_table_model.h``) way by way. Rounds of four new flows in every
        cache set push the hot flows out of the cache. Then three hot flows that find both
        buckets and the stash full must each relocate the resident the model picks, to the
-       first free way of its other bucket, and the moved flow's next frame must carry its new
-       flow index on the mw_ver to mw_rul link with its stream intact. Aging then clears the
+       first free way of its other bucket, with its context copied there unchanged. The new
+       flow's frames must carry the flow index of the way it took, and the moved flow's next
+       frame its new flow index, on the mw_ver to mw_rul link, with its stream intact. Aging then clears the
        hot buckets, and each of the four stash flows must move back into the first way its
        visit cleared, with its context copied from its stash entry. Every frame is checked
        against the reference model. The run fails when no relocation or move-back happens

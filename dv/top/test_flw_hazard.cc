@@ -219,9 +219,26 @@ int test_relocate(const Args& args) {
       uint32_t moved_index = place.moved_to * 4 + uint32_t(place.moved_way);
       printf("flow %zu goes to bucket %u way %d, moving flow %zu to bucket %u way %d\n", flows.size() - 1, place.bucket,
              place.way, moved, place.moved_to, place.moved_way);
-      open(flows.size() - 1);
+      auto context = [&](uint32_t index) {
+        std::array<std::array<uint8_t, 64>, 2> beats;
+        for (int beat = 0; beat < 2; beat++)
+          beats[size_t(beat)] = bench.dram.read_line((layout.ctx >> 6) + uint64_t(index) * 2 + uint64_t(beat));
+        return beats;
+      };
+      std::array<std::array<uint8_t, 64>, 2> before = context(place.bucket * 4 + uint32_t(place.way));
+      size_t inserted = flows.size() - 1;
+      open(inserted);
       settle(bench, board, "a relocation");
-      compare("the relocation by flow " + std::to_string(flows.size() - 1));
+      compare("the relocation by flow " + std::to_string(inserted));
+      if (context(moved_index) != before)
+        fail("the context of relocated flow " + std::to_string(moved) + " at index " + std::to_string(moved_index) +
+             " differs from the one at its old index");
+      auto seen_new = index_seen.find(key_of(inserted));
+      uint32_t inserted_index = place.bucket * 4 + uint32_t(place.way);
+      if (seen_new == index_seen.end() || seen_new->second != inserted_index)
+        fail("the frames of flow " + std::to_string(inserted) + " carry flow index " +
+             (seen_new == index_seen.end() ? std::string("none") : std::to_string(seen_new->second)) +
+             ", the way it took from the relocated flow is " + std::to_string(inserted_index));
       relocations++;
 
       board.send(tcp_frame(flows[moved].flow, 200, rng));
