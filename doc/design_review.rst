@@ -4,8 +4,10 @@ Design review
 The architecture plan was reviewed before design work against the requirements alone.
 Concrete cases were worked through it, its budgets were recomputed, and only faults that could
 be shown with a failing case were kept. A second review of the plan added DR-14 to DR-19, and
-the Murphi models of the flow-cache protocol added DR-20 to DR-23. The plan was fixed as the
-table says, and the fixes are part of ``spec.rst``.
+the Murphi models of the flow-cache protocol added DR-20 to DR-23. The register between the
+mw_flw lookup decision and its handler table, and the flow-table hazards found by reasoning,
+added DR-24 to DR-29. The plan was fixed as the table says, and the fixes are part of
+``spec.rst``, ``flow_protocol.rst`` and ``units/mw_flw.rst``.
 
 The last column names the test or run that covers each finding. "Not yet run" means the test
 is named but has not passed on the design as it stands. ``known_issues.rst`` lists each one.
@@ -225,3 +227,52 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - Each unit forwards both its last-stage write and the write of the cycle before.
      - Murphi stream model (``cex_fwdnow``, ``cex_fwdlast``), unit tests with back-to-back
        packets of one flow (``test-tro``, ``test-anc``, ``test-rul``).
+   * - DR-24
+     - The handler table takes a decision one cycle late. A DRAIN_END decided in the cycle
+       after the DRAIN_MARK that attached a drain handler finds the handler not yet draining,
+       is dropped as stale, and the handler never releases. A START right behind a FLUSH
+       insert of its flow finds the flush handler not yet attached and leaves as a hit.
+     - high
+     - While the decision register holds a result, stage 2 keeps any operation other than an
+       END for one cycle.
+     - Murphi stream model (``stream`` passes, ``cex_tablewait`` finds a frame parked on a
+       freed handler), ``test-flw`` drain runs, ``test-flw-flush``.
+   * - DR-25
+     - A FLUSH request or an aging visit takes the free handler in the cycle in which stage 2
+       chooses it for a miss. The decision register then allocates it a second time.
+     - high
+     - FLUSH requests and visits take a handler only while stage 2 holds no START, retried
+       START or drain operation and the register holds no allocation.
+     - Checkers ``a_alloc_free``, ``a_drain_alloc_free``, ``a_one_take``, ``a_take_apart`` in
+       every unit run, ``test-flw-flush``, ``test-flw`` aging runs.
+   * - DR-26
+     - A drain hold waits in the decision register while its handler, done with an empty list,
+       is freed. The register then sets a freed handler to the drain phase.
+     - high
+     - A handler is not freed while a way of the set row at stage 2 or a drain result in the
+       register names it.
+     - Found by reasoning. ``test-flw`` drain runs, no directed test.
+   * - DR-27
+     - A way keeps naming its handler after the handler is freed. After 16 frees the 4-bit
+       generation matches again, and the flow's packets park on an unrelated miss until it
+       ends, and the way is not aged meanwhile.
+     - medium
+     - A way has a handler on it only while the handler's slot is that way.
+     - ``test-flw`` ``gen-wrap`` run (failed before the fix).
+   * - DR-28
+     - A drain mark finds no free handler because misses hold every handler. The flow's MAC
+       packets keep reaching mw_tro and are deferred without limit, and a full deferred queue
+       stops mw_tro.
+     - high
+     - ``MARK_HANDLERS`` (4) handlers are held back for marks. A mark can still wait while
+       ended drains release their lists (``known_issues.rst``).
+     - ``test-flw`` ``drains-busy`` and ``drains-reset`` runs (both fail with no handler held
+       back).
+   * - DR-29
+     - A mark that waits for a handler at the head of the drain queue blocks the DRAIN_ENDs
+       behind it. With more drains at a time than handlers, every handler becomes a drain
+       handler and the unit hangs.
+     - high
+     - Marks take the handlers held back for them, and mw_tro drains at most four flows at a
+       time. The unit testbench keeps as many drains at a time as the build holds back.
+     - ``test-flw`` ``drains`` run (hung with no handler held back and no limit on drains).

@@ -562,6 +562,25 @@ their bypasses are modelled, and the unit is the generic one of `The stream`_.
 Three flows share one set of two slots. Each record carries the slice value it
 must see, and the unit checks it at stage 1 and at its FILL write.
 
+The stream model also has the decision register of decision 20. Every handler
+state that an operation at the lookup writes (taken by a miss, victim chosen,
+filled, freed after its last parked frame) goes into one register and reaches the
+handler table at the end of the next cycle, so the operation behind reads the old
+state. While the register holds a write, an operation other than an END waits one
+cycle, and the waiting operations keep the tag writes of the cycles they wait. A
+handler counts as having an operation in the pipeline until the table has taken
+its write, as the RTL keeps a handler's AGE or FLUSH operation outstanding until its
+result is applied. The model asserts that no handler is freed while it still has
+parked frames.
+
+Writing this part of the model made us decide three things. First, only an END
+may pass the register, because an END reads no handler state and always follows
+its START, so a miss costs no cycle at line rate. Second, the RTL frees handlers
+outside the lookup, so the model's free through the register stands for the RTL's
+rule that a handler named by the set row at stage 2 is not freed in that cycle.
+Third, a victim or FILL operation of a handler is not issued again while its
+write waits, which the RTL gets from the phase that the result moves on.
+
 Both models are run by ``make model`` in ten configurations, each changing a
 few constants of the model file. The table gives the results of one run on an
 8-core host that was shared with other jobs. The whole target took about seven
@@ -607,9 +626,10 @@ five-minute limit on a loaded one, so ``make model`` checks order 1, 2, 0 there 
      - 9 s
      - No error
    * - stream
-     - Flow 0 sends two frames, flows 1 and 2 one, one unit
-     - 1,064,536
-     - 56 s
+     - Flow 0 sends two frames, flows 1 and 2 one, one unit, with the decision
+       register
+     - 834,823
+     - 134 s
      - No error
    * - msg_wait_drain
      - As msg_drain with order 1, 2, 0 only, admission by the wait list
@@ -712,6 +732,11 @@ these runs found its error in under 30 s.
      - stream
      - Record reads a stale slice
      - 145,058
+   * - cex_tablewait
+     - 20, the wait behind the decision register
+     - stream
+     - Handler freed with parked frames
+     - 68,281
 
 What the models leave out
 -------------------------
@@ -859,3 +884,12 @@ Back-to-back records of one slot (rule 15)
    last-stage write, or of the previous cycle's write, the second record reads
    the slice from before the first frame. Expected: each frame and the
    write-back see the state left by the frame before it, in each unit.
+
+Frame right behind its handler's last parked frame (rule 20)
+   Stimulus: flow A misses and one frame parks on its handler. After the FILL the
+   handler replays that frame, and the next MAC frame of A arrives so that its
+   START reaches the lookup in the cycle after the replayed END. Without the wait
+   behind the decision register, the new frame reads the handler as still
+   replaying and parks on it, and the handler is then freed with the frame on its
+   list, which never leaves. Expected: the new frame leaves as a hit with A's slot
+   right after the replayed frame, and both are scanned in order.

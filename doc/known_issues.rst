@@ -51,7 +51,11 @@ Features not built or off at the top level
        in service, DRAM accesses under other tags), so it can accept an outcome where the
        relocation rule would have moved a resident while its other bucket only looked held.
        A build without relocation fails it at 3 of 8 outcomes, but a build that never tries
-       way 0 was not caught.
+       way 0 was not caught. The check also fails the other way at some seed offsets
+       (``FLW_SEED_OFFSET``): with the 480-flow relocate run, the design before the decision
+       register fails it at offset 4 and the current design at offset 1, each with one
+       table-full outcome whose resident the testbench thinks could move. Whether the design
+       or the testbench's inferred holds is wrong there has not been found.
    * - Stash move-back and relocation limits
      - Move-back and one-step relocation are built in mw_flw, but neither moves a flow that is
        cached, has held segments, has matched-set lines or a pending write-back, because its
@@ -63,7 +67,8 @@ Features not built or off at the top level
        recorded other-bucket bits is never relocated. A visit waits while another visit's
        move-back runs, and tries the stash flows of its bucket in entry order until one can
        move. The ``move-back`` run of ``test-flw``
-       moves 4 stash flows at its fixed seed, and at 1 of 8 other seed offsets none.
+       moves 11 stash flows at its fixed seed. At 1 of 8 other seed offsets it moved none, a
+       count made before the decision register and not repeated since.
    * - Aging rate
      - With eight visits in flight and a directory read each, aging visits at most about one
        bucket every 23 cycles (400 ns reads), so an ``AGING_RATE`` above about 20 buckets per
@@ -222,10 +227,12 @@ Weaknesses
        plain list for a content whose pairs do not fit, and for a content that would overflow
        the 8,192 group lines (with ``--shared-from 4`` the full generated rule set fills them).
    * - mw_flw decision stage timing
-     - Fails timing (mw_flw timing above). The victim choice at stage 2 now also takes the in-flight table (32
-       slot compares) and the queued drain marks (16 compares) for the four ways of the set,
-       and the set row write adds the wait count. If stage 2 misses 2.5 ns, these compares can
-       move to stage 1 with a register and a bypass of the increments in between.
+     - Stage 2 no longer writes the handler table (the decision register takes its results),
+       but it still reads the handler state of the four ways (active, generation, attached and
+       now the slot, each a 64-way multiplexer), the in-flight table (32 slot compares) and
+       the queued drain marks (16 compares), and writes the set row with the wait count. If
+       stage 2 misses 2.5 ns, these compares can move to stage 1 with a register and a bypass
+       of the changes in between.
    * - Top-level match invariants
      - The content tests (``test-top-chains``, ``-stream``, ``-fullset``, ``-shared135``,
        ``-swap``) and the held-segment, reorder and aging tests check every event on the
@@ -305,23 +312,20 @@ Weaknesses
        between the mw_flw lookup and mw_tro's decision while a ``DRAIN_MARK`` travels. When it
        is full mw_tro stops taking records, and a drain whose re-injected frames are behind
        that stop would never end, so the queue must not fill (checker ``a_defer_room``). The
-       bound holds only while mw_flw applies a mark at once. A mark that finds the flow's way
-       without a handler and no free handler waits 15 cycles and tries again, and meanwhile
-       the flow's MAC packets still reach mw_tro and are deferred, with no limit. This needs
-       all 64 handlers busy with misses, found by reasoning, and no test makes it. Keeping a
-       handler back for marks would close it. A trial that did so made the drains-reset run
-       of ``test-flw`` stop on ``a_drain_known``, for a reason not found, and was not kept.
+       bound holds only while mw_flw applies a mark at once. mw_flw now holds
+       ``MARK_HANDLERS`` (4) handlers back for marks, so four drains at a time find a handler
+       even with every other handler busy (``drains-busy`` run of ``test-flw``). A mark can
+       still wait while drain handlers whose DRAIN_END has passed are releasing their lists
+       and hold the reserve, until the next handler is freed, and the flow's MAC packets are
+       deferred meanwhile. No test makes that case. The earlier trial that kept a handler
+       back tripped ``a_drain_known`` in the ``drains-reset`` run. It was not kept, so its
+       cause could not be found from the tree, and the present design passes that run with
+       the assertion on.
    * - Chain drop after an epoch change without chains
      - When a packet flagged with ``ST_EPOCH_CHG`` carries no chains, mw_ver keeps the saved
        chains. mw_tro's stale mark moves the drop to the flow's next packet that carries
        chains, so ``VER_CHAIN_DROP`` counts the dropped chains there, or never if the flow ends
        first. This was found by reasoning, and no test checks when that counter moves.
-   * - Handler generation wrap
-     - A way counts as busy only for a handler that a set row can name (a miss, a drain or a
-       FLUSH after its insert). A handler's 4-bit generation can still come round to that of
-       a stale set row when the recycled handler is a miss or drain handler. The flow's
-       packets then park on that handler until it is freed, and the way is not aged
-       meanwhile.
    * - Drain time under backpressure
      - Under egress backpressure the re-injected frames move at the egress rate like every
        other frame, so a drain of ``test-top-smoke`` lasts 1,383 cycles (61 packets) on
@@ -342,14 +346,19 @@ Weaknesses
        32 bytes a cycle. Re-injection reads whole frames. Neither rate has been measured
        against the spare ingress bandwidth.
    * - Files above the split size
-     - Counting lines that are not blank, comments, declarations or instance port lines,
-       ``rtl/flw/mw_flw_miss.v`` has about 710 lines of logic (1,583 lines in all) after mw_flw
-       was split into lookup, output, DRAM read, visit, scheduler and relocation modules with
-       one task for taking a handler. ``rtl/tro/mw_tro.v`` (about 540 of 1,339 lines),
-       ``rtl/flw/mw_flw.v`` (about 290 of 1,083) and ``rtl/ver/mw_ver.v`` (about 370 of
-       1,049) are under 600 lines of logic by that count, but long, mostly from declarations
-       and the wiring of their submodules. mw_tro's pipeline, decision, pending change and
-       deferred queue are still one module.
+     - ``rtl/flw/mw_flw_miss.v`` was split once more: the free handler, the handlers held back
+       for marks, the bucket waits of a new handler, the release of buckets and the FLUSH and
+       visit takes are now ``mw_flw_alloc``. Counting every line that is not blank, a comment,
+       part of the module's port list, a port, net or variable declaration without an
+       assignment, or an instance port line, ``mw_flw_miss.v`` has 584 lines of logic, down
+       from 630 by the same count before this work (the earlier figure of about 710 used a
+       count that could not be repeated exactly). The handler state updates are still one
+       always block of about 400 lines in that module, and the next cut would move the field
+       updates of the scheduled action out of it. ``rtl/tro/mw_tro.v`` (about 540 of 1,339
+       lines), ``rtl/flw/mw_flw.v`` (279 by the count above) and ``rtl/ver/mw_ver.v`` (about 370
+       of 1,049) are under 600 lines of logic, but long, mostly from declarations and the
+       wiring of their submodules. mw_tro's pipeline, decision, pending change and deferred
+       queue are still one module.
    * - Hold timeout waits for its FLUSH
      - The scan stops while its flush request is outstanding, until the FLUSH record for that
        flow has passed mw_tro. If mw_flw never answers, no other flow times out.

@@ -9,7 +9,7 @@ Later packets of that flow park behind it in arrival order. The flow table itsel
 (bucket directory, contexts, matched-content sets and the overflow stash), and the handlers
 read and write it through mw_mem.
 
-The unit has sixteen modules:
+The unit has eighteen modules:
 
 .. list-table::
    :header-rows: 1
@@ -20,7 +20,10 @@ The unit has sixteen modules:
    * - ``mw_flw``
      - Pipeline entry, drain queue, park credit and events
    * - ``mw_flw_lookup``
-     - Stages 1 and 2: set row read and write, decision, slot information, handler allocation
+     - Stages 1 and 2: set row read and write, decision, slot information, choice of the free
+       handler
+   * - ``mw_flw_decision``
+     - Decision register between stage 2 and the handler table
    * - ``mw_flw_ways``
      - Key compare, victim choice and row update of one set
    * - ``mw_flw_out``
@@ -28,7 +31,10 @@ The unit has sixteen modules:
    * - ``mw_flw_inflight``
      - Slots with STARTs between the lookup and mw_tro's decision
    * - ``mw_flw_miss``
-     - Handler table: allocation, phases and the handling of read responses
+     - Handler table: phases and the handling of read responses
+   * - ``mw_flw_alloc``
+     - Free handler, handlers held back for marks, bucket waits and release, FLUSH and visit
+       takes
    * - ``mw_flw_sched``
      - Phase decode of the handler status and the scheduler that picks one handler a cycle
    * - ``mw_flw_read``
@@ -178,15 +184,18 @@ The decision for a flow packet (parse status OK and FLOWPKT set) is:
      - Park at the tail of the wait list.
 
 A way has a handler on it while that handler is allocated, its generation equals the one
-stored in the way, and it is a handler that a set row can name (a miss, a drain, or a FLUSH
-after its insert). Freeing a handler increments its generation, which releases every way it
-held without touching the set RAM. The 4-bit generation can wrap while an old way still
-names the handler. An aging visit or a FLUSH before its insert is never on a way, because
-otherwise a visit taken by the same handler number at a steady rate can find its own
-generation in the way it visits again and again, and the flow is never aged. A wrapped way
-that names a miss or drain handler only makes its packets park on that handler for a while,
-and they are replayed with their own slot and ``FLW_HIT``. Packets that are not flow packets
-leave with ``FLW_NONE`` and slot 0.
+stored in the way, it is a handler that a set row can name (a miss, a drain, or a FLUSH after
+its insert), and the handler's slot is this way. Freeing a handler increments its generation,
+which releases every way it held without touching the set RAM. The 4-bit generation comes
+round again after 16 frees, while an old way may still name the handler. The slot test
+removes that case, because every handler that takes a slot writes that way's row with its
+number and generation. For example, handler 3 fills flow F into way 2 of set 5 and is freed,
+and after 16 more frees it serves a miss of flow G in another set with the generation that
+way 2 still holds. F's next packet finds handler 3 active with a matching generation, but
+handler 3 holds another slot, so the packet leaves as a hit. An aging visit or a FLUSH before
+its insert is never on a way, because otherwise a visit taken by the same handler number at
+a steady rate can find its own generation in the way it visits again and again, and the flow
+is never aged. Packets that are not flow packets leave with ``FLW_NONE`` and slot 0.
 
 The victim is the first free way, otherwise the least recently used way without a handler
 on it and without a START in flight to mw_tro (see `In-flight table`_). Each set row ends with the number of the set's packets on the wait list (9 bits), which
@@ -224,6 +233,16 @@ each, between packets. At the decision stage a mark does one of the following:
 * The way holds the flow and has no handler. A free handler is attached to the way in the
   row write and becomes the drain handler. It holds no bucket. Without a free handler the
   mark stays at the head of the queue and is tried again 15 cycles later.
+
+While a mark waits, the flow's MAC packets still reach mw_tro, which must defer them, so
+``MARK_HANDLERS`` handlers (4, one for each drain entry of mw_tro) are held back for marks.
+Misses, aging visits, FLUSH requests and the retries of the wait list take a handler only
+while more than ``MARK_HANDLERS`` are free, and a mark may take any free handler. The count
+of free handlers is registered, so it is taken from the previous cycle's table less that
+cycle's allocation, and an allocation still in the decision register counts as taken. Four
+drains at a time therefore always find a handler. A mark can still wait when drain handlers
+whose DRAIN_END has passed are still releasing their lists and hold the reserve, and then
+only until the next handler is freed.
 
 An end lets the drain handler replay its list in order, and the handler is freed when the
 list is empty, like a miss handler. New MAC packets of the flow keep parking behind the
@@ -610,7 +629,8 @@ Limits and parameters
 ---------------------
 
 ``SLOTS``, ``HANDLERS``, ``PARK_ENTRIES``, ``PENDING_EVICTS`` and ``STASH_ENTRIES`` have the
-sizes above as defaults. ``DRAINS`` (1) turns on the in-flight table of ``INFLIGHT_ENTRIES``
+sizes above as defaults. ``MARK_HANDLERS`` (4) handlers are held back for drain marks when
+``DRAINS`` is set. ``DRAINS`` (1) turns on the in-flight table of ``INFLIGHT_ENTRIES``
 (32) slots. ``RELOCATE`` (1) turns on relocation, and 0 gives the design without it for
 comparison. ``HANDLERS`` and ``PENDING_EVICTS`` must be at most 64 (6-bit tags).
 A value of ``buckets_log2`` above 21 is taken as 21, so that table flows (below 2^23) and
@@ -638,13 +658,17 @@ apart from the RTL structure (the transaction-level reference model in ``dv/mode
 the whole block). At the end of each run the directory in DRAM is compared
 with that model way by way.
 
-Eighteen runs on fixed seeds cover one flow, back-to-back hits at line rate, random traffic
+Twenty runs on fixed seeds cover one flow, back-to-back hits at line rate, random traffic
 with backpressure, a table that fills, read errors, a reset in mid-traffic, a reset during the
 directory sweep, errors with a reset, a congested read-request channel, B responses delayed
 by 2,000 cycles against 400 ns reads (the re-fetch and bucket-release cases of the protocol
 document), a burst of new flows behind waiting re-fetches, and 200 flows churning through
 the cache against 400 ns reads, in which the park buffer must fill (every park credit in use
-at once) and misses wait on the wait list. The testbench plays mw_prs's part of the park
+at once) and misses wait on the wait list. The ``gen-wrap`` run sends one packet of flow F, which
+takes handler 0, then 16 new flows of other sets one at a time, each of which takes handler 0
+again, and a second packet of F while the 16th still waits for its 160-cycle read. That
+packet must leave as a hit before the 16th flow's FILL. Before the slot test of a way's
+handler it parked on handler 0 and left after that FILL. The testbench plays mw_prs's part of the park
 credit in every run, and mw_tro's part of the decision channel: it sends one DRAIN_PASS for
 every START delivered with a slot, 1 to 120 cycles after that packet's END. It fails a run
 when an EVICT names a slot that has a delivered START without its DRAIN_PASS yet. With the
@@ -652,8 +676,14 @@ in-flight guard removed from the victim choice, 186 such EVICTs are reported. Tw
 a drain at one good END with a slot in ten, with the DRAIN_MARK ahead of that END's
 DRAIN_PASS, and end it 100 to 600 cycles later. They check that no draining slot is evicted
 and that packets stay in order, and they fail unless some packets taken during a drain leave
-only after it ends (710 such packets in 236 drains in the ``drains`` run). One of them
-resets the unit in mid-traffic. It offers a START only with a credit, and at the end of a run every
+only after it ends. One of them resets the unit in mid-traffic, at the first cycle after
+cycle 6,000 with a drain in progress. The unit is built with ``MARK_HANDLERS`` of 1, and the
+testbench keeps one drain at a time, as mw_tro does with its drain entries. A third run,
+``drains-busy``, starts drains while 200 flows miss against 400 ns reads, so that every handler
+a miss may take is busy. Every drain run fails when a MAC packet taken more than 40 cycles
+after its flow's DRAIN_MARK leaves before the DRAIN_END, which means the mark waited for a
+handler. With ``MARK_HANDLERS`` of 0, built by hand, ``drains-busy`` and ``drains-reset`` fail
+that check. It offers a START only with a credit, and at the end of a run every
 credit must have come back. A START is offered from the first cycle after each reset. The
 downstream model changes a static field of other units only when it sets
 ``ev_static_dirty``, so a lost static beat shows at the next FILL.
@@ -668,11 +698,12 @@ checked for the context at that index. The stash entry counts as used until the 
 response. In every run, a free way that a write fills with the fingerprint of a table flow
 that has this bucket as its other bucket is that flow relocated. It must not be cached, must
 have no set lines and must record its old bucket, and it takes the new flow index.
-``make test-flw-relocate`` passes 320 flows without set lines through 16 buckets in a sliding
-window of 40, with an idle timeout of 40 ticks and four buckets a tick, and fails unless some
-flow is relocated. The ``aging`` run ages 410 flows and relocates 6, ``aging-reset``, with a reset in
-mid-traffic, ages 934, and ``move-back``, with 64 flows in 8 buckets and 32 slots, ages 289,
-moves 1 stash flow back and relocates 17 (``make test-flw``). A table-full outcome is accepted while
+``make test-flw-relocate`` passes 480 flows without set lines through 16 buckets in a sliding
+window of 60 (4,000 packets), with an idle timeout of 40 ticks and four buckets a tick, and
+fails unless some flow is relocated. It relocates 18 flows and has 14 table-full outcomes.
+The ``aging`` run ages 442 flows and relocates 7, ``aging-reset``, with a
+reset in mid-traffic, ages 1,021, and ``move-back``, with 64 flows in 8 buckets and 32 slots,
+ages 446, moves 11 stash flows back and relocates 12 (``make test-flw``). A table-full outcome is accepted while
 the stash was full at some time after the packet was taken, and only when every resident of
 lines A and B had a reason to stay at some cycle after the handler's last read of those
 lines: its other bucket is A or B or not recorded, that bucket was full or had a read error,

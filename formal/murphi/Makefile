@@ -75,7 +75,7 @@ ERR_cex_fwdlast := stale slice
 
 SRC_cex_tablewait := $(STREAM)
 SET_cex_tablewait := $(SET_stream) TABLE_WAIT=false
-ERR_cex_tablewait := deadlock|liveness|park list|pending tag
+ERR_cex_tablewait := handler freed with parked frames
 
 SRC_cex_admit := $(MSG)
 SET_cex_admit := $(SET_msg_drain) ADMIT=1 NS=1 NH=1 PERM_HI=2

@@ -248,6 +248,7 @@ begin
   if w.v then
     hd[w.f].st := w.st;
     if w.st = H_NONE then
+      assert hd[w.f].n = 0 "handler freed with parked frames";
       undefine hd[w.f].s;
     elsif w.st = H_FILL then
       hd[w.f].s := w.s;

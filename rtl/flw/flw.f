@@ -8,6 +8,7 @@ rtl/flw/mw_flw_visit.v
 rtl/flw/mw_flw_sched.v
 rtl/flw/mw_flw_reloc.v
 rtl/flw/mw_flw_decision.v
+rtl/flw/mw_flw_alloc.v
 rtl/flw/mw_flw_miss.v
 rtl/flw/mw_flw_flush.v
 rtl/flw/mw_flw_age.v

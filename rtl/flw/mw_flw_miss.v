@@ -170,7 +170,6 @@ module mw_flw_miss (
   localparam integer LINE_W = DIR_LINE_W;
   localparam integer FP_W = 32;
   localparam integer S_W = (STASH_ENTRIES > 1) ? $clog2(STASH_ENTRIES) : 1;
-  localparam [IX_W:0] STASH_COUNT = STASH_ENTRIES[IX_W:0];
 
   localparam [2:0] WAYS_FULL = 3'd4;
 
@@ -420,45 +419,6 @@ module mw_flw_miss (
 
   assign handler_active = active;
 
-  // Handlers held back for drain marks. Misses, visits and FLUSH requests take a handler only
-  // while more than MARK_HANDLERS are free, and a mark may take the last ones. The count is
-  // registered, so it is taken from this cycle's table less this cycle's allocation, and the
-  // allocation waiting in the decision register is subtracted when the count is used.
-  localparam [H_W:0] RESERVE = MARK_HANDLERS[H_W:0];
-  reg [H_W:0] free_count;
-  integer i0;
-  always @* begin
-    free_count = {(H_W + 1) {1'b0}};
-    for (i0 = 0; i0 < H; i0 = i0 + 1) begin
-      free_count = free_count + {{H_W{1'b0}}, !active[i0]};
-    end
-  end
-
-  wire alloc_now = alloc_valid || drain_alloc_valid || flush_alloc_take || visit_take;
-  wire [H_W+1:0] need_once = {1'b0, RESERVE} + {{(H_W + 1) {1'b0}}, alloc_now};
-  wire [H_W+1:0] need_twice = need_once + {{(H_W + 1) {1'b0}}, 1'b1};
-  reg spare_once;
-  reg spare_twice;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      spare_once  <= 1'b0;
-      spare_twice <= 1'b0;
-    end else begin
-      spare_once  <= ({1'b0, free_count} > need_once);
-      spare_twice <= ({1'b0, free_count} > need_twice);
-    end
-  end
-  assign spare = (alloc_valid || drain_alloc_valid) ? spare_twice : spare_once;
-
-  mw_ffs #(
-      .N    (H),
-      .IDX_W(H_W)
-  ) u_free_ffs (
-      .vec  (~active),
-      .found(free_any),
-      .index(free_index)
-  );
-
   // ---------------------------------------------------------------------------
   // Scheduler and the shared resources the handlers wait for
   wire fill_loading;
@@ -587,59 +547,77 @@ module mw_flw_miss (
 
   // ---------------------------------------------------------------------------
   // Handler state updates
-  wire [H-1:0] free_vec = release_valid ? ({{(H - 1) {1'b0}}, 1'b1} << release_handler) : {H{1'b0}};
   wire fill_sent = fill_valid && fill_ready && fill_last;
   wire [H_W-1:0] fill_sent_handler = fill_handler;
 
   wire b_dir_valid;
   wire [H_W-1:0] b_dir_handler;
 
-  // Buckets are released at the FILL once the directory write is acknowledged, and at free
-  reg [H-1:0] release_now;
-  integer i4;
-  always @* begin
-    for (i4 = 0; i4 < H; i4 = i4 + 1) begin
-      release_now[i4] = 1'b0;
-      if (active[i4] && !released[i4]) begin
-        if (free_vec[i4]) begin
-          release_now[i4] = 1'b1;
-        end
-        if (fill_sent && fill_sent_handler == i4[H_W-1:0] && !dir_write_out[i4]) begin
-          release_now[i4] = 1'b1;
-        end
-        if (b_dir_valid && b_dir_handler == i4[H_W-1:0] &&
-            ((phase[i4] == PH_DISPATCH) || (phase[i4] == PH_DRAIN))) begin
-          release_now[i4] = 1'b1;
-        end
-      end
-    end
-  end
-
-  // A FLUSH takes a handler in a cycle without a miss or drain allocation, and not while the
-  // decision stage may still choose the same free handler. It owns one bucket: the flow
-  // index over four, or bucket A of a stash entry.
-  wire [IX_W:0] flush_offset = {1'b0, flush_alloc_flow} - table_size;
-  wire flush_in_stash = ({1'b0, flush_alloc_flow} >= table_size);
+  // Allocation and the bucket waits of a new handler
+  wire [S_W-1:0] flush_entry_index;
   wire flush_entry_valid;
   wire [SET_W-1:0] flush_entry_set;
   wire [BKT_W-1:0] flush_entry_bucket;
   wire [BKT_W-1:0] flush_entry_bucket_b;
-  wire flush_stash_ok = flush_in_stash && (flush_offset < STASH_COUNT) && flush_entry_valid;
-  wire [BKT_W-1:0] flush_bucket = !flush_in_stash ? flush_alloc_flow[IX_W-1:2] :
-      flush_stash_ok ? flush_entry_bucket : {BKT_W{1'b0}};
-  assign flush_alloc_take = flush_alloc_req && spare && !alloc_valid && !drain_alloc_valid &&
-      !alloc_near;
-  wire other_alloc = alloc_valid || drain_alloc_valid || flush_alloc_take;
-  wire [BKT_W-1:0] new_bucket_a = alloc_valid ? alloc_bucket_a :
-      flush_alloc_take ? flush_bucket : visit_bucket;
-  wire [BKT_W-1:0] new_bucket_b = alloc_valid ? alloc_bucket_b :
-      flush_alloc_take ? (flush_stash_ok ? flush_entry_bucket_b : flush_bucket) : visit_bucket;
+  wire [BKT_W-1:0] new_bucket_a;
+  wire [BKT_W-1:0] new_bucket_b;
+  wire [H-1:0] release_now;
+  wire [H-1:0] alloc_wait;
+  wire [H_W-1:0] flush_owner;
+  wire flush_stash;
+  wire flush_stash_found;
 
-  reg [H_W-1:0] flush_owner;
-  reg [SET_W-1:0] flush_set;
-  reg flush_stash;
-  reg flush_stash_found;
-  wire [PH_W-1:0] flush_phase = phase[flush_owner];
+  mw_flw_alloc #(
+      .HANDLERS     (HANDLERS),
+      .STASH_ENTRIES(STASH_ENTRIES),
+      .MARK_HANDLERS(MARK_HANDLERS)
+  ) u_alloc (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .active              (active),
+      .released            (released),
+      .dir_write_out       (dir_write_out),
+      .phase_flat          (phase_flat),
+      .bucket_a_flat       (bucket_a_flat),
+      .bucket_b_flat       (bucket_b_flat),
+      .reloc_wait          (reloc_wait),
+      .release_valid       (release_valid),
+      .release_handler     (release_handler),
+      .fill_sent           (fill_sent),
+      .fill_sent_handler   (fill_sent_handler),
+      .b_dir_valid         (b_dir_valid),
+      .b_dir_handler       (b_dir_handler),
+      .alloc_valid         (alloc_valid),
+      .alloc_bucket_a      (alloc_bucket_a),
+      .alloc_bucket_b      (alloc_bucket_b),
+      .drain_alloc_valid   (drain_alloc_valid),
+      .alloc_near          (alloc_near),
+      .flush_alloc_req     (flush_alloc_req),
+      .flush_alloc_flow    (flush_alloc_flow),
+      .table_size          (table_size),
+      .flush_entry_valid   (flush_entry_valid),
+      .flush_entry_bucket  (flush_entry_bucket),
+      .flush_entry_bucket_b(flush_entry_bucket_b),
+      .visit_req           (visit_req),
+      .visit_bucket        (visit_bucket),
+      .free_any            (free_any),
+      .free_index          (free_index),
+      .spare               (spare),
+      .release_now         (release_now),
+      .alloc_wait          (alloc_wait),
+      .new_bucket_a        (new_bucket_a),
+      .new_bucket_b        (new_bucket_b),
+      .flush_alloc_take    (flush_alloc_take),
+      .flush_entry_index   (flush_entry_index),
+      .flush_owner         (flush_owner),
+      .flush_stash         (flush_stash),
+      .flush_stash_found   (flush_stash_found),
+      .visit_take          (visit_take),
+      .visit_skip          (visit_skip)
+  );
+
+  reg  [SET_W-1:0] flush_set;
+  wire [ PH_W-1:0] flush_phase = phase[flush_owner];
   assign flush_op_valid = active[flush_owner] && flush[flush_owner] &&
       ((flush_phase == PH_FLUSH_FIND) || (flush_phase == PH_FLUSH_INSERT));
   assign flush_op_insert = (flush_phase == PH_FLUSH_INSERT);
@@ -647,13 +625,8 @@ module mw_flw_miss (
   assign flush_op_set = flush_set;
   assign flush_retry = flush_insert_valid && !flush_insert_take;
 
-  // Aging: a visit starts only on a bucket that no handler holds or waits for. The next way
-  // to look at is the lowest one still to do (candidate bits 3:0), and the ways to clear
-  // collect in candidate bits 7:4.
-  reg [H-1:0] alloc_wait;
-  assign visit_take = visit_req && spare && !other_alloc && !alloc_near &&
-      (alloc_wait == {H{1'b0}});
-  assign visit_skip = visit_req && !other_alloc && (alloc_wait != {H{1'b0}});
+  // Aging: the next way to look at is the lowest one still to do (candidate bits 3:0), and
+  // the ways to clear collect in candidate bits 7:4
   assign visit_done = release_valid && age[release_handler];
 
   // Aging visits and move-back, from mw_flw_visit
@@ -700,17 +673,6 @@ module mw_flw_miss (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [MEM_TAG_W+H_W-1:0] copy_tag_wide = {{MEM_TAG_W{1'b0}}, copy_handler};
   /* verilator lint_on UNUSEDSIGNAL */
-  // Older handlers holding one of the new flow's buckets
-  integer i5;
-  always @* begin
-    for (i5 = 0; i5 < H; i5 = i5 + 1) begin
-      alloc_wait[i5] = active[i5] && !released[i5] && !release_now[i5] &&
-          ((bucket_a[i5] == new_bucket_a) || (bucket_b[i5] == new_bucket_a) ||
-           (bucket_a[i5] == new_bucket_b) || (bucket_b[i5] == new_bucket_b) ||
-           reloc_wait[i5]);
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Relocation candidate: the way of line A or B read by the owner's pick. Its other bucket
   // is taken only when no other handler holds or waits for it, including a handler allocated
@@ -854,10 +816,7 @@ module mw_flw_miss (
       flush <= {H{1'b0}};
       flush_none <= {H{1'b0}};
       age <= {H{1'b0}};
-      flush_owner <= {H_W{1'b0}};
       flush_set <= {SET_W{1'b0}};
-      flush_stash <= 1'b0;
-      flush_stash_found <= 1'b0;
       reloc_done <= {H{1'b0}};
       handler_attached <= {H{1'b0}};
       for (i6 = 0; i6 < H; i6 = i6 + 1) begin
@@ -902,13 +861,9 @@ module mw_flw_miss (
         stash_next[free_index] <= {(S_W + 1) {1'b0}};
       end
       if (flush_alloc_take) begin
-        take_handler(free_index, 1'b0, PH_WAIT, alloc_wait, flush_bucket,
-                     flush_stash_ok ? flush_entry_bucket_b : flush_bucket, 1'b1, 1'b1, 1'b0, 1'b1,
-                     1'b1, 1'b0, 1'b0);
+        take_handler(free_index, 1'b0, PH_WAIT, alloc_wait, new_bucket_a, new_bucket_b, 1'b1, 1'b1,
+                     1'b0, 1'b1, 1'b1, 1'b0, 1'b0);
         flow_index[free_index] <= flush_alloc_flow;
-        flush_owner <= free_index;
-        flush_stash <= flush_in_stash;
-        flush_stash_found <= flush_stash_ok;
         flush_set <= flush_entry_set;
       end
 
@@ -1352,7 +1307,7 @@ module mw_flw_miss (
       .stash_free_any        (stash_free_any),
       .stash_free_flow       (stash_free_flow),
       .table_size            (table_size),
-      .entry_index           (flush_offset[S_W-1:0]),
+      .entry_index           (flush_entry_index),
       .entry_valid           (flush_entry_valid),
       .entry_set             (flush_entry_set),
       .entry_bucket          (flush_entry_bucket),
