@@ -53,7 +53,9 @@ Unit tests
        cached, and the bucket table follows the clears), aging with a reset in mid-traffic,
        stash flows moved back into freed ways in a run of 64 flows in 8 buckets (the bucket
        table follows the move, and the flow's next FILL must carry its context from the new
-       index)
+       index), a handler recycled 16 times until its generation comes round while a way still
+       names it (``gen-wrap``), and drains while every handler that a miss may take is busy
+       (``drains-busy``, no MAC packet may pass a waiting mark)
    * - ``test-flw-flush``
      - FLUSH requests from mw_tro's side for a cached flow, an uncached flow, a flow whose
        bucket a miss owns, and a request in the first cycle after reset
