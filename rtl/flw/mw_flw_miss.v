@@ -1222,7 +1222,9 @@ module mw_flw_miss (
       if (slot_ready_valid) begin
         slot_ready[slot_ready_handler] <= 1'b1;
       end
-      if (inv_done_valid) begin
+      // The entry can take the invalidation of a failed handler again before the first one's
+      // result is applied, so only a result for a handler still in PH_FAIL counts
+      if (inv_done_valid && (phase[inv_done_handler] == PH_FAIL)) begin
         inv_done[inv_done_handler] <= 1'b1;
         phase[inv_done_handler] <= PH_FAIL_DISPATCH;
       end
