@@ -6,7 +6,7 @@ Concrete cases were worked through it, its budgets were recomputed, and only fau
 be shown with a failing case were kept. A second review of the plan added DR-14 to DR-19, and
 the Murphi models of the flow-cache protocol added DR-20 to DR-23. The register between the
 mw_flw lookup decision and its handler table, and the flow-table hazards found by reasoning,
-added DR-24 to DR-29. The plan was fixed as the table says, and the fixes are part of
+added DR-24 to DR-30. The plan was fixed as the table says, and the fixes are part of
 ``spec.rst``, ``flow_protocol.rst`` and ``units/mw_flw.rst``.
 
 The last column names the test or run that covers each finding. "Not yet run" means the test
@@ -276,3 +276,11 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - Marks take the handlers held back for them, and mw_tro drains at most four flows at a
        time. The unit testbench keeps as many drains at a time as the build holds back.
      - ``test-flw`` ``drains`` run (hung with no handler held back and no limit on drains).
+   * - DR-30
+     - The entry takes the invalidation of a failed handler again while the first one is in
+       the pipeline. With the result applied a cycle later, the repeated result can arrive
+       after the handler has replayed its packets and been freed, and set a free handler's
+       phase.
+     - high
+     - An invalidation result is applied only to a handler still in ``PH_FAIL``.
+     - Found by reasoning. ``test-flw`` table-full and read-error runs, no directed test.
