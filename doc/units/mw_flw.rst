@@ -130,6 +130,12 @@ Three rules keep every decision equal to the one made with the table written at 
 #. While the register holds a drain hold, the entry takes no replayed packet at a packet
    boundary, so no packet of the held handler enters after the mark.
 
+A handler is not freed in a cycle in which a way of the set row at stage 2 names it, or in
+which a drain result in the register names it. Before the register, only a handler that the
+decision chose to park on was kept. An invalidation result is applied only to a handler
+still in ``PH_FAIL``, because the entry can take a failed handler's invalidation again while
+the first one's result is on its way.
+
 Two conditions of stage 2 were loosened to shorten its stall path, with no change in
 behavior under the protocol. A MAC START (not re-injected) waits at stage 2 when the park
 buffer has no free entry, whether or not it would park. The park credit of mw_prs means this
