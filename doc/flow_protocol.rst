@@ -761,9 +761,10 @@ What the models leave out
   not there. The stream model covers it, but without drains and deferral.
 * The decision register of the stream model carries the handler writes of frame
   lookups, victim choices, FILLs and the last parked frame. The drain, FLUSH, aging
-  and invalidation results that the RTL also registers are not in that model, and
-  rules 2 and 3 of decision 20 are argued in ``units/mw_flw.rst`` and checked by the
-  bound checker, not by the model.
+  and invalidation results that the RTL also registers are not in that model. The
+  rule for FLUSH and visit takes and the rule for replays after a drain hold
+  (decision 20) are argued in ``units/mw_flw.rst`` and checked by the bound checker,
+  not by the model.
 * The stream run uses one unit. A run with two units passed 4.7 million states
   without an error but did not finish in five minutes.
 * The deadlock in which every handler waits for a victim in a set whose ways all
