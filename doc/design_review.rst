@@ -258,7 +258,9 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
        ends, and the way is not aged meanwhile.
      - medium
      - A way has a handler on it only while the handler's slot is that way.
-     - ``test-flw`` ``gen-wrap`` run (failed before the fix).
+     - ``test-flw`` ``gen-wrap`` run (failed before the fix). With handlers held back for
+       marks (DR-28) and without this fix, the ``drains`` run trips ``a_drain_known``, because a
+       mark meets such a way and is dropped as stale.
    * - DR-28
      - A drain mark finds no free handler because misses hold every handler. The flow's MAC
        packets keep reaching mw_tro and are deferred without limit, and a full deferred queue

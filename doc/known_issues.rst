@@ -318,9 +318,12 @@ Weaknesses
        still wait while drain handlers whose DRAIN_END has passed are releasing their lists
        and hold the reserve, until the next handler is freed, and the flow's MAC packets are
        deferred meanwhile. No test makes that case. The earlier trial that kept a handler
-       back tripped ``a_drain_known`` in the ``drains-reset`` run. It was not kept, so its
-       cause could not be found from the tree, and the present design passes that run with
-       the assertion on.
+       back tripped ``a_drain_known`` because of the generation wrap. With fewer handlers
+       for misses, each handler number comes round faster, a way keeps naming a freed
+       handler whose generation has come round on an unrelated miss, and a mark for that way
+       is then neither a hold nor an attach and is dropped as stale. The same design with
+       the handlers held back but without the slot test of a way's handler trips
+       ``a_drain_known`` in the ``drains`` run of ``test-flw``, and passes with it.
    * - Chain drop after an epoch change without chains
      - When a packet flagged with ``ST_EPOCH_CHG`` carries no chains, mw_ver keeps the saved
        chains. mw_tro's stale mark moves the drop to the flow's next packet that carries
