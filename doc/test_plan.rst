@@ -309,6 +309,9 @@ Top-level tests
        500 cycles apart while the misses wait for DRAM. Each must be a hit (``FLW_HIT`` rises
        by exactly five) and its verdict must come within 256 cycles of its last byte.
        Whether a stale way keeps a flow from aging is not checked at the top
+   * - ``test-top-gen-wrap-drain``
+     - the ``test-top-gen-wrap`` run with a flow that first holds a segment and drains it, so
+       that its way names the drain handler when the rounds begin
    * - ``test-top-ooo-small``
      - the ``test-top-ooo`` run with 160 flows on the build of ``test-top-relocate``, whose 16
        cache sets make packets of one set meet in the lookup all the time while flows miss,

@@ -497,10 +497,15 @@ int test_defer_release(const Args& args) {
 // five frames 500 cycles apart. Each is a hit, so FLW_HIT must rise by exactly five a round,
 // and each verdict must come within the specification's 256 cycles of the frame's last byte.
 // Probing five times a round still finds the wrap when the handlers are not taken in turn.
+// In gen-wrap-drain the flow first drains a held segment, so that its way names a drain
+// handler, and the rounds recycle that one.
 
 int test_gen_wrap(const Args& args) {
+  const bool drained = args.test == "gen-wrap-drain";
+  const std::string name = args.test;
   Bench bench(args.seed, args.watchdog, args.seconds);
   Scoreboard board(bench, spec_config());
+  board.model().config().hold_timeout = 0;
   LinkOrder link;
   std::mt19937_64& rng = bench.rng;
   const int rounds = 24, probes = 5;
@@ -508,20 +513,32 @@ int test_gen_wrap(const Args& args) {
   try {
     mwc::Image image;
     tb::DramLayout layout;
-    if (!bring_up_rules(bench, flow_rules(), args.h3, layout, image)) return finish(bench, "gen-wrap");
+    if (!bring_up_rules(bench, flow_rules(), args.h3, layout, image)) return finish(bench, name);
     board.model().load_rules(image.rules);
     bench.write(kAgingRate, 0);
+    bench.write(kHoldTimeout, 0);
     bench.mac.mode = tb::Mac::Mode::kLineRate;
-    bench.dram.latency = 3000;
 
     TcpFlow cached = random_flow(rng, 82);
     uint32_t cached_set = mw_ref::cache_set(mw_ref::flow_hash1(ref_key(cached)));
     board.send(tcp_frame(cached, 60, rng, 0x02));
     settle(bench, board, "the cached flow's miss", 4000);
 
+    // with a drain, the way names the drain handler rather than the miss handler
+    if (drained) {
+      uint32_t next = cached.seq;
+      board.send(segment(cached, next, flow_tests::filler(100, rng)));
+      board.send(segment(cached, next + 200, flow_tests::filler(100, rng)));
+      settle(bench, board, "the hold", 2000);
+      board.send(segment(cached, next + 100, flow_tests::filler(100, rng)));
+      settle(bench, board, "the drain", 4000);
+      cached.seq = next + 300;
+    }
+
     int late_rounds = 0, parked_rounds = 0;
     uint64_t slowest = 0;
     for (int round = 1; round <= rounds; round++) {
+      bench.dram.latency = 3000;
       uint64_t hits = bench.counter(kFlwHit), parks = bench.counter(kFlwPark);
       std::set<uint32_t> sets = {cached_set};
       for (int k = 0; k < 64; k++) {
@@ -572,7 +589,7 @@ int test_gen_wrap(const Args& args) {
   } catch (const std::exception& e) {
     bench.failures.add(std::string("stopped: ") + e.what());
   }
-  return finish(bench, "gen-wrap");
+  return finish(bench, name);
 }
 
 // ---------------------------------------------------------------------------------------------
@@ -665,7 +682,7 @@ int test_replay_tail(const Args& args) {
 int run(const Args& args) {
   if (args.test == "relocate") return test_relocate(args);
   if (args.test == "defer-bound") return test_defer_bound(args);
-  if (args.test == "gen-wrap") return test_gen_wrap(args);
+  if (args.test == "gen-wrap" || args.test == "gen-wrap-drain") return test_gen_wrap(args);
   if (args.test == "defer-release") return test_defer_release(args);
   if (args.test == "replay-tail") return test_replay_tail(args);
   return -1;

@@ -427,3 +427,9 @@ TOP_TESTS += test-top-defer-release
 .PHONY: test-top-defer-release
 test-top-defer-release: top-build
 	@$(TOP_FLOW_RUN) --test defer-release --seed 56 || { echo "FAIL test-top-defer-release"; exit 1; }
+
+# the same with the cached flow's way naming a drain handler
+TOP_TESTS += test-top-gen-wrap-drain
+.PHONY: test-top-gen-wrap-drain
+test-top-gen-wrap-drain: top-build
+	@$(TOP_FLOW_RUN) --test gen-wrap-drain --seed 57 || { echo "FAIL test-top-gen-wrap-drain"; exit 1; }
