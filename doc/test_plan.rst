@@ -287,9 +287,9 @@ Top-level tests
        against the reference model. The run fails when no relocation or move-back happens
    * - ``test-top-defer-bound``
      - a flow holds a segment, DRAM reads are slowed to 4,000 cycles and 100 new flows in
-       other cache sets take all 64 handlers. The flow's gap filler then starts a drain whose
-       ``DRAIN_MARK`` finds no free handler, and 60 more in-order segments of the flow follow
-       at line rate. Every frame must leave once and in order as the model decides it, with
+       other cache sets take every handler that misses may take. The flow's gap filler then
+       starts a drain whose ``DRAIN_MARK`` finds the flow's way without a handler, and 60 more
+       in-order segments of the flow follow at line rate. Every frame must leave once and in order as the model decides it, with
        no assertion (``a_defer_room`` among them) and within the cycle watchdog
    * - ``test-top-defer-release``
      - five trials, each with four flows that start drains at once and send 30 more segments

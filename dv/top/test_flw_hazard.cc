@@ -346,9 +346,9 @@ int test_relocate(const Args& args) {
 
 // ---------------------------------------------------------------------------------------------
 // Deferred-queue bound. A flow holds a segment, DRAM reads are slowed to 4,000 cycles, and 100
-// new flows take all 64 handlers. The gap filler then starts a drain whose DRAIN_MARK finds the
-// flow's way without a handler and no free handler, while 60 more in-order segments of the flow
-// follow. Every frame must leave once, in order, as the model decides it.
+// new flows take every handler that misses may take. The gap filler then starts a drain whose
+// DRAIN_MARK finds the flow's way without a handler, while 60 more in-order segments of the
+// flow follow. Every frame must leave once, in order, as the model decides it.
 
 int test_defer_bound(const Args& args) {
   Bench bench(args.seed, args.watchdog, args.seconds);

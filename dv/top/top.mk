@@ -399,7 +399,7 @@ test-top-relocate: top-small-build
 	@timeout 330 $(TOP_SMALL_BIN) +verilator+rand+reset+2 --test relocate --seed 51 --seconds 300 \
 	  || { echo "FAIL test-top-relocate"; exit 1; }
 
-# a drain mark while all 64 handlers serve misses behind 4,000-cycle DRAM reads
+# a drain mark while new flows take every handler they may behind 4,000-cycle DRAM reads
 test-top-defer-bound: top-build
 	@$(TOP_FLOW_RUN) --test defer-bound --seed 52 || { echo "FAIL test-top-defer-bound"; exit 1; }
 
