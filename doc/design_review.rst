@@ -6,7 +6,7 @@ Concrete cases were worked through it, its budgets were recomputed, and only fau
 be shown with a failing case were kept. A second review of the plan added DR-14 to DR-19, and
 the Murphi models of the flow-cache protocol added DR-20 to DR-23. The register between the
 mw_flw lookup decision and its handler table, and the flow-table hazards found by reasoning,
-added DR-24 to DR-30. The plan was fixed as the table says, and the fixes are part of
+added DR-24 to DR-30, and the review of that change added DR-31 to DR-40. The plan was fixed as the table says, and the fixes are part of
 ``spec.rst``, ``flow_protocol.rst`` and ``units/mw_flw.rst``.
 
 The last column names the test or run that covers each finding. "Not yet run" means the test
@@ -286,3 +286,76 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - high
      - An invalidation result is applied only to a handler still in ``PH_FAIL``.
      - Found by reasoning. ``test-flw`` table-full and read-error runs, no directed test.
+   * - DR-31
+     - Four drains hold the four handlers kept for marks. mw_tro ends one, whose handler
+       releases about 200 parked frames, and starts a new drain on that entry at once. The
+       new mark finds no free handler, and its flow's frames are deferred for hundreds of
+       cycles. DRAIN_ENDs queued behind the mark cannot pass it.
+     - high
+     - None yet. The bound is narrowed to this case and stated in ``known_issues.rst``, with
+       the two fixes in view (an entry of mw_tro busy until its handler is freed, or a drain
+       table in place of handlers).
+     - No test. ``drains-busy`` covers the case without ended drains.
+   * - DR-32
+     - A FLUSH find matches slot S at stage 3 while a miss of the same set decides at stage
+       2 and takes S as its victim, before S's in-flight count is written.
+     - high
+     - None needed: the match at stage 3 already marks its way busy for the stage 2 victim
+       choice of the same cycle. The specification now says so.
+     - ``test-flw-flush``, ``test-top-flush-race``.
+   * - DR-33
+     - A repeated invalidation of a failed handler clears a way that another operation
+       filled between the two.
+     - high
+     - None needed: invalidations take the entry ahead of every other source at a packet
+       boundary, so repeats follow the first one with nothing between. The specification
+       now says so, and a repeated result is ignored (DR-30).
+     - ``test-flw`` table-full and read-error runs.
+   * - DR-34
+     - "Allocation" was undefined for rule 2 and the free count, so a drain attach in the
+       register could let a FLUSH take the same handler, or the count could miss a take.
+     - high
+     - The RTL counts a miss allocation, a drain attach, a FLUSH and a visit take. The
+       specification now defines the term that way.
+     - Checkers ``a_alloc_free``, ``a_drain_alloc_free``, ``a_one_take``.
+   * - DR-35
+     - An operation with a handler result makes the MAC START behind it wait a cycle, so
+       aging at its fastest rate takes more pipeline cycles than 64-byte line rate leaves.
+     - medium
+     - None yet (``known_issues.rst``). Holding stage 2 only for results that decisions read
+       was tried and not kept.
+     - No test measures line rate with aging on.
+   * - DR-36
+     - The wait-list head retries every 15 cycles while only handlers kept for marks are
+       free, and the failed retries take pipeline cycles while misses load it.
+     - medium
+     - None needed in the RTL, which retries only while more than ``MARK_HANDLERS`` are free.
+       The specification now says so.
+     - ``test-flw`` ``wait-list`` and ``drains-busy`` runs.
+   * - DR-37
+     - A free handler index registered from the previous cycle would give a FLUSH take and
+       the next miss the same handler.
+     - high
+     - None needed: stage 2 uses the table of its own cycle. The specification now says so.
+     - Checker ``a_alloc_free``.
+   * - DR-38
+     - A relocation claims bucket O while a miss naming O waits in the register.
+     - high
+     - None needed: the claim test counts the register's allocation of that cycle, and a
+       new handler naming a claimed bucket waits for the owner. The specification now says so.
+     - ``test-flw-relocate``, bound checker on third-bucket waits.
+   * - DR-39
+     - A new handler's wait vector is built in the cycle in which an older handler releases
+       the bucket, and the new handler waits on it for good.
+     - high
+     - None needed: a handler releasing in that cycle is left out of the vector. The
+       specification now says so.
+     - ``test-flw`` (no wait left at the end of any run).
+   * - DR-40
+     - A handler is freed in the cycle after a START decided to park on it, or a register
+       result is applied twice while stage 3 waits, or survives a reset.
+     - high
+     - None needed: a START parking at stage 3 keeps its handler, each result is loaded for
+       one cycle only, and reset clears the register. The specification now says so. The
+       directed case after a handler's last parked frame expects order, not a hit.
+     - ``test-flw`` reset runs, ``test-top-smoke``.

@@ -897,5 +897,6 @@ Frame right behind its handler's last parked frame (rule 20)
    START reaches the lookup in the cycle after the replayed END. Without the wait
    behind the decision register, the new frame reads the handler as still
    replaying and parks on it, and the handler is then freed with the frame on its
-   list, which never leaves. Expected: the new frame leaves as a hit with A's slot
-   right after the replayed frame, and both are scanned in order.
+   list, which never leaves. Expected: every frame of A leaves once and in order,
+   the new one either as a hit or replayed by A's handler, since the RTL keeps a
+   handler that the set row at stage 2 names.

@@ -317,7 +317,13 @@ Weaknesses
        even with every other handler busy (``drains-busy`` run of ``test-flw``). A mark can
        still wait while drain handlers whose DRAIN_END has passed are releasing their lists
        and hold the reserve, until the next handler is freed, and the flow's MAC packets are
-       deferred meanwhile. No test makes that case. The earlier trial that kept a handler
+       deferred meanwhile. For example, four drains hold the four handlers, mw_tro ends one
+       whose handler must release about 200 parked frames (400 cycles), and starts a new drain
+       on that entry at once. The new mark waits up to the release time or a miss handler's
+       free, and at 64-byte line rate about 150 frames of its flow are deferred. DRAIN_ENDs
+       queued behind the waiting mark cannot pass it. No test makes that case. Counting a
+       drain entry of mw_tro as busy until its handler is freed, or a small drain table in
+       place of handlers for marks, would close it. The earlier trial that kept a handler
        back tripped ``a_drain_known`` because of the generation wrap. With fewer handlers
        for misses, each handler number comes round faster, a way keeps naming a freed
        handler whose generation has come round on an unrelated miss, and a mark for that way
@@ -348,6 +354,17 @@ Weaknesses
      - The move engine reads one cell, writes it as one burst and then reads the next, about
        32 bytes a cycle. Re-injection reads whole frames. Neither rate has been measured
        against the spare ingress bandwidth.
+   * - Lookup cycles after operations with a handler result
+     - Stage 2 keeps every operation other than an END for one cycle behind an operation whose
+       result waits in the decision register, so a MAC START behind an aging, drain, FLUSH or
+       invalidation operation waits a cycle. An aging visit costs three pipeline cycles per
+       valid way instead of two. At the fastest aging (one bucket about every 23 cycles) with
+       two valid ways a bucket, aging takes about 27% of the pipeline, and 64-byte line rate
+       leaves about 26% spare, so 64-byte hits at line rate with aging at its fastest would
+       back-pressure ingress. No test measures line rate with aging on. Holding stage 2 only
+       for results that a decision reads (not aging or invalidation results) would remove
+       most of it. That change was tried and made the ``aging`` run of ``test-flw`` fail the
+       testbench's table-full check once, which was not analysed, so it was not kept.
    * - Files above the split size
      - ``rtl/flw/mw_flw_miss.v`` was split once more: the free handler, the handlers held back
        for marks, the bucket waits of a new handler, the release of buckets and the FLUSH and

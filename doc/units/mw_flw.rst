@@ -121,25 +121,38 @@ Three rules keep every decision equal to the one made with the table written at 
    (``OP_END``, ``OP_REPLAY_END``, ``OP_RETRY_END``) for one cycle. Every later decision
    therefore sees the handler table with all earlier results applied. A START is always
    followed by its END, so a miss costs no cycle, and back-to-back packets still take 2
-   cycles each. Only a drain, FLUSH, aging or invalidation operation directly behind another
-   one with a result waits.
+   cycles each. Any other operation right behind one with a result waits one cycle, a MAC
+   START behind a drain, FLUSH, aging or invalidation operation included.
 #. A FLUSH request or an aging visit takes a free handler only in a cycle in which stage 2
    holds no operation that can allocate (``OP_START``, ``OP_RETRY_START``, ``OP_DRAIN``) and
-   the register holds no allocation. The handler that stage 2 chooses is therefore still free
-   when the register applies it, and no one else takes it in between.
+   the register holds no allocation, which means neither a miss allocation nor a drain
+   attach. The handler that stage 2 chooses is therefore still free when the register
+   applies it, and no one else takes it in between. Stage 2 chooses the lowest free handler
+   of the table in its own cycle, not a registered one.
 #. While the register holds a drain hold, the entry takes no replayed packet at a packet
    boundary, so no packet of the held handler enters after the mark.
 
-A handler is not freed in a cycle in which a way of the set row at stage 2 names it, or in
-which a drain result in the register names it. Before the register, only a handler that the
-decision chose to park on was kept. An invalidation result is applied only to a handler
-still in ``PH_FAIL``, because the entry can take a failed handler's invalidation again while
-the first one's result is on its way.
+A handler is not freed in a cycle in which a way of the set row at stage 2 names it, a drain
+result in the register names it, or a START at stage 3 parks on it. Before the register,
+only a handler that the decision chose to park on was kept at stage 2. An invalidation result
+is applied only to a handler still in ``PH_FAIL``, because the entry can take a failed
+handler's invalidation again while the first one's result is on its way. The entry takes
+invalidations ahead of every other source at a packet boundary, so such repeats follow the
+first one directly, with nothing between them, and clear the same way again.
 
 Two conditions of stage 2 were loosened to shorten its stall path, with no change in
 behavior under the protocol. A MAC START (not re-injected) waits at stage 2 when the park
 buffer has no free entry, whether or not it would park. The park credit of mw_prs means this
 never happens. Stage 3 waits for output room for a FLUSH find whether or not it matches.
+
+The register is loaded from stage 2's advance every cycle, so each result is applied exactly
+once, also while stage 3 waits for output room, and reset clears its valid bits. The handler
+table applies it as the allocation of that cycle. A new handler's wait vector is built then,
+and a handler that releases its buckets in the same cycle is left out of it. The relocation
+test "a handler allocated in the same cycle" means this allocation or a FLUSH or visit take
+of that cycle, and a new handler naming the claimed third bucket waits for the owner. A FLUSH
+find that matches at stage 3 marks its way in flight for the stage 2 victim choice of the
+same cycle, as a START leaving stage 3 does, so the START behind it cannot take that slot.
 
 The following meetings across the new register were checked one by one:
 
@@ -206,8 +219,8 @@ is never aged. Packets that are not flow packets leave with ``FLW_NONE`` and slo
 The victim is the first free way, otherwise the least recently used way without a handler
 on it and without a START in flight to mw_tro (see `In-flight table`_). Each set row ends with the number of the set's packets on the wait list (9 bits), which
 the decision reads and writes with the row, so a packet joins the wait list behind any older
-packet of its set. The wait list is one more list of the park buffer. While a handler is free,
-its head goes through the pipeline again as a START, and only after the decision does the
+packet of its set. The wait list is one more list of the park buffer. While more than
+``MARK_HANDLERS`` handlers are free, its head goes through the pipeline again as a START, and only after the decision does the
 replay engine send its END (or drop back to idle). If the head now parks on a handler, its
 entry moves to that list. If it still finds no handler or victim, it stays at the head and is
 retried 15 cycles later. A new START that parks takes a free entry, and mw_prs's park credit
@@ -244,11 +257,13 @@ While a mark waits, the flow's MAC packets still reach mw_tro, which must defer 
 ``MARK_HANDLERS`` handlers (4, one for each drain entry of mw_tro) are held back for marks.
 Misses, aging visits, FLUSH requests and the retries of the wait list take a handler only
 while more than ``MARK_HANDLERS`` are free, and a mark may take any free handler. The count
-of free handlers is registered, so it is taken from the previous cycle's table less that
-cycle's allocation, and an allocation still in the decision register counts as taken. Four
-drains at a time therefore always find a handler. A mark can still wait when drain handlers
-whose DRAIN_END has passed are still releasing their lists and hold the reserve, and then
-only until the next handler is freed.
+of free handlers is registered. It is taken from the previous cycle's table less every
+handler taken in that cycle (a miss allocation or drain attach applied from the register, a
+FLUSH or a visit take), and an allocation still in the decision register counts as taken.
+Four drains at a time find a handler as long as no drain handler of an ended drain still
+holds one. mw_tro can start a new drain on an entry as soon as it has sent the old drain's
+DRAIN_END, while that drain handler may release a long list for hundreds of cycles, so a
+mark can still wait until some handler is freed (``known_issues.rst``).
 
 An end lets the drain handler replay its list in order, and the handler is freed when the
 list is empty, like a miss handler. New MAC packets of the flow keep parking behind the
