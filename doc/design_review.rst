@@ -350,7 +350,8 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - high
      - None needed: a handler releasing in that cycle is left out of the vector. The
        specification now says so.
-     - ``test-flw`` (no wait left at the end of any run).
+     - The cycle watchdog of every ``test-flw`` run (a handler waiting for good stops its
+       flow's packets).
    * - DR-40
      - A handler is freed in the cycle after a START decided to park on it, or a register
        result is applied twice while stage 3 waits, or survives a reset.
@@ -358,4 +359,4 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - None needed: a START parking at stage 3 keeps its handler, each result is loaded for
        one cycle only, and reset clears the register. The specification now says so. The
        directed case after a handler's last parked frame expects order, not a hit.
-     - ``test-flw`` reset runs, ``test-top-smoke``.
+     - ``test-flw`` reset runs (the reset does not aim at a cycle with a held result).
