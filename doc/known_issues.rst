@@ -140,7 +140,9 @@ Targets missed
    * - Timing at 2.5 ns
      - mw_prs, mw_pbf, mw_mem, mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl (+188 ps) and mw_anc
        (+480 ps), mw_rul (+758 ps) and mw_ver (+342 ps, ``make synth-mw_ver``) meet it in
-       ``make synth``. mw_flw misses it by 1,822 ps (``make synth-mw_flw``, Weaknesses below).
+       ``make synth``. mw_flw missed it by 1,822 ps (``make synth-mw_flw``) before the
+       decision register, and the design with the register has no figure yet (Weaknesses
+       below).
 
 Weaknesses
 ----------
@@ -263,13 +265,17 @@ Weaknesses
        High fanout no longer shows as a failing path, but no path carries wire delay, so every
        slack is optimistic until the design is placed.
    * - mw_flw timing
-     - ``make synth-mw_flw`` misses 2.5 ns by 1,822 ps, in the first run that finished (two
-       earlier runs stalled in Yosys's second coarse pass and were stopped). Its 200 worst
-       endpoints are all handler-table registers of mw_flw_miss (phase and flow index),
-       reached in one cycle from the registered read row of the lookup's slot RAM through the
-       hit and victim decision and the handler allocation, 121 cells. A pipeline register
-       between the decision and the allocation is needed and is not built. The run was
-       hierarchical, so no logic was optimized across module ports.
+     - ``make synth-mw_flw`` missed 2.5 ns by 1,822 ps on the design before the decision
+       register. Its 200 worst endpoints were handler-table registers of mw_flw_miss, reached
+       in one cycle from the slot RAM's read row through the decision and the handler
+       allocation (121 cells). The decision register now cuts that path, and stage 2's stall
+       no longer depends on the decision. A run of ``make synth-mw_flw`` on the design with
+       the register, the slot test of the generation wrap and the handlers kept for marks
+       (before the split of ``mw_flw_alloc`` and the invalidation guard) was started at the
+       beginning of this work under ``nice`` on a host with a load of 30 to 45, and was still
+       in ABC's mapping of mw_flw_miss after about 1 hour 50 minutes, so there is no timing
+       figure for the present design. The 300 ps margin that placement needs is therefore
+       unverified.
    * - mw_ver ring room path
      - ``make synth-mw_ver`` missed 2.5 ns by 4 ps on 180 endpoints of the extractor's hit
        FIFO, on the path from the candidate queue's head pointer through the ring position of

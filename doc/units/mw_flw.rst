@@ -658,6 +658,16 @@ A value of ``buckets_log2`` above 21 is taken as 21, so that table flows (below 
 stash flows (from 4B) fit in the 24-bit flow index. The park buffer keeps END bits 63:0 of a parked packet, which is every END field written
 before mw_flw.
 
+Timing
+------
+
+Before the decision register, ``make synth-mw_flw`` missed 2.5 ns by 1,822 ps, from the slot
+RAM's read row through the decision and the handler allocation into the handler table. With
+the register, stage 2 ends at the set row write, the slot information read address, the park
+entry and the decision register, and its stall no longer depends on the decision. No run of
+``make synth-mw_flw`` on the present design has finished yet (``known_issues.rst``), so the
+slack and the 300 ps margin for placement are not known.
+
 Not built yet
 -------------
 

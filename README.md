@@ -241,7 +241,7 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 |---|---|---|---|---|---|
 | mw_prs | `pbf_mac_room` (input) | `u_ingress.wr_addr[7]` | +1256 | 22 | 21,476 |
 | mw_hcl | `u_list/g_step[0].vec_out[211]` (in a group) | `u_list/g_step[1].vec_out[124]` | +188 | 51 | 1,421,384 |
-| mw_flw | `u_lookup` slot RAM read row (`g_slot_ram[2]`) | `u_miss/phase[274]` | -1822 | 121 | 209,520 |
+| mw_flw (before the decision register) | `u_lookup` slot RAM read row (`g_slot_ram[2]`) | `u_miss/phase[274]` | -1822 | 121 | 209,520 |
 | mw_mem | `g_rdq[1].u_rdq/u_queue.rd_ptr` | `g_rdq[0].u_rdq/credit[8]` | +283 | 60 | 12,095 |
 | mw_tro | `tro_slice_s3[100]` | `tro_pend_slice[35]` | +83 | 64 | 319,664 |
 | mw_pbf | `scan_req_valid` (input) | `hold_req_ready` (output) | +1059 | 11 | 402,859 |
@@ -253,8 +253,8 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 | mw_csr | `stamp` (input) | `csr_flight_0[15]` | +1416 | 12 | 7,329 |
 
 Cells on a path count the buffers that the timing step inserted. mw_prs, mw_pbf, mw_mem,
-mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl, mw_anc, mw_rul and mw_ver meet 2.5 ns, and mw_flw
-misses it by 1,822 ps (below). mw_tro has the least margin (83 ps, with owed drains and the epoch change in decision order), on paths from
+mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl, mw_anc, mw_rul and mw_ver meet 2.5 ns. mw_flw missed it
+by 1,822 ps before its decision register and has no figure since (below). mw_tro has the least margin (83 ps, with owed drains and the epoch change in decision order), on paths from
 the stage-3 slice through the decision into the pending slice, and mw_mem the next least, on the
 read credit of its queues. The 64-bit event counter increments of mw_csr are not among its 200
 worst endpoints, which all have more than 1.4 ns of slack. The mw_vdt figure is the timing step
@@ -279,12 +279,13 @@ in which the extractor picked the lowest final start. The pick was a priority ch
 bits, which the area script mapped as a ripple of about 90 gates (1.7 ns). The pick is now a
 tree of pairs (`mw_ver_pick`) and a register slice sits in front of the queue.
 
-mw_flw misses 2.5 ns by 1,822 ps (`make synth-mw_flw`, the first run to finish, about 80 minutes
-under `nice`). Its 200 worst endpoints are all registers of the handler table in
-mw_flw_miss (phase and flow index of the handlers), reached in one cycle from the registered
-read row of the lookup's slot RAM through the hit and victim decision and the handler
-allocation, 121 cells. The decision and the allocation must be cut by a pipeline register,
-which is not done.
+mw_flw missed 2.5 ns by 1,822 ps (`make synth-mw_flw`) before the decision register. Its 200
+worst endpoints were all registers of the handler table in mw_flw_miss (phase and flow index
+of the handlers), reached in one cycle from the registered read row of the lookup's slot RAM
+through the hit and victim decision and the handler allocation, 121 cells. The decision's
+results for the handler table now pass through a register (`mw_flw_decision`) and are applied
+one cycle later. `make synth-mw_flw` on the new design did not finish in the time available
+(see `doc/known_issues.rst`), so mw_flw has no timing figure yet.
 
 Area is the cell and macro area after the timing step's buffering. `make synth` writes the table to
 `build/syn/summary.md`, every unit's 200 worst endpoints with their slack to
