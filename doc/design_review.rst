@@ -4,10 +4,12 @@ Design review
 The architecture plan was reviewed before design work against the requirements alone.
 Concrete cases were worked through it, its budgets were recomputed, and only faults that could
 be shown with a failing case were kept. A second review of the plan added DR-14 to DR-19, and
-the Murphi models of the flow-cache protocol added DR-20 to DR-23. DR-24 comes from working
+the Murphi models of the flow-cache protocol added DR-20 to DR-23. The register between the
+mw_flw lookup decision and its handler table, and the flow-table hazards found by reasoning,
+added DR-24 to DR-30, and the review of that change added DR-31 to DR-40. DR-41 comes from working
 the mirror descriptor prefetch through the cases where a tail write, a reset or a ring wrap
-meets descriptors held on chip. The plan was fixed as the
-table says, and the fixes are part of ``spec.rst``.
+meets descriptors held on chip. The plan was fixed as the table says, and the fixes are part of
+``spec.rst``, ``flow_protocol.rst`` and ``units/mw_flw.rst``.
 
 The last column names the test or run that covers each finding. "Not yet run" means the test
 is named but has not passed on the design as it stands. ``known_issues.rst`` lists each one.
@@ -228,6 +230,139 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - Murphi stream model (``cex_fwdnow``, ``cex_fwdlast``), unit tests with back-to-back
        packets of one flow (``test-tro``, ``test-anc``, ``test-rul``).
    * - DR-24
+     - The handler table takes a decision one cycle late. A DRAIN_END decided in the cycle
+       after the DRAIN_MARK that attached a drain handler finds the handler not yet draining,
+       is dropped as stale, and the handler never releases. A START right behind a FLUSH
+       insert of its flow finds the flush handler not yet attached and leaves as a hit.
+     - high
+     - While the decision register holds a result, stage 2 keeps any operation other than an
+       END for one cycle.
+     - Murphi stream model (``stream`` passes, ``cex_tablewait`` finds a frame parked on a
+       freed handler), ``test-flw`` drain runs, ``test-flw-flush``.
+   * - DR-25
+     - A FLUSH request or an aging visit takes the free handler in the cycle in which stage 2
+       chooses it for a miss. The decision register then allocates it a second time.
+     - high
+     - FLUSH requests and visits take a handler only while stage 2 holds no START, retried
+       START or drain operation and the register holds no allocation.
+     - Checkers ``a_alloc_free``, ``a_drain_alloc_free``, ``a_one_take``, ``a_take_apart`` in
+       every unit run, ``test-flw-flush``, ``test-flw`` aging runs.
+   * - DR-26
+     - A drain hold waits in the decision register while its handler, done with an empty list,
+       is freed. The register then sets a freed handler to the drain phase.
+     - high
+     - A handler is not freed while a way of the set row at stage 2 or a drain result in the
+       register names it.
+     - Found by reasoning. ``test-flw`` drain runs, no directed test.
+   * - DR-27
+     - A way keeps naming its handler after the handler is freed. After 16 frees the 4-bit
+       generation matches again, and the flow's packets park on an unrelated miss until it
+       ends, and the way is not aged meanwhile.
+     - medium
+     - A way has a handler on it only while the handler's slot is that way.
+     - ``test-flw`` ``gen-wrap`` run (failed before the fix). With handlers held back for
+       marks (DR-28) and without this fix, the ``drains`` run trips ``a_drain_known``, because a
+       mark meets such a way and is dropped as stale.
+   * - DR-28
+     - A drain mark finds no free handler because misses hold every handler. The flow's MAC
+       packets keep reaching mw_tro and are deferred without limit, and a full deferred queue
+       stops mw_tro.
+     - high
+     - ``MARK_HANDLERS`` (4) handlers are held back for marks. A mark can still wait while
+       ended drains release their lists (``known_issues.rst``).
+     - ``test-flw`` ``drains-busy`` and ``drains-reset`` runs (both fail with no handler held
+       back).
+   * - DR-29
+     - A mark that waits for a handler at the head of the drain queue blocks the DRAIN_ENDs
+       behind it. With more drains at a time than handlers, every handler becomes a drain
+       handler and the unit hangs.
+     - high
+     - Marks take the handlers held back for them, and mw_tro drains at most four flows at a
+       time. The unit testbench keeps as many drains at a time as the build holds back.
+     - ``test-flw`` ``drains`` run (hung with no handler held back and no limit on drains).
+   * - DR-30
+     - The entry takes the invalidation of a failed handler again while the first one is in
+       the pipeline. With the result applied a cycle later, the repeated result can arrive
+       after the handler has replayed its packets and been freed, and set a free handler's
+       phase.
+     - high
+     - An invalidation result is applied only to a handler still in ``PH_FAIL``.
+     - Found by reasoning. ``test-flw`` table-full and read-error runs, no directed test.
+   * - DR-31
+     - Four drains hold the four handlers kept for marks. mw_tro ends one, whose handler
+       releases about 200 parked frames, and starts a new drain on that entry at once. The
+       new mark finds no free handler, and its flow's frames are deferred for hundreds of
+       cycles. DRAIN_ENDs queued behind the mark cannot pass it.
+     - high
+     - None yet. The bound is narrowed to this case and stated in ``known_issues.rst``, with
+       the two fixes in view (an entry of mw_tro busy until its handler is freed, or a drain
+       table in place of handlers).
+     - No test. ``drains-busy`` covers the case without ended drains.
+   * - DR-32
+     - A FLUSH find matches slot S at stage 3 while a miss of the same set decides at stage
+       2 and takes S as its victim, before S's in-flight count is written.
+     - high
+     - None needed: the match at stage 3 already marks its way busy for the stage 2 victim
+       choice of the same cycle. The specification now says so.
+     - ``test-flw-flush``, ``test-top-flush-race``.
+   * - DR-33
+     - A repeated invalidation of a failed handler clears a way that another operation
+       filled between the two.
+     - high
+     - None needed: invalidations take the entry ahead of every other source at a packet
+       boundary, so repeats follow the first one with nothing between. The specification
+       now says so, and a repeated result is ignored (DR-30).
+     - ``test-flw`` table-full and read-error runs.
+   * - DR-34
+     - "Allocation" was undefined for rule 2 and the free count, so a drain attach in the
+       register could let a FLUSH take the same handler, or the count could miss a take.
+     - high
+     - The RTL counts a miss allocation, a drain attach, a FLUSH and a visit take. The
+       specification now defines the term that way.
+     - Checkers ``a_alloc_free``, ``a_drain_alloc_free``, ``a_one_take``.
+   * - DR-35
+     - An operation with a handler result makes the MAC START behind it wait a cycle, so
+       aging at its fastest rate takes more pipeline cycles than 64-byte line rate leaves.
+     - medium
+     - None yet (``known_issues.rst``). Holding stage 2 only for results that decisions read
+       was tried and not kept.
+     - No test measures line rate with aging on.
+   * - DR-36
+     - The wait-list head retries every 15 cycles while only handlers kept for marks are
+       free, and the failed retries take pipeline cycles while misses load it.
+     - medium
+     - None needed in the RTL, which retries only while more than ``MARK_HANDLERS`` are free.
+       The specification now says so.
+     - ``test-flw`` ``wait-list`` and ``drains-busy`` runs.
+   * - DR-37
+     - A free handler index registered from the previous cycle would give a FLUSH take and
+       the next miss the same handler.
+     - high
+     - None needed: stage 2 uses the table of its own cycle. The specification now says so.
+     - Checker ``a_alloc_free``.
+   * - DR-38
+     - A relocation claims bucket O while a miss naming O waits in the register.
+     - high
+     - None needed: the claim test counts the register's allocation of that cycle, and a
+       new handler naming a claimed bucket waits for the owner. The specification now says so.
+     - ``test-flw-relocate``, bound checker on third-bucket waits.
+   * - DR-39
+     - A new handler's wait vector is built in the cycle in which an older handler releases
+       the bucket, and the new handler waits on it for good.
+     - high
+     - None needed: a handler releasing in that cycle is left out of the vector. The
+       specification now says so.
+     - The cycle watchdog of every ``test-flw`` run (a handler waiting for good stops its
+       flow's packets).
+   * - DR-40
+     - A handler is freed in the cycle after a START decided to park on it, or a register
+       result is applied twice while stage 3 waits, or survives a reset.
+     - high
+     - None needed: a START parking at stage 3 keeps its handler, each result is loaded for
+       one cycle only, and reset clears the register. The specification now says so. The
+       directed case after a handler's last parked frame expects order, not a hit.
+     - ``test-flw`` reset runs (the reset does not aim at a cycle with a held result).
+   * - DR-41
      - Descriptors held on chip meet the ring's other events. (a) Software moves
        ``MIRROR_POST`` back behind the descriptors taken: with the drop rule
        ``MIRROR_POST == taken`` a request waits for a descriptor that is never read, and with

@@ -53,7 +53,9 @@ Unit tests
        cached, and the bucket table follows the clears), aging with a reset in mid-traffic,
        stash flows moved back into freed ways in a run of 64 flows in 8 buckets (the bucket
        table follows the move, and the flow's next FILL must carry its context from the new
-       index)
+       index), a handler recycled 16 times until its generation comes round while a way still
+       names it (``gen-wrap``), and drains while every handler that a miss may take is busy
+       (``drains-busy``, no MAC packet may pass a waiting mark)
    * - ``test-flw-flush``
      - FLUSH requests from mw_tro's side for a cached flow, an uncached flow, a flow whose
        bucket a miss owns, and a request in the first cycle after reset
@@ -269,6 +271,60 @@ Top-level tests
        resident must go to the first free way of its other bucket, and only while the stash is
        full. Every way must record its flow's other bucket. After every round the valid ways
        must equal the flows the writes placed, no fingerprint twice. No table-full event
+   * - ``test-top-relocate``
+     - runs on a second Verilator build of mw_top with 64 slots and 4 stash entries
+       (``top-small-build``, in ``build/top_small``), which costs as much as the shared one. Flows whose two buckets both lie in
+       eight hot buckets of a 256-bucket table are opened one at a time until the stash is
+       full, and after each the whole directory must equal a table model
+       (``dv/model/table/mw_table_model.h``) way by way. Rounds of four new flows in every
+       cache set push the hot flows out of the cache. Then three hot flows that find both
+       buckets and the stash full must each relocate the resident the model picks, to the
+       first free way of its other bucket, with its context copied there unchanged. The new
+       flow's frames must carry the flow index of the way it took, and the moved flow's next
+       frame its new flow index, on the mw_ver to mw_rul link, with its stream intact. Aging then clears the
+       hot buckets, and each of the four stash flows must move back into the first way its
+       visit cleared, with its context copied from its stash entry. Every frame is checked
+       against the reference model. The run fails when no relocation or move-back happens
+   * - ``test-top-defer-bound``
+     - a flow holds a segment, DRAM reads are slowed to 4,000 cycles and 100 new flows in
+       other cache sets take every handler that misses may take. The flow's gap filler then
+       starts a drain whose ``DRAIN_MARK`` finds the flow's way without a handler, and 60 more
+       in-order segments of the flow follow at line rate. Every frame must leave once and in order as the model decides it, with
+       no assertion (``a_defer_room`` among them) and within the cycle watchdog
+   * - ``test-top-defer-release``
+     - five trials, each with four flows that start drains at once and send 30 more segments
+       that park on their drain handlers, then 100 new flows behind 4,000-cycle DRAM reads
+       that take every handler misses may take. Once the four re-injected frames have passed
+       the mw_ver to mw_rul link, a fifth flow closes its gap 0, 40, 120, 300 or 700 cycles
+       later, while egress takes a beat in two cycles, and sends 40 more segments. Every frame
+       must leave once and in order as the model decides it, with no assertion. The
+       testbench cannot see whether the fifth mark waited. A probe of the handler table (not
+       kept) showed 57 to 60 of the 64 handlers active around the fifth gap filler, so the
+       held-back handlers served it. A mark that waits behind releasing drain handlers needs
+       eight drain handlers at once, and no test makes it
+   * - ``test-top-gen-wrap``
+     - a flow opens with a miss and stays cached, DRAM reads take 3,000 cycles, and 24 rounds
+       of 64 new flows in 64 other cache sets take every handler once a round, so every
+       handler generation wraps at round 16. In each round the cached flow sends five frames
+       500 cycles apart while the misses wait for DRAM. Each must be a hit (``FLW_HIT`` rises
+       by exactly five) and its verdict must come within 256 cycles of its last byte.
+       Whether a stale way keeps a flow from aging is not checked at the top
+   * - ``test-top-gen-wrap-drain``
+     - the ``test-top-gen-wrap`` run with a flow that first holds a segment and drains it, so
+       that its way names the drain handler when the rounds begin
+   * - ``test-top-ooo-small``
+     - the ``test-top-ooo`` run with 160 flows on the build of ``test-top-relocate``, whose 16
+       cache sets make packets of one set meet in the lookup all the time while flows miss,
+       evict and drain. Every frame and every packet on the mw_ver to mw_rul link is checked
+       against the model. The tshark cross-check is left to ``test-top-ooo``
+   * - ``test-top-replay-tail``
+     - 80 trials, each a new flow whose SYN misses and whose 64-byte second frame parks on the
+       handler. The third frame is offered 100 to 179 cycles after the handler's first
+       directory read is taken, one offset a trial, so that its START reaches the lookup
+       before, at and after the cycle that follows the replayed END (the Murphi stream model's
+       rule 20 case in ``flow_protocol.rst``). Every frame must leave once and in order as the
+       model decides it. The run fails unless some third frame reached the mw_ver to mw_rul
+       link within 8 cycles of the replayed frame (31 of 80 do)
    * - ``test-top-missrate``
      - 256-byte frames (252 bytes on ``s_axis``) at line rate over 1M flows placed in a
        table of 2^19 buckets, every frame a miss with eviction, DRAM at 400 ns and 70%

@@ -140,7 +140,7 @@ module mw_flw_chk #(
     end
   end
 
-  // A new START that parks always finds a free entry, by mw_prs's park credit
+  // A new MAC START always finds a free park entry, by mw_prs's park credit
   a_park_entry :
   assert property (!park_short);
   c_wait_join :
@@ -225,29 +225,35 @@ module mw_flw_miss_chk #(
     parameter int E = 8,
     parameter int IX_W = 24
 ) (
-    input logic            clk,
-    input logic            rst_n,
-    input logic [   H-1:0] active,
-    input logic [     5:0] phase        [H],
-    input logic [IX_W-1:0] flow_index   [H],
-    input logic [   E-1:0] pev_valid,
-    input logic [IX_W-1:0] pev_flow     [E],
-    input logic            fill_valid,
-    input logic            fill_ready,
-    input logic [   H-1:0] wait_for     [H],
-    input logic [   H-1:0] slot_ready,
-    input logic [   H-1:0] dir_write_out,
-    input logic            rdat_valid,
-    input logic [     5:0] rdat_tag,
-    input logic            visit_take,
-    input logic [   H-1:0] visit_wait,
-    input logic [   H-1:0] moving,
-    input logic [   H-1:0] released,
-    input logic [IX_W-3:0] bucket_a     [H],
-    input logic [IX_W-3:0] bucket_b     [H],
-    input logic            reloc_claim,
-    input logic [     5:0] reloc_owner,
-    input logic [IX_W-3:0] reloc_bucket
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [        H-1:0] active,
+    input logic [          5:0] phase            [H],
+    input logic [     IX_W-1:0] flow_index       [H],
+    input logic [        E-1:0] pev_valid,
+    input logic [     IX_W-1:0] pev_flow         [E],
+    input logic                 fill_valid,
+    input logic                 fill_ready,
+    input logic [        H-1:0] wait_for         [H],
+    input logic [        H-1:0] slot_ready,
+    input logic [        H-1:0] dir_write_out,
+    input logic                 rdat_valid,
+    input logic [          5:0] rdat_tag,
+    input logic                 visit_take,
+    input logic [        H-1:0] visit_wait,
+    input logic [        H-1:0] moving,
+    input logic [        H-1:0] released,
+    input logic [     IX_W-3:0] bucket_a         [H],
+    input logic [     IX_W-3:0] bucket_b         [H],
+    input logic                 reloc_claim,
+    input logic [          5:0] reloc_owner,
+    input logic [     IX_W-3:0] reloc_bucket,
+    input logic                 alloc_valid,
+    input logic [$clog2(H)-1:0] alloc_handler,
+    input logic                 drain_alloc_valid,
+    input logic [$clog2(H)-1:0] drain_handler,
+    input logic                 flush_alloc_take,
+    input logic                 alloc_near
 );
 
   default clocking @(posedge clk);
@@ -289,6 +295,17 @@ module mw_flw_miss_chk #(
 
   a_fill_hold :
   assert property (fill_valid && !fill_ready |=> fill_valid);
+
+  // The decision register applies a handler that nobody has taken since the decision, and
+  // one handler is taken a cycle at most
+  a_alloc_free :
+  assert property (alloc_valid |-> !active[alloc_handler]);
+  a_drain_alloc_free :
+  assert property (drain_alloc_valid |-> !active[drain_handler]);
+  a_one_take :
+  assert property ($onehot0({alloc_valid, drain_alloc_valid, flush_alloc_take, visit_take}));
+  a_take_apart :
+  assert property ((flush_alloc_take || visit_take) |-> !alloc_near);
 
   // An aging visit starts only on a bucket that no handler holds or waits for, and one stash
   // flow moves back at a time
@@ -448,48 +465,48 @@ endmodule
 bind mw_flw mw_flw_chk #(
     .HANDLERS(HANDLERS)
 ) u_mw_flw_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .init_done     (init_done),
-    .up_valid      (up_valid),
-    .up_ready      (up_ready),
-    .up_type       (up_type),
-    .dn_valid      (dn_valid),
-    .dn_ready      (dn_ready),
-    .dn_type       (dn_type),
-    .dn_slot       (dn_slot),
-    .dn_flow       (dn_flow),
-    .dn_tag        (dn_tag),
-    .dn_flw_stat   (dn_data[714:712]),
-    .mem_rd_valid  (mem_rd_valid),
-    .mem_rd_ready  (mem_rd_ready),
-    .mem_rd_addr   (mem_rd_addr),
-    .mem_rd_len    (mem_rd_len),
-    .mem_rd_tag    (mem_rd_tag),
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(init_done),
+    .up_valid(up_valid),
+    .up_ready(up_ready),
+    .up_type(up_type),
+    .dn_valid(dn_valid),
+    .dn_ready(dn_ready),
+    .dn_type(dn_type),
+    .dn_slot(dn_slot),
+    .dn_flow(dn_flow),
+    .dn_tag(dn_tag),
+    .dn_flw_stat(dn_data[714:712]),
+    .mem_rd_valid(mem_rd_valid),
+    .mem_rd_ready(mem_rd_ready),
+    .mem_rd_addr(mem_rd_addr),
+    .mem_rd_len(mem_rd_len),
+    .mem_rd_tag(mem_rd_tag),
     .mem_rdat_valid(mem_rdat_valid),
-    .mem_rdat_free (mem_rdat_free),
-    .mem_wr_valid  (mem_wr_valid),
-    .mem_wr_ready  (mem_wr_ready),
-    .mem_wr_addr   (mem_wr_addr),
-    .mem_wr_len    (mem_wr_len),
-    .mem_wr_tag    (mem_wr_tag),
+    .mem_rdat_free(mem_rdat_free),
+    .mem_wr_valid(mem_wr_valid),
+    .mem_wr_ready(mem_wr_ready),
+    .mem_wr_addr(mem_wr_addr),
+    .mem_wr_len(mem_wr_len),
+    .mem_wr_tag(mem_wr_tag),
     .mem_wdat_valid(mem_wdat_valid),
     .mem_wdat_ready(mem_wdat_ready),
-    .mem_wdat_last (mem_wdat_last),
-    .ev_valid      (ev_valid),
-    .ev_ready      (ev_ready),
-    .flush_valid   (flush_valid),
-    .flush_ready   (flush_ready),
-    .flush_flow    (flush_flow),
-    .park_credit   (park_credit),
-    .wait_join     (s2_advance && s2_wait_join),
-    .retry_stay    (retry_done && s2_retry_stay),
-    .park_short    (s2_valid && s2_op == 4'd0 && s2_park && !park_free_valid),
-    .pass_unknown  (inflight_pass_unknown),
-    .drain_push    (drain_push),
-    .drain_room    (drain_room),
-    .drain_decided (drain_decided),
-    .drain_stale   (drain_stale)
+    .mem_wdat_last(mem_wdat_last),
+    .ev_valid(ev_valid),
+    .ev_ready(ev_ready),
+    .flush_valid(flush_valid),
+    .flush_ready(flush_ready),
+    .flush_flow(flush_flow),
+    .park_credit(park_credit),
+    .wait_join(s2_advance && s2_wait_join),
+    .retry_stay(retry_done && s2_retry_stay),
+    .park_short    (s2_valid && s2_op == 4'd0 && s2_lookup && !s2_data[ST_REINJ_LSB] && !park_free_valid),
+    .pass_unknown(inflight_pass_unknown),
+    .drain_push(drain_push),
+    .drain_room(drain_room),
+    .drain_decided(drain_decided),
+    .drain_stale(drain_stale)
 );
 
 bind mw_flw_miss mw_flw_miss_chk #(
@@ -497,29 +514,35 @@ bind mw_flw_miss mw_flw_miss_chk #(
     .E   (PENDING_EVICTS),
     .IX_W(REC_FLOW_W)
 ) u_mw_flw_miss_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .active       (active),
-    .phase        (phase),
-    .flow_index   (flow_index),
-    .pev_valid    (u_write.pev_valid),
-    .pev_flow     (u_write.pev_flow),
-    .fill_valid   (fill_valid),
-    .fill_ready   (fill_ready),
-    .wait_for     (wait_for),
-    .slot_ready   (slot_ready),
-    .dir_write_out(dir_write_out),
-    .rdat_valid   (mem_rdat_valid),
-    .rdat_tag     (mem_rdat_tag),
-    .visit_take   (visit_take),
-    .visit_wait   (alloc_wait),
-    .moving       (moving),
-    .released     (released),
-    .bucket_a     (bucket_a),
-    .bucket_b     (bucket_b),
-    .reloc_claim  (reloc_claim),
-    .reloc_owner  (6'(reloc_owner)),
-    .reloc_bucket (reloc_bucket)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .active           (active),
+    .phase            (phase),
+    .flow_index       (flow_index),
+    .pev_valid        (u_write.pev_valid),
+    .pev_flow         (u_write.pev_flow),
+    .fill_valid       (fill_valid),
+    .fill_ready       (fill_ready),
+    .wait_for         (wait_for),
+    .slot_ready       (slot_ready),
+    .dir_write_out    (dir_write_out),
+    .rdat_valid       (mem_rdat_valid),
+    .rdat_tag         (mem_rdat_tag),
+    .visit_take       (visit_take),
+    .visit_wait       (alloc_wait),
+    .moving           (moving),
+    .released         (released),
+    .bucket_a         (bucket_a),
+    .bucket_b         (bucket_b),
+    .reloc_claim      (reloc_claim),
+    .reloc_owner      (6'(reloc_owner)),
+    .reloc_bucket     (reloc_bucket),
+    .alloc_valid      (alloc_valid),
+    .alloc_handler    (alloc_handler),
+    .drain_alloc_valid(drain_alloc_valid),
+    .drain_handler    (drain_handler),
+    .flush_alloc_take (flush_alloc_take),
+    .alloc_near       (alloc_near)
 );
 
 bind mw_flw_park mw_flw_park_chk #(
