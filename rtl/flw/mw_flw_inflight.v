@@ -66,9 +66,9 @@ module mw_flw_inflight (
   always @* begin
     busy = 4'd0;
     for (i1 = 0; i1 < ENTRIES; i1 = i1 + 1) begin
-      inc_match[i1] = used[i1] && (slot[i1] == inc_slot);
+      inc_match[i1]   = used[i1] && (slot[i1] == inc_slot);
       flush_match[i1] = used[i1] && (slot[i1] == flush_inc_slot);
-      dec_match[i1] = used[i1] && (slot[i1] == dec_slot);
+      dec_match[i1]   = used[i1] && (slot[i1] == dec_slot);
       if (used[i1] && (slot[i1][SLOT_W-1:2] == query_set)) begin
         busy[slot[i1][1:0]] = 1'b1;
       end
