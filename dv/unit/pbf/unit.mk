@@ -1,7 +1,7 @@
 # Packet buffer: writer, four readers and two release ports, full size and 64 cells
 PBF_BUILD := build/pbf
 PBF_SOURCES := -Irtl/include -f rtl/common/common.f -f rtl/pbf/pbf.f dv/sva/mw_common_chk.sv \
-  dv/sva/mw_pbf_chk.sv
+  dv/sva/mw_pbf_chk.sv dv/sva/mw_formal_common_chk.sv dv/sva/mw_formal_pbf_chk.sv
 # The checkers sample rst_n in disable iff, which Verilator reports as a
 # reset used both synchronously and asynchronously.
 PBF_WAIVE := -Wno-SYNCASYNCNET

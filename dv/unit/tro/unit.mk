@@ -1,7 +1,7 @@
 # mw_tro unit test: TCP segment sequences against the test's TCP model, 16 slots then full size
 TRO_BUILD := build/tro
 TRO_SOURCES := -Irtl/include -f rtl/common/common.f -f rtl/tro/tro.f dv/sva/mw_common_chk.sv \
-  dv/sva/mw_tro_chk.sv
+  dv/sva/mw_tro_chk.sv dv/sva/mw_formal_common_chk.sv dv/sva/mw_formal_tro_chk.sv
 # The checkers sample rst_n in disable iff, which Verilator reports as a
 # reset used both synchronously and asynchronously.
 TRO_WAIVE := -Wno-SYNCASYNCNET
