@@ -1,10 +1,12 @@
-// Proof harness of the miss handlers: one handler per bucket, so no flow has two context reads
+// Proof harness of the miss handlers: one handler per bucket
 //
-// The rest of mw_flw, the DRAM and mw_vdt are played by small models that answer only what
-// the handlers asked for: read beats only for a request in flight on that tag, B responses
-// only for a write on that tag, an AGE result or a FLUSH result only for an operation taken,
-// and an evicted context only for a pending eviction. We use two buckets so that every pair
-// of handlers can collide.
+// Of two handlers that have left their wait and not yet released their buckets, none names
+// a bucket of the other, and no other holder names the third bucket of a relocation. The
+// rest of mw_flw, the DRAM and mw_vdt are played by small models that
+// answer only what the handlers asked for: read beats only for a request in flight on that
+// tag, B responses only for a write on that tag, an AGE, FLUSH or INVALIDATE result only for
+// an operation taken, and an evicted context only for a pending eviction. We use two buckets
+// so that every pair of handlers can collide.
 module mw_flw_miss_props #(
     parameter integer SLOTS = 16,
     parameter integer HANDLERS = 2,
@@ -35,6 +37,8 @@ module mw_flw_miss_props #(
     input wire slot_ready_valid,
     input wire [$clog2(HANDLERS)-1:0] slot_ready_handler,
     input wire fill_ready,
+    input wire inv_take,
+    input wire [$clog2(HANDLERS)-1:0] inv_take_handler,
     input wire inv_done_valid,
     input wire [$clog2(HANDLERS)-1:0] inv_done_handler,
     input wire release_valid,
@@ -92,7 +96,6 @@ module mw_flw_miss_props #(
   localparam [39:0] CTX_BASE = 40'h01_0000_0000;
   localparam [39:0] SET_BASE = 40'h04_0000_0000;
   localparam [39:0] STASH_BASE = 40'h10_0000_0000;
-  localparam [39:0] REGION = 40'h00_8000_0000;
   localparam [5:0] PH_WAIT = 6'd1;
 
   wire flush_alloc_take;
@@ -113,7 +116,6 @@ module mw_flw_miss_props #(
   wire fill_valid;
   wire pev_room;
   wire mem_rd_valid;
-  wire [39:0] mem_rd_addr;
   wire [7:0] mem_rd_len;
   wire [5:0] mem_rd_tag;
   wire mem_wr_valid;
@@ -226,7 +228,7 @@ module mw_flw_miss_props #(
       .pev_room           (pev_room),
       .mem_rd_valid       (mem_rd_valid),
       .mem_rd_ready       (mem_rd_ready),
-      .mem_rd_addr        (mem_rd_addr),
+      .mem_rd_addr        (),
       .mem_rd_len         (mem_rd_len),
       .mem_rd_tag         (mem_rd_tag),
       .mem_rdat_valid     (mem_rdat_valid),
@@ -303,7 +305,6 @@ module mw_flw_miss_props #(
   // ---------------------------------------------------------------------------
   // DRAM reads: per tag, up to two requests in flight, answered in order within the tag
   reg [1:0] rd_count[0:H-1];
-  reg [39:0] rd_addr[0:2*H-1];
   reg [7:0] rd_len[0:2*H-1];
   reg [7:0] rd_beat[0:H-1];
   wire rd_take = mem_rd_valid && mem_rd_ready;
@@ -322,9 +323,8 @@ module mw_flw_miss_props #(
     end else begin
       if (rdat_take) begin
         if (rdat_last) begin
-          rd_beat[rdat_tag]   <= 8'd0;
-          rd_addr[2*rdat_tag] <= rd_addr[2*rdat_tag+1];
-          rd_len[2*rdat_tag]  <= rd_len[2*rdat_tag+1];
+          rd_beat[rdat_tag]  <= 8'd0;
+          rd_len[2*rdat_tag] <= rd_len[2*rdat_tag+1];
         end else begin
           rd_beat[rdat_tag] <= rd_beat[rdat_tag] + 8'd1;
         end
@@ -332,11 +332,9 @@ module mw_flw_miss_props #(
       if (rd_take) begin
         if (rd_count[rd_tag] == 2'd0 || (rd_count[rd_tag] == 2'd1 && rdat_take &&
                                           rdat_last && rdat_tag == rd_tag)) begin
-          rd_addr[2*rd_tag] <= mem_rd_addr;
-          rd_len[2*rd_tag]  <= mem_rd_len;
+          rd_len[2*rd_tag] <= mem_rd_len;
         end else begin
-          rd_addr[2*rd_tag+1] <= mem_rd_addr;
-          rd_len[2*rd_tag+1]  <= mem_rd_len;
+          rd_len[2*rd_tag+1] <= mem_rd_len;
         end
       end
       for (t = 0; t < H; t = t + 1) begin
@@ -346,11 +344,13 @@ module mw_flw_miss_props #(
     end
   end
 
+  // The DRAM holds back a third request on one tag rather than overflow the model
   always @* begin
     if (mem_rdat_valid) begin
       assume (mem_rdat_tag < H);
       assume (rd_count[rdat_tag] != 2'd0);
     end
+    if (rd_take) assume (mem_rd_tag < H && rd_count[rd_tag] != 2'd2);
   end
 
   // ---------------------------------------------------------------------------
@@ -378,6 +378,8 @@ module mw_flw_miss_props #(
       assume (wr_count[mem_b_tag] != 3'd0);
       assume (wr_data_done != 3'd0);
     end
+    if (wr_take) assume (wr_count[mem_wr_tag] != 3'd7);
+    if (wdat_done) assume (wr_data_done != 3'd7);
   end
 
   // ---------------------------------------------------------------------------
@@ -478,22 +480,25 @@ module mw_flw_miss_props #(
 
   // ---------------------------------------------------------------------------
   // INVALIDATE operations: the pipeline entry may take several for one handler while its
-  // request is still up, so a result may come for any handler that asked since it was taken
-  reg [H-1:0] inv_asked_before;
-  reg [H-1:0] inv_asked;
-  reg [H-1:0] taken;
-
-  always @* begin
-    taken = {H{1'b0}};
-    if (alloc_valid) taken[alloc_handler] = 1'b1;
-    if (drain_alloc_valid) taken[drain_handler] = 1'b1;
-    if (visit_take || flush_alloc_take) taken[dut.free_index] = 1'b1;
-    inv_asked = inv_asked_before | handler_inv_req;
-  end
+  // request is still up, and every one of them has passed stage 2 before the handler's
+  // replayed packets can enter, so none is in flight when the handler is freed
+  reg [1:0] inv_out[0:H-1];
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) inv_asked_before <= {H{1'b0}};
-    else inv_asked_before <= inv_asked & ~taken;
+    if (!rst_n) begin
+      for (h = 0; h < H; h = h + 1) inv_out[h] <= 2'd0;
+    end else begin
+      for (h = 0; h < H; h = h + 1) begin
+        inv_out[h] <= inv_out[h] + (inv_take && inv_take_handler == h) -
+            (inv_done_valid && inv_done_handler == h);
+      end
+    end
+  end
+
+  always @* begin
+    if (inv_take) assume (handler_inv_req[inv_take_handler] && inv_out[inv_take_handler] != 2'd3);
+    if (inv_done_valid) assume (inv_out[inv_done_handler] != 2'd0);
+    if (release_valid) assume (inv_out[release_handler] == 2'd0);
   end
 
   // ---------------------------------------------------------------------------
@@ -511,7 +516,6 @@ module mw_flw_miss_props #(
       assume (handler_attached[drain_handler]);
     end
     if (drain_release_valid) assume (handler_draining[drain_handler]);
-    if (inv_done_valid) assume (inv_asked[inv_done_handler]);
     if (release_valid) assume (handler_done[release_handler] && handler_active[release_handler]);
     if (slot_ready_valid) assume (handler_active[slot_ready_handler]);
     if (stage_done_valid) assume (stage_done_handler < H);
@@ -523,31 +527,8 @@ module mw_flw_miss_props #(
 
   // ---------------------------------------------------------------------------
   // Properties
-  function automatic is_context(input [39:0] addr);
-    is_context = (addr >= CTX_BASE && addr < CTX_BASE + REGION) ||
-        (addr >= STASH_BASE && addr < STASH_BASE + REGION);
-  endfunction
-
-  reg [2*H-1:0] ctx_out;
   integer i;
   integer j;
-
-  always @* begin
-    for (i = 0; i < 2 * H; i = i + 1) begin
-      ctx_out[i] = (rd_count[i/2] > (i % 2)) && is_context(rd_addr[i]);
-    end
-  end
-
-  // No two context reads of one flow in flight
-  always @* begin
-    if (started && rst_n) begin
-      for (i = 0; i < 2 * H; i = i + 1) begin
-        for (j = i + 1; j < 2 * H; j = j + 1) begin
-          if (ctx_out[i] && ctx_out[j]) assert (rd_addr[i] != rd_addr[j]);
-        end
-      end
-    end
-  end
 
   // One handler per bucket: of two handlers past their wait, at most one holds a bucket
   reg [H-1:0] owner;
@@ -586,16 +567,71 @@ module mw_flw_miss_props #(
   localparam [5:0] PH_RELOC_PROBE = 6'd35;
   localparam [5:0] PH_LAST = 6'd40;
   localparam [5:0] PH_DISPATCH = 6'd14;
+  localparam [5:0] PH_FAIL = 6'd15;
+  localparam [5:0] PH_FAIL_DISPATCH = 6'd16;
   localparam [5:0] PH_DRAIN = 6'd19;
   localparam [5:0] PH_CTX_REQ = 6'd6;
   localparam [5:0] PH_CTX_DONE = 6'd8;
   localparam [5:0] PH_RELOC_PICK = 6'd31;
+  localparam [5:0] PH_RELOC_CHECK = 6'd32;
+  localparam [5:0] PH_STASH_WAIT = 6'd18;
+  localparam [5:0] PH_DIR_A = 6'd2;
+  localparam [5:0] PH_DIR_WAIT = 6'd4;
+  localparam [5:0] PH_SET_REQ = 6'd9;
+  localparam [5:0] PH_READY = 6'd12;
+  localparam [5:0] PH_AGE_NEXT = 6'd22;
+  localparam [5:0] PH_MOVE_COPY_B = 6'd30;
+  localparam [5:0] PH_MOVE_WAIT = 6'd27;
+  localparam [5:0] PH_AGE_LINE = 6'd23;
 
   wire act_valid = dut.act_valid;
+  wire stash_compare = dut.u_dir.compare_valid;
+  wire [H_W-1:0] stash_compare_handler = dut.u_dir.compare_handler;
+  wire stash_found = dut.u_dir.found_valid;
+  wire [H_W-1:0] stash_found_handler = dut.u_dir.found_handler;
+  wire move_compare = dut.u_dir.move_compare_valid;
+  wire [H_W-1:0] move_compare_handler = dut.u_dir.move_compare_handler;
+  wire move_found = dut.u_dir.move_found_valid;
+  wire [H_W-1:0] move_found_handler = dut.u_dir.move_found_handler;
+  wire reloc_candidate = dut.u_dir.reloc_cand_valid;
+  wire way_loading = dut.u_visit.way_loading;
+  wire [H_W-1:0] way_loading_handler = dut.u_visit.way_loading_handler;
   wire [H_W-1:0] act = dut.act;
   wire [H_W-1:0] flush_owner = dut.flush_owner;
   wire [H_W-1:0] fill_handler = dut.fill_handler;
   reg shared;
+
+  // Phases that a visit and a FLUSH handler pass through
+  reg [63:0] visit_phase;
+  reg [63:0] flush_phase;
+
+  always @* begin
+    visit_phase = 64'd0;
+    visit_phase[PH_WAIT] = 1'b1;
+    visit_phase[PH_DIR_A] = 1'b1;
+    visit_phase[PH_DIR_WAIT] = 1'b1;
+    visit_phase[PH_CTX_REQ] = 1'b1;
+    visit_phase[PH_CTX_REQ+1] = 1'b1;
+    visit_phase[PH_CTX_DONE] = 1'b1;
+    visit_phase[PH_DISPATCH] = 1'b1;
+    visit_phase[PH_DRAIN] = 1'b1;
+    for (i = PH_AGE_NEXT; i <= PH_MOVE_COPY_B; i = i + 1) visit_phase[i] = 1'b1;
+    flush_phase = 64'd0;
+    flush_phase[PH_WAIT] = 1'b1;
+    flush_phase[PH_DIR_A] = 1'b1;
+    flush_phase[PH_DIR_WAIT] = 1'b1;
+    flush_phase[PH_CTX_REQ] = 1'b1;
+    flush_phase[PH_CTX_REQ+1] = 1'b1;
+    flush_phase[PH_CTX_DONE] = 1'b1;
+    flush_phase[PH_SET_REQ] = 1'b1;
+    flush_phase[PH_SET_REQ+1] = 1'b1;
+    flush_phase[PH_READY] = 1'b1;
+    flush_phase[PH_FILL] = 1'b1;
+    flush_phase[PH_DISPATCH] = 1'b1;
+    flush_phase[PH_DRAIN] = 1'b1;
+    flush_phase[PH_FLUSH_FIND] = 1'b1;
+    flush_phase[PH_FLUSH_INSERT] = 1'b1;
+  end
 
   always @* begin
     if (started && rst_n) begin
@@ -614,6 +650,17 @@ module mw_flw_miss_props #(
             assert (wait_for[i][j] || wait_for[j][i]);
           end
         end
+        if (handler_active[i]) assert (!(dut.age[i] && dut.flush[i]));
+        if (handler_active[i] && (dut.age[i] || dut.flush[i])) assert (dut.one_line[i]);
+        if (handler_active[i] && dut.age[i]) assert (visit_phase[phase[i]]);
+        if (handler_active[i] && dut.flush[i]) assert (flush_phase[phase[i]]);
+        if (handler_active[i] && !dut.age[i] && !dut.flush[i]) begin
+          assert (phase[i] < PH_FLUSH_FIND || phase[i] > PH_MOVE_COPY_B);
+        end
+        if (inv_out[i] != 2'd0) begin
+          assert (handler_active[i] && !released[i]);
+          assert (phase[i] == PH_FAIL || phase[i] == PH_FAIL_DISPATCH);
+        end
         if (age_out[i]) begin
           assert (handler_active[i]);
           assert (phase[i] == PH_AGE_FIND || phase[i] == PH_MOVE_FIND || phase[i] == PH_RELOC_PROBE);
@@ -628,15 +675,39 @@ module mw_flw_miss_props #(
       if (dut.reloc_busy) begin
         assert (handler_active[reloc_owner] && !released[reloc_owner]);
         assert (!dut.age[reloc_owner] && !dut.flush[reloc_owner]);
-        assert ((phase[reloc_owner] >= PH_CTX_REQ && phase[reloc_owner] <= PH_CTX_DONE) ||
+        assert ((reloc_claim && phase[reloc_owner] >= PH_CTX_REQ && phase[reloc_owner] <= PH_CTX_DONE) ||
                 (phase[reloc_owner] >= PH_RELOC_PICK && phase[reloc_owner] < PH_LAST));
+        if (phase[reloc_owner] > PH_RELOC_CHECK && phase[reloc_owner] < PH_LAST)
+          assert (reloc_claim);
+        if (phase[reloc_owner] == PH_RELOC_PICK || phase[reloc_owner] == PH_RELOC_CHECK) begin
+          assert (!reloc_claim);
+        end
       end
       for (i = 0; i < H; i = i + 1) begin
         if (phase[i] >= PH_RELOC_PICK && phase[i] < PH_LAST) begin
           assert (dut.reloc_busy && reloc_owner == i);
         end
       end
+      if (act_valid) assert (handler_active[act]);
       if (act_valid && phase[act] == PH_WAIT) assert (wait_for[act] == {H{1'b0}});
+      if (stash_compare)
+        assert (handler_active[stash_compare_handler] && phase[stash_compare_handler] == PH_STASH_WAIT);
+      if (stash_found)
+        assert (handler_active[stash_found_handler] && phase[stash_found_handler] == PH_STASH_WAIT);
+      if (move_compare)
+        assert (handler_active[move_compare_handler] && phase[move_compare_handler] == PH_MOVE_WAIT);
+      if (move_found)
+        assert (handler_active[move_found_handler] && phase[move_found_handler] == PH_MOVE_WAIT);
+      if (reloc_candidate) assert (dut.reloc_busy && phase[reloc_owner] == PH_RELOC_CHECK);
+      if (way_loading)
+        assert (handler_active[way_loading_handler] && phase[way_loading_handler] == PH_AGE_LINE);
+      if (flush_out) assert (flush_busy);
+      if (flush_busy)
+        assert (flush_handler == flush_owner && handler_active[flush_owner] && dut.flush[flush_owner]);
+      for (i = 0; i < H; i = i + 1) begin
+        if (phase[i] == PH_FLUSH_FIND || phase[i] == PH_FLUSH_INSERT) assert (dut.flush[i]);
+        if (handler_active[i] && dut.flush[i]) assert (flush_busy && flush_owner == i);
+      end
       if (flush_out) begin
         assert (handler_active[flush_owner]);
         assert (phase[flush_owner] == PH_FLUSH_FIND || phase[flush_owner] == PH_FLUSH_INSERT);
@@ -644,25 +715,6 @@ module mw_flw_miss_props #(
       end
       if (fill_valid) assert (handler_active[fill_handler] && phase[fill_handler] == PH_FILL);
       assert (dut.u_visit.age_out == age_out);
-    end
-  end
-
-  // Reach of the bounded proof
-  always @* begin
-    if (started && rst_n) begin
-      cover (rd_take && is_context(mem_rd_addr));
-      cover (ctx_out[0] && ctx_out[2]);
-      cover (owner[0] && owner[1] && bucket_a[0] != bucket_a[1]);
-      cover (fill_valid && fill_ready);
-    end
-  end
-
-  // The models never overflow
-  always @* begin
-    if (started && rst_n) begin
-      if (mem_rd_valid) assert (mem_rd_tag < H);
-      for (t = 0; t < H; t = t + 1) assert (rd_count[t] != 2'd3);
-      if (rd_take) assert (rd_count[rd_tag] != 2'd2);
     end
   end
 

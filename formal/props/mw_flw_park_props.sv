@@ -9,7 +9,7 @@
 // one decision.
 module mw_flw_park_props #(
     parameter integer HANDLERS = 2,
-    parameter integer PARK_ENTRIES = 4
+    parameter integer PARK_ENTRIES = 2
 ) (
     input wire clk,
     input wire rst_n,

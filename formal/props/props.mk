@@ -1,6 +1,7 @@
-# Proofs of the common blocks, the packet buffer free list and the in-flight table, one SBY
-# task each (formal/props/props.sby). A task that fails, errs or runs past its limit fails.
-FORMAL_PROPS := fifo fifo_ram arb inflight pbf_walk pbf_free pbf_free_cover tro_drain tro_alloc
+# Proofs of the common blocks, the packet buffer free list and the flow table, one SBY task
+# each (formal/props/props.sby). A task that fails, errs or runs past its limit fails.
+FORMAL_PROPS := fifo fifo_ram arb inflight pbf_walk pbf_free pbf_free_cover tro_drain tro_alloc flw_bucket \
+  flw_park
 FORMAL_PROPS_BUILD := build/formal/props
 FORMAL_PROPS_LIMIT := 240
 
@@ -14,6 +15,8 @@ FORMAL_KIND_pbf_free := bounded, 20 cycles from reset
 FORMAL_KIND_pbf_free_cover := cover reached within 20 cycles
 FORMAL_KIND_tro_drain := unbounded, k-induction at depth 4
 FORMAL_KIND_tro_alloc := unbounded, abc pdr
+FORMAL_KIND_flw_bucket := unbounded, k-induction at depth 3
+FORMAL_KIND_flw_park := unbounded, abc pdr
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROPS))
 

@@ -9,7 +9,7 @@ pbf_free
 pbf_free_cover
 tro_drain
 tro_alloc
-flw_miss
+flw_bucket
 flw_park
 
 [options]
@@ -26,10 +26,9 @@ pbf_free_cover: depth 20
 tro_drain: mode prove
 tro_drain: depth 4
 tro_alloc: mode prove
-flw_miss: mode bmc
-flw_miss: depth 18
-flw_park: mode bmc
-flw_park: depth 16
+flw_bucket: mode prove
+flw_bucket: depth 3
+flw_park: mode prove
 
 [engines]
 fifo: abc pdr
@@ -41,8 +40,8 @@ pbf_free: abc bmc3
 pbf_free_cover: smtbmc yices
 tro_drain: smtbmc yices
 tro_alloc: abc pdr
-flw_miss: abc bmc3
-flw_park: abc bmc3
+flw_bucket: smtbmc yices
+flw_park: abc pdr
 
 [script]
 fifo: read_verilog -sv mw_fifo.v mw_fifo_props.sv
@@ -65,16 +64,10 @@ tro_drain: read_slang -I . mw_tro_drain.v mw_tro_drain_props.sv --top mw_tro_dra
 tro_drain: prep -top mw_tro_drain_props
 tro_alloc: read_slang mw_ram_1r1w.v mw_fifo_ram.v mw_tro_alloc.v mw_tro_alloc_props.sv --top mw_tro_alloc_props
 tro_alloc: prep -top mw_tro_alloc_props
-flw_miss: read_slang -I . mw_ffs.v mw_arb_rr.v mw_fifo.v mw_ram_1r1w.v mw_flw_sched.v mw_flw_read.v mw_flw_visit.v mw_flw_reloc.v mw_flw_dir.v mw_flw_fill.v mw_flw_write.v mw_flw_miss.v mw_flw_miss_props.sv --top mw_flw_miss_props
-flw_miss: prep -top mw_flw_miss_props
+flw_bucket: read_slang -I . mw_ffs.v mw_arb_rr.v mw_fifo.v mw_ram_1r1w.v mw_flw_sched.v mw_flw_read.v mw_flw_visit.v mw_flw_reloc.v mw_flw_dir.v mw_flw_fill.v mw_flw_write.v mw_flw_miss.v mw_flw_miss_props.sv --top mw_flw_miss_props
+flw_bucket: prep -top mw_flw_miss_props
 flw_park: read_slang -I . mw_ffs.v mw_arb_rr.v mw_ram_1r1w.v mw_fifo_ram.v mw_flw_park.v mw_flw_park_props.sv --top mw_flw_park_props
 flw_park: prep -top mw_flw_park_props
-# Bit selects past the end of a vector read as x, which the AIGER engines do not take
-flw_miss: flatten
-flw_miss: memory_map -formal
-flw_miss: techmap
-flw_miss: opt -fast
-flw_miss: setundef -anyseq
 
 [files]
 fifo: ../../rtl/common/mw_fifo.v
@@ -112,23 +105,23 @@ tro_alloc: ../../rtl/common/mw_ram_1r1w.v
 tro_alloc: ../../rtl/common/mw_fifo_ram.v
 tro_alloc: ../../rtl/tro/mw_tro_alloc.v
 tro_alloc: mw_tro_alloc_props.sv
-flw_miss: ../../rtl/include/mw_stream.vh
-flw_miss: ../../rtl/include/mw_ctx.vh
-flw_miss: ../../rtl/include/mw_mem_if.vh
-flw_miss: ../../rtl/include/mw_flw_defs.vh
-flw_miss: ../../rtl/common/mw_ffs.v
-flw_miss: ../../rtl/common/mw_arb_rr.v
-flw_miss: ../../rtl/common/mw_fifo.v
-flw_miss: ../../rtl/common/mw_ram_1r1w.v
-flw_miss: ../../rtl/flw/mw_flw_sched.v
-flw_miss: ../../rtl/flw/mw_flw_read.v
-flw_miss: ../../rtl/flw/mw_flw_visit.v
-flw_miss: ../../rtl/flw/mw_flw_reloc.v
-flw_miss: ../../rtl/flw/mw_flw_dir.v
-flw_miss: ../../rtl/flw/mw_flw_fill.v
-flw_miss: ../../rtl/flw/mw_flw_write.v
-flw_miss: ../../rtl/flw/mw_flw_miss.v
-flw_miss: mw_flw_miss_props.sv
+flw_bucket: ../../rtl/include/mw_stream.vh
+flw_bucket: ../../rtl/include/mw_ctx.vh
+flw_bucket: ../../rtl/include/mw_mem_if.vh
+flw_bucket: ../../rtl/include/mw_flw_defs.vh
+flw_bucket: ../../rtl/common/mw_ffs.v
+flw_bucket: ../../rtl/common/mw_arb_rr.v
+flw_bucket: ../../rtl/common/mw_fifo.v
+flw_bucket: ../../rtl/common/mw_ram_1r1w.v
+flw_bucket: ../../rtl/flw/mw_flw_sched.v
+flw_bucket: ../../rtl/flw/mw_flw_read.v
+flw_bucket: ../../rtl/flw/mw_flw_visit.v
+flw_bucket: ../../rtl/flw/mw_flw_reloc.v
+flw_bucket: ../../rtl/flw/mw_flw_dir.v
+flw_bucket: ../../rtl/flw/mw_flw_fill.v
+flw_bucket: ../../rtl/flw/mw_flw_write.v
+flw_bucket: ../../rtl/flw/mw_flw_miss.v
+flw_bucket: mw_flw_miss_props.sv
 flw_park: ../../rtl/include/mw_stream.vh
 flw_park: ../../rtl/common/mw_ffs.v
 flw_park: ../../rtl/common/mw_arb_rr.v
