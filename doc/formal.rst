@@ -81,12 +81,37 @@ are proved with the rest.
      - An index taken is not owned by another flow, fresh, returned and owned indices add up
        to 4, and one is offered whenever any is not owned
      - unbounded (abc pdr)
+   * - ``formal-flw_bucket``
+     - ``mw_flw_miss`` with its submodules, 2 handlers, 16 slots, 2 pending evictions, 2
+       stash entries, 2 buckets
+     - One handler per bucket: of two handlers that have left their wait and not released
+       their buckets, neither names a bucket of the other, and no holder other than the owner
+       names the third bucket of a relocation. Because a context read is issued only by a
+       handler past its wait, for a flow of its own buckets, no flow has two context reads in
+       flight (see Limits for the port-level form)
+     - unbounded (k-induction, depth 3)
+   * - ``formal-flw_park``
+     - ``mw_flw_park``, 2 handler lists and the wait list, 2 entries
+     - A packet chosen at random is replayed from its list exactly after the packets that
+       were ahead of it there, with its own START and END words, and no other replay carries
+       its mark. When the lookup moves it from the head of the wait list to a handler's
+       list, the count starts again behind that list's tail
+     - unbounded (abc pdr)
+
+The k-induction proof of ``formal-flw_bucket`` carries invariants of the handler table as
+lemmas: an inactive handler is idle, a handler past its wait waits for nobody and waits only
+for holders, and of two holders that share a bucket one waits for the other. Further lemmas
+tie the phase of a handler to its role (miss, FLUSH or visit), to the relocation owner and
+its third bucket, and to the stash search, move-back search, way read and FILL registers that
+name it. Each of these is proved with the rest.
 
 ``make formal`` took 40 s of wall time with every task passing, on a machine shared with
 synthesis runs, before the in-flight table took its second increment port. With that port
 ``formal-inflight`` took 88 s at 8 entries on a quiet machine and ran past the 240 s limit in
 a CI run beside the other targets, so it is now proved at 4 entries, which take 4 s
 (``make formal-inflight``).
+On a machine shared with synthesis runs, ``make formal-flw_bucket`` took 32 s and
+``make formal-flw_park`` 65 s.
 
 Assumptions
 -----------
@@ -118,16 +143,48 @@ Assumptions
      - Only the offer is taken, from the source it came from, and only an owned index is
        given back
      - ``a_fml_take_offer``, ``a_fml_give_owned``
+   * - ``formal-flw_bucket``
+     - The lookup allocates only a free handler and only after the directory sweep, makes
+       one stage-2 decision a cycle, holds a drain only on a handler in dispatch that a set
+       row names, releases a drain only from a draining handler, and frees only a handler
+       that is done. Every AGE result answers an operation taken,
+       every FLUSH result the operation in service, every INVALIDATE result an operation
+       taken while its handler asked, and none is left in flight when the handler is freed.
+       Read beats come only for a request in flight on their tag, in order within the tag,
+       and a B response only for a write on its tag whose data has gone. The DRAM holds back
+       a third read on one tag. An evicted context comes back only for a pending eviction,
+       and a pending eviction is made only with room. Buckets, flows and slots are within
+       the configured table
+     - ``a_fml_alloc_free``, ``a_fml_after_sweep``, ``a_fml_one_decision``,
+       ``a_fml_drain_hold``, ``a_fml_drain_release``, ``a_fml_release_done``,
+       ``a_fml_age_result``, ``a_fml_flush_find``, ``a_fml_flush_insert``,
+       ``a_fml_inv_take``, ``a_fml_inv_done``, ``a_fml_inv_release``, ``a_fml_rdat_asked``,
+       ``a_fml_read_room``, ``a_fml_b_asked``, ``a_fml_pev_room``, and ``ev_known`` in
+       ``mw_flw_write_chk``
+   * - ``formal-flw_park``
+     - A START parks only in an entry taken from the free list after the init sweep, or in
+       the head of the wait list that the lookup moved, and never on the wait list again. An
+       END is written once, after its START and not in the same cycle, and not for a moved
+       entry before it has left the wait list. Every replayed head of the wait list gets one
+       decision, and a moved one does not stay
+     - ``a_fml_end_once``, ``a_fml_decide_once``, ``a_fml_moved_to_list``, and
+       ``a_append_free``, ``a_append_moved`` in ``mw_flw_park_chk``
 
 Where the checkers run
 ----------------------
 
 The top-level build compiles every file in ``dv/sva``, so the formal checkers run in every
-top-level test. ``test-top-reset``, ``test-top-evict`` and ``test-top-held`` pass with them,
-and ``test-top-smoke`` fails only with its known findings, no assertion among them. The unit
-builds name their checker files one by one and do not include these yet. The common,
-packet-buffer (64 and 4,096 cells), flow-cache and both ``test-tro-hold`` testbenches were
-built by hand with them added, and all passed.
+top-level test. The unit builds compile the checkers of their own blocks: ``test-common``
+the common checkers, ``test-pbf`` the packet-buffer and common checkers, ``test-tro`` and
+``test-tro-hold`` the ``mw_tro`` and common checkers, and the four ``test-flw`` targets the
+flow-table and common checkers. ``test-common``, ``test-pbf``, ``test-tro``,
+``test-tro-hold``, ``test-flw``, ``test-flw-flush`` and ``test-flw-relocate`` pass with them.
+
+The flow-table checkers add what the proofs cannot reach at their small sizes. At the DRAM
+port, ``a_fml_one_context_read`` keeps every context read in flight by tag and fails when a
+second read of the same context address is taken before the first has its last beat. For the
+park buffer, ``mw_formal_flw_park_chk`` keeps a copy of every list and checks that each
+replayed START and END comes from the head of its list with the words written for it.
 
 Limits
 ------
@@ -150,10 +207,25 @@ at full size (8,192 slots, 32 entries). With both increment ports it is proved a
 entries, which the harness can fill in a few cycles. The held-flow index
 proof did not close within 90 s at 8 indices, so it is proved at 4.
 
-The one-handler-per-bucket rule of the miss handlers (``mw_flw_miss``) has no proof. A
-harness at four handlers was tried, with the lemma that of two holders of one bucket the
-younger waits for the older. The bounded search found counterexamples only through inputs
-mw_flw never gives: the release of a handler not in use, and an aging result for a handler
-still in its wait. The proof needs a model of every response channel first.
+The one-handler-per-bucket rule is proved at 2 handlers. The same induction at 4 handlers
+did not finish within 15 minutes, and ``abc pdr`` at 2 handlers did not finish within 15
+minutes either. Two handlers are enough for every pair of holders, but a chain of three
+waits (a handler that waits for one that waits for another) is not in the proof. The rule
+covers context reads only through the argument that a handler reads the context of a flow of
+its own buckets. No proof ties the reads at the DRAM port to the handlers: a bounded search
+at 2 handlers did not reach the first context read within 16 cycles in the time a task may
+take, so the port-level form is checked in simulation only (``a_fml_one_context_read``).
+
+The pipeline entry can take several INVALIDATE operations for one failed handler, because
+its request stays up until the first result has reached stage 2. The harness therefore lets
+the results of one handler come more than once, and the proof holds with them.
+
+The park buffer is proved at 2 entries and 2 handler lists, so a marked packet has at most
+one packet ahead of it. With 4 entries, ``abc pdr`` did not finish within 10 minutes, and a
+bounded search took a minute to reach 17 cycles from reset. The per-list order at the full
+sizes is checked in simulation by ``mw_formal_flw_park_chk``. Order per flow across lists
+follows from the lookup rules of ``mw_flw.rst`` (a packet joins the wait list behind the
+older packets of its set, and the head of the wait list moves to its handler's tail), which
+the proof takes as given.
 
 Liveness is not proved, only progress within a stated bound where the block gives one.

@@ -93,10 +93,12 @@ Features not built or off at the top level
        rule, a copy of each mirrored verdict row, a buffer of 0 bytes, a reset at each step of
        a copy). Its line and branch figures meet 90% (``coverage.rst``). ``make formal``
        passes, but the free-list ownership proof of mw_pbf is bounded at 20 cycles from
-       reset, ``mw_pbf_wr`` is in no proof, and the one-handler-per-bucket rule of mw_flw has
-       no proof, because its harness needs a model of each response channel first. The
-       concurrent copies of the formal properties (``dv/sva/mw_formal_*_chk.sv``) run in the
-       top-level tests only, not in the unit builds.
+       reset and ``mw_pbf_wr`` is in no proof. The one-handler-per-bucket rule of mw_flw is
+       proved at 2 handlers only, and no proof ties the context reads at the DRAM port to
+       it, so that form is checked in simulation only. The park-buffer order is proved at 2
+       entries. The concurrent copies of the formal properties
+       (``dv/sva/mw_formal_*_chk.sv``) run in the unit builds of their blocks and in the
+       top-level tests.
    * - Layout
      - No ``make pnr`` yet. The synthesis figures are taken before placement.
 

@@ -619,7 +619,7 @@ Formal proofs
 ``make formal`` proves, on small instances of the RTL, the properties that simulation reaches
 least often. ``formal.rst`` gives each property, its size, its assumptions and whether the
 proof is bounded. The same properties run as the bound checkers ``dv/sva/mw_formal_*_chk.sv``
-in every top-level test.
+in the unit tests of their blocks and in every top-level test.
 
 .. list-table::
    :header-rows: 1
@@ -649,3 +649,9 @@ in every top-level test.
    * - ``formal-tro_alloc``
      - a held-flow index is never owned by two flows, and never lost
      - unbounded
+   * - ``formal-flw_bucket``
+     - one miss handler per bucket, so no flow has two context fetches in flight
+     - unbounded, 2 handlers
+   * - ``formal-flw_park``
+     - every park list and the wait list replay their packets in arrival order
+     - unbounded, 2 entries

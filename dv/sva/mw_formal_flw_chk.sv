@@ -123,17 +123,13 @@ module mw_formal_flw_miss_chk #(
     input logic                 release_valid,
     input logic [$clog2(H)-1:0] release_handler,
     input logic                 inv_done_valid,
-    input logic [$clog2(H)-1:0] inv_done_handler,
-    input logic                 visit_take,
-    input logic                 flush_alloc_take,
-    input logic [$clog2(H)-1:0] free_index,
     input logic                 slot_ready_valid,
     input logic [$clog2(H)-1:0] slot_ready_handler,
     input logic [        H-1:0] handler_done,
     input logic [        H-1:0] handler_replay,
     input logic [        H-1:0] handler_fail,
     input logic [        H-1:0] handler_draining,
-    input logic [        H-1:0] handler_inv_req,
+    input logic [        H-1:0] handler_attached,
     input logic                 age_op_valid,
     input logic                 age_op_take,
     input logic [$clog2(H)-1:0] age_op_handler,
@@ -161,6 +157,9 @@ module mw_formal_flw_miss_chk #(
     input logic [         39:0] ctx_base,
     input logic [         39:0] stash_base,
     input logic [         24:0] table_size,
+    input logic                 visit_take,
+    input logic                 flush_alloc_take,
+    input logic                 sweep_done,
     input logic                 pev_alloc_valid,
     input logic                 pev_room
 );
@@ -348,34 +347,16 @@ module mw_formal_flw_miss_chk #(
   a_fml_drain_alloc_free :
   assert property (drain_alloc_valid |-> !active[drain_handler]);
   a_fml_drain_hold :
-  assert property (drain_hold_valid |-> handler_replay[drain_handler] && !handler_fail[drain_handler]);
+  assert property (drain_hold_valid |-> handler_replay[drain_handler] && !handler_fail[drain_handler] &&
+                   handler_attached[drain_handler]);
   a_fml_drain_release :
   assert property (drain_release_valid |-> handler_draining[drain_handler]);
-  // The pipeline entry may take several INVALIDATE operations for one handler while its
-  // request is up, so a result may name any handler that asked since it was taken
-  logic [H-1:0] inv_asked_before;
-  logic [H-1:0] inv_asked;
-  logic [H-1:0] taken;
-
-  always_comb begin
-    taken = '0;
-    if (alloc_valid) taken[alloc_handler] = 1'b1;
-    if (drain_alloc_valid) taken[drain_handler] = 1'b1;
-    if (visit_take || flush_alloc_take) taken[free_index] = 1'b1;
-    inv_asked = inv_asked_before | handler_inv_req;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) inv_asked_before <= '0;
-    else inv_asked_before <= inv_asked & ~taken;
-  end
-
-  a_fml_inv_done :
-  assert property (inv_done_valid |-> inv_asked[inv_done_handler]);
   a_fml_release_done :
   assert property (release_valid |-> handler_done[release_handler] && active[release_handler]);
   a_fml_slot_ready :
   assert property (slot_ready_valid |-> active[slot_ready_handler]);
+  a_fml_after_sweep :
+  assert property (alloc_valid || drain_alloc_valid || visit_take || flush_alloc_take |-> sweep_done);
   a_fml_pev_room :
   assert property (pev_alloc_valid |-> pev_room);
   a_fml_one_decision :
@@ -417,17 +398,13 @@ bind mw_flw_miss mw_formal_flw_miss_chk #(
     .release_valid      (release_valid),
     .release_handler    (release_handler),
     .inv_done_valid     (inv_done_valid),
-    .inv_done_handler   (inv_done_handler),
-    .visit_take         (visit_take),
-    .flush_alloc_take   (flush_alloc_take),
-    .free_index         (free_index),
     .slot_ready_valid   (slot_ready_valid),
     .slot_ready_handler (slot_ready_handler),
     .handler_done       (handler_done),
     .handler_replay     (handler_replay),
     .handler_fail       (handler_fail),
     .handler_draining   (handler_draining),
-    .handler_inv_req    (handler_inv_req),
+    .handler_attached   (handler_attached),
     .age_op_valid       (age_op_valid),
     .age_op_take        (age_op_take),
     .age_op_handler     (age_op_handler),
@@ -455,6 +432,9 @@ bind mw_flw_miss mw_formal_flw_miss_chk #(
     .ctx_base           (ctx_base),
     .stash_base         (stash_base),
     .table_size         (table_size),
+    .visit_take         (visit_take),
+    .flush_alloc_take   (flush_alloc_take),
+    .sweep_done         (sweep_done),
     .pev_alloc_valid    (pev_alloc_valid),
     .pev_room           (pev_room)
 );
@@ -478,9 +458,14 @@ module mw_formal_flw_park_chk #(
     input logic           end_valid,
     input logic [P_W-1:0] end_entry,
     input logic [   63:0] end_data,
+    input logic           retry_done,
+    input logic           retry_stay,
+    input logic           retry_keep,
     input logic           replay_valid,
+    input logic           replay_ready,
     input logic           replay_end,
     input logic           replay_pop,
+    input logic           replay_wait,
     input logic [L_W-1:0] replay_handler,
     input logic [P_W-1:0] replay_entry,
     input logic [   12:0] replay_slot,
@@ -540,6 +525,35 @@ module mw_formal_flw_park_chk #(
   a_fml_pop_end :
   assert property (replay_pop |-> replay_valid && replay_end);
 
+  // Rules of the lookup that the proof assumes: an END once after its START, a moved entry's
+  // END only after it has left the wait list, and one decision for each replayed wait head
+  logic [P-1:0] end_due;
+  logic [P-1:0] moved;
+  logic deciding;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_due <= '0;
+      moved <= '0;
+      deciding <= 1'b0;
+    end else begin
+      if (end_valid) end_due[end_entry] <= 1'b0;
+      if (append_valid) end_due[append_entry] <= 1'b1;
+      if (replay_valid && !replay_end && replay_ready && replay_wait) deciding <= 1'b1;
+      if (retry_done) deciding <= 1'b0;
+      if (retry_done && retry_keep) moved[replay_entry] <= 1'b1;
+      if (replay_pop && replay_wait) moved[replay_entry] <= 1'b0;
+    end
+  end
+
+  a_fml_end_once :
+  assert property (end_valid |-> end_due[end_entry] && !moved[end_entry] &&
+                   !(append_valid && append_entry == end_entry));
+  a_fml_decide_once :
+  assert property (retry_done |-> deciding && !(retry_keep && retry_stay));
+  a_fml_moved_to_list :
+  assert property (append_valid && moved[append_entry] |-> append_handler != L_W'(L - 1));
+
 endmodule
 
 bind mw_flw_park mw_formal_flw_park_chk #(
@@ -558,11 +572,72 @@ bind mw_flw_park mw_formal_flw_park_chk #(
     .end_valid     (end_valid),
     .end_entry     (end_entry),
     .end_data      (end_data),
+    .retry_done    (retry_done),
+    .retry_stay    (retry_stay),
+    .retry_keep    (retry_keep),
     .replay_valid  (replay_valid),
+    .replay_ready  (replay_ready),
     .replay_end    (replay_end),
     .replay_pop    (replay_pop),
+    .replay_wait   (replay_wait),
     .replay_handler(replay_handler),
     .replay_entry  (replay_entry),
     .replay_slot   (replay_slot),
     .replay_data   (replay_data[63:0])
+);
+
+// INVALIDATE operations of the pipeline entry: a result only for an operation taken, which is
+// taken only while its handler asks, and none left in flight when the handler is freed
+module mw_formal_flw_inv_chk #(
+    parameter int H = 64
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 take,
+    input logic [$clog2(H)-1:0] take_handler,
+    input logic [        H-1:0] handler_inv_req,
+    input logic                 done_valid,
+    input logic [$clog2(H)-1:0] done_handler,
+    input logic                 release_valid,
+    input logic [$clog2(H)-1:0] release_handler
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic [1:0] inv_out[H];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int h = 0; h < H; h++) inv_out[h] <= '0;
+    end else begin
+      for (int h = 0; h < H; h++) begin
+        inv_out[h] <= inv_out[h] + 2'(take && take_handler == $clog2(H)'(h)) -
+            2'(done_valid && done_handler == $clog2(H)'(h));
+      end
+    end
+  end
+
+  a_fml_inv_take :
+  assert property (take |-> handler_inv_req[take_handler] && inv_out[take_handler] != 2'd3);
+  a_fml_inv_done :
+  assert property (done_valid |-> inv_out[done_handler] != '0);
+  a_fml_inv_release :
+  assert property (release_valid |-> inv_out[release_handler] == '0);
+
+endmodule
+
+bind mw_flw mw_formal_flw_inv_chk #(
+    .H(HANDLERS)
+) u_formal_flw_inv_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .take           (accept && take_inv),
+    .take_handler   (inv_handler),
+    .handler_inv_req(handler_inv_req),
+    .done_valid     (inv_done_valid),
+    .done_handler   (s2_handler),
+    .release_valid  (release_valid),
+    .release_handler(release_handler)
 );
