@@ -214,6 +214,7 @@ struct Config {
   int aging = 0;               // buckets visited per tick, 0 for no aging
   bool relocate = false;       // no flow has set lines, and relocations must replace table-full
   int idle_ticks = 8;          // idle timeout of aging, ticks of 64 cycles
+  bool gen_wrap = false;       // scripted: one handler recycled until its generation wraps
 };
 
 class Bench {
@@ -262,6 +263,11 @@ class Bench {
   std::multimap<uint64_t, int> drain_ends;
   std::map<int, uint64_t> drain_marked_at;  // by flow
   int drains_started = 0, drain_held = 0;
+  // cycles from a DRAIN_MARK on the port to its decision in the lookup when it waits for
+  // nothing but the packets and operations ahead of it
+  static constexpr uint64_t kMarkSettle = 40;
+  // drains at a time, as mw_tro's drain entries allow; unit.mk holds back as many handlers
+  static constexpr int kDrainEntries = 1;
   int least_credits = 1 << 30;
   bool credits_loaded = false;
   int drv_gap = 0;
@@ -407,7 +413,48 @@ class Bench {
   bool refetch_waited = true;
   void plan_burst();
   int burst_next();
+
+  // Generation wrap: flow 0 misses alone, so handler 0 names its way, then kWrapRounds new
+  // flows of other cache sets miss one at a time and each recycles handler 0. The last of
+  // them is still waiting for DRAM when flow 0 sends again, and that packet must leave as a
+  // hit, before the last flow's FILL.
+  static constexpr int kWrapRounds = 16;
+  std::vector<int> wrap_flows;
+  size_t wrap_sent = 0;
+  uint64_t wrap_idle_at = 0;
+  int wrap_probe = -1;
+  bool wrap_fill_seen = false;
+  bool wrap_probe_out = false;
+  bool wrap_probe_late = false;
+  void plan_wrap();
+  int wrap_next();
 };
+
+void Bench::plan_wrap() {
+  wrap_flows.push_back(0);
+  for (int id = 1; id < cfg.flows && (int)wrap_flows.size() <= kWrapRounds; id++)
+    if (flows[id].set != flows[0].set) wrap_flows.push_back(id);
+  if ((int)wrap_flows.size() <= kWrapRounds) fail("wrap flows not found", (long)wrap_flows.size());
+}
+
+// Flow of the next START, -1 to hold. Each miss but the last goes in only once the unit has
+// been idle for 400 cycles, so its handler is freed before the next one is taken.
+int Bench::wrap_next() {
+  if (wrap_sent < wrap_flows.size()) {
+    if (!(inflight.empty() && writes.empty() && reads.empty())) {
+      wrap_idle_at = now;
+      return -1;
+    }
+    if (now < wrap_idle_at + 400) return -1;
+    return wrap_flows[wrap_sent++];
+  }
+  if (wrap_sent == wrap_flows.size()) {
+    wrap_sent++;
+    wrap_probe = next_handle & 0xfff;
+    return 0;
+  }
+  return -1;
+}
 
 void Bench::make_flows() {
   flows.clear();
@@ -834,6 +881,13 @@ void Bench::drive_inputs() {
       new_packet(p, id);
       drv_state = 1;
     }
+  } else if (drv_state == 0 && !stop && cfg.gen_wrap) {
+    int id = wrap_next();
+    if (id >= 0) {
+      Packet p;
+      new_packet(p, id);
+      drv_state = 1;
+    }
   } else if (drv_state == 0 && !stop) {
     bool credit_ok = credits > 0;
     // a START is offered in the first cycle after every reset
@@ -1160,6 +1214,8 @@ void Bench::on_record() {
     }
     int id = it->second;
     Flow& f = flows[id];
+    if (cfg.gen_wrap && !wrap_flows.empty() && id == wrap_flows.back() && wrap_probe >= 0)
+      wrap_fill_seen = true;
     for (auto& o : slots)
       if (o.valid && o.flow == id) fail("flow cached twice", id);
     if (!get(d.data(), kCxValid, 1)) fail("FILL context not valid", id);
@@ -1270,6 +1326,11 @@ void Bench::on_record() {
     }
     Packet& p = it->second;
     if (burst_handles.count(h) && ++burst_out == (int)burst_flows.size()) burst_end = now;
+    if (cfg.gen_wrap && h == wrap_probe) {
+      wrap_probe_out = true;
+      wrap_probe_late = wrap_fill_seen;
+      if (wrap_probe_late) fail("hit parked on a recycled handler", p.flow);
+    }
     for (int i = 0; i < 32; i++) {
       uint32_t m = 0xffffffffu;
       if (i == kFlwStatLsb / 32) m &= ~(7u << (kFlwStatLsb % 32));
@@ -1292,6 +1353,12 @@ void Bench::on_record() {
     Flow& f = flows[p.flow];
     if (p.seq != f.next_out) fail("flow order", (long)p.seq, (long)f.next_out);
     if (p.during_drain && !drain_marked_at.count(p.flow)) drain_held++;
+    // A MAC packet taken well after its flow's DRAIN_MARK must park until the DRAIN_END. One
+    // that leaves during the drain was looked up while the mark still waited for a handler.
+    if (p.during_drain && drain_marked_at.count(p.flow) &&
+        p.taken_at > drain_marked_at[p.flow] + kMarkSettle) {
+      fail("packet passed a waiting drain mark", p.flow, (long)(p.taken_at - drain_marked_at[p.flow]));
+    }
     f.next_out = p.seq + 1;
     if (st == kFlwHit || st == kFlwNew || st == kFlwFilled) {
       Slot& s = slots[slot];
@@ -1341,7 +1408,10 @@ void Bench::on_record() {
     if (has_slot) {
       pass_last = std::max(pass_last, now + 1 + rng() % 120);
       // a good END may start a drain of its flow, marked ahead of the END's DRAIN_PASS
-      if (p.good && cfg.drains > 0 && slot_draining[cur_slot] < 0 && (int)(rng() % 100) < cfg.drains) {
+      int draining_now = 0;
+      for (int f : slot_draining) draining_now += (f >= 0);
+      if (p.good && cfg.drains > 0 && slot_draining[cur_slot] < 0 && draining_now < kDrainEntries &&
+          (int)(rng() % 100) < cfg.drains) {
         slot_draining[cur_slot] = p.flow;
         passq.push_back({pass_last, 1, cur_slot, p.flow});
         drain_ends.insert({pass_last + 100 + rng() % 500, cur_slot});
@@ -1383,6 +1453,7 @@ void Bench::tick() {
 int Bench::run() {
   make_flows();
   if (cfg.insert_burst) plan_burst();
+  if (cfg.gen_wrap) plan_wrap();
   top->dir_base = kDirBase;
   top->ctx_base = kCtxBase;
   top->set_base = kSetBase;
@@ -1441,10 +1512,12 @@ int Bench::run() {
         }
       }
     }
-    if (!reset_done && now >= cfg.reset_at) {
+    // With drains, the reset waits up to 20,000 cycles for a cycle with a drain in progress
+    int draining = 0;
+    for (int f : slot_draining) draining += (f >= 0);
+    bool reset_wait = cfg.drains > 0 && draining == 0 && now < cfg.reset_at + 20000;
+    if (!reset_done && now >= cfg.reset_at && !reset_wait) {
       reset_done = true;
-      int draining = 0;
-      for (int f : slot_draining) draining += (f >= 0);
       if (cfg.drains > 0) {
         std::printf("  [%s] %d flows draining at the reset\n", cfg.name.c_str(), draining);
         if (draining == 0) fail("no drain in progress at the reset");
@@ -1532,6 +1605,11 @@ int Bench::run() {
     if (evicted_flows.size() < 2 || refetch_handles.size() < 2 || !refetch_waited)
       fail("re-fetches not waiting for their write-backs when the burst began");
   }
+  if (cfg.gen_wrap) {
+    std::printf("  [%s] %d handler recycles, probe %s the last miss's FILL\n", cfg.name.c_str(),
+                (int)wrap_flows.size() - 1, wrap_probe_late ? "after" : "before");
+    if (!wrap_probe_out) fail("wrap probe packet not delivered");
+  }
   if (cfg.line_rate) {
     double rate = (double)(rate_to - rate_from) / (cfg.packets - 200);
     std::printf("  [%s] %.3f cycles per packet after warm-up\n", cfg.name.c_str(), rate);
@@ -1574,6 +1652,9 @@ int main(int argc, char** argv) {
       // that their packets arrive during the drain, with evictions around them
       {"drains", 27, 3, 12, 3000, 20, 0, 0, false, false, 15, 60, 0, 0, false, false, false, 10},
       {"drains-reset", 28, 3, 40, 3000, 20, 0, 6000, false, false, 15, 60, 0, 0, false, false, false, 10},
+      // Drains while every handler that misses may take is busy: many new and evicted flows
+      // against 400 ns reads, so that a mark finds only the handlers held back for marks
+      {"drains-busy", 36, 6, 200, 3000, 5, 0, 0, false, false, 15, 160, 0, 0, false, false, false, 10},
       // B responses 2,000 cycles late and reads of about 160 cycles (400 ns): re-fetches
       // wait for write-backs and misses wait for directory writes
       {"slow-b", 19, 3, 24, 1200, 10, 0, 0, false, false, 15, 160, 2000},
@@ -1581,6 +1662,10 @@ int main(int argc, char** argv) {
       // their write-backs' B while twelve new flows arrive back to back.
       {"insert-burst", 20, 8, 300, 10 + 2 + kBurst, 0, 0, 0, false, false, 15, 160, 0,
        4000, true, true},
+      // Handler 0 recycled 16 times while a way still names it, then that way's flow hits
+      // while the 17th miss on handler 0 waits for a read of exactly 160 cycles
+      {"gen-wrap", 35, 3, 32, 18, 0, 0, 0, false, false, 0, 160, 0, 0, true, false, false, 0, 0,
+       0, false, 8, true},
   };
 #endif
   // Aging of flows idle for 8 ticks of 64 cycles, two buckets a tick, with a reset in
@@ -1593,11 +1678,11 @@ int main(int argc, char** argv) {
   // and its flows leave the cache, and flows move back
   runs.push_back({"move-back", 33, 3, 64, 3000, 20, 0, 0, false, false, 15, 60, 0, 0, false,
                   false, false, 0, 0, 1});
-  // Relocation, kept apart in test-flw-relocate: 320 flows, none with set lines, pass
-  // through a table of 16 buckets in a sliding window of 40 and age out after 40 ticks, so
+  // Relocation, kept apart in test-flw-relocate: 480 flows, none with set lines, pass
+  // through a table of 16 buckets in a sliding window of 60 and age out after 40 ticks, so
   // that the stash fills and residents of full buckets relocate
   if (std::getenv("FLW_RELOCATE")) {
-    runs = {{"relocate", 34, 4, 320, 3000, 20, 0, 0, false, false, 15, 60, 0, 0, false, false,
+    runs = {{"relocate", 34, 4, 480, 4000, 20, 0, 0, false, false, 15, 60, 0, 0, false, false,
              false, 0, 0, 4, true, 40}};
   }
   // FLUSH runs, kept apart in test-flw-flush. flush-slow-b has as many flows as slots, so
