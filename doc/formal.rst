@@ -82,8 +82,8 @@ are proved with the rest.
        to 4, and one is offered whenever any is not owned
      - unbounded (abc pdr)
    * - ``formal-flw_bucket``
-     - ``mw_flw_miss`` with its submodules, 2 handlers, 16 slots, 2 pending evictions, 2
-       stash entries, 2 buckets
+     - ``mw_flw_miss`` with its submodules, 2 handlers (none held back for drain marks),
+       16 slots, 2 pending evictions, 2 stash entries, 2 buckets
      - One handler per bucket: of two handlers that have left their wait and not released
        their buckets, neither names a bucket of the other, and no holder other than the owner
        names the third bucket of a relocation. Because a context read is issued only by a
@@ -144,7 +144,8 @@ Assumptions
        given back
      - ``a_fml_take_offer``, ``a_fml_give_owned``
    * - ``formal-flw_bucket``
-     - The lookup allocates only a free handler and only after the directory sweep, makes
+     - The lookup allocates only a handler that is still free when its decision leaves the
+       decision register, and only after the directory sweep, makes
        one stage-2 decision a cycle, holds a drain only on a handler in dispatch that a set
        row names, releases a drain only from a draining handler, and frees only a handler
        that is done. Every AGE result answers an operation taken,

@@ -29,6 +29,7 @@ module mw_flw_miss_props #(
     input wire [7:0] alloc_epoch,
     input wire [296:0] alloc_key,
     input wire alloc_slot_ready,
+    input wire alloc_near,
     input wire drain_alloc_valid,
     input wire drain_hold_valid,
     input wire drain_release_valid,
@@ -136,7 +137,8 @@ module mw_flw_miss_props #(
       .SLOTS         (SLOTS),
       .HANDLERS      (HANDLERS),
       .PENDING_EVICTS(PENDING_EVICTS),
-      .STASH_ENTRIES (STASH_ENTRIES)
+      .STASH_ENTRIES (STASH_ENTRIES),
+      .MARK_HANDLERS (0)
   ) dut (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -149,6 +151,7 @@ module mw_flw_miss_props #(
       .alloc_epoch        (alloc_epoch),
       .alloc_key          (alloc_key),
       .alloc_slot_ready   (alloc_slot_ready),
+      .alloc_near         (alloc_near),
       .flush_alloc_req    (flush_alloc_req),
       .flush_alloc_flow   (flush_alloc_flow),
       .flush_alloc_take   (flush_alloc_take),
@@ -200,6 +203,7 @@ module mw_flw_miss_props #(
       .handler_attached   (handler_attached),
       .free_any           (free_any),
       .free_index         (),
+      .spare              (),
       .slot_ready_valid   (slot_ready_valid),
       .slot_ready_handler (slot_ready_handler),
       .fill_valid         (fill_valid),

@@ -64,7 +64,7 @@ tro_drain: read_slang -I . mw_tro_drain.v mw_tro_drain_props.sv --top mw_tro_dra
 tro_drain: prep -top mw_tro_drain_props
 tro_alloc: read_slang mw_ram_1r1w.v mw_fifo_ram.v mw_tro_alloc.v mw_tro_alloc_props.sv --top mw_tro_alloc_props
 tro_alloc: prep -top mw_tro_alloc_props
-flw_bucket: read_slang -I . mw_ffs.v mw_arb_rr.v mw_fifo.v mw_ram_1r1w.v mw_flw_sched.v mw_flw_read.v mw_flw_visit.v mw_flw_reloc.v mw_flw_dir.v mw_flw_fill.v mw_flw_write.v mw_flw_miss.v mw_flw_miss_props.sv --top mw_flw_miss_props
+flw_bucket: read_slang -I . mw_ffs.v mw_arb_rr.v mw_fifo.v mw_ram_1r1w.v mw_flw_sched.v mw_flw_read.v mw_flw_visit.v mw_flw_reloc.v mw_flw_dir.v mw_flw_fill.v mw_flw_write.v mw_flw_alloc.v mw_flw_miss.v mw_flw_miss_props.sv --top mw_flw_miss_props
 flw_bucket: prep -top mw_flw_miss_props
 flw_park: read_slang -I . mw_ffs.v mw_arb_rr.v mw_ram_1r1w.v mw_fifo_ram.v mw_flw_park.v mw_flw_park_props.sv --top mw_flw_park_props
 flw_park: prep -top mw_flw_park_props
@@ -120,6 +120,7 @@ flw_bucket: ../../rtl/flw/mw_flw_reloc.v
 flw_bucket: ../../rtl/flw/mw_flw_dir.v
 flw_bucket: ../../rtl/flw/mw_flw_fill.v
 flw_bucket: ../../rtl/flw/mw_flw_write.v
+flw_bucket: ../../rtl/flw/mw_flw_alloc.v
 flw_bucket: ../../rtl/flw/mw_flw_miss.v
 flw_bucket: mw_flw_miss_props.sv
 flw_park: ../../rtl/include/mw_stream.vh
