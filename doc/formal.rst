@@ -96,7 +96,7 @@ are proved with the rest.
        were ahead of it there, with its own START and END words, and no other replay carries
        its mark. When the lookup moves it from the head of the wait list to a handler's
        list, the count starts again behind that list's tail
-     - unbounded (abc pdr)
+     - bounded, 15 cycles from reset
 
 The k-induction proof of ``formal-flw_bucket`` carries invariants of the handler table as
 lemmas: an inactive handler is idle, a handler past its wait waits for nobody and waits only
@@ -221,10 +221,16 @@ The pipeline entry can take several INVALIDATE operations for one failed handler
 its request stays up until the first result has reached stage 2. The harness therefore lets
 the results of one handler come more than once, and the proof holds with them.
 
-The park buffer is proved at 2 entries and 2 handler lists, so a marked packet has at most
-one packet ahead of it. With 4 entries, ``abc pdr`` did not finish within 10 minutes, and a
-bounded search took a minute to reach 17 cycles from reset. The per-list order at the full
-sizes is checked in simulation by ``mw_formal_flw_park_chk``. Order per flow across lists
+The park-buffer proof is bounded at 15 cycles from reset, at 2 entries and 2 handler lists,
+so a marked packet has at most one packet ahead of it. A cover run of the same harness, made
+by hand, reached the marked packet's replay from a handler's list at cycle 10, and its
+replay from the wait list and its move to a handler's list at cycle 11, so the bound covers
+each case with a few cycles to spare. ``abc pdr`` once proved the harness without a bound in
+65 s, but the same task ran past the 240 s limit in the next ``make formal`` and in two
+further runs, so it is not used. At 4 entries ``abc pdr`` did not finish within 10 minutes,
+and the bounded search passes 16 cycles in about 10 s and needs a minute for the 17th.
+k-induction fails without lemmas on the linked lists, which are not written. The per-list
+order at the full sizes is checked in simulation by ``mw_formal_flw_park_chk``. Order per flow across lists
 follows from the lookup rules of ``mw_flw.rst`` (a packet joins the wait list behind the
 older packets of its set, and the head of the wait list moves to its handler's tail), which
 the proof takes as given.

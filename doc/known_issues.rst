@@ -101,7 +101,7 @@ Features not built or off at the top level
        reset and ``mw_pbf_wr`` is in no proof. The one-handler-per-bucket rule of mw_flw is
        proved at 2 handlers only, and no proof ties the context reads at the DRAM port to
        it, so that form is checked in simulation only. The park-buffer order is proved at 2
-       entries. The concurrent copies of the formal properties
+       entries and bounded at 15 cycles from reset. The concurrent copies of the formal properties
        (``dv/sva/mw_formal_*_chk.sv``) run in the unit builds of their blocks and in the
        top-level tests.
    * - Layout

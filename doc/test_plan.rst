@@ -656,4 +656,4 @@ in the unit tests of their blocks and in every top-level test.
      - unbounded, 2 handlers
    * - ``formal-flw_park``
      - every park list and the wait list replay their packets in arrival order
-     - unbounded, 2 entries
+     - bounded, 15 cycles, 2 entries

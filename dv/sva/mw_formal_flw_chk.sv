@@ -637,7 +637,7 @@ bind mw_flw mw_formal_flw_inv_chk #(
     .take_handler   (inv_handler),
     .handler_inv_req(handler_inv_req),
     .done_valid     (inv_done_valid),
-    .done_handler   (s2_handler),
+    .done_handler   (inv_done_handler),
     .release_valid  (release_valid),
     .release_handler(release_handler)
 );

@@ -95,12 +95,10 @@ module mw_flw_park_props #(
   reg [P-1:0] end_due;
   reg [P_W:0] list_count[0:L-1];
   reg deciding;
-  reg keep_decided;
   wire start_taken = replay_valid && !replay_end && replay_ready;
   wire pop = replay_valid && replay_end && replay_ready;
   wire pop_wait = pop && replay_wait;
   integer l;
-  integer p;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -108,15 +106,10 @@ module mw_flw_park_props #(
       moved <= {P{1'b0}};
       end_due <= {P{1'b0}};
       deciding <= 1'b0;
-      keep_decided <= 1'b0;
       for (l = 0; l < L; l = l + 1) list_count[l] <= {(P_W + 1) {1'b0}};
     end else begin
       if (start_taken && replay_wait) deciding <= 1'b1;
-      if (retry_done) begin
-        deciding <= 1'b0;
-        keep_decided <= retry_keep && !retry_stay;
-      end
-      if (pop) keep_decided <= 1'b0;
+      if (retry_done) deciding <= 1'b0;
       if (free_pop) held[free_entry] <= 1'b1;
       if (retry_done && retry_keep) begin
         held[replay_entry]  <= 1'b1;

@@ -16,7 +16,7 @@ FORMAL_KIND_pbf_free_cover := cover reached within 20 cycles
 FORMAL_KIND_tro_drain := unbounded, k-induction at depth 4
 FORMAL_KIND_tro_alloc := unbounded, abc pdr
 FORMAL_KIND_flw_bucket := unbounded, k-induction at depth 3
-FORMAL_KIND_flw_park := unbounded, abc pdr
+FORMAL_KIND_flw_park := bounded, 15 cycles from reset
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROPS))
 

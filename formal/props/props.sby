@@ -28,7 +28,8 @@ tro_drain: depth 4
 tro_alloc: mode prove
 flw_bucket: mode prove
 flw_bucket: depth 3
-flw_park: mode prove
+flw_park: mode bmc
+flw_park: depth 15
 
 [engines]
 fifo: abc pdr
@@ -41,7 +42,7 @@ pbf_free_cover: smtbmc yices
 tro_drain: smtbmc yices
 tro_alloc: abc pdr
 flw_bucket: smtbmc yices
-flw_park: abc pdr
+flw_park: abc bmc3
 
 [script]
 fifo: read_verilog -sv mw_fifo.v mw_fifo_props.sv
