@@ -103,7 +103,9 @@ lemmas: an inactive handler is idle, a handler past its wait waits for nobody an
 for holders, and of two holders that share a bucket one waits for the other. Further lemmas
 tie the phase of a handler to its role (miss, FLUSH or visit), to the relocation owner and
 its third bucket, and to the stash search, move-back search, way read and FILL registers that
-name it. Each of these is proved with the rest.
+name it. Each of these is proved with the rest. To show that the assumptions leave the
+handlers room to work, a cover run of the harness, made by hand, reached two handlers past
+their wait at once at cycle 11 from reset and a FILL taken at cycle 13.
 
 ``make formal`` took 40 s of wall time with every task passing, on a machine shared with
 synthesis runs, before the in-flight table took its second increment port. With that port
