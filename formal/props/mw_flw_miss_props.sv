@@ -508,6 +508,9 @@ module mw_flw_miss_props #(
   // ---------------------------------------------------------------------------
   // Lookup pipeline: one stage-2 operation a cycle, on handlers in the right state
   always @* begin
+    assume (alloc_handler < H && drain_handler < H && slot_ready_handler < H);
+    assume (inv_take_handler < H && inv_done_handler < H && release_handler < H);
+    assume (age_result_handler < H && pev_alloc_handler < H);
     if (alloc_valid) begin
       assume (sweep_done && !handler_active[alloc_handler]);
       assume (alloc_bucket_a < BUCKETS && alloc_bucket_b < BUCKETS && alloc_slot < SLOTS);
