@@ -695,6 +695,9 @@ module mw_flw_miss_props #(
           assert (dut.reloc_busy && reloc_owner == i);
         end
       end
+      assert (flush_owner < H && reloc_owner < H && act < H && fill_handler < H);
+      assert (stash_compare_handler < H && stash_found_handler < H && way_loading_handler < H);
+      assert (move_compare_handler < H && move_found_handler < H && flush_handler < H);
       if (act_valid) assert (handler_active[act]);
       if (act_valid && phase[act] == PH_WAIT) assert (wait_for[act] == {H{1'b0}});
       if (stash_compare)
