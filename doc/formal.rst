@@ -107,13 +107,11 @@ name it. Each of these is proved with the rest. To show that the assumptions lea
 handlers room to work, a cover run of the harness, made by hand, reached two handlers past
 their wait at once at cycle 11 from reset and a FILL taken at cycle 13.
 
-``make formal`` took 40 s of wall time with every task passing, on a machine shared with
-synthesis runs, before the in-flight table took its second increment port. With that port
-``formal-inflight`` took 88 s at 8 entries on a quiet machine and ran past the 240 s limit in
-a CI run beside the other targets, so it is now proved at 4 entries, which take 4 s
-(``make formal-inflight``).
-On a machine shared with synthesis runs, ``make formal-flw_bucket`` took 32 s and
-``make formal-flw_park`` 65 s.
+``make -j 2 formal`` took 70 s of wall time with every task passing, on a machine shared
+with synthesis and layout runs. ``formal-flw_bucket`` took 16 s of it and ``formal-flw_park``
+7 s. With its second increment port, ``formal-inflight`` took 88 s at 8 entries on a quiet
+machine and ran past the 240 s limit in a CI run beside the other targets, so it is proved at
+4 entries (``make formal-inflight``).
 
 Assumptions
 -----------
@@ -212,7 +210,9 @@ proof did not close within 90 s at 8 indices, so it is proved at 4.
 
 The one-handler-per-bucket rule is proved at 2 handlers. The same induction at 4 handlers
 did not finish within 15 minutes, and ``abc pdr`` at 2 handlers did not finish within 15
-minutes either. Two handlers are enough for every pair of holders, but a chain of three
+minutes either. At 3 handlers the induction needs further lemmas on the write channel
+(no B response or write request names a tag that no handler or eviction entry uses), which
+are not written. Two handlers are enough for every pair of holders, but a chain of three
 waits (a handler that waits for one that waits for another) is not in the proof. The rule
 covers context reads only through the argument that a handler reads the context of a flow of
 its own buckets. No proof ties the reads at the DRAM port to the handlers: a bounded search
