@@ -91,19 +91,18 @@ Features not built or off at the top level
        come faster than line rate). ``test-vdt`` measures egress at 1.000 beats a cycle with
        every frame mirrored, and no top-level test measures it at line rate.
    * - Coverage and formal proofs outside CI
-     - ``make coverage`` and ``make formal`` exist but are not yet in CI (``coverage.rst``,
-       ``formal.rst``). ``make coverage`` fails because 14 of the test plan's 85 cover points
-       have no counted event yet (a hand-over, a held copy cut and one overtaken, a full
-       candidate queue, the four match points, rules of 0 and 8 contents and a header-only
-       rule, a copy of each mirrored verdict row, a buffer of 0 bytes, a reset at each step of
-       a copy). Its line and branch figures meet 90% (``coverage.rst``). ``make formal``
-       passes, but the free-list ownership proof of mw_pbf is bounded at 20 cycles from
-       reset and ``mw_pbf_wr`` is in no proof. The one-handler-per-bucket rule of mw_flw is
-       proved at 2 handlers only, and no proof ties the context reads at the DRAM port to
-       it, so that form is checked in simulation only. The park-buffer order is proved at 2
-       entries and bounded at 15 cycles from reset. The concurrent copies of the formal properties
-       (``dv/sva/mw_formal_*_chk.sv``) run in the unit builds of their blocks and in the
-       top-level tests.
+     - ``make coverage`` exists but is not yet in CI (``coverage.rst``). It fails because 14
+       of the test plan's 85 cover points have no counted event yet (a hand-over, a held copy
+       cut and one overtaken, a full candidate queue, the four match points, rules of 0 and 8
+       contents and a header-only rule, a copy of each mirrored verdict row, a buffer of 0
+       bytes, a reset at each step of a copy). Its line and branch figures meet 90%.
+       ``make formal`` runs in CI and passes (``formal.rst``), but the free-list ownership
+       proof of mw_pbf is bounded at 20 cycles from reset and ``mw_pbf_wr`` is in no proof.
+       The one-handler-per-bucket rule of mw_flw is proved at 2 handlers only, and no proof
+       ties the context reads at the DRAM port to it, so that form is checked in simulation
+       only. The park-buffer order is proved at 2 entries and bounded at 15 cycles from
+       reset. The concurrent copies of the formal properties (``dv/sva/mw_formal_*_chk.sv``)
+       run in the unit builds of their blocks and in the top-level tests.
    * - Layout
      - No ``make pnr`` yet. The synthesis figures are taken before placement.
 
