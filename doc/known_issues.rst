@@ -141,7 +141,9 @@ Targets missed
    * - Timing at 2.5 ns
      - mw_prs, mw_pbf, mw_mem, mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl (+188 ps) and mw_anc
        (+480 ps), mw_rul (+758 ps) and mw_ver (+342 ps, ``make synth-mw_ver``) meet it in
-       ``make synth``. mw_flw misses it by 1,822 ps (``make synth-mw_flw``, Weaknesses below).
+       ``make synth``. mw_flw missed it by 1,822 ps (``make synth-mw_flw``) before the
+       decision register, and the design with the register has no figure yet (Weaknesses
+       below).
 
 Weaknesses
 ----------
@@ -264,13 +266,17 @@ Weaknesses
        High fanout no longer shows as a failing path, but no path carries wire delay, so every
        slack is optimistic until the design is placed.
    * - mw_flw timing
-     - ``make synth-mw_flw`` misses 2.5 ns by 1,822 ps, in the first run that finished (two
-       earlier runs stalled in Yosys's second coarse pass and were stopped). Its 200 worst
-       endpoints are all handler-table registers of mw_flw_miss (phase and flow index),
-       reached in one cycle from the registered read row of the lookup's slot RAM through the
-       hit and victim decision and the handler allocation, 121 cells. A pipeline register
-       between the decision and the allocation is needed and is not built. The run was
-       hierarchical, so no logic was optimized across module ports.
+     - ``make synth-mw_flw`` missed 2.5 ns by 1,822 ps on the design before the decision
+       register. Its 200 worst endpoints were handler-table registers of mw_flw_miss, reached
+       in one cycle from the slot RAM's read row through the decision and the handler
+       allocation (121 cells). The decision register now cuts that path, and stage 2's stall
+       no longer depends on the decision. A run of ``make synth-mw_flw`` on the design with
+       the register, the slot test of the generation wrap and the handlers kept for marks
+       (before the split of ``mw_flw_alloc`` and the invalidation guard) was started at the
+       beginning of this work under ``nice`` on a host with a load of 30 to 45, and was still
+       in ABC's mapping of mw_flw_miss after about 1 hour 50 minutes, so there is no timing
+       figure for the present design. The 300 ps margin that placement needs is therefore
+       unverified.
    * - mw_ver ring room path
      - ``make synth-mw_ver`` missed 2.5 ns by 4 ps on 180 endpoints of the extractor's hit
        FIFO, on the path from the candidate queue's head pointer through the ring position of
@@ -318,7 +324,13 @@ Weaknesses
        even with every other handler busy (``drains-busy`` run of ``test-flw``). A mark can
        still wait while drain handlers whose DRAIN_END has passed are releasing their lists
        and hold the reserve, until the next handler is freed, and the flow's MAC packets are
-       deferred meanwhile. No test makes that case. The earlier trial that kept a handler
+       deferred meanwhile. For example, four drains hold the four handlers, mw_tro ends one
+       whose handler must release about 200 parked frames (400 cycles), and starts a new drain
+       on that entry at once. The new mark waits up to the release time or a miss handler's
+       free, and at 64-byte line rate about 150 frames of its flow are deferred. DRAIN_ENDs
+       queued behind the waiting mark cannot pass it. No test makes that case. Counting a
+       drain entry of mw_tro as busy until its handler is freed, or a small drain table in
+       place of handlers for marks, would close it. The earlier trial that kept a handler
        back tripped ``a_drain_known`` because of the generation wrap. With fewer handlers
        for misses, each handler number comes round faster, a way keeps naming a freed
        handler whose generation has come round on an unrelated miss, and a mark for that way
@@ -349,6 +361,17 @@ Weaknesses
      - The move engine reads one cell, writes it as one burst and then reads the next, about
        32 bytes a cycle. Re-injection reads whole frames. Neither rate has been measured
        against the spare ingress bandwidth.
+   * - Lookup cycles after operations with a handler result
+     - Stage 2 keeps every operation other than an END for one cycle behind an operation whose
+       result waits in the decision register, so a MAC START behind an aging, drain, FLUSH or
+       invalidation operation waits a cycle. An aging visit costs three pipeline cycles per
+       valid way instead of two. At the fastest aging (one bucket about every 23 cycles) with
+       two valid ways a bucket, aging takes about 27% of the pipeline, and 64-byte line rate
+       leaves about 26% spare, so 64-byte hits at line rate with aging at its fastest would
+       back-pressure ingress. No test measures line rate with aging on. Holding stage 2 only
+       for results that a decision reads (not aging or invalidation results) would remove
+       most of it. That change was tried and made the ``aging`` run of ``test-flw`` fail the
+       testbench's table-full check once, which was not analysed, so it was not kept.
    * - Files above the split size
      - ``rtl/flw/mw_flw_miss.v`` was split once more: the free handler, the handlers held back
        for marks, the bucket waits of a new handler, the release of buckets and the FLUSH and
