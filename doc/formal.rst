@@ -175,7 +175,8 @@ Where the checkers run
 ----------------------
 
 The top-level build compiles every file in ``dv/sva``, so the formal checkers run in every
-top-level test. The unit builds compile the checkers of their own blocks: ``test-common``
+top-level test, and ``test-top-reset``, ``test-top-evict`` and ``test-top-held`` pass with
+them. The unit builds compile the checkers of their own blocks: ``test-common``
 the common checkers, ``test-pbf`` the packet-buffer and common checkers, ``test-tro`` and
 ``test-tro-hold`` the ``mw_tro`` and common checkers, and the four ``test-flw`` targets the
 flow-table and common checkers. ``test-common``, ``test-pbf``, ``test-tro``,
