@@ -107,9 +107,9 @@ name it. Each of these is proved with the rest. To show that the assumptions lea
 handlers room to work, a cover run of the harness, made by hand, reached two handlers past
 their wait at once at cycle 11 from reset and a FILL taken at cycle 13.
 
-``make -j 2 formal`` took 70 s of wall time with every task passing, on a machine shared
-with synthesis and layout runs. ``formal-flw_bucket`` took 16 s of it and ``formal-flw_park``
-7 s. With its second increment port, ``formal-inflight`` took 88 s at 8 entries on a quiet
+``make -j 2 formal`` took 39 s of wall time with every task passing, on a machine shared
+with synthesis and layout runs. ``formal-flw_bucket`` took 13 s of it and ``formal-flw_park``
+4 s. With its second increment port, ``formal-inflight`` took 88 s at 8 entries on a quiet
 machine and ran past the 240 s limit in a CI run beside the other targets, so it is proved at
 4 entries (``make formal-inflight``).
 
