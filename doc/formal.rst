@@ -86,9 +86,8 @@ are proved with the rest.
        16 slots, 2 pending evictions, 2 stash entries, 2 buckets
      - One handler per bucket: of two handlers that have left their wait and not released
        their buckets, neither names a bucket of the other, and no holder other than the owner
-       names the third bucket of a relocation. Because a context read is issued only by a
-       handler past its wait, for a flow of its own buckets, no flow has two context reads in
-       flight (see Limits for the port-level form)
+       names the third bucket of a relocation. This is the rule that keeps two context
+       fetches of one flow apart (see Limits for the fetches themselves)
      - unbounded (k-induction, depth 3)
    * - ``formal-flw_park``
      - ``mw_flw_park``, 2 handler lists and the wait list, 2 entries
