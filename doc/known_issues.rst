@@ -81,20 +81,21 @@ Features not built or off at the top level
      - Aging sends no FLUSH record. A cached flow leaves by its EVICT and a flow in DRAM has
        no state on chip, so no unit needs one, and ``FLUSH_AGING`` is unused.
    * - Coverage and formal proofs outside CI
-     - ``make coverage`` and ``make formal`` exist but are not yet in CI (``coverage.rst``,
-       ``formal.rst``). ``make coverage`` fails because 11 of the test plan's 91 cover points
-       have no counted event yet (a hand-over, a held copy cut and one overtaken, a full
-       candidate queue, the four match points, rules of 0 and 8 contents and a header-only
-       rule). The mirror points counted since the descriptor store was built (a copy of each
-       mirrored verdict row, a buffer of 0 bytes, a reset at each step of a copy) were hit on
-       the coverage build by ``test-top-mirror`` and ``test-top-mirror-reset`` run alone, not
-       yet in a full ``make coverage``. In that run ``test-top-mirror-reset`` reached its
-       300 s wall-clock limit beside other builds and was repeated with a longer one. Its line and branch figures meet 90%
-       (``coverage.rst``). ``make formal`` passes, but the free-list ownership proof of mw_pbf
-       is bounded at 20 cycles from reset, ``mw_pbf_wr`` is in no proof, and the
-       one-handler-per-bucket rule of mw_flw has no proof, because its harness needs a model of each response channel first. The
-       concurrent copies of the formal properties (``dv/sva/mw_formal_*_chk.sv``) run in the
-       top-level tests only, not in the unit builds.
+     - ``make coverage`` exists but is not yet in CI (``coverage.rst``). It fails because 11
+       of the test plan's 91 cover points have no counted event yet (a hand-over, a held copy
+       cut and one overtaken, a full candidate queue, the four match points, rules of 0 and 8
+       contents and a header-only rule). The mirror points counted since the descriptor store
+       was built (a copy of each mirrored verdict row, a buffer of 0 bytes, a reset at each
+       step of a copy) were hit on the coverage build by ``test-top-mirror`` and
+       ``test-top-mirror-reset`` run alone, not yet in a full ``make coverage``. Its line and
+       branch figures meet 90%.
+       ``make formal`` runs in CI and passes (``formal.rst``), but the free-list ownership
+       proof of mw_pbf is bounded at 20 cycles from reset and ``mw_pbf_wr`` is in no proof.
+       The one-handler-per-bucket rule of mw_flw is proved at 2 handlers only, and no proof
+       ties the context reads at the DRAM port to it, so that form is checked in simulation
+       only. The park-buffer order is proved at 2 entries and bounded at 15 cycles from
+       reset. The concurrent copies of the formal properties (``dv/sva/mw_formal_*_chk.sv``)
+       run in the unit builds of their blocks and in the top-level tests.
    * - Layout
      - No ``make pnr`` yet. The synthesis figures are taken before placement.
 
