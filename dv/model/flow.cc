@@ -9,9 +9,11 @@ struct HeldSegments {
   struct Segment {
     uint64_t packet = 0;
     uint64_t offset = 0;   // stream offset of the first byte
+    uint64_t start = 0;    // first byte still held for decisions, past offset once cut
     uint64_t end = 0;
     uint64_t arrival = 0;  // tick
     uint64_t order = 0;    // arrival order, breaks ties between copies of one offset
+    bool owed = false;     // next passed it while no drain entry was free
     std::vector<uint8_t> frame;
   };
   std::map<FlowKey, std::vector<Segment>> flows;
@@ -21,6 +23,7 @@ struct HeldSegments {
   uint64_t now = 0;
   uint64_t next_packet = 0;
   uint64_t next_order = 0;
+  bool drains_taken = false;
   std::vector<Outcome> released;
 };
 
@@ -60,7 +63,8 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
   // A segment beyond next that lies wholly inside a held one is an old copy. Otherwise it is
   // held while it ends inside the window and the flow and the pool have room, and failing
   // that it takes its group's fail mode. A segment at next is scanned only up to a held
-  // segment that starts inside its new bytes and ends beyond them, so the held copy wins.
+  // segment that starts inside its new bytes and ends beyond them, so the held copy wins,
+  // and one that starts at next leaves it nothing to scan.
   const Flow* known = tcp_flow ? flow(parsed.key) : nullptr;
   bool inside = false;
   uint64_t held_start = UINT64_MAX;
@@ -70,15 +74,17 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
     int64_t next = int64_t(known->next);
     std::vector<HeldSegments::Segment>& list = h.flows[parsed.key];
     for (const auto& held : list) {
-      if (offset > next && int64_t(held.offset) <= offset && end <= int64_t(held.end)) inside = true;
-      if (offset <= next && int64_t(held.offset) > next && int64_t(held.offset) < end && int64_t(held.end) > end)
-        held_start = std::min(held_start, held.offset);
+      if (held.owed) continue;
+      if (offset > next && int64_t(held.start) <= offset && end <= int64_t(held.end)) inside = true;
+      if (offset <= next && int64_t(held.start) >= next && int64_t(held.start) < end && int64_t(held.end) > end)
+        held_start = std::min(held_start, held.start);
     }
     bool room = list.size() < c.hold_per_flow && (!list.empty() || h.holding < c.hold_flows);
     if (offset > next && !inside && uint64_t(end - next) < c.hold_window && room) {
       HeldSegments::Segment segment;
       segment.packet = index;
       segment.offset = uint64_t(offset);
+      segment.start = uint64_t(offset);
       segment.end = uint64_t(end);
       segment.arrival = h.now;
       segment.order = h.next_order++;
@@ -105,34 +111,64 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
   // arrived earlier goes first (first copy wins). One that still lies beyond next is held again.
   auto it = tcp_flow ? h.flows.find(parsed.key) : h.flows.end();
   const Flow* current = tcp_flow ? flow(parsed.key) : nullptr;
-  bool drains = it != h.flows.end() && current &&
-                std::any_of(it->second.begin(), it->second.end(),
-                            [&](const auto& held) { return held.offset <= current->next; });
-  if (drains) {
-    std::vector<HeldSegments::Segment> list;
-    list.swap(it->second);
-    std::stable_sort(list.begin(), list.end(), [](const auto& a, const auto& b) {
-      return a.offset != b.offset ? a.offset < b.offset : a.order < b.order;
-    });
-    h.total -= list.size();
-    h.holding--;
-    for (HeldSegments::Segment& segment : list) {
-      current = flow(parsed.key);
-      if (current && current->synced && segment.offset > current->next) {
-        if (it->second.empty()) h.holding++;
-        segment.arrival = h.now;
-        it->second.push_back(segment);
-        h.total++;
-        count_hold(parse_frame(segment.frame.data(), segment.frame.size(), c));
-        continue;
+  if (it != h.flows.end() && current && !it->second.empty()) {
+    std::vector<HeldSegments::Segment>& list = it->second;
+    bool due = std::any_of(list.begin(), list.end(),
+                           [&](const auto& held) { return !held.owed && held.start <= current->next; });
+    bool owed = good && std::any_of(list.begin(), list.end(), [](const auto& held) { return held.owed; });
+    if (due && h.drains_taken) {
+      // No free drain entry. The entries next has passed wholly are owed, one that next lies
+      // inside is cut down to its bytes from next on, and one that next has reached waits.
+      for (auto& held : list) {
+        if (held.owed) continue;
+        if (held.end <= current->next) held.owed = true;
+        else held.start = std::max(held.start, current->next);
       }
-      Outcome again = decide(segment.frame.data(), segment.frame.size(), false);
-      again.packet = segment.packet;
-      again.reinjected = true;
-      h.released.push_back(again);
+    } else if ((due || owed) && !h.drains_taken) {
+      drain(parsed.key, !due);
     }
   }
   return out;
+}
+
+// Owed segments go first and come back behind next. With nothing else due the drain takes
+// them alone, and the other segments stay held as they are.
+void Model::drain(const FlowKey& key, bool owed_alone) {
+  HeldSegments& h = *held_;
+  const Config& c = config();
+  std::vector<HeldSegments::Segment>& held = h.flows[key];
+  std::vector<HeldSegments::Segment> list, kept;
+  for (auto& segment : held) (owed_alone && !segment.owed ? kept : list).push_back(segment);
+  held.swap(kept);
+  std::stable_sort(list.begin(), list.end(), [](const auto& a, const auto& b) {
+    if (a.owed != b.owed) return a.owed;
+    if (a.owed) return a.offset != b.offset ? a.offset < b.offset : a.order < b.order;
+    return a.start != b.start ? a.start < b.start : a.order < b.order;
+  });
+  h.total -= list.size();
+  if (held.empty()) h.holding--;
+  for (HeldSegments::Segment& segment : list) {
+    const Flow* current = flow(key);
+    if (current && current->synced && segment.offset > current->next) {
+      if (held.empty()) h.holding++;
+      segment.arrival = h.now;
+      segment.owed = false;
+      segment.start = segment.offset;
+      held.push_back(segment);
+      h.total++;
+      count_hold(parse_frame(segment.frame.data(), segment.frame.size(), c));
+      continue;
+    }
+    Outcome again = decide(segment.frame.data(), segment.frame.size(), false);
+    again.packet = segment.packet;
+    again.reinjected = true;
+    h.released.push_back(again);
+  }
+}
+
+void Model::drains_taken(bool taken) {
+  if (!held_) held_ = std::make_shared<HeldSegments>();
+  held_->drains_taken = taken;
 }
 
 void Model::advance(uint64_t tick) {
@@ -141,18 +177,33 @@ void Model::advance(uint64_t tick) {
   const Config& c = config();
   h.now = tick;
 
-  // hold timeout: every held segment of the flow is decided in sequence order, and those
-  // beyond next take the fail mode
+  // Hold timeout: owed segments come back first as old data, then the others by distance from
+  // next. A copy beyond next takes the fail mode. Under fail open every other copy that is
+  // scanned counts as out of order and fail open too, and only the first one scanned carries
+  // the discontinuity. A flow that holds only owed segments drains them with no fail mode.
+  // With every drain entry taken the FLUSH changes nothing and the flow waits for a later pass.
   for (auto& [key, list] : h.flows) {
-    if (list.empty() || c.hold_timeout == 0) continue;
+    if (list.empty() || c.hold_timeout == 0 || h.drains_taken) continue;
     uint64_t oldest = list.front().arrival;
     for (const auto& segment : list) oldest = std::min(oldest, segment.arrival);
     if (tick - oldest < c.hold_timeout) continue;
+    h.last_tick[key] = tick;
+    if (std::all_of(list.begin(), list.end(), [](const auto& segment) { return segment.owed; })) {
+      drain(key, true);
+      continue;
+    }
     std::stable_sort(list.begin(), list.end(), [](const auto& a, const auto& b) {
-      return a.offset != b.offset ? a.offset < b.offset : a.order < b.order;
+      if (a.owed != b.owed) return a.owed;
+      if (a.owed) return a.offset != b.offset ? a.offset < b.offset : a.order < b.order;
+      return a.start != b.start ? a.start < b.start : a.order < b.order;
     });
+    const Flow* known = flow(key);
+    bool open = known && !((c.fail_closed_groups >> known->group) & 1);
+    bool first = true;
     for (const auto& segment : list) {
-      Outcome out = decide(segment.frame.data(), segment.frame.size(), false);
+      int copy = open && !segment.owed ? (first ? 1 : 2) : 0;
+      Outcome out = decide(segment.frame.data(), segment.frame.size(), false, false, UINT64_MAX, copy);
+      if (copy && out.scanned && out.new_bytes) first = false;
       out.packet = segment.packet;
       out.reinjected = true;
       h.released.push_back(out);
@@ -160,9 +211,6 @@ void Model::advance(uint64_t tick) {
     h.total -= list.size();
     h.holding--;
     list.clear();
-
-    // the re-injected frames are packets of the flow, so their good ENDs restart its idle time
-    h.last_tick[key] = tick;
   }
 
   // aging: a flow idle past its timeout that holds no segment leaves the table

@@ -149,6 +149,7 @@ struct Model::State {
   uint64_t next_packet = 0;
   bool inside_held = false;              // lies wholly inside a held segment (flow.cc)
   uint64_t held_start = UINT64_MAX;      // start of a held segment the new bytes run into
+  int timeout_copy = 0;                  // copy of a fail-open hold timeout, 1 for the first scanned (flow.cc)
   std::map<uint32_t, std::shared_ptr<Tables>> versions;  // by epoch, for use_version
   std::function<void(const uint8_t*, size_t)> before_decide;
 
@@ -384,11 +385,26 @@ struct Model::State {
       flow.next = uint64_t(end) + (fin ? 1 : 0);
       return;
     }
-    if (offset <= next && int64_t(held_start) > next && int64_t(held_start) < end) {
+    // a held copy that starts at next leaves the segment no byte of its own
+    if (offset <= next && int64_t(held_start) >= next && int64_t(held_start) < end) {
       end = int64_t(held_start);
       fin = false;
     }
+    if (end <= next) {
+      counters[evt::kTroRetrans]++;
+      return;
+    }
     size_t skip = size_t(next - offset);
+    if (timeout_copy) {
+      counters[evt::kTroOoo]++;
+      counters[evt::kTroFailOpen]++;
+      bool first = timeout_copy == 1;
+      if (first && config.discontinuity_clears_set) flow.set.clear();
+      out.discontinuity = first;
+      scan(flow, uint64_t(next), payload + skip, size_t(end - offset) - skip, out, first);
+      flow.next = uint64_t(end) + (fin ? 1 : 0);
+      return;
+    }
     if (skip) {
       counters[evt::kTroAnomaly]++;
       flow.anomaly = true;
@@ -518,11 +534,13 @@ void Model::count_late_hold(const uint8_t* frame, size_t length) {
   count_hold(parse_frame(frame, length, state_->config));
 }
 
-Outcome Model::decide(const uint8_t* frame, size_t length, bool mac_error, bool inside_held, uint64_t held_start) {
+Outcome Model::decide(const uint8_t* frame, size_t length, bool mac_error, bool inside_held, uint64_t held_start,
+                      int timeout_copy) {
   State& s = *state_;
   if (s.before_decide) s.before_decide(frame, length);
   s.inside_held = inside_held;
   s.held_start = held_start;
+  s.timeout_copy = timeout_copy;
   auto& counters = s.counters;
   Outcome out;
   out.packet = s.next_packet++;

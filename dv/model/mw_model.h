@@ -302,6 +302,10 @@ class Model {
   // counts a hold the model did not make, of a segment held while its flow's drain waited for
   // a drain entry (the counts of the hold alone, the segment's decision stays as it was)
   void count_late_hold(const uint8_t* frame, size_t length);
+  // The model has no timing, so a test that has made sure every drain entry of the design is
+  // taken says so here. Until it is lifted, a drain that a frame or a hold timeout would start
+  // is owed instead, as mw_tro.rst describes for a drain that finds no free entry.
+  void drains_taken(bool taken);
 
   const Flow* flow(const FlowKey& key) const;
   std::vector<const Flow*> flows() const;
@@ -317,10 +321,11 @@ class Model {
 
  private:
   Outcome decide(const uint8_t* frame, size_t length, bool mac_error, bool inside_held = false,
-                 uint64_t held_start = UINT64_MAX);
+                 uint64_t held_start = UINT64_MAX, int timeout_copy = 0);
   bool forget(const FlowKey& key);
   void classify(const Parsed& parsed, Outcome& out);
   void count_hold(const Parsed& parsed);
+  void drain(const FlowKey& key, bool owed_alone);
   struct State;
   std::unique_ptr<State> state_;
   std::shared_ptr<HeldSegments> held_;

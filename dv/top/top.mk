@@ -352,3 +352,24 @@ TOP_TESTS += test-top-flush-stash
 .PHONY: test-top-flush-stash
 test-top-flush-stash: top-build
 	@$(TOP_FLOW_RUN) --test flush-stash --seed 40 || { echo "FAIL test-top-flush-stash"; exit 1; }
+
+# owed drains with copies over the owed bytes, a fifth drain while four run, and two held
+# copies at a fail-open hold timeout (dv/top/test_held_cases.cc)
+TOP_TESTS += test-top-owed-overlap test-top-owed-drain test-top-timeout-two
+.PHONY: test-top-owed-overlap test-top-owed-drain test-top-timeout-two test-top-drain-rate
+$(TOP_BIN): dv/top/test_held_cases.cc
+
+test-top-owed-overlap: top-build
+	@$(TOP_FLOW_RUN) --test owed-overlap --seed 51 --ready 0.6 || { echo "FAIL test-top-owed-overlap"; exit 1; }
+
+test-top-owed-drain: top-build
+	@$(TOP_FLOW_RUN) --test owed-drain --seed 52 --ready 0.6 || { echo "FAIL test-top-owed-drain"; exit 1; }
+
+test-top-timeout-two: top-build
+	@$(TOP_FLOW_RUN) --test timeout-two --seed 53 --ready 0.8 || { echo "FAIL test-top-timeout-two"; exit 1; }
+
+# four 9,000-byte frames held and drained under 64-byte frames at line rate; prints the move
+# and re-injection rates, the drain time and the ingress stalls
+TOP_TESTS += test-top-drain-rate
+test-top-drain-rate: top-build
+	@$(TOP_FLOW_RUN) --test drain-rate --seed 54 || { echo "FAIL test-top-drain-rate"; exit 1; }

@@ -1133,6 +1133,7 @@ int test_false(const Args& args) {
 #include "test_flow.cc"
 #include "test_mirror.cc"
 #include "test_reset_paths.cc"
+#include "test_held_cases.cc"
 
 }  // namespace
 
@@ -1166,6 +1167,7 @@ int main(int argc, char** argv) {
     if (int status = content_test(argc, argv); status >= 0) return status;
     if (int result = flow_tests::run(args); result >= 0) return result;
     if (int result = mirror_tests::run(args); result >= 0) return result;
+    if (int result = held_cases::run(args); result >= 0) return result;
     if (args.test == "smoke" || args.test == "corner" || args.test == "mix" || args.test == "ring") return test_pcap(args);
     if (args.test == "linerate") return test_linerate(args);
     if (args.test == "latency") return test_latency(args);

@@ -1,0 +1,563 @@
+// Owed drains, hold timeouts and the drain rate at the top (included by top_test.cc)
+
+namespace held_cases {
+
+using namespace flow_tests;
+
+constexpr size_t kJumbo = 8946;  // payload of a 9,000-byte frame
+constexpr int kCounterHeld = 55, kCounterReinj = 57, kCounterDrain = 59, kCounterTimeout = 61;
+
+// flow STARTs on the mw_ver to mw_rul link in their order, beside the LinkOrder checks
+class LinkLog {
+ public:
+  struct Start {
+    mw::FlowKey key;
+    uint32_t seq = 0;
+    bool reinjected = false;
+    bool discontinuity = false;
+    int action = 0;
+  };
+
+  LinkLog() {
+    inner_ = tb::link_listener;
+    tb::link_listener = [this](const tb::LinkTransfer& t) {
+      if (inner_) inner_(t);
+      take(t);
+    };
+  }
+  ~LinkLog() { tb::link_listener = inner_; }
+
+  // position of the first or last START of a frame, -1 when it never crossed
+  int64_t find(const mw::FlowKey& key, uint32_t seq, bool reinjected, bool last = false) const {
+    int64_t found = -1;
+    for (size_t i = 0; i < starts.size(); i++) {
+      const Start& s = starts[i];
+      if (!(s.key == key) || s.seq != seq || s.reinjected != reinjected) continue;
+      found = int64_t(i);
+      if (!last) break;
+    }
+    return found;
+  }
+
+  std::vector<Start> starts;
+
+ private:
+  void take(const tb::LinkTransfer& t) {
+    if (!t.record || t.type != tb::link::kRecStart || !t.field(tb::link::kStFlowPkt, 1)) return;
+    Start s;
+    s.key = tb::link_key(t);
+    s.seq = uint32_t(t.field(tb::link::kStTcpSeq, 32));
+    s.reinjected = t.field(tb::link::kStReinj, 1) != 0;
+    s.discontinuity = t.field(tb::link::kStTroDisc, 1) != 0;
+    s.action = int(t.field(tb::link::kStTroAct, 3));
+    starts.push_back(s);
+  }
+
+  std::function<void(const tb::LinkTransfer&)> inner_;
+};
+
+mw::FlowKey model_key(const TcpFlow& f) {
+  mw::FlowKey key;
+  mw_ref::FlowKey ref = ref_key(f);
+  key.src = ref.src;
+  key.dst = ref.dst;
+  key.sport = ref.sport;
+  key.dport = ref.dport;
+  key.proto = 6;
+  return key;
+}
+
+// Four flows hold four jumbo segments each behind a 100-byte gap. Their gap closers start four
+// drains of about 36 KB each, which keep every drain entry taken for thousands of cycles.
+struct BusyDrains {
+  std::vector<TcpFlow> flows;
+  std::vector<uint32_t> first;
+
+  void hold(Scoreboard& board, std::mt19937_64& rng, uint16_t port) {
+    for (int k = 0; k < 4; k++) {
+      flows.push_back(random_flow(rng, port));
+      board.send(tcp_frame(flows.back(), 60, rng, 0x02));
+      first.push_back(flows.back().seq);
+    }
+    for (size_t k = 0; k < 4; k++)
+      for (uint32_t j = 0; j < 4; j++)
+        board.send(segment(flows[k], first[k] + 100 + uint32_t(kJumbo) * j, filler(kJumbo, rng)));
+  }
+
+  void close(Scoreboard& board, std::mt19937_64& rng) {
+    for (size_t k = 0; k < 4; k++) board.send(segment(flows[k], first[k], filler(100, rng)));
+  }
+
+  // A frame decided while each busy flow's gap closer had passed and its last re-injected
+  // frame had not found every drain entry taken. The link keeps mw_tro's decision order.
+  void check_taken(Bench& bench, const LinkLog& log, const TcpFlow& f, uint32_t seq, const std::string& what) const {
+    int64_t at = log.find(model_key(f), seq, false);
+    if (at < 0) {
+      bench.failures.add("setup: " + what + " never crossed the mw_ver to mw_rul link");
+      return;
+    }
+    for (size_t k = 0; k < 4; k++) {
+      int64_t closer = log.find(model_key(flows[k]), first[k], false);
+      int64_t last = log.find(model_key(flows[k]), first[k] + 100 + uint32_t(kJumbo) * 3, true, true);
+      if (closer < 0 || last < 0 || closer > at || last < at)
+        bench.failures.add("setup: " + what + " was not decided while busy flow " + std::to_string(k) +
+                           " drained (link positions " + std::to_string(closer) + ", " + std::to_string(at) + ", " +
+                           std::to_string(last) + "), so the case did not find four drains running");
+    }
+  }
+};
+
+// the next byte the model expects, as a sequence number
+uint32_t model_next(Scoreboard& board, const TcpFlow& f) {
+  const mw::Flow* flow = board.model().flow(model_key(f));
+  return flow ? flow->base_seq + uint32_t(flow->next) : f.seq;
+}
+
+// the ordering counters, which the model predicts for these cases
+void check_ordering_counters(Bench& bench, Scoreboard& board) {
+  std::array<uint64_t, 64> values = bench.counters();
+  const auto& expected = board.model().counters();
+  for (int i : {mw::evt::kTroInOrder, mw::evt::kTroRetrans, mw::evt::kTroAnomaly, mw::evt::kTroOoo,
+                mw::evt::kTroFailOpen, mw::evt::kTroFailClosed})
+    if (values[size_t(i)] != expected[size_t(i)])
+      bench.failures.add(std::string("counter ") + mw::counter_name(i) + ": expected " +
+                         std::to_string(expected[size_t(i)]) + ", read " + std::to_string(values[size_t(i)]));
+}
+
+// the discontinuity mark of every scanned START against the model's decision of that frame
+void check_discontinuities(Bench& bench, Scoreboard& board, const LinkLog& log) {
+  mw::Config config = spec_config();
+  std::map<std::pair<mw::FlowKey, uint32_t>, std::deque<uint64_t>> frames;
+  for (uint64_t id = 0; id < board.sent(); id++) {
+    mw::Parsed p = mw::parse_frame(board.frame(id).data(), board.frame(id).size(), config);
+    if (p.status == mw::ParseStatus::kOk && p.key.proto == 6 && !board.mac_error(id))
+      frames[{p.key, p.seq}].push_back(id);
+  }
+  int shown = 0;
+  for (const LinkLog::Start& s : log.starts) {
+    auto it = frames.find({s.key, s.seq});
+    if (it == frames.end() || it->second.empty() || s.action == tb::link::kTroHold) continue;
+    uint64_t id = it->second.front();
+    if (s.reinjected != board.outcome(id).reinjected) continue;
+    it->second.pop_front();
+    if (s.action != tb::link::kTroScan) continue;
+    if (s.discontinuity != board.outcome(id).discontinuity && shown++ < 8)
+      bench.failures.add("frame " + std::to_string(id) + (s.reinjected ? " (re-injected)" : "") + " of flow " +
+                         s.key.text() + " seq " + std::to_string(s.seq) + ": ST_TRO_DISC is " +
+                         std::to_string(int(s.discontinuity)) + ", the model says " +
+                         std::to_string(int(board.outcome(id).discontinuity)));
+  }
+}
+
+struct Run {
+  Bench bench;
+  Scoreboard board;
+  LinkOrder link;
+  std::unique_ptr<LinkLog> log;
+  mwc::Image image;
+  uint64_t tick_zero = 0;
+  uint32_t tick_cycles = 200;
+
+  Run(const Args& args, uint32_t closed)
+      : bench(args.seed, args.watchdog, args.seconds), board(bench, hold_config(closed)) {
+    log = std::make_unique<LinkLog>();
+  }
+  uint64_t now() { return (bench.cycle() - tick_zero) / tick_cycles; }
+
+  bool start(const Args& args, uint32_t closed) {
+    tb::DramLayout layout;
+    if (!bring_up_rules(bench, flow_rules(), args.h3, layout, image)) return false;
+    board.model().load_rules(image.rules);
+    bench.write(tb::reg::kFailMode, closed);
+    bench.write(tb::reg::kTickDiv, tick_cycles);
+    bench.write(kHoldTimeout, 0);
+    tick_zero = bench.cycle();
+    bench.mac.mode = tb::Mac::Mode::kBurst;
+    return true;
+  }
+
+  // the hold timeout on both sides, from the next tick on
+  void hold_timeout(uint32_t ticks) {
+    bench.write(kHoldTimeout, ticks);
+    board.model().config().hold_timeout = ticks;
+  }
+
+  void settle(uint64_t cycles) {
+    board.advance(now());
+    uint64_t start = bench.cycle();
+    while (!bench.mac.idle() && bench.cycle() - start < 60000) bench.run(32);
+    if (!bench.mac.idle()) {
+      bench.failures.add("ingress stalled for 60,000 cycles at cycle " + std::to_string(bench.cycle()));
+      throw std::runtime_error("ingress stalled");
+    }
+    bench.run(cycles);
+    if (bench.top()->irq) bench.service_alerts();
+    board.advance(now());
+  }
+
+  // waits until the design holds no more than the given number of segments
+  void wait_held(uint64_t left, uint64_t cycles) {
+    if (!bench.wait_for([&]() { return bench.counter(kCounterHeld) - bench.counter(kCounterReinj) <= left; }, cycles))
+      bench.failures.add("the design still holds " +
+                         std::to_string(bench.counter(kCounterHeld) - bench.counter(kCounterReinj)) +
+                         " segments after " + std::to_string(cycles) + " cycles, " + std::to_string(left) + " expected");
+  }
+
+  int finish_run(const Args& args, size_t held_left = 0) {
+    finish_checks(bench, board, 2000000, &link, held_left);
+    check_ordering_counters(bench, board);
+    check_discontinuities(bench, board, *log);
+    if (args.diagnose) print_outcomes(board);
+    return finish(bench, args.test);
+  }
+};
+
+// filler of a length with strings placed at given offsets
+std::string place(std::mt19937_64& rng, size_t length, const std::vector<std::pair<size_t, std::string>>& strings) {
+  std::string text = filler(length, rng);
+  for (const auto& [at, string] : strings) text.replace(at, string.size(), string);
+  return text;
+}
+
+// ---------------------------------------------------------------------------------------------
+// A flow holds four segments, one of them beyond a second gap, when a fifth segment takes fail
+// open while four other flows drain. It ends inside the last held segment, so next lies inside
+// that segment's bytes while the drain is owed. Copies with other bytes then arrive over those
+// bytes, at next and wholly inside, and over older bytes. The held copy must win. After the
+// four drains have ended, a segment at next starts the owed drain.
+int test_owed_overlap(const Args& args) {
+  Run run(args, 0x0002);
+  std::mt19937_64& rng = run.bench.rng;
+  Scoreboard& board = run.board;
+  try {
+    if (!run.start(args, 0x0002)) return finish(run.bench, args.test);
+    run.bench.egress.ready_probability = args.ready;
+
+    // three flows, each with segments held at 100, 200, 300 and 600
+    BusyDrains busy;
+    busy.hold(board, rng, 80);
+    std::vector<TcpFlow> flows;
+    std::vector<uint32_t> first;
+    for (int k = 0; k < 3; k++) {
+      flows.push_back(random_flow(rng, 80));
+      board.send(tcp_frame(flows.back(), 60, rng, 0x02));
+      first.push_back(flows.back().seq);
+      uint32_t s = first.back();
+      board.send(segment(flows.back(), s + 100, filler(100, rng)));
+      board.send(segment(flows.back(), s + 200, filler(100, rng)));
+      board.send(segment(flows.back(), s + 300, filler(100, rng)));
+      board.send(segment(flows.back(), s + 600, place(rng, 100, {{55, "second-part-z4"}})));
+    }
+    run.settle(3000);
+    run.wait_held(28, 20000);
+
+    // four drains start, then the fifth segments and the copies arrive
+    busy.close(board, rng);
+    board.model().drains_taken(true);
+    std::vector<std::pair<size_t, uint32_t>> taken;
+    for (size_t k = 0; k < 3; k++) {
+      board.send(segment(flows[k], first[k] + 450, filler(200, rng)));
+      taken.push_back({k, first[k] + 450});
+    }
+    board.send(segment(flows[0], first[0] + 650, place(rng, 100, {{10, "needle-one-q7"}, {60, "second-part-z4"}})));
+    board.send(segment(flows[1], first[1] + 660, place(rng, 30, {{5, "needle-one-q7"}})));
+    board.send(segment(flows[2], first[2] + 150, place(rng, 100, {{20, "needle-one-q7"}})));
+    board.send(segment(flows[2], first[2] + 640, place(rng, 40, {{20, "needle-one-q7"}})));
+    taken.push_back({0, first[0] + 650});
+    taken.push_back({1, first[1] + 660});
+    taken.push_back({2, first[2] + 640});
+    run.settle(0);
+    run.wait_held(12, 100000);
+    run.bench.run(2000);
+    board.model().drains_taken(false);
+    for (const auto& [k, seq] : taken)
+      busy.check_taken(run.bench, *run.log, flows[k], seq, "flow " + std::to_string(k) + " seq " + std::to_string(seq));
+
+    // the drains are free again: a segment at next starts each owed drain
+    for (size_t k = 0; k < 3; k++)
+      board.send(segment(flows[k], model_next(board, flows[k]), place(rng, 100, {{30, "needle-one-q7"}})));
+    run.settle(4000);
+    for (size_t k = 0; k < 3; k++) board.send(segment(flows[k], model_next(board, flows[k]), filler(80, rng)));
+    run.settle(3000);
+  } catch (const std::exception& e) {
+    run.bench.failures.add(std::string("stopped: ") + e.what());
+    return finish(run.bench, args.test);
+  }
+  return run.finish_run(args);
+}
+
+// ---------------------------------------------------------------------------------------------
+// Drains wanted while four others run. Flow A's gap closer overtakes its first held segment
+// and leaves a second one beyond next, then two segments follow in order. Once the drains have
+// ended the next segment of A starts the owed drain, which takes the owed segment alone, and a
+// later gap closer drains the other. Flows B (fail open and fail closed) and C owe a drain
+// when the hold timeout comes: B's other segment takes the fail mode, and C, whose segments
+// are all owed, drains with no fail mode.
+int test_owed_drain(const Args& args) {
+  Run run(args, 0x0002);
+  std::mt19937_64& rng = run.bench.rng;
+  Scoreboard& board = run.board;
+  try {
+    if (!run.start(args, 0x0002)) return finish(run.bench, args.test);
+    run.bench.egress.ready_probability = args.ready;
+
+    BusyDrains busy;
+    busy.hold(board, rng, 80);
+    struct Case {
+      TcpFlow flow;
+      uint32_t first = 0;
+      bool far = true;
+    };
+    std::vector<Case> cases(4);
+    uint16_t ports[4] = {80, 80, 81, 80};
+    for (size_t k = 0; k < 4; k++) {
+      cases[k].flow = random_flow(rng, ports[k]);
+      cases[k].far = k < 3;
+      board.send(tcp_frame(cases[k].flow, 60, rng, 0x02));
+      cases[k].first = cases[k].flow.seq;
+      uint32_t s = cases[k].first;
+      board.send(segment(cases[k].flow, s + 100, place(rng, 100, {{20, "needle-one-q7"}})));
+      if (cases[k].far) board.send(segment(cases[k].flow, s + 1000, place(rng, 100, {{40, "second-part-z4"}})));
+    }
+    run.settle(3000);
+    run.wait_held(23, 20000);
+
+    // the gap closers overtake the first held segment while the four drains run
+    busy.close(board, rng);
+    board.model().drains_taken(true);
+    for (Case& c : cases) board.send(segment(c.flow, c.first, place(rng, 250, {{200, "crossing+the+boundary"}})));
+    TcpFlow& a = cases[0].flow;
+    uint32_t s = cases[0].first;
+    board.send(segment(a, s + 250, place(rng, 100, {{50, "needle-one-q7"}})));
+    board.send(segment(a, s + 350, filler(100, rng)));
+    run.settle(0);
+    run.wait_held(7, 100000);
+    run.bench.run(2000);
+    board.model().drains_taken(false);
+    for (size_t k = 0; k < 4; k++)
+      busy.check_taken(run.bench, *run.log, cases[k].flow, cases[k].first, "gap closer of case " + std::to_string(k));
+    busy.check_taken(run.bench, *run.log, a, s + 350, "second segment of flow A after its gap closer");
+
+    // the owed drain of A at its next segment, the owed segment alone
+    board.send(segment(a, s + 450, filler(100, rng)));
+    run.settle(3000);
+    uint64_t drains = run.bench.counter(kCounterDrain);
+    board.send(segment(a, s + 550, place(rng, 450, {{440, "crossing+t"}})));
+    board.send(segment(a, s + 1100, filler(100, rng)));
+    run.settle(3000);
+    if (run.bench.counter(kCounterDrain) != drains + 1)
+      run.bench.failures.add("flow A's second held segment started " +
+                             std::to_string(run.bench.counter(kCounterDrain) - drains) + " drains, expected 1");
+
+    // the hold timeout of B and C
+    uint64_t timeouts = run.bench.counter(kCounterTimeout);
+    run.hold_timeout(5);
+    run.settle(uint64_t(run.tick_cycles) * 20);
+    run.wait_held(0, 20000);
+    run.settle(2000);
+    if (run.bench.counter(kCounterTimeout) - timeouts != 2)
+      run.bench.failures.add("TRO_HOLD_TIMEOUT counted " + std::to_string(run.bench.counter(kCounterTimeout) - timeouts) +
+                             " timeouts, expected 2 (flow B in each fail mode, none for flow C)");
+    for (size_t k = 1; k < 4; k++) board.send(segment(cases[k].flow, model_next(board, cases[k].flow), filler(60, rng)));
+    run.settle(2000);
+  } catch (const std::exception& e) {
+    run.bench.failures.add(std::string("stopped: ") + e.what());
+    return finish(run.bench, args.test);
+  }
+  return run.finish_run(args);
+}
+
+// ---------------------------------------------------------------------------------------------
+// Fail-open and fail-closed hold timeouts of flows whose held copies follow each other without
+// a gap beyond the one never closed. A string crosses from the first copy into the second, so
+// the second copy's discontinuity decides whether it is found.
+int test_timeout_two(const Args& args) {
+  Run run(args, 0x0002);
+  std::mt19937_64& rng = run.bench.rng;
+  Scoreboard& board = run.board;
+  try {
+    if (!run.start(args, 0x0002)) return finish(run.bench, args.test);
+    run.bench.egress.ready_probability = args.ready;
+
+    // two copies in each fail mode, then three copies and one more beyond a second gap
+    for (int k = 0; k < 3; k++) {
+      uint16_t port = k == 1 ? 81 : 80;
+      bool more = k == 2;
+      TcpFlow f = random_flow(rng, port);
+      board.send(tcp_frame(f, 60, rng, 0x02));
+      uint32_t s = f.seq;
+      board.send(segment(f, s + 100, place(rng, 100, {{90, "crossing+t"}})));
+      board.send(segment(f, s + 200, place(rng, 100, {{0, "he+boundary"}, {40, "second-part-z4"}, {90, "crossing+t"}})));
+      if (more) {
+        board.send(segment(f, s + 300, place(rng, 100, {{0, "he+boundary"}})));
+        board.send(segment(f, s + 500, place(rng, 100, {{10, "needle-one-q7"}})));
+      }
+    }
+    run.settle(3000);
+    run.hold_timeout(10);
+    run.settle(uint64_t(run.tick_cycles) * 40);
+    run.wait_held(0, 20000);
+    run.settle(2000);
+  } catch (const std::exception& e) {
+    run.bench.failures.add(std::string("stopped: ") + e.what());
+    return finish(run.bench, args.test);
+  }
+  return run.finish_run(args);
+}
+
+// ---------------------------------------------------------------------------------------------
+// The rate of the hold moves and of re-injection. A flow holds four 9,000-byte frames and then
+// drains them while 16 other flows send 64-byte frames at line rate. The DRAM port shows the
+// moves (writes to the held region) and the re-injection reads. The figures are printed, with
+// the spare half of ingress beside them, and the run checks every frame against the model.
+class HeldTraffic {
+ public:
+  HeldTraffic(Bench& bench, uint64_t base) : bench_(bench), base_(base) {}
+
+  void sample() {
+    Vmw_top* t = bench_.top();
+    uint64_t cycle = bench_.cycle();
+    if (aw_valid_ && t->m_axi_dram_awready && in_region(aw_addr_)) {
+      uint64_t slot = (aw_addr_ - base_) / 9216;
+      Span& span = writes[slot];
+      if (!span.bytes) span.first = cycle;
+      span.last = cycle + aw_beats_;
+      span.bytes += uint64_t(aw_beats_) * 64;
+    }
+    if (ar_valid_ && t->m_axi_dram_arready) reads_by_id_[ar_id_].push_back(in_region(ar_addr_) ? ar_beats_ : 0);
+    if (t->m_axi_dram_rvalid && r_ready_) {
+      std::deque<int>& queue = reads_by_id_[t->m_axi_dram_rid];
+      if (!queue.empty()) {
+        if (queue.front()) {
+          if (!read.bytes) read.first = cycle;
+          read.last = cycle;
+          read.bytes += 64;
+        }
+        if (t->m_axi_dram_rlast) queue.pop_front();
+      }
+    }
+    if (read.bytes) stalls.push_back(bench_.mac.stall_cycles);
+    aw_valid_ = t->m_axi_dram_awvalid;
+    aw_addr_ = t->m_axi_dram_awaddr;
+    aw_beats_ = int(t->m_axi_dram_awlen) + 1;
+    ar_valid_ = t->m_axi_dram_arvalid;
+    ar_addr_ = t->m_axi_dram_araddr;
+    ar_beats_ = int(t->m_axi_dram_arlen) + 1;
+    ar_id_ = t->m_axi_dram_arid;
+    r_ready_ = t->m_axi_dram_rready;
+  }
+
+  struct Span {
+    uint64_t first = 0, last = 0, bytes = 0;
+  };
+  std::map<uint64_t, Span> writes;
+  Span read;
+  std::vector<uint64_t> stalls;  // ingress stall cycles, each cycle from the first read on
+
+  uint64_t stalls_until(uint64_t cycle) const {
+    if (stalls.empty()) return 0;
+    size_t at = std::min(stalls.size() - 1, size_t(cycle > read.first ? cycle - read.first : 0));
+    return stalls[at] - stalls.front();
+  }
+
+ private:
+  bool in_region(uint64_t address) const { return address >= base_ && address < base_ + 65536ull * 9216; }
+
+  Bench& bench_;
+  uint64_t base_;
+  bool aw_valid_ = false, ar_valid_ = false, r_ready_ = false;
+  uint64_t aw_addr_ = 0, ar_addr_ = 0;
+  int aw_beats_ = 0, ar_beats_ = 0;
+  uint32_t ar_id_ = 0;
+  std::map<uint32_t, std::deque<int>> reads_by_id_;
+};
+
+int test_drain_rate(const Args& args) {
+  Run run(args, 0x0002);
+  std::mt19937_64& rng = run.bench.rng;
+  Scoreboard& board = run.board;
+  tb::DramLayout layout;
+  HeldTraffic traffic(run.bench, layout.held);
+  try {
+    if (!run.start(args, 0x0002)) return finish(run.bench, args.test);
+    std::vector<TcpFlow> background;
+    for (int k = 0; k < 16; k++) {
+      background.push_back(random_flow(rng, 80));
+      board.send(tcp_frame(background.back(), 60, rng, 0x02));
+    }
+    TcpFlow f = random_flow(rng, 80);
+    board.send(tcp_frame(f, 60, rng, 0x02));
+    uint32_t s = f.seq;
+    run.settle(3000);
+
+    run.bench.on_cycle = [&traffic]() { traffic.sample(); };
+    run.bench.mac.mode = tb::Mac::Mode::kLineRate;
+    size_t next_flow = 0;
+    auto small = [&](int count) {
+      for (int n = 0; n < count; n++) board.send(tcp_frame(background[next_flow++ % background.size()], 64, rng));
+    };
+    std::vector<std::vector<uint8_t>> held;
+    small(200);
+    for (uint32_t j = 0; j < 4; j++) {
+      held.push_back(segment(f, s + 100 + uint32_t(kJumbo) * j, filler(kJumbo, rng)));
+      board.send(held.back());
+      small(60);
+    }
+    small(600);
+    uint64_t stall_before = run.bench.mac.stall_cycles;
+    board.send(segment(f, s, filler(100, rng)));
+    small(3000);
+    run.settle(3000);
+    uint64_t stall_total = run.bench.mac.stall_cycles - stall_before;
+    run.bench.on_cycle = nullptr;
+
+    // the four re-injected frames on egress
+    uint64_t drained = 0;
+    int found = 0;
+    for (const tb::EgressFrame& e : run.bench.egress.frames)
+      for (const auto& frame : held)
+        if (e.bytes == frame) {
+          drained = std::max(drained, e.last_cycle);
+          found++;
+        }
+    if (found != 4) run.bench.failures.add(std::to_string(found) + " of the 4 held frames left on m_axis");
+    if (traffic.writes.size() != 4 || !traffic.read.bytes) {
+      run.bench.failures.add("the DRAM port showed " + std::to_string(traffic.writes.size()) +
+                             " held slots written and " + std::to_string(traffic.read.bytes) +
+                             " bytes read back, so the rates cannot be measured");
+    } else {
+      uint64_t bytes = 0, cycles = 0;
+      for (const auto& [slot, span] : traffic.writes) {
+        bytes += span.bytes;
+        cycles += span.last - span.first;
+      }
+      double move = double(bytes) / double(cycles);
+      double reinject = double(traffic.read.bytes) / double(traffic.read.last - traffic.read.first + 1);
+      uint64_t stall_drain = traffic.stalls_until(drained);
+      printf("RESULT drain_move_rate %.2f bytes/cycle\n", move);
+      printf("RESULT drain_move_rate_gbps %.1f Gb/s\n", move * 3.2);
+      printf("RESULT drain_reinject_rate %.2f bytes/cycle\n", reinject);
+      printf("RESULT drain_reinject_rate_gbps %.1f Gb/s\n", reinject * 3.2);
+      printf("RESULT drain_time %lu cycles\n", (unsigned long)(drained > traffic.read.first ? drained - traffic.read.first : 0));
+      printf("RESULT drain_ingress_stall %lu cycles\n", (unsigned long)stall_drain);
+      printf("RESULT drain_ingress_stall_run %lu cycles\n", (unsigned long)stall_total);
+      printf("RESULT drain_spare_ingress 32.00 bytes/cycle\n");
+    }
+  } catch (const std::exception& e) {
+    run.bench.on_cycle = nullptr;
+    run.bench.failures.add(std::string("stopped: ") + e.what());
+    return finish(run.bench, args.test);
+  }
+  return run.finish_run(args);
+}
+
+// returns -1 for a test name that is not one of these
+int run(const Args& args) {
+  if (args.test == "owed-overlap") return test_owed_overlap(args);
+  if (args.test == "owed-drain") return test_owed_drain(args);
+  if (args.test == "timeout-two") return test_timeout_two(args);
+  if (args.test == "drain-rate") return test_drain_rate(args);
+  return -1;
+}
+
+}  // namespace held_cases
