@@ -551,12 +551,89 @@ int test_drain_rate(const Args& args) {
   return run.finish_run(args);
 }
 
+// ---------------------------------------------------------------------------------------------
+// Hold timeouts that fall due while another flow's FLUSH is slow to come back. Flow S is evicted
+// with a held segment, so its FLUSH reads the directory, the context and the set lines, and the
+// DRAM answers after 1,200 cycles in this phase. Four cached flows hold a segment two ticks
+// after S and fall due while S's FLUSH is outstanding. Each timeout must come within the bound
+// of mw_tro.rst (Hold timeout): one scan pass plus 8,192 moving cycles until the flow is asked
+// for, and 8,192 moving cycles for its own FLUSH. Egress is always ready, so every cycle moves.
+int test_timeout_flush(const Args& args) {
+  Run run(args, 0x0002);
+  std::mt19937_64& rng = run.bench.rng;
+  Scoreboard& board = run.board;
+  const uint32_t ticks = 20;
+  const uint64_t wait_bound = 8192, slow_latency = 1200;
+  try {
+    if (!run.start(args, 0x0002)) return finish(run.bench, args.test);
+    run.hold_timeout(ticks);
+
+    std::vector<TcpFlow> group = flows_in_set(uint32_t(rng() % 2048), 5, 80, rng);
+    TcpFlow& slow = group[0];
+    board.send(tcp_frame(slow, 60, rng, 0x02));
+    board.send(segment(slow, slow.seq + 100, place(rng, 100, {{10, "needle-one-q7"}})));
+    for (size_t k = 1; k < 5; k++) {
+      board.send(tcp_frame(group[k], 60, rng, 0x02));
+      board.send(segment(group[k], group[k].seq, filler(120, rng)));
+    }
+    run.bench.run(50);
+    uint64_t slow_held = run.bench.cycle();
+    std::vector<TcpFlow> fast;
+    for (int k = 0; k < 4; k++) {
+      fast.push_back(random_flow(rng, k == 3 ? 81 : 80));
+      board.send(tcp_frame(fast.back(), 60, rng, 0x02));
+    }
+    run.bench.run(2 * run.tick_cycles);
+    uint64_t fast_held = run.bench.cycle();
+    for (TcpFlow& f : fast) board.send(segment(f, f.seq + 100, place(rng, 100, {{20, "second-part-z4"}})));
+    run.bench.wait_for([&]() { return run.bench.mac.idle(); }, 20000);
+    fast_held = std::max(fast_held, run.bench.cycle());
+    run.bench.dram.latency = slow_latency;
+
+    // due once the age exceeds the timeout, with a tick of slack for the phase of the tick
+    uint64_t pass = run.bench.counter(kCounterHeld) + 64;
+    uint64_t slow_due = slow_held + uint64_t(ticks + 2) * run.tick_cycles;
+    uint64_t fast_due = fast_held + uint64_t(ticks + 2) * run.tick_cycles;
+    uint64_t timeouts_before = run.bench.counter(kCounterTimeout);
+    std::vector<uint64_t> seen;
+    uint64_t limit = fast_due + pass + 2 * wait_bound + 20000;
+    while (run.bench.cycle() < limit && seen.size() < 5) {
+      run.bench.run(16);
+      uint64_t count = run.bench.counter(kCounterTimeout) - timeouts_before;
+      while (seen.size() < count) seen.push_back(run.bench.cycle());
+    }
+    run.bench.dram.latency = 160;
+    board.advance(run.now());
+    if (seen.size() < 5)
+      run.bench.failures.add("TRO_HOLD_TIMEOUT counted " + std::to_string(seen.size()) + " of 5 timeouts by cycle " +
+                             std::to_string(run.bench.cycle()));
+    for (size_t i = 0; i < seen.size(); i++) {
+      uint64_t due = i == 0 ? std::min(slow_due, fast_due) : fast_due;
+      uint64_t late = seen[i] > due ? seen[i] - due : 0;
+      printf("RESULT timeout_flush_%zu %lu cycles after due\n", i, (unsigned long)late);
+      if (late > pass + 2 * wait_bound)
+        run.bench.failures.add("timeout " + std::to_string(i) + " came " + std::to_string(late) +
+                               " cycles after it fell due, beyond one scan pass and two FLUSH waits (" +
+                               std::to_string(pass + 2 * wait_bound) + ")");
+    }
+    run.settle(3000);
+    for (TcpFlow& f : fast) board.send(segment(f, model_next(board, f), filler(50, rng)));
+    board.send(segment(slow, model_next(board, slow), filler(50, rng)));
+    run.settle(3000);
+  } catch (const std::exception& e) {
+    run.bench.failures.add(std::string("stopped: ") + e.what());
+    return finish(run.bench, args.test);
+  }
+  return run.finish_run(args);
+}
+
 // returns -1 for a test name that is not one of these
 int run(const Args& args) {
   if (args.test == "owed-overlap") return test_owed_overlap(args);
   if (args.test == "owed-drain") return test_owed_drain(args);
   if (args.test == "timeout-two") return test_timeout_two(args);
   if (args.test == "drain-rate") return test_drain_rate(args);
+  if (args.test == "timeout-flush") return test_timeout_flush(args);
   return -1;
 }
 

@@ -373,3 +373,9 @@ test-top-timeout-two: top-build
 TOP_TESTS += test-top-drain-rate
 test-top-drain-rate: top-build
 	@$(TOP_FLOW_RUN) --test drain-rate --seed 54 || { echo "FAIL test-top-drain-rate"; exit 1; }
+
+# hold timeouts that fall due while another flow's FLUSH waits for slow DRAM reads
+TOP_TESTS += test-top-timeout-flush
+.PHONY: test-top-timeout-flush
+test-top-timeout-flush: top-build
+	@$(TOP_FLOW_RUN) --test timeout-flush --seed 55 || { echo "FAIL test-top-timeout-flush"; exit 1; }
