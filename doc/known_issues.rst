@@ -18,6 +18,16 @@ Failing tests
      - Reason
    * - ``test-top-missrate``
      - The miss target is missed (Targets below). Outside ``make test``.
+   * - ``test-top-owed-overlap``
+     - While every drain entry is taken, an entry that a fail-open segment ended inside does
+       not keep its bytes beyond next. A copy with other bytes wholly inside them (660 to 689
+       with next at 650) is scanned as a fifth segment with ``ST_TRO_DISC``, and an overlap of
+       640 to 679 is scanned from 650, where ``mw_tro.rst`` (Drains) cuts the entry to next so
+       that both are retransmissions and the held copy wins.
+   * - ``test-top-timeout-two``
+     - At a fail-open hold timeout, a copy that follows the first one without a gap counts
+       ``TRO_INORDER``, where ``mw_tro.rst`` (Events) counts ``TRO_OOO`` and
+       ``TRO_FAIL_OPEN`` for every scanned copy. Scans, discontinuity marks and matches agree.
    * - ``test-top-dr5``
      - 8,192 cached flows, each 64-byte frame completing a two-content alert rule. Every
        verdict and alert is right, but ``s_axis_tready`` is low for 10,655 cycles (138.4 Mpps
@@ -147,27 +157,36 @@ Weaknesses
    * - Item
      - Reason and current behaviour
    * - Held-segment readings of the model
-     - The model follows ``mw_tro.rst`` where it speaks (a copy inside a held segment is old,
-       a segment at next is scanned only up to a held segment it runs into, a 64 KiB window,
-       16,384 holding flows). Where it is silent, the model re-injects every held segment
-       that a fail-open segment has left behind next, and a hold timeout decides all of the
-       flow's held segments in sequence order with the fail mode for those beyond next. For a
-       fail-open hold timeout ``mw_tro.rst`` counts every copy that lay beyond next at the
-       FLUSH as out of order and fail open. The model does so for the first copy after the
-       gap, but decides a second copy that follows it without a gap as in order. No test
-       holds two such copies at a fail-open timeout, so this difference is untested.
+     - The model follows ``mw_tro.rst`` where it speaks: a copy inside held bytes is old, a
+       segment at next is scanned only up to a held segment it runs into and not at all when
+       that segment starts at next, an entry that a fail-open segment ended inside is cut to
+       its bytes beyond next while the drain is owed, and every scanned copy of a fail-open
+       hold timeout counts as out of order and fail open, with the discontinuity on the first
+       one only. Where the page is silent we chose as follows. A copy that ends exactly where
+       a held entry at next ends overtakes it and is scanned whole, because the entry does
+       not end beyond the new bytes. The frames of a drain are ordered by sequence number
+       (owed frames first), where the page ranks the others by distance from next. The two
+       orders differ only for an entry that next passed at the END that starts the drain,
+       which comes back as old data either way. After a drain that takes the owed entries
+       alone, the model times out the remaining entries from the oldest of them, while the
+       held-flow table may keep the tick of the flow's first hold. No test makes a timeout
+       after such a drain.
    * - Four drains at once
      - mw_tro drains at most four flows at once, and a drain that finds no free entry waits
-       for a later frame of its flow, which a model without timing cannot predict.
-       ``test-top-ooo`` therefore interleaves four flows at a time. The pcap tests (smoke,
-       corner, mix and ring) accept a hold that the model did not make only when the model
-       had already drained an earlier held segment of that flow at or before its sequence
-       number, and then count it in the model. In such flows the order of scanned frames
-       against frames that scan nothing is not checked, and frames re-injected as old data
-       are ordered only among themselves. Their check that the design holds no more segments
-       than the model once traffic has ended would also fail in a case the specification
-       allows (a flow whose last good END found all four drain entries taken), which no run
-       has shown.
+       for a later frame of its flow, which a model without timing cannot predict. Tests that
+       set up four running drains (``test-top-owed-overlap``, ``test-top-owed-drain``) tell
+       the model so (``Model::drains_taken``) from the four gap closers until the design holds
+       only the owed segments, and check on the mw_ver to mw_rul link that every case frame
+       was decided after each busy flow's gap closer and before its last re-injected frame.
+       A case frame decided outside that window fails the run as a setup fault.
+       ``test-top-ooo`` interleaves four flows at a time. The pcap tests (smoke, corner, mix
+       and ring) accept a hold that the model did not make only when the model had already
+       drained an earlier held segment of that flow at or before its sequence number, and
+       then count it in the model. In such flows the order of scanned frames against frames
+       that scan nothing is not checked, and frames re-injected as old data are ordered only
+       among themselves. Their check that the design holds no more segments than the model
+       once traffic has ended would also fail in a case the specification allows (a flow
+       whose last good END found all four drain entries taken), which no run has shown.
    * - Pool of held segments full
      - The case of the 16,385th flow that wants to hold a segment needs 16,385 flows with a
        gap each, so its top-level test (``test-top-held-pool``) runs outside ``make test``.
@@ -338,9 +357,14 @@ Weaknesses
        fail-open segment ended inside no longer protects its bytes beyond next, so first copy
        wins is not applied to them. This was found by reasoning and no test makes it.
    * - Hold moves and re-injection at one cell at a time
-     - The move engine reads one cell, writes it as one burst and then reads the next, about
-       32 bytes a cycle. Re-injection reads whole frames. Neither rate has been measured
-       against the spare ingress bandwidth.
+     - The move engine reads one cell, writes it as one burst and then reads the next.
+       Re-injection reads whole frames. With four 9,000-byte frames held and drained under
+       64-byte frames at line rate, ``make test-top-drain-rate`` measures 31.4 bytes a cycle
+       (100.6 Gb/s) for the moves and 45.0 bytes a cycle (144.0 Gb/s) for the re-injection
+       reads, against the spare half of ingress (32 bytes a cycle, 102.4 Gb/s). The drain
+       takes 1,817 cycles from its first read to the last frame on ``m_axis``, and
+       ``s_axis_tready`` is low for 578 cycles in that time, so the re-injected frames take
+       more than the spare half and the line-rate traffic is held back while they pass.
    * - Files above the split size
      - Counting lines that are not blank, comments, declarations or instance port lines,
        ``rtl/flw/mw_flw_miss.v`` has about 710 lines of logic (1,583 lines in all) after mw_flw

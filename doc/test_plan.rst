@@ -214,6 +214,40 @@ Top-level tests
        found from the held bytes), one covering a held segment whole (the held copy becomes a
        retransmission), two held segments overlapping, a copy inside held bytes while held, a
        copy over the end of re-injected data, and a segment ending 64 KiB or more beyond next
+   * - ``test-top-owed-overlap``
+     - three flows hold four segments each, the last beyond a second gap, when a fifth segment
+       takes fail open while four other flows drain 36 KB each, so the drain is owed and the
+       last entry is cut to its bytes beyond next. Copies with other bytes then arrive at
+       next over the cut entry, wholly inside it beyond next, and over owed bytes. The held
+       copy must win (the copies inside it are retransmissions and their strings are not
+       found), and once the four drains end a segment at next starts each owed drain, whose
+       cut frame is scanned from next
+   * - ``test-top-owed-drain``
+     - drains wanted while four others run: a gap closer overtakes a held segment and leaves
+       another beyond next, two segments follow in order and leave at once, and after the
+       four drains the flow's next segment starts the owed drain, which takes the owed
+       segment alone (one ``TRO_DRAIN``) before a later gap closer drains the other. Flows
+       that owe a drain at their hold timeout, in each fail mode and with every entry owed,
+       drain at the FLUSH, and ``TRO_HOLD_TIMEOUT`` counts only the two with an entry that is
+       not owed. Egress order per flow follows the model's decisions
+   * - ``test-top-timeout-two``
+     - fail-open and fail-closed hold timeouts of flows with two, and with three plus one
+       beyond a second gap, contiguous held copies and a string across their boundary. Only
+       the first copy scanned and the one beyond the second gap carry ``ST_TRO_DISC``, the
+       string is found, and the ordering counters must equal the model's (every copy out of
+       order and fail open)
+   * - ``test-top-timeout-flush``
+     - a flow evicted with a held segment times out while the DRAM answers after 1,200
+       cycles, so its FLUSH is slow, and four cached flows fall due two ticks later. Each
+       ``TRO_HOLD_TIMEOUT`` count must come within one scan pass plus two 8,192-cycle FLUSH
+       waits of its due time (``mw_tro.rst``, Hold timeout). The delays are printed
+       (``timeout_flush_0`` to ``_4``)
+   * - ``test-top-drain-rate``
+     - a flow holds four 9,000-byte frames and drains them while 16 flows send 64-byte frames
+       at line rate. The writes to the held region and the re-injection reads on the DRAM port
+       give the move and re-injection rates, printed with the drain time and the ingress
+       stalls, beside the spare half of ingress (32 bytes a cycle). Every frame is checked
+       against the model, and no rate is a pass mark
    * - ``test-top-held-evict``
      - flows evicted with held segments, in each fail mode: the gap closer and later frames
        arriving in one burst with misses of six other flows of the set, so the frames park on
@@ -324,14 +358,24 @@ number first and the earlier arrival first between copies of one start, and is d
 a MAC segment. A held frame gets its verdict, and leaves, at its re-injection, so the
 testbench checks egress order per flow against the order of the model's decisions. When the
 oldest held segment of a flow has waited ``HOLD_TIMEOUT`` ticks, all its held segments are
-decided in sequence order, and those beyond next take the fail mode. Their re-injection counts
+decided in sequence order, and those beyond next take the fail mode. Under fail open every
+copy scanned at the timeout counts as out of order and fail open, and only the first one
+scanned and any that lies beyond next again carry the discontinuity. Their re-injection counts
 as a packet of the flow, so the flow's idle time starts again at the timeout. A flow without held
 segments whose last good frame is ``IDLE_TIMEOUT`` ticks old (``CLOSE_TIMEOUT`` after a FIN
 or RST) leaves the table, and its next frame starts a new flow. The tests keep every timed
 event several ticks away from its timeout, because the hardware's aging visit and tick phase
 are not known to the model. With held segments, the tests compare the frame, verdict, match
 and alert counters but not the ordering and header counters, whose counts for held frames
-the specification does not yet give.
+the specification does not yet give. The tests of ``test_held_cases.cc`` compare the
+ordering counters too.
+
+The model has no limit on drains. A test that has made sure all four drain entries are taken
+tells the model, which then owes the drain as ``mw_tro.rst`` describes: entries that next has
+passed are marked owed and left out of later decisions, an entry that next lies inside is cut
+to its bytes from next, and the flow's next good frame after the test lifts the mark (or its
+hold timeout) starts the drain, owed frames first. With nothing else due the owed frames
+drain alone and the other entries stay held.
 
 The model of every top-level test holds segments. In the pcap, content and rate tests a gap
 left by a MAC error or a reordered pcap may never close, so when the model still holds

@@ -497,6 +497,7 @@ int test_drain_rate(const Args& args) {
       for (int n = 0; n < count; n++) board.send(tcp_frame(background[next_flow++ % background.size()], 64, rng));
     };
     std::vector<std::vector<uint8_t>> held;
+    uint64_t stall_before = run.bench.mac.stall_cycles;
     small(200);
     for (uint32_t j = 0; j < 4; j++) {
       held.push_back(segment(f, s + 100 + uint32_t(kJumbo) * j, filler(kJumbo, rng)));
@@ -504,7 +505,6 @@ int test_drain_rate(const Args& args) {
       small(60);
     }
     small(600);
-    uint64_t stall_before = run.bench.mac.stall_cycles;
     board.send(segment(f, s, filler(100, rng)));
     small(3000);
     run.settle(3000);
@@ -540,7 +540,7 @@ int test_drain_rate(const Args& args) {
       printf("RESULT drain_reinject_rate_gbps %.1f Gb/s\n", reinject * 3.2);
       printf("RESULT drain_time %lu cycles\n", (unsigned long)(drained > traffic.read.first ? drained - traffic.read.first : 0));
       printf("RESULT drain_ingress_stall %lu cycles\n", (unsigned long)stall_drain);
-      printf("RESULT drain_ingress_stall_run %lu cycles\n", (unsigned long)stall_total);
+      printf("RESULT drain_ingress_stall_phase %lu cycles\n", (unsigned long)stall_total);
       printf("RESULT drain_spare_ingress 32.00 bytes/cycle\n");
     }
   } catch (const std::exception& e) {
