@@ -220,13 +220,15 @@ Top-level tests
        last entry is cut to its bytes beyond next. Copies with other bytes then arrive at
        next over the cut entry, wholly inside it beyond next, and over owed bytes. The held
        copy must win (the copies inside it are retransmissions and their strings are not
-       found), and once the four drains end a segment at next starts each owed drain, whose
-       cut frame is scanned from next
+       found), and once the four drains end a segment at next (a short copy of held bytes
+       where the cut entry lies at next) starts each owed drain, with the following segment
+       deferred behind it. The cut frame comes back scanned from next
    * - ``test-top-owed-drain``
      - drains wanted while four others run: a gap closer overtakes a held segment and leaves
        another beyond next, two segments follow in order and leave at once, and after the
        four drains the flow's next segment starts the owed drain, which takes the owed
-       segment alone (one ``TRO_DRAIN``) before a later gap closer drains the other. Flows
+       segment alone (one ``TRO_DRAIN``) while the segment sent right behind it is deferred.
+       A later gap closer drains the other one, again with a segment deferred behind it. Flows
        that owe a drain at their hold timeout, in each fail mode and with every entry owed,
        drain at the FLUSH, and ``TRO_HOLD_TIMEOUT`` counts only the two with an entry that is
        not owed. Egress order per flow follows the model's decisions

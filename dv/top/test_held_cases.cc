@@ -273,12 +273,15 @@ int test_owed_overlap(const Args& args) {
     for (const auto& [k, seq] : taken)
       busy.check_taken(run.bench, *run.log, flows[k], seq, "flow " + std::to_string(k) + " seq " + std::to_string(seq));
 
-    // the drains are free again: a segment at next starts each owed drain
-    for (size_t k = 0; k < 3; k++)
-      board.send(segment(flows[k], model_next(board, flows[k]), place(rng, 100, {{30, "needle-one-q7"}})));
+    // The drains are free again. A segment at next starts each owed drain, and the next one
+    // follows at once, so it waits behind the drain. On the flows whose cut entry lies at next
+    // the first segment is a short copy of held bytes, which leaves the entry to be scanned.
+    for (size_t k = 0; k < 3; k++) {
+      size_t length = k == 0 ? 100 : 30;
+      board.send(segment(flows[k], model_next(board, flows[k]), place(rng, length, {{10, "needle-one-q7"}})));
+      board.send(segment(flows[k], model_next(board, flows[k]), filler(80, rng)));
+    }
     run.settle(4000);
-    for (size_t k = 0; k < 3; k++) board.send(segment(flows[k], model_next(board, flows[k]), filler(80, rng)));
-    run.settle(3000);
   } catch (const std::exception& e) {
     run.bench.failures.add(std::string("stopped: ") + e.what());
     return finish(run.bench, args.test);
@@ -338,11 +341,13 @@ int test_owed_drain(const Args& args) {
       busy.check_taken(run.bench, *run.log, cases[k].flow, cases[k].first, "gap closer of case " + std::to_string(k));
     busy.check_taken(run.bench, *run.log, a, s + 350, "second segment of flow A after its gap closer");
 
-    // the owed drain of A at its next segment, the owed segment alone
+    // The owed drain of A at its next segment takes the owed segment alone, and the segment
+    // sent right behind it waits for the drain. A later gap closer drains the other one.
     board.send(segment(a, s + 450, filler(100, rng)));
+    board.send(segment(a, s + 550, filler(100, rng)));
     run.settle(3000);
     uint64_t drains = run.bench.counter(kCounterDrain);
-    board.send(segment(a, s + 550, place(rng, 450, {{440, "crossing+t"}})));
+    board.send(segment(a, s + 650, place(rng, 350, {{340, "crossing+t"}})));
     board.send(segment(a, s + 1100, filler(100, rng)));
     run.settle(3000);
     if (run.bench.counter(kCounterDrain) != drains + 1)
