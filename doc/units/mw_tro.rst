@@ -310,11 +310,18 @@ cell at a time through ``pbf_req_*`` and writes each cell to DRAM as one burst a
 It then frees the cells through ``free_*``. The frame length goes to a 65,536-entry length RAM.
 
 An in-order or overlapping segment is scanned up to the first held entry that starts inside
-its new bytes and ends beyond them. A drain starts at the packet's good END in three cases:
+its new bytes and ends beyond them. When that entry starts at next, the segment has no byte
+of its own to scan. It is then a retransmission of held bytes (NOSCAN, ``TRO_RETRANS``, no
+anomaly) and next stays, just as a segment beyond next that lies inside an entry is. A held
+entry wholly inside the new bytes is overtaken and sets the anomaly flag.
+
+A drain starts at the packet's good END in three cases:
 an in-order or overlapping segment leaves an entry starting at or before the new next (it
 reached or passed it), any other segment that commits finds an entry starting exactly at
-next, or a gap takes fail open while the flow holds segments. In the last case next jumps past
-the held entries, and they are re-injected and pass unscanned as old data. The held
+next, or a gap takes fail open while the flow holds segments. In the last case next jumps to
+the end of the fail-open segment. Entries behind it come back as old data and pass unscanned,
+an entry that the segment ended inside comes back as an overlap and is scanned from next, and
+entries beyond it are held again. The held
 entries are cleared from the slice, the entries are ranked by distance from next, and a job
 for the re-injection engine names the held-flow index and the slots in that order. The engine
 waits until every move queued before the job has had its last write accepted by mw_mem, reads
@@ -365,24 +372,45 @@ mw_prs and mw_flw and are scanned in order, then 1,350 is taken from the queue a
 its END sends ``DRAIN_END``.
 
 A drain that should start while every entry is taken does not start, and the held entries
-stay. Those that next has passed are marked owed (``CX_HELD_OWED``, one bit per entry) in the
-slice that the END writes. An owed entry lies behind next, where its 16-bit offset no longer
-places it, so the decision leaves it out: it cuts no new bytes, is never a duplicate and only
-keeps its place among the four. While a flow owes a drain, every good END that commits wants
+stay. Those that next has passed wholly are marked owed (``CX_HELD_OWED``, one bit per entry)
+in the slice that the END writes. An owed entry lies behind next, where its 16-bit offset no
+longer places it, so the decision leaves it out: it cuts no new bytes, is never a duplicate
+and only keeps its place among the four. An entry that a fail-open segment ended inside is
+not marked owed. The END cuts it down to its bytes beyond the new next (its offset becomes
+next's and its length shrinks by the bytes passed), so it lies at distance 0 and keeps first
+copy wins for those bytes like any entry at next. Its frame still comes back whole, as an
+overlap that is scanned from next. While a flow owes a drain, every good END that commits wants
 the drain, and so does the hold timeout's FLUSH, and the first of them that finds a free
 entry starts it. The owed entries go first in the drain order and come back as old data.
 When nothing but the owed entries is due at that END, the drain takes them alone, and the
 other entries stay held under the same held-flow index, which the job then does not give
 back. A segment held while the drain was owed is therefore not sent round and held again. An
 entry that next has reached but not passed needs no mark, because it still lies at distance
-0 and the next good END finds it there. Packets of the flow decided while the drain is owed
-leave before the owed frames, which a drain started at once would have sent first.
+0 and the next good END finds it there.
+
+A flow's frames leave mw_tro, and so mw_vdt, in the order in which mw_tro decides them. While
+a drain is owed, every packet of the flow is decided as it arrives and leaves at once. The
+packet whose good END finds a free entry (or the FLUSH) starts the drain and leaves ahead of
+it. The drain then sends the owed frames in sequence order, then the other held frames by
+distance from next, and after them the packets deferred behind the drain in arrival order. The
+owed frames are in sequence order as long as next has moved less than 64 KiB past them, and
+in an order that is not specified after that. They pass unscanned either way. A drain started
+at once would have sent the owed frames ahead of the packets decided meanwhile.
 
 Example: a flow holds 5,200 to 5,549 in four entries with next at 5,100, and a fifth segment
 at 5,600 takes fail open while four other flows drain. Next becomes 5,650 and the four
-entries are marked owed. The flow's in-order segment at 5,650 is scanned whole, and its END
-finds no free entry either. When one of the other drains has ended, the next good END of the
-flow starts the drain, and the four frames come back behind next and pass unscanned.
+entries are marked owed. The flow's in-order segments at 5,650 and 5,750 are scanned whole
+and leave at once, and their ENDs find no free entry either. When one of the other drains has
+ended, the next good END of the flow (say 5,850) starts the drain. The frames leave as 5,650,
+5,750, 5,850 and then the four held frames, which come back behind next and pass unscanned.
+
+Example of a cut entry: a flow holds 5,200 to 5,299, 5,400 to 5,499, 5,600 to 5,699 and
+5,800 to 5,899 with next at 5,100, and a segment 5,350 to 5,449 takes fail open while every
+drain entry is taken. Next becomes 5,450, the first entry is owed, and the second is cut down
+to 5,450 to 5,499. A copy of 5,450 to 5,479 with other bytes is then a retransmission and is
+not scanned, and so is an overlap of 5,430 to 5,489. A copy of 5,450 to 5,549 overtakes the
+cut entry as above and is scanned whole. When the drain starts, the held 5,400 to 5,499 comes
+back as an overlap and its bytes from 5,450 on are scanned, unless a copy overtook them.
 
 A drain lasts from its ``DRAIN_MARK`` to its ``DRAIN_END``. Without other traffic the first
 re-injected START reaches stage 3 about 230 cycles after the mark, and the drain ends 260 to
@@ -408,6 +436,14 @@ an entry whose age (``tick`` minus its tick, modulo 2^16) exceeds ``hold_timeout
 asks mw_flw for a FLUSH of that flow and waits until the FLUSH record, matched by its flow
 index, has passed stage 3. A ``hold_timeout`` of 0 stops the scan.
 
+mw_flw serves one FLUSH request at a time, so the scan cannot ask for the next flow before
+the answer. The wait is bounded instead: mw_flw must answer an accepted request, and the
+record must pass stage 3, within 8,192 cycles in which mw_tro's pipeline moves. The checker
+``mw_tro_chk`` asserts this bound (``a_flush_wait``). A flow whose timeout falls due is
+therefore asked for at most one scan pass (one cycle per held-flow index given out) plus
+8,192 moving cycles later, whatever another flow does. A FLUSH of a flow that mw_flw cannot
+find still comes back, as ``FLW_NONE``, so it cannot stop the scan.
+
 At the FLUSH record, a flow that still holds segments takes the fail mode of the group kept
 in the table. Both fail modes clear the entries and start a drain of all of them, and the
 drain entry is marked so that none of its frames is held again. A re-injected frame that
@@ -422,7 +458,9 @@ timeout releases every held segment of the flow.
   dropped frames (the entries that are not owed) are also counted by ``TRO_HELD_DROP``, one
   a cycle, from the FLUSH.
 
-Owed entries come back first and pass as old data under either mode. A flow whose entries
+Owed entries come back first and pass as old data under either mode. A cut entry at next
+(see Drains) is the nearest entry, so fail open leaves next where it is and the entry's frame
+comes back as an overlap, scanned from next with ``ST_TRO_DISC``. A flow whose entries
 are all owed has nothing waiting beyond next, so its FLUSH starts the owed drain and takes
 no fail mode (no ``TRO_HOLD_TIMEOUT``). Either drain needs a drain entry. When all are taken,
 the FLUSH changes nothing and the scan asks for the flow again on a later pass. A FLUSH of a
@@ -434,12 +472,23 @@ Events
 Events of a packet are counted at its good END, so a bad frame counts nothing. A held
 segment is counted by ``TRO_OOO`` and ``TRO_HELD`` when it is held, and its re-injected copy is
 decided and counted again like a new packet. The copy usually lies at next by then and counts
-as in order. After a hold timeout every copy that lay beyond next at the FLUSH counts
-``TRO_OOO`` a second time, together with its fail mode. Under fail open this includes the first
-copy scanned after the skipped gap, which carries ``ST_TRO_DISC`` and counts
-``TRO_FAIL_OPEN`` although next was moved to it. Example: 3,700 and 3,800 are held with next
-at 3,600, and the timeout takes fail open. Next moves to 3,700, and both copies are scanned
-with ``ST_TRO_DISC`` and count ``TRO_OOO`` and ``TRO_FAIL_OPEN``, none of them in order.
+as in order.
+
+A hold timeout counts every held copy a second time as out of order, with its fail mode.
+Under fail open, every re-injected frame of the timeout drain that is scanned counts
+``TRO_OOO`` and ``TRO_FAIL_OPEN`` in place of ``TRO_INORDER`` or ``TRO_ANOMALY``, although next
+was moved to the first of them. Only the first frame scanned after the skipped gap carries
+``ST_TRO_DISC``. A frame that follows it with no gap continues the stream and is scanned
+without the flag, so a string across their boundary is still found. A frame that lies beyond
+next again takes fail open like a fifth segment, with ``ST_TRO_DISC``. Under fail closed every
+re-injected frame beyond next is dropped and counts ``TRO_OOO`` and ``TRO_FAIL_CLOSED``.
+Owed frames and frames that next has passed count ``TRO_RETRANS`` under either mode.
+
+Example: 3,700 to 3,799 and 3,800 to 3,899 are held with next at 3,600, and the timeout takes
+fail open. Next moves to 3,700. The first copy is scanned with ``ST_TRO_DISC``, the second
+follows it without the flag, and both count ``TRO_OOO`` and ``TRO_FAIL_OPEN``, neither of them
+``TRO_INORDER``. Had the second copy been 3,900 to 3,999, it would also carry
+``ST_TRO_DISC``.
 
 .. list-table::
    :header-rows: 1
@@ -519,11 +568,6 @@ re-injected with whatever data came back.
 The chains left behind by a flagged packet that carries none are dropped, and counted by
 ``VER_CHAIN_DROP``, only at the flow's next carrying packet, which may come much later or
 never when the flow ends first.
-
-An owed entry can still reach past next, when the segment that passed it ended inside it.
-Its bytes beyond next are not kept while the drain is owed, so a new copy of those bytes is
-scanned and the held copy comes back as an overlap, against the first-copy-wins rule. This
-needs an overlapping retransmission while every drain entry is taken, and no test makes it.
 
 Test
 ----
