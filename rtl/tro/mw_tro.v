@@ -419,6 +419,49 @@ module mw_tro (
   wire tro_window_s2 = (tro_end_diff_s2[SEQ_W-1:16] == {(SEQ_W - 16) {1'b0}});
   wire [LEN_W-1:0] tro_trim_s2 = tro_next_s2[LEN_W-1:0] - tro_first_s2[LEN_W-1:0];
 
+  // Held entries against this segment, registered for the decision
+  wire tro_hold_on = (HOLD != 0);
+  wire tro_held_valid_s2 = tro_hold_on && tro_slice_s2[SL_HELD_VALID];
+  wire [LEN_W-1:0] tro_len14_s2 = tro_data_s2[ST_PAY_LEN_LSB+:LEN_W];
+  wire [LEN_W-1:0] tro_new_bytes_s2 = tro_in_order_s2 ? tro_len14_s2 : tro_end_diff_s2[LEN_W-1:0];
+  wire [LEN_W-1:0] tro_cap_s2;
+  wire tro_cut_s2;
+  wire tro_covered_s2;
+  wire tro_held_overlap_s2;
+  wire tro_reached_s2;
+  wire tro_reached_zero_s2;
+  wire tro_dup_s2;
+  wire tro_pos_found_s2;
+  wire [1:0] tro_pos_s2;
+  wire [63:0] tro_e_dist_s2;
+  wire [15:0] tro_nearest_s2;
+
+  mw_tro_held #(
+      .ENTRY_W(HELD_E_W),
+      .LEN_W  (LEN_W)
+  ) u_held (
+      .held_valid  (tro_held_valid_s2),
+      .entries     (tro_slice_s2[SL_HELD_E+:4*HELD_E_W]),
+      .owed        (tro_held_valid_s2 ? tro_slice_s2[SL_OWED+:OWED_W] : 4'd0),
+      .next_seq    (tro_next_s2[15:0]),
+      .base_seq    (tro_base_s2[15:0]),
+      .new_bytes   (tro_new_bytes_s2),
+      .gap         (tro_start_diff_s2[15:0]),
+      .len         (tro_len14_s2),
+      .window      (tro_window_s2),
+      .cap         (tro_cap_s2),
+      .cut         (tro_cut_s2),
+      .covered     (tro_covered_s2),
+      .overlap     (tro_held_overlap_s2),
+      .reached     (tro_reached_s2),
+      .reached_zero(tro_reached_zero_s2),
+      .dup         (tro_dup_s2),
+      .pos_found   (tro_pos_found_s2),
+      .pos         (tro_pos_s2),
+      .distance    (tro_e_dist_s2),
+      .nearest     (tro_nearest_s2)
+  );
+
   // ---------------------------------------------------------------------------
   // Stage 3: decision, START fields, write-back
 
@@ -441,6 +484,17 @@ module mw_tro (
   reg tro_window_s3;
   reg [LEN_W-1:0] tro_trim_s3;
   reg tro_fromq_s3;
+  reg [LEN_W-1:0] tro_cap;
+  reg tro_cut;
+  reg tro_covered;
+  reg tro_held_overlap;
+  reg tro_reached;
+  reg tro_reached_zero;
+  reg tro_dup;
+  reg tro_pos_found;
+  reg [1:0] tro_pos;
+  reg [63:0] tro_e_dist;
+  reg [15:0] tro_nearest;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -470,6 +524,17 @@ module mw_tro (
       tro_window_s3 <= tro_window_s2;
       tro_trim_s3 <= tro_trim_s2;
       tro_fromq_s3 <= tro_fromq_s2;
+      tro_cap <= tro_cap_s2;
+      tro_cut <= tro_cut_s2;
+      tro_covered <= tro_covered_s2;
+      tro_held_overlap <= tro_held_overlap_s2;
+      tro_reached <= tro_reached_s2;
+      tro_reached_zero <= tro_reached_zero_s2;
+      tro_dup <= tro_dup_s2;
+      tro_pos_found <= tro_pos_found_s2;
+      tro_pos <= tro_pos_s2;
+      tro_e_dist <= tro_e_dist_s2;
+      tro_nearest <= tro_nearest_s2;
     end
   end
 
@@ -514,53 +579,16 @@ module mw_tro (
   wire [SEQ_W-1:0] tro_first_off = tro_init_s3 ? {SEQ_W{1'b0}} : tro_first_off_s3;
 
   // ---------------------------------------------------------------------------
-  // Held entries against this segment
+  // Held entries against this segment, compared in stage 2
 
-  wire tro_hold_on = (HOLD != 0);
   wire tro_held_valid = tro_hold_on && tro_slice_s3[SL_HELD_VALID];
   wire [HELD_IDX_W-1:0] tro_held_idx = tro_slice_s3[SL_HELD_IDX+:HELD_IDX_W];
   wire [2:0] tro_held_cnt = tro_slice_s3[SL_HELD_CNT+:3];
   wire [3:0] tro_owed = tro_held_valid ? tro_slice_s3[SL_OWED+:OWED_W] : 4'd0;
   wire tro_any_owed = (tro_owed != 4'd0);
 
-  // New bytes of an in-order or overlapping segment, counted from next
-  wire [LEN_W-1:0] tro_new_bytes = tro_in_order ? tro_len : tro_end_diff_s3[LEN_W-1:0];
   wire [15:0] tro_gap = tro_start_diff_s3[15:0];
   wire tro_window = tro_window_s3;
-  wire [LEN_W-1:0] tro_cap;
-  wire tro_cut;
-  wire tro_held_overlap;
-  wire tro_reached;
-  wire tro_reached_zero;
-  wire tro_dup;
-  wire tro_pos_found;
-  wire [1:0] tro_pos;
-  wire [63:0] tro_e_dist;
-  wire [15:0] tro_nearest;
-
-  mw_tro_held #(
-      .ENTRY_W(HELD_E_W),
-      .LEN_W  (LEN_W)
-  ) u_held (
-      .held_valid  (tro_held_valid),
-      .entries     (tro_slice_s3[SL_HELD_E+:4*HELD_E_W]),
-      .owed        (tro_owed),
-      .next_rel    (tro_next_off_s3[15:0]),
-      .new_bytes   (tro_new_bytes),
-      .gap         (tro_gap),
-      .len         (tro_len),
-      .window      (tro_window),
-      .cap         (tro_cap),
-      .cut         (tro_cut),
-      .overlap     (tro_held_overlap),
-      .reached     (tro_reached),
-      .reached_zero(tro_reached_zero),
-      .dup         (tro_dup),
-      .pos_found   (tro_pos_found),
-      .pos         (tro_pos),
-      .distance    (tro_e_dist),
-      .nearest     (tro_nearest)
-  );
 
   wire tro_alloc_valid;
   wire [HELD_IDX_W-1:0] tro_alloc_index;
@@ -581,6 +609,7 @@ module mw_tro (
   wire tro_draining;
   wire tro_dr_skip;
   wire tro_dr_timeout;
+  wire tro_dr_open;
   wire tro_dr_free_found;
   wire [3:0] tro_left_at;
   wire tro_drain_go;
@@ -594,6 +623,7 @@ module mw_tro (
 
   // Frames re-injected by a hold timeout take the fail mode, not another hold
   assign tro_timeout_frame = tro_reinj && tro_dr_timeout;
+  wire tro_open_frame = tro_reinj && tro_dr_open;
 
   // ---------------------------------------------------------------------------
   // Decision
@@ -658,6 +688,9 @@ module mw_tro (
         // Flags only, and a FIN in order takes its sequence number
         tro_advance_next = tro_in_order && tro_fin;
         tro_step = {16'd0, tro_in_order && tro_fin};
+      end else if ((tro_in_order || tro_overlap) && tro_covered) begin
+        // Every new byte lies in a held entry at next: the held copy wins
+        tro_events[EV_RETRANS] = 1'b1;
       end else if (tro_in_order || tro_overlap) begin
         // New bytes up to the first held entry they run into
         tro_act = TRO_SCAN;
@@ -669,12 +702,13 @@ module mw_tro (
         tro_set_next = tro_next + {{(SEQ_W - LEN_W) {1'b0}}, tro_cap} +
             {{(SEQ_W - 1) {1'b0}}, tro_fin && !tro_cut};
         tro_step = {{(17 - LEN_W) {1'b0}}, tro_cap} + {16'd0, tro_fin && !tro_cut};
-        // The first frame after a timeout's skipped gap took fail open
+        // Frames of a fail-open timeout count as gaps, and the first one after
+        // the skipped gap carries the discontinuity
         tro_disc = tro_reinj && tro_dr_skip;
-        tro_events[EV_INORDER] = tro_in_order && !tro_disc;
-        tro_events[EV_ANOMALY] = tro_overlap && !tro_disc;
-        tro_events[EV_OOO] = tro_disc;
-        tro_events[EV_FAIL_OPEN] = tro_disc;
+        tro_events[EV_INORDER] = tro_in_order && !tro_open_frame;
+        tro_events[EV_ANOMALY] = tro_overlap && !tro_open_frame;
+        tro_events[EV_OOO] = tro_open_frame;
+        tro_events[EV_FAIL_OPEN] = tro_open_frame;
       end else if (tro_old) begin
         tro_events[EV_RETRANS] = 1'b1;
       end else if (tro_dup) begin
@@ -790,6 +824,36 @@ module mw_tro (
     end
   end
 
+  // Held fields for an END whose drain cannot start. Entries that next has
+  // passed wholly are marked owed, because their 16-bit offsets would soon
+  // read as lying ahead of next. An entry that next now lies inside is cut
+  // down to its bytes beyond next, so it keeps them from later copies.
+  reg [HELD_ALL_W-1:0] tro_owe_held;
+
+  always @* begin : tro_owe
+    integer i;
+    reg [LEN_W-1:0] e_len;
+    reg [15:0] e_skip;
+    reg passed;
+    reg straddles;
+    tro_owe_held = tro_kept_slice[TCP_W+:HELD_ALL_W];
+    for (i = 0; i < 4; i = i + 1) begin
+      e_len = tro_kept_slice[SL_HELD_E+HELD_E_W*i+16+:LEN_W];
+      e_skip = tro_step[15:0] - tro_new_dist[i];
+      passed = tro_hold_on && tro_kept_slice[SL_HELD_VALID] && (e_len != {LEN_W{1'b0}}) &&
+          ({1'b0, tro_new_dist[i]} < tro_step);
+      straddles = passed && !tro_kept_slice[SL_OWED+i] &&
+          ({2'b0, tro_new_dist[i]} + {4'd0, e_len} > {1'b0, tro_step});
+      if (straddles) begin
+        tro_owe_held[SL_HELD_E-TCP_W+HELD_E_W*i+:16] =
+            tro_kept_slice[SL_HELD_E+HELD_E_W*i+:16] + e_skip;
+        tro_owe_held[SL_HELD_E-TCP_W+HELD_E_W*i+16+:LEN_W] = e_len - e_skip[LEN_W-1:0];
+      end else if (passed) begin
+        tro_owe_held[SL_OWED-TCP_W+i] = 1'b1;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Pending change of the packet in flight, applied at its END
 
@@ -797,6 +861,7 @@ module mw_tro (
   reg [REC_FLOW_W-1:0] tro_pend_flow;
   reg [GROUP_W-1:0] tro_pend_group;
   reg [SLICE_W-1:0] tro_pend_slice;
+  reg [HELD_ALL_W-1:0] tro_pend_owe;
   reg [6:0] tro_pend_events;
   reg [1:0] tro_pend_hold_events;
   reg tro_pend_hold;
@@ -809,7 +874,6 @@ module mw_tro (
   reg tro_pend_defer;
   reg tro_pend_pass;
   reg [15:0] tro_pend_dist[0:3];
-  reg [16:0] tro_pend_step;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -847,9 +911,9 @@ module mw_tro (
     integer i;
     if (tro_fire_s3 && tro_start_s3) begin
       tro_pend_slice <= tro_kept_slice;
+      tro_pend_owe   <= tro_owe_held;
       tro_pend_flow  <= tro_flow_s3;
       tro_pend_group <= tro_group;
-      tro_pend_step  <= tro_step;
       for (i = 0; i < 4; i = i + 1) begin
         tro_pend_dist[i] <= tro_new_dist[i];
       end
@@ -960,26 +1024,20 @@ module mw_tro (
 
   wire tro_end_dr_hit = tro_draining;
 
-  // Slice written at a good END: with the held entries cleared if they drain.
-  // The clear is the drain start without the stall, which is part of the
-  // write enable, to keep the decision off the RAM write data. When the drain
-  // cannot start, the entries that next has passed are marked owed, because
-  // their 16-bit offsets would soon read as lying ahead of next.
+  // Slice written at a good END: with the held entries cleared if they drain,
+  // and with the owed marks and cuts if they do not. The clear is the drain
+  // start without the stall, which is part of the write enable, to keep the
+  // decision off the RAM write data.
   wire tro_commit_drain = tro_end_writes && tro_pend_drain && tro_rij_room &&
       (tro_draining || tro_dr_free_found);
   reg [SLICE_W-1:0] tro_commit_slice;
 
-  always @* begin : tro_owe
+  always @* begin : tro_commit_write
     integer i;
     tro_commit_slice = tro_pend_slice;
-    for (i = 0; i < 4; i = i + 1) begin
-      if (tro_hold_on && tro_pend_slice[SL_HELD_VALID] &&
-          (tro_pend_slice[SL_HELD_E+HELD_E_W*i+16+:LEN_W] != {LEN_W{1'b0}}) &&
-          ({1'b0, tro_pend_dist[i]} < tro_pend_step)) begin
-        tro_commit_slice[SL_OWED+i] = 1'b1;
-      end
-    end
-    if (tro_commit_drain && tro_partial) begin
+    if (!tro_commit_drain) begin
+      tro_commit_slice[TCP_W+:HELD_ALL_W] = tro_pend_owe;
+    end else if (tro_partial) begin
       for (i = 0; i < 4; i = i + 1) begin
         if (tro_pend_slice[SL_OWED+i]) begin
           tro_commit_slice[SL_HELD_E+HELD_E_W*i+:HELD_E_W] = {HELD_E_W{1'b0}};
@@ -987,7 +1045,7 @@ module mw_tro (
       end
       tro_commit_slice[SL_OWED+:OWED_W] = 4'd0;
       tro_commit_slice[SL_HELD_CNT+:3]  = tro_rank_live;
-    end else if (tro_commit_drain) begin
+    end else begin
       tro_commit_slice[TCP_W+:HELD_ALL_W] = {HELD_ALL_W{1'b0}};
     end
   end
@@ -1050,6 +1108,7 @@ module mw_tro (
       .left_at    (tro_left_at),
       .skip       (tro_dr_skip),
       .timeout    (tro_dr_timeout),
+      .fail_open  (tro_dr_open),
       .queue_go   (tro_release),
       .drain_go   (tro_drain_go),
       .drain_new  (tro_drain_new),

@@ -5,7 +5,7 @@
 // entry at the good END that starts it and gives it back at the END that
 // leaves nothing to re-inject or release. A drain started by a hold timeout
 // is marked, because its frames take the fail mode instead of being held
-// again. The channel sends one message a cycle, registered, in the order of
+// again, and under fail open they are counted as gaps. The channel sends one message a cycle, registered, in the order of
 // the decisions.
 module mw_tro_drain #(
     parameter integer DRAINS = 4,
@@ -36,6 +36,7 @@ module mw_tro_drain #(
     left_at,
     skip,
     timeout,
+    fail_open,
     queue_go,
     drain_go,
     drain_new,
@@ -75,6 +76,7 @@ module mw_tro_drain #(
   output wire [3:0] left_at;
   output wire skip;
   output wire timeout;
+  output wire fail_open;
   output wire queue_go;
   output wire drain_go;
   output wire drain_new;
@@ -92,6 +94,7 @@ module mw_tro_drain #(
   reg [5:0] dr_defer[0:DRAINS-1];
   reg [DRAINS-1:0] dr_skip;
   reg [DRAINS-1:0] dr_timeout;
+  reg [DRAINS-1:0] dr_open;
   reg [DRAINS-1:0] dr_hit;
   reg [DRAINS-1:0] dr_done;
   reg [DR_W-1:0] dr_free;
@@ -127,6 +130,7 @@ module mw_tro_drain #(
   assign left_at   = dr_left[dr_at];
   assign skip      = draining && dr_skip[dr_at];
   assign timeout   = draining && dr_timeout[dr_at];
+  assign fail_open = draining && dr_open[dr_at];
 
   // The queue gives out one packet at a time, and only when the head's drain
   // has nothing more to re-inject. Taking the next one before the last one's
@@ -150,6 +154,7 @@ module mw_tro_drain #(
       dr_busy <= {DRAINS{1'b0}};
       dr_skip <= {DRAINS{1'b0}};
       dr_timeout <= {DRAINS{1'b0}};
+      dr_open <= {DRAINS{1'b0}};
       for (i = 0; i < DRAINS; i = i + 1) begin
         dr_slot[i]  <= {SLOT_W{1'b0}};
         dr_left[i]  <= 4'd0;
@@ -170,6 +175,7 @@ module mw_tro_drain #(
       end
       if (drain_go) begin
         dr_timeout[dr_new_at] <= timeout_set;
+        dr_open[dr_new_at] <= skip_set;
       end
       if (drain_new) begin
         dr_busy[dr_new_at]  <= 1'b1;

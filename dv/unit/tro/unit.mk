@@ -5,7 +5,7 @@ TRO_SOURCES := -Irtl/include -f rtl/common/common.f -f rtl/tro/tro.f dv/sva/mw_c
 # The checkers sample rst_n in disable iff, which Verilator reports as a
 # reset used both synchronously and asynchronously.
 TRO_WAIVE := -Wno-SYNCASYNCNET
-TRO_FLAGS := --cc --exe --build --assert -Wall $(TRO_WAIVE) -j 4 --x-assign unique --x-initial unique \
+TRO_FLAGS := --cc --exe --build --assert -Wall $(TRO_WAIVE) -j 2 --x-assign unique --x-initial unique \
   --top-module mw_tro -GHOLD=0
 
 UNIT_TESTS += test-tro
