@@ -808,6 +808,98 @@ void owed_phase(Harness &h) {
   std::printf("  [owed] %zu frames re-injected, three owed drains\n", h.rij_frames.size());
 }
 
+// A fail-open segment ends inside a held entry while every drain entry is
+// taken. The entry is cut down to its bytes beyond next, and copies of those
+// bytes are not scanned until the held copy comes back.
+void cut_phase(Harness &h) {
+  h.fail_mode = 0;
+  h.out.clear();
+  h.msgs.clear();
+  h.rij_frames.clear();
+  unsigned handle = 2600;
+  auto feed_back = [&](unsigned slot, unsigned flow, const Seg &s) {
+    Seg r = s;
+    r.reinj = true;
+    r.handle = handle;
+    handle += 10;
+    h.packet(slot, flow, r);
+  };
+  auto check = [&](unsigned slot, size_t index, uint32_t seq, int act, int off, int len, const char *what) {
+    auto v = h.starts_of(slot);
+    if (index >= v.size()) {
+      h.fail(std::string(what) + ": START missing");
+    } else if (v[index].seq != seq || v[index].act != act || v[index].scan_off != off ||
+               v[index].scan_len != len) {
+      char buf[200];
+      std::snprintf(buf, sizeof buf, "%s: seq %u act %d off %d len %d, expected seq %u act %d off %d len %d",
+                    what, v[index].seq, v[index].act, v[index].scan_off, v[index].scan_len, seq, act, off, len);
+      h.fail(buf);
+    }
+  };
+
+  std::vector<Seg> busy_held;
+  for (unsigned k = 0; k < 4; k++) {
+    unsigned slot = 8 + k, flow = 0x600 + k;
+    h.fill(slot, flow);
+    Seg held{1200, 100, 2400 + 20 * k, 154};
+    h.packet(slot, flow, Seg{1000, 100, 2405 + 20 * k, 154});
+    h.packet(slot, flow, held);
+    h.packet(slot, flow, Seg{1100, 100, 2410 + 20 * k, 154});
+    h.run(300);
+    busy_held.push_back(held);
+  }
+  if (h.rij_frames.size() != 4) h.fail("cut: four drains under way");
+
+  const unsigned cs = 12, cf = 0x610;
+  h.fill(cs, cf);
+  std::vector<Seg> held = {Seg{5200, 100, 2500, 154}, Seg{5400, 100, 2505, 154}, Seg{5500, 100, 2510, 154},
+                           Seg{5600, 100, 2515, 154}};
+  h.packet(cs, cf, Seg{5000, 100, 2520, 154});
+  for (auto &s : held) h.packet(cs, cf, s);
+  h.packet(cs, cf, Seg{5350, 100, 2525, 154});
+  h.run(200);
+  check(cs, 5, 5350, kScan, 0, 100, "cut: fail open ending inside a held entry");
+
+  // Copies of 5,450 to 5,499 lose to the held copy
+  unsigned retrans_before = h.evt_count[1];
+  h.packet(cs, cf, Seg{5450, 30, 2530, 84});
+  h.packet(cs, cf, Seg{5430, 60, 2535, 114});
+  h.packet(cs, cf, Seg{5470, 20, 2540, 74});
+  h.run(100);
+  check(cs, 6, 5450, kNoscan, 0, 0, "cut: in-order copy inside the cut entry");
+  check(cs, 7, 5430, kNoscan, 0, 0, "cut: overlap ending inside the cut entry");
+  check(cs, 8, 5470, kNoscan, 0, 0, "cut: copy beyond next inside the cut entry");
+  if (h.evt_count[1] != retrans_before + 3) h.fail("cut: copies of held bytes count as retransmissions");
+  if (h.rij_frames.size() != 4 || h.msgs_of(cs, kMark)) h.fail("cut: drained without a free entry");
+
+  // A drain ends, and the next good END starts the owed drain: the owed frame,
+  // the cut one, then the two beyond
+  feed_back(8, 0x600, busy_held[0]);
+  h.run(50);
+  h.packet(cs, cf, Seg{5450, 30, 2545, 84});
+  h.run(600);
+  check(cs, 9, 5450, kNoscan, 0, 0, "cut: copy whose END starts the drain");
+  if (h.msgs_of(cs, kMark) != 1 || h.rij_frames.size() != 8) {
+    h.fail("cut: the drain re-injects the four held frames");
+  } else {
+    for (unsigned k = 0; k < 4; k++)
+      if (h.rij_frames[4 + k] != Harness::frame_bytes(held[k])) h.fail("cut: drain order");
+  }
+  for (auto &s : held) feed_back(cs, cf, s);
+  h.run(100);
+  check(cs, 10, 5200, kNoscan, 0, 0, "cut: owed frame behind next");
+  check(cs, 11, 5400, kScan, 50, 50, "cut: held copy scanned from next");
+  check(cs, 12, 5500, kScan, 0, 100, "cut: next held frame in order");
+  check(cs, 13, 5600, kScan, 0, 100, "cut: last held frame in order");
+  if (h.msgs_of(cs, kDrainEnd) != 1) h.fail("cut: drain ends");
+
+  for (unsigned k = 1; k < 4; k++) feed_back(8 + k, 0x600 + k, busy_held[k]);
+  h.run(100);
+  for (unsigned k = 0; k < 4; k++)
+    if (h.msgs_of(8 + k, kDrainEnd) != 1) h.fail("cut: busy drain " + std::to_string(k) + " ends");
+  std::printf("  [cut] %zu frames re-injected\n", h.rij_frames.size());
+}
+
 #if HELD_FLOWS > 2
 // Twelve holds while the packet buffer refuses hold reads: the move queue
 // fills, and holds wait at their START without losing or repeating a record
@@ -1385,8 +1477,50 @@ int main(int argc, char **argv) {
   h.expect_start(base_starts + 4, 3850, kScan, 0, 350, "retransmission scanned whole after the drop");
   h.fail_mode = 0;
 
+  // Hold timeout, fail open, two held copies with no gap between them. Both
+  // count as gaps, and only the first carries the discontinuity.
+  base_starts = h.starts();
+  frames = h.rij_frames.size();
+  h.flushes.clear();
+  Seg y0{4300, 50, 540, 104}, y1{4350, 50, 550, 104};
+  h.packet(slot, flow, y1);
+  h.packet(slot, flow, y0);
+  h.run(100);
+  h.timeout = 5;
+  h.tick_now += 10;
+  for (int i = 0; i < 200 && h.flushes.empty(); i++) h.tick();
+  if (h.flushes.size() != 1) h.fail("flush request, two copies");
+  h.flush(slot, flow);
+  h.run(300);
+  h.timeout = 0;
+  if (h.rij_frames.size() != frames + 2) h.fail("both contiguous copies re-injected");
+  {
+    Seg ry0 = y0, ry1 = y1;
+    ry0.reinj = ry1.reinj = true;
+    ry0.handle = 560;
+    ry1.handle = 570;
+    unsigned inorder_before = h.evt_count[0], ooo_before = h.evt_count[3], open_before = h.evt_count[4];
+    h.packet(slot, flow, ry0);
+    h.packet(slot, flow, ry1);
+    h.run(100);
+    if (h.evt_count[0] != inorder_before || h.evt_count[3] != ooo_before + 2 ||
+        h.evt_count[4] != open_before + 2) {
+      h.fail("contiguous copies of a fail-open timeout count out of order and fail open");
+    }
+    h.expect_start(base_starts + 2, 4300, kScan, 0, 50, "first copy after the skipped gap");
+    h.expect_start(base_starts + 3, 4350, kScan, 0, 50, "contiguous second copy");
+    size_t n = 0;
+    for (auto &o : h.out) {
+      if (o.type != kStart) continue;
+      if (n == base_starts + 2 && !o.disc) h.fail("discontinuity on the first copy");
+      if (n == base_starts + 3 && o.disc) h.fail("no discontinuity on the contiguous copy");
+      n++;
+    }
+  }
+
   epoch_phase(h);
   owed_phase(h);
+  cut_phase(h);
 
 #if HELD_FLOWS > 2
   move_stall_phase(h);
