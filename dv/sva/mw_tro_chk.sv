@@ -285,6 +285,29 @@ module mw_tro_chk #(
   a_rst_on_flow :
   assert property (evt[6] && (evt[4] || evt[5]) |-> evt[3]);
 
+  // A hold-timeout FLUSH comes back within 8,192 cycles in which the pipeline
+  // moves. The scan waits for it, so a longer wait would hold up the timeouts
+  // of every other flow.
+  logic        flush_out;
+  logic [13:0] flush_wait;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_out  <= 1'b0;
+      flush_wait <= 14'd0;
+    end else if (tro_flush_fire) begin
+      flush_out  <= 1'b0;
+      flush_wait <= 14'd0;
+    end else if (flush_valid && flush_ready) begin
+      flush_out  <= 1'b1;
+      flush_wait <= 14'd0;
+    end else if (flush_out && tro_advance) begin
+      flush_wait <= flush_wait + 14'd1;
+    end
+  end
+
+  a_flush_wait :
+  assert property (flush_wait < 14'd8192);
+
   // Upstream handshake is the driver's, but a record must not vanish
   a_up_hold :
   assert property (up_valid && !up_ready |=> up_valid);

@@ -456,6 +456,10 @@ struct Model {
       e.anom = start_d < 0 || cut_any || over;
       new_next = cut;
       want = reached;
+      if (cut_any && cut == next) {
+        // Every new byte is held at next: a retransmission of held bytes
+        e = ExpStart{first, kNoscan, 0, 0, 0, false, false};
+      }
     } else if (end_d <= 0) {
       want = reached0;
     } else {
