@@ -225,3 +225,63 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - Each unit forwards both its last-stage write and the write of the cycle before.
      - Murphi stream model (``cex_fwdnow``, ``cex_fwdlast``), unit tests with back-to-back
        packets of one flow (``test-tro``, ``test-anc``, ``test-rul``).
+
+Held segments
+-------------
+
+The held-segment rules were later worked through the cases below, where the drain entries,
+the hold timeout and the fail modes meet. The table keeps them in the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 7 28 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - HS-1
+     - Four drains run, and a fifth flow's fail-open segment 5,350 to 5,449 ends inside a held
+       5,400 to 5,499. The entry is marked owed and no longer guards 5,450 to 5,499, so a
+       copy of those bytes with other content is scanned and the held copy comes back as old
+       data (first copy wins broken).
+     - high
+     - The END cuts the entry down to its bytes beyond next instead of marking it owed.
+       Copies inside it are retransmissions, and the held frame comes back as an overlap
+       scanned from next.
+     - ``test-tro-hold`` (cut entry, fails without the fix). Not yet run here:
+       ``test-top-owed-overlap``.
+   * - HS-2
+     - A segment at next that ends inside a held entry at next (an entry whose drain found
+       no free entry) is decided SCAN with 0 bytes and counted in order, which the checker's
+       ``a_scan_in_payload`` rejects.
+     - medium
+     - Such a segment is a retransmission of held bytes (NOSCAN, ``TRO_RETRANS``).
+     - ``test-tro-hold`` (cut entry and the random phase's model).
+   * - HS-3
+     - A drain is owed while four others run. The specification did not say in which order
+       the flow's packets decided meanwhile, the owed frames and the other held frames
+       leave.
+     - medium
+     - ``mw_tro.rst`` (Drains) gives the order: packets decided meanwhile, the packet that
+       starts the drain, owed frames in sequence order, other held frames by distance, then
+       deferred packets. The design already sent them so.
+     - ``test-tro-hold`` (owed part). Not yet run here: ``test-top-owed-drain``.
+   * - HS-4
+     - A fail-open hold timeout re-injects 3,700 to 3,799 and 3,800 to 3,899. The design and
+       the model counted the second copy in order, the specification counted it as a gap.
+     - low
+     - Every scanned frame of a fail-open timeout drain counts ``TRO_OOO`` and
+       ``TRO_FAIL_OPEN``. Only the first after the skipped gap carries ``ST_TRO_DISC``, so a
+       string across the two copies is still found.
+     - ``test-tro-hold`` (two contiguous copies, fails without the fix). Not yet run here:
+       ``test-top-timeout-two``.
+   * - HS-5
+     - The hold-timeout scan waits for its FLUSH. A FLUSH that mw_flw never answers stops
+       the timeouts of every other flow.
+     - medium
+     - mw_flw serves one request at a time, so the wait is bounded instead. The checker
+       asserts an answer within 8,192 moving cycles (``a_flush_wait``), and ``mw_tro.rst``
+       gives the bound per FLUSH asked ahead.
+     - ``a_flush_wait`` in ``test-tro-hold`` and in every top-level test.

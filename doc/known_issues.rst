@@ -334,9 +334,12 @@ Weaknesses
      - A drain that should start while all four drain entries are taken does not start. The
        entries that next has passed are marked owed, and the drain starts at a later good END
        of the flow or at its hold timeout's FLUSH, whichever first finds a free entry. Packets
-       of the flow decided meanwhile leave before the owed frames. An owed entry that a
-       fail-open segment ended inside no longer protects its bytes beyond next, so first copy
-       wins is not applied to them. This was found by reasoning and no test makes it.
+       of the flow decided meanwhile leave before the owed frames, which a drain started at
+       once would have sent first (``mw_tro.rst``, Drains). An entry that a fail-open segment
+       ended inside is cut down to its bytes beyond next, so copies of those bytes lose to the
+       held copy. A copy that runs past the cut entry overtakes it and is scanned whole, as
+       for any held entry wholly inside new bytes. ``test-tro-hold`` checks the cut entry with
+       all four drain entries taken.
    * - Hold moves and re-injection at one cell at a time
      - The move engine reads one cell, writes it as one burst and then reads the next, about
        32 bytes a cycle. Re-injection reads whole frames. Neither rate has been measured
@@ -345,14 +348,18 @@ Weaknesses
      - Counting lines that are not blank, comments, declarations or instance port lines,
        ``rtl/flw/mw_flw_miss.v`` has about 710 lines of logic (1,583 lines in all) after mw_flw
        was split into lookup, output, DRAM read, visit, scheduler and relocation modules with
-       one task for taking a handler. ``rtl/tro/mw_tro.v`` (about 540 of 1,339 lines),
-       ``rtl/flw/mw_flw.v`` (about 290 of 1,083) and ``rtl/ver/mw_ver.v`` (about 370 of
-       1,049) are under 600 lines of logic by that count, but long, mostly from declarations
-       and the wiring of their submodules. mw_tro's pipeline, decision, pending change and
-       deferred queue are still one module.
+       one task for taking a handler. ``rtl/flw/mw_flw.v`` (about 290 of 1,083) and
+       ``rtl/ver/mw_ver.v`` (about 370 of 1,049) are under 600 lines of logic by that count,
+       but long, mostly from declarations and the wiring of their submodules. mw_tro is split
+       into its pipeline, decision, pending change and deferred queue, and its largest file
+       is now ``rtl/tro/mw_tro_decide.v`` (about 210 of 410 lines).
    * - Hold timeout waits for its FLUSH
      - The scan stops while its flush request is outstanding, until the FLUSH record for that
-       flow has passed mw_tro. If mw_flw never answers, no other flow times out.
+       flow has passed mw_tro, because mw_flw serves one request at a time. The checker
+       ``a_flush_wait`` bounds the wait at 8,192 cycles in which mw_tro's pipeline moves, so a
+       FLUSH that mw_flw never answers fails the run. The bound is asserted in simulation and
+       not proved, and under a long egress stall the pipeline does not move, so no other
+       flow times out meanwhile.
    * - Small segments of one flow
      - A segment that carries chains waits in mw_ver, before its first queue entry, until the
        older segments of its flow have retired and written their chains back. Back-to-back

@@ -278,8 +278,18 @@ the cycle of a read, and stage 2 takes a write of stage 3 in the same cycle, so 
 one flow can follow each other with no bubble. The pending slice of a START waits in a
 register for its END, which the packet-serial stream puts in the next record.
 
+Stage 2 also compares the segment with the four held entries (``mw_tro_held``) and hands
+stage 3 registered results: where the scan stops, whether an entry covers every new byte,
+is overtaken, is reached or is at next, whether the segment is a copy of held bytes, the free
+entry for a hold, each entry's distance from next and the nearest one. Each pick among the
+four entries is made from pairwise compares of their distances, which do not wait for the
+segment's new bytes. Stage 3 then only chooses the action and adds the scan length to next.
+The held fields that an END writes when its drain cannot start (owed marks and cut
+entries) are also built in stage 3 and kept with the pending slice, so the END chooses
+between registers.
+
 The stage-2 forward is kept short for timing, because its output feeds the 32-bit sequence
-subtracts. Its select is the write enable without the stall (stage 2 moves on only when stage
+subtracts and the held-entry compares. Its select is the write enable without the stall (stage 2 moves on only when stage
 3 fires), and its data come straight from registers: the pending slice of a good END, the
 slice of a FILL, zero for an EVICT, or the registered slice of a FLUSH. Stage 0 takes nothing
 in the cycle after a FLUSH, and the FLUSH writes its slice one step late, when that empty
@@ -295,6 +305,37 @@ Stage 0 takes records from mw_flw or from the deferred queue, and changes source
 packets. The stages also stop for a record that must go into a full deferred queue (which the
 checker flags) and for a hold that finds the move queue full. A deferred record goes into the
 queue instead of the skid buffer.
+
+The unit is built from the modules below. ``mw_tro`` itself holds the slot writes, the
+hold-timeout FLUSH, the event outputs and the output skid buffer, and connects the rest. The
+slice word and the event bits are in ``mw_tro_defs.vh``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Contents
+   * - ``mw_tro_pipe``
+     - Stages 0 to 3, input select, slot RAM, stage-2 forward and arithmetic
+   * - ``mw_tro_held``
+     - Held entries against the segment, in stage 2
+   * - ``mw_tro_decide``
+     - Stage-3 decision, new slice, owed marks and cut entries
+   * - ``mw_tro_pend``
+     - Pending change, drain order and the slice an END writes
+   * - ``mw_tro_defer``
+     - Deferred queue
+   * - ``mw_tro_drain``
+     - Drain entries and the decision channel to mw_flw
+   * - ``mw_tro_alloc``
+     - Held-flow index allocator
+   * - ``mw_tro_move``
+     - Hold moves from mw_pbf to DRAM
+   * - ``mw_tro_rij``
+     - Re-injection reads and the frames to mw_prs
+   * - ``mw_tro_scan``
+     - Held-flow table and the hold-timeout scan
 
 Held segments
 -------------
@@ -440,8 +481,10 @@ mw_flw serves one FLUSH request at a time, so the scan cannot ask for the next f
 the answer. The wait is bounded instead: mw_flw must answer an accepted request, and the
 record must pass stage 3, within 8,192 cycles in which mw_tro's pipeline moves. The checker
 ``mw_tro_chk`` asserts this bound (``a_flush_wait``). A flow whose timeout falls due is
-therefore asked for at most one scan pass (one cycle per held-flow index given out) plus
-8,192 moving cycles later, whatever another flow does. A FLUSH of a flow that mw_flw cannot
+therefore asked for within one scan pass (one cycle per held-flow index given out) plus
+8,192 moving cycles for every FLUSH that the scan asks for ahead of it. With flows A and B
+due at once and A found first, B waits for A's answer and is then asked for, so B waits at
+most one pass and 8,192 moving cycles, whatever A's flow does. A FLUSH of a flow that mw_flw cannot
 find still comes back, as ``FLW_NONE``, so it cannot stop the scan.
 
 At the FLUSH record, a flow that still holds segments takes the fail mode of the group kept
@@ -613,4 +656,14 @@ decisions, the re-injected frames, the freed cells and the counters with a TCP m
 from this page. It keeps at most two packets of a draining flow in flight, as mw_flw's
 parking will. The checker adds the held-segment handshakes, at most four held entries per
 slot, drains only at a good END or a timeout, drain jobs in sequence order, a record sent
-once when stage 3 stops, and a deferred queue that never fills.
+once when stage 3 stops, a deferred queue that never fills, and the FLUSH wait bound
+(``a_flush_wait``).
+
+Two more directed parts cover the held-segment cases of this page. With every drain entry
+taken, a fail-open segment 5,350 to 5,449 ends inside a held 5,400 to 5,499. The test checks
+that an in-order copy of 5,450 to 5,479, an overlap of 5,430 to 5,489 and a copy of 5,470 to
+5,489 are retransmissions, that the drain started later sends the owed frame, the cut one
+and the two beyond it in that order, and that the cut frame is scanned from 5,450. A
+fail-open hold timeout of two contiguous copies checks that both count ``TRO_OOO`` and
+``TRO_FAIL_OPEN`` and that only the first carries ``ST_TRO_DISC``. Both parts fail on the
+design before these rules were built.
