@@ -166,8 +166,7 @@ module mw_tro_decide (
   wire [SEQ_W-1:0] tro_next = tro_init_s3 ? tro_first_s3 : tro_slice_s3[SL_NEXT+:SEQ_W];
   wire [SEQ_W-1:0] tro_first_off = tro_init_s3 ? {SEQ_W{1'b0}} : tro_first_off_s3;
 
-  // Held entries against this segment, compared in stage 2
-
+  // Held fields of the slice
   assign tro_held_valid = tro_hold_on && tro_slice_s3[SL_HELD_VALID];
   assign tro_held_idx   = tro_slice_s3[SL_HELD_IDX+:HELD_IDX_W];
   wire [2:0] tro_held_cnt = tro_slice_s3[SL_HELD_CNT+:3];
@@ -181,8 +180,7 @@ module mw_tro_decide (
   wire tro_can_hold = tro_hold_on && tro_window && tro_pos_found &&
       (tro_held_valid || tro_alloc_valid) && !tro_timeout_frame;
 
-  // A START of a draining slot waits in the deferred queue, and so does a
-  // released one whose slot has started another drain meanwhile
+  // A START from mw_flw of a draining slot waits in the deferred queue
   assign tro_defer_start = tro_hold_on && tro_start_s3 && tro_has_slot && tro_draining &&
       !tro_reinj && !tro_fromq_s3;
 
@@ -191,7 +189,6 @@ module mw_tro_decide (
   wire tro_open_frame = tro_reinj && tro_dr_open;
 
   // Decision
-
   reg tro_advance_next;
   reg [SEQ_W-1:0] tro_set_next;
   reg tro_drain_all;
