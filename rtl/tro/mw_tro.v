@@ -206,7 +206,8 @@ module mw_tro (
   wire tro_wr_en;
   wire [SLOT_W-1:0] tro_wr_slot;
   wire [SLICE_W-1:0] tro_wr_data;
-  wire tro_fwd_en;
+  wire tro_fwd_s2;
+  wire [SLOT_W-1:0] tro_index_s2;
   wire tro_running;
   wire tro_q_in_flight;
   wire tro_valid_s3;
@@ -263,7 +264,8 @@ module mw_tro (
       .tro_wr_en(tro_wr_en),
       .tro_wr_slot(tro_wr_slot),
       .tro_wr_data(tro_wr_data),
-      .tro_fwd_en(tro_fwd_en),
+      .tro_fwd_s2(tro_fwd_s2),
+      .tro_index_s2(tro_index_s2),
       .tro_running(tro_running),
       .tro_q_in_flight(tro_q_in_flight),
       .tro_valid_s3(tro_valid_s3),
@@ -649,9 +651,13 @@ module mw_tro (
   assign tro_wr_slot = tro_flush_wr ? tro_flush_wr_slot : (tro_end_s3 ? tro_pend_slot : tro_index_s3);
   assign tro_wr_data = tro_flush_wr ? tro_flush_wr_data : tro_fwd_data;
 
-  // Forward to stage 2: the write enable without the stall
+  // Forward to stage 2. The select is the write enable without the stall,
+  // because stage 2 moves on only when stage 3 fires, and the data come
+  // straight from registers.
   wire tro_load_writes = tro_valid_s3 && (tro_fill_s3 || tro_evict_s3);
-  assign tro_fwd_en = tro_end_writes || tro_load_writes || tro_flush_wr;
+  assign tro_fwd_s2 = (tro_end_writes && (tro_pend_slot == tro_index_s2)) ||
+      (tro_load_writes && (tro_index_s3 == tro_index_s2)) ||
+      (tro_flush_wr && (tro_flush_wr_slot == tro_index_s2));
 
   // Deferred queue
   wire [DEFER_ADDR_W:0] tro_q_count;

@@ -22,7 +22,8 @@ module mw_tro_pipe (
     tro_wr_en,
     tro_wr_slot,
     tro_wr_data,
-    tro_fwd_en,
+    tro_fwd_s2,
+    tro_index_s2,
     tro_running,
     tro_q_in_flight,
     tro_valid_s3,
@@ -85,7 +86,8 @@ module mw_tro_pipe (
   input wire tro_wr_en;
   input wire [SLOT_W-1:0] tro_wr_slot;
   input wire [SLICE_W-1:0] tro_wr_data;
-  input wire tro_fwd_en;
+  input wire tro_fwd_s2;
+  output wire [SLOT_W-1:0] tro_index_s2;
 
   output reg tro_running;
   output wire tro_q_in_flight;
@@ -255,11 +257,8 @@ module mw_tro_pipe (
     end
   end
 
-  // Forward to stage 2. The record one ahead may write this slot in this
-  // very cycle. The enable is the write enable without the stall, because
-  // stage 2 moves on only when stage 3 fires, and the data come straight
-  // from registers.
-  wire tro_fwd_s2 = tro_fwd_en && (tro_wr_slot == tro_slot_s2[SLOT_W-1:0]);
+  // The record one ahead may write this slot in this very cycle
+  assign tro_index_s2 = tro_slot_s2[SLOT_W-1:0];
   wire [SLICE_W-1:0] tro_slice_s2 = tro_fwd_s2 ? tro_wr_data : tro_slice_reg_s2;
 
   wire [SEQ_W-1:0] tro_seq_s2 = tro_data_s2[ST_TCP_SEQ_LSB+:SEQ_W];
