@@ -245,11 +245,10 @@ Weaknesses
        run. The design holds 129 Mbit of RAM in 18,565 macro tiles, and the large units alone
        take over an hour each, so one run would take many hours.
    * - mw_tro timing margin
-     - ``make synth-mw_tro`` meets 2.5 ns by 83 ps. The worst paths run from the stage-3
-       slice through the decision (held entries, new bytes and the next sequence number) into
-       the pending slice, 64 cells. The margin holds before placement and without wire load,
-       so placement will probably take it away. Moving the held-entry compares of
-       ``mw_tro_held`` into stage 2 would shorten these paths.
+     - ``make synth-mw_tro`` meets 2.5 ns by 372 ps (it was 83 ps before the held-entry
+       compares moved to stage 2). The worst paths run from the stage-3 record type through
+       the stage-2 forward and the held-entry compares into the registered scan stop, 55
+       cells. The figure is before placement and without wire load.
    * - Timing without placement
      - The timing step of ``make synth`` buffers and sizes the synthesized netlist with
        ``repair_design -pre_placement`` and then reports, with no placement and no wire load.

@@ -288,6 +288,11 @@ The held fields that an END writes when its drain cannot start (owed marks and c
 entries) are also built in stage 3 and kept with the pending slice, so the END chooses
 between registers.
 
+``make synth-mw_tro`` meets 2.5 ns by 372 ps before placement. The worst paths (55 cells)
+run from the stage-3 record type through the stage-2 forward and the held-entry compares into
+the registered scan stop. With the compares in stage 3 the margin was 83 ps, on paths from the
+stage-3 slice through the decision into the pending slice.
+
 The stage-2 forward is kept short for timing, because its output feeds the 32-bit sequence
 subtracts and the held-entry compares. Its select is the write enable without the stall (stage 2 moves on only when stage
 3 fires), and its data come straight from registers: the pending slice of a good END, the

@@ -243,7 +243,7 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 | mw_hcl | `u_list/g_step[0].vec_out[211]` (in a group) | `u_list/g_step[1].vec_out[124]` | +188 | 51 | 1,421,384 |
 | mw_flw | `u_lookup` slot RAM read row (`g_slot_ram[2]`) | `u_miss/phase[274]` | -1822 | 121 | 209,520 |
 | mw_mem | `g_rdq[1].u_rdq/u_queue.rd_ptr` | `g_rdq[0].u_rdq/credit[8]` | +283 | 60 | 12,095 |
-| mw_tro | `tro_slice_s3[100]` | `tro_pend_slice[35]` | +83 | 64 | 319,664 |
+| mw_tro | `tro_type_s3[0]` | `tro_cap[4]` | +372 | 55 | 320,431 |
 | mw_pbf | `scan_req_valid` (input) | `hold_req_ready` (output) | +1059 | 11 | 402,859 |
 | mw_anc | `pbf_cur_handle[11]` (input) | `pbf_req_valid` (output) | +480 | 24 | 767,638 |
 | mw_ver | `u_extract/current_off[22]` | `u_alloc_slice.skid_data[0]` | +342 | 66 | 2,447,678 |
@@ -254,9 +254,11 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 
 Cells on a path count the buffers that the timing step inserted. mw_prs, mw_pbf, mw_mem,
 mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl, mw_anc, mw_rul and mw_ver meet 2.5 ns, and mw_flw
-misses it by 1,822 ps (below). mw_tro has the least margin (83 ps, with owed drains and the epoch change in decision order), on paths from
-the stage-3 slice through the decision into the pending slice, and mw_mem the next least, on the
-read credit of its queues. The 64-bit event counter increments of mw_csr are not among its 200
+misses it by 1,822 ps (below). mw_mem has the least margin, on the read credit of its queues.
+mw_tro compares the held entries in stage 2, and its worst paths now run from the stage-3
+record type through the stage-2 forward and those compares into the registered scan stop. It
+had met 2.5 ns by 83 ps, on paths from the stage-3 slice through the decision into the pending
+slice. The 64-bit event counter increments of mw_csr are not among its 200
 worst endpoints, which all have more than 1.4 ns of slack. The mw_vdt figure is the timing step
 rerun (`make synth-timing-mw_vdt`) on a netlist of the current mw_vdt RTL. The mw_hcl figure is
 the worst path inside the group module, in its rule list, and the unit's own paths through the
