@@ -522,8 +522,8 @@ segment is counted by ``TRO_OOO`` and ``TRO_HELD`` when it is held, and its re-i
 decided and counted again like a new packet. The copy usually lies at next by then and counts
 as in order.
 
-A hold timeout counts every held copy a second time as out of order, with its fail mode.
-Under fail open, every re-injected frame of the timeout drain that is scanned counts
+A hold timeout counts held copies a second time as out of order, with their fail mode, as
+follows. Under fail open, every re-injected frame of the timeout drain that is scanned counts
 ``TRO_OOO`` and ``TRO_FAIL_OPEN`` in place of ``TRO_INORDER`` or ``TRO_ANOMALY``, although next
 was moved to the first of them. Only the first frame scanned after the skipped gap carries
 ``ST_TRO_DISC``. A frame that follows it with no gap continues the stream and is scanned
