@@ -2,7 +2,7 @@
 
 module mw_tro_chk #(
     parameter int SLOT_W = 13,
-    parameter int HOLD = 1
+    parameter int HOLD   = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -190,11 +190,7 @@ module mw_tro_chk #(
   a_free_hold :
   assert property (free_valid && !free_ready |=> free_valid);
   a_rij_hold :
-  assert property (rij_valid && !rij_ready |=> rij_valid && $stable(
-      rij_data
-  ) && $stable(
-      rij_last
-  ));
+  assert property (rij_valid && !rij_ready |=> rij_valid && $stable(rij_data) && $stable(rij_last));
   // The held-segment events of mw_tro are one pulse each
   a_hold_evt_one :
   assert property (!(hold_evt[0] && hold_evt[1]));
@@ -285,6 +281,29 @@ module mw_tro_chk #(
   a_rst_on_flow :
   assert property (evt[6] && (evt[4] || evt[5]) |-> evt[3]);
 
+  // A hold-timeout FLUSH comes back within 8,192 cycles in which the pipeline
+  // moves. The scan waits for it, so a longer wait would hold up the timeouts
+  // of every other flow.
+  logic        flush_out;
+  logic [13:0] flush_wait;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_out  <= 1'b0;
+      flush_wait <= 14'd0;
+    end else if (tro_flush_fire) begin
+      flush_out  <= 1'b0;
+      flush_wait <= 14'd0;
+    end else if (flush_valid && flush_ready) begin
+      flush_out  <= 1'b1;
+      flush_wait <= 14'd0;
+    end else if (flush_out && tro_advance) begin
+      flush_wait <= flush_wait + 14'd1;
+    end
+  end
+
+  a_flush_wait :
+  assert property (flush_wait < 14'd8192);
+
   // Upstream handshake is the driver's, but a record must not vanish
   a_up_hold :
   assert property (up_valid && !up_ready |=> up_valid);
@@ -298,71 +317,71 @@ bind mw_tro mw_tro_chk #(
     .SLOT_W(SLOT_W),
     .HOLD  (HOLD)
 ) u_mw_tro_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .up_valid      (up_valid),
-    .up_ready      (up_ready),
-    .up_type       (up_type),
-    .dn_valid      (dn_valid),
-    .dn_ready      (dn_ready),
-    .dn_type       (dn_type),
-    .dn_slot       (dn_slot),
-    .dn_flow       (dn_flow),
-    .dn_tag        (dn_tag),
-    .dn_data       (dn_data),
-    .mem_rd_valid  (mem_rd_valid),
-    .mem_wr_valid  (mem_wr_valid),
-    .mem_wdat_valid(mem_wdat_valid),
-    .pbf_req_valid (pbf_req_valid),
-    .free_valid    (free_valid),
-    .rij_valid     (rij_valid),
-    .drain_valid   (drain_valid),
-    .flush_valid   (flush_valid),
-    .flush_ready   (flush_ready),
-    .init_done     (init_done),
-    .evt           (evt),
-    .hold_evt      (hold_evt[1:0]),
-    .mem_wr_ready  (mem_wr_ready),
-    .mem_wr_addr   (mem_wr_addr),
-    .mem_rd_ready  (mem_rd_ready),
-    .mem_rd_addr   (mem_rd_addr),
-    .mem_rd_len    (mem_rd_len),
-    .pbf_req_ready (pbf_req_ready),
-    .free_ready    (free_ready),
-    .rij_ready     (rij_ready),
-    .rij_data      (rij_data),
-    .rij_last      (rij_last),
-    .drain_kind    (drain_kind),
-    .tro_wr_en     (tro_wr_en),
-    .tro_wr_slot   (tro_wr_slot),
-    .tro_fire_s3   (tro_fire_s3),
-    .tro_end_s3    (tro_end_s3),
-    .tro_pend_valid(tro_pend_valid),
-    .tro_pend_slot (tro_pend_slot),
-    .tro_wr_data   (tro_wr_data),
-    .tro_drain_new (tro_drain_new),
-    .tro_drain_go  (tro_drain_go),
-    .tro_good_end  (tro_good_end),
-    .tro_pend_drain(tro_pend_drain),
-    .tro_order     (tro_order),
-    .tro_order_cnt (tro_order_cnt),
-    .tro_pend_dist0(tro_rank_dist[0]),
-    .tro_pend_dist1(tro_rank_dist[1]),
-    .tro_pend_dist2(tro_rank_dist[2]),
-    .tro_pend_dist3(tro_rank_dist[3]),
-    .tro_rij_room  (tro_rij_room),
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .up_valid         (up_valid),
+    .up_ready         (up_ready),
+    .up_type          (up_type),
+    .dn_valid         (dn_valid),
+    .dn_ready         (dn_ready),
+    .dn_type          (dn_type),
+    .dn_slot          (dn_slot),
+    .dn_flow          (dn_flow),
+    .dn_tag           (dn_tag),
+    .dn_data          (dn_data),
+    .mem_rd_valid     (mem_rd_valid),
+    .mem_wr_valid     (mem_wr_valid),
+    .mem_wdat_valid   (mem_wdat_valid),
+    .pbf_req_valid    (pbf_req_valid),
+    .free_valid       (free_valid),
+    .rij_valid        (rij_valid),
+    .drain_valid      (drain_valid),
+    .flush_valid      (flush_valid),
+    .flush_ready      (flush_ready),
+    .init_done        (init_done),
+    .evt              (evt),
+    .hold_evt         (hold_evt[1:0]),
+    .mem_wr_ready     (mem_wr_ready),
+    .mem_wr_addr      (mem_wr_addr),
+    .mem_rd_ready     (mem_rd_ready),
+    .mem_rd_addr      (mem_rd_addr),
+    .mem_rd_len       (mem_rd_len),
+    .pbf_req_ready    (pbf_req_ready),
+    .free_ready       (free_ready),
+    .rij_ready        (rij_ready),
+    .rij_data         (rij_data),
+    .rij_last         (rij_last),
+    .drain_kind       (drain_kind),
+    .tro_wr_en        (tro_wr_en),
+    .tro_wr_slot      (tro_wr_slot),
+    .tro_fire_s3      (tro_fire_s3),
+    .tro_end_s3       (tro_end_s3),
+    .tro_pend_valid   (tro_pend_valid),
+    .tro_pend_slot    (tro_pend_slot),
+    .tro_wr_data      (tro_wr_data),
+    .tro_drain_new    (tro_drain_new),
+    .tro_drain_go     (tro_drain_go),
+    .tro_good_end     (tro_good_end),
+    .tro_pend_drain   (tro_pend_drain),
+    .tro_order        (tro_order),
+    .tro_order_cnt    (tro_order_cnt),
+    .tro_pend_dist0   (tro_rank_dist_all[16:0]),
+    .tro_pend_dist1   (tro_rank_dist_all[33:17]),
+    .tro_pend_dist2   (tro_rank_dist_all[50:34]),
+    .tro_pend_dist3   (tro_rank_dist_all[67:51]),
+    .tro_rij_room     (tro_rij_room),
     .tro_dr_free_found(tro_dr_free_found),
-    .tro_end_dr_hit(tro_end_dr_hit),
-    .tro_defer_s3  (tro_defer_s3),
-    .tro_defer_room(tro_defer_room),
-    .tro_valid_s3  (tro_valid_s3),
-    .tro_start_s3  (tro_start_s3),
-    .tro_fromq_s3  (tro_fromq_s3),
-    .tro_draining  (tro_draining),
-    .tro_left_at   (tro_left_at),
-    .tro_flush_fire(tro_flush_fire),
-    .tro_hold_wait (tro_hold_wait),
-    .tro_out_ready (tro_out_ready),
-    .tro_advance   (tro_advance),
-    .tro_msg_wait  (tro_msg_wait)
+    .tro_end_dr_hit   (tro_end_dr_hit),
+    .tro_defer_s3     (tro_defer_s3),
+    .tro_defer_room   (tro_defer_room),
+    .tro_valid_s3     (tro_valid_s3),
+    .tro_start_s3     (tro_start_s3),
+    .tro_fromq_s3     (tro_fromq_s3),
+    .tro_draining     (tro_draining),
+    .tro_left_at      (tro_left_at),
+    .tro_flush_fire   (tro_flush_fire),
+    .tro_hold_wait    (tro_hold_wait),
+    .tro_out_ready    (tro_out_ready),
+    .tro_advance      (tro_advance),
+    .tro_msg_wait     (tro_msg_wait)
 );
