@@ -18,16 +18,6 @@ Failing tests
      - Reason
    * - ``test-top-missrate``
      - The miss target is missed (Targets below). Outside ``make test``.
-   * - ``test-top-owed-overlap``
-     - While every drain entry is taken, an entry that a fail-open segment ended inside does
-       not keep its bytes beyond next. A copy with other bytes wholly inside them (660 to 689
-       with next at 650) is scanned as a fifth segment with ``ST_TRO_DISC``, and an overlap of
-       640 to 679 is scanned from 650, where ``mw_tro.rst`` (Drains) cuts the entry to next so
-       that both are retransmissions and the held copy wins.
-   * - ``test-top-timeout-two``
-     - At a fail-open hold timeout, a copy that follows the first one without a gap counts
-       ``TRO_INORDER``, where ``mw_tro.rst`` (Events) counts ``TRO_OOO`` and
-       ``TRO_FAIL_OPEN`` for every scanned copy. Scans, discontinuity marks and matches agree.
    * - ``test-top-dr5``
      - 8,192 cached flows, each 64-byte frame completing a two-content alert rule. Every
        verdict and alert is right, but ``s_axis_tready`` is low for 10,655 cycles (138.4 Mpps

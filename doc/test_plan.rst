@@ -242,9 +242,9 @@ Top-level tests
        order and fail open)
    * - ``test-top-timeout-flush``
      - a flow evicted with a held segment times out while the DRAM answers after 1,200
-       cycles, so its FLUSH is slow, and four cached flows fall due two ticks later. Each
-       ``TRO_HOLD_TIMEOUT`` count must come within one scan pass plus two 8,192-cycle FLUSH
-       waits of its due time (``mw_tro.rst``, Hold timeout). The delays are printed
+       cycles, so its FLUSH is slow, and four cached flows fall due two ticks later. The
+       n-th ``TRO_HOLD_TIMEOUT`` count must come within one scan pass plus n 8,192-cycle
+       FLUSH waits of its due time (``mw_tro.rst``, Hold timeout). The delays are printed
        (``timeout_flush_0`` to ``_4``)
    * - ``test-top-drain-rate``
      - a flow holds four 9,000-byte frames and drains them while 16 flows send 64-byte frames

@@ -304,7 +304,7 @@ class Model {
   void count_late_hold(const uint8_t* frame, size_t length);
   // The model has no timing, so a test that has made sure every drain entry of the design is
   // taken says so here. Until it is lifted, a drain that a frame or a hold timeout would start
-  // is owed instead, as mw_tro.rst describes for a drain that finds no free entry.
+  // is owed instead, as in mw_tro when no drain entry is free.
   void drains_taken(bool taken);
 
   const Flow* flow(const FlowKey& key) const;
