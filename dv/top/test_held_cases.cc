@@ -153,18 +153,17 @@ struct Run {
   Bench bench;
   Scoreboard board;
   LinkOrder link;
-  std::unique_ptr<LinkLog> log;
+  LinkLog log;  // built after link, whose listener it chains
   mwc::Image image;
+  uint32_t closed = 0;
   uint64_t tick_zero = 0;
   uint32_t tick_cycles = 200;
 
-  Run(const Args& args, uint32_t closed)
-      : bench(args.seed, args.watchdog, args.seconds), board(bench, hold_config(closed)) {
-    log = std::make_unique<LinkLog>();
-  }
+  Run(const Args& args, uint32_t fail_closed)
+      : bench(args.seed, args.watchdog, args.seconds), board(bench, hold_config(fail_closed)), closed(fail_closed) {}
   uint64_t now() { return (bench.cycle() - tick_zero) / tick_cycles; }
 
-  bool start(const Args& args, uint32_t closed) {
+  bool start(const Args& args) {
     tb::DramLayout layout;
     if (!bring_up_rules(bench, flow_rules(), args.h3, layout, image)) return false;
     board.model().load_rules(image.rules);
@@ -203,10 +202,10 @@ struct Run {
                          " segments after " + std::to_string(cycles) + " cycles, " + std::to_string(left) + " expected");
   }
 
-  int finish_run(const Args& args, size_t held_left = 0) {
-    finish_checks(bench, board, 2000000, &link, held_left);
+  int finish_run(const Args& args) {
+    finish_checks(bench, board, 2000000, &link);
     check_ordering_counters(bench, board);
-    check_discontinuities(bench, board, *log);
+    check_discontinuities(bench, board, log);
     if (args.diagnose) print_outcomes(board);
     return finish(bench, args.test);
   }
@@ -220,17 +219,18 @@ std::string place(std::mt19937_64& rng, size_t length, const std::vector<std::pa
 }
 
 // ---------------------------------------------------------------------------------------------
-// A flow holds four segments, one of them beyond a second gap, when a fifth segment takes fail
-// open while four other flows drain. It ends inside the last held segment, so next lies inside
-// that segment's bytes while the drain is owed. Copies with other bytes then arrive over those
-// bytes, at next and wholly inside, and over older bytes. The held copy must win. After the
-// four drains have ended, a segment at next starts the owed drain.
+// Three flows hold four segments each, the last beyond a second gap, when a fifth segment takes
+// fail open while four other flows drain. It ends inside the last held segment, which is cut to
+// its bytes beyond next while the drain is owed. Copies with other bytes then arrive over those
+// bytes: one that runs past the cut entry (it overtakes it), one wholly inside it and an overlap
+// that ends inside it (the held copy wins), and one over older bytes. After the four drains
+// have ended, a segment at next starts each owed drain.
 int test_owed_overlap(const Args& args) {
   Run run(args, 0x0002);
   std::mt19937_64& rng = run.bench.rng;
   Scoreboard& board = run.board;
   try {
-    if (!run.start(args, 0x0002)) return finish(run.bench, args.test);
+    if (!run.start(args)) return finish(run.bench, args.test);
     run.bench.egress.ready_probability = args.ready;
 
     // three flows, each with segments held at 100, 200, 300 and 600
@@ -271,7 +271,7 @@ int test_owed_overlap(const Args& args) {
     run.bench.run(2000);
     board.model().drains_taken(false);
     for (const auto& [k, seq] : taken)
-      busy.check_taken(run.bench, *run.log, flows[k], seq, "flow " + std::to_string(k) + " seq " + std::to_string(seq));
+      busy.check_taken(run.bench, run.log, flows[k], seq, "flow " + std::to_string(k) + " seq " + std::to_string(seq));
 
     // The drains are free again. A segment at next starts each owed drain, and the next one
     // follows at once, so it waits behind the drain. On the flows whose cut entry lies at next
@@ -301,7 +301,7 @@ int test_owed_drain(const Args& args) {
   std::mt19937_64& rng = run.bench.rng;
   Scoreboard& board = run.board;
   try {
-    if (!run.start(args, 0x0002)) return finish(run.bench, args.test);
+    if (!run.start(args)) return finish(run.bench, args.test);
     run.bench.egress.ready_probability = args.ready;
 
     BusyDrains busy;
@@ -338,8 +338,8 @@ int test_owed_drain(const Args& args) {
     run.bench.run(2000);
     board.model().drains_taken(false);
     for (size_t k = 0; k < 4; k++)
-      busy.check_taken(run.bench, *run.log, cases[k].flow, cases[k].first, "gap closer of case " + std::to_string(k));
-    busy.check_taken(run.bench, *run.log, a, s + 350, "second segment of flow A after its gap closer");
+      busy.check_taken(run.bench, run.log, cases[k].flow, cases[k].first, "gap closer of case " + std::to_string(k));
+    busy.check_taken(run.bench, run.log, a, s + 350, "second segment of flow A after its gap closer");
 
     // The owed drain of A at its next segment takes the owed segment alone, and the segment
     // sent right behind it waits for the drain. A later gap closer drains the other one.
@@ -381,7 +381,7 @@ int test_timeout_two(const Args& args) {
   std::mt19937_64& rng = run.bench.rng;
   Scoreboard& board = run.board;
   try {
-    if (!run.start(args, 0x0002)) return finish(run.bench, args.test);
+    if (!run.start(args)) return finish(run.bench, args.test);
     run.bench.egress.ready_probability = args.ready;
 
     // two copies in each fail mode, then three copies and one more beyond a second gap
@@ -484,7 +484,7 @@ int test_drain_rate(const Args& args) {
   tb::DramLayout layout;
   HeldTraffic traffic(run.bench, layout.held);
   try {
-    if (!run.start(args, 0x0002)) return finish(run.bench, args.test);
+    if (!run.start(args)) return finish(run.bench, args.test);
     std::vector<TcpFlow> background;
     for (int k = 0; k < 16; k++) {
       background.push_back(random_flow(rng, 80));
@@ -570,7 +570,7 @@ int test_timeout_flush(const Args& args) {
   const uint32_t ticks = 20;
   const uint64_t wait_bound = 8192, slow_latency = 1200;
   try {
-    if (!run.start(args, 0x0002)) return finish(run.bench, args.test);
+    if (!run.start(args)) return finish(run.bench, args.test);
     run.hold_timeout(ticks);
 
     std::vector<TcpFlow> group = flows_in_set(uint32_t(rng() % 2048), 5, 80, rng);
