@@ -230,7 +230,9 @@ Top-level tests
        another beyond next, two segments follow in order and leave at once, and after the
        four drains the flow's next segment starts the owed drain, which takes the owed
        segment alone (one ``TRO_DRAIN``) while the segment sent right behind it is deferred.
-       A later gap closer drains the other one, again with a segment deferred behind it. Flows
+       A segment held while the drain was owed stays held through it, and a later gap closer
+       drains it with the other one. The segment deferred behind that drain extends it with
+       no second ``TRO_DRAIN``. Flows
        that owe a drain at their hold timeout, in each fail mode and with every entry owed,
        drain at the FLUSH, and ``TRO_HOLD_TIMEOUT`` counts only the two with an entry that is
        not owed. Egress order per flow follows the model's decisions
@@ -372,7 +374,8 @@ event several ticks away from its timeout, because the hardware's aging visit an
 are not known to the model. With held segments, the tests compare the frame, verdict, match
 and alert counters but not the ordering and header counters, whose counts for held frames
 the specification does not yet give. The tests of ``test_held_cases.cc`` compare the
-ordering counters too.
+ordering counters too, and ``TRO_HELD`` and ``TRO_REINJ`` against the holds and
+re-injections the model makes, so a frame sent round once too often is caught.
 
 The model has no limit on drains. A test that has made sure all four drain entries are taken
 tells the model, which then owes the drain as ``mw_tro.rst`` describes: entries that next has

@@ -24,6 +24,8 @@ struct HeldSegments {
   uint64_t next_packet = 0;
   uint64_t next_order = 0;
   bool drains_taken = false;
+  uint64_t holds = 0;         // holds made, of MAC and of re-injected frames (TRO_HELD)
+  uint64_t reinjections = 0;  // frames read back from the held region (TRO_REINJ)
   std::vector<Outcome> released;
 };
 
@@ -50,6 +52,8 @@ std::vector<Outcome> Model::released() {
 }
 
 size_t Model::held() const { return held_ ? held_->total : 0; }
+uint64_t Model::holds_made() const { return held_ ? held_->holds : 0; }
+uint64_t Model::reinjections() const { return held_ ? held_->reinjections : 0; }
 
 Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
   if (!held_) held_ = std::make_shared<HeldSegments>();
@@ -92,6 +96,7 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
       if (list.empty()) h.holding++;
       list.push_back(segment);
       h.total++;
+      h.holds++;
       h.last_tick[parsed.key] = h.now;
       count_hold(parsed);
       Outcome out;
@@ -146,6 +151,7 @@ void Model::drain(const FlowKey& key, bool owed_alone) {
     return a.start != b.start ? a.start < b.start : a.order < b.order;
   });
   h.total -= list.size();
+  h.reinjections += list.size();
   if (held.empty()) h.holding--;
   for (HeldSegments::Segment& segment : list) {
     const Flow* current = flow(key);
@@ -156,6 +162,7 @@ void Model::drain(const FlowKey& key, bool owed_alone) {
       segment.start = segment.offset;
       held.push_back(segment);
       h.total++;
+      h.holds++;
       count_hold(parse_frame(segment.frame.data(), segment.frame.size(), c));
       continue;
     }
@@ -209,6 +216,7 @@ void Model::advance(uint64_t tick) {
       h.released.push_back(out);
     }
     h.total -= list.size();
+    h.reinjections += list.size();
     h.holding--;
     list.clear();
   }

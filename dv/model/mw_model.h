@@ -299,6 +299,9 @@ class Model {
   // the model's clock: hold timeouts and then aging at this tick
   void advance(uint64_t tick);
   size_t held() const;
+  // holds made (re-injected frames held again included) and frames re-injected, since the start
+  uint64_t holds_made() const;
+  uint64_t reinjections() const;
   // counts a hold the model did not make, of a segment held while its flow's drain waited for
   // a drain entry (the counts of the hold alone, the segment's decision stays as it was)
   void count_late_hold(const uint8_t* frame, size_t length);

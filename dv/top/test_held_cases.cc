@@ -122,6 +122,14 @@ void check_ordering_counters(Bench& bench, Scoreboard& board) {
     if (values[size_t(i)] != expected[size_t(i)])
       bench.failures.add(std::string("counter ") + mw::counter_name(i) + ": expected " +
                          std::to_string(expected[size_t(i)]) + ", read " + std::to_string(values[size_t(i)]));
+
+  // a drain that takes owed frames alone must not send the other held frames round again
+  if (values[kCounterHeld] != board.model().holds_made())
+    bench.failures.add("TRO_HELD: expected " + std::to_string(board.model().holds_made()) + ", read " +
+                       std::to_string(values[kCounterHeld]));
+  if (values[kCounterReinj] != board.model().reinjections())
+    bench.failures.add("TRO_REINJ: expected " + std::to_string(board.model().reinjections()) + ", read " +
+                       std::to_string(values[kCounterReinj]));
 }
 
 // the discontinuity mark of every scanned START against the model's decision of that frame
@@ -291,11 +299,13 @@ int test_owed_overlap(const Args& args) {
 
 // ---------------------------------------------------------------------------------------------
 // Drains wanted while four others run. Flow A's gap closer overtakes its first held segment
-// and leaves a second one beyond next, then two segments follow in order. Once the drains have
-// ended the next segment of A starts the owed drain, which takes the owed segment alone, and a
-// later gap closer drains the other. Flows B (fail open and fail closed) and C owe a drain
-// when the hold timeout comes: B's other segment takes the fail mode, and C, whose segments
-// are all owed, drains with no fail mode.
+// and leaves a second one beyond next, then two segments follow in order and a third is held.
+// Once the drains have ended the next segment of A starts the owed drain, which takes the owed
+// segment alone. A later gap closer drains the other two, the third is held again, and the
+// segment deferred behind that drain closes its gap, which extends the drain rather than
+// starting another (one TRO_DRAIN). Flows B (fail open and fail closed) and C
+// owe a drain when the hold timeout comes: B's other segment takes the fail mode, and C, whose
+// segments are all owed, drains with no fail mode.
 int test_owed_drain(const Args& args) {
   Run run(args, 0x0002);
   std::mt19937_64& rng = run.bench.rng;
@@ -333,8 +343,9 @@ int test_owed_drain(const Args& args) {
     uint32_t s = cases[0].first;
     board.send(segment(a, s + 250, place(rng, 100, {{50, "needle-one-q7"}})));
     board.send(segment(a, s + 350, filler(100, rng)));
+    board.send(segment(a, s + 1200, place(rng, 100, {{60, "second-part-z4"}})));
     run.settle(0);
-    run.wait_held(7, 100000);
+    run.wait_held(8, 100000);
     run.bench.run(2000);
     board.model().drains_taken(false);
     for (size_t k = 0; k < 4; k++)
@@ -351,7 +362,7 @@ int test_owed_drain(const Args& args) {
     board.send(segment(a, s + 1100, filler(100, rng)));
     run.settle(3000);
     if (run.bench.counter(kCounterDrain) != drains + 1)
-      run.bench.failures.add("flow A's second held segment started " +
+      run.bench.failures.add("flow A's gap closer and the segment deferred behind it started " +
                              std::to_string(run.bench.counter(kCounterDrain) - drains) + " drains, expected 1");
 
     // the hold timeout of B and C
