@@ -356,10 +356,13 @@ cell at a time through ``pbf_req_*`` and writes each cell to DRAM as one burst a
 It then frees the cells through ``free_*``. The frame length goes to a 65,536-entry length RAM.
 
 An in-order or overlapping segment is scanned up to the first held entry that starts inside
-its new bytes and ends beyond them. When that entry starts at next, the segment has no byte
-of its own to scan. It is then a retransmission of held bytes (NOSCAN, ``TRO_RETRANS``, no
-anomaly) and next stays, just as a segment beyond next that lies inside an entry is. A held
-entry wholly inside the new bytes is overtaken and sets the anomaly flag.
+its new bytes and ends beyond them. A segment whose new bytes all lie inside a held entry
+that starts at next (its end included) has no byte of its own to scan. It is a
+retransmission of held bytes (NOSCAN, ``TRO_RETRANS``, no anomaly) and next stays, just as a
+segment beyond next that lies inside an entry is. Otherwise a held entry wholly inside the
+new bytes is overtaken and sets the anomaly flag. For example, with next at 650 and 650 to
+699 held, copies of 650 to 689 and of 650 to 699 are retransmissions, and a copy of 650 to
+749 overtakes the held one.
 
 A drain starts at the packet's good END in three cases:
 an in-order or overlapping segment leaves an entry starting at or before the new next (it
@@ -470,6 +473,11 @@ alternating MAC and re-injected frames once its input FIFO is nearly full. Hold 
 to 57 cycles a frame and the DRAM reads of a job start within 4 cycles of its drain. These
 figures come from a build of those targets with event probes in mw_tro, which is not kept in
 the repository.
+
+The spare half of ingress is 32 bytes a cycle. Under 64-byte frames at line rate, a drain of
+four 9,000-byte held segments (``make test-top-drain-rate``) moved the frames to DRAM at
+31.4 bytes a cycle (100.6 Gb/s) and re-injected them at 45.0 bytes a cycle (144.0 Gb/s). The
+drain took 1,817 cycles, and ingress was stalled for 578 of them.
 
 Hold timeout
 ------------

@@ -70,7 +70,7 @@ module mw_tro_held #(
   // An entry that starts inside the new bytes and ends beyond them keeps its
   // bytes, and the scan stops where the nearest such entry starts. An entry
   // wholly inside is overtaken by the new copy and is re-injected later as
-  // old data.
+  // old data. New bytes that all lie in an entry at next are covered by it.
   always @* begin : held_cap
     integer i;
     integer j;
@@ -95,7 +95,7 @@ module mw_tro_held #(
         cap = e_dist[i][LEN_W-1:0];
         cut = 1'b1;
       end
-      if (e_cand[i] && (e_dist[i] == 16'd0)) begin
+      if (e_valid[i] && (e_dist[i] == 16'd0) && (e_len[i] >= new_bytes)) begin
         covered = 1'b1;
       end
     end

@@ -456,7 +456,9 @@ struct Model {
       e.anom = start_d < 0 || cut_any || over;
       new_next = cut;
       want = reached;
-      if (cut_any && cut == next) {
+      bool covered = false;
+      for (auto &h : f.held) covered |= h.seq == next && dist(h.seq + h.len, end) >= 0;
+      if (covered) {
         // Every new byte is held at next: a retransmission of held bytes
         e = ExpStart{first, kNoscan, 0, 0, 0, false, false};
       }
@@ -869,11 +871,13 @@ void cut_phase(Harness &h) {
   h.packet(cs, cf, Seg{5450, 30, 2530, 84});
   h.packet(cs, cf, Seg{5430, 60, 2535, 114});
   h.packet(cs, cf, Seg{5470, 20, 2540, 74});
+  h.packet(cs, cf, Seg{5450, 50, 2542, 104});
   h.run(100);
   check(cs, 6, 5450, kNoscan, 0, 0, "cut: in-order copy inside the cut entry");
   check(cs, 7, 5430, kNoscan, 0, 0, "cut: overlap ending inside the cut entry");
   check(cs, 8, 5470, kNoscan, 0, 0, "cut: copy beyond next inside the cut entry");
-  if (h.evt_count[1] != retrans_before + 3) h.fail("cut: copies of held bytes count as retransmissions");
+  check(cs, 9, 5450, kNoscan, 0, 0, "cut: copy ending where the cut entry ends");
+  if (h.evt_count[1] != retrans_before + 4) h.fail("cut: copies of held bytes count as retransmissions");
   if (h.rij_frames.size() != 4 || h.msgs_of(cs, kMark)) h.fail("cut: drained without a free entry");
 
   // A drain ends, and the next good END starts the owed drain: the owed frame,
@@ -882,7 +886,7 @@ void cut_phase(Harness &h) {
   h.run(50);
   h.packet(cs, cf, Seg{5450, 30, 2545, 84});
   h.run(600);
-  check(cs, 9, 5450, kNoscan, 0, 0, "cut: copy whose END starts the drain");
+  check(cs, 10, 5450, kNoscan, 0, 0, "cut: copy whose END starts the drain");
   if (h.msgs_of(cs, kMark) != 1 || h.rij_frames.size() != 8) {
     h.fail("cut: the drain re-injects the four held frames");
   } else {
@@ -891,10 +895,10 @@ void cut_phase(Harness &h) {
   }
   for (auto &s : held) feed_back(cs, cf, s);
   h.run(100);
-  check(cs, 10, 5200, kNoscan, 0, 0, "cut: owed frame behind next");
-  check(cs, 11, 5400, kScan, 50, 50, "cut: held copy scanned from next");
-  check(cs, 12, 5500, kScan, 0, 100, "cut: next held frame in order");
-  check(cs, 13, 5600, kScan, 0, 100, "cut: last held frame in order");
+  check(cs, 11, 5200, kNoscan, 0, 0, "cut: owed frame behind next");
+  check(cs, 12, 5400, kScan, 50, 50, "cut: held copy scanned from next");
+  check(cs, 13, 5500, kScan, 0, 100, "cut: next held frame in order");
+  check(cs, 14, 5600, kScan, 0, 100, "cut: last held frame in order");
   if (h.msgs_of(cs, kDrainEnd) != 1) h.fail("cut: drain ends");
 
   for (unsigned k = 1; k < 4; k++) feed_back(8 + k, 0x600 + k, busy_held[k]);
