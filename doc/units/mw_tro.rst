@@ -288,7 +288,7 @@ The held fields that an END writes when its drain cannot start (owed marks and c
 entries) are also built in stage 3 and kept with the pending slice, so the END chooses
 between registers.
 
-``make synth-mw_tro`` meets 2.5 ns by 372 ps before placement. The worst paths (55 cells)
+``make synth-mw_tro`` meets 2.5 ns by 475 ps before placement. The worst paths (51 cells)
 run from the stage-3 record type through the stage-2 forward and the held-entry compares into
 the registered scan stop. With the compares in stage 3 the margin was 83 ps, on paths from the
 stage-3 slice through the decision into the pending slice.
