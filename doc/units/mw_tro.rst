@@ -674,8 +674,8 @@ once when stage 3 stops, a deferred queue that never fills, and the FLUSH wait b
 
 Two more directed parts cover the held-segment cases of this page. With every drain entry
 taken, a fail-open segment 5,350 to 5,449 ends inside a held 5,400 to 5,499. The test checks
-that an in-order copy of 5,450 to 5,479, an overlap of 5,430 to 5,489 and a copy of 5,470 to
-5,489 are retransmissions, that the drain started later sends the owed frame, the cut one
+that an in-order copy of 5,450 to 5,479, an overlap of 5,430 to 5,489, a copy of 5,470 to
+5,489 and one of 5,450 to 5,499 are retransmissions, that the drain started later sends the owed frame, the cut one
 and the two beyond it in that order, and that the cut frame is scanned from 5,450. A
 fail-open hold timeout of two contiguous copies checks that both count ``TRO_OOO`` and
 ``TRO_FAIL_OPEN`` and that only the first carries ``ST_TRO_DISC``. Both parts fail on the
