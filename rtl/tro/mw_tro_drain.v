@@ -5,8 +5,8 @@
 // entry at the good END that starts it and gives it back at the END that
 // leaves nothing to re-inject or release. A drain started by a hold timeout
 // is marked, because its frames take the fail mode instead of being held
-// again, and under fail open they are counted as gaps. The channel sends one message a cycle, registered, in the order of
-// the decisions.
+// again, and under fail open they are counted as gaps. The channel sends one
+// message a cycle, registered, in the order of the decisions.
 module mw_tro_drain #(
     parameter integer DRAINS = 4,
     parameter integer SLOT_W = 13
