@@ -294,8 +294,8 @@ the registered scan stop. With the compares in stage 3 the margin was 83 ps, on 
 stage-3 slice through the decision into the pending slice.
 
 The stage-2 forward is kept short for timing, because its output feeds the 32-bit sequence
-subtracts and the held-entry compares. Its select is the write enable without the stall (stage 2 moves on only when stage
-3 fires), and its data come straight from registers: the pending slice of a good END, the
+subtracts and the held-entry compares. Its select is the write enable without the stall
+(stage 2 moves on only when stage 3 fires), and its data come straight from registers: the pending slice of a good END, the
 slice of a FILL, zero for an EVICT, or the registered slice of a FLUSH. Stage 0 takes nothing
 in the cycle after a FLUSH, and the FLUSH writes its slice one step late, when that empty
 cycle is in stage 3, so the nearest-entry search of a timeout never reaches the slot RAM's
