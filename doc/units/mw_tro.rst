@@ -288,14 +288,14 @@ The held fields that an END writes when its drain cannot start (owed marks and c
 entries) are also built in stage 3 and kept with the pending slice, so the END chooses
 between registers.
 
-``make synth-mw_tro`` meets 2.5 ns by 372 ps before placement. The worst paths (55 cells)
+``make synth-mw_tro`` meets 2.5 ns by 475 ps before placement. The worst paths (51 cells)
 run from the stage-3 record type through the stage-2 forward and the held-entry compares into
 the registered scan stop. With the compares in stage 3 the margin was 83 ps, on paths from the
 stage-3 slice through the decision into the pending slice.
 
 The stage-2 forward is kept short for timing, because its output feeds the 32-bit sequence
-subtracts and the held-entry compares. Its select is the write enable without the stall (stage 2 moves on only when stage
-3 fires), and its data come straight from registers: the pending slice of a good END, the
+subtracts and the held-entry compares. Its select is the write enable without the stall
+(stage 2 moves on only when stage 3 fires), and its data come straight from registers: the pending slice of a good END, the
 slice of a FILL, zero for an EVICT, or the registered slice of a FLUSH. Stage 0 takes nothing
 in the cycle after a FLUSH, and the FLUSH writes its slice one step late, when that empty
 cycle is in stage 3, so the nearest-entry search of a timeout never reaches the slot RAM's
@@ -356,10 +356,13 @@ cell at a time through ``pbf_req_*`` and writes each cell to DRAM as one burst a
 It then frees the cells through ``free_*``. The frame length goes to a 65,536-entry length RAM.
 
 An in-order or overlapping segment is scanned up to the first held entry that starts inside
-its new bytes and ends beyond them. When that entry starts at next, the segment has no byte
-of its own to scan. It is then a retransmission of held bytes (NOSCAN, ``TRO_RETRANS``, no
-anomaly) and next stays, just as a segment beyond next that lies inside an entry is. A held
-entry wholly inside the new bytes is overtaken and sets the anomaly flag.
+its new bytes and ends beyond them. A segment whose new bytes all lie inside a held entry
+that starts at next (its end included) has no byte of its own to scan. It is a
+retransmission of held bytes (NOSCAN, ``TRO_RETRANS``, no anomaly) and next stays, just as a
+segment beyond next that lies inside an entry is. Otherwise a held entry wholly inside the
+new bytes is overtaken and sets the anomaly flag. For example, with next at 650 and 650 to
+699 held, copies of 650 to 689 and of 650 to 699 are retransmissions, and a copy of 650 to
+749 overtakes the held one.
 
 A drain starts at the packet's good END in three cases:
 an in-order or overlapping segment leaves an entry starting at or before the new next (it
@@ -470,6 +473,11 @@ alternating MAC and re-injected frames once its input FIFO is nearly full. Hold 
 to 57 cycles a frame and the DRAM reads of a job start within 4 cycles of its drain. These
 figures come from a build of those targets with event probes in mw_tro, which is not kept in
 the repository.
+
+The spare half of ingress is 32 bytes a cycle. Under 64-byte frames at line rate, a drain of
+four 9,000-byte held segments (``make test-top-drain-rate``) moved the frames to DRAM at
+31.4 bytes a cycle (100.6 Gb/s) and re-injected them at 45.0 bytes a cycle (144.0 Gb/s). The
+drain took 1,817 cycles, and ingress was stalled for 578 of them.
 
 Hold timeout
 ------------
@@ -666,8 +674,8 @@ once when stage 3 stops, a deferred queue that never fills, and the FLUSH wait b
 
 Two more directed parts cover the held-segment cases of this page. With every drain entry
 taken, a fail-open segment 5,350 to 5,449 ends inside a held 5,400 to 5,499. The test checks
-that an in-order copy of 5,450 to 5,479, an overlap of 5,430 to 5,489 and a copy of 5,470 to
-5,489 are retransmissions, that the drain started later sends the owed frame, the cut one
+that an in-order copy of 5,450 to 5,479, an overlap of 5,430 to 5,489, a copy of 5,470 to
+5,489 and one of 5,450 to 5,499 are retransmissions, that the drain started later sends the owed frame, the cut one
 and the two beyond it in that order, and that the cut frame is scanned from 5,450. A
 fail-open hold timeout of two contiguous copies checks that both count ``TRO_OOO`` and
 ``TRO_FAIL_OPEN`` and that only the first carries ``ST_TRO_DISC``. Both parts fail on the
