@@ -152,9 +152,8 @@ Weaknesses
        that segment starts at next, an entry that a fail-open segment ended inside is cut to
        its bytes beyond next while the drain is owed, and every scanned copy of a fail-open
        hold timeout counts as out of order and fail open, with the discontinuity on the first
-       one only. Where the page is silent we chose as follows. A copy that ends exactly where
-       a held entry at next ends overtakes it and is scanned whole, because the entry does
-       not end beyond the new bytes. The frames of a drain are ordered by sequence number
+       one only. Where the page is silent we chose as follows. The frames of a drain are
+       ordered by sequence number
        (owed frames first), where the page ranks the others by distance from next. The two
        orders differ only for an entry that next passed at the END that starts the drain,
        which comes back as old data either way. After a drain that takes the owed entries

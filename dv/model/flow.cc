@@ -67,8 +67,8 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
   // A segment beyond next that lies wholly inside a held one is an old copy. Otherwise it is
   // held while it ends inside the window and the flow and the pool have room, and failing
   // that it takes its group's fail mode. A segment at next is scanned only up to a held
-  // segment that starts inside its new bytes and ends beyond them, so the held copy wins,
-  // and one that starts at next leaves it nothing to scan.
+  // segment that starts inside its new bytes and ends beyond them, so the held copy wins.
+  // New bytes that all lie inside a held segment at next, its end included, are old too.
   const Flow* known = tcp_flow ? flow(parsed.key) : nullptr;
   bool inside = false;
   uint64_t held_start = UINT64_MAX;
@@ -80,6 +80,7 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
     for (const auto& held : list) {
       if (held.owed) continue;
       if (offset > next && int64_t(held.start) <= offset && end <= int64_t(held.end)) inside = true;
+      if (offset <= next && int64_t(held.start) == next && end <= int64_t(held.end)) inside = true;
       if (offset <= next && int64_t(held.start) >= next && int64_t(held.start) < end && int64_t(held.end) > end)
         held_start = std::min(held_start, held.start);
     }

@@ -230,8 +230,9 @@ std::string place(std::mt19937_64& rng, size_t length, const std::vector<std::pa
 // Three flows hold four segments each, the last beyond a second gap, when a fifth segment takes
 // fail open while four other flows drain. It ends inside the last held segment, which is cut to
 // its bytes beyond next while the drain is owed. Copies with other bytes then arrive over those
-// bytes: one that runs past the cut entry (it overtakes it), one wholly inside it and an overlap
-// that ends inside it (the held copy wins), and one over older bytes. After the four drains
+// bytes: one that runs past the cut entry (it overtakes it), one wholly inside it, one that
+// ends with it and an overlap that ends inside it (the held copy wins), and one over older
+// bytes. After the four drains
 // have ended, a segment at next starts each owed drain.
 int test_owed_overlap(const Args& args) {
   Run run(args, 0x0002);
@@ -269,10 +270,12 @@ int test_owed_overlap(const Args& args) {
     }
     board.send(segment(flows[0], first[0] + 650, place(rng, 100, {{10, "needle-one-q7"}, {60, "second-part-z4"}})));
     board.send(segment(flows[1], first[1] + 660, place(rng, 30, {{5, "needle-one-q7"}})));
+    board.send(segment(flows[1], first[1] + 650, place(rng, 50, {{15, "needle-one-q7"}})));
     board.send(segment(flows[2], first[2] + 150, place(rng, 100, {{20, "needle-one-q7"}})));
     board.send(segment(flows[2], first[2] + 640, place(rng, 40, {{20, "needle-one-q7"}})));
     taken.push_back({0, first[0] + 650});
     taken.push_back({1, first[1] + 660});
+    taken.push_back({1, first[1] + 650});
     taken.push_back({2, first[2] + 640});
     run.settle(0);
     run.wait_held(12, 100000);
