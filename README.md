@@ -243,7 +243,7 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 | mw_hcl | `u_list/g_step[0].vec_out[211]` (in a group) | `u_list/g_step[1].vec_out[124]` | +188 | 51 | 1,421,384 |
 | mw_flw | `u_lookup` slot RAM read row (`g_slot_ram[2]`) | `u_miss/phase[274]` | -1822 | 121 | 209,520 |
 | mw_mem | `g_rdq[1].u_rdq/u_queue.rd_ptr` | `g_rdq[0].u_rdq/credit[8]` | +283 | 60 | 12,095 |
-| mw_tro | `u_pipe.tro_type_s3[0]` | `u_pipe.tro_cap[10]` | +475 | 51 | 320,463 |
+| mw_tro | `u_pipe.tro_type_s3[1]` | `u_pipe.tro_cap[2]` | +421 | 53 | 320,350 |
 | mw_pbf | `scan_req_valid` (input) | `hold_req_ready` (output) | +1059 | 11 | 402,859 |
 | mw_anc | `pbf_cur_handle[11]` (input) | `pbf_req_valid` (output) | +480 | 24 | 767,638 |
 | mw_ver | `u_extract/current_off[22]` | `u_alloc_slice.skid_data[0]` | +342 | 66 | 2,447,678 |
