@@ -290,8 +290,9 @@ between registers.
 
 ``make synth-mw_tro`` meets 2.5 ns by 421 ps before placement. The worst paths (53 cells)
 run from the stage-3 record type through the stage-2 forward and the held-entry compares into
-the registered scan stop. Two earlier runs of the same logic, before and after the unit was
-split into modules, gave 372 and 475 ps, so the figure moves by about 100 ps from run to run. With the compares in stage 3 the margin was 83 ps, on paths from the
+the registered scan stop. Two earlier runs of nearly the same logic, before and after the
+unit was split into modules, gave 372 and 475 ps, so the figure moves by about 100 ps from
+run to run. With the compares in stage 3 the margin was 83 ps, on paths from the
 stage-3 slice through the decision into the pending slice.
 
 The stage-2 forward is kept short for timing, because its output feeds the 32-bit sequence
