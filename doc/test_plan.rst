@@ -219,22 +219,21 @@ Top-level tests
    * - ``test-top-owed-overlap``
      - three flows hold four segments each, the last beyond a second gap, when a fifth segment
        takes fail open while four other flows drain 36 KB each, so the drain is owed and the
-       last entry is cut to its bytes beyond next. Copies with other bytes then arrive at
-       next running past the cut entry (it overtakes it), at next ending with it, wholly
-       inside it beyond next, and over owed bytes. Elsewhere the held copy must win (the
-       copies inside it are retransmissions and their strings are not found), and once the
-       four drains end a segment at next (a short copy of held bytes
-       where the cut entry lies at next) starts each owed drain, with the following segment
-       deferred behind it. The cut frame comes back scanned from next
+       last entry is cut to its bytes beyond next. Copies with other bytes then arrive at next
+       running past the cut entry (it overtakes it), at next ending with it, wholly inside it
+       beyond next, and over owed bytes. Elsewhere the held copy must win (the copies inside it
+       are retransmissions and their strings are not found), and once the four drains end a
+       segment at next (a short copy of held bytes where the cut entry lies at next) starts each
+       owed drain, with the following segment deferred behind it. The cut frame comes back
+       scanned from next
    * - ``test-top-owed-drain``
      - drains wanted while four others run: a gap closer overtakes a held segment and leaves
-       another beyond next, two segments follow in order and leave at once, and after the
-       four drains the flow's next segment starts the owed drain, which takes the owed
-       segment alone (one ``TRO_DRAIN``) while the segment sent right behind it is deferred.
-       A segment held while the drain was owed stays held through it. A later gap closer
-       drains the other one and sends it round again, because it still lies beyond next, and
-       the segment deferred behind that drain reaches it, which extends the drain with no
-       second ``TRO_DRAIN``. Flows
+       another beyond next, two segments follow in order and leave at once, and after the four
+       drains the flow's next segment starts the owed drain, which takes the owed segment alone
+       (one ``TRO_DRAIN``) while the segment sent right behind it is deferred. A segment held
+       while the drain was owed stays held through it. A later gap closer drains the other one
+       and sends it round again, because it still lies beyond next, and the segment deferred
+       behind that drain reaches it, which extends the drain with no second ``TRO_DRAIN``. Flows
        that owe a drain at their hold timeout, in each fail mode and with every entry owed,
        drain at the FLUSH, and ``TRO_HOLD_TIMEOUT`` counts only the two with an entry that is
        not owed. Egress order per flow follows the model's decisions
