@@ -285,3 +285,132 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
        asserts an answer within 8,192 moving cycles (``a_flush_wait``), and ``mw_tro.rst``
        gives the bound per FLUSH asked ahead.
      - ``a_flush_wait`` in ``test-tro-hold`` and in every top-level test.
+   * - HS-6
+     - All four drain entries are taken. With next at 5,100 and 5,200 to 5,299 held, an
+       in-order 5,100 to 5,199 reaches the entry but its drain cannot start, so the entry
+       stays at distance 0. Three more segments 5,300 to 5,599 are held, and a fifth
+       segment 5,600 to 5,699 takes fail open. Next jumps to 5,700 and the four entries
+       become owed, so 5,200 to 5,599 leave unscanned although nothing was missing. Any
+       four other drains open this hole. The same happened before the held-segment change.
+     - high
+     - Not fixed. The fix is an architecture change: a flow whose drain cannot start must
+       wait for a drain entry (a queue of waiting flows, ``DRAIN_MARK`` at the END and room
+       in the deferred queue for the packets already past mw_flw's lookup) instead of being
+       decided against its held entries. It touches mw_flw's parking and is left for a later
+       change.
+     - No test yet.
+   * - HS-7
+     - A segment at next whose new bytes run wholly over a held entry overtakes it and is
+       scanned whole (next 600, 650 to 699 held, in-order 600 to 749). The held copy then
+       comes back behind next and is not scanned, so the second copy's 650 to 699 are
+       scanned in place of the first (first copy wins broken). The cut-entry example of
+       ``mw_tro.rst`` (a copy of 5,450 to 5,549 over the cut 5,450 to 5,499) is the same case.
+     - high
+     - Not fixed. The entry should stop the scan like one that runs past the new bytes, and
+       the segment should be held as a cut entry for its bytes beyond the held one, or take
+       the fail mode when no entry is free. This changes the held-entry compares and the
+       hold path together and was left for a later change.
+     - No test yet. ``test-tro-hold`` checks the overtaking behaviour as specified today.
+   * - HS-8
+     - Two held entries overlap. With next at 5,100, 5,400 to 5,499 is held first and 5,250
+       to 5,449 later. A gap closer starts the drain, which sends by distance, so 5,250 to
+       5,449 comes back first and is scanned to 5,449, and the first copy of 5,400 to 5,449
+       is then passed as old bytes. A fail-open segment that ends inside two overlapping
+       entries cuts both to distance 0, and the order among equal distances (lower entry
+       first) then decides which copy wins.
+     - high
+     - Not fixed. A hold should keep only the bytes that no earlier entry covers, and
+       drained ranges should stay in the slice until their frame's END so that re-injected
+       frames are trimmed against them, with distance ties broken by hold order. This needs
+       new slice fields.
+     - No test yet.
+   * - HS-9
+     - A segment beyond next that starts inside a held entry and ends beyond it is not
+       trimmed. With every drain entry taken and a cut entry 5,450 to 5,499 at next, a fifth
+       segment 5,480 to 5,599 takes fail open and is scanned from 5,480. The cut entry
+       becomes owed and passes unscanned, so 5,450 to 5,479 are never scanned and 5,480 to
+       5,499 come from the second copy. Held 5,200 to 5,299 and a fifth segment 5,250 to
+       5,349 under fail open behave the same.
+     - high
+     - Not fixed. The fail-open scan should start at the end of the entry it starts inside.
+       When that entry lies at distance 0 there is no gap, and the case belongs to HS-6.
+     - No test yet.
+   * - HS-10
+     - Every drain entry is taken and a cut entry (or one that next has reached) lies at
+       next when the flow's fail-open hold timeout comes. The FLUSH takes fail open, next
+       stays, and the entry's frame is scanned from next with ``ST_TRO_DISC``, although the
+       stream is contiguous. The units behind drop their tail, chains and matched set, so a
+       string across next is missed, and the frame counts ``TRO_OOO``, ``TRO_FAIL_OPEN`` and
+       ``TRO_HOLD_TIMEOUT``.
+     - high
+     - Not fixed yet.
+     - No test yet.
+   * - HS-11
+     - A fail-closed hold timeout counts ``TRO_HELD_DROP`` once for every entry that is not
+       owed, at the FLUSH. An entry at next (3,600 to 3,699 with next at 3,600) comes back in
+       order and is scanned, and the contiguous 3,700 to 3,799 behind it too, yet both were
+       counted as dropped.
+     - medium
+     - Not fixed yet.
+     - No test yet.
+   * - HS-12
+     - Under fail open next jumps 64 KiB or more while entries are held. Judged on 16-bit
+       offsets, an entry could then seem to lie ahead of next and guard bytes it no longer
+       holds.
+     - low
+     - No change. The owed and cut marks of a fail-open END compare each entry's distance
+       from the old next with the jump, which saturates at 65,536 for a segment outside the
+       window. Every entry ends within 64 KiB of the old next, so such a jump marks all of
+       them owed. ``mw_tro.rst`` (Drains) now says so.
+     - No test yet.
+   * - HS-13
+     - A flow that holds segments is aged out or evicted and gone, or its flow index is
+       reused. The FLUSH comes back as ``FLW_NONE`` or finds another flow, but the held-flow
+       table entry stays, its index and four DRAM slots are never returned, and the scan asks
+       for it on every pass, one FLUSH round trip each. A reused flow index that holds under
+       another index takes its fail mode early, with the old tick.
+     - high
+     - Not fixed. The FLUSH record must carry the held-flow index so that a mismatch or
+       ``FLW_NONE`` clears the table entry and returns the index. This changes mw_flw's
+       FLUSH and the record format.
+     - No test yet.
+   * - HS-14
+     - A drain of the owed entries alone keeps the held-flow index for the other entries.
+       The specification did not say whether the table entry and its tick stay, nor which
+       index a hold during that drain takes.
+     - low
+     - No change. The table entry and the first-hold tick stay, so the held entries keep
+       their timeout, and a hold during the drain uses the kept index and an entry freed by
+       the owed job. ``mw_tro.rst`` (Drains) now says so.
+     - ``test-tro-hold`` (owed part) drains the owed entry alone. The hold during that drain
+       and the kept tick have no test yet.
+   * - HS-15
+     - A hold-timeout FLUSH arrives for a slot whose drain is still running, for a frame
+       held again under a fresh index. The specification did not say what it does.
+     - low
+     - No change. The FLUSH extends the running drain entry, as an END does. ``mw_tro.rst``
+       (Hold timeout) now gives the outcome.
+     - No test yet.
+   * - HS-16
+     - The 8,192-cycle FLUSH bound of ``a_flush_wait`` is not derived from mw_flw. A FLUSH
+       of a flow that must be fetched from DRAM behind other fetches, or of a flow parked
+       behind its own drain, may take longer on legal traffic, and several flows due at once
+       add their waits.
+     - medium
+     - Not fixed. The bound and whether mw_flw parks a FLUSH belong in ``mw_flw.rst`` with
+       their arithmetic, or the scan should time the wait out and ask again on a later pass.
+     - ``a_flush_wait`` checks the assumed bound in every run that holds.
+   * - HS-17
+     - ``test-top-drain-rate`` re-injects at 45.0 bytes a cycle, above the spare half of 32,
+       and ingress is stalled for 578 of 1,817 cycles under 64-byte frames at line rate. The
+       requirements allow no ingress backpressure at line rate.
+     - medium
+     - Not fixed. Re-injection and hold moves should be paced to the spare beats.
+     - ``test-top-drain-rate`` measures it.
+   * - HS-18
+     - The order of owed frames once next has moved 64 KiB or more past them is given only
+       in ``mw_tro.rst``. ``interface.rst`` must state that this order is free, and the
+       model must accept any order.
+     - low
+     - Not fixed. ``interface.rst`` and the model are outside mw_tro.
+     - No test yet.

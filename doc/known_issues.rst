@@ -339,10 +339,13 @@ Weaknesses
        held copy. A copy that runs past the cut entry overtakes it and is scanned whole, as
        for any held entry wholly inside new bytes. ``test-tro-hold`` checks the cut entry with
        all four drain entries taken.
-   * - Hold moves and re-injection at one cell at a time
+   * - Re-injection above the spare half of ingress
      - The move engine reads one cell, writes it as one burst and then reads the next, about
-       32 bytes a cycle. Re-injection reads whole frames. Neither rate has been measured
-       against the spare ingress bandwidth.
+       32 bytes a cycle. Re-injection reads whole frames and is not paced. Under 64-byte
+       frames at line rate, a drain of four 9,000-byte held segments re-injected at 45.0
+       bytes a cycle against the spare 32, and ingress was stalled for 578 of its 1,817
+       cycles (``make test-top-drain-rate``). This misses the requirement of no ingress
+       backpressure at line rate (design review HS-17).
    * - Files above the split size
      - Counting lines that are not blank, comments, declarations or instance port lines,
        ``rtl/flw/mw_flw_miss.v`` has about 710 lines of logic (1,583 lines in all) after mw_flw
@@ -359,6 +362,52 @@ Weaknesses
        FLUSH that mw_flw never answers fails the run. The bound is asserted in simulation and
        not proved, and under a long egress stall the pipeline does not move, so no other
        flow times out meanwhile.
+       The 8,192 cycles are not derived from mw_flw. A FLUSH of a flow that mw_flw must
+       fetch from DRAM behind other fetches, or of a flow parked behind its own drain, may
+       take longer on legal traffic and then fails the run, and flows due at once add their
+       waits (design review HS-16).
+   * - Held bytes behind an entry at next under four drains
+     - When all four drain entries are taken, an in-order segment that reaches a held entry
+       leaves it at next without a drain. Later segments beyond it are held, and a fifth
+       segment then takes fail open, so next jumps past the held entries and they come back
+       as old data. Bytes that the sender sent once and in order are forwarded unscanned. Any
+       four drains of other flows open this case, and it predates the cut-entry rules
+       (design review HS-6).
+   * - Held entry overtaken by a later copy
+     - A segment at next whose new bytes cover a held entry wholly is scanned whole, and the
+       held first copy comes back behind next and is forwarded unscanned. The later copy's
+       bytes are scanned in place of the first, so first copy wins is broken for an
+       overlapping retransmission with different bytes (design review HS-7).
+   * - Overlapping held entries
+     - A later hold is not trimmed against an earlier entry it overlaps, and the drain sends
+       by distance from next. The later copy can then be scanned over bytes that the earlier
+       held copy carries, and the earlier copy's bytes are forwarded unscanned (design review
+       HS-8).
+   * - Fail-open segment starting inside a held entry
+     - A segment beyond next that takes fail open is scanned from its own start, even when it
+       starts inside a held entry. The entry becomes owed, so its bytes before the segment
+       are forwarded unscanned and the overlapping bytes are scanned from the second copy
+       (design review HS-9).
+   * - Held-flow index of a flow that is gone
+     - A flow that holds segments and is aged out or evicted and lost keeps its held-flow
+       table entry. Its FLUSH comes back as ``FLW_NONE``, its index and DRAM slots are never
+       returned, and the hold-timeout scan asks for it again on every pass. The held frames
+       are never forwarded. A flow that reuses the flow index and holds under another index
+       takes its fail mode early (design review HS-13).
+   * - Order of owed frames after 64 KiB
+     - The order of owed frames once next has moved 64 KiB or more past them is not
+       specified. ``interface.rst`` does not yet say that this order is free, and the model
+       does not accept any order (design review HS-18).
+   * - Fail-open timeout of an entry at next
+     - When the nearest held entry that is not owed lies at next (a cut entry, or one that
+       next reached while every drain entry was taken), a fail-open hold timeout still takes
+       fail open. The entry's frame is scanned with ``ST_TRO_DISC`` on a contiguous stream, so
+       the units behind drop their carried state and a string across next is missed, and it
+       counts ``TRO_OOO``, ``TRO_FAIL_OPEN`` and ``TRO_HOLD_TIMEOUT`` (design review HS-10).
+   * - Held frames counted as dropped but scanned
+     - A fail-closed hold timeout counts ``TRO_HELD_DROP`` for every entry that is not owed,
+       at the FLUSH. A frame at next is scanned and passed, and so is one that follows it
+       without a gap, yet both are counted as dropped (design review HS-11).
    * - Small segments of one flow
      - A segment that carries chains waits in mw_ver, before its first queue entry, until the
        older segments of its flow have retired and written their chains back. Back-to-back

@@ -362,7 +362,8 @@ its new bytes and ends beyond them. A segment whose new bytes all lie inside a h
 that starts at next (its end included) has no byte of its own to scan. It is a
 retransmission of held bytes (NOSCAN, ``TRO_RETRANS``, no anomaly) and next stays, just as a
 segment beyond next that lies inside an entry is. Otherwise a held entry wholly inside the
-new bytes is overtaken and sets the anomaly flag. For example, with next at 650 and 650 to
+new bytes is overtaken and sets the anomaly flag. Note that the overtaken first copy then comes
+back behind next and is not scanned, which breaks first copy wins (a known issue). For example, with next at 650 and 650 to
 699 held, copies of 650 to 689 and of 650 to 699 are retransmissions, and a copy of 650 to
 749 overtakes the held one.
 
@@ -378,7 +379,8 @@ for the re-injection engine names the held-flow index and the slots in that orde
 waits until every move queued before the job has had its last write accepted by mw_mem, reads
 each frame's length and then its lines (bursts cut at 4 KiB), and sends the frames to mw_prs
 with ``rij_last`` and ``rij_keep`` from the length. After the last beat of the job the index
-goes back to the allocator, so a new hold of the flow during the drain takes a fresh index.
+goes back to the allocator, so a new hold of the flow during the drain takes a fresh index
+(a drain of owed entries alone keeps it, see below).
 
 The held-flow allocator gives out indices 0 to ``HELD_FLOWS`` - 1 in order after reset and then
 reuses returned ones from a FIFO, so it needs no sweep.
@@ -435,9 +437,18 @@ the drain, and so does the hold timeout's FLUSH, and the first of them that find
 entry starts it. The owed entries go first in the drain order and come back as old data.
 When nothing but the owed entries is due at that END, the drain takes them alone, and the
 other entries stay held under the same held-flow index, which the job then does not give
-back. A segment held while the drain was owed is therefore not sent round and held again. An
+back. Their held-flow table entry and first-hold tick stay too, so they keep their timeout,
+and a hold during that drain uses the kept index and an entry freed by the owed job. A
+segment held while the drain was owed is therefore not sent round and held again. An
 entry that next has reached but not passed needs no mark, because it still lies at distance
 0 and the next good END finds it there.
+
+The owed and cut marks are judged from each entry's distance to the old next and the length
+of the jump, never from the 16-bit offsets against the new next. A fail-open segment that
+ends 64 KiB or more beyond next counts as a jump of 65,536 bytes. Every held entry ended
+less than 64 KiB beyond the old next, so such a jump marks all of them owed. For example,
+with next at 0 and 10,000 to 10,099 held, a fail-open segment at 70,000 moves next to 70,100
+and marks the entry owed, so a later segment at 75,536 is not taken for a copy of it.
 
 A flow's frames leave mw_tro, and so mw_vdt, in the order in which mw_tro decides them. While
 a drain is owed, every packet of the flow is decided as it arrives and leaves at once. The
@@ -445,7 +456,8 @@ packet whose good END finds a free entry (or the FLUSH) starts the drain and lea
 it. The drain then sends the owed frames in sequence order, then the other held frames by
 distance from next, and after them the packets deferred behind the drain in arrival order. The
 owed frames are in sequence order as long as next has moved less than 64 KiB past them, and
-in an order that is not specified after that. They pass unscanned either way. A drain started
+in an order that is not specified after that (``interface.rst`` does not yet state that
+this order is free, which is open). They pass unscanned either way. A drain started
 at once would have sent the owed frames ahead of the packets decided meanwhile.
 
 Example: a flow holds 5,200 to 5,549 in four entries with next at 5,100, and a fifth segment
@@ -460,7 +472,7 @@ Example of a cut entry: a flow holds 5,200 to 5,299, 5,400 to 5,499, 5,600 to 5,
 drain entry is taken. Next becomes 5,450, the first entry is owed, and the second is cut down
 to 5,450 to 5,499. A copy of 5,450 to 5,479 with other bytes is then a retransmission and is
 not scanned, and so is an overlap of 5,430 to 5,489. A copy of 5,450 to 5,549 overtakes the
-cut entry as above and is scanned whole. When the drain starts, the held 5,400 to 5,499 comes
+cut entry as above and is scanned whole, which is the known first-copy case. When the drain starts, the held 5,400 to 5,499 comes
 back as an overlap and its bytes from 5,450 on are scanned, unless a copy overtook them.
 
 A drain lasts from its ``DRAIN_MARK`` to its ``DRAIN_END``. Without other traffic the first
@@ -479,7 +491,9 @@ the repository.
 The spare half of ingress is 32 bytes a cycle. Under 64-byte frames at line rate, a drain of
 four 9,000-byte held segments (``make test-top-drain-rate``) moved the frames to DRAM at
 31.4 bytes a cycle (100.6 Gb/s) and re-injected them at 45.0 bytes a cycle (144.0 Gb/s). The
-drain took 1,817 cycles, and ingress was stalled for 578 of them.
+drain took 1,817 cycles, and ingress was stalled for 578 of them. Re-injection is not
+paced to the spare half, so this misses the requirement of no ingress backpressure at line
+rate.
 
 Hold timeout
 ------------
@@ -521,7 +535,14 @@ Owed entries come back first and pass as old data under either mode. A cut entry
 comes back as an overlap, scanned from next with ``ST_TRO_DISC``. A flow whose entries
 are all owed has nothing waiting beyond next, so its FLUSH starts the owed drain and takes
 no fail mode (no ``TRO_HOLD_TIMEOUT``). Either drain needs a drain entry. When all are taken,
-the FLUSH changes nothing and the scan asks for the flow again on a later pass. A FLUSH of a
+the FLUSH changes nothing and the scan asks for the flow again on a later pass.
+
+A frame re-held during a drain takes a fresh index and can time out while that drain still
+runs (under long egress backpressure or a small ``hold_timeout``). Its FLUSH then extends the
+running drain entry as an END would. No second ``DRAIN_MARK`` is sent, the new frames are
+added to the entry's count and re-injected after the running job, and packets deferred
+meanwhile stay in that entry's queue. The timeout and fail-open marks are set on the entry,
+so they also apply to frames of the running job that are still to be decided. A FLUSH of a
 flow that holds nothing, or of another kind, passes unchanged.
 
 Events
@@ -617,6 +638,12 @@ follows it without the flag, and both count ``TRO_OOO`` and ``TRO_FAIL_OPEN``, n
 
 Not built
 ---------
+
+Two questions are open. The 8,192-cycle FLUSH wait is an assumed bound, not derived from
+mw_flw. A FLUSH of a flow that mw_flw must fetch from DRAM behind other fetches, or of a flow
+parked behind its own drain, has no stated bound, and whether mw_flw parks a FLUSH is not
+written down. The held-flow table also keeps the entry of a flow that is aged out or evicted
+and lost, because the FLUSH does not carry the held-flow index (a known issue).
 
 mw_tro does not see the drop sequence that mw_vdt keeps, so a segment that covers it is
 decided as usual (its new bytes are scanned and next advances) and is then dropped by mw_vdt.
