@@ -144,7 +144,12 @@ void Model::drain(const FlowKey& key, bool owed_alone) {
   const Config& c = config();
   std::vector<HeldSegments::Segment>& held = h.flows[key];
   std::vector<HeldSegments::Segment> list, kept;
+  uint64_t first_hold = UINT64_MAX;
+  for (const auto& segment : held) first_hold = std::min(first_hold, segment.arrival);
   for (auto& segment : held) (owed_alone && !segment.owed ? kept : list).push_back(segment);
+
+  // the segments left behind keep the flow's first-hold tick, and so its timeout
+  for (auto& segment : kept) segment.arrival = first_hold;
   held.swap(kept);
   std::stable_sort(list.begin(), list.end(), [](const auto& a, const auto& b) {
     if (a.owed != b.owed) return a.owed;
