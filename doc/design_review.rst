@@ -343,16 +343,20 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
        string across next is missed, and the frame counts ``TRO_OOO``, ``TRO_FAIL_OPEN`` and
        ``TRO_HOLD_TIMEOUT``.
      - high
-     - Not fixed yet.
-     - No test yet.
+     - Under fail open, a FLUSH whose nearest entry that is not owed lies at next starts a
+       plain drain with no fail mode, no ``ST_TRO_DISC`` and no ``TRO_HOLD_TIMEOUT``, as for
+       an all-owed flow. A frame still beyond next when it comes back is held again and
+       waits for a timeout of its own.
+     - ``test-tro-hold`` (timeout at next, fail open, fails without the fix).
    * - HS-11
      - A fail-closed hold timeout counts ``TRO_HELD_DROP`` once for every entry that is not
        owed, at the FLUSH. An entry at next (3,600 to 3,699 with next at 3,600) comes back in
        order and is scanned, and the contiguous 3,700 to 3,799 behind it too, yet both were
        counted as dropped.
      - medium
-     - Not fixed yet.
-     - No test yet.
+     - ``TRO_HELD_DROP`` is counted at the good END of each re-injected frame of a
+       fail-closed timeout drain that is decided DROP, not at the FLUSH.
+     - ``test-tro-hold`` (timeout at next, fail closed, fails without the fix).
    * - HS-12
      - Under fail open next jumps 64 KiB or more while entries are held. Judged on 16-bit
        offsets, an entry could then seem to lie ahead of next and guard bytes it no longer

@@ -398,16 +398,6 @@ Weaknesses
      - The order of owed frames once next has moved 64 KiB or more past them is not
        specified. ``interface.rst`` does not yet say that this order is free, and the model
        does not accept any order (design review HS-18).
-   * - Fail-open timeout of an entry at next
-     - When the nearest held entry that is not owed lies at next (a cut entry, or one that
-       next reached while every drain entry was taken), a fail-open hold timeout still takes
-       fail open. The entry's frame is scanned with ``ST_TRO_DISC`` on a contiguous stream, so
-       the units behind drop their carried state and a string across next is missed, and it
-       counts ``TRO_OOO``, ``TRO_FAIL_OPEN`` and ``TRO_HOLD_TIMEOUT`` (design review HS-10).
-   * - Held frames counted as dropped but scanned
-     - A fail-closed hold timeout counts ``TRO_HELD_DROP`` for every entry that is not owed,
-       at the FLUSH. A frame at next is scanned and passed, and so is one that follows it
-       without a gap, yet both are counted as dropped (design review HS-11).
    * - Small segments of one flow
      - A segment that carries chains waits in mw_ver, before its first queue entry, until the
        older segments of its flow have retired and written their chains back. Back-to-back

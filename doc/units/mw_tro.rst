@@ -526,15 +526,26 @@ timeout releases every held segment of the flow.
   frame that is scanned carries ``ST_TRO_DISC``, so the units behind drop their carried
   stream state, and every later gap is skipped with ``ST_TRO_DISC`` too.
 * Fail closed leaves next where it was, so every re-injected frame beyond next is dropped with
-  ``TRO_RSN_OOO`` and gets its verdict and its count in mw_vdt like any other packet. The
-  dropped frames (the entries that are not owed) are also counted by ``TRO_HELD_DROP``, one
-  a cycle, from the FLUSH.
+  ``TRO_RSN_OOO`` and gets its verdict and its count in mw_vdt like any other packet. Each
+  frame dropped this way is also counted by ``TRO_HELD_DROP`` at its decision. A frame that
+  lies at next when it comes back is scanned in order and not counted.
 
-Owed entries come back first and pass as old data under either mode. A cut entry at next
-(see Drains) is the nearest entry, so fail open leaves next where it is and the entry's frame
-comes back as an overlap, scanned from next with ``ST_TRO_DISC``. A flow whose entries
+Owed entries come back first and pass as old data under either mode. A flow whose entries
 are all owed has nothing waiting beyond next, so its FLUSH starts the owed drain and takes
-no fail mode (no ``TRO_HOLD_TIMEOUT``). Either drain needs a drain entry. When all are taken,
+no fail mode (no ``TRO_HOLD_TIMEOUT``). Under fail open the same holds when the nearest entry
+that is not owed lies at next, which happens to a cut entry (see Drains) and to an entry that
+a good END reached while every drain entry was taken. There is no gap to skip, so the FLUSH
+starts a plain drain with no ``ST_TRO_DISC`` and no ``TRO_HOLD_TIMEOUT``. The frame at next
+continues the stream and counts in order, and a frame that still lies beyond next when it
+comes back is held again under a fresh index and waits for a timeout of its own. Under fail
+closed that FLUSH takes the fail mode, and the frames that reach next in turn are scanned in
+order while those beyond a gap are dropped.
+
+Example: with every drain entry taken, 9,100 to 9,199 reaches a held 9,200 to 9,299 and
+9,300 to 9,399 is held behind it. At a fail-open timeout both come back, are scanned without
+``ST_TRO_DISC`` and count ``TRO_INORDER``. Under fail closed, with 3,600 to 3,699 at next and
+3,700 to 3,799 and 3,900 to 3,999 held, the first two are scanned and only 3,900 is dropped
+and counted by ``TRO_HELD_DROP``. Either drain needs a drain entry. When all are taken,
 the FLUSH changes nothing and the scan asks for the flow again on a later pass.
 
 A frame re-held during a drain takes a fresh index and can time out while that drain still
@@ -631,10 +642,11 @@ follows it without the flag, and both count ``TRO_OOO`` and ``TRO_FAIL_OPEN``, n
      - DRAM error responses on hold moves and re-injection reads
    * - 6
      - ``TRO_HOLD_TIMEOUT``
-     - FLUSH records that took the fail mode (some entry not owed)
+     - FLUSH records that took the fail mode (some entry not owed, and under fail open none
+       at next)
    * - 7
      - ``TRO_HELD_DROP``
-     - held frames dropped by a fail-closed timeout
+     - held frames dropped by a fail-closed timeout, at their good END
 
 Not built
 ---------
@@ -708,4 +720,8 @@ that an in-order copy of 5,450 to 5,479, an overlap of 5,430 to 5,489, a copy of
 and the two beyond it in that order, and that the cut frame is scanned from 5,450. A
 fail-open hold timeout of two contiguous copies checks that both count ``TRO_OOO`` and
 ``TRO_FAIL_OPEN`` and that only the first carries ``ST_TRO_DISC``. Both parts fail on the
-design before these rules were built.
+design before these rules were built. A last part takes the hold timeout of an entry at next
+with every drain entry taken. Under fail open it checks the plain drain of the example above
+(no ``ST_TRO_DISC``, in-order counts, no ``TRO_HOLD_TIMEOUT``), and under fail closed that
+``TRO_HELD_DROP`` counts only the frame beyond the gap. It fails on the design that took the
+fail mode at such a FLUSH and counted every entry at the FLUSH.

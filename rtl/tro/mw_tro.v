@@ -330,7 +330,7 @@ module mw_tro (
   wire tro_commit;
   wire tro_hold;
   wire [6:0] tro_events;
-  wire [1:0] tro_hold_events;
+  wire [HEV_W-1:0] tro_hold_events;
   wire [SLICE_W-1:0] tro_kept_slice;
   wire [HELD_ALL_W-1:0] tro_owe_held;
   wire [63:0] tro_new_dist_all;
@@ -414,7 +414,7 @@ module mw_tro (
   wire [GROUP_W-1:0] tro_pend_group;
   wire [HELD_IDX_W-1:0] tro_pend_idx;
   wire [6:0] tro_pend_events;
-  wire [1:0] tro_pend_hold_events;
+  wire [HEV_W-1:0] tro_pend_hold_events;
   wire tro_pend_hold;
   wire tro_pend_alloc;
   wire tro_pend_fresh;
@@ -504,8 +504,8 @@ module mw_tro (
   // Hold timeout: a FLUSH record answering the outstanding flush request. Fail
   // open skips next to the nearest held entry and drains. Fail closed leaves
   // next and drains too. The frames are never held again as they come back, so
-  // under fail closed each is dropped and gets its verdict in mw_vdt. Both free
-  // the held-flow index.
+  // under fail closed each one still beyond next is dropped, counted at its
+  // decision, and gets its verdict in mw_vdt. Both free the held-flow index.
 
   wire tro_scan_pend_valid;
   wire [REC_FLOW_W-1:0] tro_scan_pend_flow;
@@ -518,14 +518,16 @@ module mw_tro (
   // The fail mode needs a drain entry. Without one the FLUSH changes nothing,
   // and the scan asks again on its next pass. A flow whose held entries are
   // all owed has nothing waiting beyond next, so its FLUSH only starts the
-  // owed drain.
+  // owed drain. Under fail open, an entry at next (cut, or reached while every
+  // drain entry was taken) leaves no gap to skip, so that FLUSH starts a plain
+  // drain too and the stream stays contiguous.
   wire tro_flush_room = tro_rij_room && (tro_draining || tro_dr_free_found);
   wire tro_flush_held = tro_flush_fire && tro_held_valid && tro_flush_room;
   wire tro_flush_closed = fail_mode[tro_scan_pend_group];
   wire [2:0] tro_live_cnt = tro_rank_live;
-  wire tro_flush_timeout = tro_flush_held && (tro_live_cnt != 3'd0);
+  wire tro_flush_at_next = !tro_flush_closed && (tro_nearest == 16'd0);
+  wire tro_flush_timeout = tro_flush_held && (tro_live_cnt != 3'd0) && !tro_flush_at_next;
   wire tro_flush_drain = tro_flush_timeout && !tro_flush_closed;
-  wire tro_flush_drop = tro_flush_timeout && tro_flush_closed;
   reg [SLICE_W-1:0] tro_flush_slice;
 
   always @* begin
@@ -807,19 +809,6 @@ module mw_tro (
       .pend_done   (tro_fire_s3 && tro_flush_hit)
   );
 
-  // Frames dropped by a fail-closed timeout, counted one a cycle
-  reg [2:0] tro_drop_left;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tro_drop_left <= 3'd0;
-    end else if (tro_flush_drop) begin
-      tro_drop_left <= tro_live_cnt;
-    end else if (tro_drop_left != 3'd0) begin
-      tro_drop_left <= tro_drop_left - 3'd1;
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Events: a packet's at its good END, the rest as they happen
 
@@ -833,13 +822,13 @@ module mw_tro (
     end else begin
       tro_evt <= {1'b0, tro_good_end ? tro_pend_events : 7'd0};
       tro_hold_evt <= {
-        tro_drop_left != 3'd0,
+        tro_good_end && tro_pend_hold_events[HEV_HELD_DROP],
         tro_flush_timeout,
         tro_move_b_err || tro_rd_err,
         tro_drain_new,
         tro_fire_s3 && tro_start_s3 && tro_defer_start && !tro_fromq_s3,
         tro_frame_sent,
-        tro_good_end ? tro_pend_hold_events : 2'd0
+        tro_good_end ? tro_pend_hold_events[HEV_OVERFLOW:HEV_HELD] : 2'd0
       };
     end
   end

@@ -117,7 +117,7 @@ module mw_tro_decide (
   output reg tro_commit;
   output reg tro_hold;
   output reg [6:0] tro_events;
-  output reg [1:0] tro_hold_events;
+  output reg [HEV_W-1:0] tro_hold_events;
   output reg [SLICE_W-1:0] tro_kept_slice;
   output reg [HELD_ALL_W-1:0] tro_owe_held;
   output reg [63:0] tro_new_dist_all;
@@ -209,7 +209,7 @@ module mw_tro_decide (
     tro_drain_all = 1'b0;
     tro_step = 17'd0;
     tro_events = 7'd0;
-    tro_hold_events = 2'd0;
+    tro_hold_events = {HEV_W{1'b0}};
 
     if (tro_len_big) begin
       // Only a truncated frame claims this much payload, and its END will be bad
@@ -277,6 +277,7 @@ module mw_tro_decide (
         tro_events[EV_OOO] = 1'b1;
         tro_events[EV_FAIL_CLOSED] = 1'b1;
         tro_hold_events[HEV_OVERFLOW] = tro_hold_on && !tro_timeout_frame;
+        tro_hold_events[HEV_HELD_DROP] = tro_timeout_frame;
       end else begin
         // Gap, fail open: skip to the segment and release what is held
         tro_act = TRO_SCAN;

@@ -50,6 +50,8 @@ localparam integer EV_RST = 6;
 // Hold event bits decided with the packet
 localparam integer HEV_HELD = 0;
 localparam integer HEV_OVERFLOW = 1;
+localparam integer HEV_HELD_DROP = 2;
+localparam integer HEV_W = 3;
 
 localparam integer REC_W = REC_TYPE_W + REC_SLOT_W + REC_FLOW_W + REC_TAG_W + REC_DATA_W;
 /* verilator lint_on UNUSEDPARAM */

@@ -86,7 +86,7 @@ module mw_tro_pend (
   input wire tro_has_slot;
   input wire tro_defer_start;
   input wire [6:0] tro_events;
-  input wire [1:0] tro_hold_events;
+  input wire [HEV_W-1:0] tro_hold_events;
   input wire tro_hold;
   input wire tro_held_valid;
   input wire tro_alloc_fresh;
@@ -109,7 +109,7 @@ module mw_tro_pend (
   output reg [GROUP_W-1:0] tro_pend_group;
   output wire [HELD_IDX_W-1:0] tro_pend_idx;
   output reg [6:0] tro_pend_events;
-  output reg [1:0] tro_pend_hold_events;
+  output reg [HEV_W-1:0] tro_pend_hold_events;
   output reg tro_pend_hold;
   output reg tro_pend_alloc;
   output reg tro_pend_fresh;
@@ -145,7 +145,7 @@ module mw_tro_pend (
       tro_pend_valid <= 1'b0;
       tro_pend_slot <= {SLOT_W{1'b0}};
       tro_pend_events <= 7'd0;
-      tro_pend_hold_events <= 2'd0;
+      tro_pend_hold_events <= {HEV_W{1'b0}};
       tro_pend_hold <= 1'b0;
       tro_pend_alloc <= 1'b0;
       tro_pend_fresh <= 1'b0;
@@ -159,7 +159,7 @@ module mw_tro_pend (
       tro_pend_valid <= tro_has_slot && !tro_defer_start;
       tro_pend_slot <= tro_index_s3;
       tro_pend_events <= tro_defer_start ? 7'd0 : tro_events;
-      tro_pend_hold_events <= tro_defer_start ? 2'd0 : tro_hold_events;
+      tro_pend_hold_events <= tro_defer_start ? {HEV_W{1'b0}} : tro_hold_events;
       tro_pend_hold <= tro_hold && !tro_defer_start;
       tro_pend_alloc <= tro_hold && !tro_held_valid;
       tro_pend_fresh <= tro_alloc_fresh;

@@ -908,6 +908,133 @@ void cut_phase(Harness &h) {
   std::printf("  [cut] %zu frames re-injected\n", h.rij_frames.size());
 }
 
+// A hold timeout while the nearest held entry lies at next, left there by a
+// gap closer that found every drain entry taken. Under fail open there is no
+// gap to skip, so the FLUSH starts a plain drain. Under fail closed the
+// entries at next come back in order, and only the frame beyond the gap is
+// dropped and counted by TRO_HELD_DROP.
+void timeout_next_phase(Harness &h) {
+  h.fail_mode = 0;
+  h.out.clear();
+  h.msgs.clear();
+  h.rij_frames.clear();
+  h.flushes.clear();
+  unsigned handle = 3200;
+  auto feed_back = [&](unsigned slot, unsigned flow, const Seg &s) {
+    Seg r = s;
+    r.reinj = true;
+    r.handle = handle;
+    handle += 10;
+    h.packet(slot, flow, r);
+  };
+  auto check = [&](unsigned slot, size_t index, uint32_t seq, int act, int len, bool disc, const char *what) {
+    auto v = h.starts_of(slot);
+    if (index >= v.size()) {
+      h.fail(std::string(what) + ": START missing");
+    } else if (v[index].seq != seq || v[index].act != act || v[index].scan_len != len || v[index].disc != disc) {
+      char buf[200];
+      std::snprintf(buf, sizeof buf, "%s: seq %u act %d len %d disc %d, expected seq %u act %d len %d disc %d",
+                    what, v[index].seq, v[index].act, v[index].scan_len, v[index].disc, seq, act, len, disc);
+      h.fail(buf);
+    }
+  };
+  auto time_out = [&](unsigned slot, unsigned flow) {
+    h.flushes.clear();
+    h.timeout = 5;
+    h.tick_now += 10;
+    for (int i = 0; i < 300 && h.flushes.empty(); i++) h.tick();
+    if (h.flushes.size() != 1 || h.flushes[0].first != flow) h.fail("timeout at next: flush request");
+    h.flush(slot, flow);
+    h.run(300);
+    h.timeout = 0;
+  };
+
+  std::vector<Seg> busy_held;
+  for (unsigned k = 0; k < 4; k++) {
+    unsigned slot = 8 + k, flow = 0x700 + k;
+    h.fill(slot, flow);
+    Seg held{1200, 100, 2800 + 20 * k, 154};
+    h.packet(slot, flow, Seg{1000, 100, 2805 + 20 * k, 154});
+    h.packet(slot, flow, held);
+    h.packet(slot, flow, Seg{1100, 100, 2810 + 20 * k, 154});
+    h.run(300);
+    busy_held.push_back(held);
+  }
+  if (h.rij_frames.size() != 4) h.fail("timeout at next: four drains under way");
+
+  // Fail open: 9,200 is held and reached, 9,300 held behind it
+  const unsigned as = 12, af = 0x710;
+  h.fill(as, af);
+  Seg a0{9200, 100, 2900, 154}, a1{9300, 100, 2905, 154};
+  h.packet(as, af, Seg{9000, 100, 2910, 154});
+  h.packet(as, af, a0);
+  h.packet(as, af, Seg{9100, 100, 2915, 154});
+  h.packet(as, af, a1);
+  h.run(200);
+  check(as, 2, 9100, kScan, 100, false, "timeout at next: gap closer without a drain entry");
+  if (h.rij_frames.size() != 4 || h.msgs_of(as, kMark)) h.fail("timeout at next: drained without a free entry");
+  feed_back(8, 0x700, busy_held[0]);
+  h.run(50);
+  unsigned timeouts = h.hold_count[6];
+  time_out(as, af);
+  if (h.msgs_of(as, kMark) != 1 || h.rij_frames.size() != 6 || h.rij_frames[4] != Harness::frame_bytes(a0) ||
+      h.rij_frames[5] != Harness::frame_bytes(a1)) {
+    h.fail("timeout at next: FLUSH re-injects both held frames in order");
+  }
+  if (h.hold_count[6] != timeouts) h.fail("timeout at next: fail open with nothing to skip is not a timeout");
+  unsigned inorder = h.evt_count[0], ooo = h.evt_count[3], open = h.evt_count[4];
+  feed_back(as, af, a0);
+  feed_back(as, af, a1);
+  h.run(100);
+  check(as, 4, 9200, kScan, 100, false, "timeout at next: held frame at next continues the stream");
+  check(as, 5, 9300, kScan, 100, false, "timeout at next: contiguous frame after it");
+  if (h.evt_count[0] != inorder + 2 || h.evt_count[3] != ooo || h.evt_count[4] != open)
+    h.fail("timeout at next: both frames count in order");
+  if (h.msgs_of(as, kDrainEnd) != 1) h.fail("timeout at next: plain drain ends");
+
+  // Take the freed drain entry again
+  h.packet(8, 0x700, Seg{1400, 100, 2950, 154});
+  h.packet(8, 0x700, Seg{1300, 100, 2955, 154});
+  h.run(300);
+  if (h.rij_frames.size() != 7) h.fail("timeout at next: four drains under way again");
+
+  // Fail closed: 3,600 reached, 3,700 behind it and 3,900 beyond a gap
+  h.fail_mode = 1;
+  const unsigned bs = 13, bf = 0x711;
+  h.fill(bs, bf);
+  Seg b0{3600, 100, 3000, 154}, b1{3700, 100, 3005, 154}, b2{3900, 100, 3010, 154};
+  h.packet(bs, bf, Seg{3400, 100, 3015, 154});
+  h.packet(bs, bf, b0);
+  h.packet(bs, bf, b1);
+  h.packet(bs, bf, b2);
+  h.packet(bs, bf, Seg{3500, 100, 3020, 154});
+  h.run(200);
+  check(bs, 4, 3500, kScan, 100, false, "timeout at next, fail closed: gap closer without a drain entry");
+  feed_back(8, 0x700, Seg{1400, 100, 2950, 154});
+  h.run(50);
+  unsigned dropped = h.hold_count[7];
+  time_out(bs, bf);
+  if (h.msgs_of(bs, kMark) != 1 || h.rij_frames.size() != 10) h.fail("timeout at next, fail closed: three frames");
+  feed_back(bs, bf, b0);
+  feed_back(bs, bf, b1);
+  feed_back(bs, bf, b2);
+  h.run(100);
+  check(bs, 5, 3600, kScan, 100, false, "timeout at next, fail closed: held frame at next");
+  check(bs, 6, 3700, kScan, 100, false, "timeout at next, fail closed: contiguous frame");
+  check(bs, 7, 3900, kDrop, 0, false, "timeout at next, fail closed: frame beyond the gap");
+  if (h.hold_count[7] != dropped + 1)
+    h.fail("timeout at next, fail closed: one held frame dropped, counted " +
+           std::to_string(h.hold_count[7] - dropped));
+  h.fail_mode = 0;
+
+  for (unsigned k = 1; k < 4; k++) feed_back(8 + k, 0x700 + k, busy_held[k]);
+  h.run(100);
+  for (unsigned k = 0; k < 4; k++)
+    if (h.msgs_of(8 + k, kDrainEnd) != (k == 0 ? 2u : 1u))
+      h.fail("timeout at next: busy drain " + std::to_string(k) + " ends");
+  std::printf("  [timeout at next] %zu frames re-injected\n", h.rij_frames.size());
+}
+
 #if HELD_FLOWS > 2
 // Twelve holds while the packet buffer refuses hold reads: the move queue
 // fills, and holds wait at their START without losing or repeating a record
@@ -1529,6 +1656,7 @@ int main(int argc, char **argv) {
   epoch_phase(h);
   owed_phase(h);
   cut_phase(h);
+  timeout_next_phase(h);
 
 #if HELD_FLOWS > 2
   move_stall_phase(h);
