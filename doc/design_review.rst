@@ -366,7 +366,9 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
        from the old next with the jump, which saturates at 65,536 for a segment outside the
        window. Every entry ends within 64 KiB of the old next, so such a jump marks all of
        them owed. ``mw_tro.rst`` (Drains) now says so.
-     - No test yet.
+     - ``test-tro-hold`` (a jump of 70,000 bytes, then a segment at the owed entry's 16-bit
+       offset, which is held). It fails on a copy of the design that judges the jump on 16
+       bits.
    * - HS-13
      - A flow that holds segments is aged out or evicted and gone, or its flow index is
        reused. The FLUSH comes back as ``FLW_NONE`` or finds another flow, but the held-flow

@@ -724,4 +724,6 @@ design before these rules were built. A last part takes the hold timeout of an e
 with every drain entry taken. Under fail open it checks the plain drain of the example above
 (no ``ST_TRO_DISC``, in-order counts, no ``TRO_HOLD_TIMEOUT``), and under fail closed that
 ``TRO_HELD_DROP`` counts only the frame beyond the gap. It fails on the design that took the
-fail mode at such a FLUSH and counted every entry at the FLUSH.
+fail mode at such a FLUSH and counted every entry at the FLUSH. The same part then jumps next
+70,000 bytes under fail open past a held entry and checks that a segment at the entry's
+16-bit offset is held, not taken for a copy.

@@ -1027,10 +1027,46 @@ void timeout_next_phase(Harness &h) {
            std::to_string(h.hold_count[7] - dropped));
   h.fail_mode = 0;
 
+  // A fail-open jump of 64 KiB or more while every drain entry is taken marks
+  // every held entry owed, so a later segment whose 16-bit offset matches an
+  // entry is not taken for a copy of it
+  h.packet(8, 0x700, Seg{1600, 100, 3350, 154});
+  h.packet(8, 0x700, Seg{1500, 100, 3355, 154});
+  h.run(300);
+  if (h.rij_frames.size() != 11) h.fail("jump: four drains under way again");
+  const unsigned cs = 14, cf = 0x712;
+  h.fill(cs, cf);
+  Seg c0{30100, 100, 3360, 154}, c1{95636, 100, 3365, 154};
+  unsigned overflows = h.hold_count[1];
+  h.packet(cs, cf, Seg{20000, 100, 3370, 154});
+  h.packet(cs, cf, c0);
+  h.packet(cs, cf, Seg{90100, 100, 3375, 154});
+  h.packet(cs, cf, c1);
+  h.run(300);
+  check(cs, 2, 90100, kScan, 100, true, "jump: fail open 70,000 bytes beyond next");
+  check(cs, 3, 95636, kHold, 0, false, "jump: segment at the owed entry's 16-bit offset is held");
+  if (h.hold_count[1] != overflows + 1) h.fail("jump: counted as a hold overflow");
+  if (h.rij_frames.size() != 11 || h.msgs_of(cs, kMark)) h.fail("jump: drained without a free entry");
+  feed_back(8, 0x700, Seg{1600, 100, 3350, 154});
+  h.run(50);
+  h.packet(cs, cf, Seg{90200, 5436, 3380, 5490});
+  h.run(600);
+  check(cs, 4, 90200, kScan, 5436, false, "jump: gap closer up to the held segment");
+  if (h.msgs_of(cs, kMark) != 1 || h.rij_frames.size() != 13 || h.rij_frames[11] != Harness::frame_bytes(c0) ||
+      h.rij_frames[12] != Harness::frame_bytes(c1)) {
+    h.fail("jump: drain sends the owed frame, then the held one");
+  }
+  feed_back(cs, cf, c0);
+  feed_back(cs, cf, c1);
+  h.run(100);
+  check(cs, 5, 30100, kNoscan, 0, false, "jump: owed frame behind next");
+  check(cs, 6, 95636, kScan, 100, false, "jump: held frame at next");
+  if (h.msgs_of(cs, kDrainEnd) != 1) h.fail("jump: drain ends");
+
   for (unsigned k = 1; k < 4; k++) feed_back(8 + k, 0x700 + k, busy_held[k]);
   h.run(100);
   for (unsigned k = 0; k < 4; k++)
-    if (h.msgs_of(8 + k, kDrainEnd) != (k == 0 ? 2u : 1u))
+    if (h.msgs_of(8 + k, kDrainEnd) != (k == 0 ? 3u : 1u))
       h.fail("timeout at next: busy drain " + std::to_string(k) + " ends");
   std::printf("  [timeout at next] %zu frames re-injected\n", h.rij_frames.size());
 }
