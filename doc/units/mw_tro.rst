@@ -522,7 +522,8 @@ drain entry is marked so that none of its frames is held again. A re-injected fr
 still lies beyond next then takes its group's fail mode like a fifth held segment, so the
 timeout releases every held segment of the flow.
 
-* Fail open moves next to the nearest held entry that is not owed. The first re-injected
+* Fail open moves next to the nearest held entry that is not owed, which lies beyond next
+  (an entry at next is the case below). The first re-injected
   frame that is scanned carries ``ST_TRO_DISC``, so the units behind drop their carried
   stream state, and every later gap is skipped with ``ST_TRO_DISC`` too.
 * Fail closed leaves next where it was, so every re-injected frame beyond next is dropped with
@@ -539,22 +540,22 @@ starts a plain drain with no ``ST_TRO_DISC`` and no ``TRO_HOLD_TIMEOUT``. The fr
 continues the stream and counts in order, and a frame that still lies beyond next when it
 comes back is held again under a fresh index and waits for a timeout of its own. Under fail
 closed that FLUSH takes the fail mode, and the frames that reach next in turn are scanned in
-order while those beyond a gap are dropped.
+order while those beyond a gap are dropped. Every one of these drains needs a drain entry.
+When all are taken, the FLUSH changes nothing and the scan asks for the flow again on a later
+pass. A FLUSH of a flow that holds nothing, or of another kind, passes unchanged.
 
 Example: with every drain entry taken, 9,100 to 9,199 reaches a held 9,200 to 9,299 and
 9,300 to 9,399 is held behind it. At a fail-open timeout both come back, are scanned without
 ``ST_TRO_DISC`` and count ``TRO_INORDER``. Under fail closed, with 3,600 to 3,699 at next and
 3,700 to 3,799 and 3,900 to 3,999 held, the first two are scanned and only 3,900 is dropped
-and counted by ``TRO_HELD_DROP``. Either drain needs a drain entry. When all are taken,
-the FLUSH changes nothing and the scan asks for the flow again on a later pass.
+and counted by ``TRO_HELD_DROP``.
 
 A frame re-held during a drain takes a fresh index and can time out while that drain still
 runs (under long egress backpressure or a small ``hold_timeout``). Its FLUSH then extends the
 running drain entry as an END would. No second ``DRAIN_MARK`` is sent, the new frames are
 added to the entry's count and re-injected after the running job, and packets deferred
 meanwhile stay in that entry's queue. The timeout and fail-open marks are set on the entry,
-so they also apply to frames of the running job that are still to be decided. A FLUSH of a
-flow that holds nothing, or of another kind, passes unchanged.
+so they also apply to frames of the running job that are still to be decided.
 
 Events
 ------
