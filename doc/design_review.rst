@@ -388,8 +388,9 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
      - No change. The table entry and the first-hold tick stay, so the held entries keep
        their timeout, and a hold during the drain uses the kept index and an entry freed by
        the owed job. ``mw_tro.rst`` (Drains) now says so.
-     - ``test-tro-hold`` (owed part) drains the owed entry alone. The hold during that drain
-       and the kept tick have no test yet.
+     - ``test-tro-hold`` (owed part and partial drain part). The second holds a segment
+       deferred behind the drain of the owed entry and times the flow out from its first
+       hold. It fails on a copy of the design that clears the table entry at that drain.
    * - HS-15
      - A hold-timeout FLUSH arrives for a slot whose drain is still running, for a frame
        held again under a fresh index. The specification did not say what it does.

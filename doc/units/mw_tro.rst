@@ -727,4 +727,6 @@ with every drain entry taken. Under fail open it checks the plain drain of the e
 ``TRO_HELD_DROP`` counts only the frame beyond the gap. It fails on the design that took the
 fail mode at such a FLUSH and counted every entry at the FLUSH. The same part then jumps next
 70,000 bytes under fail open past a held entry and checks that a segment at the entry's
-16-bit offset is held, not taken for a copy.
+16-bit offset is held, not taken for a copy. A partial-drain part holds a segment deferred
+behind the drain of an owed entry alone, checks that it is held under the kept index and
+re-injected with its own bytes, and that the hold timeout counts from the first hold.

@@ -1071,6 +1071,102 @@ void timeout_next_phase(Harness &h) {
   std::printf("  [timeout at next] %zu frames re-injected\n", h.rij_frames.size());
 }
 
+// A drain of the owed entries alone keeps the held-flow index for the others,
+// with its table entry and first-hold tick. A segment deferred behind that
+// drain is held under the kept index, in the entry the owed frame left, and the
+// hold timeout still counts from the first hold.
+void partial_phase(Harness &h) {
+  h.fail_mode = 0;
+  h.out.clear();
+  h.msgs.clear();
+  h.rij_frames.clear();
+  h.flushes.clear();
+  unsigned handle = 3600;
+  auto feed_back = [&](unsigned slot, unsigned flow, const Seg &s) {
+    Seg r = s;
+    r.reinj = true;
+    r.handle = handle;
+    handle += 10;
+    h.packet(slot, flow, r);
+  };
+  auto check = [&](unsigned slot, size_t index, uint32_t seq, int act, int len, const char *what) {
+    auto v = h.starts_of(slot);
+    if (index >= v.size()) {
+      h.fail(std::string(what) + ": START missing");
+    } else if (v[index].seq != seq || v[index].act != act || v[index].scan_len != len) {
+      char buf[200];
+      std::snprintf(buf, sizeof buf, "%s: seq %u act %d len %d, expected seq %u act %d len %d", what,
+                    v[index].seq, v[index].act, v[index].scan_len, seq, act, len);
+      h.fail(buf);
+    }
+  };
+
+  std::vector<Seg> busy_held;
+  for (unsigned k = 0; k < 4; k++) {
+    unsigned slot = 8 + k, flow = 0x800 + k;
+    h.fill(slot, flow);
+    Seg held{1200, 100, 3400 + 20 * k, 154};
+    h.packet(slot, flow, Seg{1000, 100, 3405 + 20 * k, 154});
+    h.packet(slot, flow, held);
+    h.packet(slot, flow, Seg{1100, 100, 3410 + 20 * k, 154});
+    h.run(300);
+    busy_held.push_back(held);
+  }
+  if (h.rij_frames.size() != 4) h.fail("partial: four drains under way");
+
+  // 11,200 is overtaken and owed, 11,500 stays held beside it
+  const unsigned ds = 15, df = 0x810;
+  h.fill(ds, df);
+  uint16_t first_tick = h.tick_now;
+  Seg d_owed{11200, 100, 3500, 154}, d_live{11500, 50, 3505, 104}, d_new{11600, 50, 3510, 104};
+  h.packet(ds, df, Seg{11000, 100, 3515, 154});
+  h.packet(ds, df, d_owed);
+  h.packet(ds, df, Seg{11100, 300, 3520, 354});
+  h.packet(ds, df, d_live);
+  h.run(200);
+  check(ds, 3, 11500, kHold, 0, "partial: hold beside the owed entry");
+
+  // A retransmission starts the owed drain alone, and 11,600 waits behind it
+  feed_back(8, 0x800, busy_held[0]);
+  h.run(50);
+  h.tick_now = first_tick + 4;
+  h.packet(ds, df, Seg{11100, 100, 3525, 154});
+  h.packet(ds, df, d_new);
+  h.run(400);
+  if (h.msgs_of(ds, kMark) != 1 || h.rij_frames.size() != 5 || h.rij_frames[4] != Harness::frame_bytes(d_owed))
+    h.fail("partial: the owed frame alone is re-injected");
+  feed_back(ds, df, d_owed);
+  h.run(200);
+  check(ds, 5, 11200, kNoscan, 0, "partial: owed frame behind next");
+  check(ds, 6, 11600, kHold, 0, "partial: deferred segment held under the kept index");
+  if (h.msgs_of(ds, kDrainEnd) != 1) h.fail("partial: owed drain ends");
+
+  // The timeout counts from the first hold
+  h.timeout = 5;
+  h.tick_now = first_tick + 6;
+  for (int i = 0; i < 300 && h.flushes.empty(); i++) h.tick();
+  if (h.flushes.size() != 1 || h.flushes[0].first != df) h.fail("partial: timeout from the first hold");
+  h.flush(ds, df);
+  h.run(400);
+  h.timeout = 0;
+  if (h.msgs_of(ds, kMark) != 2 || h.rij_frames.size() != 7 || h.rij_frames[5] != Harness::frame_bytes(d_live) ||
+      h.rij_frames[6] != Harness::frame_bytes(d_new)) {
+    h.fail("partial: the timeout drains both held frames with their own bytes");
+  }
+  feed_back(ds, df, d_live);
+  feed_back(ds, df, d_new);
+  h.run(100);
+  check(ds, 7, 11500, kScan, 50, "partial: first frame after the skipped gap");
+  check(ds, 8, 11600, kScan, 50, "partial: second frame beyond next takes fail open");
+  if (h.msgs_of(ds, kDrainEnd) != 2) h.fail("partial: timeout drain ends");
+
+  for (unsigned k = 1; k < 4; k++) feed_back(8 + k, 0x800 + k, busy_held[k]);
+  h.run(100);
+  for (unsigned k = 0; k < 4; k++)
+    if (h.msgs_of(8 + k, kDrainEnd) != 1) h.fail("partial: busy drain " + std::to_string(k) + " ends");
+  std::printf("  [partial] %zu frames re-injected\n", h.rij_frames.size());
+}
+
 #if HELD_FLOWS > 2
 // Twelve holds while the packet buffer refuses hold reads: the move queue
 // fills, and holds wait at their START without losing or repeating a record
@@ -1693,6 +1789,7 @@ int main(int argc, char **argv) {
   owed_phase(h);
   cut_phase(h);
   timeout_next_phase(h);
+  partial_phase(h);
 
 #if HELD_FLOWS > 2
   move_stall_phase(h);
