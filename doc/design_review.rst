@@ -393,11 +393,15 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
        hold. It fails on a copy of the design that clears the table entry at that drain.
    * - HS-15
      - A hold-timeout FLUSH arrives for a slot whose drain is still running, for a frame
-       held again under a fresh index. The specification did not say what it does.
-     - low
-     - No change. The FLUSH extends the running drain entry, as an END does. ``mw_tro.rst``
-       (Hold timeout) now gives the outcome.
-     - No test yet.
+       held again under a fresh index. The specification did not say what it does, and the
+       design forwarded held bytes unscanned.
+     - high
+     - The design extended the running drain and skipped next to the re-held frame. Frames
+       of the running job still to come lie beyond it, so under fail open they moved next
+       past it and it came back unscanned (13,200, 13,400 and 13,600 draining, 13,400 held
+       again). Such a FLUSH now changes nothing, and the scan asks again after the drain has
+       ended. ``mw_tro.rst`` (Hold timeout) gives the rule and the example.
+     - ``test-tro-hold`` (timeout during a drain, fails without the fix).
    * - HS-16
      - The 8,192-cycle FLUSH bound of ``a_flush_wait`` is not derived from mw_flw. A FLUSH
        of a flow that must be fetched from DRAM behind other fetches, or of a flow parked

@@ -551,11 +551,14 @@ Example: with every drain entry taken, 9,100 to 9,199 reaches a held 9,200 to 9,
 and counted by ``TRO_HELD_DROP``.
 
 A frame re-held during a drain takes a fresh index and can time out while that drain still
-runs (under long egress backpressure or a small ``hold_timeout``). Its FLUSH then extends the
-running drain entry as an END would. No second ``DRAIN_MARK`` is sent, the new frames are
-added to the entry's count and re-injected after the running job, and packets deferred
-meanwhile stay in that entry's queue. The timeout and fail-open marks are set on the entry,
-so they also apply to frames of the running job that are still to be decided.
+runs (under long egress backpressure or a small ``hold_timeout``). Its FLUSH changes nothing,
+and the scan asks for the flow again on a later pass, after the drain has ended. The frames
+of the running job still to come lie beyond the re-held one, because the job sends by
+distance. A fail-open skip of next to the re-held frame would let them move next past it, and
+it would then come back behind next unscanned. For example, with 13,200, 13,400 and 13,600
+draining and 13,400 held again behind next at 13,300, the FLUSH waits until 13,600 has come
+back (and been held again too), and the timeout drain then sends 13,400 and 13,600 in that
+order.
 
 Events
 ------
@@ -729,4 +732,6 @@ fail mode at such a FLUSH and counted every entry at the FLUSH. The same part th
 70,000 bytes under fail open past a held entry and checks that a segment at the entry's
 16-bit offset is held, not taken for a copy. A partial-drain part holds a segment deferred
 behind the drain of an owed entry alone, checks that it is held under the kept index and
-re-injected with its own bytes, and that the hold timeout counts from the first hold.
+re-injected with its own bytes, and that the hold timeout counts from the first hold. A
+last part times out a frame held again while its drain still runs and checks the example of
+Hold timeout. It fails on the design that extended the running drain at that FLUSH.

@@ -520,8 +520,11 @@ module mw_tro (
   // all owed has nothing waiting beyond next, so its FLUSH only starts the
   // owed drain. Under fail open, an entry at next (cut, or reached while every
   // drain entry was taken) leaves no gap to skip, so that FLUSH starts a plain
-  // drain too and the stream stays contiguous.
-  wire tro_flush_room = tro_rij_room && (tro_draining || tro_dr_free_found);
+  // drain too and the stream stays contiguous. A FLUSH of a slot whose drain
+  // still runs also changes nothing. That drain's frames still to come lie
+  // beyond a frame it held again, so a skip of next to that frame would let
+  // them pass it, and it would come back behind next unscanned.
+  wire tro_flush_room = tro_rij_room && !tro_draining && tro_dr_free_found;
   wire tro_flush_held = tro_flush_fire && tro_held_valid && tro_flush_room;
   wire tro_flush_closed = fail_mode[tro_scan_pend_group];
   wire [2:0] tro_live_cnt = tro_rank_live;

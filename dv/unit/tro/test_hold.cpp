@@ -1167,6 +1167,86 @@ void partial_phase(Harness &h) {
   std::printf("  [partial] %zu frames re-injected\n", h.rij_frames.size());
 }
 
+// A hold timeout of a frame held again while its drain still runs. The FLUSH
+// changes nothing until that drain has ended, because frames of the running
+// job lie beyond the re-held one and would move next past it.
+void flush_running_phase(Harness &h) {
+  h.fail_mode = 0;
+  h.out.clear();
+  h.msgs.clear();
+  h.rij_frames.clear();
+  h.flushes.clear();
+  unsigned handle = 3900;
+  auto feed_back = [&](unsigned slot, unsigned flow, const Seg &s) {
+    Seg r = s;
+    r.reinj = true;
+    r.handle = handle;
+    handle += 10;
+    h.packet(slot, flow, r);
+    return r;
+  };
+  auto check = [&](unsigned slot, size_t index, uint32_t seq, int act, int off, int len, const char *what) {
+    auto v = h.starts_of(slot);
+    if (index >= v.size()) {
+      h.fail(std::string(what) + ": START missing");
+    } else if (v[index].seq != seq || v[index].act != act || v[index].scan_off != off ||
+               v[index].scan_len != len) {
+      char buf[200];
+      std::snprintf(buf, sizeof buf, "%s: seq %u act %d off %d len %d, expected seq %u act %d off %d len %d",
+                    what, v[index].seq, v[index].act, v[index].scan_off, v[index].scan_len, seq, act, off, len);
+      h.fail(buf);
+    }
+  };
+
+  const unsigned es = 7, ef = 0x900;
+  h.fill(es, ef);
+  Seg e1{13200, 100, 3800, 154}, e2{13400, 100, 3805, 154}, e3{13600, 100, 3810, 154};
+  h.packet(es, ef, Seg{13000, 100, 3815, 154});
+  h.packet(es, ef, e1);
+  h.packet(es, ef, e2);
+  h.packet(es, ef, e3);
+  h.packet(es, ef, Seg{13100, 100, 3820, 154});
+  h.run(400);
+  if (h.msgs_of(es, kMark) != 1 || h.rij_frames.size() != 3) h.fail("flush running: drain of three frames");
+
+  // 13,400 is held again while 13,600 is still to come, and times out
+  feed_back(es, ef, e1);
+  Seg e2_again = feed_back(es, ef, e2);
+  h.run(100);
+  check(es, 5, 13200, kScan, 0, 100, "flush running: first frame at next");
+  check(es, 6, 13400, kHold, 0, 0, "flush running: frame beyond next held again");
+  h.timeout = 5;
+  h.tick_now += 10;
+  for (int i = 0; i < 300 && h.flushes.empty(); i++) h.tick();
+  if (h.flushes.size() != 1 || h.flushes[0].first != ef) h.fail("flush running: flush request");
+  h.flush(es, ef);
+  h.run(300);
+  if (h.rij_frames.size() != 3) h.fail("flush running: the FLUSH changes nothing while the drain runs");
+
+  // The last frame is held again too, the drain ends, and the next FLUSH
+  // releases both held frames
+  Seg e3_again = feed_back(es, ef, e3);
+  h.run(100);
+  check(es, 7, 13600, kHold, 0, 0, "flush running: last frame held again");
+  if (h.msgs_of(es, kDrainEnd) != 1) h.fail("flush running: drain ends");
+  for (int i = 0; i < 3000 && h.flushes.size() < 2; i++) h.tick();
+  if (h.flushes.size() != 2 || h.flushes[1].first != ef) h.fail("flush running: flush asked again");
+  h.flush(es, ef);
+  h.run(300);
+  h.timeout = 0;
+  if (h.rij_frames.size() != 5 || h.rij_frames[3] != Harness::frame_bytes(e2_again) ||
+      h.rij_frames[4] != Harness::frame_bytes(e3_again)) {
+    h.fail("flush running: timeout drain of both held frames");
+  }
+  feed_back(es, ef, e2);
+  feed_back(es, ef, e3);
+  h.run(100);
+  check(es, 8, 13400, kScan, 0, 100, "flush running: nearest frame scanned after the skip");
+  check(es, 9, 13600, kScan, 0, 100, "flush running: next frame beyond the gap");
+  if (h.msgs_of(es, kDrainEnd) != 2) h.fail("flush running: timeout drain ends");
+  std::printf("  [flush running] %zu frames re-injected\n", h.rij_frames.size());
+}
+
 #if HELD_FLOWS > 2
 // Twelve holds while the packet buffer refuses hold reads: the move queue
 // fills, and holds wait at their START without losing or repeating a record
@@ -1790,6 +1870,7 @@ int main(int argc, char **argv) {
   cut_phase(h);
   timeout_next_phase(h);
   partial_phase(h);
+  flush_running_phase(h);
 
 #if HELD_FLOWS > 2
   move_stall_phase(h);
