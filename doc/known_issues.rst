@@ -366,6 +366,12 @@ Weaknesses
        fetch from DRAM behind other fetches, or of a flow parked behind its own drain, may
        take longer on legal traffic and then fails the run, and flows due at once add their
        waits (design review HS-16).
+   * - Held frames that wait past ``hold_timeout``
+     - A fail-open hold timeout whose nearest entry lies at next starts a plain drain, and a
+       frame of it that still lies beyond next is held again under a fresh index, so it waits
+       for a second full ``hold_timeout``. A hold-timeout FLUSH of a slot whose drain still
+       runs changes nothing, so that flow's timeout waits for the drain to end and a later
+       scan pass. Neither wait has a stated bound in ``mw_tro.rst``.
    * - Held bytes behind an entry at next under four drains
      - When all four drain entries are taken, an in-order segment that reaches a held entry
        leaves it at next without a drain. Later segments beyond it are held, and a fifth
