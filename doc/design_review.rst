@@ -343,16 +343,20 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
        string across next is missed, and the frame counts ``TRO_OOO``, ``TRO_FAIL_OPEN`` and
        ``TRO_HOLD_TIMEOUT``.
      - high
-     - Not fixed yet.
-     - No test yet.
+     - Under fail open, a FLUSH whose nearest entry that is not owed lies at next starts a
+       plain drain with no fail mode, no ``ST_TRO_DISC`` and no ``TRO_HOLD_TIMEOUT``, as for
+       an all-owed flow. A frame still beyond next when it comes back is held again and
+       waits for a timeout of its own.
+     - ``test-tro-hold`` (timeout at next, fail open, fails without the fix).
    * - HS-11
      - A fail-closed hold timeout counts ``TRO_HELD_DROP`` once for every entry that is not
        owed, at the FLUSH. An entry at next (3,600 to 3,699 with next at 3,600) comes back in
        order and is scanned, and the contiguous 3,700 to 3,799 behind it too, yet both were
        counted as dropped.
      - medium
-     - Not fixed yet.
-     - No test yet.
+     - ``TRO_HELD_DROP`` is counted at the good END of each re-injected frame of a
+       fail-closed timeout drain that is decided DROP, not at the FLUSH.
+     - ``test-tro-hold`` (timeout at next, fail closed, fails without the fix).
    * - HS-12
      - Under fail open next jumps 64 KiB or more while entries are held. Judged on 16-bit
        offsets, an entry could then seem to lie ahead of next and guard bytes it no longer
@@ -362,7 +366,9 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
        from the old next with the jump, which saturates at 65,536 for a segment outside the
        window. Every entry ends within 64 KiB of the old next, so such a jump marks all of
        them owed. ``mw_tro.rst`` (Drains) now says so.
-     - No test yet.
+     - ``test-tro-hold`` (a jump of 70,000 bytes, then a segment at the owed entry's 16-bit
+       offset, which is held). It fails on a copy of the design that judges the jump on 16
+       bits.
    * - HS-13
      - A flow that holds segments is aged out or evicted and gone, or its flow index is
        reused. The FLUSH comes back as ``FLW_NONE`` or finds another flow, but the held-flow
@@ -382,15 +388,20 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
      - No change. The table entry and the first-hold tick stay, so the held entries keep
        their timeout, and a hold during the drain uses the kept index and an entry freed by
        the owed job. ``mw_tro.rst`` (Drains) now says so.
-     - ``test-tro-hold`` (owed part) drains the owed entry alone. The hold during that drain
-       and the kept tick have no test yet.
+     - ``test-tro-hold`` (owed part and partial drain part). The second holds a segment
+       deferred behind the drain of the owed entry and times the flow out from its first
+       hold. It fails on a copy of the design that clears the table entry at that drain.
    * - HS-15
      - A hold-timeout FLUSH arrives for a slot whose drain is still running, for a frame
-       held again under a fresh index. The specification did not say what it does.
-     - low
-     - No change. The FLUSH extends the running drain entry, as an END does. ``mw_tro.rst``
-       (Hold timeout) now gives the outcome.
-     - No test yet.
+       held again under a fresh index. The specification did not say what it does, and the
+       design forwarded held bytes unscanned.
+     - high
+     - The design extended the running drain and skipped next to the re-held frame. Frames
+       of the running job still to come lie beyond it, so under fail open they moved next
+       past it and it came back unscanned (13,200, 13,400 and 13,600 draining, 13,400 held
+       again). Such a FLUSH now changes nothing, and the scan asks again after the drain has
+       ended. ``mw_tro.rst`` (Hold timeout) gives the rule and the example.
+     - ``test-tro-hold`` (timeout during a drain, fails without the fix).
    * - HS-16
      - The 8,192-cycle FLUSH bound of ``a_flush_wait`` is not derived from mw_flw. A FLUSH
        of a flow that must be fetched from DRAM behind other fetches, or of a flow parked

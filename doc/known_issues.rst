@@ -373,6 +373,12 @@ Weaknesses
        fetch from DRAM behind other fetches, or of a flow parked behind its own drain, may
        take longer on legal traffic and then fails the run, and flows due at once add their
        waits (design review HS-16).
+   * - Held frames that wait past ``hold_timeout``
+     - A fail-open hold timeout whose nearest entry lies at next starts a plain drain, and a
+       frame of it that still lies beyond next is held again under a fresh index, so it waits
+       for a second full ``hold_timeout``. A hold-timeout FLUSH of a slot whose drain still
+       runs changes nothing, so that flow's timeout waits for the drain to end and a later
+       scan pass. Neither wait has a stated bound in ``mw_tro.rst``.
    * - Held bytes behind an entry at next under four drains
      - When all four drain entries are taken, an in-order segment that reaches a held entry
        leaves it at next without a drain. Later segments beyond it are held, and a fifth
@@ -405,16 +411,6 @@ Weaknesses
      - The order of owed frames once next has moved 64 KiB or more past them is not
        specified. ``interface.rst`` does not yet say that this order is free, and the model
        does not accept any order (design review HS-18).
-   * - Fail-open timeout of an entry at next
-     - When the nearest held entry that is not owed lies at next (a cut entry, or one that
-       next reached while every drain entry was taken), a fail-open hold timeout still takes
-       fail open. The entry's frame is scanned with ``ST_TRO_DISC`` on a contiguous stream, so
-       the units behind drop their carried state and a string across next is missed, and it
-       counts ``TRO_OOO``, ``TRO_FAIL_OPEN`` and ``TRO_HOLD_TIMEOUT`` (design review HS-10).
-   * - Held frames counted as dropped but scanned
-     - A fail-closed hold timeout counts ``TRO_HELD_DROP`` for every entry that is not owed,
-       at the FLUSH. A frame at next is scanned and passed, and so is one that follows it
-       without a gap, yet both are counted as dropped (design review HS-11).
    * - Small segments of one flow
      - A segment that carries chains waits in mw_ver, before its first queue entry, until the
        older segments of its flow have retired and written their chains back. Back-to-back

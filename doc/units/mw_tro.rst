@@ -522,28 +522,43 @@ drain entry is marked so that none of its frames is held again. A re-injected fr
 still lies beyond next then takes its group's fail mode like a fifth held segment, so the
 timeout releases every held segment of the flow.
 
-* Fail open moves next to the nearest held entry that is not owed. The first re-injected
+* Fail open moves next to the nearest held entry that is not owed, which lies beyond next
+  (an entry at next is the case below). The first re-injected
   frame that is scanned carries ``ST_TRO_DISC``, so the units behind drop their carried
   stream state, and every later gap is skipped with ``ST_TRO_DISC`` too.
 * Fail closed leaves next where it was, so every re-injected frame beyond next is dropped with
-  ``TRO_RSN_OOO`` and gets its verdict and its count in mw_vdt like any other packet. The
-  dropped frames (the entries that are not owed) are also counted by ``TRO_HELD_DROP``, one
-  a cycle, from the FLUSH.
+  ``TRO_RSN_OOO`` and gets its verdict and its count in mw_vdt like any other packet. Each
+  frame dropped this way is also counted by ``TRO_HELD_DROP`` at its decision. A frame that
+  lies at next when it comes back is scanned in order and not counted.
 
-Owed entries come back first and pass as old data under either mode. A cut entry at next
-(see Drains) is the nearest entry, so fail open leaves next where it is and the entry's frame
-comes back as an overlap, scanned from next with ``ST_TRO_DISC``. A flow whose entries
+Owed entries come back first and pass as old data under either mode. A flow whose entries
 are all owed has nothing waiting beyond next, so its FLUSH starts the owed drain and takes
-no fail mode (no ``TRO_HOLD_TIMEOUT``). Either drain needs a drain entry. When all are taken,
-the FLUSH changes nothing and the scan asks for the flow again on a later pass.
+no fail mode (no ``TRO_HOLD_TIMEOUT``). Under fail open the same holds when the nearest entry
+that is not owed lies at next, which happens to a cut entry (see Drains) and to an entry that
+a good END reached while every drain entry was taken. There is no gap to skip, so the FLUSH
+starts a plain drain with no ``ST_TRO_DISC`` and no ``TRO_HOLD_TIMEOUT``. The frame at next
+continues the stream and counts in order, and a frame that still lies beyond next when it
+comes back is held again under a fresh index and waits for a timeout of its own. Under fail
+closed that FLUSH takes the fail mode, and the frames that reach next in turn are scanned in
+order while those beyond a gap are dropped. Every one of these drains needs a drain entry.
+When all are taken, the FLUSH changes nothing and the scan asks for the flow again on a later
+pass. A FLUSH of a flow that holds nothing, or of another kind, passes unchanged.
+
+Example: with every drain entry taken, 9,100 to 9,199 reaches a held 9,200 to 9,299 and
+9,300 to 9,399 is held behind it. At a fail-open timeout both come back, are scanned without
+``ST_TRO_DISC`` and count ``TRO_INORDER``. Under fail closed, with 3,600 to 3,699 at next and
+3,700 to 3,799 and 3,900 to 3,999 held, the first two are scanned and only 3,900 is dropped
+and counted by ``TRO_HELD_DROP``.
 
 A frame re-held during a drain takes a fresh index and can time out while that drain still
-runs (under long egress backpressure or a small ``hold_timeout``). Its FLUSH then extends the
-running drain entry as an END would. No second ``DRAIN_MARK`` is sent, the new frames are
-added to the entry's count and re-injected after the running job, and packets deferred
-meanwhile stay in that entry's queue. The timeout and fail-open marks are set on the entry,
-so they also apply to frames of the running job that are still to be decided. A FLUSH of a
-flow that holds nothing, or of another kind, passes unchanged.
+runs (under long egress backpressure or a small ``hold_timeout``). Its FLUSH changes nothing,
+and the scan asks for the flow again on a later pass, after the drain has ended. The frames
+of the running job still to come lie beyond the re-held one, because the job sends by
+distance. A fail-open skip of next to the re-held frame would let them move next past it, and
+it would then come back behind next unscanned. For example, with 13,200, 13,400 and 13,600
+draining and 13,400 held again behind next at 13,300, the FLUSH waits until 13,600 has come
+back (and been held again too), and the timeout drain then sends 13,400 and 13,600 in that
+order.
 
 Events
 ------
@@ -631,10 +646,11 @@ follows it without the flag, and both count ``TRO_OOO`` and ``TRO_FAIL_OPEN``, n
      - DRAM error responses on hold moves and re-injection reads
    * - 6
      - ``TRO_HOLD_TIMEOUT``
-     - FLUSH records that took the fail mode (some entry not owed)
+     - FLUSH records that took the fail mode (some entry not owed, and under fail open none
+       at next)
    * - 7
      - ``TRO_HELD_DROP``
-     - held frames dropped by a fail-closed timeout
+     - held frames dropped by a fail-closed timeout, at their good END
 
 Not built
 ---------
@@ -708,4 +724,14 @@ that an in-order copy of 5,450 to 5,479, an overlap of 5,430 to 5,489, a copy of
 and the two beyond it in that order, and that the cut frame is scanned from 5,450. A
 fail-open hold timeout of two contiguous copies checks that both count ``TRO_OOO`` and
 ``TRO_FAIL_OPEN`` and that only the first carries ``ST_TRO_DISC``. Both parts fail on the
-design before these rules were built.
+design before these rules were built. A last part takes the hold timeout of an entry at next
+with every drain entry taken. Under fail open it checks the plain drain of the example above
+(no ``ST_TRO_DISC``, in-order counts, no ``TRO_HOLD_TIMEOUT``), and under fail closed that
+``TRO_HELD_DROP`` counts only the frame beyond the gap. It fails on the design that took the
+fail mode at such a FLUSH and counted every entry at the FLUSH. The same part then jumps next
+70,000 bytes under fail open past a held entry and checks that a segment at the entry's
+16-bit offset is held, not taken for a copy. A partial-drain part holds a segment deferred
+behind the drain of an owed entry alone, checks that it is held under the kept index and
+re-injected with its own bytes, and that the hold timeout counts from the first hold. A
+last part times out a frame held again while its drain still runs and checks the example of
+Hold timeout. It fails on the design that extended the running drain at that FLUSH.
