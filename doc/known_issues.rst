@@ -245,10 +245,10 @@ Weaknesses
        run. The design holds 129 Mbit of RAM in 18,565 macro tiles, and the large units alone
        take over an hour each, so one run would take many hours.
    * - mw_tro timing margin
-     - ``make synth-mw_tro`` meets 2.5 ns by 421 ps (it was 83 ps before the held-entry
+     - ``make synth-mw_tro`` meets 2.5 ns by 414 ps (it was 83 ps before the held-entry
        compares moved to stage 2). The worst paths run from the stage-3 record type through
-       the stage-2 forward and the held-entry compares into the registered scan stop, 53
-       cells. The figure is before placement and without wire load.
+       the stage-2 forward and the held-entry compares into the registered nearest-entry
+       distance, 49 cells. The figure is before placement and without wire load.
    * - Timing without placement
      - The timing step of ``make synth`` buffers and sizes the synthesized netlist with
        ``repair_design -pre_placement`` and then reports, with no placement and no wire load.

@@ -288,11 +288,12 @@ The held fields that an END writes when its drain cannot start (owed marks and c
 entries) are also built in stage 3 and kept with the pending slice, so the END chooses
 between registers.
 
-``make synth-mw_tro`` meets 2.5 ns by 421 ps before placement. The worst paths (53 cells)
-run from the stage-3 record type through the stage-2 forward and the held-entry compares into
-the registered scan stop. Two earlier runs of nearly the same logic, before and after the
-unit was split into modules, gave 372 and 475 ps, so the figure moves by about 100 ps from
-run to run. With the compares in stage 3 the margin was 83 ps, on paths from the
+``make synth-mw_tro`` meets 2.5 ns by 414 ps before placement. The worst paths (49 cells,
+the two flip-flops included) run from the stage-3 record type through the stage-2 forward and
+the held-entry compares into the registered nearest-entry distance, and those into the scan
+stop follow at 442 ps. Earlier runs of nearly the same logic, before and after the unit was
+split into modules and before the last hold-timeout changes, gave 372, 475 and 421 ps, so the
+figure moves by about 100 ps from run to run. With the compares in stage 3 the margin was 83 ps, on paths from the
 stage-3 slice through the decision into the pending slice.
 
 The stage-2 forward is kept short for timing, because its output feeds the 32-bit sequence

@@ -243,7 +243,7 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 | mw_hcl | `u_list/g_step[0].vec_out[211]` (in a group) | `u_list/g_step[1].vec_out[124]` | +188 | 51 | 1,421,384 |
 | mw_flw | `u_lookup` slot RAM read row (`g_slot_ram[2]`) | `u_miss/phase[274]` | -1822 | 121 | 209,520 |
 | mw_mem | `g_rdq[1].u_rdq/u_queue.rd_ptr` | `g_rdq[0].u_rdq/credit[8]` | +283 | 60 | 12,095 |
-| mw_tro | `u_pipe.tro_type_s3[1]` | `u_pipe.tro_cap[2]` | +421 | 53 | 320,350 |
+| mw_tro | `u_pipe.tro_type_s3[0]` | `u_pipe.tro_nearest[3]` | +414 | 49 | 320,492 |
 | mw_pbf | `scan_req_valid` (input) | `hold_req_ready` (output) | +1059 | 11 | 402,859 |
 | mw_anc | `pbf_cur_handle[11]` (input) | `pbf_req_valid` (output) | +480 | 24 | 767,638 |
 | mw_ver | `u_extract/current_off[22]` | `u_alloc_slice.skid_data[0]` | +342 | 66 | 2,447,678 |
@@ -256,7 +256,8 @@ Cells on a path count the buffers that the timing step inserted. mw_prs, mw_pbf,
 mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl, mw_anc, mw_rul and mw_ver meet 2.5 ns, and mw_flw
 misses it by 1,822 ps (below). mw_mem has the least margin, on the read credit of its queues.
 mw_tro compares the held entries in stage 2, and its worst paths now run from the stage-3
-record type through the stage-2 forward and those compares into the registered scan stop. It
+record type through the stage-2 forward and those compares into the registered nearest-entry
+distance and scan stop. It
 had met 2.5 ns by 83 ps, on paths from the stage-3 slice through the decision into the pending
 slice. The 64-bit event counter increments of mw_csr are not among its 200
 worst endpoints, which all have more than 1.4 ns of slack. The mw_vdt figure is the timing step
