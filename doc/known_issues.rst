@@ -148,27 +148,33 @@ Weaknesses
    * - Item
      - Reason and current behaviour
    * - Held-segment readings of the model
-     - The model follows ``mw_tro.rst`` where it speaks (a copy inside a held segment is old,
-       a segment at next is scanned only up to a held segment it runs into, a 64 KiB window,
-       16,384 holding flows). Where it is silent, the model re-injects every held segment
-       that a fail-open segment has left behind next, and a hold timeout decides all of the
-       flow's held segments in sequence order with the fail mode for those beyond next. For a
-       fail-open hold timeout ``mw_tro.rst`` counts every copy that lay beyond next at the
-       FLUSH as out of order and fail open. The model does so for the first copy after the
-       gap, but decides a second copy that follows it without a gap as in order. No test
-       holds two such copies at a fail-open timeout, so this difference is untested.
+     - The model follows ``mw_tro.rst`` where it speaks: a copy inside held bytes is old, a
+       segment at next is scanned only up to a held segment it runs into and not at all when
+       that segment starts at next, an entry that a fail-open segment ended inside is cut to its
+       bytes beyond next while the drain is owed, and every scanned copy of a fail-open hold
+       timeout counts as out of order and fail open, with the discontinuity on the first one
+       only. Where the page is silent we chose as follows. The frames of a drain are ordered by
+       sequence number (owed frames first), where the page ranks the others by distance from
+       next. The two orders differ only for an entry that next passed at the END that starts the
+       drain, which comes back as old data either way. Entries left behind by a drain of owed
+       entries alone keep the flow's first-hold tick in the model as in the design, but no test
+       makes a timeout after such a drain.
    * - Four drains at once
      - mw_tro drains at most four flows at once, and a drain that finds no free entry waits
-       for a later frame of its flow, which a model without timing cannot predict.
-       ``test-top-ooo`` therefore interleaves four flows at a time. The pcap tests (smoke,
-       corner, mix and ring) accept a hold that the model did not make only when the model
-       had already drained an earlier held segment of that flow at or before its sequence
-       number, and then count it in the model. In such flows the order of scanned frames
-       against frames that scan nothing is not checked, and frames re-injected as old data
-       are ordered only among themselves. Their check that the design holds no more segments
-       than the model once traffic has ended would also fail in a case the specification
-       allows (a flow whose last good END found all four drain entries taken), which no run
-       has shown.
+       for a later frame of its flow, which a model without timing cannot predict. Tests that
+       set up four running drains (``test-top-owed-overlap``, ``test-top-owed-drain``) tell
+       the model so (``Model::drains_taken``) from the four gap closers until the design holds
+       only the owed segments, and check on the mw_ver to mw_rul link that every case frame
+       was decided after each busy flow's gap closer and before its last re-injected frame.
+       A case frame decided outside that window fails the run as a setup fault.
+       ``test-top-ooo`` interleaves four flows at a time. The pcap tests (smoke, corner, mix
+       and ring) accept a hold that the model did not make only when the model had already
+       drained an earlier held segment of that flow at or before its sequence number, and
+       then count it in the model. In such flows the order of scanned frames against frames
+       that scan nothing is not checked, and frames re-injected as old data are ordered only
+       among themselves. Their check that the design holds no more segments than the model
+       once traffic has ended would also fail in a case the specification allows (a flow
+       whose last good END found all four drain entries taken), which no run has shown.
    * - Pool of held segments full
      - The case of the 16,385th flow that wants to hold a segment needs 16,385 flows with a
        gap each, so its top-level test (``test-top-held-pool``) runs outside ``make test``.
@@ -248,11 +254,10 @@ Weaknesses
        run. The design holds 129 Mbit of RAM in 18,565 macro tiles, and the large units alone
        take over an hour each, so one run would take many hours.
    * - mw_tro timing margin
-     - ``make synth-mw_tro`` meets 2.5 ns by 83 ps. The worst paths run from the stage-3
-       slice through the decision (held entries, new bytes and the next sequence number) into
-       the pending slice, 64 cells. The margin holds before placement and without wire load,
-       so placement will probably take it away. Moving the held-entry compares of
-       ``mw_tro_held`` into stage 2 would shorten these paths.
+     - ``make synth-mw_tro`` meets 2.5 ns by 414 ps (it was 83 ps before the held-entry
+       compares moved to stage 2). The worst paths run from the stage-3 record type through
+       the stage-2 forward and the held-entry compares into the registered nearest-entry
+       distance, 49 cells. The figure is before placement and without wire load.
    * - Timing without placement
      - The timing step of ``make synth`` buffers and sizes the synthesized netlist with
        ``repair_design -pre_placement`` and then reports, with no placement and no wire load.
@@ -347,13 +352,20 @@ Weaknesses
      - A drain that should start while all four drain entries are taken does not start. The
        entries that next has passed are marked owed, and the drain starts at a later good END
        of the flow or at its hold timeout's FLUSH, whichever first finds a free entry. Packets
-       of the flow decided meanwhile leave before the owed frames. An owed entry that a
-       fail-open segment ended inside no longer protects its bytes beyond next, so first copy
-       wins is not applied to them. This was found by reasoning and no test makes it.
-   * - Hold moves and re-injection at one cell at a time
+       of the flow decided meanwhile leave before the owed frames, which a drain started at
+       once would have sent first (``mw_tro.rst``, Drains). An entry that a fail-open segment
+       ended inside is cut down to its bytes beyond next, so copies of those bytes lose to the
+       held copy. A copy that runs past the cut entry overtakes it and is scanned whole, as
+       for any held entry wholly inside new bytes. ``test-tro-hold`` checks the cut entry with
+       all four drain entries taken.
+   * - Re-injection above the spare half of ingress
      - The move engine reads one cell, writes it as one burst and then reads the next, about
-       32 bytes a cycle. Re-injection reads whole frames. Neither rate has been measured
-       against the spare ingress bandwidth.
+       32 bytes a cycle. Re-injection reads whole frames and is not paced. Under 64-byte
+       frames at line rate, a drain of four 9,000-byte held segments re-injected at 45.0
+       bytes a cycle against the spare 32, and ingress was stalled for 578 of its 1,817
+       cycles (``make test-top-drain-rate``). This misses the requirement of no ingress
+       backpressure at line rate (design review HS-17). The moves in that run took 31.4
+       bytes a cycle.
    * - Lookup cycles after operations with a handler result
      - Stage 2 keeps every operation other than an END for one cycle behind an operation whose
        result waits in the decision register, so a MAC START behind an aging, drain, FLUSH or
@@ -374,14 +386,60 @@ Weaknesses
        from 630 by the same count before this work (the earlier figure of about 710 used a
        count that could not be repeated exactly). The handler state updates are still one
        always block of about 400 lines in that module, and the next cut would move the field
-       updates of the scheduled action out of it. ``rtl/tro/mw_tro.v`` (about 540 of 1,339
-       lines), ``rtl/flw/mw_flw.v`` (279 by the count above) and ``rtl/ver/mw_ver.v`` (about 370
-       of 1,049) are under 600 lines of logic, but long, mostly from declarations and the
-       wiring of their submodules. mw_tro's pipeline, decision, pending change and deferred
-       queue are still one module.
+       updates of the scheduled action out of it. ``rtl/flw/mw_flw.v`` (279 by the count
+       above) and ``rtl/ver/mw_ver.v`` (about 370 of 1,049) are under 600 lines of logic, but
+       long, mostly from declarations and the wiring of their submodules. mw_tro is split into
+       its pipeline, decision, pending change and deferred queue, and its largest file is now
+       ``rtl/tro/mw_tro_decide.v`` (about 210 of 410 lines).
    * - Hold timeout waits for its FLUSH
      - The scan stops while its flush request is outstanding, until the FLUSH record for that
-       flow has passed mw_tro. If mw_flw never answers, no other flow times out.
+       flow has passed mw_tro, because mw_flw serves one request at a time. The checker
+       ``a_flush_wait`` bounds the wait at 8,192 cycles in which mw_tro's pipeline moves, so a
+       FLUSH that mw_flw never answers fails the run. The bound is asserted in simulation and
+       not proved, and under a long egress stall the pipeline does not move, so no other
+       flow times out meanwhile.
+       The 8,192 cycles are not derived from mw_flw. A FLUSH of a flow that mw_flw must
+       fetch from DRAM behind other fetches, or of a flow parked behind its own drain, may
+       take longer on legal traffic and then fails the run, and flows due at once add their
+       waits (design review HS-16).
+   * - Held frames that wait past ``hold_timeout``
+     - A fail-open hold timeout whose nearest entry lies at next starts a plain drain, and a
+       frame of it that still lies beyond next is held again under a fresh index, so it waits
+       for a second full ``hold_timeout``. A hold-timeout FLUSH of a slot whose drain still
+       runs changes nothing, so that flow's timeout waits for the drain to end and a later
+       scan pass. Neither wait has a stated bound in ``mw_tro.rst``.
+   * - Held bytes behind an entry at next under four drains
+     - When all four drain entries are taken, an in-order segment that reaches a held entry
+       leaves it at next without a drain. Later segments beyond it are held, and a fifth
+       segment then takes fail open, so next jumps past the held entries and they come back
+       as old data. Bytes that the sender sent once and in order are forwarded unscanned. Any
+       four drains of other flows open this case, and it predates the cut-entry rules
+       (design review HS-6).
+   * - Held entry overtaken by a later copy
+     - A segment at next whose new bytes cover a held entry wholly is scanned whole, and the
+       held first copy comes back behind next and is forwarded unscanned. The later copy's
+       bytes are scanned in place of the first, so first copy wins is broken for an
+       overlapping retransmission with different bytes (design review HS-7).
+   * - Overlapping held entries
+     - A later hold is not trimmed against an earlier entry it overlaps, and the drain sends
+       by distance from next. The later copy can then be scanned over bytes that the earlier
+       held copy carries, and the earlier copy's bytes are forwarded unscanned (design review
+       HS-8).
+   * - Fail-open segment starting inside a held entry
+     - A segment beyond next that takes fail open is scanned from its own start, even when it
+       starts inside a held entry. The entry becomes owed, so its bytes before the segment
+       are forwarded unscanned and the overlapping bytes are scanned from the second copy
+       (design review HS-9).
+   * - Held-flow index of a flow that is gone
+     - A flow that holds segments and is aged out or evicted and lost keeps its held-flow
+       table entry. Its FLUSH comes back as ``FLW_NONE``, its index and DRAM slots are never
+       returned, and the hold-timeout scan asks for it again on every pass. The held frames
+       are never forwarded. A flow that reuses the flow index and holds under another index
+       takes its fail mode early (design review HS-13).
+   * - Order of owed frames after 64 KiB
+     - The order of owed frames once next has moved 64 KiB or more past them is not
+       specified. ``interface.rst`` does not yet say that this order is free, and the model
+       does not accept any order (design review HS-18).
    * - Small segments of one flow
      - A segment that carries chains waits in mw_ver, before its first queue entry, until the
        older segments of its flow have retired and written their chains back. Back-to-back

@@ -278,9 +278,27 @@ the cycle of a read, and stage 2 takes a write of stage 3 in the same cycle, so 
 one flow can follow each other with no bubble. The pending slice of a START waits in a
 register for its END, which the packet-serial stream puts in the next record.
 
+Stage 2 also compares the segment with the four held entries (``mw_tro_held``) and hands
+stage 3 registered results: where the scan stops, whether an entry covers every new byte,
+is overtaken, is reached or is at next, whether the segment is a copy of held bytes, the free
+entry for a hold, each entry's distance from next and the nearest one. Each pick among the
+four entries is made from pairwise compares of their distances, which do not wait for the
+segment's new bytes. Stage 3 then only chooses the action and adds the scan length to next.
+The held fields that an END writes when its drain cannot start (owed marks and cut
+entries) are also built in stage 3 and kept with the pending slice, so the END chooses
+between registers.
+
+``make synth-mw_tro`` meets 2.5 ns by 414 ps before placement. The worst paths (49 cells,
+the two flip-flops included) run from the stage-3 record type through the stage-2 forward and
+the held-entry compares into the registered nearest-entry distance, and those into the scan
+stop follow at 442 ps. Earlier runs of nearly the same logic, before and after the unit was
+split into modules and before the last hold-timeout changes, gave 372, 475 and 421 ps, so the
+figure moves by about 100 ps from run to run. With the compares in stage 3 the margin was 83 ps, on paths from the
+stage-3 slice through the decision into the pending slice.
+
 The stage-2 forward is kept short for timing, because its output feeds the 32-bit sequence
-subtracts. Its select is the write enable without the stall (stage 2 moves on only when stage
-3 fires), and its data come straight from registers: the pending slice of a good END, the
+subtracts and the held-entry compares. Its select is the write enable without the stall
+(stage 2 moves on only when stage 3 fires), and its data come straight from registers: the pending slice of a good END, the
 slice of a FILL, zero for an EVICT, or the registered slice of a FLUSH. Stage 0 takes nothing
 in the cycle after a FLUSH, and the FLUSH writes its slice one step late, when that empty
 cycle is in stage 3, so the nearest-entry search of a timeout never reaches the slot RAM's
@@ -296,6 +314,37 @@ packets. The stages also stop for a record that must go into a full deferred que
 checker flags) and for a hold that finds the move queue full. A deferred record goes into the
 queue instead of the skid buffer.
 
+The unit is built from the modules below. ``mw_tro`` itself holds the slot writes, the
+hold-timeout FLUSH, the event outputs and the output skid buffer, and connects the rest. The
+slice word and the event bits are in ``mw_tro_defs.vh``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Contents
+   * - ``mw_tro_pipe``
+     - Stages 0 to 3, input select, slot RAM, stage-2 forward and arithmetic
+   * - ``mw_tro_held``
+     - Held entries against the segment, in stage 2
+   * - ``mw_tro_decide``
+     - Stage-3 decision, new slice, owed marks and cut entries
+   * - ``mw_tro_pend``
+     - Pending change, drain order and the slice an END writes
+   * - ``mw_tro_defer``
+     - Deferred queue
+   * - ``mw_tro_drain``
+     - Drain entries and the decision channel to mw_flw
+   * - ``mw_tro_alloc``
+     - Held-flow index allocator
+   * - ``mw_tro_move``
+     - Hold moves from mw_pbf to DRAM
+   * - ``mw_tro_rij``
+     - Re-injection reads and the frames to mw_prs
+   * - ``mw_tro_scan``
+     - Held-flow table and the hold-timeout scan
+
 Held segments
 -------------
 
@@ -310,17 +359,29 @@ cell at a time through ``pbf_req_*`` and writes each cell to DRAM as one burst a
 It then frees the cells through ``free_*``. The frame length goes to a 65,536-entry length RAM.
 
 An in-order or overlapping segment is scanned up to the first held entry that starts inside
-its new bytes and ends beyond them. A drain starts at the packet's good END in three cases:
+its new bytes and ends beyond them. A segment whose new bytes all lie inside a held entry
+that starts at next (its end included) has no byte of its own to scan. It is a
+retransmission of held bytes (NOSCAN, ``TRO_RETRANS``, no anomaly) and next stays, just as a
+segment beyond next that lies inside an entry is. Otherwise a held entry wholly inside the
+new bytes is overtaken and sets the anomaly flag. Note that the overtaken first copy then comes
+back behind next and is not scanned, which breaks first copy wins (a known issue). For example, with next at 650 and 650 to
+699 held, copies of 650 to 689 and of 650 to 699 are retransmissions, and a copy of 650 to
+749 overtakes the held one.
+
+A drain starts at the packet's good END in three cases:
 an in-order or overlapping segment leaves an entry starting at or before the new next (it
 reached or passed it), any other segment that commits finds an entry starting exactly at
-next, or a gap takes fail open while the flow holds segments. In the last case next jumps past
-the held entries, and they are re-injected and pass unscanned as old data. The held
+next, or a gap takes fail open while the flow holds segments. In the last case next jumps to
+the end of the fail-open segment. Entries behind it come back as old data and pass unscanned,
+an entry that the segment ended inside comes back as an overlap and is scanned from next, and
+entries beyond it are held again. The held
 entries are cleared from the slice, the entries are ranked by distance from next, and a job
 for the re-injection engine names the held-flow index and the slots in that order. The engine
 waits until every move queued before the job has had its last write accepted by mw_mem, reads
 each frame's length and then its lines (bursts cut at 4 KiB), and sends the frames to mw_prs
 with ``rij_last`` and ``rij_keep`` from the length. After the last beat of the job the index
-goes back to the allocator, so a new hold of the flow during the drain takes a fresh index.
+goes back to the allocator, so a new hold of the flow during the drain takes a fresh index
+(a drain of owed entries alone keeps it, see below).
 
 The held-flow allocator gives out indices 0 to ``HELD_FLOWS`` - 1 in order after reset and then
 reuses returned ones from a FIFO, so it needs no sweep.
@@ -365,24 +426,55 @@ mw_prs and mw_flw and are scanned in order, then 1,350 is taken from the queue a
 its END sends ``DRAIN_END``.
 
 A drain that should start while every entry is taken does not start, and the held entries
-stay. Those that next has passed are marked owed (``CX_HELD_OWED``, one bit per entry) in the
-slice that the END writes. An owed entry lies behind next, where its 16-bit offset no longer
-places it, so the decision leaves it out: it cuts no new bytes, is never a duplicate and only
-keeps its place among the four. While a flow owes a drain, every good END that commits wants
+stay. Those that next has passed wholly are marked owed (``CX_HELD_OWED``, one bit per entry)
+in the slice that the END writes. An owed entry lies behind next, where its 16-bit offset no
+longer places it, so the decision leaves it out: it cuts no new bytes, is never a duplicate
+and only keeps its place among the four. An entry that a fail-open segment ended inside is
+not marked owed. The END cuts it down to its bytes beyond the new next (its offset becomes
+next's and its length shrinks by the bytes passed), so it lies at distance 0 and keeps first
+copy wins for those bytes like any entry at next. Its frame still comes back whole, as an
+overlap that is scanned from next. While a flow owes a drain, every good END that commits wants
 the drain, and so does the hold timeout's FLUSH, and the first of them that finds a free
 entry starts it. The owed entries go first in the drain order and come back as old data.
 When nothing but the owed entries is due at that END, the drain takes them alone, and the
 other entries stay held under the same held-flow index, which the job then does not give
-back. A segment held while the drain was owed is therefore not sent round and held again. An
+back. Their held-flow table entry and first-hold tick stay too, so they keep their timeout,
+and a hold during that drain uses the kept index and an entry freed by the owed job. A
+segment held while the drain was owed is therefore not sent round and held again. An
 entry that next has reached but not passed needs no mark, because it still lies at distance
-0 and the next good END finds it there. Packets of the flow decided while the drain is owed
-leave before the owed frames, which a drain started at once would have sent first.
+0 and the next good END finds it there.
+
+The owed and cut marks are judged from each entry's distance to the old next and the length
+of the jump, never from the 16-bit offsets against the new next. A fail-open segment that
+ends 64 KiB or more beyond next counts as a jump of 65,536 bytes. Every held entry ended
+less than 64 KiB beyond the old next, so such a jump marks all of them owed. For example,
+with next at 0 and 10,000 to 10,099 held, a fail-open segment at 70,000 moves next to 70,100
+and marks the entry owed, so a later segment at 75,536 is not taken for a copy of it.
+
+A flow's frames leave mw_tro, and so mw_vdt, in the order in which mw_tro decides them. While
+a drain is owed, every packet of the flow is decided as it arrives and leaves at once. The
+packet whose good END finds a free entry (or the FLUSH) starts the drain and leaves ahead of
+it. The drain then sends the owed frames in sequence order, then the other held frames by
+distance from next, and after them the packets deferred behind the drain in arrival order. The
+owed frames are in sequence order as long as next has moved less than 64 KiB past them, and
+in an order that is not specified after that (``interface.rst`` does not yet state that
+this order is free, which is open). They pass unscanned either way. A drain started
+at once would have sent the owed frames ahead of the packets decided meanwhile.
 
 Example: a flow holds 5,200 to 5,549 in four entries with next at 5,100, and a fifth segment
 at 5,600 takes fail open while four other flows drain. Next becomes 5,650 and the four
-entries are marked owed. The flow's in-order segment at 5,650 is scanned whole, and its END
-finds no free entry either. When one of the other drains has ended, the next good END of the
-flow starts the drain, and the four frames come back behind next and pass unscanned.
+entries are marked owed. The flow's in-order segments at 5,650 and 5,750 are scanned whole
+and leave at once, and their ENDs find no free entry either. When one of the other drains has
+ended, the next good END of the flow (say 5,850) starts the drain. The frames leave as 5,650,
+5,750, 5,850 and then the four held frames, which come back behind next and pass unscanned.
+
+Example of a cut entry: a flow holds 5,200 to 5,299, 5,400 to 5,499, 5,600 to 5,699 and
+5,800 to 5,899 with next at 5,100, and a segment 5,350 to 5,449 takes fail open while every
+drain entry is taken. Next becomes 5,450, the first entry is owed, and the second is cut down
+to 5,450 to 5,499. A copy of 5,450 to 5,479 with other bytes is then a retransmission and is
+not scanned, and so is an overlap of 5,430 to 5,489. A copy of 5,450 to 5,549 overtakes the
+cut entry as above and is scanned whole, which is the known first-copy case. When the drain starts, the held 5,400 to 5,499 comes
+back as an overlap and its bytes from 5,450 on are scanned, unless a copy overtook them.
 
 A drain lasts from its ``DRAIN_MARK`` to its ``DRAIN_END``. Without other traffic the first
 re-injected START reaches stage 3 about 230 cycles after the mark, and the drain ends 260 to
@@ -397,6 +489,13 @@ to 57 cycles a frame and the DRAM reads of a job start within 4 cycles of its dr
 figures come from a build of those targets with event probes in mw_tro, which is not kept in
 the repository.
 
+The spare half of ingress is 32 bytes a cycle. Under 64-byte frames at line rate, a drain of
+four 9,000-byte held segments (``make test-top-drain-rate``) moved the frames to DRAM at
+31.4 bytes a cycle (100.6 Gb/s) and re-injected them at 45.0 bytes a cycle (144.0 Gb/s). The
+drain took 1,817 cycles, and ingress was stalled for 578 of them. Re-injection is not
+paced to the spare half, so this misses the requirement of no ingress backpressure at line
+rate.
+
 Hold timeout
 ------------
 
@@ -408,25 +507,59 @@ an entry whose age (``tick`` minus its tick, modulo 2^16) exceeds ``hold_timeout
 asks mw_flw for a FLUSH of that flow and waits until the FLUSH record, matched by its flow
 index, has passed stage 3. A ``hold_timeout`` of 0 stops the scan.
 
+mw_flw serves one FLUSH request at a time, so the scan cannot ask for the next flow before
+the answer. The wait is bounded instead: mw_flw must answer an accepted request, and the
+record must pass stage 3, within 8,192 cycles in which mw_tro's pipeline moves. The checker
+``mw_tro_chk`` asserts this bound (``a_flush_wait``). A flow whose timeout falls due is
+therefore asked for within one scan pass (one cycle per held-flow index given out) plus
+8,192 moving cycles for every FLUSH that the scan asks for ahead of it. With flows A and B
+due at once and A found first, B waits for A's answer and is then asked for, so B waits at
+most one pass and 8,192 moving cycles, whatever A's flow does. A FLUSH of a flow that mw_flw cannot
+find still comes back, as ``FLW_NONE``, so it cannot stop the scan.
+
 At the FLUSH record, a flow that still holds segments takes the fail mode of the group kept
 in the table. Both fail modes clear the entries and start a drain of all of them, and the
 drain entry is marked so that none of its frames is held again. A re-injected frame that
 still lies beyond next then takes its group's fail mode like a fifth held segment, so the
 timeout releases every held segment of the flow.
 
-* Fail open moves next to the nearest held entry that is not owed. The first re-injected
+* Fail open moves next to the nearest held entry that is not owed, which lies beyond next
+  (an entry at next is the case below). The first re-injected
   frame that is scanned carries ``ST_TRO_DISC``, so the units behind drop their carried
   stream state, and every later gap is skipped with ``ST_TRO_DISC`` too.
 * Fail closed leaves next where it was, so every re-injected frame beyond next is dropped with
-  ``TRO_RSN_OOO`` and gets its verdict and its count in mw_vdt like any other packet. The
-  dropped frames (the entries that are not owed) are also counted by ``TRO_HELD_DROP``, one
-  a cycle, from the FLUSH.
+  ``TRO_RSN_OOO`` and gets its verdict and its count in mw_vdt like any other packet. Each
+  frame dropped this way is also counted by ``TRO_HELD_DROP`` at its decision. A frame that
+  lies at next when it comes back is scanned in order and not counted.
 
 Owed entries come back first and pass as old data under either mode. A flow whose entries
 are all owed has nothing waiting beyond next, so its FLUSH starts the owed drain and takes
-no fail mode (no ``TRO_HOLD_TIMEOUT``). Either drain needs a drain entry. When all are taken,
-the FLUSH changes nothing and the scan asks for the flow again on a later pass. A FLUSH of a
-flow that holds nothing, or of another kind, passes unchanged.
+no fail mode (no ``TRO_HOLD_TIMEOUT``). Under fail open the same holds when the nearest entry
+that is not owed lies at next, which happens to a cut entry (see Drains) and to an entry that
+a good END reached while every drain entry was taken. There is no gap to skip, so the FLUSH
+starts a plain drain with no ``ST_TRO_DISC`` and no ``TRO_HOLD_TIMEOUT``. The frame at next
+continues the stream and counts in order, and a frame that still lies beyond next when it
+comes back is held again under a fresh index and waits for a timeout of its own. Under fail
+closed that FLUSH takes the fail mode, and the frames that reach next in turn are scanned in
+order while those beyond a gap are dropped. Every one of these drains needs a drain entry.
+When all are taken, the FLUSH changes nothing and the scan asks for the flow again on a later
+pass. A FLUSH of a flow that holds nothing, or of another kind, passes unchanged.
+
+Example: with every drain entry taken, 9,100 to 9,199 reaches a held 9,200 to 9,299 and
+9,300 to 9,399 is held behind it. At a fail-open timeout both come back, are scanned without
+``ST_TRO_DISC`` and count ``TRO_INORDER``. Under fail closed, with 3,600 to 3,699 at next and
+3,700 to 3,799 and 3,900 to 3,999 held, the first two are scanned and only 3,900 is dropped
+and counted by ``TRO_HELD_DROP``.
+
+A frame re-held during a drain takes a fresh index and can time out while that drain still
+runs (under long egress backpressure or a small ``hold_timeout``). Its FLUSH changes nothing,
+and the scan asks for the flow again on a later pass, after the drain has ended. The frames
+of the running job still to come lie beyond the re-held one, because the job sends by
+distance. A fail-open skip of next to the re-held frame would let them move next past it, and
+it would then come back behind next unscanned. For example, with 13,200, 13,400 and 13,600
+draining and 13,400 held again behind next at 13,300, the FLUSH waits until 13,600 has come
+back (and been held again too), and the timeout drain then sends 13,400 and 13,600 in that
+order.
 
 Events
 ------
@@ -434,12 +567,23 @@ Events
 Events of a packet are counted at its good END, so a bad frame counts nothing. A held
 segment is counted by ``TRO_OOO`` and ``TRO_HELD`` when it is held, and its re-injected copy is
 decided and counted again like a new packet. The copy usually lies at next by then and counts
-as in order. After a hold timeout every copy that lay beyond next at the FLUSH counts
-``TRO_OOO`` a second time, together with its fail mode. Under fail open this includes the first
-copy scanned after the skipped gap, which carries ``ST_TRO_DISC`` and counts
-``TRO_FAIL_OPEN`` although next was moved to it. Example: 3,700 and 3,800 are held with next
-at 3,600, and the timeout takes fail open. Next moves to 3,700, and both copies are scanned
-with ``ST_TRO_DISC`` and count ``TRO_OOO`` and ``TRO_FAIL_OPEN``, none of them in order.
+as in order.
+
+A hold timeout counts held copies a second time as out of order, with their fail mode, as
+follows. Under fail open, every re-injected frame of the timeout drain that is scanned counts
+``TRO_OOO`` and ``TRO_FAIL_OPEN`` in place of ``TRO_INORDER`` or ``TRO_ANOMALY``, although next
+was moved to the first of them. Only the first frame scanned after the skipped gap carries
+``ST_TRO_DISC``. A frame that follows it with no gap continues the stream and is scanned
+without the flag, so a string across their boundary is still found. A frame that lies beyond
+next again takes fail open like a fifth segment, with ``ST_TRO_DISC``. Under fail closed every
+re-injected frame beyond next is dropped and counts ``TRO_OOO`` and ``TRO_FAIL_CLOSED``.
+Owed frames and frames that next has passed count ``TRO_RETRANS`` under either mode.
+
+Example: 3,700 to 3,799 and 3,800 to 3,899 are held with next at 3,600, and the timeout takes
+fail open. Next moves to 3,700. The first copy is scanned with ``ST_TRO_DISC``, the second
+follows it without the flag, and both count ``TRO_OOO`` and ``TRO_FAIL_OPEN``, neither of them
+``TRO_INORDER``. Had the second copy been 3,900 to 3,999, it would also carry
+``ST_TRO_DISC``.
 
 .. list-table::
    :header-rows: 1
@@ -503,13 +647,20 @@ with ``ST_TRO_DISC`` and count ``TRO_OOO`` and ``TRO_FAIL_OPEN``, none of them i
      - DRAM error responses on hold moves and re-injection reads
    * - 6
      - ``TRO_HOLD_TIMEOUT``
-     - FLUSH records that took the fail mode (some entry not owed)
+     - FLUSH records that took the fail mode (some entry not owed, and under fail open none
+       at next)
    * - 7
      - ``TRO_HELD_DROP``
-     - held frames dropped by a fail-closed timeout
+     - held frames dropped by a fail-closed timeout, at their good END
 
 Not built
 ---------
+
+Two questions are open. The 8,192-cycle FLUSH wait is an assumed bound, not derived from
+mw_flw. A FLUSH of a flow that mw_flw must fetch from DRAM behind other fetches, or of a flow
+parked behind its own drain, has no stated bound, and whether mw_flw parks a FLUSH is not
+written down. The held-flow table also keeps the entry of a flow that is aged out or evicted
+and lost, because the FLUSH does not carry the held-flow index (a known issue).
 
 mw_tro does not see the drop sequence that mw_vdt keeps, so a segment that covers it is
 decided as usual (its new bytes are scanned and next advances) and is then dropped by mw_vdt.
@@ -519,11 +670,6 @@ re-injected with whatever data came back.
 The chains left behind by a flagged packet that carries none are dropped, and counted by
 ``VER_CHAIN_DROP``, only at the flow's next carrying packet, which may come much later or
 never when the flow ends first.
-
-An owed entry can still reach past next, when the segment that passed it ended inside it.
-Its bytes beyond next are not kept while the drain is owed, so a new copy of those bytes is
-scanned and the held copy comes back as an overlap, against the first-copy-wins rule. This
-needs an overlapping retransmission while every drain entry is taken, and no test makes it.
 
 Test
 ----
@@ -569,4 +715,24 @@ decisions, the re-injected frames, the freed cells and the counters with a TCP m
 from this page. It keeps at most two packets of a draining flow in flight, as mw_flw's
 parking will. The checker adds the held-segment handshakes, at most four held entries per
 slot, drains only at a good END or a timeout, drain jobs in sequence order, a record sent
-once when stage 3 stops, and a deferred queue that never fills.
+once when stage 3 stops, a deferred queue that never fills, and the FLUSH wait bound
+(``a_flush_wait``).
+
+Two more directed parts cover the held-segment cases of this page. With every drain entry
+taken, a fail-open segment 5,350 to 5,449 ends inside a held 5,400 to 5,499. The test checks
+that an in-order copy of 5,450 to 5,479, an overlap of 5,430 to 5,489, a copy of 5,470 to
+5,489 and one of 5,450 to 5,499 are retransmissions, that the drain started later sends the owed frame, the cut one
+and the two beyond it in that order, and that the cut frame is scanned from 5,450. A
+fail-open hold timeout of two contiguous copies checks that both count ``TRO_OOO`` and
+``TRO_FAIL_OPEN`` and that only the first carries ``ST_TRO_DISC``. Both parts fail on the
+design before these rules were built. A last part takes the hold timeout of an entry at next
+with every drain entry taken. Under fail open it checks the plain drain of the example above
+(no ``ST_TRO_DISC``, in-order counts, no ``TRO_HOLD_TIMEOUT``), and under fail closed that
+``TRO_HELD_DROP`` counts only the frame beyond the gap. It fails on the design that took the
+fail mode at such a FLUSH and counted every entry at the FLUSH. The same part then jumps next
+70,000 bytes under fail open past a held entry and checks that a segment at the entry's
+16-bit offset is held, not taken for a copy. A partial-drain part holds a segment deferred
+behind the drain of an owed entry alone, checks that it is held under the kept index and
+re-injected with its own bytes, and that the hold timeout counts from the first hold. A
+last part times out a frame held again while its drain still runs and checks the example of
+Hold timeout. It fails on the design that extended the running drain at that FLUSH.

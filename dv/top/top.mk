@@ -389,7 +389,8 @@ $(TOP_SMALL_TB)/%.o: %.cc $(TOP_SMALL_LIB) $(TOP_HEADERS)
 	  -DMW_TOP_STASH=$(TOP_SMALL_STASH) -I$(TOP_SMALL_OBJ) -isystem $(TOP_VROOT)/include \
 	  -isystem $(TOP_VROOT)/include/vltstd -Idv/top -c -o $@ $< || { echo "FAIL top-small-build: $< does not compile"; exit 1; }
 
-$(TOP_SMALL_BIN): $(TOP_SMALL_TB_OBJS) dv/top/test_flow.cc dv/top/test_mirror.cc dv/top/test_flw_hazard.cc
+$(TOP_SMALL_BIN): $(TOP_SMALL_TB_OBJS) dv/top/test_flow.cc dv/top/test_mirror.cc dv/top/test_flw_hazard.cc \
+  dv/top/test_held_cases.cc
 	@$(TOP_CXX) -o $@.$$$$ $(TOP_SMALL_TB_OBJS) $(TOP_SMALL_LIB) $(TOP_SMALL_OBJ)/libverilated.a -pthread -latomic \
 	  && mv -f $@.$$$$ $@ || { echo "FAIL top-small-build: testbench does not link"; exit 1; }
 -include $(TOP_SMALL_TB_OBJS:.o=.d)
@@ -437,3 +438,30 @@ TOP_TESTS += test-top-gen-wrap-drain
 .PHONY: test-top-gen-wrap-drain
 test-top-gen-wrap-drain: top-build
 	@$(TOP_FLOW_RUN) --test gen-wrap-drain --seed 57 || { echo "FAIL test-top-gen-wrap-drain"; exit 1; }
+
+# owed drains with copies over the owed bytes, a fifth drain while four run, and two held
+# copies at a fail-open hold timeout (dv/top/test_held_cases.cc)
+TOP_TESTS += test-top-owed-overlap test-top-owed-drain test-top-timeout-two
+.PHONY: test-top-owed-overlap test-top-owed-drain test-top-timeout-two test-top-drain-rate
+$(TOP_BIN): dv/top/test_held_cases.cc
+
+test-top-owed-overlap: top-build
+	@$(TOP_FLOW_RUN) --test owed-overlap --seed 51 --ready 0.6 || { echo "FAIL test-top-owed-overlap"; exit 1; }
+
+test-top-owed-drain: top-build
+	@$(TOP_FLOW_RUN) --test owed-drain --seed 52 --ready 0.6 || { echo "FAIL test-top-owed-drain"; exit 1; }
+
+test-top-timeout-two: top-build
+	@$(TOP_FLOW_RUN) --test timeout-two --seed 53 --ready 0.8 || { echo "FAIL test-top-timeout-two"; exit 1; }
+
+# four 9,000-byte frames held and drained under 64-byte frames at line rate; prints the move
+# and re-injection rates, the drain time and the ingress stalls
+TOP_TESTS += test-top-drain-rate
+test-top-drain-rate: top-build
+	@$(TOP_FLOW_RUN) --test drain-rate --seed 54 || { echo "FAIL test-top-drain-rate"; exit 1; }
+
+# hold timeouts that fall due while another flow's FLUSH waits for slow DRAM reads
+TOP_TESTS += test-top-timeout-flush
+.PHONY: test-top-timeout-flush
+test-top-timeout-flush: top-build
+	@$(TOP_FLOW_RUN) --test timeout-flush --seed 55 || { echo "FAIL test-top-timeout-flush"; exit 1; }

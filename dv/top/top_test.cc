@@ -1134,6 +1134,7 @@ int test_false(const Args& args) {
 #include "test_mirror.cc"
 #include "test_reset_paths.cc"
 #include "test_flw_hazard.cc"
+#include "test_held_cases.cc"
 
 }  // namespace
 
@@ -1168,6 +1169,7 @@ int main(int argc, char** argv) {
     if (int result = flow_tests::run(args); result >= 0) return result;
     if (int result = mirror_tests::run(args); result >= 0) return result;
     if (int result = flw_hazard::run(args); result >= 0) return result;
+    if (int result = held_cases::run(args); result >= 0) return result;
     if (args.test == "smoke" || args.test == "corner" || args.test == "mix" || args.test == "ring") return test_pcap(args);
     if (args.test == "linerate") return test_linerate(args);
     if (args.test == "latency") return test_latency(args);

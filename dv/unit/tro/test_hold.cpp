@@ -456,6 +456,12 @@ struct Model {
       e.anom = start_d < 0 || cut_any || over;
       new_next = cut;
       want = reached;
+      bool covered = false;
+      for (auto &h : f.held) covered |= h.seq == next && dist(h.seq + h.len, end) >= 0;
+      if (covered) {
+        // Every new byte is held at next: a retransmission of held bytes
+        e = ExpStart{first, kNoscan, 0, 0, 0, false, false};
+      }
     } else if (end_d <= 0) {
       want = reached0;
     } else {
@@ -806,6 +812,439 @@ void owed_phase(Harness &h) {
   for (unsigned k = 0; k < 4; k++)
     if (h.msgs_of(8 + k, kDrainEnd) != 1) h.fail("busy drain " + std::to_string(k) + " ends");
   std::printf("  [owed] %zu frames re-injected, three owed drains\n", h.rij_frames.size());
+}
+
+// A fail-open segment ends inside a held entry while every drain entry is
+// taken. The entry is cut down to its bytes beyond next, and copies of those
+// bytes are not scanned until the held copy comes back.
+void cut_phase(Harness &h) {
+  h.fail_mode = 0;
+  h.out.clear();
+  h.msgs.clear();
+  h.rij_frames.clear();
+  unsigned handle = 2600;
+  auto feed_back = [&](unsigned slot, unsigned flow, const Seg &s) {
+    Seg r = s;
+    r.reinj = true;
+    r.handle = handle;
+    handle += 10;
+    h.packet(slot, flow, r);
+  };
+  auto check = [&](unsigned slot, size_t index, uint32_t seq, int act, int off, int len, const char *what) {
+    auto v = h.starts_of(slot);
+    if (index >= v.size()) {
+      h.fail(std::string(what) + ": START missing");
+    } else if (v[index].seq != seq || v[index].act != act || v[index].scan_off != off ||
+               v[index].scan_len != len) {
+      char buf[200];
+      std::snprintf(buf, sizeof buf, "%s: seq %u act %d off %d len %d, expected seq %u act %d off %d len %d",
+                    what, v[index].seq, v[index].act, v[index].scan_off, v[index].scan_len, seq, act, off, len);
+      h.fail(buf);
+    }
+  };
+
+  std::vector<Seg> busy_held;
+  for (unsigned k = 0; k < 4; k++) {
+    unsigned slot = 8 + k, flow = 0x600 + k;
+    h.fill(slot, flow);
+    Seg held{1200, 100, 2400 + 20 * k, 154};
+    h.packet(slot, flow, Seg{1000, 100, 2405 + 20 * k, 154});
+    h.packet(slot, flow, held);
+    h.packet(slot, flow, Seg{1100, 100, 2410 + 20 * k, 154});
+    h.run(300);
+    busy_held.push_back(held);
+  }
+  if (h.rij_frames.size() != 4) h.fail("cut: four drains under way");
+
+  const unsigned cs = 12, cf = 0x610;
+  h.fill(cs, cf);
+  std::vector<Seg> held = {Seg{5200, 100, 2500, 154}, Seg{5400, 100, 2505, 154}, Seg{5500, 100, 2510, 154},
+                           Seg{5600, 100, 2515, 154}};
+  h.packet(cs, cf, Seg{5000, 100, 2520, 154});
+  for (auto &s : held) h.packet(cs, cf, s);
+  h.packet(cs, cf, Seg{5350, 100, 2525, 154});
+  h.run(200);
+  check(cs, 5, 5350, kScan, 0, 100, "cut: fail open ending inside a held entry");
+
+  // Copies of 5,450 to 5,499 lose to the held copy
+  unsigned retrans_before = h.evt_count[1];
+  h.packet(cs, cf, Seg{5450, 30, 2530, 84});
+  h.packet(cs, cf, Seg{5430, 60, 2535, 114});
+  h.packet(cs, cf, Seg{5470, 20, 2540, 74});
+  h.packet(cs, cf, Seg{5450, 50, 2542, 104});
+  h.run(100);
+  check(cs, 6, 5450, kNoscan, 0, 0, "cut: in-order copy inside the cut entry");
+  check(cs, 7, 5430, kNoscan, 0, 0, "cut: overlap ending inside the cut entry");
+  check(cs, 8, 5470, kNoscan, 0, 0, "cut: copy beyond next inside the cut entry");
+  check(cs, 9, 5450, kNoscan, 0, 0, "cut: copy ending where the cut entry ends");
+  if (h.evt_count[1] != retrans_before + 4) h.fail("cut: copies of held bytes count as retransmissions");
+  if (h.rij_frames.size() != 4 || h.msgs_of(cs, kMark)) h.fail("cut: drained without a free entry");
+
+  // A drain ends, and the next good END starts the owed drain: the owed frame,
+  // the cut one, then the two beyond
+  feed_back(8, 0x600, busy_held[0]);
+  h.run(50);
+  h.packet(cs, cf, Seg{5450, 30, 2545, 84});
+  h.run(600);
+  check(cs, 10, 5450, kNoscan, 0, 0, "cut: copy whose END starts the drain");
+  if (h.msgs_of(cs, kMark) != 1 || h.rij_frames.size() != 8) {
+    h.fail("cut: the drain re-injects the four held frames");
+  } else {
+    for (unsigned k = 0; k < 4; k++)
+      if (h.rij_frames[4 + k] != Harness::frame_bytes(held[k])) h.fail("cut: drain order");
+  }
+  for (auto &s : held) feed_back(cs, cf, s);
+  h.run(100);
+  check(cs, 11, 5200, kNoscan, 0, 0, "cut: owed frame behind next");
+  check(cs, 12, 5400, kScan, 50, 50, "cut: held copy scanned from next");
+  check(cs, 13, 5500, kScan, 0, 100, "cut: next held frame in order");
+  check(cs, 14, 5600, kScan, 0, 100, "cut: last held frame in order");
+  if (h.msgs_of(cs, kDrainEnd) != 1) h.fail("cut: drain ends");
+
+  for (unsigned k = 1; k < 4; k++) feed_back(8 + k, 0x600 + k, busy_held[k]);
+  h.run(100);
+  for (unsigned k = 0; k < 4; k++)
+    if (h.msgs_of(8 + k, kDrainEnd) != 1) h.fail("cut: busy drain " + std::to_string(k) + " ends");
+  std::printf("  [cut] %zu frames re-injected\n", h.rij_frames.size());
+}
+
+// A hold timeout while the nearest held entry lies at next, left there by a
+// gap closer that found every drain entry taken. Under fail open there is no
+// gap to skip, so the FLUSH starts a plain drain. Under fail closed the
+// entries at next come back in order, and only the frame beyond the gap is
+// dropped and counted by TRO_HELD_DROP.
+void timeout_next_phase(Harness &h) {
+  h.fail_mode = 0;
+  h.out.clear();
+  h.msgs.clear();
+  h.rij_frames.clear();
+  h.flushes.clear();
+  unsigned handle = 3200;
+  auto feed_back = [&](unsigned slot, unsigned flow, const Seg &s) {
+    Seg r = s;
+    r.reinj = true;
+    r.handle = handle;
+    handle += 10;
+    h.packet(slot, flow, r);
+  };
+  auto check = [&](unsigned slot, size_t index, uint32_t seq, int act, int len, bool disc, const char *what) {
+    auto v = h.starts_of(slot);
+    if (index >= v.size()) {
+      h.fail(std::string(what) + ": START missing");
+    } else if (v[index].seq != seq || v[index].act != act || v[index].scan_len != len || v[index].disc != disc) {
+      char buf[200];
+      std::snprintf(buf, sizeof buf, "%s: seq %u act %d len %d disc %d, expected seq %u act %d len %d disc %d",
+                    what, v[index].seq, v[index].act, v[index].scan_len, v[index].disc, seq, act, len, disc);
+      h.fail(buf);
+    }
+  };
+  auto time_out = [&](unsigned slot, unsigned flow) {
+    h.flushes.clear();
+    h.timeout = 5;
+    h.tick_now += 10;
+    for (int i = 0; i < 300 && h.flushes.empty(); i++) h.tick();
+    if (h.flushes.size() != 1 || h.flushes[0].first != flow) h.fail("timeout at next: flush request");
+    h.flush(slot, flow);
+    h.run(300);
+    h.timeout = 0;
+  };
+
+  std::vector<Seg> busy_held;
+  for (unsigned k = 0; k < 4; k++) {
+    unsigned slot = 8 + k, flow = 0x700 + k;
+    h.fill(slot, flow);
+    Seg held{1200, 100, 2800 + 20 * k, 154};
+    h.packet(slot, flow, Seg{1000, 100, 2805 + 20 * k, 154});
+    h.packet(slot, flow, held);
+    h.packet(slot, flow, Seg{1100, 100, 2810 + 20 * k, 154});
+    h.run(300);
+    busy_held.push_back(held);
+  }
+  if (h.rij_frames.size() != 4) h.fail("timeout at next: four drains under way");
+
+  // Fail open: 9,200 is held and reached, 9,300 held behind it
+  const unsigned as = 12, af = 0x710;
+  h.fill(as, af);
+  Seg a0{9200, 100, 2900, 154}, a1{9300, 100, 2905, 154};
+  h.packet(as, af, Seg{9000, 100, 2910, 154});
+  h.packet(as, af, a0);
+  h.packet(as, af, Seg{9100, 100, 2915, 154});
+  h.packet(as, af, a1);
+  h.run(200);
+  check(as, 2, 9100, kScan, 100, false, "timeout at next: gap closer without a drain entry");
+  if (h.rij_frames.size() != 4 || h.msgs_of(as, kMark)) h.fail("timeout at next: drained without a free entry");
+  feed_back(8, 0x700, busy_held[0]);
+  h.run(50);
+  unsigned timeouts = h.hold_count[6];
+  time_out(as, af);
+  if (h.msgs_of(as, kMark) != 1 || h.rij_frames.size() != 6 || h.rij_frames[4] != Harness::frame_bytes(a0) ||
+      h.rij_frames[5] != Harness::frame_bytes(a1)) {
+    h.fail("timeout at next: FLUSH re-injects both held frames in order");
+  }
+  if (h.hold_count[6] != timeouts) h.fail("timeout at next: fail open with nothing to skip is not a timeout");
+  unsigned inorder = h.evt_count[0], ooo = h.evt_count[3], open = h.evt_count[4];
+  feed_back(as, af, a0);
+  feed_back(as, af, a1);
+  h.run(100);
+  check(as, 4, 9200, kScan, 100, false, "timeout at next: held frame at next continues the stream");
+  check(as, 5, 9300, kScan, 100, false, "timeout at next: contiguous frame after it");
+  if (h.evt_count[0] != inorder + 2 || h.evt_count[3] != ooo || h.evt_count[4] != open)
+    h.fail("timeout at next: both frames count in order");
+  if (h.msgs_of(as, kDrainEnd) != 1) h.fail("timeout at next: plain drain ends");
+
+  // Take the freed drain entry again
+  h.packet(8, 0x700, Seg{1400, 100, 2950, 154});
+  h.packet(8, 0x700, Seg{1300, 100, 2955, 154});
+  h.run(300);
+  if (h.rij_frames.size() != 7) h.fail("timeout at next: four drains under way again");
+
+  // Fail closed: 3,600 reached, 3,700 behind it and 3,900 beyond a gap
+  h.fail_mode = 1;
+  const unsigned bs = 13, bf = 0x711;
+  h.fill(bs, bf);
+  Seg b0{3600, 100, 3000, 154}, b1{3700, 100, 3005, 154}, b2{3900, 100, 3010, 154};
+  h.packet(bs, bf, Seg{3400, 100, 3015, 154});
+  h.packet(bs, bf, b0);
+  h.packet(bs, bf, b1);
+  h.packet(bs, bf, b2);
+  h.packet(bs, bf, Seg{3500, 100, 3020, 154});
+  h.run(200);
+  check(bs, 4, 3500, kScan, 100, false, "timeout at next, fail closed: gap closer without a drain entry");
+  feed_back(8, 0x700, Seg{1400, 100, 2950, 154});
+  h.run(50);
+  unsigned dropped = h.hold_count[7];
+  time_out(bs, bf);
+  if (h.msgs_of(bs, kMark) != 1 || h.rij_frames.size() != 10) h.fail("timeout at next, fail closed: three frames");
+  feed_back(bs, bf, b0);
+  feed_back(bs, bf, b1);
+  feed_back(bs, bf, b2);
+  h.run(100);
+  check(bs, 5, 3600, kScan, 100, false, "timeout at next, fail closed: held frame at next");
+  check(bs, 6, 3700, kScan, 100, false, "timeout at next, fail closed: contiguous frame");
+  check(bs, 7, 3900, kDrop, 0, false, "timeout at next, fail closed: frame beyond the gap");
+  if (h.hold_count[7] != dropped + 1)
+    h.fail("timeout at next, fail closed: one held frame dropped, counted " +
+           std::to_string(h.hold_count[7] - dropped));
+  h.fail_mode = 0;
+
+  // A fail-open jump of 64 KiB or more while every drain entry is taken marks
+  // every held entry owed, so a later segment whose 16-bit offset matches an
+  // entry is not taken for a copy of it
+  h.packet(8, 0x700, Seg{1600, 100, 3350, 154});
+  h.packet(8, 0x700, Seg{1500, 100, 3355, 154});
+  h.run(300);
+  if (h.rij_frames.size() != 11) h.fail("jump: four drains under way again");
+  const unsigned cs = 14, cf = 0x712;
+  h.fill(cs, cf);
+  Seg c0{30100, 100, 3360, 154}, c1{95636, 100, 3365, 154};
+  unsigned overflows = h.hold_count[1];
+  h.packet(cs, cf, Seg{20000, 100, 3370, 154});
+  h.packet(cs, cf, c0);
+  h.packet(cs, cf, Seg{90100, 100, 3375, 154});
+  h.packet(cs, cf, c1);
+  h.run(300);
+  check(cs, 2, 90100, kScan, 100, true, "jump: fail open 70,000 bytes beyond next");
+  check(cs, 3, 95636, kHold, 0, false, "jump: segment at the owed entry's 16-bit offset is held");
+  if (h.hold_count[1] != overflows + 1) h.fail("jump: counted as a hold overflow");
+  if (h.rij_frames.size() != 11 || h.msgs_of(cs, kMark)) h.fail("jump: drained without a free entry");
+  feed_back(8, 0x700, Seg{1600, 100, 3350, 154});
+  h.run(50);
+  h.packet(cs, cf, Seg{90200, 5436, 3380, 5490});
+  h.run(600);
+  check(cs, 4, 90200, kScan, 5436, false, "jump: gap closer up to the held segment");
+  if (h.msgs_of(cs, kMark) != 1 || h.rij_frames.size() != 13 || h.rij_frames[11] != Harness::frame_bytes(c0) ||
+      h.rij_frames[12] != Harness::frame_bytes(c1)) {
+    h.fail("jump: drain sends the owed frame, then the held one");
+  }
+  feed_back(cs, cf, c0);
+  feed_back(cs, cf, c1);
+  h.run(100);
+  check(cs, 5, 30100, kNoscan, 0, false, "jump: owed frame behind next");
+  check(cs, 6, 95636, kScan, 100, false, "jump: held frame at next");
+  if (h.msgs_of(cs, kDrainEnd) != 1) h.fail("jump: drain ends");
+
+  for (unsigned k = 1; k < 4; k++) feed_back(8 + k, 0x700 + k, busy_held[k]);
+  h.run(100);
+  for (unsigned k = 0; k < 4; k++)
+    if (h.msgs_of(8 + k, kDrainEnd) != (k == 0 ? 3u : 1u))
+      h.fail("timeout at next: busy drain " + std::to_string(k) + " ends");
+  std::printf("  [timeout at next] %zu frames re-injected\n", h.rij_frames.size());
+}
+
+// A drain of the owed entries alone keeps the held-flow index for the others,
+// with its table entry and first-hold tick. A segment deferred behind that
+// drain is held under the kept index, in the entry the owed frame left, and the
+// hold timeout still counts from the first hold.
+void partial_phase(Harness &h) {
+  h.fail_mode = 0;
+  h.out.clear();
+  h.msgs.clear();
+  h.rij_frames.clear();
+  h.flushes.clear();
+  unsigned handle = 3600;
+  auto feed_back = [&](unsigned slot, unsigned flow, const Seg &s) {
+    Seg r = s;
+    r.reinj = true;
+    r.handle = handle;
+    handle += 10;
+    h.packet(slot, flow, r);
+  };
+  auto check = [&](unsigned slot, size_t index, uint32_t seq, int act, int len, const char *what) {
+    auto v = h.starts_of(slot);
+    if (index >= v.size()) {
+      h.fail(std::string(what) + ": START missing");
+    } else if (v[index].seq != seq || v[index].act != act || v[index].scan_len != len) {
+      char buf[200];
+      std::snprintf(buf, sizeof buf, "%s: seq %u act %d len %d, expected seq %u act %d len %d", what,
+                    v[index].seq, v[index].act, v[index].scan_len, seq, act, len);
+      h.fail(buf);
+    }
+  };
+
+  std::vector<Seg> busy_held;
+  for (unsigned k = 0; k < 4; k++) {
+    unsigned slot = 8 + k, flow = 0x800 + k;
+    h.fill(slot, flow);
+    Seg held{1200, 100, 3400 + 20 * k, 154};
+    h.packet(slot, flow, Seg{1000, 100, 3405 + 20 * k, 154});
+    h.packet(slot, flow, held);
+    h.packet(slot, flow, Seg{1100, 100, 3410 + 20 * k, 154});
+    h.run(300);
+    busy_held.push_back(held);
+  }
+  if (h.rij_frames.size() != 4) h.fail("partial: four drains under way");
+
+  // 11,200 is overtaken and owed, 11,500 stays held beside it
+  const unsigned ds = 15, df = 0x810;
+  h.fill(ds, df);
+  uint16_t first_tick = h.tick_now;
+  Seg d_owed{11200, 100, 3500, 154}, d_live{11500, 50, 3505, 104}, d_new{11600, 50, 3510, 104};
+  h.packet(ds, df, Seg{11000, 100, 3515, 154});
+  h.packet(ds, df, d_owed);
+  h.packet(ds, df, Seg{11100, 300, 3520, 354});
+  h.packet(ds, df, d_live);
+  h.run(200);
+  check(ds, 3, 11500, kHold, 0, "partial: hold beside the owed entry");
+
+  // A retransmission starts the owed drain alone, and 11,600 waits behind it
+  feed_back(8, 0x800, busy_held[0]);
+  h.run(50);
+  h.tick_now = first_tick + 4;
+  h.packet(ds, df, Seg{11100, 100, 3525, 154});
+  h.packet(ds, df, d_new);
+  h.run(400);
+  if (h.msgs_of(ds, kMark) != 1 || h.rij_frames.size() != 5 || h.rij_frames[4] != Harness::frame_bytes(d_owed))
+    h.fail("partial: the owed frame alone is re-injected");
+  feed_back(ds, df, d_owed);
+  h.run(200);
+  check(ds, 5, 11200, kNoscan, 0, "partial: owed frame behind next");
+  check(ds, 6, 11600, kHold, 0, "partial: deferred segment held under the kept index");
+  if (h.msgs_of(ds, kDrainEnd) != 1) h.fail("partial: owed drain ends");
+
+  // The timeout counts from the first hold
+  h.timeout = 5;
+  h.tick_now = first_tick + 6;
+  for (int i = 0; i < 300 && h.flushes.empty(); i++) h.tick();
+  if (h.flushes.size() != 1 || h.flushes[0].first != df) h.fail("partial: timeout from the first hold");
+  h.flush(ds, df);
+  h.run(400);
+  h.timeout = 0;
+  if (h.msgs_of(ds, kMark) != 2 || h.rij_frames.size() != 7 || h.rij_frames[5] != Harness::frame_bytes(d_live) ||
+      h.rij_frames[6] != Harness::frame_bytes(d_new)) {
+    h.fail("partial: the timeout drains both held frames with their own bytes");
+  }
+  feed_back(ds, df, d_live);
+  feed_back(ds, df, d_new);
+  h.run(100);
+  check(ds, 7, 11500, kScan, 50, "partial: first frame after the skipped gap");
+  check(ds, 8, 11600, kScan, 50, "partial: second frame beyond next takes fail open");
+  if (h.msgs_of(ds, kDrainEnd) != 2) h.fail("partial: timeout drain ends");
+
+  for (unsigned k = 1; k < 4; k++) feed_back(8 + k, 0x800 + k, busy_held[k]);
+  h.run(100);
+  for (unsigned k = 0; k < 4; k++)
+    if (h.msgs_of(8 + k, kDrainEnd) != 1) h.fail("partial: busy drain " + std::to_string(k) + " ends");
+  std::printf("  [partial] %zu frames re-injected\n", h.rij_frames.size());
+}
+
+// A hold timeout of a frame held again while its drain still runs. The FLUSH
+// changes nothing until that drain has ended, because frames of the running
+// job lie beyond the re-held one and would move next past it.
+void flush_running_phase(Harness &h) {
+  h.fail_mode = 0;
+  h.out.clear();
+  h.msgs.clear();
+  h.rij_frames.clear();
+  h.flushes.clear();
+  unsigned handle = 3900;
+  auto feed_back = [&](unsigned slot, unsigned flow, const Seg &s) {
+    Seg r = s;
+    r.reinj = true;
+    r.handle = handle;
+    handle += 10;
+    h.packet(slot, flow, r);
+    return r;
+  };
+  auto check = [&](unsigned slot, size_t index, uint32_t seq, int act, int off, int len, const char *what) {
+    auto v = h.starts_of(slot);
+    if (index >= v.size()) {
+      h.fail(std::string(what) + ": START missing");
+    } else if (v[index].seq != seq || v[index].act != act || v[index].scan_off != off ||
+               v[index].scan_len != len) {
+      char buf[200];
+      std::snprintf(buf, sizeof buf, "%s: seq %u act %d off %d len %d, expected seq %u act %d off %d len %d",
+                    what, v[index].seq, v[index].act, v[index].scan_off, v[index].scan_len, seq, act, off, len);
+      h.fail(buf);
+    }
+  };
+
+  const unsigned es = 7, ef = 0x900;
+  h.fill(es, ef);
+  Seg e1{13200, 100, 3800, 154}, e2{13400, 100, 3805, 154}, e3{13600, 100, 3810, 154};
+  h.packet(es, ef, Seg{13000, 100, 3815, 154});
+  h.packet(es, ef, e1);
+  h.packet(es, ef, e2);
+  h.packet(es, ef, e3);
+  h.packet(es, ef, Seg{13100, 100, 3820, 154});
+  h.run(400);
+  if (h.msgs_of(es, kMark) != 1 || h.rij_frames.size() != 3) h.fail("flush running: drain of three frames");
+
+  // 13,400 is held again while 13,600 is still to come, and times out
+  feed_back(es, ef, e1);
+  Seg e2_again = feed_back(es, ef, e2);
+  h.run(100);
+  check(es, 5, 13200, kScan, 0, 100, "flush running: first frame at next");
+  check(es, 6, 13400, kHold, 0, 0, "flush running: frame beyond next held again");
+  h.timeout = 5;
+  h.tick_now += 10;
+  for (int i = 0; i < 300 && h.flushes.empty(); i++) h.tick();
+  if (h.flushes.size() != 1 || h.flushes[0].first != ef) h.fail("flush running: flush request");
+  h.flush(es, ef);
+  h.run(300);
+  if (h.rij_frames.size() != 3) h.fail("flush running: the FLUSH changes nothing while the drain runs");
+
+  // The last frame is held again too, the drain ends, and the next FLUSH
+  // releases both held frames
+  Seg e3_again = feed_back(es, ef, e3);
+  h.run(100);
+  check(es, 7, 13600, kHold, 0, 0, "flush running: last frame held again");
+  if (h.msgs_of(es, kDrainEnd) != 1) h.fail("flush running: drain ends");
+  for (int i = 0; i < 3000 && h.flushes.size() < 2; i++) h.tick();
+  if (h.flushes.size() != 2 || h.flushes[1].first != ef) h.fail("flush running: flush asked again");
+  h.flush(es, ef);
+  h.run(300);
+  h.timeout = 0;
+  if (h.rij_frames.size() != 5 || h.rij_frames[3] != Harness::frame_bytes(e2_again) ||
+      h.rij_frames[4] != Harness::frame_bytes(e3_again)) {
+    h.fail("flush running: timeout drain of both held frames");
+  }
+  feed_back(es, ef, e2);
+  feed_back(es, ef, e3);
+  h.run(100);
+  check(es, 8, 13400, kScan, 0, 100, "flush running: nearest frame scanned after the skip");
+  check(es, 9, 13600, kScan, 0, 100, "flush running: next frame beyond the gap");
+  if (h.msgs_of(es, kDrainEnd) != 2) h.fail("flush running: timeout drain ends");
+  std::printf("  [flush running] %zu frames re-injected\n", h.rij_frames.size());
 }
 
 #if HELD_FLOWS > 2
@@ -1385,8 +1824,53 @@ int main(int argc, char **argv) {
   h.expect_start(base_starts + 4, 3850, kScan, 0, 350, "retransmission scanned whole after the drop");
   h.fail_mode = 0;
 
+  // Hold timeout, fail open, two held copies with no gap between them. Both
+  // count as gaps, and only the first carries the discontinuity.
+  base_starts = h.starts();
+  frames = h.rij_frames.size();
+  h.flushes.clear();
+  Seg y0{4300, 50, 540, 104}, y1{4350, 50, 550, 104};
+  h.packet(slot, flow, y1);
+  h.packet(slot, flow, y0);
+  h.run(100);
+  h.timeout = 5;
+  h.tick_now += 10;
+  for (int i = 0; i < 200 && h.flushes.empty(); i++) h.tick();
+  if (h.flushes.size() != 1) h.fail("flush request, two copies");
+  h.flush(slot, flow);
+  h.run(300);
+  h.timeout = 0;
+  if (h.rij_frames.size() != frames + 2) h.fail("both contiguous copies re-injected");
+  {
+    Seg ry0 = y0, ry1 = y1;
+    ry0.reinj = ry1.reinj = true;
+    ry0.handle = 560;
+    ry1.handle = 570;
+    unsigned inorder_before = h.evt_count[0], ooo_before = h.evt_count[3], open_before = h.evt_count[4];
+    h.packet(slot, flow, ry0);
+    h.packet(slot, flow, ry1);
+    h.run(100);
+    if (h.evt_count[0] != inorder_before || h.evt_count[3] != ooo_before + 2 ||
+        h.evt_count[4] != open_before + 2) {
+      h.fail("contiguous copies of a fail-open timeout count out of order and fail open");
+    }
+    h.expect_start(base_starts + 2, 4300, kScan, 0, 50, "first copy after the skipped gap");
+    h.expect_start(base_starts + 3, 4350, kScan, 0, 50, "contiguous second copy");
+    size_t n = 0;
+    for (auto &o : h.out) {
+      if (o.type != kStart) continue;
+      if (n == base_starts + 2 && !o.disc) h.fail("discontinuity on the first copy");
+      if (n == base_starts + 3 && o.disc) h.fail("no discontinuity on the contiguous copy");
+      n++;
+    }
+  }
+
   epoch_phase(h);
   owed_phase(h);
+  cut_phase(h);
+  timeout_next_phase(h);
+  partial_phase(h);
+  flush_running_phase(h);
 
 #if HELD_FLOWS > 2
   move_stall_phase(h);
