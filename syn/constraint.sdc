@@ -1,15 +1,30 @@
-# One 400 MHz clock, slow corner; units are picoseconds
+# One 400 MHz clock for synthesis and layout; units are picoseconds
 current_design $::env(DESIGN_NAME)
 
 set clock_period 2500
-set io_delay 500
+
+# Inputs arrive 50 to 500 ps after the edge, and outputs must be valid 500 ps
+# before the next edge and held 50 ps after it
+set input_delay_max 500
+set input_delay_min 50
+set output_delay_max 500
+set output_delay_min -50
 
 create_clock -name core_clock -period $clock_period [get_ports clk]
 
-set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports rst_n]]
-set_input_delay $io_delay -clock core_clock $data_inputs
-set_output_delay $io_delay -clock core_clock [all_outputs]
+set reset_input [get_ports rst_n]
+set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] $reset_input]
 
-# The reset tree is not buffered before placement, so only data pins are
-# timed until then.
-set_false_path -from [get_ports rst_n]
+set_input_delay -max $input_delay_max -clock core_clock $data_inputs
+set_input_delay -min $input_delay_min -clock core_clock $data_inputs
+set_output_delay -max $output_delay_max -clock core_clock [all_outputs]
+set_output_delay -min $output_delay_min -clock core_clock [all_outputs]
+
+# The reset tree is buffered only in placement, so synthesis times data pins
+# alone. Layout times the reset's release like any other input.
+if {[info exists ::env(MW_LAYOUT)]} {
+  set_input_delay -max $input_delay_max -clock core_clock $reset_input
+  set_input_delay -min $input_delay_min -clock core_clock $reset_input
+} else {
+  set_false_path -from $reset_input
+}

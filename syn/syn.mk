@@ -64,3 +64,80 @@ $(addprefix synth-timing-,$(SYN_UNITS)): synth-timing-%:
 	  MW_REPORT_DIR=$(CURDIR)/$(SYN_BUILD)/$*/report > $(SYN_BUILD)/$*/timing.log 2>&1 || \
 	  { tail -n 30 $(SYN_BUILD)/$*/timing.log; echo "FAIL synth $* (timing)"; exit 1; }; \
 	  cat $(SYN_BUILD)/$*/report/figures.txt)
+
+# Layout, unit by unit, at the sizes below
+PNR_BUILD := build/pnr
+PNR_JOBS ?= 3
+PNR_UNITS := mw_csr mw_hif mw_vdt mw_prs mw_mem
+
+PNR_FLOW = nice -n 10 $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(PNR_BUILD)/$(1) \
+  MW_ROOT=$(CURDIR) MW_UNIT=$(1) MW_PARAMS="$(PNR_PARAMS_$(1))" MW_LAYOUT=1 \
+  NUM_CORES=$(PNR_JOBS) $(PNR_VARS_$(1))
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-check-,$(PNR_UNITS))
+
+pnr:
+	@echo "pnr: layout unit by unit from syn/config.mk, at the sizes in syn/syn.mk"
+	@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_UNITS)) || true
+	@scripts/pnr_report.py $(PNR_BUILD) $(PNR_UNITS)
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@mkdir -p $(PNR_BUILD)/$*
+	@echo "pnr $*: log in $(PNR_BUILD)/$*/flow.log"
+	@$(call PNR_FLOW,$*) finish > $(PNR_BUILD)/$*/flow.log 2>&1 || \
+	  { tail -n 30 $(PNR_BUILD)/$*/flow.log; echo "FAIL pnr $* (flow)"; exit 1; }
+	@$(MAKE) --no-print-directory pnr-check-$*
+
+# Corner slack and routing state of the finished layout, then the figures
+$(addprefix pnr-check-,$(PNR_UNITS)): pnr-check-%:
+	@rm -f $(PNR_BUILD)/$*/reports/asap7/milkweed_$*/base/6_layout.rpt
+	@$(call PNR_FLOW,$*) run RUN_SCRIPT=$(CURDIR)/syn/layout_report.tcl RUN_LOG_NAME_STEM=layout_report > $(PNR_BUILD)/$*/report.log 2>&1 || \
+	  { tail -n 30 $(PNR_BUILD)/$*/report.log; echo "FAIL pnr $* (report)"; exit 1; }
+	@scripts/pnr_report.py $(PNR_BUILD) $*
+
+# Gate-level checks on the routed netlist of mw_csr: one top-level test with the netlist in
+# place of the unit's RTL, and the netlist alone through reset from unknown state in Icarus
+GL_UNIT := mw_csr
+GL_BUILD := build/gl
+GL_NETLIST = $(PNR_BUILD)/$(GL_UNIT)/results/asap7/milkweed_$(GL_UNIT)/base/6_final.v
+GL_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GL_CELLS = $(wildcard $(GL_CELL_DIR)/*RVT*.v) $(GL_CELL_DIR)/empty.v
+GL_SVA = $(filter-out dv/sva/$(GL_UNIT)_chk.sv,$(wildcard dv/sva/*.sv))
+GL_OBJ := $(GL_BUILD)/obj
+GL_LIB := $(GL_OBJ)/Vmw_top__ALL.a
+GL_TB := $(GL_BUILD)/tb
+GL_TB_OBJS = $(patsubst %.cc,$(GL_TB)/%.o,$(TOP_CXX_SOURCES))
+GL_BIN := $(GL_BUILD)/test_top_gl
+
+.PHONY: gl-top gl-reset
+
+$(GL_LIB): $(GL_NETLIST) $(TOP_RTL)
+	@mkdir -p $(GL_BUILD)
+	@grep -v "rtl/$(GL_UNIT:mw_%=%)/" rtl/mw_top.f > $(GL_BUILD)/rtl.f
+	@$(VERILATOR) $(TOP_FLAGS) -Wno-SPECIFYIGN -Wno-TIMESCALEMOD -Mdir $(GL_OBJ) $(TOP_CONFIG) -f $(GL_BUILD)/rtl.f \
+	  $(GL_NETLIST) $(GL_CELLS) $(GL_SVA) $(TOP_TAPS) > $(GL_BUILD)/build.log 2>&1 || \
+	  { grep -E "%Error" -A4 $(GL_BUILD)/build.log | head -n 40; echo "FAIL gl-top: see $(GL_BUILD)/build.log"; exit 1; }
+
+$(GL_TB)/%.o: %.cc $(GL_LIB) $(TOP_HEADERS)
+	@mkdir -p $(dir $@)
+	@$(OBJCACHE) $(TOP_CXX) -std=c++17 -O2 -Wall -MMD -MP -I$(GL_OBJ) -isystem $(TOP_VROOT)/include \
+	  -isystem $(TOP_VROOT)/include/vltstd -Idv/top -c -o $@ $< || { echo "FAIL gl-top: $< does not compile"; exit 1; }
+
+$(GL_BIN): $(GL_LIB) $(GL_TB_OBJS)
+	@$(TOP_CXX) -o $@ $(GL_TB_OBJS) $(GL_LIB) $(GL_OBJ)/libverilated.a -pthread -latomic || \
+	  { echo "FAIL gl-top: testbench does not link"; exit 1; }
+
+# The smoke test of make test, on the same frames, rules and seed
+gl-top: $(GL_BIN) $(TOP_SMOKE_PCAP)
+	@timeout 900 $(GL_BIN) +verilator+rand+reset+2 --test smoke --seed 7 --rules $(TOP_SMOKE_RULES) \
+	  --pcap $(TOP_SMOKE_PCAP) --mac-errors 0.02 --ready 0.5 --seconds 880 || { echo "FAIL gl-top"; exit 1; }
+	@echo "PASS gl-top: test-top-smoke with the routed $(GL_UNIT) netlist"
+
+gl-reset: $(GL_NETLIST)
+	@mkdir -p $(GL_BUILD)
+	@scripts/gl_reset_tb.py $(GL_NETLIST) $(GL_UNIT) $(GL_BUILD)/reset_tb.v
+	@iverilog -g2005 -o $(GL_BUILD)/reset.vvp $(GL_BUILD)/reset_tb.v $(GL_NETLIST) $(GL_CELLS) \
+	  > $(GL_BUILD)/reset_build.log 2>&1 || { tail -n 20 $(GL_BUILD)/reset_build.log; echo "FAIL gl-reset (build)"; exit 1; }
+	@vvp -n $(GL_BUILD)/reset.vvp > $(GL_BUILD)/reset.log 2>&1; grep -v "^VCD\|finish called" $(GL_BUILD)/reset.log | tail -n 40; \
+	  grep -q "^PASS gl-reset" $(GL_BUILD)/reset.log

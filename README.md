@@ -237,20 +237,20 @@ kind against the plain array cycle by cycle. Other builds keep the plain arrays.
 top-level test build also defines `MW_RAM_BACKDOOR`, which gives each plain array a DPI-C read
 port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds never define it.
 
-| Unit | Worst path start | Worst path end | Slack (ps) | Cells on path | Area (um2) |
-|---|---|---|---|---|---|
-| mw_prs | `pbf_mac_room` (input) | `u_ingress.wr_addr[7]` | +1256 | 22 | 21,476 |
-| mw_hcl | `u_list/g_step[0].vec_out[211]` (in a group) | `u_list/g_step[1].vec_out[124]` | +188 | 51 | 1,421,384 |
-| mw_flw | `u_lookup` slot RAM read row (`g_slot_ram[2]`) | `u_miss/phase[274]` | -1822 | 121 | 209,520 |
-| mw_mem | `g_rdq[1].u_rdq/u_queue.rd_ptr` | `g_rdq[0].u_rdq/credit[8]` | +283 | 60 | 12,095 |
-| mw_tro | `tro_slice_s3[100]` | `tro_pend_slice[35]` | +83 | 64 | 319,664 |
-| mw_pbf | `scan_req_valid` (input) | `hold_req_ready` (output) | +1059 | 11 | 402,859 |
-| mw_anc | `pbf_cur_handle[11]` (input) | `pbf_req_valid` (output) | +480 | 24 | 767,638 |
-| mw_ver | `u_extract/current_off[22]` | `u_alloc_slice.skid_data[0]` | +342 | 66 | 2,447,678 |
-| mw_rul | `s2_forward` | `u_list_ram` tile read enable (row 111) | +758 | 53 | 1,916,972 |
-| mw_vdt | `u_drop.rd_ptr[0]` | `free_head[6]` (output) | +1437 | 15 | 28,041 |
-| mw_hif | `mirror_size_log2[4]` (input) | `u_mirror.ar_addr[41]` | +1080 | 21 | 4,973 |
-| mw_csr | `stamp` (input) | `csr_flight_0[15]` | +1416 | 12 | 7,329 |
+| Unit | Worst path start | Worst path end | Slack (ps) | Cells on path | Area (um2) | Make target |
+|---|---|---|---|---|---|---|
+| mw_prs | `pbf_mac_room` (input) | `u_ingress.wr_addr[7]` | +1256 | 22 | 21,476 | `make synth-mw_prs` |
+| mw_hcl | `u_list/g_step[0].vec_out[211]` (in a group) | `u_list/g_step[1].vec_out[124]` | +188 | 51 | 1,421,384 | `make synth-mw_hcl` |
+| mw_flw | `u_lookup` slot RAM read row (`g_slot_ram[2]`) | `u_miss/phase[274]` | -1822 | 121 | 209,520 | `make synth-mw_flw` |
+| mw_mem | `g_rdq[1].u_rdq/u_queue.rd_ptr` | `g_rdq[0].u_rdq/credit[8]` | +283 | 60 | 12,095 | `make synth-mw_mem` |
+| mw_tro | `tro_slice_s3[100]` | `tro_pend_slice[35]` | +83 | 64 | 319,664 | `make synth-mw_tro` |
+| mw_pbf | `scan_req_valid` (input) | `hold_req_ready` (output) | +1059 | 11 | 402,859 | `make synth-mw_pbf` |
+| mw_anc | `pbf_cur_handle[11]` (input) | `pbf_req_valid` (output) | +480 | 24 | 767,638 | `make synth-mw_anc` |
+| mw_ver | `u_extract/current_off[22]` | `u_alloc_slice.skid_data[0]` | +342 | 66 | 2,447,678 | `make synth-mw_ver` |
+| mw_rul | `s2_forward` | `u_list_ram` tile read enable (row 111) | +758 | 53 | 1,916,972 | `make synth-mw_rul` |
+| mw_vdt | `u_drop.rd_ptr[0]` | `free_head[6]` (output) | +1437 | 15 | 28,041 | `make synth-timing-mw_vdt` |
+| mw_hif | `mirror_size_log2[4]` (input) | `u_mirror.ar_addr[41]` | +1080 | 21 | 4,973 | `make synth-mw_hif` |
+| mw_csr | `stamp` (input) | `csr_flight_0[15]` | +1416 | 12 | 7,329 | `make synth-mw_csr` |
 
 Cells on a path count the buffers that the timing step inserted. mw_prs, mw_pbf, mw_mem,
 mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl, mw_anc, mw_rul and mw_ver meet 2.5 ns, and mw_flw
