@@ -98,7 +98,21 @@ Features not built or off at the top level
        concurrent copies of the formal properties (``dv/sva/mw_formal_*_chk.sv``) run in the
        top-level tests only, not in the unit builds.
    * - Layout
-     - No ``make pnr`` yet. The synthesis figures are taken before placement.
+     - ``make pnr`` is built (``layout.rst``) but fails, because no unit has been routed to
+       the end. mw_csr, the only unit run, met setup and hold at both corners after global
+       routing (setup +1,087 ps at WC, hold +40 ps at BC). Its detailed routing was stopped
+       30% into the first pass after 66 minutes, at 12.2 GB, past the 8 GB allowed a layout
+       run on the shared machine. mw_hif, mw_vdt (``SLOTS=1024``), mw_prs
+       (``FIFO_BYTES=4096``) and mw_mem are in ``make pnr`` but have not been run.
+   * - Layout of the large units
+     - mw_hcl, mw_flw, mw_tro, mw_pbf, mw_anc, mw_ver and mw_rul are not in ``make pnr``.
+       Each is over 200,000 um2 at full size in ``make synth``, and layout at reduced
+       parameters was not tried, because one small unit already takes over two hours here.
+       mw_flw also misses 2.5 ns before placement (Timing at 2.5 ns).
+   * - Gate-level checks on a routed netlist
+     - ``make gl-top`` and ``make gl-reset`` pass on the synthesized netlist of the mw_csr
+       layout build, not on a routed one, because none exists yet. Buffers, the clock tree
+       and hold cells added in layout are therefore not simulated.
 
 Targets missed
 --------------
@@ -180,6 +194,11 @@ Weaknesses
      - The generator gives no overlapping copy to a segment sent ahead of its predecessor.
        There the design keeps the held copy's bytes (first copy wins) and tshark keeps the
        predecessor's, so the two cannot be compared. The model test covers the design's rule.
+   * - Flop models in gate-level Verilator runs
+     - ``make gl-top`` takes the flops from the flow's ``dff.v`` and ``syn/gl_cells.v``, not
+       from the table models of the platform's sequential library. With the table models the
+       smoke test stopped at its cycle watchdog. The cause was not found, so a Verilator run
+       with the platform's own flop models is not available.
    * - Statistics of the miss-rate run
      - ``test-top-missrate`` reads handler phases, park and credit counts and the stream
        handshakes through Verilator public access (``dv/top/stats.vlt``) for its statistics

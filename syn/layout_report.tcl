@@ -25,5 +25,4 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $fd "unrouted $unrouted"
 puts $fd "area [sta::format_area [rsz::design_area] 0]"
-puts $fd "instances [llength [[ord::get_db_block] getInsts]]"
 close $fd

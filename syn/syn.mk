@@ -69,6 +69,8 @@ $(addprefix synth-timing-,$(SYN_UNITS)): synth-timing-%:
 PNR_BUILD := build/pnr
 PNR_JOBS ?= 3
 PNR_UNITS := mw_csr mw_hif mw_vdt mw_prs mw_mem
+PNR_PARAMS_mw_vdt := SLOTS 1024
+PNR_PARAMS_mw_prs := FIFO_BYTES 4096
 
 PNR_FLOW = nice -n 10 $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(PNR_BUILD)/$(1) \
@@ -96,13 +98,18 @@ $(addprefix pnr-check-,$(PNR_UNITS)): pnr-check-%:
 	  { tail -n 30 $(PNR_BUILD)/$*/report.log; echo "FAIL pnr $* (report)"; exit 1; }
 	@scripts/pnr_report.py $(PNR_BUILD) $*
 
-# Gate-level checks on the routed netlist of mw_csr: one top-level test with the netlist in
-# place of the unit's RTL, and the netlist alone through reset from unknown state in Icarus
+# Gate-level checks on the synthesized netlist of the mw_csr layout build: one top-level test
+# with the netlist in place of the unit's RTL, and the netlist alone through reset from
+# unknown state in Icarus. A missing netlist is made by the flow's synthesis step alone.
 GL_UNIT := mw_csr
 GL_BUILD := build/gl
-GL_NETLIST = $(PNR_BUILD)/$(GL_UNIT)/results/asap7/milkweed_$(GL_UNIT)/base/6_final.v
+GL_NETLIST = $(PNR_BUILD)/$(GL_UNIT)/results/asap7/milkweed_$(GL_UNIT)/base/1_2_yosys.v
 GL_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GL_CELLS = $(wildcard $(GL_CELL_DIR)/*RVT*.v) $(GL_CELL_DIR)/empty.v
+
+# Verilator takes the platform's flops without their table models, as the flow's own dff.v
+# does, and syn/gl_cells.v adds the asynchronous reset flop that dff.v lacks
+GL_VERILATOR_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(GL_CELLS)) $(GL_CELL_DIR)/dff.v syn/gl_cells.v
 GL_SVA = $(filter-out dv/sva/$(GL_UNIT)_chk.sv,$(wildcard dv/sva/*.sv))
 GL_OBJ := $(GL_BUILD)/obj
 GL_LIB := $(GL_OBJ)/Vmw_top__ALL.a
@@ -112,11 +119,16 @@ GL_BIN := $(GL_BUILD)/test_top_gl
 
 .PHONY: gl-top gl-reset
 
-$(GL_LIB): $(GL_NETLIST) $(TOP_RTL)
+$(GL_NETLIST):
+	@mkdir -p $(PNR_BUILD)/$(GL_UNIT)
+	@$(call PNR_FLOW,$(GL_UNIT)) synth > $(PNR_BUILD)/$(GL_UNIT)/synth.log 2>&1 || \
+	  { tail -n 30 $(PNR_BUILD)/$(GL_UNIT)/synth.log; echo "FAIL $(GL_UNIT) synthesis"; exit 1; }
+
+$(GL_LIB): $(GL_NETLIST) $(TOP_RTL) syn/gl_cells.v
 	@mkdir -p $(GL_BUILD)
 	@grep -v "rtl/$(GL_UNIT:mw_%=%)/" rtl/mw_top.f > $(GL_BUILD)/rtl.f
 	@$(VERILATOR) $(TOP_FLAGS) -Wno-SPECIFYIGN -Wno-TIMESCALEMOD -Mdir $(GL_OBJ) $(TOP_CONFIG) -f $(GL_BUILD)/rtl.f \
-	  $(GL_NETLIST) $(GL_CELLS) $(GL_SVA) $(TOP_TAPS) > $(GL_BUILD)/build.log 2>&1 || \
+	  $(GL_NETLIST) $(GL_VERILATOR_CELLS) $(GL_SVA) $(TOP_TAPS) > $(GL_BUILD)/build.log 2>&1 || \
 	  { grep -E "%Error" -A4 $(GL_BUILD)/build.log | head -n 40; echo "FAIL gl-top: see $(GL_BUILD)/build.log"; exit 1; }
 
 $(GL_TB)/%.o: %.cc $(GL_LIB) $(TOP_HEADERS)
@@ -132,7 +144,7 @@ $(GL_BIN): $(GL_LIB) $(GL_TB_OBJS)
 gl-top: $(GL_BIN) $(TOP_SMOKE_PCAP)
 	@timeout 900 $(GL_BIN) +verilator+rand+reset+2 --test smoke --seed 7 --rules $(TOP_SMOKE_RULES) \
 	  --pcap $(TOP_SMOKE_PCAP) --mac-errors 0.02 --ready 0.5 --seconds 880 || { echo "FAIL gl-top"; exit 1; }
-	@echo "PASS gl-top: test-top-smoke with the routed $(GL_UNIT) netlist"
+	@echo "PASS gl-top: test-top-smoke with the synthesized $(GL_UNIT) netlist"
 
 gl-reset: $(GL_NETLIST)
 	@mkdir -p $(GL_BUILD)

@@ -196,7 +196,9 @@ RAM in 18,565 macro tiles, and the large units take from a quarter of an hour to
 hour each, so one run of mw_top would take many hours.
 
 Before placement only data pins are timed, because the reset tree is not buffered yet
-(`rst_n` is a false path), and every other input and output has 500 ps of external delay.
+(`rst_n` is a false path), and every other input and output has a maximum external delay of
+500 ps. The SDC's minimum delays (50 ps in, 50 ps of hold out) only matter for hold, which
+synthesis does not time.
 The timing step (`syn/timing.tcl`) first buffers and sizes the netlist with
 `repair_design -pre_placement`, using the platform's dont-use cells, and then reports. We use
 the pre-placement mode because the default mode builds buffer trees from placement and, on
@@ -291,3 +293,36 @@ Area is the cell and macro area after the timing step's buffering. `make synth` 
 `build/syn/paths.txt`, and each unit's ten worst paths in full to
 `build/syn/<unit>/report/paths.txt`. It fails while any unit has no figures or a negative
 slack.
+
+## Layout
+
+`make pnr` places and routes the design with the stock OpenROAD flow on ASAP7, from the same
+config and SDC as synthesis, at 2.5 ns with the slow (WC) and fast (BC) corners and a minimum
+and a maximum delay on every port. The whole design is far past 40,000 cells, so it is laid
+out unit by unit, and not inside mw_top. The units are laid out in the order mw_csr, mw_hif,
+mw_vdt, mw_prs, mw_mem, the first two and mw_mem at full size, mw_vdt with `SLOTS=1024` and
+mw_prs with `FIFO_BYTES=4096` (`PNR_PARAMS_<unit>` in `syn/syn.mk`). `make pnr-<unit>` runs
+one unit. A unit passes with every net routed, no DRC violation left by the detailed router
+and no negative setup or hold slack at either corner. `doc/layout.rst` describes the
+constraints, the floorplan and the checks.
+
+`make pnr` does not pass yet, because no unit has been routed to the end. Only mw_csr has been
+run, at full size. It met timing at both corners after global routing (setup +1,087 ps at WC,
+hold +40 ps at BC, 42,790 cells after synthesis) and reached that point in 55 minutes, on a
+machine shared with other builds. Its detailed routing was stopped after 66 minutes, 30% into
+the first pass, because it had grown to 12.2 GB. `doc/layout.rst` gives the figures and
+`doc/known_issues.rst` the units not yet laid out. `make pnr` runs outside CI, and from this
+run a unit takes well over two hours here.
+
+The gate-level checks take the synthesized netlist of the mw_csr layout build, because no
+routed netlist exists yet. `make gl-top` builds mw_top in Verilator with that netlist in place
+of the mw_csr RTL and runs the smoke test of `make test-top-smoke` on it. `make gl-reset` takes
+the netlist alone through reset in Icarus, from unknown state with the inputs idle, and fails
+if any output is unknown from the last reset cycle on.
+
+| Check | Result | Make target |
+|---|---|---|
+| mw_top with the mw_csr netlist, smoke test against the model | pass (924 frames, 41 alerts, 196 match events) | `make gl-top` |
+| mw_csr netlist from unknown state through reset | pass, every output known for 32 cycles | `make gl-reset` |
+
+The `gl-top` build takes about 45 minutes of wall time with `TOP_JOBS=2` on a loaded machine.
