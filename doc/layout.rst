@@ -5,9 +5,34 @@ We take the design through placement and routing with the stock OpenROAD flow on
 by unit, from the same ``syn/config.mk`` and ``syn/constraint.sdc`` that ``make synth`` uses.
 The whole design is far past 40,000 cells (129 Mbit of RAM in 18,565 macro tiles), so no unit
 is laid out inside mw_top. The small units are laid out at full size and the units with large
-tables at reduced parameters, as the table below gives. ``make pnr`` runs every listed unit
-one after another and prints the figures, and ``make pnr-<unit>`` runs one unit. It runs
-outside CI.
+tables at reduced parameters. ``make pnr`` runs the units below one after another and prints
+the figures, and ``make pnr-<unit>`` runs one unit. It runs outside CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Unit
+     - Parameters
+     - Note
+   * - mw_csr
+     - full size (``COUNTERS=104``)
+     - 42,790 cells after synthesis
+   * - mw_hif
+     - full size
+     -
+   * - mw_vdt
+     - ``SLOTS=1024`` (8,192 in mw_top)
+     - the slot RAM stays in macro tiles
+   * - mw_prs
+     - ``FIFO_BYTES=4096`` (16,384 in mw_top)
+     - the ingress FIFO stays in macro tiles
+   * - mw_mem
+     - full size
+     -
+
+The sizes are set by ``PNR_PARAMS_<unit>`` in ``syn/syn.mk``. The other seven units are each
+over 200,000 um2 at full size and are not in the list yet (``known_issues.rst``).
 
 Constraints
 -----------

@@ -83,7 +83,7 @@ def main():
             misses.append(f"{figures['drc']} DRC violations")
         if misses:
             failed.append(f"{unit}: " + ", ".join(misses))
-        slack_text = " | ".join(f"{slack:+.0f}" for slack in slacks)
+        slack_text = " | ".join(f"{slack:+.1f}" for slack in slacks)
         rows.append(f"| {unit} | {figures['cells']:,} | {figures['area']:,.0f} | {slack_text} "
                     f"| {figures['unrouted']:.0f} | {figures['drc']} | {figures['minutes']:.0f} "
                     f"| {'FAIL' if misses else 'pass'} |")
