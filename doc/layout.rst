@@ -89,14 +89,14 @@ A missing report, or a report without one of these figures, fails it.
 Results
 -------
 
-No unit has been routed to the end yet, so ``make pnr`` fails. Only mw_csr has been run. It
-went through synthesis, placement, clock tree synthesis and global routing at full size
-(104 counters), and we stopped its detailed routing after 66 minutes, 30% into the router's
-first pass, with 3,552 violations open at that point and 12.2 GB of memory in use. That is
-past the 8 GB we allow a layout run on the shared machine, and a finished run would have
-taken past the end of the session. The figures below are those after global routing, with
+No unit has been routed to the end yet, so ``make pnr`` fails. Only mw_csr has been run
+(``make pnr-mw_csr``). It went through synthesis, placement, clock tree synthesis and global routing at
+full size (104 counters), and we stopped its detailed routing after 66 minutes, 30% into the
+router's first pass, with 3,552 violations open at that point and 12.2 GB of memory in use.
+That is past the 8 GB we allow a layout run on the shared machine, and at that rate the routing
+would have taken several more hours. The figures below are those after global routing, with
 parasitics estimated from the global routes, read by running the same slack queries as
-``syn/layout_report.tcl`` on ``5_1_grt.odb``.
+``syn/layout_report.tcl`` by hand on that run's ``5_1_grt.odb``. No make target reads them.
 
 .. list-table::
    :header-rows: 1
@@ -122,12 +122,12 @@ parasitics estimated from the global routes, read by running the same slack quer
      - three threads under ``nice`` on a machine loaded to 15 to 37
    * - Pin access in global routing
      - 23 min
-     - 1,230 I/O pins on a core of about 130 um a side
+     -
 
 The slow steps were the pin access analysis of global and detailed routing. The likely cause
 is the number of ports. mw_csr has 1,230 (the table data bus alone has 512), on the edge of a
-core of 16,262 um2 sized for 6,520 um2 of synthesized cells. The other units of the list (mw_hif, mw_vdt, mw_prs and mw_mem) have
-not been laid out.
+core of 16,262 um2 (about 128 um a side) sized for 6,520 um2 of synthesized cells. The other
+units of the list (mw_hif, mw_vdt, mw_prs and mw_mem) have not been laid out.
 
 Gate-level checks
 -----------------
@@ -135,10 +135,10 @@ Gate-level checks
 The gate-level checks use the synthesized netlist of the mw_csr layout build
 (``1_2_yosys.v``), because no unit has a routed netlist yet. ``make gl-top`` builds mw_top in
 Verilator with that netlist in place of ``rtl/csr`` and without the mw_csr checker, which
-reads signals inside the unit. The cells come from the platform's Verilog models. Its flops
-are taken from the flow's ``dff.v`` and from ``syn/gl_cells.v`` (the flop with asynchronous
-set and reset), not from the table models of the platform's sequential library. With the
-table models, the smoke test stopped at its cycle watchdog, and with these models it passes.
+reads signals inside the unit. The combinational cells come from the platform's Verilog
+models, and the flops from the flow's ``dff.v`` and from ``syn/gl_cells.v`` (the flop with
+asynchronous set and reset), not from the table models of the platform's sequential library.
+With the table models the smoke test stopped at its cycle watchdog, and with these it passes.
 The run is the smoke test of ``make test-top-smoke``, with the same seed, rules and frames.
 
 ``make gl-reset`` writes a testbench for the netlist from its port list
@@ -157,8 +157,8 @@ output samples, so the check sees a netlist that does not reset.
      - Run
    * - ``make gl-top``
      - pass
-     - 924 frames, 885 passed and the rest dropped as the model expects, 41 alerts, 196
-       match events, all against the model
+     - 924 frames (885 passed), 41 alerts and 196 match events, checked against the model
+       as in ``make test-top-smoke``
    * - ``make gl-reset``
      - pass
      - every output of mw_csr known for 32 cycles from the last reset cycle
