@@ -200,7 +200,9 @@ RAM in 18,565 macro tiles, and the large units take from a quarter of an hour to
 hour each, so one run of mw_top would take many hours.
 
 Before placement only data pins are timed, because the reset tree is not buffered yet
-(`rst_n` is a false path), and every other input and output has 500 ps of external delay.
+(`rst_n` is a false path), and every other input and output has a maximum external delay of
+500 ps. The SDC's minimum delays (50 ps in, 50 ps of hold out) only matter for hold, which
+synthesis does not time.
 The timing step (`syn/timing.tcl`) first buffers and sizes the netlist with
 `repair_design -pre_placement`, using the platform's dont-use cells, and then reports. We use
 the pre-placement mode because the default mode builds buffer trees from placement and, on
@@ -241,20 +243,20 @@ kind against the plain array cycle by cycle. Other builds keep the plain arrays.
 top-level test build also defines `MW_RAM_BACKDOOR`, which gives each plain array a DPI-C read
 port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds never define it.
 
-| Unit | Worst path start | Worst path end | Slack (ps) | Cells on path | Area (um2) |
-|---|---|---|---|---|---|
-| mw_prs | `pbf_mac_room` (input) | `u_ingress.wr_addr[7]` | +1256 | 22 | 21,476 |
-| mw_hcl | `u_list/g_step[0].vec_out[211]` (in a group) | `u_list/g_step[1].vec_out[124]` | +188 | 51 | 1,421,384 |
-| mw_flw (before the decision register) | `u_lookup` slot RAM read row (`g_slot_ram[2]`) | `u_miss/phase[274]` | -1822 | 121 | 209,520 |
-| mw_mem | `g_rdq[1].u_rdq/u_queue.rd_ptr` | `g_rdq[0].u_rdq/credit[8]` | +283 | 60 | 12,095 |
-| mw_tro | `u_pipe.tro_type_s3[0]` | `u_pipe.tro_nearest[3]` | +414 | 49 | 320,492 |
-| mw_pbf | `scan_req_valid` (input) | `hold_req_ready` (output) | +1059 | 11 | 402,859 |
-| mw_anc | `pbf_cur_handle[11]` (input) | `pbf_req_valid` (output) | +480 | 24 | 767,638 |
-| mw_ver | `u_extract/current_off[22]` | `u_alloc_slice.skid_data[0]` | +342 | 66 | 2,447,678 |
-| mw_rul | `s2_forward` | `u_list_ram` tile read enable (row 111) | +758 | 53 | 1,916,972 |
-| mw_vdt | `u_drop.rd_ptr[0]` | `free_head[6]` (output) | +1437 | 15 | 28,041 |
-| mw_hif | `mirror_size_log2[3]` (input) | `u_fetch.fetch_index[15]` | +766 | 32 | 6,655 |
-| mw_csr | `stamp` (input) | `csr_flight_0[15]` | +1416 | 12 | 7,329 |
+| Unit | Worst path start | Worst path end | Slack (ps) | Cells on path | Area (um2) | Make target |
+|---|---|---|---|---|---|---|
+| mw_prs | `pbf_mac_room` (input) | `u_ingress.wr_addr[7]` | +1256 | 22 | 21,476 | `make synth-mw_prs` |
+| mw_hcl | `u_list/g_step[0].vec_out[211]` (in a group) | `u_list/g_step[1].vec_out[124]` | +188 | 51 | 1,421,384 | `make synth-mw_hcl` |
+| mw_flw (before the decision register) | `u_lookup` slot RAM read row (`g_slot_ram[2]`) | `u_miss/phase[274]` | -1822 | 121 | 209,520 | `make synth-mw_flw` |
+| mw_mem | `g_rdq[1].u_rdq/u_queue.rd_ptr` | `g_rdq[0].u_rdq/credit[8]` | +283 | 60 | 12,095 | `make synth-mw_mem` |
+| mw_tro | `u_pipe.tro_type_s3[0]` | `u_pipe.tro_nearest[3]` | +414 | 49 | 320,492 | `make synth-mw_tro` |
+| mw_pbf | `scan_req_valid` (input) | `hold_req_ready` (output) | +1059 | 11 | 402,859 | `make synth-mw_pbf` |
+| mw_anc | `pbf_cur_handle[11]` (input) | `pbf_req_valid` (output) | +480 | 24 | 767,638 | `make synth-mw_anc` |
+| mw_ver | `u_extract/current_off[22]` | `u_alloc_slice.skid_data[0]` | +342 | 66 | 2,447,678 | `make synth-mw_ver` |
+| mw_rul | `s2_forward` | `u_list_ram` tile read enable (row 111) | +758 | 53 | 1,916,972 | `make synth-mw_rul` |
+| mw_vdt | `u_drop.rd_ptr[0]` | `free_head[6]` (output) | +1437 | 15 | 28,041 | `make synth-timing-mw_vdt` |
+| mw_hif | `mirror_size_log2[3]` (input) | `u_fetch.fetch_index[15]` | +766 | 32 | 6,655 | `make synth-mw_hif` |
+| mw_csr | `stamp` (input) | `csr_flight_0[15]` | +1416 | 12 | 7,329 | `make synth-mw_csr` |
 
 Cells on a path count the buffers that the timing step inserted. mw_prs, mw_pbf, mw_mem,
 mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl, mw_anc, mw_rul and mw_ver meet 2.5 ns. mw_flw missed it
@@ -299,3 +301,36 @@ Area is the cell and macro area after the timing step's buffering. `make synth` 
 `build/syn/paths.txt`, and each unit's ten worst paths in full to
 `build/syn/<unit>/report/paths.txt`. It fails while any unit has no figures or a negative
 slack.
+
+## Layout
+
+`make pnr` places and routes the design with the stock OpenROAD flow on ASAP7, from the same
+config and SDC as synthesis, at 2.5 ns with the slow (WC) and fast (BC) corners and a minimum
+and a maximum delay on every port. The whole design is far past 40,000 cells, so it is laid
+out unit by unit, and not inside mw_top. The units are laid out in the order mw_csr, mw_hif,
+mw_vdt, mw_prs, mw_mem, the first two and mw_mem at full size, mw_vdt with `SLOTS=1024` and
+mw_prs with `FIFO_BYTES=4096` (`PNR_PARAMS_<unit>` in `syn/syn.mk`). `make pnr-<unit>` runs
+one unit. A unit passes with every net routed, no DRC violation left by the detailed router
+and no negative setup or hold slack at either corner. `doc/layout.rst` describes the
+constraints, the floorplan and the checks.
+
+`make pnr` does not pass yet, because no unit has been routed to the end. Only mw_csr has been
+run (`make pnr-mw_csr`), at full size. It met timing at both corners after global routing (setup +1,087 ps at WC,
+hold +40 ps at BC, 42,790 cells after synthesis) and reached that point in 55 minutes, on a
+machine shared with other builds. Its detailed routing was stopped after 66 minutes, 30% into
+the first pass, because it had grown to 12.2 GB. `doc/layout.rst` gives the figures and
+`doc/known_issues.rst` the units not yet laid out. `make pnr` runs outside CI, and from this
+run a unit takes well over two hours here.
+
+The gate-level checks take the synthesized netlist of the mw_csr layout build, because no
+routed netlist exists yet. `make gl-top` builds mw_top in Verilator with that netlist in place
+of the mw_csr RTL and runs the smoke test of `make test-top-smoke` on it. `make gl-reset` takes
+the netlist alone through reset in Icarus, from unknown state with the inputs idle, and fails
+if any output is unknown from the last reset cycle on.
+
+| Check | Result | Make target |
+|---|---|---|
+| mw_top with the mw_csr netlist, smoke test against the model | pass (924 frames, 41 alerts, 196 match events) | `make gl-top` |
+| mw_csr netlist from unknown state through reset | pass, every output known for 32 cycles | `make gl-reset` |
+
+The `gl-top` build takes about 45 minutes of wall time with `TOP_JOBS=2` on a loaded machine.
