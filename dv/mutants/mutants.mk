@@ -18,3 +18,8 @@ mutants-ci:
 	else \
 	  $(MUTANT_RUN) --units "$$units"; \
 	fi
+
+# The table against the RTL, the waivers and the proofs, without a run
+.PHONY: mutants-table
+mutants-table:
+	@python3 dv/mutants/check_table.py
