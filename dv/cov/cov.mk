@@ -1,31 +1,36 @@
-# Line and branch coverage of the RTL over the unit and top-level tests
+# Line and branch coverage of the RTL over the tests of make test
 #
-# Each test runs through its own make target, with its build folder and the Verilator command
-# overridden on that make's command line, so the tests themselves are unchanged.
+# With COVERAGE=1 (the default) make test builds every Verilator test with coverage, and each
+# run writes its data to build/cov/data/<target>. make coverage-report merges that data, so
+# one build serves both the tests and the report.
 
+COVERAGE ?= 1
 COV_BUILD := build/cov
 COV_FLAGS := --coverage-line --coverage-user
-COV_UNIT_FILES := dv/cov/mw_cov_dump.sv dv/cov/mw_cov_unit_bind.sv dv/sva/mw_cover_chk.sv
-COV_TOP_FILES := dv/cov/mw_cov_dump.sv dv/cov/mw_cov_top_bind.sv
-COV_JOBS ?= 2
-COV_TOP_JOBS ?= 2
+COV_CHECKERS := dv/sva/mw_cover_chk.sv dv/cov/mw_cover_unit_chk.sv
+COV_UNIT_FILES := dv/cov/mw_cov_dump.sv dv/cov/mw_cov_unit_bind.sv $(COV_CHECKERS)
+COV_TOP_FILES := dv/cov/mw_cov_dump.sv dv/cov/mw_cov_top_bind.sv dv/cov/mw_cover_unit_chk.sv
 
 # Unit tests with a testbench in dv/unit, then the top-level tests
 COV_UNIT_TESTS = $(foreach test,$(UNIT_TESTS),$(if $(wildcard dv/unit/$(word 2,$(subst -, ,$(test)))/unit.mk),$(test)))
 
-.PHONY: coverage coverage-report
-
-coverage:
-	@COV_MAKE="$(MAKE) -f $(firstword $(MAKEFILE_LIST))" COV_BUILD=$(COV_BUILD) COV_JOBS=$(COV_JOBS) \
-	  COV_TOP_JOBS=$(COV_TOP_JOBS) COV_VERILATOR="$(VERILATOR) $(COV_FLAGS)" \
-	  COV_UNIT_FILES="$(COV_UNIT_FILES)" COV_TOP_FILES="$(COV_TOP_FILES)" TOP_CONFIG="$(TOP_CONFIG)" \
-	  dv/cov/cov_run.sh --units "$(COV_UNIT_TESTS)" --tops "$(TOP_TESTS)"
-
-# The report alone, from the data of the last make coverage
-coverage-report:
-	@python3 dv/cov/cov_report.py --build $(COV_BUILD)
-
-# The coverage build of mw_top also depends on the coverage files
-ifeq ($(TOP_BUILD),$(COV_BUILD)/top)
+ifeq ($(COVERAGE),1)
+# The unit fragments call $(VERILATOR) themselves, so their targets get a Verilator command
+# with the coverage options and files. The top-level build takes them in its own flags, which
+# its command stamp follows.
+$(foreach test,$(COV_UNIT_TESTS),$(eval $(test): VERILATOR := $(VERILATOR) $(COV_FLAGS) $(COV_UNIT_FILES)))
+TOP_FLAGS += $(COV_FLAGS)
+TOP_TAPS += $(COV_TOP_FILES)
 $(TOP_LIB): $(COV_TOP_FILES)
 endif
+
+.PHONY: coverage coverage-report
+
+# make test, then the report on its data, which also names a failed test
+coverage:
+	@status=0; $(MAKE) --no-print-directory test COVERAGE=1 || status=1; \
+	  $(MAKE) --no-print-directory coverage-report || status=1; exit $$status
+
+coverage-report:
+	@python3 dv/cov/cov_report.py --build $(COV_BUILD) --logs build/infra/test_logs \
+	  --verilator-tests "$(COV_UNIT_TESTS) $(TOP_TESTS)" $(UNIT_TESTS) $(TOP_TESTS)

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Merge the coverage data of make coverage and report it against the targets."""
+"""Merge the coverage data of make test and report it against the targets."""
 
 import argparse
 import collections
@@ -108,10 +108,13 @@ def ranges(numbers):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/cov")
+    parser.add_argument("--logs", default="build/infra/test_logs")
+    parser.add_argument("--verilator-tests", default="")
     parser.add_argument("targets", nargs="*")
     args = parser.parse_args()
     build = args.build
-    logs = os.path.join(build, "logs")
+    logs = args.logs
+    verilator_tests = set(args.verilator_tests.split())
     merged = os.path.join(build, "merged")
     os.makedirs(merged, exist_ok=True)
     problems = []
@@ -128,12 +131,19 @@ def main():
             rc = int(open(os.path.join(logs, target + ".rc")).read())
         except (OSError, ValueError):
             rc = None
-        seconds = open(os.path.join(logs, target + ".time")).read().strip() \
-            if os.path.exists(os.path.join(logs, target + ".time")) else "?"
+        # The time file holds wall, user and system seconds
+        seconds = "?"
+        if os.path.exists(os.path.join(logs, target + ".time")):
+            fields = open(os.path.join(logs, target + ".time")).read().split()
+            if fields:
+                seconds = f"{float(fields[0]):.0f}"
         if rc == 0:
             files = sorted(glob.glob(os.path.join(build, "data", target, "*.dat")))
             data_files += files
             state = "PASS"
+            if target in verilator_tests and not files:
+                state = "PASS, no coverage data"
+                problems.append(f"{target} passed and wrote no coverage data")
         elif rc is None:
             state = "NOT RUN"
             problems.append(f"{target} did not run")
@@ -336,9 +346,6 @@ def main():
     out.append("Runs")
     for target, state, seconds in runs:
         out.append(f"  {target:28} {state:28} {seconds:>5} s")
-    wall = os.path.join(build, "wall.time")
-    if os.path.exists(wall):
-        out.append(f"  make coverage wall time {open(wall).read().strip()} s")
 
     out.append("")
     for problem in problems:

@@ -1105,6 +1105,7 @@ int test_swap_reset(const Options& options) {
 }
 
 #include "test_swap_held.cc"
+#include "test_cover.cc"
 
 }  // namespace
 
@@ -1134,5 +1135,6 @@ int content_test(int argc, char** argv) {
   if (options.test == "swap") return test_swap(options);
   if (options.test == "swapreset") return test_swap_reset(options);
   if (options.test == "swap-held") return test_swap_held(options);
+  if (options.test == "cover") return test_cover(options);
   return -1;
 }

@@ -352,3 +352,13 @@ TOP_TESTS += test-top-flush-stash
 .PHONY: test-top-flush-stash
 test-top-flush-stash: top-build
 	@$(TOP_FLOW_RUN) --test flush-stash --seed 40 || { echo "FAIL test-top-flush-stash"; exit 1; }
+
+# the cover points that no other test reaches, each checked against the model: strings of
+# each kind, rules of 0 and 8 contents, a full candidate queue, held copies cut and
+# overtaken, and a hand-over of buckets (dv/top/test_cover.cc)
+TOP_TESTS += test-top-cover
+.PHONY: test-top-cover
+$(TOP_BIN): dv/top/test_cover.cc
+
+test-top-cover: top-build
+	@$(TOP_RUN) --test cover --seed 47 || { echo "FAIL test-top-cover"; exit 1; }
