@@ -59,10 +59,11 @@ lint-slang:
 	$(SLANG) -q --std 1364-2005 -Werror -I $(INCLUDE_DIR) \
 	  --top $(TOP) -f $(TOP_FILELIST)
 
-# Every unit and top-level test, then a summary
+# Every unit and top-level test, then a summary. Coverage builds write their data for
+# make coverage-report (dv/cov/cov.mk).
 test:
 	@TEST_MAKE="$(MAKE) -f $(firstword $(MAKEFILE_LIST))" TEST_JOBS=$(TEST_JOBS) TOP_TEST_JOBS=$(TOP_TEST_JOBS) \
-	  scripts/run_tests.sh $(UNIT_TESTS) $(TOP_TESTS)
+	  COV_DATA=$(if $(filter 1,$(COVERAGE)),$(COV_BUILD)/data) scripts/run_tests.sh $(UNIT_TESTS) $(TOP_TESTS)
 
 # The CI targets side by side, as .ci/run runs them after its installs
 ci:

@@ -2,9 +2,10 @@
 # Run the CI targets side by side and report each one's time
 #
 # lint, elab and the mutant equivalence proofs run beside make test, whose
-# top-level build starts first with every core. make mutants-ci starts once
-# the unit tests are done and takes their passes as its baselines, so it
-# overlaps the top-level tests.
+# top-level build starts first with every core. make test runs coverage
+# builds, and make coverage-report reads their data once make test is done.
+# make mutants-ci starts once the unit tests are done and takes their passes
+# as its baselines, so it overlaps the top-level tests.
 set -u
 
 cd "$(dirname "${BASH_SOURCE[0]}")/.."
@@ -55,6 +56,12 @@ step lint make --no-print-directory lint
 step elab make --no-print-directory elab
 step formal-mutants make --no-print-directory formal-mutants
 step formal make --no-print-directory formal
+step mutants-table make --no-print-directory mutants-table
+(
+  while [ ! -f "$log/test.rc" ]; do sleep 5; done
+  step coverage-report make --no-print-directory coverage-report
+  wait
+) &
 
 # mutants-ci waits for the unit tests of its units, or for make test to end
 units=$(sed -e 's/#.*//' dv/mutants/ci_units.txt | xargs)
@@ -70,7 +77,7 @@ step mutants-ci make --no-print-directory mutants-ci MUTANT_JOBS="$MUTANT_JOBS" 
 wait
 
 failed=()
-for name in lint test elab mutants-ci formal-mutants formal; do
+for name in lint test coverage-report elab mutants-table mutants-ci formal-mutants formal; do
   echo
   echo "==== make $name"
   cat "$log/$name.log"

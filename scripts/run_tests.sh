@@ -9,6 +9,7 @@ times_ref=${TEST_TIMES:-scripts/test_times.txt}
 jobs=${TEST_JOBS:-2}
 top_jobs=${TOP_TEST_JOBS:-$jobs}
 make_cmd=${TEST_MAKE:-make}
+cov_data=${COV_DATA:-}
 
 if [ $# -eq 0 ]; then
   echo "FAIL test: no test targets found"
@@ -46,6 +47,13 @@ rm -rf "$log_dir"
 mkdir -p "$log_dir"
 started=$SECONDS
 
+# Coverage builds write each run's data to a folder of its own, cleared first so that the
+# report never merges an older run
+if [ -n "$cov_data" ]; then
+  rm -rf "$cov_data"
+  for target in "$@"; do mkdir -p "$cov_data/$target"; done
+fi
+
 # Two queues, so that the top-level tests waiting for the shared build hold no place of a
 # unit test. Each starts its longest runs first, so that no long run starts last, and a
 # target with no time on record counts as the longest.
@@ -66,7 +74,7 @@ done
 # The top-level build is shared by every top-level test, so it starts first,
 # with all its jobs, while the unit tests build beside it.
 TIMEFORMAT='%R %U %S'
-export make_cmd log_dir TIMEFORMAT
+export make_cmd log_dir cov_data TIMEFORMAT
 case " $* " in
   *" test-top-"*)
     (
@@ -82,6 +90,7 @@ run_queue() {
   shift
   [ $# -gt 0 ] || return 0
   longest_first "$@" | xargs -P "$slots" -I{} bash -c '
+    [ -z "$cov_data" ] || export MW_COV_DIR=$PWD/$cov_data/{}
     { time $make_cmd --no-print-directory {} >"$log_dir/{}.log" 2>&1; } 2>"$log_dir/{}.time"
     echo $? >"$log_dir/{}.rc"
     grep -E "^(PASS|FAIL)" "$log_dir/{}.log" || true
