@@ -9,6 +9,10 @@ COV_BUILD := build/cov
 COV_FLAGS := --coverage-line --coverage-user
 COV_CHECKERS := dv/sva/mw_cover_chk.sv dv/cov/mw_cover_unit_chk.sv
 COV_UNIT_FILES := dv/cov/mw_cov_dump.sv dv/cov/mw_cov_unit_bind.sv $(COV_CHECKERS)
+# With line coverage on, Verilator reports the node chain of mw_ver_pick as a combinational
+# loop (UNOPTFLAT), which stops the test-ver build under -Wall. The plain build of the same
+# file has no such warning, so only the coverage builds waive it, and make lint still checks.
+COV_UNIT_WAIVERS := -Wno-UNOPTFLAT
 COV_TOP_FILES := dv/cov/mw_cov_dump.sv dv/cov/mw_cov_top_bind.sv dv/cov/mw_cover_unit_chk.sv
 
 # Unit tests with a testbench in dv/unit, then the top-level tests
@@ -18,7 +22,7 @@ ifeq ($(COVERAGE),1)
 # The unit fragments call $(VERILATOR) themselves, so their targets get a Verilator command
 # with the coverage options and files. The top-level build takes them in its own flags, which
 # its command stamp follows.
-$(foreach test,$(COV_UNIT_TESTS),$(eval $(test): VERILATOR := $(VERILATOR) $(COV_FLAGS) $(COV_UNIT_FILES)))
+$(foreach test,$(COV_UNIT_TESTS),$(eval $(test): VERILATOR := $(VERILATOR) $(COV_FLAGS) $(COV_UNIT_WAIVERS) $(COV_UNIT_FILES)))
 TOP_FLAGS += $(COV_FLAGS)
 TOP_TAPS += $(COV_TOP_FILES)
 $(TOP_LIB): $(COV_TOP_FILES)

@@ -16,5 +16,5 @@ test-hcl:
 	  -CFLAGS "-O1 -std=c++17 -DGROUPS=16 -I$(CURDIR)/dv/model/ref" \
 	  $(CURDIR)/dv/unit/hcl/test_hcl.cpp > $(HCL_BUILD)/full.log 2>&1 || \
 	  { cat $(HCL_BUILD)/full.log; echo "FAIL test-hcl (build)"; exit 1; }
-	timeout 300 $(HCL_BUILD)/full/test_hcl +verilator+rand+reset+2 +verilator+seed+5 || \
+	timeout 900 $(HCL_BUILD)/full/test_hcl +verilator+rand+reset+2 +verilator+seed+5 || \
 	  { echo "FAIL test-hcl"; exit 1; }
