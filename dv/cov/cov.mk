@@ -26,6 +26,12 @@ $(foreach test,$(COV_UNIT_TESTS),$(eval $(test): VERILATOR := $(VERILATOR) $(COV
 TOP_FLAGS += $(COV_FLAGS)
 TOP_TAPS += $(COV_TOP_FILES)
 $(TOP_LIB): $(COV_TOP_FILES)
+
+# The counters slow a top-level run down about threefold. test-top-reset-paths, 112 s of CPU
+# time without them, reached its 300 s wall-clock limit at cycle 685,056 alone on a core, so
+# the shared run commands get three times their limits.
+TOP_RUN := $(subst timeout 330 ,timeout 990 ,$(subst --seconds 300,--seconds 900,$(TOP_RUN)))
+TOP_FLOW_RUN := $(subst timeout 330 ,timeout 990 ,$(subst --seconds 300,--seconds 900,$(TOP_FLOW_RUN)))
 endif
 
 .PHONY: coverage coverage-report
