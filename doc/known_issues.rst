@@ -85,13 +85,12 @@ Features not built or off at the top level
        (214 of 359 copies dropped in the mirrored egress phase of ``test-vdt``, whose ENDs
        come faster than line rate). ``test-vdt`` measures egress at 1.000 beats a cycle with
        every frame mirrored, and no top-level test measures it at line rate.
-   * - Coverage and formal proofs outside CI
-     - ``make coverage`` and ``make formal`` exist but are not yet in CI (``coverage.rst``,
-       ``formal.rst``). ``make coverage`` fails because 14 of the test plan's 85 cover points
-       have no counted event yet (a hand-over, a held copy cut and one overtaken, a full
-       candidate queue, the four match points, rules of 0 and 8 contents and a header-only
-       rule, a copy of each mirrored verdict row, a buffer of 0 bytes, a reset at each step of
-       a copy). Its line and branch figures meet 90% (``coverage.rst``). ``make formal``
+   * - Coverage and formal proofs in CI
+     - Coverage runs in CI (``make test`` on coverage builds, then ``make coverage-report``,
+       ``coverage.rst``). The report fails, and CI with it, because three of the test plan's
+       85 cover points have no counted event yet: a copy of each mirrored verdict row, a
+       buffer of 0 bytes and a reset at each step of a copy. Its line and branch figures meet
+       90%. Formal proofs run in CI too, and ``make formal``
        passes, but the free-list ownership proof of mw_pbf is bounded at 20 cycles from
        reset, ``mw_pbf_wr`` is in no proof, and the one-handler-per-bucket rule of mw_flw has
        no proof, because its harness needs a model of each response channel first. The

@@ -139,6 +139,14 @@ The results go to ``build/mutants/results.tsv`` with the time of each row, and t
 ``build/mutants/<id>/`` (``--keep`` also keeps the copied tree). The run fails unless every
 selected row is killed or waived.
 
+``make mutants-table`` checks the table without running a row, and CI runs it. It fails when
+a row's old text is no longer a line of its file, or stands on several lines none of which is
+the row's own, when the table does not hold 30 live rows, when more than two rows are waived
+or a waiver has no reason, and when a row listed as equivalent has no ``make
+formal-mutant-<id>`` proof in ``formal/mutants``. A row whose text moved to one other line
+passes with a note, because the run plants it where the text now stands. The line numbers in
+the table are brought up to date by hand when the notes pile up.
+
 Survivors and waivers
 ---------------------
 
@@ -212,6 +220,13 @@ and line were updated and the row kept. Row 20
 whose EVICT the fault had stopped; the testbench now reports that as an error, and the row is
 killed by its cycle watchdog.
 
+The lines of twelve rows moved with later changes to their files (rows 3, 8, 11, 18, 20, 22,
+23, 25, 26, 28, 29 and 30), and their line numbers were updated to where the same text now
+stands. The four rows that left the table and the four that replaced them changed the split
+of the live rows to 17 control and 13 data, against 15 of each in the first draw, because the
+later draws of one row each all landed on control lines.
+
 Rows 32 and 33 survived their first run. Row 33 is now proved equivalent (above). Row 32 is
 the one waived row (``dv/mutants/waived.tsv``): it only delays mw_tro's move engine by one
-cycle after each cell free, which no check observes.
+cycle after each cell free, which no check observes. A bound on the move rate, measured at the
+top level, could kill it.

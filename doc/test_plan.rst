@@ -312,6 +312,15 @@ Top-level tests
      - every 64- and 1,518-byte frame mirrored at line rate with contexts hit, no
        ``s_axis_tready`` stall and egress at the offered rate, copies the host cannot take
        dropped and counted
+   * - ``test-top-cover``
+     - the cover points that no other test reaches, every frame checked against the model on
+       the link, at egress, on the alert ring and in the counters. Case-sensitive and
+       case-insensitive strings, a string of 1,024 bytes in one frame and across two, three
+       strings that share the anchor "/cgi-bin", a rule of eight contents over two segments,
+       rules of 0 contents on a TCP flow and on ICMP frames, a run of 1,000 bytes that start a
+       candidate each, a segment cut at a held copy and one that overtakes a held copy, and
+       six new flows on one bucket that miss at once. The test prints what the design did
+       after ``cover:``
 
 Held segments in the model
 --------------------------
@@ -506,10 +515,13 @@ cover properties in ``dv/sva/mw_cover_chk.sv``. Those of ``mw_cover_chk`` are bo
 and count the records and event pulses between the units, so they count only in the
 top-level tests. Those on the outputs of mw_prs, mw_flw, mw_tro and mw_hif
 (``mw_cover_prs_chk`` and so on) count in the unit tests as well. A few are cover properties
-of the unit checkers, and the parse shapes are counts that ``test-prs`` prints after
-``cover:`` and checks itself. ``make coverage`` reads
-them all (``dv/cov/cover_points.tsv``) and ``coverage.rst`` gives the last figures. A point
-marked "not counted" has no counted event yet and fails ``make coverage``.
+of the unit checkers, and a few that only a signal inside a unit shows are in
+``dv/cov/mw_cover_unit_chk.sv``. The parse shapes are counts that ``test-prs`` prints after
+``cover:`` and checks itself, and the match and rule points are counts that ``test-top-cover``
+prints from the design's content events and alert records, which it checks against the model.
+``make coverage-report`` reads them all (``dv/cov/cover_points.tsv``) and ``coverage.rst``
+gives the last figures. A point marked "not counted" has no counted event yet and fails the
+report.
 
 .. list-table::
    :header-rows: 1
@@ -541,7 +553,8 @@ marked "not counted" has no counted event yet and fails ``make coverage``.
      - ``c_flow_park``: ``FLW_PARK`` event
    * - flow
      - a hand-over
-     - not counted
+     - ``c_handover``: a miss handler gives back buckets that a handler of another flow waits
+       for. There is one handler per flow, so this is how buckets pass between flows
    * - flow
      - a packet on the wait list, a wait list head left in place, a drain
      - ``c_wait_join``, ``c_retry_stay`` and ``c_drain`` of ``mw_flw_chk``
@@ -559,7 +572,8 @@ marked "not counted" has no counted event yet and fails ``make coverage``.
      - ``TRO_HELD``, ``TRO_DRAIN`` and ``TRO_DEFER`` events
    * - ordering
      - a held copy cut and one overtaken
-     - not counted
+     - ``c_held_cut``, ``c_held_overtaken``: a START decided in order or overlapping whose scan
+       stops at a held copy, or whose scan covers a held copy whole
    * - ordering
      - hold overflow and hold timeout under each fail mode
      - ``c_hold_ovf_*``, ``c_hold_timeout_*``: hold overflow and hold timeout events of
@@ -573,16 +587,20 @@ marked "not counted" has no counted event yet and fails ``make coverage``.
        bytes, whose window reaches back into the tail
    * - scan
      - a full candidate queue
-     - not counted
+     - ``c_queue_full``: a candidate offered to mw_ver's queue while its 64 entries are taken
    * - scan
      - a stall
      - ``ANC_STALL`` event
    * - match
      - case-sensitive and case-insensitive strings, a string of 1,024 bytes, shared prefixes
-     - not counted
+     - ``test-top-cover`` counts of content events on the mw_ver to mw_rul link by the kind
+       of the content. Shared prefixes count events of a content whose folded anchor another
+       content of its class shares
    * - rules
      - 0 and 8 contents, a header-only rule
-     - not counted
+     - ``test-top-cover`` counts of alert records: naming the rule of eight contents, with the
+       header-only flag for the rule of 0 contents on a TCP flow, and with the header-only flag
+       for a frame that is not a flow (ICMP), which sees header-only rules only
    * - rules
      - a set overflow
      - ``RUL_SET_OVF`` event
