@@ -1,41 +1,48 @@
 Coverage
 ========
 
-``make coverage`` measures which lines and branches of the RTL the tests reach, and counts
-the cover points of the test plan. It runs every Verilator unit test and every top-level test
-of ``make test`` again on coverage builds of their own in ``build/cov``, with the same seeds
-and options, through the tests' own make targets. The target is 90% of the lines and 90% of
-the branches of ``rtl/``, with every exclusion given a reason, and every cover point hit.
+We measure which lines and branches of the RTL the tests reach, and count the cover points of
+the test plan. The target is 90% of the lines and 90% of the branches of ``rtl/``, with every
+exclusion given a reason, and every cover point counted at least once in a passing test.
+
+There is one set of builds for both the tests and the coverage. ``make test`` builds every
+Verilator unit test and the shared top-level model with coverage, and each run writes its data
+to ``build/cov/data/<target>``. ``make coverage-report`` then merges that data and checks it
+against the targets, and ``make coverage`` is the two in turn. CI runs ``make test`` and then
+``make coverage-report`` on its data, so coverage costs CI the slower coverage builds and the
+report, and no second run of the tests.
 
 How it works
 ------------
 
-Each test target is run as ``make <target>`` with its build folder moved into ``build/cov``
-(``FLW_BUILD``, ``TOP_BUILD`` and so on) and Verilator called with ``--coverage-line
---coverage-user``. Verilator 5.052 counts every block of statements (a line point) and every
-arm of an ``if``, ``else`` and ``?:`` (a branch point) with ``--coverage-line``, and every
-``cover property`` with ``--coverage-user``. Toggle coverage is off. The top level is built
-once and shared by the top-level tests. It is built with ``-j 2`` (``COV_TOP_JOBS``), and the
-tests run two at a time (``COV_JOBS``).
+``COVERAGE=1`` is the default (``dv/cov/cov.mk``). It adds ``--coverage-line
+--coverage-user`` to the top-level build flags, whose command stamp then rebuilds the model
+when the setting changes, and gives every unit test target of ``make test`` a Verilator
+command with the same options. Verilator 5.052 counts every block of statements (a line
+point), every arm of an ``if``, ``else`` and ``?:`` (a branch point) and every ``cover
+property``. Toggle coverage is off. ``make test COVERAGE=0`` builds and runs the tests
+without coverage, and then no report can be made.
 
 The test programs do not write coverage data themselves, so the coverage builds add
 ``dv/cov/mw_cov_dump.sv``, bound to the top module of each build, whose ``final`` block writes
-the data to ``build/cov/data/<target>``. Three unit tests (``test-tro``, ``test-vdt`` and
-``test-rul``) never called ``final``, so they call it in coverage builds only
-(``#if VM_COVERAGE``). Nothing else in the tests changes.
+the data into the folder that ``MW_COV_DIR`` names. ``scripts/run_tests.sh`` clears
+``build/cov/data`` and sets that variable for each target, and a run started by hand, without
+it, writes nothing. Three unit tests (``test-tro``, ``test-vdt`` and ``test-rul``) never
+called ``final``, so they call it in coverage builds only (``#if VM_COVERAGE``).
 
 ``dv/cov/cov_report.py`` merges the data of the passing runs with ``verilator_coverage``
 into ``build/cov/merged`` (``coverage.dat``, an lcov ``coverage.info`` and annotated sources
-in ``annotate/``) and writes ``build/cov/report.txt``. A run that fails is listed with its
-result and its data is left out of the figures. ``make coverage`` fails when a run fails that
-``dv/known_failures.txt`` does not list, when either total is under 90%, when an exclusion is
-stale, and when a cover point is missed or has no counted event. ``make coverage-report``
-repeats the report alone on the data of the last run.
+in ``annotate/``) and writes ``build/cov/report.txt``. It takes each run's result from the
+logs of ``make test`` in ``build/infra/test_logs``. The data of a failed run is left out of the
+figures. The report fails when a run fails that ``dv/known_failures.txt`` does not list, when
+a passing Verilator test wrote no data, when either total is under 90%, when an exclusion is
+stale, and when a cover point is missed or has no counted event.
 
 The figures count points of ``rtl/`` only, merged over instances and builds. A line counts as
 covered when every line or branch point whose statements include it was reached in some run,
-and a branch arm when it was taken in some run. The unit is the folder under ``rtl/``. Holes are runs of missed lines
-and branch arms in one file with no covered line between them, largest first.
+and a branch arm when it was taken in some run. The unit is the folder under ``rtl/``. Holes
+are runs of missed lines and branch arms in one file with no covered line between them,
+largest first.
 
 Exclusions
 ----------
@@ -45,6 +52,23 @@ line's text and a reason. A row whose line no longer holds that text fails the r
 does a row without a reason. Exclusions are for lines that no correct stimulus can reach,
 never for reaching the target.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Lines
+     - Reason
+   * - ``mw_crc.v`` 19 to 52
+     - Constant function, evaluated only while Verilator elaborates the localparam that calls
+       it
+   * - ``mw_ram_1rw.v`` 28 to 79
+     - The same, for the tile count of the RAM wrapper
+   * - ``mw_ram_1r1w.v`` 30 to 50
+     - The same, for the tile area of the RAM wrapper
+
+Files with only continuous assignments and instances carry no points (``mw_top.v``,
+``mw_anc_hash.v``), and neither do the include files of constants.
+
 Cover points
 ------------
 
@@ -53,21 +77,49 @@ The cover points of the test plan (``test_plan.rst``, "Cover points") are listed
 ``dv/sva/mw_cover_chk.sv``. The module ``mw_cover_chk`` is bound to mw_top and counts records
 and event pulses between the units, so it counts only in the top-level runs, because a unit
 test drives those boundaries itself and would count its own stimulus. The modules bound to
-mw_prs, mw_flw, mw_tro and mw_hif count what those units put out, in the unit tests too. The
-coverage builds of the unit tests add the file for them. The parse shapes are counts that
-``test-prs`` prints after ``cover:``.
+mw_prs, mw_flw, mw_tro and mw_hif count what those units put out, in the unit tests too.
+
+Four points only show on a signal inside a unit, and ``dv/cov/mw_cover_unit_chk.sv`` counts
+them in the coverage builds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 28 44
+
+   * - Point
+     - Bound to
+     - Event
+   * - a hand-over
+     - ``mw_flw_miss``
+     - ``release_now`` of a handler that another active handler's ``wait_for`` names
+   * - a held copy cut, one overtaken
+     - ``mw_tro``
+     - a START decided at stage 3 (not deferred) with ``tro_anom`` and ``tro_cut``, or with
+       ``tro_anom`` and the held overlap of ``mw_tro_held``
+   * - a full candidate queue
+     - ``mw_ver_queue``
+     - ``alloc_valid`` while ``alloc_ready`` is low
+
+These bind to internal names of mw_flw and mw_tro. A renamed signal stops the coverage build,
+and with it ``make test``, so the checker must follow such a change.
+
+The parse shapes are counts that ``test-prs`` prints after ``cover:``. The match and rule
+points depend on what stands behind a content or rule number, so ``test-top-cover`` counts
+them from what the design did: content events on the mw_ver to mw_rul link by the kind of the
+content, and alert records on the ring by the rule they name. The same test checks every one
+of those events and records against the model.
+
+Some counts are put down to a cause that the boundary cannot show exactly. A hold overflow or
+a hold timeout is counted under the fail mode of the group of the last START that mw_tro took,
+and an interrupt counts as by timer when fewer records than ``IRQ_COUNT`` were written since
+the last clear.
 
 Results
 -------
 
-The figures below are from one run of ``make coverage`` on the development machine with 8
-cores, shared with other builds. The run took 2,410 s of wall time, of which the top-level
-coverage build took 1,025 s (an earlier run took 2,254 s and 828 s). Every unit test and every
-top-level test of ``make test`` passed on its coverage build except the four listed in
-``dv/known_failures.txt`` (``test-top-smoke``, ``test-top-mix``, ``test-top-aging-held`` and
-``test-top-churn``), which failed as listed there and whose data is left out. The tests
-outside ``make test`` (``test-flw-full``, ``test-top-fullset``, ``test-top-held-pool``,
-``test-top-missrate``, ``test-top-dr5``) were not run.
+The figures below are from one run of ``scripts/ci.sh`` on a clean clone, on the development
+machine with 8 cores shared with other builds (load average 12 to 45). Every one of the 66
+targets of ``make test`` passed on its coverage build, and ``make coverage-report`` took 3 s.
 
 .. list-table::
    :header-rows: 1
@@ -86,8 +138,8 @@ outside ``make test`` (``test-flw-full``, ``test-top-fullset``, ``test-top-held-
      - 272 of 272 (100.0%)
      - 112 of 112 (100.0%)
    * - flw
-     - 1,424 of 1,455 (97.9%)
-     - 550 of 560 (98.2%)
+     - 1,557 of 1,577 (98.7%)
+     - 643 of 648 (99.2%)
    * - hcl
      - 132 of 132 (100.0%)
      - 42 of 42 (100.0%)
@@ -107,51 +159,26 @@ outside ``make test`` (``test-flw-full``, ``test-top-fullset``, ``test-top-held-
      - 514 of 516 (99.6%)
      - 193 of 194 (99.5%)
    * - tro
-     - 555 of 559 (99.3%)
-     - 207 of 208 (99.5%)
+     - 594 of 599 (99.2%)
+     - 220 of 222 (99.1%)
    * - vdt
      - 261 of 261 (100.0%)
      - 110 of 110 (100.0%)
    * - ver
-     - 668 of 668 (100.0%)
-     - 308 of 308 (100.0%)
+     - 672 of 678 (99.1%)
+     - 321 of 326 (98.5%)
    * - Total
-     - 5,147 of 5,187 (99.2%)
-     - 2,125 of 2,140 (99.3%)
+     - 5,323 of 5,359 (99.3%)
+     - 2,244 of 2,260 (99.3%)
 
-Both totals meet the 90% target. The three exclusions are the constant functions of
-``mw_crc``, ``mw_ram_1rw`` and ``mw_ram_1r1w`` (65 lines), which Verilator evaluates while it
-elaborates the localparams that call them, so no simulation ever runs them. Files with only
-continuous assignments and instances carry no points (``mw_top.v``, ``mw_anc_hash.v``), and
-neither do the include files of constants.
+Both totals meet the 90% target. Most holes are in ``mw_flw_miss`` (lines 881 to 884, 954,
+985 to 988, 998, 1027, 1093 to 1096 and 1111), with two lines of ``mw_flw_visit`` (280 and
+281). The others are lines 315 to 317, 359, 369 and 370 of ``mw_ver_queue``, one line each of ``mw_tro``,
+``mw_tro_held``, ``mw_tro_move`` and ``mw_tro_rij``, two of ``mw_prs`` (462, 501), one of
+``mw_rul`` (465) and ``mw_rul_wb`` (102), and one each of ``mw_hif_mirror`` (336) and
+``mw_hif_moderate`` (49). ``build/cov/report.txt`` lists them all, and the annotated sources
+show each point's count.
 
-Nearly every hole is in ``mw_flw_miss``. The five largest are the handler's FLUSH of a flow
-held in the stash (lines 1090 to 1095, with the stash bucket selects at 793, 799 and 1065), a
-FLUSH after a DRAM error (1183 to 1186 and 1284 to 1287), a stash insert that finds the stash
-lost (1202 to 1204) and a move-back that finds no freed way (1158 to 1160). The others are the
-write-back of an aged flow kept for its held segments (``mw_flw_miss`` 1344, ``mw_flw_write``
-415), the phase register's ``default`` arm (``mw_flw_miss`` 1218), two arms of ``mw_tro_held``,
-``mw_tro_move`` and ``mw_tro_rij``, two of ``mw_prs`` (456, 495), one of ``mw_rul`` (465) and
-``mw_rul_wb`` (102), and one each of ``mw_hif_mirror`` (336) and ``mw_hif_moderate`` (49).
-``build/cov/report.txt`` lists them all, and the annotated sources show each point's count.
-
-Of the 85 cover points, the 71 with a counted event were all hit. The other 14 have none yet,
-so ``make coverage`` fails:
-
-* flow: a hand-over;
-* ordering: a held copy cut and one overtaken;
-* scan: a full candidate queue;
-* match: case-sensitive and case-insensitive strings, a string of 1,024 bytes, shared
-  prefixes;
-* rules: 0 and 8 contents, a header-only rule;
-* mirror: a copy of each mirrored verdict row, a buffer of 0 bytes, a reset at each step of a
-  copy.
-
-None of these shows on a unit boundary or in an event counter. The match and rule points
-depend on the table contents behind a content or rule number, so they are best counted by the
-tests that build the tables. The others need a signal inside a unit.
-
-Some counts are put down to a cause that the boundary cannot show exactly. A hold overflow or
-a hold timeout is counted under the fail mode of the group of the last START that mw_tro took,
-and an interrupt counts as by timer when fewer records than ``IRQ_COUNT`` were written since
-the last clear.
+Of the 85 cover points, the 82 with a counted event were all hit. The three points of the
+mirror copy (a copy of each mirrored verdict row, a buffer of 0 bytes, a reset at each step of
+a copy) have none yet, so the report fails on them.

@@ -115,8 +115,13 @@ Python 3 with scapy, and tshark. `.ci/run` installs tshark, ccache and scapy and
 `scripts/ci.sh` (also `make ci`), which runs the test command's targets side by side:
 
 ```
-make lint test elab mutants-ci formal-mutants formal
+make lint test coverage-report elab mutants-table mutants-ci formal-mutants formal
 ```
+
+`make test` builds every Verilator test with line, branch and cover-point coverage, and
+`make coverage-report` merges the data of those same runs once `make test` is done, so the
+tests and the report share one set of builds (`doc/coverage.rst`). `make coverage` runs the
+two in turn, and `make test COVERAGE=0` builds the tests without coverage.
 
 The top-level tests share one Verilator build of mw_top. `make test` starts that build
 first, with `TOP_JOBS` compile jobs, and runs the unit tests beside it (`TEST_JOBS` at a time).
@@ -139,31 +144,38 @@ took 18.9 s, 13.6 s and 152 s of CPU time. So `-O1` is both the cheapest build a
 fastest run that we measured. In the mutant rows, the cache cut the CPU time of a row of
 mw_flw from 32 s to 10 s (`scripts/mutants/run.sh --ids 8`, after `make test-flw`).
 
-`.ci/run` on a clean clone of this tree, with an empty `HOME`, passed in 450 s of wall time
-on the development machine (8 cores, with one synthesis run beside it under `nice`), within
-the ten-minute aim. The CI targets ran side by side with the job counts that `scripts/ci.sh`
-sets (`TEST_JOBS=4 TOP_TEST_JOBS=8 MUTANT_JOBS=4 TOP_JOBS=8`), and `make test` printed the
-wall and CPU time of every target:
+`scripts/ci.sh` on a clean clone of this tree, with the job counts it sets for 8 cores
+(`TEST_JOBS=4 TOP_TEST_JOBS=8 MUTANT_JOBS=4 TOP_JOBS=8`) and under `nice`, took 3,456 s of
+wall time on the development machine. That run was shared with other synthesis, layout and
+test runs at a load average of 12 to 45, so it does not show the
+half-hour aim, which stays unmeasured on a quiet machine. Every target of `make test` passed
+on its coverage build, and the run failed only where the known issues say (the three mirror
+cover points in `make coverage-report`), and in `make formal`, whose `formal-inflight` ran past
+its 240 s wall-clock limit under that load. `make test` printed the wall and CPU time of
+every target:
 
 | Step | Wall time | CPU time |
 |---|---|---|
-| Top-level build (`top-build`), empty compiler cache | 256 s | 477 s |
-| `make test` (65 targets, the top-level build included) | 450 s | 2,698 s |
-| `make mutants-ci` (30 rows) | 137 s | |
-| `make elab` | 148 s | |
-| `make lint` | 70 s | |
-| `make formal` | 67 s | |
-| `make formal-mutants` | 48 s | |
-| `.ci/run` in all | 450 s | |
+| Top-level coverage build (`top-build`), empty compiler cache | 2,421 s | 752 s |
+| `make test` (66 targets, the top-level build included) | 3,451 s | 6,584 s |
+| `make coverage-report` | 3 s | |
+| `make mutants-ci` (30 rows) | 519 s | |
+| `make elab` | 1,899 s | |
+| `make lint` | 1,424 s | |
+| `make formal` | 473 s | |
+| `make formal-mutants` | 1,283 s | |
+| `scripts/ci.sh` in all | 3,456 s | |
 
-The longest path is the top-level build followed by the longest top-level runs
-(`test-top-reset-paths` 112 s and `test-top-mirror-reset` 82 s of CPU time). An earlier run of
-`make ci` with every job count cut to two, on the same machine shared with other builds at a
-load of 8 to 20, took 1,796 s. On a shared machine the wall time follows the load.
+The CPU time of all the targets of `make test` is the better guide on a shared machine. It
+was 6,584 s with coverage, against 2,698 s in a run without it on a quieter machine (that run
+of `.ci/run` passed in 450 s). The longest path is the top-level build followed by the longest
+top-level runs (`test-top-reset-paths` 286 s and `test-top-mirror-reset` 208 s of CPU time).
 
 Every unit and top-level run has a wall-clock limit beside its cycle watchdog. The limits
 allow about three times the time each run takes alone, so that the side-by-side targets do
-not trip them on a machine of 2 to 8 cores.
+not trip them on a machine of 2 to 8 cores. The coverage counters make a top-level run about
+three times slower, so on coverage builds the top-level runs get three times their limits
+(`dv/cov/cov.mk`).
 
 `make lint` runs Verilator `-Wall` and slang on the shipped build (`rtl/mw_top.f`), `make test`
 runs every unit and model test and prints a summary, and `make elab` reads the whole design in
@@ -174,10 +186,11 @@ outside CI). `make mutants` runs every row of the planted-fault table in
 `dv/mutants/table.tsv` (deliberate test bugs, each applied to a copy of the tree), and
 `make mutants-ci` the rows of the units listed in `dv/mutants/ci_units.txt`.
 `make formal-mutants` proves the surviving rows equivalent (`doc/mutants.rst`). `make formal`
-runs the SymbiYosys proofs of `doc/formal.rst` at small sizes. `make coverage` rebuilds the
-unit and top-level tests with line and branch coverage, reruns them and reports against 90%
-and the test plan's cover points (`doc/coverage.rst`). It takes about 40 minutes and is not in
-CI, and it fails today because 14 cover points have no counted event yet.
+runs the SymbiYosys proofs of `doc/formal.rst` at small sizes. `make coverage-report` checks
+the coverage of the last `make test` against 90% of lines and branches and the test plan's
+cover points, and it fails today because the three cover points of the mirror copy have no
+counted event yet. `make mutants-table` checks that every row of the mutant table still
+names a line of its file, that the table holds 30 live rows and that at most two are waived.
 
 The layout is conventional: `rtl/` holds one folder per unit with its `.f` list and the shared
 include files in `rtl/include`, `dv/` the unit testbenches, bound checkers (`dv/sva`), the
