@@ -80,22 +80,17 @@ Features not built or off at the top level
    * - FLUSH records of aging
      - Aging sends no FLUSH record. A cached flow leaves by its EVICT and a flow in DRAM has
        no state on chip, so no unit needs one, and ``FLUSH_AGING`` is unused.
-   * - Coverage and formal proofs outside CI
-     - ``make coverage`` exists but is not yet in CI (``coverage.rst``). It fails because 11
-       of the test plan's 91 cover points have no counted event yet (a hand-over, a held copy
-       cut and one overtaken, a full candidate queue, the four match points, rules of 0 and 8
-       contents and a header-only rule). The mirror points counted since the descriptor store
-       was built (a copy of each mirrored verdict row, a buffer of 0 bytes, a reset at each
-       step of a copy) were hit on the coverage build by ``test-top-mirror`` and
-       ``test-top-mirror-reset`` run alone, not yet in a full ``make coverage``. Its line and
-       branch figures meet 90%.
-       ``make formal`` runs in CI and passes (``formal.rst``), but the free-list ownership
-       proof of mw_pbf is bounded at 20 cycles from reset and ``mw_pbf_wr`` is in no proof.
-       The one-handler-per-bucket rule of mw_flw is proved at 2 handlers only, and no proof
-       ties the context reads at the DRAM port to it, so that form is checked in simulation
-       only. The park-buffer order is proved at 2 entries and bounded at 15 cycles from
-       reset. The concurrent copies of the formal properties (``dv/sva/mw_formal_*_chk.sv``)
-       run in the unit builds of their blocks and in the top-level tests.
+   * - Coverage and formal proofs in CI
+     - Coverage runs in CI (``make test`` on coverage builds, then ``make coverage-report``,
+       ``coverage.rst``), and the report fails CI below 90% of lines or branches or with a
+       cover point of the test plan not counted. ``make formal`` runs in CI and passes
+       (``formal.rst``), but the free-list ownership proof of mw_pbf is bounded at 20 cycles
+       from reset and ``mw_pbf_wr`` is in no proof. The one-handler-per-bucket rule of mw_flw
+       is proved at 2 handlers only, and no proof ties the context reads at the DRAM port to
+       it, so that form is checked in simulation only. The park-buffer order is proved at 2
+       entries and bounded at 15 cycles from reset. The concurrent copies of the formal
+       properties (``dv/sva/mw_formal_*_chk.sv``) run in the unit builds of their blocks and
+       in the top-level tests.
    * - Layout
      - ``make pnr`` is built (``layout.rst``) but fails, because no unit has been routed to
        the end. mw_csr, the only unit run, met setup and hold at both corners after global
