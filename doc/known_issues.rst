@@ -154,8 +154,12 @@ Weaknesses
        flow's held segments in sequence order with the fail mode for those beyond next. For a
        fail-open hold timeout ``mw_tro.rst`` counts every copy that lay beyond next at the
        FLUSH as out of order and fail open. The model does so for the first copy after the
-       gap, but decides a second copy that follows it without a gap as in order. No test
-       holds two such copies at a fail-open timeout, so this difference is untested.
+       gap, but decides a second copy that follows it without a gap as in order.
+       ``make test-top-smoke`` ends with such a timeout and fails on three counters from this
+       difference (``TRO_INORDER`` 464 against the model's 465, ``TRO_OOO`` 59 against 58,
+       ``TRO_FAIL_OPEN`` 13 against 12), until the model follows ``mw_tro.rst``. The model
+       also does not yet start a plain drain at a fail-open timeout whose nearest held segment
+       lies at next, nor hold off a timeout while the flow's drain still runs.
    * - Four drains at once
      - mw_tro drains at most four flows at once, and a drain that finds no free entry waits
        for a later frame of its flow, which a model without timing cannot predict.
