@@ -157,9 +157,12 @@ Weaknesses
        gap, but decides a second copy that follows it without a gap as in order.
        ``make test-top-smoke`` ends with such a timeout and fails on three counters from this
        difference (``TRO_INORDER`` 464 against the model's 465, ``TRO_OOO`` 59 against 58,
-       ``TRO_FAIL_OPEN`` 13 against 12), until the model follows ``mw_tro.rst``. The model
-       also does not yet start a plain drain at a fail-open timeout whose nearest held segment
-       lies at next, nor hold off a timeout while the flow's drain still runs.
+       ``TRO_FAIL_OPEN`` 13 against 12), until the model follows ``mw_tro.rst``. At a hold
+       timeout the model decides every held segment of the flow at once, with the fail mode
+       for those beyond next. ``mw_tro.rst`` differs in two cases: after a fail-open timeout
+       whose nearest held segment lay at next, a segment still beyond next is held again,
+       and a timeout waits while the flow's drain still runs. No top-level test reaches
+       either case.
    * - Four drains at once
      - mw_tro drains at most four flows at once, and a drain that finds no free entry waits
        for a later frame of its flow, which a model without timing cannot predict.
