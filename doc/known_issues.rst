@@ -161,9 +161,11 @@ Weaknesses
        timeout the model decides every held segment of the flow at once, with the fail mode
        for those beyond next. ``mw_tro.rst`` differs in two cases: after a fail-open timeout
        whose nearest held segment lay at next, a segment still beyond next is held again,
-       and a timeout waits while the flow's drain still runs. The held-segment top-level tests
-       other than ``test-top-smoke`` pass with the design as it stands, so none of them shows
-       a difference in these cases.
+       and a timeout waits while the flow's drain still runs. The top-level tests ``held``,
+       ``held-park``, ``held-reset``, ``held-overlap``, ``held-evict``, ``held-timeout``,
+       ``ooo``, ``flush-race``, ``flush-stash``, ``mix``, ``aging-held`` and ``swap-held``
+       (``make test-top-<name>``) pass with the design as it stands, so none of them shows a
+       difference in these cases.
    * - Four drains at once
      - mw_tro drains at most four flows at once, and a drain that finds no free entry waits
        for a later frame of its flow, which a model without timing cannot predict.
