@@ -168,6 +168,12 @@ Weaknesses
        drain, which comes back as old data either way. Entries left behind by a drain of owed
        entries alone keep the flow's first-hold tick in the model as in the design, but no test
        makes a timeout after such a drain.
+       Three rules of ``mw_tro.rst`` are newer than the model, which does not follow them yet:
+       a fail-open hold timeout whose nearest held segment that is not owed lies at next
+       starts a plain drain with no fail mode, ``TRO_HELD_DROP`` counts at the decision of
+       each re-injected frame that is dropped, and a FLUSH that meets the flow's running drain
+       changes nothing. The unit test ``test-tro-hold`` checks all three against its own
+       expected values, and no top-level test reaches them.
    * - Four drains at once
      - mw_tro drains at most four flows at once, and a drain that finds no free entry waits
        for a later frame of its flow, which a model without timing cannot predict. Tests that
