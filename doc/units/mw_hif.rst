@@ -135,9 +135,10 @@ a place and ``rready`` stays high. We sized it for reads answered after 400 cycl
 last 688 cycles at one copy every 10.75 cycles, a quarter of 64-byte frames at line rate.
 
 A request from mw_vdt is taken into a four-entry queue whenever the queue has room. At the
-take we compare ``MIRROR_POST`` with ``taken``. When no descriptor is posted the request is
-marked as dropped and ``HIF_MIRROR_DROP`` counts it in the next cycle, and otherwise ``taken``
-advances. A dropped request still passes through the queue, because ``mir_done`` must pulse in
+take we work out ``MIRROR_POST - taken`` modulo 2^16. When it is 0 or more than the ring size
+no descriptor is posted for the copy (the second case after software has moved ``MIRROR_POST``
+back), so the request is marked as dropped and ``HIF_MIRROR_DROP`` counts it in the next cycle.
+Otherwise ``taken`` advances. A dropped request still passes through the queue, because ``mir_done`` must pulse in
 request order.
 
 The reader takes the head of the queue. For a dropped request it pulses ``mir_done`` at once.
