@@ -394,8 +394,8 @@ module mw_cover_hif_chk (
     input logic        desc_take,
     input logic        desc_error,
     input logic [15:0] desc_size,
-    input logic [ 6:0] fetch_open,
     input logic [ 6:0] beats_open,
+    input logic [ 6:0] held,
     input logic        mir_reading,
     input logic        mir_burst_open,
     input logic        completion_sent,
@@ -423,7 +423,7 @@ module mw_cover_hif_chk (
   c_mirror_reset_read :
   cover property (disable iff (1'b0) !rst_n && $past(rst_n) && $past(beats_open != 7'd0));
   c_mirror_reset_held :
-  cover property (disable iff (1'b0) !rst_n && $past(rst_n) && $past(fetch_open != beats_open));
+  cover property (disable iff (1'b0) !rst_n && $past(rst_n) && $past(held != 7'd0));
   c_mirror_reset_cells :
   cover property (disable iff (1'b0) !rst_n && $past(rst_n) && $past(mir_reading));
   c_mirror_reset_data :
@@ -471,8 +471,8 @@ bind mw_hif mw_cover_hif_chk u_mw_cover_hif_chk (
     .desc_take      (u_mirror.desc_ready),
     .desc_error     (u_mirror.mir_desc_error),
     .desc_size      (u_mirror.mir_desc_size),
-    .fetch_open     (u_fetch.fetch_open),
     .beats_open     (u_fetch.beats_open),
+    .held           (u_fetch.fetch_held),
     .mir_reading    (u_mirror.mir_rd_state),
     .mir_burst_open (u_mirror.mir_wr_burst_open),
     .completion_sent(u_mirror.mir_wr_completion_end),

@@ -66,10 +66,15 @@ module mw_hif_chk #(
     // Internal: descriptor store
     input logic [15:0] mirror_post,
     input logic [16:0] mirror_size,
+    input logic [15:0] mirror_taken,
+    input logic        fetch_issue,
+    input logic [ 3:0] fetch_burst,
+    input logic [15:0] fetch_index,
+    input logic [15:0] fetch_written,
+    input logic        fetch_r_good,
     input logic [ 6:0] fetch_open,
     input logic [ 6:0] beats_open,
-    input logic [ 6:0] store_count,
-    input logic        store_ready
+    input logic [ 6:0] store_count
 );
 
   default clocking @(posedge clk);
@@ -126,28 +131,30 @@ module mw_hif_chk #(
       {m_axi_araddr, m_axi_arlen}
   ));
 
-  // Descriptor reads: only posted slots, each R beat with a place in the store
-  logic [15:0] desc_read;
+  // Descriptor reads: only slots below max(MIRROR_POST, taken), judged when the AR is first
+  // presented. Beats still wanted come ahead of discarded ones.
+  logic [15:0] post_ahead;
+  logic [15:0] read_limit;
   logic [15:0] desc_unread;
+  logic [ 6:0] good_open;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) desc_read <= 16'd0;
-    else if (m_axi_arvalid && m_axi_arready) desc_read <= desc_read + 16'(m_axi_arlen) + 16'd1;
-  end
-
-  assign desc_unread = mirror_post - desc_read;
+  assign post_ahead = mirror_post - mirror_taken;
+  assign read_limit = (post_ahead != 16'd0 && 17'(post_ahead) <= mirror_size) ? mirror_post :
+      mirror_taken;
+  assign desc_unread = read_limit - fetch_index;
+  assign good_open = 7'(fetch_index - fetch_written);
 
   a_ar_posted :
-  assert property (m_axi_arvalid && m_axi_arready |-> 17'(desc_unread) <= mirror_size &&
-                   desc_unread >= 16'(m_axi_arlen) + 16'd1);
+  assert property (fetch_issue |-> 17'(desc_unread) <= mirror_size &&
+                   desc_unread >= 16'(fetch_burst) && fetch_burst != 4'd0);
+  a_ar_clean :
+  assert property (fetch_issue |-> beats_open == good_open);
   a_r_expected :
   assert property (m_axi_rvalid && m_axi_rready |-> beats_open != '0);
-  a_store_room :
-  assert property (m_axi_rvalid && m_axi_rready |-> store_ready);
   a_store_bound :
   assert property (fetch_open <= 7'd64);
   a_store_count :
-  assert property (7'(store_count + beats_open) == fetch_open);
+  assert property (7'(store_count + good_open) == fetch_open && beats_open >= good_open);
   a_store_pop :
   assert property (mir_desc_ready |-> mir_desc_valid);
 
@@ -214,6 +221,17 @@ module mw_hif_chk #(
   assert property (evt[3] == $past(mir_drop_take, 2));
   c_store_full :
   cover property (fetch_open == 7'd64);
+  c_beat_discarded :
+  cover property (m_axi_rvalid && m_axi_rready && !fetch_r_good);
+  c_held_discarded :
+  cover property (fetch_written != $past(
+      fetch_written
+  ) && fetch_written != $past(
+      fetch_written
+  ) + 16'd1);
+  c_taken_ahead_read :
+  cover property (fetch_issue && 16'(mirror_taken - mirror_post) != 16'd0 &&
+                  16'(mirror_taken - mirror_post) <= 16'd64);
   c_read_burst :
   cover property (m_axi_arvalid && m_axi_arready && m_axi_arlen == 8'd7);
   c_copies_overlap :
@@ -290,8 +308,13 @@ bind mw_hif mw_hif_chk #(
     .mir_desc_ready      (u_mirror.desc_ready),
     .mirror_post         (mirror_post),
     .mirror_size         (u_fetch.fetch_size),
+    .mirror_taken        (u_mirror.mir_taken),
+    .fetch_issue         (u_fetch.fetch_issue),
+    .fetch_burst         (u_fetch.fetch_burst),
+    .fetch_index         (u_fetch.fetch_index),
+    .fetch_written       (u_fetch.fetch_written),
+    .fetch_r_good        (u_fetch.fetch_r_good),
     .fetch_open          (u_fetch.fetch_open),
     .beats_open          (u_fetch.beats_open),
-    .store_count         (u_fetch.fetch_store_count),
-    .store_ready         (u_fetch.fetch_store_ready)
+    .store_count         (u_fetch.fetch_held)
 );

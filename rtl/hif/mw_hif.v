@@ -406,6 +406,7 @@ module mw_hif (
   wire [DESC_W-1:0] mir_desc_data;
   wire [OPEN_W-1:0] mir_fetch_open;
   wire [OPEN_W-1:0] mir_beats_open;
+  wire [15:0] mir_taken;
 
   mw_hif_fetch #(
       .STORE_DEPTH(STORE_DEPTH)
@@ -425,6 +426,7 @@ module mw_hif (
       .mirror_base     (mirror_base),
       .mirror_size_log2(mirror_size_log2),
       .mirror_post     (mirror_post),
+      .mirror_taken    (mir_taken),
       .fetch_open      (mir_fetch_open),
       .beats_open      (mir_beats_open)
   );
@@ -463,6 +465,7 @@ module mw_hif (
       .mirror_base     (mirror_base),
       .mirror_size_log2(mirror_size_log2),
       .mirror_post     (mirror_post),
+      .mirror_taken    (mir_taken),
       .evt_drop        (mir_evt_drop),
       .evt_desc_err    (mir_evt_desc_err),
       .evt_trunc       (mir_evt_trunc)

@@ -1,9 +1,10 @@
 // Mirror descriptors read ahead of the copies into an on-chip store
 //
 // We read posted descriptors in bursts of up to eight slots as soon as the
-// store has room for the whole burst, and keep them in a RAM FIFO in slot
-// order. The room counts the beats still in flight, so every R beat finds a
-// place and the read channel never waits.
+// store has room for the whole burst. The store is a RAM addressed by the
+// slot index modulo its depth, so the descriptors read past a MIRROR_POST
+// moved back are discarded by moving the write index back, and the R beats
+// of their reads still in flight are dropped as they arrive.
 module mw_hif_fetch (
     clk,
     rst_n,
@@ -20,6 +21,7 @@ module mw_hif_fetch (
     mirror_base,
     mirror_size_log2,
     mirror_post,
+    mirror_taken,
     fetch_open,
     beats_open
 );
@@ -68,9 +70,10 @@ module mw_hif_fetch (
   input wire [63:0] mirror_base;
   input wire [4:0] mirror_size_log2;
   input wire [15:0] mirror_post;
+  input wire [15:0] mirror_taken;
 
   // Descriptors held or in flight, and beats in flight
-  output reg [OPEN_W-1:0] fetch_open;
+  output wire [OPEN_W-1:0] fetch_open;
   output reg [OPEN_W-1:0] beats_open;
 
   reg fetch_running;
@@ -84,18 +87,31 @@ module mw_hif_fetch (
   end
 
   // ---------------------------------------------------------------------------
-  // Burst size
+  // Read target
 
   reg [15:0] fetch_index;
+  reg [15:0] fetch_written;
+  reg [15:0] fetch_popped;
 
   wire [4:0] fetch_size_log2 = (mirror_size_log2 > SIZE_LOG2_MAX) ? SIZE_LOG2_MAX : mirror_size_log2;
   wire [16:0] fetch_size = 17'd1 << fetch_size_log2;
   wire [15:0] fetch_slot_mask = fetch_size[15:0] - 16'd1;
   wire [SLOT_W-1:0] fetch_slot = fetch_index[SLOT_W-1:0] & fetch_slot_mask[SLOT_W-1:0];
 
-  // A count past the ring size means software moved MIRROR_POST back
-  wire [15:0] fetch_unread = mirror_post - fetch_index;
+  // We read up to max(MIRROR_POST, taken). A copy taken before MIRROR_POST
+  // moved back still gets its descriptor, and anything read past the target
+  // is discarded.
+  wire [15:0] fetch_post_ahead = mirror_post - mirror_taken;
+  wire fetch_post_used = (fetch_post_ahead != 16'd0) && ({1'b0, fetch_post_ahead} <= fetch_size);
+  wire [15:0] fetch_target = fetch_post_used ? mirror_post : mirror_taken;
+
+  wire [15:0] fetch_unread = fetch_target - fetch_index;
   wire fetch_posted = (fetch_unread != 16'd0) && ({1'b0, fetch_unread} <= fetch_size);
+  wire [15:0] fetch_excess = fetch_index - fetch_target;
+  wire fetch_discard = (fetch_excess != 16'd0) && (fetch_excess <= {9'd0, OPEN_FULL});
+
+  // ---------------------------------------------------------------------------
+  // Burst size
 
   wire [16:0] fetch_to_end = fetch_size - {2'd0, fetch_slot};
 
@@ -110,16 +126,32 @@ module mw_hif_fetch (
   wire [BURST_W-1:0] fetch_first_cap = (fetch_end_cap < fetch_page_cap) ? fetch_end_cap : fetch_page_cap;
   wire [BURST_W-1:0] fetch_burst = (fetch_unread_cap < fetch_first_cap) ? fetch_unread_cap : fetch_first_cap;
 
+  // Beats in flight that are still wanted come ahead of the discarded ones.
+  // No read is issued until the discarded beats are all in, so the two never
+  // interleave.
+  wire [15:0] fetch_good_count = fetch_index - fetch_written;
+  wire [OPEN_W-1:0] fetch_good = fetch_good_count[OPEN_W-1:0];
+  wire fetch_clean = (beats_open == fetch_good);
+
+  wire [15:0] fetch_open_count = fetch_index - fetch_popped;
+  assign fetch_open = fetch_open_count[OPEN_W-1:0];
+
   wire [OPEN_W-1:0] fetch_room = OPEN_FULL - fetch_open;
-  wire fetch_issue = fetch_running && !ar_valid && fetch_posted &&
+  wire fetch_issue = fetch_running && !ar_valid && fetch_posted && fetch_clean &&
       ({{(OPEN_W - BURST_W) {1'b0}}, fetch_burst} <= fetch_room);
 
   // ---------------------------------------------------------------------------
   // Read address and counts
 
   wire fetch_r_take = r_valid && (beats_open != {OPEN_W{1'b0}});
+  wire fetch_r_good = fetch_r_take && (fetch_written != fetch_index);
   wire fetch_pop = desc_valid && desc_ready;
   wire [OPEN_W-1:0] fetch_added = fetch_issue ? {{(OPEN_W - BURST_W) {1'b0}}, fetch_burst} : {OPEN_W{1'b0}};
+
+  wire [15:0] fetch_written_next = fetch_written + {15'd0, fetch_r_good};
+  wire [15:0] fetch_written_excess = fetch_written_next - fetch_target;
+  wire fetch_written_cut = fetch_discard && (fetch_written_excess != 16'd0) &&
+      (fetch_written_excess <= {9'd0, OPEN_FULL});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,18 +159,26 @@ module mw_hif_fetch (
       ar_addr <= {HOST_ADDR_W{1'b0}};
       ar_len <= 3'd0;
       fetch_index <= 16'd0;
-      fetch_open <= {OPEN_W{1'b0}};
+      fetch_written <= 16'd0;
+      fetch_popped <= 16'd0;
       beats_open <= {OPEN_W{1'b0}};
     end else begin
       if (fetch_issue) begin
         ar_valid <= 1'b1;
-        ar_addr <= {fetch_line, {DESC_LSB{1'b0}}};
-        ar_len <= fetch_burst[2:0] - 3'd1;
-        fetch_index <= fetch_index + {12'd0, fetch_burst};
+        ar_addr  <= {fetch_line, {DESC_LSB{1'b0}}};
+        ar_len   <= fetch_burst[2:0] - 3'd1;
       end else if (ar_ready) begin
         ar_valid <= 1'b0;
       end
-      fetch_open <= fetch_open + fetch_added - (fetch_pop ? OPEN_ONE : {OPEN_W{1'b0}});
+
+      if (fetch_discard) begin
+        fetch_index <= fetch_target;
+      end else if (fetch_issue) begin
+        fetch_index <= fetch_index + {12'd0, fetch_burst};
+      end
+
+      fetch_written <= fetch_written_cut ? fetch_target : fetch_written_next;
+      if (fetch_pop) fetch_popped <= fetch_popped + 16'd1;
       beats_open <= beats_open + fetch_added - (fetch_r_take ? OPEN_ONE : {OPEN_W{1'b0}});
     end
   end
@@ -148,36 +188,53 @@ module mw_hif_fetch (
 
   wire fetch_error = (r_resp != 2'b00);
   wire [DESC_W-1:0] fetch_entry = {fetch_error, r_data[79:64], r_data[HOST_ADDR_W-1:BUF_LSB]};
-  wire fetch_store_ready;
-  wire [OPEN_W-1:0] fetch_store_count;
 
-  mw_fifo_ram #(
+  // The head is read every cycle at the slot it will hold next. The word is
+  // good only when that slot was written in an earlier cycle, because a read
+  // of the address being written returns the old data.
+  wire [15:0] fetch_head_next = fetch_popped + {15'd0, fetch_pop};
+  reg fetch_head_loaded;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_head_loaded <= 1'b0;
+    end else begin
+      fetch_head_loaded <= (fetch_head_next != fetch_written);
+    end
+  end
+
+  // The store holds the slots from the head up to the write index
+  wire [15:0] fetch_held_count = fetch_written - fetch_popped;
+  wire [OPEN_W-1:0] fetch_held = fetch_held_count[OPEN_W-1:0];
+
+  assign desc_valid = fetch_head_loaded && (fetch_held != {OPEN_W{1'b0}});
+
+  mw_ram_1r1w #(
       .WIDTH (DESC_W),
       .DEPTH (STORE_DEPTH),
-      .ADDR_W(STORE_ADDR_W),
-      .CNT_W (OPEN_W)
+      .ADDR_W(STORE_ADDR_W)
   ) u_store (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .wr_valid(fetch_r_take),
-      .wr_ready(fetch_store_ready),
-      .wr_data (fetch_entry),
-      .rd_valid(desc_valid),
-      .rd_ready(desc_ready),
-      .rd_data (desc_data),
-      .count   (fetch_store_count)
+      .clk    (clk),
+      .rd_en  (fetch_running),
+      .rd_addr(fetch_head_next[STORE_ADDR_W-1:0]),
+      .rd_data(desc_data),
+      .wr_en  (fetch_r_good),
+      .wr_addr(fetch_written[STORE_ADDR_W-1:0]),
+      .wr_data(fetch_entry)
   );
 
   // The descriptor's upper bytes are reserved. The bound checker reads the
-  // store's ready and count.
+  // held count.
   /* verilator lint_off UNUSEDSIGNAL */
   wire fetch_unused = &{
     1'b0,
     r_data[HOST_DATA_W-1:80],
     r_data[BUF_LSB-1:0],
     fetch_slot_mask[15:SLOT_W],
-    fetch_store_ready,
-    fetch_store_count,
+    fetch_open_count[15:OPEN_W],
+    fetch_good_count[15:OPEN_W],
+    fetch_held_count[15:OPEN_W],
+    fetch_held,
     mirror_base[DESC_LSB-1:0]
   };
   /* verilator lint_on UNUSEDSIGNAL */

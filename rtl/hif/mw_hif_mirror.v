@@ -38,6 +38,7 @@ module mw_hif_mirror (
     mirror_base,
     mirror_size_log2,
     mirror_post,
+    mirror_taken,
     evt_drop,
     evt_desc_err,
     evt_trunc
@@ -123,6 +124,7 @@ module mw_hif_mirror (
   input wire [63:0] mirror_base;
   input wire [4:0] mirror_size_log2;
   input wire [15:0] mirror_post;
+  output wire [15:0] mirror_taken;
 
   output reg evt_drop;
   output reg evt_desc_err;
@@ -162,6 +164,8 @@ module mw_hif_mirror (
       .rd_data (mir_head),
       .count   (mir_queue_count)
   );
+
+  assign mirror_taken = mir_taken;
 
   wire mir_head_dropped = mir_head[REQ_W-1];
   wire [HANDLE_W-1:0] mir_head_handle = mir_head[LEN_W+:HANDLE_W];

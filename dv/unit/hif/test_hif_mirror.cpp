@@ -74,9 +74,10 @@ struct WriteBurst {
   bool error;
 };
 
-// one beat of a descriptor read
+// One beat of a descriptor read, with the slot as it was at the handshake
 struct ReadBurst {
   uint64_t addr;
+  uint8_t data[32];
   uint64_t ready;
   bool error;
   bool last;
@@ -121,8 +122,12 @@ class Bench {
   unsigned size_log2 = 4;
   uint16_t posted = 0;
   uint32_t issued = 0;
-  uint32_t fetched = 0;  // descriptors read since reset
-  unsigned read_bursts = 0, long_reads = 0;
+  uint16_t fetched = 0;  // read index, set back when MIRROR_POST moves back
+  uint16_t fetched_high = 0;
+  uint16_t read_limit = 0;  // max(MIRROR_POST, taken) in the cycle before
+  bool ar_waiting = false;
+  unsigned read_bursts = 0, long_reads = 0, slots_read_again = 0;
+  std::vector<uint64_t> retracted;  // buffers of descriptors posted again
   uint16_t completions = 0;
   std::vector<Descriptor> descriptors;  // by slot index since reset
   uint64_t evt_mirror = 0, evt_drop = 0, evt_desc_err = 0, evt_trunc = 0;
@@ -158,6 +163,9 @@ class Bench {
     posted = 0;
     issued = 0;
     fetched = 0;
+    fetched_high = 0;
+    read_limit = 0;
+    ar_waiting = false;
     completions = 0;
     descriptors.clear();
     alerts_to_send.clear();
@@ -221,13 +229,20 @@ class Bench {
     return true;
   }
 
-  // Software posts a descriptor: a buffer filled with a marker, then the slot
+  // Software posts a descriptor: a buffer filled with a marker, then the slot. A slot
+  // posted again after MIRROR_POST moved back gets a new buffer.
   void post(uint16_t size) {
-    uint32_t index = uint32_t(descriptors.size());
+    uint32_t index = posted;
     Descriptor d;
     d.buffer = kBufferBase + kBufferStride * (index % 64) + 256 * pick(4);
     d.size = size;
-    descriptors.push_back(d);
+    if (index < descriptors.size()) {
+      retracted.push_back(descriptors[index].buffer & ~0xFFull);
+      d.buffer = descriptors[index].buffer ^ 0x4000;
+      descriptors[index] = d;
+    } else {
+      descriptors.push_back(d);
+    }
     for (unsigned i = 0; i < 10240; i++) memory[d.buffer + i] = kUntouched;
     uint64_t slot = kMirrorBase + 32ull * (index & (ring_size() - 1));
     for (int i = 0; i < 32; i++) memory[slot + i] = 0;
@@ -239,6 +254,25 @@ class Bench {
 
   // Room for software to post: descriptors posted and not yet completed
   bool can_post() const { return uint16_t(posted - completions) < ring_size(); }
+
+  // Descriptors are read up to max(MIRROR_POST, taken)
+  uint16_t limit() const {
+    uint16_t ahead = uint16_t(posted - issued);
+    return ahead != 0 && ahead <= ring_size() ? posted : uint16_t(issued);
+  }
+
+  // A retracted descriptor's buffer is never written
+  void check_retracted() {
+    for (uint64_t base : retracted) {
+      for (unsigned i = 0; i < 10240; i++) {
+        if (memory[base + i] != kUntouched) {
+          fail("write into a retracted buffer", base, base + i);
+          break;
+        }
+      }
+    }
+    retracted.clear();
+  }
 
   void check_completion(const Mirror &m) {
     const Frame &f = frames[m.frame];
@@ -284,6 +318,7 @@ class Bench {
     top->mirror_base = kMirrorBase;
     top->mirror_size_log2 = size_log2;
     top->mirror_post = posted;
+    uint16_t limit_now = limit();
     top->alert_base = kAlertBase;
     top->alert_size_log2 = 12;
     top->alert_cons = alert_slots;
@@ -341,8 +376,7 @@ class Bench {
       for (int w = 0; w < 8; w++) {
         uint32_t v = 0;
         for (int k = 0; k < 4; k++) {
-          uint64_t a = r.addr + 4 * w + k;
-          v |= uint32_t(r.error ? uint8_t(rng()) : (memory.count(a) ? memory[a] : 0)) << (8 * k);
+          v |= uint32_t(r.error ? uint8_t(rng()) : r.data[4 * w + k]) << (8 * k);
         }
         top->m_axi_rdata[w] = v;
       }
@@ -449,31 +483,48 @@ class Bench {
       burst.error = false;
       b_queue.push_back(burst);
     }
-    // Descriptor reads: the next slots not yet read, all posted, not past the ring end or 4 KiB
-    if (top->m_axi_arvalid && top->m_axi_arready) {
+    // Descriptor reads: the next slots not yet read, all below the limit of the cycle the
+    // read was decided in, not past the ring end or 4 KiB. A read is judged when it is first
+    // presented, because a held AR may not change.
+    if (top->m_axi_arvalid && !ar_waiting) {
       expect("arsize", 5, top->m_axi_arsize);
       expect("arburst", 1, top->m_axi_arburst);
       uint64_t a = top->m_axi_araddr;
       unsigned beats = top->m_axi_arlen + 1u;
       if (beats > 8) fail("descriptor read of more than eight beats", 8, beats);
       expect("descriptor address", kMirrorBase + 32ull * (fetched & (ring_size() - 1)), a);
-      if (uint16_t(posted - fetched) < beats) fail("descriptor read past MIRROR_POST", uint16_t(posted - fetched), beats);
+      uint16_t unread = uint16_t(read_limit - fetched);
+      if (unread < beats || unread > ring_size()) fail("descriptor read past max(MIRROR_POST, taken)", unread, beats);
       if ((fetched & (ring_size() - 1)) + beats > ring_size()) fail("descriptor read past the ring end", 0, a);
       if ((a & 0xFFF) + 32ull * beats > 0x1000) fail("descriptor read crosses 4 KiB", 0, a);
+      uint16_t again = uint16_t(fetched_high - fetched);
+      if (again != 0 && again <= 64) slots_read_again += std::min<unsigned>(again, beats);
+      fetched = uint16_t(fetched + beats);
+      if (uint16_t(fetched - fetched_high) <= 64) fetched_high = fetched;
+    }
+    if (top->m_axi_arvalid && top->m_axi_arready) {
+      uint64_t a = top->m_axi_araddr;
+      unsigned beats = top->m_axi_arlen + 1u;
       uint64_t ready = cycle + 1 + pick(latency);
       if (!r_queue.empty() && ready < r_queue.back().ready) ready = r_queue.back().ready;
       for (unsigned k = 0; k < beats; k++) {
         ReadBurst r;
         r.addr = a + 32ull * k;
+        for (int i = 0; i < 32; i++) r.data[i] = memory.count(r.addr + i) ? memory[r.addr + i] : 0;
         r.ready = ready + k;
         r.error = chance(r_error_percent);
         r.last = k + 1 == beats;
         r_queue.push_back(r);
       }
-      fetched += beats;
       read_bursts++;
       if (beats > 1) long_reads++;
     }
+    ar_waiting = top->m_axi_arvalid && !top->m_axi_arready;
+
+    // A MIRROR_POST moved back discards what was read at or past max(MIRROR_POST, taken)
+    uint16_t excess = uint16_t(fetched - limit_now);
+    if (excess != 0 && excess <= 64) fetched = limit_now;
+    read_limit = limit_now;
     if (top->m_axi_rvalid && top->m_axi_rready) r_queue.pop_front();
     if (top->m_axi_rvalid && !top->m_axi_rready) fail("rready low", 1, 0);
 
@@ -631,14 +682,14 @@ int main(int argc, char **argv) {
   b.drain("descriptor errors", true);
   b.r_error_percent = 0;
 
-  // MIRROR_POST moved back behind the descriptors taken: copies are dropped and the
-  // descriptors held on chip wait for the copies after MIRROR_POST is restored
+  // MIRROR_POST moved back behind the descriptors taken: copies are dropped, the descriptors
+  // held past taken are discarded and read again once MIRROR_POST is restored
   b.use_up();
   for (int i = 0; i < 4; i++) b.post(9216);
   b.frames_of(1, 60, 600);
   b.drain("before moving back", false);
   uint16_t restored = b.posted;
-  unsigned drops_before = b.drops_seen, copies_before = b.copies_checked;
+  unsigned drops_before = b.drops_seen, copies_before = b.copies_checked, again_before = b.slots_read_again;
   b.posted = uint16_t(b.issued - 1);
   b.frames_of(2, 60, 600);
   b.drain("moved back", false);
@@ -646,7 +697,66 @@ int main(int argc, char **argv) {
   b.posted = restored;
   b.frames_of(3, 60, 600);
   b.drain("restored", false);
-  expect("copies from held descriptors after MIRROR_POST is restored", copies_before + 3, b.copies_checked);
+  expect("copies after MIRROR_POST is restored", copies_before + 3, b.copies_checked);
+  expect("slots read again after MIRROR_POST is restored", again_before + 3, b.slots_read_again);
+
+  // Four of eight descriptors held on chip retracted and posted again with new buffers:
+  // the copies use the new buffers, and the old ones stay untouched
+  b.use_up();
+  for (int i = 0; i < 8; i++) b.post(9216);
+  b.frames_of(2, 60, 600);
+  b.drain("eight held", false);
+  drops_before = b.drops_seen;
+  copies_before = b.copies_checked;
+  again_before = b.slots_read_again;
+  b.posted = uint16_t(b.posted - 4);
+  for (int i = 0; i < 20; i++) b.step();
+  for (int i = 0; i < 4; i++) b.post(9216);
+  b.frames_of(6, 60, 600);
+  b.drain("posted again", false);
+  expect("copies after posting again", copies_before + 6, b.copies_checked);
+  expect("copies dropped after posting again", drops_before, b.drops_seen);
+  expect("slots read again after posting again", again_before + 4, b.slots_read_again);
+  b.check_retracted();
+
+  // The same with arready held low, so the retracted slots are still in the read presented
+  // before the move
+  b.use_up();
+  b.ar_percent = 0;
+  for (int i = 0; i < 8; i++) b.post(9216);
+  for (int i = 0; i < 20; i++) b.step();
+  copies_before = b.copies_checked;
+  again_before = b.slots_read_again;
+  b.posted = uint16_t(b.posted - 4);
+  for (int i = 0; i < 20; i++) b.step();
+  for (int i = 0; i < 4; i++) b.post(9216);
+  for (int i = 0; i < 20; i++) b.step();
+  b.ar_percent = 70;
+  b.frames_of(8, 60, 600);
+  b.drain("posted again, arready low", false);
+  expect("copies after posting again with arready low", copies_before + 8, b.copies_checked);
+  expect("slots read again with arready low", again_before + 4, b.slots_read_again);
+  b.check_retracted();
+
+  // Copies taken while their reads wait behind a low arready, then MIRROR_POST moved back
+  // below the copies taken: both descriptors are still read and both copies complete
+  b.use_up();
+  b.ar_percent = 0;
+  b.source_percent = 100;
+  b.post(9216);
+  for (int i = 0; i < 5; i++) b.step();
+  b.post(9216);
+  copies_before = b.copies_checked;
+  drops_before = b.drops_seen;
+  b.frames_of(2, 60, 600);
+  while (!b.to_mirror.empty()) b.step();
+  b.posted = uint16_t(b.posted - 1);
+  for (int i = 0; i < 20; i++) b.step();
+  b.ar_percent = 70;
+  b.drain("taken ahead of the read", false);
+  b.posted = uint16_t(b.issued);
+  expect("copies taken ahead of their read", copies_before + 2, b.copies_checked);
+  expect("copies dropped when taken ahead of their read", drops_before, b.drops_seen);
 
   // Events before the resets, which may cut a pulse
   expect("mirror written events", b.copies_checked + b.errors_seen, b.evt_mirror);

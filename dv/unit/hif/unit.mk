@@ -5,7 +5,7 @@ HIF_SOURCES := -Irtl/include -f rtl/common/common.f -f rtl/hif/hif.f dv/sva/mw_c
 # The checkers sample rst_n in disable iff, which Verilator reports as a
 # reset used both synchronously and asynchronously.
 HIF_WAIVE := -Wno-SYNCASYNCNET
-HIF_FLAGS := --cc --exe --build --assert -Wall $(HIF_WAIVE) -j 4 --x-assign unique --x-initial unique \
+HIF_FLAGS := --cc --exe --build --assert -Wall $(HIF_WAIVE) -j 2 --x-assign unique --x-initial unique \
   --top-module mw_hif
 
 UNIT_TESTS += test-hif
