@@ -372,7 +372,7 @@ word, so a pair read across a clear returns one consistent value from before the
      - ``CONTROL.SWAP`` writes refused because a swap was still draining
    * - 90
      - ``HIF_MIRROR_DESC_ERR``
-     - mirror descriptors read with an error response
+     - mirror copies whose descriptor read was answered with an error
    * - 91
      - ``HIF_MIRROR_TRUNC``
      - mirror copies cut to the size of their buffer
@@ -832,16 +832,18 @@ size and must not change a slot that is posted and not yet completed. Bits 4:0 o
 ignored, and a size above 2^15 is taken as 2^15.
 
 Descriptors are read ahead of the copies and held on chip, so a copy does not wait for the
-host's read latency. The block counts the descriptors it has read since reset (``fetched``)
-and the descriptors given to copies (``taken``). Posted descriptors not yet read number
-``MIRROR_POST - fetched`` (modulo 2^16), taken as none when that exceeds the ring size. At most
-64 descriptors are held on chip or in flight (``fetched`` minus the descriptors that copies have
-already started with). The rules for the reads are:
+host's read latency. The block keeps two indices, ``fetched`` (the next slot to read) and
+``taken`` (the descriptors given to copies). It reads up to a limit, which is ``MIRROR_POST``
+when ``MIRROR_POST - taken`` (modulo 2^16) is 1 to the ring size and ``taken`` otherwise, so
+the limit is the larger of the two. Descriptors left to read number ``limit - fetched``
+(modulo 2^16), taken as none when that exceeds the ring size. At most 64 descriptors are held
+on chip or in flight (``fetched`` minus the descriptors that copies have already started
+with). The rules for the reads are:
 
 - Descriptors are read in slot order, each once for every time it is posted, with ID 0, so
   the data return in order.
 - One read covers n consecutive slots (``ARLEN`` = n - 1), where n is the smallest of the
-  posted descriptors not yet read, 8, the slots left to the end of the ring and the slots left
+  descriptors left to read, 8, the slots left to the end of the ring and the slots left
   to the next 4 KiB boundary. The read is issued as soon as the on-chip space has room for all
   n. A read is therefore issued in the cycles after a ``MIRROR_POST`` write, without waiting
   for a mirror verdict.
@@ -853,15 +855,28 @@ the block reads slots 0 to 7 in one burst and 8 to 11 in a second. When software
 slots 12 to 15 and 0 to 3 (``MIRROR_POST`` = 20), it reads 12 to 15 and then 0 to 3, because a
 burst stops at the end of the ring.
 
-A software write of ``MIRROR_POST`` changes only what is read next. Descriptors already read
-are neither read again nor dropped, and they go to the next copies in order. Software must
-only advance ``MIRROR_POST``. A write that moves it back has this outcome. While
-``MIRROR_POST - fetched`` exceeds the ring size no descriptor is read, and while
-``MIRROR_POST - taken`` is 0 or exceeds the ring size every copy is dropped. The held
-descriptors stay and go, in order, to the copies made once ``MIRROR_POST`` passes ``taken``
-again. Because a descriptor may be read at any time after
-it is posted, software writes it before it advances ``MIRROR_POST``, and a change to a posted
-slot that has not completed may or may not be seen.
+A write that advances ``MIRROR_POST`` changes only what is read next, and the descriptors
+already read go to the next copies in order. Software normally only advances it. A write that
+moves it back withdraws the slots from the new value on, and the block then discards every
+descriptor at or past the new limit, held on chip or in flight. The R beats of the discarded
+slots are taken and dropped, ``fetched`` is set back to the limit, and no new read is issued
+until the dropped beats are all in, so slots posted again are read again. Copies taken before
+the write keep their descriptors, because the limit is never below ``taken``. A copy that was
+taken ahead of its read still has its descriptor read and completes. While
+``MIRROR_POST - taken`` is 0 or exceeds the ring size every copy is dropped.
+
+For example, with a ring of 16 slots, slots 0 to 7 read ahead and copies made from slots 0 and
+1, software moves ``MIRROR_POST`` from 8 to 4, writes new descriptors into slots 4 to 7 and
+moves it to 8 again. Slots 4 to 7 are discarded at the first write and read again after the
+second, and the next copies use the new descriptors.
+
+A read is judged, and ``fetched`` advanced, when its AR is first presented, and the AR is
+then held until it is taken as AXI requires. A ``MIRROR_POST`` moved back while the AR waits
+therefore discards its later beats as above. Because a descriptor may be read at any time
+after it is posted, software writes it before it advances ``MIRROR_POST``, and a change to a
+posted slot that has not completed may or may not be seen. ``MIRROR_BASE`` and
+``MIRROR_SIZE_LOG2`` may change only while ``MIRROR_PROD`` equals ``MIRROR_POST`` and no copy
+is outstanding, and a change at any other time leaves the slots read and written undefined.
 
 A reset forgets the descriptors held on chip and the reads in flight. ``MIRROR_POST``,
 ``fetched`` and ``taken`` all restart at zero, so software posts its buffers again from slot
@@ -870,8 +885,8 @@ issued before the reset after it (the host port is reset with the block).
 
 A copy is dropped, and counted, in two cases, so the block never waits for the host. When the
 verdict is made while eight copies are outstanding in mw_vdt, ``VDT_MIRROR_BUSY`` counts it and
-no request reaches mw_hif. When mw_hif takes a request while ``MIRROR_POST`` equals ``taken``
-(or is behind it as above), ``HIF_MIRROR_DROP`` counts it and no descriptor is used. A copy
+no request reaches mw_hif. When mw_hif takes a request while ``MIRROR_POST - taken`` is 0 or
+exceeds the ring size, ``HIF_MIRROR_DROP`` counts it and no descriptor is used. A copy
 is never dropped while a posted descriptor is available to it, even one not yet read. It then
 waits for the read. The frame's own verdict and egress are the same in both cases.
 ``VDT_MIRROR`` counts every mirror verdict, and ``HIF_MIRROR`` counts completions written. A
@@ -929,7 +944,9 @@ The copy is written as one burst per 256 bytes of the frame, in frame order, at 
 address plus 256 times the burst number. Every strobe is set except in the last beat of the
 copy, which sets only the bytes of the frame (from byte 0), so the buffer past the copy is not
 written. A descriptor read answered with an error still takes the descriptor: nothing is copied,
-the completion has flag bit 2 set, and its address and size fields are undefined. A buffer size
+the completion has flag bit 2 set, and its address and size fields are undefined.
+``HIF_MIRROR_DESC_ERR`` counts one for each such copy when the copy starts, so an errored
+descriptor that is discarded or never given to a copy is not counted. A buffer size
 of 0 also copies nothing, and its completion has the truncated flag set. An error
 response to a write of the copy is counted in ``HIF_WRITE_ERR`` and does not change the
 completion. Copies complete in verdict order, and every host write uses one ID, so the data of
@@ -969,8 +986,13 @@ Where requests meet
        only after the free completes.
    * - Same ring entry
      - The block writes an alert entry only while the ring is not full, so it never
-       overwrites an entry software has not consumed. It reads a mirror descriptor, and
-       writes its buffer and its slot, only after software has posted the descriptor.
+       overwrites an entry software has not consumed. It reads a mirror descriptor only up to
+       the larger of ``MIRROR_POST`` and ``taken``, and writes a buffer and its slot only for a
+       copy that took the descriptor while it was posted.
+   * - ``MIRROR_POST`` write and descriptors read
+     - A write that moves ``MIRROR_POST`` back discards the descriptors held or in flight at
+       or past the larger of the new value and ``taken``, and they are read again once
+       posted again. A read already presented is judged by the value before the write.
    * - Host write channel
      - Alert records and mirror bursts take turns a whole burst at a time, alternating when
        both wait. A mirror copy therefore never delays an alert record by more than one burst

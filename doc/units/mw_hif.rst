@@ -126,13 +126,35 @@ three-stage pipeline, so one copy's cells are read while the one before it is st
 written. The stages are the request queue, the reader and the writer, and each works on one
 copy at a time in request order.
 
-``mw_hif_fetch`` keeps the store filled. It compares ``MIRROR_POST`` with ``fetched`` and
+``mw_hif_fetch`` keeps the store filled. It compares its read limit, the larger of
+``MIRROR_POST`` and ``taken`` (which ``mw_hif_mirror`` passes over), with ``fetched`` and
 issues one AR for the next n slots by the rules in ``interface.rst`` (at most eight, not past
 the ring end or a 4 KiB boundary, and only when the store has room for all n). The store is a
-64-entry RAM FIFO (``mw_fifo_ram``) of 73-bit entries: buffer address bits 63:8, buffer size
-and the error flag of the beat. Its room counts the beats still in flight, so every R beat has
-a place and ``rready`` stays high. We sized it for reads answered after 400 cycles: 64 entries
-last 688 cycles at one copy every 10.75 cycles, a quarter of 64-byte frames at line rate.
+64-entry RAM (``mw_ram_1r1w``) of 73-bit entries: buffer address bits 63:8, buffer size and
+the error flag of the beat. An entry sits at its slot index modulo 64, and three 16-bit
+indices run over it: ``fetched``, the write index (the slot of the next R beat that is kept)
+and the head. The store's room counts the beats still in flight, so every R beat has a place
+and ``rready`` stays high. We sized it for reads answered after 400 cycles: 64 entries last 688
+cycles at one copy every 10.75 cycles, a quarter of 64-byte frames at line rate.
+
+The head is read from the RAM every cycle at the slot it holds next, and it is shown to the
+reader one cycle later if that slot had been written before the read. The RAM returns old data
+for an address written in the same cycle, so a descriptor written in cycle t is at the head in
+cycle t + 2 at the earliest.
+
+When ``fetched`` is found past the read limit (by 1 to 64), ``MIRROR_POST`` has been moved back,
+and the slots from the limit on are discarded in one cycle. ``fetched`` is set to the limit,
+and the write index too when it is past the limit. Held entries past the limit are then simply
+outside the store and are overwritten by the next reads. Beats in flight are kept while the
+write index is behind ``fetched`` and dropped after that, because the beats still wanted were
+issued first. A new read waits until the beats in flight equal ``fetched`` minus the write
+index, so no dropped beat is ever followed by a kept one. The head is never discarded: the
+reader pops only for a copy counted in ``taken``, and the limit is at least ``taken``.
+
+For example, with slots 10 to 17 in flight as one read, slots 4 to 9 held and ``taken`` = 6,
+software moves ``MIRROR_POST`` back to 12. ``fetched`` goes from 18 to 12, the write index
+stays at 10, and of the eight beats the first two are kept and the last six dropped. Once they
+are in, slots from 12 on are read again as software posts them.
 
 A request from mw_vdt is taken into a four-entry queue whenever the queue has room. At the
 take we work out ``MIRROR_POST - taken`` modulo 2^16. When it is 0 or more than the ring size
@@ -213,7 +235,7 @@ Events
      - copies dropped because no descriptor was posted
    * - 4
      - ``HIF_MIRROR_DESC_ERR``
-     - descriptor reads answered with an error
+     - copies that start with a descriptor whose read was answered with an error
    * - 5
      - ``HIF_MIRROR_TRUNC``
      - copies cut to the buffer size
@@ -243,18 +265,24 @@ random traffic with resets in mid-traffic. The test runs at ``WRITES_MAX`` 256 a
 The mirror test (``test_hif_mirror.cpp``, run by the same target) adds a packet buffer model
 that answers cell reads two cycles after the grant, frees a frame's cells at ``mir_done`` and
 writes new bytes into them, and fails any read of a cell outside an open copy. The host model
-also answers AR with the descriptor bytes in its memory, one beat per slot and sometimes with an
-error, and applies each write with its strobes at the B response. It checks that every read
-starts at the next slot not yet read, covers only posted slots, and stops at the ring end and
-at 4 KiB. Software posts descriptors with buffers filled
+also answers AR with the descriptor bytes in its memory at the handshake, one beat per slot
+and sometimes with an error, and applies each write with its strobes at the B response. It
+keeps its own ``fetched`` by the interface's rules, sets it back when ``MIRROR_POST`` moves
+back, and checks when each AR is first presented that the read starts there, stays below the
+larger of ``MIRROR_POST`` and ``taken``, and stops at the ring end and at 4 KiB. Software posts descriptors with buffers filled
 with a marker byte. At each completion the test checks the completion fields and every byte
 of the buffer against the frame and the marker past the copy. Phases cover frames of 60 to
 9,216 bytes, lengths at the 32- and 256-byte edges, buffers smaller than the frame, copies
 with no descriptor posted, heavy host backpressure with 150-cycle latency and slow cell
 grants with alert records on the same channel, a fast host, descriptor read errors on
 descriptors posted after the ones already read ahead are used up, ``MIRROR_POST`` moved back
-behind the descriptors taken (two copies dropped, then three copies made from the held
-descriptors once it is restored), and six resets in mid-copy
+behind the descriptors taken (two copies dropped, the three held descriptors read again once it
+is restored), four of eight held descriptors withdrawn and posted again with new buffers, with
+``arready`` high and with it held low so that the withdrawn slots are still in the waiting
+read (the copies use the new buffers, the old buffers stay untouched, and exactly the four
+slots are read again), two copies taken while their reads wait behind a low ``arready`` and
+``MIRROR_POST`` then moved back below them (both complete, none dropped), and six resets in
+mid-copy
 with a request and an alert offered in the first cycle after each. At least ten reads of
 several beats are required. The
 mirror interrupt is checked at count 1 and the event counts at the end.
@@ -262,5 +290,6 @@ mirror interrupt is checked at count 1 and the event counts at the end.
 The checker ``mw_hif_chk`` holds the AXI master rules (burst form, no burst across 4 KiB,
 contiguous strobes only in a last beat, reads of at most eight beats within 4 KiB), the link
 between in-flight alert writes and ``ALERT_PROD``, the drop and event rules, the ``irq`` line,
-the descriptor store (never more than 64 held or in flight, an R beat always has room, reads
-only of posted slots), ``mir_done`` in request order and at most two cells ahead.
+the descriptor store (never more than 64 held or in flight, held entries and kept beats adding
+up to that count, reads only below the larger of ``MIRROR_POST`` and ``taken`` and only with no
+dropped beat in flight), ``mir_done`` in request order and at most two cells ahead.
