@@ -6,8 +6,10 @@ Concrete cases were worked through it, its budgets were recomputed, and only fau
 be shown with a failing case were kept. A second review of the plan added DR-14 to DR-19, and
 the Murphi models of the flow-cache protocol added DR-20 to DR-23. DR-24 comes from working
 the mirror descriptor prefetch through the cases where a tail write, a reset or a ring wrap
-meets descriptors held on chip. The plan was fixed as the
-table says, and the fixes are part of ``spec.rst``.
+meets descriptors held on chip. DR-25 to DR-33 come from a review of that design, and DR-25
+replaces the back-move part of DR-24. The plan was fixed as the table says, and the fixes are
+part of ``spec.rst``. A row whose fix column starts with "None" was not fixed, and
+``known_issues.rst`` lists it.
 
 The last column names the test or run that covers each finding. "Not yet run" means the test
 is named but has not passed on the design as it stands. ``known_issues.rst`` lists each one.
@@ -237,8 +239,8 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
        issued against the store's free entries gets its beats after copies have started from
        entries that were free, and the store overflows.
      - high
-     - (a) A count past the ring size reads as nothing posted, so copies are dropped and held
-       descriptors wait until ``MIRROR_POST`` passes again. (b) An R beat with no read in
+     - (a) Copies are dropped while ``MIRROR_POST - taken`` is 0 or past the ring size, and
+       the held descriptors are handled as DR-25 and DR-26 say. (b) An R beat with no read in
        flight is ignored, counts restart at zero with ``MIRROR_POST``, and the host port is
        reset with the block. (c) A read stops at the ring end and at 4 KiB. (d) The room
        counts beats in flight from the issue of their read.
@@ -246,4 +248,93 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
        with descriptor reads outstanding, host model fails any later read that is not the next
        posted slot) and ``test-hif``. (c) host models of ``test-hif`` and the top-level tests
        check every read, with rings of 16 slots that wrap. (d) ``mw_hif_chk``
-       (``a_store_room``, ``a_store_count``).
+       (``a_store_count``, ``a_store_bound``).
+   * - DR-25
+     - A copy taken ahead of its read hangs when ``MIRROR_POST`` moves back. With the store
+       empty at ``fetched`` = ``taken`` = 100, the AR for slot 100 waits on a low ``arready``,
+       software posts 101, and two copies are taken (``taken`` = 102). Software moves
+       ``MIRROR_POST`` back to 101. Slot 101 is never read, the reader waits for ever, and
+       ``mir_done``, the copy tags and ``SWAP_PENDING`` stay held.
+     - high
+     - Descriptors are read up to the larger of ``MIRROR_POST`` and ``taken``, so a copy that
+       was taken always has its descriptor read.
+     - ``test-hif`` (two copies taken behind a low ``arready``, then ``MIRROR_POST`` moved
+       back below them; both complete), ``mw_hif_chk`` (``a_ar_posted``). The same test
+       hangs on the design before the fix.
+   * - DR-26
+     - Held descriptors are used after software withdraws and posts them again. Ring of 16,
+       slots 0 to 7 read ahead and copies made from 0 and 1. Software moves ``MIRROR_POST``
+       back to 4, writes slots 4 to 7 with new buffers and moves it to 8. Nothing is read
+       again, and the next four copies write into the withdrawn buffers.
+     - high
+     - A write that moves ``MIRROR_POST`` back discards the descriptors held or in flight at
+       or past the larger of the new value and ``taken``. ``fetched`` is set back, the R beats
+       of discarded slots are dropped, and no read is issued until they are in, so the slots
+       are read again once posted again. The store is addressed by slot index, so a discard
+       only moves its write index back.
+     - ``test-hif`` (four of eight held descriptors withdrawn and posted again, with
+       ``arready`` high and held low: copies use the new buffers, the withdrawn buffers stay
+       untouched, exactly four slots are read again; ``MIRROR_POST`` moved back behind
+       ``taken`` and restored: three slots read again), ``mw_hif_chk`` (``a_ar_clean``,
+       ``a_store_count``). The test fails on the design before the fix.
+   * - DR-27
+     - ``mw_hif.rst`` dropped a copy only when ``MIRROR_POST`` equalled ``taken``, while
+       ``interface.rst`` also drops when the difference exceeds the ring size. Built from
+       ``mw_hif.rst``, with ``fetched`` = 10, ``taken`` = 8 and ``MIRROR_POST`` moved back
+       to 6, the third copy takes a slot that is never read and waits for ever.
+     - high
+     - ``mw_hif.rst`` states the interface's rule (0 or more than the ring size drops). The
+       RTL already used it.
+     - ``test-hif`` (copies dropped with ``MIRROR_POST`` moved back behind ``taken``),
+       ``mw_hif_chk`` (``a_evt_mirror_drop``).
+   * - DR-28
+     - A ``MIRROR_POST`` write meets a waiting AR. ``MIRROR_POST`` = 8, the AR for slots 0 to
+       7 waits on a low ``arready``, and software writes 4. The AR may not change, so it was
+       not said whether slots 4 to 7 count as read or when the posted check is made.
+     - medium
+     - A read is judged, and ``fetched`` advanced, when its AR is first presented. The beats
+       past the new limit are dropped as in DR-26. ``interface.rst`` has a row for the case in
+       its table of requests that meet.
+     - ``test-hif`` (withdrawn slots inside a waiting read, host model judges each AR when
+       first presented), ``mw_hif_chk`` (``a_ar_posted`` at the issue).
+   * - DR-29
+     - A driver that posts one descriptor per completion makes every read one beat, and eight
+       reads in flight give one descriptor per 50 cycles at a 400-cycle host, against one per
+       10.75 cycles the store is sized for.
+     - medium
+     - None yet. Reads are still bounded by count (eight), not by beats. The sizing holds
+       only for software that posts in groups, and ``known_issues.rst`` says so.
+     - Not yet run (no test posts one descriptor at a time behind a slow host).
+   * - DR-30
+     - Alert records get two of every ten W beats while 9,000-byte copies run back to back,
+       because the write channel alternates by burst, and the rate promised for alerts no
+       longer holds while copies are pipelined. mw_vdt stops the stream when its four-entry
+       alert queue is full, so 64-byte frames that all alert can then stall ingress.
+     - medium
+     - None yet. The grant is still by burst, and the alert rate under mirroring is not
+       stated in ``mw_hif.rst``.
+     - Not yet run.
+   * - DR-31
+     - ``MIRROR_BASE`` or ``MIRROR_SIZE_LOG2`` written while descriptors are held. It was not
+       said whether held descriptors are used or which size the read and wrap rules use.
+     - medium
+     - ``interface.rst`` allows the change only while ``MIRROR_PROD`` equals ``MIRROR_POST``
+       and no copy is outstanding, and leaves any other change undefined.
+     - No test (a rule on software).
+   * - DR-32
+     - ``HIF_MIRROR_DESC_ERR`` was described as descriptors read with an error in one place
+       and as reads with an error in the other, so an eight-beat read with every beat in error
+       and some of them later discarded could count 8, 1 or fewer.
+     - medium
+     - Both documents say what the RTL does, one per copy that starts with an errored
+       descriptor. The top-level tests account for mirrored frames with this count, so it
+       stays per copy, not per beat.
+     - ``test-hif`` (descriptor error events equal the completions with the error flag).
+   * - DR-33
+     - An R beat of a read issued before a reset arrives after the reset while a new read is
+       in flight, and it is taken as the new slot 0. The interface puts this on the host
+       (it must not answer a read issued before a reset after it).
+     - low
+     - None yet. The host models of ``test-hif`` and ``test-top-mirror-reset`` drop their
+       reads at a reset but do not assert that the host never answers them.
+     - Not yet run.

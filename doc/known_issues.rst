@@ -411,6 +411,23 @@ Weaknesses
        ``test-churn`` is not reproduced. The ``test-flw`` aging runs follow every directory
        write against a bucket table, but no run of the mw_flw unit replaces flows oldest first
        with a small stash yet.
+   * - Mirror reads of one descriptor at a time
+     - Descriptor reads are limited to eight in flight by count, not by beats. Software that
+       posts one descriptor per completion therefore gets one-beat reads, one descriptor per
+       50 cycles behind a host that answers after 400 cycles, while the store is sized for
+       one per 10.75 cycles. Copies then wait for their reads and more are dropped as
+       ``VDT_MIRROR_BUSY``. No test posts one descriptor at a time behind a slow host
+       (DR-29).
+   * - Alert records beside mirror copies
+     - The write channel alternates between alert records and mirror bursts a burst at a
+       time, so while long copies run back to back alert records get two of every ten W
+       beats. When every 64-byte frame alerts, mw_vdt's alert queue can then fill and stop
+       the stream. No test measures the alert rate under mirroring (DR-30).
+   * - Read beats answered after a reset
+     - An R beat of a read issued before a reset that arrives after it, while a new read is
+       in flight, is taken as a descriptor of the new read. The interface forbids a host to
+       answer such a read. The host models of ``test-hif`` and ``test-top-mirror-reset``
+       forget their reads at a reset, but neither asserts the rule on the host side (DR-33).
    * - Wall-clock limits of the tests
      - Every unit and top-level run also has a wall-clock limit (``timeout`` in its make
        fragment, ``--seconds`` for the top level) beside its cycle watchdog. On a machine
