@@ -85,8 +85,9 @@ Unit tests
        and the release of mirrored frames
    * - ``test-hif``
      - ring writes, full ring, interrupt by count and by timer, mirror copies byte for byte
-       with completions, no descriptor posted, host backpressure, descriptor errors, reset in
-       mid-copy
+       with completions, no descriptor posted, host backpressure, descriptor errors,
+       ``MIRROR_POST`` moved back with descriptors held, in flight or behind a low ``arready``
+       and posted again, reset in mid-copy
    * - ``test-csr``
      - every register, table-write pulses, counter reads in either half order across the
        32-bit carry, epoch swap, pending bit, drain interrupt, refused second swap
