@@ -252,7 +252,7 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 | mw_ver | `u_extract/current_off[22]` | `u_alloc_slice.skid_data[0]` | +342 | 66 | 2,447,678 |
 | mw_rul | `s2_forward` | `u_list_ram` tile read enable (row 111) | +758 | 53 | 1,916,972 |
 | mw_vdt | `u_drop.rd_ptr[0]` | `free_head[6]` (output) | +1437 | 15 | 28,041 |
-| mw_hif | `mirror_size_log2[3]` (input) | `u_fetch.fetch_index[15]` | +766 | 32 | 6,655 |
+| mw_hif | `mirror_post[0]` (input) | `u_fetch.fetch_index[13]` | +397 | 39 | 6,586 |
 | mw_csr | `stamp` (input) | `csr_flight_0[15]` | +1416 | 12 | 7,329 |
 
 Cells on a path count the buffers that the timing step inserted. mw_prs, mw_pbf, mw_mem,
