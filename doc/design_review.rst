@@ -298,13 +298,14 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - ``test-hif`` (withdrawn slots inside a waiting read, host model judges each AR when
        first presented), ``mw_hif_chk`` (``a_ar_posted`` at the issue).
    * - DR-29
-     - A driver that posts one descriptor per completion makes every read one beat, and eight
-       reads in flight give one descriptor per 50 cycles at a 400-cycle host, against one per
-       10.75 cycles the store is sized for.
+     - A driver that posts one descriptor per completion makes every read one beat. With a
+       cap of eight reads in flight, as ``mw_hif.rst`` stated, that gives one descriptor per
+       50 cycles at a 400-cycle host, against one per 10.75 cycles the store is sized for.
      - medium
-     - None yet. Reads are still bounded by count (eight), not by beats. The sizing holds
-       only for software that posts in groups, and ``known_issues.rst`` says so.
-     - Not yet run (no test posts one descriptor at a time behind a slow host).
+     - The RTL already bounds reads by the store's 64 beats, not by a count, and issues one
+       every two cycles. ``mw_hif.rst`` now says so.
+     - ``test-hif`` (one descriptor posted at a time on a ring of 128 behind a 400-cycle host,
+       60 one-beat reads in flight at once).
    * - DR-30
      - Alert records get two of every ten W beats while 9,000-byte copies run back to back,
        because the write channel alternates by burst, and the rate promised for alerts no

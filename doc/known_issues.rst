@@ -411,13 +411,6 @@ Weaknesses
        ``test-churn`` is not reproduced. The ``test-flw`` aging runs follow every directory
        write against a bucket table, but no run of the mw_flw unit replaces flows oldest first
        with a small stash yet.
-   * - Mirror reads of one descriptor at a time
-     - Descriptor reads are limited to eight in flight by count, not by beats. Software that
-       posts one descriptor per completion therefore gets one-beat reads, one descriptor per
-       50 cycles behind a host that answers after 400 cycles, while the store is sized for
-       one per 10.75 cycles. Copies then wait for their reads and more are dropped as
-       ``VDT_MIRROR_BUSY``. No test posts one descriptor at a time behind a slow host
-       (DR-29).
    * - Alert records beside mirror copies
      - The write channel alternates between alert records and mirror bursts a burst at a
        time, so while long copies run back to back alert records get two of every ten W

@@ -43,8 +43,8 @@ Ports
    * - ``m_axi_ar*``, ``m_axi_r*``
      - out, in
      - 64, 256
-     - Descriptor reads, ID 0, INCR bursts of one to eight beats, up to eight in flight.
-       ``rready`` is 1 out of reset
+     - Descriptor reads, ID 0, INCR bursts of one to eight beats, as many in flight as the
+       store has room for. ``rready`` is 1 out of reset
    * - ``alert_base``, ``alert_size_log2``, ``alert_cons``
      - in
      - 64, 5, 16
@@ -134,8 +134,10 @@ the ring end or a 4 KiB boundary, and only when the store has room for all n). T
 the error flag of the beat. An entry sits at its slot index modulo 64, and three 16-bit
 indices run over it: ``fetched``, the write index (the slot of the next R beat that is kept)
 and the head. The store's room counts the beats still in flight, so every R beat has a place
-and ``rready`` stays high. We sized it for reads answered after 400 cycles: 64 entries last 688
-cycles at one copy every 10.75 cycles, a quarter of 64-byte frames at line rate.
+and ``rready`` stays high. Reads are bounded only by that room, not by their number, so a
+driver that posts one descriptor at a time gets up to 64 one-beat reads in flight, one every two
+cycles. We sized the store for reads answered after 400 cycles: 64 entries last 688 cycles at
+one copy every 10.75 cycles, a quarter of 64-byte frames at line rate.
 
 The head is read from the RAM every cycle at the slot it holds next, and it is shown to the
 reader one cycle later if that slot had been written before the read. The RAM returns old data
@@ -281,8 +283,9 @@ is restored), four of eight held descriptors withdrawn and posted again with new
 ``arready`` high and with it held low so that the withdrawn slots are still in the waiting
 read (the copies use the new buffers, the old buffers stay untouched, and exactly the four
 slots are read again), two copies taken while their reads wait behind a low ``arready`` and
-``MIRROR_POST`` then moved back below them (both complete, none dropped), and six resets in
-mid-copy
+``MIRROR_POST`` then moved back below them (both complete, none dropped), one descriptor
+posted at a time on a ring of 128 behind a 400-cycle host (at least 30 one-beat reads must be
+in flight at once), and six resets in mid-copy
 with a request and an alert offered in the first cycle after each. At least ten reads of
 several beats are required. The
 mirror interrupt is checked at count 1 and the event counts at the end.

@@ -127,6 +127,7 @@ class Bench {
   uint16_t read_limit = 0;  // max(MIRROR_POST, taken) in the cycle before
   bool ar_waiting = false;
   unsigned read_bursts = 0, long_reads = 0, slots_read_again = 0;
+  unsigned reads_open = 0, reads_open_max = 0, single_post_reads = 0;
   std::vector<uint64_t> retracted;  // buffers of descriptors posted again
   uint16_t completions = 0;
   std::vector<Descriptor> descriptors;  // by slot index since reset
@@ -166,6 +167,7 @@ class Bench {
     fetched_high = 0;
     read_limit = 0;
     ar_waiting = false;
+    reads_open = 0;
     completions = 0;
     descriptors.clear();
     alerts_to_send.clear();
@@ -518,6 +520,8 @@ class Bench {
       }
       read_bursts++;
       if (beats > 1) long_reads++;
+      reads_open++;
+      reads_open_max = std::max(reads_open_max, reads_open);
     }
     ar_waiting = top->m_axi_arvalid && !top->m_axi_arready;
 
@@ -525,7 +529,10 @@ class Bench {
     uint16_t excess = uint16_t(fetched - limit_now);
     if (excess != 0 && excess <= 64) fetched = limit_now;
     read_limit = limit_now;
-    if (top->m_axi_rvalid && top->m_axi_rready) r_queue.pop_front();
+    if (top->m_axi_rvalid && top->m_axi_rready) {
+      if (r_queue.front().last) reads_open--;
+      r_queue.pop_front();
+    }
     if (top->m_axi_rvalid && !top->m_axi_rready) fail("rready low", 1, 0);
 
     // B: the write lands; a completion finishes the oldest copy
@@ -758,6 +765,27 @@ int main(int argc, char **argv) {
   expect("copies taken ahead of their read", copies_before + 2, b.copies_checked);
   expect("copies dropped when taken ahead of their read", drops_before, b.drops_seen);
 
+  // One descriptor posted at a time behind a 400-cycle host on a ring of 128: the reads are
+  // bounded by the 64 beats of the store, not by a count of reads
+  b.use_up();
+  b.size_log2 = 7;
+  b.latency = 400;
+  b.ar_percent = 100;
+  b.reads_open_max = 0;
+  for (int i = 0; i < 60; i++) {
+    b.post(9216);
+    b.step();
+    b.step();
+  }
+  b.frames_of(60, 60, 200);
+  b.drain("one descriptor at a time", false);
+  b.single_post_reads = b.reads_open_max;
+  if (b.single_post_reads < 30) fail("one-beat reads in flight behind a slow host", 30, b.single_post_reads);
+  b.use_up();
+  b.size_log2 = 4;
+  b.latency = 2;
+  b.ar_percent = 70;
+
   // Events before the resets, which may cut a pulse
   expect("mirror written events", b.copies_checked + b.errors_seen, b.evt_mirror);
   expect("mirror drop events", b.drops_seen, b.evt_drop);
@@ -787,9 +815,10 @@ int main(int argc, char **argv) {
   if (b.mirror_irq_rises < 50) fail("too few mirror interrupts", 50, b.mirror_irq_rises);
   if (b.long_reads < 10) fail("too few descriptor reads of several beats", 10, b.long_reads);
   std::printf("%s test-hif (mirror): %u checks, %u copies, %u truncated, %u dropped, %u descriptor errors, "
-              "%u alerts, %u interrupts, %u descriptor reads (%u of several beats), %u errors, %llu cycles\n",
+              "%u alerts, %u interrupts, %u descriptor reads (%u of several beats, at most %u in flight with one "
+              "posted at a time), %u errors, %llu cycles\n",
               errors ? "FAIL" : "PASS", checks, b.copies_checked, b.truncated_seen, b.drops_seen, b.errors_seen,
-              b.alerts_checked, b.mirror_irq_rises, b.read_bursts, b.long_reads, errors, (unsigned long long)cycle);
+              b.alerts_checked, b.mirror_irq_rises, b.read_bursts, b.long_reads, b.single_post_reads, errors, (unsigned long long)cycle);
   b.top->final();
   return errors ? 1 : 0;
 }
