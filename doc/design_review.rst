@@ -312,8 +312,8 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
        longer holds while copies are pipelined. mw_vdt stops the stream when its four-entry
        alert queue is full, so 64-byte frames that all alert can then stall ingress.
      - medium
-     - None yet. The grant is still by burst, and the alert rate under mirroring is not
-       stated in ``mw_hif.rst``.
+     - None yet. The grant is still by burst. ``mw_hif.rst`` now gives the alert rate under
+       mirroring (one record per ten cycles at best) and the stall it leads to.
      - Not yet run.
    * - DR-31
      - ``MIRROR_BASE`` or ``MIRROR_SIZE_LOG2`` written while descriptors are held. It was not

@@ -87,9 +87,9 @@ when the host is ready.
 
 B responses come back in issue order because every write uses ID 0. Each one advances
 ``ALERT_PROD`` by one in the next cycle, so software that sees ``ALERT_PROD`` pass record k
-finds record k in memory. The unit keeps up with one record per 64-byte frame at line rate
-(one every 2.69 cycles) as long as the host answers a write within about 680 cycles, because
-256 writes may be outstanding. Mirror bursts share that count. With 16, a host that answers in
+finds record k in memory. While no mirror copy runs, the unit keeps up with one record per
+64-byte frame at line rate (one every 2.69 cycles) as long as the host answers a write within
+about 680 cycles, because 256 writes may be outstanding. Mirror bursts share that count. With 16, a host that answers in
 60 cycles would hold the records to one every four cycles and stop the stream when every small
 frame alerts.
 
@@ -195,6 +195,11 @@ sent and the kind queue has room. When both sources wait, they alternate. The ki
 (``WRITES_MAX`` entries) records whether each burst was an alert record, mirror data or a
 completion, and each B response pops it. Only alert B responses advance ``ALERT_PROD`` and
 only completion B responses advance ``MIRROR_PROD``.
+
+The grant is by burst, not by beat. While copies of 256 bytes or more wait back to back, an
+alert record (two beats) alternates with a mirror burst of eight, so records go out at one
+per ten cycles at best. mw_vdt holds four records and stops its stream when they are all
+waiting, so 64-byte frames that all alert cannot keep line rate while long copies run.
 
 Interrupt moderation
 --------------------
