@@ -418,18 +418,32 @@ module mw_cover_hif_chk (
     else completions_open <= completions_open + 9'(completion_sent) - 9'(completion_done);
   end
 
+  // Set at the first clock edge out of reset. Flops and $past start random in simulation, so
+  // without it the first edge of a run could look like a reset taken in mid-copy.
+  logic ran;
+
+  initial ran = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) ran <= 1'b1;
+  end
+
   // A reset at each step of a copy. The reset is seen in the first cycle it is low, with the
   // step taken from the cycle before.
   c_mirror_reset_read :
-  cover property (disable iff (1'b0) !rst_n && $past(rst_n) && $past(beats_open != 7'd0));
+  cover property (disable iff (1'b0) !rst_n && ran && $past(rst_n) && $past(beats_open != 7'd0));
   c_mirror_reset_held :
-  cover property (disable iff (1'b0) !rst_n && $past(rst_n) && $past(held != 7'd0));
+  cover property (disable iff (1'b0) !rst_n && ran && $past(rst_n) && $past(held != 7'd0));
   c_mirror_reset_cells :
-  cover property (disable iff (1'b0) !rst_n && $past(rst_n) && $past(mir_reading));
+  cover property (disable iff (1'b0) !rst_n && ran && $past(rst_n) && $past(mir_reading));
   c_mirror_reset_data :
-  cover property (disable iff (1'b0) !rst_n && $past(rst_n) && $past(mir_burst_open));
+  cover property (disable iff (1'b0) !rst_n && ran && $past(rst_n) && $past(mir_burst_open));
   c_mirror_reset_completion :
-  cover property (disable iff (1'b0) !rst_n && $past(rst_n) && $past(completions_open != 9'd0));
+  cover property (disable iff (1'b0) !rst_n && ran && $past(
+      rst_n
+  ) && $past(
+      completions_open != 9'd0
+  ));
 
   logic [15:0] alert_seen_q, mirror_seen_q;
   logic [15:0] alert_since, mirror_since, need;
