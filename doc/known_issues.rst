@@ -83,7 +83,12 @@ Features not built or off at the top level
        rule). The mirror points counted since the descriptor store was built (a copy of each
        mirrored verdict row, a buffer of 0 bytes, a reset at each step of a copy) were hit on
        the coverage build by ``test-top-mirror`` and ``test-top-mirror-reset`` run alone, not
-       yet in a full ``make coverage``. In that run ``test-top-mirror-reset`` reached its
+       yet in a full ``make coverage``. The reset points first counted a run's first clock
+       edge, whose random state looked like a reset in mid-copy, and now count only resets
+       after the first edge out of reset. Run again alone on the coverage build after that
+       change, ``test-top-mirror-reset`` hit each of the five (a read in flight once,
+       descriptors held four times, cells and data three times each, a completion once), and
+       ``test-top-mirror`` hit none of them and every copy point except the descriptor error. In that run ``test-top-mirror-reset`` reached its
        300 s wall-clock limit beside other builds and was repeated with a longer one. Its line and branch figures meet 90%
        (``coverage.rst``). ``make formal`` passes, but the free-list ownership proof of mw_pbf
        is bounded at 20 cycles from reset, ``mw_pbf_wr`` is in no proof, and the
