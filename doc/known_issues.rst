@@ -88,7 +88,7 @@ Features not built or off at the top level
        after the first edge out of reset. Run again alone on the coverage build after that
        change, ``test-top-mirror-reset`` hit each of the five (a read in flight once,
        descriptors held four times, cells and data three times each, a completion once), and
-       ``test-top-mirror`` hit none of them and every copy point except the descriptor error. In that run ``test-top-mirror-reset`` reached its
+       ``test-top-mirror``, which has no reset in mid-run, hit none of them. In that run ``test-top-mirror-reset`` reached its
        300 s wall-clock limit beside other builds and was repeated with a longer one. Its line and branch figures meet 90%
        (``coverage.rst``). ``make formal`` passes, but the free-list ownership proof of mw_pbf
        is bounded at 20 cycles from reset, ``mw_pbf_wr`` is in no proof, and the
