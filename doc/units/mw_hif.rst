@@ -43,8 +43,8 @@ Ports
    * - ``m_axi_ar*``, ``m_axi_r*``
      - out, in
      - 64, 256
-     - Descriptor reads, ID 0, INCR bursts of one to eight beats, up to eight in flight.
-       ``rready`` is 1 out of reset
+     - Descriptor reads, ID 0, INCR bursts of one to eight beats, as many in flight as the
+       store has room for. ``rready`` is 1 out of reset
    * - ``alert_base``, ``alert_size_log2``, ``alert_cons``
      - in
      - 64, 5, 16
@@ -87,9 +87,9 @@ when the host is ready.
 
 B responses come back in issue order because every write uses ID 0. Each one advances
 ``ALERT_PROD`` by one in the next cycle, so software that sees ``ALERT_PROD`` pass record k
-finds record k in memory. The unit keeps up with one record per 64-byte frame at line rate
-(one every 2.69 cycles) as long as the host answers a write within about 680 cycles, because
-256 writes may be outstanding. Mirror bursts share that count. With 16, a host that answers in
+finds record k in memory. While no mirror copy runs, the unit keeps up with one record per
+64-byte frame at line rate (one every 2.69 cycles) as long as the host answers a write within
+about 680 cycles, because 256 writes may be outstanding. Mirror bursts share that count. With 16, a host that answers in
 60 cycles would hold the records to one every four cycles and stop the stream when every small
 frame alerts.
 
@@ -126,18 +126,43 @@ three-stage pipeline, so one copy's cells are read while the one before it is st
 written. The stages are the request queue, the reader and the writer, and each works on one
 copy at a time in request order.
 
-``mw_hif_fetch`` keeps the store filled. It compares ``MIRROR_POST`` with ``fetched`` and
+``mw_hif_fetch`` keeps the store filled. It compares its read limit, the larger of
+``MIRROR_POST`` and ``taken`` (which ``mw_hif_mirror`` passes over), with ``fetched`` and
 issues one AR for the next n slots by the rules in ``interface.rst`` (at most eight, not past
 the ring end or a 4 KiB boundary, and only when the store has room for all n). The store is a
-64-entry RAM FIFO (``mw_fifo_ram``) of 73-bit entries: buffer address bits 63:8, buffer size
-and the error flag of the beat. Its room counts the beats still in flight, so every R beat has
-a place and ``rready`` stays high. We sized it for reads answered after 400 cycles: 64 entries
-last 688 cycles at one copy every 10.75 cycles, a quarter of 64-byte frames at line rate.
+64-entry RAM (``mw_ram_1r1w``) of 73-bit entries: buffer address bits 63:8, buffer size and
+the error flag of the beat. An entry sits at its slot index modulo 64, and three 16-bit
+indices run over it: ``fetched``, the write index (the slot of the next R beat that is kept)
+and the head. The store's room counts the beats still in flight, so every R beat has a place
+and ``rready`` stays high. Reads are bounded only by that room, not by their number, so a
+driver that posts one descriptor at a time gets up to 64 one-beat reads in flight, one every two
+cycles. We sized the store for reads answered after 400 cycles: 64 entries last 688 cycles at
+one copy every 10.75 cycles, a quarter of 64-byte frames at line rate.
+
+The head is read from the RAM every cycle at the slot it holds next, and it is shown to the
+reader one cycle later if that slot had been written before the read. The RAM returns old data
+for an address written in the same cycle, so a descriptor written in cycle t is at the head in
+cycle t + 2 at the earliest.
+
+When ``fetched`` is found past the read limit (by 1 to 64), ``MIRROR_POST`` has been moved back,
+and the slots from the limit on are discarded in one cycle. ``fetched`` is set to the limit,
+and the write index too when it is past the limit. Held entries past the limit are then simply
+outside the store and are overwritten by the next reads. Beats in flight are kept while the
+write index is behind ``fetched`` and dropped after that, because the beats still wanted were
+issued first. A new read waits until the beats in flight equal ``fetched`` minus the write
+index, so no dropped beat is ever followed by a kept one. The head is never discarded: the
+reader pops only for a copy counted in ``taken``, and the limit is at least ``taken``.
+
+For example, with slots 10 to 17 in flight as one read, slots 4 to 9 held and ``taken`` = 6,
+software moves ``MIRROR_POST`` back to 12. ``fetched`` goes from 18 to 12, the write index
+stays at 10, and of the eight beats the first two are kept and the last six dropped. Once they
+are in, slots from 12 on are read again as software posts them.
 
 A request from mw_vdt is taken into a four-entry queue whenever the queue has room. At the
-take we compare ``MIRROR_POST`` with ``taken``. When no descriptor is posted the request is
-marked as dropped and ``HIF_MIRROR_DROP`` counts it in the next cycle, and otherwise ``taken``
-advances. A dropped request still passes through the queue, because ``mir_done`` must pulse in
+take we work out ``MIRROR_POST - taken`` modulo 2^16. When it is 0 or more than the ring size
+no descriptor is posted for the copy (the second case after software has moved ``MIRROR_POST``
+back), so the request is marked as dropped and ``HIF_MIRROR_DROP`` counts it in the next cycle.
+Otherwise ``taken`` advances. A dropped request still passes through the queue, because ``mir_done`` must pulse in
 request order.
 
 The reader takes the head of the queue. For a dropped request it pulses ``mir_done`` at once.
@@ -170,6 +195,11 @@ sent and the kind queue has room. When both sources wait, they alternate. The ki
 (``WRITES_MAX`` entries) records whether each burst was an alert record, mirror data or a
 completion, and each B response pops it. Only alert B responses advance ``ALERT_PROD`` and
 only completion B responses advance ``MIRROR_PROD``.
+
+The grant is by burst, not by beat. While copies of 256 bytes or more wait back to back, an
+alert record (two beats) alternates with a mirror burst of eight, so records go out at one
+per ten cycles at best. mw_vdt holds four records and stops its stream when they are all
+waiting, so 64-byte frames that all alert cannot keep line rate while long copies run.
 
 Interrupt moderation
 --------------------
@@ -212,7 +242,7 @@ Events
      - copies dropped because no descriptor was posted
    * - 4
      - ``HIF_MIRROR_DESC_ERR``
-     - descriptor reads answered with an error
+     - copies that start with a descriptor whose read was answered with an error
    * - 5
      - ``HIF_MIRROR_TRUNC``
      - copies cut to the buffer size
@@ -242,18 +272,25 @@ random traffic with resets in mid-traffic. The test runs at ``WRITES_MAX`` 256 a
 The mirror test (``test_hif_mirror.cpp``, run by the same target) adds a packet buffer model
 that answers cell reads two cycles after the grant, frees a frame's cells at ``mir_done`` and
 writes new bytes into them, and fails any read of a cell outside an open copy. The host model
-also answers AR with the descriptor bytes in its memory, one beat per slot and sometimes with an
-error, and applies each write with its strobes at the B response. It checks that every read
-starts at the next slot not yet read, covers only posted slots, and stops at the ring end and
-at 4 KiB. Software posts descriptors with buffers filled
+also answers AR with the descriptor bytes in its memory at the handshake, one beat per slot
+and sometimes with an error, and applies each write with its strobes at the B response. It
+keeps its own ``fetched`` by the interface's rules, sets it back when ``MIRROR_POST`` moves
+back, and checks when each AR is first presented that the read starts there, stays below the
+larger of ``MIRROR_POST`` and ``taken``, and stops at the ring end and at 4 KiB. Software posts descriptors with buffers filled
 with a marker byte. At each completion the test checks the completion fields and every byte
 of the buffer against the frame and the marker past the copy. Phases cover frames of 60 to
 9,216 bytes, lengths at the 32- and 256-byte edges, buffers smaller than the frame, copies
 with no descriptor posted, heavy host backpressure with 150-cycle latency and slow cell
 grants with alert records on the same channel, a fast host, descriptor read errors on
 descriptors posted after the ones already read ahead are used up, ``MIRROR_POST`` moved back
-behind the descriptors taken (two copies dropped, then three copies made from the held
-descriptors once it is restored), and six resets in mid-copy
+behind the descriptors taken (two copies dropped, the three held descriptors read again once it
+is restored), four of eight held descriptors withdrawn and posted again with new buffers, with
+``arready`` high and with it held low so that the withdrawn slots are still in the waiting
+read (the copies use the new buffers, the old buffers stay untouched, and exactly the four
+slots are read again), two copies taken while their reads wait behind a low ``arready`` and
+``MIRROR_POST`` then moved back below them (both complete, none dropped), one descriptor
+posted at a time on a ring of 128 behind a 400-cycle host (at least 30 one-beat reads must be
+in flight at once), and six resets in mid-copy
 with a request and an alert offered in the first cycle after each. At least ten reads of
 several beats are required. The
 mirror interrupt is checked at count 1 and the event counts at the end.
@@ -261,5 +298,6 @@ mirror interrupt is checked at count 1 and the event counts at the end.
 The checker ``mw_hif_chk`` holds the AXI master rules (burst form, no burst across 4 KiB,
 contiguous strobes only in a last beat, reads of at most eight beats within 4 KiB), the link
 between in-flight alert writes and ``ALERT_PROD``, the drop and event rules, the ``irq`` line,
-the descriptor store (never more than 64 held or in flight, an R beat always has room, reads
-only of posted slots), ``mir_done`` in request order and at most two cells ahead.
+the descriptor store (never more than 64 held or in flight, held entries and kept beats adding
+up to that count, reads only below the larger of ``MIRROR_POST`` and ``taken`` and only with no
+dropped beat in flight), ``mir_done`` in request order and at most two cells ahead.
