@@ -523,9 +523,6 @@ Weaknesses
        counts are exact, and ``test-top-mirror-latency`` requires no drop at all with one flow
        in four mirrored. Copy order across flows is not checked, because verdict order across
        flows depends on cache misses.
-       ``test-churn`` is not reproduced. The ``test-flw`` aging runs follow every directory
-       write against a bucket table, but no run of the mw_flw unit replaces flows oldest first
-       with a small stash yet.
    * - Alert records beside mirror copies
      - The write channel alternates between alert records and mirror bursts a burst at a
        time, so while long copies run back to back alert records get two of every ten W
