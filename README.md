@@ -147,11 +147,14 @@ mw_flw from 32 s to 10 s (`scripts/mutants/run.sh --ids 8`, after `make test-flw
 `scripts/ci.sh` was run twice on a clean clone of this tree, with the job counts it sets for
 8 cores (`TEST_JOBS=4 TOP_TEST_JOBS=8 MUTANT_JOBS=4 TOP_JOBS=8`) and under `nice`, on the
 development machine shared with other synthesis, layout and test runs. In the second run, at
-a load average of 15 to 21, every target of `make test` passed on its coverage build and
-`make test` ended 1,443 s after the start, so the run met the half-hour aim. Its last step,
-`make coverage-report`, had not ended when these figures were written, and it fails on the
-three mirror cover points of the known issues. The first run, at a load average of 12 to 45,
-took 3,456 s, and its `formal-inflight` ran past its 240 s wall-clock limit.
+a load average of 15 to 21, `make test` reported all 66 targets passed on their coverage
+builds 1,437 s after the start, and every other target had passed by then. The run then
+stopped, for a reason we did not find, before `scripts/ci.sh` recorded the end of `make test`
+and before `make coverage-report` ran, so its total is not measured. The half-hour aim is met
+if the report takes about as long as in the first run (3 s). The first run, at a load average
+of 12 to 45, took 3,456 s in all, failed only in `make coverage-report` (the three mirror cover
+points of the known issues) and in `make formal`, whose `formal-inflight` ran past its 240 s
+wall-clock limit.
 
 | Step (second run) | Wall time | CPU time |
 |---|---|---|
