@@ -32,6 +32,7 @@ $(TOP_LIB): $(COV_TOP_FILES)
 # the shared run commands get three times their limits.
 TOP_RUN := $(subst timeout 330 ,timeout 990 ,$(subst --seconds 300,--seconds 900,$(TOP_RUN)))
 TOP_FLOW_RUN := $(subst timeout 330 ,timeout 990 ,$(subst --seconds 300,--seconds 900,$(TOP_FLOW_RUN)))
+TOP_SMALL_RUN := $(subst timeout 330 ,timeout 990 ,$(subst --seconds 300,--seconds 900,$(TOP_SMALL_RUN)))
 endif
 
 .PHONY: coverage coverage-report

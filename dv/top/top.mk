@@ -371,6 +371,7 @@ TOP_SMALL_STASH := 4
 TOP_SMALL_PARAMS := -GSLOTS=$(TOP_SMALL_SLOTS) -GSTASH_ENTRIES=$(TOP_SMALL_STASH)
 TOP_SMALL_TB := $(TOP_SMALL_BUILD)/tb
 TOP_SMALL_TB_OBJS := $(patsubst %.cc,$(TOP_SMALL_TB)/%.o,$(TOP_CXX_SOURCES))
+TOP_SMALL_RUN := timeout 330 $(TOP_SMALL_BIN) +verilator+rand+reset+2 --seconds 300
 
 .PHONY: top-small-build
 top-small-build:
@@ -401,7 +402,7 @@ TOP_TESTS += test-top-relocate test-top-defer-bound test-top-gen-wrap
 # hot buckets that fill the stash, relocations after the hot flows leave the cache, then
 # move-back at aging visits
 test-top-relocate: top-small-build
-	@timeout 330 $(TOP_SMALL_BIN) +verilator+rand+reset+2 --test relocate --seed 51 --seconds 300 \
+	@$(TOP_SMALL_RUN) --test relocate --seed 51 \
 	  || { echo "FAIL test-top-relocate"; exit 1; }
 
 # a drain mark while new flows take every handler they may behind 4,000-cycle DRAM reads
@@ -417,8 +418,8 @@ test-top-gen-wrap: top-build
 TOP_TESTS += test-top-ooo-small
 .PHONY: test-top-ooo-small
 test-top-ooo-small: top-small-build
-	@timeout 330 $(TOP_SMALL_BIN) +verilator+rand+reset+2 --test ooo --seed 61 --frames 160 --mac-errors 0.03 \
-	  --ready 0.6 --seconds 300 || { echo "FAIL test-top-ooo-small"; exit 1; }
+	@$(TOP_SMALL_RUN) --test ooo --seed 61 --frames 160 --mac-errors 0.03 --ready 0.6 \
+	  || { echo "FAIL test-top-ooo-small"; exit 1; }
 
 # a flow's third frame offered at 80 offsets around the replay of its parked frame
 TOP_TESTS += test-top-replay-tail
