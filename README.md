@@ -328,7 +328,9 @@ constraints, the floorplan and the checks.
 
 `make pnr` does not pass yet, because no unit has been routed to the end. Only mw_csr has been
 run (`make pnr-mw_csr`), at full size. It met timing at both corners after global routing (setup +1,087 ps at WC,
-hold +40 ps at BC, 42,790 cells after synthesis) and reached that point in 55 minutes, on a
+hold +40 ps at BC, 42,790 cells after synthesis, read by hand from that run's global-route
+database with the report script's queries, because the run never reached the step that prints
+them) and reached that point in 55 minutes, on a
 machine shared with other builds. Its detailed routing was stopped after 66 minutes, 30% into
 the first pass, because it had grown to 12.2 GB. `doc/layout.rst` gives the figures and
 `doc/known_issues.rst` the units not yet laid out. `make pnr` runs outside CI, and from this
