@@ -118,8 +118,10 @@ Results
 -------
 
 The figures below are from one run of ``scripts/ci.sh`` on a clean clone, on the development
-machine with 8 cores shared with other builds (load average 12 to 45). Every one of the 66
-targets of ``make test`` passed on its coverage build, and ``make coverage-report`` took 3 s.
+machine with 8 cores shared with other builds (load average 14 to 24). 78 of the 79 targets of
+``make test`` passed on their coverage builds. ``test-top-ooo-small`` reached the wall-clock
+limit that the small build's runs then had, and passed once they were given the threefold
+limit of coverage builds. The figures merge the data of the 78 passing runs.
 
 .. list-table::
    :header-rows: 1
@@ -138,14 +140,14 @@ targets of ``make test`` passed on its coverage build, and ``make coverage-repor
      - 272 of 272 (100.0%)
      - 112 of 112 (100.0%)
    * - flw
-     - 1,557 of 1,577 (98.7%)
-     - 643 of 648 (99.2%)
+     - 1,607 of 1,634 (98.3%)
+     - 652 of 658 (99.1%)
    * - hcl
      - 132 of 132 (100.0%)
      - 42 of 42 (100.0%)
    * - hif
-     - 223 of 224 (99.6%)
-     - 107 of 108 (99.1%)
+     - 241 of 242 (99.6%)
+     - 135 of 136 (99.3%)
    * - mem
      - 112 of 112 (100.0%)
      - 36 of 36 (100.0%)
@@ -159,8 +161,8 @@ targets of ``make test`` passed on its coverage build, and ``make coverage-repor
      - 514 of 516 (99.6%)
      - 193 of 194 (99.5%)
    * - tro
-     - 594 of 599 (99.2%)
-     - 220 of 222 (99.1%)
+     - 657 of 660 (99.5%)
+     - 225 of 226 (99.6%)
    * - vdt
      - 261 of 261 (100.0%)
      - 110 of 110 (100.0%)
@@ -168,17 +170,16 @@ targets of ``make test`` passed on its coverage build, and ``make coverage-repor
      - 672 of 678 (99.1%)
      - 321 of 326 (98.5%)
    * - Total
-     - 5,323 of 5,359 (99.3%)
-     - 2,244 of 2,260 (99.3%)
+     - 5,454 of 5,495 (99.3%)
+     - 2,286 of 2,302 (99.3%)
 
-Both totals meet the 90% target. Most holes are in ``mw_flw_miss`` (lines 881 to 884, 954,
-985 to 988, 998, 1027, 1093 to 1096 and 1111), with two lines of ``mw_flw_visit`` (280 and
-281). The others are lines 315 to 317, 359, 369 and 370 of ``mw_ver_queue``, one line each of ``mw_tro``,
-``mw_tro_held``, ``mw_tro_move`` and ``mw_tro_rij``, two of ``mw_prs`` (462, 501), one of
-``mw_rul`` (465) and ``mw_rul_wb`` (102), and one each of ``mw_hif_mirror`` (336) and
+Both totals meet the 90% target. Most holes are in mw_flw (``mw_flw_miss`` lines 876 to 879,
+949, 950, 980 to 983, 993, 994, 1022, 1088 to 1091 and 1106, ``mw_flw.v`` lines 764 to 767,
+``mw_flw_lookup`` lines 616 to 618 and ``mw_flw_visit`` lines 280 and 281). The others are
+lines 315 to 317, 359, 369 and 370 of ``mw_ver_queue``, one line each of ``mw_tro_decide``
+(224), ``mw_tro_move`` (204) and ``mw_tro_rij`` (234), two of ``mw_prs`` (462, 501), one of
+``mw_rul`` (465) and ``mw_rul_wb`` (102), one of ``mw_hif_mirror`` (432) and a branch of
 ``mw_hif_moderate`` (49). ``build/cov/report.txt`` lists them all, and the annotated sources
 show each point's count.
 
-Of the 85 cover points, the 82 with a counted event were all hit. The three points of the
-mirror copy (a copy of each mirrored verdict row, a buffer of 0 bytes, a reset at each step of
-a copy) have none yet, so the report fails on them.
+Every one of the 91 cover points of the test plan was hit in that run.

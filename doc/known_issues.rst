@@ -121,9 +121,11 @@ Targets missed
      - Missed after two redesigns. The first admitted by park credit alone with a shared wait
        list. The second raised mw_flw's DRAM read credit from 64 to 256 beats, because in
        the run before it every handler spent 235 of its 643 cycles waiting for that credit
-       and all 64 handlers were busy in 32,000 of 79,744 cycles. ``test-top-missrate`` now
-       measures 41.6 Mpps against 45.3, with ``s_axis_tready`` low for 28,917 of 76,910
-       cycles and 12.6 GB/s of DRAM traffic. 61.4 handlers are busy on average and all 64 in
+       and all 64 handlers were busy in 32,000 of 79,744 cycles. ``test-top-missrate`` measured
+       41.6 Mpps against 45.3, with ``s_axis_tready`` low for 28,917 of 76,910 cycles and
+       12.6 GB/s of DRAM traffic, before mw_flw's decision register, and 41.1 Mpps with
+       31,534 stall cycles in 77,814 after it (``make test-top-missrate COVERAGE=0``). In the
+       earlier run 61.4 handlers are busy on average and all 64 in
        17,106 cycles, but a miss spends 164 cycles on each of its two DRAM reads and 254
        cycles ready or replaying its parked frames into mw_flw's held output, so the
        handlers wait for the pipeline behind them, not for DRAM. The limit is mw_anc. Its
@@ -143,9 +145,8 @@ Targets missed
    * - Timing at 2.5 ns
      - mw_prs, mw_pbf, mw_mem, mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl (+188 ps) and mw_anc
        (+480 ps), mw_rul (+758 ps) and mw_ver (+342 ps, ``make synth-mw_ver``) meet it in
-       ``make synth``. mw_flw missed it by 1,822 ps (``make synth-mw_flw``) before the
-       decision register, and the design with the register has no figure yet (Weaknesses
-       below).
+       ``make synth``. mw_flw misses it by 1,536 ps (``make synth-mw_flw``, 1,822 ps
+       before the decision register, Weaknesses below).
 
 Weaknesses
 ----------
@@ -285,16 +286,15 @@ Weaknesses
        slack is optimistic until the design is placed.
    * - mw_flw timing
      - ``make synth-mw_flw`` missed 2.5 ns by 1,822 ps on the design before the decision
-       register. Its 200 worst endpoints were handler-table registers of mw_flw_miss, reached
-       in one cycle from the slot RAM's read row through the decision and the handler
-       allocation (121 cells). The decision register now cuts that path, and stage 2's stall
-       no longer depends on the decision. A run of ``make synth-mw_flw`` on the design with
-       the register, the slot test of the generation wrap and the handlers kept for marks
-       (before the split of ``mw_flw_alloc`` and the invalidation guard) was started at the
-       beginning of this work under ``nice`` on a host with a load of 30 to 45, and was still
-       in ABC's mapping of mw_flw_miss after about 1 hour 50 minutes, so there is no timing
-       figure for the present design. The 300 ps margin that placement needs is therefore
-       unverified.
+       register, on paths from the slot RAM's read row through the decision and the handler
+       allocation (121 cells). The decision register cuts that path. On the present design
+       ``make synth-mw_flw`` misses by 1,536 ps (area 210,275 um2), and its ten worst paths
+       start at the ``buckets_log2`` input and run through the directory's bucket mask, the
+       free handler, the bucket compares of a new handler in ``mw_flw_alloc`` and the
+       relocation's claim test into the handler table, about 50 cells. Registering the masks
+       derived from the table size (static while flows are tracked) and moving the claim test
+       out of the allocation cycle are the next steps, and neither is done. The 300 ps margin
+       for placement is not met.
    * - mw_ver ring room path
      - ``make synth-mw_ver`` missed 2.5 ns by 4 ps on 180 endpoints of the extractor's hit
        FIFO, on the path from the candidate queue's head pointer through the ring position of

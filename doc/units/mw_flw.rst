@@ -664,9 +664,12 @@ Timing
 Before the decision register, ``make synth-mw_flw`` missed 2.5 ns by 1,822 ps, from the slot
 RAM's read row through the decision and the handler allocation into the handler table. With
 the register, stage 2 ends at the set row write, the slot information read address, the park
-entry and the decision register, and its stall no longer depends on the decision. No run of
-``make synth-mw_flw`` on the present design has finished yet (``known_issues.rst``), so the
-slack and the 300 ps margin for placement are not known.
+entry and the decision register, and its stall no longer depends on the decision. On the
+present design ``make synth-mw_flw`` misses 2.5 ns by 1,536 ps. The worst paths start at the
+``buckets_log2`` input and pass the directory's bucket mask, the free handler, the bucket
+compares of a new handler in ``mw_flw_alloc`` and the relocation's claim test before they
+reach the handler table. The table size does not change while flows are tracked, so the masks
+derived from it can be registered, and the claim test can move a cycle earlier.
 
 Not built yet
 -------------

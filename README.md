@@ -83,8 +83,8 @@ each make target prints them as `RESULT <name> <value> <unit>`.
 | 16,384 strings and 32,768 rules loaded, 671 generated frames of 40 flows, every event, verdict, egress frame and alert against the model | no difference | no difference: every string loads (34,832 nodes), 585 events and every verdict, frame and alert agree | `make test-top-fullset` |
 | Table load through AXI4-Lite, 18,247 entries (54,722 register writes) | none | 3.00 cycles a register write, 164,166 cycles | `make test-top-tableload` |
 | Same image on the table write bus, every RAM word compared with the AXI4-Lite load | no difference | 54,744 cycles, 5,404,128 words in 1,187 RAMs equal | `make test-top-tableload` |
-| 256-byte frames, 1M flows in DRAM, every frame a miss, DRAM 400 ns at 70% | 45.3 Mpps, no ingress backpressure | missed: 41.6 Mpps, 28,917 stall cycles in 76,910; 61.4 miss handlers busy on average (all 64 in 17,106 cycles), most of them waiting to replay parked frames into a held output; 12.6 GB/s of DRAM; mw_anc's one item a cycle is the limit | `make test-top-missrate` |
-| 8,192 cached flows, every 64-byte frame completing a two-content alert rule (DR-5) | line rate, no backpressure, verdict within 256 cycles | missed: 138.4 Mpps, 10,655 stall cycles, 990 cycles at most | `make test-top-dr5` |
+| 256-byte frames, 1M flows in DRAM, every frame a miss, DRAM 400 ns at 70% | 45.3 Mpps, no ingress backpressure | missed: 41.1 Mpps, 31,534 stall cycles in 77,814; 12.6 GB/s of DRAM; mw_anc's one item a cycle is the limit | `make test-top-missrate` |
+| 8,192 cached flows, every 64-byte frame completing a two-content alert rule (DR-5) | line rate, no backpressure, verdict within 256 cycles | missed: 138.4 Mpps, 10,649 stall cycles, 990 cycles at most | `make test-top-dr5` |
 | 64-byte frames each completing a content of 16 rules (DR-10) | none (limit of the specification, about a sixth of line rate) | 26.4 Mpps, 15.7 rule checks a frame | `make test-top-dr10` |
 | RTL table fill at load one half, 2,048 flows in 1,024 buckets (DR-3) | no table-full event | 0 table-full events, no stash entry | `make test-top-dr3` |
 | Flows at 4M filled with two choices and a 256-flow stash (C++ table run) | no table-full event | 0 table-full events, 56 stash entries | `make test-dr3` |
@@ -98,9 +98,9 @@ each make target prints them as `RESULT <name> <value> <unit>`.
 | mw_rul checks with 16-rule content events | one check a cycle | 0.998 checks a cycle | `make test-rul` |
 | mw_vdt egress of 1,518-byte frames | 64 bytes a cycle | 1.000 beats a cycle | `make test-vdt` |
 
-The miss-rate and DR-5 runs are outside `make test` because each takes several minutes. Their
-figures come from one run of each on the tree with owed drains, relocation and the register
-slice in front of mw_ver's candidate queue.
+The miss-rate and DR-5 runs are outside `make test` because each takes several minutes, and
+they run on a build without coverage (`make test-top-missrate COVERAGE=0`). Each figure comes
+from one run on this tree.
 
 The full-set run is outside `make test` too. Its image holds 208,029 entries, which through
 AXI4-Lite would take 1,070,085 register writes, or 3.2 million cycles at 3 cycles each. The
@@ -148,31 +148,31 @@ took 18.9 s, 13.6 s and 152 s of CPU time. So `-O1` is both the cheapest build a
 fastest run that we measured. In the mutant rows, the cache cut the CPU time of a row of
 mw_flw from 32 s to 10 s (`scripts/mutants/run.sh --ids 8`, after `make test-flw`).
 
-`scripts/ci.sh` was run twice on a clean clone of this tree, with the job counts it sets for
-8 cores (`TEST_JOBS=4 TOP_TEST_JOBS=8 MUTANT_JOBS=4 TOP_JOBS=8`) and under `nice`, on the
-development machine shared with other synthesis, layout and test runs. In the second run, at
-a load average of 15 to 21, `make test` reported all 66 targets passed on their coverage
-builds 1,437 s after the start, and every other target had passed by then. The run then
-stopped, for a reason we did not find, before `scripts/ci.sh` recorded the end of `make test`
-and before `make coverage-report` ran, so its total is not measured. The half-hour aim is met
-if the report takes about as long as in the first run (3 s). The first run, at a load average
-of 12 to 45, took 3,456 s in all, failed only in `make coverage-report` (the three mirror cover
-points of the known issues) and in `make formal`, whose `formal-inflight` ran past its 240 s
-wall-clock limit.
+`scripts/ci.sh` on a clean clone of this tree, with the job counts it sets for 8 cores
+(`TEST_JOBS=4 TOP_TEST_JOBS=8 MUTANT_JOBS=4 TOP_JOBS=8`), took 1,614 s of wall time on the
+development machine, shared with a synthesis run and other builds at a load average of 14 to
+24, within the half-hour aim. Every target passed but one run, `test-top-ooo-small`, which
+reached the 300 s wall-clock limit of the small build's runs, and `make coverage-report`, which
+fails when a run fails. The small build's runs now get the threefold limit of the other
+top-level runs on coverage builds, and `test-top-ooo-small` and `test-top-relocate` passed
+with it through `make`. In that run the report gave 99.3% of lines and branches and every
+cover point of the test plan counted. `make test` printed the wall and CPU time of every
+target:
 
-| Step (second run) | Wall time | CPU time |
+| Step | Wall time | CPU time |
 |---|---|---|
-| Top-level coverage build (`top-build`), empty compiler cache | 523 s | 463 s |
-| `make test` (66 targets, the top-level build included) | 1,437 s | 4,834 s |
-| `make mutants-ci` (30 rows) | 420 s | |
-| `make elab` | 337 s | |
-| `make lint` | 167 s | |
-| `make formal` | 185 s | |
-| `make formal-mutants` | 112 s | |
+| `make test` (79 targets, both top-level builds included) | 1,609 s | 7,436 s |
+| `make coverage-report` | 5 s | |
+| `make mutants-ci` (30 rows) | 443 s | |
+| `make elab` | 308 s | |
+| `make lint` | 198 s | |
+| `make formal` | 246 s | |
+| `make formal-mutants` | 136 s | |
+| `scripts/ci.sh` in all | 1,614 s | |
 
-With coverage, the targets of `make test` took 4,834 s of CPU time, against 2,698 s in a run
-without it (that run of `.ci/run` passed in 450 s). The longest path is the top-level build
-followed by the longest top-level runs. On a shared machine the wall time follows the load.
+With coverage, the targets of `make test` took 7,436 s of CPU time. The longest path is the
+top-level build followed by the longest top-level runs. On a shared machine the wall time
+follows the load.
 
 Every unit and top-level run has a wall-clock limit beside its cycle watchdog. The limits
 allow about three times the time each run takes alone, so that the side-by-side targets do
@@ -191,8 +191,7 @@ outside CI). `make mutants` runs every row of the planted-fault table in
 `make formal-mutants` proves the surviving rows equivalent (`doc/mutants.rst`). `make formal`
 runs the SymbiYosys proofs of `doc/formal.rst` at small sizes. `make coverage-report` checks
 the coverage of the last `make test` against 90% of lines and branches and the test plan's
-cover points, and it fails today because the three cover points of the mirror copy have no
-counted event yet. `make mutants-table` checks that every row of the mutant table still
+cover points. `make mutants-table` checks that every row of the mutant table still
 names a line of its file, that the table holds 30 live rows and that at most two are waived.
 
 The layout is conventional: `rtl/` holds one folder per unit with its `.f` list and the shared
@@ -259,7 +258,7 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 |---|---|---|---|---|---|---|
 | mw_prs | `pbf_mac_room` (input) | `u_ingress.wr_addr[7]` | +1256 | 22 | 21,476 | `make synth-mw_prs` |
 | mw_hcl | `u_list/g_step[0].vec_out[211]` (in a group) | `u_list/g_step[1].vec_out[124]` | +188 | 51 | 1,421,384 | `make synth-mw_hcl` |
-| mw_flw (before the decision register) | `u_lookup` slot RAM read row (`g_slot_ram[2]`) | `u_miss/phase[274]` | -1822 | 121 | 209,520 | `make synth-mw_flw` |
+| mw_flw | `buckets_log2[0]` (input) | `u_miss/flow_index[91]` | -1536 | 50 | 210,275 | `make synth-mw_flw` |
 | mw_mem | `g_rdq[1].u_rdq/u_queue.rd_ptr` | `g_rdq[0].u_rdq/credit[8]` | +283 | 60 | 12,095 | `make synth-mw_mem` |
 | mw_tro | `u_pipe.tro_type_s3[0]` | `u_pipe.tro_nearest[3]` | +414 | 49 | 320,492 | `make synth-mw_tro` |
 | mw_pbf | `scan_req_valid` (input) | `hold_req_ready` (output) | +1059 | 11 | 402,859 | `make synth-mw_pbf` |
@@ -271,8 +270,8 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 | mw_csr | `stamp` (input) | `csr_flight_0[15]` | +1416 | 12 | 7,329 | `make synth-mw_csr` |
 
 Cells on a path count the buffers that the timing step inserted. mw_prs, mw_pbf, mw_mem,
-mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl, mw_anc, mw_rul and mw_ver meet 2.5 ns. mw_flw missed it
-by 1,822 ps before its decision register and has no figure since (below). mw_mem has the least
+mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl, mw_anc, mw_rul and mw_ver meet 2.5 ns. mw_flw misses it
+by 1,536 ps (below). mw_mem has the least
 margin, on the read credit of its queues. mw_tro compares the held entries in stage 2, and its
 worst paths now run from the stage-3 record type through the stage-2 forward and those compares
 into the registered nearest-entry distance and scan stop. It had met 2.5 ns by 83 ps, on paths
@@ -301,12 +300,18 @@ bits, which the area script mapped as a ripple of about 90 gates (1.7 ns). The p
 tree of pairs (`mw_ver_pick`) and a register slice sits in front of the queue.
 
 mw_flw missed 2.5 ns by 1,822 ps (`make synth-mw_flw`) before the decision register. Its 200
-worst endpoints were all registers of the handler table in mw_flw_miss (phase and flow index
-of the handlers), reached in one cycle from the registered read row of the lookup's slot RAM
-through the hit and victim decision and the handler allocation, 121 cells. The decision's
-results for the handler table now pass through a register (`mw_flw_decision`) and are applied
-one cycle later. `make synth-mw_flw` on the new design did not finish in the time available
-(see `doc/known_issues.rst`), so mw_flw has no timing figure yet.
+worst endpoints were all registers of the handler table in mw_flw_miss, reached in one cycle
+from the registered read row of the lookup's slot RAM through the hit and victim decision and
+the handler allocation, 121 cells. The decision's results for the handler table now pass
+through a register (`mw_flw_decision`) and are applied one cycle later, and that path is gone
+from the report. `make synth-mw_flw` on the present design misses 2.5 ns by 1,536 ps (one run,
+2 hours 50 minutes on a loaded machine). Its ten worst paths, all that the run reports in full,
+start at the `buckets_log2` input (500 ps of external delay) and run through the directory's
+bucket mask, the free handler and the new handler's bucket compares in `mw_flw_alloc`, and the
+relocation's claim test into the handler table (`flow_index`, `phase`), about 50 cells. The
+table size is set before `FLOW_START` and never changes while flows are tracked, so the next
+step is to register the masks derived from it, and to take the relocation's claim test out of
+the allocation cycle. The worst path between registers is not in the report.
 
 Area is the cell and macro area after the timing step's buffering. `make synth` writes the table to
 `build/syn/summary.md`, every unit's 200 worst endpoints with their slack to
