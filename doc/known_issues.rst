@@ -20,7 +20,7 @@ Failing tests
      - The miss target is missed (Targets below). Outside ``make test``.
    * - ``test-top-dr5``
      - 8,192 cached flows, each 64-byte frame completing a two-content alert rule. Every
-       verdict and alert is right, but ``s_axis_tready`` is low for 10,655 cycles (138.4 Mpps
+       verdict and alert is right, but ``s_axis_tready`` is low for 10,649 cycles (138.4 Mpps
        against 148.8) and the verdict latency reaches 990 cycles against 256.
        ``ANC_STALL`` counts 9,279 and ``PBF_RSV_WAIT`` 16,319, so the scan path backs up when
        every small frame carries a candidate. mw_hif keeps up to 64 record writes outstanding.
