@@ -110,6 +110,7 @@ struct Harness {
   std::mt19937 rng{7};
   uint64_t cycle = 0;
   unsigned errors = 0;
+  unsigned reinject_handle = 0;
   int busy_percent = 30;
   std::deque<Rec> up;
   std::vector<Out> out;
@@ -343,6 +344,35 @@ struct Harness {
     std::vector<uint8_t> v;
     for (unsigned k = 0; k < s.frame_len; k++) v.push_back(cell_byte(s.handle + k / 256, k % 256));
     return v;
+  }
+
+  // A held frame fed back as re-injected, each with a handle of its own
+  Seg reinject(unsigned slot, unsigned flow, const Seg &s) {
+    Seg r = s;
+    r.reinj = true;
+    r.handle = reinject_handle;
+    reinject_handle += 10;
+    packet(slot, flow, r);
+    return r;
+  }
+
+  // The index-th START of one slot. An offset or discontinuity flag below zero is not compared.
+  void expect_slot_start(unsigned slot, size_t index, uint32_t seq, int act, int scan_off, int scan_len,
+                         const char *what, int disc = -1) {
+    auto v = starts_of(slot);
+    if (index >= v.size()) {
+      fail(std::string(what) + ": START missing");
+      return;
+    }
+    const Out &o = v[index];
+    if (o.seq != seq || o.act != act || (scan_off >= 0 && o.scan_off != scan_off) || o.scan_len != scan_len ||
+        (disc >= 0 && o.disc != bool(disc))) {
+      char buf[256];
+      std::snprintf(buf, sizeof buf,
+                    "%s: seq %u act %d off %d len %d disc %d, expected seq %u act %d off %d len %d disc %d", what,
+                    o.seq, o.act, o.scan_off, o.scan_len, int(o.disc), seq, act, scan_off, scan_len, disc);
+      fail(buf);
+    }
   }
 
   void expect_start(size_t index, uint32_t seq, int act, int scan_off, int scan_len, const char *what) {
@@ -649,25 +679,7 @@ void owed_phase(Harness &h) {
   h.msgs.clear();
   h.rij_frames.clear();
   unsigned timeouts = h.hold_count[6];
-  unsigned handle = 2000;
-  auto feed_back = [&](unsigned slot, unsigned flow, const Seg &s) {
-    Seg r = s;
-    r.reinj = true;
-    r.handle = handle;
-    handle += 10;
-    h.packet(slot, flow, r);
-  };
-  auto check_start = [&](unsigned slot, size_t index, uint32_t seq, int act, int len, const char *what) {
-    auto v = h.starts_of(slot);
-    if (index >= v.size()) {
-      h.fail(std::string(what) + ": START missing");
-    } else if (v[index].seq != seq || v[index].act != act || v[index].scan_len != len) {
-      char buf[200];
-      std::snprintf(buf, sizeof buf, "%s: seq %u act %d len %d, expected seq %u act %d len %d", what,
-                    v[index].seq, v[index].act, v[index].scan_len, seq, act, len);
-      h.fail(buf);
-    }
-  };
+  h.reinject_handle = 2000;
 
   // Four drains, each waiting for its re-injected frame
   std::vector<Seg> busy_held;
@@ -694,22 +706,22 @@ void owed_phase(Harness &h) {
   }
   h.packet(es, ef, Seg{5600, 50, 1620, 104});
   h.run(300);
-  check_start(es, 5, 5600, kScan, 50, "fifth segment fail open");
+  h.expect_slot_start(es, 5, 5600, kScan, -1, 50, "fifth segment fail open");
   if (h.rij_frames.size() != 4) h.fail("no drain entry, yet held frames re-injected");
   if (h.msgs_of(es, kMark)) h.fail("drain marked without a free entry");
   // An in-order segment while the drain is still owed is scanned whole
   h.packet(es, ef, Seg{5650, 100, 1625, 154});
   h.run(100);
-  check_start(es, 6, 5650, kScan, 100, "in order while owed");
+  h.expect_slot_start(es, 6, 5650, kScan, -1, 100, "in order while owed");
   if (h.rij_frames.size() != 4) h.fail("owed drain started without a free entry");
 
   // One drain ends, and the next good END of the fifth flow starts its owed drain
-  feed_back(8, 0x400, busy_held[0]);
+  h.reinject(8, 0x400, busy_held[0]);
   h.run(50);
   if (h.msgs_of(8, kDrainEnd) != 1) h.fail("first drain ends");
   h.packet(es, ef, Seg{5750, 100, 1630, 154});
   h.run(600);
-  check_start(es, 7, 5750, kScan, 100, "good END that starts the owed drain");
+  h.expect_slot_start(es, 7, 5750, kScan, -1, 100, "good END that starts the owed drain");
   if (h.msgs_of(es, kMark) != 1) h.fail("owed drain marked once");
   if (h.rij_frames.size() != 8) {
     h.fail("owed drain re-injects the four held frames");
@@ -726,7 +738,7 @@ void owed_phase(Harness &h) {
   h.packet(fs, ff, f_held);
   h.packet(fs, ff, Seg{7100, 300, 1710, 354});
   h.run(300);
-  check_start(fs, 2, 7100, kScan, 300, "in order over a held segment");
+  h.expect_slot_start(fs, 2, 7100, kScan, -1, 300, "in order over a held segment");
   if (h.rij_frames.size() != 8 || h.msgs_of(fs, kMark)) h.fail("overtaken entry drained without a free entry");
 
   // The owed mark travels in the context through an eviction and a fill
@@ -740,31 +752,31 @@ void owed_phase(Harness &h) {
   Seg f_live{7500, 50, 1715, 104};
   h.packet(fs, ff, f_live);
   h.run(100);
-  check_start(fs, 3, 7500, kHold, 0, "hold beside an owed entry");
+  h.expect_slot_start(fs, 3, 7500, kHold, -1, 0, "hold beside an owed entry");
 
   // The fifth flow's frames come back behind next and pass unscanned
-  for (unsigned k = 0; k < 4; k++) feed_back(es, ef, e_held[k]);
+  for (unsigned k = 0; k < 4; k++) h.reinject(es, ef, e_held[k]);
   h.run(100);
-  for (unsigned k = 0; k < 4; k++) check_start(es, 8 + k, 5200 + 100 * k, kNoscan, 0, "owed frame behind next");
+  for (unsigned k = 0; k < 4; k++) h.expect_slot_start(es, 8 + k, 5200 + 100 * k, kNoscan, -1, 0, "owed frame behind next");
   if (h.msgs_of(es, kDrainEnd) != 1) h.fail("owed drain ends");
 
   // A retransmission of the sixth flow starts its owed drain, which takes the
   // owed entry alone and leaves the one beyond next held
   h.packet(fs, ff, Seg{7100, 100, 1720, 154});
   h.run(400);
-  check_start(fs, 4, 7100, kNoscan, 0, "retransmission while owed");
+  h.expect_slot_start(fs, 4, 7100, kNoscan, -1, 0, "retransmission while owed");
   if (h.msgs_of(fs, kMark) != 1 || h.rij_frames.size() != 9 || h.rij_frames[8] != Harness::frame_bytes(f_held)) {
     h.fail("owed drain after the fill re-injects the overtaken frame");
   }
-  feed_back(fs, ff, f_held);
+  h.reinject(fs, ff, f_held);
   h.run(50);
-  check_start(fs, 5, 7200, kNoscan, 0, "overtaken frame behind next");
+  h.expect_slot_start(fs, 5, 7200, kNoscan, -1, 0, "overtaken frame behind next");
   if (h.msgs_of(fs, kDrainEnd) != 1) h.fail("partial drain ends");
   if (h.rij_frames.size() != 9) h.fail("the segment beyond next stays held");
   // The gap before it closes, and it drains in its turn
   h.packet(fs, ff, Seg{7400, 100, 1725, 154});
   h.run(400);
-  check_start(fs, 6, 7400, kScan, 100, "gap closer after the partial drain");
+  h.expect_slot_start(fs, 6, 7400, kScan, -1, 100, "gap closer after the partial drain");
   if (h.msgs_of(fs, kMark) != 2 || h.rij_frames.size() != 10 || h.rij_frames[9] != Harness::frame_bytes(f_live)) {
     h.fail("held segment drains after the partial drain");
   }
@@ -788,9 +800,9 @@ void owed_phase(Harness &h) {
   h.run(100);
   if (h.msgs_of(gs, kMark) != 0 || h.rij_frames.size() != 10) h.fail("FLUSH without a free entry changes nothing");
   if (h.msgs_of(gs, kPass) != g_passes + 1) h.fail("a FLUSH that changes nothing still sends its PASS");
-  feed_back(fs, ff, f_live);
+  h.reinject(fs, ff, f_live);
   h.run(50);
-  check_start(fs, 7, 7500, kScan, 50, "held segment scanned at next");
+  h.expect_slot_start(fs, 7, 7500, kScan, -1, 50, "held segment scanned at next");
   if (h.msgs_of(fs, kDrainEnd) != 2) h.fail("sixth flow's second drain ends");
   for (int i = 0; i < 3000 && h.flushes.size() < 2; i++) h.tick();
   if (h.flushes.size() != 2) h.fail("flush asked again");
@@ -801,13 +813,13 @@ void owed_phase(Harness &h) {
     h.fail("FLUSH starts the owed drain");
   }
   if (h.hold_count[6] != timeouts) h.fail("an owed drain is not a hold timeout");
-  feed_back(gs, gf, g_held);
+  h.reinject(gs, gf, g_held);
   h.run(50);
-  check_start(gs, 3, 9200, kNoscan, 0, "owed frame after the FLUSH");
+  h.expect_slot_start(gs, 3, 9200, kNoscan, -1, 0, "owed frame after the FLUSH");
   if (h.msgs_of(gs, kDrainEnd) != 1) h.fail("seventh flow's drain ends");
 
   // The other three drains end
-  for (unsigned k = 1; k < 4; k++) feed_back(8 + k, 0x400 + k, busy_held[k]);
+  for (unsigned k = 1; k < 4; k++) h.reinject(8 + k, 0x400 + k, busy_held[k]);
   h.run(100);
   for (unsigned k = 0; k < 4; k++)
     if (h.msgs_of(8 + k, kDrainEnd) != 1) h.fail("busy drain " + std::to_string(k) + " ends");
@@ -822,26 +834,7 @@ void cut_phase(Harness &h) {
   h.out.clear();
   h.msgs.clear();
   h.rij_frames.clear();
-  unsigned handle = 2600;
-  auto feed_back = [&](unsigned slot, unsigned flow, const Seg &s) {
-    Seg r = s;
-    r.reinj = true;
-    r.handle = handle;
-    handle += 10;
-    h.packet(slot, flow, r);
-  };
-  auto check = [&](unsigned slot, size_t index, uint32_t seq, int act, int off, int len, const char *what) {
-    auto v = h.starts_of(slot);
-    if (index >= v.size()) {
-      h.fail(std::string(what) + ": START missing");
-    } else if (v[index].seq != seq || v[index].act != act || v[index].scan_off != off ||
-               v[index].scan_len != len) {
-      char buf[200];
-      std::snprintf(buf, sizeof buf, "%s: seq %u act %d off %d len %d, expected seq %u act %d off %d len %d",
-                    what, v[index].seq, v[index].act, v[index].scan_off, v[index].scan_len, seq, act, off, len);
-      h.fail(buf);
-    }
-  };
+  h.reinject_handle = 2600;
 
   std::vector<Seg> busy_held;
   for (unsigned k = 0; k < 4; k++) {
@@ -864,7 +857,7 @@ void cut_phase(Harness &h) {
   for (auto &s : held) h.packet(cs, cf, s);
   h.packet(cs, cf, Seg{5350, 100, 2525, 154});
   h.run(200);
-  check(cs, 5, 5350, kScan, 0, 100, "cut: fail open ending inside a held entry");
+  h.expect_slot_start(cs, 5, 5350, kScan, 0, 100, "cut: fail open ending inside a held entry");
 
   // Copies of 5,450 to 5,499 lose to the held copy
   unsigned retrans_before = h.evt_count[1];
@@ -873,35 +866,35 @@ void cut_phase(Harness &h) {
   h.packet(cs, cf, Seg{5470, 20, 2540, 74});
   h.packet(cs, cf, Seg{5450, 50, 2542, 104});
   h.run(100);
-  check(cs, 6, 5450, kNoscan, 0, 0, "cut: in-order copy inside the cut entry");
-  check(cs, 7, 5430, kNoscan, 0, 0, "cut: overlap ending inside the cut entry");
-  check(cs, 8, 5470, kNoscan, 0, 0, "cut: copy beyond next inside the cut entry");
-  check(cs, 9, 5450, kNoscan, 0, 0, "cut: copy ending where the cut entry ends");
+  h.expect_slot_start(cs, 6, 5450, kNoscan, 0, 0, "cut: in-order copy inside the cut entry");
+  h.expect_slot_start(cs, 7, 5430, kNoscan, 0, 0, "cut: overlap ending inside the cut entry");
+  h.expect_slot_start(cs, 8, 5470, kNoscan, 0, 0, "cut: copy beyond next inside the cut entry");
+  h.expect_slot_start(cs, 9, 5450, kNoscan, 0, 0, "cut: copy ending where the cut entry ends");
   if (h.evt_count[1] != retrans_before + 4) h.fail("cut: copies of held bytes count as retransmissions");
   if (h.rij_frames.size() != 4 || h.msgs_of(cs, kMark)) h.fail("cut: drained without a free entry");
 
   // A drain ends, and the next good END starts the owed drain: the owed frame,
   // the cut one, then the two beyond
-  feed_back(8, 0x600, busy_held[0]);
+  h.reinject(8, 0x600, busy_held[0]);
   h.run(50);
   h.packet(cs, cf, Seg{5450, 30, 2545, 84});
   h.run(600);
-  check(cs, 10, 5450, kNoscan, 0, 0, "cut: copy whose END starts the drain");
+  h.expect_slot_start(cs, 10, 5450, kNoscan, 0, 0, "cut: copy whose END starts the drain");
   if (h.msgs_of(cs, kMark) != 1 || h.rij_frames.size() != 8) {
     h.fail("cut: the drain re-injects the four held frames");
   } else {
     for (unsigned k = 0; k < 4; k++)
       if (h.rij_frames[4 + k] != Harness::frame_bytes(held[k])) h.fail("cut: drain order");
   }
-  for (auto &s : held) feed_back(cs, cf, s);
+  for (auto &s : held) h.reinject(cs, cf, s);
   h.run(100);
-  check(cs, 11, 5200, kNoscan, 0, 0, "cut: owed frame behind next");
-  check(cs, 12, 5400, kScan, 50, 50, "cut: held copy scanned from next");
-  check(cs, 13, 5500, kScan, 0, 100, "cut: next held frame in order");
-  check(cs, 14, 5600, kScan, 0, 100, "cut: last held frame in order");
+  h.expect_slot_start(cs, 11, 5200, kNoscan, 0, 0, "cut: owed frame behind next");
+  h.expect_slot_start(cs, 12, 5400, kScan, 50, 50, "cut: held copy scanned from next");
+  h.expect_slot_start(cs, 13, 5500, kScan, 0, 100, "cut: next held frame in order");
+  h.expect_slot_start(cs, 14, 5600, kScan, 0, 100, "cut: last held frame in order");
   if (h.msgs_of(cs, kDrainEnd) != 1) h.fail("cut: drain ends");
 
-  for (unsigned k = 1; k < 4; k++) feed_back(8 + k, 0x600 + k, busy_held[k]);
+  for (unsigned k = 1; k < 4; k++) h.reinject(8 + k, 0x600 + k, busy_held[k]);
   h.run(100);
   for (unsigned k = 0; k < 4; k++)
     if (h.msgs_of(8 + k, kDrainEnd) != 1) h.fail("cut: busy drain " + std::to_string(k) + " ends");
@@ -919,25 +912,7 @@ void timeout_next_phase(Harness &h) {
   h.msgs.clear();
   h.rij_frames.clear();
   h.flushes.clear();
-  unsigned handle = 3200;
-  auto feed_back = [&](unsigned slot, unsigned flow, const Seg &s) {
-    Seg r = s;
-    r.reinj = true;
-    r.handle = handle;
-    handle += 10;
-    h.packet(slot, flow, r);
-  };
-  auto check = [&](unsigned slot, size_t index, uint32_t seq, int act, int len, bool disc, const char *what) {
-    auto v = h.starts_of(slot);
-    if (index >= v.size()) {
-      h.fail(std::string(what) + ": START missing");
-    } else if (v[index].seq != seq || v[index].act != act || v[index].scan_len != len || v[index].disc != disc) {
-      char buf[200];
-      std::snprintf(buf, sizeof buf, "%s: seq %u act %d len %d disc %d, expected seq %u act %d len %d disc %d",
-                    what, v[index].seq, v[index].act, v[index].scan_len, v[index].disc, seq, act, len, disc);
-      h.fail(buf);
-    }
-  };
+  h.reinject_handle = 3200;
   auto time_out = [&](unsigned slot, unsigned flow) {
     h.flushes.clear();
     h.timeout = 5;
@@ -971,9 +946,9 @@ void timeout_next_phase(Harness &h) {
   h.packet(as, af, Seg{9100, 100, 2915, 154});
   h.packet(as, af, a1);
   h.run(200);
-  check(as, 2, 9100, kScan, 100, false, "timeout at next: gap closer without a drain entry");
+  h.expect_slot_start(as, 2, 9100, kScan, -1, 100, "timeout at next: gap closer without a drain entry", false);
   if (h.rij_frames.size() != 4 || h.msgs_of(as, kMark)) h.fail("timeout at next: drained without a free entry");
-  feed_back(8, 0x700, busy_held[0]);
+  h.reinject(8, 0x700, busy_held[0]);
   h.run(50);
   unsigned timeouts = h.hold_count[6];
   time_out(as, af);
@@ -983,11 +958,11 @@ void timeout_next_phase(Harness &h) {
   }
   if (h.hold_count[6] != timeouts) h.fail("timeout at next: fail open with nothing to skip is not a timeout");
   unsigned inorder = h.evt_count[0], ooo = h.evt_count[3], open = h.evt_count[4];
-  feed_back(as, af, a0);
-  feed_back(as, af, a1);
+  h.reinject(as, af, a0);
+  h.reinject(as, af, a1);
   h.run(100);
-  check(as, 4, 9200, kScan, 100, false, "timeout at next: held frame at next continues the stream");
-  check(as, 5, 9300, kScan, 100, false, "timeout at next: contiguous frame after it");
+  h.expect_slot_start(as, 4, 9200, kScan, -1, 100, "timeout at next: held frame at next continues the stream", false);
+  h.expect_slot_start(as, 5, 9300, kScan, -1, 100, "timeout at next: contiguous frame after it", false);
   if (h.evt_count[0] != inorder + 2 || h.evt_count[3] != ooo || h.evt_count[4] != open)
     h.fail("timeout at next: both frames count in order");
   if (h.msgs_of(as, kDrainEnd) != 1) h.fail("timeout at next: plain drain ends");
@@ -1009,19 +984,19 @@ void timeout_next_phase(Harness &h) {
   h.packet(bs, bf, b2);
   h.packet(bs, bf, Seg{3500, 100, 3020, 154});
   h.run(200);
-  check(bs, 4, 3500, kScan, 100, false, "timeout at next, fail closed: gap closer without a drain entry");
-  feed_back(8, 0x700, Seg{1400, 100, 2950, 154});
+  h.expect_slot_start(bs, 4, 3500, kScan, -1, 100, "timeout at next, fail closed: gap closer without a drain entry", false);
+  h.reinject(8, 0x700, Seg{1400, 100, 2950, 154});
   h.run(50);
   unsigned dropped = h.hold_count[7];
   time_out(bs, bf);
   if (h.msgs_of(bs, kMark) != 1 || h.rij_frames.size() != 10) h.fail("timeout at next, fail closed: three frames");
-  feed_back(bs, bf, b0);
-  feed_back(bs, bf, b1);
-  feed_back(bs, bf, b2);
+  h.reinject(bs, bf, b0);
+  h.reinject(bs, bf, b1);
+  h.reinject(bs, bf, b2);
   h.run(100);
-  check(bs, 5, 3600, kScan, 100, false, "timeout at next, fail closed: held frame at next");
-  check(bs, 6, 3700, kScan, 100, false, "timeout at next, fail closed: contiguous frame");
-  check(bs, 7, 3900, kDrop, 0, false, "timeout at next, fail closed: frame beyond the gap");
+  h.expect_slot_start(bs, 5, 3600, kScan, -1, 100, "timeout at next, fail closed: held frame at next", false);
+  h.expect_slot_start(bs, 6, 3700, kScan, -1, 100, "timeout at next, fail closed: contiguous frame", false);
+  h.expect_slot_start(bs, 7, 3900, kDrop, -1, 0, "timeout at next, fail closed: frame beyond the gap", false);
   if (h.hold_count[7] != dropped + 1)
     h.fail("timeout at next, fail closed: one held frame dropped, counted " +
            std::to_string(h.hold_count[7] - dropped));
@@ -1043,27 +1018,27 @@ void timeout_next_phase(Harness &h) {
   h.packet(cs, cf, Seg{90100, 100, 3375, 154});
   h.packet(cs, cf, c1);
   h.run(300);
-  check(cs, 2, 90100, kScan, 100, true, "jump: fail open 70,000 bytes beyond next");
-  check(cs, 3, 95636, kHold, 0, false, "jump: segment at the owed entry's 16-bit offset is held");
+  h.expect_slot_start(cs, 2, 90100, kScan, -1, 100, "jump: fail open 70,000 bytes beyond next", true);
+  h.expect_slot_start(cs, 3, 95636, kHold, -1, 0, "jump: segment at the owed entry's 16-bit offset is held", false);
   if (h.hold_count[1] != overflows + 1) h.fail("jump: counted as a hold overflow");
   if (h.rij_frames.size() != 11 || h.msgs_of(cs, kMark)) h.fail("jump: drained without a free entry");
-  feed_back(8, 0x700, Seg{1600, 100, 3350, 154});
+  h.reinject(8, 0x700, Seg{1600, 100, 3350, 154});
   h.run(50);
   h.packet(cs, cf, Seg{90200, 5436, 3380, 5490});
   h.run(600);
-  check(cs, 4, 90200, kScan, 5436, false, "jump: gap closer up to the held segment");
+  h.expect_slot_start(cs, 4, 90200, kScan, -1, 5436, "jump: gap closer up to the held segment", false);
   if (h.msgs_of(cs, kMark) != 1 || h.rij_frames.size() != 13 || h.rij_frames[11] != Harness::frame_bytes(c0) ||
       h.rij_frames[12] != Harness::frame_bytes(c1)) {
     h.fail("jump: drain sends the owed frame, then the held one");
   }
-  feed_back(cs, cf, c0);
-  feed_back(cs, cf, c1);
+  h.reinject(cs, cf, c0);
+  h.reinject(cs, cf, c1);
   h.run(100);
-  check(cs, 5, 30100, kNoscan, 0, false, "jump: owed frame behind next");
-  check(cs, 6, 95636, kScan, 100, false, "jump: held frame at next");
+  h.expect_slot_start(cs, 5, 30100, kNoscan, -1, 0, "jump: owed frame behind next", false);
+  h.expect_slot_start(cs, 6, 95636, kScan, -1, 100, "jump: held frame at next", false);
   if (h.msgs_of(cs, kDrainEnd) != 1) h.fail("jump: drain ends");
 
-  for (unsigned k = 1; k < 4; k++) feed_back(8 + k, 0x700 + k, busy_held[k]);
+  for (unsigned k = 1; k < 4; k++) h.reinject(8 + k, 0x700 + k, busy_held[k]);
   h.run(100);
   for (unsigned k = 0; k < 4; k++)
     if (h.msgs_of(8 + k, kDrainEnd) != (k == 0 ? 3u : 1u))
@@ -1081,25 +1056,7 @@ void partial_phase(Harness &h) {
   h.msgs.clear();
   h.rij_frames.clear();
   h.flushes.clear();
-  unsigned handle = 3600;
-  auto feed_back = [&](unsigned slot, unsigned flow, const Seg &s) {
-    Seg r = s;
-    r.reinj = true;
-    r.handle = handle;
-    handle += 10;
-    h.packet(slot, flow, r);
-  };
-  auto check = [&](unsigned slot, size_t index, uint32_t seq, int act, int len, const char *what) {
-    auto v = h.starts_of(slot);
-    if (index >= v.size()) {
-      h.fail(std::string(what) + ": START missing");
-    } else if (v[index].seq != seq || v[index].act != act || v[index].scan_len != len) {
-      char buf[200];
-      std::snprintf(buf, sizeof buf, "%s: seq %u act %d len %d, expected seq %u act %d len %d", what,
-                    v[index].seq, v[index].act, v[index].scan_len, seq, act, len);
-      h.fail(buf);
-    }
-  };
+  h.reinject_handle = 3600;
 
   std::vector<Seg> busy_held;
   for (unsigned k = 0; k < 4; k++) {
@@ -1124,10 +1081,10 @@ void partial_phase(Harness &h) {
   h.packet(ds, df, Seg{11100, 300, 3520, 354});
   h.packet(ds, df, d_live);
   h.run(200);
-  check(ds, 3, 11500, kHold, 0, "partial: hold beside the owed entry");
+  h.expect_slot_start(ds, 3, 11500, kHold, -1, 0, "partial: hold beside the owed entry");
 
   // A retransmission starts the owed drain alone, and 11,600 waits behind it
-  feed_back(8, 0x800, busy_held[0]);
+  h.reinject(8, 0x800, busy_held[0]);
   h.run(50);
   h.tick_now = first_tick + 4;
   h.packet(ds, df, Seg{11100, 100, 3525, 154});
@@ -1135,10 +1092,10 @@ void partial_phase(Harness &h) {
   h.run(400);
   if (h.msgs_of(ds, kMark) != 1 || h.rij_frames.size() != 5 || h.rij_frames[4] != Harness::frame_bytes(d_owed))
     h.fail("partial: the owed frame alone is re-injected");
-  feed_back(ds, df, d_owed);
+  h.reinject(ds, df, d_owed);
   h.run(200);
-  check(ds, 5, 11200, kNoscan, 0, "partial: owed frame behind next");
-  check(ds, 6, 11600, kHold, 0, "partial: deferred segment held under the kept index");
+  h.expect_slot_start(ds, 5, 11200, kNoscan, -1, 0, "partial: owed frame behind next");
+  h.expect_slot_start(ds, 6, 11600, kHold, -1, 0, "partial: deferred segment held under the kept index");
   if (h.msgs_of(ds, kDrainEnd) != 1) h.fail("partial: owed drain ends");
 
   // The timeout counts from the first hold
@@ -1153,14 +1110,14 @@ void partial_phase(Harness &h) {
       h.rij_frames[6] != Harness::frame_bytes(d_new)) {
     h.fail("partial: the timeout drains both held frames with their own bytes");
   }
-  feed_back(ds, df, d_live);
-  feed_back(ds, df, d_new);
+  h.reinject(ds, df, d_live);
+  h.reinject(ds, df, d_new);
   h.run(100);
-  check(ds, 7, 11500, kScan, 50, "partial: first frame after the skipped gap");
-  check(ds, 8, 11600, kScan, 50, "partial: second frame beyond next takes fail open");
+  h.expect_slot_start(ds, 7, 11500, kScan, -1, 50, "partial: first frame after the skipped gap");
+  h.expect_slot_start(ds, 8, 11600, kScan, -1, 50, "partial: second frame beyond next takes fail open");
   if (h.msgs_of(ds, kDrainEnd) != 2) h.fail("partial: timeout drain ends");
 
-  for (unsigned k = 1; k < 4; k++) feed_back(8 + k, 0x800 + k, busy_held[k]);
+  for (unsigned k = 1; k < 4; k++) h.reinject(8 + k, 0x800 + k, busy_held[k]);
   h.run(100);
   for (unsigned k = 0; k < 4; k++)
     if (h.msgs_of(8 + k, kDrainEnd) != 1) h.fail("partial: busy drain " + std::to_string(k) + " ends");
@@ -1176,27 +1133,7 @@ void flush_running_phase(Harness &h) {
   h.msgs.clear();
   h.rij_frames.clear();
   h.flushes.clear();
-  unsigned handle = 3900;
-  auto feed_back = [&](unsigned slot, unsigned flow, const Seg &s) {
-    Seg r = s;
-    r.reinj = true;
-    r.handle = handle;
-    handle += 10;
-    h.packet(slot, flow, r);
-    return r;
-  };
-  auto check = [&](unsigned slot, size_t index, uint32_t seq, int act, int off, int len, const char *what) {
-    auto v = h.starts_of(slot);
-    if (index >= v.size()) {
-      h.fail(std::string(what) + ": START missing");
-    } else if (v[index].seq != seq || v[index].act != act || v[index].scan_off != off ||
-               v[index].scan_len != len) {
-      char buf[200];
-      std::snprintf(buf, sizeof buf, "%s: seq %u act %d off %d len %d, expected seq %u act %d off %d len %d",
-                    what, v[index].seq, v[index].act, v[index].scan_off, v[index].scan_len, seq, act, off, len);
-      h.fail(buf);
-    }
-  };
+  h.reinject_handle = 3900;
 
   const unsigned es = 7, ef = 0x900;
   h.fill(es, ef);
@@ -1210,11 +1147,11 @@ void flush_running_phase(Harness &h) {
   if (h.msgs_of(es, kMark) != 1 || h.rij_frames.size() != 3) h.fail("flush running: drain of three frames");
 
   // 13,400 is held again while 13,600 is still to come, and times out
-  feed_back(es, ef, e1);
-  Seg e2_again = feed_back(es, ef, e2);
+  h.reinject(es, ef, e1);
+  Seg e2_again = h.reinject(es, ef, e2);
   h.run(100);
-  check(es, 5, 13200, kScan, 0, 100, "flush running: first frame at next");
-  check(es, 6, 13400, kHold, 0, 0, "flush running: frame beyond next held again");
+  h.expect_slot_start(es, 5, 13200, kScan, 0, 100, "flush running: first frame at next");
+  h.expect_slot_start(es, 6, 13400, kHold, 0, 0, "flush running: frame beyond next held again");
   h.timeout = 5;
   h.tick_now += 10;
   for (int i = 0; i < 300 && h.flushes.empty(); i++) h.tick();
@@ -1225,9 +1162,9 @@ void flush_running_phase(Harness &h) {
 
   // The last frame is held again too, the drain ends, and the next FLUSH
   // releases both held frames
-  Seg e3_again = feed_back(es, ef, e3);
+  Seg e3_again = h.reinject(es, ef, e3);
   h.run(100);
-  check(es, 7, 13600, kHold, 0, 0, "flush running: last frame held again");
+  h.expect_slot_start(es, 7, 13600, kHold, 0, 0, "flush running: last frame held again");
   if (h.msgs_of(es, kDrainEnd) != 1) h.fail("flush running: drain ends");
   for (int i = 0; i < 3000 && h.flushes.size() < 2; i++) h.tick();
   if (h.flushes.size() != 2 || h.flushes[1].first != ef) h.fail("flush running: flush asked again");
@@ -1238,11 +1175,11 @@ void flush_running_phase(Harness &h) {
       h.rij_frames[4] != Harness::frame_bytes(e3_again)) {
     h.fail("flush running: timeout drain of both held frames");
   }
-  feed_back(es, ef, e2);
-  feed_back(es, ef, e3);
+  h.reinject(es, ef, e2);
+  h.reinject(es, ef, e3);
   h.run(100);
-  check(es, 8, 13400, kScan, 0, 100, "flush running: nearest frame scanned after the skip");
-  check(es, 9, 13600, kScan, 0, 100, "flush running: next frame beyond the gap");
+  h.expect_slot_start(es, 8, 13400, kScan, 0, 100, "flush running: nearest frame scanned after the skip");
+  h.expect_slot_start(es, 9, 13600, kScan, 0, 100, "flush running: next frame beyond the gap");
   if (h.msgs_of(es, kDrainEnd) != 2) h.fail("flush running: timeout drain ends");
   std::printf("  [flush running] %zu frames re-injected\n", h.rij_frames.size());
 }
