@@ -247,6 +247,34 @@ visible at the mw_flw lookup before the first re-injected frame of the drain
 reaches it. The re-injection round trip of about 250 cycles makes this hold,
 and the checker asserts it.
 
+A mark must therefore never wait in mw_flw. It needs a miss handler, which becomes
+the flow's drain handler, and mw_flw holds back ``MARK_HANDLERS`` (4) handlers
+for marks: misses, aging visits, FLUSH requests and retries of the wait list take
+a handler only while more than ``MARK_HANDLERS`` are free. A drain handler is
+still taken after its DRAIN_END, while it releases its list, which can last
+hundreds of cycles. So mw_tro counts a mark as outstanding from the cycle in which
+it starts the drain until mw_flw reports the mark's handler free on
+``drain_free_count``, and it starts a drain only while fewer than ``DRAINS`` (4)
+marks are outstanding. ``DRAINS`` must not exceed ``MARK_HANDLERS``. A drain that
+cannot start for this reason is owed, as when every drain entry is taken.
+
+mw_flw reports one free for each mark, at most two in a cycle:
+
+* when the handler that the mark attached or held is freed,
+* when a later mark holds the same handler during its release, because the
+  handler then counts for the later mark,
+* one cycle after the mark's decision, when the mark was dropped as stale.
+
+Every handler that a mark has taken and that is not yet freed then counts for one
+outstanding mark, so when a mark reaches the lookup at most ``DRAINS`` - 1 of
+them are taken, and at least one of the handlers held back is free. For example,
+four drains hold the four handlers held back, and mw_tro ends one whose handler
+must release 200 parked frames. mw_tro's drain entry is free at once, but its
+count stays at four until the handler is freed about 400 cycles later. The next
+gap-closing END in that time owes its drain, and no mark waits. The bound checker
+asserts that a mark never waits for a handler and that no more than
+``MARK_HANDLERS`` marks are outstanding.
+
 Credits
 -------
 
@@ -507,12 +535,19 @@ are specified here.
        time, and the stash entry is freed at the line's B response.
    * - 20
      - The lookup decision writes the tags at once but reaches the handler table one
-       cycle later, through a register. While that register holds a result, the next
-       lookup operation other than a frame's END waits a cycle. A FLUSH or an aging
+       cycle later, through a register. While that register holds a result that a
+       decision reads (a miss allocation, a drain attach, hold or release, or a FLUSH
+       insert), the next lookup operation other than a frame's END waits a cycle. Aging
+       and invalidation results change only the phase of their own handler, which is on
+       no way and which no decision reads, so they hold nothing back. A FLUSH or an aging
        visit takes a free handler only while the lookup holds nothing that can take one
        and the register holds no allocation. While a drain hold is in the register, no
        parked frame of that handler enters the pipeline. With these rules every
        decision sees the handlers as if they had been written at the decision.
+   * - 21
+     - mw_tro starts a drain only while fewer than ``DRAINS`` of its marks are
+       outstanding, and mw_flw reports each mark's handler free on
+       ``drain_free_count``. A mark then always finds a handler held back for it.
 
 Models
 ------
@@ -765,6 +800,9 @@ What the models leave out
   rule for FLUSH and visit takes and the rule for replays after a drain hold
   (decision 20) are argued in ``units/mw_flw.rst`` and checked by the bound checker,
   not by the model.
+* Handlers held back for marks and the mark count of decision 21. The message
+  model applies a mark at once, which the count makes true of the RTL, and the
+  bound checker asserts it.
 * The stream run uses one unit. A run with two units passed 4.7 million states
   without an error but did not finish in five minutes.
 * The deadlock in which every handler waits for a victim in a set whose ways all

@@ -70,6 +70,10 @@ Ports
      - out
      - 
      - Decision channel to mw_flw: ``DRAIN_PASS``, ``DRAIN_MARK``, ``DRAIN_END``
+   * - ``drain_freed``
+     - in
+     - 2
+     - Marks whose handler mw_flw has freed, 0 to 2 a cycle (``drain_free_count`` of mw_flw)
    * - ``flush_valid``, ``flush_ready``, ``flush_flow``, ``flush_kind``
      - out, in, out, out
      - 1, 1, 24, 2
@@ -425,8 +429,14 @@ at 1,350 that follows at once is deferred. The re-injected 1,200 and 1,300 come 
 mw_prs and mw_flw and are scanned in order, then 1,350 is taken from the queue and scanned, and
 its END sends ``DRAIN_END``.
 
-A drain that should start while every entry is taken does not start, and the held entries
-stay. Those that next has passed wholly are marked owed (``CX_HELD_OWED``, one bit per entry)
+mw_flw needs a handler for each mark, and the handler of an ended drain stays taken while
+mw_flw releases the frames parked during the drain. So mw_tro also counts its marks
+outstanding, up by one at each ``DRAIN_MARK`` and down by ``drain_freed``, and a drain
+starts only while fewer than ``DRAINS`` marks are outstanding, as well as only in a free entry.
+A drain entry can thus be free while its drain cannot start yet.
+
+A drain that should start while every entry is taken, or while ``DRAINS`` marks are
+outstanding, does not start, and the held entries stay. Those that next has passed wholly are marked owed (``CX_HELD_OWED``, one bit per entry)
 in the slice that the END writes. An owed entry lies behind next, where its 16-bit offset no
 longer places it, so the decision leaves it out: it cuts no new bytes, is never a duplicate
 and only keeps its place among the four. An entry that a fail-open segment ended inside is
