@@ -117,12 +117,18 @@ The set row, the slot information, the park entry and stage 3 are unchanged: the
 written at the decision, so a new stage lies only between the decision and the handler table.
 Three rules keep every decision equal to the one made with the table written at once:
 
-#. While the register holds a result, stage 2 keeps any operation other than an END
-   (``OP_END``, ``OP_REPLAY_END``, ``OP_RETRY_END``) for one cycle. Every later decision
-   therefore sees the handler table with all earlier results applied. A START is always
-   followed by its END, so a miss costs no cycle, and back-to-back packets still take 2
-   cycles each. Any other operation right behind one with a result waits one cycle, a MAC
-   START behind a drain, FLUSH, aging or invalidation operation included.
+#. While the register holds a miss allocation, a drain result or a FLUSH insert, stage 2
+   keeps any operation other than an END (``OP_END``, ``OP_REPLAY_END``, ``OP_RETRY_END``)
+   for one cycle. Every later decision therefore sees the handler table with all earlier
+   results that it reads applied. A START is always followed by its END, so a miss costs
+   no cycle, and back-to-back packets still take 2 cycles each. A MAC START right behind a
+   drain or FLUSH insert operation waits one cycle. An aging or invalidation result does
+   not hold stage 2. It only moves its own handler to the next phase (``PH_AGE_NEXT``,
+   ``PH_CTX_REQ``, a relocation step, or ``PH_FAIL_DISPATCH``), and no decision reads that
+   handler: a visit is on no way, the invalidated way has already been cleared in the set
+   row at stage 2, and the decisions see a failed handler's replay state masked by its
+   fail state. The ways that an aging visit evicts are written in the set row at its
+   decision too, so a START right behind it sees them.
 #. A FLUSH request or an aging visit takes a free handler only in a cycle in which stage 2
    holds no operation that can allocate (``OP_START``, ``OP_RETRY_START``, ``OP_DRAIN``) and
    the register holds no allocation, which means neither a miss allocation nor a drain
@@ -260,10 +266,15 @@ while more than ``MARK_HANDLERS`` are free, and a mark may take any free handler
 of free handlers is registered. It is taken from the previous cycle's table less every
 handler taken in that cycle (a miss allocation or drain attach applied from the register, a
 FLUSH or a visit take), and an allocation still in the decision register counts as taken.
-Four drains at a time find a handler as long as no drain handler of an ended drain still
-holds one. mw_tro can start a new drain on an entry as soon as it has sent the old drain's
-DRAIN_END, while that drain handler may release a long list for hundreds of cycles, so a
-mark can still wait until some handler is freed (``known_issues.rst``).
+The handler of an ended drain stays taken while it releases its list,
+so mw_tro's drain entries alone do not bound the handlers that marks take. mw_flw therefore
+reports every mark whose handler is free again on ``drain_free_count`` (0 to 2 a cycle,
+registered), and mw_tro starts a drain only while fewer than four of its marks are
+outstanding. A register bit per handler records that a mark has taken it. A free is
+reported when such a handler is freed, when a new mark holds a handler that is still
+releasing for an older mark (the bit stays and now stands for the new mark), and a cycle
+after a mark is dropped as stale. With this count a mark always finds a free handler, and
+the bound checker asserts it.
 
 An end lets the drain handler replay its list in order, and the handler is freed when the
 list is empty, like a miss handler. New MAC packets of the flow keep parking behind the
@@ -692,7 +703,7 @@ apart from the RTL structure (the transaction-level reference model in ``dv/mode
 the whole block). At the end of each run the directory in DRAM is compared
 with that model way by way.
 
-Twenty runs on fixed seeds cover one flow, back-to-back hits at line rate, random traffic
+Twenty-one runs on fixed seeds cover one flow, back-to-back hits at line rate, random traffic
 with backpressure, a table that fills, read errors, a reset in mid-traffic, a reset during the
 directory sweep, errors with a reset, a congested read-request channel, B responses delayed
 by 2,000 cycles against 400 ns reads (the re-fetch and bucket-release cases of the protocol
@@ -714,7 +725,16 @@ only after it ends. One of them resets the unit in mid-traffic, at the first cyc
 cycle 6,000 with a drain in progress. The unit is built with ``MARK_HANDLERS`` of 1, and the
 testbench keeps one drain at a time, as mw_tro does with its drain entries. A third run,
 ``drains-busy``, starts drains while 200 flows miss against 400 ns reads, so that every handler
-a miss may take is busy. Every drain run fails when a MAC packet taken more than 40 cycles
+a miss may take is busy. In every drain run the testbench counts marks against the frees that
+mw_flw reports, as mw_tro does, and starts a drain only with no mark outstanding. The
+``drains-release`` run keeps the seven handlers that misses may take busy with new flows whose
+directory writes get their B response 4,000 cycles late. Flow A then drains with eight
+packets on its list, and right after A's DRAIN_END, while those eight are released under 90%
+output backpressure, the good ENDs of flow B would start the next drain. The run fails
+unless some drain had to wait for a reported free. On the design before the count (with a
+free reported at each DRAIN_END, as mw_tro's entries allowed), B's mark waited 122 cycles for
+a handler and the checker ``a_mark_no_wait`` failed. No MAC packet passed the waiting mark
+there, because the release kept the pipeline entry. Every drain run fails when a MAC packet taken more than 40 cycles
 after its flow's DRAIN_MARK leaves before the DRAIN_END, which means the mark waited for a
 handler. With ``MARK_HANDLERS`` of 0, built by hand, ``drains-busy`` and ``drains-reset`` fail
 that check. It offers a START only with a credit, and at the end of a run every
@@ -734,10 +754,10 @@ that has this bucket as its other bucket is that flow relocated. It must not be 
 have no set lines and must record its old bucket, and it takes the new flow index.
 ``make test-flw-relocate`` passes 480 flows without set lines through 16 buckets in a sliding
 window of 60 (4,000 packets), with an idle timeout of 40 ticks and four buckets a tick, and
-fails unless some flow is relocated. It relocates 18 flows and has 14 table-full outcomes.
-The ``aging`` run ages 442 flows and relocates 7, ``aging-reset``, with a
-reset in mid-traffic, ages 1,021, and ``move-back``, with 64 flows in 8 buckets and 32 slots,
-ages 446, moves 11 stash flows back and relocates 12 (``make test-flw``). A table-full outcome is accepted while
+fails unless some flow is relocated. It relocates 14 flows and has 9 table-full outcomes.
+The ``aging`` run ages 474 flows and relocates 8, ``aging-reset``, with a
+reset in mid-traffic, ages 1,066, and ``move-back``, with 64 flows in 8 buckets and 32 slots,
+ages 345, moves 6 stash flows back and relocates 14 (``make test-flw``). A table-full outcome is accepted while
 the stash was full at some time after the packet was taken, and only when every resident of
 lines A and B had a reason to stay at some cycle after the handler's last read of those
 lines: its other bucket is A or B or not recorded, that bucket was full or had a read error,
@@ -747,7 +767,13 @@ The testbench cannot see handlers, so it takes a bucket as held while a packet o
 flow that was not cached when it was taken, or was evicted since, is inside the unit, while a FLUSH of a flow of
 that bucket is in service, and from the request to the response of any DRAM access to the
 bucket's line or contexts under another tag, with accesses of one tag less than 300 cycles
-apart counted as one hold (a visit's probes fall between its accesses). Context writes that
+apart counted as one hold (a visit's probes fall between its accesses). A hold then lasts
+until the same tag's next read, for up to 1,000 cycles, because a visit keeps its bucket
+with no DRAM access while its AGE operations run and while aged EVICTs wait for their
+contexts. Without this, the ``aging`` run failed once a START no longer waited behind aging
+results: a relocation passed over a resident whose other bucket a visit held in
+``PH_AGE_NEXT``, waiting for an aged EVICT's context, and the testbench had taken that
+bucket as free since the visit's line read. Context writes that
 follow an EVICT of the same flow index are write-backs and hold nothing. These inferred
 holds can be longer than the real ones, so the check can pass a try that the rule would
 have let through. With relocation turned off, it fails the ``relocate`` run.
@@ -757,8 +783,10 @@ context fetch per flow, no fetch while a write-back is pending, read beats only 
 handlers, B responses and returned contexts only when expected, park lists and the wait list
 replayed in append order, an entry that leaves the wait list either freed or moved to a
 handler's list, a free park entry for every new START that parks, aging visits only on
-buckets that no handler holds or waits for, one move-back at a time, and that every other
-handler naming a relocation's third bucket waits for its owner. ``make test-flw-flush`` offers FLUSH requests as mw_tro would, one at a time, for cached
+buckets that no handler holds or waits for, one move-back at a time, that every other
+handler naming a relocation's third bucket waits for its owner, and, in ``mw_flw_mark_chk``,
+that no more than ``MARK_HANDLERS`` marks are outstanding or held by handlers, that no free
+is reported without a mark, and that a mark never waits for a handler. ``make test-flw-flush`` offers FLUSH requests as mw_tro would, one at a time, for cached
 flows, flows in the table but not cached, flows whose bucket a miss owns at that moment, and
 one from the first cycle after reset. It expects exactly one FLUSH record per request, between
 packets, with the flow's slot as the testbench's slot model holds it (slot 0 and ``FLW_NONE``
