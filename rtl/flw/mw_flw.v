@@ -61,6 +61,7 @@ module mw_flw (
     drain_kind,
     drain_slot,
     drain_flow,
+    drain_free_count,
     flush_valid,
     flush_ready,
     flush_flow,
@@ -164,6 +165,8 @@ module mw_flw (
   input wire [DRAIN_KIND_W-1:0] drain_kind;
   input wire [REC_SLOT_W-1:0] drain_slot;
   input wire [REC_FLOW_W-1:0] drain_flow;
+  // Marks applied here whose handler is free again, zero to two a cycle
+  output reg [1:0] drain_free_count;
   input wire flush_valid;
   output wire flush_ready;
   input wire [REC_FLOW_W-1:0] flush_flow;
@@ -904,6 +907,32 @@ module mw_flw (
   );
 
   wire s2_inv_done_valid = s2_advance && (s2_op == OP_INVALIDATE);
+
+  // Marks whose handler is free again, for mw_tro's count of outstanding marks. A handler
+  // taken by a mark stands for one of them, so a mark that holds a handler still releasing
+  // for an older mark takes over its count, and the older mark is reported then. A stale
+  // mark is reported a cycle after it is dropped, in step with the hold results.
+  reg [H-1:0] handler_marked;
+  reg mark_stale_held;
+  wire marked_release = release_valid && handler_marked[release_handler];
+  wire marked_hold = drain_hold_valid && handler_marked[drain_handler_held];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      handler_marked   <= {H{1'b0}};
+      mark_stale_held  <= 1'b0;
+      drain_free_count <= 2'd0;
+    end else begin
+      mark_stale_held <= drain_decided && s2_new && drain_stale;
+      if (marked_release) begin
+        handler_marked[release_handler] <= 1'b0;
+      end
+      if (drain_alloc_valid || drain_hold_valid) begin
+        handler_marked[drain_handler_held] <= 1'b1;
+      end
+      drain_free_count <= {1'b0, marked_release} + {1'b0, marked_hold || mark_stale_held};
+    end
+  end
 
   // Decision register between stage 2 and the handler table
 

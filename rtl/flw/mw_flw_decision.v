@@ -2,8 +2,8 @@
 //
 // Stage 2 writes the set row, the slot information and the park entry at its decision, but
 // its results for the handler table are registered here and applied one cycle later. The
-// lookup keeps the next operation other than an END while a result is held, so the next
-// decision always sees the table with this one applied.
+// lookup keeps the next operation other than an END while a result that decisions read is
+// held, so the next decision always sees the table with this one applied.
 module mw_flw_decision (
     clk,
     rst_n,
@@ -160,7 +160,9 @@ module mw_flw_decision (
     inv_done_handler <= s2_inv_done_handler;
   end
 
+  // Aging and invalidation results change only their own handler's phase, which no decision
+  // reads, so they let the next operation pass
   assign held = alloc_valid || drain_alloc_valid || drain_hold_valid || drain_release_valid ||
-      flush_insert_valid || age_result_valid || inv_done_valid;
+      flush_insert_valid;
 
 endmodule

@@ -517,7 +517,7 @@ module mw_flw_lookup (
   wire s2_no_entry = s2_new_start && s2_flow_packet && !s2_reinj && !park_free_valid;
 
   // The handler table applies the previous decision one cycle late. Only an END, which reads
-  // no handler state, passes stage 2 while that result is held.
+  // no handler state, passes stage 2 while a result that decisions read is held.
   wire s2_any_end = (s2_op == OP_END) || (s2_op == OP_REPLAY_END) || (s2_op == OP_RETRY_END);
   wire s2_table_wait = decision_held && !s2_any_end;
   wire s2_stall = s2_end_write_wait || s2_no_entry || s2_table_wait || (s2_age && !s2_age_loaded);

@@ -340,6 +340,7 @@ module mw_top #(
   wire [DRAIN_KIND_W-1:0] tro_drain_kind;
   wire [  REC_SLOT_W-1:0] tro_drain_slot;
   wire [  REC_FLOW_W-1:0] tro_drain_flow;
+  wire [             1:0] flw_drain_freed;
   wire                    tro_flush_valid;
   wire                    flw_flush_ready;
   wire [  REC_FLOW_W-1:0] tro_flush_flow;
@@ -582,6 +583,7 @@ module mw_top #(
       .drain_kind        (tro_drain_kind),
       .drain_slot        (tro_drain_slot),
       .drain_flow        (tro_drain_flow),
+      .drain_free_count  (flw_drain_freed),
       .flush_valid       (tro_flush_valid),
       .flush_ready       (flw_flush_ready),
       .flush_flow        (tro_flush_flow),
@@ -664,6 +666,7 @@ module mw_top #(
       .drain_kind    (tro_drain_kind),
       .drain_slot    (tro_drain_slot),
       .drain_flow    (tro_drain_flow),
+      .drain_freed   (flw_drain_freed),
       .flush_valid   (tro_flush_valid),
       .flush_ready   (flw_flush_ready),
       .flush_flow    (tro_flush_flow),

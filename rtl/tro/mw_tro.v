@@ -68,6 +68,7 @@ module mw_tro (
     drain_kind,
     drain_slot,
     drain_flow,
+    drain_freed,
     flush_valid,
     flush_ready,
     flush_flow,
@@ -168,6 +169,7 @@ module mw_tro (
   output wire [DRAIN_KIND_W-1:0] drain_kind;
   output wire [REC_SLOT_W-1:0] drain_slot;
   output wire [REC_FLOW_W-1:0] drain_flow;
+  input wire [1:0] drain_freed;
   output wire flush_valid;
   input wire flush_ready;
   output wire [REC_FLOW_W-1:0] flush_flow;
@@ -594,6 +596,7 @@ module mw_tro (
       .pass       ((tro_fire_s3 && tro_end_s3 && tro_pend_pass) || tro_flush_pass),
       .pass_slot  ({{(REC_SLOT_W - SLOT_W) {1'b0}}, tro_flush_s3 ? tro_index_s3 : tro_pend_slot}),
       .pass_flow  (tro_flush_s3 ? tro_flow_s3 : tro_pend_flow),
+      .mark_free  (drain_freed),
       .draining   (tro_draining),
       .free_found (tro_dr_free_found),
       .left_at    (tro_left_at),

@@ -31,6 +31,7 @@ module mw_tro_drain #(
     pass,
     pass_slot,
     pass_flow,
+    mark_free,
     draining,
     free_found,
     left_at,
@@ -71,6 +72,7 @@ module mw_tro_drain #(
   input wire pass;
   input wire [REC_SLOT_W-1:0] pass_slot;
   input wire [REC_FLOW_W-1:0] pass_flow;
+  input wire [1:0] mark_free;
   output wire draining;
   output reg free_found;
   output wire [3:0] left_at;
@@ -101,6 +103,14 @@ module mw_tro_drain #(
   reg [DR_W-1:0] dr_at;
   reg dr_head_done;
 
+  // Marks whose handler mw_flw has not freed yet. An ended drain's handler stays taken while
+  // it releases its parked frames, so a new drain waits for that free as well as for an
+  // entry, or its mark could find no handler held back for it.
+  localparam integer MARKS_W = DR_W + 2;
+  localparam [MARKS_W-1:0] MARKS_MAX = DRAINS[MARKS_W-1:0];
+  reg [MARKS_W-1:0] marks_out;
+  wire mark_room = (marks_out < MARKS_MAX);
+
   // Entry of the slot, a free entry, and whether the queue head may go
   always @* begin : drain_match
     integer i;
@@ -123,6 +133,9 @@ module mw_tro_drain #(
         free_found = 1'b1;
         dr_free = i[DR_W-1:0];
       end
+    end
+    if (!mark_room) begin
+      free_found = 1'b0;
     end
   end
 
@@ -147,6 +160,14 @@ module mw_tro_drain #(
   wire [3:0] dr_left_after = dr_left[dr_at] - {3'd0, dr_reinj_end};
   assign drain_end = step && draining && !drain_go && (dr_left_after == 4'd0) &&
       (dr_defer[dr_at] == 6'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marks_out <= {MARKS_W{1'b0}};
+    end else begin
+      marks_out <= marks_out + {{(DR_W + 1) {1'b0}}, drain_new} - {{DR_W{1'b0}}, mark_free};
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin : drain_update
     integer i;
