@@ -575,3 +575,54 @@ bind mw_flw_write mw_flw_write_chk u_mw_flw_write_chk (
     .ev_ready  (ev_ready),
     .ev_known  (ev_known)
 );
+
+// Drain marks: mw_tro keeps no more marks outstanding than the handlers held back for them,
+// and so a mark never waits for a handler
+module mw_flw_mark_chk #(
+    parameter int H = 64,
+    parameter int MARKS = 4
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         mark_push,
+    input logic [  1:0] free_count,
+    input logic         mark_decided,
+    input logic         mark_stay,
+    input logic [H-1:0] marked
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic [7:0] open_marks;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) open_marks <= 8'd0;
+    else open_marks <= open_marks + 8'(mark_push) - 8'(free_count);
+  end
+
+  a_mark_free_known :
+  assert property (8'(free_count) <= open_marks + 8'(mark_push));
+  a_marks_bound :
+  assert property (open_marks <= 8'(MARKS));
+  a_marked_bound :
+  assert property ($countones(marked) <= MARKS);
+  a_mark_no_wait :
+  assert property (mark_decided |-> !mark_stay);
+  c_mark_free :
+  cover property (free_count != 2'd0);
+
+endmodule
+
+bind mw_flw mw_flw_mark_chk #(
+    .H    (HANDLERS),
+    .MARKS(MARK_HANDLERS)
+) u_mw_flw_mark_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .mark_push   (drain_push && drain_room && (drain_kind == DRAIN_MARK)),
+    .free_count  (drain_free_count),
+    .mark_decided(drain_decided && s2_new),
+    .mark_stay   (drain_stay),
+    .marked      (handler_marked)
+);

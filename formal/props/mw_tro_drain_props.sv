@@ -22,6 +22,7 @@ module mw_tro_drain_props #(
     input wire rij_room,
     input wire pass,
     input wire [SLOT_W-1:0] pass_slot,
+    input wire [1:0] mark_free,
     input wire [SLOT_W-1:0] followed
 );
 
@@ -62,6 +63,7 @@ module mw_tro_drain_props #(
       .pass       (pass),
       .pass_slot  ({{(REC_SLOT_W - SLOT_W) {1'b0}}, pass_slot}),
       .pass_flow  ({REC_FLOW_W{1'b0}}),
+      .mark_free  (mark_free),
       .draining   (draining),
       .free_found (free_found),
       .left_at    (),
@@ -93,6 +95,8 @@ module mw_tro_drain_props #(
       assume (followed == followed_q);
       if (want || step) assume (key_slot == start_slot);
       if (msg_busy) assume (!pass && !want && !step);
+      // mw_flw reports only marks it has been sent
+      assume ({2'd0, mark_free} <= dut.marks_out);
     end
   end
 
@@ -125,6 +129,10 @@ module mw_tro_drain_props #(
         end
       end
       if (drain_new) assert (free_found);
+
+      // no more marks outstanding than drain entries
+      assert (dut.marks_out <= DRAINS);
+      if (drain_new) assert (dut.marks_out < DRAINS);
 
       // MARK and END of a slot alternate on the channel, starting with MARK
       if (followed_msg && drain_kind == DRAIN_MARK) assert (!chan_draining);
