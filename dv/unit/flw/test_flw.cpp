@@ -215,6 +215,7 @@ struct Config {
   bool relocate = false;       // no flow has set lines, and relocations must replace table-full
   int idle_ticks = 8;          // idle timeout of aging, ticks of 64 cycles
   bool gen_wrap = false;       // scripted: one handler recycled until its generation wraps
+  bool mark_release = false;   // scripted: a drain would start while an ended one releases
 };
 
 class Bench {
@@ -263,6 +264,8 @@ class Bench {
   std::multimap<uint64_t, int> drain_ends;
   std::map<int, uint64_t> drain_marked_at;  // by flow
   int drains_started = 0, drain_held = 0;
+  // marks whose handler mw_flw has not reported free yet, and drains that waited for that
+  int marks_out = 0, drains_waited = 0;
   // cycles from a DRAIN_MARK on the port to its decision in the lookup when it waits for
   // nothing but the packets and operations ahead of it
   static constexpr uint64_t kMarkSettle = 40;
@@ -312,7 +315,8 @@ class Bench {
   // index had an EVICT or write-back outstanding or a read error
   struct Hold {
     uint64_t from, to;
-    int tag;  // -1 for a hold without a DRAM tag
+    int tag;               // -1 for a hold without a DRAM tag
+    uint64_t next_read;    // first read of the tag after the hold, 0 for none yet
   };
   std::vector<std::deque<Hold>> bucket_hold;
   std::vector<uint64_t> bucket_full_at, dir_read_at, dir_error_at;
@@ -333,9 +337,10 @@ class Bench {
     for (auto it = q.rbegin(); tag >= 0 && it != q.rend(); ++it)
       if (it->tag == tag && it->to + 300 >= from) {
         it->to = std::max(it->to, to);
+        it->next_read = 0;
         return;
       }
-    q.push_back({from, to, tag});
+    q.push_back({from, to, tag, 0});
     while (!q.empty() && q.front().to + 20000 < now) q.pop_front();
   }
   void clear_way(int b, int w) {
@@ -428,7 +433,70 @@ class Bench {
   bool wrap_probe_late = false;
   void plan_wrap();
   int wrap_next();
+
+  // Drain release: flows A and B are cached, seven new flows of other sets take every
+  // handler that misses may take and keep it until their directory write's late B, and A
+  // drains with eight packets on its list. Right after A's DRAIN_END, while those packets
+  // are still being released, B sends packets whose good ENDs would start a drain of B.
+  int release_a = 0, release_b = -1, release_step = 0, release_count = 0;
+  std::vector<int> release_misses;
+  uint64_t release_at = 0;
+  bool release_a_marked = false;
+  void plan_release();
+  int release_next();
 };
+
+void Bench::plan_release() {
+  for (int id = 1; id < cfg.flows && release_b < 0; id++)
+    if (flows[id].set != flows[release_a].set) release_b = id;
+  for (int id = 1; id < cfg.flows && release_misses.size() < 7; id++)
+    if (id != release_b && flows[id].set != flows[release_a].set && flows[id].set != flows[release_b].set)
+      release_misses.push_back(id);
+  if (release_b < 0 || release_misses.size() < 7) fail("release flows not found", (long)release_misses.size());
+}
+
+// Flow of the next START, -1 to hold
+int Bench::release_next() {
+  switch (release_step) {
+    case 0:
+      release_step = 1;
+      return release_a;
+    case 1:
+      release_step = 2;
+      return release_b;
+    case 2:
+      if (!(inflight.empty() && writes.empty() && reads.empty())) {
+        release_at = now;
+        return -1;
+      }
+      if (now < release_at + 100) return -1;
+      release_step = 3;
+      [[fallthrough]];
+    case 3:
+      if (release_count == 7) return -1;
+      if (++release_count == 7) {
+        release_step = 4;
+        release_at = now;
+      }
+      return release_misses[release_count - 1];
+    case 4:
+      if (now < release_at + 200) return -1;
+      release_step = 5;
+      release_count = 0;
+      return release_a;
+    case 5:
+      // the eight packets follow once the mark has been applied
+      if (!drain_marked_at.count(release_a) || now < drain_marked_at[release_a] + 60) return -1;
+      if (++release_count == 8) release_step = 6;
+      return release_a;
+    case 6:
+      if (drain_marked_at.count(release_a)) return -1;
+      release_step = 7;
+      [[fallthrough]];
+    default:
+      return release_b;
+  }
+}
 
 void Bench::plan_wrap() {
   wrap_flows.push_back(0);
@@ -580,8 +648,14 @@ void Bench::sync_bucket(int b, WriteReq& req) {
 
 // Another handler, visit or FLUSH held bucket b at some cycle from `from` on
 bool Bench::held_by_other(int b, uint64_t from, int own_tag, int own_flow) {
-  for (auto& h : bucket_hold[b])
-    if (h.to + 16 >= from && h.tag != own_tag) return true;
+  for (auto& h : bucket_hold[b]) {
+    if (h.tag == own_tag) continue;
+    if (h.to + 16 >= from) return true;
+    // A visit keeps its bucket after its last access while its AGE operations run and while
+    // aged EVICTs wait for their contexts, and none of that shows at a port. So a hold is
+    // taken to last until its tag's next read, for up to 1,000 cycles.
+    if (h.tag >= 0 && (h.next_read == 0 || h.next_read >= from) && h.to + 1000 >= from) return true;
+  }
   for (auto& r : reads)
     if (bucket_of(r.addr) == b && r.tag != own_tag) return true;
   for (auto& w : writes)
@@ -739,6 +813,7 @@ void Bench::reset_models() {
   slot_draining.assign(kSlots, -1);
   drain_ends.clear();
   drain_marked_at.clear();
+  marks_out = 0;
   credits = 0;
   credits_loaded = false;
   slots.assign(kSlots, Slot());
@@ -760,7 +835,7 @@ void Bench::new_packet(Packet& p, int forced_flow) {
   bool nonflow = forced_flow < 0 && !cfg.single_flow && !cfg.line_rate && rnd(5);
   if (rnd(1)) epoch_now ^= 1;
   p.epoch = epoch_now;
-  p.good = cfg.single_flow || !rnd(6);
+  p.good = cfg.single_flow || cfg.mark_release || !rnd(6);
   int h = next_handle++ & 0xfff;
   put(p.start.data(), kHandleLsb, 12, h);
   put(p.start.data(), kEpochLsb, 8, p.epoch);
@@ -876,6 +951,13 @@ void Bench::drive_inputs() {
   bool stop = injected >= cfg.packets;
   if (drv_state == 0 && !stop && cfg.insert_burst) {
     int id = burst_next();
+    if (id >= 0) {
+      Packet p;
+      new_packet(p, id);
+      drv_state = 1;
+    }
+  } else if (drv_state == 0 && !stop && cfg.mark_release && credits > 0) {
+    int id = release_next();
     if (id >= 0) {
       Packet p;
       new_packet(p, id);
@@ -1035,6 +1117,13 @@ void Bench::sample_outputs() {
   // Outputs mean nothing while the block is in reset
   if (!top->rst_n) return;
 
+  // Handlers of drain marks reported free
+  marks_out -= (int)top->drain_free_count;
+  if (marks_out < 0) {
+    fail("handler free reported for no mark", marks_out);
+    marks_out = 0;
+  }
+
   // Park credits: all of them once the block is up, one per START, one back per return
   if (top->park_credit) {
     if (!credits_loaded) fail("park credit returned before init done");
@@ -1083,6 +1172,9 @@ void Bench::sample_outputs() {
     r.write_seq = write_seq;
     r.err = (int)(rng() % 1000) < cfg.read_errors;
     r.issued = now;
+    for (auto& q : bucket_hold)
+      for (auto& h : q)
+        if (h.tag == r.tag && h.next_read == 0) h.next_read = now;
     credit -= r.beats;
     int fi = fetch_index(r.addr);
     if (fi >= 0 && ++ctx_fetch[fi] > 1) fail("two context fetches of one flow in flight", fi);
@@ -1406,15 +1498,28 @@ void Bench::on_record() {
     bool has_slot = (cur_status == kFlwHit || cur_status == kFlwNew || cur_status == kFlwFilled);
     if (has_slot && slot != cur_slot) fail("END slot differs from START", slot, cur_slot);
     if (has_slot) {
-      pass_last = std::max(pass_last, now + 1 + rng() % 120);
+      // the script's messages follow their END within a few cycles, as mw_tro's do
+      pass_last = std::max(pass_last, now + 1 + rng() % (cfg.mark_release ? 4 : 120));
       // a good END may start a drain of its flow, marked ahead of the END's DRAIN_PASS
       int draining_now = 0;
       for (int f : slot_draining) draining_now += (f >= 0);
-      if (p.good && cfg.drains > 0 && slot_draining[cur_slot] < 0 && draining_now < kDrainEntries &&
-          (int)(rng() % 100) < cfg.drains) {
+      // As mw_tro does, a drain also waits until every earlier mark's handler is free, since
+      // an ended drain's handler may still be releasing its list
+      bool drain_want = p.good && cfg.drains > 0 && slot_draining[cur_slot] < 0 &&
+                        draining_now < kDrainEntries && (int)(rng() % 100) < cfg.drains;
+      // The script drains A at its packet after the misses, and B at any good END after that
+      if (cfg.mark_release) {
+        bool a_now = p.flow == release_a && release_step == 5 && !release_a_marked;
+        bool b_now = p.flow == release_b && release_step >= 7;
+        drain_want = drain_want && (a_now || b_now);
+        if (drain_want && a_now) release_a_marked = true;
+      }
+      if (drain_want && marks_out >= kDrainEntries) drains_waited++;
+      if (drain_want && marks_out < kDrainEntries) {
+        marks_out++;
         slot_draining[cur_slot] = p.flow;
         passq.push_back({pass_last, 1, cur_slot, p.flow});
-        drain_ends.insert({pass_last + 100 + rng() % 500, cur_slot});
+        drain_ends.insert({pass_last + (cfg.mark_release && p.flow == release_a ? 300 : 100 + rng() % 500), cur_slot});
         drains_started++;
       }
       passq.push_back({pass_last, 0, cur_slot, -1});
@@ -1454,6 +1559,7 @@ int Bench::run() {
   make_flows();
   if (cfg.insert_burst) plan_burst();
   if (cfg.gen_wrap) plan_wrap();
+  if (cfg.mark_release) plan_release();
   top->dir_base = kDirBase;
   top->ctx_base = kCtxBase;
   top->set_base = kSetBase;
@@ -1568,9 +1674,11 @@ int Bench::run() {
   if (cfg.single_flow && (news != 1 || hits + 1 != delivered)) fail("single flow outcome");
   if (cfg.fill_park && least_credits != 0) fail("park buffer never full", least_credits);
   if (cfg.drains > 0) {
-    std::printf("  [%s] drains %d, packets taken during a drain and sent after it %d\n", cfg.name.c_str(),
-                drains_started, drain_held);
+    std::printf("  [%s] drains %d, packets taken during a drain and sent after it %d, drains that "
+                "waited for a mark's handler %d\n",
+                cfg.name.c_str(), drains_started, drain_held, drains_waited);
     if (drains_started == 0 || drain_held == 0) fail("no packet held by a drain", drains_started);
+    if (cfg.mark_release && drains_waited == 0) fail("no drain waited for a handler");
   }
   if (cfg.flows > kSlots && evicts == 0) fail("no eviction exercised");
   std::printf("  [%s] flows relocated %d\n", cfg.name.c_str(), relocated);
@@ -1655,6 +1763,11 @@ int main(int argc, char** argv) {
       // Drains while every handler that misses may take is busy: many new and evicted flows
       // against 400 ns reads, so that a mark finds only the handlers held back for marks
       {"drains-busy", 36, 6, 200, 3000, 5, 0, 0, false, false, 15, 160, 0, 0, false, false, false, 10},
+      // A drain of flow A releases eight packets under 90% output backpressure right after its
+      // DRAIN_END, with every other handler kept by a B response 4,000 cycles late, while the
+      // good ENDs of flow B would start the next drain
+      {"drains-release", 37, 3, 24, 42, 90, 0, 0, false, false, 15, 60, 4000, 0, false, false, false,
+       100, 0, 0, false, 8, false, true},
       // B responses 2,000 cycles late and reads of about 160 cycles (400 ns): re-fetches
       // wait for write-backs and misses wait for directory writes
       {"slow-b", 19, 3, 24, 1200, 10, 0, 0, false, false, 15, 160, 2000},

@@ -115,6 +115,9 @@ struct Harness {
   std::deque<Rec> up;
   std::vector<Out> out;
   std::vector<Msg> msgs;
+  // mw_flw's side of the mark count: each mark's handler is reported free a few cycles after
+  // its DRAIN_END, when the drain handler's list would be released
+  std::deque<uint64_t> mark_frees;
   std::vector<std::vector<uint8_t>> rij_frames;
   std::vector<uint8_t> rij_cur;
   std::vector<unsigned> freed;
@@ -148,6 +151,7 @@ struct Harness {
     rd_q.clear();
     credit = kCredit;
     rij_cur.clear();
+    mark_frees.clear();
     for (int i = 0; i < cycles; i++) tick(true);
     dut->rst_n = 1;
   }
@@ -174,6 +178,12 @@ struct Harness {
     d.mem_wdat_ready = chance(100 - busy_percent);
     d.rij_ready = chance(100 - busy_percent);
     d.flush_ready = chance(100 - busy_percent);
+    int frees = 0;
+    while (!in_reset && frees < 2 && !mark_frees.empty() && mark_frees.front() <= cycle) {
+      mark_frees.pop_front();
+      frees++;
+    }
+    d.drain_freed = frees;
     d.mem_b_valid = 0;
     d.mem_b_tag = 0;
     d.mem_b_err = 0;
@@ -236,6 +246,7 @@ struct Harness {
           for (int i = 0; i < 32; i++) last_evict[i] = d.dn_data[i];
       }
       if (d.drain_valid) msgs.push_back({int(d.drain_kind), unsigned(d.drain_slot)});
+      if (d.drain_valid && d.drain_kind == kDrainEnd) mark_frees.push_back(cycle + 6);
       if (d.pbf_req_valid && d.pbf_req_ready) pbf_pipe.push_back({2, unsigned(d.pbf_req_cell)});
       if (d.free_valid && d.free_ready) freed.push_back(d.free_head);
       if (d.mem_wr_valid && d.mem_wr_ready) {
