@@ -296,10 +296,15 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
        new mark finds no free handler, and its flow's frames are deferred for hundreds of
        cycles. DRAIN_ENDs queued behind the mark cannot pass it.
      - high
-     - None yet. The bound is narrowed to this case and stated in ``known_issues.rst``, with
-       the two fixes in view (an entry of mw_tro busy until its handler is freed, or a drain
-       table in place of handlers).
-     - No test. ``drains-busy`` covers the case without ended drains.
+     - mw_flw reports each mark whose handler is free again (``drain_free_count``), and
+       mw_tro starts a drain only while fewer than ``DRAINS`` marks are outstanding
+       (decision 21 of ``flow_protocol.rst``). A mark then always finds a handler. Working
+       the case through the RTL also showed that the release keeps the pipeline entry, so
+       MAC frames can pass a waiting mark only between lists and in the 15-cycle retry
+       pause, not for the whole release.
+     - ``test-flw`` ``drains-release`` run (before the fix the mark waited 122 cycles and
+       ``a_mark_no_wait`` failed), checkers ``a_mark_no_wait`` and ``a_marks_bound``,
+       ``formal-tro_drain``.
    * - DR-32
      - A FLUSH find matches slot S at stage 3 while a miss of the same set decides at stage
        2 and takes S as its victim, before S's in-flight count is written.
@@ -326,9 +331,13 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - An operation with a handler result makes the MAC START behind it wait a cycle, so
        aging at its fastest rate takes more pipeline cycles than 64-byte line rate leaves.
      - medium
-     - None yet (``known_issues.rst``). Holding stage 2 only for results that decisions read
-       was tried and not kept.
-     - No test measures line rate with aging on.
+     - Stage 2 is held only for results that a decision reads (a miss allocation, a drain
+       result, a FLUSH insert). Aging and invalidation results move only their own handler,
+       which no decision reads. The earlier trial's failure in the ``aging`` run came from
+       the testbench, whose inferred hold of a bucket ended while a visit still held it with
+       no DRAM access. A START behind a drain or FLUSH insert still waits a cycle.
+     - ``test-flw`` aging, table-full and read-error runs. No test measures line rate with
+       aging on (``known_issues.rst``).
    * - DR-36
      - The wait-list head retries every 15 cycles while only handlers kept for marks are
        free, and the failed retries take pipeline cycles while misses load it.

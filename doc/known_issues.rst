@@ -55,7 +55,13 @@ Features not built or off at the top level
        (``FLW_SEED_OFFSET``): with the 480-flow relocate run, the design before the decision
        register fails it at offset 4 and the current design at offset 1, each with one
        table-full outcome whose resident the testbench thinks could move. Whether the design
-       or the testbench's inferred holds is wrong there has not been found.
+       or the testbench's inferred holds is wrong there has not been found. One such case was
+       found in the ``aging`` run of ``test-flw`` and was the testbench's: a visit kept the
+       resident's other bucket in ``PH_AGE_NEXT``, waiting for an aged EVICT's context, with
+       no DRAM access, after the testbench's hold of that bucket had ended at the visit's line
+       read. The testbench now lets a hold last until its tag's next read, for up to 1,000
+       cycles, which makes the check weaker. The relocate run was not repeated at other seed
+       offsets since.
    * - Stash move-back and relocation limits
      - Move-back and one-step relocation are built in mw_flw, but neither moves a flow that is
        cached, has held segments, has matched-set lines or a pending write-back, because its
@@ -337,24 +343,14 @@ Weaknesses
        between the mw_flw lookup and mw_tro's decision while a ``DRAIN_MARK`` travels. When it
        is full mw_tro stops taking records, and a drain whose re-injected frames are behind
        that stop would never end, so the queue must not fill (checker ``a_defer_room``). The
-       bound holds only while mw_flw applies a mark at once. mw_flw now holds
-       ``MARK_HANDLERS`` (4) handlers back for marks, so four drains at a time find a handler
-       even with every other handler busy (``drains-busy`` run of ``test-flw``). A mark can
-       still wait while drain handlers whose DRAIN_END has passed are releasing their lists
-       and hold the reserve, until the next handler is freed, and the flow's MAC packets are
-       deferred meanwhile. For example, four drains hold the four handlers, mw_tro ends one
-       whose handler must release about 200 parked frames (400 cycles), and starts a new drain
-       on that entry at once. The new mark waits up to the release time or a miss handler's
-       free, and at 64-byte line rate about 150 frames of its flow are deferred. DRAIN_ENDs
-       queued behind the waiting mark cannot pass it. No test makes that case. Counting a
-       drain entry of mw_tro as busy until its handler is freed, or a small drain table in
-       place of handlers for marks, would close it. The earlier trial that kept a handler
-       back tripped ``a_drain_known`` because of the generation wrap. With fewer handlers
-       for misses, each handler number comes round faster, a way keeps naming a freed
-       handler whose generation has come round on an unrelated miss, and a mark for that way
-       is then neither a hold nor an attach and is dropped as stale. The same design with
-       the handlers held back but without the slot test of a way's handler trips
-       ``a_drain_known`` in the ``drains`` run of ``test-flw``, and passes with it.
+       bound holds only while mw_flw applies a mark at once. mw_flw holds ``MARK_HANDLERS``
+       (4) handlers back for marks, and mw_tro starts a drain only while fewer than four of
+       its marks are outstanding, counting each until mw_flw reports the mark's handler free
+       (``drain_free_count``). That a mark then never waits rests on the counting argument
+       of ``flow_protocol.rst`` and is asserted in simulation (``a_mark_no_wait``), not
+       proved. A cost of the count is that a drain can be owed while an ended drain's
+       handler releases its list, although a drain entry is free. No test measures how often
+       that happens at the top.
    * - Chain drop after an epoch change without chains
      - When a packet flagged with ``ST_EPOCH_CHG`` carries no chains, mw_ver keeps the saved
        chains. mw_tro's stale mark moves the drop to the flow's next packet that carries
@@ -387,16 +383,13 @@ Weaknesses
        backpressure at line rate (design review HS-17). The moves in that run took 31.4
        bytes a cycle.
    * - Lookup cycles after operations with a handler result
-     - Stage 2 keeps every operation other than an END for one cycle behind an operation whose
-       result waits in the decision register, so a MAC START behind an aging, drain, FLUSH or
-       invalidation operation waits a cycle. An aging visit costs three pipeline cycles per
-       valid way instead of two. At the fastest aging (one bucket about every 23 cycles) with
-       two valid ways a bucket, aging takes about 27% of the pipeline, and 64-byte line rate
-       leaves about 26% spare, so 64-byte hits at line rate with aging at its fastest would
-       back-pressure ingress. No test measures line rate with aging on. Holding stage 2 only
-       for results that a decision reads (not aging or invalidation results) would remove
-       most of it. That change was tried and made the ``aging`` run of ``test-flw`` fail the
-       testbench's table-full check once, which was not analysed, so it was not kept.
+     - Stage 2 keeps every operation other than an END for one cycle behind a miss
+       allocation, a drain result or a FLUSH insert in the decision register, so a MAC START
+       right behind a drain or FLUSH insert operation waits a cycle. Aging and invalidation
+       results no longer hold it, so an aging visit costs two pipeline cycles per valid way
+       again. At the fastest aging with two valid ways a bucket that is about 17% of the
+       pipeline against the 26% that 64-byte line rate leaves. No test measures line rate with
+       aging on.
    * - Files above the split size
      - ``rtl/flw/mw_flw_miss.v`` was split once more: the free handler, the handlers held back
        for marks, the bucket waits of a new handler, the release of buckets and the FLUSH and

@@ -54,8 +54,12 @@ Unit tests
        stash flows moved back into freed ways in a run of 64 flows in 8 buckets (the bucket
        table follows the move, and the flow's next FILL must carry its context from the new
        index), a handler recycled 16 times until its generation comes round while a way still
-       names it (``gen-wrap``), and drains while every handler that a miss may take is busy
-       (``drains-busy``, no MAC packet may pass a waiting mark)
+       names it (``gen-wrap``), drains while every handler that a miss may take is busy
+       (``drains-busy``, no MAC packet may pass a waiting mark), and a drain that would start
+       while an ended drain's handler releases eight packets, with every other handler kept
+       busy (``drains-release``, the drain must wait for mw_flw's report of a free handler
+       and the mark must not wait in mw_flw). The testbench counts marks against the reported
+       frees as mw_tro does, in every drain run
    * - ``test-flw-flush``
      - FLUSH requests from mw_tro's side for a cached flow, an uncached flow, a flow whose
        bucket a miss owns, and a request in the first cycle after reset
@@ -340,10 +344,9 @@ Top-level tests
        the mw_ver to mw_rul link, a fifth flow closes its gap 0, 40, 120, 300 or 700 cycles
        later, while egress takes a beat in two cycles, and sends 40 more segments. Every frame
        must leave once and in order as the model decides it, with no assertion. The
-       testbench cannot see whether the fifth mark waited. A probe of the handler table (not
-       kept) showed 57 to 60 of the 64 handlers active around the fifth gap filler, so the
-       held-back handlers served it. A mark that waits behind releasing drain handlers needs
-       eight drain handlers at once, and no test makes it
+       testbench cannot see whether the fifth mark waited, and the checker ``a_mark_no_wait``
+       fails if it does. A probe of the handler table (not kept) showed 57 to 60 of the 64
+       handlers active around the fifth gap filler, so the held-back handlers served it
    * - ``test-top-gen-wrap``
      - a flow opens with a miss and stays cached, DRAM reads take 3,000 cycles, and 24 rounds
        of 64 new flows in 64 other cache sets take every handler once a round, so every
