@@ -538,8 +538,10 @@ are specified here.
        cycle later, through a register. While that register holds a result that a
        decision reads (a miss allocation, a drain attach, hold or release, or a FLUSH
        insert), the next lookup operation other than a frame's END waits a cycle. Aging
-       and invalidation results change only the phase of their own handler, which is on
-       no way and which no decision reads, so they hold nothing back. A FLUSH or an aging
+       and invalidation results change only the phase of their own handler, and no
+       decision reads that change: a visit and an invalidated handler are on no way, and
+       a relocating miss handler stays filling through its probes. They hold nothing
+       back. A FLUSH or an aging
        visit takes a free handler only while the lookup holds nothing that can take one
        and the register holds no allocation. While a drain hold is in the register, no
        parked frame of that handler enters the pipeline. With these rules every

@@ -125,9 +125,9 @@ Three rules keep every decision equal to the one made with the table written at 
    drain or FLUSH insert operation waits one cycle. An aging or invalidation result does
    not hold stage 2. It only moves its own handler to the next phase (``PH_AGE_NEXT``,
    ``PH_CTX_REQ``, a relocation step, or ``PH_FAIL_DISPATCH``), and no decision reads that
-   handler: a visit is on no way, the invalidated way has already been cleared in the set
-   row at stage 2, and the decisions see a failed handler's replay state masked by its
-   fail state. The ways that an aging visit evicts are written in the set row at its
+   change: a visit is on no way, the invalidated way has already been cleared in the set
+   row at stage 2, the decisions see a failed handler's replay state masked by its fail
+   state, and a relocating miss handler counts as filling in every relocation phase. The ways that an aging visit evicts are written in the set row at its
    decision too, so a START right behind it sees them.
 #. A FLUSH request or an aging visit takes a free handler only in a cycle in which stage 2
    holds no operation that can allocate (``OP_START``, ``OP_RETRY_START``, ``OP_DRAIN``) and
