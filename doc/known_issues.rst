@@ -50,18 +50,19 @@ Features not built or off at the top level
        infers that a bucket is held from outside (packets of flows that missed, FLUSH requests
        in service, DRAM accesses under other tags), so it can accept an outcome where the
        relocation rule would have moved a resident while its other bucket only looked held.
-       A build without relocation fails it at 3 of 8 outcomes, but a build that never tries
-       way 0 was not caught. The check also fails the other way at some seed offsets
-       (``FLW_SEED_OFFSET``): with the 480-flow relocate run, the design before the decision
-       register fails it at offset 4 and the current design at offset 1, each with one
-       table-full outcome whose resident the testbench thinks could move. Whether the design
-       or the testbench's inferred holds is wrong there has not been found. One such case was
-       found in the ``aging`` run of ``test-flw`` and was the testbench's: a visit kept the
+       A build without relocation fails it at 6 of 20 outcomes (3 of 8 before the change
+       below), but a build that never tries way 0 was not caught. The check also failed the other way at some seed offsets
+       (``FLW_SEED_OFFSET``) of the 480-flow relocate run, with one table-full outcome
+       whose resident the testbench thought could move, at offset 4 before the decision
+       register and at offset 1 after it. Just before the changes for DR-31 and DR-35 the
+       run passed at offsets 1 and 4 in the coverage build and at 1 to 8 without coverage,
+       so that case was not seen again and its cause was not found. One such case was found
+       in the ``aging`` run of ``test-flw`` and was the testbench's: a visit kept the
        resident's other bucket in ``PH_AGE_NEXT``, waiting for an aged EVICT's context, with
-       no DRAM access, after the testbench's hold of that bucket had ended at the visit's line
-       read. The testbench now lets a hold last until its tag's next read, for up to 1,000
-       cycles, which makes the check weaker. The relocate run was not repeated at other seed
-       offsets since.
+       no DRAM access, after the testbench's hold of that bucket had ended at the visit's
+       line read. The testbench now lets a hold last until its tag's next read, for up to
+       1,000 cycles, which makes the check weaker. The relocate run passes at offsets 0 to 4
+       with that change.
    * - Stash move-back and relocation limits
      - Move-back and one-step relocation are built in mw_flw, but neither moves a flow that is
        cached, has held segments, has matched-set lines or a pending write-back, because its
