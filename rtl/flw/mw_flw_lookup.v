@@ -315,9 +315,10 @@ module mw_flw_lookup (
   reg [RAM_W-1:0] s2_row;
   reg [3:0] s2_hit;
 
-  // A row read must not pass a write of the same row issued in the same cycle
+  // A row read must not pass a write of the same row issued in the same cycle. It waits a
+  // cycle and takes the row from the forward register.
   assign s1_advance = s1_valid && (!s2_valid || s2_advance) && !(s1_set_read && s2_advance &&
-                                                               s2_set_read);
+                                                               s2_set_read && (s1_set == s2_set));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

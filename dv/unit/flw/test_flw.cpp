@@ -1685,7 +1685,7 @@ int Bench::run() {
   if (cfg.relocate && relocated == 0) fail("no flow relocated");
   if (cfg.aging > 0) {
     std::printf("  [%s] flows aged %d, stash flows moved back %d\n", cfg.name.c_str(), aged, moved);
-    if (aged == 0) fail("no flow aged");
+    if (aged == 0 && !cfg.line_rate) fail("no flow aged");
 #ifndef FLW_FULL_SIZE
     // at the full size every flow of these runs stays cached, so none can move back
     if (cfg.name == "move-back" && moved == 0) fail("no stash flow moved back");
@@ -1721,7 +1721,10 @@ int Bench::run() {
   if (cfg.line_rate) {
     double rate = (double)(rate_to - rate_from) / (cfg.packets - 200);
     std::printf("  [%s] %.3f cycles per packet after warm-up\n", cfg.name.c_str(), rate);
-    if (rate > 2.01) fail("lookup slower than one packet every 2 cycles");
+    // With aging on, the pipeline must still take a packet within the 2.69 cycles of 64-byte
+    // line rate
+    if (cfg.aging == 0 && rate > 2.01) fail("lookup slower than one packet every 2 cycles");
+    if (cfg.aging > 0 && rate > 2.69) fail("lookup slower than 64-byte line rate with aging on");
   }
   top->final();
   return errors;
@@ -1745,6 +1748,9 @@ int main(int argc, char** argv) {
   std::vector<Config> runs = {
       {"one-flow", 1, 3, 1, 40, 0, 0, 0, true, false},
       {"line-rate", 2, 3, 4, 3000, 0, 0, 0, false, true},
+      // The same with every bucket visited each tick, so that AGE operations share the pipeline
+      {"line-rate-aging", 38, 3, 4, 3000, 0, 0, 0, false, true, 15, 60, 0, 0, false, false, false, 0, 0,
+       8},
       {"random-a", 11, 3, 40, 3000, 20, 0, 0, false, false},
       {"random-b", 12, 3, 24, 3000, 40, 0, 0, false, false},
       {"table-full", 13, 1, 20, 2000, 20, 0, 0, false, false},
