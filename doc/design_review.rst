@@ -335,9 +335,11 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
        result, a FLUSH insert). Aging and invalidation results move only their own handler,
        which no decision reads. The earlier trial's failure in the ``aging`` run came from
        the testbench, whose inferred hold of a bucket ended while a visit still held it with
-       no DRAM access. A START behind a drain or FLUSH insert still waits a cycle.
-     - ``test-flw`` aging, table-full and read-error runs. No test measures line rate with
-       aging on (``known_issues.rst``).
+       no DRAM access. That change alone saved no cycle, because stage 1 also kept every row
+       read for a cycle behind a row write, so a row read now waits only for a write of its
+       own set. A START behind a drain or FLUSH insert still waits a cycle.
+     - ``test-flw`` ``line-rate-aging`` run (2.216 cycles per packet, 2.304 before), aging,
+       table-full and read-error runs. No top-level test measures line rate with aging on.
    * - DR-36
      - The wait-list head retries every 15 cycles while only handlers kept for marks are
        free, and the failed retries take pipeline cycles while misses load it.

@@ -387,9 +387,12 @@ Weaknesses
      - Stage 2 keeps every operation other than an END for one cycle behind a miss
        allocation, a drain result or a FLUSH insert in the decision register, so a MAC START
        right behind a drain or FLUSH insert operation waits a cycle. Aging and invalidation
-       results no longer hold it, so an aging visit costs two pipeline cycles per valid way
-       again. At the fastest aging with two valid ways a bucket that is about 17% of the
-       pipeline against the 26% that 64-byte line rate leaves. No test measures line rate with
+       results no longer hold it, and a START waits behind an operation that writes a row only
+       when it reads the same set, so an aging visit costs two pipeline cycles per valid way
+       instead of three. At the fastest aging with two valid ways a bucket that is about 17%
+       of the pipeline against the 26% that 64-byte line rate leaves. The ``line-rate-aging``
+       run of ``make test-flw`` measures 2.216 cycles per packet against 2.69 with every
+       bucket of its small table visited each tick. No top-level test measures line rate with
        aging on.
    * - Files above the split size
      - ``rtl/flw/mw_flw_miss.v`` was split once more: the free handler, the handlers held back

@@ -46,8 +46,9 @@ Unit tests
    * - ``test-hcl``
      - 4,096 random header rules against the reference classifier (DR-12)
    * - ``test-flw``
-     - hits, misses, collisions in few buckets, parking order, eviction, table full,
-       directory sweep, park credits with a full park buffer and the wait list, the victim
+     - hits, misses, collisions in few buckets, parking order, eviction, table full, line rate
+       with aging visiting every bucket each tick (``line-rate-aging``, at most 2.69 cycles
+       per packet), directory sweep, park credits with a full park buffer and the wait list, the victim
        guard against DRAIN_PASS, drains with a reset in mid-drain, aging of flows idle for 8
        ticks (every cleared directory way must belong to a flow idle that long and no longer
        cached, and the bucket table follows the clears), aging with a reset in mid-traffic,

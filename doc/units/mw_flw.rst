@@ -74,7 +74,9 @@ the output stay packet-serial.
    * - 2
      - Decision, set row write (LRU order, new tag), slot information read, choice of the
        free handler, park entry taken. A row written here and read by the next lookup in the
-       same cycle is forwarded. The results for the handler table go into the decision
+       same cycle is forwarded. An operation in stage 1 that reads the set being written
+       waits one cycle there and takes the row from the forward register, and one that reads
+       another set follows at once. The results for the handler table go into the decision
        register.
    * - 3
      - START or END out with slot and flow index, or the START written to the park buffer,
@@ -83,7 +85,9 @@ the output stay packet-serial.
 
 A START and its END pass the pipeline on consecutive cycles, so one packet is looked up
 every 2 cycles. The unit test measures exactly 2.000 cycles per packet for back-to-back
-hits. The END of a packet follows the decision of its START: it is sent or parked with it.
+hits, and 2.216 with aging visiting every bucket each tick (``line-rate-aging`` run of
+``make test-flw``). Before stage 1 compared the sets, a START behind any operation that
+writes a row waited a cycle, and the same run measured 2.304. The END of a packet follows the decision of its START: it is sent or parked with it.
 
 Decision register
 -----------------
@@ -703,7 +707,8 @@ apart from the RTL structure (the transaction-level reference model in ``dv/mode
 the whole block). At the end of each run the directory in DRAM is compared
 with that model way by way.
 
-Twenty-one runs on fixed seeds cover one flow, back-to-back hits at line rate, random traffic
+Twenty-two runs on fixed seeds cover one flow, back-to-back hits at line rate with and
+without aging, random traffic
 with backpressure, a table that fills, read errors, a reset in mid-traffic, a reset during the
 directory sweep, errors with a reset, a congested read-request channel, B responses delayed
 by 2,000 cycles against 400 ns reads (the re-fetch and bucket-release cases of the protocol
@@ -754,10 +759,10 @@ that has this bucket as its other bucket is that flow relocated. It must not be 
 have no set lines and must record its old bucket, and it takes the new flow index.
 ``make test-flw-relocate`` passes 480 flows without set lines through 16 buckets in a sliding
 window of 60 (4,000 packets), with an idle timeout of 40 ticks and four buckets a tick, and
-fails unless some flow is relocated. It relocates 14 flows and has 9 table-full outcomes.
-The ``aging`` run ages 474 flows and relocates 8, ``aging-reset``, with a
-reset in mid-traffic, ages 1,066, and ``move-back``, with 64 flows in 8 buckets and 32 slots,
-ages 345, moves 6 stash flows back and relocates 14 (``make test-flw``). A table-full outcome is accepted while
+fails unless some flow is relocated. It relocates 16 flows and has 16 table-full outcomes.
+The ``aging`` run ages 431 flows and relocates 1, ``aging-reset``, with a
+reset in mid-traffic, ages 1,010, and ``move-back``, with 64 flows in 8 buckets and 32 slots,
+ages 378, moves 5 stash flows back and relocates 12 (``make test-flw``). A table-full outcome is accepted while
 the stash was full at some time after the packet was taken, and only when every resident of
 lines A and B had a reason to stay at some cycle after the handler's last read of those
 lines: its other bucket is A or B or not recorded, that bucket was full or had a read error,
