@@ -490,7 +490,8 @@ then swaps (see Rule versions above).
      - ``RUL_CONTENT``
      - banked
      - content ID[13:0]
-     - list (15:0), rules in the first list entry (20:16), shared (21), positional (22)
+     - list (15:0), rules in the first list entry (20:16), shared (21), keep mode (23:22),
+       header valid (24), header ID (36:25), limit valid (37), limit (54:38)
    * - 0x21
      - ``RUL_LIST``
      - pool
@@ -643,8 +644,16 @@ A rule's action has the verdict in bits 1:0 (0 pass, 1 drop, 2 block flow, 3 res
 treated as pass), alert in bit 2 and mirror in bit 3. The content entry of an unshared content
 points at the first entry of its rule list and gives the number of rules in it (0 to 16, more
 taken as 16). Each list entry gives the address and rule count of the next one, so a list can
-be of any length. A content marked positional keeps every occurrence in the flow's matched
-set. The rules of a content must be listed once each.
+be of any length. The rules of a content must be listed once each.
+
+The other fields of the content entry decide which occurrences the flow's matched set keeps,
+by the rules of the specification's Set capacity section. Keep mode 0 (none) takes no entry,
+1 (first) keeps the first occurrence, 2 (last) keeps the latest by writing its end offset
+over the content's first entry, and 3 (every) appends every occurrence. With header valid set
+an event takes no entry unless the header ID is in the flow's header list. With limit valid
+set an event takes no entry when its end offset is above the limit (unsigned) or it is past
+4 GiB. A table written by hand with keep mode 3 and both valid bits clear keeps every
+occurrence, and keep mode 1 keeps the first, as before.
 
 A rule with modifier valid set has eight ``RUL_MOD`` entries, one per content, at block x 8 +
 content index. The conditions are those of the Rules section of the specification.
@@ -746,7 +755,10 @@ fingerprint (32:1) and cache set (43:33), and an overflow mark at bit 176, set w
 this bucket went to the stash. The rest of the line is zero.
 
 A context is 128 bytes, the static beat at the lower address and the volatile beat after it,
-laid out as ``mw_ctx.vh`` gives. A matched-set line holds eight entries of 46 bits (content ID
+laid out as ``mw_ctx.vh`` gives. Bits 509 (wrapped) and 510 (high) of the static beat are
+mw_rul's stream-offset bits of the specification's Stream offsets past 4 GiB section. A
+context written by software for a flow whose stream offsets have already wrapped must set
+bit 509. A matched-set line holds eight entries of 46 bits (content ID
 in bits 13:0 and end offset in bits 45:14), entry e at bits 46e+45 to 46e.
 
 The flow hashes are CRC-32C (hash1) and CRC-32 with polynomial 0x04C11DB7 (hash2), both with

@@ -407,10 +407,9 @@ mw_rul takes one content event a cycle. The event reads the content's rule list,
 rule in it costs one check a cycle. A check confirms the rule's header ID against the flow's
 header list and looks up the rule's other contents in the flow's matched-content set. The
 set holds up to 32 entries of content ID and end offset per cache slot on chip, so a check
-never waits for DRAM. A content already in the set keeps its first entry, except a content
-marked positional, which takes an entry for every occurrence so that offset, depth, distance
-and within can be checked against each of them. A 33rd entry is a set overflow. The
-packet's inserts are committed at a good END. At EVICT mw_rul writes the set's changed lines
+never waits for DRAM. The set keeps only the occurrences that can still decide a check, as
+described under Set capacity below. A 33rd entry is a set overflow. The packet's inserts are
+committed at a good END. At EVICT mw_rul writes the set's changed lines
 to DRAM, and after a miss the set's occupied lines arrive with the context in mw_rul's
 staging buffer.
 
@@ -464,10 +463,9 @@ and one occurrence can be chosen for each content so that every condition holds.
 occurrences are the set's entries of that content after the event's insert, and the event
 itself when it is that content. Every combination is tried. One occurrence may serve two
 contents of a rule that name the same string. A rule without modifiers needs only the presence
-of its contents, as before. The compiler marks as positional every content of a rule with
-modifiers, so the set keeps all their occurrences. A content that is not positional has only
-its first occurrence in the set, and its later occurrences count only in their own event's
-checks.
+of its contents, as before. Which occurrences of a content the set holds is decided by its
+keep mode (see Set capacity), and an occurrence that the set does not hold counts only in its
+own event's checks.
 
 Take "abcd" at start offsets 0 and 500 and "wxyz" at 506 (end offsets 3, 503 and 509), with
 the "wxyz" event checking these rules:
@@ -490,6 +488,86 @@ the "wxyz" event checking these rules:
 A check of a rule with modifiers holds the check pipeline for the rule's content count plus
 two extra cycles, so it costs that many checks of time. Rules with modifiers should be a small
 share of the rules checked per packet.
+
+Stream offsets past 4 GiB
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Stream offsets and end offsets are 32 bits, so a flow that carries more than 4 GiB sees them
+wrap. We keep two bits per flow with mw_rul's slice, saved in the context's static beat:
+wrapped (the stream has passed 2^32) and high (bit 31 of the stream offset after the last
+committed packet). A START with ``ST_NEWFLOW`` clears both. At the START of a packet with a
+slot, wrapped is set when high is set and bit 31 of ``ST_STREAM_OFF`` is clear. At the
+packet's good END, with N = ``ST_STREAM_OFF`` + ``ST_SCAN_LEN`` as a 33-bit sum, wrapped is
+set when bit 32 of N is set, and high takes bit 31 of N. Every other START keeps the bits,
+and a bad END changes neither. Because high is checked at every START, a wrap is found even
+when the packet that crossed it ended bad. A packet without a slot uses both bits as 0.
+
+An event is past 4 GiB when the flow's wrapped bit is set after its START, or when its end
+offset is below its packet's ``ST_STREAM_OFF`` (the packet crossed the wrap before the
+event's last byte). A check is past 4 GiB when its event is. In such a check every test
+against the stream start fails for every occurrence: offset, depth, and the distance and
+within of content 0. A true offset past 4 GiB would still pass an offset test, but we cannot
+tell an old occurrence from a wrapped one by its 32 bits, so we never let an absolute test
+pass there.
+
+Distance and within of content i >= 1 compare end offsets in serial arithmetic. We say a is
+at or after b when bit 31 of (a - b) mod 2^32 is 0. Distance x holds when E - L - x is at or
+after P, and within w holds when P + w is at or after E, with every sum taken mod 2^32. These
+agree with the conditions of the table above whenever the two occurrences lie less than
+2^31 bytes apart. For example, with "abcd" at E = 0x00000005 (it wrapped inside its packet)
+and the previous content at P = 0xFFFFFFF0, distance 2 holds (0x00000005 - 4 - 2 - P =
+0x0000000F, bit 31 clear) and so does within 32 (P + 32 - E = 0x0000000B).
+
+Set capacity
+~~~~~~~~~~~~
+
+A long flow repeats its common strings many times, and keeping every occurrence would fill the
+32 entries. We keep only occurrences that can still decide a check. A rule uses the set when
+it has two or more contents or has modifiers, because only such a rule can pass through an
+occurrence other than its event's own. The compiler gives every content three properties from
+the rules that use the set and name it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Property
+     - Value
+   * - keep mode
+     - none when no such rule names the content. Otherwise first, last or every, from the
+       pull of each position of the content in each such rule (below).
+   * - header
+     - the header ID of these rules, when they all have the same one
+   * - limit
+     - the largest last end offset the content may have, o + d - 1 for a depth d (o = 0
+       without offset), or w - 1 for a within w of content 0. Given only when every position of
+       the content in these rules has one of these bounds.
+
+A position pulls late when a later occurrence there serves every check that an earlier one
+serves, and early in the opposite case. The content's own offset and distance, and a within
+of the next content of the rule, pull late. The content's own depth and within, and a
+distance of the next content, pull early. A position of a rule without modifiers, or with
+none of these, is neutral. The keep mode is first when no position pulls late, last when no
+position pulls early, and every when both occur. Since one content's occurrences arrive in
+end-offset order, keep first holds the earliest occurrence and keep last the latest, which
+serve every check that a dropped one could.
+
+An event's insert follows its content's properties in this order:
+
+1. Keep none, or a header that is not in the flow's header list: no entry.
+2. A limit, and the event is past 4 GiB or ends after the limit: no entry.
+3. Keep first: an entry only when the content has none.
+4. Keep last: when the content has an entry, its first entry takes the new end offset, and
+   the count stays. Otherwise an entry is appended.
+5. Keep every: an entry is appended.
+
+Only an append can overflow the set. Every check result is the one that keeping every
+occurrence would give, as long as neither set overflows. For example, take the rule "abcd",
+then "wxyz" within 20, on a flow that carries "abcd" 1,000 times before one "wxyz" and 40
+other strings named only by single-content rules. "abcd" keeps last and the other 40 keep
+none, so the set holds two entries when "wxyz" arrives and the rule passes with the last
+"abcd". A content whose positions pull both ways ("abcd", then "wxyz" distance 2 within 6
+makes "abcd" keep every) still takes an entry for every occurrence below its limit.
 
 Shared-content groups
 ~~~~~~~~~~~~~~~~~~~~~
@@ -761,6 +839,10 @@ Departures from the plan
      - A dropped segment's retransmission must be dropped too.
    * - Every occurrence kept for positional contents
      - One offset per content misses rules whose positions need another occurrence.
+   * - Keep modes, header and limit per content
+     - Keeping every occurrence of a common positional content overflows the set of a long flow.
+   * - Serial compare of relative modifiers, absolute modifiers off past 4 GiB
+     - 32-bit end offsets wrap in a flow longer than 4 GiB.
    * - Directory sweep after ``FLOW_START``
      - DRAM keeps stale flows across a reset.
    * - Chained rule lists instead of a 16-rule limit per content

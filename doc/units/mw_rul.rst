@@ -86,9 +86,9 @@ formats are those of the interface page.
      - Used fields
    * - ``RUL_CONTENT``
      - 2 x 16,384
-     - 23
-     - list index, rules in the first entry (above 16 taken as 16), shared and positional
-       flags
+     - 55
+     - list index, rules in the first entry (above 16 taken as 16), shared flag, keep mode,
+       header and limit
    * - ``RUL_LIST``
      - 32,768
      - 262
@@ -112,9 +112,9 @@ formats are those of the interface page.
      - rule list index and count, 15 companions, 16 masks, next line
    * - slot slice
      - 8,192
-     - 213
+     - 215
      - rule group, header count, overflow flag and 16 IDs, listed flag, set count, 4 dirty
-       line bits
+       line bits, wrapped and high
    * - set lines
      - 4 x 8,192
      - 368
@@ -155,6 +155,13 @@ neighbouring contents are related, this forward pass tries every combination. Th
 and end offsets are registered with the check, so the check sees the set as s3 saw it even
 though s2 moves on before the hold starts.
 
+Relative bounds are 32-bit serial compares. For each occurrence the bound step forms
+E - L - x and E - w mod 2^32, and the link step takes bit 31 of the difference between these
+and each reachable previous end offset, so a subtract and a sign bit replace each compare of
+the same width. s3 also registers whether the check is past 4 GiB (wrapped, or the event's end
+offset below the packet's stream offset), and then the absolute tests (offset, depth, and
+content 0's distance and within) fail for every occurrence.
+
 An event of a shared content runs ``mw_rul_shared`` in s2 after its insert. It reads the
 shared index for each header ID of the flow that is not a repeat of an earlier one, one a
 cycle, and puts the first group line of each hit in a 16-entry queue. A group line is read,
@@ -175,14 +182,17 @@ issued:
    * - START
      - Load the slot's slice and set. The header list and rule group are taken from the
        START when the slice is not listed or ``ST_NEWFLOW`` or ``ST_EPOCH_CHG`` is set. The
-       set starts empty on ``ST_TRO_DISC``, UDP, ``ST_NEWFLOW`` or ``ST_EPOCH_CHG``. A packet
-       without a slot (``FLW_STAT`` not HIT, FILLED or NEW) uses the START's list and an
-       empty set and commits nothing.
+       set starts empty on ``ST_TRO_DISC``, UDP, ``ST_NEWFLOW`` or ``ST_EPOCH_CHG``.
+       ``ST_NEWFLOW`` clears wrapped and high, and wrapped is set when high is set and
+       ``ST_STREAM_OFF`` bit 31 is clear. A packet without a slot (``FLW_STAT`` not HIT,
+       FILLED or NEW) uses the START's list, an empty set and clear stream bits, and commits
+       nothing.
    * - event
-     - Append (content, end offset) unless the content is present and not positional. With
-       32 entries the event is a set overflow and is not stored.
+     - Insert by the content's keep mode, header and limit (below). An append to 32 entries is
+       a set overflow and is not stored.
    * - END
-     - At status good, write the working copy to the slot RAMs, with the listed flag set.
+     - At status good, update wrapped and high from ``ST_STREAM_OFF + ST_SCAN_LEN`` and write
+       the working copy to the slot RAMs, with the listed flag set.
    * - FILL
      - Load the slice from the record and the set lines from the staging buffer (entry
        ``tag``), write them to the slot, clear the dirty bits.
@@ -191,6 +201,32 @@ issued:
 
 A beat can hold a record and an event. The record's operation comes first on a START and
 last on an END, as on the link.
+
+The insert reads the keep mode, header and limit from the content entry that s1 registered.
+The header is compared with the 16 IDs of the header list in parallel with the 32 content
+compares that find the content's entries. Keep last then writes the end offset over the
+lowest matching entry and marks its line dirty, and the count stays. An event of a content
+with a limit is past 4 GiB when wrapped is set or its end offset is below the packet's
+``ST_STREAM_OFF``, which we register at the START.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Content entry
+     - Insert
+   * - keep none
+     - nothing
+   * - header valid, ID not listed
+     - nothing
+   * - limit valid, event past 4 GiB or end offset above the limit
+     - nothing
+   * - keep first
+     - append when the content has no entry
+   * - keep last
+     - overwrite the end offset of the content's first entry, or append when it has none
+   * - keep every
+     - append
 
 Checks in s3 use the working copy as it is in that cycle. Everything that changes it happens
 in s2, in stream order, and an event's insert takes effect at the end of its first cycle
@@ -272,10 +308,13 @@ The staging buffer holds the lines of a fill until the FILL record reaches mw_ru
 pulses ``stage_done_valid`` when a FILL with set lines has taken them, and mw_flw does not
 read set lines for that handler again before the pulse. A packet that takes the header list
 at a good END sets ``EN_RUL_STATIC``, and mw_vdt then marks the static beat dirty, so the list
-is written back at eviction.
+is written back at eviction. A good END that changes wrapped or high sets it too.
 
-The modifier stage compares 33 by 33 occurrences with two 34-bit compares each. It meets
-2.5 ns in ``make synth-mw_rul``, but its mapping takes about an hour of the unit's synthesis.
+The modifier stage links 33 by 33 occurrences with two 32-bit serial compares each. It met
+2.5 ns in ``make synth-mw_rul`` with plain 34-bit compares, but its mapping takes about an hour
+of the unit's synthesis. A content whose positions pull both ways keeps every occurrence below
+its limit, so 33 of them still overflow the set. Serial compares give the plain result only for
+occurrences less than 2^31 bytes apart.
 A group line costs two cycles before its first check, and lines are not
 overlapped with each other.
 
