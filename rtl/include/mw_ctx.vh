@@ -14,6 +14,8 @@ localparam integer CX_HDR_CNT_LSB = 310;
 localparam integer CX_HDR_OVF_LSB = 315;
 localparam integer CX_HDR_IDS_LSB = 316;
 localparam integer CX_LISTED_LSB = 508;
+localparam integer CX_RUL_WRAPPED_LSB = 509;
+localparam integer CX_RUL_HIGH_LSB = 510;
 
 // Volatile beat, flow state
 localparam integer CX_TICK_LSB = 512;

@@ -104,8 +104,20 @@ localparam integer RC_LIST_W = 16;
 localparam integer RC_LEN_LSB = 16;
 localparam integer RC_LEN_W = 5;
 localparam integer RC_SHARED_LSB = 21;
-localparam integer RC_POSITIONAL_LSB = 22;
-localparam integer RC_W = 23;
+localparam integer RC_KEEP_LSB = 22;
+localparam integer RC_KEEP_W = 2;
+localparam integer RC_HDR_VALID_LSB = 24;
+localparam integer RC_HDR_LSB = 25;
+localparam integer RC_LIMIT_VALID_LSB = 37;
+localparam integer RC_LIMIT_LSB = 38;
+localparam integer RC_LIMIT_W = 17;
+localparam integer RC_W = 55;
+
+// Keep modes of RUL_CONTENT
+localparam [RC_KEEP_W-1:0] KEEP_NONE = 2'd0;
+localparam [RC_KEEP_W-1:0] KEEP_FIRST = 2'd1;
+localparam [RC_KEEP_W-1:0] KEEP_LAST = 2'd2;
+localparam [RC_KEEP_W-1:0] KEEP_EVERY = 2'd3;
 
 // RUL_LIST: addr list[15:0], shared pool, 16 rule IDs and the next entry
 localparam integer RL_RULES_N = 16;

@@ -170,6 +170,8 @@ module mw_rul (
   localparam [SLOT_AW-1:0] SLOT_LAST = SLOTS_LAST[SLOT_AW-1:0];
   localparam [7:0] PROTO_UDP = 8'd17;
   localparam [RC_LEN_W-1:0] LIST_MAX = RL_RULES_N[RC_LEN_W-1:0];
+  localparam integer SCAN_LEN_W = ST_STREAM_OFF_LSB - ST_SCAN_LEN_LSB;
+  localparam integer STREAM_W = ST_NEWFLOW_LSB - ST_STREAM_OFF_LSB;
 
   genvar g;
 
@@ -216,7 +218,11 @@ module mw_rul (
   reg [MT_W-1:0] s2_lane;
   reg s2_bank;
   reg [RC_LEN_W-1:0] s2_len;
-  reg s2_positional;
+  reg [RC_KEEP_W-1:0] s2_keep;
+  reg s2_hdr_valid;
+  reg [HDR_ID_W-1:0] s2_hdr;
+  reg s2_limit_valid;
+  reg [RC_LIMIT_W-1:0] s2_limit;
   reg s2_shared;
   reg [3:0] s2_index;
   reg s2_ops_done;
@@ -236,6 +242,7 @@ module mw_rul (
   reg [RULE_ID_W-1:0] s3_rule;
   reg [CONTENT_ID_W-1:0] s3_content;
   reg [END_W-1:0] s3_end;
+  reg s3_past;
 
   reg s4_rec;
   reg [REC_TYPE_W-1:0] s4_type;
@@ -248,6 +255,7 @@ module mw_rul (
   reg s4_hdr_hit;
   reg [RR_CONTENTS_N*OCC-1:0] s4_hits;
   reg [OCC*END_W-1:0] s4_ends;
+  reg s4_past;
   reg [3:0] s4_cnt;
   reg s4_mod_valid;
   reg [RULE_ID_W-1:0] s4_rule;
@@ -457,7 +465,11 @@ module mw_rul (
       s2_bank <= s1_bank;
       s2_len <= (content_entry[RC_LEN_LSB+:RC_LEN_W] > LIST_MAX) ? LIST_MAX :
           content_entry[RC_LEN_LSB+:RC_LEN_W];
-      s2_positional <= content_entry[RC_POSITIONAL_LSB];
+      s2_keep <= content_entry[RC_KEEP_LSB+:RC_KEEP_W];
+      s2_hdr_valid <= content_entry[RC_HDR_VALID_LSB];
+      s2_hdr <= content_entry[RC_HDR_LSB+:HDR_ID_W];
+      s2_limit_valid <= content_entry[RC_LIMIT_VALID_LSB];
+      s2_limit <= content_entry[RC_LIMIT_LSB+:RC_LIMIT_W];
       s2_shared <= content_entry[RC_SHARED_LSB];
     end else if (s2_valid) begin
       s2_data <= s2_data_out;
@@ -515,7 +527,43 @@ module mw_rul (
   wire take_list = !base_slice[SL_LISTED_LSB] || s2_newflow || s2_epoch_chg;
   wire reset_set = s2_data[ST_TRO_DISC_LSB] || s2_udp || s2_newflow || s2_epoch_chg;
 
-  // Header list taken by this packet, reported at a good END so the static beat is written back
+  // Stream offset bits. A START sees a wrap that an uncommitted packet crossed through high,
+  // so a bad END at the wrap does not hide it.
+  wire [STREAM_W-1:0] s2_stream_off = s2_data[ST_STREAM_OFF_LSB+:STREAM_W];
+  wire [SCAN_LEN_W-1:0] s2_scan_len = s2_data[ST_SCAN_LEN_LSB+:SCAN_LEN_W];
+  wire start_keep_stream = s2_slot_valid && !s2_newflow;
+  wire start_high = start_keep_stream && base_slice[SL_HIGH_LSB];
+  wire start_wrapped = start_keep_stream &&
+      (base_slice[SL_WRAPPED_LSB] || (base_slice[SL_HIGH_LSB] && !s2_stream_off[STREAM_W-1]));
+
+  reg pkt_wrapped;
+  reg pkt_high;
+  reg [STREAM_W-1:0] pkt_stream_off;
+  reg [STREAM_W:0] pkt_stream_next;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pkt_wrapped <= 1'b0;
+      pkt_high <= 1'b0;
+      pkt_stream_off <= {STREAM_W{1'b0}};
+      pkt_stream_next <= {(STREAM_W + 1) {1'b0}};
+    end else if (s2_ops && s2_start) begin
+      pkt_wrapped <= start_wrapped;
+      pkt_high <= start_high;
+      pkt_stream_off <= s2_stream_off;
+      pkt_stream_next <= {1'b0, s2_stream_off} +
+          {{(STREAM_W + 1 - SCAN_LEN_W) {1'b0}}, s2_scan_len};
+    end
+  end
+
+  // An event is past 4 GiB when the flow has wrapped or the packet wrapped before its last byte
+  wire s2_start_now = s2_start && !s2_ops_done;
+  wire cur_wrapped = s2_start_now ? start_wrapped : pkt_wrapped;
+  wire [STREAM_W-1:0] cur_stream_off = s2_start_now ? s2_stream_off : pkt_stream_off;
+  wire s2_past = cur_wrapped || (s2_lane[MT_END_OFF_LSB+:END_W] < cur_stream_off);
+
+  // Header list taken by this packet or stream bits changed, reported at a good END so the
+  // static beat is written back
   wire s2_end_good = (s2_data[EN_STATUS_LSB+:EN_STATUS_W] == FSTAT_GOOD);
 
   always @(posedge clk or negedge rst_n) begin
@@ -538,6 +586,8 @@ module mw_rul (
     fill_slice[SL_LISTED_LSB] = s2_data[CX_LISTED_LSB];
     fill_slice[SL_SET_CNT_LSB+:CX_SET_CNT_W] = (fill_count > SET_ENTRIES[CX_SET_CNT_W-1:0]) ?
         SET_ENTRIES[CX_SET_CNT_W-1:0] : fill_count;
+    fill_slice[SL_WRAPPED_LSB] = s2_data[CX_RUL_WRAPPED_LSB];
+    fill_slice[SL_HIGH_LSB] = s2_data[CX_RUL_HIGH_LSB];
   end
 
   // Packet in flight
@@ -553,6 +603,10 @@ module mw_rul (
       pkt_slot <= s2_slot[SLOT_AW-1:0];
     end
   end
+
+  wire end_update = s2_end && s2_end_good && pkt_slot_valid;
+  wire end_stream_change = (pkt_stream_next[STREAM_W] && !pkt_wrapped) ||
+      (pkt_stream_next[STREAM_W-1] != pkt_high);
 
   wire [RUL_SLICE_W-1:0] next_slice;
   wire [RUL_SET_W-1:0] next_set;
@@ -571,44 +625,54 @@ module mw_rul (
   /* verilator lint_on UNUSEDSIGNAL */
 
   mw_rul_work u_work (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .op_en            (s2_ops),
-      .op_start         (s2_start),
-      .op_fill          (s2_fill),
-      .op_evict         (s2_evict),
-      .op_insert        (s2_lane_valid),
-      .use_regs         (s2_forward),
-      .ram_slice        (ram_slice),
-      .ram_set          (ram_set),
-      .start_slot_valid (s2_slot_valid),
-      .start_take_list  (take_list),
-      .start_reset_set  (reset_set),
-      .start_group      (s2_data[ST_HDR_GROUP_LSB+:GROUP_W]),
-      .start_hdr_cnt    (s2_data[ST_HDR_CNT_LSB+:ST_HDR_CNT_W]),
-      .start_hdr_ovf    (s2_data[ST_HDR_OVF_LSB]),
-      .start_hdr_ids    (s2_data[ST_HDR_IDS_LSB+:ST_HDR_IDS_W]),
-      .fill_slice       (fill_slice),
-      .fill_set         (staged_set),
-      .insert_entry     (s2_lane[SET_ENTRY_W-1:0]),
-      .insert_positional(s2_positional),
-      .base_slice       (base_slice),
-      .base_set         (base_set),
-      .next_slice       (next_slice),
-      .next_set         (next_set),
-      .next_pkt_ovf     (next_pkt_ovf),
-      .insert_ovf       (insert_ovf),
-      .chk_content      (s3_content),
-      .chk_end          (s3_end),
-      .chk_hdr          (rule_entry[RR_HDR_LSB+:HDR_ID_W]),
-      .chk_contents     (rule_entry[RR_CONTENTS_LSB+:RR_CONTENTS_N*CONTENT_ID_W]),
-      .chk_hdr_hit      (chk_hdr_hit),
-      .chk_hits         (chk_hits),
-      .chk_ends         (chk_ends),
-      .hdr_ids          (work_hdr_ids),
-      .hdr_first        (work_hdr_first),
-      .dict             (shared_dict),
-      .dict_present     (shared_dict_present)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .op_en             (s2_ops),
+      .op_start          (s2_start),
+      .op_fill           (s2_fill),
+      .op_evict          (s2_evict),
+      .op_insert         (s2_lane_valid),
+      .use_regs          (s2_forward),
+      .ram_slice         (ram_slice),
+      .ram_set           (ram_set),
+      .start_slot_valid  (s2_slot_valid),
+      .start_take_list   (take_list),
+      .start_reset_set   (reset_set),
+      .start_group       (s2_data[ST_HDR_GROUP_LSB+:GROUP_W]),
+      .start_hdr_cnt     (s2_data[ST_HDR_CNT_LSB+:ST_HDR_CNT_W]),
+      .start_hdr_ovf     (s2_data[ST_HDR_OVF_LSB]),
+      .start_hdr_ids     (s2_data[ST_HDR_IDS_LSB+:ST_HDR_IDS_W]),
+      .start_wrapped     (start_wrapped),
+      .start_high        (start_high),
+      .end_update        (end_update),
+      .end_wrapped       (pkt_stream_next[STREAM_W]),
+      .end_high          (pkt_stream_next[STREAM_W-1]),
+      .fill_slice        (fill_slice),
+      .fill_set          (staged_set),
+      .insert_entry      (s2_lane[SET_ENTRY_W-1:0]),
+      .insert_keep       (s2_keep),
+      .insert_hdr_valid  (s2_hdr_valid),
+      .insert_hdr        (s2_hdr),
+      .insert_limit_valid(s2_limit_valid),
+      .insert_limit      (s2_limit),
+      .insert_past       (s2_past),
+      .base_slice        (base_slice),
+      .base_set          (base_set),
+      .next_slice        (next_slice),
+      .next_set          (next_set),
+      .next_pkt_ovf      (next_pkt_ovf),
+      .insert_ovf        (insert_ovf),
+      .chk_content       (s3_content),
+      .chk_end           (s3_end),
+      .chk_hdr           (rule_entry[RR_HDR_LSB+:HDR_ID_W]),
+      .chk_contents      (rule_entry[RR_CONTENTS_LSB+:RR_CONTENTS_N*CONTENT_ID_W]),
+      .chk_hdr_hit       (chk_hdr_hit),
+      .chk_hits          (chk_hits),
+      .chk_ends          (chk_ends),
+      .hdr_ids           (work_hdr_ids),
+      .hdr_first         (work_hdr_first),
+      .dict              (shared_dict),
+      .dict_present      (shared_dict_present)
   );
 
   // Shared-content groups
@@ -688,6 +752,8 @@ module mw_rul (
     evict_data[CX_HDR_IDS_LSB+:ST_HDR_IDS_W] = base_slice[SL_HDR_IDS_LSB+:ST_HDR_IDS_W];
     evict_data[CX_LISTED_LSB] = base_slice[SL_LISTED_LSB];
     evict_data[CX_SET_CNT_LSB+:CX_SET_CNT_W] = evict_count;
+    evict_data[CX_RUL_WRAPPED_LSB] = base_slice[SL_WRAPPED_LSB];
+    evict_data[CX_RUL_HIGH_LSB] = base_slice[SL_HIGH_LSB];
   end
 
   assign s2_data_out = (s2_ops && s2_evict) ? evict_data : s2_data;
@@ -750,10 +816,11 @@ module mw_rul (
       s3_tag <= s2_tag;
       s3_data <= s2_data_out;
       s3_set_ovf <= next_pkt_ovf;
-      s3_took_list <= s2_end && s2_end_good && rul_took_list;
+      s3_took_list <= s2_end && s2_end_good && (rul_took_list || (pkt_slot_valid && end_stream_change));
       s3_rule <= issue_rule;
       s3_content <= s2_lane[MT_CONTENT_LSB+:CONTENT_ID_W];
       s3_end <= s2_lane[MT_END_OFF_LSB+:END_W];
+      s3_past <= s2_past;
     end
   end
 
@@ -815,6 +882,7 @@ module mw_rul (
     end
     if (mod_rd) begin
       s4_ends <= chk_ends;
+      s4_past <= s3_past;
     end
   end
 
@@ -843,6 +911,7 @@ module mw_rul (
       .mod_data   (mod_data),
       .hits       (s4_hits),
       .ends       (s4_ends),
+      .past       (s4_past),
       .count      (s4_cnt),
       .done       (mod_done),
       .pass       (mod_pass)

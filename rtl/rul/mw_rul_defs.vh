@@ -11,7 +11,9 @@ localparam integer SL_LISTED_LSB = 202;
 localparam integer SL_SET_CNT_LSB = 203;
 localparam integer SL_DIRTY_LSB = 209;
 localparam integer SL_DIRTY_W = 4;
-localparam integer RUL_SLICE_W = 213;
+localparam integer SL_WRAPPED_LSB = 213;
+localparam integer SL_HIGH_LSB = 214;
+localparam integer RUL_SLICE_W = 215;
 
 // Matched set: four lines of eight entries
 localparam integer RUL_SET_LINES = 4;

@@ -4,6 +4,7 @@
 // the eight RUL_MOD entries into signed bounds, then each content takes one cycle to form its
 // bounds against every occurrence and one more to keep the occurrences that some choice for
 // the earlier contents can reach. The rule passes when every content keeps at least one.
+// Relative bounds are serial compares on 32-bit end offsets, so they hold across the wrap.
 module mw_rul_mod (
     clk,
     rst_n,
@@ -12,6 +13,7 @@ module mw_rul_mod (
     mod_data,
     hits,
     ends,
+    past,
     count,
     done,
     pass
@@ -33,6 +35,7 @@ module mw_rul_mod (
   input wire [SLOTS*RM_W-1:0] mod_data;
   input wire [SLOTS*OCC-1:0] hits;
   input wire [OCC*END_W-1:0] ends;
+  input wire past;
   input wire [3:0] count;
 
   output wire done;
@@ -111,14 +114,19 @@ module mw_rul_mod (
   wire [2:0] bs = step[2:0] - 3'd1;
 
   reg [OCC-1:0] abs_ok;
-  reg signed [SUM_W-1:0] prev_max[0:OCC-1];
-  reg signed [SUM_W-1:0] prev_min[0:OCC-1];
+  reg [END_W-1:0] prev_max[0:OCC-1];
+  reg [END_W-1:0] prev_min[0:OCC-1];
   reg rel;
   reg rel_distance;
   reg rel_within;
 
   reg signed [SUM_W-1:0] end_off;
   reg [OCC-1:0] abs_next;
+
+  // Past 4 GiB no test against the stream start passes
+  wire abs_bound = flag_offset[bs] || flag_depth[bs] ||
+      ((bs == 3'd0) && (flag_distance[0] || flag_within[0]));
+  wire abs_block = past && abs_bound;
 
   always @* begin
     end_off = {SUM_W{1'b0}};
@@ -130,6 +138,7 @@ module mw_rul_mod (
         abs_next[a] = abs_next[a] && (!flag_distance[0] || (end_off >= bound_distance[0])) &&
             (!flag_within[0] || (end_off <= bound_within[0]));
       end
+      abs_next[a] = abs_next[a] && !abs_block;
     end
   end
 
@@ -137,10 +146,8 @@ module mw_rul_mod (
     if (bound_step) begin
       abs_ok <= abs_next;
       for (b = 0; b < OCC; b = b + 1) begin
-        prev_max[b] <= $signed(
-            {{(SUM_W - END_W) {1'b0}}, ends[b*END_W+:END_W]}
-        ) - bound_distance[bs];
-        prev_min[b] <= $signed({{(SUM_W - END_W) {1'b0}}, ends[b*END_W+:END_W]}) - bound_within[bs];
+        prev_max[b] <= ends[b*END_W+:END_W] - bound_distance[bs][END_W-1:0];
+        prev_min[b] <= ends[b*END_W+:END_W] - bound_within[bs][END_W-1:0];
       end
       rel <= (bs != 3'd0) && (flag_distance[bs] || flag_within[bs]);
       rel_distance <= flag_distance[bs];
@@ -157,19 +164,25 @@ module mw_rul_mod (
   reg [OCC-1:0] reach_next;
   reg [OCC-1:0] slot_hits;
   reg [OCC-1:0] linked;
-  reg signed [SUM_W-1:0] prev_end;
+  reg [END_W-1:0] prev_end;
+  reg [END_W-1:0] distance_gap;
+  reg [END_W-1:0] within_gap;
 
   // An occurrence is linked when a reachable occurrence of the previous content lies in its
-  // window
+  // window. Each bound is a subtract mod 2^32 whose bit 31 is the sign.
   always @* begin
     slot_hits = hits[reach_slot*OCC+:OCC];
     linked = {OCC{1'b0}};
-    prev_end = {SUM_W{1'b0}};
+    prev_end = {END_W{1'b0}};
+    distance_gap = {END_W{1'b0}};
+    within_gap = {END_W{1'b0}};
     for (n = 0; n < OCC; n = n + 1) begin
       for (m = 0; m < OCC; m = m + 1) begin
-        prev_end = {{(SUM_W - END_W) {1'b0}}, ends[m*END_W+:END_W]};
-        if (reach[m] && (!rel_distance || (prev_end <= prev_max[n])) &&
-            (!rel_within || (prev_end >= prev_min[n]))) begin
+        prev_end = ends[m*END_W+:END_W];
+        distance_gap = prev_max[n] - prev_end;
+        within_gap = prev_end - prev_min[n];
+        if (reach[m] && (!rel_distance || !distance_gap[END_W-1]) &&
+            (!rel_within || !within_gap[END_W-1])) begin
           linked[n] = 1'b1;
         end
       end

@@ -21,10 +21,20 @@ module mw_rul_work (
     start_hdr_cnt,
     start_hdr_ovf,
     start_hdr_ids,
+    start_wrapped,
+    start_high,
+    end_update,
+    end_wrapped,
+    end_high,
     fill_slice,
     fill_set,
     insert_entry,
-    insert_positional,
+    insert_keep,
+    insert_hdr_valid,
+    insert_hdr,
+    insert_limit_valid,
+    insert_limit,
+    insert_past,
     base_slice,
     base_set,
     next_slice,
@@ -70,14 +80,26 @@ module mw_rul_work (
   input wire [ST_HDR_CNT_W-1:0] start_hdr_cnt;
   input wire start_hdr_ovf;
   input wire [ST_HDR_IDS_W-1:0] start_hdr_ids;
+  input wire start_wrapped;
+  input wire start_high;
+
+  // Stream bits at a good END
+  input wire end_update;
+  input wire end_wrapped;
+  input wire end_high;
 
   // FILL image
   input wire [RUL_SLICE_W-1:0] fill_slice;
   input wire [RUL_SET_W-1:0] fill_set;
 
-  // Content event
+  // Content event and its content's keep fields
   input wire [SET_ENTRY_W-1:0] insert_entry;
-  input wire insert_positional;
+  input wire [RC_KEEP_W-1:0] insert_keep;
+  input wire insert_hdr_valid;
+  input wire [HDR_ID_W-1:0] insert_hdr;
+  input wire insert_limit_valid;
+  input wire [RC_LIMIT_W-1:0] insert_limit;
+  input wire insert_past;
 
   // Images for EVICT and write-back
   output wire [RUL_SLICE_W-1:0] base_slice;
@@ -112,6 +134,8 @@ module mw_rul_work (
   integer u;
   integer d;
   integer q;
+  integer p;
+  integer t;
 
   // Working copy
   reg [RUL_SLICE_W-1:0] work_slice;
@@ -163,6 +187,8 @@ module mw_rul_work (
       start_slice[SL_HDR_IDS_LSB+:ST_HDR_IDS_W] = start_hdr_ids;
     end
     start_slice[SL_LISTED_LSB] = 1'b1;
+    start_slice[SL_WRAPPED_LSB] = start_wrapped;
+    start_slice[SL_HIGH_LSB] = start_high;
     if (start_reset_set || !start_slot_valid) begin
       start_slice[SL_SET_CNT_LSB+:CX_SET_CNT_W] = {CX_SET_CNT_W{1'b0}};
     end else begin
@@ -182,19 +208,45 @@ module mw_rul_work (
   wire [SET_ENTRIES-1:0] pre_valid = op_start ? start_valid : work_valid;
   wire pre_pkt_ovf = op_start ? 1'b0 : work_pkt_ovf;
 
-  // Insert: a content already present keeps its first entry unless positional
+  // Entries of the event's content, and its header against the list
+  wire [HDR_LIST_N-1:0] pre_hdr_valid = op_start ? start_hdr_valid : work_hdr_valid;
   reg [SET_ENTRIES-1:0] insert_same;
+  reg [HDR_LIST_N-1:0] insert_hdr_same;
   always @* begin
     for (i = 0; i < SET_ENTRIES; i = i + 1) begin
       insert_same[i] = pre_valid[i] &&
           (pre_set[i*SET_ENTRY_W+:CONTENT_ID_W] == insert_entry[CONTENT_ID_W-1:0]);
     end
+    for (p = 0; p < HDR_LIST_N; p = p + 1) begin
+      insert_hdr_same[p] = pre_hdr_valid[p] &&
+          (pre_slice[SL_HDR_IDS_LSB+p*HDR_ID_W+:HDR_ID_W] == insert_hdr);
+    end
   end
 
-  wire insert_wanted = op_insert && (insert_positional || (insert_same == {SET_ENTRIES{1'b0}}));
+  // Lowest entry of the content, overwritten by keep last
+  reg [SET_ENTRIES-1:0] insert_first;
+  reg insert_seen;
+  always @* begin
+    insert_seen = 1'b0;
+    for (t = 0; t < SET_ENTRIES; t = t + 1) begin
+      insert_first[t] = insert_same[t] && !insert_seen;
+      insert_seen = insert_seen || insert_same[t];
+    end
+  end
+
+  wire [SET_ENTRY_W-CONTENT_ID_W-1:0] insert_end = insert_entry[SET_ENTRY_W-1:CONTENT_ID_W];
+  wire insert_present = (insert_same != {SET_ENTRIES{1'b0}});
+  wire insert_beyond = insert_past ||
+      (insert_end > {{(SET_ENTRY_W - CONTENT_ID_W - RC_LIMIT_W) {1'b0}}, insert_limit});
+  wire insert_kept = (insert_keep != KEEP_NONE) &&
+      (!insert_hdr_valid || (insert_hdr_same != {HDR_LIST_N{1'b0}})) &&
+      (!insert_limit_valid || !insert_beyond);
+  wire insert_wanted = op_insert && insert_kept && ((insert_keep == KEEP_EVERY) || !insert_present);
+  wire insert_replace = op_insert && insert_kept && (insert_keep == KEEP_LAST) && insert_present;
   wire set_full = pre_valid[SET_ENTRIES-1];
   wire [SET_ENTRIES-1:0] insert_at = {pre_valid[SET_ENTRIES-2:0], 1'b1} & ~pre_valid &
       {SET_ENTRIES{insert_wanted}};
+  wire [SET_ENTRIES-1:0] replace_at = insert_first & {SET_ENTRIES{insert_replace}};
   assign insert_ovf = insert_wanted && set_full;
 
   reg [RUL_SLICE_W-1:0] post_slice;
@@ -207,10 +259,18 @@ module mw_rul_work (
         post_set[k*SET_ENTRY_W+:SET_ENTRY_W] = insert_entry;
         post_slice[SL_DIRTY_LSB+k/SET_LINE_ENTRIES] = 1'b1;
       end
+      if (replace_at[k]) begin
+        post_set[k*SET_ENTRY_W+CONTENT_ID_W+:SET_ENTRY_W-CONTENT_ID_W] = insert_end;
+        post_slice[SL_DIRTY_LSB+k/SET_LINE_ENTRIES] = 1'b1;
+      end
     end
     if (insert_wanted && !set_full) begin
       post_slice[SL_SET_CNT_LSB+:CX_SET_CNT_W] = pre_slice[SL_SET_CNT_LSB+:CX_SET_CNT_W] +
           {{(CX_SET_CNT_W - 1) {1'b0}}, 1'b1};
+    end
+    if (end_update) begin
+      post_slice[SL_WRAPPED_LSB] = pre_slice[SL_WRAPPED_LSB] || end_wrapped;
+      post_slice[SL_HIGH_LSB] = end_high;
     end
   end
 

@@ -33,11 +33,12 @@ constexpr int kGroups = 256;
 constexpr int kStart = 0, kEnd = 1, kFill = 2, kEvict = 3, kFlush = 4;
 constexpr int kStEpoch = 19, kStProto = 320, kStHdrCnt = 488, kStHdrOvf = 493;
 constexpr int kStHdrGroup = 512, kStHdrIds = 520, kStFlwStat = 712, kStTroAct = 716;
-constexpr int kStDisc = 719, kStNewflow = 785, kStEpochChg = 786;
+constexpr int kStDisc = 719, kStScanLen = 739, kStStreamOff = 753, kStNewflow = 785, kStEpochChg = 786;
 constexpr int kEnStatus = 18, kEnRulAct = 40, kEnRulRule = 44, kEnRulValid = 59;
 constexpr int kEnRulSetOvf = 60, kEnRulAlertValid = 61, kEnRulStatic = 62, kEnRulAlertRule = 64;
 constexpr int kCxRgroup = 306, kCxHdrCnt = 310, kCxHdrOvf = 315, kCxHdrIds = 316;
-constexpr int kCxListed = 508, kCxSetCnt = 1004;
+constexpr int kCxListed = 508, kCxWrapped = 509, kCxHigh = 510, kCxSetCnt = 1004;
+constexpr int kKeepNone = 0, kKeepFirst = 1, kKeepLast = 2, kKeepEvery = 3;
 constexpr int kFlwHit = 0, kFlwFilled = 1, kFlwNew = 2, kFlwFull = 3, kFlwNone = 5;
 constexpr int kTroScan = 0, kTroNoscan = 1;
 constexpr int kTblContent = 0x20, kTblList = 0x21, kTblRule = 0x22, kTblMod = 0x23,
@@ -83,6 +84,7 @@ struct Slice {
   std::array<uint16_t, 16> ids{};
   std::vector<mw_ref::SetEntry> set;
   unsigned written = 0;  // lines written by a commit since the FILL
+  bool wrapped = false, high = false;  // stream offset bits
 };
 
 struct Tables {
@@ -355,7 +357,18 @@ class Bench {
       uint32_t limit = w.table == kTblList ? kLists / 2 : w.table == kTblMod ? 8 * kModBlocks / 2 :
                        w.table == kTblGroup ? kGroups / 2 : 0xFFFFFFFFu;
       if (pool && w.address >= limit) fail("compiled pool entry beyond bank 0's half");
-      write_table(w.table, 0, w.address, w.data);
+      mwc::TableWrite written = w;
+      if (w.table == kTblContent) {
+        // The reference model keeps every occurrence of a content of a rule with modifiers and the
+        // first of any other, so the compiled keep fields are replaced by those two modes here.
+        // The compiled fields are checked by the long-flow phase.
+        Bits d{};
+        for (int i = 0; i < 16; i++) d[size_t(i)] = w.data[size_t(i)];
+        put(d, 22, 33, 0);
+        put(d, 22, 2, positional.count(uint16_t(w.address)) ? kKeepEvery : kKeepFirst);
+        for (int i = 0; i < 16; i++) written.data[size_t(i)] = d[size_t(i)];
+      }
+      write_table(w.table, 0, w.address, written.data);
       Bits d{};
       for (int i = 0; i < 16; i++) d[size_t(i)] = w.data[size_t(i)];
       if (w.table == kTblGroup) next_line[w.address] = {get(d, 25, 1) != 0, uint32_t(get(d, 26, 13))};
@@ -486,6 +499,7 @@ class Bench {
         Bits entry{};
         put(entry, 0, 21, rng());  // no list: the fields are random
         put(entry, 21, 1, 1);
+        put(entry, 22, 2, bank[b].rules.positional.count(uint16_t(c)) ? kKeepEvery : kKeepFirst);
         std::array<uint32_t, 16> e{};
         e[0] = entry[0];
         write_table(kTblContent, b, c, e);
@@ -517,7 +531,7 @@ class Bench {
       Bits entry{};
       put(entry, 0, 16, index);
       put(entry, 16, 5, std::min<size_t>(16, list.size()));
-      put(entry, 22, 1, bank[b].rules.positional.count(uint16_t(c)));
+      put(entry, 22, 2, bank[b].rules.positional.count(uint16_t(c)) ? kKeepEvery : kKeepFirst);
       std::array<uint32_t, 16> e{};
       e[0] = entry[0];
       write_table(kTblContent, b, c, e);
@@ -705,6 +719,8 @@ class Bench {
     put(d, kCxHdrOvf, 1, s.hdr_ovf);
     for (int i = 0; i < 16; i++) put(d, kCxHdrIds + 12 * i, 12, s.ids[i]);
     put(d, kCxListed, 1, s.listed);
+    put(d, kCxWrapped, 1, s.wrapped);
+    put(d, kCxHigh, 1, s.high);
     put(d, kCxSetCnt, 6, s.set.size());
   }
 
@@ -772,6 +788,7 @@ class Bench {
     std::array<uint16_t, 16> ids{};
     std::vector<mw_ref::ContentEvent> events;
     bool lane_with_start = false, lane_with_end = false;
+    uint32_t stream_off = 0, scan_len = 0;
   };
 
   const std::map<std::pair<uint16_t, uint16_t>, int> *bank_rules_lines = nullptr;
@@ -830,6 +847,8 @@ class Bench {
     put(sd, kStDisc, 1, p.disc);
     put(sd, kStNewflow, 1, p.newflow);
     put(sd, kStEpochChg, 1, p.epoch_chg);
+    put(sd, kStScanLen, 14, p.scan_len);
+    put(sd, kStStreamOff, 32, p.stream_off);
     uint32_t slot = p.slot >= 0 ? uint32_t(p.slot) : 0;
     uint32_t flow = p.slot >= 0 ? uint32_t(slot_flow[p.slot]) : 0;
 
@@ -850,6 +869,16 @@ class Bench {
     }
     if (empty) next.set.clear();
     next.listed = true;
+    // Stream offset bits as the specification gives them
+    bool old_wrapped = false, old_high = false;
+    if (has_slot && !p.newflow) {
+      old_high = next.high;
+      old_wrapped = next.wrapped || (next.high && !(p.stream_off >> 31));
+    }
+    uint64_t stream_next = uint64_t(p.stream_off) + p.scan_len;
+    next.wrapped = old_wrapped || ((stream_next >> 32) & 1);
+    next.high = (stream_next >> 31) & 1;
+    bool stream_change = next.wrapped != old_wrapped || next.high != old_high;
     fr.header_count = next.hdr_cnt;
     fr.header_ids = next.ids;
     fr.set = next.set;
@@ -871,7 +900,7 @@ class Bench {
     put(ee, kEnRulSetOvf, 1, res.set_overflow);
     put(ee, kEnRulAlertValid, 1, res.alert_valid);
     put(ee, kEnRulAlertRule, 15, res.alert_valid ? res.alert_rule : 0);
-    put(ee, kEnRulStatic, 1, has_slot && p.good && take);
+    put(ee, kEnRulStatic, 1, has_slot && p.good && (take || stream_change));
 
     // Beats: events may share the START and the END beat
     auto lane_of = [](const mw_ref::ContentEvent &ev) {
