@@ -495,10 +495,11 @@ Stream offsets past 4 GiB
 Stream offsets and end offsets are 32 bits, so a flow that carries more than 4 GiB sees them
 wrap. We keep two bits per flow with mw_rul's slice, saved in the context's static beat:
 wrapped (the stream has passed 2^32) and high (bit 31 of the stream offset after the last
-committed packet). A START with ``ST_NEWFLOW`` clears both. At the START of a packet with a
-slot, wrapped is set when high is set and bit 31 of ``ST_STREAM_OFF`` is clear. At the
-packet's good END, with N = ``ST_STREAM_OFF`` + ``ST_SCAN_LEN`` as a 33-bit sum, wrapped is
-set when bit 32 of N is set, and high takes bit 31 of N. Every other START keeps the bits,
+committed packet). A START with ``ST_NEWFLOW`` clears both. Only a packet with a slot and
+``ST_SCAN_LEN`` above 0 updates them, because a packet that scans nothing carries stream
+offset 0. At its START, wrapped is set when high is set and bit 31 of ``ST_STREAM_OFF`` is
+clear. At its good END, with N = ``ST_STREAM_OFF`` + ``ST_SCAN_LEN`` as a 33-bit sum, wrapped
+is set when bit 32 of N is set, and high takes bit 31 of N. Every other START keeps the bits,
 and a bad END changes neither. Because high is checked at every START, a wrap is found even
 when the packet that crossed it ended bad. A packet without a slot uses both bits as 0.
 
@@ -539,9 +540,10 @@ the rules that use the set and name it:
    * - header
      - the header ID of these rules, when they all have the same one
    * - limit
-     - the largest last end offset the content may have, o + d - 1 for a depth d (o = 0
-       without offset), or w - 1 for a within w of content 0. Given only when every position of
-       the content in these rules has one of these bounds.
+     - the largest end offset that any position of the content accepts. A position with a
+       depth d accepts up to o + d - 1 (o = 0 without offset), content 0 with a within w up to
+       w - 1, and with both the smaller of the two, taken as 0 when negative. The limit is
+       given only when every position of the content in these rules has such a bound.
 
 A position pulls late when a later occurrence there serves every check that an earlier one
 serves, and early in the opposite case. The content's own offset and distance, and a within

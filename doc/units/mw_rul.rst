@@ -183,16 +183,17 @@ issued:
      - Load the slot's slice and set. The header list and rule group are taken from the
        START when the slice is not listed or ``ST_NEWFLOW`` or ``ST_EPOCH_CHG`` is set. The
        set starts empty on ``ST_TRO_DISC``, UDP, ``ST_NEWFLOW`` or ``ST_EPOCH_CHG``.
-       ``ST_NEWFLOW`` clears wrapped and high, and wrapped is set when high is set and
-       ``ST_STREAM_OFF`` bit 31 is clear. A packet without a slot (``FLW_STAT`` not HIT,
+       ``ST_NEWFLOW`` clears wrapped and high. With ``ST_SCAN_LEN`` above 0, wrapped is set
+       when high is set and ``ST_STREAM_OFF`` bit 31 is clear. A packet without a slot (``FLW_STAT`` not HIT,
        FILLED or NEW) uses the START's list, an empty set and clear stream bits, and commits
        nothing.
    * - event
      - Insert by the content's keep mode, header and limit (below). An append to 32 entries is
        a set overflow and is not stored.
    * - END
-     - At status good, update wrapped and high from ``ST_STREAM_OFF + ST_SCAN_LEN`` and write
-       the working copy to the slot RAMs, with the listed flag set.
+     - At status good, update wrapped and high from ``ST_STREAM_OFF + ST_SCAN_LEN`` when the
+       packet scanned bytes, and write the working copy to the slot RAMs, with the listed flag
+       set.
    * - FILL
      - Load the slice from the record and the set lines from the staging buffer (entry
        ``tag``), write them to the slot, clear the dirty bits.

@@ -528,18 +528,21 @@ module mw_rul (
   wire reset_set = s2_data[ST_TRO_DISC_LSB] || s2_udp || s2_newflow || s2_epoch_chg;
 
   // Stream offset bits. A START sees a wrap that an uncommitted packet crossed through high,
-  // so a bad END at the wrap does not hide it.
+  // so a bad END at the wrap does not hide it. Packets that scan nothing carry stream offset 0
+  // and must leave both bits alone.
   wire [STREAM_W-1:0] s2_stream_off = s2_data[ST_STREAM_OFF_LSB+:STREAM_W];
   wire [SCAN_LEN_W-1:0] s2_scan_len = s2_data[ST_SCAN_LEN_LSB+:SCAN_LEN_W];
+  wire s2_scanned = (s2_scan_len != {SCAN_LEN_W{1'b0}});
   wire start_keep_stream = s2_slot_valid && !s2_newflow;
   wire start_high = start_keep_stream && base_slice[SL_HIGH_LSB];
-  wire start_wrapped = start_keep_stream &&
-      (base_slice[SL_WRAPPED_LSB] || (base_slice[SL_HIGH_LSB] && !s2_stream_off[STREAM_W-1]));
+  wire start_wrapped = start_keep_stream && (base_slice[SL_WRAPPED_LSB] ||
+      (s2_scanned && base_slice[SL_HIGH_LSB] && !s2_stream_off[STREAM_W-1]));
 
   reg pkt_wrapped;
   reg pkt_high;
   reg [STREAM_W-1:0] pkt_stream_off;
   reg [STREAM_W:0] pkt_stream_next;
+  reg pkt_scanned;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -547,7 +550,9 @@ module mw_rul (
       pkt_high <= 1'b0;
       pkt_stream_off <= {STREAM_W{1'b0}};
       pkt_stream_next <= {(STREAM_W + 1) {1'b0}};
+      pkt_scanned <= 1'b0;
     end else if (s2_ops && s2_start) begin
+      pkt_scanned <= s2_scanned;
       pkt_wrapped <= start_wrapped;
       pkt_high <= start_high;
       pkt_stream_off <= s2_stream_off;
@@ -604,7 +609,7 @@ module mw_rul (
     end
   end
 
-  wire end_update = s2_end && s2_end_good && pkt_slot_valid;
+  wire end_update = s2_end && s2_end_good && pkt_slot_valid && pkt_scanned;
   wire end_stream_change = (pkt_stream_next[STREAM_W] && !pkt_wrapped) ||
       (pkt_stream_next[STREAM_W-1] != pkt_high);
 
@@ -816,7 +821,7 @@ module mw_rul (
       s3_tag <= s2_tag;
       s3_data <= s2_data_out;
       s3_set_ovf <= next_pkt_ovf;
-      s3_took_list <= s2_end && s2_end_good && (rul_took_list || (pkt_slot_valid && end_stream_change));
+      s3_took_list <= s2_end && s2_end_good && (rul_took_list || (end_update && end_stream_change));
       s3_rule <= issue_rule;
       s3_content <= s2_lane[MT_CONTENT_LSB+:CONTENT_ID_W];
       s3_end <= s2_lane[MT_END_OFF_LSB+:END_W];

@@ -338,6 +338,74 @@ bool stride_accepts(const mw::HeaderRule& h, int stride, int nibble) {
   return ((nibble ^ value) & mask) == 0;
 }
 
+// Which occurrences the matched set keeps for a content, from the rules that use the set
+// (two or more contents, or modifiers). A position pulls late when a later occurrence serves
+// every check an earlier one does, and early in the opposite case.
+enum Keep : uint8_t { kKeepNone = 0, kKeepFirst = 1, kKeepLast = 2, kKeepEvery = 3 };
+constexpr int64_t kLimitMax = (int64_t(1) << 17) - 1;
+
+struct KeepFields {
+  bool used = false;
+  bool late = false;
+  bool early = false;
+  bool header_valid = true;
+  int64_t header = -1;
+  bool limit_valid = true;
+  int64_t limit = -1;
+};
+
+std::vector<KeepFields> keep_fields(const mw::RuleSet& rules) {
+  std::vector<KeepFields> keep(16384);
+  for (const auto& [id, r] : rules.rules) {
+    bool modified = false;
+    for (const mw::ContentRef& ref : r.contents) modified = modified || ref.positional();
+    if (r.contents.size() < 2 && !modified) continue;
+    for (size_t i = 0; i < r.contents.size(); i++) {
+      const mw::ContentRef& ref = r.contents[i];
+      KeepFields& k = keep[ref.content];
+      k.used = true;
+      if (k.header >= 0 && k.header != int64_t(r.header)) k.header_valid = false;
+      k.header = r.header;
+
+      // Own bounds, then the next content's relative bounds on this one
+      const mw::ContentRef* next = i + 1 < r.contents.size() ? &r.contents[i + 1] : nullptr;
+      k.late = k.late || ref.offset != mw::kUnset || ref.distance != mw::kUnset ||
+               (next && next->within != mw::kUnset);
+      k.early = k.early || ref.depth != mw::kUnset || ref.within != mw::kUnset ||
+                (next && next->distance != mw::kUnset);
+
+      // Last end offset this position accepts, when it has one
+      int64_t bound = -1;
+      bool bounded = false;
+      if (ref.depth != mw::kUnset) {
+        bound = (ref.offset != mw::kUnset ? ref.offset : 0) + ref.depth - 1;
+        bounded = true;
+      }
+      if (i == 0 && ref.within != mw::kUnset) {
+        bound = bounded ? std::min(bound, ref.within - 1) : ref.within - 1;
+        bounded = true;
+      }
+      if (!bounded) k.limit_valid = false;
+      k.limit = std::max(k.limit, std::max<int64_t>(bound, 0));
+    }
+  }
+  return keep;
+}
+
+void put_keep(TableWrite& content, const KeepFields& k) {
+  Keep mode = !k.used ? kKeepNone : !k.late ? kKeepFirst : !k.early ? kKeepLast : kKeepEvery;
+  set_bits(content.data, 22, 2, mode);
+  if (!k.used) return;
+  if (k.header_valid) {
+    set_bits(content.data, 24, 1, 1);
+    set_bits(content.data, 25, 12, uint64_t(k.header));
+  }
+  if (k.limit_valid && k.limit <= kLimitMax) {
+    set_bits(content.data, 37, 1, 1);
+    set_bits(content.data, 38, 17, uint64_t(k.limit));
+  }
+}
+
 }  // namespace
 
 void set_bits(std::array<uint32_t, 16>& data, int lsb, int width, uint64_t value) {
@@ -495,15 +563,7 @@ Image compile(const mw::RuleSet& input, const mw_ref::H3Table& h3, const Options
 
   // content lists and rules
   if (options.rule_tables) {
-    // Every content of a rule with modifiers keeps all its occurrences, because a relative
-    // content is checked against each occurrence of the one before it
-    std::vector<bool> positional(16384, false);
-    for (const auto& [id, r] : rules.rules) {
-      bool modified = false;
-      for (const mw::ContentRef& ref : r.contents) modified = modified || ref.positional();
-      if (modified)
-        for (const mw::ContentRef& ref : r.contents) positional[ref.content] = true;
-    }
+    std::vector<KeepFields> keep = keep_fields(rules);
 
     // Shared contents: group lines per (content, header ID) of up to 16 rules and 15
     // companions, and the shared index. A content whose pairs do not fit the index buckets
@@ -606,7 +666,7 @@ Image compile(const mw::RuleSet& input, const mw_ref::H3Table& h3, const Options
       content.address = cid;
       if (shared.count(cid)) {
         set_bits(content.data, 21, 1, 1);
-        set_bits(content.data, 22, 1, positional[cid] ? 1 : 0);
+        put_keep(content, keep[cid]);
         image.writes.push_back(content);
         continue;
       }
@@ -630,7 +690,7 @@ Image compile(const mw::RuleSet& input, const mw_ref::H3Table& h3, const Options
       next_list += uint32_t(entries);
       set_bits(content.data, 0, 16, entries ? list_address : 0);
       set_bits(content.data, 16, 5, std::min(list.size(), size_t(kListRules)));
-      set_bits(content.data, 22, 1, positional[cid] ? 1 : 0);
+      put_keep(content, keep[cid]);
       image.writes.push_back(content);
     }
     image.lists = next_list;

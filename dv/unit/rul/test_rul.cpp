@@ -789,7 +789,70 @@ class Bench {
     std::vector<mw_ref::ContentEvent> events;
     bool lane_with_start = false, lane_with_end = false;
     uint32_t stream_off = 0, scan_len = 0;
+    bool given = false;             // results stated by the test instead of the model
+    std::vector<uint32_t> matched;  // rules the specification matches, when given
   };
+
+  // Keep fields of a content, as the specification derives them from its rules
+  struct KeepSpec {
+    int mode = kKeepFirst;
+    bool header_valid = false;
+    uint16_t header = 0;
+    bool limit_valid = false;
+    uint32_t limit = 0;
+  };
+  bool keep_by_spec = false;
+  std::map<uint16_t, KeepSpec> keep_spec;
+
+  // The set after a packet's inserts, by the specification's keep rule
+  std::vector<mw_ref::SetEntry> spec_inserts(std::vector<mw_ref::SetEntry> set,
+                                             const std::vector<mw_ref::ContentEvent> &events,
+                                             const mw_ref::FlowRuleState &flow, bool wrapped,
+                                             uint32_t stream_off, bool &overflow) {
+    for (const auto &ev : events) {
+      const KeepSpec &k = keep_spec.at(ev.content);
+      bool past = wrapped || ev.end_offset < stream_off;
+      if (k.mode == kKeepNone) continue;
+      if (k.header_valid && !mw_ref::header_listed(flow, k.header)) continue;
+      if (k.limit_valid && (past || ev.end_offset > k.limit)) continue;
+      int found = -1;
+      for (size_t i = 0; i < set.size() && found < 0; i++)
+        if (set[i].content == ev.content) found = int(i);
+      if (k.mode == kKeepFirst && found >= 0) continue;
+      if (k.mode == kKeepLast && found >= 0) {
+        set[size_t(found)].end_offset = ev.end_offset;
+        continue;
+      }
+      if (set.size() < 32)
+        set.push_back({ev.content, ev.end_offset});
+      else
+        overflow = true;
+    }
+    return set;
+  }
+
+  // END fields of a stated list of matched rules
+  mw_ref::PacketRuleResult stated_result(const mw_ref::RuleSet &rs, std::vector<uint32_t> matched) {
+    mw_ref::PacketRuleResult res;
+    std::sort(matched.begin(), matched.end());
+    for (uint32_t id : matched) {
+      int action = rs.rules[id].action & 0x0F;
+      int verdict = action & 3;
+      if (!res.valid || mw_ref::verdict_rank(verdict) > mw_ref::verdict_rank(res.verdict)) {
+        res.verdict = mw_ref::verdict_rank(verdict) == 0 ? mw_ref::kRuleVerdictPass : verdict;
+        res.rule = id;
+      }
+      res.valid = true;
+      if ((action & 4) && !res.alert_valid) {
+        res.alert_valid = true;
+        res.alert_rule = id;
+      }
+      res.mirror = res.mirror || (action & 8);
+    }
+    res.action = uint8_t(res.verdict | (res.alert_valid ? 4 : 0) | (res.mirror ? 8 : 0));
+    res.matched = matched;
+    return res;
+  }
 
   const std::map<std::pair<uint16_t, uint16_t>, int> *bank_rules_lines = nullptr;
 
@@ -873,21 +936,40 @@ class Bench {
     bool old_wrapped = false, old_high = false;
     if (has_slot && !p.newflow) {
       old_high = next.high;
-      old_wrapped = next.wrapped || (next.high && !(p.stream_off >> 31));
+      old_wrapped = next.wrapped || (p.scan_len && next.high && !(p.stream_off >> 31));
     }
-    uint64_t stream_next = uint64_t(p.stream_off) + p.scan_len;
-    next.wrapped = old_wrapped || ((stream_next >> 32) & 1);
-    next.high = (stream_next >> 31) & 1;
+    next.wrapped = old_wrapped;
+    next.high = old_high;
+    if (p.scan_len) {
+      uint64_t stream_next = uint64_t(p.stream_off) + p.scan_len;
+      next.wrapped = old_wrapped || ((stream_next >> 32) & 1);
+      next.high = (stream_next >> 31) & 1;
+    }
     bool stream_change = next.wrapped != old_wrapped || next.high != old_high;
     fr.header_count = next.hdr_cnt;
     fr.header_ids = next.ids;
     fr.set = next.set;
     mw_ref::PacketRuleResult res = mw_ref::evaluate_packet(bank[b].rules, fr, p.events);
     bank_rules_lines = &bank[b].group_lines;
-    count_events(bank[b].rules, fr, p.events);
+    std::vector<mw_ref::SetEntry> after = res.set;
+    if (keep_by_spec) {
+      // The model keeps every occurrence, so its checks hold only while its set has room
+      if (res.set_overflow) fail("model set overflow in a keep-mode packet");
+      bool overflow = false;
+      after = spec_inserts(fr.set, p.events, fr, old_wrapped, p.stream_off, overflow);
+      res.set_overflow = overflow;
+    }
+    if (p.given) {
+      bool overflow = res.set_overflow;
+      res = stated_result(bank[b].rules, p.matched);
+      res.set_overflow = overflow;
+    } else {
+      count_events(bank[b].rules, fr, p.events);
+    }
     if (has_slot && p.good) {
-      for (size_t i = next.set.size(); i < res.set.size(); i++) next.written |= 1u << (i / 8);
-      next.set = res.set;
+      for (size_t i = 0; i < after.size(); i++)
+        if (i >= next.set.size() || !(after[i] == next.set[i])) next.written |= 1u << (i / 8);
+      next.set = after;
       slot_state[p.slot] = next;
     }
 
@@ -1368,6 +1450,238 @@ int main(int argc, char **argv) {
     if (!tb.drain(kWatchdog)) return 1;
     tb.check_totals("compiled tables");
     tb.check_dram("compiled tables");
+  }
+
+  // Long flows: bank 0 rewritten by the compiler with rules whose contents take each keep mode
+  {
+    tb.dn_ready_pct = 80;
+    tb.up_gap_pct = 10;
+    tb.epoch = 0;
+    tb.want = Totals{};
+    tb.seen = Totals{};
+    const uint16_t kAbcd = 1, kWxyz = 2, kHdrX = 3, kHdrY = 4, kLim = 5, kPqrs = 6, kTuvw = 7;
+    const uint32_t kLongRule = 0, kHiddenRule = 41, kLimRule = 42, kSerialRule = 43, kDepthRule = 44;
+    auto unset = [] {
+      mw::ContentRef ref;
+      return ref;
+    };
+    mw::RuleSet rs;
+    std::vector<mw_ref::Rule> model_rules(45);
+    std::set<uint16_t> positional;
+    std::map<uint16_t, uint32_t> lengths;
+    auto add_content = [&](uint16_t id) {
+      mw::Content content;
+      content.id = id;
+      content.bytes = {uint8_t('a' + id % 26), uint8_t('b'), uint8_t('c'), uint8_t('0' + id % 10)};
+      rs.contents[id] = content;
+      lengths[id] = 4;
+    };
+    // refs with modifiers for the compiler, the same for the model
+    auto add_rule = [&](uint32_t id, uint8_t action, uint16_t header, std::vector<mw::ContentRef> refs) {
+      mw::Rule r;
+      r.id = id;
+      r.action = action;
+      r.header = header;
+      r.contents = refs;
+      rs.rules[id] = r;
+      mw_ref::Rule m;
+      m.action = action;
+      m.header_id = header;
+      bool modified = false;
+      for (const auto &ref : refs) modified = modified || ref.positional();
+      for (const auto &ref : refs) {
+        m.contents.push_back(uint16_t(ref.content));
+        if (!modified) continue;
+        mw_ref::Modifier mod;
+        if (ref.offset != mw::kUnset) mod.flags |= mw_ref::kModOffset, mod.offset = uint32_t(ref.offset);
+        if (ref.depth != mw::kUnset) mod.flags |= mw_ref::kModDepth, mod.depth = uint32_t(ref.depth);
+        if (ref.distance != mw::kUnset) mod.flags |= mw_ref::kModDistance, mod.distance = uint32_t(ref.distance);
+        if (ref.within != mw::kUnset) mod.flags |= mw_ref::kModWithin, mod.within = uint32_t(ref.within);
+        m.modifiers.push_back(mod);
+        positional.insert(uint16_t(ref.content));
+      }
+      model_rules[id] = m;
+    };
+    for (uint16_t c : {kAbcd, kWxyz, kHdrX, kHdrY, kLim, kPqrs, kTuvw}) add_content(c);
+    mw::ContentRef abcd = unset(), wxyz = unset();
+    abcd.content = kAbcd;
+    wxyz.content = kWxyz;
+    wxyz.within = 20;
+    add_rule(kLongRule, 4, 7, {abcd, wxyz});
+    for (uint16_t i = 0; i < 40; i++) {
+      add_content(uint16_t(10 + i));
+      mw::ContentRef one = unset();
+      one.content = uint16_t(10 + i);
+      add_rule(1 + i, 0, 7, {one});
+    }
+    mw::ContentRef x = unset(), y = unset(), lim = unset(), plain_wxyz = unset();
+    x.content = kHdrX;
+    y.content = kHdrY;
+    add_rule(kHiddenRule, 5, 9, {x, y});
+    lim.content = kLim;
+    lim.offset = 2;
+    lim.depth = 10;
+    plain_wxyz.content = kWxyz;
+    add_rule(kLimRule, 1, 7, {lim, plain_wxyz});
+    mw::ContentRef pqrs = unset(), tuvw = unset(), pqrs_depth = unset(), tuvw_plain = unset();
+    pqrs.content = kPqrs;
+    tuvw.content = kTuvw;
+    tuvw.distance = 2;
+    tuvw.within = 32;
+    add_rule(kSerialRule, 4, 7, {pqrs, tuvw});
+    pqrs_depth.content = kPqrs;
+    pqrs_depth.offset = 0;
+    pqrs_depth.depth = 64;
+    tuvw_plain.content = kTuvw;
+    add_rule(kDepthRule, 8, 8, {pqrs_depth, tuvw_plain});
+
+    // Keep fields by the specification's Set capacity rules, worked by hand for these rules
+    auto spec = [](int mode, int header, int limit) {
+      Bench::KeepSpec k;
+      k.mode = mode;
+      k.header_valid = header >= 0;
+      k.header = uint16_t(header < 0 ? 0 : header);
+      k.limit_valid = limit >= 0;
+      k.limit = uint32_t(limit < 0 ? 0 : limit);
+      return k;
+    };
+    tb.keep_spec.clear();
+    tb.keep_spec[kAbcd] = spec(kKeepLast, 7, -1);    // next content's within pulls late
+    tb.keep_spec[kWxyz] = spec(kKeepFirst, 7, -1);   // own within pulls early
+    tb.keep_spec[kHdrX] = spec(kKeepFirst, 9, -1);
+    tb.keep_spec[kHdrY] = spec(kKeepFirst, 9, -1);
+    tb.keep_spec[kLim] = spec(kKeepEvery, 7, 11);    // offset 2 and depth 10
+    tb.keep_spec[kPqrs] = spec(kKeepEvery, -1, -1);  // two header rules, one position unbounded
+    tb.keep_spec[kTuvw] = spec(kKeepEvery, -1, -1);
+    for (uint16_t i = 0; i < 40; i++) tb.keep_spec[uint16_t(10 + i)] = spec(kKeepNone, -1, -1);
+
+    mwc::Options options;
+    options.bloom = false;
+    options.header_tables = false;
+    options.verifier = false;
+    options.shared_from = 0;
+    options.shared_buckets = kBuckets;
+    mwc::Image image = mwc::compile(rs, mw_ref::H3Table(), options);
+    for (const std::string &line : image.refused) tb.fail(("compiler refused " + line).c_str());
+    for (const mwc::TableWrite &w : image.writes) {
+      if (w.table < 0x20 || w.table > 0x25) continue;
+      tb.write_table(w.table, 0, w.address, w.data);
+      if (w.table != kTblContent) continue;
+      Bits d{};
+      for (int i = 0; i < 16; i++) d[size_t(i)] = w.data[size_t(i)];
+      const Bench::KeepSpec &k = tb.keep_spec.at(uint16_t(w.address));
+      bool same = int(get(d, 22, 2)) == k.mode && bool(get(d, 24, 1)) == k.header_valid &&
+                  (!k.header_valid || get(d, 25, 12) == k.header) && bool(get(d, 37, 1)) == k.limit_valid &&
+                  (!k.limit_valid || get(d, 38, 17) == k.limit);
+      if (!same) {
+        char msg[160];
+        std::snprintf(msg, sizeof msg, "content %u compiled with keep %d header %d/%d limit %d/%d",
+                      unsigned(w.address), int(get(d, 22, 2)), int(get(d, 24, 1)), int(get(d, 25, 12)),
+                      int(get(d, 37, 1)), int(get(d, 38, 17)));
+        tb.fail(msg);
+      }
+    }
+    tb.bank[0].rules = mw_ref::make_rule_set(model_rules, positional, {}, lengths);
+    tb.bank[0].group_lines.clear();
+    tb.keep_by_spec = true;
+
+    // One flow: "abcd" 1,000 times, 40 single-content matches, then "wxyz" 10 bytes after the
+    // last "abcd". Occurrences of contents with a header rule not listed or past their limit
+    // take no entry.
+    tb.fill(0, 30, true);
+    Bench::PacketSpec p;
+    p.slot = 0;
+    p.flw_stat = kFlwNew;
+    p.newflow = true;
+    p.hdr_cnt = 1;
+    p.ids[0] = 7;
+    p.events = {{kLim, 5}, {kLim, 100}, {kHdrX, 110}, {kHdrY, 120}};
+    for (uint16_t i = 0; i < 20; i++) p.events.push_back({uint16_t(10 + i), 200u + 10u * i});
+    tb.packet(p);
+    p.flw_stat = kFlwHit;
+    p.newflow = false;
+    uint32_t last_abcd = 0;
+    for (int k = 0; k < 40; k++) {
+      p.events.clear();
+      for (int i = 0; i < 25; i++) {
+        last_abcd = 1003 + 30 * uint32_t(25 * k + i);
+        p.events.push_back({kAbcd, last_abcd});
+      }
+      if (k < 20) p.events.push_back({uint16_t(30 + k), last_abcd + 2});
+      tb.packet(p);
+      if (k % 8 == 0) tb.drain(kWatchdog);
+    }
+    p.events = {{kWxyz, last_abcd + 10}};
+    mw_ref::FlowRuleState fr;
+    fr.header_count = 1;
+    fr.header_ids[0] = 7;
+    fr.set = tb.slot_state[0].set;
+    mw_ref::PacketRuleResult last = mw_ref::evaluate_packet(tb.bank[0].rules, fr, p.events);
+    bool long_match = std::find(last.matched.begin(), last.matched.end(), kLongRule) != last.matched.end();
+    bool lim_match = std::find(last.matched.begin(), last.matched.end(), kLimRule) != last.matched.end();
+    if (!long_match || !lim_match) tb.fail("model misses the long-flow rules with the kept set");
+    tb.packet(p);
+    const auto &kept = tb.slot_state[0].set;
+    std::printf("long flow: 1,000 \"abcd\", 40 single-content matches, %zu set entries kept\n", kept.size());
+    if (kept.size() != 3 || kept[0].content != kLim || kept[1].content != kAbcd ||
+        kept[1].end_offset != last_abcd || kept[2].content != kWxyz)
+      tb.fail("long-flow set differs from the specification");
+    tb.evict(0);
+    if (!tb.drain(kWatchdog)) return 1;
+    tb.check_totals("long flow");
+    if (tb.overflow_ends) std::printf("(set overflows above are from the earlier phases)\n");
+
+    // Stream offsets past 4 GiB. Results are those of the specification's serial and past
+    // rules, which the reference model does not have, so each packet states its matches.
+    tb.want = Totals{};
+    tb.seen = Totals{};
+    auto wrap_packet = [&](int slot, int flw_stat, bool newflow, uint32_t stream_off, uint32_t scan_len,
+                           std::vector<mw_ref::ContentEvent> events, std::vector<uint32_t> matched) {
+      Bench::PacketSpec q;
+      q.slot = slot;
+      q.flw_stat = flw_stat;
+      q.newflow = newflow;
+      q.hdr_cnt = 2;
+      q.ids[0] = 7;
+      q.ids[1] = 8;
+      q.stream_off = stream_off;
+      q.scan_len = scan_len;
+      q.events = events;
+      q.given = true;
+      q.matched = matched;
+      tb.packet(q);
+    };
+    // Flow 31 has high set and crosses the wrap in its second packet
+    tb.dram_ctx[31] = Slice{};
+    tb.dram_ctx[31].high = true;
+    tb.fill(1, 31, false);
+    wrap_packet(1, kFlwFilled, false, 0, 0, {}, {});  // scans nothing, keeps high
+    wrap_packet(1, kFlwHit, false, 0xFFFFFFE0u, 0x40, {{kPqrs, 0xFFFFFFF0u}, {kTuvw, 0x00000005u}}, {kSerialRule});
+    wrap_packet(1, kFlwHit, false, 0x20, 0x40, {{kPqrs, 0x25}, {kTuvw, 0x2C}}, {kSerialRule});
+    // Flow 32 is fresh: the same bytes at the stream start match both rules
+    tb.fill(2, 32, true);
+    wrap_packet(2, kFlwNew, true, 0x20, 0x40, {{kPqrs, 0x25}, {kTuvw, 0x2C}}, {kSerialRule, kDepthRule});
+    // Flow 33 has high set and its next packet starts in the low half: wrapped at its START
+    tb.dram_ctx[33] = Slice{};
+    tb.dram_ctx[33].high = true;
+    tb.fill(3, 33, false);
+    wrap_packet(3, kFlwFilled, false, 0x10, 0x40, {{kPqrs, 0x15}, {kTuvw, 0x1C}}, {kSerialRule});
+    const bool want_wrapped[3] = {true, false, true};
+    for (int k = 0; k < 3; k++) {
+      const Slice &st = tb.slot_state[size_t(1 + k)];
+      if (st.wrapped != want_wrapped[k] || st.high)
+        tb.fail("stream bits of a wrap flow differ from the specification");
+    }
+    for (int slot = 1; slot <= 3; slot++) tb.evict(slot);
+    if (!tb.drain(kWatchdog)) return 1;
+    std::printf("past 4 GiB: %llu content events, %llu checks, %llu matches\n",
+                (unsigned long long)tb.seen.events, (unsigned long long)tb.seen.checks,
+                (unsigned long long)tb.seen.matches);
+    // The serial rule passes twice in flow 31's third packet, at "pqrs" through the pair kept
+    // from the second packet and at "tuvw"
+    if (tb.seen.matches != 6) tb.fail("past 4 GiB: rule check passes differ from the six stated");
+    tb.keep_by_spec = false;
+    tb.check_dram("long flows");
   }
 
   std::printf("%llu packets: %llu with a rule match, %llu with an alert, %llu with a set overflow\n",
