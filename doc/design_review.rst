@@ -674,3 +674,40 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
      - low
      - Not fixed. ``interface.rst`` and the model are outside mw_tro.
      - No test yet.
+
+Long flows
+----------
+
+The stream-offset wrap and the keep modes of the matched set changed mw_rul's checks and set,
+so the rules were written into ``spec.rst`` (Stream offsets past 4 GiB, Set capacity) before
+the RTL and worked through concrete cases. The rows below are the faults that were shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 7 28 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-75
+     - A pure ACK of a flow in the upper 2 GiB carries ``ST_STREAM_OFF`` = 0 and
+       ``ST_SCAN_LEN`` = 0. Its START found high set and bit 31 clear and set wrapped, so
+       "X offset 10" never matched again, 1 GiB before the wrap. Its good END also cleared
+       high and set ``EN_RUL_STATIC`` at every such ACK.
+     - high
+     - Only a packet with a slot and ``ST_SCAN_LEN`` above 0 updates wrapped and high, at its
+       START and at its good END.
+     - ``test-rul`` (a packet that scans nothing before flow 31 crosses the wrap),
+       ``test-top-wrap`` (a pure ACK at 0xFFFFFF38, then an offset match).
+   * - DR-76
+     - Rule "A, then B distance 5" makes A keep first. A ends at 10, the flow carries 3 GiB,
+       A ends again at 0xC0000000 and B starts at 0xC0000064. The set holds only A at 10, the
+       serial distance from it has bit 31 set, and the rule never matches, although it would
+       with every occurrence kept.
+     - medium
+     - An occurrence that ends 2^30 bytes or more after a keep-first entry overwrites it. The
+       specification states the pairs this can lose and that the keep modes equal keeping
+       every occurrence only for occurrences less than 2^31 bytes apart.
+     - ``test-rul`` (flow 34, "wxyz" replaced 2^30 later), ``test-ref`` keep-mode cross-check.

@@ -648,7 +648,7 @@ be of any length. The rules of a content must be listed once each.
 
 The other fields of the content entry decide which occurrences the flow's matched set keeps,
 by the rules of the specification's Set capacity section. Keep mode 0 (none) takes no entry,
-1 (first) keeps the first occurrence, 2 (last) keeps the latest by writing its end offset
+1 (first) keeps the first occurrence until one 2^30 bytes or more after it, 2 (last) keeps the latest by writing its end offset
 over the content's first entry, and 3 (every) appends every occurrence. With header valid set
 an event takes no entry unless the header ID is in the flow's header list. With limit valid
 set an event takes no entry when its end offset is above the limit (unsigned) or it is past

@@ -235,11 +235,25 @@ Weaknesses
        by the kernel's out-of-memory killer at 4.3 and 4.8 GB on a machine shared with other
        builds. The 200 worst endpoints are all read enables of the rule list RAM's tiles, so
        the rule check of 8 contents against 32 set entries and the modifier stage have more
-       than 761 ps of slack.
+       than 761 ps of slack. These figures are from the design before the serial compares and
+       keep modes. The modifier stage now takes 2,178 32-bit serial compares in place of the
+       34-bit ones, and the insert adds 16 header compares and one limit compare beside the 32
+       content compares, but ``make synth-mw_rul`` has not been run on it. The content table
+       grows from 23 to 55 bits a word (2 x 16,384 words).
    * - Stream offsets past 4 GiB
-     - Modifier bounds compare 32-bit end offsets as plain numbers, so a flow whose stream
-       offset wraps sees distance and within fail across the wrap, and offset and depth hold
-       again after it. The reference model does the same.
+     - Distance and within of later contents give the plain result only for occurrences less
+       than 2^31 bytes apart, so a set entry more than 2 GiB older than the event can pass or
+       fail wrongly. Past 4 GiB every test against the stream start fails, an offset alone
+       included, although the true offset would pass it. ``test-rul`` states its expected
+       matches for these packets by hand, because the reference model in the tree compares
+       plain numbers.
+   * - Set capacity with contents pulled both ways
+     - A content whose positions pull both late and early (for example "abcd", then "wxyz"
+       distance 2 within 6, which makes "abcd" keep every) takes an entry for each occurrence
+       below its limit, so 33 of them in a flow still overflow the set and take the fail mode.
+       The keep modes are exact only while the set has room. The reference model in the tree
+       keeps every occurrence of a positional content, so ``test-rul`` predicts the kept set
+       with the specification's insert rule in its long-flow phase.
    * - Group line cost
      - A group line takes two cycles (read, dictionary compare) plus one per selected rule,
        and lines of one header rule are read one after another. A line holds 16 rules and

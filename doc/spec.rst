@@ -558,13 +558,19 @@ An event's insert follows its content's properties in this order:
 
 1. Keep none, or a header that is not in the flow's header list: no entry.
 2. A limit, and the event is past 4 GiB or ends after the limit: no entry.
-3. Keep first: an entry only when the content has none.
+3. Keep first: an entry only when the content has none. When the event ends 2^30 bytes or
+   more after the content's first entry (bit 31 or 30 of the difference mod 2^32 is set), its
+   end offset is written over that entry instead, because serial compares cannot reach an
+   entry 2^31 bytes back.
 4. Keep last: when the content has an entry, its first entry takes the new end offset, and
    the count stays. Otherwise an entry is appended.
 5. Keep every: an entry is appended.
 
 Only an append can overflow the set. Every check result is the one that keeping every
-occurrence would give, as long as neither set overflows. For example, take the rule "abcd",
+occurrence would give, as long as neither set overflows, no two occurrences that a check
+compares lie 2^31 bytes or more apart, and no keep-first entry was overwritten. The overwrite
+loses a pair only when a later content starts within its distance after the new occurrence,
+while the old one, 2^30 bytes back, would still have served. For example, take the rule "abcd",
 then "wxyz" within 20, on a flow that carries "abcd" 1,000 times before one "wxyz" and 40
 other strings named only by single-content rules. "abcd" keeps last and the other 40 keep
 none, so the set holds two entries when "wxyz" arrives and the rule passes with the last

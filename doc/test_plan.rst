@@ -83,7 +83,8 @@ Unit tests
      - match events against a brute-force search, DR-6 and DR-7 cases, case folding
    * - ``test-rul``
      - rule matches against the reference rule evaluation, set commit at END, staging and
-       write-back
+       write-back, compiled keep fields, a long flow kept to 3 entries, flows across the
+       4 GiB wrap
    * - ``test-vdt``
      - verdict table, drop reasons, egress bytes and order, drop sequence, mirror requests
        and the release of mirrored frames

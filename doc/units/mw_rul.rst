@@ -205,8 +205,9 @@ last on an END, as on the link.
 
 The insert reads the keep mode, header and limit from the content entry that s1 registered.
 The header is compared with the 16 IDs of the header list in parallel with the 32 content
-compares that find the content's entries. Keep last then writes the end offset over the
-lowest matching entry and marks its line dirty, and the count stays. An event of a content
+compares that find the content's entries, and so are 32 subtracts that give each entry's age.
+Keep last then writes the end offset over the lowest matching entry and marks its line dirty,
+and the count stays. Keep first does the same when that entry is 2^30 or more old. An event of a content
 with a limit is past 4 GiB when wrapped is set or its end offset is below the packet's
 ``ST_STREAM_OFF``, which we register at the START.
 
@@ -223,7 +224,8 @@ with a limit is past 4 GiB when wrapped is set or its end offset is below the pa
    * - limit valid, event past 4 GiB or end offset above the limit
      - nothing
    * - keep first
-     - append when the content has no entry
+     - append when the content has no entry, overwrite its first entry when the event ends
+       2^30 or more after it (bit 31 or 30 of the 32-bit difference)
    * - keep last
      - overwrite the end offset of the content's first entry, or append when it has none
    * - keep every
@@ -341,7 +343,22 @@ backpressure, and a reset in mid-traffic followed by traffic from the first cycl
 A last phase rewrites bank 0 with the rule tables of the table compiler
 (``dv/top/compile``) for the same rules, sharing contents named by 17 or more rules, and runs
 random traffic again, so the compiler's list, modifier, index and group formats are checked
-against the model too.
+against the model too. The reference model keeps every occurrence of a content of a rule with
+modifiers and the first of any other, so these phases write keep mode every or first with no
+header or limit, which give exactly that.
+
+Two more phases cover long flows. In the first, the compiler writes bank 0 from a small rule
+set whose contents take every keep mode, and the testbench checks each compiled content entry
+against keep fields worked out by hand from the Set capacity rules. One flow then carries 1,000
+occurrences of "abcd" (keep last), 40 contents named only by single-content rules (keep none),
+a content past its limit and two whose header rule is not listed, and ends with "wxyz" 10 bytes
+after the last "abcd", which the rule "abcd", then "wxyz" within 20 needs. END fields come from
+the model, started at each packet from the set the specification keeps, and the testbench
+predicts that set and its write-back with the specification's insert rule. In the second, three
+flows meet the wrap: one with high set crosses it inside a packet, a fresh one sees the same
+bytes at the stream start, and one with high set starts its next packet in the low half. The
+model has no serial compares, so these packets carry the matches that the Stream offsets past
+4 GiB rules give, worked by hand, and the stream bits of the EVICT records are checked.
 
 .. list-table::
    :header-rows: 1
@@ -359,3 +376,5 @@ against the model too.
      - 6 rule checks, 10 group lines, 1 index read
    * - Shared content, 135 rules on 32 header rules, flow listing 16 of them
      - 0 rule checks, 16 group lines, 16 index reads
+   * - Long flow, 1,000 "abcd" and 40 single-content matches
+     - 3 set entries kept, 0 overflows

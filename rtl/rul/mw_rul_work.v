@@ -223,18 +223,27 @@ module mw_rul_work (
     end
   end
 
-  // Lowest entry of the content, overwritten by keep last
+  localparam integer END_W = SET_ENTRY_W - CONTENT_ID_W;
+  wire [END_W-1:0] insert_end = insert_entry[SET_ENTRY_W-1:CONTENT_ID_W];
+
+  // Lowest entry of the content, overwritten by keep last. A keep-first entry is overwritten
+  // too once the event ends 2^30 or more after it, because serial compares cannot reach an
+  // entry 2^31 old.
   reg [SET_ENTRIES-1:0] insert_first;
+  reg [SET_ENTRIES-1:0] insert_aged;
+  reg [END_W-1:0] insert_age;
   reg insert_seen;
   always @* begin
     insert_seen = 1'b0;
+    insert_age  = {END_W{1'b0}};
     for (t = 0; t < SET_ENTRIES; t = t + 1) begin
       insert_first[t] = insert_same[t] && !insert_seen;
       insert_seen = insert_seen || insert_same[t];
+      insert_age = insert_end - pre_set[t*SET_ENTRY_W+CONTENT_ID_W+:END_W];
+      insert_aged[t] = insert_age[END_W-1] || insert_age[END_W-2];
     end
   end
 
-  wire [SET_ENTRY_W-CONTENT_ID_W-1:0] insert_end = insert_entry[SET_ENTRY_W-1:CONTENT_ID_W];
   wire insert_present = (insert_same != {SET_ENTRIES{1'b0}});
   wire insert_beyond = insert_past ||
       (insert_end > {{(SET_ENTRY_W - CONTENT_ID_W - RC_LIMIT_W) {1'b0}}, insert_limit});
@@ -242,7 +251,9 @@ module mw_rul_work (
       (!insert_hdr_valid || (insert_hdr_same != {HDR_LIST_N{1'b0}})) &&
       (!insert_limit_valid || !insert_beyond);
   wire insert_wanted = op_insert && insert_kept && ((insert_keep == KEEP_EVERY) || !insert_present);
-  wire insert_replace = op_insert && insert_kept && (insert_keep == KEEP_LAST) && insert_present;
+  wire insert_stale = ((insert_first & insert_aged) != {SET_ENTRIES{1'b0}});
+  wire insert_replace = op_insert && insert_kept && insert_present &&
+      ((insert_keep == KEEP_LAST) || ((insert_keep == KEEP_FIRST) && insert_stale));
   wire set_full = pre_valid[SET_ENTRIES-1];
   wire [SET_ENTRIES-1:0] insert_at = {pre_valid[SET_ENTRIES-2:0], 1'b1} & ~pre_valid &
       {SET_ENTRIES{insert_wanted}};
@@ -260,7 +271,7 @@ module mw_rul_work (
         post_slice[SL_DIRTY_LSB+k/SET_LINE_ENTRIES] = 1'b1;
       end
       if (replace_at[k]) begin
-        post_set[k*SET_ENTRY_W+CONTENT_ID_W+:SET_ENTRY_W-CONTENT_ID_W] = insert_end;
+        post_set[k*SET_ENTRY_W+CONTENT_ID_W+:END_W] = insert_end;
         post_slice[SL_DIRTY_LSB+k/SET_LINE_ENTRIES] = 1'b1;
       end
     end
@@ -322,7 +333,6 @@ module mw_rul_work (
   assign chk_hdr_hit = (hdr_same != {HDR_LIST_N{1'b0}});
 
   localparam integer OCC = SET_ENTRIES + 1;
-  localparam integer END_W = MT_W - MT_END_OFF_LSB;
 
   reg [CONTENT_ID_W-1:0] wanted;
   always @* begin

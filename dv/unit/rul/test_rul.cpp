@@ -818,8 +818,9 @@ class Bench {
       int found = -1;
       for (size_t i = 0; i < set.size() && found < 0; i++)
         if (set[i].content == ev.content) found = int(i);
-      if (k.mode == kKeepFirst && found >= 0) continue;
-      if (k.mode == kKeepLast && found >= 0) {
+      bool stale = found >= 0 && ((ev.end_offset - set[size_t(found)].end_offset) >> 30) != 0;
+      if (k.mode == kKeepFirst && found >= 0 && !stale) continue;
+      if (found >= 0 && k.mode != kKeepEvery) {
         set[size_t(found)].end_offset = ev.end_offset;
         continue;
       }
@@ -1666,6 +1667,14 @@ int main(int argc, char **argv) {
     tb.dram_ctx[33].high = true;
     tb.fill(3, 33, false);
     wrap_packet(3, kFlwFilled, false, 0x10, 0x40, {{kPqrs, 0x15}, {kTuvw, 0x1C}}, {kSerialRule});
+    // Flow 34: "wxyz" keeps first, and an occurrence 2^30 after its entry replaces it
+    tb.fill(4, 34, true);
+    wrap_packet(4, kFlwNew, true, 0x60, 0x40, {{kWxyz, 0x64}}, {});
+    wrap_packet(4, kFlwHit, false, 0x40000060, 0x40, {{kWxyz, 0x40000070}}, {});
+    wrap_packet(4, kFlwHit, false, 0x40000100, 0x40, {{kWxyz, 0x40000110}}, {});
+    if (tb.slot_state[4].set.size() != 1 || tb.slot_state[4].set[0].end_offset != 0x40000070)
+      tb.fail("keep-first entry 2^30 old was not replaced as the specification gives");
+    tb.evict(4);
     const bool want_wrapped[3] = {true, false, true};
     for (int k = 0; k < 3; k++) {
       const Slice &st = tb.slot_state[size_t(1 + k)];
