@@ -708,6 +708,6 @@ the RTL and worked through concrete cases. The rows below are the faults that we
        with every occurrence kept.
      - medium
      - An occurrence that ends 2^30 bytes or more after a keep-first entry overwrites it. The
-       specification states the pairs this can lose and that the keep modes equal keeping
-       every occurrence only for occurrences less than 2^31 bytes apart.
+       specification states the checks this can lose and that the keep modes equal keeping
+       every occurrence only for occurrences less than 2^31 bytes apart (``known_issues.rst``).
      - ``test-rul`` (flow 34, "wxyz" replaced 2^30 later), ``test-ref`` keep-mode cross-check.

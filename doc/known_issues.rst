@@ -244,8 +244,8 @@ Weaknesses
      - Distance and within of later contents give the plain result only for occurrences less
        than 2^31 bytes apart, so a set entry more than 2 GiB older than the event can pass or
        fail wrongly. A keep-first entry is overwritten by an occurrence 2^30 bytes or more
-       after it, so a later content that starts within its distance after the new occurrence
-       no longer pairs with the old one. Past 4 GiB every test against the stream start
+       after it, which loses the checks that only the old occurrence served (a depth that
+       only it meets, or a next content that starts within its distance after the new one). Past 4 GiB every test against the stream start
        fails, an offset alone included, although the true offset would pass it. ``test-rul`` states its expected
        matches for these packets by hand, because the reference model in the tree compares
        plain numbers.

@@ -568,9 +568,9 @@ An event's insert follows its content's properties in this order:
 
 Only an append can overflow the set. Every check result is the one that keeping every
 occurrence would give, as long as neither set overflows, no two occurrences that a check
-compares lie 2^31 bytes or more apart, and no keep-first entry was overwritten. The overwrite
-loses a pair only when a later content starts within its distance after the new occurrence,
-while the old one, 2^30 bytes back, would still have served. For example, take the rule "abcd",
+compares lie 2^31 bytes or more apart, and no keep-first entry was overwritten. An overwrite
+loses the checks that only the old occurrence served, such as a depth that only it meets or
+a next content that starts within its distance after the new one. For example, take the rule "abcd",
 then "wxyz" within 20, on a flow that carries "abcd" 1,000 times before one "wxyz" and 40
 other strings named only by single-content rules. "abcd" keeps last and the other 40 keep
 none, so the set holds two entries when "wxyz" arrives and the rule passes with the last
