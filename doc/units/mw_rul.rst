@@ -345,7 +345,10 @@ A last phase rewrites bank 0 with the rule tables of the table compiler
 random traffic again, so the compiler's list, modifier, index and group formats are checked
 against the model too. The reference model keeps every occurrence of a content of a rule with
 modifiers and the first of any other, so these phases write keep mode every or first with no
-header or limit, which give exactly that.
+header or limit, which give exactly that. One more random phase then writes the compiled keep
+fields as they are (105 contents keep none, 73 first, 6 last and 72 every, 13 with a header).
+The model checks each event on the set that the specification keeps before it, and the
+testbench compares the kept sets at write-back.
 
 Two more phases cover long flows. In the first, the compiler writes bank 0 from a small rule
 set whose contents take every keep mode, and the testbench checks each compiled content entry

@@ -309,7 +309,7 @@ class Bench {
   // Bank 0 rewritten by the table compiler from the same rules, with contents named by 17 or
   // more rules shared. Expectations still come from the reference model, with the positional
   // and shared contents that the specification gives for these rules.
-  void load_compiled_bank0() {
+  void load_compiled_bank0(bool compiled_keep = false) {
     const mw_ref::RuleSet &ref = bank[0].rules;
     mw::RuleSet rs;
     for (int c = 0; c < kContents; c++) {
@@ -358,7 +358,17 @@ class Bench {
                        w.table == kTblGroup ? kGroups / 2 : 0xFFFFFFFFu;
       if (pool && w.address >= limit) fail("compiled pool entry beyond bank 0's half");
       mwc::TableWrite written = w;
-      if (w.table == kTblContent) {
+      if (w.table == kTblContent && compiled_keep) {
+        Bits d{};
+        for (int i = 0; i < 16; i++) d[size_t(i)] = w.data[size_t(i)];
+        KeepSpec k;
+        k.mode = int(get(d, 22, 2));
+        k.header_valid = get(d, 24, 1) != 0;
+        k.header = uint16_t(get(d, 25, 12));
+        k.limit_valid = get(d, 37, 1) != 0;
+        k.limit = uint32_t(get(d, 38, 17));
+        keep_spec[0][uint16_t(w.address)] = k;
+      } else if (w.table == kTblContent) {
         // The reference model keeps every occurrence of a content of a rule with modifiers and the
         // first of any other, so the compiled keep fields are replaced by those two modes here.
         // The compiled fields are checked by the long-flow phase.
@@ -802,15 +812,15 @@ class Bench {
     uint32_t limit = 0;
   };
   bool keep_by_spec = false;
-  std::map<uint16_t, KeepSpec> keep_spec;
+  std::map<uint16_t, KeepSpec> keep_spec[2];  // per bank
 
   // The set after a packet's inserts, by the specification's keep rule
   std::vector<mw_ref::SetEntry> spec_inserts(std::vector<mw_ref::SetEntry> set,
                                              const std::vector<mw_ref::ContentEvent> &events,
                                              const mw_ref::FlowRuleState &flow, bool wrapped,
-                                             uint32_t stream_off, bool &overflow) {
+                                             uint32_t stream_off, int &overflows, int b) {
     for (const auto &ev : events) {
-      const KeepSpec &k = keep_spec.at(ev.content);
+      const KeepSpec &k = keep_spec[b].at(ev.content);
       bool past = wrapped || ev.end_offset < stream_off;
       if (k.mode == kKeepNone) continue;
       if (k.header_valid && !mw_ref::header_listed(flow, k.header)) continue;
@@ -827,7 +837,7 @@ class Bench {
       if (set.size() < 32)
         set.push_back({ev.content, ev.end_offset});
       else
-        overflow = true;
+        overflows++;
     }
     return set;
   }
@@ -950,22 +960,37 @@ class Bench {
     fr.header_count = next.hdr_cnt;
     fr.header_ids = next.ids;
     fr.set = next.set;
-    mw_ref::PacketRuleResult res = mw_ref::evaluate_packet(bank[b].rules, fr, p.events);
     bank_rules_lines = &bank[b].group_lines;
-    std::vector<mw_ref::SetEntry> after = res.set;
+    mw_ref::PacketRuleResult res;
+    std::vector<mw_ref::SetEntry> after;
     if (keep_by_spec) {
-      // The model keeps every occurrence, so its checks hold only while its set has room
-      if (res.set_overflow) fail("model set overflow in a keep-mode packet");
-      bool overflow = false;
-      after = spec_inserts(fr.set, p.events, fr, old_wrapped, p.stream_off, overflow);
-      res.set_overflow = overflow;
+      // The model has no keep modes, so each event is checked by it on the set that the
+      // specification keeps before that event
+      std::vector<mw_ref::SetEntry> kept = fr.set;
+      std::set<uint32_t> matched;
+      int overflows = 0;
+      uint64_t counted = want.overflows;
+      for (const auto &ev : p.events) {
+        mw_ref::FlowRuleState one = fr;
+        one.set = kept;
+        mw_ref::PacketRuleResult single = mw_ref::evaluate_packet(bank[b].rules, one, {ev});
+        matched.insert(single.matched.begin(), single.matched.end());
+        if (!p.given) count_events(bank[b].rules, one, {ev});
+        kept = spec_inserts(kept, {ev}, fr, old_wrapped, p.stream_off, overflows, b);
+      }
+      want.overflows = counted + uint64_t(overflows);
+      res = stated_result(bank[b].rules, std::vector<uint32_t>(matched.begin(), matched.end()));
+      res.set_overflow = overflows > 0;
+      after = kept;
+    } else {
+      res = mw_ref::evaluate_packet(bank[b].rules, fr, p.events);
+      after = res.set;
+      if (!p.given) count_events(bank[b].rules, fr, p.events);
     }
     if (p.given) {
       bool overflow = res.set_overflow;
       res = stated_result(bank[b].rules, p.matched);
       res.set_overflow = overflow;
-    } else {
-      count_events(bank[b].rules, fr, p.events);
     }
     if (has_slot && p.good) {
       for (size_t i = 0; i < after.size(); i++)
@@ -1453,6 +1478,41 @@ int main(int argc, char **argv) {
     tb.check_dram("compiled tables");
   }
 
+  // Bank 0 again with the compiler's keep fields. Each event is checked by the model on the set
+  // that the specification keeps, and the kept sets are compared at write-back.
+  {
+    tb.want = Totals{};
+    tb.seen = Totals{};
+    for (int b = 0; b < 2; b++) tb.keep_spec[b].clear();
+    for (int c = 0; c < kContents; c++) {
+      Bench::KeepSpec k;
+      k.mode = tb.bank[1].rules.positional.count(uint16_t(c)) ? kKeepEvery : kKeepFirst;
+      tb.keep_spec[1][uint16_t(c)] = k;
+    }
+    tb.load_compiled_bank0(true);
+    int modes[4] = {0, 0, 0, 0}, headers = 0, limits = 0;
+    for (const auto &[c, k] : tb.keep_spec[0]) {
+      modes[k.mode]++;
+      headers += k.header_valid;
+      limits += k.limit_valid;
+    }
+    std::printf("compiled keep modes: %d none, %d first, %d last, %d every, %d with a header, %d with a "
+                "limit\n",
+                modes[0], modes[1], modes[2], modes[3], headers, limits);
+    tb.keep_by_spec = true;
+    for (int chunk = 0; chunk < 10; chunk++) {
+      tb.random_traffic(60);
+      while (tb.steps.size() > 200) tb.run_cycle();
+    }
+    if (!tb.drain(kWatchdog)) return 1;
+    for (int s = 0; s < kSlots; s++)
+      if (tb.slot_flow[s] >= 0) tb.evict(s);
+    if (!tb.drain(kWatchdog)) return 1;
+    tb.keep_by_spec = false;
+    tb.check_totals("compiled keep modes");
+    tb.check_dram("compiled keep modes");
+  }
+
   // Long flows: bank 0 rewritten by the compiler with rules whose contents take each keep mode
   {
     tb.dn_ready_pct = 80;
@@ -1546,15 +1606,15 @@ int main(int argc, char **argv) {
       k.limit = uint32_t(limit < 0 ? 0 : limit);
       return k;
     };
-    tb.keep_spec.clear();
-    tb.keep_spec[kAbcd] = spec(kKeepLast, 7, -1);    // next content's within pulls late
-    tb.keep_spec[kWxyz] = spec(kKeepFirst, 7, -1);   // own within pulls early
-    tb.keep_spec[kHdrX] = spec(kKeepFirst, 9, -1);
-    tb.keep_spec[kHdrY] = spec(kKeepFirst, 9, -1);
-    tb.keep_spec[kLim] = spec(kKeepEvery, 7, 11);    // offset 2 and depth 10
-    tb.keep_spec[kPqrs] = spec(kKeepEvery, -1, -1);  // two header rules, one position unbounded
-    tb.keep_spec[kTuvw] = spec(kKeepEvery, -1, -1);
-    for (uint16_t i = 0; i < 40; i++) tb.keep_spec[uint16_t(10 + i)] = spec(kKeepNone, -1, -1);
+    tb.keep_spec[0].clear();
+    tb.keep_spec[0][kAbcd] = spec(kKeepLast, 7, -1);    // next content's within pulls late
+    tb.keep_spec[0][kWxyz] = spec(kKeepFirst, 7, -1);   // own within pulls early
+    tb.keep_spec[0][kHdrX] = spec(kKeepFirst, 9, -1);
+    tb.keep_spec[0][kHdrY] = spec(kKeepFirst, 9, -1);
+    tb.keep_spec[0][kLim] = spec(kKeepEvery, 7, 11);    // offset 2 and depth 10
+    tb.keep_spec[0][kPqrs] = spec(kKeepEvery, -1, -1);  // two header rules, one position unbounded
+    tb.keep_spec[0][kTuvw] = spec(kKeepEvery, -1, -1);
+    for (uint16_t i = 0; i < 40; i++) tb.keep_spec[0][uint16_t(10 + i)] = spec(kKeepNone, -1, -1);
 
     mwc::Options options;
     options.bloom = false;
@@ -1570,7 +1630,7 @@ int main(int argc, char **argv) {
       if (w.table != kTblContent) continue;
       Bits d{};
       for (int i = 0; i < 16; i++) d[size_t(i)] = w.data[size_t(i)];
-      const Bench::KeepSpec &k = tb.keep_spec.at(uint16_t(w.address));
+      const Bench::KeepSpec &k = tb.keep_spec[0].at(uint16_t(w.address));
       bool same = int(get(d, 22, 2)) == k.mode && bool(get(d, 24, 1)) == k.header_valid &&
                   (!k.header_valid || get(d, 25, 12) == k.header) && bool(get(d, 37, 1)) == k.limit_valid &&
                   (!k.limit_valid || get(d, 38, 17) == k.limit);
