@@ -86,9 +86,9 @@ formats are those of the interface page.
      - Used fields
    * - ``RUL_CONTENT``
      - 2 x 16,384
-     - 23
-     - list index, rules in the first entry (above 16 taken as 16), shared and positional
-       flags
+     - 55
+     - list index, rules in the first entry (above 16 taken as 16), shared flag, keep mode,
+       header and limit
    * - ``RUL_LIST``
      - 32,768
      - 262
@@ -112,9 +112,9 @@ formats are those of the interface page.
      - rule list index and count, 15 companions, 16 masks, next line
    * - slot slice
      - 8,192
-     - 213
+     - 215
      - rule group, header count, overflow flag and 16 IDs, listed flag, set count, 4 dirty
-       line bits
+       line bits, wrapped and high
    * - set lines
      - 4 x 8,192
      - 368
@@ -155,6 +155,13 @@ neighbouring contents are related, this forward pass tries every combination. Th
 and end offsets are registered with the check, so the check sees the set as s3 saw it even
 though s2 moves on before the hold starts.
 
+Relative bounds are 32-bit serial compares. For each occurrence the bound step forms
+E - L - x and E - w mod 2^32, and the link step takes bit 31 of the difference between these
+and each reachable previous end offset, so a subtract and a sign bit replace each compare of
+the same width. s3 also registers whether the check is past 4 GiB (wrapped, or the event's end
+offset below the packet's stream offset), and then the absolute tests (offset, depth, and
+content 0's distance and within) fail for every occurrence.
+
 An event of a shared content runs ``mw_rul_shared`` in s2 after its insert. It reads the
 shared index for each header ID of the flow that is not a repeat of an earlier one, one a
 cycle, and puts the first group line of each hit in a 16-entry queue. A group line is read,
@@ -175,14 +182,18 @@ issued:
    * - START
      - Load the slot's slice and set. The header list and rule group are taken from the
        START when the slice is not listed or ``ST_NEWFLOW`` or ``ST_EPOCH_CHG`` is set. The
-       set starts empty on ``ST_TRO_DISC``, UDP, ``ST_NEWFLOW`` or ``ST_EPOCH_CHG``. A packet
-       without a slot (``FLW_STAT`` not HIT, FILLED or NEW) uses the START's list and an
-       empty set and commits nothing.
+       set starts empty on ``ST_TRO_DISC``, UDP, ``ST_NEWFLOW`` or ``ST_EPOCH_CHG``.
+       ``ST_NEWFLOW`` clears wrapped and high. With ``ST_SCAN_LEN`` above 0, wrapped is set
+       when high is set and ``ST_STREAM_OFF`` bit 31 is clear. A packet without a slot (``FLW_STAT`` not HIT,
+       FILLED or NEW) uses the START's list, an empty set and clear stream bits, and commits
+       nothing.
    * - event
-     - Append (content, end offset) unless the content is present and not positional. With
-       32 entries the event is a set overflow and is not stored.
+     - Insert by the content's keep mode, header and limit (below). An append to 32 entries is
+       a set overflow and is not stored.
    * - END
-     - At status good, write the working copy to the slot RAMs, with the listed flag set.
+     - At status good, update wrapped and high from ``ST_STREAM_OFF + ST_SCAN_LEN`` when the
+       packet scanned bytes, and write the working copy to the slot RAMs, with the listed flag
+       set.
    * - FILL
      - Load the slice from the record and the set lines from the staging buffer (entry
        ``tag``), write them to the slot, clear the dirty bits.
@@ -191,6 +202,34 @@ issued:
 
 A beat can hold a record and an event. The record's operation comes first on a START and
 last on an END, as on the link.
+
+The insert reads the keep mode, header and limit from the content entry that s1 registered.
+The header is compared with the 16 IDs of the header list in parallel with the 32 content
+compares that find the content's entries, and so are 32 subtracts that give each entry's age.
+Keep last then writes the end offset over the lowest matching entry and marks its line dirty,
+and the count stays. Keep first does the same when that entry is 2^30 or more old. An event of a content
+with a limit is past 4 GiB when wrapped is set or its end offset is below the packet's
+``ST_STREAM_OFF``, which we register at the START.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Content entry
+     - Insert
+   * - keep none
+     - nothing
+   * - header valid, ID not listed
+     - nothing
+   * - limit valid, event past 4 GiB or end offset above the limit
+     - nothing
+   * - keep first
+     - append when the content has no entry, overwrite its first entry when the event ends
+       2^30 or more after it (bit 31 or 30 of the 32-bit difference)
+   * - keep last
+     - overwrite the end offset of the content's first entry, or append when it has none
+   * - keep every
+     - append
 
 Checks in s3 use the working copy as it is in that cycle. Everything that changes it happens
 in s2, in stream order, and an event's insert takes effect at the end of its first cycle
@@ -272,10 +311,13 @@ The staging buffer holds the lines of a fill until the FILL record reaches mw_ru
 pulses ``stage_done_valid`` when a FILL with set lines has taken them, and mw_flw does not
 read set lines for that handler again before the pulse. A packet that takes the header list
 at a good END sets ``EN_RUL_STATIC``, and mw_vdt then marks the static beat dirty, so the list
-is written back at eviction.
+is written back at eviction. A good END that changes wrapped or high sets it too.
 
-The modifier stage compares 33 by 33 occurrences with two 34-bit compares each. It meets
-2.5 ns in ``make synth-mw_rul``, but its mapping takes about an hour of the unit's synthesis.
+The modifier stage links 33 by 33 occurrences with two 32-bit serial compares each. It met
+2.5 ns in ``make synth-mw_rul`` with plain 34-bit compares, but its mapping takes about an hour
+of the unit's synthesis. A content whose positions pull both ways keeps every occurrence below
+its limit, so 33 of them still overflow the set. Serial compares give the plain result only for
+occurrences less than 2^31 bytes apart.
 A group line costs two cycles before its first check, and lines are not
 overlapped with each other.
 
@@ -301,7 +343,25 @@ backpressure, and a reset in mid-traffic followed by traffic from the first cycl
 A last phase rewrites bank 0 with the rule tables of the table compiler
 (``dv/top/compile``) for the same rules, sharing contents named by 17 or more rules, and runs
 random traffic again, so the compiler's list, modifier, index and group formats are checked
-against the model too.
+against the model too. The reference model keeps every occurrence of a content of a rule with
+modifiers and the first of any other, so these phases write keep mode every or first with no
+header or limit, which give exactly that. One more random phase then writes the compiled keep
+fields as they are (105 contents keep none, 73 first, 6 last and 72 every, 13 with a header).
+The model checks each event on the set that the specification keeps before it, and the
+testbench compares the kept sets at write-back.
+
+Two more phases cover long flows. In the first, the compiler writes bank 0 from a small rule
+set whose contents take every keep mode, and the testbench checks each compiled content entry
+against keep fields worked out by hand from the Set capacity rules. One flow then carries 1,000
+occurrences of "abcd" (keep last), 40 contents named only by single-content rules (keep none),
+a content past its limit and two whose header rule is not listed, and ends with "wxyz" 10 bytes
+after the last "abcd", which the rule "abcd", then "wxyz" within 20 needs. END fields come from
+the model, started at each packet from the set the specification keeps, and the testbench
+predicts that set and its write-back with the specification's insert rule. In the second, three
+flows meet the wrap: one with high set crosses it inside a packet, a fresh one sees the same
+bytes at the stream start, and one with high set starts its next packet in the low half. The
+model has no serial compares, so these packets carry the matches that the Stream offsets past
+4 GiB rules give, worked by hand, and the stream bits of the EVICT records are checked.
 
 .. list-table::
    :header-rows: 1
@@ -319,3 +379,5 @@ against the model too.
      - 6 rule checks, 10 group lines, 1 index read
    * - Shared content, 135 rules on 32 header rules, flow listing 16 of them
      - 0 rule checks, 16 group lines, 16 index reads
+   * - Long flow, 1,000 "abcd" and 40 single-content matches
+     - 3 set entries kept, 0 overflows
