@@ -85,4 +85,53 @@ size_t pending_chains(const RuleSet& rules, const AnchorIndex& index, Flow& flow
   return count;
 }
 
+std::map<uint32_t, KeepMode> keep_modes(const RuleSet& rules) {
+  struct Pull {
+    bool uses = false, late = false, early = false, one_header = true, bounded = true;
+    uint32_t header = 0;
+    uint64_t limit = 0;
+  };
+  std::map<uint32_t, Pull> pulls;
+  for (const auto& [id, rule] : rules.rules) {
+    bool modifiers = std::any_of(rule.contents.begin(), rule.contents.end(),
+                                 [](const ContentRef& ref) { return ref.positional(); });
+    if (rule.contents.size() < 2 && !modifiers) continue;
+    for (size_t i = 0; i < rule.contents.size(); i++) {
+      const ContentRef& own = rule.contents[i];
+      const ContentRef* next = i + 1 < rule.contents.size() ? &rule.contents[i + 1] : nullptr;
+      Pull& pull = pulls[own.content];
+      if (pull.uses && pull.header != rule.header) pull.one_header = false;
+      pull.uses = true;
+      pull.header = rule.header;
+
+      // a later occurrence serves every check an earlier one serves, or the reverse
+      if (modifiers) {
+        if (own.offset != kUnset || own.distance != kUnset || (next && next->within != kUnset)) pull.late = true;
+        if (own.depth != kUnset || own.within != kUnset || (next && next->distance != kUnset)) pull.early = true;
+      }
+
+      // the largest end offset at which this position can still pass its own bounds
+      if (own.depth != kUnset) {
+        int64_t from = own.offset == kUnset ? 0 : own.offset;
+        pull.limit = std::max(pull.limit, uint64_t(from + own.depth - 1));
+      } else if (i == 0 && own.within != kUnset) {
+        pull.limit = std::max(pull.limit, uint64_t(own.within - 1));
+      } else {
+        pull.bounded = false;
+      }
+    }
+  }
+
+  std::map<uint32_t, KeepMode> modes;
+  for (const auto& [content, pull] : pulls) {
+    KeepMode& mode = modes[content];
+    mode.keep = pull.late && pull.early ? Keep::kEvery : pull.late ? Keep::kLast : Keep::kFirst;
+    mode.header_valid = pull.one_header;
+    mode.header = pull.header;
+    mode.limit_valid = pull.bounded;
+    mode.limit = pull.limit;
+  }
+  return modes;
+}
+
 }  // namespace mw

@@ -28,6 +28,7 @@ struct Tables {
   std::vector<bool> positional;
   std::map<uint32_t, uint8_t> header_actions;  // header-only actions per header rule
   AnchorIndex anchors;
+  std::map<uint32_t, KeepMode> keep;
 
   explicit Tables(const RuleSet& source) : rules(source), buckets(65536) {
     uint32_t top = rules.contents.empty() ? 0 : rules.contents.rbegin()->first;
@@ -52,6 +53,7 @@ struct Tables {
       }
     }
     anchors.build(rules);
+    keep = keep_modes(rules);
   }
 };
 
@@ -196,20 +198,40 @@ struct Model::State {
     return it->second;
   }
 
+  // The flow was past 4 GiB at the START of the packet being scanned, whose first byte is at
+  // stream offset first_scanned. An event is past 4 GiB when the flow is, or when its 32-bit end
+  // offset lies below the packet's first byte.
+  bool flow_past = false;
+  uint32_t first_scanned = 0;
+  bool event_past = false;
+
   // positional checks over the matched-content set, the event's own occurrence forced
   bool assign(const Rule& rule, size_t index, int64_t previous_end, const std::vector<SetEntry>& set,
               const Match& event, bool event_positional) const {
     if (index == rule.contents.size()) return true;
     const ContentRef& ref = rule.contents[index];
     bool check = config.apply_modifiers;
+    // Bounds from the stream start (offset, depth, and distance or within of content 0) are
+    // plain numbers and fail in a check past 4 GiB. Distance and within of a later content
+    // compare the 32-bit end offsets in serial arithmetic, by the sign bit of the difference.
     auto fits = [&](uint64_t start, uint64_t end) {
       if (!check) return true;
       int64_t s = int64_t(start), e = int64_t(end), p = int64_t(previous_end);
       int64_t distance = ref.distance == kUnset ? 0 : ref.distance;
+      bool absolute = ref.offset != kUnset || ref.depth != kUnset ||
+                      (index == 0 && (ref.distance != kUnset || ref.within != kUnset));
+      if (absolute && event_past) return false;
       if (ref.offset != kUnset && s < ref.offset) return false;
       if (ref.depth != kUnset && e > (ref.offset == kUnset ? 0 : ref.offset) + ref.depth) return false;
-      if (ref.distance != kUnset && s < p + distance) return false;
-      if (ref.within != kUnset && e > p + (config.within_from_distance ? distance : 0) + ref.within) return false;
+      if (index == 0 || !config.serial_offsets) {
+        if (ref.distance != kUnset && s < p + distance) return false;
+        if (ref.within != kUnset && e > p + (config.within_from_distance ? distance : 0) + ref.within) return false;
+        return true;
+      }
+      uint32_t last = uint32_t(end - 1), previous = uint32_t(previous_end - 1), length = uint32_t(end - start);
+      uint32_t within = uint32_t(ref.within + (config.within_from_distance ? distance : 0));
+      if (ref.distance != kUnset && ((last - previous - uint32_t(distance) - length) >> 31)) return false;
+      if (ref.within != kUnset && ((previous + within - last) >> 31)) return false;
       return true;
     };
     (void)event_positional;
@@ -246,11 +268,29 @@ struct Model::State {
   void content_event(Flow& flow, const Match& match, Outcome& out) {
     counters[evt::kRulEvent]++;
     bool positional = match.content < tables->positional.size() && tables->positional[match.content];
-    bool present = std::any_of(flow.set.begin(), flow.set.end(),
-                               [&](const SetEntry& e) { return e.content == match.content; });
+    auto present = std::find_if(flow.set.begin(), flow.set.end(),
+                                [&](const SetEntry& e) { return e.content == match.content; });
     SetEntry entry{match.content, match.start, match.last()};
+    event_past = flow_past || uint32_t(match.last()) < first_scanned;
+    bool append = positional || present == flow.set.end();
+    if (config.keep_modes) {
+      auto mode = tables->keep.find(match.content);
+      append = false;
+      if (mode == tables->keep.end() || mode->second.keep == Keep::kNone) {
+      } else if (mode->second.header_valid &&
+                 std::find(flow.header_list.begin(), flow.header_list.end(), mode->second.header) ==
+                     flow.header_list.end()) {
+      } else if (mode->second.limit_valid && (event_past || uint32_t(match.last()) > mode->second.limit)) {
+      } else if (mode->second.keep == Keep::kFirst) {
+        append = present == flow.set.end();
+      } else if (mode->second.keep == Keep::kLast && present != flow.set.end()) {
+        *present = entry;
+      } else {
+        append = true;
+      }
+    }
     bool overflow = false;
-    if (positional || !present) {
+    if (append) {
       if (flow.set.size() >= config.set_entries) {
         overflow = true;
         counters[evt::kRulSetOvf]++;
@@ -293,6 +333,8 @@ struct Model::State {
     out.scanned = true;
     out.stream_start = start;
     out.new_bytes = uint32_t(length);
+    first_scanned = uint32_t(start);
+    flow_past = flow.wrapped || (flow.high && !(first_scanned >> 31));
 
     size_t earliest = config.pending_chains ? 0 : base - std::min(base, config.tail_bytes);
     std::vector<Match> found;
@@ -330,6 +372,11 @@ struct Model::State {
       out.matches.push_back(match);
       content_event(flow, match, out);
     }
+
+    // the wrap bits move only with scanned bytes, so a NOSCAN packet leaves them
+    uint64_t reach = uint64_t(first_scanned) + length;
+    flow.wrapped = flow_past || (reach >> 32);
+    flow.high = (reach >> 31) & 1;
   }
 
   // mw_tro: trim, scan, or take the fail mode
@@ -645,6 +692,16 @@ bool Model::forget(const FlowKey& key) { return state_->flows.erase(key) != 0; }
 const Flow* Model::flow(const FlowKey& key) const {
   auto it = state_->flows.find(key);
   return it == state_->flows.end() ? nullptr : &it->second;
+}
+
+bool Model::move_stream(const FlowKey& key, uint64_t offset) {
+  auto it = state_->flows.find(key);
+  if (it == state_->flows.end()) return false;
+  Flow& flow = it->second;
+  if (!flow.tcp || !flow.synced || flow.next != 0 || !flow.runs.empty() || !flow.set.empty()) return false;
+  flow.base_seq -= uint32_t(offset);
+  flow.next = offset;
+  return true;
 }
 
 std::vector<const Flow*> Model::flows() const {

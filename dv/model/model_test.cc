@@ -2,6 +2,7 @@
 #include <cstdio>
 #include <cstring>
 #include <functional>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -356,7 +357,10 @@ void test_set() {
     many.content(uint32_t(i), name);
     payload += name;
   }
+  many.content(33, "zzzz");
   many.rule(1, kVerdictPass | kActionAlert, {32});
+  // two-content rules that never complete, so that every content takes an entry
+  for (uint32_t i = 0; i < 33; i++) many.rule(10 + i, kVerdictPass, {i, 33});
   for (uint16_t mask : {uint16_t(0), uint16_t(1)}) {
     Config config;
     config.fail_closed_groups = mask;
@@ -570,6 +574,93 @@ void test_modifiers() {
   EXPECT(has_rule(b, 2) && !has_rule(b, 1));
 }
 
+void test_keep_modes() {
+  test_name = "keep modes";
+  Rules rules;
+  for (uint32_t id = 1; id <= 9; id++) rules.content(id, "k" + std::to_string(id) + "__");
+  rules.rule(1, kVerdictPass, {1, 2}).contents[1].within = 20;
+  Rule& both = rules.rule(2, kVerdictPass, {3, 4});
+  both.contents[1].distance = 2;
+  both.contents[1].within = 6;
+  rules.rule(3, kVerdictPass, {5});
+  Rule& deep = rules.rule(4, kVerdictPass, {6});
+  deep.contents[0].depth = 100;
+  Rule& window = rules.rule(5, kVerdictPass, {7});
+  window.contents[0].offset = 10;
+  window.contents[0].depth = 100;
+  rules.header(1, 0);
+  rules.rule(6, kVerdictPass, {8, 9});
+  rules.rule(7, kVerdictPass, {8, 9}, 1);
+  std::map<uint32_t, KeepMode> modes = keep_modes(rules.set);
+  EXPECT(modes.at(1).keep == Keep::kLast && modes.at(2).keep == Keep::kFirst);
+  EXPECT(modes.at(3).keep == Keep::kEvery && modes.at(4).keep == Keep::kEvery);
+  EXPECT(!modes.count(5));
+  EXPECT(modes.at(6).keep == Keep::kFirst && modes.at(6).limit_valid && modes.at(6).limit == 99);
+  EXPECT(modes.at(7).keep == Keep::kEvery && modes.at(7).limit_valid && modes.at(7).limit == 109);
+  EXPECT(modes.at(1).header_valid && modes.at(1).header == 0 && !modes.at(1).limit_valid);
+  EXPECT(modes.at(8).keep == Keep::kFirst && !modes.at(8).header_valid);
+
+  test_name = "keep last over 1,000 occurrences";
+  Rules common;
+  common.content(1, "rep!");
+  common.content(2, "fin!");
+  common.content(3, "one!");
+  common.rule(1, kVerdictPass | kActionAlert, {1, 2}).contents[1].within = 8;
+  common.rule(2, kVerdictPass, {3});
+  Config config;
+  config.apply_modifiers = true;
+  Model model(config);
+  model.load_rules(common.set);
+  Sender s;
+  uint32_t seq = 0;
+  for (int n = 0; n < 50; n++) {
+    std::string payload = "one!";
+    for (int i = 0; i < 20; i++) payload += "..rep!";
+    send(model, s.frame(text(payload), seq));
+    seq += uint32_t(payload.size());
+  }
+  const Flow* flow = model.flow(s.key());
+  EXPECT(flow->set.size() == 1 && flow->set[0].last == seq - 1);
+  Outcome last = send(model, s.frame(text("fin!"), seq));
+  EXPECT(has_rule(last, 1) && model.counters()[evt::kRulSetOvf] == 0);
+}
+
+void test_wrap() {
+  test_name = "stream offsets past 4 GiB";
+  Rules rules;
+  rules.content(1, "pre!");
+  rules.content(2, "post");
+  rules.content(3, "off!");
+  Rule& pair = rules.rule(1, kVerdictPass | kActionAlert, {1, 2});
+  pair.contents[1].distance = 2;
+  pair.contents[1].within = 32;
+  rules.rule(2, kVerdictPass | kActionAlert, {3}).contents[0].offset = 5;
+  Config config;
+  config.apply_modifiers = true;
+  Model model(config);
+  model.load_rules(rules.set);
+  Sender s;
+  send(model, s.frame({}, 999, kSyn));
+  const uint64_t wrap = uint64_t(1) << 32;
+  EXPECT(model.move_stream(s.key(), wrap - 40));
+  EXPECT(!model.move_stream(s.key(), 0));
+
+  // offset holds before the wrap, also after a pure ACK in the upper half
+  Outcome before = send(model, s.frame(text("off!" + filler(13)), 1000));
+  send(model, s.frame({}, 1017));
+  Outcome again = send(model, s.frame(text("off!"), 1017));
+  EXPECT(has_rule(before, 2) && has_rule(again, 2));
+
+  // "pre!" ends at 0xFFFFFFF0 and "post" at 0x00000005 of the next 4 GiB: distance 2 and
+  // within 32 hold in serial arithmetic
+  Outcome across = send(model, s.frame(text("pre!" + filler(17) + "post" + "off!"), 1021));
+  EXPECT(has_match(across, 1, wrap - 19) && has_match(across, 2, wrap + 2));
+  EXPECT(has_rule(across, 1) && !has_rule(across, 2));
+  EXPECT(model.flow(s.key())->wrapped);
+  Outcome after = send(model, s.frame(text("off!"), 1050));
+  EXPECT(after.matches.size() == 1 && !has_rule(after, 2));
+}
+
 }  // namespace
 
 // held segments, re-injection, hold timeout and aging (flow.cc)
@@ -692,7 +783,8 @@ int main() {
   std::vector<std::function<void()>> tests = {test_trim,  test_first_segment_base, test_drop_sequence, test_block,
                                               test_tail,  test_anchor_last_byte,  test_case,          test_set,
                                               test_fail_modes, test_frames,        test_headers,       test_alert_record,
-                                              test_udp,   test_modifiers, test_held};
+                                              test_udp,   test_modifiers, test_keep_modes, test_wrap,
+                                              test_held};
   for (auto& test : tests) test();
   std::printf("model_test: %d checks, %d failed\n", checks, failures);
   return failures ? 1 : 0;

@@ -139,6 +139,8 @@ struct Config {
   bool drop_sequence_scans = true;      // a segment covering the drop sequence is still scanned
   bool blocked_scans = true;            // packets of a blocked flow are scanned and may alert
   bool discontinuity_clears_set = true; // fail open drops the matched set with the tail
+  bool keep_modes = true;               // set inserts follow each content's keep mode
+  bool serial_offsets = true;           // distance and within in serial 32-bit arithmetic
   bool alert_prefers_content = true;    // a content rule is named before a header-only rule
   size_t chains_per_flow = 4;           // pending chains kept at a segment end
   std::set<uint32_t> shared_contents;   // contents compiled as shared
@@ -266,7 +268,21 @@ struct Flow {
   std::vector<Run> runs;       // TCP stream, or every datagram of a UDP flow from offset 0
   std::vector<Match> matches;  // every content event, in order
   std::vector<ChainKey> chains;  // pending chains after the last scanned segment
+  bool wrapped = false;  // the stream has passed 4 GiB
+  bool high = false;     // the last scanned byte lies in the upper half of the 32-bit offsets
 };
+
+// How the matched-content set keeps the occurrences of one content, derived from the rules
+// that use the set: those with two or more contents or with modifiers
+enum class Keep { kNone, kFirst, kLast, kEvery };
+struct KeepMode {
+  Keep keep = Keep::kNone;
+  bool header_valid = false;  // every such rule has this header ID
+  uint32_t header = 0;
+  bool limit_valid = false;   // an occurrence ending beyond the limit can never pass
+  uint64_t limit = 0;
+};
+std::map<uint32_t, KeepMode> keep_modes(const RuleSet& rules);
 
 // Pending chains of a scanned segment (bytes base to the run's end are new): drops the matches
 // that would need a chain the flow no longer has, then replaces the flow's chains with those open
@@ -311,6 +327,9 @@ class Model {
   void drains_taken(bool taken);
 
   const Flow* flow(const FlowKey& key) const;
+  // Starts a synced TCP flow that has scanned nothing at stream offset `offset`, as a context
+  // with its base sequence number moved back would. False when the flow is not in that state.
+  bool move_stream(const FlowKey& key, uint64_t offset);
   std::vector<const Flow*> flows() const;
   const std::array<uint64_t, evt::kCount>& counters() const;
   Config& config();
