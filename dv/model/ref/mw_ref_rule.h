@@ -64,8 +64,23 @@ inline int verdict_rank(int verdict) {
 
 inline int verdict_max(int a, int b) { return verdict_rank(a) >= verdict_rank(b) ? a : b; }
 
+// How the set keeps one content's occurrences, from the rules with two or more contents or
+// with modifiers that name it
+enum class Keep { kNone, kFirst, kLast, kEvery };
+struct KeepMode {
+  Keep keep = Keep::kNone;
+  bool header_valid = false;
+  uint16_t header = 0;
+  bool limit_valid = false;
+  uint32_t limit = 0;
+};
+
 struct RuleSet {
   std::vector<Rule> rules;
+  // With keep_modes, inserts follow each content's keep mode and positional is not read, and
+  // modifiers follow the rules past 4 GiB (serial distance and within, absolute tests failing)
+  bool keep_modes = false;
+  std::map<uint16_t, KeepMode> keep;
   std::set<uint16_t> positional;
   std::set<uint16_t> shared;
   std::map<uint16_t, uint32_t> lengths;             // content ID to string length
@@ -89,6 +104,48 @@ struct RuleSet {
         lists[content].push_back(id);
         if (shared.count(content)) groups[{content, rule.header_id}].push_back(id);
       }
+    }
+    build_keep();
+  }
+
+  void build_keep() {
+    struct Pull {
+      bool late = false, early = false, one_header = true, bounded = true;
+      uint16_t header = 0;
+      uint32_t limit = 0;
+    };
+    std::map<uint16_t, Pull> pulls;
+    for (const Rule& rule : rules) {
+      bool modifiers = false;
+      for (const Modifier& m : rule.modifiers) modifiers = modifiers || m.flags != 0;
+      if (rule.contents.size() < 2 && !modifiers) continue;
+      for (size_t i = 0; i < rule.contents.size(); ++i) {
+        bool fresh = !pulls.count(rule.contents[i]);
+        Pull& pull = pulls[rule.contents[i]];
+        if (!fresh && pull.header != rule.header_id) pull.one_header = false;
+        pull.header = rule.header_id;
+        uint8_t own = modifiers ? rule.modifiers[i].flags : 0;
+        uint8_t next = modifiers && i + 1 < rule.contents.size() ? rule.modifiers[i + 1].flags : 0;
+        if ((own & (kModOffset | kModDistance)) || (next & kModWithin)) pull.late = true;
+        if ((own & (kModDepth | kModWithin)) || (next & kModDistance)) pull.early = true;
+        if (own & kModDepth) {
+          uint32_t from = (own & kModOffset) ? rule.modifiers[i].offset : 0;
+          pull.limit = std::max(pull.limit, from + rule.modifiers[i].depth - 1);
+        } else if (i == 0 && (own & kModWithin)) {
+          pull.limit = std::max(pull.limit, rule.modifiers[i].within - 1);
+        } else {
+          pull.bounded = false;
+        }
+      }
+    }
+    keep.clear();
+    for (const auto& [content, pull] : pulls) {
+      KeepMode& mode = keep[content];
+      mode.keep = pull.late && pull.early ? Keep::kEvery : pull.late ? Keep::kLast : Keep::kFirst;
+      mode.header_valid = pull.one_header;
+      mode.header = pull.header;
+      mode.limit_valid = pull.bounded;
+      mode.limit = pull.limit;
     }
   }
 
@@ -125,12 +182,21 @@ struct ContentEvent {
   uint32_t end_offset = 0;
 };
 
-// The flow's rule state: header list from mw_hcl and the matched-content set
+// The flow's rule state: header list from mw_hcl, the matched-content set, and the wrapped and
+// high bits of the stream offset
 struct FlowRuleState {
   int header_count = 0;
   std::array<uint16_t, kRuleHeaderListMax> header_ids{};
   std::vector<SetEntry> set;
   bool set_overflow = false;
+  bool wrapped = false;
+  bool high = false;
+};
+
+// The packet's scanned bytes as its START gives them (ST_STREAM_OFF, ST_SCAN_LEN)
+struct PacketScan {
+  uint32_t stream_offset = 0;
+  uint32_t scan_length = 0;
 };
 
 inline bool header_listed(const FlowRuleState& flow, uint16_t header_id) {
@@ -146,8 +212,25 @@ inline bool set_holds(const std::vector<SetEntry>& set, uint16_t content) {
 }
 
 // One occurrence against its modifier. previous_end is the end offset of the occurrence taken
-// for the rule's previous content, or -1 for the rule's first content.
-inline bool modifier_holds(const Modifier& modifier, uint32_t length, int64_t end, int64_t previous_end) {
+// for the rule's previous content, or -1 for the rule's first content. With serial, a later
+// content's distance and within compare 32-bit end offsets by the sign of their difference, and
+// past (a check past 4 GiB) fails every test counted from the stream start.
+inline bool modifier_holds(const Modifier& modifier, uint32_t length, int64_t end, int64_t previous_end,
+                           bool serial = false, bool past = false) {
+  bool first = previous_end < 0;
+  if (serial && past && ((modifier.flags & (kModOffset | kModDepth)) ||
+                         (first && (modifier.flags & (kModDistance | kModWithin)))))
+    return false;
+  if (serial && !first) {
+    uint32_t e = uint32_t(end), p = uint32_t(previous_end);
+    if ((modifier.flags & kModOffset) && int64_t(end) - int64_t(length) + 1 < int64_t(modifier.offset)) return false;
+    if ((modifier.flags & kModDepth) &&
+        end + 1 > ((modifier.flags & kModOffset) ? int64_t(modifier.offset) : 0) + int64_t(modifier.depth))
+      return false;
+    if ((modifier.flags & kModDistance) && ((e - p - modifier.distance - length) >> 31)) return false;
+    if ((modifier.flags & kModWithin) && ((p + modifier.within - e) >> 31)) return false;
+    return true;
+  }
   int64_t start = end - int64_t(length) + 1;
   int64_t base = (modifier.flags & kModOffset) ? int64_t(modifier.offset) : 0;
   if ((modifier.flags & kModOffset) && start < int64_t(modifier.offset)) return false;
@@ -161,7 +244,7 @@ inline bool modifier_holds(const Modifier& modifier, uint32_t length, int64_t en
 // modifier holds against some usable occurrence of content i - 1, and the rule's contents are
 // present when its last content has a usable occurrence. The event's own occurrence counts.
 inline bool contents_present(const RuleSet& rule_set, const Rule& rule, const std::vector<SetEntry>& set,
-                             const ContentEvent& event) {
+                             const ContentEvent& event, bool past = false) {
   if (rule.modifiers.empty()) {
     for (uint16_t content : rule.contents)
       if (content != event.content && !set_holds(set, content)) return false;
@@ -179,7 +262,7 @@ inline bool contents_present(const RuleSet& rule_set, const Rule& rule, const st
     std::vector<int64_t> next;
     for (int64_t end : ends)
       for (int64_t previous : usable)
-        if (modifier_holds(rule.modifiers[i], length, end, previous)) {
+        if (modifier_holds(rule.modifiers[i], length, end, previous, rule_set.keep_modes, past)) {
           next.push_back(end);
           break;
         }
@@ -232,22 +315,55 @@ struct PacketRuleResult {
   bool mirror = false;
   bool set_overflow = false;   // an insert of this packet found the set full
   std::vector<SetEntry> set;   // the set after the packet, committed only at a good END
+  bool wrapped = false;        // wrap bits after the packet, committed with the set
+  bool high = false;
 };
+
+// An event's insert under its content's keep mode; false when an append found the set full
+inline bool keep_insert(const RuleSet& rule_set, const FlowRuleState& flow, std::vector<SetEntry>& set,
+                        const ContentEvent& event, bool past) {
+  auto mode = rule_set.keep.find(event.content);
+  if (mode == rule_set.keep.end() || mode->second.keep == Keep::kNone) return true;
+  if (mode->second.header_valid && !header_listed(flow, mode->second.header)) return true;
+  if (mode->second.limit_valid && (past || event.end_offset > mode->second.limit)) return true;
+  auto present = std::find_if(set.begin(), set.end(), [&](const SetEntry& e) { return e.content == event.content; });
+  if (mode->second.keep == Keep::kFirst && present != set.end()) return true;
+  if (mode->second.keep == Keep::kLast && present != set.end()) {
+    present->end_offset = event.end_offset;
+    return true;
+  }
+  if (int(set.size()) >= kSetEntries) return false;
+  set.push_back({event.content, event.end_offset});
+  return true;
+}
 
 // Each event first enters the set (the first occurrence of a content, or every occurrence of a
 // positional one), then checks every rule in its content's list. A check passes when the rule's
 // header ID is in the flow's header list and each of its contents is in the set or is the
 // event's own content (which counts even when the set was full), with every modifier holding.
 // A shared content checks only the rules that its groups select.
+// With keep modes, the wrap bits of the flow and the packet's scan decide which events are past
+// 4 GiB, and the bits move only when the packet scanned bytes.
 inline PacketRuleResult evaluate_packet(const RuleSet& rule_set, const FlowRuleState& flow,
-                                        const std::vector<ContentEvent>& events) {
+                                        const std::vector<ContentEvent>& events, const PacketScan& scan = {}) {
   PacketRuleResult result;
   result.set = flow.set;
   std::set<uint32_t> matched;
+  bool scanned = scan.scan_length != 0;
+  bool flow_past = flow.wrapped || (scanned && flow.high && !(scan.stream_offset >> 31));
+  result.wrapped = flow_past;
+  result.high = flow.high;
+  if (scanned) {
+    uint64_t reach = uint64_t(scan.stream_offset) + scan.scan_length;
+    result.wrapped = flow_past || (reach >> 32);
+    result.high = (reach >> 31) & 1;
+  }
 
   for (const ContentEvent& event : events) {
-    bool positional = rule_set.positional.count(event.content) != 0;
-    if (positional || !set_holds(result.set, event.content)) {
+    bool past = rule_set.keep_modes && (flow_past || event.end_offset < scan.stream_offset);
+    if (rule_set.keep_modes) {
+      if (!keep_insert(rule_set, flow, result.set, event, past)) result.set_overflow = true;
+    } else if (rule_set.positional.count(event.content) || !set_holds(result.set, event.content)) {
       if (int(result.set.size()) < kSetEntries)
         result.set.push_back({event.content, event.end_offset});
       else
@@ -265,7 +381,7 @@ inline PacketRuleResult evaluate_packet(const RuleSet& rule_set, const FlowRuleS
     result.checks.push_back(int(list.size()));
     for (uint32_t id : list) {
       const Rule& rule = rule_set.rules[id];
-      if (header_listed(flow, rule.header_id) && contents_present(rule_set, rule, result.set, event))
+      if (header_listed(flow, rule.header_id) && contents_present(rule_set, rule, result.set, event, past))
         matched.insert(id);
     }
   }
@@ -294,6 +410,8 @@ inline PacketRuleResult evaluate_packet(const RuleSet& rule_set, const FlowRuleS
 inline void commit_packet(FlowRuleState& flow, const PacketRuleResult& result) {
   flow.set = result.set;
   flow.set_overflow = flow.set_overflow || result.set_overflow;
+  flow.wrapped = result.wrapped;
+  flow.high = result.high;
 }
 
 // Epoch change or stream discontinuity

@@ -328,5 +328,69 @@ int main() {
   REF_CHECK(positional_matches > 1000);
   std::printf("2000 random positional packets: %d rule matches\n", positional_matches);
 
+  // keep modes against a set that keeps every occurrence: the same matches over three packets,
+  // with the flow's stream placed anywhere from 0 to just before the 4 GiB wrap
+  int keep_mismatches = 0, keep_matches = 0, kept_fewer = 0;
+  for (int n = 0; n < 2000; ++n) {
+    std::vector<Rule> random_rules(16);
+    std::map<uint16_t, uint32_t> lengths;
+    for (uint16_t content = 0; content < 8; ++content) lengths[content] = uint32_t(4 + rng() % 6);
+    for (Rule& rule : random_rules) {
+      rule.header_id = uint16_t(rng() % 3);
+      int count = int(1 + rng() % 3);
+      for (int i = 0; i < count; ++i) {
+        rule.contents.push_back(uint16_t(rng() % 8));
+        Modifier mod;
+        mod.flags = uint8_t(rng() % 16);
+        mod.offset = uint32_t(rng() % 40);
+        mod.depth = uint32_t(4 + rng() % 60);
+        mod.distance = uint32_t(rng() % 20);
+        mod.within = uint32_t(rng() % 40);
+        rule.modifiers.push_back(mod);
+      }
+      if (rng() % 4 == 0) rule.modifiers.clear();
+    }
+    RuleSet kept = make_rule_set(random_rules, {}, {}, lengths);
+    kept.keep_modes = true;
+    RuleSet every = kept;
+    for (uint16_t content = 0; content < 8; ++content) every.keep[content] = KeepMode{Keep::kEvery};
+    FlowRuleState a, b;
+    a.header_count = b.header_count = 2;
+    a.header_ids[0] = b.header_ids[0] = 0;
+    a.header_ids[1] = b.header_ids[1] = uint16_t(1 + rng() % 2);
+    uint32_t offset = rng() % 2 ? 0 : uint32_t(0xFFFFFF00u + rng() % 64);
+    for (int packet = 0; packet < 3; ++packet) {
+      PacketScan scan{offset, 0};
+      std::vector<ContentEvent> events;
+      uint32_t at = offset;
+      for (int i = 0; i < 7; ++i) {
+        at += uint32_t(rng() % 14);
+        events.push_back({uint16_t(rng() % 8), at + 9});
+      }
+      scan.scan_length = at + 20 - offset;
+      PacketRuleResult x = evaluate_packet(kept, a, events, scan);
+      PacketRuleResult y = evaluate_packet(every, b, events, scan);
+      if (x.matched != y.matched || x.set_overflow || y.set_overflow) ++keep_mismatches;
+      kept_fewer += x.set.size() < y.set.size();
+      keep_matches += int(x.matched.size());
+      commit_packet(a, x);
+      commit_packet(b, y);
+      offset += scan.scan_length;
+    }
+  }
+  REF_CHECK_EQ(keep_mismatches, 0);
+  REF_CHECK(keep_matches > 1000 && kept_fewer > 1000);
+  std::printf("2000 random flows under keep modes: %d rule matches, %d packets with a smaller set\n", keep_matches,
+              kept_fewer);
+
+  // the serial example: previous end 0xFFFFFFF0, a 4-byte content ending at 5, distance 2,
+  // within 32; past 4 GiB an offset fails although the low bits pass
+  Modifier relative{kModDistance | kModWithin, 0, 0, 2, 32};
+  REF_CHECK(modifier_holds(relative, 4, 5, 0xFFFFFFF0, true, true));
+  REF_CHECK(!modifier_holds(relative, 4, 5, 0xFFFFFFF0, false, false));
+  Modifier offset_five{kModOffset, 5, 0, 0, 0};
+  REF_CHECK(modifier_holds(offset_five, 4, 20, -1, true, false));
+  REF_CHECK(!modifier_holds(offset_five, 4, 20, -1, true, true));
+
   return ref_result("test-ref rule");
 }
