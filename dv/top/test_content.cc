@@ -305,10 +305,9 @@ class Checker {
 
   // bytes of the flow's stream as the packet saw them: its own scanned bytes, earlier ones from
   // the model's reassembled stream
-  bool stream_at(const LinkPacket& packet, uint64_t id, const mw::FlowKey& key, uint64_t start, size_t length,
-                 std::vector<uint8_t>& bytes) {
+  bool stream_at(const LinkPacket& packet, uint64_t id, const mw::FlowKey& key, uint64_t first, uint64_t start,
+                 size_t length, std::vector<uint8_t>& bytes) {
     const std::vector<uint8_t>& frame = frames_[id];
-    uint64_t first = packet.start.field(kStStreamOff, 32);
     uint64_t count = packet.start.field(kStScanLen, 14);
     size_t from = size_t(packet.start.field(kStPayOff, 9) + packet.start.field(kStScanOff, 14));
     bytes.assign(length, 0);
@@ -363,14 +362,15 @@ class Checker {
       fail(where + ": START carries another frame's sequence number");
 
     bool scan = packet.start.field(kStTroAct, 3) == uint64_t(kTroScan);
-    uint64_t first = packet.start.field(kStStreamOff, 32);
+    auto next = next_offset_.find(key);
+    uint64_t near = out.scanned ? out.stream_start : next != next_offset_.end() ? next->second : 0;
+    uint64_t first = unwrap(packet.start.field(kStStreamOff, 32), near);
     uint64_t count = packet.start.field(kStScanLen, 14);
     bool good = packet.status == 0;
 
     // every flow is scanned in sequence order
     if (scan && parsed.key.proto == 6 && count) {
       bool restart = packet.start.field(kStTroDisc, 1) || packet.start.field(kStNewFlow, 1);
-      auto next = next_offset_.find(key);
       if (!restart && next != next_offset_.end() && first != next->second)
         fail(where + ": scanned from stream offset " + std::to_string(first) + ", the flow's next byte is " +
              std::to_string(next->second));
@@ -384,7 +384,8 @@ class Checker {
     // events leave in start order
     const auto& contents = model_.rules().contents;
     int64_t previous_start = -1;
-    for (const auto& [content, end] : packet.events) {
+    for (const auto& [content, end_bits] : packet.events) {
+      uint64_t end = unwrap(end_bits, first);
       events_checked_++;
       auto c = contents.find(content);
       std::string event = where + ": event of content " + std::to_string(content) + " ending at " + std::to_string(end);
@@ -406,7 +407,7 @@ class Checker {
       if (start < previous_start) fail(event + " leaves after an event that starts later");
       previous_start = std::max(previous_start, start);
       std::vector<uint8_t> bytes;
-      if (!stream_at(packet, id, key, uint64_t(start), length, bytes))
+      if (!stream_at(packet, id, key, first, uint64_t(start), length, bytes))
         fail(event + ": the stream bytes are not known to the model");
       else if (!mw::content_equal(c->second, bytes.data(), length))
         fail(event + ": the stream holds other bytes there");
@@ -417,7 +418,7 @@ class Checker {
     if (!good || packet.start.field(kStTroAct, 3) == uint64_t(kTroHold)) return;
     std::multiset<std::pair<uint32_t, uint64_t>> expected, seen;
     for (const mw::Match& m : out.matches) expected.insert({m.content, m.last()});
-    for (const auto& [content, end] : packet.events) seen.insert({content, end});
+    for (const auto& [content, end] : packet.events) seen.insert({content, unwrap(end, first)});
     int shown = 0;
     for (const auto& m : expected)
       if (!seen.count(m) && shown++ < 4)
@@ -429,6 +430,15 @@ class Checker {
              " was reported and the model does not find it there");
     if (expected.size() != seen.size() && !shown)
       fail(where + ": " + std::to_string(seen.size()) + " events, the model finds " + std::to_string(expected.size()));
+  }
+
+  // Stream offsets on the link are 32 bits wide and wrap, the model's do not. We take the
+  // value nearest to the model's own offset, so flows below 4 GiB compare as before.
+  static uint64_t unwrap(uint64_t bits, uint64_t near) {
+    uint64_t value = (near & ~uint64_t(0xFFFFFFFF)) | (bits & 0xFFFFFFFF);
+    if (value > near && value - near > 0x80000000ull && value >= 0x100000000ull) value -= 0x100000000ull;
+    else if (value < near && near - value > 0x80000000ull) value += 0x100000000ull;
+    return value;
   }
 
   static std::string describe(const std::vector<uint8_t>& r) {
@@ -1106,6 +1116,7 @@ int test_swap_reset(const Options& options) {
 
 #include "test_swap_held.cc"
 #include "test_cover.cc"
+#include "test_longflow.cc"
 
 }  // namespace
 
@@ -1136,5 +1147,9 @@ int content_test(int argc, char** argv) {
   if (options.test == "swapreset") return test_swap_reset(options);
   if (options.test == "swap-held") return test_swap_held(options);
   if (options.test == "cover") return test_cover(options);
+  if (options.test == "wrap") return test_wrap(options);
+  if (options.test == "setcap") return test_setcap(options);
+  if (options.test == "dr7split") return test_dr7split(options);
+  if (options.test == "oneflow") return test_oneflow(options);
   return -1;
 }

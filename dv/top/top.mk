@@ -184,6 +184,22 @@ test-top-swap: top-build
 test-top-swapreset: top-build
 	@$(TOP_RUN) --test swapreset --seed 26 || { echo "FAIL test-top-swapreset"; exit 1; }
 
+# long flows, the split request of DR-7 and one flow at line rate (dv/top/test_longflow.cc)
+TOP_TESTS += test-top-wrap test-top-setcap test-top-dr7split test-top-oneflow
+.PHONY: test-top-wrap test-top-setcap test-top-dr7split test-top-oneflow
+
+test-top-wrap: top-build
+	@$(TOP_RUN) --test wrap --seed 51 || { echo "FAIL test-top-wrap"; exit 1; }
+
+test-top-setcap: top-build
+	@$(TOP_RUN) --test setcap --seed 52 || { echo "FAIL test-top-setcap"; exit 1; }
+
+test-top-dr7split: top-build
+	@$(TOP_RUN) --test dr7split --seed 53 || { echo "FAIL test-top-dr7split"; exit 1; }
+
+test-top-oneflow: top-build
+	@$(TOP_RUN) --test oneflow --seed 54 || { echo "FAIL test-top-oneflow"; exit 1; }
+
 # held segments, drains, aging and design-review cases (dv/top/test_flow.cc), with a longer wall
 # clock limit than the other tests because each runs 50,000 to 150,000 cycles
 TOP_FLOW_RUN := timeout 330 $(TOP_BIN) +verilator+rand+reset+2 --seconds 300
