@@ -1,5 +1,6 @@
 // Pending chains: strings that run past the end of a segment
 #include <algorithm>
+#include <cstdint>
 
 #include "mw_model.h"
 
@@ -110,15 +111,13 @@ std::map<uint32_t, KeepMode> keep_modes(const RuleSet& rules) {
         if (own.depth != kUnset || own.within != kUnset || (next && next->distance != kUnset)) pull.early = true;
       }
 
-      // the largest end offset at which this position can still pass its own bounds
-      if (own.depth != kUnset) {
-        int64_t from = own.offset == kUnset ? 0 : own.offset;
-        pull.limit = std::max(pull.limit, uint64_t(from + own.depth - 1));
-      } else if (i == 0 && own.within != kUnset) {
-        pull.limit = std::max(pull.limit, uint64_t(own.within - 1));
-      } else {
-        pull.bounded = false;
-      }
+      // the largest end offset at which this position can still pass its own bounds, the
+      // tighter one when it has both
+      int64_t bound = INT64_MAX;
+      if (own.depth != kUnset) bound = (own.offset == kUnset ? 0 : own.offset) + own.depth - 1;
+      if (i == 0 && own.within != kUnset) bound = std::min(bound, own.within - 1);
+      if (bound == INT64_MAX) pull.bounded = false;
+      else pull.limit = std::max(pull.limit, uint64_t(std::max<int64_t>(bound, 0)));
     }
   }
 

@@ -128,14 +128,12 @@ struct RuleSet {
         uint8_t next = modifiers && i + 1 < rule.contents.size() ? rule.modifiers[i + 1].flags : 0;
         if ((own & (kModOffset | kModDistance)) || (next & kModWithin)) pull.late = true;
         if ((own & (kModDepth | kModWithin)) || (next & kModDistance)) pull.early = true;
-        if (own & kModDepth) {
-          uint32_t from = (own & kModOffset) ? rule.modifiers[i].offset : 0;
-          pull.limit = std::max(pull.limit, from + rule.modifiers[i].depth - 1);
-        } else if (i == 0 && (own & kModWithin)) {
-          pull.limit = std::max(pull.limit, rule.modifiers[i].within - 1);
-        } else {
-          pull.bounded = false;
-        }
+        int64_t bound = INT64_MAX;
+        if (own & kModDepth)
+          bound = int64_t((own & kModOffset) ? rule.modifiers[i].offset : 0) + rule.modifiers[i].depth - 1;
+        if (i == 0 && (own & kModWithin)) bound = std::min(bound, int64_t(rule.modifiers[i].within) - 1);
+        if (bound == INT64_MAX) pull.bounded = false;
+        else pull.limit = std::max(pull.limit, uint32_t(std::max<int64_t>(bound, 0)));
       }
     }
     keep.clear();
