@@ -104,7 +104,7 @@ int test_wrap(const Options& options) {
   checker.model().load_rules(image.rules);
   tb::DramLayout layout;
   try {
-    if (!bring_up(bench, image, layout, 0)) return report(bench, options.test);
+    if (!bring_up(bench, image, layout, 0, true)) return report(bench, options.test);
     bench.mac.mode = tb::Mac::Mode::kBurst;
 
     // the flow, then eight more of its cache set so that it is evicted
@@ -208,7 +208,7 @@ int test_setcap(const Options& options) {
   checker.model().load_rules(image.rules);
   tb::DramLayout layout;
   try {
-    if (!bring_up(bench, image, layout, 0x2)) return report(bench, options.test);
+    if (!bring_up(bench, image, layout, 0x2, true)) return report(bench, options.test);
     bench.mac.mode = tb::Mac::Mode::kBurst;
 
     // source port 41004 puts the flow in the fail-closed group, so an overflow drops
@@ -256,7 +256,7 @@ int test_dr7split(const Options& options) {
   checker.model().load_rules(image.rules);
   tb::DramLayout layout;
   try {
-    if (!bring_up(bench, image, layout, 0x2)) return report(bench, options.test);
+    if (!bring_up(bench, image, layout, 0x2, true)) return report(bench, options.test);
     bench.mac.mode = tb::Mac::Mode::kRandomIdle;
     bench.mac.idle_probability = 0.1;
 
@@ -332,7 +332,7 @@ int test_oneflow(const Options& options) {
   const int count = options.frames ? options.frames : 3000;
   PhaseRate rates[3];
   try {
-    if (!bring_up(bench, image, layout, 0)) return report(bench, options.test);
+    if (!bring_up(bench, image, layout, 0, true)) return report(bench, options.test);
     bench.mac.mode = tb::Mac::Mode::kBurst;
     Sender flow;
     flow.seq = uint32_t(bench.rng());
@@ -344,6 +344,7 @@ int test_oneflow(const Options& options) {
       bench.mac.mode = tb::Mac::Mode::kLineRate;
       bench.mac.stall_cycles = 0;
       bench.mac.frames_sent = 0;
+      std::array<uint64_t, 64> before = bench.counters();
       for (int n = 0; n < count; n++) checker.send(flow.frame(payload(n)));
       settle(bench, checker, 200ull * uint64_t(count) + 100000);
       PhaseRate rate;
@@ -351,6 +352,13 @@ int test_oneflow(const Options& options) {
       rate.stalls = bench.mac.stall_cycles;
       uint64_t span = bench.mac.last_beat_cycle - bench.mac.first_beat_cycle + 1;
       rate.mpps = double(rate.frames) / (double(span) * 2.5e-9) / 1e6;
+
+      // where the frames waited, for the phase alone
+      std::array<uint64_t, 64> after = bench.counters();
+      printf("%lu frames in %lu cycles: ANC_STALL %lu, PBF_RSV_WAIT %lu, VER_MATCH %lu, HIF_ALERT %lu\n",
+             (unsigned long)rate.frames, (unsigned long)span, (unsigned long)(after[29] - before[29]),
+             (unsigned long)(after[26] - before[26]), (unsigned long)(after[30] - before[30]),
+             (unsigned long)(after[46] - before[46]));
       return rate;
     };
     const char digits[] = "0123456789";

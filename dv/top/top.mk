@@ -184,7 +184,8 @@ test-top-swap: top-build
 test-top-swapreset: top-build
 	@$(TOP_RUN) --test swapreset --seed 26 || { echo "FAIL test-top-swapreset"; exit 1; }
 
-# long flows, the split request of DR-7 and one flow at line rate (dv/top/test_longflow.cc)
+# Long flows, the split request of DR-7 and one flow at line rate (dv/top/test_longflow.cc),
+# the tables loaded on the table write bus
 TOP_TESTS += test-top-wrap test-top-setcap test-top-dr7split test-top-oneflow
 .PHONY: test-top-wrap test-top-setcap test-top-dr7split test-top-oneflow
 
