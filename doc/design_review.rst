@@ -91,8 +91,9 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - high
      - The strings of one index entry form a prefix tree whose children differ in their first
        folded byte, so a candidate keeps one chain.
-     - ``test-ver`` prefix-tree case, ``test-top-corner`` within a segment. Split request: not
-       yet run (pending chains not built).
+     - ``test-ver`` prefix-tree case, ``test-top-corner`` within a segment.
+       ``test-top-dr7split`` splits the request right after "/cgi-bin/" and at four other
+       points, and passes with no chain overflow.
    * - DR-8
      - A handler that finishes with another flow's packets parked on it either hangs them or
        lets a new frame of that flow overtake them.

@@ -173,6 +173,29 @@ Top-level tests
        offering a transfer during the reset and a write of ``CONTROL.SWAP`` among them, which
        must not be taken. ``EPOCH`` is read in the first cycle after the reset, then a swap
        with nothing in flight must drain at once, and bring-up and a swap under traffic follow
+   * - ``test-top-wrap``
+     - a flow whose context starts 300 bytes before the 4 GiB wrap of the stream offset. The
+       flow is evicted after its SYN, and the test moves ``CX_BASE_SEQ`` back in its DRAM
+       context before the next fetch (after checking that the eviction wrote next and base
+       as the SYN set them). Distance and within pair occurrences across the wrap, within one
+       packet and across packets, a string runs across the wrap at a segment boundary, and
+       offset and depth rules that the low 32 bits would pass must not match after the wrap.
+       An offset rule must still match after a pure ACK in the upper half of the offsets
+   * - ``test-top-setcap``
+     - one flow in a fail-closed group with 1,000 occurrences of a content that keeps its
+       last occurrence ("posit1", then "qfinal" within 8) and 40 strings of single-content
+       rules, then "qfinal" in the next segment, which only the last "posit1" completes. No
+       insert may find the set full (``RUL_SET_OVF`` = 0), so no frame is dropped
+   * - ``test-top-dr7split``
+     - five "/cgi-bin/..." strings behind one 8-byte anchor and requests split right after
+       "/cgi-bin/", after "/cgi-bin", inside "/cgi-bin/ph", on a path that matches none and
+       one byte a segment, half of them failing closed. One chain must carry all five, so
+       ``VER_CHAIN_OVF`` stays 0 (DR-7)
+   * - ``test-top-oneflow``
+     - one TCP flow of 64-byte frames at line rate in three phases of 3,000 frames: no
+       match, one alerting match in each frame, and a string left open across every boundary
+       and completed in the next frame. The first two phases must show no ``s_axis_tready``
+       stall. Each phase reports its Mpps and stall cycles
    * - ``test-top-swap-held``
      - three swaps while four flows hold segments. At each swap two of them have just closed
        their gaps, so their drains and the packets deferred behind them cross the swap, and
@@ -464,6 +487,25 @@ left by a MAC error or a reordered pcap may never close, so when the model still
 segments once traffic has settled, the test writes ``HOLD_TIMEOUT`` = 1 and ``TICK_DIV`` = 64
 and gives the model the same timeout, and the held segments leave by their group's fail
 mode on both sides.
+
+Long flows in the model
+-----------------------
+
+The model counts stream offsets in 64 bits, so a flow past 4 GiB keeps its true offsets
+there. The link and the alert record carry 32 bits, and the content tests compare them with
+the model's offsets modulo 2^32, taking the value nearest to the model's. The checks follow
+the specification's rules past 4 GiB. Distance and within of a later content use the sign of
+the 32-bit difference, and a check whose event is past 4 GiB fails every bound counted from
+the stream start. The model keeps the wrapped and high bits per flow and moves them only with
+a packet that scans bytes. A test can start a flow that has scanned nothing at any stream offset
+(``Model::move_stream``), as ``test-top-wrap`` does after it moves the base in DRAM.
+
+The set keeps occurrences by each content's keep mode, header and limit, which the model
+derives from the rule set itself and not from the compiler's tables. ``test-model`` checks
+the modes of seven rule shapes, a content kept last over 1,000 occurrences and the example of
+the specification across the wrap. ``test-ref`` compares the keep modes of the unit
+reference functions with a set that keeps every occurrence over 2,000 random flows of three
+packets near the wrap, and both must give the same rule matches.
 
 Invariants
 ----------
