@@ -23,6 +23,16 @@ Failing tests
        distance and within matches across the wrap agree with the model, but the offset rule
        and the depth rule also match after the wrap on the low 32 bits (Weaknesses, stream
        offsets past 4 GiB).
+   * - ``test-top-setcap``
+     - One flow with 1,000 occurrences of "posit1" and 40 single-content matches. mw_rul gives
+       every occurrence of a positional content and the first of every other content an
+       entry, so 1,009 inserts find the set full and 50 of 52 frames are dropped by the fail
+       mode, where the keep modes of the specification keep two entries.
+   * - ``test-top-oneflow``
+     - One TCP flow of 64-byte frames at line rate gives 74.5 Mpps with no match and 26.4 Mpps
+       with an alerting match in each frame (24.9 Mpps with a string open across every
+       boundary), against 148.8 Mpps and no ``s_axis_tready`` stall. ``ANC_STALL`` counts
+       11,907 of 16,104 cycles in the first phase and 44,770 of 45,486 in the second.
    * - ``test-top-dr5``
      - 8,192 cached flows, each 64-byte frame completing a two-content alert rule. Every
        verdict and alert is right, but ``s_axis_tready`` is low for 10,649 cycles (138.4 Mpps
@@ -482,7 +492,9 @@ Weaknesses
        a cycle. In ``make test-ver`` 6-byte packets over 16 flows take 2.52, 2.77 and 2.90
        cycles each with seeds 1 to 3 (2.71, 2.79 and 2.73 before the direct anchor lookup,
        2.44, 2.58 and 2.83 before the register slice in front of the candidate queue, 3.05,
-       2.69 and 2.83 before the read-ahead, 2.1 before chains). Not measured at the top level.
+       2.69 and 2.83 before the read-ahead, 2.1 before chains). At the top level one flow of
+       64-byte frames reaches 74.5 Mpps even without matches (``test-top-oneflow``, Failing
+       tests above).
    * - Case-sensitive strings that differ only in case
      - Such strings part at a wide node with k = 6 and load at every length. Each place
        where they part takes 64 select nodes, and a case-insensitive string through that
