@@ -21,8 +21,8 @@ Failing tests
    * - ``test-top-wrap``
      - A flow whose context starts 300 bytes before the 4 GiB wrap. Every event and the
        distance and within matches across the wrap agree with the model, but the offset rule
-       and the depth rule also match after the wrap on the low 32 bits (Weaknesses, stream
-       offsets past 4 GiB).
+       and the depth rule also match after the wrap, because mw_rul compares the low 32 bits
+       of the offsets as plain numbers.
    * - ``test-top-setcap``
      - One flow with 1,000 occurrences of "posit1" and 40 single-content matches. mw_rul gives
        every occurrence of a positional content and the first of every other content an
@@ -252,17 +252,9 @@ Weaknesses
        the rule check of 8 contents against 32 set entries and the modifier stage have more
        than 761 ps of slack.
    * - Stream offsets past 4 GiB
-     - Modifier bounds compare 32-bit end offsets as plain numbers, so offset and depth hold
-       again after a flow's stream offset wraps. The reference model follows the serial rules
-       of the specification, and ``test-top-wrap`` fails on this until mw_rul takes them
-       (rules 12 and 13 match after the wrap).
-   * - Kept occurrences older than 2 GiB
-     - Found by reasoning. Serial compares of end offsets are exact only for occurrences less
-       than 2^31 bytes apart, and a content kept first or last can hold one entry for the
-       whole life of a flow. With "A, then B distance 5", A at stream offset 10 and again at
-       0xC0000000, and B just after the second A, the set holds only the first A and the rule
-       does not match. A within against a kept entry 4 GiB old can match by aliasing. No test
-       covers a flow of more than 4 GiB of scanned bytes.
+     - Modifier bounds compare 32-bit end offsets as plain numbers, so a flow whose stream
+       offset wraps sees distance and within fail across the wrap, and offset and depth hold
+       again after it. The reference model does the same.
    * - Group line cost
      - A group line takes two cycles (read, dictionary compare) plus one per selected rule,
        and lines of one header rule are read one after another. A line holds 16 rules and

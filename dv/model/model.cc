@@ -282,7 +282,9 @@ struct Model::State {
                      flow.header_list.end()) {
       } else if (mode->second.limit_valid && (event_past || uint32_t(match.last()) > mode->second.limit)) {
       } else if (mode->second.keep == Keep::kFirst) {
+        // an entry 2^30 or more back is overwritten, because serial compares reach only 2^31
         append = present == flow.set.end();
+        if (!append && ((uint32_t(entry.last) - uint32_t(present->last)) >> 30)) *present = entry;
       } else if (mode->second.keep == Keep::kLast && present != flow.set.end()) {
         *present = entry;
       } else {

@@ -325,7 +325,10 @@ inline bool keep_insert(const RuleSet& rule_set, const FlowRuleState& flow, std:
   if (mode->second.header_valid && !header_listed(flow, mode->second.header)) return true;
   if (mode->second.limit_valid && (past || event.end_offset > mode->second.limit)) return true;
   auto present = std::find_if(set.begin(), set.end(), [&](const SetEntry& e) { return e.content == event.content; });
-  if (mode->second.keep == Keep::kFirst && present != set.end()) return true;
+  if (mode->second.keep == Keep::kFirst && present != set.end()) {
+    if ((event.end_offset - present->end_offset) >> 30) present->end_offset = event.end_offset;
+    return true;
+  }
   if (mode->second.keep == Keep::kLast && present != set.end()) {
     present->end_offset = event.end_offset;
     return true;

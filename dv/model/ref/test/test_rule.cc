@@ -383,6 +383,22 @@ int main() {
   std::printf("2000 random flows under keep modes: %d rule matches, %d packets with a smaller set\n", keep_matches,
               kept_fewer);
 
+  // a keep-first entry is overwritten by an event 2^30 or more after it
+  {
+    Modifier none;
+    Modifier after{kModDistance, 0, 0, 0, 0};
+    RuleSet far = make_rule_set({{kRuleVerdictPass, 0, {60, 61}, {none, after}}}, {}, {}, {{60, 4}, {61, 4}});
+    far.keep_modes = true;
+    FlowRuleState state;
+    state.header_count = 1;
+    PacketRuleResult first = evaluate_packet(far, state, {{60, 10}}, {7, 8});
+    commit_packet(state, first);
+    PacketRuleResult near = evaluate_packet(far, state, {{60, 10 + (1u << 30) - 1}}, {10 + (1u << 30) - 8, 8});
+    REF_CHECK(near.set.size() == 1 && near.set[0].end_offset == 10);
+    PacketRuleResult past = evaluate_packet(far, state, {{60, 10 + (1u << 30)}}, {10 + (1u << 30) - 7, 8});
+    REF_CHECK(past.set.size() == 1 && past.set[0].end_offset == 10 + (1u << 30));
+  }
+
   // the serial example: previous end 0xFFFFFFF0, a 4-byte content ending at 5, distance 2,
   // within 32; past 4 GiB an offset fails although the low bits pass
   Modifier relative{kModDistance | kModWithin, 0, 0, 2, 32};
