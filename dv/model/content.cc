@@ -1,5 +1,6 @@
 // Pending chains: strings that run past the end of a segment
 #include <algorithm>
+#include <cstdint>
 
 #include "mw_model.h"
 
@@ -83,6 +84,53 @@ size_t pending_chains(const RuleSet& rules, const AnchorIndex& index, Flow& flow
   if (open.size() > limit) open.resize(limit);
   flow.chains = open;
   return count;
+}
+
+std::map<uint32_t, KeepMode> keep_modes(const RuleSet& rules) {
+  struct Pull {
+    bool uses = false, late = false, early = false, one_header = true, bounded = true;
+    uint32_t header = 0;
+    uint64_t limit = 0;
+  };
+  std::map<uint32_t, Pull> pulls;
+  for (const auto& [id, rule] : rules.rules) {
+    bool modifiers = std::any_of(rule.contents.begin(), rule.contents.end(),
+                                 [](const ContentRef& ref) { return ref.positional(); });
+    if (rule.contents.size() < 2 && !modifiers) continue;
+    for (size_t i = 0; i < rule.contents.size(); i++) {
+      const ContentRef& own = rule.contents[i];
+      const ContentRef* next = i + 1 < rule.contents.size() ? &rule.contents[i + 1] : nullptr;
+      Pull& pull = pulls[own.content];
+      if (pull.uses && pull.header != rule.header) pull.one_header = false;
+      pull.uses = true;
+      pull.header = rule.header;
+
+      // a later occurrence serves every check an earlier one serves, or the reverse
+      if (modifiers) {
+        if (own.offset != kUnset || own.distance != kUnset || (next && next->within != kUnset)) pull.late = true;
+        if (own.depth != kUnset || own.within != kUnset || (next && next->distance != kUnset)) pull.early = true;
+      }
+
+      // the largest end offset at which this position can still pass its own bounds, the
+      // tighter one when it has both
+      int64_t bound = INT64_MAX;
+      if (own.depth != kUnset) bound = (own.offset == kUnset ? 0 : own.offset) + own.depth - 1;
+      if (i == 0 && own.within != kUnset) bound = std::min(bound, own.within - 1);
+      if (bound == INT64_MAX) pull.bounded = false;
+      else pull.limit = std::max(pull.limit, uint64_t(std::max<int64_t>(bound, 0)));
+    }
+  }
+
+  std::map<uint32_t, KeepMode> modes;
+  for (const auto& [content, pull] : pulls) {
+    KeepMode& mode = modes[content];
+    mode.keep = pull.late && pull.early ? Keep::kEvery : pull.late ? Keep::kLast : Keep::kFirst;
+    mode.header_valid = pull.one_header;
+    mode.header = pull.header;
+    mode.limit_valid = pull.bounded;
+    mode.limit = pull.limit;
+  }
+  return modes;
 }
 
 }  // namespace mw
