@@ -26,6 +26,9 @@ struct HeldSegments {
   bool drains_taken = false;
   uint64_t holds = 0;         // holds made, of MAC and of re-injected frames (TRO_HELD)
   uint64_t reinjections = 0;  // frames read back from the held region (TRO_REINJ)
+  uint64_t timeouts = 0;      // TRO_HOLD_TIMEOUT
+  uint64_t held_drops = 0;    // TRO_HELD_DROP
+  std::map<FlowKey, std::map<uint64_t, FirstByte>> first;
   std::vector<Outcome> released;
 };
 
@@ -42,6 +45,12 @@ int64_t place(const Flow& flow, const Parsed& parsed) {
   return int64_t(flow.next) + difference;
 }
 
+void keep_first(std::map<uint64_t, FirstByte>& bytes, int64_t offset, const uint8_t* payload, size_t length,
+                uint64_t packet) {
+  for (size_t i = 0; i < length; i++)
+    if (offset + int64_t(i) >= 0) bytes.emplace(uint64_t(offset + int64_t(i)), FirstByte{payload[i], packet});
+}
+
 }  // namespace
 
 std::vector<Outcome> Model::released() {
@@ -54,6 +63,14 @@ std::vector<Outcome> Model::released() {
 size_t Model::held() const { return held_ ? held_->total : 0; }
 uint64_t Model::holds_made() const { return held_ ? held_->holds : 0; }
 uint64_t Model::reinjections() const { return held_ ? held_->reinjections : 0; }
+uint64_t Model::hold_timeouts() const { return held_ ? held_->timeouts : 0; }
+uint64_t Model::held_drops() const { return held_ ? held_->held_drops : 0; }
+
+const std::map<uint64_t, FirstByte>* Model::first_copy(const FlowKey& key) const {
+  if (!held_) return nullptr;
+  auto it = held_->first.find(key);
+  return it == held_->first.end() ? nullptr : &it->second;
+}
 
 Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
   if (!held_) held_ = std::make_shared<HeldSegments>();
@@ -70,6 +87,11 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
   // segment that starts inside its new bytes and ends beyond them, so the held copy wins.
   // New bytes that all lie inside a held segment at next, its end included, are old too.
   const Flow* known = tcp_flow ? flow(parsed.key) : nullptr;
+  bool placed_first = false;
+  if (c.track_first_copy && good && known && known->synced && parsed.payload_length > 0) {
+    keep_first(h.first[parsed.key], place(*known, parsed), frame + parsed.payload_offset, parsed.payload_length, index);
+    placed_first = true;
+  }
   bool inside = false;
   uint64_t held_start = UINT64_MAX;
   if (c.hold_segments && good && known && known->synced && parsed.payload_length > 0) {
@@ -111,6 +133,12 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
 
   Outcome out = decide(frame, length, mac_error, inside, held_start);
   out.packet = index;
+  if (c.track_first_copy && good && tcp_flow && !placed_first && parsed.payload_length > 0) {
+    const Flow* opened = flow(parsed.key);
+    if (opened && opened->synced)
+      keep_first(h.first[parsed.key], place(*opened, parsed), frame + parsed.payload_offset, parsed.payload_length,
+                 index);
+  }
   if (tcp_flow && (good || !h.last_tick.count(parsed.key))) h.last_tick[parsed.key] = h.now;
 
   // A drain re-injects every held segment of the flow, lowest offset first, and a copy that
@@ -193,30 +221,40 @@ void Model::advance(uint64_t tick) {
   // Hold timeout: owed segments come back first as old data, then the others by distance from
   // next. A copy beyond next takes the fail mode. Under fail open every other copy that is
   // scanned counts as out of order and fail open too, and only the first one scanned carries
-  // the discontinuity. A flow that holds only owed segments drains them with no fail mode.
+  // the discontinuity. A flow that holds only owed segments drains them with no fail mode, and
+  // so does a fail-open flow whose nearest segment that is not owed lies at next. There a copy
+  // still beyond next when it comes back is held again and waits for a timeout of its own.
+  // Under fail closed each re-injected copy dropped at its decision counts TRO_HELD_DROP.
   // With every drain entry taken the FLUSH changes nothing and the flow waits for a later pass.
+  // The model's drains take no time, so a FLUSH never meets a running drain of its flow, and
+  // the outcome is that of the FLUSH that the design asks for again after the drain.
   for (auto& [key, list] : h.flows) {
     if (list.empty() || c.hold_timeout == 0 || h.drains_taken) continue;
     uint64_t oldest = list.front().arrival;
     for (const auto& segment : list) oldest = std::min(oldest, segment.arrival);
     if (tick - oldest < c.hold_timeout) continue;
     h.last_tick[key] = tick;
-    if (std::all_of(list.begin(), list.end(), [](const auto& segment) { return segment.owed; })) {
-      drain(key, true);
+    const Flow* known = flow(key);
+    bool open = known && !((c.fail_closed_groups >> known->group) & 1);
+    uint64_t nearest = UINT64_MAX;
+    for (const auto& segment : list)
+      if (!segment.owed) nearest = std::min(nearest, segment.start);
+    if (nearest == UINT64_MAX || (open && known && nearest <= known->next)) {
+      drain(key, nearest == UINT64_MAX);
       continue;
     }
+    h.timeouts++;
     std::stable_sort(list.begin(), list.end(), [](const auto& a, const auto& b) {
       if (a.owed != b.owed) return a.owed;
       if (a.owed) return a.offset != b.offset ? a.offset < b.offset : a.order < b.order;
       return a.start != b.start ? a.start < b.start : a.order < b.order;
     });
-    const Flow* known = flow(key);
-    bool open = known && !((c.fail_closed_groups >> known->group) & 1);
     bool first = true;
     for (const auto& segment : list) {
       int copy = open && !segment.owed ? (first ? 1 : 2) : 0;
       Outcome out = decide(segment.frame.data(), segment.frame.size(), false, false, UINT64_MAX, copy);
       if (copy && out.scanned && out.new_bytes) first = false;
+      if (!open && out.dropped && out.reason == Reason::kFail) h.held_drops++;
       out.packet = segment.packet;
       out.reinjected = true;
       h.released.push_back(out);

@@ -664,6 +664,52 @@ void test_held() {
     }
   }
 
+  test_name = "hold timeout with the nearest held segment at next";
+  for (uint16_t group_closed : {0, 1}) {
+    Config timed = config;
+    timed.hold_timeout = 5;
+    timed.fail_closed_groups = group_closed;
+    Model t(timed);
+    t.load_rules(rules.set);
+    t.advance(100);
+    send(t, s.frame(text(filler(10)), 0));
+    send(t, s.frame(text(filler(10)), 20));
+    send(t, s.frame(text(filler(10)), 30));
+    send(t, s.frame(text(filler(10)), 50));
+    t.drains_taken(true);
+    send(t, s.frame(text(filler(10)), 10));
+    t.drains_taken(false);
+    EXPECT(t.held() == 3 && t.released().empty());
+    t.advance(105);
+    r = t.released();
+    if (group_closed) {
+      // the fail mode: 20 and 30 reach next in turn, 50 lies beyond a gap
+      EXPECT(r.size() == 3 && !r[0].dropped && !r[1].dropped && r[2].dropped && t.held() == 0);
+      EXPECT(t.hold_timeouts() == 1 && t.held_drops() == 1);
+    } else {
+      // a plain drain: 20 and 30 in order, 50 held again with a fresh timeout
+      EXPECT(r.size() == 2 && r[0].stream_start == 20 && !r[0].discontinuity && r[1].stream_start == 30);
+      EXPECT(t.held() == 1 && t.hold_timeouts() == 0 && t.held_drops() == 0);
+      t.advance(109);
+      EXPECT(t.released().empty() && t.held() == 1);
+      t.advance(110);
+      r = t.released();
+      EXPECT(r.size() == 1 && r[0].discontinuity && r[0].stream_start == 50 && t.hold_timeouts() == 1);
+    }
+  }
+
+  test_name = "first copy of each stream byte";
+  Config tracked = config;
+  tracked.track_first_copy = true;
+  Model first(tracked);
+  first.load_rules(rules.set);
+  send(first, s.frame(text("0123456789"), 0));
+  send(first, s.frame(text("ABCDEFGHIJ"), 20));
+  send(first, s.frame(text("abcdefghijklmnopqrst"), 10));
+  const std::map<uint64_t, FirstByte>* bytes = first.first_copy(s.key());
+  EXPECT(bytes && bytes->size() == 30 && bytes->at(0).value == '0' && bytes->at(10).value == 'a');
+  EXPECT(bytes && bytes->at(20).value == 'A' && bytes->at(20).packet == 1 && bytes->at(29).packet == 1);
+
   test_name = "idle and close timeouts";
   Config aging = config;
   aging.idle_timeout = 10;

@@ -152,6 +152,7 @@ struct Config {
   uint64_t hold_timeout = 0;
   uint64_t idle_timeout = 0;
   uint64_t close_timeout = 0;
+  bool track_first_copy = false;  // keep the first copy of every stream byte (flow.cc)
 };
 
 // drop reasons, one per VDT_DROP counter
@@ -275,6 +276,12 @@ size_t pending_chains(const RuleSet& rules, const AnchorIndex& index, Flow& flow
                       std::vector<Match>& found, size_t limit);
 struct HeldSegments;
 
+// the first copy of a stream byte that arrived in a good frame, and the frame's input index
+struct FirstByte {
+  uint8_t value = 0;
+  uint64_t packet = 0;
+};
+
 class Model {
  public:
   explicit Model(const Config& config = Config());
@@ -302,6 +309,13 @@ class Model {
   // holds made (re-injected frames held again included) and frames re-injected, since the start
   uint64_t holds_made() const;
   uint64_t reinjections() const;
+  // hold timeouts that took the fail mode (TRO_HOLD_TIMEOUT) and re-injected frames of
+  // fail-closed timeouts dropped at their decision (TRO_HELD_DROP)
+  uint64_t hold_timeouts() const;
+  uint64_t held_drops() const;
+  // With track_first_copy, the bytes of a flow's stream by stream offset as they first arrived,
+  // whatever was held, trimmed or scanned. It is what first copy wins must scan.
+  const std::map<uint64_t, FirstByte>* first_copy(const FlowKey& key) const;
   // counts a hold the model did not make, of a segment held while its flow's drain waited for
   // a drain entry (the counts of the hold alone, the segment's decision stays as it was)
   void count_late_hold(const uint8_t* frame, size_t length);
