@@ -26,6 +26,21 @@ Failing tests
        every small frame carries a candidate. mw_hif keeps up to 64 record writes outstanding.
        With 16, the testbench host's 60-cycle write response would allow at most one record
        every four cycles, below one a frame. Outside ``make test``.
+   * - ``test-top-hs6``
+     - Design review HS-6. While four other flows drain, an in-order segment reaches a held
+       entry and leaves it at next without a drain, three more segments are held and a fifth
+       takes fail open. Bytes 200 to 599, sent once and in order, are never scanned (the scan
+       skips from 200 to 600 with ``ST_TRO_DISC``).
+   * - ``test-top-hs7``
+     - Design review HS-7. The in-order 600 to 749 overtakes the held 650 to 699 and is
+       scanned whole, so 650 to 699 come from the later copy and its string is reported in
+       place of the held copy's.
+   * - ``test-top-hs8``
+     - Design review HS-8. The later hold 250 to 449 drains ahead of the earlier 400 to 499,
+       so 400 to 449 come from the later copy.
+   * - ``test-top-hs9``
+     - Design review HS-9. The fail-open segment 250 to 349 starts inside the held 200 to 299
+       and is scanned from 250, so 250 to 299 come from the later copy.
 
 Features not built or off at the top level
 ------------------------------------------
@@ -169,12 +184,17 @@ Weaknesses
        drain, which comes back as old data either way. Entries left behind by a drain of owed
        entries alone keep the flow's first-hold tick in the model as in the design, but no test
        makes a timeout after such a drain.
-       Three rules of ``mw_tro.rst`` are newer than the model, which does not follow them yet:
-       a fail-open hold timeout whose nearest held segment that is not owed lies at next
-       starts a plain drain with no fail mode, ``TRO_HELD_DROP`` counts at the decision of
-       each re-injected frame that is dropped, and a FLUSH that meets the flow's running drain
-       changes nothing. The unit test ``test-tro-hold`` checks all three against its own
-       expected values, and no top-level test reaches them.
+       The model follows the three newer hold-timeout rules of ``mw_tro.rst``. A fail-open
+       timeout whose nearest held segment that is not owed lies at next starts a plain drain,
+       and ``TRO_HELD_DROP`` counts at the decision of each re-injected frame that is dropped
+       (``test-top-timeout-next``). The model's drains take no time, so a FLUSH never meets a
+       running drain there, and the model gives the outcome of the FLUSH asked for after the
+       drain, which is what the rule that such a FLUSH changes nothing leads to
+       (``test-top-flush-drain``). The model's frame-by-frame decisions still follow the hold
+       rules as ``mw_tro.rst`` states them, including the cases HS-6 to HS-9 where those
+       rules break first copy wins or leave bytes unscanned. The runs of those cases
+       therefore check the design against the first copy of each stream, which the model
+       keeps, and not against the model's decisions.
    * - Four drains at once
      - mw_tro drains at most four flows at once, and a drain that finds no free entry waits
        for a later frame of its flow, which a model without timing cannot predict. Tests that

@@ -367,6 +367,59 @@ Top-level tests
        rule 20 case in ``flow_protocol.rst``). Every frame must leave once and in order as the
        model decides it. The run fails unless some third frame reached the mw_ver to mw_rul
        link within 8 cycles of the replayed frame (31 of 80 do)
+   * - ``test-top-defer-long``
+     - three trials of the deferred-queue case of design review DR-31. New flows take every
+       handler that misses may take behind 4,000-cycle DRAM reads, then four flows close their
+       gaps so that their marks take the four handlers kept for marks. One of them has a
+       single held segment and 160 in-order segments parked behind its mark, and the other
+       three re-inject four jumbo segments each, so the short drain ends first while its
+       handler still has the long list to release. A fifth flow then closes its gap 0, 100
+       or 250 cycles after the short drain's re-injected frame has passed the mw_ver to mw_rul
+       link and sends 300 more segments at line rate. Every frame must leave once and in order
+       as the model decides it, with no assertion and within the cycle watchdog. The deferred
+       queue's fill is not visible at the ports, so the run prints the rise of ``TRO_DEFER``
+       in its worst trial
+   * - ``test-top-aging-rate``
+     - 64-byte frames (60 bytes on ``s_axis``) at line rate over about 1,000 cached flows in
+       a table of 512 buckets, first with aging off and then with ``AGING_RATE`` at 0xFFFF and
+       idle timeouts that age nothing (DR-35). At least 90% of the buckets must hold exactly
+       two valid ways after the flows open, every frame must hit, and the aging engine must
+       read DRAM. The target is no ``s_axis_tready`` stall in either run, and the run prints
+       Mpps and stall cycles of both
+   * - ``test-top-hs6``, ``-hs7``, ``-hs8``, ``-hs9``
+     - the held-segment cases of design review HS-6 to HS-9, each built from the example in
+       its row (HS-6 with four other flows draining). These runs check the requirements
+       rather than the model's frame-by-frame decisions, which follow today's hold rules. The
+       model keeps the first copy of every stream byte that arrived in a good frame. The scans
+       of the case flow on the mw_ver to mw_rul link must follow each other in stream order
+       and carry exactly the first copy's bytes. A scan may skip ahead only with
+       ``ST_TRO_DISC`` and only where the byte at the old end had not been sent (a real gap),
+       and no byte sent may be left unscanned at the end. The content events must be those
+       found by a search of the scanned first-copy bytes. Every frame must leave once
+       unchanged, and nothing may stay held
+   * - ``test-top-hs13``
+     - a flow that holds a segment is evicted, and its directory way is then cleared in DRAM
+       to stand for a flow that has left the table (HS-13). Its hold-timeout FLUSH comes back
+       as ``FLW_NONE``. The scan may ask for it at most twice in 40 ticks, and its held frame
+       must leave or be counted by a drop counter. A second flow is held and evicted the same
+       way, and DRAM answers the reads of its first FLUSH with errors. Its held frame must
+       still come back at a later FLUSH and be scanned, which is checked against the first
+       copy as in ``test-top-hs6``
+   * - ``test-top-timeout-next``
+     - hold timeouts whose nearest held entry lies at next, reached with four other flows
+       draining. The fail-open flow drains plainly, with no ``ST_TRO_DISC`` and no
+       ``TRO_HOLD_TIMEOUT``, and a string across the entry is found. The fail-closed flow
+       scans the two frames that reach next in turn and drops the third, and a second
+       fail-closed flow drops its one held frame. ``TRO_HOLD_TIMEOUT`` and ``TRO_HELD_DROP``
+       must rise as the model counts them, and every frame, link packet and ordering counter
+       is checked against the model
+   * - ``test-top-flush-drain``
+     - a drain of one short and three jumbo held frames whose jumbo frames are held again,
+       with a hold timeout of one 16-cycle tick written once the drain has started, so that
+       the fresh index falls due during the drain. That FLUSH must change nothing, and the
+       later timeout sends the three frames in sequence order under fail open, as the model
+       decides them. The run fails as a setup fault unless a FLUSH of the flow crossed the
+       link between the first and the last frame held again
    * - ``test-top-missrate``
      - 256-byte frames (252 bytes on ``s_axis``) at line rate over 1M flows placed in a
        table of 2^19 buckets, every frame a miss with eviction, DRAM at 400 ns and 70%
@@ -451,6 +504,19 @@ and alert counters but not the ordering and header counters, whose counts for he
 the specification does not yet give. The tests of ``test_held_cases.cc`` compare the
 ordering counters too, and ``TRO_HELD`` and ``TRO_REINJ`` against the holds and
 re-injections the model makes, so a frame sent round once too often is caught.
+
+At a hold timeout the model drains a flow whose held segments are all owed with no fail mode,
+and under fail open also one whose nearest segment that is not owed lies at next. A segment
+still beyond next then is held again and waits for a timeout of its own. Otherwise the timeout
+takes the fail mode and counts as ``TRO_HOLD_TIMEOUT``, and under fail closed each re-injected
+frame dropped at its decision counts as ``TRO_HELD_DROP``. The model's drains take no time, so
+a FLUSH never meets a running drain of its flow. Its outcome is that of the FLUSH that the
+design asks for again after its drain, which ``test-top-flush-drain`` compares.
+
+With ``track_first_copy`` set, the model also keeps, for every TCP flow, the first copy of each
+stream byte that arrived in a good frame, whether it was held, trimmed or scanned, with the
+input index of its frame. This is what first copy wins must scan, and the held-segment fault
+runs compare the design's scans with it.
 
 The model has no limit on drains. A test that has made sure all four drain entries are taken
 tells the model, which then owes the drain as ``mw_tro.rst`` describes: entries that next has

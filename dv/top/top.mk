@@ -476,3 +476,40 @@ $(TOP_BIN): dv/top/test_cover.cc
 
 test-top-cover: top-build
 	@$(TOP_RUN) --test cover --seed 47 || { echo "FAIL test-top-cover"; exit 1; }
+
+# Held-segment faults checked against the first copy of each stream, hold timeouts whose nearest
+# entry lies at next or that meet the flow's own drain, the deferred-queue bound with a long
+# parked list, and 64-byte line rate with aging at its fastest (dv/top/test_hazard_cases.cc)
+TOP_TESTS += test-top-hs6 test-top-hs7 test-top-hs8 test-top-hs9 test-top-hs13 test-top-timeout-next \
+  test-top-flush-drain test-top-defer-long test-top-aging-rate
+.PHONY: test-top-hs6 test-top-hs7 test-top-hs8 test-top-hs9 test-top-hs13 test-top-timeout-next \
+  test-top-flush-drain test-top-defer-long test-top-aging-rate
+$(TOP_BIN): dv/top/test_hazard_cases.cc
+$(TOP_SMALL_BIN): dv/top/test_hazard_cases.cc
+
+test-top-hs6: top-build
+	@$(TOP_FLOW_RUN) --test hs6 --seed 71 --ready 0.8 || { echo "FAIL test-top-hs6"; exit 1; }
+
+test-top-hs7: top-build
+	@$(TOP_FLOW_RUN) --test hs7 --seed 72 --ready 0.8 || { echo "FAIL test-top-hs7"; exit 1; }
+
+test-top-hs8: top-build
+	@$(TOP_FLOW_RUN) --test hs8 --seed 73 --ready 0.8 || { echo "FAIL test-top-hs8"; exit 1; }
+
+test-top-hs9: top-build
+	@$(TOP_FLOW_RUN) --test hs9 --seed 74 --ready 0.8 || { echo "FAIL test-top-hs9"; exit 1; }
+
+test-top-hs13: top-build
+	@$(TOP_FLOW_RUN) --test hs13 --seed 75 || { echo "FAIL test-top-hs13"; exit 1; }
+
+test-top-timeout-next: top-build
+	@$(TOP_FLOW_RUN) --test timeout-next --seed 76 --ready 0.8 || { echo "FAIL test-top-timeout-next"; exit 1; }
+
+test-top-flush-drain: top-build
+	@$(TOP_FLOW_RUN) --test flush-drain --seed 77 --ready 0.5 || { echo "FAIL test-top-flush-drain"; exit 1; }
+
+test-top-defer-long: top-build
+	@$(TOP_FLOW_RUN) --test defer-long --seed 78 || { echo "FAIL test-top-defer-long"; exit 1; }
+
+test-top-aging-rate: top-build
+	@$(TOP_FLOW_RUN) --test aging-rate --seed 79 || { echo "FAIL test-top-aging-rate"; exit 1; }

@@ -1135,6 +1135,7 @@ int test_false(const Args& args) {
 #include "test_reset_paths.cc"
 #include "test_flw_hazard.cc"
 #include "test_held_cases.cc"
+#include "test_hazard_cases.cc"
 
 }  // namespace
 
@@ -1170,6 +1171,7 @@ int main(int argc, char** argv) {
     if (int result = mirror_tests::run(args); result >= 0) return result;
     if (int result = flw_hazard::run(args); result >= 0) return result;
     if (int result = held_cases::run(args); result >= 0) return result;
+    if (int result = hazard_cases::run(args); result >= 0) return result;
     if (args.test == "smoke" || args.test == "corner" || args.test == "mix" || args.test == "ring") return test_pcap(args);
     if (args.test == "linerate") return test_linerate(args);
     if (args.test == "latency") return test_latency(args);

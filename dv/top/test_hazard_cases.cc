@@ -1,0 +1,832 @@
+// Deferred-queue bound, line rate under aging, held-segment faults and hold-timeout rules
+
+namespace hazard_cases {
+
+using flow_tests::bring_up_rules;
+using flow_tests::filler;
+using flow_tests::finish_checks;
+using flow_tests::flow_rules;
+using flow_tests::flows_in_set;
+using flow_tests::LinkOrder;
+using flow_tests::random_flow;
+using flow_tests::ref_key;
+using flow_tests::segment;
+using held_cases::BusyDrains;
+using held_cases::kJumbo;
+using held_cases::model_key;
+using held_cases::model_next;
+using held_cases::place;
+
+constexpr uint32_t kHoldTimeout = 0x0018, kIdleTimeout = 0x001C, kCloseTimeout = 0x0020, kAgingRate = 0x0024;
+constexpr int kCounterHeld = 55, kCounterReinj = 57, kCounterDefer = 58, kCounterDrain = 59;
+constexpr int kCounterTimeout = 61, kCounterHeldDrop = 62;
+constexpr int kRecEvict = 3, kRecFlush = 4;  // record types of mw_stream.vh
+
+// Every packet and stream record on the mw_ver to mw_rul link, chained behind the listeners
+// built before it
+class StreamLog {
+ public:
+  struct Packet {
+    tb::LinkTransfer start;
+    int status = -1;
+    std::vector<std::pair<uint32_t, uint32_t>> events;
+  };
+  struct Record {
+    int type = 0;
+    uint32_t flow = 0;
+    uint64_t cycle = 0;
+    size_t after = 0;  // packets complete when it passed
+  };
+
+  StreamLog() {
+    inner_ = tb::link_listener;
+    tb::link_listener = [this](const tb::LinkTransfer& t) {
+      if (inner_) inner_(t);
+      take(t);
+    };
+  }
+  ~StreamLog() { tb::link_listener = inner_; }
+
+  // flow index that the flow's STARTs carried last, -1 before the first
+  int64_t flow_index(const mw::FlowKey& key) const {
+    auto it = index_.find(key);
+    return it == index_.end() ? -1 : int64_t(it->second);
+  }
+  size_t records(int type, uint32_t flow) const {
+    size_t count = 0;
+    for (const Record& r : stream)
+      if (r.type == type && r.flow == flow) count++;
+    return count;
+  }
+
+  std::vector<Packet> packets;
+  std::vector<Record> stream;
+
+ private:
+  void take(const tb::LinkTransfer& t) {
+    if (t.record && t.type == tb::link::kRecStart) {
+      open_ = true;
+      packet_ = Packet();
+      packet_.start = t;
+      if (t.field(tb::link::kStFlowPkt, 1)) index_[tb::link_key(t)] = t.flow;
+      return;
+    }
+    if (t.event && open_) packet_.events.push_back({t.content, t.end_offset});
+    if (t.record && t.type == tb::link::kRecEnd && open_) {
+      packet_.status = int(t.field(tb::link::kEnStatus, 3));
+      packets.push_back(packet_);
+      open_ = false;
+      return;
+    }
+    if (t.record && t.type != tb::link::kRecEnd) stream.push_back(Record{t.type, t.flow, t.cycle, packets.size()});
+  }
+
+  std::function<void(const tb::LinkTransfer&)> inner_;
+  std::map<mw::FlowKey, uint32_t> index_;
+  Packet packet_;
+  bool open_ = false;
+};
+
+// Checks a flow's scans on the link against the first copy of its stream that the model kept.
+// Scans must follow each other in stream order, and every byte must be the first copy's. A scan
+// may start beyond the previous one's end only with ST_TRO_DISC and only where the byte at the
+// end was not sent before the scanning frame (a real gap, which fail open skips). At the end no
+// byte sent after the last scan may be left unscanned. The content events must be those that a
+// search of the scanned first-copy bytes finds, run by run between skips.
+void check_stream(Bench& bench, Scoreboard& board, const StreamLog& log, const mw::FlowKey& key,
+                  const std::string& name) {
+  int reported = 0;
+  auto fail = [&](const std::string& text) {
+    if (reported++ < 6) bench.failures.add(name + ": " + text);
+  };
+  const std::map<uint64_t, mw::FirstByte>* first = board.model().first_copy(key);
+  if (!first || first->empty()) {
+    fail("the model kept no stream bytes for the flow, so nothing can be checked");
+    return;
+  }
+
+  // frame of each START, in the order the frames were sent and for re-injected frames by the
+  // frame that the design held under that sequence number
+  mw::Config config = spec_config();
+  std::deque<uint64_t> sent;
+  for (uint64_t id = 0; id < board.sent(); id++) {
+    mw::Parsed p = mw::parse_frame(board.frame(id).data(), board.frame(id).size(), config);
+    if (p.status == mw::ParseStatus::kOk && p.key == key) sent.push_back(id);
+  }
+  std::map<uint32_t, std::deque<uint64_t>> held;
+  uint64_t scanned_end = 0;
+  std::vector<std::pair<uint64_t, uint64_t>> runs;  // scanned without a skip, [start, end)
+  std::multiset<std::pair<uint32_t, uint64_t>> seen;
+  for (const StreamLog::Packet& packet : log.packets) {
+    const tb::LinkTransfer& start = packet.start;
+    if (!start.field(tb::link::kStFlowPkt, 1) || !(tb::link_key(start) == key)) continue;
+    uint32_t seq = uint32_t(start.field(tb::link::kStTcpSeq, 32));
+    bool reinjected = start.field(tb::link::kStReinj, 1);
+    int action = int(start.field(tb::link::kStTroAct, 3));
+    uint64_t id = 0;
+    if (reinjected) {
+      auto it = held.find(seq);
+      if (it == held.end() || it->second.empty()) {
+        fail("re-injected START of seq " + std::to_string(seq) + " matches no frame the design held");
+        continue;
+      }
+      id = it->second.front();
+      if (action != tb::link::kTroHold) it->second.pop_front();
+    } else {
+      if (sent.empty()) {
+        fail("more STARTs on the link than frames sent");
+        continue;
+      }
+      id = sent.front();
+      sent.pop_front();
+      if (action == tb::link::kTroHold && packet.status == 0) held[seq].push_back(id);
+    }
+    if (packet.status != 0 || action != tb::link::kTroScan) continue;
+    uint64_t offset = start.field(tb::link::kStStreamOff, 32), count = start.field(tb::link::kStScanLen, 14);
+    for (const auto& [content, end] : packet.events) seen.insert({content, end});
+    if (!count) continue;
+    std::string where = "frame " + std::to_string(id) + (reinjected ? " (re-injected)" : "");
+    bool skip = start.field(tb::link::kStTroDisc, 1) != 0;
+    if (offset < scanned_end) {
+      fail(where + " is scanned from " + std::to_string(offset) + ", behind bytes already scanned up to " +
+           std::to_string(scanned_end));
+    } else if (offset > scanned_end) {
+      auto at = first->find(scanned_end);
+      bool gap = at == first->end() || at->second.packet > id;
+      if (!skip || !gap)
+        fail(where + " is scanned from " + std::to_string(offset) + (skip ? " with" : " without") +
+             " ST_TRO_DISC, but bytes from " + std::to_string(scanned_end) + " on were sent " +
+             (gap ? "later" : "before it and are never scanned"));
+      runs.push_back({offset, offset});
+    } else if (runs.empty()) {
+      runs.push_back({offset, offset});
+    }
+    const std::vector<uint8_t>& frame = board.frame(id);
+    size_t from = size_t(start.field(tb::link::kStPayOff, 9) + start.field(tb::link::kStScanOff, 14));
+    for (uint64_t i = 0; i < count; i++) {
+      auto byte = first->find(offset + i);
+      if (from + i >= frame.size()) {
+        fail(where + ": the scan range runs past the frame");
+        break;
+      }
+      if (byte == first->end() || byte->second.value != frame[from + i]) {
+        fail(where + ": stream byte " + std::to_string(offset + i) + " is scanned from " +
+             (byte == first->end() ? std::string("a frame the model has no copy from")
+                                   : "a later copy (first copy in frame " + std::to_string(byte->second.packet) + ")"));
+        break;
+      }
+    }
+    scanned_end = std::max(scanned_end, offset + count);
+    runs.back().second = scanned_end;
+  }
+  auto unscanned = first->lower_bound(scanned_end);
+  if (unscanned != first->end())
+    fail("stream bytes from " + std::to_string(unscanned->first) + " (first sent in frame " +
+         std::to_string(unscanned->second.packet) + ") are never scanned; the last scan ends at " +
+         std::to_string(scanned_end));
+
+  // every string in the scanned runs of the first copy
+  std::multiset<std::pair<uint32_t, uint64_t>> expected;
+  for (const auto& [run_start, run_end] : runs) {
+    std::vector<uint8_t> bytes;
+    for (uint64_t o = run_start; o < run_end; o++) {
+      auto byte = first->find(o);
+      bytes.push_back(byte == first->end() ? 0 : byte->second.value);
+    }
+    for (const auto& [id, content] : board.model().rules().contents) {
+      size_t length = content.bytes.size();
+      for (size_t at = 0; at + length <= bytes.size(); at++)
+        if (mw::content_equal(content, bytes.data() + at, length)) expected.insert({id, run_start + at + length - 1});
+    }
+  }
+  if (expected != seen) {
+    std::string text = "content events";
+    for (const auto& [c, e] : seen) text += " " + std::to_string(c) + "@" + std::to_string(e);
+    text += ", the first copy holds";
+    for (const auto& [c, e] : expected) text += " " + std::to_string(c) + "@" + std::to_string(e);
+    fail(text);
+  }
+}
+
+// Every frame sent leaves once unchanged and passes, and nothing stays held. Frames listed as
+// gone may instead be dropped, as long as a drop counter counts each one that did not leave.
+void check_delivery(Bench& bench, Scoreboard& board, const std::set<uint64_t>& may_drop = {}) {
+  std::map<std::vector<uint8_t>, int> left;
+  for (const tb::EgressFrame& e : bench.egress.frames) left[e.bytes]++;
+  int reported = 0;
+  uint64_t missing_allowed = 0;
+  for (uint64_t id = 0; id < board.sent(); id++) {
+    auto it = left.find(board.frame(id));
+    if (it != left.end() && it->second > 0) {
+      it->second--;
+      continue;
+    }
+    if (may_drop.count(id)) {
+      missing_allowed++;
+      continue;
+    }
+    if (reported++ < 6) bench.failures.add("frame " + std::to_string(id) + " never left on m_axis");
+  }
+  for (const auto& [bytes, count] : left)
+    if (count > 0 && reported++ < 12) bench.failures.add("a frame left m_axis " + std::to_string(count) + " extra times");
+  std::array<uint64_t, 64> values = bench.counters();
+  uint64_t drops = values[39] + values[40] + values[41] + values[42] + values[43] + values[54];
+  if (drops != missing_allowed)
+    bench.failures.add(std::to_string(missing_allowed) + " frames did not leave and the drop counters count " +
+                       std::to_string(drops));
+  if (values[kCounterHeld] != values[kCounterReinj])
+    bench.failures.add("the design still holds " + std::to_string(values[kCounterHeld] - values[kCounterReinj]) +
+                       " frames at the end (TRO_HELD " + std::to_string(values[kCounterHeld]) + ", TRO_REINJ " +
+                       std::to_string(values[kCounterReinj]) + ")");
+}
+
+// runs until every frame has left or nothing moves for 30,000 cycles
+void run_out(Bench& bench, Scoreboard& board, uint64_t cycles) {
+  uint64_t start = bench.cycle(), last_progress = bench.cycle();
+  size_t seen = bench.egress.frames.size();
+  while (bench.cycle() - start < cycles) {
+    bench.run(64);
+    if (bench.top()->irq) bench.service_alerts();
+    if (bench.egress.frames.size() != seen) {
+      seen = bench.egress.frames.size();
+      last_progress = bench.cycle();
+    }
+    if (bench.mac.idle() && bench.egress.frames.size() >= board.sent()) break;
+    if (bench.cycle() - last_progress > 30000) break;
+  }
+  bench.run(500);
+}
+
+// The held-segment runs: the model keeps the first copy, and the checks above replace the
+// frame-by-frame comparison with the model, whose decisions follow today's hold rules.
+struct HeldRun : held_cases::Run {
+  StreamLog stream;  // built after the base's listeners, which it chains
+  std::vector<std::pair<mw::FlowKey, std::string>> watched;
+
+  HeldRun(const Args& args, uint32_t fail_closed) : held_cases::Run(args, fail_closed) {
+    board.model().config().track_first_copy = true;
+  }
+
+  void watch(const TcpFlow& f, const std::string& name) { watched.push_back({model_key(f), name}); }
+
+  int finish_case(const Args& args, const std::set<uint64_t>& may_drop = {}) {
+    run_out(bench, board, 400000);
+    check_delivery(bench, board, may_drop);
+    for (const auto& [key, name] : watched) check_stream(bench, board, stream, key, name);
+    return finish(bench, args.test);
+  }
+};
+
+// ---------------------------------------------------------------------------------------------
+// HS-6. Four other flows drain. With next at 100 and 200 to 299 held, the in-order 100 to 199
+// reaches the entry but cannot start a drain. Three more segments are held behind it, and a
+// fifth one takes fail open. The stream has no gap, so every byte of 0 to 799 must be scanned
+// once and in order, including the string across 199 and 200.
+int test_hs6(const Args& args) {
+  HeldRun run(args, 0x0002);
+  std::mt19937_64& rng = run.bench.rng;
+  Scoreboard& board = run.board;
+  try {
+    if (!run.start(args)) return finish(run.bench, args.test);
+    run.bench.egress.ready_probability = args.ready;
+    BusyDrains busy;
+    busy.hold(board, rng, 80);
+    TcpFlow f = random_flow(rng, 80);
+    board.send(tcp_frame(f, 60, rng, 0x02));
+    uint32_t s = f.seq;
+    run.watch(f, "flow at next");
+    board.send(segment(f, s, filler(100, rng)));
+    board.send(segment(f, s + 200, place(rng, 100, {{0, "he+boundary"}, {30, "needle-one-q7"}})));
+    run.settle(3000);
+    run.wait_held(17, 20000);
+
+    busy.close(board, rng);
+    board.model().drains_taken(true);
+    board.send(segment(f, s + 100, place(rng, 100, {{90, "crossing+t"}})));
+    board.send(segment(f, s + 300, filler(100, rng)));
+    board.send(segment(f, s + 400, place(rng, 100, {{10, "second-part-z4"}})));
+    board.send(segment(f, s + 500, filler(100, rng)));
+    board.send(segment(f, s + 600, filler(100, rng)));
+    run.settle(0);
+    run.wait_held(4, 100000);
+    run.bench.run(2000);
+    board.model().drains_taken(false);
+    busy.check_taken(run.bench, run.log, f, s + 100, "the segment that reaches the held entry");
+    busy.check_taken(run.bench, run.log, f, s + 600, "the fifth segment");
+
+    board.send(segment(f, model_next(board, f), filler(100, rng)));
+    run.settle(4000);
+  } catch (const std::exception& e) {
+    run.bench.failures.add(std::string("stopped: ") + e.what());
+    return finish(run.bench, args.test);
+  }
+  return run.finish_case(args);
+}
+
+// ---------------------------------------------------------------------------------------------
+// HS-7. With next at 600 and 650 to 699 held, an in-order 600 to 749 carries other bytes over
+// the held ones. Bytes 650 to 699 must be scanned from the held copy, so its string is found
+// and the later copy's is not.
+int test_hs7(const Args& args) {
+  HeldRun run(args, 0x0002);
+  std::mt19937_64& rng = run.bench.rng;
+  Scoreboard& board = run.board;
+  try {
+    if (!run.start(args)) return finish(run.bench, args.test);
+    run.bench.egress.ready_probability = args.ready;
+    TcpFlow f = random_flow(rng, 80);
+    board.send(tcp_frame(f, 60, rng, 0x02));
+    uint32_t s = f.seq;
+    run.watch(f, "overtaking copy");
+    board.send(segment(f, s, filler(600, rng)));
+    board.send(segment(f, s + 650, place(rng, 50, {{5, "needle-one-q7"}})));
+    run.settle(2000);
+    run.wait_held(1, 20000);
+    board.send(segment(f, s + 600, place(rng, 150, {{60, "second-part-z4"}})));
+    board.send(segment(f, s + 750, filler(100, rng)));
+    run.settle(4000);
+  } catch (const std::exception& e) {
+    run.bench.failures.add(std::string("stopped: ") + e.what());
+    return finish(run.bench, args.test);
+  }
+  return run.finish_case(args);
+}
+
+// ---------------------------------------------------------------------------------------------
+// HS-8. With next at 100, 400 to 499 is held first and 250 to 449 later with other bytes over
+// 400 to 449. The gap closer drains both, and 400 to 449 must come from the first hold.
+int test_hs8(const Args& args) {
+  HeldRun run(args, 0x0002);
+  std::mt19937_64& rng = run.bench.rng;
+  Scoreboard& board = run.board;
+  try {
+    if (!run.start(args)) return finish(run.bench, args.test);
+    run.bench.egress.ready_probability = args.ready;
+    TcpFlow f = random_flow(rng, 80);
+    board.send(tcp_frame(f, 60, rng, 0x02));
+    uint32_t s = f.seq;
+    run.watch(f, "overlapping holds");
+    board.send(segment(f, s, filler(100, rng)));
+    board.send(segment(f, s + 400, place(rng, 100, {{5, "needle-one-q7"}})));
+    board.send(segment(f, s + 250, place(rng, 200, {{150, "second-part-z4"}})));
+    run.settle(2000);
+    run.wait_held(2, 20000);
+    board.send(segment(f, s + 100, filler(150, rng)));
+    board.send(segment(f, s + 500, filler(100, rng)));
+    run.settle(4000);
+  } catch (const std::exception& e) {
+    run.bench.failures.add(std::string("stopped: ") + e.what());
+    return finish(run.bench, args.test);
+  }
+  return run.finish_case(args);
+}
+
+// ---------------------------------------------------------------------------------------------
+// HS-9. With next at 100 the flow holds 200 to 299 and 600 to 899 in four entries. A fifth
+// segment 250 to 349 with other bytes over 250 to 299 takes fail open. Skipping the real gap
+// at 100 is allowed, but 250 to 299 must not be scanned from the second copy.
+int test_hs9(const Args& args) {
+  HeldRun run(args, 0x0002);
+  std::mt19937_64& rng = run.bench.rng;
+  Scoreboard& board = run.board;
+  try {
+    if (!run.start(args)) return finish(run.bench, args.test);
+    run.bench.egress.ready_probability = args.ready;
+    TcpFlow f = random_flow(rng, 80);
+    board.send(tcp_frame(f, 60, rng, 0x02));
+    uint32_t s = f.seq;
+    run.watch(f, "fail open inside a held entry");
+    board.send(segment(f, s, filler(100, rng)));
+    board.send(segment(f, s + 200, place(rng, 100, {{60, "needle-one-q7"}})));
+    for (uint32_t at : {600u, 700u, 800u}) board.send(segment(f, s + at, filler(100, rng)));
+    run.settle(2000);
+    run.wait_held(4, 20000);
+    board.send(segment(f, s + 250, place(rng, 100, {{15, "second-part-z4"}})));
+    run.settle(3000);
+    board.send(segment(f, model_next(board, f), filler(250, rng)));
+    run.settle(3000);
+    board.send(segment(f, model_next(board, f), filler(100, rng)));
+    run.settle(3000);
+  } catch (const std::exception& e) {
+    run.bench.failures.add(std::string("stopped: ") + e.what());
+    return finish(run.bench, args.test);
+  }
+  return run.finish_case(args);
+}
+
+// ---------------------------------------------------------------------------------------------
+// HS-13. Flow G holds 200 to 299 and is evicted by eight flows of its cache set. Its directory
+// way is then cleared in DRAM, which stands for a flow that has left the table, so its hold
+// timeout FLUSH comes back as FLW_NONE. The held frame must then leave or be counted as
+// dropped, and the scan must stop asking for the flow. In the second phase flow H is held and
+// evicted the same way and still in the table, and DRAM answers its first FLUSH's reads with
+// errors. That FLW_NONE is not a lost flow, so H's held frame must still come back and be
+// scanned once the next FLUSH succeeds.
+int test_hs13(const Args& args) {
+  HeldRun run(args, 0x0002);
+  std::mt19937_64& rng = run.bench.rng;
+  Scoreboard& board = run.board;
+  Bench& bench = run.bench;
+  const uint32_t ticks = 5;
+  std::set<uint64_t> gone;
+  try {
+    tb::DramLayout layout;
+    if (!run.start(args)) return finish(bench, args.test);
+    bench.write(kAgingRate, 0);
+
+    // one held flow, evicted by eight others of its set; returns its flow index
+    auto held_and_evicted = [&](TcpFlow& f, const std::string& name, uint64_t& held_id) -> int64_t {
+      board.send(tcp_frame(f, 60, rng, 0x02));
+      uint32_t s = f.seq;
+      board.send(segment(f, s, filler(100, rng)));
+      held_id = board.send(segment(f, s + 200, place(rng, 100, {{20, "needle-one-q7"}})));
+      run.settle(2000);
+      int64_t index = run.stream.flow_index(model_key(f));
+      if (index < 0) throw std::runtime_error(name + " never crossed the mw_ver to mw_rul link");
+      uint32_t set = mw_ref::cache_set(mw_ref::flow_hash1(ref_key(f)));
+      for (TcpFlow& other : flows_in_set(set, 8, 82, rng)) board.send(tcp_frame(other, 60, rng, 0x02));
+      run.settle(3000);
+      if (!run.stream.records(kRecEvict, uint32_t(index)))
+        throw std::runtime_error(name + " was not evicted by eight flows of its cache set");
+      return index;
+    };
+
+    TcpFlow g = random_flow(rng, 80);
+    uint64_t g_held = 0;
+    int64_t g_index = held_and_evicted(g, "flow G", g_held);
+    gone.insert(g_held);
+    uint64_t bucket = uint64_t(g_index) / 4, way = uint64_t(g_index) % 4;
+    if (bucket >= (1ull << layout.buckets_log2)) throw std::runtime_error("flow G lies in the stash");
+    std::array<uint8_t, 64> line = bench.dram.read_line((layout.dir >> 6) + bucket);
+    line[size_t(44 * way / 8)] &= uint8_t(~(1u << (44 * way % 8)));
+    bench.dram.poke((layout.dir >> 6) + bucket, line);
+
+    // G times out; it is not compared with the model, which still has the flow
+    size_t flushes_before = run.stream.records(kRecFlush, uint32_t(g_index));
+    bench.write(kHoldTimeout, ticks);
+    bench.run(uint64_t(run.tick_cycles) * (ticks + 40));
+    size_t flushes = run.stream.records(kRecFlush, uint32_t(g_index)) - flushes_before;
+    printf("RESULT hs13_gone_flushes %zu FLUSH records in 40 ticks\n", flushes);
+    if (flushes > 2)
+      bench.failures.add("the hold-timeout scan asked for the lost flow G " + std::to_string(flushes) +
+                         " times in 40 ticks");
+    bench.write(kHoldTimeout, 0);
+
+    // H: the first FLUSH meets read errors
+    TcpFlow h = random_flow(rng, 80);
+    run.watch(h, "flow H");
+    uint64_t h_held = 0;
+    int64_t h_index = held_and_evicted(h, "flow H", h_held);
+    size_t h_flushes = run.stream.records(kRecFlush, uint32_t(h_index));
+    bench.dram.error_probability = 1.0;
+    run.hold_timeout(ticks);
+    bool answered = bench.wait_for([&]() { return run.stream.records(kRecFlush, uint32_t(h_index)) > h_flushes; },
+                                   uint64_t(run.tick_cycles) * (ticks + 20));
+    bench.dram.error_probability = 0.0;
+    if (!answered) throw std::runtime_error("no FLUSH of flow H came back within 20 ticks of its timeout");
+    run.settle(uint64_t(run.tick_cycles) * 20);
+    run.settle(2000);
+    board.send(segment(h, model_next(board, h), filler(60, rng)));
+    run.settle(2000);
+  } catch (const std::exception& e) {
+    bench.dram.error_probability = 0.0;
+    bench.failures.add(std::string("stopped: ") + e.what());
+    return finish(bench, args.test);
+  }
+  return run.finish_case(args, gone);
+}
+
+// ---------------------------------------------------------------------------------------------
+// Hold timeouts whose nearest held entry lies at next. While four other flows drain, flow A
+// (fail open) and flow B (fail closed) each reach a held entry with an in-order segment, and
+// one more segment is held behind it. B also holds a third segment beyond a gap. At the hold
+// timeout A drains plainly, with no discontinuity and no TRO_HOLD_TIMEOUT, and the string
+// across its entry is found. B takes the fail mode, scans the two frames that reach next in
+// turn and drops the one beyond the gap, which TRO_HELD_DROP counts. Flow C (fail closed, no
+// entry at next) drops its one held frame.
+int test_timeout_next(const Args& args) {
+  held_cases::Run run(args, 0x0002);
+  std::mt19937_64& rng = run.bench.rng;
+  Scoreboard& board = run.board;
+  try {
+    if (!run.start(args)) return finish(run.bench, args.test);
+    run.bench.egress.ready_probability = args.ready;
+    BusyDrains busy;
+    busy.hold(board, rng, 80);
+    std::vector<TcpFlow> flows;
+    std::vector<uint32_t> first;
+    for (uint16_t port : {80, 81, 81}) {
+      flows.push_back(random_flow(rng, port));
+      board.send(tcp_frame(flows.back(), 60, rng, 0x02));
+      first.push_back(flows.back().seq);
+      board.send(segment(flows.back(), first.back(), filler(100, rng)));
+    }
+    for (size_t k = 0; k < 2; k++)
+      board.send(segment(flows[k], first[k] + 200, place(rng, 100, {{0, "he+boundary"}, {40, "second-part-z4"}})));
+    board.send(segment(flows[2], first[2] + 300, place(rng, 100, {{10, "needle-one-q7"}})));
+    run.settle(3000);
+    run.wait_held(19, 20000);
+
+    busy.close(board, rng);
+    board.model().drains_taken(true);
+    for (size_t k = 0; k < 2; k++) {
+      board.send(segment(flows[k], first[k] + 100, place(rng, 100, {{90, "crossing+t"}})));
+      board.send(segment(flows[k], first[k] + 300, place(rng, 100, {{10, "needle-one-q7"}})));
+    }
+    board.send(segment(flows[1], first[1] + 500, place(rng, 100, {{10, "needle-one-q7"}})));
+    run.settle(0);
+    run.wait_held(6, 100000);
+    run.bench.run(2000);
+    board.model().drains_taken(false);
+    for (size_t k = 0; k < 2; k++) {
+      std::string name = k ? "flow B" : "flow A";
+      busy.check_taken(run.bench, run.log, flows[k], first[k] + 100, name + "'s segment that reaches the entry");
+      busy.check_taken(run.bench, run.log, flows[k], first[k] + 300, name + "'s segment held behind it");
+    }
+
+    uint64_t timeouts = run.bench.counter(kCounterTimeout), drops = run.bench.counter(kCounterHeldDrop);
+    uint64_t model_timeouts = board.model().hold_timeouts(), model_drops = board.model().held_drops();
+    run.hold_timeout(5);
+    run.settle(uint64_t(run.tick_cycles) * 20);
+    run.wait_held(0, 20000);
+    run.settle(2000);
+    uint64_t timeout_rise = run.bench.counter(kCounterTimeout) - timeouts;
+    uint64_t drop_rise = run.bench.counter(kCounterHeldDrop) - drops;
+    uint64_t want_timeouts = board.model().hold_timeouts() - model_timeouts;
+    uint64_t want_drops = board.model().held_drops() - model_drops;
+    printf("RESULT timeout_next_timeouts %lu (model %lu)\nRESULT timeout_next_held_drops %lu (model %lu)\n",
+           (unsigned long)timeout_rise, (unsigned long)want_timeouts, (unsigned long)drop_rise,
+           (unsigned long)want_drops);
+    if (timeout_rise != want_timeouts)
+      run.bench.failures.add("TRO_HOLD_TIMEOUT rose by " + std::to_string(timeout_rise) + ", the model counts " +
+                             std::to_string(want_timeouts));
+    if (drop_rise != want_drops)
+      run.bench.failures.add("TRO_HELD_DROP rose by " + std::to_string(drop_rise) + ", the model counts " +
+                             std::to_string(want_drops));
+    for (TcpFlow& f : flows) board.send(segment(f, model_next(board, f), filler(60, rng)));
+    run.settle(2000);
+  } catch (const std::exception& e) {
+    run.bench.failures.add(std::string("stopped: ") + e.what());
+    return finish(run.bench, args.test);
+  }
+  return run.finish_run(args);
+}
+
+// ---------------------------------------------------------------------------------------------
+// A hold timeout during the flow's own drain. With next at 100 the flow holds 200 to 299 and
+// three jumbo segments beyond gaps. The gap closer drains them, and the jumbo frames are held
+// again under a fresh index. A hold timeout of one 16-cycle tick is written once the drain has
+// started, so the fresh index falls due while the later jumbo frames still come back. Its FLUSH
+// must change nothing, and the timeout after the drain sends the three frames in sequence
+// order under fail open. The run fails as a setup fault unless a FLUSH of the flow crossed the
+// link between the first and the last re-held frame.
+int test_flush_drain(const Args& args) {
+  held_cases::Run run(args, 0x0002);
+  run.tick_cycles = 16;
+  std::mt19937_64& rng = run.bench.rng;
+  Scoreboard& board = run.board;
+  StreamLog stream;
+  try {
+    if (!run.start(args)) return finish(run.bench, args.test);
+    run.bench.egress.ready_probability = args.ready;
+    TcpFlow f = random_flow(rng, 80);
+    board.send(tcp_frame(f, 60, rng, 0x02));
+    uint32_t s = f.seq;
+    board.send(segment(f, s, filler(100, rng)));
+    board.send(segment(f, s + 200, place(rng, 100, {{10, "needle-one-q7"}})));
+    std::vector<uint32_t> jumbo;
+    for (uint32_t k = 0, at = 400; k < 3; k++, at += uint32_t(kJumbo) + 100) {
+      jumbo.push_back(s + at);
+      board.send(segment(f, s + at, place(rng, kJumbo, {{100, "second-part-z4"}, {kJumbo - 10, "crossing+t"}})));
+    }
+    run.settle(3000);
+    run.wait_held(4, 20000);
+
+    uint64_t drains = run.bench.counter(kCounterDrain);
+    board.send(segment(f, s + 100, filler(100, rng)));
+    if (!run.bench.wait_for([&]() { return run.bench.counter(kCounterDrain) > drains; }, 20000))
+      throw std::runtime_error("the gap closer started no drain");
+    run.hold_timeout(1);
+    run.settle(2000);
+    run.wait_held(0, 60000);
+    run.settle(2000);
+
+    // a FLUSH of the flow between the first and the last re-held START
+    int64_t index = stream.flow_index(model_key(f));
+    size_t first_rehold = SIZE_MAX, last_rehold = 0;
+    for (size_t i = 0; i < stream.packets.size(); i++) {
+      const tb::LinkTransfer& t = stream.packets[i].start;
+      if (!t.field(tb::link::kStFlowPkt, 1) || !(tb::link_key(t) == model_key(f))) continue;
+      if (t.field(tb::link::kStReinj, 1) && t.field(tb::link::kStTroAct, 3) == tb::link::kTroHold) {
+        first_rehold = std::min(first_rehold, i);
+        last_rehold = std::max(last_rehold, i);
+      }
+    }
+    bool met = false;
+    for (const StreamLog::Record& r : stream.stream)
+      if (r.type == kRecFlush && int64_t(r.flow) == index && r.after > first_rehold && r.after <= last_rehold) met = true;
+    printf("RESULT flush_drain_met %d\n", int(met));
+    if (first_rehold == SIZE_MAX)
+      run.bench.failures.add("setup: no re-injected frame of the flow was held again");
+    else if (!met)
+      run.bench.failures.add("setup: no FLUSH of the flow came while its drain still re-held frames");
+    board.send(segment(f, model_next(board, f), filler(60, rng)));
+    run.settle(2000);
+  } catch (const std::exception& e) {
+    run.bench.failures.add(std::string("stopped: ") + e.what());
+    return finish(run.bench, args.test);
+  }
+  return run.finish_run(args);
+}
+
+// ---------------------------------------------------------------------------------------------
+// DR-31. New flows first take every handler that misses may take, behind 4,000-cycle DRAM reads.
+// Then flow A, which holds one segment, and flows B, C and D, which hold four jumbo segments
+// each, close their gaps, so their marks take the four handlers kept for marks. A sends 160
+// in-order segments behind its gap closer, which park on its drain handler. A's drain ends
+// first, while B, C and D still re-inject, and its handler then has the long list to release.
+// Flow E closes its gap at a delay after A's re-injected frame has passed the link, which
+// differs from trial to trial, and keeps sending 300 segments at line rate. Every frame must
+// leave once, in order and as the model decides it, within the cycle watchdog. TRO_DEFER is
+// printed, because the fill of the deferred queue is not visible at the ports.
+int test_defer_long(const Args& args) {
+  Bench bench(args.seed, args.watchdog, args.seconds);
+  Scoreboard board(bench, flow_tests::hold_config(0));
+  board.model().config().hold_timeout = 0;
+  LinkOrder link;
+  std::mt19937_64& rng = bench.rng;
+  const uint64_t delays[] = {0, 100, 250};
+  try {
+    mwc::Image image;
+    tb::DramLayout layout;
+    if (!bring_up_rules(bench, flow_rules(), args.h3, layout, image)) return finish(bench, args.test);
+    board.model().load_rules(image.rules);
+    bench.write(kHoldTimeout, 0);
+    bench.write(kAgingRate, 0);
+    bench.mac.mode = tb::Mac::Mode::kLineRate;
+
+    std::set<uint32_t> sets;
+    auto new_flow = [&](uint16_t dport) {
+      while (true) {
+        TcpFlow f = random_flow(rng, dport);
+        if (sets.insert(mw_ref::cache_set(mw_ref::flow_hash1(ref_key(f)))).second) return f;
+      }
+    };
+    std::map<mw::FlowKey, size_t> reinjected;
+    auto previous = tb::link_listener;
+    tb::link_listener = [&, previous](const tb::LinkTransfer& t) {
+      previous(t);
+      if (t.record && t.type == tb::link::kRecStart && t.field(tb::link::kStReinj, 1)) reinjected[tb::link_key(t)]++;
+    };
+
+    uint64_t most_deferred = 0;
+    for (uint64_t delay : delays) {
+      // A, then B, C and D, then E, each with next at 100
+      bench.dram.latency = 160;
+      std::vector<TcpFlow> flows;
+      std::vector<uint32_t> next;
+      for (int k = 0; k < 5; k++) {
+        flows.push_back(new_flow(80));
+        board.send(tcp_frame(flows.back(), 60, rng, 0x02));
+        next.push_back(flows.back().seq);
+        board.send(segment(flows.back(), next.back(), filler(100, rng)));
+      }
+      flw_hazard::settle(bench, board, "the openings");
+      for (size_t k = 0; k < 5; k++) {
+        bool busy = k >= 1 && k <= 3;
+        for (uint32_t j = 0; j < (busy ? 4u : 1u); j++)
+          board.send(segment(flows[k], next[k] + 200 + uint32_t(kJumbo) * j, filler(busy ? kJumbo : 100, rng)));
+      }
+      flw_hazard::settle(bench, board, "the holds", 3000);
+
+      bench.dram.latency = 4000;
+      for (int k = 0; k < 64; k++) {
+        TcpFlow miss = new_flow(82);
+        board.send(tcp_frame(miss, 60, rng, 0x02));
+      }
+      mw::FlowKey a_key = model_key(flows[0]);
+      size_t a_before = reinjected[a_key];
+      for (size_t k = 0; k < 4; k++) board.send(segment(flows[k], next[k] + 100, filler(100, rng)));
+      for (uint32_t j = 0; j < 160; j++) board.send(segment(flows[0], next[0] + 300 + 100 * j, filler(100, rng)));
+
+      uint64_t begun = bench.cycle();
+      while (reinjected[a_key] == a_before && bench.cycle() - begun < 60000) bench.run(4);
+      if (reinjected[a_key] == a_before) throw std::runtime_error("flow A's re-injected frame did not pass the link");
+      bench.run(delay);
+
+      uint64_t deferred = bench.counter(kCounterDefer);
+      TcpFlow& last = flows[4];
+      board.send(segment(last, next[4] + 100, filler(100, rng)));
+      for (uint32_t j = 0; j < 300; j++) board.send(segment(last, next[4] + 300 + 100 * j, filler(100, rng)));
+      flw_hazard::settle(bench, board, "the trial with delay " + std::to_string(delay), 6000);
+      uint64_t trial = bench.counter(kCounterDefer) - deferred;
+      most_deferred = std::max(most_deferred, trial);
+      printf("delay %lu: TRO_DEFER rose by %lu\n", (unsigned long)delay, (unsigned long)trial);
+    }
+    printf("RESULT defer_long_deferred_max %lu packets in one trial\n", (unsigned long)most_deferred);
+    finish_checks(bench, board, 400000, &link);
+  } catch (const std::exception& e) {
+    bench.failures.add(std::string("stopped: ") + e.what());
+  }
+  return finish(bench, args.test);
+}
+
+// ---------------------------------------------------------------------------------------------
+// DR-35. A 512-bucket table holds about two flows a bucket, all of them cached. 64-byte frames
+// of those flows at line rate run first with aging off and then with AGING_RATE at 0xFFFF, its
+// largest value, and an idle timeout that ages nothing. The target is no s_axis_tready stall
+// in either run. The DRAM reads of the second run are the aging visits' directory reads,
+// because every flow hits.
+int test_aging_rate(const Args& args) {
+  Bench bench(args.seed, args.watchdog, args.seconds);
+  Scoreboard board(bench, spec_config());
+  LinkOrder link;
+  std::mt19937_64& rng = bench.rng;
+  try {
+    mwc::Image image;
+    tb::DramLayout layout;
+    layout.buckets_log2 = 9;
+    const uint32_t buckets = 1u << layout.buckets_log2;
+    if (!bring_up_rules(bench, flow_rules(), args.h3, layout, image)) return finish(bench, args.test);
+    board.model().load_rules(image.rules);
+    bench.write(kAgingRate, 0);
+    bench.write(kIdleTimeout, 0xFFFF);
+    bench.write(kCloseTimeout, 0xFFFF);
+    bench.write(kHoldTimeout, 0);
+
+    // two flows a bucket as placement predicts it (the emptier bucket, A on a tie), at most
+    // four a cache set so that no flow is evicted
+    std::vector<int> fill(buckets, 0);
+    std::map<uint32_t, int> per_set;
+    std::vector<TcpFlow> flows;
+    for (int tries = 0; flows.size() < 2 * buckets && tries < 400000; tries++) {
+      TcpFlow f = random_flow(rng, 80);
+      mw_ref::FlowHashes h = mw_ref::flow_hashes(ref_key(f), layout.buckets_log2);
+      uint32_t bucket = fill[h.bucket_b] < fill[h.bucket_a] ? h.bucket_b : h.bucket_a;
+      if (fill[bucket] >= 2 || per_set[h.set] >= 4) continue;
+      fill[bucket]++;
+      per_set[h.set]++;
+      flows.push_back(f);
+    }
+    bench.mac.mode = tb::Mac::Mode::kLineRate;
+    for (TcpFlow& f : flows) board.send(tcp_frame(f, 60, rng, 0x02));
+    drain(bench, board, 400000);
+
+    std::vector<int> ways(5, 0);
+    for (uint32_t b = 0; b < buckets; b++) {
+      std::array<uint8_t, 64> line = bench.dram.read_line((layout.dir >> 6) + b);
+      int valid = 0;
+      for (int w = 0; w < 4; w++) valid += int(flow_tests::directory_field(line, w, 0, 1));
+      ways[size_t(valid)]++;
+    }
+    printf("%zu flows; buckets with 0 to 4 valid ways: %d %d %d %d %d\n", flows.size(), ways[0], ways[1], ways[2],
+           ways[3], ways[4]);
+    printf("RESULT aging_rate_two_way_buckets %d of %u\n", ways[2], buckets);
+    if (ways[2] < int(buckets * 9 / 10))
+      bench.failures.add("setup: only " + std::to_string(ways[2]) + " of " + std::to_string(buckets) +
+                         " buckets have two valid ways");
+
+    RateResult off = rate_run(bench, board, flows, 60, 60, 6000);
+    bench.write(kAgingRate, 0xFFFF);
+    bench.run(2000);
+    uint64_t reads = bench.dram.reads, hits = bench.counter(10);
+    RateResult on = rate_run(bench, board, flows, 60, 60, 20000);
+    uint64_t visits = bench.dram.reads - reads, hit_rise = bench.counter(10) - hits;
+    bench.write(kAgingRate, 0);
+    uint64_t span = bench.mac.last_beat_cycle - bench.mac.first_beat_cycle + 1;
+    printf("RESULT aging_rate_off_mpps %.1f Mpps\nRESULT aging_rate_off_stalls %lu cycles\n", off.mpps,
+           (unsigned long)off.stalls);
+    printf("RESULT aging_rate_max_mpps %.1f Mpps\nRESULT aging_rate_max_stalls %lu cycles\n", on.mpps,
+           (unsigned long)on.stalls);
+    printf("RESULT aging_rate_max_reads %lu DRAM reads in %lu cycles\n", (unsigned long)visits, (unsigned long)span);
+    if (!visits) bench.failures.add("no DRAM read while AGING_RATE was 0xFFFF, so aging did not run");
+    if (hit_rise != on.frames)
+      bench.failures.add("FLW_HIT rose by " + std::to_string(hit_rise) + " for " + std::to_string(on.frames) +
+                         " frames of cached flows");
+    if (off.stalls)
+      bench.failures.add("s_axis_tready low for " + std::to_string(off.stalls) + " cycles with aging off");
+    if (on.stalls)
+      bench.failures.add("s_axis_tready low for " + std::to_string(on.stalls) +
+                         " cycles with AGING_RATE at 0xFFFF; the target is no stall at line rate");
+    finish_checks(bench, board, 400000, &link);
+  } catch (const std::exception& e) {
+    bench.failures.add(std::string("stopped: ") + e.what());
+  }
+  return finish(bench, args.test);
+}
+
+// returns -1 for a test name that is not one of these
+int run(const Args& args) {
+  if (args.test == "hs6") return test_hs6(args);
+  if (args.test == "hs7") return test_hs7(args);
+  if (args.test == "hs8") return test_hs8(args);
+  if (args.test == "hs9") return test_hs9(args);
+  if (args.test == "hs13") return test_hs13(args);
+  if (args.test == "timeout-next") return test_timeout_next(args);
+  if (args.test == "flush-drain") return test_flush_drain(args);
+  if (args.test == "defer-long") return test_defer_long(args);
+  if (args.test == "aging-rate") return test_aging_rate(args);
+  return -1;
+}
+
+}  // namespace hazard_cases
