@@ -41,6 +41,11 @@ Failing tests
    * - ``test-top-hs9``
      - Design review HS-9. The fail-open segment 250 to 349 starts inside the held 200 to 299
        and is scanned from 250, so 250 to 299 come from the later copy.
+   * - ``test-top-hs13``
+     - Design review HS-13. The run clears the directory way of an evicted flow that holds a
+       segment, which stands for a flow that has left the table. Its hold-timeout FLUSH
+       answers ``FLW_NONE`` 49 times in 40 ticks, and the held frame neither leaves nor is
+       counted by a drop counter. The phase before it, a FLUSH whose DRAM reads fail, passes.
 
 Features not built or off at the top level
 ------------------------------------------
@@ -413,7 +418,12 @@ Weaknesses
        valid way instead of two. At the fastest aging (one bucket about every 23 cycles) with
        two valid ways a bucket, aging takes about 27% of the pipeline, and 64-byte line rate
        leaves about 26% spare, so 64-byte hits at line rate with aging at its fastest would
-       back-pressure ingress. No test measures line rate with aging on. Holding stage 2 only
+       back-pressure ingress. ``make test-top-aging-rate`` did not show it. With 1,024 cached
+       flows at two valid ways a bucket on average, 64-byte frames at line rate and
+       ``AGING_RATE`` at 0xFFFF ran at 148.8 Mpps with no ``s_axis_tready`` stall. The aging
+       engine made 1,026 directory reads in those 53,759 cycles, one bucket about every 52
+       cycles, so under that load aging slows down instead of ingress and does not reach its
+       fastest rate. How far aging falls behind is not checked. Holding stage 2 only
        for results that a decision reads (not aging or invalidation results) would remove
        most of it. That change was tried and made the ``aging`` run of ``test-flw`` fail the
        testbench's table-full check once, which was not analysed, so it was not kept.
@@ -470,6 +480,11 @@ Weaknesses
        starts inside a held entry. The entry becomes owed, so its bytes before the segment
        are forwarded unscanned and the overlapping bytes are scanned from the second copy
        (design review HS-9).
+   * - FLUSH answer after a DRAM read error
+     - mw_flw answers a FLUSH whose DRAM read fails with ``FLW_NONE``, the answer it gives for
+       a flow that is not in the table. A held-flow entry must therefore not be freed on
+       ``FLW_NONE`` alone, or a read error at a hold timeout would lose the flow's held frames.
+       ``test-top-hs13`` checks that such a flow's held frame comes back at a later FLUSH.
    * - Held-flow index of a flow that is gone
      - A flow that holds segments and is aged out or evicted and lost keeps its held-flow
        table entry. Its FLUSH comes back as ``FLW_NONE``, its index and DRAM slots are never

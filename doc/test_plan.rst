@@ -368,24 +368,27 @@ Top-level tests
        model decides it. The run fails unless some third frame reached the mw_ver to mw_rul
        link within 8 cycles of the replayed frame (31 of 80 do)
    * - ``test-top-defer-long``
-     - three trials of the deferred-queue case of design review DR-31. New flows take every
-       handler that misses may take behind 4,000-cycle DRAM reads, then four flows close their
-       gaps so that their marks take the four handlers kept for marks. One of them has a
-       single held segment and 160 in-order segments parked behind its mark, and the other
-       three re-inject four jumbo segments each, so the short drain ends first while its
-       handler still has the long list to release. A fifth flow then closes its gap 0, 100
-       or 250 cycles after the short drain's re-injected frame has passed the mw_ver to mw_rul
-       link and sends 300 more segments at line rate. Every frame must leave once and in order
-       as the model decides it, with no assertion and within the cycle watchdog. The deferred
-       queue's fill is not visible at the ports, so the run prints the rise of ``TRO_DEFER``
-       in its worst trial
+     - four trials of the deferred-queue case of design review DR-31. New flows take every
+       handler that misses may take behind 8,000-cycle DRAM reads. Then, with reads at 1,500
+       cycles, four flows close their gaps so that their marks take the four handlers kept for
+       marks. One of them has a single held segment and 160 in-order segments parked behind
+       its mark, and the other three re-inject four jumbo segments each, so the short drain
+       ends first while its handler still has the long list to release. A fifth flow's gap
+       closer is sent so that it is decided right after that drain's end (the timing is learnt
+       from the trial before, and the offset differs per trial), and 300 more segments of that
+       flow follow at line rate. Every frame must leave once and in order as the model decides
+       it, with no assertion and within the cycle watchdog. The run fails as a setup fault
+       unless some fifth gap closer was decided between the short drain's re-injected frame
+       and its replayed list. The deferred queue's fill is not visible at the ports, so the
+       run prints the rise of ``TRO_DEFER`` in its worst trial
    * - ``test-top-aging-rate``
      - 64-byte frames (60 bytes on ``s_axis``) at line rate over about 1,000 cached flows in
        a table of 512 buckets, first with aging off and then with ``AGING_RATE`` at 0xFFFF and
-       idle timeouts that age nothing (DR-35). At least 90% of the buckets must hold exactly
-       two valid ways after the flows open, every frame must hit, and the aging engine must
-       read DRAM. The target is no ``s_axis_tready`` stall in either run, and the run prints
-       Mpps and stall cycles of both
+       idle timeouts that age nothing (DR-35). The buckets must hold two valid ways on
+       average once the flows are open (the placement the run predicts gives exactly two, but
+       the design spreads some to one and three), every frame must hit, and the aging engine
+       must read DRAM. The target is no ``s_axis_tready`` stall in either run, and the run
+       prints Mpps and stall cycles of both
    * - ``test-top-hs6``, ``-hs7``, ``-hs8``, ``-hs9``
      - the held-segment cases of design review HS-6 to HS-9, each built from the example in
        its row (HS-6 with four other flows draining). These runs check the requirements
@@ -398,13 +401,13 @@ Top-level tests
        found by a search of the scanned first-copy bytes. Every frame must leave once
        unchanged, and nothing may stay held
    * - ``test-top-hs13``
-     - a flow that holds a segment is evicted, and its directory way is then cleared in DRAM
-       to stand for a flow that has left the table (HS-13). Its hold-timeout FLUSH comes back
-       as ``FLW_NONE``. The scan may ask for it at most twice in 40 ticks, and its held frame
-       must leave or be counted by a drop counter. A second flow is held and evicted the same
-       way, and DRAM answers the reads of its first FLUSH with errors. Its held frame must
-       still come back at a later FLUSH and be scanned, which is checked against the first
-       copy as in ``test-top-hs6``
+     - a flow that holds a segment is evicted, and DRAM answers the reads of its hold-timeout
+       FLUSH with errors. That ``FLW_NONE`` does not mean the flow is gone, so its held frame
+       must come back at a later FLUSH and be scanned, which is checked against the first copy
+       as in ``test-top-hs6``. A second flow is held and evicted the same way, and its
+       directory way is then cleared in DRAM to stand for a flow that has left the table
+       (HS-13). Its FLUSH comes back as ``FLW_NONE``, the scan may ask for it at most twice in
+       40 ticks, and its held frame must leave or be counted by a drop counter
    * - ``test-top-timeout-next``
      - hold timeouts whose nearest held entry lies at next, reached with four other flows
        draining. The fail-open flow drains plainly, with no ``ST_TRO_DISC`` and no

@@ -415,13 +415,12 @@ int test_hs9(const Args& args) {
 }
 
 // ---------------------------------------------------------------------------------------------
-// HS-13. Flow G holds 200 to 299 and is evicted by eight flows of its cache set. Its directory
-// way is then cleared in DRAM, which stands for a flow that has left the table, so its hold
-// timeout FLUSH comes back as FLW_NONE. The held frame must then leave or be counted as
-// dropped, and the scan must stop asking for the flow. In the second phase flow H is held and
-// evicted the same way and still in the table, and DRAM answers its first FLUSH's reads with
-// errors. That FLW_NONE is not a lost flow, so H's held frame must still come back and be
-// scanned once the next FLUSH succeeds.
+// HS-13. Flow H holds 200 to 299 and is evicted by eight flows of its cache set, and DRAM
+// answers the reads of its hold-timeout FLUSH with errors. That FLW_NONE is not a lost flow, so
+// H's held frame must still come back and be scanned once a later FLUSH succeeds. Flow G is then
+// held and evicted the same way, and its directory way is cleared in DRAM, which stands for a
+// flow that has left the table, so its FLUSH comes back as FLW_NONE. G's held frame must then
+// leave or be counted as dropped, and the scan must stop asking for the flow.
 int test_hs13(const Args& args) {
   HeldRun run(args, 0x0002);
   std::mt19937_64& rng = run.bench.rng;
@@ -451,6 +450,28 @@ int test_hs13(const Args& args) {
       return index;
     };
 
+    // H: the reads of its first FLUSH are answered with errors
+    TcpFlow h = random_flow(rng, 80);
+    run.watch(h, "flow H");
+    uint64_t h_held = 0;
+    int64_t h_index = held_and_evicted(h, "flow H", h_held);
+    bench.dram.error_probability = 1.0;
+    run.hold_timeout(ticks);
+    uint64_t asked = bench.cycle();
+    bool answered = bench.wait_for([&]() { return run.stream.records(kRecFlush, uint32_t(h_index)) > 0; }, 12000);
+    bench.dram.error_probability = 0.0;
+    printf("flow H (index %ld): first FLUSH record %lu cycles after its timeout was written\n", (long)h_index,
+           (unsigned long)(bench.cycle() - asked));
+    if (!answered)
+      bench.failures.add("no FLUSH record of flow H within 12,000 cycles of its timeout while DRAM answered reads "
+                         "with errors");
+    run.settle(uint64_t(run.tick_cycles) * 20);
+    run.settle(2000);
+    board.send(segment(h, model_next(board, h), filler(60, rng)));
+    run.settle(2000);
+    run.hold_timeout(0);
+
+    // G: the flow leaves the table while it holds a segment
     TcpFlow g = random_flow(rng, 80);
     uint64_t g_held = 0;
     int64_t g_index = held_and_evicted(g, "flow G", g_held);
@@ -471,23 +492,6 @@ int test_hs13(const Args& args) {
       bench.failures.add("the hold-timeout scan asked for the lost flow G " + std::to_string(flushes) +
                          " times in 40 ticks");
     bench.write(kHoldTimeout, 0);
-
-    // H: the first FLUSH meets read errors
-    TcpFlow h = random_flow(rng, 80);
-    run.watch(h, "flow H");
-    uint64_t h_held = 0;
-    int64_t h_index = held_and_evicted(h, "flow H", h_held);
-    size_t h_flushes = run.stream.records(kRecFlush, uint32_t(h_index));
-    bench.dram.error_probability = 1.0;
-    run.hold_timeout(ticks);
-    bool answered = bench.wait_for([&]() { return run.stream.records(kRecFlush, uint32_t(h_index)) > h_flushes; },
-                                   uint64_t(run.tick_cycles) * (ticks + 20));
-    bench.dram.error_probability = 0.0;
-    if (!answered) throw std::runtime_error("no FLUSH of flow H came back within 20 ticks of its timeout");
-    run.settle(uint64_t(run.tick_cycles) * 20);
-    run.settle(2000);
-    board.send(segment(h, model_next(board, h), filler(60, rng)));
-    run.settle(2000);
   } catch (const std::exception& e) {
     bench.dram.error_probability = 0.0;
     bench.failures.add(std::string("stopped: ") + e.what());
@@ -640,22 +644,24 @@ int test_flush_drain(const Args& args) {
 }
 
 // ---------------------------------------------------------------------------------------------
-// DR-31. New flows first take every handler that misses may take, behind 4,000-cycle DRAM reads.
-// Then flow A, which holds one segment, and flows B, C and D, which hold four jumbo segments
-// each, close their gaps, so their marks take the four handlers kept for marks. A sends 160
-// in-order segments behind its gap closer, which park on its drain handler. A's drain ends
-// first, while B, C and D still re-inject, and its handler then has the long list to release.
-// Flow E closes its gap at a delay after A's re-injected frame has passed the link, which
-// differs from trial to trial, and keeps sending 300 segments at line rate. Every frame must
-// leave once, in order and as the model decides it, within the cycle watchdog. TRO_DEFER is
-// printed, because the fill of the deferred queue is not visible at the ports.
+// DR-31. New flows first take every handler that misses may take, behind 8,000-cycle DRAM reads.
+// Then, with reads at 1,500 cycles, flow A, which holds one segment, and flows B, C and D, which
+// hold four jumbo segments each, close their gaps, so their marks take the four handlers kept
+// for marks. A sends 160 in-order segments behind its gap closer, which park on its drain
+// handler. A's drain ends first, while B, C and D still re-inject, and its handler then has the
+// long list to release. Flow E's gap closer is sent near the cycle in which A's frame comes back
+// from DRAM, at an offset that differs from trial to trial, so that it is decided right after
+// A's DRAIN_END, and E keeps sending 300 segments at line rate. Every frame must leave once, in
+// order and as the model decides it, within the cycle watchdog. The run fails as a setup fault
+// unless in some trial E's gap closer was decided between A's re-injected frame and A's replayed
+// list. TRO_DEFER is printed, because the fill of the deferred queue is not visible at the ports.
 int test_defer_long(const Args& args) {
   Bench bench(args.seed, args.watchdog, args.seconds);
   Scoreboard board(bench, flow_tests::hold_config(0));
   board.model().config().hold_timeout = 0;
   LinkOrder link;
   std::mt19937_64& rng = bench.rng;
-  const uint64_t delays[] = {0, 100, 250};
+  const int64_t offsets[] = {0, 5, 15, 30};
   try {
     mwc::Image image;
     tb::DramLayout layout;
@@ -673,14 +679,40 @@ int test_defer_long(const Args& args) {
       }
     };
     std::map<mw::FlowKey, size_t> reinjected;
+    struct Start {
+      mw::FlowKey key;
+      uint32_t seq = 0;
+      bool reinjected = false;
+    };
+    std::vector<Start> starts;  // flow packets of the trial, in link order
+    mw::FlowKey watched_a, watched_e;
+    uint64_t a_back_cycle = 0, e_cycle = 0;
     auto previous = tb::link_listener;
     tb::link_listener = [&, previous](const tb::LinkTransfer& t) {
       previous(t);
-      if (t.record && t.type == tb::link::kRecStart && t.field(tb::link::kStReinj, 1)) reinjected[tb::link_key(t)]++;
+      if (!t.record || t.type != tb::link::kRecStart || !t.field(tb::link::kStFlowPkt, 1)) return;
+      bool again = t.field(tb::link::kStReinj, 1) != 0;
+      if (again) reinjected[tb::link_key(t)]++;
+      starts.push_back(Start{tb::link_key(t), uint32_t(t.field(tb::link::kStTcpSeq, 32)), again});
+      if (again && tb::link_key(t) == watched_a && !a_back_cycle) a_back_cycle = bench.cycle();
+      if (!again && tb::link_key(t) == watched_e && !e_cycle) e_cycle = bench.cycle();
     };
 
-    uint64_t most_deferred = 0;
-    for (uint64_t delay : delays) {
+    // the first read of the held region in a trial, which is A's re-injection
+    tb::DramLayout regions;
+    uint64_t held_read = 0;
+    bench.on_cycle = [&]() {
+      Vmw_top* top = bench.top();
+      if (held_read || !(top->m_axi_dram_arvalid && top->m_axi_dram_arready)) return;
+      uint64_t address = top->m_axi_dram_araddr;
+      if (address >= regions.held && address < regions.held + 65536ull * 9216) held_read = bench.cycle();
+    };
+
+    // Where E's closer should go in is learnt from each trial: the cycles from A's first held
+    // read to its re-injected START on the link, and E's own cycles from ingress to the link.
+    uint64_t most_deferred = 0, back_delay = 3200, travel = 150;
+    int cases_made = 0;
+    for (int64_t offset : offsets) {
       // A, then B, C and D, then E, each with next at 100
       bench.dram.latency = 160;
       std::vector<TcpFlow> flows;
@@ -699,40 +731,82 @@ int test_defer_long(const Args& args) {
       }
       flw_hazard::settle(bench, board, "the holds", 3000);
 
-      bench.dram.latency = 4000;
+      // the misses' reads take 8,000 cycles and the re-injection reads 1,500, so every handler
+      // that misses may take is still busy when A's drain ends
+      bench.dram.latency = 8000;
+      uint64_t reads = bench.dram.reads;
       for (int k = 0; k < 64; k++) {
         TcpFlow miss = new_flow(82);
         board.send(tcp_frame(miss, 60, rng, 0x02));
       }
-      mw::FlowKey a_key = model_key(flows[0]);
-      size_t a_before = reinjected[a_key];
+      bench.wait_for([&]() { return bench.dram.reads >= reads + 60; }, 4000);
+      bench.dram.latency = 1500;
+      mw::FlowKey a_key = model_key(flows[0]), e_key = model_key(flows[4]);
+      starts.clear();
+      held_read = a_back_cycle = e_cycle = 0;
+      watched_a = a_key;
+      watched_e = e_key;
       for (size_t k = 0; k < 4; k++) board.send(segment(flows[k], next[k] + 100, filler(100, rng)));
       for (uint32_t j = 0; j < 160; j++) board.send(segment(flows[0], next[0] + 300 + 100 * j, filler(100, rng)));
 
-      uint64_t begun = bench.cycle();
-      while (reinjected[a_key] == a_before && bench.cycle() - begun < 60000) bench.run(4);
-      if (reinjected[a_key] == a_before) throw std::runtime_error("flow A's re-injected frame did not pass the link");
-      bench.run(delay);
-
+      // E's gap closer goes in about when A's frame comes back from DRAM
+      if (!bench.wait_for([&]() { return held_read != 0; }, 20000))
+        throw std::runtime_error("no read of the held region after the gap closers");
       uint64_t deferred = bench.counter(kCounterDefer);
+      uint64_t send_at = held_read + uint64_t(int64_t(back_delay) - int64_t(travel) + offset);
+      while (bench.cycle() < send_at) bench.run(1);
+      uint64_t e_sent = bench.cycle();
+
       TcpFlow& last = flows[4];
       board.send(segment(last, next[4] + 100, filler(100, rng)));
       for (uint32_t j = 0; j < 300; j++) board.send(segment(last, next[4] + 300 + 100 * j, filler(100, rng)));
-      flw_hazard::settle(bench, board, "the trial with delay " + std::to_string(delay), 6000);
+      size_t busy_reads = 0;
+      bench.wait_for([&]() {
+        busy_reads = bench.dram.read_ids();
+        return std::any_of(starts.begin(), starts.end(), [&](const Start& s) { return s.key == e_key; });
+      }, 20000);
+      flw_hazard::settle(bench, board, "the trial at offset " + std::to_string(offset), 6000);
+      if (a_back_cycle > held_read) back_delay = a_back_cycle - held_read;
+      if (e_cycle > e_sent) travel = e_cycle - e_sent;
       uint64_t trial = bench.counter(kCounterDefer) - deferred;
       most_deferred = std::max(most_deferred, trial);
-      printf("delay %lu: TRO_DEFER rose by %lu\n", (unsigned long)delay, (unsigned long)trial);
+
+      // The case is made when E's gap closer is decided after A's re-injected frame and before
+      // the eighth of A's later frames, because at most seven are deferred and the rest are
+      // replayed from the handler after the DRAIN_END.
+      int64_t closer = -1, back = -1, eighth = -1;
+      int later = 0;
+      uint32_t e_closer_seq = next[4] + 100, a_parked_from = next[0] + 300;
+      for (size_t i = 0; i < starts.size(); i++) {
+        const Start& start = starts[i];
+        if (start.key == e_key && start.seq == e_closer_seq && !start.reinjected && closer < 0) closer = int64_t(i);
+        if (start.key == a_key && start.reinjected && back < 0) back = int64_t(i);
+        if (start.key == a_key && !start.reinjected && back >= 0 && start.seq - a_parked_from < 160 * 100 &&
+            ++later == 8)
+          eighth = int64_t(i);
+      }
+      bool made = back >= 0 && closer > back && eighth > closer;
+      cases_made += made;
+      printf("offset %ld (A back %lu cycles after its read, E's closer %lu cycles to the link): TRO_DEFER rose by %lu, read IDs busy at E's closer %zu, link positions of A's re-injected "
+             "frame %ld, E's closer %ld, A's eighth later frame %ld\n",
+             (long)offset, (unsigned long)back_delay, (unsigned long)travel, (unsigned long)trial, busy_reads, (long)back, (long)closer, (long)eighth);
     }
     printf("RESULT defer_long_deferred_max %lu packets in one trial\n", (unsigned long)most_deferred);
+    printf("RESULT defer_long_cases_made %d of %zu trials\n", cases_made, sizeof offsets / sizeof offsets[0]);
+    if (!cases_made)
+      bench.failures.add("setup: in no trial was E's gap closer decided between A's re-injected frame and A's "
+                         "replayed list");
+    bench.on_cycle = nullptr;
     finish_checks(bench, board, 400000, &link);
   } catch (const std::exception& e) {
+    bench.on_cycle = nullptr;
     bench.failures.add(std::string("stopped: ") + e.what());
   }
   return finish(bench, args.test);
 }
 
 // ---------------------------------------------------------------------------------------------
-// DR-35. A 512-bucket table holds about two flows a bucket, all of them cached. 64-byte frames
+// DR-35. A 512-bucket table holds two flows a bucket on average, all of them cached. 64-byte frames
 // of those flows at line rate run first with aging off and then with AGING_RATE at 0xFFFF, its
 // largest value, and an idle timeout that ages nothing. The target is no s_axis_tready stall
 // in either run. The DRAM reads of the second run are the aging visits' directory reads,
@@ -781,10 +855,10 @@ int test_aging_rate(const Args& args) {
     }
     printf("%zu flows; buckets with 0 to 4 valid ways: %d %d %d %d %d\n", flows.size(), ways[0], ways[1], ways[2],
            ways[3], ways[4]);
-    printf("RESULT aging_rate_two_way_buckets %d of %u\n", ways[2], buckets);
-    if (ways[2] < int(buckets * 9 / 10))
-      bench.failures.add("setup: only " + std::to_string(ways[2]) + " of " + std::to_string(buckets) +
-                         " buckets have two valid ways");
+    double mean = double(ways[1] + 2 * ways[2] + 3 * ways[3] + 4 * ways[4]) / double(buckets);
+    printf("RESULT aging_rate_ways %.2f valid ways a bucket\n", mean);
+    if (mean < 1.95)
+      bench.failures.add("setup: the buckets hold " + std::to_string(mean) + " valid ways on average, not two");
 
     RateResult off = rate_run(bench, board, flows, 60, 60, 6000);
     bench.write(kAgingRate, 0xFFFF);
