@@ -649,9 +649,9 @@ int test_flush_drain(const Args& args) {
 // hold four jumbo segments each, close their gaps, so their marks take the four handlers kept
 // for marks. A sends 160 in-order segments behind its gap closer, which park on its drain
 // handler. A's drain ends first, while B, C and D still re-inject, and its handler then has the
-// long list to release. Flow E's gap closer is sent near the cycle in which A's frame comes back
-// from DRAM, at an offset that differs from trial to trial, so that it is decided right after
-// A's DRAIN_END, and E keeps sending 300 segments at line rate. Every frame must leave once, in
+// long list to release. Flow E's gap closer is sent 0 to 16 cycles after A's frame comes back
+// from DRAM, one offset a trial, so that it reaches the lookup right behind A's re-injected frame
+// and may be decided right after A's DRAIN_END, and E keeps sending 300 segments at line rate. Every frame must leave once, in
 // order and as the model decides it, within the cycle watchdog. The run fails as a setup fault
 // unless in some trial E's gap closer was decided between A's re-injected frame and A's replayed
 // list. TRO_DEFER is printed, because the fill of the deferred queue is not visible at the ports.
@@ -661,7 +661,7 @@ int test_defer_long(const Args& args) {
   board.model().config().hold_timeout = 0;
   LinkOrder link;
   std::mt19937_64& rng = bench.rng;
-  const int64_t offsets[] = {0, 5, 15, 30};
+  const int64_t offsets[] = {0, 4, 8, 12, 16};
   try {
     mwc::Image image;
     tb::DramLayout layout;
@@ -708,9 +708,7 @@ int test_defer_long(const Args& args) {
       if (address >= regions.held && address < regions.held + 65536ull * 9216) held_read = bench.cycle();
     };
 
-    // Where E's closer should go in is learnt from each trial: the cycles from A's first held
-    // read to its re-injected START on the link, and E's own cycles from ingress to the link.
-    uint64_t most_deferred = 0, back_delay = 3200, travel = 150;
+    uint64_t most_deferred = 0;
     int cases_made = 0;
     for (int64_t offset : offsets) {
       // A, then B, C and D, then E, each with next at 100
@@ -753,7 +751,7 @@ int test_defer_long(const Args& args) {
       if (!bench.wait_for([&]() { return held_read != 0; }, 20000))
         throw std::runtime_error("no read of the held region after the gap closers");
       uint64_t deferred = bench.counter(kCounterDefer);
-      uint64_t send_at = held_read + uint64_t(int64_t(back_delay) - int64_t(travel) + offset);
+      uint64_t send_at = held_read + bench.dram.latency + uint64_t(offset);
       while (bench.cycle() < send_at) bench.run(1);
       uint64_t e_sent = bench.cycle();
 
@@ -766,8 +764,8 @@ int test_defer_long(const Args& args) {
         return std::any_of(starts.begin(), starts.end(), [&](const Start& s) { return s.key == e_key; });
       }, 20000);
       flw_hazard::settle(bench, board, "the trial at offset " + std::to_string(offset), 6000);
-      if (a_back_cycle > held_read) back_delay = a_back_cycle - held_read;
-      if (e_cycle > e_sent) travel = e_cycle - e_sent;
+      uint64_t back_delay = a_back_cycle > held_read ? a_back_cycle - held_read : 0;
+      uint64_t travel = e_cycle > e_sent ? e_cycle - e_sent : 0;
       uint64_t trial = bench.counter(kCounterDefer) - deferred;
       most_deferred = std::max(most_deferred, trial);
 
@@ -787,7 +785,7 @@ int test_defer_long(const Args& args) {
       }
       bool made = back >= 0 && closer > back && eighth > closer;
       cases_made += made;
-      printf("offset %ld (A back %lu cycles after its read, E's closer %lu cycles to the link): TRO_DEFER rose by %lu, read IDs busy at E's closer %zu, link positions of A's re-injected "
+      printf("offset %ld (A on the link %lu cycles after its read, E's closer %lu cycles after it was sent): TRO_DEFER rose by %lu, read IDs busy at E's closer %zu, link positions of A's re-injected "
              "frame %ld, E's closer %ld, A's eighth later frame %ld\n",
              (long)offset, (unsigned long)back_delay, (unsigned long)travel, (unsigned long)trial, busy_reads, (long)back, (long)closer, (long)eighth);
     }
