@@ -399,7 +399,9 @@ Top-level tests
        ``ST_TRO_DISC`` and only where the byte at the old end had not been sent (a real gap),
        and no byte sent may be left unscanned at the end. The content events must be those
        found by a search of the scanned first-copy bytes. Every frame must leave once
-       unchanged, and nothing may stay held
+       unchanged, and nothing may stay held. In ``test-top-hs6`` the fifth segment is sent
+       twice more after the other drains have ended, as a sender resends what is not
+       acknowledged, and those copies may be dropped when a drop counter counts each one
    * - ``test-top-hs13``
      - a flow that holds a segment is evicted, and DRAM answers the reads of its hold-timeout
        FLUSH with errors. That ``FLW_NONE`` does not mean the flow is gone, so its held frame

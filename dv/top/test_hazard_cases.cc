@@ -280,12 +280,15 @@ struct HeldRun : held_cases::Run {
 // ---------------------------------------------------------------------------------------------
 // HS-6. Four other flows drain. With next at 100 and 200 to 299 held, the in-order 100 to 199
 // reaches the entry but cannot start a drain. Three more segments are held behind it, and a
-// fifth one takes fail open. The stream has no gap, so every byte of 0 to 799 must be scanned
-// once and in order, including the string across 199 and 200.
+// fifth one takes fail open. Once the drains have ended the fifth segment is sent twice more, as
+// a sender resends what is not acknowledged, and then 700 to 799. The stream has no gap, so
+// every byte of 0 to 799 must be scanned once and in order, including the string across 199
+// and 200. Copies of the fifth segment may be dropped if a drop counter counts them.
 int test_hs6(const Args& args) {
   HeldRun run(args, 0x0002);
   std::mt19937_64& rng = run.bench.rng;
   Scoreboard& board = run.board;
+  std::set<uint64_t> resent;
   try {
     if (!run.start(args)) return finish(run.bench, args.test);
     run.bench.egress.ready_probability = args.ready;
@@ -306,7 +309,8 @@ int test_hs6(const Args& args) {
     board.send(segment(f, s + 300, filler(100, rng)));
     board.send(segment(f, s + 400, place(rng, 100, {{10, "second-part-z4"}})));
     board.send(segment(f, s + 500, filler(100, rng)));
-    board.send(segment(f, s + 600, filler(100, rng)));
+    std::vector<uint8_t> fifth = segment(f, s + 600, filler(100, rng));
+    resent.insert(board.send(fifth));
     run.settle(0);
     run.wait_held(4, 100000);
     run.bench.run(2000);
@@ -314,13 +318,18 @@ int test_hs6(const Args& args) {
     busy.check_taken(run.bench, run.log, f, s + 100, "the segment that reaches the held entry");
     busy.check_taken(run.bench, run.log, f, s + 600, "the fifth segment");
 
-    board.send(segment(f, model_next(board, f), filler(100, rng)));
+    // the sender resends the fifth segment twice, as TCP would until it is acknowledged
+    for (int k = 0; k < 2; k++) {
+      resent.insert(board.send(fifth));
+      run.settle(3000);
+    }
+    board.send(segment(f, s + 700, filler(100, rng)));
     run.settle(4000);
   } catch (const std::exception& e) {
     run.bench.failures.add(std::string("stopped: ") + e.what());
     return finish(run.bench, args.test);
   }
-  return run.finish_case(args);
+  return run.finish_case(args, resent);
 }
 
 // ---------------------------------------------------------------------------------------------
