@@ -371,7 +371,15 @@ Weaknesses
        whose handler must release about 200 parked frames (400 cycles), and starts a new drain
        on that entry at once. The new mark waits up to the release time or a miss handler's
        free, and at 64-byte line rate about 150 frames of its flow are deferred. DRAIN_ENDs
-       queued behind the waiting mark cannot pass it. No test makes that case. Counting a
+       queued behind the waiting mark cannot pass it. ``make test-top-defer-long`` makes
+       that case in two of its three trials, where the fifth gap closer is decided right
+       after the short drain's re-injected frame, and passes: ``TRO_DEFER`` rose by at most 2
+       packets in a trial. The replay of the long list kept later STARTs out of the lookup, so
+       the fifth flow's packets did not get past it while the mark waited. In the third trial
+       the gap closer, sent 8 cycles later, reached the mw_ver to mw_rul link only after the
+       whole replay, 1,319 cycles after it was sent, with ``s_axis_tready`` low meanwhile. The
+       deferred queue's fill is not visible at the ports, so the bound itself is only checked
+       by ``a_defer_room``. Counting a
        drain entry of mw_tro as busy until its handler is freed, or a small drain table in
        place of handlers for marks, would close it. The earlier trial that kept a handler
        back tripped ``a_drain_known`` because of the generation wrap. With fewer handlers

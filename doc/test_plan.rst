@@ -368,14 +368,14 @@ Top-level tests
        model decides it. The run fails unless some third frame reached the mw_ver to mw_rul
        link within 8 cycles of the replayed frame (31 of 80 do)
    * - ``test-top-defer-long``
-     - five trials of the deferred-queue case of design review DR-31. New flows take every
+     - three trials of the deferred-queue case of design review DR-31. New flows take every
        handler that misses may take behind 8,000-cycle DRAM reads. Then, with reads at 1,500
        cycles, four flows close their gaps so that their marks take the four handlers kept for
        marks. One of them has a single held segment and 160 in-order segments parked behind
        its mark, and the other three re-inject four jumbo segments each, so the short drain
        ends first while its handler still has the long list to release. A fifth flow's gap
-       closer is sent 0, 4, 8, 12 or 16 cycles after the short drain's frame comes back from
-       DRAM, one offset a trial, so that it reaches the lookup right behind the re-injected
+       closer is sent 4, 6 or 8 cycles after the first data beat of the short drain's frame
+       comes back from DRAM, one offset a trial, so that it reaches the lookup right behind the re-injected
        frame, and 300 more segments of that flow follow at line rate. Every frame must leave once and in order as the model decides
        it, with no assertion and within the cycle watchdog. The run fails as a setup fault
        unless some fifth gap closer was decided between the short drain's re-injected frame

@@ -658,8 +658,8 @@ int test_flush_drain(const Args& args) {
 // hold four jumbo segments each, close their gaps, so their marks take the four handlers kept
 // for marks. A sends 160 in-order segments behind its gap closer, which park on its drain
 // handler. A's drain ends first, while B, C and D still re-inject, and its handler then has the
-// long list to release. Flow E's gap closer is sent 0 to 16 cycles after A's frame comes back
-// from DRAM, one offset a trial, so that it reaches the lookup right behind A's re-injected frame
+// long list to release. Flow E's gap closer is sent 4, 6 or 8 cycles after the first data beat
+// of A's frame comes back from DRAM, one offset a trial, so that it reaches the lookup right behind A's re-injected frame
 // and may be decided right after A's DRAIN_END, and E keeps sending 300 segments at line rate. Every frame must leave once, in
 // order and as the model decides it, within the cycle watchdog. The run fails as a setup fault
 // unless in some trial E's gap closer was decided between A's re-injected frame and A's replayed
@@ -670,7 +670,7 @@ int test_defer_long(const Args& args) {
   board.model().config().hold_timeout = 0;
   LinkOrder link;
   std::mt19937_64& rng = bench.rng;
-  const int64_t offsets[] = {0, 4, 8, 12, 16};
+  const int64_t offsets[] = {4, 6, 8};
   try {
     mwc::Image image;
     tb::DramLayout layout;
@@ -709,12 +709,19 @@ int test_defer_long(const Args& args) {
 
     // the first read of the held region in a trial, which is A's re-injection
     tb::DramLayout regions;
-    uint64_t held_read = 0;
+    uint64_t held_read = 0, held_data = 0;
+    uint32_t held_id = 0;
     bench.on_cycle = [&]() {
       Vmw_top* top = bench.top();
+      if (held_read && !held_data && top->m_axi_dram_rvalid && top->m_axi_dram_rready &&
+          top->m_axi_dram_rid == held_id)
+        held_data = bench.cycle();
       if (held_read || !(top->m_axi_dram_arvalid && top->m_axi_dram_arready)) return;
       uint64_t address = top->m_axi_dram_araddr;
-      if (address >= regions.held && address < regions.held + 65536ull * 9216) held_read = bench.cycle();
+      if (address >= regions.held && address < regions.held + 65536ull * 9216) {
+        held_read = bench.cycle();
+        held_id = top->m_axi_dram_arid;
+      }
     };
 
     uint64_t most_deferred = 0;
@@ -750,7 +757,7 @@ int test_defer_long(const Args& args) {
       bench.dram.latency = 1500;
       mw::FlowKey a_key = model_key(flows[0]), e_key = model_key(flows[4]);
       starts.clear();
-      held_read = a_back_cycle = e_cycle = 0;
+      held_read = held_data = a_back_cycle = e_cycle = 0;
       watched_a = a_key;
       watched_e = e_key;
       for (size_t k = 0; k < 4; k++) board.send(segment(flows[k], next[k] + 100, filler(100, rng)));
@@ -760,8 +767,9 @@ int test_defer_long(const Args& args) {
       if (!bench.wait_for([&]() { return held_read != 0; }, 20000))
         throw std::runtime_error("no read of the held region after the gap closers");
       uint64_t deferred = bench.counter(kCounterDefer);
-      uint64_t send_at = held_read + bench.dram.latency + uint64_t(offset);
-      while (bench.cycle() < send_at) bench.run(1);
+      if (!bench.wait_for([&]() { return held_data != 0; }, 20000))
+        throw std::runtime_error("the first read of the held region was never answered");
+      while (bench.cycle() < held_data + uint64_t(offset)) bench.run(1);
       uint64_t e_sent = bench.cycle();
 
       TcpFlow& last = flows[4];

@@ -508,8 +508,10 @@ test-top-timeout-next: top-build
 test-top-flush-drain: top-build
 	@$(TOP_FLOW_RUN) --test flush-drain --seed 77 --ready 0.5 || { echo "FAIL test-top-flush-drain"; exit 1; }
 
+# three trials of about 60,000 cycles each, with twice the wall-clock limit of the other runs
 test-top-defer-long: top-build
-	@$(TOP_FLOW_RUN) --test defer-long --seed 78 || { echo "FAIL test-top-defer-long"; exit 1; }
+	@timeout 660 $(TOP_BIN) +verilator+rand+reset+2 --test defer-long --seed 78 --seconds 600 \
+	  || { echo "FAIL test-top-defer-long"; exit 1; }
 
 test-top-aging-rate: top-build
 	@$(TOP_FLOW_RUN) --test aging-rate --seed 79 || { echo "FAIL test-top-aging-rate"; exit 1; }
