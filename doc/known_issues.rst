@@ -49,6 +49,26 @@ Failing tests
        by its keep mode, and the reference model in this tree still keeps every occurrence
        of a content of a rule with modifiers, so it overflows more often. Outside
        ``make test``.
+   * - ``test-top-hs6``
+     - Design review HS-6. While four other flows drain, an in-order segment reaches a held
+       entry and leaves it at next without a drain, three more segments are held and a fifth
+       takes fail open. Bytes 200 to 599, sent once and in order, are never scanned (the scan
+       skips from 200 to 600 with ``ST_TRO_DISC``).
+   * - ``test-top-hs7``
+     - Design review HS-7. The in-order 600 to 749 overtakes the held 650 to 699 and is
+       scanned whole, so 650 to 699 come from the later copy and its string is reported in
+       place of the held copy's.
+   * - ``test-top-hs8``
+     - Design review HS-8. The later hold 250 to 449 drains ahead of the earlier 400 to 499,
+       so 400 to 449 come from the later copy.
+   * - ``test-top-hs9``
+     - Design review HS-9. The fail-open segment 250 to 349 starts inside the held 200 to 299
+       and is scanned from 250, so 250 to 299 come from the later copy.
+   * - ``test-top-hs13``
+     - Design review HS-13. The run clears the directory way of an evicted flow that holds a
+       segment, which stands for a flow that has left the table. Its hold-timeout FLUSH
+       answers ``FLW_NONE`` 49 times in 40 ticks, and the held frame neither leaves nor is
+       counted by a drop counter. The phase before it, a FLUSH whose DRAM reads fail, passes.
 
 Features not built or off at the top level
 ------------------------------------------
@@ -199,12 +219,17 @@ Weaknesses
        drain, which comes back as old data either way. Entries left behind by a drain of owed
        entries alone keep the flow's first-hold tick in the model as in the design, but no test
        makes a timeout after such a drain.
-       Three rules of ``mw_tro.rst`` are newer than the model, which does not follow them yet:
-       a fail-open hold timeout whose nearest held segment that is not owed lies at next
-       starts a plain drain with no fail mode, ``TRO_HELD_DROP`` counts at the decision of
-       each re-injected frame that is dropped, and a FLUSH that meets the flow's running drain
-       changes nothing. The unit test ``test-tro-hold`` checks all three against its own
-       expected values, and no top-level test reaches them.
+       The model follows the three newer hold-timeout rules of ``mw_tro.rst``. A fail-open
+       timeout whose nearest held segment that is not owed lies at next starts a plain drain,
+       and ``TRO_HELD_DROP`` counts at the decision of each re-injected frame that is dropped
+       (``test-top-timeout-next``). The model's drains take no time, so a FLUSH never meets a
+       running drain there, and the model gives the outcome of the FLUSH asked for after the
+       drain, which is what the rule that such a FLUSH changes nothing leads to
+       (``test-top-flush-drain``). The model's frame-by-frame decisions still follow the hold
+       rules as ``mw_tro.rst`` states them, including the cases HS-6 to HS-9 where those
+       rules break first copy wins or leave bytes unscanned. The runs of those cases
+       therefore check the design against the first copy of each stream, which the model
+       keeps, and not against the model's decisions.
    * - Four drains at once
      - mw_tro drains at most four flows at once, and a drain that finds no free entry waits
        for a later frame of its flow, which a model without timing cannot predict. Tests that
@@ -391,6 +416,32 @@ Weaknesses
        proved. A cost of the count is that a drain can be owed while an ended drain's
        handler releases its list, although a drain entry is free. No test measures how often
        that happens at the top.
+       bound holds only while mw_flw applies a mark at once. mw_flw now holds
+       ``MARK_HANDLERS`` (4) handlers back for marks, so four drains at a time find a handler
+       even with every other handler busy (``drains-busy`` run of ``test-flw``). A mark can
+       still wait while drain handlers whose DRAIN_END has passed are releasing their lists
+       and hold the reserve, until the next handler is freed, and the flow's MAC packets are
+       deferred meanwhile. For example, four drains hold the four handlers, mw_tro ends one
+       whose handler must release about 200 parked frames (400 cycles), and starts a new drain
+       on that entry at once. The new mark waits up to the release time or a miss handler's
+       free, and at 64-byte line rate about 150 frames of its flow are deferred. DRAIN_ENDs
+       queued behind the waiting mark cannot pass it. ``make test-top-defer-long`` makes
+       that case in two of its three trials, where the fifth gap closer is decided right
+       after the short drain's re-injected frame, and passes: ``TRO_DEFER`` rose by at most 2
+       packets in a trial. The replay of the long list kept later STARTs out of the lookup, so
+       the fifth flow's packets did not get past it while the mark waited. In the third trial
+       the gap closer, sent 8 cycles later, reached the mw_ver to mw_rul link only after the
+       whole replay, 1,319 cycles after it was sent, with ``s_axis_tready`` low meanwhile. The
+       deferred queue's fill is not visible at the ports, so the bound itself is only checked
+       by ``a_defer_room``. Counting a
+       drain entry of mw_tro as busy until its handler is freed, or a small drain table in
+       place of handlers for marks, would close it. The earlier trial that kept a handler
+       back tripped ``a_drain_known`` because of the generation wrap. With fewer handlers
+       for misses, each handler number comes round faster, a way keeps naming a freed
+       handler whose generation has come round on an unrelated miss, and a mark for that way
+       is then neither a hold nor an attach and is dropped as stale. The same design with
+       the handlers held back but without the slot test of a way's handler trips
+       ``a_drain_known`` in the ``drains`` run of ``test-flw``, and passes with it.
    * - Chain drop after an epoch change without chains
      - When a packet flagged with ``ST_EPOCH_CHG`` carries no chains, mw_ver keeps the saved
        chains. mw_tro's stale mark moves the drop to the flow's next packet that carries
@@ -433,6 +484,21 @@ Weaknesses
        run of ``make test-flw`` measures 2.216 cycles per packet against 2.69 with every
        bucket of its small table visited each tick. No top-level test measures line rate with
        aging on.
+     - Stage 2 keeps every operation other than an END for one cycle behind an operation whose
+       result waits in the decision register, so a MAC START behind an aging, drain, FLUSH or
+       invalidation operation waits a cycle. An aging visit costs three pipeline cycles per
+       valid way instead of two. At the fastest aging (one bucket about every 23 cycles) with
+       two valid ways a bucket, aging takes about 27% of the pipeline, and 64-byte line rate
+       leaves about 26% spare, so 64-byte hits at line rate with aging at its fastest would
+       back-pressure ingress. ``make test-top-aging-rate`` did not show it. With 1,024 cached
+       flows at two valid ways a bucket on average, 64-byte frames at line rate and
+       ``AGING_RATE`` at 0xFFFF ran at 148.8 Mpps with no ``s_axis_tready`` stall. The aging
+       engine made 1,026 directory reads in those 53,759 cycles, one bucket about every 52
+       cycles, so under that load aging slows down instead of ingress and does not reach its
+       fastest rate. How far aging falls behind is not checked. Holding stage 2 only
+       for results that a decision reads (not aging or invalidation results) would remove
+       most of it. That change was tried and made the ``aging`` run of ``test-flw`` fail the
+       testbench's table-full check once, which was not analysed, so it was not kept.
    * - Files above the split size
      - ``rtl/flw/mw_flw_miss.v`` was split once more: the free handler, the handlers held back
        for marks, the bucket waits of a new handler, the release of buckets and the FLUSH and
@@ -486,6 +552,11 @@ Weaknesses
        starts inside a held entry. The entry becomes owed, so its bytes before the segment
        are forwarded unscanned and the overlapping bytes are scanned from the second copy
        (design review HS-9).
+   * - FLUSH answer after a DRAM read error
+     - mw_flw answers a FLUSH whose DRAM read fails with ``FLW_NONE``, the answer it gives for
+       a flow that is not in the table. A held-flow entry must therefore not be freed on
+       ``FLW_NONE`` alone, or a read error at a hold timeout would lose the flow's held frames.
+       ``test-top-hs13`` checks that such a flow's held frame comes back at a later FLUSH.
    * - Held-flow index of a flow that is gone
      - A flow that holds segments and is aged out or evicted and lost keeps its held-flow
        table entry. Its FLUSH comes back as ``FLW_NONE``, its index and DRAM slots are never
