@@ -205,6 +205,34 @@ module mw_flw (
   localparam integer L_W = $clog2(HANDLERS + 1);
   localparam [L_W-1:0] WAIT_LIST = HANDLERS[L_W-1:0];
 
+  // Table layout registers. The size and bases are static once FLOW_START is written, so we
+  // register them with the FLOW_START pulse, and every mask and bound taken from them starts
+  // at a flop instead of the input delay of the port.
+  reg [4:0] table_log2;
+  reg [DRAM_ADDR_W-1:0] table_dir_base;
+  reg [DRAM_ADDR_W-1:0] table_ctx_base;
+  reg [DRAM_ADDR_W-1:0] table_set_base;
+  reg [DRAM_ADDR_W-1:0] table_stash_base;
+  reg table_start;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_log2 <= 5'd0;
+      table_dir_base <= {DRAM_ADDR_W{1'b0}};
+      table_ctx_base <= {DRAM_ADDR_W{1'b0}};
+      table_set_base <= {DRAM_ADDR_W{1'b0}};
+      table_stash_base <= {DRAM_ADDR_W{1'b0}};
+      table_start <= 1'b0;
+    end else begin
+      table_log2 <= buckets_log2;
+      table_dir_base <= dir_base;
+      table_ctx_base <= ctx_base;
+      table_set_base <= set_base;
+      table_stash_base <= stash_base;
+      table_start <= flow_start;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Miss handlers, park buffer, init
   wire [H-1:0] handler_active;
@@ -357,7 +385,7 @@ module mw_flw (
       .running     (running),
       .tick        (tick),
       .aging_rate  (aging_rate),
-      .buckets_log2(buckets_log2),
+      .buckets_log2(table_log2),
       .visit_req   (visit_req),
       .visit_bucket(visit_bucket),
       .visit_take  (visit_take),
@@ -709,7 +737,7 @@ module mw_flw (
       .handler_slot(handler_slot),
       .handler_filling(handler_filling),
       .handler_attached(handler_attached),
-      .buckets_log2(buckets_log2),
+      .buckets_log2(table_log2),
       .tick(tick)
   );
 
@@ -1099,12 +1127,12 @@ module mw_flw (
       .stg_data           (stg_data),
       .stage_done_valid   (stage_done_valid),
       .stage_done_handler (stage_done_handler),
-      .dir_base           (dir_base),
-      .ctx_base           (ctx_base),
-      .set_base           (set_base),
-      .stash_base         (stash_base),
-      .buckets_log2       (buckets_log2),
-      .flow_start         (flow_start),
+      .dir_base           (table_dir_base),
+      .ctx_base           (table_ctx_base),
+      .set_base           (table_set_base),
+      .stash_base         (table_stash_base),
+      .buckets_log2       (table_log2),
+      .flow_start         (table_start),
       .tick               (tick),
       .sweep_done         (sweep_done),
       .event_new          (event_new),

@@ -3,8 +3,8 @@
 //
 // A miss or drain mark takes the handler that the lookup chose one cycle earlier, through the
 // decision register. A FLUSH request or an aging visit takes the lowest free handler in a
-// cycle without such an allocation, and only while the lookup's decision stage cannot choose
-// the same one. The new handler waits for every older handler that still holds one of its
+// cycle without such an allocation and without a relocation claim test, and only while the
+// lookup's decision stage cannot choose the same one. The new handler waits for every older handler that still holds one of its
 // buckets, and the buckets of a handler are released here.
 module mw_flw_alloc (
     clk,
@@ -27,6 +27,7 @@ module mw_flw_alloc (
     alloc_bucket_b,
     drain_alloc_valid,
     alloc_near,
+    reloc_test,
     flush_alloc_req,
     flush_alloc_flow,
     table_size,
@@ -88,6 +89,7 @@ module mw_flw_alloc (
   input wire [BKT_W-1:0] alloc_bucket_b;
   input wire drain_alloc_valid;
   input wire alloc_near;
+  input wire reloc_test;
   input wire flush_alloc_req;
   input wire [IX_W-1:0] flush_alloc_flow;
   input wire [IX_W:0] table_size;
@@ -181,11 +183,12 @@ module mw_flw_alloc (
   wire [BKT_W-1:0] flush_bucket_b = flush_stash_ok ? flush_entry_bucket_b : flush_bucket;
   assign flush_entry_index = flush_offset[S_W-1:0];
 
-  // Takes of FLUSH requests and visits
+  // Takes of FLUSH requests and visits. Both stand aside in the cycle of a relocation claim
+  // test, which then only has to count the miss in the decision register.
   assign flush_alloc_take = flush_alloc_req && spare && !alloc_valid && !drain_alloc_valid &&
-      !alloc_near;
+      !alloc_near && !reloc_test;
   wire other_alloc = alloc_valid || drain_alloc_valid || flush_alloc_take;
-  assign visit_take = visit_req && spare && !other_alloc && !alloc_near &&
+  assign visit_take = visit_req && spare && !other_alloc && !alloc_near && !reloc_test &&
       (alloc_wait == {H{1'b0}});
   assign visit_skip = visit_req && !other_alloc && (alloc_wait != {H{1'b0}});
 

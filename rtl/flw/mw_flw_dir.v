@@ -120,7 +120,7 @@ module mw_flw_dir (
   output wire [S_W:0] found_after;
   output wire stash_free_any;
   output wire [IX_W-1:0] stash_free_flow;
-  output wire [IX_W:0] table_size;
+  output reg [IX_W:0] table_size;
 
   // Stash entry of a flow index
   input wire [S_W-1:0] entry_index;
@@ -207,7 +207,14 @@ module mw_flw_dir (
   reg [S*BKT_W-1:0] stash_bucket;
   reg [S*BKT_W-1:0] stash_bucket_b;
   wire [4:0] bucket_bits = (buckets_log2 > BKT_MAX) ? BKT_MAX : buckets_log2;
-  assign table_size = {{IX_W{1'b0}}, 1'b1} << (bucket_bits + 5'd2);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_size <= {(IX_W + 1) {1'b0}};
+    end else begin
+      table_size <= {{IX_W{1'b0}}, 1'b1} << (bucket_bits + 5'd2);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Stash search

@@ -399,6 +399,7 @@ module mw_flw_miss (
   wire [1:0] reloc_free;
   wire [REC_SLOT_W-1:0] reloc_slot;
   wire [H-1:0] reloc_wait;
+  wire reloc_cand_valid;
   wire [H*BKT_W-1:0] bucket_a_flat;
   wire [H*BKT_W-1:0] bucket_b_flat;
 
@@ -592,6 +593,7 @@ module mw_flw_miss (
       .alloc_bucket_b      (alloc_bucket_b),
       .drain_alloc_valid   (drain_alloc_valid),
       .alloc_near          (alloc_near),
+      .reloc_test          (reloc_cand_valid),
       .flush_alloc_req     (flush_alloc_req),
       .flush_alloc_flow    (flush_alloc_flow),
       .table_size          (table_size),
@@ -677,7 +679,6 @@ module mw_flw_miss (
   // Relocation candidate: the way of line A or B read by the owner's pick. Its other bucket
   // is taken only when no other handler holds or waits for it, including a handler allocated
   // in this cycle, so the owner never waits for its third bucket.
-  wire reloc_cand_valid;
   wire reloc_cand_recorded;
   wire [BKT_W-1:0] reloc_cand_other;
   wire [FP_W-1:0] reloc_cand_fp;
@@ -723,7 +724,9 @@ module mw_flw_miss (
       .handler_hold    (active & ~released & ~release_now),
       .handler_bucket_a(bucket_a_flat),
       .handler_bucket_b(bucket_b_flat),
-      .new_valid       (alloc_valid || flush_alloc_take || visit_take),
+      .alloc_valid     (alloc_valid),
+      .alloc_bucket_a  (alloc_bucket_a),
+      .alloc_bucket_b  (alloc_bucket_b),
       .new_bucket_a    (new_bucket_a),
       .new_bucket_b    (new_bucket_b),
       .busy            (reloc_busy),

@@ -26,7 +26,9 @@ module mw_flw_reloc (
     handler_hold,
     handler_bucket_a,
     handler_bucket_b,
-    new_valid,
+    alloc_valid,
+    alloc_bucket_a,
+    alloc_bucket_b,
     new_bucket_a,
     new_bucket_b,
     busy,
@@ -80,7 +82,9 @@ module mw_flw_reloc (
   input wire [H-1:0] handler_hold;
   input wire [H*BKT_W-1:0] handler_bucket_a;
   input wire [H*BKT_W-1:0] handler_bucket_b;
-  input wire new_valid;
+  input wire alloc_valid;
+  input wire [BKT_W-1:0] alloc_bucket_a;
+  input wire [BKT_W-1:0] alloc_bucket_b;
   input wire [BKT_W-1:0] new_bucket_a;
   input wire [BKT_W-1:0] new_bucket_b;
 
@@ -104,11 +108,13 @@ module mw_flw_reloc (
   assign last = (index == (owner_one_line ? 3'd3 : 3'd7));
   assign act_owns = claim && (owner == act);
 
-  // The candidate's other bucket is taken when a handler holds it or is allocated with it now
+  // The candidate's other bucket is taken when a handler holds it or a miss in the decision
+  // register names it. FLUSH and aging takes wait out the candidate's cycle, so the test
+  // reads registers only and not the allocation logic.
   reg taken;
   integer i0;
   always @* begin
-    taken = new_valid && ((new_bucket_a == cand_other) || (new_bucket_b == cand_other));
+    taken = alloc_valid && ((alloc_bucket_a == cand_other) || (alloc_bucket_b == cand_other));
     for (i0 = 0; i0 < H; i0 = i0 + 1) begin
       if (handler_hold[i0] && ((handler_bucket_a[i0*BKT_W+:BKT_W] == cand_other) ||
                                (handler_bucket_b[i0*BKT_W+:BKT_W] == cand_other))) begin
