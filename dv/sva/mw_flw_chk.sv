@@ -252,6 +252,8 @@ module mw_flw_miss_chk #(
     input logic [$clog2(H)-1:0] alloc_handler,
     input logic                 drain_alloc_valid,
     input logic [$clog2(H)-1:0] drain_handler,
+    input logic                 flush_alloc_req,
+    input logic [     IX_W-1:0] flush_alloc_flow,
     input logic                 flush_alloc_take,
     input logic                 alloc_near
 );
@@ -306,6 +308,12 @@ module mw_flw_miss_chk #(
   assert property ($onehot0({alloc_valid, drain_alloc_valid, flush_alloc_take, visit_take}));
   a_take_apart :
   assert property ((flush_alloc_take || visit_take) |-> !alloc_near);
+
+  // The FLUSH take reads its flow's place in the table from registers of the cycle before
+  a_flush_hold :
+  assert property (flush_alloc_req && !flush_alloc_take |=> flush_alloc_req);
+  a_flush_flow_hold :
+  assert property (flush_alloc_req && !flush_alloc_take |=> $stable(flush_alloc_flow));
 
   // An aging visit starts only on a bucket that no handler holds or waits for, and one stash
   // flow moves back at a time
@@ -541,6 +549,8 @@ bind mw_flw_miss mw_flw_miss_chk #(
     .alloc_handler    (alloc_handler),
     .drain_alloc_valid(drain_alloc_valid),
     .drain_handler    (drain_handler),
+    .flush_alloc_req  (flush_alloc_req),
+    .flush_alloc_flow (flush_alloc_flow),
     .flush_alloc_take (flush_alloc_take),
     .alloc_near       (alloc_near)
 );

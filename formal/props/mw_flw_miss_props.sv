@@ -432,7 +432,22 @@ module mw_flw_miss_props #(
     end
   end
 
+  // mw_flw_flush holds a request and its flow until the take
+  reg flush_waiting;
+  reg [23:0] flush_waiting_flow;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_waiting <= 1'b0;
+      flush_waiting_flow <= 24'd0;
+    end else begin
+      flush_waiting <= flush_alloc_req && !flush_alloc_take;
+      flush_waiting_flow <= flush_alloc_flow;
+    end
+  end
+
   always @* begin
+    if (flush_waiting) assume (flush_alloc_req && (flush_alloc_flow == flush_waiting_flow));
     if (flush_alloc_req) assume (!flush_busy && sweep_done && flush_alloc_flow < FLOWS);
     if (flush_op_take) assume (flush_op_valid && !flush_out);
     if (flush_result) assume (flush_out);

@@ -16,6 +16,9 @@ module mw_flw_alloc (
     bucket_a_flat,
     bucket_b_flat,
     reloc_wait,
+    third_valid,
+    third_owner,
+    third_bucket,
     release_valid,
     release_handler,
     fill_sent,
@@ -78,6 +81,9 @@ module mw_flw_alloc (
   input wire [H*BKT_W-1:0] bucket_a_flat;
   input wire [H*BKT_W-1:0] bucket_b_flat;
   input wire [H-1:0] reloc_wait;
+  input wire third_valid;
+  input wire [H_W-1:0] third_owner;
+  input wire [BKT_W-1:0] third_bucket;
   input wire release_valid;
   input wire [H_W-1:0] release_handler;
   input wire fill_sent;
@@ -174,23 +180,62 @@ module mw_flw_alloc (
     end
   end
 
-  // A FLUSH owns one bucket: the flow index over four, or bucket A of a stash entry
+  // A FLUSH owns one bucket: the flow index over four, or bucket A of a stash entry. The
+  // request's flow is held while it waits, so its place in the table is decoded into
+  // registers, and the take waits for the first cycle in which they show this request.
+  reg flush_known;
+  reg flush_in_stash;
+  reg flush_in_range;
+  reg [S_W-1:0] flush_stash_index;
   wire [IX_W:0] flush_offset = {1'b0, flush_alloc_flow} - table_size;
-  wire flush_in_stash = ({1'b0, flush_alloc_flow} >= table_size);
-  wire flush_stash_ok = flush_in_stash && (flush_offset < STASH_COUNT) && flush_entry_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_known <= 1'b0;
+      flush_in_stash <= 1'b0;
+      flush_in_range <= 1'b0;
+      flush_stash_index <= {S_W{1'b0}};
+    end else begin
+      flush_known <= flush_alloc_req && !flush_alloc_take;
+      flush_in_stash <= ({1'b0, flush_alloc_flow} >= table_size);
+      flush_in_range <= (flush_offset < STASH_COUNT);
+      flush_stash_index <= flush_offset[S_W-1:0];
+    end
+  end
+
+  wire flush_stash_ok = flush_in_stash && flush_in_range && flush_entry_valid;
   wire [BKT_W-1:0] flush_bucket = !flush_in_stash ? flush_alloc_flow[IX_W-1:2] :
       flush_stash_ok ? flush_entry_bucket : {BKT_W{1'b0}};
   wire [BKT_W-1:0] flush_bucket_b = flush_stash_ok ? flush_entry_bucket_b : flush_bucket;
-  assign flush_entry_index = flush_offset[S_W-1:0];
+  assign flush_entry_index = flush_stash_index;
+
+  // Holders of the visited bucket. This is the wait vector that a visit would get, taken
+  // from registers alone, so that the visit's take does not sit behind the new bucket mux.
+  reg [H-1:0] holding;
+  reg visit_busy;
+  integer i3;
+  always @* begin
+    visit_busy = 1'b0;
+    for (i3 = 0; i3 < H; i3 = i3 + 1) begin
+      holding[i3] = active[i3] && !released[i3] && !release_now[i3];
+      if (holding[i3] && ((bucket_a_flat[i3*BKT_W+:BKT_W] == visit_bucket) ||
+                          (bucket_b_flat[i3*BKT_W+:BKT_W] == visit_bucket))) begin
+        visit_busy = 1'b1;
+      end
+    end
+    if (third_valid && holding[third_owner] && (third_bucket == visit_bucket)) begin
+      visit_busy = 1'b1;
+    end
+  end
 
   // Takes of FLUSH requests and visits. Both stand aside in the cycle of a relocation claim
   // test, which then only has to count the miss in the decision register.
-  assign flush_alloc_take = flush_alloc_req && spare && !alloc_valid && !drain_alloc_valid &&
-      !alloc_near && !reloc_test;
+  assign flush_alloc_take = flush_alloc_req && flush_known && spare && !alloc_valid &&
+      !drain_alloc_valid && !alloc_near && !reloc_test;
   wire other_alloc = alloc_valid || drain_alloc_valid || flush_alloc_take;
   assign visit_take = visit_req && spare && !other_alloc && !alloc_near && !reloc_test &&
-      (alloc_wait == {H{1'b0}});
-  assign visit_skip = visit_req && !other_alloc && (alloc_wait != {H{1'b0}});
+      !visit_busy;
+  assign visit_skip = visit_req && !other_alloc && visit_busy;
 
   assign new_bucket_a = alloc_valid ? alloc_bucket_a : flush_alloc_take ? flush_bucket :
       visit_bucket;
