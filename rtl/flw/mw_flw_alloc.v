@@ -237,9 +237,12 @@ module mw_flw_alloc (
       !visit_busy;
   assign visit_skip = visit_req && !other_alloc && visit_busy;
 
-  assign new_bucket_a = alloc_valid ? alloc_bucket_a : flush_alloc_take ? flush_bucket :
+  // The buckets follow the request, not the take. A visit can only take while no known FLUSH
+  // request is waiting, so every take still gets its own buckets.
+  wire flush_pending = flush_alloc_req && flush_known;
+  assign new_bucket_a = alloc_valid ? alloc_bucket_a : flush_pending ? flush_bucket :
       visit_bucket;
-  assign new_bucket_b = alloc_valid ? alloc_bucket_b : flush_alloc_take ? flush_bucket_b :
+  assign new_bucket_b = alloc_valid ? alloc_bucket_b : flush_pending ? flush_bucket_b :
       visit_bucket;
 
   // Older handlers holding one of the new handler's buckets
