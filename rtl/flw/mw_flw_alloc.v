@@ -209,22 +209,34 @@ module mw_flw_alloc (
   wire [BKT_W-1:0] flush_bucket_b = flush_stash_ok ? flush_entry_bucket_b : flush_bucket;
   assign flush_entry_index = flush_stash_index;
 
-  // Holders of the visited bucket. This is the wait vector that a visit would get, taken
-  // from registers alone, so that the visit's take does not sit behind the new bucket mux.
-  reg [H-1:0] holding;
+  // Holders of the visited bucket, compared with the handler table directly so that the
+  // visit's take does not sit behind the new bucket mux. The take also counts a holder that
+  // releases in this cycle, which keeps the B response inputs off the take, and the visit
+  // then waits a cycle instead of skipping.
+  reg [H-1:0] visit_match;
+  reg visit_held;
   reg visit_busy;
   integer i3;
   always @* begin
+    visit_held = 1'b0;
     visit_busy = 1'b0;
     for (i3 = 0; i3 < H; i3 = i3 + 1) begin
-      holding[i3] = active[i3] && !released[i3] && !release_now[i3];
-      if (holding[i3] && ((bucket_a_flat[i3*BKT_W+:BKT_W] == visit_bucket) ||
-                          (bucket_b_flat[i3*BKT_W+:BKT_W] == visit_bucket))) begin
+      visit_match[i3] = active[i3] && !released[i3] &&
+          ((bucket_a_flat[i3*BKT_W+:BKT_W] == visit_bucket) ||
+           (bucket_b_flat[i3*BKT_W+:BKT_W] == visit_bucket));
+      if (visit_match[i3]) begin
+        visit_held = 1'b1;
+      end
+      if (visit_match[i3] && !release_now[i3]) begin
         visit_busy = 1'b1;
       end
     end
-    if (third_valid && holding[third_owner] && (third_bucket == visit_bucket)) begin
-      visit_busy = 1'b1;
+    if (third_valid && (third_bucket == visit_bucket) && active[third_owner] &&
+        !released[third_owner]) begin
+      visit_held = 1'b1;
+      if (!release_now[third_owner]) begin
+        visit_busy = 1'b1;
+      end
     end
   end
 
@@ -234,14 +246,13 @@ module mw_flw_alloc (
       !drain_alloc_valid && !alloc_near && !reloc_test;
   wire other_alloc = alloc_valid || drain_alloc_valid || flush_alloc_take;
   assign visit_take = visit_req && spare && !other_alloc && !alloc_near && !reloc_test &&
-      !visit_busy;
+      !visit_held;
   assign visit_skip = visit_req && !other_alloc && visit_busy;
 
   // The buckets follow the request, not the take. A visit can only take while no known FLUSH
   // request is waiting, so every take still gets its own buckets.
   wire flush_pending = flush_alloc_req && flush_known;
-  assign new_bucket_a = alloc_valid ? alloc_bucket_a : flush_pending ? flush_bucket :
-      visit_bucket;
+  assign new_bucket_a = alloc_valid ? alloc_bucket_a : flush_pending ? flush_bucket : visit_bucket;
   assign new_bucket_b = alloc_valid ? alloc_bucket_b : flush_pending ? flush_bucket_b :
       visit_bucket;
 

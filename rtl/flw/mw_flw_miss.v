@@ -724,7 +724,7 @@ module mw_flw_miss (
       .owner_bucket_a  (bucket_a[reloc_owner]),
       .owner_bucket_b  (bucket_b[reloc_owner]),
       .owner_one_line  (one_line[reloc_owner]),
-      .handler_hold    (active & ~released & ~release_now),
+      .handler_hold    (active & ~released),
       .handler_bucket_a(bucket_a_flat),
       .handler_bucket_b(bucket_b_flat),
       .alloc_valid     (alloc_valid),

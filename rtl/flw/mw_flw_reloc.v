@@ -109,8 +109,8 @@ module mw_flw_reloc (
   assign act_owns = claim && (owner == act);
 
   // The candidate's other bucket is taken when a handler holds it or a miss in the decision
-  // register names it. FLUSH and aging takes wait out the candidate's cycle, so the test
-  // reads registers only and not the allocation logic.
+  // register names it. FLUSH and aging takes wait out the candidate's cycle, and a holder
+  // that releases in this cycle still counts, so the test reads registers only.
   reg taken;
   integer i0;
   always @* begin
