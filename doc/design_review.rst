@@ -9,7 +9,10 @@ mw_flw lookup decision and its handler table, and the flow-table hazards found b
 added DR-24 to DR-30, and the review of that change added DR-31 to DR-40. DR-41 comes from working
 the mirror descriptor prefetch through the cases where a tail write, a reset or a ring wrap
 meets descriptors held on chip, and DR-42 to DR-50 from a review of that design (DR-42
-replaces the back-move part of DR-41). The plan was fixed as the table says, and the fixes are
+replaces the back-move part of DR-41). DR-51 to DR-54 come from working the timing changes
+of mw_flw (registered table size, claim test from registers, FLUSH decode a cycle ahead)
+through the cases where a take meets a relocation claim or a new FLUSH request. No reviewer
+outside that change has worked them yet. The plan was fixed as the table says, and the fixes are
 part of ``spec.rst``, ``flow_protocol.rst``, ``interface.rst`` and the unit pages. A row whose
 fix column starts with "None" was not fixed, and ``known_issues.rst`` lists it.
 
@@ -474,6 +477,43 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
      - None yet. The host models of ``test-hif`` and ``test-top-mirror-reset`` drop their
        reads at a reset but do not assert that the host never answers them.
      - Not yet run.
+   * - DR-51
+     - A relocation owner tests a way whose other bucket is O while a FLUSH or aging visit
+       names O and takes a handler in the same cycle. With the claim test taken off the
+       allocation logic, it no longer sees that take, and the claim is not yet set when the
+       new handler's wait vector is built, so both would own O.
+     - high
+     - A FLUSH or visit take stands aside in a cycle in which a relocation candidate is
+       tested (decision 21 of ``flow_protocol.rst``). The test still counts the miss
+       allocation from the decision register.
+     - ``test-flw-relocate``, ``test-flw-flush``, ``formal-flw_bucket`` and
+       ``a_third_bucket_owned``.
+   * - DR-52
+     - A FLUSH request for a stash flow is raised while the registered decode still shows the
+       previous request, a table flow. A take in that cycle gives the handler the wrong
+       bucket and no stash entry.
+     - high
+     - The take waits for the cycle after the request is raised (decision 22), and
+       ``mw_flw_flush`` holds the request and its flow until the take.
+     - ``test-flw-flush``, ``a_flush_hold`` and ``a_flush_flow_hold``, ``formal-flw_bucket``
+       (the harness holds the flow as ``mw_flw_flush`` does).
+   * - DR-53
+     - ``FLOW_START`` follows the ``BUCKETS_LOG2`` or base write closely, and the unit's
+       registered copy still holds the old value when the directory sweep starts.
+     - medium
+     - ``flow_start`` is registered together with the size and bases, so the sweep and every
+       later use see the values of the same cycle.
+     - Every ``test-flw`` run starts with the sweep, the top-level tests write the registers
+       and ``FLOW_START`` through AXI4-Lite.
+   * - DR-54
+     - A holder gives bucket O back in the cycle in which the relocation owner tests a way
+       whose other bucket is O. The test counts the holder, to keep the B response inputs
+       off the claim path, so the way is passed over, and the miss can end in table full
+       although the move was possible.
+     - low
+     - None. The case needs a release of exactly that bucket in exactly that cycle, and the
+       outcome is a table-full result that the protocol already allows.
+     - No test aims at the cycle.
 
 Held segments
 -------------

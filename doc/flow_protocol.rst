@@ -513,6 +513,19 @@ are specified here.
        and the register holds no allocation. While a drain hold is in the register, no
        parked frame of that handler enters the pipeline. With these rules every
        decision sees the handlers as if they had been written at the decision.
+   * - 21
+     - A relocation owner tests its candidate way against the handler table and the
+       miss allocation in the decision register, and in that cycle no FLUSH or aging
+       visit takes a handler. The test then reads registers only, and every handler
+       allocated in its cycle is still counted. A holder that gives its buckets back in
+       that cycle also still counts, and the candidate is passed over. A new handler that
+       names the claimed bucket waits for the owner, as before.
+   * - 22
+     - A FLUSH request takes a handler no earlier than the cycle after it was raised,
+       because whether its flow lies in the table or the stash, and which stash entry
+       it names, is decoded into registers. The request and its flow stay unchanged
+       until the take. The stash entry itself is read in the take cycle, so a move-back
+       or stash insert of the cycle before is seen.
 
 Models
 ------
@@ -765,6 +778,10 @@ What the models leave out
   rule for FLUSH and visit takes and the rule for replays after a drain hold
   (decision 20) are argued in ``units/mw_flw.rst`` and checked by the bound checker,
   not by the model.
+* Relocation and the take order of decisions 21 and 22. Both change only which of
+  two takes goes first, and the bound checker asserts the rules they rely on (a visit
+  only on a free bucket, the FLUSH flow held while it waits, one owner per third
+  bucket).
 * The stream run uses one unit. A run with two units passed 4.7 million states
   without an error but did not finish in five minutes.
 * The deadlock in which every handler waits for a victim in a set whose ways all

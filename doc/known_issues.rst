@@ -145,8 +145,9 @@ Targets missed
    * - Timing at 2.5 ns
      - mw_prs, mw_pbf, mw_mem, mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl (+188 ps) and mw_anc
        (+480 ps), mw_rul (+758 ps) and mw_ver (+342 ps, ``make synth-mw_ver``) meet it in
-       ``make synth``. mw_flw misses it by 1,536 ps (``make synth-mw_flw``, 1,822 ps
-       before the decision register, Weaknesses below).
+       ``make synth``. mw_flw missed it by 1,536 ps (``make synth-mw_flw``, 1,822 ps
+       before the decision register), and no full-size run has finished on the present
+       design (Weaknesses below).
 
 Weaknesses
 ----------
@@ -285,16 +286,20 @@ Weaknesses
        High fanout no longer shows as a failing path, but no path carries wire delay, so every
        slack is optimistic until the design is placed.
    * - mw_flw timing
-     - ``make synth-mw_flw`` missed 2.5 ns by 1,822 ps on the design before the decision
-       register, on paths from the slot RAM's read row through the decision and the handler
-       allocation (121 cells). The decision register cuts that path. On the present design
-       ``make synth-mw_flw`` misses by 1,536 ps (area 210,275 um2), and its ten worst paths
-       start at the ``buckets_log2`` input and run through the directory's bucket mask, the
-       free handler, the bucket compares of a new handler in ``mw_flw_alloc`` and the
-       relocation's claim test into the handler table, about 50 cells. Registering the masks
-       derived from the table size (static while flows are tracked) and moving the claim test
-       out of the allocation cycle are the next steps, and neither is done. The 300 ps margin
-       for placement is not met.
+     - ``make synth-mw_flw`` missed 2.5 ns by 1,822 ps before the decision register and by
+       1,536 ps after it (area 210,275 um2), the second time on paths from the
+       ``buckets_log2`` input through the FLUSH bucket, the new handler's bucket compares and
+       the visit take into the relocation's claim test. The table size and bases are now
+       registered, and the claim test, the visit take and the FLUSH take read registers
+       (``units/mw_flw.rst``, Timing). No full-size run of ``make synth-mw_flw`` has finished
+       on this design, so whether it meets 2.5 ns with the 300 ps wanted for placement is
+       not known. A reduced build (``make synth-mw_flw SYN_PARAMS_mw_flw="SLOTS 256 HANDLERS 16
+       PARK_ENTRIES 32 PENDING_EVICTS 16 STASH_ENTRIES 16"``) gives +316 ps, worst inside
+       ``mw_flw_lookup`` on the stage-2 row into the set RAM, with the handler table's
+       ``flow_index`` at +340 ps. With 64 handlers the handler paths are longer.
+   * - Relocation claim beside a release
+     - A way is passed over when a holder of its other bucket releases it in the cycle of the
+       claim test (DR-54), so a miss can end in table full although the move was possible.
    * - mw_ver ring room path
      - ``make synth-mw_ver`` missed 2.5 ns by 4 ps on 180 endpoints of the extractor's hit
        FIFO, on the path from the candidate queue's head pointer through the ring position of

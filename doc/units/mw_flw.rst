@@ -149,8 +149,9 @@ The register is loaded from stage 2's advance every cycle, so each result is app
 once, also while stage 3 waits for output room, and reset clears its valid bits. The handler
 table applies it as the allocation of that cycle. A new handler's wait vector is built then,
 and a handler that releases its buckets in the same cycle is left out of it. The relocation
-test "a handler allocated in the same cycle" means this allocation or a FLUSH or visit take
-of that cycle, and a new handler naming the claimed third bucket waits for the owner. A FLUSH
+test "a handler allocated in the same cycle" means this allocation, because a FLUSH or visit
+take stands aside in a cycle in which a relocation candidate is tested, and a new handler
+naming the claimed third bucket waits for the owner. A FLUSH
 find that matches at stage 3 marks its way in flight for the stage 2 victim choice of the
 same cycle, as a START leaving stage 3 does, so the START behind it cannot take that slot.
 
@@ -323,8 +324,11 @@ a time in the unit. A handler that needs it while another handler owns it waits 
 owner tries the ways of line A, then of line B, in order (four ways when A equals B). Each
 try reads the way back from the handler's line RAM. A way is passed over at once when it
 records no other bucket, when O is A or B, or when another active handler that has not
-released its buckets has O as its bucket A or B, or a handler allocated in the same cycle
-names O. Otherwise O becomes the owner's third bucket, and every new handler, FLUSH and
+released its buckets by the start of the cycle has O as its bucket A or B, or the miss
+allocation applied from the decision register in the same cycle names O. A holder that
+releases O in the cycle of the test still counts, which keeps the B responses off this path,
+so in that rare cycle a way that could have moved is passed over. No FLUSH or visit takes a handler in the cycle of
+this test, so it reads registers alone and is not behind the allocation logic. Otherwise O becomes the owner's third bucket, and every new handler, FLUSH and
 visit that names O waits for the owner, exactly as for its buckets A and B. The owner never
 waits for a third bucket, so relocation adds no waits that could form a cycle.
 
@@ -538,7 +542,10 @@ Flush
 A FLUSH request from mw_tro is served as ``flow_protocol.rst`` describes (section Flush and
 decision 18). ``mw_flw_flush`` holds the one request in service, from the cycle
 ``flush_ready`` takes it until its FLUSH record leaves on ``dn_*``. The request takes a free
-handler in a cycle in which the lookup allocates none, with bucket A and bucket B both set to
+handler in a cycle in which the lookup allocates none and no relocation candidate is tested,
+and never in the cycle in which it was raised. Whether the flow lies in the table or in the
+stash, and its stash entry, are decoded into registers in that first cycle, from the held
+request and the registered table size. The handler gets bucket A and bucket B both set to
 the flow index divided by four, or to the two buckets of the stash entry for a stash flow. The
 handler waits for the older handlers on that bucket like a miss and then works as follows:
 
@@ -588,8 +595,11 @@ Aging
 
 ``mw_flw_age`` keeps a bucket cursor and a budget of ``aging_rate`` visits, renewed at each
 change of ``tick`` (a budget left from the last tick is dropped). A visit takes a free handler
-in a cycle with no other allocation, and only when no handler holds or waits for the cursor's
-bucket. A busy bucket is skipped until the next pass and counts as a visit, because a bucket
+in a cycle with no other allocation and no relocation test, and only when no handler holds or
+waits for the cursor's bucket. That test compares the cursor with the handler table directly
+rather than reading the new handler's wait vector, so the take does not wait for the bucket
+mux of the allocation. A holder that releases the bucket in the same cycle counts for the
+take but not for the skip, so the visit then waits one cycle and takes the bucket. A busy bucket is skipped until the next pass and counts as a visit, because a bucket
 that many misses share can stay busy for hundreds of ticks and would stop the walk. Up to
 eight visits run at once, because an empty bucket costs a DRAM read and the test rate of 16
 buckets in 500 cycles needs about six. With eight visits of about 180 cycles each, the
@@ -655,7 +665,11 @@ sizes above as defaults. ``MARK_HANDLERS`` (4) handlers are held back for drain 
 (32) slots. ``RELOCATE`` (1) turns on relocation, and 0 gives the design without it for
 comparison. ``HANDLERS`` and ``PENDING_EVICTS`` must be at most 64 (6-bit tags).
 A value of ``buckets_log2`` above 21 is taken as 21, so that table flows (below 2^23) and
-stash flows (from 4B) fit in the 24-bit flow index. The park buffer keeps END bits 63:0 of a parked packet, which is every END field written
+stash flows (from 4B) fit in the 24-bit flow index. The unit registers ``buckets_log2``,
+the four region bases and ``flow_start`` together at its inputs, and ``mw_flw_dir`` registers
+the table size once more, so every mask and bound taken from them starts at a flop. This
+relies on the interface rule that they do not change after ``FLOW_START``, and the sweep
+starts one cycle later than the pulse at the port. The park buffer keeps END bits 63:0 of a parked packet, which is every END field written
 before mw_flw.
 
 Timing
@@ -664,12 +678,31 @@ Timing
 Before the decision register, ``make synth-mw_flw`` missed 2.5 ns by 1,822 ps, from the slot
 RAM's read row through the decision and the handler allocation into the handler table. With
 the register, stage 2 ends at the set row write, the slot information read address, the park
-entry and the decision register, and its stall no longer depends on the decision. On the
-present design ``make synth-mw_flw`` misses 2.5 ns by 1,536 ps. The worst paths start at the
-``buckets_log2`` input and pass the directory's bucket mask, the free handler, the bucket
-compares of a new handler in ``mw_flw_alloc`` and the relocation's claim test before they
-reach the handler table. The table size does not change while flows are tracked, so the masks
-derived from it can be registered, and the claim test can move a cycle earlier.
+entry and the decision register, and its stall no longer depends on the decision. The design
+with the register missed by 1,536 ps in ``make synth-mw_flw``, on paths from the
+``buckets_log2`` input through the bucket mask, the FLUSH bucket, the new handler's bucket
+compares and the visit take into the relocation's claim test and the handler table.
+
+We then took three steps off that path, none of which changes what the unit does at its
+ports:
+
+* The table size, the region bases and ``flow_start`` are registered at the unit's inputs
+  (Limits and parameters), and ``mw_flw_dir`` registers the table size again, so the FLUSH
+  and stash bounds start at flops.
+* The claim test of a relocation reads registers alone (the handler table and the miss in
+  the decision register), because FLUSH and visit takes stand aside in its cycle and a
+  holder that releases in that cycle still counts. The visit
+  take tests its bucket against the handler table directly, and the FLUSH request's place in
+  the table is decoded a cycle ahead (Flush, Aging).
+* The new handler's buckets are selected by the FLUSH request rather than its take, so the
+  bucket compares of the wait vector start after two register levels of select.
+
+A reduced build of the unit (``make synth-mw_flw SYN_PARAMS_mw_flw="SLOTS 256 HANDLERS 16
+PARK_ENTRIES 32 PENDING_EVICTS 16 STASH_ENTRIES 16"``) meets 2.5 ns with +316 ps (area 47,105
+um2). Its worst path is inside ``mw_flw_lookup``, from the stage-2 row register through the
+way compares and the row update into the set RAM's write data (about 60 cells). The
+full-size figure is in the README once a run of ``make synth-mw_flw`` on this design has
+finished.
 
 Not built yet
 -------------

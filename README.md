@@ -270,8 +270,8 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 | mw_csr | `stamp` (input) | `csr_flight_0[15]` | +1416 | 12 | 7,329 | `make synth-mw_csr` |
 
 Cells on a path count the buffers that the timing step inserted. mw_prs, mw_pbf, mw_mem,
-mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl, mw_anc, mw_rul and mw_ver meet 2.5 ns. mw_flw misses it
-by 1,536 ps (below). mw_mem has the least
+mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl, mw_anc, mw_rul and mw_ver meet 2.5 ns. mw_flw missed it
+by 1,536 ps before its latest timing changes (below). mw_mem has the least
 margin, on the read credit of its queues. mw_tro compares the held entries in stage 2, and its
 worst paths now run from the stage-3 record type through the stage-2 forward and those compares
 into the registered nearest-entry distance and scan stop. It had met 2.5 ns by 83 ps, on paths
@@ -304,14 +304,17 @@ worst endpoints were all registers of the handler table in mw_flw_miss, reached 
 from the registered read row of the lookup's slot RAM through the hit and victim decision and
 the handler allocation, 121 cells. The decision's results for the handler table now pass
 through a register (`mw_flw_decision`) and are applied one cycle later, and that path is gone
-from the report. `make synth-mw_flw` on the present design misses 2.5 ns by 1,536 ps (one run,
-2 hours 50 minutes on a loaded machine). Its ten worst paths, all that the run reports in full,
-start at the `buckets_log2` input (500 ps of external delay) and run through the directory's
-bucket mask, the free handler and the new handler's bucket compares in `mw_flw_alloc`, and the
-relocation's claim test into the handler table (`flow_index`, `phase`), about 50 cells. The
-table size is set before `FLOW_START` and never changes while flows are tracked, so the next
-step is to register the masks derived from it, and to take the relocation's claim test out of
-the allocation cycle. The worst path between registers is not in the report.
+from the report. `make synth-mw_flw` then missed 2.5 ns by 1,536 ps (one run, 2 hours 50
+minutes on a loaded machine, the figure in the table), on paths from the `buckets_log2` input
+(500 ps of external delay) through the FLUSH bucket, the new handler's bucket compares in
+`mw_flw_alloc` and the visit take into the relocation's claim test (`flow_index`, `phase`),
+about 50 cells. Since then the table size and region bases are registered at the unit's
+inputs, and the claim test, the visit take and the FLUSH take read registers only. No
+full-size run has finished on that design yet. A reduced build, `make synth-mw_flw
+SYN_PARAMS_mw_flw="SLOTS 256 HANDLERS 16 PARK_ENTRIES 32 PENDING_EVICTS 16 STASH_ENTRIES 16"`,
+meets 2.5 ns with +316 ps (area 47,105 um2), worst inside `mw_flw_lookup` from the stage-2 row
+register into the set RAM's write data. It has a quarter of the handlers, so it does not show
+whether the full size keeps the 300 ps wanted for placement.
 
 Area is the cell and macro area after the timing step's buffering. `make synth` writes the table to
 `build/syn/summary.md`, every unit's 200 worst endpoints with their slack to
