@@ -294,9 +294,10 @@ Weaknesses
        (``units/mw_flw.rst``, Timing). No full-size run of ``make synth-mw_flw`` has finished
        on this design, so whether it meets 2.5 ns with the 300 ps wanted for placement is
        not known. A reduced build (``make synth-mw_flw SYN_PARAMS_mw_flw="SLOTS 256 HANDLERS 16
-       PARK_ENTRIES 32 PENDING_EVICTS 16 STASH_ENTRIES 16"``) gives +316 ps, worst inside
-       ``mw_flw_lookup`` on the stage-2 row into the set RAM, with the handler table's
-       ``flow_index`` at +340 ps. With 64 handlers the handler paths are longer.
+       PARK_ENTRIES 32 PENDING_EVICTS 16 STASH_ENTRIES 16"``) gives +271 ps, worst from the
+       lookup's slot RAM read row through the in-flight compare into the park buffer's replay
+       pointer, with the handler table at +501 ps. With 64 handlers and 256 stash entries the
+       handler paths are longer, and the lookup's are not changed by this work.
    * - Relocation claim beside a release
      - A way is passed over when a holder of its other bucket releases it in the cycle of the
        claim test (DR-54), so a miss can end in table full although the move was possible.

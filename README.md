@@ -312,9 +312,10 @@ about 50 cells. Since then the table size and region bases are registered at the
 inputs, and the claim test, the visit take and the FLUSH take read registers only. No
 full-size run has finished on that design yet. A reduced build, `make synth-mw_flw
 SYN_PARAMS_mw_flw="SLOTS 256 HANDLERS 16 PARK_ENTRIES 32 PENDING_EVICTS 16 STASH_ENTRIES 16"`,
-meets 2.5 ns with +316 ps (area 47,105 um2), worst inside `mw_flw_lookup` from the stage-2 row
-register into the set RAM's write data. It has a quarter of the handlers, so it does not show
-whether the full size keeps the 300 ps wanted for placement.
+meets 2.5 ns with +271 ps (area 47,361 um2), worst from the lookup's slot RAM read row through
+the in-flight compare into the park buffer's replay pointer, and the handler table's endpoints
+have +501 ps or more. It has a quarter of the handlers, so it does not show whether the full
+size keeps the 300 ps wanted for placement.
 
 Area is the cell and macro area after the timing step's buffering. `make synth` writes the table to
 `build/syn/summary.md`, every unit's 200 worst endpoints with their slack to
