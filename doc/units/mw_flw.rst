@@ -700,9 +700,9 @@ ports:
 A reduced build of the unit (``make synth-mw_flw SYN_PARAMS_mw_flw="SLOTS 256 HANDLERS 16
 PARK_ENTRIES 32 PENDING_EVICTS 16 STASH_ENTRIES 16"``) meets 2.5 ns with +271 ps (area 47,361
 um2). Its worst path runs from the lookup's slot RAM read row through the in-flight table
-compare and the stage-1 hold into the park buffer's replay pointer (63 cells). The
+compare and the lookup's control into the park buffer's replay pointer (63 cells). The
 worst handler table endpoint (``phase``) has +501 ps. Before the claim test and the visit take
-stopped counting releases of the same cycle, the reduced build had ``flow_index`` at +340 ps,
+counted a holder that releases in the same cycle, the reduced build had ``flow_index`` at +340 ps,
 on a path from the B response input through the release, the claim test and the owner's
 write. The full-size figure is in the README once a run of ``make synth-mw_flw`` on this
 design has finished.
