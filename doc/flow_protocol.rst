@@ -550,6 +550,19 @@ are specified here.
      - mw_tro starts a drain only while fewer than ``DRAINS`` of its marks are
        outstanding, and mw_flw reports each mark's handler free on
        ``drain_free_count``. A mark then always finds a handler held back for it.
+   * - 22
+     - A relocation owner tests its candidate way against the handler table and the
+       miss allocation in the decision register, and in that cycle no FLUSH or aging
+       visit takes a handler. The test then reads registers only, and every handler
+       allocated in its cycle is still counted. A holder that gives its buckets back in
+       that cycle also still counts, and the candidate is passed over. A new handler that
+       names the claimed bucket waits for the owner, as before.
+   * - 23
+     - A FLUSH request takes a handler no earlier than the cycle after it was raised,
+       because whether its flow lies in the table or the stash, and which stash entry
+       it names, is decoded into registers. The request and its flow stay unchanged
+       until the take. The stash entry itself is read in the take cycle, so a move-back
+       or stash insert of the cycle before is seen.
 
 Models
 ------
@@ -805,6 +818,10 @@ What the models leave out
 * Handlers held back for marks and the mark count of decision 21. The message
   model applies a mark at once, which the count makes true of the RTL, and the
   bound checker asserts it.
+* Relocation and the take order of decisions 22 and 23. Both change only which of
+  two takes goes first, and the bound checker asserts the rules they rely on (a visit
+  only on a free bucket, the FLUSH flow held while it waits, one owner per third
+  bucket).
 * The stream run uses one unit. A run with two units passed 4.7 million states
   without an error but did not finish in five minutes.
 * The deadlock in which every handler waits for a victim in a set whose ways all

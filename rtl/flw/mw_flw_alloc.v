@@ -3,8 +3,8 @@
 //
 // A miss or drain mark takes the handler that the lookup chose one cycle earlier, through the
 // decision register. A FLUSH request or an aging visit takes the lowest free handler in a
-// cycle without such an allocation, and only while the lookup's decision stage cannot choose
-// the same one. The new handler waits for every older handler that still holds one of its
+// cycle without such an allocation and without a relocation claim test, and only while the
+// lookup's decision stage cannot choose the same one. The new handler waits for every older handler that still holds one of its
 // buckets, and the buckets of a handler are released here.
 module mw_flw_alloc (
     clk,
@@ -16,6 +16,9 @@ module mw_flw_alloc (
     bucket_a_flat,
     bucket_b_flat,
     reloc_wait,
+    third_valid,
+    third_owner,
+    third_bucket,
     release_valid,
     release_handler,
     fill_sent,
@@ -27,6 +30,7 @@ module mw_flw_alloc (
     alloc_bucket_b,
     drain_alloc_valid,
     alloc_near,
+    reloc_test,
     flush_alloc_req,
     flush_alloc_flow,
     table_size,
@@ -77,6 +81,9 @@ module mw_flw_alloc (
   input wire [H*BKT_W-1:0] bucket_a_flat;
   input wire [H*BKT_W-1:0] bucket_b_flat;
   input wire [H-1:0] reloc_wait;
+  input wire third_valid;
+  input wire [H_W-1:0] third_owner;
+  input wire [BKT_W-1:0] third_bucket;
   input wire release_valid;
   input wire [H_W-1:0] release_handler;
   input wire fill_sent;
@@ -88,6 +95,7 @@ module mw_flw_alloc (
   input wire [BKT_W-1:0] alloc_bucket_b;
   input wire drain_alloc_valid;
   input wire alloc_near;
+  input wire reloc_test;
   input wire flush_alloc_req;
   input wire [IX_W-1:0] flush_alloc_flow;
   input wire [IX_W:0] table_size;
@@ -172,26 +180,80 @@ module mw_flw_alloc (
     end
   end
 
-  // A FLUSH owns one bucket: the flow index over four, or bucket A of a stash entry
+  // A FLUSH owns one bucket: the flow index over four, or bucket A of a stash entry. The
+  // request's flow is held while it waits, so its place in the table is decoded into
+  // registers, and the take waits for the first cycle in which they show this request.
+  reg flush_known;
+  reg flush_in_stash;
+  reg flush_in_range;
+  reg [S_W-1:0] flush_stash_index;
   wire [IX_W:0] flush_offset = {1'b0, flush_alloc_flow} - table_size;
-  wire flush_in_stash = ({1'b0, flush_alloc_flow} >= table_size);
-  wire flush_stash_ok = flush_in_stash && (flush_offset < STASH_COUNT) && flush_entry_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_known <= 1'b0;
+      flush_in_stash <= 1'b0;
+      flush_in_range <= 1'b0;
+      flush_stash_index <= {S_W{1'b0}};
+    end else begin
+      flush_known <= flush_alloc_req && !flush_alloc_take;
+      flush_in_stash <= ({1'b0, flush_alloc_flow} >= table_size);
+      flush_in_range <= (flush_offset < STASH_COUNT);
+      flush_stash_index <= flush_offset[S_W-1:0];
+    end
+  end
+
+  wire flush_stash_ok = flush_in_stash && flush_in_range && flush_entry_valid;
   wire [BKT_W-1:0] flush_bucket = !flush_in_stash ? flush_alloc_flow[IX_W-1:2] :
       flush_stash_ok ? flush_entry_bucket : {BKT_W{1'b0}};
   wire [BKT_W-1:0] flush_bucket_b = flush_stash_ok ? flush_entry_bucket_b : flush_bucket;
-  assign flush_entry_index = flush_offset[S_W-1:0];
+  assign flush_entry_index = flush_stash_index;
 
-  // Takes of FLUSH requests and visits
-  assign flush_alloc_take = flush_alloc_req && spare && !alloc_valid && !drain_alloc_valid &&
-      !alloc_near;
+  // Holders of the visited bucket, compared with the handler table directly so that the
+  // visit's take does not sit behind the new bucket mux. The take also counts a holder that
+  // releases in this cycle, which keeps the B response inputs off the take, and the visit
+  // then waits a cycle instead of skipping.
+  reg [H-1:0] visit_match;
+  reg visit_held;
+  reg visit_busy;
+  integer i3;
+  always @* begin
+    visit_held = 1'b0;
+    visit_busy = 1'b0;
+    for (i3 = 0; i3 < H; i3 = i3 + 1) begin
+      visit_match[i3] = active[i3] && !released[i3] &&
+          ((bucket_a_flat[i3*BKT_W+:BKT_W] == visit_bucket) ||
+           (bucket_b_flat[i3*BKT_W+:BKT_W] == visit_bucket));
+      if (visit_match[i3]) begin
+        visit_held = 1'b1;
+      end
+      if (visit_match[i3] && !release_now[i3]) begin
+        visit_busy = 1'b1;
+      end
+    end
+    if (third_valid && (third_bucket == visit_bucket) && active[third_owner] &&
+        !released[third_owner]) begin
+      visit_held = 1'b1;
+      if (!release_now[third_owner]) begin
+        visit_busy = 1'b1;
+      end
+    end
+  end
+
+  // Takes of FLUSH requests and visits. Both stand aside in the cycle of a relocation claim
+  // test, which then only has to count the miss in the decision register.
+  assign flush_alloc_take = flush_alloc_req && flush_known && spare && !alloc_valid &&
+      !drain_alloc_valid && !alloc_near && !reloc_test;
   wire other_alloc = alloc_valid || drain_alloc_valid || flush_alloc_take;
-  assign visit_take = visit_req && spare && !other_alloc && !alloc_near &&
-      (alloc_wait == {H{1'b0}});
-  assign visit_skip = visit_req && !other_alloc && (alloc_wait != {H{1'b0}});
+  assign visit_take = visit_req && spare && !other_alloc && !alloc_near && !reloc_test &&
+      !visit_held;
+  assign visit_skip = visit_req && !other_alloc && visit_busy;
 
-  assign new_bucket_a = alloc_valid ? alloc_bucket_a : flush_alloc_take ? flush_bucket :
-      visit_bucket;
-  assign new_bucket_b = alloc_valid ? alloc_bucket_b : flush_alloc_take ? flush_bucket_b :
+  // The buckets follow the request, not the take. A visit can only take while no known FLUSH
+  // request is waiting, so every take still gets its own buckets.
+  wire flush_pending = flush_alloc_req && flush_known;
+  assign new_bucket_a = alloc_valid ? alloc_bucket_a : flush_pending ? flush_bucket : visit_bucket;
+  assign new_bucket_b = alloc_valid ? alloc_bucket_b : flush_pending ? flush_bucket_b :
       visit_bucket;
 
   // Older handlers holding one of the new handler's buckets
