@@ -23,6 +23,7 @@ module mw_ver_chk #(
     input logic [        6:0] queue_count,
     input logic [       12:0] ring_used,
     input logic [        4:0] done_count,
+    input logic               marker_done,
     input logic               end_sent,
     input logic [        4:0] pkt_count,
     input logic               rec_push,
@@ -91,15 +92,17 @@ module mw_ver_chk #(
   a_ring_bound :
   assert property (ring_used <= 13'd4096);
 
-  // An END leaves only after its packet's last candidate
+  // An END leaves only after its packet's last candidate, at the earliest in
+  // the cycle its marker retires
   a_end_after_marker :
-  assert property (end_sent |-> done_count != 5'd0);
+  assert property (end_sent |-> done_count != 5'd0 || marker_done);
   a_done_bound :
   assert property (done_count <= pkt_count);
 
   // Chains: an EVICT reads the slot only after its packets wrote back, one
-  // write a cycle into the chain RAM, a packet's resumed chains follow the
-  // previous packet's marker and come ahead of its own entries
+  // write a cycle into the chain RAM, a resume read no earlier than the
+  // write-back it waits for, a packet's resumed chains after the previous
+  // packet's marker and ahead of its own entries
   a_evict_after_writeback :
   assert property (evict_taken |-> slot_busy == 16'd0);
   a_chain_write_port :
@@ -140,6 +143,7 @@ bind mw_ver mw_ver_chk #(
     .queue_count   (u_queue.count),
     .ring_used     (ring_used),
     .done_count    (done_count),
+    .marker_done   (marker_done),
     .end_sent      (end_sent),
     .pkt_count     (pkt_count),
     .rec_push      (rec_valid),
@@ -151,7 +155,7 @@ bind mw_ver mw_ver_chk #(
     .rs_alloc      (rs_alloc),
     .rs_prev_marked(pkt_marked[rs_seq]),
     .rs_read       (resume_read),
-    .rs_wait       (pkt_wait[16*resume_seq+:16]),
+    .rs_wait       (pkt_wait[16*resume_seq+:16] & ~cw_done),
     .ext_taken     (ext_valid && ext_ready),
     .ext_resumed   (pkt_resumed[ext_seq]),
     .col_count     (col_count)

@@ -424,7 +424,7 @@ module mw_ver (
   ) u_chains (
       .clk    (clk),
       .rd_en  (is_evict || resume_read),
-      .rd_addr(is_evict ? up_slot : pkt_slot[REC_SLOT_W*resume_seq+:REC_SLOT_W]),
+      .rd_addr(is_evict ? up_slot : resume_slot),
       .rd_data(chain_read),
       .wr_en  (chain_wr_en),
       .wr_addr(chain_wr_slot),
@@ -447,13 +447,37 @@ module mw_ver (
   reg rs_drop;
   reg [CHAINS_W-1:0] rs_chains;
 
+  // A write-back in this cycle no longer holds its slot's next packet, whose
+  // read then takes the written entry from the bypass below.
   wire rs_ready = (rs_state == RS_IDLE) && pkt_live[rs_next];
-  wire rs_waits = (pkt_wait[SEQS*rs_next+:SEQS] != {SEQS{1'b0}});
+  wire rs_waits = ((pkt_wait[SEQS*rs_next+:SEQS] & ~cw_done) != {SEQS{1'b0}});
   wire rs_carry = pkt_carry[rs_next];
   wire resume_now = rs_ready && rs_carry && pkt_beat[rs_next] && !rs_waits && !is_evict;
   wire rs_pass = rs_ready && !rs_carry;
 
-  wire [2:0] read_count = chain_read[CX_CHAIN_CNT_W-1:0];
+  // The RAM returns the old entry for a read in the cycle of its write, so a
+  // resume read that meets its slot's write-back takes the entry written.
+  wire [REC_SLOT_W-1:0] resume_slot = pkt_slot[REC_SLOT_W*resume_seq+:REC_SLOT_W];
+  wire cw_same_slot = cw_valid && cw_write && (pkt_slot[REC_SLOT_W*cw_seq+:REC_SLOT_W] == resume_slot);
+  reg rs_bypass;
+  reg [CHAIN_SLICE_W-1:0] rs_bypass_entry;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rs_bypass <= 1'b0;
+    end else if (resume_read) begin
+      rs_bypass <= cw_same_slot;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (resume_read) begin
+      rs_bypass_entry <= cw_entry;
+    end
+  end
+
+  wire [CHAIN_SLICE_W-1:0] resume_entry = rs_bypass ? rs_bypass_entry : chain_read;
+  wire [2:0] read_count = resume_entry[CX_CHAIN_CNT_W-1:0];
   wire [2:0] read_valid = (read_count > 3'd4) ? 3'd4 : read_count;
   wire [CX_CHAIN_W-1:0] rs_chain = rs_chains[CX_CHAIN_W*rs_index[1:0]+:CX_CHAIN_W];
   wire [4:0] rs_skip_bytes = rs_chain[CX_CHAIN_DONE_LSB+:CX_CHAIN_DONE_W];
@@ -469,7 +493,7 @@ module mw_ver (
       ((rs_state == RS_SEND) && ((rs_left == 3'd0) || (rs_step && (rs_left == 3'd1)))) || rs_pass;
 
   // Read ahead for the packet after
-  wire rs_after_waits = (pkt_wait[SEQS*rs_after+:SEQS] != {SEQS{1'b0}});
+  wire rs_after_waits = ((pkt_wait[SEQS*rs_after+:SEQS] & ~cw_done) != {SEQS{1'b0}});
   assign resume_ahead = rs_finish && pkt_live[rs_after] && pkt_carry[rs_after] &&
       pkt_beat[rs_after] && !rs_after_waits && !is_evict;
   assign resume_read = resume_now || resume_ahead;
@@ -500,7 +524,7 @@ module mw_ver (
 
   always @(posedge clk) begin
     if (rs_state == RS_READ) begin
-      rs_chains <= chain_read[CX_CHAINS_LSB-CX_CHAIN_CNT_LSB+:CHAINS_W];
+      rs_chains <= resume_entry[CX_CHAINS_LSB-CX_CHAIN_CNT_LSB+:CHAINS_W];
       rs_drop   <= pkt_fresh[rs_next];
     end
   end
@@ -943,7 +967,9 @@ module mw_ver (
   wire [REC_TYPE_W-1:0] head_type = rec_head[REC_W-1-:REC_TYPE_W];
   wire head_is_start = (head_type == REC_START);
   wire head_is_end = (head_type == REC_END);
-  wire rec_go = rec_head_valid && (!head_is_end || (done_count != 5'd0));
+  // An END may leave in the cycle its marker retires. Markers retire in packet
+  // order, so with no retired marker pending the one at the head is the END's.
+  wire rec_go = rec_head_valid && (!head_is_end || (done_count != 5'd0) || marker_done);
   wire event_now = head_event && out_open && (head_seq == out_seq);
   wire event_with_start = head_event && rec_go && head_is_start && !out_open && (head_seq == (out_seq + 1'b1));
 

@@ -90,9 +90,12 @@ module mw_ver_extract #(
   // Final limit
   wire [     31:0] head_distance = head_off - current_off;
   wire [     31:0] input_distance = in_end_off - current_off;
+  // An end entry without starts at the head means no later beat of the
+  // window's packet can add a start, so every start is final before the merge.
+  wire             head_closes = head_valid && head_end && !head_hits;
   reg  [      5:0] final_limit;
   always @* begin
-    if (ending) begin
+    if (ending || head_closes) begin
       final_limit = WIN_ALL;
     end else if (head_valid) begin
       final_limit = (head_distance >= WIN_OFF) ? WIN_ALL : head_distance[5:0];
