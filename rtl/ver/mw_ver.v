@@ -410,6 +410,7 @@ module mw_ver (
   wire resume_read;
   wire resume_ahead;
   wire [PKT_SEQ_W-1:0] resume_seq = resume_ahead ? rs_after : rs_next;
+  wire [REC_SLOT_W-1:0] resume_slot = pkt_slot[REC_SLOT_W*resume_seq+:REC_SLOT_W];
   reg [CHAIN_SLICE_W-1:0] cw_entry;
   reg cw_write;
   wire [CHAIN_SLICE_W-1:0] fill_entry = up_data[CX_CHAIN_CNT_LSB+:CHAIN_SLICE_W];
@@ -457,7 +458,6 @@ module mw_ver (
 
   // The RAM returns the old entry for a read in the cycle of its write, so a
   // resume read that meets its slot's write-back takes the entry written.
-  wire [REC_SLOT_W-1:0] resume_slot = pkt_slot[REC_SLOT_W*resume_seq+:REC_SLOT_W];
   wire cw_same_slot = cw_valid && cw_write && (pkt_slot[REC_SLOT_W*cw_seq+:REC_SLOT_W] == resume_slot);
   reg rs_bypass;
   reg [CHAIN_SLICE_W-1:0] rs_bypass_entry;
