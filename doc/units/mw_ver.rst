@@ -88,7 +88,8 @@ A hit at beat byte ``p`` in class ``c`` (window length L of 4, 8 or 16) is a can
 at ``PL_OFF + p - L + 1``. Starts before the packet's first lane byte are dropped. The
 extractor holds the starts of one beat as three 48-bit vectors and merges each following beat
 with hits into them. A start is released once no later beat can add an earlier one, which is
-known from the next beat's offset, or from the input position while the FIFO is empty. One
+known from the next beat's offset, from the input position while the FIFO is empty, or at once
+when the next FIFO entry is the packet's end without hits. One
 candidate a cycle is released, lowest start first and, at one start, class 4 before 8 before
 16. The pick is a tree of pairs over the 192 start bits, eight levels deep. Picked entries pass
 a register slice, behind the choice between them and resumed chains, on their way to the
@@ -175,7 +176,9 @@ slot, ``ST_SCAN_LEN`` not 0), whether it drops the saved ones (``ST_TRO_DISC``,
 first lane beat it notes the ring position and stream offset of its first new byte.
 
 A resume sequencer takes packets in order. A packet that carries chains waits until the
-older packets of its slot have written their chains back and reads its slot's entry. With
+older packets of its slot have written their chains back and reads its slot's entry. The read
+may fall in the cycle of the last write-back it waits for. The RAM then returns the old entry,
+so the sequencer takes the entry being written from a register instead. With
 no chain to resume it is done at once. Otherwise it waits until the previous packet's marker
 is in the queue and then allocates one entry a cycle per chain (or counts it as dropped).
 In the cycle a packet is done, the sequencer already reads the slot entry of the packet after
@@ -199,7 +202,9 @@ Output
 
 A START leaves as soon as it reaches the head of the record FIFO. Events of a packet leave
 after its START (in the same transfer as the START when possible), one per transfer, and the
-END leaves once the packet's marker has retired. The END carries ``EN_VER_CUT`` set when
+END leaves in the cycle the packet's marker retires or later. A packet with one candidate
+therefore takes two output cycles (START with the event, then END), and its candidate and
+marker take two cycles in the extractor and at the head of the queue. The END carries ``EN_VER_CUT`` set when
 one of the candidates of a packet that carries no chains was cut, and ``EN_VER_CHAIN_OVF``
 set when the packet had more than 4 chains to save. Because scanning is
 cut-through, a frame whose END turns out bad (a MAC error, for example) has already sent its

@@ -1411,14 +1411,29 @@ int main(int argc, char** argv) {
       size_t bytes;
       unsigned insert;
       unsigned false_permille;
+      bool in_turn;
     };
-    for (const Case& k : {Case{"6-byte packets", 6, 0, 0}, Case{"6-byte packets with hits", 6, 0, 30},
-                          Case{"1,460-byte packets, 1 false hit in 1,000 windows", 1460, 0, 1},
-                          Case{"1,460-byte packets, a string every 50 bytes", 1460, 2, 3}}) {
+    // The last case takes the 16 flows in turn, so no packet finds an older one of its flow in
+    // flight, as with many flows at the top, and each packet holds a whole string of 4 to 6 bytes.
+    std::vector<String> short_plain;
+    for (const String& x : plain)
+      if (x.bytes.size() <= 6 && x.qual.empty() && !x.broken && x.cls >= 0) short_plain.push_back(x);
+    if (short_plain.empty()) error("no string of 4 to 6 bytes for the flows-in-turn case");
+    for (const Case& k : {Case{"6-byte packets", 6, 0, 0, false}, Case{"6-byte packets with hits", 6, 0, 30, false},
+                          Case{"1,460-byte packets, 1 false hit in 1,000 windows", 1460, 0, 1, false},
+                          Case{"1,460-byte packets, a string every 50 bytes", 1460, 2, 3, false},
+                          Case{"6-byte packets, a string in each, flows in turn", 6, 0, 30, true}}) {
       uint64_t begin = cycle;
       size_t beats = drive.size();
       for (int n = 0; n < 200; ++n)
-        add_packet(int(rnd(16)), random_payload(k.bytes, plain, k.insert), 0, k.name, k.false_permille);
+        if (k.in_turn) {
+          std::vector<uint8_t> payload = short_plain[rnd(short_plain.size())].bytes;
+          std::vector<uint8_t> filler = random_payload(k.bytes - payload.size(), plain, 0);
+          payload.insert(payload.end(), filler.begin(), filler.end());
+          add_packet(n % 16, payload, 0, k.name, k.false_permille);
+        } else {
+          add_packet(int(rnd(16)), random_payload(k.bytes, plain, k.insert), 0, k.name, k.false_permille);
+        }
       beats = drive.size() - beats;
       run(2000000);
       std::printf("throughput %s: %.2f cycles per packet, %zu input beats in %llu cycles\n", k.name,
