@@ -91,7 +91,8 @@ finds record k in memory. While no mirror copy runs, the unit keeps up with one 
 64-byte frame at line rate (one every 2.69 cycles) as long as the host answers a write within
 about 680 cycles, because 256 writes may be outstanding. Mirror bursts share that count. With 16, a host that answers in
 60 cycles would hold the records to one every four cycles and stop the stream when every small
-frame alerts.
+frame alerts. ``make test-hif`` offers a record in every cycle to a host that is always
+ready and answers each write after 60 cycles, and measures 2.00 cycles a record.
 
 For example, with ``ALERT_SIZE_LOG2`` = 4, ``ALERT_CONS`` = 3 and 17 records written, records
 17 and 18 go to slots 1 and 2. A record that arrives while these two still wait for their B

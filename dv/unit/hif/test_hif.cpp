@@ -541,6 +541,25 @@ int main(int argc, char **argv) {
   if (b.drops < 40) fail("ring of 2^15 did not fill", 40, b.drops);
   b.consume(true);
 
+  // Rate: a record offered every cycle, the host ready at once and answering each write
+  // after 60 cycles. One record per 64-byte frame at line rate is one every 2.69 cycles.
+  b.irq_count = 1000;
+  b.irq_timer = 0;
+  b.size_log2 = 14;
+  b.aw_percent = 100;
+  b.w_percent = 100;
+  b.b_latency = 60;
+  b.source_percent = 100;
+  const int rate_records = 2000;
+  b.queue_records(rate_records);
+  uint64_t rate_begin = cycle;
+  while (!b.to_send.empty() && cycle - rate_begin < 100000) b.step();
+  double rate = double(cycle - rate_begin) / rate_records;
+  std::printf("alert rate (WRITES_MAX %d): %.2f cycles a record\n", WRITES_MAX, rate);
+  if (WRITES_MAX >= 256 && rate > 2.69) fail("alert records slower than one per 2.69 cycles", 269, uint64_t(rate * 100));
+  b.drain("rate");
+  b.consume(true);
+
   // Random traffic with resets in mid-traffic and a record right after each
   for (int round = 0; round < 10; round++) {
     b.size_log2 = 4 + pick(4);
