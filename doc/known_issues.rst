@@ -19,13 +19,14 @@ Failing tests
    * - ``test-top-missrate``
      - The miss target is missed (Targets below). Outside ``make test``.
    * - ``test-top-dr5``
-     - 8,192 cached flows, each 64-byte frame completing a two-content alert rule. Every
-       verdict and alert is right, but ``s_axis_tready`` is low for 10,649 cycles (138.4 Mpps
-       against 148.8) and the verdict latency reaches 990 cycles against 256.
-       ``ANC_STALL`` counts 9,279 and ``PBF_RSV_WAIT`` 16,319, so the scan path backs up when
-       every small frame carries a candidate. mw_hif keeps up to 64 record writes outstanding.
-       With 16, the testbench host's 60-cycle write response would allow at most one record
-       every four cycles, below one a frame. Outside ``make test``.
+     - 8,192 cached flows, each 64-byte frame completing a two-content alert rule. Before the
+       mw_ver changes of design review DR-5, every verdict and alert was right, but
+       ``s_axis_tready`` was low for 10,649 cycles (138.4 Mpps against 148.8) and the verdict
+       latency reached 990 cycles against 256. The run has not been repeated since.
+       ``ANC_STALL`` counted 9,279 and ``PBF_RSV_WAIT`` 16,319, so the scan path backed up
+       when every small frame carried a candidate. ``PBF_RSV_WAIT`` also counts the cycles in
+       which the next frame's reservation waits for the first beat of the frame reserved
+       before it, so it does not show a stall by itself. Outside ``make test``.
 
 Features not built or off at the top level
 ------------------------------------------
@@ -462,14 +463,22 @@ Weaknesses
        does not accept any order (design review HS-18).
    * - Small segments of one flow
      - A segment that carries chains waits in mw_ver, before its first queue entry, until the
-       older segments of its flow have retired and written their chains back. Back-to-back
-       small segments of one flow are verified one at a time, and a single flow of 64-byte
-       frames cannot keep line rate. The chain read of the next segment is issued in the
-       cycle the current one finishes its resume, so segments of different flows resume one
-       a cycle. In ``make test-ver`` 6-byte packets over 16 flows take 2.52, 2.77 and 2.90
-       cycles each with seeds 1 to 3 (2.71, 2.79 and 2.73 before the direct anchor lookup,
-       2.44, 2.58 and 2.83 before the register slice in front of the candidate queue, 3.05,
-       2.69 and 2.83 before the read-ahead, 2.1 before chains). Not measured at the top level.
+       older segments of its flow that had a candidate or a saved chain have retired and
+       written their chains back. Back-to-back small segments of one flow that each hold a
+       candidate are therefore verified one at a time. Counting the stages a candidate
+       passes (slice, anchor lookup, compare, retirement, write-back and the next read), such
+       a segment holds the next one for about 20 cycles, which is not measured at the top.
+       Before the changes below, ``make test-top-oneflow`` (one cached flow of 64-byte frames
+       at line rate) gave 74.5 Mpps without a match, 26.4 Mpps with a match in every frame and
+       24.9 Mpps with a chain open at every boundary, against 148.8. A segment no longer waits
+       for an older one that read a chain count of 0 and was sealed without a candidate
+       start, and its chain read may fall in the cycle of the write-back it waits for.
+       ``make test-ver`` figures are in mw_ver's unit document. With a match in every frame,
+       a segment would have to enter the queue before the older one has decided its chains,
+       for example as one entry that waits for the write-back and then walks the chains it
+       receives one after another, with the marker carried by a packet's last candidate so
+       that a packet with one candidate still takes two entries. That changes the
+       architecture and is not built.
    * - Case-sensitive strings that differ only in case
      - Such strings part at a wide node with k = 6 and load at every length. Each place
        where they part takes 64 select nodes, and a case-insensitive string through that

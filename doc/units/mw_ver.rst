@@ -176,9 +176,13 @@ slot, ``ST_SCAN_LEN`` not 0), whether it drops the saved ones (``ST_TRO_DISC``,
 first lane beat it notes the ring position and stream offset of its first new byte.
 
 A resume sequencer takes packets in order. A packet that carries chains waits until the
-older packets of its slot have written their chains back and reads its slot's entry. The read
-may fall in the cycle of the last write-back it waits for. The RAM then returns the old entry,
-so the sequencer takes the entry being written from a register instead. With
+older packets of its slot have written their chains back and reads its slot's entry. It does
+not wait for an older packet that cannot change the entry: one that carries no chains, or one
+that read a count of 0 and was sealed without a candidate start, since that packet writes
+back a count of 0 or nothing. A run of small segments of one flow without candidates
+therefore resumes one segment after another without waiting for their markers. The read may
+fall in the cycle of the last write-back it waits for. The RAM then returns the old entry, so
+the sequencer takes the entry being written from a register instead. With
 no chain to resume it is done at once. Otherwise it waits until the previous packet's marker
 is in the queue and then allocates one entry a cycle per chain (or counts it as dropped).
 In the cycle a packet is done, the sequencer already reads the slot entry of the packet after
@@ -281,9 +285,9 @@ Limits and items not built
 --------------------------
 
 * A packet that carries chains waits, before its first queue entry, for the older packets
-  of its slot to retire. Back-to-back small segments of one flow are therefore verified one
-  at a time, at about 6 to 20 cycles each depending on their candidates, and the input
-  stalls once the 14 packets in flight are taken.
+  of its slot that had a candidate or a saved chain to retire. Back-to-back small segments of
+  one flow that hold candidates are therefore verified one at a time, and the input stalls
+  once the 14 packets in flight are taken.
 * The chain slice RAM holds no valid bit. After a reset its entries are undefined until a
   FILL or a new flow (``ST_NEWFLOW``) sets them, which is what mw_flw provides.
 * A run of one repeated byte against a self-anchoring string creates one candidate per byte
@@ -295,39 +299,57 @@ Limits and items not built
 Measured results
 ----------------
 
-Figures from the unit test (``make test-ver``, seed 1), with ``dn_ready`` always high and the
-input offering a beat every cycle:
+Figures from the unit test (``make test-ver``), with ``dn_ready`` always high and the input
+offering a beat every cycle. Each throughput case sends 200 TCP packets whose START and END
+each carry a beat. The last column is the design before the release at the end entry, the
+END in its marker's cycle, the resume bypass and the skip of older packets without chains.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 40
+   :widths: 46 27 27
 
-   * - Case
+   * - Case (seeds 1, 2 and 3)
      - Result
-   * - 200 TCP packets of 6 payload bytes over 16 flows, START and END each carrying a beat
-     - 2.52 cycles per packet (seed 1), 2.77 and 2.90 with seeds 2 and 3
-   * - The same with hits
-     - 3.35 cycles per packet (seed 1), 2.98 and 3.24 with seeds 2 and 3
-   * - 200 packets of 1,460 bytes, 1 false hit per 1,000 windows
-     - 9,400 beats in 9,412 cycles
-   * - The same with a string every 50 bytes and 3 false hits per 1,000 windows
-     - 9,400 beats in 11,825 cycles
-   * - 1,024-byte string ending in the last beat, last beat to END
+     - Before
+   * - 6-byte packets over 16 random flows
+     - 2.13, 2.18 and 2.40 cycles a packet
+     - 2.52, 2.77 and 2.90
+   * - The same with false hits
+     - 2.83, 2.79 and 2.90
+     - 3.35, 2.98 and 3.24
+   * - 6-byte packets, each starting with a string of 4 to 6 bytes, the 16 flows in turn
+     - 2.62, 2.73 and 2.69
+     - 3.25, 3.25 and 3.32
+   * - 6-byte packets without hits, one flow
+     - 3.88, 3.02 and 3.90
+     - 6.92, 6.88 and 7.18
+   * - 6-byte packets, each starting with a string of 4 to 6 bytes, one flow
+     - 16.11, 16.16 and 16.23
+     - 17.07, 17.14 and 17.05
+   * - 1,460-byte packets, 1 false hit per 1,000 windows (seed 1)
+     - 9,400 beats in 9,417 cycles
+     - 9,412 cycles
+   * - The same with a string every 50 bytes and 3 false hits per 1,000 windows (seed 1)
+     - 9,400 beats in 11,775 cycles
+     - 11,825 cycles
+   * - 1,024-byte string ending in the last beat, last beat to END (seed 1)
+     - 18 cycles
      - 20 cycles
 
 In the full-set run (seed 1) the 16,384 strings take 33,145 of the 49,152 nodes, and 877
 strings were made again because their anchor's index entry held another anchor.
 
-The small-packet figures include the waits of packets for older packets of the same flow
-(16 flows, so most packets have one in flight). Before pending chains they were 2.1 cycles
-per packet, because a segment that carries chains waits for the older segments of its flow
-to retire. The flows of the packets are drawn from the same random sequence as the earlier
-parts of the test, so a change of the design's timing also changes the traffic, and the
-figure of one seed moves by up to 0.2 cycles a packet either way. Before the register slice in
-front of the queue it was 2.44 (seed 1), and with the slice but without the direct lookup
-2.71, 2.79 and 2.73 (seeds 1 to 3), with hits 3.18, 3.40 and 3.65. Run by hand with seeds 4
-to 21, the same testbench averages 2.44 cycles a packet (3.27 with hits) with the direct
-lookup and 2.64 (3.47) without it.
+With the 16 flows in turn no packet finds an older one of its flow in flight, as with many
+flows at the top, and a packet with one candidate takes two cycles. The case stays above two
+because its false hits (30 per 1,000 windows) add candidates. With random flows most packets
+have an older one of their flow in flight. One of them that had a candidate holds the next
+for the whole walk of that candidate, so one flow with a string in every packet runs at about
+16 cycles a packet. One flow without false hits still takes more than two cycles a packet. We
+expect that the random bytes sometimes hold a true anchor, which has not been checked. The flows of the random cases are drawn from the same random
+sequence as the earlier parts of the test, so a change of the design's timing also changes
+the traffic, and the figure of one seed moves by up to 0.2 cycles a packet either way. The
+"before" figures of the last three cases come from the same cases run on the earlier design,
+whose different timing gave them different random content.
 
 Testbench
 ---------

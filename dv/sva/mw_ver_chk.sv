@@ -38,7 +38,9 @@ module mw_ver_chk #(
     input logic [       15:0] rs_wait,
     input logic               ext_taken,
     input logic               ext_resumed,
-    input logic [        2:0] col_count
+    input logic [        2:0] col_count,
+    input logic               clear_write,
+    input logic [        2:0] clear_count
 );
 
   default clocking @(posedge clk);
@@ -115,6 +117,9 @@ module mw_ver_chk #(
   assert property (ext_taken |-> ext_resumed);
   a_chain_bound :
   assert property (col_count <= 3'd4);
+  // A packet that younger ones of its slot need not wait for writes back no chain
+  a_clear_writes_zero :
+  assert property (clear_write |-> clear_count == 3'd0);
 
   // The record stage always finds room in the record FIFO
   a_record_room :
@@ -155,10 +160,12 @@ bind mw_ver mw_ver_chk #(
     .rs_alloc      (rs_alloc),
     .rs_prev_marked(pkt_marked[rs_seq]),
     .rs_read       (resume_read),
-    .rs_wait       (pkt_wait[16*resume_seq+:16] & ~cw_done),
+    .rs_wait       (pkt_wait[16*resume_seq+:16] & wait_mask),
     .ext_taken     (ext_valid && ext_ready),
     .ext_resumed   (pkt_resumed[ext_seq]),
-    .col_count     (col_count)
+    .col_count     (col_count),
+    .clear_write   (cw_valid && cw_write && pkt_clear[cw_seq]),
+    .clear_count   (cw_entry[2:0])
 );
 
 // Candidate queue: results land on busy entries, retirement in order

@@ -244,6 +244,8 @@ module mw_ver (
   reg [SEQS*32-1:0] pkt_seg_off;
   reg [SEQS-1:0] pkt_ended;
   reg [SEQS-1:0] pkt_cut;
+  reg [SEQS-1:0] pkt_hits;
+  reg [SEQS-1:0] pkt_zero;
   reg [SEQS*POS_W-1:0] pkt_end_ring;
 
   wire retire_valid;
@@ -262,10 +264,15 @@ module mw_ver (
     if (!rst_n) begin
       pkt_ended <= {SEQS{1'b0}};
       pkt_cut   <= {SEQS{1'b0}};
+      pkt_hits  <= {SEQS{1'b0}};
     end else begin
       if (is_start) begin
         pkt_ended[beat_seq] <= 1'b0;
         pkt_cut[beat_seq]   <= 1'b0;
+        pkt_hits[beat_seq]  <= 1'b0;
+      end
+      if (beat_has_starts) begin
+        pkt_hits[beat_seq] <= 1'b1;
       end
       if (ring_seal) begin
         pkt_ended[beat_seq] <= 1'b1;
@@ -449,9 +456,14 @@ module mw_ver (
   reg [CHAINS_W-1:0] rs_chains;
 
   // A write-back in this cycle no longer holds its slot's next packet, whose
-  // read then takes the written entry from the bypass below.
+  // read then takes the written entry from the bypass below. Nor does an older
+  // packet that cannot change the slot's entry: one that carries no chains, or
+  // one that read a count of 0 and has ended without a candidate start, since
+  // it writes back a count of 0 or nothing.
+  wire [SEQS-1:0] pkt_clear = ~pkt_carry | (pkt_ended & ~pkt_hits & pkt_zero);
+  wire [SEQS-1:0] wait_mask = ~cw_done & ~pkt_clear;
   wire rs_ready = (rs_state == RS_IDLE) && pkt_live[rs_next];
-  wire rs_waits = ((pkt_wait[SEQS*rs_next+:SEQS] & ~cw_done) != {SEQS{1'b0}});
+  wire rs_waits = ((pkt_wait[SEQS*rs_next+:SEQS] & wait_mask) != {SEQS{1'b0}});
   wire rs_carry = pkt_carry[rs_next];
   wire resume_now = rs_ready && rs_carry && pkt_beat[rs_next] && !rs_waits && !is_evict;
   wire rs_pass = rs_ready && !rs_carry;
@@ -493,7 +505,7 @@ module mw_ver (
       ((rs_state == RS_SEND) && ((rs_left == 3'd0) || (rs_step && (rs_left == 3'd1)))) || rs_pass;
 
   // Read ahead for the packet after
-  wire rs_after_waits = ((pkt_wait[SEQS*rs_after+:SEQS] & ~cw_done) != {SEQS{1'b0}});
+  wire rs_after_waits = ((pkt_wait[SEQS*rs_after+:SEQS] & wait_mask) != {SEQS{1'b0}});
   assign resume_ahead = rs_finish && pkt_live[rs_after] && pkt_carry[rs_after] &&
       pkt_beat[rs_after] && !rs_after_waits && !is_evict;
   assign resume_read = resume_now || resume_ahead;
@@ -518,6 +530,19 @@ module mw_ver (
       if ((rs_state == RS_SEND) && rs_step) begin
         rs_left  <= rs_left - 3'd1;
         rs_index <= rs_index + 3'd1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pkt_zero <= {SEQS{1'b0}};
+    end else begin
+      if (is_start) begin
+        pkt_zero[beat_seq] <= 1'b0;
+      end
+      if (rs_state == RS_READ) begin
+        pkt_zero[rs_next] <= (read_count == 3'd0);
       end
     end
   end

@@ -1406,34 +1406,44 @@ int main(int argc, char** argv) {
     up_gap_percent = 0;
     dn_stall_percent = 0;
     combine_beats = true;
+    enum Flows { kRandom, kInTurn, kOne };
     struct Case {
       const char* name;
       size_t bytes;
       unsigned insert;
       unsigned false_permille;
-      bool in_turn;
+      Flows flows;
+      bool whole_string;
     };
-    // The last case takes the 16 flows in turn, so no packet finds an older one of its flow in
-    // flight, as with many flows at the top, and each packet holds a whole string of 4 to 6 bytes.
+    // Flows in turn means no packet finds an older one of its flow in flight, as with many
+    // flows at the top. One flow means every packet finds the one before it. A whole string
+    // is one of 4 to 6 bytes at the start of the packet.
     std::vector<String> short_plain;
     for (const String& x : plain)
       if (x.bytes.size() <= 6 && x.qual.empty() && !x.broken && x.cls >= 0) short_plain.push_back(x);
-    if (short_plain.empty()) error("no string of 4 to 6 bytes for the flows-in-turn case");
-    for (const Case& k : {Case{"6-byte packets", 6, 0, 0, false}, Case{"6-byte packets with hits", 6, 0, 30, false},
-                          Case{"1,460-byte packets, 1 false hit in 1,000 windows", 1460, 0, 1, false},
-                          Case{"1,460-byte packets, a string every 50 bytes", 1460, 2, 3, false},
-                          Case{"6-byte packets, a string in each, flows in turn", 6, 0, 30, true}}) {
+    if (short_plain.empty()) error("no string of 4 to 6 bytes for the whole-string cases");
+    for (const Case& k : {Case{"6-byte packets", 6, 0, 0, kRandom, false},
+                          Case{"6-byte packets with hits", 6, 0, 30, kRandom, false},
+                          Case{"1,460-byte packets, 1 false hit in 1,000 windows", 1460, 0, 1, kRandom, false},
+                          Case{"1,460-byte packets, a string every 50 bytes", 1460, 2, 3, kRandom, false},
+                          Case{"6-byte packets, a string in each, flows in turn", 6, 0, 30, kInTurn, true},
+                          Case{"6-byte packets without hits, one flow", 6, 0, 0, kOne, false},
+                          Case{"6-byte packets, a string in each, one flow", 6, 0, 0, kOne, true}}) {
       uint64_t begin = cycle;
       size_t beats = drive.size();
-      for (int n = 0; n < 200; ++n)
-        if (k.in_turn) {
+      for (int n = 0; n < 200; ++n) {
+        int flow = k.flows == kInTurn ? n % 16 : 0;
+        if (k.whole_string) {
           std::vector<uint8_t> payload = short_plain[rnd(short_plain.size())].bytes;
           std::vector<uint8_t> filler = random_payload(k.bytes - payload.size(), plain, 0);
           payload.insert(payload.end(), filler.begin(), filler.end());
-          add_packet(n % 16, payload, 0, k.name, k.false_permille);
+          add_packet(flow, payload, 0, k.name, k.false_permille);
+        } else if (k.flows == kOne) {
+          add_packet(flow, random_payload(k.bytes, plain, k.insert), 0, k.name, k.false_permille);
         } else {
           add_packet(int(rnd(16)), random_payload(k.bytes, plain, k.insert), 0, k.name, k.false_permille);
         }
+      }
       beats = drive.size() - beats;
       run(2000000);
       std::printf("throughput %s: %.2f cycles per packet, %zu input beats in %llu cycles\n", k.name,

@@ -84,7 +84,7 @@ each make target prints them as `RESULT <name> <value> <unit>`.
 | Table load through AXI4-Lite, 18,247 entries (54,722 register writes) | none | 3.00 cycles a register write, 164,166 cycles | `make test-top-tableload` |
 | Same image on the table write bus, every RAM word compared with the AXI4-Lite load | no difference | 54,744 cycles, 5,404,128 words in 1,187 RAMs equal | `make test-top-tableload` |
 | 256-byte frames, 1M flows in DRAM, every frame a miss, DRAM 400 ns at 70% | 45.3 Mpps, no ingress backpressure | missed: 41.1 Mpps, 31,534 stall cycles in 77,814; 12.6 GB/s of DRAM; mw_anc's one item a cycle is the limit | `make test-top-missrate` |
-| 8,192 cached flows, every 64-byte frame completing a two-content alert rule (DR-5) | line rate, no backpressure, verdict within 256 cycles | missed: 138.4 Mpps, 10,649 stall cycles, 990 cycles at most | `make test-top-dr5` |
+| 8,192 cached flows, every 64-byte frame completing a two-content alert rule (DR-5) | line rate, no backpressure, verdict within 256 cycles | missed before the mw_ver changes for this case: 138.4 Mpps, 10,649 stall cycles, 990 cycles at most; not yet rerun | `make test-top-dr5` |
 | 64-byte frames each completing a content of 16 rules (DR-10) | none (limit of the specification, about a sixth of line rate) | 26.4 Mpps, 15.7 rule checks a frame | `make test-top-dr10` |
 | RTL table fill at load one half, 2,048 flows in 1,024 buckets (DR-3) | no table-full event | 0 table-full events, no stash entry | `make test-top-dr3` |
 | Flows at 4M filled with two choices and a 256-flow stash (C++ table run) | no table-full event | 0 table-full events, 56 stash entries | `make test-dr3` |
@@ -95,8 +95,11 @@ each make target prints them as `RESULT <name> <value> <unit>`.
 | Every frame mirrored, 64- and 1,518-byte frames, host reads and writes answered after 1 us | line rate, no backpressure | 148.8 and 8.1 Mpps, no stall, 33.8% and 78.2% of mirror verdicts copied (the rest dropped and counted) | `make test-top-mirror-latency` |
 | mw_flw back-to-back hits | one packet every 2 cycles | 2.000 cycles a packet | `make test-flw` |
 | mw_pbf writes of 64- to 73-byte frames | one frame every 2.69 cycles | 2.00 cycles a frame | `make test-pbf` |
+| mw_ver, 6-byte packets each holding a string, 16 flows in turn | one packet every 2.69 cycles | 2.62, 2.73 and 2.69 cycles a packet with seeds 1 to 3 | `make test-ver` |
+| mw_ver, 6-byte packets of one flow, each holding a string | one packet every 2.69 cycles | missed: 16.11, 16.16 and 16.23 cycles a packet with seeds 1 to 3 | `make test-ver` |
 | mw_rul checks with 16-rule content events | one check a cycle | 0.998 checks a cycle | `make test-rul` |
 | mw_vdt egress of 1,518-byte frames | 64 bytes a cycle | 1.000 beats a cycle | `make test-vdt` |
+| mw_hif alert records, a record offered every cycle, host answering writes after 60 cycles | one record every 2.69 cycles | 2.00 cycles a record | `make test-hif` |
 
 The miss-rate and DR-5 runs are outside `make test` because each takes several minutes, and
 they run on a build without coverage (`make test-top-missrate COVERAGE=0`). Each figure comes
