@@ -80,7 +80,9 @@ Unit tests
      - hit vectors against an independent H3 and Bloom implementation, tail, cut-through,
        no bubble between packets
    * - ``test-ver``
-     - match events against a brute-force search, DR-6 and DR-7 cases, case folding
+     - match events against a brute-force search, DR-6 and DR-7 cases, case folding, and
+       cycles a packet for small packets over random flows, over flows in turn and on one
+       flow
    * - ``test-rul``
      - rule matches against the reference rule evaluation, set commit at END, staging and
        write-back
@@ -91,7 +93,8 @@ Unit tests
      - ring writes, full ring, interrupt by count and by timer, mirror copies byte for byte
        with completions, no descriptor posted, host backpressure, descriptor errors,
        ``MIRROR_POST`` moved back with descriptors held, in flight or behind a low ``arready``
-       and posted again, reset in mid-copy
+       and posted again, reset in mid-copy, alert records offered every cycle at no more
+       than 2.69 cycles a record with 60-cycle write responses
    * - ``test-csr``
      - every register, table-write pulses, counter reads in either half order across the
        32-bit carry, epoch swap, pending bit, drain interrupt, refused second swap
