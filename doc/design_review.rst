@@ -76,24 +76,23 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
        at EVICT. With every 64-byte frame completing a rule, mw_ver then took three cycles a
        packet with one candidate in two places. The extractor released the candidate only
        after merging the packet's end entry, and the marker took the next cycle. The END
-       left a cycle after its marker retired, and the next START a cycle later. The rates of
-       the other units on such packets come from their unit tests: 2.00 cycles a hit in
-       mw_flw (``test-flw``), 2.00 cycles a frame in mw_pbf (``test-pbf``) and 2.02 cycles a
-       packet with one event in mw_rul (``test-rul``). mw_hif takes an alert record every
-       2.00 cycles from a host that answers after 60 cycles (``test-hif``). Now a start is final once the packet's end entry is
-       next in the hit FIFO, and the END may leave in its marker's cycle, so a packet with
-       one candidate takes two cycles in both places. On one flow every scanned segment also
-       waited for the marker of the one before it, even when neither had a candidate. A
-       segment no longer waits for an older one that read no saved chain and was sealed
-       without a candidate start. One flow with a match in every frame stays limited (see
-       ``known_issues.rst``).
+       left a cycle after its marker retired, and the next START a cycle later. Now a start
+       is final once the packet's end entry is next in the hit FIFO, and the END may leave
+       in its marker's cycle, so such a packet takes two cycles in both places. The other
+       units' rates come from their unit tests: 2.00 cycles a hit in mw_flw (``test-flw``),
+       2.00 cycles a frame in mw_pbf (``test-pbf``), 2.02 cycles a packet with one event in
+       mw_rul (``test-rul``) and 2.00 cycles an alert record in mw_hif with 60-cycle write
+       responses (``test-hif``). mw_anc and mw_vdt were not measured on this traffic. On one
+       flow every scanned segment also waited for the marker of the one before it, even when
+       neither had a candidate. A segment no longer waits for an older one that read no
+       saved chain and was sealed without a candidate start. One flow with a match in every
+       frame is still limited (see ``known_issues.rst``).
      - ``test-top-evict`` (the tail and a two-content set survive the trip through DRAM).
        ``test-ver``: 6-byte packets that each hold a string, over 16 flows in turn, take
        2.62, 2.73 and 2.69 cycles with seeds 1 to 3, against 3.25, 3.25 and 3.32 before, and
        6-byte packets of one flow without hits take 3.88, 3.02 and 3.90 against 6.92, 6.88
-       and 7.18.
-       ``test-top-dr5`` (8,192 cached flows, one matched content each, outside ``make test``):
-       see ``known_issues.rst``.
+       and 7.18. ``test-top-dr5`` (8,192 cached flows, one matched content each, outside
+       ``make test``): not yet run on this design (see ``known_issues.rst``).
    * - DR-6
      - The candidate queue and the payload ring deadlock: string 'A' x 100 and a segment of
        1,000 'A' bytes fill the queue, and its head waits for bytes only new beats deliver.
