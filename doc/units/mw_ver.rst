@@ -89,9 +89,8 @@ at ``PL_OFF + p - L + 1``. Starts before the packet's first lane byte are droppe
 extractor holds the starts of one beat as three 48-bit vectors and merges each following beat
 with hits into them. A start is released once no later beat can add an earlier one, which is
 known from the next beat's offset, from the input position while the FIFO is empty, or at once
-when the next FIFO entry is the packet's end without hits. One
-candidate a cycle is released, lowest start first and, at one start, class 4 before 8 before
-16. The pick is a tree of pairs over the 192 start bits, eight levels deep. Picked entries pass
+when the next FIFO entry is the packet's end without hits. One candidate a cycle is released,
+lowest start first and, at one start, class 4 before 8 before 16. The pick is a tree of pairs over the 192 start bits, eight levels deep. Picked entries pass
 a register slice, behind the choice between them and resumed chains, on their way to the
 queue. After a packet's last candidate a marker entry
 takes a queue slot; its retirement lets the packet's END go.
@@ -182,8 +181,8 @@ that read a count of 0 and was sealed without a candidate start, since that pack
 back a count of 0 or nothing. A run of small segments of one flow without candidates
 therefore resumes one segment after another without waiting for their markers. The read may
 fall in the cycle of the last write-back it waits for. The RAM then returns the old entry, so
-the sequencer takes the entry being written from a register instead. With
-no chain to resume it is done at once. Otherwise it waits until the previous packet's marker
+the sequencer takes the entry being written from a register instead. With no chain to resume
+it is done at once. Otherwise it waits until the previous packet's marker
 is in the queue and then allocates one entry a cycle per chain (or counts it as dropped).
 In the cycle a packet is done, the sequencer already reads the slot entry of the packet after
 it, so small segments of different flows resume one a cycle.
@@ -208,8 +207,8 @@ A START leaves as soon as it reaches the head of the record FIFO. Events of a pa
 after its START (in the same transfer as the START when possible), one per transfer, and the
 END leaves in the cycle the packet's marker retires or later. A packet with one candidate
 therefore takes two output cycles (START with the event, then END), and its candidate and
-marker take two cycles in the extractor and at the head of the queue. The END carries ``EN_VER_CUT`` set when
-one of the candidates of a packet that carries no chains was cut, and ``EN_VER_CHAIN_OVF``
+marker take two cycles in the extractor and at the head of the queue. The END carries
+``EN_VER_CUT`` set when one of the candidates of a packet that carries no chains was cut, and ``EN_VER_CHAIN_OVF``
 set when the packet had more than 4 chains to save. Because scanning is
 cut-through, a frame whose END turns out bad (a MAC error, for example) has already sent its
 events, and they are counted in ``EVT_VER_MATCH``; mw_rul does not commit them. Events are in
@@ -340,14 +339,15 @@ In the full-set run (seed 1) the 16,384 strings take 33,145 of the 49,152 nodes,
 strings were made again because their anchor's index entry held another anchor.
 
 With the 16 flows in turn no packet finds an older one of its flow in flight, as with many
-flows at the top, and a packet with one candidate takes two cycles. The case stays above two
-because its false hits (30 per 1,000 windows) add candidates. With random flows most packets
+flows at the top, and a packet with one candidate can take two cycles. The case stays above
+two because its false hits (30 per 1,000 windows) add candidates. With random flows most packets
 have an older one of their flow in flight. One of them that had a candidate holds the next
 for the whole walk of that candidate, so one flow with a string in every packet runs at about
 16 cycles a packet. One flow without false hits still takes more than two cycles a packet. We
-expect that the random bytes sometimes hold a true anchor, which has not been checked. The flows of the random cases are drawn from the same random
-sequence as the earlier parts of the test, so a change of the design's timing also changes
-the traffic, and the figure of one seed moves by up to 0.2 cycles a packet either way. The
+expect that the random bytes sometimes hold a true anchor, which has not been checked. The
+flows of the random cases are drawn from the same random sequence as the earlier parts of the
+test, so a change of the design's timing also changes the traffic, and the figure of one seed
+moves by up to 0.2 cycles a packet either way. The
 "before" figures of the last three cases come from the same cases run on the earlier design,
 whose different timing gave them different random content.
 
