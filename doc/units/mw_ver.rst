@@ -208,9 +208,9 @@ after its START (in the same transfer as the START when possible), one per trans
 END leaves in the cycle the packet's marker retires or later. A packet with one candidate
 therefore takes two output cycles (START with the event, then END), and its candidate and
 marker take two cycles in the extractor and at the head of the queue. The END carries
-``EN_VER_CUT`` set when one of the candidates of a packet that carries no chains was cut, and ``EN_VER_CHAIN_OVF``
-set when the packet had more than 4 chains to save. Because scanning is
-cut-through, a frame whose END turns out bad (a MAC error, for example) has already sent its
+``EN_VER_CUT`` set when one of the candidates of a packet that carries no chains was cut,
+and ``EN_VER_CHAIN_OVF`` set when the packet had more than 4 chains to save. Because scanning
+is cut-through, a frame whose END turns out bad (a MAC error, for example) has already sent its
 events, and they are counted in ``EVT_VER_MATCH``; mw_rul does not commit them. Events are in
 order of start offset, then anchor class, then end offset. The model's order for one start
 (end, then content ID) can differ when strings of different classes start at one offset, so
