@@ -142,7 +142,11 @@ Targets missed
        is higher than the 14,848 cycles of the first redesign because the frames now wait in
        front of mw_anc instead of in the 256 park entries.
    * - DR-5, 8,192 cached flows at line rate with a matched content each
-     - Missed, ``test-top-dr5`` (above).
+     - Missed before the mw_ver changes of DR-5 and not measured since, ``test-top-dr5``
+       (above).
+   * - One flow of 64-byte frames at line rate, with or without a match
+     - Missed, see "Small segments of one flow" below. mw_ver alone takes about 16 cycles a
+       packet when every packet of one flow holds a string (``test-ver``).
    * - Timing at 2.5 ns
      - mw_prs, mw_pbf, mw_mem, mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl (+188 ps) and mw_anc
        (+480 ps), mw_rul (+758 ps) and mw_ver (+342 ps, ``make synth-mw_ver``) meet it in
