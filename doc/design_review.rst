@@ -92,7 +92,8 @@ is named but has not passed on the design as it stands. ``known_issues.rst`` lis
        2.62, 2.73 and 2.69 cycles with seeds 1 to 3, against 3.25, 3.25 and 3.32 before, and
        6-byte packets of one flow without hits take 3.88, 3.02 and 3.90 against 6.92, 6.88
        and 7.18. ``test-top-dr5`` (8,192 cached flows, one matched content each, outside
-       ``make test``): not yet run on this design (see ``known_issues.rst``).
+       ``make test``): still missed, 138.5 Mpps and 996 cycles, so the limit at the top is
+       elsewhere (see ``known_issues.rst``).
    * - DR-6
      - The candidate queue and the payload ring deadlock: string 'A' x 100 and a segment of
        1,000 'A' bytes fill the queue, and its head waits for bytes only new beats deliver.

@@ -19,12 +19,15 @@ Failing tests
    * - ``test-top-missrate``
      - The miss target is missed (Targets below). Outside ``make test``.
    * - ``test-top-dr5``
-     - 8,192 cached flows, each 64-byte frame completing a two-content alert rule. Before the
-       mw_ver changes of design review DR-5, every verdict and alert was right, but
-       ``s_axis_tready`` was low for 10,649 cycles (138.4 Mpps against 148.8) and the verdict
-       latency reached 990 cycles against 256. The run has not been repeated since.
-       ``ANC_STALL`` counted 9,279 and ``PBF_RSV_WAIT`` 16,319, so the scan path backed up
-       when every small frame carried a candidate. ``PBF_RSV_WAIT`` also counts the cycles in
+     - 8,192 cached flows, each 64-byte frame completing a two-content alert rule. Every
+       verdict and alert is right, but ``s_axis_tready`` is low for 10,521 cycles (138.5 Mpps
+       against 148.8) and the verdict latency reaches 996 cycles against 256
+       (``make test-top-dr5 COVERAGE=0``). Before the mw_ver changes of design review DR-5 the
+       run gave 138.4 Mpps, 10,649 stall cycles and 990 cycles, so those changes did not move
+       it. ``ANC_STALL`` still counts 9,220 (9,279 before), so mw_ver still holds off mw_anc,
+       and ``PBF_RSV_WAIT`` 16,347. Which of mw_ver's input conditions is low (ring room,
+       record room, the 14 packets in flight or the hit FIFO), and whether mw_rul or a unit
+       behind it holds mw_ver's output, has not been found. ``PBF_RSV_WAIT`` also counts the cycles in
        which the next frame's reservation waits for the first beat of the frame reserved
        before it, so it does not show a stall by itself. Outside ``make test``.
 
@@ -142,8 +145,7 @@ Targets missed
        is higher than the 14,848 cycles of the first redesign because the frames now wait in
        front of mw_anc instead of in the 256 park entries.
    * - DR-5, 8,192 cached flows at line rate with a matched content each
-     - Missed before the mw_ver changes of DR-5 and not measured since, ``test-top-dr5``
-       (above).
+     - Missed, ``test-top-dr5`` (above).
    * - One flow of 64-byte frames at line rate, with or without a match
      - Missed, see "Small segments of one flow" below. mw_ver alone takes about 16 cycles a
        packet when every packet of one flow holds a string (``test-ver``).
