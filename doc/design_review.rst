@@ -555,11 +555,14 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
        scanned in place of the first (first copy wins broken). The cut-entry example of
        ``mw_tro.rst`` (a copy of 5,450 to 5,549 over the cut 5,450 to 5,499) is the same case.
      - high
-     - Not fixed. The entry should stop the scan like one that runs past the new bytes, and
-       the segment should be held as a cut entry for its bytes beyond the held one, or take
-       the fail mode when no entry is free. This changes the held-entry compares and the
-       hold path together and was left for a later change.
-     - No test yet. ``test-tro-hold`` checks the overtaking behaviour as specified today.
+     - The entries starting inside the new bytes that reach the segment end, alone or
+       joined end to start, form a held run, and the scan stops where it starts (600 to 699
+       is scanned to 649). A segment with an entry before the run cannot be scanned in one
+       range without the later copy, so it takes the fail mode. Fail closed drops it, and fail
+       open scans only from the end of the last such entry with ``ST_TRO_DISC`` (600 to 749
+       scans 700 to 749). ``mw_tro.rst`` (Held segments) gives the rule.
+     - ``test-tro-hold`` (overtake part, fails without the fix), ``a_scan_not_held``. Not yet
+       run here: a top-level test of the case.
    * - HS-8
      - Two held entries overlap. With next at 5,100, 5,400 to 5,499 is held first and 5,250
        to 5,449 later. A gap closer starts the drain, which sends by distance, so 5,250 to
@@ -568,11 +571,11 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
        entries cuts both to distance 0, and the order among equal distances (lower entry
        first) then decides which copy wins.
      - high
-     - Not fixed. A hold should keep only the bytes that no earlier entry covers, and
-       drained ranges should stay in the slice until their frame's END so that re-injected
-       frames are trimmed against them, with distance ties broken by hold order. This needs
-       new slice fields.
-     - No test yet.
+     - Held entries never overlap. A segment beyond next that a held entry starts inside is
+       not held and takes the fail mode (``TRO_HOLD_OVF``), and one that starts inside held
+       entries is held with its entry from their farthest end, so its frame drains after
+       them and comes back as an overlap trimmed at next. No new slice field is needed.
+     - ``test-tro-hold`` (overtake part, fails without the fix), ``a_held_apart``.
    * - HS-9
      - A segment beyond next that starts inside a held entry and ends beyond it is not
        trimmed. With every drain entry taken and a cut entry 5,450 to 5,499 at next, a fifth
@@ -581,9 +584,12 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
        5,499 come from the second copy. Held 5,200 to 5,299 and a fifth segment 5,250 to
        5,349 under fail open behave the same.
      - high
-     - Not fixed. The fail-open scan should start at the end of the entry it starts inside.
-       When that entry lies at distance 0 there is no gap, and the case belongs to HS-6.
-     - No test yet.
+     - A fail-open segment beyond next is scanned from the farthest end of the entries it
+       starts inside or holds wholly, and up to a held run that reaches its end, where next
+       stops. 5,250 to 5,349 is scanned from 5,300. The same rule stops 5,350 to 5,449 at a
+       held 5,400, which was scanned from the second copy before. A segment whose new bytes
+       all lie in joined entries is a retransmission.
+     - ``test-tro-hold`` (overtake and cut parts, fail without the fix), ``a_scan_not_held``.
    * - HS-10
      - Every drain entry is taken and a cut entry (or one that next has reached) lies at
        next when the flow's fail-open hold timeout comes. The FLUSH takes fail open, next
@@ -674,3 +680,17 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
      - low
      - Not fixed. ``interface.rst`` and the model are outside mw_tro.
      - No test yet.
+   * - HS-19
+     - A retransmission that covers held segments with new bytes between or after them
+       (a go-back-N resend coalesced into one segment) takes the fail mode under the HS-7
+       rule. Under fail closed every such resend is dropped until the hold timeout releases
+       the held frames, so the flow stalls for up to ``hold_timeout``. Under fail open the
+       bytes before the last held segment inside are not scanned. In the 1,500-segment
+       random phase of ``test-tro-hold`` the hold overflows rose from 4 to 543 and the holds
+       fell from 168 to 105 with the HS-7 to HS-9 rules. That test's sender never resends a
+       dropped segment, which inflates the overflows, so the figure only shows the direction.
+     - medium
+     - Not fixed. Both copies of the held bytes can only be kept apart by scanning one frame
+       in two ranges or by splicing the held copy into the later frame, which the scan path
+       does not do.
+     - ``test-tro-hold`` (overtake part and random phase) shows the outcome.

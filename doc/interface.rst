@@ -394,7 +394,11 @@ fail-closed hold timeout is re-injected too and dropped with ``VDT_DROP_FAIL``, 
 ``TRO_HELD_DROP`` counts these among the re-injected frames. A re-injected frame goes through
 mw_hcl and mw_tro again, so ``HCL_HDR_OVF``, ``HCL_HO_MATCH`` and the ``TRO_*`` ordering
 counters count it at its hold and again at its re-injection (``TRO_OOO`` at the hold, and
-usually ``TRO_INORDER`` at the re-injection), while ``PRS_FRAME`` counts it once. The scan
+usually ``TRO_INORDER`` at the re-injection), while ``PRS_FRAME`` counts it once.
+A TCP segment whose new bytes hold a held segment of the flow with new bytes after it, or a
+segment beyond next that overlaps the start of a held segment, takes its rule group's fail
+mode like a fifth held segment (mw_tro unit document, section Held segments). Under fail
+closed it is dropped with ``VDT_DROP_FAIL`` even when it starts at next. The scan
 and rule counters (28 to 37) also count events of frames that are later dropped as bad
 frames, because scanning runs while a frame arrives.
 

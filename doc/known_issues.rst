@@ -373,11 +373,9 @@ Weaknesses
        entries that next has passed are marked owed, and the drain starts at a later good END
        of the flow or at its hold timeout's FLUSH, whichever first finds a free entry. Packets
        of the flow decided meanwhile leave before the owed frames, which a drain started at
-       once would have sent first (``mw_tro.rst``, Drains). An entry that a fail-open segment
-       ended inside is cut down to its bytes beyond next, so copies of those bytes lose to the
-       held copy. A copy that runs past the cut entry overtakes it and is scanned whole, as
-       for any held entry wholly inside new bytes. ``test-tro-hold`` checks the cut entry with
-       all four drain entries taken.
+       once would have sent first (``mw_tro.rst``, Drains). A fail-open segment that ends
+       inside a held entry stops next at the entry, so copies of its bytes lose to the held
+       copy. ``test-tro-hold`` checks this with all four drain entries taken.
    * - Re-injection above the spare half of ingress
      - The move engine reads one cell, writes it as one burst and then reads the next, about
        32 bytes a cycle. Re-injection reads whole frames and is not paced. Under 64-byte
@@ -435,21 +433,13 @@ Weaknesses
        as old data. Bytes that the sender sent once and in order are forwarded unscanned. Any
        four drains of other flows open this case, and it predates the cut-entry rules
        (design review HS-6).
-   * - Held entry overtaken by a later copy
-     - A segment at next whose new bytes cover a held entry wholly is scanned whole, and the
-       held first copy comes back behind next and is forwarded unscanned. The later copy's
-       bytes are scanned in place of the first, so first copy wins is broken for an
-       overlapping retransmission with different bytes (design review HS-7).
-   * - Overlapping held entries
-     - A later hold is not trimmed against an earlier entry it overlaps, and the drain sends
-       by distance from next. The later copy can then be scanned over bytes that the earlier
-       held copy carries, and the earlier copy's bytes are forwarded unscanned (design review
-       HS-8).
-   * - Fail-open segment starting inside a held entry
-     - A segment beyond next that takes fail open is scanned from its own start, even when it
-       starts inside a held entry. The entry becomes owed, so its bytes before the segment
-       are forwarded unscanned and the overlapping bytes are scanned from the second copy
-       (design review HS-9).
+   * - Later copies over held segments take the fail mode
+     - A segment whose new bytes hold a held segment with new bytes after it, or a segment
+       beyond next that overlaps the start of a held segment, takes its group's fail mode so
+       that the held first copy wins. A coalesced go-back-N retransmission is such a segment.
+       Under fail closed it is dropped until the hold timeout releases the held frames, and
+       under fail open the bytes before the last held segment inside are not scanned
+       (design review HS-19).
    * - Held-flow index of a flow that is gone
      - A flow that holds segments and is aged out or evicted and lost keeps its held-flow
        table entry. Its FLUSH comes back as ``FLW_NONE``, its index and DRAM slots are never

@@ -275,12 +275,15 @@ queue with their cells left in mw_pbf. After the last re-injected frame, the def
 are decided in order, and when none is left the drain ends (``DRAIN_END``). A bad END starts
 nothing, and the held segments stay held until the sender's retransmission closes the gap.
 
-First copy wins between held and new bytes. An in-order or overlapping segment is scanned up
-to the start of a held segment that it reaches into, and the held copy is scanned when it is
-re-injected. A held segment that lies wholly inside the new bytes is overtaken: the new copy is
-scanned and the held one is re-injected as a retransmission. Either case sets the anomaly
-flag. For example, with next at 1,100 and 1,200 to 1,299 held, a segment 1,100 to 1,249 is
-scanned for its first 100 bytes, next becomes 1,200, and the held segment is scanned whole.
+First copy wins between held and new bytes, and a byte of a held segment is never scanned
+from another frame. An in-order or overlapping segment is scanned up to the start of the held
+segments that it reaches into, and the held copies are scanned when they are re-injected. This
+sets the anomaly flag. For example, with next at 1,100 and 1,200 to 1,299 held, a segment 1,100
+to 1,249 is scanned for its first 100 bytes, next becomes 1,200, and the held segment is
+scanned whole. A segment with new bytes on both sides of a held segment cannot be scanned so
+in one range, and takes the rule group's fail mode. A segment beyond next that overlaps the
+start of a held segment is not held. One that starts inside a held segment is held for its
+bytes beyond it, so held segments never overlap.
 
 A fifth held segment of a flow, a hold that finds no free held-flow index, or a segment that
 ends 64 KiB or more beyond next takes the rule group's fail mode. Fail open skips the gap and

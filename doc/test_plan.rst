@@ -73,9 +73,11 @@ Unit tests
    * - ``test-tro-hold``
      - held segments on: holds, moves, drains, deferral, re-injected bytes and order, the
        decision channel, overlaps with held data, overflow and timeout under both fail modes,
-       owed drains while every drain entry is taken, an entry cut by fail open and copies of
-       its bytes, two contiguous copies at a fail-open timeout, reset in mid-drain, and 1,500
-       random segments on four flows against a TCP model
+       owed drains while every drain entry is taken, a fail-open segment stopped at a held
+       entry and copies of its bytes, later copies over held entries under both fail modes,
+       holds refused or trimmed against held entries, two contiguous copies at a fail-open
+       timeout, reset in mid-drain, and 1,500 random segments on four flows against a TCP
+       model. ``a_held_apart`` and ``a_scan_not_held`` hold in every run
    * - ``test-anc``
      - hit vectors against an independent H3 and Bloom implementation, tail, cut-through,
        no bubble between packets

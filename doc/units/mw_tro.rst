@@ -279,11 +279,13 @@ one flow can follow each other with no bubble. The pending slice of a START wait
 register for its END, which the packet-serial stream puts in the next record.
 
 Stage 2 also compares the segment with the four held entries (``mw_tro_held``) and hands
-stage 3 registered results: where the scan stops, whether an entry covers every new byte,
-is overtaken, is reached or is at next, whether the segment is a copy of held bytes, the free
-entry for a hold, each entry's distance from next and the nearest one. Each pick among the
-four entries is made from pairwise compares of their distances, which do not wait for the
-segment's new bytes. Stage 3 then only chooses the action and adds the scan length to next.
+stage 3 registered results: where the scan starts and stops, whether a held run covers every
+new byte, whether an entry lies before the run, is reached or is at next, whether the segment
+is a copy of held bytes or an entry starts inside it, the free entry for a hold, each entry's
+distance from next and the nearest one. Each pick among the four entries is made from
+pairwise compares of their distances and ends, which do not wait for the segment's bytes.
+Which entries join end to start is such a compare too, so the run is found by three rounds
+of single-bit logic after the compares against the segment. Stage 3 then only chooses the action and adds the scan length to next.
 The held fields that an END writes when its drain cannot start (owed marks and cut
 entries) are also built in stage 3 and kept with the pending slice, so the END chooses
 between registers.
@@ -349,32 +351,56 @@ Held segments
 -------------
 
 A TCP segment whose first byte lies beyond next is compared with the four held entries. One
-that lies wholly inside an entry is a retransmission (NOSCAN). Otherwise it is held when it
-ends less than 64 KiB beyond next, an entry is empty, the move queue has room, and the flow has
-a held-flow index or the allocator offers one. The START leaves with ``TRO_HOLD`` and no scan
-range, and the change waits for the END. At the good END the entry is written, the allocator's
+that lies wholly inside an entry, or inside a run of entries that join end to start, is a
+retransmission (NOSCAN). Otherwise it is held when it ends less than 64 KiB beyond next, no
+held entry starts inside it (after its first byte and before its end), an entry is empty, the
+move queue has room, and the flow has a held-flow index or the allocator offers one. A segment
+that starts inside held entries keeps only its bytes beyond them, so its entry starts at the
+farthest end of those entries. Held entries therefore never share a byte. The START leaves
+with ``TRO_HOLD`` and no scan range, and the change waits for the END. At the good END the entry is written, the allocator's
 offer is taken for a first hold, and a move job is queued. The move engine reads the frame a
 cell at a time through ``pbf_req_*`` and writes each cell to DRAM as one burst at
 ``held_base + 9,216 x slot``, where the slot is the held-flow index times four plus the entry.
 It then frees the cells through ``free_*``. The frame length goes to a 65,536-entry length RAM.
 
-An in-order or overlapping segment is scanned up to the first held entry that starts inside
-its new bytes and ends beyond them. A segment whose new bytes all lie inside a held entry
-that starts at next (its end included) has no byte of its own to scan. It is a
-retransmission of held bytes (NOSCAN, ``TRO_RETRANS``, no anomaly) and next stays, just as a
-segment beyond next that lies inside an entry is. Otherwise a held entry wholly inside the
-new bytes is overtaken and sets the anomaly flag. Note that the overtaken first copy then comes
-back behind next and is not scanned, which breaks first copy wins (a known issue). For example, with next at 650 and 650 to
-699 held, copies of 650 to 689 and of 650 to 699 are retransmissions, and a copy of 650 to
-749 overtakes the held one.
+A held entry keeps its bytes against every later copy, and we never scan a byte of a held
+entry from another frame. The entries that start inside a segment's new bytes decide how it is
+scanned. Those that reach the segment end, directly or through entries that join end to start,
+form the held run, and the others lie before it. The outcomes are:
+
+* No entry starts inside the new bytes. The new bytes are scanned whole.
+* Entries start inside, and all of them belong to the run. The scan stops where the run
+  starts, next moves there, the anomaly flag is set, and the drain brings the run back in
+  order. When the run starts at next, no byte is left to scan, so the segment is a
+  retransmission of held bytes (NOSCAN, ``TRO_RETRANS``, no anomaly) and next stays.
+* An entry lies before the run (or there is no run). One scan range cannot cover the new
+  bytes around it without the later copy of the held bytes, so the segment takes its group's
+  fail mode and counts ``TRO_ANOMALY``, not ``TRO_INORDER`` or ``TRO_HOLD_OVF``. Fail closed
+  drops it with ``TRO_RSN_OOO`` and changes nothing. Fail open scans from the farthest end
+  of the entries before the run up to the run, or to the segment end when there is none, with
+  ``ST_TRO_DISC`` and ``ST_TRO_ANOM``. Next moves to the run or to the segment end, and
+  every held entry drains as at a fail-open gap.
+
+For example, with next at 600 and 650 to 699 held, a copy of 600 to 699 is scanned for 600 to
+649 and the held copy follows in order. Copies of 650 to 689 and of 650 to 699 are
+retransmissions. A copy of 600 to 749 is dropped under fail closed, and under fail open only
+700 to 749 is scanned, flagged as a discontinuity, and next becomes 750. The sender's next
+retransmission of 600 to 749 is dropped again under fail closed until the hold timeout has
+released 650 to 699, after which it is scanned whole.
+
+A segment beyond next that takes fail open is scanned in the same way. The scan starts after
+the farthest end of the entries that the segment starts inside or that lie wholly inside it,
+and stops where a held run reaching its end starts. Next moves to that run, or to the segment
+end. For example, with next at 5,100, every entry taken and 5,200 to 5,299 held, a fifth
+segment 5,250 to 5,349 is scanned from 5,300 (``ST_SCAN_OFF`` = 50). With 5,400 to 5,499 held
+instead, a fifth segment 5,350 to 5,449 is scanned for 5,350 to 5,399 and next becomes 5,400.
 
 A drain starts at the packet's good END in three cases:
 an in-order or overlapping segment leaves an entry starting at or before the new next (it
 reached or passed it), any other segment that commits finds an entry starting exactly at
-next, or a gap takes fail open while the flow holds segments. In the last case next jumps to
-the end of the fail-open segment. Entries behind it come back as old data and pass unscanned,
-an entry that the segment ended inside comes back as an overlap and is scanned from next, and
-entries beyond it are held again. The held
+next, or a segment takes fail open while the flow holds segments. In the last case entries
+behind the new next come back as old data and pass unscanned, a run that next stopped at is
+scanned in order, and entries beyond it are held again. The held
 entries are cleared from the slice, the entries are ranked by distance from next, and a job
 for the re-injection engine names the held-flow index and the slots in that order. The engine
 waits until every move queued before the job has had its last write accepted by mw_mem, reads
@@ -429,11 +455,11 @@ A drain that should start while every entry is taken does not start, and the hel
 stay. Those that next has passed wholly are marked owed (``CX_HELD_OWED``, one bit per entry)
 in the slice that the END writes. An owed entry lies behind next, where its 16-bit offset no
 longer places it, so the decision leaves it out: it cuts no new bytes, is never a duplicate
-and only keeps its place among the four. An entry that a fail-open segment ended inside is
-not marked owed. The END cuts it down to its bytes beyond the new next (its offset becomes
-next's and its length shrinks by the bytes passed), so it lies at distance 0 and keeps first
-copy wins for those bytes like any entry at next. Its frame still comes back whole, as an
-overlap that is scanned from next. While a flow owes a drain, every good END that commits wants
+and only keeps its place among the four. Scans stop where held runs start, so next lands
+inside an entry only when a FIN takes the sequence number of an entry's first byte. The END
+then cuts the entry down to its bytes beyond the new next (its offset becomes next's and its
+length shrinks by the bytes passed), so it lies at distance 0 like any entry at next. Its
+frame still comes back whole, as an overlap that is scanned from next. While a flow owes a drain, every good END that commits wants
 the drain, and so does the hold timeout's FLUSH, and the first of them that finds a free
 entry starts it. The owed entries go first in the drain order and come back as old data.
 When nothing but the owed entries is due at that END, the drain takes them alone, and the
@@ -468,13 +494,13 @@ and leave at once, and their ENDs find no free entry either. When one of the oth
 ended, the next good END of the flow (say 5,850) starts the drain. The frames leave as 5,650,
 5,750, 5,850 and then the four held frames, which come back behind next and pass unscanned.
 
-Example of a cut entry: a flow holds 5,200 to 5,299, 5,400 to 5,499, 5,600 to 5,699 and
-5,800 to 5,899 with next at 5,100, and a segment 5,350 to 5,449 takes fail open while every
-drain entry is taken. Next becomes 5,450, the first entry is owed, and the second is cut down
-to 5,450 to 5,499. A copy of 5,450 to 5,479 with other bytes is then a retransmission and is
-not scanned, and so is an overlap of 5,430 to 5,489. A copy of 5,450 to 5,549 overtakes the
-cut entry as above and is scanned whole, which is the known first-copy case. When the drain starts, the held 5,400 to 5,499 comes
-back as an overlap and its bytes from 5,450 on are scanned, unless a copy overtook them.
+Example of a fail-open segment that stops at a held entry: a flow holds 5,200 to 5,299,
+5,400 to 5,499, 5,600 to 5,699 and 5,800 to 5,899 with next at 5,100, and a segment 5,350 to
+5,449 takes fail open while every drain entry is taken. It is scanned for 5,350 to 5,399,
+next becomes 5,400, the first entry is owed and the second lies at next. Copies of 5,450 to
+5,479, of 5,430 to 5,489 and of 5,400 to 5,499 with other bytes are retransmissions and are
+not scanned. When the drain starts, 5,200 comes back as old data and 5,400 to 5,499 is
+scanned whole in order.
 
 A drain lasts from its ``DRAIN_MARK`` to its ``DRAIN_END``. Without other traffic the first
 re-injected START reaches stage 3 about 230 cycles after the mark, and the drain ends 260 to
@@ -535,8 +561,8 @@ timeout releases every held segment of the flow.
 Owed entries come back first and pass as old data under either mode. A flow whose entries
 are all owed has nothing waiting beyond next, so its FLUSH starts the owed drain and takes
 no fail mode (no ``TRO_HOLD_TIMEOUT``). Under fail open the same holds when the nearest entry
-that is not owed lies at next, which happens to a cut entry (see Drains) and to an entry that
-a good END reached while every drain entry was taken. There is no gap to skip, so the FLUSH
+that is not owed lies at next, which happens to an entry that a fail-open segment stopped at
+and to an entry that a good END reached while every drain entry was taken. There is no gap to skip, so the FLUSH
 starts a plain drain with no ``ST_TRO_DISC`` and no ``TRO_HOLD_TIMEOUT``. The frame at next
 continues the stream and counts in order, and a frame that still lies beyond next when it
 comes back is held again under a fresh index and waits for a timeout of its own. Under fail
@@ -600,16 +626,17 @@ follows it without the flag, and both count ``TRO_OOO`` and ``TRO_FAIL_OPEN``, n
      - segments wholly before next
    * - 2
      - ``TRO_ANOMALY``
-     - partial overlaps
+     - partial overlaps, and segments that took the fail mode because held entries lie inside
+       their new bytes
    * - 3
      - ``TRO_OOO``
      - segments beyond next at their decision, held ones included
    * - 4
      - ``TRO_FAIL_OPEN``
-     - fail-open outcomes (gap, table full, DRAM error)
+     - fail-open outcomes (gap, held entries inside new bytes, table full, DRAM error)
    * - 5
      - ``TRO_FAIL_CLOSED``
-     - fail-closed outcomes (gap, table full, DRAM error)
+     - fail-closed outcomes (gap, held entries inside new bytes, table full, DRAM error)
    * - 6
      - ``TRO_RST``
      - RST segments of flows with a slot
@@ -632,7 +659,8 @@ follows it without the flag, and both count ``TRO_OOO`` and ``TRO_FAIL_OPEN``, n
    * - 1
      - ``TRO_HOLD_OVF``
      - gaps that took the fail mode because the segment could not be held (fifth segment,
-       no free index, or 64 KiB or more beyond next), at the good END
+       no free index, 64 KiB or more beyond next, or a held entry starting inside it), at the
+       good END
    * - 2
      - ``TRO_REINJ``
      - frames sent to mw_prs
@@ -693,7 +721,7 @@ credit, 4 KiB checks, 20-cycle reads) and mw_prs's re-injection port, with 30% b
 on every port. The directed part checks, against hand-worked results: holds and their cell
 frees, a gap closer with a packet deferred behind the drain, the re-injected bytes and their
 order, the channel messages (``DRAIN_PASS`` per START and per FLUSH, one mark, one end), a held copy that
-cuts an overlapping segment, one that is overtaken, a bad END on the gap closer, two holds
+cuts an overlapping segment, one that ends with the new bytes, a bad END on the gap closer, two holds
 from one byte, the fifth hold under fail closed and fail open, both timeout outcomes, and a
 reset while a frame is being re-injected followed by a FILL in the first cycle after it.
 An epoch part defers two packets of epoch 0 behind a drain whose re-injected frame
@@ -702,7 +730,8 @@ deferred packet after it, on the next packet of epoch 1, after an EVICT and a FI
 carries a different stored epoch of mw_flw, across a bad END, and on a gap closer after a
 flagged hold, with the stale mark through EVICT and FILL.
 A further directed part keeps all four drain entries taken and makes two flows owe a drain,
-one by a fifth segment under fail open and one by an in-order segment over a held one. It
+one by a fifth segment under fail open and one by an in-order segment over a held one,
+which is scanned only after the held bytes. It
 checks that nothing is re-injected while no entry is free, that the owed marks leave in the
 EVICT record and come back with the FILL, that a later good END starts the drain and takes
 only the owed entry when a segment beyond next was held meanwhile, and that for a third flow
@@ -720,9 +749,10 @@ once when stage 3 stops, a deferred queue that never fills, and the FLUSH wait b
 
 Two more directed parts cover the held-segment cases of this page. With every drain entry
 taken, a fail-open segment 5,350 to 5,449 ends inside a held 5,400 to 5,499. The test checks
-that an in-order copy of 5,450 to 5,479, an overlap of 5,430 to 5,489, a copy of 5,470 to
-5,489 and one of 5,450 to 5,499 are retransmissions, that the drain started later sends the owed frame, the cut one
-and the two beyond it in that order, and that the cut frame is scanned from 5,450. A
+that it is scanned only up to 5,400, that copies of 5,450 to 5,479, 5,430 to 5,489, 5,470 to
+5,489 and 5,450 to 5,499 are retransmissions, that the drain started later sends the owed
+frame, the one at next and the two beyond it in that order, and that the one at next is
+scanned whole. A
 fail-open hold timeout of two contiguous copies checks that both count ``TRO_OOO`` and
 ``TRO_FAIL_OPEN`` and that only the first carries ``ST_TRO_DISC``. Both parts fail on the
 design before these rules were built. A last part takes the hold timeout of an entry at next
@@ -736,3 +766,15 @@ behind the drain of an owed entry alone, checks that it is held under the kept i
 re-injected with its own bytes, and that the hold timeout counts from the first hold. A
 last part times out a frame held again while its drain still runs and checks the example of
 Hold timeout. It fails on the design that extended the running drain at that FLUSH.
+
+An overtake part checks first copy wins against held entries. Under fail closed, with next at
+600 and 650 to 699 held, a copy of 600 to 749 is dropped and counts ``TRO_ANOMALY`` and
+``TRO_FAIL_CLOSED``, and a copy of 600 to 699 then stops at the held entry, which comes back
+and is scanned in order. Under fail open the copy of 600 to 749 is scanned for 700 to 749
+with ``ST_TRO_DISC``. A fifth segment 5,250 to 5,349 over a held 5,200 to 5,299 is scanned
+from 5,300. Under fail closed a segment 5,250 to 5,449 is not held behind a held 5,400 to
+5,499 and counts ``TRO_HOLD_OVF``, and a segment 5,450 to 5,549 is held with its entry from
+5,500, which the EVICT record shows, comes back after 5,400 and is scanned from 5,500. The
+part fails on the design that let later copies overtake held entries. The checker asserts
+that held entries never share a byte (``a_held_apart``) and that a scan never covers a byte
+of a held entry that is not owed (``a_scan_not_held``), which the same design also fails.

@@ -77,7 +77,13 @@ module mw_tro_chk #(
     input logic        tro_hold_wait,
     input logic        tro_out_ready,
     input logic        tro_advance,
-    input logic        tro_msg_wait
+    input logic        tro_msg_wait,
+
+    // Internal: the stage-3 decision against the slice it reads
+    input logic [235:0] tro_slice_s3,
+    input logic [  2:0] tro_dec_act,
+    input logic [ 15:0] tro_dec_stream,
+    input logic [ 13:0] tro_dec_scan_len
 );
 
   default clocking @(posedge clk);
@@ -225,6 +231,52 @@ module mw_tro_chk #(
   end
   a_owed_on_entry :
   assert property (HOLD != 0 && tro_wr_en |-> owed_on_entry);
+
+  // Held entries never share a byte, and a scan never covers a held byte, so
+  // every held byte is scanned from its first copy or not at all
+  function automatic logic ranges_meet(input logic [15:0] a_off, input logic [13:0] a_len,
+                                       input logic [15:0] b_off, input logic [13:0] b_len);
+    logic [15:0] a_to_b;
+    logic [15:0] b_to_a;
+    a_to_b = b_off - a_off;
+    b_to_a = a_off - b_off;
+    return a_len != 14'd0 && b_len != 14'd0 && (a_to_b < {2'b0, a_len} || b_to_a < {2'b0, b_len});
+  endfunction
+
+  function automatic logic live_entry(input logic [235:0] slice, input int k);
+    return slice[HeldValid] && !slice[HeldOwed+k] && slice[HeldE+30*k+16+:14] != 14'd0;
+  endfunction
+
+  logic held_apart;
+  logic scan_clear;
+  logic [15:0] wr_off[4];
+  logic [13:0] wr_len[4];
+  logic [15:0] s3_off[4];
+  logic [13:0] s3_len[4];
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      wr_off[k] = tro_wr_data[HeldE+30*k+:16];
+      wr_len[k] = live_entry(tro_wr_data, k) ? tro_wr_data[HeldE+30*k+16+:14] : 14'd0;
+      s3_off[k] = tro_slice_s3[HeldE+30*k+:16];
+      s3_len[k] = live_entry(tro_slice_s3, k) ? tro_slice_s3[HeldE+30*k+16+:14] : 14'd0;
+    end
+    held_apart = 1'b1;
+    scan_clear = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      for (int j = i + 1; j < 4; j++) begin
+        if (ranges_meet(wr_off[i], wr_len[i], wr_off[j], wr_len[j])) held_apart = 1'b0;
+      end
+      if (ranges_meet(s3_off[i], s3_len[i], tro_dec_stream, tro_dec_scan_len)) begin
+        scan_clear = 1'b0;
+      end
+    end
+  end
+
+  a_held_apart :
+  assert property (HOLD != 0 && tro_wr_en |-> held_apart);
+  a_scan_not_held :
+  assert property (HOLD != 0 && tro_valid_s3 && tro_start_s3 && !tro_defer_s3 &&
+      tro_dec_act == TroScan |-> scan_clear);
 
   // Held frames leave for re-injection in sequence order, owed ones first
   logic [16:0] pend_dist[4];
@@ -383,5 +435,9 @@ bind mw_tro mw_tro_chk #(
     .tro_hold_wait    (tro_hold_wait),
     .tro_out_ready    (tro_out_ready),
     .tro_advance      (tro_advance),
-    .tro_msg_wait     (tro_msg_wait)
+    .tro_msg_wait     (tro_msg_wait),
+    .tro_slice_s3     (tro_slice_s3),
+    .tro_dec_act      (tro_act),
+    .tro_dec_stream   (tro_stream_off[15:0]),
+    .tro_dec_scan_len (tro_scan_len)
 );

@@ -236,6 +236,8 @@ module mw_tro (
   wire tro_reached;
   wire tro_reached_zero;
   wire tro_dup;
+  wire [LEN_W-1:0] tro_skip;
+  wire tro_hold_block;
   wire tro_pos_found;
   wire [1:0] tro_pos;
   wire [63:0] tro_e_dist;
@@ -294,6 +296,8 @@ module mw_tro (
       .tro_reached(tro_reached),
       .tro_reached_zero(tro_reached_zero),
       .tro_dup(tro_dup),
+      .tro_skip(tro_skip),
+      .tro_hold_block(tro_hold_block),
       .tro_pos_found(tro_pos_found),
       .tro_pos(tro_pos),
       .tro_e_dist(tro_e_dist),
@@ -369,6 +373,8 @@ module mw_tro (
       .tro_reached(tro_reached),
       .tro_reached_zero(tro_reached_zero),
       .tro_dup(tro_dup),
+      .tro_skip(tro_skip),
+      .tro_hold_block(tro_hold_block),
       .tro_pos_found(tro_pos_found),
       .tro_pos(tro_pos),
       .tro_e_dist(tro_e_dist),

@@ -27,6 +27,8 @@ module mw_tro_decide (
     tro_reached,
     tro_reached_zero,
     tro_dup,
+    tro_skip,
+    tro_hold_block,
     tro_pos_found,
     tro_pos,
     tro_e_dist,
@@ -92,6 +94,8 @@ module mw_tro_decide (
   input wire tro_reached;
   input wire tro_reached_zero;
   input wire tro_dup;
+  input wire [LEN_W-1:0] tro_skip;
+  input wire tro_hold_block;
   input wire tro_pos_found;
   input wire [1:0] tro_pos;
   input wire [63:0] tro_e_dist;
@@ -177,7 +181,7 @@ module mw_tro_decide (
   wire tro_window = tro_window_s3;
 
   wire tro_timeout_frame;
-  wire tro_can_hold = tro_hold_on && tro_window && tro_pos_found &&
+  wire tro_can_hold = tro_hold_on && tro_window && tro_pos_found && !tro_hold_block &&
       (tro_held_valid || tro_alloc_valid) && !tro_timeout_frame;
 
   // A START from mw_flw of a draining slot waits in the deferred queue
@@ -241,10 +245,35 @@ module mw_tro_decide (
       end else if ((tro_in_order || tro_overlap) && tro_covered) begin
         // Every new byte lies in a held entry at next: the held copy wins
         tro_events[EV_RETRANS] = 1'b1;
+      end else if ((tro_in_order || tro_overlap) && tro_held_overlap) begin
+        // Held entries lie inside the new bytes with new bytes after them, which
+        // one scan range cannot cover without the later copy of the held bytes.
+        // Fail open scans from the last of them to the held run or the end.
+        tro_events[EV_ANOMALY] = 1'b1;
+        if (tro_closed) begin
+          tro_act = TRO_DROP;
+          tro_reason = TRO_RSN_OOO;
+          tro_commit = 1'b0;
+          tro_events[EV_FAIL_CLOSED] = 1'b1;
+        end else begin
+          tro_act = TRO_SCAN;
+          tro_disc = 1'b1;
+          tro_anom = 1'b1;
+          tro_scan_off = (tro_in_order ? {LEN_W{1'b0}} : tro_trim) + tro_skip;
+          tro_scan_len = tro_cap - tro_skip;
+          tro_stream_off = (tro_in_order ? tro_first_off : tro_next_off_s3) +
+              {{(SEQ_W - LEN_W) {1'b0}}, tro_skip};
+          tro_advance_next = 1'b1;
+          tro_set_next = tro_next + {{(SEQ_W - LEN_W) {1'b0}}, tro_cap} +
+              {{(SEQ_W - 1) {1'b0}}, tro_fin && !tro_cut};
+          tro_drain_all = tro_held_valid;
+          tro_step = {{(17 - LEN_W) {1'b0}}, tro_cap} + {16'd0, tro_fin && !tro_cut};
+          tro_events[EV_FAIL_OPEN] = 1'b1;
+        end
       end else if (tro_in_order || tro_overlap) begin
         // New bytes up to the first held entry they run into
         tro_act = TRO_SCAN;
-        tro_anom = tro_overlap || tro_cut || tro_held_overlap;
+        tro_anom = tro_overlap || tro_cut;
         tro_scan_off = tro_in_order ? {LEN_W{1'b0}} : tro_trim;
         tro_scan_len = tro_cap;
         tro_stream_off = tro_in_order ? tro_first_off : tro_next_off_s3;
@@ -261,8 +290,8 @@ module mw_tro_decide (
         tro_events[EV_FAIL_OPEN] = tro_open_frame;
       end else if (tro_old) begin
         tro_events[EV_RETRANS] = 1'b1;
-      end else if (tro_dup) begin
-        // Bytes already held: the held copy wins
+      end else if (tro_dup || (tro_cut && (tro_cap <= tro_skip))) begin
+        // Bytes already held, in one entry or in a run of them: the held copy wins
         tro_events[EV_RETRANS] = 1'b1;
       end else if (tro_can_hold) begin
         tro_act = TRO_HOLD;
@@ -282,11 +311,18 @@ module mw_tro_decide (
         // Gap, fail open: skip to the segment and release what is held
         tro_act = TRO_SCAN;
         tro_disc = 1'b1;
-        tro_scan_len = tro_len;
-        tro_stream_off = tro_first_off;
+        tro_scan_off = tro_skip;
+        tro_scan_len = tro_cap - tro_skip;
+        tro_stream_off = tro_first_off + {{(SEQ_W - LEN_W) {1'b0}}, tro_skip};
         tro_advance_next = 1'b1;
         tro_drain_all = tro_held_valid;
-        tro_step = tro_window ? {1'b0, tro_end_diff_s3} + {16'd0, tro_fin} : 17'h10000;
+        if (tro_cut) begin
+          // Next stops where the held run starts, which then drains in order
+          tro_set_next = tro_first_s3 + {{(SEQ_W - LEN_W) {1'b0}}, tro_cap};
+          tro_step = {1'b0, tro_gap} + {{(17 - LEN_W) {1'b0}}, tro_cap};
+        end else begin
+          tro_step = tro_window ? {1'b0, tro_end_diff_s3} + {16'd0, tro_fin} : 17'h10000;
+        end
         tro_events[EV_OOO] = 1'b1;
         tro_events[EV_FAIL_OPEN] = 1'b1;
         tro_hold_events[HEV_OVERFLOW] = tro_hold_on && !tro_timeout_frame;
@@ -328,8 +364,10 @@ module mw_tro_decide (
     end
   end
 
-  // New slice, held entries kept; a hold adds its entry
-  wire [15:0] tro_hold_off = tro_first_off_s3[15:0];
+  // New slice, held entries kept; a hold adds its entry. A segment that starts
+  // inside a held entry keeps only its bytes beyond it.
+  wire [15:0] tro_hold_off = tro_first_off_s3[15:0] + {{(16 - LEN_W) {1'b0}}, tro_skip};
+  wire [LEN_W-1:0] tro_hold_len = tro_len - tro_skip;
   reg [SLICE_W-1:0] tro_new_slice;
 
   always @* begin
@@ -342,7 +380,7 @@ module mw_tro_decide (
     if (tro_hold) begin
       tro_new_slice[SL_HELD_VALID] = 1'b1;
       tro_new_slice[SL_HELD_CNT+:3] = tro_held_cnt + 3'd1;
-      tro_new_slice[SL_HELD_E+HELD_E_W*tro_pos+:HELD_E_W] = {tro_len, tro_hold_off};
+      tro_new_slice[SL_HELD_E+HELD_E_W*tro_pos+:HELD_E_W] = {tro_hold_len, tro_hold_off};
       if (!tro_held_valid) begin
         tro_new_slice[SL_HELD_IDX+:HELD_IDX_W] = tro_alloc_index;
         tro_new_slice[SL_HOLD_TICK+:16] = tick;
@@ -370,7 +408,7 @@ module mw_tro_decide (
       tro_new_dist[i] = tro_e_dist[16*i+:16];
     end
     if (tro_hold) begin
-      tro_new_dist[tro_pos] = tro_gap;
+      tro_new_dist[tro_pos] = tro_gap + {{(16 - LEN_W) {1'b0}}, tro_skip};
     end
     for (i = 0; i < 4; i = i + 1) begin
       tro_new_dist_all[16*i+:16] = tro_new_dist[i];

@@ -52,6 +52,8 @@ module mw_tro_pipe (
     tro_reached,
     tro_reached_zero,
     tro_dup,
+    tro_skip,
+    tro_hold_block,
     tro_pos_found,
     tro_pos,
     tro_e_dist,
@@ -119,6 +121,8 @@ module mw_tro_pipe (
   output reg tro_reached;
   output reg tro_reached_zero;
   output reg tro_dup;
+  output reg [LEN_W-1:0] tro_skip;
+  output reg tro_hold_block;
   output reg tro_pos_found;
   output reg [1:0] tro_pos;
   output reg [63:0] tro_e_dist;
@@ -295,6 +299,8 @@ module mw_tro_pipe (
   wire tro_reached_s2;
   wire tro_reached_zero_s2;
   wire tro_dup_s2;
+  wire [LEN_W-1:0] tro_skip_s2;
+  wire tro_hold_block_s2;
   wire tro_pos_found_s2;
   wire [1:0] tro_pos_s2;
   wire [63:0] tro_e_dist_s2;
@@ -309,17 +315,22 @@ module mw_tro_pipe (
       .owed        (tro_held_valid_s2 ? tro_slice_s2[SL_OWED+:OWED_W] : 4'd0),
       .next_seq    (tro_next_s2[15:0]),
       .base_seq    (tro_base_s2[15:0]),
+      .from_next   (tro_in_order_s2 || tro_start_diff_s2[SEQ_W-1]),
       .new_bytes   (tro_new_bytes_s2),
       .gap         (tro_start_diff_s2[15:0]),
       .len         (tro_len14_s2),
+      .end_gap     (tro_end_diff_s2[15:0]),
       .window      (tro_window_s2),
+      .start_near  (tro_start_diff_s2[SEQ_W-1:16] == {(SEQ_W - 16) {1'b0}}),
       .cap         (tro_cap_s2),
       .cut         (tro_cut_s2),
+      .skip        (tro_skip_s2),
       .covered     (tro_covered_s2),
       .overlap     (tro_held_overlap_s2),
       .reached     (tro_reached_s2),
       .reached_zero(tro_reached_zero_s2),
       .dup         (tro_dup_s2),
+      .hold_block  (tro_hold_block_s2),
       .pos_found   (tro_pos_found_s2),
       .pos         (tro_pos_s2),
       .distance    (tro_e_dist_s2),
@@ -364,6 +375,8 @@ module mw_tro_pipe (
       tro_reached <= tro_reached_s2;
       tro_reached_zero <= tro_reached_zero_s2;
       tro_dup <= tro_dup_s2;
+      tro_skip <= tro_skip_s2;
+      tro_hold_block <= tro_hold_block_s2;
       tro_pos_found <= tro_pos_found_s2;
       tro_pos <= tro_pos_s2;
       tro_e_dist <= tro_e_dist_s2;

@@ -413,9 +413,12 @@ struct ExpStart {
   bool disc, anom;
 };
 
+// A held frame and its entry, which starts later when the frame starts inside
+// an earlier entry
 struct HeldSeg {
   uint32_t seq, len;
   unsigned handle, frame_len, pos;
+  uint32_t entry_seq = 0, entry_len = 0;
 };
 
 struct Pkt {
@@ -458,61 +461,111 @@ struct Model {
     bool init = !f.valid;
     uint32_t next = init ? first : f.next, base = init ? first : f.base;
     ExpStart e{first, kNoscan, 0, 0, 0, false, false};
-    bool commit = true, hold = false, drain_all = false, want = false;
+    bool commit = true, hold = false, drain_all = false, want = false, overflow = false;
     uint32_t new_next = next;
+    uint32_t hold_from = first;
     bool reached0 = false;
-    for (auto &h : f.held) reached0 |= h.seq == next;
+    for (auto &h : f.held) reached0 |= h.entry_seq == next;
     int64_t start_d = dist(first, next), end_d = dist(end, next);
-    if (init || (start_d <= 0 && end_d > 0)) {
-      // New bytes, cut at a held segment that starts inside and ends beyond them
-      uint32_t cut = end;
-      bool cut_any = false;
-      for (auto &h : f.held) {
-        int64_t hs = dist(h.seq, next), he = hs + h.len;
-        if (hs < end_d && he > end_d && dist(h.seq, cut) < 0) {
-          cut = h.seq;
-          cut_any = true;
+    // Entries that start inside [lo, end): those that reach the end directly or
+    // through joined entries form the run, the others lie before it
+    auto held_span = [&](uint32_t lo, bool &has_run, uint32_t &run_start, bool &has_before, uint32_t &before_end) {
+      std::vector<const HeldSeg *> members;
+      for (auto &h : f.held)
+        if (dist(h.entry_seq, lo) >= 0 && dist(h.entry_seq, end) < 0) members.push_back(&h);
+      std::vector<bool> run(members.size());
+      for (size_t i = 0; i < members.size(); i++) run[i] = dist(members[i]->entry_seq + members[i]->entry_len, end) >= 0;
+      for (int k = 0; k < 4; k++)
+        for (size_t i = 0; i < members.size(); i++)
+          for (size_t j = 0; j < members.size(); j++) {
+            uint32_t ei = members[i]->entry_seq + members[i]->entry_len;
+            if (run[j] && dist(members[j]->entry_seq, ei) <= 0 &&
+                dist(members[j]->entry_seq + members[j]->entry_len, ei) > 0)
+              run[i] = true;
+          }
+      has_run = has_before = false;
+      for (size_t i = 0; i < members.size(); i++) {
+        uint32_t st = members[i]->entry_seq, en = st + members[i]->entry_len;
+        if (run[i]) {
+          if (!has_run || dist(st, run_start) < 0) run_start = st;
+          has_run = true;
+        } else {
+          if (!has_before || dist(en, before_end) > 0) before_end = en;
+          has_before = true;
         }
       }
-      bool over = false, reached = false;
-      for (auto &h : f.held) {
-        over |= dist(h.seq, cut) < 0;
-        reached |= dist(h.seq, cut) <= 0;
-      }
-      e.act = kScan;
-      e.scan_off = int(next - first);
-      e.scan_len = int(cut - next);
-      e.stream_off = next - base;
-      e.anom = start_d < 0 || cut_any || over;
-      new_next = cut;
-      want = reached;
-      bool covered = false;
-      for (auto &h : f.held) covered |= h.seq == next && dist(h.seq + h.len, end) >= 0;
-      if (covered) {
-        // Every new byte is held at next: a retransmission of held bytes
-        e = ExpStart{first, kNoscan, 0, 0, 0, false, false};
+    };
+    if (init || (start_d <= 0 && end_d > 0)) {
+      bool has_run, has_before;
+      uint32_t run_start = 0, before_end = 0;
+      held_span(next, has_run, run_start, has_before, before_end);
+      uint32_t cap = has_run ? run_start : end;
+      bool reached = false;
+      for (auto &h : f.held) reached |= dist(h.entry_seq, cap) <= 0;
+      if (has_run && !has_before && run_start == next) {
+        // Every new byte is held from next on: a retransmission of held bytes
+        want = reached0;
+      } else if (has_before) {
+        // Held entries inside the new bytes with new bytes after them
+        if (closed) {
+          e.act = kDrop;
+          commit = false;
+        } else {
+          e.act = kScan;
+          e.disc = e.anom = true;
+          e.scan_off = int(before_end - first);
+          e.scan_len = int(cap - before_end);
+          e.stream_off = before_end - base;
+          new_next = cap;
+          drain_all = true;
+        }
+      } else {
+        e.act = kScan;
+        e.scan_off = int(next - first);
+        e.scan_len = int(cap - next);
+        e.stream_off = next - base;
+        e.anom = start_d < 0 || has_run;
+        new_next = cap;
+        want = reached;
       }
     } else if (end_d <= 0) {
       want = reached0;
     } else {
       bool dup = false;
-      for (auto &h : f.held) dup |= dist(first, h.seq) >= 0 && dist(h.seq + h.len, end) >= 0;
-      if (dup) {
+      for (auto &h : f.held)
+        dup |= dist(first, h.entry_seq) >= 0 && dist(h.entry_seq + h.entry_len, end) >= 0;
+      // The farthest end of the entries the segment starts inside
+      uint32_t skip_to = first;
+      for (auto &h : f.held)
+        if (dist(first, h.entry_seq) >= 0 && dist(h.entry_seq + h.entry_len, first) > 0 &&
+            dist(h.entry_seq + h.entry_len, skip_to) > 0)
+          skip_to = h.entry_seq + h.entry_len;
+      bool has_run, has_before;
+      uint32_t run_start = 0, before_end = 0;
+      held_span(first + 1, has_run, run_start, has_before, before_end);
+      if (has_before && dist(before_end, skip_to) > 0) skip_to = before_end;
+      uint32_t cap = has_run ? run_start : end;
+      bool blocked = has_run || has_before;
+      if (dup || (has_run && dist(cap, skip_to) <= 0)) {
         want = reached0;
-      } else if (end_d < 65536 && f.held.size() < 4) {
+      } else if (end_d < 65536 && f.held.size() < 4 && !blocked) {
         e.act = kHold;
         hold = true;
+        hold_from = skip_to;
         want = reached0;
       } else if (closed) {
         e.act = kDrop;
         commit = false;
+        overflow = true;
       } else {
         e.act = kScan;
         e.disc = true;
-        e.scan_len = int(len);
-        e.stream_off = first - base;
-        new_next = end;
+        e.scan_off = int(skip_to - first);
+        e.scan_len = int(cap - skip_to);
+        e.stream_off = skip_to - base;
+        new_next = cap;
         drain_all = true;
+        overflow = true;
       }
     }
     f.starts.push_back(e);
@@ -523,7 +576,7 @@ struct Model {
       f.base = base;
       f.next = new_next;
     }
-    if (good && (e.act == kDrop || e.disc)) overflows++;
+    if (good && overflow) overflows++;
     if (good && hold) {
       unsigned pos = 0;
       while (true) {
@@ -532,7 +585,7 @@ struct Model {
         if (!used) break;
         pos++;
       }
-      HeldSeg h{first, len, p.seg.handle, p.seg.frame_len, pos};
+      HeldSeg h{first, len, p.seg.handle, p.seg.frame_len, pos, hold_from, end - hold_from};
       f.held.push_back(h);
       holds++;
       by_handle[p.seg.handle] = {s, h};
@@ -543,7 +596,7 @@ struct Model {
       // Every held frame, by distance from the next before this packet, then entry
       std::vector<HeldSeg> order = f.held;
       std::stable_sort(order.begin(), order.end(), [&](const HeldSeg &a, const HeldSeg &b) {
-        uint16_t da = uint16_t(a.seq - next), db = uint16_t(b.seq - next);
+        uint16_t da = uint16_t(a.entry_seq - next), db = uint16_t(b.entry_seq - next);
         return da != db ? da < db : a.pos < b.pos;
       });
       for (auto &h : order) f.expect_rij.push_back(h);
@@ -738,7 +791,7 @@ void owed_phase(Harness &h) {
   h.packet(fs, ff, f_held);
   h.packet(fs, ff, Seg{7100, 300, 1710, 354});
   h.run(300);
-  h.expect_slot_start(fs, 2, 7100, kScan, -1, 300, "in order over a held segment");
+  h.expect_slot_start(fs, 2, 7100, kScan, 200, 100, "in order over a held segment, fail open", true);
   if (h.rij_frames.size() != 8 || h.msgs_of(fs, kMark)) h.fail("overtaken entry drained without a free entry");
 
   // The owed mark travels in the context through an eviction and a fill
@@ -827,8 +880,8 @@ void owed_phase(Harness &h) {
 }
 
 // A fail-open segment ends inside a held entry while every drain entry is
-// taken. The entry is cut down to its bytes beyond next, and copies of those
-// bytes are not scanned until the held copy comes back.
+// taken. Next stops at the entry, and copies of its bytes are not scanned
+// until the held copy comes back.
 void cut_phase(Harness &h) {
   h.fail_mode = 0;
   h.out.clear();
@@ -857,7 +910,7 @@ void cut_phase(Harness &h) {
   for (auto &s : held) h.packet(cs, cf, s);
   h.packet(cs, cf, Seg{5350, 100, 2525, 154});
   h.run(200);
-  h.expect_slot_start(cs, 5, 5350, kScan, 0, 100, "cut: fail open ending inside a held entry");
+  h.expect_slot_start(cs, 5, 5350, kScan, 0, 50, "cut: fail open stops at a held entry", true);
 
   // Copies of 5,450 to 5,499 lose to the held copy
   unsigned retrans_before = h.evt_count[1];
@@ -866,15 +919,15 @@ void cut_phase(Harness &h) {
   h.packet(cs, cf, Seg{5470, 20, 2540, 74});
   h.packet(cs, cf, Seg{5450, 50, 2542, 104});
   h.run(100);
-  h.expect_slot_start(cs, 6, 5450, kNoscan, 0, 0, "cut: in-order copy inside the cut entry");
-  h.expect_slot_start(cs, 7, 5430, kNoscan, 0, 0, "cut: overlap ending inside the cut entry");
-  h.expect_slot_start(cs, 8, 5470, kNoscan, 0, 0, "cut: copy beyond next inside the cut entry");
-  h.expect_slot_start(cs, 9, 5450, kNoscan, 0, 0, "cut: copy ending where the cut entry ends");
+  h.expect_slot_start(cs, 6, 5450, kNoscan, 0, 0, "cut: copy inside the entry at next");
+  h.expect_slot_start(cs, 7, 5430, kNoscan, 0, 0, "cut: copy from inside the entry at next");
+  h.expect_slot_start(cs, 8, 5470, kNoscan, 0, 0, "cut: copy beyond next inside the entry");
+  h.expect_slot_start(cs, 9, 5450, kNoscan, 0, 0, "cut: copy ending where the entry ends");
   if (h.evt_count[1] != retrans_before + 4) h.fail("cut: copies of held bytes count as retransmissions");
   if (h.rij_frames.size() != 4 || h.msgs_of(cs, kMark)) h.fail("cut: drained without a free entry");
 
   // A drain ends, and the next good END starts the owed drain: the owed frame,
-  // the cut one, then the two beyond
+  // the one at next, then the two beyond
   h.reinject(8, 0x600, busy_held[0]);
   h.run(50);
   h.packet(cs, cf, Seg{5450, 30, 2545, 84});
@@ -889,7 +942,7 @@ void cut_phase(Harness &h) {
   for (auto &s : held) h.reinject(cs, cf, s);
   h.run(100);
   h.expect_slot_start(cs, 11, 5200, kNoscan, 0, 0, "cut: owed frame behind next");
-  h.expect_slot_start(cs, 12, 5400, kScan, 50, 50, "cut: held copy scanned from next");
+  h.expect_slot_start(cs, 12, 5400, kScan, 0, 100, "cut: held copy scanned whole at next", false);
   h.expect_slot_start(cs, 13, 5500, kScan, 0, 100, "cut: next held frame in order");
   h.expect_slot_start(cs, 14, 5600, kScan, 0, 100, "cut: last held frame in order");
   if (h.msgs_of(cs, kDrainEnd) != 1) h.fail("cut: drain ends");
@@ -1182,6 +1235,137 @@ void flush_running_phase(Harness &h) {
   h.expect_slot_start(es, 9, 13600, kScan, 0, 100, "flush running: next frame beyond the gap");
   if (h.msgs_of(es, kDrainEnd) != 2) h.fail("flush running: timeout drain ends");
   std::printf("  [flush running] %zu frames re-injected\n", h.rij_frames.size());
+}
+
+// First copy wins against held entries that lie inside a later copy, that a
+// fail-open segment starts inside, or that a later hold would overlap
+void overtake_phase(Harness &h) {
+  h.out.clear();
+  h.msgs.clear();
+  h.rij_frames.clear();
+  h.reinject_handle = 600;
+
+  // In order over a held entry with new bytes beyond it, fail closed: dropped
+  h.fail_mode = 1;
+  const unsigned as = 0, af = 0xA00;
+  h.fill(as, af);
+  Seg a_held{650, 50, 100, 104};
+  h.packet(as, af, Seg{500, 100, 105, 154});
+  h.packet(as, af, a_held);
+  unsigned closed = h.evt_count[5], anomalies = h.evt_count[2], overflows = h.hold_count[1];
+  h.packet(as, af, Seg{600, 150, 110, 204});
+  h.run(200);
+  h.expect_slot_start(as, 2, 600, kDrop, 0, 0, "overtake: later copy over held bytes, fail closed");
+  if (h.evt_count[5] != closed + 1 || h.evt_count[2] != anomalies + 1)
+    h.fail("overtake: counted as an anomaly and fail closed");
+  if (h.hold_count[1] != overflows) h.fail("overtake: not a hold overflow");
+  if (!h.rij_frames.empty()) h.fail("overtake: a dropped segment starts no drain");
+
+  // The sender's copy that ends with the held bytes stops at them
+  h.packet(as, af, Seg{600, 100, 115, 154});
+  h.run(400);
+  h.expect_slot_start(as, 3, 600, kScan, 0, 50, "overtake: copy stops at the held entry");
+  if (h.rij_frames.size() != 1 || h.rij_frames[0] != Harness::frame_bytes(a_held))
+    h.fail("overtake: held frame drains after the stop");
+  h.reinject(as, af, a_held);
+  h.packet(as, af, Seg{700, 50, 120, 104});
+  h.run(100);
+  h.expect_slot_start(as, 4, 650, kScan, 0, 50, "overtake: first copy scanned");
+  h.expect_slot_start(as, 5, 700, kScan, 0, 50, "overtake: stream goes on after it");
+
+  // The same under fail open: only the bytes after the held entry are scanned
+  h.fail_mode = 0;
+  const unsigned bs = 1, bf = 0xA01;
+  h.fill(bs, bf);
+  Seg b_held{650, 50, 130, 104}, b_far{800, 50, 135, 104};
+  h.packet(bs, bf, Seg{500, 100, 140, 154});
+  h.packet(bs, bf, b_held);
+  h.packet(bs, bf, b_far);
+  unsigned open = h.evt_count[4], inorder = h.evt_count[0];
+  h.packet(bs, bf, Seg{600, 150, 145, 204});
+  h.run(400);
+  h.expect_slot_start(bs, 3, 600, kScan, 100, 50, "overtake: fail open scans after the held entry", true);
+  if (h.evt_count[4] != open + 1 || h.evt_count[0] != inorder) h.fail("overtake: counted fail open, not in order");
+  if (h.rij_frames.size() != 3) h.fail("overtake: fail open drains both held frames");
+  h.reinject(bs, bf, b_held);
+  Seg b_again = h.reinject(bs, bf, b_far);
+  h.run(100);
+  h.expect_slot_start(bs, 4, 650, kNoscan, 0, 0, "overtake: first copy behind next");
+  h.expect_slot_start(bs, 5, 800, kHold, 0, 0, "overtake: frame beyond next held again");
+  h.packet(bs, bf, Seg{750, 50, 150, 104});
+  h.run(400);
+  h.reinject(bs, bf, b_again);
+  h.run(100);
+  h.expect_slot_start(bs, 7, 800, kScan, 0, 50, "overtake: held again and scanned in order");
+
+  // A fifth segment under fail open that starts inside a held entry is
+  // scanned from the end of that entry
+  const unsigned cs = 2, cf = 0xA02;
+  h.fill(cs, cf);
+  std::vector<Seg> c_held = {Seg{5200, 100, 200, 154}, Seg{5400, 100, 205, 154}, Seg{5500, 100, 210, 154},
+                             Seg{5600, 100, 215, 154}};
+  h.packet(cs, cf, Seg{5000, 100, 220, 154});
+  for (auto &sg : c_held) h.packet(cs, cf, sg);
+  size_t c_frames = h.rij_frames.size();
+  h.packet(cs, cf, Seg{5250, 100, 225, 154});
+  h.run(400);
+  h.expect_slot_start(cs, 5, 5250, kScan, 50, 50, "start inside: fail open scans after the held entry", true);
+  if (h.rij_frames.size() != c_frames + 4) h.fail("start inside: fail open drains the four held frames");
+  h.reinject(cs, cf, c_held[0]);
+  std::vector<Seg> c_again;
+  for (unsigned k = 1; k < 4; k++) c_again.push_back(h.reinject(cs, cf, c_held[k]));
+  h.run(100);
+  h.expect_slot_start(cs, 6, 5200, kNoscan, 0, 0, "start inside: first copy behind next");
+  h.packet(cs, cf, Seg{5350, 50, 230, 104});
+  h.run(400);
+  for (auto &sg : c_again) h.reinject(cs, cf, sg);
+  h.run(100);
+  h.expect_slot_start(cs, 10, 5350, kScan, 0, 50, "start inside: gap closer");
+  for (unsigned k = 0; k < 3; k++)
+    h.expect_slot_start(cs, 11 + k, 5400 + 100 * k, kScan, 0, 100, "start inside: held again and scanned");
+
+  // A segment that a held entry starts inside is not held. One that starts
+  // inside a held entry keeps only its bytes beyond it.
+  h.fail_mode = 1;
+  const unsigned ds = 5, df = 0xA05;
+  h.fill(ds, df);
+  Seg d_held{5400, 100, 240, 154}, d_later{5450, 100, 245, 154};
+  h.packet(ds, df, Seg{5000, 100, 250, 154});
+  h.packet(ds, df, d_held);
+  overflows = h.hold_count[1];
+  h.packet(ds, df, Seg{5250, 200, 255, 254});
+  h.packet(ds, df, d_later);
+  h.run(200);
+  h.expect_slot_start(ds, 2, 5250, kDrop, 0, 0, "overlap hold: ends inside a held entry, not held");
+  h.expect_slot_start(ds, 3, 5450, kHold, 0, 0, "overlap hold: starts inside a held entry, held");
+  if (h.hold_count[1] != overflows + 1) h.fail("overlap hold: refused hold counted as an overflow");
+  h.evict(ds, df);
+  h.run(30);
+  {
+    bool trimmed = false;
+    for (unsigned k = 0; k < 4; k++) {
+      uint32_t entry = uint32_t(get(h.last_evict, 662 + 30 * k, 30));
+      trimmed |= entry == ((50u << 16) | 500u);
+    }
+    if (!trimmed) h.fail("overlap hold: entry keeps only the bytes beyond the held one");
+  }
+  h.fill_context(ds, df, h.last_evict);
+  size_t frames = h.rij_frames.size();
+  h.packet(ds, df, Seg{5100, 300, 260, 354});
+  h.run(400);
+  if (h.rij_frames.size() != frames + 2 || h.rij_frames[frames] != Harness::frame_bytes(d_held) ||
+      h.rij_frames[frames + 1] != Harness::frame_bytes(d_later)) {
+    h.fail("overlap hold: first copy drains first");
+  }
+  h.reinject(ds, df, d_held);
+  h.reinject(ds, df, d_later);
+  h.run(100);
+  h.expect_slot_start(ds, 5, 5400, kScan, 0, 100, "overlap hold: first copy scanned");
+  h.expect_slot_start(ds, 6, 5450, kScan, 50, 50, "overlap hold: later copy trimmed at next");
+  h.fail_mode = 0;
+  for (unsigned slot : {as, bs, cs, ds})
+    if (h.msgs_of(slot, kMark) != h.msgs_of(slot, kDrainEnd)) h.fail("overtake: drain of slot " + std::to_string(slot) + " ends");
+  std::printf("  [overtake] %zu frames re-injected\n", h.rij_frames.size());
 }
 
 #if HELD_FLOWS > 2
@@ -1553,7 +1737,8 @@ int main(int argc, char **argv) {
   h.run(50);
   h.expect_start(base_starts + 2, 2100, kScan, 0, 100, "held copy scanned whole");
 
-  // A held segment wholly inside new bytes, ending with them, is overtaken
+  // A held segment that ends with the new bytes stops the scan like one that
+  // runs past them, and its first copy is scanned when it comes back
   base_starts = h.starts();
   size_t frames = h.rij_frames.size();
   Seg c1{2300, 50, 140, 104}, c0{2200, 150, 150, 204};
@@ -1561,20 +1746,20 @@ int main(int argc, char **argv) {
   h.packet(slot, flow, c0);
   h.run(300);
   h.expect_start(base_starts, 2300, kHold, 0, 0, "hold 2300");
-  h.expect_start(base_starts + 1, 2200, kScan, 0, 150, "new copy over the held one");
-  if (h.rij_frames.size() != frames + 1) h.fail("overtaken held frame re-injected");
+  h.expect_start(base_starts + 1, 2200, kScan, 0, 100, "new copy stops at the held one");
+  if (h.rij_frames.size() != frames + 1) h.fail("held frame at the new next re-injected");
   Seg rc1 = c1;
   rc1.reinj = true;
   rc1.handle = 160;
   h.packet(slot, flow, rc1);
   h.run(50);
-  h.expect_start(base_starts + 2, 2300, kNoscan, 0, 0, "overtaken copy passes unscanned");
+  h.expect_start(base_starts + 2, 2300, kScan, 0, 50, "first copy scanned in order");
   {
     bool anom = false;
     size_t n = 0;
     for (auto &o : h.out)
       if (o.type == kStart && n++ == base_starts + 1) anom = o.anom;
-    if (!anom) h.fail("overtaken held bytes set the anomaly flag");
+    if (!anom) h.fail("held bytes in the new copy set the anomaly flag");
   }
 
   // A bad END on the gap closer starts nothing
@@ -1808,6 +1993,7 @@ int main(int argc, char **argv) {
   timeout_next_phase(h);
   partial_phase(h);
   flush_running_phase(h);
+  overtake_phase(h);
 
 #if HELD_FLOWS > 2
   move_stall_phase(h);
