@@ -631,10 +631,14 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
        for it on every pass, one FLUSH round trip each. A reused flow index that holds under
        another index takes its fail mode early, with the old tick.
      - high
-     - Not fixed. The FLUSH record must carry the held-flow index so that a mismatch or
-       ``FLW_NONE`` clears the table entry and returns the index. This changes mw_flw's
-       FLUSH and the record format.
-     - No test yet.
+     - One FLUSH request is in service at a time, so mw_tro keeps the index it asked for
+       and no record field is needed. When the FLUSH does not find the flow holding under
+       that index and nothing wrote the table entry since the scan read it, the FLUSH
+       clears the entry and returns the index, and takes no fail mode. mw_flw answers a
+       DRAM read error with ``FLW_NONE`` too, so only the second ``FLW_NONE`` in a row for
+       an entry clears it, which a mark in the entry records. mw_flw is unchanged. The held
+       frames of a lost flow are still discarded uncounted (HS-20).
+     - ``test-tro-hold`` (gone part, fails without the fix), ``a_stale_one``.
    * - HS-14
      - A drain of the owed entries alone keeps the held-flow index for the other entries.
        The specification did not say whether the table entry and its tick stay, nor which
@@ -694,3 +698,14 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
        in two ranges or by splicing the held copy into the later frame, which the scan path
        does not do.
      - ``test-tro-hold`` (overtake part and random phase) shows the outcome.
+   * - HS-20
+     - mw_flw ages a cached flow that is idle by its tick without looking at held segments
+       (``mw_flw.rst``, Aging), because they are in mw_tro's slice. The flow leaves by an
+       EVICT that is dropped, and its held frames in DRAM are never forwarded and are not
+       counted, so ``TRO_HELD`` minus ``TRO_REINJ`` no longer counts the frames still held.
+       Found by reading, not run.
+     - medium
+     - Not fixed. Aging should keep a cached flow while its slice holds segments, or the
+       stale FLUSH should drain the frames as a flow of its own. Both are outside this
+       change.
+     - No test yet.

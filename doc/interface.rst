@@ -389,7 +389,8 @@ word, so a pair read across a clear returns one consistent value from before the
 Every frame is counted by exactly one of ``VDT_PASS`` and the six ``VDT_DROP_*`` counters, so
 their sum equals ``PRS_FRAME`` once the block is idle. A held frame is the exception: mw_vdt
 does not count it when it is held (``TRO_HELD`` does), and counts its re-injected copy like
-any other frame, so ``TRO_HELD`` minus ``TRO_REINJ`` frames are still held. A frame of a
+any other frame, so ``TRO_HELD`` minus ``TRO_REINJ`` frames are still held, apart from the
+held frames of a flow that was lost while it held them, which are discarded uncounted. A frame of a
 fail-closed hold timeout is re-injected too and dropped with ``VDT_DROP_FAIL``, and
 ``TRO_HELD_DROP`` counts these among the re-injected frames. A re-injected frame goes through
 mw_hcl and mw_tro again, so ``HCL_HDR_OVF``, ``HCL_HO_MATCH`` and the ``TRO_*`` ordering

@@ -440,12 +440,11 @@ Weaknesses
        Under fail closed it is dropped until the hold timeout releases the held frames, and
        under fail open the bytes before the last held segment inside are not scanned
        (design review HS-19).
-   * - Held-flow index of a flow that is gone
-     - A flow that holds segments and is aged out or evicted and lost keeps its held-flow
-       table entry. Its FLUSH comes back as ``FLW_NONE``, its index and DRAM slots are never
-       returned, and the hold-timeout scan asks for it again on every pass. The held frames
-       are never forwarded. A flow that reuses the flow index and holds under another index
-       takes its fail mode early (design review HS-13).
+   * - Held frames of a flow that is lost
+     - A cached flow that mw_flw ages out while it holds segments leaves by a dropped EVICT.
+       Its hold-timeout FLUSH then clears the held-flow table entry and returns the index,
+       but the held frames are never forwarded and no counter counts them (design review
+       HS-20).
    * - Order of owed frames after 64 KiB
      - The order of owed frames once next has moved 64 KiB or more past them is not
        specified. ``interface.rst`` does not yet say that this order is free, and the model

@@ -526,7 +526,8 @@ Hold timeout
 ------------
 
 The held-flow table has one entry per held-flow index with the flow index, the tick of the
-first hold and the rule group of that packet (a ``mw_ram_1r1w`` of ``HELD_FLOWS`` x 45 bits).
+first hold, the rule group of that packet and the mark described below (a ``mw_ram_1r1w`` of
+``HELD_FLOWS`` x 46 bits).
 It is written at a first hold and cleared when the flow's frames drain or are dropped. A
 background scan reads one entry a cycle over the indices given out since reset and stops at
 an entry whose age (``tick`` minus its tick, modulo 2^16) exceeds ``hold_timeout``. It then
@@ -542,6 +543,28 @@ therefore asked for within one scan pass (one cycle per held-flow index given ou
 due at once and A found first, B waits for A's answer and is then asked for, so B waits at
 most one pass and 8,192 moving cycles, whatever A's flow does. A FLUSH of a flow that mw_flw cannot
 find still comes back, as ``FLW_NONE``, so it cannot stop the scan.
+
+The request in service names the held-flow index whose entry the scan found, so the FLUSH
+record needs no field for it. The scan notes whether any write reached that table entry
+between its read and the answer. If none did, and the FLUSH does not find the flow holding
+under that index, the entry is stale: the flow was aged out or lost, or its flow index now
+names another flow. A ``FLW_HIT`` answer with no held entries or another index shows this at
+once. mw_flw also answers ``FLW_NONE`` when a DRAM read of the FLUSH fails, so a first
+``FLW_NONE`` only sets a mark in the table entry and changes nothing else, and the scan asks
+again on its next pass. A ``FLW_NONE`` for a marked entry shows a stale entry. A stale FLUSH
+clears the entry and returns the index to the allocator, and changes nothing else (no fail
+mode, no drain, no ``TRO_HOLD_TIMEOUT``). A FLUSH whose entry was written meanwhile changes
+nothing at all, and the scan finds the entry again with its new contents. The returned index
+waits in a register for a cycle in which the re-injection engine returns none, which it
+always finds long before the next FLUSH can come back.
+
+For example, a flow holds under index 5 and mw_flw ages it out while it is cached. Its FLUSH
+comes back as ``FLW_NONE`` and marks entry 5, and the next one clears it, so index 5 goes
+back to the allocator and the scan stops asking for the flow. Had the first answer been a
+read error, the second FLUSH would have found the flow and taken its fail mode as usual. The held frames of a lost flow are never forwarded and no counter counts them.
+If instead a new flow takes the flow index and holds under index 9, the FLUSH for index 5
+finds index 9 in the slice, clears entry 5 and leaves the new flow alone, which times out on
+its own first-hold tick.
 
 At the FLUSH record, a flow that still holds segments takes the fail mode of the group kept
 in the table. Both fail modes clear the entries and start a drain of all of them, and the
@@ -687,8 +710,8 @@ Not built
 Two questions are open. The 8,192-cycle FLUSH wait is an assumed bound, not derived from
 mw_flw. A FLUSH of a flow that mw_flw must fetch from DRAM behind other fetches, or of a flow
 parked behind its own drain, has no stated bound, and whether mw_flw parks a FLUSH is not
-written down. The held-flow table also keeps the entry of a flow that is aged out or evicted
-and lost, because the FLUSH does not carry the held-flow index (a known issue).
+written down. The held frames of a flow that is lost while it holds are discarded
+uncounted at its stale FLUSH (a known issue).
 
 mw_tro does not see the drop sequence that mw_vdt keeps, so a segment that covers it is
 decided as usual (its new bytes are scanned and next advances) and is then dropped by mw_vdt.
@@ -766,6 +789,14 @@ behind the drain of an owed entry alone, checks that it is held under the kept i
 re-injected with its own bytes, and that the hold timeout counts from the first hold. A
 last part times out a frame held again while its drain still runs and checks the example of
 Hold timeout. It fails on the design that extended the running drain at that FLUSH.
+A gone part holds a segment, evicts the flow and answers its FLUSH twice with ``FLW_NONE``,
+times out a flow whose first FLUSH answer is ``FLW_NONE`` and whose second finds it, then
+lets a new flow take the same flow index and hold under another index, and answers the old
+entry's FLUSH with ``FLW_HIT``. It checks that the stale FLUSHes neither drain nor count a
+timeout, that the scan does not ask again after them, that the flow found at the second FLUSH
+gets its held frame back, and that both stale indices are given out again (with two
+held-flow indices, a third hold would find the pool full otherwise). It fails on the design
+that kept stale entries.
 
 An overtake part checks first copy wins against held entries. Under fail closed, with next at
 600 and 650 to 699 held, a copy of 600 to 749 is dropped and counts ``TRO_ANOMALY`` and

@@ -83,7 +83,11 @@ module mw_tro_chk #(
     input logic [235:0] tro_slice_s3,
     input logic [  2:0] tro_dec_act,
     input logic [ 15:0] tro_dec_stream,
-    input logic [ 13:0] tro_dec_scan_len
+    input logic [ 13:0] tro_dec_scan_len,
+
+    // Internal: an index freed by a stale FLUSH
+    input logic tro_flush_stale,
+    input logic tro_stale_wait
 );
 
   default clocking @(posedge clk);
@@ -278,6 +282,10 @@ module mw_tro_chk #(
   assert property (HOLD != 0 && tro_valid_s3 && tro_start_s3 && !tro_defer_s3 &&
       tro_dec_act == TroScan |-> scan_clear);
 
+  // The index of a stale FLUSH has gone to the allocator before the next one
+  a_stale_one :
+  assert property (!(tro_flush_stale && tro_stale_wait));
+
   // Held frames leave for re-injection in sequence order, owed ones first
   logic [16:0] pend_dist[4];
   assign pend_dist[0] = tro_pend_dist0;
@@ -439,5 +447,7 @@ bind mw_tro mw_tro_chk #(
     .tro_slice_s3     (tro_slice_s3),
     .tro_dec_act      (tro_act),
     .tro_dec_stream   (tro_stream_off[15:0]),
-    .tro_dec_scan_len (tro_scan_len)
+    .tro_dec_scan_len (tro_scan_len),
+    .tro_flush_stale  (tro_flush_stale),
+    .tro_stale_wait   (tro_stale_wait)
 );

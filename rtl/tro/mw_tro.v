@@ -516,10 +516,26 @@ module mw_tro (
   wire tro_scan_pend_valid;
   wire [REC_FLOW_W-1:0] tro_scan_pend_flow;
   wire [GROUP_W-1:0] tro_scan_pend_group;
+  wire [HELD_IDX_W-1:0] tro_scan_pend_index;
+  wire tro_scan_pend_owned;
+  wire tro_scan_pend_none;
   wire tro_flush_hit = tro_hold_on && tro_flush_s3 && tro_scan_pend_valid &&
       (tro_data_s3[FL_KIND_LSB+:FL_KIND_W] == FLUSH_HOLD_TIMEOUT) &&
       (tro_flow_s3 == tro_scan_pend_flow);
   wire tro_flush_fire = tro_fire_s3 && tro_flush_hit;
+
+  // The one request in service names the held-flow index, so the answer needs
+  // no field of its own. A flow that holds nothing or holds under another
+  // index leaves the table entry stale, and so does a second FLW_NONE in a row,
+  // because mw_flw also answers FLW_NONE for a DRAM error. When nothing rewrote
+  // the entry since the scan read it, the FLUSH clears it and returns the
+  // index, and no fail mode is taken. A first FLW_NONE only marks the entry.
+  wire tro_flush_gone = (tro_flw_stat != FLW_HIT);
+  wire tro_flush_found = !tro_flush_gone && tro_held_valid && (tro_held_idx == tro_scan_pend_index);
+  wire tro_flush_mark = tro_flush_fire && tro_scan_pend_owned && tro_flush_gone &&
+      !tro_scan_pend_none;
+  wire tro_flush_stale = tro_flush_fire && tro_scan_pend_owned && !tro_flush_found &&
+      !tro_flush_mark;
 
   // The fail mode needs a drain entry. Without one the FLUSH changes nothing,
   // and the scan asks again on its next pass. A flow whose held entries are
@@ -531,7 +547,7 @@ module mw_tro (
   // beyond a frame it held again, so a skip of next to that frame would let
   // them pass it, and it would come back behind next unscanned.
   wire tro_flush_room = tro_rij_room && !tro_draining && tro_dr_free_found;
-  wire tro_flush_held = tro_flush_fire && tro_held_valid && tro_flush_room;
+  wire tro_flush_held = tro_flush_fire && tro_scan_pend_owned && tro_flush_found && tro_flush_room;
   wire tro_flush_closed = fail_mode[tro_scan_pend_group];
   wire [2:0] tro_live_cnt = tro_rank_live;
   wire tro_flush_at_next = !tro_flush_closed && (tro_nearest == 16'd0);
@@ -695,6 +711,27 @@ module mw_tro (
 
   wire tro_give_valid;
   wire [HELD_IDX_W-1:0] tro_give_index;
+
+  // An index freed by a stale FLUSH waits for a cycle without a release of
+  // the re-injection engine. The next stale FLUSH is a whole round trip away.
+  reg tro_stale_wait;
+  reg [HELD_IDX_W-1:0] tro_stale_index;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tro_stale_wait <= 1'b0;
+    end else if (tro_flush_stale) begin
+      tro_stale_wait <= 1'b1;
+    end else if (!tro_give_valid) begin
+      tro_stale_wait <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tro_flush_stale) begin
+      tro_stale_index <= tro_scan_pend_index;
+    end
+  end
   wire [HELD_IDX_W:0] tro_alloc_next;
 
   mw_tro_alloc #(
@@ -709,8 +746,8 @@ module mw_tro (
       .fresh      (tro_alloc_next),
       .take       (tro_good_end && tro_pend_hold && tro_pend_alloc),
       .take_fresh (tro_pend_fresh),
-      .give_valid (tro_give_valid),
-      .give_index (tro_give_index)
+      .give_valid (tro_give_valid || tro_stale_wait),
+      .give_index (tro_give_valid ? tro_give_index : tro_stale_index)
   );
 
   wire [HELD_SLOT_W-1:0] tro_move_slot = {tro_pend_idx, tro_pend_pos};
@@ -792,7 +829,8 @@ module mw_tro (
 
   // Held-flow table: an entry is written at a first hold and cleared when the
   // flow's held frames drain or are dropped
-  wire tro_table_clear = (tro_good_end && tro_drain_go && !tro_partial) || tro_flush_held;
+  wire tro_table_clear = (tro_good_end && tro_drain_go && !tro_partial) || tro_flush_held ||
+      tro_flush_stale;
 
   mw_tro_scan #(
       .FLOWS  (HELD_FLOWS),
@@ -801,7 +839,7 @@ module mw_tro (
       .clk         (clk),
       .rst_n       (rst_n),
       .wr_en       (tro_table_clear || (tro_good_end && tro_pend_hold && tro_pend_alloc)),
-      .wr_index    (tro_flush_s3 ? tro_held_idx : tro_pend_idx),
+      .wr_index    (tro_flush_s3 ? tro_scan_pend_index : tro_pend_idx),
       .wr_valid    (!tro_table_clear),
       .wr_flow     (tro_pend_flow),
       .wr_group    (tro_pend_group),
@@ -815,6 +853,10 @@ module mw_tro (
       .pend_valid  (tro_scan_pend_valid),
       .pend_flow   (tro_scan_pend_flow),
       .pend_group  (tro_scan_pend_group),
+      .pend_index  (tro_scan_pend_index),
+      .pend_owned  (tro_scan_pend_owned),
+      .pend_none   (tro_scan_pend_none),
+      .mark_none   (tro_flush_mark),
       .pend_done   (tro_fire_s3 && tro_flush_hit)
   );
 

@@ -1368,6 +1368,123 @@ void overtake_phase(Harness &h) {
   std::printf("  [overtake] %zu frames re-injected\n", h.rij_frames.size());
 }
 
+// A flow that holds a segment is gone (FLW_NONE), or its flow index names a
+// new flow that holds under another index. The hold-timeout FLUSH then clears
+// the stale table entry and returns the index, and takes no fail mode.
+void gone_phase(Harness &h) {
+  constexpr int kFlwNone = 5;
+  h.fail_mode = 0;
+  h.out.clear();
+  h.msgs.clear();
+  h.rij_frames.clear();
+  h.flushes.clear();
+  h.reinject_handle = 900;
+  unsigned timeouts = h.hold_count[6];
+
+  // Gone: the flow leaves by its EVICT and mw_flw no longer finds it
+  const unsigned gs = 6, gf = 0xB00;
+  h.fill(gs, gf);
+  h.packet(gs, gf, Seg{1000, 100, 700, 154});
+  h.packet(gs, gf, Seg{1200, 100, 705, 154});
+  h.run(200);
+  h.evict(gs, gf);
+  h.run(30);
+  h.timeout = 5;
+  h.tick_now += 10;
+  for (int i = 0; i < 300 && h.flushes.empty(); i++) h.tick();
+  auto answer_none = [&](unsigned flow) {
+    Rec fl;
+    fl.type = kFlush;
+    fl.slot = 0;
+    fl.flow = flow;
+    put(fl.data, kStFlwStat, 3, kFlwNone);
+    h.send({fl});
+  };
+  if (h.flushes.size() != 1 || h.flushes[0].first != gf) h.fail("gone: flush request");
+  answer_none(gf);
+  for (int i = 0; i < 3000 && h.flushes.size() < 2; i++) h.tick();
+  if (h.flushes.size() != 2 || h.flushes[1].first != gf) h.fail("gone: asked again after one FLW_NONE");
+  answer_none(gf);
+  h.run(300);
+  if (h.flushes.size() != 2) h.fail("gone: the scan asks again for a flow that is gone");
+  if (h.msgs_of(0, kMark) || h.msgs_of(gs, kMark) || !h.rij_frames.empty()) h.fail("gone: nothing drains");
+  if (h.hold_count[6] != timeouts) h.fail("gone: no timeout counted");
+  h.timeout = 0;
+
+  // A FLW_NONE that a DRAM error gave: the flow is found at the next FLUSH and
+  // times out as usual, so its held frame still comes back
+  const unsigned ks = 10, kf = 0xB04;
+  h.fill(ks, kf);
+  Seg k_held{1200, 100, 755, 154};
+  h.packet(ks, kf, Seg{1000, 100, 750, 154});
+  h.packet(ks, kf, k_held);
+  h.run(200);
+  h.flushes.clear();
+  h.timeout = 5;
+  h.tick_now += 10;
+  for (int i = 0; i < 300 && h.flushes.empty(); i++) h.tick();
+  if (h.flushes.size() != 1 || h.flushes[0].first != kf) h.fail("read error: flush request");
+  answer_none(kf);
+  for (int i = 0; i < 3000 && h.flushes.size() < 2; i++) h.tick();
+  if (h.flushes.size() != 2 || h.flushes[1].first != kf) h.fail("read error: asked again");
+  h.flush(ks, kf);
+  h.run(300);
+  h.timeout = 0;
+  if (h.msgs_of(ks, kMark) != 1 || h.rij_frames.size() != 1 || h.rij_frames[0] != Harness::frame_bytes(k_held))
+    h.fail("read error: the held frame comes back at the timeout");
+  if (h.hold_count[6] != timeouts + 1) h.fail("read error: one timeout counted");
+  h.reinject(ks, kf, k_held);
+  h.run(100);
+  h.expect_slot_start(ks, 2, 1200, kScan, 0, 100, "read error: held frame scanned after the skip", true);
+  timeouts = h.hold_count[6];
+  h.rij_frames.clear();
+
+  // Reused: a new flow under the same flow index holds under a fresh index
+  const unsigned rs = 6, rf = 0xB02;
+  h.fill(rs, rf);
+  h.packet(rs, rf, Seg{3000, 100, 710, 154});
+  h.packet(rs, rf, Seg{3200, 100, 715, 154});
+  h.run(200);
+  h.evict(rs, rf);
+  h.run(30);
+  h.tick_now += 10;
+  h.fill(rs, rf);
+  Seg r_held{8200, 100, 725, 154};
+  h.packet(rs, rf, Seg{8000, 100, 720, 154});
+  h.packet(rs, rf, r_held);
+  h.run(200);
+  h.expect_slot_start(rs, 5, 8200, kHold, 0, 0, "reused: the new flow holds");
+  h.flushes.clear();
+  h.timeout = 5;
+  for (int i = 0; i < 300 && h.flushes.empty(); i++) h.tick();
+  if (h.flushes.size() != 1 || h.flushes[0].first != rf) h.fail("reused: flush request for the old entry");
+  h.flush(rs, rf);
+  h.run(300);
+  if (h.msgs_of(rs, kMark) || !h.rij_frames.empty()) h.fail("reused: the new flow takes no fail mode early");
+  if (h.hold_count[6] != timeouts) h.fail("reused: no timeout counted");
+  if (h.flushes.size() != 1) h.fail("reused: the old entry is asked for once");
+  h.timeout = 0;
+
+  // Both stale indices are back in the pool
+  const unsigned qs = 9, qf = 0xB03;
+  h.fill(qs, qf);
+  Seg q_held{1200, 100, 735, 154};
+  h.packet(qs, qf, Seg{1000, 100, 730, 154});
+  h.packet(qs, qf, q_held);
+  h.run(200);
+  h.expect_slot_start(qs, 1, 1200, kHold, 0, 0, "gone: a returned index is given out again");
+  h.packet(rs, rf, Seg{8100, 100, 740, 154});
+  h.packet(qs, qf, Seg{1100, 100, 745, 154});
+  h.run(500);
+  if (h.rij_frames.size() != 2) h.fail("gone: both holds drain");
+  h.reinject(rs, rf, r_held);
+  h.reinject(qs, qf, q_held);
+  h.run(100);
+  h.expect_slot_start(rs, 7, 8200, kScan, 0, 100, "reused: held segment scanned in order");
+  h.expect_slot_start(qs, 3, 1200, kScan, 0, 100, "gone: held segment scanned in order");
+  std::printf("  [gone] %zu frames re-injected\n", h.rij_frames.size());
+}
+
 #if HELD_FLOWS > 2
 // Twelve holds while the packet buffer refuses hold reads: the move queue
 // fills, and holds wait at their START without losing or repeating a record
@@ -1994,6 +2111,7 @@ int main(int argc, char **argv) {
   partial_phase(h);
   flush_running_phase(h);
   overtake_phase(h);
+  gone_phase(h);
 
 #if HELD_FLOWS > 2
   move_stall_phase(h);
