@@ -542,12 +542,14 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
        become owed, so 5,200 to 5,599 leave unscanned although nothing was missing. Any
        four other drains open this hole. The same happened before the held-segment change.
      - high
-     - Not fixed. The fix is an architecture change: a flow whose drain cannot start must
-       wait for a drain entry (a queue of waiting flows, ``DRAIN_MARK`` at the END and room
-       in the deferred queue for the packets already past mw_flw's lookup) instead of being
-       decided against its held entries. It touches mw_flw's parking and is left for a later
-       change.
-     - No test yet.
+     - The flow waits for a drain entry without a queue. While a held entry lies at next, a
+       segment beyond next that cannot be held is dropped under either fail mode
+       (``TRO_RSN_OOO``, ``TRO_HOLD_OVF``) instead of skipping the held bytes, and its good
+       END asks for the drain. The sender's resend starts the drain once an entry is free.
+       Under fail open this costs the sender a resend where the design skipped before. The
+       queue of waiting flows that the review proposed is not built.
+     - ``test-tro-hold`` (wait part, fails without the fix). Not yet run here: a top-level
+       test of the case.
    * - HS-7
      - A segment at next whose new bytes run wholly over a held entry overtakes it and is
        scanned whole (next 600, 650 to 699 held, in-order 600 to 749). The held copy then

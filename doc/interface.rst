@@ -399,7 +399,9 @@ usually ``TRO_INORDER`` at the re-injection), while ``PRS_FRAME`` counts it once
 A TCP segment whose new bytes hold a held segment of the flow with new bytes after it, or a
 segment beyond next that overlaps the start of a held segment, takes its rule group's fail
 mode like a fifth held segment (mw_tro unit document, section Held segments). Under fail
-closed it is dropped with ``VDT_DROP_FAIL`` even when it starts at next. The scan
+closed it is dropped with ``VDT_DROP_FAIL`` even when it starts at next. A segment that cannot
+be held while the flow's held segments start at the next sequence number is dropped under
+either mode and counted by ``TRO_HOLD_OVF``, because the flow then only waits for a drain. The scan
 and rule counters (28 to 37) also count events of frames that are later dropped as bad
 frames, because scanning runs while a frame arrives.
 

@@ -426,13 +426,11 @@ Weaknesses
        for a second full ``hold_timeout``. A hold-timeout FLUSH of a slot whose drain still
        runs changes nothing, so that flow's timeout waits for the drain to end and a later
        scan pass. Neither wait has a stated bound in ``mw_tro.rst``.
-   * - Held bytes behind an entry at next under four drains
-     - When all four drain entries are taken, an in-order segment that reaches a held entry
-       leaves it at next without a drain. Later segments beyond it are held, and a fifth
-       segment then takes fail open, so next jumps past the held entries and they come back
-       as old data. Bytes that the sender sent once and in order are forwarded unscanned. Any
-       four drains of other flows open this case, and it predates the cut-entry rules
-       (design review HS-6).
+   * - Segments dropped while held bytes wait for a drain entry
+     - While all four drain entries are taken, a flow whose held bytes start at next drops
+       every segment beyond next that it cannot hold, under fail open too, until a resend
+       finds a free drain entry or the hold timeout comes (design review HS-6). No test
+       measures how long such a flow waits under load.
    * - Later copies over held segments take the fail mode
      - A segment whose new bytes hold a held segment with new bytes after it, or a segment
        beyond next that overlaps the start of a held segment, takes its group's fail mode so

@@ -76,7 +76,8 @@ Unit tests
        owed drains while every drain entry is taken, a fail-open segment stopped at a held
        entry and copies of its bytes, later copies over held entries under both fail modes,
        holds refused or trimmed against held entries, hold-timeout FLUSH answers for a flow
-       that is gone or whose flow index names a new flow, two contiguous copies at a fail-open
+       that is gone or whose flow index names a new flow, a fifth segment dropped while held
+       bytes at next wait for a drain entry, two contiguous copies at a fail-open
        timeout, reset in mid-drain, and 1,500 random segments on four flows against a TCP
        model. ``a_held_apart`` and ``a_scan_not_held`` hold in every run
    * - ``test-anc``

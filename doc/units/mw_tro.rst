@@ -470,6 +470,18 @@ segment held while the drain was owed is therefore not sent round and held again
 entry that next has reached but not passed needs no mark, because it still lies at distance
 0 and the next good END finds it there.
 
+While such an entry lies at next, nothing is missing before the held bytes and the flow only
+waits for a drain entry. A segment beyond next that cannot be held then takes neither fail
+mode, because a fail-open skip would pass held bytes that were sent once and in order. It is
+dropped with ``TRO_RSN_OOO`` under either mode and counts ``TRO_OOO`` and ``TRO_HOLD_OVF``, and
+its good END asks for the drain like a committing END. The sender resends the segment, and
+the first resend whose END finds a free drain entry starts the drain. A frame of a hold
+timeout drain still takes its fail mode. For example, with every drain entry taken, next at
+5,100 and 5,200 to 5,299 held, 5,100 to 5,199 is scanned and leaves the entry at next, and
+5,300 to 5,599 are held in the other three entries. A fifth segment 5,600 to 5,699 is dropped.
+Once a drain entry is free, its resend is dropped again and starts the drain, 5,200 to 5,599
+come back and are scanned in order, and the next resend of 5,600 is scanned in order.
+
 The owed and cut marks are judged from each entry's distance to the old next and the length
 of the jump, never from the 16-bit offsets against the new next. A fail-open segment that
 ends 64 KiB or more beyond next counts as a jump of 65,536 bytes. Every held entry ended
@@ -682,8 +694,8 @@ follows it without the flag, and both count ``TRO_OOO`` and ``TRO_FAIL_OPEN``, n
    * - 1
      - ``TRO_HOLD_OVF``
      - gaps that took the fail mode because the segment could not be held (fifth segment,
-       no free index, 64 KiB or more beyond next, or a held entry starting inside it), at the
-       good END
+       no free index, 64 KiB or more beyond next, or a held entry starting inside it), and
+       such gaps dropped while held bytes at next wait for a drain entry, at the good END
    * - 2
      - ``TRO_REINJ``
      - frames sent to mw_prs
@@ -797,6 +809,11 @@ timeout, that the scan does not ask again after them, that the flow found at the
 gets its held frame back, and that both stale indices are given out again (with two
 held-flow indices, a third hold would find the pool full otherwise). It fails on the design
 that kept stale entries.
+A wait part takes every drain entry, leaves a held entry at next behind an in-order segment
+and holds three more, and checks that a fifth segment is dropped without a fail-open outcome,
+that its resend starts the drain once an entry is free, and that the four held frames and the
+next resend are scanned in order. It fails on the design that skipped next past the held
+entries.
 
 An overtake part checks first copy wins against held entries. Under fail closed, with next at
 600 and 650 to 699 held, a copy of 600 to 749 is dropped and counts ``TRO_ANOMALY`` and

@@ -332,11 +332,12 @@ module mw_tro_chk #(
   a_no_drop_seq_event :
   assert property (!evt[7]);
 
-  // One ordering class per segment, and a gap is also counted by its fail mode
+  // One ordering class per segment, and a gap is also counted by its fail
+  // mode, its hold, or the hold overflow of a flow that waits for a drain
   a_one_class :
   assert property ($onehot0(evt[3:0]));
   a_gap_fail_mode :
-  assert property (evt[3] |-> evt[4] || evt[5] || hold_evt[0]);
+  assert property (evt[3] |-> evt[4] || evt[5] || hold_evt[0] || hold_evt[1]);
   // RST is counted only on flows with state, where a fail mode means a gap
   a_rst_on_flow :
   assert property (evt[6] && (evt[4] || evt[5]) |-> evt[3]);

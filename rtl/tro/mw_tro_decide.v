@@ -196,6 +196,7 @@ module mw_tro_decide (
   reg tro_advance_next;
   reg [SEQ_W-1:0] tro_set_next;
   reg tro_drain_all;
+  reg tro_drain_wait;
   reg [16:0] tro_step;
 
   always @* begin
@@ -211,6 +212,7 @@ module mw_tro_decide (
     tro_commit = 1'b0;
     tro_hold = 1'b0;
     tro_drain_all = 1'b0;
+    tro_drain_wait = 1'b0;
     tro_step = 17'd0;
     tro_events = 7'd0;
     tro_hold_events = {HEV_W{1'b0}};
@@ -298,6 +300,17 @@ module mw_tro_decide (
         tro_hold = 1'b1;
         tro_events[EV_OOO] = 1'b1;
         tro_hold_events[HEV_HELD] = 1'b1;
+      end else if (tro_reached_zero && !tro_timeout_frame) begin
+        // Held bytes start at next, so the flow only waits for a drain entry.
+        // A fail-open skip would pass those bytes unscanned although none is
+        // missing, so under either mode the segment is dropped for the sender
+        // to resend, and its END asks for the drain.
+        tro_act = TRO_DROP;
+        tro_reason = TRO_RSN_OOO;
+        tro_commit = 1'b0;
+        tro_drain_wait = 1'b1;
+        tro_events[EV_OOO] = 1'b1;
+        tro_hold_events[HEV_OVERFLOW] = 1'b1;
       end else if (tro_closed) begin
         // Gap, fail closed: dropped and no state change
         tro_act = TRO_DROP;
@@ -345,7 +358,7 @@ module mw_tro_decide (
   // A drain is wanted when next reaches a held entry, or while one is owed.
   // When only owed entries are due, the others stay held under the same index.
   wire tro_drain_reached = (tro_act == TRO_SCAN) ? tro_reached : tro_reached_zero;
-  assign tro_want_drain = tro_held_valid && tro_commit &&
+  assign tro_want_drain = tro_held_valid && (tro_commit || tro_drain_wait) &&
       (tro_drain_all || tro_any_owed || tro_drain_reached);
   assign tro_owed_only = !tro_drain_all && !tro_drain_reached;
 

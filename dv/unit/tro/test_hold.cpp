@@ -461,7 +461,7 @@ struct Model {
     bool init = !f.valid;
     uint32_t next = init ? first : f.next, base = init ? first : f.base;
     ExpStart e{first, kNoscan, 0, 0, 0, false, false};
-    bool commit = true, hold = false, drain_all = false, want = false, overflow = false;
+    bool commit = true, hold = false, drain_all = false, want = false, overflow = false, wait = false;
     uint32_t new_next = next;
     uint32_t hold_from = first;
     bool reached0 = false;
@@ -553,6 +553,13 @@ struct Model {
         hold = true;
         hold_from = skip_to;
         want = reached0;
+      } else if (reached0) {
+        // Held bytes at next wait for a drain entry: dropped, and the END asks for the drain
+        e.act = kDrop;
+        commit = false;
+        overflow = true;
+        wait = true;
+        want = true;
       } else if (closed) {
         e.act = kDrop;
         commit = false;
@@ -570,7 +577,7 @@ struct Model {
     }
     f.starts.push_back(e);
     bool good = p.good;
-    bool drain = good && commit && !f.held.empty() && (drain_all || want);
+    bool drain = good && (commit || wait) && !f.held.empty() && (drain_all || want);
     if (good && commit) {
       f.valid = true;
       f.base = base;
@@ -1485,6 +1492,78 @@ void gone_phase(Harness &h) {
   std::printf("  [gone] %zu frames re-injected\n", h.rij_frames.size());
 }
 
+// A flow whose held bytes start at next waits for a drain entry: a segment
+// that cannot be held is dropped for the sender to resend instead of skipping
+// the held bytes, and its resend starts the drain once an entry is free
+void wait_phase(Harness &h) {
+  h.fail_mode = 0;
+  h.out.clear();
+  h.msgs.clear();
+  h.rij_frames.clear();
+  h.reinject_handle = 1300;
+
+  std::vector<Seg> busy_held;
+  for (unsigned k = 0; k < 4; k++) {
+    unsigned slot = 8 + k, flow = 0xC00 + k;
+    h.fill(slot, flow);
+    Seg held{1200, 100, 1000 + 20 * k, 154};
+    h.packet(slot, flow, Seg{1000, 100, 1005 + 20 * k, 154});
+    h.packet(slot, flow, held);
+    h.packet(slot, flow, Seg{1100, 100, 1010 + 20 * k, 154});
+    h.run(300);
+    busy_held.push_back(held);
+  }
+  if (h.rij_frames.size() != 4) h.fail("wait: four drains under way");
+
+  const unsigned ws = 12, wf = 0xC10;
+  h.fill(ws, wf);
+  std::vector<Seg> held = {Seg{5200, 100, 1100, 154}, Seg{5300, 100, 1105, 154}, Seg{5400, 100, 1110, 154},
+                           Seg{5500, 100, 1115, 154}};
+  h.packet(ws, wf, Seg{5000, 100, 1120, 154});
+  h.packet(ws, wf, held[0]);
+  h.packet(ws, wf, Seg{5100, 100, 1125, 154});
+  for (unsigned k = 1; k < 4; k++) h.packet(ws, wf, held[k]);
+  unsigned open = h.evt_count[4], overflows = h.hold_count[1];
+  Seg fifth{5600, 100, 1130, 154};
+  h.packet(ws, wf, fifth);
+  h.run(200);
+  h.expect_slot_start(ws, 2, 5100, kScan, 0, 100, "wait: in order up to the held entry");
+  h.expect_slot_start(ws, 6, 5600, kDrop, 0, 0, "wait: fifth segment dropped, held bytes at next");
+  if (h.evt_count[4] != open) h.fail("wait: no fail-open outcome");
+  if (h.hold_count[1] != overflows + 1) h.fail("wait: counted as a hold overflow");
+  if (h.rij_frames.size() != 4 || h.msgs_of(ws, kMark)) h.fail("wait: no drain without a free entry");
+
+  // A drain entry is freed, and the sender's resend starts the drain
+  h.reinject(8, 0xC00, busy_held[0]);
+  h.run(50);
+  Seg resend = fifth;
+  resend.handle = 1135;
+  h.packet(ws, wf, resend);
+  h.run(600);
+  h.expect_slot_start(ws, 7, 5600, kDrop, 0, 0, "wait: resend whose END starts the drain");
+  if (h.msgs_of(ws, kMark) != 1 || h.rij_frames.size() != 8) {
+    h.fail("wait: the four held frames drain");
+  } else {
+    for (unsigned k = 0; k < 4; k++)
+      if (h.rij_frames[4 + k] != Harness::frame_bytes(held[k])) h.fail("wait: drain order");
+  }
+  for (auto &sg : held) h.reinject(ws, wf, sg);
+  h.run(100);
+  for (unsigned k = 0; k < 4; k++)
+    h.expect_slot_start(ws, 8 + k, 5200 + 100 * k, kScan, 0, 100, "wait: held bytes scanned in order", false);
+  resend.handle = 1140;
+  h.packet(ws, wf, resend);
+  h.run(100);
+  h.expect_slot_start(ws, 12, 5600, kScan, 0, 100, "wait: second resend scanned in order", false);
+  if (h.msgs_of(ws, kDrainEnd) != 1) h.fail("wait: drain ends");
+
+  for (unsigned k = 1; k < 4; k++) h.reinject(8 + k, 0xC00 + k, busy_held[k]);
+  h.run(100);
+  for (unsigned k = 0; k < 4; k++)
+    if (h.msgs_of(8 + k, kDrainEnd) != 1) h.fail("wait: busy drain " + std::to_string(k) + " ends");
+  std::printf("  [wait] %zu frames re-injected\n", h.rij_frames.size());
+}
+
 #if HELD_FLOWS > 2
 // Twelve holds while the packet buffer refuses hold reads: the move queue
 // fills, and holds wait at their START without losing or repeating a record
@@ -2112,6 +2191,7 @@ int main(int argc, char **argv) {
   flush_running_phase(h);
   overtake_phase(h);
   gone_phase(h);
+  wait_phase(h);
 
 #if HELD_FLOWS > 2
   move_stall_phase(h);
