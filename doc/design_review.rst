@@ -498,7 +498,8 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
      - high
      - The END cuts the entry down to its bytes beyond next instead of marking it owed.
        Copies inside it are retransmissions, and the held frame comes back as an overlap
-       scanned from next.
+       scanned from next. Since HS-9 the fail-open segment stops at the entry instead, so
+       the entry lies at next whole and is not cut.
      - ``test-tro-hold`` (cut entry, fails without the fix). Not yet run here:
        ``test-top-owed-overlap``.
    * - HS-2
