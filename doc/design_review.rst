@@ -712,3 +712,13 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
        stale FLUSH should drain the frames as a flow of its own. Both are outside this
        change.
      - No test yet.
+   * - HS-21
+     - The held run of HS-7 and HS-9 (three rounds of joins and two picks after the
+       compares against the segment) sits in stage 2 behind the forward, so ``make
+       synth-mw_tro`` misses 2.5 ns by 775 ps on paths into ``tro_cap`` and ``tro_skip``.
+     - high
+     - Not fixed. The entry-to-entry compares (joins, order of starts and ends) do not
+       depend on the segment and can be made a stage earlier from the slice and from the
+       forwarded write data, leaving the segment compares and the run in stage 2. Stage 3
+       can also take the subtracts of the gap from the scan stop and start.
+     - ``make synth-mw_tro`` measures it.

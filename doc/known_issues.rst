@@ -274,11 +274,13 @@ Weaknesses
      - ``make synth`` synthesizes the design unit by unit from one config, not mw_top in one
        run. The design holds 129 Mbit of RAM in 18,565 macro tiles, and the large units alone
        take over an hour each, so one run would take many hours.
-   * - mw_tro timing margin
-     - ``make synth-mw_tro`` meets 2.5 ns by 414 ps (it was 83 ps before the held-entry
-       compares moved to stage 2). The worst paths run from the stage-3 record type through
-       the stage-2 forward and the held-entry compares into the registered nearest-entry
-       distance, 49 cells. The figure is before placement and without wire load.
+   * - mw_tro misses 2.5 ns
+     - ``make synth-mw_tro`` misses 2.5 ns by 775 ps (WNS -775 ps, TNS -15,203 ps). It met
+       it by 414 ps before the held run of the first-copy rules was put in stage 2. The
+       worst paths run from the stage-3 record type through the stage-2 forward, the
+       held-entry sums and compares and the three rounds of the run into ``tro_cap`` and
+       ``tro_skip``, 85 cells (design review HS-21). The figure is before placement and
+       without wire load.
    * - Timing without placement
      - The timing step of ``make synth`` buffers and sizes the synthesized netlist with
        ``repair_design -pre_placement`` and then reports, with no placement and no wire load.

@@ -290,13 +290,14 @@ The held fields that an END writes when its drain cannot start (owed marks and c
 entries) are also built in stage 3 and kept with the pending slice, so the END chooses
 between registers.
 
-``make synth-mw_tro`` meets 2.5 ns by 414 ps before placement. The worst paths (49 cells,
-the two flip-flops included) run from the stage-3 record type through the stage-2 forward and
-the held-entry compares into the registered nearest-entry distance, and those into the scan
-stop follow at 442 ps. Earlier runs of nearly the same logic, before and after the unit was
-split into modules and before the last hold-timeout changes, gave 372, 475 and 421 ps, so the
-figure moves by about 100 ps from run to run. With the compares in stage 3 the margin was 83 ps, on paths from the
-stage-3 slice through the decision into the pending slice.
+``make synth-mw_tro`` misses 2.5 ns by 775 ps before placement since the held run was added
+to stage 2 (it met it by 414 ps before). The worst paths (85 cells, the two flip-flops
+included) run from the stage-3 record type through the stage-2 forward, the distance and end
+sums, the compares against the segment, the three rounds of the run and the picks into the
+registered scan stop and start (``tro_cap``, ``tro_skip``). The wider fanout of the forwarded
+slice also pushes the stage-2 offset subtracts to -236 ps. The run has to be split across
+stages or its entry-to-entry compares made a stage earlier, and that is not done. The figure
+was taken before the stale-FLUSH and drain-wait changes, which add no stage-2 logic.
 
 The stage-2 forward is kept short for timing, because its output feeds the 32-bit sequence
 subtracts and the held-entry compares. Its select is the write enable without the stall
