@@ -26,6 +26,12 @@ Failing tests
        every small frame carries a candidate. mw_hif keeps up to 64 record writes outstanding.
        With 16, the testbench host's 60-cycle write response would allow at most one record
        every four cycles, below one a frame. Outside ``make test``.
+   * - ``test-top-held-overlap``, ``test-top-owed-overlap``, ``test-top-owed-drain``
+     - The reference model still lets a later copy overtake held segments. mw_tro now drops
+       such a copy under fail closed and scans only the bytes after the held ones under fail
+       open (design review HS-7 and HS-19), so scan ranges and actions differ. After a
+       fail-closed drop the held first copies wait for a resend, which the testbench never
+       sends, and the run ends with frames that did not leave.
 
 Features not built or off at the top level
 ------------------------------------------
