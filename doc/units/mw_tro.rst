@@ -285,32 +285,70 @@ is a copy of held bytes or an entry starts inside it, the free entry for a hold,
 distance from next and the nearest one. Each pick among the four entries is made from
 pairwise compares of their distances and ends, which do not wait for the segment's bytes.
 Which entries join end to start is such a compare too, so the run is found by three rounds
-of single-bit logic after the compares against the segment. Stage 3 then only chooses the action and adds the scan length to next.
-The held fields that an END writes when its drain cannot start (owed marks and cut
-entries) are also built in stage 3 and kept with the pending slice, so the END chooses
-between registers.
+of single-bit logic after the compares against the segment. The scan start and stop are
+picked from per-entry values that already have the gap subtracted, so no subtract follows
+the picks. Stage 3 then only chooses the action and adds the scan length to next. The held
+fields that an END writes when its drain cannot start (owed marks and cut entries) are also
+built in stage 3 and kept with the pending slice, so the END chooses between registers.
 
-``make synth-mw_tro`` misses 2.5 ns by 775 ps before placement since the held run was added
-to stage 2 (it met it by 414 ps before). The worst paths (85 cells, the two flip-flops
-included) run from the stage-3 record type through the stage-2 forward, the distance and end
-sums, the compares against the segment, the three rounds of the run and the picks into the
-registered scan stop and start (``tro_cap``, ``tro_skip``). The wider fanout of the forwarded
-slice also pushes the stage-2 offset subtracts to -236 ps. The run has to be split across
-stages or its entry-to-entry compares made a stage earlier, and that is not done. The figure
-was taken before the stale-FLUSH and drain-wait changes, which add no stage-2 logic.
+Everything stage 2 needs from the slice alone is made by ``mw_tro_order``: the subtracts of
+next and base from the segment start and end, the segment classes (in order, end after next,
+inside the 64 KiB window), the trim, and for the held entries their distances from next,
+their ends and the pairwise order of starts, ends and joins. We make it a stage early and
+pick the result instead of the slice, so the forward no longer sits in front of the
+arithmetic. Two kinds of copy are made, and each sees a fixed set of writes:
 
-The stage-2 forward is kept short for timing, because its output feeds the 32-bit sequence
-subtracts and the held-entry compares. Its select is the write enable without the stall
-(stage 2 moves on only when stage 3 fires), and its data come straight from registers: the pending slice of a good END, the
-slice of a FILL, zero for an EVICT, or the registered slice of a FLUSH. Stage 0 takes nothing
-in the cycle after a FLUSH, and the FLUSH writes its slice one step late, when that empty
-cycle is in stage 3, so the nearest-entry search of a timeout never reaches the slot RAM's
-write data. The record then in stage 2 takes the write through the forward. FLUSH records are
-rare, and the empty cycle costs no throughput. The held entries of a good END are cleared on
-the drain start without the stall, which the write enable already carries. Stage 2 also
-compares the segment start and end with the next sequence number (in order, end after next,
-inside the 64 KiB window) and computes the trim, so that stage 3 starts its decision from
-registered flags.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 36 42
+
+   * - Copy
+     - Made from
+     - Writes it sees
+   * - stage 1
+     - the slot RAM read data, registered with the record
+     - every write to the slot up to and including the cycle in which the record leaves
+       stage 1, through the RAM's own forward
+   * - END, no drain
+     - pending slice with the owed marks and cut entries
+     - the good END in stage 3 while the record is in stage 2, when its drain does not start
+   * - END, partial drain
+     - pending slice without its owed entries
+     - the same END when it starts a drain of its owed entries alone
+   * - END, full drain
+     - pending slice with its held fields cleared
+     - the same END when it starts a full drain
+   * - FILL
+     - the slice of the FILL in stage 3
+     - that FILL
+   * - FLUSH
+     - the registered slice of the FLUSH
+     - the FLUSH write, one step late
+   * - EVICT
+     - an all-zero slice (constant)
+     - the EVICT in stage 3
+
+The END, FILL, FLUSH and EVICT copies are made in stage 2 from registers, in parallel with
+the forward select. The select (the write enable without the stall, and a match of the slot)
+and the drain start then pick exactly one of them, by the same choice that makes the RAM write
+data, or the registered stage-1 copy when stage 3 writes no slice of this slot. No write
+lands while the stages stall, because every write enable carries the advance, so the
+stage-1 copy stays exact while a record waits in stage 1 or 2. The whole slice still goes
+through the forward into stage 3, where the decision and the pending slice take it.
+
+Stage 0 takes nothing in the cycle after a FLUSH, and the FLUSH writes its slice one step
+late, when that empty cycle is in stage 3, so the nearest-entry search of a timeout never
+reaches the slot RAM's write data. The record then in stage 2 takes the write through the
+FLUSH copy. FLUSH records are rare, and the empty cycle costs no throughput. The held entries
+of a good END are cleared on the drain start without the stall, which the write enable
+already carries.
+
+As an example, take two packets of one flow back to back. When the second START is in stage
+2, the first packet's END is in stage 3 and writes the slot. The stage-1 copy of the second
+START predates that write, so the END copy is picked. Its held entries are those of the
+first packet's decision (with owed marks and cuts), unless the END starts a drain, in which
+case the partial or full drain copy is picked. A third packet one record further back sees
+the same write through the RAM forward and takes its stage-1 copy.
 
 Stage 0 takes records from mw_flw or from the deferred queue, and changes source only between
 packets. The stages also stop for a record that must go into a full deferred queue (which the
@@ -329,6 +367,8 @@ slice word and the event bits are in ``mw_tro_defs.vh``.
      - Contents
    * - ``mw_tro_pipe``
      - Stages 0 to 3, input select, slot RAM, stage-2 forward and arithmetic
+   * - ``mw_tro_order``
+     - Sequence arithmetic and held-entry order of one slice, for stage 1 and each forward
    * - ``mw_tro_held``
      - Held entries against the segment, in stage 2
    * - ``mw_tro_decide``

@@ -207,6 +207,8 @@ module mw_tro (
   wire [SLOT_W-1:0] tro_wr_slot;
   wire [SLICE_W-1:0] tro_wr_data;
   wire tro_fwd_s2;
+  wire [5*SLICE_W-1:0] tro_fwd_slices;
+  wire [5:0] tro_fwd_pick;
   wire [SLOT_W-1:0] tro_index_s2;
   wire tro_running;
   wire tro_q_in_flight;
@@ -267,6 +269,8 @@ module mw_tro (
       .tro_wr_slot(tro_wr_slot),
       .tro_wr_data(tro_wr_data),
       .tro_fwd_s2(tro_fwd_s2),
+      .tro_fwd_slices(tro_fwd_slices),
+      .tro_fwd_pick(tro_fwd_pick),
       .tro_index_s2(tro_index_s2),
       .tro_running(tro_running),
       .tro_q_in_flight(tro_q_in_flight),
@@ -432,6 +436,9 @@ module mw_tro (
   wire [2:0] tro_order_cnt;
   wire [2:0] tro_rank_live;
   wire [SLICE_W-1:0] tro_commit_slice;
+  wire [SLICE_W-1:0] tro_commit_keep;
+  wire [SLICE_W-1:0] tro_commit_part;
+  wire [SLICE_W-1:0] tro_commit_clear;
   wire tro_end_fire;
   wire tro_good_end;
   wire tro_end_writes;
@@ -490,6 +497,9 @@ module mw_tro (
       .tro_order_cnt(tro_order_cnt),
       .tro_rank_live(tro_rank_live),
       .tro_commit_slice(tro_commit_slice),
+      .tro_commit_keep(tro_commit_keep),
+      .tro_commit_part(tro_commit_part),
+      .tro_commit_clear(tro_commit_clear),
       .tro_end_fire(tro_end_fire),
       .tro_good_end(tro_good_end),
       .tro_end_writes(tro_end_writes),
@@ -685,6 +695,21 @@ module mw_tro (
   assign tro_fwd_s2 = (tro_end_writes && (tro_pend_slot == tro_index_s2)) ||
       (tro_load_writes && (tro_index_s3 == tro_index_s2)) ||
       (tro_flush_wr && (tro_flush_wr_slot == tro_index_s2));
+
+  // The same choice as the write data, one bit per slice, for the compares
+  // that stage 2 makes on each of them
+  wire tro_fwd_commit = tro_fwd_s2 && !tro_flush_wr && tro_end_s3;
+  assign tro_fwd_slices = {
+    tro_flush_wr_data, tro_fill_slice, tro_commit_clear, tro_commit_part, tro_commit_keep
+  };
+  assign tro_fwd_pick = {
+    tro_fwd_s2 && !tro_flush_wr && !tro_end_s3 && !tro_fill_s3,
+    tro_fwd_s2 && tro_flush_wr,
+    tro_fwd_s2 && !tro_flush_wr && !tro_end_s3 && tro_fill_s3,
+    tro_fwd_commit && tro_commit_drain && !tro_partial,
+    tro_fwd_commit && tro_commit_drain && tro_partial,
+    tro_fwd_commit && !tro_commit_drain
+  };
 
   // Deferred queue
   wire [DEFER_ADDR_W:0] tro_q_count;

@@ -53,5 +53,28 @@ localparam integer HEV_OVERFLOW = 1;
 localparam integer HEV_HELD_DROP = 2;
 localparam integer HEV_W = 3;
 
+// Stage-2 results that depend on one candidate slice, packed so that the
+// forward can pick them after they are computed
+localparam integer AH_INIT = 0;
+localparam integer AH_START_DIFF = 1;
+localparam integer AH_END_DIFF = AH_START_DIFF + SEQ_W;
+localparam integer AH_FIRST_OFF = AH_END_DIFF + 16;
+localparam integer AH_NEXT_OFF = AH_FIRST_OFF + SEQ_W;
+localparam integer AH_IN_ORDER = AH_NEXT_OFF + SEQ_W;
+localparam integer AH_END_AFTER = AH_IN_ORDER + 1;
+localparam integer AH_WINDOW = AH_END_AFTER + 1;
+localparam integer AH_TRIM = AH_WINDOW + 1;
+localparam integer AH_FROM_NEXT = AH_TRIM + LEN_W;
+localparam integer AH_NEAR = AH_FROM_NEXT + 1;
+localparam integer AH_NEW_BYTES = AH_NEAR + 1;
+localparam integer AH_USED = AH_NEW_BYTES + LEN_W;
+localparam integer AH_VALID = AH_USED + 4;
+localparam integer AH_DIST = AH_VALID + 4;
+localparam integer AH_ENDS = AH_DIST + 64;
+localparam integer AH_CLOSER = AH_ENDS + 68;
+localparam integer AH_LONGER = AH_CLOSER + 16;
+localparam integer AH_JOINS = AH_LONGER + 16;
+localparam integer AHEAD_W = AH_JOINS + 16;
+
 localparam integer REC_W = REC_TYPE_W + REC_SLOT_W + REC_FLOW_W + REC_TAG_W + REC_DATA_W;
 /* verilator lint_on UNUSEDPARAM */

@@ -4,75 +4,65 @@
 // empty when the length is zero. Its distance from next is taken modulo 2^16,
 // which is exact because only segments that end within 64 KiB of next are
 // held. An owed entry lies behind next, so its distance means nothing and it
-// takes no part here beyond keeping its place. This runs in stage 2, so every
-// pick over the four entries is made from pairwise compares of their
-// distances and ends, which do not wait for the segment's bytes.
+// takes no part here beyond keeping its place. The distances, ends and
+// pairwise order come ready from mw_tro_order, so only the compares against
+// the segment, the run and the picks are left for stage 2.
 module mw_tro_held #(
-    parameter integer ENTRY_W = 30,
-    parameter integer LEN_W   = 14
+    parameter integer LEN_W = 14
 ) (
-    input  wire                 held_valid,
-    input  wire [ENTRY_W*4-1:0] entries,
-    input  wire [          3:0] owed,
-    input  wire [         15:0] next_seq,
-    input  wire [         15:0] base_seq,
-    input  wire                 from_next,
-    input  wire [    LEN_W-1:0] new_bytes,
-    input  wire [         15:0] gap,
-    input  wire [    LEN_W-1:0] len,
-    input  wire [         15:0] end_gap,
-    input  wire                 window,
-    input  wire                 start_near,
-    output reg  [    LEN_W-1:0] cap,
-    output reg                  cut,
-    output reg  [    LEN_W-1:0] skip,
-    output reg                  covered,
-    output reg                  overlap,
-    output reg                  reached,
-    output reg                  reached_zero,
-    output reg                  dup,
-    output reg                  hold_block,
-    output reg                  pos_found,
-    output reg  [          1:0] pos,
-    output reg  [         63:0] distance,
-    output reg  [         15:0] nearest
+    input  wire [      3:0] used,
+    input  wire [      3:0] valid,
+    input  wire [     63:0] distance,
+    input  wire [     67:0] ends,
+    input  wire [     15:0] closer,
+    input  wire [     15:0] longer,
+    input  wire [     15:0] joins,
+    input  wire             from_next,
+    input  wire [LEN_W-1:0] new_bytes,
+    input  wire [     15:0] gap,
+    input  wire [LEN_W-1:0] len,
+    input  wire [     15:0] end_gap,
+    input  wire             window,
+    input  wire             start_near,
+    output reg  [LEN_W-1:0] cap,
+    output reg              cut,
+    output reg  [LEN_W-1:0] skip,
+    output reg              covered,
+    output reg              overlap,
+    output reg              reached,
+    output reg              reached_zero,
+    output reg              dup,
+    output reg              hold_block,
+    output reg              pos_found,
+    output reg  [      1:0] pos,
+    output reg  [     15:0] nearest
 );
 
-  reg [15:0] e_off[0:3];
-  reg [LEN_W-1:0] e_len[0:3];
-  reg [3:0] e_used;
-  reg [3:0] e_valid;
+  wire [3:0] e_used = used;
+  wire [3:0] e_valid = valid;
   reg [15:0] e_dist[0:3];
   reg [16:0] e_end[0:3];
   reg [3:0] e_closer[0:3];
   reg [3:0] e_longer[0:3];
   reg [3:0] e_joins[0:3];
 
-  // Distance from next: offset minus (next - base), in one sum
-  always @* begin : held_decode
-    integer i;
-    for (i = 0; i < 4; i = i + 1) begin
-      e_off[i] = entries[ENTRY_W*i+:16];
-      e_len[i] = entries[ENTRY_W*i+16+:LEN_W];
-      e_used[i] = held_valid && (e_len[i] != {LEN_W{1'b0}});
-      e_valid[i] = e_used[i] && !owed[i];
-      e_dist[i] = e_off[i] + base_seq - next_seq;
-      e_end[i] = {1'b0, e_dist[i]} + {3'd0, e_len[i]};
-      distance[16*i+:16] = e_dist[i];
-    end
-  end
+  // Start and end of each entry from where the scan range is counted, so
+  // that the picks below need no subtract after them
+  reg [LEN_W-1:0] e_rel_start[0:3];
+  reg [LEN_W-1:0] e_rel_end[0:3];
 
-  // Pairwise order of starts and ends, ties to the lower index. Entry j joins
-  // entry i when it starts at or before the end of i and ends beyond it.
-  always @* begin : held_order
+  always @* begin : held_unpack
     integer i;
-    integer j;
+    reg [LEN_W-1:0] origin;
+    origin = from_next ? {LEN_W{1'b0}} : gap[LEN_W-1:0];
     for (i = 0; i < 4; i = i + 1) begin
-      for (j = 0; j < 4; j = j + 1) begin
-        e_closer[i][j] = (e_dist[i] < e_dist[j]) || ((e_dist[i] == e_dist[j]) && (i < j));
-        e_longer[i][j] = (e_end[i] > e_end[j]) || ((e_end[i] == e_end[j]) && (i < j));
-        e_joins[i][j]  = ({1'b0, e_dist[j]} <= e_end[i]) && (e_end[j] > e_end[i]);
-      end
+      e_dist[i] = distance[16*i+:16];
+      e_end[i] = ends[17*i+:17];
+      e_closer[i] = closer[4*i+:4];
+      e_longer[i] = longer[4*i+:4];
+      e_joins[i] = joins[4*i+:4];
+      e_rel_start[i] = e_dist[i][LEN_W-1:0] - origin;
+      e_rel_end[i] = e_end[i][LEN_W-1:0] - origin;
     end
   end
 
@@ -126,9 +116,11 @@ module mw_tro_held #(
     reg win;
     reg [3:0] skipped;
     reg [15:0] run_start;
-    reg [LEN_W-1:0] skip_end;
+    reg [LEN_W-1:0] run_rel;
+    reg [LEN_W-1:0] skip_rel;
     run_start = 16'd0;
-    skip_end = from_next ? {LEN_W{1'b0}} : gap[LEN_W-1:0];
+    run_rel = {LEN_W{1'b0}};
+    skip_rel = {LEN_W{1'b0}};
     skipped = e_before | e_holds_start;
     cut = (e_run != 4'd0);
     overlap = from_next && (e_before != 4'd0);
@@ -141,6 +133,7 @@ module mw_tro_held #(
       end
       if (win) begin
         run_start = e_dist[i];
+        run_rel   = e_rel_start[i];
       end
       win = skipped[i];
       for (j = 0; j < 4; j = j + 1) begin
@@ -149,16 +142,15 @@ module mw_tro_held #(
         end
       end
       if (win) begin
-        skip_end = e_end[i][LEN_W-1:0];
+        skip_rel = e_rel_end[i];
       end
     end
-    if (from_next) begin
-      cap  = cut ? run_start[LEN_W-1:0] : new_bytes;
-      skip = skip_end;
+    if (cut) begin
+      cap = run_rel;
     end else begin
-      cap  = cut ? run_start[LEN_W-1:0] - gap[LEN_W-1:0] : len;
-      skip = skip_end - gap[LEN_W-1:0];
+      cap = from_next ? new_bytes : len;
     end
+    skip = skip_rel;
     covered = from_next && cut && !overlap && (run_start == 16'd0);
     hold_block = (e_member != 4'd0);
   end

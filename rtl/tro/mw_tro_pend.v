@@ -53,6 +53,9 @@ module mw_tro_pend (
     tro_order_cnt,
     tro_rank_live,
     tro_commit_slice,
+    tro_commit_keep,
+    tro_commit_part,
+    tro_commit_clear,
     tro_end_fire,
     tro_good_end,
     tro_end_writes,
@@ -121,6 +124,9 @@ module mw_tro_pend (
   output reg [2:0] tro_order_cnt;
   output reg [2:0] tro_rank_live;
   output reg [SLICE_W-1:0] tro_commit_slice;
+  output reg [SLICE_W-1:0] tro_commit_keep;
+  output reg [SLICE_W-1:0] tro_commit_part;
+  output reg [SLICE_W-1:0] tro_commit_clear;
   output wire tro_end_fire;
   output wire tro_good_end;
   output wire tro_end_writes;
@@ -268,14 +274,21 @@ module mw_tro_pend (
     tro_partial_held[SL_HELD_CNT-TCP_W+:3]  = tro_rank_live;
   end
 
+  // The three slices an END can write come straight from registers, and the
+  // drain start picks one. mw_tro_pipe forwards each of them on its own.
   always @* begin
-    tro_commit_slice = tro_pend_slice;
+    tro_commit_keep = tro_pend_slice;
+    tro_commit_keep[TCP_W+:HELD_ALL_W] = tro_pend_owe;
+    tro_commit_part = tro_pend_slice;
+    tro_commit_part[TCP_W+:HELD_ALL_W] = tro_partial_held;
+    tro_commit_clear = tro_pend_slice;
+    tro_commit_clear[TCP_W+:HELD_ALL_W] = {HELD_ALL_W{1'b0}};
     if (!tro_commit_drain) begin
-      tro_commit_slice[TCP_W+:HELD_ALL_W] = tro_pend_owe;
+      tro_commit_slice = tro_commit_keep;
     end else if (tro_partial) begin
-      tro_commit_slice[TCP_W+:HELD_ALL_W] = tro_partial_held;
+      tro_commit_slice = tro_commit_part;
     end else begin
-      tro_commit_slice[TCP_W+:HELD_ALL_W] = {HELD_ALL_W{1'b0}};
+      tro_commit_slice = tro_commit_clear;
     end
   end
 

@@ -23,6 +23,8 @@ module mw_tro_pipe (
     tro_wr_slot,
     tro_wr_data,
     tro_fwd_s2,
+    tro_fwd_slices,
+    tro_fwd_pick,
     tro_index_s2,
     tro_running,
     tro_q_in_flight,
@@ -67,6 +69,7 @@ module mw_tro_pipe (
   `include "mw_tro_defs.vh"
 
   localparam integer SLOT_W = $clog2(SLOTS);
+  localparam integer FWD_SLICES = 5;
 
   input wire clk;
   input wire rst_n;
@@ -89,6 +92,8 @@ module mw_tro_pipe (
   input wire [SLOT_W-1:0] tro_wr_slot;
   input wire [SLICE_W-1:0] tro_wr_data;
   input wire tro_fwd_s2;
+  input wire [FWD_SLICES*SLICE_W-1:0] tro_fwd_slices;
+  input wire [FWD_SLICES:0] tro_fwd_pick;
   output wire [SLOT_W-1:0] tro_index_s2;
 
   output reg tro_running;
@@ -230,6 +235,26 @@ module mw_tro_pipe (
     end
   end
 
+  // Slice compares a stage early. The RAM forwards every write up to the one
+  // in this cycle, and stage 2 picks the result of a write that lands while
+  // the record is there.
+  wire [SEQ_W-1:0] tro_seq_s1 = tro_data_s1[ST_TCP_SEQ_LSB+:SEQ_W];
+  wire [SEQ_W-1:0] tro_first_s1 = tro_seq_s1 +
+      {{(SEQ_W - 1) {1'b0}}, tro_data_s1[ST_TCP_FLAGS_LSB+FLAG_SYN]};
+  wire [LEN_W-1:0] tro_len_s1 = tro_data_s1[ST_PAY_LEN_LSB+:LEN_W];
+  wire [AHEAD_W-1:0] tro_ahead_s1;
+
+  mw_tro_order #(
+      .HOLD(HOLD)
+  ) u_order_s1 (
+      .slice  (tro_slice_s1),
+      .first  (tro_first_s1),
+      .seg_end(tro_first_s1 + {{(SEQ_W - LEN_W) {1'b0}}, tro_len_s1}),
+      .len    (tro_len_s1),
+      .newflow(tro_data_s1[ST_NEWFLOW_LSB]),
+      .ahead  (tro_ahead_s1)
+  );
+
   // Stage 2: sequence arithmetic
 
   reg tro_valid_s2;
@@ -239,6 +264,7 @@ module mw_tro_pipe (
   reg [REC_TAG_W-1:0] tro_tag_s2;
   reg [REC_DATA_W-1:0] tro_data_s2;
   reg [SLICE_W-1:0] tro_slice_reg_s2;
+  reg [AHEAD_W-1:0] tro_ahead_reg_s2;
   reg tro_fromq_s2;
 
   always @(posedge clk or negedge rst_n) begin
@@ -257,6 +283,7 @@ module mw_tro_pipe (
       tro_tag_s2 <= tro_tag_s1;
       tro_data_s2 <= tro_data_s1;
       tro_slice_reg_s2 <= tro_slice_s1;
+      tro_ahead_reg_s2 <= tro_ahead_s1;
       tro_fromq_s2 <= tro_fromq_s1;
     end
   end
@@ -268,30 +295,64 @@ module mw_tro_pipe (
   wire [SEQ_W-1:0] tro_seq_s2 = tro_data_s2[ST_TCP_SEQ_LSB+:SEQ_W];
   wire [SEQ_W-1:0] tro_syn_s2 = {{(SEQ_W - 1) {1'b0}}, tro_data_s2[ST_TCP_FLAGS_LSB+FLAG_SYN]};
   wire [SEQ_W-1:0] tro_fin_s2 = {{(SEQ_W - 1) {1'b0}}, tro_data_s2[ST_TCP_FLAGS_LSB+FLAG_FIN]};
-  wire [SEQ_W-1:0] tro_len_s2 = {{(SEQ_W - LEN_W) {1'b0}}, tro_data_s2[ST_PAY_LEN_LSB+:LEN_W]};
-  wire [SEQ_W-1:0] tro_next_s2 = tro_slice_s2[SL_NEXT+:SEQ_W];
-  wire [SEQ_W-1:0] tro_base_s2 = tro_slice_s2[SL_BASE+:SEQ_W];
-  wire tro_init_s2 = !tro_slice_s2[SL_SEQ_VALID] || tro_data_s2[ST_NEWFLOW_LSB];
-
-  // Segment start and end against the next sequence number, modulo 2^32
+  wire [LEN_W-1:0] tro_len14_s2 = tro_data_s2[ST_PAY_LEN_LSB+:LEN_W];
+  wire [SEQ_W-1:0] tro_len_s2 = {{(SEQ_W - LEN_W) {1'b0}}, tro_len14_s2};
   wire [SEQ_W-1:0] tro_first_s2 = tro_seq_s2 + tro_syn_s2;
-  wire [SEQ_W-1:0] tro_start_diff_s2 = tro_seq_s2 + tro_syn_s2 - tro_next_s2;
-  wire [SEQ_W-1:0] tro_end_diff_s2 = tro_seq_s2 + tro_syn_s2 + tro_len_s2 - tro_next_s2;
-  wire [SEQ_W-1:0] tro_first_off_s2 = tro_seq_s2 + tro_syn_s2 - tro_base_s2;
-  wire [SEQ_W-1:0] tro_next_off_s2 = tro_next_s2 - tro_base_s2;
-  wire [SEQ_W-1:0] tro_new_next_s2 = tro_seq_s2 + tro_syn_s2 + tro_len_s2 + tro_fin_s2;
+  wire [SEQ_W-1:0] tro_seg_end_s2 = tro_first_s2 + tro_len_s2;
+  wire [SEQ_W-1:0] tro_new_next_s2 = tro_seg_end_s2 + tro_fin_s2;
 
-  // Segment classes, compared here to shorten stage 3
-  wire tro_in_order_s2 = tro_init_s2 || (tro_first_s2 == tro_next_s2);
-  wire tro_end_after_s2 = !tro_end_diff_s2[SEQ_W-1] && (tro_end_diff_s2 != {SEQ_W{1'b0}});
-  wire tro_window_s2 = (tro_end_diff_s2[SEQ_W-1:16] == {(SEQ_W - 16) {1'b0}});
-  wire [LEN_W-1:0] tro_trim_s2 = tro_next_s2[LEN_W-1:0] - tro_first_s2[LEN_W-1:0];
+  // Compares against each slice that stage 3 may write in this cycle. The
+  // pick comes late, from the write enable and the drain start, so it only
+  // selects between finished results.
+  wire [AHEAD_W*(FWD_SLICES+2)-1:0] tro_aheads;
+  assign tro_aheads[0+:AHEAD_W] = tro_ahead_reg_s2;
+
+  genvar cand;
+  generate
+    for (cand = 0; cand <= FWD_SLICES; cand = cand + 1) begin : g_fwd
+      wire [SLICE_W-1:0] fwd_slice;
+      if (cand < FWD_SLICES) begin : g_write
+        assign fwd_slice = tro_fwd_slices[SLICE_W*cand+:SLICE_W];
+      end else begin : g_clear
+        assign fwd_slice = {SLICE_W{1'b0}};
+      end
+
+      mw_tro_order #(
+          .HOLD(HOLD)
+      ) u_order (
+          .slice  (fwd_slice),
+          .first  (tro_first_s2),
+          .seg_end(tro_seg_end_s2),
+          .len    (tro_len14_s2),
+          .newflow(tro_data_s2[ST_NEWFLOW_LSB]),
+          .ahead  (tro_aheads[AHEAD_W*(cand+1)+:AHEAD_W])
+      );
+    end
+  endgenerate
+
+  reg [AHEAD_W-1:0] tro_ahead_s2;
+
+  always @* begin : tro_ahead_pick
+    integer k;
+    tro_ahead_s2 = tro_fwd_s2 ? {AHEAD_W{1'b0}} : tro_ahead_reg_s2;
+    for (k = 0; k <= FWD_SLICES; k = k + 1) begin
+      if (tro_fwd_pick[k]) begin
+        tro_ahead_s2 = tro_ahead_s2 | tro_aheads[AHEAD_W*(k+1)+:AHEAD_W];
+      end
+    end
+  end
+
+  wire tro_init_s2 = tro_ahead_s2[AH_INIT];
+  wire [SEQ_W-1:0] tro_start_diff_s2 = tro_ahead_s2[AH_START_DIFF+:SEQ_W];
+  wire [15:0] tro_end_diff_s2 = tro_ahead_s2[AH_END_DIFF+:16];
+  wire [SEQ_W-1:0] tro_first_off_s2 = tro_ahead_s2[AH_FIRST_OFF+:SEQ_W];
+  wire [SEQ_W-1:0] tro_next_off_s2 = tro_ahead_s2[AH_NEXT_OFF+:SEQ_W];
+  wire tro_in_order_s2 = tro_ahead_s2[AH_IN_ORDER];
+  wire tro_end_after_s2 = tro_ahead_s2[AH_END_AFTER];
+  wire tro_window_s2 = tro_ahead_s2[AH_WINDOW];
+  wire [LEN_W-1:0] tro_trim_s2 = tro_ahead_s2[AH_TRIM+:LEN_W];
 
   // Held entries against this segment, registered for the decision
-  wire tro_hold_on = (HOLD != 0);
-  wire tro_held_valid_s2 = tro_hold_on && tro_slice_s2[SL_HELD_VALID];
-  wire [LEN_W-1:0] tro_len14_s2 = tro_data_s2[ST_PAY_LEN_LSB+:LEN_W];
-  wire [LEN_W-1:0] tro_new_bytes_s2 = tro_in_order_s2 ? tro_len14_s2 : tro_end_diff_s2[LEN_W-1:0];
   wire [LEN_W-1:0] tro_cap_s2;
   wire tro_cut_s2;
   wire tro_covered_s2;
@@ -303,25 +364,26 @@ module mw_tro_pipe (
   wire tro_hold_block_s2;
   wire tro_pos_found_s2;
   wire [1:0] tro_pos_s2;
-  wire [63:0] tro_e_dist_s2;
+  wire [63:0] tro_e_dist_s2 = tro_ahead_s2[AH_DIST+:64];
   wire [15:0] tro_nearest_s2;
 
   mw_tro_held #(
-      .ENTRY_W(HELD_E_W),
-      .LEN_W  (LEN_W)
+      .LEN_W(LEN_W)
   ) u_held (
-      .held_valid  (tro_held_valid_s2),
-      .entries     (tro_slice_s2[SL_HELD_E+:4*HELD_E_W]),
-      .owed        (tro_held_valid_s2 ? tro_slice_s2[SL_OWED+:OWED_W] : 4'd0),
-      .next_seq    (tro_next_s2[15:0]),
-      .base_seq    (tro_base_s2[15:0]),
-      .from_next   (tro_in_order_s2 || tro_start_diff_s2[SEQ_W-1]),
-      .new_bytes   (tro_new_bytes_s2),
+      .used        (tro_ahead_s2[AH_USED+:4]),
+      .valid       (tro_ahead_s2[AH_VALID+:4]),
+      .distance    (tro_e_dist_s2),
+      .ends        (tro_ahead_s2[AH_ENDS+:68]),
+      .closer      (tro_ahead_s2[AH_CLOSER+:16]),
+      .longer      (tro_ahead_s2[AH_LONGER+:16]),
+      .joins       (tro_ahead_s2[AH_JOINS+:16]),
+      .from_next   (tro_ahead_s2[AH_FROM_NEXT]),
+      .new_bytes   (tro_ahead_s2[AH_NEW_BYTES+:LEN_W]),
       .gap         (tro_start_diff_s2[15:0]),
       .len         (tro_len14_s2),
-      .end_gap     (tro_end_diff_s2[15:0]),
+      .end_gap     (tro_end_diff_s2),
       .window      (tro_window_s2),
-      .start_near  (tro_start_diff_s2[SEQ_W-1:16] == {(SEQ_W - 16) {1'b0}}),
+      .start_near  (tro_ahead_s2[AH_NEAR]),
       .cap         (tro_cap_s2),
       .cut         (tro_cut_s2),
       .skip        (tro_skip_s2),
@@ -333,7 +395,6 @@ module mw_tro_pipe (
       .hold_block  (tro_hold_block_s2),
       .pos_found   (tro_pos_found_s2),
       .pos         (tro_pos_s2),
-      .distance    (tro_e_dist_s2),
       .nearest     (tro_nearest_s2)
   );
 
@@ -359,7 +420,7 @@ module mw_tro_pipe (
       tro_init_s3 <= tro_init_s2;
       tro_first_s3 <= tro_first_s2;
       tro_start_diff_s3 <= tro_start_diff_s2;
-      tro_end_diff_s3 <= tro_end_diff_s2[15:0];
+      tro_end_diff_s3 <= tro_end_diff_s2;
       tro_first_off_s3 <= tro_first_off_s2;
       tro_next_off_s3 <= tro_next_off_s2;
       tro_new_next_s3 <= tro_new_next_s2;

@@ -1,5 +1,6 @@
 +incdir+rtl/tro
 rtl/tro/mw_tro_alloc.v
+rtl/tro/mw_tro_order.v
 rtl/tro/mw_tro_held.v
 rtl/tro/mw_tro_drain.v
 rtl/tro/mw_tro_scan.v
