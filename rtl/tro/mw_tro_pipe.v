@@ -242,6 +242,7 @@ module mw_tro_pipe (
   wire [SEQ_W-1:0] tro_first_s1 = tro_seq_s1 +
       {{(SEQ_W - 1) {1'b0}}, tro_data_s1[ST_TCP_FLAGS_LSB+FLAG_SYN]};
   wire [LEN_W-1:0] tro_len_s1 = tro_data_s1[ST_PAY_LEN_LSB+:LEN_W];
+  wire [SEQ_W-1:0] tro_seg_end_s1 = tro_first_s1 + {{(SEQ_W - LEN_W) {1'b0}}, tro_len_s1};
   wire [AHEAD_W-1:0] tro_ahead_s1;
 
   mw_tro_order #(
@@ -249,7 +250,7 @@ module mw_tro_pipe (
   ) u_order_s1 (
       .slice  (tro_slice_s1),
       .first  (tro_first_s1),
-      .seg_end(tro_first_s1 + {{(SEQ_W - LEN_W) {1'b0}}, tro_len_s1}),
+      .seg_end(tro_seg_end_s1),
       .len    (tro_len_s1),
       .newflow(tro_data_s1[ST_NEWFLOW_LSB]),
       .ahead  (tro_ahead_s1)
@@ -265,6 +266,8 @@ module mw_tro_pipe (
   reg [REC_DATA_W-1:0] tro_data_s2;
   reg [SLICE_W-1:0] tro_slice_reg_s2;
   reg [AHEAD_W-1:0] tro_ahead_reg_s2;
+  reg [SEQ_W-1:0] tro_first_s2;
+  reg [SEQ_W-1:0] tro_seg_end_s2;
   reg tro_fromq_s2;
 
   always @(posedge clk or negedge rst_n) begin
@@ -284,6 +287,8 @@ module mw_tro_pipe (
       tro_data_s2 <= tro_data_s1;
       tro_slice_reg_s2 <= tro_slice_s1;
       tro_ahead_reg_s2 <= tro_ahead_s1;
+      tro_first_s2 <= tro_first_s1;
+      tro_seg_end_s2 <= tro_seg_end_s1;
       tro_fromq_s2 <= tro_fromq_s1;
     end
   end
@@ -292,20 +297,31 @@ module mw_tro_pipe (
   assign tro_index_s2 = tro_slot_s2[SLOT_W-1:0];
   wire [SLICE_W-1:0] tro_slice_s2 = tro_fwd_s2 ? tro_wr_data : tro_slice_reg_s2;
 
-  wire [SEQ_W-1:0] tro_seq_s2 = tro_data_s2[ST_TCP_SEQ_LSB+:SEQ_W];
-  wire [SEQ_W-1:0] tro_syn_s2 = {{(SEQ_W - 1) {1'b0}}, tro_data_s2[ST_TCP_FLAGS_LSB+FLAG_SYN]};
   wire [SEQ_W-1:0] tro_fin_s2 = {{(SEQ_W - 1) {1'b0}}, tro_data_s2[ST_TCP_FLAGS_LSB+FLAG_FIN]};
   wire [LEN_W-1:0] tro_len14_s2 = tro_data_s2[ST_PAY_LEN_LSB+:LEN_W];
-  wire [SEQ_W-1:0] tro_len_s2 = {{(SEQ_W - LEN_W) {1'b0}}, tro_len14_s2};
-  wire [SEQ_W-1:0] tro_first_s2 = tro_seq_s2 + tro_syn_s2;
-  wire [SEQ_W-1:0] tro_seg_end_s2 = tro_first_s2 + tro_len_s2;
   wire [SEQ_W-1:0] tro_new_next_s2 = tro_seg_end_s2 + tro_fin_s2;
 
   // Compares against each slice that stage 3 may write in this cycle. The
   // pick comes late, from the write enable and the drain start, so it only
   // selects between finished results.
   wire [AHEAD_W*(FWD_SLICES+2)-1:0] tro_aheads;
-  assign tro_aheads[0+:AHEAD_W] = tro_ahead_reg_s2;
+  // The used and owed bits of the read slice are taken again from the
+  // registered slice, because the RAM read leaves no time for them in stage 1
+  reg [AHEAD_W-1:0] tro_ahead_ram_s2;
+
+  always @* begin : tro_ahead_ram
+    integer i;
+    reg used;
+    tro_ahead_ram_s2 = tro_ahead_reg_s2;
+    for (i = 0; i < 4; i = i + 1) begin
+      used = (HOLD != 0) && tro_slice_reg_s2[SL_HELD_VALID] &&
+          (tro_slice_reg_s2[SL_HELD_E+HELD_E_W*i+16+:LEN_W] != {LEN_W{1'b0}});
+      tro_ahead_ram_s2[AH_USED+i] = used;
+      tro_ahead_ram_s2[AH_VALID+i] = used && !tro_slice_reg_s2[SL_OWED+i];
+    end
+  end
+
+  assign tro_aheads[0+:AHEAD_W] = tro_ahead_ram_s2;
 
   genvar cand;
   generate
@@ -334,7 +350,7 @@ module mw_tro_pipe (
 
   always @* begin : tro_ahead_pick
     integer k;
-    tro_ahead_s2 = tro_fwd_s2 ? {AHEAD_W{1'b0}} : tro_ahead_reg_s2;
+    tro_ahead_s2 = tro_fwd_s2 ? {AHEAD_W{1'b0}} : tro_ahead_ram_s2;
     for (k = 0; k <= FWD_SLICES; k = k + 1) begin
       if (tro_fwd_pick[k]) begin
         tro_ahead_s2 = tro_ahead_s2 | tro_aheads[AHEAD_W*(k+1)+:AHEAD_W];
