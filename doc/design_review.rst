@@ -717,8 +717,11 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
        compares against the segment) sits in stage 2 behind the forward, so ``make
        synth-mw_tro`` misses 2.5 ns by 775 ps on paths into ``tro_cap`` and ``tro_skip``.
      - high
-     - Not fixed. The entry-to-entry compares (joins, order of starts and ends) do not
-       depend on the segment and can be made a stage earlier from the slice and from the
-       forwarded write data, leaving the segment compares and the run in stage 2. Stage 3
-       can also take the subtracts of the gap from the scan stop and start.
-     - ``make synth-mw_tro`` measures it.
+     - Fixed. ``mw_tro_order`` makes the sequence arithmetic and the entry-to-entry
+       compares of one slice. One copy runs in stage 1 on the RAM read data, and one for
+       each slice that stage 3 can write runs in stage 2, so the forward picks finished
+       results (``mw_tro.rst``, Pipeline). The scan start and stop are picked from per-entry
+       values with the gap already subtracted, and the segment start and end are summed in
+       stage 1. ``make synth-mw_tro`` now meets 2.5 ns by 340 ps (TNS 0), on a path from
+       ``u_pend.tro_pend_slice[5]`` into ``u_pipe.tro_cap[8]``.
+     - ``make synth-mw_tro``. ``test-tro`` and ``test-tro-hold`` pass unchanged.

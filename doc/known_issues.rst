@@ -149,8 +149,8 @@ Targets missed
    * - DR-5, 8,192 cached flows at line rate with a matched content each
      - Missed, ``test-top-dr5`` (above).
    * - Timing at 2.5 ns
-     - mw_prs, mw_pbf, mw_mem, mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl (+188 ps) and mw_anc
-       (+480 ps), mw_rul (+758 ps) and mw_ver (+342 ps, ``make synth-mw_ver``) meet it in
+     - mw_prs, mw_pbf, mw_mem, mw_tro (+340 ps, ``make synth-mw_tro``), mw_vdt, mw_hif,
+       mw_csr, mw_hcl (+188 ps) and mw_anc (+480 ps), mw_rul (+758 ps) and mw_ver (+342 ps, ``make synth-mw_ver``) meet it in
        ``make synth``. mw_flw misses it by 1,536 ps (``make synth-mw_flw``, 1,822 ps
        before the decision register, Weaknesses below).
 
@@ -280,13 +280,11 @@ Weaknesses
      - ``make synth`` synthesizes the design unit by unit from one config, not mw_top in one
        run. The design holds 129 Mbit of RAM in 18,565 macro tiles, and the large units alone
        take over an hour each, so one run would take many hours.
-   * - mw_tro misses 2.5 ns
-     - ``make synth-mw_tro`` misses 2.5 ns by 775 ps (WNS -775 ps, TNS -15,203 ps). It met
-       it by 414 ps before the held run of the first-copy rules was put in stage 2. The
-       worst paths run from the stage-3 record type through the stage-2 forward, the
-       held-entry sums and compares and the three rounds of the run into ``tro_cap`` and
-       ``tro_skip``, 85 cells (design review HS-21). The figure is before placement and
-       without wire load.
+   * - mw_tro timing
+     - ``make synth-mw_tro`` meets 2.5 ns by 340 ps (TNS 0 ps) since the slice compares of
+       stage 2 are made ahead and picked by the forward (design review HS-21). The worst path
+       runs from ``u_pend.tro_pend_slice[5]`` through the held run into ``u_pipe.tro_cap[8]``,
+       57 cells. The figure is before placement and without wire load.
    * - Timing without placement
      - The timing step of ``make synth`` buffers and sizes the synthesized netlist with
        ``repair_design -pre_placement`` and then reports, with no placement and no wire load.

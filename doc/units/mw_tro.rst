@@ -296,7 +296,8 @@ next and base from the segment start and end, the segment classes (in order, end
 inside the 64 KiB window), the trim, and for the held entries their distances from next,
 their ends and the pairwise order of starts, ends and joins. We make it a stage early and
 pick the result instead of the slice, so the forward no longer sits in front of the
-arithmetic. Two kinds of copy are made, and each sees a fixed set of writes:
+arithmetic. The segment start and end (``first`` and ``first + L``) are also summed in stage
+1 and registered. Two kinds of copy are made, and each sees a fixed set of writes:
 
 .. list-table::
    :header-rows: 1
@@ -333,7 +334,9 @@ the forward select. The select (the write enable without the stall, and a match 
 and the drain start then pick exactly one of them, by the same choice that makes the RAM write
 data, or the registered stage-1 copy when stage 3 writes no slice of this slot. No write
 lands while the stages stall, because every write enable carries the advance, so the
-stage-1 copy stays exact while a record waits in stage 1 or 2. The whole slice still goes
+stage-1 copy stays exact while a record waits in stage 1 or 2. The used and owed bits of the
+entries in the stage-1 copy are taken again in stage 2 from the registered read data, which
+sees the same writes, because the RAM read leaves no time for them in stage 1. The whole slice still goes
 through the forward into stage 3, where the decision and the pending slice take it.
 
 Stage 0 takes nothing in the cycle after a FLUSH, and the FLUSH writes its slice one step
@@ -347,8 +350,15 @@ As an example, take two packets of one flow back to back. When the second START 
 2, the first packet's END is in stage 3 and writes the slot. The stage-1 copy of the second
 START predates that write, so the END copy is picked. Its held entries are those of the
 first packet's decision (with owed marks and cuts), unless the END starts a drain, in which
-case the partial or full drain copy is picked. A third packet one record further back sees
-the same write through the RAM forward and takes its stage-1 copy.
+case the partial or full drain copy is picked. The third packet's START, two records
+further back, reads the slot in the cycle of that write, gets it through the RAM forward and
+keeps its stage-1 copy.
+
+``make synth-mw_tro`` meets 2.5 ns by 340 ps before placement. The worst path runs from the
+pending slice (``u_pend.tro_pend_slice[5]``) through the END copy of ``mw_tro_order``, the
+pick, the compares against the segment, the three rounds of the run and the picks into
+``u_pipe.tro_cap[8]``, 57 cells with the two flip-flops. With the forward in front of the
+compares the same target gave -775 ps.
 
 Stage 0 takes records from mw_flw or from the deferred queue, and changes source only between
 packets. The stages also stop for a record that must go into a full deferred queue (which the

@@ -260,7 +260,7 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 | mw_hcl | `u_list/g_step[0].vec_out[211]` (in a group) | `u_list/g_step[1].vec_out[124]` | +188 | 51 | 1,421,384 | `make synth-mw_hcl` |
 | mw_flw | `buckets_log2[0]` (input) | `u_miss/flow_index[91]` | -1536 | 50 | 210,275 | `make synth-mw_flw` |
 | mw_mem | `g_rdq[1].u_rdq/u_queue.rd_ptr` | `g_rdq[0].u_rdq/credit[8]` | +283 | 60 | 12,095 | `make synth-mw_mem` |
-| mw_tro | `u_pipe.tro_type_s3[0]` | `u_pipe.tro_cap[13]` | -775 | 85 | 320,623 | `make synth-mw_tro` |
+| mw_tro | `u_pend.tro_pend_slice[5]` | `u_pipe.tro_cap[8]` | +340 | 57 | 322,879 | `make synth-mw_tro` |
 | mw_pbf | `scan_req_valid` (input) | `hold_req_ready` (output) | +1059 | 11 | 402,859 | `make synth-mw_pbf` |
 | mw_anc | `pbf_cur_handle[11]` (input) | `pbf_req_valid` (output) | +480 | 24 | 767,638 | `make synth-mw_anc` |
 | mw_ver | `u_extract/current_off[22]` | `u_alloc_slice.skid_data[0]` | +342 | 66 | 2,447,678 | `make synth-mw_ver` |
@@ -272,10 +272,11 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 Cells on a path count the buffers that the timing step inserted. mw_prs, mw_pbf, mw_mem,
 mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl, mw_anc, mw_rul and mw_ver meet 2.5 ns. mw_flw misses it
 by 1,536 ps (below). mw_mem has the least
-margin, on the read credit of its queues. mw_tro compares the held entries in stage 2, and its
-worst paths now run from the stage-3 record type through the stage-2 forward and those compares
-into the registered nearest-entry distance and scan stop. It had met 2.5 ns by 83 ps, on paths
-from the stage-3 slice through the decision into the pending slice. The 64-bit event counter
+margin, on the read credit of its queues. mw_tro makes the slice compares of stage 2 ahead and
+lets the forward pick among them. Its worst path runs from the pending slice through the
+copy made for an END's write, the compares against the segment and the held run into the
+registered scan stop. It missed 2.5 ns by 775 ps while the forward sat in front of the
+compares. The 64-bit event counter
 increments of mw_csr are not among its 200
 worst endpoints, which all have more than 1.4 ns of slack. The mw_vdt figure is the timing step
 rerun (`make synth-timing-mw_vdt`) on a netlist of the current mw_vdt RTL. The mw_hcl figure is
