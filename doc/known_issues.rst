@@ -194,11 +194,10 @@ Targets missed
      - Missed, see "Small segments of one flow" below. mw_ver alone takes about 16 cycles a
        packet when every packet of one flow holds a string (``test-ver``).
    * - Timing at 2.5 ns
-     - mw_prs, mw_pbf, mw_mem, mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl (+188 ps) and mw_anc
-       (+480 ps), mw_rul (+758 ps) and mw_ver (+342 ps, ``make synth-mw_ver``) meet it in
-       ``make synth``. mw_flw missed it by 1,536 ps (``make synth-mw_flw``, 1,822 ps
-       before the decision register), and no full-size run has finished on the present
-       design (Weaknesses below).
+     - mw_prs, mw_pbf, mw_mem, mw_tro (+340 ps, ``make synth-mw_tro``), mw_vdt, mw_hif,
+       mw_csr, mw_hcl (+188 ps) and mw_anc (+480 ps), mw_rul (+758 ps) and mw_ver (+342 ps, ``make synth-mw_ver``) meet it in
+       ``make synth``. mw_flw misses it by 1,536 ps (``make synth-mw_flw``, 1,822 ps
+       before the decision register, Weaknesses below).
 
 Weaknesses
 ----------
@@ -347,11 +346,11 @@ Weaknesses
      - ``make synth`` synthesizes the design unit by unit from one config, not mw_top in one
        run. The design holds 129 Mbit of RAM in 18,565 macro tiles, and the large units alone
        take over an hour each, so one run would take many hours.
-   * - mw_tro timing margin
-     - ``make synth-mw_tro`` meets 2.5 ns by 414 ps (it was 83 ps before the held-entry
-       compares moved to stage 2). The worst paths run from the stage-3 record type through
-       the stage-2 forward and the held-entry compares into the registered nearest-entry
-       distance, 49 cells. The figure is before placement and without wire load.
+   * - mw_tro timing
+     - ``make synth-mw_tro`` meets 2.5 ns by 340 ps (TNS 0 ps) since the slice compares of
+       stage 2 are made ahead and picked by the forward (design review HS-21). The worst path
+       runs from ``u_pend.tro_pend_slice[5]`` through the held run into ``u_pipe.tro_cap[8]``,
+       57 cells. The figure is before placement and without wire load.
    * - Timing without placement
      - The timing step of ``make synth`` buffers and sizes the synthesized netlist with
        ``repair_design -pre_placement`` and then reports, with no placement and no wire load.
@@ -467,11 +466,9 @@ Weaknesses
        entries that next has passed are marked owed, and the drain starts at a later good END
        of the flow or at its hold timeout's FLUSH, whichever first finds a free entry. Packets
        of the flow decided meanwhile leave before the owed frames, which a drain started at
-       once would have sent first (``mw_tro.rst``, Drains). An entry that a fail-open segment
-       ended inside is cut down to its bytes beyond next, so copies of those bytes lose to the
-       held copy. A copy that runs past the cut entry overtakes it and is scanned whole, as
-       for any held entry wholly inside new bytes. ``test-tro-hold`` checks the cut entry with
-       all four drain entries taken.
+       once would have sent first (``mw_tro.rst``, Drains). A fail-open segment that ends
+       inside a held entry stops next at the entry, so copies of its bytes lose to the held
+       copy. ``test-tro-hold`` checks this with all four drain entries taken.
    * - Re-injection above the spare half of ingress
      - The move engine reads one cell, writes it as one burst and then reads the next, about
        32 bytes a cycle. Re-injection reads whole frames and is not paced. Under 64-byte
@@ -537,39 +534,23 @@ Weaknesses
        for a second full ``hold_timeout``. A hold-timeout FLUSH of a slot whose drain still
        runs changes nothing, so that flow's timeout waits for the drain to end and a later
        scan pass. Neither wait has a stated bound in ``mw_tro.rst``.
-   * - Held bytes behind an entry at next under four drains
-     - When all four drain entries are taken, an in-order segment that reaches a held entry
-       leaves it at next without a drain. Later segments beyond it are held, and a fifth
-       segment then takes fail open, so next jumps past the held entries and they come back
-       as old data. Bytes that the sender sent once and in order are forwarded unscanned. Any
-       four drains of other flows open this case, and it predates the cut-entry rules
-       (design review HS-6).
-   * - Held entry overtaken by a later copy
-     - A segment at next whose new bytes cover a held entry wholly is scanned whole, and the
-       held first copy comes back behind next and is forwarded unscanned. The later copy's
-       bytes are scanned in place of the first, so first copy wins is broken for an
-       overlapping retransmission with different bytes (design review HS-7).
-   * - Overlapping held entries
-     - A later hold is not trimmed against an earlier entry it overlaps, and the drain sends
-       by distance from next. The later copy can then be scanned over bytes that the earlier
-       held copy carries, and the earlier copy's bytes are forwarded unscanned (design review
-       HS-8).
-   * - Fail-open segment starting inside a held entry
-     - A segment beyond next that takes fail open is scanned from its own start, even when it
-       starts inside a held entry. The entry becomes owed, so its bytes before the segment
-       are forwarded unscanned and the overlapping bytes are scanned from the second copy
-       (design review HS-9).
-   * - FLUSH answer after a DRAM read error
-     - mw_flw answers a FLUSH whose DRAM read fails with ``FLW_NONE``, the answer it gives for
-       a flow that is not in the table. A held-flow entry must therefore not be freed on
-       ``FLW_NONE`` alone, or a read error at a hold timeout would lose the flow's held frames.
-       ``test-top-hs13`` checks that such a flow's held frame comes back at a later FLUSH.
-   * - Held-flow index of a flow that is gone
-     - A flow that holds segments and is aged out or evicted and lost keeps its held-flow
-       table entry. Its FLUSH comes back as ``FLW_NONE``, its index and DRAM slots are never
-       returned, and the hold-timeout scan asks for it again on every pass. The held frames
-       are never forwarded. A flow that reuses the flow index and holds under another index
-       takes its fail mode early (design review HS-13).
+   * - Segments dropped while held bytes wait for a drain entry
+     - While all four drain entries are taken, a flow whose held bytes start at next drops
+       every segment beyond next that it cannot hold, under fail open too, until a resend
+       finds a free drain entry or the hold timeout comes (design review HS-6). No test
+       measures how long such a flow waits under load.
+   * - Later copies over held segments take the fail mode
+     - A segment whose new bytes hold a held segment with new bytes after it, or a segment
+       beyond next that overlaps the start of a held segment, takes its group's fail mode so
+       that the held first copy wins. A coalesced go-back-N retransmission is such a segment.
+       Under fail closed it is dropped until the hold timeout releases the held frames, and
+       under fail open the bytes before the last held segment inside are not scanned
+       (design review HS-19).
+   * - Held frames of a flow that is lost
+     - A cached flow that mw_flw ages out while it holds segments leaves by a dropped EVICT.
+       Its hold-timeout FLUSH then clears the held-flow table entry and returns the index,
+       but the held frames are never forwarded and no counter counts them (design review
+       HS-20).
    * - Order of owed frames after 64 KiB
      - The order of owed frames once next has moved 64 KiB or more past them is not
        specified. ``interface.rst`` does not yet say that this order is free, and the model

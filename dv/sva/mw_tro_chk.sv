@@ -77,7 +77,17 @@ module mw_tro_chk #(
     input logic        tro_hold_wait,
     input logic        tro_out_ready,
     input logic        tro_advance,
-    input logic        tro_msg_wait
+    input logic        tro_msg_wait,
+
+    // Internal: the stage-3 decision against the slice it reads
+    input logic [235:0] tro_slice_s3,
+    input logic [  2:0] tro_dec_act,
+    input logic [ 15:0] tro_dec_stream,
+    input logic [ 13:0] tro_dec_scan_len,
+
+    // Internal: an index freed by a stale FLUSH
+    input logic tro_flush_stale,
+    input logic tro_stale_wait
 );
 
   default clocking @(posedge clk);
@@ -226,6 +236,56 @@ module mw_tro_chk #(
   a_owed_on_entry :
   assert property (HOLD != 0 && tro_wr_en |-> owed_on_entry);
 
+  // Held entries never share a byte, and a scan never covers a held byte, so
+  // every held byte is scanned from its first copy or not at all
+  function automatic logic ranges_meet(input logic [15:0] a_off, input logic [13:0] a_len,
+                                       input logic [15:0] b_off, input logic [13:0] b_len);
+    logic [15:0] a_to_b;
+    logic [15:0] b_to_a;
+    a_to_b = b_off - a_off;
+    b_to_a = a_off - b_off;
+    return a_len != 14'd0 && b_len != 14'd0 && (a_to_b < {2'b0, a_len} || b_to_a < {2'b0, b_len});
+  endfunction
+
+  function automatic logic live_entry(input logic [235:0] slice, input int k);
+    return slice[HeldValid] && !slice[HeldOwed+k] && slice[HeldE+30*k+16+:14] != 14'd0;
+  endfunction
+
+  logic held_apart;
+  logic scan_clear;
+  logic [15:0] wr_off[4];
+  logic [13:0] wr_len[4];
+  logic [15:0] s3_off[4];
+  logic [13:0] s3_len[4];
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      wr_off[k] = tro_wr_data[HeldE+30*k+:16];
+      wr_len[k] = live_entry(tro_wr_data, k) ? tro_wr_data[HeldE+30*k+16+:14] : 14'd0;
+      s3_off[k] = tro_slice_s3[HeldE+30*k+:16];
+      s3_len[k] = live_entry(tro_slice_s3, k) ? tro_slice_s3[HeldE+30*k+16+:14] : 14'd0;
+    end
+    held_apart = 1'b1;
+    scan_clear = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      for (int j = i + 1; j < 4; j++) begin
+        if (ranges_meet(wr_off[i], wr_len[i], wr_off[j], wr_len[j])) held_apart = 1'b0;
+      end
+      if (ranges_meet(s3_off[i], s3_len[i], tro_dec_stream, tro_dec_scan_len)) begin
+        scan_clear = 1'b0;
+      end
+    end
+  end
+
+  a_held_apart :
+  assert property (HOLD != 0 && tro_wr_en |-> held_apart);
+  a_scan_not_held :
+  assert property (HOLD != 0 && tro_valid_s3 && tro_start_s3 && !tro_defer_s3 &&
+      tro_dec_act == TroScan |-> scan_clear);
+
+  // The index of a stale FLUSH has gone to the allocator before the next one
+  a_stale_one :
+  assert property (!(tro_flush_stale && tro_stale_wait));
+
   // Held frames leave for re-injection in sequence order, owed ones first
   logic [16:0] pend_dist[4];
   assign pend_dist[0] = tro_pend_dist0;
@@ -272,11 +332,12 @@ module mw_tro_chk #(
   a_no_drop_seq_event :
   assert property (!evt[7]);
 
-  // One ordering class per segment, and a gap is also counted by its fail mode
+  // One ordering class per segment, and a gap is also counted by its fail
+  // mode, its hold, or the hold overflow of a flow that waits for a drain
   a_one_class :
   assert property ($onehot0(evt[3:0]));
   a_gap_fail_mode :
-  assert property (evt[3] |-> evt[4] || evt[5] || hold_evt[0]);
+  assert property (evt[3] |-> evt[4] || evt[5] || hold_evt[0] || hold_evt[1]);
   // RST is counted only on flows with state, where a fail mode means a gap
   a_rst_on_flow :
   assert property (evt[6] && (evt[4] || evt[5]) |-> evt[3]);
@@ -383,5 +444,11 @@ bind mw_tro mw_tro_chk #(
     .tro_hold_wait    (tro_hold_wait),
     .tro_out_ready    (tro_out_ready),
     .tro_advance      (tro_advance),
-    .tro_msg_wait     (tro_msg_wait)
+    .tro_msg_wait     (tro_msg_wait),
+    .tro_slice_s3     (tro_slice_s3),
+    .tro_dec_act      (tro_act),
+    .tro_dec_stream   (tro_stream_off[15:0]),
+    .tro_dec_scan_len (tro_scan_len),
+    .tro_flush_stale  (tro_flush_stale),
+    .tro_stale_wait   (tro_stale_wait)
 );

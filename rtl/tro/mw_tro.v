@@ -209,6 +209,8 @@ module mw_tro (
   wire [SLOT_W-1:0] tro_wr_slot;
   wire [SLICE_W-1:0] tro_wr_data;
   wire tro_fwd_s2;
+  wire [5*SLICE_W-1:0] tro_fwd_slices;
+  wire [5:0] tro_fwd_pick;
   wire [SLOT_W-1:0] tro_index_s2;
   wire tro_running;
   wire tro_q_in_flight;
@@ -238,6 +240,8 @@ module mw_tro (
   wire tro_reached;
   wire tro_reached_zero;
   wire tro_dup;
+  wire [LEN_W-1:0] tro_skip;
+  wire tro_hold_block;
   wire tro_pos_found;
   wire [1:0] tro_pos;
   wire [63:0] tro_e_dist;
@@ -267,6 +271,8 @@ module mw_tro (
       .tro_wr_slot(tro_wr_slot),
       .tro_wr_data(tro_wr_data),
       .tro_fwd_s2(tro_fwd_s2),
+      .tro_fwd_slices(tro_fwd_slices),
+      .tro_fwd_pick(tro_fwd_pick),
       .tro_index_s2(tro_index_s2),
       .tro_running(tro_running),
       .tro_q_in_flight(tro_q_in_flight),
@@ -296,6 +302,8 @@ module mw_tro (
       .tro_reached(tro_reached),
       .tro_reached_zero(tro_reached_zero),
       .tro_dup(tro_dup),
+      .tro_skip(tro_skip),
+      .tro_hold_block(tro_hold_block),
       .tro_pos_found(tro_pos_found),
       .tro_pos(tro_pos),
       .tro_e_dist(tro_e_dist),
@@ -371,6 +379,8 @@ module mw_tro (
       .tro_reached(tro_reached),
       .tro_reached_zero(tro_reached_zero),
       .tro_dup(tro_dup),
+      .tro_skip(tro_skip),
+      .tro_hold_block(tro_hold_block),
       .tro_pos_found(tro_pos_found),
       .tro_pos(tro_pos),
       .tro_e_dist(tro_e_dist),
@@ -428,6 +438,9 @@ module mw_tro (
   wire [2:0] tro_order_cnt;
   wire [2:0] tro_rank_live;
   wire [SLICE_W-1:0] tro_commit_slice;
+  wire [SLICE_W-1:0] tro_commit_keep;
+  wire [SLICE_W-1:0] tro_commit_part;
+  wire [SLICE_W-1:0] tro_commit_clear;
   wire tro_end_fire;
   wire tro_good_end;
   wire tro_end_writes;
@@ -486,6 +499,9 @@ module mw_tro (
       .tro_order_cnt(tro_order_cnt),
       .tro_rank_live(tro_rank_live),
       .tro_commit_slice(tro_commit_slice),
+      .tro_commit_keep(tro_commit_keep),
+      .tro_commit_part(tro_commit_part),
+      .tro_commit_clear(tro_commit_clear),
       .tro_end_fire(tro_end_fire),
       .tro_good_end(tro_good_end),
       .tro_end_writes(tro_end_writes),
@@ -512,10 +528,26 @@ module mw_tro (
   wire tro_scan_pend_valid;
   wire [REC_FLOW_W-1:0] tro_scan_pend_flow;
   wire [GROUP_W-1:0] tro_scan_pend_group;
+  wire [HELD_IDX_W-1:0] tro_scan_pend_index;
+  wire tro_scan_pend_owned;
+  wire tro_scan_pend_none;
   wire tro_flush_hit = tro_hold_on && tro_flush_s3 && tro_scan_pend_valid &&
       (tro_data_s3[FL_KIND_LSB+:FL_KIND_W] == FLUSH_HOLD_TIMEOUT) &&
       (tro_flow_s3 == tro_scan_pend_flow);
   wire tro_flush_fire = tro_fire_s3 && tro_flush_hit;
+
+  // The one request in service names the held-flow index, so the answer needs
+  // no field of its own. A flow that holds nothing or holds under another
+  // index leaves the table entry stale, and so does a second FLW_NONE in a row,
+  // because mw_flw also answers FLW_NONE for a DRAM error. When nothing rewrote
+  // the entry since the scan read it, the FLUSH clears it and returns the
+  // index, and no fail mode is taken. A first FLW_NONE only marks the entry.
+  wire tro_flush_gone = (tro_flw_stat != FLW_HIT);
+  wire tro_flush_found = !tro_flush_gone && tro_held_valid && (tro_held_idx == tro_scan_pend_index);
+  wire tro_flush_mark = tro_flush_fire && tro_scan_pend_owned && tro_flush_gone &&
+      !tro_scan_pend_none;
+  wire tro_flush_stale = tro_flush_fire && tro_scan_pend_owned && !tro_flush_found &&
+      !tro_flush_mark;
 
   // The fail mode needs a drain entry. Without one the FLUSH changes nothing,
   // and the scan asks again on its next pass. A flow whose held entries are
@@ -527,7 +559,7 @@ module mw_tro (
   // beyond a frame it held again, so a skip of next to that frame would let
   // them pass it, and it would come back behind next unscanned.
   wire tro_flush_room = tro_rij_room && !tro_draining && tro_dr_free_found;
-  wire tro_flush_held = tro_flush_fire && tro_held_valid && tro_flush_room;
+  wire tro_flush_held = tro_flush_fire && tro_scan_pend_owned && tro_flush_found && tro_flush_room;
   wire tro_flush_closed = fail_mode[tro_scan_pend_group];
   wire [2:0] tro_live_cnt = tro_rank_live;
   wire tro_flush_at_next = !tro_flush_closed && (tro_nearest == 16'd0);
@@ -667,6 +699,21 @@ module mw_tro (
       (tro_load_writes && (tro_index_s3 == tro_index_s2)) ||
       (tro_flush_wr && (tro_flush_wr_slot == tro_index_s2));
 
+  // The same choice as the write data, one bit per slice, for the compares
+  // that stage 2 makes on each of them
+  wire tro_fwd_commit = tro_fwd_s2 && !tro_flush_wr && tro_end_s3;
+  assign tro_fwd_slices = {
+    tro_flush_wr_data, tro_fill_slice, tro_commit_clear, tro_commit_part, tro_commit_keep
+  };
+  assign tro_fwd_pick = {
+    tro_fwd_s2 && !tro_flush_wr && !tro_end_s3 && !tro_fill_s3,
+    tro_fwd_s2 && tro_flush_wr,
+    tro_fwd_s2 && !tro_flush_wr && !tro_end_s3 && tro_fill_s3,
+    tro_fwd_commit && tro_commit_drain && !tro_partial,
+    tro_fwd_commit && tro_commit_drain && tro_partial,
+    tro_fwd_commit && !tro_commit_drain
+  };
+
   // Deferred queue
   wire [DEFER_ADDR_W:0] tro_q_count;
 
@@ -692,6 +739,27 @@ module mw_tro (
 
   wire tro_give_valid;
   wire [HELD_IDX_W-1:0] tro_give_index;
+
+  // An index freed by a stale FLUSH waits for a cycle without a release of
+  // the re-injection engine. The next stale FLUSH is a whole round trip away.
+  reg tro_stale_wait;
+  reg [HELD_IDX_W-1:0] tro_stale_index;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tro_stale_wait <= 1'b0;
+    end else if (tro_flush_stale) begin
+      tro_stale_wait <= 1'b1;
+    end else if (!tro_give_valid) begin
+      tro_stale_wait <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tro_flush_stale) begin
+      tro_stale_index <= tro_scan_pend_index;
+    end
+  end
   wire [HELD_IDX_W:0] tro_alloc_next;
 
   mw_tro_alloc #(
@@ -706,8 +774,8 @@ module mw_tro (
       .fresh      (tro_alloc_next),
       .take       (tro_good_end && tro_pend_hold && tro_pend_alloc),
       .take_fresh (tro_pend_fresh),
-      .give_valid (tro_give_valid),
-      .give_index (tro_give_index)
+      .give_valid (tro_give_valid || tro_stale_wait),
+      .give_index (tro_give_valid ? tro_give_index : tro_stale_index)
   );
 
   wire [HELD_SLOT_W-1:0] tro_move_slot = {tro_pend_idx, tro_pend_pos};
@@ -789,7 +857,8 @@ module mw_tro (
 
   // Held-flow table: an entry is written at a first hold and cleared when the
   // flow's held frames drain or are dropped
-  wire tro_table_clear = (tro_good_end && tro_drain_go && !tro_partial) || tro_flush_held;
+  wire tro_table_clear = (tro_good_end && tro_drain_go && !tro_partial) || tro_flush_held ||
+      tro_flush_stale;
 
   mw_tro_scan #(
       .FLOWS  (HELD_FLOWS),
@@ -798,7 +867,7 @@ module mw_tro (
       .clk         (clk),
       .rst_n       (rst_n),
       .wr_en       (tro_table_clear || (tro_good_end && tro_pend_hold && tro_pend_alloc)),
-      .wr_index    (tro_flush_s3 ? tro_held_idx : tro_pend_idx),
+      .wr_index    (tro_flush_s3 ? tro_scan_pend_index : tro_pend_idx),
       .wr_valid    (!tro_table_clear),
       .wr_flow     (tro_pend_flow),
       .wr_group    (tro_pend_group),
@@ -812,6 +881,10 @@ module mw_tro (
       .pend_valid  (tro_scan_pend_valid),
       .pend_flow   (tro_scan_pend_flow),
       .pend_group  (tro_scan_pend_group),
+      .pend_index  (tro_scan_pend_index),
+      .pend_owned  (tro_scan_pend_owned),
+      .pend_none   (tro_scan_pend_none),
+      .mark_none   (tro_flush_mark),
       .pend_done   (tro_fire_s3 && tro_flush_hit)
   );
 
