@@ -498,7 +498,8 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
      - high
      - The END cuts the entry down to its bytes beyond next instead of marking it owed.
        Copies inside it are retransmissions, and the held frame comes back as an overlap
-       scanned from next.
+       scanned from next. Since HS-9 the fail-open segment stops at the entry instead, so
+       the entry lies at next whole and is not cut.
      - ``test-tro-hold`` (cut entry, fails without the fix). Not yet run here:
        ``test-top-owed-overlap``.
    * - HS-2
@@ -542,12 +543,14 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
        become owed, so 5,200 to 5,599 leave unscanned although nothing was missing. Any
        four other drains open this hole. The same happened before the held-segment change.
      - high
-     - Not fixed. The fix is an architecture change: a flow whose drain cannot start must
-       wait for a drain entry (a queue of waiting flows, ``DRAIN_MARK`` at the END and room
-       in the deferred queue for the packets already past mw_flw's lookup) instead of being
-       decided against its held entries. It touches mw_flw's parking and is left for a later
-       change.
-     - No test yet.
+     - The flow waits for a drain entry without a queue. While a held entry lies at next, a
+       segment beyond next that cannot be held is dropped under either fail mode
+       (``TRO_RSN_OOO``, ``TRO_HOLD_OVF``) instead of skipping the held bytes, and its good
+       END asks for the drain. The sender's resend starts the drain once an entry is free.
+       Under fail open this costs the sender a resend where the design skipped before. The
+       queue of waiting flows that the review proposed is not built.
+     - ``test-tro-hold`` (wait part, fails without the fix). Not yet run here: a top-level
+       test of the case.
    * - HS-7
      - A segment at next whose new bytes run wholly over a held entry overtakes it and is
        scanned whole (next 600, 650 to 699 held, in-order 600 to 749). The held copy then
@@ -555,11 +558,14 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
        scanned in place of the first (first copy wins broken). The cut-entry example of
        ``mw_tro.rst`` (a copy of 5,450 to 5,549 over the cut 5,450 to 5,499) is the same case.
      - high
-     - Not fixed. The entry should stop the scan like one that runs past the new bytes, and
-       the segment should be held as a cut entry for its bytes beyond the held one, or take
-       the fail mode when no entry is free. This changes the held-entry compares and the
-       hold path together and was left for a later change.
-     - No test yet. ``test-tro-hold`` checks the overtaking behaviour as specified today.
+     - The entries starting inside the new bytes that reach the segment end, alone or
+       joined end to start, form a held run, and the scan stops where it starts (600 to 699
+       is scanned to 649). A segment with an entry before the run cannot be scanned in one
+       range without the later copy, so it takes the fail mode. Fail closed drops it, and fail
+       open scans only from the end of the last such entry with ``ST_TRO_DISC`` (600 to 749
+       scans 700 to 749). ``mw_tro.rst`` (Held segments) gives the rule.
+     - ``test-tro-hold`` (overtake part, fails without the fix), ``a_scan_not_held``. Not yet
+       run here: a top-level test of the case.
    * - HS-8
      - Two held entries overlap. With next at 5,100, 5,400 to 5,499 is held first and 5,250
        to 5,449 later. A gap closer starts the drain, which sends by distance, so 5,250 to
@@ -568,11 +574,11 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
        entries cuts both to distance 0, and the order among equal distances (lower entry
        first) then decides which copy wins.
      - high
-     - Not fixed. A hold should keep only the bytes that no earlier entry covers, and
-       drained ranges should stay in the slice until their frame's END so that re-injected
-       frames are trimmed against them, with distance ties broken by hold order. This needs
-       new slice fields.
-     - No test yet.
+     - Held entries never overlap. A segment beyond next that a held entry starts inside is
+       not held and takes the fail mode (``TRO_HOLD_OVF``), and one that starts inside held
+       entries is held with its entry from their farthest end, so its frame drains after
+       them and comes back as an overlap trimmed at next. No new slice field is needed.
+     - ``test-tro-hold`` (overtake part, fails without the fix), ``a_held_apart``.
    * - HS-9
      - A segment beyond next that starts inside a held entry and ends beyond it is not
        trimmed. With every drain entry taken and a cut entry 5,450 to 5,499 at next, a fifth
@@ -581,9 +587,12 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
        5,499 come from the second copy. Held 5,200 to 5,299 and a fifth segment 5,250 to
        5,349 under fail open behave the same.
      - high
-     - Not fixed. The fail-open scan should start at the end of the entry it starts inside.
-       When that entry lies at distance 0 there is no gap, and the case belongs to HS-6.
-     - No test yet.
+     - A fail-open segment beyond next is scanned from the farthest end of the entries it
+       starts inside or holds wholly, and up to a held run that reaches its end, where next
+       stops. 5,250 to 5,349 is scanned from 5,300. The same rule stops 5,350 to 5,449 at a
+       held 5,400, which was scanned from the second copy before. A segment whose new bytes
+       all lie in joined entries is a retransmission.
+     - ``test-tro-hold`` (overtake and cut parts, fail without the fix), ``a_scan_not_held``.
    * - HS-10
      - Every drain entry is taken and a cut entry (or one that next has reached) lies at
        next when the flow's fail-open hold timeout comes. The FLUSH takes fail open, next
@@ -625,10 +634,14 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
        for it on every pass, one FLUSH round trip each. A reused flow index that holds under
        another index takes its fail mode early, with the old tick.
      - high
-     - Not fixed. The FLUSH record must carry the held-flow index so that a mismatch or
-       ``FLW_NONE`` clears the table entry and returns the index. This changes mw_flw's
-       FLUSH and the record format.
-     - No test yet.
+     - One FLUSH request is in service at a time, so mw_tro keeps the index it asked for
+       and no record field is needed. When the FLUSH does not find the flow holding under
+       that index and nothing wrote the table entry since the scan read it, the FLUSH
+       clears the entry and returns the index, and takes no fail mode. mw_flw answers a
+       DRAM read error with ``FLW_NONE`` too, so only the second ``FLW_NONE`` in a row for
+       an entry clears it, which a mark in the entry records. mw_flw is unchanged. The held
+       frames of a lost flow are still discarded uncounted (HS-20).
+     - ``test-tro-hold`` (gone part, fails without the fix), ``a_stale_one``.
    * - HS-14
      - A drain of the owed entries alone keeps the held-flow index for the other entries.
        The specification did not say whether the table entry and its tick stay, nor which
@@ -674,3 +687,38 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
      - low
      - Not fixed. ``interface.rst`` and the model are outside mw_tro.
      - No test yet.
+   * - HS-19
+     - A retransmission that covers held segments with new bytes between or after them
+       (a go-back-N resend coalesced into one segment) takes the fail mode under the HS-7
+       rule. Under fail closed every such resend is dropped until the hold timeout releases
+       the held frames, so the flow stalls for up to ``hold_timeout``. Under fail open the
+       bytes before the last held segment inside are not scanned. In the 1,500-segment
+       random phase of ``test-tro-hold`` the hold overflows rose from 4 to 543 and the holds
+       fell from 168 to 105 with the HS-7 to HS-9 rules. That test's sender never resends a
+       dropped segment, which inflates the overflows, so the figure only shows the direction.
+     - medium
+     - Not fixed. Both copies of the held bytes can only be kept apart by scanning one frame
+       in two ranges or by splicing the held copy into the later frame, which the scan path
+       does not do.
+     - ``test-tro-hold`` (overtake part and random phase) shows the outcome.
+   * - HS-20
+     - mw_flw ages a cached flow that is idle by its tick without looking at held segments
+       (``mw_flw.rst``, Aging), because they are in mw_tro's slice. The flow leaves by an
+       EVICT that is dropped, and its held frames in DRAM are never forwarded and are not
+       counted, so ``TRO_HELD`` minus ``TRO_REINJ`` no longer counts the frames still held.
+       Found by reading, not run.
+     - medium
+     - Not fixed. Aging should keep a cached flow while its slice holds segments, or the
+       stale FLUSH should drain the frames as a flow of its own. Both are outside this
+       change.
+     - No test yet.
+   * - HS-21
+     - The held run of HS-7 and HS-9 (three rounds of joins and two picks after the
+       compares against the segment) sits in stage 2 behind the forward, so ``make
+       synth-mw_tro`` misses 2.5 ns by 775 ps on paths into ``tro_cap`` and ``tro_skip``.
+     - high
+     - Not fixed. The entry-to-entry compares (joins, order of starts and ends) do not
+       depend on the segment and can be made a stage earlier from the slice and from the
+       forwarded write data, leaving the segment compares and the run in stage 2. Stage 3
+       can also take the subtracts of the gap from the scan stop and start.
+     - ``make synth-mw_tro`` measures it.

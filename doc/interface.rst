@@ -389,12 +389,19 @@ word, so a pair read across a clear returns one consistent value from before the
 Every frame is counted by exactly one of ``VDT_PASS`` and the six ``VDT_DROP_*`` counters, so
 their sum equals ``PRS_FRAME`` once the block is idle. A held frame is the exception: mw_vdt
 does not count it when it is held (``TRO_HELD`` does), and counts its re-injected copy like
-any other frame, so ``TRO_HELD`` minus ``TRO_REINJ`` frames are still held. A frame of a
+any other frame, so ``TRO_HELD`` minus ``TRO_REINJ`` frames are still held, apart from the
+held frames of a flow that was lost while it held them, which are discarded uncounted. A frame of a
 fail-closed hold timeout is re-injected too and dropped with ``VDT_DROP_FAIL``, and
 ``TRO_HELD_DROP`` counts these among the re-injected frames. A re-injected frame goes through
 mw_hcl and mw_tro again, so ``HCL_HDR_OVF``, ``HCL_HO_MATCH`` and the ``TRO_*`` ordering
 counters count it at its hold and again at its re-injection (``TRO_OOO`` at the hold, and
-usually ``TRO_INORDER`` at the re-injection), while ``PRS_FRAME`` counts it once. The scan
+usually ``TRO_INORDER`` at the re-injection), while ``PRS_FRAME`` counts it once.
+A TCP segment whose new bytes hold a held segment of the flow with new bytes after it, or a
+segment beyond next that overlaps the start of a held segment, takes its rule group's fail
+mode like a fifth held segment (mw_tro unit document, section Held segments). Under fail
+closed it is dropped with ``VDT_DROP_FAIL`` even when it starts at next. A segment that cannot
+be held while the flow's held segments start at the next sequence number is dropped under
+either mode and counted by ``TRO_HOLD_OVF``, because the flow then only waits for a drain. The scan
 and rule counters (28 to 37) also count events of frames that are later dropped as bad
 frames, because scanning runs while a frame arrives.
 

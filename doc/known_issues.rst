@@ -46,6 +46,12 @@ Failing tests
        segment, which stands for a flow that has left the table. Its hold-timeout FLUSH
        answers ``FLW_NONE`` 49 times in 40 ticks, and the held frame neither leaves nor is
        counted by a drop counter. The phase before it, a FLUSH whose DRAM reads fail, passes.
+   * - ``test-top-held-overlap``, ``test-top-owed-overlap``, ``test-top-owed-drain``
+     - The reference model still lets a later copy overtake held segments. mw_tro now drops
+       such a copy under fail closed and scans only the bytes after the held ones under fail
+       open (design review HS-7 and HS-19), so scan ranges and actions differ. After a
+       fail-closed drop the held first copies wait for a resend, which the testbench never
+       sends, and the run ends with frames that did not leave.
 
 Features not built or off at the top level
 ------------------------------------------
@@ -299,11 +305,13 @@ Weaknesses
      - ``make synth`` synthesizes the design unit by unit from one config, not mw_top in one
        run. The design holds 129 Mbit of RAM in 18,565 macro tiles, and the large units alone
        take over an hour each, so one run would take many hours.
-   * - mw_tro timing margin
-     - ``make synth-mw_tro`` meets 2.5 ns by 414 ps (it was 83 ps before the held-entry
-       compares moved to stage 2). The worst paths run from the stage-3 record type through
-       the stage-2 forward and the held-entry compares into the registered nearest-entry
-       distance, 49 cells. The figure is before placement and without wire load.
+   * - mw_tro misses 2.5 ns
+     - ``make synth-mw_tro`` misses 2.5 ns by 775 ps (WNS -775 ps, TNS -15,203 ps). It met
+       it by 414 ps before the held run of the first-copy rules was put in stage 2. The
+       worst paths run from the stage-3 record type through the stage-2 forward, the
+       held-entry sums and compares and the three rounds of the run into ``tro_cap`` and
+       ``tro_skip``, 85 cells (design review HS-21). The figure is before placement and
+       without wire load.
    * - Timing without placement
      - The timing step of ``make synth`` buffers and sizes the synthesized netlist with
        ``repair_design -pre_placement`` and then reports, with no placement and no wire load.
@@ -406,11 +414,9 @@ Weaknesses
        entries that next has passed are marked owed, and the drain starts at a later good END
        of the flow or at its hold timeout's FLUSH, whichever first finds a free entry. Packets
        of the flow decided meanwhile leave before the owed frames, which a drain started at
-       once would have sent first (``mw_tro.rst``, Drains). An entry that a fail-open segment
-       ended inside is cut down to its bytes beyond next, so copies of those bytes lose to the
-       held copy. A copy that runs past the cut entry overtakes it and is scanned whole, as
-       for any held entry wholly inside new bytes. ``test-tro-hold`` checks the cut entry with
-       all four drain entries taken.
+       once would have sent first (``mw_tro.rst``, Drains). A fail-open segment that ends
+       inside a held entry stops next at the entry, so copies of its bytes lose to the held
+       copy. ``test-tro-hold`` checks this with all four drain entries taken.
    * - Re-injection above the spare half of ingress
      - The move engine reads one cell, writes it as one burst and then reads the next, about
        32 bytes a cycle. Re-injection reads whole frames and is not paced. Under 64-byte
@@ -499,6 +505,23 @@ Weaknesses
        returned, and the hold-timeout scan asks for it again on every pass. The held frames
        are never forwarded. A flow that reuses the flow index and holds under another index
        takes its fail mode early (design review HS-13).
+   * - Segments dropped while held bytes wait for a drain entry
+     - While all four drain entries are taken, a flow whose held bytes start at next drops
+       every segment beyond next that it cannot hold, under fail open too, until a resend
+       finds a free drain entry or the hold timeout comes (design review HS-6). No test
+       measures how long such a flow waits under load.
+   * - Later copies over held segments take the fail mode
+     - A segment whose new bytes hold a held segment with new bytes after it, or a segment
+       beyond next that overlaps the start of a held segment, takes its group's fail mode so
+       that the held first copy wins. A coalesced go-back-N retransmission is such a segment.
+       Under fail closed it is dropped until the hold timeout releases the held frames, and
+       under fail open the bytes before the last held segment inside are not scanned
+       (design review HS-19).
+   * - Held frames of a flow that is lost
+     - A cached flow that mw_flw ages out while it holds segments leaves by a dropped EVICT.
+       Its hold-timeout FLUSH then clears the held-flow table entry and returns the index,
+       but the held frames are never forwarded and no counter counts them (design review
+       HS-20).
    * - Order of owed frames after 64 KiB
      - The order of owed frames once next has moved 64 KiB or more past them is not
        specified. ``interface.rst`` does not yet say that this order is free, and the model
