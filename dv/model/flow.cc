@@ -51,6 +51,89 @@ void keep_first(std::map<uint64_t, FirstByte>& bytes, int64_t offset, const uint
     if (offset + int64_t(i) >= 0) bytes.emplace(uint64_t(offset + int64_t(i)), FirstByte{payload[i], packet});
 }
 
+using Segments = std::vector<HeldSegments::Segment>;
+
+// end of the held bytes from start on, following entries that join end to start
+uint64_t chain_end(const Segments& list, uint64_t start) {
+  uint64_t reach = start;
+  for (bool grew = true; grew;) {
+    grew = false;
+    for (const auto& held : list)
+      if (!held.owed && held.start <= reach && held.end > reach) {
+        reach = held.end;
+        grew = true;
+      }
+  }
+  return reach;
+}
+
+// start of the held run that reaches end from an entry starting in [first, end), or end
+uint64_t run_start(const Segments& list, uint64_t first, uint64_t end) {
+  uint64_t start = end;
+  for (const auto& held : list)
+    if (!held.owed && held.start >= first && held.start < end && chain_end(list, held.start) >= end)
+      start = std::min(start, held.start);
+  return start;
+}
+
+// the first byte of a segment at offset that no held entry holds, as its entry would start
+uint64_t hold_start(const Segments& list, uint64_t offset) {
+  uint64_t start = offset;
+  for (const auto& held : list)
+    if (!held.owed && held.start <= offset && held.end > start) start = std::max(start, held.end);
+  return start;
+}
+
+// Held entries against a segment [offset, end) with next. The new bytes of a segment at or
+// before next are cut at a held run, and entries before that run leave it the fail mode. A
+// gap is a copy when held bytes cover it, and its fail-open range lies between the entries.
+HeldCut held_cut(const Segments& list, int64_t offset, int64_t end, int64_t next, bool can_hold) {
+  HeldCut cut;
+  if (offset <= next) {
+    uint64_t begin = uint64_t(next), stop = run_start(list, begin, uint64_t(end));
+    uint64_t before = 0;
+    bool entries_before = false;
+    for (const auto& held : list)
+      if (!held.owed && held.start >= begin && held.start < stop) {
+        entries_before = true;
+        before = std::max(before, held.end);
+      }
+    if (entries_before) {
+      cut.kind = HeldCut::Kind::kFailMode;
+      cut.from = before;
+      cut.to = stop;
+      cut.at_end = stop == uint64_t(end);
+    } else if (stop == begin) {
+      cut.kind = HeldCut::Kind::kCopy;
+    } else if (stop < uint64_t(end)) {
+      cut.kind = HeldCut::Kind::kStop;
+      cut.to = stop;
+    }
+    return cut;
+  }
+
+  if (chain_end(list, uint64_t(offset)) >= uint64_t(end)) {
+    cut.kind = HeldCut::Kind::kCopy;
+    return cut;
+  }
+  if (can_hold) return cut;
+  for (const auto& held : list)
+    if (!held.owed && int64_t(held.start) == next) {
+      cut.kind = HeldCut::Kind::kWait;
+      return cut;
+    }
+  uint64_t stop = run_start(list, uint64_t(offset) + 1, uint64_t(end));
+  uint64_t from = hold_start(list, uint64_t(offset));
+  for (const auto& held : list)
+    if (!held.owed && held.start > uint64_t(offset) && held.end <= uint64_t(end) && held.start < stop)
+      from = std::max(from, held.end);
+  cut.kind = from < stop ? HeldCut::Kind::kFailMode : HeldCut::Kind::kCopy;
+  cut.from = from;
+  cut.to = stop;
+  cut.at_end = stop == uint64_t(end);
+  return cut;
+}
+
 }  // namespace
 
 std::vector<Outcome> Model::released() {
@@ -81,37 +164,33 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
   bool good = good_frame(parsed, length, mac_error, c);
   bool tcp_flow = parsed.status == ParseStatus::kOk && parsed.key.proto == 6;
 
-  // A segment beyond next that lies wholly inside a held one is an old copy. Otherwise it is
-  // held while it ends inside the window and the flow and the pool have room, and failing
-  // that it takes its group's fail mode. A segment at next is scanned only up to a held
-  // segment that starts inside its new bytes and ends beyond them, so the held copy wins.
-  // New bytes that all lie inside a held segment at next, its end included, are old too.
+  // A segment beyond next is held while it ends inside the window, no held entry starts
+  // inside it, and the flow and the pool have room. Its entry starts after the entries it
+  // starts inside, so held entries never overlap. Every other segment is decided against the
+  // held entries, which keep their bytes against later copies (held_cut).
   const Flow* known = tcp_flow ? flow(parsed.key) : nullptr;
   bool placed_first = false;
   if (c.track_first_copy && good && known && known->synced && parsed.payload_length > 0) {
     keep_first(h.first[parsed.key], place(*known, parsed), frame + parsed.payload_offset, parsed.payload_length, index);
     placed_first = true;
   }
-  bool inside = false;
-  uint64_t held_start = UINT64_MAX;
+  HeldCut cut;
   if (c.hold_segments && good && known && known->synced && parsed.payload_length > 0) {
     int64_t offset = place(*known, parsed);
     int64_t end = offset + int64_t(parsed.payload_length);
     int64_t next = int64_t(known->next);
     std::vector<HeldSegments::Segment>& list = h.flows[parsed.key];
-    for (const auto& held : list) {
-      if (held.owed) continue;
-      if (offset > next && int64_t(held.start) <= offset && end <= int64_t(held.end)) inside = true;
-      if (offset <= next && int64_t(held.start) == next && end <= int64_t(held.end)) inside = true;
-      if (offset <= next && int64_t(held.start) >= next && int64_t(held.start) < end && int64_t(held.end) > end)
-        held_start = std::min(held_start, held.start);
-    }
+    bool overlapped = false;
+    for (const auto& held : list)
+      if (!held.owed && int64_t(held.start) > offset && int64_t(held.start) < end) overlapped = true;
     bool room = list.size() < c.hold_per_flow && (!list.empty() || h.holding < c.hold_flows);
-    if (offset > next && !inside && uint64_t(end - next) < c.hold_window && room) {
+    bool can_hold = offset > next && !overlapped && uint64_t(end - next) < c.hold_window && room;
+    cut = held_cut(list, offset, end, next, can_hold);
+    if (can_hold && cut.kind == HeldCut::Kind::kNone) {
       HeldSegments::Segment segment;
       segment.packet = index;
       segment.offset = uint64_t(offset);
-      segment.start = uint64_t(offset);
+      segment.start = hold_start(list, uint64_t(offset));
       segment.end = uint64_t(end);
       segment.arrival = h.now;
       segment.order = h.next_order++;
@@ -131,7 +210,7 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
     }
   }
 
-  Outcome out = decide(frame, length, mac_error, inside, held_start);
+  Outcome out = decide(frame, length, mac_error, cut);
   out.packet = index;
   if (c.track_first_copy && good && tcp_flow && !placed_first && parsed.payload_length > 0) {
     const Flow* opened = flow(parsed.key);
@@ -147,8 +226,10 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
   const Flow* current = tcp_flow ? flow(parsed.key) : nullptr;
   if (it != h.flows.end() && current && !it->second.empty()) {
     std::vector<HeldSegments::Segment>& list = it->second;
+    // a fail-open skip drains every held entry, and those still beyond next are held again
     bool due = std::any_of(list.begin(), list.end(),
                            [&](const auto& held) { return !held.owed && held.start <= current->next; });
+    if (good && out.discontinuity) due = true;
     bool owed = good && std::any_of(list.begin(), list.end(), [](const auto& held) { return held.owed; });
     if (due && h.drains_taken) {
       // No free drain entry. The entries next has passed wholly are owed, one that next lies
@@ -193,7 +274,7 @@ void Model::drain(const FlowKey& key, bool owed_alone) {
       if (held.empty()) h.holding++;
       segment.arrival = h.now;
       segment.owed = false;
-      segment.start = segment.offset;
+      segment.start = hold_start(held, segment.offset);
       held.push_back(segment);
       h.total++;
       h.holds++;
@@ -252,7 +333,7 @@ void Model::advance(uint64_t tick) {
     bool first = true;
     for (const auto& segment : list) {
       int copy = open && !segment.owed ? (first ? 1 : 2) : 0;
-      Outcome out = decide(segment.frame.data(), segment.frame.size(), false, false, UINT64_MAX, copy);
+      Outcome out = decide(segment.frame.data(), segment.frame.size(), false, HeldCut(), copy);
       if (copy && out.scanned && out.new_bytes) first = false;
       if (!open && out.dropped && out.reason == Reason::kFail) h.held_drops++;
       out.packet = segment.packet;

@@ -147,8 +147,7 @@ struct Model::State {
   std::map<FlowKey, Flow> flows;
   std::array<uint64_t, evt::kCount> counters{};
   uint64_t next_packet = 0;
-  bool inside_held = false;              // lies wholly inside a held segment (flow.cc)
-  uint64_t held_start = UINT64_MAX;      // start of a held segment the new bytes run into
+  HeldCut cut;                           // what the held entries make of the segment (flow.cc)
   int timeout_copy = 0;                  // copy of a fail-open hold timeout, 1 for the first scanned (flow.cc)
   std::map<uint32_t, std::shared_ptr<Tables>> versions;  // by epoch, for use_version
   std::function<void(const uint8_t*, size_t)> before_decide;
@@ -367,12 +366,24 @@ struct Model::State {
     }
     if (covers) out.reason = Reason::kTcp;
 
-    if (end <= next || inside_held) {
+    if (end <= next || cut.kind == HeldCut::Kind::kCopy) {
       counters[evt::kTroRetrans]++;
       return;
     }
-    if (offset > next) {
+
+    // a gap that cannot be held while held bytes lie at next waits for their drain
+    if (cut.kind == HeldCut::Kind::kWait) {
       counters[evt::kTroOoo]++;
+      out.reason = Reason::kFail;
+      return;
+    }
+
+    bool fail_mode = cut.kind == HeldCut::Kind::kFailMode;
+    int64_t from = fail_mode ? int64_t(cut.from) : offset;
+    int64_t to = fail_mode ? int64_t(cut.to) : end;
+    bool fin_counts = fin && (!fail_mode || cut.at_end);
+    if (offset > next || fail_mode) {
+      counters[offset > next ? evt::kTroOoo : evt::kTroAnomaly]++;
       if (fails_closed(flow)) {
         counters[evt::kTroFailClosed]++;
         out.reason = Reason::kFail;
@@ -380,15 +391,18 @@ struct Model::State {
       }
       counters[evt::kTroFailOpen]++;
       if (config.discontinuity_clears_set) flow.set.clear();
+      if (offset <= next) flow.anomaly = true;
       out.discontinuity = true;
-      scan(flow, uint64_t(offset), payload, length, out, true);
-      flow.next = uint64_t(end) + (fin ? 1 : 0);
+      scan(flow, uint64_t(from), payload + (from - offset), size_t(to - from), out, true);
+      flow.next = uint64_t(to) + (fin_counts ? 1 : 0);
       return;
     }
-    // a held copy that starts at next leaves the segment no byte of its own
-    if (offset <= next && int64_t(held_start) >= next && int64_t(held_start) < end) {
-      end = int64_t(held_start);
+
+    // the scan stops where a held run starts
+    if (cut.kind == HeldCut::Kind::kStop) {
+      end = int64_t(cut.to);
       fin = false;
+      flow.anomaly = true;
     }
     if (end <= next) {
       counters[evt::kTroRetrans]++;
@@ -534,12 +548,10 @@ void Model::count_late_hold(const uint8_t* frame, size_t length) {
   count_hold(parse_frame(frame, length, state_->config));
 }
 
-Outcome Model::decide(const uint8_t* frame, size_t length, bool mac_error, bool inside_held, uint64_t held_start,
-                      int timeout_copy) {
+Outcome Model::decide(const uint8_t* frame, size_t length, bool mac_error, const HeldCut& cut, int timeout_copy) {
   State& s = *state_;
   if (s.before_decide) s.before_decide(frame, length);
-  s.inside_held = inside_held;
-  s.held_start = held_start;
+  s.cut = cut;
   s.timeout_copy = timeout_copy;
   auto& counters = s.counters;
   Outcome out;

@@ -734,11 +734,112 @@ void test_held() {
   EXPECT(back.stream_start == 0 && has_match(back, 1, 2) && g.counters()[evt::kFlwNew] == 3);
 }
 
+// held entries keep their bytes against later copies (flow.cc)
+void test_held_first_copy() {
+  Rules rules;
+  rules.content(1, "abcd");
+  rules.rule(1, kVerdictPass | kActionAlert, {1});
+  Config config;
+  config.hold_segments = true;
+  Config closed_config = config;
+  closed_config.fail_closed_groups = 1;
+  Sender s;
+  std::vector<Outcome> r;
+
+  test_name = "a copy over a held entry and the bytes after it";
+  for (bool closed : {false, true}) {
+    Model m(closed ? closed_config : config);
+    m.load_rules(rules.set);
+    send(m, s.frame(text(filler(60)), 0));
+    EXPECT(send(m, s.frame(text("..abcd" + filler(44)), 110)).held);
+    Outcome over = send(m, s.frame(text(filler(150)), 60));
+    if (closed) {
+      EXPECT(over.dropped && over.reason == Reason::kFail && m.held() == 1 && m.released().empty());
+      Outcome resend = send(m, s.frame(text(filler(50)), 60));
+      EXPECT(resend.scanned && resend.stream_start == 60 && resend.new_bytes == 50);
+      r = m.released();
+      EXPECT(r.size() == 1 && r[0].stream_start == 110 && has_match(r[0], 1, 112));
+    } else {
+      EXPECT(over.scanned && over.discontinuity && over.stream_start == 160 && over.new_bytes == 50);
+      r = m.released();
+      EXPECT(r.size() == 1 && !r[0].scanned && m.held() == 0 && m.flow(s.key())->next == 210);
+    }
+    EXPECT(m.counters()[evt::kTroAnomaly] == 1);
+  }
+
+  test_name = "a copy that ends inside held bytes is scanned up to them";
+  Model stop(config);
+  stop.load_rules(rules.set);
+  send(stop, s.frame(text(filler(10)), 0));
+  send(stop, s.frame(text("..abcd...."), 20));
+  send(stop, s.frame(text(filler(10)), 30));
+  Outcome closer = send(stop, s.frame(text(filler(25)), 10));
+  EXPECT(closer.scanned && closer.stream_start == 10 && closer.new_bytes == 10);
+  r = stop.released();
+  EXPECT(r.size() == 2 && r[0].stream_start == 20 && has_match(r[0], 1, 22) && r[1].stream_start == 30);
+
+  test_name = "a hold with an entry starting inside it, and one starting inside an entry";
+  for (bool closed : {false, true}) {
+    Model m(closed ? closed_config : config);
+    m.load_rules(rules.set);
+    send(m, s.frame(text(filler(100)), 0));
+    EXPECT(send(m, s.frame(text(filler(5) + "abcd" + filler(91)), 400)).held);
+    Outcome across = send(m, s.frame(text(filler(200)), 250));
+    EXPECT(!across.held);
+    if (closed) {
+      EXPECT(across.dropped && m.held() == 1);
+    } else {
+      EXPECT(across.discontinuity && across.stream_start == 250 && across.new_bytes == 150);
+      r = m.released();
+      EXPECT(r.size() == 1 && r[0].stream_start == 400 && has_match(r[0], 1, 405) && m.held() == 0);
+    }
+  }
+  Model cut(config);
+  cut.load_rules(rules.set);
+  send(cut, s.frame(text(filler(100)), 0));
+  send(cut, s.frame(text(filler(100)), 400));
+  EXPECT(send(cut, s.frame(text(filler(50) + "abcd" + filler(46)), 450)).held);
+  send(cut, s.frame(text(filler(300)), 100));
+  r = cut.released();
+  EXPECT(r.size() == 2 && r[0].stream_start == 400 && r[1].stream_start == 500 && r[1].new_bytes == 50);
+  EXPECT(r.size() == 2 && has_match(r[1], 1, 500) && cut.held() == 0);
+
+  test_name = "a fail-open fifth segment over held entries";
+  Model fifth(config);
+  fifth.load_rules(rules.set);
+  send(fifth, s.frame(text(filler(100)), 0));
+  for (uint32_t at : {200u, 1000u, 1100u, 1200u}) send(fifth, s.frame(text(filler(100)), at));
+  Outcome inside = send(fifth, s.frame(text(filler(100)), 250));
+  EXPECT(inside.discontinuity && inside.stream_start == 300 && inside.new_bytes == 50);
+  r = fifth.released();
+  EXPECT(r.size() == 1 && !r[0].scanned && fifth.held() == 3 && fifth.flow(s.key())->next == 350);
+
+  test_name = "a gap dropped while held bytes at next wait for a drain entry";
+  Model wait(config);
+  wait.load_rules(rules.set);
+  send(wait, s.frame(text(filler(100)), 0));
+  send(wait, s.frame(text(filler(100)), 200));
+  wait.drains_taken(true);
+  EXPECT(send(wait, s.frame(text(filler(100)), 100)).scanned);
+  for (uint32_t at : {300u, 400u, 500u}) EXPECT(send(wait, s.frame(text(filler(100)), at)).held);
+  Outcome dropped = send(wait, s.frame(text("abcd" + filler(96)), 600));
+  EXPECT(dropped.dropped && dropped.reason == Reason::kFail && wait.held() == 4 && wait.released().empty());
+  EXPECT(wait.counters()[evt::kTroFailOpen] == 0 && wait.counters()[evt::kTroFailClosed] == 0);
+  wait.drains_taken(false);
+  dropped = send(wait, s.frame(text("abcd" + filler(96)), 600));
+  EXPECT(dropped.dropped && wait.held() == 0);
+  r = wait.released();
+  EXPECT(r.size() == 4 && r[0].stream_start == 200 && r[3].stream_start == 500 && !r[3].discontinuity);
+  Outcome resent = send(wait, s.frame(text("abcd" + filler(96)), 600));
+  EXPECT(resent.scanned && resent.stream_start == 600 && !resent.discontinuity && has_match(resent, 1, 600));
+}
+
 int main() {
   std::vector<std::function<void()>> tests = {test_trim,  test_first_segment_base, test_drop_sequence, test_block,
                                               test_tail,  test_anchor_last_byte,  test_case,          test_set,
                                               test_fail_modes, test_frames,        test_headers,       test_alert_record,
-                                              test_udp,   test_modifiers, test_held};
+                                              test_udp,   test_modifiers, test_held,
+                                              test_held_first_copy};
   for (auto& test : tests) test();
   std::printf("model_test: %d checks, %d failed\n", checks, failures);
   return failures ? 1 : 0;

@@ -276,6 +276,19 @@ size_t pending_chains(const RuleSet& rules, const AnchorIndex& index, Flow& flow
                       std::vector<Match>& found, size_t limit);
 struct HeldSegments;
 
+// What a flow's held entries make of a segment's decision (flow.cc). A copy of held bytes is
+// not scanned. A stop scans from next up to the held run that the segment reaches. The fail
+// mode drops the segment when its group fails closed and otherwise scans from to end (the
+// range left between held entries). A wait drops a gap that cannot be held while held bytes
+// lie at next.
+struct HeldCut {
+  enum class Kind { kNone, kCopy, kStop, kFailMode, kWait };
+  Kind kind = Kind::kNone;
+  uint64_t from = 0;
+  uint64_t to = 0;
+  bool at_end = true;  // the range ends at the segment end, so a FIN counts
+};
+
 // the first copy of a stream byte that arrived in a good frame, and the frame's input index
 struct FirstByte {
   uint8_t value = 0;
@@ -337,8 +350,8 @@ class Model {
   std::vector<uint32_t> header_matches(const Parsed& parsed, bool with_flags) const;
 
  private:
-  Outcome decide(const uint8_t* frame, size_t length, bool mac_error, bool inside_held = false,
-                 uint64_t held_start = UINT64_MAX, int timeout_copy = 0);
+  Outcome decide(const uint8_t* frame, size_t length, bool mac_error, const HeldCut& cut = HeldCut(),
+                 int timeout_copy = 0);
   bool forget(const FlowKey& key);
   void classify(const Parsed& parsed, Outcome& out);
   void count_hold(const Parsed& parsed);
