@@ -705,14 +705,23 @@ int test_held(const Args& args) {
       board.send(segment(front, s, place(150, {{90, "crossing+t"}, {105, "needle-one-q7"}})));
       settle(3000);
 
-      // an in-order segment that covers a held one whole: the new copy is scanned and the
-      // held one is re-injected as a retransmission
+      // An in-order segment that covers a held one and runs past it takes the fail mode. Under
+      // fail open only its bytes after the held copy are scanned, and the held copy comes back
+      // as old data. Under fail closed it is dropped, so the sender resends its bytes on both
+      // sides of the held copy, which then drains in order between them.
       TcpFlow over = random_flow(rng, port);
       s = open(over);
       board.send(segment(over, s + 100, place(50, {{10, "needle-one-q7"}})));
       settle(2000);
-      board.send(segment(over, s, place(250, {{120, "second-part-z4"}})));
+      std::string covering = place(250, {{120, "second-part-z4"}});
+      board.send(segment(over, s, covering));
       settle(3000);
+      if (port == 81) {
+        board.send(segment(over, s, covering.substr(0, 100)));
+        settle(3000);
+        board.send(segment(over, s + 150, covering.substr(150)));
+        settle(3000);
+      }
 
       // two held segments overlapping: re-injected in sequence order, so the lower one's bytes
       // are scanned and the string crosses into the upper one
