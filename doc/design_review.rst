@@ -549,8 +549,8 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
        END asks for the drain. The sender's resend starts the drain once an entry is free.
        Under fail open this costs the sender a resend where the design skipped before. The
        queue of waiting flows that the review proposed is not built.
-     - ``test-tro-hold`` (wait part, fails without the fix). Not yet run here: a top-level
-       test of the case.
+     - ``test-tro-hold`` (wait part, fails without the fix) and ``test-top-hs6``, which
+       resends the dropped segment until the drain has run and passes.
    * - HS-7
      - A segment at next whose new bytes run wholly over a held entry overtakes it and is
        scanned whole (next 600, 650 to 699 held, in-order 600 to 749). The held copy then
@@ -564,8 +564,9 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
        range without the later copy, so it takes the fail mode. Fail closed drops it, and fail
        open scans only from the end of the last such entry with ``ST_TRO_DISC`` (600 to 749
        scans 700 to 749). ``mw_tro.rst`` (Held segments) gives the rule.
-     - ``test-tro-hold`` (overtake part, fails without the fix), ``a_scan_not_held``. Not yet
-       run here: a top-level test of the case.
+     - ``test-tro-hold`` (overtake part, fails without the fix), ``a_scan_not_held``,
+       ``test-top-held-overlap`` and ``test-top-owed-overlap`` (pass). ``test-top-hs7`` fails
+       on purpose, because under fail open 600 to 649 go unscanned (HS-19).
    * - HS-8
      - Two held entries overlap. With next at 5,100, 5,400 to 5,499 is held first and 5,250
        to 5,449 later. A gap closer starts the drain, which sends by distance, so 5,250 to
@@ -578,7 +579,8 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
        not held and takes the fail mode (``TRO_HOLD_OVF``), and one that starts inside held
        entries is held with its entry from their farthest end, so its frame drains after
        them and comes back as an overlap trimmed at next. No new slice field is needed.
-     - ``test-tro-hold`` (overtake part, fails without the fix), ``a_held_apart``.
+     - ``test-tro-hold`` (overtake part, fails without the fix), ``a_held_apart``,
+       ``test-top-hs8`` (passes).
    * - HS-9
      - A segment beyond next that starts inside a held entry and ends beyond it is not
        trimmed. With every drain entry taken and a cut entry 5,450 to 5,499 at next, a fifth
@@ -592,7 +594,8 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
        stops. 5,250 to 5,349 is scanned from 5,300. The same rule stops 5,350 to 5,449 at a
        held 5,400, which was scanned from the second copy before. A segment whose new bytes
        all lie in joined entries is a retransmission.
-     - ``test-tro-hold`` (overtake and cut parts, fail without the fix), ``a_scan_not_held``.
+     - ``test-tro-hold`` (overtake and cut parts, fail without the fix), ``a_scan_not_held``,
+       ``test-top-hs9`` (passes).
    * - HS-10
      - Every drain entry is taken and a cut entry (or one that next has reached) lies at
        next when the flow's fail-open hold timeout comes. The FLUSH takes fail open, next
@@ -641,7 +644,9 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
        DRAM read error with ``FLW_NONE`` too, so only the second ``FLW_NONE`` in a row for
        an entry clears it, which a mark in the entry records. mw_flw is unchanged. The held
        frames of a lost flow are still discarded uncounted (HS-20).
-     - ``test-tro-hold`` (gone part, fails without the fix), ``a_stale_one``.
+     - ``test-tro-hold`` (gone part, fails without the fix), ``a_stale_one``,
+       ``test-top-hs13``. The scan stops asking for the lost flow, and the test still fails
+       on the uncounted frame of HS-20.
    * - HS-14
      - A drain of the owed entries alone keeps the held-flow index for the other entries.
        The specification did not say whether the table entry and its tick stay, nor which

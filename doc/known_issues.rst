@@ -26,32 +26,17 @@ Failing tests
        every small frame carries a candidate. mw_hif keeps up to 64 record writes outstanding.
        With 16, the testbench host's 60-cycle write response would allow at most one record
        every four cycles, below one a frame. Outside ``make test``.
-   * - ``test-top-hs6``
-     - Design review HS-6. While four other flows drain, an in-order segment reaches a held
-       entry and leaves it at next without a drain, three more segments are held and a fifth
-       takes fail open. Bytes 200 to 599, sent once and in order, are never scanned (the scan
-       skips from 200 to 600 with ``ST_TRO_DISC``).
    * - ``test-top-hs7``
-     - Design review HS-7. The in-order 600 to 749 overtakes the held 650 to 699 and is
-       scanned whole, so 650 to 699 come from the later copy and its string is reported in
-       place of the held copy's.
-   * - ``test-top-hs8``
-     - Design review HS-8. The later hold 250 to 449 drains ahead of the earlier 400 to 499,
-       so 400 to 449 come from the later copy.
-   * - ``test-top-hs9``
-     - Design review HS-9. The fail-open segment 250 to 349 starts inside the held 200 to 299
-       and is scanned from 250, so 250 to 299 come from the later copy.
+     - Design review HS-19. The design follows the HS-7 rule. With next at 600 and 650 to 699
+       held, the in-order 600 to 749 takes fail open and is scanned only from 700 with
+       ``ST_TRO_DISC``. Bytes 600 to 649 were sent once and in order and are never scanned,
+       which the requirements do not allow (every flow is scanned in sequence order). The
+       test keeps that check.
    * - ``test-top-hs13``
-     - Design review HS-13. The run clears the directory way of an evicted flow that holds a
-       segment, which stands for a flow that has left the table. Its hold-timeout FLUSH
-       answers ``FLW_NONE`` 49 times in 40 ticks, and the held frame neither leaves nor is
-       counted by a drop counter. The phase before it, a FLUSH whose DRAM reads fail, passes.
-   * - ``test-top-held-overlap``, ``test-top-owed-overlap``, ``test-top-owed-drain``
-     - The reference model still lets a later copy overtake held segments. mw_tro now drops
-       such a copy under fail closed and scans only the bytes after the held ones under fail
-       open (design review HS-7 and HS-19), so scan ranges and actions differ. After a
-       fail-closed drop the held first copies wait for a resend, which the testbench never
-       sends, and the run ends with frames that did not leave.
+     - Design review HS-20. A flow that has left the table while holding a segment no longer
+       keeps its held-flow entry (the scan asked for it twice in 40 ticks), but its held frame
+       is discarded without leaving m_axis and no drop counter counts it (``TRO_HELD`` 2,
+       ``TRO_REINJ`` 1 at the end). The phase before it, a FLUSH whose DRAM reads fail, passes.
 
 Features not built or off at the top level
 ------------------------------------------
