@@ -220,22 +220,25 @@ Top-level tests
    * - ``test-top-held-overlap``
      - copies with other bytes over held segments, in each fail mode: an in-order segment
        reaching into a held one (scanned up to the held start, a string across the boundary
-       found from the held bytes), one covering a held segment whole (the held copy becomes a
-       retransmission), two held segments overlapping, a copy inside held bytes while held, a
+       found from the held bytes), one covering a held segment and running past it (under fail
+       open scanned only after the held bytes, under fail closed dropped and resent by the
+       sender on both sides of the held copy), two held segments overlapping, a copy inside held bytes while held, a
        copy over the end of re-injected data, and a segment ending 64 KiB or more beyond next
    * - ``test-top-owed-overlap``
      - three flows hold four segments each, the last beyond a second gap, when a fifth segment
        takes fail open while four other flows drain 36 KB each, so the drain is owed and the
        last entry is cut to its bytes beyond next. Copies with other bytes then arrive at next
-       running past the cut entry (it overtakes it), at next ending with it, wholly inside it
+       running past the cut entry (dropped while the entry waits at next for a drain entry),
+       at next ending with it, wholly inside it
        beyond next, and over owed bytes. Elsewhere the held copy must win (the copies inside it
        are retransmissions and their strings are not found), and once the four drains end a
        segment at next (a short copy of held bytes where the cut entry lies at next) starts each
        owed drain, with the following segment deferred behind it. The cut frame comes back
        scanned from next
    * - ``test-top-owed-drain``
-     - drains wanted while four others run: a gap closer overtakes a held segment and leaves
-       another beyond next, two segments follow in order and leave at once, and after the four
+     - drains wanted while four others run: a gap closer that covers a held segment and runs
+       past it takes the fail mode (under fail open it is scanned after the held bytes, which
+       become owed) and leaves another segment beyond next, two segments follow in order and leave at once, and after the four
        drains the flow's next segment starts the owed drain, which takes the owed segment alone
        (one ``TRO_DRAIN``) while the segment sent right behind it is deferred. A segment held
        while the drain was owed stays held through it. A later gap closer drains the other one
