@@ -114,10 +114,10 @@ localparam integer RC_LIMIT_W = 17;
 localparam integer RC_W = 55;
 
 // Keep modes of RUL_CONTENT
-localparam [RC_KEEP_W-1:0] KEEP_NONE = 2'd0;
-localparam [RC_KEEP_W-1:0] KEEP_FIRST = 2'd1;
+localparam [RC_KEEP_W-1:0] KEEP_FIRST = 2'd0;
+localparam [RC_KEEP_W-1:0] KEEP_EVERY = 2'd1;
 localparam [RC_KEEP_W-1:0] KEEP_LAST = 2'd2;
-localparam [RC_KEEP_W-1:0] KEEP_EVERY = 2'd3;
+localparam [RC_KEEP_W-1:0] KEEP_NONE = 2'd3;
 
 // RUL_LIST: addr list[15:0], shared pool, 16 rule IDs and the next entry
 localparam integer RL_RULES_N = 16;

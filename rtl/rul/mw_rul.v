@@ -539,33 +539,35 @@ module mw_rul (
       (s2_scanned && base_slice[SL_HIGH_LSB] && !s2_stream_off[STREAM_W-1]));
 
   reg pkt_wrapped;
+  reg pkt_stored_wrapped;
   reg pkt_high;
-  reg [STREAM_W-1:0] pkt_stream_off;
   reg [STREAM_W:0] pkt_stream_next;
   reg pkt_scanned;
+
+  wire [STREAM_W:0] s2_stream_next = {1'b0, s2_stream_off} +
+      {{(STREAM_W + 1 - SCAN_LEN_W) {1'b0}}, s2_scan_len};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pkt_wrapped <= 1'b0;
+      pkt_stored_wrapped <= 1'b0;
       pkt_high <= 1'b0;
-      pkt_stream_off <= {STREAM_W{1'b0}};
       pkt_stream_next <= {(STREAM_W + 1) {1'b0}};
       pkt_scanned <= 1'b0;
     end else if (s2_ops && s2_start) begin
       pkt_scanned <= s2_scanned;
       pkt_wrapped <= start_wrapped;
+      pkt_stored_wrapped <= start_keep_stream && base_slice[SL_WRAPPED_LSB];
       pkt_high <= start_high;
-      pkt_stream_off <= s2_stream_off;
-      pkt_stream_next <= {1'b0, s2_stream_off} +
-          {{(STREAM_W + 1 - SCAN_LEN_W) {1'b0}}, s2_scan_len};
+      pkt_stream_next <= s2_stream_next;
     end
   end
 
-  // An event is past 4 GiB when the flow has wrapped or the packet wrapped before its last byte
+  // Every check of a packet whose scan range crosses 2^32 counts as past 4 GiB, also one that
+  // ends before the wrap, because the set can already hold a wrapped entry of that packet.
   wire s2_start_now = s2_start && !s2_ops_done;
-  wire cur_wrapped = s2_start_now ? start_wrapped : pkt_wrapped;
-  wire [STREAM_W-1:0] cur_stream_off = s2_start_now ? s2_stream_off : pkt_stream_off;
-  wire s2_past = cur_wrapped || (s2_lane[MT_END_OFF_LSB+:END_W] < cur_stream_off);
+  wire s2_past = s2_start_now ? (start_wrapped || s2_stream_next[STREAM_W]) :
+      (pkt_wrapped || pkt_stream_next[STREAM_W]);
 
   // Header list taken by this packet or stream bits changed, reported at a good END so the
   // static beat is written back
@@ -610,7 +612,9 @@ module mw_rul (
   end
 
   wire end_update = s2_end && s2_end_good && pkt_slot_valid && pkt_scanned;
-  wire end_stream_change = (pkt_stream_next[STREAM_W] && !pkt_wrapped) ||
+  // Compared with the bits the slot held before the START, so a wrap seen only at the START
+  // is written back too
+  wire end_stream_change = ((pkt_wrapped || pkt_stream_next[STREAM_W]) && !pkt_stored_wrapped) ||
       (pkt_stream_next[STREAM_W-1] != pkt_high);
 
   wire [RUL_SLICE_W-1:0] next_slice;

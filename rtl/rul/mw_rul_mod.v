@@ -4,7 +4,8 @@
 // the eight RUL_MOD entries into signed bounds, then each content takes one cycle to form its
 // bounds against every occurrence and one more to keep the occurrences that some choice for
 // the earlier contents can reach. The rule passes when every content keeps at least one.
-// Relative bounds are serial compares on 32-bit end offsets, so they hold across the wrap.
+// Relative bounds are plain 34-bit compares, and past 4 GiB only their low 32 bits count, as
+// serial compares that hold across the wrap.
 module mw_rul_mod (
     clk,
     rst_n,
@@ -114,8 +115,8 @@ module mw_rul_mod (
   wire [2:0] bs = step[2:0] - 3'd1;
 
   reg [OCC-1:0] abs_ok;
-  reg [END_W-1:0] prev_max[0:OCC-1];
-  reg [END_W-1:0] prev_min[0:OCC-1];
+  reg signed [SUM_W-1:0] prev_max[0:OCC-1];
+  reg signed [SUM_W-1:0] prev_min[0:OCC-1];
   reg rel;
   reg rel_distance;
   reg rel_within;
@@ -146,8 +147,10 @@ module mw_rul_mod (
     if (bound_step) begin
       abs_ok <= abs_next;
       for (b = 0; b < OCC; b = b + 1) begin
-        prev_max[b] <= ends[b*END_W+:END_W] - bound_distance[bs][END_W-1:0];
-        prev_min[b] <= ends[b*END_W+:END_W] - bound_within[bs][END_W-1:0];
+        prev_max[b] <= $signed(
+            {{(SUM_W - END_W) {1'b0}}, ends[b*END_W+:END_W]}
+        ) - bound_distance[bs];
+        prev_min[b] <= $signed({{(SUM_W - END_W) {1'b0}}, ends[b*END_W+:END_W]}) - bound_within[bs];
       end
       rel <= (bs != 3'd0) && (flag_distance[bs] || flag_within[bs]);
       rel_distance <= flag_distance[bs];
@@ -164,25 +167,33 @@ module mw_rul_mod (
   reg [OCC-1:0] reach_next;
   reg [OCC-1:0] slot_hits;
   reg [OCC-1:0] linked;
-  reg [END_W-1:0] prev_end;
-  reg [END_W-1:0] distance_gap;
-  reg [END_W-1:0] within_gap;
+  reg signed [SUM_W-1:0] prev_end;
+  reg signed [SUM_W-1:0] distance_gap;
+  reg signed [SUM_W-1:0] within_gap;
+  reg distance_short;
+  reg within_late;
 
   // An occurrence is linked when a reachable occurrence of the previous content lies in its
-  // window. Each bound is a subtract mod 2^32 whose bit 31 is the sign.
+  // window. Before 4 GiB every end offset is a true offset, so the sign of the 34-bit
+  // difference is exact at any distance. Past 4 GiB we take bit 31 instead, the serial sign.
+  localparam integer SIGN_PLAIN = SUM_W - 1;
+  localparam integer SIGN_SERIAL = END_W - 1;
   always @* begin
     slot_hits = hits[reach_slot*OCC+:OCC];
     linked = {OCC{1'b0}};
-    prev_end = {END_W{1'b0}};
-    distance_gap = {END_W{1'b0}};
-    within_gap = {END_W{1'b0}};
+    prev_end = {SUM_W{1'b0}};
+    distance_gap = {SUM_W{1'b0}};
+    within_gap = {SUM_W{1'b0}};
+    distance_short = 1'b0;
+    within_late = 1'b0;
     for (n = 0; n < OCC; n = n + 1) begin
       for (m = 0; m < OCC; m = m + 1) begin
-        prev_end = ends[m*END_W+:END_W];
+        prev_end = {{(SUM_W - END_W) {1'b0}}, ends[m*END_W+:END_W]};
         distance_gap = prev_max[n] - prev_end;
         within_gap = prev_end - prev_min[n];
-        if (reach[m] && (!rel_distance || !distance_gap[END_W-1]) &&
-            (!rel_within || !within_gap[END_W-1])) begin
+        distance_short = past ? distance_gap[SIGN_SERIAL] : distance_gap[SIGN_PLAIN];
+        within_late = past ? within_gap[SIGN_SERIAL] : within_gap[SIGN_PLAIN];
+        if (reach[m] && (!rel_distance || !distance_short) && (!rel_within || !within_late)) begin
           linked[n] = 1'b1;
         end
       end

@@ -226,9 +226,9 @@ module mw_rul_work (
   localparam integer END_W = SET_ENTRY_W - CONTENT_ID_W;
   wire [END_W-1:0] insert_end = insert_entry[SET_ENTRY_W-1:CONTENT_ID_W];
 
-  // Lowest entry of the content, overwritten by keep last. A keep-first entry is overwritten
-  // too once the event ends 2^30 or more after it, because serial compares cannot reach an
-  // entry 2^31 old.
+  // Lowest entry of the content, overwritten by keep last. Past 4 GiB a keep-first entry is
+  // overwritten too once the event ends 2^30 or more after it, because the serial compares used
+  // there cannot reach an entry 2^31 old.
   reg [SET_ENTRIES-1:0] insert_first;
   reg [SET_ENTRIES-1:0] insert_aged;
   reg [END_W-1:0] insert_age;
@@ -253,7 +253,7 @@ module mw_rul_work (
   wire insert_wanted = op_insert && insert_kept && ((insert_keep == KEEP_EVERY) || !insert_present);
   wire insert_stale = ((insert_first & insert_aged) != {SET_ENTRIES{1'b0}});
   wire insert_replace = op_insert && insert_kept && insert_present &&
-      ((insert_keep == KEEP_LAST) || ((insert_keep == KEEP_FIRST) && insert_stale));
+      ((insert_keep == KEEP_LAST) || ((insert_keep == KEEP_FIRST) && insert_past && insert_stale));
   wire set_full = pre_valid[SET_ENTRIES-1];
   wire [SET_ENTRIES-1:0] insert_at = {pre_valid[SET_ENTRIES-2:0], 1'b1} & ~pre_valid &
       {SET_ENTRIES{insert_wanted}};

@@ -341,7 +341,7 @@ bool stride_accepts(const mw::HeaderRule& h, int stride, int nibble) {
 // Which occurrences the matched set keeps for a content, from the rules that use the set
 // (two or more contents, or modifiers). A position pulls late when a later occurrence serves
 // every check an earlier one does, and early in the opposite case.
-enum Keep : uint8_t { kKeepNone = 0, kKeepFirst = 1, kKeepLast = 2, kKeepEvery = 3 };
+enum Keep : uint8_t { kKeepFirst = 0, kKeepEvery = 1, kKeepLast = 2, kKeepNone = 3 };
 constexpr int64_t kLimitMax = (int64_t(1) << 17) - 1;
 
 struct KeepFields {

@@ -38,7 +38,7 @@ constexpr int kEnStatus = 18, kEnRulAct = 40, kEnRulRule = 44, kEnRulValid = 59;
 constexpr int kEnRulSetOvf = 60, kEnRulAlertValid = 61, kEnRulStatic = 62, kEnRulAlertRule = 64;
 constexpr int kCxRgroup = 306, kCxHdrCnt = 310, kCxHdrOvf = 315, kCxHdrIds = 316;
 constexpr int kCxListed = 508, kCxWrapped = 509, kCxHigh = 510, kCxSetCnt = 1004;
-constexpr int kKeepNone = 0, kKeepFirst = 1, kKeepLast = 2, kKeepEvery = 3;
+constexpr int kKeepFirst = 0, kKeepEvery = 1, kKeepLast = 2, kKeepNone = 3;
 constexpr int kFlwHit = 0, kFlwFilled = 1, kFlwNew = 2, kFlwFull = 3, kFlwNone = 5;
 constexpr int kTroScan = 0, kTroNoscan = 1;
 constexpr int kTblContent = 0x20, kTblList = 0x21, kTblRule = 0x22, kTblMod = 0x23,
@@ -817,18 +817,17 @@ class Bench {
   // The set after a packet's inserts, by the specification's keep rule
   std::vector<mw_ref::SetEntry> spec_inserts(std::vector<mw_ref::SetEntry> set,
                                              const std::vector<mw_ref::ContentEvent> &events,
-                                             const mw_ref::FlowRuleState &flow, bool wrapped,
-                                             uint32_t stream_off, int &overflows, int b) {
+                                             const mw_ref::FlowRuleState &flow, bool past,
+                                             int &overflows, int b) {
     for (const auto &ev : events) {
       const KeepSpec &k = keep_spec[b].at(ev.content);
-      bool past = wrapped || ev.end_offset < stream_off;
       if (k.mode == kKeepNone) continue;
       if (k.header_valid && !mw_ref::header_listed(flow, k.header)) continue;
       if (k.limit_valid && (past || ev.end_offset > k.limit)) continue;
       int found = -1;
       for (size_t i = 0; i < set.size() && found < 0; i++)
         if (set[i].content == ev.content) found = int(i);
-      bool stale = found >= 0 && ((ev.end_offset - set[size_t(found)].end_offset) >> 30) != 0;
+      bool stale = past && found >= 0 && ((ev.end_offset - set[size_t(found)].end_offset) >> 30) != 0;
       if (k.mode == kKeepFirst && found >= 0 && !stale) continue;
       if (found >= 0 && k.mode != kKeepEvery) {
         set[size_t(found)].end_offset = ev.end_offset;
@@ -967,6 +966,7 @@ class Bench {
       // The model has no keep modes, so each event is checked by it on the set that the
       // specification keeps before that event
       std::vector<mw_ref::SetEntry> kept = fr.set;
+      bool past = old_wrapped || (((uint64_t(p.stream_off) + p.scan_len) >> 32) & 1);
       std::set<uint32_t> matched;
       int overflows = 0;
       uint64_t counted = want.overflows;
@@ -976,7 +976,7 @@ class Bench {
         mw_ref::PacketRuleResult single = mw_ref::evaluate_packet(bank[b].rules, one, {ev});
         matched.insert(single.matched.begin(), single.matched.end());
         if (!p.given) count_events(bank[b].rules, one, {ev});
-        kept = spec_inserts(kept, {ev}, fr, old_wrapped, p.stream_off, overflows, b);
+        kept = spec_inserts(kept, {ev}, fr, past, overflows, b);
       }
       want.overflows = counted + uint64_t(overflows);
       res = stated_result(bank[b].rules, std::vector<uint32_t>(matched.begin(), matched.end()));
@@ -1520,14 +1520,16 @@ int main(int argc, char **argv) {
     tb.epoch = 0;
     tb.want = Totals{};
     tb.seen = Totals{};
-    const uint16_t kAbcd = 1, kWxyz = 2, kHdrX = 3, kHdrY = 4, kLim = 5, kPqrs = 6, kTuvw = 7;
-    const uint32_t kLongRule = 0, kHiddenRule = 41, kLimRule = 42, kSerialRule = 43, kDepthRule = 44;
+    const uint16_t kAbcd = 1, kWxyz = 2, kHdrX = 3, kHdrY = 4, kLim = 5, kPqrs = 6, kTuvw = 7, kWide = 8,
+                   kNarrow = 9;
+    const uint32_t kLongRule = 0, kHiddenRule = 41, kLimRule = 42, kSerialRule = 43, kDepthRule = 44,
+                   kAfterRule = 45, kNearRule = 46, kCrossRule = 47, kWideRule = 48;
     auto unset = [] {
       mw::ContentRef ref;
       return ref;
     };
     mw::RuleSet rs;
-    std::vector<mw_ref::Rule> model_rules(45);
+    std::vector<mw_ref::Rule> model_rules(49);
     std::set<uint16_t> positional;
     std::map<uint16_t, uint32_t> lengths;
     auto add_content = [&](uint16_t id) {
@@ -1563,7 +1565,10 @@ int main(int argc, char **argv) {
       }
       model_rules[id] = m;
     };
-    for (uint16_t c : {kAbcd, kWxyz, kHdrX, kHdrY, kLim, kPqrs, kTuvw}) add_content(c);
+    for (uint16_t c : {kAbcd, kWxyz, kHdrX, kHdrY, kLim, kPqrs, kTuvw, kNarrow}) add_content(c);
+    rs.contents[kWide].id = kWide;
+    rs.contents[kWide].bytes.assign(100, uint8_t('w'));
+    lengths[kWide] = 100;
     mw::ContentRef abcd = unset(), wxyz = unset();
     abcd.content = kAbcd;
     wxyz.content = kWxyz;
@@ -1595,6 +1600,20 @@ int main(int argc, char **argv) {
     pqrs_depth.depth = 64;
     tuvw_plain.content = kTuvw;
     add_rule(kDepthRule, 8, 8, {pqrs_depth, tuvw_plain});
+    mw::ContentRef tuvw_after = unset(), tuvw_near = unset();
+    tuvw_after.content = kTuvw;
+    tuvw_after.distance = 0;
+    add_rule(kAfterRule, 4, 7, {pqrs, tuvw_after});
+    tuvw_near.content = kTuvw;
+    tuvw_near.within = 100;
+    add_rule(kNearRule, 4, 7, {pqrs, tuvw_near});
+    mw::ContentRef wide_depth = unset(), wide = unset(), narrow = unset();
+    wide_depth.content = kWide;
+    wide_depth.depth = 200;
+    narrow.content = kNarrow;
+    add_rule(kCrossRule, 4, 7, {wide_depth, narrow});
+    wide.content = kWide;
+    add_rule(kWideRule, 4, 7, {wide, tuvw_plain});
 
     // Keep fields by the specification's Set capacity rules, worked by hand for these rules
     auto spec = [](int mode, int header, int limit) {
@@ -1614,6 +1633,8 @@ int main(int argc, char **argv) {
     tb.keep_spec[0][kLim] = spec(kKeepEvery, 7, 11);    // offset 2 and depth 10
     tb.keep_spec[0][kPqrs] = spec(kKeepEvery, -1, -1);  // two header rules, one position unbounded
     tb.keep_spec[0][kTuvw] = spec(kKeepEvery, -1, -1);
+    tb.keep_spec[0][kWide] = spec(kKeepFirst, 7, -1);    // one position unbounded
+    tb.keep_spec[0][kNarrow] = spec(kKeepFirst, 7, -1);  // neutral
     for (uint16_t i = 0; i < 40; i++) tb.keep_spec[0][uint16_t(10 + i)] = spec(kKeepNone, -1, -1);
 
     mwc::Options options;
@@ -1717,24 +1738,56 @@ int main(int argc, char **argv) {
     tb.dram_ctx[31].high = true;
     tb.fill(1, 31, false);
     wrap_packet(1, kFlwFilled, false, 0, 0, {}, {});  // scans nothing, keeps high
-    wrap_packet(1, kFlwHit, false, 0xFFFFFFE0u, 0x40, {{kPqrs, 0xFFFFFFF0u}, {kTuvw, 0x00000005u}}, {kSerialRule});
-    wrap_packet(1, kFlwHit, false, 0x20, 0x40, {{kPqrs, 0x25}, {kTuvw, 0x2C}}, {kSerialRule});
+    wrap_packet(1, kFlwHit, false, 0xFFFFFFE0u, 0x40, {{kPqrs, 0xFFFFFFF0u}, {kTuvw, 0x00000005u}},
+                {kSerialRule, kAfterRule, kNearRule});
+    wrap_packet(1, kFlwHit, false, 0x20, 0x40, {{kPqrs, 0x25}, {kTuvw, 0x2C}}, {kSerialRule, kAfterRule, kNearRule});
     // Flow 32 is fresh: the same bytes at the stream start match both rules
     tb.fill(2, 32, true);
-    wrap_packet(2, kFlwNew, true, 0x20, 0x40, {{kPqrs, 0x25}, {kTuvw, 0x2C}}, {kSerialRule, kDepthRule});
+    wrap_packet(2, kFlwNew, true, 0x20, 0x40, {{kPqrs, 0x25}, {kTuvw, 0x2C}},
+                {kSerialRule, kDepthRule, kAfterRule, kNearRule});
     // Flow 33 has high set and its next packet starts in the low half: wrapped at its START
     tb.dram_ctx[33] = Slice{};
     tb.dram_ctx[33].high = true;
     tb.fill(3, 33, false);
-    wrap_packet(3, kFlwFilled, false, 0x10, 0x40, {{kPqrs, 0x15}, {kTuvw, 0x1C}}, {kSerialRule});
-    // Flow 34: "wxyz" keeps first, and an occurrence 2^30 after its entry replaces it
+    wrap_packet(3, kFlwFilled, false, 0x10, 0x40, {{kPqrs, 0x15}, {kTuvw, 0x1C}}, {kSerialRule, kAfterRule, kNearRule});
+
+    // Flow 34: "wxyz" keeps first and the flow has not wrapped, so its first entry stays
     tb.fill(4, 34, true);
     wrap_packet(4, kFlwNew, true, 0x60, 0x40, {{kWxyz, 0x64}}, {});
     wrap_packet(4, kFlwHit, false, 0x40000060, 0x40, {{kWxyz, 0x40000070}}, {});
     wrap_packet(4, kFlwHit, false, 0x40000100, 0x40, {{kWxyz, 0x40000110}}, {});
-    if (tb.slot_state[4].set.size() != 1 || tb.slot_state[4].set[0].end_offset != 0x40000070)
-      tb.fail("keep-first entry 2^30 old was not replaced as the specification gives");
+    if (tb.slot_state[4].set.size() != 1 || tb.slot_state[4].set[0].end_offset != 0x64)
+      tb.fail("keep-first entry of a flow below 4 GiB was replaced");
     tb.evict(4);
+
+    // Flow 38 has wrapped, so an occurrence 2^30 after the keep-first entry replaces it
+    tb.dram_ctx[38] = Slice{};
+    tb.dram_ctx[38].wrapped = true;
+    tb.fill(8, 38, false);
+    wrap_packet(8, kFlwFilled, false, 0x60, 0x40, {{kWxyz, 0x64}}, {});
+    wrap_packet(8, kFlwHit, false, 0x40000060, 0x40, {{kWxyz, 0x40000070}}, {});
+    wrap_packet(8, kFlwHit, false, 0x40000100, 0x40, {{kWxyz, 0x40000110}}, {});
+    if (tb.slot_state[8].set.size() != 1 || tb.slot_state[8].set[0].end_offset != 0x40000070)
+      tb.fail("keep-first entry 2^30 old past 4 GiB was not replaced");
+    tb.evict(8);
+
+    // Flows 35 and 36 stay below 4 GiB with pairs more than 2^31 apart, where only plain
+    // compares give the modifier table's answer
+    tb.fill(5, 35, true);
+    wrap_packet(5, kFlwNew, true, 0x60, 0x40, {{kTuvw, 0x67}}, {});
+    wrap_packet(5, kFlwHit, false, 0xA0000000u, 0x40, {{kPqrs, 0xA0000003u}}, {kNearRule});
+    tb.fill(6, 36, true);
+    wrap_packet(6, kFlwNew, true, 0x20, 0x40, {{kPqrs, 0x27}}, {});
+    wrap_packet(6, kFlwHit, false, 0x90000000u, 0x40, {{kTuvw, 0x90000003u}}, {kDepthRule, kAfterRule});
+
+    // Flow 37 crosses the wrap in one packet. The wide content ends past 2^32 ahead of a narrow
+    // one that ends before it, and the depth must not hold for the wrapped end offset.
+    tb.dram_ctx[37] = Slice{};
+    tb.dram_ctx[37].high = true;
+    tb.fill(7, 37, false);
+    wrap_packet(7, kFlwFilled, false, 0xFFFFFF80u, 0x200, {{kWide, 0x23}, {kNarrow, 0xFFFFFFD3u}}, {});
+    if (tb.slot_state[7].set.size() != 2) tb.fail("crossing packet: set differs from the specification");
+    for (int slot = 5; slot <= 7; slot++) tb.evict(slot);
     const bool want_wrapped[3] = {true, false, true};
     for (int k = 0; k < 3; k++) {
       const Slice &st = tb.slot_state[size_t(1 + k)];
@@ -1746,9 +1799,10 @@ int main(int argc, char **argv) {
     std::printf("past 4 GiB: %llu content events, %llu checks, %llu matches\n",
                 (unsigned long long)tb.seen.events, (unsigned long long)tb.seen.checks,
                 (unsigned long long)tb.seen.matches);
-    // The serial rule passes twice in flow 31's third packet, at "pqrs" through the pair kept
-    // from the second packet and at "tuvw"
-    if (tb.seen.matches != 6) tb.fail("past 4 GiB: rule check passes differ from the six stated");
+    // Check passes by hand: flow 31 has 3 at "tuvw" in its second packet and 3 at each event of
+    // its third (through the pair kept from the second), flow 32 has 4, flow 33 has 3, flow 35
+    // has 1 and flow 36 has 2
+    if (tb.seen.matches != 19) tb.fail("past 4 GiB: rule check passes differ from the 19 stated");
     tb.keep_by_spec = false;
     tb.check_dram("long flows");
   }
