@@ -647,13 +647,29 @@ taken as 16). Each list entry gives the address and rule count of the next one, 
 be of any length. The rules of a content must be listed once each.
 
 The other fields of the content entry decide which occurrences the flow's matched set keeps,
-by the rules of the specification's Set capacity section. Keep mode 0 (none) takes no entry,
-1 (first) keeps the first occurrence until one 2^30 bytes or more after it, 2 (last) keeps the latest by writing its end offset
-over the content's first entry, and 3 (every) appends every occurrence. With header valid set
-an event takes no entry unless the header ID is in the flow's header list. With limit valid
-set an event takes no entry when its end offset is above the limit (unsigned) or it is past
-4 GiB. A table written by hand with keep mode 3 and both valid bits clear keeps every
-occurrence, and keep mode 1 keeps the first, as before.
+by the rules of the specification's Set capacity section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Keep mode
+     - Insert
+   * - 0 (first)
+     - an entry when the content has none. Past 4 GiB an event 2^30 bytes or more after the
+       first entry writes its end offset over it.
+   * - 1 (every)
+     - an entry for every occurrence
+   * - 2 (last)
+     - the end offset is written over the content's first entry, or an entry when it has none
+   * - 3 (none)
+     - no entry
+
+With header valid set an event takes no entry unless the header ID is in the flow's header
+list. With limit valid set an event takes no entry when its end offset is above the limit
+(unsigned) or it is past 4 GiB. The encoding keeps the meaning of a table written before the
+keep fields existed, where bit 22 marked a positional content and bits 23 to 54 were zero. A
+positional content then keeps every occurrence and any other content its first.
 
 A rule with modifier valid set has eight ``RUL_MOD`` entries, one per content, at block x 8 +
 content index. The conditions are those of the Rules section of the specification.

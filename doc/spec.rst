@@ -147,7 +147,7 @@ Flow context
 
 A flow is one direction of a TCP or UDP 5-tuple, with IPv4 addresses in IPv4-mapped IPv6
 form. Its context is 128 bytes in two 64-byte beats. The static beat holds the key, valid
-bit, epoch, rule group and header list. The volatile beat holds what changes with every
+bit, epoch, rule group, header list and mw_rul's two stream offset bits. The volatile beat holds what changes with every
 packet: tick, TCP state and sequence numbers, anomaly, blocked bit and drop sequence, held
 entries, the tail, pending chains and the matched-set count. A write-back moves the volatile
 beat alone unless the static beat changed. ``rtl/include/mw_ctx.vh`` gives every field.
@@ -163,8 +163,8 @@ beat alone unless the static beat changed. ``rtl/include/mw_ctx.vh`` gives every
      - key, valid, epoch, tick
      - 322
    * - mw_rul
-     - rule group, header list (16 IDs of 12 bits), list flags, set count
-     - 209
+     - rule group, header list (16 IDs of 12 bits), list flags, set count, wrapped and high
+     - 211
    * - mw_tro
      - TCP state, next and base sequence, anomaly, held-flow index, hold tick, 4 held entries
      - 223
@@ -503,21 +503,29 @@ is set when bit 32 of N is set, and high takes bit 31 of N. Every other START ke
 and a bad END changes neither. Because high is checked at every START, a wrap is found even
 when the packet that crossed it ended bad. A packet without a slot uses both bits as 0.
 
-An event is past 4 GiB when the flow's wrapped bit is set after its START, or when its end
-offset is below its packet's ``ST_STREAM_OFF`` (the packet crossed the wrap before the
-event's last byte). A check is past 4 GiB when its event is. In such a check every test
-against the stream start fails for every occurrence: offset, depth, and the distance and
-within of content 0. A true offset past 4 GiB would still pass an offset test, but we cannot
-tell an old occurrence from a wrapped one by its 32 bits, so we never let an absolute test
-pass there.
+A packet is past 4 GiB when the flow's wrapped bit is set after its START, or when its scan
+range crosses 2^32 (bit 32 of N is set). Every event and check of such a packet is past
+4 GiB, also an event that ends before the wrap, because the set may already hold an entry of
+the same packet that ended after it. Until then every end offset in the set is a true offset
+below 2^32, and the modifiers are the plain conditions of the table above, exact at any
+distance. For example, with "abcd", then "wxyz" distance 0 on a flow of 3 GiB, "wxyz" at
+end offset 103 and "abcd" at 0xA0000003 do not match, and "wxyz" at 0x90000003 after "abcd"
+at 39 does.
 
-Distance and within of content i >= 1 compare end offsets in serial arithmetic. We say a is
-at or after b when bit 31 of (a - b) mod 2^32 is 0. Distance x holds when E - L - x is at or
-after P, and within w holds when P + w is at or after E, with every sum taken mod 2^32. These
-agree with the conditions of the table above whenever the two occurrences lie less than
-2^31 bytes apart. For example, with "abcd" at E = 0x00000005 (it wrapped inside its packet)
-and the previous content at P = 0xFFFFFFF0, distance 2 holds (0x00000005 - 4 - 2 - P =
-0x0000000F, bit 31 clear) and so does within 32 (P + 32 - E = 0x0000000B).
+In a check past 4 GiB every test against the stream start fails for every occurrence:
+offset, depth, and the distance and within of content 0. A true offset past 4 GiB would
+still pass an offset test, but we cannot tell an old occurrence from a wrapped one by its 32
+bits, so we never let an absolute test pass there.
+
+Distance and within of content i >= 1 in a check past 4 GiB compare end offsets in serial
+arithmetic. We say a is at or after b when bit 31 of (a - b) mod 2^32 is 0. Distance x holds
+when E - L - x is at or after P, and within w holds when P + w is at or after E, with every
+sum taken mod 2^32. These agree with the table above when the tested difference, (E - L - x)
+- P or (P + w) - E of the true offsets, lies in [-2^31, 2^31). Two occurrences less than
+2^31 - 2^17 bytes apart always qualify. For example, with "abcd" at E = 0x00000005 (it
+wrapped inside its packet) and the previous content at P = 0xFFFFFFF0, distance 2 holds
+(0x00000005 - 4 - 2 - P = 0x0000000F, bit 31 clear) and so does within 32 (P + 32 - E =
+0x0000000B).
 
 Set capacity
 ~~~~~~~~~~~~
@@ -558,24 +566,29 @@ An event's insert follows its content's properties in this order:
 
 1. Keep none, or a header that is not in the flow's header list: no entry.
 2. A limit, and the event is past 4 GiB or ends after the limit: no entry.
-3. Keep first: an entry only when the content has none. When the event ends 2^30 bytes or
-   more after the content's first entry (bit 31 or 30 of the difference mod 2^32 is set), its
-   end offset is written over that entry instead, because serial compares cannot reach an
-   entry 2^31 bytes back.
+3. Keep first: an entry only when the content has none. When the event is past 4 GiB and ends
+   2^30 bytes or more after the content's first entry (bit 31 or 30 of the difference mod
+   2^32 is set), its end offset is written over that entry instead, because serial compares
+   cannot reach an entry 2^31 bytes back. Before that the first entry stays.
 4. Keep last: when the content has an entry, its first entry takes the new end offset, and
    the count stays. Otherwise an entry is appended.
 5. Keep every: an entry is appended.
 
-Only an append can overflow the set. Every check result is the one that keeping every
-occurrence would give, as long as neither set overflows, no two occurrences that a check
-compares lie 2^31 bytes or more apart, and no keep-first entry was overwritten. An overwrite
-loses the checks that only the old occurrence served, such as a depth that only it meets or
-a next content that starts within its distance after the new one. For example, take the rule "abcd",
+Only an append that finds 32 entries is a set overflow. An event that takes no entry or
+overwrites one never overflows. In a packet that is not past 4 GiB every check result is the
+one that keeping every occurrence would give, as long as neither set overflows. Past 4 GiB
+this also needs every tested difference to lie in the serial range above and no keep-first
+entry to have been overwritten. An overwrite loses the checks that only the old occurrence
+served, such as a next content that starts within its distance after the new one. Note also
+that an entry 2^32 bytes and a little older looks young to the age test, so the overwrite does
+not bound the age of every entry. For example, take the rule "abcd",
 then "wxyz" within 20, on a flow that carries "abcd" 1,000 times before one "wxyz" and 40
 other strings named only by single-content rules. "abcd" keeps last and the other 40 keep
 none, so the set holds two entries when "wxyz" arrives and the rule passes with the last
 "abcd". A content whose positions pull both ways ("abcd", then "wxyz" distance 2 within 6
-makes "abcd" keep every) still takes an entry for every occurrence below its limit.
+makes "abcd" keep every) still takes an entry for every occurrence below its limit. The keep
+mode is taken over the rules of every header, so a content that pulls late under one header
+and early under another keeps every occurrence even in a flow that lists only one of them.
 
 Shared-content groups
 ~~~~~~~~~~~~~~~~~~~~~
@@ -851,6 +864,9 @@ Departures from the plan
      - Keeping every occurrence of a common positional content overflows the set of a long flow.
    * - Serial compare of relative modifiers, absolute modifiers off past 4 GiB
      - 32-bit end offsets wrap in a flow longer than 4 GiB.
+   * - Plain compares until the flow passes 4 GiB, and a packet that crosses 2^32 counted as past
+     - Serial compares alone get pairs 2^31 apart wrong in flows of 2 to 4 GiB, and a wrapped
+       entry of the crossing packet would be read as a plain number.
    * - Directory sweep after ``FLOW_START``
      - DRAM keeps stale flows across a reset.
    * - Chained rule lists instead of a 16-rule limit per content

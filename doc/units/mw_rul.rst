@@ -155,12 +155,14 @@ neighbouring contents are related, this forward pass tries every combination. Th
 and end offsets are registered with the check, so the check sees the set as s3 saw it even
 though s2 moves on before the hold starts.
 
-Relative bounds are 32-bit serial compares. For each occurrence the bound step forms
-E - L - x and E - w mod 2^32, and the link step takes bit 31 of the difference between these
-and each reachable previous end offset, so a subtract and a sign bit replace each compare of
-the same width. s3 also registers whether the check is past 4 GiB (wrapped, or the event's end
-offset below the packet's stream offset), and then the absolute tests (offset, depth, and
-content 0's distance and within) fail for every occurrence.
+For each occurrence the bound step forms E - L - x and E - w as 34-bit signed numbers, and
+the link step subtracts each reachable previous end offset from them, so a subtract and a
+sign bit replace each compare. s3 also registers whether the check is past 4 GiB (wrapped,
+or the packet's scan range crosses 2^32, both known at the START). A check that is not past
+takes bit 33 of the difference, the plain sign, which is exact for any two end offsets below
+2^32. A check past 4 GiB takes bit 31, the serial sign, and its absolute tests (offset,
+depth, and content 0's distance and within) fail for every occurrence. The select is one mux
+per compare, driven by a registered bit.
 
 An event of a shared content runs ``mw_rul_shared`` in s2 after its insert. It reads the
 shared index for each header ID of the flow that is not a repeat of an earlier one, one a
@@ -207,9 +209,10 @@ The insert reads the keep mode, header and limit from the content entry that s1 
 The header is compared with the 16 IDs of the header list in parallel with the 32 content
 compares that find the content's entries, and so are 32 subtracts that give each entry's age.
 Keep last then writes the end offset over the lowest matching entry and marks its line dirty,
-and the count stays. Keep first does the same when that entry is 2^30 or more old. An event of a content
-with a limit is past 4 GiB when wrapped is set or its end offset is below the packet's
-``ST_STREAM_OFF``, which we register at the START.
+and the count stays. Keep first does the same when the event is past 4 GiB and that entry is
+2^30 or more old. The event is past 4 GiB when wrapped is set or bit 32 of
+``ST_STREAM_OFF + ST_SCAN_LEN`` is set. We form that sum at the START and register it, so
+every event of a crossing packet is past, also one that ends before the wrap.
 
 .. list-table::
    :header-rows: 1
@@ -224,8 +227,8 @@ with a limit is past 4 GiB when wrapped is set or its end offset is below the pa
    * - limit valid, event past 4 GiB or end offset above the limit
      - nothing
    * - keep first
-     - append when the content has no entry, overwrite its first entry when the event ends
-       2^30 or more after it (bit 31 or 30 of the 32-bit difference)
+     - append when the content has no entry. Past 4 GiB, overwrite its first entry when the
+       event ends 2^30 or more after it (bit 31 or 30 of the 32-bit difference).
    * - keep last
      - overwrite the end offset of the content's first entry, or append when it has none
    * - keep every
@@ -262,7 +265,7 @@ The END fields cover every rule matched by a check of the packet.
    * - ``EN_RUL_ALERT_VALID``, ``EN_RUL_ALERT_RULE``
      - lowest matched rule ID with the alert bit
    * - ``EN_RUL_SET_OVF``
-     - an event of the packet found the set full
+     - an append of the packet found 32 entries
 
 Fields without a value are 0. Packets that are not scanned have no events and leave with
 ``EN_RUL_VALID`` = 0.
@@ -270,8 +273,9 @@ Fields without a value are 0. Packets that are not scanned have no events and le
 Set write-back
 --------------
 
-Entries are only appended, so the lines changed since the FILL run from the lowest dirty line
-to the last occupied line. At EVICT we write them in one burst to
+Entries are appended or overwritten in place and never removed, so every line changed since
+the FILL lies between the lowest dirty line and the last occupied line, and we write that
+range. At EVICT we write them in one burst to
 ``set_base + 256 * flow + 64 * first`` with tag 0, so two write-backs of one flow complete in
 order. The EVICT leaves mw_rul only after mw_mem has taken the write request. A later read of
 those lines by mw_flw then finds the write in flight and waits for it. One write-back is
@@ -294,7 +298,8 @@ Events
    * - 2
      - a check passes (a rule matched by two events counts twice)
    * - 3
-     - an insert finds the set full
+     - an append finds 32 entries (an event that takes no entry or overwrites one never
+       pulses it)
    * - 4
      - a check of a rule with modifiers (counter 80)
    * - 5
@@ -311,13 +316,17 @@ The staging buffer holds the lines of a fill until the FILL record reaches mw_ru
 pulses ``stage_done_valid`` when a FILL with set lines has taken them, and mw_flw does not
 read set lines for that handler again before the pulse. A packet that takes the header list
 at a good END sets ``EN_RUL_STATIC``, and mw_vdt then marks the static beat dirty, so the list
-is written back at eviction. A good END that changes wrapped or high sets it too.
+is written back at eviction. A good END also sets it when the wrapped or high bit it commits
+differs from the value the slot held before the START, so a wrap that only the START found is
+written back too.
 
-The modifier stage links 33 by 33 occurrences with two 32-bit serial compares each. It met
-2.5 ns in ``make synth-mw_rul`` with plain 34-bit compares, but its mapping takes about an hour
-of the unit's synthesis. A content whose positions pull both ways keeps every occurrence below
-its limit, so 33 of them still overflow the set. Serial compares give the plain result only for
-occurrences less than 2^31 bytes apart.
+The modifier stage links 33 by 33 occurrences with two 34-bit compares each and a mux on the
+sign bit. It met 2.5 ns in ``make synth-mw_rul`` with the plain 34-bit compares alone. The mux
+and the past 4 GiB select have not been synthesized, and the mapping takes about an hour of
+the unit's synthesis. A content whose positions pull both ways keeps every occurrence below
+its limit, so 33 of them still overflow the set. Past 4 GiB, serial compares give the plain
+result only while the tested difference lies in [-2^31, 2^31), and absolute tests fail even
+for occurrences whose true offset is known to be past 2^32.
 A group line costs two cycles before its first check, and lines are not
 overlapped with each other.
 
@@ -359,9 +368,15 @@ after the last "abcd", which the rule "abcd", then "wxyz" within 20 needs. END f
 the model, started at each packet from the set the specification keeps, and the testbench
 predicts that set and its write-back with the specification's insert rule. In the second, three
 flows meet the wrap: one with high set crosses it inside a packet, a fresh one sees the same
-bytes at the stream start, and one with high set starts its next packet in the low half. The
-model has no serial compares, so these packets carry the matches that the Stream offsets past
-4 GiB rules give, worked by hand, and the stream bits of the EVICT records are checked.
+bytes at the stream start, and one with high set starts its next packet in the low half. Two
+flows below 4 GiB pair "abcd" and "wxyz" more than 2^31 apart ("wxyz" at 0x67 before "abcd"
+at 0xA0000003, and "abcd" at 0x27 before "wxyz" at 0x90000003), where only plain compares
+match as the modifier table does. One packet crosses 2^32 with a 100-byte content that ends
+past the wrap ahead of a 4-byte one that ends before it, and a depth 200 rule must not match.
+A keep-first content 2^30 after its entry stays in a flow below 4 GiB and is overwritten in a
+wrapped one. The model has no serial compares, so these packets carry the matches that the
+Stream offsets past 4 GiB rules give, worked by hand (19 check passes), and the stream bits
+of the EVICT records are checked.
 
 .. list-table::
    :header-rows: 1
