@@ -943,8 +943,9 @@ class Bench {
     if (empty) next.set.clear();
     next.listed = true;
     // Stream offset bits as the specification gives them
-    bool old_wrapped = false, old_high = false;
+    bool old_wrapped = false, old_high = false, stored_wrapped = false;
     if (has_slot && !p.newflow) {
+      stored_wrapped = next.wrapped;
       old_high = next.high;
       old_wrapped = next.wrapped || (p.scan_len && next.high && !(p.stream_off >> 31));
     }
@@ -955,7 +956,8 @@ class Bench {
       next.wrapped = old_wrapped || ((stream_next >> 32) & 1);
       next.high = (stream_next >> 31) & 1;
     }
-    bool stream_change = next.wrapped != old_wrapped || next.high != old_high;
+    // against the bits the slot held before the START
+    bool stream_change = next.wrapped != stored_wrapped || next.high != old_high;
     fr.header_count = next.hdr_cnt;
     fr.header_ids = next.ids;
     fr.set = next.set;
@@ -1788,6 +1790,20 @@ int main(int argc, char **argv) {
     wrap_packet(7, kFlwFilled, false, 0xFFFFFF80u, 0x200, {{kWide, 0x23}, {kNarrow, 0xFFFFFFD3u}}, {});
     if (tb.slot_state[7].set.size() != 2) tb.fail("crossing packet: set differs from the specification");
     for (int slot = 5; slot <= 7; slot++) tb.evict(slot);
+
+    // Flow 39 is listed with high set and not wrapped, as after a bad END at the wrap. Its next
+    // packet starts in the low half and ends past 2^31, so only the START changes a bit, and
+    // the END must still set EN_RUL_STATIC.
+    tb.dram_ctx[39] = Slice{};
+    tb.dram_ctx[39].listed = true;
+    tb.dram_ctx[39].hdr_cnt = 1;
+    tb.dram_ctx[39].ids[0] = 7;
+    tb.dram_ctx[39].high = true;
+    tb.fill(9, 39, false);
+    wrap_packet(9, kFlwFilled, false, 0x7FFFFFF0u, 0x40, {}, {});
+    if (!tb.slot_state[9].wrapped || !tb.slot_state[9].high)
+      tb.fail("stream bits of flow 39 differ from the specification");
+    tb.evict(9);
     const bool want_wrapped[3] = {true, false, true};
     for (int k = 0; k < 3; k++) {
       const Slice &st = tb.slot_state[size_t(1 + k)];
