@@ -707,7 +707,72 @@ the RTL and worked through concrete cases. The rows below are the faults that we
        serial distance from it has bit 31 set, and the rule never matches, although it would
        with every occurrence kept.
      - medium
-     - An occurrence that ends 2^30 bytes or more after a keep-first entry overwrites it. The
-       specification states the checks this can lose and that the keep modes equal keeping
-       every occurrence only for occurrences less than 2^31 bytes apart (``known_issues.rst``).
-     - ``test-rul`` (flow 34, "wxyz" replaced 2^30 later), ``test-ref`` keep-mode cross-check.
+     - Below 4 GiB plain compares decide (DR-77), so this case matches. Past 4 GiB an
+       occurrence that ends 2^30 bytes or more after a keep-first entry overwrites it (DR-80).
+       The specification states the checks this can lose (``known_issues.rst``).
+     - ``test-rul`` (flow 34 keeps "wxyz" below 4 GiB, flow 38 replaces it 2^30 later past
+       the wrap).
+   * - DR-77
+     - Rule "A, then B distance 0" on a flow of 3 GiB that never wrapped, B ending at 103 and
+       A at 0xA0000003. The serial distance (99 - 0xA0000003 = 0x60000060, bit 31 clear)
+       matched B 2.5 GiB before A. "A, then B within 100" failed for the same pair, and
+       "A distance 0" failed with A at 100 and B at 0x90000000.
+     - high
+     - The relative compares stay 34 bits wide. A check that is not past 4 GiB takes the
+       plain sign (bit 33), and only a check past 4 GiB takes bit 31, one mux per compare on
+       a registered select.
+     - ``test-rul`` (flows 35 and 36).
+   * - DR-78
+     - Flow with high set, packet at 0xFFFFFF80 scanning 0x200 bytes. A 100-byte content ends
+       past the wrap (E = 0x23) and is inserted, then a 4-byte content ends at 0xFFFFFFD3. Its
+       event was not past 4 GiB by its own end offset, so "wide depth 200, then narrow" matched
+       through the wrapped 0x23.
+     - high
+     - Every event and check of a packet whose scan range crosses 2^32 is past 4 GiB (bit 32
+       of ``ST_STREAM_OFF + ST_SCAN_LEN``, registered at the START). The per-entry bit of
+       DR-79 was not added.
+     - ``test-rul`` (flow 37).
+   * - DR-79
+     - Past 4 GiB "X offset 4" never matches again, although every occurrence inserted after
+       the wrap has a true offset of at least 2^32 and passes it. Padding a flow with 4 GiB
+       hides it from offset and content-0 distance rules.
+     - medium
+     - Not fixed. One bit per set entry (8 x 47 bits fit a line) would decide these tests
+       exactly, but it changes the set line format, the staging buffer and the write-back, and
+       the loss needs a flow past 4 GiB. Listed in ``known_issues.rst``.
+     - none (stated limit)
+   * - DR-80
+     - R1 "A depth 100, then B" and R2 "A, then C distance 5" make A keep first. A ends at 50
+       and again at 0x60000000, which overwrote the entry, so B at 0x60001000 missed R1 in a
+       flow of 1.5 GiB.
+     - medium
+     - With DR-77 the overwrite is needed only where serial compares are used, so a keep-first
+       entry is overwritten only by an event past 4 GiB.
+     - ``test-rul`` (flows 34 and 38).
+   * - DR-81
+     - A ``RUL_CONTENT`` entry written in the earlier format (bit 22 positional, bit 23 clear)
+       read keep mode 0 (none) for a non-positional content, so "A, B" never matched.
+     - low
+     - Keep modes are encoded 0 first, 1 every, 2 last, 3 none, so an earlier table keeps its
+       meaning. The compiler writes this encoding.
+     - ``test-rul`` (the bench writes positional contents as mode 1 and others as mode 0,
+       and the long-flow phase checks the compiled fields).
+   * - DR-82
+     - P = 0x7FFFFFFF, E = 0 past the wrap, within 100. The occurrences are less than 2^31
+       apart, yet P + w - E = 0x80000063 has bit 31 set, so the stated reach was too wide by up
+       to L + x or w.
+     - low
+     - The specification states the condition on the tested difference, [-2^31, 2^31), and
+       that pairs less than 2^31 - 2^17 bytes apart always meet it.
+     - text only
+   * - DR-83
+     - Stale text: the mw_rul context row gave 209 bits without the stream bits, the unit
+       document said set entries are only appended, and DR-76 named a keep-mode cross-check
+       not in this tree. Unclear text: whether an event that does not append can overflow,
+       what ``EN_RUL_STATIC`` compares the stream bits with, and that keep modes are taken
+       over every header.
+     - low
+     - Text corrected. Only an append that finds 32 entries is an overflow. ``EN_RUL_STATIC``
+       compares with the bits the slot held before the START, which the RTL now does, so a
+       wrap found only at the START is written back.
+     - ``test-rul`` (EVICT stream bits of flows 31 to 33).

@@ -241,20 +241,27 @@ Weaknesses
        by the kernel's out-of-memory killer at 4.3 and 4.8 GB on a machine shared with other
        builds. The 200 worst endpoints are all read enables of the rule list RAM's tiles, so
        the rule check of 8 contents against 32 set entries and the modifier stage have more
-       than 761 ps of slack. These figures are from the design before the serial compares and
-       keep modes. The modifier stage now takes 2,178 32-bit serial compares in place of the
-       34-bit ones, and the insert adds 16 header compares and one limit compare beside the 32
-       content compares, but ``make synth-mw_rul`` has not been run on it. The content table
+       than 761 ps of slack. These figures are from the design before the keep modes and the
+       past 4 GiB select. The modifier stage keeps its 2,178 34-bit compares and adds a mux per
+       compare that takes bit 31 instead of bit 33 past 4 GiB, and the insert adds 16 header
+       compares, one limit compare and 32 age subtracts beside the 32 content compares in one
+       s2 cycle, but ``make synth-mw_rul`` has not been run on it. The limit compare depends
+       only on the event and could move to s1 if the insert path fails. The content table
        grows from 23 to 55 bits a word (2 x 16,384 words).
    * - Stream offsets past 4 GiB
-     - Distance and within of later contents give the plain result only for occurrences less
-       than 2^31 bytes apart, so a set entry more than 2 GiB older than the event can pass or
-       fail wrongly. A keep-first entry is overwritten by an occurrence 2^30 bytes or more
-       after it, which loses the checks that only the old occurrence served (a depth that
-       only it meets, or a next content that starts within its distance after the new one). Past 4 GiB every test against the stream start
-       fails, an offset alone included, although the true offset would pass it. ``test-rul`` states its expected
-       matches for these packets by hand, because the reference model in the tree compares
-       plain numbers.
+     - Below 4 GiB every modifier is exact. Once a flow has wrapped, and in the packet that
+       crosses 2^32, distance and within of later contents are serial compares, which give the
+       plain result only while the tested difference lies in [-2^31, 2^31), so a set entry
+       about 2 GiB or more older than the event can pass or fail wrongly. There a keep-first
+       entry is overwritten by an occurrence 2^30 bytes or more after it, which loses the
+       checks that only the old occurrence served (a next content that starts within its
+       distance after the new one), and an entry 2^32 and a little older looks young and is
+       kept. Past 4 GiB every test against the stream start fails, an offset alone included,
+       although the true offset would pass it. One bit per set entry marking entries inserted
+       before the wrap would decide these exactly. In the crossing packet this also loses
+       absolute matches of its bytes before 2^32. ``test-rul`` states its expected matches for
+       these packets by hand, because the reference model in the tree compares plain
+       numbers.
    * - Set capacity with contents pulled both ways
      - A content whose positions pull both late and early (for example "abcd", then "wxyz"
        distance 2 within 6, which makes "abcd" keep every) takes an entry for each occurrence
