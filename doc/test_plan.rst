@@ -84,7 +84,8 @@ Unit tests
    * - ``test-rul``
      - rule matches against the reference rule evaluation, set commit at END, staging and
        write-back, compiled keep fields, a long flow kept to 3 entries, flows across the
-       4 GiB wrap
+       4 GiB wrap, pairs more than 2^31 apart below 4 GiB, a packet that crosses 2^32, and
+       the keep-first overwrite below and past the wrap
    * - ``test-vdt``
      - verdict table, drop reasons, egress bytes and order, drop sequence, mirror requests
        and the release of mirrored frames
