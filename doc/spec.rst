@@ -501,7 +501,8 @@ offset 0. At its START, wrapped is set when high is set and bit 31 of ``ST_STREA
 clear. At its good END, with N = ``ST_STREAM_OFF`` + ``ST_SCAN_LEN`` as a 33-bit sum, wrapped
 is set when bit 32 of N is set, and high takes bit 31 of N. Every other START keeps the bits,
 and a bad END changes neither. Because high is checked at every START, a wrap is found even
-when the packet that crossed it ended bad. A packet without a slot uses both bits as 0.
+when the packet that crossed it ended bad. A packet without a slot uses both bits as 0, and
+its scan range still counts below.
 
 A packet is past 4 GiB when the flow's wrapped bit is set after its START, or when its scan
 range crosses 2^32 (bit 32 of N is set). Every event and check of such a packet is past
@@ -520,8 +521,8 @@ bits, so we never let an absolute test pass there.
 Distance and within of content i >= 1 in a check past 4 GiB compare end offsets in serial
 arithmetic. We say a is at or after b when bit 31 of (a - b) mod 2^32 is 0. Distance x holds
 when E - L - x is at or after P, and within w holds when P + w is at or after E, with every
-sum taken mod 2^32. These agree with the table above when the tested difference, (E - L - x)
-- P or (P + w) - E of the true offsets, lies in [-2^31, 2^31). Two occurrences less than
+sum taken mod 2^32. These agree with the table above when the tested difference of the true
+offsets, (E - L - x) - P or (P + w) - E, lies in [-2^31, 2^31). Two occurrences less than
 2^31 - 2^17 bytes apart always qualify. For example, with "abcd" at E = 0x00000005 (it
 wrapped inside its packet) and the previous content at P = 0xFFFFFFF0, distance 2 holds
 (0x00000005 - 4 - 2 - P = 0x0000000F, bit 31 clear) and so does within 32 (P + 32 - E =
