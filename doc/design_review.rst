@@ -728,10 +728,10 @@ the RTL and worked through concrete cases. The rows below are the faults that we
        event was not past 4 GiB by its own end offset, so "wide depth 200, then narrow" matched
        through the wrapped 0x23.
      - high
-     - Every event and check of a packet whose scan range crosses 2^32 is past 4 GiB (bit 32
-       of ``ST_STREAM_OFF + ST_SCAN_LEN``, registered at the START). The per-entry bit of
-       DR-79 was not added.
-     - ``test-rul`` (flow 37).
+     - Every event and check of a packet whose scan range crosses 2^32 is past 4 GiB
+       (``ST_STREAM_OFF + ST_SCAN_LEN`` above 2^32, registered at the START). A packet that
+       ends exactly at 2^32 does not cross. The per-entry bit of DR-79 was not added.
+     - ``test-rul`` (flow 37, and flow 36 ending exactly at 2^32).
    * - DR-79
      - Past 4 GiB "X offset 4" never matches again, although every occurrence inserted after
        the wrap has a true offset of at least 2^32 and passes it. Padding a flow with 4 GiB

@@ -505,7 +505,7 @@ when the packet that crossed it ended bad. A packet without a slot uses both bit
 its scan range still counts below.
 
 A packet is past 4 GiB when the flow's wrapped bit is set after its START, or when its scan
-range crosses 2^32 (bit 32 of N is set). Every event and check of such a packet is past
+range crosses 2^32 (N is above 2^32, so a packet that ends exactly at 2^32 does not cross). Every event and check of such a packet is past
 4 GiB, also an event that ends before the wrap, because the set may already hold an entry of
 the same packet that ended after it. Until then every end offset in the set is a true offset
 below 2^32, and the modifiers are the plain conditions of the table above, exact at any

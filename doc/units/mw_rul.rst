@@ -158,7 +158,7 @@ though s2 moves on before the hold starts.
 For each occurrence the bound step forms E - L - x and E - w as 34-bit signed numbers, and
 the link step subtracts each reachable previous end offset from them, so a subtract and a
 sign bit replace each compare. s3 also registers whether the check is past 4 GiB (wrapped,
-or the packet's scan range crosses 2^32, both known at the START). A check that is not past
+or the packet's scan range ends past 2^32, both known at the START). A check that is not past
 takes bit 33 of the difference, the plain sign, which is exact for any two end offsets below
 2^32. A check past 4 GiB takes bit 31, the serial sign, and its absolute tests (offset,
 depth, and content 0's distance and within) fail for every occurrence. The select is one mux
@@ -210,8 +210,8 @@ The header is compared with the 16 IDs of the header list in parallel with the 3
 compares that find the content's entries, and so are 32 subtracts that give each entry's age.
 Keep last then writes the end offset over the lowest matching entry and marks its line dirty,
 and the count stays. Keep first does the same when the event is past 4 GiB and that entry is
-2^30 or more old. The event is past 4 GiB when wrapped is set or bit 32 of
-``ST_STREAM_OFF + ST_SCAN_LEN`` is set. We form that sum at the START and register it, so
+2^30 or more old. The event is past 4 GiB when wrapped is set or ``ST_STREAM_OFF +
+ST_SCAN_LEN`` is above 2^32 (bit 32 set and a low part that is not zero). We form that sum at the START and register it, so
 every event of a crossing packet is past, also one that ends before the wrap.
 
 .. list-table::

@@ -565,9 +565,11 @@ module mw_rul (
 
   // Every check of a packet whose scan range crosses 2^32 counts as past 4 GiB, also one that
   // ends before the wrap, because the set can already hold a wrapped entry of that packet.
+  // A packet that ends exactly at 2^32 holds no wrapped byte and does not cross.
   wire s2_start_now = s2_start && !s2_ops_done;
-  wire s2_past = s2_start_now ? (start_wrapped || s2_stream_next[STREAM_W]) :
-      (pkt_wrapped || pkt_stream_next[STREAM_W]);
+  wire s2_cross = s2_stream_next[STREAM_W] && (s2_stream_next[STREAM_W-1:0] != {STREAM_W{1'b0}});
+  wire pkt_cross = pkt_stream_next[STREAM_W] && (pkt_stream_next[STREAM_W-1:0] != {STREAM_W{1'b0}});
+  wire s2_past = s2_start_now ? (start_wrapped || s2_cross) : (pkt_wrapped || pkt_cross);
 
   // Header list taken by this packet or stream bits changed, reported at a good END so the
   // static beat is written back

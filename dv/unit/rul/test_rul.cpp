@@ -968,7 +968,7 @@ class Bench {
       // The model has no keep modes, so each event is checked by it on the set that the
       // specification keeps before that event
       std::vector<mw_ref::SetEntry> kept = fr.set;
-      bool past = old_wrapped || (((uint64_t(p.stream_off) + p.scan_len) >> 32) & 1);
+      bool past = old_wrapped || uint64_t(p.stream_off) + p.scan_len > (uint64_t(1) << 32);
       std::set<uint32_t> matched;
       int overflows = 0;
       uint64_t counted = want.overflows;
@@ -1525,13 +1525,13 @@ int main(int argc, char **argv) {
     const uint16_t kAbcd = 1, kWxyz = 2, kHdrX = 3, kHdrY = 4, kLim = 5, kPqrs = 6, kTuvw = 7, kWide = 8,
                    kNarrow = 9;
     const uint32_t kLongRule = 0, kHiddenRule = 41, kLimRule = 42, kSerialRule = 43, kDepthRule = 44,
-                   kAfterRule = 45, kNearRule = 46, kCrossRule = 47, kWideRule = 48;
+                   kAfterRule = 45, kNearRule = 46, kCrossRule = 47, kWideRule = 48, kOffsetRule = 49;
     auto unset = [] {
       mw::ContentRef ref;
       return ref;
     };
     mw::RuleSet rs;
-    std::vector<mw_ref::Rule> model_rules(49);
+    std::vector<mw_ref::Rule> model_rules(50);
     std::set<uint16_t> positional;
     std::map<uint16_t, uint32_t> lengths;
     auto add_content = [&](uint16_t id) {
@@ -1616,6 +1616,10 @@ int main(int argc, char **argv) {
     add_rule(kCrossRule, 4, 7, {wide_depth, narrow});
     wide.content = kWide;
     add_rule(kWideRule, 4, 7, {wide, tuvw_plain});
+    mw::ContentRef narrow_offset = unset();
+    narrow_offset.content = kNarrow;
+    narrow_offset.offset = 4;
+    add_rule(kOffsetRule, 4, 7, {narrow_offset});
 
     // Keep fields by the specification's Set capacity rules, worked by hand for these rules
     auto spec = [](int mode, int header, int limit) {
@@ -1636,7 +1640,7 @@ int main(int argc, char **argv) {
     tb.keep_spec[0][kPqrs] = spec(kKeepEvery, -1, -1);  // two header rules, one position unbounded
     tb.keep_spec[0][kTuvw] = spec(kKeepEvery, -1, -1);
     tb.keep_spec[0][kWide] = spec(kKeepFirst, 7, -1);    // one position unbounded
-    tb.keep_spec[0][kNarrow] = spec(kKeepFirst, 7, -1);  // neutral
+    tb.keep_spec[0][kNarrow] = spec(kKeepLast, 7, -1);  // own offset pulls late
     for (uint16_t i = 0; i < 40; i++) tb.keep_spec[0][uint16_t(10 + i)] = spec(kKeepNone, -1, -1);
 
     mwc::Options options;
@@ -1791,6 +1795,15 @@ int main(int argc, char **argv) {
     if (tb.slot_state[7].set.size() != 2) tb.fail("crossing packet: set differs from the specification");
     for (int slot = 5; slot <= 7; slot++) tb.evict(slot);
 
+    // Flow 36 again, fresh with high set: a packet that ends exactly at 2^32 is not past 4 GiB,
+    // and the next one is
+    tb.dram_ctx[36] = Slice{};
+    tb.dram_ctx[36].high = true;
+    tb.fill(10, 36, false);
+    wrap_packet(10, kFlwFilled, false, 0xFFFFFF00u, 0x100, {{kNarrow, 0xFFFFFF13u}}, {kOffsetRule});
+    wrap_packet(10, kFlwHit, false, 0, 0x40, {{kNarrow, 0x13}}, {});
+    tb.evict(10);
+
     // Flow 39 is listed with high set and not wrapped, as after a bad END at the wrap. Its next
     // packet starts in the low half and ends past 2^31, so only the START changes a bit, and
     // the END must still set EN_RUL_STATIC.
@@ -1817,8 +1830,8 @@ int main(int argc, char **argv) {
                 (unsigned long long)tb.seen.matches);
     // Check passes by hand: flow 31 has 3 at "tuvw" in its second packet and 3 at each event of
     // its third (through the pair kept from the second), flow 32 has 4, flow 33 has 3, flow 35
-    // has 1 and flow 36 has 2
-    if (tb.seen.matches != 19) tb.fail("past 4 GiB: rule check passes differ from the 19 stated");
+    // has 1 and flow 36 has 2 and then 1 at the wrap
+    if (tb.seen.matches != 20) tb.fail("past 4 GiB: rule check passes differ from the 20 stated");
     tb.keep_by_spec = false;
     tb.check_dram("long flows");
   }
