@@ -199,10 +199,11 @@ struct Model::State {
   }
 
   // The flow was past 4 GiB at the START of the packet being scanned, whose first byte is at
-  // stream offset first_scanned. An event is past 4 GiB when the flow is, or when its 32-bit end
-  // offset lies below the packet's first byte.
+  // stream offset first_scanned. Every check of the packet is past 4 GiB when the flow is, or
+  // when the packet's scanned bytes reach 2^32 (also the events that end before the wrap).
   bool flow_past = false;
   uint32_t first_scanned = 0;
+  bool packet_crossing = false;
   bool event_past = false;
 
   // positional checks over the matched-content set, the event's own occurrence forced
@@ -211,9 +212,9 @@ struct Model::State {
     if (index == rule.contents.size()) return true;
     const ContentRef& ref = rule.contents[index];
     bool check = config.apply_modifiers;
-    // Bounds from the stream start (offset, depth, and distance or within of content 0) are
-    // plain numbers and fail in a check past 4 GiB. Distance and within of a later content
-    // compare the 32-bit end offsets in serial arithmetic, by the sign bit of the difference.
+    // Bounds from the stream start (offset, depth, and distance or within of content 0) fail in
+    // a check past 4 GiB. There, distance and within of a later content compare the 32-bit end
+    // offsets by the sign bit of their difference. Every other test takes plain numbers.
     auto fits = [&](uint64_t start, uint64_t end) {
       if (!check) return true;
       int64_t s = int64_t(start), e = int64_t(end), p = int64_t(previous_end);
@@ -223,7 +224,7 @@ struct Model::State {
       if (absolute && event_past) return false;
       if (ref.offset != kUnset && s < ref.offset) return false;
       if (ref.depth != kUnset && e > (ref.offset == kUnset ? 0 : ref.offset) + ref.depth) return false;
-      if (index == 0 || !config.serial_offsets) {
+      if (index == 0 || !config.serial_offsets || !event_past) {
         if (ref.distance != kUnset && s < p + distance) return false;
         if (ref.within != kUnset && e > p + (config.within_from_distance ? distance : 0) + ref.within) return false;
         return true;
@@ -271,7 +272,7 @@ struct Model::State {
     auto present = std::find_if(flow.set.begin(), flow.set.end(),
                                 [&](const SetEntry& e) { return e.content == match.content; });
     SetEntry entry{match.content, match.start, match.last()};
-    event_past = flow_past || uint32_t(match.last()) < first_scanned;
+    event_past = flow_past || packet_crossing;
     bool append = positional || present == flow.set.end();
     if (config.keep_modes) {
       auto mode = tables->keep.find(match.content);
@@ -282,9 +283,10 @@ struct Model::State {
                      flow.header_list.end()) {
       } else if (mode->second.limit_valid && (event_past || uint32_t(match.last()) > mode->second.limit)) {
       } else if (mode->second.keep == Keep::kFirst) {
-        // an entry 2^30 or more back is overwritten, because serial compares reach only 2^31
+        // past 4 GiB an entry 2^30 or more back is overwritten, because serial compares reach
+        // only 2^31
         append = present == flow.set.end();
-        if (!append && ((uint32_t(entry.last) - uint32_t(present->last)) >> 30)) *present = entry;
+        if (!append && event_past && ((uint32_t(entry.last) - uint32_t(present->last)) >> 30)) *present = entry;
       } else if (mode->second.keep == Keep::kLast && present != flow.set.end()) {
         *present = entry;
       } else {
@@ -337,6 +339,7 @@ struct Model::State {
     out.new_bytes = uint32_t(length);
     first_scanned = uint32_t(start);
     flow_past = flow.wrapped || (flow.high && !(first_scanned >> 31));
+    packet_crossing = (uint64_t(first_scanned) + length) >> 32;
 
     size_t earliest = config.pending_chains ? 0 : base - std::min(base, config.tail_bytes);
     std::vector<Match> found;
@@ -702,6 +705,16 @@ bool Model::move_stream(const FlowKey& key, uint64_t offset) {
   Flow& flow = it->second;
   if (!flow.tcp || !flow.synced || flow.next != 0 || !flow.runs.empty() || !flow.set.empty()) return false;
   flow.base_seq -= uint32_t(offset);
+  flow.next = offset;
+  return true;
+}
+
+bool Model::jump_stream(const FlowKey& key, uint64_t offset) {
+  auto it = state_->flows.find(key);
+  if (it == state_->flows.end()) return false;
+  Flow& flow = it->second;
+  if (!flow.tcp || !flow.synced || offset < flow.next) return false;
+  flow.base_seq -= uint32_t(offset - flow.next);
   flow.next = offset;
   return true;
 }

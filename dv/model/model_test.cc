@@ -661,6 +661,77 @@ void test_wrap() {
   EXPECT(after.matches.size() == 1 && !has_rule(after, 2));
 }
 
+void test_long_flow() {
+  const uint64_t wrap = uint64_t(1) << 32;
+  Config config;
+  config.apply_modifiers = true;
+
+  test_name = "a flow of 2 to 4 GiB compares plain numbers";
+  Rules apart;
+  apart.content(1, "aaa1");
+  apart.content(2, "bbb2");
+  apart.content(3, "ccc3");
+  apart.content(4, "ddd4");
+  apart.rule(1, kVerdictDrop, {1, 2}).contents[1].distance = 0;
+  apart.rule(2, kVerdictPass | kActionAlert, {3, 4}).contents[1].distance = 0;
+  apart.rule(3, kVerdictPass | kActionAlert, {1, 2}).contents[1].within = 100;
+  Model model(config);
+  model.load_rules(apart.set);
+  Sender s;
+  send(model, s.frame({}, 999, kSyn));
+  Outcome low = send(model, s.frame(text(filler(100) + "bbb2" + filler(46) + "ccc3" + filler(46)), 1000));
+  EXPECT(has_match(low, 2, 100) && has_match(low, 3, 150) && low.rules.empty());
+  EXPECT(model.jump_stream(s.key(), 0xA0000000u));
+  EXPECT(!model.jump_stream(s.key(), 0x10));
+  Outcome high = send(model, s.frame(text(filler(10) + "aaa1" + filler(26) + "ddd4" + filler(10)), 1200));
+  EXPECT(has_match(high, 1, 0xA000000Au) && has_match(high, 4, 0xA0000028u));
+  EXPECT(!has_rule(high, 1) && has_rule(high, 2) && has_rule(high, 3));
+  EXPECT(!model.flow(s.key())->wrapped && model.flow(s.key())->high);
+
+  test_name = "every check of a packet across 2^32 is past 4 GiB";
+  Rules cross;
+  const std::string long_x = "xray" + std::string("yank") + "-over-the-wrap-line-0123456789ab";
+  cross.content(1, long_x);
+  cross.content(2, "yank");
+  cross.content(3, "zulu");
+  cross.rule(1, kVerdictDrop, {1, 2}).contents[0].depth = 200;
+  cross.rule(2, kVerdictPass | kActionAlert, {1, 3});
+  cross.rule(3, kVerdictPass | kActionAlert, {2}).contents[0].offset = 5;
+  cross.rule(4, kVerdictPass | kActionAlert, {2});
+  Model crossing(config);
+  crossing.load_rules(cross.set);
+  Sender c;
+  send(crossing, c.frame({}, 999, kSyn));
+  EXPECT(crossing.move_stream(c.key(), wrap - 0x80));
+  std::string bytes = filler(0x80 - 24) + long_x + filler(0x100);
+  Outcome packet = send(crossing, c.frame(text(bytes), 1000));
+  EXPECT(has_match(packet, 1, wrap - 24) && has_match(packet, 2, wrap - 20));
+  EXPECT(has_rule(packet, 4) && !has_rule(packet, 1) && !has_rule(packet, 3));
+  EXPECT(crossing.flow(c.key())->wrapped);
+  Outcome later = send(crossing, c.frame(text("zulu"), 1000 + uint32_t(bytes.size())));
+  EXPECT(has_rule(later, 2));
+
+  test_name = "keep first below the wrap keeps its first entry";
+  Rules first;
+  first.content(1, "aaa1");
+  first.content(2, "bbb2");
+  first.content(3, "ccc3");
+  first.rule(1, kVerdictDrop, {1, 2}).contents[0].depth = 100;
+  first.rule(2, kVerdictDrop, {1, 3}).contents[1].distance = 5;
+  Model kept(config);
+  kept.load_rules(first.set);
+  Sender k;
+  send(kept, k.frame({}, 999, kSyn));
+  send(kept, k.frame(text(filler(46) + "aaa1" + filler(10)), 1000));
+  EXPECT(kept.jump_stream(k.key(), 0x60000000u));
+  send(kept, k.frame(text("aaa1" + filler(12)), 1060));
+  const Flow* flow = kept.flow(k.key());
+  EXPECT(flow->set.size() == 1 && flow->set[0].last == 49);
+  EXPECT(kept.jump_stream(k.key(), 0x60001000u));
+  Outcome deep = send(kept, k.frame(text("bbb2"), 1076));
+  EXPECT(has_rule(deep, 1));
+}
+
 }  // namespace
 
 // held segments, re-injection, hold timeout and aging (flow.cc)
@@ -784,6 +855,7 @@ int main() {
                                               test_tail,  test_anchor_last_byte,  test_case,          test_set,
                                               test_fail_modes, test_frames,        test_headers,       test_alert_record,
                                               test_udp,   test_modifiers, test_keep_modes, test_wrap,
+                                              test_long_flow,
                                               test_held};
   for (auto& test : tests) test();
   std::printf("model_test: %d checks, %d failed\n", checks, failures);

@@ -330,6 +330,10 @@ class Model {
   // Starts a synced TCP flow that has scanned nothing at stream offset `offset`, as a context
   // with its base sequence number moved back would. False when the flow is not in that state.
   bool move_stream(const FlowKey& key, uint64_t offset);
+  // Moves the next byte of a synced TCP flow forward to stream offset `offset`, keeping its set
+  // and wrap bits, as a context whose base sequence number is moved back between two packets
+  // would. False when the flow is not synced or the offset lies behind its next byte.
+  bool jump_stream(const FlowKey& key, uint64_t offset);
   std::vector<const Flow*> flows() const;
   const std::array<uint64_t, evt::kCount>& counters() const;
   Config& config();

@@ -77,8 +77,8 @@ struct KeepMode {
 
 struct RuleSet {
   std::vector<Rule> rules;
-  // With keep_modes, inserts follow each content's keep mode and positional is not read, and
-  // modifiers follow the rules past 4 GiB (serial distance and within, absolute tests failing)
+  // With keep_modes, inserts follow each content's keep mode and positional is not read, and a
+  // check past 4 GiB fails its absolute tests and takes serial distance and within
   bool keep_modes = false;
   std::map<uint16_t, KeepMode> keep;
   std::set<uint16_t> positional;
@@ -210,21 +210,18 @@ inline bool set_holds(const std::vector<SetEntry>& set, uint16_t content) {
 }
 
 // One occurrence against its modifier. previous_end is the end offset of the occurrence taken
-// for the rule's previous content, or -1 for the rule's first content. With serial, a later
-// content's distance and within compare 32-bit end offsets by the sign of their difference, and
-// past (a check past 4 GiB) fails every test counted from the stream start.
+// for the rule's previous content, or -1 for the rule's first content. With serial and past (a
+// check past 4 GiB), every test counted from the stream start fails and a later content's
+// distance and within compare 32-bit end offsets by the sign bit of their difference. Any other
+// check takes plain numbers, which are exact while the flow has not wrapped.
 inline bool modifier_holds(const Modifier& modifier, uint32_t length, int64_t end, int64_t previous_end,
                            bool serial = false, bool past = false) {
   bool first = previous_end < 0;
-  if (serial && past && ((modifier.flags & (kModOffset | kModDepth)) ||
-                         (first && (modifier.flags & (kModDistance | kModWithin)))))
-    return false;
-  if (serial && !first) {
-    uint32_t e = uint32_t(end), p = uint32_t(previous_end);
-    if ((modifier.flags & kModOffset) && int64_t(end) - int64_t(length) + 1 < int64_t(modifier.offset)) return false;
-    if ((modifier.flags & kModDepth) &&
-        end + 1 > ((modifier.flags & kModOffset) ? int64_t(modifier.offset) : 0) + int64_t(modifier.depth))
+  if (serial && past) {
+    if ((modifier.flags & (kModOffset | kModDepth)) || (first && (modifier.flags & (kModDistance | kModWithin))))
       return false;
+    if (first) return true;
+    uint32_t e = uint32_t(end), p = uint32_t(previous_end);
     if ((modifier.flags & kModDistance) && ((e - p - modifier.distance - length) >> 31)) return false;
     if ((modifier.flags & kModWithin) && ((p + modifier.within - e) >> 31)) return false;
     return true;
@@ -326,7 +323,7 @@ inline bool keep_insert(const RuleSet& rule_set, const FlowRuleState& flow, std:
   if (mode->second.limit_valid && (past || event.end_offset > mode->second.limit)) return true;
   auto present = std::find_if(set.begin(), set.end(), [&](const SetEntry& e) { return e.content == event.content; });
   if (mode->second.keep == Keep::kFirst && present != set.end()) {
-    if ((event.end_offset - present->end_offset) >> 30) present->end_offset = event.end_offset;
+    if (past && ((event.end_offset - present->end_offset) >> 30)) present->end_offset = event.end_offset;
     return true;
   }
   if (mode->second.keep == Keep::kLast && present != set.end()) {
@@ -343,8 +340,9 @@ inline bool keep_insert(const RuleSet& rule_set, const FlowRuleState& flow, std:
 // header ID is in the flow's header list and each of its contents is in the set or is the
 // event's own content (which counts even when the set was full), with every modifier holding.
 // A shared content checks only the rules that its groups select.
-// With keep modes, the wrap bits of the flow and the packet's scan decide which events are past
-// 4 GiB, and the bits move only when the packet scanned bytes.
+// With keep modes, the wrap bits of the flow and the packet's scan decide which checks are past
+// 4 GiB, and the bits move only when the packet scanned bytes. Every check of a packet whose
+// scan range reaches 2^32 is past 4 GiB, also one whose event ends before the wrap.
 inline PacketRuleResult evaluate_packet(const RuleSet& rule_set, const FlowRuleState& flow,
                                         const std::vector<ContentEvent>& events, const PacketScan& scan = {}) {
   PacketRuleResult result;
@@ -352,16 +350,17 @@ inline PacketRuleResult evaluate_packet(const RuleSet& rule_set, const FlowRuleS
   std::set<uint32_t> matched;
   bool scanned = scan.scan_length != 0;
   bool flow_past = flow.wrapped || (scanned && flow.high && !(scan.stream_offset >> 31));
+  uint64_t reach = uint64_t(scan.stream_offset) + scan.scan_length;
+  bool crossing = scanned && (reach >> 32);
+  bool past = rule_set.keep_modes && (flow_past || crossing);
   result.wrapped = flow_past;
   result.high = flow.high;
   if (scanned) {
-    uint64_t reach = uint64_t(scan.stream_offset) + scan.scan_length;
-    result.wrapped = flow_past || (reach >> 32);
+    result.wrapped = flow_past || crossing;
     result.high = (reach >> 31) & 1;
   }
 
   for (const ContentEvent& event : events) {
-    bool past = rule_set.keep_modes && (flow_past || event.end_offset < scan.stream_offset);
     if (rule_set.keep_modes) {
       if (!keep_insert(rule_set, flow, result.set, event, past)) result.set_overflow = true;
     } else if (rule_set.positional.count(event.content) || !set_holds(result.set, event.content)) {

@@ -383,20 +383,86 @@ int main() {
   std::printf("2000 random flows under keep modes: %d rule matches, %d packets with a smaller set\n", keep_matches,
               kept_fewer);
 
-  // a keep-first entry is overwritten by an event 2^30 or more after it
+  // keep first below the wrap: "A depth 100, then B" and "A, then C distance 5". The entry of
+  // A at 50 stays when A recurs 1.5 GiB later, so B at 0x60001000 still completes the first rule.
+  Modifier none;
+  Modifier after{kModDistance, 0, 0, 0, 0};
   {
-    Modifier none;
-    Modifier after{kModDistance, 0, 0, 0, 0};
+    Modifier shallow{kModDepth, 0, 100, 0, 0};
+    Modifier five{kModDistance, 0, 0, 5, 0};
+    RuleSet first_kept = make_rule_set({{kRuleVerdictDrop, 0, {60, 61}, {shallow, none}},
+                                        {kRuleVerdictDrop, 0, {60, 62}, {none, five}}},
+                                       {}, {}, {{60, 4}, {61, 4}, {62, 4}});
+    first_kept.keep_modes = true;
+    REF_CHECK(first_kept.keep.at(60).keep == Keep::kFirst && !first_kept.keep.at(60).limit_valid);
+    FlowRuleState state;
+    state.header_count = 1;
+    PacketRuleResult early = evaluate_packet(first_kept, state, {{60, 50}}, {40, 20});
+    commit_packet(state, early);
+    PacketRuleResult again = evaluate_packet(first_kept, state, {{60, 0x60000003}}, {0x60000000, 8});
+    REF_CHECK(again.set.size() == 1 && again.set[0].end_offset == 50);
+    commit_packet(state, again);
+    PacketRuleResult later = evaluate_packet(first_kept, state, {{61, 0x60001003}}, {0x60001000, 8});
+    REF_CHECK(later.matched == std::vector<uint32_t>{0});
+  }
+
+  // keep first past the wrap: an entry 2^30 or more behind the event is overwritten
+  {
     RuleSet far = make_rule_set({{kRuleVerdictPass, 0, {60, 61}, {none, after}}}, {}, {}, {{60, 4}, {61, 4}});
     far.keep_modes = true;
     FlowRuleState state;
     state.header_count = 1;
+    state.wrapped = true;
     PacketRuleResult first = evaluate_packet(far, state, {{60, 10}}, {7, 8});
     commit_packet(state, first);
     PacketRuleResult near = evaluate_packet(far, state, {{60, 10 + (1u << 30) - 1}}, {10 + (1u << 30) - 8, 8});
     REF_CHECK(near.set.size() == 1 && near.set[0].end_offset == 10);
-    PacketRuleResult past = evaluate_packet(far, state, {{60, 10 + (1u << 30)}}, {10 + (1u << 30) - 7, 8});
-    REF_CHECK(past.set.size() == 1 && past.set[0].end_offset == 10 + (1u << 30));
+    PacketRuleResult aged = evaluate_packet(far, state, {{60, 10 + (1u << 30)}}, {10 + (1u << 30) - 7, 8});
+    REF_CHECK(aged.set.size() == 1 && aged.set[0].end_offset == 10 + (1u << 30));
+  }
+
+  // a flow of 2 to 4 GiB that has not wrapped compares plain numbers at any distance
+  {
+    Modifier within{kModWithin, 0, 0, 0, 100};
+    RuleSet apart = make_rule_set({{kRuleVerdictDrop, 0, {70, 71}, {none, after}},
+                                   {kRuleVerdictDrop, 0, {72, 73}, {none, after}},
+                                   {kRuleVerdictDrop, 0, {70, 71}, {none, within}}},
+                                  {}, {}, {{70, 4}, {71, 4}, {72, 4}, {73, 4}});
+    apart.keep_modes = true;
+    FlowRuleState state;
+    state.header_count = 1;
+    PacketRuleResult low = evaluate_packet(apart, state, {{71, 103}, {72, 203}}, {0, 300});
+    commit_packet(state, low);
+    PacketRuleResult high = evaluate_packet(apart, state, {{70, 0xA0000003}, {73, 0x90000003 + 0x10000000}},
+                                            {0xA0000000, 0x100});
+    REF_CHECK(!high.wrapped && high.high);
+    REF_CHECK((high.matched == std::vector<uint32_t>{1, 2}));
+
+    // the same pair past the wrap is 2^31 or more apart, where serial compares are not exact
+    REF_CHECK(modifier_holds(after, 4, 103, 0xA0000003, true, true));
+    REF_CHECK(!modifier_holds(after, 4, 103, 0xA0000003, true, false));
+  }
+
+  // a packet that crosses 2^32: X (100 bytes) ends past the wrap and is inserted, then Y ends
+  // before it. "X depth 200, then Y" must not match, because every check of the packet is past
+  // 4 GiB and X truly ends past 4 GiB. Keeping every occurrence gives the same result.
+  {
+    Modifier deep{kModDepth, 0, 200, 0, 0};
+    std::vector<Rule> rules = {{kRuleVerdictDrop, 0, {80, 81}, {deep, none}}, {kRuleVerdictDrop, 0, {80, 82}}};
+    RuleSet cross = make_rule_set(rules, {}, {}, {{80, 100}, {81, 4}, {82, 4}});
+    cross.keep_modes = true;
+    RuleSet limited = make_rule_set({rules[0]}, {}, {}, {{80, 100}, {81, 4}, {82, 4}});
+    limited.keep_modes = true;
+    REF_CHECK(limited.keep.at(80).limit_valid && limited.keep.at(80).limit == 199);
+    FlowRuleState state;
+    state.header_count = 1;
+    state.high = true;
+    PacketScan scan{0xFFFFFF80u, 0x200};
+    std::vector<ContentEvent> events = {{80, 0x23}, {81, 0xFFFFFFD3u}};
+    PacketRuleResult kept = evaluate_packet(cross, state, events, scan);
+    PacketRuleResult bounded = evaluate_packet(limited, state, events, scan);
+    REF_CHECK(kept.set.size() == 2 && kept.set[0].content == 80 && kept.matched.empty() && kept.wrapped);
+    REF_CHECK(bounded.set.size() == 1 && bounded.set[0].content == 81 && bounded.matched.empty());
   }
 
   // the serial example: previous end 0xFFFFFFF0, a 4-byte content ending at 5, distance 2,
