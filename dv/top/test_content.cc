@@ -1148,6 +1148,7 @@ int content_test(int argc, char** argv) {
   if (options.test == "swap-held") return test_swap_held(options);
   if (options.test == "cover") return test_cover(options);
   if (options.test == "wrap") return test_wrap(options);
+  if (options.test == "wrapfix") return test_wrapfix(options);
   if (options.test == "setcap") return test_setcap(options);
   if (options.test == "dr7split") return test_dr7split(options);
   if (options.test == "oneflow") return test_oneflow(options);

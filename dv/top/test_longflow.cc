@@ -150,7 +150,9 @@ int test_wrap(const Options& options) {
     stream.put(wrap + 210, texts[6]);    // within 260 of W - 35, in a later packet
     stream.put(wrap + 250, texts[3]);    // depth 400 would hold on the low 32 bits
     stream.put(wrap + 300, texts[4]);    // offset 5 would hold on the low 32 bits
-    const uint64_t cuts[] = {origin, origin + 100, wrap, wrap + 200, wrap + 400};
+    // the second packet ends one byte short of 2^32, because a packet that reaches it checks
+    // every event as past 4 GiB
+    const uint64_t cuts[] = {origin, origin + 100, wrap - 1, wrap + 200, wrap + 400};
     std::vector<uint64_t> ids;
     for (int i = 0; i < 4; i++) {
       ids.push_back(checker.send(flow.frame(stream.cut(cuts[i], cuts[i + 1]))));
@@ -174,6 +176,128 @@ int test_wrap(const Options& options) {
     }
     printf("RESULT wrap_events %lu events\n", (unsigned long)checker.events_checked());
     printf("RESULT wrap_alerts %zu records\n", bench.ring.records.size());
+  } catch (const std::exception& e) {
+    checker.fail(std::string("stopped: ") + e.what());
+  }
+  return report(bench, options.test);
+}
+
+// Two flows of one cache set, evicted and moved in DRAM. The first carries B and C near the
+// stream start and then jumps to 2.5 GiB, where A and D come more than 2^31 bytes later. Below
+// the wrap the relative tests are plain numbers, so "A, then B distance 0" must not match and
+// "C, then D distance 0" must. The second starts 128 bytes before 2^32 and its first packet
+// crosses it. X ends past the wrap, Y (inside X) ends before it, and every check of the packet
+// is past 4 GiB, so neither "X depth 200, then Y" nor "Y offset 5" may match.
+int test_wrapfix(const Options& options) {
+  Bench bench(options.seed, options.watchdog, options.seconds);
+  Strings strings;
+  const std::string long_x = "xray" + std::string("yankee") + "-over-the-wrap-line-0123456789";
+  const char* texts[] = {"alpha1", "bravo2", "charl3", "delta4", "yankee", "zulu99"};
+  for (uint32_t i = 0; i < 4; i++) strings.rules.contents[i + 1] = text_content(i + 1, texts[i]);
+  strings.rules.contents[5] = text_content(5, long_x);
+  strings.rules.contents[6] = text_content(6, texts[4]);
+  strings.rules.contents[7] = text_content(7, texts[5]);
+  const int64_t u = mw::kUnset;
+  auto& rules = strings.rules.rules;
+  rules[20] = alert_rule(20, {mw::ContentRef{1}, with(2, u, u, 0, u)});
+  rules[21] = alert_rule(21, {mw::ContentRef{3}, with(4, u, u, 0, u)});
+  rules[22] = alert_rule(22, {mw::ContentRef{1}, with(2, u, u, u, 100)});
+  rules[30] = alert_rule(30, {with(5, u, 200, u, u), mw::ContentRef{6}});
+  rules[31] = alert_rule(31, {mw::ContentRef{5}, mw::ContentRef{7}});
+  rules[32] = alert_rule(32, {with(6, 5, u, u, u)});
+  rules[33] = alert_rule(33, {mw::ContentRef{6}});
+
+  mw_ref::H3Table h3 = mw_ref::read_h3_table(options.h3);
+  mwc::Options compile_options;
+  compile_options.shared_from = kSharedFrom;
+  mwc::Image image = mwc::compile(strings.rules, h3, compile_options);
+  mw::Config config = content_config();
+  Checker checker(bench, config);
+  checker.model().load_rules(image.rules);
+  tb::DramLayout layout;
+  try {
+    if (!bring_up(bench, image, layout, 0, true)) return report(bench, options.test);
+    bench.mac.mode = tb::Mac::Mode::kBurst;
+
+    // both flows, the first with B at 100 and C at 150, then ten more of their cache set
+    std::vector<Sender> set = same_set(bench.rng, 12);
+    Sender& apart = set[0];
+    Sender& cross = set[1];
+    checker.send(apart.frame("", 0x02));
+    checker.send(cross.frame("", 0x02));
+    StreamText low(0, 300);
+    low.put(100, texts[1]);
+    low.put(150, texts[2]);
+    uint64_t low_id = checker.send(apart.frame(low.cut(0, 300)));
+    settle(bench, checker, 100000);
+    uint64_t evictions = bench.counter(14);
+    for (size_t i = 2; i < set.size(); i++) checker.send(set[i].frame("", 0x02));
+    settle(bench, checker, 200000);
+    bench.run(4000);
+    if (bench.counter(14) < evictions + 2) checker.fail("fewer than two evictions after ten flows of the same cache set");
+
+    // new base sequence numbers, so that the next byte of each flow lands where the case needs it
+    const uint64_t far = 0xA0000000u, origin = kStreamWrap - 0x80;
+    struct Move {
+      Sender* flow;
+      uint64_t offset;
+    };
+    bool moved = true;
+    for (Move move : {Move{&apart, far}, Move{&cross, origin}}) {
+      uint64_t line = context_line(bench, layout, *move.flow);
+      if (!line || !bench.dram.written(line)) {
+        checker.fail("a flow's context was not written back to DRAM, so its base cannot be moved");
+        moved = false;
+        continue;
+      }
+      std::array<uint8_t, 64> beat = bench.dram.read_line(line);
+      uint32_t next_seq = uint32_t(bits_of(beat, kCxNextSeq, 32));
+      if (!bits_of(beat, kCxSeqValid, 1) || next_seq != move.flow->seq)
+        checker.fail("the evicted context holds next " + std::to_string(next_seq) + ", the flow sends " +
+                     std::to_string(move.flow->seq));
+      set_bits(beat, kCxBaseSeq, 32, uint32_t(next_seq - uint32_t(move.offset)));
+      bench.dram.poke(line, beat);
+      Sender copy = *move.flow;
+      std::vector<uint8_t> probe = copy.frame("");
+      if (!checker.model().jump_stream(mw::parse_frame(probe.data(), probe.size(), config).key, move.offset))
+        checker.fail("the model could not move a flow's stream");
+    }
+    if (!moved) {
+      finish_checks(bench, checker);
+      return report(bench, options.test);
+    }
+
+    // A at 2.5 GiB + 10 after B, D 2.5 GiB after C
+    StreamText high(far, 200);
+    high.put(far + 10, texts[0]);
+    high.put(far + 40, texts[3]);
+    uint64_t high_id = checker.send(apart.frame(high.cut(far, far + 200)));
+
+    // X from 2^32 - 24 to 2^32 + 15, Y from 2^32 - 20, then Z in the next packet
+    StreamText around(origin, 0x280);
+    around.put(kStreamWrap - 24, long_x);
+    around.put(origin + 0x240, texts[5]);
+    uint64_t cross_id = checker.send(cross.frame(around.cut(origin, origin + 0x200)));
+    uint64_t after_id = checker.send(cross.frame(around.cut(origin + 0x200, origin + 0x280)));
+    settle(bench, checker, 200000);
+    finish_checks(bench, checker);
+
+    // the model's own reading of the cases, so that a model slip cannot hide a design fault
+    const std::vector<std::pair<uint64_t, std::set<uint32_t>>> expected = {
+        {low_id, {}}, {high_id, {21, 22}}, {cross_id, {33}}, {after_id, {31}}};
+    const char* names[] = {"B and C", "A and D at 2.5 GiB", "X and Y across 2^32", "Z after the wrap"};
+    for (size_t i = 0; i < expected.size(); i++) {
+      const mw::Outcome& out = checker.outcome(expected[i].first);
+      std::set<uint32_t> got(out.rules.begin(), out.rules.end());
+      if (got != expected[i].second) {
+        std::string text;
+        for (uint32_t r : got) text += " " + std::to_string(r);
+        checker.fail(std::string("model: the packet with ") + names[i] + " matches rules" + text +
+                     ", the case needs another set");
+      }
+    }
+    printf("RESULT wrapfix_events %lu events\n", (unsigned long)checker.events_checked());
+    printf("RESULT wrapfix_alerts %zu records\n", bench.ring.records.size());
   } catch (const std::exception& e) {
     checker.fail(std::string("stopped: ") + e.what());
   }

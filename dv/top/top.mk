@@ -186,11 +186,14 @@ test-top-swapreset: top-build
 
 # Long flows, the split request of DR-7 and one flow at line rate (dv/top/test_longflow.cc),
 # the tables loaded on the table write bus
-TOP_TESTS += test-top-wrap test-top-setcap test-top-dr7split test-top-oneflow
-.PHONY: test-top-wrap test-top-setcap test-top-dr7split test-top-oneflow
+TOP_TESTS += test-top-wrap test-top-wrapfix test-top-setcap test-top-dr7split test-top-oneflow
+.PHONY: test-top-wrap test-top-wrapfix test-top-setcap test-top-dr7split test-top-oneflow
 
 test-top-wrap: top-build
 	@$(TOP_RUN) --test wrap --seed 51 || { echo "FAIL test-top-wrap"; exit 1; }
+
+test-top-wrapfix: top-build
+	@$(TOP_RUN) --test wrapfix --seed 58 || { echo "FAIL test-top-wrapfix"; exit 1; }
 
 test-top-setcap: top-build
 	@$(TOP_RUN) --test setcap --seed 52 || { echo "FAIL test-top-setcap"; exit 1; }
