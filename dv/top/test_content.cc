@@ -78,6 +78,14 @@ class Checker {
   std::vector<std::pair<uint32_t, uint64_t>> event_cycles_;
 
   mw::Model& model() { return model_; }
+
+  // Moves the flow's next byte forward in the model. The link is checked after the run, so the
+  // scan order check takes the new offset from the next frame sent.
+  bool jump_stream(const mw::FlowKey& key, uint64_t offset) {
+    if (!model_.jump_stream(key, offset)) return false;
+    jumps_[key] = {frames_.size(), offset};
+    return true;
+  }
   uint64_t sent() const { return frames_.size(); }
   uint64_t passes() const { return passes_; }
   uint64_t events_checked() const { return events_checked_; }
@@ -362,6 +370,11 @@ class Checker {
       fail(where + ": START carries another frame's sequence number");
 
     bool scan = packet.start.field(kStTroAct, 3) == uint64_t(kTroScan);
+    auto jump = jumps_.find(key);
+    if (jump != jumps_.end() && id >= jump->second.first) {
+      next_offset_[key] = jump->second.second;
+      jumps_.erase(jump);
+    }
     auto next = next_offset_.find(key);
     uint64_t near = out.scanned ? out.stream_start : next != next_offset_.end() ? next->second : 0;
     uint64_t first = unwrap(packet.start.field(kStStreamOff, 32), near);
@@ -469,6 +482,7 @@ class Checker {
   std::map<mw::FlowKey, std::vector<uint64_t>> per_flow_;
   std::map<mw::FlowKey, size_t> taken_;
   std::map<mw::FlowKey, uint64_t> next_offset_;
+  std::map<mw::FlowKey, std::pair<uint64_t, uint64_t>> jumps_;  // first frame after it, offset
   std::map<std::vector<uint8_t>, std::deque<uint64_t>> expected_;
   std::vector<std::array<uint8_t, 64>> alerts_;
   uint64_t passes_ = 0;

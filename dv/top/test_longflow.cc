@@ -259,7 +259,7 @@ int test_wrapfix(const Options& options) {
       bench.dram.poke(line, beat);
       Sender copy = *move.flow;
       std::vector<uint8_t> probe = copy.frame("");
-      if (!checker.model().jump_stream(mw::parse_frame(probe.data(), probe.size(), config).key, move.offset))
+      if (!checker.jump_stream(mw::parse_frame(probe.data(), probe.size(), config).key, move.offset))
         checker.fail("the model could not move a flow's stream");
     }
     if (!moved) {
