@@ -181,7 +181,18 @@ Top-level tests
        as the SYN set them). Distance and within pair occurrences across the wrap, within one
        packet and across packets, a string runs across the wrap at a segment boundary, and
        offset and depth rules that the low 32 bits would pass must not match after the wrap.
-       An offset rule must still match after a pure ACK in the upper half of the offsets
+       An offset rule must still match after a pure ACK in the upper half of the offsets, in a
+       packet that ends one byte short of 2^32
+   * - ``test-top-wrapfix``
+     - two flows of one cache set, evicted and moved in their DRAM contexts. The first
+       carries "bravo2" at 100 and "charl3" at 150, then jumps to 2.5 GiB with "alpha1" and
+       "delta4". "alpha1, then bravo2 distance 0" must not match, while "charl3, then delta4
+       distance 0" and "alpha1, then bravo2 within 100" must, although each pair lies more
+       than 2^31 bytes apart. The second starts 128 bytes before 2^32, and its first packet
+       crosses it with a 40-byte string ("xrayyankee-over-...") from 2^32 - 24, which holds
+       "yankee" from 2^32 - 20. Every check of that packet is past 4 GiB, so neither "xray...
+       depth 200, then yankee" nor "yankee offset 5" may match, and "xray..., then zulu99"
+       must match in the next packet
    * - ``test-top-setcap``
      - one flow in a fail-closed group with 1,000 occurrences of a content that keeps its
        last occurrence ("posit1", then "qfinal" within 8) and 40 strings of single-content
@@ -495,18 +506,26 @@ Long flows in the model
 The model counts stream offsets in 64 bits, so a flow past 4 GiB keeps its true offsets
 there. The link and the alert record carry 32 bits, and the content tests compare them with
 the model's offsets modulo 2^32, taking the value nearest to the model's. The checks follow
-the specification's rules past 4 GiB. Distance and within of a later content use the sign of
-the 32-bit difference, and a check whose event is past 4 GiB fails every bound counted from
-the stream start. The model keeps the wrapped and high bits per flow and moves them only with
-a packet that scans bytes. A test can start a flow that has scanned nothing at any stream offset
-(``Model::move_stream``), as ``test-top-wrap`` does after it moves the base in DRAM.
+the specification's rules past 4 GiB. A check is past 4 GiB when its flow has wrapped or its
+packet's scanned bytes reach 2^32, so a packet that ends exactly at 2^32 counts too. In such a
+check every bound counted from the stream start fails, and distance and within of a later
+content use the sign of the 32-bit difference. Every other check compares plain numbers, which
+are exact for any two occurrences below the wrap. A keep-first entry is overwritten by an
+occurrence 2^30 bytes or more after it only in a check past 4 GiB. The model keeps the wrapped
+and high bits per flow and moves them only with a packet that scans bytes. A test can start a
+flow that has scanned nothing at any stream offset (``Model::move_stream``), or move the next
+byte of a flow forward and keep its set (``Model::jump_stream``), as ``test-top-wrap`` and
+``test-top-wrapfix`` do after they move the base in DRAM.
 
 The set keeps occurrences by each content's keep mode, header and limit, which the model
 derives from the rule set itself and not from the compiler's tables. ``test-model`` checks
-the modes of seven rule shapes, a content kept last over 1,000 occurrences and the example of
-the specification across the wrap. ``test-ref`` compares the keep modes of the unit
-reference functions with a set that keeps every occurrence over 2,000 random flows of three
-packets near the wrap, and both must give the same rule matches.
+the modes of seven rule shapes, a content kept last over 1,000 occurrences, the example of
+the specification across the wrap, and three long-flow cases: a flow that jumps to 2.5 GiB
+with pairs more than 2^31 bytes apart in both orders, a packet across 2^32 whose first event
+ends past it, and a keep-first entry that stays when its content recurs 1.5 GiB later.
+``test-ref`` runs the same three cases on the unit reference functions and compares their
+keep modes with a set that keeps every occurrence over 2,000 random flows of three packets
+near the wrap, and both must give the same rule matches.
 
 Invariants
 ----------
