@@ -18,18 +18,15 @@ Failing tests
      - Reason
    * - ``test-top-missrate``
      - The miss target is missed (Targets below). Outside ``make test``.
-   * - ``test-top-wrap``
-     - A flow whose context starts 300 bytes before the 4 GiB wrap. Every event and the
-       distance and within matches across the wrap agree with the model, but the offset rule
-       and the depth rule also match after the wrap, because mw_rul compares the low 32 bits
-       of the offsets as plain numbers. The test passes with the mw_rul change for long flows (wrap bits,
-       serial compares and keep modes), which is not yet in this tree.
-   * - ``test-top-setcap``
-     - One flow with 1,000 occurrences of "posit1" and 40 single-content matches. mw_rul gives
-       every occurrence of a positional content and the first of every other content an
-       entry, so 1,009 inserts find the set full and 50 of 52 frames are dropped by the fail
-       mode, where the keep modes of the specification keep two entries. It passes with no
-       overflow with the mw_rul change for long flows.
+   * - ``test-top-wrapfix``
+     - Two flows moved in their DRAM contexts. In the flow that jumps to 2.5 GiB, mw_rul
+       matches "alpha1, then bravo2 distance 0" with "bravo2" 2.5 GiB before "alpha1" and
+       misses "charl3, then delta4 distance 0" with "delta4" 2.5 GiB after "charl3", because it
+       takes serial compares at any distance below the wrap. In the packet across 2^32 it
+       matches "xray... depth 200, then yankee" and "yankee offset 5", because it checks an
+       event that ends before the wrap as not past 4 GiB. The test passes with the mw_rul change
+       that compares plain numbers below the wrap and counts every check of a packet across
+       2^32 as past 4 GiB, which is not yet in this tree.
    * - ``test-top-oneflow``
      - One TCP flow of 64-byte frames at line rate gives 74.5 Mpps with no match and 26.4 Mpps
        with an alerting match in each frame (24.9 Mpps with a string open across every
