@@ -40,12 +40,6 @@ Failing tests
        every small frame carries a candidate. mw_hif keeps up to 64 record writes outstanding.
        With 16, the testbench host's 60-cycle write response would allow at most one record
        every four cycles, below one a frame. Outside ``make test``.
-   * - ``test-top-fullset``
-     - Every frame, verdict and content event agrees with the model, but the ``RUL_SET_OVF``
-       counter reads 47 against the model's 60. mw_rul now keeps each content's occurrences
-       by its keep mode, and the reference model in this tree still keeps every occurrence
-       of a content of a rule with modifiers, so it overflows more often. Outside
-       ``make test``.
 
 Features not built or off at the top level
 ------------------------------------------
