@@ -18,15 +18,6 @@ Failing tests
      - Reason
    * - ``test-top-missrate``
      - The miss target is missed (Targets below). Outside ``make test``.
-   * - ``test-top-wrapfix``
-     - Two flows moved in their DRAM contexts. In the flow that jumps to 2.5 GiB, mw_rul
-       matches "alpha1, then bravo2 distance 0" with "bravo2" 2.5 GiB before "alpha1" and
-       misses "charl3, then delta4 distance 0" with "delta4" 2.5 GiB after "charl3", because it
-       takes serial compares at any distance below the wrap. In the packet across 2^32 it
-       matches "xray... depth 200, then yankee" and "yankee offset 5", because it checks an
-       event that ends before the wrap as not past 4 GiB. The test passes with the mw_rul change
-       that compares plain numbers below the wrap and counts every check of a packet across
-       2^32 as past 4 GiB, which is not yet in this tree.
    * - ``test-top-oneflow``
      - One TCP flow of 64-byte frames at line rate gives 74.5 Mpps with no match and 26.4 Mpps
        with an alerting match in each frame (24.9 Mpps with a string open across every
