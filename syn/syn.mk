@@ -77,7 +77,7 @@ PNR_FLOW = nice -n 10 $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) \
   MW_ROOT=$(CURDIR) MW_UNIT=$(1) MW_PARAMS="$(PNR_PARAMS_$(1))" MW_LAYOUT=1 \
   NUM_CORES=$(PNR_JOBS) $(PNR_VARS_$(1))
 
-.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-check-,$(PNR_UNITS))
+.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-check-,$(PNR_UNITS)) $(addprefix pnr-grt-,$(PNR_UNITS))
 
 pnr:
 	@echo "pnr: layout unit by unit from syn/config.mk, at the sizes in syn/syn.mk"
@@ -97,6 +97,17 @@ $(addprefix pnr-check-,$(PNR_UNITS)): pnr-check-%:
 	@$(call PNR_FLOW,$*) run RUN_SCRIPT=$(CURDIR)/syn/layout_report.tcl RUN_LOG_NAME_STEM=layout_report > $(PNR_BUILD)/$*/report.log 2>&1 || \
 	  { tail -n 30 $(PNR_BUILD)/$*/report.log; echo "FAIL pnr $* (report)"; exit 1; }
 	@scripts/pnr_report.py $(PNR_BUILD) $*
+
+# Slack after global routing, for a unit whose detailed routing has not finished. Its
+# figures are estimates from the global routes, not the sign-off of pnr-check.
+$(addprefix pnr-grt-,$(PNR_UNITS)): pnr-grt-%:
+	@test -f $(PNR_BUILD)/$*/results/asap7/milkweed_$*/base/5_1_grt.odb || \
+	  { echo "FAIL pnr-grt $*: no global route, run make pnr-$* first"; exit 1; }
+	@$(call PNR_FLOW,$*) run RUN_SCRIPT=$(CURDIR)/syn/grt_report.tcl RUN_LOG_NAME_STEM=grt_report > $(PNR_BUILD)/$*/grt_report.log 2>&1 || \
+	  { tail -n 30 $(PNR_BUILD)/$*/grt_report.log; echo "FAIL pnr-grt $* (report)"; exit 1; }
+	@grep "^RESULT grt_" $(PNR_BUILD)/$*/grt_report.log | tee $(PNR_BUILD)/$*/grt_figures.txt
+	@test $$(grep -c "^RESULT grt_" $(PNR_BUILD)/$*/grt_figures.txt) -eq 6 || \
+	  { echo "FAIL pnr-grt $*: figures missing"; exit 1; }
 
 # Gate-level checks on the synthesized netlist of the mw_csr layout build: one top-level test
 # with the netlist in place of the unit's RTL, and the netlist alone through reset from
