@@ -120,11 +120,12 @@ Features not built or off at the top level
        in the top-level tests.
    * - Layout
      - ``make pnr`` is built (``layout.rst``) but fails, because no unit has been routed to
-       the end. mw_csr, the only unit run, met setup and hold at both corners after global
-       routing (setup +1,087 ps at WC, hold +40 ps at BC). Its detailed routing was stopped
-       30% into the first pass after 66 minutes, at 12.2 GB, past the 8 GB allowed a layout
-       run on the shared machine. mw_hif, mw_vdt (``SLOTS=1024``), mw_prs
-       (``FIFO_BYTES=4096``) and mw_mem are in ``make pnr`` but have not been run.
+       the end, after two attempts. mw_hif met setup and hold at both corners after global
+       routing (setup +67 ps at WC, hold +3 ps at BC, ``make pnr-grt-mw_hif``), and its
+       detailed routing had not finished when this was written. mw_csr met them after global
+       routing in an earlier run, and its detailed routing was stopped 30% into the first pass
+       after 66 minutes at 12.2 GB. mw_vdt (``SLOTS=1024``), mw_prs (``FIFO_BYTES=4096``) and
+       mw_mem are in ``make pnr`` but have not been run.
    * - Layout of the large units
      - mw_hcl, mw_flw, mw_tro, mw_pbf, mw_anc, mw_ver and mw_rul are not in ``make pnr``.
        Each is over 200,000 um2 at full size in ``make synth``, and layout at reduced
@@ -174,9 +175,10 @@ Targets missed
        packet when every packet of one flow holds a string (``test-ver``).
    * - Timing at 2.5 ns
      - mw_prs, mw_pbf, mw_mem, mw_tro (+340 ps, ``make synth-mw_tro``), mw_vdt, mw_hif,
-       mw_csr, mw_hcl (+188 ps) and mw_anc (+480 ps), mw_rul (+758 ps) and mw_ver (+342 ps, ``make synth-mw_ver``) meet it in
-       ``make synth``. mw_flw misses it by 1,536 ps (``make synth-mw_flw``, 1,822 ps
-       before the decision register, Weaknesses below).
+       mw_csr, mw_hcl (+188 ps) and mw_anc (+480 ps), mw_rul (+758 ps) and mw_ver (+342 ps,
+       ``make synth-mw_ver``) meet it in ``make synth``, mw_rul and mw_ver on their designs
+       before the latest changes, which have not been synthesized. mw_flw misses it by 330 ps
+       (``make synth-mw_flw``, Weaknesses below).
 
 Weaknesses
 ----------
@@ -343,18 +345,18 @@ Weaknesses
        High fanout no longer shows as a failing path, but no path carries wire delay, so every
        slack is optimistic until the design is placed.
    * - mw_flw timing
-     - ``make synth-mw_flw`` missed 2.5 ns by 1,822 ps before the decision register and by
-       1,536 ps after it (area 210,275 um2), the second time on paths from the
-       ``buckets_log2`` input through the FLUSH bucket, the new handler's bucket compares and
-       the visit take into the relocation's claim test. The table size and bases are now
-       registered, and the claim test, the visit take and the FLUSH take read registers
-       (``units/mw_flw.rst``, Timing). No full-size run of ``make synth-mw_flw`` has finished
-       on this design, so whether it meets 2.5 ns with the 300 ps wanted for placement is
-       not known. A reduced build (``make synth-mw_flw SYN_PARAMS_mw_flw="SLOTS 256 HANDLERS 16
-       PARK_ENTRIES 32 PENDING_EVICTS 16 STASH_ENTRIES 16"``) gives +271 ps, worst from the
-       lookup's slot RAM read row through the in-flight compare into the park buffer's replay
-       pointer, with the handler table at +501 ps. With 64 handlers and 256 stash entries the
-       handler paths are longer, and the lookup's are not changed by this work.
+     - Missed after two attempts. ``make synth-mw_flw`` missed 2.5 ns by 1,822 ps before the
+       decision register and by 1,536 ps after it, the second time on paths from the
+       ``buckets_log2`` input through the FLUSH bucket and the new handler's bucket compares
+       into the relocation's claim test. With the table size and bases registered and the
+       claim test, the visit take and the FLUSH take reading registers only
+       (``units/mw_flw.rst``, Timing), it misses by 330 ps (area 210,236 um2). All 200 worst
+       endpoints are in the park buffer, on paths from a handler's phase through the replay
+       scheduler and the park buffer's arbiter into the read address of the next-pointer RAM
+       (79 cells). That run was made before the drain mark count (DR-31) and the narrower
+       stage-2 hold (DR-35) were added and has not been repeated. A register between the
+       handler table's replay request and the arbiter is the next step. The 300 ps margin
+       for placement is not met either.
    * - Relocation claim beside a release
      - A way is passed over when a holder of its other bucket releases it in the cycle of the
        claim test (DR-54), so a miss can end in table full although the move was possible.

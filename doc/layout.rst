@@ -60,6 +60,17 @@ delay against it.
      - -50
      - The receiver needs data held 50 ps after the edge (hold)
 
+In layout every delay counts from the clock at one of the unit's own registers (the first of
+``all_registers -clock_pins``, given as ``-reference_pin``), not from the clock port. The units
+on either side of a port sit on the same clock tree and see the edge about as late as we do,
+so their data changes about one insertion delay after the edge at the port. Counted from the
+port, the 50 ps minimum failed hold by that whole delay. In mw_hif the tree's insertion delay
+is 310 to 430 ps at WC and 190 to 290 ps at BC, and the first run found 6,705 hold violations of
+up to 324 ps after clock tree synthesis, inserted 9,042 hold buffers and stopped at the
+resizer's buffer limit. With the reference pin the same netlist had 48 hold violations. The
+skew between the reference register and the others (about 90 ps) is left to the hold repair.
+Synthesis does not set ``MW_LAYOUT`` and keeps the port as its reference.
+
 ``rst_n`` has the input delays in layout, so its release is timed as recovery and removal at
 every flop. Synthesis keeps it as a false path, because the reset tree is only buffered in
 placement. The SDC tells the two apart by ``MW_LAYOUT``, which ``make pnr`` sets. Synthesis
@@ -89,14 +100,45 @@ A missing report, or a report without one of these figures, fails it.
 Results
 -------
 
-No unit has been routed to the end yet, so ``make pnr`` fails. Only mw_csr has been run
-(``make pnr-mw_csr``). It went through synthesis, placement, clock tree synthesis and global routing at
-full size (104 counters), and we stopped its detailed routing after 66 minutes, 30% into the
-router's first pass, with 3,552 violations open at that point and 12.2 GB of memory in use.
-That is past the 8 GB we allow a layout run on the shared machine, and at that rate the routing
-would have taken several more hours. The figures below are those after global routing, with
-parasitics estimated from the global routes, read by running the same slack queries as
-``syn/layout_report.tcl`` by hand on that run's ``5_1_grt.odb``. No make target reads them.
+No unit has been routed to the end yet, so ``make pnr`` fails. Two units have been run at
+full size, each to the end of global routing. ``make pnr-grt-<unit>`` loads a unit's
+global-route database, estimates parasitics from the routes and prints the worst setup and
+hold slack of each corner, the cell count and the area (``syn/grt_report.tcl``). These are
+estimates, not the sign-off figures of ``pnr-check``.
+
+mw_hif ran with the port delays counted from a register of its own (Constraints above). It
+reached global routing with setup and hold met at both corners. Its detailed routing was
+running when these figures were written, 60% through the first pass after 19 minutes with
+4,383 violations open and 10.8 GB in use, on a machine shared with other builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Figure (mw_hif, after global routing)
+     - Value
+     - Make target
+   * - Worst setup slack, WC / BC
+     - +67 / +1,041 ps
+     - ``make pnr-grt-mw_hif``
+   * - Worst hold slack, WC / BC
+     - +49 / +3 ps
+     - ``make pnr-grt-mw_hif``
+   * - Cells
+     - 45,251
+     - ``make pnr-grt-mw_hif``
+   * - Cell area
+     - 6,516 um2
+     - ``make pnr-grt-mw_hif``
+
+The worst setup path at WC runs from the ``mirror_post`` input into ``u_fetch.fetch_index``, the
+path that is also worst in ``make synth-mw_hif``.
+
+mw_csr ran earlier, with the port delays counted from the clock port. We stopped its detailed
+routing after 66 minutes, 30% into the router's first pass, with 3,552 violations open at that
+point and 12.2 GB of memory in use. The figures below were read by running the same slack
+queries by hand on that run's ``5_1_grt.odb``, before ``pnr-grt`` existed, and that database is
+gone.
 
 .. list-table::
    :header-rows: 1
@@ -120,14 +162,10 @@ parasitics estimated from the global routes, read by running the same slack quer
    * - Wall time to the end of global routing
      - 55 min
      - three threads under ``nice`` on a machine loaded to 15 to 37
-   * - Pin access in global routing
-     - 23 min
-     -
 
-The slow steps were the pin access analysis of global and detailed routing. The likely cause
-is the number of ports. mw_csr has 1,230 (the table data bus alone has 512), on the edge of a
-core of 16,262 um2 (about 128 um a side) sized for 6,520 um2 of synthesized cells. The other
-units of the list (mw_hif, mw_vdt, mw_prs and mw_mem) have not been laid out.
+The slow steps were the pin access analysis of global and detailed routing. mw_csr has 1,230
+ports (the table data bus alone has 512) on the edge of a core of about 128 um a side. mw_vdt,
+mw_prs and mw_mem have not been laid out.
 
 Gate-level checks
 -----------------

@@ -265,7 +265,7 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 |---|---|---|---|---|---|---|
 | mw_prs | `pbf_mac_room` (input) | `u_ingress.wr_addr[7]` | +1256 | 22 | 21,476 | `make synth-mw_prs` |
 | mw_hcl | `u_list/g_step[0].vec_out[211]` (in a group) | `u_list/g_step[1].vec_out[124]` | +188 | 51 | 1,421,384 | `make synth-mw_hcl` |
-| mw_flw | `buckets_log2[0]` (input) | `u_miss/flow_index[91]` | -1536 | 50 | 210,275 | `make synth-mw_flw` |
+| mw_flw | `u_miss/phase[218]` | `u_park/u_next_ram/rd_data[4]` | -330 | 79 | 210,236 | `make synth-mw_flw` |
 | mw_mem | `g_rdq[1].u_rdq/u_queue.rd_ptr` | `g_rdq[0].u_rdq/credit[8]` | +283 | 60 | 12,095 | `make synth-mw_mem` |
 | mw_tro | `u_pend.tro_pend_slice[5]` | `u_pipe.tro_cap[8]` | +340 | 57 | 322,879 | `make synth-mw_tro` |
 | mw_pbf | `scan_req_valid` (input) | `hold_req_ready` (output) | +1059 | 11 | 402,859 | `make synth-mw_pbf` |
@@ -277,8 +277,8 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 | mw_csr | `stamp` (input) | `csr_flight_0[15]` | +1416 | 12 | 7,329 | `make synth-mw_csr` |
 
 Cells on a path count the buffers that the timing step inserted. mw_prs, mw_pbf, mw_mem,
-mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl, mw_anc, mw_rul and mw_ver meet 2.5 ns. mw_flw misses it
-by 1,536 ps (below). mw_mem has the least
+mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl, mw_anc, mw_rul and mw_ver meet 2.5 ns (mw_rul and mw_ver
+on their earlier designs, below). mw_flw misses it by 330 ps (below). mw_mem has the least
 margin, on the read credit of its queues. mw_tro makes the slice compares of stage 2 ahead and
 lets the forward pick among them. Its worst path runs from the pending slice through the
 copy made for an END's write, the compares against the segment and the held run into the
@@ -307,23 +307,27 @@ in which the extractor picked the lowest final start. The pick was a priority ch
 bits, which the area script mapped as a ripple of about 90 gates (1.7 ns). The pick is now a
 tree of pairs (`mw_ver_pick`) and a register slice sits in front of the queue.
 
-mw_flw missed 2.5 ns by 1,822 ps (`make synth-mw_flw`) before the decision register. Its 200
-worst endpoints were all registers of the handler table in mw_flw_miss, reached in one cycle
+mw_flw missed 2.5 ns by 1,822 ps (`make synth-mw_flw`) before the decision register, on paths
 from the registered read row of the lookup's slot RAM through the hit and victim decision and
-the handler allocation, 121 cells. The decision's results for the handler table now pass
-through a register (`mw_flw_decision`) and are applied one cycle later, and that path is gone
-from the report. `make synth-mw_flw` then missed 2.5 ns by 1,536 ps (one run, 2 hours 50
-minutes on a loaded machine, the figure in the table), on paths from the `buckets_log2` input
-(500 ps of external delay) through the FLUSH bucket, the new handler's bucket compares in
-`mw_flw_alloc` and the visit take into the relocation's claim test (`flow_index`, `phase`),
-about 50 cells. Since then the table size and region bases are registered at the unit's
-inputs, and the claim test, the visit take and the FLUSH take read registers only. No
-full-size run has finished on that design yet. A reduced build, `make synth-mw_flw
-SYN_PARAMS_mw_flw="SLOTS 256 HANDLERS 16 PARK_ENTRIES 32 PENDING_EVICTS 16 STASH_ENTRIES 16"`,
-meets 2.5 ns with +271 ps (area 47,361 um2), worst from the lookup's slot RAM read row through
-the in-flight compare into the park buffer's replay pointer, and the handler table's endpoints
-have +501 ps or more. It has a quarter of the handlers, so it does not show whether the full
-size keeps the 300 ps wanted for placement.
+the handler allocation into the handler table (121 cells). With the decision register it
+missed by 1,536 ps, on paths from the `buckets_log2` input through the FLUSH bucket, the new
+handler's bucket compares in `mw_flw_alloc` and the visit take into the relocation's claim
+test. The table size and region bases are now registered at the unit's inputs, and the claim
+test, the visit take and the FLUSH take read registers only. `make synth-mw_flw` then misses
+2.5 ns by 330 ps (the figure in the table, one run on a loaded machine). Its 200 worst endpoints are all in the park buffer, on paths from a handler's phase
+through the replay scheduler and the park buffer's arbiter into the read address of its next
+pointer RAM (79 cells, 39 of them buffers). That run was made before the drain mark count
+(design review DR-31) and the narrower stage-2 hold (DR-35) were added, which add a handler bit
+vector beside the release logic and one set compare in the lookup, and it has not been repeated
+since. The 300 ps margin wanted for placement is not met. This is the second attempt at the
+clock for mw_flw, and the miss stays in `doc/known_issues.rst`. The next step is a register
+between the handler table's replay request and the park buffer's arbiter.
+
+mw_ver and mw_rul changed after their figures above. mw_ver releases a segment's chain read
+earlier and forwards a write-back into a resume read that lands in its cycle (design review
+DR-5), and mw_rul takes serial compares past 4 GiB beside the plain ones and keep modes in its
+set insert (DR-75 to DR-83). Neither unit has been synthesized since, so their figures are
+those of the design before these changes.
 
 Area is the cell and macro area after the timing step's buffering. `make synth` writes the table to
 `build/syn/summary.md`, every unit's 200 worst endpoints with their slack to
@@ -343,15 +347,33 @@ one unit. A unit passes with every net routed, no DRC violation left by the deta
 and no negative setup or hold slack at either corner. `doc/layout.rst` describes the
 constraints, the floorplan and the checks.
 
-`make pnr` does not pass yet, because no unit has been routed to the end. Only mw_csr has been
-run (`make pnr-mw_csr`), at full size. It met timing at both corners after global routing (setup +1,087 ps at WC,
-hold +40 ps at BC, 42,790 cells after synthesis, read by hand from that run's global-route
-database with the report script's queries, because the run never reached the step that prints
-them) and reached that point in 55 minutes, on a
-machine shared with other builds. Its detailed routing was stopped after 66 minutes, 30% into
-the first pass, because it had grown to 12.2 GB. `doc/layout.rst` gives the figures and
-`doc/known_issues.rst` the units not yet laid out. `make pnr` runs outside CI, and from this
-run a unit takes well over two hours here.
+In layout the port delays count from the clock at one of the unit's own registers
+(`-reference_pin` in `syn/constraint.sdc`), because the units on either side sit on the same
+clock tree. Counted from the clock port, the 50 ps minimum input delay failed hold by the whole
+insertion delay of the tree. In the first mw_hif run, clock tree synthesis found 6,705 hold
+violations of up to 324 ps at WC, inserted 9,042 hold buffers and stopped at the resizer's
+buffer limit. With the reference pin it found 48.
+
+`make pnr` does not pass yet, because no unit has been routed to the end. mw_hif has been
+run at full size (`make pnr-mw_hif`) through placement, clock tree synthesis and global
+routing, where it meets setup and hold at both corners (`make pnr-grt-mw_hif`, which reads the
+global-route database with parasitics estimated from the routes):
+
+| Figure (mw_hif after global routing) | Value | Make target |
+|---|---|---|
+| Setup slack, WC / BC | +67 / +1,041 ps | `make pnr-grt-mw_hif` |
+| Hold slack, WC / BC | +49 / +3 ps | `make pnr-grt-mw_hif` |
+| Cells | 45,251 | `make pnr-grt-mw_hif` |
+| Cell area | 6,516 um2 | `make pnr-grt-mw_hif` |
+
+Its worst setup path at WC runs from the `mirror_post` input into `u_fetch.fetch_index`, as in
+synthesis. Detailed routing had not finished when this was written: the router's first pass
+was 60% through after 19 minutes with 4,383 violations open, at 10.8 GB, on a machine shared
+with other builds. mw_csr was run once before, with the port delays counted from the clock
+port. It met timing after global routing (setup +1,087 ps at WC, hold +40 ps at BC, 42,790
+cells, read by hand with the same queries), and its detailed routing was stopped 30% into the
+first pass after 66 minutes at 12.2 GB. These are the two attempts at a routed unit so far, and
+`doc/known_issues.rst` lists layout as not done. `make pnr` runs outside CI.
 
 The gate-level checks take the synthesized netlist of the mw_csr layout build, because no
 routed netlist exists yet. `make gl-top` builds mw_top in Verilator with that netlist in place
