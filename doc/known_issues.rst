@@ -18,6 +18,15 @@ Failing tests
      - Reason
    * - ``test-top-missrate``
      - The miss target is missed (Targets below). Outside ``make test``.
+   * - ``test-top-defer-long``
+     - The run of design review DR-31. In its first trial the design holds frame 253, a
+       segment beyond next of one of the five flows, where the model decides it at once, and
+       the flow's next frame is then scanned from 400 while the model's next byte is 300.
+       The run passed on the design before the drain mark count of DR-31 was merged with the
+       mw_flw timing changes, the long-flow changes of mw_rul and the mw_ver changes of DR-5,
+       and it fails the same way with and without the held-segment rules of HS-6 to HS-9.
+       A drain that the mark count keeps owed, which the model does not know, is the likely
+       cause by reasoning. No probe has confirmed it, so a design fault is not ruled out.
    * - ``test-top-oneflow``
      - One TCP flow of 64-byte frames at line rate gives 74.5 Mpps with no match and 26.4 Mpps
        with an alerting match in each frame (24.9 Mpps with a string open across every
