@@ -19,9 +19,9 @@ Failing tests
    * - ``test-top-missrate``
      - The miss target is missed (Targets below). Outside ``make test``.
    * - ``test-top-defer-long``
-     - The run of design review DR-31. In its first trial the design holds frame 253, a
-       segment beyond next of one of the five flows, where the model decides it at once, and
-       the flow's next frame is then scanned from 400 while the model's next byte is 300.
+     - The run of design review DR-31. The design holds frame 253 of one of the flows, which
+       the model scans at once from stream offset 300, and the design then scans the flow's
+       next frame from 400 while the model's next byte is 300.
        The run passed on the design before the drain mark count of DR-31 was merged with the
        mw_flw timing changes, the long-flow changes of mw_rul and the mw_ver changes of DR-5,
        and it fails the same way with and without the held-segment rules of HS-6 to HS-9.
