@@ -28,10 +28,12 @@ Failing tests
        A drain that the mark count keeps owed, which the model does not know, is the likely
        cause by reasoning. No probe has confirmed it, so a design fault is not ruled out.
    * - ``test-top-oneflow``
-     - One TCP flow of 64-byte frames at line rate gives 74.5 Mpps with no match and 26.4 Mpps
-       with an alerting match in each frame (24.9 Mpps with a string open across every
-       boundary), against 148.8 Mpps and no ``s_axis_tready`` stall. ``ANC_STALL`` counts
-       11,907 of 16,104 cycles in the first phase and 44,770 of 45,486 in the second.
+     - One TCP flow of 64-byte frames at line rate. Without a match it reaches 148.8 Mpps with
+       no ``s_axis_tready`` stall (74.5 Mpps before the mw_ver changes of design review DR-5).
+       With an alerting match in each frame it gives 28.0 Mpps and 39,158 stall cycles, and
+       with a string open across every boundary 26.4 Mpps (reported only), because a segment
+       with a candidate waits for the chain write-back of the older segment of its flow
+       ("Small segments of one flow" below).
    * - ``test-top-dr5``
      - 8,192 cached flows, each 64-byte frame completing a two-content alert rule. Every
        verdict and alert is right, but ``s_axis_tready`` is low for 10,521 cycles (138.5 Mpps
