@@ -87,7 +87,7 @@ each make target prints them as `RESULT <name> <value> <unit>`.
 | 8,192 cached flows, every 64-byte frame completing a two-content alert rule (DR-5) | line rate, no backpressure, verdict within 256 cycles | missed: 138.5 Mpps, 10,521 stall cycles, 996 cycles at most | `make test-top-dr5` |
 | One TCP flow of 64-byte frames at line rate, no match, a match in each frame, a string open across every boundary | line rate, no backpressure (the third phase is only reported) | no match: 148.8 Mpps, no stall. Missed with a match in each frame: 28.0 Mpps, 39,158 stall cycles. A string open at every boundary: 26.4 Mpps, 41,835 stall cycles (3,000 frames a phase) | `make test-top-oneflow` |
 | One flow with 1,000 occurrences of a positional content and 40 single-content matches | no set overflow | no set overflow, 1,041 content events as the model finds them | `make test-top-setcap` |
-| Distance, within, offset and depth across the 4 GiB wrap of the stream offset | every rule as the model decides | distance and within agree, offset and depth rules match after the wrap | `make test-top-wrap` |
+| Distance, within, offset and depth across the 4 GiB wrap of the stream offset | every rule as the model decides | every event, match and alert as the model decides, 10 events and 4 alerts (`make test-top-wrapfix`: flows of 2.5 GiB and a packet across 2^32, 7 events and 3 alerts) | `make test-top-wrap` |
 | Five "/cgi-bin/..." strings of one anchor, requests split after "/cgi-bin/" (DR-7) | no chain overflow | no chain overflow, 12 events as the model finds them | `make test-top-dr7split` |
 | 64-byte frames each completing a content of 16 rules (DR-10) | none (limit of the specification, about a sixth of line rate) | 26.4 Mpps, 15.7 rule checks a frame | `make test-top-dr10` |
 | RTL table fill at load one half, 2,048 flows in 1,024 buckets (DR-3) | no table-full event | 0 table-full events, no stash entry | `make test-top-dr3` |
