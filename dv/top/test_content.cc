@@ -1075,7 +1075,7 @@ int test_swap_reset(const Options& options) {
       bench.run(2000);
       bench.write(tb::reg::kControl, 1);
       if (!(swap_status(bench) & 2)) before.fail("SWAP_PENDING is not set with traffic in flight, so the reset did not hit a swap");
-      bench.run(200);
+      bench.run(50);
       if (!(swap_status(bench) & 2)) before.fail("the swap drained before the reset, so the reset did not come in mid-swap");
 
       // every input offers a transfer during the reset, among them a write of CONTROL.SWAP
