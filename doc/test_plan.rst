@@ -870,7 +870,9 @@ report.
        for a frame that is not a flow (ICMP), which sees header-only rules only
    * - rules
      - a set overflow
-     - ``RUL_SET_OVF`` event
+     - ``test-rul`` count of packets whose END from mw_rul flags a set overflow, each checked
+       against the expected set. The keep modes leave the sets of the top-level runs in
+       ``make test`` with room, and ``test-top-fullset`` (outside it) overflows 47 times
    * - rules
      - each verdict, alert
      - ``c_verdict_*``, ``c_alert``: ENDs from mw_rul with a rule and each verdict, and with

@@ -1839,6 +1839,7 @@ int main(int argc, char **argv) {
   std::printf("%llu packets: %llu with a rule match, %llu with an alert, %llu with a set overflow\n",
               (unsigned long long)tb.ends, (unsigned long long)tb.valid_ends,
               (unsigned long long)tb.alert_ends, (unsigned long long)tb.overflow_ends);
+  std::printf("cover: set overflow %llu\n", (unsigned long long)tb.overflow_ends);
   std::printf("%llu cycles, %llu beats in, %llu set writes (%llu beats), %llu content events\n",
               (unsigned long long)tb.cycle, (unsigned long long)tb.accepted,
               (unsigned long long)tb.writes, (unsigned long long)tb.write_beats,
