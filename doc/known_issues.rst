@@ -121,7 +121,9 @@ Features not built or off at the top level
    * - Coverage and formal proofs in CI
      - Coverage runs in CI (``make test`` on coverage builds, then ``make coverage-report``,
        ``coverage.rst``), and the report fails CI below 90% of lines or branches or with a
-       cover point of the test plan not counted. ``make formal`` runs in CI and passes
+       cover point of the test plan not counted. The set overflow is counted in ``test-rul``,
+       because the keep modes leave the sets of the top-level runs in ``make test`` with room.
+       ``make formal`` runs in CI and passes
        (``formal.rst``), but the free-list ownership proof of mw_pbf is bounded at 20 cycles
        from reset and ``mw_pbf_wr`` is in no proof. The one-handler-per-bucket rule of mw_flw
        is proved at 2 handlers only, and no proof ties the context reads at the DRAM port to
