@@ -28,6 +28,10 @@ the reset ends without ``tlast``. The DRAM contents stay, but the directory swee
 next ``FLOW_START`` invalidates every flow, so no flow from before the reset is found again.
 Host ring producer indices restart at zero, so software must reset its consumer index too.
 
+Tables, pools and Bloom filters keep their contents through a reset, and bank 0 is active
+after it, so software that had swapped writes the rules it wants into bank 0 (or writes bank 1
+and swaps) before ``FLOW_START``. The DRAM and host AXI slaves must be reset with the block.
+
 Ports
 -----
 
@@ -413,13 +417,16 @@ Rule versions
 -------------
 
 ``EPOCH`` is the epoch stamped on new frames, 0 after reset, and ``STATUS.ACTIVE_BANK`` is its
-bit 0. A frame is stamped when its first beat enters mw_prs, and every banked table lookup
-for it uses the bank given by bit 0 of its stamp. A frame held in DRAM is stamped again when
-it is re-injected, so its verdict comes from the epoch current at its re-injection.
+bit 0. A frame is stamped when its first beat leaves the cell reservation of mw_prs, which
+follows the ingress FIFO, so a frame still waiting in the FIFO at the swap takes the new epoch.
+Every banked table lookup for it uses the bank given by bit 0 of its stamp. A frame held in
+DRAM is stamped again when it is re-injected, so its verdict comes from the epoch current at
+its re-injection.
 
 A write of 1 to ``CONTROL.SWAP`` is taken when ``STATUS.SWAP_PENDING`` is 0. ``EPOCH`` then
 increments (modulo 256) and ``SWAP_PENDING`` is set, both before the write response. Frames
-whose first beat arrives from the cycle after the write is applied take the new epoch.
+whose first beat leaves the cell reservation from the cycle after the write is applied take
+the new epoch.
 ``SWAP_PENDING`` clears once every frame stamped with the old epoch has left the block
 (forwarded, dropped or moved to the held region), and ``IRQ_STATUS`` bit 2 is set in the same
 cycle. A mirrored frame has left once it is forwarded or dropped and mw_hif has read its copy
@@ -545,9 +552,27 @@ Protocol and TCP flags use 4-bit strides: stride 0 is the protocol's low nibble,
 high nibble, stride 2 the flags' low nibble and stride 3 the flags' high nibble. The flag
 strides only take part in the vector with flags. A packet matches rule r when every one of the
 six (or, with flags, eight) vectors has bit r set. Packets that are not TCP use flags 0.
+A frame without a fixed IP header of its ethertype's version matches no header rule.
 
 Action masks are 4,096-bit vectors per action: 0 drop, 1 block flow, 2 alert, 3 mirror.
 Header-only rules are the header rules whose bits are set in any action mask.
+
+Bloom filter tables
+~~~~~~~~~~~~~~~~~~~
+
+Each anchor class c (0 for 4 bytes, 1 for 8, 2 for 16) has three partitions of 65,536 bits,
+one for each hash k (0 to 2). An anchor is entered by setting its index bit in all three
+partitions of its class. The index is an H3 hash of the anchor bytes after folding A to Z to
+lower case. It is the XOR of the 16-bit constants Q[c][k][j][b] over every set bit b of anchor
+byte j (0 is the first byte). The constants are the localparam
+``ANC_H3_Q`` in ``mw_anc_h3.vh``, where Q[c][k][j][b] is entry ((c x 3 + k) x 16 + j) x 8 + b,
+at bits 16e + 15 to 16e for entry e. Entries for bytes beyond a class's window are not used.
+Index i is bit i mod 512 of ``ANC_BLOOM`` word i / 512 (rounded down) of that class and hash.
+
+For example, the class-0 anchor "GET " has the indices 43,197, 62,427 and 5,065 for hashes 0
+to 2, so bit 189 of word 84, bit 475 of word 121 and bit 457 of word 9 are set in the
+respective partitions. A write replaces a whole word, so software keeps its own image of the
+filters.
 
 Verifier tables
 ~~~~~~~~~~~~~~~
@@ -621,7 +646,9 @@ its children take the select node's address as theirs.
 
 A case-insensitive node compares folded bytes but stores the raw bytes of a case-sensitive
 string through it, because a case-sensitive node checks that every byte of its path matched
-raw. Two case-sensitive strings through one node must therefore agree in case there. When a
+raw. Two case-sensitive strings through one node must therefore agree in case there. A walk
+whose bytes stop matching raw goes on through case-insensitive nodes with its raw-match bit
+clear, and is saved, cut and counted like any other. When a
 case-sensitive string ends on a case-insensitive node (its case twin, "password" and
 "PASSWORD" for example), the node is wide with k = 0 and its one select node is marked
 case-sensitive and ends the twin. A case-sensitive select node gives its event only when the
@@ -775,7 +802,9 @@ All regions are set by their base registers and must not overlap. B is 2^``BUCKE
 
 A directory line holds four ways of 44 bits (way w at bits 44w+43 to 44w): valid (0),
 fingerprint (32:1) and cache set (43:33), and an overflow mark at bit 176, set when a flow of
-this bucket went to the stash. The rest of the line is zero.
+this bucket went to the stash. The line also holds the other bucket of way w in bits 177 + 22w
+upward (22 bits), and in bit 265 + w a mark that way w records it. The other-bucket field of a
+way without the mark has no meaning, and bits 511:269 are zero.
 
 A context is 128 bytes, the static beat at the lower address and the volatile beat after it,
 laid out as ``mw_ctx.vh`` gives. Bits 509 (wrapped) and 510 (high) of the static beat are
@@ -789,7 +818,7 @@ initial value all ones, most significant bit first, over the 304-bit value made 
 bits and the key. The key, from its most significant bit, is the IPv6 flag, protocol (8),
 destination port (16), source port (16), destination address (128) and source address (128).
 IPv4 addresses are written as ::ffff:a.b.c.d. A flow's candidate buckets are hash1 mod B and
-hash2 mod B, its fingerprint is hash1 XOR hash2 rotated by 16 bits, and its cache set is the
+hash2 mod B, its fingerprint is hash1 XOR (hash2 rotated by 16 bits), and its cache set is the
 top 11 bits of hash1.
 
 Host rings
@@ -828,7 +857,7 @@ size above 2^15 is taken as 2^15.
      -
    * - 37
      - flags
-     - bit 0 IPv6, bit 1 header-only rule, bit 2 parse error
+     - bit 0 IPv6, bit 1 header-only rule, bit 2 parse error or headers beyond 256 bytes
    * - 38, 39
      - packet length
      - frame length in bytes
@@ -848,8 +877,13 @@ size above 2^15 is taken as 2^15.
 The interrupt for a ring is raised (``IRQ_STATUS`` bit set) two cycles after the write
 response that brings the records written since the bit was last cleared to ``IRQ_COUNT`` (0 is
 taken as 1), or 256 x ``IRQ_TIMER`` + 2 cycles after the response of the first of them.
-Clearing the bit restarts both, and a response in the cycle of the clear counts toward the
-next interrupt. Software therefore reads ``ALERT_PROD`` after it clears the bit.
+Clearing the bit restarts both. A write of 1 to bit 0 or 1 acts in the cycle after the write
+is applied, and a response in that cycle counts toward the next interrupt. Software therefore
+reads ``ALERT_PROD`` after it clears the bit.
+
+``IRQ_STATUS`` bit 2 clears when the write is applied, and stays set when the swap drains in
+that cycle. A write of ``IRQ_COUNT`` or ``IRQ_TIMER`` that a waiting ring already meets sets
+the ring's bit in the second cycle after the write is applied.
 
 Mirror ring
 ~~~~~~~~~~~
