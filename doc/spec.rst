@@ -140,7 +140,9 @@ discards their inserts at the bad END.
 
 Packets that are not TCP or UDP flows (other protocols, IP fragments, non-IP frames, parse
 errors) carry no slot. They take the same stream, see header-only rules only, and are not
-scanned.
+scanned. A frame without a fixed IP header of its ethertype's version (a non-IP ethertype, a
+third VLAN tag, a frame under 14 bytes or cut before the end of that header, a wrong version)
+matches no header rule.
 
 Flow context
 ------------
@@ -257,7 +259,8 @@ The first segment of a flow sets the next sequence (after a SYN, its sequence pl
 zero-length segment is never out of order.
 UDP datagrams are scanned one at a time, with no tail, chain or set carried between them.
 
-A segment beyond the next sequence number is held when it ends within 64 KiB of it. Its
+A segment beyond the next sequence number is held when first + L - next, modulo 2^32, is
+below 65,536, where first is its first sequence number and L its length. Its
 START is marked ``TRO_HOLD`` in ``ST_TRO_ACT``, so mw_anc does not scan it and mw_vdt neither
 gives it a verdict nor sends it out. At its good END, mw_tro copies the frame from mw_pbf to a
 DRAM held slot and frees its cells. A flow with held segments owns one of 16,384 held-flow
@@ -285,8 +288,9 @@ in one range, and takes the rule group's fail mode. A segment beyond next that o
 start of a held segment is not held. One that starts inside a held segment is held for its
 bytes beyond it, so held segments never overlap.
 
-A fifth held segment of a flow, a hold that finds no free held-flow index, or a segment that
-ends 64 KiB or more beyond next takes the rule group's fail mode. Fail open skips the gap and
+A fifth held segment of a flow, a hold that finds no free held-flow index, or a segment for
+which first + L - next, modulo 2^32, is 65,536 or more takes the rule group's fail mode.
+Fail open skips the gap and
 scans the segment as a discontinuity, so mw_anc, mw_ver and mw_rul drop their carried stream
 state, and the flow's held frames are re-injected behind it as old data. Fail closed drops the
 segment with a counted reason, and the held segments stay until the gap closes. Because held
@@ -691,8 +695,10 @@ Rule versions
 -------------
 
 Software writes new rules into the banks not in use and then requests an epoch swap. mw_prs
-stamps each frame with the epoch current at its first beat, and every unit selects its bank
-from bit 0 of that stamp. ``STATUS.SWAP_PENDING`` stays set until the last frame of the old
+stamps each frame with the epoch current when its first beat leaves the cell reservation
+behind the ingress FIFO, so a frame still waiting in the FIFO at the swap takes the new epoch.
+Every unit selects its bank from bit 0 of that stamp. ``STATUS.SWAP_PENDING`` stays set until
+the last frame of the old
 epoch has left. Pools (pattern nodes, rule lists, modifiers) are shared by both epochs, and
 software writes new entries into free space and frees old ones after the swap drains. Bloom
 filters have no bank. Software first sets the bits of new anchors, swaps, and clears stale
@@ -829,7 +835,8 @@ Errors and limits
        flow still inserts the flow into the table and counts ``FLW_NEW``. The flow's next
        frame then starts it as a first segment.
    * - Parse error or headers beyond 256 bytes
-     - header-only rules only, then pass or drop by ``PARSE_ACTION``
+     - header-only rules only, then pass or drop by ``PARSE_ACTION``. A frame without a fixed
+       IP header of its ethertype's version matches no header rule
    * - Table full, out-of-order segment, set overflow, chain overflow
      - the rule group's fail mode, counted
    * - Retransmission
