@@ -463,7 +463,7 @@ The formats are those of ``mw_mem_if.vh`` and ``mw_ctx.vh``.
      - four lines of 8 entries
 
 Bucket A is hash1 mod B and bucket B is hash2 mod B, with B = 2^``buckets_log2``. The
-fingerprint is hash1 XOR hash2 with its halves swapped. The flow index of a table flow is
+fingerprint is hash1 XOR (hash2 rotated by 16 bits). The flow index of a table flow is
 bucket * 4 + way, and a stash flow takes 4B + entry. Read tags are handler numbers. Write tags
 are the handler number for a directory write and the entry number for a write-back, and the
 B responses of one tag come back in issue order.

@@ -407,9 +407,10 @@ Held segments
 
 A TCP segment whose first byte lies beyond next is compared with the four held entries. One
 that lies wholly inside an entry, or inside a run of entries that join end to start, is a
-retransmission (NOSCAN). Otherwise it is held when it ends less than 64 KiB beyond next, no
-held entry starts inside it (after its first byte and before its end), an entry is empty, the
-move queue has room, and the flow has a held-flow index or the allocator offers one. A segment
+retransmission (NOSCAN). Otherwise it is held when first + L - next, modulo 2^32, is below
+65,536, no held entry starts inside it (after its first byte and before its end), an entry
+is empty, the move queue has room, and the flow has a held-flow index or the allocator
+offers one. A segment
 that starts inside held entries keeps only its bytes beyond them, so its entry starts at the
 farthest end of those entries. Held entries therefore never share a byte. The START leaves
 with ``TRO_HOLD`` and no scan range, and the change waits for the END. At the good END the entry is written, the allocator's
@@ -426,7 +427,8 @@ form the held run, and the others lie before it. The outcomes are:
 * No entry starts inside the new bytes. The new bytes are scanned whole.
 * Entries start inside, and all of them belong to the run. The scan stops where the run
   starts, next moves there, the anomaly flag is set, and the drain brings the run back in
-  order. When the run starts at next, no byte is left to scan, so the segment is a
+  order. It counts ``TRO_INORDER``, or ``TRO_ANOMALY`` when it overlaps bytes before next.
+  When the run starts at next, no byte is left to scan, so the segment is a
   retransmission of held bytes (NOSCAN, ``TRO_RETRANS``, no anomaly) and next stays.
 * An entry lies before the run (or there is no run). One scan range cannot cover the new
   bytes around it without the later copy of the held bytes, so the segment takes its group's
@@ -462,7 +464,7 @@ waits until every move queued before the job has had its last write accepted by 
 each frame's length and then its lines (bursts cut at 4 KiB), and sends the frames to mw_prs
 with ``rij_last`` and ``rij_keep`` from the length. After the last beat of the job the index
 goes back to the allocator, so a new hold of the flow during the drain takes a fresh index
-(a drain of owed entries alone keeps it, see below).
+(a drain of owed entries alone keeps it while other entries stay held, see below).
 
 The held-flow allocator gives out indices 0 to ``HELD_FLOWS`` - 1 in order after reset and then
 reuses returned ones from a FIFO, so it needs no sweep.
@@ -620,24 +622,25 @@ find still comes back, as ``FLW_NONE``, so it cannot stop the scan.
 The request in service names the held-flow index whose entry the scan found, so the FLUSH
 record needs no field for it. The scan notes whether any write reached that table entry
 between its read and the answer. If none did, and the FLUSH does not find the flow holding
-under that index, the entry is stale: the flow was aged out or lost, or its flow index now
-names another flow. A ``FLW_HIT`` answer with no held entries or another index shows this at
-once. mw_flw also answers ``FLW_NONE`` when a DRAM read of the FLUSH fails, so a first
-``FLW_NONE`` only sets a mark in the table entry and changes nothing else, and the scan asks
-again on its next pass. A ``FLW_NONE`` for a marked entry shows a stale entry. A stale FLUSH
-clears the entry and returns the index to the allocator, and changes nothing else (no fail
-mode, no drain, no ``TRO_HOLD_TIMEOUT``). A FLUSH whose entry was written meanwhile changes
-nothing at all, and the scan finds the entry again with its new contents. The returned index
-waits in a register for a cycle in which the re-injection engine returns none, which it
-always finds long before the next FLUSH can come back.
+under that index, the entry is stale: the flow or its held entries were lost to a DRAM error
+response, or its flow index now names another flow. A ``FLW_HIT`` answer with no held entries
+or another index shows this at once. mw_flw also answers ``FLW_NONE`` when a DRAM read of the
+FLUSH fails, so a first ``FLW_NONE`` only sets a mark in the table entry and changes nothing
+else, and the scan asks again on its next pass. A ``FLW_NONE`` for a marked entry shows a
+stale entry. A stale FLUSH clears the entry and returns the index to the allocator, and
+changes nothing else (no fail mode, no drain, no ``TRO_HOLD_TIMEOUT``). A FLUSH whose entry
+was written meanwhile changes nothing at all, and the scan finds the entry again with its new
+contents. The returned index waits in a register for a cycle in which the re-injection engine
+returns none, which it always finds long before the next FLUSH can come back.
 
-For example, a flow holds under index 5 and mw_flw ages it out while it is cached. Its FLUSH
-comes back as ``FLW_NONE`` and marks entry 5, and the next one clears it, so index 5 goes
-back to the allocator and the scan stops asking for the flow. Had the first answer been a
-read error, the second FLUSH would have found the flow and taken its fail mode as usual. The held frames of a lost flow are never forwarded and no counter counts them.
-If instead a new flow takes the flow index and holds under index 9, the FLUSH for index 5
-finds index 9 in the slice, clears entry 5 and leaves the new flow alone, which times out on
-its own first-hold tick.
+For example, a flow holds under index 5, and a DRAM write error has lost its directory way, so
+mw_flw no longer finds it once it is evicted. Its FLUSH comes back as ``FLW_NONE`` and marks
+entry 5, and the next one clears it, so index 5 goes back to the allocator and the scan stops
+asking for the flow. Had the flow been there and the first answer a read error, the second
+FLUSH would have found it and taken its fail mode as usual. The held frames of a lost flow are
+never forwarded and no counter counts them. If instead a new flow takes the flow index and
+holds under index 9, the FLUSH for index 5 finds index 9 in the slice, clears entry 5 and
+leaves the new flow alone, which times out on its own first-hold tick.
 
 At the FLUSH record, a flow that still holds segments takes the fail mode of the group kept
 in the table. Both fail modes clear the entries and start a drain of all of them, and the
