@@ -775,16 +775,18 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
        does not do.
      - ``test-tro-hold`` (overtake part and random phase) shows the outcome.
    * - HS-20
-     - mw_flw ages a cached flow that is idle by its tick without looking at held segments
-       (``mw_flw.rst``, Aging), because they are in mw_tro's slice. The flow leaves by an
-       EVICT that is dropped, and its held frames in DRAM are never forwarded and are not
-       counted, so ``TRO_HELD`` minus ``TRO_REINJ`` no longer counts the frames still held.
-       Found by reading, not run.
+     - A cached flow that is idle by its tick is aged although its slice, which mw_flw does
+       not see, holds segments. The flow leaves by an EVICT that is dropped, and its held
+       frames in DRAM are never forwarded and are not counted, so ``TRO_HELD`` minus
+       ``TRO_REINJ`` no longer counts the frames still held. Found by reading, not run.
      - medium
-     - Not fixed. Aging should keep a cached flow while its slice holds segments, or the
-       stale FLUSH should drain the frames as a flow of its own. Both are outside this
-       change.
-     - No test yet.
+     - Fixed for aging. An aged EVICT whose context shows held segments is written back and
+       the flow keeps its way (``mw_flw.rst``, Aging). A flow whose held state a DRAM error
+       response loses (a failed write of its directory line or context, or two failed FLUSH
+       reads in a row) still has its held frames discarded uncounted by the stale FLUSH. Not
+       fixed, because the stale FLUSH would have to drain the frames as a flow of its own.
+     - ``test-top-aging-held`` and ``test-top-aging-timeout`` for aging. ``test-top-hs13``
+       clears a directory way by hand for the lost flow and fails on its uncounted frame.
    * - HS-21
      - The held run of HS-7 and HS-9 (three rounds of joins and two picks after the
        compares against the segment) sits in stage 2 behind the forward, so ``make

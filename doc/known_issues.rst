@@ -53,8 +53,9 @@ Failing tests
        which the requirements do not allow (every flow is scanned in sequence order). The
        test keeps that check.
    * - ``test-top-hs13``
-     - Design review HS-20. A flow that has left the table while holding a segment no longer
-       keeps its held-flow entry (the scan asked for it twice in 40 ticks), but its held frame
+     - Design review HS-20. The test clears the directory way of a flow that holds a segment,
+       as a failed DRAM write of that line would. The lost flow no longer keeps its held-flow
+       entry (the scan asked for it twice in 40 ticks), but its held frame
        is discarded without leaving m_axis and no drop counter counts it (``TRO_HELD`` 2,
        ``TRO_REINJ`` 1 at the end). The phase before it, a FLUSH whose DRAM reads fail, passes.
 
@@ -548,10 +549,14 @@ Weaknesses
        under fail open the bytes before the last held segment inside are not scanned
        (design review HS-19).
    * - Held frames of a flow that is lost
-     - A cached flow that mw_flw ages out while it holds segments leaves by a dropped EVICT.
-       Its hold-timeout FLUSH then clears the held-flow table entry and returns the index,
-       but the held frames are never forwarded and no counter counts them (design review
-       HS-20).
+     - Aging keeps a flow while it holds segments. Its held frames are still lost when a
+       DRAM error response loses its held state: a failed write of its directory line or
+       context, or two hold-timeout FLUSHes of the uncached flow whose reads both fail. The
+       stale FLUSH then clears the held-flow table entry and returns the index, and the held
+       frames are never forwarded and no counter counts them (design review HS-20). After
+       the two failed reads the flow's context still names the index, which the allocator can
+       give to another flow, so a later drain of the flow would re-inject that flow's slots.
+       Found by reading, not run.
    * - Order of owed frames after 64 KiB
      - The order of owed frames once next has moved 64 KiB or more past them is not
        specified. ``interface.rst`` does not yet say that this order is free, and the model
