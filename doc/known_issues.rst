@@ -490,21 +490,6 @@ Weaknesses
        run of ``make test-flw`` measures 2.216 cycles per packet against 2.69 with every
        bucket of its small table visited each tick. No top-level test measures line rate with
        aging on.
-     - Stage 2 keeps every operation other than an END for one cycle behind an operation whose
-       result waits in the decision register, so a MAC START behind an aging, drain, FLUSH or
-       invalidation operation waits a cycle. An aging visit costs three pipeline cycles per
-       valid way instead of two. At the fastest aging (one bucket about every 23 cycles) with
-       two valid ways a bucket, aging takes about 27% of the pipeline, and 64-byte line rate
-       leaves about 26% spare, so 64-byte hits at line rate with aging at its fastest would
-       back-pressure ingress. ``make test-top-aging-rate`` did not show it. With 1,024 cached
-       flows at two valid ways a bucket on average, 64-byte frames at line rate and
-       ``AGING_RATE`` at 0xFFFF ran at 148.8 Mpps with no ``s_axis_tready`` stall. The aging
-       engine made 1,026 directory reads in those 53,759 cycles, one bucket about every 52
-       cycles, so under that load aging slows down instead of ingress and does not reach its
-       fastest rate. How far aging falls behind is not checked. Holding stage 2 only
-       for results that a decision reads (not aging or invalidation results) would remove
-       most of it. That change was tried and made the ``aging`` run of ``test-flw`` fail the
-       testbench's table-full check once, which was not analysed, so it was not kept.
    * - Files above the split size
      - ``rtl/flw/mw_flw_miss.v`` was split once more: the free handler, the handlers held back
        for marks, the bucket waits of a new handler, the release of buckets and the FLUSH and
