@@ -76,7 +76,8 @@ START fields
      - More than 16 header rules matched (the count is then 16)
    * - ``ST_HO_ACT``
      - 497:494
-     - Drop, block, alert and mirror, each set when any matching rule carries it
+     - Drop (bit 0), block flow (1), alert (2) and mirror (3), each set when any matching rule
+       carries it. Drop and block can both be set, and mw_vdt then blocks
    * - ``ST_HO_RULE``
      - 509:498
      - Lowest matching header ID with the alert bit, or when none alerts, the lowest with any

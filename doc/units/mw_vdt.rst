@@ -107,18 +107,31 @@ a write-back more than mw_flw's own epoch comparison would ask, which is harmles
 Verdict
 -------
 
-The rule verdict is ``EN_RUL_ACT`` when ``EN_RUL_VALID`` is set, and the header-only verdict
-is ``ST_HO_ACT`` when ``ST_HO_VALID`` is set. Verdict code 3 counts as pass, and the combined
-verdict is the higher of the two (block over drop over pass). The combined action is that
-verdict with the alert and mirror bits of both ORed in.
+The rule verdict is bits 1:0 of ``EN_RUL_ACT`` when ``EN_RUL_VALID`` is set. mw_rul keeps the
+highest verdict of the matched content rules there, so the two bits are a code, and code 3
+counts as pass. The header-only action ``ST_HO_ACT`` (when ``ST_HO_VALID`` is set) is not a
+code but the OR of the action masks of every matching header rule, so its drop bit (0) and
+block bit (1) can both be set. We take the header-only verdict as block when bit 1 is set,
+else drop when bit 0 is set, else pass. The combined verdict is the higher of the two (block
+over drop over pass), and the combined action is that verdict in bits 1:0 with the alert and
+mirror bits of both ORed in. For example, header rule 20 in the drop mask and header rule 21
+in the block-flow mask on one packet give ``ST_HO_ACT`` = 3, which blocks the flow.
 
 At a good END the slice changes as follows:
 
 * a combined verdict of block sets the blocked bit, whatever the drop reason;
-* a TCP packet dropped by rule (``VDT_DROP_RULE``) that was scanned (``TRO_SCAN`` with
-  ``ST_SCAN_LEN`` > 0) saves its first new sequence number, ``TCP_SEQ + SYN + ST_SCAN_OFF``,
+* a TCP packet that was scanned (``TRO_SCAN`` with ``ST_SCAN_LEN`` > 0) and is dropped by
+  rule (``VDT_DROP_RULE``) or for a set or chain overflow under fail closed
+  (``VDT_DROP_FAIL``) saves its first new sequence number, ``TCP_SEQ + SYN + ST_SCAN_OFF``,
   unless a drop sequence is already saved. The SYN term makes the number right for a SYN that
   carries data.
+
+mw_tro has already moved the flow's next past a scanned segment at its good END, before
+either of these verdicts is known. Without the saved number, the sender's retransmission would
+be trimmed as old data and pass unscanned. The other drops save nothing. mw_tro's own drops
+(``TRO_DROP``, also counted as ``VDT_DROP_FAIL``) are never scanned and leave next alone, a bad
+END commits nothing in mw_tro, a blocked flow drops every later packet anyway, a packet with a
+parse error carries no slot, and a segment that covers the drop sequence finds one saved.
 
 A packet covers the saved drop sequence D when it is TCP, has L > 0 payload bytes, and
 ``(D - TCP_SEQ - SYN) mod 2^32 < L``. The drop sequence is never cleared while the flow is
@@ -239,7 +252,7 @@ leaves stage 2.
      - drops for a parse error or long header with ``parse_action``
    * - 5
      - ``VDT_DROP_FAIL``
-     - drops for mw_tro's fail-closed decision
+     - drops for mw_tro's fail-closed decision or for a set or chain overflow under fail closed
    * - 6
      - ``VDT_ALERT``
      - alert records made
@@ -277,3 +290,12 @@ there and a tag stays in use until its frame has left. A second build at 8,192 s
 ``mw_vdt_chk`` holds the handshakes, the ``tkeep`` rules, one reason per decision, the cell
 credit, the done pulses, the mirror request hold and that a parked frame is freed only when
 its copy has finished.
+
+Two directed phases give packets and evictions whose verdicts, alert action bytes and slices
+are written out by hand. ``fail-closed-resend`` drops segments for a chain or set overflow
+under fail closed (a plain one, one that overlaps old bytes, a SYN with data) and checks that
+each resend is dropped as ``VDT_DROP_TCP``. Beside them, fail open, a drop by mw_tro, a UDP
+datagram and a flow with an earlier drop sequence save nothing. ``header-only-mask`` gives
+header-only actions with both drop and block set, alone and with content rule results, and a
+content rule of code 3. Both builds run them, and ``+phase=NAME`` on the testbench's command
+line runs one phase alone.

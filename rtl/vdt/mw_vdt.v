@@ -367,9 +367,12 @@ module mw_vdt (
   wire [ACT_W-1:0] vdt_rule_act = vdt_data_s2[EN_RUL_VALID_LSB] ?
       vdt_data_s2[EN_RUL_ACT_LSB+:ACT_W] : {ACT_W{1'b0}};
 
-  // Verdict code 3 is reserved and counts as pass
+  // Rule verdict code 3 is reserved and counts as pass. The header-only bits
+  // are a mask ORed over the matching header rules, so a drop rule and a block
+  // rule set both, and the block wins.
   wire [1:0] vdt_rule_verdict = (vdt_rule_act[1:0] == 2'd3) ? VERDICT_PASS : vdt_rule_act[1:0];
-  wire [1:0] vdt_ho_verdict = (vdt_pkt_ho_act[1:0] == 2'd3) ? VERDICT_PASS : vdt_pkt_ho_act[1:0];
+  wire [1:0] vdt_ho_verdict = vdt_pkt_ho_act[1] ? VERDICT_BLOCK :
+      (vdt_pkt_ho_act[0] ? VERDICT_DROP : VERDICT_PASS);
   wire [1:0] vdt_verdict = (vdt_rule_verdict > vdt_ho_verdict) ? vdt_rule_verdict : vdt_ho_verdict;
   wire vdt_alert_bit = vdt_rule_act[ACT_ALERT_BIT] || vdt_pkt_ho_act[ACT_ALERT_BIT];
   wire vdt_mirror_bit = vdt_rule_act[ACT_MIRROR_BIT] || vdt_pkt_ho_act[ACT_MIRROR_BIT];
@@ -409,8 +412,12 @@ module mw_vdt (
   // Slice update: block flow, drop sequence, static beat dirty. A bad frame
   // changes only the dirty bit, because mw_flw has already written the key
   // or epoch of the static beat by then.
-  wire vdt_save_seq = vdt_reason[EV_DROP_RULE] && vdt_pkt_tcp && vdt_pkt_scanned &&
-      !vdt_pkt_slice[VS_DROP_VALID];
+  // mw_tro has already moved next past a scanned segment that a rule or a
+  // fail-closed overflow drops here, so its resend would be trimmed as old and
+  // passed. The saved sequence drops the resend instead. mw_tro's own drops
+  // are never scanned.
+  wire vdt_save_seq = (vdt_reason[EV_DROP_RULE] || vdt_reason[EV_DROP_FAIL]) && vdt_pkt_tcp &&
+      vdt_pkt_scanned && !vdt_pkt_slice[VS_DROP_VALID];
   reg [SLICE_W-1:0] vdt_end_slice;
 
   always @* begin

@@ -50,9 +50,10 @@ using mw_bits::put;
 std::mt19937 rng;
 uint64_t cycle = 0;
 int errors = 0;
+int print_limit = 25;
 
 void fail(const std::string &what) {
-  if (errors < 25) std::printf("ERROR cycle %llu: %s\n", (unsigned long long)cycle, what.c_str());
+  if (errors < print_limit) std::printf("ERROR cycle %llu: %s\n", (unsigned long long)cycle, what.c_str());
   errors++;
 }
 
@@ -76,6 +77,27 @@ struct Rec {
 struct Slice {
   bool blocked = false, drop_valid = false, dirty = false;
   uint32_t drop_seq = 0;
+};
+
+// A directed packet, or the eviction of its flow, with its outcome worked out by hand
+struct Case {
+  const char *name;
+  int flow;  // index into the directed flows
+  bool evict;
+  uint32_t seq;
+  uint8_t flags;
+  int payload;
+  int act;        // ST_TRO_ACT
+  int scan_off;   // ST_SCAN_OFF, and ST_SCAN_LEN is the rest of the payload when scanned
+  int ho_act;     // ST_HO_ACT, valid when not 0
+  int rule_act;   // EN_RUL_ACT, -1 for no rule result
+  bool chain_ovf;
+  bool set_ovf;
+  int reason;
+  int action;     // alert record's action byte, -1 for no record
+  bool mirror;
+  bool blocked;   // slice after the packet
+  int64_t drop_seq;  // -1 for none
 };
 
 struct FlowState {
@@ -107,6 +129,7 @@ struct Packet {
   int responses = 0;
   bool mirror_done = false;
   bool mirror_requested = false;
+  const Case *directed_case = nullptr;
 };
 
 // A mirror request taken by the bench acting as mw_hif, answered later
@@ -205,7 +228,77 @@ struct Phase {
   int big;            // percent of frames over 1,518 bytes
   bool clean;         // passing 1,518-byte TCP frames only; measures the egress rate
   bool mirror_all = false;  // with clean, every frame's rule action also mirrors it
+  const Case *cases = nullptr;  // hand-written cases instead of random packets, one per packet
 };
+
+// Header-only bits are a mask: block over drop over pass
+int ho_verdict(int ho_act) { return (ho_act & 2) ? 2 : (ho_act & 1) ? 1 : 0; }
+
+// Directed flows: TCP or UDP, and rule group. Group 3 fails closed, the others open.
+constexpr uint32_t kDirectedFailMode = 0x0008;
+const bool kCaseTcp[] = {true, true, true, true, true, false, true, true, true, true, true, true, true};
+const int kCaseGroup[] = {3, 3, 4, 3, 3, 3, 3, 5, 5, 5, 5, 5, 5};
+constexpr int kCaseFlows = 13;
+
+// Each packet's verdict, alert action byte and slice follow from the verdict table by
+// hand. Actions: 1 drop, 2 block, 3 both, 4 alert, 8 mirror.
+const Case kResendCases[] = {
+    // A chain overflow under fail closed saves the first new byte, and the resend covers it
+    {"chain overflow: segment 1", 0, false, 1000, 0x10, 6, kScan, 0, 0, -1, false, false, kPass, -1, false, false, -1},
+    {"chain overflow: segment 2", 0, false, 1006, 0x10, 11, kScan, 0, 0, -1, true, false, kDropFail, -1, false, false, 1006},
+    {"chain overflow: resend", 0, false, 1006, 0x10, 11, kNoscan, 0, 0, -1, false, false, kDropTcp, -1, false, false, 1006},
+    {"chain overflow: segment 3", 0, false, 1017, 0x10, 5, kScan, 0, 0, -1, false, false, kPass, -1, false, false, 1006},
+    {"chain overflow: evict", 0, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, 1006},
+    // A set overflow of a segment that overlaps old bytes saves its first new byte
+    {"set overflow: segment 1", 1, false, 5000, 0x10, 5, kScan, 0, 0, -1, false, false, kPass, -1, false, false, -1},
+    {"set overflow: segment 2", 1, false, 5003, 0x10, 206, kScan, 2, 0, -1, false, true, kDropFail, -1, false, false, 5005},
+    {"set overflow: resend", 1, false, 5005, 0x10, 204, kNoscan, 0, 0, -1, false, false, kDropTcp, -1, false, false, 5005},
+    {"set overflow: old bytes", 1, false, 5000, 0x10, 5, kNoscan, 0, 0, -1, false, false, kPass, -1, false, false, 5005},
+    {"set overflow: evict", 1, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, 5005},
+    // Fail open passes an overflow and saves nothing
+    {"fail open: overflow", 2, false, 2000, 0x10, 8, kScan, 0, 0, -1, true, true, kPass, -1, false, false, -1},
+    {"fail open: resend", 2, false, 2000, 0x10, 8, kNoscan, 0, 0, -1, false, false, kPass, -1, false, false, -1},
+    {"fail open: evict", 2, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, -1},
+    // mw_tro's own drop scanned nothing, so nothing is saved
+    {"tro drop: segment", 3, false, 3000, 0x10, 8, kDrop, 0, 0, -1, true, false, kDropFail, -1, false, false, -1},
+    {"tro drop: resend", 3, false, 3000, 0x10, 8, kScan, 0, 0, -1, false, false, kPass, -1, false, false, -1},
+    {"tro drop: evict", 3, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, -1},
+    // An earlier drop sequence is kept, so the later segment's resend alone passes
+    {"saved first: rule drop", 4, false, 4000, 0x10, 10, kScan, 0, 0, 1, false, false, kDropRule, -1, false, false, 4000},
+    {"saved first: overflow", 4, false, 4010, 0x10, 10, kScan, 0, 0, -1, true, false, kDropFail, -1, false, false, 4000},
+    {"saved first: later resend", 4, false, 4010, 0x10, 10, kNoscan, 0, 0, -1, false, false, kPass, -1, false, false, 4000},
+    {"saved first: evict", 4, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, 4000},
+    // A datagram has no sequence to save
+    {"udp: overflow", 5, false, 0, 0, 12, kScan, 0, 0, -1, false, true, kDropFail, -1, false, false, -1},
+    {"udp: evict", 5, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, -1},
+    // A SYN's data starts one past its sequence number
+    {"syn: overflow", 6, false, 7000, 0x02, 10, kScan, 0, 0, -1, true, false, kDropFail, -1, false, false, 7001},
+    {"syn: resend", 6, false, 7000, 0x02, 10, kNoscan, 0, 0, -1, false, false, kDropTcp, -1, false, false, 7001},
+    {"syn: evict", 6, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, 7001},
+};
+
+const Case kHeaderCases[] = {
+    // Header-only drop and block together block the flow
+    {"header drop and block: segment 1", 7, false, 9000, 0x10, 20, kScan, 0, 3, -1, false, false, kDropRule, -1, false, true, 9000},
+    {"header drop and block: segment 2", 7, false, 9020, 0x10, 20, kScan, 0, 3, -1, false, false, kDropBlocked, -1, false, true, 9000},
+    {"header drop and block: evict", 7, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, true, 9000},
+    // The record's action byte carries the combined verdict
+    {"header drop, block, alert: segment 1", 8, false, 9500, 0x10, 20, kNoscan, 0, 7, -1, false, false, kDropRule, 0x06, false, true, -1},
+    {"header drop, block, alert: segment 2", 8, false, 9520, 0x10, 20, kNoscan, 0, 0, -1, false, false, kDropBlocked, -1, false, true, -1},
+    {"header drop, block, alert: evict", 8, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, true, -1},
+    // Header drop, block and mirror with a content drop that alerts: block, alert, mirror
+    {"header block over content drop", 9, false, 9800, 0x10, 20, kScan, 0, 0xB, 5, false, false, kDropRule, 0x0E, true, true, 9800},
+    {"header block over content drop: evict", 9, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, true, 9800},
+    {"header block and alert, content drop", 10, false, 9900, 0x10, 20, kNoscan, 0, 6, 1, false, false, kDropRule, 0x06, false, true, -1},
+    {"header block and alert, content drop: evict", 10, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, true, -1},
+    // A content rule's code 3 is reserved and passes
+    {"content code 3 with alert", 11, false, 9950, 0x10, 20, kScan, 0, 0, 7, false, false, kPass, 0x04, false, false, -1},
+    {"content code 3 with alert: evict", 11, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, -1},
+    {"header drop and alert", 12, false, 9970, 0x10, 20, kScan, 0, 5, -1, false, false, kDropRule, 0x05, false, false, 9970},
+    {"header drop and alert: evict", 12, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, 9970},
+};
+constexpr int kResendCount = int(sizeof(kResendCases) / sizeof(kResendCases[0]));
+constexpr int kHeaderCount = int(sizeof(kHeaderCases) / sizeof(kHeaderCases[0]));
 
 class Bench {
  public:
@@ -227,13 +320,18 @@ class Bench {
   void drive();
   void sample();
   bool make_packet();
+  bool make_directed();
   void cache_flow(int f);
+  void evict_slot(int slot);
+  void fill_alert(Packet &pk, const Bits &st, const Bits &en, int action);
   void reset_pbf();
   void lose_all();
   void decide(Packet &pk, const Bits &st, const Bits &en, const Slice &cur, bool has_slot, bool tcp);
 
   Phase ph{};
   std::vector<FlowState> flows;
+  std::vector<int> directed_flow;     // flows index of each directed flow
+  std::deque<const Case *> reason_case;  // directed case of each END taken, in order
   std::vector<int> slot_flow = std::vector<int>(SLOTS, -1);
   std::map<int, Slice> slot_slice;
   std::vector<Packet> packets;
@@ -337,25 +435,7 @@ void Bench::cache_flow(int f) {
   FlowState &flow = flows[f];
   if (flow.slot >= 0) return;
   int slot = int(pick(SLOTS));
-  if (slot_flow[slot] >= 0) {
-    int victim = slot_flow[slot];
-    Rec ev;
-    ev.type = kEvict;
-    ev.slot = slot;
-    ev.flow = victim;
-    ev.data = random_bits();
-    in.push_back(ev);
-    Slice s = slot_slice[slot];
-    Rec out = ev;
-    put(out.data, kCxBlocked, 1, s.blocked);
-    put(out.data, kCxDropValid, 1, s.drop_valid);
-    put(out.data, kCxDropSeq, 32, s.drop_seq);
-    ev_expect.push_back(out);
-    ev_dirty_expect.push_back(s.dirty);
-    s.dirty = false;
-    flows[victim].dram = s;
-    flows[victim].slot = -1;
-  }
+  if (slot_flow[slot] >= 0) evict_slot(slot);
   Rec fill;
   fill.type = kFill;
   fill.slot = slot;
@@ -379,13 +459,62 @@ void Bench::cache_flow(int f) {
   }
 }
 
+void Bench::evict_slot(int slot) {
+  int victim = slot_flow[slot];
+  Rec ev;
+  ev.type = kEvict;
+  ev.slot = slot;
+  ev.flow = victim;
+  ev.data = random_bits();
+  in.push_back(ev);
+  Slice s = slot_slice[slot];
+  Rec out = ev;
+  put(out.data, kCxBlocked, 1, s.blocked);
+  put(out.data, kCxDropValid, 1, s.drop_valid);
+  put(out.data, kCxDropSeq, 32, s.drop_seq);
+  ev_expect.push_back(out);
+  ev_dirty_expect.push_back(s.dirty);
+  s.dirty = false;
+  flows[victim].dram = s;
+  flows[victim].slot = -1;
+  slot_flow[slot] = -1;
+}
+
+// Alert record of a packet, a content rule named before a header-only rule
+void Bench::fill_alert(Packet &pk, const Bits &st, const Bits &en, int action) {
+  bool rule_alert = get(en, kEnAlertValid, 1);
+  int pstat = int(get(st, kStPstat, 3));
+  mw_ref::ParseResult pr = mw_ref::parse_frame(pk.frame, false);
+  auto &a = pk.alert;
+  a.fill(0);
+  for (int i = 0; i < 16; i++) {
+    a[i] = pr.key.src[i];
+    a[16 + i] = pr.key.dst[i];
+  }
+  a[32] = uint8_t(pr.key.sport);
+  a[33] = uint8_t(pr.key.sport >> 8);
+  a[34] = uint8_t(pr.key.dport);
+  a[35] = uint8_t(pr.key.dport >> 8);
+  a[36] = pr.key.proto;
+  bool parse_bad = pstat == mw_ref::kPstatParseErr || pstat == mw_ref::kPstatHdrLong;
+  a[37] = uint8_t((pr.key.ipv6 ? 1 : 0) | (rule_alert ? 0 : 2) | (parse_bad ? 4 : 0));
+  uint32_t frame_len = uint32_t(get(en, kEnFrameLen, 14));
+  a[38] = uint8_t(frame_len);
+  a[39] = uint8_t(frame_len >> 8);
+  uint32_t rule = rule_alert ? uint32_t(get(en, kEnAlertRule, 15)) : uint32_t(get(st, kStHoRule, 12));
+  for (int i = 0; i < 4; i++) a[40 + i] = uint8_t(rule >> (8 * i));
+  a[44] = uint8_t(action);
+  uint32_t stream = uint32_t(get(st, kStStreamOff, 32));
+  for (int i = 0; i < 4; i++) a[48 + i] = uint8_t(stream >> (8 * i));
+}
+
 // The verdict table: the first condition that applies
 void Bench::decide(Packet &pk, const Bits &st, const Bits &en, const Slice &cur, bool has_slot, bool tcp) {
   bool good = get(en, kEnStatus, 3) == mw_ref::kFstatGood;
   int pstat = int(get(st, kStPstat, 3));
   int ho_act = get(st, kStHoValid, 1) ? int(get(st, kStHoAct, 4)) : 0;
   int rule_act = get(en, kEnRulValid, 1) ? int(get(en, kEnRulAct, 4)) : 0;
-  int verdict = mw_ref::verdict_max(rule_act & 3, ho_act & 3);
+  int verdict = mw_ref::verdict_max(rule_act & 3, ho_verdict(ho_act));
   int rank = mw_ref::verdict_rank(verdict);
   uint32_t first = uint32_t(get(st, kStSeq, 32)) + ((get(st, kStFlags, 8) & 2) ? 1 : 0);
   uint32_t len = uint32_t(get(st, kStPayLen, 17));
@@ -412,7 +541,8 @@ void Bench::decide(Packet &pk, const Bits &st, const Bits &en, const Slice &cur,
   Slice s = cur;
   if (get(st, kStNewflow, 1) || get(st, kStEpochChg, 1) || get(en, kEnRulStatic, 1)) s.dirty = true;
   if (good && rank == 2) s.blocked = true;
-  if (good && pk.reason == kDropRule && tcp && scanned && !cur.drop_valid) {
+  // mw_tro drops are never scanned, so a scanned fail drop is an overflow
+  if (good && (pk.reason == kDropRule || pk.reason == kDropFail) && tcp && scanned && !cur.drop_valid) {
     s.drop_valid = true;
     s.drop_seq = first + uint32_t(get(st, kStScanOff, 14));
   }
@@ -426,35 +556,136 @@ void Bench::decide(Packet &pk, const Bits &st, const Bits &en, const Slice &cur,
   bool verdict_row = pk.reason == kDropRule || pk.reason == kDropParse || pk.reason == kPass;
   pk.mirror = verdict_row && ((rule_act | ho_act) & 8);
   pk.has_alert = verdict_row && (rule_alert || ho_alert);
-  if (pk.has_alert) {
-    mw_ref::ParseResult pr = mw_ref::parse_frame(pk.frame, false);
-    auto &a = pk.alert;
-    a.fill(0);
-    for (int i = 0; i < 16; i++) {
-      a[i] = pr.key.src[i];
-      a[16 + i] = pr.key.dst[i];
-    }
-    a[32] = uint8_t(pr.key.sport);
-    a[33] = uint8_t(pr.key.sport >> 8);
-    a[34] = uint8_t(pr.key.dport);
-    a[35] = uint8_t(pr.key.dport >> 8);
-    a[36] = pr.key.proto;
-    bool parse_bad = pstat == mw_ref::kPstatParseErr || pstat == mw_ref::kPstatHdrLong;
-    a[37] = uint8_t((pr.key.ipv6 ? 1 : 0) | (rule_alert ? 0 : 2) | (parse_bad ? 4 : 0));
-    uint32_t frame_len = uint32_t(get(en, kEnFrameLen, 14));
-    a[38] = uint8_t(frame_len);
-    a[39] = uint8_t(frame_len >> 8);
-    uint32_t rule = rule_alert ? uint32_t(get(en, kEnAlertRule, 15)) : uint32_t(get(st, kStHoRule, 12));
-    for (int i = 0; i < 4; i++) a[40 + i] = uint8_t(rule >> (8 * i));
-    int action = (rank == 2 ? 2 : rank == 1 ? 1 : 0) | ((rule_act | ho_act) & 0xC);
-    a[44] = uint8_t(action);
-    uint32_t stream = uint32_t(get(st, kStStreamOff, 32));
-    for (int i = 0; i < 4; i++) a[48 + i] = uint8_t(stream >> (8 * i));
+  if (pk.has_alert) fill_alert(pk, st, en, (rank == 2 ? 2 : rank == 1 ? 1 : 0) | ((rule_act | ho_act) & 0xC));
+}
+
+// The next directed case: its packet with START and END fields set by hand, or an eviction
+bool Bench::make_directed() {
+  const Case &c = ph.cases[generated];
+  if (directed_flow.empty()) directed_flow.assign(kCaseFlows, -1);
+  int &f = directed_flow[c.flow];
+  if (f < 0) {
+    FlowState nf;
+    nf.tcp = kCaseTcp[c.flow];
+    nf.key.proto = nf.tcp ? 6 : 17;
+    nf.key.sport = uint16_t(1024 + c.flow);
+    nf.key.dport = 2000;
+    nf.key.src = mw_ref::ipv4_mapped(10, 0, 0, uint8_t(c.flow));
+    nf.key.dst = mw_ref::ipv4_mapped(10, 1, 0, 1);
+    flows.push_back(nf);
+    f = int(flows.size()) - 1;
   }
+  FlowState &flow = flows[f];
+  if (c.evict) {
+    cache_flow(f);
+    evict_slot(flow.slot);
+    Rec &e = ev_expect.back();
+    if (get(e.data, kCxBlocked, 1) != uint32_t(c.blocked) || get(e.data, kCxDropValid, 1) != uint32_t(c.drop_seq >= 0) ||
+        (c.drop_seq >= 0 && get(e.data, kCxDropSeq, 32) != uint32_t(c.drop_seq)))
+      fail(std::string(c.name) + ": bench slice differs from the case");
+    generated++;
+    return true;
+  }
+
+  Packet pk;
+  pk.id = int(packets.size());
+  pk.directed_case = &c;
+  pk.frame = build_frame(flow, c.seq, c.flags, c.payload);
+  int ncells = int((pk.frame.size() + 255) / 256);
+  if (int(free_cells_list.size()) < ncells) return false;
+  bool newflow = flow.fresh;
+  flow.fresh = false;
+  cache_flow(f);
+  for (int i = 0; i < ncells; i++) {
+    int cell = free_cells_list.front();
+    free_cells_list.pop_front();
+    pk.cells.push_back(cell);
+    cell_owner[cell] = pk.id;
+    for (int j = 0; j < 256; j++) {
+      size_t at = size_t(i) * 256 + size_t(j);
+      cell_data[cell][j] = at < pk.frame.size() ? pk.frame[at] : uint8_t(rng());
+    }
+  }
+  for (int i = 0; i < ncells; i++) cell_next[pk.cells[i]] = i + 1 < ncells ? pk.cells[i + 1] : int(pick(kCells));
+
+  mw_ref::ParseResult pr = mw_ref::parse_frame(pk.frame, false);
+  Bits st = random_bits();
+  put(st, kStHandle, 12, pk.cells[0]);
+  put(st, kStCells, 6, ncells);
+  pk.epoch = int(pick(256));
+  put(st, kStEpoch, 8, pk.epoch);
+  put(st, kStPstat, 3, pr.pstat);
+  put(st, kStFlowpkt, 1, pr.flowpkt);
+  put(st, kStIpvalid, 1, 1);
+  std::vector<uint32_t> key = mw_ref::key_words(pr.key);
+  for (int i = 0; i < mw_ref::kKeyBits; i++) put(st, kStKey + i, 1, (key[i / 32] >> (i % 32)) & 1);
+  put(st, kStFrameLen, 14, pk.frame.size());
+  put(st, kStPayOff, 9, pr.payload_offset);
+  put(st, kStPayLen, 17, pr.payload_length);
+  put(st, kStSeq, 32, pr.tcp_seq);
+  put(st, kStFlags, 8, pr.tcp_flags);
+  put(st, kStHoValid, 1, c.ho_act != 0);
+  put(st, kStHoAct, 4, c.ho_act);
+  put(st, kStHoRule, 12, 20);
+  put(st, kStHdrGroup, 4, kCaseGroup[c.flow]);
+  put(st, kStFlwStat, 3, newflow ? kFlwNew : kFlwHit);
+  put(st, kStAct, 3, c.act);
+  put(st, kStScanOff, 14, c.act == kScan ? c.scan_off : 0);
+  put(st, kStScanLen, 14, c.act == kScan ? c.payload - c.scan_off : 0);
+  put(st, kStStreamOff, 32, rng());
+  put(st, kStNewflow, 1, newflow);
+  put(st, kStEpochChg, 1, 0);
+
+  Bits en = random_bits();
+  put(en, kEnHandle, 12, pk.cells[0]);
+  put(en, kEnCells, 6, ncells);
+  put(en, kEnStatus, 3, mw_ref::kFstatGood);
+  put(en, kEnFrameLen, 14, pk.frame.size());
+  put(en, kEnRulValid, 1, c.rule_act >= 0);
+  put(en, kEnRulAct, 4, c.rule_act >= 0 ? c.rule_act : 0);
+  put(en, kEnAlertValid, 1, c.rule_act >= 0 && (c.rule_act & 4));
+  put(en, kEnAlertRule, 15, 100 + generated);
+  put(en, kEnChainOvf, 1, c.chain_ovf);
+  put(en, kEnSetOvf, 1, c.set_ovf);
+  put(en, kEnRulStatic, 1, 0);
+
+  pk.reason = c.reason;
+  pk.flow = f;
+  pk.commit = true;
+  Slice next = slot_slice[flow.slot];
+  next.dirty = next.dirty || newflow;
+  next.blocked = c.blocked;
+  next.drop_valid = c.drop_seq >= 0;
+  next.drop_seq = c.drop_seq >= 0 ? uint32_t(c.drop_seq) : next.drop_seq;
+  pk.next_slice = next;
+  pk.mirror = c.mirror;
+  pk.has_alert = c.action >= 0;
+  if (pk.has_alert) fill_alert(pk, st, en, c.action);
+
+  Rec rs;
+  rs.type = kStart;
+  rs.slot = uint32_t(flow.slot);
+  rs.flow = uint32_t(f);
+  rs.data = st;
+  rs.packet = pk.id;
+  Rec re = rs;
+  re.type = kEnd;
+  re.data = en;
+  in.push_back(rs);
+  in.push_back(re);
+  if (pk.has_alert) {
+    alert_expect.push_back(pk.alert);
+    alert_packet.push_back(pk.id);
+  }
+  packets.push_back(pk);
+  generated++;
+  live++;
+  return true;
 }
 
 // One packet, with tokens ahead of it when its flow is not cached
 bool Bench::make_packet() {
+  if (ph.cases) return make_directed();
   int kind = ph.clean ? 99 : int(pick(100));
   int payload = chance(ph.big) ? int(pick(8900)) : int(pick(1400));
   if (chance(10)) payload = int(pick(8));
@@ -669,6 +900,21 @@ void Bench::sample() {
   for (int i = 0; i < 9; i++) dut_evt[i] += (top->evt >> i) & 1;
   dut_mirror_busy += (top->evt >> 9) & 1;
 
+  // Directed packets: each decision's reason, in END order
+  int seen_reason = -1;
+  for (int r : {kPass, kDropRule, kDropBlocked, kDropFrame, kDropParse, kDropFail, kDropTcp})
+    if ((top->evt >> r) & 1) seen_reason = r;
+  if (ph.cases && seen_reason >= 0) {
+    if (reason_case.empty()) {
+      fail("decision with no directed packet waiting");
+    } else {
+      const Case &c = *reason_case.front();
+      reason_case.pop_front();
+      if (seen_reason != c.reason)
+        fail(std::string(c.name) + ": " + kEventName[seen_reason] + ", expected " + kEventName[c.reason]);
+    }
+  }
+
   // done pulse a cycle after each release, with the frame's epoch
   if (done_pending >= 0) {
     if (!top->done_valid) fail("no done pulse after a free");
@@ -687,6 +933,7 @@ void Bench::sample() {
       Packet &pk = packets[r.packet];
       pk.end_in = true;
       pk.end_taken = cycle;
+      if (pk.directed_case) reason_case.push_back(pk.directed_case);
       if (pk.commit) slot_slice[flows[pk.flow].slot] = pk.next_slice;
       exp_max[pk.reason]++;
       if (pk.has_alert) exp_max[kAlert]++;
@@ -819,7 +1066,8 @@ void Bench::sample() {
       if (seen != alert_expect.front()) {
         for (int k = 0; k < 64; k++)
           if (seen[k] != alert_expect.front()[k]) {
-            fail("alert record of packet " + std::to_string(pk.id) + " byte " + std::to_string(k) + " expected " +
+            fail((pk.directed_case ? std::string(pk.directed_case->name) + ": " : std::string()) +
+                 "alert record of packet " + std::to_string(pk.id) + " byte " + std::to_string(k) + " expected " +
                  std::to_string(alert_expect.front()[k]) + " seen " + std::to_string(seen[k]));
             break;
           }
@@ -841,7 +1089,10 @@ void Bench::sample() {
       for (int i = 0; i < 32; i++) seen[i] = top->ev_ctx[i];
       if (seen != e.data || top->ev_slot != e.slot || top->ev_flow != e.flow ||
           bool(top->ev_static_dirty) != ev_dirty_expect.front())
-        fail("evicted context of slot " + std::to_string(e.slot));
+        fail("evicted context of slot " + std::to_string(e.slot) + " flow " + std::to_string(e.flow) + ": blocked " +
+             std::to_string(get(seen, kCxBlocked, 1)) + " drop sequence " + std::to_string(get(seen, kCxDropValid, 1)) +
+             "/" + std::to_string(get(seen, kCxDropSeq, 32)) + ", expected " + std::to_string(get(e.data, kCxBlocked, 1)) +
+             " " + std::to_string(get(e.data, kCxDropValid, 1)) + "/" + std::to_string(get(e.data, kCxDropSeq, 32)));
       ev_expect.pop_front();
       ev_dirty_expect.pop_front();
       evicts_seen++;
@@ -852,6 +1103,8 @@ void Bench::sample() {
 int Bench::run_phase(const Phase &p) {
   ph = p;
   rng.seed(p.seed);
+  // Every directed case is reported, behind whatever errors it causes
+  if (p.cases) print_limit = errors + 1000;
   generated = 0;
   int errors_before = errors;
   bool reset_done = p.reset_after == 0;
@@ -931,6 +1184,10 @@ int main(int argc, char **argv) {
   // Full size: few evictions, the whole slot address in use
   const Phase phases[] = {
       {"random", 51, 2000, 20, 10, 10, 5, 1000, true, 0xA5A5, 10, false},
+      {"fail-closed-resend", 52, kResendCount, 20, 10, 10, 5, 0, false, kDirectedFailMode, 0, false, false,
+       kResendCases},
+      {"header-only-mask", 53, kHeaderCount, 20, 10, 10, 5, 0, false, kDirectedFailMode, 0, false, false,
+       kHeaderCases},
   };
 #else
   const Phase phases[] = {
@@ -941,9 +1198,23 @@ int main(int argc, char **argv) {
       {"after-reset", 35, 2000, 10, 10, 5, 0, 0, false, 0, 5, false},
       {"egress-rate", 36, 400, 0, 0, 0, 0, 0, false, 0, 0, true},
       {"egress-rate-mirrored", 37, 400, 0, 0, 0, 0, 0, false, 0, 0, true, true},
+      {"fail-closed-resend", 38, kResendCount, 20, 10, 10, 5, 0, false, kDirectedFailMode, 0, false, false,
+       kResendCases},
+      {"header-only-mask", 39, kHeaderCount, 20, 10, 10, 5, 0, false, kDirectedFailMode, 0, false, false,
+       kHeaderCases},
   };
 #endif
-  for (const Phase &p : phases) bench.run_phase(p);
+  // +phase=NAME runs that phase alone
+  std::string only;
+  for (int i = 1; i < argc; i++)
+    if (std::string(argv[i]).rfind("+phase=", 0) == 0) only = std::string(argv[i]).substr(7);
+  int ran = 0;
+  for (const Phase &p : phases)
+    if (only.empty() || p.name == only) {
+      bench.run_phase(p);
+      ran++;
+    }
+  if (ran == 0) fail("no phase named " + only);
 #if VM_COVERAGE
   // coverage builds write their data from final
   bench.top->final();
