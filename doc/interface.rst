@@ -547,7 +547,10 @@ strides only take part in the vector with flags. A packet matches rule r when ev
 six (or, with flags, eight) vectors has bit r set. Packets that are not TCP use flags 0.
 
 Action masks are 4,096-bit vectors per action: 0 drop, 1 block flow, 2 alert, 3 mirror.
-Header-only rules are the header rules whose bits are set in any action mask.
+Header-only rules are the header rules whose bits are set in any action mask. A packet takes
+each action that any of its matching header-only rules has, and block flow wins over drop, so
+a rule set in both masks, or one drop rule and one block rule on the same packet, blocks the
+flow.
 
 Verifier tables
 ~~~~~~~~~~~~~~~
@@ -837,7 +840,9 @@ size above 2^15 is taken as 2^15.
      - rule ID, or header rule ID when the header-only flag is set
    * - 44
      - action
-     - the packet's action bits (verdict, alert, mirror)
+     - the packet's combined action: the higher of the content and header-only verdicts in
+       bits 1:0 (0 pass, 1 drop, 2 block flow), alert in bit 2 and mirror in bit 3, each set
+       when a matched content or header-only rule has it
    * - 48 to 51
      - stream offset
      - stream offset of the packet's first scanned byte, 0 when nothing was scanned

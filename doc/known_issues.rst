@@ -225,6 +225,17 @@ Weaknesses
        rules break first copy wins or leave bytes unscanned. The runs of those cases
        therefore check the design against the first copy of each stream, which the model
        keeps, and not against the model's decisions.
+   * - One drop sequence per flow
+     - mw_vdt keeps one drop sequence per flow, the first new byte of the first scanned TCP
+       segment that a rule or a fail-closed overflow dropped, and drops a later segment for it
+       only when the segment covers that byte. Two kinds of resend therefore still pass
+       unscanned, because mw_tro trims them as old data. One is a resend of only a later
+       dropped segment while an earlier drop sequence is saved, as a SACK sender makes: with
+       4,000 to 4,009 dropped by rule and 4,010 to 4,019 dropped for an overflow, a lone resend
+       of 4,010 to 4,019 passes (the ``fail-closed-resend`` phase of ``make test-vdt`` shows
+       it). The other is a resend cut into smaller segments than the dropped one, whose pieces
+       after the first do not cover the saved byte. The receiver cannot hand those bytes on, because the byte at the
+       drop sequence never reaches it, but they do leave ``m_axis`` uninspected.
    * - Four drains at once
      - mw_tro drains at most four flows at once, and a drain that finds no free entry waits
        for a later frame of its flow, which a model without timing cannot predict. Tests that

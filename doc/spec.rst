@@ -303,10 +303,11 @@ fail mode as it comes back: under fail open it is scanned as a discontinuity, an
 closed it is dropped with the fail-closed count in mw_vdt, and the sender's retransmission
 closes the gap.
 
-When a rule drops or blocks a TCP segment that carried new bytes, mw_vdt saves the segment's
-first new sequence number in the flow context (unless one is saved) and drops every later
-segment of the flow that covers that byte. Without this, the sender's retransmission would be
-trimmed as old data, scanned for nothing and passed with the dropped content in it.
+When a rule drops or blocks a TCP segment that carried new bytes, or fail closed drops it for a
+set or chain overflow, mw_vdt saves the segment's first new sequence number in the flow context
+(unless one is saved) and drops every later segment of the flow that covers that byte. mw_tro
+has already moved next past the segment by then, so without this the sender's retransmission
+would be trimmed as old data, scanned for nothing and passed with the dropped content in it.
 
 Content matching
 ----------------
@@ -378,8 +379,9 @@ zero). They are saved in start-offset order, then anchor class order, which is t
 which candidates retire, and the first 4 are kept. A 5th and later chain of one segment is a
 chain overflow: it is counted as ``VER_CHAIN_OVF`` and sets ``EN_VER_CHAIN_OVF`` on the END,
 and mw_vdt applies the rule group's fail mode. Fail closed drops the segment
-(``VDT_DROP_FAIL``), so that the sender's retransmission is scanned again with the chains of
-the previous segment. Fail open passes it, keeps the first 4 chains and loses the rest.
+(``VDT_DROP_FAIL``) and saves its first new sequence number as the flow's drop sequence, so the
+sender's retransmission, which covers that byte, is dropped too (``VDT_DROP_TCP``).
+Fail open passes it, keeps the first 4 chains and loses the rest.
 
 A segment carries chains when mw_tro scans it (``TRO_SCAN``), it is TCP, its flow has a
 cache slot and it has new bytes. Its saved chains resume at its first new byte, ahead of any
@@ -417,8 +419,9 @@ to DRAM, and after a miss the set's occupied lines arrive with the context in mw
 staging buffer.
 
 A discontinuity (fail open, or every UDP datagram) starts the packet with an empty set, and a
-set overflow takes the group's fail mode: fail closed drops the packet (``VDT_DROP_FAIL``),
-fail open keeps the first 32 entries.
+set overflow takes the group's fail mode: fail closed drops the packet (``VDT_DROP_FAIL``) and,
+for a TCP segment, saves the drop sequence as a chain overflow does, and fail open keeps the
+first 32 entries.
 
 A content's rule list is a chain of list entries of up to 16 rules each, so a content named
 by any number of rules is checked against all of them at one check a cycle. A content named by
@@ -650,7 +653,7 @@ mw_vdt decides each packet when its END arrives and sends packets out in stream 
    * - Flow blocked
      - drop
      - ``VDT_DROP_BLOCKED``
-   * - mw_tro drop (fail closed)
+   * - mw_tro drop, or a set or chain overflow, under fail closed
      - drop
      - ``VDT_DROP_FAIL``
    * - Segment covers the flow's saved drop sequence
@@ -665,6 +668,12 @@ mw_vdt decides each packet when its END arrives and sends packets out in stream 
    * - Otherwise
      - pass
      - ``VDT_PASS``
+
+The rule verdict is the highest verdict of the matched content rules, a rule's code 3 counting
+as pass. The header-only verdict comes from the OR of the action masks over the matching
+header rules: block flow when its block-flow bit is set, otherwise drop when its drop bit is
+set. A packet whose header rules drop and block it therefore blocks the flow. The higher of the
+two verdicts applies (block over drop over pass).
 
 Alert and mirror are added to the verdicts of the last three rows only. A frame dropped as a
 bad frame, for a blocked flow, by a fail mode or for the drop sequence makes no alert, although
@@ -831,7 +840,8 @@ Errors and limits
    * - Parse error or headers beyond 256 bytes
      - header-only rules only, then pass or drop by ``PARSE_ACTION``
    * - Table full, out-of-order segment, set overflow, chain overflow
-     - the rule group's fail mode, counted
+     - the rule group's fail mode, counted. A scanned TCP segment that fail closed drops for an
+       overflow saves the flow's drop sequence
    * - Retransmission
      - trimmed, counted, partial overlap sets the anomaly flag
    * - Alert ring full
