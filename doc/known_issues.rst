@@ -626,7 +626,7 @@ Weaknesses
        one for its completion, and the host model takes an AW only after the last W beat of
        the burst before, so a 60-byte copy holds the channel for about eight cycles. With one
        flow in four mirrored every copy is made at both sizes. A tag is also held until its
-       frame has left egress, so frames queued for egress keep tags busy (70 of 355 copies
+       frame has left egress, so frames queued for egress keep tags busy (68 of 342 copies
        dropped in the mirrored egress phase of ``test-vdt``, whose ENDs come faster than line
        rate).
    * - Which mirror copies are dropped

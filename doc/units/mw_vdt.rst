@@ -285,7 +285,7 @@ requests come in END order with the frame's handle and length, that no mirrored 
 freed before its ``mir_done``, and that the verdicts without a request equal the
 ``VDT_MIRROR_BUSY`` count. A last phase repeats the egress-rate phase with every frame
 mirrored and each copy ending 1 to 41 cycles after its request. Egress keeps 1.000 beats a
-cycle, and 70 of 355 copies are dropped busy, because the ENDs come faster than line rate
+cycle, and 68 of 342 copies are dropped busy, because the ENDs come faster than line rate
 there and a tag stays in use until its frame has left. A second build at 8,192 slots runs one random phase. The checker
 ``mw_vdt_chk`` holds the handshakes, the ``tkeep`` rules, one reason per decision, the cell
 credit, the done pulses, the mirror request hold and that a parked frame is freed only when
