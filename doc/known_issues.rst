@@ -2,10 +2,12 @@ Known issues
 ============
 
 Each line is a feature not yet built, a test that fails, a target that is missed or not yet
-measured, or a weakness found by a test, a probe or by reasoning. Test targets listed in
-``dv/known_failures.txt`` run in ``make test`` and are reported as known failures without
-failing it (``test-top-missrate`` and ``test-top-dr5`` are listed there too, although they
-run only by hand).
+measured, or a weakness found by a test, a probe or by reasoning. ``dv/known_failures.txt``
+names each failing test target together with the check that fails, as the test prints it
+(``FAIL check: <text>``). Such a target runs in ``make test`` and is reported as a known
+failure only while every finding of its run is one of its listed checks. Any other finding, a
+crash, a time-out or a build error fails ``make test``. ``test-top-missrate`` and
+``test-top-dr5`` are listed the same way, although they run only by hand.
 
 Failing tests
 -------------

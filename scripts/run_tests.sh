@@ -16,14 +16,77 @@ if [ $# -eq 0 ]; then
   exit 1
 fi
 
-# Known failures: target name first on each line, then the reason
-declare -A known
+# Known failures: the target, then one failing check as an extended regular expression. A
+# target may have several lines, one for each check that fails.
+declare -A known known_checks
 if [ -f "$known_list" ]; then
-  while read -r name _; do
+  while read -r name check; do
     case "$name" in "" | "#"*) continue ;; esac
     known[$name]=1
+    [ -n "$check" ] && known_checks[$name]+="$check"$'\n'
   done <"$known_list"
 fi
+
+# A listed target fails as known only when its run ended with the test's own count of findings,
+# printed one to a line as "FAIL check: <text>", and the text of every finding is one of the
+# target's listed checks. Anything else fails make test: another finding, a crash or a time-out
+# (no count), a build error or another FAIL line, or a simulator %Error. The findings that
+# match no listed check are printed, and so are listed checks that did not fail.
+known_failure() {
+  local target=$1 log=$log_dir/$1.log
+  local line text pattern regex expected="" findings=0 status=0 listed
+  declare -A seen=()
+  [ -f "$log" ] || { echo "  $target: no log"; return 1; }
+  if grep -q '%Error' "$log"; then
+    echo "  $target: the simulator reported an error"
+    status=1
+  fi
+  while IFS= read -r line; do
+    case "$line" in
+      "FAIL check: "*)
+        text=${line#FAIL check: }
+        findings=$((findings + 1))
+        listed=0
+        while IFS= read -r pattern; do
+          [ -n "$pattern" ] || continue
+          regex="^($pattern)\$"
+          if [[ $text =~ $regex ]]; then
+            listed=1
+            seen[$pattern]=1
+          fi
+        done <<<"${known_checks[$target]:-}"
+        if [ "$listed" -eq 0 ]; then
+          echo "  $target: not a listed check: $text"
+          status=1
+        fi
+        ;;
+      "FAIL $target") ;;
+      "FAIL test-top-"*" findings)")
+        if [ -n "$expected" ]; then
+          echo "  $target: more than one count of findings"
+          status=1
+        fi
+        expected=${line##* (}
+        expected=${expected%% *}
+        ;;
+      *)
+        echo "  $target: $line"
+        status=1
+        ;;
+    esac
+  done < <(grep -E '^FAIL' "$log")
+  if [ -z "$expected" ]; then
+    echo "  $target: the test did not end with its count of findings (crash, time-out or build error)"
+    status=1
+  elif [ "$expected" != "$findings" ] || [ "$findings" -eq 0 ]; then
+    echo "  $target: $findings findings printed against a count of $expected"
+    status=1
+  fi
+  while IFS= read -r pattern; do
+    [ -z "$pattern" ] || [ -n "${seen[$pattern]:-}" ] || echo "  $target: the listed check did not fail: $pattern"
+  done <<<"${known_checks[$target]:-}"
+  return $status
+}
 
 # Expected CPU times: the committed list, then this tree's last run where there was one.
 # CPU time ranks the runs, because a top-level test's wall time includes its wait for the
@@ -118,13 +181,16 @@ for target in top-build "$@"; do
   if [ "$rc" -eq 0 ]; then
     result=PASS
     [ -n "${known[$target]:-}" ] && result="PASS (listed as a known failure)"
-  elif [ -n "${known[$target]:-}" ]; then
+  elif [ -n "${known[$target]:-}" ] && known_failure "$target" >"$log_dir/$target.known"; then
     result=KNOWN-FAIL
+    cat "$log_dir/$target.known"
   else
     result=FAIL
+    [ -n "${known[$target]:-}" ] && result="FAIL (not the listed failure)"
     failed=$((failed + 1))
     echo "---- last lines of $log_dir/$target.log"
     tail -n 30 "$log_dir/$target.log"
+    [ -z "${known[$target]:-}" ] || cat "$log_dir/$target.known"
   fi
   printf '%s\t%s\t%s\t%s\n' "$wall" "$cpu" "$target" "$result" >>"$summary"
 done

@@ -240,7 +240,7 @@ int table_load_test(uint64_t seed, const std::string& rules_path, const std::str
     printf("RESULT tableload_bus_rate %.0f cycles/s\n", double(bus.cycles) / bus.seconds);
   }
 
-  for (const std::string& line : failures.lines) printf("  %s\n", line.c_str());
+  failures.print();
   if (failures.any() || !ran) {
     printf("FAIL test-top-tableload (%zu findings)\n", failures.lines.size());
     return 1;

@@ -34,6 +34,11 @@ struct Failures {
     if (lines.size() < 200) lines.push_back(text);
   }
   bool any() const { return !lines.empty(); }
+
+  // one line per finding, which scripts/run_tests.sh matches against dv/known_failures.txt
+  void print() const {
+    for (const std::string& line : lines) printf("FAIL check: %s\n", line.c_str());
+  }
 };
 
 // MAC stream: frames paced at line rate, back to back, or with random idle cycles

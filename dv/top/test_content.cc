@@ -646,7 +646,7 @@ void finish_checks(Bench& bench, Checker& checker) {
 
 int report(Bench& bench, const std::string& name) {
   tb::check_verdict_sum(bench);
-  for (const std::string& line : bench.failures.lines) printf("  %s\n", line.c_str());
+  bench.failures.print();
   if (bench.failures.any()) {
     printf("FAIL test-top-%s (%zu findings)\n", name.c_str(), bench.failures.lines.size());
     return 1;

@@ -575,7 +575,7 @@ const char* kCounterNames[64] = {
 
 int finish(Bench& bench, const std::string& name) {
   tb::check_verdict_sum(bench);
-  for (const std::string& line : bench.failures.lines) printf("  %s\n", line.c_str());
+  bench.failures.print();
   if (bench.failures.any() && !bench.timed_out) {
     // state at the end, for the failure report
     try {

@@ -192,7 +192,9 @@ three times slower, so on coverage builds the top-level runs get three times the
 `make lint` runs Verilator `-Wall` and slang on the shipped build (`rtl/mw_top.f`), `make test`
 runs every unit and model test and prints a summary, and `make elab` reads the whole design in
 Yosys and fails on a latch, a logic loop, an undriven or multiply driven net or an initial value.
-Tests listed in `dv/known_failures.txt` run and are reported without failing `make test`.
+`dv/known_failures.txt` lists each failing test target with the check that fails. Such a
+target is reported as a known failure only while every finding of its run is a listed check,
+and fails `make test` on any other finding, a crash, a time-out or a build error.
 `make model` runs the Murphi models of the flow-cache protocol (needs the Debian package rumur,
 outside CI). `make mutants` runs every row of the planted-fault table in
 `dv/mutants/table.tsv` (deliberate test bugs, each applied to a copy of the tree), and
