@@ -480,6 +480,13 @@ Weaknesses
        cycles (``make test-top-drain-rate``). This misses the requirement of no ingress
        backpressure at line rate (design review HS-17). The moves in that run took 31.4
        bytes a cycle.
+   * - Line rate and latency with the full set loaded
+     - ``test-top-linerate`` and ``test-top-latency`` load the 16,384 strings and 32,768 rules
+       of ``test-top-fullset`` and send random payload. In the four line-rate runs mw_anc
+       passed 1,213 candidates in 6,340 frames, mw_ver confirmed 2 and mw_rul made 10 checks,
+       so these runs show that the loaded tables leave the hit path at line rate, not that
+       frames with matches reach it. Runs with a match in every frame miss line rate
+       (``test-top-oneflow``, ``test-top-dr5``).
    * - Lookup cycles after operations with a handler result
      - Stage 2 keeps every operation other than an END for one cycle behind a miss
        allocation, a drain result or a FLUSH insert in the decision register, so a MAC START

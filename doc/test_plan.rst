@@ -147,10 +147,18 @@ Top-level tests
      - the same traffic with error responses on 2% of DRAM bursts and the group failing
        closed: every frame leaves once or is dropped with a counted reason, flows keep order
    * - ``test-top-linerate``
-     - no ingress backpressure at line rate for 64- to 73-byte and 1,518-byte frames whose
-       contexts hit, reports Mpps
+     - no ingress backpressure at line rate for 64-byte, 64- to 73-byte, 1,518-byte and
+       9,000-byte frames of 64 flows whose contexts hit, with the full string and rule set of
+       ``test-top-fullset`` loaded on the table write bus as there, and every frame and counter
+       against the model. Reports Mpps and stall cycles of each size with the rule set's name.
+       Outside ``make test``, because the load takes about 627,000 cycles
    * - ``test-top-latency``
-     - verdict latency of in-order packets whose contexts hit, reports the maximum
+     - verdict latency of in-order packets of 16 flows whose contexts hit, at most 256 cycles,
+       with the same rule set and load as ``test-top-linerate``. Reports the maximum with the
+       rule set's name. Outside ``make test``
+   * - ``test-top-linerate-norules``, ``-latency-norules``
+     - the same two runs with no rule loaded, so no Bloom bit, string or rule is written and
+       no candidate reaches mw_ver or mw_rul
    * - ``test-top-reset``
      - reset in mid-traffic, then an access on every port in the first cycle after reset
    * - ``test-top-false``

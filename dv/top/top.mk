@@ -29,10 +29,11 @@ TOP_CORNER_PCAP := $(TOP_BUILD)/corner.pcap
 TOP_MIX_PCAP := $(TOP_BUILD)/mix.pcap
 
 TOP_TESTS += test-top-smoke test-top-corner test-top-mix test-top-ring test-top-evict test-top-dramerr \
-  test-top-linerate test-top-latency test-top-reset test-top-false
+  test-top-linerate-norules test-top-latency-norules test-top-reset test-top-false
 
 .PHONY: top-build top-compile test-top-smoke test-top-corner test-top-mix test-top-ring test-top-evict \
-  test-top-dramerr test-top-linerate test-top-latency test-top-reset test-top-false
+  test-top-dramerr test-top-linerate test-top-latency test-top-linerate-norules test-top-latency-norules \
+  test-top-reset test-top-false
 
 # parallel test targets share one build, so it is taken under a lock. The design is built
 # as a library, so a change of the testbench alone does not rebuild it. The testbench objects
@@ -114,11 +115,13 @@ test-top-dramerr: top-build
 	@$(TOP_RUN) --test dramerr --seed 11 --dram-errors 0.02 --fail-closed 0x0001 \
 	  || { echo "FAIL test-top-dramerr"; exit 1; }
 
-test-top-linerate: top-build
-	@$(TOP_RUN) --test linerate --seed 2 || { echo "FAIL test-top-linerate"; exit 1; }
+# test-top-linerate and test-top-latency with no rule loaded, so no candidate reaches mw_ver or
+# mw_rul
+test-top-linerate-norules: top-build
+	@$(TOP_RUN) --test linerate --seed 2 || { echo "FAIL test-top-linerate-norules"; exit 1; }
 
-test-top-latency: top-build
-	@$(TOP_RUN) --test latency --seed 3 || { echo "FAIL test-top-latency"; exit 1; }
+test-top-latency-norules: top-build
+	@$(TOP_RUN) --test latency --seed 3 || { echo "FAIL test-top-latency-norules"; exit 1; }
 
 test-top-reset: top-build
 	@$(TOP_RUN) --test reset --seed 4 || { echo "FAIL test-top-reset"; exit 1; }
@@ -173,6 +176,17 @@ test-top-stream: top-build $(TOP_STREAM_PCAP)
 test-top-fullset: top-build $(TOP_FULL_PCAP)
 	@timeout 960 $(TOP_BIN) +verilator+rand+reset+2 --test fullset --seed 23 --rules $(TOP_FULLSET_RULES) \
 	  --pcap $(TOP_FULL_PCAP) --seconds 900 --watchdog 8000000 || { echo "FAIL test-top-fullset"; exit 1; }
+
+# Line rate and latency with the full set of test-top-fullset, loaded on the table write bus as
+# there. Outside make test for the same reason, and with twice its wall-clock limit, because a
+# run took up to 9 minutes beside other builds.
+test-top-linerate: top-build $(TOP_FULLSET_RULES)
+	@timeout 1860 $(TOP_BIN) +verilator+rand+reset+2 --test linerate --seed 2 --rules $(TOP_FULLSET_RULES) \
+	  --table-bus --seconds 1800 --watchdog 8000000 || { echo "FAIL test-top-linerate"; exit 1; }
+
+test-top-latency: top-build $(TOP_FULLSET_RULES)
+	@timeout 1860 $(TOP_BIN) +verilator+rand+reset+2 --test latency --seed 3 --rules $(TOP_FULLSET_RULES) \
+	  --table-bus --seconds 1800 --watchdog 8000000 || { echo "FAIL test-top-latency"; exit 1; }
 
 test-top-shared135: top-build
 	@$(TOP_RUN) --test shared135 --seed 24 || { echo "FAIL test-top-shared135"; exit 1; }

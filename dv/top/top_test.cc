@@ -13,6 +13,7 @@
 #include "../model/mw_model.h"
 #include "../model/ref/mw_ref_bloom.h"
 #include "../model/ref/mw_ref_crc.h"
+#include "backdoor.h"
 #include "bench.h"
 #include "compile/mw_compile.h"
 #include "tap.h"
@@ -41,6 +42,7 @@ struct Args {
   bool ring_full = false;
   double dram_errors = 0.0;
   std::string pcap_out;
+  bool table_bus = false;
 };
 
 // the model with the choices the specification made
@@ -479,7 +481,7 @@ struct Setup {
 };
 
 Setup start(Bench& bench, const mw::RuleSet& rules, const std::string& h3_path, const mwc::Options& options,
-            uint64_t init_timeout = 400000) {
+            uint64_t init_timeout = 400000, bool table_bus = false) {
   Setup setup;
   mw_ref::H3Table h3 = mw_ref::read_h3_table(h3_path);
   setup.image = mwc::compile(rules, h3, options);
@@ -496,9 +498,10 @@ Setup start(Bench& bench, const mw::RuleSet& rules, const std::string& h3_path, 
   if (!bench.bring_up(layout, init_timeout)) return setup;
   int bank = (bench.read(tb::reg::kStatus) >> 2) & 1;
   uint64_t before = bench.cycle();
-  bench.program(setup.image.writes, bank);
-  printf("programmed %zu table entries in %lu cycles\n", setup.image.writes.size(),
-         (unsigned long)(bench.cycle() - before));
+  if (table_bus) tb::load_tables(bench, setup.image.writes, bank);
+  else bench.program(setup.image.writes, bank);
+  printf("%s %zu table entries in %lu cycles\n", table_bus ? "loaded on the table bus" : "programmed",
+         setup.image.writes.size(), (unsigned long)(bench.cycle() - before));
   setup.ok = true;
   return setup;
 }
@@ -765,27 +768,53 @@ void warm(Bench& bench, Scoreboard& board, std::vector<TcpFlow>& flows) {
 
 mw::RuleSet no_rules() { return mw::RuleSet(); }
 
+// rule set of a figure, for its RESULT line
+std::string rule_set_name(const Args& args, const mwc::Image& image) {
+  if (args.rules.empty()) return "no rules";
+  return args.rules.substr(args.rules.find_last_of('/') + 1) + ", " + std::to_string(image.rules.contents.size()) +
+         " strings, " + std::to_string(image.rules.rules.size()) + " rules";
+}
+
+// the model with the contents that the compiler made shared
+mw::Config rate_config(const mwc::Image& image) {
+  mw::Config config = spec_config();
+  config.shared_contents.insert(image.shared.begin(), image.shared.end());
+  return config;
+}
+
+// rule work during the measured runs
+void print_rule_work(const std::array<uint64_t, 64>& before, const std::array<uint64_t, 64>& after) {
+  auto rise = [&](int index) { return (unsigned long)(after[size_t(index)] - before[size_t(index)]); };
+  printf("during the runs: ANC_CANDIDATE %lu, VER_MATCH %lu, VER_FALSE %lu, RUL_EVENT %lu, RUL_CHECK %lu, "
+         "RUL_MATCH %lu, HIF_ALERT %lu\n",
+         rise(28), rise(30), rise(31), rise(34), rise(35), rise(36), rise(46));
+}
+
 int test_linerate(const Args& args) {
   Bench bench(args.seed, args.watchdog, args.seconds);
   mwc::Options options;
-  Setup setup = start(bench, args.rules.empty() ? no_rules() : mw::read_rules(args.rules), args.h3, options);
+  Setup setup = start(bench, args.rules.empty() ? no_rules() : mw::read_rules(args.rules), args.h3, options, 400000,
+                      args.table_bus);
   if (!setup.ok) return finish(bench, "linerate");
-  Scoreboard board(bench, spec_config());
+  Scoreboard board(bench, rate_config(setup.image));
   board.model().load_rules(setup.image.rules);
+  const std::string set = rule_set_name(args, setup.image);
   std::vector<TcpFlow> flows = make_flows(64, bench.rng);
   try {
     warm(bench, board, flows);
     uint64_t hits_before = bench.counter(10);
+    std::array<uint64_t, 64> work_before = bench.counters();
     int small = args.frames ? args.frames : 3000;
     RateResult wire64 = rate_run(bench, board, flows, 60, 60, small);
     RateResult a = rate_run(bench, board, flows, 60, 69, small);
     RateResult b = rate_run(bench, board, flows, 1514, 1514, small / 10);
     RateResult c = rate_run(bench, board, flows, 8996, 8996, 40);
     uint64_t hits = bench.counter(10) - hits_before;
+    print_rule_work(work_before, bench.counters());
     printf("64 byte frames: %lu frames, %.1f Mpps offered at line rate, %lu tready stall cycles\n",
            (unsigned long)wire64.frames, wire64.mpps, (unsigned long)wire64.stalls);
-    printf("RESULT linerate_64 %.1f Mpps\n", wire64.stalls ? 0.0 : wire64.mpps);
-    printf("RESULT linerate_64_stalls %lu cycles\n", (unsigned long)wire64.stalls);
+    printf("RESULT linerate_64 %.1f Mpps (%s)\n", wire64.stalls ? 0.0 : wire64.mpps, set.c_str());
+    printf("RESULT linerate_64_stalls %lu cycles (%s)\n", (unsigned long)wire64.stalls, set.c_str());
     if (wire64.stalls) bench.failures.add("s_axis_tready low during 64 byte frames at line rate (" +
                                           std::to_string(wire64.stalls) + " cycles)");
     printf("64-73 byte frames: %lu frames, %.1f Mpps offered at line rate, %lu tready stall cycles\n",
@@ -796,14 +825,14 @@ int test_linerate(const Args& args) {
            (unsigned long)c.stalls);
     printf("FLW_HIT during the runs: %lu of %lu frames\n", (unsigned long)hits,
            (unsigned long)(wire64.frames + a.frames + b.frames + c.frames));
-    printf("RESULT linerate_9000 %.3f Mpps\n", c.stalls ? 0.0 : c.mpps);
-    printf("RESULT linerate_9000_stalls %lu cycles\n", (unsigned long)c.stalls);
+    printf("RESULT linerate_9000 %.3f Mpps (%s)\n", c.stalls ? 0.0 : c.mpps, set.c_str());
+    printf("RESULT linerate_9000_stalls %lu cycles (%s)\n", (unsigned long)c.stalls, set.c_str());
     if (c.stalls) bench.failures.add("s_axis_tready low during 9000 byte frames at line rate (" +
                                      std::to_string(c.stalls) + " cycles)");
-    printf("RESULT linerate_64_73 %.1f Mpps\n", a.stalls ? 0.0 : a.mpps);
-    printf("RESULT linerate_64_73_stalls %lu cycles\n", (unsigned long)a.stalls);
-    printf("RESULT linerate_1518 %.2f Mpps\n", b.stalls ? 0.0 : b.mpps);
-    printf("RESULT linerate_1518_stalls %lu cycles\n", (unsigned long)b.stalls);
+    printf("RESULT linerate_64_73 %.1f Mpps (%s)\n", a.stalls ? 0.0 : a.mpps, set.c_str());
+    printf("RESULT linerate_64_73_stalls %lu cycles (%s)\n", (unsigned long)a.stalls, set.c_str());
+    printf("RESULT linerate_1518 %.2f Mpps (%s)\n", b.stalls ? 0.0 : b.mpps, set.c_str());
+    printf("RESULT linerate_1518_stalls %lu cycles (%s)\n", (unsigned long)b.stalls, set.c_str());
     if (a.stalls) bench.failures.add("s_axis_tready low during 64-73 byte frames at line rate (" +
                                      std::to_string(a.stalls) + " cycles)");
     if (b.stalls) bench.failures.add("s_axis_tready low during 1518 byte frames at line rate (" +
@@ -812,7 +841,7 @@ int test_linerate(const Args& args) {
     board.check_counters(bench.counters());
   } catch (const std::exception& e) {
     bench.failures.add(std::string("stopped: ") + e.what());
-    printf("RESULT linerate_64_73 0 Mpps\n");
+    printf("RESULT linerate_64_73 0 Mpps (%s)\n", set.c_str());
   }
   return finish(bench, "linerate");
 }
@@ -820,25 +849,29 @@ int test_linerate(const Args& args) {
 int test_latency(const Args& args) {
   Bench bench(args.seed, args.watchdog, args.seconds);
   mwc::Options options;
-  Setup setup = start(bench, args.rules.empty() ? no_rules() : mw::read_rules(args.rules), args.h3, options);
+  Setup setup = start(bench, args.rules.empty() ? no_rules() : mw::read_rules(args.rules), args.h3, options, 400000,
+                      args.table_bus);
   if (!setup.ok) return finish(bench, "latency");
-  Scoreboard board(bench, spec_config());
+  Scoreboard board(bench, rate_config(setup.image));
   board.model().load_rules(setup.image.rules);
+  const std::string set = rule_set_name(args, setup.image);
   std::vector<TcpFlow> flows = make_flows(16, bench.rng);
   bench.egress.ready_probability = 1.0;
   try {
     warm(bench, board, flows);
+    std::array<uint64_t, 64> work_before = bench.counters();
     RateResult a = rate_run(bench, board, flows, 60, 69, args.frames ? args.frames : 1000);
     RateResult b = rate_run(bench, board, flows, 200, 1514, 200);
+    print_rule_work(work_before, bench.counters());
     uint64_t worst = std::max(a.max_latency, b.max_latency);
     printf("small frames: max %lu, mean %.1f cycles; 200-1514 byte frames: max %lu, mean %.1f cycles\n",
            (unsigned long)a.max_latency, a.mean_latency, (unsigned long)b.max_latency, b.mean_latency);
-    printf("RESULT latency_max %lu cycles\n", (unsigned long)worst);
+    printf("RESULT latency_max %lu cycles (%s)\n", (unsigned long)worst, set.c_str());
     if (worst > 256) bench.failures.add("verdict latency " + std::to_string(worst) + " cycles, over 256");
     board.check_missing();
   } catch (const std::exception& e) {
     bench.failures.add(std::string("stopped: ") + e.what());
-    printf("RESULT latency_max none cycles\n");
+    printf("RESULT latency_max none cycles (%s)\n", set.c_str());
   }
   return finish(bench, "latency");
 }
@@ -1164,6 +1197,7 @@ int main(int argc, char** argv) {
     else if (a == "--ring-full") args.ring_full = true;
     else if (a == "--dram-errors") args.dram_errors = std::stod(value());
     else if (a == "--pcap-out") args.pcap_out = value();
+    else if (a == "--table-bus") args.table_bus = true;
   }
   try {
     if (int status = content_test(argc, argv); status >= 0) return status;

@@ -74,10 +74,11 @@ each make target prints them as `RESULT <name> <value> <unit>`.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Line rate, 64-byte frames, contexts hit | 148.8 Mpps, no ingress backpressure | 148.8 Mpps, no `s_axis_tready` stall in 3,000 frames | `make test-top-linerate` |
-| Line rate, 64- to 73-byte frames | line rate, no backpressure | 141.2 Mpps (line rate for the mix), no stall in 3,000 frames | `make test-top-linerate` |
-| Line rate, 1,518- and 9,000-byte frames | line rate, no backpressure | 8.14 and 1.404 Mpps, no stall | `make test-top-linerate` |
-| Verdict latency, in order, context hit, MAC at line rate | 256 cycles | 93 cycles at most | `make test-top-latency` |
+| Line rate, 64-byte frames, contexts hit, full set of `test-top-fullset` loaded (16,384 strings, 32,768 rules), random payload | 148.8 Mpps, no ingress backpressure | 148.8 Mpps, no `s_axis_tready` stall in 3,000 frames (1,213 candidates and 2 matches in the 6,340 frames of the four runs) | `make test-top-linerate` |
+| Line rate, 64- to 73-byte frames, full set loaded | line rate, no backpressure | 141.2 Mpps (line rate for the mix), no stall in 3,000 frames | `make test-top-linerate` |
+| Line rate, 1,518- and 9,000-byte frames, full set loaded | line rate, no backpressure | 8.14 and 1.404 Mpps, no stall | `make test-top-linerate` |
+| Verdict latency, in order, context hit, MAC at line rate, full set loaded | 256 cycles | 98 cycles at most | `make test-top-latency` |
+| The same line-rate and latency runs with no rule loaded | as above | 148.8, 141.2, 8.14 and 1.404 Mpps with no stall, 92 cycles at most | `make test-top-linerate-norules`, `make test-top-latency-norules` |
 | False candidates, random payload, 16,384 strings' Bloom filters loaded | 0.08 a cycle | 0.046 a cycle | `make test-top-false` |
 | Rule checks of a content shared by 135 rules on one header rule | at most 16 | 11 (1 index read, 9 group lines, 1 full check) | `make test-top-shared135` |
 | 16,384 strings and 32,768 rules loaded, 671 generated frames of 40 flows, every event, verdict, egress frame and alert against the model | no difference | no difference: every string loads (34,832 nodes), 585 events and every verdict, frame and alert agree | `make test-top-fullset` |
@@ -108,6 +109,13 @@ each make target prints them as `RESULT <name> <value> <unit>`.
 The miss-rate and DR-5 runs are outside `make test` because each takes several minutes, and
 they run on a build without coverage (`make test-top-missrate COVERAGE=0`). Each figure comes
 from one run on this tree.
+
+`test-top-linerate` and `test-top-latency` load the full set on the table write bus as
+`test-top-fullset` does, and are outside `make test` for the same reason. On a build without
+coverage each run took 4 to 9 minutes of wall time and about 3 minutes of CPU time (two runs
+of each on the loaded development machine), most of it in the load of 626,691 cycles, and the
+coverage counters make a run about three times slower. `make test` runs the same traffic with no rule loaded (the `-norules` targets),
+where no candidate reaches mw_ver or mw_rul.
 
 The full-set run is outside `make test` too. Its image holds 208,029 entries, which through
 AXI4-Lite would take 1,070,085 register writes, or 3.2 million cycles at 3 cycles each. The
