@@ -54,6 +54,9 @@ Failing tests
        ``ST_TRO_DISC``. Bytes 600 to 649 were sent once and in order and are never scanned,
        which the requirements do not allow (every flow is scanned in sequence order). The
        test keeps that check.
+   * - ``test-top-drain-rate``
+     - Ingress is back-pressured while a drain re-injects under 64-byte frames at line rate
+       (Targets missed below). Every frame agrees with the model.
    * - ``test-top-hs13``
      - Design review HS-20. A flow that has left the table while holding a segment no longer
        keeps its held-flow entry (the scan asked for it twice in 40 ticks), but its held frame
@@ -185,6 +188,14 @@ Targets missed
        front of mw_anc instead of in the 256 park entries.
    * - DR-5, 8,192 cached flows at line rate with a matched content each
      - Missed, ``test-top-dr5`` (above).
+   * - Line rate while a drain re-injects
+     - Missed (design review HS-17). The move engine reads one cell, writes it as one burst
+       and then reads the next, about 32 bytes a cycle, but re-injection reads whole frames
+       and is not paced to the spare half of ingress. Under 64-byte frames at line rate, a
+       drain of four 9,000-byte held segments re-injected at 45.0 bytes a cycle against the
+       spare 32, and ``s_axis_tready`` was low for 575 of the drain's 1,814 cycles
+       (``make test-top-drain-rate COVERAGE=0``). The moves in that run took 31.4 bytes a
+       cycle.
    * - One flow of 64-byte frames at line rate, with or without a match
      - Missed, see "Small segments of one flow" below. mw_ver alone takes about 16 cycles a
        packet when every packet of one flow holds a string (``test-ver``).
@@ -472,14 +483,6 @@ Weaknesses
        once would have sent first (``mw_tro.rst``, Drains). A fail-open segment that ends
        inside a held entry stops next at the entry, so copies of its bytes lose to the held
        copy. ``test-tro-hold`` checks this with all four drain entries taken.
-   * - Re-injection above the spare half of ingress
-     - The move engine reads one cell, writes it as one burst and then reads the next, about
-       32 bytes a cycle. Re-injection reads whole frames and is not paced. Under 64-byte
-       frames at line rate, a drain of four 9,000-byte held segments re-injected at 45.0
-       bytes a cycle against the spare 32, and ingress was stalled for 578 of its 1,817
-       cycles (``make test-top-drain-rate``). This misses the requirement of no ingress
-       backpressure at line rate (design review HS-17). The moves in that run took 31.4
-       bytes a cycle.
    * - Line rate and latency with the full set loaded
      - ``test-top-linerate`` and ``test-top-latency`` load the 16,384 strings and 32,768 rules
        of ``test-top-fullset`` and send random payload. In the four line-rate runs mw_anc

@@ -316,7 +316,8 @@ Top-level tests
        at line rate. The writes to the held region and the re-injection reads on the DRAM port
        give the move and re-injection rates, printed with the drain time and the ingress
        stalls, beside the spare half of ingress (32 bytes a cycle). Every frame is checked
-       against the model, and no rate is a pass mark
+       against the model. The pass mark is no ``s_axis_tready`` stall from the first
+       re-injection read until the last held frame has left
    * - ``test-top-held-evict``
      - flows evicted with held segments, in each fail mode: the gap closer and later frames
        arriving in one burst with misses of six other flows of the set, so the frames park on

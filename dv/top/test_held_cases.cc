@@ -428,7 +428,9 @@ int test_timeout_two(const Args& args) {
 // The rate of the hold moves and of re-injection. A flow holds four 9,000-byte frames and then
 // drains them while 16 other flows send 64-byte frames at line rate. The DRAM port shows the
 // moves (writes to the held region) and the re-injection reads. The figures are printed, with
-// the spare half of ingress beside them, and the run checks every frame against the model.
+// the spare half of ingress beside them, and the run checks every frame against the model. The
+// pass mark is the requirement's: no s_axis_tready stall from the first re-injection read until
+// the last held frame has left.
 class HeldTraffic {
  public:
   HeldTraffic(Bench& bench, uint64_t base) : bench_(bench), base_(base) {}
@@ -561,6 +563,12 @@ int test_drain_rate(const Args& args) {
       printf("RESULT drain_ingress_stall %lu cycles\n", (unsigned long)stall_drain);
       printf("RESULT drain_ingress_stall_phase %lu cycles\n", (unsigned long)stall_total);
       printf("RESULT drain_spare_ingress 32.00 bytes/cycle\n");
+
+      // no ingress stall while the drain runs
+      if (stall_drain)
+        run.bench.failures.add("s_axis_tready low for " + std::to_string(stall_drain) + " of the drain's " +
+                               std::to_string(drained > traffic.read.first ? drained - traffic.read.first : 0) +
+                               " cycles under 64-byte frames at line rate");
     }
   } catch (const std::exception& e) {
     run.bench.on_cycle = nullptr;

@@ -490,7 +490,8 @@ test-top-timeout-two: top-build
 	@$(TOP_FLOW_RUN) --test timeout-two --seed 53 --ready 0.8 || { echo "FAIL test-top-timeout-two"; exit 1; }
 
 # four 9,000-byte frames held and drained under 64-byte frames at line rate; prints the move
-# and re-injection rates, the drain time and the ingress stalls
+# and re-injection rates, the drain time and the ingress stalls, and fails on a stall while the
+# drain runs
 TOP_TESTS += test-top-drain-rate
 test-top-drain-rate: top-build
 	@$(TOP_FLOW_RUN) --test drain-rate --seed 54 || { echo "FAIL test-top-drain-rate"; exit 1; }
