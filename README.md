@@ -87,9 +87,9 @@ each make target prints them as `RESULT <name> <value> <unit>`.
 | 16,384 strings and 32,768 rules loaded, 671 generated frames of 40 flows, every event, verdict, egress frame and alert against the model | no difference | no difference: every string loads (34,832 nodes), 585 events and every verdict, frame and alert agree | `make test-top-fullset` |
 | Table load through AXI4-Lite, 18,247 entries (54,722 register writes) | none | 3.00 cycles a register write, 164,166 cycles | `make test-top-tableload` |
 | Same image on the table write bus, every RAM word compared with the AXI4-Lite load | no difference | 54,744 cycles, 5,404,128 words in 1,187 RAMs equal | `make test-top-tableload` |
-| 256-byte frames, 1M flows in DRAM, every frame a miss, DRAM 400 ns at 70% | 45.3 Mpps, no ingress backpressure | missed: 41.1 Mpps, 31,534 stall cycles in 77,814; 12.6 GB/s of DRAM; mw_anc's one item a cycle is the limit | `make test-top-missrate` |
+| 256-byte frames, 1M flows in DRAM, every frame a miss, DRAM 400 ns at 70%, no rule loaded | 45.3 Mpps, no ingress backpressure | missed: 41.1 Mpps, 31,534 stall cycles in 77,814; 12.6 GB/s of DRAM; mw_anc's one item a cycle is the limit | `make test-top-missrate` |
 | 8,192 cached flows, every 64-byte frame completing a two-content alert rule (DR-5) | line rate, no backpressure, verdict within 256 cycles | missed: 138.5 Mpps, 10,521 stall cycles, 996 cycles at most | `make test-top-dr5` |
-| One TCP flow of 64-byte frames at line rate, no match, a match in each frame, a string open across every boundary | line rate, no backpressure (the third phase is only reported) | no match: 148.8 Mpps, no stall. Missed with a match in each frame: 28.0 Mpps, 39,158 stall cycles. A string open at every boundary: 26.4 Mpps, 41,835 stall cycles (3,000 frames a phase) | `make test-top-oneflow` |
+| One TCP flow of 64-byte frames at line rate with two strings loaded, no match, a match in each frame, a string open across every boundary | line rate, no backpressure (the third phase is only reported) | no match: 148.8 Mpps, no stall. Missed with a match in each frame: 28.0 Mpps, 39,158 stall cycles. A string open at every boundary: 26.4 Mpps, 41,835 stall cycles (3,000 frames a phase) | `make test-top-oneflow` |
 | One flow with 1,000 occurrences of a positional content and 40 single-content matches | no set overflow | no set overflow, 1,041 content events as the model finds them | `make test-top-setcap` |
 | Distance, within, offset and depth across the 4 GiB wrap of the stream offset | every rule as the model decides | every event, match and alert as the model decides, 10 events and 4 alerts (`make test-top-wrapfix`: flows of 2.5 GiB and a packet across 2^32, 7 events and 3 alerts) | `make test-top-wrap` |
 | Five "/cgi-bin/..." strings of one anchor, requests split after "/cgi-bin/" (DR-7) | no chain overflow | no chain overflow, 12 events as the model finds them | `make test-top-dr7split` |
