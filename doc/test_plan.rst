@@ -147,10 +147,18 @@ Top-level tests
      - the same traffic with error responses on 2% of DRAM bursts and the group failing
        closed: every frame leaves once or is dropped with a counted reason, flows keep order
    * - ``test-top-linerate``
-     - no ingress backpressure at line rate for 64- to 73-byte and 1,518-byte frames whose
-       contexts hit, reports Mpps
+     - no ingress backpressure at line rate for 64-byte, 64- to 73-byte, 1,518-byte and
+       9,000-byte frames of 64 flows whose contexts hit, with the full string and rule set of
+       ``test-top-fullset`` loaded on the table write bus as there, and every frame and counter
+       against the model. Reports Mpps and stall cycles of each size with the rule set's name.
+       Outside ``make test``, because the load takes about 627,000 cycles
    * - ``test-top-latency``
-     - verdict latency of in-order packets whose contexts hit, reports the maximum
+     - verdict latency of in-order packets of 16 flows whose contexts hit, at most 256 cycles,
+       with the same rule set and load as ``test-top-linerate``. Reports the maximum with the
+       rule set's name. Outside ``make test``
+   * - ``test-top-linerate-norules``, ``-latency-norules``
+     - the same two runs with no rule loaded, so no Bloom bit, string or rule is written and
+       no candidate reaches mw_ver or mw_rul
    * - ``test-top-reset``
      - reset in mid-traffic, then an access on every port in the first cycle after reset
    * - ``test-top-false``
@@ -308,7 +316,8 @@ Top-level tests
        at line rate. The writes to the held region and the re-injection reads on the DRAM port
        give the move and re-injection rates, printed with the drain time and the ingress
        stalls, beside the spare half of ingress (32 bytes a cycle). Every frame is checked
-       against the model, and no rate is a pass mark
+       against the model. The pass mark is no ``s_axis_tready`` stall from the first
+       re-injection read until the last held frame has left
    * - ``test-top-held-evict``
      - flows evicted with held segments, in each fail mode: the gap closer and later frames
        arriving in one burst with misses of six other flows of the set, so the frames park on

@@ -48,7 +48,9 @@ unless the line says otherwise.
   `-held-overlap`, `-held-evict`, `-held-timeout`, `-flush-race`, `-flush-stash` and `-ooo`
   (with the tshark cross-check of reassembly) pass, and `make test-top-held-pool` fills the
   pool of held segments outside `make test`. A drain that finds all four drain entries taken
-  is owed and starts at a later good END or at the hold timeout.
+  is owed and starts at a later good END or at the hold timeout. Re-injection is not held to
+  the spare half of ingress, so a drain under 64-byte frames at line rate back-pressures
+  ingress (`make test-top-drain-rate`, a known failure).
 - Scanning of 32 bytes a cycle through Bloom filters for 4-, 8- and 16-byte anchors (mw_anc),
   exact verification against a prefix tree of fragments with up to 256 children a node and
   case twins from 4 bytes (mw_ver), and up to 4 pending chains a flow, so that strings are
@@ -74,18 +76,20 @@ each make target prints them as `RESULT <name> <value> <unit>`.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Line rate, 64-byte frames, contexts hit | 148.8 Mpps, no ingress backpressure | 148.8 Mpps, no `s_axis_tready` stall in 3,000 frames | `make test-top-linerate` |
-| Line rate, 64- to 73-byte frames | line rate, no backpressure | 141.2 Mpps (line rate for the mix), no stall in 3,000 frames | `make test-top-linerate` |
-| Line rate, 1,518- and 9,000-byte frames | line rate, no backpressure | 8.14 and 1.404 Mpps, no stall | `make test-top-linerate` |
-| Verdict latency, in order, context hit, MAC at line rate | 256 cycles | 93 cycles at most | `make test-top-latency` |
+| Line rate, 64-byte frames, contexts hit, full set of `test-top-fullset` loaded (16,384 strings, 32,768 rules), random payload | 148.8 Mpps, no ingress backpressure | 148.8 Mpps, no `s_axis_tready` stall in 3,000 frames (1,213 candidates and 2 matches in the 6,340 frames of the four runs) | `make test-top-linerate` |
+| Line rate, 64- to 73-byte frames, full set loaded | line rate, no backpressure | 141.2 Mpps (line rate for the mix), no stall in 3,000 frames | `make test-top-linerate` |
+| Line rate, 1,518- and 9,000-byte frames, full set loaded | line rate, no backpressure | 8.14 and 1.404 Mpps, no stall | `make test-top-linerate` |
+| Verdict latency, in order, context hit, MAC at line rate, full set loaded | 256 cycles | 98 cycles at most | `make test-top-latency` |
+| The same line-rate and latency runs with no rule loaded | as above | 148.8, 141.2, 8.14 and 1.404 Mpps with no stall, 92 cycles at most | `make test-top-linerate-norules`, `make test-top-latency-norules` |
+| Drain of four held 9,000-byte frames under 64-byte frames at line rate (three strings and six rules loaded) | no ingress backpressure | missed: `s_axis_tready` low for 575 of the drain's 1,814 cycles, re-injection at 45.0 bytes a cycle against the spare 32 | `make test-top-drain-rate` |
 | False candidates, random payload, 16,384 strings' Bloom filters loaded | 0.08 a cycle | 0.046 a cycle | `make test-top-false` |
 | Rule checks of a content shared by 135 rules on one header rule | at most 16 | 11 (1 index read, 9 group lines, 1 full check) | `make test-top-shared135` |
 | 16,384 strings and 32,768 rules loaded, 671 generated frames of 40 flows, every event, verdict, egress frame and alert against the model | no difference | no difference: every string loads (34,832 nodes), 585 events and every verdict, frame and alert agree | `make test-top-fullset` |
 | Table load through AXI4-Lite, 18,247 entries (54,722 register writes) | none | 3.00 cycles a register write, 164,166 cycles | `make test-top-tableload` |
 | Same image on the table write bus, every RAM word compared with the AXI4-Lite load | no difference | 54,744 cycles, 5,404,128 words in 1,187 RAMs equal | `make test-top-tableload` |
-| 256-byte frames, 1M flows in DRAM, every frame a miss, DRAM 400 ns at 70% | 45.3 Mpps, no ingress backpressure | missed: 41.1 Mpps, 31,534 stall cycles in 77,814; 12.6 GB/s of DRAM; mw_anc's one item a cycle is the limit | `make test-top-missrate` |
+| 256-byte frames, 1M flows in DRAM, every frame a miss, DRAM 400 ns at 70%, no rule loaded | 45.3 Mpps, no ingress backpressure | missed: 41.1 Mpps, 31,534 stall cycles in 77,814; 12.6 GB/s of DRAM; mw_anc's one item a cycle is the limit | `make test-top-missrate` |
 | 8,192 cached flows, every 64-byte frame completing a two-content alert rule (DR-5) | line rate, no backpressure, verdict within 256 cycles | missed: 138.5 Mpps, 10,521 stall cycles, 996 cycles at most | `make test-top-dr5` |
-| One TCP flow of 64-byte frames at line rate, no match, a match in each frame, a string open across every boundary | line rate, no backpressure (the third phase is only reported) | no match: 148.8 Mpps, no stall. Missed with a match in each frame: 28.0 Mpps, 39,158 stall cycles. A string open at every boundary: 26.4 Mpps, 41,835 stall cycles (3,000 frames a phase) | `make test-top-oneflow` |
+| One TCP flow of 64-byte frames at line rate with two strings loaded, no match, a match in each frame, a string open across every boundary | line rate, no backpressure (the third phase is only reported) | no match: 148.8 Mpps, no stall. Missed with a match in each frame: 28.0 Mpps, 39,158 stall cycles. A string open at every boundary: 26.4 Mpps, 41,835 stall cycles (3,000 frames a phase) | `make test-top-oneflow` |
 | One flow with 1,000 occurrences of a positional content and 40 single-content matches | no set overflow | no set overflow, 1,041 content events as the model finds them | `make test-top-setcap` |
 | Distance, within, offset and depth across the 4 GiB wrap of the stream offset | every rule as the model decides | every event, match and alert as the model decides, 10 events and 4 alerts (`make test-top-wrapfix`: flows of 2.5 GiB and a packet across 2^32, 7 events and 3 alerts) | `make test-top-wrap` |
 | Five "/cgi-bin/..." strings of one anchor, requests split after "/cgi-bin/" (DR-7) | no chain overflow | no chain overflow, 12 events as the model finds them | `make test-top-dr7split` |
@@ -108,6 +112,13 @@ each make target prints them as `RESULT <name> <value> <unit>`.
 The miss-rate and DR-5 runs are outside `make test` because each takes several minutes, and
 they run on a build without coverage (`make test-top-missrate COVERAGE=0`). Each figure comes
 from one run on this tree.
+
+`test-top-linerate` and `test-top-latency` load the full set on the table write bus as
+`test-top-fullset` does, and are outside `make test` for the same reason. On a build without
+coverage each run took 4 to 9 minutes of wall time and about 3 minutes of CPU time (two runs
+of each on the loaded development machine), most of it in the load of 626,691 cycles, and the
+coverage counters make a run about three times slower. `make test` runs the same traffic with no rule loaded (the `-norules` targets),
+where no candidate reaches mw_ver or mw_rul.
 
 The full-set run is outside `make test` too. Its image holds 208,029 entries, which through
 AXI4-Lite would take 1,070,085 register writes, or 3.2 million cycles at 3 cycles each. The
@@ -192,7 +203,9 @@ three times slower, so on coverage builds the top-level runs get three times the
 `make lint` runs Verilator `-Wall` and slang on the shipped build (`rtl/mw_top.f`), `make test`
 runs every unit and model test and prints a summary, and `make elab` reads the whole design in
 Yosys and fails on a latch, a logic loop, an undriven or multiply driven net or an initial value.
-Tests listed in `dv/known_failures.txt` run and are reported without failing `make test`.
+`dv/known_failures.txt` lists each failing test target with the check that fails. Such a
+target is reported as a known failure only while every finding of its run is a listed check,
+and fails `make test` on any other finding, a crash, a time-out or a build error.
 `make model` runs the Murphi models of the flow-cache protocol (needs the Debian package rumur,
 outside CI). `make mutants` runs every row of the planted-fault table in
 `dv/mutants/table.tsv` (deliberate test bugs, each applied to a copy of the tree), and
