@@ -26,7 +26,7 @@ struct Tables {
   std::vector<std::vector<uint32_t>> buckets;  // contents by their folded last two bytes
   std::map<uint32_t, std::vector<uint32_t>> content_rules;
   std::vector<bool> positional;
-  std::map<uint32_t, uint8_t> header_actions;  // header-only actions per header rule
+  std::map<uint32_t, uint8_t> header_actions;  // header-only action mask per header rule
   AnchorIndex anchors;
   std::map<uint32_t, KeepMode> keep;
 
@@ -43,7 +43,7 @@ struct Tables {
       buckets[fold(b[b.size() - 2]) << 8 | fold(b.back())].push_back(id);
     }
     for (const auto& [id, rule] : rules.rules) {
-      if (rule.contents.empty()) header_actions[rule.header] = combine_actions(header_actions[rule.header], rule.action);
+      if (rule.contents.empty()) header_actions[rule.header] |= rule.action;
       // every content of a rule with a modifier keeps all its occurrences, as the compiler marks it
       bool any_positional = false;
       for (const auto& ref : rule.contents) any_positional = any_positional || ref.positional();
@@ -64,6 +64,11 @@ uint8_t combine_actions(uint8_t a, uint8_t b) {
   auto rank = [](uint8_t action) { return (action & kVerdictMask) == 3 ? 0 : action & kVerdictMask; };
   uint8_t verdict = uint8_t(std::max(rank(a), rank(b)));
   return uint8_t(((a | b) & ~kVerdictMask) | verdict);
+}
+
+uint8_t header_only_action(uint8_t mask) {
+  uint8_t verdict = (mask & kVerdictBlock) ? kVerdictBlock : (mask & kVerdictDrop) ? kVerdictDrop : kVerdictPass;
+  return uint8_t((mask & ~kVerdictMask) | verdict);
 }
 
 const char* reason_name(Reason reason) {
@@ -151,6 +156,8 @@ struct Model::State {
   uint64_t next_packet = 0;
   HeldCut cut;                           // what the held entries make of the segment (flow.cc)
   int timeout_copy = 0;                  // copy of a fail-open hold timeout, 1 for the first scanned (flow.cc)
+  bool overflow_fail = false;            // a chain or set overflow failed the packet closed
+  bool no_context = false;               // the flow lookup ended in a DRAM error
   std::map<uint32_t, std::shared_ptr<Tables>> versions;  // by epoch, for use_version
   std::function<void(const uint8_t*, size_t)> before_decide;
 
@@ -298,7 +305,10 @@ struct Model::State {
       if (flow.set.size() >= config.set_entries) {
         overflow = true;
         counters[evt::kRulSetOvf]++;
-        if (fails_closed(flow) && out.reason == Reason::kNone) out.reason = Reason::kFail;
+        if (fails_closed(flow) && out.reason == Reason::kNone) {
+          out.reason = Reason::kFail;
+          overflow_fail = true;
+        }
       } else {
         flow.set.push_back(entry);
       }
@@ -368,7 +378,10 @@ struct Model::State {
       size_t open = pending_chains(tables->rules, tables->anchors, flow, run, base, found, config.chains_per_flow);
       if (open > config.chains_per_flow) {
         counters[evt::kVerChainOvf] += open - config.chains_per_flow;
-        if (fails_closed(flow) && out.reason == Reason::kNone) out.reason = Reason::kFail;
+        if (fails_closed(flow) && out.reason == Reason::kNone) {
+          out.reason = Reason::kFail;
+          overflow_fail = true;
+        }
       }
     }
     counters[evt::kVerMatch] += found.size();
@@ -499,7 +512,12 @@ struct Model::State {
     out.dropped = reason != Reason::kNone;
 
     if (flow && verdict_bits == kVerdictBlock && !was_blocked) flow->blocked = true;
-    if (flow && flow->tcp && reason == Reason::kRule && out.new_bytes && !flow->drop_valid) {
+
+    // A scanned segment dropped by rule, or failed closed by a chain or set overflow behind
+    // mw_tro, keeps its first new byte, so that the sender's resend of it is dropped too. mw_tro
+    // has already moved next past these bytes and would pass the resend unscanned.
+    bool saves = reason == Reason::kRule || (reason == Reason::kFail && overflow_fail);
+    if (flow && flow->tcp && saves && out.new_bytes && !flow->drop_valid) {
       flow->drop_valid = true;
       flow->drop_offset = out.stream_start;
     }
@@ -585,7 +603,7 @@ void Model::classify(const Parsed& parsed, Outcome& out) {
     const HeaderRule& h = s.tables->rules.headers.at(id);
     if ((parsed.tcp_flags & h.flags_mask) != h.flags) continue;
     out.header_only.push_back(id);
-    out.header_only_actions = combine_actions(out.header_only_actions, it->second);
+    out.header_only_actions |= it->second;
   }
   if (!out.header_only.empty()) counters[evt::kHclHoMatch]++;
 }
@@ -606,6 +624,7 @@ Outcome Model::decide(const uint8_t* frame, size_t length, bool mac_error, const
   if (s.before_decide) s.before_decide(frame, length);
   s.cut = cut;
   s.timeout_copy = timeout_copy;
+  s.overflow_fail = false;
   auto& counters = s.counters;
   Outcome out;
   out.packet = s.next_packet++;
@@ -647,8 +666,28 @@ Outcome Model::decide(const uint8_t* frame, size_t length, bool mac_error, const
     return out;
   }
 
-  out.actions = out.header_only_actions;
+  out.actions = header_only_action(out.header_only_actions);
   if (parsed.status != ParseStatus::kOk) {
+    s.verdict(out, nullptr, false, parsed);
+    return out;
+  }
+
+  // Without flow state (FLW_DRAM_ERR) the packet has no slot, so the group's fail mode decides it
+  // alone: fail open scans the whole payload from stream offset 0 as a discontinuity. The flow's
+  // state in the model is neither read nor changed.
+  if (s.no_context) {
+    Flow lost;
+    lost.key = parsed.key;
+    lost.tcp = parsed.key.proto == 6;
+    s.assign_headers(lost, header_matches(parsed, false));
+    if (parsed.payload_length && s.fails_closed(lost)) {
+      counters[evt::kTroFailClosed]++;
+      out.reason = Reason::kFail;
+    } else if (parsed.payload_length) {
+      counters[evt::kTroFailOpen]++;
+      out.discontinuity = true;
+      s.scan(lost, 0, frame + parsed.payload_offset, parsed.payload_length, out, true);
+    }
     s.verdict(out, nullptr, false, parsed);
     return out;
   }
@@ -703,6 +742,22 @@ bool Model::match_holds(const FlowKey& key, uint32_t content, uint64_t last) con
     return false;
   }
   return content_equal(it->second, bytes.data(), bytes.size());
+}
+
+Outcome Model::packet_without_context(const uint8_t* frame, size_t length) {
+  Parsed parsed = parse_frame(frame, length, state_->config);
+  if (parsed.status == ParseStatus::kOk && flow(parsed.key))
+    throw std::logic_error("a lost context is modelled only for a flow the model does not know");
+  state_->no_context = true;
+  Outcome out;
+  try {
+    out = packet(frame, length, false);
+  } catch (...) {
+    state_->no_context = false;
+    throw;
+  }
+  state_->no_context = false;
+  return out;
 }
 
 bool Model::forget(const FlowKey& key) { return state_->flows.erase(key) != 0; }

@@ -403,6 +403,109 @@ void test_fail_modes() {
   EXPECT(closed.counters()[evt::kVdtDropFail] == 1 && closed.counters()[evt::kTroFailClosed] == 1);
 }
 
+void test_overflow_drop_sequence() {
+  test_name = "a chain overflow failed closed saves the drop sequence";
+  Rules rules;
+  rules.header(0, 2);
+  rules.content(1, std::string(30, 'k'));
+  rules.rule(1, kVerdictPass | kActionAlert, {1});
+  Sender s;
+  std::vector<uint8_t> second = s.frame(text("678" + std::string(8, 'k')), 1006);
+  for (bool closed : {true, false}) {
+    Config config;
+    config.pending_chains = true;
+    config.fail_closed_groups = closed ? 1 << 2 : 0;
+    Model model(config);
+    model.load_rules(rules.set);
+    send(model, s.frame(text("012345"), 1000));
+    Outcome a = send(model, second);
+    EXPECT(model.counters()[evt::kVerChainOvf] == 1 && a.scanned && a.stream_start == 6 && a.new_bytes == 11);
+    EXPECT(a.dropped == closed && model.flow(s.key())->drop_valid == closed);
+    Outcome b = send(model, second);
+    EXPECT(b.dropped == closed && (!closed || b.reason == Reason::kTcp) && !b.scanned && !b.has_alert);
+    EXPECT(model.counters()[evt::kVdtDropFail] == (closed ? 1u : 0u));
+    EXPECT(model.counters()[evt::kVdtDropTcp] == (closed ? 1u : 0u));
+  }
+
+  test_name = "a set overflow failed closed saves the drop sequence";
+  Rules set;
+  set.header(0, 2);
+  set.content(1, "abcde");
+  set.content(2, "vwxyz");
+  Rule& pair = set.rule(1, kVerdictPass | kActionAlert, {1, 2});
+  pair.contents[1].distance = 2;
+  pair.contents[1].within = 6;
+  std::string copies;
+  for (int i = 0; i < 34; i++) copies += "abcde" + std::to_string(i % 10);
+  Config config;
+  config.fail_closed_groups = 1 << 2;
+  config.apply_modifiers = true;
+  Model model(config);
+  model.load_rules(set.set);
+  send(model, s.frame(text("01234"), 50));
+  Outcome c = send(model, s.frame(text(copies), 55));
+  EXPECT(c.dropped && c.reason == Reason::kFail && c.stream_start == 5 && model.counters()[evt::kRulSetOvf] == 2);
+  EXPECT(model.flow(s.key())->drop_valid && model.flow(s.key())->drop_offset == 5);
+  Outcome d = send(model, s.frame(text(copies), 55));
+  EXPECT(d.dropped && d.reason == Reason::kTcp);
+
+  test_name = "mw_tro's own fail-closed drop saves no drop sequence";
+  Model gap(config);
+  gap.load_rules(set.set);
+  send(gap, s.frame(text("01234"), 50));
+  EXPECT(send(gap, s.frame(text("later"), 90)).reason == Reason::kFail && !gap.flow(s.key())->drop_valid);
+}
+
+void test_header_only_masks() {
+  test_name = "header-only drop and block on one packet";
+  for (int variant = 0; variant < 3; variant++) {
+    Rules rules;
+    for (uint32_t id : {20u, 21u}) {
+      HeaderRule& h = rules.header(id, 0);
+      h.proto = 6;
+      h.dport_low = h.dport_high = 2000;
+    }
+    uint8_t alert = variant == 2 ? kActionAlert : 0;
+    rules.rule(120, kVerdictDrop | alert, {}, 20);
+    rules.rule(121, kVerdictBlock, {}, variant == 1 ? 20 : 21);
+    Model model;
+    model.load_rules(rules.set);
+    Sender s;
+    s.dport = 2000;
+    Outcome a = send(model, s.frame(text(filler(20, 'a')), 0));
+    EXPECT(a.header_only_actions == (kVerdictDrop | kVerdictBlock | alert));
+    EXPECT(a.dropped && a.reason == Reason::kRule && (a.actions & kVerdictMask) == kVerdictBlock);
+    EXPECT(model.flow(s.key())->blocked && model.flow(s.key())->drop_valid);
+    EXPECT(a.has_alert == (variant == 2) && (!a.has_alert || (a.alert.action == 0x6 && a.alert.rule == 20)));
+    Outcome b = send(model, s.frame(text(filler(20, 'b')), 20));
+    EXPECT(b.dropped && b.reason == Reason::kBlocked && !b.has_alert);
+  }
+}
+
+void test_lost_context() {
+  test_name = "a first segment without flow state";
+  Rules rules;
+  rules.header(0, 1);
+  rules.content(1, "abcd");
+  rules.rule(1, kVerdictPass | kActionAlert, {1});
+  Sender s;
+  for (bool closed : {false, true}) {
+    Config config;
+    config.pending_chains = true;
+    config.fail_closed_groups = closed ? 2 : 0;
+    Model model(config);
+    model.load_rules(rules.set);
+    std::vector<uint8_t> first = s.frame(text("xyabcd"), 700);
+    Outcome a = model.packet_without_context(first.data(), first.size());
+    EXPECT(!model.flow(s.key()) && model.counters()[evt::kFlwNew] == 0);
+    EXPECT(a.dropped == closed && a.discontinuity == !closed && a.scanned == !closed);
+    EXPECT(closed || (a.stream_start == 0 && a.new_bytes == 6 && has_match(a, 1, 2) && a.alert.stream_offset == 0));
+    EXPECT(model.counters()[closed ? evt::kTroFailClosed : evt::kTroFailOpen] == 1);
+    Outcome b = send(model, s.frame(text("..abcd"), 706));
+    EXPECT(!b.dropped && b.scanned && b.stream_start == 0 && !b.discontinuity && has_match(b, 1, 2));
+  }
+}
+
 void test_frames() {
   test_name = "bad frames";
   Model model;
@@ -999,7 +1102,8 @@ void test_held_first_copy() {
 int main() {
   std::vector<std::function<void()>> tests = {test_trim,  test_first_segment_base, test_drop_sequence, test_block,
                                               test_tail,  test_anchor_last_byte,  test_case,          test_set,
-                                              test_fail_modes, test_frames,        test_headers,       test_alert_record,
+                                              test_fail_modes, test_overflow_drop_sequence, test_header_only_masks,
+                                              test_lost_context, test_frames,        test_headers,       test_alert_record,
                                               test_udp,   test_modifiers, test_keep_modes, test_wrap,
                                               test_long_flow,
                                               test_held,

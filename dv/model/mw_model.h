@@ -102,8 +102,12 @@ constexpr uint8_t kVerdictBlock = 0x2;
 constexpr uint8_t kActionAlert = 0x4;
 constexpr uint8_t kActionMirror = 0x8;
 uint8_t combine_actions(uint8_t a, uint8_t b);
+// The header-only action mask (bit 0 drop, bit 1 block flow, alert, mirror) as an action: block
+// when bit 1 is set, else drop when bit 0 is set
+uint8_t header_only_action(uint8_t mask);
 
-// A rule without contents is a header-only action on its header rule
+// A rule without contents is a header-only action on its header rule. Its drop and block codes
+// are bits 0 and 1 of the header rule's action masks, so two such rules may set both.
 struct Rule {
   uint32_t id = 0;
   uint8_t action = 0;
@@ -204,7 +208,7 @@ struct Outcome {
   bool dropped = false;
   Reason reason = Reason::kNone;
   uint8_t actions = 0;              // rule and header-only actions combined
-  uint8_t header_only_actions = 0;
+  uint8_t header_only_actions = 0;  // OR of the matching header rules' action masks
   bool has_flow = false;
   bool scanned = false;
   bool discontinuity = false;
@@ -329,6 +333,9 @@ class Model {
 
   // one ingress frame, without FCS
   Outcome packet(const uint8_t* frame, size_t length, bool mac_error = false);
+  // a good frame of a flow the model does not know, whose flow lookup ended in a DRAM error
+  // response (FLW_DRAM_ERR), so that it has no slot and its flow is not inserted
+  Outcome packet_without_context(const uint8_t* frame, size_t length);
 
   // outcomes of held segments decided since the last call, in the order mw_tro decides them
   std::vector<Outcome> released();
