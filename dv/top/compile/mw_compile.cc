@@ -738,7 +738,7 @@ Image compile(const mw::RuleSet& input, const mw_ref::H3Table& h3, const Options
   if (options.header_tables) {
     std::map<uint32_t, uint8_t> header_actions;
     for (const auto& [id, r] : rules.rules)
-      if (r.contents.empty()) header_actions[r.header] = mw::combine_actions(header_actions[r.header], r.action);
+      if (r.contents.empty()) header_actions[r.header] |= r.action;
     std::vector<std::vector<const mw::HeaderRule*>> partitions(16);
     for (const auto& [id, h] : rules.headers) {
       if (id >= 4096) {
@@ -811,9 +811,7 @@ Image compile(const mw::RuleSet& input, const mw_ref::H3Table& h3, const Options
         w.address = uint32_t(action << 3 | word);
         for (const auto& [hid, bits] : header_actions) {
           if (hid / 512 != uint32_t(word)) continue;
-          int verdict = bits & mw::kVerdictMask;
-          bool on = (action == 0 && verdict == mw::kVerdictDrop) || (action == 1 && verdict == mw::kVerdictBlock) ||
-                    (action == 2 && (bits & mw::kActionAlert)) || (action == 3 && (bits & mw::kActionMirror));
+          bool on = (bits >> action) & 1;
           if (on) set_bits(w.data, int(hid % 512), 1, 1);
         }
         image.writes.push_back(w);
