@@ -91,22 +91,37 @@ void claim_rams() {
 
 size_t ram_count() { return claimed.size(); }
 
+namespace {
+
+RamContents peek_ram(const Registration& r) {
+  RamContents ram;
+  ram.name = r.name;
+  ram.width = r.width;
+  ram.depth = r.depth;
+  int row = ram.row_words();
+  ram.words.resize(size_t(row) * size_t(r.depth));
+  svSetScope(r.scope);
+  for (int address = 0; address < r.depth; address++)
+    for (int word = 0; word < row; word++)
+      ram.words[size_t(address) * size_t(row) + size_t(word)] = uint32_t(mw_ram_peek(address, word));
+  return ram;
+}
+
+}  // namespace
+
 std::vector<RamContents> read_rams() {
   std::vector<RamContents> rams;
-  for (const Registration& r : claimed) {
-    RamContents ram;
-    ram.name = r.name;
-    ram.width = r.width;
-    ram.depth = r.depth;
-    int row = ram.row_words();
-    ram.words.resize(size_t(row) * size_t(r.depth));
-    svSetScope(r.scope);
-    for (int address = 0; address < r.depth; address++)
-      for (int word = 0; word < row; word++)
-        ram.words[size_t(address) * size_t(row) + size_t(word)] = uint32_t(mw_ram_peek(address, word));
-    rams.push_back(std::move(ram));
-  }
+  for (const Registration& r : claimed) rams.push_back(peek_ram(r));
   return rams;
+}
+
+bool read_ram(const std::string& name, RamContents& ram) {
+  for (const Registration& r : claimed)
+    if (r.name == name) {
+      ram = peek_ram(r);
+      return true;
+    }
+  return false;
 }
 
 namespace {

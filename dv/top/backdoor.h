@@ -32,6 +32,8 @@ struct RamContents {
 void claim_rams();
 size_t ram_count();
 std::vector<RamContents> read_rams();
+// one of them by its hierarchical name, false when no claimed RAM has it
+bool read_ram(const std::string& name, RamContents& ram);
 
 // the table-load check: stream set loaded through AXI4-Lite and on the bus, every RAM word compared
 int table_load_test(uint64_t seed, const std::string& rules_path, const std::string& h3_path, uint64_t watchdog,

@@ -179,6 +179,10 @@ class Dram {
   double beats_per_cycle = 0.70;   // 17.9 of 25.6 GB/s
   uint64_t seed = 1;
   double error_probability = 0.0;
+  // error responses by line address (2 SLVERR, 3 DECERR), each taken by the next read burst
+  // that covers the line
+  std::map<uint64_t, int> read_errors;
+  uint64_t read_errors_taken = 0;
   Failures* failures = nullptr;
   uint64_t reads = 0, writes = 0, read_beats = 0, write_beats = 0;
   int max_outstanding = 256;
@@ -191,6 +195,7 @@ class Dram {
     uint64_t ready_cycle = 0;
     int sent = 0;
     bool error = false;
+    int response = 0;
     std::vector<std::array<uint8_t, 64>> data;
   };
 
@@ -253,7 +258,7 @@ class Dram {
       Burst& b = reads_[size_t(r_index_)];
       top->m_axi_dram_rvalid = 1;
       top->m_axi_dram_rid = b.id;
-      top->m_axi_dram_rresp = b.error ? 2 : 0;
+      top->m_axi_dram_rresp = b.response ? b.response : b.error ? 2 : 0;
       top->m_axi_dram_rlast = b.sent + 1 == b.beats;
       for (int i = 0; i < 64; i++) set_wide_byte(top->m_axi_dram_rdata, i, b.data[size_t(b.sent)][size_t(i)]);
     }
@@ -267,6 +272,13 @@ class Dram {
       b.beats = int(top->m_axi_dram_arlen) + 1;
       b.ready_cycle = cycle + latency;
       b.error = error_probability > 0 && double(rng() % 10000) < error_probability * 10000;
+      for (int i = 0; i < b.beats; i++) {
+        auto chosen = read_errors.find((b.address >> 6) + uint64_t(i));
+        if (chosen == read_errors.end()) continue;
+        b.response = chosen->second;
+        read_errors.erase(chosen);
+        read_errors_taken++;
+      }
       check_burst("AR", b.address, b.beats, top->m_axi_dram_arsize, top->m_axi_dram_arburst);
       for (int i = 0; i < b.beats; i++) b.data.push_back(read_line((b.address >> 6) + uint64_t(i)));
       reads_.push_back(b);
