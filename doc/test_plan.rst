@@ -535,6 +535,31 @@ Top-level tests
        candidate each, a segment cut at a held copy and one that overtakes a held copy, and
        six new flows on one bucket that miss at once. The test prints what the design did
        after ``cover:``
+   * - ``test-top-fail-chain``
+     - a fail-closed flow whose second segment (3 digits and 8 bytes 'k') leaves five
+       candidates of a 30-byte string of 'k' open, one chain more than a flow keeps. It is
+       dropped with ``VDT_DROP_FAIL`` and saves its first byte as the drop sequence, and its
+       identical resend 500 cycles later is dropped with ``VDT_DROP_TCP``. Neither leaves on
+       ``m_axis``, and every frame, link packet, alert and counter is checked against the model
+   * - ``test-top-fail-set``
+     - the same with a set overflow: a rule of content A (5 bytes) and content B at distance 2
+       within 6 keeps every A, and a segment of 34 copies of A, each followed by a digit,
+       overflows the 32-entry set at its 33rd insert
+   * - ``test-top-ho-mask``
+     - header-only rules on TCP to port 2000 in three runs: a drop on header rule 20 and a
+       block on rule 21, both on rule 20, and the first with an alert bit. The first of two
+       20-byte segments is dropped by rule and blocks the flow, the second is dropped as
+       blocked, and the alert record's action byte is 0x6 (block and alert)
+   * - ``test-top-dir-error``
+     - the first segment of a new flow of a fail-open group, one of whose two directory line
+       reads is answered SLVERR or DECERR (each on line A and on line B), from four power-up
+       states. The packet has no flow state, so it is scanned whole from stream offset 0 with
+       ``ST_TRO_DISC`` and passes, with its alert at offset 0, ``FLW_DRAM_ERR`` and
+       ``MEM_READ_ERR`` at 1 and no assertion. The flow's next segment starts it as a new flow.
+       Such a packet's START names slot 0, and mw_tro reads that slot's slice as it powered
+       up, so the test takes the first four states from seed 84 on whose slice there has a live
+       held entry under the scan (read through the RAM backdoor). It fails as a setup fault
+       when no run's START names a slot like that
 
 Held segments in the model
 --------------------------

@@ -535,3 +535,24 @@ test-top-defer-long: top-build
 
 test-top-aging-rate: top-build
 	@$(TOP_FLOW_RUN) --test aging-rate --seed 79 || { echo "FAIL test-top-aging-rate"; exit 1; }
+
+# A segment failed closed behind mw_tro by a chain overflow or a set overflow, then its identical
+# resend, header-only drop and block masks on one packet, and a packet without flow state after a
+# directory read error (dv/top/test_verdict_cases.cc)
+TOP_TESTS += test-top-fail-chain test-top-fail-set test-top-ho-mask test-top-dir-error
+.PHONY: test-top-fail-chain test-top-fail-set test-top-ho-mask test-top-dir-error
+$(TOP_BIN): dv/top/test_verdict_cases.cc
+
+test-top-fail-chain: top-build
+	@$(TOP_RUN) --test fail-chain --seed 81 --ready 0.8 || { echo "FAIL test-top-fail-chain"; exit 1; }
+
+test-top-fail-set: top-build
+	@$(TOP_RUN) --test fail-set --seed 82 --ready 0.8 || { echo "FAIL test-top-fail-set"; exit 1; }
+
+test-top-ho-mask: top-build
+	@$(TOP_RUN) --test ho-mask --seed 83 || { echo "FAIL test-top-ho-mask"; exit 1; }
+
+# Four power-up states, the first from seed 84 on whose mw_tro slice at slot 0 has a live held
+# entry under the scan, because a packet without a slot reads that slice
+test-top-dir-error: top-build
+	@$(TOP_RUN) --test dir-error --seed 84 || { echo "FAIL test-top-dir-error"; exit 1; }

@@ -13,6 +13,7 @@
 #include "../model/mw_model.h"
 #include "../model/ref/mw_ref_bloom.h"
 #include "../model/ref/mw_ref_crc.h"
+#include "backdoor.h"
 #include "bench.h"
 #include "compile/mw_compile.h"
 #include "tap.h"
@@ -92,11 +93,16 @@ class Scoreboard {
     return text;
   }
 
-  uint64_t send(const std::vector<uint8_t>& frame, bool mac_error = false) {
-    for (auto& variant : variants_) variant.second->packet(frame.data(), frame.size(), mac_error);
+  // without_context: the frame's flow lookup ends in a DRAM error response (FLW_DRAM_ERR)
+  uint64_t send(const std::vector<uint8_t>& frame, bool mac_error = false, bool without_context = false) {
+    for (auto& variant : variants_) {
+      if (without_context) variant.second->packet_without_context(frame.data(), frame.size());
+      else variant.second->packet(frame.data(), frame.size(), mac_error);
+    }
     frames_.push_back(frame);
     errors_.push_back(mac_error);
-    mw::Outcome out = model_.packet(frame.data(), frame.size(), mac_error);
+    mw::Outcome out = without_context ? model_.packet_without_context(frame.data(), frame.size())
+                                      : model_.packet(frame.data(), frame.size(), mac_error);
     held_at_send_.push_back(out.held);
     uint64_t id = next_id_++;
     mw::Parsed parsed = mw::parse_frame(frame.data(), frame.size(), config_);
@@ -1136,6 +1142,7 @@ int test_false(const Args& args) {
 #include "test_flw_hazard.cc"
 #include "test_held_cases.cc"
 #include "test_hazard_cases.cc"
+#include "test_verdict_cases.cc"
 
 }  // namespace
 
@@ -1172,6 +1179,7 @@ int main(int argc, char** argv) {
     if (int result = flw_hazard::run(args); result >= 0) return result;
     if (int result = held_cases::run(args); result >= 0) return result;
     if (int result = hazard_cases::run(args); result >= 0) return result;
+    if (int result = verdict_cases::run(args); result >= 0) return result;
     if (args.test == "smoke" || args.test == "corner" || args.test == "mix" || args.test == "ring") return test_pcap(args);
     if (args.test == "linerate") return test_linerate(args);
     if (args.test == "latency") return test_latency(args);
