@@ -748,11 +748,11 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
      - ``a_flush_wait`` checks the assumed bound in every run that holds.
    * - HS-17
      - ``test-top-drain-rate`` re-injects at 45.0 bytes a cycle, above the spare half of 32,
-       and ingress is stalled for 578 of 1,817 cycles under 64-byte frames at line rate. The
+       and ingress is stalled for 575 of 1,814 cycles under 64-byte frames at line rate. The
        requirements allow no ingress backpressure at line rate.
      - medium
      - Not fixed. Re-injection and hold moves should be paced to the spare beats.
-     - ``test-top-drain-rate`` measures it.
+     - ``test-top-drain-rate`` fails on its stall check (listed known failure).
    * - HS-18
      - The order of owed frames once next has moved 64 KiB or more past them is given only
        in ``mw_tro.rst``. ``interface.rst`` must state that this order is free, and the

@@ -593,7 +593,7 @@ the repository.
 The spare half of ingress is 32 bytes a cycle. Under 64-byte frames at line rate, a drain of
 four 9,000-byte held segments (``make test-top-drain-rate``) moved the frames to DRAM at
 31.4 bytes a cycle (100.6 Gb/s) and re-injected them at 45.0 bytes a cycle (144.0 Gb/s). The
-drain took 1,817 cycles, and ingress was stalled for 578 of them. Re-injection is not
+drain took 1,814 cycles, and ingress was stalled for 575 of them. Re-injection is not
 paced to the spare half, so this misses the requirement of no ingress backpressure at line
 rate.
 
