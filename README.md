@@ -120,13 +120,13 @@ of each on the loaded development machine), most of it in the load of 626,691 cy
 coverage counters make a run about three times slower. `make test` runs the same traffic with no rule loaded (the `-norules` targets),
 where no candidate reaches mw_ver or mw_rul.
 
-The full-set run is outside `make test` too. Its image holds 208,029 entries, which through
-AXI4-Lite would take 1,070,085 register writes, or 3.2 million cycles at 3 cycles each. The
+The full-set run is outside `make test` too. Its image holds 208,896 entries, which through
+AXI4-Lite would take 1,073,674 register writes, or 3.2 million cycles at 3 cycles each. The
 full-size model simulated 1,400 to 3,800 cycles a second in three runs on the development
 machine under the load of other builds (`test-top-tableload` prints the rate), so that load
-alone would take 14 to 38 minutes. The test therefore puts the entries on mw_csr's table write bus from the
-harness, one every 3 cycles. Two runs took 2 and 5 minutes, the 624,094 cycles of the load
-114 s and 279 s of them.
+alone would take 14 to 38 minutes. The test therefore puts the entries on mw_csr's table write
+bus from the harness, one every 3 cycles. In the last run (`make test-top-fullset COVERAGE=0`)
+the 626,695 cycles of the load took 177 s.
 `test-top-tableload` checks that both ways leave the RAMs the same, and
 `doc/test_plan.rst` lists the tests that still write every table kind through AXI4-Lite.
 
