@@ -429,19 +429,13 @@ form the held run, and the others lie before it. The outcomes are:
   order. When the run starts at next, no byte is left to scan, so the segment is a
   retransmission of held bytes (NOSCAN, ``TRO_RETRANS``, no anomaly) and next stays.
 * An entry lies before the run (or there is no run). One scan range cannot cover the new
-  bytes around it without the later copy of the held bytes, so the segment takes its group's
-  fail mode and counts ``TRO_ANOMALY``, not ``TRO_INORDER`` or ``TRO_HOLD_OVF``. Fail closed
-  drops it with ``TRO_RSN_OOO`` and changes nothing. Fail open scans from the farthest end
-  of the entries before the run up to the run, or to the segment end when there is none, with
-  ``ST_TRO_DISC`` and ``ST_TRO_ANOM``. Next moves to the run or to the segment end, and
-  every held entry drains as at a fail-open gap.
+  bytes on both sides of it, so the segment is scanned in two passes (see Split resend
+  below).
 
 For example, with next at 600 and 650 to 699 held, a copy of 600 to 699 is scanned for 600 to
 649 and the held copy follows in order. Copies of 650 to 689 and of 650 to 699 are
-retransmissions. A copy of 600 to 749 is dropped under fail closed, and under fail open only
-700 to 749 is scanned, flagged as a discontinuity, and next becomes 750. The sender's next
-retransmission of 600 to 749 is dropped again under fail closed until the hold timeout has
-released 650 to 699, after which it is scanned whole.
+retransmissions. A copy of 600 to 749 is scanned for 600 to 649 at once and held, and it is
+scanned again for 700 to 749 when it comes back behind the held copy.
 
 A segment beyond next that takes fail open is scanned in the same way. The scan starts after
 the farthest end of the entries that the segment starts inside or that lie wholly inside it,
@@ -466,6 +460,97 @@ goes back to the allocator, so a new hold of the flow during the drain takes a f
 
 The held-flow allocator gives out indices 0 to ``HELD_FLOWS`` - 1 in order after reset and then
 reuses returned ones from a FIFO, so it needs no sweep.
+
+Split resend
+------------
+
+A segment at or over next whose new bytes hold an entry before the run (the third outcome
+above) is usually a sender's coalesced go-back-N retransmission. We scan it in two passes, so
+that every held entry inside it keeps its bytes and the new bytes on both sides of it are
+still scanned in sequence order.
+
+Pass 1 is decided at arrival. Counted in bytes from next, let d be the start of the nearest
+entry inside the new bytes, e the farthest end of the entries before the run, and c the start
+of the run, or the count of new bytes when there is no run (so d < e < c). When d > 0 and the
+frame can be held, the START and its good END do the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Field or effect
+     - Pass 1
+   * - ``ST_TRO_ACT``
+     - ``TRO_SCAN``, with ``ST_TRO_SPLIT`` (START bit 787) set
+   * - Scan range
+     - offset ``next - first`` (0 in order), d bytes, stream offset ``next - base``
+   * - ``ST_TRO_ANOM``, ``ST_TRO_DISC``
+     - 1, 0
+   * - New next
+     - ``next + d``, and a FIN takes no sequence number
+   * - Held entry
+     - offset ``(next - base + e)`` modulo 2^16, length ``c - e``, in the lowest-numbered
+       empty entry
+   * - Events
+     - ``TRO_ANOMALY`` and ``TRO_HELD``, no ``TRO_INORDER``
+   * - Good END
+     - ``CX_ANOM`` set, the move queued, and the drain asked for because an entry now lies
+       at next. The move is queued ahead of the drain job, which waits for it
+
+Pass 1 is a real scan. mw_anc, mw_ver and mw_rul see an ordinary SCAN, so content events,
+rule checks, the chains and the matched set advance over the d bytes. mw_vdt treats the frame
+as held: it neither forwards nor drops it, counts no ``VDT_PASS`` or ``VDT_DROP_*``, makes no
+mirror copy and leaves the cells to the move. It still applies the verdict of the scan as for
+any scanned packet. An alerting verdict writes the alert record (counted by ``VDT_ALERT``), a
+block verdict sets the flow's blocked bit, and a drop by rule saves the drop sequence, which
+is the first new byte (the old next). The re-injected copy then covers that sequence and is
+dropped, or is dropped as blocked.
+
+The drain ranks the entries by distance from next as usual, except that the frame's own
+entry goes last. The first run lies at the new next and is scanned in order. Entries beyond
+it come back beyond next and are held again. The frame comes back last, and this copy (pass
+2) is decided like any segment. Its new bytes now start at the end of the first run. When
+they still hold an entry before the run, the copy is split again, so each pass peels off one
+run and the held copy wins for every run. Otherwise its new bytes are scanned as an
+overlapping segment (the first or second outcome), and mw_vdt gives the frame its verdict on
+this copy, once.
+
+When d = 0 the nearest entry starts at next and pass 1 has no byte to scan. The frame is then
+held as a plain hold (``TRO_HOLD``, no scan range) with the same entry, next stays,
+``ST_TRO_ANOM`` is set and ``TRO_ANOMALY`` and ``TRO_HELD`` count. An entry lies at next only
+while its flow waits for a drain entry, and this END asks for the drain like any other hold
+that finds an entry at next. So neither pass drops the frame or forwards a byte that was not
+scanned.
+
+The frame cannot be held at pass 1 when all four entries are taken (owed ones included), when
+it comes from a hold-timeout drain, or with ``HOLD`` = 0. Its new bytes always end within 64
+KiB of next and the flow already has a held-flow index, and a full move queue only makes the
+START wait. The segment then takes its group's fail mode, which is an overflow. It counts
+``TRO_ANOMALY``, the fail mode's counter and, with ``HOLD`` = 1 and outside a timeout drain,
+``TRO_HOLD_OVF``. Fail closed drops it with ``TRO_RSN_OOO`` and changes nothing. Fail open
+scans from e up to c with ``ST_TRO_DISC`` and ``ST_TRO_ANOM``, next becomes ``next + c`` (and
+one more for a FIN when there is no run), and every held entry drains as at a fail-open gap.
+
+Example: next at N, N+50 to N+99 held, and the resend N to N+149. Pass 1 scans N to N+49
+(``ST_SCAN_LEN`` = 50), next becomes N+50, and the frame is held with the entry N+100 to
+N+149. The drain sends N+50, which is scanned in order, and then the frame, whose copy is
+scanned for N+100 to N+149 (``ST_SCAN_OFF`` = 100, ``ST_TRO_ANOM`` set, ``TRO_ANOMALY``) and
+forwarded unless a rule drops it. Both fail modes do the same.
+
+With 650 to 699 and 750 to 799 held and next at 600, a resend of 600 to 849 is scanned for 600
+to 649 and held with the entry 800 to 849. The drain scans 650 to 699, holds 750 to 799 again
+and sends the frame, which is split again (700 to 749 scanned, next 750, entry 800 to 849).
+The second drain scans 750 to 799 and then the frame for 800 to 849. With 650 to 699 and 800
+to 899 held instead, the same resend is held with the entry 700 to 799. The drain scans 650,
+holds 800 again and sends the frame, whose copy stops at the run (700 to 799 scanned, next
+800), and the next drain scans 800 to 899.
+
+The frame's entry goes last only in the drain that its own END starts. When that END finds
+every drain entry taken, the entries wait as described under Drains, and the later drain
+ranks them by offset. With no run this is the same order. With a run, the frame's entry
+(700 to 799 above) ranks ahead of the run, so its copy comes back while the run is cleared
+and in flight, and is scanned up to its end. The bytes that it shares with the run (800 to
+849) are then scanned from the resend and not from the held copy.
 
 Drains and the deferred queue
 -----------------------------
@@ -687,8 +772,9 @@ Events
 ------
 
 Events of a packet are counted at its good END, so a bad frame counts nothing. A held
-segment is counted by ``TRO_OOO`` and ``TRO_HELD`` when it is held, and its re-injected copy is
-decided and counted again like a new packet. The copy usually lies at next by then and counts
+segment is counted by ``TRO_OOO`` and ``TRO_HELD`` when it is held (pass 1 of a split resend
+by ``TRO_ANOMALY`` and ``TRO_HELD``), and its re-injected copy is decided and counted again like
+a new packet. The copy usually lies at next by then and counts
 as in order.
 
 A hold timeout counts held copies a second time as out of order, with their fail mode, as
@@ -722,17 +808,17 @@ follows it without the flag, and both count ``TRO_OOO`` and ``TRO_FAIL_OPEN``, n
      - segments wholly before next
    * - 2
      - ``TRO_ANOMALY``
-     - partial overlaps, and segments that took the fail mode because held entries lie inside
-       their new bytes
+     - partial overlaps, pass 1 of a split resend, and split resends that took the fail mode
+       because they could not be held
    * - 3
      - ``TRO_OOO``
      - segments beyond next at their decision, held ones included
    * - 4
      - ``TRO_FAIL_OPEN``
-     - fail-open outcomes (gap, held entries inside new bytes, table full, DRAM error)
+     - fail-open outcomes (gap, split resend not held, table full, DRAM error)
    * - 5
      - ``TRO_FAIL_CLOSED``
-     - fail-closed outcomes (gap, held entries inside new bytes, table full, DRAM error)
+     - fail-closed outcomes (gap, split resend not held, table full, DRAM error)
    * - 6
      - ``TRO_RST``
      - RST segments of flows with a slot
@@ -751,12 +837,13 @@ follows it without the flag, and both count ``TRO_OOO`` and ``TRO_FAIL_OPEN``, n
      - Counts
    * - 0
      - ``TRO_HELD``
-     - segments held, at their good END
+     - segments held (gaps and pass 1 of a split resend), at their good END
    * - 1
      - ``TRO_HOLD_OVF``
      - gaps that took the fail mode because the segment could not be held (fifth segment,
        no free index, 64 KiB or more beyond next, or a held entry starting inside it), and
-       such gaps dropped while held bytes at next wait for a drain entry, at the good END
+       such gaps dropped while held bytes at next wait for a drain entry, and split resends
+       that could not be held (not in a hold-timeout drain), at the good END
    * - 2
      - ``TRO_REINJ``
      - frames sent to mw_prs
