@@ -770,10 +770,17 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
        fell from 168 to 105 with the HS-7 to HS-9 rules. That test's sender never resends a
        dropped segment, which inflates the overflows, so the figure only shows the direction.
      - medium
-     - Not fixed. Both copies of the held bytes can only be kept apart by scanning one frame
-       in two ranges or by splicing the held copy into the later frame, which the scan path
-       does not do.
-     - ``test-tro-hold`` (overtake part and random phase) shows the outcome.
+     - Split resend. The resend's new bytes up to the first held entry are scanned at once
+       (pass 1, ``ST_TRO_SPLIT``), and the frame is held for its bytes beyond the held
+       entries and comes back last in the drain, so its copy is scanned after the held copy
+       (pass 2). A resend across several held runs is split again at each pass. mw_vdt
+       applies the alert, block and drop-sequence results of pass 1 and gives the verdict on
+       the copy. Only a resend that cannot be held (four entries taken, a hold-timeout frame)
+       takes the fail mode, as an overflow. ``mw_tro.rst`` (Split resend) gives the rule.
+       When the drain cannot start at pass 1 and a held run reaches past the resend, the
+       copy can still be scanned over the run's first bytes (known issue).
+     - ``test-tro-hold`` (overtake and split-wait parts, fail on the HS-7 design, and the
+       random phase).
    * - HS-20
      - mw_flw ages a cached flow that is idle by its tick without looking at held segments
        (``mw_flw.rst``, Aging), because they are in mw_tro's slice. The flow leaves by an

@@ -396,10 +396,13 @@ fail-closed hold timeout is re-injected too and dropped with ``VDT_DROP_FAIL``, 
 mw_hcl and mw_tro again, so ``HCL_HDR_OVF``, ``HCL_HO_MATCH`` and the ``TRO_*`` ordering
 counters count it at its hold and again at its re-injection (``TRO_OOO`` at the hold, and
 usually ``TRO_INORDER`` at the re-injection), while ``PRS_FRAME`` counts it once.
-A TCP segment whose new bytes hold a held segment of the flow with new bytes after it, or a
-segment beyond next that overlaps the start of a held segment, takes its rule group's fail
-mode like a fifth held segment (mw_tro unit document, section Held segments). Under fail
-closed it is dropped with ``VDT_DROP_FAIL`` even when it starts at next. A segment that cannot
+A TCP segment whose new bytes hold a held segment of the flow with new bytes after it is
+scanned up to the held segment and held itself (mw_tro unit document, section Split resend).
+mw_vdt counts no verdict for it then, but writes its alert record (``VDT_ALERT``) and keeps its
+block or drop-by-rule verdict for the flow, and the re-injected copy gets the counted verdict.
+When it cannot be held, and for a segment beyond next that overlaps the start of a held
+segment, the rule group's fail mode is taken like for a fifth held segment. Under fail closed
+such a segment is dropped with ``VDT_DROP_FAIL`` even when it starts at next. A segment that cannot
 be held while the flow's held segments start at the next sequence number is dropped under
 either mode and counted by ``TRO_HOLD_OVF``, because the flow then only waits for a drain. The scan
 and rule counters (28 to 37) also count events of frames that are later dropped as bad

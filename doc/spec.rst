@@ -280,10 +280,12 @@ from another frame. An in-order or overlapping segment is scanned up to the star
 segments that it reaches into, and the held copies are scanned when they are re-injected. This
 sets the anomaly flag. For example, with next at 1,100 and 1,200 to 1,299 held, a segment 1,100
 to 1,249 is scanned for its first 100 bytes, next becomes 1,200, and the held segment is
-scanned whole. A segment with new bytes on both sides of a held segment cannot be scanned so
-in one range, and takes the rule group's fail mode. A segment beyond next that overlaps the
-start of a held segment is not held. One that starts inside a held segment is held for its
-bytes beyond it, so held segments never overlap.
+scanned whole. A segment with new bytes on both sides of a held segment (a coalesced
+resend) is scanned in two passes. Its new bytes up to the held segment are scanned at once,
+and the frame is held for its bytes beyond, so it comes back after the held copy and is
+scanned from there. Only when it cannot be held does it take the rule group's fail mode. A
+segment beyond next that overlaps the start of a held segment is not held. One that starts
+inside a held segment is held for its bytes beyond it, so held segments never overlap.
 
 A fifth held segment of a flow, a hold that finds no free held-flow index, or a segment that
 ends 64 KiB or more beyond next takes the rule group's fail mode. Fail open skips the gap and

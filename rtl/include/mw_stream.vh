@@ -74,6 +74,7 @@ localparam integer ST_SCAN_LEN_LSB = 739;
 localparam integer ST_STREAM_OFF_LSB = 753;
 localparam integer ST_NEWFLOW_LSB = 785;
 localparam integer ST_EPOCH_CHG_LSB = 786;
+localparam integer ST_TRO_SPLIT_LSB = 787;
 
 // END fields
 localparam integer EN_HANDLE_LSB = 0;

@@ -234,6 +234,7 @@ module mw_tro (
   wire [LEN_W-1:0] tro_trim_s3;
   wire tro_fromq_s3;
   wire [LEN_W-1:0] tro_cap;
+  wire [LEN_W-1:0] tro_lead;
   wire tro_cut;
   wire tro_covered;
   wire tro_held_overlap;
@@ -296,6 +297,7 @@ module mw_tro (
       .tro_trim_s3(tro_trim_s3),
       .tro_fromq_s3(tro_fromq_s3),
       .tro_cap(tro_cap),
+      .tro_lead(tro_lead),
       .tro_cut(tro_cut),
       .tro_covered(tro_covered),
       .tro_held_overlap(tro_held_overlap),
@@ -339,6 +341,7 @@ module mw_tro (
   wire [SEQ_W-1:0] tro_stream_off;
   wire tro_commit;
   wire tro_hold;
+  wire tro_split;
   wire [6:0] tro_events;
   wire [HEV_W-1:0] tro_hold_events;
   wire [SLICE_W-1:0] tro_kept_slice;
@@ -373,6 +376,7 @@ module mw_tro (
       .tro_trim_s3(tro_trim_s3),
       .tro_fromq_s3(tro_fromq_s3),
       .tro_cap(tro_cap),
+      .tro_lead(tro_lead),
       .tro_cut(tro_cut),
       .tro_covered(tro_covered),
       .tro_held_overlap(tro_held_overlap),
@@ -401,6 +405,7 @@ module mw_tro (
       .tro_stream_off(tro_stream_off),
       .tro_commit(tro_commit),
       .tro_hold(tro_hold),
+      .tro_split(tro_split),
       .tro_events(tro_events),
       .tro_hold_events(tro_hold_events),
       .tro_kept_slice(tro_kept_slice),
@@ -929,6 +934,7 @@ module mw_tro (
       tro_out_data[ST_SCAN_LEN_LSB+:LEN_W] = tro_scan_len;
       tro_out_data[ST_STREAM_OFF_LSB+:SEQ_W] = tro_stream_off;
       tro_out_data[ST_EPOCH_CHG_LSB] = tro_epoch_chg;
+      tro_out_data[ST_TRO_SPLIT_LSB] = tro_split;
     end else if (tro_evict_s3) begin
       tro_out_data[TCP_LSB+:TCP_W] = tro_slice_s3[TCP_W-1:0];
       tro_out_data[HOLD_LSB+:HOLD_W] = tro_slice_s3[TCP_W+:HOLD_W];

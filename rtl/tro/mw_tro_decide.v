@@ -21,6 +21,7 @@ module mw_tro_decide (
     tro_trim_s3,
     tro_fromq_s3,
     tro_cap,
+    tro_lead,
     tro_cut,
     tro_covered,
     tro_held_overlap,
@@ -49,6 +50,7 @@ module mw_tro_decide (
     tro_stream_off,
     tro_commit,
     tro_hold,
+    tro_split,
     tro_events,
     tro_hold_events,
     tro_kept_slice,
@@ -88,6 +90,7 @@ module mw_tro_decide (
 
   // Held entries, compared in stage 2
   input wire [LEN_W-1:0] tro_cap;
+  input wire [LEN_W-1:0] tro_lead;
   input wire tro_cut;
   input wire tro_covered;
   input wire tro_held_overlap;
@@ -120,6 +123,7 @@ module mw_tro_decide (
   output reg [SEQ_W-1:0] tro_stream_off;
   output reg tro_commit;
   output reg tro_hold;
+  output reg tro_split;
   output reg [6:0] tro_events;
   output reg [HEV_W-1:0] tro_hold_events;
   output reg [SLICE_W-1:0] tro_kept_slice;
@@ -184,6 +188,10 @@ module mw_tro_decide (
   wire tro_can_hold = tro_hold_on && tro_window && tro_pos_found && !tro_hold_block &&
       (tro_held_valid || tro_alloc_valid) && !tro_timeout_frame;
 
+  // A split resend's bytes end within the window, and its flow already holds
+  wire tro_can_split = tro_hold_on && tro_pos_found && tro_held_valid && !tro_timeout_frame;
+  wire tro_lead_zero = (tro_lead == {LEN_W{1'b0}});
+
   // A START from mw_flw of a draining slot waits in the deferred queue
   assign tro_defer_start = tro_hold_on && tro_start_s3 && tro_has_slot && tro_draining &&
       !tro_reinj && !tro_fromq_s3;
@@ -211,6 +219,7 @@ module mw_tro_decide (
     tro_set_next = tro_new_next_s3;
     tro_commit = 1'b0;
     tro_hold = 1'b0;
+    tro_split = 1'b0;
     tro_drain_all = 1'b0;
     tro_drain_wait = 1'b0;
     tro_step = 17'd0;
@@ -247,11 +256,31 @@ module mw_tro_decide (
       end else if ((tro_in_order || tro_overlap) && tro_covered) begin
         // Every new byte lies in a held entry at next: the held copy wins
         tro_events[EV_RETRANS] = 1'b1;
-      end else if ((tro_in_order || tro_overlap) && tro_held_overlap) begin
-        // Held entries lie inside the new bytes with new bytes after them, which
-        // one scan range cannot cover without the later copy of the held bytes.
-        // Fail open scans from the last of them to the held run or the end.
+      end else if ((tro_in_order || tro_overlap) && tro_held_overlap && tro_can_split) begin
+        // Split resend, pass 1: scan up to the nearest held entry and hold the
+        // frame for its bytes beyond the entries. With an entry at next there
+        // is nothing to scan, and it is a plain hold.
+        tro_hold = 1'b1;
+        tro_anom = 1'b1;
         tro_events[EV_ANOMALY] = 1'b1;
+        tro_hold_events[HEV_HELD] = 1'b1;
+        if (tro_lead_zero) begin
+          tro_act = TRO_HOLD;
+        end else begin
+          tro_act = TRO_SCAN;
+          tro_split = 1'b1;
+          tro_scan_off = tro_in_order ? {LEN_W{1'b0}} : tro_trim;
+          tro_scan_len = tro_lead;
+          tro_stream_off = tro_in_order ? tro_first_off : tro_next_off_s3;
+          tro_advance_next = 1'b1;
+          tro_set_next = tro_next + {{(SEQ_W - LEN_W) {1'b0}}, tro_lead};
+          tro_step = {{(17 - LEN_W) {1'b0}}, tro_lead};
+        end
+      end else if ((tro_in_order || tro_overlap) && tro_held_overlap) begin
+        // A split resend that cannot be held takes the fail mode. Fail open
+        // scans from the last held entry to the held run or the end.
+        tro_events[EV_ANOMALY] = 1'b1;
+        tro_hold_events[HEV_OVERFLOW] = tro_hold_on && !tro_timeout_frame;
         if (tro_closed) begin
           tro_act = TRO_DROP;
           tro_reason = TRO_RSN_OOO;
@@ -378,9 +407,11 @@ module mw_tro_decide (
   end
 
   // New slice, held entries kept; a hold adds its entry. A segment that starts
-  // inside a held entry keeps only its bytes beyond it.
-  wire [15:0] tro_hold_off = tro_first_off_s3[15:0] + {{(16 - LEN_W) {1'b0}}, tro_skip};
-  wire [LEN_W-1:0] tro_hold_len = tro_len - tro_skip;
+  // inside a held entry keeps only its bytes beyond it, and a split resend
+  // its bytes from the last held entry inside it to the run or its end.
+  wire [15:0] tro_hold_base = tro_held_overlap ? tro_next_off_s3[15:0] : tro_first_off_s3[15:0];
+  wire [15:0] tro_hold_off = tro_hold_base + {{(16 - LEN_W) {1'b0}}, tro_skip};
+  wire [LEN_W-1:0] tro_hold_len = (tro_held_overlap ? tro_cap : tro_len) - tro_skip;
   reg [SLICE_W-1:0] tro_new_slice;
 
   always @* begin
@@ -420,8 +451,10 @@ module mw_tro_decide (
     for (i = 0; i < 4; i = i + 1) begin
       tro_new_dist[i] = tro_e_dist[16*i+:16];
     end
+    // A split resend comes back after every entry of the drain it starts
     if (tro_hold) begin
-      tro_new_dist[tro_pos] = tro_gap + {{(16 - LEN_W) {1'b0}}, tro_skip};
+      tro_new_dist[tro_pos] = tro_held_overlap ? 16'hFFFF :
+          tro_gap + {{(16 - LEN_W) {1'b0}}, tro_skip};
     end
     for (i = 0; i < 4; i = i + 1) begin
       tro_new_dist_all[16*i+:16] = tro_new_dist[i];

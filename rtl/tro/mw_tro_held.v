@@ -25,6 +25,7 @@ module mw_tro_held #(
     input  wire             window,
     input  wire             start_near,
     output reg  [LEN_W-1:0] cap,
+    output reg  [LEN_W-1:0] lead,
     output reg              cut,
     output reg  [LEN_W-1:0] skip,
     output reg              covered,
@@ -153,6 +154,26 @@ module mw_tro_held #(
     skip = skip_rel;
     covered = from_next && cut && !overlap && (run_start == 16'd0);
     hold_block = (e_member != 4'd0);
+  end
+
+  // Start of the nearest entry inside the new bytes, where pass 1 of a split
+  // resend stops
+  always @* begin : held_lead
+    integer i;
+    integer j;
+    reg win;
+    lead = {LEN_W{1'b0}};
+    for (i = 0; i < 4; i = i + 1) begin
+      win = e_member[i];
+      for (j = 0; j < 4; j = j + 1) begin
+        if ((j != i) && e_member[j] && !e_closer[i][j]) begin
+          win = 1'b0;
+        end
+      end
+      if (win) begin
+        lead = e_rel_start[i];
+      end
+    end
   end
 
   // Entries at or behind the new next

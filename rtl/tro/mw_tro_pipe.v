@@ -48,6 +48,7 @@ module mw_tro_pipe (
     tro_trim_s3,
     tro_fromq_s3,
     tro_cap,
+    tro_lead,
     tro_cut,
     tro_covered,
     tro_held_overlap,
@@ -120,6 +121,7 @@ module mw_tro_pipe (
   output reg [LEN_W-1:0] tro_trim_s3;
   output reg tro_fromq_s3;
   output reg [LEN_W-1:0] tro_cap;
+  output reg [LEN_W-1:0] tro_lead;
   output reg tro_cut;
   output reg tro_covered;
   output reg tro_held_overlap;
@@ -370,6 +372,7 @@ module mw_tro_pipe (
 
   // Held entries against this segment, registered for the decision
   wire [LEN_W-1:0] tro_cap_s2;
+  wire [LEN_W-1:0] tro_lead_s2;
   wire tro_cut_s2;
   wire tro_covered_s2;
   wire tro_held_overlap_s2;
@@ -401,6 +404,7 @@ module mw_tro_pipe (
       .window      (tro_window_s2),
       .start_near  (tro_ahead_s2[AH_NEAR]),
       .cap         (tro_cap_s2),
+      .lead        (tro_lead_s2),
       .cut         (tro_cut_s2),
       .skip        (tro_skip_s2),
       .covered     (tro_covered_s2),
@@ -446,6 +450,7 @@ module mw_tro_pipe (
       tro_trim_s3 <= tro_trim_s2;
       tro_fromq_s3 <= tro_fromq_s2;
       tro_cap <= tro_cap_s2;
+      tro_lead <= tro_lead_s2;
       tro_cut <= tro_cut_s2;
       tro_covered <= tro_covered_s2;
       tro_held_overlap <= tro_held_overlap_s2;

@@ -307,6 +307,7 @@ module mw_vdt (
   reg vdt_pkt_parse_bad;
   reg vdt_pkt_tro_drop;
   reg vdt_pkt_held;
+  reg vdt_pkt_split;
   reg vdt_pkt_fail_closed;
   reg vdt_pkt_scanned;
   reg vdt_pkt_covers;
@@ -327,6 +328,7 @@ module mw_vdt (
       vdt_pkt_parse_bad <= 1'b0;
       vdt_pkt_tro_drop <= 1'b0;
       vdt_pkt_held <= 1'b0;
+      vdt_pkt_split <= 1'b0;
       vdt_pkt_fail_closed <= 1'b0;
       vdt_pkt_scanned <= 1'b0;
       vdt_pkt_covers <= 1'b0;
@@ -340,7 +342,9 @@ module mw_vdt (
       vdt_pkt_tcp <= vdt_tcp;
       vdt_pkt_parse_bad <= (vdt_pstat == PSTAT_PARSE_ERR) || (vdt_pstat == PSTAT_HDR_LONG);
       vdt_pkt_tro_drop <= (vdt_data_s2[ST_TRO_ACT_LSB+:ST_TRO_ACT_W] == TRO_DROP);
-      vdt_pkt_held <= (vdt_data_s2[ST_TRO_ACT_LSB+:ST_TRO_ACT_W] == TRO_HOLD);
+      vdt_pkt_held <= (vdt_data_s2[ST_TRO_ACT_LSB+:ST_TRO_ACT_W] == TRO_HOLD) ||
+          vdt_data_s2[ST_TRO_SPLIT_LSB];
+      vdt_pkt_split <= vdt_data_s2[ST_TRO_SPLIT_LSB];
       vdt_pkt_fail_closed <= fail_mode[vdt_data_s2[ST_HDR_GROUP_LSB+:GROUP_W]];
       vdt_pkt_scanned <= vdt_scanned;
       vdt_pkt_covers <= vdt_covers;
@@ -386,7 +390,7 @@ module mw_vdt (
     vdt_reason = 9'd0;
     if (!vdt_good) begin
       vdt_reason[EV_DROP_FRAME] = 1'b1;
-    end else if (vdt_pkt_held) begin
+    end else if (vdt_pkt_held && !vdt_pkt_split) begin
       // Held: mw_tro moves the frame, and its re-injected copy gets the verdict
       vdt_reason = 9'd0;
     end else if (vdt_blocked) begin
@@ -406,6 +410,12 @@ module mw_vdt (
 
   wire vdt_pass = vdt_reason[EV_PASS];
 
+  // Pass 1 of a split resend is scanned and held. Its verdict makes the alert
+  // and the flow's block and drop marks, but the frame stays for its
+  // re-injected copy, which is released, counted and mirrored.
+  wire vdt_keep = vdt_pkt_held && vdt_good;
+  wire [8:0] vdt_counted = vdt_keep ? 9'd0 : vdt_reason;
+
   // Slice update: block flow, drop sequence, static beat dirty. A bad frame
   // changes only the dirty bit, because mw_flw has already written the key
   // or epoch of the static beat by then.
@@ -417,7 +427,7 @@ module mw_vdt (
     vdt_end_slice = vdt_pkt_slice;
     vdt_end_slice[VS_DIRTY] = vdt_pkt_slice[VS_DIRTY] || vdt_pkt_dirty ||
         vdt_data_s2[EN_RUL_STATIC_LSB];
-    if (vdt_good && !vdt_pkt_held) begin
+    if (vdt_good && !(vdt_pkt_held && !vdt_pkt_split)) begin
       if (vdt_verdict == VERDICT_BLOCK) begin
         vdt_end_slice[VS_BLOCKED] = 1'b1;
       end
@@ -433,7 +443,7 @@ module mw_vdt (
   // Frames dropped ahead of the rule verdict make no alert
   wire vdt_verdict_row = vdt_reason[EV_DROP_RULE] || vdt_reason[EV_DROP_PARSE] || vdt_pass;
   wire vdt_alert = vdt_verdict_row && (vdt_rule_alert || vdt_pkt_ho_act[ACT_ALERT_BIT]);
-  wire vdt_mirror_req = vdt_verdict_row && vdt_mirror_bit;
+  wire vdt_mirror_req = vdt_verdict_row && vdt_mirror_bit && !vdt_keep;
   wire [31:0] vdt_alert_rule = vdt_rule_alert ?
       {{(32 - RULE_ID_W) {1'b0}}, vdt_data_s2[EN_RUL_ALERT_RULE_LSB+:RULE_ID_W]} :
       {{(32 - HDR_ID_W) {1'b0}}, vdt_pkt_ho_rule};
@@ -505,7 +515,7 @@ module mw_vdt (
   ) u_pass (
       .clk     (clk),
       .rst_n   (rst_n),
-      .wr_valid(vdt_decide && vdt_pass),
+      .wr_valid(vdt_decide && vdt_pass && !vdt_keep),
       .wr_ready(vdt_pass_room),
       .wr_data ({vdt_handle, vdt_cells, vdt_frame_len, vdt_tag}),
       .rd_valid(pass_valid),
@@ -521,7 +531,7 @@ module mw_vdt (
   ) u_drop (
       .clk     (clk),
       .rst_n   (rst_n),
-      .wr_valid(vdt_decide && !vdt_pass && !(vdt_pkt_held && vdt_good)),
+      .wr_valid(vdt_decide && !vdt_pass && !vdt_keep),
       .wr_ready(vdt_drop_room),
       .wr_data ({vdt_handle, vdt_cells, vdt_tag}),
       .rd_valid(drop_valid),
@@ -684,7 +694,7 @@ module mw_vdt (
     end else begin
       vdt_evt <= 10'd0;
       if (vdt_decide) begin
-        vdt_evt <= {1'b0, vdt_reason};
+        vdt_evt <= {1'b0, vdt_counted};
         vdt_evt[EV_ALERT] <= vdt_alert;
         vdt_evt[EV_MIRROR] <= vdt_mirror_req;
         vdt_evt[EV_MIRROR_BUSY] <= vdt_mirror_req && !vdt_mirror_room;

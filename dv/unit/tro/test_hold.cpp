@@ -25,7 +25,7 @@ constexpr int kStart = 0, kEnd = 1, kFill = 2, kEvict = 3, kFlush = 4;
 constexpr int kStHandle = 0, kStCells = 12, kStReinj = 18, kStProto = 320, kStPayLen = 361;
 constexpr int kStSeq = 448, kStFlags = 480, kStGroup = 512, kStFlwStat = 712;
 constexpr int kStAct = 716, kStDisc = 719, kStAnom = 720, kStScanOff = 725, kStScanLen = 739;
-constexpr int kStStreamOff = 753, kStEpoch = 19, kStEpochChg = 786;
+constexpr int kStStreamOff = 753, kStEpoch = 19, kStEpochChg = 786, kStSplit = 787;
 constexpr int kCxTroEpochValid = 1014, kCxTroEpoch = 1015, kCxTroStale = 1023;
 constexpr int kEnHandle = 0, kEnCells = 12, kEnStatus = 18, kEnFrameLen = 21;
 constexpr int kScan = 0, kNoscan = 1, kDrop = 2, kHold = 3;
@@ -97,7 +97,7 @@ struct Out {
   uint32_t stream_off;
   bool disc, anom, reinj;
   uint32_t seq;
-  bool epoch_chg;
+  bool epoch_chg, split;
 };
 
 struct Msg {
@@ -234,7 +234,8 @@ struct Harness {
               int(get(d.dn_data, kStScanOff, 14)), int(get(d.dn_data, kStScanLen, 14)),
               uint32_t(get(d.dn_data, kStStreamOff, 32)), bool(get(d.dn_data, kStDisc, 1)),
               bool(get(d.dn_data, kStAnom, 1)), bool(get(d.dn_data, kStReinj, 1)),
-              uint32_t(get(d.dn_data, kStSeq, 32)), bool(get(d.dn_data, kStEpochChg, 1))};
+              uint32_t(get(d.dn_data, kStSeq, 32)), bool(get(d.dn_data, kStEpochChg, 1)),
+              bool(get(d.dn_data, kStSplit, 1))};
         if (!out.empty() && out.back().type == kStart && o.type != kEnd) {
           char buf[200];
           std::snprintf(buf, sizeof buf, "START slot %u seq %u followed by type %d slot %u seq %u", out.back().slot,
@@ -386,6 +387,32 @@ struct Harness {
     }
   }
 
+  // Anomaly and split flags of the index-th START of one slot
+  void expect_flags(unsigned slot, size_t index, bool anom, bool split, const char *what) {
+    auto v = starts_of(slot);
+    if (index >= v.size()) {
+      fail(std::string(what) + ": START missing");
+      return;
+    }
+    if (v[index].anom != anom || v[index].split != split) {
+      char buf[200];
+      std::snprintf(buf, sizeof buf, "%s: anomaly %d split %d, expected %d %d", what, int(v[index].anom),
+                    int(v[index].split), int(anom), int(split));
+      fail(buf);
+    }
+  }
+
+  // Re-injected frames from index on, against the expected segments in order
+  void expect_frames(size_t from, const std::vector<Seg> &segs, const char *what) {
+    if (rij_frames.size() != from + segs.size()) {
+      fail(std::string(what) + ": " + std::to_string(rij_frames.size() - from) + " frames re-injected, expected " +
+           std::to_string(segs.size()));
+      return;
+    }
+    for (size_t k = 0; k < segs.size(); k++)
+      if (rij_frames[from + k] != frame_bytes(segs[k])) fail(std::string(what) + ": frame " + std::to_string(k));
+  }
+
   void expect_start(size_t index, uint32_t seq, int act, int scan_off, int scan_len, const char *what) {
     // index counts STARTs in output order
     size_t n = 0;
@@ -430,6 +457,7 @@ struct HeldSeg {
   uint32_t seq, len;
   unsigned handle, frame_len, pos;
   uint32_t entry_seq = 0, entry_len = 0;
+  bool split = false;
 };
 
 struct Pkt {
@@ -474,7 +502,8 @@ struct Model {
     ExpStart e{first, kNoscan, 0, 0, 0, false, false};
     bool commit = true, hold = false, drain_all = false, want = false, overflow = false, wait = false;
     uint32_t new_next = next;
-    uint32_t hold_from = first;
+    uint32_t hold_from = first, hold_to = end;
+    bool split = false;
     bool reached0 = false;
     for (auto &h : f.held) reached0 |= h.entry_seq == next;
     int64_t start_d = dist(first, next), end_d = dist(end, next);
@@ -516,8 +545,30 @@ struct Model {
       if (has_run && !has_before && run_start == next) {
         // Every new byte is held from next on: a retransmission of held bytes
         want = reached0;
+      } else if (has_before && f.held.size() < 4) {
+        // Split resend, pass 1: scanned up to the nearest held entry and held
+        // for its bytes from the farthest entry before the run to the run or end
+        uint32_t lead = before_end;
+        for (auto &h : f.held)
+          if (dist(h.entry_seq, next) >= 0 && dist(h.entry_seq, end) < 0 && dist(h.entry_seq, lead) < 0)
+            lead = h.entry_seq;
+        hold = split = true;
+        hold_from = before_end;
+        hold_to = cap;
+        e.anom = true;
+        if (lead == next) {
+          e.act = kHold;
+        } else {
+          e.act = kScan;
+          e.scan_off = int(next - first);
+          e.scan_len = int(lead - next);
+          e.stream_off = next - base;
+          new_next = lead;
+        }
+        want = true;
       } else if (has_before) {
-        // Held entries inside the new bytes with new bytes after them
+        // A split resend that cannot be held takes the fail mode
+        overflow = true;
         if (closed) {
           e.act = kDrop;
           commit = false;
@@ -603,7 +654,7 @@ struct Model {
         if (!used) break;
         pos++;
       }
-      HeldSeg h{first, len, p.seg.handle, p.seg.frame_len, pos, hold_from, end - hold_from};
+      HeldSeg h{first, len, p.seg.handle, p.seg.frame_len, pos, hold_from, hold_to - hold_from, split};
       f.held.push_back(h);
       holds++;
       by_handle[p.seg.handle] = {s, h};
@@ -614,7 +665,9 @@ struct Model {
       // Every held frame, by distance from the next before this packet, then entry
       std::vector<HeldSeg> order = f.held;
       std::stable_sort(order.begin(), order.end(), [&](const HeldSeg &a, const HeldSeg &b) {
-        uint16_t da = uint16_t(a.entry_seq - next), db = uint16_t(b.entry_seq - next);
+        // A split resend goes after every entry of the drain that its own END starts
+        uint32_t da = a.split ? 0x10000u : uint16_t(a.entry_seq - next);
+        uint32_t db = b.split ? 0x10000u : uint16_t(b.entry_seq - next);
         return da != db ? da < db : a.pos < b.pos;
       });
       for (auto &h : order) f.expect_rij.push_back(h);
@@ -801,15 +854,16 @@ void owed_phase(Harness &h) {
       if (h.rij_frames[4 + k] != Harness::frame_bytes(e_held[k])) h.fail("owed frames in sequence order");
   }
 
-  // Every entry is taken again. The sixth flow overtakes a held segment in order.
+  // Every entry is taken again. The sixth flow's segment beyond next cannot be
+  // held because a held segment starts inside it, and takes fail open past it.
   const unsigned fs = 13, ff = 0x501;
   h.fill(fs, ff);
   Seg f_held{7200, 100, 1700, 154};
   h.packet(fs, ff, Seg{7000, 100, 1705, 154});
   h.packet(fs, ff, f_held);
-  h.packet(fs, ff, Seg{7100, 300, 1710, 354});
+  h.packet(fs, ff, Seg{7150, 250, 1710, 304});
   h.run(300);
-  h.expect_slot_start(fs, 2, 7100, kScan, 200, 100, "in order over a held segment, fail open", true);
+  h.expect_slot_start(fs, 2, 7150, kScan, 150, 100, "gap over a held segment, fail open", true);
   if (h.rij_frames.size() != 8 || h.msgs_of(fs, kMark)) h.fail("overtaken entry drained without a free entry");
 
   // The owed mark travels in the context through an eviction and a fill
@@ -859,7 +913,7 @@ void owed_phase(Harness &h) {
   Seg g_held{9200, 100, 1800, 154};
   h.packet(gs, gf, Seg{9000, 100, 1805, 154});
   h.packet(gs, gf, g_held);
-  h.packet(gs, gf, Seg{9100, 300, 1810, 354});
+  h.packet(gs, gf, Seg{9150, 250, 1810, 304});
   h.run(200);
   h.flushes.clear();
   h.timeout = 5;
@@ -895,6 +949,74 @@ void owed_phase(Harness &h) {
   for (unsigned k = 0; k < 4; k++)
     if (h.msgs_of(8 + k, kDrainEnd) != 1) h.fail("busy drain " + std::to_string(k) + " ends");
   std::printf("  [owed] %zu frames re-injected, three owed drains\n", h.rij_frames.size());
+}
+
+// A split resend whose nearest held entry lies at next, which happens while
+// the flow waits for a drain entry. Pass 1 has nothing to scan, so the frame
+// is a plain hold, and the later drain sends it after the held entries.
+void split_wait_phase(Harness &h) {
+  h.fail_mode = 1;
+  h.out.clear();
+  h.msgs.clear();
+  h.rij_frames.clear();
+  h.reinject_handle = 3600;
+
+  std::vector<Seg> busy_held;
+  for (unsigned k = 0; k < 4; k++) {
+    unsigned slot = 8 + k, flow = 0x700 + k;
+    h.fill(slot, flow);
+    Seg held{1200, 100, 3400 + 20 * k, 154};
+    h.packet(slot, flow, Seg{1000, 100, 3405 + 20 * k, 154});
+    h.packet(slot, flow, held);
+    h.packet(slot, flow, Seg{1100, 100, 3410 + 20 * k, 154});
+    h.run(300);
+    busy_held.push_back(held);
+  }
+  if (h.rij_frames.size() != 4) h.fail("split wait: four drains under way");
+
+  const unsigned ws = 12, wf = 0x710;
+  h.fill(ws, wf);
+  Seg w_one{3200, 100, 3500, 154}, w_two{3300, 50, 3505, 104}, w_resend{3100, 300, 3520, 354};
+  h.packet(ws, wf, Seg{3000, 100, 3510, 154});
+  h.packet(ws, wf, w_one);
+  h.packet(ws, wf, w_two);
+  h.packet(ws, wf, Seg{3100, 100, 3515, 154});
+  h.run(200);
+  h.expect_slot_start(ws, 3, 3100, kScan, 0, 100, "split wait: in order up to the held entry");
+  unsigned anomalies = h.evt_count[2], holds = h.hold_count[0], overflows = h.hold_count[1];
+  unsigned closed = h.evt_count[5];
+  h.packet(ws, wf, w_resend);
+  h.run(200);
+  h.expect_slot_start(ws, 4, 3100, kHold, 0, 0, "split wait: entry at next, plain hold");
+  h.expect_flags(ws, 4, true, false, "split wait: hold flags");
+  if (h.evt_count[2] != anomalies + 1 || h.hold_count[0] != holds + 1 || h.hold_count[1] != overflows ||
+      h.evt_count[5] != closed)
+    h.fail("split wait: counted as an anomaly and a hold");
+  if (h.rij_frames.size() != 4 || h.msgs_of(ws, kMark)) h.fail("split wait: drained without a free entry");
+
+  // A drain ends, and a retransmission's good END starts the waiting drain
+  h.reinject(8, 0x700, busy_held[0]);
+  h.run(50);
+  h.packet(ws, wf, Seg{3000, 100, 3525, 154});
+  h.run(600);
+  h.expect_slot_start(ws, 5, 3000, kNoscan, 0, 0, "split wait: retransmission starts the drain");
+  h.expect_frames(4, {w_one, w_two, w_resend}, "split wait: held entries first, then the frame");
+  h.reinject(ws, wf, w_one);
+  h.reinject(ws, wf, w_two);
+  h.reinject(ws, wf, w_resend);
+  h.run(100);
+  h.expect_slot_start(ws, 6, 3200, kScan, 0, 100, "split wait: first held copy in order");
+  h.expect_slot_start(ws, 7, 3300, kScan, 0, 50, "split wait: second held copy in order");
+  h.expect_slot_start(ws, 8, 3100, kScan, 250, 50, "split wait: the frame after them", false);
+  h.expect_flags(ws, 8, true, false, "split wait: frame flags");
+  if (h.msgs_of(ws, kDrainEnd) != 1) h.fail("split wait: drain ends");
+
+  for (unsigned k = 1; k < 4; k++) h.reinject(8 + k, 0x700 + k, busy_held[k]);
+  h.run(100);
+  for (unsigned k = 0; k < 4; k++)
+    if (h.msgs_of(8 + k, kDrainEnd) != 1) h.fail("split wait: busy drain " + std::to_string(k) + " ends");
+  h.fail_mode = 0;
+  std::printf("  [split wait] %zu frames re-injected\n", h.rij_frames.size());
 }
 
 // A fail-open segment ends inside a held entry while every drain entry is
@@ -1149,7 +1271,7 @@ void partial_phase(Harness &h) {
   Seg d_owed{11200, 100, 3500, 154}, d_live{11500, 50, 3505, 104}, d_new{11600, 50, 3510, 104};
   h.packet(ds, df, Seg{11000, 100, 3515, 154});
   h.packet(ds, df, d_owed);
-  h.packet(ds, df, Seg{11100, 300, 3520, 354});
+  h.packet(ds, df, Seg{11150, 250, 3520, 304});
   h.packet(ds, df, d_live);
   h.run(200);
   h.expect_slot_start(ds, 3, 11500, kHold, -1, 0, "partial: hold beside the owed entry");
@@ -1263,58 +1385,150 @@ void overtake_phase(Harness &h) {
   h.rij_frames.clear();
   h.reinject_handle = 600;
 
-  // In order over a held entry with new bytes beyond it, fail closed: dropped
+  // Split resend over one held entry, fail closed. Pass 1 scans 600 to 649
+  // and holds the frame for 700 to 749. The drain sends 650 to 699 and then
+  // the frame, whose copy is scanned for 700 to 749.
   h.fail_mode = 1;
   const unsigned as = 0, af = 0xA00;
   h.fill(as, af);
-  Seg a_held{650, 50, 100, 104};
+  Seg a_held{650, 50, 100, 104}, a_resend{600, 150, 110, 204};
   h.packet(as, af, Seg{500, 100, 105, 154});
   h.packet(as, af, a_held);
-  unsigned closed = h.evt_count[5], anomalies = h.evt_count[2], overflows = h.hold_count[1];
-  h.packet(as, af, Seg{600, 150, 110, 204});
-  h.run(200);
-  h.expect_slot_start(as, 2, 600, kDrop, 0, 0, "overtake: later copy over held bytes, fail closed");
-  if (h.evt_count[5] != closed + 1 || h.evt_count[2] != anomalies + 1)
-    h.fail("overtake: counted as an anomaly and fail closed");
-  if (h.hold_count[1] != overflows) h.fail("overtake: not a hold overflow");
-  if (!h.rij_frames.empty()) h.fail("overtake: a dropped segment starts no drain");
-
-  // The sender's copy that ends with the held bytes stops at them
-  h.packet(as, af, Seg{600, 100, 115, 154});
-  h.run(400);
-  h.expect_slot_start(as, 3, 600, kScan, 0, 50, "overtake: copy stops at the held entry");
-  if (h.rij_frames.size() != 1 || h.rij_frames[0] != Harness::frame_bytes(a_held))
-    h.fail("overtake: held frame drains after the stop");
-  h.reinject(as, af, a_held);
-  h.packet(as, af, Seg{700, 50, 120, 104});
   h.run(100);
-  h.expect_slot_start(as, 4, 650, kScan, 0, 50, "overtake: first copy scanned");
-  h.expect_slot_start(as, 5, 700, kScan, 0, 50, "overtake: stream goes on after it");
+  unsigned closed = h.evt_count[5], anomalies = h.evt_count[2], overflows = h.hold_count[1];
+  unsigned holds = h.hold_count[0], inorder = h.evt_count[0];
+  h.packet(as, af, a_resend);
+  h.run(400);
+  h.expect_slot_start(as, 2, 600, kScan, 0, 50, "split: pass 1 scans up to the held entry", false);
+  h.expect_flags(as, 2, true, true, "split: pass 1 flags");
+  if (h.evt_count[5] != closed || h.evt_count[2] != anomalies + 1 || h.evt_count[0] != inorder)
+    h.fail("split: pass 1 counts an anomaly, no fail mode and not in order");
+  if (h.hold_count[0] != holds + 1 || h.hold_count[1] != overflows) h.fail("split: pass 1 counts a hold");
+  h.expect_frames(0, {a_held, a_resend}, "split: held copy first, then the frame");
+  h.reinject(as, af, a_held);
+  h.reinject(as, af, a_resend);
+  h.packet(as, af, Seg{750, 50, 120, 104});
+  h.run(100);
+  h.expect_slot_start(as, 3, 650, kScan, 0, 50, "split: held copy scanned in order", false);
+  h.expect_slot_start(as, 4, 600, kScan, 100, 50, "split: pass 2 scans after the held copy", false);
+  h.expect_flags(as, 4, true, false, "split: pass 2 flags");
+  h.expect_slot_start(as, 5, 750, kScan, 0, 50, "split: stream goes on after it");
+  if (h.hold_count[0] != holds + 1) h.fail("split: pass 2 is not held");
 
-  // The same under fail open: only the bytes after the held entry are scanned
+  // Fail open, over two held entries. Each pass peels one entry off.
   h.fail_mode = 0;
   const unsigned bs = 1, bf = 0xA01;
   h.fill(bs, bf);
-  Seg b_held{650, 50, 130, 104}, b_far{800, 50, 135, 104};
+  Seg b_one{650, 50, 130, 104}, b_two{750, 50, 135, 104}, b_resend{600, 250, 145, 304};
   h.packet(bs, bf, Seg{500, 100, 140, 154});
-  h.packet(bs, bf, b_held);
-  h.packet(bs, bf, b_far);
-  unsigned open = h.evt_count[4], inorder = h.evt_count[0];
-  h.packet(bs, bf, Seg{600, 150, 145, 204});
-  h.run(400);
-  h.expect_slot_start(bs, 3, 600, kScan, 100, 50, "overtake: fail open scans after the held entry", true);
-  if (h.evt_count[4] != open + 1 || h.evt_count[0] != inorder) h.fail("overtake: counted fail open, not in order");
-  if (h.rij_frames.size() != 3) h.fail("overtake: fail open drains both held frames");
-  h.reinject(bs, bf, b_held);
-  Seg b_again = h.reinject(bs, bf, b_far);
+  h.packet(bs, bf, b_one);
+  h.packet(bs, bf, b_two);
   h.run(100);
-  h.expect_slot_start(bs, 4, 650, kNoscan, 0, 0, "overtake: first copy behind next");
-  h.expect_slot_start(bs, 5, 800, kHold, 0, 0, "overtake: frame beyond next held again");
-  h.packet(bs, bf, Seg{750, 50, 150, 104});
+  unsigned open = h.evt_count[4];
+  h.packet(bs, bf, b_resend);
   h.run(400);
-  h.reinject(bs, bf, b_again);
+  h.expect_slot_start(bs, 3, 600, kScan, 0, 50, "split open: pass 1", false);
+  h.expect_flags(bs, 3, true, true, "split open: pass 1 flags");
+  if (h.evt_count[4] != open) h.fail("split open: no fail-open outcome");
+  h.expect_frames(2, {b_one, b_two, b_resend}, "split open: first drain");
+  h.reinject(bs, bf, b_one);
+  Seg b_two_again = h.reinject(bs, bf, b_two);
+  Seg b_resend_again = h.reinject(bs, bf, b_resend);
+  h.run(400);
+  h.expect_slot_start(bs, 4, 650, kScan, 0, 50, "split open: first held copy in order");
+  h.expect_slot_start(bs, 5, 750, kHold, 0, 0, "split open: second held copy held again");
+  h.expect_slot_start(bs, 6, 600, kScan, 100, 50, "split open: pass 2 splits again", false);
+  h.expect_flags(bs, 6, true, true, "split open: pass 2 flags");
+  h.expect_frames(5, {b_two_again, b_resend_again}, "split open: second drain");
+  h.reinject(bs, bf, b_two_again);
+  h.reinject(bs, bf, b_resend_again);
+  h.packet(bs, bf, Seg{850, 50, 150, 104});
   h.run(100);
-  h.expect_slot_start(bs, 7, 800, kScan, 0, 50, "overtake: held again and scanned in order");
+  h.expect_slot_start(bs, 7, 750, kScan, 0, 50, "split open: second held copy in order");
+  h.expect_slot_start(bs, 8, 600, kScan, 200, 50, "split open: pass 3 scans the rest", false);
+  h.expect_flags(bs, 8, true, false, "split open: pass 3 flags");
+  h.expect_slot_start(bs, 9, 850, kScan, 0, 50, "split open: stream goes on");
+  if (h.evt_count[4] != open) h.fail("split open: no fail-open outcome at any pass");
+
+  // Fail closed, one held entry before a run that reaches past the resend.
+  // The frame keeps 700 to 799 and comes back after the run, which is held
+  // again, so its copy stops at the run.
+  h.fail_mode = 1;
+  const unsigned es = 3, ef = 0xA03;
+  h.fill(es, ef);
+  Seg e_one{650, 50, 160, 104}, e_run{800, 100, 165, 154}, e_resend{600, 250, 170, 304};
+  h.packet(es, ef, Seg{500, 100, 175, 154});
+  h.packet(es, ef, e_one);
+  h.packet(es, ef, e_run);
+  size_t e_frames = h.rij_frames.size();
+  h.packet(es, ef, e_resend);
+  h.run(400);
+  h.expect_slot_start(es, 3, 600, kScan, 0, 50, "split run: pass 1");
+  h.expect_flags(es, 3, true, true, "split run: pass 1 flags");
+  h.expect_frames(e_frames, {e_one, e_run, e_resend}, "split run: the frame comes back last");
+  h.reinject(es, ef, e_one);
+  Seg e_run_again = h.reinject(es, ef, e_run);
+  h.reinject(es, ef, e_resend);
+  h.run(400);
+  h.expect_slot_start(es, 4, 650, kScan, 0, 50, "split run: held copy in order");
+  h.expect_slot_start(es, 5, 800, kHold, 0, 0, "split run: run held again");
+  h.expect_slot_start(es, 6, 600, kScan, 100, 100, "split run: pass 2 stops at the run", false);
+  h.expect_flags(es, 6, true, false, "split run: pass 2 flags");
+  h.expect_frames(e_frames + 3, {e_run_again}, "split run: run drains after pass 2");
+  h.reinject(es, ef, e_run_again);
+  h.run(100);
+  h.expect_slot_start(es, 7, 800, kScan, 0, 100, "split run: run scanned whole in order");
+
+  // Four entries taken: the resend cannot be held and takes the fail mode as
+  // an overflow. Fail closed drops it, fail open scans after the held entry.
+  for (int mode = 1; mode >= 0; mode--) {
+    h.fail_mode = uint16_t(mode);
+    const unsigned fs = mode ? 4 : 6, ff = 0xA04 + (mode ? 0 : 2);
+    unsigned base = mode ? 180 : 300;
+    h.fill(fs, ff);
+    std::vector<Seg> full = {Seg{650, 50, base, 104}, Seg{800, 50, base + 2, 104}, Seg{850, 50, base + 4, 104},
+                             Seg{900, 50, base + 6, 104}};
+    h.packet(fs, ff, Seg{500, 100, base + 8, 154});
+    for (auto &sg : full) h.packet(fs, ff, sg);
+    h.run(100);
+    closed = h.evt_count[5];
+    open = h.evt_count[4];
+    anomalies = h.evt_count[2];
+    overflows = h.hold_count[1];
+    holds = h.hold_count[0];
+    size_t f_frames = h.rij_frames.size();
+    h.packet(fs, ff, Seg{600, 150, base + 10, 204});
+    h.run(400);
+    if (mode) {
+      h.expect_slot_start(fs, 5, 600, kDrop, 0, 0, "split full: fail closed drops");
+      if (h.evt_count[5] != closed + 1 || h.rij_frames.size() != f_frames) h.fail("split full: fail closed counted");
+      // The sender's copy that stops at the held entry drains them all
+      h.packet(fs, ff, Seg{600, 50, base + 12, 104});
+      h.run(400);
+      h.expect_slot_start(fs, 6, 600, kScan, 0, 50, "split full: copy up to the held entry");
+    } else {
+      h.expect_slot_start(fs, 5, 600, kScan, 100, 50, "split full: fail open scans after it", true);
+      h.expect_flags(fs, 5, true, false, "split full: fail open flags");
+      if (h.evt_count[4] != open + 1) h.fail("split full: fail open counted");
+    }
+    if (h.evt_count[2] != anomalies + 1 || h.hold_count[1] != overflows + 1 || h.hold_count[0] != holds)
+      h.fail("split full: counted as an anomaly and a hold overflow");
+    h.expect_frames(f_frames, full, "split full: every held frame drains");
+    h.reinject(fs, ff, full[0]);
+    std::vector<Seg> again;
+    for (unsigned k = 1; k < 4; k++) again.push_back(h.reinject(fs, ff, full[k]));
+    h.run(200);
+    size_t n = mode ? 7 : 6;
+    h.expect_slot_start(fs, n, 650, mode ? kScan : kNoscan, 0, mode ? 50 : 0, "split full: first held copy");
+    for (unsigned k = 0; k < 3; k++) h.expect_slot_start(fs, n + 1 + k, 800 + 50 * k, kHold, 0, 0, "split full: held again");
+    h.packet(fs, ff, Seg{uint32_t(mode ? 700 : 750), uint32_t(mode ? 100 : 50), base + 14, uint32_t(mode ? 154 : 104)});
+    h.run(400);
+    h.expect_frames(f_frames + 4, again, "split full: the rest drains in order");
+    for (auto &sg : again) h.reinject(fs, ff, sg);
+    h.run(100);
+    for (unsigned k = 0; k < 3; k++)
+      h.expect_slot_start(fs, n + 5 + k, 800 + 50 * k, kScan, 0, 50, "split full: held again and scanned");
+  }
 
   // A fifth segment under fail open that starts inside a held entry is
   // scanned from the end of that entry
@@ -1381,7 +1595,7 @@ void overtake_phase(Harness &h) {
   h.expect_slot_start(ds, 5, 5400, kScan, 0, 100, "overlap hold: first copy scanned");
   h.expect_slot_start(ds, 6, 5450, kScan, 50, 50, "overlap hold: later copy trimmed at next");
   h.fail_mode = 0;
-  for (unsigned slot : {as, bs, cs, ds})
+  for (unsigned slot : {as, bs, cs, ds, es, 4u, 6u})
     if (h.msgs_of(slot, kMark) != h.msgs_of(slot, kDrainEnd)) h.fail("overtake: drain of slot " + std::to_string(slot) + " ends");
   std::printf("  [overtake] %zu frames re-injected\n", h.rij_frames.size());
 }
@@ -2197,6 +2411,7 @@ int main(int argc, char **argv) {
   epoch_phase(h);
   owed_phase(h);
   cut_phase(h);
+  split_wait_phase(h);
   timeout_next_phase(h);
   partial_phase(h);
   flush_running_phase(h);
