@@ -885,8 +885,10 @@ Departures from the plan
        ones, and frames still beyond next are held again
      - No sort of the held entries into a contiguous chain is needed at the drain start, and
        a held-flow index is never shared between a drain and new holds.
-   * - A held segment wholly inside new bytes is overtaken by the new copy
-     - A one-pass scan cannot scan the new bytes on both sides of a held copy.
+   * - A segment with new bytes on both sides of a held copy is scanned in two passes, the
+       frame held in between
+     - A one-pass scan cannot scan the new bytes on both sides of a held copy, and splicing
+       the held copy into the frame would need a second read path.
    * - The held frames of a hold timeout are re-injected under either fail mode and never
        held again, and under fail closed they are dropped as they come back
      - Each then gets its verdict and its count in mw_vdt like every other packet, no second

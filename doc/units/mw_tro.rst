@@ -500,11 +500,12 @@ frame can be held, the START and its good END do the following.
 Pass 1 is a real scan. mw_anc, mw_ver and mw_rul see an ordinary SCAN, so content events,
 rule checks, the chains and the matched set advance over the d bytes. mw_vdt treats the frame
 as held: it neither forwards nor drops it, counts no ``VDT_PASS`` or ``VDT_DROP_*``, makes no
-mirror copy and leaves the cells to the move. It still applies the verdict of the scan as for
-any scanned packet. An alerting verdict writes the alert record (counted by ``VDT_ALERT``), a
-block verdict sets the flow's blocked bit, and a drop by rule saves the drop sequence, which
-is the first new byte (the old next). The re-injected copy then covers that sequence and is
-dropped, or is dropped as blocked.
+mirror copy and leaves the cells to the move. It still applies the rule verdict of the scan
+as for any scanned packet. An alerting verdict writes the alert record (counted by
+``VDT_ALERT``), a block verdict sets the flow's blocked bit, and a drop by rule saves the drop
+sequence, which is the first new byte (the old next). The re-injected copy then covers that
+sequence and is dropped, or is dropped as blocked. The header-only action is left to the
+copy, which mw_hcl matches again, so a header-only alert is made once.
 
 The drain ranks the entries by distance from next as usual, except that the frame's own
 entry goes last. The first run lies at the new next and is scanned in order. Entries beyond
@@ -513,17 +514,27 @@ it come back beyond next and are held again. The frame comes back last, and this
 they still hold an entry before the run, the copy is split again, so each pass peels off one
 run and the held copy wins for every run. Otherwise its new bytes are scanned as an
 overlapping segment (the first or second outcome), and mw_vdt gives the frame its verdict on
-this copy, once.
+this copy, once. A copy that is split again while its own drain runs extends that drain, so
+no second ``DRAIN_MARK`` is sent.
+
+Each pass is a packet of its own for the TCP state and the counters. Pass 1 commits its new
+next and entry at its good END, a FIN or RST takes the state at pass 1, and ``TRO_RST``
+counts a RST at each pass, as for any held segment and its copy. A bad END at pass 1 changes
+nothing and the frame is dropped by mw_vdt as usual.
 
 When d = 0 the nearest entry starts at next and pass 1 has no byte to scan. The frame is then
 held as a plain hold (``TRO_HOLD``, no scan range) with the same entry, next stays,
 ``ST_TRO_ANOM`` is set and ``TRO_ANOMALY`` and ``TRO_HELD`` count. An entry lies at next only
 while its flow waits for a drain entry, and this END asks for the drain like any other hold
 that finds an entry at next. So neither pass drops the frame or forwards a byte that was not
-scanned.
+scanned. When such a frame cannot be held either, it takes the wait rule of Drains instead
+of the fail mode, because a fail-open skip would pass the held bytes unscanned and a
+fail-closed drop would not ask for the drain. It is dropped with ``TRO_RSN_OOO`` under either
+mode, counts ``TRO_ANOMALY`` and ``TRO_HOLD_OVF`` (no fail-mode counter), and its good END
+asks for the drain.
 
-The frame cannot be held at pass 1 when all four entries are taken (owed ones included), when
-it comes from a hold-timeout drain, or with ``HOLD`` = 0. Its new bytes always end within 64
+With d > 0 the frame cannot be held at pass 1 when all four entries are taken (owed ones
+included), when it comes from a hold-timeout drain, or with ``HOLD`` = 0. Its new bytes always end within 64
 KiB of next and the flow already has a held-flow index, and a full move queue only makes the
 START wait. The segment then takes its group's fail mode, which is an overflow. It counts
 ``TRO_ANOMALY``, the fail mode's counter and, with ``HOLD`` = 1 and outside a timeout drain,
@@ -547,7 +558,9 @@ holds 800 again and sends the frame, whose copy stops at the run (700 to 799 sca
 
 The frame's entry goes last only in the drain that its own END starts. When that END finds
 every drain entry taken, the entries wait as described under Drains, and the later drain
-ranks them by offset. With no run this is the same order. With a run, the frame's entry
+(or a hold-timeout drain) ranks them by offset. With no run the copy is decided the same way
+in either order, because the entries beyond the frame's end lie beyond its bytes. With a
+run, the frame's entry
 (700 to 799 above) ranks ahead of the run, so its copy comes back while the run is cleared
 and in flight, and is scanned up to its end. The bytes that it shares with the run (800 to
 849) are then scanned from the resend and not from the held copy.
@@ -913,8 +926,8 @@ deferred packet after it, on the next packet of epoch 1, after an EVICT and a FI
 carries a different stored epoch of mw_flw, across a bad END, and on a gap closer after a
 flagged hold, with the stale mark through EVICT and FILL.
 A further directed part keeps all four drain entries taken and makes two flows owe a drain,
-one by a fifth segment under fail open and one by an in-order segment over a held one,
-which is scanned only after the held bytes. It
+one by a fifth segment under fail open and one by a segment beyond next that a held entry
+starts inside, which is scanned only after the held bytes. It
 checks that nothing is re-injected while no entry is free, that the owed marks leave in the
 EVICT record and come back with the FILL, that a later good END starts the drain and takes
 only the owed entry when a segment beyond next was held meanwhile, and that for a third flow
@@ -963,11 +976,19 @@ that its resend starts the drain once an entry is free, and that the four held f
 next resend are scanned in order. It fails on the design that skipped next past the held
 entries.
 
-An overtake part checks first copy wins against held entries. Under fail closed, with next at
-600 and 650 to 699 held, a copy of 600 to 749 is dropped and counts ``TRO_ANOMALY`` and
-``TRO_FAIL_CLOSED``, and a copy of 600 to 699 then stops at the held entry, which comes back
-and is scanned in order. Under fail open the copy of 600 to 749 is scanned for 700 to 749
-with ``ST_TRO_DISC``. A fifth segment 5,250 to 5,349 over a held 5,200 to 5,299 is scanned
+An overtake part checks first copy wins against held entries and the split resend. Under
+fail closed, with next at 600 and 650 to 699 held, pass 1 of a copy of 600 to 749 scans 50
+bytes with ``ST_TRO_SPLIT`` and ``ST_TRO_ANOM``, counts ``TRO_ANOMALY`` and ``TRO_HELD`` and no
+fail mode, and the drain sends the held frame and then the copy, which is scanned from offset
+100. Under fail open a copy of 600 to 849 over 650 to 699 and 750 to 799 is split twice and
+scanned for 600 to 649, 700 to 749 and 800 to 849 between the held copies, and a copy of 600
+to 849 over 650 to 699 and a run from 800 to 899 comes back after the run, which is held
+again, and stops at it. With four entries taken the copy of 600 to 749 takes the fail mode
+and counts ``TRO_HOLD_OVF``, dropped under fail closed and scanned from 700 with
+``ST_TRO_DISC`` under fail open. A split-wait part holds an entry at next while every drain
+entry is taken and checks that a resend over it is a plain hold with ``ST_TRO_ANOM`` that
+comes back after the held frames. The split parts fail on the design that took the fail mode
+for every such copy. A fifth segment 5,250 to 5,349 over a held 5,200 to 5,299 is scanned
 from 5,300. Under fail closed a segment 5,250 to 5,449 is not held behind a held 5,400 to
 5,499 and counts ``TRO_HOLD_OVF``, and a segment 5,450 to 5,549 is held with its entry from
 5,500, which the EVICT record shows, comes back after 5,400 and is scanned from 5,500. The

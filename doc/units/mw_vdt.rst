@@ -132,6 +132,14 @@ Addresses are in wire byte order (the first address byte on the wire at record b
 packet length is ``EN_FRAME_LEN``, the action byte is the combined action, the stream offset
 is ``ST_STREAM_OFF`` and the timestamp is ``time_now`` in the cycle of the decision.
 
+A START with ``TRO_HOLD``, or with ``ST_TRO_SPLIT`` (pass 1 of a split resend, see the mw_tro
+unit document), leaves its frame to mw_tro at a good END: the frame goes to neither queue,
+no ``VDT_PASS`` or ``VDT_DROP_*`` is counted and no mirror copy is asked for. Pass 1 was
+scanned, so its END still makes the alert record and the slice changes above from the rule
+verdict that it would have had. The header-only action is left out at pass 1, because the
+re-injected copy is matched by mw_hcl again and takes it then. A bad END drops the frame as
+usual.
+
 Pipeline and queues
 -------------------
 

@@ -102,6 +102,8 @@ module mw_tro_chk #(
   localparam int ScanOffLsb = 725;
   localparam int ScanLenLsb = 739;
   localparam int PayLenLsb = 361;
+  localparam int SplitLsb = 787;
+  localparam int AnomLsb = 720;
   localparam logic [2:0] TroScan = 3'd0;
   localparam logic [2:0] TroNoscan = 3'd1;
   localparam logic [2:0] TroDrop = 3'd2;
@@ -167,6 +169,10 @@ module mw_tro_chk #(
   a_noscan_empty :
   assert property (dn_valid && dn_type == RecStart && act != TroScan |->
       scan_len == 0 && scan_off == 0 && !dn_data[DiscLsb]);
+  // Pass 1 of a split resend is a scan with the anomaly flag and no discontinuity
+  a_split_scan :
+  assert property (dn_valid && dn_type == RecStart && dn_data[SplitLsb] |->
+      act == TroScan && dn_data[AnomLsb] && !dn_data[DiscLsb] && HOLD != 0);
   a_drop_reason :
   assert property (dn_valid && dn_type == RecStart |->
       (act == TroDrop) == (dn_data[ReasonLsb+:4] != 4'd0));

@@ -675,6 +675,7 @@ module mw_top #(
       .fail_mode     (csr_fail_mode),
       .hold_timeout  (csr_hold_timeout),
       .tick          (csr_tick),
+      .held_done     (vdt_held_done_valid),
       .init_done     (tro_init_done),
       .evt           (tro_evt),
       .hold_evt      (tro_hold_evt)

@@ -77,6 +77,7 @@ module mw_tro (
     fail_mode,
     hold_timeout,
     tick,
+    held_done,
     init_done,
     evt,
     hold_evt
@@ -180,6 +181,9 @@ module mw_tro (
   input wire [15:0] fail_mode;
   input wire [15:0] hold_timeout;
   input wire [15:0] tick;
+
+  // Held ENDs decided by mw_vdt
+  input wire held_done;
 
   output wire init_done;
   output wire [7:0] evt;
@@ -602,6 +606,26 @@ module mw_tro (
     end
   end
 
+  // mw_anc reads the cells of a split resend's pass 1 after its END has left
+  // us, so that move frees them only once mw_vdt has decided the END. Held
+  // ENDs reach mw_vdt in our order, so a count of them tells.
+  reg tro_pend_split;
+  reg [15:0] tro_held_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tro_pend_split <= 1'b0;
+      tro_held_seen  <= 16'd0;
+    end else begin
+      if (tro_fire_s3 && tro_start_s3) begin
+        tro_pend_split <= tro_split && !tro_defer_start;
+      end
+      if (held_done) begin
+        tro_held_seen <= tro_held_seen + 16'd1;
+      end
+    end
+  end
+
   // Deferral counts, drain starts and ends, and the channel to mw_flw. mw_flw
   // counts a FLUSH record with a slot in flight like a START, so it gets its
   // DRAIN_PASS at its decision too, after the mark when it starts a drain.
@@ -795,6 +819,9 @@ module mw_tro (
       .job_handle    (tro_data_s3[EN_HANDLE_LSB+:HANDLE_W]),
       .job_cells     (tro_data_s3[EN_CELLS_LSB+:CELLS_W]),
       .job_len       (tro_data_s3[EN_FRAME_LEN_LSB+:LEN_W]),
+      .job_wait      (tro_pend_split),
+      .job_stamp     (tro_moves_pushed + 16'd1),
+      .seen          (tro_held_seen),
       .held_base     (held_base),
       .pbf_req_valid (pbf_req_valid),
       .pbf_req_ready (pbf_req_ready),

@@ -276,6 +276,17 @@ module mw_tro_decide (
           tro_set_next = tro_next + {{(SEQ_W - LEN_W) {1'b0}}, tro_lead};
           tro_step = {{(17 - LEN_W) {1'b0}}, tro_lead};
         end
+      end else if ((tro_in_order || tro_overlap) && tro_held_overlap && tro_lead_zero &&
+                   !tro_timeout_frame) begin
+        // A split resend over held bytes at next that cannot be held waits for
+        // the drain like a gap does, because either fail mode would stall or
+        // skip held bytes sent once
+        tro_act = TRO_DROP;
+        tro_reason = TRO_RSN_OOO;
+        tro_commit = 1'b0;
+        tro_drain_wait = 1'b1;
+        tro_events[EV_ANOMALY] = 1'b1;
+        tro_hold_events[HEV_OVERFLOW] = 1'b1;
       end else if ((tro_in_order || tro_overlap) && tro_held_overlap) begin
         // A split resend that cannot be held takes the fail mode. Fail open
         // scans from the last held entry to the held run or the end.

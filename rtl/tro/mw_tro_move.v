@@ -3,8 +3,9 @@
 // Jobs wait in a small queue. For each cell we read the packet buffer, then
 // write the cell's beats to DRAM as one burst of at most four beats, so a
 // burst never waits for the packet buffer and never crosses 4 KiB. After the
-// last cell the frame's cells are freed. moved counts jobs whose last write
-// has been accepted by mw_mem, so a later read of the slot sees the data.
+// last cell the frame's cells are freed, for a job marked to wait only once
+// seen has reached its stamp. moved counts jobs whose last write has been
+// accepted by mw_mem, so a later read of the slot sees the data.
 module mw_tro_move #(
     parameter integer JOBS = 8
 ) (
@@ -16,6 +17,9 @@ module mw_tro_move #(
     job_handle,
     job_cells,
     job_len,
+    job_wait,
+    job_stamp,
+    seen,
     held_base,
     pbf_req_valid,
     pbf_req_ready,
@@ -45,7 +49,7 @@ module mw_tro_move #(
   `include "mw_mem_if.vh"
 
   localparam integer HELD_SLOT_W = 16;
-  localparam integer JOB_W = HELD_SLOT_W + HANDLE_W + CELLS_W + LEN_W;
+  localparam integer JOB_W = 17 + HELD_SLOT_W + HANDLE_W + CELLS_W + LEN_W;
   localparam integer JOB_CNT_W = $clog2(JOBS + 1);
 
   localparam [2:0] MV_IDLE = 3'd0;
@@ -64,6 +68,9 @@ module mw_tro_move #(
   input wire [HANDLE_W-1:0] job_handle;
   input wire [CELLS_W-1:0] job_cells;
   input wire [LEN_W-1:0] job_len;
+  input wire job_wait;
+  input wire [15:0] job_stamp;
+  input wire [15:0] seen;
   input wire [DRAM_ADDR_W-1:0] held_base;
 
   output wire pbf_req_valid;
@@ -108,14 +115,16 @@ module mw_tro_move #(
       .rst_n   (rst_n),
       .wr_valid(job_valid),
       .wr_ready(job_ready),
-      .wr_data ({job_slot, job_handle, job_cells, job_len}),
+      .wr_data ({job_wait, job_stamp, job_slot, job_handle, job_cells, job_len}),
       .rd_valid(head_valid),
       .rd_ready(head_take),
       .rd_data (head),
       .count   (head_count)
   );
 
-  wire [HELD_SLOT_W-1:0] head_slot = head[JOB_W-1-:HELD_SLOT_W];
+  wire head_wait = head[JOB_W-1];
+  wire [15:0] head_stamp = head[JOB_W-2-:16];
+  wire [HELD_SLOT_W-1:0] head_slot = head[JOB_W-18-:HELD_SLOT_W];
   wire [HANDLE_W-1:0] head_handle = head[CELLS_W+LEN_W+:HANDLE_W];
   wire [CELLS_W-1:0] head_cells = head[LEN_W+:CELLS_W];
   wire [LEN_W-1:0] head_len = head[LEN_W-1:0];
@@ -137,6 +146,12 @@ module mw_tro_move #(
   reg [LEN_W-7:0] mv_left;
   reg [2:0] mv_beat;
   reg [PBF_CELL_W-1:0] mv_data;
+  reg mv_wait;
+  reg [15:0] mv_stamp;
+
+  // seen has reached the stamp, modulo 2^16
+  wire [15:0] mv_lag = seen - mv_stamp;
+  wire mv_free_ok = !mv_wait || !mv_lag[15];
 
   // Beats of this cell: four, or what is left of the frame
   wire mv_last_cell = (mv_left <= 8'd4);
@@ -153,6 +168,8 @@ module mw_tro_move #(
       mv_addr <= {DRAM_ADDR_W{1'b0}};
       mv_left <= {(LEN_W - 6) {1'b0}};
       mv_beat <= 3'd0;
+      mv_wait <= 1'b0;
+      mv_stamp <= 16'd0;
       moved <= 16'd0;
     end else begin
       case (mv_state)
@@ -164,6 +181,8 @@ module mw_tro_move #(
             mv_cell   <= head_handle;
             mv_addr   <= head_addr;
             mv_left   <= head_beats;
+            mv_wait   <= head_wait;
+            mv_stamp  <= head_stamp;
           end
         end
         MV_REQ: begin
@@ -197,7 +216,7 @@ module mw_tro_move #(
           end
         end
         MV_FREE: begin
-          if (free_ready) begin
+          if (free_ready && mv_free_ok) begin
             mv_state <= MV_IDLE;
           end
         end
@@ -223,14 +242,14 @@ module mw_tro_move #(
   assign mem_wdat_data = mv_data[mv_beat[1:0]*DRAM_DATA_W+:DRAM_DATA_W];
   assign mem_wdat_last = (mv_beat + 3'd1 == mv_cell_beats);
 
-  assign free_valid = (mv_state == MV_FREE);
+  assign free_valid = (mv_state == MV_FREE) && mv_free_ok;
   assign free_head = mv_handle;
   assign free_cells = mv_cells;
 
   assign b_err = mem_b_valid && mem_b_err;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire move_unused = &{1'b0, head_count, head_len_up[5:0]};
+  wire move_unused = &{1'b0, head_count, head_len_up[5:0], mv_lag[14:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   /* verilator lint_off UNUSEDSIGNAL */

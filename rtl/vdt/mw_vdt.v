@@ -349,7 +349,8 @@ module mw_vdt (
       vdt_pkt_scanned <= vdt_scanned;
       vdt_pkt_covers <= vdt_covers;
       vdt_pkt_dirty <= vdt_data_s2[ST_NEWFLOW_LSB] || vdt_data_s2[ST_EPOCH_CHG_LSB];
-      vdt_pkt_ho_act <= vdt_ho_act;
+      // The re-injected copy of a split resend is matched by mw_hcl again
+      vdt_pkt_ho_act <= vdt_data_s2[ST_TRO_SPLIT_LSB] ? {ACT_W{1'b0}} : vdt_ho_act;
       vdt_pkt_slice <= vdt_has_slot ? vdt_slice_s2 : {SLICE_W{1'b0}};
       vdt_pkt_epoch <= vdt_data_s2[ST_EPOCH_LSB+:EPOCH_W];
     end

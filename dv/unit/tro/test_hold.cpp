@@ -121,6 +121,9 @@ struct Harness {
   std::vector<std::vector<uint8_t>> rij_frames;
   std::vector<uint8_t> rij_cur;
   std::vector<unsigned> freed;
+  // mw_vdt's decisions of held ENDs, in order, some cycles after they leave the unit
+  std::deque<uint64_t> held_done_due;
+  std::deque<unsigned> held_done_handle;  // handle of a split frame, or ~0u
   std::map<uint64_t, std::vector<uint8_t>> dram;  // 64-byte lines
   // Packet buffer reads in flight: cycles left, cell
   std::deque<std::pair<int, unsigned>> pbf_pipe;
@@ -152,6 +155,8 @@ struct Harness {
     credit = kCredit;
     rij_cur.clear();
     mark_frees.clear();
+    held_done_due.clear();
+    held_done_handle.clear();
     for (int i = 0; i < cycles; i++) tick(true);
     dut->rst_n = 1;
   }
@@ -184,6 +189,11 @@ struct Harness {
       frees++;
     }
     d.drain_freed = frees;
+    d.held_done = !in_reset && !held_done_due.empty() && held_done_due.front() <= cycle;
+    if (d.held_done) {
+      held_done_due.pop_front();
+      held_done_handle.pop_front();
+    }
     d.mem_b_valid = 0;
     d.mem_b_tag = 0;
     d.mem_b_err = 0;
@@ -242,6 +252,13 @@ struct Harness {
                         out.back().seq, o.type, o.slot, o.seq);
           fail(buf);
         }
+        if (o.type == kEnd && !out.empty() && out.back().type == kStart &&
+            (out.back().act == kHold || out.back().split) && get(d.dn_data, kEnStatus, 3) == 0) {
+          uint64_t due = cycle + 5 + rng() % 60;
+          if (!held_done_due.empty()) due = std::max(due, held_done_due.back() + 1);
+          held_done_due.push_back(due);
+          held_done_handle.push_back(out.back().split ? unsigned(get(d.dn_data, kEnHandle, 12)) : ~0u);
+        }
         out.push_back(o);
         if (o.type == kEvict)
           for (int i = 0; i < 32; i++) last_evict[i] = d.dn_data[i];
@@ -249,7 +266,11 @@ struct Harness {
       if (d.drain_valid) msgs.push_back({int(d.drain_kind), unsigned(d.drain_slot)});
       if (d.drain_valid && d.drain_kind == kDrainEnd) mark_frees.push_back(cycle + 6);
       if (d.pbf_req_valid && d.pbf_req_ready) pbf_pipe.push_back({2, unsigned(d.pbf_req_cell)});
-      if (d.free_valid && d.free_ready) freed.push_back(d.free_head);
+      if (d.free_valid && d.free_ready) {
+        freed.push_back(d.free_head);
+        for (unsigned hd : held_done_handle)
+          if (hd == unsigned(d.free_head)) fail("split frame freed before mw_vdt decided its END");
+      }
       if (d.mem_wr_valid && d.mem_wr_ready) {
         if (d.mem_wr_addr & 63) fail("unaligned DRAM write");
         wr_q.push_back({d.mem_wr_addr, unsigned(d.mem_wr_len) + 1});
@@ -542,16 +563,17 @@ struct Model {
       uint32_t cap = has_run ? run_start : end;
       bool reached = false;
       for (auto &h : f.held) reached |= dist(h.entry_seq, cap) <= 0;
+      // Start of the nearest entry inside the new bytes
+      uint32_t lead = end;
+      for (auto &h : f.held)
+        if (dist(h.entry_seq, next) >= 0 && dist(h.entry_seq, end) < 0 && dist(h.entry_seq, lead) < 0)
+          lead = h.entry_seq;
       if (has_run && !has_before && run_start == next) {
         // Every new byte is held from next on: a retransmission of held bytes
         want = reached0;
       } else if (has_before && f.held.size() < 4) {
         // Split resend, pass 1: scanned up to the nearest held entry and held
         // for its bytes from the farthest entry before the run to the run or end
-        uint32_t lead = before_end;
-        for (auto &h : f.held)
-          if (dist(h.entry_seq, next) >= 0 && dist(h.entry_seq, end) < 0 && dist(h.entry_seq, lead) < 0)
-            lead = h.entry_seq;
         hold = split = true;
         hold_from = before_end;
         hold_to = cap;
@@ -565,6 +587,13 @@ struct Model {
           e.stream_off = next - base;
           new_next = lead;
         }
+        want = true;
+      } else if (has_before && lead == next) {
+        // Held bytes at next: dropped, and the END asks for the drain
+        e.act = kDrop;
+        commit = false;
+        overflow = true;
+        wait = true;
         want = true;
       } else if (has_before) {
         // A split resend that cannot be held takes the fail mode
@@ -994,6 +1023,29 @@ void split_wait_phase(Harness &h) {
     h.fail("split wait: counted as an anomaly and a hold");
   if (h.rij_frames.size() != 4 || h.msgs_of(ws, kMark)) h.fail("split wait: drained without a free entry");
 
+  // With four entries taken the same resend cannot be held either. It is
+  // dropped under fail closed without a fail-mode count, and its END asks for
+  // the drain.
+  const unsigned vs = 13, vf = 0x711;
+  h.fill(vs, vf);
+  std::vector<Seg> v_held = {Seg{3200, 50, 3532, 104}, Seg{3250, 50, 3534, 104}, Seg{3300, 50, 3536, 104},
+                             Seg{3400, 50, 3538, 104}};
+  Seg v_resend{3100, 280, 3542, 334};
+  h.packet(vs, vf, Seg{3000, 100, 3530, 154});
+  for (auto &sg : v_held) h.packet(vs, vf, sg);
+  h.packet(vs, vf, Seg{3100, 100, 3540, 154});
+  h.run(200);
+  h.expect_slot_start(vs, 5, 3100, kScan, 0, 100, "split wait full: in order up to the held entry");
+  anomalies = h.evt_count[2];
+  overflows = h.hold_count[1];
+  closed = h.evt_count[5];
+  h.packet(vs, vf, v_resend);
+  h.run(200);
+  h.expect_slot_start(vs, 6, 3100, kDrop, 0, 0, "split wait full: dropped");
+  if (h.evt_count[2] != anomalies + 1 || h.hold_count[1] != overflows + 1 || h.evt_count[5] != closed)
+    h.fail("split wait full: counted as an anomaly and a hold overflow, no fail mode");
+  if (h.rij_frames.size() != 4 || h.msgs_of(vs, kMark)) h.fail("split wait full: drained without a free entry");
+
   // A drain ends, and a retransmission's good END starts the waiting drain
   h.reinject(8, 0x700, busy_held[0]);
   h.run(50);
@@ -1015,6 +1067,32 @@ void split_wait_phase(Harness &h) {
   h.run(100);
   for (unsigned k = 0; k < 4; k++)
     if (h.msgs_of(8 + k, kDrainEnd) != 1) h.fail("split wait: busy drain " + std::to_string(k) + " ends");
+
+  // The sender's next resend finds a free entry: dropped again, and its END
+  // starts the drain. The held frames come back, and the resend after them
+  // is scanned from next.
+  size_t v_frames = h.rij_frames.size();
+  h.packet(vs, vf, Seg{3100, 280, 3545, 334});
+  h.run(600);
+  h.expect_slot_start(vs, 7, 3100, kDrop, 0, 0, "split wait full: resend dropped, drain asked for");
+  h.expect_frames(v_frames, v_held, "split wait full: the drain");
+  for (unsigned k = 0; k < 3; k++) h.reinject(vs, vf, v_held[k]);
+  Seg v_last = h.reinject(vs, vf, v_held[3]);
+  h.run(100);
+  for (unsigned k = 0; k < 3; k++)
+    h.expect_slot_start(vs, 8 + k, 3200 + 50 * k, kScan, 0, 50, "split wait full: held copy in order");
+  h.expect_slot_start(vs, 11, 3400, kHold, 0, 0, "split wait full: entry beyond the gap held again");
+  h.packet(vs, vf, Seg{3100, 280, 3548, 334});
+  h.packet(vs, vf, Seg{3380, 20, 3551, 74});
+  h.run(400);
+  h.expect_slot_start(vs, 12, 3100, kScan, 250, 30, "split wait full: resend scanned from next", false);
+  h.expect_slot_start(vs, 13, 3380, kScan, 0, 20, "split wait full: gap closer");
+  h.expect_frames(v_frames + 4, {v_last}, "split wait full: last held frame drains");
+  h.reinject(vs, vf, v_last);
+  h.run(100);
+  h.expect_slot_start(vs, 14, 3400, kScan, 0, 50, "split wait full: last held copy in order");
+  for (unsigned slot : {ws, vs})
+    if (h.msgs_of(slot, kMark) != h.msgs_of(slot, kDrainEnd)) h.fail("split wait: drains of slot " + std::to_string(slot) + " end");
   h.fail_mode = 0;
   std::printf("  [split wait] %zu frames re-injected\n", h.rij_frames.size());
 }
@@ -1448,6 +1526,7 @@ void overtake_phase(Harness &h) {
   h.expect_slot_start(bs, 8, 600, kScan, 200, 50, "split open: pass 3 scans the rest", false);
   h.expect_flags(bs, 8, true, false, "split open: pass 3 flags");
   h.expect_slot_start(bs, 9, 850, kScan, 0, 50, "split open: stream goes on");
+  if (h.msgs_of(bs, kMark) != 1) h.fail("split open: pass 2 extends the running drain");
   if (h.evt_count[4] != open) h.fail("split open: no fail-open outcome at any pass");
 
   // Fail closed, one held entry before a run that reaches past the resend.

@@ -660,6 +660,7 @@ int Bench::run_phase(const Phase &p) {
   top->rij_ready = 0;
   top->flush_ready = 0;
   top->drain_freed = 0;
+  top->held_done = 0;
   int errors_before = errors;
   bool reset_done = p.reset_after == 0;
   last_progress = cycle;
