@@ -86,6 +86,10 @@ Ports
      - in
      - 40, 16
      - DRAM base of the held slots (4 KiB aligned), and the tick stored at the first hold
+   * - ``held_done``
+     - in
+     - 1
+     - One pulse per good END of a held packet decided by mw_vdt (``held_done_valid``)
 
 .. list-table::
    :header-rows: 1
@@ -495,7 +499,9 @@ frame can be held, the START and its good END do the following.
      - ``TRO_ANOMALY`` and ``TRO_HELD``, no ``TRO_INORDER``
    * - Good END
      - ``CX_ANOM`` set, the move queued, and the drain asked for because an entry now lies
-       at next. The move is queued ahead of the drain job, which waits for it
+       at next. The move is queued ahead of the drain job, which waits for it. The move
+       frees the cells only once ``held_done`` has counted this END, because mw_anc may
+       still be reading them for the scan
 
 Pass 1 is a real scan. mw_anc, mw_ver and mw_rul see an ordinary SCAN, so content events,
 rule checks, the chains and the matched set advance over the d bytes. mw_vdt treats the frame
