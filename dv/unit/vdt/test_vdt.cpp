@@ -29,7 +29,7 @@ constexpr int kStKey = 32, kStFrameLen = 336, kStPayOff = 352, kStPayLen = 361, 
 constexpr int kStHash2 = 416, kStSeq = 448, kStFlags = 480;
 constexpr int kStHoAct = 494, kStHoRule = 498, kStHoValid = 510;
 constexpr int kStFlwStat = 712, kStAct = 716, kStScanOff = 725, kStScanLen = 739, kStStreamOff = 753;
-constexpr int kStNewflow = 785, kStEpochChg = 786;
+constexpr int kStNewflow = 785, kStEpochChg = 786, kStSplit = 787;
 constexpr int kEnHandle = 0, kEnCells = 12, kEnStatus = 18, kEnFrameLen = 21, kEnRulAct = 40;
 constexpr int kEnRulRule = 44, kEnRulValid = 59, kEnAlertValid = 61, kEnAlertRule = 64;
 constexpr int kEnChainOvf = 35, kEnSetOvf = 60, kEnRulStatic = 62, kStHdrGroup = 512;
@@ -583,6 +583,8 @@ bool Bench::make_packet() {
   put(st, kStStreamOff, 32, rng());
   put(st, kStNewflow, 1, newflow);
   put(st, kStEpochChg, 1, chance(5));
+  // Held frames, split resends included, are left to mw_tro's tests
+  put(st, kStSplit, 1, 0);
 
   Bits en = random_bits();
   put(en, kEnHandle, 12, pk.cells[0]);
