@@ -993,7 +993,10 @@ again, and stops at it. With four entries taken the copy of 600 to 749 takes the
 and counts ``TRO_HOLD_OVF``, dropped under fail closed and scanned from 700 with
 ``ST_TRO_DISC`` under fail open. A split-wait part holds an entry at next while every drain
 entry is taken and checks that a resend over it is a plain hold with ``ST_TRO_ANOM`` that
-comes back after the held frames. The split parts fail on the design that took the fail mode
+comes back after the held frames, and that with four entries taken such a resend is dropped
+without a fail-mode count and asks for the drain, which its next resend starts. The harness
+pulses ``held_done`` 5 to 64 cycles after each good held END leaves, in order, and fails
+when the cells of a split frame are freed before that pulse. The split parts fail on the design that took the fail mode
 for every such copy. A fifth segment 5,250 to 5,349 over a held 5,200 to 5,299 is scanned
 from 5,300. Under fail closed a segment 5,250 to 5,449 is not held behind a held 5,400 to
 5,499 and counts ``TRO_HOLD_OVF``, and a segment 5,450 to 5,549 is held with its entry from
