@@ -249,6 +249,18 @@ Weaknesses
        entries by offset and sends the frame ahead of the run, so its copy is scanned from 700
        to 849 and 800 to 849 are taken from the resend instead of the held copy (first copy
        wins broken for those bytes). No byte goes unscanned.
+   * - Results of pass 1 of a split resend that need the frame
+     - Found by reasoning, not run. mw_vdt keeps only the alert record, the blocked bit and the
+       drop sequence of pass 1 (``mw_vdt.rst``, Verdict). A chain or set overflow in pass 1
+       under fail closed, a mirror action matched only in pass 1 and a drop by rule in pass 1
+       while another drop sequence is already saved are not carried to the re-injected copy,
+       which is forwarded (and not mirrored) unless its own scan asks otherwise.
+   * - Split resend forwarded ahead of its scan
+     - Found by reasoning, not run. While a split resend's drain waits for a drain entry, a
+       further copy whose new bytes lie wholly in the held entry at next and the frame's own
+       entry is a retransmission of held bytes (NOSCAN) and is forwarded at once, before the
+       held copies are scanned. This is the rule for held bytes at next in general, which the
+       split makes more frequent.
    * - Split resend with four entries taken
      - A resend over held entries that cannot be held because the flow's four entries are
        taken, or that comes back in a hold-timeout drain, takes its group's fail mode as a
