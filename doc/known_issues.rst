@@ -52,6 +52,13 @@ Failing tests
        ``ST_TRO_DISC``. Bytes 600 to 649 were sent once and in order and are never scanned,
        which the requirements do not allow (every flow is scanned in sequence order). The
        test keeps that check.
+   * - ``test-top-held-overlap``
+     - The model and the test's comments still give a copy over a held segment with new bytes
+       after it the fail mode, and the design splits it (``mw_tro.rst``, Split resend). All 18
+       findings of the run are of that kind: the copies 0 to 249 are scanned for 0 to 99 and,
+       after the held copy, 150 to 249 under both modes, so the held copy's string is found (one
+       more alert), the fail-closed copy is forwarded (one ``VDT_DROP_FAIL`` less) and the
+       sender's two later resends are retransmissions.
    * - ``test-top-hs13``
      - Design review HS-20. A flow that has left the table while holding a segment no longer
        keeps its held-flow entry (the scan asked for it twice in 40 ticks), but its held frame
