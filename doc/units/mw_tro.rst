@@ -540,9 +540,9 @@ mode, counts ``TRO_ANOMALY`` and ``TRO_HOLD_OVF`` (no fail-mode counter), and it
 asks for the drain.
 
 With d > 0 the frame cannot be held at pass 1 when all four entries are taken (owed ones
-included), when it comes from a hold-timeout drain, or with ``HOLD`` = 0. Its new bytes always end within 64
-KiB of next and the flow already has a held-flow index, and a full move queue only makes the
-START wait. The segment then takes its group's fail mode, which is an overflow. It counts
+included), when it comes from a hold-timeout drain, or with ``HOLD`` = 0. Its new bytes always
+end within 64 KiB of next and the flow already has a held-flow index, and a full move queue
+only makes the START wait. The segment then takes its group's fail mode, which is an overflow. It counts
 ``TRO_ANOMALY``, the fail mode's counter and, with ``HOLD`` = 1 and outside a timeout drain,
 ``TRO_HOLD_OVF``. Fail closed drops it with ``TRO_RSN_OOO`` and changes nothing. Fail open
 scans from e up to c with ``ST_TRO_DISC`` and ``ST_TRO_ANOM``, next becomes ``next + c`` (and
@@ -557,7 +557,8 @@ forwarded unless a rule drops it. Both fail modes do the same.
 With 650 to 699 and 750 to 799 held and next at 600, a resend of 600 to 849 is scanned for 600
 to 649 and held with the entry 800 to 849. The drain scans 650 to 699, holds 750 to 799 again
 and sends the frame, which is split again (700 to 749 scanned, next 750, entry 800 to 849).
-The second drain scans 750 to 799 and then the frame for 800 to 849. With 650 to 699 and 800
+The drain goes on with 750 to 799, scanned in order, and the frame, now scanned for 800 to
+849. With 650 to 699 and 800
 to 899 held instead, the same resend is held with the entry 700 to 799. The drain scans 650,
 holds 800 again and sends the frame, whose copy stops at the run (700 to 799 scanned, next
 800), and the next drain scans 800 to 899.
@@ -566,9 +567,8 @@ The frame's entry goes last only in the drain that its own END starts. When that
 every drain entry taken, the entries wait as described under Drains, and the later drain
 (or a hold-timeout drain) ranks them by offset. With no run the copy is decided the same way
 in either order, because the entries beyond the frame's end lie beyond its bytes. With a
-run, the frame's entry
-(700 to 799 above) ranks ahead of the run, so its copy comes back while the run is cleared
-and in flight, and is scanned up to its end. The bytes that it shares with the run (800 to
+run, the frame's entry (700 to 799 above) ranks ahead of the run, so its copy comes back
+while the run is cleared and in flight, and is scanned up to its end. The bytes that it shares with the run (800 to
 849) are then scanned from the resend and not from the held copy.
 
 Drains and the deferred queue
