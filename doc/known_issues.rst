@@ -381,9 +381,9 @@ Weaknesses
        run. The design holds 129 Mbit of RAM in 18,565 macro tiles, and the large units alone
        take over an hour each, so one run would take many hours.
    * - mw_tro timing
-     - ``make synth-mw_tro`` meets 2.5 ns by 340 ps (TNS 0 ps) since the slice compares of
+     - ``make synth-mw_tro`` meets 2.5 ns by 270 ps (TNS 0 ps) since the slice compares of
        stage 2 are made ahead and picked by the forward (design review HS-21). The worst path
-       runs from ``u_pend.tro_pend_slice[5]`` through the held run into ``u_pipe.tro_cap[8]``,
+       runs from ``u_pend.tro_pend_slice[4]`` through the held run into ``u_pipe.tro_cap[7]``,
        57 cells. The figure is before placement and without wire load.
    * - Timing without placement
      - The timing step of ``make synth`` buffers and sizes the synthesized netlist with

@@ -2023,6 +2023,8 @@ void random_phase(Harness &h) {
     if (sd.hi != sd.isn) {
       if (!sd.missing.empty() && pick < 8) {
         action = 4;
+      } else if (!sd.missing.empty() && pick < 30 && !m.flow[f].held.empty() && m.flow[f].held.size() < 4) {
+        action = 5;
       } else if (!sd.missing.empty() && pick < 50) {
         action = 2;
       } else {
@@ -2056,6 +2058,20 @@ void random_phase(Harness &h) {
       seq = sd.missing[0].first;
       len = sd.hi - seq;
       if (len > 9000) len = 9000;
+      if (good) {
+        uint32_t end = seq + len;
+        std::vector<std::pair<uint32_t, uint32_t>> rest;
+        for (auto &mr : sd.missing)
+          if (int32_t(mr.first + mr.second - end) > 0) rest.push_back(mr);
+        sd.missing = rest;
+      }
+    } else if (action == 5) {
+      // A go-back-N resend from the oldest gap with new data after the
+      // highest byte sent, so held segments lie inside with new bytes after them
+      seq = sd.missing[0].first;
+      len = sd.hi - seq + 1 + h.rng() % 200;
+      if (len > 9000) len = 9000;
+      if (int32_t(seq + len - sd.hi) > 0) sd.hi = seq + len;
       if (good) {
         uint32_t end = seq + len;
         std::vector<std::pair<uint32_t, uint32_t>> rest;
@@ -2149,8 +2165,11 @@ void random_phase(Harness &h) {
   std::sort(freed.begin(), freed.end());
   std::sort(held.begin(), held.end());
   if (freed != held) h.fail("freed cells differ from the held frames");
-  std::printf("  [random] %u packets, holds %u overflows %u re-injected %zu deferred %u (model %u) drains %u\n",
-              packets, m.holds, m.overflows, h.rij_frames.size(), h.hold_count[3], m.defers, marks);
+  unsigned splits = 0;
+  for (auto &o : h.out) splits += o.type == kStart && o.split;
+  std::printf("  [random] %u packets, holds %u overflows %u re-injected %zu deferred %u (model %u) drains %u"
+              " split resends %u\n",
+              packets, m.holds, m.overflows, h.rij_frames.size(), h.hold_count[3], m.defers, marks, splits);
 }
 #endif
 
