@@ -939,12 +939,14 @@ EVICT record and come back with the FILL, that a later good END starts the drain
 only the owed entry when a segment beyond next was held meanwhile, and that for a third flow
 the hold timeout's FLUSH starts it without counting a timeout. The
 second build also makes twelve holds while mw_pbf refuses hold reads, so that holds wait for
-the move queue. The random part sends 1,500 segments on four flows (in order, gaps, fills of gaps with overlap,
-coalesced retransmissions, duplicates and 5% bad ENDs, two flows fail open and two fail
-closed), feeds every re-injected frame back as mw_flw would, and compares each flow's
+the move queue. The random part sends 1,500 segments on four flows (in order, gaps, fills of
+gaps with overlap, coalesced retransmissions, go-back-N resends with new data after the
+highest byte sent while the flow holds one to three segments, duplicates and 5% bad ENDs,
+two flows fail open and two fail closed), feeds every re-injected frame back as mw_flw
+would, and compares each flow's
 decisions, the re-injected frames, the freed cells and the counters with a TCP model written
 from this page. It keeps at most two packets of a draining flow in flight, as mw_flw's
-parking will. The checker adds the held-segment handshakes, at most four held entries per
+parking will. In the run of ``make test-tro-hold`` 19 of the resends are split. The checker adds the held-segment handshakes, at most four held entries per
 slot, drains only at a good END or a timeout, drain jobs in sequence order, a record sent
 once when stage 3 stops, a deferred queue that never fills, and the FLUSH wait bound
 (``a_flush_wait``).
