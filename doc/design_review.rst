@@ -779,8 +779,8 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
        takes the fail mode, as an overflow. ``mw_tro.rst`` (Split resend) gives the rule.
        When the drain cannot start at pass 1 and a held run reaches past the resend, the
        copy can still be scanned over the run's first bytes (known issue).
-     - ``test-tro-hold`` (overtake and split-wait parts, fail on the HS-7 design, and the
-       random phase).
+     - ``test-tro-hold`` (overtake and split-wait parts, and the random phase). They were
+       not run against the HS-7 design, whose outcomes they do not expect.
    * - HS-20
      - mw_flw ages a cached flow that is idle by its tick without looking at held segments
        (``mw_flw.rst``, Aging), because they are in mw_tro's slice. The flow leaves by an

@@ -998,9 +998,10 @@ entry is taken and checks that a resend over it is a plain hold with ``ST_TRO_AN
 comes back after the held frames, and that with four entries taken such a resend is dropped
 without a fail-mode count and asks for the drain, which its next resend starts. The harness
 pulses ``held_done`` 5 to 64 cycles after each good held END leaves, in order, and fails
-when the cells of a split frame are freed before that pulse. The split parts fail on the design that took the fail mode
-for every such copy. A fifth segment 5,250 to 5,349 over a held 5,200 to 5,299 is scanned
-from 5,300. Under fail closed a segment 5,250 to 5,449 is not held behind a held 5,400 to
+when the cells of a split frame are freed before that pulse.
+
+In the same part a fifth segment 5,250 to 5,349 over a held 5,200 to 5,299 is scanned from
+5,300. Under fail closed a segment 5,250 to 5,449 is not held behind a held 5,400 to
 5,499 and counts ``TRO_HOLD_OVF``, and a segment 5,450 to 5,549 is held with its entry from
 5,500, which the EVICT record shows, comes back after 5,400 and is scanned from 5,500. The
 part fails on the design that let later copies overtake held entries. The checker asserts
