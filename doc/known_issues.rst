@@ -266,6 +266,32 @@ Weaknesses
        among themselves. Their check that the design holds no more segments than the model
        once traffic has ended would also fail in a case the specification allows (a flow
        whose last good END found all four drain entries taken), which no run has shown.
+   * - Split resend over a held run with its drain waiting
+     - Found by reasoning, not run. A resend whose new bytes hold an entry and end inside a
+       held run that reaches past them (next at 600, 650 to 699 and 800 to 899 held, resend
+       600 to 849) is held with the entry 700 to 799, which the drain of its own END sends
+       after the run. When that END finds every drain entry taken, the later drain ranks the
+       entries by offset and sends the frame ahead of the run, so its copy is scanned from 700
+       to 849 and 800 to 849 are taken from the resend instead of the held copy (first copy
+       wins broken for those bytes). No byte goes unscanned.
+   * - Results of pass 1 of a split resend that need the frame
+     - Found by reasoning, not run. mw_vdt keeps only the alert record, the blocked bit and the
+       drop sequence of pass 1 (``mw_vdt.rst``, Verdict). A chain or set overflow in pass 1
+       under fail closed, a mirror action matched only in pass 1 and a drop by rule in pass 1
+       while another drop sequence is already saved are not carried to the re-injected copy,
+       which is forwarded (and not mirrored) unless its own scan asks otherwise.
+   * - Split resend forwarded ahead of its scan
+     - Found by reasoning, not run. While a split resend's drain waits for a drain entry, a
+       further copy whose new bytes lie wholly in the held entry at next and the frame's own
+       entry is a retransmission of held bytes (NOSCAN) and is forwarded at once, before the
+       held copies are scanned. This is the rule for held bytes at next in general, which the
+       split makes more frequent.
+   * - Split resend with four entries taken
+     - A resend over held entries that cannot be held because the flow's four entries are
+       taken, or that comes back in a hold-timeout drain, takes its group's fail mode as a
+       hold overflow (``mw_tro.rst``, Split resend). Under fail closed with ``HOLD_TIMEOUT`` 0
+       such a resend is dropped each time until a shorter copy that stops at the first held
+       entry drains them (``test-tro-hold``, overtake part).
    * - Pool of held segments full
      - The case of the 16,385th flow that wants to hold a segment needs 16,385 flows with a
        gap each, so its top-level test (``test-top-held-pool``) runs outside ``make test``.
@@ -373,9 +399,9 @@ Weaknesses
        run. The design holds 129 Mbit of RAM in 18,565 macro tiles, and the large units alone
        take over an hour each, so one run would take many hours.
    * - mw_tro timing
-     - ``make synth-mw_tro`` meets 2.5 ns by 340 ps (TNS 0 ps) since the slice compares of
+     - ``make synth-mw_tro`` meets 2.5 ns by 270 ps (TNS 0 ps) since the slice compares of
        stage 2 are made ahead and picked by the forward (design review HS-21). The worst path
-       runs from ``u_pend.tro_pend_slice[5]`` through the held run into ``u_pipe.tro_cap[8]``,
+       runs from ``u_pend.tro_pend_slice[4]`` through the held run into ``u_pipe.tro_cap[7]``,
        57 cells. The figure is before placement and without wire load.
    * - Timing without placement
      - The timing step of ``make synth`` buffers and sizes the synthesized netlist with

@@ -283,10 +283,12 @@ from another frame. An in-order or overlapping segment is scanned up to the star
 segments that it reaches into, and the held copies are scanned when they are re-injected. This
 sets the anomaly flag. For example, with next at 1,100 and 1,200 to 1,299 held, a segment 1,100
 to 1,249 is scanned for its first 100 bytes, next becomes 1,200, and the held segment is
-scanned whole. A segment with new bytes on both sides of a held segment cannot be scanned so
-in one range, and takes the rule group's fail mode. A segment beyond next that overlaps the
-start of a held segment is not held. One that starts inside a held segment is held for its
-bytes beyond it, so held segments never overlap.
+scanned whole. A segment with new bytes on both sides of a held segment (a coalesced
+resend) is scanned in two passes. Its new bytes up to the held segment are scanned at once,
+and the frame is held for its bytes beyond, so it comes back after the held copy and is
+scanned from there. Only when it cannot be held does it take the rule group's fail mode. A
+segment beyond next that overlaps the start of a held segment is not held. One that starts
+inside a held segment is held for its bytes beyond it, so held segments never overlap.
 
 A fifth held segment of a flow, a hold that finds no free held-flow index, or a segment for
 which first + L - next, modulo 2^32, is 65,536 or more takes the rule group's fail mode.
@@ -900,8 +902,10 @@ Departures from the plan
        ones, and frames still beyond next are held again
      - No sort of the held entries into a contiguous chain is needed at the drain start, and
        a held-flow index is never shared between a drain and new holds.
-   * - A held segment wholly inside new bytes is overtaken by the new copy
-     - A one-pass scan cannot scan the new bytes on both sides of a held copy.
+   * - A segment with new bytes on both sides of a held copy is scanned in two passes, the
+       frame held in between
+     - A one-pass scan cannot scan the new bytes on both sides of a held copy, and splicing
+       the held copy into the frame would need a second read path.
    * - The held frames of a hold timeout are re-injected under either fail mode and never
        held again, and under fail closed they are dropped as they come back
      - Each then gets its verdict and its count in mw_vdt like every other packet, no second

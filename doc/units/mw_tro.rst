@@ -86,6 +86,10 @@ Ports
      - in
      - 40, 16
      - DRAM base of the held slots (4 KiB aligned), and the tick stored at the first hold
+   * - ``held_done``
+     - in
+     - 1
+     - One pulse per good END of a held packet decided by mw_vdt (``held_done_valid``)
 
 .. list-table::
    :header-rows: 1
@@ -358,10 +362,10 @@ case the partial or full drain copy is picked. The third packet's START, two rec
 further back, reads the slot in the cycle of that write, gets it through the RAM forward and
 keeps its stage-1 copy.
 
-``make synth-mw_tro`` meets 2.5 ns by 340 ps before placement. The worst path runs from the
-pending slice (``u_pend.tro_pend_slice[5]``) through the END copy of ``mw_tro_order``, the
+``make synth-mw_tro`` meets 2.5 ns by 270 ps before placement. The worst path runs from the
+pending slice (``u_pend.tro_pend_slice[4]``) through the END copy of ``mw_tro_order``, the
 pick, the compares against the segment, the three rounds of the run and the picks into
-``u_pipe.tro_cap[8]``, 57 cells with the two flip-flops. With the forward in front of the
+``u_pipe.tro_cap[7]``, 57 cells with the two flip-flops. With the forward in front of the
 compares the same target gave -775 ps.
 
 Stage 0 takes records from mw_flw or from the deferred queue, and changes source only between
@@ -431,19 +435,13 @@ form the held run, and the others lie before it. The outcomes are:
   When the run starts at next, no byte is left to scan, so the segment is a
   retransmission of held bytes (NOSCAN, ``TRO_RETRANS``, no anomaly) and next stays.
 * An entry lies before the run (or there is no run). One scan range cannot cover the new
-  bytes around it without the later copy of the held bytes, so the segment takes its group's
-  fail mode and counts ``TRO_ANOMALY``, not ``TRO_INORDER`` or ``TRO_HOLD_OVF``. Fail closed
-  drops it with ``TRO_RSN_OOO`` and changes nothing. Fail open scans from the farthest end
-  of the entries before the run up to the run, or to the segment end when there is none, with
-  ``ST_TRO_DISC`` and ``ST_TRO_ANOM``. Next moves to the run or to the segment end, and
-  every held entry drains as at a fail-open gap.
+  bytes on both sides of it, so the segment is scanned in two passes (see Split resend
+  below).
 
 For example, with next at 600 and 650 to 699 held, a copy of 600 to 699 is scanned for 600 to
 649 and the held copy follows in order. Copies of 650 to 689 and of 650 to 699 are
-retransmissions. A copy of 600 to 749 is dropped under fail closed, and under fail open only
-700 to 749 is scanned, flagged as a discontinuity, and next becomes 750. The sender's next
-retransmission of 600 to 749 is dropped again under fail closed until the hold timeout has
-released 650 to 699, after which it is scanned whole.
+retransmissions. A copy of 600 to 749 is scanned for 600 to 649 at once and held, and it is
+scanned again for 700 to 749 when it comes back behind the held copy.
 
 A segment beyond next that takes fail open is scanned in the same way. The scan starts after
 the farthest end of the entries that the segment starts inside or that lie wholly inside it,
@@ -468,6 +466,112 @@ goes back to the allocator, so a new hold of the flow during the drain takes a f
 
 The held-flow allocator gives out indices 0 to ``HELD_FLOWS`` - 1 in order after reset and then
 reuses returned ones from a FIFO, so it needs no sweep.
+
+Split resend
+------------
+
+A segment at or over next whose new bytes hold an entry before the run (the third outcome
+above) is usually a sender's coalesced go-back-N retransmission. We scan it in two passes, so
+that every held entry inside it keeps its bytes and the new bytes on both sides of it are
+still scanned in sequence order.
+
+Pass 1 is decided at arrival. Counted in bytes from next, let d be the start of the nearest
+entry inside the new bytes, e the farthest end of the entries before the run, and c the start
+of the run, or the count of new bytes when there is no run (so d < e < c). When d > 0 and the
+frame can be held, the START and its good END do the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Field or effect
+     - Pass 1
+   * - ``ST_TRO_ACT``
+     - ``TRO_SCAN``, with ``ST_TRO_SPLIT`` (START bit 787) set
+   * - Scan range
+     - offset ``next - first`` (0 in order), d bytes, stream offset ``next - base``
+   * - ``ST_TRO_ANOM``, ``ST_TRO_DISC``
+     - 1, 0
+   * - New next
+     - ``next + d``, and a FIN takes no sequence number
+   * - Held entry
+     - offset ``(next - base + e)`` modulo 2^16, length ``c - e``, in the lowest-numbered
+       empty entry
+   * - Events
+     - ``TRO_ANOMALY`` and ``TRO_HELD``, no ``TRO_INORDER``
+   * - Good END
+     - ``CX_ANOM`` set, the move queued, and the drain asked for because an entry now lies
+       at next. The move is queued ahead of the drain job, which waits for it. The move
+       frees the cells only once ``held_done`` has counted this END, because mw_anc may
+       still be reading them for the scan
+
+Pass 1 is a real scan. mw_anc, mw_ver and mw_rul see an ordinary SCAN, so content events,
+rule checks, the chains and the matched set advance over the d bytes. mw_vdt treats the frame
+as held: it neither forwards nor drops it, counts no ``VDT_PASS`` or ``VDT_DROP_*``, makes no
+mirror copy and leaves the cells to the move. It still applies the rule verdict of the scan
+as for any scanned packet. An alerting verdict writes the alert record (counted by
+``VDT_ALERT``), a block verdict sets the flow's blocked bit, and a drop by rule saves the drop
+sequence, which is the first new byte (the old next). The re-injected copy then covers that
+sequence and is dropped, or is dropped as blocked. The header-only action is left to the
+copy, which mw_hcl matches again, so a header-only alert is made once.
+
+The drain ranks the entries by distance from next as usual, except that the frame's own
+entry goes last. The first run lies at the new next and is scanned in order. Entries beyond
+it come back beyond next and are held again. The frame comes back last, and this copy (pass
+2) is decided like any segment. Its new bytes now start at the end of the first run. When
+they still hold an entry before the run, the copy is split again, so each pass peels off one
+run and the held copy wins for every run. Otherwise its new bytes are scanned as an
+overlapping segment (the first or second outcome), and mw_vdt gives the frame its verdict on
+this copy, once. A copy that is split again while its own drain runs extends that drain, so
+no second ``DRAIN_MARK`` is sent.
+
+Each pass is a packet of its own for the TCP state and the counters. Pass 1 commits its new
+next and entry at its good END, a FIN or RST takes the state at pass 1, and ``TRO_RST``
+counts a RST at each pass, as for any held segment and its copy. A bad END at pass 1 changes
+nothing and the frame is dropped by mw_vdt as usual.
+
+When d = 0 the nearest entry starts at next and pass 1 has no byte to scan. The frame is then
+held as a plain hold (``TRO_HOLD``, no scan range) with the same entry, next stays,
+``ST_TRO_ANOM`` is set and ``TRO_ANOMALY`` and ``TRO_HELD`` count. An entry lies at next only
+while its flow waits for a drain entry, and this END asks for the drain like any other hold
+that finds an entry at next. So neither pass drops the frame or forwards a byte that was not
+scanned. When such a frame cannot be held either, it takes the wait rule of Drains instead
+of the fail mode, because a fail-open skip would pass the held bytes unscanned and a
+fail-closed drop would not ask for the drain. It is dropped with ``TRO_RSN_OOO`` under either
+mode, counts ``TRO_ANOMALY`` and ``TRO_HOLD_OVF`` (no fail-mode counter), and its good END
+asks for the drain.
+
+With d > 0 the frame cannot be held at pass 1 when all four entries are taken (owed ones
+included), when it comes from a hold-timeout drain, or with ``HOLD`` = 0. Its new bytes always
+end within 64 KiB of next and the flow already has a held-flow index, and a full move queue
+only makes the START wait. The segment then takes its group's fail mode, which is an overflow. It counts
+``TRO_ANOMALY``, the fail mode's counter and, with ``HOLD`` = 1 and outside a timeout drain,
+``TRO_HOLD_OVF``. Fail closed drops it with ``TRO_RSN_OOO`` and changes nothing. Fail open
+scans from e up to c with ``ST_TRO_DISC`` and ``ST_TRO_ANOM``, next becomes ``next + c`` (and
+one more for a FIN when there is no run), and every held entry drains as at a fail-open gap.
+
+Example: next at N, N+50 to N+99 held, and the resend N to N+149. Pass 1 scans N to N+49
+(``ST_SCAN_LEN`` = 50), next becomes N+50, and the frame is held with the entry N+100 to
+N+149. The drain sends N+50, which is scanned in order, and then the frame, whose copy is
+scanned for N+100 to N+149 (``ST_SCAN_OFF`` = 100, ``ST_TRO_ANOM`` set, ``TRO_ANOMALY``) and
+forwarded unless a rule drops it. Both fail modes do the same.
+
+With 650 to 699 and 750 to 799 held and next at 600, a resend of 600 to 849 is scanned for 600
+to 649 and held with the entry 800 to 849. The drain scans 650 to 699, holds 750 to 799 again
+and sends the frame, which is split again (700 to 749 scanned, next 750, entry 800 to 849).
+The drain goes on with 750 to 799, scanned in order, and the frame, now scanned for 800 to
+849. With 650 to 699 and 800
+to 899 held instead, the same resend is held with the entry 700 to 799. The drain scans 650,
+holds 800 again and sends the frame, whose copy stops at the run (700 to 799 scanned, next
+800), and the next drain scans 800 to 899.
+
+The frame's entry goes last only in the drain that its own END starts. When that END finds
+every drain entry taken, the entries wait as described under Drains, and the later drain
+(or a hold-timeout drain) ranks them by offset. With no run the copy is decided the same way
+in either order, because the entries beyond the frame's end lie beyond its bytes. With a
+run, the frame's entry (700 to 799 above) ranks ahead of the run, so its copy comes back
+while the run is cleared and in flight, and is scanned up to its end. The bytes that it shares with the run (800 to
+849) are then scanned from the resend and not from the held copy.
 
 Drains and the deferred queue
 -----------------------------
@@ -690,8 +794,9 @@ Events
 ------
 
 Events of a packet are counted at its good END, so a bad frame counts nothing. A held
-segment is counted by ``TRO_OOO`` and ``TRO_HELD`` when it is held, and its re-injected copy is
-decided and counted again like a new packet. The copy usually lies at next by then and counts
+segment is counted by ``TRO_OOO`` and ``TRO_HELD`` when it is held (pass 1 of a split resend
+by ``TRO_ANOMALY`` and ``TRO_HELD``), and its re-injected copy is decided and counted again like
+a new packet. The copy usually lies at next by then and counts
 as in order.
 
 A hold timeout counts held copies a second time as out of order, with their fail mode, as
@@ -725,17 +830,17 @@ follows it without the flag, and both count ``TRO_OOO`` and ``TRO_FAIL_OPEN``, n
      - segments wholly before next
    * - 2
      - ``TRO_ANOMALY``
-     - partial overlaps, and segments that took the fail mode because held entries lie inside
-       their new bytes
+     - partial overlaps, pass 1 of a split resend, and split resends that took the fail mode
+       because they could not be held
    * - 3
      - ``TRO_OOO``
      - segments beyond next at their decision, held ones included
    * - 4
      - ``TRO_FAIL_OPEN``
-     - fail-open outcomes (gap, held entries inside new bytes, table full, DRAM error)
+     - fail-open outcomes (gap, split resend not held, table full, DRAM error)
    * - 5
      - ``TRO_FAIL_CLOSED``
-     - fail-closed outcomes (gap, held entries inside new bytes, table full, DRAM error)
+     - fail-closed outcomes (gap, split resend not held, table full, DRAM error)
    * - 6
      - ``TRO_RST``
      - RST segments of flows with a slot
@@ -754,12 +859,13 @@ follows it without the flag, and both count ``TRO_OOO`` and ``TRO_FAIL_OPEN``, n
      - Counts
    * - 0
      - ``TRO_HELD``
-     - segments held, at their good END
+     - segments held (gaps and pass 1 of a split resend), at their good END
    * - 1
      - ``TRO_HOLD_OVF``
      - gaps that took the fail mode because the segment could not be held (fifth segment,
        no free index, 64 KiB or more beyond next, or a held entry starting inside it), and
-       such gaps dropped while held bytes at next wait for a drain entry, at the good END
+       such gaps dropped while held bytes at next wait for a drain entry, and split resends
+       that could not be held (not in a hold-timeout drain), at the good END
    * - 2
      - ``TRO_REINJ``
      - frames sent to mw_prs
@@ -829,19 +935,21 @@ deferred packet after it, on the next packet of epoch 1, after an EVICT and a FI
 carries a different stored epoch of mw_flw, across a bad END, and on a gap closer after a
 flagged hold, with the stale mark through EVICT and FILL.
 A further directed part keeps all four drain entries taken and makes two flows owe a drain,
-one by a fifth segment under fail open and one by an in-order segment over a held one,
-which is scanned only after the held bytes. It
+one by a fifth segment under fail open and one by a segment beyond next that a held entry
+starts inside, which is scanned only after the held bytes. It
 checks that nothing is re-injected while no entry is free, that the owed marks leave in the
 EVICT record and come back with the FILL, that a later good END starts the drain and takes
 only the owed entry when a segment beyond next was held meanwhile, and that for a third flow
 the hold timeout's FLUSH starts it without counting a timeout. The
 second build also makes twelve holds while mw_pbf refuses hold reads, so that holds wait for
-the move queue. The random part sends 1,500 segments on four flows (in order, gaps, fills of gaps with overlap,
-coalesced retransmissions, duplicates and 5% bad ENDs, two flows fail open and two fail
-closed), feeds every re-injected frame back as mw_flw would, and compares each flow's
+the move queue. The random part sends 1,500 segments on four flows (in order, gaps, fills of
+gaps with overlap, coalesced retransmissions, go-back-N resends with new data after the
+highest byte sent while the flow holds one to three segments, duplicates and 5% bad ENDs,
+two flows fail open and two fail closed), feeds every re-injected frame back as mw_flw
+would, and compares each flow's
 decisions, the re-injected frames, the freed cells and the counters with a TCP model written
 from this page. It keeps at most two packets of a draining flow in flight, as mw_flw's
-parking will. The checker adds the held-segment handshakes, at most four held entries per
+parking will. In the run of ``make test-tro-hold`` 19 of the resends are split. The checker adds the held-segment handshakes, at most four held entries per
 slot, drains only at a good END or a timeout, drain jobs in sequence order, a record sent
 once when stage 3 stops, a deferred queue that never fills, and the FLUSH wait bound
 (``a_flush_wait``).
@@ -879,12 +987,24 @@ that its resend starts the drain once an entry is free, and that the four held f
 next resend are scanned in order. It fails on the design that skipped next past the held
 entries.
 
-An overtake part checks first copy wins against held entries. Under fail closed, with next at
-600 and 650 to 699 held, a copy of 600 to 749 is dropped and counts ``TRO_ANOMALY`` and
-``TRO_FAIL_CLOSED``, and a copy of 600 to 699 then stops at the held entry, which comes back
-and is scanned in order. Under fail open the copy of 600 to 749 is scanned for 700 to 749
-with ``ST_TRO_DISC``. A fifth segment 5,250 to 5,349 over a held 5,200 to 5,299 is scanned
-from 5,300. Under fail closed a segment 5,250 to 5,449 is not held behind a held 5,400 to
+An overtake part checks first copy wins against held entries and the split resend. Under
+fail closed, with next at 600 and 650 to 699 held, pass 1 of a copy of 600 to 749 scans 50
+bytes with ``ST_TRO_SPLIT`` and ``ST_TRO_ANOM``, counts ``TRO_ANOMALY`` and ``TRO_HELD`` and no
+fail mode, and the drain sends the held frame and then the copy, which is scanned from offset
+100. Under fail open a copy of 600 to 849 over 650 to 699 and 750 to 799 is split twice and
+scanned for 600 to 649, 700 to 749 and 800 to 849 between the held copies, and a copy of 600
+to 849 over 650 to 699 and a run from 800 to 899 comes back after the run, which is held
+again, and stops at it. With four entries taken the copy of 600 to 749 takes the fail mode
+and counts ``TRO_HOLD_OVF``, dropped under fail closed and scanned from 700 with
+``ST_TRO_DISC`` under fail open. A split-wait part holds an entry at next while every drain
+entry is taken and checks that a resend over it is a plain hold with ``ST_TRO_ANOM`` that
+comes back after the held frames, and that with four entries taken such a resend is dropped
+without a fail-mode count and asks for the drain, which its next resend starts. The harness
+pulses ``held_done`` 5 to 64 cycles after each good held END leaves, in order, and fails
+when the cells of a split frame are freed before that pulse.
+
+In the same part a fifth segment 5,250 to 5,349 over a held 5,200 to 5,299 is scanned from
+5,300. Under fail closed a segment 5,250 to 5,449 is not held behind a held 5,400 to
 5,499 and counts ``TRO_HOLD_OVF``, and a segment 5,450 to 5,549 is held with its entry from
 5,500, which the EVICT record shows, comes back after 5,400 and is scanned from 5,500. The
 part fails on the design that let later copies overtake held entries. The checker asserts
