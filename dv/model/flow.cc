@@ -14,6 +14,7 @@ struct HeldSegments {
     uint64_t arrival = 0;  // tick
     uint64_t order = 0;    // arrival order, breaks ties between copies of one offset
     bool owed = false;     // next passed it while no drain entry was free
+    bool last = false;     // a split frame, last in the drain that its own pass starts
     std::vector<uint8_t> frame;
   };
   std::map<FlowKey, std::vector<Segment>> flows;
@@ -30,6 +31,7 @@ struct HeldSegments {
   uint64_t held_drops = 0;    // TRO_HELD_DROP
   std::map<FlowKey, std::map<uint64_t, FirstByte>> first;
   std::vector<Outcome> released;
+  std::vector<Outcome> passes;  // split passes, which decide no frame
 };
 
 namespace {
@@ -143,6 +145,13 @@ std::vector<Outcome> Model::released() {
   return list;
 }
 
+std::vector<Outcome> Model::split_passes() {
+  if (!held_) return {};
+  std::vector<Outcome> list;
+  list.swap(held_->passes);
+  return list;
+}
+
 size_t Model::held() const { return held_ ? held_->total : 0; }
 uint64_t Model::holds_made() const { return held_ ? held_->holds : 0; }
 uint64_t Model::reinjections() const { return held_ ? held_->reinjections : 0; }
@@ -175,6 +184,8 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
     placed_first = true;
   }
   HeldCut cut;
+  Outcome out;
+  bool split_done = false;
   if (c.hold_segments && good && known && known->synced && parsed.payload_length > 0) {
     int64_t offset = place(*known, parsed);
     int64_t end = offset + int64_t(parsed.payload_length);
@@ -186,6 +197,9 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
     bool room = list.size() < c.hold_per_flow && (!list.empty() || h.holding < c.hold_flows);
     bool can_hold = offset > next && !overlapped && uint64_t(end - next) < c.hold_window && room;
     cut = held_cut(list, offset, end, next, can_hold);
+    if (cut.kind == HeldCut::Kind::kFailMode && offset <= next)
+      split_done = split(parsed.key, frame, length, index, h.next_order, offset, cut, false, out);
+    if (split_done) h.next_order++;
     if (can_hold && cut.kind == HeldCut::Kind::kNone) {
       HeldSegments::Segment segment;
       segment.packet = index;
@@ -201,7 +215,6 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
       h.holds++;
       h.last_tick[parsed.key] = h.now;
       count_hold(parsed);
-      Outcome out;
       out.packet = index;
       out.frame_length = uint32_t(length);
       out.has_flow = true;
@@ -210,8 +223,10 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
     }
   }
 
-  Outcome out = decide(frame, length, mac_error, cut);
-  out.packet = index;
+  if (!split_done) {
+    out = decide(frame, length, mac_error, cut);
+    out.packet = index;
+  }
   if (c.track_first_copy && good && tcp_flow && !placed_first && parsed.payload_length > 0) {
     const Flow* opened = flow(parsed.key);
     if (opened && opened->synced)
@@ -235,6 +250,7 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
       // No free drain entry. The entries next has passed wholly are owed, one that next lies
       // inside is cut down to its bytes from next on, and one that next has reached waits.
       for (auto& held : list) {
+        held.last = false;
         if (held.owed) continue;
         if (held.end <= current->next) held.owed = true;
         else held.start = std::max(held.start, current->next);
@@ -263,12 +279,14 @@ void Model::drain(const FlowKey& key, bool owed_alone) {
   std::stable_sort(list.begin(), list.end(), [](const auto& a, const auto& b) {
     if (a.owed != b.owed) return a.owed;
     if (a.owed) return a.offset != b.offset ? a.offset < b.offset : a.order < b.order;
+    if (a.last != b.last) return b.last;
     return a.start != b.start ? a.start < b.start : a.order < b.order;
   });
   h.total -= list.size();
   h.reinjections += list.size();
   if (held.empty()) h.holding--;
   for (HeldSegments::Segment& segment : list) {
+    segment.last = false;
     const Flow* current = flow(key);
     if (current && current->synced && segment.offset > current->next) {
       if (held.empty()) h.holding++;
@@ -281,11 +299,72 @@ void Model::drain(const FlowKey& key, bool owed_alone) {
       count_hold(parse_frame(segment.frame.data(), segment.frame.size(), c));
       continue;
     }
-    Outcome again = decide(segment.frame.data(), segment.frame.size(), false);
+
+    // a split frame meets the entries held again ahead of it, and may split again
+    HeldCut cut;
+    if (current && current->synced) {
+      Parsed parsed = parse_frame(segment.frame.data(), segment.frame.size(), c);
+      int64_t end = int64_t(segment.offset) + int64_t(parsed.payload_length);
+      if (parsed.payload_length) cut = held_cut(held, int64_t(segment.offset), end, int64_t(current->next), false);
+      Outcome pass;
+      if (cut.kind == HeldCut::Kind::kFailMode &&
+          split(key, segment.frame.data(), segment.frame.size(), segment.packet, segment.order,
+                int64_t(segment.offset), cut, true, pass))
+        continue;
+    }
+    Outcome again = decide(segment.frame.data(), segment.frame.size(), false, cut);
     again.packet = segment.packet;
     again.reinjected = true;
     h.released.push_back(again);
   }
+
+  // an entry at next after a split pass extends the drain
+  const Flow* current = flow(key);
+  if (current && std::any_of(held.begin(), held.end(),
+                             [&](const auto& segment) { return !segment.owed && segment.start <= current->next; }))
+    drain(key, false);
+}
+
+// Pass of a split resend. A segment at or over next whose new bytes hold an entry before the
+// held run is scanned up to the nearest entry and held as an entry from the farthest end of the
+// entries before the run up to the run (or its end). With the nearest entry at next nothing is
+// scanned and the frame is a plain hold. Without a free entry it takes the fail mode.
+bool Model::split(const FlowKey& key, const uint8_t* frame, size_t length, uint64_t packet, uint64_t order,
+                  int64_t offset, const HeldCut& fail, bool reinjected, Outcome& out) {
+  HeldSegments& h = *held_;
+  const Config& c = config();
+  std::vector<HeldSegments::Segment>& list = h.flows[key];
+  const Flow* current = flow(key);
+  if (!current || list.size() >= c.hold_per_flow) return false;
+  uint64_t next = current->next, nearest = UINT64_MAX;
+  for (const auto& held : list)
+    if (!held.owed && held.start >= next && held.start < fail.to) nearest = std::min(nearest, held.start);
+  if (nearest == UINT64_MAX) return false;
+
+  HeldCut cut;
+  cut.kind = HeldCut::Kind::kSplit;
+  cut.to = nearest;
+  out = decide(frame, length, false, cut);
+  out.packet = packet;
+  out.held = true;
+  out.split = true;
+  out.reinjected = reinjected;
+  h.passes.push_back(out);
+
+  HeldSegments::Segment segment;
+  segment.packet = packet;
+  segment.offset = uint64_t(offset);
+  segment.start = fail.from;
+  segment.end = fail.to;
+  segment.arrival = h.now;
+  segment.order = order;
+  segment.last = true;
+  segment.frame.assign(frame, frame + length);
+  if (list.empty()) h.holding++;
+  list.push_back(segment);
+  h.total++;
+  h.holds++;
+  return true;
 }
 
 void Model::drains_taken(bool taken) {

@@ -431,6 +431,16 @@ struct Model::State {
       return;
     }
 
+    // a split pass scans up to the first held entry in its new bytes, the rest waits in the frame's entry
+    if (cut.kind == HeldCut::Kind::kSplit) {
+      counters[evt::kTroAnomaly]++;
+      flow.anomaly = true;
+      if (int64_t(cut.to) > next)
+        scan(flow, uint64_t(next), payload + (next - offset), size_t(int64_t(cut.to) - next), out, false);
+      flow.next = cut.to;
+      return;
+    }
+
     bool fail_mode = cut.kind == HeldCut::Kind::kFailMode;
     int64_t from = fail_mode ? int64_t(cut.from) : offset;
     int64_t to = fail_mode ? int64_t(cut.to) : end;
@@ -484,6 +494,12 @@ struct Model::State {
 
   // mw_vdt: first condition that applies, then the alert record
   void verdict(Outcome& out, Flow* flow, bool was_blocked, const Parsed& parsed) {
+    // a split pass with nothing to scan is a plain hold, which mw_vdt does not see
+    bool split = cut.kind == HeldCut::Kind::kSplit;
+    if (split && !out.scanned) {
+      out.reason = Reason::kNone;
+      return;
+    }
     Reason reason = Reason::kNone;
     uint8_t verdict_bits = out.actions & kVerdictMask;
     if (was_blocked) {
@@ -504,13 +520,19 @@ struct Model::State {
       flow->drop_offset = out.stream_start;
     }
 
+    // A split pass leaves the marks above and its alert, and neither releases nor drops the
+    // frame, so it counts no verdict and makes no mirror copy.
+    if (split) {
+      out.dropped = false;
+      out.reason = Reason::kNone;
+    }
     static const int drop_counter[] = {evt::kVdtPass,       evt::kVdtDropFrame, evt::kVdtDropBlocked, evt::kVdtDropFail,
                                        evt::kVdtDropTcp,    evt::kVdtDropRule,  evt::kVdtDropParse};
-    counters[drop_counter[int(reason)]]++;
+    if (!split) counters[drop_counter[int(reason)]]++;
 
     // alert and mirror only for a pass, a rule drop or a parse drop
     if (reason != Reason::kNone && reason != Reason::kRule && reason != Reason::kParse) return;
-    if (out.actions & kActionMirror) counters[evt::kVdtMirror]++;
+    if ((out.actions & kActionMirror) && !split) counters[evt::kVdtMirror]++;
 
     // one alert record, naming the lowest rule that alerts
     uint32_t content_rule = UINT32_MAX, header_rule = UINT32_MAX;
@@ -610,7 +632,8 @@ Outcome Model::decide(const uint8_t* frame, size_t length, bool mac_error, const
   Outcome out;
   out.packet = s.next_packet++;
   out.frame_length = uint32_t(length);
-  counters[evt::kPrsFrame]++;
+  // a frame counts once, at the pass that decides it
+  if (cut.kind != HeldCut::Kind::kSplit) counters[evt::kPrsFrame]++;
 
   Parsed parsed = parse_frame(frame, length, s.config);
   switch (parsed.status) {

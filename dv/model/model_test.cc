@@ -908,25 +908,26 @@ void test_held_first_copy() {
   Sender s;
   std::vector<Outcome> r;
 
-  test_name = "a copy over a held entry and the bytes after it";
+  test_name = "a copy over a held entry and the bytes after it is split";
   for (bool closed : {false, true}) {
     Model m(closed ? closed_config : config);
     m.load_rules(rules.set);
     send(m, s.frame(text(filler(60)), 0));
     EXPECT(send(m, s.frame(text("..abcd" + filler(44)), 110)).held);
     Outcome over = send(m, s.frame(text(filler(150)), 60));
-    if (closed) {
-      EXPECT(over.dropped && over.reason == Reason::kFail && m.held() == 1 && m.released().empty());
-      Outcome resend = send(m, s.frame(text(filler(50)), 60));
-      EXPECT(resend.scanned && resend.stream_start == 60 && resend.new_bytes == 50);
-      r = m.released();
-      EXPECT(r.size() == 1 && r[0].stream_start == 110 && has_match(r[0], 1, 112));
-    } else {
-      EXPECT(over.scanned && over.discontinuity && over.stream_start == 160 && over.new_bytes == 50);
-      r = m.released();
-      EXPECT(r.size() == 1 && !r[0].scanned && m.held() == 0 && m.flow(s.key())->next == 210);
-    }
-    EXPECT(m.counters()[evt::kTroAnomaly] == 1);
+    EXPECT(over.held && over.split && over.scanned && over.stream_start == 60 && over.new_bytes == 50);
+    EXPECT(!over.dropped && !over.discontinuity);
+    std::vector<Outcome> passes = m.split_passes();
+    EXPECT(passes.size() == 1 && passes[0].packet == 2 && passes[0].new_bytes == 50);
+    r = m.released();
+    EXPECT(r.size() == 2 && r[0].packet == 1 && r[0].stream_start == 110 && has_match(r[0], 1, 112));
+    EXPECT(r.size() == 2 && r[1].packet == 2 && r[1].reinjected && !r[1].split && !r[1].dropped);
+    EXPECT(r.size() == 2 && r[1].stream_start == 160 && r[1].new_bytes == 50 && !r[1].discontinuity);
+    EXPECT(m.held() == 0 && m.flow(s.key())->next == 210 && m.split_passes().empty());
+    EXPECT(m.counters()[evt::kTroAnomaly] == 2 && m.counters()[evt::kTroInOrder] == 2);
+    EXPECT(m.counters()[evt::kTroFailOpen] == 0 && m.counters()[evt::kTroFailClosed] == 0);
+    EXPECT(m.holds_made() == 2 && m.reinjections() == 2);
+    EXPECT(m.counters()[evt::kPrsFrame] == 3 && m.counters()[evt::kVdtPass] == 3);
   }
 
   test_name = "a copy that ends inside held bytes is scanned up to them";
@@ -996,6 +997,165 @@ void test_held_first_copy() {
   EXPECT(resent.scanned && resent.stream_start == 600 && !resent.discontinuity && has_match(resent, 1, 600));
 }
 
+// split resend: a segment over a held entry with new bytes after it (flow.cc)
+void test_split_resend() {
+  Rules rules;
+  rules.content(1, "X-marker-one", 8);
+  rules.content(2, "Z-marker-two", 8);
+  rules.content(3, "W-held-copy!", 8);
+  rules.content(4, "V-resend-cpy", 8);
+  rules.content(5, "Y-between-12", 8);
+  for (uint32_t c = 1; c <= 5; c++) rules.rule(c, kVerdictPass | kActionAlert, {c});
+  Config config;
+  config.hold_segments = true;
+  Config closed_config = config;
+  closed_config.fail_closed_groups = 1;
+  Sender s;
+  std::vector<Outcome> r, passes;
+  auto with = [](std::string base, size_t at, const std::string& string) { return base.replace(at, string.size(), string); };
+
+  test_name = "split resend: X and Z reported, the held copy wins";
+  for (bool closed : {false, true}) {
+    Model m(closed ? closed_config : config);
+    m.load_rules(rules.set);
+    send(m, s.frame(text(filler(20)), 0));
+    EXPECT(send(m, s.frame(text(with(filler(50), 10, "W-held-copy!")), 70)).held);
+    std::string resend = with(with(with(filler(150), 10, "X-marker-one"), 60, "V-resend-cpy"), 110, "Z-marker-two");
+    Outcome first = send(m, s.frame(text(resend), 20));
+    EXPECT(first.held && first.split && first.stream_start == 20 && first.new_bytes == 50);
+    EXPECT(has_match(first, 1, 30) && first.has_alert && first.alert.rule == 1 && first.alert.stream_offset == 20);
+    passes = m.split_passes();
+    EXPECT(passes.size() == 1 && passes[0].has_alert && passes[0].alert.rule == 1);
+    r = m.released();
+    EXPECT(r.size() == 2 && r[0].packet == 1 && has_match(r[0], 3, 80) && r[0].has_alert && !r[0].dropped);
+    EXPECT(r.size() == 2 && r[1].packet == 2 && r[1].stream_start == 120 && r[1].new_bytes == 50);
+    EXPECT(r.size() == 2 && has_match(r[1], 2, 130) && r[1].matches.size() == 1 && r[1].alert.rule == 2);
+    EXPECT(r.size() == 2 && !r[1].dropped && !r[1].discontinuity);
+    const Flow* f = m.flow(s.key());
+    EXPECT(f && f->next == 170 && f->anomaly && f->matches.size() == 3);
+    // the sender's next copies are wholly before next
+    Outcome copy = send(m, s.frame(text(resend), 20));
+    EXPECT(!copy.held && !copy.scanned && !copy.dropped);
+    Outcome after = send(m, s.frame(text(filler(100)), 170));
+    EXPECT(after.scanned && after.stream_start == 170 && !after.dropped);
+    const auto& k = m.counters();
+    EXPECT(k[evt::kVdtAlert] == 3 && k[evt::kVdtPass] == 5 && k[evt::kPrsFrame] == 5);
+    EXPECT(k[evt::kTroAnomaly] == 2 && k[evt::kTroRetrans] == 1 && k[evt::kTroOoo] == 1);
+    EXPECT(k[evt::kTroFailOpen] == 0 && k[evt::kTroFailClosed] == 0 && m.holds_made() == 2 && m.held() == 0);
+  }
+
+  test_name = "split resend across two held runs";
+  for (bool closed : {false, true}) {
+    Model m(closed ? closed_config : config);
+    m.load_rules(rules.set);
+    send(m, s.frame(text(filler(100)), 0));
+    EXPECT(send(m, s.frame(text(filler(50)), 150)).held);
+    EXPECT(send(m, s.frame(text(filler(50)), 250)).held);
+    std::string resend =
+        with(with(with(filler(250), 10, "X-marker-one"), 110, "Y-between-12"), 210, "Z-marker-two");
+    Outcome first = send(m, s.frame(text(resend), 100));
+    EXPECT(first.split && first.stream_start == 100 && first.new_bytes == 50 && has_match(first, 1, 110));
+    passes = m.split_passes();
+    EXPECT(passes.size() == 2 && passes[1].reinjected && passes[1].stream_start == 200 && passes[1].new_bytes == 50);
+    EXPECT(passes.size() == 2 && has_match(passes[1], 5, 210) && passes[1].has_alert);
+    r = m.released();
+    EXPECT(r.size() == 3 && r[0].packet == 1 && r[0].stream_start == 150);
+    EXPECT(r.size() == 3 && r[1].packet == 2 && r[1].stream_start == 250);
+    EXPECT(r.size() == 3 && r[2].packet == 3 && r[2].stream_start == 300 && has_match(r[2], 2, 310));
+    EXPECT(m.held() == 0 && m.flow(s.key())->next == 350);
+    // holds: 150, 250, pass 1, 250 again and pass 2, all re-injected
+    EXPECT(m.holds_made() == 5 && m.reinjections() == 5);
+    EXPECT(m.counters()[evt::kTroAnomaly] == 3 && m.counters()[evt::kVdtAlert] == 3);
+    EXPECT(m.counters()[evt::kPrsFrame] == 4 && m.counters()[evt::kVdtPass] == 4);
+  }
+
+  test_name = "split resend that stops at a held run";
+  Model run(config);
+  run.load_rules(rules.set);
+  send(run, s.frame(text(filler(100)), 0));
+  send(run, s.frame(text(filler(50)), 150));
+  send(run, s.frame(text(filler(100)), 300));
+  Outcome first = send(run, s.frame(text(filler(250)), 100));
+  EXPECT(first.split && first.stream_start == 100 && first.new_bytes == 50);
+  r = run.released();
+  // 150 in order, 300 held again, then the frame up to the run, then 300 again
+  EXPECT(r.size() == 3 && r[0].packet == 1 && r[1].packet == 3 && r[1].stream_start == 200 && r[1].new_bytes == 100);
+  EXPECT(r.size() == 3 && r[2].packet == 2 && r[2].stream_start == 300 && r[2].new_bytes == 100);
+  EXPECT(run.held() == 0 && run.flow(s.key())->next == 400 && run.split_passes().size() == 1);
+
+  test_name = "split resend with every drain entry taken";
+  Model taken(config);
+  taken.load_rules(rules.set);
+  send(taken, s.frame(text(filler(100)), 0));
+  send(taken, s.frame(text(filler(50)), 150));
+  send(taken, s.frame(text(filler(100)), 300));
+  taken.drains_taken(true);
+  first = send(taken, s.frame(text(filler(250)), 100));
+  EXPECT(first.split && taken.released().empty() && taken.held() == 3);
+  taken.drains_taken(false);
+  send(taken, s.frame(text(filler(10)), 90));
+  // ranked by offset: the frame comes back ahead of the run and is scanned to its end
+  r = taken.released();
+  EXPECT(r.size() == 3 && r[0].packet == 1 && r[1].packet == 3 && r[1].stream_start == 200 && r[1].new_bytes == 150);
+  EXPECT(r.size() == 3 && r[2].packet == 2 && r[2].stream_start == 350 && r[2].new_bytes == 50);
+
+  test_name = "split resend with the nearest entry at next is a plain hold";
+  Model at_next(config);
+  at_next.load_rules(rules.set);
+  send(at_next, s.frame(text(filler(100)), 0));
+  send(at_next, s.frame(text(filler(50)), 150));
+  at_next.drains_taken(true);
+  send(at_next, s.frame(text(filler(50)), 100));
+  first = send(at_next, s.frame(text("X-marker-one" + filler(138)), 100));
+  EXPECT(first.held && first.split && !first.scanned && !first.has_alert && at_next.held() == 2);
+  EXPECT(at_next.counters()[evt::kTroAnomaly] == 1 && at_next.counters()[evt::kVdtAlert] == 0);
+  at_next.drains_taken(false);
+  send(at_next, s.frame(text(filler(10)), 90));
+  r = at_next.released();
+  EXPECT(r.size() == 2 && r[0].packet == 1 && r[1].packet == 3 && r[1].stream_start == 200 && r[1].new_bytes == 50);
+
+  test_name = "split resend without a free entry takes the fail mode";
+  for (bool closed : {false, true}) {
+    Model m(closed ? closed_config : config);
+    m.load_rules(rules.set);
+    send(m, s.frame(text(filler(20)), 0));
+    for (uint32_t at : {70u, 300u, 400u, 500u}) EXPECT(send(m, s.frame(text(filler(50)), at)).held);
+    Outcome over = send(m, s.frame(text("X-marker-one" + filler(138)), 20));
+    EXPECT(!over.held && !over.split && m.split_passes().empty());
+    if (closed) {
+      EXPECT(over.dropped && over.reason == Reason::kFail && m.held() == 4);
+      EXPECT(m.counters()[evt::kTroFailClosed] == 1);
+    } else {
+      EXPECT(over.discontinuity && over.stream_start == 120 && over.new_bytes == 50 && !has_match(over, 1, 20));
+      EXPECT(m.counters()[evt::kTroFailOpen] == 1);
+    }
+  }
+
+  test_name = "split resend: a block or a drop at pass 1 decides the copy";
+  Rules strict = rules;
+  strict.rule(1, kVerdictBlock | kActionAlert, {1});
+  strict.rule(5, kVerdictDrop, {5});
+  for (uint32_t string : {1u, 5u}) {
+    Model m(config);
+    m.load_rules(strict.set);
+    send(m, s.frame(text(filler(20)), 0));
+    send(m, s.frame(text(filler(50)), 70));
+    std::string resend = with(filler(150), 10, string == 1 ? "X-marker-one" : "Y-between-12");
+    Outcome over = send(m, s.frame(text(resend), 20));
+    EXPECT(over.split && !over.dropped && over.has_alert == (string == 1));
+    r = m.released();
+    EXPECT(r.size() == 2 && r[1].packet == 2 && r[1].dropped);
+    if (string == 1) {
+      // the held copy comes back into a blocked flow
+      EXPECT(r.size() == 2 && r[0].dropped && r[0].reason == Reason::kBlocked && r[1].reason == Reason::kBlocked);
+      EXPECT(m.counters()[evt::kVdtDropBlocked] == 2 && m.counters()[evt::kVdtAlert] == 1);
+    } else {
+      EXPECT(r.size() == 2 && !r[0].dropped && r[1].reason == Reason::kTcp);
+      EXPECT(m.counters()[evt::kVdtDropTcp] == 1 && m.counters()[evt::kVdtDropRule] == 0);
+    }
+  }
+}
+
 int main() {
   std::vector<std::function<void()>> tests = {test_trim,  test_first_segment_base, test_drop_sequence, test_block,
                                               test_tail,  test_anchor_last_byte,  test_case,          test_set,
@@ -1003,7 +1163,8 @@ int main() {
                                               test_udp,   test_modifiers, test_keep_modes, test_wrap,
                                               test_long_flow,
                                               test_held,
-                                              test_held_first_copy};
+                                              test_held_first_copy,
+                                              test_split_resend};
   for (auto& test : tests) test();
   std::printf("model_test: %d checks, %d failed\n", checks, failures);
   return failures ? 1 : 0;

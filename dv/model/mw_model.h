@@ -217,6 +217,7 @@ struct Outcome {
   AlertRecord alert;
   bool held = false;        // waits in the held pool, its outcome comes from released()
   bool reinjected = false;  // a held segment decided at its re-injection
+  bool split = false;       // a pass of a split resend, scanned up to a held entry and held again
   bool mirror() const { return actions & kActionMirror; }
 };
 
@@ -296,9 +297,10 @@ struct HeldSegments;
 // not scanned. A stop scans from next up to the held run that the segment reaches. The fail
 // mode drops the segment when its group fails closed and otherwise scans from to end (the
 // range left between held entries). A wait drops a gap that cannot be held while held bytes
-// lie at next.
+// lie at next. A split scans from next up to the first held entry (to) and holds the frame,
+// whose verdict comes from a later pass.
 struct HeldCut {
-  enum class Kind { kNone, kCopy, kStop, kFailMode, kWait };
+  enum class Kind { kNone, kCopy, kStop, kFailMode, kWait, kSplit };
   Kind kind = Kind::kNone;
   uint64_t from = 0;
   uint64_t to = 0;
@@ -332,6 +334,9 @@ class Model {
 
   // outcomes of held segments decided since the last call, in the order mw_tro decides them
   std::vector<Outcome> released();
+  // Passes of split resends made since the last call, in decision order, the first pass
+  // (also returned by packet) included. Each scans and may alert, and none decides its frame.
+  std::vector<Outcome> split_passes();
   // the model's clock: hold timeouts and then aging at this tick
   void advance(uint64_t tick);
   size_t held() const;
@@ -379,6 +384,8 @@ class Model {
   void classify(const Parsed& parsed, Outcome& out);
   void count_hold(const Parsed& parsed);
   void drain(const FlowKey& key, bool owed_alone);
+  bool split(const FlowKey& key, const uint8_t* frame, size_t length, uint64_t packet, uint64_t order, int64_t offset,
+             const HeldCut& cut, bool reinjected, Outcome& out);
   struct State;
   std::unique_ptr<State> state_;
   std::shared_ptr<HeldSegments> held_;
