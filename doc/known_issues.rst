@@ -47,11 +47,12 @@ Failing tests
        which the next frame's reservation waits for the first beat of the frame reserved
        before it, so it does not show a stall by itself. Outside ``make test``.
    * - ``test-top-hs7``
-     - Design review HS-19. The design follows the HS-7 rule. With next at 600 and 650 to 699
-       held, the in-order 600 to 749 takes fail open and is scanned only from 700 with
-       ``ST_TRO_DISC``. Bytes 600 to 649 were sent once and in order and are never scanned,
-       which the requirements do not allow (every flow is scanned in sequence order). The
-       test keeps that check.
+     - Design review HS-19. A coalesced resend N to N+149 over a held N+50 to N+99 takes its
+       group's fail mode in the design. Under fail closed every copy is dropped
+       (``VDT_DROP_FAIL``) and the held segment stays held, so the flow never gets past N.
+       Under fail open only N+100 to N+149 is scanned, with ``ST_TRO_DISC``, and the string
+       at N+10 is never reported. The requirements ask for every flow to be scanned in
+       sequence order, which the model's split resend does.
    * - ``test-top-hs13``
      - Design review HS-20. A flow that has left the table while holding a segment no longer
        keeps its held-flow entry (the scan asked for it twice in 40 ticks), but its held frame

@@ -26,8 +26,9 @@ Unit tests
    * - ``test-ref``
      - the reference functions against known values
    * - ``test-model``
-     - the reference model's directed cases, held segments and aging included, and its
-       reassembly against tshark's stream following, with reordered traffic and held segments
+     - the reference model's directed cases, held segments, split resends and aging
+       included, and its reassembly against tshark's stream following, with reordered
+       traffic and held segments
    * - ``test-model-content``
      - the model's pending chains, positional modifiers and shared-content groups against
        directed cases
@@ -439,8 +440,21 @@ Top-level tests
        the design spreads some to one and three), every frame must hit, and the aging engine
        must read DRAM. The target is no ``s_axis_tready`` stall in either run, and the run
        prints Mpps and stall cycles of both
-   * - ``test-top-hs6``, ``-hs7``, ``-hs8``, ``-hs9``
-     - the held-segment cases of design review HS-6 to HS-9, each built from the example in
+   * - ``test-top-hs7``
+     - the split resend of a coalesced retransmission over a held segment, on three flows of
+       each group (group 1 fails closed, ``HOLD_TIMEOUT`` 0). Each flow has 20 bytes in
+       order (next at N) and N+50 to N+99 held when the resend N to N+149 arrives, with
+       12-byte strings X at N+10 and Z at N+110, followed by N+150 onward in order. Under
+       fail closed the resend is sent three times, 600 cycles apart. On one flow of each
+       group the resend's copy of N+50 to N+99 equals the held copy. On the second it
+       differs, with a string W in the held copy and another (V) at the same place in the
+       resend. The third flow also holds N+150 to N+199 and its resend N to N+249 carries a
+       string Y between the two held runs. Every frame must leave, X, Z, W and Y must be
+       reported and V must not, and every frame's scan, events and verdict, the split passes,
+       the alert records and all counters the model predicts are compared with the model. The
+       first-copy checks of ``test-top-hs6`` (below) run on every flow too
+   * - ``test-top-hs6``, ``-hs8``, ``-hs9``
+     - the held-segment cases of design review HS-6, HS-8 and HS-9, each built from the example in
        its row (HS-6 with four other flows draining). These runs check the requirements
        rather than the model's frame-by-frame decisions, which follow today's hold rules. The
        model keeps the first copy of every stream byte that arrived in a good frame. The scans
@@ -579,6 +593,15 @@ passed are marked owed and left out of later decisions, an entry that next lies 
 to its bytes from next, and the flow's next good frame after the test lifts the mark (or its
 hold timeout) starts the drain, owed frames first. With nothing else due the owed frames
 drain alone and the other entries stay held.
+
+A segment at or over next whose new bytes hold a held entry with new bytes after it is a
+split resend (``mw_tro.rst``, Split resend). The model scans it up to the nearest held entry,
+holds it as a new entry and returns that pass with ``held`` and ``split`` set. The drain that
+follows sends the frame last, and its copy is split again or decided once. Every pass is also
+listed by ``split_passes()``. A pass may alert, set the blocked bit and save the drop
+sequence, but it counts no ``PRS_FRAME`` and no verdict. The testbench takes each pass's
+alert record, holds a START with ``ST_TRO_SPLIT`` set like a ``TRO_HOLD``, and compares its
+scan and events with the model's pass.
 
 The model of every top-level test holds segments. In the pcap, content and rate tests a gap
 left by a MAC error or a reordered pcap may never close, so when the model still holds

@@ -30,9 +30,14 @@ namespace link {
 constexpr int kRecStart = 0, kRecEnd = 1;
 constexpr int kStReinj = 18, kStEpoch = 19, kStPstat = 27, kStFlowPkt = 30, kStKey = 32, kStFrameLen = 336;
 constexpr int kStPayOff = 352, kStTcpSeq = 448, kStTroAct = 716, kStTroDisc = 719, kStScanOff = 725;
-constexpr int kStScanLen = 739, kStStreamOff = 753, kStNewFlow = 785, kStEpochChg = 786;
+constexpr int kStScanLen = 739, kStStreamOff = 753, kStNewFlow = 785, kStEpochChg = 786, kStTroSplit = 787;
 constexpr int kEnStatus = 18;
 constexpr int kTroScan = 0, kTroNoScan = 1, kTroDrop = 2, kTroHold = 3;
+
+// a START whose frame mw_tro keeps: a plain hold, or a split pass that scans and is held
+inline bool holds(const LinkTransfer& start) {
+  return start.field(kStTroAct, 3) == kTroHold || start.field(kStTroSplit, 1);
+}
 }  // namespace link
 
 // the flow key of a START

@@ -345,6 +345,8 @@ class Checker {
  public:
   // held segments decided by the model since the last frame or clock step
   void take_released() {
+    for (const mw::Outcome& pass : model_.split_passes())
+      if (pass.has_alert) alerts_.push_back(pass.alert.encode(true));
     for (const mw::Outcome& again : model_.released()) decided(again);
   }
 
@@ -428,7 +430,7 @@ class Checker {
 
     // the model's matches of a good frame, none missing and none extra; a held frame is
     // checked at its re-injected START
-    if (!good || packet.start.field(kStTroAct, 3) == uint64_t(kTroHold)) return;
+    if (!good || tb::link::holds(packet.start)) return;
     std::multiset<std::pair<uint32_t, uint64_t>> expected, seen;
     for (const mw::Match& m : out.matches) expected.insert({m.content, m.last()});
     for (const auto& [content, end] : packet.events) seen.insert({content, unwrap(end, first)});

@@ -143,6 +143,7 @@ class LinkOrder {
       if (board.held_at_send(id)) held[{parsed[id].key, parsed[id].seq}].push_back(id);
     }
     std::map<mw::FlowKey, uint64_t> next;
+    std::map<uint64_t, size_t> split_taken;
     const auto& contents = board.model().rules().contents;
     for (const Packet& packet : packets_) {
       const tb::LinkTransfer& start = packet.start;
@@ -162,7 +163,7 @@ class LinkOrder {
           continue;
         }
         id = int64_t(it->second.front());
-        if (action != tb::link::kTroHold) it->second.pop_front();
+        if (!tb::link::holds(start)) it->second.pop_front();
         reinjections_++;
       } else {
         auto it = per_flow.find(key);
@@ -177,7 +178,7 @@ class LinkOrder {
           fail("frame " + std::to_string(id) + ": START carries sequence number " + std::to_string(seq) + ", sent " +
                std::to_string(parsed[size_t(id)].seq));
       }
-      const mw::Outcome& out = board.outcome(uint64_t(id));
+      const mw::Outcome& verdict = board.outcome(uint64_t(id));
       std::string where = "frame " + std::to_string(id) + (reinjected ? " (re-injected)" : "") + " of flow " + key.text();
       bool scan = action == tb::link::kTroScan;
       uint64_t first = start.field(tb::link::kStStreamOff, 32), count = start.field(tb::link::kStScanLen, 14);
@@ -194,14 +195,28 @@ class LinkOrder {
       }
 
       // holds on both sides
-      if (good && !reinjected && board.held_at_send(uint64_t(id)) != (action == tb::link::kTroHold))
-        fail(where + (action == tb::link::kTroHold ? ": held by the design, the model decides it at once"
-                                                   : ": held by the model, the design's action is " +
-                                                         std::to_string(action)));
+      bool holds = tb::link::holds(start);
+      if (good && !reinjected && board.held_at_send(uint64_t(id)) != holds)
+        fail(where + (holds ? ": held by the design, the model decides it at once"
+                            : ": held by the model, the design's action is " + std::to_string(action)));
+
+      // A split pass is checked against the model's pass of that frame. A pass that scans
+      // nothing leaves as a plain hold.
+      const mw::Outcome* decision = nullptr;
+      const std::deque<mw::Outcome>& passes = board.split_passes(uint64_t(id));
+      size_t& passes_taken = split_taken[uint64_t(id)];
+      if (good && holds && passes_taken < passes.size() &&
+          (start.field(tb::link::kStTroSplit, 1) || !passes[passes_taken].scanned)) {
+        decision = &passes[passes_taken++];
+      } else if (good && start.field(tb::link::kStTroSplit, 1)) {
+        fail(where + ": a split pass on the link, the model makes none here");
+      }
 
       // the scan and matches of a good frame whose decision is final, against the model
-      bool final = reinjected ? action != tb::link::kTroHold : !board.held_at_send(uint64_t(id));
-      if (good && final && key.proto == 6) {
+      bool final = reinjected ? !holds : !board.held_at_send(uint64_t(id));
+      if (final) decision = &verdict;
+      if (good && decision && key.proto == 6) {
+        const mw::Outcome& out = *decision;
         bool model_scans = out.scanned && out.new_bytes;
         if (scan && count && !model_scans)
           fail(where + ": scanned " + std::to_string(count) + " bytes from " + std::to_string(first) +
@@ -253,6 +268,10 @@ class LinkOrder {
       }
     }
     if (open_) fail("a packet was still open on the mw_ver to mw_rul link at the end");
+    for (uint64_t id = 0; id < board.sent(); id++)
+      if (split_taken[id] < board.split_passes(id).size())
+        fail("frame " + std::to_string(id) + ": the model splits it " + std::to_string(board.split_passes(id).size()) +
+             " times, " + std::to_string(split_taken[id]) + " split passes crossed the link");
     for (const auto& [key, count] : sent_per_flow)
       if (started[key] != count)
         fail("flow " + key.text() + ": " + std::to_string(count) + " frames sent, " + std::to_string(started[key]) +

@@ -131,7 +131,7 @@ void check_stream(Bench& bench, Scoreboard& board, const StreamLog& log, const m
         continue;
       }
       id = it->second.front();
-      if (action != tb::link::kTroHold) it->second.pop_front();
+      if (!tb::link::holds(start)) it->second.pop_front();
     } else {
       if (sent.empty()) {
         fail("more STARTs on the link than frames sent");
@@ -139,7 +139,7 @@ void check_stream(Bench& bench, Scoreboard& board, const StreamLog& log, const m
       }
       id = sent.front();
       sent.pop_front();
-      if (action == tb::link::kTroHold && packet.status == 0) held[seq].push_back(id);
+      if (tb::link::holds(start) && packet.status == 0) held[seq].push_back(id);
     }
     if (packet.status != 0 || action != tb::link::kTroScan) continue;
     uint64_t offset = start.field(tb::link::kStStreamOff, 32), count = start.field(tb::link::kStScanLen, 14);
@@ -333,32 +333,140 @@ int test_hs6(const Args& args) {
 }
 
 // ---------------------------------------------------------------------------------------------
-// HS-7. With next at 600 and 650 to 699 held, an in-order 600 to 749 carries other bytes over
-// the held ones. Bytes 650 to 699 must be scanned from the held copy, so its string is found
-// and the later copy's is not.
+// HS-7, split resend. Each flow has 20 bytes in order (next at N) and N+50 to N+99 held when the
+// sender's coalesced resend arrives over the held bytes with new bytes after them, followed by
+// N+150 onward in order. Every group 1 flow fails closed and sends the resend three times, 600
+// cycles apart. Both groups must forward every frame and scan the stream in order, the held
+// copy winning for its bytes. The resend's copy of N+50 to N+99 equals the held copy on one
+// flow of each group and differs on another, where a string only in the held copy (W) must be
+// reported and one only in the resend (V) must not. A third flow of each group also holds
+// N+150 to N+199, so the resend N to N+249 crosses two held runs with new bytes (Y) between them.
+constexpr const char* kSplitX = "X-marker-one";
+constexpr const char* kSplitZ = "Z-marker-two";
+constexpr const char* kSplitW = "W-held-copy!";
+constexpr const char* kSplitV = "V-resend-cpy";
+constexpr const char* kSplitY = "Y-between-12";
+
+// flow_rules with five 12-byte strings, each alerting in both groups
+mw::RuleSet split_rules() {
+  mw::RuleSet rules = flow_rules();
+  const char* strings[] = {kSplitX, kSplitZ, kSplitW, kSplitV, kSplitY};
+  for (uint32_t k = 0; k < 5; k++) {
+    mw::Content c;
+    c.id = 4 + k;
+    c.bytes.assign(strings[k], strings[k] + 12);
+    c.anchor_class = 8;
+    rules.contents[c.id] = c;
+    for (uint32_t g = 0; g < 2; g++) {
+      mw::Rule r;
+      r.id = 10 * g + c.id;
+      r.header = g;
+      r.action = mw::kVerdictPass | mw::kActionAlert;
+      r.contents = {mw::ContentRef{c.id}};
+      rules.rules[r.id] = r;
+    }
+  }
+  return rules;
+}
+
 int test_hs7(const Args& args) {
   HeldRun run(args, 0x0002);
   std::mt19937_64& rng = run.bench.rng;
   Scoreboard& board = run.board;
+  enum Kind { kEqual, kDiffer, kTwoRuns };
+  struct Case {
+    TcpFlow flow;
+    uint32_t next = 0;
+    bool closed = false;
+    Kind kind = kEqual;
+    std::string name;
+    std::vector<std::string> reported, not_reported;
+  };
+  std::vector<Case> cases;
   try {
-    if (!run.start(args)) return finish(run.bench, args.test);
+    if (!run.start(args, split_rules())) return finish(run.bench, args.test);
     run.bench.egress.ready_probability = args.ready;
-    TcpFlow f = random_flow(rng, 80);
-    board.send(tcp_frame(f, 60, rng, 0x02));
-    uint32_t s = f.seq;
-    run.watch(f, "overtaking copy");
-    board.send(segment(f, s, filler(600, rng)));
-    board.send(segment(f, s + 650, place(rng, 50, {{5, "needle-one-q7"}})));
+
+    for (bool closed : {true, false})
+      for (Kind kind : {kEqual, kDiffer, kTwoRuns}) {
+        Case c;
+        c.flow = random_flow(rng, closed ? 81 : 80);
+        c.closed = closed;
+        c.kind = kind;
+        c.name = std::string(closed ? "fail closed" : "fail open") +
+                 (kind == kEqual ? ", equal copies" : kind == kDiffer ? ", differing copies" : ", two held runs");
+        board.send(tcp_frame(c.flow, 60, rng, 0x02));
+        board.send(segment(c.flow, c.flow.seq, filler(20, rng)));
+        c.next = c.flow.seq + 20;
+        run.watch(c.flow, c.name);
+        cases.push_back(c);
+      }
+
+    // the held segments, and each flow's resend
+    std::vector<std::vector<uint8_t>> resends;
+    for (Case& c : cases) {
+      std::string held = c.kind == kEqual ? filler(50, rng) : place(rng, 50, {{10, kSplitW}});
+      board.send(segment(c.flow, c.next + 50, held));
+      size_t length = c.kind == kTwoRuns ? 250 : 150;
+      std::string resend = place(rng, length, {{10, kSplitX}, {length - 40, kSplitZ}});
+      if (c.kind == kEqual) resend.replace(50, 50, held);
+      if (c.kind == kDiffer) resend.replace(60, 12, kSplitV);
+      if (c.kind == kTwoRuns) {
+        board.send(segment(c.flow, c.next + 150, filler(50, rng)));
+        resend.replace(110, 12, kSplitY);
+      }
+      resends.push_back(segment(c.flow, c.next, resend));
+      c.reported = {kSplitX, kSplitZ};
+      if (c.kind != kEqual) c.reported.push_back(kSplitW);
+      if (c.kind == kTwoRuns) c.reported.push_back(kSplitY);
+      if (c.kind == kDiffer) c.not_reported = {kSplitV};
+    }
     run.settle(2000);
-    run.wait_held(1, 20000);
-    board.send(segment(f, s + 600, place(rng, 150, {{60, "second-part-z4"}})));
-    board.send(segment(f, s + 750, filler(100, rng)));
+    uint64_t holding = run.bench.counter(kCounterHeld) - run.bench.counter(kCounterReinj);
+    if (holding != 8) run.bench.failures.add("setup: the design holds " + std::to_string(holding) + " segments, 8 expected");
+
+    // one resend at a time, so that every drain finds a free entry
+    for (size_t k = 0; k < cases.size(); k++)
+      for (int copy = 0; copy < (cases[k].closed ? 3 : 1); copy++) {
+        board.send(resends[k]);
+        run.settle(600);
+      }
+    for (Case& c : cases) {
+      uint32_t after = c.next + (c.kind == kTwoRuns ? 250 : 150);
+      board.send(segment(c.flow, after, filler(100, rng)));
+      board.send(segment(c.flow, after + 100, filler(100, rng)));
+    }
     run.settle(4000);
   } catch (const std::exception& e) {
     run.bench.failures.add(std::string("stopped: ") + e.what());
     return finish(run.bench, args.test);
   }
-  return run.finish_case(args);
+
+  // The model's reading of the rule, so that the checks below are not vacuous: the strings of
+  // the first copy are reported and the resend's own copy of held bytes is not
+  for (const Case& c : cases) {
+    const mw::Flow* flow = board.model().flow(model_key(c.flow));
+    auto found = [&](const std::string& string) {
+      if (!flow) return false;
+      for (const mw::Match& m : flow->matches) {
+        const mw::Content& content = board.model().rules().contents.at(m.content);
+        if (std::string(content.bytes.begin(), content.bytes.end()) == string) return true;
+      }
+      return false;
+    };
+    for (const std::string& string : c.reported)
+      if (!found(string)) run.bench.failures.add("model: " + c.name + " does not report " + string);
+    for (const std::string& string : c.not_reported)
+      if (found(string)) run.bench.failures.add("model: " + c.name + " reports " + string);
+  }
+
+  finish_checks(run.bench, board, 400000, &run.link);
+  board.check_counters(run.bench.counters());
+  held_cases::check_ordering_counters(run.bench, board);
+  held_cases::check_discontinuities(run.bench, board, run.log);
+  check_delivery(run.bench, board);
+  for (const auto& [key, name] : run.watched) check_stream(run.bench, board, run.stream, key, name);
+  return finish(run.bench, args.test);
 }
 
 // ---------------------------------------------------------------------------------------------

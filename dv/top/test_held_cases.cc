@@ -15,6 +15,7 @@ class LinkLog {
     uint32_t seq = 0;
     bool reinjected = false;
     bool discontinuity = false;
+    bool split = false;
     int action = 0;
   };
 
@@ -50,6 +51,7 @@ class LinkLog {
     s.reinjected = t.field(tb::link::kStReinj, 1) != 0;
     s.discontinuity = t.field(tb::link::kStTroDisc, 1) != 0;
     s.action = int(t.field(tb::link::kStTroAct, 3));
+    s.split = t.field(tb::link::kStTroSplit, 1) != 0;
     starts.push_back(s);
   }
 
@@ -144,7 +146,7 @@ void check_discontinuities(Bench& bench, Scoreboard& board, const LinkLog& log) 
   int shown = 0;
   for (const LinkLog::Start& s : log.starts) {
     auto it = frames.find({s.key, s.seq});
-    if (it == frames.end() || it->second.empty() || s.action == tb::link::kTroHold) continue;
+    if (it == frames.end() || it->second.empty() || s.action == tb::link::kTroHold || s.split) continue;
     uint64_t id = it->second.front();
     if (s.reinjected != board.outcome(id).reinjected) continue;
     it->second.pop_front();
@@ -171,9 +173,9 @@ struct Run {
       : bench(args.seed, args.watchdog, args.seconds), board(bench, hold_config(fail_closed)), closed(fail_closed) {}
   uint64_t now() { return (bench.cycle() - tick_zero) / tick_cycles; }
 
-  bool start(const Args& args) {
+  bool start(const Args& args, const mw::RuleSet& rules = flow_rules()) {
     tb::DramLayout layout;
-    if (!bring_up_rules(bench, flow_rules(), args.h3, layout, image)) return false;
+    if (!bring_up_rules(bench, rules, args.h3, layout, image)) return false;
     board.model().load_rules(image.rules);
     bench.write(tb::reg::kFailMode, closed);
     bench.write(tb::reg::kTickDiv, tick_cycles);

@@ -115,6 +115,14 @@ class Scoreboard {
     take_released();
   }
 
+  // Split passes of a frame in decision order. Each scans and may alert, and none is the
+  // frame's verdict.
+  const std::deque<mw::Outcome>& split_passes(uint64_t id) const {
+    static const std::deque<mw::Outcome> none;
+    auto it = split_passes_.find(id);
+    return it == split_passes_.end() ? none : it->second;
+  }
+
   // Holds seen on the mw_ver to mw_rul link, committed at a good END. A drain that finds all
   // four drain entries taken does not start, so later segments of that flow lie beyond next and
   // are held too, where the model, which has no limit on drains, decides them at once. Which
@@ -127,7 +135,7 @@ class Scoreboard {
         if (getenv("MW_TRACE_ORDER") && t.field(tb::link::kStFlowPkt, 1) && t.field(tb::link::kStTroDisc, 1))
           printf("  trace design discontinuity%s: flow %s seq %lu\n", t.field(tb::link::kStReinj, 1) ? " of a re-injected frame" : "",
                  tb::link_key(t).text().c_str(), (unsigned long)t.field(tb::link::kStTcpSeq, 32));
-        hold_open_ = t.field(tb::link::kStFlowPkt, 1) && t.field(tb::link::kStTroAct, 3) == tb::link::kTroHold;
+        hold_open_ = t.field(tb::link::kStFlowPkt, 1) && tb::link::holds(t);
         if (!hold_open_) return;
         open_hold_ = DesignHold{tb::link_key(t), uint32_t(t.field(tb::link::kStTcpSeq, 32)),
                                 t.field(tb::link::kStReinj, 1) != 0};
@@ -221,6 +229,10 @@ class Scoreboard {
   }
 
   void take_released() {
+    for (const mw::Outcome& pass : model_.split_passes()) {
+      if (pass.has_alert) alerts_.push_back(pass.alert.encode(true));
+      split_passes_[pass.packet].push_back(pass);
+    }
     for (const mw::Outcome& again : model_.released()) decided(again);
   }
 
@@ -377,6 +389,7 @@ class Scoreboard {
   std::map<std::vector<uint8_t>, std::deque<uint64_t>> expected_;
   std::map<std::string, uint64_t> last_id_;
   std::vector<std::array<uint8_t, 64>> alerts_;
+  std::map<uint64_t, std::deque<mw::Outcome>> split_passes_;
   std::vector<std::vector<uint8_t>> frames_;
   std::vector<bool> errors_;
   std::vector<bool> held_at_send_;
