@@ -77,6 +77,7 @@ module mw_tro (
     fail_mode,
     hold_timeout,
     tick,
+    held_done,
     init_done,
     evt,
     hold_evt
@@ -181,6 +182,9 @@ module mw_tro (
   input wire [15:0] hold_timeout;
   input wire [15:0] tick;
 
+  // Held ENDs decided by mw_vdt
+  input wire held_done;
+
   output wire init_done;
   output wire [7:0] evt;
   output wire [7:0] hold_evt;
@@ -234,6 +238,7 @@ module mw_tro (
   wire [LEN_W-1:0] tro_trim_s3;
   wire tro_fromq_s3;
   wire [LEN_W-1:0] tro_cap;
+  wire [LEN_W-1:0] tro_lead;
   wire tro_cut;
   wire tro_covered;
   wire tro_held_overlap;
@@ -296,6 +301,7 @@ module mw_tro (
       .tro_trim_s3(tro_trim_s3),
       .tro_fromq_s3(tro_fromq_s3),
       .tro_cap(tro_cap),
+      .tro_lead(tro_lead),
       .tro_cut(tro_cut),
       .tro_covered(tro_covered),
       .tro_held_overlap(tro_held_overlap),
@@ -339,6 +345,7 @@ module mw_tro (
   wire [SEQ_W-1:0] tro_stream_off;
   wire tro_commit;
   wire tro_hold;
+  wire tro_split;
   wire [6:0] tro_events;
   wire [HEV_W-1:0] tro_hold_events;
   wire [SLICE_W-1:0] tro_kept_slice;
@@ -373,6 +380,7 @@ module mw_tro (
       .tro_trim_s3(tro_trim_s3),
       .tro_fromq_s3(tro_fromq_s3),
       .tro_cap(tro_cap),
+      .tro_lead(tro_lead),
       .tro_cut(tro_cut),
       .tro_covered(tro_covered),
       .tro_held_overlap(tro_held_overlap),
@@ -401,6 +409,7 @@ module mw_tro (
       .tro_stream_off(tro_stream_off),
       .tro_commit(tro_commit),
       .tro_hold(tro_hold),
+      .tro_split(tro_split),
       .tro_events(tro_events),
       .tro_hold_events(tro_hold_events),
       .tro_kept_slice(tro_kept_slice),
@@ -597,6 +606,26 @@ module mw_tro (
     end
   end
 
+  // mw_anc reads the cells of a split resend's pass 1 after its END has left
+  // us, so that move frees them only once mw_vdt has decided the END. Held
+  // ENDs reach mw_vdt in our order, so a count of them tells.
+  reg tro_pend_split;
+  reg [15:0] tro_held_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tro_pend_split <= 1'b0;
+      tro_held_seen  <= 16'd0;
+    end else begin
+      if (tro_fire_s3 && tro_start_s3) begin
+        tro_pend_split <= tro_split && !tro_defer_start;
+      end
+      if (held_done) begin
+        tro_held_seen <= tro_held_seen + 16'd1;
+      end
+    end
+  end
+
   // Deferral counts, drain starts and ends, and the channel to mw_flw. mw_flw
   // counts a FLUSH record with a slot in flight like a START, so it gets its
   // DRAIN_PASS at its decision too, after the mark when it starts a drain.
@@ -790,6 +819,9 @@ module mw_tro (
       .job_handle    (tro_data_s3[EN_HANDLE_LSB+:HANDLE_W]),
       .job_cells     (tro_data_s3[EN_CELLS_LSB+:CELLS_W]),
       .job_len       (tro_data_s3[EN_FRAME_LEN_LSB+:LEN_W]),
+      .job_wait      (tro_pend_split),
+      .job_stamp     (tro_moves_pushed + 16'd1),
+      .seen          (tro_held_seen),
       .held_base     (held_base),
       .pbf_req_valid (pbf_req_valid),
       .pbf_req_ready (pbf_req_ready),
@@ -929,6 +961,7 @@ module mw_tro (
       tro_out_data[ST_SCAN_LEN_LSB+:LEN_W] = tro_scan_len;
       tro_out_data[ST_STREAM_OFF_LSB+:SEQ_W] = tro_stream_off;
       tro_out_data[ST_EPOCH_CHG_LSB] = tro_epoch_chg;
+      tro_out_data[ST_TRO_SPLIT_LSB] = tro_split;
     end else if (tro_evict_s3) begin
       tro_out_data[TCP_LSB+:TCP_W] = tro_slice_s3[TCP_W-1:0];
       tro_out_data[HOLD_LSB+:HOLD_W] = tro_slice_s3[TCP_W+:HOLD_W];
