@@ -599,7 +599,9 @@ split resend (``mw_tro.rst``, Split resend). The model scans it up to the neares
 holds it as a new entry and returns that pass with ``held`` and ``split`` set. The drain that
 follows sends the frame last, and its copy is split again or decided once. Every pass is also
 listed by ``split_passes()``. A pass may alert, set the blocked bit and save the drop
-sequence, but it counts no ``PRS_FRAME`` and no verdict. The testbench takes each pass's
+sequence from its rule actions, but it counts no ``PRS_FRAME`` and no verdict, and the
+header-only action is left to the last pass. A resend that cannot be held takes the fail
+mode, or the wait rule when its nearest held entry lies at next. The testbench takes each pass's
 alert record, holds a START with ``ST_TRO_SPLIT`` set like a ``TRO_HOLD``, and compares its
 scan and events with the model's pass.
 

@@ -86,6 +86,11 @@ uint64_t hold_start(const Segments& list, uint64_t offset) {
   return start;
 }
 
+// a held entry that is not owed starts at next
+bool entry_at(const Segments& list, uint64_t next) {
+  return std::any_of(list.begin(), list.end(), [&](const auto& held) { return !held.owed && held.start == next; });
+}
+
 // Held entries against a segment [offset, end) with next. The new bytes of a segment at or
 // before next are cut at a held run, and entries before that run leave it the fail mode. A
 // gap is a copy when held bytes cover it, and its fail-open range lies between the entries.
@@ -197,8 +202,10 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
     bool room = list.size() < c.hold_per_flow && (!list.empty() || h.holding < c.hold_flows);
     bool can_hold = offset > next && !overlapped && uint64_t(end - next) < c.hold_window && room;
     cut = held_cut(list, offset, end, next, can_hold);
-    if (cut.kind == HeldCut::Kind::kFailMode && offset <= next)
+    if (cut.kind == HeldCut::Kind::kFailMode && offset <= next) {
       split_done = split(parsed.key, frame, length, index, h.next_order, offset, cut, false, out);
+      if (!split_done && entry_at(list, uint64_t(next))) cut.kind = HeldCut::Kind::kWait;
+    }
     if (split_done) h.next_order++;
     if (can_hold && cut.kind == HeldCut::Kind::kNone) {
       HeldSegments::Segment segment;
@@ -311,6 +318,7 @@ void Model::drain(const FlowKey& key, bool owed_alone) {
           split(key, segment.frame.data(), segment.frame.size(), segment.packet, segment.order,
                 int64_t(segment.offset), cut, true, pass))
         continue;
+      if (cut.kind == HeldCut::Kind::kFailMode && entry_at(held, current->next)) cut.kind = HeldCut::Kind::kWait;
     }
     Outcome again = decide(segment.frame.data(), segment.frame.size(), false, cut);
     again.packet = segment.packet;
@@ -328,7 +336,8 @@ void Model::drain(const FlowKey& key, bool owed_alone) {
 // Pass of a split resend. A segment at or over next whose new bytes hold an entry before the
 // held run is scanned up to the nearest entry and held as an entry from the farthest end of the
 // entries before the run up to the run (or its end). With the nearest entry at next nothing is
-// scanned and the frame is a plain hold. Without a free entry it takes the fail mode.
+// scanned and the frame is a plain hold. Without a free entry it takes the fail mode, or the
+// wait rule when the nearest entry lies at next.
 bool Model::split(const FlowKey& key, const uint8_t* frame, size_t length, uint64_t packet, uint64_t order,
                   int64_t offset, const HeldCut& fail, bool reinjected, Outcome& out) {
   HeldSegments& h = *held_;

@@ -424,9 +424,9 @@ struct Model::State {
       return;
     }
 
-    // a gap that cannot be held while held bytes lie at next waits for their drain
+    // a segment that cannot be held while held bytes lie at next waits for their drain
     if (cut.kind == HeldCut::Kind::kWait) {
-      counters[evt::kTroOoo]++;
+      counters[offset > next ? evt::kTroOoo : evt::kTroAnomaly]++;
       out.reason = Reason::kFail;
       return;
     }
@@ -670,6 +670,11 @@ Outcome Model::decide(const uint8_t* frame, size_t length, bool mac_error, const
     return out;
   }
 
+  // a split pass leaves the header-only action to the frame's last pass, which mw_hcl matches again
+  if (cut.kind == HeldCut::Kind::kSplit) {
+    out.header_only.clear();
+    out.header_only_actions = 0;
+  }
   out.actions = out.header_only_actions;
   if (parsed.status != ParseStatus::kOk) {
     s.verdict(out, nullptr, false, parsed);

@@ -1114,6 +1114,41 @@ void test_split_resend() {
   r = at_next.released();
   EXPECT(r.size() == 2 && r[0].packet == 1 && r[1].packet == 3 && r[1].stream_start == 200 && r[1].new_bytes == 50);
 
+  test_name = "split resend over an entry at next without a free entry waits";
+  for (bool closed : {false, true}) {
+    Model m(closed ? closed_config : config);
+    m.load_rules(rules.set);
+    send(m, s.frame(text(filler(100)), 0));
+    send(m, s.frame(text(filler(50)), 150));
+    m.drains_taken(true);
+    send(m, s.frame(text(filler(50)), 100));
+    for (uint32_t at : {300u, 400u, 500u}) EXPECT(send(m, s.frame(text(filler(50)), at)).held);
+    Outcome over = send(m, s.frame(text(filler(150)), 100));
+    EXPECT(!over.held && over.dropped && over.reason == Reason::kFail && !over.scanned && m.held() == 4);
+    EXPECT(m.counters()[evt::kTroFailOpen] == 0 && m.counters()[evt::kTroFailClosed] == 0);
+    EXPECT(m.counters()[evt::kTroAnomaly] == 1 && m.split_passes().empty());
+    // its resend once a drain entry is free starts the drain, and the next one is scanned after the held bytes
+    m.drains_taken(false);
+    over = send(m, s.frame(text(filler(150)), 100));
+    EXPECT(over.dropped && m.held() == 3);
+    r = m.released();
+    EXPECT(r.size() == 1 && r[0].stream_start == 150 && m.flow(s.key())->next == 200);
+    over = send(m, s.frame(text(filler(150)), 100));
+    EXPECT(over.scanned && over.stream_start == 200 && over.new_bytes == 50 && !over.dropped);
+  }
+
+  test_name = "split resend: a header-only alert is made once, at the last pass";
+  Rules header = rules;
+  header.rule(9, kVerdictPass | kActionAlert, {});
+  Model once(config);
+  once.load_rules(header.set);
+  send(once, s.frame(text(filler(20)), 0));
+  send(once, s.frame(text(filler(50)), 70));
+  Outcome pass = send(once, s.frame(text(filler(150)), 20));
+  EXPECT(pass.split && !pass.has_alert && pass.header_only.empty());
+  r = once.released();
+  EXPECT(r.size() == 2 && r[1].has_alert && r[1].alert.header_only && once.counters()[evt::kVdtAlert] == 3);
+
   test_name = "split resend without a free entry takes the fail mode";
   for (bool closed : {false, true}) {
     Model m(closed ? closed_config : config);
