@@ -633,8 +633,8 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
        open scans only from the end of the last such entry with ``ST_TRO_DISC`` (600 to 749
        scans 700 to 749). ``mw_tro.rst`` (Held segments) gives the rule.
      - ``test-tro-hold`` (overtake part, fails without the fix), ``a_scan_not_held``,
-       ``test-top-held-overlap`` and ``test-top-owed-overlap`` (pass). ``test-top-hs7`` fails
-       on purpose, because under fail open 600 to 649 go unscanned (HS-19).
+       ``test-top-held-overlap`` and ``test-top-owed-overlap`` (pass). ``test-top-hs7``
+       checks the split resend of HS-19 (passes).
    * - HS-8
      - Two held entries overlap. With next at 5,100, 5,400 to 5,499 is held first and 5,250
        to 5,449 later. A gap closer starts the drain, which sends by distance, so 5,250 to

@@ -46,13 +46,6 @@ Failing tests
        behind it holds mw_ver's output, has not been found. ``PBF_RSV_WAIT`` also counts the cycles in
        which the next frame's reservation waits for the first beat of the frame reserved
        before it, so it does not show a stall by itself. Outside ``make test``.
-   * - ``test-top-hs7``
-     - Design review HS-19. A coalesced resend N to N+149 over a held N+50 to N+99 takes its
-       group's fail mode in the design. Under fail closed every copy is dropped
-       (``VDT_DROP_FAIL``) and the held segment stays held, so the flow never gets past N.
-       Under fail open only N+100 to N+149 is scanned, with ``ST_TRO_DISC``, and the string
-       at N+10 is never reported. The requirements ask for every flow to be scanned in
-       sequence order, which the model's split resend does.
    * - ``test-top-hs13``
      - Design review HS-20. A flow that has left the table while holding a segment no longer
        keeps its held-flow entry (the scan asked for it twice in 40 ticks), but its held frame
@@ -555,13 +548,14 @@ Weaknesses
        every segment beyond next that it cannot hold, under fail open too, until a resend
        finds a free drain entry or the hold timeout comes (design review HS-6). No test
        measures how long such a flow waits under load.
-   * - Later copies over held segments take the fail mode
-     - A segment whose new bytes hold a held segment with new bytes after it, or a segment
-       beyond next that overlaps the start of a held segment, takes its group's fail mode so
-       that the held first copy wins. A coalesced go-back-N retransmission is such a segment.
-       Under fail closed it is dropped until the hold timeout releases the held frames, and
-       under fail open the bytes before the last held segment inside are not scanned
-       (design review HS-19).
+   * - A segment beyond next over the start of a held segment takes the fail mode
+     - A segment beyond next that overlaps the start of a held segment is not held and takes
+       its group's fail mode so that the held first copy wins (``mw_tro.rst``, Held
+       segments). With next at 600 and 800 to 849 held, a segment 700 to 899 is dropped under
+       fail closed until a shorter copy or the hold timeout closes the gap. Under fail open
+       only 850 to 899 is scanned, with ``ST_TRO_DISC``, and the held frame comes back as old
+       data, so 700 to 849 are never scanned (design review HS-19). No top-level test sends
+       such a segment.
    * - Held frames of a flow that is lost
      - A cached flow that mw_flw ages out while it holds segments leaves by a dropped EVICT.
        Its hold-timeout FLUSH then clears the held-flow table entry and returns the index,

@@ -453,6 +453,16 @@ Top-level tests
        reported and V must not, and every frame's scan, events and verdict, the split passes,
        the alert records and all counters the model predicts are compared with the model. The
        first-copy checks of ``test-top-hs6`` (below) run on every flow too
+   * - ``test-top-split-verdict``
+     - the verdict of a split resend's first pass, one resend at a time over N+50 to N+99
+       held as in ``test-top-hs7``. A string at N+10 that blocks, on a flow of each group,
+       must make its alert at pass 1 and leave the held copy, the resend's copy and the next
+       segment dropped as blocked. One that drops by rule must save the drop sequence at N,
+       so that the resend's copy is dropped by it (``VDT_DROP_TCP``) and the held copy
+       passes. A flow of a third header rule with a header-only alert must get one alert
+       record per frame, and a resend N to N+249 over N+50 to N+99 and a run from N+200 to
+       N+299 must come back after the run is held again and stop at it. Every frame, scan,
+       alert and counter is compared with the model
    * - ``test-top-hs6``, ``-hs8``, ``-hs9``
      - the held-segment cases of design review HS-6, HS-8 and HS-9, each built from the example in
        its row (HS-6 with four other flows draining). These runs check the requirements

@@ -470,6 +470,89 @@ int test_hs7(const Args& args) {
 }
 
 // ---------------------------------------------------------------------------------------------
+// Split resend verdicts. As in test_hs7, one resend at a time over N+50 to N+99 held. X blocks
+// and Y drops, so pass 1 blocks one flow of each group (the held copy and the resend's copy are
+// then dropped as blocked) and saves the drop sequence on another (the copy is covered by it).
+// A flow of a third header rule has a header-only alert, which must be made once per frame.
+// A last flow also holds N+200 to N+299, so its resend N to N+249 is held with the entry N+100
+// to N+199, comes back after the run is held again, and stops at it.
+int test_split_verdict(const Args& args) {
+  HeldRun run(args, 0x0002);
+  std::mt19937_64& rng = run.bench.rng;
+  Scoreboard& board = run.board;
+  mw::RuleSet rules = split_rules();
+  for (uint32_t g = 0; g < 2; g++) {
+    rules.rules[10 * g + 4].action = mw::kVerdictBlock | mw::kActionAlert;
+    rules.rules[10 * g + 8].action = mw::kVerdictDrop;
+  }
+  mw::HeaderRule other = rules.headers[0];
+  other.id = 2;
+  other.dport_low = other.dport_high = 82;
+  rules.headers[2] = other;
+  mw::Rule header_only;
+  header_only.id = 30;
+  header_only.header = 2;
+  header_only.action = mw::kVerdictPass | mw::kActionAlert;
+  rules.rules[30] = header_only;
+  struct Case {
+    TcpFlow flow;
+    uint32_t next = 0;
+    std::string resend;
+    bool run_at_end = false;
+  };
+  std::vector<Case> cases;
+  try {
+    if (!run.start(args, rules)) return finish(run.bench, args.test);
+    run.bench.egress.ready_probability = args.ready;
+    auto add = [&](uint16_t port, const std::vector<std::pair<size_t, std::string>>& strings, bool run_at_end) {
+      Case c;
+      c.flow = random_flow(rng, port);
+      c.run_at_end = run_at_end;
+      board.send(tcp_frame(c.flow, 60, rng, 0x02));
+      board.send(segment(c.flow, c.flow.seq, filler(20, rng)));
+      c.next = c.flow.seq + 20;
+      c.resend = place(rng, run_at_end ? 250 : 150, strings);
+      cases.push_back(c);
+    };
+    for (uint16_t port : {uint16_t(80), uint16_t(81)}) {
+      add(port, {{10, kSplitX}}, false);
+      add(port, {{10, kSplitY}, {110, kSplitZ}}, false);
+    }
+    add(82, {{110, kSplitZ}}, false);
+    add(80, {{10, kSplitW}, {160, kSplitZ}}, true);
+    for (Case& c : cases) {
+      board.send(segment(c.flow, c.next + 50, filler(50, rng)));
+      if (c.run_at_end) board.send(segment(c.flow, c.next + 200, filler(100, rng)));
+    }
+    run.settle(2000);
+    for (Case& c : cases) {
+      board.send(segment(c.flow, c.next, c.resend));
+      run.settle(600);
+    }
+    for (Case& c : cases) board.send(segment(c.flow, c.next + (c.run_at_end ? 300 : 150), filler(100, rng)));
+    run.settle(4000);
+  } catch (const std::exception& e) {
+    run.bench.failures.add(std::string("stopped: ") + e.what());
+    return finish(run.bench, args.test);
+  }
+
+  // the cases the model must make: two blocked flows of three drops each, two covered copies
+  const auto& expected = board.model().counters();
+  if (expected[mw::evt::kVdtDropBlocked] != 6 || expected[mw::evt::kVdtDropTcp] != 2)
+    run.bench.failures.add("setup: the model drops " + std::to_string(expected[mw::evt::kVdtDropBlocked]) +
+                           " frames as blocked and " + std::to_string(expected[mw::evt::kVdtDropTcp]) +
+                           " by the drop sequence, 6 and 2 expected");
+  printf("model: VDT_DROP_BLOCKED %lu, VDT_DROP_TCP %lu, VDT_ALERT %lu, holds %lu\n",
+         (unsigned long)expected[mw::evt::kVdtDropBlocked], (unsigned long)expected[mw::evt::kVdtDropTcp],
+         (unsigned long)expected[mw::evt::kVdtAlert], (unsigned long)board.model().holds_made());
+  finish_checks(run.bench, board, 400000, &run.link);
+  board.check_counters(run.bench.counters());
+  held_cases::check_ordering_counters(run.bench, board);
+  held_cases::check_discontinuities(run.bench, board, run.log);
+  return finish(run.bench, args.test);
+}
+
+// ---------------------------------------------------------------------------------------------
 // HS-8. With next at 100, 400 to 499 is held first and 250 to 449 later with other bytes over
 // 400 to 449. The gap closer drains both, and 400 to 449 must come from the first hold.
 int test_hs8(const Args& args) {
@@ -1016,6 +1099,7 @@ int test_aging_rate(const Args& args) {
 int run(const Args& args) {
   if (args.test == "hs6") return test_hs6(args);
   if (args.test == "hs7") return test_hs7(args);
+  if (args.test == "split-verdict") return test_split_verdict(args);
   if (args.test == "hs8") return test_hs8(args);
   if (args.test == "hs9") return test_hs9(args);
   if (args.test == "hs13") return test_hs13(args);
