@@ -724,10 +724,10 @@ int test_held(const Args& args) {
       board.send(segment(front, s, place(150, {{90, "crossing+t"}, {105, "needle-one-q7"}})));
       settle(3000);
 
-      // An in-order segment that covers a held one and runs past it takes the fail mode. Under
-      // fail open only its bytes after the held copy are scanned, and the held copy comes back
-      // as old data. Under fail closed it is dropped, so the sender resends its bytes on both
-      // sides of the held copy, which then drains in order between them.
+      // An in-order segment that covers a held one and runs past it is a split resend under
+      // either mode. Its bytes up to the held copy are scanned at once, the held copy follows
+      // in order and the segment's copy is scanned after it. Under fail closed the sender then
+      // resends its bytes on both sides of the held copy, which are retransmissions.
       TcpFlow over = random_flow(rng, port);
       s = open(over);
       board.send(segment(over, s + 100, place(50, {{10, "needle-one-q7"}})));
