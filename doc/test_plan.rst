@@ -461,8 +461,9 @@ Top-level tests
        so that the resend's copy is dropped by it (``VDT_DROP_TCP``) and the held copy
        passes. A flow of a third header rule with a header-only alert must get one alert
        record per frame, and a resend N to N+249 over N+50 to N+99 and a run from N+200 to
-       N+299 must come back after the run is held again and stop at it. Every frame, scan,
-       alert and counter is compared with the model
+       N+299 must come back after the run is held again and stop at it. Three more resends
+       carry a FIN or a RST, or follow a copy with a MAC error. Every frame, scan, alert and
+       counter is compared with the model
    * - ``test-top-hs6``, ``-hs8``, ``-hs9``
      - the held-segment cases of design review HS-6, HS-8 and HS-9, each built from the example in
        its row (HS-6 with four other flows draining). These runs check the requirements

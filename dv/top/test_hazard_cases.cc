@@ -474,8 +474,9 @@ int test_hs7(const Args& args) {
 // and Y drops, so pass 1 blocks one flow of each group (the held copy and the resend's copy are
 // then dropped as blocked) and saves the drop sequence on another (the copy is covered by it).
 // A flow of a third header rule has a header-only alert, which must be made once per frame.
-// A last flow also holds N+200 to N+299, so its resend N to N+249 is held with the entry N+100
-// to N+199, comes back after the run is held again, and stops at it.
+// Another flow also holds N+200 to N+299, so its resend N to N+249 is held with the entry N+100
+// to N+199, comes back after the run is held again, and stops at it. The last three resends
+// carry a FIN, a RST, or follow a copy with a MAC error.
 int test_split_verdict(const Args& args) {
   HeldRun run(args, 0x0002);
   std::mt19937_64& rng = run.bench.rng;
@@ -499,6 +500,8 @@ int test_split_verdict(const Args& args) {
     uint32_t next = 0;
     std::string resend;
     bool run_at_end = false;
+    uint8_t flags = 0x18;
+    bool bad_first = false;  // a copy with a MAC error goes first
   };
   std::vector<Case> cases;
   try {
@@ -520,16 +523,27 @@ int test_split_verdict(const Args& args) {
     }
     add(82, {{110, kSplitZ}}, false);
     add(80, {{10, kSplitW}, {160, kSplitZ}}, true);
+    add(80, {{10, kSplitW}, {110, kSplitZ}}, false);
+    cases.back().flags = 0x19;
+    add(80, {{10, kSplitW}, {110, kSplitZ}}, false);
+    cases.back().flags = 0x1C;
+    add(80, {{10, kSplitW}, {110, kSplitZ}}, false);
+    cases.back().bad_first = true;
     for (Case& c : cases) {
       board.send(segment(c.flow, c.next + 50, filler(50, rng)));
       if (c.run_at_end) board.send(segment(c.flow, c.next + 200, filler(100, rng)));
     }
     run.settle(2000);
     for (Case& c : cases) {
-      board.send(segment(c.flow, c.next, c.resend));
+      if (c.bad_first) {
+        board.send(segment(c.flow, c.next, c.resend, c.flags), true);
+        run.settle(600);
+      }
+      board.send(segment(c.flow, c.next, c.resend, c.flags));
       run.settle(600);
     }
-    for (Case& c : cases) board.send(segment(c.flow, c.next + (c.run_at_end ? 300 : 150), filler(100, rng)));
+    for (Case& c : cases)
+      if (c.flags == 0x18) board.send(segment(c.flow, c.next + (c.run_at_end ? 300 : 150), filler(100, rng)));
     run.settle(4000);
   } catch (const std::exception& e) {
     run.bench.failures.add(std::string("stopped: ") + e.what());
