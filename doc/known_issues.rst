@@ -236,13 +236,13 @@ Weaknesses
        once traffic has ended would also fail in a case the specification allows (a flow
        whose last good END found all four drain entries taken), which no run has shown.
    * - Split resend over a held run with its drain waiting
-     - Found by reasoning, not run. A resend whose new bytes hold an entry and end inside a
-       held run that reaches past them (next at 600, 650 to 699 and 800 to 899 held, resend
+     - A resend whose new bytes hold an entry and end inside a held run that reaches past them (next at 600, 650 to 699 and 800 to 899 held, resend
        600 to 849) is held with the entry 700 to 799, which the drain of its own END sends
        after the run. When that END finds every drain entry taken, the later drain ranks the
        entries by offset and sends the frame ahead of the run, so its copy is scanned from 700
        to 849 and 800 to 849 are taken from the resend instead of the held copy (first copy
-       wins broken for those bytes). No byte goes unscanned.
+       wins broken for those bytes). No byte goes unscanned. ``test-top-split-wait`` makes
+       the case on a fail-closed flow, and the design scans it as the model does.
    * - Split resend with four entries taken
      - A resend over held entries that cannot be held because the flow's four entries are
        taken, or that comes back in a hold-timeout drain, takes its group's fail mode as a

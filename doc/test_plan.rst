@@ -464,6 +464,14 @@ Top-level tests
        N+299 must come back after the run is held again and stop at it. Three more resends
        carry a FIN or a RST, or follow a copy with a MAC error. Every frame, scan, alert and
        counter is compared with the model
+   * - ``test-top-split-wait``
+     - split resends whose drain waits, because four other flows drain while pass 1 is
+       decided (checked on the link as in ``test-top-hs6``). A fail-open flow holds N+50 to
+       N+99 under its resend N to N+149, and a fail-closed flow also holds N+200 to N+299
+       under its resend N to N+249. Once the drains have ended, each resend is sent again,
+       lies wholly in held bytes at next, passes unscanned and starts the drain, which ranks
+       by offset. The fail-closed frame then comes back ahead of its run and is scanned to its
+       end (a known issue). Every frame, scan, alert and counter is compared with the model
    * - ``test-top-hs6``, ``-hs8``, ``-hs9``
      - the held-segment cases of design review HS-6, HS-8 and HS-9, each built from the example in
        its row (HS-6 with four other flows draining). These runs check the requirements

@@ -567,6 +567,69 @@ int test_split_verdict(const Args& args) {
 }
 
 // ---------------------------------------------------------------------------------------------
+// Split resend whose drain waits. Four other flows drain while pass 1 of each resend is
+// decided, so its END cannot start the drain. Flow A (fail open) holds N+50 to N+99, flow B
+// (fail closed) also N+200 to N+299, and their resends N to N+149 and N to N+249 are held for
+// N+100 on. Once the drains have ended, the sender resends once more. That copy lies wholly in
+// held bytes at next, so it is a retransmission, and its END starts the drain, which ranks by
+// offset. B's frame then comes back ahead of its run and is scanned to its end
+// (``mw_tro.rst``, Split resend).
+int test_split_wait(const Args& args) {
+  HeldRun run(args, 0x0002);
+  std::mt19937_64& rng = run.bench.rng;
+  Scoreboard& board = run.board;
+  std::vector<uint64_t> first_ids;
+  try {
+    if (!run.start(args, split_rules())) return finish(run.bench, args.test);
+    run.bench.egress.ready_probability = args.ready;
+    BusyDrains busy;
+    busy.hold(board, rng, 80);
+    TcpFlow a = random_flow(rng, 80), b = random_flow(rng, 81);
+    std::vector<std::pair<TcpFlow*, std::vector<uint8_t>>> resends;
+    for (TcpFlow* f : {&a, &b}) {
+      bool run_at_end = f == &b;
+      board.send(tcp_frame(*f, 60, rng, 0x02));
+      uint32_t s = f->seq;
+      board.send(segment(*f, s, filler(20, rng)));
+      board.send(segment(*f, s + 70, place(rng, 50, {{10, kSplitW}})));
+      if (run_at_end) board.send(segment(*f, s + 220, filler(100, rng)));
+      size_t length = run_at_end ? 250 : 150;
+      resends.push_back({f, segment(*f, s + 20, place(rng, length, {{10, kSplitX}, {length - 40, kSplitZ}}))});
+    }
+    run.settle(3000);
+    run.wait_held(19, 20000);
+
+    busy.close(board, rng);
+    board.model().drains_taken(true);
+    for (auto& [f, frame] : resends) first_ids.push_back(board.send(frame));
+    run.settle(0);
+    run.wait_held(5, 100000);
+    run.bench.run(2000);
+    board.model().drains_taken(false);
+    for (auto& [f, frame] : resends) busy.check_taken(run.bench, run.log, *f, f->seq + 20, "the resend");
+
+    for (auto& [f, frame] : resends) {
+      board.send(frame);
+      run.settle(3000);
+    }
+    for (auto& [f, frame] : resends) board.send(segment(*f, model_next(board, *f), filler(100, rng)));
+    run.settle(4000);
+  } catch (const std::exception& e) {
+    run.bench.failures.add(std::string("stopped: ") + e.what());
+    return finish(run.bench, args.test);
+  }
+  for (uint64_t id : first_ids)
+    if (board.split_passes(id).size() != 1)
+      run.bench.failures.add("setup: the model splits frame " + std::to_string(id) + " " +
+                             std::to_string(board.split_passes(id).size()) + " times, once expected");
+  finish_checks(run.bench, board, 400000, &run.link);
+  board.check_counters(run.bench.counters());
+  held_cases::check_ordering_counters(run.bench, board);
+  held_cases::check_discontinuities(run.bench, board, run.log);
+  return finish(run.bench, args.test);
+}
+
+// ---------------------------------------------------------------------------------------------
 // HS-8. With next at 100, 400 to 499 is held first and 250 to 449 later with other bytes over
 // 400 to 449. The gap closer drains both, and 400 to 449 must come from the first hold.
 int test_hs8(const Args& args) {
@@ -1114,6 +1177,7 @@ int run(const Args& args) {
   if (args.test == "hs6") return test_hs6(args);
   if (args.test == "hs7") return test_hs7(args);
   if (args.test == "split-verdict") return test_split_verdict(args);
+  if (args.test == "split-wait") return test_split_wait(args);
   if (args.test == "hs8") return test_hs8(args);
   if (args.test == "hs9") return test_hs9(args);
   if (args.test == "hs13") return test_hs13(args);

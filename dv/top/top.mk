@@ -500,9 +500,9 @@ test-top-cover: top-build
 # Held-segment faults checked against the first copy of each stream, hold timeouts whose nearest
 # entry lies at next or that meet the flow's own drain, the deferred-queue bound with a long
 # parked list, and 64-byte line rate with aging at its fastest (dv/top/test_hazard_cases.cc)
-TOP_TESTS += test-top-hs6 test-top-hs7 test-top-split-verdict test-top-hs8 test-top-hs9 test-top-hs13 \
+TOP_TESTS += test-top-hs6 test-top-hs7 test-top-split-verdict test-top-split-wait test-top-hs8 test-top-hs9 test-top-hs13 \
   test-top-timeout-next test-top-flush-drain test-top-defer-long test-top-aging-rate
-.PHONY: test-top-hs6 test-top-hs7 test-top-split-verdict test-top-hs8 test-top-hs9 test-top-hs13 \
+.PHONY: test-top-hs6 test-top-hs7 test-top-split-verdict test-top-split-wait test-top-hs8 test-top-hs9 test-top-hs13 \
   test-top-timeout-next test-top-flush-drain test-top-defer-long test-top-aging-rate
 $(TOP_BIN): dv/top/test_hazard_cases.cc
 $(TOP_SMALL_BIN): dv/top/test_hazard_cases.cc
@@ -515,6 +515,9 @@ test-top-hs7: top-build
 
 test-top-split-verdict: top-build
 	@$(TOP_FLOW_RUN) --test split-verdict --seed 76 --ready 0.8 || { echo "FAIL test-top-split-verdict"; exit 1; }
+
+test-top-split-wait: top-build
+	@$(TOP_FLOW_RUN) --test split-wait --seed 77 --ready 0.8 || { echo "FAIL test-top-split-wait"; exit 1; }
 
 test-top-hs8: top-build
 	@$(TOP_FLOW_RUN) --test hs8 --seed 73 --ready 0.8 || { echo "FAIL test-top-hs8"; exit 1; }
