@@ -48,12 +48,6 @@ Failing tests
        behind it holds mw_ver's output, has not been found. ``PBF_RSV_WAIT`` also counts the cycles in
        which the next frame's reservation waits for the first beat of the frame reserved
        before it, so it does not show a stall by itself. Outside ``make test``.
-   * - ``test-top-hs7``
-     - Design review HS-19. The design follows the HS-7 rule. With next at 600 and 650 to 699
-       held, the in-order 600 to 749 takes fail open and is scanned only from 700 with
-       ``ST_TRO_DISC``. Bytes 600 to 649 were sent once and in order and are never scanned,
-       which the requirements do not allow (every flow is scanned in sequence order). The
-       test keeps that check.
    * - ``test-top-drain-rate``
      - Ingress is back-pressured while a drain re-injects under 64-byte frames at line rate
        (Targets missed below). Every frame agrees with the model.
@@ -267,19 +261,20 @@ Weaknesses
        once traffic has ended would also fail in a case the specification allows (a flow
        whose last good END found all four drain entries taken), which no run has shown.
    * - Split resend over a held run with its drain waiting
-     - Found by reasoning, not run. A resend whose new bytes hold an entry and end inside a
-       held run that reaches past them (next at 600, 650 to 699 and 800 to 899 held, resend
+     - A resend whose new bytes hold an entry and end inside a held run that reaches past them (next at 600, 650 to 699 and 800 to 899 held, resend
        600 to 849) is held with the entry 700 to 799, which the drain of its own END sends
        after the run. When that END finds every drain entry taken, the later drain ranks the
        entries by offset and sends the frame ahead of the run, so its copy is scanned from 700
        to 849 and 800 to 849 are taken from the resend instead of the held copy (first copy
-       wins broken for those bytes). No byte goes unscanned.
+       wins broken for those bytes). No byte goes unscanned. ``test-top-split-wait`` makes
+       the case on a fail-closed flow, and the design scans it as the model does.
    * - Results of pass 1 of a split resend that need the frame
      - Found by reasoning, not run. mw_vdt keeps only the alert record, the blocked bit and the
-       drop sequence of pass 1 (``mw_vdt.rst``, Verdict). A chain or set overflow in pass 1
-       under fail closed, a mirror action matched only in pass 1 and a drop by rule in pass 1
-       while another drop sequence is already saved are not carried to the re-injected copy,
-       which is forwarded (and not mirrored) unless its own scan asks otherwise.
+       drop sequence of pass 1 (``mw_vdt.rst``, Verdict). A drop by rule or a fail-closed
+       chain or set overflow in pass 1 saves the drop sequence, so the copy is dropped. A
+       mirror action matched only in pass 1, and such a drop while another drop sequence is
+       already saved, are not carried to the re-injected copy, which is forwarded (and not
+       mirrored) unless its own scan asks otherwise.
    * - Split resend forwarded ahead of its scan
      - Found by reasoning, not run. While a split resend's drain waits for a drain entry, a
        further copy whose new bytes lie wholly in the held entry at next and the frame's own
@@ -575,13 +570,14 @@ Weaknesses
        every segment beyond next that it cannot hold, under fail open too, until a resend
        finds a free drain entry or the hold timeout comes (design review HS-6). No test
        measures how long such a flow waits under load.
-   * - Later copies over held segments take the fail mode
-     - A segment whose new bytes hold a held segment with new bytes after it, or a segment
-       beyond next that overlaps the start of a held segment, takes its group's fail mode so
-       that the held first copy wins. A coalesced go-back-N retransmission is such a segment.
-       Under fail closed it is dropped until the hold timeout releases the held frames, and
-       under fail open the bytes before the last held segment inside are not scanned
-       (design review HS-19).
+   * - A segment beyond next over the start of a held segment takes the fail mode
+     - A segment beyond next that overlaps the start of a held segment is not held and takes
+       its group's fail mode so that the held first copy wins (``mw_tro.rst``, Held
+       segments). With next at 600 and 800 to 849 held, a segment 700 to 899 is dropped under
+       fail closed until a shorter copy or the hold timeout closes the gap. Under fail open
+       only 850 to 899 is scanned, with ``ST_TRO_DISC``, and the held frame comes back as old
+       data, so 700 to 849 are never scanned (design review HS-19). No top-level test sends
+       such a segment.
    * - Held frames of a flow that is lost
      - Aging keeps a flow while it holds segments. Its held frames are still lost when a
        DRAM error response loses its held state: a failed write of its directory line or

@@ -131,7 +131,7 @@ void check_stream(Bench& bench, Scoreboard& board, const StreamLog& log, const m
         continue;
       }
       id = it->second.front();
-      if (action != tb::link::kTroHold) it->second.pop_front();
+      if (!tb::link::holds(start)) it->second.pop_front();
     } else {
       if (sent.empty()) {
         fail("more STARTs on the link than frames sent");
@@ -139,7 +139,7 @@ void check_stream(Bench& bench, Scoreboard& board, const StreamLog& log, const m
       }
       id = sent.front();
       sent.pop_front();
-      if (action == tb::link::kTroHold && packet.status == 0) held[seq].push_back(id);
+      if (tb::link::holds(start) && packet.status == 0) held[seq].push_back(id);
     }
     if (packet.status != 0 || action != tb::link::kTroScan) continue;
     uint64_t offset = start.field(tb::link::kStStreamOff, 32), count = start.field(tb::link::kStScanLen, 14);
@@ -333,32 +333,300 @@ int test_hs6(const Args& args) {
 }
 
 // ---------------------------------------------------------------------------------------------
-// HS-7. With next at 600 and 650 to 699 held, an in-order 600 to 749 carries other bytes over
-// the held ones. Bytes 650 to 699 must be scanned from the held copy, so its string is found
-// and the later copy's is not.
+// HS-7, split resend. Each flow has 20 bytes in order (next at N) and N+50 to N+99 held when the
+// sender's coalesced resend arrives over the held bytes with new bytes after them, followed by
+// N+150 onward in order. Every group 1 flow fails closed and sends the resend three times, 600
+// cycles apart. Both groups must forward every frame and scan the stream in order, the held
+// copy winning for its bytes. The resend's copy of N+50 to N+99 equals the held copy on one
+// flow of each group and differs on another, where a string only in the held copy (W) must be
+// reported and one only in the resend (V) must not. A third flow of each group also holds
+// N+150 to N+199, so the resend N to N+249 crosses two held runs with new bytes (Y) between them.
+constexpr const char* kSplitX = "X-marker-one";
+constexpr const char* kSplitZ = "Z-marker-two";
+constexpr const char* kSplitW = "W-held-copy!";
+constexpr const char* kSplitV = "V-resend-cpy";
+constexpr const char* kSplitY = "Y-between-12";
+
+// flow_rules with five 12-byte strings, each alerting in both groups
+mw::RuleSet split_rules() {
+  mw::RuleSet rules = flow_rules();
+  const char* strings[] = {kSplitX, kSplitZ, kSplitW, kSplitV, kSplitY};
+  for (uint32_t k = 0; k < 5; k++) {
+    mw::Content c;
+    c.id = 4 + k;
+    c.bytes.assign(strings[k], strings[k] + 12);
+    c.anchor_class = 8;
+    rules.contents[c.id] = c;
+    for (uint32_t g = 0; g < 2; g++) {
+      mw::Rule r;
+      r.id = 10 * g + c.id;
+      r.header = g;
+      r.action = mw::kVerdictPass | mw::kActionAlert;
+      r.contents = {mw::ContentRef{c.id}};
+      rules.rules[r.id] = r;
+    }
+  }
+  return rules;
+}
+
 int test_hs7(const Args& args) {
   HeldRun run(args, 0x0002);
   std::mt19937_64& rng = run.bench.rng;
   Scoreboard& board = run.board;
+  enum Kind { kEqual, kDiffer, kTwoRuns };
+  struct Case {
+    TcpFlow flow;
+    uint32_t next = 0;
+    bool closed = false;
+    Kind kind = kEqual;
+    std::string name;
+    std::vector<std::string> reported, not_reported;
+  };
+  std::vector<Case> cases;
   try {
-    if (!run.start(args)) return finish(run.bench, args.test);
+    if (!run.start(args, split_rules())) return finish(run.bench, args.test);
     run.bench.egress.ready_probability = args.ready;
-    TcpFlow f = random_flow(rng, 80);
-    board.send(tcp_frame(f, 60, rng, 0x02));
-    uint32_t s = f.seq;
-    run.watch(f, "overtaking copy");
-    board.send(segment(f, s, filler(600, rng)));
-    board.send(segment(f, s + 650, place(rng, 50, {{5, "needle-one-q7"}})));
+
+    for (bool closed : {true, false})
+      for (Kind kind : {kEqual, kDiffer, kTwoRuns}) {
+        Case c;
+        c.flow = random_flow(rng, closed ? 81 : 80);
+        c.closed = closed;
+        c.kind = kind;
+        c.name = std::string(closed ? "fail closed" : "fail open") +
+                 (kind == kEqual ? ", equal copies" : kind == kDiffer ? ", differing copies" : ", two held runs");
+        board.send(tcp_frame(c.flow, 60, rng, 0x02));
+        board.send(segment(c.flow, c.flow.seq, filler(20, rng)));
+        c.next = c.flow.seq + 20;
+        run.watch(c.flow, c.name);
+        cases.push_back(c);
+      }
+
+    // the held segments, and each flow's resend
+    std::vector<std::vector<uint8_t>> resends;
+    for (Case& c : cases) {
+      std::string held = c.kind == kEqual ? filler(50, rng) : place(rng, 50, {{10, kSplitW}});
+      board.send(segment(c.flow, c.next + 50, held));
+      size_t length = c.kind == kTwoRuns ? 250 : 150;
+      std::string resend = place(rng, length, {{10, kSplitX}, {length - 40, kSplitZ}});
+      if (c.kind == kEqual) resend.replace(50, 50, held);
+      if (c.kind == kDiffer) resend.replace(60, 12, kSplitV);
+      if (c.kind == kTwoRuns) {
+        board.send(segment(c.flow, c.next + 150, filler(50, rng)));
+        resend.replace(110, 12, kSplitY);
+      }
+      resends.push_back(segment(c.flow, c.next, resend));
+      c.reported = {kSplitX, kSplitZ};
+      if (c.kind != kEqual) c.reported.push_back(kSplitW);
+      if (c.kind == kTwoRuns) c.reported.push_back(kSplitY);
+      if (c.kind == kDiffer) c.not_reported = {kSplitV};
+    }
     run.settle(2000);
-    run.wait_held(1, 20000);
-    board.send(segment(f, s + 600, place(rng, 150, {{60, "second-part-z4"}})));
-    board.send(segment(f, s + 750, filler(100, rng)));
+    uint64_t holding = run.bench.counter(kCounterHeld) - run.bench.counter(kCounterReinj);
+    if (holding != 8) run.bench.failures.add("setup: the design holds " + std::to_string(holding) + " segments, 8 expected");
+
+    // one resend at a time, so that every drain finds a free entry
+    for (size_t k = 0; k < cases.size(); k++)
+      for (int copy = 0; copy < (cases[k].closed ? 3 : 1); copy++) {
+        board.send(resends[k]);
+        run.settle(600);
+      }
+    for (Case& c : cases) {
+      uint32_t after = c.next + (c.kind == kTwoRuns ? 250 : 150);
+      board.send(segment(c.flow, after, filler(100, rng)));
+      board.send(segment(c.flow, after + 100, filler(100, rng)));
+    }
     run.settle(4000);
   } catch (const std::exception& e) {
     run.bench.failures.add(std::string("stopped: ") + e.what());
     return finish(run.bench, args.test);
   }
-  return run.finish_case(args);
+
+  // The model's reading of the rule, so that the checks below are not vacuous: the strings of
+  // the first copy are reported and the resend's own copy of held bytes is not
+  for (const Case& c : cases) {
+    const mw::Flow* flow = board.model().flow(model_key(c.flow));
+    auto found = [&](const std::string& string) {
+      if (!flow) return false;
+      for (const mw::Match& m : flow->matches) {
+        const mw::Content& content = board.model().rules().contents.at(m.content);
+        if (std::string(content.bytes.begin(), content.bytes.end()) == string) return true;
+      }
+      return false;
+    };
+    for (const std::string& string : c.reported)
+      if (!found(string)) run.bench.failures.add("model: " + c.name + " does not report " + string);
+    for (const std::string& string : c.not_reported)
+      if (found(string)) run.bench.failures.add("model: " + c.name + " reports " + string);
+  }
+
+  finish_checks(run.bench, board, 400000, &run.link);
+  board.check_counters(run.bench.counters());
+  held_cases::check_ordering_counters(run.bench, board);
+  held_cases::check_discontinuities(run.bench, board, run.log);
+  check_delivery(run.bench, board);
+  for (const auto& [key, name] : run.watched) check_stream(run.bench, board, run.stream, key, name);
+  return finish(run.bench, args.test);
+}
+
+// ---------------------------------------------------------------------------------------------
+// Split resend verdicts. As in test_hs7, one resend at a time over N+50 to N+99 held. X blocks
+// and Y drops, so pass 1 blocks one flow of each group (the held copy and the resend's copy are
+// then dropped as blocked) and saves the drop sequence on another (the copy is covered by it).
+// A flow of a third header rule has a header-only alert, which must be made once per frame.
+// Another flow also holds N+200 to N+299, so its resend N to N+249 is held with the entry N+100
+// to N+199, comes back after the run is held again, and stops at it. The last three resends
+// carry a FIN, a RST, or follow a copy with a MAC error.
+int test_split_verdict(const Args& args) {
+  HeldRun run(args, 0x0002);
+  std::mt19937_64& rng = run.bench.rng;
+  Scoreboard& board = run.board;
+  mw::RuleSet rules = split_rules();
+  for (uint32_t g = 0; g < 2; g++) {
+    rules.rules[10 * g + 4].action = mw::kVerdictBlock | mw::kActionAlert;
+    rules.rules[10 * g + 8].action = mw::kVerdictDrop;
+  }
+  mw::HeaderRule other = rules.headers[0];
+  other.id = 2;
+  other.dport_low = other.dport_high = 82;
+  rules.headers[2] = other;
+  mw::Rule header_only;
+  header_only.id = 30;
+  header_only.header = 2;
+  header_only.action = mw::kVerdictPass | mw::kActionAlert;
+  rules.rules[30] = header_only;
+  struct Case {
+    TcpFlow flow;
+    uint32_t next = 0;
+    std::string resend;
+    bool run_at_end = false;
+    uint8_t flags = 0x18;
+    bool bad_first = false;  // a copy with a MAC error goes first
+  };
+  std::vector<Case> cases;
+  try {
+    if (!run.start(args, rules)) return finish(run.bench, args.test);
+    run.bench.egress.ready_probability = args.ready;
+    auto add = [&](uint16_t port, const std::vector<std::pair<size_t, std::string>>& strings, bool run_at_end) {
+      Case c;
+      c.flow = random_flow(rng, port);
+      c.run_at_end = run_at_end;
+      board.send(tcp_frame(c.flow, 60, rng, 0x02));
+      board.send(segment(c.flow, c.flow.seq, filler(20, rng)));
+      c.next = c.flow.seq + 20;
+      c.resend = place(rng, run_at_end ? 250 : 150, strings);
+      cases.push_back(c);
+    };
+    for (uint16_t port : {uint16_t(80), uint16_t(81)}) {
+      add(port, {{10, kSplitX}}, false);
+      add(port, {{10, kSplitY}, {110, kSplitZ}}, false);
+    }
+    add(82, {{110, kSplitZ}}, false);
+    add(80, {{10, kSplitW}, {160, kSplitZ}}, true);
+    add(80, {{10, kSplitW}, {110, kSplitZ}}, false);
+    cases.back().flags = 0x19;
+    add(80, {{10, kSplitW}, {110, kSplitZ}}, false);
+    cases.back().flags = 0x1C;
+    add(80, {{10, kSplitW}, {110, kSplitZ}}, false);
+    cases.back().bad_first = true;
+    for (Case& c : cases) {
+      board.send(segment(c.flow, c.next + 50, filler(50, rng)));
+      if (c.run_at_end) board.send(segment(c.flow, c.next + 200, filler(100, rng)));
+    }
+    run.settle(2000);
+    for (Case& c : cases) {
+      if (c.bad_first) {
+        board.send(segment(c.flow, c.next, c.resend, c.flags), true);
+        run.settle(600);
+      }
+      board.send(segment(c.flow, c.next, c.resend, c.flags));
+      run.settle(600);
+    }
+    for (Case& c : cases)
+      if (c.flags == 0x18) board.send(segment(c.flow, c.next + (c.run_at_end ? 300 : 150), filler(100, rng)));
+    run.settle(4000);
+  } catch (const std::exception& e) {
+    run.bench.failures.add(std::string("stopped: ") + e.what());
+    return finish(run.bench, args.test);
+  }
+
+  // the cases the model must make: two blocked flows of three drops each, two covered copies
+  const auto& expected = board.model().counters();
+  if (expected[mw::evt::kVdtDropBlocked] != 6 || expected[mw::evt::kVdtDropTcp] != 2)
+    run.bench.failures.add("setup: the model drops " + std::to_string(expected[mw::evt::kVdtDropBlocked]) +
+                           " frames as blocked and " + std::to_string(expected[mw::evt::kVdtDropTcp]) +
+                           " by the drop sequence, 6 and 2 expected");
+  printf("model: VDT_DROP_BLOCKED %lu, VDT_DROP_TCP %lu, VDT_ALERT %lu, holds %lu\n",
+         (unsigned long)expected[mw::evt::kVdtDropBlocked], (unsigned long)expected[mw::evt::kVdtDropTcp],
+         (unsigned long)expected[mw::evt::kVdtAlert], (unsigned long)board.model().holds_made());
+  finish_checks(run.bench, board, 400000, &run.link);
+  board.check_counters(run.bench.counters());
+  held_cases::check_ordering_counters(run.bench, board);
+  held_cases::check_discontinuities(run.bench, board, run.log);
+  return finish(run.bench, args.test);
+}
+
+// ---------------------------------------------------------------------------------------------
+// Split resend whose drain waits. Four other flows drain while pass 1 of each resend is
+// decided, so its END cannot start the drain. Flow A (fail open) holds N+50 to N+99, flow B
+// (fail closed) also N+200 to N+299, and their resends N to N+149 and N to N+249 are held for
+// N+100 on. Once the drains have ended, the sender resends once more. That copy lies wholly in
+// held bytes at next, so it is a retransmission, and its END starts the drain, which ranks by
+// offset. B's frame then comes back ahead of its run and is scanned to its end
+// (``mw_tro.rst``, Split resend).
+int test_split_wait(const Args& args) {
+  HeldRun run(args, 0x0002);
+  std::mt19937_64& rng = run.bench.rng;
+  Scoreboard& board = run.board;
+  std::vector<uint64_t> first_ids;
+  try {
+    if (!run.start(args, split_rules())) return finish(run.bench, args.test);
+    run.bench.egress.ready_probability = args.ready;
+    BusyDrains busy;
+    busy.hold(board, rng, 80);
+    TcpFlow a = random_flow(rng, 80), b = random_flow(rng, 81);
+    std::vector<std::pair<TcpFlow*, std::vector<uint8_t>>> resends;
+    for (TcpFlow* f : {&a, &b}) {
+      bool run_at_end = f == &b;
+      board.send(tcp_frame(*f, 60, rng, 0x02));
+      uint32_t s = f->seq;
+      board.send(segment(*f, s, filler(20, rng)));
+      board.send(segment(*f, s + 70, place(rng, 50, {{10, kSplitW}})));
+      if (run_at_end) board.send(segment(*f, s + 220, filler(100, rng)));
+      size_t length = run_at_end ? 250 : 150;
+      resends.push_back({f, segment(*f, s + 20, place(rng, length, {{10, kSplitX}, {length - 40, kSplitZ}}))});
+    }
+    run.settle(3000);
+    run.wait_held(19, 20000);
+
+    busy.close(board, rng);
+    board.model().drains_taken(true);
+    for (auto& [f, frame] : resends) first_ids.push_back(board.send(frame));
+    run.settle(0);
+    run.wait_held(5, 100000);
+    run.bench.run(2000);
+    board.model().drains_taken(false);
+    for (auto& [f, frame] : resends) busy.check_taken(run.bench, run.log, *f, f->seq + 20, "the resend");
+
+    for (auto& [f, frame] : resends) {
+      board.send(frame);
+      run.settle(3000);
+    }
+    for (auto& [f, frame] : resends) board.send(segment(*f, model_next(board, *f), filler(100, rng)));
+    run.settle(4000);
+  } catch (const std::exception& e) {
+    run.bench.failures.add(std::string("stopped: ") + e.what());
+    return finish(run.bench, args.test);
+  }
+  for (uint64_t id : first_ids)
+    if (board.split_passes(id).size() != 1)
+      run.bench.failures.add("setup: the model splits frame " + std::to_string(id) + " " +
+                             std::to_string(board.split_passes(id).size()) + " times, once expected");
+  finish_checks(run.bench, board, 400000, &run.link);
+  board.check_counters(run.bench.counters());
+  held_cases::check_ordering_counters(run.bench, board);
+  held_cases::check_discontinuities(run.bench, board, run.log);
+  return finish(run.bench, args.test);
 }
 
 // ---------------------------------------------------------------------------------------------
@@ -908,6 +1176,8 @@ int test_aging_rate(const Args& args) {
 int run(const Args& args) {
   if (args.test == "hs6") return test_hs6(args);
   if (args.test == "hs7") return test_hs7(args);
+  if (args.test == "split-verdict") return test_split_verdict(args);
+  if (args.test == "split-wait") return test_split_wait(args);
   if (args.test == "hs8") return test_hs8(args);
   if (args.test == "hs9") return test_hs9(args);
   if (args.test == "hs13") return test_hs13(args);
