@@ -81,6 +81,7 @@ module mw_tro_chk #(
 
     // Internal: the stage-3 decision against the slice it reads
     input logic [235:0] tro_slice_s3,
+    input logic         tro_has_slot,
     input logic [  2:0] tro_dec_act,
     input logic [ 15:0] tro_dec_stream,
     input logic [ 13:0] tro_dec_scan_len,
@@ -278,8 +279,10 @@ module mw_tro_chk #(
 
   a_held_apart :
   assert property (HOLD != 0 && tro_wr_en |-> held_apart);
+  // A packet without a slot has no slice of its own, and the RAM then
+  // returns whatever its slot field addresses
   a_scan_not_held :
-  assert property (HOLD != 0 && tro_valid_s3 && tro_start_s3 && !tro_defer_s3 &&
+  assert property (HOLD != 0 && tro_valid_s3 && tro_start_s3 && tro_has_slot && !tro_defer_s3 &&
       tro_dec_act == TroScan |-> scan_clear);
 
   // The index of a stale FLUSH has gone to the allocator before the next one
@@ -446,6 +449,7 @@ bind mw_tro mw_tro_chk #(
     .tro_advance      (tro_advance),
     .tro_msg_wait     (tro_msg_wait),
     .tro_slice_s3     (tro_slice_s3),
+    .tro_has_slot     (tro_has_slot),
     .tro_dec_act      (tro_act),
     .tro_dec_stream   (tro_stream_off[15:0]),
     .tro_dec_scan_len (tro_scan_len),
