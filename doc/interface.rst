@@ -87,7 +87,8 @@ Ports
    * - ``irq``
      - out
      - 1
-     - Interrupt, level, high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero
+     - Interrupt, level, high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero. It is driven
+       from a flop, so it changes only at a rising edge of ``clk``
 
 Frames on ``s_axis`` carry no FCS. A frame may be 60 to 9,216 bytes long. Each frame is
 forwarded on ``m_axis`` exactly once or dropped, and dropped frames are counted by reason.

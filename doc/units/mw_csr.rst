@@ -44,10 +44,11 @@ Ports
      - in
      - 1, 8
      - The END of a held frame with this stamp passed mw_vdt
-   * - ``swap_irq``
+   * - ``swap_irq_next``
      - out
      - 1
-     - ``IRQ_STATUS`` bit 2 and ``IRQ_ENABLE`` bit 2, joined with mw_hif's ``irq`` at the top
+     - ``IRQ_STATUS`` bit 2 and ``IRQ_ENABLE`` bit 2 as they will be after the coming edge, for
+       mw_hif's ``irq`` flop
    * - ``csr_evt``
      - out
      - 2
@@ -71,7 +72,8 @@ Ports
    * - ``alert_*``, ``mirror_*``, ``irq_*``
      - out, in
      -
-     - Ring registers for mw_hif and its status back
+     - Ring registers for mw_hif and its status back. ``irq_enable_next`` gives ``IRQ_ENABLE``
+       bits 1:0 as they will be after the coming edge
    * - ``init_done``
      - in
      - 1
@@ -175,14 +177,15 @@ and data, with random ``bready`` and ``rready``. The expected value of every reg
 from the register map written into the testbench: implemented bits, reset values, access kind
 and byte strobes. It checks every register after reset (with a write and two reads offered
 in the first cycle), each register written and read back with full and partial strobes, the
-register outputs after every write, every table-write pulse field by field against the
+register outputs after every write, ``irq_enable_next`` in every cycle against the cycle in
+which a write of ``IRQ_ENABLE`` completes, every table-write pulse field by field against the
 registers at the command, the ``FLOW_START`` and ``IRQ_STATUS`` pulses, that ``CONTROL.SWAP``
 changes nothing, the tick period at several ``TICK_DIV`` values and at the reset value, and
 ``time_now``. The swap part acts as mw_prs and mw_vdt: it stamps frames at random rates with
 the epoch seen in the previous cycle and finishes them after random delays through both done
 ports. It checks that a swap taken changes ``EPOCH`` and ``ACTIVE_BANK`` by the write response,
-that ``STATUS.SWAP_PENDING`` reads set until the drain, that the drain interrupt never rises
-while a frame of the old epoch is in flight and rises within six cycles after the last one
+that ``STATUS.SWAP_PENDING`` reads set until the drain, that the drain interrupt (as the pin
+flop shows it, one edge after ``swap_irq_next``) never rises while a frame of the old epoch is in flight and rises within six cycles after the last one
 leaves, that one to three swaps written while a frame of the old epoch is held for 400 cycles
 are refused, that the swap and refusal events match the model's counts, and that a reset in
 mid-swap followed by a swap in the first cycle starts again from epoch 0. Events are driven at

@@ -53,10 +53,15 @@ Ports
      - in
      - 64, 5, 16
      - Mirror ring registers from mw_csr
-   * - ``irq_count``, ``irq_timer``, ``irq_enable``, ``irq_ack``
+   * - ``irq_count``, ``irq_timer``, ``irq_ack``
      - in
-     - 16, 16, 2, 2
+     - 16, 16, 2
      - Moderation registers, ``irq_ack`` pulses with the bits software wrote as 1
+   * - ``irq_enable_next``, ``swap_irq_next``
+     - in
+     - 2, 1
+     - ``IRQ_ENABLE`` bits 1:0 and the enabled drain interrupt, as they will be after the
+       coming edge
    * - ``alert_prod``, ``mirror_prod``, ``irq_status``
      - out
      - 16, 16, 2
@@ -64,7 +69,7 @@ Ports
    * - ``irq``
      - out
      - 1
-     - ``|(irq_status & irq_enable)``
+     - Interrupt pin, a flop holding ``IRQ_STATUS & IRQ_ENABLE`` of the current cycle
    * - ``evt``
      - out
      - 7
@@ -219,6 +224,14 @@ of the clear counts toward the next interrupt. Records written before a clear do
 again, so software should read ``ALERT_PROD`` after it clears the bit. Bit 1 works the same
 way for the mirror ring, counting completion B responses.
 
+The ``irq`` pin is sampled by an interrupt controller in its own clock domain, so it must never
+glitch between edges. We drive it from one flop and load that flop with the values that the
+three status bits and ``IRQ_ENABLE`` take at the same edge. Each moderator gives its
+next status bit, and mw_csr gives the next ``IRQ_ENABLE`` bits and the next enabled drain
+interrupt. The pin therefore equals ``IRQ_STATUS & IRQ_ENABLE`` in every cycle, with no added
+delay. For example, when bit 0 is cleared in the cycle in which the drain interrupt is
+set, the pin stays high through the edge.
+
 Events
 ------
 
@@ -263,12 +276,15 @@ and stores a record when it answers OKAY. A software model consumes records at r
 checks that every slot below ``ALERT_PROD`` holds the expected record. The testbench checks
 that each record is either written to the next slot at the right address or dropped, and a
 drop only when the ring was full; that no write lands on an unconsumed slot; that
-``ALERT_PROD`` follows the B responses; the event counts; and ``IRQ_STATUS`` cycle by cycle
-against the moderation rule. Phases cover a record in the first cycle after reset, a ring at
-an address with unaligned low bits, filling until full, heavy backpressure with 200-cycle B
-latency, error responses, interrupts by count with random clears and by timer,
-``IRQ_COUNT`` = 0, a ring of 2^15 records filled to overflow with ``ALERT_SIZE_LOG2`` = 16, and
-random traffic with resets in mid-traffic. The test runs at ``WRITES_MAX`` 256 and 2.
+``ALERT_PROD`` follows the B responses; the event counts; and ``IRQ_STATUS`` and the ``irq``
+pin cycle by cycle against the moderation rule, with the bench acting as mw_csr for
+``IRQ_ENABLE`` and the drain interrupt. Phases cover a record in the first cycle after reset,
+a ring at an address with unaligned low bits, filling until full, heavy backpressure with
+200-cycle B latency, error responses, interrupts by count with random clears and by timer,
+``IRQ_COUNT`` = 0, the pin with ``IRQ_ENABLE`` bit 0 cleared in the cycle bit 0 rises and
+with bit 0 cleared in the cycle a random drain interrupt rises (at least 25 of each), a ring
+of 2^15 records filled to overflow with ``ALERT_SIZE_LOG2`` = 16, and random traffic with
+resets in mid-traffic. The test runs at ``WRITES_MAX`` 256 and 2.
 
 The mirror test (``test_hif_mirror.cpp``, run by the same target) adds a packet buffer model
 that answers cell reads two cycles after the grant, frees a frame's cells at ``mir_done`` and
@@ -295,6 +311,10 @@ in flight at once), and six resets in mid-copy
 with a request and an alert offered in the first cycle after each. At least ten reads of
 several beats are required. The
 mirror interrupt is checked at count 1 and the event counts at the end.
+
+A cycle-based simulator cannot show a glitch, so ``make test-hif-pin`` checks the structure
+instead. Yosys reads the full design, flattens it and requires the ``irq`` port of mw_top to be
+driven by the Q output of one flop with asynchronous reset.
 
 The checker ``mw_hif_chk`` holds the AXI master rules (burst form, no burst across 4 KiB,
 contiguous strobes only in a last beat, reads of at most eight beats within 4 KiB), the link

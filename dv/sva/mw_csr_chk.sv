@@ -35,7 +35,7 @@ module mw_csr_chk (
     input logic [15:0] csr_flight_0,
     input logic [15:0] csr_flight_1,
     input logic [15:0] csr_flight_old,
-    input logic        swap_irq
+    input logic        swap_irq_next
 );
 
   default clocking @(posedge clk);
@@ -108,7 +108,7 @@ module mw_csr_chk (
   c_swap_refused_window :
   cover property (csr_swap_pending_q && csr_flight_old > 16'd4);
   c_swap_irq :
-  cover property (swap_irq);
+  cover property (swap_irq_next);
 
   c_write_read_together :
   cover property (s_axil_bvalid && s_axil_rvalid);
@@ -149,5 +149,5 @@ bind mw_csr mw_csr_chk u_chk (
     .csr_flight_0      (csr_flight_0),
     .csr_flight_1      (csr_flight_1),
     .csr_flight_old    (csr_flight_old),
-    .swap_irq          (swap_irq)
+    .swap_irq_next     (swap_irq_next)
 );

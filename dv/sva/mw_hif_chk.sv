@@ -37,7 +37,8 @@ module mw_hif_chk #(
     input logic         pbf_req_valid,
     input logic [ 15:0] mirror_prod,
     input logic [ 15:0] alert_cons,
-    input logic [  1:0] irq_enable,
+    input logic [  1:0] irq_enable_next,
+    input logic         swap_irq_next,
     input logic [ 15:0] alert_prod,
     input logic [  1:0] irq_status,
     input logic         irq,
@@ -201,9 +202,22 @@ module mw_hif_chk #(
   a_evt_dropped :
   assert property (evt[1] == $past(hif_drop));
 
-  // Interrupt
+  // Interrupt, with IRQ_ENABLE and the enabled drain interrupt of this cycle
+  // taken from the next values of mw_csr
+  logic [1:0] enable_now;
+  logic       swap_now;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_now <= 2'd0;
+      swap_now   <= 1'b0;
+    end else begin
+      enable_now <= irq_enable_next;
+      swap_now   <= swap_irq_next;
+    end
+  end
+
   a_irq_line :
-  assert property (irq == |(irq_status & irq_enable));
+  assert property (irq == (|(irq_status & enable_now) || swap_now));
   a_irq_rise_pending :
   assert property ($rose(irq_status[0]) |-> $past(hif_irq_pending != 16'd0));
 
@@ -283,7 +297,8 @@ bind mw_hif mw_hif_chk #(
     .pbf_req_valid       (pbf_req_valid),
     .mirror_prod         (mirror_prod),
     .alert_cons          (alert_cons),
-    .irq_enable          (irq_enable),
+    .irq_enable_next     (irq_enable_next),
+    .swap_irq_next       (swap_irq_next),
     .alert_prod          (alert_prod),
     .irq_status          (irq_status),
     .irq                 (irq),

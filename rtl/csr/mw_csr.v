@@ -34,7 +34,7 @@ module mw_csr (
     done_epoch,
     held_done_valid,
     held_done_epoch,
-    swap_irq,
+    swap_irq_next,
     parse_action,
     fail_mode,
     hold_timeout,
@@ -58,7 +58,7 @@ module mw_csr (
     mirror_post,
     irq_count,
     irq_timer,
-    irq_enable,
+    irq_enable_next,
     irq_ack,
     alert_prod,
     mirror_prod,
@@ -109,7 +109,7 @@ module mw_csr (
   input wire [EPOCH_W-1:0] done_epoch;
   input wire held_done_valid;
   input wire [EPOCH_W-1:0] held_done_epoch;
-  output wire swap_irq;
+  output wire swap_irq_next;
 
   // Configuration
   output wire parse_action;
@@ -135,7 +135,7 @@ module mw_csr (
   output wire [15:0] mirror_post;
   output wire [15:0] irq_count;
   output wire [15:0] irq_timer;
-  output wire [1:0] irq_enable;
+  output wire [1:0] irq_enable_next;
   output wire [1:0] irq_ack;
 
   // Status
@@ -397,6 +397,11 @@ module mw_csr (
   wire [MAP_WORDS-1:0] csr_wr_hit = (csr_wr_fire && csr_wr_in_map) ?
       ({{(MAP_WORDS - 1) {1'b0}}, 1'b1} << csr_wr_word) : {MAP_WORDS{1'b0}};
 
+  // IRQ_ENABLE takes its bits straight from byte 0 rather than through the
+  // read-back mux, because its next value feeds the interrupt pin's flop in mw_hif
+  wire [IRQ_BITS-1:0] csr_irq_enable_next = (csr_wr_hit[W_IRQ_ENABLE] && csr_wr_low_byte) ?
+      csr_w_data[IRQ_BITS-1:0] : csr_irq_enable_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_parse_action_q <= 1'b0;
@@ -455,7 +460,7 @@ module mw_csr (
       if (csr_wr_hit[W_ALERT_CONS]) csr_alert_cons_q <= csr_wr_value[15:0];
       if (csr_wr_hit[W_IRQ_COUNT]) csr_irq_count_q <= csr_wr_value[15:0];
       if (csr_wr_hit[W_IRQ_TIMER]) csr_irq_timer_q <= csr_wr_value[15:0];
-      if (csr_wr_hit[W_IRQ_ENABLE]) csr_irq_enable_q <= csr_wr_value[IRQ_BITS-1:0];
+      csr_irq_enable_q <= csr_irq_enable_next;
       if (csr_wr_hit[W_MIRROR_BASE_LO]) csr_mirror_base_q[31:0] <= csr_wr_value;
       if (csr_wr_hit[W_MIRROR_BASE_HI]) csr_mirror_base_q[63:32] <= csr_wr_value;
       if (csr_wr_hit[W_MIRROR_SIZE_LOG2]) csr_mirror_size_log2_q <= csr_wr_value[4:0];
@@ -521,6 +526,9 @@ module mw_csr (
   wire csr_swap_take = csr_swap_req && !csr_swap_pending_q;
   wire csr_swap_refuse = csr_swap_req && csr_swap_pending_q;
 
+  // A drain in the cycle of the clear raises the bit again
+  wire csr_swap_irq_next = csr_drained || (csr_swap_irq_q && !csr_swap_ack);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_epoch_q <= {EPOCH_W{1'b0}};
@@ -542,20 +550,16 @@ module mw_csr (
         csr_swap_pending_q <= 1'b0;
       end
 
-      // A drain in the cycle of the clear raises the bit again
-      if (csr_drained) begin
-        csr_swap_irq_q <= 1'b1;
-      end else if (csr_swap_ack) begin
-        csr_swap_irq_q <= 1'b0;
-      end
+      csr_swap_irq_q <= csr_swap_irq_next;
 
       csr_evt_q[EV_SWAP] <= csr_swap_take;
       csr_evt_q[EV_SWAP_REFUSED] <= csr_swap_refuse;
     end
   end
 
-  assign swap_irq = csr_swap_irq_q && csr_irq_enable_q[IRQ_SWAP];
-  assign csr_evt  = csr_evt_q;
+  // mw_hif registers the interrupt pin from these next-cycle values
+  assign swap_irq_next = csr_swap_irq_next && csr_irq_enable_next[IRQ_SWAP];
+  assign csr_evt = csr_evt_q;
 
   // ---------------------------------------------------------------------------
   // Tick and time
@@ -693,7 +697,7 @@ module mw_csr (
   assign mirror_post = csr_mirror_post_q;
   assign irq_count = csr_irq_count_q;
   assign irq_timer = csr_irq_timer_q;
-  assign irq_enable = csr_irq_enable_q[1:0];
+  assign irq_enable_next = csr_irq_enable_next[1:0];
   assign irq_ack = csr_irq_ack_q;
 
   // Units select their bank by bit 0 of the epoch. The low address bits are

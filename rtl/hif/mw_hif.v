@@ -61,7 +61,8 @@ module mw_hif (
     mirror_post,
     irq_count,
     irq_timer,
-    irq_enable,
+    irq_enable_next,
+    swap_irq_next,
     irq_ack,
     alert_prod,
     mirror_prod,
@@ -134,12 +135,13 @@ module mw_hif (
   input wire [15:0] mirror_post;
   input wire [15:0] irq_count;
   input wire [15:0] irq_timer;
-  input wire [1:0] irq_enable;
+  input wire [1:0] irq_enable_next;
+  input wire swap_irq_next;
   input wire [1:0] irq_ack;
   output wire [15:0] alert_prod;
   output wire [15:0] mirror_prod;
   output wire [1:0] irq_status;
-  output wire irq;
+  output reg irq;
 
   output wire [6:0] evt;
 
@@ -486,30 +488,50 @@ module mw_hif (
 
   wire hif_irq_alert;
   wire hif_irq_mirror;
+  wire hif_irq_alert_next;
+  wire hif_irq_mirror_next;
 
   mw_hif_moderate u_alert_irq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .written  (hif_b_done),
-      .irq_count(irq_count),
-      .irq_timer(irq_timer),
-      .ack      (irq_ack[0]),
-      .status   (hif_irq_alert)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .written    (hif_b_done),
+      .irq_count  (irq_count),
+      .irq_timer  (irq_timer),
+      .ack        (irq_ack[0]),
+      .status     (hif_irq_alert),
+      .status_next(hif_irq_alert_next)
   );
 
   mw_hif_moderate u_mirror_irq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .written  (hif_mir_b_done),
-      .irq_count(irq_count),
-      .irq_timer(irq_timer),
-      .ack      (irq_ack[1]),
-      .status   (hif_irq_mirror)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .written    (hif_mir_b_done),
+      .irq_count  (irq_count),
+      .irq_timer  (irq_timer),
+      .ack        (irq_ack[1]),
+      .status     (hif_irq_mirror),
+      .status_next(hif_irq_mirror_next)
   );
 
   assign alert_prod = hif_prod;
   assign irq_status = {hif_irq_mirror, hif_irq_alert};
-  assign irq = |(irq_status & irq_enable);
+
+  // Interrupt pin
+  //
+  // An interrupt controller samples the pin in its own clock domain, so we drive
+  // it from one flop. The flop loads the values that the status and enable bits
+  // take at the same edge, so the pin still equals IRQ_STATUS & IRQ_ENABLE in
+  // every cycle.
+  wire hif_irq_next = |({hif_irq_mirror_next, hif_irq_alert_next} & irq_enable_next) ||
+      swap_irq_next;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq <= 1'b0;
+    end else begin
+      irq <= hif_irq_next;
+    end
+  end
 
   assign mirror_prod = hif_mir_prod;
 

@@ -10,7 +10,8 @@ module mw_hif_moderate (
     irq_count,
     irq_timer,
     ack,
-    status
+    status,
+    status_next
 );
 
   localparam integer TIMER_W = 24;
@@ -23,6 +24,7 @@ module mw_hif_moderate (
   input wire [15:0] irq_timer;
   input wire ack;
   output reg status;
+  output wire status_next;
 
   reg [15:0] mod_pending;
   reg [TIMER_W-1:0] mod_elapsed;
@@ -31,6 +33,9 @@ module mw_hif_moderate (
   wire mod_count_hit = mod_waiting && (mod_pending >= irq_count);
   wire mod_timer_hit = mod_waiting && (irq_timer != 16'd0) &&
       (mod_elapsed[TIMER_W-1:TIMER_UNIT_LOG2] >= irq_timer);
+
+  // The clear wins over a hit in the same cycle
+  assign status_next = !ack && (status || mod_count_hit || mod_timer_hit);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -50,11 +55,7 @@ module mw_hif_moderate (
         mod_elapsed <= mod_elapsed + 1'b1;
       end
 
-      if (ack) begin
-        status <= 1'b0;
-      end else if (mod_count_hit || mod_timer_hit) begin
-        status <= 1'b1;
-      end
+      status <= status_next;
     end
   end
 

@@ -359,8 +359,7 @@ module mw_top #(
   wire [     EPOCH_W-1:0] vdt_done_epoch;
   wire                    vdt_held_done_valid;
   wire [     EPOCH_W-1:0] vdt_held_done_epoch;
-  wire                    csr_swap_irq;
-  wire                    hif_irq;
+  wire                    csr_swap_irq_next;
   wire [             1:0] csr_evt;
 
   // Control and status
@@ -393,7 +392,7 @@ module mw_top #(
   wire [            15:0] csr_mirror_post;
   wire [            15:0] csr_irq_count;
   wire [            15:0] csr_irq_timer;
-  wire [             1:0] csr_irq_enable;
+  wire [             1:0] csr_irq_enable_next;
   wire [             1:0] csr_irq_ack;
   wire [            15:0] hif_alert_prod;
   wire [            15:0] hif_mirror_prod;
@@ -985,12 +984,13 @@ module mw_top #(
       .mirror_post     (csr_mirror_post),
       .irq_count       (csr_irq_count),
       .irq_timer       (csr_irq_timer),
-      .irq_enable      (csr_irq_enable),
+      .irq_enable_next (csr_irq_enable_next),
+      .swap_irq_next   (csr_swap_irq_next),
       .irq_ack         (csr_irq_ack),
       .alert_prod      (hif_alert_prod),
       .mirror_prod     (hif_mirror_prod),
       .irq_status      (hif_irq_status),
-      .irq             (hif_irq),
+      .irq             (irq),
       .evt             (hif_evt)
   );
 
@@ -1026,7 +1026,7 @@ module mw_top #(
       .done_epoch      (vdt_done_epoch),
       .held_done_valid (vdt_held_done_valid),
       .held_done_epoch (vdt_held_done_epoch),
-      .swap_irq        (csr_swap_irq),
+      .swap_irq_next   (csr_swap_irq_next),
       .parse_action    (csr_parse_action),
       .fail_mode       (csr_fail_mode),
       .hold_timeout    (csr_hold_timeout),
@@ -1050,7 +1050,7 @@ module mw_top #(
       .mirror_post     (csr_mirror_post),
       .irq_count       (csr_irq_count),
       .irq_timer       (csr_irq_timer),
-      .irq_enable      (csr_irq_enable),
+      .irq_enable_next (csr_irq_enable_next),
       .irq_ack         (csr_irq_ack),
       .alert_prod      (hif_alert_prod),
       .mirror_prod     (hif_mirror_prod),
@@ -1059,9 +1059,6 @@ module mw_top #(
       .evt             (all_evt),
       .csr_evt         (csr_evt)
   );
-
-  // The drain interrupt joins the ring interrupts of mw_hif
-  assign irq = hif_irq || csr_swap_irq;
 
   // DRAM port
   mw_mem u_mem (

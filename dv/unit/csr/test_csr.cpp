@@ -155,6 +155,11 @@ class Bench {
   unsigned old_epoch = 0;
   uint64_t old_last_done = 0;
   bool swap_irq = false;
+  // The drain interrupt as mw_hif's pin flop shows it, one edge after swap_irq_next
+  bool swap_pin = false;
+  // IRQ_ENABLE in this cycle, and a write of it with the cycle in which it completes
+  unsigned enable_reg = 0, enable_new = 0;
+  uint64_t enable_fire = UINT64_MAX;
   uint64_t drain_due = 0;
   unsigned swaps_expected = 0, refusals_expected = 0;
   unsigned swaps_seen = 0, refusals_seen = 0, drains_seen = 0;
@@ -247,6 +252,9 @@ class Bench {
     epoch = 0;
     swap_pending = false;
     swap_irq = false;
+    swap_pin = false;
+    enable_reg = 0;
+    enable_fire = UINT64_MAX;
     drain_due = 0;
     epoch_last_cycle = 0;
     frames.clear();
@@ -272,6 +280,11 @@ class Bench {
       if (op.addr == 0x028 && regs[op.addr] != old) {
         tick_div_since = regs[op.addr];
         tick_div_changed = cycle;
+      }
+      if (op.addr == 0x0A0) {
+        // A write completes in the cycle after both its address and data are held
+        enable_new = regs[0x0A0];
+        enable_fire = cycle + 1;
       }
       return;
     }
@@ -322,7 +335,7 @@ class Bench {
       top->clk = 0;
       top->eval();
       if (top->s_axil_awready || top->s_axil_wready || top->s_axil_arready || top->s_axil_bvalid ||
-          top->s_axil_rvalid || top->tbl_valid || top->swap_irq || top->csr_evt) {
+          top->s_axil_rvalid || top->tbl_valid || top->swap_irq_next || top->csr_evt) {
         fail("ready or valid in reset", 0, 1);
       }
       top->clk = 1;
@@ -432,7 +445,6 @@ class Bench {
     expect("alert_cons", regs[0x090], top->alert_cons);
     expect("irq_count", regs[0x094], top->irq_count);
     expect("irq_timer", regs[0x098], top->irq_timer);
-    expect("irq_enable", regs[0x0A0] & 3u, top->irq_enable);
     expect("mirror_base", base64(0x0C0), top->mirror_base);
     expect("mirror_size_log2", regs[0x0C8], top->mirror_size_log2);
     expect("mirror_post", regs[0x0D0], top->mirror_post);
@@ -539,8 +551,8 @@ class Bench {
     if (top->csr_evt & 2u) refusals_seen++;
     if (swap_pending && (regs[0x0A0] & 4u)) {
       bool old_left = in_flight(old_epoch) == 0;
-      if (top->swap_irq && !old_left) fail("drain interrupt with old frames in flight", in_flight(old_epoch), 1);
-      if (top->swap_irq) {
+      if (swap_pin && !old_left) fail("drain interrupt with old frames in flight", in_flight(old_epoch), 1);
+      if (swap_pin) {
         swap_pending = false;
         swap_irq = true;
         drains_seen++;
@@ -650,6 +662,12 @@ class Bench {
     }
 
     epoch_last_cycle = top->epoch;
+
+    // IRQ_ENABLE as it will be after this edge, for mw_hif's pin flop
+    unsigned enable_next = enable_fire == cycle ? enable_new : enable_reg;
+    expect("irq_enable_next", enable_next & 3u, top->irq_enable_next);
+    enable_reg = enable_next;
+    swap_pin = top->swap_irq_next;
 
     // Count the events we drove, after the checks of this cycle
     for (int h = 0; h + 1 < kHistory; h++) {

@@ -4,8 +4,8 @@
 // order after a random latency, sometimes with SLVERR, and stores the data
 // when it sends an OKAY. A software model consumes records from the ring and
 // moves ALERT_CONS. Every record sent in must be written to the next slot or
-// dropped, and a drop is legal only when the ring was full. The interrupt is
-// checked cycle by cycle against the moderation rule.
+// dropped, and a drop is legal only when the ring was full. The interrupt
+// status and the irq pin are checked cycle by cycle against the moderation rule.
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -98,9 +98,16 @@ class Bench {
   uint64_t total_written = 0, total_dropped = 0;
   uint64_t last_progress = 0;
 
-  // Interrupt model
+  // Interrupt model. The bench stands in for mw_csr: irq_enable is IRQ_ENABLE as
+  // software writes it, applied at the next edge, and swap_next is the enabled
+  // drain interrupt of the next cycle.
   unsigned irq_count = 1, irq_timer = 0;
   unsigned irq_enable = 1;
+  unsigned enable_now = 0;
+  bool swap_next = false, swap_now = false;
+  int swap_percent = 0;
+  bool drop_enable_at_rise = false, ack_at_swap_rise = false;
+  unsigned enable_drops = 0, acks_at_swap = 0;
   uint32_t pending = 0;
   uint64_t first_b = 0;
   uint64_t set_at = UINT64_MAX;
@@ -130,6 +137,8 @@ class Bench {
     pending = 0;
     set_at = UINT64_MAX;
     irq_status_prev = false;
+    enable_now = 0;
+    swap_next = swap_now = false;
     last_progress = cycle;
   }
 
@@ -140,6 +149,7 @@ class Bench {
     top->m_axi_wready = 0;
     top->m_axi_bvalid = 0;
     top->irq_ack = 0;
+    top->swap_irq_next = 0;
     for (int i = 0; i < cycles; i++) {
       top->clk = 0;
       top->eval();
@@ -169,7 +179,16 @@ class Bench {
     top->alert_cons = cons;
     top->irq_count = irq_count;
     top->irq_timer = irq_timer;
-    top->irq_enable = irq_enable;
+    top->irq_enable_next = irq_enable;
+    top->swap_irq_next = swap_next;
+  }
+
+  // Whether the model sets IRQ_STATUS bit 0 at the coming edge: the count and
+  // the timer are compared every cycle, and a clear wins
+  bool status_sets() const {
+    if (ack_now || set_at <= cycle || pending == 0) return false;
+    if (pending >= std::max(irq_count, 1u)) return true;
+    return irq_timer != 0 && cycle >= first_b + 1 + 256ull * irq_timer;
   }
 
   // A write reaches the host: it must be the next record not dropped
@@ -233,6 +252,26 @@ class Bench {
   }
 
   void step() {
+    // Drain interrupt: a random level, held low while a clear of IRQ_ENABLE waits.
+    // The two cases where gates between flops could glitch are made on purpose: bit 0
+    // cleared as the drain interrupt rises, and IRQ_ENABLE bit 0 cleared as bit 0 rises.
+    if (drop_enable_at_rise) {
+      swap_next = false;
+    } else if (chance(swap_percent)) {
+      swap_next = !swap_next;
+    }
+    bool status_now = set_at <= cycle;
+    if (ack_at_swap_rise && status_now && (enable_now & 1u) && !swap_now && !ack_now) {
+      swap_next = true;
+      ack_now = true;
+      ack_at_swap_rise = false;
+      acks_at_swap++;
+    }
+    if (drop_enable_at_rise && !swap_now && (enable_now & 1u) && status_sets()) {
+      irq_enable &= ~1u;
+      drop_enable_at_rise = false;
+      enable_drops++;
+    }
     configure();
 
     // Source
@@ -269,7 +308,7 @@ class Bench {
     bool expected_status = set_at <= cycle;
     expect("irq_status bit 0", expected_status, status);
     expect("irq_status bit 1", 0, (top->irq_status >> 1) & 1u);
-    expect("irq", status && (irq_enable & 1u), top->irq);
+    expect("irq", (expected_status && (enable_now & 1u)) || swap_now, top->irq);
     if (status && !irq_status_prev) irq_rises++;
     irq_status_prev = status;
     expect("mirror_prod", 0, top->mirror_prod);
@@ -334,13 +373,9 @@ class Bench {
     }
     if (top->m_axi_bvalid && !top->m_axi_bready) fail("bready low", 1, 0);
 
-    // Interrupt model. The count and the timer are compared every cycle, the
-    // clear restarts both, and a record in the cycle of the clear counts
-    // toward the next interrupt.
-    if (pending > 0 && pending >= std::max(irq_count, 1u)) set_at = std::min(set_at, cycle + 1);
-    if (pending > 0 && irq_timer != 0 && cycle >= first_b + 1 + 256ull * irq_timer) {
-      set_at = std::min(set_at, cycle + 1);
-    }
+    // Interrupt model. The clear restarts the count and the timer, and a
+    // record in the cycle of the clear counts toward the next interrupt.
+    if (status_sets()) set_at = cycle + 1;
     if (ack_now) {
       pending = 0;
       set_at = UINT64_MAX;
@@ -350,6 +385,8 @@ class Bench {
       if (pending < 0xFFFF) pending++;
     }
     ack_now = false;
+    enable_now = irq_enable & 3u;
+    swap_now = swap_next;
 
     top->clk = 1;
     top->eval();
@@ -527,6 +564,41 @@ int main(int argc, char **argv) {
   b.consume(true);
   b.irq_enable = 1;
 
+  // The pin against bit 0 and the drain interrupt: it must stay low when IRQ_ENABLE
+  // bit 0 clears as bit 0 rises, and stay high when bit 0 clears as the drain
+  // interrupt rises
+  b.irq_count = 2;
+  b.irq_timer = 0;
+  b.size_log2 = 10;
+  b.source_percent = 20;
+  b.swap_percent = 4;
+  b.ack_now = true;
+  b.run(2);
+  for (int k = 0; k < 30; k++) {
+    b.queue_records(8);
+    b.ack_now = true;
+    b.step();
+    b.drop_enable_at_rise = true;
+    for (int n = 0; n < 1000 && b.drop_enable_at_rise; n++) b.step();
+    b.run(5);
+    b.irq_enable = 1;
+    b.ack_at_swap_rise = true;
+    for (int n = 0; n < 1000 && b.ack_at_swap_rise; n++) b.step();
+    b.run(5);
+    b.consume(true);
+  }
+  b.drop_enable_at_rise = false;
+  b.ack_at_swap_rise = false;
+  b.drain("irq pin");
+  b.consume(true);
+  if (b.enable_drops < 25) fail("IRQ_ENABLE cleared as bit 0 rises", 25, b.enable_drops);
+  if (b.acks_at_swap < 25) fail("bit 0 cleared as the drain interrupt rises", 25, b.acks_at_swap);
+  b.swap_percent = 0;
+  b.swap_next = false;
+  b.irq_enable = 1;
+  b.ack_now = true;
+  b.run(3);
+
   // Ring of more than 2^15 records is taken as 2^15
   b.irq_count = 1000;
   b.irq_timer = 0;
@@ -586,10 +658,10 @@ int main(int argc, char **argv) {
   }
 
   std::printf("%s test-hif (WRITES_MAX %d): %u checks, %u records written, %u dropped, %u interrupts, "
-              "%u errors, %llu cycles\n",
+              "%u enable clears at a rise, %u clears at a drain interrupt, %u errors, %llu cycles\n",
               errors ? "FAIL" : "PASS", WRITES_MAX, checks, (unsigned)(b.total_written + b.evt_written),
-              (unsigned)(b.total_dropped + b.evt_dropped),
-              b.irq_rises, errors, (unsigned long long)cycle);
+              (unsigned)(b.total_dropped + b.evt_dropped), b.irq_rises, b.enable_drops, b.acks_at_swap,
+              errors, (unsigned long long)cycle);
   b.top->final();
   (void)rises;
   return errors ? 1 : 0;

@@ -188,6 +188,7 @@ class Bench {
     top->m_axi_arready = 0;
     top->m_axi_rvalid = 0;
     top->irq_ack = 0;
+    top->swap_irq_next = 0;
     for (int i = 0; i < cycles; i++) {
       top->clk = 0;
       top->eval();
@@ -326,7 +327,8 @@ class Bench {
     top->alert_cons = alert_slots;
     top->irq_count = 1;
     top->irq_timer = 0;
-    top->irq_enable = 2;
+    top->irq_enable_next = 2;
+    top->swap_irq_next = 0;
     top->irq_ack = 0;
 
     // Sources
