@@ -1,4 +1,5 @@
-# mw_hif unit tests: alert ring against a host memory model, 256 and 2 writes in flight, and mirror copies
+# mw_hif unit tests: alert ring against a host memory model, 256 and 2 writes in flight, mirror
+# copies, and the irq pin
 HIF_BUILD := build/hif
 HIF_SOURCES := -Irtl/include -f rtl/common/common.f -f rtl/hif/hif.f dv/sva/mw_common_chk.sv \
   dv/sva/mw_hif_chk.sv
@@ -28,3 +29,16 @@ test-hif:
 	  { echo "FAIL test-hif (2 writes in flight)"; exit 1; }
 	timeout 600 $(HIF_BUILD)/mirror/test_hif_mirror +verilator+rand+reset+2 +verilator+seed+5 || \
 	  { echo "FAIL test-hif (mirror)"; exit 1; }
+
+# The irq pin leaves mw_top from one flop, because an interrupt controller samples it in its
+# own clock domain. Yosys reads the full design and flattens it.
+UNIT_TESTS += test-hif-pin
+
+.PHONY: test-hif-pin
+test-hif-pin:
+	@mkdir -p $(HIF_BUILD)
+	@$(YOSYS) -q -l $(HIF_BUILD)/pin.log \
+	  -p "read_slang -I $(INCLUDE_DIR) -f $(TOP_FILELIST) --top $(TOP); script dv/unit/hif/irq_pin.ys" \
+	  > /dev/null 2>&1 || { grep -E "^ERROR" -A3 $(HIF_BUILD)/pin.log | head -n 20; \
+	  echo "FAIL test-hif-pin: see $(HIF_BUILD)/pin.log"; exit 1; }
+	@echo "PASS test-hif-pin"
