@@ -635,6 +635,7 @@ bool Bench::make_directed() {
   put(st, kStStreamOff, 32, rng());
   put(st, kStNewflow, 1, newflow);
   put(st, kStEpochChg, 1, 0);
+  put(st, kStSplit, 1, 0);
 
   Bits en = random_bits();
   put(en, kEnHandle, 12, pk.cells[0]);
