@@ -725,13 +725,25 @@ struct Model {
   }
 };
 
+// Four flows each start a drain that waits for its re-injected frame, so every
+// drain entry is taken. Returns the held segment of each.
+std::vector<Seg> take_drain_entries(Harness &h, unsigned flow_base, unsigned handle_base,
+                                    const std::string &what) {
+  std::vector<Seg> busy_held;
+  for (unsigned k = 0; k < 4; k++) {
+    unsigned slot = 8 + k, flow = flow_base + k;
+    h.fill(slot, flow);
+    Seg held{1200, 100, handle_base + 20 * k, 154};
+    h.packet(slot, flow, Seg{1000, 100, handle_base + 5 + 20 * k, 154});
+    h.packet(slot, flow, held);
+    h.packet(slot, flow, Seg{1100, 100, handle_base + 10 + 20 * k, 154});
+    h.run(300);
+    busy_held.push_back(held);
+  }
+  if (h.rij_frames.size() != 4) h.fail(what + ": four drains under way");
+  return busy_held;
+}
 
-
-// Drains owed while every drain entry is taken. Four flows drain and keep
-// their entries until their re-injected frames come back. A fifth flow's gap
-// then takes fail open past its four held segments, and a sixth flow overtakes
-// a held segment in order. Neither drain can start, so the passed entries are
-// marked owed, and a later good END or the hold timeout's FLUSH starts it.
 // A rule swap during a drain: the re-injected frame is stamped with the new
 // epoch and decided ahead of deferred packets stamped with the old one, so
 // the epoch change is flagged in decision order
@@ -826,6 +838,11 @@ void epoch_phase(Harness &h) {
   check(11, 5800, kScan, false, "epoch: re-injected frame after the gap closer");
 }
 
+// Drains owed while every drain entry is taken. Four flows drain and keep
+// their entries until their re-injected frames come back. A fifth flow's gap
+// then takes fail open past its four held segments, and a sixth flow overtakes
+// a held segment in order. Neither drain can start, so the passed entries are
+// marked owed, and a later good END or the hold timeout's FLUSH starts it.
 void owed_phase(Harness &h) {
   h.fail_mode = 0;
   h.out.clear();
@@ -835,18 +852,7 @@ void owed_phase(Harness &h) {
   h.reinject_handle = 2000;
 
   // Four drains, each waiting for its re-injected frame
-  std::vector<Seg> busy_held;
-  for (unsigned k = 0; k < 4; k++) {
-    unsigned slot = 8 + k, flow = 0x400 + k;
-    h.fill(slot, flow);
-    Seg held{1200, 100, 1500 + 20 * k, 154};
-    h.packet(slot, flow, Seg{1000, 100, 1505 + 20 * k, 154});
-    h.packet(slot, flow, held);
-    h.packet(slot, flow, Seg{1100, 100, 1510 + 20 * k, 154});
-    h.run(300);
-    busy_held.push_back(held);
-  }
-  if (h.rij_frames.size() != 4) h.fail("four drains under way");
+  std::vector<Seg> busy_held = take_drain_entries(h, 0x400, 1500, "owed");
 
   // Fifth segment under fail open with every drain entry taken
   const unsigned es = 12, ef = 0x500;
@@ -990,18 +996,7 @@ void split_wait_phase(Harness &h) {
   h.rij_frames.clear();
   h.reinject_handle = 3600;
 
-  std::vector<Seg> busy_held;
-  for (unsigned k = 0; k < 4; k++) {
-    unsigned slot = 8 + k, flow = 0x700 + k;
-    h.fill(slot, flow);
-    Seg held{1200, 100, 3400 + 20 * k, 154};
-    h.packet(slot, flow, Seg{1000, 100, 3405 + 20 * k, 154});
-    h.packet(slot, flow, held);
-    h.packet(slot, flow, Seg{1100, 100, 3410 + 20 * k, 154});
-    h.run(300);
-    busy_held.push_back(held);
-  }
-  if (h.rij_frames.size() != 4) h.fail("split wait: four drains under way");
+  std::vector<Seg> busy_held = take_drain_entries(h, 0x700, 3400, "split wait");
 
   const unsigned ws = 12, wf = 0x710;
   h.fill(ws, wf);
@@ -1107,18 +1102,7 @@ void cut_phase(Harness &h) {
   h.rij_frames.clear();
   h.reinject_handle = 2600;
 
-  std::vector<Seg> busy_held;
-  for (unsigned k = 0; k < 4; k++) {
-    unsigned slot = 8 + k, flow = 0x600 + k;
-    h.fill(slot, flow);
-    Seg held{1200, 100, 2400 + 20 * k, 154};
-    h.packet(slot, flow, Seg{1000, 100, 2405 + 20 * k, 154});
-    h.packet(slot, flow, held);
-    h.packet(slot, flow, Seg{1100, 100, 2410 + 20 * k, 154});
-    h.run(300);
-    busy_held.push_back(held);
-  }
-  if (h.rij_frames.size() != 4) h.fail("cut: four drains under way");
+  std::vector<Seg> busy_held = take_drain_entries(h, 0x600, 2400, "cut");
 
   const unsigned cs = 12, cf = 0x610;
   h.fill(cs, cf);
@@ -1195,18 +1179,7 @@ void timeout_next_phase(Harness &h) {
     h.timeout = 0;
   };
 
-  std::vector<Seg> busy_held;
-  for (unsigned k = 0; k < 4; k++) {
-    unsigned slot = 8 + k, flow = 0x700 + k;
-    h.fill(slot, flow);
-    Seg held{1200, 100, 2800 + 20 * k, 154};
-    h.packet(slot, flow, Seg{1000, 100, 2805 + 20 * k, 154});
-    h.packet(slot, flow, held);
-    h.packet(slot, flow, Seg{1100, 100, 2810 + 20 * k, 154});
-    h.run(300);
-    busy_held.push_back(held);
-  }
-  if (h.rij_frames.size() != 4) h.fail("timeout at next: four drains under way");
+  std::vector<Seg> busy_held = take_drain_entries(h, 0x700, 2800, "timeout at next");
 
   // Fail open: 9,200 is held and reached, 9,300 held behind it
   const unsigned as = 12, af = 0x710;
@@ -1329,18 +1302,7 @@ void partial_phase(Harness &h) {
   h.flushes.clear();
   h.reinject_handle = 3600;
 
-  std::vector<Seg> busy_held;
-  for (unsigned k = 0; k < 4; k++) {
-    unsigned slot = 8 + k, flow = 0x800 + k;
-    h.fill(slot, flow);
-    Seg held{1200, 100, 3400 + 20 * k, 154};
-    h.packet(slot, flow, Seg{1000, 100, 3405 + 20 * k, 154});
-    h.packet(slot, flow, held);
-    h.packet(slot, flow, Seg{1100, 100, 3410 + 20 * k, 154});
-    h.run(300);
-    busy_held.push_back(held);
-  }
-  if (h.rij_frames.size() != 4) h.fail("partial: four drains under way");
+  std::vector<Seg> busy_held = take_drain_entries(h, 0x800, 3400, "partial");
 
   // 11,200 is overtaken and owed, 11,500 stays held beside it
   const unsigned ds = 15, df = 0x810;
@@ -1806,18 +1768,7 @@ void wait_phase(Harness &h) {
   h.rij_frames.clear();
   h.reinject_handle = 1300;
 
-  std::vector<Seg> busy_held;
-  for (unsigned k = 0; k < 4; k++) {
-    unsigned slot = 8 + k, flow = 0xC00 + k;
-    h.fill(slot, flow);
-    Seg held{1200, 100, 1000 + 20 * k, 154};
-    h.packet(slot, flow, Seg{1000, 100, 1005 + 20 * k, 154});
-    h.packet(slot, flow, held);
-    h.packet(slot, flow, Seg{1100, 100, 1010 + 20 * k, 154});
-    h.run(300);
-    busy_held.push_back(held);
-  }
-  if (h.rij_frames.size() != 4) h.fail("wait: four drains under way");
+  std::vector<Seg> busy_held = take_drain_entries(h, 0xC00, 1000, "wait");
 
   const unsigned ws = 12, wf = 0xC10;
   h.fill(ws, wf);
