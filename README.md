@@ -48,8 +48,11 @@ unless the line says otherwise.
   `-held-overlap`, `-held-evict`, `-held-timeout`, `-flush-race`, `-flush-stash` and `-ooo`
   (with the tshark cross-check of reassembly) pass, and `make test-top-held-pool` fills the
   pool of held segments outside `make test`. A drain that finds all four drain entries taken
-  is owed and starts at a later good END or at the hold timeout. Re-injection is not held to
-  the spare half of ingress, so a drain under 64-byte frames at line rate back-pressures
+  is owed and starts at a later good END or at the hold timeout. A resend with new bytes on
+  both sides of a held segment is scanned in two passes, so that the held copy wins and the
+  new bytes on both sides are scanned in order (`make test-top-hs7`, `-split-verdict`,
+  `-split-wait`; the cases it does not cover are in the known issues). Re-injection is not
+  held to the spare half of ingress, so a drain under 64-byte frames at line rate back-pressures
   ingress (`make test-top-drain-rate`, a known failure).
 - Scanning of 32 bytes a cycle through Bloom filters for 4-, 8- and 16-byte anchors (mw_anc),
   exact verification against a prefix tree of fragments with up to 256 children a node and
