@@ -15,5 +15,5 @@ test-rul:
 	  -Irtl/include -f rtl/common/common.f -f rtl/rul/rul.f dv/sva/mw_rul_chk.sv \
 	  -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model/ref -I$(CURDIR)/dv/top/compile" \
 	  $(CURDIR)/dv/unit/rul/test_rul.cpp $(CURDIR)/dv/top/compile/mw_compile.cc \
-	  $(addprefix $(CURDIR)/dv/model/,model.cc parse.cc rules.cc pcap.cc content.cc)
+	  $(addprefix $(CURDIR)/dv/model/,model.cc flow.cc parse.cc rules.cc pcap.cc content.cc)
 	timeout 360 $(RUL_BUILD)/obj/test_rul +verilator+rand+reset+2 +verilator+seed+13 || { echo "FAIL test-rul"; exit 1; }
