@@ -345,8 +345,10 @@ class Checker {
  public:
   // held segments decided by the model since the last frame or clock step
   void take_released() {
-    for (const mw::Outcome& pass : model_.split_passes())
+    for (const mw::Outcome& pass : model_.split_passes()) {
       if (pass.has_alert) alerts_.push_back(pass.alert.encode(true));
+      split_passes_[pass.packet].push_back(pass);
+    }
     for (const mw::Outcome& again : model_.released()) decided(again);
   }
 
@@ -365,8 +367,24 @@ class Checker {
     mw::FlowKey key = key_of(packet.start);
     packets_checked_++;
     const mw::Parsed& parsed = parsed_[id];
-    const mw::Outcome& out = outcomes_[id];
     std::string where = "frame " + std::to_string(id) + " of flow " + key.text();
+    // a split pass is checked against the model's pass of that frame, and a pass that
+    // scans nothing leaves as a plain hold
+    bool split = packet.start.field(kStTroSplit, 1) && packet.status == 0;
+    mw::Outcome pass;
+    std::deque<mw::Outcome>& pending = split_passes_[id];
+    if (packet.status == 0 && !split && tb::link::holds(packet.start) && !pending.empty() &&
+        !pending.front().scanned)
+      pending.pop_front();
+    if (split) {
+      if (pending.empty()) {
+        fail(where + ": a split pass on the link, the model makes none here");
+      } else {
+        pass = pending.front();
+        pending.pop_front();
+      }
+    }
+    const mw::Outcome& out = split ? pass : outcomes_[id];
     if (packet.start.field(kStTcpSeq, 32) != (parsed.key.proto == 6 ? parsed.seq : 0) &&
         !packet.start.field(kStReinj, 1))
       fail(where + ": START carries another frame's sequence number");
@@ -430,7 +448,7 @@ class Checker {
 
     // the model's matches of a good frame, none missing and none extra; a held frame is
     // checked at its re-injected START
-    if (!good || tb::link::holds(packet.start)) return;
+    if (!good || (tb::link::holds(packet.start) && !split)) return;
     std::multiset<std::pair<uint32_t, uint64_t>> expected, seen;
     for (const mw::Match& m : out.matches) expected.insert({m.content, m.last()});
     for (const auto& [content, end] : packet.events) seen.insert({content, unwrap(end, first)});
@@ -481,6 +499,7 @@ class Checker {
   uint64_t decisions_ = 0;
   std::vector<mw::Parsed> parsed_;
   std::vector<mw::Outcome> outcomes_;
+  std::map<uint64_t, std::deque<mw::Outcome>> split_passes_;
   std::map<mw::FlowKey, std::vector<uint64_t>> per_flow_;
   std::map<mw::FlowKey, size_t> taken_;
   std::map<mw::FlowKey, uint64_t> next_offset_;

@@ -1127,10 +1127,12 @@ int test_evict(const Args& args) {
 int test_false(const Args& args) {
   Bench bench(args.seed, args.watchdog, args.seconds);
   mw::RuleSet rules = mw::read_rules(args.rules);
+  // No header rule: the strides are written to reject every packet, so that no
+  // frame depends on the power-up contents of the header tables
+  rules.headers.clear();
   mwc::Options options;
   options.verifier = false;
   options.rule_tables = false;
-  options.header_tables = false;
   Setup setup = start(bench, rules, args.h3, options);
   if (!setup.ok) return finish(bench, "false");
   printf("anchors per class: %zu %zu %zu (%zu strings)\n", setup.image.anchors[0], setup.image.anchors[1],
