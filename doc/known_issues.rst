@@ -51,6 +51,15 @@ Failing tests
    * - ``test-top-drain-rate``
      - Ingress is back-pressured while a drain re-injects under 64-byte frames at line rate
        (Targets missed below). Every frame agrees with the model.
+   * - ``test-top-owed-drain``
+     - The scenario was written for the rule that gave a segment over a held segment with new
+       bytes after it the fail mode. Its gap closers then passed the held segment and left it
+       owed. Under the split resend they are scanned up to the held segment and held, so no
+       entry is owed that way. The run agrees with the model in every frame, verdict, counter
+       and alert, but two counts written for the old scenario fail: flow A's later gap closer
+       starts 0 drains (1 expected) and ``TRO_HOLD_TIMEOUT`` counts 3 (2 expected). The test
+       must make its owed entries another way (a fail-open gap or a split that cannot be
+       held) before those counts mean anything again.
    * - ``test-top-hs13``
      - Design review HS-20. The test clears the directory way of a flow that holds a segment,
        as a failed DRAM write of that line would. The lost flow no longer keeps its held-flow

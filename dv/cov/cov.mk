@@ -15,8 +15,10 @@ COV_UNIT_FILES := dv/cov/mw_cov_dump.sv dv/cov/mw_cov_unit_bind.sv $(COV_CHECKER
 COV_UNIT_WAIVERS := -Wno-UNOPTFLAT
 COV_TOP_FILES := dv/cov/mw_cov_dump.sv dv/cov/mw_cov_top_bind.sv dv/cov/mw_cover_unit_chk.sv
 
-# Unit tests with a testbench in dv/unit, then the top-level tests
-COV_UNIT_TESTS = $(foreach test,$(UNIT_TESTS),$(if $(wildcard dv/unit/$(word 2,$(subst -, ,$(test)))/unit.mk),$(test)))
+# Unit tests with a testbench in dv/unit, then the top-level tests. test-hif-pin checks the
+# synthesized structure in Yosys and simulates nothing, so it writes no coverage data.
+COV_STRUCTURE_TESTS := test-hif-pin
+COV_UNIT_TESTS = $(filter-out $(COV_STRUCTURE_TESTS),$(foreach test,$(UNIT_TESTS),$(if $(wildcard dv/unit/$(word 2,$(subst -, ,$(test)))/unit.mk),$(test))))
 
 ifeq ($(COVERAGE),1)
 # The unit fragments call $(VERILATOR) themselves, so their targets get a Verilator command

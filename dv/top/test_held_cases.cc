@@ -340,7 +340,9 @@ int test_owed_drain(const Args& args) {
     run.settle(3000);
     run.wait_held(23, 20000);
 
-    // the gap closers overtake the first held segment while the four drains run
+    // The gap closers reach past the first held segment while the four drains run. Under the
+    // split resend they are scanned up to it and held, so the design holds what the model
+    // holds, not the eight of the fail-mode rule this scenario was written for.
     busy.close(board, rng);
     board.model().drains_taken(true);
     for (Case& c : cases) board.send(segment(c.flow, c.first, place(rng, 250, {{200, "crossing+the+boundary"}})));
@@ -350,7 +352,7 @@ int test_owed_drain(const Args& args) {
     board.send(segment(a, s + 350, filler(100, rng)));
     board.send(segment(a, s + 1200, place(rng, 100, {{60, "second-part-z4"}})));
     run.settle(0);
-    run.wait_held(8, 100000);
+    run.wait_held(board.model().held(), 100000);
     run.bench.run(2000);
     board.model().drains_taken(false);
     for (size_t k = 0; k < 4; k++)
