@@ -681,6 +681,13 @@ Weaknesses
        in flight, is taken as a descriptor of the new read. The interface forbids a host to
        answer such a read. The host models of ``test-hif`` and ``test-top-mirror-reset``
        forget their reads at a reset, but neither asserts the rule on the host side (DR-50).
+   * - Waits of the top-level harness
+     - ``Bench::wait_for`` bounds its wait by loop passes, and a condition that reads event
+       counters spends several clock cycles in each pass on AXI4-Lite reads. A wait that never
+       succeeds therefore runs for several times the cycles it names, and a top-level run
+       whose expected condition no longer holds can reach its wall-clock limit before it
+       reports the condition (``test-top-owed-drain`` did, before it waited for the model's
+       held count).
    * - Wall-clock limits of the tests
      - Every unit and top-level run also has a wall-clock limit (``timeout`` in its make
        fragment, ``--seconds`` for the top level) beside its cycle watchdog. On a machine
