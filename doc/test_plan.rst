@@ -106,7 +106,12 @@ Unit tests
        with completions, no descriptor posted, host backpressure, descriptor errors,
        ``MIRROR_POST`` moved back with descriptors held, in flight or behind a low ``arready``
        and posted again, reset in mid-copy, alert records offered every cycle at no more
-       than 2.69 cycles a record with 60-cycle write responses
+       than 2.69 cycles a record with 60-cycle write responses, and the ``irq`` pin every
+       cycle against the cycles the interface gives, with an enable or status bit cleared in
+       the cycle another rises
+   * - ``test-hif-pin``
+     - Yosys flattens mw_top and requires the ``irq`` port to be driven by the output of one
+       reset flop, because a cycle-based simulation cannot show a glitch between edges
    * - ``test-csr``
      - every register, table-write pulses, counter reads in either half order across the
        32-bit carry, epoch swap, pending bit, drain interrupt, refused second swap
