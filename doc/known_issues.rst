@@ -144,7 +144,9 @@ Features not built or off at the top level
      - ``make pnr`` is built (``layout.rst``) but fails, because no unit has been routed to
        the end, after two attempts. mw_hif met setup and hold at both corners after global
        routing (setup +67 ps at WC, hold +3 ps at BC, ``make pnr-grt-mw_hif``), and its
-       detailed routing had not finished when this was written. mw_csr met them after global
+       detailed routing had not finished when this was written. A second run of ``make pnr-mw_hif``, on the design before
+       the ``irq`` flop, was stopped in the third pass of detailed routing with 964 violations at
+       40% of that pass and 13 GB in use. mw_csr met them after global
        routing in an earlier run, and its detailed routing was stopped 30% into the first pass
        after 66 minutes at 12.2 GB. mw_vdt (``SLOTS=1024``), mw_prs (``FIFO_BYTES=4096``) and
        mw_mem are in ``make pnr`` but have not been run.
