@@ -206,7 +206,7 @@ Targets missed
      - Missed, see "Small segments of one flow" below. mw_ver alone takes about 16 cycles a
        packet when every packet of one flow holds a string (``test-ver``).
    * - Timing at 2.5 ns
-     - mw_prs, mw_pbf, mw_mem, mw_tro (+340 ps, ``make synth-mw_tro``), mw_vdt, mw_hif,
+     - mw_prs, mw_pbf, mw_mem, mw_tro (+270 ps, ``make synth-mw_tro``), mw_vdt, mw_hif,
        mw_csr, mw_hcl (+188 ps) and mw_anc (+480 ps), mw_rul (+758 ps) and mw_ver (+342 ps,
        ``make synth-mw_ver``) meet it in ``make synth``, mw_rul and mw_ver on their designs
        before the latest changes, which have not been synthesized. mw_flw misses it by 330 ps
