@@ -321,6 +321,7 @@ class Bench {
   void sample();
   bool make_packet();
   bool make_directed();
+  void place_cells(Packet &pk, int ncells);
   void cache_flow(int f);
   void evict_slot(int slot);
   void fill_alert(Packet &pk, const Bits &st, const Bits &en, int action);
@@ -560,6 +561,21 @@ void Bench::decide(Packet &pk, const Bits &st, const Bits &en, const Slice &cur,
 }
 
 // The next directed case: its packet with START and END fields set by hand, or an eviction
+// Cells of the frame, linked, with random bytes past its end
+void Bench::place_cells(Packet &pk, int ncells) {
+  for (int i = 0; i < ncells; i++) {
+    int cell = free_cells_list.front();
+    free_cells_list.pop_front();
+    pk.cells.push_back(cell);
+    cell_owner[cell] = pk.id;
+    for (int j = 0; j < 256; j++) {
+      size_t at = size_t(i) * 256 + size_t(j);
+      cell_data[cell][j] = at < pk.frame.size() ? pk.frame[at] : uint8_t(rng());
+    }
+  }
+  for (int i = 0; i < ncells; i++) cell_next[pk.cells[i]] = i + 1 < ncells ? pk.cells[i + 1] : int(pick(kCells));
+}
+
 bool Bench::make_directed() {
   const Case &c = ph.cases[generated];
   if (directed_flow.empty()) directed_flow.assign(kCaseFlows, -1);
@@ -596,17 +612,7 @@ bool Bench::make_directed() {
   bool newflow = flow.fresh;
   flow.fresh = false;
   cache_flow(f);
-  for (int i = 0; i < ncells; i++) {
-    int cell = free_cells_list.front();
-    free_cells_list.pop_front();
-    pk.cells.push_back(cell);
-    cell_owner[cell] = pk.id;
-    for (int j = 0; j < 256; j++) {
-      size_t at = size_t(i) * 256 + size_t(j);
-      cell_data[cell][j] = at < pk.frame.size() ? pk.frame[at] : uint8_t(rng());
-    }
-  }
-  for (int i = 0; i < ncells; i++) cell_next[pk.cells[i]] = i + 1 < ncells ? pk.cells[i + 1] : int(pick(kCells));
+  place_cells(pk, ncells);
 
   mw_ref::ParseResult pr = mw_ref::parse_frame(pk.frame, false);
   Bits st = random_bits();
@@ -754,18 +760,7 @@ bool Bench::make_packet() {
   if (int(free_cells_list.size()) < ncells) return false;
   if (f >= 0) cache_flow(f);
 
-  // Cells of the frame, linked, with random bytes past its end
-  for (int i = 0; i < ncells; i++) {
-    int c = free_cells_list.front();
-    free_cells_list.pop_front();
-    pk.cells.push_back(c);
-    cell_owner[c] = pk.id;
-    for (int j = 0; j < 256; j++) {
-      size_t at = size_t(i) * 256 + size_t(j);
-      cell_data[c][j] = at < pk.frame.size() ? pk.frame[at] : uint8_t(rng());
-    }
-  }
-  for (int i = 0; i < ncells; i++) cell_next[pk.cells[i]] = i + 1 < ncells ? pk.cells[i + 1] : int(pick(kCells));
+  place_cells(pk, ncells);
 
   mw_ref::ParseResult pr = mw_ref::parse_frame(pk.frame, false);
   Bits st = random_bits();
