@@ -145,8 +145,9 @@ localparam integer EVT_TRO_DRAIN = 59;
 localparam integer EVT_TRO_HELD_ERR = 60;
 localparam integer EVT_TRO_HOLD_TIMEOUT = 61;
 localparam integer EVT_TRO_HELD_DROP = 62;
+localparam integer EVT_TRO_HELD_COPY = 63;
 
-// Index 63 is kept for mw_tro held segments, 64 to 71 for mw_flw
+// Index 64 to 71 is kept for mw_flw
 // drains, flushes and aging, 72 to 79 for mw_ver chains, 80 to 87 for mw_rul
 // groups and modifiers, 88 to 103 for mw_csr, mw_vdt, mw_hif and mw_pbf.
 localparam integer EVT_CSR_SWAP = 88;

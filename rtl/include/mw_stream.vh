@@ -75,6 +75,7 @@ localparam integer ST_STREAM_OFF_LSB = 753;
 localparam integer ST_NEWFLOW_LSB = 785;
 localparam integer ST_EPOCH_CHG_LSB = 786;
 localparam integer ST_TRO_SPLIT_LSB = 787;
+localparam integer ST_TRO_COPY_LSB = 788;
 
 // END fields
 localparam integer EN_HANDLE_LSB = 0;
@@ -155,6 +156,7 @@ localparam [ST_TRO_REASON_W-1:0] TRO_RSN_DROP_SEQ = 4'd2;
 localparam [ST_TRO_REASON_W-1:0] TRO_RSN_TABLE_FULL = 4'd3;
 localparam [ST_TRO_REASON_W-1:0] TRO_RSN_DRAM_ERR = 4'd4;
 localparam [ST_TRO_REASON_W-1:0] TRO_RSN_NO_FLOW_STATE = 4'd5;
+localparam [ST_TRO_REASON_W-1:0] TRO_RSN_HELD_COPY = 4'd6;
 
 // Rule actions: verdict in [1:0], alert and mirror flags above
 localparam integer ACT_W = 4;

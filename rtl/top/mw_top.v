@@ -413,7 +413,7 @@ module mw_top #(
   wire [             1:0] hcl_evt;
   wire [             7:0] flw_evt;
   wire [             7:0] tro_evt;
-  wire [             7:0] tro_hold_evt;
+  wire [             8:0] tro_hold_evt;
   wire [             1:0] pbf_evt;
   wire [             1:0] anc_evt;
   wire [             6:0] ver_evt;
@@ -433,7 +433,7 @@ module mw_top #(
       ({{(EVT_W - 2) {1'b0}}, hcl_evt} << EVT_HCL_HDR_OVF) |
       ({{(EVT_W - 8) {1'b0}}, flw_evt} << EVT_FLW_HIT) |
       ({{(EVT_W - 8) {1'b0}}, tro_evt} << EVT_TRO_INORDER) |
-      ({{(EVT_W - 8) {1'b0}}, tro_hold_evt} << EVT_TRO_HELD) |
+      ({{(EVT_W - 9) {1'b0}}, tro_hold_evt} << EVT_TRO_HELD) |
       ({{(EVT_W - 2) {1'b0}}, pbf_evt} << EVT_PBF_RSV_WAIT) |
       ({{(EVT_W - 2) {1'b0}}, anc_evt} << EVT_ANC_CANDIDATE) |
       ({{(EVT_W - 4) {1'b0}}, ver_evt[3:0]} << EVT_VER_MATCH) |

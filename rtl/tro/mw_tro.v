@@ -187,7 +187,7 @@ module mw_tro (
 
   output wire init_done;
   output wire [7:0] evt;
-  output wire [7:0] hold_evt;
+  output wire [8:0] hold_evt;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire tro_unused = &{1'b0, mem_rdat_tag, mem_b_tag};
@@ -924,15 +924,16 @@ module mw_tro (
   // Events: a packet's at its good END, the rest as they happen
 
   reg [7:0] tro_evt;
-  reg [7:0] tro_hold_evt;
+  reg [8:0] tro_hold_evt;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tro_evt <= 8'd0;
-      tro_hold_evt <= 8'd0;
+      tro_hold_evt <= 9'd0;
     end else begin
       tro_evt <= {1'b0, tro_good_end ? tro_pend_events : 7'd0};
       tro_hold_evt <= {
+        tro_good_end && tro_pend_hold_events[HEV_HELD_COPY],
         tro_good_end && tro_pend_hold_events[HEV_HELD_DROP],
         tro_flush_timeout,
         tro_move_b_err || tro_rd_err,

@@ -51,7 +51,8 @@ localparam integer EV_RST = 6;
 localparam integer HEV_HELD = 0;
 localparam integer HEV_OVERFLOW = 1;
 localparam integer HEV_HELD_DROP = 2;
-localparam integer HEV_W = 3;
+localparam integer HEV_HELD_COPY = 3;
+localparam integer HEV_W = 4;
 
 // Stage-2 results that depend on one candidate slice, packed so that the
 // forward can pick them after they are computed
