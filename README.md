@@ -291,19 +291,20 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 | mw_ver | `u_extract/current_off[22]` | `u_alloc_slice.skid_data[0]` | +342 | 66 | 2,447,678 | `make synth-mw_ver` |
 | mw_rul | `s2_forward` | `u_list_ram` tile read enable (row 111) | +758 | 53 | 1,916,972 | `make synth-mw_rul` |
 | mw_vdt | `u_drop.rd_ptr[0]` | `free_head[6]` (output) | +1437 | 15 | 28,041 | `make synth-timing-mw_vdt` |
-| mw_hif | `mirror_post[0]` (input) | `u_fetch.fetch_index[13]` | +397 | 39 | 6,586 | `make synth-mw_hif` |
-| mw_csr | `stamp` (input) | `csr_flight_0[15]` | +1416 | 12 | 7,329 | `make synth-mw_csr` |
+| mw_hif | `mirror_post[1]` (input) | `u_fetch.fetch_written[13]` | +139 | 50 | 6,622 | `make synth-mw_hif` |
+| mw_csr | `csr_aw_addr[3]` | `swap_irq_next` (output) | +1359 | 18 | 7,337 | `make synth-mw_csr` |
 
 Cells on a path count the buffers that the timing step inserted. mw_prs, mw_pbf, mw_mem,
 mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl, mw_anc, mw_rul and mw_ver meet 2.5 ns (mw_rul and mw_ver
-on their earlier designs, below). mw_flw misses it by 330 ps (below). mw_mem has the least
-margin, on the read credit of its queues. mw_tro makes the slice compares of stage 2 ahead and
+on their earlier designs, below). mw_flw misses it by 330 ps (below). Of the units that meet it, mw_hif
+has the least margin, from the mirror post input through the descriptor fetch to its written
+count. mw_tro makes the slice compares of stage 2 ahead and
 lets the forward pick among them. Its worst path runs from the pending slice through the
 copy made for an END's write, the compares against the segment and the held run into the
 registered scan stop. It missed 2.5 ns by 775 ps while the forward sat in front of the
 compares. The 64-bit event counter
 increments of mw_csr are not among its 200
-worst endpoints, which all have more than 1.4 ns of slack. The mw_vdt figure is the timing step
+worst endpoints, which all have more than 1.35 ns of slack. The mw_vdt figure is the timing step
 rerun (`make synth-timing-mw_vdt`) on a netlist of the current mw_vdt RTL. The mw_hcl figure is
 the worst path inside the group module, in its rule list, and the unit's own paths through the
 group's timing model have 1,250 ps of slack or more. mw_rul took 1 hour 33 minutes to
