@@ -525,6 +525,16 @@ overlapping segment (the first or second outcome), and mw_vdt gives the frame it
 this copy, once. A copy that is split again while its own drain runs extends that drain, so
 no second ``DRAIN_MARK`` is sent.
 
+The copy's START carries ``ST_TRO_COPY`` (START bit 788), so mw_vdt knows the frame it kept at
+pass 1. The good END of pass 1 stores the frame's ``TCP_SEQ`` and payload length in the drain
+entry that it starts or extends, and the re-injected START of that slot with the same two values
+takes the bit. Its END clears them, and a copy that is split again stores them anew, so every
+later copy carries the bit too. Every other START has it at 0, including the held copies of the
+same drain, a MAC copy of the resend deferred behind the drain, and the frames of drains that no
+split started or extended. We match the values instead of counting the frames still to come,
+because a frame read back with a DRAM error response can come back as another flow or with no
+slot, and a count would then put the bit on the wrong frame.
+
 Each pass is a packet of its own for the TCP state and the counters. Pass 1 commits its new
 next and entry at its good END, a FIN or RST takes the state at pass 1, and ``TRO_RST``
 counts a RST at each pass, as for any held segment and its copy. A bad END at pass 1 changes

@@ -626,6 +626,34 @@ module mw_tro (
     end
   end
 
+  // Copy of a split frame. The split END puts the frame last in the job it
+  // starts or extends, and the drain entry keeps the frame's sequence number
+  // and payload length. We mark the re-injected START of that slot with the
+  // same pair rather than count frames, because a frame read with a DRAM
+  // error can come back as another flow and would shift the count.
+  localparam integer TRO_KEY_W = SEQ_W + ST_PAY_LEN_W;
+  wire [TRO_KEY_W-1:0] tro_key_s3 = {
+    tro_data_s3[ST_TCP_SEQ_LSB+:SEQ_W], tro_data_s3[ST_PAY_LEN_LSB+:ST_PAY_LEN_W]
+  };
+  wire tro_dr_copy;
+  wire tro_copy = tro_hold_on && tro_start_s3 && tro_reinj && tro_has_slot && tro_dr_copy;
+  reg tro_pend_copy;
+  reg [TRO_KEY_W-1:0] tro_pend_key;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tro_pend_copy <= 1'b0;
+    end else if (tro_fire_s3 && tro_start_s3) begin
+      tro_pend_copy <= tro_copy;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tro_fire_s3 && tro_start_s3) begin
+      tro_pend_key <= tro_key_s3;
+    end
+  end
+
   // Deferral counts, drain starts and ends, and the channel to mw_flw. mw_flw
   // counts a FLUSH record with a slot in flight like a START, so it gets its
   // DRAIN_PASS at its decision too, after the mark when it starts a drain.
@@ -650,6 +678,10 @@ module mw_tro (
       .skip_set   (tro_flush_drain),
       .skip_clear (tro_fire_s3 && tro_start_s3 && tro_reinj && (tro_act == TRO_SCAN)),
       .timeout_set(tro_flush_timeout),
+      .mark_set   (tro_good_end && tro_pend_split && !tro_partial),
+      .mark_key   (tro_pend_key),
+      .copy_key   (tro_key_s3),
+      .copy_done  (tro_end_fire && tro_pend_copy),
       .start_slot (tro_flush_s3 ? tro_index_s3 : tro_pend_slot),
       .start_flow (tro_flush_s3 ? tro_flow_s3 : tro_pend_flow),
       .order_cnt  (tro_order_cnt),
@@ -664,6 +696,7 @@ module mw_tro (
       .skip       (tro_dr_skip),
       .timeout    (tro_dr_timeout),
       .fail_open  (tro_dr_open),
+      .copy       (tro_dr_copy),
       .queue_go   (tro_release),
       .drain_go   (tro_drain_go),
       .drain_new  (tro_drain_new),
@@ -963,6 +996,7 @@ module mw_tro (
       tro_out_data[ST_STREAM_OFF_LSB+:SEQ_W] = tro_stream_off;
       tro_out_data[ST_EPOCH_CHG_LSB] = tro_epoch_chg;
       tro_out_data[ST_TRO_SPLIT_LSB] = tro_split;
+      tro_out_data[ST_TRO_COPY_LSB] = tro_copy;
     end else if (tro_evict_s3) begin
       tro_out_data[TCP_LSB+:TCP_W] = tro_slice_s3[TCP_W-1:0];
       tro_out_data[HOLD_LSB+:HOLD_W] = tro_slice_s3[TCP_W+:HOLD_W];

@@ -5,8 +5,10 @@
 // entry at the good END that starts it and gives it back at the END that
 // leaves nothing to re-inject or release. A drain started by a hold timeout
 // is marked, because its frames take the fail mode instead of being held
-// again, and under fail open they are counted as gaps. The channel sends one
-// message a cycle, registered, in the order of the decisions.
+// again, and under fail open they are counted as gaps. An entry whose job
+// ends with a split frame keeps that frame's sequence number and payload
+// length to find its copy. The channel sends one message a cycle,
+// registered, in the order of the decisions.
 module mw_tro_drain #(
     parameter integer DRAINS = 4,
     parameter integer SLOT_W = 13
@@ -24,6 +26,10 @@ module mw_tro_drain #(
     skip_set,
     skip_clear,
     timeout_set,
+    mark_set,
+    mark_key,
+    copy_key,
+    copy_done,
     start_slot,
     start_flow,
     order_cnt,
@@ -38,6 +44,7 @@ module mw_tro_drain #(
     skip,
     timeout,
     fail_open,
+    copy,
     queue_go,
     drain_go,
     drain_new,
@@ -51,6 +58,7 @@ module mw_tro_drain #(
   `include "mw_stream.vh"
 
   localparam integer DR_W = (DRAINS > 1) ? $clog2(DRAINS) : 1;
+  localparam integer COPY_KEY_W = SEQ_W + ST_PAY_LEN_W;
 
   input wire clk;
   input wire rst_n;
@@ -65,6 +73,10 @@ module mw_tro_drain #(
   input wire skip_set;
   input wire skip_clear;
   input wire timeout_set;
+  input wire mark_set;
+  input wire [COPY_KEY_W-1:0] mark_key;
+  input wire [COPY_KEY_W-1:0] copy_key;
+  input wire copy_done;
   input wire [SLOT_W-1:0] start_slot;
   input wire [REC_FLOW_W-1:0] start_flow;
   input wire [2:0] order_cnt;
@@ -79,6 +91,7 @@ module mw_tro_drain #(
   output wire skip;
   output wire timeout;
   output wire fail_open;
+  output reg copy;
   output wire queue_go;
   output wire drain_go;
   output wire drain_new;
@@ -99,6 +112,8 @@ module mw_tro_drain #(
   reg [DRAINS-1:0] dr_open;
   reg [DRAINS-1:0] dr_hit;
   reg [DRAINS-1:0] dr_done;
+  reg [DRAINS-1:0] dr_mark;
+  reg [COPY_KEY_W-1:0] dr_key[0:DRAINS-1];
   reg [DR_W-1:0] dr_free;
   reg [DR_W-1:0] dr_at;
   reg dr_head_done;
@@ -118,11 +133,15 @@ module mw_tro_drain #(
     dr_free = {DR_W{1'b0}};
     dr_at = {DR_W{1'b0}};
     dr_head_done = 1'b0;
+    copy = 1'b0;
     for (i = 0; i < DRAINS; i = i + 1) begin
       dr_hit[i]  = dr_busy[i] && (dr_slot[i] == key_slot);
       dr_done[i] = dr_busy[i] && (dr_left[i] == 4'd0) && (dr_defer[i] != 6'd0);
       if (dr_hit[i]) begin
         dr_at = i[DR_W-1:0];
+      end
+      if (dr_hit[i] && dr_mark[i] && (dr_key[i] == copy_key)) begin
+        copy = 1'b1;
       end
       if (dr_done[i] && (dr_slot[i] == q_slot)) begin
         dr_head_done = 1'b1;
@@ -176,6 +195,7 @@ module mw_tro_drain #(
       dr_skip <= {DRAINS{1'b0}};
       dr_timeout <= {DRAINS{1'b0}};
       dr_open <= {DRAINS{1'b0}};
+      dr_mark <= {DRAINS{1'b0}};
       for (i = 0; i < DRAINS; i = i + 1) begin
         dr_slot[i]  <= {SLOT_W{1'b0}};
         dr_left[i]  <= 4'd0;
@@ -198,6 +218,15 @@ module mw_tro_drain #(
         dr_timeout[dr_new_at] <= timeout_set;
         dr_open[dr_new_at] <= skip_set;
       end
+      // Split frame ranked last in the job. Its copy comes back once, and
+      // only a later split of that copy sets the mark again.
+      if (drain_go && mark_set) begin
+        dr_mark[dr_new_at] <= 1'b1;
+      end else if (drain_new) begin
+        dr_mark[dr_new_at] <= 1'b0;
+      end else if (step && draining && (drain_end || copy_done)) begin
+        dr_mark[dr_at] <= 1'b0;
+      end
       if (drain_new) begin
         dr_busy[dr_new_at]  <= 1'b1;
         dr_slot[dr_new_at]  <= start_slot;
@@ -209,6 +238,12 @@ module mw_tro_drain #(
           dr_busy[dr_at] <= 1'b0;
         end
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (drain_go && mark_set) begin
+      dr_key[dr_new_at] <= mark_key;
     end
   end
 

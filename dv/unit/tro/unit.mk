@@ -41,3 +41,15 @@ test-tro-hold:
 	  { echo "FAIL test-tro-hold (directed)"; exit 1; }
 	timeout 600 $(TRO_BUILD)/hold_random/test_hold +verilator+rand+reset+2 +verilator+seed+9 || \
 	  { echo "FAIL test-tro-hold (random)"; exit 1; }
+
+# ST_TRO_COPY on the copy of a split frame, against hand-worked cases
+UNIT_TESTS += test-tro-copy
+
+.PHONY: test-tro-copy
+test-tro-copy:
+	@mkdir -p $(TRO_BUILD)
+	$(VERILATOR) $(subst -GHOLD=0,,$(TRO_FLAGS)) -GHOLD=1 -GSLOTS=16 -GHELD_FLOWS=64 -Mdir $(TRO_BUILD)/copy \
+	  -o test_copy $(TRO_SOURCES) $(CURDIR)/dv/unit/tro/test_copy.cpp > $(TRO_BUILD)/copy.log 2>&1 || \
+	  { cat $(TRO_BUILD)/copy.log; echo "FAIL test-tro-copy (build)"; exit 1; }
+	timeout 300 $(TRO_BUILD)/copy/test_copy +verilator+rand+reset+2 +verilator+seed+10 || \
+	  { echo "FAIL test-tro-copy"; exit 1; }
