@@ -23,7 +23,7 @@ constexpr int kStart = 0, kEnd = 1, kFill = 2, kEvict = 3, kFlush = 4;
 constexpr int kStFlwStat = 712, kStProto = 320, kStSeq = 448, kStFlags = 480, kStPayLen = 361;
 constexpr int kStGroup = 512, kStNewflow = 785, kStEpoch = 19, kStEpochChg = 786;
 constexpr int kStAct = 716, kStDisc = 719, kStAnom = 720, kStReason = 721, kStScanOff = 725;
-constexpr int kStScanLen = 739, kStStreamOff = 753, kStSplit = 787;
+constexpr int kStScanLen = 739, kStStreamOff = 753, kStSplit = 787, kStCopy = 788;
 constexpr int kEnStatus = 18;
 constexpr int kCxTcp = 528, kCxTcpW = 69, kCxHeld = 631, kCxHeldW = 154, kCxOwed = 1010;
 constexpr int kCxEpoch = 298, kCxTroEpochValid = 1014, kCxTroEpoch = 1015, kCxTroStale = 1023;
@@ -403,6 +403,7 @@ void Bench::emit_packet(int f, int flw_stat, bool tcp, uint32_t seq, uint8_t fla
   put(out.data, kStEpochChg, 1, chg);
   // No held segments without HOLD, so never a split resend
   put(out.data, kStSplit, 1, 0);
+  put(out.data, kStCopy, 1, 0);
   st.packet = out.packet = generated;
   in.push_back(st);
   expect.push_back(out);
