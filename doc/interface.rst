@@ -338,7 +338,8 @@ word, so a pair read across a clear returns one consistent value from before the
      - DRAM reads, DRAM writes, read error responses, write error responses
    * - 54
      - ``VDT_DROP_TCP``
-     - TCP segments dropped because they cover a saved drop sequence
+     - TCP segments dropped by the ordering rules: they cover a saved drop sequence, or mw_tro
+       dropped them as a copy of held bytes (``TRO_HELD_COPY``)
    * - 55 to 62
      - ``TRO_*``
      - segments held (``TRO_HELD``), held-segment overflows that took the fail mode
@@ -347,7 +348,10 @@ word, so a pair read across a clear returns one consistent value from before the
        frames (``TRO_HELD_ERR``), hold timeouts that took the fail mode
        (``TRO_HOLD_TIMEOUT``), held frames dropped by a fail-closed timeout
        (``TRO_HELD_DROP``)
-   * - 63 to 71
+   * - 63
+     - ``TRO_HELD_COPY``
+     - copies of held bytes dropped because the held copy has not been decided yet
+   * - 64 to 71
      -
      - reserved, read 0
    * - 72
