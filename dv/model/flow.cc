@@ -15,7 +15,10 @@ struct HeldSegments {
     uint64_t order = 0;    // arrival order, breaks ties between copies of one offset
     bool owed = false;     // next passed it while no drain entry was free
     bool last = false;     // a split frame, last in the drain that its own pass starts
+    bool copy = false;     // comes back with ST_TRO_COPY
+    bool tail = false;     // a tail hold, whose entry holds no bytes
     std::vector<uint8_t> frame;
+    bool holds() const { return !owed && !tail; }
   };
   std::map<FlowKey, std::vector<Segment>> flows;
   std::map<FlowKey, uint64_t> last_tick;  // tick of the flow's last good frame
@@ -61,7 +64,7 @@ uint64_t chain_end(const Segments& list, uint64_t start) {
   for (bool grew = true; grew;) {
     grew = false;
     for (const auto& held : list)
-      if (!held.owed && held.start <= reach && held.end > reach) {
+      if (held.holds() && held.start <= reach && held.end > reach) {
         reach = held.end;
         grew = true;
       }
@@ -73,7 +76,7 @@ uint64_t chain_end(const Segments& list, uint64_t start) {
 uint64_t run_start(const Segments& list, uint64_t first, uint64_t end) {
   uint64_t start = end;
   for (const auto& held : list)
-    if (!held.owed && held.start >= first && held.start < end && chain_end(list, held.start) >= end)
+    if (held.holds() && held.start >= first && held.start < end && chain_end(list, held.start) >= end)
       start = std::min(start, held.start);
   return start;
 }
@@ -82,39 +85,41 @@ uint64_t run_start(const Segments& list, uint64_t first, uint64_t end) {
 uint64_t hold_start(const Segments& list, uint64_t offset) {
   uint64_t start = offset;
   for (const auto& held : list)
-    if (!held.owed && held.start <= offset && held.end > start) start = std::max(start, held.end);
+    if (held.holds() && held.start <= offset && held.end > start) start = std::max(start, held.end);
   return start;
 }
 
 // a held entry that is not owed starts at next
 bool entry_at(const Segments& list, uint64_t next) {
-  return std::any_of(list.begin(), list.end(), [&](const auto& held) { return !held.owed && held.start == next; });
+  return std::any_of(list.begin(), list.end(), [&](const auto& held) { return held.holds() && held.start == next; });
 }
 
-// Held entries against a segment [offset, end) with next. The new bytes of a segment at or
-// before next are cut at a held run, and entries before that run leave it the fail mode. A
-// gap is a copy when held bytes cover it, and its fail-open range lies between the entries.
+// Held entries against a segment [offset, end) with next. New bytes that all lie in held entries
+// are a copy. The new bytes of a segment at or before next that reach a held run are a tail, and
+// entries before that run leave it a split or the fail mode. A gap that cannot be held takes the
+// fail mode and is scanned from after the entries it starts inside or covers to its end.
 HeldCut held_cut(const Segments& list, int64_t offset, int64_t end, int64_t next, bool can_hold) {
   HeldCut cut;
+  if (end <= next) return cut;
   if (offset <= next) {
     uint64_t begin = uint64_t(next), stop = run_start(list, begin, uint64_t(end));
     uint64_t before = 0;
     bool entries_before = false;
     for (const auto& held : list)
-      if (!held.owed && held.start >= begin && held.start < stop) {
+      if (held.holds() && held.start >= begin && held.start < stop) {
         entries_before = true;
         before = std::max(before, held.end);
       }
+    cut.run = stop;
     if (entries_before) {
       cut.kind = HeldCut::Kind::kFailMode;
       cut.from = before;
-      cut.to = stop;
-      cut.at_end = stop == uint64_t(end);
+      cut.to = uint64_t(end);
     } else if (stop == begin) {
       cut.kind = HeldCut::Kind::kCopy;
     } else if (stop < uint64_t(end)) {
-      cut.kind = HeldCut::Kind::kStop;
-      cut.to = stop;
+      cut.kind = HeldCut::Kind::kTail;
+      cut.to = uint64_t(end);
     }
     return cut;
   }
@@ -124,21 +129,32 @@ HeldCut held_cut(const Segments& list, int64_t offset, int64_t end, int64_t next
     return cut;
   }
   if (can_hold) return cut;
-  for (const auto& held : list)
-    if (!held.owed && int64_t(held.start) == next) {
-      cut.kind = HeldCut::Kind::kWait;
-      return cut;
-    }
+  if (entry_at(list, uint64_t(next))) {
+    cut.kind = HeldCut::Kind::kWait;
+    return cut;
+  }
   uint64_t stop = run_start(list, uint64_t(offset) + 1, uint64_t(end));
   uint64_t from = hold_start(list, uint64_t(offset));
   for (const auto& held : list)
-    if (!held.owed && held.start > uint64_t(offset) && held.end <= uint64_t(end) && held.start < stop)
+    if (held.holds() && held.start > uint64_t(offset) && held.end <= uint64_t(end) && held.start < stop)
       from = std::max(from, held.end);
   cut.kind = from < stop ? HeldCut::Kind::kFailMode : HeldCut::Kind::kCopy;
   cut.from = from;
-  cut.to = stop;
-  cut.at_end = stop == uint64_t(end);
+  cut.to = uint64_t(end);
+  cut.run = stop;
   return cut;
+}
+
+// A fail-open scan through held bytes makes the scanning frame's copy of them the one that counts
+void take_scanned(std::map<uint64_t, FirstByte>& bytes, const Segments& list, int64_t offset, const uint8_t* payload,
+                  const Outcome& out, uint64_t packet) {
+  if (!out.discontinuity || !out.new_bytes) return;
+  uint64_t first = out.stream_start, last = out.stream_start + out.new_bytes;
+  for (const auto& held : list) {
+    if (!held.holds()) continue;
+    for (uint64_t at = std::max(first, held.start); at < std::min(last, held.end); at++)
+      bytes[at] = FirstByte{payload[at - uint64_t(offset)], packet};
+  }
 }
 
 }  // namespace
@@ -177,6 +193,7 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
   Parsed parsed = parse_frame(frame, length, c);
   bool good = good_frame(parsed, length, mac_error, c);
   bool tcp_flow = parsed.status == ParseStatus::kOk && parsed.key.proto == 6;
+  const uint8_t* payload = frame + parsed.payload_offset;
 
   // A segment beyond next is held while it ends inside the window, no held entry starts
   // inside it, and the flow and the pool have room. Its entry starts after the entries it
@@ -184,29 +201,36 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
   // held entries, which keep their bytes against later copies (held_cut).
   const Flow* known = tcp_flow ? flow(parsed.key) : nullptr;
   bool placed_first = false;
+  int64_t placed = 0;
   if (c.track_first_copy && good && known && known->synced && parsed.payload_length > 0) {
-    keep_first(h.first[parsed.key], place(*known, parsed), frame + parsed.payload_offset, parsed.payload_length, index);
+    placed = place(*known, parsed);
+    keep_first(h.first[parsed.key], placed, payload, parsed.payload_length, index);
     placed_first = true;
   }
   HeldCut cut;
   Outcome out;
-  bool split_done = false;
+  bool kept = false;        // held, or a split pass or tail hold
+  bool asks_drain = true;
+  Segments entries;         // held entries at the decision, for the first-copy map
   if (c.hold_segments && good && known && known->synced && parsed.payload_length > 0) {
     int64_t offset = place(*known, parsed);
     int64_t end = offset + int64_t(parsed.payload_length);
     int64_t next = int64_t(known->next);
-    std::vector<HeldSegments::Segment>& list = h.flows[parsed.key];
+    Segments& list = h.flows[parsed.key];
+    if (placed_first) entries = list;
     bool overlapped = false;
     for (const auto& held : list)
-      if (!held.owed && int64_t(held.start) > offset && int64_t(held.start) < end) overlapped = true;
+      if (held.holds() && int64_t(held.start) > offset && int64_t(held.start) < end) overlapped = true;
     bool room = list.size() < c.hold_per_flow && (!list.empty() || h.holding < c.hold_flows);
     bool can_hold = offset > next && !overlapped && uint64_t(end - next) < c.hold_window && room;
     cut = held_cut(list, offset, end, next, can_hold);
-    if (cut.kind == HeldCut::Kind::kFailMode && offset <= next) {
-      split_done = split(parsed.key, frame, length, index, h.next_order, offset, cut, false, out);
-      if (!split_done && entry_at(list, uint64_t(next))) cut.kind = HeldCut::Kind::kWait;
+
+    // a copy beyond next writes nothing at its END, so it asks for no drain either
+    if (cut.kind == HeldCut::Kind::kCopy && offset > next) asks_drain = false;
+    if (offset <= next && (cut.kind == HeldCut::Kind::kFailMode || cut.kind == HeldCut::Kind::kTail)) {
+      kept = split(parsed.key, frame, length, index, h.next_order, offset, cut, false, !h.drains_taken, out);
+      if (kept) h.next_order++;
     }
-    if (split_done) h.next_order++;
     if (can_hold && cut.kind == HeldCut::Kind::kNone) {
       HeldSegments::Segment segment;
       segment.packet = index;
@@ -220,37 +244,37 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
       list.push_back(segment);
       h.total++;
       h.holds++;
-      h.last_tick[parsed.key] = h.now;
       count_hold(parsed);
       out.packet = index;
       out.frame_length = uint32_t(length);
       out.has_flow = true;
       out.held = true;
-      return out;
+      kept = true;
     }
   }
 
-  if (!split_done) {
+  if (!kept) {
     out = decide(frame, length, mac_error, cut);
     out.packet = index;
   }
+  if (placed_first) take_scanned(h.first[parsed.key], entries, placed, payload, out, index);
   if (c.track_first_copy && good && tcp_flow && !placed_first && parsed.payload_length > 0) {
     const Flow* opened = flow(parsed.key);
     if (opened && opened->synced)
-      keep_first(h.first[parsed.key], place(*opened, parsed), frame + parsed.payload_offset, parsed.payload_length,
-                 index);
+      keep_first(h.first[parsed.key], place(*opened, parsed), payload, parsed.payload_length, index);
   }
   if (tcp_flow && (good || !h.last_tick.count(parsed.key))) h.last_tick[parsed.key] = h.now;
+  if (!asks_drain) return out;
 
   // A drain re-injects every held segment of the flow, lowest offset first, and a copy that
   // arrived earlier goes first (first copy wins). One that still lies beyond next is held again.
   auto it = tcp_flow ? h.flows.find(parsed.key) : h.flows.end();
   const Flow* current = tcp_flow ? flow(parsed.key) : nullptr;
   if (it != h.flows.end() && current && !it->second.empty()) {
-    std::vector<HeldSegments::Segment>& list = it->second;
+    Segments& list = it->second;
     // a fail-open skip drains every held entry, and those still beyond next are held again
     bool due = std::any_of(list.begin(), list.end(),
-                           [&](const auto& held) { return !held.owed && held.start <= current->next; });
+                           [&](const auto& held) { return held.holds() && held.start <= current->next; });
     if (good && out.discontinuity) due = true;
     bool owed = good && std::any_of(list.begin(), list.end(), [](const auto& held) { return held.owed; });
     if (due && h.drains_taken) {
@@ -274,8 +298,8 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
 void Model::drain(const FlowKey& key, bool owed_alone) {
   HeldSegments& h = *held_;
   const Config& c = config();
-  std::vector<HeldSegments::Segment>& held = h.flows[key];
-  std::vector<HeldSegments::Segment> list, kept;
+  Segments& held = h.flows[key];
+  Segments list, kept;
   uint64_t first_hold = UINT64_MAX;
   for (const auto& segment : held) first_hold = std::min(first_hold, segment.arrival);
   for (auto& segment : held) (owed_alone && !segment.owed ? kept : list).push_back(segment);
@@ -307,67 +331,97 @@ void Model::drain(const FlowKey& key, bool owed_alone) {
       continue;
     }
 
-    // a split frame meets the entries held again ahead of it, and may split again
+    // A split or tail-hold frame meets the entries held again ahead of it, and may be kept
+    // again. It extends its own drain, so it never waits for a drain entry.
     HeldCut cut;
+    Parsed parsed = parse_frame(segment.frame.data(), segment.frame.size(), c);
+    Segments entries;
     if (current && current->synced) {
-      Parsed parsed = parse_frame(segment.frame.data(), segment.frame.size(), c);
       int64_t end = int64_t(segment.offset) + int64_t(parsed.payload_length);
       if (parsed.payload_length) cut = held_cut(held, int64_t(segment.offset), end, int64_t(current->next), false);
+      cut.copy = segment.copy;
       Outcome pass;
-      if (cut.kind == HeldCut::Kind::kFailMode &&
+      if ((cut.kind == HeldCut::Kind::kFailMode || cut.kind == HeldCut::Kind::kTail) &&
           split(key, segment.frame.data(), segment.frame.size(), segment.packet, segment.order,
-                int64_t(segment.offset), cut, true, pass))
+                int64_t(segment.offset), cut, true, true, pass))
         continue;
-      if (cut.kind == HeldCut::Kind::kFailMode && entry_at(held, current->next)) cut.kind = HeldCut::Kind::kWait;
+      if (c.track_first_copy) entries = held;
     }
     Outcome again = decide(segment.frame.data(), segment.frame.size(), false, cut);
     again.packet = segment.packet;
     again.reinjected = true;
+    again.copy = segment.copy;
+    if (c.track_first_copy && h.first.count(key))
+      take_scanned(h.first[key], entries, int64_t(segment.offset), segment.frame.data() + parsed.payload_offset, again,
+                   segment.packet);
     h.released.push_back(again);
   }
 
-  // an entry at next after a split pass extends the drain
+  // a frame kept again by a split pass or tail hold extends the drain
   const Flow* current = flow(key);
-  if (current && std::any_of(held.begin(), held.end(),
-                             [&](const auto& segment) { return !segment.owed && segment.start <= current->next; }))
+  if (current && std::any_of(held.begin(), held.end(), [&](const auto& segment) {
+        return (segment.holds() && segment.start <= current->next) || segment.last;
+      }))
     drain(key, false);
 }
 
-// Pass of a split resend. A segment at or over next whose new bytes hold an entry before the
-// held run is scanned up to the nearest entry and held as an entry from the farthest end of the
-// entries before the run up to the run (or its end). With the nearest entry at next nothing is
-// scanned and the frame is a plain hold. Without a free entry it takes the fail mode, or the
-// wait rule when the nearest entry lies at next.
+// Pass 1 of a split resend or a tail hold, for a segment at or over next whose new bytes hold
+// entries before a held run (a split) or only the run (a tail). Pass 1 scans up to the nearest
+// entry and holds the frame, for a split as an entry from the farthest end of the entries
+// before the run up to the run, and for a tail hold with an entry that holds no bytes. With the
+// nearest entry at next nothing is scanned and the frame is a plain hold. Without a free entry
+// the frame takes the fail mode, or the wait rule when the nearest entry lies at next. When
+// its drain cannot start at its END it takes the wait rule too. Returns false with cut changed
+// when the frame is not held.
 bool Model::split(const FlowKey& key, const uint8_t* frame, size_t length, uint64_t packet, uint64_t order,
-                  int64_t offset, const HeldCut& fail, bool reinjected, Outcome& out) {
+                  int64_t offset, HeldCut& cut, bool reinjected, bool drain_free, Outcome& out) {
   HeldSegments& h = *held_;
   const Config& c = config();
-  std::vector<HeldSegments::Segment>& list = h.flows[key];
+  Segments& list = h.flows[key];
   const Flow* current = flow(key);
-  if (!current || list.size() >= c.hold_per_flow) return false;
-  uint64_t next = current->next, nearest = UINT64_MAX;
+  uint64_t next = current->next, nearest = cut.run;
   for (const auto& held : list)
-    if (!held.owed && held.start >= next && held.start < fail.to) nearest = std::min(nearest, held.start);
-  if (nearest == UINT64_MAX) return false;
+    if (held.holds() && held.start >= next && held.start < cut.run) nearest = std::min(nearest, held.start);
+  bool room = list.size() < c.hold_per_flow;
+  bool tail = cut.kind == HeldCut::Kind::kTail;
+  if (nearest == next) {
+    if (!room) {
+      cut.kind = HeldCut::Kind::kWait;
+      return false;
+    }
+  } else if (!room) {
+    if (tail) {
+      cut.kind = HeldCut::Kind::kFailMode;
+      cut.from = next;
+    }
+    return false;
+  } else if (!drain_free) {
+    cut.kind = HeldCut::Kind::kWait;
+    return false;
+  }
 
-  HeldCut cut;
-  cut.kind = HeldCut::Kind::kSplit;
-  cut.to = nearest;
-  out = decide(frame, length, false, cut);
+  HeldCut pass;
+  pass.kind = HeldCut::Kind::kSplit;
+  pass.to = nearest;
+  pass.copy = cut.copy;
+  out = decide(frame, length, false, pass);
   out.packet = packet;
   out.held = true;
   out.split = true;
   out.reinjected = reinjected;
+  out.copy = cut.copy;
   h.passes.push_back(out);
 
   HeldSegments::Segment segment;
   segment.packet = packet;
   segment.offset = uint64_t(offset);
-  segment.start = fail.from;
-  segment.end = fail.to;
+  segment.start = tail ? cut.run : cut.from;
+  segment.end = cut.run;
   segment.arrival = h.now;
   segment.order = order;
   segment.last = true;
+  segment.copy = nearest > next;
+  segment.tail = tail;
   segment.frame.assign(frame, frame + length);
   if (list.empty()) h.holding++;
   list.push_back(segment);

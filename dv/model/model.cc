@@ -397,7 +397,7 @@ struct Model::State {
     flow.high = (reach >> 31) & 1;
   }
 
-  // mw_tro: trim, scan, or take the fail mode
+  // mw_tro: trim, scan, hold, or take the fail mode. A drop by mw_tro leaves the TCP state as it was.
   void tcp(Flow& flow, const Parsed& parsed, const uint8_t* frame, Outcome& out) {
     bool syn = parsed.tcp_flags & kSyn;
     uint32_t first = parsed.seq + (syn ? 1 : 0);
@@ -406,11 +406,13 @@ struct Model::State {
       flow.next = 0;
       flow.synced = true;
     }
-    if (parsed.tcp_flags & kRst) {
-      flow.rst = true;
-      counters[evt::kTroRst]++;
-    }
-    if (parsed.tcp_flags & kFin) flow.fin = true;
+    bool rst = parsed.tcp_flags & kRst;
+    bool fin = parsed.tcp_flags & kFin;
+    if (rst) counters[evt::kTroRst]++;
+    auto commit = [&] {
+      if (rst) flow.rst = true;
+      if (fin) flow.fin = true;
+    };
 
     size_t length = parsed.payload_length;
     const uint8_t* payload = frame + parsed.payload_offset;
@@ -418,34 +420,47 @@ struct Model::State {
     int64_t offset = int64_t(flow.next) + difference;
     int64_t end = offset + int64_t(length);
     int64_t next = int64_t(flow.next);
-    bool fin = parsed.tcp_flags & kFin;
     if (length == 0) {
+      commit();
       if (fin && offset == next) flow.next++;
       return;
     }
 
     bool covers = flow.drop_valid && offset <= int64_t(flow.drop_offset) && int64_t(flow.drop_offset) < end;
     if (covers && !config.drop_sequence_scans) {
+      commit();
       counters[evt::kTroDropSeq]++;
       out.reason = Reason::kTcp;
       return;
     }
     if (covers) out.reason = Reason::kTcp;
 
-    if (end <= next || cut.kind == HeldCut::Kind::kCopy) {
+    if (end <= next) {
+      commit();
       counters[evt::kTroRetrans]++;
       return;
     }
 
-    // a segment that cannot be held while held bytes lie at next waits for their drain
+    // a copy of held bytes, which the held copy's own verdict decides
+    if (cut.kind == HeldCut::Kind::kCopy) {
+      counters[evt::kTroRetrans]++;
+      counters[evt::kTroHeldCopy]++;
+      out.reason = Reason::kTcp;
+      out.held_copy = true;
+      return;
+    }
+
+    // a segment that cannot be held while held bytes lie at next, or whose drain cannot start
     if (cut.kind == HeldCut::Kind::kWait) {
       counters[offset > next ? evt::kTroOoo : evt::kTroAnomaly]++;
       out.reason = Reason::kFail;
       return;
     }
 
-    // a split pass scans up to the first held entry in its new bytes, the rest waits in the frame's entry
+    // A split pass or tail hold scans up to the first held entry in its new bytes. The rest waits
+    // in the frame, and a FIN takes no sequence number here.
     if (cut.kind == HeldCut::Kind::kSplit) {
+      commit();
       counters[evt::kTroAnomaly]++;
       flow.anomaly = true;
       if (int64_t(cut.to) > next)
@@ -456,8 +471,6 @@ struct Model::State {
 
     bool fail_mode = cut.kind == HeldCut::Kind::kFailMode;
     int64_t from = fail_mode ? int64_t(cut.from) : offset;
-    int64_t to = fail_mode ? int64_t(cut.to) : end;
-    bool fin_counts = fin && (!fail_mode || cut.at_end);
     if (offset > next || fail_mode) {
       counters[offset > next ? evt::kTroOoo : evt::kTroAnomaly]++;
       if (fails_closed(flow)) {
@@ -465,25 +478,18 @@ struct Model::State {
         out.reason = Reason::kFail;
         return;
       }
+      commit();
       counters[evt::kTroFailOpen]++;
       if (config.discontinuity_clears_set) flow.set.clear();
       if (offset <= next) flow.anomaly = true;
       out.discontinuity = true;
-      scan(flow, uint64_t(from), payload + (from - offset), size_t(to - from), out, true);
-      flow.next = uint64_t(to) + (fin_counts ? 1 : 0);
+      scan(flow, uint64_t(from), payload + (from - offset), size_t(end - from), out, true);
+      flow.next = uint64_t(end) + (fin ? 1 : 0);
       return;
     }
 
-    // the scan stops where a held run starts
-    if (cut.kind == HeldCut::Kind::kStop) {
-      end = int64_t(cut.to);
-      fin = false;
-      flow.anomaly = true;
-    }
-    if (end <= next) {
-      counters[evt::kTroRetrans]++;
-      return;
-    }
+    if (cut.kind == HeldCut::Kind::kTail) throw std::logic_error("a tail hold reached the scan");
+    commit();
     size_t skip = size_t(next - offset);
     if (timeout_copy) {
       counters[evt::kTroOoo]++;
@@ -513,12 +519,25 @@ struct Model::State {
       out.reason = Reason::kNone;
       return;
     }
+
+    // the last pass of a kept frame takes what its earlier passes carried
+    bool carried_fail = false, carried_drop = false;
+    if (flow && cut.copy && !split) {
+      carried_fail = flow->carry_fail;
+      carried_drop = flow->carry_drop;
+      out.carried_mirror = flow->carry_mirror;
+      flow->carry_fail = flow->carry_drop = flow->carry_mirror = false;
+    }
     Reason reason = Reason::kNone;
     uint8_t verdict_bits = out.actions & kVerdictMask;
     if (was_blocked) {
       reason = Reason::kBlocked;
-    } else if (out.reason == Reason::kFail || out.reason == Reason::kTcp) {
-      reason = out.reason;
+    } else if (out.reason == Reason::kFail || carried_fail) {
+      reason = Reason::kFail;
+    } else if (carried_drop) {
+      reason = Reason::kRule;
+    } else if (out.reason == Reason::kTcp) {
+      reason = Reason::kTcp;
     } else if (verdict_bits != kVerdictPass) {
       reason = Reason::kRule;
     } else if (parsed.status != ParseStatus::kOk && parsed.status != ParseStatus::kNonFlow && config.parse_error_drop) {
@@ -539,8 +558,15 @@ struct Model::State {
     }
 
     // A split pass leaves the marks above and its alert, and neither releases nor drops the
-    // frame, so it counts no verdict and makes no mirror copy.
+    // frame, so it counts no verdict and makes no mirror copy. Its mirror and drop verdicts wait
+    // for the copy's last pass.
     if (split) {
+      if (flow) {
+        flow->carry_fail = flow->carry_fail || overflow_fail;
+        flow->carry_drop = flow->carry_drop || verdict_bits != kVerdictPass;
+        flow->carry_mirror =
+            flow->carry_mirror || ((out.actions & kActionMirror) && (reason == Reason::kNone || reason == Reason::kRule));
+      }
       out.dropped = false;
       out.reason = Reason::kNone;
     }
@@ -550,7 +576,7 @@ struct Model::State {
 
     // alert and mirror only for a pass, a rule drop or a parse drop
     if (reason != Reason::kNone && reason != Reason::kRule && reason != Reason::kParse) return;
-    if ((out.actions & kActionMirror) && !split) counters[evt::kVdtMirror]++;
+    if (out.mirror() && !split) counters[evt::kVdtMirror]++;
 
     // one alert record, naming the lowest rule that alerts
     uint32_t content_rule = UINT32_MAX, header_rule = UINT32_MAX;

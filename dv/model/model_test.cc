@@ -860,26 +860,29 @@ void test_held() {
   EXPECT(r.size() == 2 && r[0].stream_start == 20 && has_match(r[0], 1, 22) && r[0].has_alert);
   EXPECT(r.size() == 2 && r[1].stream_start == 30 && !r[1].discontinuity && m.held() == 0);
 
-  test_name = "a copy inside a held segment is old, the held copy is scanned";
+  test_name = "a copy inside a held segment is dropped, the held copy is scanned";
   Model twice(config);
   twice.load_rules(rules.set);
   send(twice, s.frame(text(filler(10)), 0));
   send(twice, s.frame(text("..abcd...."), 20));
   Outcome copy = send(twice, s.frame(text(filler(10)), 20));
-  EXPECT(!copy.held && !copy.scanned && !copy.dropped && twice.counters()[evt::kTroRetrans] == 1);
+  EXPECT(!copy.held && !copy.scanned && copy.dropped && copy.held_copy && copy.reason == Reason::kTcp);
+  EXPECT(twice.counters()[evt::kTroRetrans] == 1 && twice.counters()[evt::kTroHeldCopy] == 1);
+  EXPECT(twice.counters()[evt::kVdtDropTcp] == 1 && twice.flow(s.key())->next == 10 && twice.held() == 1);
   send(twice, s.frame(text(filler(10)), 10));
   r = twice.released();
   EXPECT(r.size() == 1 && r[0].packet == 1 && has_match(r[0], 1, 22));
 
-  test_name = "a segment at next is scanned up to the held segment it runs into";
+  test_name = "a segment at next that runs into a held segment is a tail hold";
   Model cut(config);
   cut.load_rules(rules.set);
   send(cut, s.frame(text(filler(10)), 0));
   send(cut, s.frame(text("..abcd...."), 20));
   Outcome closer = send(cut, s.frame(text(filler(15, 'x')), 10));
-  EXPECT(closer.scanned && closer.stream_start == 10 && closer.new_bytes == 10);
+  EXPECT(closer.held && closer.split && closer.scanned && closer.stream_start == 10 && closer.new_bytes == 10);
   r = cut.released();
-  EXPECT(r.size() == 1 && r[0].stream_start == 20 && r[0].new_bytes == 10 && has_match(r[0], 1, 22));
+  EXPECT(r.size() == 2 && r[0].stream_start == 20 && r[0].new_bytes == 10 && has_match(r[0], 1, 22));
+  EXPECT(r.size() == 2 && r[1].packet == 2 && r[1].copy && !r[1].scanned && !r[1].dropped && cut.held() == 0);
 
   test_name = "fifth held segment, fail open";
   Model open(config);
@@ -1033,16 +1036,17 @@ void test_held_first_copy() {
     EXPECT(m.counters()[evt::kPrsFrame] == 3 && m.counters()[evt::kVdtPass] == 3);
   }
 
-  test_name = "a copy that ends inside held bytes is scanned up to them";
+  test_name = "a copy that ends inside held bytes is scanned up to them and comes back last";
   Model stop(config);
   stop.load_rules(rules.set);
   send(stop, s.frame(text(filler(10)), 0));
   send(stop, s.frame(text("..abcd...."), 20));
   send(stop, s.frame(text(filler(10)), 30));
   Outcome closer = send(stop, s.frame(text(filler(25)), 10));
-  EXPECT(closer.scanned && closer.stream_start == 10 && closer.new_bytes == 10);
+  EXPECT(closer.held && closer.split && closer.scanned && closer.stream_start == 10 && closer.new_bytes == 10);
   r = stop.released();
-  EXPECT(r.size() == 2 && r[0].stream_start == 20 && has_match(r[0], 1, 22) && r[1].stream_start == 30);
+  EXPECT(r.size() == 3 && r[0].stream_start == 20 && has_match(r[0], 1, 22) && r[1].stream_start == 30);
+  EXPECT(r.size() == 3 && r[2].packet == 3 && r[2].copy && !r[2].scanned && !r[2].dropped);
 
   test_name = "a hold with an entry starting inside it, and one starting inside an entry";
   for (bool closed : {false, true}) {
@@ -1055,9 +1059,11 @@ void test_held_first_copy() {
     if (closed) {
       EXPECT(across.dropped && m.held() == 1);
     } else {
-      EXPECT(across.discontinuity && across.stream_start == 250 && across.new_bytes == 150);
+      // the scan runs through the held entry to the segment end, and the entry's own bytes from there
+      EXPECT(across.discontinuity && across.stream_start == 250 && across.new_bytes == 200);
       r = m.released();
-      EXPECT(r.size() == 1 && r[0].stream_start == 400 && has_match(r[0], 1, 405) && m.held() == 0);
+      EXPECT(r.size() == 1 && r[0].stream_start == 450 && r[0].new_bytes == 50 && !has_match(r[0], 1, 405));
+      EXPECT(m.held() == 0 && m.flow(s.key())->next == 500);
     }
   }
   Model cut(config);
@@ -1180,13 +1186,15 @@ void test_split_resend() {
   send(run, s.frame(text(filler(100)), 300));
   Outcome first = send(run, s.frame(text(filler(250)), 100));
   EXPECT(first.split && first.stream_start == 100 && first.new_bytes == 50);
+  // 150 in order and 300 held again, the copy is a tail hold up to the run, then 300 and the copy again
+  passes = run.split_passes();
+  EXPECT(passes.size() == 2 && passes[1].copy && passes[1].stream_start == 200 && passes[1].new_bytes == 100);
   r = run.released();
-  // 150 in order, 300 held again, then the frame up to the run, then 300 again
-  EXPECT(r.size() == 3 && r[0].packet == 1 && r[1].packet == 3 && r[1].stream_start == 200 && r[1].new_bytes == 100);
-  EXPECT(r.size() == 3 && r[2].packet == 2 && r[2].stream_start == 300 && r[2].new_bytes == 100);
-  EXPECT(run.held() == 0 && run.flow(s.key())->next == 400 && run.split_passes().size() == 1);
+  EXPECT(r.size() == 3 && r[0].packet == 1 && r[1].packet == 2 && r[1].stream_start == 300 && r[1].new_bytes == 100);
+  EXPECT(r.size() == 3 && r[2].packet == 3 && r[2].copy && !r[2].scanned && !r[2].dropped);
+  EXPECT(run.held() == 0 && run.flow(s.key())->next == 400 && run.holds_made() == 5);
 
-  test_name = "split resend with every drain entry taken";
+  test_name = "split resend with every drain entry taken waits";
   Model taken(config);
   taken.load_rules(rules.set);
   send(taken, s.frame(text(filler(100)), 0));
@@ -1194,13 +1202,14 @@ void test_split_resend() {
   send(taken, s.frame(text(filler(100)), 300));
   taken.drains_taken(true);
   first = send(taken, s.frame(text(filler(250)), 100));
-  EXPECT(first.split && taken.released().empty() && taken.held() == 3);
+  EXPECT(!first.held && !first.split && !first.scanned && first.dropped && first.reason == Reason::kFail);
+  EXPECT(taken.released().empty() && taken.held() == 2 && taken.flow(s.key())->next == 100);
+  EXPECT(taken.counters()[evt::kTroAnomaly] == 1 && taken.counters()[evt::kTroFailOpen] == 0);
   taken.drains_taken(false);
-  send(taken, s.frame(text(filler(10)), 90));
-  // ranked by offset: the frame comes back ahead of the run and is scanned to its end
+  first = send(taken, s.frame(text(filler(250)), 100));
+  EXPECT(first.split && first.stream_start == 100 && first.new_bytes == 50);
   r = taken.released();
-  EXPECT(r.size() == 3 && r[0].packet == 1 && r[1].packet == 3 && r[1].stream_start == 200 && r[1].new_bytes == 150);
-  EXPECT(r.size() == 3 && r[2].packet == 2 && r[2].stream_start == 350 && r[2].new_bytes == 50);
+  EXPECT(r.size() == 3 && r[0].packet == 1 && r[1].packet == 2 && r[2].packet == 4 && r[2].copy && !r[2].scanned);
 
   test_name = "split resend with the nearest entry at next is a plain hold";
   Model at_next(config);
@@ -1288,8 +1297,9 @@ void test_split_resend() {
       EXPECT(r.size() == 2 && r[0].dropped && r[0].reason == Reason::kBlocked && r[1].reason == Reason::kBlocked);
       EXPECT(m.counters()[evt::kVdtDropBlocked] == 2 && m.counters()[evt::kVdtAlert] == 1);
     } else {
-      EXPECT(r.size() == 2 && !r[0].dropped && r[1].reason == Reason::kTcp);
-      EXPECT(m.counters()[evt::kVdtDropTcp] == 1 && m.counters()[evt::kVdtDropRule] == 0);
+      // the carried rule drop ranks ahead of the drop sequence that pass 1 saved
+      EXPECT(r.size() == 2 && !r[0].dropped && r[1].reason == Reason::kRule);
+      EXPECT(m.counters()[evt::kVdtDropTcp] == 0 && m.counters()[evt::kVdtDropRule] == 1);
     }
   }
 }

@@ -174,7 +174,7 @@ enum : int {
   kTroFailClosed = 23, kTroRst = 24, kTroDropSeq = 25, kVerMatch = 30, kVerChainOvf = 32, kRulEvent = 34,
   kRulCheck = 35, kRulMatch = 36, kRulSetOvf = 37, kVdtPass = 38, kVdtDropRule = 39,
   kVdtDropBlocked = 40, kVdtDropFrame = 41, kVdtDropParse = 42, kVdtDropFail = 43,
-  kVdtAlert = 44, kVdtMirror = 45, kVdtDropTcp = 54, kCount = 64
+  kVdtAlert = 44, kVdtMirror = 45, kVdtDropTcp = 54, kTroHeldCopy = 63, kCount = 64
 };
 }
 // counters the model predicts exactly from the frames alone
@@ -221,8 +221,11 @@ struct Outcome {
   AlertRecord alert;
   bool held = false;        // waits in the held pool, its outcome comes from released()
   bool reinjected = false;  // a held segment decided at its re-injection
-  bool split = false;       // a pass of a split resend, scanned up to a held entry and held again
-  bool mirror() const { return actions & kActionMirror; }
+  bool split = false;       // a pass of a split resend or tail hold, scanned up to a held entry and held
+  bool copy = false;        // the re-injected copy of a split or tail-hold frame (ST_TRO_COPY)
+  bool held_copy = false;   // dropped by mw_tro, its new bytes all lie in held entries
+  bool carried_mirror = false;  // a mirror verdict of an earlier pass of the frame
+  bool mirror() const { return (actions & kActionMirror) || carried_mirror; }
 };
 
 struct SetEntry {
@@ -276,6 +279,10 @@ struct Flow {
   std::vector<ChainKey> chains;  // pending chains after the last scanned segment
   bool wrapped = false;  // the stream has passed 4 GiB
   bool high = false;     // the last scanned byte lies in the upper half of the 32-bit offsets
+  // mw_vdt's carry of a kept split frame, from its passes to its copy's last pass
+  bool carry_mirror = false;
+  bool carry_drop = false;  // rule verdict drop or block
+  bool carry_fail = false;  // set or chain overflow under fail closed
 };
 
 // How the matched-content set keeps the occurrences of one content, derived from the rules
@@ -297,18 +304,19 @@ size_t pending_chains(const RuleSet& rules, const AnchorIndex& index, Flow& flow
                       std::vector<Match>& found, size_t limit);
 struct HeldSegments;
 
-// What a flow's held entries make of a segment's decision (flow.cc). A copy of held bytes is
-// not scanned. A stop scans from next up to the held run that the segment reaches. The fail
-// mode drops the segment when its group fails closed and otherwise scans from to end (the
-// range left between held entries). A wait drops a gap that cannot be held while held bytes
-// lie at next. A split scans from next up to the first held entry (to) and holds the frame,
-// whose verdict comes from a later pass.
+// What a flow's held entries make of a segment's decision (flow.cc). A copy has all its new
+// bytes in held entries and is dropped unscanned. A tail reaches a held run at `to` with new
+// bytes before it and is held as a tail hold. The fail mode drops the segment when its group
+// fails closed and otherwise scans from `from` to the segment end. A wait drops a segment that
+// cannot be held or whose drain cannot start. A split scans from next up to the first held
+// entry (to) and holds the frame, whose verdict comes from its copy's last pass.
 struct HeldCut {
-  enum class Kind { kNone, kCopy, kStop, kFailMode, kWait, kSplit };
+  enum class Kind { kNone, kCopy, kTail, kFailMode, kWait, kSplit };
   Kind kind = Kind::kNone;
   uint64_t from = 0;
   uint64_t to = 0;
-  bool at_end = true;  // the range ends at the segment end, so a FIN counts
+  uint64_t run = 0;   // start of the held run that reaches the segment end, or the end
+  bool copy = false;  // the START carries ST_TRO_COPY
 };
 
 // the first copy of a stream byte that arrived in a good frame, and the frame's input index
@@ -392,7 +400,7 @@ class Model {
   void count_hold(const Parsed& parsed);
   void drain(const FlowKey& key, bool owed_alone);
   bool split(const FlowKey& key, const uint8_t* frame, size_t length, uint64_t packet, uint64_t order, int64_t offset,
-             const HeldCut& cut, bool reinjected, Outcome& out);
+             HeldCut& cut, bool reinjected, bool drain_free, Outcome& out);
   struct State;
   std::unique_ptr<State> state_;
   std::shared_ptr<HeldSegments> held_;
