@@ -210,7 +210,6 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
   HeldCut cut;
   Outcome out;
   bool kept = false;        // held, or a split pass or tail hold
-  bool asks_drain = true;
   Segments entries;         // held entries at the decision, for the first-copy map
   if (c.hold_segments && good && known && known->synced && parsed.payload_length > 0) {
     int64_t offset = place(*known, parsed);
@@ -224,9 +223,6 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
     bool room = list.size() < c.hold_per_flow && (!list.empty() || h.holding < c.hold_flows);
     bool can_hold = offset > next && !overlapped && uint64_t(end - next) < c.hold_window && room;
     cut = held_cut(list, offset, end, next, can_hold);
-
-    // a copy beyond next writes nothing at its END, so it asks for no drain either
-    if (cut.kind == HeldCut::Kind::kCopy && offset > next) asks_drain = false;
     if (offset <= next && (cut.kind == HeldCut::Kind::kFailMode || cut.kind == HeldCut::Kind::kTail)) {
       kept = split(parsed.key, frame, length, index, h.next_order, offset, cut, false, !h.drains_taken, out);
       if (kept) h.next_order++;
@@ -264,7 +260,6 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
       keep_first(h.first[parsed.key], place(*opened, parsed), payload, parsed.payload_length, index);
   }
   if (tcp_flow && (good || !h.last_tick.count(parsed.key))) h.last_tick[parsed.key] = h.now;
-  if (!asks_drain) return out;
 
   // A drain re-injects every held segment of the flow, lowest offset first, and a copy that
   // arrived earlier goes first (first copy wins). One that still lies beyond next is held again.
@@ -369,10 +364,11 @@ void Model::drain(const FlowKey& key, bool owed_alone) {
 // entries before a held run (a split) or only the run (a tail). Pass 1 scans up to the nearest
 // entry and holds the frame, for a split as an entry from the farthest end of the entries
 // before the run up to the run, and for a tail hold with an entry that holds no bytes. With the
-// nearest entry at next nothing is scanned and the frame is a plain hold. Without a free entry
-// the frame takes the fail mode, or the wait rule when the nearest entry lies at next. When
-// its drain cannot start at its END it takes the wait rule too. Returns false with cut changed
-// when the frame is not held.
+// nearest entry at next nothing is scanned and the frame is a plain hold. Each of them needs
+// its drain to start at its END and takes the wait rule otherwise. Without a free entry a
+// plain hold takes the wait rule too, and a split or tail hold lets the frame win: it is
+// scanned from next to its end and the entries it covers come back as old data. Returns false
+// with cut changed when the frame is not held.
 bool Model::split(const FlowKey& key, const uint8_t* frame, size_t length, uint64_t packet, uint64_t order,
                   int64_t offset, HeldCut& cut, bool reinjected, bool drain_free, Outcome& out) {
   HeldSegments& h = *held_;
@@ -384,18 +380,11 @@ bool Model::split(const FlowKey& key, const uint8_t* frame, size_t length, uint6
     if (held.holds() && held.start >= next && held.start < cut.run) nearest = std::min(nearest, held.start);
   bool room = list.size() < c.hold_per_flow;
   bool tail = cut.kind == HeldCut::Kind::kTail;
-  if (nearest == next) {
-    if (!room) {
-      cut.kind = HeldCut::Kind::kWait;
-      return false;
-    }
-  } else if (!room) {
-    if (tail) {
-      cut.kind = HeldCut::Kind::kFailMode;
-      cut.from = next;
-    }
+  if (!room) {
+    cut.kind = nearest == next ? HeldCut::Kind::kWait : HeldCut::Kind::kWins;
     return false;
-  } else if (!drain_free) {
+  }
+  if (!drain_free) {
     cut.kind = HeldCut::Kind::kWait;
     return false;
   }

@@ -489,6 +489,8 @@ struct Model::State {
     }
 
     if (cut.kind == HeldCut::Kind::kTail) throw std::logic_error("a tail hold reached the scan");
+    // a split or tail hold without a free entry counts as an overlap even at next
+    bool wins = cut.kind == HeldCut::Kind::kWins;
     commit();
     size_t skip = size_t(next - offset);
     if (timeout_copy) {
@@ -501,7 +503,7 @@ struct Model::State {
       flow.next = uint64_t(end) + (fin ? 1 : 0);
       return;
     }
-    if (skip) {
+    if (skip || wins) {
       counters[evt::kTroAnomaly]++;
       flow.anomaly = true;
     } else {
@@ -559,13 +561,15 @@ struct Model::State {
 
     // A split pass leaves the marks above and its alert, and neither releases nor drops the
     // frame, so it counts no verdict and makes no mirror copy. Its mirror and drop verdicts wait
-    // for the copy's last pass.
+    // for the copy's last pass. A first pass replaces what a lost copy may have left, and a
+    // copy split again adds to it.
     if (split) {
       if (flow) {
-        flow->carry_fail = flow->carry_fail || overflow_fail;
-        flow->carry_drop = flow->carry_drop || verdict_bits != kVerdictPass;
-        flow->carry_mirror =
-            flow->carry_mirror || ((out.actions & kActionMirror) && (reason == Reason::kNone || reason == Reason::kRule));
+        bool fail = reason == Reason::kFail && overflow_fail, drop = reason == Reason::kRule;
+        bool mirror = (out.actions & kActionMirror) && (reason == Reason::kNone || reason == Reason::kRule);
+        flow->carry_fail = fail || (cut.copy && flow->carry_fail);
+        flow->carry_drop = drop || (cut.copy && flow->carry_drop);
+        flow->carry_mirror = mirror || (cut.copy && flow->carry_mirror);
       }
       out.dropped = false;
       out.reason = Reason::kNone;

@@ -1211,7 +1211,7 @@ void test_split_resend() {
   r = taken.released();
   EXPECT(r.size() == 3 && r[0].packet == 1 && r[1].packet == 2 && r[2].packet == 4 && r[2].copy && !r[2].scanned);
 
-  test_name = "split resend with the nearest entry at next is a plain hold";
+  test_name = "split resend with the nearest entry at next is a plain hold once its drain can start";
   Model at_next(config);
   at_next.load_rules(rules.set);
   send(at_next, s.frame(text(filler(100)), 0));
@@ -1219,12 +1219,14 @@ void test_split_resend() {
   at_next.drains_taken(true);
   send(at_next, s.frame(text(filler(50)), 100));
   first = send(at_next, s.frame(text("X-marker-one" + filler(138)), 100));
-  EXPECT(first.held && first.split && !first.scanned && !first.has_alert && at_next.held() == 2);
-  EXPECT(at_next.counters()[evt::kTroAnomaly] == 1 && at_next.counters()[evt::kVdtAlert] == 0);
+  EXPECT(!first.held && first.dropped && first.reason == Reason::kFail && !first.scanned && at_next.held() == 1);
+  EXPECT(at_next.counters()[evt::kTroAnomaly] == 1 && at_next.counters()[evt::kTroFailOpen] == 0);
   at_next.drains_taken(false);
-  send(at_next, s.frame(text(filler(10)), 90));
+  first = send(at_next, s.frame(text("X-marker-one" + filler(138)), 100));
+  EXPECT(first.held && first.split && !first.scanned && !first.has_alert);
   r = at_next.released();
-  EXPECT(r.size() == 2 && r[0].packet == 1 && r[1].packet == 3 && r[1].stream_start == 200 && r[1].new_bytes == 50);
+  EXPECT(r.size() == 2 && r[0].packet == 1 && r[1].packet == 4 && r[1].stream_start == 200 && r[1].new_bytes == 50);
+  EXPECT(r.size() == 2 && !r[1].copy && !r[1].dropped && at_next.held() == 0 && at_next.counters()[evt::kVdtAlert] == 0);
 
   test_name = "split resend over an entry at next without a free entry waits";
   for (bool closed : {false, true}) {
@@ -1261,21 +1263,21 @@ void test_split_resend() {
   r = once.released();
   EXPECT(r.size() == 2 && r[1].has_alert && r[1].alert.header_only && once.counters()[evt::kVdtAlert] == 3);
 
-  test_name = "split resend without a free entry takes the fail mode";
+  test_name = "split resend without a free entry: the frame wins";
   for (bool closed : {false, true}) {
     Model m(closed ? closed_config : config);
     m.load_rules(rules.set);
     send(m, s.frame(text(filler(20)), 0));
     for (uint32_t at : {70u, 300u, 400u, 500u}) EXPECT(send(m, s.frame(text(filler(50)), at)).held);
     Outcome over = send(m, s.frame(text("X-marker-one" + filler(138)), 20));
-    EXPECT(!over.held && !over.split && m.split_passes().empty());
-    if (closed) {
-      EXPECT(over.dropped && over.reason == Reason::kFail && m.held() == 4);
-      EXPECT(m.counters()[evt::kTroFailClosed] == 1);
-    } else {
-      EXPECT(over.discontinuity && over.stream_start == 120 && over.new_bytes == 50 && !has_match(over, 1, 20));
-      EXPECT(m.counters()[evt::kTroFailOpen] == 1);
-    }
+    EXPECT(!over.held && !over.split && m.split_passes().empty() && !over.dropped);
+    EXPECT(!over.discontinuity && over.stream_start == 20 && over.new_bytes == 150 && has_match(over, 1, 20));
+    EXPECT(m.counters()[evt::kTroAnomaly] == 1 && m.counters()[evt::kTroInOrder] == 1);
+    EXPECT(m.counters()[evt::kTroFailOpen] == 0 && m.counters()[evt::kTroFailClosed] == 0);
+    // 70 comes back behind next and passes, the others are held again
+    r = m.released();
+    EXPECT(r.size() == 1 && r[0].packet == 1 && !r[0].scanned && !r[0].dropped && !r[0].held_copy);
+    EXPECT(m.held() == 3 && m.flow(s.key())->next == 170);
   }
 
   test_name = "split resend: a block or a drop at pass 1 decides the copy";

@@ -305,13 +305,16 @@ size_t pending_chains(const RuleSet& rules, const AnchorIndex& index, Flow& flow
 struct HeldSegments;
 
 // What a flow's held entries make of a segment's decision (flow.cc). A copy has all its new
-// bytes in held entries and is dropped unscanned. A tail reaches a held run at `to` with new
-// bytes before it and is held as a tail hold. The fail mode drops the segment when its group
-// fails closed and otherwise scans from `from` to the segment end. A wait drops a segment that
-// cannot be held or whose drain cannot start. A split scans from next up to the first held
-// entry (to) and holds the frame, whose verdict comes from its copy's last pass.
+// bytes in held entries and is dropped unscanned. A tail reaches a held run with new bytes
+// before it and is held as a tail hold. A gap that cannot be held takes the fail mode, which
+// drops it when its group fails closed and otherwise scans from `from` to the segment end. A
+// split over entries before the run is found as the fail mode too and turned into a split
+// pass, or into the frame winning (scanned from next to its end as an overlap) when no entry
+// is free. A wait drops a segment that cannot be held or whose drain cannot start. A split
+// scans from next up to the first held entry (to) and holds the frame, whose verdict comes
+// from its copy's last pass.
 struct HeldCut {
-  enum class Kind { kNone, kCopy, kTail, kFailMode, kWait, kSplit };
+  enum class Kind { kNone, kCopy, kTail, kFailMode, kWait, kSplit, kWins };
   Kind kind = Kind::kNone;
   uint64_t from = 0;
   uint64_t to = 0;
