@@ -1306,6 +1306,286 @@ void test_split_resend() {
   }
 }
 
+// copies of held bytes, tail holds and the verdict carry of kept frames (flow.cc, model.cc)
+void test_held_copies() {
+  const std::string drop_string = "dropthisdata", mirror_string = "mirrorstring";
+  Rules rules;
+  rules.set.headers.erase(0);
+  HeaderRule& port = rules.header(2, 2);
+  port.proto = 6;
+  port.dport_low = port.dport_high = 1002;
+  rules.content(1, mirror_string, 8);
+  rules.content(2, drop_string, 8);
+  rules.rule(1, kVerdictPass | kActionAlert | kActionMirror, {1}, 2);
+  rules.rule(2, kVerdictDrop | kActionAlert, {2}, 2);
+  Config config;
+  config.hold_segments = true;
+  Config closed_config = config;
+  closed_config.fail_closed_groups = 1 << 2;
+  Sender s;
+  s.dport = 1002;
+  std::vector<Outcome> r, passes;
+  auto digits = [](size_t n) {
+    std::string text;
+    for (size_t i = 0; i < n; i++) text += char('0' + i % 10);
+    return text;
+  };
+  auto with = [](std::string base, size_t at, const std::string& string) { return base.replace(at, string.size(), string); };
+  // N is sequence number 1000, stream offset 20
+  const std::string held_bytes = with(digits(60), 10, drop_string);
+
+  test_name = "a copy of a held segment beyond next is dropped";
+  for (bool closed : {false, true}) {
+    Model m(closed ? closed_config : config);
+    m.load_rules(rules.set);
+    send(m, s.frame(text(digits(20)), 980));
+    EXPECT(send(m, s.frame(text(held_bytes), 1030)).held);
+    Outcome copy = send(m, s.frame(text(held_bytes), 1030));
+    EXPECT(!copy.held && copy.dropped && copy.held_copy && copy.reason == Reason::kTcp && !copy.scanned);
+    EXPECT(!copy.has_alert && !copy.mirror() && copy.matches.empty() && m.released().empty());
+    EXPECT(m.flow(s.key())->next == 20 && !m.flow(s.key())->drop_valid && m.held() == 1);
+    const auto& k = m.counters();
+    EXPECT(k[evt::kTroHeldCopy] == 1 && k[evt::kTroRetrans] == 1 && k[evt::kVdtDropTcp] == 1);
+    EXPECT(k[evt::kTroFailOpen] == 0 && k[evt::kTroFailClosed] == 0 && k[evt::kVdtDropFail] == 0);
+    Outcome closer = send(m, s.frame(text(digits(30)), 1000));
+    EXPECT(closer.scanned && !closer.dropped && closer.stream_start == 20 && closer.new_bytes == 30);
+    r = m.released();
+    EXPECT(r.size() == 1 && r[0].packet == 1 && r[0].dropped && r[0].reason == Reason::kRule);
+    EXPECT(r.size() == 1 && r[0].has_alert && r[0].alert.rule == 2 && has_match(r[0], 2, 60));
+    Outcome after = send(m, s.frame(text(digits(40)), 1090));
+    EXPECT(after.scanned && !after.dropped && after.stream_start == 110);
+    EXPECT(k[evt::kPrsFrame] == 5 && k[evt::kVdtPass] == 3 && k[evt::kVdtDropRule] == 1 && k[evt::kVdtAlert] == 1);
+  }
+
+  test_name = "a copy of a held segment at next while its drain waits is dropped and starts the drain later";
+  for (bool closed : {false, true}) {
+    Model m(closed ? closed_config : config);
+    m.load_rules(rules.set);
+    send(m, s.frame(text(digits(20)), 980));
+    send(m, s.frame(text(held_bytes), 1030));
+    m.drains_taken(true);
+    EXPECT(send(m, s.frame(text(digits(30)), 1000)).scanned);
+    Outcome copy = send(m, s.frame(text(held_bytes), 1030));
+    EXPECT(copy.dropped && copy.held_copy && copy.reason == Reason::kTcp && !copy.scanned && !copy.has_alert);
+    EXPECT(m.released().empty() && m.held() == 1 && m.flow(s.key())->next == 50);
+    m.drains_taken(false);
+    copy = send(m, s.frame(text(held_bytes), 1030));
+    EXPECT(copy.dropped && copy.held_copy && m.held() == 0);
+    r = m.released();
+    EXPECT(r.size() == 1 && r[0].packet == 1 && r[0].reason == Reason::kRule && has_match(r[0], 2, 60));
+    EXPECT(m.counters()[evt::kTroHeldCopy] == 2 && m.counters()[evt::kVdtDropTcp] == 2);
+    Outcome after = send(m, s.frame(text(digits(40)), 1090));
+    EXPECT(after.scanned && !after.dropped && after.stream_start == 110);
+  }
+
+  test_name = "a hold whose END finds the waiting entry at next starts the drain";
+  {
+    Model m(config);
+    m.load_rules(rules.set);
+    send(m, s.frame(text(digits(20)), 980));
+    send(m, s.frame(text(held_bytes), 1030));
+    m.drains_taken(true);
+    send(m, s.frame(text(digits(30)), 1000));
+    m.drains_taken(false);
+    Outcome after = send(m, s.frame(text(digits(40)), 1090));
+    EXPECT(after.held && m.held() == 0);
+    r = m.released();
+    EXPECT(r.size() == 2 && r[0].packet == 1 && r[0].reason == Reason::kRule);
+    EXPECT(r.size() == 2 && r[1].packet == 3 && r[1].scanned && r[1].stream_start == 110 && !r[1].discontinuity);
+  }
+
+  test_name = "a copy beyond next asks for the waiting drain too";
+  {
+    Model m(config);
+    m.load_rules(rules.set);
+    send(m, s.frame(text(digits(20)), 980));
+    send(m, s.frame(text(held_bytes), 1030));
+    EXPECT(send(m, s.frame(text(digits(40)), 1090)).held);
+    m.drains_taken(true);
+    send(m, s.frame(text(digits(30)), 1000));
+    m.drains_taken(false);
+    Outcome copy = send(m, s.frame(text(digits(40)), 1090));
+    EXPECT(copy.dropped && copy.held_copy && m.held() == 0);
+    r = m.released();
+    EXPECT(r.size() == 2 && r[0].packet == 1 && r[1].packet == 2 && r[1].stream_start == 110 && !r[1].dropped);
+  }
+
+  test_name = "a copy of held bytes with RST changes no TCP state";
+  {
+    Model m(config);
+    m.load_rules(rules.set);
+    send(m, s.frame(text(digits(20)), 980));
+    send(m, s.frame(text(held_bytes), 1030));
+    Outcome copy = send(m, s.frame(text(held_bytes), 1030, kAck | kRst));
+    EXPECT(copy.held_copy && !m.flow(s.key())->rst && m.counters()[evt::kTroRst] == 1);
+  }
+
+  test_name = "split resend: pass 1 mirror verdict carried to the copy";
+  for (bool closed : {false, true}) {
+    for (int place = 0; place < 3; place++) {
+      // M in pass 1 only, in the copy's own bytes only, or in both
+      Model m(closed ? closed_config : config);
+      m.load_rules(rules.set);
+      send(m, s.frame(text(digits(20)), 980));
+      EXPECT(send(m, s.frame(text(digits(50)), 1050)).held);
+      std::string resend = digits(150);
+      if (place != 1) resend = with(resend, 10, mirror_string);
+      if (place != 0) resend = with(resend, 110, mirror_string);
+      Outcome first = send(m, s.frame(text(resend), 1000));
+      EXPECT(first.split && first.new_bytes == 50 && first.has_alert == (place != 1));
+      r = m.released();
+      EXPECT(r.size() == 2 && r[0].packet == 1 && !r[0].dropped && !r[0].mirror());
+      EXPECT(r.size() == 2 && r[1].packet == 2 && r[1].copy && !r[1].dropped && r[1].mirror());
+      EXPECT(r.size() == 2 && r[1].carried_mirror == (place != 1) && r[1].stream_start == 120);
+      EXPECT(m.counters()[evt::kVdtMirror] == 1 && m.counters()[evt::kVdtAlert] == (place == 2 ? 2u : 1u));
+      const Flow* f = m.flow(s.key());
+      EXPECT(!f->carry_mirror && !f->carry_drop && !f->carry_fail);
+    }
+  }
+
+  test_name = "split resend: pass 1 drop verdict carried while a drop sequence is saved";
+  for (bool closed : {false, true}) {
+    Model m(closed ? closed_config : config);
+    m.load_rules(rules.set);
+    Outcome early = send(m, s.frame(text(with(digits(20), 4, drop_string)), 940));
+    EXPECT(early.dropped && early.reason == Reason::kRule && m.flow(s.key())->drop_offset == 0);
+    EXPECT(!send(m, s.frame(text(digits(40)), 960)).dropped);
+    EXPECT(send(m, s.frame(text(digits(50)), 1050)).held);
+    Outcome first = send(m, s.frame(text(with(digits(150), 10, drop_string)), 1000));
+    EXPECT(first.split && first.has_alert && first.alert.rule == 2 && m.flow(s.key())->drop_offset == 0);
+    r = m.released();
+    EXPECT(r.size() == 2 && !r[0].dropped && r[1].packet == 3 && r[1].copy && r[1].dropped);
+    EXPECT(r.size() == 2 && r[1].reason == Reason::kRule && !r[1].has_alert);
+    const auto& k = m.counters();
+    EXPECT(k[evt::kVdtDropRule] == 2 && k[evt::kVdtDropTcp] == 0 && k[evt::kVdtPass] == 2 && k[evt::kVdtAlert] == 2);
+  }
+
+  test_name = "tail hold: the frame comes back after the held copy, as old data";
+  for (bool closed : {false, true}) {
+    Model m(closed ? closed_config : config);
+    m.load_rules(rules.set);
+    send(m, s.frame(text(digits(20)), 980));
+    EXPECT(send(m, s.frame(text(digits(60)), 1030)).held);
+    Outcome first = send(m, s.frame(text(digits(90)), 1000));
+    EXPECT(first.held && first.split && first.scanned && first.stream_start == 20 && first.new_bytes == 30);
+    EXPECT(!first.dropped && !first.discontinuity);
+    passes = m.split_passes();
+    EXPECT(passes.size() == 1 && passes[0].packet == 2 && !passes[0].copy);
+    r = m.released();
+    EXPECT(r.size() == 2 && r[0].packet == 1 && r[0].stream_start == 50 && r[0].new_bytes == 60 && !r[0].dropped);
+    EXPECT(r.size() == 2 && r[1].packet == 2 && r[1].copy && r[1].reinjected && !r[1].scanned && !r[1].dropped);
+    EXPECT(m.held() == 0 && m.flow(s.key())->next == 110 && m.flow(s.key())->anomaly);
+    const auto& k = m.counters();
+    EXPECT(k[evt::kTroAnomaly] == 1 && k[evt::kTroInOrder] == 2 && k[evt::kTroRetrans] == 1 && k[evt::kTroOoo] == 1);
+    EXPECT(k[evt::kTroHeldCopy] == 0 && k[evt::kTroFailOpen] == 0 && k[evt::kTroFailClosed] == 0);
+    EXPECT(m.holds_made() == 2 && m.reinjections() == 2 && k[evt::kPrsFrame] == 3 && k[evt::kVdtPass] == 3);
+  }
+
+  test_name = "tail hold over a held copy that a rule drops";
+  {
+    Model m(config);
+    m.load_rules(rules.set);
+    send(m, s.frame(text(digits(20)), 980));
+    send(m, s.frame(text(held_bytes), 1030));
+    Outcome first = send(m, s.frame(text(digits(90)), 1000));
+    EXPECT(first.split && !first.has_alert);
+    r = m.released();
+    EXPECT(r.size() == 2 && r[0].reason == Reason::kRule && r[0].has_alert && m.flow(s.key())->drop_offset == 50);
+    EXPECT(r.size() == 2 && r[1].copy && r[1].dropped && r[1].reason == Reason::kTcp && !r[1].has_alert);
+    EXPECT(m.counters()[evt::kVdtDropRule] == 1 && m.counters()[evt::kVdtDropTcp] == 1);
+  }
+
+  test_name = "tail hold with a drop rule and a mirror in its own bytes";
+  {
+    Model m(config);
+    m.load_rules(rules.set);
+    send(m, s.frame(text(digits(20)), 980));
+    send(m, s.frame(text(digits(60)), 1030));
+    Outcome first = send(m, s.frame(text(with(with(digits(90), 2, drop_string), 15, mirror_string)), 1000));
+    EXPECT(first.split && first.has_alert && first.alert.rule == 1 && !first.dropped);
+    EXPECT(m.flow(s.key())->drop_valid && m.flow(s.key())->drop_offset == 20);
+    r = m.released();
+    EXPECT(r.size() == 2 && !r[0].dropped && r[1].copy && r[1].dropped && r[1].reason == Reason::kRule);
+    EXPECT(r.size() == 2 && r[1].carried_mirror && r[1].mirror() && !r[1].has_alert);
+    const auto& k = m.counters();
+    EXPECT(k[evt::kVdtDropRule] == 1 && k[evt::kVdtDropTcp] == 0 && k[evt::kVdtMirror] == 1 && k[evt::kVdtAlert] == 1);
+  }
+
+  test_name = "tail hold with a FIN takes the state at pass 1 and no sequence number";
+  {
+    Model m(config);
+    m.load_rules(rules.set);
+    send(m, s.frame(text(digits(20)), 980));
+    send(m, s.frame(text(digits(60)), 1030));
+    EXPECT(send(m, s.frame(text(digits(90)), 1000, kAck | kFin)).split);
+    EXPECT(m.released().size() == 2 && m.flow(s.key())->fin && m.flow(s.key())->next == 110);
+  }
+
+  test_name = "tail hold without a free entry: the frame wins";
+  for (bool closed : {false, true}) {
+    Model m(closed ? closed_config : config);
+    m.load_rules(rules.set);
+    send(m, s.frame(text(digits(20)), 980));
+    send(m, s.frame(text(held_bytes), 1030));
+    for (uint32_t at : {1200u, 1300u, 1400u}) EXPECT(send(m, s.frame(text(digits(20)), at)).held);
+    Outcome over = send(m, s.frame(text(digits(90)), 1000));
+    EXPECT(!over.held && !over.split && !over.dropped && !over.discontinuity && m.split_passes().empty());
+    EXPECT(over.scanned && over.stream_start == 20 && over.new_bytes == 90 && over.matches.empty());
+    const auto& k = m.counters();
+    EXPECT(k[evt::kTroAnomaly] == 1 && k[evt::kTroFailOpen] == 0 && k[evt::kTroFailClosed] == 0);
+    r = m.released();
+    EXPECT(r.size() == 1 && r[0].packet == 1 && !r[0].scanned && !r[0].dropped && !r[0].held_copy);
+    EXPECT(m.held() == 3 && m.flow(s.key())->next == 110 && k[evt::kVdtAlert] == 0);
+  }
+
+  test_name = "tail hold whose drain cannot start waits";
+  for (bool closed : {false, true}) {
+    Model m(closed ? closed_config : config);
+    m.load_rules(rules.set);
+    send(m, s.frame(text(digits(20)), 980));
+    send(m, s.frame(text(digits(60)), 1030));
+    m.drains_taken(true);
+    Outcome over = send(m, s.frame(text(digits(90)), 1000));
+    EXPECT(!over.held && over.dropped && over.reason == Reason::kFail && !over.scanned && !over.held_copy);
+    EXPECT(m.held() == 1 && m.flow(s.key())->next == 20 && m.released().empty() && m.split_passes().empty());
+    const auto& k = m.counters();
+    EXPECT(k[evt::kTroAnomaly] == 1 && k[evt::kTroFailOpen] == 0 && k[evt::kTroFailClosed] == 0);
+    m.drains_taken(false);
+    over = send(m, s.frame(text(digits(90)), 1000));
+    EXPECT(over.held && over.split && over.new_bytes == 30);
+    r = m.released();
+    EXPECT(r.size() == 2 && r[0].packet == 1 && r[1].packet == 3 && r[1].copy && !r[1].scanned && !r[1].dropped);
+  }
+
+  test_name = "fail open scans through a held run to the segment end";
+  for (bool closed : {false, true}) {
+    Model m(closed ? closed_config : config);
+    m.load_rules(rules.set);
+    send(m, s.frame(text(digits(100)), 0));
+    for (uint32_t at : {200u, 400u, 600u, 800u}) EXPECT(send(m, s.frame(text(digits(100)), at)).held);
+    m.drains_taken(true);
+    Outcome fifth = send(m, s.frame(text(digits(100)), 350));
+    if (closed) {
+      EXPECT(fifth.dropped && fifth.reason == Reason::kFail && m.flow(s.key())->next == 100);
+      continue;
+    }
+    EXPECT(fifth.scanned && fifth.discontinuity && fifth.stream_start == 350 && fifth.new_bytes == 100);
+    EXPECT(m.flow(s.key())->next == 450 && m.released().empty() && m.held() == 4);
+    // the held entry cut at next keeps its bytes from 450 against later copies
+    for (auto [at, bytes] : {std::pair<uint32_t, size_t>{450, 30}, {430, 60}, {400, 100}}) {
+      Outcome copy = send(m, s.frame(text(digits(bytes)), at));
+      EXPECT(copy.dropped && copy.held_copy && !copy.scanned);
+    }
+    m.drains_taken(false);
+    Outcome copy = send(m, s.frame(text(digits(30)), 450));
+    EXPECT(copy.dropped && copy.held_copy);
+    r = m.released();
+    EXPECT(r.size() == 2 && r[0].packet == 1 && !r[0].scanned && !r[0].dropped);
+    EXPECT(r.size() == 2 && r[1].packet == 2 && r[1].stream_start == 450 && r[1].new_bytes == 50);
+    EXPECT(m.held() == 2 && m.flow(s.key())->next == 500 && m.counters()[evt::kTroHeldCopy] == 4);
+  }
+}
+
 int main() {
   std::vector<std::function<void()>> tests = {test_trim,  test_first_segment_base, test_drop_sequence, test_block,
                                               test_tail,  test_anchor_last_byte,  test_case,          test_set,
@@ -1315,7 +1595,8 @@ int main() {
                                               test_long_flow,
                                               test_held,
                                               test_held_first_copy,
-                                              test_split_resend};
+                                              test_split_resend,
+                                              test_held_copies};
   for (auto& test : tests) test();
   std::printf("model_test: %d checks, %d failed\n", checks, failures);
   return failures ? 1 : 0;
