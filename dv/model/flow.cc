@@ -145,10 +145,11 @@ HeldCut held_cut(const Segments& list, int64_t offset, int64_t end, int64_t next
   return cut;
 }
 
-// A fail-open scan through held bytes makes the scanning frame's copy of them the one that counts
+// A scan through held bytes (fail open through a held run, or a split without a free entry)
+// makes the scanning frame's copy of them the one that counts
 void take_scanned(std::map<uint64_t, FirstByte>& bytes, const Segments& list, int64_t offset, const uint8_t* payload,
                   const Outcome& out, uint64_t packet) {
-  if (!out.discontinuity || !out.new_bytes) return;
+  if (!out.scanned || !out.new_bytes) return;
   uint64_t first = out.stream_start, last = out.stream_start + out.new_bytes;
   for (const auto& held : list) {
     if (!held.holds()) continue;
@@ -263,15 +264,16 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
 
   // A drain re-injects every held segment of the flow, lowest offset first, and a copy that
   // arrived earlier goes first (first copy wins). One that still lies beyond next is held again.
-  auto it = tcp_flow ? h.flows.find(parsed.key) : h.flows.end();
+  // Only a good END asks for a drain.
+  auto it = tcp_flow && good ? h.flows.find(parsed.key) : h.flows.end();
   const Flow* current = tcp_flow ? flow(parsed.key) : nullptr;
   if (it != h.flows.end() && current && !it->second.empty()) {
     Segments& list = it->second;
     // a fail-open skip drains every held entry, and those still beyond next are held again
     bool due = std::any_of(list.begin(), list.end(),
                            [&](const auto& held) { return held.holds() && held.start <= current->next; });
-    if (good && out.discontinuity) due = true;
-    bool owed = good && std::any_of(list.begin(), list.end(), [](const auto& held) { return held.owed; });
+    if (out.discontinuity) due = true;
+    bool owed = std::any_of(list.begin(), list.end(), [](const auto& held) { return held.owed; });
     if (due && h.drains_taken) {
       // No free drain entry. The entries next has passed wholly are owed, one that next lies
       // inside is cut down to its bytes from next on, and one that next has reached waits.

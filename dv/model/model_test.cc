@@ -1584,6 +1584,35 @@ void test_held_copies() {
     EXPECT(r.size() == 2 && r[1].packet == 2 && r[1].stream_start == 450 && r[1].new_bytes == 50);
     EXPECT(m.held() == 2 && m.flow(s.key())->next == 500 && m.counters()[evt::kTroHeldCopy] == 4);
   }
+
+  test_name = "held bytes scanned from a fail-open frame take its copy in the first-copy map";
+  {
+    Config tracked = config;
+    tracked.track_first_copy = true;
+    Model m(tracked);
+    m.load_rules(rules.set);
+    send(m, s.frame(text(digits(100)), 0));
+    send(m, s.frame(text(std::string(100, 'h')), 400));
+    EXPECT(send(m, s.frame(text(std::string(200, 'f')), 250)).new_bytes == 200);
+    const std::map<uint64_t, FirstByte>* bytes = m.first_copy(s.key());
+    EXPECT(bytes && bytes->at(399).value == 'f' && bytes->at(400).value == 'f' && bytes->at(400).packet == 2);
+    EXPECT(bytes && bytes->at(449).value == 'f' && bytes->at(450).value == 'h' && bytes->at(450).packet == 1);
+  }
+
+  test_name = "a bad frame starts no drain";
+  {
+    Model m(config);
+    m.load_rules(rules.set);
+    send(m, s.frame(text(digits(20)), 980));
+    send(m, s.frame(text(digits(60)), 1030));
+    m.drains_taken(true);
+    send(m, s.frame(text(digits(30)), 1000));
+    m.drains_taken(false);
+    std::vector<uint8_t> bad = s.frame(text(digits(40)), 1090);
+    EXPECT(m.packet(bad.data(), bad.size(), true).reason == Reason::kFrame && m.released().empty());
+    send(m, s.frame(text(digits(10)), 990));
+    EXPECT(m.released().size() == 1 && m.held() == 0);
+  }
 }
 
 int main() {

@@ -366,7 +366,9 @@ class Model {
   uint64_t hold_timeouts() const;
   uint64_t held_drops() const;
   // With track_first_copy, the bytes of a flow's stream by stream offset as they first arrived,
-  // whatever was held, trimmed or scanned. It is what first copy wins must scan.
+  // whatever was held, trimmed or scanned. It is what first copy wins must scan. Held bytes
+  // that a later frame scans (fail open through a held run, or a split resend or tail hold
+  // without a free entry) take that frame's copy.
   const std::map<uint64_t, FirstByte>* first_copy(const FlowKey& key) const;
   // counts a hold the model did not make, of a segment held while its flow's drain waited for
   // a drain entry (the counts of the hold alone, the segment's decision stays as it was)
