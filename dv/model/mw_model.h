@@ -281,7 +281,7 @@ struct Flow {
   bool high = false;     // the last scanned byte lies in the upper half of the 32-bit offsets
   // mw_vdt's carry of a kept split frame, from its passes to its copy's last pass
   bool carry_mirror = false;
-  bool carry_drop = false;  // rule verdict drop or block
+  bool carry_drop = false;  // a pass dropped by rule
   bool carry_fail = false;  // set or chain overflow under fail closed
 };
 
