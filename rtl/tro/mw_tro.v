@@ -232,6 +232,7 @@ module mw_tro (
   wire [SEQ_W-1:0] tro_first_off_s3;
   wire [SEQ_W-1:0] tro_next_off_s3;
   wire [SEQ_W-1:0] tro_new_next_s3;
+  wire [LEN_W-1:0] tro_new_bytes_s3;
   wire tro_in_order_s3;
   wire tro_end_after_s3;
   wire tro_window_s3;
@@ -295,6 +296,7 @@ module mw_tro (
       .tro_first_off_s3(tro_first_off_s3),
       .tro_next_off_s3(tro_next_off_s3),
       .tro_new_next_s3(tro_new_next_s3),
+      .tro_new_bytes_s3(tro_new_bytes_s3),
       .tro_in_order_s3(tro_in_order_s3),
       .tro_end_after_s3(tro_end_after_s3),
       .tro_window_s3(tro_window_s3),
@@ -327,12 +329,18 @@ module mw_tro (
   wire [ST_FLW_STAT_W-1:0] tro_flw_stat = tro_data_s3[ST_FLW_STAT_LSB+:ST_FLW_STAT_W];
   wire tro_good_s3 = (tro_data_s3[EN_STATUS_LSB+:EN_STATUS_W] == FSTAT_GOOD);
 
-  // Decision
+  // Decision. A split resend or tail hold is held only when its drain can
+  // start at its END. Nothing but that END or a FLUSH takes a drain entry or
+  // a job, and neither comes between a START and its END, so the room seen
+  // here still holds there.
+  wire tro_rij_room;
+  wire tro_dr_free_found;
+  wire tro_draining;
+  wire tro_drain_room = tro_rij_room && (tro_draining || tro_dr_free_found);
   wire tro_alloc_valid;
   wire [HELD_IDX_W-1:0] tro_alloc_index;
   wire tro_alloc_fresh;
   wire tro_move_room;
-  wire tro_draining;
   wire tro_dr_skip;
   wire tro_dr_timeout;
   wire tro_dr_open;
@@ -345,6 +353,7 @@ module mw_tro (
   wire [SEQ_W-1:0] tro_stream_off;
   wire tro_commit;
   wire tro_hold;
+  wire tro_hold_ask;
   wire tro_split;
   wire [6:0] tro_events;
   wire [HEV_W-1:0] tro_hold_events;
@@ -374,6 +383,7 @@ module mw_tro (
       .tro_first_off_s3(tro_first_off_s3),
       .tro_next_off_s3(tro_next_off_s3),
       .tro_new_next_s3(tro_new_next_s3),
+      .tro_new_bytes_s3(tro_new_bytes_s3),
       .tro_in_order_s3(tro_in_order_s3),
       .tro_end_after_s3(tro_end_after_s3),
       .tro_window_s3(tro_window_s3),
@@ -400,6 +410,7 @@ module mw_tro (
       .tro_dr_skip(tro_dr_skip),
       .tro_dr_timeout(tro_dr_timeout),
       .tro_dr_open(tro_dr_open),
+      .tro_drain_room(tro_drain_room),
       .tro_act(tro_act),
       .tro_reason(tro_reason),
       .tro_disc(tro_disc),
@@ -409,6 +420,7 @@ module mw_tro (
       .tro_stream_off(tro_stream_off),
       .tro_commit(tro_commit),
       .tro_hold(tro_hold),
+      .tro_hold_ask(tro_hold_ask),
       .tro_split(tro_split),
       .tro_events(tro_events),
       .tro_hold_events(tro_hold_events),
@@ -427,8 +439,6 @@ module mw_tro (
   );
 
   // Pending change, drain order and the slice an END writes
-  wire tro_rij_room;
-  wire tro_dr_free_found;
   wire tro_pend_valid;
   wire [SLOT_W-1:0] tro_pend_slot;
   wire [REC_FLOW_W-1:0] tro_pend_flow;
@@ -589,8 +599,10 @@ module mw_tro (
   wire tro_move_push = tro_good_end && tro_pend_hold;
 
   // A hold waits at its START while the move queue is full. Moves need only
-  // mw_pbf and mw_mem, so the wait always ends.
-  assign tro_hold_wait = tro_valid_s3 && tro_start_s3 && tro_hold && !tro_move_room;
+  // mw_pbf and mw_mem, so the wait always ends. A frame over held entries
+  // waits whether or not its drain can start, to keep the drain room off
+  // the stall.
+  assign tro_hold_wait = tro_valid_s3 && tro_start_s3 && tro_hold_ask && !tro_move_room;
 
   // An END or FLUSH waits while the channel still sends the last END's second message
   wire tro_msg_busy;

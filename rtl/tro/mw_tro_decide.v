@@ -15,6 +15,7 @@ module mw_tro_decide (
     tro_first_off_s3,
     tro_next_off_s3,
     tro_new_next_s3,
+    tro_new_bytes_s3,
     tro_in_order_s3,
     tro_end_after_s3,
     tro_window_s3,
@@ -41,6 +42,7 @@ module mw_tro_decide (
     tro_dr_skip,
     tro_dr_timeout,
     tro_dr_open,
+    tro_drain_room,
     tro_act,
     tro_reason,
     tro_disc,
@@ -50,6 +52,7 @@ module mw_tro_decide (
     tro_stream_off,
     tro_commit,
     tro_hold,
+    tro_hold_ask,
     tro_split,
     tro_events,
     tro_hold_events,
@@ -82,6 +85,7 @@ module mw_tro_decide (
   input wire [SEQ_W-1:0] tro_first_off_s3;
   input wire [SEQ_W-1:0] tro_next_off_s3;
   input wire [SEQ_W-1:0] tro_new_next_s3;
+  input wire [LEN_W-1:0] tro_new_bytes_s3;
   input wire tro_in_order_s3;
   input wire tro_end_after_s3;
   input wire tro_window_s3;
@@ -113,6 +117,9 @@ module mw_tro_decide (
   input wire tro_dr_skip;
   input wire tro_dr_timeout;
   input wire tro_dr_open;
+  // A drain can start at the coming END: a free entry and mark room, or the
+  // slot's own drain runs, and room in the job queue
+  input wire tro_drain_room;
 
   output reg [ST_TRO_ACT_W-1:0] tro_act;
   output reg [ST_TRO_REASON_W-1:0] tro_reason;
@@ -123,6 +130,7 @@ module mw_tro_decide (
   output reg [SEQ_W-1:0] tro_stream_off;
   output reg tro_commit;
   output reg tro_hold;
+  output reg tro_hold_ask;
   output reg tro_split;
   output reg [6:0] tro_events;
   output reg [HEV_W-1:0] tro_hold_events;
@@ -188,9 +196,12 @@ module mw_tro_decide (
   wire tro_can_hold = tro_hold_on && tro_window && tro_pos_found && !tro_hold_block &&
       (tro_held_valid || tro_alloc_valid) && !tro_timeout_frame;
 
-  // A split resend's bytes end within the window, and its flow already holds
+  // Held entries start inside the new bytes of a segment at or over next.
+  // Such a frame ends within the window, and its flow already holds.
+  wire tro_from_next = tro_in_order || tro_overlap;
+  wire tro_inside = tro_held_overlap || tro_cut;
   wire tro_can_split = tro_hold_on && tro_pos_found && tro_held_valid && !tro_timeout_frame;
-  wire tro_lead_zero = (tro_lead == {LEN_W{1'b0}});
+  wire tro_plain = tro_held_overlap && (tro_lead == {LEN_W{1'b0}});
 
   // A START from mw_flw of a draining slot waits in the deferred queue
   assign tro_defer_start = tro_hold_on && tro_start_s3 && tro_has_slot && tro_draining &&
@@ -219,6 +230,7 @@ module mw_tro_decide (
     tro_set_next = tro_new_next_s3;
     tro_commit = 1'b0;
     tro_hold = 1'b0;
+    tro_hold_ask = 1'b0;
     tro_split = 1'b0;
     tro_drain_all = 1'b0;
     tro_drain_wait = 1'b0;
@@ -253,31 +265,47 @@ module mw_tro_decide (
         // Flags only, and a FIN in order takes its sequence number
         tro_advance_next = tro_in_order && tro_fin;
         tro_step = {16'd0, tro_in_order && tro_fin};
-      end else if ((tro_in_order || tro_overlap) && tro_covered) begin
-        // Every new byte lies in a held entry at next: the held copy wins
+      end else if (tro_from_next && tro_covered) begin
+        // Every new byte lies in held entries from next on. The held copy wins
+        // and this one is dropped, and its END asks for the drain.
+        tro_act = TRO_DROP;
+        tro_reason = TRO_RSN_HELD_COPY;
+        tro_commit = 1'b0;
+        tro_drain_wait = 1'b1;
         tro_events[EV_RETRANS] = 1'b1;
-      end else if ((tro_in_order || tro_overlap) && tro_held_overlap && tro_can_split) begin
-        // Split resend, pass 1: scan up to the nearest held entry and hold the
-        // frame for its bytes beyond the entries. With an entry at next there
-        // is nothing to scan, and it is a plain hold.
-        tro_hold = 1'b1;
+        tro_hold_events[HEV_HELD_COPY] = 1'b1;
+      end else if (tro_from_next && tro_inside && tro_can_split) begin
+        // Split resend or tail hold, pass 1: scan up to the nearest held entry
+        // and hold the frame, which comes back after the entries. Its drain
+        // must start at its own END, or it waits like a gap. With an entry at
+        // next there is nothing to scan, and it is a plain hold.
+        tro_hold_ask = 1'b1;
         tro_anom = 1'b1;
         tro_events[EV_ANOMALY] = 1'b1;
-        tro_hold_events[HEV_HELD] = 1'b1;
-        if (tro_lead_zero) begin
+        if (tro_plain) begin
           tro_act = TRO_HOLD;
-        end else begin
+          tro_hold = 1'b1;
+          tro_hold_events[HEV_HELD] = 1'b1;
+        end else if (tro_drain_room) begin
           tro_act = TRO_SCAN;
+          tro_hold = 1'b1;
           tro_split = 1'b1;
+          tro_hold_events[HEV_HELD] = 1'b1;
           tro_scan_off = tro_in_order ? {LEN_W{1'b0}} : tro_trim;
           tro_scan_len = tro_lead;
           tro_stream_off = tro_in_order ? tro_first_off : tro_next_off_s3;
           tro_advance_next = 1'b1;
           tro_set_next = tro_next + {{(SEQ_W - LEN_W) {1'b0}}, tro_lead};
           tro_step = {{(17 - LEN_W) {1'b0}}, tro_lead};
+        end else begin
+          tro_act = TRO_DROP;
+          tro_reason = TRO_RSN_OOO;
+          tro_anom = 1'b0;
+          tro_commit = 1'b0;
+          tro_drain_wait = 1'b1;
+          tro_hold_events[HEV_OVERFLOW] = 1'b1;
         end
-      end else if ((tro_in_order || tro_overlap) && tro_held_overlap && tro_lead_zero &&
-                   !tro_timeout_frame) begin
+      end else if (tro_from_next && tro_plain && !tro_timeout_frame) begin
         // A split resend over held bytes at next that cannot be held waits for
         // the drain like a gap does, because either fail mode would stall or
         // skip held bytes sent once
@@ -287,9 +315,11 @@ module mw_tro_decide (
         tro_drain_wait = 1'b1;
         tro_events[EV_ANOMALY] = 1'b1;
         tro_hold_events[HEV_OVERFLOW] = 1'b1;
-      end else if ((tro_in_order || tro_overlap) && tro_held_overlap) begin
-        // A split resend that cannot be held takes the fail mode. Fail open
-        // scans from the last held entry to the held run or the end.
+      end else if (tro_from_next && tro_inside) begin
+        // A frame over held entries that cannot be held takes the fail mode.
+        // Fail open scans from the last entry before the run to the end, so
+        // the receiver gets exactly the bytes we scanned, and every entry
+        // drains.
         tro_events[EV_ANOMALY] = 1'b1;
         tro_hold_events[HEV_OVERFLOW] = tro_hold_on && !tro_timeout_frame;
         if (tro_closed) begin
@@ -299,30 +329,26 @@ module mw_tro_decide (
           tro_events[EV_FAIL_CLOSED] = 1'b1;
         end else begin
           tro_act = TRO_SCAN;
-          tro_disc = 1'b1;
+          tro_disc = tro_held_overlap || (tro_reinj && tro_dr_skip);
           tro_anom = 1'b1;
           tro_scan_off = (tro_in_order ? {LEN_W{1'b0}} : tro_trim) + tro_skip;
-          tro_scan_len = tro_cap - tro_skip;
+          tro_scan_len = tro_new_bytes_s3 - tro_skip;
           tro_stream_off = (tro_in_order ? tro_first_off : tro_next_off_s3) +
               {{(SEQ_W - LEN_W) {1'b0}}, tro_skip};
           tro_advance_next = 1'b1;
-          tro_set_next = tro_next + {{(SEQ_W - LEN_W) {1'b0}}, tro_cap} +
-              {{(SEQ_W - 1) {1'b0}}, tro_fin && !tro_cut};
           tro_drain_all = tro_held_valid;
-          tro_step = {{(17 - LEN_W) {1'b0}}, tro_cap} + {16'd0, tro_fin && !tro_cut};
+          tro_step = {{(17 - LEN_W) {1'b0}}, tro_new_bytes_s3} + {16'd0, tro_fin};
           tro_events[EV_FAIL_OPEN] = 1'b1;
         end
-      end else if (tro_in_order || tro_overlap) begin
-        // New bytes up to the first held entry they run into
+      end else if (tro_from_next) begin
+        // No held entry starts inside the new bytes
         tro_act = TRO_SCAN;
-        tro_anom = tro_overlap || tro_cut;
+        tro_anom = tro_overlap;
         tro_scan_off = tro_in_order ? {LEN_W{1'b0}} : tro_trim;
         tro_scan_len = tro_cap;
         tro_stream_off = tro_in_order ? tro_first_off : tro_next_off_s3;
         tro_advance_next = 1'b1;
-        tro_set_next = tro_next + {{(SEQ_W - LEN_W) {1'b0}}, tro_cap} +
-            {{(SEQ_W - 1) {1'b0}}, tro_fin && !tro_cut};
-        tro_step = {{(17 - LEN_W) {1'b0}}, tro_cap} + {16'd0, tro_fin && !tro_cut};
+        tro_step = {{(17 - LEN_W) {1'b0}}, tro_cap} + {16'd0, tro_fin};
         // Frames of a fail-open timeout count as gaps, and the first one after
         // the skipped gap carries the discontinuity
         tro_disc = tro_reinj && tro_dr_skip;
@@ -333,11 +359,17 @@ module mw_tro_decide (
       end else if (tro_old) begin
         tro_events[EV_RETRANS] = 1'b1;
       end else if (tro_dup || (tro_cut && (tro_cap <= tro_skip))) begin
-        // Bytes already held, in one entry or in a run of them: the held copy wins
+        // Bytes already held, in one entry or in a run of them: the held copy
+        // wins and this one is dropped
+        tro_act = TRO_DROP;
+        tro_reason = TRO_RSN_HELD_COPY;
+        tro_commit = 1'b0;
         tro_events[EV_RETRANS] = 1'b1;
+        tro_hold_events[HEV_HELD_COPY] = 1'b1;
       end else if (tro_can_hold) begin
         tro_act = TRO_HOLD;
         tro_hold = 1'b1;
+        tro_hold_ask = 1'b1;
         tro_events[EV_OOO] = 1'b1;
         tro_hold_events[HEV_HELD] = 1'b1;
       end else if (tro_reached_zero && !tro_timeout_frame) begin
@@ -361,21 +393,16 @@ module mw_tro_decide (
         tro_hold_events[HEV_OVERFLOW] = tro_hold_on && !tro_timeout_frame;
         tro_hold_events[HEV_HELD_DROP] = tro_timeout_frame;
       end else begin
-        // Gap, fail open: skip to the segment and release what is held
+        // Gap, fail open: skip to the segment, scan to its end and release
+        // what is held
         tro_act = TRO_SCAN;
         tro_disc = 1'b1;
         tro_scan_off = tro_skip;
-        tro_scan_len = tro_cap - tro_skip;
+        tro_scan_len = tro_len - tro_skip;
         tro_stream_off = tro_first_off + {{(SEQ_W - LEN_W) {1'b0}}, tro_skip};
         tro_advance_next = 1'b1;
         tro_drain_all = tro_held_valid;
-        if (tro_cut) begin
-          // Next stops where the held run starts, which then drains in order
-          tro_set_next = tro_first_s3 + {{(SEQ_W - LEN_W) {1'b0}}, tro_cap};
-          tro_step = {1'b0, tro_gap} + {{(17 - LEN_W) {1'b0}}, tro_cap};
-        end else begin
-          tro_step = tro_window ? {1'b0, tro_end_diff_s3} + {16'd0, tro_fin} : 17'h10000;
-        end
+        tro_step = tro_window ? {1'b0, tro_end_diff_s3} + {16'd0, tro_fin} : 17'h10000;
         tro_events[EV_OOO] = 1'b1;
         tro_events[EV_FAIL_OPEN] = 1'b1;
         tro_hold_events[HEV_OVERFLOW] = tro_hold_on && !tro_timeout_frame;
@@ -419,7 +446,9 @@ module mw_tro_decide (
 
   // New slice, held entries kept; a hold adds its entry. A segment that starts
   // inside a held entry keeps only its bytes beyond it, and a split resend
-  // its bytes from the last held entry inside it to the run or its end.
+  // its bytes from the last held entry inside it to the run or its end. A
+  // tail hold has no bytes of its own. Its entry only ranks the frame in the
+  // drain that its END always starts, so it never reaches the slot.
   wire [15:0] tro_hold_base = tro_held_overlap ? tro_next_off_s3[15:0] : tro_first_off_s3[15:0];
   wire [15:0] tro_hold_off = tro_hold_base + {{(16 - LEN_W) {1'b0}}, tro_skip};
   wire [LEN_W-1:0] tro_hold_len = (tro_held_overlap ? tro_cap : tro_len) - tro_skip;
@@ -462,9 +491,9 @@ module mw_tro_decide (
     for (i = 0; i < 4; i = i + 1) begin
       tro_new_dist[i] = tro_e_dist[16*i+:16];
     end
-    // A split resend comes back after every entry of the drain it starts
+    // A frame held over entries comes back after every entry of the drain it starts
     if (tro_hold) begin
-      tro_new_dist[tro_pos] = tro_held_overlap ? 16'hFFFF :
+      tro_new_dist[tro_pos] = tro_from_next ? 16'hFFFF :
           tro_gap + {{(16 - LEN_W) {1'b0}}, tro_skip};
     end
     for (i = 0; i < 4; i = i + 1) begin

@@ -42,6 +42,7 @@ module mw_tro_pipe (
     tro_first_off_s3,
     tro_next_off_s3,
     tro_new_next_s3,
+    tro_new_bytes_s3,
     tro_in_order_s3,
     tro_end_after_s3,
     tro_window_s3,
@@ -115,6 +116,7 @@ module mw_tro_pipe (
   output reg [SEQ_W-1:0] tro_first_off_s3;
   output reg [SEQ_W-1:0] tro_next_off_s3;
   output reg [SEQ_W-1:0] tro_new_next_s3;
+  output reg [LEN_W-1:0] tro_new_bytes_s3;
   output reg tro_in_order_s3;
   output reg tro_end_after_s3;
   output reg tro_window_s3;
@@ -444,6 +446,7 @@ module mw_tro_pipe (
       tro_first_off_s3 <= tro_first_off_s2;
       tro_next_off_s3 <= tro_next_off_s2;
       tro_new_next_s3 <= tro_new_next_s2;
+      tro_new_bytes_s3 <= tro_ahead_s2[AH_NEW_BYTES+:LEN_W];
       tro_in_order_s3 <= tro_in_order_s2;
       tro_end_after_s3 <= tro_end_after_s2;
       tro_window_s3 <= tro_window_s2;

@@ -24,11 +24,12 @@ namespace {
 constexpr int kStart = 0, kEnd = 1, kFill = 2, kEvict = 3, kFlush = 4;
 constexpr int kStHandle = 0, kStCells = 12, kStReinj = 18, kStProto = 320, kStPayLen = 361;
 constexpr int kStSeq = 448, kStFlags = 480, kStGroup = 512, kStFlwStat = 712;
-constexpr int kStAct = 716, kStDisc = 719, kStAnom = 720, kStScanOff = 725, kStScanLen = 739;
+constexpr int kStAct = 716, kStDisc = 719, kStAnom = 720, kStReason = 721, kStScanOff = 725, kStScanLen = 739;
 constexpr int kStStreamOff = 753, kStEpoch = 19, kStEpochChg = 786, kStSplit = 787;
 constexpr int kCxTroEpochValid = 1014, kCxTroEpoch = 1015, kCxTroStale = 1023;
 constexpr int kEnHandle = 0, kEnCells = 12, kEnStatus = 18, kEnFrameLen = 21;
 constexpr int kScan = 0, kNoscan = 1, kDrop = 2, kHold = 3;
+constexpr int kRsnOoo = 1, kRsnHeldCopy = 6;
 constexpr int kPass = 0, kMark = 1, kDrainEnd = 2;
 constexpr uint64_t kHeldBase = 0x40000000ull;
 constexpr int kCredit = 288;
@@ -98,6 +99,7 @@ struct Out {
   bool disc, anom, reinj;
   uint32_t seq;
   bool epoch_chg, split;
+  int reason;
 };
 
 struct Msg {
@@ -132,7 +134,7 @@ struct Harness {
   // DRAM reads: due cycle, address, beats
   std::deque<std::tuple<uint64_t, uint64_t, unsigned>> rd_q;
   int credit = kCredit;
-  unsigned evt_count[8] = {}, hold_count[8] = {};
+  unsigned evt_count[8] = {}, hold_count[9] = {};
   uint16_t tick_now = 0, timeout = 0;
   bool pbf_stall = false;
   std::vector<std::pair<unsigned, int>> flushes;
@@ -245,7 +247,7 @@ struct Harness {
               uint32_t(get(d.dn_data, kStStreamOff, 32)), bool(get(d.dn_data, kStDisc, 1)),
               bool(get(d.dn_data, kStAnom, 1)), bool(get(d.dn_data, kStReinj, 1)),
               uint32_t(get(d.dn_data, kStSeq, 32)), bool(get(d.dn_data, kStEpochChg, 1)),
-              bool(get(d.dn_data, kStSplit, 1))};
+              bool(get(d.dn_data, kStSplit, 1)), int(get(d.dn_data, kStReason, 4))};
         if (!out.empty() && out.back().type == kStart && o.type != kEnd) {
           char buf[200];
           std::snprintf(buf, sizeof buf, "START slot %u seq %u followed by type %d slot %u seq %u", out.back().slot,
@@ -307,7 +309,7 @@ struct Harness {
         }
       }
       for (int i = 0; i < 8; i++) evt_count[i] += (d.evt >> i) & 1;
-      for (int i = 0; i < 8; i++) hold_count[i] += (d.hold_evt >> i) & 1;
+      for (int i = 0; i < 9; i++) hold_count[i] += (d.hold_evt >> i) & 1;
       if (d.flush_valid && d.flush_ready) flushes.push_back({unsigned(d.flush_flow), int(d.flush_kind)});
     }
     for (auto &p : pbf_pipe) p.first--;
@@ -423,6 +425,17 @@ struct Harness {
     }
   }
 
+  // Drop reason of the index-th START of one slot
+  void expect_reason(unsigned slot, size_t index, int reason, const char *what) {
+    auto v = starts_of(slot);
+    if (index >= v.size()) {
+      fail(std::string(what) + ": START missing");
+    } else if (v[index].reason != reason) {
+      fail(std::string(what) + ": reason " + std::to_string(v[index].reason) + ", expected " +
+           std::to_string(reason));
+    }
+  }
+
   // Re-injected frames from index on, against the expected segments in order
   void expect_frames(size_t from, const std::vector<Seg> &segs, const char *what) {
     if (rij_frames.size() != from + segs.size()) {
@@ -470,6 +483,7 @@ struct ExpStart {
   int act, scan_off, scan_len;
   uint32_t stream_off;
   bool disc, anom;
+  int reason = 0;
 };
 
 // A held frame and its entry, which starts later when the frame starts inside
@@ -501,7 +515,7 @@ struct FlowModel {
 struct Model {
   FlowModel flow[4];
   uint16_t fail_mode = 0;
-  unsigned holds = 0, overflows = 0, defers = 0, drains = 0, passes = 0;
+  unsigned holds = 0, overflows = 0, copies = 0, defers = 0, drains = 0, passes = 0;
   std::map<unsigned, std::pair<unsigned, HeldSeg>> by_handle;  // held frames by handle
   std::vector<unsigned> held_handles;
 
@@ -522,6 +536,7 @@ struct Model {
     uint32_t next = init ? first : f.next, base = init ? first : f.base;
     ExpStart e{first, kNoscan, 0, 0, 0, false, false};
     bool commit = true, hold = false, drain_all = false, want = false, overflow = false, wait = false;
+    bool copy = false;
     uint32_t new_next = next;
     uint32_t hold_from = first, hold_to = end;
     bool split = false;
@@ -569,13 +584,21 @@ struct Model {
         if (dist(h.entry_seq, next) >= 0 && dist(h.entry_seq, end) < 0 && dist(h.entry_seq, lead) < 0)
           lead = h.entry_seq;
       if (has_run && !has_before && run_start == next) {
-        // Every new byte is held from next on: a retransmission of held bytes
-        want = reached0;
-      } else if (has_before && f.held.size() < 4) {
-        // Split resend, pass 1: scanned up to the nearest held entry and held
-        // for its bytes from the farthest entry before the run to the run or end
+        // Every new byte is held from next on: a copy of held bytes, dropped,
+        // and its END asks for the drain
+        e.act = kDrop;
+        e.reason = kRsnHeldCopy;
+        commit = false;
+        copy = true;
+        wait = true;
+        want = true;
+      } else if ((has_before || has_run) && f.held.size() < 4) {
+        // Split resend or tail hold, pass 1: scanned up to the nearest held
+        // entry and held. A split keeps its bytes from the farthest entry
+        // before the run to the run or end, a tail hold none. Every drain
+        // entry of this test is free or the flow's own, so its drain starts.
         hold = split = true;
-        hold_from = before_end;
+        hold_from = has_before ? before_end : cap;
         hold_to = cap;
         e.anom = true;
         if (lead == next) {
@@ -591,32 +614,37 @@ struct Model {
       } else if (has_before && lead == next) {
         // Held bytes at next: dropped, and the END asks for the drain
         e.act = kDrop;
+        e.reason = kRsnOoo;
         commit = false;
         overflow = true;
         wait = true;
         want = true;
-      } else if (has_before) {
-        // A split resend that cannot be held takes the fail mode
+      } else if (has_before || has_run) {
+        // A frame over held entries that cannot be held takes the fail mode,
+        // and fail open scans from the last entry before the run to the end
         overflow = true;
         if (closed) {
           e.act = kDrop;
+          e.reason = kRsnOoo;
           commit = false;
         } else {
+          uint32_t from = has_before ? before_end : next;
           e.act = kScan;
-          e.disc = e.anom = true;
-          e.scan_off = int(before_end - first);
-          e.scan_len = int(cap - before_end);
-          e.stream_off = before_end - base;
-          new_next = cap;
+          e.disc = has_before;
+          e.anom = true;
+          e.scan_off = int(from - first);
+          e.scan_len = int(end - from);
+          e.stream_off = from - base;
+          new_next = end;
           drain_all = true;
         }
       } else {
         e.act = kScan;
         e.scan_off = int(next - first);
-        e.scan_len = int(cap - next);
+        e.scan_len = int(end - next);
         e.stream_off = next - base;
-        e.anom = start_d < 0 || has_run;
-        new_next = cap;
+        e.anom = start_d < 0;
+        new_next = end;
         want = reached;
       }
     } else if (end_d <= 0) {
@@ -638,7 +666,11 @@ struct Model {
       uint32_t cap = has_run ? run_start : end;
       bool blocked = has_run || has_before;
       if (dup || (has_run && dist(cap, skip_to) <= 0)) {
-        want = reached0;
+        // A copy of held bytes beyond next is dropped and asks for nothing
+        e.act = kDrop;
+        e.reason = kRsnHeldCopy;
+        commit = false;
+        copy = true;
       } else if (end_d < 65536 && f.held.size() < 4 && !blocked) {
         e.act = kHold;
         hold = true;
@@ -647,21 +679,23 @@ struct Model {
       } else if (reached0) {
         // Held bytes at next wait for a drain entry: dropped, and the END asks for the drain
         e.act = kDrop;
+        e.reason = kRsnOoo;
         commit = false;
         overflow = true;
         wait = true;
         want = true;
       } else if (closed) {
         e.act = kDrop;
+        e.reason = kRsnOoo;
         commit = false;
         overflow = true;
       } else {
         e.act = kScan;
         e.disc = true;
         e.scan_off = int(skip_to - first);
-        e.scan_len = int(cap - skip_to);
+        e.scan_len = int(end - skip_to);
         e.stream_off = skip_to - base;
-        new_next = cap;
+        new_next = end;
         drain_all = true;
         overflow = true;
       }
@@ -675,6 +709,7 @@ struct Model {
       f.next = new_next;
     }
     if (good && overflow) overflows++;
+    if (good && copy) copies++;
     if (good && hold) {
       unsigned pos = 0;
       while (true) {
@@ -1093,8 +1128,9 @@ void split_wait_phase(Harness &h) {
 }
 
 // A fail-open segment ends inside a held entry while every drain entry is
-// taken. Next stops at the entry, and copies of its bytes are not scanned
-// until the held copy comes back.
+// taken. It is scanned to its end, next moves there and the entry is cut to
+// its bytes beyond next. Copies of those bytes are dropped until the held copy
+// comes back.
 void cut_phase(Harness &h) {
   h.fail_mode = 0;
   h.out.clear();
@@ -1112,29 +1148,32 @@ void cut_phase(Harness &h) {
   for (auto &s : held) h.packet(cs, cf, s);
   h.packet(cs, cf, Seg{5350, 100, 2525, 154});
   h.run(200);
-  h.expect_slot_start(cs, 5, 5350, kScan, 0, 50, "cut: fail open stops at a held entry", true);
+  h.expect_slot_start(cs, 5, 5350, kScan, 0, 100, "cut: fail open scans over the held run", true);
 
   // Copies of 5,450 to 5,499 lose to the held copy
-  unsigned retrans_before = h.evt_count[1];
+  unsigned retrans_before = h.evt_count[1], copies_before = h.hold_count[8];
   h.packet(cs, cf, Seg{5450, 30, 2530, 84});
   h.packet(cs, cf, Seg{5430, 60, 2535, 114});
   h.packet(cs, cf, Seg{5470, 20, 2540, 74});
   h.packet(cs, cf, Seg{5450, 50, 2542, 104});
   h.run(100);
-  h.expect_slot_start(cs, 6, 5450, kNoscan, 0, 0, "cut: copy inside the entry at next");
-  h.expect_slot_start(cs, 7, 5430, kNoscan, 0, 0, "cut: copy from inside the entry at next");
-  h.expect_slot_start(cs, 8, 5470, kNoscan, 0, 0, "cut: copy beyond next inside the entry");
-  h.expect_slot_start(cs, 9, 5450, kNoscan, 0, 0, "cut: copy ending where the entry ends");
-  if (h.evt_count[1] != retrans_before + 4) h.fail("cut: copies of held bytes count as retransmissions");
+  h.expect_slot_start(cs, 6, 5450, kDrop, 0, 0, "cut: copy inside the entry at next");
+  h.expect_slot_start(cs, 7, 5430, kDrop, 0, 0, "cut: copy from inside the entry at next");
+  h.expect_slot_start(cs, 8, 5470, kDrop, 0, 0, "cut: copy beyond next inside the entry");
+  h.expect_slot_start(cs, 9, 5450, kDrop, 0, 0, "cut: copy ending where the entry ends");
+  for (size_t k = 6; k < 10; k++) h.expect_reason(cs, k, kRsnHeldCopy, "cut: copy of held bytes");
+  if (h.evt_count[1] != retrans_before + 4 || h.hold_count[8] != copies_before + 4)
+    h.fail("cut: copies of held bytes count as retransmissions and held copies");
   if (h.rij_frames.size() != 4 || h.msgs_of(cs, kMark)) h.fail("cut: drained without a free entry");
 
-  // A drain ends, and the next good END starts the owed drain: the owed frame,
-  // the one at next, then the two beyond
+  // A drain ends, and the next copy's good END starts the owed drain: the
+  // owed frame, the one cut at next, then the two beyond
   h.reinject(8, 0x600, busy_held[0]);
   h.run(50);
   h.packet(cs, cf, Seg{5450, 30, 2545, 84});
   h.run(600);
-  h.expect_slot_start(cs, 10, 5450, kNoscan, 0, 0, "cut: copy whose END starts the drain");
+  h.expect_slot_start(cs, 10, 5450, kDrop, 0, 0, "cut: copy whose END starts the drain");
+  h.expect_reason(cs, 10, kRsnHeldCopy, "cut: copy whose END starts the drain");
   if (h.msgs_of(cs, kMark) != 1 || h.rij_frames.size() != 8) {
     h.fail("cut: the drain re-injects the four held frames");
   } else {
@@ -1144,7 +1183,7 @@ void cut_phase(Harness &h) {
   for (auto &s : held) h.reinject(cs, cf, s);
   h.run(100);
   h.expect_slot_start(cs, 11, 5200, kNoscan, 0, 0, "cut: owed frame behind next");
-  h.expect_slot_start(cs, 12, 5400, kScan, 0, 100, "cut: held copy scanned whole at next", false);
+  h.expect_slot_start(cs, 12, 5400, kScan, 50, 50, "cut: held copy scanned from next", false);
   h.expect_slot_start(cs, 13, 5500, kScan, 0, 100, "cut: next held frame in order");
   h.expect_slot_start(cs, 14, 5600, kScan, 0, 100, "cut: last held frame in order");
   if (h.msgs_of(cs, kDrainEnd) != 1) h.fail("cut: drain ends");
@@ -1493,7 +1532,8 @@ void overtake_phase(Harness &h) {
 
   // Fail closed, one held entry before a run that reaches past the resend.
   // The frame keeps 700 to 799 and comes back after the run, which is held
-  // again, so its copy stops at the run.
+  // again. Its copy stops at the run and is held behind it (a tail hold), and
+  // its last copy lies behind next.
   h.fail_mode = 1;
   const unsigned es = 3, ef = 0xA03;
   h.fill(es, ef);
@@ -1509,16 +1549,19 @@ void overtake_phase(Harness &h) {
   h.expect_frames(e_frames, {e_one, e_run, e_resend}, "split run: the frame comes back last");
   h.reinject(es, ef, e_one);
   Seg e_run_again = h.reinject(es, ef, e_run);
-  h.reinject(es, ef, e_resend);
+  Seg e_resend_again = h.reinject(es, ef, e_resend);
   h.run(400);
   h.expect_slot_start(es, 4, 650, kScan, 0, 50, "split run: held copy in order");
   h.expect_slot_start(es, 5, 800, kHold, 0, 0, "split run: run held again");
   h.expect_slot_start(es, 6, 600, kScan, 100, 100, "split run: pass 2 stops at the run", false);
-  h.expect_flags(es, 6, true, false, "split run: pass 2 flags");
-  h.expect_frames(e_frames + 3, {e_run_again}, "split run: run drains after pass 2");
+  h.expect_flags(es, 6, true, true, "split run: pass 2 is a tail hold");
+  h.expect_frames(e_frames + 3, {e_run_again, e_resend_again}, "split run: run drains, then the frame");
   h.reinject(es, ef, e_run_again);
+  h.reinject(es, ef, e_resend_again);
   h.run(100);
   h.expect_slot_start(es, 7, 800, kScan, 0, 100, "split run: run scanned whole in order");
+  h.expect_slot_start(es, 8, 600, kNoscan, 0, 0, "split run: last copy behind next");
+  if (h.msgs_of(es, kMark) != 1) h.fail("split run: pass 2 extends the running drain");
 
   // Four entries taken: the resend cannot be held and takes the fail mode as
   // an overflow. Fail closed drops it, fail open scans after the held entry.
@@ -2073,7 +2116,7 @@ void random_phase(Harness &h) {
       h.fail("output for an unused slot");
       continue;
     }
-    got[o.slot].push_back(ExpStart{o.seq, o.act, o.scan_off, o.scan_len, o.stream_off, o.disc, o.anom});
+    got[o.slot].push_back(ExpStart{o.seq, o.act, o.scan_off, o.scan_len, o.stream_off, o.disc, o.anom, o.reason});
   }
   for (unsigned f = 0; f < flows; f++) {
     auto &want = m.flow[f].starts;
@@ -2085,13 +2128,14 @@ void random_phase(Harness &h) {
       auto &g = got[f][k];
       auto &w = want[k];
       if (g.seq != w.seq || g.act != w.act || g.scan_off != w.scan_off || g.scan_len != w.scan_len ||
-          (w.act == kScan && g.stream_off != w.stream_off) || g.disc != w.disc || g.anom != w.anom) {
+          (w.act == kScan && g.stream_off != w.stream_off) || g.disc != w.disc || g.anom != w.anom ||
+          g.reason != w.reason) {
         char buf[300];
         std::snprintf(buf, sizeof buf,
-                      "flow %u START %zu: seq %u act %d off %d len %d stream %u disc %d anom %d, model seq %u "
-                      "act %d off %d len %d stream %u disc %d anom %d",
-                      f, k, g.seq, g.act, g.scan_off, g.scan_len, g.stream_off, g.disc, g.anom, w.seq, w.act,
-                      w.scan_off, w.scan_len, w.stream_off, w.disc, w.anom);
+                      "flow %u START %zu: seq %u act %d off %d len %d stream %u disc %d anom %d reason %d, model "
+                      "seq %u act %d off %d len %d stream %u disc %d anom %d reason %d",
+                      f, k, g.seq, g.act, g.scan_off, g.scan_len, g.stream_off, g.disc, g.anom, g.reason, w.seq,
+                      w.act, w.scan_off, w.scan_len, w.stream_off, w.disc, w.anom, w.reason);
         h.fail(buf);
         break;
       }
@@ -2109,6 +2153,7 @@ void random_phase(Harness &h) {
   if (passes != m.passes) h.fail("DRAIN_PASS messages " + std::to_string(passes) + ", model " + std::to_string(m.passes));
   if (h.hold_count[0] != m.holds) h.fail("holds counted " + std::to_string(h.hold_count[0]) + ", model " + std::to_string(m.holds));
   if (h.hold_count[1] != m.overflows) h.fail("overflows counted " + std::to_string(h.hold_count[1]) + ", model " + std::to_string(m.overflows));
+  if (h.hold_count[8] != m.copies) h.fail("held copies counted " + std::to_string(h.hold_count[8]) + ", model " + std::to_string(m.copies));
   if (h.hold_count[2] != h.rij_frames.size()) h.fail("re-injected frames counted");
   if (h.hold_count[3] < m.defers) h.fail("fewer packets deferred than the model");
   if (h.hold_count[4] != marks) h.fail("drains counted against marks");
@@ -2118,9 +2163,10 @@ void random_phase(Harness &h) {
   if (freed != held) h.fail("freed cells differ from the held frames");
   unsigned splits = 0;
   for (auto &o : h.out) splits += o.type == kStart && o.split;
-  std::printf("  [random] %u packets, holds %u overflows %u re-injected %zu deferred %u (model %u) drains %u"
-              " split resends %u\n",
-              packets, m.holds, m.overflows, h.rij_frames.size(), h.hold_count[3], m.defers, marks, splits);
+  std::printf("  [random] %u packets, holds %u overflows %u held copies %u re-injected %zu deferred %u (model %u)"
+              " drains %u split resends %u\n",
+              packets, m.holds, m.overflows, m.copies, h.rij_frames.size(), h.hold_count[3], m.defers, marks,
+              splits);
 }
 #endif
 
@@ -2190,7 +2236,9 @@ int main(int argc, char **argv) {
     }
   }
 
-  // Partial overlap of a held segment: the held copy wins
+  // Partial overlap of a held segment: the held copy wins. The segment is
+  // scanned up to the held run and held itself (a tail hold), and comes back
+  // after the run as old data.
   h.msgs.clear();
   size_t base_starts = h.starts();
   Seg p1{2100, 100, 80, 154}, p0{1950, 200, 90, 254};
@@ -2199,13 +2247,18 @@ int main(int argc, char **argv) {
   h.run(300);
   h.expect_start(base_starts, 2100, kHold, 0, 0, "hold beyond 1950");
   h.expect_start(base_starts + 1, 1950, kScan, 0, 150, "overlap cut at the held segment");
-  if (h.rij_frames.size() != 3) h.fail("held frame re-injected after the overlap");
-  Seg rp1 = p1;
-  rp1.reinj = true;
+  h.expect_flags(slot, base_starts + 1, true, true, "tail hold flags");
+  h.expect_frames(2, {p1, p0}, "held frame, then the tail hold");
+  Seg rp1 = p1, rp0 = p0;
+  rp1.reinj = rp0.reinj = true;
   rp1.handle = 100;
+  rp0.handle = 105;
   h.packet(slot, flow, rp1);
+  h.packet(slot, flow, rp0);
   h.run(50);
   h.expect_start(base_starts + 2, 2100, kScan, 0, 100, "held copy scanned whole");
+  h.expect_start(base_starts + 3, 1950, kNoscan, 0, 0, "tail frame behind next");
+  h.expect_flags(slot, base_starts + 3, false, false, "tail frame flags");
 
   // A held segment that ends with the new bytes stops the scan like one that
   // runs past them, and its first copy is scanned when it comes back
@@ -2217,13 +2270,16 @@ int main(int argc, char **argv) {
   h.run(300);
   h.expect_start(base_starts, 2300, kHold, 0, 0, "hold 2300");
   h.expect_start(base_starts + 1, 2200, kScan, 0, 100, "new copy stops at the held one");
-  if (h.rij_frames.size() != frames + 1) h.fail("held frame at the new next re-injected");
-  Seg rc1 = c1;
-  rc1.reinj = true;
+  h.expect_frames(frames, {c1, c0}, "held frame at the new next, then the tail hold");
+  Seg rc1 = c1, rc0 = c0;
+  rc1.reinj = rc0.reinj = true;
   rc1.handle = 160;
+  rc0.handle = 165;
   h.packet(slot, flow, rc1);
+  h.packet(slot, flow, rc0);
   h.run(50);
   h.expect_start(base_starts + 2, 2300, kScan, 0, 50, "first copy scanned in order");
+  h.expect_start(base_starts + 3, 2200, kNoscan, 0, 0, "tail frame of 2200 behind next");
   {
     bool anom = false;
     size_t n = 0;
