@@ -1862,6 +1862,286 @@ void wait_phase(Harness &h) {
   std::printf("  [wait] %zu frames re-injected\n", h.rij_frames.size());
 }
 
+// Event counters before a step, and the change each is expected to show
+struct Counts {
+  unsigned evt[8], hold[9];
+};
+
+Counts counts_of(const Harness &h) {
+  Counts c;
+  for (int i = 0; i < 8; i++) c.evt[i] = h.evt_count[i];
+  for (int i = 0; i < 9; i++) c.hold[i] = h.hold_count[i];
+  return c;
+}
+
+// Deltas by counter: in order, retrans, anomaly, out of order, fail open,
+// fail closed, RST; held, overflow, held drop, held copy. Re-injection, defer
+// and drain counts are checked by the caller.
+void expect_counts(Harness &h, const Counts &before, std::array<int, 7> evt, std::array<int, 4> hold,
+                   const char *what) {
+  static const int kHoldBits[4] = {0, 1, 7, 8};
+  std::string bad;
+  for (int i = 0; i < 7; i++)
+    if (int(h.evt_count[i] - before.evt[i]) != evt[i]) bad += " evt" + std::to_string(i);
+  for (int i = 0; i < 4; i++) {
+    int b = kHoldBits[i];
+    if (int(h.hold_count[b] - before.hold[b]) != hold[i]) bad += " hold_evt" + std::to_string(b);
+  }
+  if (!bad.empty()) h.fail(std::string(what) + ": counts differ at" + bad);
+}
+
+// Copies of held bytes and frames over a held run. A copy that lies wholly in
+// held entries is dropped, and one at next asks for the drain. A frame whose
+// new bytes end in a held run is scanned up to it and held behind it (a tail
+// hold), but only when its drain can start at its END. Otherwise it waits
+// like a gap, and with no free entry position it takes the fail mode, which
+// under fail open scans on to the frame's end.
+void copy_phase(Harness &h) {
+  h.fail_mode = 0;
+  h.out.clear();
+  h.msgs.clear();
+  h.rij_frames.clear();
+  h.reinject_handle = 100;
+
+  // Beyond next: copies inside one entry and inside two joined entries are
+  // dropped, change nothing and start no drain
+  const unsigned as = 0, af = 0xB00;
+  h.fill(as, af);
+  Seg a_held{1030, 60, 3700, 114}, a_joined{1090, 30, 3705, 84};
+  h.packet(as, af, Seg{900, 100, 3710, 154});
+  h.packet(as, af, a_held);
+  h.packet(as, af, a_joined);
+  h.run(100);
+  Counts c = counts_of(h);
+  h.packet(as, af, Seg{1030, 60, 3715, 114});
+  h.packet(as, af, Seg{1040, 20, 3720, 74});
+  h.packet(as, af, Seg{1060, 50, 3725, 104});
+  Seg a_rst{1050, 10, 3730, 64};
+  a_rst.flags = 4;
+  h.packet(as, af, a_rst);
+  h.run(200);
+  for (size_t k = 3; k < 7; k++) {
+    h.expect_slot_start(as, k, h.starts_of(as).size() > k ? h.starts_of(as)[k].seq : 0, kDrop, 0, 0,
+                        "copy beyond next: dropped");
+    h.expect_reason(as, k, kRsnHeldCopy, "copy beyond next: reason");
+  }
+  expect_counts(h, c, {0, 4, 0, 0, 0, 0, 1}, {0, 0, 0, 4}, "copy beyond next");
+  if (h.rij_frames.size() != 0 || h.msgs_of(as, kMark)) h.fail("copy beyond next: no drain");
+  h.packet(as, af, Seg{1000, 30, 3735, 84});
+  h.run(400);
+  h.expect_slot_start(as, 7, 1000, kScan, 0, 30, "copy beyond next: next unchanged, gap closer in order");
+  h.expect_frames(0, {a_held, a_joined}, "copy beyond next: held copies drain");
+  h.reinject(as, af, a_held);
+  h.reinject(as, af, a_joined);
+  h.run(100);
+  h.expect_slot_start(as, 8, 1030, kScan, 0, 60, "copy beyond next: held copy scanned");
+  h.expect_slot_start(as, 9, 1090, kScan, 0, 30, "copy beyond next: joined copy scanned");
+
+  // At next while every drain entry is taken: the copy is dropped and asks
+  // for the drain, and the first one that finds a free entry starts it
+  h.rij_frames.clear();
+  std::vector<Seg> busy_held = take_drain_entries(h, 0xB10, 3800, "copy at next");
+  const unsigned bs = 12, bf = 0xB20;
+  h.fill(bs, bf);
+  Seg b_held{1030, 60, 3740, 114};
+  h.packet(bs, bf, Seg{900, 100, 3745, 154});
+  h.packet(bs, bf, b_held);
+  h.packet(bs, bf, Seg{1000, 30, 3750, 84});
+  h.run(200);
+  h.expect_slot_start(bs, 2, 1000, kScan, 0, 30, "copy at next: gap closer");
+  c = counts_of(h);
+  h.packet(bs, bf, Seg{1030, 60, 3755, 114});
+  h.packet(bs, bf, Seg{1020, 50, 3760, 104});
+  h.run(200);
+  h.expect_slot_start(bs, 3, 1030, kDrop, 0, 0, "copy at next: dropped");
+  h.expect_slot_start(bs, 4, 1020, kDrop, 0, 0, "copy over next: dropped");
+  h.expect_reason(bs, 3, kRsnHeldCopy, "copy at next: reason");
+  h.expect_reason(bs, 4, kRsnHeldCopy, "copy over next: reason");
+  expect_counts(h, c, {0, 2, 0, 0, 0, 0, 0}, {0, 0, 0, 2}, "copy at next");
+  if (h.rij_frames.size() != 4 || h.msgs_of(bs, kMark)) h.fail("copy at next: drained without a free entry");
+  h.reinject(8, 0xB10, busy_held[0]);
+  h.run(50);
+  h.packet(bs, bf, Seg{1030, 60, 3765, 114});
+  h.run(400);
+  h.expect_slot_start(bs, 5, 1030, kDrop, 0, 0, "copy at next: dropped, starts the drain");
+  if (h.msgs_of(bs, kMark) != 1) h.fail("copy at next: its END starts the drain");
+  h.expect_frames(4, {b_held}, "copy at next: the held copy drains");
+  h.reinject(bs, bf, b_held);
+  h.run(100);
+  h.expect_slot_start(bs, 6, 1030, kScan, 0, 60, "copy at next: held copy scanned in order");
+  if (h.msgs_of(bs, kDrainEnd) != 1) h.fail("copy at next: drain ends");
+
+  // Tail hold while a drain entry is free: scanned up to the held run, held,
+  // and ranked after the run in the drain its END starts
+  h.fail_mode = 2;
+  const unsigned cs = 1, cf = 0xB30;
+  h.fill(cs, cf);
+  Seg c_one{2100, 50, 3770, 104}, c_two{2150, 50, 3775, 104}, c_resend{2000, 180, 3780, 234};
+  h.packet(cs, cf, Seg{1900, 100, 3785, 154}, true, 1);
+  h.packet(cs, cf, c_one, true, 1);
+  h.packet(cs, cf, c_two, true, 1);
+  h.run(100);
+  c = counts_of(h);
+  size_t frames = h.rij_frames.size();
+  h.packet(cs, cf, c_resend, true, 1);
+  h.run(400);
+  h.expect_slot_start(cs, 3, 2000, kScan, 0, 100, "tail hold: scans up to the run", false);
+  h.expect_flags(cs, 3, true, true, "tail hold: flags");
+  if (h.starts_of(cs).size() > 3 && h.starts_of(cs)[3].stream_off != 100) h.fail("tail hold: stream offset");
+  expect_counts(h, c, {0, 0, 1, 0, 0, 0, 0}, {1, 0, 0, 0}, "tail hold");
+  h.expect_frames(frames, {c_one, c_two, c_resend}, "tail hold: run first, the frame last");
+  if (h.msgs_of(cs, kMark) != 1) h.fail("tail hold: its END starts the drain");
+  h.reinject(cs, cf, c_one);
+  h.reinject(cs, cf, c_two);
+  h.reinject(cs, cf, c_resend);
+  h.run(100);
+  h.expect_slot_start(cs, 4, 2100, kScan, 0, 50, "tail hold: run scanned in order");
+  h.expect_slot_start(cs, 5, 2150, kScan, 0, 50, "tail hold: run scanned in order");
+  h.expect_slot_start(cs, 6, 2000, kNoscan, 0, 0, "tail hold: frame behind next");
+  if (h.msgs_of(cs, kDrainEnd) != 1) h.fail("tail hold: drain ends");
+  for (unsigned k = 1; k < 4; k++) h.reinject(8 + k, 0xB10 + k, busy_held[k]);
+  h.run(100);
+
+  // Every drain entry taken: a tail hold and a split resend take the wait
+  // rule under either mode, and the first resend after a drain ends is held
+  h.rij_frames.clear();
+  busy_held = take_drain_entries(h, 0xB40, 3880, "tail wait");
+  frames = h.rij_frames.size();
+  const unsigned ds = 2, df = 0xB50, es = 3, ef = 0xB51;
+  h.fill(ds, df);
+  h.fill(es, ef);
+  Seg d_run{4100, 50, 3790, 104}, d_resend{4000, 150, 3795, 204};
+  Seg e_held{4050, 50, 3960, 104}, e_resend{4000, 150, 3965, 204};
+  h.packet(ds, df, Seg{3900, 100, 3970, 154});
+  h.packet(ds, df, d_run);
+  h.packet(es, ef, Seg{3900, 100, 3975, 154}, true, 1);
+  h.packet(es, ef, e_held, true, 1);
+  h.run(100);
+  c = counts_of(h);
+  h.packet(ds, df, d_resend);
+  h.packet(es, ef, e_resend, true, 1);
+  h.run(200);
+  h.expect_slot_start(ds, 2, 4000, kDrop, 0, 0, "tail wait: dropped under fail open");
+  h.expect_slot_start(es, 2, 4000, kDrop, 0, 0, "split wait busy: dropped under fail closed");
+  h.expect_reason(ds, 2, kRsnOoo, "tail wait: reason");
+  h.expect_reason(es, 2, kRsnOoo, "split wait busy: reason");
+  h.expect_flags(ds, 2, false, false, "tail wait: flags");
+  expect_counts(h, c, {0, 0, 2, 0, 0, 0, 0}, {0, 2, 0, 0}, "tail and split wait");
+  if (h.rij_frames.size() != frames) h.fail("tail wait: nothing drains");
+  h.reinject(8, 0xB40, busy_held[0]);
+  h.run(50);
+  c = counts_of(h);
+  h.packet(ds, df, Seg{4000, 150, 3980, 204});
+  h.run(400);
+  h.expect_slot_start(ds, 3, 4000, kScan, 0, 100, "tail wait: resend held once an entry is free", false);
+  h.expect_flags(ds, 3, true, true, "tail wait: resend flags");
+  expect_counts(h, c, {0, 0, 1, 0, 0, 0, 0}, {1, 0, 0, 0}, "tail wait: resend");
+  Seg d_resend_late{4000, 150, 3980, 204};
+  h.expect_frames(frames, {d_run, d_resend_late}, "tail wait: the run, then the frame");
+  h.reinject(ds, df, d_run);
+  h.reinject(ds, df, d_resend_late);
+  h.run(100);
+  h.expect_slot_start(ds, 4, 4100, kScan, 0, 50, "tail wait: run in order");
+  h.expect_slot_start(ds, 5, 4000, kNoscan, 0, 0, "tail wait: frame behind next");
+  h.packet(es, ef, Seg{4000, 150, 3990, 204}, true, 1);
+  h.run(400);
+  h.expect_slot_start(es, 3, 4000, kScan, 0, 50, "split wait busy: pass 1 once an entry is free", false);
+  h.expect_flags(es, 3, true, true, "split wait busy: pass 1 flags");
+  Seg e_resend_late{4000, 150, 3990, 204};
+  size_t e_frames = h.rij_frames.size() - 2;
+  h.expect_frames(e_frames, {e_held, e_resend_late}, "split wait busy: held copy, then the frame");
+  h.reinject(es, ef, e_held);
+  h.reinject(es, ef, e_resend_late);
+  h.run(100);
+  h.expect_slot_start(es, 4, 4050, kScan, 0, 50, "split wait busy: held copy in order");
+  h.expect_slot_start(es, 5, 4000, kScan, 100, 50, "split wait busy: pass 2", false);
+  for (unsigned k = 1; k < 4; k++) h.reinject(8 + k, 0xB40 + k, busy_held[k]);
+  h.run(100);
+
+  // No free entry position: a frame over a held run takes the fail mode.
+  // Fail closed drops it. Fail open scans from next to its end, and every
+  // entry drains, those behind the new next as old data.
+  for (int mode = 1; mode >= 0; mode--) {
+    h.fail_mode = uint16_t(mode);
+    const unsigned fs = mode ? 4 : 5, ff = 0xB60 + unsigned(mode);
+    unsigned base = mode ? 4000 : 4020;
+    h.fill(fs, ff);
+    std::vector<Seg> full = {Seg{3100, 50, base, 104}, Seg{3200, 50, base + 2, 104}, Seg{3300, 50, base + 4, 104},
+                             Seg{3400, 50, base + 6, 104}};
+    h.packet(fs, ff, Seg{2900, 100, base + 8, 154});
+    for (auto &sg : full) h.packet(fs, ff, sg);
+    h.run(100);
+    c = counts_of(h);
+    frames = h.rij_frames.size();
+    h.packet(fs, ff, Seg{3000, 150, base + 10, 204});
+    h.run(400);
+    if (mode) {
+      h.expect_slot_start(fs, 5, 3000, kDrop, 0, 0, "tail full: fail closed drops");
+      h.expect_reason(fs, 5, kRsnOoo, "tail full: reason");
+      expect_counts(h, c, {0, 0, 1, 0, 0, 1, 0}, {0, 1, 0, 0}, "tail full: fail closed");
+      if (h.rij_frames.size() != frames) h.fail("tail full: fail closed drains nothing");
+      h.packet(fs, ff, Seg{3000, 100, base + 12, 154});
+      h.run(400);
+      h.expect_slot_start(fs, 6, 3000, kScan, 0, 100, "tail full: copy up to the held entry");
+    } else {
+      h.expect_slot_start(fs, 5, 3000, kScan, 0, 150, "tail full: fail open scans to the end", false);
+      h.expect_flags(fs, 5, true, false, "tail full: fail open flags");
+      expect_counts(h, c, {0, 0, 1, 0, 1, 0, 0}, {0, 1, 0, 0}, "tail full: fail open");
+    }
+    h.expect_frames(frames, full, "tail full: every held frame drains");
+    h.reinject(fs, ff, full[0]);
+    std::vector<Seg> again;
+    for (unsigned k = 1; k < 4; k++) again.push_back(h.reinject(fs, ff, full[k]));
+    h.run(200);
+    size_t n = mode ? 7 : 6;
+    h.expect_slot_start(fs, n, 3100, mode ? kScan : kNoscan, 0, mode ? 50 : 0, "tail full: first held copy");
+    for (unsigned k = 0; k < 3; k++)
+      h.expect_slot_start(fs, n + 1 + k, 3200 + 100 * k, kHold, 0, 0, "tail full: held again");
+    // Each gap closer drains what is held, and the frames beyond the next gap
+    // are held again
+    std::vector<Seg> pending = again;
+    for (uint32_t gap = 3150; gap <= 3350; gap += 100) {
+      h.packet(fs, ff, Seg{gap, 50, base + 14 + (gap - 3150) / 50, 104});
+      h.run(400);
+      std::vector<Seg> later;
+      for (auto &sg : pending) {
+        Seg r = h.reinject(fs, ff, sg);
+        if (sg.seq > gap + 50) later.push_back(r);
+      }
+      h.run(200);
+      pending = later;
+    }
+  }
+
+  // Fail open with no free entry position, a split resend over a held entry
+  // and a run: scanned from the end of the entry before the run to the
+  // frame's end, and the run comes back behind next and is scanned from there
+  h.fail_mode = 0;
+  const unsigned gs = 6, gf = 0xB70;
+  h.fill(gs, gf);
+  std::vector<Seg> g_held = {Seg{650, 50, 4050, 104}, Seg{800, 50, 4052, 104}, Seg{900, 50, 4054, 104},
+                             Seg{950, 50, 4056, 104}};
+  h.packet(gs, gf, Seg{500, 100, 4058, 154});
+  for (auto &sg : g_held) h.packet(gs, gf, sg);
+  h.run(100);
+  c = counts_of(h);
+  frames = h.rij_frames.size();
+  h.packet(gs, gf, Seg{600, 380, 4060, 434});
+  h.run(400);
+  h.expect_slot_start(gs, 5, 600, kScan, 250, 130, "split full open: scans over the run to the end", true);
+  expect_counts(h, c, {0, 0, 1, 0, 1, 0, 0}, {0, 1, 0, 0}, "split full open");
+  h.expect_frames(frames, g_held, "split full open: every held frame drains");
+  for (auto &sg : g_held) h.reinject(gs, gf, sg);
+  h.run(100);
+  for (unsigned k = 0; k < 3; k++) h.expect_slot_start(gs, 6 + k, g_held[k].seq, kNoscan, 0, 0, "split full open: behind next");
+  h.expect_slot_start(gs, 9, 950, kScan, 30, 20, "split full open: last entry from next", false);
+
+  for (unsigned slot : {as, bs, cs, ds, es, 4u, 5u, gs, 8u, 9u, 10u, 11u})
+    if (h.msgs_of(slot, kMark) != h.msgs_of(slot, kDrainEnd)) h.fail("copy: drain of slot " + std::to_string(slot) + " ends");
+  h.fail_mode = 0;
+  std::printf("  [copy] %zu frames re-injected\n", h.rij_frames.size());
+}
+
 #if HELD_FLOWS > 2
 // Twelve holds while the packet buffer refuses hold reads: the move queue
 // fills, and holds wait at their START without losing or repeating a record
@@ -2523,6 +2803,7 @@ int main(int argc, char **argv) {
   overtake_phase(h);
   gone_phase(h);
   wait_phase(h);
+  copy_phase(h);
 
 #if HELD_FLOWS > 2
   move_stall_phase(h);
