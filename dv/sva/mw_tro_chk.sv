@@ -85,9 +85,10 @@ module mw_tro_chk #(
     input logic [  2:0] tro_dec_act,
     input logic [ 15:0] tro_dec_stream,
     input logic [ 13:0] tro_dec_scan_len,
-    input logic         tro_dec_open,
-    // Internal: a split resend or tail hold at its END
-    input logic         tro_pend_split,
+    input logic         tro_dec_overflow,
+    // Internal: the hold of the START at its END
+    input logic         tro_pend_hold,
+    input logic [  1:0] tro_pend_pos,
 
     // Internal: an index freed by a stale FLUSH
     input logic tro_flush_stale,
@@ -247,8 +248,10 @@ module mw_tro_chk #(
   assert property (HOLD != 0 && tro_wr_en |-> owed_on_entry);
 
   // Held entries never share a byte, and a scan never covers a held byte, so
-  // every held byte is scanned from its first copy or not at all. A fail-open
-  // outcome scans on to the segment end, and its frame wins for those bytes.
+  // every held byte is scanned from its first copy or not at all. A segment
+  // that overflows the held entries (a fail-open gap, or a frame over held
+  // entries with no free entry) is scanned on to its end, and wins for those
+  // bytes.
   function automatic logic ranges_meet(input logic [15:0] a_off, input logic [13:0] a_len,
                                        input logic [15:0] b_off, input logic [13:0] b_len);
     logic [15:0] a_to_b;
@@ -293,12 +296,7 @@ module mw_tro_chk #(
   // returns whatever its slot field addresses
   a_scan_not_held :
   assert property (HOLD != 0 && tro_valid_s3 && tro_start_s3 && tro_has_slot && !tro_defer_s3 &&
-      tro_dec_act == TroScan && !tro_dec_open |-> scan_clear);
-
-  // A split resend or tail hold is held only when its drain starts at its
-  // good END, so its entry never stays in the slice
-  a_split_drains :
-  assert property (HOLD != 0 && tro_good_end && tro_pend_split |-> tro_drain_go);
+      tro_dec_act == TroScan && !tro_dec_overflow |-> scan_clear);
 
   // The index of a stale FLUSH has gone to the allocator before the next one
   a_stale_one :
@@ -322,6 +320,12 @@ module mw_tro_chk #(
   end
   a_drain_in_sequence :
   assert property (tro_drain_go |-> order_sorted && tro_order_cnt != 3'd0 && tro_order_cnt <= 3'd4);
+
+  // A frame held over entries ranks last, and it is held only when its drain
+  // starts at its good END, so its entry never stays in the slice
+  a_last_drains :
+  assert property (HOLD != 0 && tro_good_end && tro_pend_hold &&
+      pend_dist[tro_pend_pos][15:0] == 16'hFFFF |-> tro_drain_go);
 
   // A drain that has an entry never waits for room in the job queue
   a_rij_room :
@@ -468,8 +472,9 @@ bind mw_tro mw_tro_chk #(
     .tro_dec_act      (tro_act),
     .tro_dec_stream   (tro_stream_off[15:0]),
     .tro_dec_scan_len (tro_scan_len),
-    .tro_dec_open     (tro_events[4]),
-    .tro_pend_split   (tro_pend_split),
+    .tro_dec_overflow (tro_hold_events[1]),
+    .tro_pend_hold    (tro_pend_hold),
+    .tro_pend_pos     (tro_pend_pos),
     .tro_flush_stale  (tro_flush_stale),
     .tro_stale_wait   (tro_stale_wait)
 );

@@ -280,16 +280,23 @@ module mw_tro_decide (
         // must start at its own END, or it waits like a gap. With an entry at
         // next there is nothing to scan, and it is a plain hold.
         tro_hold_ask = 1'b1;
-        tro_anom = 1'b1;
         tro_events[EV_ANOMALY] = 1'b1;
-        if (tro_plain) begin
+        if (!tro_drain_room) begin
+          tro_act = TRO_DROP;
+          tro_reason = TRO_RSN_OOO;
+          tro_commit = 1'b0;
+          tro_drain_wait = 1'b1;
+          tro_hold_events[HEV_OVERFLOW] = 1'b1;
+        end else if (tro_plain) begin
           tro_act = TRO_HOLD;
           tro_hold = 1'b1;
+          tro_anom = 1'b1;
           tro_hold_events[HEV_HELD] = 1'b1;
-        end else if (tro_drain_room) begin
+        end else begin
           tro_act = TRO_SCAN;
           tro_hold = 1'b1;
           tro_split = 1'b1;
+          tro_anom = 1'b1;
           tro_hold_events[HEV_HELD] = 1'b1;
           tro_scan_off = tro_in_order ? {LEN_W{1'b0}} : tro_trim;
           tro_scan_len = tro_lead;
@@ -297,18 +304,10 @@ module mw_tro_decide (
           tro_advance_next = 1'b1;
           tro_set_next = tro_next + {{(SEQ_W - LEN_W) {1'b0}}, tro_lead};
           tro_step = {{(17 - LEN_W) {1'b0}}, tro_lead};
-        end else begin
-          tro_act = TRO_DROP;
-          tro_reason = TRO_RSN_OOO;
-          tro_anom = 1'b0;
-          tro_commit = 1'b0;
-          tro_drain_wait = 1'b1;
-          tro_hold_events[HEV_OVERFLOW] = 1'b1;
         end
       end else if (tro_from_next && tro_plain && !tro_timeout_frame) begin
-        // A split resend over held bytes at next that cannot be held waits for
-        // the drain like a gap does, because either fail mode would stall or
-        // skip held bytes sent once
+        // Held bytes at next and no free entry: the frame waits for the drain
+        // like a gap does
         tro_act = TRO_DROP;
         tro_reason = TRO_RSN_OOO;
         tro_commit = 1'b0;
@@ -316,30 +315,20 @@ module mw_tro_decide (
         tro_events[EV_ANOMALY] = 1'b1;
         tro_hold_events[HEV_OVERFLOW] = 1'b1;
       end else if (tro_from_next && tro_inside) begin
-        // A frame over held entries that cannot be held takes the fail mode.
-        // Fail open scans from the last entry before the run to the end, so
-        // the receiver gets exactly the bytes we scanned, and every entry
-        // drains.
+        // No free entry for a frame over held entries: the frame wins under
+        // either mode. It is scanned from next to its end, and the entries it
+        // covers come back behind next as old data.
+        tro_act = TRO_SCAN;
+        tro_anom = 1'b1;
+        tro_disc = tro_reinj && tro_dr_skip;
+        tro_scan_off = tro_in_order ? {LEN_W{1'b0}} : tro_trim;
+        tro_scan_len = tro_new_bytes_s3;
+        tro_stream_off = tro_in_order ? tro_first_off : tro_next_off_s3;
+        tro_advance_next = 1'b1;
+        tro_drain_all = tro_held_valid;
+        tro_step = {{(17 - LEN_W) {1'b0}}, tro_new_bytes_s3} + {16'd0, tro_fin};
         tro_events[EV_ANOMALY] = 1'b1;
         tro_hold_events[HEV_OVERFLOW] = tro_hold_on && !tro_timeout_frame;
-        if (tro_closed) begin
-          tro_act = TRO_DROP;
-          tro_reason = TRO_RSN_OOO;
-          tro_commit = 1'b0;
-          tro_events[EV_FAIL_CLOSED] = 1'b1;
-        end else begin
-          tro_act = TRO_SCAN;
-          tro_disc = tro_held_overlap || (tro_reinj && tro_dr_skip);
-          tro_anom = 1'b1;
-          tro_scan_off = (tro_in_order ? {LEN_W{1'b0}} : tro_trim) + tro_skip;
-          tro_scan_len = tro_new_bytes_s3 - tro_skip;
-          tro_stream_off = (tro_in_order ? tro_first_off : tro_next_off_s3) +
-              {{(SEQ_W - LEN_W) {1'b0}}, tro_skip};
-          tro_advance_next = 1'b1;
-          tro_drain_all = tro_held_valid;
-          tro_step = {{(17 - LEN_W) {1'b0}}, tro_new_bytes_s3} + {16'd0, tro_fin};
-          tro_events[EV_FAIL_OPEN] = 1'b1;
-        end
       end else if (tro_from_next) begin
         // No held entry starts inside the new bytes
         tro_act = TRO_SCAN;
@@ -360,10 +349,11 @@ module mw_tro_decide (
         tro_events[EV_RETRANS] = 1'b1;
       end else if (tro_dup || (tro_cut && (tro_cap <= tro_skip))) begin
         // Bytes already held, in one entry or in a run of them: the held copy
-        // wins and this one is dropped
+        // wins and this one is dropped. Its END asks for a drain that waits.
         tro_act = TRO_DROP;
         tro_reason = TRO_RSN_HELD_COPY;
         tro_commit = 1'b0;
+        tro_drain_wait = 1'b1;
         tro_events[EV_RETRANS] = 1'b1;
         tro_hold_events[HEV_HELD_COPY] = 1'b1;
       end else if (tro_can_hold) begin

@@ -620,24 +620,15 @@ struct Model {
         wait = true;
         want = true;
       } else if (has_before || has_run) {
-        // A frame over held entries that cannot be held takes the fail mode,
-        // and fail open scans from the last entry before the run to the end
+        // A frame over held entries with no free entry wins under either mode
         overflow = true;
-        if (closed) {
-          e.act = kDrop;
-          e.reason = kRsnOoo;
-          commit = false;
-        } else {
-          uint32_t from = has_before ? before_end : next;
-          e.act = kScan;
-          e.disc = has_before;
-          e.anom = true;
-          e.scan_off = int(from - first);
-          e.scan_len = int(end - from);
-          e.stream_off = from - base;
-          new_next = end;
-          drain_all = true;
-        }
+        e.act = kScan;
+        e.anom = true;
+        e.scan_off = int(next - first);
+        e.scan_len = int(end - next);
+        e.stream_off = next - base;
+        new_next = end;
+        drain_all = true;
       } else {
         e.act = kScan;
         e.scan_off = int(next - first);
@@ -666,11 +657,13 @@ struct Model {
       uint32_t cap = has_run ? run_start : end;
       bool blocked = has_run || has_before;
       if (dup || (has_run && dist(cap, skip_to) <= 0)) {
-        // A copy of held bytes beyond next is dropped and asks for nothing
+        // A copy of held bytes beyond next is dropped and asks for the drain
         e.act = kDrop;
         e.reason = kRsnHeldCopy;
         commit = false;
         copy = true;
+        wait = true;
+        want = reached0;
       } else if (end_d < 65536 && f.held.size() < 4 && !blocked) {
         e.act = kHold;
         hold = true;
@@ -1022,8 +1015,10 @@ void owed_phase(Harness &h) {
 }
 
 // A split resend whose nearest held entry lies at next, which happens while
-// the flow waits for a drain entry. Pass 1 has nothing to scan, so the frame
-// is a plain hold, and the later drain sends it after the held entries.
+// the flow waits for a drain entry. Pass 1 has nothing to scan, and the frame
+// could only be a plain hold, whose drain cannot start, so it is dropped and
+// its END asks for the drain. The sender's resend after the held copies is
+// scanned from next.
 void split_wait_phase(Harness &h) {
   h.fail_mode = 1;
   h.out.clear();
@@ -1046,11 +1041,12 @@ void split_wait_phase(Harness &h) {
   unsigned closed = h.evt_count[5];
   h.packet(ws, wf, w_resend);
   h.run(200);
-  h.expect_slot_start(ws, 4, 3100, kHold, 0, 0, "split wait: entry at next, plain hold");
-  h.expect_flags(ws, 4, true, false, "split wait: hold flags");
-  if (h.evt_count[2] != anomalies + 1 || h.hold_count[0] != holds + 1 || h.hold_count[1] != overflows ||
+  h.expect_slot_start(ws, 4, 3100, kDrop, 0, 0, "split wait: entry at next, no drain entry, dropped");
+  h.expect_reason(ws, 4, kRsnOoo, "split wait: reason");
+  h.expect_flags(ws, 4, false, false, "split wait: drop flags");
+  if (h.evt_count[2] != anomalies + 1 || h.hold_count[0] != holds || h.hold_count[1] != overflows + 1 ||
       h.evt_count[5] != closed)
-    h.fail("split wait: counted as an anomaly and a hold");
+    h.fail("split wait: counted as an anomaly and a hold overflow");
   if (h.rij_frames.size() != 4 || h.msgs_of(ws, kMark)) h.fail("split wait: drained without a free entry");
 
   // With four entries taken the same resend cannot be held either. It is
@@ -1076,16 +1072,21 @@ void split_wait_phase(Harness &h) {
     h.fail("split wait full: counted as an anomaly and a hold overflow, no fail mode");
   if (h.rij_frames.size() != 4 || h.msgs_of(vs, kMark)) h.fail("split wait full: drained without a free entry");
 
-  // A drain ends, and a retransmission's good END starts the waiting drain
+  // A drain ends, and the sender's next resend is a plain hold whose END
+  // starts the drain, with the frame last
   h.reinject(8, 0x700, busy_held[0]);
   h.run(50);
-  h.packet(ws, wf, Seg{3000, 100, 3525, 154});
+  Seg w_again{3100, 300, 3525, 354};
+  holds = h.hold_count[0];
+  h.packet(ws, wf, w_again);
   h.run(600);
-  h.expect_slot_start(ws, 5, 3000, kNoscan, 0, 0, "split wait: retransmission starts the drain");
-  h.expect_frames(4, {w_one, w_two, w_resend}, "split wait: held entries first, then the frame");
+  h.expect_slot_start(ws, 5, 3100, kHold, 0, 0, "split wait: plain hold once an entry is free");
+  h.expect_flags(ws, 5, true, false, "split wait: hold flags");
+  if (h.hold_count[0] != holds + 1) h.fail("split wait: plain hold counted");
+  h.expect_frames(4, {w_one, w_two, w_again}, "split wait: held entries first, then the frame");
   h.reinject(ws, wf, w_one);
   h.reinject(ws, wf, w_two);
-  h.reinject(ws, wf, w_resend);
+  h.reinject(ws, wf, w_again);
   h.run(100);
   h.expect_slot_start(ws, 6, 3200, kScan, 0, 100, "split wait: first held copy in order");
   h.expect_slot_start(ws, 7, 3300, kScan, 0, 50, "split wait: second held copy in order");
@@ -1563,8 +1564,9 @@ void overtake_phase(Harness &h) {
   h.expect_slot_start(es, 8, 600, kNoscan, 0, 0, "split run: last copy behind next");
   if (h.msgs_of(es, kMark) != 1) h.fail("split run: pass 2 extends the running drain");
 
-  // Four entries taken: the resend cannot be held and takes the fail mode as
-  // an overflow. Fail closed drops it, fail open scans after the held entry.
+  // Four entries taken: the resend cannot be held, and it wins under either
+  // mode. It is scanned whole, counts a hold overflow and no fail mode, and
+  // the held entry it covers comes back behind next.
   for (int mode = 1; mode >= 0; mode--) {
     h.fail_mode = uint16_t(mode);
     const unsigned fs = mode ? 4 : 6, ff = 0xA04 + (mode ? 0 : 2);
@@ -1583,18 +1585,9 @@ void overtake_phase(Harness &h) {
     size_t f_frames = h.rij_frames.size();
     h.packet(fs, ff, Seg{600, 150, base + 10, 204});
     h.run(400);
-    if (mode) {
-      h.expect_slot_start(fs, 5, 600, kDrop, 0, 0, "split full: fail closed drops");
-      if (h.evt_count[5] != closed + 1 || h.rij_frames.size() != f_frames) h.fail("split full: fail closed counted");
-      // The sender's copy that stops at the held entry drains them all
-      h.packet(fs, ff, Seg{600, 50, base + 12, 104});
-      h.run(400);
-      h.expect_slot_start(fs, 6, 600, kScan, 0, 50, "split full: copy up to the held entry");
-    } else {
-      h.expect_slot_start(fs, 5, 600, kScan, 100, 50, "split full: fail open scans after it", true);
-      h.expect_flags(fs, 5, true, false, "split full: fail open flags");
-      if (h.evt_count[4] != open + 1) h.fail("split full: fail open counted");
-    }
+    h.expect_slot_start(fs, 5, 600, kScan, 0, 150, "split full: the frame wins", false);
+    h.expect_flags(fs, 5, true, false, "split full: flags");
+    if (h.evt_count[5] != closed || h.evt_count[4] != open) h.fail("split full: no fail mode");
     if (h.evt_count[2] != anomalies + 1 || h.hold_count[1] != overflows + 1 || h.hold_count[0] != holds)
       h.fail("split full: counted as an anomaly and a hold overflow");
     h.expect_frames(f_frames, full, "split full: every held frame drains");
@@ -1602,16 +1595,15 @@ void overtake_phase(Harness &h) {
     std::vector<Seg> again;
     for (unsigned k = 1; k < 4; k++) again.push_back(h.reinject(fs, ff, full[k]));
     h.run(200);
-    size_t n = mode ? 7 : 6;
-    h.expect_slot_start(fs, n, 650, mode ? kScan : kNoscan, 0, mode ? 50 : 0, "split full: first held copy");
-    for (unsigned k = 0; k < 3; k++) h.expect_slot_start(fs, n + 1 + k, 800 + 50 * k, kHold, 0, 0, "split full: held again");
-    h.packet(fs, ff, Seg{uint32_t(mode ? 700 : 750), uint32_t(mode ? 100 : 50), base + 14, uint32_t(mode ? 154 : 104)});
+    h.expect_slot_start(fs, 6, 650, kNoscan, 0, 0, "split full: covered held copy behind next");
+    for (unsigned k = 0; k < 3; k++) h.expect_slot_start(fs, 7 + k, 800 + 50 * k, kHold, 0, 0, "split full: held again");
+    h.packet(fs, ff, Seg{750, 50, base + 14, 104});
     h.run(400);
     h.expect_frames(f_frames + 4, again, "split full: the rest drains in order");
     for (auto &sg : again) h.reinject(fs, ff, sg);
     h.run(100);
     for (unsigned k = 0; k < 3; k++)
-      h.expect_slot_start(fs, n + 5 + k, 800 + 50 * k, kScan, 0, 50, "split full: held again and scanned");
+      h.expect_slot_start(fs, 11 + k, 800 + 50 * k, kScan, 0, 50, "split full: held again and scanned");
   }
 
   // A fifth segment under fail open that starts inside a held entry is
@@ -1959,12 +1951,14 @@ void copy_phase(Harness &h) {
   h.expect_reason(bs, 4, kRsnHeldCopy, "copy over next: reason");
   expect_counts(h, c, {0, 2, 0, 0, 0, 0, 0}, {0, 0, 0, 2}, "copy at next");
   if (h.rij_frames.size() != 4 || h.msgs_of(bs, kMark)) h.fail("copy at next: drained without a free entry");
+  // A copy beyond next inside the entry at next asks for the drain too
   h.reinject(8, 0xB10, busy_held[0]);
   h.run(50);
-  h.packet(bs, bf, Seg{1030, 60, 3765, 114});
+  h.packet(bs, bf, Seg{1040, 30, 3765, 84});
   h.run(400);
-  h.expect_slot_start(bs, 5, 1030, kDrop, 0, 0, "copy at next: dropped, starts the drain");
-  if (h.msgs_of(bs, kMark) != 1) h.fail("copy at next: its END starts the drain");
+  h.expect_slot_start(bs, 5, 1040, kDrop, 0, 0, "copy beyond next: dropped, starts the drain");
+  h.expect_reason(bs, 5, kRsnHeldCopy, "copy beyond next: reason");
+  if (h.msgs_of(bs, kMark) != 1) h.fail("copy beyond next: its END starts the drain");
   h.expect_frames(4, {b_held}, "copy at next: the held copy drains");
   h.reinject(bs, bf, b_held);
   h.run(100);
@@ -2058,8 +2052,8 @@ void copy_phase(Harness &h) {
   for (unsigned k = 1; k < 4; k++) h.reinject(8 + k, 0xB40 + k, busy_held[k]);
   h.run(100);
 
-  // No free entry position: a frame over a held run takes the fail mode.
-  // Fail closed drops it. Fail open scans from next to its end, and every
+  // No free entry position: a frame over a held run wins under either mode.
+  // It is scanned from next to its end and counts a hold overflow, and every
   // entry drains, those behind the new next as old data.
   for (int mode = 1; mode >= 0; mode--) {
     h.fail_mode = uint16_t(mode);
@@ -2075,28 +2069,17 @@ void copy_phase(Harness &h) {
     frames = h.rij_frames.size();
     h.packet(fs, ff, Seg{3000, 150, base + 10, 204});
     h.run(400);
-    if (mode) {
-      h.expect_slot_start(fs, 5, 3000, kDrop, 0, 0, "tail full: fail closed drops");
-      h.expect_reason(fs, 5, kRsnOoo, "tail full: reason");
-      expect_counts(h, c, {0, 0, 1, 0, 0, 1, 0}, {0, 1, 0, 0}, "tail full: fail closed");
-      if (h.rij_frames.size() != frames) h.fail("tail full: fail closed drains nothing");
-      h.packet(fs, ff, Seg{3000, 100, base + 12, 154});
-      h.run(400);
-      h.expect_slot_start(fs, 6, 3000, kScan, 0, 100, "tail full: copy up to the held entry");
-    } else {
-      h.expect_slot_start(fs, 5, 3000, kScan, 0, 150, "tail full: fail open scans to the end", false);
-      h.expect_flags(fs, 5, true, false, "tail full: fail open flags");
-      expect_counts(h, c, {0, 0, 1, 0, 1, 0, 0}, {0, 1, 0, 0}, "tail full: fail open");
-    }
+    h.expect_slot_start(fs, 5, 3000, kScan, 0, 150, "tail full: the frame wins", false);
+    h.expect_flags(fs, 5, true, false, "tail full: flags");
+    expect_counts(h, c, {0, 0, 1, 0, 0, 0, 0}, {0, 1, 0, 0}, "tail full");
     h.expect_frames(frames, full, "tail full: every held frame drains");
     h.reinject(fs, ff, full[0]);
     std::vector<Seg> again;
     for (unsigned k = 1; k < 4; k++) again.push_back(h.reinject(fs, ff, full[k]));
     h.run(200);
-    size_t n = mode ? 7 : 6;
-    h.expect_slot_start(fs, n, 3100, mode ? kScan : kNoscan, 0, mode ? 50 : 0, "tail full: first held copy");
+    h.expect_slot_start(fs, 6, 3100, kNoscan, 0, 0, "tail full: covered held copy behind next");
     for (unsigned k = 0; k < 3; k++)
-      h.expect_slot_start(fs, n + 1 + k, 3200 + 100 * k, kHold, 0, 0, "tail full: held again");
+      h.expect_slot_start(fs, 7 + k, 3200 + 100 * k, kHold, 0, 0, "tail full: held again");
     // Each gap closer drains what is held, and the frames beyond the next gap
     // are held again
     std::vector<Seg> pending = again;
@@ -2113,9 +2096,8 @@ void copy_phase(Harness &h) {
     }
   }
 
-  // Fail open with no free entry position, a split resend over a held entry
-  // and a run: scanned from the end of the entry before the run to the
-  // frame's end, and the run comes back behind next and is scanned from there
+  // No free entry position, a split resend over a held entry and a run:
+  // scanned whole, and the run comes back behind next and is scanned from it
   h.fail_mode = 0;
   const unsigned gs = 6, gf = 0xB70;
   h.fill(gs, gf);
@@ -2128,13 +2110,13 @@ void copy_phase(Harness &h) {
   frames = h.rij_frames.size();
   h.packet(gs, gf, Seg{600, 380, 4060, 434});
   h.run(400);
-  h.expect_slot_start(gs, 5, 600, kScan, 250, 130, "split full open: scans over the run to the end", true);
-  expect_counts(h, c, {0, 0, 1, 0, 1, 0, 0}, {0, 1, 0, 0}, "split full open");
-  h.expect_frames(frames, g_held, "split full open: every held frame drains");
+  h.expect_slot_start(gs, 5, 600, kScan, 0, 380, "split full: scanned whole over the run", false);
+  expect_counts(h, c, {0, 0, 1, 0, 0, 0, 0}, {0, 1, 0, 0}, "split full");
+  h.expect_frames(frames, g_held, "split full: every held frame drains");
   for (auto &sg : g_held) h.reinject(gs, gf, sg);
   h.run(100);
-  for (unsigned k = 0; k < 3; k++) h.expect_slot_start(gs, 6 + k, g_held[k].seq, kNoscan, 0, 0, "split full open: behind next");
-  h.expect_slot_start(gs, 9, 950, kScan, 30, 20, "split full open: last entry from next", false);
+  for (unsigned k = 0; k < 3; k++) h.expect_slot_start(gs, 6 + k, g_held[k].seq, kNoscan, 0, 0, "split full: behind next");
+  h.expect_slot_start(gs, 9, 950, kScan, 30, 20, "split full: last entry from next", false);
 
   for (unsigned slot : {as, bs, cs, ds, es, 4u, 5u, gs, 8u, 9u, 10u, 11u})
     if (h.msgs_of(slot, kMark) != h.msgs_of(slot, kDrainEnd)) h.fail("copy: drain of slot " + std::to_string(slot) + " ends");
