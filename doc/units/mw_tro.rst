@@ -48,8 +48,8 @@ Ports
      - Event pulses, see below
    * - ``hold_evt``
      - out
-     - 6
-     - Held-segment event pulses, counters 55 to 62
+     - 9
+     - Held-segment event pulses, counters 55 to 63
    * - ``pbf_req_*``, ``pbf_rsp_*``, ``free_*``
      - out, in
      - 
@@ -411,7 +411,7 @@ Held segments
 
 A TCP segment whose first byte lies beyond next is compared with the four held entries. One
 that lies wholly inside an entry, or inside a run of entries that join end to start, is a
-retransmission (NOSCAN). Otherwise it is held when first + L - next, modulo 2^32, is below
+copy of held bytes (below). Otherwise it is held when first + L - next, modulo 2^32, is below
 65,536, no held entry starts inside it (after its first byte and before its end), an entry
 is empty, the move queue has room, and the flow has a held-flow index or the allocator
 offers one. A segment
@@ -423,39 +423,52 @@ cell at a time through ``pbf_req_*`` and writes each cell to DRAM as one burst a
 ``held_base + 9,216 x slot``, where the slot is the held-flow index times four plus the entry.
 It then frees the cells through ``free_*``. The frame length goes to a 65,536-entry length RAM.
 
-A held entry keeps its bytes against every later copy, and we never scan a byte of a held
-entry from another frame. The entries that start inside a segment's new bytes decide how it is
-scanned. Those that reach the segment end, directly or through entries that join end to start,
-form the held run, and the others lie before it. The outcomes are:
+A held entry keeps its bytes against every later copy. We never scan a byte of a held entry
+from another frame, and no other frame carrying such a byte leaves before the held copy has
+been decided. The only exceptions are bytes that a fail-open outcome or a frame that wins
+over held entries has already scanned, described below. The entries that start inside a
+segment's new bytes decide how it is scanned. Those that reach the segment end, directly or
+through entries that join end to start, form the held run, and the others lie before it.
+The outcomes are:
 
 * No entry starts inside the new bytes. The new bytes are scanned whole.
-* Entries start inside, and all of them belong to the run. The scan stops where the run
-  starts, next moves there, the anomaly flag is set, and the drain brings the run back in
-  order. It counts ``TRO_INORDER``, or ``TRO_ANOMALY`` when it overlaps bytes before next.
-  When the run starts at next, no byte is left to scan, so the segment is a
-  retransmission of held bytes (NOSCAN, ``TRO_RETRANS``, no anomaly) and next stays.
+* Every new byte lies in the run, which starts at next. The segment is a copy of held bytes.
+* Entries start inside, all of them belong to the run, and the run starts after next. The
+  new bytes before the run are scanned and the frame is held behind the run, a tail hold
+  (see Split resend below).
 * An entry lies before the run (or there is no run). One scan range cannot cover the new
   bytes on both sides of it, so the segment is scanned in two passes (see Split resend
   below).
 
-For example, with next at 600 and 650 to 699 held, a copy of 600 to 699 is scanned for 600 to
-649 and the held copy follows in order. Copies of 650 to 689 and of 650 to 699 are
-retransmissions. A copy of 600 to 749 is scanned for 600 to 649 at once and held, and it is
-scanned again for 700 to 749 when it comes back behind the held copy.
+A copy of held bytes, at next or beyond it, is dropped (``TRO_DROP`` with reason
+``TRO_RSN_HELD_COPY``) because the held copy wins. Nothing changes: next, the entries and the
+TCP state stay, and the good END writes only the epoch. It counts ``TRO_RETRANS`` and
+``TRO_HELD_COPY`` (and ``TRO_RST`` on a RST), and mw_vdt counts the frame by ``VDT_DROP_TCP``.
+Its good END asks for the drain like the wait rule of Drains, which starts a drain when an
+entry lies at next or entries are owed, so a copy that arrives while the flow waits for a
+drain entry starts the drain once one is free.
 
-A segment beyond next that takes fail open is scanned in the same way. The scan starts after
-the farthest end of the entries that the segment starts inside or that lie wholly inside it,
-and stops where a held run reaching its end starts. Next moves to that run, or to the segment
-end. For example, with next at 5,100, every entry taken and 5,200 to 5,299 held, a fifth
-segment 5,250 to 5,349 is scanned from 5,300 (``ST_SCAN_OFF`` = 50). With 5,400 to 5,499 held
-instead, a fifth segment 5,350 to 5,449 is scanned for 5,350 to 5,399 and next becomes 5,400.
+For example, with next at 600 and 650 to 699 held, copies of 650 to 689 and of 650 to 699
+are dropped. A copy of 600 to 699 is scanned for 600 to 649 and held, and comes back after
+650 to 699, behind next. A copy of 600 to 749 is scanned for 600 to 649 at once and held,
+and it is scanned again for 700 to 749 when it comes back behind the held copy.
 
-A drain starts at the packet's good END in three cases:
-an in-order or overlapping segment leaves an entry starting at or before the new next (it
-reached or passed it), any other segment that commits finds an entry starting exactly at
-next, or a segment takes fail open while the flow holds segments. In the last case entries
-behind the new next come back as old data and pass unscanned, a run that next stopped at is
-scanned in order, and entries beyond it are held again. The held
+A segment beyond next that takes fail open starts its scan after the farthest end of the
+entries that it starts inside or that lie wholly inside it, and scans on to its end, over any
+held run. Next moves to the segment end (one more for a FIN). So the frame wins for the bytes
+that it shares with a run, and the receiver gets exactly the bytes we scanned. For example,
+with next at 5,100, every entry taken and 5,200 to 5,299 held, a fifth segment 5,250 to 5,349
+is scanned from 5,300 (``ST_SCAN_OFF`` = 50). With 5,400 to 5,499 held instead, a fifth
+segment 5,350 to 5,449 is scanned whole, next becomes 5,450, and the held copy is scanned
+from 5,450 when it comes back.
+
+A drain starts at the packet's good END in three cases. An in-order or overlapping segment
+leaves an entry starting at or before the new next (it reached or passed it). Any other
+segment that commits, is dropped by the wait rule or is a copy of held bytes finds an entry
+starting exactly at next. Or a segment takes fail open, or wins over held entries, while the
+flow holds segments. In the last case entries behind the new next come back as old data and
+pass unscanned, an entry that next lies inside is scanned from next, and entries beyond it
+are held again. The held
 entries are cleared from the slice, the entries are ranked by distance from next, and a job
 for the re-injection engine names the held-flow index and the slots in that order. The engine
 waits until every move queued before the job has had its last write accepted by mw_mem, reads
@@ -470,15 +483,21 @@ reuses returned ones from a FIFO, so it needs no sweep.
 Split resend
 ------------
 
-A segment at or over next whose new bytes hold an entry before the run (the third outcome
-above) is usually a sender's coalesced go-back-N retransmission. We scan it in two passes, so
-that every held entry inside it keeps its bytes and the new bytes on both sides of it are
-still scanned in sequence order.
+A segment at or over next whose new bytes hold an entry before the run (the fourth outcome
+above) is usually a sender's coalesced go-back-N retransmission, and one whose new bytes end
+in a held run (a tail hold, the third outcome) a resend of the segments ahead of a held one.
+We scan both in two passes, so that every held entry inside keeps its bytes, the new bytes
+around it are still scanned in sequence order, and the frame leaves only after the held
+copies have been decided.
 
 Pass 1 is decided at arrival. Counted in bytes from next, let d be the start of the nearest
 entry inside the new bytes, e the farthest end of the entries before the run, and c the start
-of the run, or the count of new bytes when there is no run (so d < e < c). When d > 0 and the
-frame can be held, the START and its good END do the following.
+of the run, or the count of new bytes when there is no run (so d < e < c). A tail hold has
+no entry before the run, and d = c. Pass 1 needs an empty entry position and a drain that
+starts at the frame's own good END. The drain can start when a drain entry is free and fewer
+than ``DRAINS`` marks are outstanding, or when the slot's own drain runs (the frame is
+re-injected or comes from the deferred queue) and the END extends it, and in both cases the
+job queue has room. When d > 0 and both hold, the START and its good END do the following.
 
 .. list-table::
    :header-rows: 1
@@ -495,35 +514,37 @@ frame can be held, the START and its good END do the following.
    * - New next
      - ``next + d``, and a FIN takes no sequence number
    * - Held entry
-     - offset ``(next - base + e)`` modulo 2^16, length ``c - e``, in the lowest-numbered
-       empty entry
+     - Split: offset ``(next - base + e)`` modulo 2^16, length ``c - e``, in the
+       lowest-numbered empty entry. Tail hold: the lowest-numbered empty entry position,
+       whose DRAM slot takes the frame. It has no bytes and never reaches the slice
    * - Events
      - ``TRO_ANOMALY`` and ``TRO_HELD``, no ``TRO_INORDER``
    * - Good END
-     - ``CX_ANOM`` set, the move queued, and the drain asked for because an entry now lies
-       at next. The move is queued ahead of the drain job, which waits for it. The move
+     - ``CX_ANOM`` set, the move queued, and the drain started, with the held entries
+       cleared. The move is queued ahead of the drain job, which waits for it. The move
        frees the cells only once ``held_done`` has counted this END, because mw_anc may
        still be reading them for the scan
 
+The START tests the drain room, and its END is the next record in stage 3. Only an END or a
+FLUSH takes a drain entry, a mark or a job, and neither can come between the two, so the
+room seen at the START is still there at the END. The checker asserts that the drain
+starts (``a_last_drains``).
+
 Pass 1 is a real scan. mw_anc, mw_ver and mw_rul see an ordinary SCAN, so content events,
-rule checks, the chains and the matched set advance over the d bytes. mw_vdt treats the frame
-as held: it neither forwards nor drops it, counts no ``VDT_PASS`` or ``VDT_DROP_*``, makes no
-mirror copy and leaves the cells to the move. It still applies the rule verdict of the scan
-as for any scanned packet. An alerting verdict writes the alert record (counted by
-``VDT_ALERT``), a block verdict sets the flow's blocked bit, and a drop by rule saves the drop
-sequence, which is the first new byte (the old next). The re-injected copy then covers that
-sequence and is dropped, or is dropped as blocked. The header-only action is left to the
-copy, which mw_hcl matches again, so a header-only alert is made once.
+rule checks, the chains and the matched set advance over the d bytes. mw_vdt keeps the frame
+for its copy and leaves the cells to the move (see mw_vdt for the verdicts it carries to the
+copy). The header-only action is left to the copy, which mw_hcl matches again, so a
+header-only alert is made once.
 
 The drain ranks the entries by distance from next as usual, except that the frame's own
 entry goes last. The first run lies at the new next and is scanned in order. Entries beyond
 it come back beyond next and are held again. The frame comes back last, and this copy (pass
 2) is decided like any segment. Its new bytes now start at the end of the first run. When
-they still hold an entry before the run, the copy is split again, so each pass peels off one
-run and the held copy wins for every run. Otherwise its new bytes are scanned as an
-overlapping segment (the first or second outcome), and mw_vdt gives the frame its verdict on
-this copy, once. A copy that is split again while its own drain runs extends that drain, so
-no second ``DRAIN_MARK`` is sent.
+they still hold an entry before the run, or end in a held run, the copy is split or held
+behind the run again, which extends the running drain, so no second ``DRAIN_MARK`` is sent.
+Each pass peels off one run, and the held copy wins for every run. Otherwise its new bytes
+are scanned as an overlapping segment, or the copy lies behind next (always so after a tail
+hold) and is NOSCAN, and mw_vdt gives the frame its verdict on this copy, once.
 
 Each pass is a packet of its own for the TCP state and the counters. Pass 1 commits its new
 next and entry at its good END, a FIN or RST takes the state at pass 1, and ``TRO_RST``
@@ -533,45 +554,45 @@ nothing and the frame is dropped by mw_vdt as usual.
 When d = 0 the nearest entry starts at next and pass 1 has no byte to scan. The frame is then
 held as a plain hold (``TRO_HOLD``, no scan range) with the same entry, next stays,
 ``ST_TRO_ANOM`` is set and ``TRO_ANOMALY`` and ``TRO_HELD`` count. An entry lies at next only
-while its flow waits for a drain entry, and this END asks for the drain like any other hold
-that finds an entry at next. So neither pass drops the frame or forwards a byte that was not
-scanned. When such a frame cannot be held either, it takes the wait rule of Drains instead
-of the fail mode, because a fail-open skip would pass the held bytes unscanned and a
-fail-closed drop would not ask for the drain. It is dropped with ``TRO_RSN_OOO`` under either
-mode, counts ``TRO_ANOMALY`` and ``TRO_HOLD_OVF`` (no fail-mode counter), and its good END
-asks for the drain.
+while its flow waits for a drain entry, and the plain hold needs the same drain room as pass
+1, so its END starts the drain with the frame last.
 
-With d > 0 the frame cannot be held at pass 1 when all four entries are taken (owed ones
-included), when it comes from a hold-timeout drain, or with ``HOLD`` = 0. Its new bytes always
-end within 64 KiB of next and the flow already has a held-flow index, and a full move queue
-only makes the START wait. The segment then takes its group's fail mode, which is an overflow. It counts
-``TRO_ANOMALY``, the fail mode's counter and, with ``HOLD`` = 1 and outside a timeout drain,
-``TRO_HOLD_OVF``. Fail closed drops it with ``TRO_RSN_OOO`` and changes nothing. Fail open
-scans from e up to c with ``ST_TRO_DISC`` and ``ST_TRO_ANOM``, next becomes ``next + c`` (and
-one more for a FIN when there is no run), and every held entry drains as at a fail-open gap.
+A frame that has an empty entry position but no drain room, and a frame with d = 0 and no
+empty entry position, take the wait rule of Drains instead, because a frame held in the slice
+would later be ranked by offset and come back ahead of a run that it overlaps. The frame is
+dropped with ``TRO_RSN_OOO`` under either mode and changes nothing. It counts ``TRO_ANOMALY``
+and ``TRO_HOLD_OVF`` (no fail-mode counter), and its good END asks for the drain. The sender
+resends, and the first resend that finds the drain room is held. A frame held by a split
+pass therefore never waits in the slice, and its flow cannot be evicted between pass 1 and
+its copy, because a draining slot is not evicted.
+
+With d > 0 and all four entries taken (owed ones included), or for a frame of a hold-timeout
+drain, the frame cannot be held, and it wins under either mode. It is scanned from next to its
+end (``ST_SCAN_OFF`` = ``next - first``, ``ST_TRO_ANOM`` set, no ``ST_TRO_DISC``), next becomes
+the segment end (one more for a FIN), and every held entry drains as at a fail-open gap.
+Entries it covers come back behind next as old data, and one it covers in part is scanned
+from next. It counts ``TRO_ANOMALY`` and, with ``HOLD`` = 1 outside a timeout drain,
+``TRO_HOLD_OVF``, and no fail-mode counter. Every byte of the frame is scanned in order, so
+nothing leaves unscanned. Its new bytes always end within 64 KiB of next and the flow
+already has a held-flow index, and a full move queue only makes the START wait.
 
 Example: next at N, N+50 to N+99 held, and the resend N to N+149. Pass 1 scans N to N+49
 (``ST_SCAN_LEN`` = 50), next becomes N+50, and the frame is held with the entry N+100 to
 N+149. The drain sends N+50, which is scanned in order, and then the frame, whose copy is
 scanned for N+100 to N+149 (``ST_SCAN_OFF`` = 100, ``ST_TRO_ANOM`` set, ``TRO_ANOMALY``) and
-forwarded unless a rule drops it. Both fail modes do the same.
+forwarded unless a rule drops it. Both fail modes do the same. With N+30 to N+89 held and
+the resend N to N+89 instead, the tail hold scans N to N+29, next becomes N+30, and the
+drain sends N+30, scanned in order, and then the frame, which lies behind next (NOSCAN,
+``TRO_RETRANS``) and leaves after the held copy's verdict.
 
 With 650 to 699 and 750 to 799 held and next at 600, a resend of 600 to 849 is scanned for 600
 to 649 and held with the entry 800 to 849. The drain scans 650 to 699, holds 750 to 799 again
 and sends the frame, which is split again (700 to 749 scanned, next 750, entry 800 to 849).
 The drain goes on with 750 to 799, scanned in order, and the frame, now scanned for 800 to
-849. With 650 to 699 and 800
-to 899 held instead, the same resend is held with the entry 700 to 799. The drain scans 650,
-holds 800 again and sends the frame, whose copy stops at the run (700 to 799 scanned, next
-800), and the next drain scans 800 to 899.
-
-The frame's entry goes last only in the drain that its own END starts. When that END finds
-every drain entry taken, the entries wait as described under Drains, and the later drain
-(or a hold-timeout drain) ranks them by offset. With no run the copy is decided the same way
-in either order, because the entries beyond the frame's end lie beyond its bytes. With a
-run, the frame's entry (700 to 799 above) ranks ahead of the run, so its copy comes back
-while the run is cleared and in flight, and is scanned up to its end. The bytes that it shares with the run (800 to
-849) are then scanned from the resend and not from the held copy.
+849. With 650 to 699 and 800 to 899 held instead, the same resend is held with the entry 700
+to 799. The drain scans 650, holds 800 again and sends the frame. Its copy is scanned for 700
+to 799 and held behind the run (next 800), and the extended drain sends 800 to 899, scanned in
+order, and then the frame, which lies behind next.
 
 Drains and the deferred queue
 -----------------------------
@@ -622,8 +643,9 @@ A drain that should start while every entry is taken, or while ``DRAINS`` marks 
 outstanding, does not start, and the held entries stay. Those that next has passed wholly are marked owed (``CX_HELD_OWED``, one bit per entry)
 in the slice that the END writes. An owed entry lies behind next, where its 16-bit offset no
 longer places it, so the decision leaves it out: it cuts no new bytes, is never a duplicate
-and only keeps its place among the four. Scans stop where held runs start, so next lands
-inside an entry only when a FIN takes the sequence number of an entry's first byte. The END
+and only keeps its place among the four. Next lands inside an entry when a fail-open segment
+or a frame that wins over held entries ends inside it, or when a FIN takes the sequence
+number of an entry's first byte. The END
 then cuts the entry down to its bytes beyond the new next (its offset becomes next's and its
 length shrinks by the bytes passed), so it lies at distance 0 like any entry at next. Its
 frame still comes back whole, as an overlap that is scanned from next. While a flow owes a drain, every good END that commits wants
@@ -643,7 +665,9 @@ mode, because a fail-open skip would pass held bytes that were sent once and in 
 dropped with ``TRO_RSN_OOO`` under either mode and counts ``TRO_OOO`` and ``TRO_HOLD_OVF``, and
 its good END asks for the drain like a committing END. The sender resends the segment, and
 the first resend whose END finds a free drain entry starts the drain. A frame of a hold
-timeout drain still takes its fail mode. For example, with every drain entry taken, next at
+timeout drain still takes its fail mode. A frame over held entries whose drain cannot start
+takes the same rule (Split resend), and so does the END of a copy of held bytes, which asks
+for the drain without a fail-mode count. For example, with every drain entry taken, next at
 5,100 and 5,200 to 5,299 held, 5,100 to 5,199 is scanned and leaves the entry at next, and
 5,300 to 5,599 are held in the other three entries. A fifth segment 5,600 to 5,699 is dropped.
 Once a drain entry is free, its resend is dropped again and starts the drain, 5,200 to 5,599
@@ -673,13 +697,13 @@ and leave at once, and their ENDs find no free entry either. When one of the oth
 ended, the next good END of the flow (say 5,850) starts the drain. The frames leave as 5,650,
 5,750, 5,850 and then the four held frames, which come back behind next and pass unscanned.
 
-Example of a fail-open segment that stops at a held entry: a flow holds 5,200 to 5,299,
+Example of a fail-open segment that ends inside a held entry: a flow holds 5,200 to 5,299,
 5,400 to 5,499, 5,600 to 5,699 and 5,800 to 5,899 with next at 5,100, and a segment 5,350 to
-5,449 takes fail open while every drain entry is taken. It is scanned for 5,350 to 5,399,
-next becomes 5,400, the first entry is owed and the second lies at next. Copies of 5,450 to
-5,479, of 5,430 to 5,489 and of 5,400 to 5,499 with other bytes are retransmissions and are
-not scanned. When the drain starts, 5,200 comes back as old data and 5,400 to 5,499 is
-scanned whole in order.
+5,449 takes fail open while every drain entry is taken. It is scanned whole, next becomes
+5,450, the first entry is owed and the second is cut to 5,450 to 5,499, which lies at next.
+Copies of 5,450 to 5,479, of 5,430 to 5,489 and of 5,470 to 5,489 are dropped as copies of
+held bytes, and the first of them whose END finds a free drain entry starts the drain.
+5,200 comes back as old data and 5,400 to 5,499 is scanned from 5,450 in order.
 
 A drain lasts from its ``DRAIN_MARK`` to its ``DRAIN_END``. Without other traffic the first
 re-injected START reaches stage 3 about 230 cycles after the mark, and the drain ends 260 to
@@ -794,8 +818,9 @@ Events
 ------
 
 Events of a packet are counted at its good END, so a bad frame counts nothing. A held
-segment is counted by ``TRO_OOO`` and ``TRO_HELD`` when it is held (pass 1 of a split resend
-by ``TRO_ANOMALY`` and ``TRO_HELD``), and its re-injected copy is decided and counted again like
+segment is counted by ``TRO_OOO`` and ``TRO_HELD`` when it is held (a plain hold over held
+bytes and pass 1 of a split resend or tail hold by ``TRO_ANOMALY`` and ``TRO_HELD``), and its
+re-injected copy is decided and counted again like
 a new packet. The copy usually lies at next by then and counts
 as in order.
 
@@ -827,20 +852,20 @@ follows it without the flag, and both count ``TRO_OOO`` and ``TRO_FAIL_OPEN``, n
      - segments with new bytes at next
    * - 1
      - ``TRO_RETRANS``
-     - segments wholly before next
+     - segments wholly before next, and copies of held bytes
    * - 2
      - ``TRO_ANOMALY``
-     - partial overlaps, pass 1 of a split resend, and split resends that took the fail mode
-       because they could not be held
+     - partial overlaps, frames over held entries (held, waiting for a drain, or scanned
+       whole with no free entry)
    * - 3
      - ``TRO_OOO``
      - segments beyond next at their decision, held ones included
    * - 4
      - ``TRO_FAIL_OPEN``
-     - fail-open outcomes (gap, split resend not held, table full, DRAM error)
+     - fail-open outcomes (gap, table full, DRAM error)
    * - 5
      - ``TRO_FAIL_CLOSED``
-     - fail-closed outcomes (gap, split resend not held, table full, DRAM error)
+     - fail-closed outcomes (gap, table full, DRAM error)
    * - 6
      - ``TRO_RST``
      - RST segments of flows with a slot
@@ -859,13 +884,15 @@ follows it without the flag, and both count ``TRO_OOO`` and ``TRO_FAIL_OPEN``, n
      - Counts
    * - 0
      - ``TRO_HELD``
-     - segments held (gaps and pass 1 of a split resend), at their good END
+     - segments held (gaps, plain holds over held bytes, pass 1 of a split resend or tail
+       hold), at their good END
    * - 1
      - ``TRO_HOLD_OVF``
      - gaps that took the fail mode because the segment could not be held (fifth segment,
        no free index, 64 KiB or more beyond next, or a held entry starting inside it), and
-       such gaps dropped while held bytes at next wait for a drain entry, and split resends
-       that could not be held (not in a hold-timeout drain), at the good END
+       such gaps dropped while held bytes at next wait for a drain entry, and frames over
+       held entries that waited for a drain or were scanned whole because no entry was free
+       (not in a hold-timeout drain), at the good END
    * - 2
      - ``TRO_REINJ``
      - frames sent to mw_prs
@@ -885,6 +912,9 @@ follows it without the flag, and both count ``TRO_OOO`` and ``TRO_FAIL_OPEN``, n
    * - 7
      - ``TRO_HELD_DROP``
      - held frames dropped by a fail-closed timeout, at their good END
+   * - 8
+     - ``TRO_HELD_COPY``
+     - copies of held bytes dropped, at their good END
 
 Not built
 ---------
@@ -925,8 +955,9 @@ indices (which adds a pool-full case) and once with 64, and drives it with model
 credit, 4 KiB checks, 20-cycle reads) and mw_prs's re-injection port, with 30% backpressure
 on every port. The directed part checks, against hand-worked results: holds and their cell
 frees, a gap closer with a packet deferred behind the drain, the re-injected bytes and their
-order, the channel messages (``DRAIN_PASS`` per START and per FLUSH, one mark, one end), a held copy that
-cuts an overlapping segment, one that ends with the new bytes, a bad END on the gap closer, two holds
+order, the channel messages (``DRAIN_PASS`` per START and per FLUSH, one mark, one end), tail holds
+over a held copy that an overlapping segment runs into and over one that ends with the new
+bytes, whose frames come back last and behind next, a bad END on the gap closer, two holds
 from one byte, the fifth hold under fail closed and fail open, both timeout outcomes, and a
 reset while a frame is being re-injected followed by a FILL in the first cycle after it.
 An epoch part defers two packets of epoch 0 behind a drain whose re-injected frame
@@ -949,17 +980,20 @@ two flows fail open and two fail closed), feeds every re-injected frame back as 
 would, and compares each flow's
 decisions, the re-injected frames, the freed cells and the counters with a TCP model written
 from this page. It keeps at most two packets of a draining flow in flight, as mw_flw's
-parking will. In the run of ``make test-tro-hold`` 19 of the resends are split. The checker adds the held-segment handshakes, at most four held entries per
+parking will. The model takes the drain room as given when a frame over held entries is
+decided, which holds for four flows unless a mark is still outstanding. In the run of ``make
+test-tro-hold`` 47 of the resends are split or held behind a run. The checker adds the held-segment handshakes, at most four held entries per
 slot, drains only at a good END or a timeout, drain jobs in sequence order, a record sent
 once when stage 3 stops, a deferred queue that never fills, and the FLUSH wait bound
 (``a_flush_wait``).
 
 Two more directed parts cover the held-segment cases of this page. With every drain entry
 taken, a fail-open segment 5,350 to 5,449 ends inside a held 5,400 to 5,499. The test checks
-that it is scanned only up to 5,400, that copies of 5,450 to 5,479, 5,430 to 5,489, 5,470 to
-5,489 and 5,450 to 5,499 are retransmissions, that the drain started later sends the owed
-frame, the one at next and the two beyond it in that order, and that the one at next is
-scanned whole. A
+that it is scanned whole, that copies of 5,450 to 5,479, 5,430 to 5,489, 5,470 to 5,489 and
+5,450 to 5,499 are dropped with ``TRO_RSN_HELD_COPY`` and counted by ``TRO_RETRANS`` and
+``TRO_HELD_COPY``, that a later copy's END starts the drain, which sends the owed frame, the
+one cut at next and the two beyond it in that order, and that the one cut at next is scanned
+from 5,450. A
 fail-open hold timeout of two contiguous copies checks that both count ``TRO_OOO`` and
 ``TRO_FAIL_OPEN`` and that only the first carries ``ST_TRO_DISC``. Both parts fail on the
 design before these rules were built. A last part takes the hold timeout of an entry at next
@@ -994,14 +1028,29 @@ fail mode, and the drain sends the held frame and then the copy, which is scanne
 100. Under fail open a copy of 600 to 849 over 650 to 699 and 750 to 799 is split twice and
 scanned for 600 to 649, 700 to 749 and 800 to 849 between the held copies, and a copy of 600
 to 849 over 650 to 699 and a run from 800 to 899 comes back after the run, which is held
-again, and stops at it. With four entries taken the copy of 600 to 749 takes the fail mode
-and counts ``TRO_HOLD_OVF``, dropped under fail closed and scanned from 700 with
-``ST_TRO_DISC`` under fail open. A split-wait part holds an entry at next while every drain
-entry is taken and checks that a resend over it is a plain hold with ``ST_TRO_ANOM`` that
-comes back after the held frames, and that with four entries taken such a resend is dropped
-without a fail-mode count and asks for the drain, which its next resend starts. The harness
+again, is held behind it in the extended drain, and comes back last behind next. With four
+entries taken the copy of 600 to 749 is scanned whole under either mode and counts
+``TRO_HOLD_OVF`` and no fail mode. A split-wait part holds an entry at next while every
+drain entry is taken and checks that a resend over it is dropped without a fail-mode count,
+that once a drain entry is free the next resend is a plain hold whose END starts the drain
+with the frame last, and that with four entries taken such a resend is dropped and asks for
+the drain, which its next resend starts. The harness
 pulses ``held_done`` 5 to 64 cycles after each good held END leaves, in order, and fails
 when the cells of a split frame are freed before that pulse.
+
+A copy part checks the copies of held bytes and the tail hold. Copies beyond next inside one
+entry and inside two joined entries (one with RST) are dropped with ``TRO_RSN_HELD_COPY``,
+count ``TRO_RETRANS`` and ``TRO_HELD_COPY``, start no drain and leave next where it was. With
+every drain entry taken and an entry at next, copies at and over next are dropped, and once
+an entry is free a copy beyond next starts the drain. A tail hold over two joined entries
+scans up to them with ``ST_TRO_SPLIT`` and the stream offset of next, counts ``TRO_ANOMALY``
+and ``TRO_HELD`` only, and its drain sends both entries and then the frame, which comes back
+behind next. With every drain entry taken a tail hold (fail open) and a split resend (fail
+closed) are dropped with ``TRO_RSN_OOO`` and count ``TRO_ANOMALY`` and ``TRO_HOLD_OVF``, and
+their resends are held once an entry is free. With four entries taken a frame over a held
+run, and a split resend over an entry and a run, are scanned whole under either mode, and
+the entries come back behind next or are scanned from it. The part fails on the design that
+forwarded copies of held bytes and scanned runs from the copy.
 
 In the same part a fifth segment 5,250 to 5,349 over a held 5,200 to 5,299 is scanned from
 5,300. Under fail closed a segment 5,250 to 5,449 is not held behind a held 5,400 to
@@ -1010,3 +1059,5 @@ In the same part a fifth segment 5,250 to 5,349 over a held 5,200 to 5,299 is sc
 part fails on the design that let later copies overtake held entries. The checker asserts
 that held entries never share a byte (``a_held_apart``) and that a scan never covers a byte
 of a held entry that is not owed (``a_scan_not_held``), which the same design also fails.
+A segment that overflows the held entries is left out of the second, and a frame held over
+entries must start its drain at its good END (``a_last_drains``).
