@@ -24,11 +24,12 @@ namespace {
 constexpr int kStart = 0, kEnd = 1, kFill = 2, kEvict = 3, kFlush = 4;
 constexpr int kStHandle = 0, kStCells = 12, kStReinj = 18, kStProto = 320, kStPayLen = 361;
 constexpr int kStSeq = 448, kStFlags = 480, kStGroup = 512, kStFlwStat = 712;
-constexpr int kStAct = 716, kStDisc = 719, kStAnom = 720, kStScanOff = 725, kStScanLen = 739;
+constexpr int kStAct = 716, kStDisc = 719, kStAnom = 720, kStReason = 721, kStScanOff = 725, kStScanLen = 739;
 constexpr int kStStreamOff = 753, kStEpoch = 19, kStEpochChg = 786, kStSplit = 787;
 constexpr int kCxTroEpochValid = 1014, kCxTroEpoch = 1015, kCxTroStale = 1023;
 constexpr int kEnHandle = 0, kEnCells = 12, kEnStatus = 18, kEnFrameLen = 21;
 constexpr int kScan = 0, kNoscan = 1, kDrop = 2, kHold = 3;
+constexpr int kRsnOoo = 1, kRsnHeldCopy = 6;
 constexpr int kPass = 0, kMark = 1, kDrainEnd = 2;
 constexpr uint64_t kHeldBase = 0x40000000ull;
 constexpr int kCredit = 288;
@@ -98,6 +99,7 @@ struct Out {
   bool disc, anom, reinj;
   uint32_t seq;
   bool epoch_chg, split;
+  int reason;
 };
 
 struct Msg {
@@ -132,7 +134,7 @@ struct Harness {
   // DRAM reads: due cycle, address, beats
   std::deque<std::tuple<uint64_t, uint64_t, unsigned>> rd_q;
   int credit = kCredit;
-  unsigned evt_count[8] = {}, hold_count[8] = {};
+  unsigned evt_count[8] = {}, hold_count[9] = {};
   uint16_t tick_now = 0, timeout = 0;
   bool pbf_stall = false;
   std::vector<std::pair<unsigned, int>> flushes;
@@ -245,7 +247,7 @@ struct Harness {
               uint32_t(get(d.dn_data, kStStreamOff, 32)), bool(get(d.dn_data, kStDisc, 1)),
               bool(get(d.dn_data, kStAnom, 1)), bool(get(d.dn_data, kStReinj, 1)),
               uint32_t(get(d.dn_data, kStSeq, 32)), bool(get(d.dn_data, kStEpochChg, 1)),
-              bool(get(d.dn_data, kStSplit, 1))};
+              bool(get(d.dn_data, kStSplit, 1)), int(get(d.dn_data, kStReason, 4))};
         if (!out.empty() && out.back().type == kStart && o.type != kEnd) {
           char buf[200];
           std::snprintf(buf, sizeof buf, "START slot %u seq %u followed by type %d slot %u seq %u", out.back().slot,
@@ -307,7 +309,7 @@ struct Harness {
         }
       }
       for (int i = 0; i < 8; i++) evt_count[i] += (d.evt >> i) & 1;
-      for (int i = 0; i < 8; i++) hold_count[i] += (d.hold_evt >> i) & 1;
+      for (int i = 0; i < 9; i++) hold_count[i] += (d.hold_evt >> i) & 1;
       if (d.flush_valid && d.flush_ready) flushes.push_back({unsigned(d.flush_flow), int(d.flush_kind)});
     }
     for (auto &p : pbf_pipe) p.first--;
@@ -423,6 +425,17 @@ struct Harness {
     }
   }
 
+  // Drop reason of the index-th START of one slot
+  void expect_reason(unsigned slot, size_t index, int reason, const char *what) {
+    auto v = starts_of(slot);
+    if (index >= v.size()) {
+      fail(std::string(what) + ": START missing");
+    } else if (v[index].reason != reason) {
+      fail(std::string(what) + ": reason " + std::to_string(v[index].reason) + ", expected " +
+           std::to_string(reason));
+    }
+  }
+
   // Re-injected frames from index on, against the expected segments in order
   void expect_frames(size_t from, const std::vector<Seg> &segs, const char *what) {
     if (rij_frames.size() != from + segs.size()) {
@@ -470,6 +483,7 @@ struct ExpStart {
   int act, scan_off, scan_len;
   uint32_t stream_off;
   bool disc, anom;
+  int reason = 0;
 };
 
 // A held frame and its entry, which starts later when the frame starts inside
@@ -501,7 +515,7 @@ struct FlowModel {
 struct Model {
   FlowModel flow[4];
   uint16_t fail_mode = 0;
-  unsigned holds = 0, overflows = 0, defers = 0, drains = 0, passes = 0;
+  unsigned holds = 0, overflows = 0, copies = 0, defers = 0, drains = 0, passes = 0;
   std::map<unsigned, std::pair<unsigned, HeldSeg>> by_handle;  // held frames by handle
   std::vector<unsigned> held_handles;
 
@@ -522,6 +536,7 @@ struct Model {
     uint32_t next = init ? first : f.next, base = init ? first : f.base;
     ExpStart e{first, kNoscan, 0, 0, 0, false, false};
     bool commit = true, hold = false, drain_all = false, want = false, overflow = false, wait = false;
+    bool copy = false;
     uint32_t new_next = next;
     uint32_t hold_from = first, hold_to = end;
     bool split = false;
@@ -569,13 +584,21 @@ struct Model {
         if (dist(h.entry_seq, next) >= 0 && dist(h.entry_seq, end) < 0 && dist(h.entry_seq, lead) < 0)
           lead = h.entry_seq;
       if (has_run && !has_before && run_start == next) {
-        // Every new byte is held from next on: a retransmission of held bytes
-        want = reached0;
-      } else if (has_before && f.held.size() < 4) {
-        // Split resend, pass 1: scanned up to the nearest held entry and held
-        // for its bytes from the farthest entry before the run to the run or end
+        // Every new byte is held from next on: a copy of held bytes, dropped,
+        // and its END asks for the drain
+        e.act = kDrop;
+        e.reason = kRsnHeldCopy;
+        commit = false;
+        copy = true;
+        wait = true;
+        want = true;
+      } else if ((has_before || has_run) && f.held.size() < 4) {
+        // Split resend or tail hold, pass 1: scanned up to the nearest held
+        // entry and held. A split keeps its bytes from the farthest entry
+        // before the run to the run or end, a tail hold none. Every drain
+        // entry of this test is free or the flow's own, so its drain starts.
         hold = split = true;
-        hold_from = before_end;
+        hold_from = has_before ? before_end : cap;
         hold_to = cap;
         e.anom = true;
         if (lead == next) {
@@ -591,32 +614,28 @@ struct Model {
       } else if (has_before && lead == next) {
         // Held bytes at next: dropped, and the END asks for the drain
         e.act = kDrop;
+        e.reason = kRsnOoo;
         commit = false;
         overflow = true;
         wait = true;
         want = true;
-      } else if (has_before) {
-        // A split resend that cannot be held takes the fail mode
+      } else if (has_before || has_run) {
+        // A frame over held entries with no free entry wins under either mode
         overflow = true;
-        if (closed) {
-          e.act = kDrop;
-          commit = false;
-        } else {
-          e.act = kScan;
-          e.disc = e.anom = true;
-          e.scan_off = int(before_end - first);
-          e.scan_len = int(cap - before_end);
-          e.stream_off = before_end - base;
-          new_next = cap;
-          drain_all = true;
-        }
+        e.act = kScan;
+        e.anom = true;
+        e.scan_off = int(next - first);
+        e.scan_len = int(end - next);
+        e.stream_off = next - base;
+        new_next = end;
+        drain_all = true;
       } else {
         e.act = kScan;
         e.scan_off = int(next - first);
-        e.scan_len = int(cap - next);
+        e.scan_len = int(end - next);
         e.stream_off = next - base;
-        e.anom = start_d < 0 || has_run;
-        new_next = cap;
+        e.anom = start_d < 0;
+        new_next = end;
         want = reached;
       }
     } else if (end_d <= 0) {
@@ -638,6 +657,12 @@ struct Model {
       uint32_t cap = has_run ? run_start : end;
       bool blocked = has_run || has_before;
       if (dup || (has_run && dist(cap, skip_to) <= 0)) {
+        // A copy of held bytes beyond next is dropped and asks for the drain
+        e.act = kDrop;
+        e.reason = kRsnHeldCopy;
+        commit = false;
+        copy = true;
+        wait = true;
         want = reached0;
       } else if (end_d < 65536 && f.held.size() < 4 && !blocked) {
         e.act = kHold;
@@ -647,21 +672,23 @@ struct Model {
       } else if (reached0) {
         // Held bytes at next wait for a drain entry: dropped, and the END asks for the drain
         e.act = kDrop;
+        e.reason = kRsnOoo;
         commit = false;
         overflow = true;
         wait = true;
         want = true;
       } else if (closed) {
         e.act = kDrop;
+        e.reason = kRsnOoo;
         commit = false;
         overflow = true;
       } else {
         e.act = kScan;
         e.disc = true;
         e.scan_off = int(skip_to - first);
-        e.scan_len = int(cap - skip_to);
+        e.scan_len = int(end - skip_to);
         e.stream_off = skip_to - base;
-        new_next = cap;
+        new_next = end;
         drain_all = true;
         overflow = true;
       }
@@ -675,6 +702,7 @@ struct Model {
       f.next = new_next;
     }
     if (good && overflow) overflows++;
+    if (good && copy) copies++;
     if (good && hold) {
       unsigned pos = 0;
       while (true) {
@@ -987,8 +1015,10 @@ void owed_phase(Harness &h) {
 }
 
 // A split resend whose nearest held entry lies at next, which happens while
-// the flow waits for a drain entry. Pass 1 has nothing to scan, so the frame
-// is a plain hold, and the later drain sends it after the held entries.
+// the flow waits for a drain entry. Pass 1 has nothing to scan, and the frame
+// could only be a plain hold, whose drain cannot start, so it is dropped and
+// its END asks for the drain. The sender's resend after the held copies is
+// scanned from next.
 void split_wait_phase(Harness &h) {
   h.fail_mode = 1;
   h.out.clear();
@@ -1011,11 +1041,12 @@ void split_wait_phase(Harness &h) {
   unsigned closed = h.evt_count[5];
   h.packet(ws, wf, w_resend);
   h.run(200);
-  h.expect_slot_start(ws, 4, 3100, kHold, 0, 0, "split wait: entry at next, plain hold");
-  h.expect_flags(ws, 4, true, false, "split wait: hold flags");
-  if (h.evt_count[2] != anomalies + 1 || h.hold_count[0] != holds + 1 || h.hold_count[1] != overflows ||
+  h.expect_slot_start(ws, 4, 3100, kDrop, 0, 0, "split wait: entry at next, no drain entry, dropped");
+  h.expect_reason(ws, 4, kRsnOoo, "split wait: reason");
+  h.expect_flags(ws, 4, false, false, "split wait: drop flags");
+  if (h.evt_count[2] != anomalies + 1 || h.hold_count[0] != holds || h.hold_count[1] != overflows + 1 ||
       h.evt_count[5] != closed)
-    h.fail("split wait: counted as an anomaly and a hold");
+    h.fail("split wait: counted as an anomaly and a hold overflow");
   if (h.rij_frames.size() != 4 || h.msgs_of(ws, kMark)) h.fail("split wait: drained without a free entry");
 
   // With four entries taken the same resend cannot be held either. It is
@@ -1041,16 +1072,21 @@ void split_wait_phase(Harness &h) {
     h.fail("split wait full: counted as an anomaly and a hold overflow, no fail mode");
   if (h.rij_frames.size() != 4 || h.msgs_of(vs, kMark)) h.fail("split wait full: drained without a free entry");
 
-  // A drain ends, and a retransmission's good END starts the waiting drain
+  // A drain ends, and the sender's next resend is a plain hold whose END
+  // starts the drain, with the frame last
   h.reinject(8, 0x700, busy_held[0]);
   h.run(50);
-  h.packet(ws, wf, Seg{3000, 100, 3525, 154});
+  Seg w_again{3100, 300, 3525, 354};
+  holds = h.hold_count[0];
+  h.packet(ws, wf, w_again);
   h.run(600);
-  h.expect_slot_start(ws, 5, 3000, kNoscan, 0, 0, "split wait: retransmission starts the drain");
-  h.expect_frames(4, {w_one, w_two, w_resend}, "split wait: held entries first, then the frame");
+  h.expect_slot_start(ws, 5, 3100, kHold, 0, 0, "split wait: plain hold once an entry is free");
+  h.expect_flags(ws, 5, true, false, "split wait: hold flags");
+  if (h.hold_count[0] != holds + 1) h.fail("split wait: plain hold counted");
+  h.expect_frames(4, {w_one, w_two, w_again}, "split wait: held entries first, then the frame");
   h.reinject(ws, wf, w_one);
   h.reinject(ws, wf, w_two);
-  h.reinject(ws, wf, w_resend);
+  h.reinject(ws, wf, w_again);
   h.run(100);
   h.expect_slot_start(ws, 6, 3200, kScan, 0, 100, "split wait: first held copy in order");
   h.expect_slot_start(ws, 7, 3300, kScan, 0, 50, "split wait: second held copy in order");
@@ -1093,8 +1129,9 @@ void split_wait_phase(Harness &h) {
 }
 
 // A fail-open segment ends inside a held entry while every drain entry is
-// taken. Next stops at the entry, and copies of its bytes are not scanned
-// until the held copy comes back.
+// taken. It is scanned to its end, next moves there and the entry is cut to
+// its bytes beyond next. Copies of those bytes are dropped until the held copy
+// comes back.
 void cut_phase(Harness &h) {
   h.fail_mode = 0;
   h.out.clear();
@@ -1112,29 +1149,32 @@ void cut_phase(Harness &h) {
   for (auto &s : held) h.packet(cs, cf, s);
   h.packet(cs, cf, Seg{5350, 100, 2525, 154});
   h.run(200);
-  h.expect_slot_start(cs, 5, 5350, kScan, 0, 50, "cut: fail open stops at a held entry", true);
+  h.expect_slot_start(cs, 5, 5350, kScan, 0, 100, "cut: fail open scans over the held run", true);
 
   // Copies of 5,450 to 5,499 lose to the held copy
-  unsigned retrans_before = h.evt_count[1];
+  unsigned retrans_before = h.evt_count[1], copies_before = h.hold_count[8];
   h.packet(cs, cf, Seg{5450, 30, 2530, 84});
   h.packet(cs, cf, Seg{5430, 60, 2535, 114});
   h.packet(cs, cf, Seg{5470, 20, 2540, 74});
   h.packet(cs, cf, Seg{5450, 50, 2542, 104});
   h.run(100);
-  h.expect_slot_start(cs, 6, 5450, kNoscan, 0, 0, "cut: copy inside the entry at next");
-  h.expect_slot_start(cs, 7, 5430, kNoscan, 0, 0, "cut: copy from inside the entry at next");
-  h.expect_slot_start(cs, 8, 5470, kNoscan, 0, 0, "cut: copy beyond next inside the entry");
-  h.expect_slot_start(cs, 9, 5450, kNoscan, 0, 0, "cut: copy ending where the entry ends");
-  if (h.evt_count[1] != retrans_before + 4) h.fail("cut: copies of held bytes count as retransmissions");
+  h.expect_slot_start(cs, 6, 5450, kDrop, 0, 0, "cut: copy inside the entry at next");
+  h.expect_slot_start(cs, 7, 5430, kDrop, 0, 0, "cut: copy from inside the entry at next");
+  h.expect_slot_start(cs, 8, 5470, kDrop, 0, 0, "cut: copy beyond next inside the entry");
+  h.expect_slot_start(cs, 9, 5450, kDrop, 0, 0, "cut: copy ending where the entry ends");
+  for (size_t k = 6; k < 10; k++) h.expect_reason(cs, k, kRsnHeldCopy, "cut: copy of held bytes");
+  if (h.evt_count[1] != retrans_before + 4 || h.hold_count[8] != copies_before + 4)
+    h.fail("cut: copies of held bytes count as retransmissions and held copies");
   if (h.rij_frames.size() != 4 || h.msgs_of(cs, kMark)) h.fail("cut: drained without a free entry");
 
-  // A drain ends, and the next good END starts the owed drain: the owed frame,
-  // the one at next, then the two beyond
+  // A drain ends, and the next copy's good END starts the owed drain: the
+  // owed frame, the one cut at next, then the two beyond
   h.reinject(8, 0x600, busy_held[0]);
   h.run(50);
   h.packet(cs, cf, Seg{5450, 30, 2545, 84});
   h.run(600);
-  h.expect_slot_start(cs, 10, 5450, kNoscan, 0, 0, "cut: copy whose END starts the drain");
+  h.expect_slot_start(cs, 10, 5450, kDrop, 0, 0, "cut: copy whose END starts the drain");
+  h.expect_reason(cs, 10, kRsnHeldCopy, "cut: copy whose END starts the drain");
   if (h.msgs_of(cs, kMark) != 1 || h.rij_frames.size() != 8) {
     h.fail("cut: the drain re-injects the four held frames");
   } else {
@@ -1144,7 +1184,7 @@ void cut_phase(Harness &h) {
   for (auto &s : held) h.reinject(cs, cf, s);
   h.run(100);
   h.expect_slot_start(cs, 11, 5200, kNoscan, 0, 0, "cut: owed frame behind next");
-  h.expect_slot_start(cs, 12, 5400, kScan, 0, 100, "cut: held copy scanned whole at next", false);
+  h.expect_slot_start(cs, 12, 5400, kScan, 50, 50, "cut: held copy scanned from next", false);
   h.expect_slot_start(cs, 13, 5500, kScan, 0, 100, "cut: next held frame in order");
   h.expect_slot_start(cs, 14, 5600, kScan, 0, 100, "cut: last held frame in order");
   if (h.msgs_of(cs, kDrainEnd) != 1) h.fail("cut: drain ends");
@@ -1493,7 +1533,8 @@ void overtake_phase(Harness &h) {
 
   // Fail closed, one held entry before a run that reaches past the resend.
   // The frame keeps 700 to 799 and comes back after the run, which is held
-  // again, so its copy stops at the run.
+  // again. Its copy stops at the run and is held behind it (a tail hold), and
+  // its last copy lies behind next.
   h.fail_mode = 1;
   const unsigned es = 3, ef = 0xA03;
   h.fill(es, ef);
@@ -1509,19 +1550,23 @@ void overtake_phase(Harness &h) {
   h.expect_frames(e_frames, {e_one, e_run, e_resend}, "split run: the frame comes back last");
   h.reinject(es, ef, e_one);
   Seg e_run_again = h.reinject(es, ef, e_run);
-  h.reinject(es, ef, e_resend);
+  Seg e_resend_again = h.reinject(es, ef, e_resend);
   h.run(400);
   h.expect_slot_start(es, 4, 650, kScan, 0, 50, "split run: held copy in order");
   h.expect_slot_start(es, 5, 800, kHold, 0, 0, "split run: run held again");
   h.expect_slot_start(es, 6, 600, kScan, 100, 100, "split run: pass 2 stops at the run", false);
-  h.expect_flags(es, 6, true, false, "split run: pass 2 flags");
-  h.expect_frames(e_frames + 3, {e_run_again}, "split run: run drains after pass 2");
+  h.expect_flags(es, 6, true, true, "split run: pass 2 is a tail hold");
+  h.expect_frames(e_frames + 3, {e_run_again, e_resend_again}, "split run: run drains, then the frame");
   h.reinject(es, ef, e_run_again);
+  h.reinject(es, ef, e_resend_again);
   h.run(100);
   h.expect_slot_start(es, 7, 800, kScan, 0, 100, "split run: run scanned whole in order");
+  h.expect_slot_start(es, 8, 600, kNoscan, 0, 0, "split run: last copy behind next");
+  if (h.msgs_of(es, kMark) != 1) h.fail("split run: pass 2 extends the running drain");
 
-  // Four entries taken: the resend cannot be held and takes the fail mode as
-  // an overflow. Fail closed drops it, fail open scans after the held entry.
+  // Four entries taken: the resend cannot be held, and it wins under either
+  // mode. It is scanned whole, counts a hold overflow and no fail mode, and
+  // the held entry it covers comes back behind next.
   for (int mode = 1; mode >= 0; mode--) {
     h.fail_mode = uint16_t(mode);
     const unsigned fs = mode ? 4 : 6, ff = 0xA04 + (mode ? 0 : 2);
@@ -1540,18 +1585,9 @@ void overtake_phase(Harness &h) {
     size_t f_frames = h.rij_frames.size();
     h.packet(fs, ff, Seg{600, 150, base + 10, 204});
     h.run(400);
-    if (mode) {
-      h.expect_slot_start(fs, 5, 600, kDrop, 0, 0, "split full: fail closed drops");
-      if (h.evt_count[5] != closed + 1 || h.rij_frames.size() != f_frames) h.fail("split full: fail closed counted");
-      // The sender's copy that stops at the held entry drains them all
-      h.packet(fs, ff, Seg{600, 50, base + 12, 104});
-      h.run(400);
-      h.expect_slot_start(fs, 6, 600, kScan, 0, 50, "split full: copy up to the held entry");
-    } else {
-      h.expect_slot_start(fs, 5, 600, kScan, 100, 50, "split full: fail open scans after it", true);
-      h.expect_flags(fs, 5, true, false, "split full: fail open flags");
-      if (h.evt_count[4] != open + 1) h.fail("split full: fail open counted");
-    }
+    h.expect_slot_start(fs, 5, 600, kScan, 0, 150, "split full: the frame wins", false);
+    h.expect_flags(fs, 5, true, false, "split full: flags");
+    if (h.evt_count[5] != closed || h.evt_count[4] != open) h.fail("split full: no fail mode");
     if (h.evt_count[2] != anomalies + 1 || h.hold_count[1] != overflows + 1 || h.hold_count[0] != holds)
       h.fail("split full: counted as an anomaly and a hold overflow");
     h.expect_frames(f_frames, full, "split full: every held frame drains");
@@ -1559,16 +1595,15 @@ void overtake_phase(Harness &h) {
     std::vector<Seg> again;
     for (unsigned k = 1; k < 4; k++) again.push_back(h.reinject(fs, ff, full[k]));
     h.run(200);
-    size_t n = mode ? 7 : 6;
-    h.expect_slot_start(fs, n, 650, mode ? kScan : kNoscan, 0, mode ? 50 : 0, "split full: first held copy");
-    for (unsigned k = 0; k < 3; k++) h.expect_slot_start(fs, n + 1 + k, 800 + 50 * k, kHold, 0, 0, "split full: held again");
-    h.packet(fs, ff, Seg{uint32_t(mode ? 700 : 750), uint32_t(mode ? 100 : 50), base + 14, uint32_t(mode ? 154 : 104)});
+    h.expect_slot_start(fs, 6, 650, kNoscan, 0, 0, "split full: covered held copy behind next");
+    for (unsigned k = 0; k < 3; k++) h.expect_slot_start(fs, 7 + k, 800 + 50 * k, kHold, 0, 0, "split full: held again");
+    h.packet(fs, ff, Seg{750, 50, base + 14, 104});
     h.run(400);
     h.expect_frames(f_frames + 4, again, "split full: the rest drains in order");
     for (auto &sg : again) h.reinject(fs, ff, sg);
     h.run(100);
     for (unsigned k = 0; k < 3; k++)
-      h.expect_slot_start(fs, n + 5 + k, 800 + 50 * k, kScan, 0, 50, "split full: held again and scanned");
+      h.expect_slot_start(fs, 11 + k, 800 + 50 * k, kScan, 0, 50, "split full: held again and scanned");
   }
 
   // A fifth segment under fail open that starts inside a held entry is
@@ -1817,6 +1852,276 @@ void wait_phase(Harness &h) {
   for (unsigned k = 0; k < 4; k++)
     if (h.msgs_of(8 + k, kDrainEnd) != 1) h.fail("wait: busy drain " + std::to_string(k) + " ends");
   std::printf("  [wait] %zu frames re-injected\n", h.rij_frames.size());
+}
+
+// Event counters before a step, and the change each is expected to show
+struct Counts {
+  unsigned evt[8], hold[9];
+};
+
+Counts counts_of(const Harness &h) {
+  Counts c;
+  for (int i = 0; i < 8; i++) c.evt[i] = h.evt_count[i];
+  for (int i = 0; i < 9; i++) c.hold[i] = h.hold_count[i];
+  return c;
+}
+
+// Deltas by counter: in order, retrans, anomaly, out of order, fail open,
+// fail closed, RST; held, overflow, held drop, held copy. Re-injection, defer
+// and drain counts are checked by the caller.
+void expect_counts(Harness &h, const Counts &before, std::array<int, 7> evt, std::array<int, 4> hold,
+                   const char *what) {
+  static const int kHoldBits[4] = {0, 1, 7, 8};
+  std::string bad;
+  for (int i = 0; i < 7; i++)
+    if (int(h.evt_count[i] - before.evt[i]) != evt[i]) bad += " evt" + std::to_string(i);
+  for (int i = 0; i < 4; i++) {
+    int b = kHoldBits[i];
+    if (int(h.hold_count[b] - before.hold[b]) != hold[i]) bad += " hold_evt" + std::to_string(b);
+  }
+  if (!bad.empty()) h.fail(std::string(what) + ": counts differ at" + bad);
+}
+
+// Copies of held bytes and frames over a held run. A copy that lies wholly in
+// held entries is dropped, and one at next asks for the drain. A frame whose
+// new bytes end in a held run is scanned up to it and held behind it (a tail
+// hold), but only when its drain can start at its END. Otherwise it waits
+// like a gap, and with no free entry position it takes the fail mode, which
+// under fail open scans on to the frame's end.
+void copy_phase(Harness &h) {
+  h.fail_mode = 0;
+  h.out.clear();
+  h.msgs.clear();
+  h.rij_frames.clear();
+  h.reinject_handle = 100;
+
+  // Beyond next: copies inside one entry and inside two joined entries are
+  // dropped, change nothing and start no drain
+  const unsigned as = 0, af = 0xB00;
+  h.fill(as, af);
+  Seg a_held{1030, 60, 3700, 114}, a_joined{1090, 30, 3705, 84};
+  h.packet(as, af, Seg{900, 100, 3710, 154});
+  h.packet(as, af, a_held);
+  h.packet(as, af, a_joined);
+  h.run(100);
+  Counts c = counts_of(h);
+  h.packet(as, af, Seg{1030, 60, 3715, 114});
+  h.packet(as, af, Seg{1040, 20, 3720, 74});
+  h.packet(as, af, Seg{1060, 50, 3725, 104});
+  Seg a_rst{1050, 10, 3730, 64};
+  a_rst.flags = 4;
+  h.packet(as, af, a_rst);
+  h.run(200);
+  for (size_t k = 3; k < 7; k++) {
+    h.expect_slot_start(as, k, h.starts_of(as).size() > k ? h.starts_of(as)[k].seq : 0, kDrop, 0, 0,
+                        "copy beyond next: dropped");
+    h.expect_reason(as, k, kRsnHeldCopy, "copy beyond next: reason");
+  }
+  expect_counts(h, c, {0, 4, 0, 0, 0, 0, 1}, {0, 0, 0, 4}, "copy beyond next");
+  if (h.rij_frames.size() != 0 || h.msgs_of(as, kMark)) h.fail("copy beyond next: no drain");
+  h.packet(as, af, Seg{1000, 30, 3735, 84});
+  h.run(400);
+  h.expect_slot_start(as, 7, 1000, kScan, 0, 30, "copy beyond next: next unchanged, gap closer in order");
+  h.expect_frames(0, {a_held, a_joined}, "copy beyond next: held copies drain");
+  h.reinject(as, af, a_held);
+  h.reinject(as, af, a_joined);
+  h.run(100);
+  h.expect_slot_start(as, 8, 1030, kScan, 0, 60, "copy beyond next: held copy scanned");
+  h.expect_slot_start(as, 9, 1090, kScan, 0, 30, "copy beyond next: joined copy scanned");
+
+  // At next while every drain entry is taken: the copy is dropped and asks
+  // for the drain, and the first one that finds a free entry starts it
+  h.rij_frames.clear();
+  std::vector<Seg> busy_held = take_drain_entries(h, 0xB10, 3800, "copy at next");
+  const unsigned bs = 12, bf = 0xB20;
+  h.fill(bs, bf);
+  Seg b_held{1030, 60, 3740, 114};
+  h.packet(bs, bf, Seg{900, 100, 3745, 154});
+  h.packet(bs, bf, b_held);
+  h.packet(bs, bf, Seg{1000, 30, 3750, 84});
+  h.run(200);
+  h.expect_slot_start(bs, 2, 1000, kScan, 0, 30, "copy at next: gap closer");
+  c = counts_of(h);
+  h.packet(bs, bf, Seg{1030, 60, 3755, 114});
+  h.packet(bs, bf, Seg{1020, 50, 3760, 104});
+  h.run(200);
+  h.expect_slot_start(bs, 3, 1030, kDrop, 0, 0, "copy at next: dropped");
+  h.expect_slot_start(bs, 4, 1020, kDrop, 0, 0, "copy over next: dropped");
+  h.expect_reason(bs, 3, kRsnHeldCopy, "copy at next: reason");
+  h.expect_reason(bs, 4, kRsnHeldCopy, "copy over next: reason");
+  expect_counts(h, c, {0, 2, 0, 0, 0, 0, 0}, {0, 0, 0, 2}, "copy at next");
+  if (h.rij_frames.size() != 4 || h.msgs_of(bs, kMark)) h.fail("copy at next: drained without a free entry");
+  // A copy beyond next inside the entry at next asks for the drain too
+  h.reinject(8, 0xB10, busy_held[0]);
+  h.run(50);
+  h.packet(bs, bf, Seg{1040, 30, 3765, 84});
+  h.run(400);
+  h.expect_slot_start(bs, 5, 1040, kDrop, 0, 0, "copy beyond next: dropped, starts the drain");
+  h.expect_reason(bs, 5, kRsnHeldCopy, "copy beyond next: reason");
+  if (h.msgs_of(bs, kMark) != 1) h.fail("copy beyond next: its END starts the drain");
+  h.expect_frames(4, {b_held}, "copy at next: the held copy drains");
+  h.reinject(bs, bf, b_held);
+  h.run(100);
+  h.expect_slot_start(bs, 6, 1030, kScan, 0, 60, "copy at next: held copy scanned in order");
+  if (h.msgs_of(bs, kDrainEnd) != 1) h.fail("copy at next: drain ends");
+
+  // Tail hold while a drain entry is free: scanned up to the held run, held,
+  // and ranked after the run in the drain its END starts
+  h.fail_mode = 2;
+  const unsigned cs = 1, cf = 0xB30;
+  h.fill(cs, cf);
+  Seg c_one{2100, 50, 3770, 104}, c_two{2150, 50, 3775, 104}, c_resend{2000, 180, 3780, 234};
+  h.packet(cs, cf, Seg{1900, 100, 3785, 154}, true, 1);
+  h.packet(cs, cf, c_one, true, 1);
+  h.packet(cs, cf, c_two, true, 1);
+  h.run(100);
+  c = counts_of(h);
+  size_t frames = h.rij_frames.size();
+  h.packet(cs, cf, c_resend, true, 1);
+  h.run(400);
+  h.expect_slot_start(cs, 3, 2000, kScan, 0, 100, "tail hold: scans up to the run", false);
+  h.expect_flags(cs, 3, true, true, "tail hold: flags");
+  if (h.starts_of(cs).size() > 3 && h.starts_of(cs)[3].stream_off != 100) h.fail("tail hold: stream offset");
+  expect_counts(h, c, {0, 0, 1, 0, 0, 0, 0}, {1, 0, 0, 0}, "tail hold");
+  h.expect_frames(frames, {c_one, c_two, c_resend}, "tail hold: run first, the frame last");
+  if (h.msgs_of(cs, kMark) != 1) h.fail("tail hold: its END starts the drain");
+  h.reinject(cs, cf, c_one);
+  h.reinject(cs, cf, c_two);
+  h.reinject(cs, cf, c_resend);
+  h.run(100);
+  h.expect_slot_start(cs, 4, 2100, kScan, 0, 50, "tail hold: run scanned in order");
+  h.expect_slot_start(cs, 5, 2150, kScan, 0, 50, "tail hold: run scanned in order");
+  h.expect_slot_start(cs, 6, 2000, kNoscan, 0, 0, "tail hold: frame behind next");
+  if (h.msgs_of(cs, kDrainEnd) != 1) h.fail("tail hold: drain ends");
+  for (unsigned k = 1; k < 4; k++) h.reinject(8 + k, 0xB10 + k, busy_held[k]);
+  h.run(100);
+
+  // Every drain entry taken: a tail hold and a split resend take the wait
+  // rule under either mode, and the first resend after a drain ends is held
+  h.rij_frames.clear();
+  busy_held = take_drain_entries(h, 0xB40, 3880, "tail wait");
+  frames = h.rij_frames.size();
+  const unsigned ds = 2, df = 0xB50, es = 3, ef = 0xB51;
+  h.fill(ds, df);
+  h.fill(es, ef);
+  Seg d_run{4100, 50, 3790, 104}, d_resend{4000, 150, 3795, 204};
+  Seg e_held{4050, 50, 3960, 104}, e_resend{4000, 150, 3965, 204};
+  h.packet(ds, df, Seg{3900, 100, 3970, 154});
+  h.packet(ds, df, d_run);
+  h.packet(es, ef, Seg{3900, 100, 3975, 154}, true, 1);
+  h.packet(es, ef, e_held, true, 1);
+  h.run(100);
+  c = counts_of(h);
+  h.packet(ds, df, d_resend);
+  h.packet(es, ef, e_resend, true, 1);
+  h.run(200);
+  h.expect_slot_start(ds, 2, 4000, kDrop, 0, 0, "tail wait: dropped under fail open");
+  h.expect_slot_start(es, 2, 4000, kDrop, 0, 0, "split wait busy: dropped under fail closed");
+  h.expect_reason(ds, 2, kRsnOoo, "tail wait: reason");
+  h.expect_reason(es, 2, kRsnOoo, "split wait busy: reason");
+  h.expect_flags(ds, 2, false, false, "tail wait: flags");
+  expect_counts(h, c, {0, 0, 2, 0, 0, 0, 0}, {0, 2, 0, 0}, "tail and split wait");
+  if (h.rij_frames.size() != frames) h.fail("tail wait: nothing drains");
+  h.reinject(8, 0xB40, busy_held[0]);
+  h.run(50);
+  c = counts_of(h);
+  h.packet(ds, df, Seg{4000, 150, 3980, 204});
+  h.run(400);
+  h.expect_slot_start(ds, 3, 4000, kScan, 0, 100, "tail wait: resend held once an entry is free", false);
+  h.expect_flags(ds, 3, true, true, "tail wait: resend flags");
+  expect_counts(h, c, {0, 0, 1, 0, 0, 0, 0}, {1, 0, 0, 0}, "tail wait: resend");
+  Seg d_resend_late{4000, 150, 3980, 204};
+  h.expect_frames(frames, {d_run, d_resend_late}, "tail wait: the run, then the frame");
+  h.reinject(ds, df, d_run);
+  h.reinject(ds, df, d_resend_late);
+  h.run(100);
+  h.expect_slot_start(ds, 4, 4100, kScan, 0, 50, "tail wait: run in order");
+  h.expect_slot_start(ds, 5, 4000, kNoscan, 0, 0, "tail wait: frame behind next");
+  h.packet(es, ef, Seg{4000, 150, 3990, 204}, true, 1);
+  h.run(400);
+  h.expect_slot_start(es, 3, 4000, kScan, 0, 50, "split wait busy: pass 1 once an entry is free", false);
+  h.expect_flags(es, 3, true, true, "split wait busy: pass 1 flags");
+  Seg e_resend_late{4000, 150, 3990, 204};
+  size_t e_frames = h.rij_frames.size() - 2;
+  h.expect_frames(e_frames, {e_held, e_resend_late}, "split wait busy: held copy, then the frame");
+  h.reinject(es, ef, e_held);
+  h.reinject(es, ef, e_resend_late);
+  h.run(100);
+  h.expect_slot_start(es, 4, 4050, kScan, 0, 50, "split wait busy: held copy in order");
+  h.expect_slot_start(es, 5, 4000, kScan, 100, 50, "split wait busy: pass 2", false);
+  for (unsigned k = 1; k < 4; k++) h.reinject(8 + k, 0xB40 + k, busy_held[k]);
+  h.run(100);
+
+  // No free entry position: a frame over a held run wins under either mode.
+  // It is scanned from next to its end and counts a hold overflow, and every
+  // entry drains, those behind the new next as old data.
+  for (int mode = 1; mode >= 0; mode--) {
+    h.fail_mode = uint16_t(mode);
+    const unsigned fs = mode ? 4 : 5, ff = 0xB60 + unsigned(mode);
+    unsigned base = mode ? 4000 : 4020;
+    h.fill(fs, ff);
+    std::vector<Seg> full = {Seg{3100, 50, base, 104}, Seg{3200, 50, base + 2, 104}, Seg{3300, 50, base + 4, 104},
+                             Seg{3400, 50, base + 6, 104}};
+    h.packet(fs, ff, Seg{2900, 100, base + 8, 154});
+    for (auto &sg : full) h.packet(fs, ff, sg);
+    h.run(100);
+    c = counts_of(h);
+    frames = h.rij_frames.size();
+    h.packet(fs, ff, Seg{3000, 150, base + 10, 204});
+    h.run(400);
+    h.expect_slot_start(fs, 5, 3000, kScan, 0, 150, "tail full: the frame wins", false);
+    h.expect_flags(fs, 5, true, false, "tail full: flags");
+    expect_counts(h, c, {0, 0, 1, 0, 0, 0, 0}, {0, 1, 0, 0}, "tail full");
+    h.expect_frames(frames, full, "tail full: every held frame drains");
+    h.reinject(fs, ff, full[0]);
+    std::vector<Seg> again;
+    for (unsigned k = 1; k < 4; k++) again.push_back(h.reinject(fs, ff, full[k]));
+    h.run(200);
+    h.expect_slot_start(fs, 6, 3100, kNoscan, 0, 0, "tail full: covered held copy behind next");
+    for (unsigned k = 0; k < 3; k++)
+      h.expect_slot_start(fs, 7 + k, 3200 + 100 * k, kHold, 0, 0, "tail full: held again");
+    // Each gap closer drains what is held, and the frames beyond the next gap
+    // are held again
+    std::vector<Seg> pending = again;
+    for (uint32_t gap = 3150; gap <= 3350; gap += 100) {
+      h.packet(fs, ff, Seg{gap, 50, base + 14 + (gap - 3150) / 50, 104});
+      h.run(400);
+      std::vector<Seg> later;
+      for (auto &sg : pending) {
+        Seg r = h.reinject(fs, ff, sg);
+        if (sg.seq > gap + 50) later.push_back(r);
+      }
+      h.run(200);
+      pending = later;
+    }
+  }
+
+  // No free entry position, a split resend over a held entry and a run:
+  // scanned whole, and the run comes back behind next and is scanned from it
+  h.fail_mode = 0;
+  const unsigned gs = 6, gf = 0xB70;
+  h.fill(gs, gf);
+  std::vector<Seg> g_held = {Seg{650, 50, 4050, 104}, Seg{800, 50, 4052, 104}, Seg{900, 50, 4054, 104},
+                             Seg{950, 50, 4056, 104}};
+  h.packet(gs, gf, Seg{500, 100, 4058, 154});
+  for (auto &sg : g_held) h.packet(gs, gf, sg);
+  h.run(100);
+  c = counts_of(h);
+  frames = h.rij_frames.size();
+  h.packet(gs, gf, Seg{600, 380, 4060, 434});
+  h.run(400);
+  h.expect_slot_start(gs, 5, 600, kScan, 0, 380, "split full: scanned whole over the run", false);
+  expect_counts(h, c, {0, 0, 1, 0, 0, 0, 0}, {0, 1, 0, 0}, "split full");
+  h.expect_frames(frames, g_held, "split full: every held frame drains");
+  for (auto &sg : g_held) h.reinject(gs, gf, sg);
+  h.run(100);
+  for (unsigned k = 0; k < 3; k++) h.expect_slot_start(gs, 6 + k, g_held[k].seq, kNoscan, 0, 0, "split full: behind next");
+  h.expect_slot_start(gs, 9, 950, kScan, 30, 20, "split full: last entry from next", false);
+
+  for (unsigned slot : {as, bs, cs, ds, es, 4u, 5u, gs, 8u, 9u, 10u, 11u})
+    if (h.msgs_of(slot, kMark) != h.msgs_of(slot, kDrainEnd)) h.fail("copy: drain of slot " + std::to_string(slot) + " ends");
+  h.fail_mode = 0;
+  std::printf("  [copy] %zu frames re-injected\n", h.rij_frames.size());
 }
 
 #if HELD_FLOWS > 2
@@ -2073,7 +2378,7 @@ void random_phase(Harness &h) {
       h.fail("output for an unused slot");
       continue;
     }
-    got[o.slot].push_back(ExpStart{o.seq, o.act, o.scan_off, o.scan_len, o.stream_off, o.disc, o.anom});
+    got[o.slot].push_back(ExpStart{o.seq, o.act, o.scan_off, o.scan_len, o.stream_off, o.disc, o.anom, o.reason});
   }
   for (unsigned f = 0; f < flows; f++) {
     auto &want = m.flow[f].starts;
@@ -2085,13 +2390,14 @@ void random_phase(Harness &h) {
       auto &g = got[f][k];
       auto &w = want[k];
       if (g.seq != w.seq || g.act != w.act || g.scan_off != w.scan_off || g.scan_len != w.scan_len ||
-          (w.act == kScan && g.stream_off != w.stream_off) || g.disc != w.disc || g.anom != w.anom) {
+          (w.act == kScan && g.stream_off != w.stream_off) || g.disc != w.disc || g.anom != w.anom ||
+          g.reason != w.reason) {
         char buf[300];
         std::snprintf(buf, sizeof buf,
-                      "flow %u START %zu: seq %u act %d off %d len %d stream %u disc %d anom %d, model seq %u "
-                      "act %d off %d len %d stream %u disc %d anom %d",
-                      f, k, g.seq, g.act, g.scan_off, g.scan_len, g.stream_off, g.disc, g.anom, w.seq, w.act,
-                      w.scan_off, w.scan_len, w.stream_off, w.disc, w.anom);
+                      "flow %u START %zu: seq %u act %d off %d len %d stream %u disc %d anom %d reason %d, model "
+                      "seq %u act %d off %d len %d stream %u disc %d anom %d reason %d",
+                      f, k, g.seq, g.act, g.scan_off, g.scan_len, g.stream_off, g.disc, g.anom, g.reason, w.seq,
+                      w.act, w.scan_off, w.scan_len, w.stream_off, w.disc, w.anom, w.reason);
         h.fail(buf);
         break;
       }
@@ -2109,6 +2415,7 @@ void random_phase(Harness &h) {
   if (passes != m.passes) h.fail("DRAIN_PASS messages " + std::to_string(passes) + ", model " + std::to_string(m.passes));
   if (h.hold_count[0] != m.holds) h.fail("holds counted " + std::to_string(h.hold_count[0]) + ", model " + std::to_string(m.holds));
   if (h.hold_count[1] != m.overflows) h.fail("overflows counted " + std::to_string(h.hold_count[1]) + ", model " + std::to_string(m.overflows));
+  if (h.hold_count[8] != m.copies) h.fail("held copies counted " + std::to_string(h.hold_count[8]) + ", model " + std::to_string(m.copies));
   if (h.hold_count[2] != h.rij_frames.size()) h.fail("re-injected frames counted");
   if (h.hold_count[3] < m.defers) h.fail("fewer packets deferred than the model");
   if (h.hold_count[4] != marks) h.fail("drains counted against marks");
@@ -2118,9 +2425,10 @@ void random_phase(Harness &h) {
   if (freed != held) h.fail("freed cells differ from the held frames");
   unsigned splits = 0;
   for (auto &o : h.out) splits += o.type == kStart && o.split;
-  std::printf("  [random] %u packets, holds %u overflows %u re-injected %zu deferred %u (model %u) drains %u"
-              " split resends %u\n",
-              packets, m.holds, m.overflows, h.rij_frames.size(), h.hold_count[3], m.defers, marks, splits);
+  std::printf("  [random] %u packets, holds %u overflows %u held copies %u re-injected %zu deferred %u (model %u)"
+              " drains %u split resends %u\n",
+              packets, m.holds, m.overflows, m.copies, h.rij_frames.size(), h.hold_count[3], m.defers, marks,
+              splits);
 }
 #endif
 
@@ -2190,7 +2498,9 @@ int main(int argc, char **argv) {
     }
   }
 
-  // Partial overlap of a held segment: the held copy wins
+  // Partial overlap of a held segment: the held copy wins. The segment is
+  // scanned up to the held run and held itself (a tail hold), and comes back
+  // after the run as old data.
   h.msgs.clear();
   size_t base_starts = h.starts();
   Seg p1{2100, 100, 80, 154}, p0{1950, 200, 90, 254};
@@ -2199,13 +2509,18 @@ int main(int argc, char **argv) {
   h.run(300);
   h.expect_start(base_starts, 2100, kHold, 0, 0, "hold beyond 1950");
   h.expect_start(base_starts + 1, 1950, kScan, 0, 150, "overlap cut at the held segment");
-  if (h.rij_frames.size() != 3) h.fail("held frame re-injected after the overlap");
-  Seg rp1 = p1;
-  rp1.reinj = true;
+  h.expect_flags(slot, base_starts + 1, true, true, "tail hold flags");
+  h.expect_frames(2, {p1, p0}, "held frame, then the tail hold");
+  Seg rp1 = p1, rp0 = p0;
+  rp1.reinj = rp0.reinj = true;
   rp1.handle = 100;
+  rp0.handle = 105;
   h.packet(slot, flow, rp1);
+  h.packet(slot, flow, rp0);
   h.run(50);
   h.expect_start(base_starts + 2, 2100, kScan, 0, 100, "held copy scanned whole");
+  h.expect_start(base_starts + 3, 1950, kNoscan, 0, 0, "tail frame behind next");
+  h.expect_flags(slot, base_starts + 3, false, false, "tail frame flags");
 
   // A held segment that ends with the new bytes stops the scan like one that
   // runs past them, and its first copy is scanned when it comes back
@@ -2217,13 +2532,16 @@ int main(int argc, char **argv) {
   h.run(300);
   h.expect_start(base_starts, 2300, kHold, 0, 0, "hold 2300");
   h.expect_start(base_starts + 1, 2200, kScan, 0, 100, "new copy stops at the held one");
-  if (h.rij_frames.size() != frames + 1) h.fail("held frame at the new next re-injected");
-  Seg rc1 = c1;
-  rc1.reinj = true;
+  h.expect_frames(frames, {c1, c0}, "held frame at the new next, then the tail hold");
+  Seg rc1 = c1, rc0 = c0;
+  rc1.reinj = rc0.reinj = true;
   rc1.handle = 160;
+  rc0.handle = 165;
   h.packet(slot, flow, rc1);
+  h.packet(slot, flow, rc0);
   h.run(50);
   h.expect_start(base_starts + 2, 2300, kScan, 0, 50, "first copy scanned in order");
+  h.expect_start(base_starts + 3, 2200, kNoscan, 0, 0, "tail frame of 2200 behind next");
   {
     bool anom = false;
     size_t n = 0;
@@ -2467,6 +2785,7 @@ int main(int argc, char **argv) {
   overtake_phase(h);
   gone_phase(h);
   wait_phase(h);
+  copy_phase(h);
 
 #if HELD_FLOWS > 2
   move_stall_phase(h);
