@@ -928,6 +928,10 @@ report.
      - hold overflow and hold timeout under each fail mode
      - ``c_hold_ovf_*``, ``c_hold_timeout_*``: hold overflow and hold timeout events of
        mw_tro, under the fail mode of the group of the last START it took
+   * - ordering
+     - a copy of held bytes dropped under each fail mode
+     - ``c_held_copy_*``: a ``TRO_HELD_COPY`` event of mw_tro, under the fail mode of the group
+       of the last START it took
    * - scan
      - each anchor class
      - ``c_anchor_class_*``: a lane beat from mw_anc with a hit bit of the class

@@ -319,7 +319,7 @@ bind mw_flw mw_cover_flw_chk u_mw_cover_flw_chk (
     .dn_data (dn_data)
 );
 
-// Hold overflows and timeouts of mw_tro by fail mode
+// Hold overflows, timeouts and dropped copies of held bytes of mw_tro by fail mode
 module mw_cover_tro_chk (
     input logic          clk,
     input logic          rst_n,
@@ -328,7 +328,7 @@ module mw_cover_tro_chk (
     input logic [   2:0] up_type,
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [1023:0] up_data,
-    input logic [   7:0] hold_evt,
+    input logic [   8:0] hold_evt,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [  15:0] fail_mode
 );
@@ -338,6 +338,7 @@ module mw_cover_tro_chk (
   localparam int HoldOvf = 1;
   localparam int HoldTimeout = 6;
   localparam int HeldDrop = 7;
+  localparam int HeldCopy = 8;
 
   default clocking @(posedge clk);
   endclocking
@@ -366,6 +367,10 @@ module mw_cover_tro_chk (
   cover property (hold_evt[HoldTimeout] && closed);
   c_held_drop :
   cover property (hold_evt[HeldDrop]);
+  c_held_copy_open :
+  cover property (hold_evt[HeldCopy] && !closed);
+  c_held_copy_closed :
+  cover property (hold_evt[HeldCopy] && closed);
 
 endmodule
 
