@@ -22,7 +22,7 @@ constexpr int kStHandle = 0, kStCells = 12, kStReinj = 18, kStProto = 320, kStPa
 constexpr int kStSeq = 448, kStFlags = 480, kStGroup = 512, kStFlwStat = 712;
 constexpr int kStAct = 716, kStScanOff = 725, kStScanLen = 739, kStSplit = 787, kStCopy = 788;
 constexpr int kEnHandle = 0, kEnCells = 12, kEnStatus = 18, kEnFrameLen = 21;
-constexpr int kScan = 0, kNoscan = 1, kHold = 3;
+constexpr int kScan = 0, kNoscan = 1, kDrop = 2, kHold = 3;
 constexpr int kMark = 1, kDrainEnd = 2;
 constexpr unsigned kFlwHit = 0, kFlwNone = 5;
 constexpr uint64_t kHeldBase = 0x40000000ull;
@@ -530,9 +530,10 @@ void no_split_phase(Harness &h) {
   h.expect_marks(s, "-----------", "no split: timeout drain");
 }
 
-// A resend over held bytes at next while every drain entry is taken: pass 1
-// has nothing to scan, the frame is a plain hold (no ST_TRO_SPLIT), and its
-// copy, which comes back last, carries no mark either
+// A resend over held bytes at next while every drain entry is taken waits
+// (dropped). Once an entry is free, its next copy has nothing to scan in pass
+// 1, so the frame is a plain hold (no ST_TRO_SPLIT) whose END starts the
+// drain, and its copy, which comes back last, carries no mark either
 void plain_hold_phase(Harness &h) {
   begin_phase(h, 1600);
   h.fail_mode = 1;
@@ -540,21 +541,23 @@ void plain_hold_phase(Harness &h) {
   const unsigned s = 12, f = 0x710;
   h.fill(s, f);
   Seg one{3200, 100, 3500, 154}, two{3300, 50, 3505, 104}, resend{3100, 300, 3520, 354};
+  Seg again{3100, 300, 3525, 354};
   h.packet(s, f, Seg{3000, 100, 3510, 154});
   h.packet(s, f, one);
   h.packet(s, f, two);
   h.packet(s, f, Seg{3100, 100, 3515, 154});
   h.packet(s, f, resend);
   h.run(200);
-  h.expect_start(s, 4, 3100, kHold, 0, 0, "plain hold: entry at next");
+  h.expect_start(s, 4, 3100, kDrop, 0, 0, "plain hold: waits for a drain entry");
   h.reinject(8, 0x700, busy[0]);
   h.run(50);
-  h.packet(s, f, Seg{3000, 100, 3525, 154});
+  h.packet(s, f, again);
   h.run(600);
-  h.expect_frames(4, {one, two, resend}, "plain hold: held entries, then the frame");
+  h.expect_start(s, 5, 3100, kHold, 0, 0, "plain hold: entry at next");
+  h.expect_frames(4, {one, two, again}, "plain hold: held entries, then the frame");
   h.reinject(s, f, one);
   h.reinject(s, f, two);
-  h.reinject(s, f, resend);
+  h.reinject(s, f, again);
   h.run(200);
   h.expect_start(s, 8, 3100, kScan, 250, 50, "plain hold: the frame after the held copies");
   h.expect_marks(s, "---------", "plain hold");
