@@ -471,21 +471,54 @@ Top-level tests
      - the verdict of a split resend's first pass, one resend at a time over N+50 to N+99
        held as in ``test-top-hs7``. A string at N+10 that blocks, on a flow of each group,
        must make its alert at pass 1 and leave the held copy, the resend's copy and the next
-       segment dropped as blocked. One that drops by rule must save the drop sequence at N,
-       so that the resend's copy is dropped by it (``VDT_DROP_TCP``) and the held copy
-       passes. A flow of a third header rule with a header-only alert must get one alert
-       record per frame, and a resend N to N+249 over N+50 to N+99 and a run from N+200 to
-       N+299 must come back after the run is held again and stop at it. Three more resends
-       carry a FIN or a RST, or follow a copy with a MAC error. Every frame, scan, alert and
-       counter is compared with the model
+       segment dropped as blocked. One that drops by rule must drop the resend's copy by rule
+       (``VDT_DROP_RULE``), because the copy carries the drop of pass 1 ahead of the drop
+       sequence that pass 1 saved at N, and the held copy passes. A flow of a third header
+       rule with a header-only alert must get one alert record per frame, and a resend N to
+       N+249 over N+50 to N+99 and a run from N+200 to N+299 must come back after the run is
+       held again, be held behind it (a tail hold) and come back last as old data. Three more
+       resends carry a FIN or a RST, or follow a copy with a MAC error. Every frame, scan,
+       alert and counter is compared with the model
    * - ``test-top-split-wait``
-     - split resends whose drain waits, because four other flows drain while pass 1 is
-       decided (checked on the link as in ``test-top-hs6``). A fail-open flow holds N+50 to
+     - split resends whose drain cannot start, because four other flows drain when they
+       arrive (checked on the link as in ``test-top-hs6``). A fail-open flow holds N+50 to
        N+99 under its resend N to N+149, and a fail-closed flow also holds N+200 to N+299
-       under its resend N to N+249. Once the drains have ended, each resend is sent again,
-       lies wholly in held bytes at next, passes unscanned and starts the drain, which ranks
-       by offset. The fail-closed frame then comes back ahead of its run and is scanned to its
-       end (a known issue). Every frame, scan, alert and counter is compared with the model
+       under its resend N to N+249. Both resends take the wait rule, so the model must drop
+       them unsplit. Once the drains have ended, each resend is sent again and is split, and
+       the fail-closed frame's copy, which ends in its run, is held behind the run and comes
+       back last as old data (the model must split the two frames once and twice). Every
+       frame, scan, alert and counter is compared with the model
+   * - ``test-top-heldcopy-beyond``
+     - a copy of a held segment beyond next, with group 2 failing open and then closed. Next
+       is N, and B (N+30 to N+89, with a string D at N+40 whose rule drops and alerts) is held
+       when its copy arrives byte for byte, 300 cycles ahead of the gap closer N to N+29. The
+       copy lies wholly in the held entry, so it must be dropped (``TRO_HELD_COPY`` and
+       ``VDT_DROP_TCP`` count it). The drain then brings B back, D drops it by rule with its
+       alert record, and N+90 onward pass. The flow's frames on ``m_axis`` are checked byte
+       for byte and in order, no frame may carry D, and the counters and the alert record are
+       checked directly as well as against the model
+   * - ``test-top-heldcopy-owed``
+     - the bytes of ``test-top-heldcopy-beyond`` on two flows whose gap closers and copies of
+       B arrive while four other flows drain with 3,000-cycle DRAM reads, so that B waits at
+       next. Each copy must be dropped. Once the drains have ended, the first flow's N+90 is
+       held and its END drains B, and on the second flow the sender's next copy of B is
+       dropped and its END starts the drain. D drops B by rule on both flows, with the checks
+       of ``test-top-heldcopy-beyond``
+   * - ``test-top-tail-hold``
+     - a resend N to N+89 over N+30 to N+89 held, on a flow without D and on a flow with D
+       in the held bytes. Pass 1 scans N to N+29 and holds the resend, which comes back after
+       the held copy as old data. Without D, ``m_axis`` must carry the held copy and then the
+       resend. With D, the held copy is dropped by rule and the resend, which covers the drop
+       sequence that the held copy saved, is dropped with ``VDT_DROP_TCP``. Frames, counters
+       and alert records are checked directly and against the model
+   * - ``test-top-split-carry``
+     - the verdicts of pass 1 of a split resend N to N+149 over N+50 to N+99 held, with the
+       mirror ring posted. A string M with the alert and mirror actions in pass 1 makes its
+       alert record there, and the frame must be forwarded and mirrored once at its copy
+       (one completion with the frame's bytes, ``VDT_MIRROR`` and ``HIF_MIRROR`` 1). On a
+       flow that saved the drop sequence N-60 with D before, D in pass 1 makes its alert
+       record, and the copy must be dropped by rule and never reach ``m_axis``. Checked
+       directly and against the model
    * - ``test-top-hs6``, ``-hs8``, ``-hs9``
      - the held-segment cases of design review HS-6, HS-8 and HS-9, each built from the example in
        its row (HS-6 with four other flows draining). These runs check the requirements
@@ -498,7 +531,9 @@ Top-level tests
        found by a search of the scanned first-copy bytes. Every frame must leave once
        unchanged, and nothing may stay held. In ``test-top-hs6`` the fifth segment is sent
        twice more after the other drains have ended, as a sender resends what is not
-       acknowledged, and those copies may be dropped when a drop counter counts each one
+       acknowledged, and those copies may be dropped when a drop counter counts each one. In
+       ``test-top-hs8`` the segment over the held entry's start fails open and is scanned to
+       its end, so its own copy of the entry's bytes stands in for the first copy there
    * - ``test-top-hs13``
      - a flow that holds a segment is evicted, and DRAM answers the reads of its hold-timeout
        FLUSH with errors. That ``FLW_NONE`` does not mean the flow is gone, so its held frame
@@ -799,6 +834,13 @@ Corner cases
    * - An overlapping retransmission with different bytes before and after a held copy
      - ``test-tro-hold``, ``test-top-held``, ``test-top-held-overlap``, ``test-top-ooo``
      - passes
+   * - A copy of held bytes, or a resend that ends in them, sent before the held copy is
+       decided
+     - ``test-top-heldcopy-beyond``, ``test-top-heldcopy-owed``, ``test-top-tail-hold``
+     - fails: the copy leaves ``m_axis`` before the held copy's verdict
+   * - A mirror or drop verdict of pass 1 of a split resend
+     - ``test-top-split-carry``
+     - fails: the mirror copy is not made, and the drop is lost while a drop sequence is saved
    * - An anchor in the last byte followed by a 1-byte segment
      - ``test-top-corner``, ``test-top-chains``
      - passes where the anchor ends after the boundary; other strings need pending chains

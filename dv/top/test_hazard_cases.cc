@@ -92,18 +92,23 @@ class StreamLog {
 // may start beyond the previous one's end only with ST_TRO_DISC and only where the byte at the
 // end was not sent before the scanning frame (a real gap, which fail open skips). At the end no
 // byte sent after the last scan may be left unscanned. The content events must be those that a
-// search of the scanned first-copy bytes finds, run by run between skips.
+// search of the scanned first-copy bytes finds, run by run between skips. A fail-open segment
+// scanned on through a held run keeps its own copy of the run's bytes, which the case lists in
+// fail_open and which then stand in for the first copy.
 void check_stream(Bench& bench, Scoreboard& board, const StreamLog& log, const mw::FlowKey& key,
-                  const std::string& name) {
+                  const std::string& name, const std::map<uint64_t, mw::FirstByte>& fail_open = {}) {
   int reported = 0;
   auto fail = [&](const std::string& text) {
     if (reported++ < 6) bench.failures.add(name + ": " + text);
   };
-  const std::map<uint64_t, mw::FirstByte>* first = board.model().first_copy(key);
-  if (!first || first->empty()) {
+  const std::map<uint64_t, mw::FirstByte>* kept = board.model().first_copy(key);
+  if (!kept || kept->empty()) {
     fail("the model kept no stream bytes for the flow, so nothing can be checked");
     return;
   }
+  std::map<uint64_t, mw::FirstByte> winners = *kept;
+  for (const auto& [offset, byte] : fail_open) winners[offset] = byte;
+  const std::map<uint64_t, mw::FirstByte>* first = &winners;
 
   // frame of each START, in the order the frames were sent and for re-injected frames by the
   // frame that the design held under that sequence number
@@ -262,6 +267,7 @@ void run_out(Bench& bench, Scoreboard& board, uint64_t cycles) {
 struct HeldRun : held_cases::Run {
   StreamLog stream;  // built after the base's listeners, which it chains
   std::vector<std::pair<mw::FlowKey, std::string>> watched;
+  std::map<mw::FlowKey, std::map<uint64_t, mw::FirstByte>> fail_open;  // see check_stream
 
   HeldRun(const Args& args, uint32_t fail_closed) : held_cases::Run(args, fail_closed) {
     board.model().config().track_first_copy = true;
@@ -272,7 +278,7 @@ struct HeldRun : held_cases::Run {
   int finish_case(const Args& args, const std::set<uint64_t>& may_drop = {}) {
     run_out(bench, board, 400000);
     check_delivery(bench, board, may_drop);
-    for (const auto& [key, name] : watched) check_stream(bench, board, stream, key, name);
+    for (const auto& [key, name] : watched) check_stream(bench, board, stream, key, name, fail_open[key]);
     return finish(bench, args.test);
   }
 };
@@ -472,11 +478,13 @@ int test_hs7(const Args& args) {
 // ---------------------------------------------------------------------------------------------
 // Split resend verdicts. As in test_hs7, one resend at a time over N+50 to N+99 held. X blocks
 // and Y drops, so pass 1 blocks one flow of each group (the held copy and the resend's copy are
-// then dropped as blocked) and saves the drop sequence on another (the copy is covered by it).
-// A flow of a third header rule has a header-only alert, which must be made once per frame.
-// Another flow also holds N+200 to N+299, so its resend N to N+249 is held with the entry N+100
-// to N+199, comes back after the run is held again, and stops at it. The last three resends
-// carry a FIN, a RST, or follow a copy with a MAC error.
+// then dropped as blocked) and drops on another, a verdict that the copy carries, so the copy
+// is dropped by rule ahead of the drop sequence that pass 1 saved. A flow of a third header
+// rule has a header-only alert, which must be made once per frame. Another flow also holds
+// N+200 to N+299, so its resend N to N+249 is held with the entry N+100 to N+199, comes back
+// after the run is held again, is held once more behind the run (a tail hold) and comes back
+// last as old data. The last three resends carry a FIN, a RST, or follow a copy with a MAC
+// error.
 int test_split_verdict(const Args& args) {
   HeldRun run(args, 0x0002);
   std::mt19937_64& rng = run.bench.rng;
@@ -550,15 +558,18 @@ int test_split_verdict(const Args& args) {
     return finish(run.bench, args.test);
   }
 
-  // the cases the model must make: two blocked flows of three drops each, two covered copies
+  // the cases the model must make: two blocked flows of three drops each, two copies that
+  // carry the drop of their pass 1
   const auto& expected = board.model().counters();
-  if (expected[mw::evt::kVdtDropBlocked] != 6 || expected[mw::evt::kVdtDropTcp] != 2)
+  if (expected[mw::evt::kVdtDropBlocked] != 6 || expected[mw::evt::kVdtDropRule] != 2 ||
+      expected[mw::evt::kVdtDropTcp] != 0)
     run.bench.failures.add("setup: the model drops " + std::to_string(expected[mw::evt::kVdtDropBlocked]) +
-                           " frames as blocked and " + std::to_string(expected[mw::evt::kVdtDropTcp]) +
-                           " by the drop sequence, 6 and 2 expected");
-  printf("model: VDT_DROP_BLOCKED %lu, VDT_DROP_TCP %lu, VDT_ALERT %lu, holds %lu\n",
-         (unsigned long)expected[mw::evt::kVdtDropBlocked], (unsigned long)expected[mw::evt::kVdtDropTcp],
-         (unsigned long)expected[mw::evt::kVdtAlert], (unsigned long)board.model().holds_made());
+                           " frames as blocked, " + std::to_string(expected[mw::evt::kVdtDropRule]) + " by rule and " +
+                           std::to_string(expected[mw::evt::kVdtDropTcp]) + " by the drop sequence, 6, 2 and 0 expected");
+  printf("model: VDT_DROP_BLOCKED %lu, VDT_DROP_RULE %lu, VDT_DROP_TCP %lu, VDT_ALERT %lu, holds %lu\n",
+         (unsigned long)expected[mw::evt::kVdtDropBlocked], (unsigned long)expected[mw::evt::kVdtDropRule],
+         (unsigned long)expected[mw::evt::kVdtDropTcp], (unsigned long)expected[mw::evt::kVdtAlert],
+         (unsigned long)board.model().holds_made());
   finish_checks(run.bench, board, 400000, &run.link);
   board.check_counters(run.bench.counters());
   held_cases::check_ordering_counters(run.bench, board);
@@ -567,18 +578,17 @@ int test_split_verdict(const Args& args) {
 }
 
 // ---------------------------------------------------------------------------------------------
-// Split resend whose drain waits. Four other flows drain while pass 1 of each resend is
-// decided, so its END cannot start the drain. Flow A (fail open) holds N+50 to N+99, flow B
-// (fail closed) also N+200 to N+299, and their resends N to N+149 and N to N+249 are held for
-// N+100 on. Once the drains have ended, the sender resends once more. That copy lies wholly in
-// held bytes at next, so it is a retransmission, and its END starts the drain, which ranks by
-// offset. B's frame then comes back ahead of its run and is scanned to its end
-// (``mw_tro.rst``, Split resend).
+// Split resend whose drain cannot start. Four other flows drain when each resend arrives, so
+// pass 1 could not start its drain, and the resend takes the wait rule: it is dropped under
+// either mode and changes nothing. Flow A (fail open) holds N+50 to N+99, flow B (fail closed)
+// also N+200 to N+299, and their resends are N to N+149 and N to N+249. Once the drains have
+// ended, the sender resends once more, and each resend is split as usual. B's copy then ends in
+// its run, so it is held again behind the run (a tail hold) and comes back last as old data.
 int test_split_wait(const Args& args) {
   HeldRun run(args, 0x0002);
   std::mt19937_64& rng = run.bench.rng;
   Scoreboard& board = run.board;
-  std::vector<uint64_t> first_ids;
+  std::vector<uint64_t> first_ids, second_ids;
   try {
     if (!run.start(args, split_rules())) return finish(run.bench, args.test);
     run.bench.egress.ready_probability = args.ready;
@@ -603,13 +613,13 @@ int test_split_wait(const Args& args) {
     board.model().drains_taken(true);
     for (auto& [f, frame] : resends) first_ids.push_back(board.send(frame));
     run.settle(0);
-    run.wait_held(5, 100000);
+    run.wait_held(3, 100000);
     run.bench.run(2000);
     board.model().drains_taken(false);
     for (auto& [f, frame] : resends) busy.check_taken(run.bench, run.log, *f, f->seq + 20, "the resend");
 
     for (auto& [f, frame] : resends) {
-      board.send(frame);
+      second_ids.push_back(board.send(frame));
       run.settle(3000);
     }
     for (auto& [f, frame] : resends) board.send(segment(*f, model_next(board, *f), filler(100, rng)));
@@ -618,10 +628,17 @@ int test_split_wait(const Args& args) {
     run.bench.failures.add(std::string("stopped: ") + e.what());
     return finish(run.bench, args.test);
   }
+  // first resends dropped unsplit, second ones split once (A) and twice (B, its tail hold)
   for (uint64_t id : first_ids)
-    if (board.split_passes(id).size() != 1)
+    if (!board.split_passes(id).empty() || !board.outcome(id).dropped)
       run.bench.failures.add("setup: the model splits frame " + std::to_string(id) + " " +
-                             std::to_string(board.split_passes(id).size()) + " times, once expected");
+                             std::to_string(board.split_passes(id).size()) + " times and " +
+                             (board.outcome(id).dropped ? "drops" : "passes") + " it, a drop by the wait rule expected");
+  for (size_t k = 0; k < second_ids.size(); k++)
+    if (board.split_passes(second_ids[k]).size() != k + 1)
+      run.bench.failures.add("setup: the model splits frame " + std::to_string(second_ids[k]) + " " +
+                             std::to_string(board.split_passes(second_ids[k]).size()) + " times, " +
+                             std::to_string(k + 1) + " expected");
   finish_checks(run.bench, board, 400000, &run.link);
   board.check_counters(run.bench.counters());
   held_cases::check_ordering_counters(run.bench, board);
@@ -631,7 +648,9 @@ int test_split_wait(const Args& args) {
 
 // ---------------------------------------------------------------------------------------------
 // HS-8. With next at 100, 400 to 499 is held first and 250 to 449 later with other bytes over
-// 400 to 449. The gap closer drains both, and 400 to 449 must come from the first hold.
+// 400 to 449. The later segment cannot be held over the entry's start, so group 0 fails open:
+// it is scanned to its end with its own copy of 400 to 449, and the held copy comes back
+// scanned from 450. The gap closer is then old data.
 int test_hs8(const Args& args) {
   HeldRun run(args, 0x0002);
   std::mt19937_64& rng = run.bench.rng;
@@ -645,7 +664,9 @@ int test_hs8(const Args& args) {
     run.watch(f, "overlapping holds");
     board.send(segment(f, s, filler(100, rng)));
     board.send(segment(f, s + 400, place(rng, 100, {{5, "needle-one-q7"}})));
-    board.send(segment(f, s + 250, place(rng, 200, {{150, "second-part-z4"}})));
+    std::string later = place(rng, 200, {{150, "second-part-z4"}});
+    uint64_t later_id = board.send(segment(f, s + 250, later));
+    for (uint64_t i = 150; i < 200; i++) run.fail_open[model_key(f)][250 + i] = mw::FirstByte{uint8_t(later[i]), later_id};
     run.settle(2000);
     run.wait_held(2, 20000);
     board.send(segment(f, s + 100, filler(150, rng)));

@@ -577,3 +577,23 @@ test-top-ho-mask: top-build
 # entry under the scan, because a packet without a slot reads that slice
 test-top-dir-error: top-build
 	@$(TOP_RUN) --test dir-error --seed 84 || { echo "FAIL test-top-dir-error"; exit 1; }
+
+# Copies of held bytes beyond next (group 2 open, then closed) and while the drain waits, the
+# tail hold of a resend that ends in held bytes, and the mirror and drop verdicts of pass 1 of
+# a split resend carried to its copy (dv/top/test_heldcopy_cases.cc)
+TOP_TESTS += test-top-heldcopy-beyond test-top-heldcopy-owed test-top-tail-hold test-top-split-carry
+.PHONY: test-top-heldcopy-beyond test-top-heldcopy-owed test-top-tail-hold test-top-split-carry
+$(TOP_BIN): dv/top/test_heldcopy_cases.cc
+$(TOP_SMALL_BIN): dv/top/test_heldcopy_cases.cc
+
+test-top-heldcopy-beyond: top-build
+	@$(TOP_FLOW_RUN) --test heldcopy-beyond --seed 91 || { echo "FAIL test-top-heldcopy-beyond"; exit 1; }
+
+test-top-heldcopy-owed: top-build
+	@$(TOP_FLOW_RUN) --test heldcopy-owed --seed 92 || { echo "FAIL test-top-heldcopy-owed"; exit 1; }
+
+test-top-tail-hold: top-build
+	@$(TOP_FLOW_RUN) --test tail-hold --seed 93 --ready 0.8 || { echo "FAIL test-top-tail-hold"; exit 1; }
+
+test-top-split-carry: top-build
+	@$(TOP_FLOW_RUN) --test split-carry --seed 94 --ready 0.8 || { echo "FAIL test-top-split-carry"; exit 1; }

@@ -1190,6 +1190,7 @@ int test_false(const Args& args) {
 #include "test_held_cases.cc"
 #include "test_hazard_cases.cc"
 #include "test_verdict_cases.cc"
+#include "test_heldcopy_cases.cc"
 
 }  // namespace
 
@@ -1228,6 +1229,7 @@ int main(int argc, char** argv) {
     if (int result = held_cases::run(args); result >= 0) return result;
     if (int result = hazard_cases::run(args); result >= 0) return result;
     if (int result = verdict_cases::run(args); result >= 0) return result;
+    if (int result = heldcopy_cases::run(args); result >= 0) return result;
     if (args.test == "smoke" || args.test == "corner" || args.test == "mix" || args.test == "ring") return test_pcap(args);
     if (args.test == "linerate") return test_linerate(args);
     if (args.test == "latency") return test_latency(args);
