@@ -206,7 +206,7 @@ Targets missed
      - Missed, see "Small segments of one flow" below. mw_ver alone takes about 16 cycles a
        packet when every packet of one flow holds a string (``test-ver``).
    * - Timing at 2.5 ns
-     - mw_prs, mw_pbf, mw_mem, mw_tro (+270 ps, ``make synth-mw_tro``), mw_vdt, mw_hif,
+     - mw_prs, mw_pbf, mw_mem, mw_tro (+183 ps, ``make synth-mw_tro``), mw_vdt, mw_hif,
        mw_csr, mw_hcl (+188 ps) and mw_anc (+480 ps), mw_rul (+758 ps) and mw_ver (+342 ps,
        ``make synth-mw_ver``) meet it in ``make synth``, mw_rul and mw_ver on their designs
        before the latest changes, which have not been synthesized. mw_flw misses it by 330 ps
@@ -271,33 +271,34 @@ Weaknesses
        among themselves. Their check that the design holds no more segments than the model
        once traffic has ended would also fail in a case the specification allows (a flow
        whose last good END found all four drain entries taken), which no run has shown.
-   * - Split resend over a held run with its drain waiting
-     - A resend whose new bytes hold an entry and end inside a held run that reaches past them (next at 600, 650 to 699 and 800 to 899 held, resend
-       600 to 849) is held with the entry 700 to 799, which the drain of its own END sends
-       after the run. When that END finds every drain entry taken, the later drain ranks the
-       entries by offset and sends the frame ahead of the run, so its copy is scanned from 700
-       to 849 and 800 to 849 are taken from the resend instead of the held copy (first copy
-       wins broken for those bytes). No byte goes unscanned. ``test-top-split-wait`` makes
-       the case on a fail-closed flow, and the design scans it as the model does.
-   * - Results of pass 1 of a split resend that need the frame
-     - Found by reasoning, not run. mw_vdt keeps only the alert record, the blocked bit and the
-       drop sequence of pass 1 (``mw_vdt.rst``, Verdict). A drop by rule or a fail-closed
-       chain or set overflow in pass 1 saves the drop sequence, so the copy is dropped. A
-       mirror action matched only in pass 1, and such a drop while another drop sequence is
-       already saved, are not carried to the re-injected copy, which is forwarded (and not
-       mirrored) unless its own scan asks otherwise.
-   * - Split resend forwarded ahead of its scan
-     - Found by reasoning, not run. While a split resend's drain waits for a drain entry, a
-       further copy whose new bytes lie wholly in the held entry at next and the frame's own
-       entry is a retransmission of held bytes (NOSCAN) and is forwarded at once, before the
-       held copies are scanned. This is the rule for held bytes at next in general, which the
-       split makes more frequent.
-   * - Split resend with four entries taken
-     - A resend over held entries that cannot be held because the flow's four entries are
-       taken, or that comes back in a hold-timeout drain, takes its group's fail mode as a
-       hold overflow (``mw_tro.rst``, Split resend). Under fail closed with ``HOLD_TIMEOUT`` 0
-       such a resend is dropped each time until a shorter copy that stops at the first held
-       entry drains them (``test-tro-hold``, overtake part).
+   * - Receivers keep the frame's bytes, not the held copy's
+     - Found by reasoning, not run. The held copy wins for the scan, but a frame that fills the
+       gap ahead of a held segment and also carries its bytes (a tail hold or a split resend)
+       reaches the receiver in order after the held copy. Linux queues in-order data whole
+       and discards the out-of-order data that it covers, and BSD reassembly trims queued
+       segments that follow a new one, so such a receiver keeps the frame's copy of the held
+       bytes. When the two copies differ, the receiver gets bytes that no scan saw. The frame
+       now leaves only after the held copy's verdict, so a held copy dropped by rule still
+       drops the frame (it covers the saved drop sequence), but a frame whose differing
+       bytes hold a string that the held copy lacks passes.
+   * - A frame over held entries with the flow's four entries taken
+     - A segment at next over held entries that cannot be held because the flow's four entries
+       are taken (or that comes back in a hold-timeout drain) is scanned whole, so its copy
+       wins over the held copies, which come back as old data (``mw_tro.rst``, Split resend).
+       First copy wins is broken for those bytes, although every byte that leaves is scanned.
+       The same holds for a fail-open segment that reaches over a held run.
+   * - Frames over held entries while four drains are busy
+     - Found by reasoning, not run. A split resend or tail hold is held only when its own END
+       can start the drain, and otherwise it is dropped for the sender to resend, under either
+       fail mode. While all four drain entries stay busy, every such resend of the flow is
+       dropped. The hold-timeout FLUSH needs a drain entry too, so the timeout does not bound
+       this wait. No test measures it under load.
+   * - Verdicts of a split frame across passes
+     - A split frame's passes are scanned as separate packets. A rule swap between them gives the
+       frame a verdict built from two rule versions, and each pass whose rule alerts writes its
+       own alert record. A carried mirror or drop of a copy that never comes back (a held frame
+       lost to a DRAM error response) stays in mw_vdt until the flow's next split pass, FILL or
+       EVICT. Found by reasoning, not run.
    * - Pool of held segments full
      - The case of the 16,385th flow that wants to hold a segment needs 16,385 flows with a
        gap each, so its top-level test (``test-top-held-pool``) runs outside ``make test``.
@@ -405,10 +406,10 @@ Weaknesses
        run. The design holds 129 Mbit of RAM in 18,565 macro tiles, and the large units alone
        take over an hour each, so one run would take many hours.
    * - mw_tro timing
-     - ``make synth-mw_tro`` meets 2.5 ns by 270 ps (TNS 0 ps) since the slice compares of
+     - ``make synth-mw_tro`` meets 2.5 ns by 183 ps (TNS 0 ps) since the slice compares of
        stage 2 are made ahead and picked by the forward (design review HS-21). The worst path
-       runs from ``u_pend.tro_pend_slice[4]`` through the held run into ``u_pipe.tro_cap[7]``,
-       57 cells. The figure is before placement and without wire load.
+       runs from ``u_pend.tro_pend_slice[38]`` through the held run into ``u_pipe.tro_cap[11]``,
+       54 cells. The figure is before placement and without wire load.
    * - Timing without placement
      - The timing step of ``make synth`` buffers and sizes the synthesized netlist with
        ``repair_design -pre_placement`` and then reports, with no placement and no wire load.

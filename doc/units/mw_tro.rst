@@ -362,10 +362,10 @@ case the partial or full drain copy is picked. The third packet's START, two rec
 further back, reads the slot in the cycle of that write, gets it through the RAM forward and
 keeps its stage-1 copy.
 
-``make synth-mw_tro`` meets 2.5 ns by 270 ps before placement. The worst path runs from the
-pending slice (``u_pend.tro_pend_slice[4]``) through the END copy of ``mw_tro_order``, the
-pick, the compares against the segment, the three rounds of the run and the picks into
-``u_pipe.tro_cap[7]``, 57 cells with the two flip-flops. With the forward in front of the
+``make synth-mw_tro`` meets 2.5 ns by 183 ps before placement (area 322,804 um2). The worst
+path runs from the pending slice (``u_pend.tro_pend_slice[38]``) through the END copy of
+``mw_tro_order``, the pick, the compares against the segment, the three rounds of the run and
+the picks into ``u_pipe.tro_cap[11]``, 54 cells with the two flip-flops. With the forward in front of the
 compares the same target gave -775 ps.
 
 Stage 0 takes records from mw_flw or from the deferred queue, and changes source only between
