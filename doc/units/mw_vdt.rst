@@ -91,11 +91,13 @@ Ports
 Slice
 -----
 
-The slot RAM (``SLOTS`` x 35 bits) holds ``CX_BLOCKED``, ``CX_DROP_SEQ_VALID``,
-``CX_DROP_SEQ`` (32 bits) and a dirty bit that is not part of the context. FILL loads the
-first three from the record and clears the dirty bit. EVICT reads them into the record at
-their context positions, sends the context on ``ev_*`` with ``ev_static_dirty`` = dirty, and
-clears the slot. Only packets with ``FLW_HIT``, ``FLW_FILLED`` or ``FLW_NEW`` use a slot.
+The slot RAM (``SLOTS`` x 38 bits) holds ``CX_BLOCKED``, ``CX_DROP_SEQ_VALID``,
+``CX_DROP_SEQ`` (32 bits) and four bits that are not part of the context: a dirty bit and the
+three carry bits of a split resend (see Held frames and split resends). FILL loads the first
+three from the record and clears the other four. EVICT reads the first three into the record
+at their context positions, sends the context on ``ev_*`` with ``ev_static_dirty`` = dirty, and
+clears the slot, so the carry never leaves the unit. Only packets with ``FLW_HIT``,
+``FLW_FILLED`` or ``FLW_NEW`` use a slot.
 
 The dirty bit is set at the END of any packet that carried ``ST_NEWFLOW`` or
 ``ST_EPOCH_CHG``, whatever its status, because the key or the header list of the static beat
@@ -129,9 +131,15 @@ At a good END the slice changes as follows:
 mw_tro has already moved the flow's next past a scanned segment at its good END, before
 either of these verdicts is known. Without the saved number, the sender's retransmission would
 be trimmed as old data and pass unscanned. The other drops save nothing. mw_tro's own drops
-(``TRO_DROP``, also counted as ``VDT_DROP_FAIL``) are never scanned and leave next alone, a bad
-END commits nothing in mw_tro, a blocked flow drops every later packet anyway, a packet with a
-parse error carries no slot, and a segment that covers the drop sequence finds one saved.
+(``TRO_DROP``) are never scanned and leave next alone, a bad END commits nothing in mw_tro, a
+blocked flow drops every later packet anyway, a packet with a parse error carries no slot, and
+a segment that covers the drop sequence finds one saved.
+
+mw_tro's drops count ``VDT_DROP_FAIL``, except a copy of held bytes (``ST_TRO_REASON`` =
+``TRO_RSN_HELD_COPY``), which counts ``VDT_DROP_TCP`` as a drop by the TCP ordering rules. It
+takes the place of ``VDT_DROP_FAIL`` in the order of the verdict table, so a blocked flow still
+counts ``VDT_DROP_BLOCKED`` first. Like any drop ahead of the rule verdict, it makes no alert
+and no mirror copy.
 
 A packet covers the saved drop sequence D when it is TCP, has L > 0 payload bytes, and
 ``(D - TCP_SEQ - SYN) mod 2^32 < L``. The drop sequence is never cleared while the flow is
@@ -145,13 +153,59 @@ Addresses are in wire byte order (the first address byte on the wire at record b
 packet length is ``EN_FRAME_LEN``, the action byte is the combined action, the stream offset
 is ``ST_STREAM_OFF`` and the timestamp is ``time_now`` in the cycle of the decision.
 
-A START with ``TRO_HOLD``, or with ``ST_TRO_SPLIT`` (pass 1 of a split resend, see the mw_tro
-unit document), leaves its frame to mw_tro at a good END: the frame goes to neither queue,
-no ``VDT_PASS`` or ``VDT_DROP_*`` is counted and no mirror copy is asked for. Pass 1 was
-scanned, so its END still makes the alert record and the slice changes above from the rule
-verdict that it would have had. The header-only action is left out at pass 1, because the
-re-injected copy is matched by mw_hcl again and takes it then. A bad END drops the frame as
-usual.
+Held frames and split resends
+-----------------------------
+
+A START with ``TRO_HOLD``, or with ``ST_TRO_SPLIT`` (a split pass, see Split resend in the
+mw_tro unit document), leaves its frame to mw_tro at a good END. The frame goes to neither
+queue, no ``VDT_PASS`` or ``VDT_DROP_*`` is counted, no mirror copy is asked for, and
+``held_done`` pulses. A bad END drops the frame as usual.
+
+A split pass was scanned, so its good END makes the alert record and the slice changes above
+from the verdict that it would have had. The rest of that verdict needs the frame, which
+leaves only after its last pass, so the split pass ORs it into three carry bits of its slot:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Carry bit
+     - Set by a kept split pass whose verdict would have been
+   * - mirror
+     - ``VDT_PASS``, ``VDT_DROP_RULE`` or ``VDT_DROP_PARSE``, with the mirror bit in its action
+   * - rule drop
+     - ``VDT_DROP_RULE``
+   * - fail drop
+     - ``VDT_DROP_FAIL``, a set or chain overflow under fail closed
+
+The header-only action is left out of every split pass, because the frame's last pass is
+matched by mw_hcl again and takes it then, so a header-only alert is made once.
+
+The frame comes back with ``ST_TRO_COPY`` set. A copy that is split again ORs its own verdict
+into the carry and is kept, and a copy held again with ``TRO_HOLD`` leaves the carry alone.
+The END of a copy that is neither is the frame's last pass. It takes the carry into its
+verdict and clears it, and a bad END clears it too. In the verdict table, a carried fail drop
+counts ``VDT_DROP_FAIL`` with the frame's own fail drops, and a carried rule drop counts
+``VDT_DROP_RULE`` just ahead of the drop-sequence row, because the copy usually covers the
+drop sequence that its own pass 1 saved. A carried mirror is ORed into the mirror bit of the
+frame's action, so a pass, rule drop or parse drop asks for one copy and counts ``VDT_MIRROR``
+once, even when both passes matched a mirror rule. The alert record of the last pass keeps
+its own action byte. A re-injected held segment, which has no ``ST_TRO_COPY``, neither takes
+nor clears the carry.
+
+For example, take next at N, N+50 to N+99 held, and the resend N to N+149 with a drop rule
+matching in N+10 to N+21. Pass 1 scans N to N+49, writes the rule's alert record, sets the
+carried rule drop and, when the flow has no drop sequence yet, saves N. The drain sends N+50
+to N+99, which is forwarded, and then the copy, scanned for N+100 to N+149. The copy counts
+``VDT_DROP_RULE`` from the carry, whether it covers N or the flow had saved an earlier drop
+sequence that it does not cover. With a mirror rule in place of the drop rule, the copy is
+forwarded and mirrored.
+
+The carry is cleared by the slot's FILL and EVICT. mw_flw never picks the way of a draining
+flow as a victim (see Draining flows in the mw_flw unit document), so the carry of a split
+frame stays in place until its last pass. The carry bits share the slice's RAM word, so the
+forwarding of the slot RAM (see Pipeline and queues) covers them for back-to-back packets of
+one slot.
 
 Pipeline and queues
 -------------------
@@ -260,7 +314,8 @@ leaves stage 2.
      - drops for a parse error or long header with ``parse_action``
    * - 5
      - ``VDT_DROP_FAIL``
-     - drops for mw_tro's fail-closed decision or for a set or chain overflow under fail closed
+     - drops by mw_tro other than of held copies, and drops for a set or chain overflow under
+       fail closed
    * - 6
      - ``VDT_ALERT``
      - alert records made
@@ -269,7 +324,8 @@ leaves stage 2.
      - good packets whose combined action has the mirror bit
    * - 8
      - ``VDT_DROP_TCP``
-     - drops of segments covering the saved drop sequence
+     - drops of segments covering the saved drop sequence, and mw_tro's drops of copies of
+       held bytes
    * - 9
      - ``VDT_MIRROR_BUSY``
      - mirror verdicts whose copy was dropped with all eight tags in use
@@ -305,5 +361,13 @@ under fail closed (a plain one, one that overlaps old bytes, a SYN with data) an
 each resend is dropped as ``VDT_DROP_TCP``. Beside them, fail open, a drop by mw_tro, a UDP
 datagram and a flow with an earlier drop sequence save nothing. ``header-only-mask`` gives
 header-only actions with both drop and block set, alone and with content rule results, and a
-content rule of code 3. Both builds run them, and ``+phase=NAME`` on the testbench's command
-line runs one phase alone.
+content rule of code 3. ``split-carry`` follows split resends through their passes and checks
+each frame's counted reason, mirror request and alert records: a mirror matched in pass 1
+only or in both passes (one copy), a drop in pass 1 with and without an earlier drop sequence
+(``VDT_DROP_RULE``), a fail-closed overflow in pass 1, a copy split twice, a copy held again, a
+copy with a bad END, held segments re-injected between pass 1 and the copy, and a FILL or an
+EVICT between them, which clear the carry. It also drops a sender's copy of held bytes
+(``VDT_DROP_TCP``, no alert or mirror from its header-only action) beside another drop by mw_tro
+(``VDT_DROP_FAIL``). The random phases set ``TRO_RSN_HELD_COPY`` on some of mw_tro's drops and
+``ST_TRO_COPY`` at random, which changes nothing without a split pass. Both builds run the
+directed phases, and ``+phase=NAME`` on the testbench's command line runs one phase alone.

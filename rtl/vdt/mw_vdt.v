@@ -123,12 +123,16 @@ module mw_vdt (
 
   localparam integer SLOT_W = $clog2(SLOTS);
 
-  // Slice word: blocked, drop sequence and its valid bit, static beat dirty
+  // Slice word: blocked, drop sequence and its valid bit, static beat dirty,
+  // and the verdicts that split passes carry to the frame's last pass
   localparam integer VS_BLOCKED = 0;
   localparam integer VS_DROP_VALID = 1;
   localparam integer VS_DROP_SEQ = 2;
   localparam integer VS_DIRTY = VS_DROP_SEQ + SEQ_W;
-  localparam integer SLICE_W = VS_DIRTY + 1;
+  localparam integer VS_CARRY_MIRROR = VS_DIRTY + 1;
+  localparam integer VS_CARRY_RULE = VS_DIRTY + 2;
+  localparam integer VS_CARRY_FAIL = VS_DIRTY + 3;
+  localparam integer SLICE_W = VS_DIRTY + 4;
 
   // Payload length as mw_prs writes it
   localparam integer PAY_LEN_W = 17;
@@ -288,6 +292,10 @@ module mw_vdt (
       vdt_data_s2[ST_HO_ACT_LSB+:ACT_W] : {ACT_W{1'b0}};
   wire vdt_scanned = (vdt_data_s2[ST_TRO_ACT_LSB+:ST_TRO_ACT_W] == TRO_SCAN) &&
       (vdt_data_s2[ST_SCAN_LEN_LSB+:LEN_W] != {LEN_W{1'b0}});
+  wire vdt_tro_drop = (vdt_data_s2[ST_TRO_ACT_LSB+:ST_TRO_ACT_W] == TRO_DROP);
+  wire vdt_tro_held_copy = (vdt_data_s2[ST_TRO_REASON_LSB+:ST_TRO_REASON_W] == TRO_RSN_HELD_COPY);
+  wire vdt_tro_held = (vdt_data_s2[ST_TRO_ACT_LSB+:ST_TRO_ACT_W] == TRO_HOLD) ||
+      vdt_data_s2[ST_TRO_SPLIT_LSB];
 
   // Sequence of the first payload byte (a SYN takes one), and of the first new byte
   wire [SEQ_W-1:0] vdt_seq = vdt_data_s2[ST_TCP_SEQ_LSB+:SEQ_W];
@@ -305,9 +313,12 @@ module mw_vdt (
   reg [SLOT_W-1:0] vdt_pkt_slot;
   reg vdt_pkt_tcp;
   reg vdt_pkt_parse_bad;
-  reg vdt_pkt_tro_drop;
+  reg vdt_pkt_tro_fail;
+  reg vdt_pkt_held_copy;
   reg vdt_pkt_held;
   reg vdt_pkt_split;
+  reg vdt_pkt_copy;
+  reg vdt_pkt_last_pass;
   reg vdt_pkt_fail_closed;
   reg vdt_pkt_scanned;
   reg vdt_pkt_covers;
@@ -326,9 +337,12 @@ module mw_vdt (
       vdt_pkt_slot <= {SLOT_W{1'b0}};
       vdt_pkt_tcp <= 1'b0;
       vdt_pkt_parse_bad <= 1'b0;
-      vdt_pkt_tro_drop <= 1'b0;
+      vdt_pkt_tro_fail <= 1'b0;
+      vdt_pkt_held_copy <= 1'b0;
       vdt_pkt_held <= 1'b0;
       vdt_pkt_split <= 1'b0;
+      vdt_pkt_copy <= 1'b0;
+      vdt_pkt_last_pass <= 1'b0;
       vdt_pkt_fail_closed <= 1'b0;
       vdt_pkt_scanned <= 1'b0;
       vdt_pkt_covers <= 1'b0;
@@ -341,10 +355,12 @@ module mw_vdt (
       vdt_pkt_slot <= vdt_slot_s2[SLOT_W-1:0];
       vdt_pkt_tcp <= vdt_tcp;
       vdt_pkt_parse_bad <= (vdt_pstat == PSTAT_PARSE_ERR) || (vdt_pstat == PSTAT_HDR_LONG);
-      vdt_pkt_tro_drop <= (vdt_data_s2[ST_TRO_ACT_LSB+:ST_TRO_ACT_W] == TRO_DROP);
-      vdt_pkt_held <= (vdt_data_s2[ST_TRO_ACT_LSB+:ST_TRO_ACT_W] == TRO_HOLD) ||
-          vdt_data_s2[ST_TRO_SPLIT_LSB];
+      vdt_pkt_tro_fail <= vdt_tro_drop && !vdt_tro_held_copy;
+      vdt_pkt_held_copy <= vdt_tro_drop && vdt_tro_held_copy;
+      vdt_pkt_held <= vdt_tro_held;
       vdt_pkt_split <= vdt_data_s2[ST_TRO_SPLIT_LSB];
+      vdt_pkt_copy <= vdt_data_s2[ST_TRO_COPY_LSB];
+      vdt_pkt_last_pass <= vdt_data_s2[ST_TRO_COPY_LSB] && !vdt_tro_held;
       vdt_pkt_fail_closed <= fail_mode[vdt_data_s2[ST_HDR_GROUP_LSB+:GROUP_W]];
       vdt_pkt_scanned <= vdt_scanned;
       vdt_pkt_covers <= vdt_covers;
@@ -385,9 +401,14 @@ module mw_vdt (
 
   wire vdt_blocked = vdt_pkt_slice[VS_BLOCKED];
 
+  // Verdicts carried from the split passes of this frame
+  wire vdt_carry_mirror = vdt_pkt_last_pass && vdt_pkt_slice[VS_CARRY_MIRROR];
+  wire vdt_carry_rule = vdt_pkt_last_pass && vdt_pkt_slice[VS_CARRY_RULE];
+  wire vdt_carry_fail = vdt_pkt_last_pass && vdt_pkt_slice[VS_CARRY_FAIL];
+
   // Set or chain overflow takes the group's fail mode
   wire vdt_overflow = vdt_data_s2[EN_RUL_SET_OVF_LSB] || vdt_data_s2[EN_VER_CHAIN_OVF_LSB];
-  wire vdt_fail_drop = vdt_pkt_tro_drop || (vdt_overflow && vdt_pkt_fail_closed);
+  wire vdt_fail_drop = vdt_pkt_tro_fail || (vdt_overflow && vdt_pkt_fail_closed) || vdt_carry_fail;
   reg [8:0] vdt_reason;
 
   always @* begin
@@ -401,6 +422,11 @@ module mw_vdt (
       vdt_reason[EV_DROP_BLOCKED] = 1'b1;
     end else if (vdt_fail_drop) begin
       vdt_reason[EV_DROP_FAIL] = 1'b1;
+    end else if (vdt_pkt_held_copy) begin
+      vdt_reason[EV_DROP_TCP] = 1'b1;
+    end else if (vdt_carry_rule) begin
+      // Pass 1 may have saved the drop sequence that this pass now covers
+      vdt_reason[EV_DROP_RULE] = 1'b1;
     end else if (vdt_pkt_covers) begin
       vdt_reason[EV_DROP_TCP] = 1'b1;
     end else if (vdt_verdict != VERDICT_PASS) begin
@@ -415,8 +441,9 @@ module mw_vdt (
   wire vdt_pass = vdt_reason[EV_PASS];
 
   // Pass 1 of a split resend is scanned and held. Its verdict makes the alert
-  // and the flow's block and drop marks, but the frame stays for its
-  // re-injected copy, which is released, counted and mirrored.
+  // and the flow's block and drop marks, and its drop and mirror verdicts wait
+  // in the slice for the frame's last pass, which is released, counted and
+  // mirrored.
   wire vdt_keep = vdt_pkt_held && vdt_good;
   wire [8:0] vdt_counted = vdt_keep ? 9'd0 : vdt_reason;
 
@@ -429,6 +456,8 @@ module mw_vdt (
   // are never scanned.
   wire vdt_save_seq = (vdt_reason[EV_DROP_RULE] || vdt_reason[EV_DROP_FAIL]) && vdt_pkt_tcp &&
       vdt_pkt_scanned && !vdt_pkt_slice[VS_DROP_VALID];
+  // Frames dropped ahead of the rule verdict make no alert
+  wire vdt_verdict_row = vdt_reason[EV_DROP_RULE] || vdt_reason[EV_DROP_PARSE] || vdt_pass;
   reg [SLICE_W-1:0] vdt_end_slice;
 
   always @* begin
@@ -444,14 +473,24 @@ module mw_vdt (
         vdt_end_slice[VS_DROP_SEQ+:SEQ_W] = vdt_pkt_first_new;
       end
     end
+
+    // Carry: a kept split pass adds to it, and a copy that is not kept ends it
+    if (vdt_good && vdt_pkt_split) begin
+      vdt_end_slice[VS_CARRY_MIRROR] = vdt_pkt_slice[VS_CARRY_MIRROR] ||
+          (vdt_verdict_row && vdt_mirror_bit);
+      vdt_end_slice[VS_CARRY_RULE] = vdt_pkt_slice[VS_CARRY_RULE] || vdt_reason[EV_DROP_RULE];
+      vdt_end_slice[VS_CARRY_FAIL] = vdt_pkt_slice[VS_CARRY_FAIL] || vdt_reason[EV_DROP_FAIL];
+    end else if (vdt_pkt_copy && !(vdt_good && vdt_pkt_held)) begin
+      vdt_end_slice[VS_CARRY_MIRROR] = 1'b0;
+      vdt_end_slice[VS_CARRY_RULE]   = 1'b0;
+      vdt_end_slice[VS_CARRY_FAIL]   = 1'b0;
+    end
   end
 
   // Alert record: a content rule is named before a header-only rule
   wire vdt_rule_alert = vdt_data_s2[EN_RUL_ALERT_VALID_LSB];
-  // Frames dropped ahead of the rule verdict make no alert
-  wire vdt_verdict_row = vdt_reason[EV_DROP_RULE] || vdt_reason[EV_DROP_PARSE] || vdt_pass;
   wire vdt_alert = vdt_verdict_row && (vdt_rule_alert || vdt_pkt_ho_act[ACT_ALERT_BIT]);
-  wire vdt_mirror_req = vdt_verdict_row && vdt_mirror_bit && !vdt_keep;
+  wire vdt_mirror_req = vdt_verdict_row && (vdt_mirror_bit || vdt_carry_mirror) && !vdt_keep;
   wire [31:0] vdt_alert_rule = vdt_rule_alert ?
       {{(32 - RULE_ID_W) {1'b0}}, vdt_data_s2[EN_RUL_ALERT_RULE_LSB+:RULE_ID_W]} :
       {{(32 - HDR_ID_W) {1'b0}}, vdt_pkt_ho_rule};
@@ -639,7 +678,7 @@ module mw_vdt (
   // Slot writes: END updates, FILL loads, EVICT clears
 
   wire [SLICE_W-1:0] vdt_fill_slice = {
-    1'b0,
+    4'd0,
     vdt_data_s2[CX_DROP_SEQ_LSB+:SEQ_W],
     vdt_data_s2[CX_DROP_SEQ_VALID_LSB],
     vdt_data_s2[CX_BLOCKED_LSB]

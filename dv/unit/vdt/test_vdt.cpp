@@ -28,18 +28,21 @@ constexpr int kStHandle = 0, kStCells = 12, kStEpoch = 19, kStPstat = 27, kStFlo
 constexpr int kStKey = 32, kStFrameLen = 336, kStPayOff = 352, kStPayLen = 361, kStHash1 = 384;
 constexpr int kStHash2 = 416, kStSeq = 448, kStFlags = 480;
 constexpr int kStHoAct = 494, kStHoRule = 498, kStHoValid = 510;
-constexpr int kStFlwStat = 712, kStAct = 716, kStScanOff = 725, kStScanLen = 739, kStStreamOff = 753;
-constexpr int kStNewflow = 785, kStEpochChg = 786, kStSplit = 787;
+constexpr int kStFlwStat = 712, kStAct = 716, kStTroReason = 721, kStScanOff = 725, kStScanLen = 739;
+constexpr int kStStreamOff = 753, kStNewflow = 785, kStEpochChg = 786, kStSplit = 787, kStCopy = 788;
 constexpr int kEnHandle = 0, kEnCells = 12, kEnStatus = 18, kEnFrameLen = 21, kEnRulAct = 40;
 constexpr int kEnRulRule = 44, kEnRulValid = 59, kEnAlertValid = 61, kEnAlertRule = 64;
 constexpr int kEnChainOvf = 35, kEnSetOvf = 60, kEnRulStatic = 62, kStHdrGroup = 512;
 constexpr int kCxBlocked = 597, kCxDropValid = 598, kCxDropSeq = 599;
 constexpr int kFlwHit = 0, kFlwFilled = 1, kFlwNew = 2, kFlwFull = 3, kFlwDramErr = 4, kFlwNone = 5;
-constexpr int kScan = 0, kNoscan = 1, kDrop = 2;
+constexpr int kScan = 0, kNoscan = 1, kDrop = 2, kHold = 3;
+constexpr int kRsnOoo = 1, kRsnHeldCopy = 6;
 constexpr int kCells = 4096;
 
 // Event bits and reasons
 enum { kPass, kDropRule, kDropBlocked, kDropFrame, kDropParse, kDropFail, kAlert, kMirror, kDropTcp };
+// A held frame or split pass: mw_tro keeps the frame, and no reason is counted
+constexpr int kKept = -1;
 const char *kEventName[9] = {"pass", "rule", "blocked", "frame", "parse", "fail", "alert", "mirror", "tcp"};
 
 using Bits = std::array<uint32_t, 32>;
@@ -98,7 +101,14 @@ struct Case {
   bool mirror;
   bool blocked;   // slice after the packet
   int64_t drop_seq;  // -1 for none
+  int pass = 0;      // kOnePass, kSplitPass, kCopyPass or kCopySplitPass
+  int tro_reason = 0;  // ST_TRO_REASON
+  bool bad = false;    // END status not good
+  bool refill = false;  // no packet: a FILL of the flow's own slot from its slice
 };
+
+// ST_TRO_SPLIT and ST_TRO_COPY of a directed packet
+enum { kOnePass, kSplitPass, kCopyPass, kCopySplitPass };
 
 struct FlowState {
   mw_ref::FlowKey key;
@@ -108,6 +118,7 @@ struct FlowState {
   Slice dram;
   uint32_t next_seq = 0;
   bool fresh = true;
+  std::vector<uint8_t> split_frame;  // the frame of the last split pass, for its copies
 };
 
 struct Packet {
@@ -236,9 +247,10 @@ int ho_verdict(int ho_act) { return (ho_act & 2) ? 2 : (ho_act & 1) ? 1 : 0; }
 
 // Directed flows: TCP or UDP, and rule group. Group 3 fails closed, the others open.
 constexpr uint32_t kDirectedFailMode = 0x0008;
-const bool kCaseTcp[] = {true, true, true, true, true, false, true, true, true, true, true, true, true};
-const int kCaseGroup[] = {3, 3, 4, 3, 3, 3, 3, 5, 5, 5, 5, 5, 5};
-constexpr int kCaseFlows = 13;
+const bool kCaseTcp[] = {true, true, true, true, true, false, true, true, true, true, true,
+                         true, true, true, true, true, true, true, true, true, true, true};
+const int kCaseGroup[] = {3, 3, 4, 3, 3, 3, 3, 5, 5, 5, 5, 5, 5, 2, 2, 2, 2, 3, 2, 2, 2, 2};
+constexpr int kCaseFlows = 22;
 
 // Each packet's verdict, alert action byte and slice follow from the verdict table by
 // hand. Actions: 1 drop, 2 block, 3 both, 4 alert, 8 mirror.
@@ -297,7 +309,116 @@ const Case kHeaderCases[] = {
     {"header drop and alert", 12, false, 9970, 0x10, 20, kScan, 0, 5, -1, false, false, kDropRule, 0x05, false, false, 9970},
     {"header drop and alert: evict", 12, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, 9970},
 };
+// Split resends: the verdicts of kept split passes reach the frame's last pass (ST_TRO_COPY).
+// The segments follow the mw_tro unit document, so next and the held entries add up, but only
+// the START fields matter here.
+const Case kCarryCases[] = {
+    // Mirror in pass 1 only: the copy is forwarded and mirrored once
+    {"mirror: in order", 13, false, 9980, 0x10, 20, kScan, 0, 0, -1, false, false, kPass, -1, false, false, -1},
+    {"mirror: held segment", 13, false, 10050, 0x10, 50, kHold, 0, 0, -1, false, false, kKept, -1, false, false, -1},
+    {"mirror: resend pass 1", 13, false, 10000, 0x10, 150, kScan, 0, 0, 0xC, false, false, kKept, 0x0C, false, false, -1,
+     kSplitPass},
+    {"mirror: held segment back", 13, false, 10050, 0x10, 50, kScan, 0, 0, -1, false, false, kPass, -1, false, false, -1},
+    {"mirror: resend copy", 13, false, 10000, 0x10, 150, kScan, 100, 0, -1, false, false, kPass, -1, true, false, -1,
+     kCopyPass},
+    // Both passes mirror: still one copy
+    {"mirror twice: resend pass 1", 13, false, 10150, 0x10, 150, kScan, 0, 0, 0x8, false, false, kKept, -1, false, false,
+     -1, kSplitPass},
+    {"mirror twice: resend copy", 13, false, 10150, 0x10, 150, kScan, 100, 0, 0x8, false, false, kPass, -1, true, false,
+     -1, kCopyPass},
+    // The last pass ended the carry
+    {"mirror: later copy", 13, false, 10300, 0x10, 20, kNoscan, 0, 0, -1, false, false, kPass, -1, false, false, -1,
+     kCopyPass},
+    {"mirror: evict", 13, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, -1},
+    // Drop in pass 1 while an earlier drop sequence is saved: the copy is dropped by rule
+    {"saved drop: rule drop", 14, false, 19940, 0x10, 20, kScan, 0, 0, 5, false, false, kDropRule, 0x05, false, false,
+     19940},
+    {"saved drop: in order", 14, false, 19960, 0x10, 40, kScan, 0, 0, -1, false, false, kPass, -1, false, false, 19940},
+    {"saved drop: held segment", 14, false, 20050, 0x10, 50, kHold, 0, 0, -1, false, false, kKept, -1, false, false,
+     19940},
+    {"saved drop: resend pass 1", 14, false, 20000, 0x10, 150, kScan, 0, 0, 5, false, false, kKept, 0x05, false, false,
+     19940, kSplitPass},
+    {"saved drop: held segment back", 14, false, 20050, 0x10, 50, kScan, 0, 0, -1, false, false, kPass, -1, false, false,
+     19940},
+    {"saved drop: resend copy", 14, false, 20000, 0x10, 150, kScan, 100, 0, -1, false, false, kDropRule, -1, false, false,
+     19940, kCopyPass},
+    {"saved drop: evict", 14, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, 19940},
+    // Drop in pass 1 with no earlier drop sequence: pass 1 saves one, and the copy that
+    // covers it counts the rule drop
+    {"first drop: in order", 15, false, 30000, 0x10, 20, kScan, 0, 0, -1, false, false, kPass, -1, false, false, -1},
+    {"first drop: resend pass 1", 15, false, 30020, 0x10, 150, kScan, 0, 0, 1, false, false, kKept, -1, false, false,
+     30020, kSplitPass},
+    {"first drop: resend copy", 15, false, 30020, 0x10, 150, kScan, 100, 0, -1, false, false, kDropRule, -1, false, false,
+     30020, kCopyPass},
+    {"first drop: sender's resend", 15, false, 30020, 0x10, 150, kNoscan, 0, 0, -1, false, false, kDropTcp, -1, false,
+     false, 30020},
+    {"first drop: evict", 15, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, 30020},
+    // Split twice: mirror in pass 1, drop in pass 2, both reach the last pass
+    {"split twice: in order", 16, false, 580, 0x10, 20, kScan, 0, 0, -1, false, false, kPass, -1, false, false, -1},
+    {"split twice: held 650", 16, false, 650, 0x10, 50, kHold, 0, 0, -1, false, false, kKept, -1, false, false, -1},
+    {"split twice: held 750", 16, false, 750, 0x10, 50, kHold, 0, 0, -1, false, false, kKept, -1, false, false, -1},
+    {"split twice: resend pass 1", 16, false, 600, 0x10, 250, kScan, 0, 0, 0x8, false, false, kKept, -1, false, false, -1,
+     kSplitPass},
+    {"split twice: 650 back", 16, false, 650, 0x10, 50, kScan, 0, 0, -1, false, false, kPass, -1, false, false, -1},
+    {"split twice: 750 held again", 16, false, 750, 0x10, 50, kHold, 0, 0, -1, false, false, kKept, -1, false, false, -1},
+    {"split twice: copy split again", 16, false, 600, 0x10, 250, kScan, 100, 0, 1, false, false, kKept, -1, false, false,
+     700, kCopySplitPass},
+    {"split twice: 750 back", 16, false, 750, 0x10, 50, kScan, 0, 0, -1, false, false, kPass, -1, false, false, 700},
+    {"split twice: last copy", 16, false, 600, 0x10, 250, kScan, 200, 0, -1, false, false, kDropRule, -1, true, false, 700,
+     kCopyPass},
+    {"split twice: evict", 16, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, 700},
+    // Fail closed: a set overflow in pass 1 drops the copy ahead of its own alert and mirror
+    {"fail closed: in order", 17, false, 40000, 0x10, 20, kScan, 0, 0, -1, false, false, kPass, -1, false, false, -1},
+    {"fail closed: resend pass 1", 17, false, 40020, 0x10, 150, kScan, 0, 0, 0x8, false, true, kKept, -1, false, false,
+     40020, kSplitPass},
+    {"fail closed: resend copy", 17, false, 40020, 0x10, 150, kScan, 100, 0, 0xC, false, false, kDropFail, -1, false,
+     false, 40020, kCopyPass},
+    {"fail closed: evict", 17, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, 40020},
+    // A sender's copy of held bytes dropped by mw_tro: an ordering drop, no alert or mirror
+    {"held copy: in order", 18, false, 50000, 0x10, 20, kScan, 0, 0, -1, false, false, kPass, -1, false, false, -1},
+    {"held copy: held", 18, false, 50050, 0x10, 50, kHold, 0, 0, -1, false, false, kKept, -1, false, false, -1},
+    {"held copy: sender's copy", 18, false, 50050, 0x10, 50, kDrop, 0, 0xC, -1, false, false, kDropTcp, -1, false, false,
+     -1, kOnePass, kRsnHeldCopy},
+    {"held copy: gap dropped", 18, false, 50200, 0x10, 10, kDrop, 0, 0, -1, false, false, kDropFail, -1, false, false, -1,
+     kOnePass, kRsnOoo},
+    {"held copy: evict", 18, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, -1},
+    // An EVICT between pass 1 and the copy ends the carry
+    {"evict clears: in order", 19, false, 60000, 0x10, 20, kScan, 0, 0, -1, false, false, kPass, -1, false, false, -1},
+    {"evict clears: resend pass 1", 19, false, 60020, 0x10, 150, kScan, 0, 0, 0x9, false, false, kKept, -1, false, false,
+     60020, kSplitPass},
+    {"evict clears: evict", 19, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, 60020},
+    {"evict clears: resend copy", 19, false, 60020, 0x10, 150, kScan, 100, 0, -1, false, false, kDropTcp, -1, false, false,
+     60020, kCopyPass},
+    {"evict clears: evict again", 19, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, 60020},
+    // A FILL alone ends it too
+    {"fill clears: in order", 20, false, 70000, 0x10, 20, kScan, 0, 0, -1, false, false, kPass, -1, false, false, -1},
+    {"fill clears: resend pass 1", 20, false, 70020, 0x10, 150, kScan, 0, 0, 0x9, false, false, kKept, -1, false, false,
+     70020, kSplitPass},
+    {"fill clears: fill", 20, false, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, 70020, kOnePass, 0, false,
+     true},
+    {"fill clears: resend copy", 20, false, 70020, 0x10, 150, kScan, 100, 0, -1, false, false, kDropTcp, -1, false, false,
+     70020, kCopyPass},
+    {"fill clears: evict", 20, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, 70020},
+    // A copy that is held again keeps the carry, and a copy with a bad END ends it
+    {"copy ends: in order", 21, false, 80000, 0x10, 20, kScan, 0, 0, -1, false, false, kPass, -1, false, false, -1},
+    {"copy ends: resend pass 1", 21, false, 80020, 0x10, 150, kScan, 0, 0, 0x8, false, false, kKept, -1, false, false, -1,
+     kSplitPass},
+    {"copy ends: copy held", 21, false, 80020, 0x10, 150, kHold, 0, 0, -1, false, false, kKept, -1, false, false, -1,
+     kCopyPass},
+    {"copy ends: copy back", 21, false, 80020, 0x10, 150, kScan, 100, 0, -1, false, false, kPass, -1, true, false, -1,
+     kCopyPass},
+    {"copy ends: second resend pass 1", 21, false, 80170, 0x10, 150, kScan, 0, 0, 0x8, false, false, kKept, -1, false,
+     false, -1, kSplitPass},
+    {"copy ends: second copy, bad END", 21, false, 80170, 0x10, 150, kScan, 100, 0, -1, false, false, kDropFrame, -1,
+     false, false, -1, kCopyPass, 0, true},
+    {"copy ends: third resend pass 1", 21, false, 80170, 0x10, 150, kScan, 0, 0, -1, false, false, kKept, -1, false, false,
+     -1, kSplitPass},
+    {"copy ends: third copy", 21, false, 80170, 0x10, 150, kScan, 100, 0, -1, false, false, kPass, -1, false, false, -1,
+     kCopyPass},
+    {"copy ends: evict", 21, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, -1},
+};
 constexpr int kResendCount = int(sizeof(kResendCases) / sizeof(kResendCases[0]));
+constexpr int kCarryCount = int(sizeof(kCarryCases) / sizeof(kCarryCases[0]));
 constexpr int kHeaderCount = int(sizeof(kHeaderCases) / sizeof(kHeaderCases[0]));
 
 class Bench {
@@ -324,6 +445,7 @@ class Bench {
   void place_cells(Packet &pk, int ncells);
   void cache_flow(int f);
   void evict_slot(int slot);
+  void refill_slot(int f);
   void fill_alert(Packet &pk, const Bits &st, const Bits &en, int action);
   void reset_pbf();
   void lose_all();
@@ -343,6 +465,7 @@ class Bench {
   std::deque<int> alert_packet;
   std::deque<Rec> ev_expect;
   std::deque<bool> ev_dirty_expect;
+  std::deque<int> held_expect;  // epochs of kept frames, in END order
   std::array<uint64_t, 9> dut_evt{}, exp_min{}, exp_max{};
   std::deque<int> free_cells_list;
   std::vector<std::array<uint8_t, 256>> cell_data = std::vector<std::array<uint8_t, 256>>(kCells);
@@ -392,6 +515,7 @@ void Bench::lose_all() {
   alert_packet.clear();
   ev_expect.clear();
   ev_dirty_expect.clear();
+  held_expect.clear();
   for (auto &p : packets) p.freed = true;
   live = 0;
   reset_pbf();
@@ -481,6 +605,22 @@ void Bench::evict_slot(int slot) {
   slot_flow[slot] = -1;
 }
 
+// A FILL of a cached flow's slot again, without an EVICT, so that only the FILL writes it
+void Bench::refill_slot(int f) {
+  FlowState &flow = flows[f];
+  Rec fill;
+  fill.type = kFill;
+  fill.slot = uint32_t(flow.slot);
+  fill.flow = uint32_t(f);
+  fill.data = random_bits();
+  Slice &s = slot_slice[flow.slot];
+  put(fill.data, kCxBlocked, 1, s.blocked);
+  put(fill.data, kCxDropValid, 1, s.drop_valid);
+  put(fill.data, kCxDropSeq, 32, s.drop_seq);
+  in.push_back(fill);
+  s.dirty = false;
+}
+
 // Alert record of a packet, a content rule named before a header-only rule
 void Bench::fill_alert(Packet &pk, const Bits &st, const Bits &en, int action) {
   bool rule_alert = get(en, kEnAlertValid, 1);
@@ -517,6 +657,8 @@ void Bench::decide(Packet &pk, const Bits &st, const Bits &en, const Slice &cur,
   int rule_act = get(en, kEnRulValid, 1) ? int(get(en, kEnRulAct, 4)) : 0;
   int verdict = mw_ref::verdict_max(rule_act & 3, ho_verdict(ho_act));
   int rank = mw_ref::verdict_rank(verdict);
+  bool tro_drop = get(st, kStAct, 3) == kDrop;
+  bool held_copy = tro_drop && get(st, kStTroReason, 4) == kRsnHeldCopy;
   uint32_t first = uint32_t(get(st, kStSeq, 32)) + ((get(st, kStFlags, 8) & 2) ? 1 : 0);
   uint32_t len = uint32_t(get(st, kStPayLen, 17));
   bool covers = tcp && has_slot && cur.drop_valid && len > 0 && uint32_t(cur.drop_seq - first) < len;
@@ -527,9 +669,11 @@ void Bench::decide(Packet &pk, const Bits &st, const Bits &en, const Slice &cur,
     pk.reason = kDropFrame;
   else if (has_slot && cur.blocked)
     pk.reason = kDropBlocked;
-  else if (get(st, kStAct, 3) == kDrop ||
+  else if ((tro_drop && !held_copy) ||
            ((get(en, kEnSetOvf, 1) || get(en, kEnChainOvf, 1)) && ((ph.fail_mode >> get(st, kStHdrGroup, 4)) & 1)))
     pk.reason = kDropFail;
+  else if (held_copy)
+    pk.reason = kDropTcp;
   else if (covers)
     pk.reason = kDropTcp;
   else if (rank != 0)
@@ -592,6 +736,12 @@ bool Bench::make_directed() {
     f = int(flows.size()) - 1;
   }
   FlowState &flow = flows[f];
+  if (c.refill) {
+    cache_flow(f);
+    refill_slot(f);
+    generated++;
+    return true;
+  }
   if (c.evict) {
     cache_flow(f);
     evict_slot(flow.slot);
@@ -606,7 +756,14 @@ bool Bench::make_directed() {
   Packet pk;
   pk.id = int(packets.size());
   pk.directed_case = &c;
-  pk.frame = build_frame(flow, c.seq, c.flags, c.payload);
+  bool split = c.pass == kSplitPass || c.pass == kCopySplitPass;
+  bool copy = c.pass == kCopyPass || c.pass == kCopySplitPass;
+  // A copy is the frame of its split pass, byte for byte
+  if (copy && !flow.split_frame.empty())
+    pk.frame = flow.split_frame;
+  else
+    pk.frame = build_frame(flow, c.seq, c.flags, c.payload);
+  if (split) flow.split_frame = pk.frame;
   int ncells = int((pk.frame.size() + 255) / 256);
   if (int(free_cells_list.size()) < ncells) return false;
   bool newflow = flow.fresh;
@@ -636,17 +793,19 @@ bool Bench::make_directed() {
   put(st, kStHdrGroup, 4, kCaseGroup[c.flow]);
   put(st, kStFlwStat, 3, newflow ? kFlwNew : kFlwHit);
   put(st, kStAct, 3, c.act);
+  put(st, kStTroReason, 4, c.tro_reason);
   put(st, kStScanOff, 14, c.act == kScan ? c.scan_off : 0);
   put(st, kStScanLen, 14, c.act == kScan ? c.payload - c.scan_off : 0);
   put(st, kStStreamOff, 32, rng());
   put(st, kStNewflow, 1, newflow);
   put(st, kStEpochChg, 1, 0);
-  put(st, kStSplit, 1, 0);
+  put(st, kStSplit, 1, split);
+  put(st, kStCopy, 1, copy);
 
   Bits en = random_bits();
   put(en, kEnHandle, 12, pk.cells[0]);
   put(en, kEnCells, 6, ncells);
-  put(en, kEnStatus, 3, mw_ref::kFstatGood);
+  put(en, kEnStatus, 3, c.bad ? mw_ref::kFstatTrunc : mw_ref::kFstatGood);
   put(en, kEnFrameLen, 14, pk.frame.size());
   put(en, kEnRulValid, 1, c.rule_act >= 0);
   put(en, kEnRulAct, 4, c.rule_act >= 0 ? c.rule_act : 0);
@@ -657,6 +816,7 @@ bool Bench::make_directed() {
   put(en, kEnRulStatic, 1, 0);
 
   pk.reason = c.reason;
+  pk.good = !c.bad;
   pk.flow = f;
   pk.commit = true;
   Slice next = slot_slice[flow.slot];
@@ -810,7 +970,8 @@ bool Bench::make_packet() {
   put(st, kStStreamOff, 32, rng());
   put(st, kStNewflow, 1, newflow);
   put(st, kStEpochChg, 1, chance(5));
-  // Held frames, split resends included, are left to mw_tro's tests
+  // No frame is held here, so no split pass leaves a carry and a random
+  // ST_TRO_COPY must not change the verdict
   put(st, kStSplit, 1, 0);
 
   Bits en = random_bits();
@@ -913,6 +1074,16 @@ void Bench::sample() {
     }
   }
 
+  // held_done at the good END of each kept frame, with its epoch
+  if (top->held_done_valid) {
+    if (held_expect.empty()) {
+      fail("held done with no kept frame");
+    } else {
+      if (top->held_done_epoch != uint32_t(held_expect.front())) fail("held done epoch");
+      held_expect.pop_front();
+    }
+  }
+
   // done pulse a cycle after each release, with the frame's epoch
   if (done_pending >= 0) {
     if (!top->done_valid) fail("no done pulse after a free");
@@ -931,17 +1102,33 @@ void Bench::sample() {
       Packet &pk = packets[r.packet];
       pk.end_in = true;
       pk.end_taken = cycle;
-      if (pk.directed_case) reason_case.push_back(pk.directed_case);
       if (pk.commit) slot_slice[flows[pk.flow].slot] = pk.next_slice;
-      exp_max[pk.reason]++;
-      if (pk.has_alert) exp_max[kAlert]++;
-      if (pk.mirror) {
-        exp_max[kMirror]++;
-        mirror_expect.push_back(pk.id);
-      }
-      if (pk.reason == kPass) {
-        pass_order.push_back(pk.id);
-        for (int c : pk.cells) req_expect.push_back(c);
+      if (pk.reason == kKept) {
+        // mw_tro moves a kept frame, so its cells go back here and must never be freed
+        held_expect.push_back(pk.epoch);
+        if (pk.has_alert) {
+          exp_max[kAlert]++;
+          exp_min[kAlert]++;
+        }
+        if (pk.mirror) fail(std::string(pk.directed_case->name) + ": a kept frame cannot be mirrored");
+        pk.freed = true;
+        live--;
+        for (int x : pk.cells) {
+          cell_owner[x] = -1;
+          free_cells_list.push_back(x);
+        }
+      } else {
+        if (pk.directed_case) reason_case.push_back(pk.directed_case);
+        exp_max[pk.reason]++;
+        if (pk.has_alert) exp_max[kAlert]++;
+        if (pk.mirror) {
+          exp_max[kMirror]++;
+          mirror_expect.push_back(pk.id);
+        }
+        if (pk.reason == kPass) {
+          pass_order.push_back(pk.id);
+          for (int c : pk.cells) req_expect.push_back(c);
+        }
       }
     }
   }
@@ -1136,6 +1323,8 @@ int Bench::run_phase(const Phase &p) {
       break;
     }
   }
+  if (!held_expect.empty()) fail(std::to_string(held_expect.size()) + " kept frames without held done");
+  held_expect.clear();
   // Mirror verdicts left without a request were dropped with every tag in use
   mirror_skipped += mirror_expect.size();
   mirror_expect.clear();
@@ -1186,6 +1375,7 @@ int main(int argc, char **argv) {
        kResendCases},
       {"header-only-mask", 53, kHeaderCount, 20, 10, 10, 5, 0, false, kDirectedFailMode, 0, false, false,
        kHeaderCases},
+      {"split-carry", 54, kCarryCount, 20, 10, 10, 5, 0, false, kDirectedFailMode, 0, false, false, kCarryCases},
   };
 #else
   const Phase phases[] = {
@@ -1200,6 +1390,7 @@ int main(int argc, char **argv) {
        kResendCases},
       {"header-only-mask", 39, kHeaderCount, 20, 10, 10, 5, 0, false, kDirectedFailMode, 0, false, false,
        kHeaderCases},
+      {"split-carry", 40, kCarryCount, 20, 10, 10, 5, 0, false, kDirectedFailMode, 0, false, false, kCarryCases},
   };
 #endif
   // +phase=NAME runs that phase alone
