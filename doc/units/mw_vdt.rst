@@ -349,7 +349,7 @@ requests come in END order with the frame's handle and length, that no mirrored 
 freed before its ``mir_done``, and that the verdicts without a request equal the
 ``VDT_MIRROR_BUSY`` count. A last phase repeats the egress-rate phase with every frame
 mirrored and each copy ending 1 to 41 cycles after its request. Egress keeps 1.000 beats a
-cycle, and 68 of 342 copies are dropped busy, because the ENDs come faster than line rate
+cycle, and 67 of 338 copies are dropped busy, because the ENDs come faster than line rate
 there and a tag stays in use until its frame has left. A second build at 8,192 slots runs one random phase. The checker
 ``mw_vdt_chk`` holds the handshakes, the ``tkeep`` rules, one reason per decision, the cell
 credit, the done pulses, the mirror request hold and that a parked frame is freed only when
@@ -368,6 +368,8 @@ only or in both passes (one copy), a drop in pass 1 with and without an earlier 
 copy with a bad END, held segments re-injected between pass 1 and the copy, and a FILL or an
 EVICT between them, which clear the carry. It also drops a sender's copy of held bytes
 (``VDT_DROP_TCP``, no alert or mirror from its header-only action) beside another drop by mw_tro
-(``VDT_DROP_FAIL``). The random phases set ``TRO_RSN_HELD_COPY`` on some of mw_tro's drops and
-``ST_TRO_COPY`` at random, which changes nothing without a split pass. Both builds run the
-directed phases, and ``+phase=NAME`` on the testbench's command line runs one phase alone.
+(``VDT_DROP_FAIL``). The random phases split 8% of the scanned TCP segments, mark one packet
+of a cached flow in five as a copy, and give ``TRO_RSN_HELD_COPY`` to some of mw_tro's drops.
+The testbench keeps the carry of each slot in its verdict table, so kept frames, carried
+verdicts and their clearing by FILL and EVICT are also checked under backpressure and across
+a reset. Both builds run the directed phases, and ``+phase=NAME`` on the testbench's command line runs one phase alone.

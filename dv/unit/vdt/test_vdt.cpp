@@ -76,10 +76,12 @@ struct Rec {
   int packet = -1;
 };
 
-// Our slice: blocked, drop sequence, static beat changed since FILL
+// Our slice: blocked, drop sequence, static beat changed since FILL, and the verdicts
+// that split passes carry to the frame's last pass
 struct Slice {
   bool blocked = false, drop_valid = false, dirty = false;
   uint32_t drop_seq = 0;
+  bool carry_mirror = false, carry_rule = false, carry_fail = false;
 };
 
 // A directed packet, or the eviction of its flow, with its outcome worked out by hand
@@ -484,6 +486,7 @@ class Bench {
   bool offer = false;
   uint64_t last_progress = 0;
   int sent_frames = 0, dropped_frames = 0, alerts_seen = 0, evicts_seen = 0;
+  int kept_frames = 0, carried = 0;  // split or held frames, and last passes that took a carry
   uint64_t beats = 0, first_beat = 0, last_beat = 0;
   uint64_t latency_min = ~0ull;  // cycles from taking an END to its first beat
 
@@ -593,6 +596,7 @@ void Bench::evict_slot(int slot) {
   ev.data = random_bits();
   in.push_back(ev);
   Slice s = slot_slice[slot];
+  s.carry_mirror = s.carry_rule = s.carry_fail = false;
   Rec out = ev;
   put(out.data, kCxBlocked, 1, s.blocked);
   put(out.data, kCxDropValid, 1, s.drop_valid);
@@ -619,6 +623,7 @@ void Bench::refill_slot(int f) {
   put(fill.data, kCxDropSeq, 32, s.drop_seq);
   in.push_back(fill);
   s.dirty = false;
+  s.carry_mirror = s.carry_rule = s.carry_fail = false;
 }
 
 // Alert record of a packet, a content rule named before a header-only rule
@@ -653,7 +658,16 @@ void Bench::fill_alert(Packet &pk, const Bits &st, const Bits &en, int action) {
 void Bench::decide(Packet &pk, const Bits &st, const Bits &en, const Slice &cur, bool has_slot, bool tcp) {
   bool good = get(en, kEnStatus, 3) == mw_ref::kFstatGood;
   int pstat = int(get(st, kStPstat, 3));
-  int ho_act = get(st, kStHoValid, 1) ? int(get(st, kStHoAct, 4)) : 0;
+  bool split = get(st, kStSplit, 1);
+  bool held = get(st, kStAct, 3) == kHold || split;
+  bool copy = get(st, kStCopy, 1);
+  bool last = copy && !held;
+  // A split pass leaves the header-only action to the frame's last pass
+  int ho_act = (get(st, kStHoValid, 1) && !split) ? int(get(st, kStHoAct, 4)) : 0;
+  bool carry_mirror = last && cur.carry_mirror;
+  bool carry_rule = last && cur.carry_rule;
+  bool carry_fail = last && cur.carry_fail;
+  if (good && (carry_mirror || carry_rule || carry_fail)) carried++;
   int rule_act = get(en, kEnRulValid, 1) ? int(get(en, kEnRulAct, 4)) : 0;
   int verdict = mw_ref::verdict_max(rule_act & 3, ho_verdict(ho_act));
   int rank = mw_ref::verdict_rank(verdict);
@@ -667,13 +681,17 @@ void Bench::decide(Packet &pk, const Bits &st, const Bits &en, const Slice &cur,
   pk.good = good;
   if (!good)
     pk.reason = kDropFrame;
+  else if (held && !split)
+    pk.reason = kKept;
   else if (has_slot && cur.blocked)
     pk.reason = kDropBlocked;
-  else if ((tro_drop && !held_copy) ||
+  else if ((tro_drop && !held_copy) || carry_fail ||
            ((get(en, kEnSetOvf, 1) || get(en, kEnChainOvf, 1)) && ((ph.fail_mode >> get(st, kStHdrGroup, 4)) & 1)))
     pk.reason = kDropFail;
   else if (held_copy)
     pk.reason = kDropTcp;
+  else if (carry_rule)
+    pk.reason = kDropRule;
   else if (covers)
     pk.reason = kDropTcp;
   else if (rank != 0)
@@ -685,22 +703,35 @@ void Bench::decide(Packet &pk, const Bits &st, const Bits &en, const Slice &cur,
 
   Slice s = cur;
   if (get(st, kStNewflow, 1) || get(st, kStEpochChg, 1) || get(en, kEnRulStatic, 1)) s.dirty = true;
-  if (good && rank == 2) s.blocked = true;
+  if (good && pk.reason != kKept && rank == 2) s.blocked = true;
   // mw_tro drops are never scanned, so a scanned fail drop is an overflow
   if (good && (pk.reason == kDropRule || pk.reason == kDropFail) && tcp && scanned && !cur.drop_valid) {
     s.drop_valid = true;
     s.drop_seq = first + uint32_t(get(st, kStScanOff, 14));
   }
-  pk.commit = has_slot;
-  pk.next_slice = s;
 
   // Alert record, a content rule before a header-only rule
   bool rule_alert = get(en, kEnAlertValid, 1);
   bool ho_alert = (ho_act & 4) != 0;
   // Only frames that reach the rule verdict make an alert or a mirror request
   bool verdict_row = pk.reason == kDropRule || pk.reason == kDropParse || pk.reason == kPass;
-  pk.mirror = verdict_row && ((rule_act | ho_act) & 8);
+  bool mirror_bit = ((rule_act | ho_act) & 8) != 0;
+  pk.mirror = verdict_row && (mirror_bit || carry_mirror);
   pk.has_alert = verdict_row && (rule_alert || ho_alert);
+
+  // A good split pass keeps the frame and adds its verdict to the carry, and any other
+  // copy that is not kept ends the carry
+  if (good && split) {
+    s.carry_mirror = s.carry_mirror || (verdict_row && mirror_bit);
+    s.carry_rule = s.carry_rule || pk.reason == kDropRule;
+    s.carry_fail = s.carry_fail || pk.reason == kDropFail;
+    pk.reason = kKept;
+    pk.mirror = false;
+  } else if (copy && !(good && held)) {
+    s.carry_mirror = s.carry_rule = s.carry_fail = false;
+  }
+  pk.commit = has_slot;
+  pk.next_slice = s;
   if (pk.has_alert) fill_alert(pk, st, en, (rank == 2 ? 2 : rank == 1 ? 1 : 0) | ((rule_act | ho_act) & 0xC));
 }
 
@@ -970,9 +1001,10 @@ bool Bench::make_packet() {
   put(st, kStStreamOff, 32, rng());
   put(st, kStNewflow, 1, newflow);
   put(st, kStEpochChg, 1, chance(5));
-  // No frame is held here, so no split pass leaves a carry and a random
-  // ST_TRO_COPY must not change the verdict
-  put(st, kStSplit, 1, 0);
+  // Split passes of scanned TCP segments, and copies with no split pass in between, so the
+  // carry is checked against the verdict table and not the order that mw_tro keeps
+  put(st, kStSplit, 1, f >= 0 && flow->tcp && act == kScan && chance(8));
+  put(st, kStCopy, 1, f >= 0 && !ph.clean && chance(20));
 
   Bits en = random_bits();
   put(en, kEnHandle, 12, pk.cells[0]);
@@ -1106,11 +1138,12 @@ void Bench::sample() {
       if (pk.reason == kKept) {
         // mw_tro moves a kept frame, so its cells go back here and must never be freed
         held_expect.push_back(pk.epoch);
+        kept_frames++;
         if (pk.has_alert) {
           exp_max[kAlert]++;
           exp_min[kAlert]++;
         }
-        if (pk.mirror) fail(std::string(pk.directed_case->name) + ": a kept frame cannot be mirrored");
+        if (pk.mirror) fail("packet " + std::to_string(pk.id) + " is kept and cannot be mirrored");
         pk.freed = true;
         live--;
         for (int x : pk.cells) {
@@ -1296,6 +1329,7 @@ int Bench::run_phase(const Phase &p) {
   last_progress = cycle;
   uint64_t limit = cycle + 3000000;
   sent_frames = dropped_frames = alerts_seen = evicts_seen = 0;
+  kept_frames = carried = 0;
   beats = 0;
   latency_min = ~0ull;
   while (cycle < limit) {
@@ -1341,14 +1375,15 @@ int Bench::run_phase(const Phase &p) {
            std::to_string(exp_max[i]));
   }
   if (int(free_cells_list.size()) != kCells) fail("cells not returned: " + std::to_string(kCells - free_cells_list.size()));
-  std::printf("  [%s] %d packets, %d sent, %d dropped, %d alerts, %d evictions; pass %llu rule %llu blocked %llu "
-              "frame %llu parse %llu fail %llu tcp %llu mirror %llu, %s\n",
-              p.name.c_str(), generated, sent_frames, dropped_frames, alerts_seen, evicts_seen,
+  std::printf("  [%s] %d packets, %d sent, %d dropped, %d kept, %d alerts, %d evictions; pass %llu rule %llu "
+              "blocked %llu frame %llu parse %llu fail %llu tcp %llu mirror %llu, %s\n",
+              p.name.c_str(), generated, sent_frames, dropped_frames, kept_frames, alerts_seen, evicts_seen,
               (unsigned long long)dut_evt[kPass], (unsigned long long)dut_evt[kDropRule],
               (unsigned long long)dut_evt[kDropBlocked], (unsigned long long)dut_evt[kDropFrame],
               (unsigned long long)dut_evt[kDropParse], (unsigned long long)dut_evt[kDropFail],
               (unsigned long long)dut_evt[kDropTcp], (unsigned long long)dut_evt[kMirror],
               errors == errors_before ? "ok" : "FAILED");
+  if (carried) std::printf("  [%s] %d last passes took a carried verdict\n", p.name.c_str(), carried);
   if (p.clean) {
     double rate = beats ? double(beats) / double(last_beat - first_beat + 1) : 0.0;
     std::printf("  [%s] egress %.3f beats a cycle over %llu beats, END to first beat at least %llu cycles\n",
