@@ -28,18 +28,21 @@ constexpr int kStHandle = 0, kStCells = 12, kStEpoch = 19, kStPstat = 27, kStFlo
 constexpr int kStKey = 32, kStFrameLen = 336, kStPayOff = 352, kStPayLen = 361, kStHash1 = 384;
 constexpr int kStHash2 = 416, kStSeq = 448, kStFlags = 480;
 constexpr int kStHoAct = 494, kStHoRule = 498, kStHoValid = 510;
-constexpr int kStFlwStat = 712, kStAct = 716, kStScanOff = 725, kStScanLen = 739, kStStreamOff = 753;
-constexpr int kStNewflow = 785, kStEpochChg = 786, kStSplit = 787;
+constexpr int kStFlwStat = 712, kStAct = 716, kStTroReason = 721, kStScanOff = 725, kStScanLen = 739;
+constexpr int kStStreamOff = 753, kStNewflow = 785, kStEpochChg = 786, kStSplit = 787, kStCopy = 788;
 constexpr int kEnHandle = 0, kEnCells = 12, kEnStatus = 18, kEnFrameLen = 21, kEnRulAct = 40;
 constexpr int kEnRulRule = 44, kEnRulValid = 59, kEnAlertValid = 61, kEnAlertRule = 64;
 constexpr int kEnChainOvf = 35, kEnSetOvf = 60, kEnRulStatic = 62, kStHdrGroup = 512;
 constexpr int kCxBlocked = 597, kCxDropValid = 598, kCxDropSeq = 599;
 constexpr int kFlwHit = 0, kFlwFilled = 1, kFlwNew = 2, kFlwFull = 3, kFlwDramErr = 4, kFlwNone = 5;
-constexpr int kScan = 0, kNoscan = 1, kDrop = 2;
+constexpr int kScan = 0, kNoscan = 1, kDrop = 2, kHold = 3;
+constexpr int kRsnOoo = 1, kRsnHeldCopy = 6;
 constexpr int kCells = 4096;
 
 // Event bits and reasons
 enum { kPass, kDropRule, kDropBlocked, kDropFrame, kDropParse, kDropFail, kAlert, kMirror, kDropTcp };
+// A held frame or split pass: mw_tro keeps the frame, and no reason is counted
+constexpr int kKept = -1;
 const char *kEventName[9] = {"pass", "rule", "blocked", "frame", "parse", "fail", "alert", "mirror", "tcp"};
 
 using Bits = std::array<uint32_t, 32>;
@@ -73,10 +76,12 @@ struct Rec {
   int packet = -1;
 };
 
-// Our slice: blocked, drop sequence, static beat changed since FILL
+// Our slice: blocked, drop sequence, static beat changed since FILL, and the verdicts
+// that split passes carry to the frame's last pass
 struct Slice {
   bool blocked = false, drop_valid = false, dirty = false;
   uint32_t drop_seq = 0;
+  bool carry_mirror = false, carry_rule = false, carry_fail = false;
 };
 
 // A directed packet, or the eviction of its flow, with its outcome worked out by hand
@@ -98,7 +103,14 @@ struct Case {
   bool mirror;
   bool blocked;   // slice after the packet
   int64_t drop_seq;  // -1 for none
+  int pass = 0;      // kOnePass, kSplitPass, kCopyPass or kCopySplitPass
+  int tro_reason = 0;  // ST_TRO_REASON
+  bool bad = false;    // END status not good
+  bool refill = false;  // no packet: a FILL of the flow's own slot from its slice
 };
+
+// ST_TRO_SPLIT and ST_TRO_COPY of a directed packet
+enum { kOnePass, kSplitPass, kCopyPass, kCopySplitPass };
 
 struct FlowState {
   mw_ref::FlowKey key;
@@ -108,6 +120,7 @@ struct FlowState {
   Slice dram;
   uint32_t next_seq = 0;
   bool fresh = true;
+  std::vector<uint8_t> split_frame;  // the frame of the last split pass, for its copies
 };
 
 struct Packet {
@@ -236,9 +249,10 @@ int ho_verdict(int ho_act) { return (ho_act & 2) ? 2 : (ho_act & 1) ? 1 : 0; }
 
 // Directed flows: TCP or UDP, and rule group. Group 3 fails closed, the others open.
 constexpr uint32_t kDirectedFailMode = 0x0008;
-const bool kCaseTcp[] = {true, true, true, true, true, false, true, true, true, true, true, true, true};
-const int kCaseGroup[] = {3, 3, 4, 3, 3, 3, 3, 5, 5, 5, 5, 5, 5};
-constexpr int kCaseFlows = 13;
+const bool kCaseTcp[] = {true, true, true, true, true, false, true, true, true, true, true,
+                         true, true, true, true, true, true, true, true, true, true, true};
+const int kCaseGroup[] = {3, 3, 4, 3, 3, 3, 3, 5, 5, 5, 5, 5, 5, 2, 2, 2, 2, 3, 2, 2, 2, 2};
+constexpr int kCaseFlows = 22;
 
 // Each packet's verdict, alert action byte and slice follow from the verdict table by
 // hand. Actions: 1 drop, 2 block, 3 both, 4 alert, 8 mirror.
@@ -297,7 +311,116 @@ const Case kHeaderCases[] = {
     {"header drop and alert", 12, false, 9970, 0x10, 20, kScan, 0, 5, -1, false, false, kDropRule, 0x05, false, false, 9970},
     {"header drop and alert: evict", 12, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, 9970},
 };
+// Split resends: the verdicts of kept split passes reach the frame's last pass (ST_TRO_COPY).
+// The segments follow the mw_tro unit document, so next and the held entries add up, but only
+// the START fields matter here.
+const Case kCarryCases[] = {
+    // Mirror in pass 1 only: the copy is forwarded and mirrored once
+    {"mirror: in order", 13, false, 9980, 0x10, 20, kScan, 0, 0, -1, false, false, kPass, -1, false, false, -1},
+    {"mirror: held segment", 13, false, 10050, 0x10, 50, kHold, 0, 0, -1, false, false, kKept, -1, false, false, -1},
+    {"mirror: resend pass 1", 13, false, 10000, 0x10, 150, kScan, 0, 0, 0xC, false, false, kKept, 0x0C, false, false, -1,
+     kSplitPass},
+    {"mirror: held segment back", 13, false, 10050, 0x10, 50, kScan, 0, 0, -1, false, false, kPass, -1, false, false, -1},
+    {"mirror: resend copy", 13, false, 10000, 0x10, 150, kScan, 100, 0, -1, false, false, kPass, -1, true, false, -1,
+     kCopyPass},
+    // Both passes mirror: still one copy
+    {"mirror twice: resend pass 1", 13, false, 10150, 0x10, 150, kScan, 0, 0, 0x8, false, false, kKept, -1, false, false,
+     -1, kSplitPass},
+    {"mirror twice: resend copy", 13, false, 10150, 0x10, 150, kScan, 100, 0, 0x8, false, false, kPass, -1, true, false,
+     -1, kCopyPass},
+    // The last pass ended the carry
+    {"mirror: later copy", 13, false, 10300, 0x10, 20, kNoscan, 0, 0, -1, false, false, kPass, -1, false, false, -1,
+     kCopyPass},
+    {"mirror: evict", 13, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, -1},
+    // Drop in pass 1 while an earlier drop sequence is saved: the copy is dropped by rule
+    {"saved drop: rule drop", 14, false, 19940, 0x10, 20, kScan, 0, 0, 5, false, false, kDropRule, 0x05, false, false,
+     19940},
+    {"saved drop: in order", 14, false, 19960, 0x10, 40, kScan, 0, 0, -1, false, false, kPass, -1, false, false, 19940},
+    {"saved drop: held segment", 14, false, 20050, 0x10, 50, kHold, 0, 0, -1, false, false, kKept, -1, false, false,
+     19940},
+    {"saved drop: resend pass 1", 14, false, 20000, 0x10, 150, kScan, 0, 0, 5, false, false, kKept, 0x05, false, false,
+     19940, kSplitPass},
+    {"saved drop: held segment back", 14, false, 20050, 0x10, 50, kScan, 0, 0, -1, false, false, kPass, -1, false, false,
+     19940},
+    {"saved drop: resend copy", 14, false, 20000, 0x10, 150, kScan, 100, 0, -1, false, false, kDropRule, -1, false, false,
+     19940, kCopyPass},
+    {"saved drop: evict", 14, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, 19940},
+    // Drop in pass 1 with no earlier drop sequence: pass 1 saves one, and the copy that
+    // covers it counts the rule drop
+    {"first drop: in order", 15, false, 30000, 0x10, 20, kScan, 0, 0, -1, false, false, kPass, -1, false, false, -1},
+    {"first drop: resend pass 1", 15, false, 30020, 0x10, 150, kScan, 0, 0, 1, false, false, kKept, -1, false, false,
+     30020, kSplitPass},
+    {"first drop: resend copy", 15, false, 30020, 0x10, 150, kScan, 100, 0, -1, false, false, kDropRule, -1, false, false,
+     30020, kCopyPass},
+    {"first drop: sender's resend", 15, false, 30020, 0x10, 150, kNoscan, 0, 0, -1, false, false, kDropTcp, -1, false,
+     false, 30020},
+    {"first drop: evict", 15, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, 30020},
+    // Split twice: mirror in pass 1, drop in pass 2, both reach the last pass
+    {"split twice: in order", 16, false, 580, 0x10, 20, kScan, 0, 0, -1, false, false, kPass, -1, false, false, -1},
+    {"split twice: held 650", 16, false, 650, 0x10, 50, kHold, 0, 0, -1, false, false, kKept, -1, false, false, -1},
+    {"split twice: held 750", 16, false, 750, 0x10, 50, kHold, 0, 0, -1, false, false, kKept, -1, false, false, -1},
+    {"split twice: resend pass 1", 16, false, 600, 0x10, 250, kScan, 0, 0, 0x8, false, false, kKept, -1, false, false, -1,
+     kSplitPass},
+    {"split twice: 650 back", 16, false, 650, 0x10, 50, kScan, 0, 0, -1, false, false, kPass, -1, false, false, -1},
+    {"split twice: 750 held again", 16, false, 750, 0x10, 50, kHold, 0, 0, -1, false, false, kKept, -1, false, false, -1},
+    {"split twice: copy split again", 16, false, 600, 0x10, 250, kScan, 100, 0, 1, false, false, kKept, -1, false, false,
+     700, kCopySplitPass},
+    {"split twice: 750 back", 16, false, 750, 0x10, 50, kScan, 0, 0, -1, false, false, kPass, -1, false, false, 700},
+    {"split twice: last copy", 16, false, 600, 0x10, 250, kScan, 200, 0, -1, false, false, kDropRule, -1, true, false, 700,
+     kCopyPass},
+    {"split twice: evict", 16, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, 700},
+    // Fail closed: a set overflow in pass 1 drops the copy ahead of its own alert and mirror
+    {"fail closed: in order", 17, false, 40000, 0x10, 20, kScan, 0, 0, -1, false, false, kPass, -1, false, false, -1},
+    {"fail closed: resend pass 1", 17, false, 40020, 0x10, 150, kScan, 0, 0, 0x8, false, true, kKept, -1, false, false,
+     40020, kSplitPass},
+    {"fail closed: resend copy", 17, false, 40020, 0x10, 150, kScan, 100, 0, 0xC, false, false, kDropFail, -1, false,
+     false, 40020, kCopyPass},
+    {"fail closed: evict", 17, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, 40020},
+    // A sender's copy of held bytes dropped by mw_tro: an ordering drop, no alert or mirror
+    {"held copy: in order", 18, false, 50000, 0x10, 20, kScan, 0, 0, -1, false, false, kPass, -1, false, false, -1},
+    {"held copy: held", 18, false, 50050, 0x10, 50, kHold, 0, 0, -1, false, false, kKept, -1, false, false, -1},
+    {"held copy: sender's copy", 18, false, 50050, 0x10, 50, kDrop, 0, 0xC, -1, false, false, kDropTcp, -1, false, false,
+     -1, kOnePass, kRsnHeldCopy},
+    {"held copy: gap dropped", 18, false, 50200, 0x10, 10, kDrop, 0, 0, -1, false, false, kDropFail, -1, false, false, -1,
+     kOnePass, kRsnOoo},
+    {"held copy: evict", 18, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, -1},
+    // An EVICT between pass 1 and the copy ends the carry
+    {"evict clears: in order", 19, false, 60000, 0x10, 20, kScan, 0, 0, -1, false, false, kPass, -1, false, false, -1},
+    {"evict clears: resend pass 1", 19, false, 60020, 0x10, 150, kScan, 0, 0, 0x9, false, false, kKept, -1, false, false,
+     60020, kSplitPass},
+    {"evict clears: evict", 19, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, 60020},
+    {"evict clears: resend copy", 19, false, 60020, 0x10, 150, kScan, 100, 0, -1, false, false, kDropTcp, -1, false, false,
+     60020, kCopyPass},
+    {"evict clears: evict again", 19, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, 60020},
+    // A FILL alone ends it too
+    {"fill clears: in order", 20, false, 70000, 0x10, 20, kScan, 0, 0, -1, false, false, kPass, -1, false, false, -1},
+    {"fill clears: resend pass 1", 20, false, 70020, 0x10, 150, kScan, 0, 0, 0x9, false, false, kKept, -1, false, false,
+     70020, kSplitPass},
+    {"fill clears: fill", 20, false, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, 70020, kOnePass, 0, false,
+     true},
+    {"fill clears: resend copy", 20, false, 70020, 0x10, 150, kScan, 100, 0, -1, false, false, kDropTcp, -1, false, false,
+     70020, kCopyPass},
+    {"fill clears: evict", 20, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, 70020},
+    // A copy that is held again keeps the carry, and a copy with a bad END ends it
+    {"copy ends: in order", 21, false, 80000, 0x10, 20, kScan, 0, 0, -1, false, false, kPass, -1, false, false, -1},
+    {"copy ends: resend pass 1", 21, false, 80020, 0x10, 150, kScan, 0, 0, 0x8, false, false, kKept, -1, false, false, -1,
+     kSplitPass},
+    {"copy ends: copy held", 21, false, 80020, 0x10, 150, kHold, 0, 0, -1, false, false, kKept, -1, false, false, -1,
+     kCopyPass},
+    {"copy ends: copy back", 21, false, 80020, 0x10, 150, kScan, 100, 0, -1, false, false, kPass, -1, true, false, -1,
+     kCopyPass},
+    {"copy ends: second resend pass 1", 21, false, 80170, 0x10, 150, kScan, 0, 0, 0x8, false, false, kKept, -1, false,
+     false, -1, kSplitPass},
+    {"copy ends: second copy, bad END", 21, false, 80170, 0x10, 150, kScan, 100, 0, -1, false, false, kDropFrame, -1,
+     false, false, -1, kCopyPass, 0, true},
+    {"copy ends: third resend pass 1", 21, false, 80170, 0x10, 150, kScan, 0, 0, -1, false, false, kKept, -1, false, false,
+     -1, kSplitPass},
+    {"copy ends: third copy", 21, false, 80170, 0x10, 150, kScan, 100, 0, -1, false, false, kPass, -1, false, false, -1,
+     kCopyPass},
+    {"copy ends: evict", 21, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, -1},
+};
 constexpr int kResendCount = int(sizeof(kResendCases) / sizeof(kResendCases[0]));
+constexpr int kCarryCount = int(sizeof(kCarryCases) / sizeof(kCarryCases[0]));
 constexpr int kHeaderCount = int(sizeof(kHeaderCases) / sizeof(kHeaderCases[0]));
 
 class Bench {
@@ -324,6 +447,7 @@ class Bench {
   void place_cells(Packet &pk, int ncells);
   void cache_flow(int f);
   void evict_slot(int slot);
+  void refill_slot(int f);
   void fill_alert(Packet &pk, const Bits &st, const Bits &en, int action);
   void reset_pbf();
   void lose_all();
@@ -343,6 +467,7 @@ class Bench {
   std::deque<int> alert_packet;
   std::deque<Rec> ev_expect;
   std::deque<bool> ev_dirty_expect;
+  std::deque<int> held_expect;  // epochs of kept frames, in END order
   std::array<uint64_t, 9> dut_evt{}, exp_min{}, exp_max{};
   std::deque<int> free_cells_list;
   std::vector<std::array<uint8_t, 256>> cell_data = std::vector<std::array<uint8_t, 256>>(kCells);
@@ -361,6 +486,7 @@ class Bench {
   bool offer = false;
   uint64_t last_progress = 0;
   int sent_frames = 0, dropped_frames = 0, alerts_seen = 0, evicts_seen = 0;
+  int kept_frames = 0, carried = 0;  // split or held frames, and last passes that took a carry
   uint64_t beats = 0, first_beat = 0, last_beat = 0;
   uint64_t latency_min = ~0ull;  // cycles from taking an END to its first beat
 
@@ -392,6 +518,7 @@ void Bench::lose_all() {
   alert_packet.clear();
   ev_expect.clear();
   ev_dirty_expect.clear();
+  held_expect.clear();
   for (auto &p : packets) p.freed = true;
   live = 0;
   reset_pbf();
@@ -469,6 +596,7 @@ void Bench::evict_slot(int slot) {
   ev.data = random_bits();
   in.push_back(ev);
   Slice s = slot_slice[slot];
+  s.carry_mirror = s.carry_rule = s.carry_fail = false;
   Rec out = ev;
   put(out.data, kCxBlocked, 1, s.blocked);
   put(out.data, kCxDropValid, 1, s.drop_valid);
@@ -479,6 +607,23 @@ void Bench::evict_slot(int slot) {
   flows[victim].dram = s;
   flows[victim].slot = -1;
   slot_flow[slot] = -1;
+}
+
+// A FILL of a cached flow's slot again, without an EVICT, so that only the FILL writes it
+void Bench::refill_slot(int f) {
+  FlowState &flow = flows[f];
+  Rec fill;
+  fill.type = kFill;
+  fill.slot = uint32_t(flow.slot);
+  fill.flow = uint32_t(f);
+  fill.data = random_bits();
+  Slice &s = slot_slice[flow.slot];
+  put(fill.data, kCxBlocked, 1, s.blocked);
+  put(fill.data, kCxDropValid, 1, s.drop_valid);
+  put(fill.data, kCxDropSeq, 32, s.drop_seq);
+  in.push_back(fill);
+  s.dirty = false;
+  s.carry_mirror = s.carry_rule = s.carry_fail = false;
 }
 
 // Alert record of a packet, a content rule named before a header-only rule
@@ -513,10 +658,21 @@ void Bench::fill_alert(Packet &pk, const Bits &st, const Bits &en, int action) {
 void Bench::decide(Packet &pk, const Bits &st, const Bits &en, const Slice &cur, bool has_slot, bool tcp) {
   bool good = get(en, kEnStatus, 3) == mw_ref::kFstatGood;
   int pstat = int(get(st, kStPstat, 3));
-  int ho_act = get(st, kStHoValid, 1) ? int(get(st, kStHoAct, 4)) : 0;
+  bool split = get(st, kStSplit, 1);
+  bool held = get(st, kStAct, 3) == kHold || split;
+  bool copy = get(st, kStCopy, 1);
+  bool last = copy && !held;
+  // A split pass leaves the header-only action to the frame's last pass
+  int ho_act = (get(st, kStHoValid, 1) && !split) ? int(get(st, kStHoAct, 4)) : 0;
+  bool carry_mirror = last && cur.carry_mirror;
+  bool carry_rule = last && cur.carry_rule;
+  bool carry_fail = last && cur.carry_fail;
+  if (good && (carry_mirror || carry_rule || carry_fail)) carried++;
   int rule_act = get(en, kEnRulValid, 1) ? int(get(en, kEnRulAct, 4)) : 0;
   int verdict = mw_ref::verdict_max(rule_act & 3, ho_verdict(ho_act));
   int rank = mw_ref::verdict_rank(verdict);
+  bool tro_drop = get(st, kStAct, 3) == kDrop;
+  bool held_copy = tro_drop && get(st, kStTroReason, 4) == kRsnHeldCopy;
   uint32_t first = uint32_t(get(st, kStSeq, 32)) + ((get(st, kStFlags, 8) & 2) ? 1 : 0);
   uint32_t len = uint32_t(get(st, kStPayLen, 17));
   bool covers = tcp && has_slot && cur.drop_valid && len > 0 && uint32_t(cur.drop_seq - first) < len;
@@ -525,11 +681,17 @@ void Bench::decide(Packet &pk, const Bits &st, const Bits &en, const Slice &cur,
   pk.good = good;
   if (!good)
     pk.reason = kDropFrame;
+  else if (held && !split)
+    pk.reason = kKept;
   else if (has_slot && cur.blocked)
     pk.reason = kDropBlocked;
-  else if (get(st, kStAct, 3) == kDrop ||
+  else if ((tro_drop && !held_copy) || carry_fail ||
            ((get(en, kEnSetOvf, 1) || get(en, kEnChainOvf, 1)) && ((ph.fail_mode >> get(st, kStHdrGroup, 4)) & 1)))
     pk.reason = kDropFail;
+  else if (held_copy)
+    pk.reason = kDropTcp;
+  else if (carry_rule)
+    pk.reason = kDropRule;
   else if (covers)
     pk.reason = kDropTcp;
   else if (rank != 0)
@@ -541,22 +703,35 @@ void Bench::decide(Packet &pk, const Bits &st, const Bits &en, const Slice &cur,
 
   Slice s = cur;
   if (get(st, kStNewflow, 1) || get(st, kStEpochChg, 1) || get(en, kEnRulStatic, 1)) s.dirty = true;
-  if (good && rank == 2) s.blocked = true;
+  if (good && pk.reason != kKept && rank == 2) s.blocked = true;
   // mw_tro drops are never scanned, so a scanned fail drop is an overflow
   if (good && (pk.reason == kDropRule || pk.reason == kDropFail) && tcp && scanned && !cur.drop_valid) {
     s.drop_valid = true;
     s.drop_seq = first + uint32_t(get(st, kStScanOff, 14));
   }
-  pk.commit = has_slot;
-  pk.next_slice = s;
 
   // Alert record, a content rule before a header-only rule
   bool rule_alert = get(en, kEnAlertValid, 1);
   bool ho_alert = (ho_act & 4) != 0;
   // Only frames that reach the rule verdict make an alert or a mirror request
   bool verdict_row = pk.reason == kDropRule || pk.reason == kDropParse || pk.reason == kPass;
-  pk.mirror = verdict_row && ((rule_act | ho_act) & 8);
+  bool mirror_bit = ((rule_act | ho_act) & 8) != 0;
+  pk.mirror = verdict_row && (mirror_bit || carry_mirror);
   pk.has_alert = verdict_row && (rule_alert || ho_alert);
+
+  // A good split pass keeps the frame and adds its verdict to the carry, and any other
+  // copy that is not kept ends the carry
+  if (good && split) {
+    s.carry_mirror = s.carry_mirror || (verdict_row && mirror_bit);
+    s.carry_rule = s.carry_rule || pk.reason == kDropRule;
+    s.carry_fail = s.carry_fail || pk.reason == kDropFail;
+    pk.reason = kKept;
+    pk.mirror = false;
+  } else if (copy && !(good && held)) {
+    s.carry_mirror = s.carry_rule = s.carry_fail = false;
+  }
+  pk.commit = has_slot;
+  pk.next_slice = s;
   if (pk.has_alert) fill_alert(pk, st, en, (rank == 2 ? 2 : rank == 1 ? 1 : 0) | ((rule_act | ho_act) & 0xC));
 }
 
@@ -592,6 +767,12 @@ bool Bench::make_directed() {
     f = int(flows.size()) - 1;
   }
   FlowState &flow = flows[f];
+  if (c.refill) {
+    cache_flow(f);
+    refill_slot(f);
+    generated++;
+    return true;
+  }
   if (c.evict) {
     cache_flow(f);
     evict_slot(flow.slot);
@@ -606,7 +787,14 @@ bool Bench::make_directed() {
   Packet pk;
   pk.id = int(packets.size());
   pk.directed_case = &c;
-  pk.frame = build_frame(flow, c.seq, c.flags, c.payload);
+  bool split = c.pass == kSplitPass || c.pass == kCopySplitPass;
+  bool copy = c.pass == kCopyPass || c.pass == kCopySplitPass;
+  // A copy is the frame of its split pass, byte for byte
+  if (copy && !flow.split_frame.empty())
+    pk.frame = flow.split_frame;
+  else
+    pk.frame = build_frame(flow, c.seq, c.flags, c.payload);
+  if (split) flow.split_frame = pk.frame;
   int ncells = int((pk.frame.size() + 255) / 256);
   if (int(free_cells_list.size()) < ncells) return false;
   bool newflow = flow.fresh;
@@ -636,17 +824,19 @@ bool Bench::make_directed() {
   put(st, kStHdrGroup, 4, kCaseGroup[c.flow]);
   put(st, kStFlwStat, 3, newflow ? kFlwNew : kFlwHit);
   put(st, kStAct, 3, c.act);
+  put(st, kStTroReason, 4, c.tro_reason);
   put(st, kStScanOff, 14, c.act == kScan ? c.scan_off : 0);
   put(st, kStScanLen, 14, c.act == kScan ? c.payload - c.scan_off : 0);
   put(st, kStStreamOff, 32, rng());
   put(st, kStNewflow, 1, newflow);
   put(st, kStEpochChg, 1, 0);
-  put(st, kStSplit, 1, 0);
+  put(st, kStSplit, 1, split);
+  put(st, kStCopy, 1, copy);
 
   Bits en = random_bits();
   put(en, kEnHandle, 12, pk.cells[0]);
   put(en, kEnCells, 6, ncells);
-  put(en, kEnStatus, 3, mw_ref::kFstatGood);
+  put(en, kEnStatus, 3, c.bad ? mw_ref::kFstatTrunc : mw_ref::kFstatGood);
   put(en, kEnFrameLen, 14, pk.frame.size());
   put(en, kEnRulValid, 1, c.rule_act >= 0);
   put(en, kEnRulAct, 4, c.rule_act >= 0 ? c.rule_act : 0);
@@ -657,6 +847,7 @@ bool Bench::make_directed() {
   put(en, kEnRulStatic, 1, 0);
 
   pk.reason = c.reason;
+  pk.good = !c.bad;
   pk.flow = f;
   pk.commit = true;
   Slice next = slot_slice[flow.slot];
@@ -810,8 +1001,10 @@ bool Bench::make_packet() {
   put(st, kStStreamOff, 32, rng());
   put(st, kStNewflow, 1, newflow);
   put(st, kStEpochChg, 1, chance(5));
-  // Held frames, split resends included, are left to mw_tro's tests
-  put(st, kStSplit, 1, 0);
+  // Split passes of scanned TCP segments, and copies with no split pass in between, so the
+  // carry is checked against the verdict table and not the order that mw_tro keeps
+  put(st, kStSplit, 1, f >= 0 && flow->tcp && act == kScan && chance(8));
+  put(st, kStCopy, 1, f >= 0 && !ph.clean && chance(20));
 
   Bits en = random_bits();
   put(en, kEnHandle, 12, pk.cells[0]);
@@ -913,6 +1106,16 @@ void Bench::sample() {
     }
   }
 
+  // held_done at the good END of each kept frame, with its epoch
+  if (top->held_done_valid) {
+    if (held_expect.empty()) {
+      fail("held done with no kept frame");
+    } else {
+      if (top->held_done_epoch != uint32_t(held_expect.front())) fail("held done epoch");
+      held_expect.pop_front();
+    }
+  }
+
   // done pulse a cycle after each release, with the frame's epoch
   if (done_pending >= 0) {
     if (!top->done_valid) fail("no done pulse after a free");
@@ -931,17 +1134,34 @@ void Bench::sample() {
       Packet &pk = packets[r.packet];
       pk.end_in = true;
       pk.end_taken = cycle;
-      if (pk.directed_case) reason_case.push_back(pk.directed_case);
       if (pk.commit) slot_slice[flows[pk.flow].slot] = pk.next_slice;
-      exp_max[pk.reason]++;
-      if (pk.has_alert) exp_max[kAlert]++;
-      if (pk.mirror) {
-        exp_max[kMirror]++;
-        mirror_expect.push_back(pk.id);
-      }
-      if (pk.reason == kPass) {
-        pass_order.push_back(pk.id);
-        for (int c : pk.cells) req_expect.push_back(c);
+      if (pk.reason == kKept) {
+        // mw_tro moves a kept frame, so its cells go back here and must never be freed
+        held_expect.push_back(pk.epoch);
+        kept_frames++;
+        if (pk.has_alert) {
+          exp_max[kAlert]++;
+          exp_min[kAlert]++;
+        }
+        if (pk.mirror) fail("packet " + std::to_string(pk.id) + " is kept and cannot be mirrored");
+        pk.freed = true;
+        live--;
+        for (int x : pk.cells) {
+          cell_owner[x] = -1;
+          free_cells_list.push_back(x);
+        }
+      } else {
+        if (pk.directed_case) reason_case.push_back(pk.directed_case);
+        exp_max[pk.reason]++;
+        if (pk.has_alert) exp_max[kAlert]++;
+        if (pk.mirror) {
+          exp_max[kMirror]++;
+          mirror_expect.push_back(pk.id);
+        }
+        if (pk.reason == kPass) {
+          pass_order.push_back(pk.id);
+          for (int c : pk.cells) req_expect.push_back(c);
+        }
       }
     }
   }
@@ -1109,6 +1329,7 @@ int Bench::run_phase(const Phase &p) {
   last_progress = cycle;
   uint64_t limit = cycle + 3000000;
   sent_frames = dropped_frames = alerts_seen = evicts_seen = 0;
+  kept_frames = carried = 0;
   beats = 0;
   latency_min = ~0ull;
   while (cycle < limit) {
@@ -1136,6 +1357,8 @@ int Bench::run_phase(const Phase &p) {
       break;
     }
   }
+  if (!held_expect.empty()) fail(std::to_string(held_expect.size()) + " kept frames without held done");
+  held_expect.clear();
   // Mirror verdicts left without a request were dropped with every tag in use
   mirror_skipped += mirror_expect.size();
   mirror_expect.clear();
@@ -1152,14 +1375,15 @@ int Bench::run_phase(const Phase &p) {
            std::to_string(exp_max[i]));
   }
   if (int(free_cells_list.size()) != kCells) fail("cells not returned: " + std::to_string(kCells - free_cells_list.size()));
-  std::printf("  [%s] %d packets, %d sent, %d dropped, %d alerts, %d evictions; pass %llu rule %llu blocked %llu "
-              "frame %llu parse %llu fail %llu tcp %llu mirror %llu, %s\n",
-              p.name.c_str(), generated, sent_frames, dropped_frames, alerts_seen, evicts_seen,
+  std::printf("  [%s] %d packets, %d sent, %d dropped, %d kept, %d alerts, %d evictions; pass %llu rule %llu "
+              "blocked %llu frame %llu parse %llu fail %llu tcp %llu mirror %llu, %s\n",
+              p.name.c_str(), generated, sent_frames, dropped_frames, kept_frames, alerts_seen, evicts_seen,
               (unsigned long long)dut_evt[kPass], (unsigned long long)dut_evt[kDropRule],
               (unsigned long long)dut_evt[kDropBlocked], (unsigned long long)dut_evt[kDropFrame],
               (unsigned long long)dut_evt[kDropParse], (unsigned long long)dut_evt[kDropFail],
               (unsigned long long)dut_evt[kDropTcp], (unsigned long long)dut_evt[kMirror],
               errors == errors_before ? "ok" : "FAILED");
+  if (carried) std::printf("  [%s] %d last passes took a carried verdict\n", p.name.c_str(), carried);
   if (p.clean) {
     double rate = beats ? double(beats) / double(last_beat - first_beat + 1) : 0.0;
     std::printf("  [%s] egress %.3f beats a cycle over %llu beats, END to first beat at least %llu cycles\n",
@@ -1186,6 +1410,7 @@ int main(int argc, char **argv) {
        kResendCases},
       {"header-only-mask", 53, kHeaderCount, 20, 10, 10, 5, 0, false, kDirectedFailMode, 0, false, false,
        kHeaderCases},
+      {"split-carry", 54, kCarryCount, 20, 10, 10, 5, 0, false, kDirectedFailMode, 0, false, false, kCarryCases},
   };
 #else
   const Phase phases[] = {
@@ -1200,6 +1425,7 @@ int main(int argc, char **argv) {
        kResendCases},
       {"header-only-mask", 39, kHeaderCount, 20, 10, 10, 5, 0, false, kDirectedFailMode, 0, false, false,
        kHeaderCases},
+      {"split-carry", 40, kCarryCount, 20, 10, 10, 5, 0, false, kDirectedFailMode, 0, false, false, kCarryCases},
   };
 #endif
   // +phase=NAME runs that phase alone
