@@ -267,7 +267,7 @@ DRAM held slot and frees its cells. A flow with held segments owns one of 16,384
 indices, and its four held slots are that index times four plus 0 to 3, so the held region has
 65,536 slots of 9,216 bytes. The four held entries (low 16 bits of the stream offset and the
 payload length) are fields of the TCP slice and travel in the context when the flow is
-evicted. A segment that lies wholly inside held bytes is a retransmission and is not held again.
+evicted. A segment that lies wholly inside held bytes is not held again (see below).
 
 When next reaches a held entry at the good END of a packet, a drain starts. mw_tro marks the
 flow as draining in mw_flw (``DRAIN_MARK``), clears the held entries and re-injects every held
@@ -278,23 +278,33 @@ queue with their cells left in mw_pbf. After the last re-injected frame, the def
 are decided in order, and when none is left the drain ends (``DRAIN_END``). A bad END starts
 nothing, and the held segments stay held until the sender's retransmission closes the gap.
 
-First copy wins between held and new bytes, and a byte of a held segment is never scanned
-from another frame. An in-order or overlapping segment is scanned up to the start of the held
-segments that it reaches into, and the held copies are scanned when they are re-injected. This
-sets the anomaly flag. For example, with next at 1,100 and 1,200 to 1,299 held, a segment 1,100
-to 1,249 is scanned for its first 100 bytes, next becomes 1,200, and the held segment is
-scanned whole. A segment with new bytes on both sides of a held segment (a coalesced
-resend) is scanned in two passes. Its new bytes up to the held segment are scanned at once,
-and the frame is held for its bytes beyond, so it comes back after the held copy and is
-scanned from there. Only when it cannot be held does it take the rule group's fail mode. A
-segment beyond next that overlaps the start of a held segment is not held. One that starts
-inside a held segment is held for its bytes beyond it, so held segments never overlap.
+First copy wins between held and new bytes, a byte of a held segment is never scanned
+from another frame, and no frame that carries a byte of a held segment leaves before the held
+copy has its verdict. A copy whose new bytes all lie in held segments is dropped
+(``TRO_HELD_COPY``, ``VDT_DROP_TCP``), because the held copy brings those bytes. A segment at
+next that runs into held segments is scanned up to them and then held itself, behind them,
+and the drain that its END starts sends the held copies first, scanned in order, and the
+frame last. For example, with next at 1,100 and 1,200 to 1,299 held, a segment 1,100 to 1,249
+is scanned for its first 100 bytes, next becomes 1,200, the held segment is scanned whole, and
+the segment follows it behind next, unscanned, with its verdict. A segment with new bytes on
+both sides of a held segment (a coalesced resend) is scanned in two passes. Its new bytes up
+to the held segment are scanned at once, and the frame is held for its bytes beyond, so it
+comes back after the held copy and is scanned from there. The frame's verdict takes every
+pass into account: mw_vdt carries a mirror or drop verdict of an earlier pass to the last
+one, which forwards or drops the frame once. Such a frame is held only when the drain can
+start at its END. When all four drain entries are busy, it is dropped for the sender to resend,
+under either fail mode. When the flow's four held entries are taken, the frame wins over the
+held segments instead: it is scanned whole, in order, and the held copies it covers come back
+as old data. A segment beyond next that overlaps the start of a held segment is not held. One
+that starts inside a held segment is held for its bytes beyond it, so held segments never
+overlap.
 
 A fifth held segment of a flow, a hold that finds no free held-flow index, or a segment for
 which first + L - next, modulo 2^32, is 65,536 or more takes the rule group's fail mode.
 Fail open skips the gap and
-scans the segment as a discontinuity, so mw_anc, mw_ver and mw_rul drop their carried stream
-state, and the flow's held frames are re-injected behind it as old data. Fail closed drops the
+scans the segment to its end as a discontinuity, so mw_anc, mw_ver and mw_rul drop their
+carried stream state, and the flow's held frames are re-injected behind it as old data (a held
+frame that reaches past the segment is scanned from there). Fail closed drops the
 segment with a counted reason, and the held segments stay until the gap closes. Because held
 slots are taken four per flow, the pool is full at 16,384 flows with held segments, which may
 be fewer than 65,536 held segments.
