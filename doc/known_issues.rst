@@ -141,15 +141,12 @@ Features not built or off at the top level
        properties (``dv/sva/mw_formal_*_chk.sv``) run in the unit builds of their blocks and
        in the top-level tests.
    * - Layout
-     - ``make pnr`` is built (``layout.rst``) but fails, because no unit has been routed to
-       the end, after two attempts. mw_hif met setup and hold at both corners after global
-       routing (setup +67 ps at WC, hold +3 ps at BC, ``make pnr-grt-mw_hif``), and its
-       detailed routing had not finished when this was written. A second run of ``make pnr-mw_hif``, on the design before
-       the ``irq`` flop, was stopped in the third pass of detailed routing with 964 violations at
-       40% of that pass and 13 GB in use. mw_csr met them after global
-       routing in an earlier run, and its detailed routing was stopped 30% into the first pass
-       after 66 minutes at 12.2 GB. mw_vdt (``SLOTS=1024``), mw_prs (``FIFO_BYTES=4096``) and
-       mw_mem are in ``make pnr`` but have not been run.
+     - ``make pnr`` fails because only mw_hif has been routed to the end (``make pnr-mw_hif``:
+       every net routed, no DRC violation, setup +88.3 ps and hold +4.6 ps at the worst
+       corners, 74 minutes, 13.2 GB, ``layout.rst``). mw_csr met timing after global routing
+       in an earlier run, and its detailed routing was stopped 30% into the first pass after 66
+       minutes at 12.2 GB. mw_vdt (``SLOTS=1024``), mw_prs (``FIFO_BYTES=4096``) and mw_mem are
+       in ``make pnr`` but have not been run.
    * - Layout of the large units
      - mw_hcl, mw_flw, mw_tro, mw_pbf, mw_anc, mw_ver and mw_rul are not in ``make pnr``.
        Each is over 200,000 um2 at full size in ``make synth``, and layout at reduced
@@ -157,7 +154,7 @@ Features not built or off at the top level
        mw_flw also misses 2.5 ns before placement (Timing at 2.5 ns).
    * - Gate-level checks on a routed netlist
      - ``make gl-top`` and ``make gl-reset`` pass on the synthesized netlist of the mw_csr
-       layout build, not on a routed one, because none exists yet. Buffers, the clock tree
+       layout build, not on a routed one, because mw_csr has not been routed. Buffers, the clock tree
        and hold cells added in layout are therefore not simulated.
 
 Targets missed

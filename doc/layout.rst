@@ -100,39 +100,48 @@ A missing report, or a report without one of these figures, fails it.
 Results
 -------
 
-No unit has been routed to the end yet, so ``make pnr`` fails. Two units have been run at
-full size, each to the end of global routing. ``make pnr-grt-<unit>`` loads a unit's
-global-route database, estimates parasitics from the routes and prints the worst setup and
-hold slack of each corner, the cell count and the area (``syn/grt_report.tcl``). These are
-estimates, not the sign-off figures of ``pnr-check``.
-
-mw_hif ran with the port delays counted from a register of its own (Constraints above). It
-reached global routing with setup and hold met at both corners. Its detailed routing was
-running when these figures were written, 60% through the first pass after 19 minutes with
-4,383 violations open and 10.8 GB in use, on a machine shared with other builds.
+mw_hif has been routed to the end, and the other units have not, so ``make pnr`` still
+fails. ``make pnr-mw_hif`` routes every net of mw_hif at full size, and the detailed router
+leaves no DRC violation. ``pnr-check`` reads the routed database with parasitics extracted
+from the routes and finds setup and hold met at both corners. mw_hif ran with the port delays
+counted from a register of its own (Constraints above).
 
 .. list-table::
    :header-rows: 1
    :widths: 40 20 40
 
-   * - Figure (mw_hif, after global routing)
+   * - Figure (mw_hif, routed)
      - Value
      - Make target
    * - Worst setup slack, WC / BC
-     - +67 / +1,041 ps
-     - ``make pnr-grt-mw_hif``
+     - +88.3 / +1,133.1 ps
+     - ``make pnr-mw_hif``
    * - Worst hold slack, WC / BC
-     - +49 / +3 ps
-     - ``make pnr-grt-mw_hif``
+     - +35.9 / +4.6 ps
+     - ``make pnr-mw_hif``
    * - Cells
-     - 45,251
-     - ``make pnr-grt-mw_hif``
+     - 41,669
+     - ``make pnr-mw_hif``
    * - Cell area
-     - 6,516 um2
-     - ``make pnr-grt-mw_hif``
+     - 6,515 um2
+     - ``make pnr-mw_hif``
+   * - Unrouted nets, DRC violations
+     - 0, 0
+     - ``make pnr-mw_hif``
+   * - Wall time
+     - 74 min, of which detailed routing 55 min
+     - three threads under ``nice``, beside other builds
 
-The worst setup path at WC runs from the ``mirror_post`` input into ``u_fetch.fetch_index``, the
-path that is also worst in ``make synth-mw_hif``.
+The worst setup path at WC runs from the ``mirror_size_log2`` input into
+``u_fetch.fetch_index``, next to the path that is worst in ``make synth-mw_hif``. The detailed
+router left 10,937 violations after its first pass, 1,077, 548 and 16 after its three
+optimization passes, and none after three passes over the remaining tiles, with 13.2 GB at
+its peak. Two earlier runs of the same unit were stopped in detailed routing, the second in its
+third pass with 964 violations at 40%, on a machine shared with more builds.
+
+``make pnr-grt-<unit>`` loads a unit's global-route database, estimates parasitics from the
+routes and prints the worst setup and hold slack of each corner, the cell count and the area
+(``syn/grt_report.tcl``). These are estimates, not the sign-off figures of ``pnr-check``.
 
 mw_csr ran earlier, with the port delays counted from the clock port. We stopped its detailed
 routing after 66 minutes, 30% into the router's first pass, with 3,552 violations open at that
@@ -171,7 +180,7 @@ Gate-level checks
 -----------------
 
 The gate-level checks use the synthesized netlist of the mw_csr layout build
-(``1_2_yosys.v``), because no unit has a routed netlist yet. ``make gl-top`` builds mw_top in
+(``1_2_yosys.v``), not a routed one. ``make gl-top`` builds mw_top in
 Verilator with that netlist in place of ``rtl/csr`` and without the mw_csr checker, which
 reads signals inside the unit. The combinational cells come from the platform's Verilog
 models, and the flops from the flow's ``dff.v`` and from ``syn/gl_cells.v`` (the flop with

@@ -373,29 +373,26 @@ insertion delay of the tree. In the first mw_hif run, clock tree synthesis found
 violations of up to 324 ps at WC, inserted 9,042 hold buffers and stopped at the resizer's
 buffer limit. With the reference pin it found 48.
 
-`make pnr` does not pass yet, because no unit has been routed to the end. mw_hif has been
-run at full size (`make pnr-mw_hif`) through placement, clock tree synthesis and global
-routing, where it meets setup and hold at both corners (`make pnr-grt-mw_hif`, which reads the
-global-route database with parasitics estimated from the routes):
+`make pnr` does not pass yet, because only mw_hif has been routed to the end. `make
+pnr-mw_hif` places and routes it at full size with every net routed, no DRC violation and
+setup and hold met at both corners:
 
-| Figure (mw_hif after global routing) | Value | Make target |
+| Figure (mw_hif, routed) | Value | Make target |
 |---|---|---|
-| Setup slack, WC / BC | +67 / +1,041 ps | `make pnr-grt-mw_hif` |
-| Hold slack, WC / BC | +49 / +3 ps | `make pnr-grt-mw_hif` |
-| Cells | 45,251 | `make pnr-grt-mw_hif` |
-| Cell area | 6,516 um2 | `make pnr-grt-mw_hif` |
+| Setup slack, WC / BC | +88.3 / +1,133.1 ps | `make pnr-mw_hif` |
+| Hold slack, WC / BC | +35.9 / +4.6 ps | `make pnr-mw_hif` |
+| Cells | 41,669 | `make pnr-mw_hif` |
+| Cell area | 6,515 um2 | `make pnr-mw_hif` |
+| Unrouted nets, DRC violations | 0, 0 | `make pnr-mw_hif` |
+| Run time | 74 minutes (detailed routing 55) | `make pnr-mw_hif` |
 
-Its worst setup path at WC runs from the `mirror_post` input into `u_fetch.fetch_index`, as in
-synthesis. Detailed routing had not finished when this was written: the router's first pass
-was 60% through after 19 minutes with 4,383 violations open, at 10.8 GB, on a machine shared
-with other builds. mw_csr was run once before, with the port delays counted from the clock
-port. It met timing after global routing (setup +1,087 ps at WC, hold +40 ps at BC, 42,790
-cells, read by hand with the same queries), and its detailed routing was stopped 30% into the
-first pass after 66 minutes at 12.2 GB. These are the two attempts at a routed unit so far, and
+Its worst setup path at WC runs from the `mirror_size_log2` input into
+`u_fetch.fetch_index`. Detailed routing left 10,937 violations after its first pass and none
+after six more, and peaked at 13.2 GB. mw_csr, mw_vdt, mw_prs and mw_mem have not been routed to the end, so
 `doc/known_issues.rst` lists layout as not done. `make pnr` runs outside CI.
 
-The gate-level checks take the synthesized netlist of the mw_csr layout build, because no
-routed netlist exists yet. `make gl-top` builds mw_top in Verilator with that netlist in place
+The gate-level checks take the synthesized netlist of the mw_csr layout build, not a routed
+one. `make gl-top` builds mw_top in Verilator with that netlist in place
 of the mw_csr RTL and runs the smoke test of `make test-top-smoke` on it. `make gl-reset` takes
 the netlist alone through reset in Icarus, from unknown state with the inputs idle, and fails
 if any output is unknown from the last reset cycle on.
