@@ -311,6 +311,7 @@ const Case kHeaderCases[] = {
     {"header drop and alert", 12, false, 9970, 0x10, 20, kScan, 0, 5, -1, false, false, kDropRule, 0x05, false, false, 9970},
     {"header drop and alert: evict", 12, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, 9970},
 };
+
 // Split resends: the verdicts of kept split passes reach the frame's last pass (ST_TRO_COPY).
 // The segments follow the mw_tro unit document, so next and the held entries add up, but only
 // the START fields matter here.
