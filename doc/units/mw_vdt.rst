@@ -163,7 +163,8 @@ queue, no ``VDT_PASS`` or ``VDT_DROP_*`` is counted, no mirror copy is asked for
 
 A split pass was scanned, so its good END makes the alert record and the slice changes above
 from the verdict that it would have had. The rest of that verdict needs the frame, which
-leaves only after its last pass, so the split pass ORs it into three carry bits of its slot:
+leaves only after its last pass, so the split pass writes it into three carry bits of its
+slot:
 
 .. list-table::
    :header-rows: 1
@@ -203,7 +204,9 @@ forwarded and mirrored.
 
 The carry is cleared by the slot's FILL and EVICT. mw_flw never picks the way of a draining
 flow as a victim (see Draining flows in the mw_flw unit document), so the carry of a split
-frame stays in place until its last pass. The carry bits share the slice's RAM word, so the
+frame stays in place until its last pass. A first split pass (without ``ST_TRO_COPY``) writes
+the carry afresh instead of ORing, so bits left by a copy that never came back (a held frame
+lost to a DRAM error response) go no further than the flow's next split frame. The carry bits share the slice's RAM word, so the
 forwarding of the slot RAM (see Pipeline and queues) covers them for back-to-back packets of
 one slot.
 

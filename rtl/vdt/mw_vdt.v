@@ -474,12 +474,16 @@ module mw_vdt (
       end
     end
 
-    // Carry: a kept split pass adds to it, and a copy that is not kept ends it
+    // Carry: a first split pass starts it afresh, a copy split again adds to
+    // it, and a copy that is not kept ends it. Starting afresh drops what a
+    // copy lost to a DRAM error left behind.
     if (vdt_good && vdt_pkt_split) begin
-      vdt_end_slice[VS_CARRY_MIRROR] = vdt_pkt_slice[VS_CARRY_MIRROR] ||
+      vdt_end_slice[VS_CARRY_MIRROR] = (vdt_pkt_copy && vdt_pkt_slice[VS_CARRY_MIRROR]) ||
           (vdt_verdict_row && vdt_mirror_bit);
-      vdt_end_slice[VS_CARRY_RULE] = vdt_pkt_slice[VS_CARRY_RULE] || vdt_reason[EV_DROP_RULE];
-      vdt_end_slice[VS_CARRY_FAIL] = vdt_pkt_slice[VS_CARRY_FAIL] || vdt_reason[EV_DROP_FAIL];
+      vdt_end_slice[VS_CARRY_RULE] = (vdt_pkt_copy && vdt_pkt_slice[VS_CARRY_RULE]) ||
+          vdt_reason[EV_DROP_RULE];
+      vdt_end_slice[VS_CARRY_FAIL] = (vdt_pkt_copy && vdt_pkt_slice[VS_CARRY_FAIL]) ||
+          vdt_reason[EV_DROP_FAIL];
     end else if (vdt_pkt_copy && !(vdt_good && vdt_pkt_held)) begin
       vdt_end_slice[VS_CARRY_MIRROR] = 1'b0;
       vdt_end_slice[VS_CARRY_RULE]   = 1'b0;
