@@ -206,7 +206,8 @@ The carry is cleared by the slot's FILL and EVICT. mw_flw never picks the way of
 flow as a victim (see Draining flows in the mw_flw unit document), so the carry of a split
 frame stays in place until its last pass. A first split pass (without ``ST_TRO_COPY``) writes
 the carry afresh instead of ORing, so bits left by a copy that never came back (a held frame
-lost to a DRAM error response) go no further than the flow's next split frame. The carry bits share the slice's RAM word, so the
+lost to a DRAM error response) are overwritten by the flow's next split pass and never reach
+another frame. The carry bits share the slice's RAM word, so the
 forwarding of the slot RAM (see Pipeline and queues) covers them for back-to-back packets of
 one slot.
 
