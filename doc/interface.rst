@@ -328,7 +328,8 @@ word, so a pair read across a clear returns one consistent value from before the
    * - 38 to 45
      - ``VDT_*``
      - passed frames, drops by rule, drops of blocked flows, drops of bad frames, drops for
-       parse errors, drops by a fail mode, alert records made, mirror requests made
+       parse errors, drops by a fail mode or by mw_tro (other than copies of held bytes), alert
+       records made, mirror requests made
    * - 46 to 49
      - ``HIF_*``
      - alert records written, alert records dropped (ring full), mirrored frames written,
@@ -405,17 +406,21 @@ fail-closed hold timeout is re-injected too and dropped with ``VDT_DROP_FAIL``, 
 mw_hcl and mw_tro again, so ``HCL_HDR_OVF``, ``HCL_HO_MATCH`` and the ``TRO_*`` ordering
 counters count it at its hold and again at its re-injection (``TRO_OOO`` at the hold, and
 usually ``TRO_INORDER`` at the re-injection), while ``PRS_FRAME`` counts it once.
-A TCP segment whose new bytes hold a held segment of the flow with new bytes after it is
-scanned up to the held segment and held itself (mw_tro unit document, section Split resend).
-mw_vdt counts no verdict for it then, but writes its alert record (``VDT_ALERT``) and keeps its
-block or drop-by-rule verdict for the flow, and the re-injected copy gets the counted verdict.
-When it cannot be held, and for a segment beyond next that overlaps the start of a held
-segment, the rule group's fail mode is taken like for a fifth held segment. Under fail closed
-such a segment is dropped with ``VDT_DROP_FAIL`` even when it starts at next. A segment that cannot
-be held while the flow's held segments start at the next sequence number is dropped under
-either mode and counted by ``TRO_HOLD_OVF``, because the flow then only waits for a drain. The scan
-and rule counters (28 to 37) also count events of frames that are later dropped as bad
-frames, because scanning runs while a frame arrives.
+A TCP segment whose new bytes run into a held segment of the flow is scanned up to the held
+segment and held itself, and comes back after it (mw_tro unit document, section Split
+resend). mw_vdt counts no verdict for it then, but writes its alert record (``VDT_ALERT``),
+keeps its block verdict and drop sequence for the flow, and carries its mirror and drop
+verdicts to the re-injected copy, which gets the counted verdict. ``TRO_HELD`` counts it at the
+hold and ``TRO_REINJ`` at the re-injection like any held segment. When its drain cannot start
+at once it is dropped (``VDT_DROP_FAIL``, ``TRO_HOLD_OVF``) under either mode, and when the
+flow's four held entries are taken it is scanned whole. A segment whose new bytes all lie in
+held segments is dropped (``TRO_HELD_COPY``, ``VDT_DROP_TCP``), because the held copy will bring
+them. A segment beyond next that overlaps the start of a held segment takes the rule group's
+fail mode like a fifth held segment. A segment that cannot be held while the flow's held
+segments start at the next sequence number is dropped under either mode and counted by
+``TRO_HOLD_OVF``, because the flow then only waits for a drain. The scan and rule counters (28
+to 37) also count events of frames that are later dropped as bad frames, because scanning
+runs while a frame arrives.
 
 Once the block is idle, the rings also satisfy ``VDT_ALERT`` = ``HIF_ALERT`` +
 ``HIF_ALERT_DROP`` and ``VDT_MIRROR`` = ``VDT_MIRROR_BUSY`` + ``HIF_MIRROR`` +

@@ -219,9 +219,9 @@ Weaknesses
    * - Item
      - Reason and current behaviour
    * - Held-segment readings of the model
-     - The model follows ``mw_tro.rst`` where it speaks: a copy inside held bytes is old, a
-       segment at next is scanned only up to a held segment it runs into and not at all when
-       that segment starts at next, an entry that a fail-open segment ended inside is cut to its
+     - The model follows ``mw_tro.rst`` where it speaks: a copy inside held bytes is dropped, a
+       segment at next is scanned only up to a held segment it runs into and then held behind
+       it, an entry that a fail-open segment ended inside is cut to its
        bytes beyond next while the drain is owed, and every scanned copy of a fail-open hold
        timeout counts as out of order and fail open, with the discontinuity on the first one
        only. Where the page is silent we chose as follows. The frames of a drain are ordered by
@@ -296,6 +296,22 @@ Weaknesses
        own alert record. A carried mirror or drop of a copy that never comes back (a held frame
        lost to a DRAM error response) stays in mw_vdt until the flow's next split pass, FILL or
        EVICT. Found by reasoning, not run.
+   * - Model and design differences found while writing the model
+     - Found by reasoning, not run in a top-level test. The model starts a drain at a
+       fail-closed gap drop while entries are owed, which the design does not, because such a
+       drop writes nothing back. A segment that both covers the saved drop sequence and meets
+       a set or chain overflow under fail closed is counted ``VDT_DROP_TCP`` by the model, where
+       the verdict table gives ``VDT_DROP_FAIL``. The random part of ``test-tro-hold`` takes
+       the drain room as given when a frame over held entries is decided, so it does not
+       exercise the wait rule of a busy drain, which the directed parts do.
+   * - A re-injected frame that comes back without its slot
+     - Found by reasoning. mw_tro counts a DRAM read error response on a held frame
+       (``TRO_HELD_ERR``) and sends on whatever data came back. When that frame parses as
+       another flow or gets no slot, its drain entry never counts it down, so the drain does
+       not end and later packets of the flow wait in the deferred queue and in mw_flw for
+       good. The lost-frame case of ``test-tro-copy`` leaves its slot in this state, which the
+       test does not check. A frame that lands in another draining slot counts that drain
+       down instead.
    * - Pool of held segments full
      - The case of the 16,385th flow that wants to hold a segment needs 16,385 flows with a
        gap each, so its top-level test (``test-top-held-pool``) runs outside ``make test``.
@@ -659,7 +675,7 @@ Weaknesses
        one for its completion, and the host model takes an AW only after the last W beat of
        the burst before, so a 60-byte copy holds the channel for about eight cycles. With one
        flow in four mirrored every copy is made at both sizes. A tag is also held until its
-       frame has left egress, so frames queued for egress keep tags busy (68 of 342 copies
+       frame has left egress, so frames queued for egress keep tags busy (67 of 338 copies
        dropped in the mirrored egress phase of ``test-vdt``, whose ENDs come faster than line
        rate).
    * - Which mirror copies are dropped

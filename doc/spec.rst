@@ -669,9 +669,16 @@ mw_vdt decides each packet when its END arrives and sends packets out in stream 
    * - Flow blocked
      - drop
      - ``VDT_DROP_BLOCKED``
-   * - mw_tro drop, or a set or chain overflow, under fail closed
+   * - mw_tro drop other than a copy of held bytes, or a set or chain overflow under fail
+       closed, in this pass or carried from a split pass
      - drop
      - ``VDT_DROP_FAIL``
+   * - mw_tro drop of a copy of held bytes
+     - drop
+     - ``VDT_DROP_TCP``
+   * - Rule drop carried from a split pass
+     - drop
+     - ``VDT_DROP_RULE``
    * - Segment covers the flow's saved drop sequence
      - drop
      - ``VDT_DROP_TCP``
@@ -691,15 +698,20 @@ header rules: block flow when its block-flow bit is set, otherwise drop when its
 set. A packet whose header rules drop and block it therefore blocks the flow. The higher of the
 two verdicts applies (block over drop over pass).
 
-Alert and mirror are added to the verdicts of the last three rows only. A frame dropped as a
-bad frame, for a blocked flow, by a fail mode or for the drop sequence makes no alert, although
+A split pass (mw_tro unit document, Split resend) is scanned but not sent out. mw_vdt makes
+its alert record, block bit and drop sequence at once, and carries its mirror, rule-drop and
+fail-drop verdicts to the frame's last pass, which forwards or drops the frame once.
+
+Alert and mirror are added to the verdicts of the rows counted by ``VDT_DROP_RULE``,
+``VDT_DROP_PARSE`` and ``VDT_PASS`` only. A frame dropped as a
+bad frame, for a blocked flow, by a fail mode, as a copy of held bytes or for the drop sequence makes no alert, although
 its payload may have been scanned. A packet makes one alert record when any matched rule or
 header-only rule carries the alert flag. The record names the lowest matched content rule with
 the alert flag, and a header-only rule (with the record's header-only flag set) only when no
 content rule alerts. mw_hif drops and counts records when its ring is full, so the host never
 stalls the data path.
 
-A packet with the mirror flag on one of the same three rows is copied to the host's mirror
+A packet with the mirror flag on one of the same rows is copied to the host's mirror
 ring as received. mw_vdt keeps the frame's cells until mw_hif has read them, and the frame
 leaves or is dropped as its verdict says without waiting for the copy. A copy is dropped and
 counted when eight copies are outstanding or when software has posted no buffer, and a frame

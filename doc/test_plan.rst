@@ -84,8 +84,14 @@ Unit tests
        holds refused or trimmed against held entries, hold-timeout FLUSH answers for a flow
        that is gone or whose flow index names a new flow, a fifth segment dropped while held
        bytes at next wait for a drain entry, two contiguous copies at a fail-open
-       timeout, reset in mid-drain, and 1,500 random segments on four flows against a TCP
-       model. ``a_held_apart`` and ``a_scan_not_held`` hold in every run
+       timeout, reset in mid-drain, copies of held bytes dropped at and beyond next, tail
+       holds, frames over held entries that wait for a drain entry or win with no free entry,
+       fail-open scans over a held run, and 1,500 random segments on four flows against a TCP
+       model. ``a_held_apart``, ``a_scan_not_held`` and ``a_last_drains`` hold in every run
+   * - ``test-tro-copy``
+     - ``ST_TRO_COPY`` on the re-injected copy of a split frame and on nothing else: a split
+       resend, a copy split again, drains without a split (gap closer and hold timeout), a
+       plain hold over held bytes at next, deferred packets, and three DRAM read-error cases
    * - ``test-anc``
      - hit vectors against an independent H3 and Bloom implementation, tail, cut-through,
        no bubble between packets
@@ -100,7 +106,8 @@ Unit tests
        the keep-first overwrite below and past the wrap
    * - ``test-vdt``
      - verdict table, drop reasons, egress bytes and order, drop sequence, mirror requests
-       and the release of mirrored frames
+       and the release of mirrored frames, the verdicts of split passes carried to the
+       frame's last pass, and drops of copies of held bytes
    * - ``test-hif``
      - ring writes, full ring, interrupt by count and by timer, mirror copies byte for byte
        with completions, no descriptor posted, host backpressure, descriptor errors,
