@@ -79,7 +79,7 @@ Unit tests
    * - ``test-tro-hold``
      - held segments on: holds, moves, drains, deferral, re-injected bytes and order, the
        decision channel, overlaps with held data, overflow and timeout under both fail modes,
-       owed drains while every drain entry is taken, a fail-open segment stopped at a held
+       owed drains while every drain entry is taken, a fail-open segment that ends inside a held
        entry and copies of its bytes, later copies over held entries under both fail modes,
        holds refused or trimmed against held entries, hold-timeout FLUSH answers for a flow
        that is gone or whose flow index names a new flow, a fifth segment dropped while held
