@@ -48,10 +48,14 @@ unless the line says otherwise.
   `-held-overlap`, `-held-evict`, `-held-timeout`, `-flush-race`, `-flush-stash` and `-ooo`
   (with the tshark cross-check of reassembly) pass, and `make test-top-held-pool` fills the
   pool of held segments outside `make test`. A drain that finds all four drain entries taken
-  is owed and starts at a later good END or at the hold timeout. A resend with new bytes on
-  both sides of a held segment is scanned in two passes, so that the held copy wins and the
-  new bytes on both sides are scanned in order (`make test-top-hs7`, `-split-verdict`,
-  `-split-wait`; the cases it does not cover are in the known issues). Re-injection is not
+  is owed and starts at a later good END or at the hold timeout. A resend that runs into a held
+  segment is scanned up to it and held behind it, and one with new bytes on both sides of a
+  held segment is scanned in two passes, so that the held copy wins, the new bytes are
+  scanned in order, and the frame leaves only after the held copy's verdict, with the
+  verdicts of both passes (`make test-top-hs7`, `-split-verdict`, `-split-wait`,
+  `-tail-hold`, `-split-carry`). A copy whose new bytes all lie in held segments is dropped
+  (`make test-top-heldcopy-beyond`, `-heldcopy-owed`). The cases these rules do not cover are
+  in the known issues. Re-injection is not
   held to the spare half of ingress, so a drain under 64-byte frames at line rate back-pressures
   ingress (`make test-top-drain-rate`, a known failure).
 - Scanning of 32 bytes a cycle through Bloom filters for 4-, 8- and 16-byte anchors (mw_anc),
