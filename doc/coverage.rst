@@ -118,10 +118,9 @@ Results
 -------
 
 The figures below are from one run of ``scripts/ci.sh`` on a clean clone, on the development
-machine with 8 cores shared with other builds (load average 14 to 24). 78 of the 79 targets of
-``make test`` passed on their coverage builds. ``test-top-ooo-small`` reached the wall-clock
-limit that the small build's runs then had, and passed once they were given the threefold
-limit of coverage builds. The figures merge the data of the 78 passing runs.
+machine with 8 cores shared with a layout run. 100 of the 105 targets of ``make test`` passed
+on their coverage builds, and the other five are listed known failures, whose data is left
+out. The figures merge the data of the passing runs.
 
 .. list-table::
    :header-rows: 1
@@ -137,17 +136,17 @@ limit of coverage builds. The figures merge the data of the 78 passing runs.
      - 144 of 144 (100.0%)
      - 86 of 86 (100.0%)
    * - csr
-     - 272 of 272 (100.0%)
-     - 112 of 112 (100.0%)
+     - 271 of 271 (100.0%)
+     - 110 of 110 (100.0%)
    * - flw
-     - 1,607 of 1,634 (98.3%)
-     - 652 of 658 (99.1%)
+     - 1,660 of 1,690 (98.2%)
+     - 670 of 678 (98.8%)
    * - hcl
      - 132 of 132 (100.0%)
      - 42 of 42 (100.0%)
    * - hif
-     - 241 of 242 (99.6%)
-     - 135 of 136 (99.3%)
+     - 243 of 244 (99.5%)
+     - 135 of 136 (99.2%)
    * - mem
      - 112 of 112 (100.0%)
      - 36 of 36 (100.0%)
@@ -156,30 +155,31 @@ limit of coverage builds. The figures merge the data of the 78 passing runs.
      - 80 of 80 (100.0%)
    * - prs
      - 422 of 424 (99.5%)
-     - 140 of 142 (98.6%)
+     - 140 of 142 (98.5%)
    * - rul
-     - 514 of 516 (99.6%)
-     - 193 of 194 (99.5%)
+     - 565 of 567 (99.6%)
+     - 207 of 208 (99.5%)
    * - tro
-     - 657 of 660 (99.5%)
-     - 225 of 226 (99.6%)
+     - 891 of 896 (99.4%)
+     - 285 of 288 (98.9%)
    * - vdt
-     - 261 of 261 (100.0%)
-     - 110 of 110 (100.0%)
+     - 283 of 283 (100.0%)
+     - 118 of 118 (100.0%)
    * - ver
-     - 672 of 678 (99.1%)
-     - 321 of 326 (98.5%)
+     - 693 of 699 (99.1%)
+     - 335 of 340 (98.5%)
    * - Total
-     - 5,454 of 5,495 (99.3%)
-     - 2,286 of 2,302 (99.3%)
+     - 5,836 of 5,882 (99.2%)
+     - 2,398 of 2,418 (99.1%)
 
-Both totals meet the 90% target. Most holes are in mw_flw (``mw_flw_miss`` lines 876 to 879,
-949, 950, 980 to 983, 993, 994, 1022, 1088 to 1091 and 1106, ``mw_flw.v`` lines 764 to 767,
-``mw_flw_lookup`` lines 616 to 618 and ``mw_flw_visit`` lines 280 and 281). The others are
-lines 315 to 317, 359, 369 and 370 of ``mw_ver_queue``, one line each of ``mw_tro_decide``
-(224), ``mw_tro_move`` (204) and ``mw_tro_rij`` (234), two of ``mw_prs`` (462, 501), one of
-``mw_rul`` (465) and ``mw_rul_wb`` (102), one of ``mw_hif_mirror`` (432) and a branch of
-``mw_hif_moderate`` (49). ``build/cov/report.txt`` lists them all, and the annotated sources
-show each point's count.
+Both totals meet the 90% target. Most holes are in mw_flw (``mw_flw_miss`` lines 882 to 885,
+955, 956, 986 to 989, 999, 1000, 1012 to 1014, 1028, 1094 to 1097 and 1112, ``mw_flw.v`` lines
+795 to 798, ``mw_flw_lookup`` lines 617 to 619, ``mw_flw_visit`` lines 280 and 281 and a branch
+of ``mw_flw_alloc`` line 237). The others are lines 315 to 317, 359, 369 and 370 of
+``mw_ver_queue``, three lines of ``mw_tro_decide`` (251, and 324 and 326, the overlap arm of a
+frame that wins over held entries), one line each of ``mw_tro_move`` (223) and ``mw_tro_rij``
+(234), two of ``mw_prs`` (462, 501), one of ``mw_rul`` (477) and ``mw_rul_wb`` (102), one of
+``mw_hif_mirror`` (432) and a branch of ``mw_hif_moderate`` (54). ``build/cov/report.txt``
+lists them all, and the annotated sources show each point's count.
 
-Every one of the 91 cover points of the test plan was hit in that run.
+Every one of the 93 cover points of the test plan was hit in that run.

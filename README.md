@@ -174,30 +174,26 @@ fastest run that we measured. In the mutant rows, the cache cut the CPU time of 
 mw_flw from 32 s to 10 s (`scripts/mutants/run.sh --ids 8`, after `make test-flw`).
 
 `scripts/ci.sh` on a clean clone of this tree's last full trial, with the job counts it sets for
-8 cores (`TEST_JOBS=4 TOP_TEST_JOBS=8 MUTANT_JOBS=4 TOP_JOBS=8`), took 3,039 s of wall time on
-the development machine, shared with a layout run and other builds. That is past the half-hour
-aim. `make test` ran 93 targets. Every target passed but two runs of `make test`, which
-`make coverage-report` then named as well: `test-top-defer-long`, now listed as a known failure,
-and `test-top-swapreset`, whose reset came after the swap had drained and which now resets 50
-cycles after the swap request and passed when run again through `make`. The report gave 99.2%
-of lines and of branches and 90 of 91 cover points. The set overflow was not reached at the top
-any more, because the keep modes leave the sets of those runs with room, and its cover point
-is now the count of set overflows that `test-rul` checks against its expected values. The whole
-of `scripts/ci.sh` was not run again after these three changes. `make test` printed the wall and
-CPU time of every target:
+8 cores (`TEST_JOBS=4 TOP_TEST_JOBS=8 MUTANT_JOBS=4 TOP_JOBS=8`), took 1,022 s of wall time on
+the development machine, beside a layout run. `make test` ran 105 targets. Every target passed
+but the five listed known failures (`test-top-defer-long`, `-drain-rate`, `-hs13`, `-oneflow`
+and `-owed-drain`), whose coverage data is left out. The report gave 99.2% of lines and of
+branches and 93 of 93 cover points. After that trial only the mw_tro unit testbench was
+shared between `test-tro-hold` and `test-tro-copy` (both pass with unchanged output) and
+documents changed. `make test` printed the wall and CPU time of every target:
 
 | Step | Wall time | CPU time |
 |---|---|---|
-| `make test` (93 targets, both top-level builds included) | 3,027 s | 10,564 s |
-| `make coverage-report` | 8 s | |
-| `make mutants-ci` (30 rows) | 843 s | |
-| `make elab` | 462 s | |
-| `make lint` | 214 s | |
-| `make formal` | 289 s | |
-| `make formal-mutants` | 137 s | |
-| `scripts/ci.sh` in all | 3,039 s | |
+| `make test` (105 targets, both top-level builds included) | 1,016 s | 6,512 s |
+| `make coverage-report` | 5 s | |
+| `make mutants-ci` (30 rows) | 228 s | |
+| `make elab` | 98 s | |
+| `make lint` | 50 s | |
+| `make formal` | 67 s | |
+| `make formal-mutants` | 34 s | |
+| `scripts/ci.sh` in all | 1,022 s | |
 
-With coverage, the targets of `make test` took 10,564 s of CPU time. The longest path is the
+With coverage, the targets of `make test` took 6,512 s of CPU time. The longest path is the
 top-level build followed by the longest top-level runs. On a shared machine the wall time
 follows the load.
 
