@@ -290,7 +290,7 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 | mw_anc | `pbf_cur_handle[11]` (input) | `pbf_req_valid` (output) | +480 | 24 | 767,638 | `make synth-mw_anc` |
 | mw_ver | `u_extract/current_off[22]` | `u_alloc_slice.skid_data[0]` | +342 | 66 | 2,447,678 | `make synth-mw_ver` |
 | mw_rul | `s2_forward` | `u_list_ram` tile read enable (row 111) | +758 | 53 | 1,916,972 | `make synth-mw_rul` |
-| mw_vdt | `u_drop.rd_ptr[0]` | `free_head[6]` (output) | +1437 | 15 | 28,041 | `make synth-timing-mw_vdt` |
+| mw_vdt | `u_alert/count[0]` | `up_ready` (output) | +1361 | 18 | 28,608 | `make synth-mw_vdt` |
 | mw_hif | `mirror_post[1]` (input) | `u_fetch.fetch_written[13]` | +139 | 50 | 6,622 | `make synth-mw_hif` |
 | mw_csr | `csr_aw_addr[3]` | `swap_irq_next` (output) | +1359 | 18 | 7,337 | `make synth-mw_csr` |
 
@@ -304,8 +304,7 @@ copy made for an END's write, the compares against the segment and the held run 
 registered scan stop. It missed 2.5 ns by 775 ps while the forward sat in front of the
 compares. The 64-bit event counter
 increments of mw_csr are not among its 200
-worst endpoints, which all have more than 1.35 ns of slack. The mw_vdt figure is the timing step
-rerun (`make synth-timing-mw_vdt`) on a netlist of the current mw_vdt RTL. The mw_hcl figure is
+worst endpoints, which all have more than 1.35 ns of slack. The mw_hcl figure is
 the worst path inside the group module, in its rule list, and the unit's own paths through the
 group's timing model have 1,250 ps of slack or more. mw_rul took 1 hour 33 minutes to
 synthesize, about an hour of it in one ABC call on its modifier stage (mw_rul_mod). Its 200
