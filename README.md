@@ -178,9 +178,8 @@ mw_flw from 32 s to 10 s (`scripts/mutants/run.sh --ids 8`, after `make test-flw
 the development machine, beside a layout run. `make test` ran 105 targets. Every target passed
 but the five listed known failures (`test-top-defer-long`, `-drain-rate`, `-hs13`, `-oneflow`
 and `-owed-drain`), whose coverage data is left out. The report gave 99.2% of lines and of
-branches and 93 of 93 cover points. After that trial only the mw_tro unit testbench was
-shared between `test-tro-hold` and `test-tro-copy` (both pass with unchanged output) and
-documents changed. `make test` printed the wall and CPU time of every target:
+branches and 93 of 93 cover points. A second trial, after the mw_tro unit testbench
+was shared between `test-tro-hold` and `test-tro-copy`, passed the same way in 1,102 s. `make test` printed the wall and CPU time of every target:
 
 | Step | Wall time | CPU time |
 |---|---|---|
