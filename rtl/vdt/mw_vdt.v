@@ -318,7 +318,6 @@ module mw_vdt (
   reg vdt_pkt_held;
   reg vdt_pkt_split;
   reg vdt_pkt_copy;
-  reg vdt_pkt_last_pass;
   reg vdt_pkt_fail_closed;
   reg vdt_pkt_scanned;
   reg vdt_pkt_covers;
@@ -342,7 +341,6 @@ module mw_vdt (
       vdt_pkt_held <= 1'b0;
       vdt_pkt_split <= 1'b0;
       vdt_pkt_copy <= 1'b0;
-      vdt_pkt_last_pass <= 1'b0;
       vdt_pkt_fail_closed <= 1'b0;
       vdt_pkt_scanned <= 1'b0;
       vdt_pkt_covers <= 1'b0;
@@ -360,7 +358,6 @@ module mw_vdt (
       vdt_pkt_held <= vdt_tro_held;
       vdt_pkt_split <= vdt_data_s2[ST_TRO_SPLIT_LSB];
       vdt_pkt_copy <= vdt_data_s2[ST_TRO_COPY_LSB];
-      vdt_pkt_last_pass <= vdt_data_s2[ST_TRO_COPY_LSB] && !vdt_tro_held;
       vdt_pkt_fail_closed <= fail_mode[vdt_data_s2[ST_HDR_GROUP_LSB+:GROUP_W]];
       vdt_pkt_scanned <= vdt_scanned;
       vdt_pkt_covers <= vdt_covers;
@@ -402,9 +399,10 @@ module mw_vdt (
   wire vdt_blocked = vdt_pkt_slice[VS_BLOCKED];
 
   // Verdicts carried from the split passes of this frame
-  wire vdt_carry_mirror = vdt_pkt_last_pass && vdt_pkt_slice[VS_CARRY_MIRROR];
-  wire vdt_carry_rule = vdt_pkt_last_pass && vdt_pkt_slice[VS_CARRY_RULE];
-  wire vdt_carry_fail = vdt_pkt_last_pass && vdt_pkt_slice[VS_CARRY_FAIL];
+  wire vdt_last_pass = vdt_pkt_copy && !vdt_pkt_held;
+  wire vdt_carry_mirror = vdt_last_pass && vdt_pkt_slice[VS_CARRY_MIRROR];
+  wire vdt_carry_rule = vdt_last_pass && vdt_pkt_slice[VS_CARRY_RULE];
+  wire vdt_carry_fail = vdt_last_pass && vdt_pkt_slice[VS_CARRY_FAIL];
 
   // Set or chain overflow takes the group's fail mode
   wire vdt_overflow = vdt_data_s2[EN_RUL_SET_OVF_LSB] || vdt_data_s2[EN_VER_CHAIN_OVF_LSB];
