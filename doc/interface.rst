@@ -345,8 +345,9 @@ word, so a pair read across a clear returns one consistent value from before the
      - ``TRO_*``
      - segments held (``TRO_HELD``), held-segment overflows that took the fail mode
        (``TRO_HOLD_OVF``), frames re-injected (``TRO_REINJ``), packets deferred behind a
-       drain (``TRO_DEFER``), drains started (``TRO_DRAIN``), DRAM error responses on held
-       frames (``TRO_HELD_ERR``), hold timeouts that took the fail mode
+       drain (``TRO_DEFER``), drains started (``TRO_DRAIN``), held frames lost because their
+       hold move's write or their re-injection read got a DRAM error response
+       (``TRO_HELD_ERR``, once a frame), hold timeouts that took the fail mode
        (``TRO_HOLD_TIMEOUT``), held frames dropped by a fail-closed timeout
        (``TRO_HELD_DROP``)
    * - 63
@@ -399,8 +400,10 @@ word, so a pair read across a clear returns one consistent value from before the
 Every frame is counted by exactly one of ``VDT_PASS`` and the six ``VDT_DROP_*`` counters, so
 their sum equals ``PRS_FRAME`` once the block is idle. A held frame is the exception: mw_vdt
 does not count it when it is held (``TRO_HELD`` does), and counts its re-injected copy like
-any other frame, so ``TRO_HELD`` minus ``TRO_REINJ`` frames are still held, apart from the
-held frames of a flow that was lost while it held them, which are discarded uncounted. A frame of a
+any other frame, so ``TRO_HELD`` minus ``TRO_REINJ`` minus ``TRO_HELD_ERR`` frames are still
+held, apart from the held frames of a flow that was lost while it held them, which are
+discarded uncounted. A held frame lost to a DRAM error is never forwarded, and no byte of it
+leaves ``m_axis``. A frame of a
 fail-closed hold timeout is re-injected too and dropped with ``VDT_DROP_FAIL``, and
 ``TRO_HELD_DROP`` counts these among the re-injected frames. A re-injected frame goes through
 mw_hcl and mw_tro again, so ``HCL_HDR_OVF``, ``HCL_HO_MATCH`` and the ``TRO_*`` ordering
@@ -434,14 +437,17 @@ bit 0. A frame is stamped when its first beat leaves the cell reservation of mw_
 follows the ingress FIFO, so a frame still waiting in the FIFO at the swap takes the new epoch.
 Every banked table lookup for it uses the bank given by bit 0 of its stamp. A frame held in
 DRAM is stamped again when it is re-injected, so its verdict comes from the epoch current at
-its re-injection.
+its re-injection. A frame scanned in two passes is the exception: pass 1 of a split resend
+or tail hold is decided under the frame's stamp, and its re-injected copy keeps that stamp
+(as does a copy split or held again), so every pass of the frame uses one bank.
 
 A write of 1 to ``CONTROL.SWAP`` is taken when ``STATUS.SWAP_PENDING`` is 0. ``EPOCH`` then
 increments (modulo 256) and ``SWAP_PENDING`` is set, both before the write response. Frames
 whose first beat leaves the cell reservation from the cycle after the write is applied take
 the new epoch.
 ``SWAP_PENDING`` clears once every frame stamped with the old epoch has left the block
-(forwarded, dropped or moved to the held region), and ``IRQ_STATUS`` bit 2 is set in the same
+(forwarded, dropped, lost to a DRAM error, or moved to the held region, except a frame whose
+first pass has been decided, which leaves with its copy), and ``IRQ_STATUS`` bit 2 is set in the same
 cycle. A mirrored frame has left once it is forwarded or dropped and mw_hif has read its copy
 from the packet buffer or dropped the copy, so a slow descriptor read delays the drain. With no frame in flight, ``SWAP_PENDING`` reads 0 again from the third cycle after the
 write is applied.

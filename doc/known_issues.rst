@@ -290,12 +290,12 @@ Weaknesses
        fail mode. While all four drain entries stay busy, every such resend of the flow is
        dropped. The hold-timeout FLUSH needs a drain entry too, so the timeout does not bound
        this wait. No test measures it under load.
-   * - Verdicts of a split frame across passes
-     - A split frame's passes are scanned as separate packets. A rule swap between them gives the
-       frame a verdict built from two rule versions, and each pass whose rule alerts writes its
-       own alert record. A carried mirror or drop of a copy that never comes back (a held frame
-       lost to a DRAM error response) stays in mw_vdt until the flow's next split pass, FILL or
-       EVICT. Found by reasoning, not run.
+   * - Alert records of a split frame
+     - A split frame's passes are scanned as separate packets, so each pass whose rule alerts
+       writes its own alert record, both under the frame's one rule version. The carried
+       mirror and drop bits of a copy that is lost to a DRAM error stay in mw_vdt's slot word
+       until the flow's next split pass, FILL or EVICT. Only a copy reads them, so they change
+       no verdict. Found by reasoning, not run.
    * - Model and design differences found while writing the model
      - Found by reasoning, not run in a top-level test. The model starts a drain at a
        fail-closed gap drop while entries are owed, which the design does not, because such a
@@ -304,14 +304,6 @@ Weaknesses
        the verdict table gives ``VDT_DROP_FAIL``. The random part of ``test-tro-hold`` takes
        the drain room as given when a frame over held entries is decided, so it does not
        exercise the wait rule of a busy drain, which the directed parts do.
-   * - A re-injected frame that comes back without its slot
-     - Found by reasoning. mw_tro counts a DRAM read error response on a held frame
-       (``TRO_HELD_ERR``) and sends on whatever data came back. When that frame parses as
-       another flow or gets no slot, its drain entry never counts it down, so the drain does
-       not end and later packets of the flow wait in the deferred queue and in mw_flw for
-       good. The lost-frame case of ``test-tro-copy`` leaves its slot in this state, which the
-       test does not check. A frame that lands in another draining slot counts that drain
-       down instead.
    * - Pool of held segments full
      - The case of the 16,385th flow that wants to hold a segment needs 16,385 flows with a
        gap each, so its top-level test (``test-top-held-pool``) runs outside ``make test``.

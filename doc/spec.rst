@@ -277,6 +277,10 @@ again. MAC packets of the flow that reach mw_tro during the drain wait in mw_tro
 queue with their cells left in mw_pbf. After the last re-injected frame, the deferred packets
 are decided in order, and when none is left the drain ends (``DRAIN_END``). A bad END starts
 nothing, and the held segments stay held until the sender's retransmission closes the gap.
+A held frame whose DRAM data comes back with an error response is lost. It is not
+re-injected, the drain goes on without it and ends as usual, and next stays at the frame's
+first byte, so the sender's resend of it is scanned in order. Held frames behind it come back
+beyond next and are held again.
 
 First copy wins between held and new bytes, a byte of a held segment is never scanned
 from another frame, and no frame that carries a byte of a held segment leaves before the held
@@ -291,7 +295,8 @@ both sides of a held segment (a coalesced resend) is scanned in two passes. Its 
 to the held segment are scanned at once, and the frame is held for its bytes beyond, so it
 comes back after the held copy and is scanned from there. The frame's verdict takes every
 pass into account: mw_vdt carries a mirror or drop verdict of an earlier pass to the last
-one, which forwards or drops the frame once. Such a frame is held only when the drain can
+one, which forwards or drops the frame once. Every pass is decided under the rule version of
+the first (Rule versions). Such a frame is held only when the drain can
 start at its END. When all four drain entries are busy, it is dropped for the sender to resend,
 under either fail mode. When the flow's four held entries are taken, the frame wins over the
 held segments instead: it is scanned whole, in order, and the held copies it covers come back
@@ -743,7 +748,7 @@ The stored epoch that counts here is the stamp of the flow's last packet decided
 with a good END, and mw_tro sets ``ST_EPOCH_CHG`` in the START it passes on. It compares in
 decision order, because packets deferred behind a drain pass mw_flw before the re-injected
 frames that are decided ahead of them. A re-injected frame compares like any other packet,
-with the stamp it took at re-injection. The first packet of a new flow (``ST_NEWFLOW``) and a
+with the stamp it carries from mw_prs (taken at re-injection, or kept from its first pass, below). The first packet of a new flow (``ST_NEWFLOW``) and a
 packet without a slot never carry the flag. A flagged packet that carries no chains leaves
 the saved chains in place, so mw_tro also flags the next packet of the flow that carries
 chains. mw_flw keeps its own stored epoch in the static
@@ -755,12 +760,26 @@ epoch 1 and the decision order is 263, 213, 264. 213 carries ``ST_EPOCH_CHG`` (0
 does 264 (1 to 0), and a packet of epoch 1 after 264 carries it again.
 
 mw_csr keeps a count of frames in flight for each of the two epochs that can be live at once.
-mw_prs raises ``stamp`` for every first beat it takes, MAC or re-injected, and mw_vdt reports
-``done`` with the stamp when a frame's cells are freed and ``held_done`` when the END of a held
-frame passes it. A held frame is stamped again at re-injection, so the drain never waits for
-a hold timeout, and a re-injected segment sees the same epoch as the packets of its flow that
-arrive with it. A second swap is refused while one drains, so bit 0 of the stamp always tells
-the two live epochs apart. The register rules are in the interface document.
+mw_prs raises ``stamp`` for every first beat it takes, MAC or re-injected, unless the frame
+keeps its stamp (below), and mw_vdt reports ``done`` with the stamp when a frame's cells are
+freed and ``held_left`` when the END of a simply held frame passes it. A simply held frame is
+stamped again at re-injection, so the drain never waits for a hold timeout, and a re-injected
+segment sees the same epoch as the packets of its flow that arrive with it. A second swap is
+refused while one drains, so bit 0 of the stamp always tells the two live epochs apart. The
+register rules are in the interface document.
+
+A frame scanned in two passes (a split resend or tail hold, mw_tro unit document) is one
+packet and sees one rule version. Its first pass is decided under its arrival stamp, so the
+frame keeps that stamp. mw_tro stores it with the held frame and hands it to mw_prs with the
+re-injected copy, which takes it in place of the current epoch and raises no ``stamp``. A copy
+that is split or held again keeps it once more. Such a kept frame stays in flight under its
+epoch from its first pass until its copy leaves, so a swap drains only after the copy, which
+its own drain brings back at once. mw_vdt reports no ``held_left`` for a kept pass, and when
+the copy is lost to a DRAM error mw_tro reports the loss (``held_lost``). For example, with
+N+50 to N+99 held, the resend N to N+149 arrives under epoch 0 and a swap follows before the
+held frames come back. N+50 is re-injected under epoch 1 and is decided with bank B, while
+the copy of the resend is decided with bank A like its first pass, and ``SWAP_PENDING`` clears
+once the copy has left.
 
 Budgets
 -------
@@ -877,8 +896,12 @@ Errors and limits
      - trimmed, counted, partial overlap sets the anomaly flag
    * - Alert ring full
      - record dropped, counted
-   * - DRAM error response
+   * - DRAM error response on a context read
      - counted, the context is treated as lost and the packet takes its group's fail mode
+   * - DRAM error response on a held frame (its hold move's write or its re-injection read)
+     - counted, the frame is lost and never forwarded (``TRO_HELD_ERR``). Its drain goes on as
+       if it had been decided, and the flow carries on from the frame's first byte, so the
+       sender's resend is scanned in order
    * - A full pattern memory, two anchors on one index entry
      - refused by the rule compiler (limit of this specification)
    * - A modifier value above 65,535, more than 4,096 rules with modifiers, more than four
