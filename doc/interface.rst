@@ -438,8 +438,9 @@ follows the ingress FIFO, so a frame still waiting in the FIFO at the swap takes
 Every banked table lookup for it uses the bank given by bit 0 of its stamp. A frame held in
 DRAM is stamped again when it is re-injected, so its verdict comes from the epoch current at
 its re-injection. A frame scanned in two passes is the exception: pass 1 of a split resend
-or tail hold is decided under the frame's stamp, and its re-injected copy keeps that stamp
-(as does a copy split or held again), so every pass of the frame uses one bank.
+or tail hold is decided under the frame's stamp, and every frame of the drain job that its
+END starts or extends (the held frames ahead of it and its copy) is re-injected under that
+stamp, as is the job of a copy split or held again. So every pass of the frame uses one bank.
 
 A write of 1 to ``CONTROL.SWAP`` is taken when ``STATUS.SWAP_PENDING`` is 0. ``EPOCH`` then
 increments (modulo 256) and ``SWAP_PENDING`` is set, both before the write response. Frames

@@ -761,7 +761,7 @@ does 264 (1 to 0), and a packet of epoch 1 after 264 carries it again.
 
 mw_csr keeps a count of frames in flight for each of the two epochs that can be live at once.
 mw_prs raises ``stamp`` for every first beat it takes, MAC or re-injected, unless the frame
-keeps its stamp (below), and mw_vdt reports ``done`` with the stamp when a frame's cells are
+belongs to a kept job (below), and mw_vdt reports ``done`` with the stamp when a frame's cells are
 freed and ``held_left`` when the END of a simply held frame passes it. A simply held frame is
 stamped again at re-injection, so the drain never waits for a hold timeout, and a re-injected
 segment sees the same epoch as the packets of its flow that arrive with it. A second swap is
@@ -769,17 +769,25 @@ refused while one drains, so bit 0 of the stamp always tells the two live epochs
 register rules are in the interface document.
 
 A frame scanned in two passes (a split resend or tail hold, mw_tro unit document) is one
-packet and sees one rule version. Its first pass is decided under its arrival stamp, so the
-frame keeps that stamp. mw_tro stores it with the held frame and hands it to mw_prs with the
-re-injected copy, which takes it in place of the current epoch and raises no ``stamp``. A copy
-that is split or held again keeps it once more. Such a kept frame stays in flight under its
-epoch from its first pass until its copy leaves, so a swap drains only after the copy, which
-its own drain brings back at once. mw_vdt reports no ``held_left`` for a kept pass, and when
-the copy is lost to a DRAM error mw_tro reports the loss (``held_lost``). For example, with
-N+50 to N+99 held, the resend N to N+149 arrives under epoch 0 and a swap follows before the
-held frames come back. N+50 is re-injected under epoch 1 and is decided with bank B, while
-the copy of the resend is decided with bank A like its first pass, and ``SWAP_PENDING`` clears
-once the copy has left.
+packet and sees one rule version. Its first pass is decided under its arrival stamp, and the
+drain job that this pass's END starts or extends (a kept job) re-injects every one of its
+frames under that stamp: the held frames ranked ahead of the frame, and the frame's copy,
+which is last. mw_tro hands the stamp to mw_prs with each frame of the job, and mw_prs takes
+it in place of the current epoch and raises no ``stamp``. A copy that is split or held again
+starts a kept job of its own in the same way. So every pass of the frame, and the held frames
+between its passes, are decided under one version, and the flow sees no epoch change inside
+the job. Every other drain stamps its frames again at re-injection.
+
+The frame itself stays in flight under its epoch from its first pass until its copy leaves:
+mw_vdt reports no ``held_left`` for a kept pass, and mw_tro reports the copy's loss when a
+DRAM error takes it (``held_lost``). The other frames of a kept job were counted out at their
+own holds, so mw_tro counts each one in again (``held_sent``) when mw_prs takes its first
+beat, ahead of the copy. A swap therefore drains only after the copy, which its own drain
+brings back at once. For example, with N+50 to N+99 held, the resend N to N+149 arrives under
+epoch 0 and a swap follows before the drain reads come back. N+50 and the copy both come back
+under epoch 0 and are decided with bank A, and ``SWAP_PENDING`` clears once the copy has
+left. A frame held before the swap and re-injected by a gap closer after it is decided with
+bank B.
 
 Budgets
 -------
