@@ -174,7 +174,7 @@ enum : int {
   kTroFailClosed = 23, kTroRst = 24, kTroDropSeq = 25, kVerMatch = 30, kVerChainOvf = 32, kRulEvent = 34,
   kRulCheck = 35, kRulMatch = 36, kRulSetOvf = 37, kVdtPass = 38, kVdtDropRule = 39,
   kVdtDropBlocked = 40, kVdtDropFrame = 41, kVdtDropParse = 42, kVdtDropFail = 43,
-  kVdtAlert = 44, kVdtMirror = 45, kVdtDropTcp = 54, kTroHeldCopy = 63, kCount = 64
+  kVdtAlert = 44, kVdtMirror = 45, kVdtDropTcp = 54, kTroHeldErr = 60, kTroHeldCopy = 63, kCount = 64
 };
 }
 // counters the model predicts exactly from the frames alone
@@ -225,6 +225,9 @@ struct Outcome {
   bool copy = false;        // the re-injected copy of a split or tail-hold frame (ST_TRO_COPY)
   bool held_copy = false;   // dropped by mw_tro, its new bytes all lie in held entries
   bool carried_mirror = false;  // a mirror verdict of an earlier pass of the frame
+  uint32_t epoch = 0;       // epoch of the rule version the frame was decided under
+  bool kept = false;        // re-injected under the epoch of its first pass (rij_kept)
+  bool lost = false;        // a held frame lost at its re-injection, from lost()
   bool mirror() const { return (actions & kActionMirror) || carried_mirror; }
 };
 
@@ -303,6 +306,7 @@ std::map<uint32_t, KeepMode> keep_modes(const RuleSet& rules);
 size_t pending_chains(const RuleSet& rules, const AnchorIndex& index, Flow& flow, const Run& run, size_t base,
                       std::vector<Match>& found, size_t limit);
 struct HeldSegments;
+struct RuleVersion;
 
 // What a flow's held entries make of a segment's decision (flow.cc). A copy has all its new
 // bytes in held entries and is dropped unscanned. A tail reaches a held run with new bytes
@@ -343,6 +347,10 @@ class Model {
   // called with the frame at each decision, before the rules are read, so that a held frame
   // decided at its re-injection can select the version of its new stamp
   void on_decide(std::function<void(const uint8_t* frame, size_t length)> hook);
+  // True while the hook is called for a kept frame: the copy of a split resend or tail hold, or
+  // such a copy split or held again. The model decides it under the rule version and epoch of
+  // the frame's first pass, whatever the hook selects, and sets Outcome::kept.
+  bool deciding_kept() const;
 
   // one ingress frame, without FCS
   Outcome packet(const uint8_t* frame, size_t length, bool mac_error = false);
@@ -365,6 +373,19 @@ class Model {
   // fail-closed timeouts dropped at their decision (TRO_HELD_DROP)
   uint64_t hold_timeouts() const;
   uint64_t held_drops() const;
+  // Held frames lost to DRAM error responses (on a hold-move write or a re-injection read).
+  // lose_held marks the next re-injection of a held frame of the flow with this TCP sequence
+  // number, held now or later. The copy of a split resend or tail hold is held and re-injected
+  // within the packet() call of the resend, so its mark must be made before. The predicate of
+  // on_reinject is asked at every re-injection that no mark takes, true for a lost frame. A
+  // lost frame is never decided or held again: released() gives no outcome for it, TRO_HELD_ERR
+  // counts it and TRO_REINJ does not, and the flow goes on from its first byte.
+  void lose_held(const FlowKey& key, uint32_t tcp_seq);
+  void on_reinject(std::function<bool(const uint8_t* frame, size_t length)> lost);
+  // frames lost since the last call, in the order mw_tro would have decided them
+  std::vector<Outcome> lost();
+  // frames lost since the start, so holds_made() - reinjections() - held_lost() == held()
+  uint64_t held_lost() const;
   // With track_first_copy, the bytes of a flow's stream by stream offset as they first arrived,
   // whatever was held, trimmed or scanned. It is what first copy wins must scan. Held bytes
   // that a later frame scans (fail open through a held run, or a split resend or tail hold
