@@ -1,5 +1,6 @@
 // Held segments, re-injection, hold timeouts and aging on the model's clock
 #include <algorithm>
+#include <iterator>
 
 #include "mw_model.h"
 
@@ -17,6 +18,9 @@ struct HeldSegments {
     bool last = false;     // a split frame, last in the drain that its own pass starts
     bool copy = false;     // comes back with ST_TRO_COPY
     bool tail = false;     // a tail hold, whose entry holds no bytes
+    bool kept = false;     // one of its passes was decided, so it keeps that pass's version
+    uint32_t epoch = 0;    // of a kept frame
+    std::shared_ptr<const RuleVersion> version;
     std::vector<uint8_t> frame;
     bool holds() const { return !owed && !tail; }
   };
@@ -32,6 +36,10 @@ struct HeldSegments {
   uint64_t reinjections = 0;  // frames read back from the held region (TRO_REINJ)
   uint64_t timeouts = 0;      // TRO_HOLD_TIMEOUT
   uint64_t held_drops = 0;    // TRO_HELD_DROP
+  uint64_t lost = 0;          // TRO_HELD_ERR
+  std::multiset<std::pair<FlowKey, uint32_t>> losses;  // by flow and TCP sequence number
+  std::function<bool(const uint8_t*, size_t)> lost_hook;
+  std::vector<Outcome> lost_frames;
   std::map<FlowKey, std::map<uint64_t, FirstByte>> first;
   std::vector<Outcome> released;
   std::vector<Outcome> passes;  // split passes, which decide no frame
@@ -174,11 +182,63 @@ std::vector<Outcome> Model::split_passes() {
   return list;
 }
 
+std::vector<Outcome> Model::lost() {
+  if (!held_) return {};
+  std::vector<Outcome> list;
+  list.swap(held_->lost_frames);
+  return list;
+}
+
+void Model::lose_held(const FlowKey& key, uint32_t tcp_seq) {
+  if (!held_) held_ = std::make_shared<HeldSegments>();
+  held_->losses.insert({key, tcp_seq});
+}
+
+void Model::on_reinject(std::function<bool(const uint8_t* frame, size_t length)> lost) {
+  if (!held_) held_ = std::make_shared<HeldSegments>();
+  held_->lost_hook = std::move(lost);
+}
+
+// A frame read back from the held region with an error response is dropped by the re-injection
+// engine. Its bytes from next on never reached a scan, so the first copy that counts for them
+// is the sender's resend.
+bool Model::lost_at_reinjection(const FlowKey& key, const std::vector<uint8_t>& frame, uint64_t packet, bool copy,
+                                bool kept, uint32_t epoch) {
+  HeldSegments& h = *held_;
+  Parsed parsed = parse_frame(frame.data(), frame.size(), config());
+  auto mark = h.losses.find({key, parsed.seq});
+  if (mark != h.losses.end()) {
+    h.losses.erase(mark);
+  } else if (!h.lost_hook || !h.lost_hook(frame.data(), frame.size())) {
+    return false;
+  }
+  h.lost++;
+  count_lost();
+  Outcome out;
+  out.packet = packet;
+  out.frame_length = uint32_t(frame.size());
+  out.has_flow = true;
+  out.reinjected = true;
+  out.copy = copy;
+  out.kept = kept;
+  out.epoch = kept ? epoch : 0;
+  out.lost = true;
+  h.lost_frames.push_back(out);
+
+  const Flow* current = flow(key);
+  auto first = h.first.find(key);
+  if (current && first != h.first.end())
+    for (auto at = first->second.lower_bound(current->next); at != first->second.end();)
+      at = at->second.packet == packet ? first->second.erase(at) : std::next(at);
+  return true;
+}
+
 size_t Model::held() const { return held_ ? held_->total : 0; }
 uint64_t Model::holds_made() const { return held_ ? held_->holds : 0; }
 uint64_t Model::reinjections() const { return held_ ? held_->reinjections : 0; }
 uint64_t Model::hold_timeouts() const { return held_ ? held_->timeouts : 0; }
 uint64_t Model::held_drops() const { return held_ ? held_->held_drops : 0; }
+uint64_t Model::held_lost() const { return held_ ? held_->lost : 0; }
 
 const std::map<uint64_t, FirstByte>* Model::first_copy(const FlowKey& key) const {
   if (!held_) return nullptr;
@@ -311,10 +371,11 @@ void Model::drain(const FlowKey& key, bool owed_alone) {
     return a.start != b.start ? a.start < b.start : a.order < b.order;
   });
   h.total -= list.size();
-  h.reinjections += list.size();
   if (held.empty()) h.holding--;
   for (HeldSegments::Segment& segment : list) {
     segment.last = false;
+    if (lost_at_reinjection(key, segment.frame, segment.packet, segment.copy, segment.kept, segment.epoch)) continue;
+    h.reinjections++;
     const Flow* current = flow(key);
     if (current && current->synced && segment.offset > current->next) {
       if (held.empty()) h.holding++;
@@ -338,13 +399,17 @@ void Model::drain(const FlowKey& key, bool owed_alone) {
       if (parsed.payload_length) cut = held_cut(held, int64_t(segment.offset), end, int64_t(current->next), false);
       cut.copy = segment.copy;
       Outcome pass;
-      if ((cut.kind == HeldCut::Kind::kFailMode || cut.kind == HeldCut::Kind::kTail) &&
-          split(key, segment.frame.data(), segment.frame.size(), segment.packet, segment.order,
-                int64_t(segment.offset), cut, true, true, pass))
-        continue;
+      keep_version(segment.kept ? segment.version : nullptr);
+      bool kept = (cut.kind == HeldCut::Kind::kFailMode || cut.kind == HeldCut::Kind::kTail) &&
+                  split(key, segment.frame.data(), segment.frame.size(), segment.packet, segment.order,
+                        int64_t(segment.offset), cut, true, true, pass);
+      keep_version(nullptr);
+      if (kept) continue;
       if (c.track_first_copy) entries = held;
     }
+    keep_version(segment.kept ? segment.version : nullptr);
     Outcome again = decide(segment.frame.data(), segment.frame.size(), false, cut);
+    keep_version(nullptr);
     again.packet = segment.packet;
     again.reinjected = true;
     again.copy = segment.copy;
@@ -413,6 +478,9 @@ bool Model::split(const FlowKey& key, const uint8_t* frame, size_t length, uint6
   segment.last = true;
   segment.copy = nearest > next;
   segment.tail = tail;
+  segment.kept = segment.copy || cut.copy;
+  segment.epoch = out.epoch;
+  segment.version = version();
   segment.frame.assign(frame, frame + length);
   if (list.empty()) h.holding++;
   list.push_back(segment);
@@ -464,18 +532,21 @@ void Model::advance(uint64_t tick) {
       return a.start != b.start ? a.start < b.start : a.order < b.order;
     });
     bool first = true;
+    h.total -= list.size();
+    h.holding--;
     for (const auto& segment : list) {
+      if (lost_at_reinjection(key, segment.frame, segment.packet, segment.copy, segment.kept, segment.epoch)) continue;
+      h.reinjections++;
       int copy = open && !segment.owed ? (first ? 1 : 2) : 0;
+      keep_version(segment.kept ? segment.version : nullptr);
       Outcome out = decide(segment.frame.data(), segment.frame.size(), false, HeldCut(), copy);
+      keep_version(nullptr);
       if (copy && out.scanned && out.new_bytes) first = false;
       if (!open && out.dropped && out.reason == Reason::kFail) h.held_drops++;
       out.packet = segment.packet;
       out.reinjected = true;
       h.released.push_back(out);
     }
-    h.total -= list.size();
-    h.reinjections += list.size();
-    h.holding--;
     list.clear();
   }
 

@@ -59,6 +59,11 @@ struct Tables {
 
 }  // namespace
 
+struct RuleVersion {
+  std::shared_ptr<Tables> tables;
+  uint32_t epoch = 0;
+};
+
 // block outranks drop outranks pass, and the reserved code 3 counts as pass
 uint8_t combine_actions(uint8_t a, uint8_t b) {
   auto rank = [](uint8_t action) { return (action & kVerdictMask) == 3 ? 0 : action & kVerdictMask; };
@@ -120,6 +125,7 @@ const char* counter_name(int index) {
     case evt::kVdtAlert: return "VDT_ALERT";
     case evt::kVdtMirror: return "VDT_MIRROR";
     case evt::kVdtDropTcp: return "VDT_DROP_TCP";
+    case evt::kTroHeldErr: return "TRO_HELD_ERR";
   }
   return nullptr;
 }
@@ -160,6 +166,7 @@ struct Model::State {
   bool no_context = false;               // the flow lookup ended in a DRAM error
   std::map<uint32_t, std::shared_ptr<Tables>> versions;  // by epoch, for use_version
   std::function<void(const uint8_t*, size_t)> before_decide;
+  std::shared_ptr<const RuleVersion> kept;  // version of the kept frame being decided (flow.cc)
 
   bool fails_closed(const Flow& flow) const { return (config.fail_closed_groups >> flow.group) & 1; }
 
@@ -627,6 +634,24 @@ void Model::on_decide(std::function<void(const uint8_t* frame, size_t length)> h
   state_->before_decide = std::move(hook);
 }
 
+bool Model::deciding_kept() const { return state_->kept != nullptr; }
+
+std::shared_ptr<const RuleVersion> Model::version() const {
+  if (state_->kept) return state_->kept;
+  auto current = std::make_shared<RuleVersion>();
+  current->tables = state_->tables;
+  current->epoch = state_->epoch;
+  return current;
+}
+
+void Model::keep_version(std::shared_ptr<const RuleVersion> version) { state_->kept = std::move(version); }
+
+// A lost frame was accepted on s_axis but is never decided, so PRS_FRAME takes it here
+void Model::count_lost() {
+  state_->counters[evt::kTroHeldErr]++;
+  state_->counters[evt::kPrsFrame]++;
+}
+
 const RuleSet& Model::rules() const { return state_->tables->rules; }
 
 std::vector<uint32_t> Model::header_matches(const Parsed& parsed, bool with_flags) const {
@@ -674,6 +699,22 @@ void Model::count_late_hold(const uint8_t* frame, size_t length) {
 Outcome Model::decide(const uint8_t* frame, size_t length, bool mac_error, const HeldCut& cut, int timeout_copy) {
   State& s = *state_;
   if (s.before_decide) s.before_decide(frame, length);
+
+  // A kept frame takes the version of its first pass over whatever the hook selected, and the
+  // selection is put back afterwards for the frames that follow.
+  struct Selection {
+    State& state;
+    std::shared_ptr<Tables> tables;
+    uint32_t epoch;
+    ~Selection() {
+      state.tables = tables;
+      state.epoch = epoch;
+    }
+  } selection{s, s.tables, s.epoch};
+  if (s.kept) {
+    s.tables = s.kept->tables;
+    s.epoch = s.kept->epoch;
+  }
   s.cut = cut;
   s.timeout_copy = timeout_copy;
   s.overflow_fail = false;
@@ -681,6 +722,8 @@ Outcome Model::decide(const uint8_t* frame, size_t length, bool mac_error, const
   Outcome out;
   out.packet = s.next_packet++;
   out.frame_length = uint32_t(length);
+  out.epoch = s.epoch;
+  out.kept = s.kept != nullptr;
   // a frame counts once, at the pass that decides it
   if (cut.kind != HeldCut::Kind::kSplit) counters[evt::kPrsFrame]++;
 

@@ -225,7 +225,7 @@ struct Outcome {
   bool copy = false;        // the re-injected copy of a split or tail-hold frame (ST_TRO_COPY)
   bool held_copy = false;   // dropped by mw_tro, its new bytes all lie in held entries
   bool carried_mirror = false;  // a mirror verdict of an earlier pass of the frame
-  uint32_t epoch = 0;       // epoch of the rule version the frame was decided under
+  uint32_t epoch = 0;       // epoch of the rule version the frame was decided under, or kept in
   bool kept = false;        // re-injected under the epoch of its first pass (rij_kept)
   bool lost = false;        // a held frame lost at its re-injection, from lost()
   bool mirror() const { return (actions & kActionMirror) || carried_mirror; }
@@ -427,6 +427,12 @@ class Model {
   void drain(const FlowKey& key, bool owed_alone);
   bool split(const FlowKey& key, const uint8_t* frame, size_t length, uint64_t packet, uint64_t order, int64_t offset,
              HeldCut& cut, bool reinjected, bool drain_free, Outcome& out);
+  bool lost_at_reinjection(const FlowKey& key, const std::vector<uint8_t>& frame, uint64_t packet, bool copy,
+                           bool kept, uint32_t epoch);
+  void count_lost();
+  // the rule version decisions take now, and the one a kept frame's decisions take until cleared
+  std::shared_ptr<const RuleVersion> version() const;
+  void keep_version(std::shared_ptr<const RuleVersion> version);
   struct State;
   std::unique_ptr<State> state_;
   std::shared_ptr<HeldSegments> held_;
