@@ -1615,6 +1615,373 @@ void test_held_copies() {
   }
 }
 
+std::string digits(size_t n) {
+  std::string text;
+  for (size_t i = 0; i < n; i++) text += char('0' + i % 10);
+  return text;
+}
+
+std::string with(std::string base, size_t at, const std::string& string) { return base.replace(at, string.size(), string); }
+
+// held frames lost to DRAM error responses (flow.cc)
+void test_held_lost() {
+  Rules port_only;
+  port_only.set.headers.erase(0);
+  HeaderRule& port = port_only.header(2, 2);
+  port.proto = 6;
+  port.dport_low = port.dport_high = 1002;
+  const std::string needle = "needle-in-c!", mirror_string = "mirrorstring";
+  Rules rules = port_only;
+  rules.content(1, needle, 8);
+  rules.content(2, mirror_string, 8);
+  rules.rule(1, kVerdictPass | kActionAlert, {1}, 2);
+  rules.rule(2, kVerdictPass | kActionAlert | kActionMirror, {2}, 2);
+  Config config;
+  config.hold_segments = true;
+  Config closed_config = config;
+  closed_config.fail_closed_groups = 1 << 2;
+  std::vector<Outcome> r, lost;
+
+  test_name = "held frames read back with errors are lost, and their flows go on from the lost bytes";
+  {
+    Model m(config);
+    m.load_rules(port_only.set);
+    std::vector<Sender> flows(7);
+    for (size_t i = 0; i < flows.size(); i++) {
+      flows[i].sport = uint16_t(41000 + i);
+      flows[i].dport = 1002;
+    }
+    // frames 0 to 14: three per flow, the second held and lost at its re-injection
+    for (int i = 0; i < 5; i++) {
+      const Sender& f = flows[size_t(i)];
+      send(m, f.frame(text(digits(20)), 1000));
+      EXPECT(send(m, f.frame(text(digits(60)), 1050)).held);
+      m.lose_held(f.key(), 1050);
+      Outcome closer = send(m, f.frame(text(digits(30)), 1020));
+      EXPECT(closer.scanned && closer.stream_start == 20 && closer.new_bytes == 30 && !closer.dropped);
+      lost = m.lost();
+      EXPECT(m.released().empty() && lost.size() == 1 && lost[0].lost && lost[0].packet == uint64_t(3 * i + 1));
+      EXPECT(lost.size() == 1 && !lost[0].copy && !lost[0].kept && lost[0].frame_length == 114);
+      EXPECT(m.flow(f.key())->next == 50 && m.held() == 0);
+    }
+    EXPECT(m.counters()[evt::kTroHeldErr] == 5 && m.reinjections() == 0 && m.held_lost() == 5);
+
+    // frames 15 to 24: each sender resends the lost segment and goes on
+    for (int i = 0; i < 5; i++) {
+      const Sender& f = flows[size_t(i)];
+      Outcome resend = send(m, f.frame(text(digits(60)), 1050));
+      EXPECT(resend.scanned && resend.stream_start == 50 && resend.new_bytes == 60);
+      EXPECT(!resend.dropped && !resend.discontinuity && !resend.held);
+      Outcome next = send(m, f.frame(text(digits(40)), 1110));
+      EXPECT(next.scanned && next.stream_start == 110 && !next.dropped && m.flow(f.key())->next == 150);
+    }
+
+    // frames 25 to 28 drain as usual, and frame 29 needs no drain
+    const Sender& sixth = flows[5];
+    send(m, sixth.frame(text(digits(20)), 1000));
+    EXPECT(send(m, sixth.frame(text(digits(60)), 1050)).held);
+    send(m, sixth.frame(text(digits(30)), 1020));
+    r = m.released();
+    EXPECT(r.size() == 1 && r[0].packet == 26 && r[0].stream_start == 50 && !r[0].dropped && m.lost().empty());
+    EXPECT(send(m, sixth.frame(text(digits(40)), 1110)).stream_start == 110);
+    EXPECT(!send(m, flows[6].frame(text(digits(20)), 1000)).dropped);
+
+    const auto& k = m.counters();
+    EXPECT(k[evt::kPrsFrame] == 30 && k[evt::kVdtPass] == 25 && k[evt::kVdtDropFail] == 0);
+    EXPECT(k[evt::kTroHeldErr] == 5 && m.held_lost() == 5 && m.holds_made() == 6 && m.reinjections() == 1);
+    EXPECT(m.holds_made() - m.reinjections() - m.held_lost() == m.held() && m.held() == 0);
+    EXPECT(k[evt::kTroInOrder] == 25 && k[evt::kTroOoo] == 6 && k[evt::kTroFailOpen] == 0);
+  }
+
+  test_name = "a lost middle frame of a three-frame drain: the frame behind it is held again";
+  for (bool closed : {false, true}) {
+    Model m(closed ? closed_config : config);
+    m.load_rules(rules.set);
+    Sender s;
+    s.dport = 1002;
+    send(m, s.frame(text(digits(20)), 1000));
+    for (uint32_t at : {1040u, 1060u}) EXPECT(send(m, s.frame(text(digits(20)), at)).held);
+    EXPECT(send(m, s.frame(text(with(digits(20), 5, needle)), 1080)).held);
+    m.lose_held(s.key(), 1060);
+    EXPECT(send(m, s.frame(text(digits(20)), 1020)).stream_start == 20);
+    r = m.released();
+    lost = m.lost();
+    EXPECT(r.size() == 1 && r[0].packet == 1 && r[0].stream_start == 40 && r[0].new_bytes == 20 && !r[0].dropped);
+    EXPECT(lost.size() == 1 && lost[0].packet == 2 && m.flow(s.key())->next == 60 && m.held() == 1);
+    EXPECT(m.holds_made() == 4 && m.reinjections() == 2 && m.held_lost() == 1);
+    EXPECT(m.counters()[evt::kTroOoo] == 4 && m.counters()[evt::kTroHeldErr] == 1);
+
+    // the resend of the lost bytes reaches the frame held again
+    Outcome resend = send(m, s.frame(text(digits(20)), 1060));
+    EXPECT(resend.scanned && resend.stream_start == 60 && !resend.discontinuity && !resend.dropped);
+    r = m.released();
+    EXPECT(r.size() == 1 && r[0].packet == 3 && r[0].stream_start == 80 && has_match(r[0], 1, 85) && r[0].has_alert);
+    EXPECT(m.lost().empty() && m.held() == 0 && m.flow(s.key())->next == 100);
+    EXPECT(m.holds_made() == 4 && m.reinjections() == 3 && m.held_lost() == 1);
+    const auto& k = m.counters();
+    EXPECT(k[evt::kPrsFrame] == 6 && k[evt::kVdtPass] == 5 && k[evt::kTroInOrder] == 5 && k[evt::kVdtAlert] == 1);
+    EXPECT(k[evt::kTroFailOpen] == 0 && k[evt::kTroFailClosed] == 0 && k[evt::kVdtDropFail] == 0);
+  }
+
+  test_name = "a lost split copy leaves its carry, and the resend of its bytes is scanned in order";
+  for (bool closed : {false, true}) {
+    Model m(closed ? closed_config : config);
+    m.load_rules(rules.set);
+    Sender s;
+    s.dport = 1002;
+    send(m, s.frame(text(digits(20)), 980));
+    EXPECT(send(m, s.frame(text(digits(50)), 1050)).held);
+    m.lose_held(s.key(), 1000);
+    Outcome first = send(m, s.frame(text(with(digits(150), 10, mirror_string)), 1000));
+    EXPECT(first.split && first.new_bytes == 50 && first.has_alert && first.alert.rule == 2);
+    r = m.released();
+    lost = m.lost();
+    EXPECT(r.size() == 1 && r[0].packet == 1 && r[0].stream_start == 70 && r[0].new_bytes == 50 && !r[0].mirror());
+    EXPECT(lost.size() == 1 && lost[0].packet == 2 && lost[0].copy && lost[0].kept && lost[0].epoch == first.epoch);
+    EXPECT(m.held() == 0 && m.flow(s.key())->next == 120 && m.flow(s.key())->carry_mirror);
+    EXPECT(m.holds_made() == 2 && m.reinjections() == 1 && m.held_lost() == 1);
+    const auto& k = m.counters();
+    EXPECT(k[evt::kPrsFrame] == 3 && k[evt::kVdtPass] == 2 && k[evt::kVdtMirror] == 0 && k[evt::kVdtAlert] == 1);
+    EXPECT(k[evt::kTroHeldErr] == 1 && k[evt::kTroAnomaly] == 1 && k[evt::kTroInOrder] == 2);
+
+    // a frame without ST_TRO_COPY does not read the carry
+    Outcome resend = send(m, s.frame(text(digits(50)), 1100));
+    EXPECT(resend.scanned && resend.stream_start == 120 && !resend.discontinuity && !resend.mirror());
+    EXPECT(m.flow(s.key())->carry_mirror && k[evt::kVdtMirror] == 0);
+
+    // the next first split pass writes the carry afresh
+    EXPECT(send(m, s.frame(text(digits(50)), 1200)).held);
+    EXPECT(send(m, s.frame(text(digits(150)), 1150)).split);
+    r = m.released();
+    EXPECT(r.size() == 2 && r[1].copy && !r[1].carried_mirror && !r[1].mirror() && !r[1].dropped);
+    EXPECT(k[evt::kVdtMirror] == 0 && m.held() == 0 && m.flow(s.key())->next == 320);
+  }
+
+  test_name = "the resend of a lost frame's bytes is their first copy";
+  {
+    Config tracked = config;
+    tracked.track_first_copy = true;
+    Model m(tracked);
+    m.load_rules(rules.set);
+    Sender s;
+    s.dport = 1002;
+    send(m, s.frame(text(digits(20)), 980));
+    send(m, s.frame(text(std::string(50, 'h')), 1050));
+    m.lose_held(s.key(), 1000);
+    m.lose_held(s.key(), 1050);
+    EXPECT(send(m, s.frame(text(std::string(150, 'p')), 1000)).split);
+    EXPECT(m.lost().size() == 2 && m.released().empty() && m.flow(s.key())->next == 70);
+    const std::map<uint64_t, FirstByte>* bytes = m.first_copy(s.key());
+    EXPECT(bytes && bytes->size() == 70 && bytes->at(69).value == 'p' && bytes->at(69).packet == 2);
+    send(m, s.frame(text(std::string(100, 'r')), 1050));
+    EXPECT(bytes && bytes->size() == 170 && bytes->at(70).value == 'r' && bytes->at(169).packet == 3);
+  }
+
+  test_name = "a lost frame in a hold-timeout drain: the frames behind it take the fail mode";
+  for (bool closed : {false, true}) {
+    Config timed = closed ? closed_config : config;
+    timed.hold_timeout = 5;
+    Model m(timed);
+    m.load_rules(rules.set);
+    Sender s;
+    s.dport = 1002;
+    int asked = 0;
+    m.on_reinject([&](const uint8_t* frame, size_t length) {
+      asked++;
+      return parse_frame(frame, length, timed).seq == 1050;
+    });
+    m.advance(100);
+    send(m, s.frame(text(digits(20)), 1000));
+    for (uint32_t at : {1050u, 1070u, 1090u}) EXPECT(send(m, s.frame(text(digits(20)), at)).held);
+    m.advance(105);
+    r = m.released();
+    lost = m.lost();
+    EXPECT(asked == 3 && lost.size() == 1 && lost[0].packet == 1 && m.held() == 0 && m.hold_timeouts() == 1);
+    const auto& k = m.counters();
+    if (closed) {
+      EXPECT(r.size() == 2 && r[0].packet == 2 && r[0].dropped && r[0].reason == Reason::kFail && r[1].dropped);
+      EXPECT(m.held_drops() == 2 && m.flow(s.key())->next == 20 && k[evt::kTroFailClosed] == 2);
+    } else {
+      EXPECT(r.size() == 2 && r[0].packet == 2 && r[0].discontinuity && r[0].stream_start == 70);
+      EXPECT(r.size() == 2 && r[1].packet == 3 && !r[1].discontinuity && r[1].stream_start == 90);
+      EXPECT(m.held_drops() == 0 && m.flow(s.key())->next == 110 && k[evt::kTroFailOpen] == 2);
+    }
+    EXPECT(k[evt::kTroOoo] == 5 && k[evt::kTroHeldErr] == 1 && m.reinjections() == 2 && k[evt::kPrsFrame] == 4);
+  }
+}
+
+// the passes of one frame under one rule version (flow.cc, model.cc)
+void test_kept_epochs() {
+  const std::string x = "qwertyuiopas", y = "zxcvbnmlkjhg";
+  Rules bank_a, bank_b;
+  for (Rules* bank : {&bank_a, &bank_b}) {
+    bank->set.headers.erase(0);
+    HeaderRule& web = bank->header(1, 0);
+    web.proto = 6;
+    web.dport_low = web.dport_high = 80;
+    bank->content(1, x, 8);
+    bank->content(2, y, 8);
+  }
+  bank_a.rule(10, kVerdictPass | kActionAlert, {1}, 1);
+  bank_b.rule(20, kVerdictPass | kActionAlert, {2}, 1);
+  HeaderRule& second = bank_b.header(2, 0);
+  second.proto = 6;
+  second.dport_low = second.dport_high = 80;
+  bank_b.rule(30, kActionAlert, {}, 2);
+  Config config;
+  config.hold_segments = true;
+  Sender s;
+  std::vector<Outcome> r, passes;
+
+  // The swap lands after the resend's first beat was stamped, so every re-injected frame is
+  // stamped with the new epoch, and the hook counts the decisions of kept frames.
+  struct Swap {
+    Model& model;
+    const std::vector<uint8_t>& resend;
+    int calls = 0, kept = 0;
+    void to(const RuleSet& rules, uint32_t epoch) {
+      model.on_decide([this, &rules, epoch](const uint8_t* frame, size_t) {
+        if (frame == resend.data()) return;
+        calls++;
+        kept += model.deciding_kept();
+        model.use_version(rules, epoch);
+      });
+    }
+  };
+
+  test_name = "split resend across a swap from bank A: rule 10 alone for the frame";
+  {
+    Model m(config);
+    m.use_version(bank_a.set, 0);
+    send(m, s.frame(text(digits(20)), 980));
+    EXPECT(send(m, s.frame(text(digits(50)), 1050)).held);
+    std::vector<uint8_t> resend = s.frame(text(with(with(digits(150), 10, x), 110, y)), 1000);
+    Swap swap{m, resend};
+    swap.to(bank_b.set, 1);
+    Outcome first = m.packet(resend.data(), resend.size());
+    m.on_decide(nullptr);
+    EXPECT(first.split && first.epoch == 0 && !first.kept && has_match(first, 1, 30));
+    EXPECT(first.has_alert && first.alert.rule == 10 && !first.alert.header_only);
+    r = m.released();
+    EXPECT(r.size() == 2 && r[0].packet == 1 && r[0].epoch == 1 && !r[0].kept && r[0].stream_start == 70);
+    EXPECT(r.size() == 2 && r[0].has_alert && r[0].alert.header_only && r[0].alert.rule == 2);
+    EXPECT(r.size() == 2 && r[1].packet == 2 && r[1].copy && r[1].kept && r[1].epoch == 0);
+    EXPECT(r.size() == 2 && r[1].stream_start == 120 && r[1].new_bytes == 50 && has_match(r[1], 2, 130));
+    EXPECT(r.size() == 2 && r[1].rules.empty() && r[1].header_only.empty() && !r[1].has_alert && !r[1].dropped);
+    EXPECT(swap.calls == 2 && swap.kept == 1);
+
+    // frames after the copy take the version selected for them
+    Outcome after = send(m, s.frame(text(with(digits(40), 0, y)), 1150));
+    EXPECT(after.epoch == 1 && !after.kept && has_rule(after, 20) && after.alert.rule == 20);
+    EXPECT(m.counters()[evt::kVdtAlert] == 3 && m.counters()[evt::kVdtPass] == 4);
+  }
+
+  test_name = "split resend across a swap from bank B: the frame's records come from bank B";
+  {
+    Model m(config);
+    m.use_version(bank_b.set, 1);
+    send(m, s.frame(text(digits(20)), 980));
+    EXPECT(send(m, s.frame(text(digits(50)), 1050)).held);
+    std::vector<uint8_t> resend = s.frame(text(with(with(digits(150), 10, y), 110, x)), 1000);
+    Swap swap{m, resend};
+    swap.to(bank_a.set, 2);
+    Outcome first = m.packet(resend.data(), resend.size());
+    m.on_decide(nullptr);
+    EXPECT(first.split && first.epoch == 1 && has_match(first, 2, 30) && first.alert.rule == 20);
+    EXPECT(first.header_only.empty() && !first.alert.header_only);
+    r = m.released();
+    EXPECT(r.size() == 2 && r[0].epoch == 2 && !r[0].kept && !r[0].has_alert && r[0].header_only.empty());
+    EXPECT(r.size() == 2 && r[1].copy && r[1].kept && r[1].epoch == 1 && has_match(r[1], 1, 130));
+    EXPECT(r.size() == 2 && r[1].rules.empty() && r[1].has_alert && r[1].alert.header_only && r[1].alert.rule == 2);
+    // the prefix under bank B makes a header-only record of its own
+    EXPECT(swap.calls == 2 && swap.kept == 1 && m.counters()[evt::kVdtAlert] == 3);
+  }
+
+  test_name = "tail hold across a swap: the copy is matched under bank A";
+  {
+    Model m(config);
+    m.use_version(bank_a.set, 0);
+    send(m, s.frame(text(digits(20)), 980));
+    EXPECT(send(m, s.frame(text(digits(60)), 1030)).held);
+    std::vector<uint8_t> resend = s.frame(text(with(digits(90), 5, x)), 1000);
+    Swap swap{m, resend};
+    swap.to(bank_b.set, 1);
+    Outcome first = m.packet(resend.data(), resend.size());
+    m.on_decide(nullptr);
+    EXPECT(first.split && first.epoch == 0 && first.new_bytes == 30 && has_match(first, 1, 25));
+    EXPECT(first.alert.rule == 10 && !first.alert.header_only);
+    r = m.released();
+    EXPECT(r.size() == 2 && r[0].epoch == 1 && r[0].stream_start == 50 && r[0].alert.header_only);
+    EXPECT(r.size() == 2 && r[1].copy && r[1].kept && r[1].epoch == 0 && !r[1].scanned && !r[1].dropped);
+    EXPECT(r.size() == 2 && r[1].header_only.empty() && !r[1].has_alert);
+    EXPECT(swap.calls == 2 && swap.kept == 1 && m.counters()[evt::kVdtAlert] == 2);
+  }
+
+  test_name = "a copy split again across a swap keeps the epoch of pass 1";
+  {
+    Model m(config);
+    m.use_version(bank_a.set, 0);
+    send(m, s.frame(text(digits(600)), 0));
+    EXPECT(send(m, s.frame(text(digits(50)), 650)).held);
+    EXPECT(send(m, s.frame(text(digits(50)), 750)).held);
+    std::vector<uint8_t> resend = s.frame(text(with(with(with(digits(250), 10, x), 110, y), 210, y)), 600);
+    Swap swap{m, resend};
+    swap.to(bank_b.set, 1);
+    m.packet(resend.data(), resend.size());
+    m.on_decide(nullptr);
+    passes = m.split_passes();
+    EXPECT(passes.size() == 2 && passes[0].epoch == 0 && passes[0].alert.rule == 10);
+    EXPECT(passes.size() == 2 && passes[1].copy && passes[1].kept && passes[1].epoch == 0);
+    EXPECT(passes.size() == 2 && passes[1].stream_start == 700 && has_match(passes[1], 2, 710) && !passes[1].has_alert);
+    r = m.released();
+    EXPECT(r.size() == 3 && r[0].packet == 1 && r[0].epoch == 1 && r[1].packet == 2 && r[1].epoch == 1);
+    EXPECT(r.size() == 3 && !r[0].kept && !r[1].kept && r[0].alert.header_only && r[1].alert.header_only);
+    EXPECT(r.size() == 3 && r[2].copy && r[2].kept && r[2].epoch == 0 && r[2].stream_start == 800);
+    EXPECT(r.size() == 3 && has_match(r[2], 2, 810) && r[2].rules.empty() && !r[2].has_alert);
+    // 650 and 750 once each (750 held again is not decided), pass 2 and the last pass kept
+    EXPECT(swap.calls == 4 && swap.kept == 2 && m.flow(s.key())->next == 850);
+  }
+
+  test_name = "a plain hold over held bytes is stamped again at its re-injection";
+  {
+    Model m(config);
+    m.use_version(bank_a.set, 0);
+    send(m, s.frame(text(digits(20)), 980));
+    EXPECT(send(m, s.frame(text(digits(50)), 1050)).held);
+    m.drains_taken(true);
+    EXPECT(send(m, s.frame(text(digits(50)), 1000)).stream_start == 20);
+    m.drains_taken(false);
+    std::vector<uint8_t> resend = s.frame(text(with(digits(150), 60, y)), 1050);
+    Swap swap{m, resend};
+    swap.to(bank_b.set, 1);
+    Outcome hold = m.packet(resend.data(), resend.size());
+    m.on_decide(nullptr);
+    EXPECT(hold.held && !hold.scanned && !hold.has_alert);
+    r = m.released();
+    EXPECT(r.size() == 2 && r[0].packet == 1 && r[0].epoch == 1 && r[1].packet == 3 && r[1].epoch == 1);
+    EXPECT(r.size() == 2 && !r[1].copy && !r[1].kept && r[1].stream_start == 120 && has_rule(r[1], 20));
+    EXPECT(swap.calls == 2 && swap.kept == 0);
+  }
+
+  test_name = "a kept copy lost across a swap reports the epoch of pass 1";
+  {
+    Model m(config);
+    m.use_version(bank_a.set, 0);
+    send(m, s.frame(text(digits(20)), 980));
+    send(m, s.frame(text(digits(50)), 1050));
+    std::vector<uint8_t> resend = s.frame(text(with(digits(150), 10, x)), 1000);
+    m.lose_held(s.key(), 1000);
+    Swap swap{m, resend};
+    swap.to(bank_b.set, 1);
+    m.packet(resend.data(), resend.size());
+    m.on_decide(nullptr);
+    std::vector<Outcome> lost = m.lost();
+    r = m.released();
+    EXPECT(lost.size() == 1 && lost[0].copy && lost[0].kept && lost[0].epoch == 0);
+    EXPECT(r.size() == 1 && r[0].epoch == 1 && swap.calls == 1 && swap.kept == 0);
+  }
+}
+
 int main() {
   std::vector<std::function<void()>> tests = {test_trim,  test_first_segment_base, test_drop_sequence, test_block,
                                               test_tail,  test_anchor_last_byte,  test_case,          test_set,
@@ -1625,7 +1992,9 @@ int main() {
                                               test_held,
                                               test_held_first_copy,
                                               test_split_resend,
-                                              test_held_copies};
+                                              test_held_copies,
+                                              test_held_lost,
+                                              test_kept_epochs};
   for (auto& test : tests) test();
   std::printf("model_test: %d checks, %d failed\n", checks, failures);
   return failures ? 1 : 0;
