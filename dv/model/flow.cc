@@ -19,7 +19,6 @@ struct HeldSegments {
     bool copy = false;     // comes back with ST_TRO_COPY
     bool tail = false;     // a tail hold, whose entry holds no bytes
     bool kept = false;     // one of its passes was decided, so it keeps that pass's version
-    uint32_t epoch = 0;    // of a kept frame
     std::shared_ptr<const RuleVersion> version;
     std::vector<uint8_t> frame;
     bool holds() const { return !owed && !tail; }
@@ -203,7 +202,7 @@ void Model::on_reinject(std::function<bool(const uint8_t* frame, size_t length)>
 // engine. Its bytes from next on never reached a scan, so the first copy that counts for them
 // is the sender's resend.
 bool Model::lost_at_reinjection(const FlowKey& key, const std::vector<uint8_t>& frame, uint64_t packet, bool copy,
-                                bool kept, uint32_t epoch) {
+                                const RuleVersion* version) {
   HeldSegments& h = *held_;
   Parsed parsed = parse_frame(frame.data(), frame.size(), config());
   auto mark = h.losses.find({key, parsed.seq});
@@ -220,8 +219,8 @@ bool Model::lost_at_reinjection(const FlowKey& key, const std::vector<uint8_t>& 
   out.has_flow = true;
   out.reinjected = true;
   out.copy = copy;
-  out.kept = kept;
-  out.epoch = kept ? epoch : 0;
+  out.kept = version != nullptr;
+  out.epoch = version ? version_epoch(*version) : 0;
   out.lost = true;
   h.lost_frames.push_back(out);
 
@@ -271,6 +270,7 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
   HeldCut cut;
   Outcome out;
   bool kept = false;        // held, or a split pass or tail hold
+  std::shared_ptr<const RuleVersion> job;  // of the drain that a kept pass starts
   Segments entries;         // held entries at the decision, for the first-copy map
   if (c.hold_segments && good && known && known->synced && parsed.payload_length > 0) {
     int64_t offset = place(*known, parsed);
@@ -287,6 +287,7 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
     if (offset <= next && (cut.kind == HeldCut::Kind::kFailMode || cut.kind == HeldCut::Kind::kTail)) {
       kept = split(parsed.key, frame, length, index, h.next_order, offset, cut, false, !h.drains_taken, out);
       if (kept) h.next_order++;
+      if (kept && list.back().kept) job = list.back().version;
     }
     if (can_hold && cut.kind == HeldCut::Kind::kNone) {
       HeldSegments::Segment segment;
@@ -344,15 +345,17 @@ Outcome Model::packet(const uint8_t* frame, size_t length, bool mac_error) {
         else held.start = std::max(held.start, current->next);
       }
     } else if ((due || owed) && !h.drains_taken) {
-      drain(parsed.key, !due);
+      drain(parsed.key, !due, job);
     }
   }
   return out;
 }
 
 // Owed segments go first and come back behind next. With nothing else due the drain takes
-// them alone, and the other segments stay held as they are.
-void Model::drain(const FlowKey& key, bool owed_alone) {
+// them alone, and the other segments stay held as they are. Every frame of a drain that a kept
+// pass starts or extends is decided under that pass's rule version, the others under the one
+// selected at their re-injection.
+void Model::drain(const FlowKey& key, bool owed_alone, std::shared_ptr<const RuleVersion> job) {
   HeldSegments& h = *held_;
   const Config& c = config();
   Segments& held = h.flows[key];
@@ -374,7 +377,8 @@ void Model::drain(const FlowKey& key, bool owed_alone) {
   if (held.empty()) h.holding--;
   for (HeldSegments::Segment& segment : list) {
     segment.last = false;
-    if (lost_at_reinjection(key, segment.frame, segment.packet, segment.copy, segment.kept, segment.epoch)) continue;
+    std::shared_ptr<const RuleVersion> version = job ? job : segment.kept ? segment.version : nullptr;
+    if (lost_at_reinjection(key, segment.frame, segment.packet, segment.copy, version.get())) continue;
     h.reinjections++;
     const Flow* current = flow(key);
     if (current && current->synced && segment.offset > current->next) {
@@ -385,7 +389,9 @@ void Model::drain(const FlowKey& key, bool owed_alone) {
       held.push_back(segment);
       h.total++;
       h.holds++;
+      keep_version(version);
       count_hold(parse_frame(segment.frame.data(), segment.frame.size(), c));
+      keep_version(nullptr);
       continue;
     }
 
@@ -399,7 +405,7 @@ void Model::drain(const FlowKey& key, bool owed_alone) {
       if (parsed.payload_length) cut = held_cut(held, int64_t(segment.offset), end, int64_t(current->next), false);
       cut.copy = segment.copy;
       Outcome pass;
-      keep_version(segment.kept ? segment.version : nullptr);
+      keep_version(version);
       bool kept = (cut.kind == HeldCut::Kind::kFailMode || cut.kind == HeldCut::Kind::kTail) &&
                   split(key, segment.frame.data(), segment.frame.size(), segment.packet, segment.order,
                         int64_t(segment.offset), cut, true, true, pass);
@@ -407,7 +413,7 @@ void Model::drain(const FlowKey& key, bool owed_alone) {
       if (kept) continue;
       if (c.track_first_copy) entries = held;
     }
-    keep_version(segment.kept ? segment.version : nullptr);
+    keep_version(version);
     Outcome again = decide(segment.frame.data(), segment.frame.size(), false, cut);
     keep_version(nullptr);
     again.packet = segment.packet;
@@ -421,10 +427,13 @@ void Model::drain(const FlowKey& key, bool owed_alone) {
 
   // a frame kept again by a split pass or tail hold extends the drain
   const Flow* current = flow(key);
+  std::shared_ptr<const RuleVersion> extension;
+  for (const auto& segment : held)
+    if (segment.last && segment.kept) extension = segment.version;
   if (current && std::any_of(held.begin(), held.end(), [&](const auto& segment) {
         return (segment.holds() && segment.start <= current->next) || segment.last;
       }))
-    drain(key, false);
+    drain(key, false, extension);
 }
 
 // Pass 1 of a split resend or a tail hold, for a segment at or over next whose new bytes hold
@@ -476,10 +485,9 @@ bool Model::split(const FlowKey& key, const uint8_t* frame, size_t length, uint6
   segment.arrival = h.now;
   segment.order = order;
   segment.last = true;
-  segment.copy = nearest > next;
+  segment.copy = nearest > next || cut.copy;
   segment.tail = tail;
-  segment.kept = segment.copy || cut.copy;
-  segment.epoch = out.epoch;
+  segment.kept = segment.copy;
   segment.version = version();
   segment.frame.assign(frame, frame + length);
   if (list.empty()) h.holding++;
@@ -535,10 +543,11 @@ void Model::advance(uint64_t tick) {
     h.total -= list.size();
     h.holding--;
     for (const auto& segment : list) {
-      if (lost_at_reinjection(key, segment.frame, segment.packet, segment.copy, segment.kept, segment.epoch)) continue;
+      std::shared_ptr<const RuleVersion> version = segment.kept ? segment.version : nullptr;
+      if (lost_at_reinjection(key, segment.frame, segment.packet, segment.copy, version.get())) continue;
       h.reinjections++;
       int copy = open && !segment.owed ? (first ? 1 : 2) : 0;
-      keep_version(segment.kept ? segment.version : nullptr);
+      keep_version(version);
       Outcome out = decide(segment.frame.data(), segment.frame.size(), false, HeldCut(), copy);
       keep_version(nullptr);
       if (copy && out.scanned && out.new_bytes) first = false;

@@ -64,6 +64,28 @@ struct RuleVersion {
   uint32_t epoch = 0;
 };
 
+namespace {
+
+// A kept frame takes the version of its kept job over whatever is selected, and the selection is
+// put back afterwards for the frames that follow
+template <typename State>
+struct KeptSelection {
+  State& state;
+  std::shared_ptr<Tables> tables;
+  uint32_t epoch;
+  explicit KeptSelection(State& s) : state(s), tables(s.tables), epoch(s.epoch) {
+    if (!s.kept) return;
+    s.tables = s.kept->tables;
+    s.epoch = s.kept->epoch;
+  }
+  ~KeptSelection() {
+    state.tables = tables;
+    state.epoch = epoch;
+  }
+};
+
+}  // namespace
+
 // block outranks drop outranks pass, and the reserved code 3 counts as pass
 uint8_t combine_actions(uint8_t a, uint8_t b) {
   auto rank = [](uint8_t action) { return (action & kVerdictMask) == 3 ? 0 : action & kVerdictMask; };
@@ -646,6 +668,8 @@ std::shared_ptr<const RuleVersion> Model::version() const {
 
 void Model::keep_version(std::shared_ptr<const RuleVersion> version) { state_->kept = std::move(version); }
 
+uint32_t Model::version_epoch(const RuleVersion& version) { return version.epoch; }
+
 // A lost frame was accepted on s_axis but is never decided, so PRS_FRAME takes it here
 void Model::count_lost() {
   state_->counters[evt::kTroHeldErr]++;
@@ -687,6 +711,7 @@ void Model::classify(const Parsed& parsed, Outcome& out) {
 
 // a segment going into the held pool is classified and counted beyond next, and decided later
 void Model::count_hold(const Parsed& parsed) {
+  KeptSelection<State> selection(*state_);
   Outcome ignored;
   classify(parsed, ignored);
   state_->counters[evt::kTroOoo]++;
@@ -699,22 +724,7 @@ void Model::count_late_hold(const uint8_t* frame, size_t length) {
 Outcome Model::decide(const uint8_t* frame, size_t length, bool mac_error, const HeldCut& cut, int timeout_copy) {
   State& s = *state_;
   if (s.before_decide) s.before_decide(frame, length);
-
-  // A kept frame takes the version of its first pass over whatever the hook selected, and the
-  // selection is put back afterwards for the frames that follow.
-  struct Selection {
-    State& state;
-    std::shared_ptr<Tables> tables;
-    uint32_t epoch;
-    ~Selection() {
-      state.tables = tables;
-      state.epoch = epoch;
-    }
-  } selection{s, s.tables, s.epoch};
-  if (s.kept) {
-    s.tables = s.kept->tables;
-    s.epoch = s.kept->epoch;
-  }
+  KeptSelection<State> selection(s);
   s.cut = cut;
   s.timeout_copy = timeout_copy;
   s.overflow_fail = false;

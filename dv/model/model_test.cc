@@ -1798,6 +1798,7 @@ void test_held_lost() {
     lost = m.lost();
     EXPECT(asked == 3 && lost.size() == 1 && lost[0].packet == 1 && m.held() == 0 && m.hold_timeouts() == 1);
     const auto& k = m.counters();
+    EXPECT(k[evt::kTroOoo] == 5 && k[evt::kTroHeldErr] == 1 && m.reinjections() == 2 && k[evt::kPrsFrame] == 4);
     if (closed) {
       EXPECT(r.size() == 2 && r[0].packet == 2 && r[0].dropped && r[0].reason == Reason::kFail && r[1].dropped);
       EXPECT(m.held_drops() == 2 && m.flow(s.key())->next == 20 && k[evt::kTroFailClosed] == 2);
@@ -1805,14 +1806,16 @@ void test_held_lost() {
       EXPECT(r.size() == 2 && r[0].packet == 2 && r[0].discontinuity && r[0].stream_start == 70);
       EXPECT(r.size() == 2 && r[1].packet == 3 && !r[1].discontinuity && r[1].stream_start == 90);
       EXPECT(m.held_drops() == 0 && m.flow(s.key())->next == 110 && k[evt::kTroFailOpen] == 2);
+      // the skip passed the lost bytes, so their resend is old data
+      Outcome resend = send(m, s.frame(text(digits(20)), 1050));
+      EXPECT(!resend.scanned && !resend.dropped && k[evt::kTroRetrans] == 1 && k[evt::kPrsFrame] == 5);
     }
-    EXPECT(k[evt::kTroOoo] == 5 && k[evt::kTroHeldErr] == 1 && m.reinjections() == 2 && k[evt::kPrsFrame] == 4);
   }
 }
 
 // the passes of one frame under one rule version (flow.cc, model.cc)
 void test_kept_epochs() {
-  const std::string x = "qwertyuiopas", y = "zxcvbnmlkjhg";
+  const std::string x = "qwertyuiopas", y = "zxcvbnmlkjhg", z = "crossingpair";
   Rules bank_a, bank_b;
   for (Rules* bank : {&bank_a, &bank_b}) {
     bank->set.headers.erase(0);
@@ -1821,6 +1824,7 @@ void test_kept_epochs() {
     web.dport_low = web.dport_high = 80;
     bank->content(1, x, 8);
     bank->content(2, y, 8);
+    bank->content(3, z, 8);
   }
   bank_a.rule(10, kVerdictPass | kActionAlert, {1}, 1);
   bank_b.rule(20, kVerdictPass | kActionAlert, {2}, 1);
@@ -1833,8 +1837,8 @@ void test_kept_epochs() {
   Sender s;
   std::vector<Outcome> r, passes;
 
-  // The swap lands after the resend's first beat was stamped, so every re-injected frame is
-  // stamped with the new epoch, and the hook counts the decisions of kept frames.
+  // The swap lands after the resend's first beat was stamped, so the hook selects the new
+  // version for every re-injected frame, and it counts the decisions in kept jobs.
   struct Swap {
     Model& model;
     const std::vector<uint8_t>& resend;
@@ -1849,7 +1853,7 @@ void test_kept_epochs() {
     }
   };
 
-  test_name = "split resend across a swap from bank A: rule 10 alone for the frame";
+  test_name = "split resend across a swap from bank A: its kept job under bank A, rule 10 alone";
   {
     Model m(config);
     m.use_version(bank_a.set, 0);
@@ -1863,17 +1867,17 @@ void test_kept_epochs() {
     EXPECT(first.split && first.epoch == 0 && !first.kept && has_match(first, 1, 30));
     EXPECT(first.has_alert && first.alert.rule == 10 && !first.alert.header_only);
     r = m.released();
-    EXPECT(r.size() == 2 && r[0].packet == 1 && r[0].epoch == 1 && !r[0].kept && r[0].stream_start == 70);
-    EXPECT(r.size() == 2 && r[0].has_alert && r[0].alert.header_only && r[0].alert.rule == 2);
+    EXPECT(r.size() == 2 && r[0].packet == 1 && r[0].epoch == 0 && r[0].kept && !r[0].copy);
+    EXPECT(r.size() == 2 && r[0].stream_start == 70 && r[0].header_only.empty() && !r[0].has_alert);
     EXPECT(r.size() == 2 && r[1].packet == 2 && r[1].copy && r[1].kept && r[1].epoch == 0);
     EXPECT(r.size() == 2 && r[1].stream_start == 120 && r[1].new_bytes == 50 && has_match(r[1], 2, 130));
     EXPECT(r.size() == 2 && r[1].rules.empty() && r[1].header_only.empty() && !r[1].has_alert && !r[1].dropped);
-    EXPECT(swap.calls == 2 && swap.kept == 1);
+    EXPECT(swap.calls == 2 && swap.kept == 2);
 
-    // frames after the copy take the version selected for them
+    // frames after the job take the version selected for them
     Outcome after = send(m, s.frame(text(with(digits(40), 0, y)), 1150));
     EXPECT(after.epoch == 1 && !after.kept && has_rule(after, 20) && after.alert.rule == 20);
-    EXPECT(m.counters()[evt::kVdtAlert] == 3 && m.counters()[evt::kVdtPass] == 4);
+    EXPECT(m.counters()[evt::kVdtAlert] == 2 && m.counters()[evt::kVdtPass] == 4);
   }
 
   test_name = "split resend across a swap from bank B: the frame's records come from bank B";
@@ -1890,14 +1894,14 @@ void test_kept_epochs() {
     EXPECT(first.split && first.epoch == 1 && has_match(first, 2, 30) && first.alert.rule == 20);
     EXPECT(first.header_only.empty() && !first.alert.header_only);
     r = m.released();
-    EXPECT(r.size() == 2 && r[0].epoch == 2 && !r[0].kept && !r[0].has_alert && r[0].header_only.empty());
+    EXPECT(r.size() == 2 && r[0].epoch == 1 && r[0].kept && r[0].alert.header_only && r[0].alert.rule == 2);
     EXPECT(r.size() == 2 && r[1].copy && r[1].kept && r[1].epoch == 1 && has_match(r[1], 1, 130));
     EXPECT(r.size() == 2 && r[1].rules.empty() && r[1].has_alert && r[1].alert.header_only && r[1].alert.rule == 2);
     // the prefix under bank B makes a header-only record of its own
-    EXPECT(swap.calls == 2 && swap.kept == 1 && m.counters()[evt::kVdtAlert] == 3);
+    EXPECT(swap.calls == 2 && swap.kept == 2 && m.counters()[evt::kVdtAlert] == 4);
   }
 
-  test_name = "tail hold across a swap: the copy is matched under bank A";
+  test_name = "tail hold across a swap: the held frame and the copy are matched under bank A";
   {
     Model m(config);
     m.use_version(bank_a.set, 0);
@@ -1911,13 +1915,31 @@ void test_kept_epochs() {
     EXPECT(first.split && first.epoch == 0 && first.new_bytes == 30 && has_match(first, 1, 25));
     EXPECT(first.alert.rule == 10 && !first.alert.header_only);
     r = m.released();
-    EXPECT(r.size() == 2 && r[0].epoch == 1 && r[0].stream_start == 50 && r[0].alert.header_only);
+    EXPECT(r.size() == 2 && r[0].epoch == 0 && r[0].kept && r[0].stream_start == 50 && !r[0].has_alert);
     EXPECT(r.size() == 2 && r[1].copy && r[1].kept && r[1].epoch == 0 && !r[1].scanned && !r[1].dropped);
     EXPECT(r.size() == 2 && r[1].header_only.empty() && !r[1].has_alert);
-    EXPECT(swap.calls == 2 && swap.kept == 1 && m.counters()[evt::kVdtAlert] == 2);
+    EXPECT(swap.calls == 2 && swap.kept == 2 && m.counters()[evt::kVdtAlert] == 1);
   }
 
-  test_name = "a copy split again across a swap keeps the epoch of pass 1";
+  test_name = "a string across the held frame and the copy of a kept job is found";
+  {
+    Config chained = config;
+    chained.pending_chains = true;
+    Model m(chained);
+    m.use_version(bank_a.set, 0);
+    send(m, s.frame(text(digits(20)), 980));
+    EXPECT(send(m, s.frame(text(with(digits(50), 44, z.substr(0, 6))), 1050)).held);
+    std::vector<uint8_t> resend = s.frame(text(with(with(digits(150), 10, x), 94, z)), 1000);
+    Swap swap{m, resend};
+    swap.to(bank_b.set, 1);
+    m.packet(resend.data(), resend.size());
+    m.on_decide(nullptr);
+    r = m.released();
+    EXPECT(r.size() == 2 && r[0].epoch == 0 && r[1].epoch == 0 && r[1].stream_start == 120);
+    EXPECT(r.size() == 2 && has_match(r[1], 3, 114) && r[1].matches.size() == 1);
+  }
+
+  test_name = "a copy split again across a swap: both kept jobs under bank A";
   {
     Model m(config);
     m.use_version(bank_a.set, 0);
@@ -1934,15 +1956,33 @@ void test_kept_epochs() {
     EXPECT(passes.size() == 2 && passes[1].copy && passes[1].kept && passes[1].epoch == 0);
     EXPECT(passes.size() == 2 && passes[1].stream_start == 700 && has_match(passes[1], 2, 710) && !passes[1].has_alert);
     r = m.released();
-    EXPECT(r.size() == 3 && r[0].packet == 1 && r[0].epoch == 1 && r[1].packet == 2 && r[1].epoch == 1);
-    EXPECT(r.size() == 3 && !r[0].kept && !r[1].kept && r[0].alert.header_only && r[1].alert.header_only);
+    EXPECT(r.size() == 3 && r[0].packet == 1 && r[0].epoch == 0 && r[1].packet == 2 && r[1].epoch == 0);
+    EXPECT(r.size() == 3 && r[0].kept && r[1].kept && !r[0].has_alert && !r[1].has_alert);
     EXPECT(r.size() == 3 && r[2].copy && r[2].kept && r[2].epoch == 0 && r[2].stream_start == 800);
     EXPECT(r.size() == 3 && has_match(r[2], 2, 810) && r[2].rules.empty() && !r[2].has_alert);
-    // 650 and 750 once each (750 held again is not decided), pass 2 and the last pass kept
-    EXPECT(swap.calls == 4 && swap.kept == 2 && m.flow(s.key())->next == 850);
+    // 650, pass 2, 750 (not decided when it is held again) and the last pass
+    EXPECT(swap.calls == 4 && swap.kept == 4 && m.flow(s.key())->next == 850);
+    EXPECT(m.counters()[evt::kVdtAlert] == 1);
   }
 
-  test_name = "a plain hold over held bytes is stamped again at its re-injection";
+  test_name = "a held frame drained by a gap closer is stamped again at its re-injection";
+  {
+    Model m(config);
+    m.use_version(bank_a.set, 0);
+    send(m, s.frame(text(digits(20)), 980));
+    EXPECT(send(m, s.frame(text(with(digits(50), 5, y)), 1050)).held);
+    std::vector<uint8_t> closer = s.frame(text(digits(50)), 1000);
+    Swap swap{m, closer};
+    swap.to(bank_b.set, 1);
+    Outcome gap = m.packet(closer.data(), closer.size());
+    m.on_decide(nullptr);
+    EXPECT(gap.scanned && gap.epoch == 0 && !gap.kept);
+    r = m.released();
+    EXPECT(r.size() == 1 && r[0].epoch == 1 && !r[0].kept && has_rule(r[0], 20) && r[0].alert.rule == 20);
+    EXPECT(swap.calls == 1 && swap.kept == 0);
+  }
+
+  test_name = "a plain hold over held bytes starts a drain that is stamped again";
   {
     Model m(config);
     m.use_version(bank_a.set, 0);
@@ -1959,26 +1999,31 @@ void test_kept_epochs() {
     EXPECT(hold.held && !hold.scanned && !hold.has_alert);
     r = m.released();
     EXPECT(r.size() == 2 && r[0].packet == 1 && r[0].epoch == 1 && r[1].packet == 3 && r[1].epoch == 1);
-    EXPECT(r.size() == 2 && !r[1].copy && !r[1].kept && r[1].stream_start == 120 && has_rule(r[1], 20));
+    EXPECT(r.size() == 2 && !r[0].kept && !r[1].copy && !r[1].kept && r[1].stream_start == 120 && has_rule(r[1], 20));
     EXPECT(swap.calls == 2 && swap.kept == 0);
   }
 
-  test_name = "a kept copy lost across a swap reports the epoch of pass 1";
-  {
+  test_name = "frames of a kept job lost across a swap report the kept pass's epoch";
+  for (bool held_lost : {false, true}) {
     Model m(config);
     m.use_version(bank_a.set, 0);
     send(m, s.frame(text(digits(20)), 980));
     send(m, s.frame(text(digits(50)), 1050));
     std::vector<uint8_t> resend = s.frame(text(with(digits(150), 10, x)), 1000);
-    m.lose_held(s.key(), 1000);
+    m.lose_held(s.key(), held_lost ? 1050 : 1000);
     Swap swap{m, resend};
     swap.to(bank_b.set, 1);
     m.packet(resend.data(), resend.size());
     m.on_decide(nullptr);
     std::vector<Outcome> lost = m.lost();
     r = m.released();
-    EXPECT(lost.size() == 1 && lost[0].copy && lost[0].kept && lost[0].epoch == 0);
-    EXPECT(r.size() == 1 && r[0].epoch == 1 && swap.calls == 1 && swap.kept == 0);
+    EXPECT(lost.size() == 1 && lost[0].kept && lost[0].epoch == 0 && lost[0].copy == !held_lost);
+    EXPECT(r.size() == 1 && r[0].kept && r[0].epoch == 0 && r[0].copy == held_lost);
+    EXPECT(swap.calls == 1 && swap.kept == 1);
+    if (held_lost) {
+      // the copy fills the lost bytes from its own data
+      EXPECT(r.size() == 1 && r[0].stream_start == 70 && r[0].new_bytes == 100 && m.flow(s.key())->next == 170);
+    }
   }
 }
 

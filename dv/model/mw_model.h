@@ -222,11 +222,11 @@ struct Outcome {
   bool held = false;        // waits in the held pool, its outcome comes from released()
   bool reinjected = false;  // a held segment decided at its re-injection
   bool split = false;       // a pass of a split resend or tail hold, scanned up to a held entry and held
-  bool copy = false;        // the re-injected copy of a split or tail-hold frame (ST_TRO_COPY)
+  bool copy = false;        // the re-injected copy of a split or tail-hold frame (ST_TRO_COPY), the kept frame
   bool held_copy = false;   // dropped by mw_tro, its new bytes all lie in held entries
   bool carried_mirror = false;  // a mirror verdict of an earlier pass of the frame
   uint32_t epoch = 0;       // epoch of the rule version the frame was decided under, or kept in
-  bool kept = false;        // re-injected under the epoch of its first pass (rij_kept)
+  bool kept = false;        // re-injected in a kept job, under the kept pass's epoch (rij_kept)
   bool lost = false;        // a held frame lost at its re-injection, from lost()
   bool mirror() const { return (actions & kActionMirror) || carried_mirror; }
 };
@@ -347,9 +347,11 @@ class Model {
   // called with the frame at each decision, before the rules are read, so that a held frame
   // decided at its re-injection can select the version of its new stamp
   void on_decide(std::function<void(const uint8_t* frame, size_t length)> hook);
-  // True while the hook is called for a kept frame: the copy of a split resend or tail hold, or
-  // such a copy split or held again. The model decides it under the rule version and epoch of
-  // the frame's first pass, whatever the hook selects, and sets Outcome::kept.
+  // True while the hook is called for a frame of a kept job, the drain that a kept pass starts
+  // or extends (pass 1 of a split resend or tail hold, or a copy split or held again). The model
+  // decides every frame of the job, held frames ahead of the copy included, under the rule
+  // version and epoch of that pass, whatever the hook selects, and sets Outcome::kept. Frames
+  // of other drains take the version selected at their re-injection.
   bool deciding_kept() const;
 
   // one ingress frame, without FCS
@@ -382,7 +384,8 @@ class Model {
   // counts it and TRO_REINJ does not, and the flow goes on from its first byte.
   void lose_held(const FlowKey& key, uint32_t tcp_seq);
   void on_reinject(std::function<bool(const uint8_t* frame, size_t length)> lost);
-  // frames lost since the last call, in the order mw_tro would have decided them
+  // Frames lost since the last call, in the order mw_tro would have decided them. A lost frame
+  // of a kept job has kept and its epoch, and the kept frame itself (held_lost_valid) has copy.
   std::vector<Outcome> lost();
   // frames lost since the start, so holds_made() - reinjections() - held_lost() == held()
   uint64_t held_lost() const;
@@ -424,15 +427,16 @@ class Model {
   bool forget(const FlowKey& key);
   void classify(const Parsed& parsed, Outcome& out);
   void count_hold(const Parsed& parsed);
-  void drain(const FlowKey& key, bool owed_alone);
+  void drain(const FlowKey& key, bool owed_alone, std::shared_ptr<const RuleVersion> job = nullptr);
   bool split(const FlowKey& key, const uint8_t* frame, size_t length, uint64_t packet, uint64_t order, int64_t offset,
              HeldCut& cut, bool reinjected, bool drain_free, Outcome& out);
   bool lost_at_reinjection(const FlowKey& key, const std::vector<uint8_t>& frame, uint64_t packet, bool copy,
-                           bool kept, uint32_t epoch);
+                           const RuleVersion* version);
   void count_lost();
-  // the rule version decisions take now, and the one a kept frame's decisions take until cleared
+  // the rule version decisions take now, and the one the frames of a kept job take until cleared
   std::shared_ptr<const RuleVersion> version() const;
   void keep_version(std::shared_ptr<const RuleVersion> version);
+  static uint32_t version_epoch(const RuleVersion& version);
   struct State;
   std::unique_ptr<State> state_;
   std::shared_ptr<HeldSegments> held_;
