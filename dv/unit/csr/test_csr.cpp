@@ -123,11 +123,23 @@ struct ReadOp {
   uint64_t lower = 0;
 };
 
+// Ports that finish a frame: done (cells freed), held_done (held END) and lost (kept
+// frame lost in mw_tro)
+enum Port { kPortDone, kPortHeld, kPortLost, kPorts };
+
 // A frame stamped by the bench acting as mw_prs, finished after a delay
 struct Frame {
   unsigned epoch;
   uint64_t done_at;
-  bool held;
+  int port;
+  unsigned id = 0;
+};
+
+// A stamp at a chosen cycle, for the directed swaps
+struct PlannedStamp {
+  uint64_t at;
+  int port;
+  unsigned id;
 };
 
 struct Pulse {
@@ -167,8 +179,13 @@ class Bench {
   bool force_long = false;
   int stamp_percent = 20;
   int delay_max = 200;
+  int lost_percent = 0;
   unsigned epoch_last_cycle = 0;
   std::vector<Frame> frames;
+  std::deque<PlannedStamp> planned;
+  // First cycle of each rise of swap_irq_next, and meetings of the finishing ports
+  uint64_t irq_rise = 0;
+  unsigned three_meetings = 0, new_lost_pending = 0, lost_pulses = 0;
 
   // Inputs that software reads back
   bool init_done = false;
@@ -258,6 +275,7 @@ class Bench {
     drain_due = 0;
     epoch_last_cycle = 0;
     frames.clear();
+    planned.clear();
   }
 
   unsigned in_flight(unsigned e) const {
@@ -331,6 +349,7 @@ class Bench {
     top->stamp = 0;
     top->done_valid = 0;
     top->held_done_valid = 0;
+    top->lost_valid = 0;
     for (int i = 0; i < cycles; i++) {
       top->clk = 0;
       top->eval();
@@ -479,24 +498,37 @@ class Bench {
     for (int w = 0; w < kCounters / 32; w++) top->evt[w] = evt[w];
 
     // Frames: the bench stamps like mw_prs, with the epoch it saw last cycle,
-    // and finishes them through done and held_done after a random delay
+    // and finishes them through done, held_done and lost after a random delay
     top->stamp = 0;
-    if (force_long || (stamping && chance(stamp_percent))) {
+    if (!planned.empty() && planned.front().at <= cycle) {
+      top->stamp = 1;
+      frames.push_back({epoch_last_cycle, UINT64_MAX, planned.front().port, planned.front().id});
+      planned.pop_front();
+    } else if (force_long || (stamping && chance(stamp_percent))) {
       top->stamp = 1;
       uint64_t delay = force_long ? 400 : 1 + pick(delay_max);
-      frames.push_back({epoch_last_cycle, cycle + delay, chance(30)});
+      int port = chance(30) ? kPortHeld : kPortDone;
+      if (lost_percent > 0 && chance(lost_percent)) port = kPortLost;
+      frames.push_back({epoch_last_cycle, cycle + delay, port});
       force_long = false;
     }
     top->done_valid = 0;
     top->held_done_valid = 0;
+    top->lost_valid = 0;
+    bool port_busy[kPorts] = {false, false, false};
     for (size_t k = 0; k < frames.size(); k++) {
       Frame &f = frames[k];
       if (f.done_at > cycle) continue;
-      bool held = f.held;
-      if (held ? top->held_done_valid : top->done_valid) continue;
-      if (held) {
+      if (port_busy[f.port]) continue;
+      port_busy[f.port] = true;
+      if (f.port == kPortHeld) {
         top->held_done_valid = 1;
         top->held_done_epoch = f.epoch;
+      } else if (f.port == kPortLost) {
+        top->lost_valid = 1;
+        top->lost_epoch = f.epoch;
+        lost_pulses++;
+        if (swap_pending && f.epoch == epoch) new_lost_pending++;
       } else {
         top->done_valid = 1;
         top->done_epoch = f.epoch;
@@ -505,6 +537,7 @@ class Bench {
       frames.erase(frames.begin() + k);
       k--;
     }
+    if (port_busy[kPortDone] && port_busy[kPortHeld] && port_busy[kPortLost]) three_meetings++;
     if (swap_pending && drain_due == 0 && epoch_last_cycle == epoch && in_flight(old_epoch) == 0) {
       // Drained once the last old frame is done, and no earlier than the
       // cycle after the flip
@@ -662,6 +695,7 @@ class Bench {
     }
 
     epoch_last_cycle = top->epoch;
+    if (top->swap_irq_next && !swap_pin) irq_rise = cycle;
 
     // IRQ_ENABLE as it will be after this edge, for mw_hif's pin flop
     unsigned enable_next = enable_fire == cycle ? enable_new : enable_reg;
@@ -698,6 +732,22 @@ class Bench {
 
   void run(uint64_t cycles) {
     for (uint64_t i = 0; i < cycles; i++) step();
+  }
+
+  Frame *frame(unsigned id) {
+    for (auto &f : frames)
+      if (f.id == id) return &f;
+    return nullptr;
+  }
+
+  // Finish a planned frame in the given cycle
+  void finish_at(unsigned id, uint64_t at) {
+    Frame *f = frame(id);
+    if (!f) {
+      fail("planned frame not in flight", id, 0);
+      return;
+    }
+    f->done_at = at;
   }
 
   // Counters are preloaded through the hierarchy, since counting to 2^32 in
@@ -894,6 +944,173 @@ int main(int argc, char **argv) {
     fail("too few swaps or refusals exercised", swaps_done, b.swaps_expected);
   }
   if (b.drains_seen < 50) fail("too few drains seen", 50, b.drains_seen);
+  b.queue_write(0x09C, 0x4u);
+  b.queue_write(0x0A0, 0x0u);
+  b.run_until_idle(200);
+
+  // Directed swaps: done, held_done and lost each bring one frame of their epoch down, and
+  // the drain comes in the cycle after the old count reaches zero
+  b.queue_write(0x0A0, 0x4u);
+  b.run_until_idle(200);
+  unsigned next_id = 1;
+  auto stamp = [&](int port) {
+    unsigned id = next_id++;
+    b.planned.push_back({cycle + b.planned.size(), port, id});
+    return id;
+  };
+  auto settle = [&]() {
+    while (!b.planned.empty()) b.step();
+    b.run(3);
+  };
+  unsigned directed_swaps = 0;
+  auto swap = [&](const char *name) {
+    b.queue_write(0x09C, 0x4u);
+    b.run_until_idle(200);
+    b.irq_rise = 0;
+    b.queue_write(0x008, 1u, 0xF, false, true);
+    b.queue_read(0x004);
+    b.run_until_idle(300);
+    if (!b.swap_pending) fail(name, 1, 0);
+    directed_swaps++;
+    b.run(10);
+    return cycle;
+  };
+  auto expect_drain = [&](const char *name, uint64_t at) {
+    while (cycle < at) {
+      if (cycle + 3 == at) b.queue_read(0x004);
+      b.step();
+    }
+    b.run(8);
+    if (b.irq_rise != at) {
+      std::printf("  %s: drain expected in cycle %llu\n", name, (unsigned long long)at);
+      fail(name, at, b.irq_rise);
+    }
+    b.queue_read(0x004);
+    b.run_until_idle(200);
+  };
+  {
+    // Lost frames alone
+    unsigned a = stamp(kPortLost), c = stamp(kPortLost);
+    settle();
+    uint64_t t0 = swap("swap with two lost frames in flight");
+    b.finish_at(a, t0);
+    b.finish_at(c, t0 + 7);
+    expect_drain("drain after two lost frames", t0 + 8);
+  }
+  {
+    // done, held_done and lost of the old epoch in one cycle
+    unsigned a = stamp(kPortDone), c = stamp(kPortHeld), d = stamp(kPortLost);
+    settle();
+    uint64_t t0 = swap("swap with done, held and lost frames");
+    b.finish_at(a, t0);
+    b.finish_at(c, t0);
+    b.finish_at(d, t0);
+    expect_drain("drain after done, held and lost in one cycle", t0 + 1);
+  }
+  {
+    // The same three in one cycle with a fourth old frame still in flight
+    unsigned a = stamp(kPortDone), c = stamp(kPortHeld), d = stamp(kPortLost), e = stamp(kPortLost);
+    settle();
+    uint64_t t0 = swap("swap with four old frames");
+    b.finish_at(a, t0);
+    b.finish_at(c, t0);
+    b.finish_at(d, t0);
+    b.finish_at(e, t0 + 9);
+    expect_drain("drain after three in one cycle and one later", t0 + 10);
+  }
+  {
+    // A lost frame of the new epoch leaves the old count alone, and counts its own down
+    unsigned a = stamp(kPortDone);
+    settle();
+    swap("swap with one old frame");
+    unsigned n1 = stamp(kPortLost), n2 = stamp(kPortDone);
+    settle();
+    uint64_t t0 = cycle + 2;
+    b.finish_at(n1, t0);
+    b.finish_at(a, t0 + 12);
+    expect_drain("drain with a lost frame of the new epoch first", t0 + 13);
+    uint64_t t1 = swap("second swap with one frame left");
+    b.finish_at(n2, t1);
+    expect_drain("second drain after the last frame of the new epoch", t1 + 1);
+  }
+  {
+    // A stamp and three finishes in one cycle: old done and held, new lost
+    unsigned a = stamp(kPortDone), c = stamp(kPortHeld);
+    settle();
+    swap("swap with done and held frames");
+    unsigned n1 = stamp(kPortLost), n2 = stamp(kPortDone);
+    settle();
+    uint64_t t0 = cycle + 4;
+    unsigned n3 = next_id++;
+    b.planned.push_back({t0, kPortDone, n3});
+    b.finish_at(a, t0);
+    b.finish_at(c, t0);
+    b.finish_at(n1, t0);
+    expect_drain("drain with a stamp and three finishes in one cycle", t0 + 1);
+    if (!b.frame(n3) || b.frame(n3)->epoch != b.epoch) fail("stamp of the new epoch in the meeting cycle", 1, 0);
+    uint64_t t1 = swap("second swap with two frames left");
+    b.finish_at(n2, t1);
+    b.finish_at(n3, t1 + 5);
+    expect_drain("second drain after two frames of the new epoch", t1 + 6);
+  }
+  {
+    // Old lost with new done and held in one cycle, then a swap with nothing in flight
+    unsigned a = stamp(kPortLost);
+    settle();
+    swap("swap with one lost frame");
+    unsigned n1 = stamp(kPortDone), n2 = stamp(kPortHeld);
+    settle();
+    uint64_t t0 = cycle + 3;
+    b.finish_at(a, t0);
+    b.finish_at(n1, t0);
+    b.finish_at(n2, t0);
+    expect_drain("drain with old lost and new done and held in one cycle", t0 + 1);
+    b.queue_write(0x09C, 0x4u);
+    b.run_until_idle(200);
+    b.irq_rise = 0;
+    b.queue_write(0x008, 1u, 0xF, false, true);
+    b.run_until_idle(300);
+    uint64_t response = cycle;
+    b.run(10);
+    if (b.irq_rise == 0 || b.irq_rise > response + 6) fail("drain of a swap with nothing in flight", response, b.irq_rise);
+    directed_swaps++;
+  }
+  if (!b.frames.empty()) fail("directed frames left in flight", 0, b.frames.size());
+
+  // Random swaps with every finishing port, often in the same cycle
+  b.stamping = true;
+  b.lost_percent = 35;
+  unsigned drains_before = b.drains_seen;
+  for (int round = 0; round < 40; round++) {
+    b.stamp_percent = 20 + pick(60);
+    b.delay_max = round % 2 ? 12 : 60;
+    b.run(20 + pick(80));
+    uint64_t wait_end = cycle + 5000;
+    while (b.swap_pending && cycle < wait_end) b.step();
+    if (b.swap_pending) fail("swap with lost frames never drained", 0, 1);
+    b.queue_write(0x09C, 0x4u);
+    b.run_until_idle(200);
+    b.queue_write(0x008, 1u, 0xF, false, true);
+    b.queue_read(0x004);
+    b.run_until_idle(300);
+    for (int k = 0; k < 6; k++) {
+      b.run(pick(20));
+      b.queue_read(0x004);
+    }
+    b.run_until_idle(300);
+  }
+  b.stamping = false;
+  b.lost_percent = 0;
+  b.run(800);
+  b.run_until_idle(200);
+  if (b.swap_pending) fail("last swap with lost frames never drained", 0, 1);
+  if (b.drains_seen - drains_before < 38) fail("too few drains with lost frames", 38, b.drains_seen - drains_before);
+  if (b.three_meetings == 0) fail("done, held and lost never met in one cycle", 1, 0);
+  if (b.new_lost_pending == 0) fail("no lost frame of the new epoch during a swap", 1, 0);
+  expect("swaps accepted (events)", b.swaps_expected, b.swaps_seen);
+  std::printf("  lost frames: %u directed swaps, %u lost pulses, %u cycles with all three ports, %u lost of the new "
+              "epoch while a swap drained\n",
+              directed_swaps, b.lost_pulses, b.three_meetings, b.new_lost_pending);
   b.queue_write(0x09C, 0x4u);
   b.queue_write(0x0A0, 0x0u);
   b.run_until_idle(200);

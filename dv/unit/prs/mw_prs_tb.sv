@@ -21,6 +21,8 @@ module mw_prs_tb #(
     input  logic [511:0] rij_data,
     input  logic [ 63:0] rij_keep,
     input  logic         rij_last,
+    input  logic         rij_kept,
+    input  logic [  7:0] rij_epoch,
 
     output logic        rsv_valid,
     input  logic        rsv_ready,
@@ -68,6 +70,8 @@ module mw_prs_tb #(
       .rij_data     (rij_data),
       .rij_keep     (rij_keep),
       .rij_last     (rij_last),
+      .rij_kept     (rij_kept),
+      .rij_epoch    (rij_epoch),
       .rsv_valid    (rsv_valid),
       .rsv_ready    (rsv_ready),
       .rsv_cells    (rsv_cells),

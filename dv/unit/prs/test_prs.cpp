@@ -38,6 +38,9 @@ enum { kEvtFrame, kEvtMacErr, kEvtTrunc, kEvtOversize, kEvtRunt, kEvtParseErr, k
 const char *kEvtNames[kEvtCount] = {"FRAME", "MAC_ERR", "TRUNC", "OVERSIZE", "RUNT", "PARSE_ERR", "HDR_LONG", "NONFLOW"};
 
 std::mt19937 rng(0x70727331u);
+// Kept bits of re-injected frames come from their own stream, so the other stimulus is
+// the same whether or not they are driven
+std::mt19937 kept_rng(0x6b657074u);
 unsigned errors = 0;
 uint64_t cycle = 0;
 std::string phase = "setup";
@@ -164,6 +167,10 @@ struct Frame {
   Bytes bytes;
   bool mac_error = false;
   bool reinj = false;
+  // rij_kept and rij_epoch while the frame is on rij_*, chosen at random unless preset
+  bool kept = false;
+  int kept_epoch = 0;
+  bool kept_preset = false;
   unsigned handle = 0;
   uint64_t accept_cycle = 0;
   uint64_t first_write_cycle = 0;
@@ -178,6 +185,13 @@ FramePtr make_frame(Bytes bytes, bool mac_error = false) {
   auto frame = std::make_shared<Frame>();
   frame->bytes = std::move(bytes);
   frame->mac_error = mac_error;
+  return frame;
+}
+
+FramePtr kept_frame(FramePtr frame, bool kept, int epoch) {
+  frame->kept = kept;
+  frame->kept_epoch = epoch & 0xFF;
+  frame->kept_preset = true;
   return frame;
 }
 
@@ -556,6 +570,8 @@ struct Source {
 
   bool idle() const { return todo.empty() && !current; }
 
+  static unsigned kept_percent;
+
   void clear() {
     todo.clear();
     sent.clear();
@@ -564,12 +580,17 @@ struct Source {
     presenting = false;
   }
 
-  void drive(CData &valid, VlWide<16> &data, QData &keep, CData &last, CData *user) {
+  void drive(CData &valid, VlWide<16> &data, QData &keep, CData &last, CData *user, CData *kept = nullptr,
+             CData *kept_epoch = nullptr) {
     if (!presenting) {
       if (!current && !todo.empty() && (!paced || double(cycle) >= next_start)) {
         current = todo.front();
         todo.pop_front();
         beat = 0;
+        if (reinj && !current->kept_preset) {
+          current->kept = kept_rng() % 100 < kept_percent;
+          current->kept_epoch = static_cast<int>(kept_rng() & 0xFF);
+        }
         if (paced) {
           next_start = std::max(next_start, double(cycle)) +
                        (double(current->bytes.size()) + 24.0) / kLineBytesPerCycle;
@@ -595,6 +616,9 @@ struct Source {
     last = is_last;
     // tuser counts on the last beat only, so other beats carry noise
     if (user) *user = is_last ? current->mac_error : chance(30);
+    // The kept bits hold still over a frame and are noise between frames
+    if (kept) *kept = current ? current->kept : kept_rng() & 1;
+    if (kept_epoch) *kept_epoch = static_cast<CData>(current ? current->kept_epoch : kept_rng());
   }
 
   void handshake(bool fired, bool count_stall, bool ready) {
@@ -616,6 +640,7 @@ struct Source {
   }
 };
 
+unsigned Source::kept_percent = 50;
 Source mac;
 Source rij;
 
@@ -657,6 +682,12 @@ uint64_t evt_seen[kEvtCount] = {};
 uint64_t evt_expected[kEvtCount] = {};
 uint64_t stamps = 0;
 uint64_t reservations = 0;
+// Frames reserved with rij_kept, and the epoch of the cycle before each stamp pulse
+uint64_t kept_reservations = 0;
+std::deque<int> stamp_epochs;
+int epoch_driven = 0;
+uint64_t kept_checked = 0, stamped_reinj_checked = 0;
+unsigned epoch_period = 0;  // epoch steps every this many cycles, 0 for off
 uint64_t starts_done = 0;
 uint64_t ends_done = 0;
 std::vector<uint64_t> start_cycles;
@@ -678,11 +709,25 @@ void check_start(Frame &frame, const Record &seen) {
   Record expected = {};
   int pstat = expected_pstat(result);
   int epoch_seen = static_cast<int>(get_bits(seen, kStEpoch, 8));
-  if (!epoch_allowed(frame, epoch_seen)) fail("START epoch " + std::to_string(epoch_seen) + " not current at the first beat");
+  int epoch_expected = epoch_seen;
+  if (frame.reinj && frame.kept) {
+    // A kept frame carries its own stamp and takes no epoch here
+    epoch_expected = frame.kept_epoch;
+    kept_checked++;
+  } else {
+    if (!epoch_allowed(frame, epoch_seen)) fail("START epoch " + std::to_string(epoch_seen) + " not current at the first beat");
+    if (stamp_epochs.empty()) {
+      fail("START of a stamped frame with no stamp pulse before it, " + frame_summary(frame));
+    } else {
+      epoch_expected = stamp_epochs.front();
+      stamp_epochs.pop_front();
+    }
+    if (frame.reinj) stamped_reinj_checked++;
+  }
   set_bits(expected, kStHandle, 12, frame.handle);
   set_bits(expected, kStCells, 6, expected_cells(frame));
   set_bits(expected, kStReinj, 1, frame.reinj);
-  set_bits(expected, kStEpoch, 8, epoch_seen);
+  set_bits(expected, kStEpoch, 8, epoch_expected);
   set_bits(expected, kStPstat, 3, pstat);
   set_bits(expected, kStFlowpkt, 1, result.flowpkt);
   int ip_end = 0;
@@ -747,7 +792,7 @@ void step(bool count_stalls = false) {
   dut.clk = 0;
 
   // Inputs for this cycle
-  if (epoch_walk && chance(1) && chance(20)) {
+  if ((epoch_walk && chance(1) && chance(20)) || (epoch_period && cycle % epoch_period == 0)) {
     epoch_value = (epoch_value + 1) & 0xFF;
     epoch_history.push_back({cycle, epoch_value});
   }
@@ -757,7 +802,7 @@ void step(bool count_stalls = false) {
   // Room in the packet buffer for a MAC frame, off now and then
   dut.pbf_mac_room = phase != "random" || (cycle % 512) >= 40;
   mac.drive(dut.s_axis_tvalid, dut.s_axis_tdata, dut.s_axis_tkeep, dut.s_axis_tlast, &dut.s_axis_tuser);
-  rij.drive(dut.rij_valid, dut.rij_data, dut.rij_keep, dut.rij_last, nullptr);
+  rij.drive(dut.rij_valid, dut.rij_data, dut.rij_keep, dut.rij_last, nullptr, &dut.rij_kept, &dut.rij_epoch);
   dut.rsv_ready = !buffer.unstarted && chance(buffer.rsv_percent);
   dut.rsv_handle = static_cast<uint16_t>(buffer.next_handle & 0xFFF);
   dut.wr_ready = chance(buffer.wr_percent);
@@ -803,6 +848,7 @@ void step(bool count_stalls = false) {
     } else {
       FramePtr frame = source.sent.front();
       source.sent.pop_front();
+      if (frame->reinj && frame->kept) kept_reservations++;
       frame->handle = buffer.next_handle & 0xFFF;
       int cells = expected_cells(*frame);
       if (dut.rsv_cells != cells) {
@@ -879,7 +925,12 @@ void step(bool count_stalls = false) {
   for (int i = 0; i < kEvtCount; ++i) {
     if ((dut.evt >> i) & 1) evt_seen[i]++;
   }
-  if (dut.stamp) stamps++;
+  // A stamp takes the epoch of the cycle before it
+  if (dut.stamp) {
+    stamps++;
+    stamp_epochs.push_back(epoch_driven);
+  }
+  epoch_driven = epoch_value;
 
   dut.clk = 1;
   dut.eval();
@@ -918,6 +969,9 @@ void apply_reset(int cycles) {
   std::fill(evt_expected, evt_expected + kEvtCount, 0);
   stamps = 0;
   reservations = 0;
+  kept_reservations = 0;
+  stamp_epochs.clear();
+  epoch_driven = epoch_value;
   dut.clk = 0;
   dut.rst_n = 1;
   dut.eval();
@@ -955,13 +1009,17 @@ void drain(uint64_t limit) {
            std::to_string(evt_seen[i]));
     }
   }
-  if (stamps != reservations) {
-    fail("stamp pulses " + std::to_string(stamps) + " for " + std::to_string(reservations) + " frames");
+  if (stamps != reservations - kept_reservations) {
+    fail("stamp pulses " + std::to_string(stamps) + " for " + std::to_string(reservations) + " frames, " +
+         std::to_string(kept_reservations) + " of them kept");
   }
+  if (!stamp_epochs.empty()) fail(std::to_string(stamp_epochs.size()) + " stamp pulses left over with no frame");
+  stamp_epochs.clear();
   std::fill(evt_seen, evt_seen + kEvtCount, 0);
   std::fill(evt_expected, evt_expected + kEvtCount, 0);
   stamps = 0;
   reservations = 0;
+  kept_reservations = 0;
 }
 
 void set_flow(unsigned rsv, unsigned wr, unsigned dn, unsigned mac_gap, unsigned rij_gap) {
@@ -1106,6 +1164,75 @@ int main(int argc, char **argv) {
   drain(100000);
   report_phase("park", from, 50);
 
+  // Kept epochs: one frame at a time with the epoch stepped between frames, so each
+  // frame's stamp count and START epoch stand alone
+  phase = "kept one by one";
+  from = cycle;
+  set_flow(100, 100, 100, 0, 0);
+  epoch_walk = false;
+  struct KeptCase {
+    bool reinj, kept;
+    int epoch_offset;  // rij_epoch against the current epoch
+    int length;
+  };
+  const KeptCase kept_cases[] = {
+      {true, true, 100, 60},    {true, false, 50, 60},   {false, false, 0, 60},    {true, true, 0, 300},
+      {true, true, 255, 9216},  {true, false, 1, 1514},  {false, false, 0, 1514},  {true, true, 1, 64},
+      {true, true, 128, 65},    {true, false, 0, 257},   {false, false, 0, 9216},  {true, true, 77, 1514},
+  };
+  uint64_t kept_before = kept_checked;
+  for (const KeptCase &item : kept_cases) {
+    epoch_value = (epoch_value + 1) & 0xFF;
+    epoch_history.push_back({cycle, epoch_value});
+    for (int i = 0; i < 4; ++i) step();
+    uint64_t stamps_before = stamps;
+    FramePtr frame = kept_frame(tcp4_frame(item.length), item.kept, epoch_value + item.epoch_offset);
+    (item.reinj ? rij : mac).todo.push_back(frame);
+    while (!quiet() && cycle < kCycleLimit) step();
+    for (int i = 0; i < 20; ++i) step();
+    uint64_t expected = item.reinj && item.kept ? 0 : 1;
+    if (stamps - stamps_before != expected) {
+      fail(std::string(item.reinj ? (item.kept ? "kept re-injected" : "re-injected") : "MAC") + " frame of " +
+           std::to_string(item.length) + " bytes raised " + std::to_string(stamps - stamps_before) + " stamps, expected " +
+           std::to_string(expected));
+    }
+    drain(10000);
+  }
+  if (kept_checked - kept_before != 7) fail("kept frames checked one by one: " + std::to_string(kept_checked - kept_before));
+  report_phase("kept one by one", from, sizeof(kept_cases) / sizeof(kept_cases[0]));
+
+  // Kept and stamped re-injected frames mixed with MAC frames, the kept bits changing from
+  // one frame to the next, and the epoch stepping every 37 cycles and then every cycle
+  const unsigned periods[] = {37, 1};
+  for (unsigned period : periods) {
+    phase = "kept mixed, epoch every " + std::to_string(period);
+    from = cycle;
+    epoch_period = period;
+    uint64_t mixed_kept = kept_checked, mixed_stamped = stamped_reinj_checked;
+    for (int round = 0; round < 3; ++round) {
+      if (round == 0) {
+        set_flow(100, 100, 100, 0, 0);
+      } else {
+        set_flow(pick(30, 100), pick(30, 100), pick(30, 100), pick(0, 40), pick(0, 40));
+      }
+      for (int i = 0; i < 120; ++i) {
+        if (chance(40)) {
+          mac.todo.push_back(tcp4_frame(pick(60, 600)));
+        } else {
+          bool kept = (i % 3) != 0 ? chance(70) : chance(30);
+          rij.todo.push_back(kept_frame(chance(80) ? tcp4_frame(pick(60, 600)) : random_frame(false), kept,
+                                        static_cast<int>(kept_rng())));
+        }
+      }
+      drain(200000);
+    }
+    epoch_period = 0;
+    if (kept_checked == mixed_kept || stamped_reinj_checked == mixed_stamped) {
+      fail("mixed phase checked no kept or no stamped re-injected frame");
+    }
+    report_phase(phase.c_str(), from, 360);
+  }
+
   // Line rate: 60-byte frames back to back at 64 bytes a cycle
   phase = "line rate burst";
   from = cycle;
@@ -1163,6 +1290,8 @@ int main(int argc, char **argv) {
   for (int i = 0; i < 5; ++i) {
     if (fstat_checked[i] == 0) fail("a frame status was never checked");
   }
+  std::printf("  re-injected START epochs checked: kept %llu, stamped %llu\n", (unsigned long long)kept_checked,
+              (unsigned long long)stamped_reinj_checked);
   std::printf("  least latency, first beat on s_axis to START: %llu cycles (one beat), %llu cycles (over 256 bytes)\n",
               (unsigned long long)latency_short, (unsigned long long)latency_long);
   top->final();

@@ -142,6 +142,7 @@ struct Packet {
   int responses = 0;
   bool mirror_done = false;
   bool mirror_requested = false;
+  bool left = false;  // its good held END also pulses held_left_valid
   const Case *directed_case = nullptr;
 };
 
@@ -242,17 +243,24 @@ struct Phase {
   bool clean;         // passing 1,518-byte TCP frames only; measures the egress rate
   bool mirror_all = false;  // with clean, every frame's rule action also mirrors it
   const Case *cases = nullptr;  // hand-written cases instead of random packets, one per packet
+  int hold = 0;                 // percent of cached TCP packets held with TRO_HOLD
 };
+
+// held_left_valid goes with the good END of a held packet that is neither a split pass nor
+// a copy, so its epoch leaves the swap drain there
+bool held_left(const Bits &st, bool good) {
+  return good && get(st, kStAct, 3) == kHold && !get(st, kStSplit, 1) && !get(st, kStCopy, 1);
+}
 
 // Header-only bits are a mask: block over drop over pass
 int ho_verdict(int ho_act) { return (ho_act & 2) ? 2 : (ho_act & 1) ? 1 : 0; }
 
 // Directed flows: TCP or UDP, and rule group. Group 3 fails closed, the others open.
 constexpr uint32_t kDirectedFailMode = 0x0008;
-const bool kCaseTcp[] = {true, true, true, true, true, false, true, true, true, true, true,
-                         true, true, true, true, true, true, true, true, true, true, true};
-const int kCaseGroup[] = {3, 3, 4, 3, 3, 3, 3, 5, 5, 5, 5, 5, 5, 2, 2, 2, 2, 3, 2, 2, 2, 2};
-constexpr int kCaseFlows = 22;
+const bool kCaseTcp[] = {true, true, true, true, true, false, true, true, true, true, true, true,
+                         true, true, true, true, true, true, true, true, true, true, true, true};
+const int kCaseGroup[] = {3, 3, 4, 3, 3, 3, 3, 5, 5, 5, 5, 5, 5, 2, 2, 2, 2, 3, 2, 2, 2, 2, 2, 2};
+constexpr int kCaseFlows = 24;
 
 // Each packet's verdict, alert action byte and slice follow from the verdict table by
 // hand. Actions: 1 drop, 2 block, 3 both, 4 alert, 8 mirror.
@@ -420,7 +428,46 @@ const Case kCarryCases[] = {
      kCopyPass},
     {"copy ends: evict", 21, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, -1},
 };
+// Held ENDs that leave the swap drain and those that keep their epoch: a plain hold pulses
+// held_done and held_left, a split pass or a copy held or split again pulses held_done
+// alone, and a bad END pulses neither
+const Case kLeftCases[] = {
+    {"left: in order", 22, false, 100000, 0x10, 20, kScan, 0, 0, -1, false, false, kPass, -1, false, false, -1},
+    {"left: plain hold", 22, false, 100050, 0x10, 50, kHold, 0, 0, -1, false, false, kKept, -1, false, false, -1},
+    {"left: plain hold, bad END", 22, false, 100100, 0x10, 50, kHold, 0, 0, -1, false, false, kDropFrame, -1, false,
+     false, -1, kOnePass, 0, true},
+    {"left: resend pass 1", 22, false, 100020, 0x10, 150, kScan, 0, 0, -1, false, false, kKept, -1, false, false, -1,
+     kSplitPass},
+    {"left: held segment back", 22, false, 100050, 0x10, 50, kScan, 0, 0, -1, false, false, kPass, -1, false, false, -1},
+    {"left: copy held again", 22, false, 100020, 0x10, 150, kHold, 0, 0, -1, false, false, kKept, -1, false, false, -1,
+     kCopyPass},
+    {"left: copy back", 22, false, 100020, 0x10, 150, kScan, 100, 0, -1, false, false, kPass, -1, false, false, -1,
+     kCopyPass},
+    {"left: resend pass 1, bad END", 22, false, 100170, 0x10, 150, kScan, 0, 0, -1, false, false, kDropFrame, -1, false,
+     false, -1, kSplitPass, 0, true},
+    {"left: plain hold again", 22, false, 100250, 0x10, 50, kHold, 0, 0, -1, false, false, kKept, -1, false, false, -1},
+    {"left: evict", 22, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, -1},
+    {"split again: in order", 23, false, 200000, 0x10, 20, kScan, 0, 0, -1, false, false, kPass, -1, false, false, -1},
+    {"split again: resend pass 1", 23, false, 200020, 0x10, 250, kScan, 0, 0, -1, false, false, kKept, -1, false, false,
+     -1, kSplitPass},
+    {"split again: copy split again", 23, false, 200020, 0x10, 250, kScan, 100, 0, -1, false, false, kKept, -1, false,
+     false, -1, kCopySplitPass},
+    {"split again: last copy, bad END", 23, false, 200020, 0x10, 250, kScan, 200, 0, -1, false, false, kDropFrame, -1,
+     false, false, -1, kCopyPass, 0, true},
+    {"split again: second resend pass 1", 23, false, 200020, 0x10, 250, kScan, 0, 0, -1, false, false, kKept, -1, false,
+     false, -1, kSplitPass},
+    {"split again: copy held again, bad END", 23, false, 200020, 0x10, 250, kHold, 0, 0, -1, false, false, kDropFrame, -1,
+     false, false, -1, kCopyPass, 0, true},
+    {"split again: segment held again", 23, false, 200300, 0x10, 40, kHold, 0, 0, -1, false, false, kKept, -1, false,
+     false, -1},
+    {"split again: copy split again, bad END", 23, false, 200020, 0x10, 250, kScan, 100, 0, -1, false, false, kDropFrame,
+     -1, false, false, -1, kCopySplitPass, 0, true},
+    {"split again: copy held again", 23, false, 200020, 0x10, 250, kHold, 0, 0, -1, false, false, kKept, -1, false, false,
+     -1, kCopyPass},
+    {"split again: evict", 23, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, -1},
+};
 constexpr int kResendCount = int(sizeof(kResendCases) / sizeof(kResendCases[0]));
+constexpr int kLeftCount = int(sizeof(kLeftCases) / sizeof(kLeftCases[0]));
 constexpr int kCarryCount = int(sizeof(kCarryCases) / sizeof(kCarryCases[0]));
 constexpr int kHeaderCount = int(sizeof(kHeaderCases) / sizeof(kHeaderCases[0]));
 
@@ -468,7 +515,14 @@ class Bench {
   std::deque<int> alert_packet;
   std::deque<Rec> ev_expect;
   std::deque<bool> ev_dirty_expect;
-  std::deque<int> held_expect;  // epochs of kept frames, in END order
+  // Epochs of kept frames in END order, and whether each also leaves the swap drain
+  struct Held {
+    int epoch;
+    bool left;
+    int packet;
+  };
+  std::deque<Held> held_expect;
+  int held_seen = 0, left_seen = 0, left_expected = 0;
   std::array<uint64_t, 9> dut_evt{}, exp_min{}, exp_max{};
   std::deque<int> free_cells_list;
   std::vector<std::array<uint8_t, 256>> cell_data = std::vector<std::array<uint8_t, 256>>(kCells);
@@ -519,6 +573,7 @@ void Bench::lose_all() {
   alert_packet.clear();
   ev_expect.clear();
   ev_dirty_expect.clear();
+  for (const Held &h : held_expect) left_expected -= h.left;
   held_expect.clear();
   for (auto &p : packets) p.freed = true;
   live = 0;
@@ -680,6 +735,7 @@ void Bench::decide(Packet &pk, const Bits &st, const Bits &en, const Slice &cur,
   bool scanned = get(st, kStAct, 3) == kScan && get(st, kStScanLen, 14) != 0;
 
   pk.good = good;
+  pk.left = held_left(st, good);
   if (!good)
     pk.reason = kDropFrame;
   else if (held && !split)
@@ -849,6 +905,7 @@ bool Bench::make_directed() {
 
   pk.reason = c.reason;
   pk.good = !c.bad;
+  pk.left = held_left(st, pk.good);
   pk.flow = f;
   pk.commit = true;
   Slice next = slot_slice[flow.slot];
@@ -996,6 +1053,13 @@ bool Bench::make_packet() {
       scan = uint32_t(pr.payload_length) - off;
     }
   }
+  // Held segments, without a rule or header-only result
+  bool hold = ph.hold && f >= 0 && flow->tcp && flw_stat <= kFlwNew && chance(ph.hold);
+  if (hold) {
+    act = kHold;
+    off = scan = 0;
+    put(st, kStHoValid, 1, 0);
+  }
   put(st, kStAct, 3, act);
   put(st, kStScanOff, 14, off);
   put(st, kStScanLen, 14, scan);
@@ -1019,6 +1083,10 @@ bool Bench::make_packet() {
   put(en, kEnRulRule, 15, pick(32768));
   put(en, kEnAlertValid, 1, rule_valid && (rule_act & 4));
   put(en, kEnAlertRule, 15, pick(32768));
+  if (hold) {
+    put(en, kEnRulValid, 1, 0);
+    put(en, kEnAlertValid, 1, 0);
+  }
 
   bool has_slot = f >= 0;
   Slice cur = has_slot ? slot_slice[flows[f].slot] : Slice();
@@ -1107,12 +1175,22 @@ void Bench::sample() {
     }
   }
 
-  // held_done at the good END of each kept frame, with its epoch
+  // held_done at the good END of each kept frame, with its epoch, and held_left with it
+  // for the frames that leave the swap drain
+  if (top->held_left_valid && !top->held_done_valid) fail("held_left_valid without held_done_valid");
   if (top->held_done_valid) {
+    held_seen++;
+    if (top->held_left_valid) left_seen++;
     if (held_expect.empty()) {
       fail("held done with no kept frame");
     } else {
-      if (top->held_done_epoch != uint32_t(held_expect.front())) fail("held done epoch");
+      const Held &h = held_expect.front();
+      const Packet &pk = packets[h.packet];
+      std::string name = pk.directed_case ? std::string(pk.directed_case->name) : "packet " + std::to_string(pk.id);
+      if (top->held_done_epoch != uint32_t(h.epoch)) fail(name + ": held done epoch");
+      if (bool(top->held_left_valid) != h.left)
+        fail(name + ": held_left_valid " + std::to_string(top->held_left_valid) + ", expected " +
+             std::to_string(h.left));
       held_expect.pop_front();
     }
   }
@@ -1138,7 +1216,8 @@ void Bench::sample() {
       if (pk.commit) slot_slice[flows[pk.flow].slot] = pk.next_slice;
       if (pk.reason == kKept) {
         // mw_tro moves a kept frame, so its cells go back here and must never be freed
-        held_expect.push_back(pk.epoch);
+        held_expect.push_back({pk.epoch, pk.left, pk.id});
+        if (pk.left) left_expected++;
         kept_frames++;
         if (pk.has_alert) {
           exp_max[kAlert]++;
@@ -1323,7 +1402,7 @@ int Bench::run_phase(const Phase &p) {
   ph = p;
   rng.seed(p.seed);
   // Every directed case is reported, behind whatever errors it causes
-  if (p.cases) print_limit = errors + 1000;
+  print_limit = errors + (p.cases ? 1000 : 25);
   generated = 0;
   int errors_before = errors;
   bool reset_done = p.reset_after == 0;
@@ -1331,6 +1410,7 @@ int Bench::run_phase(const Phase &p) {
   uint64_t limit = cycle + 3000000;
   sent_frames = dropped_frames = alerts_seen = evicts_seen = 0;
   kept_frames = carried = 0;
+  held_seen = left_seen = left_expected = 0;
   beats = 0;
   latency_min = ~0ull;
   while (cycle < limit) {
@@ -1358,8 +1438,20 @@ int Bench::run_phase(const Phase &p) {
       break;
     }
   }
-  if (!held_expect.empty()) fail(std::to_string(held_expect.size()) + " kept frames without held done");
+  // The last held END may still be in the decision stages
+  for (int i = 0; i < 20; i++) tick();
+  if (!held_expect.empty()) {
+    const Packet &pk = packets[held_expect.front().packet];
+    fail(std::to_string(held_expect.size()) + " kept frames without held done, the first " +
+         (pk.directed_case ? std::string(pk.directed_case->name) : "packet " + std::to_string(pk.id)));
+  }
   held_expect.clear();
+  if (left_seen != left_expected)
+    fail("held_left_valid pulses " + std::to_string(left_seen) + ", expected " + std::to_string(left_expected));
+  if (p.hold && (left_expected == 0 || kept_frames == left_expected))
+    fail("phase held no plain frame or no kept pass");
+  std::printf("  [%s] %d held done pulses, %d with held left (%d expected)\n", p.name.c_str(), held_seen, left_seen,
+              left_expected);
   // Mirror verdicts left without a request were dropped with every tag in use
   mirror_skipped += mirror_expect.size();
   mirror_expect.clear();
@@ -1412,6 +1504,8 @@ int main(int argc, char **argv) {
       {"header-only-mask", 53, kHeaderCount, 20, 10, 10, 5, 0, false, kDirectedFailMode, 0, false, false,
        kHeaderCases},
       {"split-carry", 54, kCarryCount, 20, 10, 10, 5, 0, false, kDirectedFailMode, 0, false, false, kCarryCases},
+      {"held-left", 55, kLeftCount, 20, 10, 10, 5, 0, false, kDirectedFailMode, 0, false, false, kLeftCases},
+      {"held-random", 56, 1500, 20, 10, 10, 5, 700, true, 0x0F0F, 10, false, false, nullptr, 15},
   };
 #else
   const Phase phases[] = {
@@ -1427,6 +1521,8 @@ int main(int argc, char **argv) {
       {"header-only-mask", 39, kHeaderCount, 20, 10, 10, 5, 0, false, kDirectedFailMode, 0, false, false,
        kHeaderCases},
       {"split-carry", 40, kCarryCount, 20, 10, 10, 5, 0, false, kDirectedFailMode, 0, false, false, kCarryCases},
+      {"held-left", 41, kLeftCount, 20, 10, 10, 5, 0, false, kDirectedFailMode, 0, false, false, kLeftCases},
+      {"held-random", 42, 3000, 30, 20, 10, 5, 1500, true, 0x5555, 10, false, false, nullptr, 15},
   };
 #endif
   // +phase=NAME runs that phase alone
