@@ -142,6 +142,16 @@ struct PlannedStamp {
   unsigned id;
 };
 
+// A frame of a kept job counted in again through sent_valid, while the kept frame of its
+// epoch is still in flight
+struct PlannedSent {
+  uint64_t at;
+  unsigned epoch;
+  int port;
+  unsigned id;
+  unsigned kept_id;  // the random kept frame that holds the epoch, 0 for a directed one
+};
+
 struct Pulse {
   uint32_t id, bank, addr;
   uint32_t data[16];
@@ -183,6 +193,10 @@ class Bench {
   unsigned epoch_last_cycle = 0;
   std::vector<Frame> frames;
   std::deque<PlannedStamp> planned;
+  std::vector<PlannedSent> sends;
+  int kept_percent = 0;  // random frames that are kept and have job frames sent ahead
+  unsigned random_id = 1000000;
+  unsigned sent_pulses = 0, five_meetings = 0;
   // First cycle of each rise of swap_irq_next, and meetings of the finishing ports
   uint64_t irq_rise = 0;
   unsigned three_meetings = 0, new_lost_pending = 0, lost_pulses = 0;
@@ -276,6 +290,7 @@ class Bench {
     epoch_last_cycle = 0;
     frames.clear();
     planned.clear();
+    sends.clear();
   }
 
   unsigned in_flight(unsigned e) const {
@@ -350,6 +365,7 @@ class Bench {
     top->done_valid = 0;
     top->held_done_valid = 0;
     top->lost_valid = 0;
+    top->sent_valid = 0;
     for (int i = 0; i < cycles; i++) {
       top->clk = 0;
       top->eval();
@@ -509,8 +525,32 @@ class Bench {
       uint64_t delay = force_long ? 400 : 1 + pick(delay_max);
       int port = chance(30) ? kPortHeld : kPortDone;
       if (lost_percent > 0 && chance(lost_percent)) port = kPortLost;
-      frames.push_back({epoch_last_cycle, cycle + delay, port});
+      frames.push_back({epoch_last_cycle, cycle + delay, port, random_id});
+      // A kept frame leaves through done or lost, and its job frames are counted in ahead
+      if (kept_percent > 0 && port != kPortHeld && delay > 2 && chance(kept_percent)) {
+        for (int k = pick(4); k > 0; k--) {
+          int job_port = chance(30) ? kPortHeld : kPortDone;
+          sends.push_back({cycle + 1 + pick(unsigned(delay - 1)), epoch_last_cycle, job_port, 0, random_id});
+        }
+      }
+      random_id++;
       force_long = false;
+    }
+
+    // One job frame counted in per cycle, the earliest due
+    top->sent_valid = 0;
+    size_t due = sends.size();
+    for (size_t k = 0; k < sends.size(); k++) {
+      if (sends[k].at <= cycle && (due == sends.size() || sends[k].at < sends[due].at)) due = k;
+    }
+    if (due < sends.size()) {
+      PlannedSent job = sends[due];
+      sends.erase(sends.begin() + due);
+      top->sent_valid = 1;
+      top->sent_epoch = job.epoch;
+      sent_pulses++;
+      uint64_t done_at = job.kept_id ? cycle + 1 + pick(delay_max) : UINT64_MAX;
+      frames.push_back({job.epoch, done_at, job.port, job.id ? job.id : random_id++});
     }
     top->done_valid = 0;
     top->held_done_valid = 0;
@@ -534,10 +574,17 @@ class Bench {
         top->done_epoch = f.epoch;
       }
       if (swap_pending && f.epoch == old_epoch) old_last_done = cycle;
+      // Job frames not yet sent when their kept frame leaves are never sent
+      unsigned id = f.id;
+      sends.erase(std::remove_if(sends.begin(), sends.end(), [id](const PlannedSent &j) { return j.kept_id == id; }),
+                  sends.end());
       frames.erase(frames.begin() + k);
       k--;
     }
-    if (port_busy[kPortDone] && port_busy[kPortHeld] && port_busy[kPortLost]) three_meetings++;
+    if (port_busy[kPortDone] && port_busy[kPortHeld] && port_busy[kPortLost]) {
+      three_meetings++;
+      if (top->stamp && top->sent_valid) five_meetings++;
+    }
     if (swap_pending && drain_due == 0 && epoch_last_cycle == epoch && in_flight(old_epoch) == 0) {
       // Drained once the last old frame is done, and no earlier than the
       // cycle after the flip
@@ -1075,11 +1122,64 @@ int main(int argc, char **argv) {
     if (b.irq_rise == 0 || b.irq_rise > response + 6) fail("drain of a swap with nothing in flight", response, b.irq_rise);
     directed_swaps++;
   }
+  auto send = [&](unsigned epoch, uint64_t at, int port) {
+    unsigned id = next_id++;
+    b.sends.push_back({at, epoch, port, id, 0});
+    return id;
+  };
+  {
+    // A job frame counted in under the old epoch holds the drain after its kept frame left
+    unsigned k = stamp(kPortDone);
+    settle();
+    uint64_t t0 = swap("swap with a kept frame in flight");
+    unsigned f = send(b.old_epoch, t0, kPortDone);
+    b.finish_at(k, t0 + 5);
+    b.run(2);
+    b.finish_at(f, t0 + 12);
+    expect_drain("drain after the job frame sent under the old epoch", t0 + 13);
+  }
+  {
+    // Two counts in (stamp and sent) and three out in one cycle
+    unsigned k = stamp(kPortLost), a = stamp(kPortDone), c = stamp(kPortHeld);
+    settle();
+    swap("swap with a kept frame and two others");
+    uint64_t t0 = cycle + 3;
+    unsigned f = send(b.old_epoch, t0, kPortHeld);
+    unsigned n1 = next_id++;
+    b.planned.push_back({t0, kPortDone, n1});
+    b.finish_at(k, t0);
+    b.finish_at(a, t0);
+    b.finish_at(c, t0);
+    b.run(4);
+    b.finish_at(f, t0 + 6);
+    expect_drain("drain with two counts in and three out in one cycle", t0 + 7);
+    uint64_t t1 = swap("second swap with the stamped frame left");
+    b.finish_at(n1, t1);
+    expect_drain("second drain after the stamped frame", t1 + 1);
+  }
+  {
+    // A job frame of the new epoch leaves the old count alone
+    unsigned a = stamp(kPortDone);
+    settle();
+    swap("swap with one old frame before a new kept job");
+    unsigned k = stamp(kPortLost);
+    settle();
+    uint64_t t0 = cycle + 2;
+    unsigned f = send(b.epoch, t0, kPortDone);
+    b.finish_at(a, t0 + 4);
+    b.run(3);
+    expect_drain("drain with a job frame of the new epoch sent", t0 + 5);
+    uint64_t t1 = swap("second swap with a kept job in flight");
+    b.finish_at(k, t1);
+    b.finish_at(f, t1 + 3);
+    expect_drain("second drain after the kept job", t1 + 4);
+  }
   if (!b.frames.empty()) fail("directed frames left in flight", 0, b.frames.size());
 
   // Random swaps with every finishing port, often in the same cycle
   b.stamping = true;
   b.lost_percent = 35;
+  b.kept_percent = 30;
   unsigned drains_before = b.drains_seen;
   for (int round = 0; round < 40; round++) {
     b.stamp_percent = 20 + pick(60);
@@ -1101,16 +1201,18 @@ int main(int argc, char **argv) {
   }
   b.stamping = false;
   b.lost_percent = 0;
+  b.kept_percent = 0;
   b.run(800);
   b.run_until_idle(200);
   if (b.swap_pending) fail("last swap with lost frames never drained", 0, 1);
   if (b.drains_seen - drains_before < 38) fail("too few drains with lost frames", 38, b.drains_seen - drains_before);
   if (b.three_meetings == 0) fail("done, held and lost never met in one cycle", 1, 0);
   if (b.new_lost_pending == 0) fail("no lost frame of the new epoch during a swap", 1, 0);
+  if (b.sent_pulses == 0) fail("no job frame sent", 1, 0);
   expect("swaps accepted (events)", b.swaps_expected, b.swaps_seen);
-  std::printf("  lost frames: %u directed swaps, %u lost pulses, %u cycles with all three ports, %u lost of the new "
-              "epoch while a swap drained\n",
-              directed_swaps, b.lost_pulses, b.three_meetings, b.new_lost_pending);
+  std::printf("  lost and sent frames: %u directed swaps, %u lost and %u sent pulses, %u cycles with all three "
+              "finishing ports (%u of them with stamp and sent), %u lost of the new epoch while a swap drained\n",
+              directed_swaps, b.lost_pulses, b.sent_pulses, b.three_meetings, b.five_meetings, b.new_lost_pending);
   b.queue_write(0x09C, 0x4u);
   b.queue_write(0x0A0, 0x0u);
   b.run_until_idle(200);
