@@ -64,6 +64,8 @@ module mw_tro (
     rij_data,
     rij_keep,
     rij_last,
+    rij_kept,
+    rij_epoch,
     drain_valid,
     drain_kind,
     drain_slot,
@@ -78,6 +80,10 @@ module mw_tro (
     hold_timeout,
     tick,
     held_done,
+    held_lost_valid,
+    held_lost_epoch,
+    held_sent_valid,
+    held_sent_epoch,
     init_done,
     evt,
     hold_evt
@@ -164,6 +170,8 @@ module mw_tro (
   output wire [511:0] rij_data;
   output wire [63:0] rij_keep;
   output wire rij_last;
+  output wire rij_kept;
+  output wire [EPOCH_W-1:0] rij_epoch;
 
   // Draining flows and flushes to mw_flw
   output wire drain_valid;
@@ -184,6 +192,10 @@ module mw_tro (
 
   // Held ENDs decided by mw_vdt
   input wire held_done;
+  output wire held_lost_valid;
+  output wire [EPOCH_W-1:0] held_lost_epoch;
+  output wire held_sent_valid;
+  output wire [EPOCH_W-1:0] held_sent_epoch;
 
   output wire init_done;
   output wire [7:0] evt;
@@ -992,6 +1004,14 @@ module mw_tro (
 
   assign evt = tro_evt;
   assign hold_evt = tro_hold_evt;
+
+  // Kept epochs and lost frames, not built yet
+  assign rij_kept = 1'b0;
+  assign rij_epoch = {EPOCH_W{1'b0}};
+  assign held_lost_valid = 1'b0;
+  assign held_lost_epoch = {EPOCH_W{1'b0}};
+  assign held_sent_valid = 1'b0;
+  assign held_sent_epoch = {EPOCH_W{1'b0}};
 
   // Output record; a deferred record does not go out
   reg [REC_DATA_W-1:0] tro_out_data;
