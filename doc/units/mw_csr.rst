@@ -43,7 +43,17 @@ Ports
    * - ``held_done_valid``, ``held_done_epoch``
      - in
      - 1, 8
-     - The END of a held frame with this stamp passed mw_vdt
+     - The END of a held frame with this stamp passed mw_vdt, and the frame is not kept
+       (mw_vdt's ``held_left_valid``)
+   * - ``sent_valid``, ``sent_epoch``
+     - in
+     - 1, 8
+     - mw_prs took the first beat of a frame that mw_tro re-injects under this kept stamp and
+       that left the count at its hold
+   * - ``lost_valid``, ``lost_epoch``
+     - in
+     - 1, 8
+     - mw_tro dropped a kept frame with this stamp, lost at re-injection
    * - ``swap_irq_next``
      - out
      - 1
@@ -156,18 +166,28 @@ register writes. If no swap is pending, ``epoch`` increments at that edge and
 ``SWAP_PENDING`` is set, so the B response already sees the new epoch. Otherwise the write
 is refused and pulses ``csr_evt[1]``.
 
-Two 16-bit counts hold the frames in flight of the two live epochs, indexed by bit 0 of the
+Two 17-bit counts hold the frames in flight of the two live epochs, indexed by bit 0 of the
 stamp. ``stamp`` adds one to the count of the epoch of the previous cycle, because mw_prs
-raises it one cycle after it sampled ``epoch``. ``done_valid`` and ``held_done_valid`` each
-subtract one from the count of their epoch, and all three may come in one cycle. The swap
-has drained when the old epoch's count is zero in a cycle in which the epoch of the previous
-cycle already equals the new one, so a stamp of the old epoch can no longer be on its way.
-``SWAP_PENDING`` then clears and ``IRQ_STATUS`` bit 2 is set in the same edge. With no frame
-in flight, that edge ends the second cycle after the one in which the write is applied. A write of 1 to bit 2 of
-``IRQ_STATUS`` clears it at the write, and a drain in the same cycle wins.
+raises it one cycle after it sampled ``epoch``. ``sent_valid`` adds one to the count of its
+epoch, and ``done_valid``, ``held_done_valid`` and ``lost_valid`` each subtract one. All five
+may come in one cycle. The step of each count, -3 to +2, is summed in 3 bits first, so the count
+takes a single add.
 
-16 bits are enough because every frame between its stamp and its done holds at least one of
-the 4,096 buffer cells, and held frames leave the count at their END.
+A kept frame (a split pass, a tail hold or a copy split or held again) raises ``stamp`` once,
+at its first pass, and leaves at the ``done`` of its last pass or at ``lost_valid``, so the old
+epoch cannot drain while such a frame waits in the held region. mw_tro re-injects the other
+held frames of its drain job under the same stamp. Each of them left the count at its own hold
+and is counted in again by ``sent_valid``, before the kept frame behind it can leave.
+
+The swap has drained when the old epoch's count is zero in a cycle in which the epoch of the
+previous cycle already equals the new one, so a stamp of the old epoch can no longer be on its
+way. ``SWAP_PENDING`` then clears and ``IRQ_STATUS`` bit 2 is set in the same edge. With no
+frame in flight, that edge ends the second cycle after the one in which the write is applied.
+A write of 1 to bit 2 of ``IRQ_STATUS`` clears it at the write, and a drain in the same cycle
+wins.
+
+17 bits are enough. At most 4,096 frames in flight hold buffer cells and at most 65,536 wait
+in mw_tro's held slots, and only a few more can be on their way between the two.
 
 Test
 ----
@@ -183,8 +203,8 @@ registers at the command, the ``FLOW_START`` and ``IRQ_STATUS`` pulses, that ``C
 changes nothing, the tick period at several ``TICK_DIV`` values and at the reset value, and
 ``time_now``. The swap part acts as mw_prs and mw_vdt: it stamps frames at random rates with
 the epoch seen in the previous cycle and finishes them after random delays through both done
-ports. It checks that a swap taken changes ``EPOCH`` and ``ACTIVE_BANK`` by the write response,
-that ``STATUS.SWAP_PENDING`` reads set until the drain, that the drain interrupt (as the pin
+ports, with ``sent_valid`` and ``lost_valid`` held at 0. It checks that a swap taken changes ``EPOCH`` and
+``ACTIVE_BANK`` by the write response, that ``STATUS.SWAP_PENDING`` reads set until the drain, that the drain interrupt (as the pin
 flop shows it, one edge after ``swap_irq_next``) never rises while a frame of the old epoch is in flight and rises within six cycles after the last one
 leaves, that one to three swaps written while a frame of the old epoch is held for 400 cycles
 are refused, that the swap and refusal events match the model's counts, and that a reset in

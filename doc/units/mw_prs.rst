@@ -27,6 +27,11 @@ Ports
      - in
      - 512
      - Re-injected frames from mw_tro, same format, no error bit
+   * - ``rij_kept``, ``rij_epoch``
+     - in
+     - 1, 8
+     - The re-injected frame takes ``rij_epoch`` as its stamp and raises no ``stamp``. Both
+       are constant over the frame
    * - ``rsv_valid``, ``rsv_ready``, ``rsv_cells``, ``rsv_reinj``, ``rsv_handle``
      - out, in
      - 1, 1, 6, 1, 12
@@ -54,7 +59,7 @@ Ports
    * - ``epoch``, ``stamp``
      - in, out
      - 8, 1
-     - Current epoch, and a pulse for every frame when its epoch is taken
+     - Current epoch, and a pulse for every frame that takes it
    * - ``evt``
      - out
      - 8
@@ -68,7 +73,9 @@ Ingress and the frame mux
 cycle after reset, and neither is ``rij_ready``.
 
 Re-injected beats enter through a two-entry register slice, and ``park_credit`` is registered
-too, so the mux select, which fans out to every data bit, starts at flops only.
+too, so the mux select, which fans out to every data bit, starts at flops only. ``rij_kept``
+and ``rij_epoch`` ride in that slice and pass the mux on their own wires into the stage-1
+slice, where they count only with the re-injection bit, so they add no load to the select.
 
 The mux holds one source for a whole frame. Between frames, re-injected frames go first,
 except while the FIFO holds 128 beats or more, when the MAC side goes first. A 9,216-byte
@@ -203,7 +210,7 @@ Records
      - 1 for a re-injected frame
    * - ``ST_EPOCH``
      - 26:19
-     - ``epoch`` when the first beat left the reservation stage
+     - The frame's epoch stamp (see Epoch stamp)
    * - ``ST_PSTAT``, ``ST_FLOWPKT``
      - 29:27, 30
      - Parse status and flow flag
@@ -271,6 +278,23 @@ The frame status is the first of these that applies.
 
 mw_prs never drops a frame. A frame with a bad status has already sent its START and ends
 with its END, and mw_vdt drops it.
+
+Epoch stamp
+-----------
+
+A frame takes ``epoch`` as its stamp when its first beat leaves the reservation stage, and
+``stamp`` pulses in the next cycle, so mw_csr counts the frame in flight under that epoch.
+Re-injected frames are normally stamped again in the same way.
+
+The exception is a re-injected frame with ``rij_kept`` set. mw_tro sets it for every frame of a
+drain job that a kept pass started or extended (pass 1 of a split resend or tail hold, or a copy
+split or held again): the held frames ranked ahead of that pass and the pass's own copy. The
+frame takes ``rij_epoch``, the stamp of the kept pass, as ``ST_EPOCH`` and raises no
+``stamp``, so every pass of the frame and the held bytes between them see one rule version.
+mw_csr counts these frames through mw_tro instead. For example, with N+50 to N+99 held and the
+split resend N to N+149 stamped 4, a swap to epoch 5 before the re-injection still gives both
+N+50 to N+99 and the copy ``ST_EPOCH`` = 4, and ``STATUS.SWAP_PENDING`` stays set until the copy
+has left.
 
 Events
 ------

@@ -77,6 +77,11 @@ Ports
      - out
      - 1, 8
      - One pulse per good END of a held packet, with its ``ST_EPOCH``
+   * - ``held_left_valid``
+     - out
+     - 1
+     - With ``held_done_valid`` when the held packet is not kept (neither ``ST_TRO_SPLIT`` nor
+       ``ST_TRO_COPY``), so its frame leaves the epoch count of mw_csr
    * - ``init_done``
      - out
      - 1
@@ -160,6 +165,14 @@ A START with ``TRO_HOLD``, or with ``ST_TRO_SPLIT`` (a split pass, see Split res
 mw_tro unit document), leaves its frame to mw_tro at a good END. The frame goes to neither
 queue, no ``VDT_PASS`` or ``VDT_DROP_*`` is counted, no mirror copy is asked for, and
 ``held_done`` pulses. A bad END drops the frame as usual.
+
+``held_left_valid`` pulses with ``held_done`` only for a packet that is simply held, whose
+frame leaves the epoch count of mw_csr until it comes back. A split pass or a copy split or
+held again is kept. mw_tro re-injects it with the stamp of its first pass, so the frame stays
+in flight under that epoch until the ``done`` of its last pass (or until mw_tro reports it
+lost). For example, a split
+resend stamped 4 pulses ``held_done`` alone at its pass 1, and its copy, still stamped 4, pulses
+``done_valid`` with epoch 4 when its cells are freed.
 
 A split pass was scanned, so its good END makes the alert record and the slice changes above
 from the verdict that it would have had. The rest of that verdict needs the frame, which
@@ -279,7 +292,7 @@ tag is freed once it is both parked and finished, and it takes the free port ahe
 frames that pass straight through. A choice offered and not taken is held until taken.
 ``done_valid`` pulses in the cycle after each free with the frame's epoch, for mw_csr's swap
 drain. ``held_done_valid`` and ``held_done_epoch`` report a held packet's END, which frees no
-cells.
+cells, and ``held_left_valid`` marks those whose frame is not kept.
 
 Mirrored frames keep their cells longer, up to the host's descriptor read latency plus the
 copy, and at most four frames (144 cells) are held this way. The cell RAM budget of mw_pbf is
@@ -356,8 +369,8 @@ mirrored and each copy ending 1 to 41 cycles after its request. Egress keeps 1.0
 cycle, and 67 of 338 copies are dropped busy, because the ENDs come faster than line rate
 there and a tag stays in use until its frame has left. A second build at 8,192 slots runs one random phase. The checker
 ``mw_vdt_chk`` holds the handshakes, the ``tkeep`` rules, one reason per decision, the cell
-credit, the done pulses, the mirror request hold and that a parked frame is freed only when
-its copy has finished.
+credit, the done pulses, ``held_left_valid`` only with ``held_done_valid``, the mirror request
+hold and that a parked frame is freed only when its copy has finished.
 
 Two directed phases give packets and evictions whose verdicts, alert action bytes and slices
 are written out by hand. ``fail-closed-resend`` drops segments for a chain or set overflow

@@ -32,9 +32,9 @@ module mw_csr_chk (
 
     // Internal: swap state
     input logic        csr_swap_pending_q,
-    input logic [15:0] csr_flight_0,
-    input logic [15:0] csr_flight_1,
-    input logic [15:0] csr_flight_old,
+    input logic [16:0] csr_flight_0,
+    input logic [16:0] csr_flight_1,
+    input logic [16:0] csr_flight_old,
     input logic        swap_irq_next
 );
 
@@ -99,14 +99,14 @@ module mw_csr_chk (
       csr_swap_pending_q
   ));
   a_drain_empty :
-  assert property ($past(rst_n) && $fell(csr_swap_pending_q) |-> $past(csr_flight_old == 16'd0));
+  assert property ($past(rst_n) && $fell(csr_swap_pending_q) |-> $past(csr_flight_old == 17'd0));
   a_flight_no_wrap :
-  assert property (csr_flight_0 != 16'hFFFF && csr_flight_1 != 16'hFFFF);
+  assert property (csr_flight_0 != 17'h1FFFF && csr_flight_1 != 17'h1FFFF);
   a_idle_no_old :
-  assert property (!csr_swap_pending_q && $past(!csr_swap_pending_q) |-> csr_flight_old == 16'd0);
+  assert property (!csr_swap_pending_q && $past(!csr_swap_pending_q) |-> csr_flight_old == 17'd0);
 
   c_swap_refused_window :
-  cover property (csr_swap_pending_q && csr_flight_old > 16'd4);
+  cover property (csr_swap_pending_q && csr_flight_old > 17'd4);
   c_swap_irq :
   cover property (swap_irq_next);
 

@@ -1,4 +1,4 @@
-// Bound checker of mw_prs: handshakes, reservation order, record order and credits
+// Bound checker of mw_prs: handshakes, reservation order, record order, credits and stamps
 module mw_prs_chk #(
     parameter int PARK_ENTRIES = 256,
     parameter int START_DEPTH  = 8
@@ -7,7 +7,11 @@ module mw_prs_chk #(
     input logic          rst_n,
     input logic          init_done,
     input logic          s_axis_tready,
+    input logic          rij_valid,
     input logic          rij_ready,
+    input logic          rij_last,
+    input logic          rij_kept,
+    input logic [   7:0] rij_epoch,
     input logic          rsv_valid,
     input logic          rsv_ready,
     input logic [   5:0] rsv_cells,
@@ -35,7 +39,13 @@ module mw_prs_chk #(
     input logic          parse_valid,
     input logic          start_wr_ready,
     input logic          end_push,
-    input logic          end_wr_ready
+    input logic          end_wr_ready,
+    input logic          stamp,
+    input logic          s2_valid,
+    input logic          s2_go,
+    input logic          s2_first,
+    input logic          s2_reinj,
+    input logic          s2_kept
 );
 
   default clocking @(posedge clk);
@@ -151,6 +161,39 @@ module mw_prs_chk #(
   a_park_before_init :
   assert property (!park_credits_loaded |-> park_credits == 10'd0);
 
+  // A re-injected frame keeps one kept flag and epoch over all its beats
+  logic rij_in_frame;
+  logic rij_frame_kept;
+  logic [7:0] rij_frame_epoch;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rij_in_frame <= 1'b0;
+      rij_frame_kept <= 1'b0;
+      rij_frame_epoch <= 8'd0;
+    end else if (rij_valid && rij_ready) begin
+      rij_in_frame <= !rij_last;
+      if (!rij_in_frame) begin
+        rij_frame_kept  <= rij_kept;
+        rij_frame_epoch <= rij_epoch;
+      end
+    end
+  end
+
+  a_rij_kept_stable :
+  assert property (rij_valid && rij_in_frame |-> rij_kept == rij_frame_kept &&
+                   (!rij_kept || rij_epoch == rij_frame_epoch));
+
+  // Every MAC frame is stamped, a kept re-injected frame never
+  a_kept_reinj :
+  assert property (s2_valid && s2_kept |-> s2_reinj);
+  a_stamp_mac :
+  assert property ($past(s2_go && s2_first && !s2_reinj) |-> stamp);
+  a_kept_no_stamp :
+  assert property ($past(s2_go && s2_first && s2_kept) |-> !stamp);
+  a_stamp_first :
+  assert property (stamp |-> $past(s2_go && s2_first));
+
   // Record queues never overflow
   a_start_credit :
   assert property (start_used <= 5'(START_DEPTH));
@@ -177,7 +220,11 @@ bind mw_prs mw_prs_chk #(
     .rst_n              (rst_n),
     .init_done          (init_done),
     .s_axis_tready      (s_axis_tready),
+    .rij_valid          (rij_valid),
     .rij_ready          (rij_ready),
+    .rij_last           (rij_last),
+    .rij_kept           (rij_kept),
+    .rij_epoch          (rij_epoch),
     .rsv_valid          (rsv_valid),
     .rsv_ready          (rsv_ready),
     .rsv_cells          (rsv_cells),
@@ -205,5 +252,11 @@ bind mw_prs mw_prs_chk #(
     .parse_valid        (parse_valid),
     .start_wr_ready     (start_wr_ready),
     .end_push           (end_push),
-    .end_wr_ready       (end_wr_ready)
+    .end_wr_ready       (end_wr_ready),
+    .stamp              (stamp),
+    .s2_valid           (s2_valid),
+    .s2_go              (s2_go),
+    .s2_first           (s2_first),
+    .s2_reinj           (s2_reinj),
+    .s2_kept            (s2_kept)
 );

@@ -38,6 +38,8 @@ module mw_vdt_chk #(
     input logic          mir_rel_fire,
     input logic          mir_rel_finished,
     input logic          done_valid,
+    input logic          held_done_valid,
+    input logic          held_left_valid,
     input logic          init_done,
     input logic [   9:0] evt,
 
@@ -112,6 +114,12 @@ module mw_vdt_chk #(
   a_mirror_busy :
   assert property (evt[9] |-> evt[7]);
 
+  // A held END leaves the epoch count only when its frame is not kept
+  a_held_left :
+  assert property (held_left_valid |-> held_done_valid);
+  c_held_kept :
+  cover property (held_done_valid && !held_left_valid);
+
   // Cell reads never outrun the buffer, and a response has a request behind it
   a_credit :
   assert property (4'(egr_inflight) + 4'(egr_buffered) <= 4'(CELL_BUFFER));
@@ -178,6 +186,8 @@ bind mw_vdt mw_vdt_chk u_mw_vdt_chk (
     .mir_rel_fire    (u_mirror.mir_rel_fire),
     .mir_rel_finished(u_mirror.mir_finished[u_mirror.mir_rel_ptr]),
     .done_valid      (done_valid),
+    .held_done_valid (held_done_valid),
+    .held_left_valid (held_left_valid),
     .init_done       (init_done),
     .evt             (evt),
     .vdt_decide      (vdt_decide),

@@ -34,6 +34,10 @@ module mw_csr (
     done_epoch,
     held_done_valid,
     held_done_epoch,
+    sent_valid,
+    sent_epoch,
+    lost_valid,
+    lost_epoch,
     swap_irq_next,
     parse_action,
     fail_mode,
@@ -109,6 +113,10 @@ module mw_csr (
   input wire [EPOCH_W-1:0] done_epoch;
   input wire held_done_valid;
   input wire [EPOCH_W-1:0] held_done_epoch;
+  input wire sent_valid;
+  input wire [EPOCH_W-1:0] sent_epoch;
+  input wire lost_valid;
+  input wire [EPOCH_W-1:0] lost_epoch;
   output wire swap_irq_next;
 
   // Configuration
@@ -204,15 +212,31 @@ module mw_csr (
   localparam integer BASE_HI_W = DRAM_ADDR_W - 32;
   localparam integer IRQ_BITS = 3;
 
-  // Frames of one epoch in flight: at most one per buffer cell
-  localparam integer FLIGHT_W = 16;
-  localparam [FLIGHT_W-1:0] FLIGHT_ONE = 1;
+  // Frames of one epoch in flight: at most one per buffer cell or held slot
+  localparam integer FLIGHT_W = 17;
 
   // Own event bits
   localparam integer EV_SWAP = 0;
   localparam integer EV_SWAP_REFUSED = 1;
 
   integer i;
+
+  // Up to two frames counted in and three leaving a cycle. The step, -3 to
+  // +2, is summed in 3 bits first, so the count takes a single add.
+  function [FLIGHT_W-1:0] flight_step;
+    input [FLIGHT_W-1:0] count;
+    input up_stamp;
+    input up_sent;
+    input down_done;
+    input down_held;
+    input down_lost;
+    reg [2:0] step;
+    begin
+      step = {2'b00, up_stamp} + {2'b00, up_sent} - {2'b00, down_done} - {2'b00, down_held} -
+          {2'b00, down_lost};
+      flight_step = count + {{(FLIGHT_W - 3) {step[2]}}, step};
+    end
+  endfunction
 
   function [31:0] merge_bytes;
     input [31:0] old_value;
@@ -509,11 +533,17 @@ module mw_csr (
   wire csr_done_1 = done_valid && done_epoch[0];
   wire csr_held_0 = held_done_valid && !held_done_epoch[0];
   wire csr_held_1 = held_done_valid && held_done_epoch[0];
+  wire csr_sent_0 = sent_valid && !sent_epoch[0];
+  wire csr_sent_1 = sent_valid && sent_epoch[0];
+  wire csr_lost_0 = lost_valid && !lost_epoch[0];
+  wire csr_lost_1 = lost_valid && lost_epoch[0];
 
-  wire [FLIGHT_W-1:0] csr_flight_0_next = csr_flight_0 + (csr_stamp_0 ? FLIGHT_ONE : {FLIGHT_W{1'b0}})
-      - (csr_done_0 ? FLIGHT_ONE : {FLIGHT_W{1'b0}}) - (csr_held_0 ? FLIGHT_ONE : {FLIGHT_W{1'b0}});
-  wire [FLIGHT_W-1:0] csr_flight_1_next = csr_flight_1 + (csr_stamp_1 ? FLIGHT_ONE : {FLIGHT_W{1'b0}})
-      - (csr_done_1 ? FLIGHT_ONE : {FLIGHT_W{1'b0}}) - (csr_held_1 ? FLIGHT_ONE : {FLIGHT_W{1'b0}});
+  wire [FLIGHT_W-1:0] csr_flight_0_next = flight_step(
+      csr_flight_0, csr_stamp_0, csr_sent_0, csr_done_0, csr_held_0, csr_lost_0
+  );
+  wire [FLIGHT_W-1:0] csr_flight_1_next = flight_step(
+      csr_flight_1, csr_stamp_1, csr_sent_1, csr_done_1, csr_held_1, csr_lost_1
+  );
 
   // The old bank is the one not active. Its count is final once no stamp of
   // the old epoch can still arrive, which is one cycle after the flip.
@@ -706,6 +736,8 @@ module mw_csr (
     1'b0,
     done_epoch[EPOCH_W-1:1],
     held_done_epoch[EPOCH_W-1:1],
+    sent_epoch[EPOCH_W-1:1],
+    lost_epoch[EPOCH_W-1:1],
     csr_aw_addr[1:0],
     csr_rd_addr[1:0],
     csr_w_data[31:IRQ_SWAP+1]

@@ -19,6 +19,8 @@ module mw_prs (
     rij_data,
     rij_keep,
     rij_last,
+    rij_kept,
+    rij_epoch,
     rsv_valid,
     rsv_ready,
     rsv_cells,
@@ -101,6 +103,8 @@ module mw_prs (
   input wire [511:0] rij_data;
   input wire [63:0] rij_keep;
   input wire rij_last;
+  input wire rij_kept;
+  input wire [EPOCH_W-1:0] rij_epoch;
 
   // Packet buffer reservation and write
   output wire rsv_valid;
@@ -192,7 +196,7 @@ module mw_prs (
 
   // Re-injected beats and the returned park credit go through registers first, so
   // the mux select, which fans out to every data bit, starts at flops only.
-  localparam integer RIJ_W = 512 + 7 + 1;
+  localparam integer RIJ_W = 512 + 7 + 1 + 1 + EPOCH_W;
 
   wire rij_open = prs_running && init_done;
   wire rij_slice_ready;
@@ -210,7 +214,7 @@ module mw_prs (
       .rst_n    (rst_n),
       .in_valid (rij_valid && rij_open),
       .in_ready (rij_slice_ready),
-      .in_data  ({rij_last, keep_bytes(rij_keep), rij_data}),
+      .in_data  ({rij_epoch, rij_kept, rij_last, keep_bytes(rij_keep), rij_data}),
       .out_valid(rij_beat_valid),
       .out_ready(rij_beat_ready),
       .out_data (rij_beat)
@@ -268,12 +272,25 @@ module mw_prs (
   // ---------------------------------------------------------------------------
 
   // A skid slice, so the ready chain of the later stages stops here and does
-  // not reach the FIFO read logic
-  localparam integer S1_W = 512 + 7 + 4;
+  // not reach the FIFO read logic. The kept bits come straight from the
+  // re-injection slice and count only with the re-injection bit, so the mux
+  // select drives no more loads.
+  localparam integer S1_W = 512 + 7 + 4 + 1 + EPOCH_W;
 
   wire s1_valid;
   wire [S1_W-1:0] s1_word;
   wire s2_ready;
+
+  wire [S1_W-1:0] s1_in_word = {
+    rij_beat[RIJ_W-1-:EPOCH_W],
+    rij_beat[520],
+    !mux_busy,
+    mux_select_reinj,
+    mux_user,
+    mux_last,
+    mux_bytes,
+    mux_data
+  };
 
   mw_skid #(
       .WIDTH(S1_W)
@@ -282,7 +299,7 @@ module mw_prs (
       .rst_n    (rst_n),
       .in_valid (mux_valid),
       .in_ready (s1_ready),
-      .in_data  ({!mux_busy, mux_select_reinj, mux_user, mux_last, mux_bytes, mux_data}),
+      .in_data  (s1_in_word),
       .out_valid(s1_valid),
       .out_ready(s2_ready),
       .out_data (s1_word)
@@ -294,6 +311,8 @@ module mw_prs (
   wire s1_user = s1_word[520];
   wire s1_reinj = s1_word[521];
   wire s1_first = s1_word[522];
+  wire s1_kept = s1_word[523];
+  wire [EPOCH_W-1:0] s1_kept_epoch = s1_word[S1_W-1-:EPOCH_W];
 
   wire [1:0] first_eth_kind;
   wire [1:0] first_l3_sel;
@@ -373,6 +392,17 @@ module mw_prs (
     end
   end
 
+  // Kept epoch of a re-injected frame
+  reg s2_kept;
+  reg [EPOCH_W-1:0] s2_kept_epoch;
+
+  always @(posedge clk) begin
+    if (s2_ready && s1_valid) begin
+      s2_kept <= s1_reinj && s1_kept;
+      s2_kept_epoch <= s1_kept_epoch;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Stage 3: frame write, header capture, END
   // ---------------------------------------------------------------------------
@@ -436,7 +466,7 @@ module mw_prs (
       s3_handle   <= s2_handle_now;
       s3_cells    <= s2_cells;
       s3_reinj    <= s2_reinj;
-      s3_epoch    <= epoch;
+      s3_epoch    <= s2_kept ? s2_kept_epoch : epoch;
       s3_eth_kind <= s2_eth_kind;
       s3_l3_sel   <= s2_l3_sel;
       s3_ip_valid <= s2_ip_valid;
@@ -444,12 +474,13 @@ module mw_prs (
     end
   end
 
-  // Epoch stamp at the first beat
+  // Epoch stamp at the first beat. A frame with the kept bit takes its stamp
+  // from mw_tro, which also counts it in flight, so it raises no stamp here.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stamp <= 1'b0;
     end else begin
-      stamp <= s2_go && s2_first;
+      stamp <= s2_go && s2_first && !s2_kept;
     end
   end
 

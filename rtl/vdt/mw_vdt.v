@@ -52,6 +52,7 @@ module mw_vdt (
     done_epoch,
     held_done_valid,
     held_done_epoch,
+    held_left_valid,
     init_done,
     evt
 );
@@ -118,6 +119,7 @@ module mw_vdt (
   output wire [EPOCH_W-1:0] done_epoch;
   output wire held_done_valid;
   output wire [EPOCH_W-1:0] held_done_epoch;
+  output wire held_left_valid;
   output wire init_done;
   output wire [9:0] evt;
 
@@ -165,12 +167,15 @@ module mw_vdt (
   integer i;
 
   // ---------------------------------------------------------------------------
-  // Held END, driven by the held-packet hunk: a held packet has no verdict and
-  // no egress, so its stamp is finished here
+  // Held END, driven by the held-packet hunk. A held packet has no verdict and
+  // no egress, so the stamp of a simply held one is finished here. A kept pass
+  // (split, or a copy held again) keeps its stamp until the frame's last pass.
   wire vdt_held_done;
+  wire vdt_held_left;
   wire [EPOCH_W-1:0] vdt_held_epoch;
 
   assign held_done_valid = vdt_held_done;
+  assign held_left_valid = vdt_held_left;
   assign held_done_epoch = vdt_held_epoch;
 
   // Frames leave as they came, with no error flag
@@ -530,10 +535,11 @@ module mw_vdt (
   wire [MTAG_W-1:0] vdt_mirror_tag;
   wire vdt_decide = vdt_fire_s2 && vdt_end_s2;
 
-  // A held packet's stamp is done at its good END; its re-injected copy is stamped again
+  // Held at a good END, and left unless the frame is kept
   assign vdt_held_done  = vdt_decide && vdt_pkt_held && vdt_good;
+  assign vdt_held_left  = vdt_held_done && !vdt_pkt_split && !vdt_pkt_copy;
   assign vdt_held_epoch = vdt_pkt_epoch;
-  reg  vdt_ev_valid;
+  reg vdt_ev_valid;
 
   assign vdt_block_s2 = vdt_valid_s2 &&
       ((vdt_end_s2 && !(vdt_pass_room && vdt_drop_room && vdt_alert_room)) ||

@@ -331,6 +331,10 @@ class Bench {
     top->stamp = 0;
     top->done_valid = 0;
     top->held_done_valid = 0;
+    top->sent_valid = 0;
+    top->sent_epoch = 0;
+    top->lost_valid = 0;
+    top->lost_epoch = 0;
     for (int i = 0; i < cycles; i++) {
       top->clk = 0;
       top->eval();

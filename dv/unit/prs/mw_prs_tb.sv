@@ -68,6 +68,8 @@ module mw_prs_tb #(
       .rij_data     (rij_data),
       .rij_keep     (rij_keep),
       .rij_last     (rij_last),
+      .rij_kept     (1'b0),
+      .rij_epoch    (8'd0),
       .rsv_valid    (rsv_valid),
       .rsv_ready    (rsv_ready),
       .rsv_cells    (rsv_cells),
