@@ -1180,8 +1180,9 @@ int main(int argc, char **argv) {
       {true, true, 255, 9216},  {true, false, 1, 1514},  {false, false, 0, 1514},  {true, true, 1, 64},
       {true, true, 128, 65},    {true, false, 0, 257},   {false, false, 0, 9216},  {true, true, 77, 1514},
   };
-  uint64_t kept_before = kept_checked;
+  uint64_t kept_before = kept_checked, kept_cases_count = 0;
   for (const KeptCase &item : kept_cases) {
+    if (item.reinj && item.kept) kept_cases_count++;
     epoch_value = (epoch_value + 1) & 0xFF;
     epoch_history.push_back({cycle, epoch_value});
     for (int i = 0; i < 4; ++i) step();
@@ -1198,7 +1199,10 @@ int main(int argc, char **argv) {
     }
     drain(10000);
   }
-  if (kept_checked - kept_before != 7) fail("kept frames checked one by one: " + std::to_string(kept_checked - kept_before));
+  if (kept_checked - kept_before != kept_cases_count) {
+    fail("kept frames checked one by one " + std::to_string(kept_checked - kept_before) + ", expected " +
+         std::to_string(kept_cases_count));
+  }
   report_phase("kept one by one", from, sizeof(kept_cases) / sizeof(kept_cases[0]));
 
   // Kept and stamped re-injected frames mixed with MAC frames, the kept bits changing from
