@@ -123,11 +123,33 @@ struct ReadOp {
   uint64_t lower = 0;
 };
 
+// Ports that finish a frame: done (cells freed), held_done (held END) and lost (kept
+// frame lost in mw_tro)
+enum Port { kPortDone, kPortHeld, kPortLost, kPorts };
+
 // A frame stamped by the bench acting as mw_prs, finished after a delay
 struct Frame {
   unsigned epoch;
   uint64_t done_at;
-  bool held;
+  int port;
+  unsigned id = 0;
+};
+
+// A stamp at a chosen cycle, for the directed swaps
+struct PlannedStamp {
+  uint64_t at;
+  int port;
+  unsigned id;
+};
+
+// A frame of a kept job counted in again through sent_valid, while the kept frame of its
+// epoch is still in flight
+struct PlannedSent {
+  uint64_t at;
+  unsigned epoch;
+  int port;
+  unsigned id;
+  unsigned kept_id;  // the random kept frame that holds the epoch, 0 for a directed one
 };
 
 struct Pulse {
@@ -167,8 +189,17 @@ class Bench {
   bool force_long = false;
   int stamp_percent = 20;
   int delay_max = 200;
+  int lost_percent = 0;
   unsigned epoch_last_cycle = 0;
   std::vector<Frame> frames;
+  std::deque<PlannedStamp> planned;
+  std::vector<PlannedSent> sends;
+  int kept_percent = 0;  // random frames that are kept and have job frames sent ahead
+  unsigned random_id = 1000000;
+  unsigned sent_pulses = 0, five_meetings = 0;
+  // First cycle of each rise of swap_irq_next, and meetings of the finishing ports
+  uint64_t irq_rise = 0;
+  unsigned three_meetings = 0, new_lost_pending = 0, lost_pulses = 0;
 
   // Inputs that software reads back
   bool init_done = false;
@@ -258,6 +289,8 @@ class Bench {
     drain_due = 0;
     epoch_last_cycle = 0;
     frames.clear();
+    planned.clear();
+    sends.clear();
   }
 
   unsigned in_flight(unsigned e) const {
@@ -331,6 +364,8 @@ class Bench {
     top->stamp = 0;
     top->done_valid = 0;
     top->held_done_valid = 0;
+    top->lost_valid = 0;
+    top->sent_valid = 0;
     for (int i = 0; i < cycles; i++) {
       top->clk = 0;
       top->eval();
@@ -479,31 +514,76 @@ class Bench {
     for (int w = 0; w < kCounters / 32; w++) top->evt[w] = evt[w];
 
     // Frames: the bench stamps like mw_prs, with the epoch it saw last cycle,
-    // and finishes them through done and held_done after a random delay
+    // and finishes them through done, held_done and lost after a random delay
     top->stamp = 0;
-    if (force_long || (stamping && chance(stamp_percent))) {
+    if (!planned.empty() && planned.front().at <= cycle) {
+      top->stamp = 1;
+      frames.push_back({epoch_last_cycle, UINT64_MAX, planned.front().port, planned.front().id});
+      planned.pop_front();
+    } else if (force_long || (stamping && chance(stamp_percent))) {
       top->stamp = 1;
       uint64_t delay = force_long ? 400 : 1 + pick(delay_max);
-      frames.push_back({epoch_last_cycle, cycle + delay, chance(30)});
+      int port = chance(30) ? kPortHeld : kPortDone;
+      if (lost_percent > 0 && chance(lost_percent)) port = kPortLost;
+      frames.push_back({epoch_last_cycle, cycle + delay, port, random_id});
+      // A kept frame leaves through done or lost, and its job frames are counted in ahead
+      if (kept_percent > 0 && port != kPortHeld && delay > 2 && chance(kept_percent)) {
+        for (int k = pick(4); k > 0; k--) {
+          int job_port = chance(30) ? kPortHeld : kPortDone;
+          sends.push_back({cycle + 1 + pick(unsigned(delay - 1)), epoch_last_cycle, job_port, 0, random_id});
+        }
+      }
+      random_id++;
       force_long = false;
+    }
+
+    // One job frame counted in per cycle, the earliest due
+    top->sent_valid = 0;
+    size_t due = sends.size();
+    for (size_t k = 0; k < sends.size(); k++) {
+      if (sends[k].at <= cycle && (due == sends.size() || sends[k].at < sends[due].at)) due = k;
+    }
+    if (due < sends.size()) {
+      PlannedSent job = sends[due];
+      sends.erase(sends.begin() + due);
+      top->sent_valid = 1;
+      top->sent_epoch = job.epoch;
+      sent_pulses++;
+      uint64_t done_at = job.kept_id ? cycle + 1 + pick(delay_max) : UINT64_MAX;
+      frames.push_back({job.epoch, done_at, job.port, job.id ? job.id : random_id++});
     }
     top->done_valid = 0;
     top->held_done_valid = 0;
+    top->lost_valid = 0;
+    bool port_busy[kPorts] = {false, false, false};
     for (size_t k = 0; k < frames.size(); k++) {
       Frame &f = frames[k];
       if (f.done_at > cycle) continue;
-      bool held = f.held;
-      if (held ? top->held_done_valid : top->done_valid) continue;
-      if (held) {
+      if (port_busy[f.port]) continue;
+      port_busy[f.port] = true;
+      if (f.port == kPortHeld) {
         top->held_done_valid = 1;
         top->held_done_epoch = f.epoch;
+      } else if (f.port == kPortLost) {
+        top->lost_valid = 1;
+        top->lost_epoch = f.epoch;
+        lost_pulses++;
+        if (swap_pending && f.epoch == epoch) new_lost_pending++;
       } else {
         top->done_valid = 1;
         top->done_epoch = f.epoch;
       }
       if (swap_pending && f.epoch == old_epoch) old_last_done = cycle;
+      // Job frames not yet sent when their kept frame leaves are never sent
+      unsigned id = f.id;
+      sends.erase(std::remove_if(sends.begin(), sends.end(), [id](const PlannedSent &j) { return j.kept_id == id; }),
+                  sends.end());
       frames.erase(frames.begin() + k);
       k--;
+    }
+    if (port_busy[kPortDone] && port_busy[kPortHeld] && port_busy[kPortLost]) {
+      three_meetings++;
+      if (top->stamp && top->sent_valid) five_meetings++;
     }
     if (swap_pending && drain_due == 0 && epoch_last_cycle == epoch && in_flight(old_epoch) == 0) {
       // Drained once the last old frame is done, and no earlier than the
@@ -662,6 +742,7 @@ class Bench {
     }
 
     epoch_last_cycle = top->epoch;
+    if (top->swap_irq_next && !swap_pin) irq_rise = cycle;
 
     // IRQ_ENABLE as it will be after this edge, for mw_hif's pin flop
     unsigned enable_next = enable_fire == cycle ? enable_new : enable_reg;
@@ -698,6 +779,22 @@ class Bench {
 
   void run(uint64_t cycles) {
     for (uint64_t i = 0; i < cycles; i++) step();
+  }
+
+  Frame *frame(unsigned id) {
+    for (auto &f : frames)
+      if (f.id == id) return &f;
+    return nullptr;
+  }
+
+  // Finish a planned frame in the given cycle
+  void finish_at(unsigned id, uint64_t at) {
+    Frame *f = frame(id);
+    if (!f) {
+      fail("planned frame not in flight", id, 0);
+      return;
+    }
+    f->done_at = at;
   }
 
   // Counters are preloaded through the hierarchy, since counting to 2^32 in
@@ -894,6 +991,228 @@ int main(int argc, char **argv) {
     fail("too few swaps or refusals exercised", swaps_done, b.swaps_expected);
   }
   if (b.drains_seen < 50) fail("too few drains seen", 50, b.drains_seen);
+  b.queue_write(0x09C, 0x4u);
+  b.queue_write(0x0A0, 0x0u);
+  b.run_until_idle(200);
+
+  // Directed swaps: done, held_done and lost each bring one frame of their epoch down, and
+  // the drain comes in the cycle after the old count reaches zero
+  b.queue_write(0x0A0, 0x4u);
+  b.run_until_idle(200);
+  unsigned next_id = 1;
+  auto stamp = [&](int port) {
+    unsigned id = next_id++;
+    b.planned.push_back({cycle + b.planned.size(), port, id});
+    return id;
+  };
+  auto settle = [&]() {
+    while (!b.planned.empty()) b.step();
+    b.run(3);
+  };
+  unsigned directed_swaps = 0;
+  auto swap = [&](const char *name) {
+    b.queue_write(0x09C, 0x4u);
+    b.run_until_idle(200);
+    b.irq_rise = 0;
+    b.queue_write(0x008, 1u, 0xF, false, true);
+    b.queue_read(0x004);
+    b.run_until_idle(300);
+    if (!b.swap_pending) fail(name, 1, 0);
+    directed_swaps++;
+    b.run(10);
+    return cycle;
+  };
+  auto expect_drain = [&](const char *name, uint64_t at) {
+    while (cycle < at) {
+      if (cycle + 3 == at) b.queue_read(0x004);
+      b.step();
+    }
+    b.run(8);
+    if (b.irq_rise != at) {
+      std::printf("  %s: drain expected in cycle %llu\n", name, (unsigned long long)at);
+      fail(name, at, b.irq_rise);
+    }
+    b.queue_read(0x004);
+    b.run_until_idle(200);
+  };
+  {
+    // Lost frames alone
+    unsigned a = stamp(kPortLost), c = stamp(kPortLost);
+    settle();
+    uint64_t t0 = swap("swap with two lost frames in flight");
+    b.finish_at(a, t0);
+    b.finish_at(c, t0 + 7);
+    expect_drain("drain after two lost frames", t0 + 8);
+  }
+  {
+    // done, held_done and lost of the old epoch in one cycle
+    unsigned a = stamp(kPortDone), c = stamp(kPortHeld), d = stamp(kPortLost);
+    settle();
+    uint64_t t0 = swap("swap with done, held and lost frames");
+    b.finish_at(a, t0);
+    b.finish_at(c, t0);
+    b.finish_at(d, t0);
+    expect_drain("drain after done, held and lost in one cycle", t0 + 1);
+  }
+  {
+    // The same three in one cycle with a fourth old frame still in flight
+    unsigned a = stamp(kPortDone), c = stamp(kPortHeld), d = stamp(kPortLost), e = stamp(kPortLost);
+    settle();
+    uint64_t t0 = swap("swap with four old frames");
+    b.finish_at(a, t0);
+    b.finish_at(c, t0);
+    b.finish_at(d, t0);
+    b.finish_at(e, t0 + 9);
+    expect_drain("drain after three in one cycle and one later", t0 + 10);
+  }
+  {
+    // A lost frame of the new epoch leaves the old count alone, and counts its own down
+    unsigned a = stamp(kPortDone);
+    settle();
+    swap("swap with one old frame");
+    unsigned n1 = stamp(kPortLost), n2 = stamp(kPortDone);
+    settle();
+    uint64_t t0 = cycle + 2;
+    b.finish_at(n1, t0);
+    b.finish_at(a, t0 + 12);
+    expect_drain("drain with a lost frame of the new epoch first", t0 + 13);
+    uint64_t t1 = swap("second swap with one frame left");
+    b.finish_at(n2, t1);
+    expect_drain("second drain after the last frame of the new epoch", t1 + 1);
+  }
+  {
+    // A stamp and three finishes in one cycle: old done and held, new lost
+    unsigned a = stamp(kPortDone), c = stamp(kPortHeld);
+    settle();
+    swap("swap with done and held frames");
+    unsigned n1 = stamp(kPortLost), n2 = stamp(kPortDone);
+    settle();
+    uint64_t t0 = cycle + 4;
+    unsigned n3 = next_id++;
+    b.planned.push_back({t0, kPortDone, n3});
+    b.finish_at(a, t0);
+    b.finish_at(c, t0);
+    b.finish_at(n1, t0);
+    expect_drain("drain with a stamp and three finishes in one cycle", t0 + 1);
+    if (!b.frame(n3) || b.frame(n3)->epoch != b.epoch) fail("stamp of the new epoch in the meeting cycle", 1, 0);
+    uint64_t t1 = swap("second swap with two frames left");
+    b.finish_at(n2, t1);
+    b.finish_at(n3, t1 + 5);
+    expect_drain("second drain after two frames of the new epoch", t1 + 6);
+  }
+  {
+    // Old lost with new done and held in one cycle, then a swap with nothing in flight
+    unsigned a = stamp(kPortLost);
+    settle();
+    swap("swap with one lost frame");
+    unsigned n1 = stamp(kPortDone), n2 = stamp(kPortHeld);
+    settle();
+    uint64_t t0 = cycle + 3;
+    b.finish_at(a, t0);
+    b.finish_at(n1, t0);
+    b.finish_at(n2, t0);
+    expect_drain("drain with old lost and new done and held in one cycle", t0 + 1);
+    b.queue_write(0x09C, 0x4u);
+    b.run_until_idle(200);
+    b.irq_rise = 0;
+    b.queue_write(0x008, 1u, 0xF, false, true);
+    b.run_until_idle(300);
+    uint64_t response = cycle;
+    b.run(10);
+    if (b.irq_rise == 0 || b.irq_rise > response + 6) fail("drain of a swap with nothing in flight", response, b.irq_rise);
+    directed_swaps++;
+  }
+  auto send = [&](unsigned epoch, uint64_t at, int port) {
+    unsigned id = next_id++;
+    b.sends.push_back({at, epoch, port, id, 0});
+    return id;
+  };
+  {
+    // A job frame counted in under the old epoch holds the drain after its kept frame left
+    unsigned k = stamp(kPortDone);
+    settle();
+    uint64_t t0 = swap("swap with a kept frame in flight");
+    unsigned f = send(b.old_epoch, t0, kPortDone);
+    b.finish_at(k, t0 + 5);
+    b.run(2);
+    b.finish_at(f, t0 + 12);
+    expect_drain("drain after the job frame sent under the old epoch", t0 + 13);
+  }
+  {
+    // Two counts in (stamp and sent) and three out in one cycle
+    unsigned k = stamp(kPortLost), a = stamp(kPortDone), c = stamp(kPortHeld);
+    settle();
+    swap("swap with a kept frame and two others");
+    uint64_t t0 = cycle + 3;
+    unsigned f = send(b.old_epoch, t0, kPortHeld);
+    unsigned n1 = next_id++;
+    b.planned.push_back({t0, kPortDone, n1});
+    b.finish_at(k, t0);
+    b.finish_at(a, t0);
+    b.finish_at(c, t0);
+    b.run(4);
+    b.finish_at(f, t0 + 6);
+    expect_drain("drain with two counts in and three out in one cycle", t0 + 7);
+    uint64_t t1 = swap("second swap with the stamped frame left");
+    b.finish_at(n1, t1);
+    expect_drain("second drain after the stamped frame", t1 + 1);
+  }
+  {
+    // A job frame of the new epoch leaves the old count alone
+    unsigned a = stamp(kPortDone);
+    settle();
+    swap("swap with one old frame before a new kept job");
+    unsigned k = stamp(kPortLost);
+    settle();
+    uint64_t t0 = cycle + 2;
+    unsigned f = send(b.epoch, t0, kPortDone);
+    b.finish_at(a, t0 + 4);
+    b.run(3);
+    expect_drain("drain with a job frame of the new epoch sent", t0 + 5);
+    uint64_t t1 = swap("second swap with a kept job in flight");
+    b.finish_at(k, t1);
+    b.finish_at(f, t1 + 3);
+    expect_drain("second drain after the kept job", t1 + 4);
+  }
+  if (!b.frames.empty()) fail("directed frames left in flight", 0, b.frames.size());
+
+  // Random swaps with every finishing port, often in the same cycle
+  b.stamping = true;
+  b.lost_percent = 35;
+  b.kept_percent = 30;
+  unsigned drains_before = b.drains_seen;
+  for (int round = 0; round < 40; round++) {
+    b.stamp_percent = 20 + pick(60);
+    b.delay_max = round % 2 ? 12 : 60;
+    b.run(20 + pick(80));
+    uint64_t wait_end = cycle + 5000;
+    while (b.swap_pending && cycle < wait_end) b.step();
+    if (b.swap_pending) fail("swap with lost frames never drained", 0, 1);
+    b.queue_write(0x09C, 0x4u);
+    b.run_until_idle(200);
+    b.queue_write(0x008, 1u, 0xF, false, true);
+    b.queue_read(0x004);
+    b.run_until_idle(300);
+    for (int k = 0; k < 6; k++) {
+      b.run(pick(20));
+      b.queue_read(0x004);
+    }
+    b.run_until_idle(300);
+  }
+  b.stamping = false;
+  b.lost_percent = 0;
+  b.kept_percent = 0;
+  b.run(800);
+  b.run_until_idle(200);
+  if (b.swap_pending) fail("last swap with lost frames never drained", 0, 1);
+  if (b.drains_seen - drains_before < 38) fail("too few drains with lost frames", 38, b.drains_seen - drains_before);
+  if (b.three_meetings == 0) fail("done, held and lost never met in one cycle", 1, 0);
+  if (b.new_lost_pending == 0) fail("no lost frame of the new epoch during a swap", 1, 0);
+  if (b.sent_pulses == 0) fail("no job frame sent", 1, 0);
+  expect("swaps accepted (events)", b.swaps_expected, b.swaps_seen);
+  std::printf("  lost and sent frames: %u directed swaps, %u lost and %u sent pulses, %u cycles with all three "
+              "finishing ports (%u of them with stamp and sent), %u lost of the new epoch while a swap drained\n",
+              directed_swaps, b.lost_pulses, b.sent_pulses, b.three_meetings, b.five_meetings, b.new_lost_pending);
   b.queue_write(0x09C, 0x4u);
   b.queue_write(0x0A0, 0x0u);
   b.run_until_idle(200);
