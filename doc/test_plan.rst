@@ -41,7 +41,8 @@ Unit tests
      - three clients against a reordering AXI slave with errors, read-after-write on one line,
        read credits
    * - ``test-prs``
-     - parse results against the reference parser, errors, line-rate ingress, park credits
+     - parse results against the reference parser, errors, line-rate ingress, park credits,
+       kept stamps of re-injected frames (``ST_EPOCH`` from ``rij_epoch``, no ``stamp``)
    * - ``test-anc-phased``
      - ``test-anc`` on a build with fewer Bloom replicas read in phases
    * - ``test-hcl``

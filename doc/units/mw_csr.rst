@@ -186,8 +186,8 @@ frame in flight, that edge ends the second cycle after the one in which the writ
 A write of 1 to bit 2 of ``IRQ_STATUS`` clears it at the write, and a drain in the same cycle
 wins.
 
-17 bits are enough. At most 4,096 frames in flight hold buffer cells and at most 65,536 wait
-in mw_tro's held slots, and only a few more can be on their way between the two.
+17 bits are more than enough. A frame in flight holds one of the 4,096 buffer cells, or, when
+it is kept, waits in a held slot while its own drain runs, at most one for each drain entry.
 
 Test
 ----
@@ -203,12 +203,17 @@ registers at the command, the ``FLOW_START`` and ``IRQ_STATUS`` pulses, that ``C
 changes nothing, the tick period at several ``TICK_DIV`` values and at the reset value, and
 ``time_now``. The swap part acts as mw_prs and mw_vdt: it stamps frames at random rates with
 the epoch seen in the previous cycle and finishes them after random delays through both done
-ports, with ``sent_valid`` and ``lost_valid`` held at 0. It checks that a swap taken changes ``EPOCH`` and
-``ACTIVE_BANK`` by the write response, that ``STATUS.SWAP_PENDING`` reads set until the drain, that the drain interrupt (as the pin
+ports. It checks that a swap taken changes ``EPOCH`` and ``ACTIVE_BANK`` by the write response, that ``STATUS.SWAP_PENDING`` reads set until the drain, that the drain interrupt (as the pin
 flop shows it, one edge after ``swap_irq_next``) never rises while a frame of the old epoch is in flight and rises within six cycles after the last one
 leaves, that one to three swaps written while a frame of the old epoch is held for 400 cycles
 are refused, that the swap and refusal events match the model's counts, and that a reset in
-mid-swap followed by a swap in the first cycle starts again from epoch 0. Events are driven at
+mid-swap followed by a swap in the first cycle starts again from epoch 0. The swap part also
+counts frames in through ``sent_valid`` and out through ``lost_valid``. Directed swaps check
+that the drain comes exactly in the cycle after the old count reaches zero: lost frames alone,
+done, held and lost in one cycle with and without a fourth frame left, a lost frame of the new
+epoch ahead of the last old frame, a stamp meeting three finishes, a job frame sent under the
+old epoch after its kept frame has left, and a stamp and a sent frame meeting three finishes.
+Forty random swaps finish frames through all three ports. Events are driven at
 random on all 128 bits, and counters are preloaded through
 the hierarchy close to the 2^32 carry, so a torn pair or a carry lost across the split would
 be off by 2^32. Pairs are read low word first or high word first at random, sometimes with

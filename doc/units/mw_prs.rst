@@ -350,3 +350,16 @@ when mw_pbf can grant it 36 cells needs a new mw_pbf output and is not built.
 
 The park credit holds no slack. A credit spent on a frame inside mw_hcl is returned when
 that frame passes the mw_flw lookup.
+
+Test
+----
+
+``make test-prs`` checks parse results against the reference parser in ``dv/model/ref``, with
+MAC errors, truncated, oversize and runt frames, line-rate ingress and the park credits. It
+drives ``rij_kept`` and ``rij_epoch`` with every re-injected frame, kept for half of them at
+random, constant over each frame and random between frames. A kept frame's START must carry
+``rij_epoch`` and raise no ``stamp``. Every other frame must carry the epoch of the cycle
+before its own ``stamp`` pulse, and the pulses must equal the frames that are not kept. The
+phase ``kept one by one`` sends twelve frames alone with the epoch stepped between them, and
+two mixed phases send 360 MAC and re-injected frames each while the epoch steps every 37
+cycles and then every cycle.

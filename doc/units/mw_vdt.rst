@@ -389,4 +389,9 @@ EVICT between them, which clear the carry. It also drops a sender's copy of held
 of a cached flow in five as a copy, and give ``TRO_RSN_HELD_COPY`` to some of mw_tro's drops.
 The testbench keeps the carry of each slot in its verdict table, so kept frames, carried
 verdicts and their clearing by FILL and EVICT are also checked under backpressure and across
-a reset. Both builds run the directed phases, and ``+phase=NAME`` on the testbench's command line runs one phase alone.
+a reset. Every ``held_done_valid`` pulse is also checked against ``held_left_valid``, which
+must be set exactly for a good END of a plain hold (``TRO_HOLD`` without ``ST_TRO_SPLIT`` or
+``ST_TRO_COPY``). ``held-left`` walks plain holds, split passes, copies held or split again,
+and a bad END of each, which pulses neither, and ``held-random`` holds 15% of the cached TCP
+segments under backpressure and a reset. Both builds run the directed phases, and
+``+phase=NAME`` on the testbench's command line runs one phase alone.
