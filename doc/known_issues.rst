@@ -145,8 +145,11 @@ Features not built or off at the top level
        every net routed, no DRC violation, setup +88.3 ps and hold +4.6 ps at the worst
        corners, 74 minutes, 13.2 GB, ``layout.rst``). mw_csr met timing after global routing
        in an earlier run, and its detailed routing was stopped 30% into the first pass after 66
-       minutes at 12.2 GB. mw_vdt (``SLOTS=1024``), mw_prs (``FIFO_BYTES=4096``) and mw_mem are
-       in ``make pnr`` but have not been run.
+       minutes at 12.2 GB. ``make pnr-mw_mem`` met timing after global routing (setup +60.1 ps,
+       hold +2.9 ps, 11,712 um2 at 41% utilization), and its detailed routing left 29,505
+       violations after the first pass (41 minutes, 23.7 GB peak) and was stopped in the second,
+       because the machine's 23 GB of memory were full. mw_vdt (``SLOTS=1024``) and mw_prs
+       (``FIFO_BYTES=4096``) are in ``make pnr`` but have not been run.
    * - Layout of the large units
      - mw_hcl, mw_flw, mw_tro, mw_pbf, mw_anc, mw_ver and mw_rul are not in ``make pnr``.
        Each is over 200,000 um2 at full size in ``make synth``, and layout at reduced

@@ -173,8 +173,13 @@ gone.
      - three threads under ``nice`` on a machine loaded to 15 to 37
 
 The slow steps were the pin access analysis of global and detailed routing. mw_csr has 1,230
-ports (the table data bus alone has 512) on the edge of a core of about 128 um a side. mw_vdt,
-mw_prs and mw_mem have not been laid out.
+ports (the table data bus alone has 512) on the edge of a core of about 128 um a side.
+
+``make pnr-mw_mem`` placed mw_mem at full size at 41% utilization (11,712 um2 of cells) and
+met timing after global routing with +60.1 ps of setup slack and +2.9 ps of hold slack. The
+first pass of detailed routing took 41 minutes and 23.7 GB and left 29,505 violations, and the
+run was stopped in the second pass because the machine's memory was full. mw_vdt and mw_prs
+have not been laid out.
 
 Gate-level checks
 -----------------
