@@ -280,7 +280,7 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 
 | Unit | Worst path start | Worst path end | Slack (ps) | Cells on path | Area (um2) | Make target |
 |---|---|---|---|---|---|---|
-| mw_prs | `pbf_mac_room` (input) | `u_ingress.wr_addr[7]` | +1256 | 22 | 21,476 | `make synth-mw_prs` |
+| mw_prs | `pbf_mac_room` (input) | `u_ingress.wr_addr[7]` | +1313 | 19 | 21,504 | `make synth-mw_prs` |
 | mw_hcl | `u_list/g_step[0].vec_out[211]` (in a group) | `u_list/g_step[1].vec_out[124]` | +188 | 51 | 1,421,384 | `make synth-mw_hcl` |
 | mw_flw | `u_miss/phase[218]` | `u_park/u_next_ram/rd_data[4]` | -330 | 79 | 210,236 | `make synth-mw_flw` |
 | mw_mem | `g_rdq[1].u_rdq/u_queue.rd_ptr` | `g_rdq[0].u_rdq/credit[8]` | +283 | 60 | 12,095 | `make synth-mw_mem` |
@@ -289,9 +289,9 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 | mw_anc | `pbf_cur_handle[11]` (input) | `pbf_req_valid` (output) | +480 | 24 | 767,638 | `make synth-mw_anc` |
 | mw_ver | `u_extract/current_off[22]` | `u_alloc_slice.skid_data[0]` | +342 | 66 | 2,447,678 | `make synth-mw_ver` |
 | mw_rul | `s2_forward` | `u_list_ram` tile read enable (row 111) | +758 | 53 | 1,916,972 | `make synth-mw_rul` |
-| mw_vdt | `u_alert/count[0]` | `up_ready` (output) | +1361 | 18 | 28,608 | `make synth-mw_vdt` |
+| mw_vdt | `u_alert/count[0]` | `up_ready` (output) | +1374 | 18 | 28,581 | `make synth-mw_vdt` |
 | mw_hif | `mirror_post[1]` (input) | `u_fetch.fetch_written[13]` | +139 | 50 | 6,622 | `make synth-mw_hif` |
-| mw_csr | `csr_aw_addr[3]` | `swap_irq_next` (output) | +1359 | 18 | 7,337 | `make synth-mw_csr` |
+| mw_csr | `csr_aw_addr[2]` | `swap_irq_next` (output) | +1340 | 17 | 7,373 | `make synth-mw_csr` |
 
 Cells on a path count the buffers that the timing step inserted. mw_prs, mw_pbf, mw_mem,
 mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl, mw_anc, mw_rul and mw_ver meet 2.5 ns (mw_rul and mw_ver
