@@ -57,15 +57,22 @@ Ports
    * - ``mem_wr_*``, ``mem_wdat_*``, ``mem_b_*``
      - out, in
      - 
-     - Held frames written to DRAM, bursts of one cell (at most four beats)
+     - Held frames written to DRAM, bursts of one cell (at most four beats), all with tag 0
    * - ``mem_rd_*``, ``mem_rdat_*``
      - out, in
      - 
-     - Held frames read back, bursts cut at 4 KiB, one ``mem_rdat_free`` per beat sent on
+     - Held frames read back, bursts cut at 4 KiB, one ``mem_rdat_free`` per beat sent on or
+       dropped
    * - ``rij_*``
      - out, in
      - 
      - Re-injected frames to mw_prs
+   * - ``rij_kept``, ``rij_epoch``
+     - out
+     - 1, 8
+     - The frame on ``rij_*`` belongs to a kept job and takes ``rij_epoch`` as its stamp, so
+       mw_prs raises no stamp for it (see Split resend). Constant over the frame, valid with
+       ``rij_valid``
    * - ``drain_*``
      - out
      - 
@@ -90,6 +97,15 @@ Ports
      - in
      - 1
      - One pulse per good END of a held packet decided by mw_vdt (``held_done_valid``)
+   * - ``held_sent_valid``, ``held_sent_epoch``
+     - out
+     - 1, 8
+     - One pulse per frame of a kept job, other than the kept frame, whose first beat mw_prs
+       has taken, with the job's epoch (to mw_csr)
+   * - ``held_lost_valid``, ``held_lost_epoch``
+     - out
+     - 1, 8
+     - One pulse per kept frame lost at re-injection, with its epoch stamp (to mw_csr)
 
 .. list-table::
    :header-rows: 1
@@ -223,7 +239,10 @@ wrote at the lookup. The bit is set when the packet has a slot, is not the first
 (``ST_NEWFLOW``), and its epoch stamp differs from ``CX_TRO_EPOCH``. Every good END of a packet
 with a slot writes its stamp to ``CX_TRO_EPOCH``, whatever the decision (UDP, NOSCAN, DROP,
 hold), so the field tracks the packet that the units behind last committed. A re-injected
-frame compares like any other, with the stamp it took at re-injection. A deferred START is
+frame compares like any other, with its own stamp. That is the epoch of the kept pass for
+every frame of a kept job (see Split resend) and the one it took at re-injection for every
+other held frame.
+A deferred START is
 compared when it leaves the queue, not when it first reaches stage 3.
 
 We decide the bit here because mw_tro's deferred queue is the one place where the decision
@@ -400,9 +419,9 @@ slice word and the event bits are in ``mw_tro_defs.vh``.
    * - ``mw_tro_alloc``
      - Held-flow index allocator
    * - ``mw_tro_move``
-     - Hold moves from mw_pbf to DRAM
+     - Hold moves from mw_pbf to DRAM, and the write-error flag of each held slot
    * - ``mw_tro_rij``
-     - Re-injection reads and the frames to mw_prs
+     - Re-injection reads, the frames to mw_prs and the lost frames
    * - ``mw_tro_scan``
      - Held-flow table and the hold-timeout scan
 
@@ -421,7 +440,15 @@ with ``TRO_HOLD`` and no scan range, and the change waits for the END. At the go
 offer is taken for a first hold, and a move job is queued. The move engine reads the frame a
 cell at a time through ``pbf_req_*`` and writes each cell to DRAM as one burst at
 ``held_base + 9,216 x slot``, where the slot is the held-flow index times four plus the entry.
-It then frees the cells through ``free_*``. The frame length goes to a 65,536-entry length RAM.
+It then frees the cells through ``free_*``. The frame length, the kept mark and the epoch
+stamp (see Split resend) go to a 65,536-entry length RAM at the slot.
+
+Every write of mw_tro uses tag 0, so its B responses come back in request order. A 64-entry
+FIFO keeps the slot of each burst that waits for its response, and a burst's AW waits while
+it is full, which mw_mem's limit of 64 outstanding writes never lets happen. At the frame's last B
+response we write whether any of its bursts got SLVERR or DECERR to a 65,536 x 1
+write-error RAM at the slot, and the move counts the frame in ``written``. Every frame writes
+its flag, so the RAM needs no clear.
 
 A held entry keeps its bytes against every later copy. We never scan a byte of a held entry
 from another frame, and no other frame carrying such a byte leaves before the held copy has
@@ -470,12 +497,40 @@ flow holds segments. In the last case entries behind the new next come back as o
 pass unscanned, an entry that next lies inside is scanned from next, and entries beyond it
 are held again. The held
 entries are cleared from the slice, the entries are ranked by distance from next, and a job
-for the re-injection engine names the held-flow index and the slots in that order. The engine
-waits until every move queued before the job has had its last write accepted by mw_mem, reads
-each frame's length and then its lines (bursts cut at 4 KiB), and sends the frames to mw_prs
-with ``rij_last`` and ``rij_keep`` from the length. After the last beat of the job the index
-goes back to the allocator, so a new hold of the flow during the drain takes a fresh index
-(a drain of owed entries alone keeps it while other entries stay held, see below).
+for the re-injection engine names the held-flow index, the slots in that order and the drain
+entry. The engine waits until every move queued before the job has had its last write
+accepted by mw_mem, reads each frame's length and then its lines (bursts cut at 4 KiB), and
+sends the frames to mw_prs with ``rij_last`` and ``rij_keep`` from the length. A frame goes
+out only once all its beats are in the 288-beat read buffer. A frame has at most 144 beats,
+and the reads of the oldest frame were issued before those of any later one, so this wait
+cannot deadlock. After the last frame of the job the index goes back to the allocator, so a
+new hold of the flow during the drain takes a fresh index (a drain of owed entries alone
+keeps it while other entries stay held, see below).
+
+A held frame is lost when a write burst of its hold move or a beat of its re-injection read got
+an error response (SLVERR or DECERR). Nothing else makes a frame lost, so the DRAM responses
+alone decide it, not the timing. The engine counts each frame's beats as they arrive and ORs
+their error responses. After the last beat it reads the write-error flag of the slot, once
+``written`` has reached the job's stamp (the same modular compare as for the read start).
+mw_mem never issues a read of a line that has an accepted write without its B response, so this
+wait is as good as never taken, but the order does not rest on it. A lost frame's beats are
+dropped from the buffer, and nothing of it goes to mw_prs, so no byte of it is scanned, written
+to mw_pbf or forwarded. ``TRO_REINJ`` does not count it, and ``TRO_HELD_ERR`` counts it once.
+The error responses themselves are counted by mw_mem (``MEM_RD_ERR``, ``MEM_WR_ERR``). Once the
+block is idle, ``TRO_HELD`` - ``TRO_REINJ`` - ``TRO_HELD_ERR`` frames are still held, apart
+from those of flows lost while they hold.
+
+The drain goes on as if the lost frame had been decided (see Drains), and the index goes back
+to the allocator after the last frame of a releasing job, lost or sent. A lost frame is never
+decided, and the drain start has already cleared the held entries, so next stays at the lost
+frame's first byte and the sender's resend fills the gap, scanned in order. Later frames of the
+same job come back beyond next and are decided as usual, held again under a fresh index or
+given the fail mode. A later frame that takes fail open (no free index, or a fail-open timeout
+drain) skips the gap with ``ST_TRO_DISC`` like any fail-open segment, and the sender's resend
+of the lost bytes then lies behind next and passes unscanned as old data. For example, with
+next at 600 and 650 to 699 and 700 to 749 held, the gap closer 600 to 649 starts a drain, and
+the read of 650 returns SLVERR. That frame is dropped, 700 comes back beyond next and is held
+again, and the resend of 650 to 699 is scanned in order and starts a drain of 700.
 
 The held-flow allocator gives out indices 0 to ``HELD_FLOWS`` - 1 in order after reset and then
 reuses returned ones from a FIFO, so it needs no sweep.
@@ -553,13 +608,45 @@ takes the bit. Its END clears them, and a copy that is split again stores them a
 later copy carries the bit too. Every other START has it at 0, including the held copies of the
 same drain, a MAC copy of the resend deferred behind the drain, and the frames of drains that no
 split started or extended. We match the values instead of counting the frames still to come,
-because a frame read back with a DRAM error response can come back as another flow or with no
-slot, and a count would then put the bit on the wrong frame.
+so a frame lost at re-injection has no part in it.
 
 Each pass is a packet of its own for the TCP state and the counters. Pass 1 commits its new
 next and entry at its good END, a FIN or RST takes the state at pass 1, and ``TRO_RST``
 counts a RST at each pass, as for any held segment and its copy. A bad END at pass 1 changes
 nothing and the frame is dropped by mw_vdt as usual.
+
+Every pass of one frame is decided under one rule version, the epoch of its first pass. A
+held frame is kept when one of its passes has already been decided: pass 1 of a split resend
+or tail hold, or a copy (``ST_TRO_COPY``) that is split or held again. The move of a kept
+frame writes the kept mark and the ``ST_EPOCH`` of that START to the length RAM. The job that
+the kept pass's good END pushes, whether it starts the drain or extends it, is a kept job and
+carries that epoch. Every frame of a kept job goes out with ``rij_kept`` set and the job's
+epoch on ``rij_epoch``, which mw_prs takes as the frame's stamp: the held and owed frames
+ranked ahead of the kept frame as well as the kept frame itself, which is last. So the whole
+job is decided under one rule version, and no ``ST_EPOCH_CHG`` appears inside it. The jobs of
+every other drain (gap closers, fail-open wins, hold timeouts, any END that is not a kept
+pass) go out with ``rij_kept`` at 0 and are stamped again at re-injection, so a simply held
+frame does not hold back a swap.
+
+mw_csr counts the frames in flight under each epoch, and mw_tro keeps those counts right for a
+kept job. The kept frame stays counted from its first pass and is counted out when mw_vdt is
+done with its copy, or by ``held_lost_valid`` with its stamp on ``held_lost_epoch`` when it is
+lost. Every other frame of the job was counted out at its own held END, so mw_tro counts it in
+again under the job's epoch (``held_sent_valid``, ``held_sent_epoch``) when mw_prs takes its
+first beat on ``rij_*``. It is counted in at that handshake rather than at mw_prs's stamp, so
+the count is up before the kept frame behind it can leave or be lost. A frame of a kept job
+that is lost was never counted in again and counts nothing.
+
+For example, with N+50 to N+99 held and the split resend N to N+149 under epoch 0, a swap
+before the re-injection leaves both frames of the job under epoch 0. N+50 is counted in again
+under epoch 0 as it goes out, the copy behind it keeps the count of the frame's first pass,
+and the count of epoch 0 reaches zero only after both have been decided.
+
+A lost copy ends its drain entry like any lost frame (see Drains). Its copy mark is cleared
+when a loss of the entry is applied, so a later frame with the same ``TCP_SEQ`` and payload
+length cannot take ``ST_TRO_COPY``. mw_vdt's carried verdicts for the slot stay as they are,
+because only a START with ``ST_TRO_COPY`` reads them and the next pass 1 of the slot
+overwrites them.
 
 When d = 0 the nearest entry starts at next and pass 1 has no byte to scan. The frame is then
 held as a plain hold (``TRO_HOLD``, no scan range) with the same entry, next stays,
@@ -618,6 +705,25 @@ packet at a time and takes the next only after the last one's END has been decid
 that END may extend the drain, and then the packets behind it wait for the new frames.
 ``DRAIN_END`` is sent at the END that leaves the entry with nothing to come and nothing queued,
 and the entry is freed.
+
+A frame lost at re-injection (see Held segments) counts the entry down too. The engine
+reports it with the entry that its job started or extended, and the entry adds it to a
+pending count. A pending loss is still among the frames to come, so no END can end the entry
+meanwhile and the queue stays shut. One pending loss is applied a cycle, in a cycle in which
+stage 3 holds no record of the entry's slot, so it never meets a decision, a deferral or a
+queue release of that entry. When the loss leaves nothing to come and nothing queued, the
+entry is freed and ``DRAIN_END`` goes out with the drain's slot and flow. That needs a cycle
+in which the channel sends nothing else (no END or FLUSH in stage 3 and no second message
+waiting), and the loss waits for one. When packets wait in the queue, it releases them as
+usual and the last one's END ends the drain. The losses are applied from registers, so the
+stage-3 paths do not grow. A MAC START of the slot that reaches stage 3 after the end is
+decided as after any ``DRAIN_END``.
+
+A loss can also be applied while stage 3 is empty between a deferred START and its END, for
+example behind a long MAC frame whose END has not reached mw_tro. The queue may then release
+that START before its END has been queued. This is safe, because stage 0 changes source only
+between packets, so it waits on the empty queue while the END moves through the stages into
+it, and then takes the END from the queue.
 
 Only the packets that pass mw_flw's lookup before the ``DRAIN_MARK`` takes effect there are
 deferred, because later ones park in mw_flw. They are the records in mw_flw's last stage and
@@ -716,22 +822,24 @@ held bytes, and the first of them whose END finds a free drain entry starts the 
 5,200 comes back as old data and 5,400 to 5,499 is scanned from 5,450 in order.
 
 A drain lasts from its ``DRAIN_MARK`` to its ``DRAIN_END``. Without other traffic the first
-re-injected START reaches stage 3 about 230 cycles after the mark, and the drain ends 260 to
-330 cycles after it (the last three drains of ``make test-top-mix``, with 160-cycle DRAM
-reads). Under egress backpressure the re-injected frames move through the pipeline at the
-egress rate like every other frame. The 12 drains of ``make test-top-smoke`` then took 1,383
-cycles (61 packets) on average and the 13 of ``make test-top-mix`` 1,020 cycles (48 packets),
-and none was owed. The units behind mw_tro held its input for most of that time, and the
-re-injected frames waited at mw_prs's re-injection port for 30% and 6% of it, with mw_prs
-alternating MAC and re-injected frames once its input FIFO is nearly full. Hold moves take 8
-to 57 cycles a frame and the DRAM reads of a job start within 4 cycles of its drain. These
-figures come from a build of those targets with event probes in mw_tro, which is not kept in
-the repository.
+re-injected START reaches stage 3 237 to 331 cycles after the mark, and the drain ends 264 to
+409 cycles after it (the last three drains of ``make test-top-mix``, with 160-cycle DRAM
+reads). A frame leaves the read buffer only after its last beat, so a drain whose first frame
+is long starts later. Under egress backpressure the re-injected frames move through the
+pipeline at the egress rate like every other frame. The 12 drains of ``make test-top-smoke``
+then took 1,873 cycles (85 packets) on average and the 13 of ``make test-top-mix`` 1,059
+cycles (49 packets). The re-injected frames waited at mw_prs's re-injection port for 50% and
+7% of that time, with mw_prs alternating MAC and re-injected frames once its input FIFO is
+nearly full. From the start of a hold move to the free of its cells took 6 to 262 cycles, and
+from a drain start to the first DRAM read of its job 4 to 608 cycles, which includes the wait
+for the jobs and moves ahead of it (``make test-top-smoke``, and 6 to 152 and 4 to 34 cycles
+in ``make test-top-mix``). These figures come from a build of those targets with an event
+probe in mw_tro, which is not kept in the repository.
 
 The spare half of ingress is 32 bytes a cycle. Under 64-byte frames at line rate, a drain of
 four 9,000-byte held segments (``make test-top-drain-rate``) moved the frames to DRAM at
-31.4 bytes a cycle (100.6 Gb/s) and re-injected them at 45.0 bytes a cycle (144.0 Gb/s). The
-drain took 1,814 cycles, and ingress was stalled for 575 of them. Re-injection is not
+31.4 bytes a cycle (100.6 Gb/s) and re-injected them at 44.2 bytes a cycle (141.6 Gb/s). The
+drain took 2,186 cycles, and ingress was stalled for 691 of them. Re-injection is not
 paced to the spare half, so this misses the requirement of no ingress backpressure at line
 rate.
 
@@ -914,7 +1022,8 @@ follows it without the flag, and both count ``TRO_OOO`` and ``TRO_FAIL_OPEN``, n
      - drains started (``DRAIN_MARK`` sent)
    * - 5
      - ``TRO_HELD_ERR``
-     - DRAM error responses on hold moves and re-injection reads
+     - held frames lost to DRAM error responses, one per frame when the re-injection engine
+       drops it
    * - 6
      - ``TRO_HOLD_TIMEOUT``
      - FLUSH records that took the fail mode (some entry not owed, and under fail open none
@@ -937,8 +1046,6 @@ uncounted at its stale FLUSH (a known issue).
 
 mw_tro does not see the drop sequence that mw_vdt keeps, so a segment that covers it is
 decided as usual (its new bytes are scanned and next advances) and is then dropped by mw_vdt.
-A DRAM error on a hold move or a re-injection read is only counted, and the frame is
-re-injected with whatever data came back.
 
 The chains left behind by a flagged packet that carries none are dropped, and counted by
 ``VER_CHAIN_DROP``, only at the flow's next carrying packet, which may come much later or
@@ -961,11 +1068,12 @@ random phase. The checker ``mw_tro_chk`` holds the output handshake, the START-E
 scan range within the payload and the commit at END. Both builds run with ``HOLD`` = 0.
 
 ``make test-tro-hold`` builds mw_tro with ``HOLD`` = 1 at 16 slots, once with two held-flow
-indices (which adds a pool-full case) and once with 64, and drives it with models of mw_pbf's hold reads, mw_mem (read
-credit, 4 KiB checks, 20-cycle reads) and mw_prs's re-injection port, with 30% backpressure
-on every port. The directed part checks, against hand-worked results: holds and their cell
-frees, a gap closer with a packet deferred behind the drain, the re-injected bytes and their
-order, the channel messages (``DRAIN_PASS`` per START and per FLUSH, one mark, one end), tail holds
+indices (which adds a pool-full case) and once with 64, and drives it with models of mw_pbf's
+hold reads, mw_mem (read credit, 4 KiB checks, 20-cycle reads, a B response two cycles after
+each burst) and mw_prs's re-injection port, with 30% backpressure on every port. The
+directed part checks, against hand-worked results: holds and their cell frees, a gap closer
+with a packet deferred behind the drain, the re-injected bytes and their order, the channel
+messages (``DRAIN_PASS`` per START and per FLUSH, one mark, one end), tail holds
 over a held copy that an overlapping segment runs into and over one that ends with the new
 bytes, whose frames come back last and behind next, a bad END on the gap closer, two holds
 from one byte, the fifth hold under fail closed and fail open, both timeout outcomes, and a

@@ -6,7 +6,8 @@
 
 module mw_formal_tro_chk #(
     parameter int DRAINS = 4,
-    parameter int SLOT_W = 13
+    parameter int SLOT_W = 13,
+    parameter int DR_W   = 2
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -18,12 +19,22 @@ module mw_formal_tro_chk #(
     input logic              free_found,
     input logic              drain_new,
     input logic              drain_end,
+    input logic              lost_end,
+    input logic              lost_go,
+    input logic [  DR_W-1:0] lost_at,
+    input logic              lost_valid,
+    input logic [  DR_W-1:0] lost_entry,
+    input logic              stage_valid,
+    input logic [DRAINS-1:0] dr_hit,
+    input logic              msg_held,
     input logic              msg_busy,
     input logic              drain_valid,
     input logic [       1:0] drain_kind,
     input logic [      12:0] drain_slot,
     input logic [DRAINS-1:0] dr_busy,
-    input logic [SLOT_W-1:0] dr_slot    [DRAINS]
+    input logic [SLOT_W-1:0] dr_slot    [DRAINS],
+    input logic [       3:0] dr_left    [DRAINS],
+    input logic [       3:0] dr_lost    [DRAINS]
 );
 
   default clocking @(posedge clk);
@@ -41,7 +52,7 @@ module mw_formal_tro_chk #(
       owed <= '0;
       chan_draining <= '0;
     end else begin
-      owed <= owed + 3'(pass) + 3'(drain_new) + 3'(drain_end) - 3'(drain_valid);
+      owed <= owed + 3'(pass) + 3'(drain_new) + 3'(drain_end) + 3'(lost_end) - 3'(drain_valid);
       if (drain_valid && drain_kind == KindMark) chan_draining[drain_slot] <= 1'b1;
       if (drain_valid && drain_kind == KindEnd) chan_draining[drain_slot] <= 1'b0;
     end
@@ -63,6 +74,19 @@ module mw_formal_tro_chk #(
   a_fml_new_free :
   assert property (drain_new |-> free_found);
 
+  // A lost frame is one the entry still counts, and it is counted down while
+  // stage 3 leaves the entry alone. Its END takes an idle channel.
+  for (genvar i = 0; i < DRAINS; i++) begin : g_lost
+    a_fml_lost_counted :
+    assert property (dr_lost[i] <= dr_left[i] && (dr_busy[i] || dr_lost[i] == 4'd0));
+  end
+  a_fml_lost_busy :
+  assert property (lost_valid |-> dr_busy[lost_entry]);
+  a_fml_lost_apart :
+  assert property (lost_go |-> !(stage_valid && dr_hit[lost_at]));
+  a_fml_lost_end_idle :
+  assert property (lost_end |-> lost_go && !pass && !drain_new && !drain_end && !msg_held);
+
   // MARK and END of a slot alternate on the channel, starting with MARK
   a_fml_mark_once :
   assert property (drain_valid && drain_kind == KindMark |-> !chan_draining[drain_slot]);
@@ -77,7 +101,8 @@ endmodule
 
 bind mw_tro_drain mw_formal_tro_chk #(
     .DRAINS(DRAINS),
-    .SLOT_W(SLOT_W)
+    .SLOT_W(SLOT_W),
+    .DR_W  (DR_W)
 ) u_formal_tro_chk (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -89,12 +114,22 @@ bind mw_tro_drain mw_formal_tro_chk #(
     .free_found (free_found),
     .drain_new  (drain_new),
     .drain_end  (drain_end),
+    .lost_end   (dr_lost_end),
+    .lost_go    (dr_lost_go),
+    .lost_at    (dr_lost_at),
+    .lost_valid (lost_valid),
+    .lost_entry (lost_entry),
+    .stage_valid(stage_valid),
+    .dr_hit     (dr_hit),
+    .msg_held   (msg_held),
     .msg_busy   (msg_busy),
     .drain_valid(drain_valid),
     .drain_kind (drain_kind),
     .drain_slot (drain_slot),
     .dr_busy    (dr_busy),
-    .dr_slot    (dr_slot)
+    .dr_slot    (dr_slot),
+    .dr_left    (dr_left),
+    .dr_lost    (dr_lost)
 );
 
 // A held-flow index is never owned by two flows, and never lost

@@ -1,5 +1,8 @@
 // Checker of TCP ordering: handshakes, packet order and the scan range
 
+// One file holds the checkers of mw_tro's blocks.
+/* verilator lint_off DECLFILENAME */
+
 module mw_tro_chk #(
     parameter int SLOT_W = 13,
     parameter int HOLD   = 1
@@ -477,4 +480,149 @@ bind mw_tro mw_tro_chk #(
     .tro_pend_pos     (tro_pend_pos),
     .tro_flush_stale  (tro_flush_stale),
     .tro_stale_wait   (tro_stale_wait)
+);
+
+// Re-injection: read data is expected, and a frame goes out only once all its beats are in
+module mw_tro_rij_chk #(
+    parameter int LEN_W = 14
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             mem_rdat_valid,
+    input logic             arrive_valid,
+    input logic             rj_push,
+    input logic             arrive_room,
+    input logic             ar_last,
+    input logic             judge_room,
+    input logic             ar_known,
+    input logic             done_room,
+    input logic             rij_valid,
+    input logic             rij_ready,
+    input logic             rij_kept,
+    input logic [      7:0] rij_epoch,
+    input logic             out_last,
+    input logic [LEN_W-1:0] out_rest,
+    input logic [      8:0] beat_count,
+    input logic             frame_valid,
+    input logic             done_valid
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic [LEN_W-1:0] rest_up;
+  assign rest_up = out_rest + LEN_W'(63);
+
+  a_rdat_expected :
+  assert property (mem_rdat_valid |-> arrive_valid);
+  a_arrive_room :
+  assert property (rj_push |-> arrive_room);
+  a_judge_room :
+  assert property (ar_last |-> judge_room);
+  a_done_room :
+  assert property (ar_known |-> done_room);
+  // A frame leaves only once its outcome is known, with the rest of its beats waiting
+  a_store_forward :
+  assert property (rij_valid |-> frame_valid && done_valid && LEN_W'(beat_count) >= (rest_up >> 6));
+  // The kept mark and stamp hold over the frame
+  logic [8:0] kept_word;
+  assign kept_word = {rij_kept, rij_epoch};
+  a_rij_kept_hold :
+  assert property (rij_valid && !rij_ready |=> rij_valid && $stable(kept_word));
+  a_rij_kept_frame :
+  assert property (rij_valid && rij_ready && !out_last |=> !rij_valid || $stable(kept_word));
+
+endmodule
+
+bind mw_tro_rij mw_tro_rij_chk #(
+    .LEN_W(LEN_W)
+) u_mw_tro_rij_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .mem_rdat_valid(mem_rdat_valid),
+    .arrive_valid  (arrive_valid),
+    .rj_push       (rj_push),
+    .arrive_room   (arrive_room),
+    .ar_last       (ar_last),
+    .judge_room    (judge_room),
+    .ar_known      (ar_known),
+    .done_room     (done_room),
+    .rij_valid     (rij_valid),
+    .rij_ready     (rij_ready),
+    .rij_kept      (rij_kept),
+    .rij_epoch     (rij_epoch),
+    .out_last      (out_last),
+    .out_rest      (out_rest),
+    .beat_count    (beat_count),
+    .frame_valid   (frame_valid),
+    .done_valid    (done_valid)
+);
+
+// Hold move: every B response answers a burst that waits for one
+module mw_tro_move_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic mem_b_valid,
+    input logic b_head_valid
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Responses in request order, one per burst
+  a_b_expected :
+  assert property (mem_b_valid |-> b_head_valid);
+
+endmodule
+
+bind mw_tro_move mw_tro_move_chk u_mw_tro_move_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .mem_b_valid (mem_b_valid),
+    .b_head_valid(mv_b_head_valid)
+);
+
+// A frame's write-error flag is read only after the last B response of its move has written it
+module mw_tro_flag_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        move_start,
+    input logic [15:0] move_slot,
+    input logic        flag_write,
+    input logic [15:0] flag_slot,
+    input logic        flag_read,
+    input logic [15:0] read_slot
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic unwritten[65536];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < 65536; k++) unwritten[k] <= 1'b0;
+    end else begin
+      if (move_start) unwritten[move_slot] <= 1'b1;
+      if (flag_write) unwritten[flag_slot] <= 1'b0;
+    end
+  end
+
+  // The move of every frame writes its flag before the outcome reads it
+  a_flag_written :
+  assert property (flag_read |-> !unwritten[read_slot]);
+
+endmodule
+
+bind mw_tro mw_tro_flag_chk u_mw_tro_flag_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .move_start(u_move.head_take),
+    .move_slot (u_move.head_slot),
+    .flag_write(mem_b_valid && u_move.mv_b_last),
+    .flag_slot (u_move.mv_b_slot),
+    .flag_read (u_rij.err_rd_en),
+    .read_slot (u_rij.err_rd_slot)
 );

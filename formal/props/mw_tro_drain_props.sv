@@ -1,14 +1,17 @@
-// Proof harness of mw_tro_drain: one drain entry per slot, and a MARK and END pair per drain
-// on the channel, with no message lost
+// Proof harness of mw_tro_drain: one drain entry per slot, a MARK and END pair per drain
+// on the channel with no message lost, and lost frames counted down within the entry's count
 module mw_tro_drain_props #(
     parameter integer DRAINS = 4,
-    parameter integer SLOT_W = 3
+    parameter integer SLOT_W = 3,
+    parameter integer DR_W   = (DRAINS > 1) ? $clog2(DRAINS) : 1
 ) (
     input wire clk,
     input wire rst_n,
     input wire [SLOT_W-1:0] key_slot,
     input wire [SLOT_W-1:0] q_slot,
     input wire q_in_flight,
+    input wire stage_valid,
+    input wire stage_msg,
     input wire defer_up,
     input wire defer_done,
     input wire step,
@@ -23,6 +26,9 @@ module mw_tro_drain_props #(
     input wire pass,
     input wire [SLOT_W-1:0] pass_slot,
     input wire [1:0] mark_free,
+    input wire lost_valid,
+    input wire [DR_W-1:0] lost_entry,
+    input wire lost_kept,
     input wire [SLOT_W-1:0] followed
 );
 
@@ -48,6 +54,8 @@ module mw_tro_drain_props #(
       .key_slot   (key_slot),
       .q_slot     (q_slot),
       .q_in_flight(q_in_flight),
+      .stage_valid(stage_valid),
+      .stage_msg  (stage_msg),
       .defer_up   (defer_up),
       .defer_done (defer_done),
       .step       (step),
@@ -64,6 +72,9 @@ module mw_tro_drain_props #(
       .pass_slot  ({{(REC_SLOT_W - SLOT_W) {1'b0}}, pass_slot}),
       .pass_flow  ({REC_FLOW_W{1'b0}}),
       .mark_free  (mark_free),
+      .lost_valid (lost_valid),
+      .lost_entry (lost_entry),
+      .lost_kept  (lost_kept),
       .draining   (draining),
       .free_found (free_found),
       .left_at    (),
@@ -73,6 +84,7 @@ module mw_tro_drain_props #(
       .drain_go   (drain_go),
       .drain_new  (drain_new),
       .drain_end  (drain_end),
+      .drain_at   (),
       .msg_busy   (msg_busy),
       .drain_valid(drain_valid),
       .drain_kind (drain_kind),
@@ -85,6 +97,7 @@ module mw_tro_drain_props #(
   always @(posedge clk) started <= 1'b1;
   always @* if (!started) assume (!rst_n);
 
+  integer k;
   reg [SLOT_W-1:0] followed_q;
   always @(posedge clk) followed_q <= followed;
 
@@ -97,11 +110,22 @@ module mw_tro_drain_props #(
       if (msg_busy) assume (!pass && !want && !step);
       // mw_flw reports only marks it has been sent
       assume ({2'd0, mark_free} <= dut.marks_out);
+      // Every step, start, deferral and message comes from a record in stage 3, and the
+      // steps and messages from an END or FLUSH there
+      if (step || want || pass) assume (stage_valid && stage_msg);
+      if (defer_up || defer_done || skip_clear) assume (stage_valid);
+      // A frame lost at re-injection is one that its busy entry still counts, and a
+      // re-injected END is not one of them
+      if (lost_valid) assume (dut.dr_busy[lost_entry]);
+      for (k = 0; k < DRAINS; k = k + 1) begin
+        assume ({1'b0, dut.dr_lost[k]} + {4'd0, lost_valid && lost_entry == k[DR_W-1:0]} +
+            {4'd0, step && end_reinj && draining && dut.dr_at == k[DR_W-1:0]} <= {1'b0, dut.dr_left[k]});
+      end
     end
   end
 
   // Messages owed to the channel, and whether the followed slot drains as the channel says
-  wire [1:0] msg_in = pass + drain_new + drain_end;
+  wire [2:0] msg_in = {2'd0, pass} + {2'd0, drain_new} + {2'd0, drain_end} + {2'd0, dut.dr_lost_end};
   reg [2:0] owed;
   reg chan_draining;
   wire followed_msg = drain_valid && (drain_slot == {{(REC_SLOT_W - SLOT_W) {1'b0}}, followed});
@@ -141,6 +165,14 @@ module mw_tro_drain_props #(
       // every message goes out within two cycles
       assert (owed <= 3'd2);
       if (owed != 3'd0) assert (drain_valid);
+
+      // a lost frame is counted within its entry, and its END takes an idle channel
+      for (i = 0; i < DRAINS; i = i + 1) begin
+        assert (dut.dr_lost[i] <= dut.dr_left[i]);
+        if (!dut.dr_busy[i]) assert (dut.dr_lost[i] == 4'd0);
+      end
+      if (dut.dr_lost_go) assert (!(stage_valid && dut.dr_hit[dut.dr_lost_at]));
+      if (dut.dr_lost_end) assert (!pass && !drain_new && !drain_end && !dut.msg_held);
     end
   end
 

@@ -64,6 +64,8 @@ module mw_tro (
     rij_data,
     rij_keep,
     rij_last,
+    rij_kept,
+    rij_epoch,
     drain_valid,
     drain_kind,
     drain_slot,
@@ -78,6 +80,10 @@ module mw_tro (
     hold_timeout,
     tick,
     held_done,
+    held_sent_valid,
+    held_sent_epoch,
+    held_lost_valid,
+    held_lost_epoch,
     init_done,
     evt,
     hold_evt
@@ -97,6 +103,7 @@ module mw_tro (
 
   localparam integer SLOT_W = $clog2(SLOTS);
   localparam integer DEFER_ADDR_W = $clog2(DEFER_RECORDS);
+  localparam integer TRO_DR_W = (DRAINS > 1) ? $clog2(DRAINS) : 1;
 
   input wire clk;
   input wire rst_n;
@@ -164,6 +171,8 @@ module mw_tro (
   output wire [511:0] rij_data;
   output wire [63:0] rij_keep;
   output wire rij_last;
+  output wire rij_kept;
+  output wire [EPOCH_W-1:0] rij_epoch;
 
   // Draining flows and flushes to mw_flw
   output wire drain_valid;
@@ -182,8 +191,12 @@ module mw_tro (
   input wire [15:0] hold_timeout;
   input wire [15:0] tick;
 
-  // Held ENDs decided by mw_vdt
+  // Held ENDs decided by mw_vdt, and the flight counts of kept jobs
   input wire held_done;
+  output reg held_sent_valid;
+  output reg [EPOCH_W-1:0] held_sent_epoch;
+  output reg held_lost_valid;
+  output reg [EPOCH_W-1:0] held_lost_epoch;
 
   output wire init_done;
   output wire [7:0] evt;
@@ -533,6 +546,11 @@ module mw_tro (
   wire [SLOT_W-1:0] tro_dr_key = tro_end_s3 ? tro_pend_slot : tro_index_s3;
   wire [REC_SLOT_W-1:0] tro_q_rec_slot = tro_q_record[REC_W-REC_TYPE_W-1-:REC_SLOT_W];
   wire [3:0] tro_left_at;
+  wire [TRO_DR_W-1:0] tro_drain_at;
+  wire tro_lost_valid;
+  wire [TRO_DR_W-1:0] tro_lost_entry;
+  wire tro_lost_kept;
+  wire [EPOCH_W-1:0] tro_lost_epoch;
   wire tro_drain_go;
   wire tro_drain_new;
   wire tro_drain_end;
@@ -651,6 +669,7 @@ module mw_tro (
   wire tro_copy = tro_hold_on && tro_start_s3 && tro_reinj && tro_has_slot && tro_dr_copy;
   reg tro_pend_copy;
   reg [TRO_KEY_W-1:0] tro_pend_key;
+  reg [EPOCH_W-1:0] tro_pend_epoch;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -662,7 +681,8 @@ module mw_tro (
 
   always @(posedge clk) begin
     if (tro_fire_s3 && tro_start_s3) begin
-      tro_pend_key <= tro_key_s3;
+      tro_pend_key   <= tro_key_s3;
+      tro_pend_epoch <= tro_data_s3[ST_EPOCH_LSB+:EPOCH_W];
     end
   end
 
@@ -682,6 +702,8 @@ module mw_tro (
       .key_slot   (tro_dr_key),
       .q_slot     (tro_q_rec_slot[SLOT_W-1:0]),
       .q_in_flight(tro_q_in_flight),
+      .stage_valid(tro_valid_s3),
+      .stage_msg  (tro_end_s3 || tro_flush_s3),
       .defer_up   (tro_defer_count && !tro_fromq_s3),
       .defer_done (tro_defer_count && tro_fromq_s3),
       .step       (tro_end_fire || tro_flush_fire),
@@ -702,6 +724,9 @@ module mw_tro (
       .pass_slot  ({{(REC_SLOT_W - SLOT_W) {1'b0}}, tro_flush_s3 ? tro_index_s3 : tro_pend_slot}),
       .pass_flow  (tro_flush_s3 ? tro_flow_s3 : tro_pend_flow),
       .mark_free  (drain_freed),
+      .lost_valid (tro_lost_valid),
+      .lost_entry (tro_lost_entry),
+      .lost_kept  (tro_lost_kept),
       .draining   (tro_draining),
       .free_found (tro_dr_free_found),
       .left_at    (tro_left_at),
@@ -713,6 +738,7 @@ module mw_tro (
       .drain_go   (tro_drain_go),
       .drain_new  (tro_drain_new),
       .drain_end  (tro_drain_end),
+      .drain_at   (tro_drain_at),
       .msg_busy   (tro_msg_busy),
       .drain_valid(drain_valid),
       .drain_kind (drain_kind),
@@ -853,7 +879,10 @@ module mw_tro (
   );
 
   wire [HELD_SLOT_W-1:0] tro_move_slot = {tro_pend_idx, tro_pend_pos};
-  wire tro_move_b_err;
+  wire [15:0] tro_written;
+  wire tro_err_rd_en;
+  wire [HELD_SLOT_W-1:0] tro_err_rd_slot;
+  wire tro_err_rd_data;
 
   mw_tro_move u_move (
       .clk           (clk),
@@ -890,18 +919,33 @@ module mw_tro (
       .free_head     (free_head),
       .free_cells    (free_cells),
       .moved         (tro_moved),
-      .b_err         (tro_move_b_err)
+      .written       (tro_written),
+      .err_rd_en     (tro_err_rd_en),
+      .err_rd_slot   (tro_err_rd_slot),
+      .err_rd_data   (tro_err_rd_data)
   );
 
   wire tro_frame_sent;
-  wire tro_rd_err;
+  wire tro_sent_valid;
+  wire [EPOCH_W-1:0] tro_sent_epoch;
 
-  mw_tro_rij u_rij (
+  // A frame whose first pass has been decided is kept: pass 1 of a split
+  // resend or tail hold, or a copy held again. Its END pushes a kept job, and
+  // every frame of that job is re-injected under the epoch of that START, so
+  // every pass of the frame sees one rule version.
+  wire tro_move_kept = tro_pend_split || tro_pend_copy;
+  wire tro_job_kept = tro_end_s3 && tro_pend_hold && tro_move_kept;
+
+  mw_tro_rij #(
+      .DRAINS(DRAINS)
+  ) u_rij (
       .clk           (clk),
       .rst_n         (rst_n),
       .len_wr_en     (tro_move_push),
       .len_wr_slot   (tro_move_slot),
       .len_wr_len    (tro_data_s3[EN_FRAME_LEN_LSB+:LEN_W]),
+      .len_wr_kept   (tro_move_kept),
+      .len_wr_epoch  (tro_pend_epoch),
       .job_valid     (tro_drain_go),
       .job_ready     (tro_rij_room),
       .job_index     (tro_flush_s3 ? tro_held_idx : tro_pend_idx),
@@ -909,7 +953,11 @@ module mw_tro (
       .job_order     (tro_order),
       .job_release   (!tro_partial),
       .job_stamp     (tro_moves_pushed + {15'd0, tro_move_push}),
+      .job_entry     (tro_drain_at),
+      .job_kept      (tro_job_kept),
+      .job_epoch     (tro_pend_epoch),
       .moved         (tro_moved),
+      .written       (tro_written),
       .held_base     (held_base),
       .mem_rd_valid  (mem_rd_valid),
       .mem_rd_ready  (mem_rd_ready),
@@ -926,11 +974,37 @@ module mw_tro (
       .rij_data      (rij_data),
       .rij_keep      (rij_keep),
       .rij_last      (rij_last),
+      .rij_kept      (rij_kept),
+      .rij_epoch     (rij_epoch),
+      .err_rd_en     (tro_err_rd_en),
+      .err_rd_slot   (tro_err_rd_slot),
+      .err_rd_data   (tro_err_rd_data),
       .release_valid (tro_give_valid),
       .release_index (tro_give_index),
       .frame_sent    (tro_frame_sent),
-      .rd_err        (tro_rd_err)
+      .sent_valid    (tro_sent_valid),
+      .sent_epoch    (tro_sent_epoch),
+      .lost_valid    (tro_lost_valid),
+      .lost_entry    (tro_lost_entry),
+      .lost_kept     (tro_lost_kept),
+      .lost_epoch    (tro_lost_epoch)
   );
+
+  // Flight counts of mw_csr: the other frames of a kept job come in again
+  // under its epoch, and a kept frame that is lost leaves
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_sent_valid <= 1'b0;
+      held_sent_epoch <= {EPOCH_W{1'b0}};
+      held_lost_valid <= 1'b0;
+      held_lost_epoch <= {EPOCH_W{1'b0}};
+    end else begin
+      held_sent_valid <= tro_sent_valid;
+      held_sent_epoch <= tro_sent_epoch;
+      held_lost_valid <= tro_lost_valid && tro_lost_kept;
+      held_lost_epoch <= tro_lost_epoch;
+    end
+  end
 
   // Held-flow table: an entry is written at a first hold and cleared when the
   // flow's held frames drain or are dropped
@@ -981,7 +1055,7 @@ module mw_tro (
         tro_good_end && tro_pend_hold_events[HEV_HELD_COPY],
         tro_good_end && tro_pend_hold_events[HEV_HELD_DROP],
         tro_flush_timeout,
-        tro_move_b_err || tro_rd_err,
+        tro_lost_valid,
         tro_drain_new,
         tro_fire_s3 && tro_start_s3 && tro_defer_start && !tro_fromq_s3,
         tro_frame_sent,

@@ -7,8 +7,11 @@
 // is marked, because its frames take the fail mode instead of being held
 // again, and under fail open they are counted as gaps. An entry whose job
 // ends with a split frame keeps that frame's sequence number and payload
-// length to find its copy. The channel sends one message a cycle,
-// registered, in the order of the decisions.
+// length to find its copy. A frame lost at re-injection is counted down from
+// a pending count, in a cycle in which stage 3 does not touch the entry, and
+// when that ends the drain its DRAIN_END takes a cycle in which the channel is
+// idle. The channel sends one message a cycle, registered, in the order of the
+// decisions.
 module mw_tro_drain #(
     parameter integer DRAINS = 4,
     parameter integer SLOT_W = 13
@@ -18,6 +21,8 @@ module mw_tro_drain #(
     key_slot,
     q_slot,
     q_in_flight,
+    stage_valid,
+    stage_msg,
     defer_up,
     defer_done,
     step,
@@ -38,6 +43,9 @@ module mw_tro_drain #(
     pass_slot,
     pass_flow,
     mark_free,
+    lost_valid,
+    lost_entry,
+    lost_kept,
     draining,
     free_found,
     left_at,
@@ -49,6 +57,7 @@ module mw_tro_drain #(
     drain_go,
     drain_new,
     drain_end,
+    drain_at,
     msg_busy,
     drain_valid,
     drain_kind,
@@ -65,6 +74,8 @@ module mw_tro_drain #(
   input wire [SLOT_W-1:0] key_slot;
   input wire [SLOT_W-1:0] q_slot;
   input wire q_in_flight;
+  input wire stage_valid;
+  input wire stage_msg;
   input wire defer_up;
   input wire defer_done;
   input wire step;
@@ -85,6 +96,9 @@ module mw_tro_drain #(
   input wire [REC_SLOT_W-1:0] pass_slot;
   input wire [REC_FLOW_W-1:0] pass_flow;
   input wire [1:0] mark_free;
+  input wire lost_valid;
+  input wire [DR_W-1:0] lost_entry;
+  input wire lost_kept;
   output wire draining;
   output reg free_found;
   output wire [3:0] left_at;
@@ -96,6 +110,7 @@ module mw_tro_drain #(
   output wire drain_go;
   output wire drain_new;
   output wire drain_end;
+  output wire [DR_W-1:0] drain_at;
   output wire msg_busy;
   output reg drain_valid;
   output reg [DRAIN_KIND_W-1:0] drain_kind;
@@ -105,7 +120,10 @@ module mw_tro_drain #(
 
   reg [DRAINS-1:0] dr_busy;
   reg [SLOT_W-1:0] dr_slot[0:DRAINS-1];
+  reg [REC_FLOW_W-1:0] dr_flow[0:DRAINS-1];
   reg [3:0] dr_left[0:DRAINS-1];
+  reg [3:0] dr_lost[0:DRAINS-1];
+  reg [DRAINS-1:0] dr_lost_copy;
   reg [5:0] dr_defer[0:DRAINS-1];
   reg [DRAINS-1:0] dr_skip;
   reg [DRAINS-1:0] dr_timeout;
@@ -117,6 +135,16 @@ module mw_tro_drain #(
   reg [DR_W-1:0] dr_free;
   reg [DR_W-1:0] dr_at;
   reg dr_head_done;
+  reg dr_lost_go;
+  reg dr_lost_end;
+  reg [DR_W-1:0] dr_lost_at;
+  reg msg_held;
+
+  // A pending loss waits while stage 3 holds a record of its slot, so it never
+  // meets a step, a deferral or a queue release of the entry. Ending the drain
+  // also needs a cycle without an END or FLUSH in stage 3 and without a held
+  // message, because only then is the channel free.
+  wire dr_chan_idle = !(stage_valid && stage_msg) && !msg_held;
 
   // Marks whose handler mw_flw has not freed yet. An ended drain's handler stays taken while
   // it releases its parked frames, so a new drain waits for that free as well as for an
@@ -134,6 +162,9 @@ module mw_tro_drain #(
     dr_at = {DR_W{1'b0}};
     dr_head_done = 1'b0;
     copy = 1'b0;
+    dr_lost_go = 1'b0;
+    dr_lost_end = 1'b0;
+    dr_lost_at = {DR_W{1'b0}};
     for (i = 0; i < DRAINS; i = i + 1) begin
       dr_hit[i]  = dr_busy[i] && (dr_slot[i] == key_slot);
       dr_done[i] = dr_busy[i] && (dr_left[i] == 4'd0) && (dr_defer[i] != 6'd0);
@@ -151,6 +182,12 @@ module mw_tro_drain #(
       if (!dr_busy[i]) begin
         free_found = 1'b1;
         dr_free = i[DR_W-1:0];
+      end
+      if ((dr_lost[i] != 4'd0) && !(stage_valid && dr_hit[i]) &&
+          (dr_chan_idle || (dr_left[i] != 4'd1) || (dr_defer[i] != 6'd0))) begin
+        dr_lost_go  = 1'b1;
+        dr_lost_end = (dr_left[i] == 4'd1) && (dr_defer[i] == 6'd0);
+        dr_lost_at  = i[DR_W-1:0];
       end
     end
     if (!mark_room) begin
@@ -173,6 +210,7 @@ module mw_tro_drain #(
   assign drain_go  = want && rij_room && (draining || free_found);
   assign drain_new = drain_go && !draining;
   wire [DR_W-1:0] dr_new_at = draining ? dr_at : dr_free;
+  assign drain_at = dr_new_at;
   wire dr_reinj_end = end_reinj && draining;
 
   // End at an END that leaves nothing to re-inject or release
@@ -196,12 +234,36 @@ module mw_tro_drain #(
       dr_timeout <= {DRAINS{1'b0}};
       dr_open <= {DRAINS{1'b0}};
       dr_mark <= {DRAINS{1'b0}};
+      dr_lost_copy <= {DRAINS{1'b0}};
       for (i = 0; i < DRAINS; i = i + 1) begin
         dr_slot[i]  <= {SLOT_W{1'b0}};
         dr_left[i]  <= 4'd0;
+        dr_lost[i]  <= 4'd0;
         dr_defer[i] <= 6'd0;
       end
     end else begin
+      // Losses reported, and one applied a cycle. A lost kept frame is the
+      // marked copy, so its mark goes when a loss of the entry is applied, and
+      // a later frame with the same sequence number and length cannot take it.
+      for (i = 0; i < DRAINS; i = i + 1) begin
+        dr_lost[i] <= dr_lost[i] + {3'd0, lost_valid && (lost_entry == i[DR_W-1:0])} -
+            {3'd0, dr_lost_go && (dr_lost_at == i[DR_W-1:0])};
+        if (lost_valid && lost_kept && (lost_entry == i[DR_W-1:0])) begin
+          dr_lost_copy[i] <= 1'b1;
+        end else if (dr_lost_go && (dr_lost_at == i[DR_W-1:0])) begin
+          dr_lost_copy[i] <= 1'b0;
+        end
+      end
+      if (dr_lost_go) begin
+        dr_left[dr_lost_at] <= dr_left[dr_lost_at] - 4'd1;
+      end
+      if (dr_lost_end || (dr_lost_go && dr_lost_copy[dr_lost_at])) begin
+        dr_mark[dr_lost_at] <= 1'b0;
+      end
+      if (dr_lost_end) begin
+        dr_busy[dr_lost_at] <= 1'b0;
+      end
+
       // Deferred from mw_flw counts up, released and decided counts down
       if (defer_up) begin
         dr_defer[dr_at] <= dr_defer[dr_at] + 6'd1;
@@ -245,6 +307,9 @@ module mw_tro_drain #(
     if (drain_go && mark_set) begin
       dr_key[dr_new_at] <= mark_key;
     end
+    if (drain_new) begin
+      dr_flow[dr_new_at] <= start_flow;
+    end
   end
 
   // Channel. An END sends its START's PASS after the MARK when it starts a
@@ -252,8 +317,8 @@ module mw_tro_drain #(
   // messages. The second waits a cycle in a register, and mw_tro holds its
   // next END or FLUSH meanwhile (msg_busy).
   wire [REC_SLOT_W-1:0] msg_start_slot = {{(REC_SLOT_W - SLOT_W) {1'b0}}, start_slot};
+  wire [REC_SLOT_W-1:0] dr_lost_slot = {{(REC_SLOT_W - SLOT_W) {1'b0}}, dr_slot[dr_lost_at]};
   wire msg_two = pass && (drain_new || drain_end);
-  reg msg_held;
   reg [DRAIN_KIND_W-1:0] msg_held_kind;
   reg [REC_SLOT_W-1:0] msg_held_slot;
   reg [REC_FLOW_W-1:0] msg_held_flow;
@@ -277,10 +342,12 @@ module mw_tro_drain #(
       drain_flow <= msg_held_flow;
       msg_held <= 1'b0;
     end else begin
-      drain_valid <= pass || drain_new || drain_end;
+      // The END of a loss comes only while these are all idle, so its slot
+      // and flow sit behind the stage-3 select
+      drain_valid <= pass || drain_new || drain_end || dr_lost_end;
       drain_kind <= drain_new ? DRAIN_MARK : (pass ? DRAIN_PASS : DRAIN_END);
-      drain_slot <= (pass && !drain_new) ? pass_slot : msg_start_slot;
-      drain_flow <= (pass && !drain_new) ? pass_flow : start_flow;
+      drain_slot <= (pass && !drain_new) ? pass_slot : (dr_lost_end ? dr_lost_slot : msg_start_slot);
+      drain_flow <= (pass && !drain_new) ? pass_flow : (dr_lost_end ? dr_flow[dr_lost_at] : start_flow);
       msg_held <= msg_two;
       msg_held_kind <= drain_new ? DRAIN_PASS : DRAIN_END;
       msg_held_slot <= drain_new ? pass_slot : msg_start_slot;

@@ -5,7 +5,10 @@
 // burst never waits for the packet buffer and never crosses 4 KiB. After the
 // last cell the frame's cells are freed, for a job marked to wait only once
 // seen has reached its stamp. moved counts jobs whose last write has been
-// accepted by mw_mem, so a later read of the slot sees the data.
+// accepted by mw_mem, so a later read of the slot sees the data. The B
+// responses come back in request order, and at a frame's last one we write
+// whether any of them was an error to the write-error RAM of its slot and
+// count the job in written.
 module mw_tro_move #(
     parameter integer JOBS = 8
 ) (
@@ -43,7 +46,10 @@ module mw_tro_move #(
     free_head,
     free_cells,
     moved,
-    b_err
+    written,
+    err_rd_en,
+    err_rd_slot,
+    err_rd_data
 );
   `include "mw_stream.vh"
   `include "mw_mem_if.vh"
@@ -51,6 +57,8 @@ module mw_tro_move #(
   localparam integer HELD_SLOT_W = 16;
   localparam integer JOB_W = 17 + HELD_SLOT_W + HANDLE_W + CELLS_W + LEN_W;
   localparam integer JOB_CNT_W = $clog2(JOBS + 1);
+  localparam integer WRITES = 64;
+  localparam integer WRITE_W = HELD_SLOT_W + 1;
 
   localparam [2:0] MV_IDLE = 3'd0;
   localparam [2:0] MV_REQ = 3'd1;
@@ -98,7 +106,12 @@ module mw_tro_move #(
   output wire [CELLS_W-1:0] free_cells;
 
   output reg [15:0] moved;
-  output wire b_err;
+  output reg [15:0] written;
+
+  // Write-error flag of a held slot, one cycle after the read
+  input wire err_rd_en;
+  input wire [HELD_SLOT_W-1:0] err_rd_slot;
+  output wire err_rd_data;
 
   // Job queue
   wire head_valid;
@@ -139,6 +152,7 @@ module mw_tro_move #(
   wire [LEN_W-7:0] head_beats = head_len_up[LEN_W-1:6];
 
   reg [2:0] mv_state;
+  reg [HELD_SLOT_W-1:0] mv_slot;
   reg [HANDLE_W-1:0] mv_handle;
   reg [CELLS_W-1:0] mv_cells;
   reg [HANDLE_W-1:0] mv_cell;
@@ -157,11 +171,67 @@ module mw_tro_move #(
   wire mv_last_cell = (mv_left <= 8'd4);
   wire [2:0] mv_cell_beats = mv_last_cell ? mv_left[2:0] : 3'd4;
 
+  // Bursts waiting for their B response, at most mw_mem's 64 outstanding writes
+  wire mv_aw_room;
+  wire mv_aw_fire = (mv_state == MV_AW) && mv_aw_room && mem_wr_ready;
+  wire mv_b_head_valid;
+  wire [WRITE_W-1:0] mv_b_head;
+  wire [6:0] mv_b_count;
+
+  mw_fifo_ram #(
+      .WIDTH (WRITE_W),
+      .DEPTH (WRITES),
+      .ADDR_W(6),
+      .CNT_W (7)
+  ) u_writes (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(mv_aw_fire),
+      .wr_ready(mv_aw_room),
+      .wr_data ({mv_slot, mv_last_cell}),
+      .rd_valid(mv_b_head_valid),
+      .rd_ready(mem_b_valid),
+      .rd_data (mv_b_head),
+      .count   (mv_b_count)
+  );
+
+  // Error of the frame's bursts so far, written at its last B
+  wire mv_b_last = mv_b_head[0];
+  wire [HELD_SLOT_W-1:0] mv_b_slot = mv_b_head[WRITE_W-1:1];
+  reg mv_b_err;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mv_b_err <= 1'b0;
+      written  <= 16'd0;
+    end else if (mem_b_valid) begin
+      mv_b_err <= !mv_b_last && (mv_b_err || mem_b_err);
+      if (mv_b_last) begin
+        written <= written + 16'd1;
+      end
+    end
+  end
+
+  mw_ram_1r1w #(
+      .WIDTH (1),
+      .DEPTH (1 << HELD_SLOT_W),
+      .ADDR_W(HELD_SLOT_W)
+  ) u_errors (
+      .clk    (clk),
+      .rd_en  (err_rd_en),
+      .rd_addr(err_rd_slot),
+      .rd_data(err_rd_data),
+      .wr_en  (mem_b_valid && mv_b_last),
+      .wr_addr(mv_b_slot),
+      .wr_data(mv_b_err || mem_b_err)
+  );
+
   assign head_take = (mv_state == MV_IDLE) && head_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mv_state <= MV_IDLE;
+      mv_slot <= {HELD_SLOT_W{1'b0}};
       mv_handle <= {HANDLE_W{1'b0}};
       mv_cells <= {CELLS_W{1'b0}};
       mv_cell <= {HANDLE_W{1'b0}};
@@ -176,6 +246,7 @@ module mw_tro_move #(
         MV_IDLE: begin
           if (head_valid) begin
             mv_state  <= MV_REQ;
+            mv_slot   <= head_slot;
             mv_handle <= head_handle;
             mv_cells  <= head_cells;
             mv_cell   <= head_handle;
@@ -197,7 +268,7 @@ module mw_tro_move #(
           end
         end
         MV_AW: begin
-          if (mem_wr_ready) begin
+          if (mv_aw_fire) begin
             mv_state <= MV_W;
             mv_beat  <= 3'd0;
             if (mv_last_cell) begin
@@ -234,7 +305,7 @@ module mw_tro_move #(
   assign pbf_req_valid = (mv_state == MV_REQ);
   assign pbf_req_cell = mv_cell;
 
-  assign mem_wr_valid = (mv_state == MV_AW);
+  assign mem_wr_valid = (mv_state == MV_AW) && mv_aw_room;
   assign mem_wr_addr = mv_addr;
   assign mem_wr_len = {5'd0, mv_cell_beats - 3'd1};
   assign mem_wr_tag = {MEM_TAG_W{1'b0}};
@@ -246,13 +317,8 @@ module mw_tro_move #(
   assign free_head = mv_handle;
   assign free_cells = mv_cells;
 
-  assign b_err = mem_b_valid && mem_b_err;
-
   /* verilator lint_off UNUSEDSIGNAL */
-  wire move_unused = &{1'b0, head_count, head_len_up[5:0], mv_lag[14:0]};
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  /* verilator lint_off UNUSEDSIGNAL */
+  wire move_unused = &{1'b0, head_count, head_len_up[5:0], mv_lag[14:0], mv_b_head_valid, mv_b_count};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -4,17 +4,23 @@
 // order. It starts only after every hold move queued before it has had its
 // last write accepted by mw_mem, so the reads see the frames. Read data waits
 // in a buffer the size of mw_mem's credit, and the frame lengths kept at hold
-// time cut it into frames. The index goes back to the allocator after the
-// last beat of a job that releases it.
+// time cut it into frames. A frame goes out only once all its beats are in, so
+// a frame with an error response on a hold write or on any beat of its read
+// is dropped whole (lost) and nothing of it reaches mw_prs. The index goes back
+// to the allocator after the last frame of a job that releases it. Every frame
+// of a kept job goes out with the job's epoch stamp.
 module mw_tro_rij #(
     parameter integer JOBS = 4,
-    parameter integer RBUF_BEATS = 288
+    parameter integer RBUF_BEATS = 288,
+    parameter integer DRAINS = 4
 ) (
     clk,
     rst_n,
     len_wr_en,
     len_wr_slot,
     len_wr_len,
+    len_wr_kept,
+    len_wr_epoch,
     job_valid,
     job_ready,
     job_index,
@@ -22,7 +28,11 @@ module mw_tro_rij #(
     job_order,
     job_release,
     job_stamp,
+    job_entry,
+    job_kept,
+    job_epoch,
     moved,
+    written,
     held_base,
     mem_rd_valid,
     mem_rd_ready,
@@ -39,22 +49,37 @@ module mw_tro_rij #(
     rij_data,
     rij_keep,
     rij_last,
+    rij_kept,
+    rij_epoch,
+    err_rd_en,
+    err_rd_slot,
+    err_rd_data,
     release_valid,
     release_index,
     frame_sent,
-    rd_err
+    sent_valid,
+    sent_epoch,
+    lost_valid,
+    lost_entry,
+    lost_kept,
+    lost_epoch
 );
   `include "mw_stream.vh"
   `include "mw_mem_if.vh"
 
   localparam integer HELD_SLOT_W = 16;
   localparam integer INDEX_W = 14;
-  localparam integer JOB_W = INDEX_W + 3 + 8 + 1 + 16;
+  localparam integer DR_W = (DRAINS > 1) ? $clog2(DRAINS) : 1;
+  localparam integer JOB_W = 1 + EPOCH_W + DR_W + INDEX_W + 3 + 8 + 1 + 16;
   localparam integer JOB_CNT_W = $clog2(JOBS + 1);
   localparam integer RBUF_ADDR_W = $clog2(RBUF_BEATS);
   localparam integer RBUF_CNT_W = $clog2(RBUF_BEATS + 1);
   localparam integer FRAMES = 8;
-  localparam integer FRAME_W = LEN_W + 1 + INDEX_W;
+  localparam integer HELD_W = 1 + EPOCH_W + LEN_W;
+  localparam integer FRAME_W = 2 + EPOCH_W + DR_W + LEN_W + 1 + INDEX_W;
+  localparam integer BEATS_W = LEN_W - 6;
+  localparam integer ARRIVE_W = BEATS_W + HELD_SLOT_W + 16;
+  localparam integer JUDGE_W = 1 + HELD_SLOT_W + 16;
 
   localparam [1:0] RJ_IDLE = 2'd0;
   localparam [1:0] RJ_LEN = 2'd1;
@@ -66,6 +91,8 @@ module mw_tro_rij #(
   input wire len_wr_en;
   input wire [HELD_SLOT_W-1:0] len_wr_slot;
   input wire [LEN_W-1:0] len_wr_len;
+  input wire len_wr_kept;
+  input wire [EPOCH_W-1:0] len_wr_epoch;
 
   input wire job_valid;
   output wire job_ready;
@@ -74,7 +101,11 @@ module mw_tro_rij #(
   input wire [7:0] job_order;
   input wire job_release;
   input wire [15:0] job_stamp;
+  input wire [DR_W-1:0] job_entry;
+  input wire job_kept;
+  input wire [EPOCH_W-1:0] job_epoch;
   input wire [15:0] moved;
+  input wire [15:0] written;
   input wire [DRAM_ADDR_W-1:0] held_base;
 
   output wire mem_rd_valid;
@@ -93,29 +124,42 @@ module mw_tro_rij #(
   output wire [511:0] rij_data;
   output wire [63:0] rij_keep;
   output wire rij_last;
+  output wire rij_kept;
+  output wire [EPOCH_W-1:0] rij_epoch;
+
+  // Write-error flag of a held slot, one cycle after the read
+  output reg err_rd_en;
+  output reg [HELD_SLOT_W-1:0] err_rd_slot;
+  input wire err_rd_data;
 
   output wire release_valid;
   output wire [INDEX_W-1:0] release_index;
   output wire frame_sent;
-  output wire rd_err;
+  output reg sent_valid;
+  output reg [EPOCH_W-1:0] sent_epoch;
+  output reg lost_valid;
+  output reg [DR_W-1:0] lost_entry;
+  output reg lost_kept;
+  output reg [EPOCH_W-1:0] lost_epoch;
 
-  // Frame length of every held slot
+  // Kept mark, epoch stamp and frame length of every held slot
   reg rj_len_rd;
   reg [HELD_SLOT_W-1:0] rj_slot;
-  wire [LEN_W-1:0] rj_len_data;
+  wire [HELD_W-1:0] rj_held_data;
+  wire [LEN_W-1:0] rj_len_data = rj_held_data[LEN_W-1:0];
 
   mw_ram_1r1w #(
-      .WIDTH (LEN_W),
+      .WIDTH (HELD_W),
       .DEPTH (1 << HELD_SLOT_W),
       .ADDR_W(HELD_SLOT_W)
   ) u_len (
       .clk    (clk),
       .rd_en  (rj_len_rd),
       .rd_addr(rj_slot),
-      .rd_data(rj_len_data),
+      .rd_data(rj_held_data),
       .wr_en  (len_wr_en),
       .wr_addr(len_wr_slot),
-      .wr_data(len_wr_len)
+      .wr_data({len_wr_kept, len_wr_epoch, len_wr_len})
   );
 
   // Drain jobs
@@ -129,18 +173,23 @@ module mw_tro_rij #(
       .DEPTH(JOBS),
       .CNT_W(JOB_CNT_W)
   ) u_jobs (
-      .clk     (clk),
-      .rst_n   (rst_n),
+      .clk(clk),
+      .rst_n(rst_n),
       .wr_valid(job_valid),
       .wr_ready(job_ready),
-      .wr_data ({job_index, job_count, job_order, job_release, job_stamp}),
+      .wr_data({
+        job_kept, job_epoch, job_entry, job_index, job_count, job_order, job_release, job_stamp
+      }),
       .rd_valid(head_valid),
       .rd_ready(head_take),
-      .rd_data (head),
-      .count   (head_count)
+      .rd_data(head),
+      .count(head_count)
   );
 
-  wire [INDEX_W-1:0] head_index = head[JOB_W-1-:INDEX_W];
+  wire head_kept = head[JOB_W-1];
+  wire [EPOCH_W-1:0] head_epoch = head[JOB_W-2-:EPOCH_W];
+  wire [DR_W-1:0] head_entry = head[28+INDEX_W+:DR_W];
+  wire [INDEX_W-1:0] head_index = head[28+:INDEX_W];
   wire [2:0] head_num = head[25+:3];
   wire [7:0] head_order = head[17+:8];
   wire head_release = head[16];
@@ -151,14 +200,22 @@ module mw_tro_rij #(
   wire head_ready = head_valid && !head_lag[15];
 
   reg [1:0] rj_state;
+  reg rj_job_kept;
+  reg [EPOCH_W-1:0] rj_job_epoch;
+  reg [15:0] rj_stamp;
+  reg [DR_W-1:0] rj_entry;
   reg [INDEX_W-1:0] rj_index;
   reg [2:0] rj_num;
   reg [2:0] rj_pos;
   reg [7:0] rj_order;
   reg rj_release;
   reg [DRAM_ADDR_W-1:0] rj_addr;
-  reg [LEN_W-7:0] rj_left;
+  reg [BEATS_W-1:0] rj_left;
+  reg [BEATS_W-1:0] rj_beats;
   reg [LEN_W-1:0] rj_len;
+  reg rj_kept;
+  reg rj_slot_kept;
+  reg [EPOCH_W-1:0] rj_epoch;
   reg rj_first;
 
   wire frames_room;
@@ -181,14 +238,22 @@ module mw_tro_rij #(
       rj_state <= RJ_IDLE;
       rj_len_rd <= 1'b0;
       rj_slot <= {HELD_SLOT_W{1'b0}};
+      rj_job_kept <= 1'b0;
+      rj_job_epoch <= {EPOCH_W{1'b0}};
+      rj_stamp <= 16'd0;
+      rj_entry <= {DR_W{1'b0}};
       rj_index <= {INDEX_W{1'b0}};
       rj_num <= 3'd0;
       rj_pos <= 3'd0;
       rj_order <= 8'd0;
       rj_release <= 1'b0;
       rj_addr <= {DRAM_ADDR_W{1'b0}};
-      rj_left <= {(LEN_W - 6) {1'b0}};
+      rj_left <= {BEATS_W{1'b0}};
+      rj_beats <= {BEATS_W{1'b0}};
       rj_len <= {LEN_W{1'b0}};
+      rj_kept <= 1'b0;
+      rj_slot_kept <= 1'b0;
+      rj_epoch <= {EPOCH_W{1'b0}};
       rj_first <= 1'b0;
     end else begin
       rj_len_rd <= 1'b0;
@@ -196,6 +261,10 @@ module mw_tro_rij #(
         RJ_IDLE: begin
           if (head_ready) begin
             rj_state <= RJ_LEN;
+            rj_job_kept <= head_kept;
+            rj_job_epoch <= head_epoch;
+            rj_stamp <= head_stamp;
+            rj_entry <= head_entry;
             rj_index <= head_index;
             rj_num <= head_num;
             rj_order <= head_order;
@@ -210,7 +279,11 @@ module mw_tro_rij #(
           if (!rj_len_rd) begin
             rj_state <= RJ_READ;
             rj_len <= rj_len_data;
+            rj_kept <= rj_job_kept || rj_held_data[HELD_W-1];
+            rj_slot_kept <= rj_held_data[HELD_W-1];
+            rj_epoch <= rj_job_kept ? rj_job_epoch : rj_held_data[LEN_W+:EPOCH_W];
             rj_left <= rj_len_up[LEN_W-1:6];
+            rj_beats <= rj_len_up[LEN_W-1:6];
             rj_first <= 1'b1;
             rj_addr <= held_base + ({{(DRAM_ADDR_W - HELD_SLOT_W) {1'b0}}, rj_slot} << 13) +
                 ({{(DRAM_ADDR_W - HELD_SLOT_W) {1'b0}}, rj_slot} << 10);
@@ -241,11 +314,15 @@ module mw_tro_rij #(
   assign mem_rd_len   = rj_burst - 8'd1;
   assign mem_rd_tag   = {MEM_TAG_W{1'b0}};
 
-  // Frames issued and not yet sent: length, release flag and index
+  // Frames issued and not yet sent: kept marks of the frame and of its slot,
+  // epoch, drain entry, length, release flag and index. Each one is pushed with
+  // its first burst.
   wire frame_valid;
   wire frame_take;
   wire [FRAME_W-1:0] frame_head;
   wire [3:0] frame_count;
+  wire rj_push = rj_fire && rj_first;
+  wire rj_last_frame = rj_release && (rj_pos + 3'd1 == rj_num);
 
   mw_fifo #(
       .WIDTH(FRAME_W),
@@ -254,13 +331,136 @@ module mw_tro_rij #(
   ) u_frames (
       .clk     (clk),
       .rst_n   (rst_n),
-      .wr_valid(rj_fire && rj_first),
+      .wr_valid(rj_push),
       .wr_ready(frames_room),
-      .wr_data ({rj_len, rj_release && (rj_pos + 3'd1 == rj_num), rj_index}),
+      .wr_data ({rj_kept, rj_slot_kept, rj_epoch, rj_entry, rj_len, rj_last_frame, rj_index}),
       .rd_valid(frame_valid),
       .rd_ready(frame_take),
       .rd_data (frame_head),
       .count   (frame_count)
+  );
+
+  // Beats, slot and job stamp of the frames whose read data is still
+  // arriving. Never fuller than the frame queue, because both take the same
+  // pushes and this one pops first.
+  wire arrive_valid;
+  wire arrive_take;
+  wire [ARRIVE_W-1:0] arrive_head;
+  wire [3:0] arrive_count;
+  wire arrive_room;
+
+  mw_fifo #(
+      .WIDTH(ARRIVE_W),
+      .DEPTH(FRAMES),
+      .CNT_W(4)
+  ) u_arrive (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(rj_push),
+      .wr_ready(arrive_room),
+      .wr_data ({rj_beats, rj_slot, rj_stamp}),
+      .rd_valid(arrive_valid),
+      .rd_ready(arrive_take),
+      .rd_data (arrive_head),
+      .count   (arrive_count)
+  );
+
+  wire [BEATS_W-1:0] arrive_beats = arrive_head[ARRIVE_W-1-:BEATS_W];
+  wire [HELD_SLOT_W-1:0] arrive_slot = arrive_head[16+:HELD_SLOT_W];
+  wire [15:0] arrive_stamp = arrive_head[15:0];
+
+  // Arrival: count the frame's beats and gather their error responses
+  reg [BEATS_W-1:0] ar_got;
+  reg ar_err;
+  wire ar_last = mem_rdat_valid && (ar_got + 8'd1 == arrive_beats);
+  assign arrive_take = ar_last;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_got <= {BEATS_W{1'b0}};
+      ar_err <= 1'b0;
+    end else if (ar_last) begin
+      ar_got <= {BEATS_W{1'b0}};
+      ar_err <= 1'b0;
+    end else if (mem_rdat_valid) begin
+      ar_got <= ar_got + 8'd1;
+      ar_err <= ar_err || mem_rdat_err;
+    end
+  end
+
+  // Frames whose beats are all in, waiting for the write-error flag of their
+  // slot. mw_mem holds a read of a line until its write's B response, so the
+  // flag is as good as always written by then, but we read it only once
+  // written has reached the job's stamp.
+  wire judge_valid;
+  wire judge_take;
+  wire [JUDGE_W-1:0] judge_head;
+  wire [3:0] judge_count;
+  wire judge_room;
+
+  mw_fifo #(
+      .WIDTH(JUDGE_W),
+      .DEPTH(FRAMES),
+      .CNT_W(4)
+  ) u_judge (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(ar_last),
+      .wr_ready(judge_room),
+      .wr_data ({ar_err || mem_rdat_err, arrive_slot, arrive_stamp}),
+      .rd_valid(judge_valid),
+      .rd_ready(judge_take),
+      .rd_data (judge_head),
+      .count   (judge_count)
+  );
+
+  wire [15:0] judge_lag = written - judge_head[15:0];
+  assign judge_take = judge_valid && !judge_lag[15];
+
+  // The write-error flag comes one cycle after err_rd_en, so a frame's outcome
+  // is known two cycles after it leaves the judge queue
+  reg ar_done_err;
+  reg ar_known;
+  reg ar_known_err;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_done_err <= 1'b0;
+      err_rd_en <= 1'b0;
+      err_rd_slot <= {HELD_SLOT_W{1'b0}};
+      ar_known <= 1'b0;
+      ar_known_err <= 1'b0;
+    end else begin
+      err_rd_en <= judge_take;
+      if (judge_take) begin
+        ar_done_err <= judge_head[JUDGE_W-1];
+        err_rd_slot <= judge_head[16+:HELD_SLOT_W];
+      end
+      ar_known <= err_rd_en;
+      ar_known_err <= ar_done_err;
+    end
+  end
+
+  // Outcome of each frame whose beats are all in, 1 when it is lost
+  wire done_valid;
+  wire done_lost;
+  wire [3:0] done_count;
+  wire done_room;
+
+  mw_fifo #(
+      .WIDTH(1),
+      .DEPTH(FRAMES),
+      .CNT_W(4)
+  ) u_done (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(ar_known),
+      .wr_ready(done_room),
+      .wr_data (ar_known_err || err_rd_data),
+      .rd_valid(done_valid),
+      .rd_ready(frame_take),
+      .rd_data (done_lost),
+      .count   (done_count)
   );
 
   // Read data buffer, as deep as mw_mem's credit for this client
@@ -287,20 +487,29 @@ module mw_tro_rij #(
       .count   (beat_count)
   );
 
-  // Output: one frame at a time, cut at its length
-  wire [LEN_W-1:0] out_len = frame_head[FRAME_W-1-:LEN_W];
+  // Output: one frame at a time, cut at its length, once its outcome is known. A
+  // lost frame's beats are dropped at one a cycle.
+  wire out_kept = frame_head[FRAME_W-1];
+  wire out_slot_kept = frame_head[FRAME_W-2];
+  wire [EPOCH_W-1:0] out_epoch = frame_head[FRAME_W-3-:EPOCH_W];
+  wire [DR_W-1:0] out_entry = frame_head[LEN_W+1+INDEX_W+:DR_W];
+  wire [LEN_W-1:0] out_len = frame_head[1+INDEX_W+:LEN_W];
   wire out_release = frame_head[INDEX_W];
   reg [LEN_W-1:0] out_sent;
   wire [LEN_W-1:0] out_rest = out_len - out_sent;
   wire out_last = (out_rest <= 14'd64);
   wire [6:0] out_bytes = out_last ? out_rest[6:0] : 7'd64;
+  wire out_ready = beat_valid && frame_valid && done_valid;
+  wire out_drop = out_ready && done_lost;
 
-  assign rij_valid = beat_valid && frame_valid;
-  assign beat_take = rij_valid && rij_ready;
+  assign rij_valid = out_ready && !done_lost;
+  assign beat_take = (rij_valid && rij_ready) || out_drop;
   assign frame_take = beat_take && out_last;
   assign rij_data = beat_data;
   assign rij_last = out_last;
   assign rij_keep = out_last ? ~(64'hFFFF_FFFF_FFFF_FFFF << out_bytes) : 64'hFFFF_FFFF_FFFF_FFFF;
+  assign rij_kept = out_kept;
+  assign rij_epoch = out_epoch;
   assign mem_rdat_free = beat_take;
 
   always @(posedge clk or negedge rst_n) begin
@@ -313,11 +522,49 @@ module mw_tro_rij #(
 
   assign release_valid = frame_take && out_release;
   assign release_index = frame_head[INDEX_W-1:0];
-  assign frame_sent = frame_take;
-  assign rd_err = mem_rdat_valid && mem_rdat_err;
+  assign frame_sent = frame_take && !done_lost;
+
+  // A frame of a kept job other than the kept frame itself is counted in again
+  // under the job's epoch as mw_prs takes its first beat. The kept frame itself
+  // stays counted from its first pass, and only its loss is reported.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_valid <= 1'b0;
+      sent_epoch <= {EPOCH_W{1'b0}};
+      lost_valid <= 1'b0;
+      lost_entry <= {DR_W{1'b0}};
+      lost_kept  <= 1'b0;
+      lost_epoch <= {EPOCH_W{1'b0}};
+    end else begin
+      sent_valid <= rij_valid && rij_ready && (out_sent == {LEN_W{1'b0}}) && out_kept &&
+          !out_slot_kept;
+      sent_epoch <= out_epoch;
+      lost_valid <= frame_take && done_lost;
+      lost_entry <= out_entry;
+      lost_kept <= out_slot_kept;
+      lost_epoch <= out_epoch;
+    end
+  end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire rij_unused = &{1'b0, head_count, head_lag[14:0], rj_len_up[5:0], frame_count, beat_count, beat_room, mem_rdat_last};
+  wire rij_unused = &{
+    1'b0,
+    head_count,
+    head_lag[14:0],
+    rj_len_up[5:0],
+    frame_count,
+    arrive_count,
+    arrive_room,
+    arrive_valid,
+    judge_count,
+    judge_room,
+    judge_lag[14:0],
+    done_count,
+    done_room,
+    beat_count,
+    beat_room,
+    mem_rdat_last
+  };
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

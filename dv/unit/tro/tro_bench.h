@@ -141,6 +141,8 @@ struct Harness {
   std::deque<std::pair<int, unsigned>> pbf_pipe;
   // DRAM writes accepted, waiting for data: address, beats
   std::deque<std::pair<uint64_t, unsigned>> wr_q;
+  // B responses, in request order, two cycles after each burst's last beat
+  std::deque<uint64_t> b_due;
   // DRAM reads: due cycle, address, beats
   std::deque<std::tuple<uint64_t, uint64_t, unsigned>> rd_q;
   int credit = kCredit;
@@ -162,6 +164,7 @@ struct Harness {
     up.clear();
     pbf_pipe.clear();
     wr_q.clear();
+    b_due.clear();
     rd_q.clear();
     credit = kCredit;
     rij_cur.clear();
@@ -205,9 +208,10 @@ struct Harness {
       held_done_due.pop_front();
       held_done_handle.pop_front();
     }
-    d.mem_b_valid = 0;
+    d.mem_b_valid = !in_reset && !b_due.empty() && b_due.front() <= cycle;
     d.mem_b_tag = 0;
     d.mem_b_err = 0;
+    if (d.mem_b_valid) b_due.pop_front();
     // Packet buffer response two cycles after acceptance
     d.pbf_rsp_valid = 0;
     if (!pbf_pipe.empty() && pbf_pipe.front().first == 0) {
@@ -308,7 +312,10 @@ struct Harness {
           wr_q.front().first += 64;
           bool last = --wr_q.front().second == 0;
           if (bool(d.mem_wdat_last) != last) fail("WLAST does not match the request length");
-          if (last) wr_q.pop_front();
+          if (last) {
+            wr_q.pop_front();
+            b_due.push_back(cycle + 2);
+          }
         }
       }
       if (d.mem_rd_valid && d.mem_rd_ready) {
