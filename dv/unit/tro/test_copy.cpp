@@ -32,6 +32,8 @@ void split_phase(Harness &h) {
   h.expect_slot_start(s, 2, 600, kScan, 0, 50, "split: pass 1 scans up to the held entry");
   h.expect_frames(0, {held, resend}, "split: held copy, then the frame");
   h.expect_marks(s, "--s", "split: before the copies");
+  h.expect_kept(0, false, -1, "split: held copy is stamped again");
+  h.expect_kept(1, true, 0, "split: copy keeps its epoch");
   h.reinject(s, f, held);
   h.reinject(s, f, resend);
   h.run(200);
@@ -73,6 +75,11 @@ void split_again_phase(Harness &h) {
   h.expect_slot_start(s, 5, 750, kHold, 0, 0, "split again: second held copy held again");
   h.expect_slot_start(s, 6, 600, kScan, 100, 50, "split again: pass 2 splits again");
   h.expect_frames(3, {two_again, resend_again}, "split again: extended drain");
+  h.expect_kept(0, false, -1, "split again: first held copy");
+  h.expect_kept(1, false, -1, "split again: second held copy");
+  h.expect_kept(2, true, 0, "split again: copy");
+  h.expect_kept(3, false, -1, "split again: second held copy held again");
+  h.expect_kept(4, true, 0, "split again: copy split again");
   h.reinject(s, f, two_again);
   h.reinject(s, f, resend_again);
   h.run(200);
@@ -98,6 +105,8 @@ void no_split_phase(Harness &h) {
   h.packet(s, f, Seg{1350, 50, 180, 104});
   h.run(400);
   h.expect_frames(0, {a, b}, "no split: gap closer's drain");
+  h.expect_kept(0, false, -1, "no split: first gap hold");
+  h.expect_kept(1, false, -1, "no split: second gap hold");
   h.reinject(s, f, a);
   h.reinject(s, f, b);
   h.run(200);
@@ -118,6 +127,8 @@ void no_split_phase(Harness &h) {
   h.run(300);
   h.timeout = 0;
   h.expect_frames(2, {c, d}, "no split: timeout drain");
+  h.expect_kept(2, false, -1, "no split: first frame of the timeout drain");
+  h.expect_kept(3, false, -1, "no split: second frame of the timeout drain");
   h.reinject(s, f, c);
   h.reinject(s, f, d);
   h.run(200);
@@ -150,6 +161,9 @@ void plain_hold_phase(Harness &h) {
   h.run(600);
   h.expect_slot_start(s, 5, 3100, kHold, 0, 0, "plain hold: entry at next");
   h.expect_frames(4, {one, two, again}, "plain hold: held entries, then the frame");
+  h.expect_kept(4, false, -1, "plain hold: first held entry");
+  h.expect_kept(5, false, -1, "plain hold: second held entry");
+  h.expect_kept(6, false, -1, "plain hold: frame held over held bytes at next");
   h.reinject(s, f, one);
   h.reinject(s, f, two);
   h.reinject(s, f, again);
@@ -161,83 +175,216 @@ void plain_hold_phase(Harness &h) {
   for (unsigned k = 0; k < 4; k++) h.expect_marks(8 + k, "----", "plain hold: busy flow " + std::to_string(k));
 }
 
-// DRAM read errors on held frames. mw_tro_rij counts the error and sends the
-// frame on with whatever data came back, so what mw_prs and mw_flw make of it
-// is open. Here the first frame of a split drain comes back with its sequence
-// number garbled, then is lost to a frame without a slot, and last the split
-// frame itself is read with an error and comes back whole. The mark goes on the
-// split frame's copy every time and on nothing else.
+// Held frames of split drains lost to DRAM errors. A frame with an error
+// response on a beat of its re-injection read or on a B of its hold move is
+// lost: none of its bytes goes to mw_prs, TRO_HELD_ERR counts it once,
+// TRO_REINJ does not, and its drain entry counts it down. Next stays at its
+// first byte. The mark goes on the split frame's copy when it comes back and
+// on nothing else.
 void read_error_phase(Harness &h) {
   h.begin_phase(1800);
   h.fail_mode = 1;
 
-  // Garbled sequence number, same slot
+  // The held copy lost: the frame's copy comes back and is scanned from the
+  // lost frame's first byte
   const unsigned s = 3, f = 0xA03;
   h.fill(s, f);
   Seg held{650, 50, 200, 104}, resend{600, 150, 205, 204};
   h.packet(s, f, Seg{500, 100, 210, 154});
+  h.read_error_on(held, 0);
   h.packet(s, f, held);
-  h.read_error_on(held);
-  unsigned read_errors = h.hold_count[5];
+  unsigned lost = h.hold_count[5], reinjected = h.hold_count[2];
   h.packet(s, f, resend);
   h.run(400);
-  h.expect_frames(0, {held, resend}, "read error: drain");
-  if (h.hold_count[5] == read_errors) h.fail("read error: error response counted");
-  Seg garbled = held;
-  garbled.seq = 650 + 0x20000;
-  h.reinject(s, f, garbled);
-  h.reinject(s, f, resend);
+  bool sent = h.expect_frames(0, {resend}, "read error: only the copy is re-injected");
+  h.expect_kept(0, true, 0, "read error: copy");
+  if (h.hold_count[5] != lost + 1) h.fail("read error: one lost frame counted");
+  if (h.hold_count[2] != reinjected + 1) h.fail("read error: lost frame counted as re-injected");
+  if (sent) h.reinject(s, f, resend);
   h.run(200);
-  h.expect_slot_start(s, 4, 600, kScan, 50, 100, "read error: copy scanned from next");
-  h.expect_marks(s, "--s-c", "read error: garbled frame before the copy");
+  h.expect_slot_start(s, 3, 600, kScan, 50, 100, "read error: copy scanned from the lost frame's first byte");
+  h.expect_marks(s, "--sc", "read error: lost frame before the copy");
   if (h.msgs_of(s, kDrainEnd) != 1) h.fail("read error: drain ends");
-  h.error_heads.clear();
+  h.expect_lost({}, "read error: a lost held copy is not kept");
 
-  // The split frame itself read with an error, back in its slot
+  // The split frame itself lost on the last beat. Its epoch stamp of pass 1
+  // is reported, the drain ends at the held copy, and the sender's resend
+  // with the same sequence number and length carries no mark.
   const unsigned t = 4, g = 0xA04;
   h.fill(t, g);
-  Seg t_held{650, 50, 220, 104}, t_resend{600, 150, 225, 204};
-  h.packet(t, g, Seg{500, 100, 230, 154});
+  Seg t_first{500, 100, 230, 154}, t_held{650, 50, 220, 104}, t_resend{600, 150, 225, 204};
+  t_first.epoch = t_held.epoch = 4;
+  t_resend.epoch = 5;
+  h.packet(t, g, t_first);
   h.packet(t, g, t_held);
   h.run(200);
   size_t frames = h.rij_frames.size();
-  h.read_error_on(t_resend);
+  h.read_error_on(t_resend, 3);
   h.packet(t, g, t_resend);
   h.run(400);
-  h.expect_frames(frames, {t_held, t_resend}, "read error on the frame: drain");
-  h.reinject(t, g, t_held);
-  h.reinject(t, g, t_resend);
+  sent = h.expect_frames(frames, {t_held}, "lost copy: only the held copy is re-injected");
+  h.expect_kept(frames, false, -1, "lost copy: held copy");
+  Seg t_back = t_held;
+  t_back.epoch = 6;
+  if (sent) h.reinject(t, g, t_back);
   h.run(200);
-  h.expect_marks(t, "--s-c", "read error on the frame itself");
-  h.error_heads.clear();
+  h.expect_slot_start(t, 3, 650, kScan, 0, 50, "lost copy: held copy in order");
+  if (h.msgs_of(t, kMark) != 1 || h.msgs_of(t, kDrainEnd) != 1) h.fail("lost copy: drain ends");
+  h.expect_lost({5}, "lost copy: reported with the epoch of pass 1");
+  Seg t_again{600, 150, 235, 204};
+  t_again.epoch = 6;
+  h.packet(t, g, t_again);
+  h.run(100);
+  h.expect_slot_start(t, 4, 600, kScan, 100, 50, "lost copy: sender's resend scanned from next");
+  h.expect_marks(t, "--s--", "lost copy: the mark went with the drain entry");
 
-  // Lost: the first frame comes back as a frame without a slot. The drain of
-  // slot 5 then waits for it for good, so this case goes last.
+  // The held copy lost on its last beat with a packet deferred behind the
+  // drain. The slot is left with no drain, so a later packet leaves at once.
   const unsigned u = 5, k = 0xA05;
   h.fill(u, k);
   Seg u_held{650, 50, 240, 104}, u_resend{600, 150, 245, 204};
   h.packet(u, k, Seg{500, 100, 250, 154});
+  h.read_error_on(u_held, 1);
   h.packet(u, k, u_held);
-  h.read_error_on(u_held);
   frames = h.rij_frames.size();
   h.packet(u, k, u_resend);
+  h.packet(u, k, Seg{750, 50, 255, 104});
   h.run(400);
-  h.expect_frames(frames, {u_held, u_resend}, "lost frame: drain");
-  Seg lost = u_held;
-  lost.flw_stat = kFlwNone;
-  h.reinject(15, 0, lost);
-  h.reinject(u, k, u_resend);
+  if (h.expect_frames(frames, {u_resend}, "lost frame: only the copy is re-injected")) h.reinject(u, k, u_resend);
   h.run(200);
   h.expect_slot_start(u, 3, 600, kScan, 50, 100, "lost frame: copy scanned from next");
-  h.expect_marks(u, "--sc", "lost frame");
-  h.error_heads.clear();
+  h.expect_slot_start(u, 4, 750, kScan, 0, 50, "lost frame: deferred packet after the copy");
+  if (h.msgs_of(u, kDrainEnd) != 1 || h.msgs.back().kind != kDrainEnd || h.msgs.back().slot != u)
+    h.fail("lost frame: drain ends after the deferred packet");
+  h.packet(u, k, Seg{800, 50, 260, 104});
+  h.run(100);
+  h.expect_slot_start(u, 5, 800, kScan, 0, 50, "lost frame: later packet not deferred");
+  h.expect_marks(u, "--sc--", "lost frame");
+
+  // A tail hold's copy lost to an error B on its hold move. The copy is kept
+  // like a split frame's, so its loss is reported with its epoch too.
+  const unsigned v = 14, w = 0xA0E;
+  h.fill(v, w);
+  Seg v_first{500, 100, 270, 154}, v_held{630, 60, 275, 114}, v_resend{600, 90, 280, 144};
+  v_first.epoch = v_held.epoch = 7;
+  v_resend.epoch = 8;
+  h.packet(v, w, v_first);
+  h.packet(v, w, v_held);
+  h.run(200);
+  frames = h.rij_frames.size();
+  h.write_error_on(v_resend, 0);
+  h.packet(v, w, v_resend);
+  h.run(400);
+  h.expect_slot_start(v, 2, 600, kScan, 0, 30, "lost tail copy: tail hold");
+  sent = h.expect_frames(frames, {v_held}, "lost tail copy: only the held copy is re-injected");
+  Seg v_back = v_held;
+  v_back.epoch = 9;
+  if (sent) h.reinject(v, w, v_back);
+  h.run(200);
+  h.expect_slot_start(v, 3, 630, kScan, 0, 60, "lost tail copy: held copy in order");
+  if (h.msgs_of(v, kMark) != 1 || h.msgs_of(v, kDrainEnd) != 1) h.fail("lost tail copy: drain ends");
+  h.expect_marks(v, "--s-", "lost tail copy");
+
+  if (h.hold_count[5] != lost + 4) h.fail("read errors: four lost frames counted");
+  if (!h.rij_cur.empty()) h.fail("read errors: part of a frame re-injected");
+  h.expect_lost({5, 8}, "read errors");
+}
+
+// Kept epochs. The copy of a split resend and of a tail hold, and a copy split
+// again, carry rij_kept with the epoch stamp of the START of the pass that
+// held them. The bench plays mw_prs and a rule swap: frames of epoch 1 are
+// held, the resend is stamped 2, and frames re-injected after the swap are
+// stamped 3 unless kept.
+void kept_phase(Harness &h) {
+  h.begin_phase(2400);
+  h.fail_mode = 0;
+  auto stamped = [](Seg s, unsigned epoch) {
+    s.epoch = epoch;
+    return s;
+  };
+  auto epoch_change = [&](unsigned slot, size_t index, bool chg, const std::string &what) {
+    auto v = h.starts_of(slot);
+    if (index >= v.size())
+      h.fail(what + ": START missing");
+    else if (v[index].epoch_chg != chg)
+      h.fail(what + ": epoch change " + std::to_string(v[index].epoch_chg));
+  };
+
+  // Split resend: next at 600, 650 to 699 held, the resend 600 to 749
+  const unsigned s = 6, f = 0xA06;
+  h.fill(s, f);
+  Seg held = stamped(Seg{650, 50, 300, 104}, 1), resend = stamped(Seg{600, 150, 305, 204}, 2);
+  h.packet(s, f, stamped(Seg{500, 100, 310, 154}, 1));
+  h.packet(s, f, held);
+  h.packet(s, f, resend);
+  h.run(400);
+  h.expect_frames(0, {held, resend}, "kept split");
+  h.expect_kept(0, false, -1, "kept split: held copy");
+  h.expect_kept(1, true, 2, "kept split: copy");
+  h.reinject(s, f, stamped(held, 3));
+  h.reinject(s, f, resend);
+  h.run(200);
+  h.expect_slot_start(s, 4, 600, kScan, 100, 50, "kept split: copy");
+  h.expect_marks(s, "--s-c", "kept split");
+  // The copy's stamp 2 against the held copy's 3
+  epoch_change(s, 4, true, "kept split: copy");
+
+  // Tail hold: next at 600, 630 to 689 held, the resend 600 to 689
+  const unsigned t = 7, g = 0xA07;
+  h.fill(t, g);
+  Seg t_held = stamped(Seg{630, 60, 320, 114}, 1), t_resend = stamped(Seg{600, 90, 325, 144}, 2);
+  h.packet(t, g, stamped(Seg{500, 100, 330, 154}, 1));
+  h.packet(t, g, t_held);
+  h.packet(t, g, t_resend);
+  h.run(400);
+  h.expect_slot_start(t, 2, 600, kScan, 0, 30, "kept tail: scanned up to the held run");
+  h.expect_frames(2, {t_held, t_resend}, "kept tail");
+  h.expect_kept(2, false, -1, "kept tail: held copy");
+  h.expect_kept(3, true, 2, "kept tail: copy");
+  h.reinject(t, g, stamped(t_held, 3));
+  h.reinject(t, g, t_resend);
+  h.run(200);
+  h.expect_slot_start(t, 4, 600, kNoscan, 0, 0, "kept tail: copy behind next");
+  h.expect_marks(t, "--s-c", "kept tail");
+
+  // A copy split again: 650 to 699 and 750 to 799 held, the resend 600 to 849.
+  // The second held copy is held again and comes back plain, and the copy keeps
+  // its first stamp through both passes.
+  const unsigned a = 13, b = 0xA0D;
+  h.fill(a, b);
+  Seg one = stamped(Seg{650, 50, 340, 104}, 1), two = stamped(Seg{750, 50, 345, 104}, 1);
+  Seg a_resend = stamped(Seg{600, 250, 350, 304}, 2);
+  h.packet(a, b, stamped(Seg{500, 100, 355, 154}, 1));
+  h.packet(a, b, one);
+  h.packet(a, b, two);
+  h.packet(a, b, a_resend);
+  h.packet(a, b, stamped(Seg{850, 50, 360, 104}, 2));
+  h.run(400);
+  h.expect_frames(4, {one, two, a_resend}, "kept split again: first drain");
+  h.expect_kept(4, false, -1, "kept split again: first held copy");
+  h.expect_kept(5, false, -1, "kept split again: second held copy");
+  h.expect_kept(6, true, 2, "kept split again: copy");
+  h.reinject(a, b, stamped(one, 3));
+  Seg two_again = h.reinject(a, b, stamped(two, 3));
+  Seg resend_again = h.reinject(a, b, a_resend);
+  h.run(400);
+  h.expect_slot_start(a, 6, 600, kScan, 100, 50, "kept split again: pass 2 splits again");
+  h.expect_frames(7, {two_again, resend_again}, "kept split again: extended drain");
+  h.expect_kept(7, false, -1, "kept split again: second held copy held again");
+  h.expect_kept(8, true, 2, "kept split again: copy split again");
+  h.reinject(a, b, two_again);
+  h.reinject(a, b, resend_again);
+  h.run(200);
+  h.expect_slot_start(a, 8, 600, kScan, 200, 50, "kept split again: pass 3");
+  h.expect_marks(a, "---s--b-c-", "kept split again");
+  h.expect_lost({}, "kept: nothing lost");
 }
 
 }  // namespace
 
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
-  Harness h(11, 30);
+  Harness h(11, 100);
   h.reset(3);
   h.wait_init();
 
@@ -249,9 +396,11 @@ int main(int argc, char **argv) {
   copies += h.copies();
   plain_hold_phase(h);
   copies += h.copies();
+  kept_phase(h);
+  copies += h.copies();
   read_error_phase(h);
   copies += h.copies();
-  if (copies != 6) h.fail("copies marked " + std::to_string(copies) + ", expected 6");
+  if (copies != 9) h.fail("copies marked " + std::to_string(copies) + ", expected 9");
 
   h.dut->final();
   if (h.errors) {

@@ -1933,11 +1933,420 @@ void random_phase(Harness &h) {
 }
 #endif
 
+// ---------------------------------------------------------------------------
+// Held frames lost to DRAM error responses. A frame is lost when a write burst
+// of its hold move gets an error B or a beat of its re-injection read answers
+// with an error. Nothing of it goes to mw_prs, TRO_HELD_ERR counts it once and
+// TRO_REINJ not at all, its drain entry counts it down, and next stays at its
+// first byte, so the sender's resend is scanned in order. None of these frames
+// is kept, so held_lost_valid stays low.
+
+// Drain message kinds of one slot from message index on: 0 pass, 1 mark, 2 end
+std::string kinds_of(const Harness &h, unsigned slot, size_t from = 0) {
+  std::string k;
+  for (size_t i = from; i < h.msgs.size(); i++)
+    if (h.msgs[i].slot == slot) k += char('0' + h.msgs[i].kind);
+  return k;
+}
+
+void expect_kinds(Harness &h, unsigned slot, size_t from, const std::string &want, const std::string &what) {
+  std::string got = kinds_of(h, slot, from);
+  if (got != want) h.fail(what + ": drain messages " + got + ", expected " + want);
+}
+
+// Stream offset of the index-th START of one slot
+void expect_stream(Harness &h, unsigned slot, size_t index, uint32_t stream, const std::string &what) {
+  auto v = h.starts_of(slot);
+  if (index >= v.size())
+    h.fail(what + ": START missing");
+  else if (v[index].stream_off != stream)
+    h.fail(what + ": stream offset " + std::to_string(v[index].stream_off) + ", expected " + std::to_string(stream));
+}
+
+// Lost and re-injected frames counted since before
+void expect_lost_counts(Harness &h, const Counts &before, unsigned lost, unsigned reinjected,
+                        const std::string &what) {
+  if (h.hold_count[5] - before.hold[5] != lost)
+    h.fail(what + ": TRO_HELD_ERR " + std::to_string(h.hold_count[5] - before.hold[5]) + ", expected " +
+           std::to_string(lost));
+  if (h.hold_count[2] - before.hold[2] != reinjected)
+    h.fail(what + ": TRO_REINJ " + std::to_string(h.hold_count[2] - before.hold[2]) + ", expected " +
+           std::to_string(reinjected));
+}
+
+// One gap per error case, each from reset: 600 bytes (three cells, eleven
+// beats) held beyond next, then the gap closer. A round without errors
+// follows, which takes the held slot that the lost frame left, so a stale
+// error mark would lose that frame too. Two more flows then hold at once,
+// which with two held-flow indices finds the pool full if the lost job kept
+// its index (fail closed drops the second).
+void lost_gap_phase(Harness &h) {
+  struct Case {
+    const char *what;
+    int read_beats[2], write_bursts[2];
+  };
+  const Case cases[] = {
+      {"read error on the first beat", {0, -1}, {-1, -1}},
+      {"read error on a middle beat", {5, -1}, {-1, -1}},
+      {"read error on the last beat", {10, -1}, {-1, -1}},
+      {"read errors on two beats", {3, 8}, {-1, -1}},
+      {"write error on the first burst", {-1, -1}, {0, -1}},
+      {"write error on the middle burst", {-1, -1}, {1, -1}},
+      {"write error on the last burst", {-1, -1}, {2, -1}},
+      {"write errors on two bursts", {-1, -1}, {0, 2}},
+      {"write and read errors", {9, -1}, {1, -1}},
+  };
+  const unsigned s = 2, f = 0x920;
+  for (const Case &c : cases) {
+    h.reset(5);
+    h.begin_phase(2000);
+    h.fail_mode = 1;
+    unsigned write_errors = h.write_errors_sent, wanted_write_errors = 0;
+    h.fill(s, f);
+    h.packet(s, f, Seg{1000, 100, 10, 154});
+    h.run(50);
+    uint32_t seq = 1100;
+    unsigned handle = 20;
+    for (int clean = 0; clean < 2; clean++) {
+      std::string what = std::string(c.what) + (clean ? ", next round" : "");
+      Seg held{seq + 100, 600, handle, 654}, closer{seq, 100, handle + 5, 154};
+      Seg resend{seq + 100, 600, handle + 10, 654};
+      handle += 20;
+      if (!clean) {
+        for (int b : c.read_beats)
+          if (b >= 0) h.read_error_on(held, unsigned(b));
+        for (int b : c.write_bursts)
+          if (b >= 0) {
+            h.write_error_on(held, unsigned(b));
+            wanted_write_errors++;
+          }
+      }
+      Counts before = counts_of(h);
+      size_t frames = h.rij_frames.size(), first = h.starts_of(s).size(), from = h.msgs.size();
+      uint64_t beats = h.rij_beats;
+      h.packet(s, f, held);
+      h.run(200);
+      h.packet(s, f, closer);
+      h.run(500);
+      h.expect_slot_start(s, first, seq + 100, kHold, 0, 0, what + ": held");
+      h.expect_slot_start(s, first + 1, seq, kScan, 0, 100, what + ": gap closer");
+      if (clean) {
+        if (h.expect_frames(frames, {held}, what)) h.reinject(s, f, held);
+        h.expect_kept(frames, false, -1, what);
+        h.run(100);
+        h.expect_slot_start(s, first + 2, seq + 100, kScan, 0, 600, what + ": held copy in order");
+        expect_kinds(h, s, from, "01002", what);
+        expect_lost_counts(h, before, 0, 1, what);
+      } else {
+        if (h.rij_frames.size() != frames || h.rij_beats != beats) h.fail(what + ": lost frame sent on rij");
+        expect_kinds(h, s, from, "0102", what);
+        expect_lost_counts(h, before, 1, 0, what);
+        h.packet(s, f, resend);
+        h.run(150);
+        h.expect_slot_start(s, first + 2, seq + 100, kScan, 0, 600, what + ": resend in order", 0);
+        expect_stream(h, s, first + 2, seq + 100 - 1000, what + ": resend");
+        expect_counts(h, before, {2, 0, 0, 1, 0, 0, 0}, {1, 0, 0, 0}, what.c_str());
+      }
+      seq += 700;
+    }
+    std::string what = c.what;
+    h.packet(s, f, Seg{seq, 100, handle, 154});
+    h.run(100);
+    h.expect_slot_start(s, 7, seq, kScan, 0, 100, what + ": last segment in order");
+    if (h.write_errors_sent - write_errors != wanted_write_errors) h.fail(what + ": error B responses");
+    for (unsigned k = 0; k < 2; k++) {
+      h.fill(6 + k, 0x926 + k);
+      h.packet(6 + k, 0x926 + k, Seg{1000, 100, 300 + 10 * k, 154});
+    }
+    for (unsigned k = 0; k < 2; k++) h.packet(6 + k, 0x926 + k, Seg{1200, 100, 305 + 10 * k, 154});
+    h.run(200);
+    for (unsigned k = 0; k < 2; k++) h.expect_slot_start(6 + k, 1, 1200, kHold, 0, 0, what + ": index given back");
+    h.expect_lost({}, what + ": no kept frame lost");
+  }
+}
+
+// A job of three frames with the middle one lost. The first is scanned, the
+// third comes back beyond next and is held again, and the drain ends at its
+// END. The resend of the lost frame starts a drain that brings the third back.
+void lost_middle_phase(Harness &h) {
+  h.begin_phase(2500);
+  h.fail_mode = 1;
+  const unsigned s = 3, f = 0x930;
+  h.fill(s, f);
+  Counts before = counts_of(h);
+  Seg a{1200, 100, 700, 154}, b{1300, 100, 705, 154}, c{1400, 100, 710, 154};
+  h.packet(s, f, Seg{1000, 100, 715, 154});
+  h.read_error_on(b, 1);
+  h.packet(s, f, a);
+  h.packet(s, f, b);
+  h.packet(s, f, c);
+  h.run(200);
+  h.packet(s, f, Seg{1100, 100, 720, 154});
+  h.run(500);
+  Seg c_again = c;
+  if (h.expect_frames(0, {a, c}, "lost middle: first and third re-injected")) {
+    h.reinject(s, f, a);
+    c_again = h.reinject(s, f, c);
+  }
+  h.run(300);
+  h.expect_slot_start(s, 5, 1200, kScan, 0, 100, "lost middle: first frame in order");
+  h.expect_slot_start(s, 6, 1400, kHold, 0, 0, "lost middle: third frame held again");
+  expect_kinds(h, s, 0, "000010002", "lost middle: drain ends at the third frame");
+  h.packet(s, f, Seg{1300, 100, 725, 154});
+  h.run(500);
+  h.expect_slot_start(s, 7, 1300, kScan, 0, 100, "lost middle: resend in order", 0);
+  if (h.expect_frames(2, {c_again}, "lost middle: the third frame's second drain")) h.reinject(s, f, c_again);
+  h.expect_kept(2, false, -1, "lost middle: a frame held again in a drain");
+  h.run(200);
+  h.packet(s, f, Seg{1500, 100, 730, 154});
+  h.run(100);
+  h.expect_slot_start(s, 8, 1400, kScan, 0, 100, "lost middle: third frame in order");
+  h.expect_slot_start(s, 9, 1500, kScan, 0, 100, "lost middle: next segment in order");
+  expect_kinds(h, s, 0, "00001000210020", "lost middle");
+  expect_counts(h, before, {6, 0, 0, 4, 0, 0, 0}, {4, 0, 0, 0}, "lost middle");
+  expect_lost_counts(h, before, 1, 3, "lost middle");
+  h.expect_lost({}, "lost middle");
+}
+
+// A lost frame with two packets deferred behind its drain. The queue releases
+// them, both are held beyond next, and the drain ends at the second one's END.
+void lost_deferred_phase(Harness &h) {
+  h.begin_phase(2600);
+  h.fail_mode = 1;
+  const unsigned s = 4, f = 0x940;
+  h.fill(s, f);
+  Counts before = counts_of(h);
+  Seg a{1200, 100, 800, 154}, d1{1300, 50, 805, 104}, d2{1350, 50, 810, 104};
+  h.packet(s, f, Seg{1000, 100, 815, 154});
+  h.read_error_on(a, 2);
+  h.packet(s, f, a);
+  h.run(200);
+  h.packet(s, f, Seg{1100, 100, 820, 154});
+  h.packet(s, f, d1);
+  h.packet(s, f, d2);
+  h.run(500);
+  if (!h.rij_frames.empty()) h.fail("lost deferred: lost frame sent on rij");
+  if (h.hold_count[3] - before.hold[3] != 2) h.fail("lost deferred: two packets deferred");
+  h.expect_slot_start(s, 3, 1300, kHold, 0, 0, "lost deferred: first deferred packet held");
+  h.expect_slot_start(s, 4, 1350, kHold, 0, 0, "lost deferred: second deferred packet held");
+  expect_kinds(h, s, 0, "0010002", "lost deferred: drain ends at the last deferred packet");
+  h.packet(s, f, Seg{1200, 100, 825, 154});
+  h.run(500);
+  h.expect_slot_start(s, 5, 1200, kScan, 0, 100, "lost deferred: resend in order", 0);
+  if (h.expect_frames(0, {d1, d2}, "lost deferred: deferred packets drain after the resend")) {
+    h.reinject(s, f, d1);
+    h.reinject(s, f, d2);
+  }
+  h.run(200);
+  h.expect_slot_start(s, 6, 1300, kScan, 0, 50, "lost deferred: first held in order");
+  h.expect_slot_start(s, 7, 1350, kScan, 0, 50, "lost deferred: second held in order");
+  expect_kinds(h, s, 0, "001000210002", "lost deferred");
+  expect_counts(h, before, {5, 0, 0, 3, 0, 0, 0}, {3, 0, 0, 0}, "lost deferred");
+  expect_lost_counts(h, before, 1, 2, "lost deferred");
+  h.expect_lost({}, "lost deferred");
+}
+
+// Lost frames of hold-timeout drains, each case from reset with next at
+// 1,100. Fail open moves next to the first held frame. When that one is lost,
+// the second still lies beyond next and takes fail open. When the second is
+// lost, next stays at its first byte. Fail closed leaves next, so a lost
+// frame alone ends the drain by itself, and a frame behind a lost one is
+// dropped as beyond next.
+void lost_timeout_phase(Harness &h) {
+  const unsigned s = 5, f = 0x950;
+  Counts before;
+  size_t from = 0;
+  auto begin = [&](bool closed) {
+    h.reset(5);
+    h.begin_phase(2700);
+    h.fail_mode = closed;
+    h.fill(s, f);
+    h.packet(s, f, Seg{1000, 100, 900, 154});
+    h.run(50);
+    before = counts_of(h);
+    from = h.msgs.size();
+  };
+  auto time_out = [&](const std::string &what) {
+    h.flushes.clear();
+    h.timeout = 5;
+    h.tick_now += 10;
+    for (int i = 0; i < 300 && h.flushes.empty(); i++) h.tick();
+    if (h.flushes.size() != 1 || h.flushes[0].first != f) h.fail(what + ": flush request");
+    h.flush(s, f);
+    h.run(400);
+    h.timeout = 0;
+    if (h.hold_count[6] - before.hold[6] != 1) h.fail(what + ": one timeout");
+  };
+  Seg a{1200, 100, 905, 154}, b{1300, 100, 910, 154};
+
+  // Fail open, first frame lost
+  std::string what = "timeout open, first lost";
+  begin(false);
+  h.read_error_on(a, 0);
+  h.packet(s, f, a);
+  h.packet(s, f, b);
+  h.run(200);
+  time_out(what);
+  if (h.expect_frames(0, {b}, what)) h.reinject(s, f, b);
+  h.expect_kept(0, false, -1, what);
+  h.run(200);
+  h.expect_slot_start(s, 3, 1300, kScan, 0, 100, what + ": second frame fails open", 1);
+  expect_kinds(h, s, from, "001002", what);
+  h.packet(s, f, Seg{1200, 100, 915, 154});
+  h.run(100);
+  h.expect_slot_start(s, 4, 1200, kNoscan, 0, 0, what + ": resend behind next");
+  expect_counts(h, before, {0, 1, 0, 3, 1, 0, 0}, {2, 0, 0, 0}, what.c_str());
+  expect_lost_counts(h, before, 1, 1, what);
+  h.expect_lost({}, what);
+
+  // Fail open, second frame lost: next stays at its first byte
+  what = "timeout open, second lost";
+  begin(false);
+  h.read_error_on(b, 2);
+  h.packet(s, f, a);
+  h.packet(s, f, b);
+  h.run(200);
+  time_out(what);
+  if (h.expect_frames(0, {a}, what)) h.reinject(s, f, a);
+  h.run(200);
+  h.expect_slot_start(s, 3, 1200, kScan, 0, 100, what + ": first frame after the skip", 1);
+  expect_kinds(h, s, from, "001002", what);
+  h.packet(s, f, Seg{1300, 100, 935, 154});
+  h.run(100);
+  h.expect_slot_start(s, 4, 1300, kScan, 0, 100, what + ": resend in order", 0);
+  expect_counts(h, before, {1, 0, 0, 3, 1, 0, 0}, {2, 0, 0, 0}, what.c_str());
+  expect_lost_counts(h, before, 1, 1, what);
+  h.expect_lost({}, what);
+
+  // Fail closed, one frame, lost: the drain ends with nothing re-injected
+  what = "timeout closed, lost";
+  begin(true);
+  h.read_error_on(a, 1);
+  h.packet(s, f, a);
+  h.run(200);
+  time_out(what);
+  if (!h.rij_frames.empty()) h.fail(what + ": lost frame sent on rij");
+  expect_kinds(h, s, from, "0102", what);
+  h.packet(s, f, Seg{1100, 200, 945, 254});
+  h.run(100);
+  h.expect_slot_start(s, 2, 1100, kScan, 0, 200, what + ": gap closer in order", 0);
+  expect_counts(h, before, {1, 0, 0, 1, 0, 0, 0}, {1, 0, 0, 0}, what.c_str());
+  expect_lost_counts(h, before, 1, 0, what);
+  h.expect_lost({}, what);
+
+  // Fail closed, first of two lost: the second is dropped beyond next
+  what = "timeout closed, first lost";
+  begin(true);
+  h.read_error_on(a, 0);
+  h.packet(s, f, a);
+  h.packet(s, f, b);
+  h.run(200);
+  time_out(what);
+  if (h.expect_frames(0, {b}, what)) h.reinject(s, f, b);
+  h.run(200);
+  h.expect_slot_start(s, 3, 1300, kDrop, 0, 0, what + ": second frame dropped");
+  h.expect_reason(s, 3, kRsnOoo, what);
+  expect_kinds(h, s, from, "001002", what);
+  h.packet(s, f, Seg{1100, 300, 960, 354});
+  h.run(100);
+  h.expect_slot_start(s, 4, 1100, kScan, 0, 300, what + ": gap closer in order", 0);
+  expect_counts(h, before, {1, 0, 0, 3, 0, 1, 0}, {2, 0, 1, 0}, what.c_str());
+  expect_lost_counts(h, before, 1, 1, what);
+  h.expect_lost({}, what);
+}
+
+// Drain entries given back by lost frames. Five flows one after another each
+// lose their held frame. Every drain starts and ends, a sixth flow's drain
+// brings its frame back, and each lost flow's resend and next segment are
+// scanned in order. With 64 held-flow indices four flows then lose frames in
+// drains that run at once.
+void lost_entries_phase(Harness &h) {
+  h.begin_phase(3000);
+  h.fail_mode = 0;
+  Counts before = counts_of(h);
+  for (unsigned k = 0; k < 5; k++) {
+    unsigned s = 8 + k, f = 0x960 + k;
+    h.fill(s, f);
+    Seg a{1200, 100, 1000 + 20 * k, 154};
+    h.packet(s, f, Seg{1000, 100, 1005 + 20 * k, 154});
+    h.read_error_on(a, 0);
+    h.packet(s, f, a);
+    h.run(200);
+    h.packet(s, f, Seg{1100, 100, 1010 + 20 * k, 154});
+    h.run(400);
+    expect_kinds(h, s, 0, "00102", "lost entries: flow " + std::to_string(k));
+  }
+  if (!h.rij_frames.empty()) h.fail("lost entries: lost frames sent on rij");
+  const unsigned t = 13, g = 0x96F;
+  h.fill(t, g);
+  Seg held{1200, 100, 1200, 154};
+  h.packet(t, g, Seg{1000, 100, 1205, 154});
+  h.packet(t, g, held);
+  h.run(200);
+  h.packet(t, g, Seg{1100, 100, 1210, 154});
+  h.run(400);
+  if (h.expect_frames(0, {held}, "lost entries: a later drain starts")) h.reinject(t, g, held);
+  h.run(100);
+  expect_kinds(h, t, 0, "001002", "lost entries: later drain");
+  for (unsigned k = 0; k < 5; k++) {
+    unsigned s = 8 + k, f = 0x960 + k;
+    h.packet(s, f, Seg{1200, 100, 1300 + 10 * k, 154});
+    h.packet(s, f, Seg{1300, 100, 1305 + 10 * k, 154});
+  }
+  h.run(200);
+  for (unsigned k = 0; k < 5; k++) {
+    std::string what = "lost entries: flow " + std::to_string(k);
+    h.expect_slot_start(8 + k, 3, 1200, kScan, 0, 100, what + ": resend in order", 0);
+    h.expect_slot_start(8 + k, 4, 1300, kScan, 0, 100, what + ": next segment in order", 0);
+  }
+  expect_lost_counts(h, before, 5, 1, "lost entries");
+  if (h.hold_count[4] - before.hold[4] != 6) h.fail("lost entries: six drains started");
+
+#if HELD_FLOWS > 2
+  // Four drains at once, each with its frame lost
+  before = counts_of(h);
+  size_t from = h.msgs.size();
+  for (unsigned k = 0; k < 4; k++) {
+    Seg a{1500, 100, 1400 + 20 * k, 154};
+    h.read_error_on(a, k % 3);
+    h.packet(8 + k, 0x960 + k, a);
+  }
+  h.run(200);
+  for (unsigned k = 0; k < 4; k++) h.packet(8 + k, 0x960 + k, Seg{1400, 100, 1405 + 20 * k, 154});
+  h.run(500);
+  for (unsigned k = 0; k < 4; k++)
+    expect_kinds(h, 8 + k, from, "0102", "lost entries at once: flow " + std::to_string(k));
+  if (h.rij_frames.size() != 1) h.fail("lost entries at once: lost frames sent on rij");
+  Seg held2{1400, 100, 1500, 154};
+  h.packet(t, g, held2);
+  h.run(200);
+  h.packet(t, g, Seg{1300, 100, 1505, 154});
+  h.run(400);
+  if (h.expect_frames(1, {held2}, "lost entries at once: a later drain starts")) h.reinject(t, g, held2);
+  for (unsigned k = 0; k < 4; k++) h.packet(8 + k, 0x960 + k, Seg{1500, 100, 1510 + 10 * k, 154});
+  h.run(200);
+  for (unsigned k = 0; k < 4; k++)
+    h.expect_slot_start(8 + k, 7, 1500, kScan, 0, 100, "lost entries at once: resend in order", 0);
+  expect_lost_counts(h, before, 4, 1, "lost entries at once");
+#endif
+  h.expect_lost({}, "lost entries");
+}
+
+// Each part starts from reset, so a drain left open by one does not hold up the next
+void lost_phases(Harness &h) {
+  h.busy_percent = 30;
+  for (auto part : {lost_gap_phase, lost_middle_phase, lost_deferred_phase, lost_timeout_phase, lost_entries_phase}) {
+    h.reset(5);
+    part(h);
+  }
+  if (!h.read_error_lines.empty() || !h.write_error_lines.empty()) h.fail("lost: an error was never given");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
-  Harness h(7);
+  Harness h(7, 100);
   h.reset(3);
   h.wait_init();
 
@@ -2359,6 +2768,8 @@ int main(int argc, char **argv) {
     h.fail_mode = 0;
   }
 #endif
+
+  lost_phases(h);
 
   h.dut->final();
   std::printf("  holds %u overflows %u re-injected %u deferred %u drains %u errors %u timeouts %u dropped %u\n",

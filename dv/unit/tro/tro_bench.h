@@ -9,8 +9,8 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
-#include <tuple>
 #include <vector>
 
 #include "../../common/bits.h"
@@ -108,6 +108,73 @@ struct Msg {
   unsigned slot;
 };
 
+// The kept-epoch and lost-frame ports, read where the build has them. A
+// check that needs a missing port fails.
+template <typename T>
+auto kept_ports(T &d, int) -> decltype(d.rij_kept, d.rij_epoch, bool()) {
+  return true;
+}
+template <typename T>
+bool kept_ports(T &, long) {
+  return false;
+}
+template <typename T>
+auto rij_kept_of(T &d, int) -> decltype(unsigned(d.rij_kept)) {
+  return d.rij_kept;
+}
+template <typename T>
+unsigned rij_kept_of(T &, long) {
+  return 0;
+}
+template <typename T>
+auto rij_epoch_of(T &d, int) -> decltype(unsigned(d.rij_epoch)) {
+  return d.rij_epoch;
+}
+template <typename T>
+unsigned rij_epoch_of(T &, long) {
+  return 0;
+}
+template <typename T>
+auto lost_ports(T &d, int) -> decltype(d.held_lost_valid, d.held_lost_epoch, bool()) {
+  return true;
+}
+template <typename T>
+bool lost_ports(T &, long) {
+  return false;
+}
+template <typename T>
+auto lost_valid_of(T &d, int) -> decltype(unsigned(d.held_lost_valid)) {
+  return d.held_lost_valid;
+}
+template <typename T>
+unsigned lost_valid_of(T &, long) {
+  return 0;
+}
+template <typename T>
+auto lost_epoch_of(T &d, int) -> decltype(unsigned(d.held_lost_epoch)) {
+  return d.held_lost_epoch;
+}
+template <typename T>
+unsigned lost_epoch_of(T &, long) {
+  return 0;
+}
+
+// A write burst accepted by mw_mem, in flight until its B response
+struct WriteBurst {
+  uint64_t addr;
+  unsigned beats, tag, sent = 0;
+  bool err = false;
+  uint64_t b_due = 0;
+};
+
+// A read accepted by mw_mem. It is issued once no write in flight overlaps
+// its lines, and its data comes at the due cycle at the earliest.
+struct ReadBurst {
+  uint64_t due, addr;
+  unsigned beats, tag;
+  bool issued = false;
+};
+
 // mw_flw's record stream, mw_pbf's cell reads, mw_mem with read credit and
 // chosen error responses, mw_prs's re-injection port and mw_vdt's held_done,
 // with backpressure on every port
@@ -130,19 +197,29 @@ struct Harness {
   std::deque<uint64_t> mark_frees;
   std::vector<std::vector<uint8_t>> rij_frames;
   std::vector<uint8_t> rij_cur;
+  // rij_kept and rij_epoch of each re-injected frame, taken at its first beat
+  std::vector<unsigned> rij_kept, rij_epoch;
+  unsigned rij_cur_kept = 0, rij_cur_epoch = 0;
+  uint64_t rij_beats = 0;
+  std::vector<unsigned> lost_epochs;  // held_lost_epoch at each held_lost_valid
   std::vector<unsigned> freed;
   // mw_vdt's decisions of held ENDs, in order, some cycles after they leave the unit
   std::deque<uint64_t> held_done_due;
   std::deque<unsigned> held_done_handle;  // handle of a split frame, or ~0u
   std::map<uint64_t, std::vector<uint8_t>> dram;  // 64-byte lines
-  // Frames whose first DRAM line is read back with an error response
-  std::vector<std::vector<uint8_t>> error_heads;
+  // Error responses are chosen by the line a frame writes. When a write lands
+  // with a line of read_error_lines, its address goes into bad_lines, whose
+  // reads answer with an error and random data until the line is written
+  // again. A write burst whose first line is in write_error_lines gets an
+  // error B. So a test picks a frame and beat, and the held slot's address is
+  // taken from the write instead of being guessed.
+  std::vector<std::vector<uint8_t>> read_error_lines, write_error_lines;
+  std::set<uint64_t> bad_lines;
+  unsigned write_errors_sent = 0;
   // Packet buffer reads in flight: cycles left, cell
   std::deque<std::pair<int, unsigned>> pbf_pipe;
-  // DRAM writes accepted, waiting for data: address, beats
-  std::deque<std::pair<uint64_t, unsigned>> wr_q;
-  // DRAM reads: due cycle, address, beats
-  std::deque<std::tuple<uint64_t, uint64_t, unsigned>> rd_q;
+  std::deque<WriteBurst> wr_q;
+  std::deque<ReadBurst> rd_q;
   int credit = kCredit;
   unsigned evt_count[8] = {}, hold_count[9] = {};
   std::vector<std::pair<unsigned, int>> flushes;  // flow, kind
@@ -205,9 +282,17 @@ struct Harness {
       held_done_due.pop_front();
       held_done_handle.pop_front();
     }
+    // B responses in request order, a few cycles after each burst's last beat
     d.mem_b_valid = 0;
     d.mem_b_tag = 0;
     d.mem_b_err = 0;
+    if (!in_reset && !wr_q.empty() && wr_q.front().sent == wr_q.front().beats && wr_q.front().b_due <= cycle) {
+      d.mem_b_valid = 1;
+      d.mem_b_tag = wr_q.front().tag;
+      d.mem_b_err = wr_q.front().err;
+      write_errors_sent += wr_q.front().err;
+      wr_q.pop_front();
+    }
     // Packet buffer response two cycles after acceptance
     d.pbf_rsp_valid = 0;
     if (!pbf_pipe.empty() && pbf_pipe.front().first == 0) {
@@ -221,27 +306,36 @@ struct Harness {
       }
       d.pbf_rsp_next = (cell + 1) & 0xFFF;
     }
-    // DRAM read data, one beat a cycle once due. An error beat still carries
-    // the stored data, as the top-level DRAM model does.
+    // Reads issue in order, each once no write in flight overlaps its lines
+    // (mw_mem's rule), so every B of a line reaches the unit before its data
+    for (auto &r : rd_q) {
+      if (r.issued) continue;
+      bool blocked = false;
+      for (auto &w : wr_q) blocked |= w.addr < r.addr + 64 * r.beats && r.addr < w.addr + 64 * w.beats;
+      if (blocked) break;
+      r.issued = true;
+      r.due = std::max(r.due, cycle + 4);
+    }
+    // DRAM read data, one beat a cycle once due
     d.mem_rdat_valid = 0;
     d.mem_rdat_err = 0;
     d.mem_rdat_tag = 0;
     d.mem_rdat_last = 0;
-    if (!rd_q.empty() && std::get<0>(rd_q.front()) <= cycle) {
+    if (!in_reset && !rd_q.empty() && rd_q.front().issued && rd_q.front().due <= cycle) {
       auto &r = rd_q.front();
-      uint64_t a = std::get<1>(r);
-      auto it = dram.find(a);
+      auto it = dram.find(r.addr);
       if (it == dram.end()) fail("read of a DRAM line never written");
+      bool bad = bad_lines.count(r.addr) != 0;
       for (int w = 0; w < 16; w++) {
         uint32_t v = 0;
         for (int b = 0; b < 4; b++) v |= uint32_t(it == dram.end() ? 0 : it->second[w * 4 + b]) << (8 * b);
-        d.mem_rdat_data[w] = v;
+        d.mem_rdat_data[w] = bad ? uint32_t(rng()) : v;
       }
       d.mem_rdat_valid = 1;
-      d.mem_rdat_err = it != dram.end() &&
-                       std::find(error_heads.begin(), error_heads.end(), it->second) != error_heads.end();
-      std::get<1>(r) += 64;
-      if (--std::get<2>(r) == 0) {
+      d.mem_rdat_err = bad;
+      d.mem_rdat_tag = r.tag;
+      r.addr += 64;
+      if (--r.beats == 0) {
         d.mem_rdat_last = 1;
         rd_q.pop_front();
       }
@@ -296,19 +390,39 @@ struct Harness {
       }
       if (d.mem_wr_valid && d.mem_wr_ready) {
         if (d.mem_wr_addr & 63) fail("unaligned DRAM write");
-        wr_q.push_back({d.mem_wr_addr, unsigned(d.mem_wr_len) + 1});
+        WriteBurst w;
+        w.addr = d.mem_wr_addr;
+        w.beats = unsigned(d.mem_wr_len) + 1;
+        w.tag = unsigned(d.mem_wr_tag);
+        wr_q.push_back(w);
       }
       if (d.mem_wdat_valid && d.mem_wdat_ready) {
-        if (wr_q.empty()) {
+        // Data goes to the oldest burst that still waits for some
+        auto w = wr_q.begin();
+        while (w != wr_q.end() && w->sent == w->beats) ++w;
+        if (w == wr_q.end()) {
           fail("write data without a request");
         } else {
           std::vector<uint8_t> line(64);
           for (int k = 0; k < 64; k++) line[k] = uint8_t(d.mem_wdat_data[k / 4] >> (8 * (k % 4)));
-          dram[wr_q.front().first] = line;
-          wr_q.front().first += 64;
-          bool last = --wr_q.front().second == 0;
+          uint64_t a = w->addr + 64 * w->sent;
+          dram[a] = line;
+          bad_lines.erase(a);
+          auto r = std::find(read_error_lines.begin(), read_error_lines.end(), line);
+          if (r != read_error_lines.end()) {
+            bad_lines.insert(a);
+            read_error_lines.erase(r);
+          }
+          if (w->sent == 0) {
+            auto e = std::find(write_error_lines.begin(), write_error_lines.end(), line);
+            if (e != write_error_lines.end()) {
+              w->err = true;
+              write_error_lines.erase(e);
+            }
+          }
+          bool last = ++w->sent == w->beats;
           if (bool(d.mem_wdat_last) != last) fail("WLAST does not match the request length");
-          if (last) wr_q.pop_front();
+          if (last) w->b_due = cycle + 3 + rng() % 10;
         }
       }
       if (d.mem_rd_valid && d.mem_rd_ready) {
@@ -316,19 +430,34 @@ struct Harness {
         if (int(beats) > credit) fail("read beyond the client's receive credit");
         credit -= int(beats);
         if ((d.mem_rd_addr & 4095) + beats * 64 > 4096) fail("read crosses 4 KiB");
-        uint64_t due = cycle + 20;
-        if (!rd_q.empty()) due = std::max(due, std::get<0>(rd_q.back()));
-        rd_q.push_back({due, d.mem_rd_addr, beats});
+        ReadBurst r;
+        r.due = cycle + 20;
+        if (!rd_q.empty()) r.due = std::max(r.due, rd_q.back().due);
+        r.addr = d.mem_rd_addr;
+        r.beats = beats;
+        r.tag = unsigned(d.mem_rd_tag);
+        rd_q.push_back(r);
       }
       if (d.mem_rdat_free) credit++;
       if (d.rij_valid && d.rij_ready) {
+        unsigned kept = rij_kept_of(d, 0), epoch = rij_epoch_of(d, 0);
+        if (rij_cur.empty()) {
+          rij_cur_kept = kept;
+          rij_cur_epoch = epoch;
+        } else if (kept != rij_cur_kept || (kept && epoch != rij_cur_epoch)) {
+          fail("rij_kept or rij_epoch changes within a re-injected frame");
+        }
+        rij_beats++;
         for (int k = 0; k < 64; k++)
           if ((d.rij_keep >> k) & 1) rij_cur.push_back(uint8_t(d.rij_data[k / 4] >> (8 * (k % 4))));
         if (d.rij_last) {
           rij_frames.push_back(rij_cur);
+          rij_kept.push_back(rij_cur_kept);
+          rij_epoch.push_back(rij_cur_epoch);
           rij_cur.clear();
         }
       }
+      if (lost_valid_of(d, 0)) lost_epochs.push_back(lost_epoch_of(d, 0));
       for (int i = 0; i < 8; i++) evt_count[i] += (d.evt >> i) & 1;
       for (int i = 0; i < 9; i++) hold_count[i] += (d.hold_evt >> i) & 1;
       if (d.flush_valid && d.flush_ready) flushes.push_back({unsigned(d.flush_flow), int(d.flush_kind)});
@@ -352,6 +481,9 @@ struct Harness {
     out.clear();
     msgs.clear();
     rij_frames.clear();
+    rij_kept.clear();
+    rij_epoch.clear();
+    lost_epochs.clear();
     reinject_handle = handle;
   }
 
@@ -422,12 +554,19 @@ struct Harness {
     return busy_held;
   }
 
-  // The read of a frame's first line will answer with an error
-  void read_error_on(const Seg &s) {
-    std::vector<uint8_t> head = frame_bytes(s);
-    head.resize(64);
-    error_heads.push_back(head);
+  // Line beat of a frame as the move writes it: a quarter of one cell
+  static std::vector<uint8_t> frame_line(const Seg &s, unsigned beat) {
+    std::vector<uint8_t> line;
+    for (unsigned k = 0; k < 64; k++) line.push_back(cell_byte(s.handle + beat / 4, (beat % 4) * 64 + k));
+    return line;
   }
+
+  // The re-injection read of that beat of the frame will answer with an
+  // error. Set before the frame is moved.
+  void read_error_on(const Seg &s, unsigned beat = 0) { read_error_lines.push_back(frame_line(s, beat)); }
+
+  // The hold move's write burst of that cell of the frame will get an error B
+  void write_error_on(const Seg &s, unsigned burst = 0) { write_error_lines.push_back(frame_line(s, 4 * burst)); }
 
   // STARTs of one slot in output order
   std::vector<Out> starts_of(unsigned slot) const {
@@ -532,15 +671,54 @@ struct Harness {
     if (got != want) fail(what + ": START marks " + got + ", expected " + want);
   }
 
-  // Re-injected frames from index on, against the expected segments in order
-  void expect_frames(size_t from, const std::vector<Seg> &segs, const std::string &what) {
-    if (rij_frames.size() != from + segs.size()) {
-      fail(what + ": " + std::to_string(rij_frames.size() - from) + " frames re-injected, expected " +
-           std::to_string(segs.size()));
+  // rij_kept of a re-injected frame, and with it kept the epoch it carries.
+  // An epoch below zero is not compared.
+  void expect_kept(size_t frame, bool kept, int epoch, const std::string &what) {
+    if (!kept_ports(*dut, 0)) {
+      fail(what + ": mw_tro has no rij_kept and rij_epoch ports");
       return;
     }
+    if (frame >= rij_kept.size()) {
+      fail(what + ": frame " + std::to_string(frame) + " not re-injected");
+      return;
+    }
+    if (rij_kept[frame] != unsigned(kept) || (kept && epoch >= 0 && rij_epoch[frame] != unsigned(epoch))) {
+      char buf[200];
+      std::snprintf(buf, sizeof buf, "%s: rij_kept %u epoch %u, expected %d epoch %d", what.c_str(),
+                    rij_kept[frame], rij_epoch[frame], int(kept), epoch);
+      fail(buf);
+    }
+  }
+
+  // held_lost_valid pulses since the phase began, with their epochs in order
+  void expect_lost(const std::vector<unsigned> &epochs, const std::string &what) {
+    if (!lost_ports(*dut, 0)) {
+      fail(what + ": mw_tro has no held_lost_valid and held_lost_epoch ports");
+      return;
+    }
+    if (lost_epochs != epochs) {
+      std::string got, want;
+      for (unsigned e : lost_epochs) got += " " + std::to_string(e);
+      for (unsigned e : epochs) want += " " + std::to_string(e);
+      fail(what + ": held_lost epochs {" + got + " }, expected {" + want + " }");
+    }
+  }
+
+  // Re-injected frames from index on, against the expected segments in order.
+  // A test feeds back only frames that passed, as mw_prs would see them.
+  bool expect_frames(size_t from, const std::vector<Seg> &segs, const std::string &what) {
+    if (rij_frames.size() != from + segs.size()) {
+      fail(what + ": " + std::to_string(int64_t(rij_frames.size()) - int64_t(from)) + " frames re-injected, expected " +
+           std::to_string(segs.size()));
+      return false;
+    }
+    bool same = true;
     for (size_t k = 0; k < segs.size(); k++)
-      if (rij_frames[from + k] != frame_bytes(segs[k])) fail(what + ": frame " + std::to_string(k));
+      if (rij_frames[from + k] != frame_bytes(segs[k])) {
+        fail(what + ": frame " + std::to_string(k));
+        same = false;
+      }
+    return same;
   }
 };
 
