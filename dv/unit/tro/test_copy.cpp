@@ -32,8 +32,9 @@ void split_phase(Harness &h) {
   h.expect_slot_start(s, 2, 600, kScan, 0, 50, "split: pass 1 scans up to the held entry");
   h.expect_frames(0, {held, resend}, "split: held copy, then the frame");
   h.expect_marks(s, "--s", "split: before the copies");
-  h.expect_kept(0, false, -1, "split: held copy is stamped again");
-  h.expect_kept(1, true, 0, "split: copy keeps its epoch");
+  h.expect_kept(0, kKeptJob, 0, "split: held copy in the kept job");
+  h.expect_kept(1, kKeptFrame, 0, "split: copy keeps its epoch");
+  h.expect_sent_total(1, "split: held copy counted in");
   h.reinject(s, f, held);
   h.reinject(s, f, resend);
   h.run(200);
@@ -75,11 +76,12 @@ void split_again_phase(Harness &h) {
   h.expect_slot_start(s, 5, 750, kHold, 0, 0, "split again: second held copy held again");
   h.expect_slot_start(s, 6, 600, kScan, 100, 50, "split again: pass 2 splits again");
   h.expect_frames(3, {two_again, resend_again}, "split again: extended drain");
-  h.expect_kept(0, false, -1, "split again: first held copy");
-  h.expect_kept(1, false, -1, "split again: second held copy");
-  h.expect_kept(2, true, 0, "split again: copy");
-  h.expect_kept(3, false, -1, "split again: second held copy held again");
-  h.expect_kept(4, true, 0, "split again: copy split again");
+  h.expect_kept(0, kKeptJob, 0, "split again: first held copy");
+  h.expect_kept(1, kKeptJob, 0, "split again: second held copy");
+  h.expect_kept(2, kKeptFrame, 0, "split again: copy");
+  h.expect_kept(3, kKeptJob, 0, "split again: second held copy held again");
+  h.expect_kept(4, kKeptFrame, 0, "split again: copy split again");
+  h.expect_sent_total(3, "split again: held copies counted in");
   h.reinject(s, f, two_again);
   h.reinject(s, f, resend_again);
   h.run(200);
@@ -105,8 +107,8 @@ void no_split_phase(Harness &h) {
   h.packet(s, f, Seg{1350, 50, 180, 104});
   h.run(400);
   h.expect_frames(0, {a, b}, "no split: gap closer's drain");
-  h.expect_kept(0, false, -1, "no split: first gap hold");
-  h.expect_kept(1, false, -1, "no split: second gap hold");
+  h.expect_kept(0, kNotKept, -1, "no split: first gap hold");
+  h.expect_kept(1, kNotKept, -1, "no split: second gap hold");
   h.reinject(s, f, a);
   h.reinject(s, f, b);
   h.run(200);
@@ -127,8 +129,9 @@ void no_split_phase(Harness &h) {
   h.run(300);
   h.timeout = 0;
   h.expect_frames(2, {c, d}, "no split: timeout drain");
-  h.expect_kept(2, false, -1, "no split: first frame of the timeout drain");
-  h.expect_kept(3, false, -1, "no split: second frame of the timeout drain");
+  h.expect_kept(2, kNotKept, -1, "no split: first frame of the timeout drain");
+  h.expect_kept(3, kNotKept, -1, "no split: second frame of the timeout drain");
+  h.expect_sent_total(0, "no split");
   h.reinject(s, f, c);
   h.reinject(s, f, d);
   h.run(200);
@@ -161,9 +164,10 @@ void plain_hold_phase(Harness &h) {
   h.run(600);
   h.expect_slot_start(s, 5, 3100, kHold, 0, 0, "plain hold: entry at next");
   h.expect_frames(4, {one, two, again}, "plain hold: held entries, then the frame");
-  h.expect_kept(4, false, -1, "plain hold: first held entry");
-  h.expect_kept(5, false, -1, "plain hold: second held entry");
-  h.expect_kept(6, false, -1, "plain hold: frame held over held bytes at next");
+  h.expect_kept(4, kNotKept, -1, "plain hold: first held entry");
+  h.expect_kept(5, kNotKept, -1, "plain hold: second held entry");
+  h.expect_kept(6, kNotKept, -1, "plain hold: frame held over held bytes at next");
+  h.expect_sent_total(0, "plain hold");
   h.reinject(s, f, one);
   h.reinject(s, f, two);
   h.reinject(s, f, again);
@@ -197,7 +201,7 @@ void read_error_phase(Harness &h) {
   h.packet(s, f, resend);
   h.run(400);
   bool sent = h.expect_frames(0, {resend}, "read error: only the copy is re-injected");
-  h.expect_kept(0, true, 0, "read error: copy");
+  h.expect_kept(0, kKeptFrame, 0, "read error: copy");
   if (h.hold_count[5] != lost + 1) h.fail("read error: one lost frame counted");
   if (h.hold_count[2] != reinjected + 1) h.fail("read error: lost frame counted as re-injected");
   if (sent) h.reinject(s, f, resend);
@@ -208,35 +212,36 @@ void read_error_phase(Harness &h) {
   h.expect_lost({}, "read error: a lost held copy is not kept");
 
   // The split frame itself lost on the last beat. Its epoch stamp of pass 1
-  // is reported, the drain ends at the held copy, and the sender's resend
-  // with the same sequence number and length carries no mark.
+  // is reported, and the held copy of its job comes back under that epoch.
+  // A MAC copy of the resend deferred behind the drain, with the same
+  // sequence number and length, is released after the held copy and carries
+  // no mark, because the loss took the mark with it.
   const unsigned t = 4, g = 0xA04;
   h.fill(t, g);
   Seg t_first{500, 100, 230, 154}, t_held{650, 50, 220, 104}, t_resend{600, 150, 225, 204};
+  Seg t_again{600, 150, 235, 204};
   t_first.epoch = t_held.epoch = 4;
   t_resend.epoch = 5;
+  t_again.epoch = 6;
   h.packet(t, g, t_first);
   h.packet(t, g, t_held);
   h.run(200);
   size_t frames = h.rij_frames.size();
   h.read_error_on(t_resend, 3);
   h.packet(t, g, t_resend);
+  h.packet(t, g, t_again);
   h.run(400);
   sent = h.expect_frames(frames, {t_held}, "lost copy: only the held copy is re-injected");
-  h.expect_kept(frames, false, -1, "lost copy: held copy");
+  h.expect_kept(frames, kKeptJob, 5, "lost copy: held copy in the kept job");
   Seg t_back = t_held;
-  t_back.epoch = 6;
+  t_back.epoch = 5;
   if (sent) h.reinject(t, g, t_back);
   h.run(200);
   h.expect_slot_start(t, 3, 650, kScan, 0, 50, "lost copy: held copy in order");
+  h.expect_slot_start(t, 4, 600, kScan, 100, 50, "lost copy: deferred MAC copy of the resend");
   if (h.msgs_of(t, kMark) != 1 || h.msgs_of(t, kDrainEnd) != 1) h.fail("lost copy: drain ends");
   h.expect_lost({5}, "lost copy: reported with the epoch of pass 1");
-  Seg t_again{600, 150, 235, 204};
-  t_again.epoch = 6;
-  h.packet(t, g, t_again);
-  h.run(100);
-  h.expect_slot_start(t, 4, 600, kScan, 100, 50, "lost copy: sender's resend scanned from next");
-  h.expect_marks(t, "--s--", "lost copy: the mark went with the drain entry");
+  h.expect_marks(t, "--s--", "lost copy: the mark went with the loss");
 
   // The held copy lost on its last beat with a packet deferred behind the
   // drain. The slot is left with no drain, so a later packet leaves at once.
@@ -251,6 +256,7 @@ void read_error_phase(Harness &h) {
   h.packet(u, k, Seg{750, 50, 255, 104});
   h.run(400);
   if (h.expect_frames(frames, {u_resend}, "lost frame: only the copy is re-injected")) h.reinject(u, k, u_resend);
+  h.expect_kept(frames, kKeptFrame, 0, "lost frame: copy");
   h.run(200);
   h.expect_slot_start(u, 3, 600, kScan, 50, 100, "lost frame: copy scanned from next");
   h.expect_slot_start(u, 4, 750, kScan, 0, 50, "lost frame: deferred packet after the copy");
@@ -277,8 +283,9 @@ void read_error_phase(Harness &h) {
   h.run(400);
   h.expect_slot_start(v, 2, 600, kScan, 0, 30, "lost tail copy: tail hold");
   sent = h.expect_frames(frames, {v_held}, "lost tail copy: only the held copy is re-injected");
+  h.expect_kept(frames, kKeptJob, 8, "lost tail copy: held copy in the kept job");
   Seg v_back = v_held;
-  v_back.epoch = 9;
+  v_back.epoch = 8;
   if (sent) h.reinject(v, w, v_back);
   h.run(200);
   h.expect_slot_start(v, 3, 630, kScan, 0, 60, "lost tail copy: held copy in order");
@@ -288,13 +295,15 @@ void read_error_phase(Harness &h) {
   if (h.hold_count[5] != lost + 4) h.fail("read errors: four lost frames counted");
   if (!h.rij_cur.empty()) h.fail("read errors: part of a frame re-injected");
   h.expect_lost({5, 8}, "read errors");
+  h.expect_sent_total(2, "read errors: held copies of kept jobs counted in, lost ones not");
 }
 
-// Kept epochs. The copy of a split resend and of a tail hold, and a copy split
-// again, carry rij_kept with the epoch stamp of the START of the pass that
-// held them. The bench plays mw_prs and a rule swap: frames of epoch 1 are
-// held, the resend is stamped 2, and frames re-injected after the swap are
-// stamped 3 unless kept.
+// Kept epochs. Every frame of a job that a kept pass pushed (pass 1 of a split
+// resend or tail hold, or a copy split again) carries rij_kept with the epoch
+// stamp of that pass's START, and each frame but the kept one pulses
+// held_sent. The bench plays mw_prs and a rule swap: frames of epoch 1 are
+// held, the resend is stamped 2, the swap follows, and a frame re-injected
+// without rij_kept is stamped 3. No epoch change is seen inside a kept job.
 void kept_phase(Harness &h) {
   h.begin_phase(2400);
   h.fail_mode = 0;
@@ -319,15 +328,28 @@ void kept_phase(Harness &h) {
   h.packet(s, f, resend);
   h.run(400);
   h.expect_frames(0, {held, resend}, "kept split");
-  h.expect_kept(0, false, -1, "kept split: held copy");
-  h.expect_kept(1, true, 2, "kept split: copy");
-  h.reinject(s, f, stamped(held, 3));
+  h.expect_kept(0, kKeptJob, 2, "kept split: held copy");
+  h.expect_kept(1, kKeptFrame, 2, "kept split: copy");
+  h.reinject(s, f, stamped(held, 2));
   h.reinject(s, f, resend);
   h.run(200);
   h.expect_slot_start(s, 4, 600, kScan, 100, 50, "kept split: copy");
   h.expect_marks(s, "--s-c", "kept split");
-  // The copy's stamp 2 against the held copy's 3
-  epoch_change(s, 4, true, "kept split: copy");
+  epoch_change(s, 3, false, "kept split: held copy");
+  epoch_change(s, 4, false, "kept split: copy");
+
+  // A gap closer's drain after the swap is not kept, so its frame is stamped 3
+  Seg later = stamped(Seg{800, 50, 315, 104}, 2);
+  h.packet(s, f, later);
+  h.run(200);
+  h.packet(s, f, stamped(Seg{750, 50, 318, 104}, 3));
+  h.run(400);
+  h.expect_frames(2, {later}, "kept split: later gap");
+  h.expect_kept(2, kNotKept, -1, "kept split: later gap");
+  h.reinject(s, f, stamped(later, 3));
+  h.run(200);
+  h.expect_slot_start(s, 7, 800, kScan, 0, 50, "kept split: later gap's frame in order");
+  epoch_change(s, 7, false, "kept split: later gap's frame");
 
   // Tail hold: next at 600, 630 to 689 held, the resend 600 to 689
   const unsigned t = 7, g = 0xA07;
@@ -338,18 +360,18 @@ void kept_phase(Harness &h) {
   h.packet(t, g, t_resend);
   h.run(400);
   h.expect_slot_start(t, 2, 600, kScan, 0, 30, "kept tail: scanned up to the held run");
-  h.expect_frames(2, {t_held, t_resend}, "kept tail");
-  h.expect_kept(2, false, -1, "kept tail: held copy");
-  h.expect_kept(3, true, 2, "kept tail: copy");
-  h.reinject(t, g, stamped(t_held, 3));
+  h.expect_frames(3, {t_held, t_resend}, "kept tail");
+  h.expect_kept(3, kKeptJob, 2, "kept tail: held copy");
+  h.expect_kept(4, kKeptFrame, 2, "kept tail: copy");
+  h.reinject(t, g, stamped(t_held, 2));
   h.reinject(t, g, t_resend);
   h.run(200);
   h.expect_slot_start(t, 4, 600, kNoscan, 0, 0, "kept tail: copy behind next");
   h.expect_marks(t, "--s-c", "kept tail");
 
   // A copy split again: 650 to 699 and 750 to 799 held, the resend 600 to 849.
-  // The second held copy is held again and comes back plain, and the copy keeps
-  // its first stamp through both passes.
+  // The second held copy is held again and comes back in the job that the
+  // copy's second pass pushes, so every frame keeps the stamp of pass 1.
   const unsigned a = 13, b = 0xA0D;
   h.fill(a, b);
   Seg one = stamped(Seg{650, 50, 340, 104}, 1), two = stamped(Seg{750, 50, 345, 104}, 1);
@@ -360,24 +382,26 @@ void kept_phase(Harness &h) {
   h.packet(a, b, a_resend);
   h.packet(a, b, stamped(Seg{850, 50, 360, 104}, 2));
   h.run(400);
-  h.expect_frames(4, {one, two, a_resend}, "kept split again: first drain");
-  h.expect_kept(4, false, -1, "kept split again: first held copy");
-  h.expect_kept(5, false, -1, "kept split again: second held copy");
-  h.expect_kept(6, true, 2, "kept split again: copy");
-  h.reinject(a, b, stamped(one, 3));
-  Seg two_again = h.reinject(a, b, stamped(two, 3));
+  h.expect_frames(5, {one, two, a_resend}, "kept split again: first drain");
+  h.expect_kept(5, kKeptJob, 2, "kept split again: first held copy");
+  h.expect_kept(6, kKeptJob, 2, "kept split again: second held copy");
+  h.expect_kept(7, kKeptFrame, 2, "kept split again: copy");
+  h.reinject(a, b, stamped(one, 2));
+  Seg two_again = h.reinject(a, b, stamped(two, 2));
   Seg resend_again = h.reinject(a, b, a_resend);
   h.run(400);
   h.expect_slot_start(a, 6, 600, kScan, 100, 50, "kept split again: pass 2 splits again");
-  h.expect_frames(7, {two_again, resend_again}, "kept split again: extended drain");
-  h.expect_kept(7, false, -1, "kept split again: second held copy held again");
-  h.expect_kept(8, true, 2, "kept split again: copy split again");
+  h.expect_frames(8, {two_again, resend_again}, "kept split again: extended drain");
+  h.expect_kept(8, kKeptJob, 2, "kept split again: second held copy held again");
+  h.expect_kept(9, kKeptFrame, 2, "kept split again: copy split again");
   h.reinject(a, b, two_again);
   h.reinject(a, b, resend_again);
   h.run(200);
   h.expect_slot_start(a, 8, 600, kScan, 200, 50, "kept split again: pass 3");
   h.expect_marks(a, "---s--b-c-", "kept split again");
+  for (size_t k = 4; k <= 9; k++) epoch_change(a, k, false, "kept split again: START " + std::to_string(k));
   h.expect_lost({}, "kept: nothing lost");
+  h.expect_sent_total(5, "kept: held copies of kept jobs counted in");
 }
 
 }  // namespace

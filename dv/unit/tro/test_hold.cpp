@@ -2032,7 +2032,7 @@ void lost_gap_phase(Harness &h) {
       h.expect_slot_start(s, first + 1, seq, kScan, 0, 100, what + ": gap closer");
       if (clean) {
         if (h.expect_frames(frames, {held}, what)) h.reinject(s, f, held);
-        h.expect_kept(frames, false, -1, what);
+        h.expect_kept(frames, kNotKept, -1, what);
         h.run(100);
         h.expect_slot_start(s, first + 2, seq + 100, kScan, 0, 600, what + ": held copy in order");
         expect_kinds(h, s, from, "01002", what);
@@ -2096,7 +2096,7 @@ void lost_middle_phase(Harness &h) {
   h.run(500);
   h.expect_slot_start(s, 7, 1300, kScan, 0, 100, "lost middle: resend in order", 0);
   if (h.expect_frames(2, {c_again}, "lost middle: the third frame's second drain")) h.reinject(s, f, c_again);
-  h.expect_kept(2, false, -1, "lost middle: a frame held again in a drain");
+  h.expect_kept(2, kNotKept, -1, "lost middle: a frame held again in a drain");
   h.run(200);
   h.packet(s, f, Seg{1500, 100, 730, 154});
   h.run(100);
@@ -2108,8 +2108,8 @@ void lost_middle_phase(Harness &h) {
   h.expect_lost({}, "lost middle");
 }
 
-// A lost frame with two packets deferred behind its drain. The queue releases
-// them, both are held beyond next, and the drain ends at the second one's END.
+// A lost frame with packets deferred behind its drain. The queue releases
+// them, they are held beyond next, and the drain ends at the last one's END.
 void lost_deferred_phase(Harness &h) {
   h.begin_phase(2600);
   h.fail_mode = 1;
@@ -2143,6 +2143,33 @@ void lost_deferred_phase(Harness &h) {
   expect_kinds(h, s, 0, "001000210002", "lost deferred");
   expect_counts(h, before, {5, 0, 0, 3, 0, 0, 0}, {3, 0, 0, 0}, "lost deferred");
   expect_lost_counts(h, before, 1, 2, "lost deferred");
+
+  // The loss can be applied while stage 3 is empty between a deferred START
+  // and its END, here of a long frame whose END comes 300 cycles later
+  before = counts_of(h);
+  size_t from = h.msgs.size();
+  Seg a2{1500, 100, 830, 154}, d3{1600, 50, 835, 104};
+  h.read_error_on(a2, 0);
+  h.packet(s, f, a2);
+  h.run(200);
+  h.packet(s, f, Seg{1400, 100, 840, 154});
+  h.send({start_rec(s, f, d3)});
+  h.run(300);
+  h.send({end_rec(s, f, d3)});
+  h.run(200);
+  if (h.rij_frames.size() != 2) h.fail("lost deferred, late END: lost frame sent on rij");
+  if (h.hold_count[3] - before.hold[3] != 1) h.fail("lost deferred, late END: one packet deferred");
+  h.expect_slot_start(s, 10, 1600, kHold, 0, 0, "lost deferred, late END: deferred packet held");
+  expect_kinds(h, s, from, "01002", "lost deferred, late END: drain ends at the deferred packet");
+  h.packet(s, f, Seg{1500, 100, 845, 154});
+  h.run(500);
+  h.expect_slot_start(s, 11, 1500, kScan, 0, 100, "lost deferred, late END: resend in order", 0);
+  if (h.expect_frames(2, {d3}, "lost deferred, late END")) h.reinject(s, f, d3);
+  h.run(200);
+  h.expect_slot_start(s, 12, 1600, kScan, 0, 50, "lost deferred, late END: held frame in order");
+  expect_kinds(h, s, from, "010021002", "lost deferred, late END");
+  expect_counts(h, before, {3, 0, 0, 2, 0, 0, 0}, {2, 0, 0, 0}, "lost deferred, late END");
+  expect_lost_counts(h, before, 1, 1, "lost deferred, late END");
   h.expect_lost({}, "lost deferred");
 }
 
@@ -2188,7 +2215,7 @@ void lost_timeout_phase(Harness &h) {
   h.run(200);
   time_out(what);
   if (h.expect_frames(0, {b}, what)) h.reinject(s, f, b);
-  h.expect_kept(0, false, -1, what);
+  h.expect_kept(0, kNotKept, -1, what);
   h.run(200);
   h.expect_slot_start(s, 3, 1300, kScan, 0, 100, what + ": second frame fails open", 1);
   expect_kinds(h, s, from, "001002", what);

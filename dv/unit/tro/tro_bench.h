@@ -31,6 +31,9 @@ constexpr int kPass = 0, kMark = 1, kDrainEnd = 2;
 constexpr unsigned kFlwHit = 0, kFlwNone = 5;
 constexpr uint64_t kHeldBase = 0x40000000ull;
 constexpr int kCredit = 288;
+// How a re-injected frame keeps its epoch: not at all, as a frame of a kept
+// job (counted in again by held_sent), or as the kept frame itself
+constexpr int kNotKept = 0, kKeptJob = 1, kKeptFrame = 2;
 
 using Bits = std::array<uint32_t, 32>;
 
@@ -135,6 +138,30 @@ unsigned rij_epoch_of(T &, long) {
   return 0;
 }
 template <typename T>
+auto sent_ports(T &d, int) -> decltype(d.held_sent_valid, d.held_sent_epoch, bool()) {
+  return true;
+}
+template <typename T>
+bool sent_ports(T &, long) {
+  return false;
+}
+template <typename T>
+auto sent_valid_of(T &d, int) -> decltype(unsigned(d.held_sent_valid)) {
+  return d.held_sent_valid;
+}
+template <typename T>
+unsigned sent_valid_of(T &, long) {
+  return 0;
+}
+template <typename T>
+auto sent_epoch_of(T &d, int) -> decltype(unsigned(d.held_sent_epoch)) {
+  return d.held_sent_epoch;
+}
+template <typename T>
+unsigned sent_epoch_of(T &, long) {
+  return 0;
+}
+template <typename T>
 auto lost_ports(T &d, int) -> decltype(d.held_lost_valid, d.held_lost_epoch, bool()) {
   return true;
 }
@@ -202,6 +229,8 @@ struct Harness {
   unsigned rij_cur_kept = 0, rij_cur_epoch = 0;
   uint64_t rij_beats = 0;
   std::vector<unsigned> lost_epochs;  // held_lost_epoch at each held_lost_valid
+  // held_sent pulses: the re-injected frame under way or just ended, and the epoch
+  std::vector<std::pair<size_t, unsigned>> sent_pulses;
   std::vector<unsigned> freed;
   // mw_vdt's decisions of held ENDs, in order, some cycles after they leave the unit
   std::deque<uint64_t> held_done_due;
@@ -458,6 +487,8 @@ struct Harness {
         }
       }
       if (lost_valid_of(d, 0)) lost_epochs.push_back(lost_epoch_of(d, 0));
+      if (sent_valid_of(d, 0))
+        sent_pulses.push_back({rij_cur.empty() ? rij_frames.size() - 1 : rij_frames.size(), sent_epoch_of(d, 0)});
       for (int i = 0; i < 8; i++) evt_count[i] += (d.evt >> i) & 1;
       for (int i = 0; i < 9; i++) hold_count[i] += (d.hold_evt >> i) & 1;
       if (d.flush_valid && d.flush_ready) flushes.push_back({unsigned(d.flush_flow), int(d.flush_kind)});
@@ -484,6 +515,7 @@ struct Harness {
     rij_kept.clear();
     rij_epoch.clear();
     lost_epochs.clear();
+    sent_pulses.clear();
     reinject_handle = handle;
   }
 
@@ -671,22 +703,39 @@ struct Harness {
     if (got != want) fail(what + ": START marks " + got + ", expected " + want);
   }
 
-  // rij_kept of a re-injected frame, and with it kept the epoch it carries.
-  // An epoch below zero is not compared.
-  void expect_kept(size_t frame, bool kept, int epoch, const std::string &what) {
-    if (!kept_ports(*dut, 0)) {
-      fail(what + ": mw_tro has no rij_kept and rij_epoch ports");
+  // rij_kept and rij_epoch of a re-injected frame, and its held_sent pulse,
+  // which only a frame of a kept job other than the kept frame gives. An epoch
+  // below zero is not compared.
+  void expect_kept(size_t frame, int how, int epoch, const std::string &what) {
+    if (!kept_ports(*dut, 0) || !sent_ports(*dut, 0)) {
+      fail(what + ": mw_tro has no rij_kept, rij_epoch, held_sent_valid and held_sent_epoch ports");
       return;
     }
     if (frame >= rij_kept.size()) {
       fail(what + ": frame " + std::to_string(frame) + " not re-injected");
       return;
     }
-    if (rij_kept[frame] != unsigned(kept) || (kept && epoch >= 0 && rij_epoch[frame] != unsigned(epoch))) {
-      char buf[200];
-      std::snprintf(buf, sizeof buf, "%s: rij_kept %u epoch %u, expected %d epoch %d", what.c_str(),
-                    rij_kept[frame], rij_epoch[frame], int(kept), epoch);
+    bool kept = how != kNotKept;
+    std::vector<unsigned> sent;
+    for (auto &p : sent_pulses)
+      if (p.first == frame) sent.push_back(p.second);
+    bool sent_ok = how == kKeptJob ? sent.size() == 1 && (epoch < 0 || sent[0] == unsigned(epoch)) : sent.empty();
+    if (rij_kept[frame] != unsigned(kept) || (kept && epoch >= 0 && rij_epoch[frame] != unsigned(epoch)) ||
+        !sent_ok) {
+      char buf[240];
+      std::snprintf(buf, sizeof buf, "%s: rij_kept %u epoch %u held_sent %zu (epoch %d), expected %d epoch %d held_sent %d",
+                    what.c_str(), rij_kept[frame], rij_epoch[frame], sent.size(), sent.empty() ? -1 : int(sent[0]),
+                    int(kept), epoch, int(how == kKeptJob));
       fail(buf);
+    }
+  }
+
+  // held_sent pulses since the phase began
+  void expect_sent_total(size_t count, const std::string &what) {
+    if (!sent_ports(*dut, 0)) {
+      fail(what + ": mw_tro has no held_sent_valid and held_sent_epoch ports");
+    } else if (sent_pulses.size() != count) {
+      fail(what + ": " + std::to_string(sent_pulses.size()) + " held_sent pulses, expected " + std::to_string(count));
     }
   }
 
