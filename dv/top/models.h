@@ -6,6 +6,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <deque>
+#include <functional>
 #include <map>
 #include <random>
 #include <set>
@@ -175,6 +176,19 @@ class Switch {
   EgressFrame current_;
 };
 
+// an address range answered with an error response while it is on
+struct ErrorWindow {
+  bool on = false;
+  uint64_t from = 0;  // byte addresses, to excluded
+  uint64_t to = 0;
+  int response = 2;   // 2 SLVERR, 3 DECERR
+  uint64_t taken = 0; // read beats or write bursts answered with it
+  bool covers(uint64_t address) const { return on && address >= from && address < to; }
+  bool overlaps(uint64_t address, int beats) const {
+    return on && address < to && address + uint64_t(beats) * 64 > from;
+  }
+};
+
 // DRAM: reorders responses across IDs, in order within an ID, fixed latency, shared data
 // bandwidth of a fraction of a beat per cycle, sparse storage that reads random data where
 // nothing was written
@@ -192,6 +206,12 @@ class Dram {
   uint64_t reads = 0, writes = 0, read_beats = 0, write_beats = 0;
   int max_outstanding = 256;
   uint64_t starved_cycles = 0;  // a read burst ready, no bandwidth token
+  // Every read beat inside read_window carries its error response and random data, as a
+  // controller returns what it read after an uncorrectable error. A write burst that touches
+  // write_window gets its error on B.
+  ErrorWindow read_window;
+  ErrorWindow write_window;
+  std::function<void(uint64_t address, int beats)> on_write;  // each AW taken
 
   struct Burst {
     uint32_t id = 0;
@@ -201,6 +221,7 @@ class Dram {
     int sent = 0;
     bool error = false;
     int response = 0;
+    std::vector<int> beat_response;
     std::vector<std::array<uint8_t, 64>> data;
   };
 
@@ -239,7 +260,7 @@ class Dram {
         b_index_ = int(i);
         top->m_axi_dram_bvalid = 1;
         top->m_axi_dram_bid = bresp_[i].id;
-        top->m_axi_dram_bresp = bresp_[i].error ? 2 : 0;
+        top->m_axi_dram_bresp = bresp_[i].response ? bresp_[i].response : bresp_[i].error ? 2 : 0;
         break;
       }
 
@@ -263,7 +284,8 @@ class Dram {
       Burst& b = reads_[size_t(r_index_)];
       top->m_axi_dram_rvalid = 1;
       top->m_axi_dram_rid = b.id;
-      top->m_axi_dram_rresp = b.response ? b.response : b.error ? 2 : 0;
+      int beat = b.beat_response.empty() ? 0 : b.beat_response[size_t(b.sent)];
+      top->m_axi_dram_rresp = beat ? beat : b.response ? b.response : b.error ? 2 : 0;
       top->m_axi_dram_rlast = b.sent + 1 == b.beats;
       for (int i = 0; i < 64; i++) set_wide_byte(top->m_axi_dram_rdata, i, b.data[size_t(b.sent)][size_t(i)]);
     }
@@ -286,6 +308,18 @@ class Dram {
       }
       check_burst("AR", b.address, b.beats, top->m_axi_dram_arsize, top->m_axi_dram_arburst);
       for (int i = 0; i < b.beats; i++) b.data.push_back(read_line((b.address >> 6) + uint64_t(i)));
+      if (read_window.overlaps(b.address, b.beats)) {
+        b.beat_response.assign(size_t(b.beats), 0);
+        for (int i = 0; i < b.beats; i++) {
+          if (!read_window.covers(b.address + uint64_t(i) * 64)) continue;
+          b.beat_response[size_t(i)] = read_window.response;
+          for (int j = 0; j < 64; j += 8) {
+            uint64_t v = garble_();
+            for (int k = 0; k < 8; k++) b.data[size_t(i)][size_t(j + k)] = uint8_t(v >> (8 * k));
+          }
+          read_window.taken++;
+        }
+      }
       reads_.push_back(b);
       reads++;
     }
@@ -296,7 +330,12 @@ class Dram {
       aw_.burst.address = top->m_axi_dram_awaddr;
       aw_.burst.beats = int(top->m_axi_dram_awlen) + 1;
       check_burst("AW", aw_.burst.address, aw_.burst.beats, top->m_axi_dram_awsize, top->m_axi_dram_awburst);
+      if (write_window.overlaps(aw_.burst.address, aw_.burst.beats)) {
+        aw_.burst.response = write_window.response;
+        write_window.taken++;
+      }
       writes++;
+      if (on_write) on_write(aw_.burst.address, aw_.burst.beats);
     }
     if (top->m_axi_dram_wvalid && top->m_axi_dram_wready) {
       tokens_ -= 1.0;
@@ -352,6 +391,7 @@ class Dram {
   std::deque<Burst> reads_;
   std::deque<Burst> bresp_;
   std::unordered_map<uint64_t, std::array<uint8_t, 64>> memory_;
+  std::mt19937_64 garble_{0x5EEDull};
   double tokens_ = 0;
   int r_index_ = -1;
   int b_index_ = -1;
