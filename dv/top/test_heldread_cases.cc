@@ -163,9 +163,13 @@ void probe_drains(Run& run, const std::string& name) {
   std::vector<Sent> closers;
   for (Flow& f : flows) closers.push_back(send(run.board, f, "the gap closer N+20..N+49", 20, digits(30, rng)));
   run.settle(0);
-  if (!run.bench.wait_for([&]() { return run.bench.counter(kTroHeld) == run.bench.counter(kTroReinj) +
-                                         run.bench.counter(kTroHeldErr); },
-                          kLeaveBound))
+  auto drained = [&]() {
+    size_t found = 0;
+    for (const tb::EgressFrame& e : run.bench.egress.frames)
+      for (const Sent& h : held) found += e.bytes == h.bytes;
+    return found >= held.size();
+  };
+  if (!run.bench.wait_for(drained, kLeaveBound))
     run.bench.failures.add(name + ": the four probe drains did not all end within " + std::to_string(kLeaveBound) +
                            " cycles, so a drain entry or a deferred queue was left taken");
   run.bench.dram.latency = 160;
@@ -184,9 +188,42 @@ void check_idle(Run& run, const std::string& name) {
   check_accounting(run.bench, name, 0);
 }
 
-int close_case(Run& run, const Args& args) {
-  check_sent_only(run.bench, run.board);
-  return finish(run.bench, args.test);
+// the model takes the frame of the flow with this sequence number as lost at its next re-injection
+void lose(Scoreboard& board, const Flow& flow, int64_t from_n) {
+  board.model().lose_held(held_cases::model_key(flow.tcp), uint32_t(int64_t(flow.n) + from_n));
+}
+
+// Every frame, scan and counter against the model, as in the other held-segment cases. The
+// verdict sum of the scoreboard is left out, because it has no term for lost frames, and
+// check_accounting stands in for it.
+int compare_with_model(Run& run, const Args& args) {
+  Bench& bench = run.bench;
+  Scoreboard& board = run.board;
+  try {
+    uint64_t start = bench.cycle();
+    while (bench.cycle() - start < 100000 && !(bench.mac.idle() && bench.egress.frames.size() >= board.passes())) {
+      bench.run(64);
+      if (bench.top()->irq) bench.service_alerts();
+    }
+    drain(bench, board, 0, true, false);
+    board.check_missing();
+    board.check_alerts();
+    std::array<uint64_t, 64> values = bench.counters();
+    const auto& expected = board.model().counters();
+    for (int i = 0; i < 64; i++)
+      if (mw::counter_modelled(i) && values[size_t(i)] != expected[size_t(i)])
+        bench.failures.add(std::string("counter ") + std::to_string(i) + " " + mw::counter_name(i) + ": expected " +
+                           std::to_string(expected[size_t(i)]) + ", read " + std::to_string(values[size_t(i)]));
+    if (board.model().held())
+      bench.failures.add("the model still holds " + std::to_string(board.model().held()) + " frames at the end");
+    run.link.check(bench, board);
+    held_cases::check_ordering_counters(bench, board);
+    held_cases::check_discontinuities(bench, board, run.log);
+    check_sent_only(bench, board);
+  } catch (const std::exception& e) {
+    bench.failures.add(std::string("stopped: ") + e.what());
+  }
+  return finish(bench, args.test);
 }
 
 // ---------------------------------------------------------------------------------------------
@@ -219,6 +256,7 @@ int test_held_read_err(const Args& args) {
       run.settle(300);
       held_bytes.push_back(digits(60, rng));
       send(board, f, "N+50..N+109", 50, held_bytes.back());
+      lose(board, f, 50);
       run.settle(300);
       expected.back().push_back(send(board, f, "the gap closer N+20..N+49", 20, digits(30, rng)));
       run.settle(3000);
@@ -272,7 +310,7 @@ int test_held_read_err(const Args& args) {
   } catch (const std::exception& e) {
     run.bench.failures.add(std::string("stopped: ") + e.what());
   }
-  return close_case(run, args);
+  return compare_with_model(run, args);
 }
 
 // ---------------------------------------------------------------------------------------------
@@ -303,6 +341,7 @@ int test_held_write_err(const Args& args) {
       };
       std::string lost = digits(60, rng);
       send(board, f, "N+50..N+109", 50, lost);
+      lose(board, f, 50);
       run.settle(300);
       dram.on_write = nullptr;
       dram.write_window.on = false;
@@ -337,7 +376,7 @@ int test_held_write_err(const Args& args) {
   } catch (const std::exception& e) {
     run.bench.failures.add(std::string("stopped: ") + e.what());
   }
-  return close_case(run, args);
+  return compare_with_model(run, args);
 }
 
 // ---------------------------------------------------------------------------------------------
@@ -375,6 +414,7 @@ int test_split_copy_lost(const Args& args) {
       dram.on_write = nullptr;
     };
     std::string resend = digits(50, rng) + held + digits(50, rng);
+    lose(board, p, 0);
     send(board, p, "the resend N..N+149", 0, resend);
     run.settle(4000);
     dram.on_write = nullptr;
@@ -396,7 +436,9 @@ int test_split_copy_lost(const Args& args) {
     run.bench.program(run.image.writes, int((status >> 2) & 1) ^ 1);
     uint64_t swaps = run.bench.counter(kCsrSwap), refused = run.bench.counter(kCsrSwapRefused);
     run.bench.write(tb::reg::kControl, 1);
-    if (!run.bench.wait_for([&]() { return (run.bench.read(tb::reg::kStatus) & 2) == 0; }, kLeaveBound))
+    uint64_t asked = run.bench.cycle();
+    while ((run.bench.read(tb::reg::kStatus) & 2) && run.bench.cycle() - asked < kLeaveBound) run.bench.run(32);
+    if (run.bench.read(tb::reg::kStatus) & 2)
       run.bench.failures.add(p.name + ": SWAP_PENDING did not clear within " + std::to_string(kLeaveBound) +
                              " cycles of a swap requested after the copy was lost");
     if (run.bench.counter(kCsrSwap) != swaps + 1 || run.bench.counter(kCsrSwapRefused) != refused)
@@ -420,7 +462,7 @@ int test_split_copy_lost(const Args& args) {
   } catch (const std::exception& e) {
     run.bench.failures.add(std::string("stopped: ") + e.what());
   }
-  return close_case(run, args);
+  return compare_with_model(run, args);
 }
 
 // returns -1 for a test name that is not one of these

@@ -578,6 +578,22 @@ test-top-ho-mask: top-build
 test-top-dir-error: top-build
 	@$(TOP_RUN) --test dir-error --seed 84 || { echo "FAIL test-top-dir-error"; exit 1; }
 
+# Held frames lost to DRAM error responses: SLVERR on every re-injection read of five flows'
+# held frames, then their resends and normal drains; an error B response on a hold move; a
+# split resend whose copy's read fails, then a swap (dv/top/test_heldread_cases.cc)
+TOP_TESTS += test-top-held-read-err test-top-held-write-err test-top-split-copy-lost
+.PHONY: test-top-held-read-err test-top-held-write-err test-top-split-copy-lost
+$(TOP_BIN): dv/top/test_heldread_cases.cc
+
+test-top-held-read-err: top-build
+	@$(TOP_FLOW_RUN) --test held-read-err --seed 101 || { echo "FAIL test-top-held-read-err"; exit 1; }
+
+test-top-held-write-err: top-build
+	@$(TOP_FLOW_RUN) --test held-write-err --seed 102 --ready 0.8 || { echo "FAIL test-top-held-write-err"; exit 1; }
+
+test-top-split-copy-lost: top-build
+	@$(TOP_FLOW_RUN) --test split-copy-lost --seed 103 --ready 0.8 || { echo "FAIL test-top-split-copy-lost"; exit 1; }
+
 # Copies of held bytes beyond next (group 2 open, then closed) and while the drain waits, the
 # tail hold of a resend that ends in held bytes, and the mirror and drop verdicts of pass 1 of
 # a split resend carried to its copy (dv/top/test_heldcopy_cases.cc)
@@ -597,19 +613,3 @@ test-top-tail-hold: top-build
 
 test-top-split-carry: top-build
 	@$(TOP_FLOW_RUN) --test split-carry --seed 94 --ready 0.8 || { echo "FAIL test-top-split-carry"; exit 1; }
-
-# Held frames lost to DRAM error responses: SLVERR on every re-injection read of five flows'
-# held frames, then their resends and normal drains; an error B response on a hold move; a
-# split resend whose copy's read fails, then a swap (dv/top/test_heldread_cases.cc)
-TOP_TESTS += test-top-held-read-err test-top-held-write-err test-top-split-copy-lost
-.PHONY: test-top-held-read-err test-top-held-write-err test-top-split-copy-lost
-$(TOP_BIN): dv/top/test_heldread_cases.cc
-
-test-top-held-read-err: top-build
-	@$(TOP_FLOW_RUN) --test held-read-err --seed 101 || { echo "FAIL test-top-held-read-err"; exit 1; }
-
-test-top-held-write-err: top-build
-	@$(TOP_FLOW_RUN) --test held-write-err --seed 102 --ready 0.8 || { echo "FAIL test-top-held-write-err"; exit 1; }
-
-test-top-split-copy-lost: top-build
-	@$(TOP_FLOW_RUN) --test split-copy-lost --seed 103 --ready 0.8 || { echo "FAIL test-top-split-copy-lost"; exit 1; }
