@@ -2,7 +2,6 @@
 
 namespace heldread_cases {
 
-using flow_tests::random_flow;
 using heldcopy_cases::digits;
 using heldcopy_cases::expect_egress;
 using heldcopy_cases::Flow;
@@ -120,9 +119,9 @@ std::vector<std::string> labels(const Flow& flow, const std::vector<Sent>& frame
   return text;
 }
 
-// Frames still held once idle are TRO_HELD - TRO_REINJ - TRO_HELD_ERR, and every frame that
-// PRS_FRAME counts has one verdict unless it is held or lost.
-void check_accounting(Bench& bench, const std::string& name, uint64_t held_left) {
+// Frames still held once idle are TRO_HELD - TRO_REINJ - TRO_HELD_ERR, none in these cases, and
+// every frame that PRS_FRAME counts has one verdict unless it is held or lost.
+void check_accounting(Bench& bench, const std::string& name) {
   std::array<uint64_t, 64> v = bench.counters();
   uint64_t verdicts = 0;
   for (int i : kVerdicts) verdicts += v[size_t(i)];
@@ -134,9 +133,8 @@ void check_accounting(Bench& bench, const std::string& name, uint64_t held_left)
     return;
   }
   uint64_t held = v[kTroHeld] - v[kTroReinj] - v[kTroHeldErr];
-  if (held != held_left)
-    bench.failures.add(name + ": " + std::to_string(held) + " frames still held once idle, expected " +
-                       std::to_string(held_left) + text);
+  if (held)
+    bench.failures.add(name + ": " + std::to_string(held) + " frames still held once idle, expected none" + text);
   if (v[kPrsFrame] != verdicts + held + v[kTroHeldErr])
     bench.failures.add(name + ": PRS_FRAME is not the verdicts plus the frames held and lost" + text);
   if (v[kVdtPass] != bench.egress.frames.size())
@@ -185,7 +183,7 @@ void check_idle(Run& run, const std::string& name) {
   run.bench.run(3000);
   if (!run.bench.mac.idle()) run.bench.failures.add(name + ": frames still wait at s_axis at the end");
   if (run.bench.egress.in_frame()) run.bench.failures.add(name + ": a frame is half-way out of m_axis at the end");
-  check_accounting(run.bench, name, 0);
+  check_accounting(run.bench, name);
 }
 
 // the model takes the frame of the flow with this sequence number as lost at its next re-injection
@@ -304,7 +302,7 @@ int test_held_read_err(const Args& args) {
     counts.expect(run.bench, name,
                   {{kTroHeldErr, 5}, {kTroHeld, 6}, {kTroReinj, 1}, {kTroDrain, 6}, {kMemReadErr, 5},
                    {kMemWriteErr, 0}, {kVdtPass, 25}, {kPrsFrame, 30}, {kTroRetrans, 0}});
-    check_accounting(run.bench, name, 0);
+    check_accounting(run.bench, name);
     probe_drains(run, name);
     check_idle(run, name);
   } catch (const std::exception& e) {
@@ -369,7 +367,7 @@ int test_held_write_err(const Args& args) {
       counts.expect(run.bench, f.name,
                     {{kTroHeldErr, 1}, {kMemWriteErr, 1}, {kMemReadErr, 0}, {kTroHeld, 3}, {kTroReinj, 2},
                      {kTroDrain, 2}, {kVdtPass, 6}, {kPrsFrame, 7}});
-      check_accounting(run.bench, f.name, 0);
+      check_accounting(run.bench, f.name);
     }
     probe_drains(run, "hold moves with write errors");
     check_idle(run, "hold moves with write errors");
@@ -456,7 +454,7 @@ int test_split_copy_lost(const Args& args) {
     counts.expect(run.bench, p.name,
                   {{kTroHeldErr, 1}, {kTroHeld, 2}, {kTroReinj, 1}, {kTroDrain, 1}, {kMemReadErr, 1}, {kVdtPass, 4},
                    {kPrsFrame, 5}});
-    check_accounting(run.bench, p.name, 0);
+    check_accounting(run.bench, p.name);
     probe_drains(run, p.name);
     check_idle(run, p.name);
   } catch (const std::exception& e) {
