@@ -14,14 +14,14 @@ constexpr uint64_t kLeaveBound = 20000;
 constexpr int kSlverr = 2, kDecerr = 3;
 
 constexpr int kPrsFrame = 0, kTroRetrans = 19, kVdtPass = 38, kMemReadErr = 52, kMemWriteErr = 53, kTroHeld = 55;
-constexpr int kTroReinj = 57, kTroDrain = 59, kTroHeldErr = 60, kCsrSwap = 88, kCsrSwapRefused = 89;
+constexpr int kTroReinj = 57, kTroDefer = 58, kTroDrain = 59, kTroHeldErr = 60, kCsrSwap = 88, kCsrSwapRefused = 89;
 constexpr int kVerdicts[] = {38, 39, 40, 41, 42, 43, 54};
 const std::map<int, const char*> kNames = {
     {kPrsFrame, "PRS_FRAME"},       {kTroRetrans, "TRO_RETRANS"}, {kVdtPass, "VDT_PASS"},
     {39, "VDT_DROP_RULE"},          {40, "VDT_DROP_BLOCKED"},     {41, "VDT_DROP_FRAME"},
     {42, "VDT_DROP_PARSE"},         {43, "VDT_DROP_FAIL"},        {54, "VDT_DROP_TCP"},
     {kMemReadErr, "MEM_READ_ERR"},  {kMemWriteErr, "MEM_WRITE_ERR"}, {kTroHeld, "TRO_HELD"},
-    {kTroReinj, "TRO_REINJ"},       {kTroDrain, "TRO_DRAIN"},     {kTroHeldErr, "TRO_HELD_ERR"},
+    {kTroReinj, "TRO_REINJ"},       {kTroDefer, "TRO_DEFER"},     {kTroDrain, "TRO_DRAIN"},     {kTroHeldErr, "TRO_HELD_ERR"},
     {kCsrSwap, "CSR_SWAP"},         {kCsrSwapRefused, "CSR_SWAP_REFUSED"}};
 
 // one header rule of group 2 for TCP to port 1002 and no content rule
@@ -378,85 +378,135 @@ int test_held_write_err(const Args& args) {
 }
 
 // ---------------------------------------------------------------------------------------------
-// A split resend whose copy is lost. Next is N and N+50 to N+99 is held when the resend N to
-// N+149 arrives with the held copy's bytes. Pass 1 scans N to N+49 and holds the frame, whose
-// move we watch so that only the copy's re-injection read comes back with SLVERR. The held copy
-// passes, the copy is lost, and the sender's next copy of the resend passes from N+100. A swap
-// requested afterwards must complete, because the lost copy no longer counts under its epoch.
-// A frame after the swap passes under the new bank.
+// STARTs on the mw_ver to mw_rul link that carry ST_TRO_COPY, by flow and sequence number
+class CopyMarks {
+ public:
+  static constexpr int kStTroCopy = 788;
+
+  CopyMarks() {
+    inner_ = tb::link_listener;
+    tb::link_listener = [this](const tb::LinkTransfer& t) {
+      if (inner_) inner_(t);
+      if (t.record && t.type == tb::link::kRecStart && t.field(tb::link::kStFlowPkt, 1) && t.field(kStTroCopy, 1))
+        marks_.push_back({tb::link_key(t), uint32_t(t.field(tb::link::kStTcpSeq, 32))});
+    };
+  }
+  ~CopyMarks() { tb::link_listener = inner_; }
+
+  size_t count(const Flow& flow, int64_t from_n) const {
+    mw::FlowKey key = held_cases::model_key(flow.tcp);
+    uint32_t seq = uint32_t(int64_t(flow.n) + from_n);
+    return size_t(std::count_if(marks_.begin(), marks_.end(), [&](const auto& m) { return m.first == key && m.second == seq; }));
+  }
+
+ private:
+  std::vector<std::pair<mw::FlowKey, uint32_t>> marks_;
+  std::function<void(const tb::LinkTransfer&)> inner_;
+};
+
+// A split resend whose copy is lost, on two flows. Next is N and N+50 to N+99 is held when the
+// resend N to N+149 arrives with the held copy's bytes. Pass 1 scans N to N+49 and holds the
+// frame, whose move we watch so that only the copy's re-injection read comes back with SLVERR.
+// The held copy passes and the copy is lost. The sender's next copy of the resend passes from
+// N+100, sent once the drain has ended on the first flow and right behind the resend on the
+// second, where it waits in the deferred queue and must not take the lost copy's ST_TRO_COPY.
+// A swap requested afterwards must complete, because the lost copies no longer count under
+// their epoch, and a frame of each flow after the swap passes under the new bank.
 int test_split_copy_lost(const Args& args) {
   Run run(args, 0);
+  CopyMarks marks;
   std::mt19937_64& rng = run.bench.rng;
   Scoreboard& board = run.board;
   tb::Dram& dram = run.bench.dram;
   tb::DramLayout layout;
+  std::vector<Flow> flows;
+  std::vector<std::vector<Sent>> expected;
   try {
     if (!run.start(args, header_rule())) return finish(run.bench, args.test);
     run.bench.egress.ready_probability = args.ready;
-    Counts counts;
-    counts.take(run.bench);
-    Flow p(rng, "lost split copy", 20);
-    std::vector<Sent> expected = {send(board, p, "N-20..N-1", -20, digits(20, rng))};
-    run.settle(300);
-    std::string held = digits(50, rng);
-    expected.push_back(send(board, p, "the held copy N+50..N+99", 50, held));
-    run.settle(2000);
+    Counts total;
+    total.take(run.bench);
+    for (bool deferred : {false, true}) {
+      Counts counts;
+      counts.take(run.bench);
+      flows.emplace_back(rng, deferred ? "lost split copy, next copy deferred" : "lost split copy", 20);
+      Flow& p = flows.back();
+      expected.push_back({send(board, p, "N-20..N-1", -20, digits(20, rng))});
+      run.settle(300);
+      std::string held = digits(50, rng);
+      expected.back().push_back(send(board, p, "the held copy N+50..N+99", 50, held));
+      run.settle(2000);
 
-    // the read window covers the slot that the resend's move writes
-    dram.on_write = [&](uint64_t address, int beats) {
-      if (address < layout.held || address >= layout.held + kSlots * kSlotBytes) return;
-      dram.read_window.on = true;
-      dram.read_window.from = address;
-      dram.read_window.to = address + uint64_t(beats) * 64;
-      dram.read_window.response = kSlverr;
+      // the read window covers the slot that the resend's move writes
+      dram.read_window = tb::ErrorWindow();
+      dram.on_write = [&](uint64_t address, int beats) {
+        if (address < layout.held || address >= layout.held + kSlots * kSlotBytes) return;
+        dram.read_window.on = true;
+        dram.read_window.from = address;
+        dram.read_window.to = address + uint64_t(beats) * 64;
+        dram.read_window.response = kSlverr;
+        dram.on_write = nullptr;
+      };
+      std::string resend = digits(50, rng) + held + digits(50, rng);
+      lose(board, p, 0);
+      send(board, p, "the resend N..N+149", 0, resend);
+      Sent again;
+      if (deferred) again = send(board, p, "the second resend N..N+149", 0, resend);
+      run.settle(4000);
       dram.on_write = nullptr;
-    };
-    std::string resend = digits(50, rng) + held + digits(50, rng);
-    lose(board, p, 0);
-    send(board, p, "the resend N..N+149", 0, resend);
-    run.settle(4000);
-    dram.on_write = nullptr;
-    dram.read_window.on = false;
-    if (dram.read_window.taken == 0)
-      run.bench.failures.add("setup: no re-injection read of the resend's slot came back with SLVERR");
-    counts.expect(run.bench, p.name + ", after the drain",
-                  {{kTroHeldErr, 1}, {kTroHeld, 2}, {kTroReinj, 1}, {kTroDrain, 1}, {kMemReadErr, 1}, {kVdtPass, 2}});
-
-    // the sender's next copy of the resend, byte for byte
-    Sent again = send(board, p, "the second resend N..N+149", 0, resend);
-    expected.push_back(again);
-    run.settle(3000);
-    check_left_within(run.bench, p, again, kLeaveBound);
+      dram.read_window.on = false;
+      if (dram.read_window.taken == 0)
+        run.bench.failures.add("setup: " + p.name + ": no re-injection read of the resend's slot came back with SLVERR");
+      if (deferred && run.bench.counters()[kTroDefer] == counts.before[kTroDefer])
+        run.bench.failures.add("setup: " + p.name + ": the second resend was not deferred behind the drain");
+      if (!deferred) {
+        counts.expect(run.bench, p.name + ", after the drain",
+                      {{kTroHeldErr, 1}, {kTroHeld, 2}, {kTroReinj, 1}, {kTroDrain, 1}, {kMemReadErr, 1}, {kVdtPass, 2}});
+        again = send(board, p, "the second resend N..N+149", 0, resend);
+        run.settle(3000);
+      }
+      expected.back().push_back(again);
+      check_left_within(run.bench, p, again, kLeaveBound);
+      if (marks.count(p, 0))
+        run.bench.failures.add(p.name + ": " + std::to_string(marks.count(p, 0)) +
+                               " STARTs at N carried ST_TRO_COPY, and the only copy was lost");
+      counts.expect(run.bench, p.name,
+                    {{kTroHeldErr, 1}, {kTroHeld, 2}, {kTroReinj, 1}, {kTroDrain, 1}, {kMemReadErr, 1}, {kVdtPass, 3},
+                     {kPrsFrame, 4}});
+    }
 
     // a swap to the same rules in the other bank
     uint32_t status = run.bench.read(tb::reg::kStatus);
-    if (status & 2) run.bench.failures.add(p.name + ": SWAP_PENDING is set before the swap");
+    if (status & 2) run.bench.failures.add("lost split copies: SWAP_PENDING is set before the swap");
     run.bench.program(run.image.writes, int((status >> 2) & 1) ^ 1);
     uint64_t swaps = run.bench.counter(kCsrSwap), refused = run.bench.counter(kCsrSwapRefused);
     run.bench.write(tb::reg::kControl, 1);
     uint64_t asked = run.bench.cycle();
     while ((run.bench.read(tb::reg::kStatus) & 2) && run.bench.cycle() - asked < kLeaveBound) run.bench.run(32);
     if (run.bench.read(tb::reg::kStatus) & 2)
-      run.bench.failures.add(p.name + ": SWAP_PENDING did not clear within " + std::to_string(kLeaveBound) +
-                             " cycles of a swap requested after the copy was lost");
+      run.bench.failures.add("lost split copies: SWAP_PENDING did not clear within " + std::to_string(kLeaveBound) +
+                             " cycles of a swap requested after the copies were lost");
     if (run.bench.counter(kCsrSwap) != swaps + 1 || run.bench.counter(kCsrSwapRefused) != refused)
-      run.bench.failures.add(p.name + ": CSR_SWAP counted " + std::to_string(run.bench.counter(kCsrSwap) - swaps) +
+      run.bench.failures.add("lost split copies: CSR_SWAP counted " + std::to_string(run.bench.counter(kCsrSwap) - swaps) +
                              " and CSR_SWAP_REFUSED " + std::to_string(run.bench.counter(kCsrSwapRefused) - refused) +
                              ", expected 1 and 0");
-    if ((run.bench.read(tb::reg::kEpoch) & 0xFF) != 1) run.bench.failures.add(p.name + ": EPOCH is not 1 after the swap");
+    if ((run.bench.read(tb::reg::kEpoch) & 0xFF) != 1)
+      run.bench.failures.add("lost split copies: EPOCH is not 1 after the swap");
     run.bench.write(tb::reg::kIrqStatus, 4);
 
-    Sent next = send(board, p, "N+150..N+249", 150, digits(100, rng));
-    expected.push_back(next);
-    run.settle(3000);
-    check_left_within(run.bench, p, next, kLeaveBound);
-    expect_egress(run.bench, p, labels(p, expected));
-    counts.expect(run.bench, p.name,
-                  {{kTroHeldErr, 1}, {kTroHeld, 2}, {kTroReinj, 1}, {kTroDrain, 1}, {kMemReadErr, 1}, {kVdtPass, 4},
-                   {kPrsFrame, 5}});
-    check_accounting(run.bench, p.name);
-    probe_drains(run, p.name);
-    check_idle(run, p.name);
+    for (size_t k = 0; k < flows.size(); k++) {
+      Sent next = send(board, flows[k], "N+150..N+249", 150, digits(100, rng));
+      expected[k].push_back(next);
+      run.settle(3000);
+      check_left_within(run.bench, flows[k], next, kLeaveBound);
+      expect_egress(run.bench, flows[k], labels(flows[k], expected[k]));
+    }
+    total.expect(run.bench, "lost split copies",
+                 {{kTroHeldErr, 2}, {kTroHeld, 4}, {kTroReinj, 2}, {kTroDrain, 2}, {kMemReadErr, 2}, {kVdtPass, 8},
+                  {kPrsFrame, 10}});
+    check_accounting(run.bench, "lost split copies");
+    probe_drains(run, "lost split copies");
+    check_idle(run, "lost split copies");
   } catch (const std::exception& e) {
     run.bench.failures.add(std::string("stopped: ") + e.what());
   }
