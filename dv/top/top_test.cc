@@ -1192,6 +1192,8 @@ int test_false(const Args& args) {
 #include "test_verdict_cases.cc"
 #include "test_heldcopy_cases.cc"
 
+#include "test_heldread_cases.cc"
+
 }  // namespace
 
 int content_test(int argc, char** argv);  // test_content.cc
@@ -1229,6 +1231,7 @@ int main(int argc, char** argv) {
     if (int result = held_cases::run(args); result >= 0) return result;
     if (int result = hazard_cases::run(args); result >= 0) return result;
     if (int result = verdict_cases::run(args); result >= 0) return result;
+    if (int result = heldread_cases::run(args); result >= 0) return result;
     if (int result = heldcopy_cases::run(args); result >= 0) return result;
     if (args.test == "smoke" || args.test == "corner" || args.test == "mix" || args.test == "ring") return test_pcap(args);
     if (args.test == "linerate") return test_linerate(args);
