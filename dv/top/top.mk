@@ -597,3 +597,13 @@ test-top-tail-hold: top-build
 
 test-top-split-carry: top-build
 	@$(TOP_FLOW_RUN) --test split-carry --seed 94 --ready 0.8 || { echo "FAIL test-top-split-carry"; exit 1; }
+
+# split resends and a tail hold whose drain comes back after a rule swap, in both directions
+# (dv/top/test_splitswap_cases.cc)
+TOP_TESTS += test-top-split-swap
+.PHONY: test-top-split-swap
+$(TOP_BIN): dv/top/test_splitswap_cases.cc
+$(TOP_SMALL_BIN): dv/top/test_splitswap_cases.cc
+
+test-top-split-swap: top-build
+	@$(TOP_FLOW_RUN) --test split-swap --seed 95 --ready 0.8 || { echo "FAIL test-top-split-swap"; exit 1; }

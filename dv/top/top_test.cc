@@ -1191,6 +1191,7 @@ int test_false(const Args& args) {
 #include "test_hazard_cases.cc"
 #include "test_verdict_cases.cc"
 #include "test_heldcopy_cases.cc"
+#include "test_splitswap_cases.cc"
 
 }  // namespace
 
@@ -1230,6 +1231,7 @@ int main(int argc, char** argv) {
     if (int result = hazard_cases::run(args); result >= 0) return result;
     if (int result = verdict_cases::run(args); result >= 0) return result;
     if (int result = heldcopy_cases::run(args); result >= 0) return result;
+    if (int result = splitswap_cases::run(args); result >= 0) return result;
     if (args.test == "smoke" || args.test == "corner" || args.test == "mix" || args.test == "ring") return test_pcap(args);
     if (args.test == "linerate") return test_linerate(args);
     if (args.test == "latency") return test_latency(args);
