@@ -63,28 +63,20 @@ mw::RuleSet bank_rules(bool bank_b) {
 }
 
 // Rule versions for the model, one per epoch. A frame from the MAC takes the epoch current at
-// its arrival, the copy of a split resend or tail hold the epoch of its first pass, and a
-// simply held frame the epoch current at its re-injection, which each case sets before the
-// frame that starts the drain.
+// its arrival, and a simply held frame the epoch current at its re-injection, which each case
+// sets before the frame that starts the drain. The model itself keeps the version of the first
+// pass for the copy of a split resend or tail hold.
 struct Versions {
   std::vector<mw::RuleSet> banks;
   uint32_t arrival = 0;
   uint32_t reinjection = 0;
-  std::set<std::vector<uint8_t>> kept;
-  std::map<std::vector<uint8_t>, uint32_t> first_pass;
   const std::vector<uint8_t>* arriving = nullptr;
 
   void attach(mw::Model& model) {
     model.use_version(banks[0], 0);
-    model.on_decide([this, &model](const uint8_t* frame, size_t length) {
-      std::vector<uint8_t> bytes(frame, frame + length);
-      uint32_t epoch = reinjection;
-      if (arriving && frame == arriving->data()) {
-        epoch = arrival;
-        first_pass[bytes] = arrival;
-      } else if (kept.count(bytes) && first_pass.count(bytes)) {
-        epoch = first_pass[bytes];
-      }
+    model.on_decide([this, &model](const uint8_t* frame, size_t) {
+      if (model.deciding_kept()) return;
+      uint32_t epoch = arriving && frame == arriving->data() ? arrival : reinjection;
       model.use_version(banks[epoch & 1], epoch);
     });
   }
@@ -197,10 +189,13 @@ struct Case {
     versions.reinjection = epoch + 1;
     std::vector<uint8_t> frame = segment(f.tcp, f.n, payload);
     f.frames.push_back({label, frame});
-    versions.kept.insert(frame);
     versions.arriving = &frame;
-    run.board.send(frame);
+    uint64_t id = run.board.send(frame);
     versions.arriving = nullptr;
+    const mw::Outcome& out = run.board.outcome(id);
+    if (!out.kept || out.epoch != epoch)
+      bench.failures.add("setup: " + f.name + ": the model decides the resend " + (out.kept ? "kept" : "not kept") +
+                         " under epoch " + std::to_string(out.epoch) + ", expected kept under " + std::to_string(epoch));
     if (!bench.wait_for([&]() { return bench.mac.idle(); }, 20000)) bench.failures.add(f.name + ": the resend was not taken");
     bench.write(tb::reg::kControl, 1);
     epoch++;
