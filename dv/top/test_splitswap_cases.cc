@@ -92,6 +92,7 @@ class StampLog {
     bool split = false;
     bool copy = false;
     uint32_t epoch = 0;
+    bool epoch_change = false;
   };
 
   StampLog() {
@@ -101,7 +102,8 @@ class StampLog {
       if (!t.record || t.type != tb::link::kRecStart || !t.field(tb::link::kStFlowPkt, 1)) return;
       starts.push_back(Start{tb::link_key(t), uint32_t(t.field(tb::link::kStTcpSeq, 32)),
                              t.field(tb::link::kStReinj, 1) != 0, t.field(tb::link::kStTroSplit, 1) != 0,
-                             t.field(kStTroCopy, 1) != 0, uint32_t(t.field(tb::link::kStEpoch, 8))});
+                             t.field(kStTroCopy, 1) != 0, uint32_t(t.field(tb::link::kStEpoch, 8)),
+                             t.field(tb::link::kStEpochChg, 1) != 0});
     };
   }
   ~StampLog() { tb::link_listener = inner_; }
@@ -180,13 +182,14 @@ struct Case {
     return frame;
   }
 
-  // The resend that starts the drain, then the swap once its last beat has been taken. The
-  // re-injection reads wait 2,000 cycles, so every frame of the drain comes back after the
-  // swap. SWAP_PENDING must stay set until the resend has left m_axis.
-  std::vector<uint8_t> resend_and_swap(Flow& f, const std::string& label, const std::string& payload) {
-    Bench& bench = run.bench;
-    bench.dram.latency = 2000;
+  // From here on the re-injection reads wait 2,000 cycles, so the drains that the next frames
+  // start come back after the swap.
+  void slow_reads() {
+    run.bench.dram.latency = 2000;
     versions.reinjection = epoch + 1;
+  }
+
+  std::vector<uint8_t> resend(Flow& f, const std::string& label, const std::string& payload) {
     std::vector<uint8_t> frame = segment(f.tcp, f.n, payload);
     f.frames.push_back({label, frame});
     versions.arriving = &frame;
@@ -194,14 +197,23 @@ struct Case {
     versions.arriving = nullptr;
     const mw::Outcome& out = run.board.outcome(id);
     if (!out.kept || out.epoch != epoch)
-      bench.failures.add("setup: " + f.name + ": the model decides the resend " + (out.kept ? "kept" : "not kept") +
-                         " under epoch " + std::to_string(out.epoch) + ", expected kept under " + std::to_string(epoch));
+      run.bench.failures.add("setup: " + f.name + ": the model decides the resend " + (out.kept ? "kept" : "not kept") +
+                             " under epoch " + std::to_string(out.epoch) + ", expected kept under " +
+                             std::to_string(epoch));
+    return frame;
+  }
+
+  // The swap once the resend's last beat has been taken. SWAP_PENDING must stay set until the
+  // resend has left m_axis.
+  void swap(const Flow& f, const std::vector<uint8_t>& frame) {
+    Bench& bench = run.bench;
     if (!bench.wait_for([&]() { return bench.mac.idle(); }, 20000)) bench.failures.add(f.name + ": the resend was not taken");
     bench.write(tb::reg::kControl, 1);
     epoch++;
     versions.arrival = epoch;
     uint32_t now = bench.read(tb::reg::kEpoch) & 0xFF;
-    if (now != epoch) bench.failures.add(f.name + ": EPOCH reads " + std::to_string(now) + " after the swap, expected " + std::to_string(epoch));
+    if (now != epoch)
+      bench.failures.add(f.name + ": EPOCH reads " + std::to_string(now) + " after the swap, expected " + std::to_string(epoch));
 
     uint64_t start = bench.cycle();
     uint32_t status = bench.read(tb::reg::kStatus);
@@ -227,49 +239,63 @@ struct Case {
     if (((bench.read(tb::reg::kStatus) & kActiveBank) != 0) != bool(epoch & 1))
       bench.failures.add(f.name + ": ACTIVE_BANK does not follow EPOCH");
 
-    // the reads stay slow until the copy has left, whenever the swap drained
+    // the reads stay slow until the resend has left, however early the swap drained
     if (!bench.wait_for([&]() { return left() != nullptr; }, 100000))
       bench.failures.add(f.name + ": the resend did not leave m_axis within 100,000 cycles of the swap");
     bench.dram.latency = 160;
-    return frame;
   }
 
-  // The stamps of pass 1, of the held segment re-injected ahead of the copy, and of the copy.
-  // Pass 1 must show the old epoch, or the swap came too early for the case.
-  void expect_stamps(const Flow& f, uint32_t held_seq) {
+  // Pass 1 must show the old epoch, or the swap came too early for the case. The held segment
+  // ranked ahead of the copy and the copy itself belong to pass 1's drain job, so they keep
+  // its stamp and carry no ST_EPOCH_CHG.
+  void expect_kept_stamps(const Flow& f, uint32_t held_seq) {
     Bench& bench = run.bench;
     mw::FlowKey key = model_key(f.tcp);
     const StampLog::Start* pass = stamps.find(key, f.n, false);
-    const StampLog::Start* held = stamps.find(key, held_seq, true);
-    const StampLog::Start* copy = stamps.find(key, f.n, true);
-    uint32_t old_epoch = (epoch - 1) & 0xFF, new_epoch = epoch & 0xFF;
+    uint32_t old_epoch = (epoch - 1) & 0xFF;
     if (!pass || !pass->split) {
       bench.failures.add("setup: " + f.name + ": pass 1 of the resend did not cross the link as a split pass");
     } else if (pass->epoch != old_epoch) {
       bench.failures.add("setup: " + f.name + ": pass 1 is stamped epoch " + std::to_string(pass->epoch) + ", expected " +
                          std::to_string(old_epoch));
     }
-    if (!held) bench.failures.add(f.name + ": the held segment was not re-injected");
-    else if (held->epoch != new_epoch)
-      bench.failures.add(f.name + ": the held segment re-injected after the swap is stamped epoch " +
-                         std::to_string(held->epoch) + ", expected " + std::to_string(new_epoch));
-    if (!copy || !copy->copy) {
-      bench.failures.add(f.name + ": the copy of the resend did not cross the link with ST_TRO_COPY");
-    } else if (copy->epoch != old_epoch) {
-      bench.failures.add(f.name + ": the copy of the resend is stamped epoch " + std::to_string(copy->epoch) +
-                         ", expected " + std::to_string(old_epoch) + " from its pass 1");
-    }
+    auto check = [&](const StampLog::Start* s, const std::string& what, bool copy) {
+      if (!s) {
+        bench.failures.add(f.name + ": " + what + " was not re-injected");
+        return;
+      }
+      if (s->copy != copy)
+        bench.failures.add(f.name + ": " + what + " carries ST_TRO_COPY " + std::to_string(int(s->copy)));
+      if (s->epoch != old_epoch || s->epoch_change)
+        bench.failures.add(f.name + ": " + what + " is stamped epoch " + std::to_string(s->epoch) + " with ST_EPOCH_CHG " +
+                           std::to_string(int(s->epoch_change)) + ", expected epoch " + std::to_string(old_epoch) +
+                           " of pass 1 and no change");
+    };
+    check(stamps.find(key, held_seq, true), "the held segment", false);
+    check(stamps.find(key, f.n, true), "the copy of the resend", true);
+  }
+
+  // a held segment of a drain that no kept pass started, re-injected after the swap
+  void expect_new_stamp(const Flow& f, uint32_t held_seq) {
+    const StampLog::Start* s = stamps.find(model_key(f.tcp), held_seq, true);
+    if (!s) run.bench.failures.add(f.name + ": the held segment was not re-injected");
+    else if (s->epoch != (epoch & 0xFF))
+      run.bench.failures.add(f.name + ": the held segment re-injected after the swap is stamped epoch " +
+                             std::to_string(s->epoch) + ", expected " + std::to_string(epoch & 0xFF));
   }
 };
 
 // ---------------------------------------------------------------------------------------------
-// Next is N and a segment is held when the resend from N arrives with its bytes. Case 1 is a
-// split resend over N+50 to N+99 with X in pass 1 and Y in the copy's own bytes, swapping from
-// bank A to B. Case 2 swaps back with Y in pass 1 and X in the copy. Case 3 is a tail hold over
-// N+30 to N+89 with X in pass 1, from A to B again. Each frame's records and verdict come from
-// the bank of its first pass, while the held segment, re-injected after the swap, takes the new
-// bank. In case 1 another flow keeps a segment with Y held through the swap, which must not wait
-// for it, and closes its gap after the drain under bank B.
+// Next is N and a segment is held when the resend from N arrives with its bytes, and the swap
+// follows the resend's last beat. Case 1 is a split resend over N+50 to N+99 with X in pass 1
+// and Y in the copy's own bytes, from bank A to B. Case 2 swaps back with Y in pass 1 and X in
+// the copy. Case 3 is a tail hold over N+30 to N+89 with X in pass 1, from A to B. In case 4,
+// from B to A, Y starts in the held segment and ends in the copy's own bytes, so it is found
+// only when the chain that the held segment leaves reaches the copy. The held segment and the
+// copy come back in pass 1's drain job, so every frame of the case is decided under pass 1's
+// bank. In case 1 flow H's gap closer starts a plain drain just before the resend, whose
+// segment with Y comes back after the swap under bank B, and flow G keeps a segment with Y
+// held through the swap, which must not wait for it, and closes its gap afterwards.
 int test_split_swap(const Args& args) {
   Run run(args, 0);
   Scoreboard& board = run.board;
@@ -291,36 +317,42 @@ int test_split_swap(const Args& args) {
     std::mt19937_64& rng = run.bench.rng;
     Counts counts;
 
-    // case 1, split resend from A to B, and a held segment of flow G through the swap
+    // case 1, split resend from A to B, with flows G and H
     counts.take(run.bench);
     Flow f1 = c.flow("split resend from bank A to B", 20);
     Flow g = c.flow("segment held through the swap", 20);
-    c.send(f1, "N-20..N-1", -20, digits(20, rng));
-    c.send(g, "N-20..N-1", -20, digits(20, rng));
+    Flow h = c.flow("plain drain across the swap", 20);
+    for (Flow* f : {&f1, &g, &h}) c.send(*f, "N-20..N-1", -20, digits(20, rng));
     run.settle(300);
     std::string held = digits(50, rng);
-    std::vector<uint8_t> held1 = c.send(f1, "the held copy N+50..N+99", 50, held);
+    c.send(f1, "the held copy N+50..N+99", 50, held);
     std::vector<uint8_t> held_g = c.send(g, "N+30..N+89 with Y", 30, put(digits(60, rng), 10, kStringY));
+    std::vector<uint8_t> held_h = c.send(h, "N+30..N+89 with Y", 30, put(digits(60, rng), 10, kStringY));
     run.settle(2000);
-    std::string resend = put(digits(50, rng), 10, kStringX) + held + put(digits(50, rng), 10, kStringY);
-    std::vector<uint8_t> resend1 = c.resend_and_swap(f1, "the resend N..N+149", resend);
+    c.slow_reads();
+    c.send(h, "the gap closer N..N+29", 0, digits(30, rng));
+    std::string payload = put(digits(50, rng), 10, kStringX) + held + put(digits(50, rng), 10, kStringY);
+    std::vector<uint8_t> resend1 = c.resend(f1, "the resend N..N+149", payload);
+    c.swap(f1, resend1);
     run.settle(2000);
     if (run.bench.counter(kTroHeld) - run.bench.counter(kTroReinj) != 1)
       run.bench.failures.add(g.name + ": the segment is not held after the swap has drained");
     versions.reinjection = c.epoch;
     std::vector<uint8_t> closer_g = c.send(g, "the gap closer N..N+29", 0, digits(30, rng));
     run.settle(3000);
-    c.expect_stamps(f1, f1.n + 50);
+    c.expect_kept_stamps(f1, f1.n + 50);
+    c.expect_new_stamp(h, h.n + 30);
+    c.expect_new_stamp(g, g.n + 30);
     expect_egress(run.bench, f1, {"N-20..N-1", "the held copy N+50..N+99", "the resend N..N+149"});
     expect_egress(run.bench, g, {"N-20..N-1", "the gap closer N..N+29", "N+30..N+89 with Y"});
-    expect_records(run.bench, f1,
-                   {Record{kRuleX, false, kAlert, 20, uint32_t(resend1.size())},
-                    Record{kHeaderOnly, true, kAlert, 70, uint32_t(held1.size())}});
+    expect_egress(run.bench, h, {"N-20..N-1", "the gap closer N..N+29", "N+30..N+89 with Y"});
+    expect_records(run.bench, f1, {Record{kRuleX, false, kAlert, 20, uint32_t(resend1.size())}});
     expect_records(run.bench, g,
                    {Record{kHeaderOnly, true, kAlert, 20, uint32_t(closer_g.size())},
                     Record{kRuleY, false, kAlert, 50, uint32_t(held_g.size())}});
+    expect_records(run.bench, h, {Record{kRuleY, false, kAlert, 50, uint32_t(held_h.size())}});
     counts.expect(run.bench, f1.name,
-                  {{kVdtPass, 6}, {kVdtDropRule, 0}, {kVdtDropTcp, 0}, {kVdtDropFail, 0}, {kTroHeld, 3}, {kTroReinj, 3}});
+                  {{kVdtPass, 9}, {kVdtDropRule, 0}, {kVdtDropTcp, 0}, {kVdtDropFail, 0}, {kTroHeld, 4}, {kTroReinj, 4}});
 
     // case 2, split resend from B back to A
     counts.take(run.bench);
@@ -328,16 +360,19 @@ int test_split_swap(const Args& args) {
     std::vector<uint8_t> first2 = c.send(f2, "N-20..N-1", -20, digits(20, rng));
     run.settle(300);
     held = digits(50, rng);
-    c.send(f2, "the held copy N+50..N+99", 50, held);
+    std::vector<uint8_t> held2 = c.send(f2, "the held copy N+50..N+99", 50, held);
     run.settle(2000);
-    resend = put(digits(50, rng), 10, kStringY) + held + put(digits(50, rng), 10, kStringX);
-    std::vector<uint8_t> resend2 = c.resend_and_swap(f2, "the resend N..N+149", resend);
+    c.slow_reads();
+    payload = put(digits(50, rng), 10, kStringY) + held + put(digits(50, rng), 10, kStringX);
+    std::vector<uint8_t> resend2 = c.resend(f2, "the resend N..N+149", payload);
+    c.swap(f2, resend2);
     run.settle(3000);
-    c.expect_stamps(f2, f2.n + 50);
+    c.expect_kept_stamps(f2, f2.n + 50);
     expect_egress(run.bench, f2, {"N-20..N-1", "the held copy N+50..N+99", "the resend N..N+149"});
     expect_records(run.bench, f2,
                    {Record{kHeaderOnly, true, kAlert, 0, uint32_t(first2.size())},
                     Record{kRuleY, false, kAlert, 20, uint32_t(resend2.size())},
+                    Record{kHeaderOnly, true, kAlert, 70, uint32_t(held2.size())},
                     Record{kHeaderOnly, true, kAlert, 120, uint32_t(resend2.size())}});
     counts.expect(run.bench, f2.name,
                   {{kVdtPass, 3}, {kVdtDropRule, 0}, {kVdtDropTcp, 0}, {kVdtDropFail, 0}, {kTroHeld, 2}, {kTroReinj, 2}});
@@ -348,16 +383,38 @@ int test_split_swap(const Args& args) {
     c.send(f3, "N-20..N-1", -20, digits(20, rng));
     run.settle(300);
     held = digits(60, rng);
-    std::vector<uint8_t> held3 = c.send(f3, "the held copy N+30..N+89", 30, held);
+    c.send(f3, "the held copy N+30..N+89", 30, held);
     run.settle(2000);
-    std::vector<uint8_t> resend3 = c.resend_and_swap(f3, "the resend N..N+89", put(digits(30, rng), 5, kStringX) + held);
+    c.slow_reads();
+    std::vector<uint8_t> resend3 = c.resend(f3, "the resend N..N+89", put(digits(30, rng), 5, kStringX) + held);
+    c.swap(f3, resend3);
     run.settle(3000);
-    c.expect_stamps(f3, f3.n + 30);
+    c.expect_kept_stamps(f3, f3.n + 30);
     expect_egress(run.bench, f3, {"N-20..N-1", "the held copy N+30..N+89", "the resend N..N+89"});
-    expect_records(run.bench, f3,
-                   {Record{kRuleX, false, kAlert, 20, uint32_t(resend3.size())},
-                    Record{kHeaderOnly, true, kAlert, 50, uint32_t(held3.size())}});
+    expect_records(run.bench, f3, {Record{kRuleX, false, kAlert, 20, uint32_t(resend3.size())}});
     counts.expect(run.bench, f3.name,
+                  {{kVdtPass, 3}, {kVdtDropRule, 0}, {kVdtDropTcp, 0}, {kVdtDropFail, 0}, {kTroHeld, 2}, {kTroReinj, 2}});
+
+    // case 4, Y across the held segment and the copy, from B to A
+    counts.take(run.bench);
+    Flow f4 = c.flow("string across the held segment and the copy, from bank B to A", 20);
+    std::vector<uint8_t> first4 = c.send(f4, "N-20..N-1", -20, digits(20, rng));
+    run.settle(300);
+    held = digits(40, rng) + kStringY.substr(0, 10);
+    std::vector<uint8_t> held4 = c.send(f4, "the held copy N+50..N+99", 50, held);
+    run.settle(2000);
+    c.slow_reads();
+    payload = digits(50, rng) + held + kStringY.substr(10) + digits(48, rng);
+    std::vector<uint8_t> resend4 = c.resend(f4, "the resend N..N+149", payload);
+    c.swap(f4, resend4);
+    run.settle(3000);
+    c.expect_kept_stamps(f4, f4.n + 50);
+    expect_egress(run.bench, f4, {"N-20..N-1", "the held copy N+50..N+99", "the resend N..N+149"});
+    expect_records(run.bench, f4,
+                   {Record{kHeaderOnly, true, kAlert, 0, uint32_t(first4.size())},
+                    Record{kHeaderOnly, true, kAlert, 70, uint32_t(held4.size())},
+                    Record{kRuleY, false, kAlert, 120, uint32_t(resend4.size())}});
+    counts.expect(run.bench, f4.name,
                   {{kVdtPass, 3}, {kVdtDropRule, 0}, {kVdtDropTcp, 0}, {kVdtDropFail, 0}, {kTroHeld, 2}, {kTroReinj, 2}});
   } catch (const std::exception& e) {
     run.bench.failures.add(std::string("stopped: ") + e.what());

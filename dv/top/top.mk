@@ -598,8 +598,8 @@ test-top-tail-hold: top-build
 test-top-split-carry: top-build
 	@$(TOP_FLOW_RUN) --test split-carry --seed 94 --ready 0.8 || { echo "FAIL test-top-split-carry"; exit 1; }
 
-# split resends and a tail hold whose drain comes back after a rule swap, in both directions
-# (dv/top/test_splitswap_cases.cc)
+# split resends and a tail hold whose drain comes back after a rule swap, in both directions,
+# one with a string across the held segment and the copy (dv/top/test_splitswap_cases.cc)
 TOP_TESTS += test-top-split-swap
 .PHONY: test-top-split-swap
 $(TOP_BIN): dv/top/test_splitswap_cases.cc
