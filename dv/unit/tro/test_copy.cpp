@@ -34,7 +34,7 @@ void split_phase(Harness &h) {
   h.expect_marks(s, "--s", "split: before the copies");
   h.expect_kept(0, kKeptJob, 0, "split: held copy in the kept job");
   h.expect_kept(1, kKeptFrame, 0, "split: copy keeps its epoch");
-  h.expect_sent_total(1, "split: held copy counted in");
+  h.expect_sent("split: held copy counted in");
   h.reinject(s, f, held);
   h.reinject(s, f, resend);
   h.run(200);
@@ -81,7 +81,7 @@ void split_again_phase(Harness &h) {
   h.expect_kept(2, kKeptFrame, 0, "split again: copy");
   h.expect_kept(3, kKeptJob, 0, "split again: second held copy held again");
   h.expect_kept(4, kKeptFrame, 0, "split again: copy split again");
-  h.expect_sent_total(3, "split again: held copies counted in");
+  h.expect_sent("split again: held copies counted in");
   h.reinject(s, f, two_again);
   h.reinject(s, f, resend_again);
   h.run(200);
@@ -131,7 +131,7 @@ void no_split_phase(Harness &h) {
   h.expect_frames(2, {c, d}, "no split: timeout drain");
   h.expect_kept(2, kNotKept, -1, "no split: first frame of the timeout drain");
   h.expect_kept(3, kNotKept, -1, "no split: second frame of the timeout drain");
-  h.expect_sent_total(0, "no split");
+  h.expect_sent("no split");
   h.reinject(s, f, c);
   h.reinject(s, f, d);
   h.run(200);
@@ -167,7 +167,7 @@ void plain_hold_phase(Harness &h) {
   h.expect_kept(4, kNotKept, -1, "plain hold: first held entry");
   h.expect_kept(5, kNotKept, -1, "plain hold: second held entry");
   h.expect_kept(6, kNotKept, -1, "plain hold: frame held over held bytes at next");
-  h.expect_sent_total(0, "plain hold");
+  h.expect_sent("plain hold");
   h.reinject(s, f, one);
   h.reinject(s, f, two);
   h.reinject(s, f, again);
@@ -188,6 +188,11 @@ void plain_hold_phase(Harness &h) {
 void read_error_phase(Harness &h) {
   h.begin_phase(1800);
   h.fail_mode = 1;
+  // The held copy of a kept job is counted in no later than its kept frame's loss
+  auto sent_before_lost = [&](const std::string &what) {
+    if (h.sent_pulses.empty() || h.lost_cycles.empty() || h.sent_pulses.back().first > h.lost_cycles.back())
+      h.fail(what + ": held_sent after held_lost");
+  };
 
   // The held copy lost: the frame's copy comes back and is scanned from the
   // lost frame's first byte
@@ -241,6 +246,7 @@ void read_error_phase(Harness &h) {
   h.expect_slot_start(t, 4, 600, kScan, 100, 50, "lost copy: deferred MAC copy of the resend");
   if (h.msgs_of(t, kMark) != 1 || h.msgs_of(t, kDrainEnd) != 1) h.fail("lost copy: drain ends");
   h.expect_lost({5}, "lost copy: reported with the epoch of pass 1");
+  sent_before_lost("lost copy");
   h.expect_marks(t, "--s--", "lost copy: the mark went with the loss");
 
   // The held copy lost on its last beat with a packet deferred behind the
@@ -291,11 +297,12 @@ void read_error_phase(Harness &h) {
   h.expect_slot_start(v, 3, 630, kScan, 0, 60, "lost tail copy: held copy in order");
   if (h.msgs_of(v, kMark) != 1 || h.msgs_of(v, kDrainEnd) != 1) h.fail("lost tail copy: drain ends");
   h.expect_marks(v, "--s-", "lost tail copy");
+  sent_before_lost("lost tail copy");
 
   if (h.hold_count[5] != lost + 4) h.fail("read errors: four lost frames counted");
   if (!h.rij_cur.empty()) h.fail("read errors: part of a frame re-injected");
   h.expect_lost({5, 8}, "read errors");
-  h.expect_sent_total(2, "read errors: held copies of kept jobs counted in, lost ones not");
+  h.expect_sent("read errors: held copies of kept jobs counted in, lost ones not");
 }
 
 // Kept epochs. Every frame of a job that a kept pass pushed (pass 1 of a split
@@ -401,7 +408,7 @@ void kept_phase(Harness &h) {
   h.expect_marks(a, "---s--b-c-", "kept split again");
   for (size_t k = 4; k <= 9; k++) epoch_change(a, k, false, "kept split again: START " + std::to_string(k));
   h.expect_lost({}, "kept: nothing lost");
-  h.expect_sent_total(5, "kept: held copies of kept jobs counted in");
+  h.expect_sent("kept: held copies of kept jobs counted in");
 }
 
 }  // namespace

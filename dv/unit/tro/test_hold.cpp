@@ -1690,6 +1690,12 @@ void random_phase(Harness &h) {
   const unsigned flows = 4;
   Sender snd[flows];
   bool rtl_busy[flows] = {};
+  // A flow whose drain has ended waits until mw_flw frees its mark. Marks are
+  // freed in the order of their DRAIN_END. The model takes the drain room as
+  // given, which holds only while no ended drain still holds a mark.
+  bool mark_held[flows] = {};
+  std::deque<unsigned> ended;
+  unsigned freed_seen = h.marks_freed;
   unsigned handle = 1000;
   size_t msgs_seen = 0, frames_seen = 0;
   std::vector<ExpStart> got[flows];
@@ -1721,6 +1727,10 @@ void random_phase(Harness &h) {
 
   // Take what the unit did since the last call
   auto observe = [&]() {
+    for (; freed_seen < h.marks_freed && !ended.empty(); freed_seen++) {
+      mark_held[ended.front()] = false;
+      ended.pop_front();
+    }
     for (; msgs_seen < h.msgs.size(); msgs_seen++) {
       auto &msg = h.msgs[msgs_seen];
       if (msg.slot >= flows) {
@@ -1734,6 +1744,8 @@ void random_phase(Harness &h) {
       } else if (msg.kind == kDrainEnd) {
         if (!rtl_busy[msg.slot]) h.fail("DRAIN_END without DRAIN_MARK");
         rtl_busy[msg.slot] = false;
+        mark_held[msg.slot] = true;
+        ended.push_back(msg.slot);
       }
     }
     for (; frames_seen < h.rij_frames.size(); frames_seen++) {
@@ -1766,7 +1778,7 @@ void random_phase(Harness &h) {
     }
     unsigned f = h.rng() % flows;
     Sender &sd = snd[f];
-    if ((rtl_busy[f] || m.flow[f].draining) && sd.since_mark >= 2) {
+    if (((rtl_busy[f] || m.flow[f].draining) && sd.since_mark >= 2) || (mark_held[f] && !rtl_busy[f])) {
       h.run(5);
       observe();
       continue;
@@ -1852,7 +1864,7 @@ void random_phase(Harness &h) {
     bool idle = true;
     for (unsigned f = 0; f < flows; f++) {
       FlowModel &fm = m.flow[f];
-      if (fm.draining || rtl_busy[f] || !fm.expect_rij.empty()) {
+      if (fm.draining || rtl_busy[f] || mark_held[f] || !fm.expect_rij.empty()) {
         idle = false;
         continue;
       }

@@ -222,15 +222,22 @@ struct Harness {
   // mw_flw's side of the mark count: each mark's handler is reported free a few cycles after
   // its DRAIN_END, when the drain handler's list would be released
   std::deque<uint64_t> mark_frees;
+  unsigned marks_freed = 0;
   std::vector<std::vector<uint8_t>> rij_frames;
   std::vector<uint8_t> rij_cur;
   // rij_kept and rij_epoch of each re-injected frame, taken at its first beat
   std::vector<unsigned> rij_kept, rij_epoch;
   unsigned rij_cur_kept = 0, rij_cur_epoch = 0;
   uint64_t rij_beats = 0;
-  std::vector<unsigned> lost_epochs;  // held_lost_epoch at each held_lost_valid
-  // held_sent pulses: the re-injected frame under way or just ended, and the epoch
-  std::vector<std::pair<size_t, unsigned>> sent_pulses;
+  std::vector<uint64_t> rij_first_cycle;  // cycle of each frame's first beat
+  // held_lost and held_sent pulses: cycle and epoch
+  std::vector<unsigned> lost_epochs;
+  std::vector<uint64_t> lost_cycles;
+  std::vector<std::pair<uint64_t, unsigned>> sent_pulses;
+  // Frames that must give a held_sent pulse, with its epoch. The pulse may
+  // come some cycles after the first beat, so pulses are matched to these
+  // frames in order.
+  std::map<size_t, unsigned> sent_wanted;
   std::vector<unsigned> freed;
   // mw_vdt's decisions of held ENDs, in order, some cycles after they leave the unit
   std::deque<uint64_t> held_done_due;
@@ -306,6 +313,7 @@ struct Harness {
       frees++;
     }
     d.drain_freed = frees;
+    marks_freed += frees;
     d.held_done = !in_reset && !held_done_due.empty() && held_done_due.front() <= cycle;
     if (d.held_done) {
       held_done_due.pop_front();
@@ -471,6 +479,7 @@ struct Harness {
       if (d.rij_valid && d.rij_ready) {
         unsigned kept = rij_kept_of(d, 0), epoch = rij_epoch_of(d, 0);
         if (rij_cur.empty()) {
+          rij_first_cycle.push_back(cycle);
           rij_cur_kept = kept;
           rij_cur_epoch = epoch;
         } else if (kept != rij_cur_kept || (kept && epoch != rij_cur_epoch)) {
@@ -486,9 +495,11 @@ struct Harness {
           rij_cur.clear();
         }
       }
-      if (lost_valid_of(d, 0)) lost_epochs.push_back(lost_epoch_of(d, 0));
-      if (sent_valid_of(d, 0))
-        sent_pulses.push_back({rij_cur.empty() ? rij_frames.size() - 1 : rij_frames.size(), sent_epoch_of(d, 0)});
+      if (lost_valid_of(d, 0)) {
+        lost_epochs.push_back(lost_epoch_of(d, 0));
+        lost_cycles.push_back(cycle);
+      }
+      if (sent_valid_of(d, 0)) sent_pulses.push_back({cycle, sent_epoch_of(d, 0)});
       for (int i = 0; i < 8; i++) evt_count[i] += (d.evt >> i) & 1;
       for (int i = 0; i < 9; i++) hold_count[i] += (d.hold_evt >> i) & 1;
       if (d.flush_valid && d.flush_ready) flushes.push_back({unsigned(d.flush_flow), int(d.flush_kind)});
@@ -514,8 +525,11 @@ struct Harness {
     rij_frames.clear();
     rij_kept.clear();
     rij_epoch.clear();
+    rij_first_cycle.clear();
     lost_epochs.clear();
+    lost_cycles.clear();
     sent_pulses.clear();
+    sent_wanted.clear();
     reinject_handle = handle;
   }
 
@@ -703,12 +717,12 @@ struct Harness {
     if (got != want) fail(what + ": START marks " + got + ", expected " + want);
   }
 
-  // rij_kept and rij_epoch of a re-injected frame, and its held_sent pulse,
-  // which only a frame of a kept job other than the kept frame gives. An epoch
-  // below zero is not compared.
+  // rij_kept and rij_epoch of a re-injected frame. A frame of a kept job other
+  // than the kept frame is also noted for a held_sent pulse, which
+  // expect_sent checks. An epoch below zero is not compared.
   void expect_kept(size_t frame, int how, int epoch, const std::string &what) {
-    if (!kept_ports(*dut, 0) || !sent_ports(*dut, 0)) {
-      fail(what + ": mw_tro has no rij_kept, rij_epoch, held_sent_valid and held_sent_epoch ports");
+    if (!kept_ports(*dut, 0)) {
+      fail(what + ": mw_tro has no rij_kept and rij_epoch ports");
       return;
     }
     if (frame >= rij_kept.size()) {
@@ -716,26 +730,37 @@ struct Harness {
       return;
     }
     bool kept = how != kNotKept;
-    std::vector<unsigned> sent;
-    for (auto &p : sent_pulses)
-      if (p.first == frame) sent.push_back(p.second);
-    bool sent_ok = how == kKeptJob ? sent.size() == 1 && (epoch < 0 || sent[0] == unsigned(epoch)) : sent.empty();
-    if (rij_kept[frame] != unsigned(kept) || (kept && epoch >= 0 && rij_epoch[frame] != unsigned(epoch)) ||
-        !sent_ok) {
-      char buf[240];
-      std::snprintf(buf, sizeof buf, "%s: rij_kept %u epoch %u held_sent %zu (epoch %d), expected %d epoch %d held_sent %d",
-                    what.c_str(), rij_kept[frame], rij_epoch[frame], sent.size(), sent.empty() ? -1 : int(sent[0]),
-                    int(kept), epoch, int(how == kKeptJob));
+    if (how == kKeptJob)
+      sent_wanted[frame] = unsigned(epoch);
+    else
+      sent_wanted.erase(frame);
+    if (rij_kept[frame] != unsigned(kept) || (kept && epoch >= 0 && rij_epoch[frame] != unsigned(epoch))) {
+      char buf[200];
+      std::snprintf(buf, sizeof buf, "%s: rij_kept %u epoch %u, expected %d epoch %d", what.c_str(), rij_kept[frame],
+                    rij_epoch[frame], int(kept), epoch);
       fail(buf);
     }
   }
 
-  // held_sent pulses since the phase began
-  void expect_sent_total(size_t count, const std::string &what) {
+  // held_sent pulses since the phase began: one for each frame noted by
+  // expect_kept, in frame order, with its epoch, none before the frame's
+  // first beat, and no others
+  void expect_sent(const std::string &what) {
     if (!sent_ports(*dut, 0)) {
       fail(what + ": mw_tro has no held_sent_valid and held_sent_epoch ports");
-    } else if (sent_pulses.size() != count) {
-      fail(what + ": " + std::to_string(sent_pulses.size()) + " held_sent pulses, expected " + std::to_string(count));
+      return;
+    }
+    if (sent_pulses.size() != sent_wanted.size()) {
+      fail(what + ": " + std::to_string(sent_pulses.size()) + " held_sent pulses, expected " +
+           std::to_string(sent_wanted.size()));
+      return;
+    }
+    size_t k = 0;
+    for (auto &w : sent_wanted) {
+      auto &p = sent_pulses[k++];
+      if (p.second != w.second || w.first >= rij_first_cycle.size() || p.first < rij_first_cycle[w.first])
+        fail(what + ": held_sent for frame " + std::to_string(w.first) + " epoch " + std::to_string(p.second) +
+             ", expected epoch " + std::to_string(w.second) + " after its first beat");
     }
   }
 
