@@ -198,8 +198,8 @@ Targets missed
      - Missed (design review HS-17). The move engine reads one cell, writes it as one burst
        and then reads the next, about 32 bytes a cycle, but re-injection reads whole frames
        and is not paced to the spare half of ingress. Under 64-byte frames at line rate, a
-       drain of four 9,000-byte held segments re-injected at 45.0 bytes a cycle against the
-       spare 32, and ``s_axis_tready`` was low for 575 of the drain's 1,814 cycles
+       drain of four 9,000-byte held segments re-injected at 44.2 bytes a cycle against the
+       spare 32, and ``s_axis_tready`` was low for 691 of the drain's 2,186 cycles
        (``make test-top-drain-rate COVERAGE=0``). The moves in that run took 31.4 bytes a
        cycle.
    * - One flow of 64-byte frames at line rate, with or without a match
@@ -306,7 +306,18 @@ Weaknesses
        a set or chain overflow under fail closed is counted ``VDT_DROP_TCP`` by the model, where
        the verdict table gives ``VDT_DROP_FAIL``. The random part of ``test-tro-hold`` takes
        the drain room as given when a frame over held entries is decided, so it does not
-       exercise the wait rule of a busy drain, which the directed parts do.
+       exercise the wait rule of a busy drain, which the directed parts do. For the same
+       reason it sends nothing to a flow between its ``DRAIN_END`` and mw_flw's free of that
+       drain's mark, and it injects no DRAM error.
+   * - A held-flow index freed while a flow still names it
+     - Found by reasoning, not run. mw_flw answers ``FLW_NONE`` to a FLUSH whose DRAM read
+       fails, and two such answers one scan pass apart mark the held-flow table entry stale,
+       so its index goes back to the allocator. If the flow was only evicted, its context
+       still names that index. A new flow can then take the index and hold in the same held
+       slots, and the first flow's gap closer later re-injects the new flow's frames: they
+       leave ``m_axis`` a second time or count down the new flow's drain, and the first flow's
+       drain entry waits for good. A FLUSH answer that tells a read error from a missing flow
+       would mend this.
    * - Pool of held segments full
      - The case of the 16,385th flow that wants to hold a segment needs 16,385 flows with a
        gap each, so its top-level test (``test-top-held-pool``) runs outside ``make test``.

@@ -87,12 +87,16 @@ Unit tests
        bytes at next wait for a drain entry, two contiguous copies at a fail-open
        timeout, reset in mid-drain, copies of held bytes dropped at and beyond next, tail
        holds, frames over held entries that wait for a drain entry or win with no free entry,
-       fail-open scans over a held run, and 1,500 random segments on four flows against a TCP
-       model. ``a_held_apart``, ``a_scan_not_held`` and ``a_last_drains`` hold in every run
+       fail-open scans over a held run, held frames lost to DRAM read or write errors (gap
+       closer, three-frame job, deferred packets, both timeout modes, five lost drains in turn
+       and four at once), and 1,500 random segments on four flows against a TCP model.
+       ``a_held_apart``, ``a_scan_not_held`` and ``a_last_drains`` hold in every run
    * - ``test-tro-copy``
      - ``ST_TRO_COPY`` on the re-injected copy of a split frame and on nothing else: a split
        resend, a copy split again, drains without a split (gap closer and hold timeout), a
-       plain hold over held bytes at next, deferred packets, and three DRAM read-error cases
+       plain hold over held bytes at next, deferred packets, ``rij_kept``, ``rij_epoch`` and
+       ``held_sent`` on kept jobs, ``held_lost`` on lost split and tail-hold copies, and four
+       lost-frame cases
    * - ``test-anc``
      - hit vectors against an independent H3 and Bloom implementation, tail, cut-through,
        no bubble between packets
@@ -835,7 +839,7 @@ Corner cases
      - Status
    * - A pattern spread over three segments
      - ``test-top-chains``
-     - passes against the pending-chain branch alone, known failure here until it is merged
+     - passes
    * - An overlapping retransmission with different bytes (first copy wins)
      - ``test-tro``, ``test-top-corner``, ``test-model-reasm``
      - passes
@@ -845,10 +849,14 @@ Corner cases
    * - A copy of held bytes, or a resend that ends in them, sent before the held copy is
        decided
      - ``test-top-heldcopy-beyond``, ``test-top-heldcopy-owed``, ``test-top-tail-hold``
-     - fails: the copy leaves ``m_axis`` before the held copy's verdict
+     - passes
    * - A mirror or drop verdict of pass 1 of a split resend
      - ``test-top-split-carry``
-     - fails: the mirror copy is not made, and the drop is lost while a drop sequence is saved
+     - passes
+   * - A held frame read back with a DRAM error response, or whose hold move got one
+     - ``test-tro-hold``, ``test-tro-copy``, ``test-top-held-read-err``,
+       ``test-top-held-write-err``, ``test-top-split-copy-lost``
+     - passes
    * - An anchor in the last byte followed by a 1-byte segment
      - ``test-top-corner``, ``test-top-chains``
      - passes where the anchor ends after the boundary; other strings need pending chains
@@ -857,7 +865,7 @@ Corner cases
      - ``test-flw``, ``test-top-evict``, ``test-top-held``, ``test-top-held-evict``
      - passes
    * - A rule swap mid-flow
-     - ``test-csr``, ``test-top-swap``, ``test-top-swap-held``
+     - ``test-csr``, ``test-top-swap``, ``test-top-swap-held``, ``test-top-split-swap``
      - passes
    * - A dropped segment retransmitted (DR-14)
      - ``test-vdt``, ``test-top-corner``

@@ -54,8 +54,12 @@ unless the line says otherwise.
   scanned in order, and the frame leaves only after the held copy's verdict, with the
   verdicts of both passes (`make test-top-hs7`, `-split-verdict`, `-split-wait`,
   `-tail-hold`, `-split-carry`). A copy whose new bytes all lie in held segments is dropped
-  (`make test-top-heldcopy-beyond`, `-heldcopy-owed`). The cases these rules do not cover are
-  in the known issues. Re-injection is not
+  (`make test-top-heldcopy-beyond`, `-heldcopy-owed`). Every pass of a split frame, and the
+  held frames between its passes, are decided under the rule version of its first pass, also
+  across a swap (`make test-top-split-swap`). A held frame whose hold move or re-injection
+  read gets a DRAM error response is dropped and counted, its drain goes on, and the sender's
+  resend is scanned in order (`make test-top-held-read-err`, `-held-write-err`,
+  `-split-copy-lost`). The cases these rules do not cover are in the known issues. Re-injection is not
   held to the spare half of ingress, so a drain under 64-byte frames at line rate back-pressures
   ingress (`make test-top-drain-rate`, a known failure).
 - Scanning of 32 bytes a cycle through Bloom filters for 4-, 8- and 16-byte anchors (mw_anc),
@@ -88,7 +92,7 @@ each make target prints them as `RESULT <name> <value> <unit>`.
 | Line rate, 1,518- and 9,000-byte frames, full set loaded | line rate, no backpressure | 8.14 and 1.404 Mpps, no stall | `make test-top-linerate` |
 | Verdict latency, in order, context hit, MAC at line rate, full set loaded | 256 cycles | 98 cycles at most | `make test-top-latency` |
 | The same line-rate and latency runs with no rule loaded | as above | 148.8, 141.2, 8.14 and 1.404 Mpps with no stall, 92 cycles at most | `make test-top-linerate-norules`, `make test-top-latency-norules` |
-| Drain of four held 9,000-byte frames under 64-byte frames at line rate (three strings and six rules loaded) | no ingress backpressure | missed: `s_axis_tready` low for 575 of the drain's 1,814 cycles, re-injection at 45.0 bytes a cycle against the spare 32 | `make test-top-drain-rate` |
+| Drain of four held 9,000-byte frames under 64-byte frames at line rate (three strings and six rules loaded) | no ingress backpressure | missed: `s_axis_tready` low for 691 of the drain's 2,186 cycles, re-injection at 44.2 bytes a cycle against the spare 32 | `make test-top-drain-rate` |
 | False candidates, random payload, 16,384 strings' Bloom filters loaded | 0.08 a cycle | 0.046 a cycle | `make test-top-false` |
 | Rule checks of a content shared by 135 rules on one header rule | at most 16 | 11 (1 index read, 9 group lines, 1 full check) | `make test-top-shared135` |
 | 16,384 strings and 32,768 rules loaded, 671 generated frames of 40 flows, every event, verdict, egress frame and alert against the model | no difference | no difference: every string loads (34,832 nodes), 585 events and every verdict, frame and alert agree | `make test-top-fullset` |
