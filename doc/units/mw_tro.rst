@@ -1069,8 +1069,10 @@ scan range within the payload and the commit at END. Both builds run with ``HOLD
 
 ``make test-tro-hold`` builds mw_tro with ``HOLD`` = 1 at 16 slots, once with two held-flow
 indices (which adds a pool-full case) and once with 64, and drives it with models of mw_pbf's
-hold reads, mw_mem (read credit, 4 KiB checks, 20-cycle reads, a B response two cycles after
-each burst) and mw_prs's re-injection port, with 30% backpressure on every port. The
+hold reads, mw_mem (read credit, 4 KiB checks, 20-cycle reads, B responses in request order
+after each burst's data, reads held while an overlapping write has no B response, and error
+responses chosen by frame and beat, with random data on error beats) and mw_prs's
+re-injection port, with 30% backpressure on every port. The
 directed part checks, against hand-worked results: holds and their cell frees, a gap closer
 with a packet deferred behind the drain, the re-injected bytes and their order, the channel
 messages (``DRAIN_PASS`` per START and per FLUSH, one mark, one end), tail holds
@@ -1179,3 +1181,24 @@ that held entries never share a byte (``a_held_apart``) and that a scan never co
 of a held entry that is not owed (``a_scan_not_held``), which the same design also fails.
 A segment that overflows the held entries is left out of the second, and a frame held over
 entries must start its drain at its good END (``a_last_drains``).
+
+A lost-frame part holds a 600-byte frame and closes the gap with an error on the first, a
+middle or the last beat of its re-injection read, on two beats, or on the B of one or two of
+its hold-move bursts. It checks that nothing of the frame reaches mw_prs, that
+``TRO_HELD_ERR`` counts it once and ``TRO_REINJ`` not at all, that the drain ends with
+``DRAIN_END``, and that the resend is scanned in order from the lost frame's first byte. A
+clean frame then takes the same held slot, and with two held-flow indices two flows hold at
+once, so a lost job that kept its index would show. Further cases lose the middle frame of
+three, whose third frame comes back beyond next and is held again, and a frame with packets
+deferred behind it, which are released and end the drain, once with the deferred END
+arriving 300 cycles after its START. They lose the first or second frame of fail-open and
+fail-closed timeout drains, and five flows in turn and four at once lose their frames while a
+later drain still starts. ``make test-tro-copy`` checks ``rij_kept`` and ``rij_epoch`` on
+every frame of a kept job (the copy of a split resend, of a tail hold and of a copy split
+again, and the held frames ahead of them) against the epoch of the kept pass's START. It
+checks one ``held_sent`` pulse, in order, for each such frame but the kept one, no epoch change
+inside a kept job, ``rij_kept`` = 0 for gap, timeout and plain-hold drains, and ``held_lost``
+with the pass-1 epoch for a lost split or tail-hold copy. These parts fail on the design that
+re-injected frames read back with an error. In the random part a flow sends nothing between
+its ``DRAIN_END`` and the free of its mark, because the testbench model takes the drain room
+as given.
