@@ -531,6 +531,30 @@ Top-level tests
        flow that saved the drop sequence N-60 with D before, D in pass 1 makes its alert
        record, and the copy must be dropped by rule and never reach ``m_axis``. Checked
        directly and against the model
+   * - ``test-top-held-read-err``
+     - held frames read back with DRAM errors. One header rule (TCP to port 1002, group 2, fail
+       open), ``HOLD_TIMEOUT`` 0. Five flows each send N to N+19, N+50 to N+109 (held) and the
+       gap closer N+20 to N+49, 3,000 cycles apart, while every read of the held region is
+       answered with SLVERR and random data on each beat. Each held frame must be lost:
+       ``TRO_HELD_ERR`` counts 5, no frame that was not sent at ``s_axis`` may leave ``m_axis``,
+       and each drain must end. Once the DRAM answers normally, each sender's resend of N+50 to
+       N+109 and its N+110 to N+149 must leave within 20,000 cycles, as must a sixth flow's
+       held segment and next segment. A seventh flow sends one segment. Four flows then drain
+       at once with 3,000-cycle reads, so every drain entry must be free, and nothing may stay
+       held. Checked directly and against the model
+   * - ``test-top-held-write-err``
+     - an error B response (SLVERR, then DECERR) on the hold move of N+50 to N+109, with N+150
+       to N+209 held too. The gap closer loses the first frame at its re-injection
+       (``TRO_HELD_ERR`` and ``MEM_WRITE_ERR`` count 1) and holds the second again. The resend
+       of the lost bytes and N+110 to N+149 must then bring every frame out once, in order.
+       Checked directly and against the model
+   * - ``test-top-split-copy-lost``
+     - a split resend N to N+149 over N+50 to N+99 held, whose copy alone reads back with
+       SLVERR, on two flows. The held copy passes and the copy is lost. The sender's next copy
+       of the resend must pass from N+100, sent after the drain on one flow and deferred behind
+       it on the other, where its START must not carry ``ST_TRO_COPY``. A swap requested
+       afterwards must clear ``SWAP_PENDING`` within 20,000 cycles, and a frame after it must
+       pass. Checked directly and against the model
    * - ``test-top-hs6``, ``-hs8``, ``-hs9``
      - the held-segment cases of design review HS-6, HS-8 and HS-9, each built from the example in
        its row (HS-6 with four other flows draining). These runs check the requirements
