@@ -555,6 +555,19 @@ Top-level tests
        it on the other, where its START must not carry ``ST_TRO_COPY``. A swap requested
        afterwards must clear ``SWAP_PENDING`` within 20,000 cycles, and a frame after it must
        pass. Checked directly and against the model
+   * - ``test-top-split-swap``
+     - split resends and a tail hold whose drains come back after a rule swap. Bank A alerts
+       on X, bank B on Y and on every packet by a header-only rule, and the swap is written
+       once the resend's last beat has been taken, with re-injection reads answered after
+       2,000 cycles. A split resend over N+50 to N+99 swaps from A to B (X in pass 1, Y in
+       the copy) and back (Y in pass 1, X in the copy), a tail hold over N+30 to N+89 swaps
+       from A to B, and a resend with Y across the held segment and the copy swaps from B to
+       A. The held segment and the copy come back in pass 1's drain job, so they must carry
+       pass 1's stamp without ``ST_EPOCH_CHG``, and every record and verdict of the flow must
+       come from pass 1's bank. ``SWAP_PENDING`` must stay set until the resend has left
+       ``m_axis``. Another flow's gap closer starts a plain drain just before the swap, and
+       its held segment must come back under the new bank. A third flow keeps a segment held
+       through the swap, which must drain without it. Checked directly and against the model
    * - ``test-top-hs6``, ``-hs8``, ``-hs9``
      - the held-segment cases of design review HS-6, HS-8 and HS-9, each built from the example in
        its row (HS-6 with four other flows draining). These runs check the requirements
