@@ -29,6 +29,11 @@ Failing tests
        and it fails the same way with and without the held-segment rules of HS-6 to HS-9.
        A drain that the mark count keeps owed, which the model does not know, is the likely
        cause by reasoning. No probe has confirmed it, so a design fault is not ruled out.
+       Since a re-injected frame leaves mw_tro only once all its beats are read, the run
+       stops earlier, in its first trial: every one of its 553 frames leaves ``m_axis`` or is
+       dropped, but the design drops one frame by a fail mode or the wait rule
+       (``VDT_DROP_FAIL``) that the model passes, so the model's count of passed frames is
+       never reached. Which frame it is has not been traced.
    * - ``test-top-oneflow``
      - One TCP flow of 64-byte frames at line rate. Without a match it reaches 148.8 Mpps with
        no ``s_axis_tready`` stall (74.5 Mpps before the mw_ver changes of design review DR-5).
