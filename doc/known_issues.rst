@@ -29,7 +29,7 @@ Failing tests
        and it fails the same way with and without the held-segment rules of HS-6 to HS-9.
        A drain that the mark count keeps owed, which the model does not know, is the likely
        cause by reasoning. No probe has confirmed it, so a design fault is not ruled out.
-       Since a re-injected frame leaves mw_tro only once all its beats are read, the run
+       On the design whose re-injection sends a frame only once all its beats are read, the run
        stops earlier, in its first trial: every one of its 553 frames leaves ``m_axis`` or is
        dropped, but the design drops one frame by a fail mode or the wait rule
        (``VDT_DROP_FAIL``) that the model passes, so the model's count of passed frames is
