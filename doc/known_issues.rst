@@ -211,7 +211,7 @@ Targets missed
      - Missed, see "Small segments of one flow" below. mw_ver alone takes about 16 cycles a
        packet when every packet of one flow holds a string (``test-ver``).
    * - Timing at 2.5 ns
-     - mw_prs, mw_pbf, mw_mem, mw_tro (+183 ps, ``make synth-mw_tro``), mw_vdt, mw_hif,
+     - mw_prs, mw_pbf, mw_mem, mw_tro (+335 ps, ``make synth-mw_tro``), mw_vdt, mw_hif,
        mw_csr, mw_hcl (+188 ps) and mw_anc (+480 ps), mw_rul (+758 ps) and mw_ver (+342 ps,
        ``make synth-mw_ver``) meet it in ``make synth``, mw_rul and mw_ver on their designs
        before the latest changes, which have not been synthesized. mw_flw misses it by 330 ps
@@ -430,10 +430,10 @@ Weaknesses
        run. The design holds 129 Mbit of RAM in 18,565 macro tiles, and the large units alone
        take over an hour each, so one run would take many hours.
    * - mw_tro timing
-     - ``make synth-mw_tro`` meets 2.5 ns by 183 ps (TNS 0 ps) since the slice compares of
+     - ``make synth-mw_tro`` meets 2.5 ns by 335 ps (TNS 0 ps) since the slice compares of
        stage 2 are made ahead and picked by the forward (design review HS-21). The worst path
-       runs from ``u_pend.tro_pend_slice[38]`` through the held run into ``u_pipe.tro_cap[11]``,
-       54 cells. The figure is before placement and without wire load.
+       runs from ``u_pipe.tro_type_s3[0]`` into ``u_pipe.tro_ahead_reg_s2[324]``, 54 cells.
+       The figure is before placement and without wire load.
    * - Timing without placement
      - The timing step of ``make synth`` buffers and sizes the synthesized netlist with
        ``repair_design -pre_placement`` and then reports, with no placement and no wire load.

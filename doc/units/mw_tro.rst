@@ -381,11 +381,12 @@ case the partial or full drain copy is picked. The third packet's START, two rec
 further back, reads the slot in the cycle of that write, gets it through the RAM forward and
 keeps its stage-1 copy.
 
-``make synth-mw_tro`` meets 2.5 ns by 183 ps before placement (area 322,804 um2). The worst
-path runs from the pending slice (``u_pend.tro_pend_slice[38]``) through the END copy of
-``mw_tro_order``, the pick, the compares against the segment, the three rounds of the run and
-the picks into ``u_pipe.tro_cap[11]``, 54 cells with the two flip-flops. With the forward in front of the
-compares the same target gave -775 ps.
+``make synth-mw_tro`` meets 2.5 ns by 335 ps before placement (area 470,985 um2). The worst
+path runs from the stage-3 record type (``u_pipe.tro_type_s3[0]``) into the stage-2 copy
+register ``u_pipe.tro_ahead_reg_s2[324]``, 54 cells with the two flip-flops. The area is
+148,181 um2 above that of the design before lost frames and kept jobs, which added the
+65,536 x 1 write-error RAM and nine bits (kept mark and epoch) to each of the 65,536 entries
+of the length RAM. With the forward in front of the compares an earlier design gave -775 ps.
 
 Stage 0 takes records from mw_flw or from the deferred queue, and changes source only between
 packets. The stages also stop for a record that must go into a full deferred queue (which the

@@ -288,7 +288,7 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 | mw_hcl | `u_list/g_step[0].vec_out[211]` (in a group) | `u_list/g_step[1].vec_out[124]` | +188 | 51 | 1,421,384 | `make synth-mw_hcl` |
 | mw_flw | `u_miss/phase[218]` | `u_park/u_next_ram/rd_data[4]` | -330 | 79 | 210,236 | `make synth-mw_flw` |
 | mw_mem | `g_rdq[1].u_rdq/u_queue.rd_ptr` | `g_rdq[0].u_rdq/credit[8]` | +283 | 60 | 12,095 | `make synth-mw_mem` |
-| mw_tro | `u_pend.tro_pend_slice[38]` | `u_pipe.tro_cap[11]` | +183 | 54 | 322,804 | `make synth-mw_tro` |
+| mw_tro | `u_pipe.tro_type_s3[0]` | `u_pipe.tro_ahead_reg_s2[324]` | +335 | 54 | 470,985 | `make synth-mw_tro` |
 | mw_pbf | `scan_req_valid` (input) | `hold_req_ready` (output) | +1059 | 11 | 402,859 | `make synth-mw_pbf` |
 | mw_anc | `pbf_cur_handle[11]` (input) | `pbf_req_valid` (output) | +480 | 24 | 767,638 | `make synth-mw_anc` |
 | mw_ver | `u_extract/current_off[22]` | `u_alloc_slice.skid_data[0]` | +342 | 66 | 2,447,678 | `make synth-mw_ver` |
