@@ -118,9 +118,8 @@ Results
 -------
 
 The figures below are from one run of ``scripts/ci.sh`` on a clean clone, on the development
-machine with 8 cores shared with a layout run. 100 of the 105 targets of ``make test`` passed
-on their coverage builds, and the other five are listed known failures, whose data is left
-out. The figures merge the data of the passing runs.
+machine with 8 cores. 104 of the 109 targets of ``make test`` passed on their coverage
+builds, and the other five are listed known failures, whose data is left out. The figures merge the data of the passing runs.
 
 .. list-table::
    :header-rows: 1
@@ -136,7 +135,7 @@ out. The figures merge the data of the passing runs.
      - 144 of 144 (100.0%)
      - 86 of 86 (100.0%)
    * - csr
-     - 271 of 271 (100.0%)
+     - 277 of 277 (100.0%)
      - 110 of 110 (100.0%)
    * - flw
      - 1,660 of 1,690 (98.2%)
@@ -145,8 +144,8 @@ out. The figures merge the data of the passing runs.
      - 132 of 132 (100.0%)
      - 42 of 42 (100.0%)
    * - hif
-     - 243 of 244 (99.5%)
-     - 135 of 136 (99.2%)
+     - 243 of 244 (99.6%)
+     - 135 of 136 (99.3%)
    * - mem
      - 112 of 112 (100.0%)
      - 36 of 36 (100.0%)
@@ -154,31 +153,31 @@ out. The figures merge the data of the passing runs.
      - 161 of 161 (100.0%)
      - 80 of 80 (100.0%)
    * - prs
-     - 422 of 424 (99.5%)
-     - 140 of 142 (98.5%)
+     - 426 of 428 (99.5%)
+     - 144 of 146 (98.6%)
    * - rul
      - 565 of 567 (99.6%)
      - 207 of 208 (99.5%)
    * - tro
-     - 891 of 896 (99.4%)
-     - 285 of 288 (98.9%)
+     - 993 of 998 (99.5%)
+     - 317 of 320 (99.1%)
    * - vdt
-     - 283 of 283 (100.0%)
+     - 281 of 281 (100.0%)
      - 118 of 118 (100.0%)
    * - ver
      - 693 of 699 (99.1%)
      - 335 of 340 (98.5%)
    * - Total
-     - 5,836 of 5,882 (99.2%)
-     - 2,398 of 2,418 (99.1%)
+     - 5,946 of 5,992 (99.2%)
+     - 2,434 of 2,454 (99.2%)
 
 Both totals meet the 90% target. Most holes are in mw_flw (``mw_flw_miss`` lines 882 to 885,
 955, 956, 986 to 989, 999, 1000, 1012 to 1014, 1028, 1094 to 1097 and 1112, ``mw_flw.v`` lines
 795 to 798, ``mw_flw_lookup`` lines 617 to 619, ``mw_flw_visit`` lines 280 and 281 and a branch
 of ``mw_flw_alloc`` line 237). The others are lines 315 to 317, 359, 369 and 370 of
 ``mw_ver_queue``, three lines of ``mw_tro_decide`` (251, and 324 and 326, the overlap arm of a
-frame that wins over held entries), one line each of ``mw_tro_move`` (223) and ``mw_tro_rij``
-(234), two of ``mw_prs`` (462, 501), one of ``mw_rul`` (477) and ``mw_rul_wb`` (102), one of
+frame that wins over held entries), one line each of ``mw_tro_move`` (294) and ``mw_tro_rij``
+(307), the default arms of their state machines, two of ``mw_prs`` (493, 532), one of ``mw_rul`` (477) and ``mw_rul_wb`` (102), one of
 ``mw_hif_mirror`` (432) and a branch of ``mw_hif_moderate`` (54). ``build/cov/report.txt``
 lists them all, and the annotated sources show each point's count.
 
