@@ -178,25 +178,25 @@ fastest run that we measured. In the mutant rows, the cache cut the CPU time of 
 mw_flw from 32 s to 10 s (`scripts/mutants/run.sh --ids 8`, after `make test-flw`).
 
 `scripts/ci.sh` on a clean clone of this tree's last full trial, with the job counts it sets for
-8 cores (`TEST_JOBS=4 TOP_TEST_JOBS=8 MUTANT_JOBS=4 TOP_JOBS=8`), took 1,022 s of wall time on
-the development machine, beside a layout run. `make test` ran 105 targets. Every target passed
-but the five listed known failures (`test-top-defer-long`, `-drain-rate`, `-hs13`, `-oneflow`
-and `-owed-drain`), whose coverage data is left out. The report gave 99.2% of lines and of
-branches and 93 of 93 cover points. A second trial, after the mw_tro unit testbench
-was shared between `test-tro-hold` and `test-tro-copy`, passed the same way in 1,102 s. `make test` printed the wall and CPU time of every target:
+8 cores (`TEST_JOBS=4 TOP_TEST_JOBS=8 MUTANT_JOBS=4 TOP_JOBS=8`), took 1,106 s of wall time on
+the development machine, beside a gate-level build. `make test` ran 109 targets. Every target
+passed but the five listed known failures (`test-top-defer-long`, `-drain-rate`, `-hs13`,
+`-oneflow` and `-owed-drain`), whose coverage data is left out. The report gave 99.2% of lines
+and of branches and 93 of 93 cover points. `make test` printed the wall and CPU time of every
+target:
 
 | Step | Wall time | CPU time |
 |---|---|---|
-| `make test` (105 targets, both top-level builds included) | 1,016 s | 6,512 s |
+| `make test` (109 targets, both top-level builds included) | 1,100 s | 7,458 s |
 | `make coverage-report` | 5 s | |
-| `make mutants-ci` (30 rows) | 228 s | |
-| `make elab` | 98 s | |
-| `make lint` | 50 s | |
-| `make formal` | 67 s | |
-| `make formal-mutants` | 34 s | |
-| `scripts/ci.sh` in all | 1,022 s | |
+| `make mutants-ci` (30 rows) | 224 s | |
+| `make elab` | 97 s | |
+| `make lint` | 57 s | |
+| `make formal` | 71 s | |
+| `make formal-mutants` | 35 s | |
+| `scripts/ci.sh` in all | 1,106 s | |
 
-With coverage, the targets of `make test` took 6,512 s of CPU time. The longest path is the
+With coverage, the targets of `make test` took 7,458 s of CPU time. The longest path is the
 top-level build followed by the longest top-level runs. On a shared machine the wall time
 follows the load.
 
