@@ -5,7 +5,7 @@ SYN_JOBS ?= 3
 
 # Units in the order of the pipeline, with the parameters mw_top gives them
 SYN_UNITS := mw_prs mw_hcl mw_flw mw_mem mw_tro mw_pbf mw_anc mw_ver mw_rul mw_vdt mw_hif mw_csr
-SYN_PARAMS_mw_prs := PARK_SLACK 40
+SYN_PARAMS_mw_prs := PARK_ENTRIES 256
 SYN_PARAMS_mw_hcl := GROUPS 16
 SYN_PARAMS_mw_flw := SLOTS 8192 HANDLERS 64 PARK_ENTRIES 256
 SYN_PARAMS_mw_tro := SLOTS 8192
@@ -65,36 +65,79 @@ $(addprefix synth-timing-,$(SYN_UNITS)): synth-timing-%:
 	  { tail -n 30 $(SYN_BUILD)/$*/timing.log; echo "FAIL synth $* (timing)"; exit 1; }; \
 	  cat $(SYN_BUILD)/$*/report/figures.txt)
 
-# Layout, unit by unit, at the sizes below
+# Layout, unit by unit. A unit past 40,000 cells at its full size is laid out at the reduced
+# sizes below, and the cell counts are those of the layout flow's synthesis.
 PNR_BUILD := build/pnr
-PNR_JOBS ?= 3
-PNR_UNITS := mw_csr mw_hif mw_vdt mw_prs mw_mem
-PNR_PARAMS_mw_vdt := SLOTS 1024
-PNR_PARAMS_mw_prs := FIFO_BYTES 4096
+PNR_JOBS ?= 8
+PNR_PARALLEL ?= 3
+# Each of a unit's two steps is stopped after this many hours and fails
+PNR_HOURS ?= 4
+PNR_UNITS := mw_mem mw_hif mw_csr mw_vdt mw_pbf mw_prs mw_tro mw_flw mw_anc mw_rul mw_hcl mw_ver
 
-PNR_FLOW = nice -n 10 $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) \
+# mw_mem: 86,626 cells at full size, 25,001 here
+PNR_PARAMS_mw_mem := WRITES_MAX 8 FLW_RBUF_BEATS 64 TRO_RBUF_BEATS 72
+# mw_vdt: 65,261 at full size, 60,141 here (the three-cell egress buffer is fixed)
+PNR_PARAMS_mw_vdt := SLOTS 1024
+# mw_pbf: 119,649 at full size, 63,263 here
+PNR_PARAMS_mw_pbf := CELLS 512
+# mw_prs: 105,840 at full size, 106,395 here (the parser's datapath is fixed)
+PNR_PARAMS_mw_prs := FIFO_BYTES 4096
+# mw_tro: 190,324 at full size, 141,450 here
+PNR_PARAMS_mw_tro := SLOTS 1024 HELD_FLOWS 1024
+# mw_flw: 202,063 here
+PNR_PARAMS_mw_flw := SLOTS 1024 HANDLERS 16 PARK_ENTRIES 64 PENDING_EVICTS 16 STASH_ENTRIES 32
+# mw_anc: 251,955 here in a hierarchical count (the 96 window hashes are fixed)
+PNR_PARAMS_mw_anc := SLOTS 1024 REPLICAS 2
+# mw_rul: its modifier stage alone is 416,029 gates before mapping, at every size
+PNR_PARAMS_mw_rul := SLOTS 32 HANDLERS 16 CONTENTS 256 RULES 1024 LISTS 512 MOD_BLOCKS 256 \
+  BUCKETS 256 GROUPS 256
+# mw_hcl: 3.37 million at full size, 468,968 here in a hierarchical count (a group is fixed)
+PNR_PARAMS_mw_hcl := GROUPS 2
+# mw_ver: 348,371 here in a hierarchical count (the candidate queue and root index are fixed)
+PNR_PARAMS_mw_ver := SLOTS 1024 NODES 1024 QUALS 1024
+
+# Each port needs room on the core's edge. mw_mem has 4,719 port bits on 3,400 um2 of
+# cells, so its core is sized for them rather than for the cells.
+PNR_VARS_mw_mem := CORE_UTILIZATION=12
+PNR_VARS_mw_csr := CORE_UTILIZATION=25
+
+PNR_FLOW = timeout $(PNR_HOURS)h nice -n 10 $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(PNR_BUILD)/$(1) \
   MW_ROOT=$(CURDIR) MW_UNIT=$(1) MW_PARAMS="$(PNR_PARAMS_$(1))" MW_LAYOUT=1 \
-  NUM_CORES=$(PNR_JOBS) $(PNR_VARS_$(1))
+  NUM_CORES=$(2) $(PNR_VARS_$(1))
 
-.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-check-,$(PNR_UNITS)) $(addprefix pnr-grt-,$(PNR_UNITS))
+.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-place-,$(PNR_UNITS))
+.PHONY: $(addprefix pnr-check-,$(PNR_UNITS)) $(addprefix pnr-grt-,$(PNR_UNITS))
 
+# Every unit to global routing, PNR_PARALLEL at a time with a share of the threads, then
+# detailed routing one unit at a time with all of them. The detailed router of this OpenROAD
+# grew past 12 GB on a unit of 42,000 cells, so two at once do not fit in 24 GB.
 pnr:
 	@echo "pnr: layout unit by unit from syn/config.mk, at the sizes in syn/syn.mk"
+	@$(MAKE) --no-print-directory -k -j$(PNR_PARALLEL) $(addprefix pnr-place-,$(PNR_UNITS)) || true
 	@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_UNITS)) || true
 	@scripts/pnr_report.py $(PNR_BUILD) $(PNR_UNITS)
 
+# Synthesis, floorplan, placement, clock tree and global routing
+$(addprefix pnr-place-,$(PNR_UNITS)): pnr-place-%:
+	@mkdir -p $(PNR_BUILD)/$*
+	@echo "pnr $*: to global routing, log in $(PNR_BUILD)/$*/place.log"
+	@$(call PNR_FLOW,$*,$(shell expr \( $(PNR_JOBS) + $(PNR_PARALLEL) - 1 \) / $(PNR_PARALLEL))) grt \
+	  > $(PNR_BUILD)/$*/place.log 2>&1 || \
+	  { tail -n 30 $(PNR_BUILD)/$*/place.log; echo "FAIL pnr $* (to global routing, or stopped after $(PNR_HOURS) hours)"; exit 1; }
+
+# The whole flow, from where the build folder left it
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@mkdir -p $(PNR_BUILD)/$*
 	@echo "pnr $*: log in $(PNR_BUILD)/$*/flow.log"
-	@$(call PNR_FLOW,$*) finish > $(PNR_BUILD)/$*/flow.log 2>&1 || \
-	  { tail -n 30 $(PNR_BUILD)/$*/flow.log; echo "FAIL pnr $* (flow)"; exit 1; }
+	@$(call PNR_FLOW,$*,$(PNR_JOBS)) finish > $(PNR_BUILD)/$*/flow.log 2>&1 || \
+	  { tail -n 30 $(PNR_BUILD)/$*/flow.log; echo "FAIL pnr $* (flow, or stopped after $(PNR_HOURS) hours)"; exit 1; }
 	@$(MAKE) --no-print-directory pnr-check-$*
 
 # Corner slack and routing state of the finished layout, then the figures
 $(addprefix pnr-check-,$(PNR_UNITS)): pnr-check-%:
 	@rm -f $(PNR_BUILD)/$*/reports/asap7/milkweed_$*/base/6_layout.rpt
-	@$(call PNR_FLOW,$*) run RUN_SCRIPT=$(CURDIR)/syn/layout_report.tcl RUN_LOG_NAME_STEM=layout_report > $(PNR_BUILD)/$*/report.log 2>&1 || \
+	@$(call PNR_FLOW,$*,$(PNR_JOBS)) run RUN_SCRIPT=$(CURDIR)/syn/layout_report.tcl RUN_LOG_NAME_STEM=layout_report > $(PNR_BUILD)/$*/report.log 2>&1 || \
 	  { tail -n 30 $(PNR_BUILD)/$*/report.log; echo "FAIL pnr $* (report)"; exit 1; }
 	@scripts/pnr_report.py $(PNR_BUILD) $*
 
@@ -103,7 +146,7 @@ $(addprefix pnr-check-,$(PNR_UNITS)): pnr-check-%:
 $(addprefix pnr-grt-,$(PNR_UNITS)): pnr-grt-%:
 	@test -f $(PNR_BUILD)/$*/results/asap7/milkweed_$*/base/5_1_grt.odb || \
 	  { echo "FAIL pnr-grt $*: no global route, run make pnr-$* first"; exit 1; }
-	@$(call PNR_FLOW,$*) run RUN_SCRIPT=$(CURDIR)/syn/grt_report.tcl RUN_LOG_NAME_STEM=grt_report > $(PNR_BUILD)/$*/grt_report.log 2>&1 || \
+	@$(call PNR_FLOW,$*,$(PNR_JOBS)) run RUN_SCRIPT=$(CURDIR)/syn/grt_report.tcl RUN_LOG_NAME_STEM=grt_report > $(PNR_BUILD)/$*/grt_report.log 2>&1 || \
 	  { tail -n 30 $(PNR_BUILD)/$*/grt_report.log; echo "FAIL pnr-grt $* (report)"; exit 1; }
 	@grep "^RESULT grt_" $(PNR_BUILD)/$*/grt_report.log | tee $(PNR_BUILD)/$*/grt_figures.txt
 	@test $$(grep -c "^RESULT grt_" $(PNR_BUILD)/$*/grt_figures.txt) -eq 6 || \
@@ -132,7 +175,7 @@ GL_BIN := $(GL_BUILD)/test_top_gl
 
 $(GL_NETLIST):
 	@mkdir -p $(PNR_BUILD)/$(GL_UNIT)
-	@$(call PNR_FLOW,$(GL_UNIT)) synth > $(PNR_BUILD)/$(GL_UNIT)/synth.log 2>&1 || \
+	@$(call PNR_FLOW,$(GL_UNIT),$(PNR_JOBS)) synth > $(PNR_BUILD)/$(GL_UNIT)/synth.log 2>&1 || \
 	  { tail -n 30 $(PNR_BUILD)/$(GL_UNIT)/synth.log; echo "FAIL $(GL_UNIT) synthesis"; exit 1; }
 
 $(GL_LIB): $(GL_NETLIST) $(TOP_RTL) syn/gl_cells.v
