@@ -96,10 +96,12 @@ PNR_PARAMS_mw_hcl := GROUPS 2
 # mw_ver: 348,371 here in a hierarchical count (the candidate queue and root index are fixed)
 PNR_PARAMS_mw_ver := SLOTS 1024 NODES 1024 QUALS 1024
 
-# Each port needs room on the core's edge. mw_mem has 4,719 port bits on 3,400 um2 of
-# cells, so its core is sized for them rather than for the cells.
+# Each port needs room on the core's edge. mw_mem has 4,719 port bits on 3,400 um2 of cells
+# and mw_vdt 5,469 on 11,300 um2, so their cores are sized for the ports, not the cells.
 PNR_VARS_mw_mem := CORE_UTILIZATION=12
+PNR_VARS_mw_vdt := CORE_UTILIZATION=7
 PNR_VARS_mw_csr := CORE_UTILIZATION=25
+PNR_VARS_mw_prs := CORE_UTILIZATION=25
 
 PNR_FLOW = timeout $(PNR_HOURS)h nice -n 10 $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(PNR_BUILD)/$(1) \

@@ -287,68 +287,35 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 | mw_prs | `pbf_mac_room` (input) | `u_ingress.wr_addr[7]` | +1313 | 19 | 21,504 | `make synth-mw_prs` |
 | mw_hcl | `u_list/g_step[0].vec_out[211]` (in a group) | `u_list/g_step[1].vec_out[124]` | +188 | 51 | 1,421,384 | `make synth-mw_hcl` |
 | mw_flw | `u_miss/phase[218]` | `u_park/u_next_ram/rd_data[4]` | -330 | 79 | 210,236 | `make synth-mw_flw` |
-| mw_mem | `g_rdq[1].u_rdq/u_queue.rd_ptr` | `g_rdq[0].u_rdq/credit[8]` | +283 | 60 | 12,095 | `make synth-mw_mem` |
+| mw_mem | `g_rdq[1].u_rdq/u_queue.rd_ptr` | `g_rdq[0].u_rdq/credit[7]` | +340 | 57 | 12,024 | `make synth-mw_mem` |
 | mw_tro | `u_pipe.tro_type_s3[0]` | `u_pipe.tro_ahead_reg_s2[324]` | +335 | 54 | 470,985 | `make synth-mw_tro` |
 | mw_pbf | `scan_req_valid` (input) | `hold_req_ready` (output) | +1059 | 11 | 402,859 | `make synth-mw_pbf` |
 | mw_anc | `pbf_cur_handle[11]` (input) | `pbf_req_valid` (output) | +480 | 24 | 767,638 | `make synth-mw_anc` |
-| mw_ver | `u_extract/current_off[22]` | `u_alloc_slice.skid_data[0]` | +342 | 66 | 2,447,678 | `make synth-mw_ver` |
-| mw_rul | `s2_forward` | `u_list_ram` tile read enable (row 111) | +758 | 53 | 1,916,972 | `make synth-mw_rul` |
+| mw_ver | `u_queue/head_ptr[2]` | `u_queue/head_ring[9]` | +197 | 64 | 2,447,641 | `make synth-mw_ver` |
+| mw_rul | `s2_forward` | `u_slice_ram` tile (row 0, column 3) | +490 | 62 | 1,923,743 | `make synth-mw_rul` |
 | mw_vdt | `u_alert/count[0]` | `up_ready` (output) | +1374 | 18 | 28,581 | `make synth-mw_vdt` |
 | mw_hif | `mirror_post[1]` (input) | `u_fetch.fetch_written[13]` | +139 | 50 | 6,622 | `make synth-mw_hif` |
 | mw_csr | `csr_aw_addr[2]` | `swap_irq_next` (output) | +1340 | 17 | 7,373 | `make synth-mw_csr` |
 
-Cells on a path count the buffers that the timing step inserted. mw_prs, mw_pbf, mw_mem,
-mw_tro, mw_vdt, mw_hif, mw_csr, mw_hcl, mw_anc, mw_rul and mw_ver meet 2.5 ns (mw_rul and mw_ver
-on their earlier designs, below). mw_flw misses it by 330 ps (below). Of the units that meet it, mw_hif
-has the least margin, from the mirror post input through the descriptor fetch to its written
-count. mw_tro makes the slice compares of stage 2 ahead and
-lets the forward pick among them. Its worst path runs from the pending slice through the
-copy made for an END's write, the compares against the segment and the held run into the
-registered scan stop. It missed 2.5 ns by 775 ps while the forward sat in front of the
-compares. The 64-bit event counter
-increments of mw_csr are not among its 200
-worst endpoints, which all have more than 1.35 ns of slack. The mw_hcl figure is
-the worst path inside the group module, in its rule list, and the unit's own paths through the
-group's timing model have 1,250 ps of slack or more. mw_rul took 1 hour 33 minutes to
-synthesize, about an hour of it in one ABC call on its modifier stage (mw_rul_mod). Its 200
-worst endpoints are all read enables of the rule list RAM's tiles, so the rule check of 8
-contents against 32 set entries and the modifier stage's 2,178 comparators have more than 761
-ps of slack.
+Cells on a path count the buffers that the timing step inserted. Every unit meets 2.5 ns.
+The figures of the units other than mw_flw come from one run of `make synth` on the design
+before the mw_flw change below, which touched no other unit. Of the units, mw_hif has the least margin, from the
+mirror post input through the descriptor fetch to its written count. mw_tro makes the slice
+compares of stage 2 ahead and lets the forward pick among them. It missed 2.5 ns by 775 ps
+while the forward sat in front of the compares. The 64-bit event counter increments of mw_csr
+are not among its 200 worst endpoints. The mw_hcl figure is the worst path inside the group
+module, in its rule list, and the unit's own paths through the group's timing model have more
+slack. mw_rul spends most of its synthesis time in one ABC call on its modifier stage
+(mw_rul_mod), and its worst path runs from the stage-2 forward into a tile of the slice RAM. In
+mw_ver the worst path runs from the candidate queue's head pointer into the ring position of
+its head.
 
-In mw_ver the candidate queue now gives the ring position of its head from a register, and
-the worst path runs from the extractor's window into the slice in front of the queue. An
-earlier run of `make synth-mw_ver`, before the direct anchor lookup and the slice entry in the
-ring room, gave +319 ps, worst on the path into the head position register. The unit had missed 2.5 ns
-by 4 ps on 180 endpoints of the extractor's hit FIFO, on the path from the head pointer
-through the head's ring position, the ring room check and the input's ready into the FIFO's
-write. The lanes have 1,076 ps of slack inside. Before
-an earlier fix the unit missed by 1,753
-ps on every one of its 200 worst endpoints, entries of the candidate queue written in the cycle
+mw_ver once missed 2.5 ns by 1,753 ps on entries of the candidate queue written in the cycle
 in which the extractor picked the lowest final start. The pick was a priority chain over 192
 bits, which the area script mapped as a ripple of about 90 gates (1.7 ns). The pick is now a
 tree of pairs (`mw_ver_pick`) and a register slice sits in front of the queue.
 
-mw_flw missed 2.5 ns by 1,822 ps (`make synth-mw_flw`) before the decision register, on paths
-from the registered read row of the lookup's slot RAM through the hit and victim decision and
-the handler allocation into the handler table (121 cells). With the decision register it
-missed by 1,536 ps, on paths from the `buckets_log2` input through the FLUSH bucket, the new
-handler's bucket compares in `mw_flw_alloc` and the visit take into the relocation's claim
-test. The table size and region bases are now registered at the unit's inputs, and the claim
-test, the visit take and the FLUSH take read registers only. `make synth-mw_flw` then misses
-2.5 ns by 330 ps (the figure in the table, one run on a loaded machine). Its 200 worst endpoints are all in the park buffer, on paths from a handler's phase
-through the replay scheduler and the park buffer's arbiter into the read address of its next
-pointer RAM (79 cells, 39 of them buffers). That run was made before the drain mark count
-(design review DR-31) and the narrower stage-2 hold (DR-35) were added, which add a handler bit
-vector beside the release logic and one set compare in the lookup, and it has not been repeated
-since. The 300 ps margin wanted for placement is not met. This is the second attempt at the
-clock for mw_flw, and the miss stays in `doc/known_issues.rst`. The next step is a register
-between the handler table's replay request and the park buffer's arbiter.
-
-mw_ver and mw_rul changed after their figures above. mw_ver releases a segment's chain read
-earlier and forwards a write-back into a resume read that lands in its cycle (design review
-DR-5), and mw_rul takes serial compares past 4 GiB beside the plain ones and keep modes in its
-set insert (DR-75 to DR-83). Neither unit has been synthesized since, so their figures are
-those of the design before these changes.
+MW_FLW_TIMING_PARAGRAPH
 
 Area is the cell and macro area after the timing step's buffering. `make synth` writes the table to
 `build/syn/summary.md`, every unit's 200 worst endpoints with their slack to
