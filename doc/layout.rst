@@ -4,35 +4,91 @@ Layout
 We take the design through placement and routing with the stock OpenROAD flow on ASAP7, unit
 by unit, from the same ``syn/config.mk`` and ``syn/constraint.sdc`` that ``make synth`` uses.
 The whole design is far past 40,000 cells (129 Mbit of RAM in 18,565 macro tiles), so no unit
-is laid out inside mw_top. The small units are laid out at full size and the units with large
-tables at reduced parameters. ``make pnr`` runs the units below one after another and prints
-the figures, and ``make pnr-<unit>`` runs one unit. It runs outside CI.
+is laid out inside mw_top. ``make pnr`` takes all twelve units and prints one row a unit, and
+``make pnr-<unit>`` runs one unit. It runs outside CI.
+
+mw_hif and mw_csr are laid out at full size. Every other unit is past 40,000 cells at full
+size and is laid out with smaller tables or fewer copies (``PNR_PARAMS_<unit>`` in
+``syn/syn.mk``). Each reduced unit keeps every one of its modules, so its paths keep their
+shape. Most units stay far past 40,000 cells even so, because their datapaths are fixed by
+the 512-bit stream and do not shrink with any parameter.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 30 50
+   :widths: 12 40 16 16 16
 
    * - Unit
-     - Parameters
-     - Note
-   * - mw_csr
-     - full size (``COUNTERS=104``)
-     - 42,790 cells after synthesis
+     - Parameters in layout
+     - Cells at full size
+     - Cells in layout
+     - Fixed part that keeps it large
+   * - mw_mem
+     - ``WRITES_MAX=8 FLW_RBUF_BEATS=64 TRO_RBUF_BEATS=72``
+     - 86,626
+     - 25,001
+     -
    * - mw_hif
      - full size
+     - 41,669
+     - 41,669
+     -
+   * - mw_csr
+     - full size
+     - 42,603
+     - 42,603
      -
    * - mw_vdt
-     - ``SLOTS=1024`` (8,192 in mw_top)
-     - the slot RAM stays in macro tiles
+     - ``SLOTS=1024``
+     - 65,261
+     - 60,141
+     - three-cell egress buffer
+   * - mw_pbf
+     - ``CELLS=512``
+     - 119,649
+     - 63,263
+     - four 2,057-bit read responses
    * - mw_prs
-     - ``FIFO_BYTES=4096`` (16,384 in mw_top)
-     - the ingress FIFO stays in macro tiles
-   * - mw_mem
-     - full size
-     -
+     - ``FIFO_BYTES=4096``
+     - 105,840
+     - 106,395
+     - parser datapath
+   * - mw_tro
+     - ``SLOTS=1024 HELD_FLOWS=1024``
+     - 190,324
+     - 141,450
+     - stage-2 slice compares
+   * - mw_flw
+     - ``SLOTS=1024 HANDLERS=16 PARK_ENTRIES=64 PENDING_EVICTS=16 STASH_ENTRIES=32``
+     - not counted
+     - 202,063
+     - set compare, output FIFO
+   * - mw_anc
+     - ``SLOTS=1024 REPLICAS=2``
+     - not counted
+     - 251,955
+     - 96 window hashes, cell FIFO
+   * - mw_rul
+     - ``SLOTS=32 CONTENTS=256 RULES=1024 LISTS=512 MOD_BLOCKS=256 BUCKETS=256 GROUPS=256``
+     - not counted
+     - not counted
+     - modifier stage, 416,029 gates before mapping
+   * - mw_hcl
+     - ``GROUPS=2``
+     - 3.37 million
+     - 468,968
+     - 207,264 cells a group
+   * - mw_ver
+     - ``SLOTS=1024 NODES=1024 QUALS=1024``
+     - about 1.2 million
+     - 348,371
+     - candidate queue, root index
 
-The sizes are set by ``PNR_PARAMS_<unit>`` in ``syn/syn.mk``. The other seven units are each
-over 200,000 um2 at full size and are not in the list yet (``known_issues.rst``).
+The counts are the ``synth_stat.txt`` totals of the flow's synthesis step with the layout's
+settings, the first step of ``make pnr-place-<unit>``, run on its own. Those of mw_anc,
+mw_hcl and mw_ver come from a hierarchical run of the same step, and the full-size mw_hcl
+count from ``make synth``. Synthesis of mw_flw at full size and of mw_rul at any size ran past
+40 minutes in ABC and was stopped, so they have no count. The modifier stage of mw_rul alone
+gave 416,029 generic gates in Yosys before mapping.
 
 Constraints
 -----------
@@ -83,11 +139,23 @@ uses parasitics extracted by OpenRCX from the routed layout.
 Floorplan and flow
 ------------------
 
-The core is square, sized for 40% utilization with a 2 um margin. The placement density is
-the flow's lower bound plus a fifth of the room above it (``PLACE_DENSITY_LB_ADDON``), which
-gave 0.586 for mw_csr. RAM macros get a 2 um halo. Everything else is the
-flow's default for asap7, run with three threads (``PNR_JOBS``) under ``nice``. Each unit has
-its own build folder ``build/pnr/<unit>``, and the flow log is ``build/pnr/<unit>/flow.log``.
+The core is square with a 2 um margin, sized for 40% utilization unless ``PNR_VARS_<unit>``
+says otherwise. mw_mem has 4,719 port bits on 3,400 um2 of cells, so its core is sized for its
+pins at 12% (a 170 um side, about 0.14 um of edge a pin). mw_csr is sized at 25%. The placement
+density is the flow's lower bound plus a fifth of the room above it
+(``PLACE_DENSITY_LB_ADDON``). RAM macros get a 2 um halo. Everything else is the flow's
+default for asap7, run under ``nice``. Each unit has its own build folder
+``build/pnr/<unit>``.
+
+``make pnr`` runs in two steps. ``make pnr-place-<unit>`` takes a unit through synthesis,
+floorplan, placement, clock tree and global routing (log ``place.log``), and ``make pnr``
+runs three of these at once (``PNR_PARALLEL``), sharing the eight threads of ``PNR_JOBS``.
+Then ``make pnr-<unit>`` finishes each unit in turn with all eight threads (log
+``flow.log``), from where its build folder left it. Detailed routing runs one unit at a time
+because the router's memory grows quickly in its first pass. On mw_hif it reached 5.0 GB at
+10% of the first pass, 13 GB at the end of it and 15.1 GB later, and on mw_mem with a core of
+341 um 12.6 GB at 10%, so two units at once do not fit in the machine's 24 GB. Each of the two steps of a
+unit is stopped after ``PNR_HOURS`` (4) hours and then fails.
 
 After the flow's ``finish`` step, ``syn/layout_report.tcl`` loads the final database with its
 extracted parasitics and writes ``6_layout.rpt`` beside the flow's reports. It holds the worst
@@ -100,86 +168,86 @@ A missing report, or a report without one of these figures, fails it.
 Results
 -------
 
-mw_hif has been routed to the end, and the other units have not, so ``make pnr`` still
-fails. ``make pnr-mw_hif`` routes every net of mw_hif at full size, and the detailed router
-leaves no DRC violation. ``pnr-check`` reads the routed database with parasitics extracted
-from the routes and finds setup and hold met at both corners. mw_hif ran with the port delays
-counted from a register of its own (Constraints above).
+``make pnr`` does not pass. No unit has been routed to the end on the current design, and the
+units from mw_tro down in the table above have not been placed. The figures below are from
+``make pnr-grt-<unit>``, which loads a unit's global-route database with the settings of
+``syn/syn.mk``, estimates parasitics from the global routes and reports the worst slack of
+each corner, the instance count (with buffers, fill and tap cells) and the cell area. They
+are estimates, not the sign-off figures of ``pnr-check``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 12 12 14 14 12 12 24
 
-   * - Figure (mw_hif, routed)
-     - Value
-     - Make target
-   * - Worst setup slack, WC / BC
-     - +88.3 / +1,133.1 ps
-     - ``make pnr-mw_hif``
-   * - Worst hold slack, WC / BC
-     - +35.9 / +4.6 ps
-     - ``make pnr-mw_hif``
-   * - Cells
-     - 41,669
-     - ``make pnr-mw_hif``
-   * - Cell area
-     - 6,515 um2
-     - ``make pnr-mw_hif``
-   * - Unrouted nets, DRC violations
-     - 0, 0
-     - ``make pnr-mw_hif``
-   * - Wall time
-     - 74 min, of which detailed routing 55 min
-     - three threads under ``nice``, beside other builds
+   * - Unit
+     - Core side (um)
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Instances
+     - Area (um2)
+     - Detailed routing
+   * - mw_mem
+     - 173
+     - +553 / +1,240
+     - +41 / +6
+     - 30,746
+     - 3,812
+     - not run to the end
+   * - mw_hif
+     - 128
+     - +47 / +1,064
+     - +47 / +5
+     - 45,235
+     - 6,515
+     - 7 violations left when it ran out of memory
+   * - mw_csr
+     - 165
+     - +1,067 / +1,500
+     - +32 / +12
+     - 55,904
+     - 7,370
+     - ran out of memory in its first pass
+   * - mw_vdt
+     - 406
+     - +744 / +1,243
+     - +10 / +2
+     - 81,554
+     - 12,684
+     - not run
+   * - mw_prs
+     - 271
+     - +797 / +1,324
+     - +18 / +18
+     - 115,586
+     - 18,846
+     - not run
 
-The worst setup path at WC runs from the ``mirror_size_log2`` input into
-``u_fetch.fetch_index``, next to the path that is worst in ``make synth-mw_hif``. The detailed
-router left 10,937 violations after its first pass, 1,077, 548 and 16 after its three
-optimization passes, and none after three passes over the remaining tiles, with 13.2 GB at
-its peak. Two earlier runs of the same unit were stopped in detailed routing, the second in its
-third pass with 964 violations at 40%, on a machine shared with more builds.
+Every one of these meets setup and hold at both corners after global routing. The global
+router left no overflow on any layer in mw_csr, mw_mem and mw_prs. The step to the end of
+global routing took 11 minutes (mw_csr, mw_mem), 29 minutes (mw_hif), 47 minutes (mw_prs) and
+61 minutes (mw_vdt), on two threads beside other builds.
 
-``make pnr-grt-<unit>`` loads a unit's global-route database, estimates parasitics from the
-routes and prints the worst setup and hold slack of each corner, the cell count and the area
-(``syn/grt_report.tcl``). These are estimates, not the sign-off figures of ``pnr-check``.
+The detailed router is what stops ``make pnr`` on this machine. On mw_hif it left 10,937
+violations after its first pass, then 1,077, 548 and 7, and its process was killed by the
+kernel for lack of memory in the stubborn-tile pass after 81 minutes, at a peak of 15.1 GB,
+while a 10.7 GB compile ran beside it. mw_csr was killed twice in its first pass, at 12.0 and
+10.2 GB, with 0 violations found up to that point. mw_mem with a core of 341 um (3%
+utilization) reached 12.6 GB at 10% of its first pass and was stopped, and the run at 12% was
+stopped before detailed routing began. mw_hif was routed to the end once before, on the design
+before the held-copy definitions were added to ``rtl/include``, with every net routed, no
+violation and setup +88.3 / +1,133.1 ps and hold +35.9 / +4.6 ps at WC / BC, in 74 minutes at
+a peak of 13.2 GB. That run has not been repeated to the end.
 
-mw_csr ran earlier, with the port delays counted from the clock port. We stopped its detailed
-routing after 66 minutes, 30% into the router's first pass, with 3,552 violations open at that
-point and 12.2 GB of memory in use. The figures below were read by running the same slack
-queries by hand on that run's ``5_1_grt.odb``, before ``pnr-grt`` existed, and that database is
-gone.
+mw_pbf, mw_tro, mw_flw, mw_anc, mw_rul, mw_hcl and mw_ver are between 63,000 and 470,000
+cells even at their reduced sizes, and several hold a single module past 40,000 cells that no
+parameter shrinks (``mw_pbf_rd``, ``mw_ver_queue``, ``mw_rul_mod``, ``mw_rul_work``,
+``mw_prs_parse``, ``mw_anc_bloom``). Laying them out needs either a machine with more memory
+for the detailed router or a hierarchical flow that hardens such modules as blocks, and
+neither has been done.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 40
-
-   * - Figure (mw_csr, after global routing)
-     - Value
-     - Note
-   * - Cells after synthesis
-     - 42,790
-     - ``synth_stat.txt``
-   * - Cell area
-     - 7,535 um2
-     - with 3,224 hold buffers from clock tree synthesis
-   * - Worst setup slack, WC / BC
-     - +1,087 / +1,577 ps
-     - worst WC path is the release of ``rst_n`` into the table data register
-   * - Worst hold slack, WC / BC
-     - +86 / +40 ps
-     -
-   * - Wall time to the end of global routing
-     - 55 min
-     - three threads under ``nice`` on a machine loaded to 15 to 37
-
-The slow steps were the pin access analysis of global and detailed routing. mw_csr has 1,230
-ports (the table data bus alone has 512) on the edge of a core of about 128 um a side.
-
-``make pnr-mw_mem`` placed mw_mem at full size at 41% utilization (11,712 um2 of cells) and
-met timing after global routing with +60.1 ps of setup slack and +2.9 ps of hold slack. The
-first pass of detailed routing took 41 minutes and 23.7 GB and left 29,505 violations, and the
-run was stopped in the second pass because the machine's memory was full. mw_vdt and mw_prs
-have not been laid out.
+mw_csr ran earlier with the port delays counted from the clock port and a 128 um core. Its
+detailed routing was then stopped after 66 minutes, 30% into the first pass, with 3,552
+violations open and 12.2 GB in use.
 
 Gate-level checks
 -----------------
