@@ -6,7 +6,8 @@
 // engine reads the list head and hands the START and then the END back to the lookup
 // pipeline, and a head is taken only after its END has arrived. The head of the wait list is
 // looked up again: its END follows only if the lookup let it go, and an entry that the
-// lookup moved to a handler's list stays in use when it leaves the wait list.
+// lookup moved to a handler's list stays in use when it leaves the wait list. The list to
+// replay next is picked a cycle ahead of its read and checked again when the read starts.
 module mw_flw_park (
     clk,
     rst_n,
@@ -55,6 +56,7 @@ module mw_flw_park (
   localparam integer START_W = REC_DATA_W + REC_SLOT_W;
   localparam [P_W:0] P_COUNT = P[P_W:0];
   localparam [P_W:0] COUNT_ONE = 1;
+  localparam [L-1:0] LIST_ONE = 1;
 
   localparam [2:0] RP_IDLE = 3'd0;
   localparam [2:0] RP_READ = 3'd1;
@@ -108,6 +110,7 @@ module mw_flw_park (
   reg [P_W-1:0] tail[0:L-1];
   reg [P_W:0] count[0:L-1];
   reg [P-1:0] end_here;
+  reg [L-1:0] head_end;
   wire [L-1:0] empty;
 
   genvar g;
@@ -163,11 +166,20 @@ module mw_flw_park (
   wire [P_W-1:0] next_word;
   reg [2:0] replay_state;
   wire [L-1:0] candidates = {wait_ready, handler_replay} & ~empty;
-  wire [L-1:0] grant;
-  wire pick_valid;
-  wire [L_W-1:0] pick;
-  wire pick_ready = end_here[head[pick]];
-  wire read_start = (replay_state == RP_IDLE) && pick_valid && pick_ready;
+
+  // Round-robin pick of the next list, registered. The read starts only if the list is still
+  // a candidate, because a drain hold or the last pop may have taken it out since the pick.
+  reg [L-1:0] turn_mask;
+  reg pick_valid;
+  reg [L_W-1:0] pick;
+  reg [L-1:0] pick_grant;
+  wire [L-1:0] turn_masked = candidates & turn_mask;
+  wire [L-1:0] turn_from = (turn_masked != {L{1'b0}}) ? turn_masked : candidates;
+  wire [L-1:0] turn_grant = turn_from & ~(turn_from - LIST_ONE);
+  wire turn_valid;
+  wire [L_W-1:0] turn_list;
+  wire idle = (replay_state == RP_IDLE);
+  wire read_start = idle && pick_valid && candidates[pick] && head_end[pick];
 
   // While a list has another complete packet behind the one being sent, its START is read
   // when our START is taken and its END and next pointer when our END is taken, so a list
@@ -184,7 +196,7 @@ module mw_flw_park (
       !replay_wait && list_replay;
   wire read_more_start = start_taken && more_ready;
   wire read_more_end = (replay_state == RP_END) && replay_ready && replay_more;
-  wire [P_W-1:0] read_addr = read_start ? head[pick] : replay_next_entry;
+  wire [P_W-1:0] read_addr = idle ? head[pick] : replay_next_entry;
   wire append_linked = append_valid && (count[append_handler] != {(P_W + 1) {1'b0}}) &&
       !(replay_pop && (append_handler == replay_handler) &&
         (count[append_handler] == COUNT_ONE));
@@ -232,30 +244,36 @@ module mw_flw_park (
   );
 
   // Replay engine
-  mw_arb_rr #(
-      .N(L)
-  ) u_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (candidates),
-      .advance(read_start),
-      .grant  (grant)
-  );
-
   mw_ffs #(
       .N    (L),
       .IDX_W(L_W)
   ) u_pick (
-      .vec  (grant),
-      .found(pick_valid),
-      .index(pick)
+      .vec  (turn_grant),
+      .found(turn_valid),
+      .index(turn_list)
   );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_mask  <= {L{1'b1}};
+      pick_valid <= 1'b0;
+      pick       <= {L_W{1'b0}};
+      pick_grant <= {L{1'b0}};
+    end else begin
+      pick_valid <= turn_valid;
+      pick       <= turn_list;
+      pick_grant <= turn_grant;
+      if (read_start) begin
+        turn_mask <= ~(pick_grant | (pick_grant - LIST_ONE));
+      end
+    end
+  end
 
   // An append behind the entry being replayed writes its next pointer after our read. The
   // entry may meanwhile be linked into a handler's list too, so the list must match.
-  wire watch = (replay_state != RP_IDLE) || read_start;
-  wire [P_W-1:0] watch_entry = (read_start || read_more_end) ? read_addr : replay_entry;
-  wire [L_W-1:0] watch_list = read_start ? pick : replay_handler;
+  wire watch = !idle || read_start;
+  wire [P_W-1:0] watch_entry = (idle || read_more_end) ? read_addr : replay_entry;
+  wire [L_W-1:0] watch_list = idle ? pick : replay_handler;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -319,11 +337,15 @@ module mw_flw_park (
   assign replay_data = (replay_state == RP_END) ? {{(REC_DATA_W - END_W) {1'b0}}, end_word} :
       start_word[REC_DATA_W-1:0];
 
-  // List heads, tails and counts
+  // List heads, tails and counts. head_end copies end_here[head] of every list, so the read
+  // start tests one register and not two multiplexers in a row.
+  wire next_end = (end_here[replay_next_entry] || (end_valid && (end_entry == replay_next_entry))) &&
+      !(append_valid && (append_entry == replay_next_entry));
   integer i1;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       end_here <= {P{1'b0}};
+      head_end <= {L{1'b0}};
       for (i1 = 0; i1 < L; i1 = i1 + 1) begin
         head[i1]  <= {P_W{1'b0}};
         tail[i1]  <= {P_W{1'b0}};
@@ -337,12 +359,20 @@ module mw_flw_park (
         end_here[append_entry] <= 1'b0;
       end
       for (i1 = 0; i1 < L; i1 = i1 + 1) begin
+        if (end_valid && (end_entry == head[i1])) begin
+          head_end[i1] <= 1'b1;
+        end
+        if (append_valid && (append_entry == head[i1])) begin
+          head_end[i1] <= 1'b0;
+        end
         if (replay_pop && (replay_handler == i1[L_W-1:0])) begin
           head[i1] <= replay_next_entry;
+          head_end[i1] <= next_end;
         end
         if (append_valid && (append_handler == i1[L_W-1:0])) begin
           if (!append_linked) begin
             head[i1] <= append_entry;
+            head_end[i1] <= 1'b0;
           end
           tail[i1] <= append_entry;
         end
