@@ -57,15 +57,21 @@ module mw_flw_inflight (
   reg [SLOT_W-1:0] slot[0:ENTRIES-1];
   reg [CNT_W-1:0] count[0:ENTRIES-1];
 
-  // Entry search
+  // Entry search. Port A also finds its set in every entry and then picks the way, because
+  // the way of a FLUSH find arrives late, from the slot information compare of stage 3.
   reg [ENTRIES-1:0] inc_match;
   reg [ENTRIES-1:0] flush_match;
   reg [ENTRIES-1:0] dec_match;
+  reg [3:0] inc_way_hit;
 
   integer i1;
   always @* begin
     busy = 4'd0;
+    inc_way_hit = 4'd0;
     for (i1 = 0; i1 < ENTRIES; i1 = i1 + 1) begin
+      if (used[i1] && (slot[i1][SLOT_W-1:2] == inc_slot[SLOT_W-1:2])) begin
+        inc_way_hit[slot[i1][1:0]] = 1'b1;
+      end
       inc_match[i1]   = used[i1] && (slot[i1] == inc_slot);
       flush_match[i1] = used[i1] && (slot[i1] == flush_inc_slot);
       dec_match[i1]   = used[i1] && (slot[i1] == dec_slot);
@@ -134,7 +140,7 @@ module mw_flw_inflight (
       .index(free_second)
   );
 
-  assign inc_ready = inc_hit || free_any;
+  assign inc_ready = inc_way_hit[inc_slot[1:0]] || free_any;
   assign flush_inc_ready = flush_hit || free_second_any;
   assign dec_unknown = dec_valid && !dec_hit;
 
