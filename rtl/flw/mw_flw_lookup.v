@@ -369,7 +369,6 @@ module mw_flw_lookup (
   wire [3:0] way_pending;
   wire [3:0] way_occupied;
   wire [4*H_W-1:0] way_handlers;
-  wire s2_attach;
   wire s2_is_hit;
   wire [1:0] s2_hit_way;
   wire victim_found;
@@ -380,6 +379,13 @@ module mw_flw_lookup (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [REC_SLOT_W+SET_W+1:0] s2_set_slot_wide = {{REC_SLOT_W{1'b0}}, s2_set, 2'b00};
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // The row update is chosen by the operation alone. A decision that turns it down either
+  // writes no row (set_wr_en) or keeps the ways as read (s2_wait_join), so the late
+  // decision only selects at the RAM input.
+  wire row_insert = (s2_lookup && !s2_is_hit) || s2_flush_insert;
+  wire row_invalidate = (s2_op == OP_INVALIDATE) || s2_age;
+  wire row_attach = (s2_op == OP_DRAIN);
 
   mw_flw_ways #(
       .HANDLERS(HANDLERS),
@@ -399,10 +405,10 @@ module mw_flw_lookup (
       .way_busy        (way_busy),
       .alloc_handler   (s2_flush_insert ? s2_handler : handler_free_index),
       .key             (s2_data[ST_KEY_LSB+:KEY_W]),
-      .insert          (s2_miss || flush_insert_take),
-      .invalidate      ((s2_op == OP_INVALIDATE) || age_evict),
+      .insert          (row_insert),
+      .invalidate      (row_invalidate),
       .invalid_way     (s2_age ? age_way : s2_slot[1:0]),
-      .attach          (s2_attach),
+      .attach          (row_attach),
       .way_occupied    (way_occupied),
       .way_pending     (way_pending),
       .way_handlers    (way_handlers),
@@ -466,9 +472,17 @@ module mw_flw_lookup (
       .index(age_way)
   );
 
-  wire [SI_W-1:0] age_si = si_way_data[age_way*SI_W+:SI_W];
-  wire [15:0] age_ticks = tick - age_si[SI_TICK+:CX_TICK_W];
-  wire age_idle = age_ticks >= (age_si[SI_CLOSED] ? close_timeout : idle_timeout);
+  // Idle test of every way, so that the matching way only picks a result
+  reg [3:0] way_idle;
+  reg [15:0] way_ticks;
+  integer i6;
+  always @* begin
+    for (i6 = 0; i6 < 4; i6 = i6 + 1) begin
+      way_ticks = tick - si_way_data[i6*SI_W+SI_TICK+:CX_TICK_W];
+      way_idle[i6] = way_ticks >= (si_way_data[i6*SI_W+SI_CLOSED] ? close_timeout : idle_timeout);
+    end
+  end
+  wire age_idle = way_idle[age_way];
   // A probe only asks whether a stash flow is cached, before it moves back
   assign age_evict = s2_age && s2_age_loaded && !s2_data[IX_W] && age_cached && !way_pending[age_way] &&
       !way_busy[age_way] && pev_room && age_idle;
@@ -566,7 +580,6 @@ module mw_flw_lookup (
   assign drain_alloc = s2_drain_mark && drain_free_way && handler_free_any;
   assign drain_stale = s2_drain && !drain_hold && !drain_release && !drain_stay && !drain_alloc;
   assign drain_done = s2_advance && s2_drain && !drain_stay;
-  assign s2_attach = drain_alloc;
 
   // A frame that joins the wait list leaves the ways as they are
   wire [ROW_W-1:0] s2_row_ways = s2_wait_join ? s2_row[ROW_W-1:0] : s2_new_row;
