@@ -6,8 +6,7 @@
 // engine reads the list head and hands the START and then the END back to the lookup
 // pipeline, and a head is taken only after its END has arrived. The head of the wait list is
 // looked up again: its END follows only if the lookup let it go, and an entry that the
-// lookup moved to a handler's list stays in use when it leaves the wait list. The list to
-// replay next is picked a cycle ahead of its read and checked again when the read starts.
+// lookup moved to a handler's list stays in use when it leaves the wait list.
 module mw_flw_park (
     clk,
     rst_n,
@@ -56,7 +55,6 @@ module mw_flw_park (
   localparam integer START_W = REC_DATA_W + REC_SLOT_W;
   localparam [P_W:0] P_COUNT = P[P_W:0];
   localparam [P_W:0] COUNT_ONE = 1;
-  localparam [L-1:0] LIST_ONE = 1;
 
   localparam [2:0] RP_IDLE = 3'd0;
   localparam [2:0] RP_READ = 3'd1;
@@ -166,20 +164,23 @@ module mw_flw_park (
   wire [P_W-1:0] next_word;
   reg [2:0] replay_state;
   wire [L-1:0] candidates = {wait_ready, handler_replay} & ~empty;
+  wire [L-1:0] grant;
+  wire pick_valid;
+  wire [L_W-1:0] pick;
 
-  // Round-robin pick of the next list, registered. The read starts only if the list is still
-  // a candidate, because a drain hold or the last pop may have taken it out since the pick.
-  reg [L-1:0] turn_mask;
-  reg pick_valid;
-  reg [L_W-1:0] pick;
-  reg [L-1:0] pick_grant;
-  wire [L-1:0] turn_masked = candidates & turn_mask;
-  wire [L-1:0] turn_from = (turn_masked != {L{1'b0}}) ? turn_masked : candidates;
-  wire [L-1:0] turn_grant = turn_from & ~(turn_from - LIST_ONE);
-  wire turn_valid;
-  wire [L_W-1:0] turn_list;
+  // The one-hot grant selects the head and its END flag directly, because the index of the
+  // pick and then end_here[head] were two multiplexers in a row on the read start
+  reg [P_W-1:0] pick_head;
+  integer i2;
+  always @* begin
+    pick_head = {P_W{1'b0}};
+    for (i2 = 0; i2 < L; i2 = i2 + 1) begin
+      pick_head = pick_head | (head[i2] & {P_W{grant[i2]}});
+    end
+  end
+  wire pick_ready = |(grant & head_end);
   wire idle = (replay_state == RP_IDLE);
-  wire read_start = idle && pick_valid && candidates[pick] && head_end[pick];
+  wire read_start = idle && pick_valid && pick_ready;
 
   // While a list has another complete packet behind the one being sent, its START is read
   // when our START is taken and its END and next pointer when our END is taken, so a list
@@ -196,7 +197,7 @@ module mw_flw_park (
       !replay_wait && list_replay;
   wire read_more_start = start_taken && more_ready;
   wire read_more_end = (replay_state == RP_END) && replay_ready && replay_more;
-  wire [P_W-1:0] read_addr = idle ? head[pick] : replay_next_entry;
+  wire [P_W-1:0] read_addr = idle ? pick_head : replay_next_entry;
   wire append_linked = append_valid && (count[append_handler] != {(P_W + 1) {1'b0}}) &&
       !(replay_pop && (append_handler == replay_handler) &&
         (count[append_handler] == COUNT_ONE));
@@ -244,30 +245,24 @@ module mw_flw_park (
   );
 
   // Replay engine
+  mw_arb_rr #(
+      .N(L)
+  ) u_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (candidates),
+      .advance(read_start),
+      .grant  (grant)
+  );
+
   mw_ffs #(
       .N    (L),
       .IDX_W(L_W)
   ) u_pick (
-      .vec  (turn_grant),
-      .found(turn_valid),
-      .index(turn_list)
+      .vec  (grant),
+      .found(pick_valid),
+      .index(pick)
   );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      turn_mask  <= {L{1'b1}};
-      pick_valid <= 1'b0;
-      pick       <= {L_W{1'b0}};
-      pick_grant <= {L{1'b0}};
-    end else begin
-      pick_valid <= turn_valid;
-      pick       <= turn_list;
-      pick_grant <= turn_grant;
-      if (read_start) begin
-        turn_mask <= ~(pick_grant | (pick_grant - LIST_ONE));
-      end
-    end
-  end
 
   // An append behind the entry being replayed writes its next pointer after our read. The
   // entry may meanwhile be linked into a handler's list too, so the list must match.
@@ -290,7 +285,7 @@ module mw_flw_park (
           if (read_start) begin
             replay_state <= RP_READ;
             replay_handler <= pick;
-            replay_entry <= head[pick];
+            replay_entry <= pick_head;
             replay_next_late <= 1'b0;
           end
         end
@@ -337,8 +332,7 @@ module mw_flw_park (
   assign replay_data = (replay_state == RP_END) ? {{(REC_DATA_W - END_W) {1'b0}}, end_word} :
       start_word[REC_DATA_W-1:0];
 
-  // List heads, tails and counts. head_end copies end_here[head] of every list, so the read
-  // start tests one register and not two multiplexers in a row.
+  // List heads, tails and counts. head_end follows end_here[head] of every list.
   wire next_end = (end_here[replay_next_entry] || (end_valid && (end_entry == replay_next_entry))) &&
       !(append_valid && (append_entry == replay_next_entry));
   integer i1;
