@@ -431,6 +431,7 @@ module mw_flw_miss (
   wire insert_next;
   wire act_valid;
   wire [H_W-1:0] act;
+  wire [H-1:0] act_grant;
   wire stash_lost;
   wire stash_found_valid;
   wire [H_W-1:0] stash_found_handler;
@@ -489,17 +490,76 @@ module mw_flw_miss (
       .handler_filling   (handler_filling),
       .age_find          (age_find),
       .act_valid         (act_valid),
-      .act               (act)
+      .act               (act),
+      .act_grant         (act_grant)
   );
 
-  wire [PH_W-1:0] act_phase = phase[act];
+  // Fields of the acting handler, selected by its one-hot grant. Selected by the index,
+  // every read multiplexer of the table hangs on the same six bits.
+  reg [PH_W-1:0] act_phase;
+  reg [BKT_W-1:0] act_bucket_a;
+  reg [BKT_W-1:0] act_bucket_b;
+  reg [FP_W-1:0] act_fingerprint;
+  reg [REC_SLOT_W-1:0] act_slot;
+  reg [EPOCH_W-1:0] act_epoch;
+  reg [2:0] act_count_a;
+  reg [2:0] act_count_b;
+  reg [1:0] act_free_way_a;
+  reg [1:0] act_free_way_b;
+  reg [7:0] act_candidates;
+  reg [IX_W-1:0] act_flow;
+  reg [S_W:0] act_stash_next;
+  reg [2:0] act_set_lines;
+  integer i11;
+  always @* begin
+    act_phase = {PH_W{1'b0}};
+    act_bucket_a = {BKT_W{1'b0}};
+    act_bucket_b = {BKT_W{1'b0}};
+    act_fingerprint = {FP_W{1'b0}};
+    act_slot = {REC_SLOT_W{1'b0}};
+    act_epoch = {EPOCH_W{1'b0}};
+    act_count_a = 3'd0;
+    act_count_b = 3'd0;
+    act_free_way_a = 2'd0;
+    act_free_way_b = 2'd0;
+    act_candidates = 8'd0;
+    act_flow = {IX_W{1'b0}};
+    act_stash_next = {(S_W + 1) {1'b0}};
+    act_set_lines = 3'd0;
+    for (i11 = 0; i11 < H; i11 = i11 + 1) begin
+      act_phase = act_phase | (phase[i11] & {PH_W{act_grant[i11]}});
+      act_bucket_a = act_bucket_a | (bucket_a[i11] & {BKT_W{act_grant[i11]}});
+      act_bucket_b = act_bucket_b | (bucket_b[i11] & {BKT_W{act_grant[i11]}});
+      act_fingerprint = act_fingerprint | (fingerprint[i11] & {FP_W{act_grant[i11]}});
+      act_slot = act_slot | (slot[i11] & {REC_SLOT_W{act_grant[i11]}});
+      act_epoch = act_epoch | (epoch[i11] & {EPOCH_W{act_grant[i11]}});
+      act_count_a = act_count_a | (count_a[i11] & {3{act_grant[i11]}});
+      act_count_b = act_count_b | (count_b[i11] & {3{act_grant[i11]}});
+      act_free_way_a = act_free_way_a | (free_way_a[i11] & {2{act_grant[i11]}});
+      act_free_way_b = act_free_way_b | (free_way_b[i11] & {2{act_grant[i11]}});
+      act_candidates = act_candidates | (candidates[i11] & {8{act_grant[i11]}});
+      act_flow = act_flow | (flow_index[i11] & {IX_W{act_grant[i11]}});
+      act_stash_next = act_stash_next | (stash_next[i11] & {(S_W + 1) {act_grant[i11]}});
+      act_set_lines = act_set_lines | (set_lines[i11] & {3{act_grant[i11]}});
+    end
+  end
+
+  wire act_age = |(age & act_grant);
+  wire act_error_seen = |(error_seen & act_grant);
+  wire act_flush = |(flush & act_grant);
+  wire act_flush_none = |(flush_none & act_grant);
+  wire act_found = |(found & act_grant);
+  wire act_key_ok = |(key_ok & act_grant);
+  wire act_moving = |(moving & act_grant);
+  wire act_one_line = |(one_line & act_grant);
+  wire act_overflow_seen = |(overflow_seen & act_grant);
+  wire act_reloc_done = |(reloc_done & act_grant);
+  wire act_stash_done = |(stash_done & act_grant);
+  wire act_stash_insert = |(stash_insert & act_grant);
+
   assign fill_next = act_valid && (act_phase == PH_READY);
   assign insert_next = act_valid &&
       ((act_phase == PH_INSERT) || (act_phase == PH_AGE_WRITE) || (act_phase == PH_RELOC_LINE));
-  wire [BKT_W-1:0] act_bucket_a = bucket_a[act];
-  wire [BKT_W-1:0] act_bucket_b = bucket_b[act];
-  wire [7:0] act_candidates = candidates[act];
-  wire [IX_W-1:0] act_flow = flow_index[act];
 
   // Lowest candidate way of the two lines
   wire act_has_candidate;
@@ -516,10 +576,10 @@ module mw_flw_miss (
 
   wire [BKT_W-1:0] act_candidate_bucket = act_candidate[2] ? act_bucket_b : act_bucket_a;
   wire [IX_W-1:0] act_candidate_flow = {act_candidate_bucket, act_candidate[1:0]};
-  wire act_insert_b = (count_b[act] < count_a[act]);
-  wire [IX_W-1:0] act_insert_flow = act_insert_b ? {act_bucket_b, free_way_b[act]} :
-      {act_bucket_a, free_way_a[act]};
-  wire act_table_full = (count_a[act] == WAYS_FULL) && (count_b[act] == WAYS_FULL);
+  wire act_insert_b = (act_count_b < act_count_a);
+  wire [IX_W-1:0] act_insert_flow = act_insert_b ? {act_bucket_b, act_free_way_b} :
+      {act_bucket_a, act_free_way_a};
+  wire act_table_full = (act_count_a == WAYS_FULL) && (act_count_b == WAYS_FULL);
 
   // ---------------------------------------------------------------------------
   // Read responses
@@ -691,17 +751,17 @@ module mw_flw_miss (
   wire act_reloc;
   wire reloc_claim_ok;
   wire reloc_read = act_valid && (act_phase == PH_RELOC_PICK);
-  wire reloc_start = act_valid && (act_phase == PH_EVAL) && !error_seen[act] &&
-      !act_has_candidate && !(overflow_seen[act] && !stash_done[act]) && act_table_full &&
-      !stash_free_any && (RELOCATE != 0) && !reloc_done[act] && !reloc_busy;
+  wire reloc_start = act_valid && (act_phase == PH_EVAL) && !act_error_seen &&
+      !act_has_candidate && !(act_overflow_seen && !act_stash_done) && act_table_full &&
+      !stash_free_any && (RELOCATE != 0) && !act_reloc_done && !reloc_busy;
 
   // Ways out of a try: another handler has the bucket, line O is full or unreadable, the
   // flow is cached, has a write-back in flight, or its state beat keeps it in place
   wire reloc_next_valid = (reloc_cand_valid && !reloc_claim_ok) ||
       (rsp_reloc && (mem_rdat_err || (line_count == WAYS_FULL))) ||
       (age_result_valid && (phase[age_result_handler] == PH_RELOC_PROBE) && age_result_cached) ||
-      (act_valid && (act_phase == PH_CTX_REQ) && act_pev_hit && !age[act] && act_reloc) ||
-      (act_valid && (act_phase == PH_CTX_DONE) && act_reloc && (error_seen[act] || !act_move_ok));
+      (act_valid && (act_phase == PH_CTX_REQ) && act_pev_hit && !act_age && act_reloc) ||
+      (act_valid && (act_phase == PH_CTX_DONE) && act_reloc && (act_error_seen || !act_move_ok));
 
   mw_flw_reloc #(
       .SLOTS   (SLOTS),
@@ -877,9 +937,9 @@ module mw_flw_miss (
       if (act_valid) begin
         case (act_phase)
           PH_WAIT: begin
-            if (flush[act] && flush_stash && flush_stash_found) begin
+            if (act_flush && flush_stash && flush_stash_found) begin
               phase[act] <= PH_FLUSH_FIND;
-            end else if (flush[act] && flush_stash) begin
+            end else if (act_flush && flush_stash) begin
               flush_none[act] <= 1'b1;
               slot_ready[act] <= 1'b1;
               phase[act] <= PH_READY;
@@ -889,17 +949,17 @@ module mw_flw_miss (
           end
           PH_DIR_A: begin
             line_b[act] <= 1'b0;
-            phase[act]  <= one_line[act] ? PH_DIR_WAIT : PH_DIR_B;
+            phase[act]  <= act_one_line ? PH_DIR_WAIT : PH_DIR_B;
           end
           PH_DIR_B: phase[act] <= PH_DIR_WAIT;
           PH_EVAL: begin
-            if (error_seen[act]) begin
+            if (act_error_seen) begin
               phase[act] <= PH_FAIL;
             end else if (act_has_candidate) begin
               flow_index[act] <= act_candidate_flow;
               candidates[act][act_candidate] <= 1'b0;
               phase[act] <= PH_CTX_REQ;
-            end else if (overflow_seen[act] && !stash_done[act]) begin
+            end else if (act_overflow_seen && !act_stash_done) begin
               phase[act] <= PH_STASH;
             end else if (!act_table_full) begin
               flow_index[act] <= act_insert_flow;
@@ -908,9 +968,9 @@ module mw_flw_miss (
             end else if (stash_free_any) begin
               stash_insert[act] <= 1'b1;
               phase[act] <= PH_INSERT;
-            end else if ((RELOCATE != 0) && !reloc_done[act] && reloc_busy) begin
+            end else if ((RELOCATE != 0) && !act_reloc_done && reloc_busy) begin
               phase[act] <= PH_RELOC_WAIT;
-            end else if ((RELOCATE != 0) && !reloc_done[act]) begin
+            end else if ((RELOCATE != 0) && !act_reloc_done) begin
               phase[act] <= PH_RELOC_PICK;
             end else begin
               fail_full[act] <= 1'b1;
@@ -922,10 +982,10 @@ module mw_flw_miss (
             if (!act_pev_hit) begin
               beat_one[act] <= 1'b0;
               phase[act] <= PH_CTX_WAIT;
-            end else if (age[act] && moving[act]) begin
-              stash_next[act] <= stash_next[act] + 1'b1;
+            end else if (act_age && act_moving) begin
+              stash_next[act] <= act_stash_next + 1'b1;
               phase[act] <= PH_AGE_NEXT;
-            end else if (age[act]) begin
+            end else if (act_age) begin
               candidates[act][{1'b0, act_flow[1:0]}] <= 1'b0;
               phase[act] <= PH_AGE_NEXT;
             end else if (act_reloc) begin
@@ -963,39 +1023,39 @@ module mw_flw_miss (
           PH_CTX_DONE: begin
             if (act_reloc) begin
               error_seen[act] <= 1'b0;
-              if (!error_seen[act] && act_move_ok) begin
+              if (!act_error_seen && act_move_ok) begin
                 phase[act] <= PH_RELOC_COPY;
               end else begin
                 reloc_next(act);
               end
-            end else if (age[act] && moving[act]) begin
+            end else if (act_age && act_moving) begin
               error_seen[act] <= 1'b0;
-              if (!error_seen[act] && act_move_ok) begin
+              if (!act_error_seen && act_move_ok) begin
                 phase[act] <= PH_MOVE_COPY;
               end else begin
-                stash_next[act] <= stash_next[act] + 1'b1;
+                stash_next[act] <= act_stash_next + 1'b1;
                 phase[act] <= PH_AGE_NEXT;
               end
-            end else if (age[act]) begin
+            end else if (act_age) begin
               candidates[act][{1'b0, act_flow[1:0]}] <= 1'b0;
-              candidates[act][{1'b1, act_flow[1:0]}] <= !error_seen[act] && act_age_idle;
+              candidates[act][{1'b1, act_flow[1:0]}] <= !act_error_seen && act_age_idle;
               error_seen[act] <= 1'b0;
               phase[act] <= PH_AGE_NEXT;
-            end else if (flush[act]) begin
+            end else if (act_flush) begin
               set_line[act] <= 2'd0;
-              if (error_seen[act]) begin
+              if (act_error_seen) begin
                 flush_none[act] <= 1'b1;
                 slot_ready[act] <= 1'b1;
                 phase[act] <= PH_READY;
               end else begin
-                phase[act] <= (set_lines[act] != 3'd0) ? PH_SET_REQ : PH_FLUSH_INSERT;
+                phase[act] <= (act_set_lines != 3'd0) ? PH_SET_REQ : PH_FLUSH_INSERT;
               end
-            end else if (error_seen[act]) begin
+            end else if (act_error_seen) begin
               phase[act] <= PH_FAIL;
-            end else if (key_ok[act]) begin
+            end else if (act_key_ok) begin
               found[act] <= 1'b1;
               set_line[act] <= 2'd0;
-              phase[act] <= (set_lines[act] != 3'd0) ? PH_SET_REQ : PH_READY;
+              phase[act] <= (act_set_lines != 3'd0) ? PH_SET_REQ : PH_READY;
             end else begin
               phase[act] <= PH_EVAL;
             end
@@ -1014,7 +1074,7 @@ module mw_flw_miss (
               phase[act] <= PH_FAIL;
             end else begin
               dir_write_out[act] <= 1'b1;
-              if (stash_insert[act]) begin
+              if (act_stash_insert) begin
                 flow_index[act] <= stash_free_flow;
               end
               phase[act] <= PH_READY;
@@ -1249,7 +1309,7 @@ module mw_flw_miss (
   assign fill_read   = act_valid && (act_phase == PH_READY) && !key_ram_rd;
 
   // Another handler may have taken the last stash entry since this one decided on the stash
-  assign stash_lost  = stash_insert[act] && !stash_free_any;
+  assign stash_lost  = act_stash_insert && !stash_free_any;
   assign insert_read = act_valid && (act_phase == PH_INSERT) && !stash_lost;
   // ---------------------------------------------------------------------------
   // Context beats and the FILL token
@@ -1264,12 +1324,12 @@ module mw_flw_miss (
       .beat_data   (mem_rdat_data),
       .read_valid  (fill_read),
       .read_handler(act),
-      .read_slot   (slot[act]),
-      .read_flow   (flow_index[act]),
-      .read_epoch  (epoch[act]),
-      .read_found  (found[act]),
-      .read_flush  (flush[act]),
-      .read_none   (flush_none[act]),
+      .read_slot   (act_slot),
+      .read_flow   (act_flow),
+      .read_epoch  (act_epoch),
+      .read_found  (act_found),
+      .read_flush  (act_flush),
+      .read_none   (act_flush_none),
       .copy_read   (copy_read),
       .copy_data   (copy_data),
       .key_data    (key_ram_data),
@@ -1305,8 +1365,8 @@ module mw_flw_miss (
       .rst_n                 (rst_n),
       .search_valid          (act_valid && (act_phase == PH_STASH)),
       .search_handler        (act),
-      .search_fingerprint    (fingerprint[act]),
-      .search_from           (stash_next[act]),
+      .search_fingerprint    (act_fingerprint),
+      .search_from           (act_stash_next),
       .found_valid           (stash_found_valid),
       .found_handler         (stash_found_handler),
       .found_hit             (stash_hit),
@@ -1323,7 +1383,7 @@ module mw_flw_miss (
       .move_search_valid     (move_search),
       .move_search_handler   (act),
       .move_search_bucket    (act_bucket_a),
-      .move_search_from      (stash_next[act]),
+      .move_search_from      (act_stash_next),
       .move_found_valid      (move_found_valid),
       .move_found_handler    (move_found_handler),
       .move_found_hit        (move_found_hit),
@@ -1338,19 +1398,19 @@ module mw_flw_miss (
       .line_data             (mem_rdat_data[LINE_W-1:0]),
       .insert_read           (insert_read),
       .insert_handler        (act),
-      .insert_to_stash       (stash_insert[act]),
+      .insert_to_stash       (act_stash_insert),
       .insert_second         (act_insert_b),
       .insert_bucket_a       (act_bucket_a),
       .insert_bucket_b       (act_bucket_b),
       .insert_flow           (act_insert_flow),
-      .insert_fingerprint    (fingerprint[act]),
-      .insert_set            (slot[act][2+:SET_W]),
+      .insert_fingerprint    (act_fingerprint),
+      .insert_set            (act_slot[2+:SET_W]),
       .insert_loading        (insert_loading),
       .clear_read            (clear_read),
       .clear_ways            (act_candidates[7:4]),
-      .clear_move            (moving[act]),
+      .clear_move            (act_moving),
       .clear_move_way        (act_freed_way),
-      .clear_move_entry      (stash_next[act][S_W-1:0]),
+      .clear_move_entry      (act_stash_next[S_W-1:0]),
       .reloc_read            (reloc_read),
       .reloc_second          (reloc_index[2]),
       .reloc_way             (reloc_index[1:0]),
@@ -1454,7 +1514,7 @@ module mw_flw_miss (
       .act_bucket_a     (act_bucket_a),
       .act_bucket_b     (act_bucket_b),
       .act_flow         (act_flow),
-      .act_set_lines    (set_lines[act]),
+      .act_set_lines    (act_set_lines),
       .table_size       (table_size),
       .rdq_room         (rdq_room),
       .mem_rd_valid     (mem_rd_valid),
@@ -1517,8 +1577,8 @@ module mw_flw_miss (
       .act_move_copy(act_valid && (act_phase == PH_MOVE_COPY)),
       .act_ctx_req(act_valid && (act_phase == PH_CTX_REQ)),
       .act_ctx_done(act_valid && (act_phase == PH_CTX_DONE)),
-      .act_age(age[act]),
-      .act_error(error_seen[act]),
+      .act_age(act_age),
+      .act_error(act_error_seen),
       .act_pev_hit(act_pev_hit),
       .act_candidates(act_candidates),
       .act_bucket_a(act_bucket_a),
@@ -1581,12 +1641,12 @@ module mw_flw_miss (
       event_stash <= 1'b0;
     end else begin
       event_new <= insert_read;
-      event_full <= (act_valid && (act_phase == PH_EVAL) && !error_seen[act] &&
+      event_full <= (act_valid && (act_phase == PH_EVAL) && !act_error_seen &&
                      !act_has_candidate && act_table_full &&
-                     !(overflow_seen[act] && !stash_done[act]) &&
-                     !((RELOCATE != 0) && !reloc_done[act]) && !stash_free_any) ||
+                     !(act_overflow_seen && !act_stash_done) &&
+                     !((RELOCATE != 0) && !act_reloc_done) && !stash_free_any) ||
           (act_valid && (act_phase == PH_INSERT) && stash_lost);
-      event_stash <= insert_read && stash_insert[act];
+      event_stash <= insert_read && act_stash_insert;
       event_dram_err <= (mem_rdat_valid && mem_rdat_err) || write_error;
     end
   end

@@ -41,7 +41,8 @@ module mw_flw_sched (
     handler_filling,
     age_find,
     act_valid,
-    act
+    act,
+    act_grant
 );
   parameter integer HANDLERS = 64;
 
@@ -101,6 +102,7 @@ module mw_flw_sched (
 
   output reg act_valid;
   output reg [H_W-1:0] act;
+  output reg [H-1:0] act_grant;
 
   genvar g;
   generate
@@ -174,7 +176,7 @@ module mw_flw_sched (
       end
     end
     if (act_valid) begin
-      request[act] = 1'b0;
+      request = request & ~act_grant;
     end
   end
 
@@ -201,13 +203,18 @@ module mw_flw_sched (
       .index(pick)
   );
 
+  // The acting handler as an index and one-hot, handler 0 while none acts
+  localparam [H-1:0] FIRST_HANDLER = 1;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       act_valid <= 1'b0;
       act <= {H_W{1'b0}};
+      act_grant <= FIRST_HANDLER;
     end else begin
       act_valid <= pick_valid;
       act <= pick;
+      act_grant <= pick_valid ? grant : FIRST_HANDLER;
     end
   end
 
