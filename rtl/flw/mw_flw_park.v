@@ -108,6 +108,7 @@ module mw_flw_park (
   reg [P_W-1:0] tail[0:L-1];
   reg [P_W:0] count[0:L-1];
   reg [P-1:0] end_here;
+  reg [L-1:0] head_end;
   wire [L-1:0] empty;
 
   genvar g;
@@ -166,8 +167,20 @@ module mw_flw_park (
   wire [L-1:0] grant;
   wire pick_valid;
   wire [L_W-1:0] pick;
-  wire pick_ready = end_here[head[pick]];
-  wire read_start = (replay_state == RP_IDLE) && pick_valid && pick_ready;
+
+  // The one-hot grant selects the head and its END flag directly, because the index of the
+  // pick and then end_here[head] were two multiplexers in a row on the read start
+  reg [P_W-1:0] pick_head;
+  integer i2;
+  always @* begin
+    pick_head = {P_W{1'b0}};
+    for (i2 = 0; i2 < L; i2 = i2 + 1) begin
+      pick_head = pick_head | (head[i2] & {P_W{grant[i2]}});
+    end
+  end
+  wire pick_ready = |(grant & head_end);
+  wire idle = (replay_state == RP_IDLE);
+  wire read_start = idle && pick_valid && pick_ready;
 
   // While a list has another complete packet behind the one being sent, its START is read
   // when our START is taken and its END and next pointer when our END is taken, so a list
@@ -184,7 +197,7 @@ module mw_flw_park (
       !replay_wait && list_replay;
   wire read_more_start = start_taken && more_ready;
   wire read_more_end = (replay_state == RP_END) && replay_ready && replay_more;
-  wire [P_W-1:0] read_addr = read_start ? head[pick] : replay_next_entry;
+  wire [P_W-1:0] read_addr = idle ? pick_head : replay_next_entry;
   wire append_linked = append_valid && (count[append_handler] != {(P_W + 1) {1'b0}}) &&
       !(replay_pop && (append_handler == replay_handler) &&
         (count[append_handler] == COUNT_ONE));
@@ -253,9 +266,9 @@ module mw_flw_park (
 
   // An append behind the entry being replayed writes its next pointer after our read. The
   // entry may meanwhile be linked into a handler's list too, so the list must match.
-  wire watch = (replay_state != RP_IDLE) || read_start;
-  wire [P_W-1:0] watch_entry = (read_start || read_more_end) ? read_addr : replay_entry;
-  wire [L_W-1:0] watch_list = read_start ? pick : replay_handler;
+  wire watch = !idle || read_start;
+  wire [P_W-1:0] watch_entry = (idle || read_more_end) ? read_addr : replay_entry;
+  wire [L_W-1:0] watch_list = idle ? pick : replay_handler;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -272,7 +285,7 @@ module mw_flw_park (
           if (read_start) begin
             replay_state <= RP_READ;
             replay_handler <= pick;
-            replay_entry <= head[pick];
+            replay_entry <= pick_head;
             replay_next_late <= 1'b0;
           end
         end
@@ -319,11 +332,14 @@ module mw_flw_park (
   assign replay_data = (replay_state == RP_END) ? {{(REC_DATA_W - END_W) {1'b0}}, end_word} :
       start_word[REC_DATA_W-1:0];
 
-  // List heads, tails and counts
+  // List heads, tails and counts. head_end follows end_here[head] of every list.
+  wire next_end = (end_here[replay_next_entry] || (end_valid && (end_entry == replay_next_entry))) &&
+      !(append_valid && (append_entry == replay_next_entry));
   integer i1;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       end_here <= {P{1'b0}};
+      head_end <= {L{1'b0}};
       for (i1 = 0; i1 < L; i1 = i1 + 1) begin
         head[i1]  <= {P_W{1'b0}};
         tail[i1]  <= {P_W{1'b0}};
@@ -337,12 +353,20 @@ module mw_flw_park (
         end_here[append_entry] <= 1'b0;
       end
       for (i1 = 0; i1 < L; i1 = i1 + 1) begin
+        if (end_valid && (end_entry == head[i1])) begin
+          head_end[i1] <= 1'b1;
+        end
+        if (append_valid && (append_entry == head[i1])) begin
+          head_end[i1] <= 1'b0;
+        end
         if (replay_pop && (replay_handler == i1[L_W-1:0])) begin
           head[i1] <= replay_next_entry;
+          head_end[i1] <= next_end;
         end
         if (append_valid && (append_handler == i1[L_W-1:0])) begin
           if (!append_linked) begin
             head[i1] <= append_entry;
+            head_end[i1] <= 1'b0;
           end
           tail[i1] <= append_entry;
         end
