@@ -146,20 +146,21 @@ Features not built or off at the top level
        properties (``dv/sva/mw_formal_*_chk.sv``) run in the unit builds of their blocks and
        in the top-level tests.
    * - Layout
-     - ``make pnr`` fails because only mw_hif has been routed to the end (``make pnr-mw_hif``:
-       every net routed, no DRC violation, setup +88.3 ps and hold +4.6 ps at the worst
-       corners, 74 minutes, 13.2 GB, ``layout.rst``). mw_csr met timing after global routing
-       in an earlier run, and its detailed routing was stopped 30% into the first pass after 66
-       minutes at 12.2 GB. ``make pnr-mw_mem`` met timing after global routing (setup +60.1 ps,
-       hold +2.9 ps, 11,712 um2 at 41% utilization), and its detailed routing left 29,505
-       violations after the first pass (41 minutes, 23.7 GB peak) and was stopped in the second,
-       because the machine's 23 GB of memory were full. mw_vdt (``SLOTS=1024``) and mw_prs
-       (``FIFO_BYTES=4096``) are in ``make pnr`` but have not been run.
+     - ``make pnr`` fails. No unit has been routed to the end on the current design. mw_mem,
+       mw_hif, mw_csr, mw_vdt and mw_prs meet setup and hold at both corners after global
+       routing (``make pnr-grt-<unit>``, ``layout.rst``). The detailed router's process was
+       killed for lack of memory on mw_hif with 7 violations left (15.1 GB peak) and on mw_csr
+       in its first pass, each beside other builds on the 24 GB machine, and it was not run to
+       the end on mw_mem, mw_vdt and mw_prs. mw_hif was routed to the end once on the design
+       before the held-copy definitions (setup +88.3 ps, hold +4.6 ps at the worst corners).
+       Which layouts ran on which design is in ``layout.rst``.
    * - Layout of the large units
-     - mw_hcl, mw_flw, mw_tro, mw_pbf, mw_anc, mw_ver and mw_rul are not in ``make pnr``.
-       Each is over 200,000 um2 at full size in ``make synth``, and layout at reduced
-       parameters was not tried, because one small unit already takes over two hours here.
-       mw_flw also misses 2.5 ns before placement (Timing at 2.5 ns).
+     - mw_pbf, mw_tro, mw_flw, mw_anc, mw_rul, mw_hcl and mw_ver are in ``make pnr`` at
+       reduced sizes but have not been placed. They are 63,263 to 468,968 cells at those sizes
+       (``layout.rst``), and ``mw_pbf_rd``, ``mw_ver_queue``, ``mw_rul_mod``, ``mw_rul_work``,
+       ``mw_prs_parse`` and ``mw_anc_bloom`` are each past 40,000 cells alone at every parameter
+       set. They need a machine with more memory for the detailed router or a hierarchical
+       flow that hardens such modules as blocks.
    * - Gate-level checks on a routed netlist
      - ``make gl-top`` and ``make gl-reset`` pass on the synthesized netlist of the mw_csr
        layout build, not on a routed one, because mw_csr has not been routed. Buffers, the clock tree
@@ -211,11 +212,8 @@ Targets missed
      - Missed, see "Small segments of one flow" below. mw_ver alone takes about 16 cycles a
        packet when every packet of one flow holds a string (``test-ver``).
    * - Timing at 2.5 ns
-     - mw_prs, mw_pbf, mw_mem, mw_tro (+335 ps, ``make synth-mw_tro``), mw_vdt, mw_hif,
-       mw_csr, mw_hcl (+188 ps) and mw_anc (+480 ps), mw_rul (+758 ps) and mw_ver (+342 ps,
-       ``make synth-mw_ver``) meet it in ``make synth``, mw_rul and mw_ver on their designs
-       before the latest changes, which have not been synthesized. mw_flw misses it by 330 ps
-       (``make synth-mw_flw``, Weaknesses below).
+     - Every unit meets it in ``make synth``. mw_flw has the least margin (+65 ps, ``make
+       synth-mw_flw``), which is small for placement, and mw_flw has not been placed.
 
 Weaknesses
 ----------
@@ -439,19 +437,10 @@ Weaknesses
        ``repair_design -pre_placement`` and then reports, with no placement and no wire load.
        High fanout no longer shows as a failing path, but no path carries wire delay, so every
        slack is optimistic until the design is placed.
-   * - mw_flw timing
-     - Missed after two attempts. ``make synth-mw_flw`` missed 2.5 ns by 1,822 ps before the
-       decision register and by 1,536 ps after it, the second time on paths from the
-       ``buckets_log2`` input through the FLUSH bucket and the new handler's bucket compares
-       into the relocation's claim test. With the table size and bases registered and the
-       claim test, the visit take and the FLUSH take reading registers only
-       (``units/mw_flw.rst``, Timing), it misses by 330 ps (area 210,236 um2). All 200 worst
-       endpoints are in the park buffer, on paths from a handler's phase through the replay
-       scheduler and the park buffer's arbiter into the read address of the next-pointer RAM
-       (79 cells). That run was made before the drain mark count (DR-31) and the narrower
-       stage-2 hold (DR-35) were added and has not been repeated. A register between the
-       handler table's replay request and the arbiter is the next step. The 300 ps margin
-       for placement is not met either.
+   * - mw_flw timing margin
+     - ``make synth-mw_flw`` meets 2.5 ns by 65 ps at full size, before placement and without
+       wire load. The worst path runs from the read row of the lookup's slot RAM into the park
+       buffer's free list (71 cells). The 300 ps margin wanted for placement is not met.
    * - Relocation claim beside a release
      - A way is passed over when a holder of its other bucket releases it in the cycle of the
        claim test (DR-54), so a miss can end in table full although the move was possible.

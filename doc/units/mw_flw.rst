@@ -712,15 +712,24 @@ ports:
 * The new handler's buckets are selected by the FLUSH request rather than its take, so the
   bucket compares of the wait vector start after two register levels of select.
 
-A reduced build of the unit (``make synth-mw_flw SYN_PARAMS_mw_flw="SLOTS 256 HANDLERS 16
-PARK_ENTRIES 32 PENDING_EVICTS 16 STASH_ENTRIES 16"``) meets 2.5 ns with +271 ps (area 47,361
-um2). Its worst path runs from the lookup's slot RAM read row through the in-flight table
-compare and the lookup's control into the park buffer's replay pointer (63 cells). The
-worst handler table endpoint (``phase``) has +501 ps. Before the claim test and the visit take
-counted a holder that releases in the same cycle, the reduced build had ``flow_index`` at +340 ps,
-on a path from the B response input through the release, the claim test and the owner's
-write. The full-size figure is in the README once a run of ``make synth-mw_flw`` on this
-design has finished.
+At full size the unit then missed 2.5 ns by 284 ps in ``make synth-mw_flw``, on paths from a
+handler's phase through the replay scheduler and the park buffer's arbiter into the read
+address of the next-pointer RAM. Four more steps took index multiplexers off the long paths.
+Each reorders logic within a cycle, and no replay, answer or write moves by a cycle.
+
+* The park buffer keeps ``head_end``, a copy of the END flag of every list's head, and selects
+  the head and that flag by the arbiter's one-hot grant, not by its index.
+* The scheduler registers its one-hot grant (``act_grant``) beside the acting handler's index,
+  and every read of the handler table for the acting handler selects by the grant. The index
+  only drives the write decoders.
+* The lookup chooses the set row update by the operation, so the late hit and victim decision
+  only picks between the updated row, the row as read and no write. The AGE idle test is made
+  for all four ways and picked by the matching way.
+* The in-flight table finds port A's hit per way of the set and picks the way last, because
+  for a FLUSH the way comes late from the slot information compare of stage 3.
+
+``make synth-mw_flw`` now meets 2.5 ns by 65 ps (area 209,771 um2). The worst path runs from
+the read row of the lookup's slot RAM into the park buffer's free list (71 cells).
 
 Not built yet
 -------------

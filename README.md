@@ -286,7 +286,7 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 |---|---|---|---|---|---|---|
 | mw_prs | `pbf_mac_room` (input) | `u_ingress.wr_addr[7]` | +1313 | 19 | 21,504 | `make synth-mw_prs` |
 | mw_hcl | `u_list/g_step[0].vec_out[211]` (in a group) | `u_list/g_step[1].vec_out[124]` | +188 | 51 | 1,421,384 | `make synth-mw_hcl` |
-| mw_flw | `u_miss/phase[218]` | `u_park/u_next_ram/rd_data[4]` | -330 | 79 | 210,236 | `make synth-mw_flw` |
+| mw_flw | `u_lookup/g_slot_ram[1].u_slot_ram` read row | `u_park/u_free.u_ram` entry 100 | +65 | 71 | 209,771 | `make synth-mw_flw` |
 | mw_mem | `g_rdq[1].u_rdq/u_queue.rd_ptr` | `g_rdq[0].u_rdq/credit[7]` | +340 | 57 | 12,024 | `make synth-mw_mem` |
 | mw_tro | `u_pipe.tro_type_s3[0]` | `u_pipe.tro_ahead_reg_s2[324]` | +335 | 54 | 470,985 | `make synth-mw_tro` |
 | mw_pbf | `scan_req_valid` (input) | `hold_req_ready` (output) | +1059 | 11 | 402,859 | `make synth-mw_pbf` |
@@ -315,7 +315,17 @@ in which the extractor picked the lowest final start. The pick was a priority ch
 bits, which the area script mapped as a ripple of about 90 gates (1.7 ns). The pick is now a
 tree of pairs (`mw_ver_pick`) and a register slice sits in front of the queue.
 
-MW_FLW_TIMING_PARAGRAPH
+mw_flw missed 2.5 ns by 284 ps in `make synth-mw_flw` on paths from a handler's phase through
+the replay scheduler and the park buffer's arbiter into the read address of its next-pointer
+RAM. Four changes took the index multiplexers off these paths. Each reorders logic within a
+cycle and adds no cycle of latency. The park buffer keeps a copy of the END flag of every list's head and
+selects the head and that flag by the arbiter's one-hot grant. The scheduler registers its
+one-hot grant beside the acting handler's index, and the handler table's reads select by it.
+The lookup chooses the set row update by the operation, so the late decision only picks
+between rows, and the in-flight table finds port A's hit per way and picks the way last. The
+unit now meets 2.5 ns by 65 ps. Its worst path runs from the read row of the lookup's slot RAM
+into the park buffer's free list (71 cells). The margin is small for placement, and mw_flw
+has not been placed.
 
 Area is the cell and macro area after the timing step's buffering. `make synth` writes the table to
 `build/syn/summary.md`, every unit's 200 worst endpoints with their slack to
@@ -328,37 +338,36 @@ slack.
 `make pnr` places and routes the design with the stock OpenROAD flow on ASAP7, from the same
 config and SDC as synthesis, at 2.5 ns with the slow (WC) and fast (BC) corners and a minimum
 and a maximum delay on every port. The whole design is far past 40,000 cells, so it is laid
-out unit by unit, and not inside mw_top. The units are laid out in the order mw_csr, mw_hif,
-mw_vdt, mw_prs, mw_mem, the first two and mw_mem at full size, mw_vdt with `SLOTS=1024` and
-mw_prs with `FIFO_BYTES=4096` (`PNR_PARAMS_<unit>` in `syn/syn.mk`). `make pnr-<unit>` runs
-one unit. A unit passes with every net routed, no DRC violation left by the detailed router
-and no negative setup or hold slack at either corner. `doc/layout.rst` describes the
-constraints, the floorplan and the checks.
+out unit by unit, and not inside mw_top. All twelve units are in `make pnr`. mw_hif and mw_csr
+are laid out at full size, and the other ten, each past 40,000 cells at full size, with
+smaller tables or fewer copies (`PNR_PARAMS_<unit>` in `syn/syn.mk`, listed with their cell
+counts in `doc/layout.rst`). `make pnr` takes the units to global routing three at a time
+(`make pnr-place-<unit>`), then finishes them one at a time with all eight threads (`make
+pnr-<unit>`), because the detailed router needs 13 to 15 GB for one unit of 40,000 cells. A
+step that runs past four hours (`PNR_HOURS`) fails. A unit passes with every net routed, no
+DRC violation left by the detailed router and no negative setup or hold slack at either
+corner.
 
 In layout the port delays count from the clock at one of the unit's own registers
 (`-reference_pin` in `syn/constraint.sdc`), because the units on either side sit on the same
 clock tree. Counted from the clock port, the 50 ps minimum input delay failed hold by the whole
-insertion delay of the tree. In the first mw_hif run, clock tree synthesis found 6,705 hold
-violations of up to 324 ps at WC, inserted 9,042 hold buffers and stopped at the resizer's
-buffer limit. With the reference pin it found 48.
+insertion delay of the tree.
 
-`make pnr` does not pass yet, because only mw_hif has been routed to the end. `make
-pnr-mw_hif` places and routes it at full size with every net routed, no DRC violation and
-setup and hold met at both corners:
+`make pnr` does not pass. mw_mem, mw_hif, mw_csr, mw_vdt and mw_prs have been taken through
+global routing and meet setup and hold at both corners there (`make pnr-grt-<unit>`):
 
-| Figure (mw_hif, routed) | Value | Make target |
-|---|---|---|
-| Setup slack, WC / BC | +88.3 / +1,133.1 ps | `make pnr-mw_hif` |
-| Hold slack, WC / BC | +35.9 / +4.6 ps | `make pnr-mw_hif` |
-| Cells | 41,669 | `make pnr-mw_hif` |
-| Cell area | 6,515 um2 | `make pnr-mw_hif` |
-| Unrouted nets, DRC violations | 0, 0 | `make pnr-mw_hif` |
-| Run time | 74 minutes (detailed routing 55) | `make pnr-mw_hif` |
+| Unit | Setup WC / BC (ps) | Hold WC / BC (ps) | Make target |
+|---|---|---|---|
+| mw_mem | +553 / +1,240 | +41 / +6 | `make pnr-grt-mw_mem` |
+| mw_hif | +47 / +1,064 | +47 / +5 | `make pnr-grt-mw_hif` |
+| mw_csr | +1,067 / +1,500 | +32 / +12 | `make pnr-grt-mw_csr` |
+| mw_vdt | +744 / +1,243 | +10 / +2 | `make pnr-grt-mw_vdt` |
+| mw_prs | +797 / +1,324 | +18 / +18 | `make pnr-grt-mw_prs` |
 
-Its worst setup path at WC runs from the `mirror_size_log2` input into
-`u_fetch.fetch_index`. Detailed routing left 10,937 violations after its first pass and none
-after six more, and peaked at 13.2 GB. mw_csr, mw_vdt, mw_prs and mw_mem have not been routed to the end, so
-`doc/known_issues.rst` lists layout as not done. `make pnr` runs outside CI.
+No unit has been routed to the end on the current design. The detailed router ran out of the
+machine's 24 GB on mw_hif with 7 violations left and on mw_csr in its first pass, each beside
+other builds. The other seven units are 63,000 to 470,000 cells even at their reduced sizes
+and have not been placed. `doc/known_issues.rst` lists these misses. `make pnr` runs outside CI.
 
 The gate-level checks take the synthesized netlist of the mw_csr layout build, not a routed
 one. `make gl-top` builds mw_top in Verilator with that netlist in place
