@@ -149,9 +149,9 @@ Features not built or off at the top level
      - ``make pnr`` fails. No unit has been routed to the end on the current design. mw_mem,
        mw_hif, mw_csr, mw_vdt and mw_prs meet setup and hold at both corners after global
        routing (``make pnr-grt-<unit>``, ``layout.rst``). The detailed router's process was
-       killed for lack of memory on mw_hif with 7 violations left (15.1 GB peak) and on mw_csr
-       in its first pass, each beside other builds on the 24 GB machine, and it was not run to
-       the end on mw_mem, mw_vdt and mw_prs. mw_hif was routed to the end once on the design
+       killed for lack of memory on mw_hif with 7 violations left (15.1 GB peak), and on mw_csr
+       and mw_mem in their first pass (12.0 and 16.2 GB), each beside other builds on the 24 GB
+       machine. It was not run on mw_vdt and mw_prs. mw_hif was routed to the end once on the design
        before the held-copy definitions (setup +88.3 ps, hold +4.6 ps at the worst corners).
        Which layouts ran on which design is in ``layout.rst``.
    * - Layout of the large units

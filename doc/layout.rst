@@ -192,7 +192,7 @@ are estimates, not the sign-off figures of ``pnr-check``.
      - +41 / +6
      - 30,746
      - 3,812
-     - not run to the end
+     - ran out of memory in its first pass
    * - mw_hif
      - 128
      - +47 / +1,064
@@ -232,8 +232,9 @@ violations after its first pass, then 1,077, 548 and 7, and its process was kill
 kernel for lack of memory in the stubborn-tile pass after 81 minutes, at a peak of 15.1 GB,
 while a 10.7 GB compile ran beside it. mw_csr was killed twice in its first pass, at 12.0 and
 10.2 GB, with 0 violations found up to that point. mw_mem with a core of 341 um (3%
-utilization) reached 12.6 GB at 10% of its first pass and was stopped, and the run at 12% was
-stopped before detailed routing began. mw_hif was routed to the end once before, on the design
+utilization) reached 12.6 GB at 10% of its first pass and was stopped. At 12% it reached 70% of
+its first pass with 3,478 violations open at 15.0 GB in 8 minutes, and was then killed for lack
+of memory at 16.2 GB beside other builds. mw_hif was routed to the end once before, on the design
 before the held-copy definitions were added to ``rtl/include``, with every net routed, no
 violation and setup +88.3 / +1,133.1 ps and hold +35.9 / +4.6 ps at WC / BC, in 74 minutes at
 a peak of 13.2 GB. That run has not been repeated to the end.
