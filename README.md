@@ -343,7 +343,7 @@ are laid out at full size, and the other ten, each past 40,000 cells at full siz
 smaller tables or fewer copies (`PNR_PARAMS_<unit>` in `syn/syn.mk`, listed with their cell
 counts in `doc/layout.rst`). `make pnr` takes the units to global routing three at a time
 (`make pnr-place-<unit>`), then finishes them one at a time with all eight threads (`make
-pnr-<unit>`), because the detailed router needs 13 to 15 GB for one unit of 40,000 cells. A
+pnr-<unit>`), because the detailed router took 13 to 16 GB on units of 25,000 to 42,000 cells. A
 step that runs past four hours (`PNR_HOURS`) fails. A unit passes with every net routed, no
 DRC violation left by the detailed router and no negative setup or hold slack at either
 corner.
