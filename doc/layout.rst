@@ -141,7 +141,8 @@ Floorplan and flow
 
 The core is square with a 2 um margin, sized for 40% utilization unless ``PNR_VARS_<unit>``
 says otherwise. mw_mem has 4,719 port bits on 3,400 um2 of cells, so its core is sized for its
-pins at 12% (a 170 um side, about 0.14 um of edge a pin). mw_csr is sized at 25%. The placement
+pins at 12% (a die of 173 um a side, about 0.14 um of edge a pin), and mw_vdt with 5,469 port
+bits at 7%. mw_csr and mw_prs are sized at 25%. The placement
 density is the flow's lower bound plus a fifth of the room above it
 (``PLACE_DENSITY_LB_ADDON``). RAM macros get a 2 um halo. Everything else is the flow's
 default for asap7, run under ``nice``. Each unit has its own build folder
@@ -168,8 +169,9 @@ A missing report, or a report without one of these figures, fails it.
 Results
 -------
 
-``make pnr`` does not pass. No unit has been routed to the end on the current design, and the
-units from mw_tro down in the table above have not been placed. The figures below are from
+``make pnr`` does not pass. No unit has been routed to the end on the current design. mw_pbf
+was stopped in global routing to free memory, and the units from mw_tro down in the table
+above have not been placed. The figures below are from
 ``make pnr-grt-<unit>``, which loads a unit's global-route database with the settings of
 ``syn/syn.mk``, estimates parasitics from the global routes and reports the worst slack of
 each corner, the instance count (with buffers, fill and tap cells) and the cell area. They
@@ -180,7 +182,7 @@ are estimates, not the sign-off figures of ``pnr-check``.
    :widths: 12 12 14 14 12 12 24
 
    * - Unit
-     - Core side (um)
+     - Die side (um)
      - Setup WC / BC (ps)
      - Hold WC / BC (ps)
      - Instances
