@@ -156,7 +156,7 @@ Features not built or off at the top level
        Which layouts ran on which design is in ``layout.rst``.
    * - Layout of the large units
      - mw_pbf, mw_tro, mw_flw, mw_anc, mw_rul, mw_hcl and mw_ver are in ``make pnr`` at
-       reduced sizes but have not been placed. They are 63,263 to 468,968 cells at those sizes
+       reduced sizes but have not been taken through global routing. They are 63,263 to 468,968 cells at those sizes
        (``layout.rst``), and ``mw_pbf_rd``, ``mw_ver_queue``, ``mw_rul_mod``, ``mw_rul_work``,
        ``mw_prs_parse`` and ``mw_anc_bloom`` are each past 40,000 cells alone at every parameter
        set. They need a machine with more memory for the detailed router or a hierarchical

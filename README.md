@@ -367,7 +367,7 @@ global routing and meet setup and hold at both corners there (`make pnr-grt-<uni
 No unit has been routed to the end on the current design. The detailed router ran out of the
 machine's 24 GB on mw_hif with 7 violations left and on mw_csr and mw_mem in their first pass,
 each beside other builds. The other seven units are 63,000 to 470,000 cells even at their reduced sizes
-and have not been placed. `doc/known_issues.rst` lists these misses. `make pnr` runs outside CI.
+and have not been taken through global routing. `doc/known_issues.rst` lists these misses. `make pnr` runs outside CI.
 
 The gate-level checks take the synthesized netlist of the mw_csr layout build, not a routed
 one. `make gl-top` builds mw_top in Verilator with that netlist in place
