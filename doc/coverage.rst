@@ -138,8 +138,8 @@ builds, and the other five are listed known failures, whose data is left out. Th
      - 277 of 277 (100.0%)
      - 110 of 110 (100.0%)
    * - flw
-     - 1,660 of 1,690 (98.2%)
-     - 670 of 678 (98.8%)
+     - 1,710 of 1,740 (98.3%)
+     - 678 of 686 (98.8%)
    * - hcl
      - 132 of 132 (100.0%)
      - 42 of 42 (100.0%)
@@ -168,12 +168,12 @@ builds, and the other five are listed known failures, whose data is left out. Th
      - 693 of 699 (99.1%)
      - 335 of 340 (98.5%)
    * - Total
-     - 5,946 of 5,992 (99.2%)
-     - 2,434 of 2,454 (99.2%)
+     - 5,996 of 6,042 (99.2%)
+     - 2,442 of 2,462 (99.2%)
 
-Both totals meet the 90% target. Most holes are in mw_flw (``mw_flw_miss`` lines 882 to 885,
-955, 956, 986 to 989, 999, 1000, 1012 to 1014, 1028, 1094 to 1097 and 1112, ``mw_flw.v`` lines
-795 to 798, ``mw_flw_lookup`` lines 617 to 619, ``mw_flw_visit`` lines 280 and 281 and a branch
+Both totals meet the 90% target. Most holes are in mw_flw (``mw_flw_miss`` lines 942 to 945,
+1015, 1016, 1046 to 1049, 1059, 1060, 1072 to 1074, 1088, 1154 to 1157 and 1172, ``mw_flw.v`` lines
+795 to 798, ``mw_flw_lookup`` lines 630 to 632, ``mw_flw_visit`` lines 280 and 281 and a branch
 of ``mw_flw_alloc`` line 237). The others are lines 315 to 317, 359, 369 and 370 of
 ``mw_ver_queue``, three lines of ``mw_tro_decide`` (251, and 324 and 326, the overlap arm of a
 frame that wins over held entries), one line each of ``mw_tro_move`` (294) and ``mw_tro_rij``

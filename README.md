@@ -178,8 +178,8 @@ fastest run that we measured. In the mutant rows, the cache cut the CPU time of 
 mw_flw from 32 s to 10 s (`scripts/mutants/run.sh --ids 8`, after `make test-flw`).
 
 `scripts/ci.sh` on a clean clone of this tree's last full trial, with the job counts it sets for
-8 cores (`TEST_JOBS=4 TOP_TEST_JOBS=8 MUTANT_JOBS=4 TOP_JOBS=8`), took 1,106 s of wall time on
-the development machine, beside a gate-level build. `make test` ran 109 targets. Every target
+8 cores (`TEST_JOBS=4 TOP_TEST_JOBS=8 MUTANT_JOBS=4 TOP_JOBS=8`), took 1,881 s of wall time on
+the development machine, beside a synthesis run. `make test` ran 109 targets. Every target
 passed but the five listed known failures (`test-top-defer-long`, `-drain-rate`, `-hs13`,
 `-oneflow` and `-owed-drain`), whose coverage data is left out. The report gave 99.2% of lines
 and of branches and 93 of 93 cover points. `make test` printed the wall and CPU time of every
@@ -187,16 +187,16 @@ target:
 
 | Step | Wall time | CPU time |
 |---|---|---|
-| `make test` (109 targets, both top-level builds included) | 1,100 s | 7,458 s |
-| `make coverage-report` | 5 s | |
-| `make mutants-ci` (30 rows) | 224 s | |
-| `make elab` | 97 s | |
-| `make lint` | 57 s | |
-| `make formal` | 71 s | |
-| `make formal-mutants` | 35 s | |
-| `scripts/ci.sh` in all | 1,106 s | |
+| `make test` (109 targets, both top-level builds included) | 1,870 s | 9,683 s |
+| `make coverage-report` | 9 s | |
+| `make mutants-ci` (30 rows) | 432 s | |
+| `make elab` | 226 s | |
+| `make lint` | 97 s | |
+| `make formal` | 128 s | |
+| `make formal-mutants` | 78 s | |
+| `scripts/ci.sh` in all | 1,881 s | |
 
-With coverage, the targets of `make test` took 7,458 s of CPU time. The longest path is the
+With coverage, the targets of `make test` took 9,683 s of CPU time. The longest path is the
 top-level build followed by the longest top-level runs. On a shared machine the wall time
 follows the load.
 
