@@ -70,6 +70,8 @@ $(addprefix synth-timing-,$(SYN_UNITS)): synth-timing-%:
 PNR_BUILD := build/pnr
 PNR_JOBS ?= 8
 PNR_PARALLEL ?= 3
+# Threads of each unit while PNR_PARALLEL units are placed at once
+PNR_PLACE_JOBS = $(shell expr \( $(PNR_JOBS) + $(PNR_PARALLEL) - 1 \) / $(PNR_PARALLEL))
 # Each of a unit's two steps is stopped after this many hours and fails
 PNR_HOURS ?= 4
 PNR_UNITS := mw_mem mw_hif mw_csr mw_vdt mw_pbf mw_prs mw_tro mw_flw mw_anc mw_rul mw_hcl mw_ver
@@ -124,7 +126,7 @@ pnr:
 $(addprefix pnr-place-,$(PNR_UNITS)): pnr-place-%:
 	@mkdir -p $(PNR_BUILD)/$*
 	@echo "pnr $*: to global routing, log in $(PNR_BUILD)/$*/place.log"
-	@$(call PNR_FLOW,$*,$(shell expr \( $(PNR_JOBS) + $(PNR_PARALLEL) - 1 \) / $(PNR_PARALLEL))) grt \
+	@$(call PNR_FLOW,$*,$(PNR_PLACE_JOBS)) grt \
 	  > $(PNR_BUILD)/$*/place.log 2>&1 || \
 	  { tail -n 30 $(PNR_BUILD)/$*/place.log; echo "FAIL pnr $* (to global routing, or stopped after $(PNR_HOURS) hours)"; exit 1; }
 
@@ -147,7 +149,7 @@ $(addprefix pnr-check-,$(PNR_UNITS)): pnr-check-%:
 # figures are estimates from the global routes, not the sign-off of pnr-check.
 $(addprefix pnr-grt-,$(PNR_UNITS)): pnr-grt-%:
 	@test -f $(PNR_BUILD)/$*/results/asap7/milkweed_$*/base/5_1_grt.odb || \
-	  { echo "FAIL pnr-grt $*: no global route, run make pnr-$* first"; exit 1; }
+	  { echo "FAIL pnr-grt $*: no global route, run make pnr-place-$* first"; exit 1; }
 	@$(call PNR_FLOW,$*,$(PNR_JOBS)) run RUN_SCRIPT=$(CURDIR)/syn/grt_report.tcl RUN_LOG_NAME_STEM=grt_report > $(PNR_BUILD)/$*/grt_report.log 2>&1 || \
 	  { tail -n 30 $(PNR_BUILD)/$*/grt_report.log; echo "FAIL pnr-grt $* (report)"; exit 1; }
 	@grep "^RESULT grt_" $(PNR_BUILD)/$*/grt_report.log | tee $(PNR_BUILD)/$*/grt_figures.txt
