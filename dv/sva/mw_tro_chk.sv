@@ -482,7 +482,8 @@ bind mw_tro mw_tro_chk #(
     .tro_stale_wait   (tro_stale_wait)
 );
 
-// Re-injection: read data is expected, and a frame goes out only once all its beats are in
+// Re-injection: read data is expected, a frame starts only once its header beats and
+// write-error flag are known good, and its last beat waits for the rest of its errors
 module mw_tro_rij_chk #(
     parameter int LEN_W = 14
 ) (
@@ -492,19 +493,30 @@ module mw_tro_rij_chk #(
     input logic             arrive_valid,
     input logic             rj_push,
     input logic             arrive_room,
-    input logic             ar_last,
+    input logic             ar_first,
     input logic             judge_room,
+    input logic             ar_head_last,
+    input logic             hdr_room,
+    input logic             ar_last,
+    input logic             late_room,
     input logic             ar_known,
     input logic             done_room,
     input logic             rij_valid,
     input logic             rij_ready,
+    input logic             rij_last,
+    input logic             rij_lost,
     input logic             rij_kept,
     input logic [      7:0] rij_epoch,
     input logic             out_last,
     input logic [LEN_W-1:0] out_rest,
+    input logic [LEN_W-1:0] out_sent,
     input logic [      8:0] beat_count,
     input logic             frame_valid,
-    input logic             done_valid
+    input logic             done_valid,
+    input logic             done_lost,
+    input logic             hdr_valid,
+    input logic             hdr_lost,
+    input logic             late_valid
 );
 
   default clocking @(posedge clk);
@@ -512,19 +524,35 @@ module mw_tro_rij_chk #(
   default disable iff (!rst_n);
 
   logic [LEN_W-1:0] rest_up;
-  assign rest_up = out_rest + LEN_W'(63);
+  logic [LEN_W-1:0] head_need;
+  assign rest_up   = out_rest + LEN_W'(63);
+  assign head_need = ((rest_up >> 6) < LEN_W'(4)) ? (rest_up >> 6) : LEN_W'(4);
 
   a_rdat_expected :
   assert property (mem_rdat_valid |-> arrive_valid);
   a_arrive_room :
   assert property (rj_push |-> arrive_room);
   a_judge_room :
-  assert property (ar_last |-> judge_room);
+  assert property (ar_first |-> judge_room);
+  a_hdr_room :
+  assert property (ar_head_last |-> hdr_room);
+  a_late_room :
+  assert property (ar_last |-> late_room);
   a_done_room :
   assert property (ar_known |-> done_room);
-  // A frame leaves only once its outcome is known, with the rest of its beats waiting
-  a_store_forward :
-  assert property (rij_valid |-> frame_valid && done_valid && LEN_W'(beat_count) >= (rest_up >> 6));
+  // Nothing of a frame with a bad flag or header beat goes out
+  a_rij_known :
+  assert property (rij_valid |-> frame_valid && done_valid && hdr_valid && !done_lost && !hdr_lost);
+  // The header beats are in before the first beat leaves
+  a_rij_header_in :
+  assert property (rij_valid && out_sent == '0 |-> LEN_W'(beat_count) >= head_need);
+  // The last beat leaves with every error of its frame known
+  a_rij_last_known :
+  assert property (rij_valid && out_last |-> late_valid);
+  a_rij_lost_last :
+  assert property (rij_valid && rij_lost |-> rij_last);
+  a_rij_lost_hold :
+  assert property (rij_valid && !rij_ready |=> $stable(rij_lost));
   // The kept mark and stamp hold over the frame
   logic [8:0] kept_word;
   assign kept_word = {rij_kept, rij_epoch};
@@ -544,19 +572,30 @@ bind mw_tro_rij mw_tro_rij_chk #(
     .arrive_valid  (arrive_valid),
     .rj_push       (rj_push),
     .arrive_room   (arrive_room),
-    .ar_last       (ar_last),
+    .ar_first      (ar_first),
     .judge_room    (judge_room),
+    .ar_head_last  (ar_head_last),
+    .hdr_room      (hdr_room),
+    .ar_last       (ar_last),
+    .late_room     (late_room),
     .ar_known      (ar_known),
     .done_room     (done_room),
     .rij_valid     (rij_valid),
     .rij_ready     (rij_ready),
+    .rij_last      (rij_last),
+    .rij_lost      (rij_lost),
     .rij_kept      (rij_kept),
     .rij_epoch     (rij_epoch),
     .out_last      (out_last),
     .out_rest      (out_rest),
+    .out_sent      (out_sent),
     .beat_count    (beat_count),
     .frame_valid   (frame_valid),
-    .done_valid    (done_valid)
+    .done_valid    (done_valid),
+    .done_lost     (done_lost),
+    .hdr_valid     (hdr_valid),
+    .hdr_lost      (hdr_lost),
+    .late_valid    (late_valid)
 );
 
 // Hold move: every B response answers a burst that waits for one

@@ -134,6 +134,8 @@ localparam [EN_STATUS_W-1:0] FSTAT_MAC_ERR = 3'd1;
 localparam [EN_STATUS_W-1:0] FSTAT_TRUNC = 3'd2;
 localparam [EN_STATUS_W-1:0] FSTAT_OVERSIZE = 3'd3;
 localparam [EN_STATUS_W-1:0] FSTAT_RUNT = 3'd4;
+// Held frame with a DRAM error on a re-injection read beat after its header
+localparam [EN_STATUS_W-1:0] FSTAT_LOST = 3'd5;
 
 // Flow lookup status
 localparam [ST_FLW_STAT_W-1:0] FLW_HIT = 3'd0;

@@ -19,6 +19,7 @@ module mw_prs (
     rij_data,
     rij_keep,
     rij_last,
+    rij_lost,
     rij_kept,
     rij_epoch,
     rsv_valid,
@@ -103,6 +104,7 @@ module mw_prs (
   input wire [511:0] rij_data;
   input wire [63:0] rij_keep;
   input wire rij_last;
+  input wire rij_lost;
   input wire rij_kept;
   input wire [EPOCH_W-1:0] rij_epoch;
 
@@ -196,7 +198,7 @@ module mw_prs (
 
   // Re-injected beats and the returned park credit go through registers first, so
   // the mux select, which fans out to every data bit, starts at flops only.
-  localparam integer RIJ_W = 512 + 7 + 1 + 1 + EPOCH_W;
+  localparam integer RIJ_W = 512 + 7 + 1 + 1 + 1 + EPOCH_W;
 
   wire rij_open = prs_running && init_done;
   wire rij_slice_ready;
@@ -214,7 +216,7 @@ module mw_prs (
       .rst_n    (rst_n),
       .in_valid (rij_valid && rij_open),
       .in_ready (rij_slice_ready),
-      .in_data  ({rij_epoch, rij_kept, rij_last, keep_bytes(rij_keep), rij_data}),
+      .in_data  ({rij_epoch, rij_lost, rij_kept, rij_last, keep_bytes(rij_keep), rij_data}),
       .out_valid(rij_beat_valid),
       .out_ready(rij_beat_ready),
       .out_data (rij_beat)
@@ -251,7 +253,7 @@ module mw_prs (
   wire [511:0] mux_data = mux_select_reinj ? rij_beat[511:0] : fifo_rd_data[511:0];
   wire [6:0] mux_bytes = mux_select_reinj ? rij_beat[518:512] : fifo_rd_data[518:512];
   wire mux_last = mux_select_reinj ? rij_beat[519] : fifo_rd_data[519];
-  wire mux_user = !mux_select_reinj && fifo_rd_data[520];
+  wire mux_user = mux_select_reinj ? rij_beat[521] : fifo_rd_data[520];
   wire mac_admit = mux_fire && !mux_busy && !mux_select_reinj;
 
   assign fifo_rd_ready  = s1_ready && (mux_busy ? !mux_reinj : pick_mac);
@@ -272,7 +274,8 @@ module mw_prs (
   // ---------------------------------------------------------------------------
 
   // A skid slice, so the ready chain of the later stages stops here and does
-  // not reach the FIFO read logic. The kept bits come straight from the
+  // not reach the FIFO read logic. The user bit is the MAC's error flag, or
+  // rij_lost for a re-injected frame. The kept bits come straight from the
   // re-injection slice and count only with the re-injection bit, so the mux
   // select drives no more loads.
   localparam integer S1_W = 512 + 7 + 4 + 1 + EPOCH_W;
@@ -546,7 +549,7 @@ module mw_prs (
 
   always @* begin
     if (s3_user) begin
-      s3_status = FSTAT_MAC_ERR;
+      s3_status = s3_reinj ? FSTAT_LOST : FSTAT_MAC_ERR;
     end else if (s3_oversize) begin
       s3_status = FSTAT_OVERSIZE;
     end else if (s3_runt) begin

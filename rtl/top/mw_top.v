@@ -191,6 +191,7 @@ module mw_top #(
   wire [           511:0] tro_rij_data;
   wire [            63:0] tro_rij_keep;
   wire                    tro_rij_last;
+  wire                    tro_rij_lost;
   wire                    tro_rij_kept;
   wire [     EPOCH_W-1:0] tro_rij_epoch;
 
@@ -472,6 +473,7 @@ module mw_top #(
       .rij_data     (tro_rij_data),
       .rij_keep     (tro_rij_keep),
       .rij_last     (tro_rij_last),
+      .rij_lost     (tro_rij_lost),
       .rij_kept     (tro_rij_kept),
       .rij_epoch    (tro_rij_epoch),
       .rsv_valid    (prs_rsv_valid),
@@ -670,6 +672,7 @@ module mw_top #(
       .rij_data       (tro_rij_data),
       .rij_keep       (tro_rij_keep),
       .rij_last       (tro_rij_last),
+      .rij_lost       (tro_rij_lost),
       .rij_kept       (tro_rij_kept),
       .rij_epoch      (tro_rij_epoch),
       .drain_valid    (tro_drain_valid),

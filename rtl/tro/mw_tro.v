@@ -64,6 +64,7 @@ module mw_tro (
     rij_data,
     rij_keep,
     rij_last,
+    rij_lost,
     rij_kept,
     rij_epoch,
     drain_valid,
@@ -171,6 +172,7 @@ module mw_tro (
   output wire [511:0] rij_data;
   output wire [63:0] rij_keep;
   output wire rij_last;
+  output wire rij_lost;
   output wire rij_kept;
   output wire [EPOCH_W-1:0] rij_epoch;
 
@@ -667,15 +669,21 @@ module mw_tro (
   };
   wire tro_dr_copy;
   wire tro_copy = tro_hold_on && tro_start_s3 && tro_reinj && tro_has_slot && tro_dr_copy;
-  reg tro_pend_copy;
   reg [TRO_KEY_W-1:0] tro_pend_key;
   reg [EPOCH_W-1:0] tro_pend_epoch;
+
+  // A re-injected frame that is scanned ends the skip of its drain at its
+  // good END, so a frame lost at mw_prs leaves the skip to the next one
+  reg tro_pend_copy;
+  reg tro_pend_skip_end;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tro_pend_copy <= 1'b0;
+      tro_pend_skip_end <= 1'b0;
     end else if (tro_fire_s3 && tro_start_s3) begin
       tro_pend_copy <= tro_copy;
+      tro_pend_skip_end <= tro_reinj && (tro_act == TRO_SCAN);
     end
   end
 
@@ -710,7 +718,7 @@ module mw_tro (
       .end_reinj  (tro_end_fire && tro_pend_reinj),
       .want       ((tro_good_end && tro_pend_drain) || tro_flush_held),
       .skip_set   (tro_flush_drain),
-      .skip_clear (tro_fire_s3 && tro_start_s3 && tro_reinj && (tro_act == TRO_SCAN)),
+      .skip_clear (tro_good_end && tro_pend_skip_end),
       .timeout_set(tro_flush_timeout),
       .mark_set   (tro_good_end && tro_pend_split && !tro_partial),
       .mark_key   (tro_pend_key),
@@ -926,6 +934,7 @@ module mw_tro (
   );
 
   wire tro_frame_sent;
+  wire tro_held_err;
   wire tro_sent_valid;
   wire [EPOCH_W-1:0] tro_sent_epoch;
 
@@ -974,6 +983,7 @@ module mw_tro (
       .rij_data      (rij_data),
       .rij_keep      (rij_keep),
       .rij_last      (rij_last),
+      .rij_lost      (rij_lost),
       .rij_kept      (rij_kept),
       .rij_epoch     (rij_epoch),
       .err_rd_en     (tro_err_rd_en),
@@ -987,7 +997,8 @@ module mw_tro (
       .lost_valid    (tro_lost_valid),
       .lost_entry    (tro_lost_entry),
       .lost_kept     (tro_lost_kept),
-      .lost_epoch    (tro_lost_epoch)
+      .lost_epoch    (tro_lost_epoch),
+      .held_err      (tro_held_err)
   );
 
   // Flight counts of mw_csr: the other frames of a kept job come in again
@@ -1055,7 +1066,7 @@ module mw_tro (
         tro_good_end && tro_pend_hold_events[HEV_HELD_COPY],
         tro_good_end && tro_pend_hold_events[HEV_HELD_DROP],
         tro_flush_timeout,
-        tro_lost_valid,
+        tro_held_err,
         tro_drain_new,
         tro_fire_s3 && tro_start_s3 && tro_defer_start && !tro_fromq_s3,
         tro_frame_sent,

@@ -4,11 +4,13 @@
 // order. It starts only after every hold move queued before it has had its
 // last write accepted by mw_mem, so the reads see the frames. Read data waits
 // in a buffer the size of mw_mem's credit, and the frame lengths kept at hold
-// time cut it into frames. A frame goes out only once all its beats are in, so
-// a frame with an error response on a hold write or on any beat of its read
-// is dropped whole (lost) and nothing of it reaches mw_prs. The index goes back
-// to the allocator after the last frame of a job that releases it. Every frame
-// of a kept job goes out with the job's epoch stamp.
+// time cut it into frames. A frame streams out as its beats arrive once its
+// header beats are in. A frame with an error response on a hold write or on a
+// header beat is dropped whole here, and one with an error on a later beat is
+// sent with rij_lost on its last beat, so that mw_prs gives its END the lost
+// status. The index goes back to the allocator after the last frame of a job
+// that releases it. Every frame of a kept job goes out with the job's epoch
+// stamp.
 module mw_tro_rij #(
     parameter integer JOBS = 4,
     parameter integer RBUF_BEATS = 288,
@@ -49,6 +51,7 @@ module mw_tro_rij #(
     rij_data,
     rij_keep,
     rij_last,
+    rij_lost,
     rij_kept,
     rij_epoch,
     err_rd_en,
@@ -62,7 +65,8 @@ module mw_tro_rij #(
     lost_valid,
     lost_entry,
     lost_kept,
-    lost_epoch
+    lost_epoch,
+    held_err
 );
   `include "mw_stream.vh"
   `include "mw_mem_if.vh"
@@ -78,8 +82,10 @@ module mw_tro_rij #(
   localparam integer HELD_W = 1 + EPOCH_W + LEN_W;
   localparam integer FRAME_W = 2 + EPOCH_W + DR_W + LEN_W + 1 + INDEX_W;
   localparam integer BEATS_W = LEN_W - 6;
+  // Beats that mw_prs parses for the START record
+  localparam [BEATS_W-1:0] HEAD_BEATS = 4;
   localparam integer ARRIVE_W = BEATS_W + HELD_SLOT_W + 16;
-  localparam integer JUDGE_W = 1 + HELD_SLOT_W + 16;
+  localparam integer JUDGE_W = HELD_SLOT_W + 16;
 
   localparam [1:0] RJ_IDLE = 2'd0;
   localparam [1:0] RJ_LEN = 2'd1;
@@ -124,6 +130,7 @@ module mw_tro_rij #(
   output wire [511:0] rij_data;
   output wire [63:0] rij_keep;
   output wire rij_last;
+  output wire rij_lost;
   output wire rij_kept;
   output wire [EPOCH_W-1:0] rij_epoch;
 
@@ -141,6 +148,7 @@ module mw_tro_rij #(
   output reg [DR_W-1:0] lost_entry;
   output reg lost_kept;
   output reg [EPOCH_W-1:0] lost_epoch;
+  output reg held_err;
 
   // Kept mark, epoch stamp and frame length of every held slot
   reg rj_len_rd;
@@ -369,26 +377,35 @@ module mw_tro_rij #(
   wire [HELD_SLOT_W-1:0] arrive_slot = arrive_head[16+:HELD_SLOT_W];
   wire [15:0] arrive_stamp = arrive_head[15:0];
 
-  // Arrival: count the frame's beats and gather their error responses
+  // Arrival: count the frame's beats and gather the error responses of its
+  // header beats and of the rest apart
   reg [BEATS_W-1:0] ar_got;
-  reg ar_err;
+  reg ar_head_err;
+  reg ar_late_err;
+  wire ar_in_head = (ar_got < HEAD_BEATS);
+  wire [BEATS_W-1:0] ar_head_beats = (arrive_beats < HEAD_BEATS) ? arrive_beats : HEAD_BEATS;
+  wire ar_first = mem_rdat_valid && (ar_got == {BEATS_W{1'b0}});
+  wire ar_head_last = mem_rdat_valid && (ar_got + 8'd1 == ar_head_beats);
   wire ar_last = mem_rdat_valid && (ar_got + 8'd1 == arrive_beats);
   assign arrive_take = ar_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_got <= {BEATS_W{1'b0}};
-      ar_err <= 1'b0;
+      ar_head_err <= 1'b0;
+      ar_late_err <= 1'b0;
     end else if (ar_last) begin
       ar_got <= {BEATS_W{1'b0}};
-      ar_err <= 1'b0;
+      ar_head_err <= 1'b0;
+      ar_late_err <= 1'b0;
     end else if (mem_rdat_valid) begin
       ar_got <= ar_got + 8'd1;
-      ar_err <= ar_err || mem_rdat_err;
+      ar_head_err <= ar_head_err || (mem_rdat_err && ar_in_head);
+      ar_late_err <= ar_late_err || (mem_rdat_err && !ar_in_head);
     end
   end
 
-  // Frames whose beats are all in, waiting for the write-error flag of their
+  // Frames whose first beat is in, waiting for the write-error flag of their
   // slot. mw_mem holds a read of a line until its write's B response, so the
   // flag is as good as always written by then, but we read it only once
   // written has reached the job's stamp.
@@ -405,9 +422,9 @@ module mw_tro_rij #(
   ) u_judge (
       .clk     (clk),
       .rst_n   (rst_n),
-      .wr_valid(ar_last),
+      .wr_valid(ar_first),
       .wr_ready(judge_room),
-      .wr_data ({ar_err || mem_rdat_err, arrive_slot, arrive_stamp}),
+      .wr_data ({arrive_slot, arrive_stamp}),
       .rd_valid(judge_valid),
       .rd_ready(judge_take),
       .rd_data (judge_head),
@@ -417,31 +434,24 @@ module mw_tro_rij #(
   wire [15:0] judge_lag = written - judge_head[15:0];
   assign judge_take = judge_valid && !judge_lag[15];
 
-  // The write-error flag comes one cycle after err_rd_en, so a frame's outcome
-  // is known two cycles after it leaves the judge queue
-  reg ar_done_err;
+  // The flag comes one cycle after err_rd_en
   reg ar_known;
-  reg ar_known_err;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ar_done_err <= 1'b0;
       err_rd_en <= 1'b0;
       err_rd_slot <= {HELD_SLOT_W{1'b0}};
       ar_known <= 1'b0;
-      ar_known_err <= 1'b0;
     end else begin
       err_rd_en <= judge_take;
       if (judge_take) begin
-        ar_done_err <= judge_head[JUDGE_W-1];
         err_rd_slot <= judge_head[16+:HELD_SLOT_W];
       end
       ar_known <= err_rd_en;
-      ar_known_err <= ar_done_err;
     end
   end
 
-  // Outcome of each frame whose beats are all in, 1 when it is lost
+  // Write-error flag of each frame, 1 when a burst of its hold move failed
   wire done_valid;
   wire done_lost;
   wire [3:0] done_count;
@@ -456,11 +466,55 @@ module mw_tro_rij #(
       .rst_n   (rst_n),
       .wr_valid(ar_known),
       .wr_ready(done_room),
-      .wr_data (ar_known_err || err_rd_data),
+      .wr_data (err_rd_data),
       .rd_valid(done_valid),
       .rd_ready(frame_take),
       .rd_data (done_lost),
       .count   (done_count)
+  );
+
+  // Error on a header beat of each frame, known once those beats are in
+  wire hdr_valid;
+  wire hdr_lost;
+  wire [3:0] hdr_count;
+  wire hdr_room;
+
+  mw_fifo #(
+      .WIDTH(1),
+      .DEPTH(FRAMES),
+      .CNT_W(4)
+  ) u_hdr (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(ar_head_last),
+      .wr_ready(hdr_room),
+      .wr_data (ar_head_err || mem_rdat_err),
+      .rd_valid(hdr_valid),
+      .rd_ready(frame_take),
+      .rd_data (hdr_lost),
+      .count   (hdr_count)
+  );
+
+  // Error on a later beat of each frame, known at its last beat
+  wire late_valid;
+  wire late_lost;
+  wire [3:0] late_count;
+  wire late_room;
+
+  mw_fifo #(
+      .WIDTH(1),
+      .DEPTH(FRAMES),
+      .CNT_W(4)
+  ) u_late (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(ar_last),
+      .wr_ready(late_room),
+      .wr_data (ar_late_err || (mem_rdat_err && !ar_in_head)),
+      .rd_valid(late_valid),
+      .rd_ready(frame_take),
+      .rd_data (late_lost),
+      .count   (late_count)
   );
 
   // Read data buffer, as deep as mw_mem's credit for this client
@@ -487,8 +541,13 @@ module mw_tro_rij #(
       .count   (beat_count)
   );
 
-  // Output: one frame at a time, cut at its length, once its outcome is known. A
-  // lost frame's beats are dropped at one a cycle.
+  // Output: one frame at a time, cut at its length. A frame starts once its
+  // write-error flag and its header beats are known good, and its beats then
+  // leave as they arrive. mw_prs parses the START from the header beats, so an
+  // error there would send another flow's record down the pipeline, and such a
+  // frame is dropped here at one beat a cycle. An error on a later beat is only
+  // known at the last beat, which waits for it and carries it to mw_prs as
+  // rij_lost.
   wire out_kept = frame_head[FRAME_W-1];
   wire out_slot_kept = frame_head[FRAME_W-2];
   wire [EPOCH_W-1:0] out_epoch = frame_head[FRAME_W-3-:EPOCH_W];
@@ -499,14 +558,17 @@ module mw_tro_rij #(
   wire [LEN_W-1:0] out_rest = out_len - out_sent;
   wire out_last = (out_rest <= 14'd64);
   wire [6:0] out_bytes = out_last ? out_rest[6:0] : 7'd64;
-  wire out_ready = beat_valid && frame_valid && done_valid;
-  wire out_drop = out_ready && done_lost;
+  wire out_known = frame_valid && done_valid && hdr_valid;
+  wire out_lost = done_lost || hdr_lost;
+  wire out_ready = beat_valid && out_known && (!out_last || late_valid);
+  wire out_drop = out_ready && out_lost;
 
-  assign rij_valid = out_ready && !done_lost;
+  assign rij_valid = out_ready && !out_lost;
   assign beat_take = (rij_valid && rij_ready) || out_drop;
   assign frame_take = beat_take && out_last;
   assign rij_data = beat_data;
   assign rij_last = out_last;
+  assign rij_lost = out_last && late_lost;
   assign rij_keep = out_last ? ~(64'hFFFF_FFFF_FFFF_FFFF << out_bytes) : 64'hFFFF_FFFF_FFFF_FFFF;
   assign rij_kept = out_kept;
   assign rij_epoch = out_epoch;
@@ -522,11 +584,12 @@ module mw_tro_rij #(
 
   assign release_valid = frame_take && out_release;
   assign release_index = frame_head[INDEX_W-1:0];
-  assign frame_sent = frame_take && !done_lost;
+  assign frame_sent = frame_take && !out_lost && !late_lost;
 
   // A frame of a kept job other than the kept frame itself is counted in again
   // under the job's epoch as mw_prs takes its first beat. The kept frame itself
-  // stays counted from its first pass, and only its loss is reported.
+  // stays counted from its first pass. A frame dropped here is reported as
+  // lost, and one sent with rij_lost leaves through mw_vdt like any bad frame.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sent_valid <= 1'b0;
@@ -535,14 +598,16 @@ module mw_tro_rij #(
       lost_entry <= {DR_W{1'b0}};
       lost_kept  <= 1'b0;
       lost_epoch <= {EPOCH_W{1'b0}};
+      held_err   <= 1'b0;
     end else begin
       sent_valid <= rij_valid && rij_ready && (out_sent == {LEN_W{1'b0}}) && out_kept &&
           !out_slot_kept;
       sent_epoch <= out_epoch;
-      lost_valid <= frame_take && done_lost;
+      lost_valid <= frame_take && out_lost;
       lost_entry <= out_entry;
       lost_kept <= out_slot_kept;
       lost_epoch <= out_epoch;
+      held_err <= frame_take && (out_lost || late_lost);
     end
   end
 
@@ -561,6 +626,10 @@ module mw_tro_rij #(
     judge_lag[14:0],
     done_count,
     done_room,
+    hdr_count,
+    hdr_room,
+    late_count,
+    late_room,
     beat_count,
     beat_room,
     mem_rdat_last

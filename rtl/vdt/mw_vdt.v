@@ -448,7 +448,10 @@ module mw_vdt (
   // in the slice for the frame's last pass, which is released, counted and
   // mirrored.
   wire vdt_keep = vdt_pkt_held && vdt_good;
-  wire [8:0] vdt_counted = vdt_keep ? 9'd0 : vdt_reason;
+  // A held frame lost to a DRAM error at re-injection is dropped like any bad
+  // frame, but mw_tro has counted it already (TRO_HELD_ERR)
+  wire vdt_lost = (vdt_data_s2[EN_STATUS_LSB+:EN_STATUS_W] == FSTAT_LOST);
+  wire [8:0] vdt_counted = (vdt_keep || vdt_lost) ? 9'd0 : vdt_reason;
 
   // Slice update: block flow, drop sequence, static beat dirty. A bad frame
   // changes only the dirty bit, because mw_flw has already written the key
