@@ -402,8 +402,8 @@ their sum equals ``PRS_FRAME`` once the block is idle. A held frame is the excep
 does not count it when it is held (``TRO_HELD`` does), and counts its re-injected copy like
 any other frame, so ``TRO_HELD`` minus ``TRO_REINJ`` minus ``TRO_HELD_ERR`` frames are still
 held, apart from the held frames of a flow that was lost while it held them, which are
-discarded uncounted. A held frame lost to a DRAM error is never forwarded, and no byte of it
-leaves ``m_axis``. A frame of a
+discarded uncounted. A held frame lost to a DRAM error is never forwarded, no byte of it
+leaves ``m_axis``, and no ``VDT_*`` counter counts it. A frame of a
 fail-closed hold timeout is re-injected too and dropped with ``VDT_DROP_FAIL``, and
 ``TRO_HELD_DROP`` counts these among the re-injected frames. A re-injected frame goes through
 mw_hcl and mw_tro again, so ``HCL_HDR_OVF``, ``HCL_HO_MATCH`` and the ``TRO_*`` ordering

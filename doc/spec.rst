@@ -671,6 +671,9 @@ mw_vdt decides each packet when its END arrives and sends packets out in stream 
    * - END status not good (MAC error, truncated, oversize, runt)
      - drop
      - ``VDT_DROP_FRAME``
+   * - END status lost (a held frame with a DRAM read error after its header)
+     - drop
+     - none, mw_tro counts it in ``TRO_HELD_ERR``
    * - Flow blocked
      - drop
      - ``VDT_DROP_BLOCKED``

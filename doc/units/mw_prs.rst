@@ -26,7 +26,11 @@ Ports
    * - ``rij_*``
      - in
      - 512
-     - Re-injected frames from mw_tro, same format, no error bit
+     - Re-injected frames from mw_tro, same format, with ``rij_lost`` in place of ``tuser``
+   * - ``rij_lost``
+     - in
+     - 1
+     - The held frame had a DRAM read error after its header beats. Valid with ``rij_last``
    * - ``rij_kept``, ``rij_epoch``
      - in
      - 1, 8
@@ -266,7 +270,9 @@ The frame status is the first of these that applies.
    * - Status
      - Condition
    * - ``FSTAT_MAC_ERR``
-     - ``tuser`` set on the last beat
+     - ``tuser`` set on the last beat of a MAC frame
+   * - ``FSTAT_LOST``
+     - ``rij_lost`` set on the last beat of a re-injected frame
    * - ``FSTAT_OVERSIZE``
      - More than 9,216 bytes
    * - ``FSTAT_RUNT``

@@ -67,6 +67,11 @@ Ports
      - out, in
      - 
      - Re-injected frames to mw_prs
+   * - ``rij_lost``
+     - out
+     - 1
+     - The frame had a read error after its header beats, so mw_prs ends it with
+       ``FSTAT_LOST``. Valid with ``rij_last``
    * - ``rij_kept``, ``rij_epoch``
      - out
      - 1, 8
@@ -105,7 +110,8 @@ Ports
    * - ``held_lost_valid``, ``held_lost_epoch``
      - out
      - 1, 8
-     - One pulse per kept frame lost at re-injection, with its epoch stamp (to mw_csr)
+     - One pulse per kept frame lost at re-injection and dropped before mw_prs, with its epoch
+       stamp (to mw_csr)
 
 .. list-table::
    :header-rows: 1
@@ -501,25 +507,39 @@ entries are cleared from the slice, the entries are ranked by distance from next
 for the re-injection engine names the held-flow index, the slots in that order and the drain
 entry. The engine waits until every move queued before the job has had its last write
 accepted by mw_mem, reads each frame's length and then its lines (bursts cut at 4 KiB), and
-sends the frames to mw_prs with ``rij_last`` and ``rij_keep`` from the length. A frame goes
-out only once all its beats are in the 288-beat read buffer. A frame has at most 144 beats,
-and the reads of the oldest frame were issued before those of any later one, so this wait
-cannot deadlock. After the last frame of the job the index goes back to the allocator, so a
+sends the frames to mw_prs with ``rij_last`` and ``rij_keep`` from the length. A frame starts
+once its first four beats are in the 288-beat read buffer and its write-error flag has been
+read (see below), and its beats then leave as they arrive, so mw_prs and the scanner work on
+a long frame while the rest of it is still being read. The reads of the oldest frame were
+issued before those of any later one, so these waits cannot deadlock. After the last frame of
+the job the index goes back to the allocator, so a
 new hold of the flow during the drain takes a fresh index (a drain of owed entries alone
 keeps it while other entries stay held, see below).
 
 A held frame is lost when a write burst of its hold move or a beat of its re-injection read got
 an error response (SLVERR or DECERR). Nothing else makes a frame lost, so the DRAM responses
-alone decide it, not the timing. The engine counts each frame's beats as they arrive and ORs
-their error responses. After the last beat it reads the write-error flag of the slot, once
-``written`` has reached the job's stamp (the same modular compare as for the read start).
-mw_mem never issues a read of a line that has an accepted write without its B response, so this
-wait is as good as never taken, but the order does not rest on it. A lost frame's beats are
-dropped from the buffer, and nothing of it goes to mw_prs, so no byte of it is scanned, written
-to mw_pbf or forwarded. ``TRO_REINJ`` does not count it, and ``TRO_HELD_ERR`` counts it once.
-The error responses themselves are counted by mw_mem (``MEM_RD_ERR``, ``MEM_WR_ERR``). Once the
-block is idle, ``TRO_HELD`` - ``TRO_REINJ`` - ``TRO_HELD_ERR`` frames are still held, apart
-from those of flows lost while they hold.
+alone decide it, not the timing. The engine reads the write-error flag of the slot when the
+frame's first beat arrives, once ``written`` has reached the job's stamp (the same modular
+compare as for the read start). mw_mem never issues a read of a line that has an accepted write
+without its B response, so this wait is as good as never taken, but the order does not rest on
+it. The engine also ORs the error responses of the frame's first four beats, which hold the
+256 bytes that mw_prs parses into the START, and apart from them those of the later beats.
+
+Where the lost frame is dropped depends on where its error lies:
+
+* A write error, or a read error on one of the first four beats, is known before the frame
+  starts. Its beats are dropped from the buffer and nothing of it goes to mw_prs, because a
+  START parsed from a bad header could name another flow.
+* A read error on a later beat is known only at the last beat, which waits for it. The frame has
+  gone to mw_prs with a good header, and its last beat carries ``rij_lost``. mw_prs ends it with
+  ``FSTAT_LOST``, so every unit treats it as a bad frame and commits nothing, and mw_vdt drops it
+  and frees its cells without a counter of its own.
+
+Either way the frame is never forwarded and raises no alert, ``TRO_REINJ`` does not count it,
+and ``TRO_HELD_ERR`` counts it once, when its last beat leaves the buffer. The error responses
+themselves are counted by mw_mem (``MEM_RD_ERR``, ``MEM_WR_ERR``). Once the block is idle,
+``TRO_HELD`` - ``TRO_REINJ`` - ``TRO_HELD_ERR`` frames are still held, apart from those of
+flows lost while they hold.
 
 The drain goes on as if the lost frame had been decided (see Drains), and the index goes back
 to the allocator after the last frame of a releasing job, lost or sent. A lost frame is never
@@ -631,12 +651,13 @@ frame does not hold back a swap.
 
 mw_csr counts the frames in flight under each epoch, and mw_tro keeps those counts right for a
 kept job. The kept frame stays counted from its first pass and is counted out when mw_vdt is
-done with its copy, or by ``held_lost_valid`` with its stamp on ``held_lost_epoch`` when it is
-lost. Every other frame of the job was counted out at its own held END, so mw_tro counts it in
+done with its copy, also when the copy ends with ``FSTAT_LOST``, or by ``held_lost_valid``
+with its stamp on ``held_lost_epoch`` when it is lost before mw_prs. Every other frame of the job was counted out at its own held END, so mw_tro counts it in
 again under the job's epoch (``held_sent_valid``, ``held_sent_epoch``) when mw_prs takes its
 first beat on ``rij_*``. It is counted in at that handshake rather than at mw_prs's stamp, so
 the count is up before the kept frame behind it can leave or be lost. A frame of a kept job
-that is lost was never counted in again and counts nothing.
+that is lost before mw_prs was never counted in again and counts nothing, and one that ends
+with ``FSTAT_LOST`` was counted in at its first beat and is counted out by mw_vdt.
 
 For example, with N+50 to N+99 held and the split resend N to N+149 under epoch 0, a swap
 before the re-injection leaves both frames of the job under epoch 0. N+50 is counted in again
@@ -644,8 +665,8 @@ under epoch 0 as it goes out, the copy behind it keeps the count of the frame's 
 and the count of epoch 0 reaches zero only after both have been decided.
 
 A lost copy ends its drain entry like any lost frame (see Drains). Its copy mark is cleared
-when a loss of the entry is applied, so a later frame with the same ``TCP_SEQ`` and payload
-length cannot take ``ST_TRO_COPY``. mw_vdt's carried verdicts for the slot stay as they are,
+when a loss of the entry is applied, or at the copy's END when it ends with ``FSTAT_LOST``, so a
+later frame with the same ``TCP_SEQ`` and payload length cannot take ``ST_TRO_COPY``. mw_vdt's carried verdicts for the slot stay as they are,
 because only a START with ``ST_TRO_COPY`` reads them and the next pass 1 of the slot
 overwrites them.
 
@@ -707,8 +728,9 @@ that END may extend the drain, and then the packets behind it wait for the new f
 ``DRAIN_END`` is sent at the END that leaves the entry with nothing to come and nothing queued,
 and the entry is freed.
 
-A frame lost at re-injection (see Held segments) counts the entry down too. The engine
-reports it with the entry that its job started or extended, and the entry adds it to a
+A frame lost at re-injection (see Held segments) counts the entry down too. One that ends
+with ``FSTAT_LOST`` does so at its END like any re-injected frame. For one dropped before
+mw_prs, the engine reports it with the entry that its job started or extended, and the entry adds it to a
 pending count. A pending loss is still among the frames to come, so no END can end the entry
 meanwhile and the queue stays shut. One pending loss is applied a cycle, in a cycle in which
 stage 3 holds no record of the entry's slot, so it never meets a decision, a deferral or a
@@ -898,7 +920,9 @@ timeout releases every held segment of the flow.
 * Fail open moves next to the nearest held entry that is not owed, which lies beyond next
   (an entry at next is the case below). The first re-injected
   frame that is scanned carries ``ST_TRO_DISC``, so the units behind drop their carried
-  stream state, and every later gap is skipped with ``ST_TRO_DISC`` too.
+  stream state, and every later gap is skipped with ``ST_TRO_DISC`` too. The mark is cleared
+  at that frame's good END, so when the frame ends with ``FSTAT_LOST`` the next scanned frame
+  carries it instead.
 * Fail closed leaves next where it was, so every re-injected frame beyond next is dropped with
   ``TRO_RSN_OOO`` and gets its verdict and its count in mw_vdt like any other packet. Each
   frame dropped this way is also counted by ``TRO_HELD_DROP`` at its decision. A frame that
@@ -1023,8 +1047,8 @@ follows it without the flag, and both count ``TRO_OOO`` and ``TRO_FAIL_OPEN``, n
      - drains started (``DRAIN_MARK`` sent)
    * - 5
      - ``TRO_HELD_ERR``
-     - held frames lost to DRAM error responses, one per frame when the re-injection engine
-       drops it
+     - held frames lost to DRAM error responses, one per frame when its last beat leaves the
+       re-injection engine's buffer
    * - 6
      - ``TRO_HOLD_TIMEOUT``
      - FLUSH records that took the fail mode (some entry not owed, and under fail open none

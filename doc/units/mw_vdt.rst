@@ -325,7 +325,7 @@ leaves stage 2.
      - drops of blocked flows
    * - 3
      - ``VDT_DROP_FRAME``
-     - drops for END status
+     - drops for END status other than ``FSTAT_LOST``
    * - 4
      - ``VDT_DROP_PARSE``
      - drops for a parse error or long header with ``parse_action``

@@ -46,6 +46,7 @@ module mw_vdt_chk #(
     // Internal: decision and egress credits
     input logic       vdt_decide,
     input logic       vdt_held_done,
+    input logic       vdt_lost,
     input logic [2:0] egr_inflight,
     input logic [2:0] egr_buffered,
     input logic       egr_meta_valid
@@ -104,11 +105,12 @@ module mw_vdt_chk #(
   assert property (!m_axis_tuser);
 
   // Every decided packet counts exactly one reason, and only then. A held packet's
-  // good END counts none, because its re-injected copy is decided later.
+  // good END counts none, because its re-injected copy is decided later, and a lost
+  // held frame counts none, because mw_tro counts it.
   a_one_reason :
-  assert property ($past(vdt_decide && !vdt_held_done) |-> $onehot(reasons));
+  assert property ($past(vdt_decide && !vdt_held_done && !vdt_lost) |-> $onehot(reasons));
   a_held_no_reason :
-  assert property ($past(vdt_held_done) |-> reasons == '0);
+  assert property ($past(vdt_held_done || (vdt_decide && vdt_lost)) |-> reasons == '0);
   a_reason_at_decision :
   assert property (!$past(vdt_decide) |-> reasons == '0 && !evt[6] && !evt[7] && !evt[9]);
   a_mirror_busy :
@@ -192,6 +194,7 @@ bind mw_vdt mw_vdt_chk u_mw_vdt_chk (
     .evt             (evt),
     .vdt_decide      (vdt_decide),
     .vdt_held_done   (vdt_held_done),
+    .vdt_lost        (vdt_lost),
     .egr_inflight    ({1'b0, u_egress.egr_inflight}),
     .egr_buffered    ({1'b0, u_egress.egr_buffered}),
     .egr_meta_valid  (u_egress.egr_meta_valid)
