@@ -89,14 +89,19 @@ Unit tests
        holds, frames over held entries that wait for a drain entry or win with no free entry,
        fail-open scans over a held run, held frames lost to DRAM read or write errors (gap
        closer, three-frame job, deferred packets, both timeout modes, five lost drains in turn
-       and four at once), and 1,500 random segments on four flows against a TCP model.
+       and four at once), and 1,500 random segments on four flows against a TCP model. A read
+       error on one of the four header beats loses the frame inside mw_tro, and one on a later
+       beat sends it with ``rij_lost`` and takes it back with an END of ``FSTAT_LOST``, in a gap
+       closer's drain, in the middle of a job and at the start of a fail-open timeout drain,
+       whose ``ST_TRO_DISC`` then goes to the next frame as well.
        ``a_held_apart``, ``a_scan_not_held`` and ``a_last_drains`` hold in every run
    * - ``test-tro-copy``
      - ``ST_TRO_COPY`` on the re-injected copy of a split frame and on nothing else: a split
        resend, a copy split again, drains without a split (gap closer and hold timeout), a
        plain hold over held bytes at next, deferred packets, ``rij_kept``, ``rij_epoch`` and
-       ``held_sent`` on kept jobs, ``held_lost`` on lost split and tail-hold copies, and four
-       lost-frame cases
+       ``held_sent`` on kept jobs, ``held_lost`` on lost split and tail-hold copies, four
+       lost-frame cases, and a split copy lost late, which still carries the mark but takes it
+       with its ``FSTAT_LOST`` END and raises no ``held_lost``
    * - ``test-anc``
      - hit vectors against an independent H3 and Bloom implementation, tail, cut-through,
        no bubble between packets

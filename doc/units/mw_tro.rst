@@ -1183,23 +1183,31 @@ of a held entry that is not owed (``a_scan_not_held``), which the same design al
 A segment that overflows the held entries is left out of the second, and a frame held over
 entries must start its drain at its good END (``a_last_drains``).
 
-A lost-frame part holds a 600-byte frame and closes the gap with an error on the first, a
-middle or the last beat of its re-injection read, on two beats, or on the B of one or two of
-its hold-move bursts. It checks that nothing of the frame reaches mw_prs, that
-``TRO_HELD_ERR`` counts it once and ``TRO_REINJ`` not at all, that the drain ends with
-``DRAIN_END``, and that the resend is scanned in order from the lost frame's first byte. A
-clean frame then takes the same held slot, and with two held-flow indices two flows hold at
-once, so a lost job that kept its index would show. Further cases lose the middle frame of
-three, whose third frame comes back beyond next and is held again, and a frame with packets
-deferred behind it, which are released and end the drain, once with the deferred END
-arriving 300 cycles after its START. They lose the first or second frame of fail-open and
-fail-closed timeout drains, and five flows in turn and four at once lose their frames while a
-later drain still starts. ``make test-tro-copy`` checks ``rij_kept`` and ``rij_epoch`` on
+A lost-frame part holds a 600-byte frame (11 beats) and closes the gap with an error on beat 0,
+3, 4, 5 or 10 of its re-injection read, on beats 3 and 8 or 6 and 9, or on the B of one or two
+of its hold-move bursts, and a 100-byte frame (3 beats) with an error on its last beat. A write
+error or a read error on one of the four header beats must keep every beat of the frame off
+``rij_*``. A frame whose read errors all lie on later beats must come out whole with
+``rij_lost`` on its last beat, and the testbench, playing mw_prs, feeds it back with an END of
+``FSTAT_LOST``. No other frame may carry ``rij_lost``. Either way ``TRO_HELD_ERR`` counts the
+frame once and ``TRO_REINJ`` not at all, the drain ends with ``DRAIN_END``, the resend is
+scanned in order from the lost frame's first byte, and ``TRO_HELD`` - ``TRO_REINJ`` -
+``TRO_HELD_ERR`` gives the frames still held. A clean frame then takes the same held slot, and
+with two held-flow indices two flows hold at once, so a lost job that kept its index would
+show. Further cases lose the middle frame of three, early and late, whose third frame comes
+back beyond next and is held again, and a frame with packets deferred behind it, which are
+released and end the drain, once with the deferred END arriving 300 cycles after its START.
+They lose the first or second frame of fail-open and fail-closed timeout drains, and five flows
+in turn and four at once lose their frames while a later drain still starts. When the first
+frame of a fail-open timeout drain is lost late, its START and the second frame's START must
+both carry ``ST_TRO_DISC``. ``make test-tro-copy`` checks ``rij_kept`` and ``rij_epoch`` on
 every frame of a kept job (the copy of a split resend, of a tail hold and of a copy split
-again, and the held frames ahead of them) against the epoch of the kept pass's START. It
-checks one ``held_sent`` pulse, in order, for each such frame but the kept one, no epoch change
-inside a kept job, ``rij_kept`` = 0 for gap, timeout and plain-hold drains, and ``held_lost``
-with the pass-1 epoch for a lost split or tail-hold copy. These parts fail on the design that
-re-injected frames read back with an error. In the random part a flow sends nothing between
-its ``DRAIN_END`` and the free of its mark, because the testbench model takes the drain room
-as given.
+again, and the held frames ahead of them) against the epoch of the kept pass's START. It checks
+one ``held_sent`` pulse, in order, for each such frame but the kept one, no epoch change inside
+a kept job, ``rij_kept`` = 0 for gap, timeout and plain-hold drains, and ``held_lost`` with the
+pass-1 epoch for a lost split or tail-hold copy. A split copy lost late on beat 5 of 8 must
+still carry ``ST_TRO_COPY``, raise no ``held_lost``, and leave a MAC copy of the resend
+deferred behind it unmarked and scanned from the same next. These parts fail on the design that
+re-injected frames read back with an error. In the random part a flow sends nothing between its
+``DRAIN_END`` and the free of its mark, because the testbench model takes the drain room as
+given.

@@ -305,6 +305,59 @@ void read_error_phase(Harness &h) {
   h.expect_sent("read errors: held copies of kept jobs counted in, lost ones not");
 }
 
+// A split frame lost late. With 650 to 699 held, the resend 600 to 1049 (eight
+// beats) has a read error on beat 5, so its copy goes out whole with rij_lost
+// and comes back with a lost END. Its START is decided like any copy and
+// carries the mark, and its END clears the mark and commits nothing. The
+// kept frame goes on to mw_vdt, so held_lost stays low, and the held copy of
+// its job is still counted in. A MAC copy of the resend deferred behind the
+// drain is released after it, scanned from the same next and unmarked.
+void late_loss_phase(Harness &h) {
+  h.begin_phase(2000);
+  h.fail_mode = 1;
+  const unsigned s = 15, f = 0xA0F;
+  h.fill(s, f);
+  Seg first{500, 100, 400, 154}, held{650, 50, 405, 104}, resend{600, 450, 410, 504};
+  Seg again{600, 450, 415, 504};
+  first.epoch = held.epoch = 4;
+  resend.epoch = 5;
+  again.epoch = 6;
+  h.packet(s, f, first);
+  h.packet(s, f, held);
+  h.run(200);
+  unsigned lost = h.hold_count[5], reinjected = h.hold_count[2];
+  h.read_error_on(resend, 5);
+  h.packet(s, f, resend);
+  h.packet(s, f, again);
+  h.run(500);
+  h.expect_slot_start(s, 2, 600, kScan, 0, 50, "late loss: pass 1 scans up to the held entry");
+  bool sent = h.expect_frames(0, {held, resend}, "late loss: held copy, then the frame with rij_lost", {1});
+  h.expect_kept(0, kKeptJob, 5, "late loss: held copy in the kept job");
+  h.expect_kept(1, kKeptFrame, 5, "late loss: copy keeps its epoch");
+  Seg held_back = held;
+  held_back.epoch = 5;
+  if (sent) {
+    h.reinject(s, f, held_back);
+    h.reinject_lost(s, f, resend);
+  }
+  h.run(300);
+  h.expect_slot_start(s, 3, 650, kScan, 0, 50, "late loss: held copy in order");
+  h.expect_slot_start(s, 4, 600, kScan, 100, 350, "late loss: lost copy decided at START");
+  h.expect_slot_start(s, 5, 600, kScan, 100, 350, "late loss: deferred MAC copy scanned from the same next");
+  h.expect_marks(s, "--s-c-", "late loss: the lost END took the mark");
+  if (h.msgs_of(s, kMark) != 1 || h.msgs_of(s, kDrainEnd) != 1 || h.msgs.back().kind != kDrainEnd ||
+      h.msgs.back().slot != s)
+    h.fail("late loss: drain ends after the deferred packet");
+  if (h.hold_count[5] != lost + 1) h.fail("late loss: one lost frame counted");
+  if (h.hold_count[2] != reinjected + 1) h.fail("late loss: lost frame counted as re-injected");
+  h.packet(s, f, Seg{1050, 50, 420, 104});
+  h.run(100);
+  h.expect_slot_start(s, 6, 1050, kScan, 0, 50, "late loss: later packet not deferred");
+  h.expect_marks(s, "--s-c--", "late loss");
+  h.expect_lost({}, "late loss: a kept frame lost late is not reported");
+  h.expect_sent("late loss: held copy counted in");
+}
+
 // Kept epochs. Every frame of a job that a kept pass pushed (pass 1 of a split
 // resend or tail hold, or a copy split again) carries rij_kept with the epoch
 // stamp of that pass's START, and each frame but the kept one pulses
@@ -431,7 +484,10 @@ int main(int argc, char **argv) {
   copies += h.copies();
   read_error_phase(h);
   copies += h.copies();
-  if (copies != 9) h.fail("copies marked " + std::to_string(copies) + ", expected 9");
+  late_loss_phase(h);
+  copies += h.copies();
+  if (copies != 10) h.fail("copies marked " + std::to_string(copies) + ", expected 10");
+  if (h.rij_lost_frames != 1) h.fail(std::to_string(h.rij_lost_frames) + " frames sent with rij_lost, expected 1");
 
   h.dut->final();
   if (h.errors) {

@@ -1946,12 +1946,17 @@ void random_phase(Harness &h) {
 #endif
 
 // ---------------------------------------------------------------------------
-// Held frames lost to DRAM error responses. A frame is lost when a write burst
-// of its hold move gets an error B or a beat of its re-injection read answers
-// with an error. Nothing of it goes to mw_prs, TRO_HELD_ERR counts it once and
-// TRO_REINJ not at all, its drain entry counts it down, and next stays at its
-// first byte, so the sender's resend is scanned in order. None of these frames
-// is kept, so held_lost_valid stays low.
+// Held frames lost to DRAM error responses. A frame is lost early when a
+// write burst of its hold move gets an error B or one of its first four beats
+// (the header beats that mw_prs parses) answers with a read error. Nothing of
+// it goes to mw_prs, TRO_HELD_ERR counts it once and TRO_REINJ not at all,
+// and its drain entry counts it down inside mw_tro. A frame whose read errors
+// all lie on later beats is lost late. It goes out whole with rij_lost on its
+// last beat and counts in TRO_HELD_ERR only, and the bench feeds it back with
+// an END of FSTAT_LOST, at which its drain entry counts it down and nothing
+// commits. Either way next stays at the lost frame's first byte, so the
+// sender's resend is scanned in order. None of these frames is kept, so
+// held_lost_valid stays low.
 
 // Drain message kinds of one slot from message index on: 0 pass, 1 mark, 2 end
 std::string kinds_of(const Harness &h, unsigned slot, size_t from = 0) {
@@ -1986,27 +1991,42 @@ void expect_lost_counts(Harness &h, const Counts &before, unsigned lost, unsigne
            std::to_string(reinjected));
 }
 
-// One gap per error case, each from reset: 600 bytes (three cells, eleven
-// beats) held beyond next, then the gap closer. A round without errors
-// follows, which takes the held slot that the lost frame left, so a stale
-// error mark would lose that frame too. Two more flows then hold at once,
-// which with two held-flow indices finds the pool full if the lost job kept
-// its index (fail closed drops the second).
+// Frames still held once idle: TRO_HELD - TRO_REINJ - TRO_HELD_ERR since before
+void expect_still_held(Harness &h, const Counts &before, unsigned held, const std::string &what) {
+  unsigned holds = h.hold_count[0] - before.hold[0], sent = h.hold_count[2] - before.hold[2];
+  unsigned lost = h.hold_count[5] - before.hold[5];
+  if (holds - sent - lost != held)
+    h.fail(what + ": " + std::to_string(holds - sent - lost) + " frames still held, expected " +
+           std::to_string(held));
+}
+
+// One gap per error case, each from reset: a frame held beyond next (600
+// bytes in three cells and eleven beats, or 100 bytes in three beats), then
+// the gap closer. A round without errors follows, which takes the held slot
+// that the lost frame left, so a stale error mark would lose that frame too.
+// Two more flows then hold at once, which with two held-flow indices finds the
+// pool full if the lost job kept its index (fail closed drops the second).
 void lost_gap_phase(Harness &h) {
   struct Case {
     const char *what;
+    unsigned len;
     int read_beats[2], write_bursts[2];
+    bool late;
   };
   const Case cases[] = {
-      {"read error on the first beat", {0, -1}, {-1, -1}},
-      {"read error on a middle beat", {5, -1}, {-1, -1}},
-      {"read error on the last beat", {10, -1}, {-1, -1}},
-      {"read errors on two beats", {3, 8}, {-1, -1}},
-      {"write error on the first burst", {-1, -1}, {0, -1}},
-      {"write error on the middle burst", {-1, -1}, {1, -1}},
-      {"write error on the last burst", {-1, -1}, {2, -1}},
-      {"write errors on two bursts", {-1, -1}, {0, 2}},
-      {"write and read errors", {9, -1}, {1, -1}},
+      {"read error on the first beat", 600, {0, -1}, {-1, -1}, false},
+      {"read error on the last header beat", 600, {3, -1}, {-1, -1}, false},
+      {"read error on the first beat after the header", 600, {4, -1}, {-1, -1}, true},
+      {"read error on a middle beat", 600, {5, -1}, {-1, -1}, true},
+      {"read error on the last beat", 600, {10, -1}, {-1, -1}, true},
+      {"read errors on two beats", 600, {3, 8}, {-1, -1}, false},
+      {"read errors on two beats after the header", 600, {6, 9}, {-1, -1}, true},
+      {"read error on the last of three beats", 100, {2, -1}, {-1, -1}, false},
+      {"write error on the first burst", 600, {-1, -1}, {0, -1}, false},
+      {"write error on the middle burst", 600, {-1, -1}, {1, -1}, false},
+      {"write error on the last burst", 600, {-1, -1}, {2, -1}, false},
+      {"write errors on two bursts", 600, {-1, -1}, {0, 2}, false},
+      {"write and read errors", 600, {9, -1}, {1, -1}, false},
   };
   const unsigned s = 2, f = 0x920;
   for (const Case &c : cases) {
@@ -2014,6 +2034,7 @@ void lost_gap_phase(Harness &h) {
     h.begin_phase(2000);
     h.fail_mode = 1;
     unsigned write_errors = h.write_errors_sent, wanted_write_errors = 0;
+    Counts start = counts_of(h);
     h.fill(s, f);
     h.packet(s, f, Seg{1000, 100, 10, 154});
     h.run(50);
@@ -2021,8 +2042,8 @@ void lost_gap_phase(Harness &h) {
     unsigned handle = 20;
     for (int clean = 0; clean < 2; clean++) {
       std::string what = std::string(c.what) + (clean ? ", next round" : "");
-      Seg held{seq + 100, 600, handle, 654}, closer{seq, 100, handle + 5, 154};
-      Seg resend{seq + 100, 600, handle + 10, 654};
+      Seg held{seq + 100, c.len, handle, c.len + 54}, closer{seq, 100, handle + 5, 154};
+      Seg resend{seq + 100, c.len, handle + 10, c.len + 54};
       handle += 20;
       if (!clean) {
         for (int b : c.read_beats)
@@ -2046,25 +2067,35 @@ void lost_gap_phase(Harness &h) {
         if (h.expect_frames(frames, {held}, what)) h.reinject(s, f, held);
         h.expect_kept(frames, kNotKept, -1, what);
         h.run(100);
-        h.expect_slot_start(s, first + 2, seq + 100, kScan, 0, 600, what + ": held copy in order");
+        h.expect_slot_start(s, first + 2, seq + 100, kScan, 0, int(c.len), what + ": held copy in order");
         expect_kinds(h, s, from, "01002", what);
         expect_lost_counts(h, before, 0, 1, what);
       } else {
-        if (h.rij_frames.size() != frames || h.rij_beats != beats) h.fail(what + ": lost frame sent on rij");
-        expect_kinds(h, s, from, "0102", what);
+        size_t resent = first + 2;
+        if (c.late) {
+          if (h.expect_frames(frames, {held}, what, {0})) h.reinject_lost(s, f, held);
+          h.expect_kept(frames, kNotKept, -1, what);
+          h.run(100);
+          h.expect_slot_start(s, first + 2, seq + 100, kScan, 0, int(c.len), what + ": lost frame decided at START");
+          expect_kinds(h, s, from, "01002", what);
+          resent++;
+        } else {
+          if (h.rij_frames.size() != frames || h.rij_beats != beats) h.fail(what + ": lost frame sent on rij");
+          expect_kinds(h, s, from, "0102", what);
+        }
         expect_lost_counts(h, before, 1, 0, what);
         h.packet(s, f, resend);
         h.run(150);
-        h.expect_slot_start(s, first + 2, seq + 100, kScan, 0, 600, what + ": resend in order", 0);
-        expect_stream(h, s, first + 2, seq + 100 - 1000, what + ": resend");
+        h.expect_slot_start(s, resent, seq + 100, kScan, 0, int(c.len), what + ": resend in order", 0);
+        expect_stream(h, s, resent, seq + 100 - 1000, what + ": resend");
         expect_counts(h, before, {2, 0, 0, 1, 0, 0, 0}, {1, 0, 0, 0}, what.c_str());
       }
-      seq += 700;
+      seq += 100 + c.len;
     }
     std::string what = c.what;
     h.packet(s, f, Seg{seq, 100, handle, 154});
     h.run(100);
-    h.expect_slot_start(s, 7, seq, kScan, 0, 100, what + ": last segment in order");
+    h.expect_slot_start(s, c.late ? 8 : 7, seq, kScan, 0, 100, what + ": last segment in order");
     if (h.write_errors_sent - write_errors != wanted_write_errors) h.fail(what + ": error B responses");
     for (unsigned k = 0; k < 2; k++) {
       h.fill(6 + k, 0x926 + k);
@@ -2074,6 +2105,7 @@ void lost_gap_phase(Harness &h) {
     h.run(200);
     for (unsigned k = 0; k < 2; k++) h.expect_slot_start(6 + k, 1, 1200, kHold, 0, 0, what + ": index given back");
     h.expect_lost({}, what + ": no kept frame lost");
+    expect_still_held(h, start, 2, what);
   }
 }
 
@@ -2118,6 +2150,54 @@ void lost_middle_phase(Harness &h) {
   expect_counts(h, before, {6, 0, 0, 4, 0, 0, 0}, {4, 0, 0, 0}, "lost middle");
   expect_lost_counts(h, before, 1, 3, "lost middle");
   h.expect_lost({}, "lost middle");
+}
+
+// The middle frame of three lost late. It goes out with rij_lost between the
+// other two and comes back with a lost END, so next stays at its first byte,
+// the third frame is held again and the drain ends at its END as in the early
+// case. The resend of the lost frame then starts the drain of the third.
+void lost_middle_late_phase(Harness &h) {
+  h.begin_phase(2500);
+  h.fail_mode = 1;
+  const unsigned s = 3, f = 0x938;
+  h.fill(s, f);
+  Counts before = counts_of(h);
+  Seg a{1200, 100, 750, 154}, b{1300, 400, 755, 454}, c{1700, 100, 760, 154};
+  h.packet(s, f, Seg{1000, 100, 765, 154});
+  h.read_error_on(b, 6);
+  h.packet(s, f, a);
+  h.packet(s, f, b);
+  h.packet(s, f, c);
+  h.run(200);
+  h.packet(s, f, Seg{1100, 100, 770, 154});
+  h.run(500);
+  Seg c_again = c;
+  if (h.expect_frames(0, {a, b, c}, "lost middle late: all three re-injected", {1})) {
+    h.reinject(s, f, a);
+    h.reinject_lost(s, f, b);
+    c_again = h.reinject(s, f, c);
+  }
+  h.run(300);
+  h.expect_slot_start(s, 5, 1200, kScan, 0, 100, "lost middle late: first frame in order");
+  h.expect_slot_start(s, 6, 1300, kScan, 0, 400, "lost middle late: lost frame decided at START");
+  h.expect_slot_start(s, 7, 1700, kHold, 0, 0, "lost middle late: third frame held again");
+  expect_kinds(h, s, 0, "0000100002", "lost middle late: drain ends at the third frame");
+  expect_lost_counts(h, before, 1, 2, "lost middle late: first drain");
+  h.packet(s, f, Seg{1300, 400, 775, 454});
+  h.run(500);
+  h.expect_slot_start(s, 8, 1300, kScan, 0, 400, "lost middle late: resend in order", 0);
+  if (h.expect_frames(3, {c_again}, "lost middle late: the third frame's second drain")) h.reinject(s, f, c_again);
+  h.expect_kept(3, kNotKept, -1, "lost middle late: a frame held again in a drain");
+  h.run(200);
+  h.packet(s, f, Seg{1800, 100, 780, 154});
+  h.run(100);
+  h.expect_slot_start(s, 9, 1700, kScan, 0, 100, "lost middle late: third frame in order");
+  h.expect_slot_start(s, 10, 1800, kScan, 0, 100, "lost middle late: next segment in order");
+  expect_kinds(h, s, 0, "000010000210020", "lost middle late");
+  expect_counts(h, before, {6, 0, 0, 4, 0, 0, 0}, {4, 0, 0, 0}, "lost middle late");
+  expect_lost_counts(h, before, 1, 3, "lost middle late");
+  expect_still_held(h, before, 0, "lost middle late");
+  h.expect_lost({}, "lost middle late");
 }
 
 // A lost frame with packets deferred behind its drain. The queue releases
@@ -2292,6 +2372,35 @@ void lost_timeout_phase(Harness &h) {
   expect_counts(h, before, {1, 0, 0, 3, 0, 1, 0}, {2, 0, 1, 0}, what.c_str());
   expect_lost_counts(h, before, 1, 1, what);
   h.expect_lost({}, what);
+
+  // Fail open, first frame lost late. Its START takes the skip, but its lost
+  // END leaves the skip to the second frame, which carries ST_TRO_DISC too.
+  what = "timeout open, first lost late";
+  begin(false);
+  Seg la{1200, 400, 970, 454}, lb{1600, 100, 975, 154};
+  h.read_error_on(la, 5);
+  h.packet(s, f, la);
+  h.packet(s, f, lb);
+  h.run(200);
+  time_out(what);
+  if (h.expect_frames(0, {la, lb}, what, {0})) {
+    h.reinject_lost(s, f, la);
+    h.reinject(s, f, lb);
+  }
+  h.expect_kept(0, kNotKept, -1, what);
+  h.expect_kept(1, kNotKept, -1, what);
+  h.run(200);
+  h.expect_slot_start(s, 3, 1200, kScan, 0, 400, what + ": lost frame after the skip", 1);
+  h.expect_slot_start(s, 4, 1600, kScan, 0, 100, what + ": second frame after the skip", 1);
+  expect_stream(h, s, 4, 600, what + ": second frame");
+  expect_kinds(h, s, from, "0010002", what);
+  h.packet(s, f, Seg{1200, 400, 980, 454});
+  h.run(100);
+  h.expect_slot_start(s, 5, 1200, kNoscan, 0, 0, what + ": resend behind next");
+  expect_counts(h, before, {0, 1, 0, 3, 1, 0, 0}, {2, 0, 0, 0}, what.c_str());
+  expect_lost_counts(h, before, 1, 1, what);
+  expect_still_held(h, before, 0, what);
+  h.expect_lost({}, what);
 }
 
 // Drain entries given back by lost frames. Five flows one after another each
@@ -2374,11 +2483,15 @@ void lost_entries_phase(Harness &h) {
 // Each part starts from reset, so a drain left open by one does not hold up the next
 void lost_phases(Harness &h) {
   h.busy_percent = 30;
-  for (auto part : {lost_gap_phase, lost_middle_phase, lost_deferred_phase, lost_timeout_phase, lost_entries_phase}) {
+  uint64_t late = h.rij_lost_frames;
+  for (auto part : {lost_gap_phase, lost_middle_phase, lost_middle_late_phase, lost_deferred_phase,
+                    lost_timeout_phase, lost_entries_phase}) {
     h.reset(5);
     part(h);
   }
   if (!h.read_error_lines.empty() || !h.write_error_lines.empty()) h.fail("lost: an error was never given");
+  if (h.rij_lost_frames - late != 6)
+    h.fail("lost: " + std::to_string(h.rij_lost_frames - late) + " frames sent with rij_lost, expected 6");
 }
 
 }  // namespace
@@ -2808,6 +2921,7 @@ int main(int argc, char **argv) {
   }
 #endif
 
+  if (h.rij_lost_frames != 0) h.fail("rij_lost on a frame read without an error");
   lost_phases(h);
 
   h.dut->final();

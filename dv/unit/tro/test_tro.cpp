@@ -580,6 +580,12 @@ void Bench::drive() {
 
 void Bench::sample() {
   for (int i = 0; i < 8; i++) dut_evt[i] += (top->evt >> i) & 1;
+
+  // Held-segment ports idle without HOLD
+  if (top->rij_valid || top->mem_rd_valid || top->mem_wr_valid) fail("held-segment port active without HOLD");
+  if (top->held_sent_valid || top->held_lost_valid || ((top->hold_evt >> 5) & 1))
+    fail("held frame counted without HOLD");
+
   if (top->up_valid && top->up_ready) {
     Rec r = in.front();
     in.pop_front();

@@ -27,6 +27,7 @@ constexpr int kCxTroEpochValid = 1014, kCxTroEpoch = 1015, kCxTroStale = 1023;
 constexpr int kEnHandle = 0, kEnCells = 12, kEnStatus = 18, kEnFrameLen = 21;
 constexpr int kScan = 0, kNoscan = 1, kDrop = 2, kHold = 3;
 constexpr int kRsnOoo = 1, kRsnHeldCopy = 6;
+constexpr unsigned kFstatGood = 0, kFstatMacErr = 1, kFstatLost = 5;
 constexpr int kPass = 0, kMark = 1, kDrainEnd = 2;
 constexpr unsigned kFlwHit = 0, kFlwNone = 5;
 constexpr uint64_t kHeldBase = 0x40000000ull;
@@ -82,16 +83,20 @@ inline Rec start_rec(unsigned slot, unsigned flow, const Seg &s, int group = 0) 
   return r;
 }
 
-inline Rec end_rec(unsigned slot, unsigned flow, const Seg &s, bool good = true) {
+inline Rec end_rec_status(unsigned slot, unsigned flow, const Seg &s, unsigned status) {
   Rec r;
   r.type = kEnd;
   r.slot = slot;
   r.flow = flow;
   put(r.data, kEnHandle, 12, s.handle);
   put(r.data, kEnCells, 6, (s.frame_len + 255) / 256);
-  put(r.data, kEnStatus, 3, good ? 0 : 1);
+  put(r.data, kEnStatus, 3, status);
   put(r.data, kEnFrameLen, 14, s.frame_len);
   return r;
+}
+
+inline Rec end_rec(unsigned slot, unsigned flow, const Seg &s, bool good = true) {
+  return end_rec_status(slot, flow, s, good ? kFstatGood : kFstatMacErr);
 }
 
 // Split and copy are false on every record but a START
@@ -135,6 +140,22 @@ auto rij_epoch_of(T &d, int) -> decltype(unsigned(d.rij_epoch)) {
 }
 template <typename T>
 unsigned rij_epoch_of(T &, long) {
+  return 0;
+}
+template <typename T>
+auto rij_lost_port(T &d, int) -> decltype(d.rij_lost, bool()) {
+  return true;
+}
+template <typename T>
+bool rij_lost_port(T &, long) {
+  return false;
+}
+template <typename T>
+auto rij_lost_of(T &d, int) -> decltype(unsigned(d.rij_lost)) {
+  return d.rij_lost;
+}
+template <typename T>
+unsigned rij_lost_of(T &, long) {
   return 0;
 }
 template <typename T>
@@ -228,6 +249,9 @@ struct Harness {
   // rij_kept and rij_epoch of each re-injected frame, taken at its first beat
   std::vector<unsigned> rij_kept, rij_epoch;
   unsigned rij_cur_kept = 0, rij_cur_epoch = 0;
+  // rij_lost of each re-injected frame, taken at its last beat
+  std::vector<bool> rij_lost;
+  uint64_t rij_lost_frames = 0;
   uint64_t rij_beats = 0;
   std::vector<uint64_t> rij_first_cycle;  // cycle of each frame's first beat
   // held_lost and held_sent pulses: cycle and epoch
@@ -251,6 +275,9 @@ struct Harness {
   // taken from the write instead of being guessed.
   std::vector<std::vector<uint8_t>> read_error_lines, write_error_lines;
   std::set<uint64_t> bad_lines;
+  // Beats given a read error, by the handle of the frame, so that a frame
+  // sent with rij_lost is compared without its random beats
+  std::map<unsigned, std::set<unsigned>> read_error_beats;
   unsigned write_errors_sent = 0;
   // Packet buffer reads in flight: cycles left, cell
   std::deque<std::pair<int, unsigned>> pbf_pipe;
@@ -492,6 +519,8 @@ struct Harness {
           rij_frames.push_back(rij_cur);
           rij_kept.push_back(rij_cur_kept);
           rij_epoch.push_back(rij_cur_epoch);
+          rij_lost.push_back(rij_lost_of(d, 0) != 0);
+          rij_lost_frames += rij_lost.back();
           rij_cur.clear();
         }
       }
@@ -525,11 +554,13 @@ struct Harness {
     rij_frames.clear();
     rij_kept.clear();
     rij_epoch.clear();
+    rij_lost.clear();
     rij_first_cycle.clear();
     lost_epochs.clear();
     lost_cycles.clear();
     sent_pulses.clear();
     sent_wanted.clear();
+    read_error_beats.clear();
     reinject_handle = handle;
   }
 
@@ -572,14 +603,17 @@ struct Harness {
   }
 
   // A held frame as mw_prs and mw_flw send it back, with a handle of its own
-  Seg reinject(unsigned slot, unsigned flow, const Seg &s) {
+  Seg reinject(unsigned slot, unsigned flow, const Seg &s, unsigned status = kFstatGood) {
     Seg r = s;
     r.reinj = true;
     r.handle = reinject_handle;
     reinject_handle += 10;
-    packet(slot, flow, r);
+    send({start_rec(slot, flow, r), end_rec_status(slot, flow, r, status)});
     return r;
   }
+
+  // A frame that came with rij_lost, whose END mw_prs ends with FSTAT_LOST
+  Seg reinject_lost(unsigned slot, unsigned flow, const Seg &s) { return reinject(slot, flow, s, kFstatLost); }
 
   // Four flows each start a drain that waits for its re-injected frame, so every
   // drain entry is taken. Returns the held segment of each.
@@ -609,7 +643,10 @@ struct Harness {
 
   // The re-injection read of that beat of the frame will answer with an
   // error. Set before the frame is moved.
-  void read_error_on(const Seg &s, unsigned beat = 0) { read_error_lines.push_back(frame_line(s, beat)); }
+  void read_error_on(const Seg &s, unsigned beat = 0) {
+    read_error_lines.push_back(frame_line(s, beat));
+    read_error_beats[s.handle].insert(beat);
+  }
 
   // The hold move's write burst of that cell of the frame will get an error B
   void write_error_on(const Seg &s, unsigned burst = 0) { write_error_lines.push_back(frame_line(s, 4 * burst)); }
@@ -779,19 +816,38 @@ struct Harness {
   }
 
   // Re-injected frames from index on, against the expected segments in order.
-  // A test feeds back only frames that passed, as mw_prs would see them.
-  bool expect_frames(size_t from, const std::vector<Seg> &segs, const std::string &what) {
+  // The frames listed in lost, by their place in segs, must come with rij_lost
+  // and every other one without. The beats of a lost frame that were given a
+  // read error carry random data and are not compared. A test feeds back only
+  // frames that match, as mw_prs would see them.
+  bool expect_frames(size_t from, const std::vector<Seg> &segs, const std::string &what,
+                     const std::set<size_t> &lost = {}) {
     if (rij_frames.size() != from + segs.size()) {
       fail(what + ": " + std::to_string(int64_t(rij_frames.size()) - int64_t(from)) + " frames re-injected, expected " +
            std::to_string(segs.size()));
       return false;
     }
+    if (!lost.empty() && !rij_lost_port(*dut, 0)) {
+      fail(what + ": mw_tro has no rij_lost port");
+      return false;
+    }
     bool same = true;
-    for (size_t k = 0; k < segs.size(); k++)
-      if (rij_frames[from + k] != frame_bytes(segs[k])) {
+    for (size_t k = 0; k < segs.size(); k++) {
+      bool want_lost = lost.count(k) != 0;
+      std::vector<uint8_t> want = frame_bytes(segs[k]), got = rij_frames[from + k];
+      auto bad = read_error_beats.find(segs[k].handle);
+      if (want_lost && bad != read_error_beats.end() && got.size() == want.size())
+        for (unsigned beat : bad->second)
+          for (size_t i = 64 * beat; i < 64 * (beat + 1) && i < want.size(); i++) got[i] = want[i];
+      if (got != want) {
         fail(what + ": frame " + std::to_string(k));
         same = false;
       }
+      if (rij_lost[from + k] != want_lost) {
+        fail(what + ": frame " + std::to_string(k) + (want_lost ? " without" : " with") + " rij_lost");
+        same = false;
+      }
+    }
     return same;
   }
 };
