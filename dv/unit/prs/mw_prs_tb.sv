@@ -21,6 +21,7 @@ module mw_prs_tb #(
     input  logic [511:0] rij_data,
     input  logic [ 63:0] rij_keep,
     input  logic         rij_last,
+    input  logic         rij_lost,
     input  logic         rij_kept,
     input  logic [  7:0] rij_epoch,
 
@@ -70,6 +71,7 @@ module mw_prs_tb #(
       .rij_data     (rij_data),
       .rij_keep     (rij_keep),
       .rij_last     (rij_last),
+      .rij_lost     (rij_lost),
       .rij_kept     (rij_kept),
       .rij_epoch    (rij_epoch),
       .rsv_valid    (rsv_valid),

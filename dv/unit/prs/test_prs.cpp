@@ -32,6 +32,9 @@ constexpr int kStKey = 32, kStFrameLen = 336, kStPayOff = 352, kStPayLen = 361, 
 constexpr int kStTcpSeq = 448, kStTcpFlags = 480;
 constexpr int kEnHandle = 0, kEnCells = 12, kEnStatus = 18, kEnFrameLen = 21;
 constexpr int kRecStart = 0, kRecEnd = 1;
+// FSTAT_LOST has no code in the reference parser, which sees MAC frames only
+constexpr int kFstatLost = 5;
+constexpr int kFstatCount = 6;
 
 // Event bits of mw_csr_map.vh
 enum { kEvtFrame, kEvtMacErr, kEvtTrunc, kEvtOversize, kEvtRunt, kEvtParseErr, kEvtHdrLong, kEvtNonflow, kEvtCount };
@@ -41,6 +44,7 @@ std::mt19937 rng(0x70727331u);
 // Kept bits of re-injected frames come from their own stream, so the other stimulus is
 // the same whether or not they are driven
 std::mt19937 kept_rng(0x6b657074u);
+std::mt19937 lost_rng(0x6c6f7374u);
 unsigned errors = 0;
 uint64_t cycle = 0;
 std::string phase = "setup";
@@ -171,6 +175,8 @@ struct Frame {
   bool kept = false;
   int kept_epoch = 0;
   bool kept_preset = false;
+  // rij_lost on the last beat
+  bool lost = false;
   unsigned handle = 0;
   uint64_t accept_cycle = 0;
   uint64_t first_write_cycle = 0;
@@ -522,7 +528,8 @@ const Field kEndFields[] = {
 std::string frame_summary(const Frame &frame) {
   char text[160];
   std::snprintf(text, sizeof(text), "frame of %zu bytes%s%s, bytes 12-15 %02x%02x %02x%02x", frame.bytes.size(),
-                frame.reinj ? " re-injected" : "", frame.mac_error ? " MAC error" : "",
+                frame.reinj ? (frame.lost ? " re-injected lost" : " re-injected") : "",
+                frame.mac_error ? " MAC error" : "",
                 frame.bytes.size() > 12 ? frame.bytes[12] : 0, frame.bytes.size() > 13 ? frame.bytes[13] : 0,
                 frame.bytes.size() > 14 ? frame.bytes[14] : 0, frame.bytes.size() > 15 ? frame.bytes[15] : 0);
   return text;
@@ -571,6 +578,7 @@ struct Source {
   bool idle() const { return todo.empty() && !current; }
 
   static unsigned kept_percent;
+  static bool lost_noise;
 
   void clear() {
     todo.clear();
@@ -581,7 +589,7 @@ struct Source {
   }
 
   void drive(CData &valid, VlWide<16> &data, QData &keep, CData &last, CData *user, CData *kept = nullptr,
-             CData *kept_epoch = nullptr) {
+             CData *kept_epoch = nullptr, CData *lost = nullptr) {
     if (!presenting) {
       if (!current && !todo.empty() && (!paced || double(cycle) >= next_start)) {
         current = todo.front();
@@ -619,6 +627,15 @@ struct Source {
     // The kept bits hold still over a frame and are noise between frames
     if (kept) *kept = current ? current->kept : kept_rng() & 1;
     if (kept_epoch) *kept_epoch = static_cast<CData>(current ? current->kept_epoch : kept_rng());
+    // rij_lost also counts on the last beat only. With lost_noise it is high between
+    // frames, while MAC frames pass, and random on the other beats.
+    if (lost) {
+      if (is_last) {
+        *lost = current->lost;
+      } else {
+        *lost = lost_noise && (!current || lost_rng() % 4 == 0);
+      }
+    }
   }
 
   void handshake(bool fired, bool count_stall, bool ready) {
@@ -641,6 +658,7 @@ struct Source {
 };
 
 unsigned Source::kept_percent = 50;
+bool Source::lost_noise = false;
 Source mac;
 Source rij;
 
@@ -677,7 +695,7 @@ const char *kCoverNames[kCoverCount] = {"0 VLAN", "1 VLAN", "2 VLAN", "IPv4", "I
 uint64_t cover[kCoverCount] = {};
 uint64_t latency_short = UINT64_MAX;
 uint64_t latency_long = UINT64_MAX;
-uint64_t fstat_checked[5] = {};
+uint64_t fstat_checked[kFstatCount] = {};
 uint64_t evt_seen[kEvtCount] = {};
 uint64_t evt_expected[kEvtCount] = {};
 uint64_t stamps = 0;
@@ -769,10 +787,11 @@ void check_end(Frame &frame, const Record &seen) {
   int length = static_cast<int>(frame.bytes.size());
   set_bits(expected, kEnHandle, 12, frame.handle);
   set_bits(expected, kEnCells, 6, (std::min(length, kFrameBytesMax) + 255) / 256);
-  set_bits(expected, kEnStatus, 3, result.fstat);
+  int status = frame.reinj && frame.lost ? kFstatLost : result.fstat;
+  set_bits(expected, kEnStatus, 3, status);
   set_bits(expected, kEnFrameLen, 14, std::min(length, 0x3FFF));
   compare_record("END", frame, expected, seen, kEndFields, sizeof(kEndFields) / sizeof(kEndFields[0]));
-  fstat_checked[result.fstat % 5]++;
+  fstat_checked[status % kFstatCount]++;
   if (!frame.write_done) fail("END before the last beat was written for " + frame_summary(frame));
   if (!frame.reinj) {
     evt_expected[kEvtFrame]++;
@@ -802,7 +821,8 @@ void step(bool count_stalls = false) {
   // Room in the packet buffer for a MAC frame, off now and then
   dut.pbf_mac_room = phase != "random" || (cycle % 512) >= 40;
   mac.drive(dut.s_axis_tvalid, dut.s_axis_tdata, dut.s_axis_tkeep, dut.s_axis_tlast, &dut.s_axis_tuser);
-  rij.drive(dut.rij_valid, dut.rij_data, dut.rij_keep, dut.rij_last, nullptr, &dut.rij_kept, &dut.rij_epoch);
+  rij.drive(dut.rij_valid, dut.rij_data, dut.rij_keep, dut.rij_last, nullptr, &dut.rij_kept, &dut.rij_epoch,
+            &dut.rij_lost);
   dut.rsv_ready = !buffer.unstarted && chance(buffer.rsv_percent);
   dut.rsv_handle = static_cast<uint16_t>(buffer.next_handle & 0xFFF);
   dut.wr_ready = chance(buffer.wr_percent);
@@ -1276,13 +1296,122 @@ int main(int argc, char **argv) {
     report_phase(phase.c_str(), from, 1206);
   }
 
+  // Lost frames one at a time, with rij_lost high between frames and while MAC frames
+  // pass, so each frame's END, stamps and event pulses stand alone
+  phase = "lost one by one";
+  from = cycle;
+  Source::lost_noise = true;
+  enum { kWhole, kRunt, kCut, kLong };
+  struct LostCase {
+    bool reinj, lost, mac_error, kept;
+    int shape;
+    int length;
+    bool stall;  // dn_ready low for a while, then rarely high
+  };
+  const LostCase lost_cases[] = {
+      {true, true, false, false, kWhole, 60, false},    {true, false, false, false, kWhole, 60, false},
+      {true, true, false, false, kWhole, 1514, false},  {true, true, false, true, kWhole, 300, false},
+      {true, false, false, true, kWhole, 300, false},   {false, false, true, false, kWhole, 200, false},
+      {false, false, false, false, kWhole, 200, false}, {false, false, true, false, kRunt, 40, false},
+      {true, true, false, false, kRunt, 40, false},     {true, false, false, false, kRunt, 40, false},
+      {true, true, false, false, kRunt, 1, false},      {true, true, false, false, kCut, 150, false},
+      {true, false, false, false, kCut, 150, false},    {true, true, false, false, kLong, 9217, false},
+      {true, false, false, false, kLong, 9217, false},  {true, true, false, false, kLong, 10000, false},
+      {true, true, false, false, kWhole, 9216, false},  {true, true, false, false, kWhole, 64, false},
+      {true, true, false, false, kWhole, 65, false},    {true, true, false, false, kWhole, 400, true},
+      {true, true, false, true, kLong, 10000, true},    {true, true, false, false, kRunt, 30, true},
+      {true, false, false, false, kWhole, 400, true},   {false, false, true, false, kWhole, 400, true},
+  };
+  uint64_t lost_before = fstat_checked[kFstatLost], lost_expected = 0;
+  for (const LostCase &item : lost_cases) {
+    epoch_value = (epoch_value + 1) & 0xFF;
+    epoch_history.push_back({cycle, epoch_value});
+    for (int i = 0; i < 4; ++i) step();
+
+    Bytes bytes;
+    switch (item.shape) {
+      case kRunt:
+        bytes = tcp4_frame(60)->bytes;
+        bytes.resize(item.length);
+        break;
+      case kCut:
+        bytes = tcp4_frame(item.length + 100)->bytes;
+        bytes.resize(item.length);
+        break;
+      case kLong:
+        bytes = tcp4_frame(kFrameBytesMax)->bytes;
+        bytes.resize(item.length, 0x5A);
+        break;
+      default:
+        bytes = tcp4_frame(item.length)->bytes;
+        break;
+    }
+    FramePtr frame = kept_frame(make_frame(bytes, item.mac_error), item.kept, epoch_value + 3);
+    frame->lost = item.lost;
+    if (item.reinj && item.lost) lost_expected++;
+
+    uint64_t stamps_before = stamps, events_before = 0;
+    for (int i = 0; i < kEvtCount; ++i) events_before += evt_seen[i];
+    set_flow(item.stall ? 30 : 100, item.stall ? 30 : 100, item.stall ? 0 : 100, 0, 0);
+    (item.reinj ? rij : mac).todo.push_back(frame);
+    if (item.stall) {
+      for (int i = 0; i < 300; ++i) step();
+      dn_percent = 10;
+    }
+    while (!quiet() && cycle < kCycleLimit) step();
+    for (int i = 0; i < 20; ++i) step();
+
+    std::string name = std::string(item.reinj ? (item.lost ? "lost re-injected" : "re-injected") : "MAC") +
+                       " frame of " + std::to_string(bytes.size()) + " bytes";
+    uint64_t stamps_expected = item.reinj && item.kept ? 0 : 1;
+    if (stamps - stamps_before != stamps_expected) {
+      fail(name + " raised " + std::to_string(stamps - stamps_before) + " stamps, expected " +
+           std::to_string(stamps_expected));
+    }
+    uint64_t events = 0;
+    for (int i = 0; i < kEvtCount; ++i) events += evt_seen[i];
+    if (item.reinj && events != events_before) {
+      fail(name + " pulsed " + std::to_string(events - events_before) + " PRS events, expected none");
+    }
+    drain(10000);
+  }
+  if (fstat_checked[kFstatLost] - lost_before != lost_expected) {
+    fail("lost ENDs checked one by one " + std::to_string(fstat_checked[kFstatLost] - lost_before) + ", expected " +
+         std::to_string(lost_expected));
+  }
+  report_phase("lost one by one", from, sizeof(lost_cases) / sizeof(lost_cases[0]));
+
+  // Lost, kept and plain re-injected frames of every shape mixed with MAC frames that
+  // carry errors, with backpressure on every port
+  phase = "lost mixed";
+  from = cycle;
+  uint64_t mixed_lost = fstat_checked[kFstatLost];
+  for (int round = 0; round < 4; ++round) {
+    set_flow(pick(20, 100), pick(30, 100), pick(10, 50), pick(0, 40), pick(0, 40));
+    for (int i = 0; i < 200; ++i) {
+      FramePtr frame = random_frame(true);
+      if (chance(50)) {
+        mac.todo.push_back(frame);
+      } else {
+        // rij_* has no tuser, so only the length errors are kept
+        frame->mac_error = false;
+        frame->lost = chance(40);
+        rij.todo.push_back(frame);
+      }
+    }
+    drain(400000);
+  }
+  Source::lost_noise = false;
+  if (fstat_checked[kFstatLost] == mixed_lost) fail("mixed phase checked no lost frame");
+  report_phase("lost mixed", from, 800);
+
   std::printf("  START checked: OK %llu, NONFLOW %llu, PARSE_ERR %llu, HDR_LONG %llu\n",
               (unsigned long long)pstat_checked[0], (unsigned long long)pstat_checked[1],
               (unsigned long long)pstat_checked[2], (unsigned long long)pstat_checked[3]);
-  std::printf("  END checked: GOOD %llu, MAC_ERR %llu, TRUNC %llu, OVERSIZE %llu, RUNT %llu\n",
+  std::printf("  END checked: GOOD %llu, MAC_ERR %llu, TRUNC %llu, OVERSIZE %llu, RUNT %llu, LOST %llu\n",
               (unsigned long long)fstat_checked[0], (unsigned long long)fstat_checked[1],
               (unsigned long long)fstat_checked[2], (unsigned long long)fstat_checked[3],
-              (unsigned long long)fstat_checked[4]);
+              (unsigned long long)fstat_checked[4], (unsigned long long)fstat_checked[5]);
   std::printf("  cover:");
   for (int i = 0; i < kCoverCount; ++i) {
     std::printf(" %s %llu%s", kCoverNames[i], (unsigned long long)cover[i], i + 1 < kCoverCount ? "," : "\n");
@@ -1291,7 +1420,7 @@ int main(int argc, char **argv) {
   for (int i = 0; i < 4; ++i) {
     if (pstat_checked[i] == 0) fail("a parse status was never checked");
   }
-  for (int i = 0; i < 5; ++i) {
+  for (int i = 0; i < kFstatCount; ++i) {
     if (fstat_checked[i] == 0) fail("a frame status was never checked");
   }
   std::printf("  re-injected START epochs checked: kept %llu, stamped %llu\n", (unsigned long long)kept_checked,
