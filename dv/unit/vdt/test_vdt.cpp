@@ -24,7 +24,8 @@ namespace {
 
 // Record and field positions, as in the include files
 constexpr int kStart = 0, kEnd = 1, kFill = 2, kEvict = 3, kFlush = 4;
-constexpr int kStHandle = 0, kStCells = 12, kStEpoch = 19, kStPstat = 27, kStFlowpkt = 30, kStIpvalid = 31;
+constexpr int kStHandle = 0, kStCells = 12, kStReinj = 18, kStEpoch = 19, kStPstat = 27, kStFlowpkt = 30;
+constexpr int kStIpvalid = 31;
 constexpr int kStKey = 32, kStFrameLen = 336, kStPayOff = 352, kStPayLen = 361, kStHash1 = 384;
 constexpr int kStHash2 = 416, kStSeq = 448, kStFlags = 480;
 constexpr int kStHoAct = 494, kStHoRule = 498, kStHoValid = 510;
@@ -38,11 +39,15 @@ constexpr int kFlwHit = 0, kFlwFilled = 1, kFlwNew = 2, kFlwFull = 3, kFlwDramEr
 constexpr int kScan = 0, kNoscan = 1, kDrop = 2, kHold = 3;
 constexpr int kRsnOoo = 1, kRsnHeldCopy = 6;
 constexpr int kCells = 4096;
+// END status of a held frame lost to a DRAM error on re-injection, beyond the reference codes
+constexpr int kFstatLost = 5;
 
 // Event bits and reasons
 enum { kPass, kDropRule, kDropBlocked, kDropFrame, kDropParse, kDropFail, kAlert, kMirror, kDropTcp };
 // A held frame or split pass: mw_tro keeps the frame, and no reason is counted
 constexpr int kKept = -1;
+// A lost frame: dropped and freed like a bad frame, but counted by mw_tro and not here
+constexpr int kLost = -2;
 const char *kEventName[9] = {"pass", "rule", "blocked", "frame", "parse", "fail", "alert", "mirror", "tcp"};
 
 using Bits = std::array<uint32_t, 32>;
@@ -107,6 +112,7 @@ struct Case {
   int tro_reason = 0;  // ST_TRO_REASON
   bool bad = false;    // END status not good
   bool refill = false;  // no packet: a FILL of the flow's own slot from its slice
+  int status = -1;      // END status of a bad packet, TRUNC when not given
 };
 
 // ST_TRO_SPLIT and ST_TRO_COPY of a directed packet
@@ -244,6 +250,7 @@ struct Phase {
   bool mirror_all = false;  // with clean, every frame's rule action also mirrors it
   const Case *cases = nullptr;  // hand-written cases instead of random packets, one per packet
   int hold = 0;                 // percent of cached TCP packets held with TRO_HOLD
+  int lost = 0;                 // percent of packets whose END is lost
 };
 
 // held_left_valid goes with the good END of a held packet that is neither a split pass nor
@@ -257,10 +264,10 @@ int ho_verdict(int ho_act) { return (ho_act & 2) ? 2 : (ho_act & 1) ? 1 : 0; }
 
 // Directed flows: TCP or UDP, and rule group. Group 3 fails closed, the others open.
 constexpr uint32_t kDirectedFailMode = 0x0008;
-const bool kCaseTcp[] = {true, true, true, true, true, false, true, true, true, true, true, true,
-                         true, true, true, true, true, true, true, true, true, true, true, true};
-const int kCaseGroup[] = {3, 3, 4, 3, 3, 3, 3, 5, 5, 5, 5, 5, 5, 2, 2, 2, 2, 3, 2, 2, 2, 2, 2, 2};
-constexpr int kCaseFlows = 24;
+const bool kCaseTcp[] = {true, true, true, true, true, false, true, true, true, true, true, true, true,
+                         true, true, true, true, true, true, true, true, true, true, true, true, true};
+const int kCaseGroup[] = {3, 3, 4, 3, 3, 3, 3, 5, 5, 5, 5, 5, 5, 2, 2, 2, 2, 3, 2, 2, 2, 2, 2, 2, 2, 2};
+constexpr int kCaseFlows = 26;
 
 // Each packet's verdict, alert action byte and slice follow from the verdict table by
 // hand. Actions: 1 drop, 2 block, 3 both, 4 alert, 8 mirror.
@@ -466,7 +473,44 @@ const Case kLeftCases[] = {
      -1, kCopyPass},
     {"split again: evict", 23, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, -1},
 };
+// Held frames lost on re-injection, between good frames and MAC errors of the same flow.
+// A lost frame takes no header-only or rule action, saves nothing, pulses no held done,
+// and a lost copy ends the carry like any bad copy.
+const Case kLostCases[] = {
+    {"lost: in order", 24, false, 300000, 0x10, 20, kScan, 0, 0, -1, false, false, kPass, -1, false, false, -1},
+    {"lost: held segment", 24, false, 300050, 0x10, 50, kHold, 0, 0, -1, false, false, kKept, -1, false, false, -1},
+    {"lost: MAC error", 24, false, 300020, 0x10, 30, kScan, 0, 0, -1, false, false, kDropFrame, -1, false, false, -1,
+     kOnePass, 0, true, false, mw_ref::kFstatMacErr},
+    {"lost: held segment back, lost", 24, false, 300050, 0x10, 50, kScan, 0, 2, 0xD, false, false, kLost, -1, false,
+     false, -1, kOnePass, 0, true, false, kFstatLost},
+    {"lost: resend", 24, false, 300020, 0x10, 30, kScan, 0, 0, -1, false, false, kPass, -1, false, false, -1},
+    {"lost: held again, lost", 24, false, 300050, 0x10, 50, kHold, 0, 0, -1, false, false, kLost, -1, false, false, -1,
+     kOnePass, 0, true, false, kFstatLost},
+    {"lost: MAC error with a drop", 24, false, 300050, 0x10, 50, kScan, 0, 0, 1, false, false, kDropFrame, -1, false,
+     false, -1, kOnePass, 0, true, false, mw_ref::kFstatMacErr},
+    {"lost: last segment", 24, false, 300050, 0x10, 50, kScan, 0, 0, -1, false, false, kPass, -1, false, false, -1},
+    {"lost: evict", 24, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, -1},
+    {"lost split: in order", 25, false, 400000, 0x10, 20, kScan, 0, 0, -1, false, false, kPass, -1, false, false, -1},
+    {"lost split: held segment", 25, false, 400050, 0x10, 50, kHold, 0, 0, -1, false, false, kKept, -1, false, false,
+     -1},
+    {"lost split: resend pass 1", 25, false, 400020, 0x10, 150, kScan, 0, 0, 0x8, false, false, kKept, -1, false, false,
+     -1, kSplitPass},
+    {"lost split: held segment back, lost", 25, false, 400050, 0x10, 50, kScan, 0, 0, -1, false, false, kLost, -1,
+     false, false, -1, kOnePass, 0, true, false, kFstatLost},
+    {"lost split: copy, lost", 25, false, 400020, 0x10, 150, kScan, 100, 0, -1, false, false, kLost, -1, false, false,
+     -1, kCopyPass, 0, true, false, kFstatLost},
+    {"lost split: second resend pass 1", 25, false, 400020, 0x10, 150, kScan, 0, 0, -1, false, false, kKept, -1, false,
+     false, -1, kSplitPass},
+    {"lost split: second copy", 25, false, 400020, 0x10, 150, kScan, 100, 0, -1, false, false, kPass, -1, false, false,
+     -1, kCopyPass},
+    {"lost split: third resend pass 1, lost", 25, false, 400170, 0x10, 150, kScan, 0, 0, 0x8, false, false, kLost, -1,
+     false, false, -1, kSplitPass, 0, true, false, kFstatLost},
+    {"lost split: third copy", 25, false, 400170, 0x10, 150, kScan, 100, 0, -1, false, false, kPass, -1, false, false,
+     -1, kCopyPass},
+    {"lost split: evict", 25, true, 0, 0, 0, 0, 0, 0, -1, false, false, 0, -1, false, false, -1},
+};
 constexpr int kResendCount = int(sizeof(kResendCases) / sizeof(kResendCases[0]));
+constexpr int kLostCount = int(sizeof(kLostCases) / sizeof(kLostCases[0]));
 constexpr int kLeftCount = int(sizeof(kLeftCases) / sizeof(kLeftCases[0]));
 constexpr int kCarryCount = int(sizeof(kCarryCases) / sizeof(kCarryCases[0]));
 constexpr int kHeaderCount = int(sizeof(kHeaderCases) / sizeof(kHeaderCases[0]));
@@ -542,6 +586,7 @@ class Bench {
   uint64_t last_progress = 0;
   int sent_frames = 0, dropped_frames = 0, alerts_seen = 0, evicts_seen = 0;
   int kept_frames = 0, carried = 0;  // split or held frames, and last passes that took a carry
+  int lost_ends = 0, lost_freed = 0;
   uint64_t beats = 0, first_beat = 0, last_beat = 0;
   uint64_t latency_min = ~0ull;  // cycles from taking an END to its first beat
 
@@ -577,6 +622,7 @@ void Bench::lose_all() {
   held_expect.clear();
   for (auto &p : packets) p.freed = true;
   live = 0;
+  lost_ends = lost_freed;
   reset_pbf();
   egress_packet = -1;
   egress_bytes = 0;
@@ -713,6 +759,7 @@ void Bench::fill_alert(Packet &pk, const Bits &st, const Bits &en, int action) {
 // The verdict table: the first condition that applies
 void Bench::decide(Packet &pk, const Bits &st, const Bits &en, const Slice &cur, bool has_slot, bool tcp) {
   bool good = get(en, kEnStatus, 3) == mw_ref::kFstatGood;
+  bool lost = get(en, kEnStatus, 3) == kFstatLost;
   int pstat = int(get(st, kStPstat, 3));
   bool split = get(st, kStSplit, 1);
   bool held = get(st, kStAct, 3) == kHold || split;
@@ -737,7 +784,7 @@ void Bench::decide(Packet &pk, const Bits &st, const Bits &en, const Slice &cur,
   pk.good = good;
   pk.left = held_left(st, good);
   if (!good)
-    pk.reason = kDropFrame;
+    pk.reason = lost ? kLost : kDropFrame;
   else if (held && !split)
     pk.reason = kKept;
   else if (has_slot && cur.blocked)
@@ -860,9 +907,11 @@ bool Bench::make_directed() {
   place_cells(pk, ncells);
 
   mw_ref::ParseResult pr = mw_ref::parse_frame(pk.frame, false);
+  int status = c.bad ? (c.status >= 0 ? c.status : mw_ref::kFstatTrunc) : mw_ref::kFstatGood;
   Bits st = random_bits();
   put(st, kStHandle, 12, pk.cells[0]);
   put(st, kStCells, 6, ncells);
+  if (status == kFstatLost) put(st, kStReinj, 1, 1);
   pk.epoch = int(pick(256));
   put(st, kStEpoch, 8, pk.epoch);
   put(st, kStPstat, 3, pr.pstat);
@@ -893,7 +942,7 @@ bool Bench::make_directed() {
   Bits en = random_bits();
   put(en, kEnHandle, 12, pk.cells[0]);
   put(en, kEnCells, 6, ncells);
-  put(en, kEnStatus, 3, c.bad ? mw_ref::kFstatTrunc : mw_ref::kFstatGood);
+  put(en, kEnStatus, 3, status);
   put(en, kEnFrameLen, 14, pk.frame.size());
   put(en, kEnRulValid, 1, c.rule_act >= 0);
   put(en, kEnRulAct, 4, c.rule_act >= 0 ? c.rule_act : 0);
@@ -1074,7 +1123,13 @@ bool Bench::make_packet() {
   Bits en = random_bits();
   put(en, kEnHandle, 12, pk.cells[0]);
   put(en, kEnCells, 6, ncells);
-  put(en, kEnStatus, 3, (ph.clean || chance(90)) ? 0 : 1 + pick(4));
+  int status = (ph.clean || chance(90)) ? 0 : 1 + pick(4);
+  // Lost frames come back from the held region, so they are re-injected
+  if (ph.lost && chance(ph.lost)) {
+    status = kFstatLost;
+    put(st, kStReinj, 1, 1);
+  }
+  put(en, kEnStatus, 3, status);
   put(en, kEnFrameLen, 14, pk.frame.size());
   bool rule_valid = ph.clean ? ph.mirror_all : chance(30);
   put(en, kEnRulValid, 1, rule_valid);
@@ -1231,8 +1286,12 @@ void Bench::sample() {
           free_cells_list.push_back(x);
         }
       } else {
-        if (pk.directed_case) reason_case.push_back(pk.directed_case);
-        exp_max[pk.reason]++;
+        if (pk.reason == kLost) {
+          lost_ends++;
+        } else {
+          if (pk.directed_case) reason_case.push_back(pk.directed_case);
+          exp_max[pk.reason]++;
+        }
         if (pk.has_alert) exp_max[kAlert]++;
         if (pk.mirror) {
           exp_max[kMirror]++;
@@ -1343,7 +1402,11 @@ void Bench::sample() {
         cell_owner[x] = -1;
         free_cells_list.push_back(x);
       }
-      exp_min[pk.reason]++;
+      if (pk.reason == kLost) {
+        lost_freed++;
+      } else {
+        exp_min[pk.reason]++;
+      }
       if (pk.has_alert) exp_min[kAlert]++;
       if (pk.mirror) exp_min[kMirror]++;
       done_pending = id;
@@ -1410,6 +1473,7 @@ int Bench::run_phase(const Phase &p) {
   uint64_t limit = cycle + 3000000;
   sent_frames = dropped_frames = alerts_seen = evicts_seen = 0;
   kept_frames = carried = 0;
+  lost_ends = lost_freed = 0;
   held_seen = left_seen = left_expected = 0;
   beats = 0;
   latency_min = ~0ull;
@@ -1477,6 +1541,10 @@ int Bench::run_phase(const Phase &p) {
               (unsigned long long)dut_evt[kDropTcp], (unsigned long long)dut_evt[kMirror],
               errors == errors_before ? "ok" : "FAILED");
   if (carried) std::printf("  [%s] %d last passes took a carried verdict\n", p.name.c_str(), carried);
+  if (lost_ends || p.lost || p.cases == kLostCases) {
+    std::printf("  [%s] %d lost frames dropped uncounted, %d freed\n", p.name.c_str(), lost_ends, lost_freed);
+    if (lost_ends == 0 || lost_freed != lost_ends) fail("lost frames taken and freed differ, or none was sent");
+  }
   if (p.clean) {
     double rate = beats ? double(beats) / double(last_beat - first_beat + 1) : 0.0;
     std::printf("  [%s] egress %.3f beats a cycle over %llu beats, END to first beat at least %llu cycles\n",
@@ -1506,6 +1574,8 @@ int main(int argc, char **argv) {
       {"split-carry", 54, kCarryCount, 20, 10, 10, 5, 0, false, kDirectedFailMode, 0, false, false, kCarryCases},
       {"held-left", 55, kLeftCount, 20, 10, 10, 5, 0, false, kDirectedFailMode, 0, false, false, kLeftCases},
       {"held-random", 56, 1500, 20, 10, 10, 5, 700, true, 0x0F0F, 10, false, false, nullptr, 15},
+      {"lost-directed", 57, kLostCount, 20, 10, 10, 5, 0, false, kDirectedFailMode, 0, false, false, kLostCases},
+      {"lost-random", 58, 1500, 20, 10, 10, 5, 0, true, 0x0F0F, 10, false, false, nullptr, 15, 8},
   };
 #else
   const Phase phases[] = {
@@ -1523,6 +1593,8 @@ int main(int argc, char **argv) {
       {"split-carry", 40, kCarryCount, 20, 10, 10, 5, 0, false, kDirectedFailMode, 0, false, false, kCarryCases},
       {"held-left", 41, kLeftCount, 20, 10, 10, 5, 0, false, kDirectedFailMode, 0, false, false, kLeftCases},
       {"held-random", 42, 3000, 30, 20, 10, 5, 1500, true, 0x5555, 10, false, false, nullptr, 15},
+      {"lost-directed", 43, kLostCount, 40, 30, 20, 10, 0, false, kDirectedFailMode, 0, false, false, kLostCases},
+      {"lost-random", 44, 3000, 30, 20, 20, 5, 1500, true, 0x5555, 10, false, false, nullptr, 15, 8},
   };
 #endif
   // +phase=NAME runs that phase alone
