@@ -42,7 +42,9 @@ Unit tests
        read credits
    * - ``test-prs``
      - parse results against the reference parser, errors, line-rate ingress, park credits,
-       kept stamps of re-injected frames (``ST_EPOCH`` from ``rij_epoch``, no ``stamp``)
+       kept stamps of re-injected frames (``ST_EPOCH`` from ``rij_epoch``, no ``stamp``),
+       and re-injected frames with ``rij_lost`` on the last beat, which end with
+       ``FSTAT_LOST`` at any length and move no PRS event
    * - ``test-anc-phased``
      - ``test-anc`` on a build with fewer Bloom replicas read in phases
    * - ``test-hcl``
@@ -112,7 +114,9 @@ Unit tests
    * - ``test-vdt``
      - verdict table, drop reasons, egress bytes and order, drop sequence, mirror requests
        and the release of mirrored frames, the verdicts of split passes carried to the
-       frame's last pass, and drops of copies of held bytes
+       frame's last pass, drops of copies of held bytes, and ``FSTAT_LOST`` ENDs among good
+       frames and MAC errors of one flow, which are dropped and freed with a done pulse but
+       counted in no VDT event
    * - ``test-hif``
      - ring writes, full ring, interrupt by count and by timer, mirror copies byte for byte
        with completions, no descriptor posted, host backpressure, descriptor errors,
