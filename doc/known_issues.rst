@@ -21,19 +21,15 @@ Failing tests
    * - ``test-top-missrate``
      - The miss target is missed (Targets below). Outside ``make test``.
    * - ``test-top-defer-long``
-     - The run of design review DR-31. The design holds frame 253 of one of the flows, which
-       the model scans at once from stream offset 300, and the design then scans the flow's
-       next frame from 400 while the model's next byte is 300.
-       The run passed on the design before the drain mark count of DR-31 was merged with the
-       mw_flw timing changes, the long-flow changes of mw_rul and the mw_ver changes of DR-5,
-       and it fails the same way with and without the held-segment rules of HS-6 to HS-9.
-       A drain that the mark count keeps owed, which the model does not know, is the likely
-       cause by reasoning. No probe has confirmed it, so a design fault is not ruled out.
-       On the design whose re-injection sends a frame only once all its beats are read, the run
-       stops earlier, in its first trial: every one of its 553 frames leaves ``m_axis`` or is
-       dropped, but the design drops one frame by a fail mode or the wait rule
-       (``VDT_DROP_FAIL``) that the model passes, so the model's count of passed frames is
-       never reached. Which frame it is has not been traced.
+     - The run of design review DR-31. In each of its three trials the design holds a frame
+       that the model scans at once (frames 253, 806 and 1,359 from stream offset 300, and in
+       the third trial 1,360 from 400), and the design then scans the flow's next frame from
+       400 while the model's next byte is 300. The run passed on the design before the drain
+       mark count of DR-31 was merged with the mw_flw timing changes, the long-flow changes of
+       mw_rul and the mw_ver changes of DR-5, and it fails the same way with and without the
+       held-segment rules of HS-6 to HS-9. A drain that the mark count keeps owed, which the
+       model does not know, is the likely cause by reasoning. No probe has confirmed it, so a
+       design fault is not ruled out.
    * - ``test-top-oneflow``
      - One TCP flow of 64-byte frames at line rate. Without a match it reaches 148.8 Mpps with
        no ``s_axis_tready`` stall (74.5 Mpps before the mw_ver changes of design review DR-5).
