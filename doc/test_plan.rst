@@ -336,6 +336,18 @@ Top-level tests
        stalls, beside the spare half of ingress (32 bytes a cycle). Every frame is checked
        against the model. The pass mark is no ``s_axis_tready`` stall from the first
        re-injection read until the last held frame has left
+   * - ``test-top-drain-stall``
+     - 32 cached flows send 900 64-byte frames (a 6-byte payload) at line rate, one every
+       2.69 cycles, and after the 101st the gap closer of a 33rd flow drains its four held
+       9,000-byte frames. No set of the 64-slot cache holds more than three of the flows, so
+       every context hits. The cycles with ``s_axis_tready`` low from the first of the 900
+       frames until the MAC is idle are printed with the length of that phase and must not
+       exceed 578. This is a regression bound, which re-injection that streams each frame as
+       its DRAM read arrives keeps. The requirement itself, no stall, is the pass mark of
+       ``test-top-drain-rate``. The four held frames must leave, and every frame is checked
+       against the model
+   * - ``test-top-drain-stall-small``
+     - the ``test-top-drain-stall`` run on the build of ``test-top-relocate``
    * - ``test-top-held-evict``
      - flows evicted with held segments, in each fail mode: the gap closer and later frames
        arriving in one burst with misses of six other flows of the set, so the frames park on

@@ -5,7 +5,7 @@ namespace held_cases {
 using namespace flow_tests;
 
 constexpr size_t kJumbo = 8946;  // payload of a 9,000-byte frame
-constexpr int kCounterHeld = 55, kCounterReinj = 57, kCounterDrain = 59, kCounterTimeout = 61;
+constexpr int kCounterMiss = 11, kCounterHeld = 55, kCounterReinj = 57, kCounterDrain = 59, kCounterTimeout = 61;
 
 // flow STARTs on the mw_ver to mw_rul link in their order, beside the LinkOrder checks
 class LinkLog {
@@ -583,6 +583,105 @@ int test_drain_rate(const Args& args) {
 }
 
 // ---------------------------------------------------------------------------------------------
+// The ingress stall of one drain under 64-byte frames at line rate. Each frame has 60 bytes
+// before the FCS and a 6-byte payload, and the MAC sends one every 2.69 cycles. 32 flows send
+// 900 of them round robin, and after the 101st the gap closer of a 33rd flow starts the drain
+// of its four held 9,000-byte frames. No cache set of either build holds more than three of
+// the 33 flows, because a set of the 64-slot build contains whole sets of the full one, and
+// every context hits. The requirement is no stall at all, which test-top-drain-rate checks.
+// Here the stall cycles from the first of the 900 frames until the MAC is idle must stay
+// within a regression bound of 578, which re-injection that streams each frame as its DRAM
+// read arrives keeps on this input.
+mw::RuleSet pass_rules() {
+  mw::RuleSet rules;
+  mw::HeaderRule header;
+  header.id = 0;
+  header.proto = 6;
+  header.dport_low = header.dport_high = 80;
+  rules.headers[header.id] = header;
+  mw::Rule rule;
+  rule.id = 1;
+  rule.header = header.id;
+  rule.action = mw::kVerdictPass;
+  rules.rules[rule.id] = rule;
+  return rules;
+}
+
+int test_drain_stall(const Args& args) {
+  const size_t held_payload = 8942, frames = 900, closer_after = 101;
+  const uint64_t stall_bound = 578;
+  Run run(args, 0);
+  std::mt19937_64& rng = run.bench.rng;
+  Scoreboard& board = run.board;
+  try {
+    if (!run.start(args, pass_rules())) return finish(run.bench, args.test);
+    run.bench.dram.latency = 160;
+
+    // 33 flows, at most three in a set of the 64-slot cache
+    std::map<uint32_t, int> per_set;
+    std::vector<TcpFlow> flows;
+    while (flows.size() < 33) {
+      TcpFlow f = random_flow(rng, 80);
+      int& count = per_set[mw_ref::cache_set(mw_ref::flow_hash1(ref_key(f)), 64)];
+      if (count == 3) continue;
+      count++;
+      flows.push_back(f);
+    }
+    TcpFlow held_flow = flows.back();
+    flows.pop_back();
+    for (TcpFlow& f : flows) board.send(tcp_frame(f, 60, rng));
+
+    // 100 bytes, a 100-byte gap, then four held segments
+    uint32_t s = held_flow.seq;
+    board.send(segment(held_flow, s, filler(100, rng)));
+    std::vector<std::vector<uint8_t>> held;
+    for (uint32_t j = 0; j < 4; j++) {
+      held.push_back(segment(held_flow, s + 200 + uint32_t(held_payload) * j, filler(held_payload, rng)));
+      board.send(held.back());
+    }
+    run.settle(5000);
+    if (run.bench.counter(kCounterHeld) != 4)
+      run.bench.failures.add("setup: TRO_HELD is " + std::to_string(run.bench.counter(kCounterHeld)) +
+                             " before the line-rate phase, 4 expected");
+
+    // line-rate phase
+    uint64_t misses = run.bench.counter(kCounterMiss);
+    run.bench.mac.mode = tb::Mac::Mode::kLineRate;
+    uint64_t stall_before = run.bench.mac.stall_cycles, phase_start = run.bench.cycle();
+    for (size_t n = 0; n < frames; n++) {
+      board.send(tcp_frame(flows[n % flows.size()], 60, rng));
+      if (n + 1 == closer_after) board.send(segment(held_flow, s + 100, filler(100, rng)));
+    }
+    if (!run.bench.wait_for([&]() { return run.bench.mac.idle(); }, 60000))
+      throw std::runtime_error("the MAC still had frames 60,000 cycles into the line-rate phase");
+    uint64_t stalls = run.bench.mac.stall_cycles - stall_before;
+    uint64_t phase = run.bench.cycle() - phase_start;
+    run.settle(3000);
+    if (run.bench.counter(kCounterMiss) != misses)
+      run.bench.failures.add("setup: " + std::to_string(run.bench.counter(kCounterMiss) - misses) +
+                             " context misses in the line-rate phase, every context should hit");
+
+    // the four re-injected frames on egress
+    int found = 0;
+    for (const tb::EgressFrame& e : run.bench.egress.frames)
+      for (const auto& frame : held)
+        if (e.bytes == frame) found++;
+    if (found != 4) run.bench.failures.add(std::to_string(found) + " of the 4 held frames left on m_axis");
+
+    printf("RESULT drain_stall_ingress %lu cycles\n", (unsigned long)stalls);
+    printf("RESULT drain_stall_phase %lu cycles\n", (unsigned long)phase);
+    if (stalls > stall_bound)
+      run.bench.failures.add("s_axis_tready low for " + std::to_string(stalls) +
+                             " cycles under 64-byte frames at line rate while four 9,000-byte held frames "
+                             "drain, at most " + std::to_string(stall_bound));
+  } catch (const std::exception& e) {
+    run.bench.failures.add(std::string("stopped: ") + e.what());
+    return finish(run.bench, args.test);
+  }
+  return run.finish_run(args);
+}
+
+// ---------------------------------------------------------------------------------------------
 // Hold timeouts that fall due while another flow's FLUSH is slow to come back. Flow S is evicted
 // with a held segment, so its FLUSH reads the directory, the context and the set lines, and the
 // DRAM answers after 1,200 cycles in this phase. Four cached flows hold a segment two ticks
@@ -665,6 +764,7 @@ int run(const Args& args) {
   if (args.test == "owed-drain") return test_owed_drain(args);
   if (args.test == "timeout-two") return test_timeout_two(args);
   if (args.test == "drain-rate") return test_drain_rate(args);
+  if (args.test == "drain-stall") return test_drain_stall(args);
   if (args.test == "timeout-flush") return test_timeout_flush(args);
   return -1;
 }

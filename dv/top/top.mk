@@ -496,6 +496,16 @@ TOP_TESTS += test-top-drain-rate
 test-top-drain-rate: top-build
 	@$(TOP_FLOW_RUN) --test drain-rate --seed 54 || { echo "FAIL test-top-drain-rate"; exit 1; }
 
+# ingress stall while four held 9,000-byte frames drain under 64-byte frames at line rate
+TOP_TESTS += test-top-drain-stall test-top-drain-stall-small
+.PHONY: test-top-drain-stall test-top-drain-stall-small
+test-top-drain-stall: top-build
+	@$(TOP_FLOW_RUN) --test drain-stall --seed 59 || { echo "FAIL test-top-drain-stall"; exit 1; }
+
+# the same on the 64-slot build
+test-top-drain-stall-small: top-small-build
+	@$(TOP_SMALL_RUN) --test drain-stall --seed 60 || { echo "FAIL test-top-drain-stall-small"; exit 1; }
+
 # hold timeouts that fall due while another flow's FLUSH waits for slow DRAM reads
 TOP_TESTS += test-top-timeout-flush
 .PHONY: test-top-timeout-flush
