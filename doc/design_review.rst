@@ -747,8 +747,8 @@ the hold timeout and the fail modes meet. The table keeps them in the same form.
        their arithmetic, or the scan should time the wait out and ask again on a later pass.
      - ``a_flush_wait`` checks the assumed bound in every run that holds.
    * - HS-17
-     - ``test-top-drain-rate`` re-injects at 44.2 bytes a cycle, above the spare half of 32,
-       and ingress is stalled for 691 of 2,186 cycles under 64-byte frames at line rate. The
+     - ``test-top-drain-rate`` re-injects at 45.0 bytes a cycle, above the spare half of 32,
+       and ingress is stalled for 552 of 1,763 cycles under 64-byte frames at line rate. The
        requirements allow no ingress backpressure at line rate.
      - medium
      - Not fixed. Re-injection and hold moves should be paced to the spare beats.

@@ -200,8 +200,8 @@ Targets missed
      - Missed (design review HS-17). The move engine reads one cell, writes it as one burst
        and then reads the next, about 32 bytes a cycle, but re-injection reads whole frames
        and is not paced to the spare half of ingress. Under 64-byte frames at line rate, a
-       drain of four 9,000-byte held segments re-injected at 44.2 bytes a cycle against the
-       spare 32, and ``s_axis_tready`` was low for 691 of the drain's 2,186 cycles
+       drain of four 9,000-byte held segments re-injected at 45.0 bytes a cycle against the
+       spare 32, and ``s_axis_tready`` was low for 552 of the drain's 1,763 cycles
        (``make test-top-drain-rate COVERAGE=0``). The moves in that run took 31.4 bytes a
        cycle.
    * - One flow of 64-byte frames at line rate, with or without a match
@@ -424,9 +424,9 @@ Weaknesses
        run. The design holds 129 Mbit of RAM in 18,565 macro tiles, and the large units alone
        take over an hour each, so one run would take many hours.
    * - mw_tro timing
-     - ``make synth-mw_tro`` meets 2.5 ns by 335 ps (TNS 0 ps) since the slice compares of
+     - ``make synth-mw_tro`` meets 2.5 ns by 242 ps (TNS 0 ps) since the slice compares of
        stage 2 are made ahead and picked by the forward (design review HS-21). The worst path
-       runs from ``u_pipe.tro_type_s3[0]`` into ``u_pipe.tro_ahead_reg_s2[324]``, 54 cells.
+       runs from ``u_pend.tro_pend_slice[5]`` into ``u_pipe.tro_skip[5]``, 59 cells.
        The figure is before placement and without wire load.
    * - Timing without placement
      - The timing step of ``make synth`` buffers and sizes the synthesized netlist with

@@ -387,12 +387,11 @@ case the partial or full drain copy is picked. The third packet's START, two rec
 further back, reads the slot in the cycle of that write, gets it through the RAM forward and
 keeps its stage-1 copy.
 
-``make synth-mw_tro`` meets 2.5 ns by 335 ps before placement (area 470,985 um2). The worst
-path runs from the stage-3 record type (``u_pipe.tro_type_s3[0]``) into the stage-2 copy
-register ``u_pipe.tro_ahead_reg_s2[324]``, 54 cells with the two flip-flops. The area is
-148,181 um2 above that of the design before lost frames and kept jobs, which added the
-65,536 x 1 write-error RAM and nine bits (kept mark and epoch) to each of the 65,536 entries
-of the length RAM. With the forward in front of the compares an earlier design gave -775 ps.
+``make synth-mw_tro`` meets 2.5 ns by 242 ps before placement (area 470,764 um2). The worst
+path runs from the pending slice of mw_tro_pend (``u_pend.tro_pend_slice[5]``) into the skip
+register of the stage-3 pipeline (``u_pipe.tro_skip[5]``), 59 cells with the two flip-flops.
+The lost-frame rules and kept jobs added the 65,536 x 1 write-error RAM and nine bits (kept
+mark and epoch) to each of the 65,536 entries of the length RAM. With the forward in front of the compares an earlier design gave -775 ps.
 
 Stage 0 takes records from mw_flw or from the deferred queue, and changes source only between
 packets. The stages also stop for a record that must go into a full deferred queue (which the
@@ -845,24 +844,22 @@ held bytes, and the first of them whose END finds a free drain entry starts the 
 5,200 comes back as old data and 5,400 to 5,499 is scanned from 5,450 in order.
 
 A drain lasts from its ``DRAIN_MARK`` to its ``DRAIN_END``. Without other traffic the first
-re-injected START reaches stage 3 237 to 331 cycles after the mark, and the drain ends 264 to
-409 cycles after it (the last three drains of ``make test-top-mix``, with 160-cycle DRAM
-reads). A frame leaves the read buffer only after its last beat, so a drain whose first frame
-is long starts later. Under egress backpressure the re-injected frames move through the
+re-injected START reaches stage 3 229 cycles after the mark, whatever the frame's length, and
+the drain ends 256 to 337 cycles after it (the last three drains of ``make test-top-mix``, with
+160-cycle DRAM reads). Under egress backpressure the re-injected frames move through the
 pipeline at the egress rate like every other frame. The 12 drains of ``make test-top-smoke``
-then took 1,873 cycles (85 packets) on average and the 13 of ``make test-top-mix`` 1,059
-cycles (49 packets). The re-injected frames waited at mw_prs's re-injection port for 50% and
-7% of that time, with mw_prs alternating MAC and re-injected frames once its input FIFO is
-nearly full. From the start of a hold move to the free of its cells took 6 to 262 cycles, and
-from a drain start to the first DRAM read of its job 4 to 608 cycles, which includes the wait
-for the jobs and moves ahead of it (``make test-top-smoke``, and 6 to 152 and 4 to 34 cycles
-in ``make test-top-mix``). These figures come from a build of those targets with an event
-probe in mw_tro, which is not kept in the repository.
+then took 1,937 cycles (88 packets) on average and the 13 of ``make test-top-mix`` 1,026
+cycles (48 packets). The re-injected frames waited at mw_prs's re-injection port for 54% and
+6% of that time. From the start of a hold move to the free of its cells took 6 to 263 cycles,
+and from a drain start to the first DRAM read of its job 4 to 608 cycles, which includes the
+wait for the jobs and moves ahead of it (``make test-top-smoke``, and 6 to 153 and 4 to 34
+cycles in ``make test-top-mix``). These figures come from a build of those targets with an
+event probe in mw_tro, which is not kept in the repository.
 
 The spare half of ingress is 32 bytes a cycle. Under 64-byte frames at line rate, a drain of
 four 9,000-byte held segments (``make test-top-drain-rate``) moved the frames to DRAM at
-31.4 bytes a cycle (100.6 Gb/s) and re-injected them at 44.2 bytes a cycle (141.6 Gb/s). The
-drain took 2,186 cycles, and ingress was stalled for 691 of them. Re-injection is not
+31.4 bytes a cycle (100.6 Gb/s) and re-injected them at 45.0 bytes a cycle (144.0 Gb/s). The
+drain took 1,763 cycles, and ingress was stalled for 552 of them. Re-injection is not
 paced to the spare half, so this misses the requirement of no ingress backpressure at line
 rate.
 
