@@ -542,6 +542,21 @@ Top-level tests
        held segment and next segment. A seventh flow sends one segment. Four flows then drain
        at once with 3,000-cycle reads, so every drain entry must be free, and nothing may stay
        held. Checked directly and against the model
+   * - ``test-top-held-read-late``
+     - held frames whose re-injection read has errors only behind the four header beats, so
+       they reach mw_prs and end with ``FSTAT_LOST``. The header rule of
+       ``test-top-held-read-err`` and a string with the alert action. Five flows each hold one
+       frame with the string in beat 1, and the gap closer reads it back with SLVERR or DECERR
+       on beats 4 to 140 of a 9,000-byte frame, on beat 8 of a 1,000-byte frame, on the last
+       beat or beat 4 of a 600-byte frame, or on beat 3 of a 600-byte frame. Beat 3 is a
+       header beat, and that frame must never cross the mw_ver to mw_rul link. Each frame must
+       be lost with no alert record and no ``VDT_*`` count (``TRO_HELD_ERR`` 1, ``TRO_REINJ``
+       0), and ``MEM_READ_ERR`` must count the read bursts that got the error. The sender's
+       resend must then pass, scanned in order, and alert once. A split resend N to N+545
+       over N+50 to N+99 held loses its copy on the last beat, the next copy of the resend
+       must pass from N+100, and a swap requested afterwards must complete. After every case
+       four drains at once must find every drain entry free. Checked directly and against the
+       model, with ``VER_MATCH`` and the ``RUL_*`` event counters taken as lower bounds
    * - ``test-top-held-write-err``
      - an error B response (SLVERR, then DECERR) on the hold move of N+50 to N+109, with N+150
        to N+209 held too. The gap closer loses the first frame at its re-injection
@@ -892,7 +907,7 @@ Corner cases
      - passes
    * - A held frame read back with a DRAM error response, or whose hold move got one
      - ``test-tro-hold``, ``test-tro-copy``, ``test-top-held-read-err``,
-       ``test-top-held-write-err``, ``test-top-split-copy-lost``
+       ``test-top-held-read-late``, ``test-top-held-write-err``, ``test-top-split-copy-lost``
      - passes
    * - An anchor in the last byte followed by a 1-byte segment
      - ``test-top-corner``, ``test-top-chains``

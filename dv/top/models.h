@@ -183,6 +183,7 @@ struct ErrorWindow {
   uint64_t to = 0;
   int response = 2;   // 2 SLVERR, 3 DECERR
   uint64_t taken = 0; // read beats or write bursts answered with it
+  uint64_t bursts = 0; // read bursts with at least one beat answered with it
   bool covers(uint64_t address) const { return on && address >= from && address < to; }
   bool overlaps(uint64_t address, int beats) const {
     return on && address < to && address + uint64_t(beats) * 64 > from;
@@ -310,6 +311,7 @@ class Dram {
       for (int i = 0; i < b.beats; i++) b.data.push_back(read_line((b.address >> 6) + uint64_t(i)));
       if (read_window.overlaps(b.address, b.beats)) {
         b.beat_response.assign(size_t(b.beats), 0);
+        read_window.bursts++;
         for (int i = 0; i < b.beats; i++) {
           if (!read_window.covers(b.address + uint64_t(i) * 64)) continue;
           b.beat_response[size_t(i)] = read_window.response;

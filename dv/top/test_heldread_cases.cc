@@ -13,16 +13,20 @@ constexpr uint64_t kSlotBytes = 9216, kSlots = 65536;
 constexpr uint64_t kLeaveBound = 20000;
 constexpr int kSlverr = 2, kDecerr = 3;
 
-constexpr int kPrsFrame = 0, kTroRetrans = 19, kVdtPass = 38, kMemReadErr = 52, kMemWriteErr = 53, kTroHeld = 55;
-constexpr int kTroReinj = 57, kTroDefer = 58, kTroDrain = 59, kTroHeldErr = 60, kCsrSwap = 88, kCsrSwapRefused = 89;
+constexpr int kPrsFrame = 0, kPrsMacErr = 1, kTroRetrans = 19, kVdtPass = 38, kVdtDropRule = 39, kVdtDropBlocked = 40;
+constexpr int kVdtDropFrame = 41, kVdtDropParse = 42, kVdtDropFail = 43, kVdtAlert = 44, kVdtMirror = 45, kHifAlert = 46;
+constexpr int kMemReadErr = 52, kMemWriteErr = 53, kVdtDropTcp = 54, kTroHeld = 55, kTroReinj = 57, kTroDefer = 58;
+constexpr int kTroDrain = 59, kTroHeldErr = 60, kCsrSwap = 88, kCsrSwapRefused = 89;
 constexpr int kVerdicts[] = {38, 39, 40, 41, 42, 43, 54};
 const std::map<int, const char*> kNames = {
-    {kPrsFrame, "PRS_FRAME"},       {kTroRetrans, "TRO_RETRANS"}, {kVdtPass, "VDT_PASS"},
-    {39, "VDT_DROP_RULE"},          {40, "VDT_DROP_BLOCKED"},     {41, "VDT_DROP_FRAME"},
-    {42, "VDT_DROP_PARSE"},         {43, "VDT_DROP_FAIL"},        {54, "VDT_DROP_TCP"},
-    {kMemReadErr, "MEM_READ_ERR"},  {kMemWriteErr, "MEM_WRITE_ERR"}, {kTroHeld, "TRO_HELD"},
-    {kTroReinj, "TRO_REINJ"},       {kTroDefer, "TRO_DEFER"},     {kTroDrain, "TRO_DRAIN"},     {kTroHeldErr, "TRO_HELD_ERR"},
-    {kCsrSwap, "CSR_SWAP"},         {kCsrSwapRefused, "CSR_SWAP_REFUSED"}};
+    {kPrsFrame, "PRS_FRAME"},           {kPrsMacErr, "PRS_MAC_ERR"},   {kTroRetrans, "TRO_RETRANS"},
+    {kVdtPass, "VDT_PASS"},             {kVdtDropRule, "VDT_DROP_RULE"}, {kVdtDropBlocked, "VDT_DROP_BLOCKED"},
+    {kVdtDropFrame, "VDT_DROP_FRAME"},  {kVdtDropParse, "VDT_DROP_PARSE"}, {kVdtDropFail, "VDT_DROP_FAIL"},
+    {kVdtAlert, "VDT_ALERT"},           {kVdtMirror, "VDT_MIRROR"},    {kHifAlert, "HIF_ALERT"},
+    {kVdtDropTcp, "VDT_DROP_TCP"},      {kMemReadErr, "MEM_READ_ERR"}, {kMemWriteErr, "MEM_WRITE_ERR"},
+    {kTroHeld, "TRO_HELD"},         {kTroReinj, "TRO_REINJ"},     {kTroDefer, "TRO_DEFER"},
+    {kTroDrain, "TRO_DRAIN"},       {kTroHeldErr, "TRO_HELD_ERR"}, {kCsrSwap, "CSR_SWAP"},
+    {kCsrSwapRefused, "CSR_SWAP_REFUSED"}};
 
 // one header rule of group 2 for TCP to port 1002 and no content rule
 mw::RuleSet header_rule() {
@@ -208,10 +212,16 @@ int compare_with_model(Run& run, const Args& args) {
     board.check_alerts();
     std::array<uint64_t, 64> values = bench.counters();
     const auto& expected = board.model().counters();
-    for (int i = 0; i < 64; i++)
-      if (mw::counter_modelled(i) && values[size_t(i)] != expected[size_t(i)])
+    for (int i = 0; i < 64; i++) {
+      if (!mw::counter_modelled(i)) continue;
+      // a frame lost behind its header beats may be scanned up to its error
+      bool lower_bound = board.bad_payloads() && (i == mw::evt::kVerMatch || i == mw::evt::kRulEvent ||
+                                                  i == mw::evt::kRulCheck || i == mw::evt::kRulMatch);
+      if (lower_bound && values[size_t(i)] >= expected[size_t(i)]) continue;
+      if (values[size_t(i)] != expected[size_t(i)])
         bench.failures.add(std::string("counter ") + std::to_string(i) + " " + mw::counter_name(i) + ": expected " +
                            std::to_string(expected[size_t(i)]) + ", read " + std::to_string(values[size_t(i)]));
+    }
     if (board.model().held())
       bench.failures.add("the model still holds " + std::to_string(board.model().held()) + " frames at the end");
     run.link.check(bench, board);
@@ -404,6 +414,26 @@ class CopyMarks {
   std::function<void(const tb::LinkTransfer&)> inner_;
 };
 
+// A swap to the same rules in the other bank, which must complete within the bound
+void swap_banks(Run& run, const std::string& name) {
+  uint32_t status = run.bench.read(tb::reg::kStatus);
+  if (status & 2) run.bench.failures.add(name + ": SWAP_PENDING is set before the swap");
+  run.bench.program(run.image.writes, int((status >> 2) & 1) ^ 1);
+  uint64_t swaps = run.bench.counter(kCsrSwap), refused = run.bench.counter(kCsrSwapRefused);
+  run.bench.write(tb::reg::kControl, 1);
+  uint64_t asked = run.bench.cycle();
+  while ((run.bench.read(tb::reg::kStatus) & 2) && run.bench.cycle() - asked < kLeaveBound) run.bench.run(32);
+  if (run.bench.read(tb::reg::kStatus) & 2)
+    run.bench.failures.add(name + ": SWAP_PENDING did not clear within " + std::to_string(kLeaveBound) +
+                           " cycles of a swap requested after the loss");
+  if (run.bench.counter(kCsrSwap) != swaps + 1 || run.bench.counter(kCsrSwapRefused) != refused)
+    run.bench.failures.add(name + ": CSR_SWAP counted " + std::to_string(run.bench.counter(kCsrSwap) - swaps) +
+                           " and CSR_SWAP_REFUSED " + std::to_string(run.bench.counter(kCsrSwapRefused) - refused) +
+                           ", expected 1 and 0");
+  if ((run.bench.read(tb::reg::kEpoch) & 0xFF) != 1) run.bench.failures.add(name + ": EPOCH is not 1 after the swap");
+  run.bench.write(tb::reg::kIrqStatus, 4);
+}
+
 // A split resend whose copy is lost, on two flows. Next is N and N+50 to N+99 is held when the
 // resend N to N+149 arrives with the held copy's bytes. Pass 1 scans N to N+49 and holds the
 // frame, whose move we watch so that only the copy's re-injection read comes back with SLVERR.
@@ -475,24 +505,7 @@ int test_split_copy_lost(const Args& args) {
                      {kPrsFrame, 4}});
     }
 
-    // a swap to the same rules in the other bank
-    uint32_t status = run.bench.read(tb::reg::kStatus);
-    if (status & 2) run.bench.failures.add("lost split copies: SWAP_PENDING is set before the swap");
-    run.bench.program(run.image.writes, int((status >> 2) & 1) ^ 1);
-    uint64_t swaps = run.bench.counter(kCsrSwap), refused = run.bench.counter(kCsrSwapRefused);
-    run.bench.write(tb::reg::kControl, 1);
-    uint64_t asked = run.bench.cycle();
-    while ((run.bench.read(tb::reg::kStatus) & 2) && run.bench.cycle() - asked < kLeaveBound) run.bench.run(32);
-    if (run.bench.read(tb::reg::kStatus) & 2)
-      run.bench.failures.add("lost split copies: SWAP_PENDING did not clear within " + std::to_string(kLeaveBound) +
-                             " cycles of a swap requested after the copies were lost");
-    if (run.bench.counter(kCsrSwap) != swaps + 1 || run.bench.counter(kCsrSwapRefused) != refused)
-      run.bench.failures.add("lost split copies: CSR_SWAP counted " + std::to_string(run.bench.counter(kCsrSwap) - swaps) +
-                             " and CSR_SWAP_REFUSED " + std::to_string(run.bench.counter(kCsrSwapRefused) - refused) +
-                             ", expected 1 and 0");
-    if ((run.bench.read(tb::reg::kEpoch) & 0xFF) != 1)
-      run.bench.failures.add("lost split copies: EPOCH is not 1 after the swap");
-    run.bench.write(tb::reg::kIrqStatus, 4);
+    swap_banks(run, "lost split copies");
 
     for (size_t k = 0; k < flows.size(); k++) {
       Sent next = send(board, flows[k], "N+150..N+249", 150, digits(100, rng));
@@ -513,11 +526,284 @@ int test_split_copy_lost(const Args& args) {
   return compare_with_model(run, args);
 }
 
+// ---------------------------------------------------------------------------------------------
+// Read errors behind the header beats
+
+constexpr int kHeaderBeats = 4, kFstatLost = 5;
+constexpr uint32_t kMarker = 1;
+const std::string kMarkerText = "lostbeatmarker";
+
+// the header rule of group 2 with one string that alerts and passes
+mw::RuleSet marker_rules() {
+  mw::RuleSet rules = header_rule();
+  mw::Content c;
+  c.id = kMarker;
+  c.bytes.assign(kMarkerText.begin(), kMarkerText.end());
+  c.anchor_class = 8;
+  rules.contents[kMarker] = c;
+  mw::Rule r;
+  r.id = kMarker;
+  r.header = 0;
+  r.action = mw::kVerdictPass | mw::kActionAlert;
+  r.contents = {mw::ContentRef{kMarker}};
+  rules.rules[kMarker] = r;
+  return rules;
+}
+
+// Puts the read window over beats first to last of the next frame moved into the held region.
+// The move writes a frame's cells in order from the slot base, so its first burst names the slot.
+struct SlotWindow {
+  tb::DramLayout layout;
+  uint64_t slot = 0;
+  bool seen = false;
+
+  void arm(tb::Dram& dram, int first, int last, int response) {
+    dram.read_window = tb::ErrorWindow();
+    seen = false;
+    dram.on_write = [this, &dram, first, last, response](uint64_t address, int) {
+      if (seen || address < layout.held || address >= layout.held + kSlots * kSlotBytes) return;
+      seen = true;
+      slot = address;
+      dram.read_window.on = true;
+      dram.read_window.from = address + uint64_t(first) * 64;
+      dram.read_window.to = address + uint64_t(last + 1) * 64;
+      dram.read_window.response = response;
+    };
+  }
+
+  // the window off, and whether the move and the read went as the case needs
+  void disarm(Bench& bench, const std::string& name, int beats) {
+    bench.dram.on_write = nullptr;
+    bench.dram.read_window.on = false;
+    if (!seen) {
+      bench.failures.add("setup: " + name + ": the held frame was never moved into the held region");
+      return;
+    }
+    if ((slot - layout.held) % kSlotBytes)
+      bench.failures.add("setup: " + name + ": the first burst of the hold move is not at a slot base");
+    if (bench.dram.read_window.taken != uint64_t(beats))
+      bench.failures.add("setup: " + name + ": " + std::to_string(bench.dram.read_window.taken) +
+                         " read beats got the error, expected " + std::to_string(beats));
+  }
+};
+
+// Flow packets on the mw_ver to mw_rul link with their END status and content events
+class LinkPackets {
+ public:
+  struct Packet {
+    mw::FlowKey key;
+    uint32_t seq = 0;
+    bool reinjected = false;
+    bool copy = false;
+    int status = -1;
+    size_t events = 0;
+  };
+
+  LinkPackets() {
+    inner_ = tb::link_listener;
+    tb::link_listener = [this](const tb::LinkTransfer& t) {
+      if (inner_) inner_(t);
+      take(t);
+    };
+  }
+  ~LinkPackets() { tb::link_listener = inner_; }
+
+  std::vector<Packet> find(const Flow& flow, int64_t from_n) const {
+    mw::FlowKey key = held_cases::model_key(flow.tcp);
+    uint32_t seq = uint32_t(int64_t(flow.n) + from_n);
+    std::vector<Packet> found;
+    for (const Packet& p : packets_)
+      if (p.key == key && p.seq == seq) found.push_back(p);
+    return found;
+  }
+
+ private:
+  void take(const tb::LinkTransfer& t) {
+    if (t.record && t.type == tb::link::kRecStart) {
+      open_ = t.field(tb::link::kStFlowPkt, 1) != 0;
+      if (!open_) return;
+      Packet p;
+      p.key = tb::link_key(t);
+      p.seq = uint32_t(t.field(tb::link::kStTcpSeq, 32));
+      p.reinjected = t.field(tb::link::kStReinj, 1) != 0;
+      p.copy = t.field(CopyMarks::kStTroCopy, 1) != 0;
+      packets_.push_back(p);
+    } else if (t.event && open_) {
+      packets_.back().events++;
+    } else if (t.record && t.type == tb::link::kRecEnd && open_) {
+      packets_.back().status = int(t.field(tb::link::kEnStatus, 3));
+      open_ = false;
+    }
+  }
+
+  std::vector<Packet> packets_;
+  bool open_ = false;
+  std::function<void(const tb::LinkTransfer&)> inner_;
+};
+
+// A frame lost behind its header beats reaches the link once, re-injected and ended with
+// FSTAT_LOST. One lost on a header beat or on its move never reaches it.
+void check_lost_on_link(Bench& bench, const LinkPackets& link, const Flow& flow, int64_t from_n, bool late) {
+  std::vector<LinkPackets::Packet> found;
+  for (const LinkPackets::Packet& p : link.find(flow, from_n))
+    if (p.reinjected) found.push_back(p);
+  if (!late) {
+    if (!found.empty())
+      bench.failures.add(flow.name + ": the frame lost on a header beat crossed the mw_ver to mw_rul link " +
+                         std::to_string(found.size()) + " times");
+    return;
+  }
+  if (found.size() != 1 || found[0].status != kFstatLost) {
+    bench.failures.add("setup: " + flow.name + ": the lost frame crossed the mw_ver to mw_rul link " +
+                       std::to_string(found.size()) + " times" +
+                       (found.empty() ? "" : ", ending with status " + std::to_string(found[0].status)) +
+                       ", expected once with FSTAT_LOST");
+    return;
+  }
+  printf("%s: lost frame on the link with %zu content events\n", flow.name.c_str(), found[0].events);
+}
+
+// the model took the mark of exactly this frame
+void check_model_lost(Bench& bench, Scoreboard& board, const std::string& name, const Sent& frame, bool copy) {
+  std::vector<mw::Outcome> lost = board.model().lost();
+  if (lost.size() != 1 || lost[0].packet != frame.id || lost[0].copy != copy || lost[0].kept != copy)
+    bench.failures.add("setup: " + name + ": the model lost " + std::to_string(lost.size()) +
+                       " frames, expected frame " + std::to_string(frame.id) + " alone");
+}
+
+// Each case is one flow that sends N to N+19, holds a frame at N+50 with the marker string in
+// its beat 1, and closes the gap with N+20 to N+49 while the held slot's read has errors on
+// the listed beats. The resend of the frame and the segment after it must then pass in order.
+struct LateCase {
+  std::string name;
+  size_t frame_bytes;
+  int first;  // error beats, 64 bytes each from beat 0
+  int last;
+  int response;
+};
+
+int test_held_read_late(const Args& args) {
+  Run run(args, 0);
+  LinkPackets link;
+  std::mt19937_64& rng = run.bench.rng;
+  Scoreboard& board = run.board;
+  tb::Dram& dram = run.bench.dram;
+  SlotWindow window;
+  std::vector<Flow> flows;
+  try {
+    if (!run.start(args, marker_rules())) return finish(run.bench, args.test);
+    run.bench.egress.ready_probability = args.ready;
+
+    auto beats = [](size_t bytes) { return int((bytes + 63) / 64); };
+    const std::vector<LateCase> cases = {
+        {"beats 4 to 140 of a 9,000-byte frame", 9000, 4, beats(9000) - 1, kSlverr},
+        {"beat 8 of a 1,000-byte frame", 1000, 8, 8, kDecerr},
+        {"the last beat of a 600-byte frame", 600, beats(600) - 1, beats(600) - 1, kSlverr},
+        {"beat 4 of a 600-byte frame", 600, 4, 4, kDecerr},
+        {"beat 3 of a 600-byte frame", 600, 3, 3, kSlverr}};
+    for (const LateCase& c : cases) {
+      bool late = c.first >= kHeaderBeats;
+      Counts counts;
+      counts.take(run.bench);
+      flows.emplace_back(rng, c.name, 0);
+      Flow& f = flows.back();
+      Sent first = send(board, f, "N..N+19", 0, digits(20, rng));
+      run.settle(300);
+
+      // the held frame, its marker ahead of every error beat
+      size_t payload = c.frame_bytes - 54;
+      std::string held = heldcopy_cases::put(digits(payload, rng), 40, kMarkerText);
+      std::string held_label = "N+50..N+" + std::to_string(49 + payload);
+      window.arm(dram, c.first, c.last, c.response);
+      Sent lost = send(board, f, held_label, 50, held);
+      lose(board, f, 50);
+      if (late) board.mark_bad_payload();
+      run.settle(2000);
+      Sent closer = send(board, f, "the gap closer N+20..N+49", 20, digits(30, rng));
+      run.settle(3000);
+      window.disarm(run.bench, f.name, c.last - c.first + 1);
+      check_model_lost(run.bench, board, f.name, lost, false);
+      check_lost_on_link(run.bench, link, f, 50, late);
+      counts.expect(run.bench, f.name + ", after the drain",
+                    {{kTroHeldErr, 1}, {kTroHeld, 1}, {kTroReinj, 0}, {kTroDrain, 1},
+                     {kMemReadErr, dram.read_window.bursts}, {kMemWriteErr, 0}, {kPrsFrame, 3}, {kPrsMacErr, 0},
+                     {kVdtPass, 2}, {kVdtDropRule, 0}, {kVdtDropBlocked, 0}, {kVdtDropFrame, 0}, {kVdtDropParse, 0},
+                     {kVdtDropFail, 0}, {kVdtDropTcp, 0}, {kVdtAlert, 0}, {kVdtMirror, 0}, {kHifAlert, 0}});
+
+      // resend and the next segment
+      Sent resend = send(board, f, "the resend " + held_label, 50, held);
+      run.settle(300);
+      int64_t end = int64_t(50 + payload);
+      Sent next = send(board, f, "N+" + std::to_string(end) + "..N+" + std::to_string(end + 39), end, digits(40, rng));
+      run.settle(3000);
+      check_left_within(run.bench, f, resend, kLeaveBound);
+      check_left_within(run.bench, f, next, kLeaveBound);
+      expect_egress(run.bench, f, labels(f, {first, closer, resend, next}));
+      counts.expect(run.bench, f.name,
+                    {{kTroHeldErr, 1}, {kTroHeld, 1}, {kTroReinj, 0}, {kTroDrain, 1}, {kTroRetrans, 0},
+                     {kPrsFrame, 5}, {kVdtPass, 4}, {kVdtDropFrame, 0}, {kVdtAlert, 1}});
+      check_accounting(run.bench, f.name);
+      probe_drains(run, f.name);
+    }
+
+    // a split resend whose copy is lost on its last beat
+    Counts counts;
+    counts.take(run.bench);
+    flows.emplace_back(rng, "split copy lost on its last beat", 20);
+    Flow& p = flows.back();
+    std::vector<Sent> expected = {send(board, p, "N-20..N-1", -20, digits(20, rng))};
+    run.settle(300);
+    std::string held = digits(50, rng);
+    expected.push_back(send(board, p, "the held copy N+50..N+99", 50, held));
+    run.settle(2000);
+
+    // 546 bytes from N make a 600-byte frame, its marker in beat 2 beyond the held copy
+    std::string resend = digits(50, rng) + held + heldcopy_cases::put(digits(446, rng), 10, kMarkerText);
+    window.arm(dram, beats(600) - 1, beats(600) - 1, kSlverr);
+    lose(board, p, 0);
+    board.mark_bad_payload();
+    Sent first_resend = send(board, p, "the resend N..N+545", 0, resend);
+    run.settle(4000);
+    window.disarm(run.bench, p.name, 1);
+    check_model_lost(run.bench, board, p.name, first_resend, true);
+    check_lost_on_link(run.bench, link, p, 0, true);
+    counts.expect(run.bench, p.name + ", after the drain",
+                  {{kTroHeldErr, 1}, {kTroHeld, 2}, {kTroReinj, 1}, {kTroDrain, 1},
+                   {kMemReadErr, dram.read_window.bursts}, {kVdtPass, 2}, {kVdtDropFrame, 0}, {kVdtAlert, 0},
+                   {kHifAlert, 0}});
+    Sent again = send(board, p, "the second resend N..N+545", 0, resend);
+    run.settle(3000);
+    expected.push_back(again);
+    check_left_within(run.bench, p, again, kLeaveBound);
+    for (const LinkPackets::Packet& packet : link.find(p, 0))
+      if (packet.copy && !(packet.reinjected && packet.status == kFstatLost))
+        run.bench.failures.add(p.name + ": a START at N other than the lost copy carried ST_TRO_COPY");
+    counts.expect(run.bench, p.name,
+                  {{kTroHeldErr, 1}, {kTroHeld, 2}, {kTroReinj, 1}, {kTroDrain, 1}, {kPrsFrame, 4}, {kVdtPass, 3},
+                   {kVdtAlert, 1}});
+
+    // the swap that the lost copy must not hold up
+    swap_banks(run, p.name);
+    Sent after = send(board, p, "N+546..N+645", 546, digits(100, rng));
+    expected.push_back(after);
+    run.settle(3000);
+    check_left_within(run.bench, p, after, kLeaveBound);
+    expect_egress(run.bench, p, labels(p, expected));
+    check_accounting(run.bench, p.name);
+    probe_drains(run, p.name);
+    check_idle(run, "late read errors");
+  } catch (const std::exception& e) {
+    run.bench.failures.add(std::string("stopped: ") + e.what());
+  }
+  return compare_with_model(run, args);
+}
+
 // returns -1 for a test name that is not one of these
 int run(const Args& args) {
   if (args.test == "held-read-err") return test_held_read_err(args);
   if (args.test == "held-write-err") return test_held_write_err(args);
   if (args.test == "split-copy-lost") return test_split_copy_lost(args);
+  if (args.test == "held-read-late") return test_held_read_late(args);
   return -1;
 }
 

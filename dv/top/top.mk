@@ -594,6 +594,12 @@ test-top-held-write-err: top-build
 test-top-split-copy-lost: top-build
 	@$(TOP_FLOW_RUN) --test split-copy-lost --seed 103 --ready 0.8 || { echo "FAIL test-top-split-copy-lost"; exit 1; }
 
+# held frames read back with errors only behind their header beats, and a lost split copy before a swap
+TOP_TESTS += test-top-held-read-late
+.PHONY: test-top-held-read-late
+test-top-held-read-late: top-build
+	@$(TOP_FLOW_RUN) --test held-read-late --seed 104 --ready 0.8 || { echo "FAIL test-top-held-read-late"; exit 1; }
+
 # Copies of held bytes beyond next (group 2 open, then closed) and while the drain waits, the
 # tail hold of a resend that ends in held bytes, and the mirror and drop verdicts of pass 1 of
 # a split resend carried to its copy (dv/top/test_heldcopy_cases.cc)

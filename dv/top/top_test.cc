@@ -214,6 +214,9 @@ class Scoreboard {
   size_t alert_count() const { return alerts_.size(); }
   uint64_t passes() const { return passes_; }
   uint64_t bad_payloads() const { return bad_payloads_; }
+  // A frame that the model never scans, while the design may scan its payload before it drops
+  // the frame (a held frame lost behind its header beats)
+  void mark_bad_payload() { bad_payloads_++; }
   const mw::Outcome& outcome(uint64_t id) const { return outcomes_[id]; }
   const std::vector<uint8_t>& frame(uint64_t id) const { return frames_[id]; }
   bool mac_error(uint64_t id) const { return errors_[id]; }
