@@ -220,6 +220,15 @@ Weaknesses
 
    * - Item
      - Reason and current behaviour
+   * - Drains postponed by a burst of minimum-size frames
+     - mw_prs takes MAC frames ahead of re-injected ones while its input FIFO is at least half
+       full. Under 900 frames of 60 bytes at line rate (``make test-top-drain-stall``) that FIFO
+       stays above half, so the drain waits at mw_prs's re-injection port and its last held
+       frame leaves 3,293 cycles after the first MAC frame, 869 cycles after the MAC has gone
+       idle. Ingress is never stalled in that run. Packets of the flow deferred behind the drain
+       wait as long. By reasoning, a long enough burst with packets of that flow in it would
+       fill the deferred queue and stop mw_tro; no test makes that case. Pacing re-injection to
+       the spare half of ingress (HS-17) would bound the wait.
    * - Held-segment readings of the model
      - The model follows ``mw_tro.rst`` where it speaks: a copy inside held bytes is dropped, a
        segment at next is scanned only up to a held segment it runs into and then held behind

@@ -351,8 +351,8 @@ Top-level tests
        9,000-byte frames. No set of the 64-slot cache holds more than three of the flows, so
        every context hits. The cycles with ``s_axis_tready`` low from the first of the 900
        frames until the MAC is idle are printed with the length of that phase and must not
-       exceed 578. This is a regression bound, which re-injection that streams each frame as
-       its DRAM read arrives keeps. The requirement itself, no stall, is the pass mark of
+       exceed 578, a regression bound. The cycle at which the last held frame leaves is
+       printed too. The requirement itself, no stall, is the pass mark of
        ``test-top-drain-rate``. The four held frames must leave, and every frame is checked
        against the model
    * - ``test-top-drain-stall-small``

@@ -590,8 +590,8 @@ int test_drain_rate(const Args& args) {
 // the 33 flows, because a set of the 64-slot build contains whole sets of the full one, and
 // every context hits. The requirement is no stall at all, which test-top-drain-rate checks.
 // Here the stall cycles from the first of the 900 frames until the MAC is idle must stay
-// within a regression bound of 578, which re-injection that streams each frame as its DRAM
-// read arrives keeps on this input.
+// within a regression bound of 578 cycles. The cycle at which the last held frame leaves is
+// printed too, because a drain that waits for the MAC to go idle stalls nothing.
 mw::RuleSet pass_rules() {
   mw::RuleSet rules;
   mw::HeaderRule header;
@@ -663,13 +663,19 @@ int test_drain_stall(const Args& args) {
 
     // the four re-injected frames on egress
     int found = 0;
+    uint64_t drained = 0;
     for (const tb::EgressFrame& e : run.bench.egress.frames)
       for (const auto& frame : held)
-        if (e.bytes == frame) found++;
+        if (e.bytes == frame) {
+          found++;
+          drained = std::max(drained, e.last_cycle);
+        }
     if (found != 4) run.bench.failures.add(std::to_string(found) + " of the 4 held frames left on m_axis");
 
     printf("RESULT drain_stall_ingress %lu cycles\n", (unsigned long)stalls);
     printf("RESULT drain_stall_phase %lu cycles\n", (unsigned long)phase);
+    printf("RESULT drain_stall_last_held_out %lu cycles after the phase began\n",
+           (unsigned long)(drained > phase_start ? drained - phase_start : 0));
     if (stalls > stall_bound)
       run.bench.failures.add("s_axis_tready low for " + std::to_string(stalls) +
                              " cycles under 64-byte frames at line rate while four 9,000-byte held frames "

@@ -92,7 +92,7 @@ each make target prints them as `RESULT <name> <value> <unit>`.
 | Line rate, 1,518- and 9,000-byte frames, full set loaded | line rate, no backpressure | 8.14 and 1.404 Mpps, no stall | `make test-top-linerate` |
 | Verdict latency, in order, context hit, MAC at line rate, full set loaded | 256 cycles | 98 cycles at most | `make test-top-latency` |
 | The same line-rate and latency runs with no rule loaded | as above | 148.8, 141.2, 8.14 and 1.404 Mpps with no stall, 92 cycles at most | `make test-top-linerate-norules`, `make test-top-latency-norules` |
-| Drain of four held 9,000-byte frames under 64-byte frames at line rate (three strings and six rules loaded) | no ingress backpressure | missed: `s_axis_tready` low for 691 of the drain's 2,186 cycles, re-injection at 44.2 bytes a cycle against the spare 32 | `make test-top-drain-rate` |
+| Drain of four held 9,000-byte frames under 64-byte frames at line rate (three strings and six rules loaded) | no ingress backpressure | missed: `s_axis_tready` low for 552 of the drain's 1,763 cycles, re-injection at 45.0 bytes a cycle against the spare 32 | `make test-top-drain-rate` |
 | False candidates, random payload, 16,384 strings' Bloom filters loaded | 0.08 a cycle | 0.046 a cycle | `make test-top-false` |
 | Rule checks of a content shared by 135 rules on one header rule | at most 16 | 11 (1 index read, 9 group lines, 1 full check) | `make test-top-shared135` |
 | 16,384 strings and 32,768 rules loaded, 671 generated frames of 40 flows, every event, verdict, egress frame and alert against the model | no difference | no difference: every string loads (34,832 nodes), 585 events and every verdict, frame and alert agree | `make test-top-fullset` |
@@ -284,16 +284,16 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 
 | Unit | Worst path start | Worst path end | Slack (ps) | Cells on path | Area (um2) | Make target |
 |---|---|---|---|---|---|---|
-| mw_prs | `pbf_mac_room` (input) | `u_ingress.wr_addr[7]` | +1313 | 19 | 21,504 | `make synth-mw_prs` |
+| mw_prs | `pbf_mac_room` (input) | `u_ingress.wr_addr[7]` | +1288 | 21 | 21,537 | `make synth-mw_prs` |
 | mw_hcl | `u_list/g_step[0].vec_out[211]` (in a group) | `u_list/g_step[1].vec_out[124]` | +188 | 51 | 1,421,384 | `make synth-mw_hcl` |
 | mw_flw | `u_lookup/g_slot_ram[1].u_slot_ram` read row | `u_park/u_free.u_ram` entry 100 | +65 | 71 | 209,771 | `make synth-mw_flw` |
 | mw_mem | `g_rdq[1].u_rdq/u_queue.rd_ptr` | `g_rdq[0].u_rdq/credit[7]` | +340 | 57 | 12,024 | `make synth-mw_mem` |
-| mw_tro | `u_pipe.tro_type_s3[0]` | `u_pipe.tro_ahead_reg_s2[324]` | +335 | 54 | 470,985 | `make synth-mw_tro` |
+| mw_tro | `u_pend.tro_pend_slice[5]` | `u_pipe.tro_skip[5]` | +242 | 59 | 470,764 | `make synth-mw_tro` |
 | mw_pbf | `scan_req_valid` (input) | `hold_req_ready` (output) | +1059 | 11 | 402,859 | `make synth-mw_pbf` |
 | mw_anc | `pbf_cur_handle[11]` (input) | `pbf_req_valid` (output) | +480 | 24 | 767,638 | `make synth-mw_anc` |
 | mw_ver | `u_queue/head_ptr[2]` | `u_queue/head_ring[9]` | +197 | 64 | 2,447,641 | `make synth-mw_ver` |
 | mw_rul | `s2_forward` | `u_slice_ram` tile (row 0, column 3) | +490 | 62 | 1,923,743 | `make synth-mw_rul` |
-| mw_vdt | `u_alert/count[0]` | `up_ready` (output) | +1374 | 18 | 28,581 | `make synth-mw_vdt` |
+| mw_vdt | `u_alert/count[0]` | `up_ready` (output) | +1393 | 17 | 28,582 | `make synth-mw_vdt` |
 | mw_hif | `mirror_post[1]` (input) | `u_fetch.fetch_written[13]` | +139 | 50 | 6,622 | `make synth-mw_hif` |
 | mw_csr | `csr_aw_addr[2]` | `swap_irq_next` (output) | +1340 | 17 | 7,373 | `make synth-mw_csr` |
 
