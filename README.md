@@ -56,12 +56,16 @@ unless the line says otherwise.
   `-tail-hold`, `-split-carry`). A copy whose new bytes all lie in held segments is dropped
   (`make test-top-heldcopy-beyond`, `-heldcopy-owed`). Every pass of a split frame, and the
   held frames between its passes, are decided under the rule version of its first pass, also
-  across a swap (`make test-top-split-swap`). A held frame whose hold move or re-injection
-  read gets a DRAM error response is dropped and counted, its drain goes on, and the sender's
-  resend is scanned in order (`make test-top-held-read-err`, `-held-write-err`,
-  `-split-copy-lost`). The cases these rules do not cover are in the known issues. Re-injection is not
-  held to the spare half of ingress, so a drain under 64-byte frames at line rate back-pressures
-  ingress (`make test-top-drain-rate`, a known failure).
+  across a swap (`make test-top-split-swap`). Re-injection streams each held frame to the
+  parser as its DRAM read arrives, once its header beats are in. A held frame whose hold move
+  or re-injection read gets a DRAM error response is dropped and counted, before the parser
+  when the error is on the move or the header beats and at its END otherwise, its drain goes
+  on, and the sender's resend is scanned in order (`make test-top-held-read-err`,
+  `-held-read-late`, `-held-write-err`, `-split-copy-lost`). The cases these rules do not
+  cover are in the known issues. Re-injection is not held to the spare half of ingress, so a
+  drain under 64-byte frames at line rate back-pressures ingress (`make test-top-drain-rate`,
+  a known failure). On the input of `make test-top-drain-stall` ingress is not stalled, and
+  the drain waits until the burst of 64-byte frames ends.
 - Scanning of 32 bytes a cycle through Bloom filters for 4-, 8- and 16-byte anchors (mw_anc),
   exact verification against a prefix tree of fragments with up to 256 children a node and
   case twins from 4 bytes (mw_ver), and up to 4 pending chains a flow, so that strings are
@@ -93,6 +97,7 @@ each make target prints them as `RESULT <name> <value> <unit>`.
 | Verdict latency, in order, context hit, MAC at line rate, full set loaded | 256 cycles | 98 cycles at most | `make test-top-latency` |
 | The same line-rate and latency runs with no rule loaded | as above | 148.8, 141.2, 8.14 and 1.404 Mpps with no stall, 92 cycles at most | `make test-top-linerate-norules`, `make test-top-latency-norules` |
 | Drain of four held 9,000-byte frames under 64-byte frames at line rate (three strings and six rules loaded) | no ingress backpressure | missed: `s_axis_tready` low for 552 of the drain's 1,763 cycles, re-injection at 45.0 bytes a cycle against the spare 32 | `make test-top-drain-rate` |
+| Drain of four held 9,000-byte frames under 900 frames of 60 bytes (64 with the FCS) at line rate, every context hit, one pass rule | no ingress backpressure | no `s_axis_tready` stall, on both cache sizes; the drain waits for the burst to end, and its last held frame leaves 869 cycles after the last MAC frame | `make test-top-drain-stall`, `-drain-stall-small` |
 | False candidates, random payload, 16,384 strings' Bloom filters loaded | 0.08 a cycle | 0.046 a cycle | `make test-top-false` |
 | Rule checks of a content shared by 135 rules on one header rule | at most 16 | 11 (1 index read, 9 group lines, 1 full check) | `make test-top-shared135` |
 | 16,384 strings and 32,768 rules loaded, 671 generated frames of 40 flows, every event, verdict, egress frame and alert against the model | no difference | no difference: every string loads (34,832 nodes), 585 events and every verdict, frame and alert agree | `make test-top-fullset` |
@@ -298,8 +303,10 @@ port for `test-top-tableload`. Synthesis, lint, elaboration and the unit builds 
 | mw_csr | `csr_aw_addr[2]` | `swap_irq_next` (output) | +1340 | 17 | 7,373 | `make synth-mw_csr` |
 
 Cells on a path count the buffers that the timing step inserted. Every unit meets 2.5 ns.
-The figures of the units other than mw_flw come from one run of `make synth` on the design
-before the mw_flw change below, which touched no other unit. Of the units, mw_hif has the least margin, from the
+The figures of mw_tro, mw_prs and mw_vdt come from their `make synth-<unit>` runs on the
+current design, and mw_flw's from `make synth-mw_flw` after the change below. The other
+eight units come from one run of `make synth` on the design before that change, and their
+RTL has not changed since. Of the units, mw_hif has the least margin, from the
 mirror post input through the descriptor fetch to its written count. mw_tro makes the slice
 compares of stage 2 ahead and lets the forward pick among them. It missed 2.5 ns by 775 ps
 while the forward sat in front of the compares. The 64-bit event counter increments of mw_csr
